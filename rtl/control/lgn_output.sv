@@ -10,6 +10,7 @@ parameter type llr_beat_t = lgn_pkg::llr_beat_t
   input  logic in_valid,
   output logic in_ready,
   input  llr_beat_t in,
+  input  logic [LOG2N_W-1:0] frame_log2n,
   input  logic close_req,
   input  end_status_e close_status,
   output logic close_done,

@@ -66,6 +66,7 @@ parameter type frame_ctx_t = lgn_pkg::frame_ctx_t
   input  logic skew_error,
   output logic agc_freeze,
   output logic agc_step_enable,
+  output logic [LOG2N_W-1:0] out_log2n,
   output logic close_req,
   output end_status_e close_status,
   input  logic close_done,
@@ -102,6 +103,7 @@ parameter type frame_ctx_t = lgn_pkg::frame_ctx_t
   assign hdr_ctx = '0;
   assign agc_freeze = '0;
   assign agc_step_enable = '0;
+  assign out_log2n = '0;
   assign close_req = '0;
   assign close_status = END_NORMAL;
   assign frame_start = '0;

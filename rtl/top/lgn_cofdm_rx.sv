@@ -533,6 +533,7 @@ module lgn_cofdm_rx
   );
 
   // output
+  logic [LOG2N_W-1:0] out_log2n;
   logic        close_req;
   end_status_e close_status;
   logic        close_done;
@@ -549,6 +550,7 @@ module lgn_cofdm_rx
     .in_valid     (llr_valid),
     .in_ready     (llr_ready),
     .in           (llr),
+    .frame_log2n  (out_log2n),
     .close_req    (close_req),
     .close_status (close_status),
     .close_done   (close_done),
@@ -668,6 +670,7 @@ module lgn_cofdm_rx
     .skew_error       (skew_error),
     .agc_freeze       (agc_freeze),
     .agc_step_enable  (agc_step_enable),
+    .out_log2n        (out_log2n),
     .close_req        (close_req),
     .close_status     (close_status),
     .close_done       (close_done),

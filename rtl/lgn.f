@@ -1,0 +1,18 @@
+rtl/lgn_pkg.sv
+rtl/common/lgn_reset_sync.sv
+rtl/common/lgn_burst_arbiter.sv
+rtl/frontend/lgn_input_pair.sv
+rtl/frontend/lgn_agc.sv
+rtl/frontend/lgn_sample_buffer.sv
+rtl/frontend/lgn_preamble_detector.sv
+rtl/frontend/lgn_freq_recovery.sv
+rtl/fft/lgn_fft.sv
+rtl/fft/lgn_symbol_buffer.sv
+rtl/chest/lgn_pilot_estimator.sv
+rtl/pass/lgn_reestimator.sv
+rtl/header/lgn_header_decoder.sv
+rtl/control/lgn_output.sv
+rtl/control/lgn_regs.sv
+rtl/control/lgn_lock_supervisor.sv
+rtl/control/lgn_sequencer.sv
+rtl/top/lgn_cofdm_rx.sv
