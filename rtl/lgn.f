@@ -1,4 +1,16 @@
 rtl/lgn_pkg.sv
+rtl/common/sram/RM_IHPSG13_1P_64x64_c2_bm_bist.sv
+rtl/common/sram/RM_IHPSG13_1P_256x64_c2_bm_bist.sv
+rtl/common/sram/RM_IHPSG13_1P_512x64_c2_bm_bist.sv
+rtl/common/sram/RM_IHPSG13_1P_1024x64_c2_bm_bist.sv
+rtl/common/sram/RM_IHPSG13_1P_256x32_c2_bm_bist.sv
+rtl/common/sram/RM_IHPSG13_1P_512x32_c2_bm_bist.sv
+rtl/common/sram/RM_IHPSG13_1P_1024x32_c2_bm_bist.sv
+rtl/common/sram/RM_IHPSG13_1P_256x16_c2_bm_bist.sv
+rtl/common/sram/RM_IHPSG13_1P_512x16_c2_bm_bist.sv
+rtl/common/sram/RM_IHPSG13_1P_1024x16_c2_bm_bist.sv
+rtl/common/lgn_ram_macro.sv
+rtl/common/lgn_ram_sp.sv
 rtl/common/lgn_reset_sync.sv
 rtl/common/lgn_burst_arbiter.sv
 rtl/frontend/lgn_input_pair.sv
