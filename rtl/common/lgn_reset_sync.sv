@@ -1,11 +1,32 @@
-module lgn_reset_sync
-  import lgn_pkg::*;
-(
-  input  logic clk,
-  input  logic rst_in_n,
-  output logic rst_out_n
+module lgn_reset_sync (
+    input  logic clk,
+    input  logic rst_in_n,
+    output logic rst_out_n
 );
 
-  assign rst_out_n = '0;
+  localparam int unsigned Stages = 2;
+
+  // the synchronizer chain is by nature both the data and the reset of its own flops
+  // verilator lint_off SYNCASYNCNET
+  logic [Stages-1:0] sync;
+  // verilator lint_on SYNCASYNCNET
+
+  // assert at once, release after two clock edges
+  always_ff @(posedge clk or negedge rst_in_n) begin
+    if (!rst_in_n) begin
+      sync <= '0;
+    end else begin
+      sync <= {sync[Stages-2:0], 1'b1};
+    end
+  end
+
+  assign rst_out_n = sync[Stages-1];
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  held_in_reset :
+  assert property (@(posedge clk) !rst_in_n |-> !rst_out_n);
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule
