@@ -1,0 +1,481 @@
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <memory>
+#include <random>
+#include <vector>
+
+#include "lgn_waveform.h"
+
+using lgn::cplx;
+
+namespace {
+
+constexpr int MAX_ANT = 2;
+constexpr int HISTORY = 4096;
+constexpr double SAMPLE_RATE = 10.0e6;
+
+struct SymbolRecord {
+  int64_t start;  // first cyclic prefix sample
+  int kind;       // 0 preamble, 1 signaling, 2 data
+  std::vector<int> carriers;
+  std::vector<unsigned> bits;
+};
+
+struct FrameRecord {
+  int log2n;
+  int guard;
+  int constellation;
+  int num_data;
+  int frame_count;
+  int header_errors;
+  int64_t start;
+  int64_t end;
+  std::vector<uint8_t> header;
+  std::vector<uint8_t> codeword;
+  std::vector<SymbolRecord> symbols;  // preamble, signaling, data 1 to L
+};
+
+struct Path {
+  int delay;
+  double amplitude;
+  double phase;
+  double doppler;  // cycles per sample
+};
+
+struct Dropout {
+  int64_t start;
+  int64_t length;
+};
+
+struct Step {
+  int64_t start;
+  double step_db;
+};
+
+struct GainChange {
+  int64_t start;
+  double to_db;
+};
+
+struct Antenna {
+  double snr_db = 30.0;
+  double level_db = -50.0;
+  std::vector<Path> paths;
+  std::vector<Dropout> dropouts;
+  std::vector<Step> steps;
+  std::deque<GainChange> pending;
+  double gain_db = 0.0;
+  double ramp_from = 0.0;
+  double ramp_to = 0.0;
+  int64_t ramp_start = -1;
+  int64_t clipped = 0;
+};
+
+struct Radio {
+  std::mt19937_64 rng;
+  std::normal_distribution<double> normal{0.0, 1.0};
+  int num_ant = 2;
+  int in_w = 12;
+  double cfo = 0.0;  // cycles per sample
+  int gain_delay = 4;
+  int gain_settle = 16;
+
+  std::deque<cplx> queue;
+  std::vector<cplx> history = std::vector<cplx>(HISTORY, cplx(0.0, 0.0));
+  int64_t now = 0;      // samples sent to the ADC so far
+  int64_t queued_end = 0;
+  int frame_counter = 0;
+
+  std::vector<FrameRecord> frames;
+  std::vector<Antenna> antennas = std::vector<Antenna>(MAX_ANT);
+  FILE *log = nullptr;
+};
+
+std::unique_ptr<Radio> radio;
+
+Radio &state() {
+  if (!radio) radio.reset(new Radio());
+  return *radio;
+}
+
+void push_symbol(Radio &r, std::vector<cplx> &bins, int n, int g,
+                 double scale) {
+  lgn::fft(bins, true);
+  for (int i = n - g; i < n; i++) r.queue.push_back(bins[i] * scale);
+  for (int i = 0; i < n; i++) r.queue.push_back(bins[i] * scale);
+  r.queued_end += n + g;
+}
+
+int bin_of(int carrier, int n) {
+  int k = carrier - (lgn::num_active(n) - 1) / 2;
+  return ((k % n) + n) % n;
+}
+
+double gain_at(Antenna &a, int64_t index, int settle) {
+  while (!a.pending.empty() && a.pending.front().start <= index) {
+    a.ramp_from = a.gain_db;
+    a.ramp_to = a.pending.front().to_db;
+    a.ramp_start = a.pending.front().start;
+    a.pending.pop_front();
+  }
+  if (a.ramp_start < 0) return a.gain_db;
+  int64_t elapsed = index - a.ramp_start;
+  if (settle <= 0 || elapsed >= settle) {
+    a.gain_db = a.ramp_to;
+    a.ramp_start = -1;
+    return a.gain_db;
+  }
+  a.gain_db = a.ramp_from + (a.ramp_to - a.ramp_from) *
+                                static_cast<double>(elapsed) / settle;
+  return a.gain_db;
+}
+
+}  // namespace
+
+extern "C" {
+
+int lgn_model_selftest();
+
+void lgn_model_init(int seed, int num_ant, int in_w) {
+  radio.reset(new Radio());
+  Radio &r = state();
+  r.rng.seed(static_cast<uint64_t>(seed) * 0x9E3779B97F4A7C15ULL + 1);
+  r.num_ant = num_ant;
+  r.in_w = in_w;
+  for (Antenna &a : r.antennas) a.paths.push_back(Path{0, 1.0, 0.0, 0.0});
+}
+
+void lgn_model_channel(int ant, double snr_db, double level_db) {
+  Antenna &a = state().antennas[ant];
+  a.snr_db = snr_db;
+  a.level_db = level_db;
+}
+
+void lgn_model_clear_paths(int ant) { state().antennas[ant].paths.clear(); }
+
+void lgn_model_add_path(int ant, int delay, double gain_db, double phase,
+                        double doppler_hz) {
+  Path p{delay, std::pow(10.0, gain_db / 20.0), phase,
+         doppler_hz / SAMPLE_RATE};
+  state().antennas[ant].paths.push_back(p);
+}
+
+void lgn_model_cfo(double cycles_per_sample) { state().cfo = cycles_per_sample; }
+
+void lgn_model_gain_stage(int delay, int settle) {
+  state().gain_delay = delay;
+  state().gain_settle = settle;
+}
+
+void lgn_model_dropout(int ant, long long start, long long length) {
+  state().antennas[ant].dropouts.push_back(Dropout{start, length});
+}
+
+void lgn_model_step(int ant, long long start, double step_db) {
+  state().antennas[ant].steps.push_back(Step{start, step_db});
+}
+
+void lgn_model_log(const char *path) {
+  Radio &r = state();
+  if (r.log) fclose(r.log);
+  r.log = fopen(path, "wb");
+}
+
+// noise only, in samples
+void lgn_model_add_gap(int samples) {
+  Radio &r = state();
+  for (int i = 0; i < samples; i++) r.queue.push_back(cplx(0.0, 0.0));
+  r.queued_end += samples;
+}
+
+int lgn_model_add_frame(int log2n, int guard, int constellation, int num_data,
+                        int header_errors) {
+  Radio &r = state();
+  const int n = 1 << log2n;
+  const int g = lgn::guard_len(n, guard);
+  const int active = lgn::num_active(n);
+  const double scale = 1.0 / std::sqrt(0.75 * n);
+  const bool long_header = n > 256;
+  std::uniform_int_distribution<unsigned> coin(0, 1);
+
+  FrameRecord f;
+  f.log2n = log2n;
+  f.guard = guard;
+  f.constellation = constellation;
+  f.num_data = num_data;
+  f.frame_count = r.frame_counter & 0xFFFF;
+  f.header_errors = header_errors;
+  f.start = r.queued_end;
+  r.frame_counter++;
+
+  // preamble
+  {
+    SymbolRecord rec{r.queued_end, 0, {}, {}};
+    std::vector<uint8_t> p = lgn::preamble_sequence(active / 2 + 1);
+    std::vector<cplx> bins(n, cplx(0.0, 0.0));
+    for (int c = 0; c < active; c += 2)
+      bins[bin_of(c, n)] = std::sqrt(2.0) * (1.0 - 2.0 * p[c / 2]);
+    f.symbols.push_back(rec);
+    push_symbol(r, bins, n, g, scale);
+  }
+
+  // header and codeword
+  lgn::HeaderFields fields{constellation, num_data, log2n - 8, guard,
+                           f.frame_count};
+  std::vector<uint8_t> user(long_header ? 122 : 50);
+  for (auto &bit : user) bit = static_cast<uint8_t>(coin(r.rng));
+  f.header = lgn::build_header(fields, long_header, user);
+  f.codeword = lgn::bch_encode(f.header);
+  std::vector<uint8_t> sent = f.codeword;
+  {
+    std::uniform_int_distribution<int> position(0, static_cast<int>(sent.size()) - 1);
+    std::vector<int> flipped;
+    while (static_cast<int>(flipped.size()) < header_errors) {
+      int at = position(r.rng);
+      bool seen = false;
+      for (int x : flipped) seen |= x == at;
+      if (!seen) {
+        flipped.push_back(at);
+        sent[at] ^= 1;
+      }
+    }
+  }
+
+  std::vector<uint8_t> w = lgn::pilot_sequence(active);
+  const int m = lgn::bits_per_carrier(constellation);
+  std::uniform_int_distribution<unsigned> word(0, (1u << m) - 1);
+
+  for (int s = 0; s <= num_data; s++) {
+    SymbolRecord rec{r.queued_end, s == 0 ? 1 : 2, {}, {}};
+    std::vector<cplx> bins(n, cplx(0.0, 0.0));
+    int j = 0;
+    for (int c = 0; c < active; c++) {
+      cplx value;
+      if (lgn::is_pilot(c, s, active)) {
+        value = cplx((4.0 / 3.0) * (1.0 - 2.0 * w[c]), 0.0);
+      } else if (s == 0) {
+        value = cplx(1.0 - 2.0 * sent[j % sent.size()], 0.0);
+        rec.carriers.push_back(c);
+        rec.bits.push_back(sent[j % sent.size()]);
+        j++;
+      } else {
+        unsigned bits = word(r.rng);
+        value = lgn::map_point(constellation, bits);
+        rec.carriers.push_back(c);
+        rec.bits.push_back(bits);
+      }
+      bins[bin_of(c, n)] = value;
+    }
+    f.symbols.push_back(rec);
+    push_symbol(r, bins, n, g, scale);
+  }
+
+  f.end = r.queued_end;
+  r.frames.push_back(f);
+  return static_cast<int>(r.frames.size()) - 1;
+}
+
+void lgn_model_set_gain(int ant, int code) {
+  Radio &r = state();
+  Antenna &a = r.antennas[ant];
+  a.pending.push_back(GainChange{r.now + r.gain_delay, static_cast<double>(code)});
+}
+
+void lgn_model_force_gain(int ant, int code) {
+  Antenna &a = state().antennas[ant];
+  a.pending.clear();
+  a.ramp_start = -1;
+  a.gain_db = code;
+}
+
+// one sample pair at the ADC outputs
+void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
+  Radio &r = state();
+  const int64_t n = r.now;
+
+  cplx tx(0.0, 0.0);
+  if (!r.queue.empty()) {
+    tx = r.queue.front();
+    r.queue.pop_front();
+  }
+  r.history[n % HISTORY] = tx;
+
+  const double full_scale = std::ldexp(1.0, r.in_w - 1);
+  const int high = (1 << (r.in_w - 1)) - 1;
+  const int low = -(1 << (r.in_w - 1));
+  const cplx rotation = std::polar(1.0, 2.0 * M_PI * std::fmod(r.cfo * n, 1.0));
+  int out[MAX_ANT][2] = {{0, 0}, {0, 0}};
+
+  for (int ant = 0; ant < r.num_ant; ant++) {
+    Antenna &a = r.antennas[ant];
+    cplx y(0.0, 0.0);
+    double path_power = 0.0;
+    for (const Path &p : a.paths) {
+      path_power += p.amplitude * p.amplitude;
+      if (p.delay > n) continue;
+      double turn = std::fmod(p.doppler * n, 1.0);
+      y += r.history[(n - p.delay) % HISTORY] *
+           std::polar(p.amplitude, p.phase + 2.0 * M_PI * turn);
+    }
+    y *= rotation;
+    for (const Step &s : a.steps)
+      if (n >= s.start) y *= std::pow(10.0, s.step_db / 20.0);
+    for (const Dropout &d : a.dropouts)
+      if (n >= d.start && n < d.start + d.length) y = cplx(0.0, 0.0);
+
+    // snr is per carrier, and only 3/4 of the bins carry signal
+    double noise_var = path_power * (4.0 / 3.0) * std::pow(10.0, -a.snr_db / 10.0);
+    double sigma = std::sqrt(noise_var / 2.0);
+    y += cplx(sigma * r.normal(r.rng), sigma * r.normal(r.rng));
+
+    double amplitude = full_scale * std::pow(10.0, (a.level_db + gain_at(a, n, r.gain_settle)) / 20.0);
+    double values[2] = {y.real() * amplitude, y.imag() * amplitude};
+    for (int part = 0; part < 2; part++) {
+      double v = std::nearbyint(values[part]);
+      if (v > high) {
+        v = high;
+        a.clipped++;
+      } else if (v < low) {
+        v = low;
+        a.clipped++;
+      }
+      out[ant][part] = static_cast<int>(v);
+    }
+  }
+
+  if (r.log) {
+    int16_t words[4] = {static_cast<int16_t>(out[0][0]), static_cast<int16_t>(out[0][1]),
+                        static_cast<int16_t>(out[1][0]), static_cast<int16_t>(out[1][1])};
+    fwrite(words, sizeof(words), 1, r.log);
+  }
+
+  *re0 = out[0][0];
+  *im0 = out[0][1];
+  *re1 = out[1][0];
+  *im1 = out[1][1];
+  r.now++;
+}
+
+long long lgn_model_now() { return state().now; }
+
+long long lgn_model_queued_end() { return state().queued_end; }
+
+long long lgn_model_clipped(int ant) { return state().antennas[ant].clipped; }
+
+int lgn_model_num_frames() { return static_cast<int>(state().frames.size()); }
+
+void lgn_model_frame_info(int frame, int *log2n, int *guard, int *constellation,
+                          int *num_data, int *frame_count, int *header_errors) {
+  const FrameRecord &f = state().frames[frame];
+  *log2n = f.log2n;
+  *guard = f.guard;
+  *constellation = f.constellation;
+  *num_data = f.num_data;
+  *frame_count = f.frame_count;
+  *header_errors = f.header_errors;
+}
+
+long long lgn_model_frame_start(int frame) { return state().frames[frame].start; }
+
+long long lgn_model_frame_end(int frame) { return state().frames[frame].end; }
+
+// symbol -1 is the preamble, 0 the signaling symbol
+long long lgn_model_symbol_start(int frame, int symbol) {
+  return state().frames[frame].symbols[symbol + 1].start;
+}
+
+int lgn_model_header_bit(int frame, int index) {
+  const FrameRecord &f = state().frames[frame];
+  return index < static_cast<int>(f.header.size()) ? f.header[index] : 0;
+}
+
+int lgn_model_codeword_bit(int frame, int index) {
+  return state().frames[frame].codeword[index];
+}
+
+int lgn_model_header_length(int frame) {
+  return static_cast<int>(state().frames[frame].header.size());
+}
+
+int lgn_model_data_count(int frame, int symbol) {
+  return static_cast<int>(state().frames[frame].symbols[symbol + 1].carriers.size());
+}
+
+int lgn_model_data_carrier(int frame, int symbol, int index) {
+  return state().frames[frame].symbols[symbol + 1].carriers[index];
+}
+
+int lgn_model_data_bits(int frame, int symbol, int index) {
+  return static_cast<int>(state().frames[frame].symbols[symbol + 1].bits[index]);
+}
+
+void lgn_model_data_point(int frame, int symbol, int index, double *re, double *im) {
+  const FrameRecord &f = state().frames[frame];
+  cplx p = lgn::map_point(f.constellation, f.symbols[symbol + 1].bits[index]);
+  *re = p.real();
+  *im = p.imag();
+}
+
+int lgn_model_selftest() {
+  int errors = 0;
+
+  // generator, minimal polynomials and encoder
+  const std::vector<uint8_t> &g = lgn::bch_generator();
+  if (g.size() != 81 || !g[0] || !g[80]) errors++;
+  for (int power = 1; power <= 15; power += 2)
+    if (lgn::minimal_polynomial(power).size() != 11) errors++;
+
+  std::mt19937 rng(7);
+  for (int trial = 0; trial < 4; trial++) {
+    bool long_header = trial & 1;
+    std::vector<uint8_t> user(long_header ? 122 : 50);
+    for (auto &bit : user) bit = rng() & 1;
+    lgn::HeaderFields fields{trial % 3, 1 + trial * 60, trial % 3, trial % 3, trial * 1000};
+    std::vector<uint8_t> h = lgn::build_header(fields, long_header, user);
+    int k = static_cast<int>(h.size());
+    if (lgn::crc16(h, k) != 0) errors++;
+    std::vector<uint8_t> word = lgn::bch_encode(h);
+    if (static_cast<int>(word.size()) != k + 80) errors++;
+    for (int s : lgn::bch_syndromes(word))
+      if (s) errors++;
+    word[k / 2] ^= 1;
+    int nonzero = 0;
+    for (int s : lgn::bch_syndromes(word)) nonzero += s != 0;
+    if (nonzero == 0) errors++;
+  }
+
+  // mapping power
+  for (int c = 0; c < 3; c++) {
+    int m = lgn::bits_per_carrier(c);
+    double power = 0.0;
+    for (unsigned b = 0; b < (1u << m); b++) power += std::norm(lgn::map_point(c, b));
+    if (std::fabs(power / (1u << m) - 1.0) > 1e-9) errors++;
+  }
+
+  // transform round trip
+  std::vector<cplx> x(256);
+  for (int i = 0; i < 256; i++) x[i] = cplx(std::sin(i * 0.37), std::cos(i * 1.3));
+  std::vector<cplx> y = x;
+  lgn::fft(y, false);
+  lgn::fft(y, true);
+  for (int i = 0; i < 256; i++)
+    if (std::abs(y[i] / 256.0 - x[i]) > 1e-9) errors++;
+
+  // pilot carriers per symbol against the waveform tables
+  for (int log2n = 8; log2n <= 10; log2n++) {
+    int n = 1 << log2n;
+    int active = lgn::num_active(n);
+    for (int s = 0; s < 4; s++) {
+      int data = 0;
+      for (int c = 0; c < active; c++) data += !lgn::is_pilot(c, s, active);
+      static const int table[3][2] = {{176, 175}, {352, 351}, {704, 703}};
+      int expected = table[log2n - 8][s == 0 ? 0 : 1];
+      if (data != expected) errors++;
+    }
+  }
+  return errors;
+}
+
+}  // extern "C"
