@@ -26,5 +26,6 @@ rtl/header/lgn_header_decoder.sv
 rtl/control/lgn_output.sv
 rtl/control/lgn_regs.sv
 rtl/control/lgn_lock_supervisor.sv
+rtl/control/lgn_pass_scheduler.sv
 rtl/control/lgn_sequencer.sv
 rtl/top/lgn_cofdm_rx.sv

@@ -1,36 +1,36 @@
 module lgn_cofdm_rx
   import lgn_pkg::*;
 #(
-  parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT
+    parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT
 ) (
-  input  logic                                      clk,
-  input  logic                                      rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic [CFG.num_ant-1:0]                    s_axis_tvalid,
-  output logic [CFG.num_ant-1:0]                    s_axis_tready,
-  input  logic [CFG.num_ant-1:0][IN_TDATA_W-1:0]    s_axis_tdata,
+    input  logic [CFG.num_ant-1:0]                 s_axis_tvalid,
+    output logic [CFG.num_ant-1:0]                 s_axis_tready,
+    input  logic [CFG.num_ant-1:0][IN_TDATA_W-1:0] s_axis_tdata,
 
-  output logic [CFG.num_ant-1:0][GAIN_W-1:0]        gain_code,
-  output logic [CFG.num_ant-1:0]                    gain_update,
+    output logic [CFG.num_ant-1:0][GAIN_W-1:0] gain_code,
+    output logic [CFG.num_ant-1:0]             gain_update,
 
-  output logic                                      m_axis_tvalid,
-  input  logic                                      m_axis_tready,
-  output logic [OUT_TDATA_W-1:0]                    m_axis_tdata,
-  output logic [OUT_TUSER_W-1:0]                    m_axis_tuser,
-  output logic                                      m_axis_tlast,
+    output logic                   m_axis_tvalid,
+    input  logic                   m_axis_tready,
+    output logic [OUT_TDATA_W-1:0] m_axis_tdata,
+    output logic [OUT_TUSER_W-1:0] m_axis_tuser,
+    output logic                   m_axis_tlast,
 
-  input  logic                                      psel,
-  input  logic                                      penable,
-  input  logic                                      pwrite,
-  input  logic [APB_ADDR_W-1:0]                     paddr,
-  input  logic [APB_DATA_W-1:0]                     pwdata,
-  input  logic [APB_DATA_W/8-1:0]                   pstrb,
-  input  logic [2:0]                                pprot,
-  output logic                                      pready,
-  output logic [APB_DATA_W-1:0]                     prdata,
-  output logic                                      pslverr,
+    input  logic                    psel,
+    input  logic                    penable,
+    input  logic                    pwrite,
+    input  logic [  APB_ADDR_W-1:0] paddr,
+    input  logic [  APB_DATA_W-1:0] pwdata,
+    input  logic [APB_DATA_W/8-1:0] pstrb,
+    input  logic [             2:0] pprot,
+    output logic                    pready,
+    output logic [  APB_DATA_W-1:0] prdata,
+    output logic                    pslverr,
 
-  output logic                                      irq
+    output logic irq
 );
 
   localparam int unsigned NA = CFG.num_ant;
@@ -40,98 +40,98 @@ module lgn_cofdm_rx
   logic clear;
 
   lgn_reset_sync u_reset_sync (
-    .clk      (clk),
-    .rst_in_n (rst_n),
-    .rst_out_n(rst_sync_n)
+      .clk      (clk),
+      .rst_in_n (rst_n),
+      .rst_out_n(rst_sync_n)
   );
 
   // registers
-  rx_cfg_t     rx_cfg;
-  rx_status_t  rx_status;
-  logic        clear_req;
-  logic        hdr_valid;
-  hdr_result_t hdr_result;
-  logic [NUM_COUNTERS-1:0] cnt_inc;
-  logic        event_valid;
-  event_t      event_entry;
-  logic        cfg_error;
+  rx_cfg_t                        rx_cfg;
+  rx_status_t                     rx_status;
+  logic                           clear_req;
+  logic                           hdr_valid;
+  hdr_result_t                    hdr_result;
+  logic        [NUM_COUNTERS-1:0] cnt_inc;
+  logic                           event_valid;
+  event_t                         event_entry;
+  logic                           cfg_error;
 
   lgn_regs #(
-    .CFG         (CFG),
-    .rx_cfg_t    (rx_cfg_t),
-    .rx_status_t (rx_status_t),
-    .hdr_result_t(hdr_result_t),
-    .event_t     (event_t)
+      .CFG         (CFG),
+      .rx_cfg_t    (rx_cfg_t),
+      .rx_status_t (rx_status_t),
+      .hdr_result_t(hdr_result_t),
+      .event_t     (event_t)
   ) u_regs (
-    .clk        (clk),
-    .rst_n      (rst_sync_n),
-    .psel       (psel),
-    .penable    (penable),
-    .pwrite     (pwrite),
-    .paddr      (paddr),
-    .pwdata     (pwdata),
-    .pstrb      (pstrb),
-    .pprot      (pprot),
-    .pready     (pready),
-    .prdata     (prdata),
-    .pslverr    (pslverr),
-    .cfg        (rx_cfg),
-    .clear_req  (clear_req),
-    .status     (rx_status),
-    .hdr_valid  (hdr_valid),
-    .hdr        (hdr_result),
-    .cnt_inc    (cnt_inc),
-    .event_valid(event_valid),
-    .event_entry(event_entry),
-    .irq        (irq)
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .psel       (psel),
+      .penable    (penable),
+      .pwrite     (pwrite),
+      .paddr      (paddr),
+      .pwdata     (pwdata),
+      .pstrb      (pstrb),
+      .pprot      (pprot),
+      .pready     (pready),
+      .prdata     (prdata),
+      .pslverr    (pslverr),
+      .cfg        (rx_cfg),
+      .clear_req  (clear_req),
+      .status     (rx_status),
+      .hdr_valid  (hdr_valid),
+      .hdr        (hdr_result),
+      .cnt_inc    (cnt_inc),
+      .event_valid(event_valid),
+      .event_entry(event_entry),
+      .irq        (irq)
   );
 
   // input pairing
-  logic        pair_valid;
-  pair_t       pair_raw;
-  logic [SIDX_W-1:0] pair_sidx;
-  logic        skew_error;
+  logic               pair_valid;
+  pair_t              pair_raw;
+  logic  [SIDX_W-1:0] pair_sidx;
+  logic               skew_error;
 
   lgn_input_pair #(
-    .CFG   (CFG),
-    .pair_t(pair_t)
+      .CFG   (CFG),
+      .pair_t(pair_t)
   ) u_input_pair (
-    .clk          (clk),
-    .rst_n        (rst_sync_n),
-    .clear        (clear),
-    .s_axis_tvalid(s_axis_tvalid),
-    .s_axis_tready(s_axis_tready),
-    .s_axis_tdata (s_axis_tdata),
-    .pair_valid   (pair_valid),
-    .pair         (pair_raw),
-    .pair_sidx    (pair_sidx),
-    .skew_error   (skew_error)
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .clear        (clear),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .pair_valid   (pair_valid),
+      .pair         (pair_raw),
+      .pair_sidx    (pair_sidx),
+      .skew_error   (skew_error)
   );
 
   // agc, one loop per antenna
-  logic                         agc_freeze;
-  logic                         agc_step_enable;
-  logic [NA-1:0]                agc_blank;
-  logic [NA-1:0][GAIN_W-1:0]    agc_tag;
-  pair_t                        pair_tagged;
+  logic                       agc_freeze;
+  logic                       agc_step_enable;
+  logic  [NA-1:0]             agc_blank;
+  logic  [NA-1:0][GAIN_W-1:0] agc_tag;
+  pair_t                      pair_tagged;
 
   for (genvar a = 0; a < NA; a++) begin : g_agc
     lgn_agc #(
-      .CFG   (CFG),
-      .cplx_t(cplx_t)
+        .CFG   (CFG),
+        .cplx_t(cplx_t)
     ) u_agc (
-      .clk         (clk),
-      .rst_n       (rst_sync_n),
-      .clear       (clear),
-      .cfg         (rx_cfg.agc),
-      .sample_valid(pair_valid),
-      .sample      (pair_raw.sample[a]),
-      .freeze      (agc_freeze),
-      .step_enable (agc_step_enable),
-      .gain_code   (gain_code[a]),
-      .gain_update (gain_update[a]),
-      .tag         (agc_tag[a]),
-      .blank       (agc_blank[a])
+        .clk         (clk),
+        .rst_n       (rst_sync_n),
+        .clear       (clear),
+        .cfg         (rx_cfg.agc),
+        .sample_valid(pair_valid),
+        .sample      (pair_raw.sample[a]),
+        .freeze      (agc_freeze),
+        .step_enable (agc_step_enable),
+        .gain_code   (gain_code[a]),
+        .gain_update (gain_update[a]),
+        .tag         (agc_tag[a]),
+        .blank       (agc_blank[a])
     );
   end
 
@@ -144,71 +144,71 @@ module lgn_cofdm_rx
   end
 
   // sample buffer
-  logic        tap_valid;
-  pair_t       tap_cur;
-  pair_t       tap_half;
-  pair_t       tap_full;
-  logic [SIDX_W-1:0] tap_sidx;
-  logic [LOG2N_W-1:0] search_log2n;
+  logic                      tap_valid;
+  pair_t                     tap_cur;
+  pair_t                     tap_half;
+  pair_t                     tap_full;
+  logic        [ SIDX_W-1:0] tap_sidx;
+  logic        [LOG2N_W-1:0] search_log2n;
 
-  logic        buf_req_valid;
-  logic        buf_req_ready;
-  burst_req_t  buf_req;
-  logic        buf_beat_valid;
-  logic        buf_beat_ready;
-  burst_beat_t buf_beat;
-  logic        overrun;
+  logic                      buf_req_valid;
+  logic                      buf_req_ready;
+  burst_req_t                buf_req;
+  logic                      buf_beat_valid;
+  logic                      buf_beat_ready;
+  burst_beat_t               buf_beat;
+  logic                      overrun;
 
   lgn_sample_buffer #(
-    .CFG         (CFG),
-    .pair_t      (pair_t),
-    .burst_req_t (burst_req_t),
-    .burst_beat_t(burst_beat_t)
+      .CFG         (CFG),
+      .pair_t      (pair_t),
+      .burst_req_t (burst_req_t),
+      .burst_beat_t(burst_beat_t)
   ) u_sample_buffer (
-    .clk            (clk),
-    .rst_n          (rst_sync_n),
-    .clear          (clear),
-    .wr_valid       (pair_valid),
-    .wr_pair        (pair_tagged),
-    .wr_sidx        (pair_sidx),
-    .log2n          (search_log2n),
-    .tap_valid      (tap_valid),
-    .tap_cur        (tap_cur),
-    .tap_half       (tap_half),
-    .tap_full       (tap_full),
-    .tap_sidx       (tap_sidx),
-    .burst_req_valid(buf_req_valid),
-    .burst_req_ready(buf_req_ready),
-    .burst_req      (buf_req),
-    .burst_valid    (buf_beat_valid),
-    .burst_ready    (buf_beat_ready),
-    .burst          (buf_beat),
-    .overrun        (overrun)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .clear          (clear),
+      .wr_valid       (pair_valid),
+      .wr_pair        (pair_tagged),
+      .wr_sidx        (pair_sidx),
+      .log2n          (search_log2n),
+      .tap_valid      (tap_valid),
+      .tap_cur        (tap_cur),
+      .tap_half       (tap_half),
+      .tap_full       (tap_full),
+      .tap_sidx       (tap_sidx),
+      .burst_req_valid(buf_req_valid),
+      .burst_req_ready(buf_req_ready),
+      .burst_req      (buf_req),
+      .burst_valid    (buf_beat_valid),
+      .burst_ready    (buf_beat_ready),
+      .burst          (buf_beat),
+      .overrun        (overrun)
   );
 
   // burst request arbitration, fft first
-  logic        fft_req_valid;
-  logic        fft_req_ready;
-  burst_req_t  fft_req;
-  logic        xc_req_valid;
-  logic        xc_req_ready;
-  burst_req_t  xc_req;
+  logic       fft_req_valid;
+  logic       fft_req_ready;
+  burst_req_t fft_req;
+  logic       xc_req_valid;
+  logic       xc_req_ready;
+  burst_req_t xc_req;
 
   lgn_burst_arbiter #(
-    .burst_req_t(burst_req_t)
+      .burst_req_t(burst_req_t)
   ) u_burst_arbiter (
-    .clk         (clk),
-    .rst_n       (rst_sync_n),
-    .clear       (clear),
-    .a_valid     (fft_req_valid),
-    .a_ready     (fft_req_ready),
-    .a_req       (fft_req),
-    .b_valid     (xc_req_valid),
-    .b_ready     (xc_req_ready),
-    .b_req       (xc_req),
-    .out_valid   (buf_req_valid),
-    .out_ready   (buf_req_ready),
-    .out_req     (buf_req)
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .clear    (clear),
+      .a_valid  (fft_req_valid),
+      .a_ready  (fft_req_ready),
+      .a_req    (fft_req),
+      .b_valid  (xc_req_valid),
+      .b_ready  (xc_req_ready),
+      .b_req    (xc_req),
+      .out_valid(buf_req_valid),
+      .out_ready(buf_req_ready),
+      .out_req  (buf_req)
   );
 
   // preamble detector
@@ -229,105 +229,105 @@ module lgn_cofdm_rx
   assign det_cfg = rx_cfg.det;
 
   lgn_preamble_detector #(
-    .CFG         (CFG),
-    .pair_t      (pair_t),
-    .detect_t    (detect_t),
-    .xcorr_req_t (xcorr_req_t),
-    .xcorr_rsp_t (xcorr_rsp_t),
-    .burst_req_t (burst_req_t),
-    .burst_beat_t(burst_beat_t)
+      .CFG         (CFG),
+      .pair_t      (pair_t),
+      .detect_t    (detect_t),
+      .xcorr_req_t (xcorr_req_t),
+      .xcorr_rsp_t (xcorr_rsp_t),
+      .burst_req_t (burst_req_t),
+      .burst_beat_t(burst_beat_t)
   ) u_preamble_detector (
-    .clk            (clk),
-    .rst_n          (rst_sync_n),
-    .clear          (clear),
-    .cfg            (det_cfg),
-    .enable         (det_enable),
-    .log2n          (search_log2n),
-    .blank          (|agc_blank),
-    .tap_valid      (tap_valid),
-    .tap_cur        (tap_cur),
-    .tap_half       (tap_half),
-    .tap_full       (tap_full),
-    .tap_sidx       (tap_sidx),
-    .det_valid      (det_valid),
-    .det_ready      (det_ready),
-    .det            (det),
-    .xcorr_req_valid(xcorr_req_valid),
-    .xcorr_req_ready(xcorr_req_ready),
-    .xcorr_req      (xcorr_req),
-    .xcorr_rsp_valid(xcorr_rsp_valid),
-    .xcorr_rsp      (xcorr_rsp),
-    .burst_req_valid(xc_req_valid),
-    .burst_req_ready(xc_req_ready),
-    .burst_req      (xc_req),
-    .burst_valid    (xc_beat_valid),
-    .burst_ready    (xc_beat_ready),
-    .burst          (xc_beat)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .clear          (clear),
+      .cfg            (det_cfg),
+      .enable         (det_enable),
+      .log2n          (search_log2n),
+      .blank          (|agc_blank),
+      .tap_valid      (tap_valid),
+      .tap_cur        (tap_cur),
+      .tap_half       (tap_half),
+      .tap_full       (tap_full),
+      .tap_sidx       (tap_sidx),
+      .det_valid      (det_valid),
+      .det_ready      (det_ready),
+      .det            (det),
+      .xcorr_req_valid(xcorr_req_valid),
+      .xcorr_req_ready(xcorr_req_ready),
+      .xcorr_req      (xcorr_req),
+      .xcorr_rsp_valid(xcorr_rsp_valid),
+      .xcorr_rsp      (xcorr_rsp),
+      .burst_req_valid(xc_req_valid),
+      .burst_req_ready(xc_req_ready),
+      .burst_req      (xc_req),
+      .burst_valid    (xc_beat_valid),
+      .burst_ready    (xc_beat_ready),
+      .burst          (xc_beat)
   );
 
   // frequency recovery
-  logic          cfo_set_valid;
-  detect_t       cfo_set;
-  logic          search_req_valid;
-  logic          search_req_ready;
-  logic [SLOT_W-1:0] search_slot;
-  frame_ctx_t    search_ctx;
-  logic          search_done_valid;
-  int_cfo_t      search_done;
-  logic          fft_beat_in_valid;
-  logic          fft_beat_in_ready;
-  burst_beat_t   fft_beat_in;
-  logic          rd_b_valid;
-  logic          rd_b_ready;
-  symbuf_req_t   rd_b;
-  logic          rsp_b_valid;
-  symbuf_rsp_t   rsp_b;
-  logic          report_valid;
-  pilot_report_t report;
-  logic          track_enable;
-  logic signed [PHASE_W-1:0] cfo_word;
+  logic                        cfo_set_valid;
+  detect_t                     cfo_set;
+  logic                        search_req_valid;
+  logic                        search_req_ready;
+  logic          [ SLOT_W-1:0] search_slot;
+  frame_ctx_t                  search_ctx;
+  logic                        search_done_valid;
+  int_cfo_t                    search_done;
+  logic                        fft_beat_in_valid;
+  logic                        fft_beat_in_ready;
+  burst_beat_t                 fft_beat_in;
+  logic                        rd_b_valid;
+  logic                        rd_b_ready;
+  symbuf_req_t                 rd_b;
+  logic                        rsp_b_valid;
+  symbuf_rsp_t                 rsp_b;
+  logic                        report_valid;
+  pilot_report_t               report;
+  logic                        track_enable;
+  logic signed   [PHASE_W-1:0] cfo_word;
 
   lgn_freq_recovery #(
-    .CFG           (CFG),
-    .burst_beat_t  (burst_beat_t),
-    .detect_t      (detect_t),
-    .int_cfo_t     (int_cfo_t),
-    .pilot_report_t(pilot_report_t),
-    .symbuf_req_t  (symbuf_req_t),
-    .symbuf_rsp_t  (symbuf_rsp_t),
-    .frame_ctx_t   (frame_ctx_t)
+      .CFG           (CFG),
+      .burst_beat_t  (burst_beat_t),
+      .detect_t      (detect_t),
+      .int_cfo_t     (int_cfo_t),
+      .pilot_report_t(pilot_report_t),
+      .symbuf_req_t  (symbuf_req_t),
+      .symbuf_rsp_t  (symbuf_rsp_t),
+      .frame_ctx_t   (frame_ctx_t)
   ) u_freq_recovery (
-    .clk              (clk),
-    .rst_n            (rst_sync_n),
-    .clear            (clear),
-    .cfo_init         (rx_cfg.cfo_init),
-    .track_gain       (rx_cfg.track_gain),
-    .set_valid        (cfo_set_valid),
-    .set              (cfo_set),
-    .in_valid         (buf_beat_valid),
-    .in_ready         (buf_beat_ready),
-    .in               (buf_beat),
-    .fft_valid        (fft_beat_in_valid),
-    .fft_ready        (fft_beat_in_ready),
-    .fft              (fft_beat_in),
-    .xcorr_valid      (xc_beat_valid),
-    .xcorr_ready      (xc_beat_ready),
-    .xcorr            (xc_beat),
-    .search_req_valid (search_req_valid),
-    .search_req_ready (search_req_ready),
-    .search_slot      (search_slot),
-    .search_ctx       (search_ctx),
-    .search_done_valid(search_done_valid),
-    .search_done      (search_done),
-    .rd_valid         (rd_b_valid),
-    .rd_ready         (rd_b_ready),
-    .rd               (rd_b),
-    .rsp_valid        (rsp_b_valid),
-    .rsp              (rsp_b),
-    .track_enable     (track_enable),
-    .report_valid     (report_valid),
-    .report           (report),
-    .cfo              (cfo_word)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .clear            (clear),
+      .cfo_init         (rx_cfg.cfo_init),
+      .track_gain       (rx_cfg.track_gain),
+      .set_valid        (cfo_set_valid),
+      .set              (cfo_set),
+      .in_valid         (buf_beat_valid),
+      .in_ready         (buf_beat_ready),
+      .in               (buf_beat),
+      .fft_valid        (fft_beat_in_valid),
+      .fft_ready        (fft_beat_in_ready),
+      .fft              (fft_beat_in),
+      .xcorr_valid      (xc_beat_valid),
+      .xcorr_ready      (xc_beat_ready),
+      .xcorr            (xc_beat),
+      .search_req_valid (search_req_valid),
+      .search_req_ready (search_req_ready),
+      .search_slot      (search_slot),
+      .search_ctx       (search_ctx),
+      .search_done_valid(search_done_valid),
+      .search_done      (search_done),
+      .rd_valid         (rd_b_valid),
+      .rd_ready         (rd_b_ready),
+      .rd               (rd_b),
+      .rsp_valid        (rsp_b_valid),
+      .rsp              (rsp_b),
+      .track_enable     (track_enable),
+      .report_valid     (report_valid),
+      .report           (report),
+      .cfo              (cfo_word)
   );
 
   // fft
@@ -342,80 +342,80 @@ module lgn_cofdm_rx
   logic      fft_sat;
 
   lgn_fft #(
-    .CFG         (CFG),
-    .fft_job_t   (fft_job_t),
-    .burst_req_t (burst_req_t),
-    .burst_beat_t(burst_beat_t),
-    .fft_beat_t  (fft_beat_t),
-    .fft_done_t  (fft_done_t)
+      .CFG         (CFG),
+      .fft_job_t   (fft_job_t),
+      .burst_req_t (burst_req_t),
+      .burst_beat_t(burst_beat_t),
+      .fft_beat_t  (fft_beat_t),
+      .fft_done_t  (fft_done_t)
   ) u_fft (
-    .clk            (clk),
-    .rst_n          (rst_sync_n),
-    .clear          (clear),
-    .job_valid      (job_valid),
-    .job_ready      (job_ready),
-    .job            (job),
-    .burst_req_valid(fft_req_valid),
-    .burst_req_ready(fft_req_ready),
-    .burst_req      (fft_req),
-    .in_valid       (fft_beat_in_valid),
-    .in_ready       (fft_beat_in_ready),
-    .in             (fft_beat_in),
-    .out_valid      (fft_out_valid),
-    .out            (fft_out),
-    .out_job        (fft_out_job),
-    .done_valid     (fft_done_valid),
-    .done           (fft_done),
-    .saturated      (fft_sat)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .clear          (clear),
+      .job_valid      (job_valid),
+      .job_ready      (job_ready),
+      .job            (job),
+      .burst_req_valid(fft_req_valid),
+      .burst_req_ready(fft_req_ready),
+      .burst_req      (fft_req),
+      .in_valid       (fft_beat_in_valid),
+      .in_ready       (fft_beat_in_ready),
+      .in             (fft_beat_in),
+      .out_valid      (fft_out_valid),
+      .out            (fft_out),
+      .out_job        (fft_out_job),
+      .done_valid     (fft_done_valid),
+      .done           (fft_done),
+      .saturated      (fft_sat)
   );
 
   // symbol buffer
-  logic                       desc_wr_valid;
-  logic [SLOT_W-1:0]          desc_wr_slot;
-  slot_desc_t                 desc_wr;
-  slot_desc_t [NUM_SLOTS-1:0] desc;
-  logic [NUM_SLOTS-1:0]       slot_busy;
-  logic                       rd_a_valid;
-  logic                       rd_a_ready;
-  symbuf_req_t                rd_a;
-  logic                       rsp_a_valid;
-  symbuf_rsp_t                rsp_a;
+  logic                        desc_wr_valid;
+  logic        [   SLOT_W-1:0] desc_wr_slot;
+  slot_desc_t                  desc_wr;
+  slot_desc_t  [NUM_SLOTS-1:0] desc;
+  logic        [NUM_SLOTS-1:0] slot_busy;
+  logic                        rd_a_valid;
+  logic                        rd_a_ready;
+  symbuf_req_t                 rd_a;
+  logic                        rsp_a_valid;
+  symbuf_rsp_t                 rsp_a;
 
   lgn_symbol_buffer #(
-    .CFG         (CFG),
-    .fft_beat_t  (fft_beat_t),
-    .fft_job_t   (fft_job_t),
-    .fft_done_t  (fft_done_t),
-    .slot_desc_t (slot_desc_t),
-    .pilot_report_t(pilot_report_t),
-    .symbuf_req_t(symbuf_req_t),
-    .symbuf_rsp_t(symbuf_rsp_t)
+      .CFG           (CFG),
+      .fft_beat_t    (fft_beat_t),
+      .fft_job_t     (fft_job_t),
+      .fft_done_t    (fft_done_t),
+      .slot_desc_t   (slot_desc_t),
+      .pilot_report_t(pilot_report_t),
+      .symbuf_req_t  (symbuf_req_t),
+      .symbuf_rsp_t  (symbuf_rsp_t)
   ) u_symbol_buffer (
-    .clk          (clk),
-    .rst_n        (rst_sync_n),
-    .clear        (clear),
-    .wr_valid     (fft_out_valid),
-    .wr           (fft_out),
-    .wr_job       (fft_out_job),
-    .done_valid   (fft_done_valid),
-    .done         (fft_done),
-    .report_valid (report_valid),
-    .report       (report),
-    .desc_wr_valid(desc_wr_valid),
-    .desc_wr_slot (desc_wr_slot),
-    .desc_wr      (desc_wr),
-    .desc         (desc),
-    .slot_busy    (slot_busy),
-    .rd_a_valid   (rd_a_valid),
-    .rd_a_ready   (rd_a_ready),
-    .rd_a         (rd_a),
-    .rsp_a_valid  (rsp_a_valid),
-    .rsp_a        (rsp_a),
-    .rd_b_valid   (rd_b_valid),
-    .rd_b_ready   (rd_b_ready),
-    .rd_b         (rd_b),
-    .rsp_b_valid  (rsp_b_valid),
-    .rsp_b        (rsp_b)
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .clear        (clear),
+      .wr_valid     (fft_out_valid),
+      .wr           (fft_out),
+      .wr_job       (fft_out_job),
+      .done_valid   (fft_done_valid),
+      .done         (fft_done),
+      .report_valid (report_valid),
+      .report       (report),
+      .desc_wr_valid(desc_wr_valid),
+      .desc_wr_slot (desc_wr_slot),
+      .desc_wr      (desc_wr),
+      .desc         (desc),
+      .slot_busy    (slot_busy),
+      .rd_a_valid   (rd_a_valid),
+      .rd_a_ready   (rd_a_ready),
+      .rd_a         (rd_a),
+      .rsp_a_valid  (rsp_a_valid),
+      .rsp_a        (rsp_a),
+      .rd_b_valid   (rd_b_valid),
+      .rd_b_ready   (rd_b_ready),
+      .rd_b         (rd_b),
+      .rsp_b_valid  (rsp_b_valid),
+      .rsp_b        (rsp_b)
   );
 
   // pilot estimator
@@ -427,88 +427,88 @@ module lgn_cofdm_rx
   chest_beat_t chest;
 
   lgn_pilot_estimator #(
-    .CFG           (CFG),
-    .fft_beat_t    (fft_beat_t),
-    .fft_job_t     (fft_job_t),
-    .fft_done_t    (fft_done_t),
-    .chest_req_t   (chest_req_t),
-    .chest_beat_t  (chest_beat_t),
-    .pilot_report_t(pilot_report_t),
-    .int_cfo_t     (int_cfo_t),
-    .xcorr_rsp_t   (xcorr_rsp_t)
+      .CFG           (CFG),
+      .fft_beat_t    (fft_beat_t),
+      .fft_job_t     (fft_job_t),
+      .fft_done_t    (fft_done_t),
+      .chest_req_t   (chest_req_t),
+      .chest_beat_t  (chest_beat_t),
+      .pilot_report_t(pilot_report_t),
+      .int_cfo_t     (int_cfo_t),
+      .xcorr_rsp_t   (xcorr_rsp_t)
   ) u_pilot_estimator (
-    .clk            (clk),
-    .rst_n          (rst_sync_n),
-    .clear          (clear),
-    .time_interp    (rx_cfg.time_interp),
-    .fft_valid      (fft_out_valid),
-    .fft            (fft_out),
-    .fft_job        (fft_out_job),
-    .fft_done_valid (fft_done_valid),
-    .fft_done       (fft_done),
-    .int_cfo_valid  (search_done_valid),
-    .int_cfo        (search_done),
-    .xcorr_valid    (xcorr_rsp_valid),
-    .xcorr          (xcorr_rsp),
-    .chest_req_valid(chest_req_valid),
-    .chest_req_ready(chest_req_ready),
-    .chest_req      (chest_req),
-    .chest_valid    (chest_valid),
-    .chest_ready    (chest_ready),
-    .chest          (chest),
-    .report_valid   (report_valid),
-    .report         (report)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .clear          (clear),
+      .time_interp    (rx_cfg.time_interp),
+      .fft_valid      (fft_out_valid),
+      .fft            (fft_out),
+      .fft_job        (fft_out_job),
+      .fft_done_valid (fft_done_valid),
+      .fft_done       (fft_done),
+      .int_cfo_valid  (search_done_valid),
+      .int_cfo        (search_done),
+      .xcorr_valid    (xcorr_rsp_valid),
+      .xcorr          (xcorr_rsp),
+      .chest_req_valid(chest_req_valid),
+      .chest_req_ready(chest_req_ready),
+      .chest_req      (chest_req),
+      .chest_valid    (chest_valid),
+      .chest_ready    (chest_ready),
+      .chest          (chest),
+      .report_valid   (report_valid),
+      .report         (report)
   );
 
   // pass pipeline
-  logic          pass_valid;
-  logic          pass_ready;
-  pass_req_t     pass;
-  logic          pass_done;
-  logic          llr_valid;
-  logic          llr_ready;
-  llr_beat_t     llr;
-  logic          soft_valid;
-  logic          soft_ready;
-  hdr_soft_t     soft_bit;
-  logic          llr_sat;
+  logic      pass_valid;
+  logic      pass_ready;
+  pass_req_t pass;
+  logic      pass_done;
+  logic      llr_valid;
+  logic      llr_ready;
+  llr_beat_t llr;
+  logic      soft_valid;
+  logic      soft_ready;
+  hdr_soft_t soft_bit;
+  logic      llr_sat;
 
   lgn_reestimator #(
-    .CFG           (CFG),
-    .pass_req_t    (pass_req_t),
-    .chest_req_t   (chest_req_t),
-    .chest_beat_t  (chest_beat_t),
-    .symbuf_req_t  (symbuf_req_t),
-    .symbuf_rsp_t  (symbuf_rsp_t),
-    .llr_beat_t    (llr_beat_t),
-    .hdr_soft_t    (hdr_soft_t)
+      .CFG         (CFG),
+      .pass_req_t  (pass_req_t),
+      .chest_req_t (chest_req_t),
+      .chest_beat_t(chest_beat_t),
+      .symbuf_req_t(symbuf_req_t),
+      .symbuf_rsp_t(symbuf_rsp_t),
+      .llr_beat_t  (llr_beat_t),
+      .hdr_soft_t  (hdr_soft_t)
   ) u_reestimator (
-    .clk            (clk),
-    .rst_n          (rst_sync_n),
-    .clear          (clear),
-    .iterations     (rx_cfg.iterations),
-    .pass_valid     (pass_valid),
-    .pass_ready     (pass_ready),
-    .pass           (pass),
-    .pass_done      (pass_done),
-    .chest_req_valid(chest_req_valid),
-    .chest_req_ready(chest_req_ready),
-    .chest_req      (chest_req),
-    .chest_valid    (chest_valid),
-    .chest_ready    (chest_ready),
-    .chest          (chest),
-    .rd_valid       (rd_a_valid),
-    .rd_ready       (rd_a_ready),
-    .rd             (rd_a),
-    .rsp_valid      (rsp_a_valid),
-    .rsp            (rsp_a),
-    .out_valid      (llr_valid),
-    .out_ready      (llr_ready),
-    .out            (llr),
-    .soft_valid     (soft_valid),
-    .soft_ready     (soft_ready),
-    .soft_bit          (soft_bit),
-    .llr_saturated  (llr_sat)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .clear          (clear),
+      .iterations     (rx_cfg.iterations),
+      .pass_valid     (pass_valid),
+      .pass_ready     (pass_ready),
+      .pass           (pass),
+      .pass_done      (pass_done),
+      .chest_req_valid(chest_req_valid),
+      .chest_req_ready(chest_req_ready),
+      .chest_req      (chest_req),
+      .chest_valid    (chest_valid),
+      .chest_ready    (chest_ready),
+      .chest          (chest),
+      .rd_valid       (rd_a_valid),
+      .rd_ready       (rd_a_ready),
+      .rd             (rd_a),
+      .rsp_valid      (rsp_a_valid),
+      .rsp            (rsp_a),
+      .out_valid      (llr_valid),
+      .out_ready      (llr_ready),
+      .out            (llr),
+      .soft_valid     (soft_valid),
+      .soft_ready     (soft_ready),
+      .soft_bit       (soft_bit),
+      .llr_saturated  (llr_sat)
   );
 
   // header decoder
@@ -516,171 +516,167 @@ module lgn_cofdm_rx
   frame_ctx_t hdr_ctx;
 
   lgn_header_decoder #(
-    .hdr_soft_t  (hdr_soft_t),
-    .hdr_result_t(hdr_result_t),
-    .frame_ctx_t (frame_ctx_t)
+      .hdr_soft_t  (hdr_soft_t),
+      .hdr_result_t(hdr_result_t),
+      .frame_ctx_t (frame_ctx_t)
   ) u_header_decoder (
-    .clk         (clk),
-    .rst_n       (rst_sync_n),
-    .clear       (clear),
-    .start       (hdr_start),
-    .ctx         (hdr_ctx),
-    .soft_valid  (soft_valid),
-    .soft_ready  (soft_ready),
-    .soft_bit       (soft_bit),
-    .result_valid(hdr_valid),
-    .result      (hdr_result)
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .clear       (clear),
+      .start       (hdr_start),
+      .ctx         (hdr_ctx),
+      .soft_valid  (soft_valid),
+      .soft_ready  (soft_ready),
+      .soft_bit    (soft_bit),
+      .result_valid(hdr_valid),
+      .result      (hdr_result)
   );
 
   // output
-  logic [LOG2N_W-1:0] out_log2n;
-  logic        close_req;
-  end_status_e close_status;
-  logic        close_done;
-  logic        frame_open;
-  logic        frame_sent;
+  logic        [LOG2N_W-1:0] out_log2n;
+  logic                      close_req;
+  end_status_e               close_status;
+  logic                      close_done;
+  logic                      frame_open;
+  logic                      frame_sent;
 
   lgn_output #(
-    .CFG       (CFG),
-    .llr_beat_t(llr_beat_t)
+      .CFG       (CFG),
+      .llr_beat_t(llr_beat_t)
   ) u_output (
-    .clk          (clk),
-    .rst_n        (rst_sync_n),
-    .clear        (clear),
-    .in_valid     (llr_valid),
-    .in_ready     (llr_ready),
-    .in           (llr),
-    .frame_log2n  (out_log2n),
-    .close_req    (close_req),
-    .close_status (close_status),
-    .close_done   (close_done),
-    .frame_open   (frame_open),
-    .frame_sent   (frame_sent),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tdata (m_axis_tdata),
-    .m_axis_tuser (m_axis_tuser),
-    .m_axis_tlast (m_axis_tlast)
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .clear        (clear),
+      .in_valid     (llr_valid),
+      .in_ready     (llr_ready),
+      .in           (llr),
+      .frame_log2n  (out_log2n),
+      .close_req    (close_req),
+      .close_status (close_status),
+      .close_done   (close_done),
+      .frame_open   (frame_open),
+      .frame_sent   (frame_sent),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tlast (m_axis_tlast)
   );
 
   // lock supervisor
-  lock_state_e lock_state;
-  logic        sup_erase;
-  logic        sup_search;
-  logic        seq_frame_start;
-  logic        seq_frame_end;
-  logic        seq_false_alarm;
-  logic        seq_cut;
-  logic [NUM_COUNTERS-1:0] sup_cnt_inc;
-  logic [NUM_COUNTERS-1:0] seq_cnt_inc;
+  lock_state_e                    lock_state;
+  logic                           sup_erase;
+  logic                           sym_out;
+  logic                           seq_frame_start;
+  logic                           seq_frame_end;
+  logic                           seq_false_alarm;
+  logic                           seq_cut;
+  logic        [NUM_COUNTERS-1:0] sup_cnt_inc;
+  logic        [NUM_COUNTERS-1:0] seq_cnt_inc;
 
   lgn_lock_supervisor #(
-    .CFG           (CFG),
-    .lock_cfg_t    (lock_cfg_t),
-    .pilot_report_t(pilot_report_t),
-    .hdr_result_t  (hdr_result_t),
-    .event_t       (event_t)
+      .hdr_result_t(hdr_result_t),
+      .event_t     (event_t)
   ) u_lock_supervisor (
-    .clk         (clk),
-    .rst_n       (rst_sync_n),
-    .clear       (clear),
-    .cfg         (rx_cfg.lock),
-    .frame_start (seq_frame_start),
-    .frame_end   (seq_frame_end),
-    .false_alarm (seq_false_alarm),
-    .cut         (seq_cut),
-    .cfg_error   (cfg_error),
-    .skew_error  (skew_error),
-    .hdr_valid   (hdr_valid),
-    .hdr         (hdr_result),
-    .report_valid(report_valid),
-    .report      (report),
-    .lock_state  (lock_state),
-    .erase       (sup_erase),
-    .search      (sup_search),
-    .cnt_inc     (sup_cnt_inc),
-    .event_valid (event_valid),
-    .event_entry (event_entry)
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .clear      (clear),
+      .frame_start(seq_frame_start),
+      .frame_end  (seq_frame_end),
+      .false_alarm(seq_false_alarm),
+      .cut        (seq_cut),
+      .cfg_error  (cfg_error),
+      .skew_error (skew_error),
+      .hdr_valid  (hdr_valid),
+      .hdr        (hdr_result),
+      .lock_state (lock_state),
+      .erase      (sup_erase),
+      .cnt_inc    (sup_cnt_inc),
+      .event_valid(event_valid),
+      .event_entry(event_entry)
   );
 
   // sequencer
   lgn_sequencer #(
-    .CFG         (CFG),
-    .rx_cfg_t    (rx_cfg_t),
-    .detect_t    (detect_t),
-    .xcorr_req_t (xcorr_req_t),
-    .xcorr_rsp_t (xcorr_rsp_t),
-    .int_cfo_t   (int_cfo_t),
-    .fft_job_t   (fft_job_t),
-    .fft_done_t  (fft_done_t),
-    .slot_desc_t (slot_desc_t),
-    .pass_req_t  (pass_req_t),
-    .hdr_result_t(hdr_result_t),
-    .frame_ctx_t (frame_ctx_t)
+      .CFG         (CFG),
+      .rx_cfg_t    (rx_cfg_t),
+      .detect_t    (detect_t),
+      .xcorr_req_t (xcorr_req_t),
+      .xcorr_rsp_t (xcorr_rsp_t),
+      .int_cfo_t   (int_cfo_t),
+      .fft_job_t   (fft_job_t),
+      .fft_done_t  (fft_done_t),
+      .slot_desc_t (slot_desc_t),
+      .pass_req_t  (pass_req_t),
+      .hdr_result_t(hdr_result_t),
+      .frame_ctx_t (frame_ctx_t)
   ) u_sequencer (
-    .clk              (clk),
-    .rst_n            (rst_sync_n),
-    .clear_req        (clear_req),
-    .clear            (clear),
-    .cfg              (rx_cfg),
-    .cfg_error        (cfg_error),
-    .pair_valid       (pair_valid),
-    .pair_sidx        (pair_sidx),
-    .search_log2n     (search_log2n),
-    .det_enable       (det_enable),
-    .det_valid        (det_valid),
-    .det_ready        (det_ready),
-    .det              (det),
-    .cfo_set_valid    (cfo_set_valid),
-    .cfo_set          (cfo_set),
-    .search_req_valid (search_req_valid),
-    .search_req_ready (search_req_ready),
-    .search_slot      (search_slot),
-    .search_ctx       (search_ctx),
-    .search_done_valid(search_done_valid),
-    .search_done      (search_done),
-    .xcorr_req_valid  (xcorr_req_valid),
-    .xcorr_req_ready  (xcorr_req_ready),
-    .xcorr_req        (xcorr_req),
-    .xcorr_rsp_valid  (xcorr_rsp_valid),
-    .xcorr_rsp        (xcorr_rsp),
-    .track_enable     (track_enable),
-    .job_valid        (job_valid),
-    .job_ready        (job_ready),
-    .job              (job),
-    .fft_done_valid   (fft_done_valid),
-    .fft_done         (fft_done),
-    .overrun          (overrun),
-    .desc_wr_valid    (desc_wr_valid),
-    .desc_wr_slot     (desc_wr_slot),
-    .desc_wr          (desc_wr),
-    .desc             (desc),
-    .slot_busy        (slot_busy),
-    .pass_valid       (pass_valid),
-    .pass_ready       (pass_ready),
-    .pass             (pass),
-    .pass_done        (pass_done),
-    .hdr_start        (hdr_start),
-    .hdr_ctx          (hdr_ctx),
-    .hdr_valid        (hdr_valid),
-    .hdr              (hdr_result),
-    .lock_state       (lock_state),
-    .erase            (sup_erase),
-    .search           (sup_search),
-    .skew_error       (skew_error),
-    .agc_freeze       (agc_freeze),
-    .agc_step_enable  (agc_step_enable),
-    .out_log2n        (out_log2n),
-    .close_req        (close_req),
-    .close_status     (close_status),
-    .close_done       (close_done),
-    .frame_open       (frame_open),
-    .frame_start      (seq_frame_start),
-    .frame_end        (seq_frame_end),
-    .false_alarm      (seq_false_alarm),
-    .cut              (seq_cut),
-    .cnt_inc          (seq_cnt_inc)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .clear_req        (clear_req),
+      .clear            (clear),
+      .cfg              (rx_cfg),
+      .cfg_error        (cfg_error),
+      .pair_valid       (pair_valid),
+      .pair_sidx        (pair_sidx),
+      .search_log2n     (search_log2n),
+      .det_enable       (det_enable),
+      .det_valid        (det_valid),
+      .det_ready        (det_ready),
+      .det              (det),
+      .cfo_set_valid    (cfo_set_valid),
+      .cfo_set          (cfo_set),
+      .search_req_valid (search_req_valid),
+      .search_req_ready (search_req_ready),
+      .search_slot      (search_slot),
+      .search_ctx       (search_ctx),
+      .search_done_valid(search_done_valid),
+      .search_done      (search_done),
+      .xcorr_req_valid  (xcorr_req_valid),
+      .xcorr_req_ready  (xcorr_req_ready),
+      .xcorr_req        (xcorr_req),
+      .xcorr_rsp_valid  (xcorr_rsp_valid),
+      .xcorr_rsp        (xcorr_rsp),
+      .track_enable     (track_enable),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job              (job),
+      .fft_done_valid   (fft_done_valid),
+      .fft_done         (fft_done),
+      .overrun          (overrun),
+      .desc_wr_valid    (desc_wr_valid),
+      .desc_wr_slot     (desc_wr_slot),
+      .desc_wr          (desc_wr),
+      .desc             (desc),
+      .slot_busy        (slot_busy),
+      .pass_valid       (pass_valid),
+      .pass_ready       (pass_ready),
+      .pass             (pass),
+      .pass_done        (pass_done),
+      .sym_out          (sym_out),
+      .hdr_start        (hdr_start),
+      .hdr_ctx          (hdr_ctx),
+      .hdr_valid        (hdr_valid),
+      .hdr              (hdr_result),
+      .erase            (sup_erase),
+      .skew_error       (skew_error),
+      .agc_freeze       (agc_freeze),
+      .agc_step_enable  (agc_step_enable),
+      .out_log2n        (out_log2n),
+      .close_req        (close_req),
+      .close_status     (close_status),
+      .close_done       (close_done),
+      .frame_open       (frame_open),
+      .frame_start      (seq_frame_start),
+      .frame_end        (seq_frame_end),
+      .false_alarm      (seq_false_alarm),
+      .cut              (seq_cut),
+      .cnt_inc          (seq_cnt_inc)
   );
+
+  // last data carrier of a symbol taken by the output (carrier K - 2 is never a pilot)
+  assign sym_out = llr_valid && llr_ready &&
+      (llr.carrier == CARRIER_W'(((3 << out_log2n) >> 2) - 1));
 
   // counters
   always_comb begin

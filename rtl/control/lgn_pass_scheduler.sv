@@ -1,0 +1,345 @@
+module lgn_pass_scheduler
+  import lgn_pkg::*;
+#(
+    parameter type slot_desc_t = lgn_pkg::slot_desc_t,
+    parameter type pass_req_t  = lgn_pkg::pass_req_t,
+    parameter type frame_ctx_t = lgn_pkg::frame_ctx_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic [PASS_W-1:0] iterations,
+    input logic              time_interp,
+
+    input  logic              push_valid,
+    output logic              push_ready,
+    input  logic [SLOT_W-1:0] push_slot,
+
+    input logic             frame_new,
+    input logic             frame_new_parity,
+    input logic             frame_len_valid,
+    input logic             frame_len_parity,
+    input logic [SYM_W-1:0] frame_len,
+    input logic             cut_valid,
+    input logic             cut_parity,
+    input logic [SYM_W-1:0] cut_sym,
+
+    input logic                       fft_done_valid,
+    input logic       [   SLOT_W-1:0] fft_done_slot,
+    input slot_desc_t [NUM_SLOTS-1:0] desc,
+
+    input logic hold,
+    input logic erase,
+    input logic sym_out,
+
+    output logic      pass_valid,
+    input  logic      pass_ready,
+    output pass_req_t pass,
+    input  logic      pass_done,
+
+    output logic       hdr_start,
+    output frame_ctx_t hdr_ctx,
+
+    output logic              free_valid,
+    output logic [SLOT_W-1:0] free_slot,
+
+    output logic               close_req,
+    input  logic               close_done,
+    output logic [LOG2N_W-1:0] out_log2n,
+    output logic               erased,
+    output logic               drained,
+    output logic [        1:0] parity_busy
+);
+
+  localparam int unsigned QUEUE_DEPTH = NUM_SLOTS;
+  localparam int unsigned QPTR_W = $clog2(QUEUE_DEPTH);
+
+  typedef enum logic [2:0] {
+    P_IDLE,
+    P_ISSUE,
+    P_RUN,
+    P_FREE,
+    P_CLOSE
+  } pass_state_e;
+
+  pass_state_e                               state;
+
+  // symbol queue in processing order
+  logic        [QUEUE_DEPTH-1:0][SLOT_W-1:0] queue;
+  logic        [     QPTR_W-1:0]             head;
+  logic        [     QPTR_W-1:0]             tail;
+  logic        [       QPTR_W:0]             count;
+  logic                                      pop;
+
+  // per-frame progress, indexed by frame parity
+  logic        [            1:0]             done_any;
+  logic        [            1:0][ SYM_W-1:0] done_sym;
+  logic        [            1:0]             len_known;
+  logic        [            1:0][ SYM_W-1:0] len;
+  logic        [            1:0]             cut_known;
+  logic        [            1:0][ SYM_W-1:0] cut_at;
+  logic        [  NUM_SLOTS-1:0]             slot_done;
+
+  // head symbol
+  logic        [     SLOT_W-1:0]             head_slot;
+  slot_desc_t                                head_desc;
+  logic                                      head_parity;
+  logic        [      SYM_W-1:0]             head_sym;
+  logic                                      head_is_data;
+  logic                                      head_dropped;
+  logic        [      SYM_W-1:0]             head_last;
+  logic        [        SYM_W:0]             head_need;
+  logic                                      head_ready;
+  logic                                      head_final_sym;
+
+  logic        [     PASS_W-1:0]             pass_index;
+  logic        [     PASS_W-1:0]             pass_last;
+  logic                                      close_wait;
+  logic                                      close_parity;
+  logic                                      close_now;
+  logic        [            2:0]             in_flight;
+  logic                                      data_issue;
+
+  assign push_ready = (count < (QPTR_W + 1)'(QUEUE_DEPTH));
+
+  assign head_slot = queue[head];
+  assign head_desc = desc[head_slot];
+  assign head_parity = head_desc.ctx.parity;
+  assign head_sym = head_desc.sym;
+  assign head_is_data = (head_desc.kind == SYM_DATA);
+
+  // symbols at or past a cut never run
+  assign head_dropped = head_is_data && cut_known[head_parity] && (head_sym >= cut_at[head_parity]);
+
+  // last symbol that will be transformed for this frame
+  always_comb begin
+    head_last = len[head_parity];
+    if (cut_known[head_parity] && (cut_at[head_parity] - 1'b1) < head_last) begin
+      head_last = cut_at[head_parity] - 1'b1;
+    end
+  end
+
+  // time interpolation needs pilots up to three symbols ahead
+  always_comb begin
+    head_need = {1'b0, head_sym};
+    if (time_interp) begin
+      head_need = {1'b0, head_sym} + (SYM_W + 1)'(3);
+      if (head_need > {1'b0, head_last}) begin
+        head_need = {1'b0, head_last};
+      end
+    end
+  end
+
+  assign head_ready = slot_done[head_slot] &&
+      (!head_is_data ||
+       (len_known[head_parity] && done_any[head_parity] && ({1'b0, done_sym[head_parity]} >= head_need)));
+
+  assign head_final_sym = head_is_data && len_known[head_parity] && (head_sym == head_last);
+
+  assign pass_last = head_is_data ? iterations : '0;
+
+  // queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue <= '0;
+      head  <= '0;
+      tail  <= '0;
+      count <= '0;
+    end else if (clear) begin
+      head  <= '0;
+      tail  <= '0;
+      count <= '0;
+    end else begin
+      if (push_valid && push_ready) begin
+        queue[tail] <= push_slot;
+        tail <= tail + 1'b1;
+      end
+      if (pop) begin
+        head <= head + 1'b1;
+      end
+      count <= count + (QPTR_W + 1)'(push_valid && push_ready) - (QPTR_W + 1)'(pop);
+    end
+  end
+
+  // frame progress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_any  <= '0;
+      done_sym  <= '0;
+      len_known <= '0;
+      len       <= '0;
+      cut_known <= '0;
+      cut_at    <= '0;
+      slot_done <= '0;
+    end else if (clear) begin
+      done_any  <= '0;
+      len_known <= '0;
+      cut_known <= '0;
+      slot_done <= '0;
+    end else begin
+      if (frame_new) begin
+        done_any[frame_new_parity]  <= 1'b0;
+        len_known[frame_new_parity] <= 1'b0;
+        cut_known[frame_new_parity] <= 1'b0;
+      end
+      if (frame_len_valid) begin
+        len_known[frame_len_parity] <= 1'b1;
+        len[frame_len_parity]       <= frame_len;
+      end
+      if (cut_valid && !cut_known[cut_parity]) begin
+        cut_known[cut_parity] <= 1'b1;
+        cut_at[cut_parity]    <= cut_sym;
+      end
+      if (fft_done_valid) begin
+        slot_done[fft_done_slot] <= 1'b1;
+        if (desc[fft_done_slot].kind == SYM_DATA) begin
+          done_any[desc[fft_done_slot].ctx.parity] <= 1'b1;
+          done_sym[desc[fft_done_slot].ctx.parity] <= desc[fft_done_slot].sym;
+        end
+      end
+      if (free_valid) begin
+        slot_done[free_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // a cut frame closes once none of its symbols is left to run
+  assign close_now = close_wait && (in_flight == '0) &&
+      ((count == '0) || (head_parity != close_parity) || !head_is_data);
+
+  // pass issue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state        <= P_IDLE;
+      pass_index   <= '0;
+      close_wait   <= 1'b0;
+      close_parity <= 1'b0;
+      out_log2n    <= '0;
+    end else if (clear) begin
+      state      <= P_IDLE;
+      pass_index <= '0;
+      close_wait <= 1'b0;
+    end else begin
+      if (cut_valid && !cut_known[cut_parity]) begin
+        close_wait   <= 1'b1;
+        close_parity <= cut_parity;
+      end
+
+      case (state)
+        P_IDLE: begin
+          if (close_now) begin
+            state <= P_CLOSE;
+          end else if (count != '0 && !hold) begin
+            if (head_dropped) begin
+              if (slot_done[head_slot]) begin
+                state <= P_FREE;
+              end
+            end else if (head_ready) begin
+              pass_index <= '0;
+              state      <= P_ISSUE;
+            end
+          end
+        end
+
+        P_ISSUE: begin
+          if (pass_ready) begin
+            state <= P_RUN;
+            if (pass.final_pass && head_is_data) begin
+              out_log2n <= head_desc.ctx.log2n;
+            end
+          end
+        end
+
+        P_RUN: begin
+          if (pass_done) begin
+            if (pass_index == pass_last) begin
+              state <= P_FREE;
+            end else begin
+              pass_index <= pass_index + 1'b1;
+              state      <= P_ISSUE;
+            end
+          end
+        end
+
+        P_FREE: begin
+          state <= P_IDLE;
+        end
+
+        P_CLOSE: begin
+          if (close_done) begin
+            close_wait <= 1'b0;
+            state      <= P_IDLE;
+          end
+        end
+
+        default: state <= P_IDLE;
+      endcase
+    end
+  end
+
+  // data symbols handed to the pipeline and not yet complete at the output
+  assign data_issue = (state == P_ISSUE) && pass_ready && pass.final_pass && head_is_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else if (clear) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + 3'(data_issue) - 3'(sym_out && in_flight != '0);
+    end
+  end
+
+  assign pop        = (state == P_FREE);
+  assign free_valid = (state == P_FREE);
+  assign free_slot  = head_slot;
+
+  always_comb begin
+    pass             = '0;
+    pass.slot        = head_slot;
+    pass.pass        = pass_index;
+    pass.final_pass  = (pass_index == pass_last);
+    pass.erase       = erase && head_is_data;
+    pass.kind        = head_desc.kind;
+    pass.frame_start = head_is_data && (head_sym == SYM_W'(1));
+    pass.frame_end   = head_final_sym && !cut_known[head_parity];
+    pass.desc        = head_desc;
+  end
+
+  assign pass_valid = (state == P_ISSUE);
+
+  assign hdr_start  = (state == P_ISSUE) && pass_ready && (head_desc.kind == SYM_SIGNALING);
+  assign hdr_ctx    = head_desc.ctx;
+
+  assign close_req  = (state == P_IDLE) && close_now;
+  assign erased     = (state == P_ISSUE) && pass_ready && pass.final_pass && pass.erase;
+
+  // frames that still have symbols queued
+  always_comb begin
+    parity_busy = '0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if ((QPTR_W + 1)'(e) < count) begin
+        parity_busy[desc[queue[head+QPTR_W'(e)]].ctx.parity] = 1'b1;
+      end
+    end
+  end
+  assign drained = (state == P_IDLE) && (in_flight == '0);
+
+  // assertions
+  a_pass_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      pass_valid && !pass_ready |=> pass_valid && $stable(
+      pass
+  ));
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= (QPTR_W + 1)'(QUEUE_DEPTH));
+
+  a_no_push_full :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) push_valid |-> push_ready);
+
+  a_done_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) pass_done |-> state == P_RUN);
+
+endmodule
