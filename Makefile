@@ -1,0 +1,46 @@
+include tools/flow.mk
+
+BUILD    := build
+RTL_F    := rtl/lgn.f
+WRAP     := syn/lgn_build.sv
+WRAP_TOP := lgn_build
+
+# shipped builds: antenna count, maximum FFT size, input width
+BUILDS := 2_1024_12 1_1024_12 2_256_12 1_256_12 2_512_12 1_512_12 \
+          2_1024_10 2_1024_16 1_256_10 1_256_16 2_256_10 2_512_16
+
+build_params = -GNUM_ANT=$(word 1,$(subst _, ,$(1))) -GN_MAX=$(word 2,$(subst _, ,$(1))) \
+               -GIN_W=$(word 3,$(subst _, ,$(1)))
+
+.PHONY: all lint test elab tools-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint test elab
+
+tools-check:
+	@for tool in $(TOOL_BINARIES); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+lint: tools-check $(addprefix lint-,$(BUILDS))
+	@echo "lint: $(words $(BUILDS)) builds clean"
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@mkdir -p $(BUILD)/lint/$*
+	$(LINT_VERILATOR) -f $(RTL_F) $(WRAP) --top-module $(WRAP_TOP) $(call build_params,$*) \
+	  --Mdir $(BUILD)/lint/$*
+	$(LINT_SLANG) -f $(RTL_F) $(WRAP) --top $(WRAP_TOP) $(call build_params,$*)
+
+test: tools-check
+	python3 scripts/run_tests.py --sim "$(SIM)" --build $(BUILD)/test $(if $(ONLY),--only $(ONLY))
+
+elab: tools-check $(addprefix elab-,$(BUILDS))
+	@echo "elab: $(words $(BUILDS)) builds clean"
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_CHECK) --top $(WRAP_TOP) $(call build_params,$*) -f $(RTL_F) $(WRAP) \
+	  > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
+	@if grep -q "ERROR" $(BUILD)/elab/$*.log; then cat $(BUILD)/elab/$*.log; exit 1; fi
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+
+
+def absolute_list(src, dst):
+    lines = []
+    for line in src.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("//") or line.startswith("#"):
+            continue
+        if line.startswith("+") or line.startswith("-"):
+            lines.append(line)
+        else:
+            lines.append(str(ROOT / line))
+    dst.write_text("\n".join(lines) + "\n")
+
+
+def unit_tests():
+    tests = []
+    for unit_dir in sorted((ROOT / "dv" / "unit").glob("*")):
+        tb = unit_dir / f"tb_{unit_dir.name}.sv"
+        if tb.exists() and (unit_dir / "tb.f").exists():
+            tests.append({
+                "name": f"unit.{unit_dir.name}",
+                "pass_name": unit_dir.name,
+                "dir": unit_dir,
+                "top": f"tb_{unit_dir.name}",
+                "filelist": unit_dir / "tb.f",
+                "dpi": sorted(list(unit_dir.glob("*.c")) + list(unit_dir.glob("*.cc"))),
+                "seed": 1,
+                "args": [],
+            })
+    return tests
+
+
+def top_tests():
+    tests = []
+    listing = ROOT / "dv" / "top" / "tests.list"
+    if not listing.exists():
+        return tests
+    for line in listing.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = shlex.split(line)
+        name, seed, rest = words[0], int(words[1]), words[2:]
+        tests.append({
+            "name": f"top.{name}",
+            "pass_name": name,
+            "dir": ROOT / "dv" / "top",
+            "top": "tb_top",
+            "filelist": ROOT / "dv" / "top" / "tb.f",
+            "dpi": sorted((ROOT / "dv" / "model").glob("*.cc")),
+            "seed": seed,
+            "args": rest,
+        })
+    return tests
+
+
+def known_failures():
+    known = {}
+    path = ROOT / "dv" / "known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def run_one(test, sim, build, timeout):
+    out = build / test["name"]
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "sim.log"
+    rtl = out / "rtl.f"
+    tbf = out / "tb.f"
+    absolute_list(ROOT / "rtl" / "lgn.f", rtl)
+    absolute_list(test["filelist"], tbf)
+    prepare = test["dir"] / "prepare.py"
+    start = time.time()
+    with log.open("w") as handle:
+        if prepare.exists():
+            result = subprocess.run([sys.executable, str(prepare), str(out)], stdout=handle,
+                                    stderr=subprocess.STDOUT, cwd=out, timeout=timeout)
+            if result.returncode != 0:
+                return test, False, "prepare step failed", time.time() - start
+        command = shlex.split(sim) + ["-f", str(rtl), "-f", str(tbf)]
+        command += [str(path) for path in test["dpi"]]
+        command += ["--top", test["top"], "--seed", str(test["seed"])] + test["args"]
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        try:
+            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=out,
+                                    timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return test, False, f"wall-clock time-out after {timeout} s", time.time() - start
+    text = log.read_text(errors="replace").splitlines()
+    results = [line for line in text if line.startswith("PASS ") or line.startswith("FAIL ")]
+    if result.returncode != 0:
+        return test, False, f"exit code {result.returncode}", time.time() - start
+    if not results:
+        return test, False, "no result line", time.time() - start
+    if results[-1].split()[:2] != ["PASS", test["pass_name"]]:
+        return test, False, results[-1], time.time() - start
+    return test, True, "", time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--build", default=str(ROOT / "build" / "test"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", default="")
+    args = parser.parse_args()
+
+    tests = unit_tests() + top_tests()
+    if args.only:
+        wanted = args.only.split(",")
+        tests = [t for t in tests if any(t["name"].startswith(w) for w in wanted)]
+    known = known_failures()
+    build = pathlib.Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+
+    passed, failed, known_failed, fixed = [], [], [], []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(run_one, t, args.sim, build, args.timeout) for t in tests]
+        for job in concurrent.futures.as_completed(jobs):
+            test, ok, why, seconds = job.result()
+            name = test["name"]
+            if ok:
+                passed.append(name)
+                if name in known:
+                    fixed.append(name)
+                print(f"pass  {name} ({seconds:.0f} s)", flush=True)
+            elif name in known:
+                known_failed.append(name)
+                print(f"known {name}: {why} ({known[name]})", flush=True)
+            else:
+                failed.append(name)
+                print(f"FAIL  {name}: {why}, log {build / name / 'sim.log'}", flush=True)
+
+    for name in fixed:
+        print(f"note: {name} passes but is listed as a known failure")
+    if not tests:
+        print("no tests found")
+        return 1
+    print(f"{len(known_failed)} known failures listed in the README, not counted below")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
