@@ -1,0 +1,1 @@
+dv/unit/input_pair/tb_input_pair.sv

@@ -1,0 +1,277 @@
+module tb_input_pair #(
+    parameter int unsigned NUM_ANT = 2,
+    parameter int unsigned IN_W = 12
+);
+  import lgn_pkg::*;
+
+  localparam lgn_cfg_t Cfg = '{num_ant: NUM_ANT, n_max: 1024, in_w: IN_W};
+  localparam int unsigned IndexW = 2 * IN_W;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned FifoDepth = 8;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic clear = 1'b0;
+
+  logic [NUM_ANT-1:0] tvalid;
+  logic [NUM_ANT-1:0] tready;
+  logic [NUM_ANT-1:0][IN_TDATA_W-1:0] tdata;
+  logic pair_valid;
+  pair_t pair;
+  logic [SIDX_W-1:0] pair_sidx;
+  logic skew_error;
+
+  always #6.25 clk = !clk;
+
+  lgn_input_pair #(
+      .CFG   (Cfg),
+      .pair_t(pair_t)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .s_axis_tvalid(tvalid),
+      .s_axis_tready(tready),
+      .s_axis_tdata (tdata),
+      .pair_valid   (pair_valid),
+      .pair         (pair),
+      .pair_sidx    (pair_sidx),
+      .skew_error   (skew_error)
+  );
+
+  // sources: one sample due every eight clocks, sent at a random point of its slot
+  int credit[NUM_ANT];
+  int unsigned sent[NUM_ANT];
+  int unsigned slot_clock;
+  int shift_total[NUM_ANT];
+  int shift_done[NUM_ANT];
+  int errors = 0;
+  int unsigned cycle = 0;
+
+  function automatic logic [IN_TDATA_W-1:0] encode(int unsigned index, int unsigned ant);
+    logic [IN_TDATA_W-1:0] word;
+    word = IN_TDATA_W'($urandom());
+    word[IN_W-1:0] = IN_W'(index);
+    word[IN_LANE_W+IN_W-1:IN_LANE_W] = IN_W'(index >> IN_W);
+    return word;
+  endfunction
+
+  function automatic int unsigned decode(cplx_t value, output logic sign_ok);
+    logic [IN_W-1:0] re_bits;
+    logic [IN_W-1:0] im_bits;
+    re_bits = value.re[IN_W-1:0];
+    im_bits = value.im[IN_W-1:0];
+    sign_ok = (value.re >>> (IN_W - 1)) == (re_bits[IN_W-1] ? -1 : 0) &&
+              (value.im >>> (IN_W - 1)) == (im_bits[IN_W-1] ? -1 : 0);
+    return {8'd0, im_bits, re_bits};
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      tvalid <= '0;
+      for (int a = 0; a < NUM_ANT; a++) begin
+        credit[a] = 0;
+        sent[a] = 0;
+        shift_done[a] = shift_total[a];
+      end
+      slot_clock <= 0;
+    end else begin
+      slot_clock <= (slot_clock == 7) ? 0 : slot_clock + 1;
+      for (int a = 0; a < NUM_ANT; a++) begin
+        if (slot_clock == 7) begin
+          credit[a] = credit[a] + 1;
+        end
+        credit[a] = credit[a] + shift_total[a] - shift_done[a];
+        shift_done[a] = shift_total[a];
+        if (tvalid[a] && tready[a]) begin
+          sent[a] = sent[a] + 1;
+        end
+        // a valid once raised waits for ready, as the protocol requires
+        if (!(tvalid[a] && !tready[a])) begin
+          if (credit[a] > 0 && $urandom_range(0, 1) == 0) begin
+            tvalid[a] <= 1'b1;
+            tdata[a]  <= encode(sent[a], a);
+            credit[a] = credit[a] - 1;
+          end else begin
+            tvalid[a] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // scoreboard
+  int unsigned pairs = 0;
+  int unsigned skew_events = 0;
+  int unsigned expected_sidx = 0;
+  logic gap_allowed = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expected_sidx <= 0;
+      gap_allowed   <= 1'b0;
+    end else begin
+      if (clear) begin
+        gap_allowed <= 1'b1;
+      end
+      if (skew_error) begin
+        skew_events <= skew_events + 1;
+        gap_allowed <= 1'b1;
+      end
+      if (tready != {NUM_ANT{!clear}}) begin
+        $display("tready %b while clear %b at cycle %0d", tready, clear, cycle);
+        errors++;
+      end
+      if (pair_valid) begin
+        automatic int unsigned index[NUM_ANT];
+        automatic logic sign_ok;
+        pairs <= pairs + 1;
+        for (int a = 0; a < NUM_ANT; a++) begin
+          index[a] = decode(pair.sample[a], sign_ok);
+          if (!sign_ok || index[a] != (pair_sidx & ((1 << IndexW) - 1))) begin
+            $display("cycle %0d: antenna %0d sample %0d in pair %0d (sign %b)", cycle, a, index[a],
+                     pair_sidx, sign_ok);
+            errors++;
+          end
+        end
+        if (NUM_ANT == 1 && pair.sample[1] != '0) begin
+          $display("antenna 1 fields not zero");
+          errors++;
+        end
+        if (pair.tag != '0) begin
+          $display("tags not zero");
+          errors++;
+        end
+        if (pair_sidx != expected_sidx && !(gap_allowed && pair_sidx > expected_sidx)) begin
+          $display("cycle %0d: pair %0d, expected %0d", cycle, pair_sidx, expected_sidx);
+          errors++;
+        end
+        expected_sidx <= pair_sidx + 1;
+        gap_allowed   <= clear || skew_error;
+      end
+    end
+  end
+
+  task automatic run_samples(int unsigned samples);
+    repeat (samples * 8) @(posedge clk);
+  endtask
+
+  // move the last antenna back or forward by whole samples
+  task automatic shift_last(int samples);
+    if (NUM_ANT > 1) begin
+      shift_total[NUM_ANT-1] += samples;
+    end
+  endtask
+
+  task automatic pulse_clear(int unsigned clocks);
+    @(negedge clk);
+    clear = 1'b1;
+    repeat (clocks) @(negedge clk);
+    clear = 1'b0;
+  endtask
+
+  task automatic expect_skew_events(int unsigned count_before, bit expected, string label);
+    if ((skew_events != count_before) != expected) begin
+      $display("%s: skew events %0d -> %0d", label, count_before, skew_events);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    int unsigned events_before;
+    int unsigned pairs_before;
+    string reason;
+    for (int a = 0; a < NUM_ANT; a++) begin
+      shift_total[a] = 0;
+      shift_done[a]  = 0;
+    end
+    tvalid = '0;
+    tdata  = '0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // aligned streams with random valid patterns
+    events_before = skew_events;
+    run_samples(1500);
+    expect_skew_events(events_before, 0, "aligned");
+
+    // skew inside the fifo
+    shift_last(-5);
+    run_samples(1000);
+    expect_skew_events(events_before, 0, "skew 5");
+
+    // clear in mid-traffic while antenna 1 is five samples behind
+    pairs_before = pairs;
+    pulse_clear(3);
+    run_samples(800);
+    expect_skew_events(events_before, 0, "clear with skew 5");
+    if (pairs - pairs_before < 700) begin
+      $display("only %0d pairs after the clear", pairs - pairs_before);
+      errors++;
+    end
+
+    // skew beyond the fifo
+    events_before = skew_events;
+    shift_last(-(FifoDepth + 4));
+    run_samples(800);
+    expect_skew_events(events_before, NUM_ANT > 1, "skew 12");
+
+    // back to aligned after a flush
+    shift_last(FifoDepth + 4 + 5);
+    events_before = skew_events;
+    pulse_clear(1);
+    run_samples(200);
+    events_before = skew_events;
+    pairs_before  = pairs;
+    run_samples(1000);
+    expect_skew_events(events_before, 0, "realigned");
+    if (pairs - pairs_before < 990) begin
+      $display("only %0d pairs after realignment", pairs - pairs_before);
+      errors++;
+    end
+
+    // clear while antenna 0 is the one behind
+    shift_last(5);
+    run_samples(100);
+    pairs_before = pairs;
+    pulse_clear(2);
+    run_samples(500);
+    expect_skew_events(events_before, 0, "clear with antenna 0 behind");
+    if (pairs - pairs_before < 480) begin
+      $display("only %0d pairs after the second clear", pairs - pairs_before);
+      errors++;
+    end
+    shift_last(-5);
+    run_samples(100);
+
+    // reset in mid-traffic, then traffic from the first clock after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    pairs_before = pairs;
+    run_samples(500);
+    if (pairs - pairs_before < 490) begin
+      $display("only %0d pairs after reset", pairs - pairs_before);
+      errors++;
+    end
+
+    if (errors != 0) begin
+      $display("FAIL input_pair %0d errors", errors);
+      $error("input_pair");
+    end else begin
+      $display("PASS input_pair (%0d pairs, %0d skew events)", pairs, skew_events);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("FAIL input_pair watchdog");
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule
