@@ -1,0 +1,194 @@
+Sequencer
+=========
+
+The sequencer owns the frame timeline. It takes detections from the
+preamble detector, runs the acquisition steps in order, issues every FFT
+job, allocates the symbol-buffer slots, schedules the passes of each symbol
+and closes or clears the datapath when asked to. Every index below is a
+sample-pair index as counted by the input pairing (32 bits, compared by
+modular difference).
+
+Configuration in use
+--------------------
+
+The FFT size and guard used for searching are held in the sequencer. They
+follow the registers whenever the receiver is idle, that is, when no
+candidate is being acquired and no detection is waiting. A valid write made
+while idle therefore applies at once, and the detector restarts at the new
+size. A write made while a candidate or a frame is in flight applies from
+the next idle cycle, which comes at the latest when the last data symbol of
+the frame has arrived.
+
+A configuration is valid when the guard code is not 3 and
+8 <= log2 N <= log2 N_MAX (5 <= log2 N in formal builds with N_MAX below
+256). An invalid configuration sets ``cfg_error`` (status register and an
+event) and keeps the last valid one in use. The detector is enabled only
+when the receiver is enabled, the configuration is valid and no datapath
+reset is in progress.
+
+Every job and slot descriptor carries the frame context captured when the
+candidate was taken (log2 N, guard, frame parity) and, from the header on,
+the constellation and L. No unit reads the size registers for a frame in
+flight.
+
+Acquisition
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - waits for
+     - action
+   * - take a detection
+     - a detection at the head of the detector's queue that is not stale
+     - capture the frame context with the opposite parity of the last frame
+   * - preamble job
+     - the preamble's N samples and one more buffered, a free slot, no FFT
+       job outstanding, and no queued symbol of a frame with the same parity
+     - set the NCO from the detection (anchor at the coarse position), then
+       issue the FFT job with its window starting at the coarse position
+   * - integer CFO search
+     - the preamble job done
+     - search request on the preamble's slot
+   * - cross-correlation
+     - an accepted search
+     - request around the coarse position, the preamble slot is freed
+   * - signaling job
+     - an accepted cross-correlation, the signaling symbol's samples
+     - FFT job and pass queue entry for symbol 0
+   * - header
+     - the header decoder's result
+     - on a good header, L and the constellation enter the context
+   * - data jobs
+     - each symbol's samples and a free slot
+     - FFT job and pass queue entry for symbols 1 to L in order
+
+A detection is stale when its samples are no longer buffered (its position
+plus the buffer depth, less N and a margin of 64 samples, has been passed by
+the write index), or when it lies before the end of the last frame whose
+header was good. Stale detections are dropped from the queue in any state.
+Other detections wait in the queue while a candidate or frame is in flight
+and are taken in order once the timeline is idle, so a preamble that follows
+a rejected candidate, a failed header or a short frame is still found while
+it is buffered.
+
+A rejected integer search or cross-correlation counts a false alarm. A
+failed header sends nothing for the frame. Either way the sequencer returns
+to the queue of detections.
+
+The NCO is set only when no FFT job is outstanding, so the previous frame's
+symbols are all transformed with their own frequency and anchor.
+
+Frame timeline
+--------------
+
+With p the refined position of the preamble's useful part (from the
+cross-correlation), the useful part of symbol s (s = 0 for the signaling
+symbol) starts at u(s) = p + (s + 1)(N + G). The FFT window of the signaling
+and data symbols starts a back-off of G/8 samples earlier, at u(s) - G/8, so
+that a small late timing error stays inside the guard. The preamble window
+starts at the coarse position itself, which is the NCO anchor.
+
+A job is issued once the pair after its last sample has been presented. If
+the write index has come within 64 samples of overwriting the window's
+first sample (at the buffer depth) when a data job is due, the frame is cut
+at that symbol. An overrun reported by the sample buffer during a data job
+cuts the frame at the symbol of the last job issued.
+
+The last data symbol's job ends the timeline: searching resumes as soon as
+its samples have arrived, while its processing goes on.
+
+AGC freeze and step points
+--------------------------
+
+The AGC is frozen while a detection that is not stale waits in the queue,
+from taking a candidate up to the signaling job, and while the header is
+pending until the signaling symbol's last sample has arrived. Steps are
+enabled freely while the timeline is idle and nothing waits. During data
+symbols a step is enabled for the single sample pair at the start of each
+guard interval, u(s) - G for s = 1 to L. The AGC's gain tags make such a
+step invisible to the FFT.
+
+Pass scheduling
+---------------
+
+Slots are allocated lowest free first. The signaling and data symbols enter
+a queue of four in job order, and are processed from its head in that order.
+
+* The signaling symbol runs one final pass as soon as its FFT is done. The
+  header decoder is started with the frame context when the pass is issued.
+* Data symbol s runs once its FFT is done and, with time interpolation on,
+  once the FFT of symbol min(s + 3, L) of its frame is done (with the last
+  transformed symbol in place of L when the frame was cut). It runs
+  ``iterations`` + 1 passes, the last one final.
+* The final pass of data symbol s carries frame_start for s = 1 and
+  frame_end for s = L. It carries the erase flag when the lock supervisor
+  asks for erasures.
+* The slot is freed when the final pass reports done. Symbols at or past a
+  cut are freed without a pass once their FFT is done.
+
+A frame that was cut is closed once none of its symbols is left to run and
+every data symbol already handed to the pass pipeline has reached the
+output (the output unit reports the last data carrier, carrier K - 2, of
+every symbol it takes). The sequencer then requests the closing beat with
+the status END_CUT_OVERRUN.
+
+Datapath reset and flush
+------------------------
+
+A datapath reset request from the registers, or a skew error from the input
+pairing, starts a flush:
+
+#. No new pass is started, and the detector is disabled.
+#. The pass in progress finishes and its beats reach the output.
+#. The output is asked to close an open frame with END_CUT_FLUSH and
+   answers when the closing beat has been accepted (at once if no frame is
+   open).
+#. ``clear`` is asserted for two clocks. Every unit returns to idle and
+   empties its buffers. Registers, counters and the event log are kept.
+
+The input streams keep being accepted until ``clear``, which holds tready
+low. A hardware reset clears everything at once.
+
+Counters and events
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - counts
+   * - detections
+     - detections taken from the queue, stale ones included
+   * - false alarms
+     - rejected integer searches and cross-correlations
+   * - overruns
+     - frames cut for lost samples
+   * - frames cut
+     - closing requests while a frame is open
+   * - erased
+     - final passes sent as erasures
+
+The lock supervisor counts good and failed headers and logs the events
+(detect, header result, false alarm, frame end, frame cut, configuration
+error, skew). Events that meet in one clock are queued and logged one per
+clock in a fixed order.
+
+Lock states
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - entered when
+   * - searching
+     - reset, a failed header, the end of the frame's timeline, a cut
+   * - header
+     - a candidate is accepted by the cross-correlation
+   * - locked
+     - a good header
+   * - holdover
+     - not entered yet; loss of lock from pilot SNR and phase jumps is not
+       built
