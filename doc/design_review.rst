@@ -1,0 +1,145 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had
+no part in it, working concrete cases through it. A second set of cases came
+later from a reading of the plan and the requirements. Each row gives the
+failing case, its severity, the fix or the reason for none, and the test or
+run that covers it. "Not run yet" means that no test covering the case
+passes today, and the case stands in the known issues of the README.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A late header at a frame boundary loses the next frame (N = 256,
+       guard 1/16, frames A, B with L = 1 and C back to back, three
+       iterations: B's header lands after C's preamble plateau).
+     - high
+     - The detector queues detections while a header is pending and the AGC
+       freeze is raised again. The sequencer takes the first one at or after
+       the frame's end once L is known, and issues no job past the frame's
+       end (Sequencer, Acquisition).
+     - top-level test b2b_frames; not run yet
+   * - Cross-correlation before the integer CFO is removed fails at a CFO of
+       4 spacings at N = 1024.
+     - high
+     - Preamble FFT at the coarse timing, then the integer search, then the
+       cross-correlation with the total CFO removed (Sequencer,
+       Acquisition).
+     - not run yet
+   * - The preamble seed has the wrong phase when the integer CFO is not zero
+       (N = 256, m = 2, window start 64 mod 128).
+     - high
+     - The NCO anchor is placed at the preamble window's start, so the
+       window start relative to the anchor is zero and the integer offset is
+       a pure bin shift. The seed is read at bin k + m and rotated by the
+       ramp of the timing refinement (Pilot estimator).
+     - not run yet
+   * - The NCO phase taken as frequency times absolute index steps on every
+       tracking update.
+     - high
+     - Phase anchor (index, phase) advanced at the old frequency before each
+       tracking change (Frequency recovery).
+     - not run yet
+   * - A timing-window move breaks time interpolation (20 ppm at N = 1024).
+     - medium
+     - Cumulative window shift in each job and slot descriptor, stored
+       pilots rotated by the matching ramp (Pilot estimator). The sequencer
+       does not move the window yet, so the shift is always zero.
+     - not run yet
+   * - Configuration sampled while the old frame is still in flight runs the
+       old frame's last symbols at the new size.
+     - high
+     - Frame context captured at detection and carried in every job and slot
+       descriptor (Sequencer, Configuration in use).
+     - top-level test cfg_midframe; not run yet
+   * - A datapath reset withdraws tvalid in mid-frame and never closes the
+       frame.
+     - medium
+     - A presented beat stays until accepted, and an open frame is closed by
+       one closing beat before the reset (Sequencer, Datapath reset and
+       flush; Interface).
+     - top-level test dp_reset_stall; not run yet
+   * - Loss-of-lock cuts drop symbols, and the order property is too weak.
+     - medium
+     - Holdover never cuts a frame, symbols leave as erasures in their
+       place, and the checked property is the exact beat sequence per frame.
+       Holdover itself is not built yet.
+     - top-level scoreboard (exact sequence); holdover not run yet
+   * - The pilot memory holds one frame, so A's tail is interpolated from
+       B's pilots.
+     - high
+     - Two pilot-memory banks chosen by frame parity. The sequencer starts a
+       frame only when no symbol of the frame with the same parity is still
+       queued (Sequencer, Acquisition).
+     - not run yet
+   * - FFT reads at 5/8 of the sample-buffer port leave 4% margin.
+     - high
+     - Two sample pairs per sample-buffer word, bursts at one sample per
+       clock from half the accesses (Sample buffer).
+     - not run yet
+   * - A buffer of 4 x N_MAX is marginal for N_MAX = 256.
+     - medium
+     - Depth 4 x N_MAX and at least 2,048 sample pairs (Sample buffer).
+     - not run yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Holdover erases good symbols and can send the damaged one as valid
+       data, because the slot descriptor carries no quality mark.
+     - high
+     - Each slot descriptor has fields for the symbol's own noise variance
+       and a bad mark, filled from its pilot report. Erasure by that mark
+       and exclusion of bad pilots from interpolation are not built, because
+       holdover is not built.
+     - not built yet
+   * - A configuration written while searching is never applied, so the
+       receiver can search forever at the old size.
+     - high
+     - While idle (no candidate, no detection waiting) the configuration in
+       use follows every valid write at once (Sequencer, Configuration in
+       use).
+     - not run yet
+   * - Symbols transformed past a short frame's end corrupt its pilots,
+       tracking and lock state.
+     - high
+     - No data-symbol FFT starts before the frame's header has been decoded
+       (Sequencer, Acquisition). The samples wait in the sample buffer.
+     - not run yet
+   * - A real preamble latched behind a false alarm or a failed header is
+       lost.
+     - high
+     - Detections stay queued while a candidate is judged, and after a
+       rejection or a failed header the oldest one still buffered is taken
+       before the live search (Sequencer, Acquisition).
+     - not run yet
+   * - The combiner ignores unequal antenna noise and misses the combining
+       target by 4.8 dB.
+     - high
+     - Each antenna's sample and estimate are scaled by the inverse of its
+       noise standard deviation before MRC (Pass pipeline).
+     - pass pipeline testbench (unequal noise)
+   * - A datapath reset permanently misaligns antenna streams that arrive
+       with a skew.
+     - medium
+     - The input pairing keeps the relative sample count of the streams
+       across the reset and discards samples of the stream that is behind
+       until the indices match (Interface).
+     - input pairing testbench (clear with a skew)
