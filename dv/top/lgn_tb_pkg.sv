@@ -1,0 +1,656 @@
+package lgn_tb_pkg;
+  import lgn_pkg::*;
+
+  `include "lgn_tb_regs.svh"
+
+  // radio model
+  import "DPI-C" function int lgn_model_selftest();
+  import "DPI-C" function void lgn_model_init(int seed, int num_ant, int in_w);
+  import "DPI-C" function void lgn_model_channel(int ant, real snr_db, real level_db);
+  import "DPI-C" function void lgn_model_clear_paths(int ant);
+  import "DPI-C" function void lgn_model_add_path(int ant, int delay, real gain_db, real phase,
+                                                  real doppler_hz);
+  import "DPI-C" function void lgn_model_cfo(real cycles_per_sample);
+  import "DPI-C" function void lgn_model_gain_stage(int delay, int settle);
+  import "DPI-C" function void lgn_model_dropout(int ant, longint start, longint length);
+  import "DPI-C" function void lgn_model_step(int ant, longint start, real step_db);
+  import "DPI-C" function void lgn_model_log(string path);
+  import "DPI-C" function void lgn_model_add_gap(int samples);
+  import "DPI-C" function int lgn_model_add_frame(int log2n, int guard, int constellation,
+                                                  int num_data, int header_errors);
+  import "DPI-C" function void lgn_model_set_gain(int ant, int code);
+  import "DPI-C" function void lgn_model_force_gain(int ant, int code);
+  import "DPI-C" function void lgn_model_next_pair(output int re0, output int im0,
+                                                   output int re1, output int im1);
+  import "DPI-C" function longint lgn_model_now();
+  import "DPI-C" function longint lgn_model_queued_end();
+  import "DPI-C" function longint lgn_model_clipped(int ant);
+  import "DPI-C" function int lgn_model_num_frames();
+  import "DPI-C" function void lgn_model_frame_info(int frame, output int log2n, output int guard,
+                                                    output int constellation, output int num_data,
+                                                    output int frame_count,
+                                                    output int header_errors);
+  import "DPI-C" function longint lgn_model_frame_start(int frame);
+  import "DPI-C" function longint lgn_model_frame_end(int frame);
+  import "DPI-C" function longint lgn_model_symbol_start(int frame, int symbol);
+  import "DPI-C" function int lgn_model_header_bit(int frame, int index);
+  import "DPI-C" function int lgn_model_header_length(int frame);
+  import "DPI-C" function int lgn_model_data_count(int frame, int symbol);
+  import "DPI-C" function int lgn_model_data_carrier(int frame, int symbol, int index);
+  import "DPI-C" function int lgn_model_data_bits(int frame, int symbol, int index);
+
+  localparam int CLOCKS_PER_SAMPLE = 8;
+
+  // input lane format: I in the low half, Q in the high half, sign-extended
+  function automatic logic [IN_TDATA_W-1:0] pack_sample(int re, int im);
+    logic [IN_LANE_W-1:0] lane_re;
+    logic [IN_LANE_W-1:0] lane_im;
+    lane_re = IN_LANE_W'(re);
+    lane_im = IN_LANE_W'(im);
+    return {lane_im, lane_re};
+  endfunction
+
+  typedef struct {
+    int llr[LLR_LANES];
+    int sym;
+    int carrier;
+    int csi;
+    int constellation;
+    bit frame_start;
+    bit erasure;
+    bit last;
+    int end_status;
+    longint cycle;
+  } out_beat_t;
+
+  function automatic out_beat_t decode_beat(logic [OUT_TDATA_W-1:0] tdata,
+                                            logic [OUT_TUSER_W-1:0] tuser, logic tlast);
+    out_beat_t beat;
+    for (int lane = 0; lane < LLR_LANES; lane++) begin
+      logic signed [LLR_W-1:0] value;
+      value = tdata[lane*LANE_W+:LLR_W];
+      beat.llr[lane] = int'(value);
+    end
+    beat.sym = int'(tuser[TUSER_SYM_LSB+:SYM_W]);
+    beat.carrier = int'(tuser[TUSER_CARRIER_LSB+:CARRIER_W]);
+    beat.csi = int'(tuser[TUSER_CSI_LSB+:CSI_W]);
+    beat.constellation = int'(tuser[TUSER_CONST_LSB+:2]);
+    beat.frame_start = tuser[TUSER_FSTART_BIT];
+    beat.erasure = tuser[TUSER_ERASE_BIT];
+    beat.end_status = int'(tuser[TUSER_END_LSB+:2]);
+    beat.last = tlast;
+    return beat;
+  endfunction
+
+  class channel_cfg;
+    rand int snr_db;
+    rand int level_db;
+    rand int second_delay;
+    rand int second_gain_db;
+    rand int doppler_hz;
+    rand int cfo_milli;
+    int guard_samples = 16;
+    int min_snr_db = 25;
+    int max_snr_db = 25;
+    int max_cfo_milli = 450;
+
+    constraint c_snr {snr_db inside {[min_snr_db : max_snr_db]};}
+    constraint c_level {level_db inside {[-60 : -40]};}
+    constraint c_delay {second_delay inside {[1 : guard_samples / 2]};}
+    constraint c_gain {second_gain_db inside {[-10 : -3]};}
+    constraint c_doppler {doppler_hz inside {[0 : 200]};}
+    constraint c_cfo {cfo_milli inside {[-max_cfo_milli : max_cfo_milli]};}
+
+    function void apply(int num_ant, int log2n);
+      for (int ant = 0; ant < num_ant; ant++) begin
+        lgn_model_channel(ant, real'(snr_db), real'(level_db));
+        lgn_model_clear_paths(ant);
+        lgn_model_add_path(ant, 0, 0.0, real'($urandom_range(0, 6283)) / 1000.0,
+                           real'(doppler_hz));
+        lgn_model_add_path(ant, second_delay, real'(second_gain_db),
+                           real'($urandom_range(0, 6283)) / 1000.0, -real'(doppler_hz));
+      end
+      lgn_model_cfo(real'(cfo_milli) / 1000.0 / real'(1 << log2n));
+    endfunction
+
+    function string describe();
+      return $sformatf("snr %0d dB, level %0d dBFS, echo %0d samples at %0d dB, doppler %0d Hz, cfo %0d/1000 spacing",
+                       snr_db, level_db, second_delay, second_gain_db, doppler_hz, cfo_milli);
+    endfunction
+  endclass
+
+  typedef struct {
+    longint cycle;
+    longint sample;
+    int ant;
+    int code;
+  } gain_event_t;
+
+  class radio_driver;
+    virtual lgn_in_if vif;
+    virtual lgn_ctl_if ctl;
+    int num_ant;
+    int max_skew = 3;
+    bit running = 1'b1;
+    longint accepted[MAX_ANT];
+    longint dropped[MAX_ANT];
+    longint cycle;
+    gain_event_t gain_events[$];
+
+    function new(virtual lgn_in_if vif, virtual lgn_ctl_if ctl, int num_ant);
+      this.vif = vif;
+      this.ctl = ctl;
+      this.num_ant = num_ant;
+      for (int ant = 0; ant < MAX_ANT; ant++) begin
+        accepted[ant] = 0;
+        dropped[ant] = 0;
+      end
+      vif.tvalid = '0;
+      vif.tdata = '0;
+    endfunction
+
+    // the radio never waits: a sample that finds its lane still busy is lost
+    task run();
+      bit presented[MAX_ANT];
+      bit queued[MAX_ANT];
+      int countdown[MAX_ANT];
+      logic [IN_TDATA_W-1:0] data[MAX_ANT];
+      int phase = 0;
+      bit was_reset = 1'b1;
+      int re0, im0, re1, im1;
+
+      for (int ant = 0; ant < MAX_ANT; ant++) begin
+        presented[ant] = 0;
+        queued[ant] = 0;
+        countdown[ant] = 0;
+      end
+
+      forever begin
+        @(posedge vif.clk);
+        cycle++;
+
+        if (!ctl.rst_n) was_reset = 1'b1;
+        else if (was_reset) begin
+          was_reset = 1'b0;
+          for (int ant = 0; ant < num_ant; ant++) lgn_model_force_gain(ant, int'(vif.gain_code[ant]));
+        end
+
+        for (int ant = 0; ant < num_ant; ant++) begin
+          if (presented[ant] && vif.tready[ant]) begin
+            presented[ant] = 0;
+            accepted[ant]++;
+          end
+          if (ctl.rst_n && vif.gain_update[ant]) begin
+            lgn_model_set_gain(ant, int'(vif.gain_code[ant]));
+            gain_events.push_back('{cycle, lgn_model_now(), ant, int'(vif.gain_code[ant])});
+          end
+        end
+
+        if (running && phase == 0) begin
+          lgn_model_next_pair(re0, im0, re1, im1);
+          for (int ant = 0; ant < num_ant; ant++) begin
+            if (presented[ant] || queued[ant]) dropped[ant]++;
+            else begin
+              queued[ant] = 1;
+              data[ant] = ant == 0 ? pack_sample(re0, im0) : pack_sample(re1, im1);
+              countdown[ant] = ant == 0 ? 0 : $urandom_range(0, max_skew);
+            end
+          end
+        end
+        phase = (phase + 1) % CLOCKS_PER_SAMPLE;
+
+        for (int ant = 0; ant < num_ant; ant++) begin
+          if (queued[ant] && countdown[ant] == 0) begin
+            queued[ant] = 0;
+            presented[ant] = 1;
+            vif.tdata[ant] <= data[ant];
+          end else if (queued[ant]) countdown[ant]--;
+          vif.tvalid[ant] <= presented[ant];
+        end
+      end
+    endtask
+  endclass
+
+  class apb_driver;
+    virtual lgn_apb_if vif;
+    int timeout = 64;
+    int failures = 0;
+    string last_error = "";
+
+    function new(virtual lgn_apb_if vif);
+      this.vif = vif;
+      vif.psel = 0;
+      vif.penable = 0;
+      vif.pwrite = 0;
+      vif.paddr = '0;
+      vif.pwdata = '0;
+      vif.pstrb = '0;
+      vif.pprot = '0;
+      vif.abort = 0;
+    endfunction
+
+    // starts the setup phase at the next clock edge
+    task access(bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata,
+                output logic [APB_DATA_W-1:0] rdata, output bit ok);
+      int waited = 0;
+      @(posedge vif.clk);
+      vif.abort = 0;
+      vif.psel <= 1;
+      vif.penable <= 0;
+      vif.pwrite <= write;
+      vif.paddr <= addr;
+      vif.pwdata <= wdata;
+      vif.pstrb <= write ? '1 : '0;
+      vif.pprot <= '0;
+      @(posedge vif.clk);
+      vif.penable <= 1;
+      do begin
+        @(posedge vif.clk);
+        waited++;
+      end while (vif.pready !== 1'b1 && waited < timeout);
+      rdata = vif.prdata;
+      ok = vif.pready === 1'b1 && vif.pslverr === 1'b0;
+      vif.abort = vif.pready !== 1'b1;
+      vif.psel <= 0;
+      vif.penable <= 0;
+      vif.pwrite <= 0;
+      if (!ok) begin
+        failures++;
+        last_error = vif.pready !== 1'b1 ?
+            $sformatf("apb %s of 0x%03h timed out", write ? "write" : "read", addr) :
+            $sformatf("apb %s of 0x%03h gave pslverr", write ? "write" : "read", addr);
+      end
+    endtask
+
+    task write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata, output bit ok);
+      logic [APB_DATA_W-1:0] unused;
+      access(1'b1, addr, wdata, unused, ok);
+    endtask
+
+    task read(logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] rdata, output bit ok);
+      access(1'b0, addr, '0, rdata, ok);
+    endtask
+  endclass
+
+  // every register access of the testbench goes through here
+  class reg_access;
+    apb_driver apb;
+
+    function new(apb_driver apb);
+      this.apb = apb;
+    endfunction
+
+    function logic [APB_DATA_W-1:0] cfg_word(int log2n, int guard, int iterations,
+                                             bit time_interp);
+      logic [APB_DATA_W-1:0] word = '0;
+      word[TB_CFG_LOG2N_LSB+:LOG2N_W] = LOG2N_W'(log2n);
+      word[TB_CFG_GUARD_LSB+:2] = 2'(guard);
+      word[TB_CFG_ITER_LSB+:PASS_W] = PASS_W'(iterations);
+      word[TB_CFG_TIME_INTERP_BIT] = time_interp;
+      return word;
+    endfunction
+
+    task configure(int log2n, int guard, int iterations, bit time_interp, output bit ok);
+      bit write_ok;
+      bit enable_ok;
+      apb.write(TB_REG_CFG, cfg_word(log2n, guard, iterations, time_interp), write_ok);
+      apb.write(TB_REG_CTRL, 32'(1) << TB_CTRL_ENABLE_BIT, enable_ok);
+      ok = write_ok && enable_ok;
+    endtask
+
+    task datapath_reset(output bit ok);
+      apb.write(TB_REG_CTRL, (32'(1) << TB_CTRL_ENABLE_BIT) | (32'(1) << TB_CTRL_DP_RESET_BIT), ok);
+    endtask
+
+    task read_cfg(output logic [APB_DATA_W-1:0] value, output bit ok);
+      apb.read(TB_REG_CFG, value, ok);
+    endtask
+
+    task read_header(output bit header_bits[], output int status, output bit ok);
+      logic [APB_DATA_W-1:0] word;
+      bit read_ok;
+      ok = 1;
+      header_bits = new[TB_HDR_WORDS * 32];
+      apb.read(TB_REG_HDR_STATUS, word, read_ok);
+      ok &= read_ok;
+      status = int'(word[TB_HDR_STATUS_LSB+:3]);
+      for (int i = 0; i < TB_HDR_WORDS; i++) begin
+        apb.read(TB_REG_HDR_WORD0 + 12'(4 * i), word, read_ok);
+        ok &= read_ok;
+        for (int b = 0; b < 32; b++) header_bits[32*i+b] = word[b];
+      end
+    endtask
+
+    task read_counter(counter_e index, output int value, output bit ok);
+      logic [APB_DATA_W-1:0] word;
+      apb.read(TB_REG_COUNTER0 + 12'(4 * int'(index)), word, ok);
+      value = int'(word);
+    endtask
+  endclass
+
+  class out_monitor;
+    virtual lgn_out_if vif;
+    virtual lgn_ctl_if ctl;
+    mailbox #(out_beat_t) beats;
+    int ready_duty = 70;
+    int stall_per_mille = 1;
+    int stall_min = 50;
+    int stall_max = 3000;
+    bit hold = 0;
+    longint cycle = 0;
+    longint accepted = 0;
+    longint last_accept_cycle = 0;
+    bit presented_now = 0;
+
+    function new(virtual lgn_out_if vif, virtual lgn_ctl_if ctl);
+      this.vif = vif;
+      this.ctl = ctl;
+      beats = new();
+      vif.tready = 0;
+    endfunction
+
+    task run();
+      int stall = 0;
+      bit ready;
+      forever begin
+        @(posedge vif.clk);
+        cycle++;
+        presented_now = ctl.rst_n && vif.tvalid === 1'b1;
+        if (ctl.rst_n && vif.tvalid === 1'b1 && vif.tready === 1'b1) begin
+          out_beat_t beat;
+          beat = decode_beat(vif.tdata, vif.tuser, vif.tlast);
+          beat.cycle = cycle;
+          void'(beats.try_put(beat));
+          accepted++;
+          last_accept_cycle = cycle;
+        end
+
+        if (hold) ready = 0;
+        else if (stall > 0) begin
+          stall--;
+          ready = 0;
+        end else if ($urandom_range(0, 999) < stall_per_mille) begin
+          stall = $urandom_range(stall_min, stall_max);
+          ready = 0;
+        end else ready = $urandom_range(0, 99) < ready_duty;
+        vif.tready <= ready;
+      end
+    endtask
+  endclass
+
+  class scoreboard;
+    int num_ant;
+    bit check_bits = 1;
+    bit allow_cut = 0;
+    bit allow_erasure = 0;
+    int max_reports = 12;
+
+    int errors = 0;
+    string first_error = "";
+    int reports = 0;
+
+    int next_frame = 0;
+    int current = -1;
+    int sym;
+    int index;
+    int count;
+    int num_data;
+    int constellation;
+    int bits_per_carrier;
+
+    int delivered[$];
+    int cut_frames[$];
+    longint beats = 0;
+    longint bit_errors = 0;
+    longint bits_checked = 0;
+    longint erasures = 0;
+    real mer_error_sum = 0.0;
+    longint mer_count = 0;
+    real mer_scale_sum = 0.0;
+    longint frame_starts = 0;
+
+    function void error(string text);
+      errors++;
+      if (first_error == "") first_error = text;
+      if (reports < max_reports) begin
+        reports++;
+        $display("scoreboard: %s", text);
+      end
+    endfunction
+
+    function void begin_frame(int frame);
+      int log2n, guard, frame_count, header_errors;
+      lgn_model_frame_info(frame, log2n, guard, constellation, num_data, frame_count,
+                           header_errors);
+      current = frame;
+      sym = 1;
+      index = 0;
+      count = lgn_model_data_count(frame, 1);
+      bits_per_carrier = 2 * (constellation + 1);
+    endfunction
+
+    function bit bits_match(int frame, const ref out_beat_t beat);
+      int bits = lgn_model_data_bits(frame, 1, 0);
+      int log2n, guard, cons, data, frame_count, header_errors;
+      lgn_model_frame_info(frame, log2n, guard, cons, data, frame_count, header_errors);
+      if (cons != beat.constellation) return 0;
+      if (!check_bits || beat.erasure) return 1;
+      for (int lane = 0; lane < 2 * (cons + 1); lane++)
+        if ((beat.llr[lane] < 0) != bit'((bits >> lane) & 1)) return 0;
+      return 1;
+    endfunction
+
+    // picks the transmitted frame that a frame-start beat belongs to
+    function int match_frame(const ref out_beat_t beat);
+      int frames = lgn_model_num_frames();
+      for (int f = next_frame; f < frames && f < next_frame + 4; f++)
+        if (bits_match(f, beat)) return f;
+      return next_frame < frames ? next_frame : -1;
+    endfunction
+
+    function void close_frame(bit cut);
+      if (cut) cut_frames.push_back(current);
+      else delivered.push_back(current);
+      next_frame = current + 1;
+      current = -1;
+    endfunction
+
+    function void hardware_reset();
+      if (current >= 0) begin
+        $display("scoreboard: frame %0d open at hardware reset, dropped", current);
+        next_frame = current + 1;
+      end
+      current = -1;
+    endfunction
+
+    function void check_beat(const ref out_beat_t beat);
+      int expected_carrier;
+      bit expected_last;
+      beats++;
+
+      if (beat.frame_start) begin
+        int frame;
+        frame_starts++;
+        if (current >= 0)
+          error($sformatf("frame %0d: new frame start at symbol %0d carrier %0d", current,
+                          beat.sym, beat.carrier));
+        frame = match_frame(beat);
+        if (frame < 0) begin
+          error("frame start with no transmitted frame left");
+          return;
+        end
+        for (int f = next_frame; f < frame; f++) $display("scoreboard: frame %0d not delivered", f);
+        begin_frame(frame);
+      end else if (current < 0) begin
+        error($sformatf("beat outside a frame: symbol %0d carrier %0d", beat.sym, beat.carrier));
+        return;
+      end
+
+      // closing beat of a cut frame
+      if (beat.end_status != int'(END_NORMAL)) begin
+        expected_carrier = lgn_model_data_carrier(current, sym, index);
+        if (!allow_cut) error($sformatf("frame %0d cut with status %0d", current, beat.end_status));
+        if (!beat.last || !beat.erasure || beat.sym != sym || beat.carrier != expected_carrier)
+          error($sformatf("frame %0d: closing beat at symbol %0d carrier %0d, expected %0d/%0d with tlast and erasure",
+                          current, beat.sym, beat.carrier, sym, expected_carrier));
+        close_frame(1'b1);
+        return;
+      end
+
+      expected_carrier = lgn_model_data_carrier(current, sym, index);
+      expected_last = sym == num_data && index == count - 1;
+      if (beat.sym != sym || beat.carrier != expected_carrier) begin
+        error($sformatf("frame %0d: beat at symbol %0d carrier %0d, expected symbol %0d carrier %0d",
+                        current, beat.sym, beat.carrier, sym, expected_carrier));
+        resync(beat);
+        expected_last = sym == num_data && index == count - 1;
+      end
+      if (beat.constellation != constellation)
+        error($sformatf("frame %0d symbol %0d: constellation %0d, expected %0d", current, sym,
+                        beat.constellation, constellation));
+      if (beat.frame_start != (sym == 1 && index == 0))
+        error($sformatf("frame %0d symbol %0d carrier %0d: frame start flag %0d", current, sym,
+                        beat.carrier, beat.frame_start));
+      if (beat.last != expected_last)
+        error($sformatf("frame %0d symbol %0d carrier %0d: tlast %0d, expected %0d", current, sym,
+                        beat.carrier, beat.last, expected_last));
+
+      if (beat.erasure) begin
+        erasures++;
+        if (!allow_erasure)
+          error($sformatf("frame %0d symbol %0d carrier %0d: erasure", current, sym, beat.carrier));
+      end else if (check_bits) check_llrs(beat);
+
+      index++;
+      if (index == count) begin
+        index = 0;
+        sym++;
+        if (sym <= num_data) count = lgn_model_data_count(current, sym);
+      end
+      if (beat.last) close_frame(1'b0);
+    endfunction
+
+    function void resync(const ref out_beat_t beat);
+      if (beat.sym < 1 || beat.sym > num_data) return;
+      sym = beat.sym;
+      count = lgn_model_data_count(current, sym);
+      for (int i = 0; i < count; i++)
+        if (lgn_model_data_carrier(current, sym, i) == beat.carrier) begin
+          index = i;
+          return;
+        end
+    endfunction
+
+    function void check_llrs(const ref out_beat_t beat);
+      int bits = lgn_model_data_bits(current, sym, index);
+      int wrong = 0;
+      for (int lane = 0; lane < bits_per_carrier; lane++) begin
+        bit sent = bit'((bits >> lane) & 1);
+        bit decided = beat.llr[lane] < 0;
+        bits_checked++;
+        if (beat.llr[lane] == 0 || decided != sent) wrong++;
+      end
+      bit_errors += wrong;
+      if (wrong > 0 && bit_errors <= 4)
+        error($sformatf("frame %0d symbol %0d carrier %0d: %0d bit errors", current, sym,
+                        beat.carrier, wrong));
+
+      // soft decisions are only linear in the received point for QPSK
+      if (constellation == int'(CONST_QPSK))
+        for (int lane = 0; lane < 2; lane++) begin
+          real ideal = ((bits >> lane) & 1) ? -1.0 : 1.0;
+          mer_scale_sum += real'(beat.llr[lane]) * ideal;
+          mer_error_sum += real'(beat.llr[lane] * beat.llr[lane]);
+          mer_count++;
+        end
+    endfunction
+
+    // mer of the qpsk llrs after a least-squares scale
+    function real qpsk_mer_db();
+      real scale, error_power;
+      if (mer_count == 0 || mer_scale_sum <= 0.0) return 0.0;
+      scale = mer_scale_sum / mer_count;
+      error_power = mer_error_sum / mer_count - scale * scale;
+      if (error_power <= 0.0) return 99.0;
+      return 10.0 * $log10(scale * scale / error_power);
+    endfunction
+  endclass
+
+  class environment;
+    virtual lgn_ctl_if ctl;
+    radio_driver radio;
+    apb_driver apb;
+    reg_access regs;
+    out_monitor monitor;
+    scoreboard board;
+    channel_cfg channel;
+    int num_ant;
+    int n_max;
+    int in_w;
+    longint last_reset_sample = 0;
+
+    function new(virtual lgn_ctl_if ctl, virtual lgn_in_if in_vif, virtual lgn_out_if out_vif,
+                 virtual lgn_apb_if apb_vif, int num_ant, int n_max, int in_w);
+      this.ctl = ctl;
+      this.num_ant = num_ant;
+      this.n_max = n_max;
+      this.in_w = in_w;
+      radio = new(in_vif, ctl, num_ant);
+      apb = new(apb_vif);
+      regs = new(apb);
+      monitor = new(out_vif, ctl);
+      board = new();
+      board.num_ant = num_ant;
+      channel = new();
+    endfunction
+
+    task start();
+      fork
+        radio.run();
+        monitor.run();
+        score();
+      join_none
+    endtask
+
+    task score();
+      out_beat_t beat;
+      forever begin
+        monitor.beats.get(beat);
+        board.check_beat(beat);
+      end
+    endtask
+
+    task hardware_reset(int cycles);
+      ctl.rst_n <= 0;
+      repeat (cycles) @(posedge ctl.clk);
+      board.hardware_reset();
+      ctl.rst_n <= 1;
+      last_reset_sample = lgn_model_now();
+    endtask
+
+    task wait_samples(longint sample);
+      while (lgn_model_now() < sample) @(posedge ctl.clk);
+    endtask
+
+    // waits until the output has been quiet for the given number of clocks
+    task drain(int quiet_clocks, longint limit_clocks);
+      longint start = monitor.cycle;
+      while (monitor.cycle - monitor.last_accept_cycle < quiet_clocks &&
+             monitor.cycle - start < limit_clocks)
+        @(posedge ctl.clk);
+    endtask
+
+    // frames sent whole after the last hardware reset with a clean header
+    function void required_frames(output int frames[$]);
+      int log2n, guard, cons, data, frame_count, header_errors;
+      frames.delete();
+      for (int f = 0; f < lgn_model_num_frames(); f++) begin
+        lgn_model_frame_info(f, log2n, guard, cons, data, frame_count, header_errors);
+        if (header_errors <= 8 && lgn_model_frame_start(f) >= last_reset_sample &&
+            lgn_model_frame_end(f) <= lgn_model_now())
+          frames.push_back(f);
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,440 @@
+`timescale 1ns / 1ps
+
+module tb_top;
+  import lgn_pkg::*;
+  import lgn_tb_pkg::*;
+
+  parameter int NUM_ANT = 2;
+  parameter int N_MAX = 1024;
+  parameter int IN_W = 12;
+
+  localparam lgn_cfg_t CFG = '{num_ant: NUM_ANT, n_max: N_MAX, in_w: IN_W};
+
+  logic clk = 1'b0;
+  always #6.25 clk = ~clk;
+
+  lgn_ctl_if ctl (.clk(clk));
+  lgn_in_if in_if (
+    .clk  (clk),
+    .rst_n(ctl.rst_n)
+  );
+  lgn_out_if out_if (
+    .clk  (clk),
+    .rst_n(ctl.rst_n)
+  );
+  lgn_apb_if apb_if (
+    .clk  (clk),
+    .rst_n(ctl.rst_n)
+  );
+
+  lgn_cofdm_rx #(
+    .CFG(CFG)
+  ) dut (
+    .clk          (clk),
+    .rst_n        (ctl.rst_n),
+    .s_axis_tvalid(in_if.tvalid[NUM_ANT-1:0]),
+    .s_axis_tready(in_if.tready[NUM_ANT-1:0]),
+    .s_axis_tdata (in_if.tdata[NUM_ANT-1:0]),
+    .gain_code    (in_if.gain_code[NUM_ANT-1:0]),
+    .gain_update  (in_if.gain_update[NUM_ANT-1:0]),
+    .m_axis_tvalid(out_if.tvalid),
+    .m_axis_tready(out_if.tready),
+    .m_axis_tdata (out_if.tdata),
+    .m_axis_tuser (out_if.tuser),
+    .m_axis_tlast (out_if.tlast),
+    .psel         (apb_if.psel),
+    .penable      (apb_if.penable),
+    .pwrite       (apb_if.pwrite),
+    .paddr        (apb_if.paddr),
+    .pwdata       (apb_if.pwdata),
+    .pstrb        (apb_if.pstrb),
+    .pprot        (apb_if.pprot),
+    .pready       (apb_if.pready),
+    .prdata       (apb_if.prdata),
+    .pslverr      (apb_if.pslverr),
+    .irq          (ctl.irq)
+  );
+
+  // antenna 1 lanes are idle in a one-antenna build
+  if (NUM_ANT < MAX_ANT) begin : g_one_antenna
+    assign in_if.tready[MAX_ANT-1:NUM_ANT] = '0;
+    assign in_if.gain_code[MAX_ANT-1:NUM_ANT] = '0;
+    assign in_if.gain_update[MAX_ANT-1:NUM_ANT] = '0;
+  end
+
+  environment env;
+  string test_name = "e2e_256";
+  longint watchdog_clocks = 2_000_000;
+  longint clock_count = 0;
+  int failures = 0;
+  string first_failure = "";
+  int frames_in_test = 0;
+  bit header_check = 1'b1;
+
+  always @(posedge clk) clock_count <= clock_count + 1;
+
+  function automatic void fail(string reason);
+    failures++;
+    if (first_failure == "") first_failure = reason;
+    $display("check failed: %s", reason);
+  endfunction
+
+  // parameters of the e2e family of tests
+  int log2n = 8;
+  int guard = int'(GUARD_1_16);
+  int iterations = 0;
+  int num_frames = 3;
+  int fixed_num_data = 0;
+  int fixed_const = -1;
+  int lead_in = 3000;
+
+  function automatic int pick_const();
+    return fixed_const >= 0 ? fixed_const : $urandom_range(0, 2);
+  endfunction
+
+  function automatic int pick_num_data(int longest);
+    return fixed_num_data > 0 ? fixed_num_data : $urandom_range(1, longest);
+  endfunction
+
+  task automatic setup_channel(int frame_log2n, int frame_guard);
+    env.channel.guard_samples = guard_len(1 << frame_log2n, guard_e'(frame_guard));
+    if (!env.channel.randomize()) fail("channel randomization failed");
+    env.channel.apply(NUM_ANT, frame_log2n);
+    lgn_model_gain_stage(4, 16);
+    $display("channel: %s", env.channel.describe());
+  endtask
+
+  task automatic configure(int frame_log2n, int frame_guard);
+    bit ok;
+    env.regs.configure(frame_log2n, frame_guard, iterations, 1'b0, ok);
+    if (!ok) fail($sformatf("configuration write failed (%s)", env.apb.last_error));
+  endtask
+
+  task automatic reset_dut();
+    ctl.rst_n = 1'b0;
+    repeat (20) @(posedge clk);
+    ctl.rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // reads the header registers after each frame start and compares them
+  task automatic header_checker();
+    longint seen = 0;
+    forever begin
+      @(posedge clk);
+      if (env.board.frame_starts > seen && env.board.current >= 0) begin
+        bit header_bits[];
+        int status;
+        bit ok;
+        int frame = env.board.current;
+        seen = env.board.frame_starts;
+        if (!TB_REGS_BOUND) begin
+          fail("header registers not checked: register map not bound");
+          continue;
+        end
+        env.regs.read_header(header_bits, status, ok);
+        if (!ok) begin
+          fail($sformatf("header read failed (%s)", env.apb.last_error));
+          continue;
+        end
+        if (status != int'(HDR_OK)) fail($sformatf("frame %0d: header status %0d", frame, status));
+        for (int i = 0; i < lgn_model_header_length(frame) - 16; i++)
+          if (header_bits[i] != bit'(lgn_model_header_bit(frame, i))) begin
+            fail($sformatf("frame %0d: header bit %0d differs", frame, i));
+            break;
+          end
+      end
+    end
+  endtask
+
+  // the gain may not move from the end of the preamble to the end of the signaling symbol
+  function automatic void check_gain_freeze();
+    int log2n_f, guard_f, cons, data, frame_count, header_errors;
+    foreach (env.board.delivered[i]) begin
+      int frame = env.board.delivered[i];
+      longint window_start, window_end;
+      lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
+      window_start = lgn_model_symbol_start(frame, 0) +
+          longint'(guard_len(1 << log2n_f, guard_e'(guard_f)));
+      window_end = lgn_model_symbol_start(frame, 1);
+      foreach (env.radio.gain_events[e])
+        if (env.radio.gain_events[e].sample >= window_start &&
+            env.radio.gain_events[e].sample < window_end)
+          fail($sformatf("frame %0d: gain update on antenna %0d at sample %0d inside the frozen window %0d to %0d",
+                         frame, env.radio.gain_events[e].ant, env.radio.gain_events[e].sample,
+                         window_start, window_end));
+    end
+  endfunction
+
+  function automatic void check_delivery(bit require_all);
+    int required[$];
+    env.required_frames(required);
+    foreach (required[i]) begin
+      bit found = 0;
+      foreach (env.board.delivered[d]) found |= env.board.delivered[d] == required[i];
+      foreach (env.board.cut_frames[d]) found |= env.board.cut_frames[d] == required[i];
+      if (!found && require_all) fail($sformatf("frame %0d not delivered", required[i]));
+    end
+    if (env.board.current >= 0)
+      fail($sformatf("frame %0d open at the end (symbol %0d carrier index %0d)",
+                     env.board.current, env.board.sym, env.board.index));
+    if (env.board.errors > 0)
+      fail($sformatf("%0d scoreboard errors, first: %s", env.board.errors,
+                     env.board.first_error));
+  endfunction
+
+  task automatic check_counters();
+    int value;
+    bit ok;
+    if (!TB_REGS_BOUND) begin
+      fail("counters not checked: register map not bound");
+      return;
+    end
+    env.regs.read_counter(CNT_FRAME_OUT, value, ok);
+    if (!ok) fail("counter read failed");
+    else if (value != env.board.delivered.size())
+      fail($sformatf("frame counter %0d, %0d frames delivered", value,
+                     env.board.delivered.size()));
+    env.regs.read_counter(CNT_HDR_OK, value, ok);
+    if (ok && value < env.board.delivered.size())
+      fail($sformatf("header counter %0d below %0d frames delivered", value,
+                     env.board.delivered.size()));
+  endtask
+
+  function automatic void report_stats();
+    $display("stats: %0d beats, %0d frames delivered, %0d cut, %0d bits checked, %0d bit errors, %0d erasures, qpsk mer %.1f dB",
+             env.board.beats, env.board.delivered.size(), env.board.cut_frames.size(),
+             env.board.bits_checked, env.board.bit_errors, env.board.erasures,
+             env.board.qpsk_mer_db());
+    $display("stats: input dropped %0d/%0d, clipped %0d/%0d, gain updates %0d",
+             env.radio.dropped[0], env.radio.dropped[1], lgn_model_clipped(0),
+             lgn_model_clipped(1), env.radio.gain_events.size());
+  endfunction
+
+  task automatic queue_frames(int count, int longest);
+    for (int f = 0; f < count; f++)
+      void'(lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(longest), 0));
+  endtask
+
+  task automatic run_traffic();
+    env.wait_samples(lgn_model_queued_end() + 2 * (1 << log2n));
+    env.drain(40_000, 400_000);
+  endtask
+
+  task automatic test_e2e();
+    lgn_model_add_gap(lead_in);
+    queue_frames(num_frames, 8);
+    run_traffic();
+    check_delivery(1'b1);
+    if (env.board.bit_errors > 0) fail($sformatf("%0d bit errors", env.board.bit_errors));
+    check_gain_freeze();
+    check_counters();
+  endtask
+
+  // a one-symbol output stall starting in the last symbol of frame A
+  task automatic test_b2b();
+    int frame_a, frame_b, frame_c, last_a;
+    int symbol_clocks;
+    lgn_model_add_gap(lead_in);
+    last_a = pick_num_data(4);
+    frame_a = lgn_model_add_frame(log2n, guard, pick_const(), last_a, 0);
+    frame_b = lgn_model_add_frame(log2n, guard, pick_const(), 1, 0);
+    frame_c = lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(4), 0);
+    symbol_clocks = CLOCKS_PER_SAMPLE * ((1 << log2n) + guard_len(1 << log2n, guard_e'(guard)));
+    fork
+      begin
+        while (!(env.board.current == frame_a && env.board.sym == last_a)) begin
+          @(posedge clk);
+          if (lgn_model_now() > lgn_model_queued_end()) break;
+        end
+        env.monitor.hold = 1;
+        repeat (symbol_clocks) @(posedge clk);
+        env.monitor.hold = 0;
+      end
+    join_none
+    run_traffic();
+    check_delivery(1'b1);
+    if (env.board.bit_errors > 0) fail($sformatf("%0d bit errors", env.board.bit_errors));
+    check_gain_freeze();
+  endtask
+
+  // N changes from 256 to 512 while the first frame is in its data symbols
+  task automatic test_cfg_midframe();
+    int first, second;
+    logic [APB_DATA_W-1:0] value;
+    bit ok;
+    lgn_model_add_gap(lead_in);
+    first = lgn_model_add_frame(8, guard, pick_const(), 8, 0);
+    lgn_model_add_gap(4000);
+    second = lgn_model_add_frame(9, guard, pick_const(), 3, 0);
+    lgn_model_add_gap(1000);
+    void'(lgn_model_add_frame(9, guard, pick_const(), 2, 0));
+    env.wait_samples(lgn_model_symbol_start(first, 3));
+    env.regs.configure(9, guard, iterations, 1'b0, ok);
+    if (!ok) fail($sformatf("mid-frame configuration write failed (%s)", env.apb.last_error));
+    env.regs.read_cfg(value, ok);
+    if (!ok) fail("configuration read back failed");
+    run_traffic();
+    check_delivery(1'b1);
+    if (env.board.delivered.size() == 0 || env.board.delivered[0] != first)
+      fail("the frame in flight at the configuration write was not delivered whole");
+    if (env.board.bit_errors > 0) fail($sformatf("%0d bit errors", env.board.bit_errors));
+  endtask
+
+  // datapath reset while the output is stalled in the middle of a symbol
+  task automatic test_dp_reset_stall();
+    int frame;
+    out_beat_t held;
+    logic [APB_DATA_W-1:0] value;
+    bit ok;
+    int closing_before;
+    lgn_model_add_gap(lead_in);
+    frame = lgn_model_add_frame(log2n, guard, pick_const(), 8, 0);
+    lgn_model_add_gap(2000);
+    void'(lgn_model_add_frame(log2n, guard, pick_const(), 3, 0));
+    env.board.allow_cut = 1;
+
+    while (!(env.board.current == frame && env.board.sym == 2 && env.board.index > 60) &&
+           lgn_model_now() < lgn_model_frame_end(frame) + 20_000)
+      @(posedge clk);
+    env.monitor.hold = 1;
+    while (!env.monitor.presented_now && lgn_model_now() < lgn_model_frame_end(frame) + 20_000)
+      @(posedge clk);
+    if (!env.monitor.presented_now) fail("no beat presented to stall on");
+    held = decode_beat(out_if.tdata, out_if.tuser, out_if.tlast);
+
+    closing_before = env.board.cut_frames.size();
+    env.regs.datapath_reset(ok);
+    if (!ok) fail($sformatf("datapath reset write failed (%s)", env.apb.last_error));
+    env.regs.read_cfg(value, ok);
+    if (!ok) fail($sformatf("access right after the datapath reset failed (%s)",
+                            env.apb.last_error));
+    repeat (200) @(posedge clk);
+    if (!env.monitor.presented_now) fail("presented beat withdrawn across the datapath reset");
+    else begin
+      out_beat_t now_beat = decode_beat(out_if.tdata, out_if.tuser, out_if.tlast);
+      if (now_beat.sym != held.sym || now_beat.carrier != held.carrier)
+        fail("presented beat changed across the datapath reset");
+    end
+    env.monitor.hold = 0;
+    repeat (2000) @(posedge clk);
+    if (env.board.cut_frames.size() == closing_before)
+      fail("frame not closed with a closing beat after the datapath reset");
+
+    run_traffic();
+    check_delivery(1'b0);
+    if (env.board.delivered.size() == 0)
+      fail("no frame delivered after the datapath reset");
+  endtask
+
+  // hardware reset in mid-frame, then an access in the first cycle after it
+  task automatic test_hw_reset_traffic();
+    int first;
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] expected;
+    bit ok;
+    lgn_model_add_gap(lead_in);
+    first = lgn_model_add_frame(log2n, guard, pick_const(), 6, 0);
+    lgn_model_add_gap(1500);
+    void'(lgn_model_add_frame(log2n, guard, pick_const(), 3, 0));
+    lgn_model_add_gap(500);
+    void'(lgn_model_add_frame(log2n, guard, pick_const(), 2, 0));
+    env.wait_samples(lgn_model_symbol_start(first, 3) + 37);
+
+    // the access starts its setup phase in the first clock after rst_n rises
+    ctl.rst_n <= 1'b0;
+    repeat (13) @(posedge clk);
+    env.board.hardware_reset();
+    ctl.rst_n <= 1'b1;
+    env.last_reset_sample = lgn_model_now();
+    expected = env.regs.cfg_word(log2n, guard, iterations, 1'b0);
+    env.apb.access(1'b1, TB_REG_CFG, expected, value, ok);
+    if (!ok) fail($sformatf("write in the first cycle after reset failed (%s)",
+                            env.apb.last_error));
+    env.regs.read_cfg(value, ok);
+    if (!ok || value != expected)
+      fail($sformatf("configuration read back 0x%08h after reset, wrote 0x%08h", value, expected));
+    configure(log2n, guard);
+
+    run_traffic();
+    check_delivery(1'b1);
+    if (env.board.delivered.size() < 2) fail("frames after the hardware reset not delivered");
+  endtask
+
+  task automatic test_builds();
+    lgn_model_add_gap(lead_in);
+    void'(lgn_model_add_frame(log2n, guard, pick_const(), 2, 0));
+    run_traffic();
+    check_delivery(1'b1);
+    if (env.board.bit_errors > 0) fail($sformatf("%0d bit errors", env.board.bit_errors));
+  endtask
+
+  initial begin
+    int seed;
+    int errors;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "e2e_256";
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    void'($value$plusargs("guard=%d", guard));
+    void'($value$plusargs("iterations=%d", iterations));
+    void'($value$plusargs("frames=%d", num_frames));
+    void'($value$plusargs("num_data=%d", fixed_num_data));
+    void'($value$plusargs("const=%d", fixed_const));
+    void'($value$plusargs("watchdog=%d", watchdog_clocks));
+    if (test_name == "e2e_256_long") begin
+      fixed_num_data = 255;
+      num_frames = 1;
+      watchdog_clocks = 2_000_000;
+    end
+    $display("test %s seed %0d build NUM_ANT %0d N_MAX %0d IN_W %0d", test_name, seed, NUM_ANT,
+             N_MAX, IN_W);
+
+    lgn_model_init(seed, NUM_ANT, IN_W);
+    errors = lgn_model_selftest();
+    if (errors != 0) fail($sformatf("radio model self-test: %0d errors", errors));
+
+    env = new(ctl, in_if, out_if, apb_if, NUM_ANT, N_MAX, IN_W);
+    begin
+      string log_path;
+      if ($value$plusargs("sample_log=%s", log_path)) lgn_model_log(log_path);
+    end
+    env.monitor.ready_duty = 70;
+    if (test_name == "b2b_frames") env.monitor.stall_per_mille = 0;
+    setup_channel(log2n, guard);
+
+    reset_dut();
+    env.start();
+    configure(log2n, guard);
+    fork
+      header_checker();
+    join_none
+
+    case (test_name)
+      "e2e_256", "e2e_256_long": test_e2e();
+      "b2b_frames": test_b2b();
+      "cfg_midframe": test_cfg_midframe();
+      "dp_reset_stall": test_dp_reset_stall();
+      "hw_reset_traffic": test_hw_reset_traffic();
+      "builds": test_builds();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    report_stats();
+    if (failures == 0) $display("PASS %s", test_name);
+    else begin
+      $error("%0d checks failed", failures);
+      $display("FAIL %s %s", test_name, first_failure);
+    end
+    $finish;
+  end
+
+  // watchdog
+  initial begin
+    #1;
+    wait (clock_count >= watchdog_clocks);
+    report_stats();
+    $error("watchdog after %0d clocks", watchdog_clocks);
+    $display("FAIL %s watchdog after %0d clocks", test_name, watchdog_clocks);
+    $finish;
+  end
+
+endmodule
