@@ -1,0 +1,1 @@
+dv/unit/output/tb_output.sv
