@@ -18,6 +18,12 @@ rtl/frontend/lgn_agc.sv
 rtl/frontend/lgn_sample_buffer.sv
 rtl/frontend/lgn_preamble_detector.sv
 rtl/frontend/lgn_freq_recovery.sv
+rtl/fft/lgn_fft_twiddle_rom.sv
+rtl/fft/lgn_fft_gain_rom.sv
+rtl/fft/lgn_fft_delay.sv
+rtl/fft/lgn_fft_stage.sv
+rtl/fft/lgn_fft_rotator.sv
+rtl/fft/lgn_fft_input.sv
 rtl/fft/lgn_fft.sv
 rtl/fft/lgn_symbol_buffer.sv
 rtl/chest/lgn_pilot_estimator.sv

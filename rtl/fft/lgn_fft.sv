@@ -1,42 +1,310 @@
 module lgn_fft
   import lgn_pkg::*;
 #(
-  parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
-parameter type fft_job_t = lgn_pkg::fft_job_t,
-parameter type burst_req_t = lgn_pkg::burst_req_t,
-parameter type burst_beat_t = lgn_pkg::burst_beat_t,
-parameter type fft_beat_t = lgn_pkg::fft_beat_t,
-parameter type fft_done_t = lgn_pkg::fft_done_t
+    parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
+    parameter type fft_job_t = lgn_pkg::fft_job_t,
+    parameter type burst_req_t = lgn_pkg::burst_req_t,
+    parameter type burst_beat_t = lgn_pkg::burst_beat_t,
+    parameter type fft_beat_t = lgn_pkg::fft_beat_t,
+    parameter type fft_done_t = lgn_pkg::fft_done_t
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic clear,
-  input  logic job_valid,
-  output logic job_ready,
-  input  fft_job_t job,
-  output logic burst_req_valid,
-  input  logic burst_req_ready,
-  output burst_req_t burst_req,
-  input  logic in_valid,
-  output logic in_ready,
-  input  burst_beat_t in,
-  output logic out_valid,
-  output fft_beat_t out,
-  output fft_job_t out_job,
-  output logic done_valid,
-  output fft_done_t done,
-  output logic saturated
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        clear,
+    input  logic        job_valid,
+    output logic        job_ready,
+    input  fft_job_t    job,
+    output logic        burst_req_valid,
+    input  logic        burst_req_ready,
+    output burst_req_t  burst_req,
+    input  logic        in_valid,
+    output logic        in_ready,
+    input  burst_beat_t in,
+    output logic        out_valid,
+    output fft_beat_t   out,
+    output fft_job_t    out_job,
+    output logic        done_valid,
+    output fft_done_t   done,
+    output logic        saturated
 );
 
-  assign job_ready = '0;
-  assign burst_req_valid = '0;
-  assign burst_req = '0;
-  assign in_ready = '0;
-  assign out_valid = '0;
-  assign out = '0;
-  assign out_job = '0;
-  assign done_valid = '0;
-  assign done = '0;
-  assign saturated = '0;
+  localparam int unsigned NumAnt = CFG.num_ant;
+  localparam int unsigned LOG2_N_MAX = log2_n_max(CFG);
+  localparam int unsigned NumStages = LOG2_N_MAX;
+  localparam int unsigned Depth = 4;
+  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned PosW = LOG2_N_MAX;
+
+  typedef struct packed {
+    fft_job_t job;
+    logic ant;
+    logic signed [EXP_W-1:0] exponent;
+  } block_t;
+
+  logic advance;
+  logic take;
+  logic in_block;
+  logic [LOG2N_W-1:0] log2n;
+  logic block_start;
+  logic block_ant;
+  logic signed [EXP_W-1:0] block_exponent;
+  fft_job_t block_job;
+  logic pipe_empty;
+  logic queue_room;
+
+  cplx_t chain_data[NumStages+1];
+  logic chain_sat[NumStages+1];
+  logic chain_mark[NumStages+1];
+
+  block_t queue[Depth];
+  logic [PtrW-1:0] head;
+  logic [PtrW-1:0] tail;
+  logic [PtrW:0] blocks;
+  block_t current;
+  logic block_end;
+
+  logic [PosW-1:0] count;
+  logic [PosW-1:0] position;
+  logic counting;
+  logic beat_live;
+  logic [PosW-1:0] last_position;
+  logic [CARRIER_W-1:0] bin;
+  logic job_sat;
+  logic done_pending;
+  logic signed [EXP_W-1:0] first_exponent;
+
+  // the pipeline steps on every beat taken, and drains between blocks
+  assign advance = take || (!in_block && !pipe_empty);
+  assign pipe_empty = blocks == '0;
+  assign queue_room = 32'(blocks) + NumAnt <= Depth;
+
+  lgn_fft_input #(
+      .CFG         (CFG),
+      .fft_job_t   (fft_job_t),
+      .burst_req_t (burst_req_t),
+      .burst_beat_t(burst_beat_t)
+  ) u_input (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .job_valid      (job_valid),
+      .job_ready      (job_ready),
+      .job            (job),
+      .burst_req_valid(burst_req_valid),
+      .burst_req_ready(burst_req_ready),
+      .burst_req      (burst_req),
+      .in_valid       (in_valid),
+      .in_ready       (in_ready),
+      .in             (in),
+      .pipe_empty     (pipe_empty),
+      .queue_room     (queue_room),
+      .advance        (advance),
+      .take           (take),
+      .in_block       (in_block),
+      .log2n          (log2n),
+      .block_start    (block_start),
+      .block_ant      (block_ant),
+      .block_exponent (block_exponent),
+      .block_job      (block_job),
+      .out_data       (chain_data[0]),
+      .out_sat        (chain_sat[0]),
+      .out_mark       (chain_mark[0])
+  );
+
+  // radix-2^2 stages, largest delay first, rotator after every second stage
+  for (genvar i = 0; i < NumStages; i++) begin : g_stage
+    localparam int unsigned Log2Delay = NumStages - 1 - i;
+
+    cplx_t stage_data;
+    logic  stage_sat;
+    logic  stage_mark;
+
+    lgn_fft_stage #(
+        .LOG2_N_MAX(LOG2_N_MAX),
+        .LOG2_DELAY(Log2Delay)
+    ) u_stage (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .clear   (clear),
+        .advance (advance),
+        .log2n   (log2n),
+        .in_data (chain_data[i]),
+        .in_sat  (chain_sat[i]),
+        .in_mark (chain_mark[i]),
+        .out_data(stage_data),
+        .out_sat (stage_sat),
+        .out_mark(stage_mark)
+    );
+
+    if (Log2Delay % 2 == 0 && Log2Delay >= 2) begin : g_rotator
+      lgn_fft_rotator #(
+          .LOG2_N_MAX(LOG2_N_MAX),
+          .LOG2_DELAY(Log2Delay)
+      ) u_rotator (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .clear   (clear),
+          .advance (advance),
+          .log2n   (log2n),
+          .in_data (stage_data),
+          .in_sat  (stage_sat),
+          .in_mark (stage_mark),
+          .out_data(chain_data[i+1]),
+          .out_sat (chain_sat[i+1]),
+          .out_mark(chain_mark[i+1])
+      );
+    end else begin : g_direct
+      assign chain_data[i+1] = stage_data;
+      assign chain_sat[i+1]  = stage_sat;
+      assign chain_mark[i+1] = stage_mark;
+    end
+  end
+
+  // blocks in flight, pushed at their first input beat and popped after their last output beat
+  assign current = queue[head];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head   <= '0;
+      tail   <= '0;
+      blocks <= '0;
+    end else if (clear) begin
+      head   <= '0;
+      tail   <= '0;
+      blocks <= '0;
+    end else begin
+      if (block_start) begin
+        tail <= tail + PtrW'(1);
+      end
+      if (block_end) begin
+        head <= head + PtrW'(1);
+      end
+      blocks <= blocks + (PtrW + 1)'(block_start) - (PtrW + 1)'(block_end);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (block_start) begin
+      queue[tail] <= '{job: block_job, ant: block_ant, exponent: block_exponent};
+    end
+  end
+
+  // output positions count from the block marker, bins are their bit reverse
+  assign position = chain_mark[NumStages] ? '0 : count;
+  assign beat_live = advance && (chain_mark[NumStages] || counting);
+  assign last_position = PosW'((1 << log2n) - 1);
+  assign block_end = beat_live && position == last_position;
+
+  always_comb begin
+    bin = '0;
+    for (int b = 0; b < LOG2_N_MAX; b++) begin
+      if (LOG2N_W'(b) < log2n) begin
+        bin[log2n-LOG2N_W'(b+1)] = position[b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count    <= '0;
+      counting <= 1'b0;
+    end else if (clear) begin
+      count    <= '0;
+      counting <= 1'b0;
+    end else if (advance) begin
+      count <= position + PosW'(1);
+      if (chain_mark[NumStages]) begin
+        counting <= 1'b1;
+      end else if (block_end) begin
+        counting <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= beat_live && !clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_live) begin
+      out <= '{
+          data: chain_data[NumStages],
+          bin: bin,
+          ant: current.ant,
+          exponent: current.exponent,
+          first: position == '0,
+          last: block_end
+      };
+      out_job <= current.job;
+    end
+  end
+
+  // job completion after the last beat of its last block
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_sat        <= 1'b0;
+      done_pending   <= 1'b0;
+      done_valid     <= 1'b0;
+      saturated      <= 1'b0;
+      done           <= '0;
+      first_exponent <= '0;
+    end else if (clear) begin
+      job_sat      <= 1'b0;
+      done_pending <= 1'b0;
+      done_valid   <= 1'b0;
+      saturated    <= 1'b0;
+    end else begin
+      done_valid <= 1'b0;
+      saturated  <= 1'b0;
+      if (beat_live) begin
+        job_sat <= job_sat || chain_sat[NumStages];
+      end
+      if (block_end && current.ant == 1'(NumAnt - 1)) begin
+        done_pending <= 1'b1;
+      end else if (block_end) begin
+        first_exponent <= current.exponent;
+      end
+      if (done_pending) begin
+        done_pending   <= 1'b0;
+        done_valid     <= 1'b1;
+        saturated      <= job_sat;
+        job_sat        <= beat_live && chain_sat[NumStages];
+        done.slot      <= out_job.slot;
+        done.saturated <= job_sat;
+        if (NumAnt == 1) begin
+          done.exponent <= '{'0, out.exponent};
+        end else begin
+          done.exponent <= '{out.exponent, first_exponent};
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // the reset only disables the assertions here, it is not sampled as data
+  /* verilator lint_off SYNCASYNCNET */
+  queue_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) blocks <= (PtrW + 1)'(Depth))
+  else $error("block queue overflow");
+
+  output_has_block :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) beat_live |-> !pipe_empty)
+  else $error("output beat with no block in flight");
+
+  size_steady :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) !pipe_empty |=> $stable(log2n))
+  else $error("frame size changed with blocks in flight");
+
+  done_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) done_valid |-> $past(
+      out_valid && out.last, 1
+  ))
+  else $error("done without a last beat");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule

@@ -1,0 +1,1 @@
+dv/unit/fft/tb_fft.sv

@@ -1,0 +1,570 @@
+`timescale 1ns / 1ps
+
+module tb_fft #(
+    parameter int NUM_ANT = 2,
+    parameter int N_MAX = 1024,
+    parameter int IN_W = 12,
+    parameter int NUM_JOBS = 60
+);
+  import lgn_pkg::*;
+
+  localparam lgn_cfg_t CFG = '{num_ant: NUM_ANT, n_max: N_MAX, in_w: IN_W};
+  localparam int LOG2_N_MAX = $clog2(N_MAX);
+  localparam int MIN_LOG2N = (LOG2_N_MAX - 2 > 4) ? LOG2_N_MAX - 2 : 4;
+  localparam int FULL = 2 ** (IN_W - 1);
+  localparam real PI = 3.14159265358979323846;
+  localparam longint WATCHDOG = 4_000_000;
+
+  typedef enum int {
+    STIM_NOISE,
+    STIM_UNIFORM,
+    STIM_IMPULSE,
+    STIM_TONE,
+    STIM_SMALL_TONE,
+    STIM_FULL_SCALE,
+    STIM_ALTERNATE
+  } stim_e;
+
+  class block_c;
+    int log2n;
+    int ant;
+    int raw_re[];
+    int raw_im[];
+    int tag[];
+    int exp_re[];
+    int exp_im[];
+    int exponent;
+    bit sat;
+    bit measure;
+  endclass
+
+  class job_c;
+    fft_job_t job;
+    block_c block[2];
+    int gap;
+    int stall_mode;
+  endclass
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic clear = 1'b0;
+  logic job_valid = 1'b0;
+  logic job_ready;
+  fft_job_t job;
+  logic burst_req_valid;
+  logic burst_req_ready = 1'b0;
+  burst_req_t burst_req;
+  logic in_valid = 1'b0;
+  logic in_ready;
+  burst_beat_t in_beat = '0;
+  logic out_valid;
+  fft_beat_t out;
+  fft_job_t out_job;
+  logic done_valid;
+  fft_done_t done;
+  logic saturated;
+
+  always #6.25 clk = !clk;
+
+  lgn_fft #(
+      .CFG(CFG)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .job_valid      (job_valid),
+      .job_ready      (job_ready),
+      .job            (job),
+      .burst_req_valid(burst_req_valid),
+      .burst_req_ready(burst_req_ready),
+      .burst_req      (burst_req),
+      .in_valid       (in_valid),
+      .in_ready       (in_ready),
+      .in             (in_beat),
+      .out_valid      (out_valid),
+      .out            (out),
+      .out_job        (out_job),
+      .done_valid     (done_valid),
+      .done           (done),
+      .saturated      (saturated)
+  );
+
+  job_c send_q[$];
+  job_c req_q[$];
+  block_c beat_q[$];
+  int beat_stall_q[$];
+  job_c out_q[$];
+  job_c done_q[$];
+
+  int errors = 0;
+  int beats_checked = 0;
+  int jobs_done = 0;
+  int sat_jobs = 0;
+  longint cycle = 0;
+  string first_error = "";
+
+  real sqnr_signal[16];
+  real sqnr_noise[16];
+  int sqnr_blocks[16];
+
+  longint first_in_cycle = -1;
+  longint first_out_cycle = -1;
+
+  task automatic fail(input string what);
+    errors++;
+    if (first_error == "") first_error = what;
+    if (errors <= 10) $display("ERROR %0t: %s", $time, what);
+  endtask
+
+  // reference model: gain table
+  function automatic int gain_shift(int code);
+    return $rtoi($floor(code * $ln(10.0) / $ln(2.0) / 20.0));
+  endfunction
+
+  function automatic int gain_mantissa(int code);
+    real octaves;
+    octaves = code * $ln(10.0) / $ln(2.0) / 20.0;
+    return $rtoi($floor(32768.0 * (2.0 ** (gain_shift(code) - octaves)) + 0.5));
+  endfunction
+
+  function automatic int nearest(real value);
+    if (value >= 0.0) return $rtoi($floor(value + 0.5));
+    return -$rtoi($floor(-value + 0.5));
+  endfunction
+
+  function automatic longint saturate(longint value, ref bit sat);
+    if (value > 32767) begin
+      sat = 1'b1;
+      return 32767;
+    end
+    if (value < -32768) begin
+      sat = 1'b1;
+      return -32768;
+    end
+    return value;
+  endfunction
+
+  // reference model: compensation and the radix-2^2 stages in array form
+  function automatic void reference(block_c b);
+    int n = 1 << b.log2n;
+    longint yr[] = new[n];
+    longint yi[] = new[n];
+    int q0 = gain_shift(b.tag[0]);
+    bit sat = 1'b0;
+    for (int k = 0; k < n; k++) begin
+      int shift = IN_W + gain_shift(b.tag[k]) - q0;
+      longint m = gain_mantissa(b.tag[k]);
+      longint pr = longint'(b.raw_re[k]) * m;
+      longint pi = longint'(b.raw_im[k]) * m;
+      if (shift > 0) begin
+        pr = (pr + (longint'(1) << (shift - 1))) >>> shift;
+        pi = (pi + (longint'(1) << (shift - 1))) >>> shift;
+      end
+      yr[k] = saturate(pr, sat);
+      yi[k] = saturate(pi, sat);
+    end
+    for (int r = b.log2n - 1; r >= 0; r--) begin
+      int d = 1 << r;
+      bit lone = (b.log2n % 2 == 1) && (r == b.log2n - 1);
+      bit scaled = (r % 2 == 1) || lone;
+      bit second = (r % 2 == 0) && !lone;
+      for (int i = 0; i < n; i++) begin
+        if ((i & d) == 0) begin
+          longint ar = yr[i];
+          longint ai = yi[i];
+          longint br = yr[i+d];
+          longint bi = yi[i+d];
+          longint sr, si, dr, di;
+          if (second && (((i + d) >> (r + 1)) & 1) == 1) begin
+            longint t = br;
+            br = bi;
+            bi = -t;
+          end
+          sr = ar + br;
+          si = ai + bi;
+          dr = ar - br;
+          di = ai - bi;
+          if (scaled) begin
+            sr = (sr + 1) >>> 1;
+            si = (si + 1) >>> 1;
+            dr = (dr + 1) >>> 1;
+            di = (di + 1) >>> 1;
+          end
+          yr[i]   = saturate(sr, sat);
+          yi[i]   = saturate(si, sat);
+          yr[i+d] = saturate(dr, sat);
+          yi[i+d] = saturate(di, sat);
+        end
+      end
+      if (r % 2 == 0 && r >= 2) begin
+        int size = lone ? 2 * d : 4 * d;
+        for (int t = 0; t < n; t++) begin
+          int pos = t % size;
+          int low = pos % d;
+          int k = lone ? ((pos >> r) & 1) : (((pos >> (r + 1)) & 1) + 2 * ((pos >> r) & 1));
+          int e = low * k;
+          longint wr = nearest(16384.0 * $cos(2.0 * PI * e / size));
+          longint wi = nearest(-16384.0 * $sin(2.0 * PI * e / size));
+          longint xr = yr[t];
+          longint xi = yi[t];
+          yr[t] = saturate((xr * wr - xi * wi + 8192) >>> 14, sat);
+          yi[t] = saturate((xr * wi + xi * wr + 8192) >>> 14, sat);
+        end
+      end
+    end
+    b.exp_re = new[n];
+    b.exp_im = new[n];
+    for (int t = 0; t < n; t++) begin
+      b.exp_re[t] = int'(yr[t]);
+      b.exp_im[t] = int'(yi[t]);
+    end
+    b.exponent = (b.log2n + 1) / 2 + IN_W - 15 - q0;
+    b.sat = sat;
+  endfunction
+
+  function automatic int bit_reverse(int value, int bits);
+    int result = 0;
+    for (int i = 0; i < bits; i++) begin
+      if ((value >> i) & 1) result |= 1 << (bits - 1 - i);
+    end
+    return result;
+  endfunction
+
+  // floating-point spectrum of the antenna-referred samples, for SQNR
+  function automatic void float_dft(block_c b, ref real xr[], ref real xi[]);
+    int n = 1 << b.log2n;
+    xr = new[n];
+    xi = new[n];
+    for (int k = 0; k < n; k++) begin
+      real g = 10.0 ** (-b.tag[k] / 20.0);
+      xr[bit_reverse(k, b.log2n)] = b.raw_re[k] * g;
+      xi[bit_reverse(k, b.log2n)] = b.raw_im[k] * g;
+    end
+    for (int len = 2; len <= n; len *= 2) begin
+      for (int s = 0; s < n; s += len) begin
+        for (int j = 0; j < len / 2; j++) begin
+          real wr = $cos(-2.0 * PI * j / len);
+          real wi = $sin(-2.0 * PI * j / len);
+          int  p = s + j;
+          int  q = s + j + len / 2;
+          real tr = xr[q] * wr - xi[q] * wi;
+          real ti = xr[q] * wi + xi[q] * wr;
+          xr[q] = xr[p] - tr;
+          xi[q] = xi[p] - ti;
+          xr[p] = xr[p] + tr;
+          xi[p] = xi[p] + ti;
+        end
+      end
+    end
+  endfunction
+
+  function automatic int clip(int value);
+    if (value > FULL - 1) return FULL - 1;
+    if (value < -FULL) return -FULL;
+    return value;
+  endfunction
+
+  function automatic int gauss(int sigma);
+    int acc = 0;
+    for (int i = 0; i < 4; i++) acc += $urandom_range(0, 2 * sigma * 2) - 2 * sigma;
+    return clip(acc / 2);
+  endfunction
+
+  function automatic block_c make_block(int log2n, int ant, stim_e stim, bit tag_step);
+    block_c b = new();
+    int n = 1 << log2n;
+    int base_tag = $urandom_range(0, 63);
+    int step_at = $urandom_range(1, n - 1);
+    int step = $urandom_range(1, 12);
+    int bin = $urandom_range(0, n - 1);
+    int amplitude = (stim == STIM_SMALL_TONE) ? FULL / (n / 4) : FULL / 2;
+    int spot = $urandom_range(0, n - 1);
+    b.log2n = log2n;
+    b.ant = ant;
+    b.raw_re = new[n];
+    b.raw_im = new[n];
+    b.tag = new[n];
+    b.measure = (stim == STIM_NOISE) && !tag_step;
+    if ($urandom_range(0, 1) == 1) step = -step;
+    for (int k = 0; k < n; k++) begin
+      int t = base_tag;
+      if (tag_step && k >= step_at) t = base_tag + step;
+      if (t < 0) t = 0;
+      if (t > 63) t = 63;
+      b.tag[k] = t;
+      case (stim)
+        STIM_NOISE: begin
+          b.raw_re[k] = gauss(FULL / 8);
+          b.raw_im[k] = gauss(FULL / 8);
+        end
+        STIM_UNIFORM: begin
+          b.raw_re[k] = $urandom_range(0, 2 * FULL - 1) - FULL;
+          b.raw_im[k] = $urandom_range(0, 2 * FULL - 1) - FULL;
+        end
+        STIM_IMPULSE: begin
+          b.raw_re[k] = (k == spot) ? FULL / 2 : 0;
+          b.raw_im[k] = (k == spot) ? -FULL / 3 : 0;
+        end
+        STIM_TONE, STIM_SMALL_TONE: begin
+          b.raw_re[k] = clip(nearest(amplitude * $cos(2.0 * PI * bin * k / n)));
+          b.raw_im[k] = clip(nearest(amplitude * $sin(2.0 * PI * bin * k / n)));
+        end
+        STIM_FULL_SCALE: begin
+          b.raw_re[k] = FULL - 1;
+          b.raw_im[k] = -FULL;
+        end
+        default: begin
+          b.raw_re[k] = (k % 2 == 0) ? FULL - 1 : -FULL;
+          b.raw_im[k] = (k % 3 == 0) ? -FULL : FULL - 1;
+        end
+      endcase
+    end
+    reference(b);
+    return b;
+  endfunction
+
+  function automatic job_c make_job(int index, int log2n, stim_e stim, bit tag_step);
+    job_c j = new();
+    j.job = '0;
+    j.job.kind = sym_kind_e'(index % 3);
+    j.job.start = $urandom();
+    j.job.slot = SLOT_W'(index);
+    j.job.sym = SYM_W'(index);
+    j.job.shift = SHIFT_W'($urandom_range(0, 255));
+    j.job.ctx.log2n = LOG2N_W'(log2n);
+    j.job.ctx.guard = guard_e'($urandom_range(0, 2));
+    j.job.ctx.constellation = const_e'($urandom_range(0, 3));
+    j.job.ctx.num_data = SYM_W'($urandom_range(1, 255));
+    j.job.ctx.parity = 1'($urandom_range(0, 1));
+    for (int a = 0; a < NUM_ANT; a++) j.block[a] = make_block(log2n, a, stim, tag_step);
+    j.gap = ($urandom_range(0, 2) == 0) ? $urandom_range(0, 3000) : 0;
+    j.stall_mode = $urandom_range(0, 3);
+    return j;
+  endfunction
+
+  // job source
+  initial begin : job_source
+    wait (rst_n);
+    @(posedge clk);
+    while (send_q.size() > 0) begin
+      automatic job_c j = send_q.pop_front();
+      repeat (j.gap) @(posedge clk);
+      job_valid <= 1'b1;
+      job <= j.job;
+      @(posedge clk);
+      while (!job_ready) @(posedge clk);
+      job_valid <= 1'b0;
+      req_q.push_back(j);
+      out_q.push_back(j);
+      done_q.push_back(j);
+    end
+  end
+
+  // burst requests
+  int req_count = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (burst_req_valid && burst_req_ready) begin
+        job_c j;
+        automatic int a = req_count % NUM_ANT;
+        if (req_q.size() == 0) begin
+          fail("burst request with no job");
+        end else begin
+          j = req_q[0];
+          if (burst_req.start != j.job.start || burst_req.log2len != j.job.ctx.log2n ||
+              burst_req.ant != 1'(a) || burst_req.dest != DEST_FFT)
+            fail($sformatf("burst request %0d wrong", req_count));
+          beat_q.push_back(j.block[a]);
+          beat_stall_q.push_back(j.stall_mode);
+          if (a == NUM_ANT - 1) void'(req_q.pop_front());
+        end
+        req_count++;
+      end
+      burst_req_ready <= ($urandom_range(0, 3) != 0);
+    end
+  end
+
+  // burst beats with stall patterns
+  initial begin : beat_source
+    wait (rst_n);
+    forever begin
+      block_c b;
+      int mode;
+      int n;
+      while (beat_q.size() == 0) @(posedge clk);
+      b = beat_q.pop_front();
+      mode = beat_stall_q.pop_front();
+      n = 1 << b.log2n;
+      repeat ($urandom_range(1, 6)) @(posedge clk);
+      for (int k = 0; k < n; k++) begin
+        if (mode == 1 && $urandom_range(0, 3) == 0) repeat ($urandom_range(1, 3)) @(posedge clk);
+        if (mode == 2 && $urandom_range(0, 63) == 0)
+          repeat ($urandom_range(10, 200)) @(posedge clk);
+        if (mode == 3 && k % 16 == 15) @(posedge clk);
+        in_valid <= 1'b1;
+        in_beat <= '0;
+        in_beat.sample.re <= DATA_W'(b.raw_re[k]);
+        in_beat.sample.im <= DATA_W'(b.raw_im[k]);
+        in_beat.tag <= GAIN_W'(b.tag[k]);
+        in_beat.sidx <= SIDX_W'(k);
+        in_beat.ant <= 1'(b.ant);
+        in_beat.dest <= DEST_FFT;
+        in_beat.first <= (k == 0);
+        in_beat.last <= (k == n - 1);
+        @(posedge clk);
+        while (!in_ready) @(posedge clk);
+        if (first_in_cycle < 0) first_in_cycle = cycle - 1;
+        in_valid <= 1'b0;
+      end
+    end
+  end
+
+  // output checker
+  int out_pos = 0;
+  int out_ant = 0;
+  int got_re[N_MAX];
+  int got_im[N_MAX];
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && out_valid) begin
+      if (first_out_cycle < 0) first_out_cycle = cycle;
+      if (out_q.size() == 0) begin
+        fail("output beat with no job");
+      end else begin
+        automatic job_c j = out_q[0];
+        automatic block_c b = j.block[out_ant];
+        automatic int n = 1 << b.log2n;
+        automatic int bin = bit_reverse(out_pos, b.log2n);
+        if (out.bin != CARRIER_W'(bin) || out.ant != 1'(out_ant) ||
+            out.first != (out_pos == 0) || out.last != (out_pos == n - 1) ||
+            out.exponent != EXP_W'(b.exponent))
+          fail($sformatf(
+               "beat %0d of job %0d ant %0d: control bin %0d first %0b last %0b exp %0d",
+               out_pos,
+               j.job.sym,
+               out_ant,
+               out.bin,
+               out.first,
+               out.last,
+               out.exponent
+               ));
+        if (int'(out.data.re) != b.exp_re[out_pos] || int'(out.data.im) != b.exp_im[out_pos])
+          fail($sformatf(
+               "job %0d N %0d ant %0d pos %0d: got %0d,%0d expected %0d,%0d",
+               j.job.sym,
+               n,
+               out_ant,
+               out_pos,
+               out.data.re,
+               out.data.im,
+               b.exp_re[out_pos],
+               b.exp_im[out_pos]
+               ));
+        if (out_job != j.job) fail("out_job does not match the job");
+        got_re[out_pos] = int'(out.data.re);
+        got_im[out_pos] = int'(out.data.im);
+        beats_checked++;
+        out_pos++;
+        if (out_pos == n) begin
+          out_pos = 0;
+          out_ant++;
+          if (b.measure) measure(b);
+          if (out_ant == NUM_ANT) begin
+            out_ant = 0;
+            void'(out_q.pop_front());
+          end
+        end
+      end
+    end
+    if (rst_n && done_valid) begin
+      if (done_q.size() == 0) begin
+        fail("done with no job");
+      end else begin
+        automatic job_c j = done_q.pop_front();
+        automatic bit   sat = j.block[0].sat;
+        automatic int   e1 = 0;
+        if (NUM_ANT == 2) begin
+          sat |= j.block[1].sat;
+          e1 = j.block[1].exponent;
+        end
+        if (done.slot != j.job.slot || done.exponent[0] != EXP_W'(j.block[0].exponent) ||
+            done.exponent[1] != EXP_W'(e1) || done.saturated != sat || saturated != sat)
+          fail($sformatf(
+               "done of job %0d: slot %0d exp %0d %0d sat %0b/%0b expected sat %0b",
+               j.job.sym,
+               done.slot,
+               done.exponent[0],
+               done.exponent[1],
+               done.saturated,
+               saturated,
+               sat
+               ));
+        if (sat) sat_jobs++;
+        jobs_done++;
+      end
+    end
+  end
+
+  // SQNR of the block against its floating-point spectrum
+  function automatic void measure(block_c b);
+    real xr[];
+    real xi[];
+    real scale = 2.0 ** b.exponent;
+    int n = 1 << b.log2n;
+    float_dft(b, xr, xi);
+    for (int t = 0; t < n; t++) begin
+      int  k = bit_reverse(t, b.log2n);
+      real er = got_re[t] * scale - xr[k];
+      real ei = got_im[t] * scale - xi[k];
+      sqnr_signal[b.log2n] += xr[k] * xr[k] + xi[k] * xi[k];
+      sqnr_noise[b.log2n] += er * er + ei * ei;
+    end
+    sqnr_blocks[b.log2n]++;
+  endfunction
+
+  initial begin : main
+    automatic int index = 0;
+    for (int log2n = MIN_LOG2N; log2n <= LOG2_N_MAX; log2n++) begin
+      send_q.push_back(make_job(index++, log2n, STIM_IMPULSE, 0));
+      send_q.push_back(make_job(index++, log2n, STIM_NOISE, 0));
+      send_q.push_back(make_job(index++, log2n, STIM_SMALL_TONE, 0));
+      send_q.push_back(make_job(index++, log2n, STIM_TONE, 0));
+      send_q.push_back(make_job(index++, log2n, STIM_FULL_SCALE, 0));
+      send_q.push_back(make_job(index++, log2n, STIM_ALTERNATE, 0));
+      send_q.push_back(make_job(index++, log2n, STIM_NOISE, 1));
+      send_q.push_back(make_job(index++, log2n, STIM_UNIFORM, 1));
+    end
+    while (index < NUM_JOBS) begin
+      automatic int log2n = $urandom_range(MIN_LOG2N, LOG2_N_MAX);
+      automatic stim_e stim = stim_e'($urandom_range(0, 6));
+      send_q.push_back(make_job(index++, log2n, stim, $urandom_range(0, 1)));
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  initial begin : finish
+    int total;
+    wait (rst_n);
+    total = NUM_JOBS;
+    while (jobs_done < total && cycle < WATCHDOG) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (cycle >= WATCHDOG) fail("watchdog expired");
+    if (out_q.size() != 0 || done_q.size() != 0) fail("jobs left unfinished");
+    for (int l = 0; l < 16; l++) begin
+      if (sqnr_blocks[l] > 0)
+        $display("SQNR N=%0d %0.1f dB", 1 << l, 10.0 * $log10(sqnr_signal[l] / sqnr_noise[l]));
+    end
+    $display("latency %0d clocks from first input beat to first output beat",
+             first_out_cycle - first_in_cycle);
+    $display("checked %0d beats, %0d jobs, %0d saturated", beats_checked, jobs_done, sat_jobs);
+    if (errors == 0) begin
+      $display("PASS fft");
+    end else begin
+      $display("FAIL fft %s", first_error);
+      $error("fft testbench failed");
+    end
+    $finish;
+  end
+
+endmodule

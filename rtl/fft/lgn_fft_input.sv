@@ -1,0 +1,223 @@
+module lgn_fft_input
+  import lgn_pkg::*;
+#(
+    parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
+    parameter type fft_job_t = lgn_pkg::fft_job_t,
+    parameter type burst_req_t = lgn_pkg::burst_req_t,
+    parameter type burst_beat_t = lgn_pkg::burst_beat_t
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      clear,
+    input  logic                      job_valid,
+    output logic                      job_ready,
+    input  fft_job_t                  job,
+    output logic                      burst_req_valid,
+    input  logic                      burst_req_ready,
+    output burst_req_t                burst_req,
+    input  logic                      in_valid,
+    output logic                      in_ready,
+    input  burst_beat_t               in,
+    input  logic                      pipe_empty,
+    input  logic                      queue_room,
+    input  logic                      advance,
+    output logic                      take,
+    output logic                      in_block,
+    output logic        [LOG2N_W-1:0] log2n,
+    output logic                      block_start,
+    output logic                      block_ant,
+    output logic signed [  EXP_W-1:0] block_exponent,
+    output fft_job_t                  block_job,
+    output cplx_t                     out_data,
+    output logic                      out_sat,
+    output logic                      out_mark
+);
+
+  localparam int unsigned NumAnt = CFG.num_ant;
+  localparam int unsigned InW = CFG.in_w;
+  localparam int unsigned LOG2_N_MAX = log2_n_max(CFG);
+  localparam int unsigned CountW = LOG2_N_MAX;
+  localparam int unsigned MantW = 16;
+  localparam int unsigned QW = 4;
+  localparam int unsigned ShiftW = 5;
+  localparam int unsigned ProdW = DATA_W + MantW + 1;
+
+  typedef logic signed [ProdW-1:0] prod_t;
+
+  logic busy;
+  fft_job_t current;
+  logic [1:0] requests;
+  logic [CountW-1:0] beat_count;
+  logic beat_ant;
+  logic [CountW-1:0] last_beat;
+  logic first;
+  logic [QW-1:0] ref_shift;
+
+  logic [QW-1:0] tag_shift;
+  logic [MantW-1:0] tag_mantissa;
+  logic [QW-1:0] block_ref;
+
+  cplx_t raw_data;
+  logic [MantW-1:0] raw_mantissa;
+  logic [ShiftW-1:0] raw_shift;
+  logic raw_mark;
+  prod_t prod_re;
+  prod_t prod_im;
+  logic [ShiftW-1:0] prod_shift;
+  logic prod_mark;
+  logic [1:0] part_sat;
+  cplx_t scaled;
+
+  // the beat's sample index is not needed, the burst count gives the position
+  logic unused_sidx;
+  assign unused_sidx = ^in.sidx;
+
+  // job and burst requests
+  assign job_ready = !busy && !clear && queue_room && (pipe_empty || job.ctx.log2n == log2n);
+  assign burst_req_valid = busy && (requests < 2'(NumAnt));
+  assign burst_req = '{
+          start: current.start,
+          log2len: current.ctx.log2n,
+          ant: requests[0],
+          dest: DEST_FFT
+      };
+
+  assign in_ready = busy && !clear;
+  assign take = in_valid && in_ready;
+  assign first = beat_count == '0;
+  assign in_block = busy && !first;
+  assign last_beat = CountW'((1 << log2n) - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy       <= 1'b0;
+      requests   <= '0;
+      beat_count <= '0;
+      beat_ant   <= 1'b0;
+      log2n      <= LOG2N_W'(LOG2_N_MAX);
+      ref_shift  <= '0;
+    end else if (clear) begin
+      busy       <= 1'b0;
+      requests   <= '0;
+      beat_count <= '0;
+      beat_ant   <= 1'b0;
+    end else begin
+      if (job_valid && job_ready) begin
+        busy     <= 1'b1;
+        requests <= '0;
+        beat_ant <= 1'b0;
+        log2n    <= job.ctx.log2n;
+      end
+      if (burst_req_valid && burst_req_ready) begin
+        requests <= requests + 2'd1;
+      end
+      if (take) begin
+        if (first) begin
+          ref_shift <= tag_shift;
+        end
+        if (beat_count == last_beat) begin
+          beat_count <= '0;
+          beat_ant   <= 1'b1;
+          if (beat_ant || NumAnt == 1) begin
+            busy <= 1'b0;
+          end
+        end else begin
+          beat_count <= beat_count + CountW'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_valid && job_ready) begin
+      current <= job;
+    end
+  end
+
+  // block bookkeeping for the output side
+  assign block_start = take && first;
+  assign block_ant = beat_ant;
+  assign block_job = current;
+  assign block_ref = tag_shift;
+  assign block_exponent = EXP_W'((32'(log2n) + 1) / 2 + InW - 15) - EXP_W'(block_ref);
+
+  lgn_fft_gain_rom u_gain (
+      .code    (in.tag),
+      .shift   (tag_shift),
+      .mantissa(tag_mantissa)
+  );
+
+  // gain compensation: table read, product, then rounding shift with saturation
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      raw_data     <= take ? in.sample : '0;
+      raw_mantissa <= tag_mantissa;
+      raw_shift    <= ShiftW'(InW) + ShiftW'(tag_shift) - ShiftW'(first ? tag_shift : ref_shift);
+      prod_re      <= raw_data.re * $signed({1'b0, raw_mantissa});
+      prod_im      <= raw_data.im * $signed({1'b0, raw_mantissa});
+      prod_shift   <= raw_shift;
+      out_data     <= scaled;
+      out_sat      <= part_sat[0] || part_sat[1];
+    end
+  end
+
+  function automatic logic [DATA_W:0] fit(prod_t value, logic [ShiftW-1:0] shift);
+    prod_t rounded;
+    logic  over;
+    rounded = (shift == '0) ? value : (value + (prod_t'(1) <<< (shift - ShiftW'(1)))) >>> shift;
+    over = (rounded > prod_t'(2 ** (DATA_W - 1) - 1)) || (rounded < -prod_t'(2 ** (DATA_W - 1)));
+    if (over) begin
+      return {1'b1, rounded[ProdW-1], {(DATA_W - 1) {!rounded[ProdW-1]}}};
+    end
+    return {1'b0, rounded[DATA_W-1:0]};
+  endfunction
+
+  assign {part_sat[0], scaled.re} = fit(prod_re, prod_shift);
+  assign {part_sat[1], scaled.im} = fit(prod_im, prod_shift);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raw_mark  <= 1'b0;
+      prod_mark <= 1'b0;
+      out_mark  <= 1'b0;
+    end else if (clear) begin
+      raw_mark  <= 1'b0;
+      prod_mark <= 1'b0;
+      out_mark  <= 1'b0;
+    end else if (advance) begin
+      raw_mark  <= block_start;
+      prod_mark <= raw_mark;
+      out_mark  <= prod_mark;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // the reset only disables the assertions here, it is not sampled as data
+  /* verilator lint_off SYNCASYNCNET */
+  job_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) job_valid && !job_ready |=> job_valid && $stable(
+      job
+  ))
+  else $error("job changed while waiting");
+
+  request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) burst_req_valid && !burst_req_ready |=> burst_req_valid && $stable(
+      burst_req
+  ))
+  else $error("burst request changed while waiting");
+
+  job_size :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) job_valid |-> job.ctx.log2n >= LOG2N_W'(4) && job.ctx.log2n <= LOG2N_W'(LOG2_N_MAX))
+  else $error("job frame size outside the build");
+
+  beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) take |-> in.first == first && in.last == (beat_count == last_beat) && in.ant == beat_ant && in.dest == DEST_FFT)
+  else $error("burst beat out of order");
+
+  beat_requested :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) take |-> requests > 2'(beat_ant))
+  else $error("burst beat before its request");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

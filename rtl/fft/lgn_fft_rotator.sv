@@ -1,0 +1,149 @@
+module lgn_fft_rotator
+  import lgn_pkg::*;
+#(
+    parameter int unsigned LOG2_N_MAX = 10,
+    parameter int unsigned LOG2_DELAY = 2
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                clear,
+    input  logic                advance,
+    input  logic  [LOG2N_W-1:0] log2n,
+    input  cplx_t               in_data,
+    input  logic                in_sat,
+    input  logic                in_mark,
+    output cplx_t               out_data,
+    output logic                out_sat,
+    output logic                out_mark
+);
+
+  localparam int unsigned PosW = LOG2_N_MAX + 1;
+  localparam int unsigned ExpoW = LOG2_DELAY + 2;
+  localparam int unsigned TwFrac = 14;
+  localparam int unsigned ProdW = 2 * DATA_W;
+  localparam int unsigned AccW = ProdW + 1;
+  localparam int unsigned Latency = 3;
+  localparam int unsigned LoneShift = LOG2_N_MAX - LOG2_DELAY - 1;
+  localparam int unsigned PairShift = (LOG2_N_MAX >= LOG2_DELAY + 2) ? LOG2_N_MAX - LOG2_DELAY - 2 : 0;
+
+  typedef logic signed [ProdW-1:0] prod_t;
+  typedef logic signed [AccW-1:0] acc_t;
+
+  logic [PosW-1:0] count;
+  logic [PosW-1:0] position;
+  logic active;
+  logic lone;
+  logic [LOG2_DELAY-1:0] low;
+  logic [1:0] upper;
+  // the top bit is unused at the largest stage of an odd-sized build, which only runs as the lone stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ExpoW-1:0] power;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LOG2_N_MAX-1:0] index;
+  cplx_t twiddle;
+
+  cplx_t held_data;
+  cplx_t held_twiddle;
+  prod_t prod_rr;
+  prod_t prod_ii;
+  prod_t prod_ri;
+  prod_t prod_ir;
+  acc_t acc_re;
+  acc_t acc_im;
+  logic [1:0] part_sat;
+  cplx_t rotated;
+  logic held_sat;
+  logic prod_sat;
+  logic [Latency-1:0] mark_pipe;
+
+  assign active = LOG2N_W'(LOG2_DELAY) < log2n;
+  assign lone = log2n[0] && (LOG2N_W'(LOG2_DELAY + 1) == log2n);
+  assign position = in_mark ? '0 : count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count <= '0;
+    end else if (clear) begin
+      count <= '0;
+    end else if (advance) begin
+      count <= position + PosW'(1);
+    end
+  end
+
+  // twiddle power: n3 (k1 + 2 k2) after a radix-2^2 pair, n k1 after the lone radix-2 stage
+  assign low = position[LOG2_DELAY-1:0];
+  assign upper = lone ? {1'b0, position[LOG2_DELAY]} : {position[LOG2_DELAY], position[LOG2_DELAY+1]};
+
+  always_comb begin
+    unique case (upper)
+      2'd0: power = '0;
+      2'd1: power = ExpoW'(low);
+      2'd2: power = ExpoW'(low) << 1;
+      default: power = (ExpoW'(low) << 1) + ExpoW'(low);
+    endcase
+  end
+
+  // table index is the power in units of 2 pi / N_MAX
+  always_comb begin
+    if (!active) begin
+      index = '0;
+    end else if (lone) begin
+      index = LOG2_N_MAX'(power) << LoneShift;
+    end else begin
+      index = LOG2_N_MAX'(power) << PairShift;
+    end
+  end
+
+  lgn_fft_twiddle_rom #(
+      .LOG2_N_MAX(LOG2_N_MAX)
+  ) u_rom (
+      .index  (index),
+      .twiddle(twiddle)
+  );
+
+  // table read, products, then sum with rounding and saturation
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      held_data    <= in_data;
+      held_twiddle <= twiddle;
+      held_sat     <= in_sat;
+      prod_rr      <= held_data.re * held_twiddle.re;
+      prod_ii      <= held_data.im * held_twiddle.im;
+      prod_ri      <= held_data.re * held_twiddle.im;
+      prod_ir      <= held_data.im * held_twiddle.re;
+      prod_sat     <= held_sat;
+      out_data     <= rotated;
+      out_sat      <= prod_sat || part_sat[0] || part_sat[1];
+    end
+  end
+
+  assign acc_re = acc_t'(prod_rr) - acc_t'(prod_ii) + acc_t'(2 ** (TwFrac - 1));
+  assign acc_im = acc_t'(prod_ri) + acc_t'(prod_ir) + acc_t'(2 ** (TwFrac - 1));
+
+  function automatic logic [DATA_W:0] fit(acc_t value);
+    acc_t shifted;
+    logic over;
+    shifted = value >>> TwFrac;
+    over = (shifted > acc_t'(2 ** (DATA_W - 1) - 1)) || (shifted < -acc_t'(2 ** (DATA_W - 1)));
+    if (over) begin
+      return {1'b1, shifted[AccW-1], {(DATA_W - 1) {!shifted[AccW-1]}}};
+    end
+    return {1'b0, shifted[DATA_W-1:0]};
+  endfunction
+
+  assign {part_sat[0], rotated.re} = fit(acc_re);
+  assign {part_sat[1], rotated.im} = fit(acc_im);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_pipe <= '0;
+    end else if (clear) begin
+      mark_pipe <= '0;
+    end else if (advance) begin
+      mark_pipe <= {mark_pipe[Latency-2:0], in_mark};
+    end
+  end
+
+  assign out_mark = mark_pipe[Latency-1];
+
+endmodule

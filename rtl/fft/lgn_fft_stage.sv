@@ -1,0 +1,163 @@
+module lgn_fft_stage
+  import lgn_pkg::*;
+#(
+    parameter int unsigned LOG2_N_MAX = 10,
+    parameter int unsigned LOG2_DELAY = 0
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                clear,
+    input  logic                advance,
+    input  logic  [LOG2N_W-1:0] log2n,
+    input  cplx_t               in_data,
+    input  logic                in_sat,
+    input  logic                in_mark,
+    output cplx_t               out_data,
+    output logic                out_sat,
+    output logic                out_mark
+);
+
+  localparam int unsigned Delay = 2 ** LOG2_DELAY;
+  localparam int unsigned PosW = LOG2_N_MAX + 1;
+  localparam int unsigned SumW = DATA_W + 2;
+  localparam int unsigned ElemW = 2 * DATA_W + 1;
+
+  typedef logic signed [SumW-1:0] wide_t;
+
+  logic [PosW-1:0] count;
+  logic [PosW-1:0] position;
+  logic armed;
+  logic active;
+  logic lone;
+  logic rotate;
+  logic scaled;
+  logic second_half;
+
+  wide_t a_re;
+  wide_t a_im;
+  wide_t b_re;
+  wide_t b_im;
+  cplx_t sum;
+  cplx_t diff;
+  logic sum_sat;
+  logic diff_sat;
+  logic [3:0] part_sat;
+
+  cplx_t stored_data;
+  logic stored_sat;
+  cplx_t next_out;
+  logic next_sat;
+  cplx_t feed_data;
+  logic feed_sat;
+
+  // stage role for this frame size
+  assign active = LOG2N_W'(LOG2_DELAY) < log2n;
+  assign lone = log2n[0] && (LOG2N_W'(LOG2_DELAY + 1) == log2n);
+  assign scaled = (LOG2_DELAY % 2 == 1) || lone;
+
+  assign position = in_mark ? '0 : count;
+  assign second_half = position[LOG2_DELAY];
+  assign rotate = (LOG2_DELAY % 2 == 0) && !lone && position[LOG2_DELAY+1] && second_half;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count <= '0;
+      armed <= 1'b0;
+    end else if (clear) begin
+      count <= '0;
+      armed <= 1'b0;
+    end else if (advance) begin
+      count <= position + PosW'(1);
+      if (in_mark && active) begin
+        armed <= 1'b1;
+      end else if (position == PosW'(Delay)) begin
+        armed <= 1'b0;
+      end
+    end
+  end
+
+  // butterfly, with -j on the lower input where the radix-2^2 split asks for it
+  assign a_re = wide_t'(stored_data.re);
+  assign a_im = wide_t'(stored_data.im);
+  assign b_re = rotate ? wide_t'(in_data.im) : wide_t'(in_data.re);
+  assign b_im = rotate ? -wide_t'(in_data.re) : wide_t'(in_data.im);
+
+  function automatic logic [DATA_W:0] fit(wide_t value, logic halve);
+    wide_t shifted;
+    logic over;
+    logic signed [DATA_W-1:0] result;
+    shifted = halve ? (value + wide_t'(1)) >>> 1 : value;
+    over = (shifted > wide_t'(2 ** (DATA_W - 1) - 1)) || (shifted < -wide_t'(2 ** (DATA_W - 1)));
+    if (over) begin
+      result = shifted[SumW-1] ? {1'b1, {(DATA_W - 1) {1'b0}}} : {1'b0, {(DATA_W - 1) {1'b1}}};
+    end else begin
+      result = shifted[DATA_W-1:0];
+    end
+    return {over, result};
+  endfunction
+
+  assign {part_sat[0], sum.re} = fit(a_re + b_re, scaled);
+  assign {part_sat[1], sum.im} = fit(a_im + b_im, scaled);
+  assign {part_sat[2], diff.re} = fit(a_re - b_re, scaled);
+  assign {part_sat[3], diff.im} = fit(a_im - b_im, scaled);
+  assign sum_sat = stored_sat || in_sat || part_sat[0] || part_sat[1];
+  assign diff_sat = stored_sat || in_sat || part_sat[2] || part_sat[3];
+
+  // first half fills the line and empties the previous differences
+  always_comb begin
+    if (!active) begin
+      next_out  = in_data;
+      next_sat  = in_sat;
+      feed_data = in_data;
+      feed_sat  = in_sat;
+    end else if (!second_half) begin
+      next_out  = stored_data;
+      next_sat  = stored_sat;
+      feed_data = in_data;
+      feed_sat  = in_sat;
+    end else begin
+      next_out  = sum;
+      next_sat  = sum_sat;
+      feed_data = diff;
+      feed_sat  = diff_sat;
+    end
+  end
+
+  lgn_fft_delay #(
+      .DEPTH(Delay),
+      .WIDTH(ElemW)
+  ) u_delay (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .advance(advance),
+      .din    ({feed_sat, feed_data}),
+      .dout   ({stored_sat, stored_data})
+  );
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      out_data <= next_out;
+      out_sat  <= next_sat;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_mark <= 1'b0;
+    end else if (clear) begin
+      out_mark <= 1'b0;
+    end else if (advance) begin
+      out_mark <= active ? (armed && !in_mark && position == PosW'(Delay)) : in_mark;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // the reset only disables the assertions here, it is not sampled as data
+  /* verilator lint_off SYNCASYNCNET */
+  mark_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) advance && in_mark && active |-> !armed)
+  else $error("block marker arrived before the previous one left the stage");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
