@@ -1,0 +1,1 @@
+dv/unit/sample_buffer/tb_sample_buffer.sv
