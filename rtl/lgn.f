@@ -17,6 +17,9 @@ rtl/frontend/lgn_input_pair.sv
 rtl/frontend/lgn_agc.sv
 rtl/frontend/lgn_sample_buffer.sv
 rtl/frontend/lgn_preamble_detector.sv
+rtl/frontend/lgn_cordic_rotate.sv
+rtl/frontend/lgn_nco.sv
+rtl/frontend/lgn_cfo_search.sv
 rtl/frontend/lgn_freq_recovery.sv
 rtl/fft/lgn_fft_twiddle_rom.sv
 rtl/fft/lgn_fft_gain_rom.sv

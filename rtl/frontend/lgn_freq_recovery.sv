@@ -1,58 +1,173 @@
 module lgn_freq_recovery
   import lgn_pkg::*;
 #(
-  parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
-parameter type burst_beat_t = lgn_pkg::burst_beat_t,
-parameter type detect_t = lgn_pkg::detect_t,
-parameter type int_cfo_t = lgn_pkg::int_cfo_t,
-parameter type pilot_report_t = lgn_pkg::pilot_report_t,
-parameter type symbuf_req_t = lgn_pkg::symbuf_req_t,
-parameter type symbuf_rsp_t = lgn_pkg::symbuf_rsp_t,
-parameter type frame_ctx_t = lgn_pkg::frame_ctx_t
+    parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
+    parameter type burst_beat_t = lgn_pkg::burst_beat_t,
+    parameter type detect_t = lgn_pkg::detect_t,
+    parameter type int_cfo_t = lgn_pkg::int_cfo_t,
+    parameter type pilot_report_t = lgn_pkg::pilot_report_t,
+    parameter type symbuf_req_t = lgn_pkg::symbuf_req_t,
+    parameter type symbuf_rsp_t = lgn_pkg::symbuf_rsp_t,
+    parameter type frame_ctx_t = lgn_pkg::frame_ctx_t
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic clear,
-  input  logic signed [PHASE_W-1:0] cfo_init,
-  input  logic [15:0] track_gain,
-  input  logic set_valid,
-  input  detect_t set,
-  input  logic in_valid,
-  output logic in_ready,
-  input  burst_beat_t in,
-  output logic fft_valid,
-  input  logic fft_ready,
-  output burst_beat_t fft,
-  output logic xcorr_valid,
-  input  logic xcorr_ready,
-  output burst_beat_t xcorr,
-  input  logic search_req_valid,
-  output logic search_req_ready,
-  input  logic [SLOT_W-1:0] search_slot,
-  input  frame_ctx_t search_ctx,
-  output logic search_done_valid,
-  output int_cfo_t search_done,
-  output logic rd_valid,
-  input  logic rd_ready,
-  output symbuf_req_t rd,
-  input  logic rsp_valid,
-  input  symbuf_rsp_t rsp,
-  input  logic track_enable,
-  input  logic report_valid,
-  input  pilot_report_t report,
-  output logic signed [PHASE_W-1:0] cfo
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic signed [PHASE_W-1:0] cfo_init,
+    input logic [15:0] track_gain,
+    input logic set_valid,
+    input detect_t set,
+    input logic in_valid,
+    output logic in_ready,
+    input burst_beat_t in,
+    output logic fft_valid,
+    input logic fft_ready,
+    output burst_beat_t fft,
+    output logic xcorr_valid,
+    input logic xcorr_ready,
+    output burst_beat_t xcorr,
+    input logic search_req_valid,
+    output logic search_req_ready,
+    input logic [SLOT_W-1:0] search_slot,
+    input frame_ctx_t search_ctx,
+    output logic search_done_valid,
+    output int_cfo_t search_done,
+    output logic rd_valid,
+    input logic rd_ready,
+    output symbuf_req_t rd,
+    input logic rsp_valid,
+    input symbuf_rsp_t rsp,
+    input logic track_enable,
+    input logic report_valid,
+    // only the phase error and the bad flag are used from the report
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pilot_report_t report,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic signed [PHASE_W-1:0] cfo
 );
 
-  assign in_ready = '0;
-  assign fft_valid = '0;
-  assign fft = '0;
-  assign xcorr_valid = '0;
-  assign xcorr = '0;
-  assign search_req_ready = '0;
-  assign search_done_valid = '0;
-  assign search_done = '0;
-  assign rd_valid = '0;
-  assign rd = '0;
-  assign cfo = '0;
+  localparam int unsigned BEAT_W = $bits(burst_beat_t);
+
+  // integer search
+  logic                   search_valid;
+  int_cfo_t               search_result;
+  logic     [LOG2N_W-1:0] search_log2n;
+
+  lgn_cfo_search #(
+      .CFG         (CFG),
+      .int_cfo_t   (int_cfo_t),
+      .symbuf_req_t(symbuf_req_t),
+      .symbuf_rsp_t(symbuf_rsp_t),
+      .frame_ctx_t (frame_ctx_t)
+  ) u_cfo_search (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .req_valid (search_req_valid),
+      .req_ready (search_req_ready),
+      .req_slot  (search_slot),
+      .req_ctx   (search_ctx),
+      .done_valid(search_valid),
+      .done      (search_result),
+      .done_log2n(search_log2n),
+      .rd_valid  (rd_valid),
+      .rd_ready  (rd_ready),
+      .rd        (rd),
+      .rsp_valid (rsp_valid),
+      .rsp       (rsp)
+  );
+
+  assign search_done_valid = search_valid;
+  assign search_done       = search_result;
+
+  // nco
+  logic                      advance;
+  logic                      first_hold;
+  logic                      phase_valid;
+  burst_beat_t               phase_beat;
+  logic        [PHASE_W-1:0] phase;
+  logic                      track_valid;
+
+  assign track_valid = report_valid && track_enable && !report.bad;
+
+  // the detection was made at the search size, which the sequencer holds in search_ctx
+  lgn_nco #(
+      .burst_beat_t(burst_beat_t),
+      .detect_t    (detect_t)
+  ) u_nco (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .cfo_init   (cfo_init),
+      .track_gain (track_gain),
+      .set_valid  (set_valid),
+      .set        (set),
+      .set_log2n  (search_ctx.log2n),
+      .shift_valid(search_valid && search_result.ok),
+      .shift_bins (search_result.offset),
+      .shift_log2n(search_log2n),
+      .track_valid(track_valid),
+      .track_error(report.cpe),
+      .advance    (advance),
+      .in_valid   (in_valid && in_ready),
+      .in_beat    (in),
+      .first_hold (first_hold),
+      .out_valid  (phase_valid),
+      .out_beat   (phase_beat),
+      .out_phase  (phase),
+      .freq       (cfo)
+  );
+
+  // derotation
+  logic                     rot_valid;
+  cplx_t                    rot_sample;
+  logic        [BEAT_W-1:0] rot_side;
+  burst_beat_t              rot_beat;
+  logic                     out_ready;
+
+  lgn_cordic_rotate #(
+      .SIDE_W(BEAT_W)
+  ) u_rotate (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .advance   (advance),
+      .in_valid  (phase_valid),
+      .in_sample (phase_beat.sample),
+      .in_phase  (phase),
+      .in_side   (BEAT_W'(phase_beat)),
+      .out_valid (rot_valid),
+      .out_sample(rot_sample),
+      .out_side  (rot_side)
+  );
+
+  always_comb begin
+    rot_beat        = burst_beat_t'(rot_side);
+    rot_beat.sample = rot_sample;
+  end
+
+  // routing by destination
+  assign out_ready   = (rot_beat.dest == DEST_XCORR) ? xcorr_ready : fft_ready;
+  assign advance     = !rot_valid || out_ready;
+  assign in_ready    = advance && !(in.first && first_hold);
+
+  assign fft_valid   = rot_valid && (rot_beat.dest == DEST_FFT);
+  assign xcorr_valid = rot_valid && (rot_beat.dest == DEST_XCORR);
+  assign fft         = rot_beat;
+  assign xcorr       = rot_beat;
+
+  // assertions
+  a_fft_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      fft_valid && !fft_ready && !clear |=> fft_valid && $stable(
+      fft
+  ));
+  a_xcorr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      xcorr_valid && !xcorr_ready && !clear |=> xcorr_valid && $stable(
+      xcorr
+  ));
+  a_one_dest :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fft_valid && xcorr_valid));
 
 endmodule

@@ -1,0 +1,1 @@
+dv/unit/freq_recovery/tb_freq_recovery.sv
