@@ -1,48 +1,190 @@
+// the shared beat, job, done and report structs carry fields for other units
+/* verilator lint_off UNUSEDSIGNAL */
 module lgn_symbol_buffer
   import lgn_pkg::*;
 #(
-  parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
-parameter type fft_beat_t = lgn_pkg::fft_beat_t,
-parameter type fft_job_t = lgn_pkg::fft_job_t,
-parameter type fft_done_t = lgn_pkg::fft_done_t,
-parameter type slot_desc_t = lgn_pkg::slot_desc_t,
-parameter type pilot_report_t = lgn_pkg::pilot_report_t,
-parameter type symbuf_req_t = lgn_pkg::symbuf_req_t,
-parameter type symbuf_rsp_t = lgn_pkg::symbuf_rsp_t
+    parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
+    parameter type fft_beat_t = lgn_pkg::fft_beat_t,
+    parameter type fft_job_t = lgn_pkg::fft_job_t,
+    parameter type fft_done_t = lgn_pkg::fft_done_t,
+    parameter type slot_desc_t = lgn_pkg::slot_desc_t,
+    parameter type pilot_report_t = lgn_pkg::pilot_report_t,
+    parameter type symbuf_req_t = lgn_pkg::symbuf_req_t,
+    parameter type symbuf_rsp_t = lgn_pkg::symbuf_rsp_t
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic clear,
-  input  logic wr_valid,
-  input  fft_beat_t wr,
-  input  fft_job_t wr_job,
-  input  logic done_valid,
-  input  fft_done_t done,
-  input  logic report_valid,
-  input  pilot_report_t report,
-  input  logic desc_wr_valid,
-  input  logic [SLOT_W-1:0] desc_wr_slot,
-  input  slot_desc_t desc_wr,
-  output slot_desc_t [NUM_SLOTS-1:0] desc,
-  input  logic [NUM_SLOTS-1:0] slot_busy,
-  input  logic rd_a_valid,
-  output logic rd_a_ready,
-  input  symbuf_req_t rd_a,
-  output logic rsp_a_valid,
-  output symbuf_rsp_t rsp_a,
-  input  logic rd_b_valid,
-  output logic rd_b_ready,
-  input  symbuf_req_t rd_b,
-  output logic rsp_b_valid,
-  output symbuf_rsp_t rsp_b
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          clear,
+    input  logic                          wr_valid,
+    input  fft_beat_t                     wr,
+    input  fft_job_t                      wr_job,
+    input  logic                          done_valid,
+    input  fft_done_t                     done,
+    input  logic                          report_valid,
+    input  pilot_report_t                 report,
+    input  logic                          desc_wr_valid,
+    input  logic          [   SLOT_W-1:0] desc_wr_slot,
+    input  slot_desc_t                    desc_wr,
+    output slot_desc_t    [NUM_SLOTS-1:0] desc,
+    input  logic          [NUM_SLOTS-1:0] slot_busy,
+    input  logic                          rd_a_valid,
+    output logic                          rd_a_ready,
+    input  symbuf_req_t                   rd_a,
+    output logic                          rsp_a_valid,
+    output symbuf_rsp_t                   rsp_a,
+    input  logic                          rd_b_valid,
+    output logic                          rd_b_ready,
+    input  symbuf_req_t                   rd_b,
+    output logic                          rsp_b_valid,
+    output symbuf_rsp_t                   rsp_b
 );
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign desc = '0;
-  assign rd_a_ready = '0;
-  assign rsp_a_valid = '0;
-  assign rsp_a = '0;
-  assign rd_b_ready = '0;
-  assign rsp_b_valid = '0;
-  assign rsp_b = '0;
+  localparam int unsigned NumAnt = CFG.num_ant;
+  localparam int unsigned LOG2_N_MAX = log2_n_max(CFG);
+  localparam int unsigned Words = NUM_SLOTS * CFG.n_max;
+  localparam int unsigned AddrW = $clog2(Words);
+  localparam int unsigned HalfW = 2 * DATA_W;
+  localparam int unsigned WordW = NumAnt * HalfW;
+
+  logic ram_ce;
+  logic ram_we;
+  logic [AddrW-1:0] ram_addr;
+  logic [WordW-1:0] ram_wmask;
+  logic [WordW-1:0] ram_wdata;
+  logic [WordW-1:0] ram_rdata;
+
+  logic take_a;
+  logic take_b;
+  logic [1:0] read_a;
+  logic [1:0] read_b;
+  logic [WordW-1:0] rdata_held;
+  symbuf_rsp_t rsp_word;
+
+  function automatic logic [AddrW-1:0] address(logic [SLOT_W-1:0] slot, logic [CARRIER_W-1:0] bin);
+    return {slot, bin[LOG2_N_MAX-1:0]};
+  endfunction
+
+  // fixed priority: FFT write, then port a, then port b
+  assign rd_a_ready = !wr_valid && !clear;
+  assign rd_b_ready = !wr_valid && !rd_a_valid && !clear;
+  assign take_a = rd_a_valid && rd_a_ready;
+  assign take_b = rd_b_valid && rd_b_ready;
+
+  assign ram_ce = (wr_valid && !clear) || take_a || take_b;
+  assign ram_we = wr_valid;
+
+  always_comb begin
+    if (wr_valid) begin
+      ram_addr = address(wr_job.slot, wr.bin);
+    end else if (rd_a_valid) begin
+      ram_addr = address(rd_a.slot, rd_a.bin);
+    end else begin
+      ram_addr = address(rd_b.slot, rd_b.bin);
+    end
+  end
+
+  // both halves carry the beat, the mask picks the antenna
+  assign ram_wdata = {NumAnt{wr.data}};
+
+  if (NumAnt == 1) begin : g_mask_one
+    assign ram_wmask = '1;
+  end else begin : g_mask_two
+    assign ram_wmask = wr.ant ? {{HalfW{1'b1}}, {HalfW{1'b0}}} : {{HalfW{1'b0}}, {HalfW{1'b1}}};
+  end
+
+  lgn_ram_sp #(
+      .WORDS(Words),
+      .WIDTH(WordW)
+  ) u_ram (
+      .clk  (clk),
+      .ce   (ram_ce),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wmask(ram_wmask),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // responses two clocks after the request is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_a <= '0;
+      read_b <= '0;
+    end else if (clear) begin
+      read_a <= '0;
+      read_b <= '0;
+    end else begin
+      read_a <= {read_a[0], take_a};
+      read_b <= {read_b[0], take_b};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_a[0] || read_b[0]) begin
+      rdata_held <= ram_rdata;
+    end
+  end
+
+  always_comb begin
+    rsp_word = '0;
+    for (int a = 0; a < NumAnt; a++) begin
+      rsp_word.data[a] = rdata_held[a*HalfW+:HalfW];
+    end
+  end
+
+  assign rsp_a_valid = read_a[1];
+  assign rsp_b_valid = read_b[1];
+  assign rsp_a = rsp_word;
+  assign rsp_b = rsp_word;
+
+  // slot descriptors, later updates win for their own fields
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc <= '0;
+    end else if (clear) begin
+      desc <= '0;
+    end else begin
+      if (desc_wr_valid) begin
+        desc[desc_wr_slot] <= desc_wr;
+      end
+      if (done_valid) begin
+        desc[done.slot].exponent <= done.exponent;
+      end
+      if (report_valid) begin
+        desc[report.slot].noise_var <= report.noise_var;
+        desc[report.slot].bad <= report.bad;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // the reset only disables the assertions here, it is not sampled as data
+  /* verilator lint_off SYNCASYNCNET */
+  write_into_busy_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) wr_valid |-> slot_busy[wr_job.slot])
+  else $error("FFT write into slot %0d, which is not allocated", wr_job.slot);
+
+  write_bin_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) wr_valid |-> (wr.bin >> LOG2_N_MAX) == '0)
+  else $error("FFT write bin beyond N_MAX");
+
+  read_a_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) rd_a_valid && !rd_a_ready |=> rd_a_valid && $stable(
+      rd_a
+  ))
+  else $error("port a request changed while waiting");
+
+  read_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) rd_b_valid && !rd_b_ready |=> rd_b_valid && $stable(
+      rd_b
+  ))
+  else $error("port b request changed while waiting");
+
+  one_response :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) !(rsp_a_valid && rsp_b_valid))
+  else $error("two responses in one clock");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule

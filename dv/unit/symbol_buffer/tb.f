@@ -1,0 +1,1 @@
+dv/unit/symbol_buffer/tb_symbol_buffer.sv
