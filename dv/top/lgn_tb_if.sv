@@ -23,6 +23,9 @@ interface lgn_in_if
     assert property (@(posedge clk) !rst_n |-> !tready[ant])
     else $error("input %0d ready during hardware reset", ant);
 
+    c_gain_update :
+    cover property (@(posedge clk) disable iff (!rst_n) gain_update[ant]);
+
     a_valid_held :
     assert property (@(posedge clk) disable iff (!rst_n)
       tvalid[ant] && !tready[ant] |=> tvalid[ant] && $stable(tdata[ant]))
@@ -63,6 +66,29 @@ interface lgn_out_if
 
   c_stalled_beat :
   cover property (@(posedge clk) disable iff (!rst_n) tvalid && !tready ##1 tvalid && tready);
+
+  c_frame_end_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) (tvalid && tlast && !tready) [* 200]);
+
+  c_closing_beat :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    tvalid && tready && tlast && tuser[TUSER_END_LSB+:2] != END_NORMAL);
+
+  covergroup cg_beat @(posedge clk iff (rst_n && tvalid && tready));
+    cp_const: coverpoint tuser[TUSER_CONST_LSB+:2] {
+      bins qpsk = {CONST_QPSK}; bins qam16 = {CONST_16QAM}; bins qam64 = {CONST_64QAM};
+    }
+    cp_start: coverpoint tuser[TUSER_FSTART_BIT];
+    cp_erase: coverpoint tuser[TUSER_ERASE_BIT];
+    cp_last: coverpoint tlast;
+    cp_end: coverpoint tuser[TUSER_END_LSB+:2] {
+      bins normal = {END_NORMAL}; bins overrun = {END_CUT_OVERRUN}; bins flush = {END_CUT_FLUSH};
+    }
+    x_const_start: cross cp_const, cp_start;
+    x_const_last: cross cp_const, cp_last;
+  endgroup
+
+  cg_beat beat_coverage = new();
 endinterface
 
 interface lgn_apb_if

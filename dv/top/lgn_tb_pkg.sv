@@ -1,7 +1,6 @@
 package lgn_tb_pkg;
   import lgn_pkg::*;
-
-  `include "lgn_tb_regs.svh"
+  import lgn_tb_regs::*;
 
   // radio model
   import "DPI-C" function int lgn_model_selftest();

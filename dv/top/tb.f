@@ -1,4 +1,4 @@
-+incdir+dv/top
 dv/top/lgn_tb_if.sv
+dv/top/lgn_tb_regs.sv
 dv/top/lgn_tb_pkg.sv
 dv/top/tb_top.sv

@@ -3,6 +3,7 @@
 module tb_top;
   import lgn_pkg::*;
   import lgn_tb_pkg::*;
+  import lgn_tb_regs::*;
 
   parameter int NUM_ANT = 2;
   parameter int N_MAX = 1024;
@@ -147,22 +148,31 @@ module tb_top;
     end
   endtask
 
-  // the gain may not move from the end of the preamble to the end of the signaling symbol
+  // frozen over the signaling symbol, and in data symbols only near a guard start
   function automatic void check_gain_freeze();
     int log2n_f, guard_f, cons, data, frame_count, header_errors;
     foreach (env.board.delivered[i]) begin
       int frame = env.board.delivered[i];
-      longint window_start, window_end;
+      longint frozen_start, data_start, data_end, period, offset;
+      int tolerance;
       lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
-      window_start = lgn_model_symbol_start(frame, 0) +
-          longint'(guard_len(1 << log2n_f, guard_e'(guard_f)));
-      window_end = lgn_model_symbol_start(frame, 1);
-      foreach (env.radio.gain_events[e])
-        if (env.radio.gain_events[e].sample >= window_start &&
-            env.radio.gain_events[e].sample < window_end)
+      period = longint'((1 << log2n_f) + guard_len(1 << log2n_f, guard_e'(guard_f)));
+      tolerance = guard_len(1 << log2n_f, guard_e'(guard_f)) / 8 + 16;
+      frozen_start = lgn_model_symbol_start(frame, 0);
+      data_start = lgn_model_symbol_start(frame, 1);
+      data_end = lgn_model_frame_end(frame);
+      foreach (env.radio.gain_events[e]) begin
+        longint sample = env.radio.gain_events[e].sample;
+        if (sample >= frozen_start && sample < data_start)
           fail($sformatf("frame %0d: gain update on antenna %0d at sample %0d inside the frozen window %0d to %0d",
-                         frame, env.radio.gain_events[e].ant, env.radio.gain_events[e].sample,
-                         window_start, window_end));
+                         frame, env.radio.gain_events[e].ant, sample, frozen_start, data_start));
+        if (sample >= data_start && sample < data_end) begin
+          offset = (sample - data_start) % period;
+          if (offset > tolerance && period - offset > tolerance)
+            fail($sformatf("frame %0d: gain update on antenna %0d at sample %0d, %0d samples from a guard start",
+                           frame, env.radio.gain_events[e].ant, sample, offset));
+        end
+      end
     end
   endfunction
 
@@ -373,14 +383,14 @@ module tb_top;
     int seed;
     int errors;
     if (!$value$plusargs("test=%s", test_name)) test_name = "e2e_256";
-    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom & 32'h7fff_ffff);
     void'($value$plusargs("guard=%d", guard));
     void'($value$plusargs("iterations=%d", iterations));
     void'($value$plusargs("frames=%d", num_frames));
     void'($value$plusargs("num_data=%d", fixed_num_data));
     void'($value$plusargs("const=%d", fixed_const));
     void'($value$plusargs("watchdog=%d", watchdog_clocks));
-    if (test_name == "e2e_256_long") begin
+    if (test_name == "e2e_256_long" || $test$plusargs("long")) begin
       fixed_num_data = 255;
       num_frames = 1;
       watchdog_clocks = 2_000_000;
@@ -398,7 +408,7 @@ module tb_top;
       if ($value$plusargs("sample_log=%s", log_path)) lgn_model_log(log_path);
     end
     env.monitor.ready_duty = 70;
-    if (test_name == "b2b_frames") env.monitor.stall_per_mille = 0;
+    if (test_name.substr(0, 9) == "b2b_frames") env.monitor.stall_per_mille = 0;
     setup_channel(log2n, guard);
 
     reset_dut();
@@ -408,15 +418,14 @@ module tb_top;
       header_checker();
     join_none
 
-    case (test_name)
-      "e2e_256", "e2e_256_long": test_e2e();
-      "b2b_frames": test_b2b();
-      "cfg_midframe": test_cfg_midframe();
-      "dp_reset_stall": test_dp_reset_stall();
-      "hw_reset_traffic": test_hw_reset_traffic();
-      "builds": test_builds();
-      default: fail($sformatf("unknown test %s", test_name));
-    endcase
+    // a test name may carry a suffix naming its variant
+    if (test_name.substr(0, 6) == "e2e_256") test_e2e();
+    else if (test_name.substr(0, 9) == "b2b_frames") test_b2b();
+    else if (test_name == "cfg_midframe") test_cfg_midframe();
+    else if (test_name == "dp_reset_stall") test_dp_reset_stall();
+    else if (test_name == "hw_reset_traffic") test_hw_reset_traffic();
+    else if (test_name.substr(0, 5) == "builds") test_builds();
+    else fail($sformatf("unknown test %s", test_name));
 
     report_stats();
     if (failures == 0) $display("PASS %s", test_name);

@@ -1,0 +1,239 @@
+Verification
+============
+
+The receiver is verified at the top level by a class-based, constrained-random
+SystemVerilog testbench (``tb_top``) that drives both input streams from a
+radio model written in C++ and called through DPI-C. The testbench and the
+model are written from the Waveform and Interface sections of this
+specification and from the top level's ports, never from the RTL. Expected
+output comes from the transmitter's own record of what it sent.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - component
+     - file
+     - job
+   * - radio model
+     - ``dv/model/lgn_radio.cc``, ``lgn_waveform.cc``
+     - transmitter, channel per antenna, gain stage, ADC, and the record of
+       every frame sent
+   * - radio driver
+     - ``dv/top/lgn_tb_pkg.sv``
+     - one sample pair per eight clocks on both input streams, antenna 1
+       skewed by 0 to 3 clocks, gain updates passed to the gain stage
+   * - APB driver and register access
+     - ``dv/top/lgn_tb_pkg.sv``, ``lgn_tb_regs.sv``
+     - APB4 accesses with a 64-clock timeout, and every register access of
+       the tests by name
+   * - output monitor
+     - ``dv/top/lgn_tb_pkg.sv``
+     - backpressure (random ready duty, random long stalls, forced holds)
+       and capture of accepted beats
+   * - scoreboard
+     - ``dv/top/lgn_tb_pkg.sv``
+     - exact beat sequence per frame, hard decisions, MER of QPSK soft bits
+   * - protocol assertions and cover points
+     - ``dv/top/lgn_tb_if.sv``
+     - input, output and APB handshakes, and the cover points below
+   * - tests
+     - ``dv/top/tb_top.sv``, ``dv/top/tests.list``
+     - the top-level tests and their seeds and parameters
+
+``tb_top`` takes the parameters ``NUM_ANT``, ``N_MAX`` and ``IN_W`` and builds
+the receiver's configuration from them, so every shipped build runs with
+``-G`` overrides. The test is chosen with ``+test=NAME``. Every test has a
+cycle watchdog (2,000,000 clocks unless ``+watchdog=N`` is given), ends with
+one line ``PASS NAME`` or ``FAIL NAME REASON``, and calls ``$error`` on
+failure.
+
+Radio model
+-----------
+
+The transmitter builds each frame exactly as the Waveform section defines it:
+the preamble from the x^9 + x^4 + 1 sequence on the even carriers, the
+signaling symbol with the BCH-encoded header and its CRC-16, data symbols
+with scattered and edge pilots from the x^11 + x^2 + 1 sequence and random
+data bits, and a cyclic prefix on every symbol. The generator polynomial is
+computed as the product of the minimal polynomials of alpha, alpha^3, ...,
+alpha^15 in GF(2^10). The model's self-test runs at the start of every test
+(generator degree, zero syndromes and CRC of encoded headers, constellation
+power, transform round trip, data carriers per symbol). ``check_bch.py``
+compares the encoder with the galois package's BCH(1023, 943) code and checks
+that 8 errors are corrected and 9 are not decoded to the sent header.
+
+Time-domain samples are scaled to unit average power. Frames follow each
+other back to back or with a gap of silence, and the transmitter is silent
+before the first frame (3,000 samples) and after the last.
+
+.. list-table:: Channel and front end
+   :header-rows: 1
+
+   * - stage
+     - model
+   * - multipath
+     - per antenna, paths with an integer delay in samples, a gain, a phase
+       and a Doppler shift in Hz at 10 Msps
+   * - carrier offset
+     - x[n] exp(j 2 pi f n), common to both antennas, with f in cycles per
+       sample (e / N for e carrier spacings)
+   * - signal steps and dropouts
+     - a step in dB from a given sample on, or no signal over a given span,
+       per antenna
+   * - noise
+     - complex Gaussian per antenna, independent, with variance
+       (4/3) 10^(-SNR/10) times the sum of the path powers, so that SNR is
+       the per-carrier Es/N0 on data carriers
+   * - gain stage
+     - input level in dBFS at gain code 0 plus the gain code in dB. A code
+       given with ``gain_update`` takes effect 4 samples later and ramps
+       linearly over 16 samples
+   * - ADC
+     - rounded to IN_W bits and clipped to the signed range, clips counted
+
+The I sample is placed in ``tdata[15:0]`` and the Q sample in
+``tdata[31:16]``, each sign-extended from IN_W bits. The gain stage is set to
+the receiver's gain code when the hardware reset ends. With ``+sample_log=F``
+the ADC samples are written to F as four 16-bit words per pair (I0, Q0, I1,
+Q1).
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - rule
+   * - beat sequence
+     - every frame delivered carries data symbols 1 to L in order, each with
+       its data carriers in increasing carrier index, each exactly once. The
+       first beat has the frame-start flag, the last has tlast, and every
+       beat has the frame's constellation and end status normal
+   * - frame delivery
+     - every frame sent whole after the last hardware reset with a good
+       header is delivered, in order
+   * - cut frame
+     - only where the test allows it: the closing beat is the next carrier in
+       sequence, with the erasure flag, tlast and a cut status
+   * - erasures
+     - none, unless the test allows them
+   * - hard decisions
+     - the sign of each LLR equals the transmitted bit (a negative LLR means
+       1, and an LLR of 0 counts as an error). Zero bit errors at 25 dB
+   * - MER
+     - reported for QPSK frames from the LLRs after a least-squares scale.
+       Saturated LLRs lower it, so it is not checked against a target
+   * - header
+     - after each frame start, the header registers equal the header sent
+       and the header status is good
+   * - gain freeze
+     - no gain update from the start of the signaling symbol to the start of
+       data symbol 1, and in data symbols only within G/8 + 16 samples of a
+       guard interval's start
+   * - counters
+     - the frames-out counter equals the frames delivered, and the good
+       header counter is at least that
+   * - handshakes
+     - output beats are never withdrawn or changed before acceptance, nothing
+       is accepted or presented during the hardware reset, and APB accesses
+       follow the protocol
+
+Tests
+-----
+
+Each line of ``dv/top/tests.list`` gives a run name, its seed, its ``-G``
+parameters and its plusargs, of which ``+test`` names the run again. A run
+name is a test name below, possibly with a suffix naming the variant
+(``e2e_256_64qam``, ``builds_1_256_10``). ``+random_init`` marks a run that
+must start the receiver from a random initial state, and ``+long`` marks a
+long run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - passes when
+   * - e2e_256
+     - N = 256, guard 1/16 or 1/4, pilot-only estimation, three frames of
+       random or fixed constellation with L from 1 to 8, two paths per
+       antenna (echo of 1 to G/2 samples at -3 to -10 dB, Doppler up to
+       200 Hz), 25 dB SNR, CFO up to 0.45 spacing, 70% ready duty with random
+       stalls of 50 to 3,000 clocks. Both antenna counts
+     - every beat in its place, every header delivered, zero bit errors,
+       gain freeze held, counters right
+   * - e2e_256_long
+     - as e2e_256 with one frame of L = 255
+     - as e2e_256
+   * - b2b_frames
+     - frames A (L from 1 to 4), B (L = 1) and C back to back, the output
+       held for one symbol period from the first beat of A's last symbol,
+       with no random stalls. Run with 0 and 3 iterations
+     - no frame lost, every beat in its place
+   * - cfg_midframe
+     - a frame at N = 256 with L = 8, then two frames at N = 512. The size
+       is written to 512 when the first frame's data symbol 3 starts
+     - the first frame is delivered whole at N = 256 and the later frames
+       at N = 512
+   * - dp_reset_stall
+     - a frame with L = 8, the output held once a beat of symbol 2 past
+       carrier index 60 is presented, then a datapath reset and a register
+       read right after it, then the hold released. A second frame follows
+     - the held beat stays presented and unchanged, the register read
+       succeeds, the frame is closed by its closing beat, and the next
+       frame is delivered
+   * - hw_reset_traffic
+     - a hardware reset of 13 clocks in data symbol 3 of the first frame,
+       then a register write in the first clock after the reset, a read
+       back and reconfiguration, then two more frames
+     - the write and read succeed, and the frames after the reset are
+       delivered
+   * - builds
+     - one frame with L = 2 at N = 256 in each shipped build: antenna count
+       1 and 2, N_MAX 256, 512 and 1024, IN_W 10, 12 and 16
+     - as e2e_256
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - where
+   * - each constellation crossed with frame start and with tlast
+     - ``cg_beat`` on every accepted beat
+   * - erasure flag, and each end status (normal, overrun, flush)
+     - ``cg_beat``
+   * - a stalled beat accepted later
+     - ``c_stalled_beat``
+   * - the last beat of a frame stalled for 200 clocks
+     - ``c_frame_end_stalled``
+   * - a closing beat
+     - ``c_closing_beat``
+   * - a gain update on each antenna
+     - ``c_gain_update``
+
+Status of the reference models
+------------------------------
+
+The top-level checks above need no bit-accurate model, and only they are
+built. The bit-accurate transaction model of the whole receiver and the
+floating-point receiver for the MER targets are not written yet, so the
+post-equalizer and combined MER targets and the detection-rate targets are
+not measured.
+
+Register binding
+----------------
+
+The register addresses and fields that the tests use are held in
+``dv/top/lgn_tb_regs.sv``. Until they are bound to the register header, the
+header and counter checks cannot run and fail with the reason
+"register map not bound". The output format the scoreboard assumes is the
+package's tuser layout, with each LLR in the low six bits of its 8-bit lane,
+lane i holding bit b_i, and the carrier index in tuser being the logical
+carrier index c.
