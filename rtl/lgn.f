@@ -30,6 +30,10 @@ rtl/fft/lgn_fft_input.sv
 rtl/fft/lgn_fft.sv
 rtl/fft/lgn_symbol_buffer.sv
 rtl/chest/lgn_pilot_estimator.sv
+rtl/pass/lgn_pass_fifo.sv
+rtl/pass/lgn_recip.sv
+rtl/pass/lgn_combiner.sv
+rtl/pass/lgn_demapper.sv
 rtl/pass/lgn_reestimator.sv
 rtl/header/lgn_header_decoder.sv
 rtl/control/lgn_output.sv

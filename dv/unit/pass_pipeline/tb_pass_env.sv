@@ -1,0 +1,772 @@
+module tb_pass_env
+  import lgn_pkg::*;
+  import pass_model_pkg::*;
+#(
+    parameter lgn_cfg_t    CFG         = LGN_CFG_DEFAULT,
+    parameter int unsigned NUM_SYMBOLS = 24,
+    parameter bit          MER_TEST    = 1'b0
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic done,
+    output int   errors
+);
+
+  localparam int unsigned NA = CFG.num_ant;
+  localparam int unsigned N_MAX = CFG.n_max;
+  localparam int unsigned LOG2_N_MAX = $clog2(N_MAX);
+  localparam int unsigned RSP_LATENCY = 3;
+
+  typedef struct {
+    int carrier;
+    demap_result_t result;
+  } demap_expect_t;
+
+  typedef struct {
+    int carrier;
+    comb_result_t result;
+  } comb_expect_t;
+
+  typedef struct {
+    int sym;
+    int slot;
+  } chest_job_t;
+
+  // dut
+  logic        clear;
+  logic        pass_valid;
+  logic        pass_ready;
+  pass_req_t   pass;
+  logic        pass_done;
+  logic        chest_req_valid;
+  logic        chest_req_ready;
+  chest_req_t  chest_req;
+  logic        chest_valid;
+  logic        chest_ready;
+  chest_beat_t chest;
+  logic        rd_valid;
+  logic        rd_ready;
+  symbuf_req_t rd;
+  logic        rsp_valid;
+  symbuf_rsp_t rsp;
+  logic        out_valid;
+  logic        out_ready;
+  llr_beat_t   out;
+  logic        soft_valid;
+  logic        soft_ready;
+  hdr_soft_t   soft_bit;
+  logic        llr_saturated;
+
+  lgn_reestimator #(
+      .CFG(CFG)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .iterations     (2'd3),
+      .pass_valid     (pass_valid),
+      .pass_ready     (pass_ready),
+      .pass           (pass),
+      .pass_done      (pass_done),
+      .chest_req_valid(chest_req_valid),
+      .chest_req_ready(chest_req_ready),
+      .chest_req      (chest_req),
+      .chest_valid    (chest_valid),
+      .chest_ready    (chest_ready),
+      .chest          (chest),
+      .rd_valid       (rd_valid),
+      .rd_ready       (rd_ready),
+      .rd             (rd),
+      .rsp_valid      (rsp_valid),
+      .rsp            (rsp),
+      .out_valid      (out_valid),
+      .out_ready      (out_ready),
+      .out            (out),
+      .soft_valid     (soft_valid),
+      .soft_ready     (soft_ready),
+      .soft_bit       (soft_bit),
+      .llr_saturated  (llr_saturated)
+  );
+
+  // scoreboard state
+  symbuf_rsp_t   slot_mem        [NUM_SLOTS] [N_MAX];
+  chest_beat_t   chest_store     [NUM_SLOTS] [    $];
+  chest_job_t    chest_jobs      [        $];
+  pass_req_t     pass_queue      [        $];
+  llr_beat_t     out_expect      [        $];
+  int            out_bits        [        $];
+  hdr_soft_t     soft_expect     [        $];
+  demap_expect_t demap_expect    [        $];
+  comb_expect_t  comb_expect     [        $];
+  int            passes_sent;
+  int            passes_done;
+  int            sat_expected;
+  int            sat_seen;
+  int            out_beats;
+  int            sign_checks;
+  int            soft_beats;
+  int            ready_duty;
+  int            stall_left;
+  bit            collect_mer;
+  real           mer_signal;
+  real           mer_error;
+  real           mer_reference   [    N_MAX];
+  real           mer_reference_im[    N_MAX];
+  bit            mer_data        [    N_MAX];
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 10) $display("ERROR [na=%0d nmax=%0d] %0t: %s", NA, N_MAX, $time, message);
+  endfunction
+
+  function automatic real gauss();
+    real u1, u2;
+    u1 = ($urandom() + 1.0) / 4294967297.0;
+    u2 = $urandom() / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+  endfunction
+
+  function automatic int to_int16(real value);
+    return int'(clamp(round_real(value), -32768, 32767));
+  endfunction
+
+  function automatic int encode_noise(real variance);
+    int  e;
+    real m;
+    e = $floor($ln(variance) / $ln(2.0));
+    m = variance / (2.0 ** e);
+    if (m >= 2.0) begin
+      m = m / 2.0;
+      e++;
+    end
+    e = int'(clamp(e, -32, 31));
+    return ((e & 63) << 10) | int'(clamp(round_real((m - 1.0) * 1024.0), 0, 1023));
+  endfunction
+
+  function automatic bit is_pilot(int c, int k, int phase);
+    return (c == 0) || (c == k - 1) || (c % 12 == 3 * phase);
+  endfunction
+
+  // gray-mapped point of m bits, b0 first, from the waveform definition
+  function automatic int bits_per_axis(int constellation);
+    case (constellation)
+      C_QPSK:  return 1;
+      C_16QAM: return 2;
+      C_64QAM: return 3;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic real axis_level(int constellation, int axis_bits);
+    int  per_axis;
+    real magnitude;
+    per_axis = bits_per_axis(constellation);
+    case (per_axis)
+      1: magnitude = 1.0;
+      2: magnitude = (axis_bits & 1) ? 1.0 : 3.0;
+      default:
+      case (axis_bits & 3)
+        0: magnitude = 7.0;
+        1: magnitude = 5.0;
+        3: magnitude = 3.0;
+        default: magnitude = 1.0;
+      endcase
+    endcase
+    return ((axis_bits >> (per_axis - 1)) & 1) ? -magnitude : magnitude;
+  endfunction
+
+  // bits[0] is b0; the first half of the bits selects the in-phase level
+  function automatic void modulate(int constellation, int bits, output real re, output real im);
+    int per_axis, i_bits, q_bits;
+    real scale;
+    per_axis = bits_per_axis(constellation);
+    i_bits   = 0;
+    q_bits   = 0;
+    for (int b = 0; b < per_axis; b++) begin
+      i_bits = (i_bits << 1) | ((bits >> b) & 1);
+      q_bits = (q_bits << 1) | ((bits >> (b + per_axis)) & 1);
+    end
+    case (constellation)
+      C_QPSK:  scale = 1.0 / $sqrt(2.0);
+      C_16QAM: scale = 1.0 / $sqrt(10.0);
+      C_64QAM: scale = 1.0 / $sqrt(42.0);
+      default: scale = 1.0;
+    endcase
+    re = axis_level(constellation, i_bits) * scale;
+    im = (constellation == C_BPSK) ? 0.0 : axis_level(constellation, q_bits) * scale;
+  endfunction
+
+  // one symbol: slot contents, chest stream, passes and expected results
+  typedef enum int {
+    SCENE_RANDOM,
+    SCENE_NULL_ANT1,
+    SCENE_NULL_ANT0,
+    SCENE_FADE_BOTH,
+    SCENE_UNEQUAL,
+    SCENE_MER
+  } scene_e;
+
+  task automatic make_symbol(int index, scene_e scene, int log2n, int constellation, bit signaling,
+                             int iterations, bit erase);
+    int n, k, half, slot, sym, phase;
+    int y_exp[2], noise_var[2];
+    real variance[2];
+    real gain[2];
+    pass_req_t request;
+    slot_desc_t desc;
+    comb_expect_t comb_symbol[$];
+    demap_expect_t demap_symbol[$];
+
+    n     = 1 << log2n;
+    k     = 3 * n / 4 + 1;
+    half  = (k - 1) / 2;
+    slot  = index % NUM_SLOTS;
+    sym   = signaling ? 0 : $urandom_range(255, 1);
+    phase = sym % 4;
+    if (signaling) constellation = C_BPSK;
+
+    for (int a = 0; a < 2; a++) begin
+      variance[a] = 10.0 ** (-($urandom_range(35, 0) + 0.0) / 10.0);
+      y_exp[a]    = -11 - $urandom_range(2, 0);
+      gain[a]     = 1.0;
+    end
+    case (scene)
+      SCENE_NULL_ANT1: gain[1] = 0.0;
+      SCENE_NULL_ANT0: gain[0] = 0.0;
+      SCENE_UNEQUAL: begin
+        variance[0] = 0.01;
+        variance[1] = 0.1;
+      end
+      SCENE_MER: begin
+        variance[0] = 0.01;
+        variance[1] = 0.1;
+        y_exp[0]    = -12;
+        y_exp[1]    = -12;
+      end
+      default: ;
+    endcase
+    for (int a = 0; a < 2; a++) noise_var[a] = encode_noise(variance[a]);
+
+    chest_store[slot].delete();
+    comb_symbol.delete();
+    demap_symbol.delete();
+    for (int c = 0; c < k; c++) begin
+      int bin, h_exp;
+      int y_re[2], y_im[2], h_re[2], h_im[2];
+      real s_re, s_im;
+      bit pilot;
+      bit deep;
+      int bits;
+      comb_result_t comb;
+      demap_result_t dm;
+      chest_beat_t beat;
+      symbuf_rsp_t word;
+
+      bin   = (c - half + n) % n;
+      pilot = is_pilot(c, k, phase);
+      deep  = (scene == SCENE_FADE_BOTH) && ($urandom_range(3, 0) == 0);
+      h_exp = (scene == SCENE_MER) ? -12 : -11 - $urandom_range(2, 0);
+      bits  = $urandom_range(63, 0);
+      modulate(constellation, bits, s_re, s_im);
+      if (pilot) begin
+        s_re = $urandom_range(1, 0) ? 4.0 / 3.0 : -4.0 / 3.0;
+        s_im = 0.0;
+      end
+      word = '0;
+      beat = '0;
+      for (int a = 0; a < 2; a++) begin
+        real ch_re, ch_im, rx_re, rx_im, sigma;
+        if (scene == SCENE_MER) begin
+          ch_re = 1.0;
+          ch_im = 0.0;
+        end else begin
+          ch_re = gain[a] * gauss() * 0.7071;
+          ch_im = gain[a] * gauss() * 0.7071;
+        end
+        if (deep) begin
+          ch_re = 1.0e-5;
+          ch_im = 0.0;
+        end
+        sigma   = $sqrt(variance[a] / 2.0);
+        rx_re   = ch_re * s_re - ch_im * s_im + sigma * gauss();
+        rx_im   = ch_re * s_im + ch_im * s_re + sigma * gauss();
+        h_re[a] = to_int16(ch_re * (2.0 ** (-h_exp)));
+        h_im[a] = to_int16(ch_im * (2.0 ** (-h_exp)));
+        y_re[a] = to_int16(rx_re * (2.0 ** (-y_exp[a])));
+        y_im[a] = to_int16(rx_im * (2.0 ** (-y_exp[a])));
+        if (a < NA) begin
+          word.data[a].re = DATA_W'(y_re[a]);
+          word.data[a].im = DATA_W'(y_im[a]);
+          beat.h[a].re    = CH_W'(h_re[a]);
+          beat.h[a].im    = CH_W'(h_im[a]);
+        end
+      end
+      slot_mem[slot][bin] = word;
+      beat.exponent       = EXP_W'(h_exp);
+      beat.carrier        = CARRIER_W'(c);
+      beat.pilot          = pilot;
+      beat.last           = (c == k - 1);
+      chest_store[slot].push_back(beat);
+
+      if (scene == SCENE_MER) begin
+        mer_data[c]         = !pilot;
+        mer_reference[c]    = s_re;
+        mer_reference_im[c] = s_im;
+      end
+
+      comb = combine(NA, y_re, y_im, y_exp, h_re, h_im, h_exp, noise_var);
+      dm   = demap(comb, constellation, erase);
+      comb_symbol.push_back('{carrier: c, result: comb});
+      demap_symbol.push_back('{carrier: c, result: dm});
+      if (!pilot && !signaling) begin
+        llr_beat_t expected;
+        expected = '0;
+        for (int lane = 0; lane < LLR_LANES; lane++) expected.llr[lane] = LLR_W'(dm.llr[lane]);
+        expected.sym           = SYM_W'(sym);
+        expected.carrier       = CARRIER_W'(c);
+        expected.csi           = CSI_W'(dm.csi);
+        expected.constellation = const_e'(constellation);
+        expected.frame_start   = 1'b0;
+        expected.erasure       = erase;
+        expected.last          = 1'b0;
+        expected.end_status    = END_NORMAL;
+        out_expect.push_back(expected);
+        out_bits.push_back(
+            (comb.csi >= 8 * (8 + 6 + 2 * bits_per_axis(constellation
+            )) && !deep && !erase && comb.reliable && scene == SCENE_RANDOM) ? bits : -1);
+        if (dm.saturated) sat_expected++;
+      end
+      if (!pilot && signaling) begin
+        hdr_soft_t expected;
+        expected.value = SOFT_W'(dm.soft_value);
+        expected.last  = (c == k - 2);
+        soft_expect.push_back(expected);
+      end
+    end
+
+    desc                   = '0;
+    desc.kind              = signaling ? SYM_SIGNALING : SYM_DATA;
+    desc.sym               = SYM_W'(sym);
+    desc.pilot_phase       = 2'(phase);
+    desc.ctx.log2n         = LOG2N_W'(log2n);
+    desc.ctx.constellation = signaling ? CONST_QPSK : const_e'(constellation);
+    for (int a = 0; a < NA; a++) begin
+      desc.exponent[a]  = EXP_W'(y_exp[a]);
+      desc.noise_var[a] = NVAR_W'(noise_var[a]);
+    end
+
+    request       = '0;
+    request.slot  = SLOT_W'(slot);
+    request.erase = erase;
+    request.kind  = desc.kind;
+    request.desc  = desc;
+    if (!signaling) begin
+      request.frame_start = ($urandom_range(2, 0) == 0);
+      request.frame_end   = ($urandom_range(2, 0) == 0);
+      for (int i = out_expect.size() - 1; i >= 0; i--) begin
+        if (out_expect[i].carrier == CARRIER_W'(k - 2) && out_expect[i].sym == SYM_W'(sym)) begin
+          out_expect[i].last = request.frame_end;
+          break;
+        end
+      end
+      for (int i = out_expect.size() - 1; i >= 0; i--) begin
+        if (out_expect[i].carrier == CARRIER_W'(1) && out_expect[i].sym == SYM_W'(sym)) begin
+          out_expect[i].frame_start = request.frame_start;
+          break;
+        end
+      end
+    end
+    for (int p = 0; p <= iterations; p++) begin
+      foreach (comb_symbol[i]) comb_expect.push_back(comb_symbol[i]);
+      foreach (demap_symbol[i]) demap_expect.push_back(demap_symbol[i]);
+    end
+    chest_jobs.push_back('{sym: sym, slot: slot});
+    for (int p = 0; p <= iterations; p++) begin
+      request.pass       = PASS_W'(p);
+      request.final_pass = (p == iterations);
+      pass_queue.push_back(request);
+    end
+  endtask
+
+  // pass requests
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_valid <= 1'b0;
+      pass       <= '0;
+    end else if (clear) begin
+      pass_valid <= 1'b0;
+    end else if (!pass_valid || pass_ready) begin
+      pass_valid <= 1'b0;
+      if (pass_valid) passes_sent++;
+      if (pass_queue.size() != 0 && $urandom_range(3, 0) != 0) begin
+        pass       <= pass_queue.pop_front();
+        pass_valid <= 1'b1;
+      end
+    end
+  end
+
+  // symbol buffer stand-in with a fixed read latency
+  logic        [RSP_LATENCY-1:0] rsp_pipe_valid;
+  symbuf_rsp_t                   rsp_pipe       [RSP_LATENCY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ready       <= 1'b0;
+      rsp_pipe_valid <= '0;
+    end else begin
+      rd_ready       <= ($urandom_range(3, 0) != 0);
+      rsp_pipe_valid <= {rsp_pipe_valid[RSP_LATENCY-2:0], rd_valid && rd_ready && !clear};
+      rsp_pipe[0]    <= slot_mem[rd.slot][rd.bin];
+      for (int s = 1; s < RSP_LATENCY; s++) rsp_pipe[s] <= rsp_pipe[s-1];
+      if (clear) rsp_pipe_valid <= '0;
+    end
+  end
+
+  assign rsp_valid = rsp_pipe_valid[RSP_LATENCY-1];
+  assign rsp       = rsp_pipe[RSP_LATENCY-1];
+
+  // chest stream stand-in
+  chest_beat_t chest_stream[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chest_req_ready <= 1'b0;
+      chest_valid     <= 1'b0;
+      chest           <= '0;
+    end else if (clear) begin
+      chest_req_ready <= 1'b0;
+      chest_valid     <= 1'b0;
+      chest_stream.delete();
+    end else begin
+      chest_req_ready <= ($urandom_range(1, 0) == 0) && (chest_stream.size() == 0) && !chest_valid;
+      if (chest_req_valid && chest_req_ready) begin
+        chest_job_t job;
+        if (chest_jobs.size() == 0) begin
+          fail("chest request with no symbol pending");
+        end else begin
+          job = chest_jobs.pop_front();
+          if (chest_req.slot != SLOT_W'(job.slot) || chest_req.sym != SYM_W'(job.sym))
+            fail($sformatf(
+                 "chest request slot %0d sym %0d, expected %0d %0d",
+                 chest_req.slot,
+                 chest_req.sym,
+                 job.slot,
+                 job.sym
+                 ));
+          chest_stream = chest_store[job.slot];
+        end
+      end
+      if (!chest_valid || chest_ready) begin
+        chest_valid <= 1'b0;
+        if (chest_stream.size() != 0 && $urandom_range(4, 0) != 0) begin
+          chest       <= chest_stream.pop_front();
+          chest_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // output sink with random backpressure and long stalls
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_ready  <= 1'b0;
+      soft_ready <= 1'b0;
+      stall_left <= 0;
+    end else begin
+      if (stall_left > 0) begin
+        stall_left <= stall_left - 1;
+        out_ready  <= 1'b0;
+      end else if ($urandom_range(4000, 0) == 0) begin
+        stall_left <= $urandom_range(3000, 500);
+        out_ready  <= 1'b0;
+      end else begin
+        out_ready <= ($urandom_range(99, 0) < ready_duty);
+      end
+      soft_ready <= ($urandom_range(99, 0) < ready_duty);
+    end
+  end
+
+  // checks
+  always_ff @(posedge clk) begin
+    if (rst_n && !clear) begin
+      if (out_valid && out_ready) begin
+        out_beats++;
+        if (out_expect.size() == 0) fail("unexpected output beat");
+        else begin
+          llr_beat_t expected;
+          int        bits;
+          expected = out_expect.pop_front();
+          bits     = out_bits.pop_front();
+          if (bits >= 0) begin
+            for (int lane = 0; lane < 2 * bits_per_axis(int'(expected.constellation)); lane++) begin
+              if (((bits >> lane) & 1) != int'(out.llr[lane][LLR_W-1]) || out.llr[lane] == '0)
+                fail($sformatf(
+                     "llr sign of bit %0d wrong at high snr: bits %b llr %h", lane, bits, out.llr));
+              sign_checks++;
+            end
+          end
+          if (out !== expected)
+            fail($sformatf(
+                 "output beat sym %0d carrier %0d: got %h expected %h",
+                 expected.sym,
+                 expected.carrier,
+                 out,
+                 expected
+                 ));
+        end
+      end
+      if (soft_valid && soft_ready) begin
+        soft_beats++;
+        if (soft_expect.size() == 0) fail("unexpected soft value");
+        else begin
+          hdr_soft_t expected;
+          expected = soft_expect.pop_front();
+          if (soft_bit !== expected)
+            fail($sformatf("soft value got %h expected %h", soft_bit, expected));
+        end
+      end
+      if (pass_done) passes_done++;
+      if (llr_saturated) sat_seen++;
+
+      if (dut.u_combiner.out_valid && dut.u_combiner.out_ready) begin
+        if (comb_expect.size() == 0) fail("unexpected combiner beat");
+        else begin
+          comb_expect_t expected;
+          expected = comb_expect.pop_front();
+          if (int'(dut.u_combiner.out_tag.beat.carrier) != expected.carrier
+              || dut.u_combiner.reliable !== expected.result.reliable
+              || (expected.result.reliable && (
+                  $signed(
+                  dut.u_combiner.x.re
+              ) != expected.result.x_re || $signed(
+                  dut.u_combiner.x.im
+              ) != expected.result.x_im || int'(dut.u_combiner.csi) != expected.result.csi ||
+                  longint'(dut.u_combiner.rho_mant) != expected.result.rho_mant ||
+                  int'(dut.u_combiner.rho_exp) != expected.result.rho_exp)))
+            fail($sformatf(
+                 "combiner carrier %0d (dut %0d): x %0d %0d csi %0d rho %0d/%0d rel %0d, expected x %0d %0d csi %0d rho %0d/%0d rel %0d",
+                 expected.carrier,
+                 dut.u_combiner.out_tag.beat.carrier,
+                 $signed(
+                     dut.u_combiner.x.re
+                 ),
+                 $signed(
+                     dut.u_combiner.x.im
+                 ),
+                 dut.u_combiner.csi,
+                 dut.u_combiner.rho_mant,
+                 dut.u_combiner.rho_exp,
+                 dut.u_combiner.reliable,
+                 expected.result.x_re,
+                 expected.result.x_im,
+                 expected.result.csi,
+                 expected.result.rho_mant,
+                 expected.result.rho_exp,
+                 expected.result.reliable
+                 ));
+          if (collect_mer && mer_data[expected.carrier]) begin
+            real xr, xi;
+            xr = $signed(dut.u_combiner.x.re) / 2048.0;
+            xi = $signed(dut.u_combiner.x.im) / 2048.0;
+            mer_signal += mer_reference[expected.carrier] ** 2 + mer_reference_im[expected.carrier] ** 2;
+            mer_error  += (xr - mer_reference[expected.carrier]) ** 2
+                          + (xi - mer_reference_im[expected.carrier]) ** 2;
+          end
+        end
+      end
+
+      if (dut.u_demapper.out_valid && dut.u_demapper.out_ready) begin
+        if (demap_expect.size() == 0) fail("unexpected demapper beat");
+        else begin
+          demap_expect_t expected;
+          bit            mismatch;
+          expected = demap_expect.pop_front();
+          mismatch = int'(dut.u_demapper.out_tag.beat.carrier) != expected.carrier;
+          for (int lane = 0; lane < LLR_LANES; lane++)
+          if ($signed(dut.u_demapper.llr[lane]) != expected.result.llr[lane]) mismatch = 1;
+          if ($signed(
+                  dut.u_demapper.expected.re
+              ) != expected.result.expected_re || $signed(
+                  dut.u_demapper.expected.im
+              ) != expected.result.expected_im || int'(dut.u_demapper.reliability) !=
+                  expected.result.reliability || int'(dut.u_demapper.csi) != expected.result.csi)
+            mismatch = 1;
+          if (mismatch)
+            fail($sformatf(
+                 "demapper carrier %0d: llr %h expected %p, soft symbol %0d %0d rel %0d expected %0d %0d rel %0d",
+                 expected.carrier,
+                 dut.u_demapper.llr,
+                 expected.result.llr,
+                 $signed(
+                     dut.u_demapper.expected.re
+                 ),
+                 $signed(
+                     dut.u_demapper.expected.im
+                 ),
+                 dut.u_demapper.reliability,
+                 expected.result.expected_re,
+                 expected.result.expected_im,
+                 expected.result.reliability
+                 ));
+        end
+      end
+    end
+  end
+
+  function automatic void flush();
+    pass_queue.delete();
+    chest_jobs.delete();
+    out_expect.delete();
+    out_bits.delete();
+    soft_expect.delete();
+    demap_expect.delete();
+    comb_expect.delete();
+  endfunction
+
+  function automatic bit drained();
+    return pass_queue.size() == 0 && !pass_valid && out_expect.size() == 0
+           && soft_expect.size() == 0 && demap_expect.size() == 0 && comb_expect.size() == 0;
+  endfunction
+
+  task automatic wait_drained(int limit);
+    int cycles;
+    cycles = 0;
+    while (!drained() && cycles < limit) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (!drained())
+      fail($sformatf(
+           "not drained after %0d clocks: passes %0d, out %0d, soft %0d, demap %0d",
+           limit,
+           pass_queue.size(),
+           out_expect.size(),
+           soft_expect.size(),
+           demap_expect.size()
+           ));
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic random_symbol(int index);
+    int log2n, constellation, iterations;
+    bit signaling, erase;
+    scene_e scene;
+    log2n = $urandom_range(LOG2_N_MAX, 5);
+    if (log2n == 7) log2n = 8;
+    signaling     = ($urandom_range(6, 0) == 0);
+    constellation = $urandom_range(2, 0);
+    iterations    = $urandom_range(3, 0);
+    erase         = ($urandom_range(7, 0) == 0);
+    case ($urandom_range(
+        9, 0
+    ))
+      0: scene = SCENE_NULL_ANT1;
+      1: scene = SCENE_NULL_ANT0;
+      2, 3: scene = SCENE_FADE_BOTH;
+      4: scene = SCENE_UNEQUAL;
+      default: scene = SCENE_RANDOM;
+    endcase
+    if (NA == 1 && scene == SCENE_NULL_ANT0) scene = SCENE_FADE_BOTH;
+    make_symbol(index, scene, log2n, constellation, signaling, iterations, erase);
+  endtask
+
+  // all passes of the previous symbol accepted before the slot after next is written
+  task automatic wait_queue_empty();
+    while (pass_queue.size() != 0 || pass_valid) @(posedge clk);
+  endtask
+
+  initial begin
+    int index;
+    done         = 1'b0;
+    errors       = 0;
+    clear        = 1'b0;
+    passes_sent  = 0;
+    passes_done  = 0;
+    sat_expected = 0;
+    sat_seen     = 0;
+    out_beats    = 0;
+    sign_checks  = 0;
+    soft_beats   = 0;
+    ready_duty   = 100;
+    collect_mer  = 1'b0;
+    mer_signal   = 0.0;
+    mer_error    = 0.0;
+    @(posedge rst_n);
+    repeat (5) @(posedge clk);
+
+    // every constellation, all iteration counts, full throughput
+    index = 0;
+    for (int it = 0; it < 4; it++) begin
+      for (int c = 0; c < 3; c++) begin
+        make_symbol(index, SCENE_RANDOM, LOG2_N_MAX, c, 1'b0, it, 1'b0);
+        index++;
+        wait_queue_empty();
+      end
+    end
+    make_symbol(index, SCENE_RANDOM, LOG2_N_MAX, C_BPSK, 1'b1, 0, 1'b0);
+    index++;
+    wait_drained(400000);
+
+    // random symbols under random backpressure
+    for (int s = 0; s < NUM_SYMBOLS; s++) begin
+      ready_duty = $urandom_range(100, 30);
+      random_symbol(index);
+      index++;
+      wait_queue_empty();
+    end
+    wait_drained(2000000);
+
+    // clear in mid-pass, then traffic again
+    ready_duty = 60;
+    random_symbol(index);
+    index++;
+    random_symbol(index);
+    index++;
+    repeat ($urandom_range(600, 50)) @(posedge clk);
+    clear <= 1'b1;
+    repeat ($urandom_range(4, 1)) @(posedge clk);
+    flush();
+    passes_done  = 0;
+    passes_sent  = 0;
+    sat_expected = 0;
+    sat_seen     = 0;
+    clear <= 1'b0;
+    @(posedge clk);
+    for (int s = 0; s < 4; s++) begin
+      random_symbol(index);
+      index++;
+      wait_queue_empty();
+    end
+    wait_drained(1000000);
+
+    if (MER_TEST) begin
+      ready_duty  = 100;
+      collect_mer = 1'b1;
+      for (int s = 0; s < 3; s++) begin
+        make_symbol(index, SCENE_MER, LOG2_N_MAX, C_QPSK, 1'b0, 0, 1'b0);
+        index++;
+        wait_drained(100000);
+      end
+      collect_mer = 1'b0;
+      begin
+        real mer_db;
+        mer_db = 10.0 * $log10(mer_signal / mer_error);
+        $display(
+            "combined MER with noise variances 0.01 and 0.1: %0.2f dB (sum of branch SNRs 20.41 dB)",
+            mer_db);
+        if (mer_db < 20.41 - 0.5) fail($sformatf("combined MER %0.2f dB below 19.91 dB", mer_db));
+      end
+    end
+
+    if (passes_done != passes_sent)
+      fail($sformatf("pass_done pulsed %0d times for %0d passes", passes_done, passes_sent));
+    if (sat_seen != sat_expected)
+      fail($sformatf("llr_saturated pulsed %0d times, expected %0d", sat_seen, sat_expected));
+    if (sign_checks == 0) fail("no high-snr carrier was checked for llr signs");
+    $display(
+        "env na=%0d nmax=%0d: %0d symbols, %0d output beats, %0d soft values, %0d llr signs checked, %0d errors",
+        NA, N_MAX, index, out_beats, soft_beats, sign_checks, errors);
+    done = 1'b1;
+  end
+
+endmodule
