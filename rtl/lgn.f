@@ -29,6 +29,11 @@ rtl/fft/lgn_fft_rotator.sv
 rtl/fft/lgn_fft_input.sv
 rtl/fft/lgn_fft.sv
 rtl/fft/lgn_symbol_buffer.sv
+rtl/chest/lgn_pilot_pkg.sv
+rtl/chest/lgn_cordic.sv
+rtl/chest/lgn_pilot_write.sv
+rtl/chest/lgn_pilot_interp.sv
+rtl/chest/lgn_pilot_report.sv
 rtl/chest/lgn_pilot_estimator.sv
 rtl/pass/lgn_pass_fifo.sv
 rtl/pass/lgn_recip.sv

@@ -1,43 +1,230 @@
 module lgn_pilot_estimator
   import lgn_pkg::*;
+  import lgn_pilot_pkg::*;
 #(
-  parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
-parameter type fft_beat_t = lgn_pkg::fft_beat_t,
-parameter type fft_job_t = lgn_pkg::fft_job_t,
-parameter type fft_done_t = lgn_pkg::fft_done_t,
-parameter type chest_req_t = lgn_pkg::chest_req_t,
-parameter type chest_beat_t = lgn_pkg::chest_beat_t,
-parameter type pilot_report_t = lgn_pkg::pilot_report_t,
-parameter type int_cfo_t = lgn_pkg::int_cfo_t,
-parameter type xcorr_rsp_t = lgn_pkg::xcorr_rsp_t
+    parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
+    parameter type fft_beat_t = lgn_pkg::fft_beat_t,
+    parameter type fft_job_t = lgn_pkg::fft_job_t,
+    parameter type fft_done_t = lgn_pkg::fft_done_t,
+    parameter type chest_req_t = lgn_pkg::chest_req_t,
+    parameter type chest_beat_t = lgn_pkg::chest_beat_t,
+    parameter type pilot_report_t = lgn_pkg::pilot_report_t,
+    parameter type int_cfo_t = lgn_pkg::int_cfo_t,
+    parameter type xcorr_rsp_t = lgn_pkg::xcorr_rsp_t
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic clear,
-  input  logic time_interp,
-  input  logic fft_valid,
-  input  fft_beat_t fft,
-  input  fft_job_t fft_job,
-  input  logic fft_done_valid,
-  input  fft_done_t fft_done,
-  input  logic int_cfo_valid,
-  input  int_cfo_t int_cfo,
-  input  logic xcorr_valid,
-  input  xcorr_rsp_t xcorr,
-  input  logic chest_req_valid,
-  output logic chest_req_ready,
-  input  chest_req_t chest_req,
-  output logic chest_valid,
-  input  logic chest_ready,
-  output chest_beat_t chest,
-  output logic report_valid,
-  output pilot_report_t report
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          clear,
+    input  logic          time_interp,
+    input  logic          fft_valid,
+    input  fft_beat_t     fft,
+    input  fft_job_t      fft_job,
+    input  logic          fft_done_valid,
+    input  fft_done_t     fft_done,
+    input  logic          int_cfo_valid,
+    input  int_cfo_t      int_cfo,
+    input  logic          xcorr_valid,
+    input  xcorr_rsp_t    xcorr,
+    input  logic          chest_req_valid,
+    output logic          chest_req_ready,
+    input  chest_req_t    chest_req,
+    output logic          chest_valid,
+    input  logic          chest_ready,
+    output chest_beat_t   chest,
+    output logic          report_valid,
+    output pilot_report_t report
 );
 
-  assign chest_req_ready = '0;
-  assign chest_valid = '0;
-  assign chest = '0;
-  assign report_valid = '0;
-  assign report = '0;
+  localparam int unsigned NA = CFG.num_ant;
+  localparam int unsigned ADDR_W = $clog2(CFG.n_max / 4);
+  localparam int unsigned WORD_W = 2 * NA * ENTRY_W;
+  localparam int unsigned ANT_W = $clog2(MAX_ANT);
+
+  // pilot writes and preamble seed
+  logic signed [1:0][EXP_W-1:0] exponent_ref;
+  logic exponent_ref_valid;
+  logic exponent_ref_bank;
+  logic signed [EXP_W-1:0] exponent_ref_value;
+  logic wr_valid;
+  logic wr_bank;
+  logic [ADDR_W-1:0] wr_addr;
+  logic [WORD_W-1:0] wr_mask;
+  logic [WORD_W-1:0] wr_data;
+  logic edge_wr_valid;
+  logic edge_wr_bank;
+  logic [1:0] edge_wr_symbol;
+  logic edge_wr_side;
+  logic [ANT_W-1:0] edge_wr_ant;
+  chan_t edge_wr_value;
+  logic report_start;
+  logic report_bank;
+  logic [SYM_W-1:0] report_sym;
+  logic [SLOT_W-1:0] report_slot;
+  logic [LOG2N_W-1:0] report_log2n;
+  logic seed_busy;
+
+  lgn_pilot_write #(
+      .CFG        (CFG),
+      .fft_beat_t (fft_beat_t),
+      .fft_job_t  (fft_job_t),
+      .int_cfo_t  (int_cfo_t),
+      .xcorr_rsp_t(xcorr_rsp_t)
+  ) u_write (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (clear),
+      .fft_valid         (fft_valid),
+      .fft               (fft),
+      .fft_job           (fft_job),
+      .int_cfo_valid     (int_cfo_valid),
+      .int_cfo           (int_cfo),
+      .xcorr_valid       (xcorr_valid),
+      .xcorr             (xcorr),
+      .exponent_ref      (exponent_ref),
+      .exponent_ref_valid(exponent_ref_valid),
+      .exponent_ref_bank (exponent_ref_bank),
+      .exponent_ref_value(exponent_ref_value),
+      .bank_wr_valid     (wr_valid),
+      .bank_wr_bank      (wr_bank),
+      .bank_wr_addr      (wr_addr),
+      .bank_wr_mask      (wr_mask),
+      .bank_wr_data      (wr_data),
+      .edge_wr_valid     (edge_wr_valid),
+      .edge_wr_bank      (edge_wr_bank),
+      .edge_wr_symbol    (edge_wr_symbol),
+      .edge_wr_side      (edge_wr_side),
+      .edge_wr_ant       (edge_wr_ant),
+      .edge_wr_value     (edge_wr_value),
+      .report_start      (report_start),
+      .report_bank       (report_bank),
+      .report_sym        (report_sym),
+      .report_slot       (report_slot),
+      .report_log2n      (report_log2n),
+      .seed_busy         (seed_busy)
+  );
+
+  // reference exponent per bank
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exponent_ref <= '0;
+    end else if (exponent_ref_valid) begin
+      exponent_ref[exponent_ref_bank] <= exponent_ref_value;
+    end
+  end
+
+  // edge pilots, by bank, symbol mod 4, side and antenna
+  chan_t [1:0][3:0][1:0][MAX_ANT-1:0] edge_value;
+
+  always_ff @(posedge clk) begin
+    if (edge_wr_valid) begin
+      edge_value[edge_wr_bank][edge_wr_symbol][edge_wr_side][edge_wr_ant] <= edge_wr_value;
+    end
+  end
+
+  // pilot memory banks, writes first, then the report walk, then the stream
+  logic rep_rd_valid;
+  logic rep_rd_bank;
+  logic [ADDR_W-1:0] rep_rd_addr;
+  logic rep_rd_grant;
+  logic int_rd_valid;
+  logic int_rd_bank;
+  logic [ADDR_W-1:0] int_rd_addr;
+  logic int_rd_grant;
+  logic [1:0][WORD_W-1:0] rd_data;
+  logic report_busy;
+
+  always_comb begin
+    rep_rd_grant = rep_rd_valid && !(wr_valid && wr_bank == rep_rd_bank);
+    int_rd_grant = int_rd_valid && !(wr_valid && wr_bank == int_rd_bank) &&
+                   !(rep_rd_valid && rep_rd_bank == int_rd_bank);
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    logic ce;
+    logic we;
+    logic [ADDR_W-1:0] addr;
+
+    always_comb begin
+      we = wr_valid && wr_bank == 1'(b);
+      ce = we || (rep_rd_grant && rep_rd_bank == 1'(b)) || (int_rd_grant && int_rd_bank == 1'(b));
+      if (we) addr = wr_addr;
+      else if (rep_rd_grant && rep_rd_bank == 1'(b)) addr = rep_rd_addr;
+      else addr = int_rd_addr;
+    end
+
+    lgn_ram_sp #(
+        .WORDS(CFG.n_max / 4),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .clk  (clk),
+        .ce   (ce),
+        .we   (we),
+        .addr (addr),
+        .wmask(wr_mask),
+        .wdata(wr_data),
+        .rdata(rd_data[b])
+    );
+  end
+
+  // per-symbol report
+  lgn_pilot_report #(
+      .CFG           (CFG),
+      .pilot_report_t(pilot_report_t)
+  ) u_report (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .start       (report_start),
+      .start_bank  (report_bank),
+      .start_sym   (report_sym),
+      .start_slot  (report_slot),
+      .start_log2n (report_log2n),
+      .busy        (report_busy),
+      .rd_valid    (rep_rd_valid),
+      .rd_bank     (rep_rd_bank),
+      .rd_addr     (rep_rd_addr),
+      .rd_grant    (rep_rd_grant),
+      .rd_data     (rd_data),
+      .report_valid(report_valid),
+      .report      (report)
+  );
+
+  // estimate stream
+  lgn_pilot_interp #(
+      .CFG         (CFG),
+      .chest_req_t (chest_req_t),
+      .chest_beat_t(chest_beat_t)
+  ) u_interp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .time_interp (time_interp),
+      .req_valid   (chest_req_valid),
+      .req_ready   (chest_req_ready),
+      .req         (chest_req),
+      .exponent_ref(exponent_ref),
+      .edge_value  (edge_value),
+      .rd_valid    (int_rd_valid),
+      .rd_bank     (int_rd_bank),
+      .rd_addr     (int_rd_addr),
+      .rd_grant    (int_rd_grant),
+      .rd_data     (rd_data),
+      .chest_valid (chest_valid),
+      .chest_ready (chest_ready),
+      .chest       (chest)
+  );
+
+  // checks
+  logic unused;
+  assign unused = ^{fft_done_valid, fft_done};
+
+  assert property (@(posedge clk) disable iff (!rst_n) report_start |-> !report_busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seed_busy |-> !(fft_valid && fft_job.ctx.parity == exponent_ref_bank && fft_job.kind != SYM_PREAMBLE))
+  else $error("pilot beats of the seeded bank arrived before the seed walk ended");
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    chest_valid && !chest_ready |=> chest_valid && $stable(
+      chest
+  ));
 
 endmodule

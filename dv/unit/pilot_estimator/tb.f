@@ -1,0 +1,1 @@
+dv/unit/pilot_estimator/tb_pilot_estimator.sv

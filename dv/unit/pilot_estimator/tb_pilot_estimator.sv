@@ -1,0 +1,768 @@
+`timescale 1ns / 1ps
+
+module tb_pilot_estimator #(
+    parameter int NUM_ANT = 2,
+    parameter int N_MAX = 1024,
+    parameter int IN_W = 12
+);
+  import lgn_pkg::*;
+
+  localparam lgn_cfg_t CFG = '{num_ant: NUM_ANT, n_max: N_MAX, in_w: IN_W};
+  localparam int NA = CFG.num_ant;
+  localparam real PI = 3.14159265358979323846;
+  localparam longint WATCHDOG = 3_000_000;
+  localparam int MAX_N = 1024;
+  localparam int MAX_SYM = 16;
+
+  // interpolation tables of the specification
+  localparam int ATAN[14] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
+
+  typedef struct {
+    int re;
+    int im;
+  } icplx_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic clear = 1'b0;
+  logic time_interp = 1'b1;
+  logic fft_valid = 1'b0;
+  fft_beat_t fft = '0;
+  fft_job_t fft_job = '0;
+  logic int_cfo_valid = 1'b0;
+  int_cfo_t int_cfo = '0;
+  logic xcorr_valid = 1'b0;
+  xcorr_rsp_t xcorr = '0;
+  logic chest_req_valid = 1'b0;
+  logic chest_req_ready;
+  chest_req_t chest_req = '0;
+  logic chest_valid;
+  logic chest_ready = 1'b0;
+  chest_beat_t chest;
+  logic report_valid;
+  pilot_report_t report;
+  longint cycle = 0;
+
+  always #6.25 clk = !clk;
+
+  lgn_pilot_estimator #(
+      .CFG           (CFG),
+      .fft_beat_t    (fft_beat_t),
+      .fft_job_t     (fft_job_t),
+      .fft_done_t    (fft_done_t),
+      .chest_req_t   (chest_req_t),
+      .chest_beat_t  (chest_beat_t),
+      .pilot_report_t(pilot_report_t),
+      .int_cfo_t     (int_cfo_t),
+      .xcorr_rsp_t   (xcorr_rsp_t)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .time_interp    (time_interp),
+      .fft_valid      (fft_valid),
+      .fft            (fft),
+      .fft_job        (fft_job),
+      .fft_done_valid (1'b0),
+      .fft_done       ('0),
+      .int_cfo_valid  (int_cfo_valid),
+      .int_cfo        (int_cfo),
+      .xcorr_valid    (xcorr_valid),
+      .xcorr          (xcorr),
+      .chest_req_valid(chest_req_valid),
+      .chest_req_ready(chest_req_ready),
+      .chest_req      (chest_req),
+      .chest_valid    (chest_valid),
+      .chest_ready    (chest_ready),
+      .chest          (chest),
+      .report_valid   (report_valid),
+      .report         (report)
+  );
+
+  // result bookkeeping
+  int errors = 0;
+  string first_error = "";
+  int beats_checked = 0;
+  int streams_checked = 0;
+
+  function automatic void fail(string message);
+    if (errors == 0) first_error = message;
+    errors++;
+    if (errors < 20) $display("ERROR %0t %s", $time, message);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL pilot_estimator watchdog");
+      $error("watchdog");
+      $finish;
+    end
+  end
+
+  // waveform sequences
+  bit pilot_seq[1024];
+  bit preamble_seq[512];
+
+  function automatic void make_sequences();
+    bit [10:0] w;
+    bit [ 8:0] p;
+    w = '1;
+    for (int c = 0; c < 1024; c++) begin
+      pilot_seq[c] = w[10];
+      w = {w[9:0], w[10] ^ w[1]};
+    end
+    p = '1;
+    for (int i = 0; i < 512; i++) begin
+      preamble_seq[i] = p[8];
+      p = {p[7:0], p[8] ^ p[3]};
+    end
+  endfunction
+
+  function automatic int bitrev(int value, int bits);
+    int result = 0;
+    for (int b = 0; b < bits; b++) if (value & (1 << b)) result |= 1 << (bits - 1 - b);
+    return result;
+  endfunction
+
+  function automatic int wrap(int value, int n);
+    int result = value % n;
+    if (result < 0) result += n;
+    return result;
+  endfunction
+
+  // channel: up to three paths per antenna and a common doppler phase per symbol
+  int num_paths;
+  real path_delay[3];
+  real path_re[MAX_ANT][3];
+  real path_im[MAX_ANT][3];
+  real doppler;
+  real amplitude;
+  real noise_sigma;
+
+  function automatic void channel(int ant, int k, int sym, int n, output real hr, output real hi);
+    real phase;
+    hr = 0.0;
+    hi = 0.0;
+    for (int p = 0; p < num_paths; p++) begin
+      phase = -2.0 * PI * k * path_delay[p] / n;
+      hr += path_re[ant][p] * $cos(phase) - path_im[ant][p] * $sin(phase);
+      hi += path_re[ant][p] * $sin(phase) + path_im[ant][p] * $cos(phase);
+    end
+    phase = doppler * sym;
+    rotate_real(hr, hi, phase);
+  endfunction
+
+  function automatic void rotate_real(inout real re, inout real im, input real phase);
+    real t;
+    t  = re * $cos(phase) - im * $sin(phase);
+    im = re * $sin(phase) + im * $cos(phase);
+    re = t;
+  endfunction
+
+  function automatic real gauss();
+    real u1, u2;
+    u1 = ($urandom % 1000000 + 1) / 1000001.0;
+    u2 = ($urandom % 1000000) / 1000000.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic int to_word(real value);
+    int result;
+    result = $rtoi(value >= 0.0 ? value + 0.5 : value - 0.5);
+    if (result > 32767) result = 32767;
+    if (result < -32768) result = -32768;
+    return result;
+  endfunction
+
+  // reference model of the pilot memory, written from the specification
+  icplx_t model_column[2][MAX_N/4][2][MAX_ANT];
+  icplx_t model_edge[2][4][2][MAX_ANT];
+  icplx_t model_preamble[MAX_N/2][MAX_ANT];
+  int model_pre_exp[MAX_ANT];
+  int model_ref[2];
+
+  function automatic int sat16(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32767) return -32767;
+    return int'(value);
+  endfunction
+
+  function automatic icplx_t least_squares(icplx_t y, bit negate, int scale);
+    icplx_t v;
+    v.re = int'((longint'(y.re) * scale + 16384) >>> 15);
+    v.im = int'((longint'(y.im) * scale + 16384) >>> 15);
+    if (negate) begin
+      v.re = -v.re;
+      v.im = -v.im;
+    end
+    return v;
+  endfunction
+
+  function automatic int align_one(int value, int shift);
+    longint wide;
+    if (shift > 8) return value == 0 ? 0 : (value < 0 ? -32767 : 32767);
+    if (shift >= 0) return sat16(longint'(value) <<< shift);
+    if (shift < -16) return 0;
+    wide = (longint'(value) + (longint'(1) <<< (-shift - 1))) >>> (-shift);
+    return sat16(wide);
+  endfunction
+
+  function automatic icplx_t rotate(icplx_t v, int angle);
+    longint x, y, z, t;
+    icplx_t result;
+    if (angle == 0) return v;
+    x = longint'(v.re) * 4;
+    y = longint'(v.im) * 4;
+    z = angle;
+    if (z > 16384) begin
+      t = x;
+      x = -y;
+      y = t;
+      z -= 16384;
+    end else if (z < -16384) begin
+      t = x;
+      x = y;
+      y = -t;
+      z += 16384;
+    end
+    for (int i = 0; i < 14; i++) begin
+      t = x;
+      if (z >= 0) begin
+        x = x - (y >>> i);
+        y = y + (t >>> i);
+        z -= ATAN[i];
+      end else begin
+        x = x + (y >>> i);
+        y = y - (t >>> i);
+        z += ATAN[i];
+      end
+    end
+    result.re = sat16((x * 39797 + (longint'(1) <<< 17)) >>> 18);
+    result.im = sat16((y * 39797 + (longint'(1) <<< 17)) >>> 18);
+    return result;
+  endfunction
+
+  function automatic int ramp_angle(longint turns, int log2n);
+    int wrapped;
+    wrapped = int'(turns & ((longint'(1) << log2n) - 1));
+    wrapped = wrapped << (16 - log2n);
+    return wrapped >= 32768 ? wrapped - 65536 : wrapped;
+  endfunction
+
+  function automatic void model_beat(sym_kind_e kind, int sym, bit bank, int log2n, int guard,
+                                     int shift, int ant, int bin, icplx_t y, int exponent);
+    int n, half, k, c;
+    icplx_t v;
+    n = 1 << log2n;
+    half = 3 * n / 8;
+    k = bin >= n / 2 ? bin - n : bin;
+    c = k + half;
+    if (kind == SYM_PREAMBLE) begin
+      if (bin % 2 == 0) model_preamble[bin/2][ant] = y;
+      model_pre_exp[ant] = exponent;
+      return;
+    end
+    if (c < 0 || c > 2 * half || c % 3 != 0) return;
+    if (!(c == 0 || c == 2 * half || c % 12 == 3 * (sym % 4))) return;
+    v = least_squares(y, pilot_seq[c], 24576);
+    v.re = align_one(v.re, exponent - model_ref[bank]);
+    v.im = align_one(v.im, exponent - model_ref[bank]);
+    v = rotate(v, ramp_angle(-longint'(k) * (shift - (n >> (5 + guard))), log2n));
+    if (c == 0 || c == 2 * half) model_edge[bank][sym%4][c!=0][ant] = v;
+    else model_column[bank][c/3][(sym>>2)%2][ant] = v;
+  endfunction
+
+  function automatic void model_seed(bit bank, int log2n, int guard, int m, int d);
+    int n, half, k, bin;
+    icplx_t v, previous[MAX_ANT];
+    n = 1 << log2n;
+    half = 3 * n / 8;
+    model_ref[bank] = model_pre_exp[0];
+    if (NA > 1 && model_pre_exp[1] > model_ref[bank]) model_ref[bank] = model_pre_exp[1];
+    for (int j = 0; j <= n / 4; j += 2) begin
+      k   = 3 * j - half;
+      bin = wrap(k + m, n);
+      for (int a = 0; a < NA; a++) begin
+        v = least_squares(model_preamble[bin/2][a], preamble_seq[3*j/2], 23170);
+        v.re = align_one(v.re, model_pre_exp[a] - model_ref[bank]);
+        v.im = align_one(v.im, model_pre_exp[a] - model_ref[bank]);
+        v = rotate(v, ramp_angle(longint'(k) * d, log2n));
+        if (j != 0 && j != n / 4) model_column[bank][j][1][a] = v;
+        if (j != 0) begin
+          model_column[bank][j-1][1][a].re = (previous[a].re + v.re) >>> 1;
+          model_column[bank][j-1][1][a].im = (previous[a].im + v.im) >>> 1;
+        end
+        previous[a] = v;
+      end
+    end
+  endfunction
+
+  // expected estimate stream
+  icplx_t expect_h[MAX_N][MAX_ANT];
+  bit expect_pilot[MAX_N];
+
+  function automatic void model_stream(slot_desc_t desc, bit interp_on);
+    int n, half, last, p, sym, lag, prev_sym, parity, weight, back;
+    int anchors[$];
+    icplx_t anchor_h[MAX_N/4+1][MAX_ANT];
+    icplx_t prev, next, h;
+    bit bank, hold;
+    n = 1 << desc.ctx.log2n;
+    half = 3 * n / 8;
+    last = n / 4;
+    back = n >> (5 + int'(desc.ctx.guard));
+    p = desc.pilot_phase;
+    sym = desc.sym;
+    bank = desc.ctx.parity;
+    interp_on = interp_on && desc.kind == SYM_DATA;
+    for (int j = 0; j <= last; j++) begin
+      if (desc.kind == SYM_DATA && !interp_on && !(j == 0 || j == last || j % 4 == p)) continue;
+      anchors.push_back(j);
+      lag = wrap(sym - j, 4);
+      prev_sym = sym - lag;
+      parity = prev_sym < 0 ? 1 : (prev_sym >> 2) % 2;
+      hold = !interp_on || lag == 0 || prev_sym + 4 > desc.ctx.num_data;
+      for (int a = 0; a < NA; a++) begin
+        if (j == 0 || j == last) begin
+          anchor_h[j][a] = model_edge[bank][sym%4][j!=0][a];
+        end else begin
+          prev = model_column[bank][j][parity][a];
+          next = model_column[bank][j][1-parity][a];
+          h = prev;
+          if (!hold) begin
+            h.re = prev.re + ((((next.re - prev.re) * lag) + 2) >>> 2);
+            h.im = prev.im + ((((next.im - prev.im) * lag) + 2) >>> 2);
+          end
+          anchor_h[j][a] = h;
+        end
+      end
+    end
+    for (int i = 0; i + 1 < anchors.size(); i++) begin
+      int left, right, gap;
+      left  = anchors[i];
+      right = anchors[i+1];
+      gap   = 3 * (right - left);
+      for (int o = 0; o < gap; o++) begin
+        int c;
+        c = 3 * left + o;
+        weight = (o * 36 / gap) * 16384;
+        weight = (2 * weight + 36) / 72;
+        expect_pilot[c] = o == 0 && (left == 0 || left % 4 == p);
+        for (int a = 0; a < NA; a++) begin
+          h.re = int'((longint'(anchor_h[left][a].re) * 16384 +
+                       longint'(anchor_h[right][a].re - anchor_h[left][a].re) * weight + 8192) >>> 14);
+          h.im = int'((longint'(anchor_h[left][a].im) * 16384 +
+                       longint'(anchor_h[right][a].im - anchor_h[left][a].im) * weight + 8192) >>> 14);
+          expect_h[c][a] =
+              rotate(h, ramp_angle(longint'(c - half) * (desc.shift - back), desc.ctx.log2n));
+        end
+      end
+    end
+    expect_pilot[2*half] = 1'b1;
+    for (int a = 0; a < NA; a++) begin
+      expect_h[2*half][a] = rotate(
+          anchor_h[last][a], ramp_angle(longint'(half) * (desc.shift - back), desc.ctx.log2n));
+    end
+  endfunction
+
+  // frame under test
+  typedef struct {
+    int log2n;
+    guard_e guard;
+    bit parity;
+    int num_data;
+    int cfo;
+    int timing;
+    int shift[MAX_SYM];
+    int exponent[MAX_SYM][MAX_ANT];
+    int pre_exponent[MAX_ANT];
+  } frame_t;
+
+  function automatic frame_ctx_t context_of(frame_t frame);
+    frame_ctx_t ctx;
+    ctx = '0;
+    ctx.log2n = LOG2N_W'(frame.log2n);
+    ctx.guard = frame.guard;
+    ctx.constellation = CONST_QPSK;
+    ctx.num_data = SYM_W'(frame.num_data);
+    ctx.parity = frame.parity;
+    return ctx;
+  endfunction
+
+  function automatic int back_off(frame_t frame);
+    return (1 << frame.log2n) >> (5 + int'(frame.guard));
+  endfunction
+
+  // one FFT output block per antenna, in bit-reversed order, with random idle cycles
+  task automatic send_symbol(frame_t frame, sym_kind_e kind, int sym);
+    int n, half, k, carrier_k, c, exponent, shift;
+    real hr, hi, xr, xi, yr, yi, phase, scale;
+    icplx_t y;
+    n = 1 << frame.log2n;
+    half = 3 * n / 8;
+    shift = kind == SYM_PREAMBLE ? 0 : frame.shift[sym];
+    for (int a = 0; a < NA; a++) begin
+      exponent = kind == SYM_PREAMBLE ? frame.pre_exponent[a] : frame.exponent[sym][a];
+      scale = amplitude / (2.0 ** exponent);
+      for (int position = 0; position < n; position++) begin
+        int bin;
+        bin = bitrev(position, frame.log2n);
+        k = bin >= n / 2 ? bin - n : bin;
+        carrier_k = kind == SYM_PREAMBLE ? k - frame.cfo : k;
+        carrier_k = wrap(carrier_k + n / 2, n) - n / 2;
+        c = carrier_k + half;
+        xr = 0.0;
+        xi = 0.0;
+        if (c >= 0 && c <= 2 * half) begin
+          if (kind == SYM_PREAMBLE) begin
+            if (c % 2 == 0) xr = $sqrt(2.0) * (preamble_seq[c/2] ? -1.0 : 1.0);
+          end else if (c == 0 || c == 2 * half || c % 12 == 3 * (sym % 4)) begin
+            xr = (4.0 / 3.0) * (pilot_seq[c] ? -1.0 : 1.0);
+          end else begin
+            xr = ($urandom % 2) ? -$sqrt(0.5) : $sqrt(0.5);
+            xi = ($urandom % 2) ? -$sqrt(0.5) : $sqrt(0.5);
+          end
+        end
+        channel(a, carrier_k, kind == SYM_PREAMBLE ? -1 : sym, n, hr, hi);
+        yr = hr * xr - hi * xi;
+        yi = hr * xi + hi * xr;
+        if (kind == SYM_PREAMBLE) phase = -2.0 * PI * carrier_k * frame.timing / n;
+        else phase = 2.0 * PI * carrier_k * (shift - back_off(frame)) / n;
+        rotate_real(yr, yi, phase);
+        y.re = to_word((yr + noise_sigma * gauss()) * scale);
+        y.im = to_word((yi + noise_sigma * gauss()) * scale);
+        model_beat(kind, sym, frame.parity, frame.log2n, int'(frame.guard), shift, a, bin, y,
+                   exponent);
+        while ($urandom % 16 == 0) begin
+          @(posedge clk);
+          fft_valid <= 1'b0;
+        end
+        @(posedge clk);
+        fft_valid <= 1'b1;
+        fft.data.re <= 16'(y.re);
+        fft.data.im <= 16'(y.im);
+        fft.bin <= CARRIER_W'(bin);
+        fft.ant <= 1'(a);
+        fft.exponent <= EXP_W'(exponent);
+        fft.first <= position == 0;
+        fft.last <= position == n - 1;
+        fft_job.kind <= kind;
+        fft_job.sym <= SYM_W'(sym);
+        fft_job.slot <= SLOT_W'(sym % 4);
+        fft_job.shift <= SHIFT_W'(shift);
+        fft_job.ctx <= context_of(frame);
+      end
+    end
+    @(posedge clk);
+    fft_valid <= 1'b0;
+    repeat (60) @(posedge clk);
+  endtask
+
+  task automatic seed_frame(frame_t frame);
+    send_symbol(frame, SYM_PREAMBLE, 0);
+    @(posedge clk);
+    int_cfo_valid <= 1'b1;
+    int_cfo.ok <= 1'b1;
+    int_cfo.offset <= INT_CFO_W'(frame.cfo);
+    @(posedge clk);
+    int_cfo_valid <= 1'b0;
+    repeat (20) @(posedge clk);
+    xcorr_valid <= 1'b1;
+    xcorr.ok <= 1'b1;
+    xcorr.offset <= SHIFT_W'(frame.timing);
+    @(posedge clk);
+    xcorr_valid <= 1'b0;
+    model_seed(frame.parity, frame.log2n, int'(frame.guard), frame.cfo, frame.timing);
+    repeat (6 * ((1 << frame.log2n) / 8 + 2) + 60) @(posedge clk);
+  endtask
+
+  // reports
+  pilot_report_t reports[$];
+
+  always @(posedge clk) begin
+    if (rst_n && report_valid) reports.push_back(report);
+  end
+
+  // request one stream and check it against the model and the true channel
+  int  ready_percent = 70;
+  real truth_limit = 0.03;
+
+  task automatic check_stream(frame_t frame, int sym, bit interp_on, int abort_after = -1);
+    slot_desc_t desc;
+    int n, half, count, reference;
+    real hr, hi, er, ei, scale, limit;
+    n = 1 << frame.log2n;
+    half = 3 * n / 8;
+    desc = '0;
+    desc.kind = sym == 0 ? SYM_SIGNALING : SYM_DATA;
+    desc.sym = SYM_W'(sym);
+    desc.pilot_phase = 2'(sym % 4);
+    desc.shift = SHIFT_W'(frame.shift[sym]);
+    desc.ctx = context_of(frame);
+    model_stream(desc, interp_on);
+    reference = model_ref[frame.parity];
+    scale = amplitude / (2.0 ** reference);
+    time_interp <= interp_on;
+    @(posedge clk);
+    chest_req_valid <= 1'b1;
+    chest_req.sym   <= SYM_W'(sym);
+    chest_req.slot  <= SLOT_W'(sym % 4);
+    chest_req.desc  <= desc;
+    do @(posedge clk); while (!chest_req_ready);
+    chest_req_valid <= 1'b0;
+    count = 0;
+    while (count <= 2 * half) begin
+      chest_ready <= ($urandom % 100) < ready_percent;
+      @(posedge clk);
+      if (chest_valid && chest_ready) begin
+        if (int'(chest.carrier) != count)
+          fail($sformatf("sym %0d beat %0d carrier %0d", sym, count, chest.carrier));
+        if (chest.last != (count == 2 * half))
+          fail($sformatf("sym %0d carrier %0d last %0b", sym, count, chest.last));
+        if (chest.pilot != expect_pilot[count])
+          fail($sformatf("sym %0d carrier %0d pilot flag", sym, count));
+        if (int'(chest.exponent) != reference)
+          fail($sformatf("sym %0d exponent %0d expected %0d", sym, chest.exponent, reference));
+        for (int a = 0; a < NA; a++) begin
+          if (int'(chest.h[a].re) != expect_h[count][a].re || int'(chest.h[a].im) != expect_h[count][a].im) begin
+            fail($sformatf(
+                 "sym %0d carrier %0d ant %0d h %0d,%0d model %0d,%0d",
+                 sym,
+                 count,
+                 a,
+                 chest.h[a].re,
+                 chest.h[a].im,
+                 expect_h[count][a].re,
+                 expect_h[count][a].im
+                 ));
+          end
+          if (truth_limit > 0.0) begin
+            channel(a, count - half, sym, n, hr, hi);
+            rotate_real(hr, hi, 2.0 * PI * (count - half) * (frame.shift[sym] - back_off(frame
+                        )) / n);
+            er = chest.h[a].re - hr * scale;
+            ei = chest.h[a].im - hi * scale;
+            limit = (truth_limit + (sym + 3 > frame.num_data ? 3.0 * doppler : 0.0)) * scale + 8.0;
+            if ($sqrt(er * er + ei * ei) > limit) begin
+              fail($sformatf(
+                   "sym %0d carrier %0d ant %0d h %0d,%0d channel %0.1f,%0.1f",
+                   sym,
+                   count,
+                   a,
+                   chest.h[a].re,
+                   chest.h[a].im,
+                   hr * scale,
+                   hi * scale
+                   ));
+            end
+          end
+        end
+        beats_checked++;
+        count++;
+        if (count == abort_after) break;
+      end
+    end
+    chest_ready <= 1'b0;
+    if (abort_after < 0) streams_checked++;
+  endtask
+
+  // report checks against the true channel
+  task automatic check_reports(frame_t frame, int first, int last, real cpe_step, bit check_noise);
+    real noise_sum, snr_sum, expected_noise, expected_snr, angle, span, signal;
+    int used;
+    noise_sum = 0.0;
+    snr_sum = 0.0;
+    used = 0;
+    repeat (1500) @(posedge clk);
+    for (int s = first; s <= last; s++) begin
+      pilot_report_t r;
+      if (reports.size() == 0) begin
+        fail($sformatf("no report for symbol %0d", s));
+        return;
+      end
+      r = reports.pop_front();
+      if (int'(r.sym) != s || int'(r.slot) != s % 4)
+        fail($sformatf("report sym %0d slot %0d expected %0d", r.sym, r.slot, s));
+      if (r.bad) fail("report bad set");
+      span  = s >= 4 ? 4.0 : s + 1.0;
+      angle = cpe_step * span * 32768.0 / PI;
+      if ($abs(real'(r.cpe) - angle) > 300.0 + 8000.0 * noise_sigma)
+        fail($sformatf("symbol %0d cpe %0d expected %0.0f", s, r.cpe, angle));
+      if (num_paths == 1 && $abs(real'(r.slope)) > 300.0)
+        fail($sformatf("symbol %0d slope %0d", s, r.slope));
+      if (s >= 2) begin
+        noise_sum += r.noise_var[0];
+        snr_sum += r.snr;
+        used++;
+      end
+    end
+    if (check_noise && used > 0) begin
+      signal = 0.0;
+      for (int p = 0; p < num_paths; p++) signal += path_re[0][p] ** 2 + path_im[0][p] ** 2;
+      expected_noise = 2.0 * (noise_sigma * amplitude / (2.0 ** model_ref[frame.parity])) ** 2 / 256.0;
+      expected_snr = 256.0 * 10.0 * $log10(signal / (2.0 * noise_sigma ** 2));
+      $display("noise_var mean %0.1f expected %0.1f, snr mean %0.1f expected %0.1f",
+               noise_sum / used, expected_noise, snr_sum / used, expected_snr);
+      if ($abs(noise_sum / used - expected_noise) > 0.25 * expected_noise)
+        fail("noise variance off");
+      if ($abs(snr_sum / used - expected_snr) > 2.0 * 256.0) fail("snr off");
+    end
+  endtask
+
+  // scenarios
+  function automatic frame_t new_frame(int log2n, guard_e guard, bit parity, int num_data, int cfo,
+                                       int timing);
+    frame_t frame;
+    frame.log2n = log2n;
+    frame.guard = guard;
+    frame.parity = parity;
+    frame.num_data = num_data;
+    frame.cfo = cfo;
+    frame.timing = timing;
+    for (int s = 0; s < MAX_SYM; s++) begin
+      frame.shift[s] = 0;
+      for (int a = 0; a < MAX_ANT; a++) frame.exponent[s][a] = 0;
+    end
+    for (int a = 0; a < MAX_ANT; a++) frame.pre_exponent[a] = 0;
+    return frame;
+  endfunction
+
+  function automatic void flat_channel();
+    num_paths = 1;
+    path_delay[0] = 0.0;
+    path_re[0][0] = 0.8;
+    path_im[0][0] = 0.3;
+    path_re[1][0] = -0.2;
+    path_im[1][0] = 0.6;
+    doppler = 0.0;
+  endfunction
+
+  function automatic void two_path_channel();
+    num_paths = 2;
+    path_delay[0] = 0.0;
+    path_delay[1] = 3.0;
+    path_re[0][0] = 0.7;
+    path_im[0][0] = 0.1;
+    path_re[0][1] = 0.2;
+    path_im[0][1] = -0.25;
+    path_re[1][0] = 0.1;
+    path_im[1][0] = -0.6;
+    path_re[1][1] = -0.3;
+    path_im[1][1] = 0.1;
+    doppler = 0.0;
+  endfunction
+
+  // whole frame in the order the sequencer runs it
+  task automatic run_frame(frame_t frame, bit interp_on, int hold_tail = 0);
+    send_symbol(frame, SYM_SIGNALING, 0);
+    check_stream(frame, 0, interp_on);
+    for (int s = 1; s <= frame.num_data; s++) begin
+      send_symbol(frame, SYM_DATA, s);
+      if (s >= 4 && s - 3 <= frame.num_data - hold_tail) check_stream(frame, s - 3, interp_on);
+    end
+    for (int s = frame.num_data - 2; s <= frame.num_data - hold_tail; s++) begin
+      if (s >= 1) check_stream(frame, s, interp_on);
+    end
+  endtask
+
+  initial begin
+    frame_t frame;
+    frame_t next;
+    make_sequences();
+    amplitude   = 2000.0;
+    noise_sigma = 0.0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // flat channel, m = 2
+    $display("flat channel, N = 256");
+    flat_channel();
+    frame = new_frame(8, GUARD_1_16, 1'b0, 6, 2, 3);
+    seed_frame(frame);
+    run_frame(frame, 1'b1);
+    check_reports(frame, 0, frame.num_data, 0.0, 1'b0);
+
+    // two paths, block exponents differ, other window start and bank
+    $display("two-path channel, exponents, N = 256");
+    two_path_channel();
+    frame = new_frame(8, GUARD_1_4, 1'b1, 5, -4, -2);
+    frame.pre_exponent[0] = 1;
+    frame.pre_exponent[1] = 0;
+    for (int s = 0; s < MAX_SYM; s++) begin
+      frame.exponent[s][0] = s % 2;
+      frame.exponent[s][1] = (s / 2) % 2;
+    end
+    seed_frame(frame);
+    run_frame(frame, 1'b1);
+    reports.delete();
+
+    // doppler and window moves at the largest size
+    $display("doppler and window shifts, N = %0d", N_MAX);
+    flat_channel();
+    doppler = 0.02;
+    frame   = new_frame($clog2(N_MAX), GUARD_1_8, 1'b0, 8, 2, 5);
+    for (int s = 3; s < MAX_SYM; s++) frame.shift[s] = s < 6 ? 1 : -2;
+    truth_limit = 0.035;
+    seed_frame(frame);
+    run_frame(frame, 1'b1);
+    check_reports(frame, 0, frame.num_data, 0.02, 1'b0);
+    truth_limit = 0.03;
+    doppler = 0.0;
+
+    // a frame's tail after the next frame's seed
+    $display("frame tail after the next seed");
+    two_path_channel();
+    frame = new_frame(8, GUARD_1_8, 1'b1, 5, 2, 0);
+    seed_frame(frame);
+    run_frame(frame, 1'b1, 3);
+    next = new_frame(8, GUARD_1_8, 1'b0, 4, 2, 7);
+    flat_channel();
+    seed_frame(next);
+    send_symbol(next, SYM_SIGNALING, 0);
+    two_path_channel();
+    for (int s = frame.num_data - 2; s <= frame.num_data; s++) check_stream(frame, s, 1'b1);
+    flat_channel();
+    check_stream(next, 0, 1'b1);
+    for (int s = 1; s <= next.num_data; s++) begin
+      send_symbol(next, SYM_DATA, s);
+      check_stream(next, s, 1'b0);
+    end
+    reports.delete();
+
+    // clear in mid-stream
+    $display("clear");
+    check_stream(next, 2, 1'b1, 40);
+    @(posedge clk);
+    clear <= 1'b1;
+    repeat (2) @(posedge clk);
+    clear <= 1'b0;
+    @(posedge clk);
+    if (chest_valid) fail("chest valid after clear");
+    if (!chest_req_ready) fail("request not ready after clear");
+    check_stream(next, 2, 1'b1);
+
+    // noise
+    $display("noise, N = 256");
+    flat_channel();
+    noise_sigma = 0.05;
+    truth_limit = 0.0;
+    reports.delete();
+    frame = new_frame(8, GUARD_1_16, 1'b1, 10, 2, 3);
+    seed_frame(frame);
+    run_frame(frame, 1'b1);
+    check_reports(frame, 0, frame.num_data, 0.0, 1'b1);
+
+    repeat (100) @(posedge clk);
+    $display("%0d streams, %0d beats checked", streams_checked, beats_checked);
+    if (errors == 0 && streams_checked > 0) begin
+      $display("PASS pilot_estimator");
+    end else begin
+      $display("FAIL pilot_estimator %s", first_error);
+      $error("pilot estimator test failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,505 @@
+module lgn_pilot_interp
+  import lgn_pkg::*;
+  import lgn_pilot_pkg::*;
+#(
+    parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
+    parameter type chest_req_t = lgn_pkg::chest_req_t,
+    parameter type chest_beat_t = lgn_pkg::chest_beat_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic time_interp,
+
+    input  logic       req_valid,
+    output logic       req_ready,
+    input  chest_req_t req,
+
+    input logic signed [1:0][EXP_W-1:0] exponent_ref,
+    input chan_t [1:0][3:0][1:0][MAX_ANT-1:0] edge_value,
+
+    output logic                                                        rd_valid,
+    output logic                                                        rd_bank,
+    output logic [$clog2(CFG.n_max / 4)-1:0]                            rd_addr,
+    input  logic                                                        rd_grant,
+    input  logic [                      1:0][2*CFG.num_ant*ENTRY_W-1:0] rd_data,
+
+    output logic        chest_valid,
+    input  logic        chest_ready,
+    output chest_beat_t chest
+);
+
+  localparam int unsigned NA = CFG.num_ant;
+  localparam int unsigned LOG2_NMAX = $clog2(CFG.n_max);
+  localparam int unsigned COL_W = LOG2_NMAX - 1;
+  localparam int unsigned ADDR_W = LOG2_NMAX - 2;
+  localparam int unsigned ANCHOR_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 32;
+  localparam int unsigned CNT_W = $clog2(OUT_DEPTH) + 1;
+  localparam int unsigned DIFF_W = CH_W + 1;
+  localparam int unsigned TURN_W = CARRIER_W + SHIFT_W + 2;
+
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [TURN_W-1:0] turn_t;
+
+  typedef struct packed {
+    logic [COL_W-1:0] column;
+    chan_t [MAX_ANT-1:0] h;
+  } anchor_t;
+
+  // stream context
+  logic busy;
+  logic bank;
+  logic [LOG2N_W-1:0] log2n;
+  logic [1:0] phase;
+  logic [SYM_W-1:0] sym;
+  logic data_symbol;
+  logic interpolate;
+  logic [SYM_W-1:0] num_data;
+  logic signed [SHIFT_W-1:0] shift;
+  logic [CARRIER_W-1:0] back_off;
+  logic signed [EXP_W-1:0] exponent;
+  logic [COL_W-1:0] last_column;
+  logic [CARRIER_W-1:0] half_span;
+  logic stream_end;
+
+  assign req_ready   = !busy;
+  assign last_column = COL_W'(((CARRIER_W + 1)'(1) << log2n) >> 2);
+  assign half_span   = CARRIER_W'(((CARRIER_W + 2)'(3) << log2n) >> 3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      bank <= 1'b0;
+      log2n <= '0;
+      phase <= '0;
+      sym <= '0;
+      data_symbol <= 1'b0;
+      interpolate <= 1'b0;
+      num_data <= '0;
+      shift <= '0;
+      back_off <= '0;
+      exponent <= '0;
+    end else if (clear) begin
+      busy <= 1'b0;
+    end else if (req_valid && req_ready) begin
+      busy <= 1'b1;
+      bank <= req.desc.ctx.parity;
+      log2n <= req.desc.ctx.log2n;
+      phase <= req.desc.pilot_phase;
+      sym <= req.desc.sym;
+      data_symbol <= req.desc.kind == SYM_DATA;
+      interpolate <= time_interp && req.desc.kind == SYM_DATA;
+      num_data <= req.desc.ctx.num_data;
+      shift <= req.desc.shift;
+      back_off <= CARRIER_W'(((CARRIER_W + 1)'(1) << req.desc.ctx.log2n) >> (5 + 32'(req.desc.ctx.guard)));
+      exponent <= exponent_ref[req.desc.ctx.parity];
+    end else if (stream_end) begin
+      busy <= 1'b0;
+    end
+  end
+
+  // anchor walk
+  logic issuing;
+  logic issue_done;
+  logic [COL_W-1:0] issue_column;
+  logic [COL_W-1:0] next_column;
+  logic issue_edge;
+  logic issue_ok;
+  logic issue;
+  logic [2:0] anchor_credit;
+  logic anchor_pop;
+
+  always_comb begin
+    issue_edge = issue_column == '0 || issue_column == last_column;
+    if (!data_symbol || interpolate) begin
+      next_column = issue_column + 1'b1;
+    end else if (issue_column == '0) begin
+      next_column = (phase == '0) ? COL_W'(4) : COL_W'(phase);
+    end else if (issue_column + COL_W'(4) > last_column) begin
+      next_column = last_column;
+    end else begin
+      next_column = issue_column + COL_W'(4);
+    end
+    issue_ok = issuing && !issue_done && anchor_credit < 3'(ANCHOR_DEPTH);
+    rd_valid = issue_ok && !issue_edge;
+    rd_bank = bank;
+    rd_addr = ADDR_W'(issue_column);
+    issue = issue_ok && (issue_edge || rd_grant);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issuing <= 1'b0;
+      issue_done <= 1'b0;
+      issue_column <= '0;
+      anchor_credit <= '0;
+    end else if (clear) begin
+      issuing <= 1'b0;
+      issue_done <= 1'b0;
+      issue_column <= '0;
+      anchor_credit <= '0;
+    end else begin
+      if (req_valid && req_ready) begin
+        issuing <= 1'b1;
+        issue_done <= 1'b0;
+        issue_column <= '0;
+      end else if (issue) begin
+        if (issue_column == last_column) begin
+          issue_done <= 1'b1;
+          issuing <= 1'b0;
+        end
+        issue_column <= next_column;
+      end
+      anchor_credit <= anchor_credit + 3'(issue) - 3'(anchor_pop);
+    end
+  end
+
+  // time interpolation
+  logic read_valid;
+  logic [COL_W-1:0] read_column;
+  logic read_edge;
+  logic read_side;
+  logic [1:0] lag;
+  logic signed [SYM_W:0] prev_sym;
+  logic prev_parity;
+  logic use_next;
+  logic blend_valid;
+  logic [COL_W-1:0] blend_column;
+  logic [1:0] blend_lag;
+  chan_t [MAX_ANT-1:0] blend_prev;
+  diff_t [MAX_ANT-1:0][1:0] blend_diff;
+  anchor_t blend_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid  <= 1'b0;
+      blend_valid <= 1'b0;
+    end else if (clear) begin
+      read_valid  <= 1'b0;
+      blend_valid <= 1'b0;
+    end else begin
+      read_valid  <= issue;
+      blend_valid <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_column <= issue_column;
+    read_edge   <= issue_edge;
+    read_side   <= issue_column != '0;
+  end
+
+  always_comb begin
+    lag = sym[1:0] - read_column[1:0];
+    prev_sym = $signed({1'b0, sym}) - $signed((SYM_W + 1)'(lag));
+    prev_parity = prev_sym[2];
+    use_next = interpolate && lag != '0 && prev_sym + (SYM_W + 1)'(4) <= $signed({1'b0, num_data});
+  end
+
+  always_ff @(posedge clk) begin
+    blend_column <= read_column;
+    blend_lag <= use_next ? lag : 2'd0;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      chan_t prev_value;
+      chan_t next_value;
+      if (a < NA) begin
+        prev_value = rd_data[bank][(32'(prev_parity)*NA+a)*ENTRY_W+:ENTRY_W];
+        next_value = rd_data[bank][(32'(!prev_parity)*NA+a)*ENTRY_W+:ENTRY_W];
+        if (read_edge) begin
+          prev_value = edge_value[bank][sym[1:0]][read_side][a];
+          next_value = prev_value;
+        end
+      end else begin
+        prev_value = '0;
+        next_value = '0;
+      end
+      if (!use_next) next_value = prev_value;
+      blend_prev[a] <= prev_value;
+      blend_diff[a][0] <= diff_t'(next_value.re) - diff_t'(prev_value.re);
+      blend_diff[a][1] <= diff_t'(next_value.im) - diff_t'(prev_value.im);
+    end
+  end
+
+  function automatic logic signed [CH_W-1:0] blend(logic signed [CH_W-1:0] prev, diff_t diff,
+                                                   logic [1:0] quarters);
+    logic signed [DIFF_W+2:0] step;
+    step = ((DIFF_W + 3)'(diff) * $signed({1'b0, quarters}) + (DIFF_W + 3)'(2)) >>> 2;
+    return CH_W'((DIFF_W + 3)'(prev) + step);
+  endfunction
+
+  always_comb begin
+    blend_out.column = blend_column;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      blend_out.h[a].re = blend(blend_prev[a].re, blend_diff[a][0], blend_lag);
+      blend_out.h[a].im = blend(blend_prev[a].im, blend_diff[a][1], blend_lag);
+    end
+  end
+
+  // anchor queue
+  anchor_t [ANCHOR_DEPTH-1:0] anchor_mem;
+  logic [1:0] anchor_wr;
+  logic [1:0] anchor_rd;
+  logic [2:0] anchor_count;
+  anchor_t anchor_head;
+
+  assign anchor_head = anchor_mem[anchor_rd];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      anchor_wr <= '0;
+      anchor_rd <= '0;
+      anchor_count <= '0;
+    end else if (clear) begin
+      anchor_wr <= '0;
+      anchor_rd <= '0;
+      anchor_count <= '0;
+    end else begin
+      if (blend_valid) anchor_wr <= anchor_wr + 1'b1;
+      if (anchor_pop) anchor_rd <= anchor_rd + 1'b1;
+      anchor_count <= anchor_count + 3'(blend_valid) - 3'(anchor_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (blend_valid) anchor_mem[anchor_wr] <= blend_out;
+  end
+
+  // frequency interpolation
+  anchor_t left;
+  anchor_t right;
+  logic have_left;
+  logic have_right;
+  logic left_last;
+  logic [3:0] step;
+  logic [5:0] weight_index;
+  logic [CARRIER_W-1:0] carrier;
+  logic emit;
+  logic advance;
+  logic pop_left;
+  logic pop_right;
+  logic [CNT_W-1:0] out_credit;
+  logic out_pop;
+
+  always_comb begin
+    left_last = left.column == last_column;
+    unique case (right.column - left.column)
+      COL_W'(1): step = 4'd12;
+      COL_W'(2): step = 4'd6;
+      COL_W'(3): step = 4'd4;
+      default:   step = 4'd3;
+    endcase
+    emit = have_left && (have_right || left_last) && out_credit < CNT_W'(OUT_DEPTH);
+    advance = emit && !left_last && 7'(weight_index) + 7'(step) == 7'(WEIGHT_STEPS);
+    pop_left = busy && !have_left && anchor_count != '0;
+    pop_right = have_left && !left_last && (!have_right || advance) && anchor_count != '0;
+    anchor_pop = pop_left || pop_right;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      have_left <= 1'b0;
+      have_right <= 1'b0;
+      weight_index <= '0;
+      carrier <= '0;
+    end else if (clear || (req_valid && req_ready)) begin
+      have_left <= 1'b0;
+      have_right <= 1'b0;
+      weight_index <= '0;
+      carrier <= '0;
+    end else begin
+      if (emit) begin
+        carrier <= carrier + 1'b1;
+        weight_index <= advance ? '0 : weight_index + 6'(step);
+      end
+      if (emit && left_last) begin
+        have_left <= 1'b0;
+      end else if (pop_left) begin
+        have_left <= 1'b1;
+      end else if (advance) begin
+        have_left <= 1'b1;
+      end
+      if (pop_right) begin
+        have_right <= 1'b1;
+      end else if (advance) begin
+        have_right <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_left) left <= anchor_head;
+    else if (advance) left <= right;
+    if (pop_right) right <= anchor_head;
+  end
+
+  // weighting
+  localparam int unsigned WPROD_W = DIFF_W + WEIGHT_W + 1;
+  typedef logic signed [WPROD_W-1:0] wprod_t;
+
+  typedef struct packed {
+    logic [CARRIER_W-1:0] carrier;
+    logic pilot;
+    logic last;
+  } tag_t;
+
+  logic [2:0] lane_valid;
+  tag_t [2:0] lane_tag;
+  turn_t [1:0] lane_turn;
+  chan_t [1:0][MAX_ANT-1:0] lane_base;
+  diff_t [MAX_ANT-1:0][1:0] lane_diff;
+  weight_t lane_weight;
+  wprod_t [MAX_ANT-1:0][1:0] lane_product;
+  chan_t [MAX_ANT-1:0] lane_h;
+  logic signed [ANGLE_W-1:0] lane_angle;
+  logic signed [CARRIER_W:0] bin_index;
+
+  assign bin_index = $signed({1'b0, carrier}) - $signed({1'b0, half_span});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid <= '0;
+    end else if (clear) begin
+      lane_valid <= '0;
+    end else begin
+      lane_valid <= {lane_valid[1:0], emit};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_tag[0].carrier <= carrier;
+    lane_tag[0].pilot <= weight_index == '0 &&
+                         (left.column == '0 || left_last || left.column[1:0] == phase);
+    lane_tag[0].last <= left_last;
+    lane_turn[0] <= turn_t'(bin_index) * (turn_t'(shift) - turn_t'(back_off));
+    lane_weight <= left_last ? '0 : WEIGHT_TABLE[weight_index];
+    for (int a = 0; a < MAX_ANT; a++) begin
+      lane_base[0][a] <= left.h[a];
+      if (left_last) begin
+        lane_diff[a] <= '0;
+      end else begin
+        lane_diff[a][0] <= diff_t'(right.h[a].re) - diff_t'(left.h[a].re);
+        lane_diff[a][1] <= diff_t'(right.h[a].im) - diff_t'(left.h[a].im);
+      end
+    end
+
+    lane_tag[1]  <= lane_tag[0];
+    lane_turn[1] <= lane_turn[0];
+    lane_base[1] <= lane_base[0];
+    for (int a = 0; a < MAX_ANT; a++) begin
+      for (int part = 0; part < 2; part++) begin
+        lane_product[a][part] <= wprod_t'(lane_diff[a][part]) * $signed({1'b0, lane_weight});
+      end
+    end
+
+    lane_tag[2] <= lane_tag[1];
+    lane_angle <= ANGLE_W'((TURN_W'(lane_turn[1]) &
+                            ((TURN_W'(1) << log2n) - TURN_W'(1))) << (ANGLE_W - 32'(log2n)));
+    for (int a = 0; a < MAX_ANT; a++) begin
+      lane_h[a].re <= CH_W'((wprod_t'(lane_base[1][a].re) <<< WEIGHT_FRAC) + lane_product[a][0] +
+                            (wprod_t'(1) <<< (WEIGHT_FRAC - 1)) >>> WEIGHT_FRAC);
+      lane_h[a].im <= CH_W'((wprod_t'(lane_base[1][a].im) <<< WEIGHT_FRAC) + lane_product[a][1] +
+                            (wprod_t'(1) <<< (WEIGHT_FRAC - 1)) >>> WEIGHT_FRAC);
+    end
+  end
+
+  // window ramp, one rotator per antenna
+  logic signed [MAX_ANT-1:0][ANGLE_W-1:0] unused_angle;
+  logic [MAX_ANT-1:0] ramp_valid;
+  cplx_t [MAX_ANT-1:0] ramp_out;
+  tag_t [MAX_ANT-1:0] ramp_tag;
+
+  for (genvar a = 0; a < MAX_ANT; a++) begin : g_ramp
+    if (a < NA) begin : g_used
+      lgn_cordic #(
+          .VECTOR(1'b0),
+          .USER_W($bits(tag_t))
+      ) u_ramp (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (clear),
+          .in_valid (lane_valid[2]),
+          .in_bypass(lane_angle == '0),
+          .in       (lane_h[a]),
+          .in_angle (lane_angle),
+          .in_user  (lane_tag[2]),
+          .out_valid(ramp_valid[a]),
+          .out      (ramp_out[a]),
+          .out_angle(unused_angle[a]),
+          .out_user (ramp_tag[a])
+      );
+    end else begin : g_unused
+      assign ramp_valid[a] = 1'b0;
+      assign ramp_out[a] = '0;
+      assign ramp_tag[a] = '0;
+      assign unused_angle[a] = '0;
+    end
+  end
+
+  // output queue
+  typedef struct packed {
+    chan_t [MAX_ANT-1:0] h;
+    tag_t tag;
+  } out_entry_t;
+
+  out_entry_t [OUT_DEPTH-1:0] out_mem;
+  logic [CNT_W-2:0] out_wr;
+  logic [CNT_W-2:0] out_rd;
+  logic [CNT_W-1:0] out_count;
+  out_entry_t out_head;
+
+  assign out_pop = chest_valid && chest_ready;
+  assign out_head = out_mem[out_rd];
+  assign stream_end = out_pop && out_head.tag.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_wr <= '0;
+      out_rd <= '0;
+      out_count <= '0;
+      out_credit <= '0;
+    end else if (clear) begin
+      out_wr <= '0;
+      out_rd <= '0;
+      out_count <= '0;
+      out_credit <= '0;
+    end else begin
+      if (ramp_valid[0]) out_wr <= out_wr + 1'b1;
+      if (out_pop) out_rd <= out_rd + 1'b1;
+      out_count  <= out_count + CNT_W'(ramp_valid[0]) - CNT_W'(out_pop);
+      out_credit <= out_credit + CNT_W'(emit) - CNT_W'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ramp_valid[0]) begin
+      out_mem[out_wr].tag <= ramp_tag[0];
+      for (int a = 0; a < MAX_ANT; a++) out_mem[out_wr].h[a] <= ramp_out[a];
+    end
+  end
+
+  always_comb begin
+    chest_valid = out_count != '0;
+    chest = '0;
+    chest.h = out_head.h;
+    chest.exponent = exponent;
+    chest.carrier = out_head.tag.carrier;
+    chest.pilot = out_head.tag.pilot;
+    chest.last = out_head.tag.last;
+  end
+
+  // checks
+  logic unused_inputs;
+  assign unused_inputs = ^{req.sym, req.slot, req.desc.exponent, req.desc.noise_var, req.desc.bad,
+                           req.desc.ctx.constellation, ramp_valid, ramp_tag, lane_h};
+
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    chest_valid && !chest_ready |=> chest_valid && $stable(
+      chest
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) out_count <= CNT_W'(OUT_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) anchor_count <= 3'(ANCHOR_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) out_count <= out_credit);
+  assert property (@(posedge clk) disable iff (!rst_n) blend_valid |-> anchor_count < 3'(ANCHOR_DEPTH) || anchor_pop);
+
+endmodule

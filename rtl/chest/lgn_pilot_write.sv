@@ -1,0 +1,523 @@
+module lgn_pilot_write
+  import lgn_pkg::*;
+  import lgn_pilot_pkg::*;
+#(
+    parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
+    parameter type fft_beat_t = lgn_pkg::fft_beat_t,
+    parameter type fft_job_t = lgn_pkg::fft_job_t,
+    parameter type int_cfo_t = lgn_pkg::int_cfo_t,
+    parameter type xcorr_rsp_t = lgn_pkg::xcorr_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic      fft_valid,
+    input fft_beat_t fft,
+    input fft_job_t  fft_job,
+
+    input logic       int_cfo_valid,
+    input int_cfo_t   int_cfo,
+    input logic       xcorr_valid,
+    input xcorr_rsp_t xcorr,
+
+    input logic signed [1:0][EXP_W-1:0] exponent_ref,
+    output logic exponent_ref_valid,
+    output logic exponent_ref_bank,
+    output logic signed [EXP_W-1:0] exponent_ref_value,
+
+    output logic                             bank_wr_valid,
+    output logic                             bank_wr_bank,
+    output logic [$clog2(CFG.n_max / 4)-1:0] bank_wr_addr,
+    output logic [2*CFG.num_ant*ENTRY_W-1:0] bank_wr_mask,
+    output logic [2*CFG.num_ant*ENTRY_W-1:0] bank_wr_data,
+
+    output logic                        edge_wr_valid,
+    output logic                        edge_wr_bank,
+    output logic  [                1:0] edge_wr_symbol,
+    output logic                        edge_wr_side,
+    output logic  [$clog2(MAX_ANT)-1:0] edge_wr_ant,
+    output chan_t                       edge_wr_value,
+
+    output logic               report_start,
+    output logic               report_bank,
+    output logic [  SYM_W-1:0] report_sym,
+    output logic [ SLOT_W-1:0] report_slot,
+    output logic [LOG2N_W-1:0] report_log2n,
+
+    output logic seed_busy
+);
+
+  localparam int unsigned NA = CFG.num_ant;
+  localparam int unsigned LOG2_NMAX = $clog2(CFG.n_max);
+  localparam int unsigned COL_W = LOG2_NMAX - 1;
+  localparam int unsigned ADDR_W = LOG2_NMAX - 2;
+  localparam int unsigned PRE_ADDR_W = LOG2_NMAX - 1;
+  localparam int unsigned PRE_W = NA * ENTRY_W;
+  localparam int unsigned ANT_W = $clog2(MAX_ANT);
+  localparam int unsigned BIN_W = CARRIER_W + 1;
+  localparam int unsigned TURN_W = BIN_W + SHIFT_W + 2;
+
+  typedef logic signed [BIN_W-1:0] bin_t;
+  typedef logic signed [TURN_W-1:0] turn_t;
+
+  // per-beat job carried through the pipeline
+  typedef struct packed {
+    cplx_t value;
+    logic negate;
+    logic seed;
+    logic write;
+    logic mark;
+    logic at_edge;
+    logic side;
+    logic bank;
+    logic [COL_W-1:0] column;
+    logic parity;
+    logic [ANT_W-1:0] ant;
+    logic [SYM_W-1:0] sym;
+    logic [SLOT_W-1:0] slot;
+    logic [LOG2N_W-1:0] log2n;
+    logic signed [EXP_W:0] align;
+    turn_t turn;
+  } job_t;
+
+  function automatic logic signed [ANGLE_W-1:0] turn_to_angle(turn_t turn,
+                                                              logic [LOG2N_W-1:0] log2n);
+    logic [TURN_W-1:0] wrapped;
+    wrapped = TURN_W'(turn) & ((TURN_W'(1) << log2n) - TURN_W'(1));
+    return ANGLE_W'(wrapped << (ANGLE_W - 32'(log2n)));
+  endfunction
+
+  // snoop register
+  logic      snoop_valid;
+  fft_beat_t snoop;
+  fft_job_t  snoop_job;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_valid <= 1'b0;
+    end else if (clear) begin
+      snoop_valid <= 1'b0;
+    end else begin
+      snoop_valid <= fft_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    snoop <= fft;
+    snoop_job <= fft_job;
+  end
+
+  // carrier decode
+  logic [CARRIER_W:0] size;
+  logic [CARRIER_W-1:0] half_span;
+  bin_t bin_signed;
+  bin_t carrier_signed;
+  logic active;
+  logic [CARRIER_W-1:0] carrier;
+  logic [CARRIER_W-1:0] column_full;
+  logic on_grid;
+  logic is_edge;
+  logic is_pilot;
+  logic is_preamble;
+  logic last_block;
+  logic [CARRIER_W-1:0] back_off;
+
+  always_comb begin
+    size = (CARRIER_W + 1)'(1) << snoop_job.ctx.log2n;
+    half_span = CARRIER_W'((size >> 2) + (size >> 3));
+    if (snoop.bin >= CARRIER_W'(size >> 1)) begin
+      bin_signed = bin_t'({1'b0, snoop.bin}) - bin_t'(size);
+    end else begin
+      bin_signed = bin_t'({1'b0, snoop.bin});
+    end
+    carrier_signed = bin_signed + bin_t'({1'b0, half_span});
+    active = carrier_signed >= 0 && carrier_signed <= bin_t'({half_span, 1'b0});
+    carrier = carrier_signed[CARRIER_W-1:0];
+    column_full = third(carrier);
+    on_grid = carrier == column_full + (column_full << 1);
+    is_edge = carrier == '0 || carrier == {half_span[CARRIER_W-2:0], 1'b0};
+    is_preamble = snoop_job.kind == SYM_PREAMBLE;
+    is_pilot = snoop_valid && !is_preamble && active && on_grid &&
+               (is_edge || column_full[1:0] == snoop_job.sym[1:0]);
+    last_block = snoop.last && 32'(snoop.ant) == NA - 1;
+    back_off = CARRIER_W'(size >> (5 + 32'(snoop_job.ctx.guard)));
+  end
+
+  // preamble store
+  logic [PRE_ADDR_W-1:0] pre_addr;
+  logic pre_ce;
+  logic pre_we;
+  logic [PRE_W-1:0] pre_mask;
+  logic [PRE_W-1:0] pre_wdata;
+  logic [PRE_W-1:0] pre_rdata;
+  logic [PRE_ADDR_W-1:0] seed_addr;
+  logic seed_read;
+
+  always_comb begin
+    pre_we = snoop_valid && is_preamble && !snoop.bin[0];
+    pre_ce = pre_we || seed_read;
+    pre_addr = pre_we ? snoop.bin[PRE_ADDR_W:1] : seed_addr;
+    pre_mask = '0;
+    pre_wdata = '0;
+    for (int a = 0; a < NA; a++) begin
+      pre_wdata[a*ENTRY_W+:ENTRY_W] = snoop.data;
+      if (32'(snoop.ant) == a) pre_mask[a*ENTRY_W+:ENTRY_W] = '1;
+    end
+  end
+
+  lgn_ram_sp #(
+      .WORDS(CFG.n_max / 2),
+      .WIDTH(PRE_W)
+  ) u_preamble_ram (
+      .clk  (clk),
+      .ce   (pre_ce),
+      .we   (pre_we),
+      .addr (pre_addr),
+      .wmask(pre_mask),
+      .wdata(pre_wdata),
+      .rdata(pre_rdata)
+  );
+
+  // preamble bookkeeping
+  logic signed [MAX_ANT-1:0][EXP_W-1:0] pre_exponent;
+  logic pre_bank;
+  logic [LOG2N_W-1:0] pre_log2n;
+  logic pre_complete;
+  logic cfo_seen;
+  logic signed [INT_CFO_W-1:0] cfo_offset;
+  logic xcorr_seen;
+  logic signed [SHIFT_W-1:0] timing_offset;
+  logic seed_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_complete <= 1'b0;
+      cfo_seen <= 1'b0;
+      xcorr_seen <= 1'b0;
+      pre_exponent <= '0;
+      pre_bank <= 1'b0;
+      pre_log2n <= '0;
+      cfo_offset <= '0;
+      timing_offset <= '0;
+    end else if (clear) begin
+      pre_complete <= 1'b0;
+      cfo_seen <= 1'b0;
+      xcorr_seen <= 1'b0;
+    end else begin
+      if (snoop_valid && is_preamble) begin
+        pre_exponent[snoop.ant] <= snoop.exponent;
+        pre_bank <= snoop_job.ctx.parity;
+        pre_log2n <= snoop_job.ctx.log2n;
+        if (snoop.first && snoop.ant == 1'b0) begin
+          pre_complete <= 1'b0;
+          cfo_seen <= 1'b0;
+          xcorr_seen <= 1'b0;
+        end else if (last_block) begin
+          pre_complete <= 1'b1;
+        end
+      end else if (seed_start) begin
+        pre_complete <= 1'b0;
+        cfo_seen <= 1'b0;
+        xcorr_seen <= 1'b0;
+      end else begin
+        if (int_cfo_valid && int_cfo.ok) begin
+          cfo_seen   <= 1'b1;
+          cfo_offset <= int_cfo.offset;
+        end
+        if (xcorr_valid && xcorr.ok) begin
+          xcorr_seen <= 1'b1;
+          timing_offset <= xcorr.offset;
+        end
+      end
+    end
+  end
+
+  // seed walk
+  typedef enum logic [2:0] {
+    SEED_IDLE,
+    SEED_READ,
+    SEED_WAIT,
+    SEED_EMIT,
+    SEED_GAP
+  } seed_state_e;
+
+  seed_state_e seed_state;
+  logic [COL_W-1:0] seed_column;
+  logic [ANT_W-1:0] seed_ant;
+  logic [PRE_W-1:0] seed_hold;
+  logic seed_inject;
+  logic [COL_W-1:0] last_column;
+  bin_t seed_k;
+  bin_t seed_bin;
+  logic signed [EXP_W-1:0] pre_max;
+  logic [CARRIER_W:0] pre_size;
+
+  always_comb begin
+    pre_size = (CARRIER_W + 1)'(1) << pre_log2n;
+    last_column = COL_W'(pre_size >> 2);
+    seed_k = bin_t'(seed_column) + (bin_t'(seed_column) <<< 1) -
+             bin_t'((pre_size >> 2) + (pre_size >> 3));
+    seed_bin = (seed_k + bin_t'(cfo_offset)) & bin_t'(pre_size - (CARRIER_W + 1)'(1));
+    seed_addr = PRE_ADDR_W'(seed_bin >>> 1);
+    seed_read = seed_state == SEED_READ;
+    seed_start = seed_state == SEED_IDLE && pre_complete && cfo_seen && xcorr_seen;
+    seed_inject = seed_state == SEED_EMIT && !snoop_valid && !fft_valid;
+    pre_max = pre_exponent[0];
+    if (NA > 1 && pre_exponent[NA-1] > pre_max) pre_max = pre_exponent[NA-1];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_state <= SEED_IDLE;
+      seed_column <= '0;
+      seed_ant <= '0;
+    end else if (clear) begin
+      seed_state <= SEED_IDLE;
+      seed_column <= '0;
+      seed_ant <= '0;
+    end else begin
+      unique case (seed_state)
+        SEED_IDLE: begin
+          if (seed_start) begin
+            seed_state  <= SEED_READ;
+            seed_column <= '0;
+          end
+        end
+        SEED_READ: seed_state <= SEED_WAIT;
+        SEED_WAIT: begin
+          seed_state <= SEED_EMIT;
+          seed_ant   <= '0;
+        end
+        SEED_EMIT: if (seed_inject) seed_state <= SEED_GAP;
+        SEED_GAP: begin
+          if (32'(seed_ant) == NA - 1) begin
+            if (seed_column >= last_column) begin
+              seed_state <= SEED_IDLE;
+            end else begin
+              seed_state  <= SEED_READ;
+              seed_column <= seed_column + COL_W'(2);
+            end
+          end else begin
+            seed_state <= SEED_EMIT;
+            seed_ant   <= seed_ant + 1'b1;
+          end
+        end
+        default:   seed_state <= SEED_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seed_state == SEED_WAIT) seed_hold <= pre_rdata;
+  end
+
+  assign seed_busy = seed_state != SEED_IDLE;
+  assign exponent_ref_valid = seed_start;
+  assign exponent_ref_bank = pre_bank;
+  assign exponent_ref_value = pre_max;
+
+  // pipeline entry
+  logic entry_valid;
+  job_t entry;
+
+  always_comb begin
+    entry = '0;
+    entry_valid = 1'b0;
+    if (snoop_valid && (is_pilot || (last_block && !is_preamble))) begin
+      entry_valid = 1'b1;
+      entry.value = snoop.data;
+      entry.negate = PILOT_SEQ[carrier];
+      entry.write = is_pilot;
+      entry.mark = last_block;
+      entry.at_edge = is_edge;
+      entry.side = carrier != '0;
+      entry.bank = snoop_job.ctx.parity;
+      entry.column = COL_W'(column_full);
+      entry.parity = snoop_job.sym[2];
+      entry.ant = snoop.ant;
+      entry.sym = snoop_job.sym;
+      entry.slot = snoop_job.slot;
+      entry.log2n = snoop_job.ctx.log2n;
+      entry.align = (EXP_W + 1)'(snoop.exponent) - (EXP_W + 1)'(exponent_ref[snoop_job.ctx.parity]);
+      entry.turn = -(turn_t'(bin_signed) * (turn_t'(snoop_job.shift) - turn_t'(back_off)));
+    end else if (seed_inject) begin
+      entry_valid = 1'b1;
+      entry.value = seed_hold[seed_ant*ENTRY_W+:ENTRY_W];
+      entry.negate = PREAMBLE_SEQ[9'(seed_column)+9'(seed_column>>1)];
+      entry.seed = 1'b1;
+      entry.write = 1'b1;
+      entry.at_edge = seed_column == '0 || seed_column == last_column;
+      entry.bank = pre_bank;
+      entry.column = seed_column;
+      entry.parity = 1'b1;
+      entry.ant = seed_ant;
+      entry.log2n = pre_log2n;
+      entry.align = (EXP_W + 1)'(pre_exponent[seed_ant]) - (EXP_W + 1)'(pre_max);
+      entry.turn = turn_t'(seed_k) * turn_t'(timing_offset);
+    end
+  end
+
+  // scale, sign and alignment
+  localparam int unsigned PRODUCT_W = DATA_W + SCALE_W + 1;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [CH_W+7:0] wide_t;
+
+  logic [2:0] stage_valid;
+  job_t [2:0] stage;
+  product_t product_re;
+  product_t product_im;
+  wide_t scaled_re;
+  wide_t scaled_im;
+  chan_t aligned;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else if (clear) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[1:0], entry_valid};
+    end
+  end
+
+  function automatic wide_t align_value(wide_t value, logic signed [EXP_W:0] align);
+    wide_t result;
+    if (align >= 0) begin
+      if (align > 8)
+        result = (value == 0) ? '0 : (value < 0 ? -wide_t'(2 ** 15) : wide_t'(2 ** 15));
+      else result = value <<< align;
+    end else if (align < -16) begin
+      result = '0;
+    end else begin
+      result = (value + ((wide_t'(1) <<< (-align)) >>> 1)) >>> (-align);
+    end
+    return result;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    stage[0] <= entry;
+    product_re <= product_t'(entry.value.re) *
+                  product_t'({1'b0, entry.seed ? SEED_SCALE : PILOT_SCALE});
+    product_im <= product_t'(entry.value.im) *
+                  product_t'({1'b0, entry.seed ? SEED_SCALE : PILOT_SCALE});
+
+    stage[1] <= stage[0];
+    if (stage[0].negate) begin
+      scaled_re <= -wide_t'((product_re + product_t'(2 ** 14)) >>> 15);
+      scaled_im <= -wide_t'((product_im + product_t'(2 ** 14)) >>> 15);
+    end else begin
+      scaled_re <= wide_t'((product_re + product_t'(2 ** 14)) >>> 15);
+      scaled_im <= wide_t'((product_im + product_t'(2 ** 14)) >>> 15);
+    end
+
+    stage[2]   <= stage[1];
+    aligned.re <= saturate(align_value(scaled_re, stage[1].align));
+    aligned.im <= saturate(align_value(scaled_im, stage[1].align));
+  end
+
+  // window ramp
+  logic signed [ANGLE_W-1:0] ramp_angle;
+  logic rotated_valid;
+  logic signed [ANGLE_W-1:0] unused_angle;
+  cplx_t rotated;
+  job_t rotated_job;
+
+  assign ramp_angle = turn_to_angle(stage[2].turn, stage[2].log2n);
+
+  lgn_cordic #(
+      .VECTOR(1'b0),
+      .USER_W($bits(job_t))
+  ) u_ramp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (stage_valid[2]),
+      .in_bypass(ramp_angle == '0),
+      .in       (aligned),
+      .in_angle (ramp_angle),
+      .in_user  (stage[2]),
+      .out_valid(rotated_valid),
+      .out      (rotated),
+      .out_angle(unused_angle),
+      .out_user (rotated_job)
+  );
+
+  // memory write
+  chan_t [MAX_ANT-1:0] previous_seed;
+  logic average_pending;
+  logic [ADDR_W-1:0] average_column;
+  logic [ANT_W-1:0] average_ant;
+  logic average_bank;
+  chan_t average_value;
+  logic write_now;
+
+  assign write_now = rotated_valid && rotated_job.write && !rotated_job.at_edge;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      average_pending <= 1'b0;
+    end else if (clear) begin
+      average_pending <= 1'b0;
+    end else begin
+      average_pending <= rotated_valid && rotated_job.seed && rotated_job.column != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rotated_valid && rotated_job.seed) begin
+      previous_seed[rotated_job.ant] <= rotated;
+      average_column <= ADDR_W'(rotated_job.column - 1'b1);
+      average_ant <= rotated_job.ant;
+      average_bank <= rotated_job.bank;
+      average_value.re <= CH_W'((CH_W + 1)'(previous_seed[rotated_job.ant].re) +
+                                (CH_W + 1)'(rotated.re) >>> 1);
+      average_value.im <= CH_W'((CH_W + 1)'(previous_seed[rotated_job.ant].im) +
+                                (CH_W + 1)'(rotated.im) >>> 1);
+    end
+  end
+
+  always_comb begin
+    bank_wr_valid = 1'b0;
+    bank_wr_bank  = rotated_job.bank;
+    bank_wr_addr  = ADDR_W'(rotated_job.column);
+    bank_wr_mask  = '0;
+    bank_wr_data  = '0;
+    for (int e = 0; e < 2 * NA; e++) begin
+      bank_wr_data[e*ENTRY_W+:ENTRY_W] = write_now ? rotated : average_value;
+    end
+    if (write_now) begin
+      bank_wr_valid = 1'b1;
+      bank_wr_mask[(32'(rotated_job.parity)*NA+32'(rotated_job.ant))*ENTRY_W+:ENTRY_W] = '1;
+    end else if (average_pending) begin
+      bank_wr_valid = 1'b1;
+      bank_wr_bank = average_bank;
+      bank_wr_addr = average_column;
+      bank_wr_mask[(NA+32'(average_ant))*ENTRY_W+:ENTRY_W] = '1;
+    end
+  end
+
+  assign edge_wr_valid = rotated_valid && rotated_job.write && rotated_job.at_edge && !rotated_job.seed;
+  assign edge_wr_bank = rotated_job.bank;
+  assign edge_wr_symbol = rotated_job.sym[1:0];
+  assign edge_wr_side = rotated_job.side;
+  assign edge_wr_ant = rotated_job.ant;
+  assign edge_wr_value = rotated;
+
+  assign report_start = rotated_valid && rotated_job.mark;
+  assign report_bank = rotated_job.bank;
+  assign report_sym = rotated_job.sym;
+  assign report_slot = rotated_job.slot;
+  assign report_log2n = rotated_job.log2n;
+
+  // checks
+  logic unused_fields;
+  assign unused_fields = ^{xcorr.position, snoop_job.start, snoop_job.ctx.constellation,
+                           snoop_job.ctx.num_data, seed_bin[0], seed_bin[BIN_W-1], rotated_job.value,
+                           rotated_job.negate, rotated_job.parity, rotated_job.align,
+                           rotated_job.turn, rotated_job.column[COL_W-1]};
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_now |-> !average_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) seed_inject |-> !$past(seed_inject));
+
+endmodule
