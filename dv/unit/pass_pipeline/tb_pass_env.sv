@@ -106,6 +106,9 @@ module tb_pass_env
   int            sign_checks;
   int            soft_beats;
   int            ready_duty;
+  bit            allow_stalls;
+  bit            full_rate;
+  longint        cycle;
   int            stall_left;
   bit            collect_mer;
   real           mer_signal;
@@ -398,7 +401,7 @@ module tb_pass_env
     end else if (!pass_valid || pass_ready) begin
       pass_valid <= 1'b0;
       if (pass_valid) passes_sent++;
-      if (pass_queue.size() != 0 && $urandom_range(3, 0) != 0) begin
+      if (pass_queue.size() != 0 && (full_rate || $urandom_range(3, 0) != 0)) begin
         pass       <= pass_queue.pop_front();
         pass_valid <= 1'b1;
       end
@@ -414,7 +417,7 @@ module tb_pass_env
       rd_ready       <= 1'b0;
       rsp_pipe_valid <= '0;
     end else begin
-      rd_ready       <= ($urandom_range(3, 0) != 0);
+      rd_ready       <= full_rate || ($urandom_range(3, 0) != 0);
       rsp_pipe_valid <= {rsp_pipe_valid[RSP_LATENCY-2:0], rd_valid && rd_ready && !clear};
       rsp_pipe[0]    <= slot_mem[rd.slot][rd.bin];
       for (int s = 1; s < RSP_LATENCY; s++) rsp_pipe[s] <= rsp_pipe[s-1];
@@ -438,7 +441,9 @@ module tb_pass_env
       chest_valid     <= 1'b0;
       chest_stream.delete();
     end else begin
-      chest_req_ready <= ($urandom_range(1, 0) == 0) && (chest_stream.size() == 0) && !chest_valid;
+      chest_req_ready <= (full_rate || $urandom_range(
+          1, 0
+      ) == 0) && (chest_stream.size() == 0) && !chest_valid;
       if (chest_req_valid && chest_req_ready) begin
         chest_job_t job;
         if (chest_jobs.size() == 0) begin
@@ -458,7 +463,7 @@ module tb_pass_env
       end
       if (!chest_valid || chest_ready) begin
         chest_valid <= 1'b0;
-        if (chest_stream.size() != 0 && $urandom_range(4, 0) != 0) begin
+        if (chest_stream.size() != 0 && (full_rate || $urandom_range(4, 0) != 0)) begin
           chest       <= chest_stream.pop_front();
           chest_valid <= 1'b1;
         end
@@ -476,7 +481,7 @@ module tb_pass_env
       if (stall_left > 0) begin
         stall_left <= stall_left - 1;
         out_ready  <= 1'b0;
-      end else if ($urandom_range(4000, 0) == 0) begin
+      end else if (allow_stalls && $urandom_range(4000, 0) == 0) begin
         stall_left <= $urandom_range(3000, 500);
         out_ready  <= 1'b0;
       end else begin
@@ -488,6 +493,7 @@ module tb_pass_env
 
   // checks
   always_ff @(posedge clk) begin
+    cycle++;
     if (rst_n && !clear) begin
       if (out_valid && out_ready) begin
         out_beats++;
@@ -688,6 +694,9 @@ module tb_pass_env
     sign_checks  = 0;
     soft_beats   = 0;
     ready_duty   = 100;
+    allow_stalls = 1'b0;
+    full_rate    = 1'b0;
+    cycle        = 0;
     collect_mer  = 1'b0;
     mer_signal   = 0.0;
     mer_error    = 0.0;
@@ -707,7 +716,24 @@ module tb_pass_env
     index++;
     wait_drained(400000);
 
+    // time for all passes of one symbol without backpressure
+    begin
+      longint start_cycle;
+      int     start_done;
+      full_rate   = 1'b1;
+      start_cycle = cycle;
+      start_done  = passes_done;
+      make_symbol(index, SCENE_RANDOM, LOG2_N_MAX, C_64QAM, 1'b0, 3, 1'b0);
+      index++;
+      while (passes_done < start_done + 4) @(posedge clk);
+      $display("na=%0d: four passes of %0d carriers took %0d clocks to the last pass_done", NA,
+               3 * N_MAX / 4 + 1, cycle - start_cycle);
+      wait_drained(100000);
+      full_rate = 1'b0;
+    end
+
     // random symbols under random backpressure
+    allow_stalls = 1'b1;
     for (int s = 0; s < NUM_SYMBOLS; s++) begin
       ready_duty = $urandom_range(100, 30);
       random_symbol(index);
@@ -740,8 +766,9 @@ module tb_pass_env
     wait_drained(1000000);
 
     if (MER_TEST) begin
-      ready_duty  = 100;
-      collect_mer = 1'b1;
+      ready_duty   = 100;
+      allow_stalls = 1'b0;
+      collect_mer  = 1'b1;
       for (int s = 0; s < 3; s++) begin
         make_symbol(index, SCENE_MER, LOG2_N_MAX, C_QPSK, 1'b0, 0, 1'b0);
         index++;

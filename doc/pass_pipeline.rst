@@ -1,0 +1,479 @@
+Pass pipeline
+=============
+
+The pass pipeline turns the carriers of one symbol-buffer slot into soft
+bits. It takes a pass request from the sequencer, streams every active
+carrier of the symbol at one carrier per clock with its channel estimate,
+combines the antennas, equalizes, and computes max-log LLRs. The final pass
+of a data symbol sends one beat per data carrier to the output unit, and the
+final pass of the signaling symbol sends one soft value per data carrier to
+the header decoder. Every other pass writes the channel estimate for the
+next pass into the channel-estimate memory.
+
+The pipeline is built from four modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``lgn_reestimator``
+     - pass control, symbol-buffer reads, channel-estimate memory, routing
+       of the results (the pipeline's top)
+   * - ``lgn_combiner``
+     - noise weighting, maximal-ratio combining, floor, CSI, equalization
+   * - ``lgn_recip``
+     - pipelined reciprocal (table seed and one Newton step)
+   * - ``lgn_demapper``
+     - LLRs, header soft values, expected symbol and reliability
+   * - ``lgn_pass_fifo``
+     - small flop FIFO used for the estimate and the two outputs
+
+Pass control
+------------
+
+A pass request (``pass_req_t``) is accepted while the pipeline is idle. The
+symbol size N, the constellation, the pilot phase, the symbol exponents and
+the noise variances are all taken from the request's slot descriptor, so a
+register write never reaches a pass in flight. The symbol has
+K = 3N/4 + 1 active carriers.
+
+For carrier c = 0 to K - 1 the pass reads the symbol buffer at slot
+``pass.slot`` and bin (c - (K - 1)/2) mod N, and takes the channel estimate
+for the same carrier. The two reads run independently and are joined in
+carrier order in front of the combiner.
+
+* Symbol-buffer reads are issued against eight credits. A credit is taken
+  when a request is accepted and returned when the joined carrier enters
+  the combiner, so the eight-entry response store never overflows while
+  the output stalls. Responses have no ready and are taken in order.
+* Pass 0 of a symbol sends one ``chest_req`` (symbol, slot, descriptor) and
+  takes the pilot estimator's stream of K beats. The stream must arrive in
+  carrier order with ``last`` on carrier K - 1 (checked by assertions).
+* A pass with a pass number above 0 reads the estimate from the
+  channel-estimate memory instead.
+
+``pass_done`` pulses for one clock when the K symbol-buffer responses and
+the K estimates of the pass have been taken. The pipeline is then idle and
+can accept the next request, while the tail of the pass is still in the
+combiner and demapper.
+
+Channel-estimate memory
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The memory has two banks of N_MAX words, each a single-port ``lgn_ram_sp``.
+A word holds the estimate of every antenna and the estimate's exponent
+(2 x 32 + 6 bits with two antennas, 32 + 6 with one) at address c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pass number p
+     - estimate read from
+     - non-final pass writes to
+   * - 0
+     - pilot estimator stream
+     - bank 0
+   * - 1
+     - bank 0
+     - bank 1
+   * - 2
+     - bank 1
+     - bank 0
+   * - 3
+     - bank 0
+     - (always final)
+
+A non-final pass currently writes the estimate it used, unchanged, at the
+end of the pipeline. Re-estimation from the demapper's expected symbols is
+not implemented yet. It will replace the written value and leaves the
+memory, the bank order and the pass control as they are. With
+``iterations`` = 0 the single pass is final and takes the pilot estimator's
+stream directly. Every pass of a symbol therefore produces the same results
+today.
+
+A pass that reads a bank does not issue its first bank read until every
+earlier non-final pass has written its last carrier, because it reads what
+that pass writes. Reads and writes never meet on one bank in one clock
+(assertion ``a_one_access``). The number of passes comes from the
+sequencer, which sets ``pass`` and ``final_pass`` from the ``iterations``
+register. The ``iterations`` port itself is not used by the pipeline.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - pass
+     - carriers sent
+     - destination
+   * - non-final, any kind
+     - none
+     - estimate written to the other bank
+   * - final, ``SYM_DATA``
+     - data carriers (pilots skipped) in carrier order
+     - ``out`` (``llr_beat_t``)
+   * - final, ``SYM_SIGNALING``
+     - data carriers in carrier order
+     - ``soft_bit`` (``hdr_soft_t``)
+
+Pilots are carriers 0 and K - 1 and every carrier with
+c mod 12 = 3 (pilot phase), as defined in the waveform specification. The
+first data carrier is c = 1 and the last is c = K - 2.
+
+.. list-table:: Fields of an output beat
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``llr``
+     - lanes 0 to 5 as given under Demapper, unused lanes 0
+   * - ``sym``
+     - descriptor symbol index
+   * - ``carrier``
+     - c
+   * - ``csi``
+     - combined CSI (0 for an unreliable carrier or an erasure)
+   * - ``constellation``
+     - frame constellation from the descriptor
+   * - ``frame_start``
+     - set on c = 1 of a pass with ``frame_start``
+   * - ``erasure``
+     - the request's ``erase`` flag
+   * - ``last``
+     - set on c = K - 2 of a pass with ``frame_end``
+   * - ``end_status``
+     - ``END_NORMAL``
+
+A header soft value has ``value`` (lane 0 saturated to 8 bits, see below)
+and ``last`` on c = K - 2. The signaling symbol is demapped as BPSK
+whatever the frame constellation.
+
+An erase request runs like any other pass (it reads the slot and takes the
+estimate stream) and sends the same beats with LLRs 0, CSI 0 and
+``erasure`` set. ``llr_saturated`` pulses for each output beat in which a
+used LLR lane saturated. Soft values to the header decoder are not counted.
+
+Number formats
+--------------
+
+Values are signed two's complement unless marked unsigned. floor(v / 2^n)
+is an arithmetic right shift. clamp(v, a, b) limits v to [a, b].
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - source
+     - meaning
+   * - y\ :sub:`a` (16-bit re, im)
+     - ``rsp.data[a]``
+     - carrier value Y\ :sub:`a` = y\ :sub:`a` 2^e\ :sub:`y,a`
+   * - e\ :sub:`y,a` (6 bits)
+     - ``desc.exponent[a]``
+     - FFT block exponent of antenna a
+   * - h\ :sub:`a` (16-bit re, im)
+     - ``chest.h[a]`` or the bank
+     - estimate H\ :sub:`a` = h\ :sub:`a` 2^e\ :sub:`h`
+   * - e\ :sub:`h` (6 bits)
+     - ``chest.exponent``, per carrier
+     - estimate exponent, common to the antennas
+   * - v\ :sub:`a` (16 bits)
+     - ``desc.noise_var[a]``
+     - noise variance per carrier in the units of abs(Y\ :sub:`a`)^2,
+       sigma\ :sub:`a`\ ^2 = (1 + M/1024) 2^E with E = bits 15:10 (signed)
+       and M = bits 9:0 (unsigned)
+
+Combiner and equalizer
+----------------------
+
+Each antenna is first divided by its noise standard deviation, so that
+plain maximal-ratio combining of the scaled values weights each antenna by
+abs(H\ :sub:`a`)^2 / sigma\ :sub:`a`\ ^2. The weights
+conj(H)/sum abs(H)^2 of unscaled values would be optimal only for equal
+noise. With abs(H) = 1 on both antennas and noise variances 0.01 and 0.1
+they give 15.6 dB after combining, where the sum of the branch SNRs is
+20.4 dB. After scaling, the combined power
+rho = sum abs(H'\ :sub:`a`)^2 is the post-combining SNR of a unit-power
+symbol, and it drives both the CSI and the LLR scale.
+
+The steps below are exact. Antennas run a = 0 to A - 1 (A = 1 or 2).
+
+#. Noise scale. i = floor(M / 16), j = 64 (E mod 2) + i,
+   r = R[j] with R[j] = round(2^15 / sqrt((1 + (2i + 1)/128) 2^(E mod 2))),
+   a 128-entry table (23216 down to 16416 for odd E, 32641 down to 23216
+   for even E). The remaining factor 2^-floor(E/2) goes into the exponent.
+#. Scaled values, per component:
+   y'\ :sub:`a` = floor((y\ :sub:`a` r + 2^14) / 2^15) and
+   h'\ :sub:`a` = floor((h\ :sub:`a` r + 2^14) / 2^15).
+#. Exponents. g\ :sub:`a` = 2 (e\ :sub:`h` - floor(E\ :sub:`a`/2)),
+   d\ :sub:`a` = e\ :sub:`y,a` - e\ :sub:`h`, G = max g\ :sub:`a`,
+   D = max d\ :sub:`a`.
+#. Products. p\ :sub:`a` = conj(h'\ :sub:`a`) y'\ :sub:`a` (integer
+   complex) and q\ :sub:`a` = abs(h'\ :sub:`a`)^2.
+#. Alignment and sum, per component:
+   z = sum floor(p\ :sub:`a` / 2^min(40, G - g\ :sub:`a` + D - d\ :sub:`a`))
+   and P = sum floor(q\ :sub:`a` / 2^min(40, G - g\ :sub:`a`)).
+#. Normalization. L = floor(log2 P), k = L - 15,
+   m = floor(P 2^-k) (2^15 <= m < 2^16), rho exponent e\ :sub:`rho` = k + G,
+   so that rho = m 2^e\ :sub:`rho` to within the truncation of m.
+#. Floor. The carrier is unreliable when P = 0 or L + G < -6, that is
+   when rho is below 2^-6 (about -18 dB). An unreliable carrier has x = 0,
+   CSI 0 and all LLRs 0, whatever the constellation.
+#. CSI = clamp(8 (L + G + 8) + (floor(m / 2^12) mod 8), 1, 255) for a
+   reliable carrier. It is 8 times log2(rho) with a piecewise-linear
+   fraction, offset by 64 (rho = 1 gives 64). One step is about 0.38 dB and
+   255 is reached at about 72 dB.
+#. Numerator. s = clamp(D - k - 4, -40, 20),
+   w = clamp(floor(z 2^s), -2^17, 2^17 - 1) per component.
+#. Reciprocal of m. i = floor(m / 2^9) mod 64,
+   S = round(2^16 / (1 + (i + 0.5)/64)), e = m S,
+   f = floor((2^32 - e) / 2^16), r1 = min(65535, floor(S f / 2^15)).
+   r1 approximates 2^31 / m.
+#. Equalized symbol, per component:
+   x = clamp(floor((w r1 + 2^15) / 2^16), -32768, 32767). x is in Q4.11,
+   so x / 2048 is the estimate of the transmitted point on the waveform's
+   unit-power scale.
+
+With one antenna the same steps run with a single term, and G - g and
+D - d are 0.
+
+Demapper
+--------
+
+The demapper works per axis on u, the equalized value in units of the
+constellation's level spacing, so that the levels sit at odd integers. The
+max-log LLR in nats of a bit is rho (d1 - d0), where d0 and d1 are the
+smallest squared distances from x to a point with the bit 0 or 1. The
+output is twice that (one LSB is half a nat), rounded and saturated.
+
+.. list-table:: Constants per constellation
+   :header-rows: 1
+
+   * - constellation
+     - C\ :sub:`u`
+     - C\ :sub:`p`
+     - c\ :sub:`e`
+     - C\ :sub:`x`
+     - lanes used
+   * - BPSK (signaling)
+     - 4096
+     - 32768
+     - 2
+     - 8192
+     - 1
+   * - QPSK
+     - 5793
+     - 32768
+     - 1
+     - 5793
+     - 2
+   * - 16QAM
+     - 12953
+     - 52429
+     - -2
+     - 2591
+     - 4
+   * - 64QAM
+     - 26545
+     - 49932
+     - -4
+     - 1264
+     - 6
+
+C\ :sub:`u` is round(2^12 / a) for the level scale a (1, 1/sqrt(2),
+1/sqrt(10), 1/sqrt(42)). C\ :sub:`p` 2^(c\ :sub:`e` - 16) is 2 a^2 rounded
+to a 16-bit mantissa. C\ :sub:`x` is round(2^13 a).
+
+#. u = clamp(floor((x C\ :sub:`u` + 2^11) / 2^12), -32768, 32767) per
+   component, in Q4.11.
+#. Scale. P = floor(m C\ :sub:`p` / 2^16), s = e\ :sub:`rho` + c\ :sub:`e` - 11.
+#. Per axis, v = abs(u), t = P v and
+   mu(k, n) = k t - n P 2^11. The thresholds compare v with 2, 4 and 6 in
+   Q4.11 (4096, 8192, 12288), strictly greater.
+
+   .. list-table:: Metrics
+      :header-rows: 1
+
+      * - constellation
+        - sign bit, before its sign
+        - first Gray bit
+        - second Gray bit
+      * - BPSK, QPSK
+        - mu(4, 0)
+        -
+        -
+      * - 16QAM
+        - v <= 2: mu(4, 0), else mu(8, 8)
+        - mu(4, 8)
+        -
+      * - 64QAM
+        - v <= 2: mu(4, 0), v <= 4: mu(8, 8), v <= 6: mu(12, 24),
+          else mu(16, 48)
+        - v <= 2: mu(8, 24), v <= 6: mu(4, 16), else mu(8, 40)
+        - v <= 4: -mu(4, 8), else mu(4, 24)
+
+   The sign bit's metric is negated when u < 0.
+#. Lanes follow the waveform's bit order, b0 first, in-phase bits before
+   quadrature bits: QPSK (sign I, sign Q), 16QAM (sign I, first I,
+   sign Q, first Q), 64QAM (sign I, first I, second I, sign Q, first Q,
+   second Q), BPSK (sign I). Unused lanes hold 0.
+#. Scaling of each lane's metric mu. For s >= 0, value = mu 2^min(s, 8).
+   For s < 0, n = min(-s, 40) and value = floor((mu + 2^(n-1)) / 2^n),
+   which is round half up.
+#. LLR = clamp(value, -31, 31) as a 6-bit field (-32 is never produced).
+   The lane is saturated when value is outside [-31, 31]. The header soft
+   value is lane 0 clamped to [-127, 127].
+#. An erased or unreliable carrier has every LLR, the soft value, the CSI,
+   the expected symbol and the reliability at 0, and is never counted as
+   saturated.
+
+Expected symbol and reliability
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These outputs are for re-estimation and are not yet used by the pass
+control. They are computed from the 6-bit LLRs q of the used lanes, with
+T(q) = sign(q) Theta[abs(q)] and
+Theta[n] = min(255, round(256 tanh(n/4))) for n = 0 to 31, which is the
+expected value of 1 - 2b in Q0.8 for an LLR of q/2 nats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constellation
+     - magnitude mu per axis (Q.8)
+   * - BPSK, QPSK
+     - 256
+   * - 16QAM
+     - 512 + T1
+   * - 64QAM
+     - 1024 + floor(T1 (512 + T2) / 256)
+
+T0, T1 and T2 are the sign, first and second Gray bit lanes of the axis.
+The expected symbol is floor(T0 mu C\ :sub:`x` / 2^16) per axis in Q2.13
+(8192 is 1.0). BPSK has an imaginary part of 0. The reliability is the
+smallest Theta[abs(q)] over the used lanes (0 to 255).
+
+Timing
+------
+
+The combiner is a 13-stage pipeline and the demapper a 7-stage pipeline,
+each holding its stages while its output is not taken. The largest step
+per stage is one 18 x 17-bit multiply (the quotient) or the 54-bit
+saturating shift of the numerator. The output and the soft stream each
+leave through a two-entry FIFO, so ``out_ready`` and ``soft_ready`` do not
+reach back into the pipeline in the same clock.
+
+With the symbol buffer, the estimate stream and the output always ready,
+the four passes of a symbol (``iterations`` = 3) take 3,148 clocks at
+N = 1024 and 844 clocks at N = 256 from the first request to the last
+``pass_done``, against 4K = 3,076 and 772 carrier clocks. The last beats
+reach the output about 25 clocks after ``pass_done``.
+
+Clear and reset
+---------------
+
+``rst_n`` and ``clear`` both return the pipeline to idle: pass state,
+counters, credits, the response store, the estimate FIFO, every pipeline
+stage, both output FIFOs and the count of pending bank writes. A beat that
+was presented on ``out`` or ``soft_bit`` is withdrawn by ``clear``. The
+sequencer therefore asserts ``clear`` only after the pass in progress has
+delivered its beats. The contents of the channel-estimate banks are kept
+and are not used again before they are rewritten.
+
+Symbol-buffer responses and estimate beats that arrive while ``clear`` is
+high are dropped. The symbol buffer must not deliver, after ``clear`` has
+fallen, a response to a request it accepted before ``clear``. The symbol
+buffer meets this by clearing its own response pipeline.
+
+Ports
+-----
+
+.. list-table:: ``lgn_reestimator``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - description
+   * - ``clk``, ``rst_n``, ``clear``
+     - in
+     - clock, asynchronous reset, datapath clear
+   * - ``iterations``
+     - in
+     - not used (the sequencer applies it)
+   * - ``pass_valid``, ``pass_ready``, ``pass``
+     - in, out, in
+     - pass request
+   * - ``pass_done``
+     - out
+     - pulse when the pass has read its last carrier
+   * - ``chest_req_valid``, ``chest_req_ready``, ``chest_req``
+     - out, in, out
+     - estimate stream request, pass 0 only
+   * - ``chest_valid``, ``chest_ready``, ``chest``
+     - in, out, in
+     - estimate stream in carrier order
+   * - ``rd_valid``, ``rd_ready``, ``rd``
+     - out, in, out
+     - symbol-buffer read (slot, bin)
+   * - ``rsp_valid``, ``rsp``
+     - in
+     - symbol-buffer response, in request order, no ready
+   * - ``out_valid``, ``out_ready``, ``out``
+     - out, in, out
+     - LLR beats to the output unit
+   * - ``soft_valid``, ``soft_ready``, ``soft_bit``
+     - out, in, out
+     - soft values to the header decoder
+   * - ``llr_saturated``
+     - out
+     - pulse per output beat with a saturated LLR
+
+Verification
+------------
+
+The unit testbench (dv/unit/pass_pipeline) drives the pipeline at two
+builds at once, two antennas with N_MAX = 1024 and one antenna with
+N_MAX = 256, through a stand-in symbol buffer with a fixed read latency of
+three clocks and random ready, and a stand-in estimate stream with random
+gaps. A reference model written from this document in SystemVerilog
+computes every combiner and demapper result. The testbench checks:
+
+* every combiner result (x, rho, CSI, floor) and every demapper result
+  (LLRs, CSI, expected symbol, reliability) of every pass, bit for bit;
+* every output beat and header soft value, field for field, in order;
+* the LLR signs against the transmitted bits (mapped from the waveform
+  specification) on carriers with a combined SNR (rho) of at least 24, 30
+  or 36 dB for QPSK, 16QAM and 64QAM;
+* the count of ``pass_done`` and ``llr_saturated`` pulses;
+* the combined MER with abs(H) = 1 on both antennas and noise variances
+  0.01 and 0.1, which must be within 0.5 dB of 20.41 dB.
+
+The stimulus covers every constellation, N from 32 to N_MAX, iterations 0
+to 3, one antenna in a deep null, both antennas in a deep fade on a quarter
+of the carriers, unequal noise, random output backpressure between 30 and
+100 percent with stalls of 500 to 3,000 clocks, erase requests, the
+signaling symbol, and ``clear`` in mid-pass followed by new traffic.
+
+.. list-table:: Results (seeds 1 to 6)
+   :header-rows: 1
+
+   * - check
+     - result
+   * - bit-exact combiner, demapper, output and soft values
+     - no mismatch
+   * - combined MER, noise variances 0.01 and 0.1
+     - 20.18 to 20.50 dB (limit 19.91 dB)
+   * - random start state of the pipeline
+     - passes (seed 6)
+
+Known limitations
+-----------------
+
+* Re-estimation (virtual pilots, smoothing over frequency, merging with
+  the pilots) is not implemented. Non-final passes write back the
+  estimate they used.
+* The noise-variance format above is this unit's. The pilot estimator's
+  report must deliver the same format, or the combiner's first stage must
+  be changed to match it.
