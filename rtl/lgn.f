@@ -14,8 +14,14 @@ rtl/common/lgn_ram_sp.sv
 rtl/common/lgn_reset_sync.sv
 rtl/common/lgn_burst_arbiter.sv
 rtl/frontend/lgn_input_pair.sv
+rtl/frontend/lgn_agc_level.sv
 rtl/frontend/lgn_agc.sv
 rtl/frontend/lgn_sample_buffer.sv
+rtl/frontend/lgn_preamble_ref_rom.sv
+rtl/frontend/lgn_autocorr.sv
+rtl/frontend/lgn_cordic_vector.sv
+rtl/frontend/lgn_det_fifo.sv
+rtl/frontend/lgn_xcorr.sv
 rtl/frontend/lgn_preamble_detector.sv
 rtl/frontend/lgn_cordic_rotate.sv
 rtl/frontend/lgn_nco.sv

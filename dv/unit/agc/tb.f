@@ -1,0 +1,1 @@
+dv/unit/agc/tb_agc.sv
