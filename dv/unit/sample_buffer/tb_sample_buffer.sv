@@ -428,6 +428,24 @@ module tb_sample_buffer;
     burst_ready = 1'b1;
 
     $display("%0t phase: overrun at the depth's edge", $time);
+    // bursts that end on the newest pair, taken in the clock after it arrives
+    for (int k = 0; k < 24; k++) begin
+      len_log2 = (k % 3 == 0) ? 0 : ((k % 3 == 1) ? 1 : 4);
+      @(posedge clk);
+      while (!(wr_valid && !clear)) @(posedge clk);
+      @(negedge clk);
+      burst_req_valid = 1'b1;
+      burst_req.start = head - ((1 << len_log2) - 1);
+      burst_req.log2len = LOG2N_W'(len_log2);
+      burst_req.ant = 1'(k % NUM_ANT);
+      burst_req.dest = DEST_XCORR;
+      @(posedge clk);
+      if (!burst_req_ready) fail("burst request not taken at once");
+      @(negedge clk);
+      burst_req_valid = 1'b0;
+      wait_burst_done(200);
+    end
+
     // overrun at the depth's edge
     stop_writes();
     edge_case(8, 0, 1'b0);
