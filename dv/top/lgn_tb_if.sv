@@ -116,8 +116,8 @@ interface lgn_apb_if
 
   // the driver abandons an access that times out, and reports that itself
   a_access_held :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
-    psel && penable && !pready |=> psel && penable && $stable(paddr) && $stable(pwrite))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && !pready && !abort |=> psel && penable && $stable(paddr) && $stable(pwrite))
   else $error("apb access withdrawn before pready");
 
   a_read_known :

@@ -233,7 +233,7 @@ package lgn_tb_pkg;
                 output logic [APB_DATA_W-1:0] rdata, output bit ok);
       int waited = 0;
       @(posedge vif.clk);
-      vif.abort = 0;
+      vif.abort <= 0;
       vif.psel <= 1;
       vif.penable <= 0;
       vif.pwrite <= write;
@@ -249,7 +249,10 @@ package lgn_tb_pkg;
       end while (vif.pready !== 1'b1 && waited < timeout);
       rdata = vif.prdata;
       ok = vif.pready === 1'b1 && vif.pslverr === 1'b0;
-      vif.abort = vif.pready !== 1'b1;
+      if (vif.pready !== 1'b1) begin
+        vif.abort <= 1;
+        @(posedge vif.clk);
+      end
       vif.psel <= 0;
       vif.penable <= 0;
       vif.pwrite <= 0;
@@ -330,7 +333,7 @@ package lgn_tb_pkg;
   class out_monitor;
     virtual lgn_out_if vif;
     virtual lgn_ctl_if ctl;
-    mailbox #(out_beat_t) beats;
+    out_beat_t beats[$];
     int ready_duty = 70;
     int stall_per_mille = 1;
     int stall_min = 50;
@@ -344,7 +347,6 @@ package lgn_tb_pkg;
     function new(virtual lgn_out_if vif, virtual lgn_ctl_if ctl);
       this.vif = vif;
       this.ctl = ctl;
-      beats = new();
       vif.tready = 0;
     endfunction
 
@@ -359,7 +361,7 @@ package lgn_tb_pkg;
           out_beat_t beat;
           beat = decode_beat(vif.tdata, vif.tuser, vif.tlast);
           beat.cycle = cycle;
-          void'(beats.try_put(beat));
+          beats.push_back(beat);
           accepted++;
           last_accept_cycle = cycle;
         end
@@ -614,7 +616,8 @@ package lgn_tb_pkg;
     task score();
       out_beat_t beat;
       forever begin
-        monitor.beats.get(beat);
+        wait (monitor.beats.size() > 0);
+        beat = monitor.beats.pop_front();
         board.check_beat(beat);
       end
     endtask

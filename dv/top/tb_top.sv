@@ -430,8 +430,8 @@ module tb_top;
     report_stats();
     if (failures == 0) $display("PASS %s", test_name);
     else begin
-      $error("%0d checks failed", failures);
       $display("FAIL %s %s", test_name, first_failure);
+      $error("%0d checks failed", failures);
     end
     $finish;
   end
@@ -441,8 +441,8 @@ module tb_top;
     #1;
     wait (clock_count >= watchdog_clocks);
     report_stats();
-    $error("watchdog after %0d clocks", watchdog_clocks);
     $display("FAIL %s watchdog after %0d clocks", test_name, watchdog_clocks);
+    $error("watchdog after %0d clocks", watchdog_clocks);
     $finish;
   end
 
