@@ -383,21 +383,32 @@ module lgn_pilot_report
     return log_t'({position, 8'd0}) + log_t'(LOG2_TABLE[fraction]);
   endfunction
 
+  // these stages settle while the angles are computed
   logic [ACC_W-1:0] noise_total;
   logic [ACC_W-1:0] signal_total;
+  log_t noise_log;
+  log_t signal_log;
   log_t snr_log;
   logic signed [LOG_W+11:0] snr_db;
   logic [NVAR_W-1:0] snr_value;
   logic [MAX_ANT-1:0][NVAR_W-1:0] noise_value;
 
-  always_comb begin
-    noise_total  = '0;
-    signal_total = '0;
-    for (int a = 0; a < NA; a++) begin
-      noise_total  = noise_total + noise_sum[a];
-      signal_total = signal_total + signal_sum[a];
+  always_ff @(posedge clk) begin
+    noise_total  <= '0;
+    signal_total <= '0;
+    if (NA > 1) begin
+      noise_total  <= noise_sum[0] + noise_sum[NA-1];
+      signal_total <= signal_sum[0] + signal_sum[NA-1];
+    end else begin
+      noise_total  <= noise_sum[0];
+      signal_total <= signal_sum[0];
     end
-    snr_log = log2_q8(signal_total) - log2_q8(noise_total) - log_t'(RESIDUAL_LOG2);
+    noise_log  <= log2_q8(noise_total);
+    signal_log <= log2_q8(signal_total);
+  end
+
+  always_comb begin
+    snr_log = signal_log - noise_log - log_t'(RESIDUAL_LOG2);
     snr_db  = ((LOG_W + 12)'(snr_log) * (LOG_W + 12)'(DB_PER_LOG2) + (LOG_W + 12)'(128)) >>> 8;
     if (noise_total == '0) snr_value = '1;
     else if (signal_total == '0 || snr_db < 0) snr_value = '0;
