@@ -128,8 +128,9 @@ Checks
      - reported for QPSK frames from the LLRs after a least-squares scale.
        Saturated LLRs lower it, so it is not checked against a target
    * - header
-     - after each frame start, the header registers equal the header sent
-       and the header status is good
+     - after each frame start, the header registers (status, constellation,
+       L, size and guard echoes, frame counter and information bits) equal
+       the header sent, and the status is good
    * - gain freeze
      - no gain update from the start of the signaling symbol to the start of
        data symbol 1, and in data symbols only within G/8 + 16 samples of a
@@ -231,9 +232,11 @@ Register binding
 ----------------
 
 The register addresses and fields that the tests use are held in
-``dv/top/lgn_tb_regs.sv``. Until they are bound to the register header, the
-header and counter checks cannot run and fail with the reason
-"register map not bound". The output format the scoreboard assumes is the
-package's tuser layout, with each LLR in the low six bits of its 8-bit lane,
-lane i holding bit b_i, and the carrier index in tuser being the logical
-carrier index c.
+``dv/top/lgn_tb_regs.sv`` and follow the register map of the Registers
+section. The header check reads HDR_STATUS, HDR_FRAME and HDR_INFO, taking
+information bit j as header bit j. The output format the scoreboard assumes
+is the package's tuser layout, with each LLR in the low six bits of its 8-bit
+lane, lane i holding bit b_i, and the carrier index in tuser being the
+logical carrier index c. Every test first reads the ID register and then
+writes FRAME (the test's N and guard, ITERATIONS 0 unless ``+iterations`` is
+given, TIME_INTERP 1 unless ``+time_interp=0`` is given) and CONTROL.

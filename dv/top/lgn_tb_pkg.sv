@@ -81,6 +81,17 @@ package lgn_tb_pkg;
     return beat;
   endfunction
 
+  typedef struct {
+    int status;
+    int constellation;
+    int fft_code;
+    int guard;
+    int corrected;
+    int num_data;
+    int frame_count;
+    bit info[32 * TB_HDR_INFO_WORDS];
+  } hdr_regs_t;
+
   class channel_cfg;
     rand int snr_db;
     rand int level_db;
@@ -308,18 +319,25 @@ package lgn_tb_pkg;
       apb.read(TB_REG_CFG, value, ok);
     endtask
 
-    task read_header(output bit header_bits[], output int status, output bit ok);
+    task read_header(output hdr_regs_t header, output bit ok);
       logic [APB_DATA_W-1:0] word;
       bit read_ok;
       ok = 1;
-      header_bits = new[TB_HDR_WORDS * 32];
       apb.read(TB_REG_HDR_STATUS, word, read_ok);
       ok &= read_ok;
-      status = int'(word[TB_HDR_STATUS_LSB+:3]);
-      for (int i = 0; i < TB_HDR_WORDS; i++) begin
-        apb.read(TB_REG_HDR_WORD0 + 12'(4 * i), word, read_ok);
+      header.status = int'(word[TB_HDR_STATUS_LSB+:3]);
+      header.constellation = int'(word[TB_HDR_CONST_LSB+:2]);
+      header.fft_code = int'(word[TB_HDR_FFT_LSB+:2]);
+      header.guard = int'(word[TB_HDR_GUARD_LSB+:2]);
+      header.corrected = int'(word[TB_HDR_CORRECTED_LSB+:4]);
+      header.num_data = int'(word[TB_HDR_NUM_DATA_LSB+:8]);
+      apb.read(TB_REG_HDR_FRAME, word, read_ok);
+      ok &= read_ok;
+      header.frame_count = int'(word[15:0]);
+      for (int i = 0; i < TB_HDR_INFO_WORDS; i++) begin
+        apb.read(TB_REG_HDR_INFO0 + 12'(4 * i), word, read_ok);
         ok &= read_ok;
-        for (int b = 0; b < 32; b++) header_bits[32*i+b] = word[b];
+        for (int b = 0; b < 32; b++) header.info[32*i+b] = word[b];
       end
     endtask
 

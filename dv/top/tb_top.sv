@@ -84,6 +84,7 @@ module tb_top;
   int log2n = 8;
   int guard = int'(GUARD_1_16);
   int iterations = 0;
+  int time_interp = 1;
   int num_frames = 3;
   int fixed_num_data = 0;
   int fixed_const = -1;
@@ -107,7 +108,10 @@ module tb_top;
 
   task automatic configure(int frame_log2n, int frame_guard);
     bit ok;
-    env.regs.configure(frame_log2n, frame_guard, iterations, 1'b0, ok);
+    logic [APB_DATA_W-1:0] id;
+    env.apb.read(TB_REG_ID, id, ok);
+    if (!ok || id != TB_ID_VALUE) fail($sformatf("identification register reads 0x%08h", id));
+    env.regs.configure(frame_log2n, frame_guard, iterations, time_interp[0], ok);
     if (!ok) fail($sformatf("configuration write failed (%s)", env.apb.last_error));
   endtask
 
@@ -124,24 +128,27 @@ module tb_top;
     forever begin
       @(posedge clk);
       if (env.board.frame_starts > seen && env.board.current >= 0) begin
-        bit header_bits[];
-        int status;
+        hdr_regs_t header;
         bit ok;
         int frame = env.board.current;
+        int log2n_f, guard_f, cons, data, frame_count, header_errors;
         seen = env.board.frame_starts;
-        if (!TB_REGS_BOUND) begin
-          fail("header registers not checked: register map not bound");
-          continue;
-        end
-        env.regs.read_header(header_bits, status, ok);
+        env.regs.read_header(header, ok);
         if (!ok) begin
           fail($sformatf("header read failed (%s)", env.apb.last_error));
           continue;
         end
-        if (status != int'(HDR_OK)) fail($sformatf("frame %0d: header status %0d", frame, status));
+        lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
+        if (header.status != int'(HDR_OK) || header.constellation != cons ||
+            header.num_data != data || header.fft_code != log2n_f - 8 ||
+            header.guard != guard_f || header.frame_count != frame_count)
+          fail($sformatf("frame %0d: header registers status %0d constellation %0d L %0d fft %0d guard %0d count %0d, sent %0d %0d %0d %0d %0d",
+                         frame, header.status, header.constellation, header.num_data,
+                         header.fft_code, header.guard, header.frame_count, cons, data,
+                         log2n_f - 8, guard_f, frame_count));
         for (int i = 0; i < lgn_model_header_length(frame) - 16; i++)
-          if (header_bits[i] != bit'(lgn_model_header_bit(frame, i))) begin
-            fail($sformatf("frame %0d: header bit %0d differs", frame, i));
+          if (header.info[i] != bit'(lgn_model_header_bit(frame, i))) begin
+            fail($sformatf("frame %0d: header information bit %0d differs", frame, i));
             break;
           end
       end
@@ -280,7 +287,7 @@ module tb_top;
     lgn_model_add_gap(1000);
     void'(lgn_model_add_frame(9, guard, pick_const(), 2, 0));
     env.wait_samples(lgn_model_symbol_start(first, 3));
-    env.regs.configure(9, guard, iterations, 1'b0, ok);
+    env.regs.configure(9, guard, iterations, time_interp[0], ok);
     if (!ok) fail($sformatf("mid-frame configuration write failed (%s)", env.apb.last_error));
     env.regs.read_cfg(value, ok);
     if (!ok) fail("configuration read back failed");
@@ -357,7 +364,7 @@ module tb_top;
     env.board.hardware_reset();
     ctl.rst_n <= 1'b1;
     env.last_reset_sample = lgn_model_now();
-    expected = env.regs.cfg_word(log2n, guard, iterations, 1'b0);
+    expected = env.regs.cfg_word(log2n, guard, iterations, time_interp[0]);
     env.apb.access(1'b1, TB_REG_CFG, expected, value, ok);
     if (!ok) fail($sformatf("write in the first cycle after reset failed (%s)",
                             env.apb.last_error));
@@ -386,6 +393,7 @@ module tb_top;
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom & 32'h7fff_ffff);
     void'($value$plusargs("guard=%d", guard));
     void'($value$plusargs("iterations=%d", iterations));
+    void'($value$plusargs("time_interp=%d", time_interp));
     void'($value$plusargs("frames=%d", num_frames));
     void'($value$plusargs("num_data=%d", fixed_num_data));
     void'($value$plusargs("const=%d", fixed_const));
