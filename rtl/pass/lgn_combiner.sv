@@ -454,6 +454,7 @@ module lgn_combiner
     if (enable) begin
       s8_w_re     <= align_numer(s7_z_re, numer_shift);
       s8_w_im     <= align_numer(s7_z_im, numer_shift);
+      // an unreliable carrier still feeds the reciprocal a normalized mantissa
       s8_mant     <= floor_ok ? mant : '1;
       s8_exp      <= RHO_EXP_W'(norm_shift + s7_power_exp);
       s8_reliable <= floor_ok;

@@ -37,7 +37,7 @@ module lgn_demapper
   localparam int unsigned AXIS_W = 32;
   localparam int unsigned METRIC_W = 38;
   localparam int unsigned WIDE_W = 48;
-  localparam int unsigned SHIFT_W10 = 10;
+  localparam int unsigned SCALE_SHIFT_W = 10;
   localparam int unsigned LLR_FRAC = 11;
   localparam logic signed [WIDE_W-1:0] LLR_MAX = 31;
   localparam logic signed [WIDE_W-1:0] SOFT_MAX = 127;
@@ -87,7 +87,7 @@ module lgn_demapper
   };
 
   typedef logic signed [METRIC_W-1:0] metric_t;
-  typedef logic signed [SHIFT_W10-1:0] shift_t;
+  typedef logic signed [SCALE_SHIFT_W-1:0] shift_t;
 
   // per-constellation constants
   function automatic logic [15:0] inv_scale(const_e c);

@@ -511,7 +511,7 @@ module lgn_reestimator
   end
 
   // handshakes
-  a_pass_stable :
+  a_chest_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     chest_req_valid && !chest_req_ready && !clear |=> chest_req_valid && $stable(
       chest_req
@@ -547,6 +547,8 @@ module lgn_reestimator
   assert property (@(posedge clk) disable iff (!rst_n) (out_fill <= 2'd2) && (soft_fill <= 2'd2));
   a_pass_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) pass_done |=> !pass_done);
+  a_write_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) last_write && !clear |-> writes_pending != '0);
   a_writes_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) writes_pending <= 3'd2);
   a_kind_known :
