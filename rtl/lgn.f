@@ -17,6 +17,11 @@ rtl/frontend/lgn_input_pair.sv
 rtl/frontend/lgn_agc_level.sv
 rtl/frontend/lgn_agc.sv
 rtl/frontend/lgn_sample_buffer.sv
+rtl/frontend/lgn_preamble_ref_rom.sv
+rtl/frontend/lgn_autocorr.sv
+rtl/frontend/lgn_cordic_vector.sv
+rtl/frontend/lgn_det_fifo.sv
+rtl/frontend/lgn_xcorr.sv
 rtl/frontend/lgn_preamble_detector.sv
 rtl/frontend/lgn_cordic_rotate.sv
 rtl/frontend/lgn_nco.sv

@@ -1,49 +1,272 @@
 module lgn_preamble_detector
   import lgn_pkg::*;
 #(
-  parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
-parameter type pair_t = lgn_pkg::pair_t,
-parameter type detect_t = lgn_pkg::detect_t,
-parameter type xcorr_req_t = lgn_pkg::xcorr_req_t,
-parameter type xcorr_rsp_t = lgn_pkg::xcorr_rsp_t,
-parameter type burst_req_t = lgn_pkg::burst_req_t,
-parameter type burst_beat_t = lgn_pkg::burst_beat_t
+    parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
+    parameter type pair_t = lgn_pkg::pair_t,
+    parameter type detect_t = lgn_pkg::detect_t,
+    parameter type xcorr_req_t = lgn_pkg::xcorr_req_t,
+    parameter type xcorr_rsp_t = lgn_pkg::xcorr_rsp_t,
+    parameter type burst_req_t = lgn_pkg::burst_req_t,
+    parameter type burst_beat_t = lgn_pkg::burst_beat_t
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic clear,
-  input  det_cfg_t cfg,
-  input  logic enable,
-  input  logic [LOG2N_W-1:0] log2n,
-  input  logic blank,
-  input  logic tap_valid,
-  input  pair_t tap_cur,
-  input  pair_t tap_half,
-  input  pair_t tap_full,
-  input  logic [SIDX_W-1:0] tap_sidx,
-  output logic det_valid,
-  input  logic det_ready,
-  output detect_t det,
-  input  logic xcorr_req_valid,
-  output logic xcorr_req_ready,
-  input  xcorr_req_t xcorr_req,
-  output logic xcorr_rsp_valid,
-  output xcorr_rsp_t xcorr_rsp,
-  output logic burst_req_valid,
-  input  logic burst_req_ready,
-  output burst_req_t burst_req,
-  input  logic burst_valid,
-  output logic burst_ready,
-  input  burst_beat_t burst
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input det_cfg_t cfg,
+    input logic enable,
+    input logic [LOG2N_W-1:0] log2n,
+    input logic blank,
+    input logic tap_valid,
+    input pair_t tap_cur,
+    input pair_t tap_half,
+    input pair_t tap_full,
+    input logic [SIDX_W-1:0] tap_sidx,
+    output logic det_valid,
+    input logic det_ready,
+    output detect_t det,
+    input logic xcorr_req_valid,
+    output logic xcorr_req_ready,
+    input xcorr_req_t xcorr_req,
+    output logic xcorr_rsp_valid,
+    output xcorr_rsp_t xcorr_rsp,
+    output logic burst_req_valid,
+    input logic burst_req_ready,
+    output burst_req_t burst_req,
+    input logic burst_valid,
+    output logic burst_ready,
+    input burst_beat_t burst
 );
 
-  assign det_valid = '0;
-  assign det = '0;
-  assign xcorr_req_ready = '0;
-  assign xcorr_rsp_valid = '0;
-  assign xcorr_rsp = '0;
-  assign burst_req_valid = '0;
-  assign burst_req = '0;
-  assign burst_ready = '0;
+  localparam int unsigned L_MAX = log2_n_max(CFG);
+  localparam int unsigned ACC_W = 2 * CFG.in_w + L_MAX + 1;
+  localparam int unsigned RUN_W = L_MAX + 2;
+  localparam int unsigned SUM_W = ACC_W + RUN_W;
+  localparam int unsigned VEC_W = 18;
+  localparam int unsigned VEC_SHIFT_W = $clog2(SUM_W);
+
+  // autocorrelation metric
+  logic                     metric_valid;
+  logic                     metric_above;
+  logic                     metric_full;
+  logic                     metric_blank;
+  logic signed [ ACC_W-1:0] metric_re;
+  logic signed [ ACC_W-1:0] metric_im;
+  logic        [SIDX_W-1:0] metric_sidx;
+
+  lgn_autocorr #(
+      .CFG   (CFG),
+      .pair_t(pair_t)
+  ) u_autocorr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .log2n       (log2n),
+      .threshold   (cfg.threshold),
+      .blank       (blank),
+      .tap_valid   (tap_valid),
+      .tap_cur     (tap_cur),
+      .tap_half    (tap_half),
+      .tap_full    (tap_full),
+      .tap_sidx    (tap_sidx),
+      .metric_valid(metric_valid),
+      .metric_above(metric_above),
+      .metric_full (metric_full),
+      .metric_blank(metric_blank),
+      .metric_re   (metric_re),
+      .metric_im   (metric_im),
+      .metric_sidx (metric_sidx)
+  );
+
+  // plateau: a run of samples above the threshold
+  logic                      in_run;
+  logic        [ SIDX_W-1:0] run_start;
+  logic        [  RUN_W-1:0] run_len;
+  logic                      run_blank;
+  logic signed [  SUM_W-1:0] run_re;
+  logic signed [  SUM_W-1:0] run_im;
+  logic        [LOG2N_W-1:0] log2n_q;
+  logic                      active;
+  logic                      run_end;
+  logic        [  RUN_W-1:0] plateau_min;
+
+  assign active = metric_above && metric_full && enable;
+  assign plateau_min = (cfg.plateau_min == '0) ? RUN_W'(1) : RUN_W'(cfg.plateau_min);
+  assign run_end     = metric_valid && !active && in_run && enable && !run_blank &&
+      !metric_blank && !blank && (run_len >= plateau_min);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log2n_q <= '0;
+    end else begin
+      log2n_q <= log2n;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_run    <= 1'b0;
+      run_start <= '0;
+      run_len   <= '0;
+      run_blank <= 1'b0;
+      run_re    <= '0;
+      run_im    <= '0;
+    end else if (clear || !enable || (log2n != log2n_q)) begin
+      in_run    <= 1'b0;
+      run_len   <= '0;
+      run_blank <= 1'b0;
+      run_re    <= '0;
+      run_im    <= '0;
+    end else if (metric_valid) begin
+      if (active) begin
+        if (!in_run) begin
+          in_run    <= 1'b1;
+          run_start <= metric_sidx;
+          run_len   <= RUN_W'(1);
+          run_blank <= metric_blank;
+          run_re    <= SUM_W'(metric_re);
+          run_im    <= SUM_W'(metric_im);
+        end else begin
+          if (run_len != '1) run_len <= run_len + 1'b1;
+          run_blank <= run_blank || metric_blank;
+          run_re    <= run_re + SUM_W'(metric_re);
+          run_im    <= run_im + SUM_W'(metric_im);
+        end
+      end else begin
+        in_run <= 1'b0;
+      end
+    end
+  end
+
+  // coarse position: run centre less N - 1, moved N/64 later
+  logic [SIDX_W-1:0] centre;
+  logic [SIDX_W-1:0] position;
+
+  logic [ RUN_W-1:0] half_len;
+
+  assign half_len = (run_len - 1'b1) >> 1;
+  assign centre   = run_start + SIDX_W'(half_len);
+  assign position = centre - ((SIDX_W'(1) << log2n) - 1'b1) + ((SIDX_W'(1) << log2n) >> 6);
+
+  // run sum scaled to the vectoring width
+  logic                          norm_valid;
+  logic        [     SIDX_W-1:0] norm_position;
+  logic signed [      SUM_W-1:0] norm_re;
+  logic signed [      SUM_W-1:0] norm_im;
+  logic        [VEC_SHIFT_W-1:0] norm_shift;
+  logic                          vec_in_valid;
+  logic signed [      VEC_W-1:0] vec_in_re;
+  logic signed [      VEC_W-1:0] vec_in_im;
+  logic        [     SIDX_W-1:0] vec_in_position;
+
+  always_comb begin
+    logic [SUM_W-1:0] magnitude;
+    magnitude  = (norm_re[SUM_W-1] ? ~norm_re : norm_re) | (norm_im[SUM_W-1] ? ~norm_im : norm_im);
+    norm_shift = '0;
+    for (int b = VEC_W - 1; b < SUM_W; b++) begin
+      if (magnitude[b]) norm_shift = VEC_SHIFT_W'(b - VEC_W + 2);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_valid   <= 1'b0;
+      vec_in_valid <= 1'b0;
+    end else if (clear) begin
+      norm_valid   <= 1'b0;
+      vec_in_valid <= 1'b0;
+    end else begin
+      norm_valid   <= run_end;
+      vec_in_valid <= norm_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run_end) begin
+      norm_position <= position;
+      norm_re       <= run_re;
+      norm_im       <= run_im;
+    end
+    vec_in_re       <= VEC_W'(norm_re >>> norm_shift);
+    vec_in_im       <= VEC_W'(norm_im >>> norm_shift);
+    vec_in_position <= norm_position;
+  end
+
+  // fractional cfo from the angle of the run sum
+  logic                 vec_out_valid;
+  detect_t              vec_out;
+  logic    [SIDX_W-1:0] vec_out_position;
+
+  lgn_cordic_vector #(
+      .IN_W  (VEC_W),
+      .SIDE_W(SIDX_W)
+  ) u_vector (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (vec_in_valid),
+      .in_re    (vec_in_re),
+      .in_im    (vec_in_im),
+      .in_side  (vec_in_position),
+      .out_valid(vec_out_valid),
+      .out_angle(vec_out.frac_cfo),
+      .out_side (vec_out_position)
+  );
+
+  assign vec_out.position = vec_out_position;
+
+  // detections wait here for the sequencer, a detection into a full fifo is dropped
+  logic fifo_full;
+
+  lgn_det_fifo #(
+      .item_t(detect_t),
+      .DEPTH (4)
+  ) u_det_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (vec_out_valid),
+      .push_data(vec_out),
+      .full     (fifo_full),
+      .pop_valid(det_valid),
+      .pop_ready(det_ready),
+      .pop_data (det)
+  );
+
+  // cross-correlation
+  lgn_xcorr #(
+      .CFG         (CFG),
+      .xcorr_req_t (xcorr_req_t),
+      .xcorr_rsp_t (xcorr_rsp_t),
+      .burst_req_t (burst_req_t),
+      .burst_beat_t(burst_beat_t)
+  ) u_xcorr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .threshold      (cfg.xcorr_threshold),
+      .window         (cfg.xcorr_window),
+      .req_valid      (xcorr_req_valid),
+      .req_ready      (xcorr_req_ready),
+      .req            (xcorr_req),
+      .rsp_valid      (xcorr_rsp_valid),
+      .rsp            (xcorr_rsp),
+      .burst_req_valid(burst_req_valid),
+      .burst_req_ready(burst_req_ready),
+      .burst_req      (burst_req),
+      .burst_valid    (burst_valid),
+      .burst_ready    (burst_ready),
+      .burst          (burst)
+  );
+
+  // assertions
+  // the reset in disable iff is not a synchronous use of rst_n
+  /* verilator lint_off SYNCASYNCNET */
+  a_no_detect_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) run_end |-> enable && !run_blank);
+  c_detection_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) vec_out_valid && fifo_full);
+  a_run_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) in_run |-> run_len != '0);
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -1,0 +1,367 @@
+#!/usr/bin/env python3
+"""Stimulus and expected results for the detector testbench.
+
+Writes the received sample streams, the detections that the detector
+specification gives for them, the true preamble positions, and the
+cross-correlation requests with their expected responses.
+"""
+
+import os
+import sys
+
+import numpy as np
+
+IN_W = 12
+NUM_ANT = 2
+N_MAX_LOG2 = 10
+REF_LEN = 64
+FULL_SCALE = (1 << (IN_W - 1)) - 1
+VEC_ATAN = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
+            652, 326, 163, 81, 41, 20, 10, 5]
+
+rng = np.random.default_rng(20261220)
+
+
+# waveform
+
+def preamble_bits(count):
+    state = 0x1FF
+    bits = []
+    for _ in range(count):
+        bits.append((state >> 8) & 1)
+        feedback = ((state >> 8) ^ (state >> 3)) & 1
+        state = ((state << 1) & 0x1FF) | feedback
+    return bits
+
+
+def preamble_spectrum(n):
+    k_active = 3 * n // 4 + 1
+    half = (k_active - 1) // 2
+    bits = preamble_bits((k_active + 1) // 2)
+    spectrum = np.zeros(n, dtype=complex)
+    for c in range(0, k_active, 2):
+        spectrum[(c - half) % n] = np.sqrt(2.0) * (1 - 2 * bits[c // 2])
+    return spectrum
+
+
+def data_spectrum(n):
+    k_active = 3 * n // 4 + 1
+    half = (k_active - 1) // 2
+    spectrum = np.zeros(n, dtype=complex)
+    for c in range(k_active):
+        spectrum[(c - half) % n] = (rng.choice([-1, 1]) + 1j * rng.choice([-1, 1])) / np.sqrt(2)
+    return spectrum
+
+
+def symbol(spectrum, guard):
+    n = len(spectrum)
+    x = np.fft.ifft(spectrum) * np.sqrt(n)
+    return np.concatenate([x[n - guard:], x])
+
+
+def frame(n, guard, data_symbols):
+    parts = [symbol(preamble_spectrum(n), guard)]
+    for _ in range(data_symbols):
+        parts.append(symbol(data_spectrum(n), guard))
+    return np.concatenate(parts)
+
+
+def quantize(x):
+    re = np.clip(np.round(x.real), -FULL_SCALE - 1, FULL_SCALE).astype(np.int64)
+    im = np.clip(np.round(x.imag), -FULL_SCALE - 1, FULL_SCALE).astype(np.int64)
+    return re + 1j * im, re, im
+
+
+def noise(count):
+    return (rng.normal(size=count) + 1j * rng.normal(size=count)) / np.sqrt(2)
+
+
+def received_stream(n, guard, num_frames, snr_db, gain_steps, blank_len, with_frames=True,
+                    total=None):
+    """Frames with gaps, two-path channel, CFO, noise and 20 dB gain steps."""
+    clean = [np.zeros(0, dtype=complex) for _ in range(NUM_ANT)]
+    truth = []
+    position = 0
+    if with_frames:
+        for _ in range(num_frames):
+            gap = int(rng.integers(2 * n, 4 * n))
+            for a in range(NUM_ANT):
+                clean[a] = np.concatenate([clean[a], np.zeros(gap, dtype=complex)])
+            position += gap
+            tx = frame(n, guard, 3)
+            cfo = rng.uniform(-0.9, 0.9)
+            delay = int(rng.integers(1, max(2, guard // 2)))
+            t = np.arange(len(tx)) + position
+            rotation = np.exp(2j * np.pi * cfo * t / n)
+            for a in range(NUM_ANT):
+                h0 = np.exp(2j * np.pi * rng.uniform())
+                h1 = np.exp(2j * np.pi * rng.uniform()) * 0.5
+                delayed = np.concatenate([np.zeros(delay, dtype=complex), tx[:-delay]])
+                rx = (h0 * tx + h1 * delayed) / np.sqrt(1.25) * rotation
+                clean[a] = np.concatenate([clean[a], rx])
+            truth.append((position + guard, cfo, guard))
+            position += len(tx)
+        tail = 2 * n
+        for a in range(NUM_ANT):
+            clean[a] = np.concatenate([clean[a], np.zeros(tail, dtype=complex)])
+        total = len(clean[0])
+    else:
+        clean = [np.zeros(total, dtype=complex) for _ in range(NUM_ANT)]
+    noise_scale = 10 ** (-snr_db / 20) if with_frames else 1.0
+    level = np.ones(total)
+    blank = np.zeros(total, dtype=np.int64)
+    low = 40.0
+    high = low * 10.0
+    current = low if rng.integers(2) else high
+    level[:] = current
+    steps = sorted(int(s) for s in rng.integers(n, total - n, size=gain_steps))
+    for step in steps:
+        current = high if current == low else low
+        level[step:] = current
+        blank[step:step + blank_len] = 1
+    streams = []
+    for a in range(NUM_ANT):
+        x = (clean[a] + noise_scale * noise(total)) * level
+        streams.append(quantize(x))
+    return streams, blank, truth
+
+
+# detector model
+
+def bitlen(value):
+    return int(value).bit_length()
+
+
+def floor_shift(value, shift):
+    return int(value) >> shift
+
+
+def vector_angle(re, im):
+    if re < 0:
+        x, y, z = -re, -im, 1 << 19
+    else:
+        x, y, z = re, im, 0
+    for i in range(16):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + VEC_ATAN[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - VEC_ATAN[i]
+    angle = ((z + 8) >> 4) & 0xFFFF
+    return angle - 0x10000 if angle & 0x8000 else angle
+
+
+def detector_model(streams, blank, log2n, threshold, plateau_min, base):
+    n = 1 << log2n
+    half = n // 2
+    total = len(blank)
+    s = [st[0] for st in streams]
+    re = [st[1] for st in streams]
+    im = [st[2] for st in streams]
+
+    def delayed(arr, lag):
+        out = np.zeros(total, dtype=np.int64)
+        out[lag:] = arr[:total - lag]
+        return out
+
+    c_re = np.zeros(total, dtype=np.int64)
+    c_im = np.zeros(total, dtype=np.int64)
+    e_cur = np.zeros(total, dtype=np.int64)
+    e_half = np.zeros(total, dtype=np.int64)
+    for a in range(NUM_ANT):
+        hr, hi = delayed(re[a], half), delayed(im[a], half)
+        c_re += re[a] * hr + im[a] * hi
+        c_im += im[a] * hr - re[a] * hi
+        e_cur += re[a] * re[a] + im[a] * im[a]
+        e_half += hr * hr + hi * hi
+
+    def window_sum(arr):
+        csum = np.cumsum(arr)
+        out = csum.copy()
+        out[half:] = csum[half:] - csum[:total - half]
+        return out
+
+    p_re, p_im = window_sum(c_re), window_sum(c_im)
+    r1, r2 = window_sum(e_cur), window_sum(e_half)
+    thr_sq = threshold * threshold
+    mark = blank.copy()
+    mark[1:] |= blank[:-1]
+    run_max = (1 << (N_MAX_LOG2 + 2)) - 1
+    plateau = max(1, plateau_min)
+    detections = []
+    in_run = False
+    run_start = run_len = 0
+    run_blank = False
+    run_re = run_im = 0
+    for i in range(total):
+        above = False
+        if i >= n - 1:
+            either = int(r1[i]) | int(r2[i])
+            shift = max(0, bitlen(either) - 17)
+            pr, pi = floor_shift(p_re[i], shift), floor_shift(p_im[i], shift)
+            e1, e2 = int(r1[i]) >> shift, int(r2[i]) >> shift
+            power = pr * pr + pi * pi
+            above = e1 != 0 and e2 != 0 and (power << 16) >= thr_sq * e1 * e2
+        if above:
+            if not in_run:
+                in_run, run_start, run_len = True, base + i, 1
+                run_blank = bool(mark[i])
+                run_re, run_im = int(p_re[i]), int(p_im[i])
+            else:
+                run_len = min(run_len + 1, run_max)
+                run_blank = run_blank or bool(mark[i])
+                run_re += int(p_re[i])
+                run_im += int(p_im[i])
+        else:
+            if in_run and not run_blank and not mark[i] and run_len >= plateau:
+                centre = run_start + ((run_len - 1) >> 1)
+                position = (centre - (n - 1) + (n >> 6)) % (1 << 32)
+                magnitude = (run_re if run_re >= 0 else ~run_re) | (run_im if run_im >= 0 else ~run_im)
+                shift = max(0, bitlen(magnitude) - 17)
+                angle = vector_angle(run_re >> shift, run_im >> shift)
+                detections.append((position, angle))
+            in_run = False
+    return detections
+
+
+# cross-correlation model
+
+def reference_signs(log2n):
+    n = 1 << log2n
+    x = np.fft.ifft(preamble_spectrum(n)) * n
+    ref = np.array([x[i % n] for i in range(REF_LEN)])
+    limit = 1e-9 * np.max(np.abs(ref))
+    sr = np.where(ref.real < -limit, -1, 1)
+    si = np.where(ref.imag < -limit, -1, 1)
+    return sr, si
+
+
+def xcorr_model(streams, index_base, position, log2n, guard_code, window, threshold):
+    n = 1 << log2n
+    cand = max(1, window)
+    guard = n >> (2 + guard_code)
+    d0 = (guard >> 1) - (n >> 6) - (cand >> 1)
+    d0 = max(-128, min(d0, 128 - cand))
+    span = cand + REF_LEN - 1
+    log2len = 6 if span <= 64 else 7 if span <= 128 else 8 if span <= 256 else 9
+    length = 1 << log2len
+    start = position + d0 - index_base
+    sr, si = reference_signs(log2n)
+    corr_w = IN_W + 7
+    trunc = max(0, corr_w - 18)
+    combined = np.zeros(cand, dtype=object)
+    energy = 0
+    for a in range(NUM_ANT):
+        xr = streams[a][1][start:start + length]
+        xi = streams[a][2][start:start + length]
+        energy += int(np.sum(xr * xr + xi * xi))
+        for j in range(cand):
+            yr = int(np.sum(sr * xr[j:j + REF_LEN] + si * xi[j:j + REF_LEN]))
+            yi = int(np.sum(sr * xi[j:j + REF_LEN] - si * xr[j:j + REF_LEN]))
+            tr, ti = yr >> trunc, yi >> trunc
+            combined[j] += tr * tr + ti * ti
+    peak = max(combined)
+    scaled = peak * threshold
+    first = next(j for j in range(cand) if combined[j] * 256 >= scaled)
+    ok = peak != 0 and (peak << (2 * trunc + log2len)) >= energy * 12 * REF_LEN
+    offset = d0 + first
+    return int(ok), offset, (position + offset) % (1 << 32)
+
+
+# files
+
+def write_stream(path, streams, blank):
+    with open(path, "w", encoding="ascii") as handle:
+        handle.write(f"{len(blank)}\n")
+        for i in range(len(blank)):
+            values = []
+            for a in range(NUM_ANT):
+                values += [int(streams[a][1][i]), int(streams[a][2][i])]
+            handle.write(" ".join(str(v) for v in values) + f" {int(blank[i])}\n")
+
+
+def write_rows(path, rows):
+    with open(path, "w", encoding="ascii") as handle:
+        handle.write(f"{len(rows)}\n")
+        for row in rows:
+            handle.write(" ".join(str(int(v)) for v in row) + "\n")
+
+
+def truth_rows(truth, base):
+    rows = []
+    for start, cfo, guard in truth:
+        angle = int(round(cfo * 32768)) & 0xFFFF
+        angle = angle - 0x10000 if angle & 0x8000 else angle
+        rows.append(((base + start) % (1 << 32), angle, guard))
+    return rows
+
+
+def main():
+    outdir = sys.argv[1] if len(sys.argv) > 1 else "."
+    os.makedirs(outdir, exist_ok=True)
+    cases = []
+    threshold = 51
+
+    # detection at every size, 0 dB per antenna, two paths, gain steps
+    sizes = [(8, 24), (9, 12), (10, 8)]
+    for log2n, frames in sizes:
+        n = 1 << log2n
+        guard = n // 16
+        streams, blank, truth = received_stream(n, guard, frames, 0.0, frames // 2, 32)
+        name = f"ac{log2n}"
+        base = 0xFFFFF000 if log2n == 8 else 1000
+        plateau_min = n // 16
+        detections = detector_model(streams, blank, log2n, threshold, plateau_min, base)
+        write_stream(os.path.join(outdir, f"{name}_in.txt"), streams, blank)
+        write_rows(os.path.join(outdir, f"{name}_exp.txt"), detections)
+        write_rows(os.path.join(outdir, f"{name}_truth.txt"), truth_rows(truth, base))
+        cases.append(f"ac {name} {log2n} {threshold} {plateau_min} {base} 0")
+
+    # detections held in the fifo while the sequencer is busy
+    streams, blank, truth = received_stream(256, 16, 6, 10.0, 0, 32)
+    detections = detector_model(streams, blank, 8, threshold, 16, 0)
+    write_stream(os.path.join(outdir, "fifo_in.txt"), streams, blank)
+    write_rows(os.path.join(outdir, "fifo_exp.txt"), detections)
+    write_rows(os.path.join(outdir, "fifo_truth.txt"), truth_rows(truth, 0))
+    cases.append(f"ac fifo 8 {threshold} 16 0 1")
+
+    # noise with gain steps, no detection allowed
+    total = 200000
+    for log2n in (8, 10):
+        streams, blank, _ = received_stream(1 << log2n, 0, 0, 0.0, 40, 32, with_frames=False,
+                                            total=total // 2)
+        name = f"noise{log2n}"
+        detections = detector_model(streams, blank, log2n, threshold, (1 << log2n) // 16, 0)
+        write_stream(os.path.join(outdir, f"{name}_in.txt"), streams, blank)
+        write_rows(os.path.join(outdir, f"{name}_exp.txt"), detections)
+        write_rows(os.path.join(outdir, f"{name}_truth.txt"), [])
+        cases.append(f"ac {name} {log2n} {threshold} {(1 << log2n) // 16} 0 0")
+
+    # cross-correlation around a coarse position
+    xc_rows = []
+    for log2n, guard_code, window, snr in [(8, 2, 32, 0.0), (8, 0, 64, 10.0), (9, 1, 48, 0.0),
+                                            (10, 0, 16, 0.0), (10, 2, 100, 3.0), (8, 2, 255, 20.0),
+                                            (8, 2, 32, -40.0)]:
+        n = 1 << log2n
+        guard = n >> (2 + guard_code)
+        streams, blank, truth = received_stream(n, guard, 1, snr, 0, 0)
+        start = truth[0][0]
+        derotated = []
+        t = np.arange(len(blank))
+        for a in range(NUM_ANT):
+            x = (streams[a][0]) * np.exp(-2j * np.pi * truth[0][1] * t / n)
+            derotated.append(quantize(x))
+        name = f"xc{len(xc_rows)}"
+        write_stream(os.path.join(outdir, f"{name}_in.txt"), derotated, blank)
+        coarse = start - guard // 2 + (n >> 6) + int(rng.integers(-4, 5))
+        ok, offset, refined = xcorr_model(derotated, 0, coarse, log2n, guard_code, window, 128)
+        xc_rows.append((name, coarse, log2n, guard_code, window, 128, ok, offset, refined, start))
+        cases.append(f"xc {name} {log2n} {guard_code} {window} 128 {coarse} {ok} {offset} "
+                     f"{refined} {start}")
+
+    with open(os.path.join(outdir, "cases.txt"), "w", encoding="ascii") as handle:
+        handle.write(f"{len(cases)}\n")
+        handle.write("\n".join(cases) + "\n")
+
+
+if __name__ == "__main__":
+    main()

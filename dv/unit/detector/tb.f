@@ -1,0 +1,1 @@
+dv/unit/detector/tb_detector.sv

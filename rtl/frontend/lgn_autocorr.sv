@@ -1,0 +1,378 @@
+module lgn_autocorr
+  import lgn_pkg::*;
+#(
+    parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
+    parameter type pair_t = lgn_pkg::pair_t,
+    localparam int unsigned ACC_W = 2 * CFG.in_w + log2_n_max(CFG) + 1
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      clear,
+    input  logic        [LOG2N_W-1:0] log2n,
+    input  logic        [        7:0] threshold,
+    input  logic                      blank,
+    input  logic                      tap_valid,
+    // gain tags and the bits above IN_W are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pair_t                     tap_cur,
+    input  pair_t                     tap_half,
+    input  pair_t                     tap_full,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [ SIDX_W-1:0] tap_sidx,
+    output logic                      metric_valid,
+    output logic                      metric_above,
+    output logic                      metric_full,
+    output logic                      metric_blank,
+    output logic signed [  ACC_W-1:0] metric_re,
+    output logic signed [  ACC_W-1:0] metric_im,
+    output logic        [ SIDX_W-1:0] metric_sidx
+);
+
+  localparam int unsigned NA = CFG.num_ant;
+  localparam int unsigned IN_W = CFG.in_w;
+  localparam int unsigned PROD_W = 2 * IN_W + 1;
+  localparam int unsigned TERM_W = PROD_W + 1;
+  localparam int unsigned FILL_W = log2_n_max(CFG) + 2;
+  localparam int unsigned NORM_W = 18;
+  localparam int unsigned SQ_W = 2 * NORM_W;
+  localparam int unsigned SHIFT_BITS = $clog2(ACC_W);
+  localparam int unsigned EHALF_W = NORM_W - 1;
+  localparam int unsigned CMP_W = SQ_W + 16 + 1;
+  localparam int unsigned NUM_STEPS = 5;
+
+  typedef enum logic [2:0] {
+    OP_P_ADD,
+    OP_P_SUB,
+    OP_R1_ADD,
+    OP_R1R2,
+    OP_R2_SUB,
+    OP_NONE
+  } op_e;
+
+  typedef struct packed {
+    logic signed [IN_W-1:0] im;
+    logic signed [IN_W-1:0] re;
+  } small_t;
+
+  // tap capture and step sequence
+  small_t cur_q[NA];
+  small_t half_q[NA];
+  small_t full_q[NA];
+  logic [SIDX_W-1:0] sidx_q;
+  logic [2:0] step;
+  logic busy;
+  logic blank_seen;
+  logic blank_q;
+  logic [LOG2N_W-1:0] log2n_q;
+  logic restart;
+  logic [FILL_W-1:0] fill;
+  logic sub_enable;
+  logic window_full;
+
+  assign restart = clear || (log2n != log2n_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log2n_q <= '0;
+    end else begin
+      log2n_q <= log2n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tap_valid) begin
+      for (int a = 0; a < NA; a++) begin
+        cur_q[a].re  <= IN_W'(tap_cur.sample[a].re);
+        cur_q[a].im  <= IN_W'(tap_cur.sample[a].im);
+        half_q[a].re <= IN_W'(tap_half.sample[a].re);
+        half_q[a].im <= IN_W'(tap_half.sample[a].im);
+        full_q[a].re <= IN_W'(tap_full.sample[a].re);
+        full_q[a].im <= IN_W'(tap_full.sample[a].im);
+      end
+      sidx_q <= tap_sidx;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy        <= 1'b0;
+      step        <= '0;
+      blank_seen  <= 1'b0;
+      blank_q     <= 1'b0;
+      fill        <= '0;
+      sub_enable  <= 1'b0;
+      window_full <= 1'b0;
+    end else if (restart) begin
+      busy        <= 1'b0;
+      step        <= '0;
+      blank_seen  <= 1'b0;
+      blank_q     <= 1'b0;
+      fill        <= '0;
+      sub_enable  <= 1'b0;
+      window_full <= 1'b0;
+    end else begin
+      if (tap_valid) begin
+        busy        <= 1'b1;
+        step        <= '0;
+        blank_q     <= blank_seen || blank;
+        blank_seen  <= 1'b0;
+        sub_enable  <= (fill >= (FILL_W'(1) << (log2n - 1)));
+        window_full <= (fill >= (FILL_W'(1) << log2n) - 1'b1);
+        if (fill < (FILL_W'(1) << log2n)) fill <= fill + 1'b1;
+      end else begin
+        blank_seen <= blank_seen || blank;
+        if (busy) begin
+          step <= step + 1'b1;
+          if (step == 3'(NUM_STEPS - 1)) busy <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // one conjugate product per antenna and step
+  op_e op_m;
+  small_t left_m[NA];
+  small_t right_m[NA];
+
+  always_comb begin
+    op_m = busy ? op_e'(step) : OP_NONE;
+    for (int a = 0; a < NA; a++) begin
+      unique case (step)
+        3'd0: begin
+          left_m[a]  = cur_q[a];
+          right_m[a] = half_q[a];
+        end
+        3'd1: begin
+          left_m[a]  = half_q[a];
+          right_m[a] = full_q[a];
+        end
+        3'd2: begin
+          left_m[a]  = cur_q[a];
+          right_m[a] = cur_q[a];
+        end
+        3'd3: begin
+          left_m[a]  = half_q[a];
+          right_m[a] = half_q[a];
+        end
+        default: begin
+          left_m[a]  = full_q[a];
+          right_m[a] = full_q[a];
+        end
+      endcase
+    end
+  end
+
+  op_e op_p;
+  logic signed [PROD_W-1:0] prod_rr[NA];
+  logic signed [PROD_W-1:0] prod_ii[NA];
+  logic signed [PROD_W-1:0] prod_ir[NA];
+  logic signed [PROD_W-1:0] prod_ri[NA];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_p <= OP_NONE;
+    end else begin
+      op_p <= restart ? OP_NONE : op_m;
+    end
+  end
+
+  for (genvar a = 0; a < NA; a++) begin : g_ant
+    always_ff @(posedge clk) begin
+      prod_rr[a] <= PROD_W'(left_m[a].re * right_m[a].re);
+      prod_ii[a] <= PROD_W'(left_m[a].im * right_m[a].im);
+      prod_ir[a] <= PROD_W'(left_m[a].im * right_m[a].re);
+      prod_ri[a] <= PROD_W'(left_m[a].re * right_m[a].im);
+    end
+  end
+
+  // sum over antennas
+  op_e op_t;
+  logic signed [TERM_W+1:0] term_re;
+  logic signed [TERM_W+1:0] term_im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_t <= OP_NONE;
+    end else begin
+      op_t <= restart ? OP_NONE : op_p;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [TERM_W+1:0] sum_re;
+    logic signed [TERM_W+1:0] sum_im;
+    sum_re = '0;
+    sum_im = '0;
+    for (int a = 0; a < NA; a++) begin
+      sum_re = sum_re + (TERM_W + 2)'(prod_rr[a]) + (TERM_W + 2)'(prod_ii[a]);
+      sum_im = sum_im + (TERM_W + 2)'(prod_ir[a]) - (TERM_W + 2)'(prod_ri[a]);
+    end
+    term_re <= sum_re;
+    term_im <= sum_im;
+  end
+
+  // running sums
+  logic signed [ACC_W-1:0] acc_p_re;
+  logic signed [ACC_W-1:0] acc_p_im;
+  logic signed [ACC_W-1:0] acc_r1;
+  logic signed [ACC_W-1:0] acc_r2;
+  logic signed [ACC_W-1:0] term_re_ext;
+  logic signed [ACC_W-1:0] term_im_ext;
+  logic sums_ready;
+
+  assign term_re_ext = ACC_W'(term_re);
+  assign term_im_ext = ACC_W'(term_im);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_p_re   <= '0;
+      acc_p_im   <= '0;
+      acc_r1     <= '0;
+      acc_r2     <= '0;
+      sums_ready <= 1'b0;
+    end else if (restart) begin
+      acc_p_re   <= '0;
+      acc_p_im   <= '0;
+      acc_r1     <= '0;
+      acc_r2     <= '0;
+      sums_ready <= 1'b0;
+    end else begin
+      sums_ready <= (op_t == OP_R2_SUB);
+      unique case (op_t)
+        OP_P_ADD: begin
+          acc_p_re <= acc_p_re + term_re_ext;
+          acc_p_im <= acc_p_im + term_im_ext;
+        end
+        OP_P_SUB: begin
+          if (sub_enable) begin
+            acc_p_re <= acc_p_re - term_re_ext;
+            acc_p_im <= acc_p_im - term_im_ext;
+          end
+        end
+        OP_R1_ADD: acc_r1 <= acc_r1 + term_re_ext;
+        OP_R1R2: begin
+          if (sub_enable) acc_r1 <= acc_r1 - term_re_ext;
+          acc_r2 <= acc_r2 + term_re_ext;
+        end
+        OP_R2_SUB: begin
+          if (sub_enable) acc_r2 <= acc_r2 - term_re_ext;
+        end
+        default:   ;
+      endcase
+    end
+  end
+
+  // metric: |P|^2 x 2^16 >= threshold^2 x R1 x R2, after a common scale
+  logic [4:0] valid_m;
+  logic [SIDX_W-1:0] sidx_m[6];
+  logic [5:0] blank_m;
+  logic [5:0] full_m;
+  logic signed [ACC_W-1:0] p_re_m[6];
+  logic signed [ACC_W-1:0] p_im_m[6];
+  logic [SHIFT_BITS-1:0] norm_shift;
+  logic [SHIFT_BITS-1:0] norm_shift_q;
+  logic [ACC_W-1:0] r1_m1;
+  logic [ACC_W-1:0] r2_m1;
+  logic signed [NORM_W-1:0] p_re_n;
+  logic signed [NORM_W-1:0] p_im_n;
+  logic [EHALF_W-1:0] r1_n;
+  logic [EHALF_W-1:0] r2_n;
+  logic [SQ_W-1:0] sq_re;
+  logic [SQ_W-1:0] sq_im;
+  logic [SQ_W-1:0] energy;
+  logic nonzero_m3;
+  logic [SQ_W-1:0] power;
+  logic [15:0] thr_sq;
+  logic [CMP_W-1:0] thr_lo;
+  logic [CMP_W-1:0] thr_hi;
+  logic nonzero_m4;
+  logic [CMP_W-1:0] lhs;
+  logic [CMP_W-1:0] rhs;
+  logic nonzero_m5;
+
+  always_comb begin
+    logic [ACC_W-1:0] either;
+    either = acc_r1 | acc_r2;
+    norm_shift = '0;
+    for (int b = EHALF_W; b < ACC_W; b++) begin
+      if (either[b]) norm_shift = SHIFT_BITS'(b - EHALF_W + 1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_m <= '0;
+      thr_sq  <= '0;
+    end else begin
+      valid_m <= restart ? '0 : {valid_m[3:0], sums_ready};
+      thr_sq  <= threshold * threshold;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    // m0: snapshot and scale
+    sidx_m[0]    <= sidx_q;
+    blank_m[0]   <= blank_q;
+    full_m[0]    <= window_full;
+    p_re_m[0]    <= acc_p_re;
+    p_im_m[0]    <= acc_p_im;
+    r1_m1        <= acc_r1;
+    r2_m1        <= acc_r2;
+    norm_shift_q <= norm_shift;
+
+    // m1: normalized values
+    p_re_n       <= NORM_W'(p_re_m[0] >>> norm_shift_q);
+    p_im_n       <= NORM_W'(p_im_m[0] >>> norm_shift_q);
+    r1_n         <= EHALF_W'(r1_m1 >> norm_shift_q);
+    r2_n         <= EHALF_W'(r2_m1 >> norm_shift_q);
+
+    // m2: squares and energy product
+    sq_re        <= SQ_W'(p_re_n * p_re_n);
+    sq_im        <= SQ_W'(p_im_n * p_im_n);
+    energy       <= SQ_W'(r1_n * r2_n);
+    nonzero_m3   <= (r1_n != '0) && (r2_n != '0);
+
+    // m3: power and threshold products
+    power        <= sq_re + sq_im;
+    thr_lo       <= CMP_W'(thr_sq * energy[EHALF_W-1:0]);
+    thr_hi       <= CMP_W'(thr_sq * energy[SQ_W-1:EHALF_W]);
+    nonzero_m4   <= nonzero_m3;
+
+    // m4: both sides of the comparison
+    lhs          <= CMP_W'(power) << 16;
+    rhs          <= thr_lo + (thr_hi << EHALF_W);
+    nonzero_m5   <= nonzero_m4;
+
+    for (int s = 1; s < 6; s++) begin
+      sidx_m[s]  <= sidx_m[s-1];
+      blank_m[s] <= blank_m[s-1];
+      full_m[s]  <= full_m[s-1];
+      p_re_m[s]  <= p_re_m[s-1];
+      p_im_m[s]  <= p_im_m[s-1];
+    end
+  end
+
+  // m5: decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      metric_valid <= 1'b0;
+      metric_above <= 1'b0;
+    end else begin
+      metric_valid <= valid_m[4] && !restart;
+      metric_above <= nonzero_m5 && (lhs >= rhs);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    metric_full  <= full_m[4];
+    metric_blank <= blank_m[4];
+    metric_re    <= p_re_m[4];
+    metric_im    <= p_im_m[4];
+    metric_sidx  <= sidx_m[4];
+  end
+
+  // assertions
+  a_tap_rate :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) tap_valid |-> !busy);
+
+endmodule

@@ -1,0 +1,432 @@
+module lgn_xcorr
+  import lgn_pkg::*;
+#(
+    parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
+    parameter type xcorr_req_t = lgn_pkg::xcorr_req_t,
+    parameter type xcorr_rsp_t = lgn_pkg::xcorr_rsp_t,
+    parameter type burst_req_t = lgn_pkg::burst_req_t,
+    parameter type burst_beat_t = lgn_pkg::burst_beat_t
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              clear,
+    input  logic        [7:0] threshold,
+    input  logic        [7:0] window,
+    input  logic              req_valid,
+    output logic              req_ready,
+    input  xcorr_req_t        req,
+    output logic              rsp_valid,
+    output xcorr_rsp_t        rsp,
+    output logic              burst_req_valid,
+    input  logic              burst_req_ready,
+    output burst_req_t        burst_req,
+    input  logic              burst_valid,
+    output logic              burst_ready,
+    // only the sample, the end flag and the destination are used from a beat
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  burst_beat_t       burst
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned NA = CFG.num_ant;
+  localparam int unsigned IN_W = CFG.in_w;
+  localparam int unsigned REF_LEN = 64;
+  localparam int unsigned CORR_W = IN_W + 7;
+  localparam int unsigned TRUNC = (CORR_W > 18) ? CORR_W - 18 : 0;
+  localparam int unsigned TR_W = CORR_W - TRUNC;
+  localparam int unsigned POW_W = 2 * TR_W;
+  localparam int unsigned COMB_W = POW_W + 1;
+  localparam int unsigned ENERGY_W = 2 * IN_W + 12;
+  localparam int unsigned CMP_W = 64;
+  localparam int unsigned CAND_W = 8;
+  localparam int unsigned BEAT_W = 10;
+  localparam int unsigned OK_FACTOR = 12;
+  localparam int signed OFFSET_MIN = -(1 <<< (SHIFT_W - 1));
+  localparam int signed OFFSET_MAX = (1 <<< (SHIFT_W - 1)) - 1;
+
+  typedef enum logic [2:0] {
+    S_IDLE,
+    S_REQ,
+    S_RUN,
+    S_DRAIN,
+    S_THRESH,
+    S_CHECK,
+    S_RSP
+  } state_e;
+
+  typedef enum logic [1:0] {
+    PASS_STORE,
+    PASS_PEAK,
+    PASS_FIRST
+  } pass_e;
+
+  typedef struct packed {
+    logic signed [CORR_W-1:0] im;
+    logic signed [CORR_W-1:0] re;
+  } corr_t;
+
+  state_e state;
+  pass_e pass;
+  logic [2:0] drain_count;
+  xcorr_req_t req_q;
+  logic [CAND_W-1:0] cand_count;
+  logic signed [SHIFT_W-1:0] first_offset;
+  logic [LOG2N_W-1:0] burst_log2len;
+  logic [REF_LEN-1:0] sign_re;
+  logic [REF_LEN-1:0] sign_im;
+  logic [7:0] threshold_q;
+
+  // window placement
+  logic [CAND_W-1:0] cand_req;
+  logic signed [31:0] offset_start;
+  logic [LOG2N_W-1:0] log2len_req;
+
+  always_comb begin
+    int signed n_len;
+    int signed guard_samples;
+    int signed span;
+    cand_req      = (window == '0) ? CAND_W'(1) : window;
+    n_len         = 1 <<< req.ctx.log2n;
+    guard_samples = n_len >>> (2 + int'(req.ctx.guard));
+    offset_start  = (guard_samples >>> 1) - (n_len >>> 6) - (int'(cand_req) >>> 1);
+    if (offset_start < OFFSET_MIN) offset_start = OFFSET_MIN;
+    if (offset_start > OFFSET_MAX + 1 - int'(cand_req))
+      offset_start = OFFSET_MAX + 1 - int'(cand_req);
+    span = int'(cand_req) + REF_LEN - 1;
+    if (span <= 64) log2len_req = 4'd6;
+    else if (span <= 128) log2len_req = 4'd7;
+    else if (span <= 256) log2len_req = 4'd8;
+    else log2len_req = 4'd9;
+  end
+
+  lgn_preamble_ref_rom #(
+      .REF_LEN(REF_LEN)
+  ) u_ref_rom (
+      .log2n  (req_q.ctx.log2n),
+      .sign_re(sign_re),
+      .sign_im(sign_im)
+  );
+
+  // control
+  logic beat_take;
+  logic peak_found;
+  logic [COMB_W-1:0] peak;
+  logic [COMB_W+7:0] peak_scaled;
+  logic first_found;
+  logic [CAND_W-1:0] first_index;
+  logic [ENERGY_W-1:0] energy;
+  logic ok_q;
+
+  assign beat_take   = burst_valid && burst_ready;
+  assign req_ready   = (state == S_IDLE);
+  assign burst_ready = (state == S_RUN);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state         <= S_IDLE;
+      pass          <= PASS_STORE;
+      drain_count   <= '0;
+      req_q         <= '0;
+      cand_count    <= '0;
+      first_offset  <= '0;
+      burst_log2len <= '0;
+      threshold_q   <= '0;
+      peak_scaled   <= '0;
+      ok_q          <= 1'b0;
+    end else if (clear) begin
+      state       <= S_IDLE;
+      pass        <= PASS_STORE;
+      drain_count <= '0;
+      ok_q        <= 1'b0;
+    end else begin
+      unique case (state)
+        S_IDLE: begin
+          if (req_valid) begin
+            req_q         <= req;
+            cand_count    <= cand_req;
+            first_offset  <= SHIFT_W'(offset_start);
+            burst_log2len <= log2len_req;
+            threshold_q   <= threshold;
+            pass          <= (NA > 1) ? PASS_STORE : PASS_PEAK;
+            state         <= S_REQ;
+          end
+        end
+        S_REQ: begin
+          if (burst_req_ready) state <= S_RUN;
+        end
+        S_RUN: begin
+          if (beat_take && burst.last) begin
+            drain_count <= '0;
+            state       <= S_DRAIN;
+          end
+        end
+        S_DRAIN: begin
+          drain_count <= drain_count + 1'b1;
+          if (drain_count == 3'd5) begin
+            if (pass == PASS_STORE) begin
+              pass  <= PASS_PEAK;
+              state <= S_REQ;
+            end else if (pass == PASS_PEAK) begin
+              state <= S_THRESH;
+            end else begin
+              state <= S_CHECK;
+            end
+          end
+        end
+        S_THRESH: begin
+          peak_scaled <= peak * threshold_q;
+          pass        <= PASS_FIRST;
+          state       <= S_REQ;
+        end
+        S_CHECK: begin
+          ok_q  <= first_found && (peak != '0) &&
+              ((CMP_W'(peak) << (2 * TRUNC + 32'(burst_log2len))) >=
+               CMP_W'(energy) * CMP_W'(OK_FACTOR * REF_LEN));
+          state <= S_RSP;
+        end
+        default: state <= S_IDLE;
+      endcase
+    end
+  end
+
+  // burst requests
+  always_comb begin
+    burst_req_valid   = (state == S_REQ);
+    burst_req         = '0;
+    burst_req.start   = req_q.position + SIDX_W'(first_offset);
+    burst_req.log2len = burst_log2len;
+    burst_req.ant     = (pass == PASS_STORE) ? 1'b0 : 1'(NA - 1);
+    burst_req.dest    = DEST_XCORR;
+  end
+
+  // transposed sign correlator
+  logic signed [IN_W-1:0] x_re;
+  logic signed [IN_W-1:0] x_im;
+  corr_t partial[REF_LEN-1];
+  corr_t tap_term[REF_LEN];
+  logic [BEAT_W-1:0] beat_index;
+
+  assign x_re = IN_W'(burst.sample.re);
+  assign x_im = IN_W'(burst.sample.im);
+
+  always_comb begin
+    for (int k = 0; k < REF_LEN; k++) begin
+      logic signed [CORR_W-1:0] xr;
+      logic signed [CORR_W-1:0] xi;
+      xr = CORR_W'(x_re);
+      xi = CORR_W'(x_im);
+      unique case ({
+        sign_re[k], sign_im[k]
+      })
+        2'b00: begin
+          tap_term[k].re = xr + xi;
+          tap_term[k].im = xi - xr;
+        end
+        2'b01: begin
+          tap_term[k].re = xr - xi;
+          tap_term[k].im = xi + xr;
+        end
+        2'b10: begin
+          tap_term[k].re = xi - xr;
+          tap_term[k].im = -xi - xr;
+        end
+        default: begin
+          tap_term[k].re = -xr - xi;
+          tap_term[k].im = xr - xi;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_take) begin
+      partial[0] <= tap_term[0];
+      for (int k = 1; k < REF_LEN - 1; k++) begin
+        partial[k].re <= partial[k-1].re + tap_term[k].re;
+        partial[k].im <= partial[k-1].im + tap_term[k].im;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_index <= '0;
+    end else if (clear || (state != S_RUN)) begin
+      beat_index <= '0;
+    end else if (beat_take) begin
+      beat_index <= beat_index + 1'b1;
+    end
+  end
+
+  // c1: candidate output and beat energy
+  logic valid_c1;
+  logic energy_c1;
+  corr_t corr_c1;
+  logic [CAND_W-1:0] index_c1;
+  logic [2*IN_W:0] beat_energy;
+  logic cand_now;
+
+  assign cand_now = (beat_index >= BEAT_W'(REF_LEN - 1)) &&
+      (beat_index < BEAT_W'(REF_LEN - 1) + BEAT_W'(cand_count));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c1  <= 1'b0;
+      energy_c1 <= 1'b0;
+    end else begin
+      valid_c1  <= !clear && beat_take && cand_now;
+      energy_c1 <= !clear && beat_take && (pass != PASS_FIRST);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    corr_c1.re  <= partial[REF_LEN-2].re + tap_term[REF_LEN-1].re;
+    corr_c1.im  <= partial[REF_LEN-2].im + tap_term[REF_LEN-1].im;
+    index_c1    <= CAND_W'(beat_index - BEAT_W'(REF_LEN - 1));
+    beat_energy <= (2 * IN_W + 1)'(x_re * x_re) + (2 * IN_W + 1)'(x_im * x_im);
+  end
+
+  // c2: squares
+  logic valid_c2;
+  logic [CAND_W-1:0] index_c2;
+  logic signed [TR_W-1:0] trunc_re;
+  logic signed [TR_W-1:0] trunc_im;
+  logic [POW_W-1:0] square_re;
+  logic [POW_W-1:0] square_im;
+  logic [POW_W-1:0] power_c2;
+
+  assign trunc_re = TR_W'(corr_c1.re >>> TRUNC);
+  assign trunc_im = TR_W'(corr_c1.im >>> TRUNC);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c2 <= 1'b0;
+    end else begin
+      valid_c2 <= !clear && valid_c1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    index_c2  <= index_c1;
+    square_re <= POW_W'(trunc_re * trunc_re);
+    square_im <= POW_W'(trunc_im * trunc_im);
+  end
+
+  assign power_c2 = square_re + square_im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy <= '0;
+    end else if (clear || (state == S_IDLE)) begin
+      energy <= '0;
+    end else if (energy_c1) begin
+      energy <= energy + ENERGY_W'(beat_energy);
+    end
+  end
+
+  // antenna 0 powers kept for the combination
+  logic [POW_W-1:0] stored_power;
+
+  if (NA > 1) begin : g_store
+    logic ram_ce;
+    logic ram_we;
+    logic [CAND_W-1:0] ram_addr;
+
+    always_comb begin
+      if (pass == PASS_STORE) begin
+        ram_ce   = valid_c2;
+        ram_we   = 1'b1;
+        ram_addr = index_c2;
+      end else begin
+        ram_ce   = valid_c1;
+        ram_we   = 1'b0;
+        ram_addr = index_c1;
+      end
+    end
+
+    lgn_ram_sp #(
+        .WORDS(1 << CAND_W),
+        .WIDTH(POW_W)
+    ) u_power_ram (
+        .clk  (clk),
+        .ce   (ram_ce),
+        .we   (ram_we),
+        .addr (ram_addr),
+        .wmask('1),
+        .wdata(power_c2),
+        .rdata(stored_power)
+    );
+  end else begin : g_no_store
+    assign stored_power = '0;
+  end
+
+  // c3: combined power
+  logic valid_c3;
+  logic [CAND_W-1:0] index_c3;
+  logic [COMB_W-1:0] comb_c3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c3 <= 1'b0;
+    end else begin
+      valid_c3 <= !clear && valid_c2 && (pass != PASS_STORE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    index_c3 <= index_c2;
+    comb_c3  <= COMB_W'(power_c2) + COMB_W'(stored_power);
+  end
+
+  // c4: peak, then the earliest candidate above the fraction of it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak        <= '0;
+      peak_found  <= 1'b0;
+      first_found <= 1'b0;
+      first_index <= '0;
+    end else if (clear || (state == S_IDLE)) begin
+      peak        <= '0;
+      peak_found  <= 1'b0;
+      first_found <= 1'b0;
+      first_index <= '0;
+    end else if (valid_c3) begin
+      if (pass == PASS_PEAK) begin
+        peak_found <= 1'b1;
+        if (comb_c3 > peak) peak <= comb_c3;
+      end else if (!first_found && ({comb_c3, 8'd0} >= peak_scaled)) begin
+        first_found <= 1'b1;
+        first_index <= index_c3;
+      end
+    end
+  end
+
+  // response
+  logic signed [SHIFT_W:0] offset_sum;
+
+  assign offset_sum = (SHIFT_W + 1)'(first_offset) + (SHIFT_W + 1)'({1'b0, first_index});
+
+  always_comb begin
+    rsp_valid    = (state == S_RSP);
+    rsp          = '0;
+    rsp.ok       = ok_q;
+    rsp.offset   = SHIFT_W'(offset_sum);
+    rsp.position = req_q.position + SIDX_W'(offset_sum);
+  end
+
+  // assertions
+  a_beat_dest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_valid && burst_ready |-> burst.dest == DEST_XCORR);
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      burst_req_valid && !burst_req_ready && !clear |=> burst_req_valid && $stable(
+      burst_req
+  ));
+  a_first_after_peak :
+  assert property (@(posedge clk) disable iff (!rst_n) first_found |-> peak_found);
+  a_offset_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && rsp.ok |-> int'(offset_sum) <= OFFSET_MAX && int'(offset_sum) >= OFFSET_MIN);
+
+endmodule
