@@ -68,14 +68,14 @@ module lgn_sample_buffer
   endfunction
 
   function automatic cplx_t unpack_sample(logic [2*InW-1:0] lane);
-    cplx_t sample;
+    cplx_t value;
     logic signed [InW-1:0] re;
     logic signed [InW-1:0] im;
     re = lane[InW-1:0];
     im = lane[2*InW-1:InW];
-    sample.re = DATA_W'(re);
-    sample.im = DATA_W'(im);
-    return sample;
+    value.re = DATA_W'(re);
+    value.im = DATA_W'(im);
+    return value;
   endfunction
 
   function automatic pair_t unpack_pair(packed_pair_t packed_bits);
@@ -358,7 +358,7 @@ module lgn_sample_buffer
 
   assign head_lane = fifo_mem[fifo_rd_ptr][beat_sidx[0]];
   // the first beat waits for a few words in hand, so the slots of a pair cannot starve the burst
-  assign burst_valid = burst_busy && (fifo_count != '0) &&
+  assign burst_valid = burst_busy && !clear && (fifo_count != '0) &&
       (primed || fifo_count >= FifoCountW'(PrimeWords) || (words_left == '0 && !burst_pending));
   assign beat_fire = burst_valid && burst_ready;
   assign beat_last = (beats_left == LenW'(1));

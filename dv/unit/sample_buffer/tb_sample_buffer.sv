@@ -223,6 +223,7 @@ module tb_sample_buffer;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
+      if (rst_n && burst_valid) fail("beat presented during clear");
       burst_open   <= 1'b0;
       rate_started <= 1'b0;
     end else begin
