@@ -96,7 +96,7 @@ are taken at the first sample of each window.
    * - ``target``
      - 8
      - 0.25 dB
-     - 60 (-15 dBFS)
+     - 64 (-16 dBFS)
      - target mean power, below full scale
    * - ``clip_level``
      - 8
@@ -112,7 +112,7 @@ are taken at the first sample of each window.
    * - ``decay_step``
      - 4
      - dB
-     - 2
+     - 1
      - largest step up. 0 turns the decay off
    * - ``window_log2``
      - 8
@@ -127,7 +127,7 @@ are taken at the first sample of each window.
    * - ``delay``
      - 4
      - samples
-     - 2
+     - 4
      - samples after the strobe that the gain stage still takes at the old
        code
    * - ``init_gain``
