@@ -89,8 +89,10 @@ before the first frame (3,000 samples) and after the last.
        the per-carrier Es/N0 on data carriers
    * - gain stage
      - input level in dBFS at gain code 0 plus the gain code in dB. A code
-       given with ``gain_update`` takes effect 4 samples later and ramps
-       linearly over 16 samples
+       given with ``gain_update`` applies from the fifth sample after the
+       strobe, which matches the DELAY reset value of 4. The step is
+       immediate unless ``+gain_settle=N`` makes it a linear ramp over N
+       samples
    * - ADC
      - rounded to IN_W bits and clipped to the signed range, clips counted
 
@@ -222,11 +224,21 @@ Cover points
 Status of the reference models
 ------------------------------
 
-The top-level checks above need no bit-accurate model, and only they are
-built. The bit-accurate transaction model of the whole receiver and the
-floating-point receiver for the MER targets are not written yet, so the
+The top-level checks above need no bit-accurate model. The bit-accurate
+transaction model of the receiver is being built from the end of the chain.
+It holds the combiner, equalizer and demapper of the Pass pipeline section
+(``dv/model/lgn_pass_model.cc``), for one carrier at a time, with every
+rounding and saturation step as specified. Its self-test runs at the start
+of every test. On flat channels with noise variances 0.01 and 0.1 it gives a
+combined MER of 20.40 to 20.44 dB against a sum of branch SNRs of 20.41 dB,
+it returns the sent bits and expected symbols for clean points of every
+constellation, and it marks a deep fade unreliable. The units ahead of the
+pass pipeline and the header decoder are not modelled yet, so the model is
+not yet compared with the receiver's output.
+
+The floating-point receiver for the MER targets is not written, so the
 post-equalizer and combined MER targets and the detection-rate targets are
-not measured.
+not measured at the top level.
 
 Register binding
 ----------------

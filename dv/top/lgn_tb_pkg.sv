@@ -4,6 +4,7 @@ package lgn_tb_pkg;
 
   // radio model
   import "DPI-C" function int lgn_model_selftest();
+  import "DPI-C" function int lgn_pass_model_selftest(int verbose);
   import "DPI-C" function void lgn_model_init(int seed, int num_ant, int in_w);
   import "DPI-C" function void lgn_model_channel(int ant, real snr_db, real level_db);
   import "DPI-C" function void lgn_model_clear_paths(int ant);

@@ -85,6 +85,7 @@ module tb_top;
   int guard = int'(GUARD_1_16);
   int iterations = 0;
   int time_interp = 1;
+  int gain_settle = 0;
   int num_frames = 3;
   int fixed_num_data = 0;
   int fixed_const = -1;
@@ -102,7 +103,7 @@ module tb_top;
     env.channel.guard_samples = guard_len(1 << frame_log2n, guard_e'(frame_guard));
     if (!env.channel.randomize()) fail("channel randomization failed");
     env.channel.apply(NUM_ANT, frame_log2n);
-    lgn_model_gain_stage(4, 16);
+    lgn_model_gain_stage(4, gain_settle);
     $display("channel: %s", env.channel.describe());
   endtask
 
@@ -394,6 +395,7 @@ module tb_top;
     void'($value$plusargs("guard=%d", guard));
     void'($value$plusargs("iterations=%d", iterations));
     void'($value$plusargs("time_interp=%d", time_interp));
+    void'($value$plusargs("gain_settle=%d", gain_settle));
     void'($value$plusargs("frames=%d", num_frames));
     void'($value$plusargs("num_data=%d", fixed_num_data));
     void'($value$plusargs("const=%d", fixed_const));
@@ -409,6 +411,8 @@ module tb_top;
     lgn_model_init(seed, NUM_ANT, IN_W);
     errors = lgn_model_selftest();
     if (errors != 0) fail($sformatf("radio model self-test: %0d errors", errors));
+    errors = lgn_pass_model_selftest(0);
+    if (errors != 0) fail($sformatf("pass model self-test: %0d errors", errors));
 
     env = new(ctl, in_if, out_if, apb_if, NUM_ANT, N_MAX, IN_W);
     begin

@@ -1,0 +1,316 @@
+#include "lgn_pass_model.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <random>
+
+#include "lgn_waveform.h"
+
+namespace lgn {
+
+namespace {
+
+int64_t floor_shift(int64_t value, int shift) {
+  if (shift <= 0) return value * (int64_t(1) << -shift);
+  return value >> shift;
+}
+
+int64_t clamp64(int64_t value, int64_t low, int64_t high) {
+  return std::min(std::max(value, low), high);
+}
+
+int floor_div2(int value) { return value >= 0 ? value / 2 : -((-value + 1) / 2); }
+
+int floor_log2(int64_t value) {
+  int result = -1;
+  while (value > 0) {
+    value >>= 1;
+    result++;
+  }
+  return result;
+}
+
+int noise_table(int index) {
+  int odd = index >> 6;
+  int i = index & 63;
+  double scale = (1.0 + (2.0 * i + 1.0) / 128.0) * (odd ? 2.0 : 1.0);
+  return static_cast<int>(std::lround(32768.0 / std::sqrt(scale)));
+}
+
+int theta(int magnitude) {
+  return std::min(255, static_cast<int>(std::lround(256.0 * std::tanh(magnitude / 4.0))));
+}
+
+int signed_theta(int q) { return q < 0 ? -theta(-q) : theta(q); }
+
+struct DemapConstants {
+  int cu;
+  int cp;
+  int ce;
+  int cx;
+  int lanes;
+};
+
+const DemapConstants &demap_constants(int constellation) {
+  static const DemapConstants table[4] = {
+      {5793, 32768, 1, 5793, 2},
+      {12953, 52429, -2, 2591, 4},
+      {26545, 49932, -4, 1264, 6},
+      {4096, 32768, 2, 8192, 1},
+  };
+  return table[constellation];
+}
+
+// metrics of one axis: sign bit, first and second Gray bit
+void axis_metrics(int constellation, int64_t u, int64_t p, int64_t out[3]) {
+  const int64_t v = u < 0 ? -u : u;
+  const int64_t t = p * v;
+  auto mu = [&](int64_t k, int64_t n) { return k * t - n * p * 2048; };
+  int64_t sign_metric;
+  out[1] = 0;
+  out[2] = 0;
+  if (constellation == 1) {
+    sign_metric = v <= 4096 ? mu(4, 0) : mu(8, 8);
+    out[1] = mu(4, 8);
+  } else if (constellation == 2) {
+    if (v <= 4096)
+      sign_metric = mu(4, 0);
+    else if (v <= 8192)
+      sign_metric = mu(8, 8);
+    else if (v <= 12288)
+      sign_metric = mu(12, 24);
+    else
+      sign_metric = mu(16, 48);
+    if (v <= 4096)
+      out[1] = mu(8, 24);
+    else if (v <= 12288)
+      out[1] = mu(4, 16);
+    else
+      out[1] = mu(8, 40);
+    out[2] = v <= 8192 ? -mu(4, 8) : mu(4, 24);
+  } else {
+    sign_metric = mu(4, 0);
+  }
+  out[0] = u < 0 ? -sign_metric : sign_metric;
+}
+
+}  // namespace
+
+PassResult pass_carrier(const PassCarrier &in) {
+  PassResult r{};
+  const int ants = in.num_ant;
+
+  // noise scale and scaled values
+  int64_t ys_re[2], ys_im[2], hs_re[2], hs_im[2];
+  int g[2], d[2];
+  for (int a = 0; a < ants; a++) {
+    int e_field = static_cast<int>((in.noise_var[a] >> 10) & 63);
+    int exponent = e_field >= 32 ? e_field - 64 : e_field;
+    int mantissa = static_cast<int>(in.noise_var[a] & 1023);
+    int scale = noise_table(64 * (exponent & 1) + mantissa / 16);
+    ys_re[a] = floor_shift(int64_t(in.y_re[a]) * scale + 16384, 15);
+    ys_im[a] = floor_shift(int64_t(in.y_im[a]) * scale + 16384, 15);
+    hs_re[a] = floor_shift(int64_t(in.h_re[a]) * scale + 16384, 15);
+    hs_im[a] = floor_shift(int64_t(in.h_im[a]) * scale + 16384, 15);
+    g[a] = 2 * (in.h_exp - floor_div2(exponent));
+    d[a] = in.y_exp[a] - in.h_exp;
+  }
+  int big_g = g[0], big_d = d[0];
+  for (int a = 1; a < ants; a++) {
+    big_g = std::max(big_g, g[a]);
+    big_d = std::max(big_d, d[a]);
+  }
+
+  // products, alignment and sum
+  int64_t z_re = 0, z_im = 0, power = 0;
+  for (int a = 0; a < ants; a++) {
+    int64_t p_re = hs_re[a] * ys_re[a] + hs_im[a] * ys_im[a];
+    int64_t p_im = hs_re[a] * ys_im[a] - hs_im[a] * ys_re[a];
+    int64_t q = hs_re[a] * hs_re[a] + hs_im[a] * hs_im[a];
+    int align = std::min(40, big_g - g[a] + big_d - d[a]);
+    z_re += floor_shift(p_re, align);
+    z_im += floor_shift(p_im, align);
+    power += floor_shift(q, std::min(40, big_g - g[a]));
+  }
+
+  // normalization and floor
+  if (power == 0) return r;
+  const int log_p = floor_log2(power);
+  const int k = log_p - 15;
+  const int64_t m = floor_shift(power, k);
+  if (log_p + big_g < -6) return r;
+  r.m = static_cast<int>(m);
+  r.rho_exp = k + big_g;
+  r.reliable = true;
+  r.csi = static_cast<int>(clamp64(8 * (log_p + big_g + 8) + ((m >> 12) & 7), 1, 255));
+
+  // numerator, reciprocal and equalized symbol
+  const int s = static_cast<int>(clamp64(big_d - k - 4, -40, 20));
+  const int64_t w_re = clamp64(floor_shift(z_re, -s), -(1 << 17), (1 << 17) - 1);
+  const int64_t w_im = clamp64(floor_shift(z_im, -s), -(1 << 17), (1 << 17) - 1);
+  const int index = static_cast<int>((m >> 9) & 63);
+  const int64_t seed = std::lround(65536.0 / (1.0 + (index + 0.5) / 64.0));
+  const int64_t e = m * seed;
+  const int64_t f = floor_shift((int64_t(1) << 32) - e, 16);
+  const int64_t r1 = std::min<int64_t>(65535, floor_shift(seed * f, 15));
+  r.x_re = static_cast<int>(clamp64(floor_shift(w_re * r1 + 32768, 16), -32768, 32767));
+  r.x_im = static_cast<int>(clamp64(floor_shift(w_im * r1 + 32768, 16), -32768, 32767));
+
+  if (in.erase) {
+    PassResult erased{};
+    return erased;
+  }
+
+  // demapper
+  const DemapConstants &c = demap_constants(in.constellation);
+  const int64_t u_re = clamp64(floor_shift(int64_t(r.x_re) * c.cu + 2048, 12), -32768, 32767);
+  const int64_t u_im = clamp64(floor_shift(int64_t(r.x_im) * c.cu + 2048, 12), -32768, 32767);
+  const int64_t scale_p = floor_shift(m * c.cp, 16);
+  const int scale_s = r.rho_exp + c.ce - 11;
+  int64_t metrics_re[3], metrics_im[3];
+  const int axis_constellation = in.constellation == PASS_BPSK ? 0 : in.constellation;
+  axis_metrics(axis_constellation, u_re, scale_p, metrics_re);
+  axis_metrics(axis_constellation, u_im, scale_p, metrics_im);
+
+  int64_t lanes[6] = {0, 0, 0, 0, 0, 0};
+  const int half = c.lanes == 1 ? 1 : c.lanes / 2;
+  for (int i = 0; i < half; i++) {
+    lanes[i] = metrics_re[i];
+    if (c.lanes > 1) lanes[half + i] = metrics_im[i];
+  }
+
+  for (int lane = 0; lane < c.lanes; lane++) {
+    int64_t value;
+    if (scale_s >= 0) {
+      value = lanes[lane] * (int64_t(1) << std::min(scale_s, 8));
+    } else {
+      int n = std::min(-scale_s, 40);
+      value = floor_shift(lanes[lane] + (int64_t(1) << (n - 1)), n);
+    }
+    if (value > 31 || value < -31) r.saturated = true;
+    r.llr[lane] = static_cast<int>(clamp64(value, -31, 31));
+    if (lane == 0) r.soft = static_cast<int>(clamp64(value, -127, 127));
+  }
+
+  // expected symbol and reliability
+  auto axis_expected = [&](const int *q) {
+    int64_t magnitude = 256;
+    if (in.constellation == 1) magnitude = 512 + signed_theta(q[1]);
+    if (in.constellation == 2)
+      magnitude = 1024 + floor_shift(int64_t(signed_theta(q[1])) * (512 + signed_theta(q[2])), 8);
+    return static_cast<int>(floor_shift(int64_t(signed_theta(q[0])) * magnitude * c.cx, 16));
+  };
+  r.expected_re = axis_expected(&r.llr[0]);
+  r.expected_im = in.constellation == PASS_BPSK ? 0 : axis_expected(&r.llr[half]);
+  r.reliability = 255;
+  for (int lane = 0; lane < c.lanes; lane++)
+    r.reliability = std::min(r.reliability, theta(std::abs(r.llr[lane])));
+  return r;
+}
+
+}  // namespace lgn
+
+namespace {
+
+// noise variance field for a variance given in the units of abs(Y)^2
+unsigned encode_noise_var(double variance) {
+  int exponent = static_cast<int>(std::floor(std::log2(variance)));
+  int mantissa = static_cast<int>(std::lround((variance / std::ldexp(1.0, exponent) - 1.0) * 1024.0));
+  if (mantissa > 1023) mantissa = 1023;
+  return (static_cast<unsigned>(exponent & 63) << 10) | static_cast<unsigned>(mantissa);
+}
+
+}  // namespace
+
+extern "C" {
+
+// Runs the combiner and demapper model on flat channels with independent
+// noise and checks it against the waveform's bits and the sum of branch SNRs.
+int lgn_pass_model_selftest(int verbose) {
+  std::mt19937_64 rng(5);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  std::uniform_int_distribution<unsigned> word(0, 63);
+  int errors = 0;
+
+  const double variances[2] = {0.01, 0.1};
+  const double branch_sum_db = 10.0 * std::log10(1.0 / variances[0] + 1.0 / variances[1]);
+  for (int constellation = 0; constellation < 3; constellation++) {
+    const int bits_per = lgn::bits_per_carrier(constellation);
+    double error_power = 0.0;
+    int carriers = 20000;
+    int bit_errors = 0;
+    for (int n = 0; n < carriers; n++) {
+      unsigned bits = word(rng) & ((1u << bits_per) - 1);
+      lgn::cplx point = lgn::map_point(constellation, bits);
+      lgn::PassCarrier in{};
+      in.num_ant = 2;
+      in.constellation = constellation;
+      in.h_exp = -12;
+      for (int a = 0; a < 2; a++) {
+        double angle = 2.0 * M_PI * (a ? 0.31 : 0.77);
+        lgn::cplx h = std::polar(1.0, angle);
+        double sigma = std::sqrt(variances[a] / 2.0);
+        lgn::cplx y = h * point + lgn::cplx(sigma * normal(rng), sigma * normal(rng));
+        in.y_exp[a] = -12;
+        in.y_re[a] = static_cast<int>(std::lround(y.real() * 4096.0));
+        in.y_im[a] = static_cast<int>(std::lround(y.imag() * 4096.0));
+        in.h_re[a] = static_cast<int>(std::lround(h.real() * 4096.0));
+        in.h_im[a] = static_cast<int>(std::lround(h.imag() * 4096.0));
+        in.noise_var[a] = encode_noise_var(variances[a]);
+      }
+      lgn::PassResult r = lgn::pass_carrier(in);
+      lgn::cplx x(r.x_re / 2048.0, r.x_im / 2048.0);
+      error_power += std::norm(x - point);
+      if (constellation == 0) {
+        for (int lane = 0; lane < bits_per; lane++)
+          bit_errors += (r.llr[lane] < 0) != static_cast<int>((bits >> lane) & 1);
+      }
+    }
+    double mer_db = 10.0 * std::log10(carriers / error_power);
+    if (verbose)
+      std::printf("pass model: constellation %d mer %.2f dB, sum of branch snrs %.2f dB\n",
+                  constellation, mer_db, branch_sum_db);
+    if (std::fabs(mer_db - branch_sum_db) > 0.5) errors++;
+    if (bit_errors > 0) errors++;
+  }
+
+  // a clean point in each constellation gives the sent bits with full-scale llrs
+  for (int constellation = 0; constellation < 3; constellation++) {
+    const int bits_per = lgn::bits_per_carrier(constellation);
+    for (unsigned bits = 0; bits < (1u << bits_per); bits++) {
+      lgn::cplx point = lgn::map_point(constellation, bits);
+      lgn::PassCarrier in{};
+      in.num_ant = 1;
+      in.constellation = constellation;
+      in.h_exp = -12;
+      in.y_exp[0] = -12;
+      in.y_re[0] = static_cast<int>(std::lround(point.real() * 4096.0));
+      in.y_im[0] = static_cast<int>(std::lround(point.imag() * 4096.0));
+      in.h_re[0] = 4096;
+      in.noise_var[0] = encode_noise_var(0.001);
+      lgn::PassResult r = lgn::pass_carrier(in);
+      for (int lane = 0; lane < bits_per; lane++)
+        if ((r.llr[lane] < 0) != static_cast<int>((bits >> lane) & 1) || r.llr[lane] == 0) errors++;
+      for (int lane = bits_per; lane < 6; lane++)
+        if (r.llr[lane] != 0) errors++;
+      double expected_error = std::abs(lgn::cplx(r.expected_re / 8192.0, r.expected_im / 8192.0) - point);
+      if (expected_error > 0.02) errors++;
+    }
+  }
+
+  // a deep fade on the only antenna is unreliable
+  lgn::PassCarrier fade{};
+  fade.num_ant = 1;
+  fade.h_exp = -12;
+  fade.y_exp[0] = -12;
+  fade.y_re[0] = 100;
+  fade.h_re[0] = 8;
+  fade.noise_var[0] = encode_noise_var(0.01);
+  lgn::PassResult faded = lgn::pass_carrier(fade);
+  if (faded.reliable || faded.csi != 0 || faded.llr[0] != 0) errors++;
+
+  return errors;
+}
+
+}  // extern "C"
