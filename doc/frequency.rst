@@ -1,0 +1,244 @@
+Frequency recovery
+==================
+
+The frequency recovery holds the receiver's frequency word and derotates
+every burst beat on its way from the sample buffer to the FFT or the
+cross-correlator. It takes the fractional carrier frequency offset (CFO) from
+the detector, finds the integer CFO in the preamble spectrum, and tracks the
+residual offset from the pilot reports. It is built from the NCO
+(``lgn_nco``), the CORDIC rotator (``lgn_cordic_rotate``) and the integer
+search (``lgn_cfo_search``), joined in ``lgn_freq_recovery``.
+
+Frequency word and phase anchor
+-------------------------------
+
+The frequency word F is a signed 32-bit number in cycles per sample times
+2^32. The phase of sample index n is
+
+   phase(n) = anchor_phase + F (n - anchor_index)  mod 2^32
+
+where the anchor is a sample index and the phase there. The product uses the
+modular difference of the 32-bit indices, and only its low 32 bits are kept.
+The rotator multiplies the sample by exp(-j 2 pi phase(n) / 2^32), which
+removes an offset of e carrier spacings when F = e 2^32 / N.
+
+The three events that change F are listed below in order of priority. They
+take effect in the clock after the event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - F
+     - anchor
+   * - ``clear``
+     - ``cfo_init``
+     - index 0, phase 0, pending tracking correction dropped
+   * - ``set_valid``
+     - ``cfo_init`` + (sign-extended ``set.frac_cfo`` << (17 - log2 N))
+     - index ``set.position``, phase 0, pending tracking correction dropped
+   * - integer search done with ``ok``
+     - F + (sign-extended m << (32 - log2 N))
+     - unchanged
+   * - tracking correction applied
+     - F + D
+     - moved first, as described under Tracking
+
+At ``set_valid`` the size N is taken from ``search_ctx.log2n``. The sequencer
+holds its captured frame context on that port, and the detection was made at
+that size. The fractional term is ``frac_cfo`` / 2^15 spacings divided by N,
+which is the shift by 17 - log2 N. Because the integer update keeps the
+anchor, the preamble read again after the search and every later symbol see
+the total offset removed with no phase added at the anchor. The preamble FFT
+window starts at the anchor.
+
+After reset F is 0 and the anchor is at index 0 with phase 0. The sequencer
+is expected to clear the datapath before the first acquisition.
+
+Phase of a burst
+----------------
+
+A burst is consecutive sample indices of one antenna. The phase of its first
+beat is computed from the anchor with a three-stage pipelined multiply (the
+low 32 bits of a 32 x 32 product from three 16 x 16 partial products). Each
+later beat of the burst adds the F latched at the first beat. Both give
+phase(n) exactly, so the reference model may use the formula. A frequency
+change in mid-burst applies from the next burst.
+
+A first beat is held at the input while another first beat is in the two
+multiply stages, so an anchor move always completes before the next burst
+reads the anchor. Bursts are at least 32 beats long, so this never stalls in
+practice.
+
+Tracking
+--------
+
+While ``track_enable`` is high, every ``report_valid`` with ``report.bad`` low
+adds
+
+   D = (cpe x track_gain) >>> 4
+
+to a pending correction, where ``cpe`` is the signed 16-bit
+``report.cpe`` (+pi = 2^15), ``track_gain`` is read as unsigned, the product
+is 33 bits signed, and the shift is arithmetic (rounding toward minus
+infinity). Several reports before the next burst add up.
+
+The pending correction is applied when the first beat of the next FFT burst
+of antenna 0 reaches the phase stage. That beat's phase is computed with the
+old F and old anchor. The anchor then moves to that beat (its index and that
+phase), F becomes F + D, and the rest of the burst advances by the new F.
+The phase of every later sample is therefore continuous at the anchor, and
+the old and new phase laws agree there exactly. Bursts of antenna 1 and
+cross-correlation bursts never move the anchor. A report in the same clock as
+a set or an integer update waits for the next FFT burst of antenna 0.
+
+With a symbol period of N + G samples, a residual offset of f cycles per
+sample gives a phase advance of 2^16 f (N + G) per symbol in ``cpe`` units,
+so a deadbeat correction needs a gain of 2^20 / (N + G). This is 963 at
+N = 1024 and 3855 at N = 256, both with a 1/16 guard. A loop gain of a
+quarter to a half of that is a reasonable start.
+
+CORDIC rotator
+--------------
+
+The rotator is a pipeline of 21 stages at one beat per clock. Its input is the
+16-bit raw sample (IN_W bits sign-extended) and its output is in the same
+units.
+
+1. Rotation angle. a = -phase mod 2^32. The quadrant is
+   q = ((a + 2^29) >> 30) mod 4, and the residual r = a - q 2^30, read as a
+   signed 32-bit number, lies in [-2^29, 2^29). The residual angle is
+   z0 = r >>> 6, in units of 2^-26 cycle.
+2. Quadrant rotation, exact. The input is widened to 24 bits and scaled by
+   2^6 (x = re 2^6, y = im 2^6), then turned by q quarter turns:
+   q = 1 gives (-y, x), q = 2 gives (-x, -y), q = 3 gives (y, -x).
+3. Eighteen micro-rotations, i = 0 to 17. When z >= 0:
+   x' = x - (y >>> i), y' = y + (x >>> i), z' = z - A[i]. Otherwise:
+   x' = x + (y >>> i), y' = y - (x >>> i), z' = z + A[i]. All shifts are
+   arithmetic. A[i] = round(atan(2^-i) 2^26 / (2 pi)), which gives
+   8388608, 4952084, 2616545, 1328199, 666677, 333664, 166872, 83441, 41721,
+   20861, 10430, 5215, 2608, 1304, 652, 326, 163, 81.
+4. Gain compensation. x and y are multiplied by 159188, which is
+   round(2^18 / 1.646760) for 18 iterations.
+5. Rounding and saturation. out = (p + 2^23) >>> 24 for each product p,
+   saturated to [-32768, 32767].
+
+Over 20,000 random samples and phases, including full-scale corners, the
+output stays below 0.9 LSB (vector error) of the exact rotation clipped to the
+16-bit range in every seed run.
+
+Beats keep their other fields (tag, sidx, ant, dest, first, last) and leave on
+``fft`` when ``dest`` is DEST_FFT or on ``xcorr`` when it is DEST_XCORR. The
+whole pipeline (three NCO stages and 21 rotator stages, 24 clocks of latency)
+advances when its output is empty or taken, so ``in_ready`` is low while the
+output waits on its destination.
+
+Integer CFO search
+------------------
+
+A ``search_req`` names the symbol-buffer slot of the preamble spectrum and its
+frame context. The search reads the N bins once, in frequency order from bin
+N/2 (k = -N/2) up to bin N/2 - 1, at address slot x N_MAX + bin, one request
+per clock while ``rd_ready`` is high. Responses come back in order, both
+antennas in one word.
+
+Differential products are formed for every even k from -N/2 to N/2 - 4:
+
+   D[k] = sum over antennas of Y_a[k] conj(Y_a[k + 2])
+
+with exact 33-bit products, summed to 34 bits, then shifted right by 12
+(arithmetic) to 22 bits. The known sequence is s[i] = (1 - 2 p[i])
+(1 - 2 p[i + 1]) for i = 0 to 3N/8 - 1, with p the preamble sequence of the
+waveform. For each of the 17 offsets m = -16, -14, ..., 16 a 32-bit complex
+accumulator sums
+
+   C[m] = sum over i of s[i] D[2i - 3N/8 + m]
+
+over the terms whose D was formed. The sign for all 17 offsets comes from one
+sliding window on the preamble generator, so no table is stored.
+
+After the last response the accumulators are scaled by a common shift: with
+B the highest set bit over all 34 magnitudes (ones' complement for negative
+values), the shift is B - 14 when B >= 15, else 0, and each part is shifted
+right arithmetically to 16 bits. The powers are |C|^2 = re^2 + im^2 (32 bits
+unsigned). The offsets are scanned from m = -16 upward, keeping the largest
+power (the first one wins a tie) and the largest of the others.
+
+.. list-table:: Search result
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``search_done.offset``
+     - m of the largest power
+   * - ``search_done.ok``
+     - largest power nonzero and at least twice the second largest
+
+The criterion of 3 dB passes most frames at 0 dB per antenna and rejects
+about nine in ten noise-only spectra. The cross-correlation then rejects what
+is left. With ``rd_ready`` high throughout, the search answers about N + 45 clocks
+after its request. At N = 32 and 64 the band with the search range exceeds
+N/2, and offsets whose terms fall outside the bins read are evaluated on the
+remaining terms only.
+
+Clear
+-----
+
+``clear`` empties the rotator pipeline, stops the search (its result is not
+sent), drops any pending tracking correction, loads ``cfo_init`` into F and
+puts the anchor at index 0 with phase 0.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - use
+   * - ``cfo_init``, ``track_gain``
+     - in
+     - configuration fields of the same names
+   * - ``set_valid``, ``set``
+     - in
+     - detection taken up by the sequencer (position, fractional CFO)
+   * - ``in_valid``, ``in_ready``, ``in``
+     - in
+     - burst beats from the sample buffer
+   * - ``fft_valid``, ``fft_ready``, ``fft``
+     - out
+     - derotated beats with ``dest`` DEST_FFT
+   * - ``xcorr_valid``, ``xcorr_ready``, ``xcorr``
+     - out
+     - derotated beats with ``dest`` DEST_XCORR
+   * - ``search_req_valid``, ``search_req_ready``, ``search_slot``, ``search_ctx``
+     - in
+     - integer search request; ``search_ctx.log2n`` is also read at ``set_valid``
+   * - ``search_done_valid``, ``search_done``
+     - out
+     - one-clock result pulse
+   * - ``rd_valid``, ``rd_ready``, ``rd``, ``rsp_valid``, ``rsp``
+     - out, in
+     - symbol-buffer read port b
+   * - ``track_enable``, ``report_valid``, ``report``
+     - in
+     - pilot reports (``cpe`` and ``bad`` are used)
+   * - ``cfo``
+     - out
+     - current F for the status register
+
+Verification
+------------
+
+The unit testbench (dv/unit/freq_recovery) checks every output beat bit for
+bit against a reference NCO and rotator written from this section, with
+random backpressure, bursts of both antennas and both destinations, and a
+32-bit index wrap. It measures the rotator against an exact rotation,
+runs the integer search at m = -16 and +16 at N = 256 and 1024 and at
+intermediate offsets with noise, checks the frequency word after each
+update, counts ``ok`` on noise-only spectra, and feeds a tone through eight
+contiguous bursts with three tracking updates, measuring the largest change
+of the sample-to-sample phase step at the derotator output (0.0021 rad, the
+quantization of a 1000-LSB tone). A clear in mid-burst is checked to leave
+nothing in the pipeline.
