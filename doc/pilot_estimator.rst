@@ -401,8 +401,9 @@ the seed walk, the stream and the report walk to idle within one clock,
 drops ``chest_valid`` and any report in progress, and forgets the preamble
 and the CFO and timing results. The pilot memories, edge store and
 reference exponents keep their contents, which the next frame's seed and
-pilots overwrite before any stream reads them. ``chest_req_ready`` is high
-in the first clock after a clear.
+pilots overwrite before any stream reads them. A reset also sets the
+reference exponents to 0. ``chest_req_ready`` is low while ``rst_n`` is low
+or ``clear`` is high, and high in the first clock after either ends.
 
 Verification
 ------------
@@ -434,7 +435,13 @@ a frame.
        and signaling pilots, then the next frame with time interpolation off
      - the two banks, both anchor modes
    * - clear after 40 beats of a stalled stream
-     - valid dropped, request ready, the next stream complete
+     - valid dropped, a request taken in the first clock after the clear,
+       the stream complete
+   * - clear in the seed walk, then a whole frame on the same bank
+     - a new seed after the clear
+   * - reset in a stream and in a report walk
+     - outputs quiet in reset, a request taken in the first clock after
+       it, a whole frame after it
    * - noise, 26 dB per antenna
      - noise variance within 25%, SNR within 2 dB
 

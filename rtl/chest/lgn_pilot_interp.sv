@@ -63,7 +63,7 @@ module lgn_pilot_interp
   logic [CARRIER_W-1:0] half_span;
   logic stream_end;
 
-  assign req_ready   = !busy;
+  assign req_ready   = rst_n && !clear && !busy;
   assign last_column = COL_W'(((CARRIER_W + 1)'(1) << log2n) >> 2);
   assign half_span   = CARRIER_W'(((CARRIER_W + 2)'(3) << log2n) >> 3);
 

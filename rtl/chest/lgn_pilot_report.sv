@@ -336,10 +336,21 @@ module lgn_pilot_report
   logic signed [ANGLE_W-1:0] cpe_angle;
   logic signed [ANGLE_W-1:0] slope_angle;
 
-  always_comb begin
-    angle_in_valid = state == WALK_ANGLES;
-    angle_in_slope = drain != '0;
-    angle_in = angle_in_slope ? normalize(slope_re, slope_im) : normalize(cpe_re, cpe_im);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      angle_in_valid <= 1'b0;
+      angle_in_slope <= 1'b0;
+    end else if (clear) begin
+      angle_in_valid <= 1'b0;
+      angle_in_slope <= 1'b0;
+    end else begin
+      angle_in_valid <= state == WALK_ANGLES;
+      angle_in_slope <= drain != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    angle_in <= (drain != '0) ? normalize(slope_re, slope_im) : normalize(cpe_re, cpe_im);
   end
 
   lgn_cordic #(
@@ -416,14 +427,15 @@ module lgn_pilot_report
     else snr_value = NVAR_W'(snr_db);
   end
 
+  logic [MAX_ANT-1:0][23:0] noise_reduced;
+
   always_ff @(posedge clk) begin
     for (int a = 0; a < MAX_ANT; a++) begin
-      logic [23:0] reduced;
-      logic [24+NV_SCALE_W-1:0] product;
+      logic [ 24+NV_SCALE_W-1:0] product;
       logic [24+NV_SCALE_W-17:0] scaled;
-      if ((noise_sum[a] >>> 8) > acc_t'(2 ** 24 - 1)) reduced = '1;
-      else reduced = 24'(noise_sum[a] >>> 8);
-      product = (24 + NV_SCALE_W)'(reduced) *
+      if ((noise_sum[a] >>> 8) > acc_t'(2 ** 24 - 1)) noise_reduced[a] <= '1;
+      else noise_reduced[a] <= 24'(noise_sum[a] >>> 8);
+      product = (24 + NV_SCALE_W)'(noise_reduced[a]) *
           (24 + NV_SCALE_W)'(noise_scale(log2n, sym[1:0] == '0));
       scaled = (24 + NV_SCALE_W - 16)'(product >> 16);
       noise_value[a] <= (a < NA) ? ((scaled > (24 + NV_SCALE_W - 16)'(2 ** NVAR_W - 1)) ?

@@ -78,6 +78,8 @@ module lgn_pilot_write
     logic [SLOT_W-1:0] slot;
     logic [LOG2N_W-1:0] log2n;
     logic signed [EXP_W:0] align;
+    bin_t bin_index;
+    logic signed [SHIFT_W+1:0] delay;
     turn_t turn;
   } job_t;
 
@@ -340,7 +342,8 @@ module lgn_pilot_write
       entry.slot = snoop_job.slot;
       entry.log2n = snoop_job.ctx.log2n;
       entry.align = (EXP_W + 1)'(snoop.exponent) - (EXP_W + 1)'(exponent_ref[snoop_job.ctx.parity]);
-      entry.turn = -(turn_t'(bin_signed) * (turn_t'(snoop_job.shift) - turn_t'(back_off)));
+      entry.bin_index = bin_signed;
+      entry.delay = (SHIFT_W + 2)'(back_off) - (SHIFT_W + 2)'(snoop_job.shift);
     end else if (seed_inject) begin
       entry_valid = 1'b1;
       entry.value = seed_hold[seed_ant*ENTRY_W+:ENTRY_W];
@@ -354,7 +357,8 @@ module lgn_pilot_write
       entry.ant = seed_ant;
       entry.log2n = pre_log2n;
       entry.align = (EXP_W + 1)'(pre_exponent[seed_ant]) - (EXP_W + 1)'(pre_max);
-      entry.turn = turn_t'(seed_k) * turn_t'(timing_offset);
+      entry.bin_index = seed_k;
+      entry.delay = (SHIFT_W + 2)'(timing_offset);
     end
   end
 
@@ -363,8 +367,8 @@ module lgn_pilot_write
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [CH_W+7:0] wide_t;
 
-  logic [2:0] stage_valid;
-  job_t [2:0] stage;
+  logic [3:0] stage_valid;
+  job_t [3:0] stage;
   product_t product_re;
   product_t product_im;
   wide_t scaled_re;
@@ -377,7 +381,7 @@ module lgn_pilot_write
     end else if (clear) begin
       stage_valid <= '0;
     end else begin
-      stage_valid <= {stage_valid[1:0], entry_valid};
+      stage_valid <= {stage_valid[2:0], entry_valid};
     end
   end
 
@@ -397,13 +401,16 @@ module lgn_pilot_write
 
   always_ff @(posedge clk) begin
     stage[0] <= entry;
-    product_re <= product_t'(entry.value.re) *
-                  product_t'({1'b0, entry.seed ? SEED_SCALE : PILOT_SCALE});
-    product_im <= product_t'(entry.value.im) *
-                  product_t'({1'b0, entry.seed ? SEED_SCALE : PILOT_SCALE});
 
     stage[1] <= stage[0];
-    if (stage[0].negate) begin
+    stage[1].turn <= turn_t'(stage[0].bin_index) * turn_t'(stage[0].delay);
+    product_re <= product_t'(stage[0].value.re) *
+                  product_t'({1'b0, stage[0].seed ? SEED_SCALE : PILOT_SCALE});
+    product_im <= product_t'(stage[0].value.im) *
+                  product_t'({1'b0, stage[0].seed ? SEED_SCALE : PILOT_SCALE});
+
+    stage[2] <= stage[1];
+    if (stage[1].negate) begin
       scaled_re <= -wide_t'((product_re + product_t'(2 ** 14)) >>> 15);
       scaled_im <= -wide_t'((product_im + product_t'(2 ** 14)) >>> 15);
     end else begin
@@ -411,9 +418,9 @@ module lgn_pilot_write
       scaled_im <= wide_t'((product_im + product_t'(2 ** 14)) >>> 15);
     end
 
-    stage[2]   <= stage[1];
-    aligned.re <= saturate(align_value(scaled_re, stage[1].align));
-    aligned.im <= saturate(align_value(scaled_im, stage[1].align));
+    stage[3]   <= stage[2];
+    aligned.re <= saturate(align_value(scaled_re, stage[2].align));
+    aligned.im <= saturate(align_value(scaled_im, stage[2].align));
   end
 
   // window ramp
@@ -423,7 +430,7 @@ module lgn_pilot_write
   cplx_t rotated;
   job_t rotated_job;
 
-  assign ramp_angle = turn_to_angle(stage[2].turn, stage[2].log2n);
+  assign ramp_angle = turn_to_angle(stage[3].turn, stage[3].log2n);
 
   lgn_cordic #(
       .VECTOR(1'b0),
@@ -432,11 +439,11 @@ module lgn_pilot_write
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .in_valid (stage_valid[2]),
+      .in_valid (stage_valid[3]),
       .in_bypass(ramp_angle == '0),
       .in       (aligned),
       .in_angle (ramp_angle),
-      .in_user  (stage[2]),
+      .in_user  (stage[3]),
       .out_valid(rotated_valid),
       .out      (rotated),
       .out_angle(unused_angle),
@@ -515,7 +522,8 @@ module lgn_pilot_write
   assign unused_fields = ^{xcorr.position, snoop_job.start, snoop_job.ctx.constellation,
                            snoop_job.ctx.num_data, seed_bin[0], seed_bin[BIN_W-1], rotated_job.value,
                            rotated_job.negate, rotated_job.parity, rotated_job.align,
-                           rotated_job.turn, rotated_job.column[COL_W-1]};
+                           rotated_job.turn, rotated_job.bin_index, rotated_job.delay,
+                           rotated_job.column[COL_W-1]};
 
   assert property (@(posedge clk) disable iff (!rst_n) write_now |-> !average_pending);
   assert property (@(posedge clk) disable iff (!rst_n) seed_inject |-> !$past(seed_inject));

@@ -160,6 +160,10 @@ module tb_pilot_estimator #(
     re = t;
   endfunction
 
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
   function automatic real gauss();
     real u1, u2;
     u1 = ($urandom % 1000000 + 1) / 1000001.0;
@@ -488,9 +492,10 @@ module tb_pilot_estimator #(
   int  ready_percent = 70;
   real truth_limit = 0.03;
 
-  task automatic check_stream(frame_t frame, int sym, bit interp_on, int abort_after = -1);
+  task automatic check_stream(frame_t frame, int sym, bit interp_on, int abort_after = -1,
+                              bit present_now = 1'b0);
     slot_desc_t desc;
-    int n, half, count, reference;
+    int n, half, count, reference, waits;
     real hr, hi, er, ei, scale, limit;
     n = 1 << frame.log2n;
     half = 3 * n / 8;
@@ -504,12 +509,17 @@ module tb_pilot_estimator #(
     reference = model_ref[frame.parity];
     scale = amplitude / (2.0 ** reference);
     time_interp <= interp_on;
-    @(posedge clk);
+    if (!present_now) @(posedge clk);
     chest_req_valid <= 1'b1;
     chest_req.sym   <= SYM_W'(sym);
     chest_req.slot  <= SLOT_W'(sym % 4);
     chest_req.desc  <= desc;
-    do @(posedge clk); while (!chest_req_ready);
+    waits = 0;
+    do begin
+      @(posedge clk);
+      waits++;
+    end while (!chest_req_ready);
+    if (present_now && waits != 1) fail($sformatf("request taken after %0d cycles", waits));
     chest_req_valid <= 1'b0;
     count = 0;
     while (count <= 2 * half) begin
@@ -587,9 +597,9 @@ module tb_pilot_estimator #(
       if (r.bad) fail("report bad set");
       span  = s >= 4 ? 4.0 : s + 1.0;
       angle = cpe_step * span * 32768.0 / PI;
-      if ($abs(real'(r.cpe) - angle) > 300.0 + 8000.0 * noise_sigma)
+      if (magnitude(real'(r.cpe) - angle) > 300.0 + 8000.0 * noise_sigma)
         fail($sformatf("symbol %0d cpe %0d expected %0.0f", s, r.cpe, angle));
-      if (num_paths == 1 && $abs(real'(r.slope)) > 300.0)
+      if (num_paths == 1 && magnitude(real'(r.slope)) > 300.0)
         fail($sformatf("symbol %0d slope %0d", s, r.slope));
       if (s >= 2) begin
         noise_sum += r.noise_var[0];
@@ -604,9 +614,9 @@ module tb_pilot_estimator #(
       expected_snr = 256.0 * 10.0 * $log10(signal / (2.0 * noise_sigma ** 2));
       $display("noise_var mean %0.1f expected %0.1f, snr mean %0.1f expected %0.1f",
                noise_sum / used, expected_noise, snr_sum / used, expected_snr);
-      if ($abs(noise_sum / used - expected_noise) > 0.25 * expected_noise)
+      if (magnitude(noise_sum / used - expected_noise) > 0.25 * expected_noise)
         fail("noise variance off");
-      if ($abs(snr_sum / used - expected_snr) > 2.0 * 256.0) fail("snr off");
+      if (magnitude(snr_sum / used - expected_snr) > 2.0 * 256.0) fail("snr off");
     end
   endtask
 
@@ -737,11 +747,49 @@ module tb_pilot_estimator #(
     @(posedge clk);
     clear <= 1'b1;
     repeat (2) @(posedge clk);
+    if (chest_valid) fail("chest valid during clear");
     clear <= 1'b0;
+    check_stream(next, 2, 1'b1, -1, 1'b1);
+
+    // clear in the seed walk, then a whole frame on the same bank
+    $display("clear in the seed walk");
+    frame = new_frame(8, GUARD_1_8, 1'b0, 5, -2, 4);
+    send_symbol(frame, SYM_PREAMBLE, 0);
+    int_cfo_valid <= 1'b1;
+    int_cfo.offset <= INT_CFO_W'(frame.cfo);
+    xcorr_valid <= 1'b1;
+    xcorr.offset <= SHIFT_W'(frame.timing);
     @(posedge clk);
-    if (chest_valid) fail("chest valid after clear");
-    if (!chest_req_ready) fail("request not ready after clear");
-    check_stream(next, 2, 1'b1);
+    int_cfo_valid <= 1'b0;
+    xcorr_valid   <= 1'b0;
+    repeat (100) @(posedge clk);
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    two_path_channel();
+    frame.timing = 1;
+    seed_frame(frame);
+    run_frame(frame, 1'b1);
+
+    // reset in mid-stream and in the report walk, request in the first cycle after it
+    $display("reset");
+    reports.delete();
+    check_stream(frame, 1, 1'b1, 100);
+    send_symbol(frame, SYM_DATA, 1);
+    repeat (40) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    if (chest_valid || report_valid || chest_req_ready) fail("outputs active in reset");
+    model_ref[0] = 0;
+    model_ref[1] = 0;
+    rst_n <= 1'b1;
+    check_stream(frame, 1, 1'b1, -1, 1'b1);
+    reports.delete();
+    flat_channel();
+    frame = new_frame(8, GUARD_1_16, 1'b1, 4, 2, 2);
+    seed_frame(frame);
+    run_frame(frame, 1'b1);
+    check_reports(frame, 0, frame.num_data, 0.0, 1'b0);
 
     // noise
     $display("noise, N = 256");
