@@ -59,7 +59,7 @@ package lgn_cofdm_regs_pkg;
   localparam int unsigned LGN_AGC_LEVEL_DECAY_STEP_WIDTH = 4;
   localparam int unsigned LGN_AGC_LEVEL_WINDOW_LOG2_LSB = 24;
   localparam int unsigned LGN_AGC_LEVEL_WINDOW_LOG2_WIDTH = 8;
-  localparam logic [31:0] LGN_AGC_LEVEL_RESET = 32'h0516F040;
+  localparam logic [31:0] LGN_AGC_LEVEL_RESET = 32'h84167840;
 
   localparam logic [11:0] LGN_REG_AGC_TIMING = 12'h024;
   localparam int unsigned LGN_AGC_TIMING_SETTLE_LSB = 0;
@@ -68,21 +68,21 @@ package lgn_cofdm_regs_pkg;
   localparam int unsigned LGN_AGC_TIMING_DELAY_WIDTH = 4;
   localparam int unsigned LGN_AGC_TIMING_INIT_GAIN_LSB = 16;
   localparam int unsigned LGN_AGC_TIMING_INIT_GAIN_WIDTH = 6;
-  localparam logic [31:0] LGN_AGC_TIMING_RESET = 32'h00204040;
+  localparam logic [31:0] LGN_AGC_TIMING_RESET = 32'h00204010;
 
   localparam logic [11:0] LGN_REG_DET = 12'h028;
   localparam int unsigned LGN_DET_THRESHOLD_LSB = 0;
   localparam int unsigned LGN_DET_THRESHOLD_WIDTH = 8;
   localparam int unsigned LGN_DET_PLATEAU_MIN_LSB = 16;
   localparam int unsigned LGN_DET_PLATEAU_MIN_WIDTH = 10;
-  localparam logic [31:0] LGN_DET_RESET = 32'h00080080;
+  localparam logic [31:0] LGN_DET_RESET = 32'h00100033;
 
   localparam logic [11:0] LGN_REG_XCORR = 12'h02C;
   localparam int unsigned LGN_XCORR_THRESHOLD_LSB = 0;
   localparam int unsigned LGN_XCORR_THRESHOLD_WIDTH = 8;
   localparam int unsigned LGN_XCORR_WINDOW_LSB = 8;
   localparam int unsigned LGN_XCORR_WINDOW_WIDTH = 8;
-  localparam logic [31:0] LGN_XCORR_RESET = 32'h00001060;
+  localparam logic [31:0] LGN_XCORR_RESET = 32'h00002040;
 
   localparam logic [11:0] LGN_REG_LOCK_LEVEL = 12'h030;
   localparam int unsigned LGN_LOCK_LEVEL_SNR_LOW_LSB = 0;
@@ -268,10 +268,10 @@ package lgn_cofdm_regs_pkg;
     32'h00001328,
     32'h00000000,
     32'h00000100,
-    32'h0516F040,
-    32'h00204040,
-    32'h00080080,
-    32'h00001060,
+    32'h84167840,
+    32'h00204010,
+    32'h00100033,
+    32'h00002040,
     32'h20000600,
     32'h00000034,
     32'h00000000,

@@ -72,10 +72,10 @@ module lgn_regs
   // configuration reset values
   localparam logic [31:0] FrameReset = 32'h0000_1328;
   localparam logic [31:0] TrackReset = 32'h0000_0100;
-  localparam logic [31:0] AgcLevelReset = 32'h0516_F040;
-  localparam logic [31:0] AgcTimingReset = 32'h0020_4040;
-  localparam logic [31:0] DetReset = 32'h0008_0080;
-  localparam logic [31:0] XcorrReset = 32'h0000_1060;
+  localparam logic [31:0] AgcLevelReset = 32'h8416_7840;
+  localparam logic [31:0] AgcTimingReset = 32'h0020_4010;
+  localparam logic [31:0] DetReset = 32'h0010_0033;
+  localparam logic [31:0] XcorrReset = 32'h0000_2040;
   localparam logic [31:0] LockLevelReset = 32'h2000_0600;
   localparam logic [31:0] LockRunReset = 32'h0000_0034;
 
