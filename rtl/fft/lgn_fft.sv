@@ -72,6 +72,9 @@ module lgn_fft
   logic job_sat;
   logic done_pending;
   logic signed [EXP_W-1:0] first_exponent;
+  logic out_beat;
+  logic done_pulse;
+  logic done_sat;
 
   // the pipeline steps on every beat taken, and drains between blocks
   assign advance = take || (!in_block && !pipe_empty);
@@ -223,9 +226,9 @@ module lgn_fft
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid <= 1'b0;
+      out_beat <= 1'b0;
     end else begin
-      out_valid <= beat_live && !clear;
+      out_beat <= beat_live && !clear;
     end
   end
 
@@ -243,23 +246,28 @@ module lgn_fft
     end
   end
 
+  // a beat or completion registered as clear rises is withheld, so nothing leaves during clear
+  assign out_valid  = out_beat && !clear;
+  assign done_valid = done_pulse && !clear;
+  assign saturated  = done_sat && !clear;
+
   // job completion after the last beat of its last block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_sat        <= 1'b0;
       done_pending   <= 1'b0;
-      done_valid     <= 1'b0;
-      saturated      <= 1'b0;
+      done_pulse     <= 1'b0;
+      done_sat       <= 1'b0;
       done           <= '0;
       first_exponent <= '0;
     end else if (clear) begin
       job_sat      <= 1'b0;
       done_pending <= 1'b0;
-      done_valid   <= 1'b0;
-      saturated    <= 1'b0;
+      done_pulse   <= 1'b0;
+      done_sat     <= 1'b0;
     end else begin
-      done_valid <= 1'b0;
-      saturated  <= 1'b0;
+      done_pulse <= 1'b0;
+      done_sat   <= 1'b0;
       if (beat_live) begin
         job_sat <= job_sat || chain_sat[NumStages];
       end
@@ -270,8 +278,8 @@ module lgn_fft
       end
       if (done_pending) begin
         done_pending   <= 1'b0;
-        done_valid     <= 1'b1;
-        saturated      <= job_sat;
+        done_pulse     <= 1'b1;
+        done_sat       <= job_sat;
         job_sat        <= beat_live && chain_sat[NumStages];
         done.slot      <= out_job.slot;
         done.saturated <= job_sat;
@@ -300,8 +308,8 @@ module lgn_fft
   else $error("frame size changed with blocks in flight");
 
   done_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) done_valid |-> $past(
-      out_valid && out.last, 1
+  assert property (@(posedge clk) disable iff (!rst_n || clear) done_pulse |-> $past(
+      out_beat && out.last, 1
   ))
   else $error("done without a last beat");
   /* verilator lint_on SYNCASYNCNET */

@@ -74,7 +74,7 @@ module lgn_fft_input
 
   // job and burst requests
   assign job_ready = !busy && !clear && queue_room && (pipe_empty || job.ctx.log2n == log2n);
-  assign burst_req_valid = busy && (requests < 2'(NumAnt));
+  assign burst_req_valid = busy && !clear && (requests < 2'(NumAnt));
   assign burst_req = '{
           start: current.start,
           log2len: current.ctx.log2n,

@@ -107,8 +107,9 @@ module tb_fft #(
   real sqnr_noise[16];
   int sqnr_blocks[16];
 
-  longint first_in_cycle = -1;
-  longint first_out_cycle = -1;
+  longint latency_in = -1;
+  longint latency_out = -1;
+  bit presenting = 1'b0;
 
   task automatic fail(input string what);
     errors++;
@@ -342,27 +343,43 @@ module tb_fft #(
     return j;
   endfunction
 
-  // job source
-  initial begin : job_source
-    wait (rst_n);
-    @(posedge clk);
-    while (send_q.size() > 0) begin
-      automatic job_c j = send_q.pop_front();
-      repeat (j.gap) @(posedge clk);
-      job_valid <= 1'b1;
-      job <= j.job;
-      @(posedge clk);
-      while (!job_ready) @(posedge clk);
-      job_valid <= 1'b0;
-      req_q.push_back(j);
-      out_q.push_back(j);
-      done_q.push_back(j);
+  // job source, clocked so that handshakes are sampled like the DUT does
+  job_c job_next;
+  int   job_wait = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (clear) begin
+        job_valid <= 1'b0;
+        job_next = null;
+      end else begin
+        if (job_valid && job_ready) begin
+          req_q.push_back(job_next);
+          out_q.push_back(job_next);
+          done_q.push_back(job_next);
+          job_valid <= 1'b0;
+          job_next = null;
+        end
+        if (job_next == null && send_q.size() > 0) begin
+          job_next = send_q.pop_front();
+          job_wait = job_next.gap;
+        end
+        if (job_next != null && !job_valid) begin
+          if (job_wait > 0) begin
+            job_wait--;
+          end else begin
+            job_valid <= 1'b1;
+            job <= job_next.job;
+          end
+        end
+      end
     end
+    presenting = (job_next != null);
   end
 
   // burst requests
   int req_count = 0;
   always @(posedge clk) begin
+    if (rst_n && clear) req_count = 0;
     if (rst_n) begin
       if (burst_req_valid && burst_req_ready) begin
         job_c j;
@@ -385,36 +402,53 @@ module tb_fft #(
   end
 
   // burst beats with stall patterns
-  initial begin : beat_source
-    wait (rst_n);
-    forever begin
-      block_c b;
-      int mode;
-      int n;
-      while (beat_q.size() == 0) @(posedge clk);
-      b = beat_q.pop_front();
-      mode = beat_stall_q.pop_front();
-      n = 1 << b.log2n;
-      repeat ($urandom_range(1, 6)) @(posedge clk);
-      for (int k = 0; k < n; k++) begin
-        if (mode == 1 && $urandom_range(0, 3) == 0) repeat ($urandom_range(1, 3)) @(posedge clk);
-        if (mode == 2 && $urandom_range(0, 63) == 0)
-          repeat ($urandom_range(10, 200)) @(posedge clk);
-        if (mode == 3 && k % 16 == 15) @(posedge clk);
-        in_valid <= 1'b1;
-        in_beat <= '0;
-        in_beat.sample.re <= DATA_W'(b.raw_re[k]);
-        in_beat.sample.im <= DATA_W'(b.raw_im[k]);
-        in_beat.tag <= GAIN_W'(b.tag[k]);
-        in_beat.sidx <= SIDX_W'(k);
-        in_beat.ant <= 1'(b.ant);
-        in_beat.dest <= DEST_FFT;
-        in_beat.first <= (k == 0);
-        in_beat.last <= (k == n - 1);
-        @(posedge clk);
-        while (!in_ready) @(posedge clk);
-        if (first_in_cycle < 0) first_in_cycle = cycle - 1;
+  block_c beat_block;
+  int beat_mode;
+  int beat_index;
+  int beat_wait = 0;
+  int beat_decided = -1;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (clear) begin
         in_valid <= 1'b0;
+        beat_block = null;
+      end else begin
+        if (in_valid && in_ready) begin
+          beat_index++;
+          if (beat_index == (1 << beat_block.log2n)) beat_block = null;
+        end
+        if (!in_valid || in_ready) begin
+          in_valid <= 1'b0;
+          if (beat_block == null && beat_q.size() > 0) begin
+            beat_block = beat_q.pop_front();
+            beat_mode = beat_stall_q.pop_front();
+            beat_index = 0;
+            beat_decided = -1;
+            beat_wait = $urandom_range(1, 6);
+          end
+          if (beat_block != null) begin
+            if (beat_wait == 0 && beat_decided != beat_index) begin
+              beat_decided = beat_index;
+              if (beat_mode == 1 && $urandom_range(0, 3) == 0) beat_wait = $urandom_range(1, 3);
+              if (beat_mode == 2 && $urandom_range(0, 63) == 0) beat_wait = $urandom_range(10, 200);
+              if (beat_mode == 3 && beat_index % 16 == 15) beat_wait = 1;
+            end
+            if (beat_wait > 0) begin
+              beat_wait--;
+            end else begin
+              in_valid <= 1'b1;
+              in_beat <= '0;
+              in_beat.sample.re <= DATA_W'(beat_block.raw_re[beat_index]);
+              in_beat.sample.im <= DATA_W'(beat_block.raw_im[beat_index]);
+              in_beat.tag <= GAIN_W'(beat_block.tag[beat_index]);
+              in_beat.sidx <= SIDX_W'(beat_index);
+              in_beat.ant <= 1'(beat_block.ant);
+              in_beat.dest <= DEST_FFT;
+              in_beat.first <= (beat_index == 0);
+              in_beat.last <= (beat_index == (1 << beat_block.log2n) - 1);
+            end
+          end
+        end
       end
     end
   end
@@ -426,8 +460,13 @@ module tb_fft #(
   int got_im[N_MAX];
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (rst_n && in_valid && in_ready && in_beat.first && latency_in < 0) latency_in = cycle;
+    if (rst_n && out_valid && latency_in >= 0 && latency_out < 0) latency_out = cycle;
+    if (rst_n && clear) begin
+      out_pos = 0;
+      out_ant = 0;
+    end
     if (rst_n && out_valid) begin
-      if (first_out_cycle < 0) first_out_cycle = cycle;
       if (out_q.size() == 0) begin
         fail("output beat with no job");
       end else begin
@@ -543,20 +582,67 @@ module tb_fft #(
     rst_n <= 1'b1;
   end
 
-  initial begin : finish
-    int total;
-    wait (rst_n);
-    total = NUM_JOBS;
-    while (jobs_done < total && cycle < WATCHDOG) @(posedge clk);
+  task automatic run_until_idle();
+    while ((send_q.size() > 0 || presenting || done_q.size() > 0) && cycle < WATCHDOG)
+      @(posedge clk);
     repeat (20) @(posedge clk);
+  endtask
+
+  initial begin : finish
+    automatic job_c j;
+    automatic int   expected_latency;
+    automatic int   measured_latency;
+    automatic int   beats_before;
+    wait (rst_n);
+    run_until_idle();
+
+    // latency from an idle pipeline with no stalls
+    j = make_job(1000, LOG2_N_MAX, STIM_NOISE, 0);
+    j.gap = 0;
+    j.stall_mode = 0;
+    latency_in = -1;
+    latency_out = -1;
+    send_q.push_back(j);
+    run_until_idle();
+    measured_latency = int'(latency_out - latency_in);
+    expected_latency = N_MAX + 3 + LOG2_N_MAX + 3 * ((LOG2_N_MAX - 1) / 2);
+    $display("latency N=%0d %0d clocks from first input beat to first output beat", N_MAX,
+             measured_latency);
+    if (measured_latency != expected_latency)
+      fail($sformatf("latency %0d, expected %0d", measured_latency, expected_latency));
+
+    // clear in the middle of a job's output, then carry on
+    send_q.push_back(make_job(1001, LOG2_N_MAX, STIM_NOISE, 0));
+    send_q.push_back(make_job(1002, LOG2_N_MAX, STIM_UNIFORM, 1));
+    beats_before = beats_checked;
+    while (beats_checked < beats_before + N_MAX / 2 && cycle < WATCHDOG) @(posedge clk);
+    clear <= 1'b1;
+    @(posedge clk);
+    send_q.delete();
+    req_q.delete();
+    beat_q.delete();
+    beat_stall_q.delete();
+    out_q.delete();
+    done_q.delete();
+    @(posedge clk);
+    clear <= 1'b0;
+    repeat (2 * N_MAX) begin
+      @(posedge clk);
+      if (out_valid || done_valid || burst_req_valid || in_ready) fail("activity after clear");
+    end
+    for (int k = 0; k < 6; k++) begin
+      send_q.push_back(make_job(1003 + k, $urandom_range(MIN_LOG2N, LOG2_N_MAX), stim_e'(k), 1));
+    end
+    run_until_idle();
+
     if (cycle >= WATCHDOG) fail("watchdog expired");
-    if (out_q.size() != 0 || done_q.size() != 0) fail("jobs left unfinished");
+    if (out_q.size() != 0 || done_q.size() != 0)
+      fail($sformatf(
+           "jobs left unfinished (%0d to output, %0d to complete)", out_q.size(), done_q.size()));
     for (int l = 0; l < 16; l++) begin
       if (sqnr_blocks[l] > 0)
         $display("SQNR N=%0d %0.1f dB", 1 << l, 10.0 * $log10(sqnr_signal[l] / sqnr_noise[l]));
     end
-    $display("latency %0d clocks from first input beat to first output beat",
-             first_out_cycle - first_in_cycle);
     $display("checked %0d beats, %0d jobs, %0d saturated", beats_checked, jobs_done, sat_jobs);
     if (errors == 0) begin
       $display("PASS fft");
