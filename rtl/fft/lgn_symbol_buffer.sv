@@ -61,8 +61,8 @@ module lgn_symbol_buffer
   logic [WordW-1:0] rdata_held;
   symbuf_rsp_t rsp_word;
 
-  function automatic logic [AddrW-1:0] address(logic [SLOT_W-1:0] slot, logic [CARRIER_W-1:0] bin);
-    return {slot, bin[LOG2_N_MAX-1:0]};
+  function automatic logic [AddrW-1:0] address(logic [SLOT_W-1:0] slot, logic [LOG2_N_MAX-1:0] bin);
+    return {slot, bin};
   endfunction
 
   // fixed priority: FFT write, then port a, then port b
@@ -76,11 +76,11 @@ module lgn_symbol_buffer
 
   always_comb begin
     if (wr_valid) begin
-      ram_addr = address(wr_job.slot, wr.bin);
+      ram_addr = address(wr_job.slot, wr.bin[LOG2_N_MAX-1:0]);
     end else if (rd_a_valid) begin
-      ram_addr = address(rd_a.slot, rd_a.bin);
+      ram_addr = address(rd_a.slot, rd_a.bin[LOG2_N_MAX-1:0]);
     end else begin
-      ram_addr = address(rd_b.slot, rd_b.bin);
+      ram_addr = address(rd_b.slot, rd_b.bin[LOG2_N_MAX-1:0]);
     end
   end
 
@@ -166,7 +166,7 @@ module lgn_symbol_buffer
   else $error("FFT write into slot %0d, which is not allocated", wr_job.slot);
 
   write_bin_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) wr_valid |-> (wr.bin >> LOG2_N_MAX) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || clear) wr_valid |-> 32'(wr.bin) < CFG.n_max)
   else $error("FFT write bin beyond N_MAX");
 
   read_a_stable :
