@@ -664,14 +664,29 @@ module tb_pilot_estimator #(
   endfunction
 
   // whole frame in the order the sequencer runs it
+  // whole frame in the order the sequencer runs it, streams overlapping the FFTs they may overlap
   task automatic run_frame(frame_t frame, bit interp_on, int hold_tail = 0);
     send_symbol(frame, SYM_SIGNALING, 0);
-    check_stream(frame, 0, interp_on);
-    for (int s = 1; s <= frame.num_data; s++) begin
-      send_symbol(frame, SYM_DATA, s);
-      if (s >= 4 && s - 3 <= frame.num_data - hold_tail) check_stream(frame, s - 3, interp_on);
+    fork
+      check_stream(frame, 0, interp_on);
+      send_symbol(frame, SYM_DATA, 1);
+    join
+    for (int s = 2; s <= frame.num_data; s++) begin
+      if (interp_on) begin
+        send_symbol(frame, SYM_DATA, s);
+        if (s >= 4 && s - 3 <= frame.num_data - hold_tail) check_stream(frame, s - 3, interp_on);
+      end else begin
+        fork
+          check_stream(frame, s - 1, interp_on);
+          send_symbol(frame, SYM_DATA, s);
+        join
+      end
     end
-    for (int s = frame.num_data - 2; s <= frame.num_data - hold_tail; s++) begin
+    for (
+        int s = interp_on ? frame.num_data - 2 : frame.num_data;
+        s <= frame.num_data - hold_tail;
+        s++
+    ) begin
       if (s >= 1) check_stream(frame, s, interp_on);
     end
   endtask
@@ -727,18 +742,22 @@ module tb_pilot_estimator #(
     frame = new_frame(8, GUARD_1_8, 1'b1, 5, 2, 0);
     seed_frame(frame);
     run_frame(frame, 1'b1, 3);
-    next = new_frame(8, GUARD_1_8, 1'b0, 4, 2, 7);
-    flat_channel();
-    seed_frame(next);
-    send_symbol(next, SYM_SIGNALING, 0);
-    two_path_channel();
-    for (int s = frame.num_data - 2; s <= frame.num_data; s++) check_stream(frame, s, 1'b1);
-    flat_channel();
+    next = new_frame(8, GUARD_1_8, 1'b0, 5, 2, 7);
+    fork
+      for (int s = frame.num_data - 2; s <= frame.num_data; s++) check_stream(frame, s, 1'b1);
+      begin
+        seed_frame(next);
+        send_symbol(next, SYM_SIGNALING, 0);
+      end
+    join
     check_stream(next, 0, 1'b1);
     for (int s = 1; s <= next.num_data; s++) begin
-      send_symbol(next, SYM_DATA, s);
-      check_stream(next, s, 1'b0);
+      fork
+        if (s > 1) check_stream(next, s - 1, 1'b0);
+        send_symbol(next, SYM_DATA, s);
+      join
     end
+    check_stream(next, next.num_data, 1'b0);
     reports.delete();
 
     // clear in mid-stream
