@@ -274,7 +274,8 @@ reference model written from this section runs beside the design and compares
 is also checked against the code the gain stage model really used. The
 directed phases are acquisition from -40 dBFS, a +20 dB and a -20 dB step
 (settled within 2 dB of the target), clipping (first step at least
-``attack_step``), freeze held across a pending decision (no update, then the
+``attack_step``, and a +40 dB step taken to within 3 dB in 272 samples, the
+shortest preamble), freeze held across a pending decision (no update, then the
 update in the clock freeze falls), single-clock ``step_enable`` pulses,
 blanking length and tag delay over settle 0 to 40 and delay 0 to 15, clear in
 mid-window, and reset in mid-traffic with an update in the first clock after

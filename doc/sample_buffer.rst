@@ -215,7 +215,8 @@ at the top input rate with ``burst_ready`` held high and fails on any gap
 between beats, runs short bursts with odd starts under random backpressure,
 and runs bursts that end on the pair taken in the clock before the request.
 It checks overrun at the depth's edge (the oldest readable word and the one
-before it, with writes paused), on a burst stalled until its words are
+before it, with writes paused, and a burst of D/2 samples from the oldest
+word), on a burst stalled until its words are
 overwritten, and on a request for samples taken before a clear, in the first
 clock after it. It also clears in mid-burst and resets in mid-traffic. The
 test passes with one and two antennas, N_MAX of 256, 512 and 1024, IN_W of

@@ -295,7 +295,7 @@ module lgn_agc
     end
   end
 
-  // the gain stage and its settling are outside the block, so clear leaves this tracking running
+  // clear leaves this tracking running because the gain stage is outside the block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_code <= '0;

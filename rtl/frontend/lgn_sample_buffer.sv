@@ -184,7 +184,7 @@ module lgn_sample_buffer
     end
   end
 
-  // the fill count seen here excludes the pair in in_sidx, so a distance equal to it is still valid
+  // inclusive compare because the fill count here excludes the pair in in_sidx
   always_ff @(posedge clk) begin
     if (in_valid) begin
       half_addr <= half_sidx[DepthW-1:1];
@@ -334,7 +334,7 @@ module lgn_sample_buffer
     end
   end
 
-  // the input register is reloaded no earlier than four clocks on, so it still holds the current pair
+  // the input register is reloaded four clocks on at the earliest and still holds this pair
   always_ff @(posedge clk) begin
     if (tap_stage4) begin
       tap_cur  <= unpack_pair(in_pair);
@@ -357,7 +357,7 @@ module lgn_sample_buffer
   lane_t head_lane;
 
   assign head_lane = fifo_mem[fifo_rd_ptr][beat_sidx[0]];
-  // the first beat waits for a few words in hand, so the slots of a pair cannot starve the burst
+  // hold the first beat until a few words are in hand, or the slots of a pair could starve the burst
   assign burst_valid = burst_busy && !clear && (fifo_count != '0) &&
       (primed || fifo_count >= FifoCountW'(PrimeWords) || (words_left == '0 && !burst_pending));
   assign beat_fire = burst_valid && burst_ready;
@@ -459,7 +459,7 @@ module lgn_sample_buffer
   logic [FillW-1:0] check_fill;
   logic [SIDX_W-1:0] check_sidx;
 
-  // a pair still in the input register counts as written, so its word's old contents count as gone
+  // a pair still in the input register counts as written, and its word's old contents as gone
   assign head_now   = in_valid ? in_sidx : head_sidx;
   assign fill_now   = (in_valid && fill != FillW'(Depth)) ? fill + 1'b1 : fill;
   assign check_sidx = read_first ? start_sidx : {read_word, 1'b0};

@@ -482,12 +482,17 @@ module tb_agc;
       fail($sformatf("-20 dB: code %0d to %0d within 3,300 samples", code_before, gain_code));
     expect_settled("-20 dB", 2.0);
 
-    // clipping: the first step is at least the attack step
+    // clipping: the first step is at least the attack step, and 40 dB are taken within a short preamble
     $display("%0t phase: clipping", $time);
     code_before = gain_code;
     watch_first = 1;
     source_dbfs += 40.0;
-    wait_samples(400);
+    wait_samples(272);
+    if (code_before - int'(gain_code) < 37)
+      fail($sformatf("+40 dB: code %0d to %0d within 272 samples", code_before, gain_code));
+    if ($test$plusargs("verbose"))
+      $display("+40 dB: code %0d to %0d within 272 samples", code_before, gain_code);
+    wait_samples(128);
     if (watch_first) fail("clipping: no update");
     else if (code_before - first_update_code < int'(cfg.attack_step))
       fail($sformatf("clipping: first step %0d", code_before - first_update_code));

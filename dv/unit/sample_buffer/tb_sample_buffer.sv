@@ -452,6 +452,7 @@ module tb_sample_buffer;
     edge_case(8, 0, 1'b0);
     edge_case(8, -1, 1'b1);
     edge_case(8, 1, 1'b0);
+    edge_case($clog2(Depth) - 1, 0, 1'b0);
     if (overruns != 1) fail("overrun count after edge cases");
 
     $display("%0t phase: a burst that stalls", $time);
