@@ -179,11 +179,11 @@ is an arithmetic right shift. clamp(v, a, b) limits v to [a, b].
    * - e\ :sub:`h` (6 bits)
      - ``chest.exponent``, per carrier
      - estimate exponent, common to the antennas
-   * - v\ :sub:`a` (16 bits)
+   * - v\ :sub:`a` (16 bits, unsigned)
      - ``desc.noise_var[a]``
-     - noise variance per carrier in the units of abs(Y\ :sub:`a`)^2,
-       sigma\ :sub:`a`\ ^2 = (1 + M/1024) 2^E with E = bits 15:10 (signed)
-       and M = bits 9:0 (unsigned)
+     - noise variance per carrier from the pilot report,
+       sigma\ :sub:`a`\ ^2 = 256 v\ :sub:`a` 2^(2 e\ :sub:`h`), that is
+       256 LSB^2 of h at the estimate's exponent
 
 Combiner and equalizer
 ----------------------
@@ -200,14 +200,21 @@ symbol, and it drives both the CSI and the LLR scale.
 
 The steps below are exact. Antennas run a = 0 to A - 1 (A = 1 or 2).
 
-#. Noise scale. i = floor(M / 16), j = 64 (E mod 2) + i,
-   r = R[j] with R[j] = round(2^15 / sqrt((1 + (2i + 1)/128) 2^(E mod 2))),
-   a 128-entry table (23216 down to 16416 for odd E, 32641 down to 23216
-   for even E). The remaining factor 2^-floor(E/2) goes into the exponent.
+#. Noise scale. A noise variance of 0 is taken as 1. With
+   b = floor(log2 v\ :sub:`a`) and M the ten bits below the leading one
+   (M = floor(v\ :sub:`a` 2^(15 - b) / 2^5) mod 1024), the variance is
+   sigma\ :sub:`a`\ ^2 = (1 + M/1024) 2^(b + 8 + 2 e\ :sub:`h`) to within
+   the truncation of M. i = floor(M / 16), j = 64 (b mod 2) + i,
+   r = R[j] with R[j] = round(2^15 / sqrt((1 + (2i + 1)/128) 2^(b mod 2))),
+   a 128-entry table (32641 down to 23216 for even b, 23080 down to 16416
+   for odd b). The remaining factor 2^-(floor(b/2) + 4 + e\ :sub:`h`) goes
+   into the exponent.
 #. Scaled values, per component:
    y'\ :sub:`a` = floor((y\ :sub:`a` r + 2^14) / 2^15) and
    h'\ :sub:`a` = floor((h\ :sub:`a` r + 2^14) / 2^15).
-#. Exponents. g\ :sub:`a` = 2 (e\ :sub:`h` - floor(E\ :sub:`a`/2)),
+#. Exponents. g\ :sub:`a` = -2 (floor(b\ :sub:`a`/2) + 4) is the exponent
+   of abs(H'\ :sub:`a`)^2, in which e\ :sub:`h` cancels because the noise
+   variance is given in the estimate's units.
    d\ :sub:`a` = e\ :sub:`y,a` - e\ :sub:`h`, G = max g\ :sub:`a`,
    D = max d\ :sub:`a`.
 #. Products. p\ :sub:`a` = conj(h'\ :sub:`a`) y'\ :sub:`a` (integer
@@ -464,7 +471,7 @@ signaling symbol, and ``clear`` in mid-pass followed by new traffic.
    * - bit-exact combiner, demapper, output and soft values
      - no mismatch
    * - combined MER, noise variances 0.01 and 0.1
-     - 20.18 to 20.50 dB (limit 19.91 dB)
+     - 20.21 to 20.45 dB (limit 19.91 dB)
    * - random start state of the pipeline
      - passes (seed 6)
 
@@ -474,6 +481,7 @@ Known limitations
 * Re-estimation (virtual pilots, smoothing over frequency, merging with
   the pilots) is not implemented. Non-final passes write back the
   estimate they used.
-* The noise-variance format above is this unit's. The pilot estimator's
-  report must deliver the same format, or the combiner's first stage must
-  be changed to match it.
+* The noise variance is read with the exponent of the estimate beat. The
+  pilot estimator gives both per frame bank, so they agree, but an
+  estimate whose exponent changed after the report would be weighted with
+  a wrong noise level.

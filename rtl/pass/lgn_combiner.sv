@@ -44,6 +44,7 @@ module lgn_combiner
   localparam int unsigned MAX_LEFT_SHIFT = 20;
   localparam int signed FLOOR_LOG2 = -6;
   localparam int signed CSI_OFFSET = 8;
+  localparam int unsigned NOISE_UNIT_LOG4 = 4;
 
   // round(2^15 / sqrt((1 + (2i + 1) / 128) 2^e)), index {e, i}
   localparam logic [SCALE_W-1:0] INV_SQRT[128] = '{
@@ -244,18 +245,27 @@ module lgn_combiner
   logic   [SCALE_W-1:0] s1_scale  [NA];
   align_t               s1_h_shift[NA];
   align_t               s1_y_shift[NA];
+  logic   [ NVAR_W-1:0] noise_norm[NA];
+  logic   [        3:0] noise_lead[NA];
+
+  // a zero noise variance is taken as one LSB
+  always_comb begin
+    for (int a = 0; a < NA; a++) begin
+      logic [NVAR_W-1:0] noise;
+      noise = (noise_var[a] == '0) ? NVAR_W'(1) : noise_var[a];
+      noise_lead[a] = '0;
+      for (int b = 0; b < NVAR_W; b++) if (noise[b]) noise_lead[a] = 4'(b);
+      noise_norm[a] = noise << (4'(NVAR_W - 1) - noise_lead[a]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (enable) begin
       for (int a = 0; a < NA; a++) begin
         s1_y[a] <= y[a];
         s1_h[a] <= h[a];
-        s1_scale[a] <= INV_SQRT[noise_var[a][10:4]];
-        s1_h_shift[a] <= align_t'($signed(
-            h_exponent
-        )) - (align_t'($signed(
-            noise_var[a][15:10]
-        )) >>> 1);
+        s1_scale[a] <= INV_SQRT[{noise_lead[a][0], noise_norm[a][14:9]}];
+        s1_h_shift[a] <= -align_t'(noise_lead[a] >> 1) - align_t'(NOISE_UNIT_LOG4);
         s1_y_shift[a] <= align_t'($signed(y_exponent[a])) - align_t'($signed(h_exponent));
       end
     end

@@ -133,17 +133,9 @@ module tb_pass_env
     return int'(clamp(round_real(value), -32768, 32767));
   endfunction
 
-  function automatic int encode_noise(real variance);
-    int  e;
-    real m;
-    e = $floor($ln(variance) / $ln(2.0));
-    m = variance / (2.0 ** e);
-    if (m >= 2.0) begin
-      m = m / 2.0;
-      e++;
-    end
-    e = int'(clamp(e, -32, 31));
-    return ((e & 63) << 10) | int'(clamp(round_real((m - 1.0) * 1024.0), 0, 1023));
+  // noise variance in units of 256 LSB^2 of the estimate at its exponent
+  function automatic int encode_noise(real variance, int h_exp);
+    return int'(clamp(round_real(variance * (2.0 ** (-2 * h_exp - 8))), 0, 65535));
   endfunction
 
   function automatic bit is_pilot(int c, int k, int phase);
@@ -211,7 +203,7 @@ module tb_pass_env
 
   task automatic make_symbol(int index, scene_e scene, int log2n, int constellation, bit signaling,
                              int iterations, bit erase);
-    int n, k, half, slot, sym, phase;
+    int n, k, half, slot, sym, phase, h_exp;
     int y_exp[2], noise_var[2];
     real variance[2];
     real gain[2];
@@ -248,13 +240,14 @@ module tb_pass_env
       end
       default: ;
     endcase
-    for (int a = 0; a < 2; a++) noise_var[a] = encode_noise(variance[a]);
+    h_exp = (scene == SCENE_MER) ? -12 : -11 - $urandom_range(1, 0);
+    for (int a = 0; a < 2; a++) noise_var[a] = encode_noise(variance[a], h_exp);
 
     chest_store[slot].delete();
     comb_symbol.delete();
     demap_symbol.delete();
     for (int c = 0; c < k; c++) begin
-      int bin, h_exp;
+      int bin;
       int y_re[2], y_im[2], h_re[2], h_im[2];
       real s_re, s_im;
       bit pilot;
@@ -268,7 +261,6 @@ module tb_pass_env
       bin   = (c - half + n) % n;
       pilot = is_pilot(c, k, phase);
       deep  = (scene == SCENE_FADE_BOTH) && ($urandom_range(3, 0) == 0);
-      h_exp = (scene == SCENE_MER) ? -12 : -11 - $urandom_range(2, 0);
       bits  = $urandom_range(63, 0);
       modulate(constellation, bits, s_re, s_im);
       if (pilot) begin
