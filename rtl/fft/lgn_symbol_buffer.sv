@@ -133,8 +133,8 @@ module lgn_symbol_buffer
     end
   end
 
-  assign rsp_a_valid = read_a[1];
-  assign rsp_b_valid = read_b[1];
+  assign rsp_a_valid = read_a[1] && !clear;
+  assign rsp_b_valid = read_b[1] && !clear;
   assign rsp_a = rsp_word;
   assign rsp_b = rsp_word;
 

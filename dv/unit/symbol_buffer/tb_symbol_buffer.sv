@@ -175,6 +175,7 @@ module tb_symbol_buffer #(
         fail("port b ready breaks the priority rule");
 
       // responses
+      if (clear && (rsp_a_valid || rsp_b_valid)) fail("response while clear is high");
       if (rsp_a_valid) begin
         if (expect_a.size() == 0) fail("port a response with no request");
         else compare("a", expect_a.pop_front(), rsp_a);
