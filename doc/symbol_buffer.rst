@@ -1,0 +1,152 @@
+Symbol buffer
+=============
+
+The symbol buffer (``lgn_symbol_buffer``) holds four frequency-domain
+symbols for the pass pipeline, one slot per symbol, and a descriptor for
+each slot. The FFT writes every output beat into the slot named by its
+job, and the bit-reversed output order is undone by the address, so a
+read by bin needs no reordering. Two read ports serve the pass pipeline
+(port a) and the integer CFO search (port b). The array is one single-port
+RAM behind the RAM wrapper.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - use
+   * - ``wr_valid``, ``wr``, ``wr_job``
+     - in
+     - ``fft_beat_t``, ``fft_job_t``
+     - FFT output beat and its job, no ready
+   * - ``done_valid``, ``done``
+     - in
+     - ``fft_done_t``
+     - FFT job completion, fills the slot's block exponents
+   * - ``report_valid``, ``report``
+     - in
+     - ``pilot_report_t``
+     - pilot report, fills the slot's noise variance and bad flag
+   * - ``desc_wr_valid``, ``desc_wr_slot``, ``desc_wr``
+     - in
+     - ``slot_desc_t``
+     - whole descriptor written by the sequencer at allocation
+   * - ``desc``
+     - out
+     - ``slot_desc_t`` x 4
+     - all descriptors, registered
+   * - ``slot_busy``
+     - in
+     - 4 bits
+     - allocated slots, from the sequencer
+   * - ``rd_a_valid``, ``rd_a_ready``, ``rd_a``
+     - in, out, in
+     - ``symbuf_req_t``
+     - port a request (slot, bin)
+   * - ``rsp_a_valid``, ``rsp_a``
+     - out
+     - ``symbuf_rsp_t``
+     - port a response, both antennas
+   * - ``rd_b_valid``, ``rd_b_ready``, ``rd_b``, ``rsp_b_valid``, ``rsp_b``
+     - as port a
+     - as port a
+     - port b
+
+The buffer reads no register.
+
+Array
+-----
+
+The RAM has 4 x N_MAX words. The word at address slot x N_MAX + bin holds
+bin ``bin`` of the symbol in slot ``slot`` for both antennas, antenna 0 in
+bits 31:0 and antenna 1 in bits 63:32, each a ``cplx_t`` (real part in the
+low half). A one-antenna build has 32-bit words and returns zero for
+antenna 1. In the default build the array is 4,096 x 64 bits.
+
+An FFT beat is written at ``wr_job.slot`` x N_MAX + ``wr.bin`` into the
+half of ``wr.ant`` under the bit mask, so the two antenna blocks of a
+symbol fill the two halves of the same words. Only bins below N are
+written for a symbol of size N. A bin that was not written in the slot's
+current symbol returns whatever the slot held before.
+
+Access order
+------------
+
+The RAM serves one access per clock, by fixed priority:
+
+1. an FFT write, whenever ``wr_valid`` is high,
+2. a port a read,
+3. a port b read.
+
+``rd_a_ready`` is high when ``wr_valid`` is low, and ``rd_b_ready`` is high
+when both ``wr_valid`` and ``rd_a_valid`` are low. Both are low while
+``clear`` is high. A read taken in clock t is answered by ``rsp_*_valid``
+in clock t + 2, exactly, with the word as it stood after every write taken
+before clock t. Responses of each port come in request order, and the two
+ports never answer in the same clock. At full rate port a reads one word
+per clock while the FFT is not writing.
+
+Slot descriptors
+----------------
+
+Each of the four descriptors is a register of type ``slot_desc_t``, shown
+on ``desc``. Three sources update them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - slot
+     - fields written
+   * - ``desc_wr_valid``
+     - ``desc_wr_slot``
+     - every field, from ``desc_wr``
+   * - ``done_valid``
+     - ``done.slot``
+     - ``exponent`` (both antennas), from ``done.exponent``
+   * - ``report_valid``
+     - ``report.slot``
+     - ``noise_var`` (both antennas) and ``bad``, from the report
+
+The updates take effect in the clock after they are presented. When an
+allocation write and an exponent or report update name the same slot in
+the same clock, the update's own fields take the update's values and every
+other field takes the allocation's values. The exponent update and the
+report update never share a field, so they combine freely.
+
+Clear and reset
+---------------
+
+While ``clear`` is high, writes are dropped, no read is taken, no response
+is given, and the descriptors are set to zero. A read taken in clock t is
+dropped when ``clear`` is high in clock t + 1 or t + 2. The array keeps its
+contents. ``rst_n`` clears the descriptors
+and the response pipeline in the same way.
+
+Checks
+------
+
+The module carries assertions for the following: an FFT write goes only to
+a slot whose ``slot_busy`` bit is set, an FFT write names a bin below
+N_MAX, a waiting read request stays stable, and the two ports never answer
+in one clock.
+
+Verification
+------------
+
+The testbench ``tb_symbol_buffer`` keeps a model of the array and the
+descriptors written from this section and drives random FFT writes of both
+antennas, reads on both ports and descriptor updates, in four phases: mixed
+traffic, both ports requesting on every clock, write bursts at 90% of the
+clocks, and descriptor updates that name the same slot in the same clock.
+It checks every ready against the priority rule, every response's clock
+and data, and every descriptor after every clock, and ends with a clear
+while reads are in flight. Runs in the simulator with a random start state
+passed at two antennas with N_MAX 1024 and 32, and at one antenna with
+N_MAX 256 and 64. Each run of 40,000 clocks made about 16,800 writes,
+16,700 port a reads, 4,400 port b reads and 580 to 660 same-slot
+descriptor collisions.
