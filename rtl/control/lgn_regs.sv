@@ -105,7 +105,8 @@ module lgn_regs
 
   assign byte_offset = paddr[1:0];
   assign word = paddr[APB_ADDR_W-1:2];
-  assign pready = 1'b1;
+  // no transfer completes while the registers are in reset
+  assign pready = rst_n;
   assign pslverr = access && !mapped;
   assign prdata = (read && mapped) ? read_data : '0;
 

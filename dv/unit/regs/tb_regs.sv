@@ -459,15 +459,33 @@ module tb_regs;
     // reset in the middle of traffic brings back every reset value
     write(LGN_REG_FRAME, 32'h0000_0019);
     push_event('{code: EV_DETECT, detail: 12'h7});
-    fork
-      begin
-        apb(1'b1, LGN_REG_CFO_INIT, 32'h1234_5678, 4'hF, data, data[0]);
-      end
-      begin
-        @(negedge clk);
-        rst_n = 1'b0;
-      end
-    join
+    write(LGN_REG_CFO_INIT, 32'h1234_5678);
+    @(posedge clk);
+    #1;
+    event_valid = 1'b1;
+    event_entry = '{code: EV_SKEW, detail: 12'h9};
+    cnt_inc = '1;
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(posedge clk);
+    #1;
+    event_valid = 1'b0;
+    cnt_inc = '0;
+    // no transfer completes in reset
+    psel = 1'b1;
+    pwrite = 1'b1;
+    paddr = LGN_REG_IRQ_ENABLE;
+    pwdata = '1;
+    pstrb = 4'hF;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    repeat (3) begin
+      @(negedge clk);
+      if (pready) fail("pready high in reset");
+    end
+    psel = 1'b0;
+    penable = 1'b0;
     @(negedge clk);
     @(posedge clk);
     rst_n <= 1'b1;
