@@ -296,7 +296,7 @@ module lgn_sample_buffer
 
   assign burst_pending = (read_op == OP_BURST);
 
-  // the even pair of the word being assembled is not in the ram yet, so it comes from its register
+  // the even pair of the word being assembled is not in the ram yet and comes from its register
   always_comb begin
     packed_pair_t lower;
     packed_pair_t upper;
