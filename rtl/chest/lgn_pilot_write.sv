@@ -61,10 +61,8 @@ module lgn_pilot_write
   typedef logic signed [BIN_W-1:0] bin_t;
   typedef logic signed [TURN_W-1:0] turn_t;
 
-  // per-beat job carried through the pipeline
+  // what a value needs once it is rotated
   typedef struct packed {
-    cplx_t value;
-    logic negate;
     logic seed;
     logic write;
     logic mark;
@@ -77,6 +75,13 @@ module lgn_pilot_write
     logic [SYM_W-1:0] sym;
     logic [SLOT_W-1:0] slot;
     logic [LOG2N_W-1:0] log2n;
+  } target_t;
+
+  // per-beat job carried through the pipeline
+  typedef struct packed {
+    target_t target;
+    cplx_t value;
+    logic negate;
     logic signed [EXP_W:0] align;
     bin_t bin_index;
     logic signed [SHIFT_W+1:0] delay;
@@ -330,17 +335,17 @@ module lgn_pilot_write
       entry_valid = 1'b1;
       entry.value = snoop.data;
       entry.negate = PILOT_SEQ[carrier];
-      entry.write = is_pilot;
-      entry.mark = last_block;
-      entry.at_edge = is_edge;
-      entry.side = carrier != '0;
-      entry.bank = snoop_job.ctx.parity;
-      entry.column = COL_W'(column_full);
-      entry.parity = snoop_job.sym[2];
-      entry.ant = snoop.ant;
-      entry.sym = snoop_job.sym;
-      entry.slot = snoop_job.slot;
-      entry.log2n = snoop_job.ctx.log2n;
+      entry.target.write = is_pilot;
+      entry.target.mark = last_block;
+      entry.target.at_edge = is_edge;
+      entry.target.side = carrier != '0;
+      entry.target.bank = snoop_job.ctx.parity;
+      entry.target.column = COL_W'(column_full);
+      entry.target.parity = snoop_job.sym[2];
+      entry.target.ant = snoop.ant;
+      entry.target.sym = snoop_job.sym;
+      entry.target.slot = snoop_job.slot;
+      entry.target.log2n = snoop_job.ctx.log2n;
       entry.align = (EXP_W + 1)'(snoop.exponent) - (EXP_W + 1)'(exponent_ref[snoop_job.ctx.parity]);
       entry.bin_index = bin_signed;
       entry.delay = (SHIFT_W + 2)'(back_off) - (SHIFT_W + 2)'(snoop_job.shift);
@@ -348,14 +353,14 @@ module lgn_pilot_write
       entry_valid = 1'b1;
       entry.value = seed_hold[seed_ant*ENTRY_W+:ENTRY_W];
       entry.negate = PREAMBLE_SEQ[9'(seed_column)+9'(seed_column>>1)];
-      entry.seed = 1'b1;
-      entry.write = 1'b1;
-      entry.at_edge = seed_column == '0 || seed_column == last_column;
-      entry.bank = pre_bank;
-      entry.column = seed_column;
-      entry.parity = 1'b1;
-      entry.ant = seed_ant;
-      entry.log2n = pre_log2n;
+      entry.target.seed = 1'b1;
+      entry.target.write = 1'b1;
+      entry.target.at_edge = seed_column == '0 || seed_column == last_column;
+      entry.target.bank = pre_bank;
+      entry.target.column = seed_column;
+      entry.target.parity = 1'b1;
+      entry.target.ant = seed_ant;
+      entry.target.log2n = pre_log2n;
       entry.align = (EXP_W + 1)'(pre_exponent[seed_ant]) - (EXP_W + 1)'(pre_max);
       entry.bin_index = seed_k;
       entry.delay = (SHIFT_W + 2)'(timing_offset);
@@ -405,9 +410,9 @@ module lgn_pilot_write
     stage[1] <= stage[0];
     stage[1].turn <= turn_t'(stage[0].bin_index) * turn_t'(stage[0].delay);
     product_re <= product_t'(stage[0].value.re) *
-                  product_t'({1'b0, stage[0].seed ? SEED_SCALE : PILOT_SCALE});
+                  product_t'({1'b0, stage[0].target.seed ? SEED_SCALE : PILOT_SCALE});
     product_im <= product_t'(stage[0].value.im) *
-                  product_t'({1'b0, stage[0].seed ? SEED_SCALE : PILOT_SCALE});
+                  product_t'({1'b0, stage[0].target.seed ? SEED_SCALE : PILOT_SCALE});
 
     stage[2] <= stage[1];
     if (stage[1].negate) begin
@@ -428,13 +433,13 @@ module lgn_pilot_write
   logic rotated_valid;
   logic signed [ANGLE_W-1:0] unused_angle;
   cplx_t rotated;
-  job_t rotated_job;
+  target_t rotated_job;
 
-  assign ramp_angle = turn_to_angle(stage[3].turn, stage[3].log2n);
+  assign ramp_angle = turn_to_angle(stage[3].turn, stage[3].target.log2n);
 
   lgn_cordic #(
       .VECTOR(1'b0),
-      .USER_W($bits(job_t))
+      .USER_W($bits(target_t))
   ) u_ramp (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -443,7 +448,7 @@ module lgn_pilot_write
       .in_bypass(ramp_angle == '0),
       .in       (aligned),
       .in_angle (ramp_angle),
-      .in_user  (stage[3]),
+      .in_user  (stage[3].target),
       .out_valid(rotated_valid),
       .out      (rotated),
       .out_angle(unused_angle),
@@ -520,9 +525,8 @@ module lgn_pilot_write
   // checks
   logic unused_fields;
   assign unused_fields = ^{xcorr.position, snoop_job.start, snoop_job.ctx.constellation,
-                           snoop_job.ctx.num_data, seed_bin[0], seed_bin[BIN_W-1], rotated_job.value,
-                           rotated_job.negate, rotated_job.parity, rotated_job.align,
-                           rotated_job.turn, rotated_job.bin_index, rotated_job.delay,
+                           snoop_job.ctx.num_data, seed_bin[0], seed_bin[BIN_W-1], stage[3].value, stage[3].negate,
+                           stage[3].align, stage[3].bin_index, stage[3].delay,
                            rotated_job.column[COL_W-1]};
 
   assert property (@(posedge clk) disable iff (!rst_n) write_now |-> !average_pending);
