@@ -431,8 +431,9 @@ a frame.
    * - N = N_MAX, Doppler 0.02 rad per symbol, m = 2, d = 5, window shifts
        0, +1, -2
      - streams across shift changes, cpe
-   * - a frame's last three symbols streamed after the next frame's seed
-       and signaling pilots, then the next frame with time interpolation off
+   * - a frame's last three symbols streamed while the next frame's
+       preamble, seed and signaling pilots arrive, then the next frame with
+       time interpolation off
      - the two banks, both anchor modes
    * - clear after 40 beats of a stalled stream
      - valid dropped, a request taken in the first clock after the clear,
@@ -446,6 +447,8 @@ a frame.
      - noise variance within 25%, SNR within 2 dB
 
 The stream is taken with 70% random ready, and FFT beats come with random
-idle clocks. The testbench passes at the default build (two antennas,
+idle clocks. Streams overlap the FFT blocks that the sequencer lets them
+meet: the signaling stream runs while symbol 1 arrives, and with time
+interpolation off the stream of symbol s runs while symbol s + 1 arrives. The testbench passes at the default build (two antennas,
 N_MAX 1024), at one antenna with N_MAX 256 and IN_W 10, at N_MAX 512, and
 from a random start state of the unit.
