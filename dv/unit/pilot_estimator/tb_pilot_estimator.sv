@@ -495,7 +495,7 @@ module tb_pilot_estimator #(
   task automatic check_stream(frame_t frame, int sym, bit interp_on, int abort_after = -1,
                               bit present_now = 1'b0);
     slot_desc_t desc;
-    int n, half, count, reference, waits;
+    int n, half, count, reference, waits, bubbles;
     real hr, hi, er, ei, scale, limit;
     n = 1 << frame.log2n;
     half = 3 * n / 8;
@@ -521,10 +521,12 @@ module tb_pilot_estimator #(
     end while (!chest_req_ready);
     if (present_now && waits != 1) fail($sformatf("request taken after %0d cycles", waits));
     chest_req_valid <= 1'b0;
-    count = 0;
+    count   = 0;
+    bubbles = 0;
     while (count <= 2 * half) begin
       chest_ready <= ($urandom % 100) < ready_percent;
       @(posedge clk);
+      if (count > 0 && chest_ready && !chest_valid) bubbles++;
       if (chest_valid && chest_ready) begin
         if (int'(chest.carrier) != count)
           fail($sformatf("sym %0d beat %0d carrier %0d", sym, count, chest.carrier));
@@ -575,6 +577,8 @@ module tb_pilot_estimator #(
     end
     chest_ready <= 1'b0;
     if (abort_after < 0) streams_checked++;
+    if (ready_percent == 100 && bubbles != 0)
+      fail($sformatf("sym %0d stream had %0d bubbles", sym, bubbles));
   endtask
 
   // report checks against the true channel
@@ -708,6 +712,9 @@ module tb_pilot_estimator #(
     seed_frame(frame);
     run_frame(frame, 1'b1);
     check_reports(frame, 0, frame.num_data, 0.0, 1'b0);
+    ready_percent = 100;
+    check_stream(frame, 3, 1'b1);
+    ready_percent = 70;
 
     // two paths, block exponents differ, other window start and bank
     $display("two-path channel, exponents, N = 256");
