@@ -1,0 +1,466 @@
+Interface
+=========
+
+Lagoon-COFDM takes one stream of complex samples per antenna from the
+digital down-converter, sets the gain of each antenna's analog gain stage,
+and delivers one beat of soft bits per data carrier to the FEC decoder. An
+APB4 port holds the configuration, status, counters, event log and
+interrupt. Everything runs on one clock, ``clk``, nominally 80 MHz, and the
+block is built for one antenna count, maximum FFT size and input width (the
+build parameters ``num_ant``, ``n_max`` and ``in_w``).
+
+Ports
+-----
+
+NA is the antenna count of the build (1 or 2).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 14 56
+
+   * - port
+     - dir
+     - width
+     - timing and use
+   * - ``clk``
+     - in
+     - 1
+     - clock of the whole block, APB included
+   * - ``rst_n``
+     - in
+     - 1
+     - hardware reset, active low, asserted asynchronously and released
+       through a two-flop synchronizer
+   * - ``s_axis_tvalid``
+     - in
+     - NA
+     - input stream valid, one bit per antenna
+   * - ``s_axis_tready``
+     - out
+     - NA
+     - input stream ready, high except in reset and while the datapath
+       reset clears the block
+   * - ``s_axis_tdata``
+     - in
+     - NA x 32
+     - one sample per antenna and transfer, I in the low lane and Q in the
+       high lane
+   * - ``gain_code``
+     - out
+     - NA x 6
+     - gain of each antenna's gain stage in dB (0 to 63)
+   * - ``gain_update``
+     - out
+     - NA
+     - one-clock strobe in the clock a new ``gain_code`` is first shown
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - output stream valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - output stream ready (backpressure)
+   * - ``m_axis_tdata``
+     - out
+     - 48
+     - six 8-bit LLR lanes
+   * - ``m_axis_tuser``
+     - out
+     - 32
+     - symbol and carrier index, CSI, constellation and flags
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - last beat of a frame
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address, bits 1:0 ignored
+   * - ``pwdata``, ``prdata``
+     - in, out
+     - 32 each
+     - APB4 write and read data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write byte strobes
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection attributes, ignored
+   * - ``pready``, ``pslverr``
+     - out
+     - 1 each
+     - APB4 ready (no wait states outside reset) and error
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, active high, level
+
+Every input is sampled on the rising edge of ``clk`` and every output changes
+only after a rising edge, except that ``rst_n`` acts at once. With one
+antenna the ports are one antenna wide.
+
+Input streams
+-------------
+
+Each antenna has an AXI4-Stream slave without ``tlast``. A transfer takes
+place in a clock where ``s_axis_tvalid`` and ``s_axis_tready`` of that antenna
+are both high. The sample is taken from the low IN_W bits of each 16-bit lane
+of ``s_axis_tdata``, as two's complement, and the upper bits of each lane are
+ignored.
+
+.. list-table:: Input sample
+   :header-rows: 1
+
+   * - bits
+     - content
+   * - IN_W - 1 to 0
+     - I
+   * - 15 to IN_W
+     - ignored
+   * - 16 + IN_W - 1 to 16
+     - Q
+   * - 31 to 16 + IN_W
+     - ignored
+
+``s_axis_tready`` is high whenever the block is out of reset and no datapath
+reset is clearing it, so the input is never stalled in normal operation. The
+source must send at most one sample per antenna every eight clocks, which is
+10 Msps at 80 MHz, and every rate below works unchanged. While
+``s_axis_tready`` is low the source may hold or drop its sample, because the
+block counts only the samples it has accepted.
+
+With two antennas, samples are paired by their count. The n-th sample
+accepted on antenna 0 and the n-th on antenna 1 form sample pair n, which is
+the sample index used throughout the block. Pair indices count from 0 at the
+hardware reset and wrap at 2^32. A skew between the streams of up to 8
+samples is absorbed. When one stream runs 9 or more samples ahead of the
+pairing, the block reports a skew error (counter SKEW, event SKEW) and
+flushes as for a datapath reset. Pairing then resumes at the count of the
+stream that is ahead, and the samples of the other stream are discarded
+until its count reaches the same index, so the two antennas stay aligned
+across every flush and datapath reset.
+
+Gain port
+---------
+
+``gain_code`` is the gain in dB that the gain stage of each antenna must
+apply, and ``gain_update`` pulses for one clock in the clock in which a new
+code first appears. The code holds until the next strobe. Both are 0 after
+the hardware reset. The first update, after the hardware reset and after
+every datapath reset, loads the AGC's ``init_gain`` configuration field. The
+gain stage is expected to apply a new code after the number of samples given
+by the AGC's ``delay`` field, and the block tags every stored sample with the
+code that was in effect when it was taken. Updates never occur while the
+receiver holds the gain frozen around a preamble and the signaling symbol.
+
+Output stream
+-------------
+
+The output is an AXI4-Stream master with one beat per data carrier. A beat
+is transferred in a clock where ``m_axis_tvalid`` and ``m_axis_tready`` are
+both high. Once ``m_axis_tvalid`` is high it stays high, with every payload
+bit unchanged, until the beat is transferred. This holds across a datapath
+reset. Only the hardware reset withdraws ``m_axis_tvalid``.
+
+.. list-table:: Output data
+   :header-rows: 1
+
+   * - bits
+     - content
+   * - 8 i + 7 to 8 i
+     - LLR of bit b_i of the carrier (i = 0 to 5), 6-bit two's complement
+       in [-31, 31] sign-extended to 8 bits, positive when the bit is more
+       likely 0
+
+Lanes 0 and 1 are used for QPSK, 0 to 3 for 16QAM and 0 to 5 for 64QAM. The
+bit order b_0 to b_5 is the waveform's Gray map order. Lanes beyond the
+constellation's bits are 0.
+
+.. list-table:: Output user bits
+   :header-rows: 1
+
+   * - bits
+     - field
+     - content
+   * - 7 to 0
+     - symbol
+     - data symbol index s, 1 to L
+   * - 17 to 8
+     - carrier
+     - logical carrier index c, 0 to K - 1
+   * - 25 to 18
+     - CSI
+     - combined channel state information, 0 for an unreliable or erased
+       carrier
+   * - 27 to 26
+     - constellation
+     - 0 QPSK, 1 16QAM, 2 64QAM
+   * - 28
+     - frame start
+     - first beat of a frame
+   * - 29
+     - erasure
+     - the LLRs carry no information and are 0
+   * - 31 to 30
+     - end status
+     - on the ``m_axis_tlast`` beat: 0 normal end, 1 cut for lost samples
+       (overrun), 2 cut by a datapath reset or skew flush. 0 on every other
+       beat
+
+For every frame whose header is good the output carries data symbols 1 to L
+in order, each with its data carriers in increasing c, each exactly once. The
+first beat has the frame start flag and the last has ``m_axis_tlast`` with
+end status 0. A symbol received while the receiver is in holdover is sent in
+its place as erasures (LLRs 0, CSI 0, erasure flag set). A frame whose header
+fails sends no beat.
+
+A frame that is cut carries data symbols 1 to j whole, and then one closing
+beat with ``m_axis_tlast`` and the cut status. The closing beat is the next
+data carrier in sequence after the last beat of the frame: the next carrier
+of the same symbol that is not a pilot, or carrier 1 of symbol j + 1 when the
+symbol's last data carrier has been sent. It carries the erasure flag, LLRs
+0, CSI 0 and the constellation of the frame, and it is not a frame start.
+
+Backpressure is absorbed as long as the stall stays within the
+specification's figure: a single stall of one symbol period (8 (N + G)
+clocks at the top input rate) at any point, including across a frame
+boundary while the next preamble arrives, with random backpressure of at
+least 50% ready duty between stalls, at every FFT size and guard. Within this
+figure no sample and no beat is lost. A longer stall can overrun the sample
+buffer, and the frame in progress is then cut with end status 1.
+
+Registers
+---------
+
+The APB4 port follows the AMBA APB4 protocol. A transfer is a setup clock
+(``psel`` high, ``penable`` low) followed by an access clock (``psel`` and
+``penable`` high), in which ``pready`` is high and the transfer completes.
+While the block is in hardware reset ``pready`` is low, so no transfer
+completes until the reset ends. The register map has 32-bit registers at
+word addresses.
+
+* A write changes only the bytes whose ``pstrb`` bit is set.
+* An access to an address that holds no register completes with
+  ``pslverr`` high. A read of it returns 0 and a write is ignored.
+* A write to a read-only field is ignored and raises no error.
+* RW fields read back what was written. W1C fields are cleared by writing 1
+  and keep their value where 0 is written. W1P fields start an action when 1
+  is written and read as 0.
+* A read of EVENT removes the entry it returns from the event log. No other
+  read has a side effect.
+* A datapath reset leaves every register, counter and the event log as they
+  are.
+
+.. include:: registers.rst
+
+The header registers hold the last result delivered by the header decoder,
+good or failed, from the clock after it is delivered. The twelve counters of
+the COUNTER array are 32 bits wide, start at 0 after the hardware reset,
+saturate at 0xFFFFFFFF and are set to 0 by writing CONTROL.CNT_CLEAR.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - index
+     - counter
+     - counts
+   * - 0
+     - DETECT
+     - detections taken from the detector's queue, stale ones included
+   * - 1
+     - FALSE_ALARM
+     - detections rejected by the integer CFO search or the
+       cross-correlation
+   * - 2
+     - HDR_OK
+     - good headers
+   * - 3
+     - HDR_FAIL
+     - failed headers
+   * - 4
+     - LOCK_LOSS
+     - losses of lock
+   * - 5
+     - OVERRUN
+     - frames cut for lost samples
+   * - 6
+     - SKEW
+     - input skew errors
+   * - 7
+     - FFT_SAT
+     - FFT jobs that saturated
+   * - 8
+     - LLR_SAT
+     - output beats with a saturated LLR lane
+   * - 9
+     - FRAME_OUT
+     - beats with ``m_axis_tlast`` transferred, closing beats included
+   * - 10
+     - FRAME_CUT
+     - close requests while a frame is open at the output
+   * - 11
+     - ERASED
+     - symbols sent as erasures The meaning of each configuration field, its scale and
+its effect are given in the section of the unit that reads it. The reset
+values form a working configuration for N = 256 with a 1/16 guard. Note that
+the recommended DET.PLATEAU_MIN is N/16, so software must change it together
+with FRAME.LOG2N.
+
+Configuration writes reach a frame only through the sequencer. The FFT size
+and guard are taken when the receiver is idle (searching with no candidate
+and no detection waiting), so a write while idle applies at once and the
+detector restarts at the new size, while a write during an acquisition or a
+frame applies from the next acquisition. A FRAME value that the build cannot
+run (guard code 3, or log2 N outside 8 to log2 N_MAX) sets STATUS.CFG_ERROR,
+logs a CFG_ERROR event and leaves the last valid size and guard in use.
+
+Event log and interrupt
+-----------------------
+
+The event log is a queue of 16 entries. Each entry holds the event code, a
+12-bit detail and the value of TIME in the clock the event was logged. At
+most one event is logged per clock. Reading EVENT returns the code and detail
+of the oldest entry and removes it, and EVENT_TIME then returns that entry's
+time stamp. A read of EVENT when the log is empty returns code 15 and detail
+0, completes without error and leaves EVENT_TIME unchanged. When an event is
+logged into a full log, the oldest entry is dropped and EVENT_STATUS.OVERFLOW
+is set.
+
+.. list-table:: Event codes
+   :header-rows: 1
+
+   * - code
+     - event
+     - detail
+   * - 0
+     - DETECT, a candidate frame is accepted by the cross-correlation
+     - 0
+   * - 1
+     - FALSE_ALARM, a detection is rejected
+     - 0
+   * - 2
+     - HDR_OK, a good header
+     - bits 6:4 header status, bits 3:0 corrected bits
+   * - 3
+     - HDR_FAIL, a failed header
+     - as HDR_OK
+   * - 4
+     - LOCK_LOSS, loss of lock
+     - 0
+   * - 5
+     - RELOCK, holdover ends with good pilots
+     - 0
+   * - 6
+     - FRAME_END, the last data symbol of a frame has arrived
+     - 0
+   * - 7
+     - FRAME_CUT, a frame is cut for lost samples
+     - 0
+   * - 8
+     - SKEW, input skew overflow
+     - 0
+   * - 9
+     - CFG_ERROR, the FRAME register holds an invalid configuration
+     - 0
+
+Bit k of IRQ_STATUS is set in the clock after an event of code k is logged,
+and cleared by writing 1 to it. ``irq`` is high in the clock after any bit of
+IRQ_STATUS and the same bit of IRQ_ENABLE are both set, and low in the clock
+after none is.
+
+Resets
+------
+
+The hardware reset (``rst_n`` low) acts asynchronously and is released two
+rising edges of ``clk`` after ``rst_n`` rises. In reset ``s_axis_tready``,
+``m_axis_tvalid``, ``gain_update``, ``pready`` and ``irq`` are low and
+``gain_code`` is 0. From the first clock after the reset ends, both input
+streams and the APB port accept transfers.
+
+The datapath reset is started by writing 1 to CONTROL.DP_RESET, and the same
+sequence follows a skew error. It returns every unit to idle and empties
+every buffer while the registers keep running:
+
+#. No new pass over a symbol is started, the pass in progress finishes and
+   its beats enter the output, and the detector stops.
+#. If a frame is open at the output, every beat already in the output FIFO
+   is sent, followed by the closing beat with end status 2.
+#. The block is cleared for two clocks. ``s_axis_tready`` is low in these
+   two clocks only, and the input streams are accepted up to that point.
+#. The receiver searches again with the configuration in the registers.
+
+.. list-table:: What each reset clears
+   :header-rows: 1
+
+   * - state
+     - hardware reset
+     - datapath reset
+   * - registers, counters, event log, IRQ_STATUS, TIME
+     - reset values
+     - kept
+   * - header registers
+     - 0
+     - kept
+   * - sample pair index
+     - 0
+     - kept, pairing resumes at the stream that is ahead
+   * - sample buffer, symbol buffer, FFT, passes, header decoder
+     - empty, idle
+     - empty, idle
+   * - frame in progress at the output
+     - dropped
+     - closed by the closing beat
+   * - beat presented on the output
+     - withdrawn
+     - kept until transferred
+   * - gain code
+     - 0, then ``init_gain`` at the first update
+     - ``init_gain`` at the next update
+   * - NCO frequency
+     - 0
+     - CFO_INIT
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - requests in the same clock or overlapping
+     - outcome
+   * - an event sets an IRQ_STATUS bit while a write clears it
+     - the bit stays set
+   * - an event overflows the log while a write clears
+       EVENT_STATUS.OVERFLOW
+     - OVERFLOW stays set
+   * - a counter increments while CONTROL.CNT_CLEAR is written
+     - the counter reads 1
+   * - an event is logged into a full log while EVENT is read
+     - the read entry is removed, the new one is kept, nothing is dropped
+       and OVERFLOW is unchanged
+   * - an event is logged into an empty log while EVENT is read
+     - the read returns code 15, and the new entry is kept
+   * - EVENT is read while the log is empty
+     - code 15, detail 0, no error, EVENT_TIME unchanged
+   * - a configuration write while a frame is in flight
+     - the frame finishes with its own configuration, the write applies to
+       the next acquisition
+   * - a configuration write while searching with no candidate
+     - applies at once
+   * - CONTROL.DP_RESET written, or a skew error, while a datapath reset is
+       in progress
+     - ignored
+   * - a datapath reset while the output is stalled with a beat presented
+     - the beat stays presented, the rest of the frame and the closing beat
+       follow once the output is ready, and the block is cleared only after
+       the closing beat has been transferred
+   * - an APB access during the hardware reset
+     - ``pready`` stays low until the reset ends
