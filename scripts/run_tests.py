@@ -130,7 +130,7 @@ def main():
         wanted = args.only.split(",")
         tests = [t for t in tests if any(t["name"].startswith(w) for w in wanted)]
     known = known_failures()
-    build = pathlib.Path(args.build)
+    build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
     passed, failed, known_failed, fixed = [], [], [], []

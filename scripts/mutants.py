@@ -1,0 +1,218 @@
+#!/usr/bin/env python3
+
+import argparse
+import csv
+import pathlib
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
+
+# files whose lines count as control logic
+CONTROL_FILES = {
+    "rtl/control/lgn_sequencer.sv",
+    "rtl/control/lgn_pass_scheduler.sv",
+    "rtl/control/lgn_lock_supervisor.sv",
+    "rtl/control/lgn_output.sv",
+    "rtl/control/lgn_regs.sv",
+    "rtl/frontend/lgn_input_pair.sv",
+    "rtl/common/lgn_burst_arbiter.sv",
+}
+
+# the test that a mutant of a file is run against, by folder then by file
+TEST_BY_FILE = {
+    "rtl/frontend/lgn_input_pair.sv": "unit.input_pair",
+    "rtl/frontend/lgn_agc.sv": "unit.agc",
+    "rtl/frontend/lgn_sample_buffer.sv": "unit.sample_buffer",
+    "rtl/control/lgn_output.sv": "unit.output",
+    "rtl/control/lgn_regs.sv": "unit.regs",
+    "rtl/fft/lgn_symbol_buffer.sv": "unit.symbol_buffer",
+}
+TEST_BY_FOLDER = {
+    "rtl/fft": "unit.fft",
+    "rtl/header": "unit.header_decoder",
+    "rtl/pass": "unit.pass_pipeline",
+    "rtl/chest": "unit.pilot_estimator",
+    "rtl/frontend": "unit.detector",
+    "rtl/common": "unit.ram",
+    "rtl/control": "top.e2e_256",
+}
+
+# fault operators, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?=\s*[^=])", "<"),
+    (r">=", ">"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=-])>(?![>=])", ">="),
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<![-])-(?![-:>])", "+"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"<<", ">>"),
+    (r">>", "<<"),
+    (r"(?<![&|])&(?![&])", "|"),
+    (r"(?<![&|])\|(?![|])", "&"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+]
+
+SKIP = re.compile(r"^\s*(//|assert|a_\w+:|cover|property|input|output|parameter|localparam|"
+                  r"logic|typedef|import|module|endmodule|function|task|`)")
+
+
+def candidate_lines():
+    files = [line.strip() for line in (ROOT / "rtl" / "lgn.f").read_text().splitlines()]
+    files = [f for f in files if f.endswith(".sv") and not f.endswith("_pkg.sv")]
+    files = [f for f in files if "/sram/" not in f and "_rom.sv" not in f]
+    control, data = [], []
+    for name in files:
+        text = (ROOT / name).read_text().splitlines()
+        in_assert = False
+        for number, line in enumerate(text, start=1):
+            stripped = line.strip()
+            if stripped.startswith("// assertions"):
+                in_assert = True
+            if in_assert or not stripped or SKIP.match(line):
+                continue
+            if any(re.search(pattern, stripped) for pattern, _ in OPERATORS):
+                entry = f"{name}:{number}"
+                (control if name in CONTROL_FILES else data).append(entry)
+    return control, data
+
+
+def shuf(entries, count, seed):
+    source = subprocess.run(["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{seed}", "-nosalt"],
+                            input=b"\0" * 65536, capture_output=True, check=True).stdout
+    seed_file = ROOT / "build" / "mutants" / "seed.bin"
+    seed_file.parent.mkdir(parents=True, exist_ok=True)
+    seed_file.write_bytes(source)
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={seed_file}"],
+                            input="\n".join(entries) + "\n", capture_output=True, text=True,
+                            check=True)
+    return result.stdout.split()
+
+
+def mutate(line):
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, line)
+        if match:
+            return line[:match.start()] + replacement + line[match.end():]
+    return None
+
+
+def test_for(name):
+    if name in TEST_BY_FILE:
+        return TEST_BY_FILE[name]
+    return TEST_BY_FOLDER.get(str(pathlib.Path(name).parent), "top.e2e_256")
+
+
+def draw(args):
+    rows = []
+    if TABLE.exists():
+        with TABLE.open() as handle:
+            rows = list(csv.DictReader(handle))
+    taken = {f"{r['file']}:{r['line']}" for r in rows}
+    control, data = candidate_lines()
+    control = [c for c in control if c not in taken]
+    data = [d for d in data if d not in taken]
+    half = args.count // 2
+    picked = [("control", e) for e in shuf(control, half, args.seed)]
+    picked += [("data", e) for e in shuf(data, args.count - half, args.seed + 1)]
+    next_id = max([int(r["id"]) for r in rows], default=0) + 1
+    for kind, entry in picked:
+        name, number = entry.rsplit(":", 1)
+        old = (ROOT / name).read_text().splitlines()[int(number) - 1]
+        new = mutate(old)
+        rows.append({"id": next_id, "file": name, "line": number, "kind": kind,
+                     "old": old.strip(), "new": new.strip(), "test": test_for(name)})
+        next_id += 1
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"{len(picked)} mutants added, {len(rows)} in the table")
+    return 0
+
+
+def run(args):
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(handle))
+    if args.only:
+        wanted = set(args.only.split(","))
+        rows = [r for r in rows if r["id"] in wanted or r["test"] in wanted]
+    known = set()
+    known_file = ROOT / "dv" / "known_failures.txt"
+    if known_file.exists():
+        known = {line.split()[0] for line in known_file.read_text().splitlines()
+                 if line.strip() and not line.startswith("#")}
+    killed, survived, not_built = [], [], []
+    for row in rows:
+        if row["test"] in known:
+            print(f"mutant {row['id']}: its test {row['test']} is a known failure, not in this run")
+            continue
+        work = ROOT / "build" / "mutants" / f"m{row['id']}"
+        if work.exists():
+            shutil.rmtree(work)
+        work.mkdir(parents=True)
+        for item in ["rtl", "dv", "scripts", "syn"]:
+            shutil.copytree(ROOT / item, work / item)
+        target = work / row["file"]
+        lines = target.read_text().splitlines(keepends=True)
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            not_built.append(row["id"])
+            print(f"mutant {row['id']}: line changed since the draw, not run")
+            continue
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"] + "\n"
+        target.write_text("".join(lines))
+        files = [str(work / f.strip()) for f in (work / "rtl" / "lgn.f").read_text().split()]
+        check = subprocess.run(shlex.split(args.sim) + ["--lint-only"] + files +
+                               [str(work / "syn" / "lgn_build.sv"), "--top", "lgn_build"],
+                               capture_output=True, text=True)
+        if check.returncode != 0:
+            verdict = "not built"
+        else:
+            command = [sys.executable, str(work / "scripts" / "run_tests.py"), "--sim", args.sim,
+                       "--build", str(work / "build"), "--only", row["test"], "--jobs", "1",
+                       "--timeout", str(args.timeout)]
+            log = subprocess.run(command, capture_output=True, text=True).stdout
+            if f"pass  {row['test']}" in log:
+                verdict = "survived"
+            elif f"FAIL  {row['test']}" in log and "time-out" not in log:
+                verdict = "killed"
+            else:
+                verdict = "not judged"
+        print(f"mutant {row['id']} {row['file']}:{row['line']} {verdict}")
+        (killed if verdict == "killed" else survived if verdict == "survived"
+         else not_built).append(row["id"])
+    print(f"mutants: {len(killed)} killed, {len(survived)} survived, {len(not_built)} not judged")
+    return 1 if survived or not_built else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("--count", type=int, default=30)
+    d.add_argument("--seed", type=int, default=20261220)
+    r = sub.add_parser("run")
+    r.add_argument("--sim", required=True)
+    r.add_argument("--only", default="")
+    r.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
