@@ -307,8 +307,10 @@ saturate at 0xFFFFFFFF and are set to 0 by writing CONTROL.CNT_CLEAR.
      - close requests while a frame is open at the output
    * - 11
      - ERASED
-     - symbols sent as erasures The meaning of each configuration field, its scale and
-its effect are given in the section of the unit that reads it. The reset
+     - symbols sent as erasures
+
+The meaning of each configuration field, its scale and its effect are given
+in the section of the unit that reads it. The reset
 values form a working configuration for N = 256 with a 1/16 guard. Note that
 the recommended DET.PLATEAU_MIN is N/16, so software must change it together
 with FRAME.LOG2N.
