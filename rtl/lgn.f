@@ -46,6 +46,12 @@ rtl/pass/lgn_recip.sv
 rtl/pass/lgn_combiner.sv
 rtl/pass/lgn_demapper.sv
 rtl/pass/lgn_reestimator.sv
+rtl/header/lgn_bch_tables_pkg.sv
+rtl/header/lgn_bch_pkg.sv
+rtl/header/lgn_hdr_combiner.sv
+rtl/header/lgn_bch_remainder.sv
+rtl/header/lgn_bch_sibm.sv
+rtl/header/lgn_bch_chien.sv
 rtl/header/lgn_header_decoder.sv
 rtl/control/lgn_output.sv
 rtl/control/lgn_regs.sv
