@@ -147,7 +147,7 @@ module lgn_fft_input
       .mantissa(tag_mantissa)
   );
 
-  // gain compensation: table read, product, then rounding shift with saturation
+  // gain compensation over three registers
   always_ff @(posedge clk) begin
     if (advance) begin
       raw_data     <= take ? in.sample : '0;

@@ -70,7 +70,7 @@ module lgn_fft_rotator
     end
   end
 
-  // twiddle power: n3 (k1 + 2 k2) after a radix-2^2 pair, n k1 after the lone radix-2 stage
+  // twiddle power n3 (k1 + 2 k2) after a radix-2^2 pair, n k1 after the lone stage
   assign low = position[LOG2_DELAY-1:0];
   assign upper = lone ? {1'b0, position[LOG2_DELAY]} : {position[LOG2_DELAY], position[LOG2_DELAY+1]};
 

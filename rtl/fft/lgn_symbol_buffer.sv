@@ -65,7 +65,7 @@ module lgn_symbol_buffer
     return {slot, bin};
   endfunction
 
-  // fixed priority: FFT write, then port a, then port b
+  // FFT write first, then port a, then port b
   assign rd_a_ready = !wr_valid && !clear;
   assign rd_b_ready = !wr_valid && !rd_a_valid && !clear;
   assign take_a = rd_a_valid && rd_a_ready;
