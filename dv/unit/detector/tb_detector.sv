@@ -239,16 +239,15 @@ module tb_detector;
     burst_valid     = 1'b0;
     burst           = '0;
     forever begin
-      @(posedge clk);
-      burst_req_ready <= 1'b0;
+      @(negedge clk);
       if (burst_req_valid && rst_n) begin
         burst_req_t request;
         int length;
-        repeat ($urandom_range(3)) @(posedge clk);
-        burst_req_ready <= 1'b1;
+        repeat ($urandom_range(3)) @(negedge clk);
         request = burst_req;
-        @(posedge clk);
-        burst_req_ready <= 1'b0;
+        burst_req_ready = 1'b1;
+        @(negedge clk);
+        burst_req_ready = 1'b0;
         length = 1 << request.log2len;
         for (int i = 0; i < length; i++) begin
           burst_beat_t beat;
@@ -256,8 +255,8 @@ module tb_detector;
           while ($urandom_range(
               99
           ) >= burst_duty) begin
-            burst_valid <= 1'b0;
-            @(posedge clk);
+            burst_valid = 1'b0;
+            @(negedge clk);
           end
           pair        = pair_at(int'(request.start) + i);
           beat        = '0;
@@ -267,12 +266,16 @@ module tb_detector;
           beat.dest   = DEST_XCORR;
           beat.first  = (i == 0);
           beat.last   = (i == length - 1);
-          burst_valid <= 1'b1;
-          burst       <= beat;
-          @(posedge clk);
-          while (!burst_ready) @(posedge clk);
+          burst_valid = 1'b1;
+          burst       = beat;
+          #1;
+          while (!burst_ready) begin
+            @(negedge clk);
+            #1;
+          end
+          @(negedge clk);
         end
-        burst_valid <= 1'b0;
+        burst_valid = 1'b0;
       end
     end
   end
@@ -284,18 +287,22 @@ module tb_detector;
     load_stream(name);
     cfg.xcorr_window    <= 8'(window);
     cfg.xcorr_threshold <= 8'(threshold);
-    @(posedge clk);
-    xcorr_req_valid     <= 1'b1;
-    xcorr_req           <= '0;
-    xcorr_req.position  <= coarse;
-    xcorr_req.ctx.log2n <= LOG2N_W'(size_log2);
-    xcorr_req.ctx.guard <= guard_e'(guard_code);
-    @(posedge clk);
-    while (!xcorr_req_ready) @(posedge clk);
-    xcorr_req_valid <= 1'b0;
+    @(negedge clk);
+    xcorr_req_valid     = 1'b1;
+    xcorr_req           = '0;
+    xcorr_req.position  = coarse;
+    xcorr_req.ctx.log2n = LOG2N_W'(size_log2);
+    xcorr_req.ctx.guard = guard_e'(guard_code);
+    #1;
+    while (!xcorr_req_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    xcorr_req_valid = 1'b0;
     guard = 0;
     while (!xcorr_rsp_valid && guard < 20000) begin
-      @(posedge clk);
+      @(negedge clk);
       guard++;
     end
     if (!xcorr_rsp_valid) begin

@@ -195,7 +195,7 @@ module tb_freq_recovery;
   real continuity_step;
   real max_step_error = 0.0;
 
-  always @(posedge clk) begin
+  always @(negedge clk) begin
     if (rst_n && !ignore_outputs && ((fft_valid && fft_ready) || (xcorr_valid && xcorr_ready))) begin
       burst_beat_t got;
       burst_beat_t exp_beat;
@@ -259,10 +259,14 @@ module tb_freq_recovery;
       beat.dest  = dest;
       beat.first = (i == 0);
       beat.last  = (i == length - 1);
-      in_valid <= 1'b1;
-      in       <= beat;
-      @(posedge clk);
-      while (!in_ready) @(posedge clk);
+      in_valid   = 1'b1;
+      in         = beat;
+      #1;
+      while (!in_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
       begin
         burst_beat_t exp_beat;
         exp_beat = beat;
@@ -270,18 +274,18 @@ module tb_freq_recovery;
         expected_q.push_back(exp_beat);
       end
     end
-    in_valid <= 1'b0;
+    in_valid = 1'b0;
   endtask
 
   task automatic wait_drain();
     int guard;
     guard = 0;
     while (expected_q.size() != 0 && guard < 10000) begin
-      @(posedge clk);
+      @(negedge clk);
       guard++;
     end
     if (expected_q.size() != 0) fail("pipeline did not drain");
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
   endtask
 
   // rotator accuracy against a floating rotation
@@ -380,17 +384,21 @@ module tb_freq_recovery;
     logic signed [PHASE_W-1:0] freq_before;
     int guard;
     make_spectrum(slot, log2n, offset, noise);
-    freq_before = cfo;
-    search_req_valid <= 1'b1;
-    search_slot      <= SLOT_W'(slot);
-    search_ctx       <= '0;
-    search_ctx.log2n <= LOG2N_W'(log2n);
-    @(posedge clk);
-    while (!search_req_ready) @(posedge clk);
-    search_req_valid <= 1'b0;
+    freq_before      = cfo;
+    search_req_valid = 1'b1;
+    search_slot      = SLOT_W'(slot);
+    search_ctx       = '0;
+    search_ctx.log2n = LOG2N_W'(log2n);
+    #1;
+    while (!search_req_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    search_req_valid = 1'b0;
     guard = 0;
     while (!search_done_valid && guard < 20000) begin
-      @(posedge clk);
+      @(negedge clk);
       guard++;
     end
     if (!search_done_valid) begin
@@ -409,7 +417,7 @@ module tb_freq_recovery;
            ));
     end
     if (!expect_ok && search_done.ok) noise_ok++;
-    @(posedge clk);
+    @(negedge clk);
     if (search_done.ok) begin
       logic signed [PHASE_W-1:0] expected_freq;
       expected_freq = freq_before + (PHASE_W'(search_done.offset) <<< (32 - log2n));
@@ -420,38 +428,38 @@ module tb_freq_recovery;
   endtask
 
   task automatic do_set(logic [SIDX_W-1:0] position, logic signed [ANGLE_W-1:0] frac, int log2n);
-    search_ctx       <= '0;
-    search_ctx.log2n <= LOG2N_W'(log2n);
-    set.position     <= position;
-    set.frac_cfo     <= frac;
-    set_valid        <= 1'b1;
-    @(posedge clk);
-    set_valid <= 1'b0;
+    search_ctx       = '0;
+    search_ctx.log2n = LOG2N_W'(log2n);
+    set.position     = position;
+    set.frac_cfo     = frac;
+    set_valid        = 1'b1;
+    @(negedge clk);
+    set_valid = 1'b0;
     m_freq = cfo_init + (PHASE_W'(frac) <<< (17 - log2n));
     m_anchor_index = position;
     m_anchor_phase = '0;
     m_pending = 1'b0;
     m_delta = '0;
-    @(posedge clk);
+    @(negedge clk);
     if (cfo !== m_freq) fail($sformatf("cfo after set %0d expected %0d", cfo, m_freq));
   endtask
 
   task automatic do_report(logic signed [ANGLE_W-1:0] cpe);
-    report       <= '0;
-    report.cpe   <= cpe;
-    report_valid <= 1'b1;
-    @(posedge clk);
-    report_valid <= 1'b0;
+    report       = '0;
+    report.cpe   = cpe;
+    report_valid = 1'b1;
+    @(negedge clk);
+    report_valid = 1'b0;
     if (track_enable) begin
       m_delta   = m_delta + PHASE_W'((longint'(cpe) * longint'(track_gain)) >>> 4);
       m_pending = 1'b1;
     end
-    repeat (3) @(posedge clk);
+    repeat (3) @(negedge clk);
   endtask
 
   // watchdog
   initial begin
-    repeat (WATCHDOG) @(posedge clk);
+    repeat (WATCHDOG) @(negedge clk);
     $display("FAIL freq_recovery watchdog");
     $error("watchdog");
     $finish;
@@ -471,14 +479,14 @@ module tb_freq_recovery;
     track_enable     = 1'b0;
     report_valid     = 1'b0;
     report           = '0;
-    repeat (5) @(posedge clk);
+    repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    @(posedge clk);
+    @(negedge clk);
     clear = 1'b1;
-    @(posedge clk);
+    @(negedge clk);
     clear = 1'b0;
     model_clear();
-    @(posedge clk);
+    @(negedge clk);
     if (cfo !== cfo_init) fail("clear does not load cfo_init");
 
     accuracy_test();
@@ -533,18 +541,18 @@ module tb_freq_recovery;
     fork
       send_burst(32'd90000, 256, 1'b0, DEST_FFT, 1000, 0.0);
     join_none
-    repeat (100) @(posedge clk);
+    repeat (100) @(negedge clk);
     ignore_outputs = 1'b1;
-    clear <= 1'b1;
+    clear = 1'b1;
     disable fork;
-    in_valid <= 1'b0;
-    @(posedge clk);
-    clear <= 1'b0;
-    @(posedge clk);
+    in_valid = 1'b0;
+    @(negedge clk);
+    clear = 1'b0;
+    @(negedge clk);
     expected_q.delete();
     ignore_outputs = 1'b0;
     model_clear();
-    repeat (40) @(posedge clk);
+    repeat (40) @(negedge clk);
     if (cfo !== cfo_init) fail("cfo after clear");
     send_burst(32'd91000, 64, 1'b1, DEST_XCORR, 1000, 0.0);
     wait_drain();
