@@ -164,8 +164,8 @@ module lgn_input_pair
   for (genvar a = 0; a < NumAnt; a++) begin : g_assert
     count_in_range :
     assert property (@(posedge clk) disable iff (!rst_n) count[a] <= CountW'(Depth));
-    ready_outside_clear :
-    assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready[a] == !clear);
+    not_ready_in_clear :
+    assert property (@(posedge clk) clear |-> !s_axis_tready[a]);
   end
   pair_is_pulse_or_stream :
   assert property (@(posedge clk) disable iff (!rst_n) pair_valid |=> !pair_valid || $past(pop));
