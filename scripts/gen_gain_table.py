@@ -35,12 +35,16 @@ def main():
         ");",
         "",
         "  always_comb begin",
-        "    unique case (code)",
+        "    case (code)",
     ]
     for code in range(CODES):
         shift, mant = entry(code)
-        lines.append(
-            f"      6'd{code}: begin shift = 4'd{shift}; mantissa = 16'd{mant}; end")
+        lines += [
+            f"      6'd{code}: begin",
+            f"        shift = 4'd{shift};",
+            f"        mantissa = 16'd{mant};",
+            "      end",
+        ]
     lines += [
         "    endcase",
         "  end",

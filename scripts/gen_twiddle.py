@@ -52,8 +52,9 @@ def main():
         angle = 2.0 * math.pi * i / (1 << TABLE_LOG2)
         re = nearest(SCALE * math.cos(angle))
         im = nearest(-SCALE * math.sin(angle))
+        label = f"{TABLE_LOG2}'d{i}:"
         lines.append(
-            f"      {TABLE_LOG2}'d{i}: twiddle = '{{im: {literal(im)}, re: {literal(re)}}};")
+            f"      {label:<8} twiddle = '{{im: {literal(im)}, re: {literal(re)}}};")
     lines += [
         "      default: twiddle = '0;",
         "    endcase",

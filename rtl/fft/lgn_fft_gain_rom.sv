@@ -8,7 +8,7 @@ module lgn_fft_gain_rom
 );
 
   always_comb begin
-    unique case (code)
+    case (code)
       6'd0: begin
         shift = 4'd0;
         mantissa = 16'd32768;

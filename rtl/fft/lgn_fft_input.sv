@@ -151,7 +151,7 @@ module lgn_fft_input
   always_ff @(posedge clk) begin
     if (advance) begin
       raw_data     <= take ? in.sample : '0;
-      raw_mantissa <= tag_mantissa;
+      raw_mantissa <= take ? tag_mantissa : '0;
       raw_shift    <= ShiftW'(InW) + ShiftW'(tag_shift) - ShiftW'(first ? tag_shift : ref_shift);
       prod_re      <= raw_data.re * $signed({1'b0, raw_mantissa});
       prod_im      <= raw_data.im * $signed({1'b0, raw_mantissa});
