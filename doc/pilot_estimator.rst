@@ -339,9 +339,13 @@ to 16 bits.
    * - ``sym``, ``slot``
      - of the FFT job
    * - ``cpe``
-     - angle of C, +pi = 2^15. It is the phase advance of the received
-       pilots since the same carriers' previous pilots, four symbols earlier
-       (for s < 4 since the preamble), positive when the phase advanced.
+     - (angle of C x R) >> 16 with R = 16384 for s >= 4 and 65536, 32768,
+       21845, 16384 for s = 0, 1, 2, 3; +pi = 2^15. The angle of C is the
+       phase advance since the same carriers' previous pilots, which lie
+       four symbol periods back, or s + 1 periods back at the preamble for
+       s < 4. ``cpe`` is therefore the advance per symbol period, positive
+       when the phase advanced. It is unambiguous while the advance stays
+       within pi/4 per symbol.
    * - ``slope``
      - angle of S, the phase advance per 12 carriers across the symbol's
        pilots in the reference window. A window that starts late by delta

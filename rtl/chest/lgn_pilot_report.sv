@@ -334,6 +334,23 @@ module lgn_pilot_report
   logic signed [ANGLE_W-1:0] angle_out;
   logic angle_out_slope;
   logic signed [ANGLE_W-1:0] cpe_angle;
+
+  // the old pilots are four symbols back, or the preamble seed for the first symbols
+  localparam int unsigned CPE_PRODUCT_W = ANGLE_W + 18;
+  logic signed [17:0] cpe_scale;
+
+  always_comb begin
+    if (sym > SYM_W'(3)) begin
+      cpe_scale = 18'sd16384;
+    end else begin
+      unique case (sym[1:0])
+        2'd0: cpe_scale = 18'sd65536;
+        2'd1: cpe_scale = 18'sd32768;
+        2'd2: cpe_scale = 18'sd21845;
+        default: cpe_scale = 18'sd16384;
+      endcase
+    end
+  end
   logic signed [ANGLE_W-1:0] slope_angle;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -381,7 +398,7 @@ module lgn_pilot_report
     end else if (angle_out_valid) begin
       angle_count <= angle_count + 1'b1;
       if (angle_out_slope) slope_angle <= angle_out;
-      else cpe_angle <= angle_out;
+      else cpe_angle <= ANGLE_W'((CPE_PRODUCT_W'(angle_out) * CPE_PRODUCT_W'(cpe_scale)) >>> 16);
     end
   end
 

@@ -583,7 +583,7 @@ module tb_pilot_estimator #(
 
   // report checks against the true channel
   task automatic check_reports(frame_t frame, int first, int last, real cpe_step, bit check_noise);
-    real noise_sum, snr_sum, expected_noise, expected_snr, angle, span, signal;
+    real noise_sum, snr_sum, expected_noise, expected_snr, angle, signal;
     int used;
     noise_sum = 0.0;
     snr_sum = 0.0;
@@ -599,9 +599,8 @@ module tb_pilot_estimator #(
       if (int'(r.sym) != s || int'(r.slot) != s % 4)
         fail($sformatf("report sym %0d slot %0d expected %0d", r.sym, r.slot, s));
       if (r.bad) fail("report bad set");
-      span  = s >= 4 ? 4.0 : s + 1.0;
-      angle = cpe_step * span * 32768.0 / PI;
-      if (magnitude(real'(r.cpe) - angle) > 300.0 + 8000.0 * noise_sigma)
+      angle = cpe_step * 32768.0 / PI;
+      if (magnitude(real'(r.cpe) - angle) > 100.0 + 8000.0 * noise_sigma)
         fail($sformatf("symbol %0d cpe %0d expected %0.0f", s, r.cpe, angle));
       if (num_paths == 1 && magnitude(real'(r.slope)) > 300.0)
         fail($sformatf("symbol %0d slope %0d", s, r.slope));
