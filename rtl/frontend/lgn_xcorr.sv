@@ -80,6 +80,8 @@ module lgn_xcorr
   logic [CAND_W-1:0] cand_req;
   logic signed [31:0] offset_start;
   logic [LOG2N_W-1:0] log2len_req;
+  logic [BEAT_W-1:0] lead_req;
+  logic [BEAT_W-1:0] lead;
 
   always_comb begin
     int signed n_len;
@@ -97,6 +99,7 @@ module lgn_xcorr
     else if (span <= 128) log2len_req = 4'd7;
     else if (span <= 256) log2len_req = 4'd8;
     else log2len_req = 4'd9;
+    lead_req = (BEAT_W'(1) << log2len_req) - BEAT_W'(span);
   end
 
   lgn_preamble_ref_rom #(
@@ -129,6 +132,7 @@ module lgn_xcorr
       req_q         <= '0;
       cand_count    <= '0;
       first_offset  <= '0;
+      lead          <= '0;
       burst_log2len <= '0;
       threshold_q   <= '0;
       peak_scaled   <= '0;
@@ -146,6 +150,7 @@ module lgn_xcorr
             cand_count    <= cand_req;
             first_offset  <= SHIFT_W'(offset_start);
             burst_log2len <= log2len_req;
+            lead          <= lead_req;
             threshold_q   <= threshold;
             pass          <= (NA > 1) ? PASS_STORE : PASS_PEAK;
             state         <= S_REQ;
@@ -193,7 +198,7 @@ module lgn_xcorr
   always_comb begin
     burst_req_valid   = (state == S_REQ);
     burst_req         = '0;
-    burst_req.start   = req_q.position + SIDX_W'(first_offset);
+    burst_req.start   = req_q.position + SIDX_W'(first_offset) - SIDX_W'(lead);
     burst_req.log2len = burst_log2len;
     burst_req.ant     = (pass == PASS_STORE) ? 1'b0 : 1'(NA - 1);
     burst_req.dest    = DEST_XCORR;
@@ -204,7 +209,7 @@ module lgn_xcorr
   logic signed [IN_W-1:0] x_im;
   corr_t partial[REF_LEN-1];
   corr_t tap_term[REF_LEN];
-  logic [BEAT_W-1:0] beat_index;
+  logic signed [BEAT_W:0] beat_index;
 
   assign x_re = IN_W'(burst.sample.re);
   assign x_im = IN_W'(burst.sample.im);
@@ -252,7 +257,7 @@ module lgn_xcorr
     if (!rst_n) begin
       beat_index <= '0;
     end else if (clear || (state != S_RUN)) begin
-      beat_index <= '0;
+      beat_index <= -$signed({1'b0, lead});
     end else if (beat_take) begin
       beat_index <= beat_index + 1'b1;
     end
@@ -266,8 +271,12 @@ module lgn_xcorr
   logic [2*IN_W:0] beat_energy;
   logic cand_now;
 
-  assign cand_now = (beat_index >= BEAT_W'(REF_LEN - 1)) &&
-      (beat_index < BEAT_W'(REF_LEN - 1) + BEAT_W'(cand_count));
+  localparam logic signed [BEAT_W:0] FILL_BEATS = (BEAT_W + 1)'(REF_LEN - 1);
+
+  logic signed [BEAT_W:0] cand_end;
+
+  assign cand_end = FILL_BEATS + $signed((BEAT_W + 1)'(cand_count));
+  assign cand_now = (beat_index >= FILL_BEATS) && (beat_index < cand_end);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,7 +291,7 @@ module lgn_xcorr
   always_ff @(posedge clk) begin
     corr_c1.re  <= partial[REF_LEN-2].re + tap_term[REF_LEN-1].re;
     corr_c1.im  <= partial[REF_LEN-2].im + tap_term[REF_LEN-1].im;
-    index_c1    <= CAND_W'(beat_index - BEAT_W'(REF_LEN - 1));
+    index_c1    <= CAND_W'(beat_index - FILL_BEATS);
     beat_energy <= (2 * IN_W + 1)'(x_re * x_re) + (2 * IN_W + 1)'(x_im * x_im);
   end
 

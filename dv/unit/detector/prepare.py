@@ -244,7 +244,8 @@ def xcorr_model(streams, index_base, position, log2n, guard_code, window, thresh
     span = cand + REF_LEN - 1
     log2len = 6 if span <= 64 else 7 if span <= 128 else 8 if span <= 256 else 9
     length = 1 << log2len
-    start = position + d0 - index_base
+    lead = length - span
+    start = position + d0 - lead - index_base
     sr, si = reference_signs(log2n)
     corr_w = IN_W + 7
     trunc = max(0, corr_w - 18)
@@ -255,8 +256,10 @@ def xcorr_model(streams, index_base, position, log2n, guard_code, window, thresh
         xi = streams[a][2][start:start + length]
         energy += int(np.sum(xr * xr + xi * xi))
         for j in range(cand):
-            yr = int(np.sum(sr * xr[j:j + REF_LEN] + si * xi[j:j + REF_LEN]))
-            yi = int(np.sum(sr * xi[j:j + REF_LEN] - si * xr[j:j + REF_LEN]))
+            window_re = xr[lead + j:lead + j + REF_LEN]
+            window_im = xi[lead + j:lead + j + REF_LEN]
+            yr = int(np.sum(sr * window_re + si * window_im))
+            yi = int(np.sum(sr * window_im - si * window_re))
             tr, ti = yr >> trunc, yi >> trunc
             combined[j] += tr * tr + ti * ti
     peak = max(combined)
