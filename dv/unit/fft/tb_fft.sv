@@ -36,6 +36,7 @@ module tb_fft #(
     int exponent;
     bit sat;
     bit measure;
+    bit stepped;
   endclass
 
   class job_c;
@@ -103,9 +104,9 @@ module tb_fft #(
   longint cycle = 0;
   string first_error = "";
 
-  real sqnr_signal[16];
-  real sqnr_noise[16];
-  int sqnr_blocks[16];
+  real sqnr_signal[2][16];
+  real sqnr_noise[2][16];
+  int sqnr_blocks[2][16];
 
   longint latency_in = -1;
   longint latency_out = -1;
@@ -285,7 +286,8 @@ module tb_fft #(
     b.raw_re = new[n];
     b.raw_im = new[n];
     b.tag = new[n];
-    b.measure = (stim == STIM_NOISE) && !tag_step;
+    b.measure = (stim == STIM_NOISE);
+    b.stepped = tag_step;
     if ($urandom_range(0, 1) == 1) step = -step;
     for (int k = 0; k < n; k++) begin
       int t = base_tag;
@@ -507,7 +509,7 @@ module tb_fft #(
         if (out_pos == n) begin
           out_pos = 0;
           out_ant++;
-          if (b.measure) measure(b);
+          if (b.measure && !(b.stepped && b.sat)) measure(b);
           if (out_ant == NUM_ANT) begin
             out_ant = 0;
             void'(out_q.pop_front());
@@ -555,10 +557,10 @@ module tb_fft #(
       int  k = bit_reverse(t, b.log2n);
       real er = got_re[t] * scale - xr[k];
       real ei = got_im[t] * scale - xi[k];
-      sqnr_signal[b.log2n] += xr[k] * xr[k] + xi[k] * xi[k];
-      sqnr_noise[b.log2n] += er * er + ei * ei;
+      sqnr_signal[b.stepped][b.log2n] += xr[k] * xr[k] + xi[k] * xi[k];
+      sqnr_noise[b.stepped][b.log2n] += er * er + ei * ei;
     end
-    sqnr_blocks[b.log2n]++;
+    sqnr_blocks[b.stepped][b.log2n]++;
   endfunction
 
   initial begin : main
@@ -640,8 +642,21 @@ module tb_fft #(
       fail($sformatf(
            "jobs left unfinished (%0d to output, %0d to complete)", out_q.size(), done_q.size()));
     for (int l = 0; l < 16; l++) begin
-      if (sqnr_blocks[l] > 0)
-        $display("SQNR N=%0d %0.1f dB", 1 << l, 10.0 * $log10(sqnr_signal[l] / sqnr_noise[l]));
+      if (sqnr_blocks[0][l] > 0)
+        $display(
+            "SQNR N=%0d %0.1f dB", 1 << l, 10.0 * $log10(sqnr_signal[0][l] / sqnr_noise[0][l])
+        );
+    end
+    for (int l = 0; l < 16; l++) begin
+      if (sqnr_blocks[1][l] > 0)
+        $display(
+            "gain steps inside the block: SQNR N=%0d %0.1f dB over %0d blocks",
+            1 << l,
+            10.0 * $log10(
+                sqnr_signal[1][l] / sqnr_noise[1][l]
+            ),
+            sqnr_blocks[1][l]
+        );
     end
     $display("checked %0d beats, %0d jobs, %0d saturated", beats_checked, jobs_done, sat_jobs);
     if (errors == 0) begin
