@@ -25,7 +25,7 @@ module lgn_reset_sync (
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
   held_in_reset :
-  assert property (@(posedge clk) !rst_in_n |-> !rst_out_n);
+  assert property (@(posedge clk) !rst_in_n |=> !rst_out_n);
   // verilator lint_on SYNCASYNCNET
 `endif
 

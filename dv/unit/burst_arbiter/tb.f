@@ -1,0 +1,1 @@
+dv/unit/burst_arbiter/tb_burst_arbiter.sv
