@@ -502,4 +502,24 @@ module lgn_pilot_interp
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= out_credit);
   assert property (@(posedge clk) disable iff (!rst_n) blend_valid |-> anchor_count < 3'(ANCHOR_DEPTH) || anchor_pop);
 
+  // carriers leave in order, K of them per stream
+  logic [CARRIER_W-1:0] expected_carrier;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_carrier <= '0;
+    end else if (clear) begin
+      expected_carrier <= '0;
+    end else if (out_pop) begin
+      expected_carrier <= chest.last ? '0 : expected_carrier + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    chest_valid |-> chest.carrier == expected_carrier);
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    chest_valid |-> chest.last == (chest.carrier == {half_span[CARRIER_W-2:0], 1'b0}));
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    req_valid && req_ready |-> !chest_valid);
+
 endmodule

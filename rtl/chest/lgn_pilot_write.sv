@@ -530,6 +530,9 @@ module lgn_pilot_write
                            rotated_job.column[COL_W-1]};
 
   assert property (@(posedge clk) disable iff (!rst_n) write_now |-> !average_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) seed_inject |-> !snoop_valid && !fft_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snoop_valid && is_pilot |-> carrier <= {half_span[CARRIER_W-2:0], 1'b0});
   assert property (@(posedge clk) disable iff (!rst_n) seed_inject |-> !$past(seed_inject));
 
 endmodule
