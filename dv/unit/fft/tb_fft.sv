@@ -118,7 +118,7 @@ module tb_fft #(
     if (errors <= 10) $display("ERROR %0t: %s", $time, what);
   endtask
 
-  // reference model: gain table
+  // reference gain table
   function automatic int gain_shift(int code);
     return $rtoi($floor(code * $ln(10.0) / $ln(2.0) / 20.0));
   endfunction
@@ -146,7 +146,7 @@ module tb_fft #(
     return value;
   endfunction
 
-  // reference model: compensation and the radix-2^2 stages in array form
+  // reference compensation and radix-2^2 stages, in array form
   function automatic void reference(block_c b);
     int n = 1 << b.log2n;
     longint yr[] = new[n];

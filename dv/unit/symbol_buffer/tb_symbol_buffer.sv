@@ -126,14 +126,14 @@ module tb_symbol_buffer #(
     end
   endfunction
 
-  function automatic symbuf_req_t random_req(bit written_only);
+  function automatic symbuf_req_t random_req();
     symbuf_req_t r;
     r.slot = SLOT_W'($urandom_range(0, NUM_SLOTS - 1));
     r.bin  = CARRIER_W'($urandom_range(0, N_MAX - 1));
     return r;
   endfunction
 
-  // stimulus in four phases: mixed, full-rate reads, write bursts, descriptor collisions
+  // four stimulus phases, from mixed traffic to full-rate reads, write bursts and collisions
   int wr_percent;
   int a_percent;
   int b_percent;
@@ -221,11 +221,11 @@ module tb_symbol_buffer #(
       // next requests, held while not taken
       if (!rd_a_valid || take_a) begin
         rd_a_valid <= !stopping && ($urandom_range(1, 100) <= a_percent);
-        rd_a <= random_req(1'b0);
+        rd_a <= random_req();
       end
       if (!rd_b_valid || take_b) begin
         rd_b_valid <= !stopping && ($urandom_range(1, 100) <= b_percent);
-        rd_b <= random_req(1'b0);
+        rd_b <= random_req();
       end
       wr_valid <= ($urandom_range(1, 100) <= wr_percent);
       wr.data <= $urandom();
