@@ -249,7 +249,8 @@ module lgn_output
         end
         ST_SEND: begin
           if (out_take) begin
-            state <= ST_DONE;
+            close_done <= 1'b1;
+            state      <= ST_RUN;
           end
         end
         default: begin

@@ -96,6 +96,8 @@ module tb_output;
   int unsigned taken = 0;
   int unsigned frames_sent = 0;
   int unsigned close_dones = 0;
+  int unsigned done_cycle = 0;
+  int unsigned tlast_cycle = 0;
   int unsigned ready_duty = 70;
   bit stall = 1'b0;
 
@@ -163,7 +165,11 @@ module tb_output;
         fail("frame_sent does not match the tlast handshake");
       end
       if (frame_sent) frames_sent++;
-      if (close_done) close_dones++;
+      if (close_done) begin
+        close_dones++;
+        done_cycle = cycle;
+      end
+      if (tvalid && tready && tlast) tlast_cycle = cycle;
       // a clear empties the fifo, only the beat on the port stays
       if (clear) begin
         if (tvalid && !tready) begin
@@ -263,6 +269,7 @@ module tb_output;
       wait_clocks++;
     end
     if (close_dones != dones + 1) fail("no close_done");
+    if (done_cycle != tlast_cycle + 1) fail("close_done not in the clock after the closing beat");
     if (expected.size() != 0) fail("close_done before every beat was sent");
     if (frame_open) fail("frame still open after close_done");
     // the datapath reset follows, and drops what the driver still holds
