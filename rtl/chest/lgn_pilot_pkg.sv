@@ -42,14 +42,43 @@ package lgn_pilot_pkg;
   localparam logic [SCALE_W-1:0] PILOT_SCALE = 16'd24576;
   localparam logic [SCALE_W-1:0] SEED_SCALE = 16'd23170;
 
-  // frequency interpolation weight, round(w36 * 2^14 / 36)
+  // frequency interpolation weight, round(w36 * 2^14 / 36), padded to a power of two
   localparam int unsigned WEIGHT_W = 15;
   localparam int unsigned WEIGHT_FRAC = 14;
   localparam int unsigned WEIGHT_STEPS = 36;
+  localparam int unsigned WEIGHT_ENTRIES = 64;
   typedef logic [WEIGHT_W-1:0] weight_t;
-  typedef weight_t [WEIGHT_STEPS-1:0] weight_table_t;
+  typedef weight_t [WEIGHT_ENTRIES-1:0] weight_table_t;
 
   localparam weight_table_t WEIGHT_TABLE = '{
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
+      15'd0,
       15'd15929,
       15'd15474,
       15'd15019,
