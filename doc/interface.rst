@@ -147,6 +147,13 @@ stream that is ahead, and the samples of the other stream are discarded
 until its count reaches the same index, so the two antennas stay aligned
 across every flush and datapath reset.
 
+Inside the block, a pair is presented one clock after the transfer that
+completes it, with its index. The skew queue of each antenna holds 8
+samples. A skew error is reported in the clock after the sample that finds
+its queue full, and that sample is lost with the queues' contents. Pairing
+restarts at the index after the lost sample. A datapath reset empties both
+queues and restarts pairing at the count of the stream that is ahead.
+
 Gain port
 ---------
 
@@ -235,6 +242,15 @@ boundary while the next preamble arrives, with random backpressure of at
 least 50% ready duty between stalls, at every FFT size and guard. Within this
 figure no sample and no beat is lost. A longer stall can overrun the sample
 buffer, and the frame in progress is then cut with end status 1.
+
+The output unit holds 32 beats in its FIFO and one in the output register.
+A beat taken from the pass pipeline reaches ``m_axis_tvalid`` two clocks
+later when the FIFO is empty. When the sequencer asks to close a frame that
+is open, the unit stops taking beats, sends every beat it holds, computes the
+closing beat in two clocks, presents it and reports completion in the clock
+after it is transferred. With no frame open, completion is reported in the
+clock after the request. A frame counts as open from the clock its first beat
+is taken in until its ``m_axis_tlast`` beat is transferred.
 
 Registers
 ---------
