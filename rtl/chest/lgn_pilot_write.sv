@@ -252,7 +252,7 @@ module lgn_pilot_write
   seed_state_e seed_state;
   logic [COL_W-1:0] seed_column;
   logic [ANT_W-1:0] seed_ant;
-  logic [PRE_W-1:0] seed_hold;
+  logic [MAX_ANT*ENTRY_W-1:0] seed_hold;
   logic seed_inject;
   logic [COL_W-1:0] last_column;
   bin_t seed_k;
@@ -316,7 +316,7 @@ module lgn_pilot_write
   end
 
   always_ff @(posedge clk) begin
-    if (seed_state == SEED_WAIT) seed_hold <= pre_rdata;
+    if (seed_state == SEED_WAIT) seed_hold <= (MAX_ANT * ENTRY_W)'(pre_rdata);
   end
 
   assign seed_busy = seed_state != SEED_IDLE;
