@@ -229,7 +229,7 @@ module lgn_output
       close_done <= 1'b0;
       case (state)
         ST_RUN: begin
-          if (close_req && frame_open) begin
+          if (close_req && (frame_open || (push && in.frame_start))) begin
             closing_status <= close_status;
             state          <= ST_DRAIN;
           end else if (close_req) begin
