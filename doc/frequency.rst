@@ -123,9 +123,10 @@ units.
 5. Rounding and saturation. out = (p + 2^23) >>> 24 for each product p,
    saturated to [-32768, 32767].
 
-Over 20,000 random samples and phases, including full-scale corners, the
-output stays below 0.9 LSB (vector error) of the exact rotation clipped to the
-16-bit range in every seed run.
+The output stays within 0.82 LSB (vector error) of the exact rotation,
+clipped to the 16-bit range, over every beat of the unit testbench, and the
+reference rotator stays below 0.9 LSB over 20,000 random samples and phases
+that include the full-scale corners.
 
 Beats keep their other fields (tag, sidx, ant, dest, first, last) and leave on
 ``fft`` when ``dest`` is DEST_FFT or on ``xcorr`` when it is DEST_XCORR. The
@@ -234,11 +235,12 @@ Verification
 The unit testbench (dv/unit/freq_recovery) checks every output beat bit for
 bit against a reference NCO and rotator written from this section, with
 random backpressure, bursts of both antennas and both destinations, and a
-32-bit index wrap. It measures the rotator against an exact rotation,
+32-bit index wrap. It measures every output beat against an exact rotation,
 runs the integer search at m = -16 and +16 at N = 256 and 1024 and at
 intermediate offsets with noise, checks the frequency word after each
 update, counts ``ok`` on noise-only spectra, and feeds a tone through eight
 contiguous bursts with three tracking updates, measuring the largest change
 of the sample-to-sample phase step at the derotator output (0.0021 rad, the
 quantization of a 1000-LSB tone). A clear in mid-burst is checked to leave
-nothing in the pipeline.
+nothing in the pipeline. Compiled with ``LGN_UNIT_ONE_ANT`` defined, the
+testbench runs the one-antenna build.

@@ -150,7 +150,7 @@ def vector_angle(re, im):
     return angle - 0x10000 if angle & 0x8000 else angle
 
 
-def detector_model(streams, blank, log2n, threshold, plateau_min, base):
+def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas=NUM_ANT):
     n = 1 << log2n
     half = n // 2
     total = len(blank)
@@ -167,7 +167,7 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base):
     c_im = np.zeros(total, dtype=np.int64)
     e_cur = np.zeros(total, dtype=np.int64)
     e_half = np.zeros(total, dtype=np.int64)
-    for a in range(NUM_ANT):
+    for a in range(antennas):
         hr, hi = delayed(re[a], half), delayed(im[a], half)
         c_re += re[a] * hr + im[a] * hi
         c_im += im[a] * hr - re[a] * hi
@@ -235,7 +235,8 @@ def reference_signs(log2n):
     return sr, si
 
 
-def xcorr_model(streams, index_base, position, log2n, guard_code, window, threshold):
+def xcorr_model(streams, index_base, position, log2n, guard_code, window, threshold,
+                antennas=NUM_ANT):
     n = 1 << log2n
     cand = max(1, window)
     guard = n >> (2 + guard_code)
@@ -251,7 +252,7 @@ def xcorr_model(streams, index_base, position, log2n, guard_code, window, thresh
     trunc = max(0, corr_w - 18)
     combined = np.zeros(cand, dtype=object)
     energy = 0
-    for a in range(NUM_ANT):
+    for a in range(antennas):
         xr = streams[a][1][start:start + length]
         xi = streams[a][2][start:start + length]
         energy += int(np.sum(xr * xr + xi * xi))
@@ -303,6 +304,7 @@ def main():
     os.makedirs(outdir, exist_ok=True)
     cases = []
     threshold = 51
+    threshold_one = 77
 
     # detection at every size, 0 dB per antenna, two paths, gain steps
     sizes = [(8, 24), (9, 12), (10, 8)]
@@ -316,16 +318,20 @@ def main():
         detections = detector_model(streams, blank, log2n, threshold, plateau_min, base)
         write_stream(os.path.join(outdir, f"{name}_in.txt"), streams, blank)
         write_rows(os.path.join(outdir, f"{name}_exp.txt"), detections)
+        write_rows(os.path.join(outdir, f"{name}_exp1.txt"),
+                   detector_model(streams, blank, log2n, threshold_one, plateau_min, base, 1))
         write_rows(os.path.join(outdir, f"{name}_truth.txt"), truth_rows(truth, base))
-        cases.append(f"ac {name} {log2n} {threshold} {plateau_min} {base} 0")
+        cases.append(f"ac {name} {log2n} {threshold} {plateau_min} {base} 0 {threshold_one}")
 
     # detections held in the fifo while the sequencer is busy
     streams, blank, truth = received_stream(256, 16, 6, 10.0, 0, 32)
     detections = detector_model(streams, blank, 8, threshold, 16, 0)
     write_stream(os.path.join(outdir, "fifo_in.txt"), streams, blank)
     write_rows(os.path.join(outdir, "fifo_exp.txt"), detections)
+    write_rows(os.path.join(outdir, "fifo_exp1.txt"),
+               detector_model(streams, blank, 8, threshold_one, 16, 0, 1))
     write_rows(os.path.join(outdir, "fifo_truth.txt"), truth_rows(truth, 0))
-    cases.append(f"ac fifo 8 {threshold} 16 0 1")
+    cases.append(f"ac fifo 8 {threshold} 16 0 1 {threshold_one}")
 
     # noise with gain steps, no detection allowed
     total = 200000
@@ -336,8 +342,11 @@ def main():
         detections = detector_model(streams, blank, log2n, threshold, (1 << log2n) // 16, 0)
         write_stream(os.path.join(outdir, f"{name}_in.txt"), streams, blank)
         write_rows(os.path.join(outdir, f"{name}_exp.txt"), detections)
+        write_rows(os.path.join(outdir, f"{name}_exp1.txt"),
+                   detector_model(streams, blank, log2n, threshold_one, (1 << log2n) // 16, 0,
+                                  1))
         write_rows(os.path.join(outdir, f"{name}_truth.txt"), [])
-        cases.append(f"ac {name} {log2n} {threshold} {(1 << log2n) // 16} 0 0")
+        cases.append(f"ac {name} {log2n} {threshold} {(1 << log2n) // 16} 0 0 {threshold_one}")
 
     # cross-correlation around a coarse position
     xc_rows = []
@@ -357,9 +366,11 @@ def main():
         write_stream(os.path.join(outdir, f"{name}_in.txt"), derotated, blank)
         coarse = start - guard // 2 + (n >> 6) + int(rng.integers(-4, 5))
         ok, offset, refined = xcorr_model(derotated, 0, coarse, log2n, guard_code, window, 128)
-        xc_rows.append((name, coarse, log2n, guard_code, window, 128, ok, offset, refined, start))
-        cases.append(f"xc {name} {log2n} {guard_code} {window} 128 {coarse} {ok} {offset} "
-                     f"{refined} {start}")
+        ok1, offset1, refined1 = xcorr_model(derotated, 0, coarse, log2n, guard_code, window, 128,
+                                             1)
+        xc_rows.append(name)
+        cases.append(f"xc {name} {log2n} {guard_code} {window} 128 {coarse} {start} "
+                     f"{ok} {offset} {refined} {ok1} {offset1} {refined1}")
 
     with open(os.path.join(outdir, "cases.txt"), "w", encoding="ascii") as handle:
         handle.write(f"{len(cases)}\n")

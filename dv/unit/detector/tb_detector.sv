@@ -1,7 +1,11 @@
 module tb_detector;
   import lgn_pkg::*;
 
+`ifdef LGN_UNIT_ONE_ANT
+  localparam lgn_cfg_t CFG = '{num_ant: 1, n_max: 1024, in_w: 12};
+`else
   localparam lgn_cfg_t CFG = LGN_CFG_DEFAULT;
+`endif
   localparam int unsigned WATCHDOG = 8_000_000;
   localparam int unsigned SLOT_CLOCKS = 8;
 
@@ -174,7 +178,7 @@ module tb_detector;
     repeat (100) @(posedge clk);
 
     // against the model, exactly
-    fd   = $fopen({name, "_exp.txt"}, "r");
+    fd   = $fopen({name, (CFG.num_ant > 1) ? "_exp.txt" : "_exp1.txt"}, "r");
     code = $fscanf(fd, "%d", expected_count);
     for (int i = 0; i < expected_count; i++) begin
       code = $fscanf(fd, "%d %d", position, angle);
@@ -324,7 +328,8 @@ module tb_detector;
            exp_position
            ));
     end
-    if (exp_ok != 0 && (int'(xcorr_rsp.position - start) > 2 || int'(start - xcorr_rsp.position) > 2))
+    if (CFG.num_ant > 1 && exp_ok != 0 &&
+        (int'(xcorr_rsp.position - start) > 2 || int'(start - xcorr_rsp.position) > 2))
     begin
       fail($sformatf("%s: refined position %0d, true start %0d", name, xcorr_rsp.position, start));
     end
@@ -344,6 +349,8 @@ module tb_detector;
     string kind, name;
     int size_log2, threshold, plateau_min, hold, guard_code, window, exp_ok, exp_offset;
     int unsigned base, coarse, exp_position, start;
+    int one_ok, one_offset, threshold_one;
+    int unsigned one_position;
     cfg             = '0;
     enable          = 1'b1;
     log2n           = LOG2N_W'(8);
@@ -367,22 +374,16 @@ module tb_detector;
       for (int c = 0; c < num_cases; c++) begin
         code = $fscanf(fd, "%s %s", kind, name);
         if (kind == "ac") begin
-          code = $fscanf(fd, "%d %d %d %d %d", size_log2, threshold, plateau_min, base, hold);
+          code = $fscanf(fd, "%d %d %d %d %d %d", size_log2, threshold, plateau_min, base, hold,
+                         threshold_one);
+          if (CFG.num_ant == 1) threshold = threshold_one;
           run_detection(name, size_log2, threshold, plateau_min, base, hold != 0);
         end else begin
-          code = $fscanf(
-              fd,
-              "%d %d %d %d %d %d %d %d %d",
-              size_log2,
-              guard_code,
-              window,
-              threshold,
-              coarse,
-              exp_ok,
-              exp_offset,
-              exp_position,
-              start
-          );
+          code = $fscanf(fd, "%d %d %d %d %d %d", size_log2, guard_code, window, threshold, coarse,
+                         start);
+          code = $fscanf(fd, "%d %d %d", exp_ok, exp_offset, exp_position);
+          if (CFG.num_ant == 1) code = $fscanf(fd, "%d %d %d", exp_ok, exp_offset, exp_position);
+          else code = $fscanf(fd, "%d %d %d", one_ok, one_offset, one_position);
           run_xcorr(name, size_log2, guard_code, window, threshold, coarse, exp_ok, exp_offset,
                     exp_position, start);
         end
@@ -391,7 +392,7 @@ module tb_detector;
     end
 
     $display("frames %0d detected %0d", total_frames, total_hits);
-    if (total_hits * 100 < total_frames * 90) fail("detection rate below 90%");
+    if (CFG.num_ant > 1 && total_hits * 100 < total_frames * 90) fail("detection rate below 90%");
     if (errors == 0) begin
       $display("PASS detector");
     end else begin

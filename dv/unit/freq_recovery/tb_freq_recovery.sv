@@ -1,7 +1,11 @@
 module tb_freq_recovery;
   import lgn_pkg::*;
 
+`ifdef LGN_UNIT_ONE_ANT
+  localparam lgn_cfg_t CFG = '{num_ant: 1, n_max: 1024, in_w: 12};
+`else
   localparam lgn_cfg_t CFG = LGN_CFG_DEFAULT;
+`endif
   localparam int unsigned NA = CFG.num_ant;
   localparam int unsigned WATCHDOG = 2_000_000;
   localparam real PI = 3.14159265358979323846;
@@ -188,6 +192,9 @@ module tb_freq_recovery;
 
   // expected outputs in order
   burst_beat_t expected_q[$];
+  cplx_t input_q[$];
+  logic [PHASE_W-1:0] phase_q[$];
+  real rtl_worst = 0.0;
   real max_error = 0.0;
   real last_angle;
   logic [SIDX_W-1:0] last_sidx;
@@ -206,6 +213,21 @@ module tb_freq_recovery;
              "output beat sidx %0d ant %0d with none expected at %0t", got.sidx, got.ant, $time));
       end else begin
         exp_beat = expected_q.pop_front();
+        begin
+          cplx_t source;
+          real theta, ideal_re, ideal_im, distance;
+          source = input_q.pop_front();
+          theta = -2.0 * PI * real'(phase_q.pop_front()) / 4294967296.0;
+          ideal_re = real'(source.re) * $cos(theta) - real'(source.im) * $sin(theta);
+          ideal_im = real'(source.re) * $sin(theta) + real'(source.im) * $cos(theta);
+          if (ideal_re > 32767.0) ideal_re = 32767.0;
+          if (ideal_re < -32768.0) ideal_re = -32768.0;
+          if (ideal_im > 32767.0) ideal_im = 32767.0;
+          if (ideal_im < -32768.0) ideal_im = -32768.0;
+          distance = $sqrt((real'(got.sample.re) - ideal_re) ** 2 +
+                           (real'(got.sample.im) - ideal_im) ** 2);
+          if (distance > rtl_worst) rtl_worst = distance;
+        end
         if (got !== exp_beat) begin
           fail($sformatf(
                "beat sidx %0d: got %0d,%0d expected %0d,%0d",
@@ -269,9 +291,13 @@ module tb_freq_recovery;
       @(negedge clk);
       begin
         burst_beat_t exp_beat;
+        logic [PHASE_W-1:0] phase;
         exp_beat = beat;
-        exp_beat.sample = model_rotate(beat.sample, model_phase(beat));
+        phase = model_phase(beat);
+        exp_beat.sample = model_rotate(beat.sample, phase);
         expected_q.push_back(exp_beat);
+        input_q.push_back(beat.sample);
+        phase_q.push_back(phase);
       end
     end
     in_valid = 1'b0;
@@ -550,6 +576,8 @@ module tb_freq_recovery;
     clear = 1'b0;
     @(negedge clk);
     expected_q.delete();
+    input_q.delete();
+    phase_q.delete();
     ignore_outputs = 1'b0;
     model_clear();
     repeat (40) @(negedge clk);
@@ -557,7 +585,8 @@ module tb_freq_recovery;
     send_burst(32'd91000, 64, 1'b1, DEST_XCORR, 1000, 0.0);
     wait_drain();
 
-    $display("checked %0d beats", checked);
+    $display("checked %0d beats, largest derotator error %0.3f LSB", checked, rtl_worst);
+    if (rtl_worst > 1.0) fail($sformatf("derotator error %0.3f LSB", rtl_worst));
     if (checked < 3000) fail("too few beats checked");
     if (errors == 0) begin
       $display("PASS freq_recovery");
