@@ -11,6 +11,8 @@ package lgn_pkg;
 
   localparam int unsigned MAX_ANT = 2;
 
+  // the build struct is passed whole, and these read one field of it
+  // verilator lint_off UNUSEDSIGNAL
   function automatic int unsigned log2_n_max(lgn_cfg_t cfg);
     return $clog2(cfg.n_max);
   endfunction
@@ -19,6 +21,7 @@ package lgn_pkg;
   function automatic int unsigned sample_depth(lgn_cfg_t cfg);
     return (4 * cfg.n_max > 2048) ? 4 * cfg.n_max : 2048;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // fixed datapath widths
   localparam int unsigned GAIN_W = 6;
