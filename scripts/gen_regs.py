@@ -108,8 +108,8 @@ def sv_include(spec):
         lines.append("")
 
     def table(kind, width, values):
-        body = ",\n  ".join(values)
-        return f"localparam logic [{width - 1}:0] LGN_REG_TABLE_{kind} [LGN_REG_NUM] = '{{\n  {body}\n}};"
+        body = ",\n    ".join(values)
+        return f"localparam logic [{width - 1}:0] LGN_REG_TABLE_{kind}[LGN_REG_NUM] = '{{\n    {body}\n}};"
 
     lines.append(f"localparam int unsigned LGN_REG_NUM = {len(words)};")
     lines.append(table("ADDR", aw, [f"{aw}'h{w[1]:03X}" for w in words]))
