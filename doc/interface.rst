@@ -475,7 +475,8 @@ Concurrent requests
      - applies at once
    * - CONTROL.DP_RESET written, or a skew error, while a datapath reset is
        in progress
-     - ignored
+     - no second datapath reset starts, and a skew error is still counted
+       and logged
    * - a datapath reset while the output is stalled with a beat presented
      - the beat stays presented, the rest of the frame and the closing beat
        follow once the output is ready, and the block is cleared only after
