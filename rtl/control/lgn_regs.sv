@@ -218,7 +218,7 @@ module lgn_regs
     end
   end
 
-  // counters, saturating; an increment in the clock of a clear leaves 1
+  // saturating counters, where an increment in the clock of a clear leaves 1
   logic [NUM_COUNTERS-1:0][31:0] counter;
 
   always_ff @(posedge clk or negedge rst_n) begin
