@@ -36,9 +36,9 @@ The pilot sequence w and the preamble sequence p are computed at elaboration
 by constant functions that run the generators of the Waveform specification
 (sections Pilots and Preamble), so no generated file is involved.
 
-Throughout, N = 2^log2n is the frame's FFT size, K = 3N/4 + 1, H = (K - 1)/2,
+Throughout, N = 2^log2n is the frame's FFT size, K = 3N/4 + 1, C0 = (K - 1)/2,
 G is the guard length and B = G/8 = N >> (5 + guard code) is the window
-back-off. A carrier c sits at frequency bin k = c - H. Arithmetic right
+back-off. A carrier c sits at frequency bin k = c - C0. Arithmetic right
 shifts (written >>) round towards minus infinity. "Saturate" means limiting
 to -32767 .. +32767.
 
@@ -56,8 +56,8 @@ Ports
      - clock, asynchronous active-low reset, synchronous datapath clear
    * - ``time_interp``
      - in
-     - register field, 1 for linear time interpolation, 0 for none; sampled
-       when a request is accepted
+     - register field, 1 for linear time interpolation and 0 for none,
+       sampled when a request is accepted
    * - ``fft_valid``, ``fft``, ``fft_job``
      - in
      - FFT output stream (no ready) with the job of the block
@@ -82,16 +82,17 @@ Ports
 
 Everything the unit uses about a frame comes from the job or the slot
 descriptor: bank = ``ctx.parity``, log2n, guard, L = ``ctx.num_data``,
-symbol s, kind, pilot phase p and the cumulative window shift sigma
+symbol s, kind, pilot phase q = s mod 4 and the cumulative window shift
+sigma
 (``shift``).
 
 Least-squares estimates
 -----------------------
 
 A beat of a signaling or data block with natural bin b is taken as
-k = b - N when b >= N/2, else k = b, and c = k + H. It is a pilot when
+k = b - N when b >= N/2, else k = b, and c = k + C0. It is a pilot when
 0 <= c <= K - 1, c is a multiple of 3, and either c = 0, c = K - 1 or
-(c/3) mod 4 = s mod 4. Its estimate, per component of the data Y, is
+(c/3) mod 4 = q. Its estimate, per component of the data Y, is
 
   P = (Y * 24576 + 2^14) >> 15, negated when w[c] = 1,
 
@@ -152,7 +153,7 @@ have arrived since its first beat, in either order. The walk first sets the
 bank's reference exponent E = max over antennas of e_a. Then for every even
 column j = 0, 2, .., N/4 and every antenna:
 
-#. k = 3j - H and the preamble is read at bin (k + m) mod N. Because the
+#. k = 3j - C0 and the preamble is read at bin (k + m) mod N. Because the
    preamble window starts exactly at the NCO anchor, the integer offset m
    shifts the spectrum by m bins and adds no phase, so no rotation for m is
    applied.
@@ -165,7 +166,8 @@ column j = 0, 2, .., N/4 and every antenna:
 
 The ramp follows from the timing. With the coarse position as the preamble
 window start, the preamble's useful part starts d samples later, so the
-preamble carrier k holds H X exp(-j 2 pi k d / N). Rotating by
+preamble carrier k holds the channel times the preamble value times
+exp(-j 2 pi k d / N). Rotating by
 exp(j 2 pi k d / N) moves the seed to a window that starts at the useful
 part, which is the reference window of the pilot memory. Signaling and data
 windows start B samples before their useful part and are brought to the same
@@ -193,7 +195,7 @@ Estimate stream
 ---------------
 
 A request is accepted when the previous stream has left completely. It
-captures bank, log2n, guard, s, p, kind, L, sigma, the bank's E and
+captures bank, log2n, guard, s, q, kind, L, sigma, the bank's E and
 ``time_interp``.
 
 Anchors
@@ -201,10 +203,10 @@ Anchors
 
 The stream interpolates between anchors, which are columns with a value:
 
-* signaling symbol, or data symbol with ``time_interp`` = 1: every column
-  0 .. N/4;
-* data symbol with ``time_interp`` = 0: columns 0 and N/4 and the columns j
-  with j mod 4 = p.
+* every column 0 .. N/4 for the signaling symbol, and for a data symbol
+  with ``time_interp`` = 1,
+* columns 0 and N/4 and the columns j with j mod 4 = q for a data symbol
+  with ``time_interp`` = 0.
 
 An edge column takes the symbol's own edge pilot. Any other column j takes
 lag = (s - j) mod 4, s' = s - lag, and the entries prev (parity bit 2 of s'
@@ -234,7 +236,7 @@ Output
 ~~~~~~
 
 Each value is rotated to the symbol's own window with t = k (sigma - B),
-k = c - H, and placed in the output queue (32 beats).
+k = c - C0, and placed in the output queue (32 beats).
 
 .. list-table:: Estimate beat
    :header-rows: 1
@@ -244,7 +246,7 @@ k = c - H, and placed in the output queue (32 beats).
    * - ``h[a]``
      - estimate of antenna a (antenna 1 is zero in a one-antenna build)
    * - ``exponent``
-     - E of the bank; h[a] 2^E is in the units of the FFT data
+     - E of the bank, so that h[a] 2^E is in the units of the FFT data
    * - ``carrier``
      - c, from 0 to K - 1
    * - ``pilot``
@@ -287,17 +289,17 @@ angle z, with the table ATAN[i] = round(atan(2^-i) 2^15 / pi) =
 i = 0 .. 13.
 
 Rotation first folds the angle. For z > 2^14, (X, Y) becomes (-Y, X) and
-z becomes z - 2^14; for z < -2^14, (X, Y) becomes (Y, -X) and z becomes
+z becomes z - 2^14, and for z < -2^14, (X, Y) becomes (Y, -X) and z becomes
 z + 2^14. Then for i = 0 .. 13, with X' = X >> i and Y' = Y >> i taken
-before the step: when z >= 0, X -= Y', Y += X', z -= ATAN[i]; else
-X += Y', Y -= X', z += ATAN[i]. The result is
+before the step, the step is X -= Y', Y += X', z -= ATAN[i] when z >= 0,
+and X += Y', Y -= X', z += ATAN[i] otherwise. The result is
 saturate((X 39797 + 2^17) >> 18) per coordinate. The latency is 17 clocks.
 
 Vectoring folds the vector into the right half plane. For x < 0 and y >= 0,
-(X, Y) becomes (Y, -X) and z starts at 2^14; for x < 0 and y < 0, (X, Y)
-becomes (-Y, X) and z starts at -2^14; else z starts at 0. Then for
-i = 0 .. 13: when Y < 0, X -= Y', Y += X', z -= ATAN[i]; else X += Y',
-Y -= X', z += ATAN[i]. The angle is z in 16 bits. The latency is 15
+(X, Y) becomes (Y, -X) and z starts at 2^14. For x < 0 and y < 0, (X, Y)
+becomes (-Y, X) and z starts at -2^14. Otherwise z starts at 0. Then for
+i = 0 .. 13 the step is X -= Y', Y += X', z -= ATAN[i] when Y < 0, and
+X += Y', Y -= X', z += ATAN[i] otherwise. The angle is z in 16 bits. The latency is 15
 clocks.
 
 Per-symbol report
@@ -305,8 +307,8 @@ Per-symbol report
 
 The last beat of a signaling or data block marks the symbol. When the mark
 leaves the write pipeline, all of the symbol's pilots are in memory and the
-report walk starts. It reads the columns j = j0, j0 + 4, .., N/4 - 4 + p
-(j0 = 4 when p = 0, else p), which are the symbol's scattered pilots without
+report walk starts. It reads the columns j = j0, j0 + 4, .., N/4 - 4 + q
+(j0 = 4 when q = 0, else q), which are the symbol's scattered pilots without
 the edges. At walk position i it takes, per antenna, new(i) from the entry
 of parity bit 2 of s and old(i) from the other entry, which is the pilot of
 symbol s - 4 or the seed. With conj the complex conjugate and all sums over
@@ -344,7 +346,7 @@ to 16 bits.
      - of the FFT job
    * - ``cpe``
      - (angle of C x R) >> 16 with R = 16384 for s >= 4 and 65536, 32768,
-       21845, 16384 for s = 0, 1, 2, 3; +pi = 2^15. The angle of C is the
+       21845, 16384 for s = 0, 1, 2, 3, with +pi = 2^15. The angle of C is the
        phase advance since the same carriers' previous pilots, which lie
        four symbol periods back, or s + 1 periods back at the preamble for
        s < 4. ``cpe`` is therefore the advance per symbol period, positive
@@ -372,14 +374,14 @@ T[f] = round(256 log2(1 + f/16)) = 0, 22, 44, 63, 82, 100, 118, 134, 150,
 771 is 256 x 10 log10(2), rounded.
 
 NV = round(2^16 32 / (27 n)) over the n residuals of a symbol: n = N/16 - 3
-when p = 0 and N/16 - 2 otherwise.
+when q = 0 and N/16 - 2 otherwise.
 
 .. list-table:: NV
    :header-rows: 1
 
    * - N
-     - p = 0
-     - p = 1, 2, 3
+     - q = 0
+     - q = 1, 2, 3
    * - 64
      - 77672
      - 38836
