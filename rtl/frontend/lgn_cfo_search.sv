@@ -69,6 +69,7 @@ module lgn_cfo_search
   logic [BIN_W-1:0] n_bins;
   logic [BIN_W-1:0] rd_count;
   logic [BIN_W-1:0] rsp_count;
+  logic [BIN_W-1:0] in_flight;
   logic [HYP_W:0] step;
 
   // coefficient window: entry t holds s[j + WIN_HALF - t] for offset m = 2t - 16
@@ -81,7 +82,8 @@ module lgn_cfo_search
   acc_t acc[NUM_HYP];
 
   assign n_bins = BIN_W'(1) << log2n;
-  assign req_ready = (state == S_IDLE);
+  // reads still in flight after a clear must drain before the next search
+  assign req_ready = (state == S_IDLE) && (in_flight == '0);
 
   // request and read issue
   always_ff @(posedge clk or negedge rst_n) begin
@@ -98,7 +100,7 @@ module lgn_cfo_search
     end else begin
       unique case (state)
         S_IDLE: begin
-          if (req_valid) begin
+          if (req_valid && req_ready) begin
             slot  <= req_slot;
             log2n <= req_ctx.log2n;
             step  <= '0;
@@ -158,10 +160,18 @@ module lgn_cfo_search
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_count <= '0;
-    end else if (clear || (state == S_IDLE)) begin
+    end else if (clear || (state != S_READ)) begin
       rsp_count <= '0;
     end else if (rsp_valid) begin
       rsp_count <= rsp_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + BIN_W'(rd_valid && rd_ready) - BIN_W'(rsp_valid);
     end
   end
 
@@ -362,8 +372,8 @@ module lgn_cfo_search
   end
 
   // assertions
-  a_rsp_only_when_reading :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> (state == S_READ));
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> (in_flight != '0));
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       rd_valid && !rd_ready && !clear |=> rd_valid && $stable(

@@ -149,7 +149,7 @@ module lgn_freq_recovery
   // routing by destination
   assign out_ready   = (rot_beat.dest == DEST_XCORR) ? xcorr_ready : fft_ready;
   assign advance     = !rot_valid || out_ready;
-  assign in_ready    = advance && !(in.first && first_hold);
+  assign in_ready    = advance && !(in_valid && in.first && first_hold);
 
   assign fft_valid   = rot_valid && (rot_beat.dest == DEST_FFT);
   assign xcorr_valid = rot_valid && (rot_beat.dest == DEST_XCORR);

@@ -537,6 +537,27 @@ module tb_freq_recovery;
     search_test(1, 9, 6, 0.7, 1'b1);
     search_test(2, 8, 0, 0.7, 1'b1);
     search_test(0, 10, -8, 0.7, 1'b1);
+    // a search cut by a clear, then a full one
+    make_spectrum(1, 10, 4, 0.3);
+    search_req_valid = 1'b1;
+    search_slot      = SLOT_W'(1);
+    search_ctx       = '0;
+    search_ctx.log2n = LOG2N_W'(10);
+    #1;
+    while (!search_req_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    search_req_valid = 1'b0;
+    repeat (300) @(negedge clk);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    model_clear();
+    if (search_done_valid) fail("search result after clear");
+    search_test(2, 10, 4, 0.3, 1'b1);
+
     noise_ok = 0;
     for (int t = 0; t < 12; t++) begin
       search_test(t % 4, 8 + t % 3, 0, -1.0, 1'b0);
