@@ -187,7 +187,9 @@ Clear
 
 ``clear`` empties the rotator pipeline, stops the search (its result is not
 sent), drops any pending tracking correction, loads ``cfo_init`` into F and
-puts the anchor at index 0 with phase 0.
+puts the anchor at index 0 with phase 0. Reads that a cleared search left in
+flight are still counted, and ``search_req_ready`` stays low until their
+responses have come back, so they never mix with the next search.
 
 Ports
 -----
