@@ -89,8 +89,10 @@ old F and old anchor. The anchor then moves to that beat (its index and that
 phase), F becomes F + D, and the rest of the burst advances by the new F.
 The phase of every later sample is therefore continuous at the anchor, and
 the old and new phase laws agree there exactly. Bursts of antenna 1 and
-cross-correlation bursts never move the anchor. A report in the same clock as
-a set or an integer update waits for the next FFT burst of antenna 0.
+cross-correlation bursts never move the anchor. A set drops the pending
+correction, including one from a report in the clock before it. A correction
+that would be applied in the clock of a set or of an integer update waits
+for the next FFT burst of antenna 0.
 
 With a symbol period of N + G samples, a residual offset of f cycles per
 sample gives a phase advance of 2^16 f (N + G) per symbol in ``cpe`` units,
