@@ -212,16 +212,25 @@ The steps below are exact. Antennas run a = 0 to A - 1 (A = 1 or 2).
 #. Scaled values, per component:
    y'\ :sub:`a` = floor((y\ :sub:`a` r + 2^14) / 2^15) and
    h'\ :sub:`a` = floor((h\ :sub:`a` r + 2^14) / 2^15).
-#. Exponents. g\ :sub:`a` = -2 (floor(b\ :sub:`a`/2) + 4) is the exponent
-   of abs(H'\ :sub:`a`)^2, in which e\ :sub:`h` cancels because the noise
-   variance is given in the estimate's units.
-   d\ :sub:`a` = e\ :sub:`y,a` - e\ :sub:`h`, G = max g\ :sub:`a`,
-   D = max d\ :sub:`a`.
-#. Products. p\ :sub:`a` = conj(h'\ :sub:`a`) y'\ :sub:`a` (integer
-   complex) and q\ :sub:`a` = abs(h'\ :sub:`a`)^2.
+#. Normalization of the estimate. n\ :sub:`a` is the smaller of the
+   redundant sign-bit counts of the two 16-bit components of h'\ :sub:`a`
+   (15 for 0 and -1), and h''\ :sub:`a` = h'\ :sub:`a` 2^n\ :sub:`a`. An
+   antenna with h'\ :sub:`a` = 0 is empty. This step keeps an empty or weak
+   antenna with a small noise variance from setting the alignment below,
+   which would otherwise cut the precision of the useful antenna.
+#. Exponents. g\ :sub:`a` = -2 (floor(b\ :sub:`a`/2) + 4 + n\ :sub:`a`) is
+   the exponent of abs(h''\ :sub:`a`)^2 (e\ :sub:`h` cancels because the
+   noise variance is given in the estimate's units), and
+   f\ :sub:`a` = g\ :sub:`a` + e\ :sub:`y,a` - e\ :sub:`h` + n\ :sub:`a` is
+   the exponent of the product below. G and F are the largest g\ :sub:`a`
+   and f\ :sub:`a` over the antennas that are not empty (0 when all are
+   empty).
+#. Products. p\ :sub:`a` = conj(h''\ :sub:`a`) y'\ :sub:`a` (integer
+   complex) and q\ :sub:`a` = abs(h''\ :sub:`a`)^2.
 #. Alignment and sum, per component:
-   z = sum floor(p\ :sub:`a` / 2^min(40, G - g\ :sub:`a` + D - d\ :sub:`a`))
-   and P = sum floor(q\ :sub:`a` / 2^min(40, G - g\ :sub:`a`)).
+   z = sum floor(p\ :sub:`a` / 2^min(40, F - f\ :sub:`a`)) and
+   P = sum floor(q\ :sub:`a` / 2^min(40, G - g\ :sub:`a`)), with shifts of
+   0 for empty antennas.
 #. Normalization. L = floor(log2 P), k = L - 15,
    m = floor(P 2^-k) (2^15 <= m < 2^16), rho exponent e\ :sub:`rho` = k + G,
    so that rho = m 2^e\ :sub:`rho` to within the truncation of m.
@@ -232,7 +241,7 @@ The steps below are exact. Antennas run a = 0 to A - 1 (A = 1 or 2).
    reliable carrier. It is 8 times log2(rho) with a piecewise-linear
    fraction, offset by 64 (rho = 1 gives 64). One step is about 0.38 dB and
    255 is reached at about 72 dB.
-#. Numerator. s = clamp(D - k - 4, -40, 20),
+#. Numerator. s = clamp(F - G - k - 4, -40, 20),
    w = clamp(floor(z 2^s), -2^17, 2^17 - 1) per component.
 #. Reciprocal of m. i = floor(m / 2^9) mod 64,
    S = round(2^16 / (1 + (i + 0.5)/64)), e = m S,
@@ -243,8 +252,11 @@ The steps below are exact. Antennas run a = 0 to A - 1 (A = 1 or 2).
    so x / 2048 is the estimate of the transmitted point on the waveform's
    unit-power scale.
 
-With one antenna the same steps run with a single term, and G - g and
-D - d are 0.
+With one antenna the same steps run with a single term, and all alignment
+shifts are 0. The scaled values y' and h' are integers, so a carrier whose
+estimate mantissa is small (an abs(h) of a few hundred LSB) is equalized with
+a relative error of about 1/abs(h'). The noise table has six mantissa bits,
+so each antenna's weight can be off by up to 0.8 percent.
 
 Demapper
 --------
@@ -293,10 +305,10 @@ C\ :sub:`u` is round(2^12 / a) for the level scale a (1, 1/sqrt(2),
 1/sqrt(10), 1/sqrt(42)). C\ :sub:`p` 2^(c\ :sub:`e` - 16) is 2 a^2 rounded
 to a 16-bit mantissa. C\ :sub:`x` is round(2^13 a).
 
-#. u = clamp(floor((x C\ :sub:`u` + 2^11) / 2^12), -32768, 32767) per
-   component, in Q4.11.
+#. u = floor((x C\ :sub:`u` + 2^11) / 2^12) per component, a 19-bit value
+   with 11 fraction bits that never saturates.
 #. Scale. P = floor(m C\ :sub:`p` / 2^16), s = e\ :sub:`rho` + c\ :sub:`e` - 11.
-#. Per axis, v = abs(u), t = P v and
+#. Per axis, v = abs(u) (18 bits), t = P v and
    mu(k, n) = k t - n P 2^11. The thresholds compare v with 2, 4 and 6 in
    Q4.11 (4096, 8192, 12288), strictly greater.
 
@@ -330,6 +342,10 @@ to a 16-bit mantissa. C\ :sub:`x` is round(2^13 a).
    For s < 0, n = min(-s, 40) and value = floor((mu + 2^(n-1)) / 2^n),
    which is round half up.
 #. LLR = clamp(value, -31, 31) as a 6-bit field (-32 is never produced).
+   Because u has 11 fraction bits, a lane can differ from the max-log value
+   of x by up to rho a^2 k / 2^11 LSB, k being the slope of its metric.
+   This matters only for carriers close to a decision boundary at a high
+   SNR.
    The lane is saturated when value is outside [-31, 31]. The header soft
    value is lane 0 clamped to [-127, 127].
 #. An erased or unreliable carrier has every LLR, the soft value, the CSI,
@@ -365,7 +381,7 @@ smallest Theta[abs(q)] over the used lanes (0 to 255).
 Timing
 ------
 
-The combiner is a 13-stage pipeline and the demapper a 7-stage pipeline,
+The combiner is a 14-stage pipeline and the demapper a 7-stage pipeline,
 each holding its stages while its output is not taken. The largest step
 per stage is one 18 x 17-bit multiply (the quotient) or the 54-bit
 saturating shift of the numerator. The output and the soft stream each
@@ -373,10 +389,11 @@ leave through a two-entry FIFO, so ``out_ready`` and ``soft_ready`` do not
 reach back into the pipeline in the same clock.
 
 With the symbol buffer, the estimate stream and the output always ready,
-the four passes of a symbol (``iterations`` = 3) take 3,148 clocks at
-N = 1024 and 844 clocks at N = 256 from the first request to the last
-``pass_done``, against 4K = 3,076 and 772 carrier clocks. The last beats
-reach the output about 25 clocks after ``pass_done``.
+the four passes of a symbol (``iterations`` = 3) take 3,151 clocks at
+N = 1024 and 847 clocks at N = 256 from the first request to the last
+``pass_done``, against 4K = 3,076 and 772 carrier clocks. The last output
+beat of the symbol (carrier K - 2) is taken 21 clocks after the last
+``pass_done``.
 
 Clear and reset
 ---------------
@@ -450,6 +467,13 @@ computes every combiner and demapper result. The testbench checks:
 * every combiner result (x, rho, CSI, floor) and every demapper result
   (LLRs, CSI, expected symbol, reliability) of every pass, bit for bit;
 * every output beat and header soft value, field for field, in order;
+* every reliable carrier against a floating-point computation from the
+  same inputs: the equalized symbol (within 0.5 percent, three LSB, the
+  weight and rounding errors given above), the CSI (within two steps below
+  and one above 8 log2(rho) + 64), every LLR of the equalized symbol by
+  search over the constellation (within 1 LSB, 3 percent and the
+  resolution limit above, and saturated beyond 33) and the expected
+  symbol (within 1 percent and 8 LSB);
 * the LLR signs against the transmitted bits (mapped from the waveform
   specification) on carriers with a combined SNR (rho) of at least 24, 30
   or 36 dB for QPSK, 16QAM and 64QAM;
@@ -463,17 +487,19 @@ of the carriers, unequal noise, random output backpressure between 30 and
 100 percent with stalls of 500 to 3,000 clocks, erase requests, the
 signaling symbol, and ``clear`` in mid-pass followed by new traffic.
 
-.. list-table:: Results (seeds 1 to 6)
+.. list-table:: Results (seeds 1 to 13)
    :header-rows: 1
 
    * - check
      - result
    * - bit-exact combiner, demapper, output and soft values
      - no mismatch
+   * - floating-point checks, about 26,000 carriers per seed
+     - no mismatch
    * - combined MER, noise variances 0.01 and 0.1
-     - 20.21 to 20.45 dB (limit 19.91 dB)
+     - 20.21 to 20.48 dB (limit 19.91 dB)
    * - random start state of the pipeline
-     - passes (seed 6)
+     - passes (seed 13)
 
 Known limitations
 -----------------

@@ -31,7 +31,7 @@ module lgn_combiner
 );
 
   localparam int unsigned NA = CFG.num_ant;
-  localparam int unsigned STAGES = 13;
+  localparam int unsigned STAGES = 14;
   localparam int unsigned SCALE_W = 16;
   localparam int unsigned ALIGN_W = 10;
   localparam int unsigned PROD_W = 33;
@@ -265,27 +265,71 @@ module lgn_combiner
         s1_y[a] <= y[a];
         s1_h[a] <= h[a];
         s1_scale[a] <= INV_SQRT[{noise_lead[a][0], noise_norm[a][14:9]}];
-        s1_h_shift[a] <= -align_t'(noise_lead[a] >> 1) - align_t'(NOISE_UNIT_LOG4);
+        s1_h_shift[a] <= -align_t'(noise_lead[a][3:1]) - align_t'(NOISE_UNIT_LOG4);
         s1_y_shift[a] <= align_t'($signed(y_exponent[a])) - align_t'($signed(h_exponent));
       end
     end
   end
 
   // scale by one over sigma
-  cplx_t  s2_y        [NA];
-  chan_t  s2_h        [NA];
-  align_t s2_power_exp[NA];
-  align_t s2_y_shift  [NA];
+  cplx_t  s2_y      [NA];
+  chan_t  s2_h      [NA];
+  align_t s2_h_shift[NA];
+  align_t s2_y_shift[NA];
 
   always_ff @(posedge clk) begin
     if (enable) begin
       for (int a = 0; a < NA; a++) begin
-        s2_y[a].re      <= scale_round(s1_y[a].re, s1_scale[a]);
-        s2_y[a].im      <= scale_round(s1_y[a].im, s1_scale[a]);
-        s2_h[a].re      <= scale_round(s1_h[a].re, s1_scale[a]);
-        s2_h[a].im      <= scale_round(s1_h[a].im, s1_scale[a]);
-        s2_power_exp[a] <= s1_h_shift[a] <<< 1;
-        s2_y_shift[a]   <= s1_y_shift[a];
+        s2_y[a].re    <= scale_round(s1_y[a].re, s1_scale[a]);
+        s2_y[a].im    <= scale_round(s1_y[a].im, s1_scale[a]);
+        s2_h[a].re    <= scale_round(s1_h[a].re, s1_scale[a]);
+        s2_h[a].im    <= scale_round(s1_h[a].im, s1_scale[a]);
+        s2_h_shift[a] <= s1_h_shift[a];
+        s2_y_shift[a] <= s1_y_shift[a];
+      end
+    end
+  end
+
+  // normalize the scaled estimate, so that a weak or empty antenna never sets the alignment
+  cplx_t        norm_y        [NA];
+  chan_t        norm_h        [NA];
+  align_t       norm_power_exp[NA];
+  align_t       norm_prod_exp [NA];
+  logic         norm_zero     [NA];
+  logic   [3:0] estimate_shift[NA];
+
+  function automatic logic [3:0] sign_bits(logic signed [CH_W-1:0] value);
+    logic [3:0] count;
+    logic       found;
+    count = '0;
+    found = 1'b0;
+    for (int b = CH_W - 2; b >= 0; b--) begin
+      if (value[b] != value[CH_W-1]) found = 1'b1;
+      else if (!found) count = count + 1'b1;
+    end
+    return count;
+  endfunction
+
+  always_comb begin
+    for (int a = 0; a < NA; a++) begin
+      logic [3:0] re_bits;
+      logic [3:0] im_bits;
+      re_bits           = sign_bits(s2_h[a].re);
+      im_bits           = sign_bits(s2_h[a].im);
+      estimate_shift[a] = (re_bits < im_bits) ? re_bits : im_bits;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      for (int a = 0; a < NA; a++) begin
+        norm_y[a] <= s2_y[a];
+        norm_h[a].re <= s2_h[a].re <<< estimate_shift[a];
+        norm_h[a].im <= s2_h[a].im <<< estimate_shift[a];
+        norm_zero[a] <= (s2_h[a] == '0);
+        norm_power_exp[a] <= (s2_h_shift[a] - align_t'(estimate_shift[a])) <<< 1;
+        norm_prod_exp[a]  <= ((s2_h_shift[a] - align_t'(estimate_shift[a])) <<< 1) + s2_y_shift[a]
+                             + align_t'(estimate_shift[a]);
       end
     end
   end
@@ -300,33 +344,38 @@ module lgn_combiner
   align_t                     s3_q_shift   [NA];
   align_t                     s3_p_shift   [NA];
   align_t                     s3_power_exp;
-  align_t                     s3_y_shift;
+  align_t                     s3_quot_exp;
   align_t                     power_max;
-  align_t                     y_shift_max;
+  align_t                     prod_max;
+  logic                       any_antenna;
 
   always_comb begin
-    power_max   = s2_power_exp[0];
-    y_shift_max = s2_y_shift[0];
-    for (int a = 1; a < NA; a++) begin
-      if (s2_power_exp[a] > power_max) power_max = s2_power_exp[a];
-      if (s2_y_shift[a] > y_shift_max) y_shift_max = s2_y_shift[a];
+    power_max   = '0;
+    prod_max    = '0;
+    any_antenna = 1'b0;
+    for (int a = 0; a < NA; a++) begin
+      if (!norm_zero[a]) begin
+        if (!any_antenna || norm_power_exp[a] > power_max) power_max = norm_power_exp[a];
+        if (!any_antenna || norm_prod_exp[a] > prod_max) prod_max = norm_prod_exp[a];
+        any_antenna = 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (enable) begin
       for (int a = 0; a < NA; a++) begin
-        s3_rr[a]      <= s2_h[a].re * s2_y[a].re;
-        s3_ii[a]      <= s2_h[a].im * s2_y[a].im;
-        s3_ri[a]      <= s2_h[a].re * s2_y[a].im;
-        s3_ir[a]      <= s2_h[a].im * s2_y[a].re;
-        s3_hr2[a]     <= s2_h[a].re * s2_h[a].re;
-        s3_hi2[a]     <= s2_h[a].im * s2_h[a].im;
-        s3_q_shift[a] <= power_max - s2_power_exp[a];
-        s3_p_shift[a] <= power_max - s2_power_exp[a] + y_shift_max - s2_y_shift[a];
+        s3_rr[a]      <= norm_h[a].re * norm_y[a].re;
+        s3_ii[a]      <= norm_h[a].im * norm_y[a].im;
+        s3_ri[a]      <= norm_h[a].re * norm_y[a].im;
+        s3_ir[a]      <= norm_h[a].im * norm_y[a].re;
+        s3_hr2[a]     <= norm_h[a].re * norm_h[a].re;
+        s3_hi2[a]     <= norm_h[a].im * norm_h[a].im;
+        s3_q_shift[a] <= norm_zero[a] ? '0 : power_max - norm_power_exp[a];
+        s3_p_shift[a] <= norm_zero[a] ? '0 : prod_max - norm_prod_exp[a];
       end
       s3_power_exp <= power_max;
-      s3_y_shift   <= y_shift_max;
+      s3_quot_exp  <= prod_max - power_max;
     end
   end
 
@@ -337,7 +386,7 @@ module lgn_combiner
   align_t                    s4_q_shift   [NA];
   align_t                    s4_p_shift   [NA];
   align_t                    s4_power_exp;
-  align_t                    s4_y_shift;
+  align_t                    s4_quot_exp;
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -349,7 +398,7 @@ module lgn_combiner
         s4_p_shift[a] <= s3_p_shift[a];
       end
       s4_power_exp <= s3_power_exp;
-      s4_y_shift   <= s3_y_shift;
+      s4_quot_exp  <= s3_quot_exp;
     end
   end
 
@@ -358,7 +407,7 @@ module lgn_combiner
   logic signed [ PROD_W-1:0] s5_p_im      [NA];
   logic        [POWER_W-1:0] s5_q         [NA];
   align_t                    s5_power_exp;
-  align_t                    s5_y_shift;
+  align_t                    s5_quot_exp;
 
   function automatic int unsigned clamp_shift(align_t shift);
     return (int'(shift) > MAX_RIGHT_SHIFT) ? MAX_RIGHT_SHIFT : int'(shift);
@@ -372,7 +421,7 @@ module lgn_combiner
         s5_q[a]    <= s4_q[a] >> clamp_shift(s4_q_shift[a]);
       end
       s5_power_exp <= s4_power_exp;
-      s5_y_shift   <= s4_y_shift;
+      s5_quot_exp  <= s4_quot_exp;
     end
   end
 
@@ -381,7 +430,7 @@ module lgn_combiner
   logic signed [    SUM_W-1:0] s6_z_im;
   logic        [RHO_SUM_W-1:0] s6_rho;
   align_t                      s6_power_exp;
-  align_t                      s6_y_shift;
+  align_t                      s6_quot_exp;
   logic signed [    SUM_W-1:0] z_re_sum;
   logic signed [    SUM_W-1:0] z_im_sum;
   logic        [RHO_SUM_W-1:0] rho_sum;
@@ -403,7 +452,7 @@ module lgn_combiner
       s6_z_im      <= z_im_sum;
       s6_rho       <= rho_sum;
       s6_power_exp <= s5_power_exp;
-      s6_y_shift   <= s5_y_shift;
+      s6_quot_exp  <= s5_quot_exp;
     end
   end
 
@@ -414,7 +463,7 @@ module lgn_combiner
   logic        [   LEAD_W-1:0] s7_lead;
   logic                        s7_zero;
   align_t                      s7_power_exp;
-  align_t                      s7_y_shift;
+  align_t                      s7_quot_exp;
   logic        [   LEAD_W-1:0] lead;
 
   always_comb begin
@@ -432,7 +481,7 @@ module lgn_combiner
       s7_lead      <= lead;
       s7_zero      <= (s6_rho == '0);
       s7_power_exp <= s6_power_exp;
-      s7_y_shift   <= s6_y_shift;
+      s7_quot_exp  <= s6_quot_exp;
     end
   end
 
@@ -453,7 +502,7 @@ module lgn_combiner
   always_comb begin
     norm_shift  = align_t'(s7_lead) - align_t'(RHO_MANT_W - 1);
     log2_rho    = align_t'(s7_lead) + s7_power_exp;
-    numer_shift = s7_y_shift - norm_shift - align_t'(4);
+    numer_shift = s7_quot_exp - norm_shift - align_t'(4);
     if (norm_shift >= 0) mant = RHO_MANT_W'(s7_rho >> norm_shift);
     else mant = RHO_MANT_W'(s7_rho << -norm_shift);
     floor_ok  = !s7_zero && (log2_rho >= align_t'(FLOOR_LOG2));

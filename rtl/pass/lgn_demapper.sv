@@ -34,9 +34,10 @@ module lgn_demapper
 );
 
   localparam int unsigned STAGES = 7;
-  localparam int unsigned AXIS_W = 32;
-  localparam int unsigned METRIC_W = 38;
-  localparam int unsigned WIDE_W = 48;
+  localparam int unsigned U_W = 19;
+  localparam int unsigned AXIS_W = 34;
+  localparam int unsigned METRIC_W = 40;
+  localparam int unsigned WIDE_W = 50;
   localparam int unsigned SCALE_SHIFT_W = 10;
   localparam int unsigned LLR_FRAC = 11;
   localparam logic signed [WIDE_W-1:0] LLR_MAX = 31;
@@ -46,9 +47,9 @@ module lgn_demapper
   localparam int unsigned TANH_W = 9;
   localparam int unsigned MAG_W = 12;
 
-  localparam logic [15:0] U_TWO = 16'd4096;
-  localparam logic [15:0] U_FOUR = 16'd8192;
-  localparam logic [15:0] U_SIX = 16'd12288;
+  localparam logic [U_W-2:0] U_TWO = (U_W - 1)'(4096);
+  localparam logic [U_W-2:0] U_FOUR = (U_W - 1)'(8192);
+  localparam logic [U_W-2:0] U_SIX = (U_W - 1)'(12288);
 
   // round(256 tanh(q / 4)), limited to 255
   localparam logic [7:0] TANH_Q[32] = '{
@@ -134,13 +135,12 @@ module lgn_demapper
     endcase
   endfunction
 
-  function automatic logic signed [DATA_W-1:0] normalize_axis(logic signed [DATA_W-1:0] value,
-                                                              logic [15:0] scale);
-    logic signed [DATA_W+17:0] product;
-    product = (value * $signed({1'b0, scale}) + 2048) >>> 12;
-    if (product > 32767) return 16'sh7fff;
-    if (product < -32768) return 16'sh8000;
-    return DATA_W'(product);
+  // the largest scale keeps abs(u) below 2^18, so u needs no saturation
+  function automatic logic signed [U_W-1:0] normalize_axis(logic signed [DATA_W-1:0] value,
+                                                           logic [15:0] scale);
+    logic signed [U_W+11:0] product;
+    product = (U_W + 12)'(value) * $signed((U_W + 12)'({1'b0, scale})) + (U_W + 12)'(2048);
+    return U_W'(product >>> 12);
   endfunction
 
   function automatic metric_t weighted(logic [AXIS_W-1:0] t_abs, logic [26:0] p_scaled,
@@ -194,14 +194,14 @@ module lgn_demapper
   end
 
   // normalized axes and llr scale
-  logic signed [DATA_W-1:0] s1_u_re;
-  logic signed [DATA_W-1:0] s1_u_im;
-  logic        [      15:0] s1_power;
-  shift_t                   s1_shift;
-  const_e                   s1_const;
-  logic                     s1_zero;
-  logic        [ CSI_W-1:0] s1_csi;
-  logic        [      15:0] power_product;
+  logic signed [  U_W-1:0] s1_u_re;
+  logic signed [  U_W-1:0] s1_u_im;
+  logic        [     15:0] s1_power;
+  shift_t                  s1_shift;
+  const_e                  s1_const;
+  logic                    s1_zero;
+  logic        [CSI_W-1:0] s1_csi;
+  logic        [     15:0] power_product;
 
   assign power_product = 16'((32'(rho_mant) * 32'(power_scale(constellation))) >> 16);
 
@@ -220,8 +220,8 @@ module lgn_demapper
   // products with the llr scale
   logic   [AXIS_W-1:0] s2_t_re;
   logic   [AXIS_W-1:0] s2_t_im;
-  logic   [      15:0] s2_v_re;
-  logic   [      15:0] s2_v_im;
+  logic   [   U_W-2:0] s2_v_re;
+  logic   [   U_W-2:0] s2_v_im;
   logic                s2_neg_re;
   logic                s2_neg_im;
   logic   [      26:0] s2_p_scaled;
@@ -229,11 +229,11 @@ module lgn_demapper
   const_e              s2_const;
   logic                s2_zero;
   logic   [ CSI_W-1:0] s2_csi;
-  logic   [      15:0] v_re;
-  logic   [      15:0] v_im;
+  logic   [   U_W-2:0] v_re;
+  logic   [   U_W-2:0] v_im;
 
-  assign v_re = s1_u_re[DATA_W-1] ? 16'(-s1_u_re) : 16'(s1_u_re);
-  assign v_im = s1_u_im[DATA_W-1] ? 16'(-s1_u_im) : 16'(s1_u_im);
+  assign v_re = s1_u_re[U_W-1] ? (U_W - 1)'(-s1_u_re) : (U_W - 1)'(s1_u_re);
+  assign v_im = s1_u_im[U_W-1] ? (U_W - 1)'(-s1_u_im) : (U_W - 1)'(s1_u_im);
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -241,8 +241,8 @@ module lgn_demapper
       s2_t_im     <= s1_power * v_im;
       s2_v_re     <= v_re;
       s2_v_im     <= v_im;
-      s2_neg_re   <= s1_u_re[DATA_W-1];
-      s2_neg_im   <= s1_u_im[DATA_W-1];
+      s2_neg_re   <= s1_u_re[U_W-1];
+      s2_neg_im   <= s1_u_im[U_W-1];
       s2_p_scaled <= {s1_power, 11'd0};
       s2_shift    <= s1_shift;
       s2_const    <= s1_const;
@@ -257,7 +257,7 @@ module lgn_demapper
   always_comb begin
     for (int axis = 0; axis < 2; axis++) begin
       logic    [AXIS_W-1:0] t;
-      logic    [      15:0] v;
+      logic    [   U_W-2:0] v;
       logic                 negative;
       metric_t              sign_mag;
       t                    = (axis == 0) ? s2_t_re : s2_t_im;

@@ -59,35 +59,59 @@ package pass_model_pkg;
     return value >>> (-amount);
   endfunction
 
+  // redundant sign bits of a 16-bit value
+  function automatic int sign_bits(longint value);
+    int count;
+    count = 0;
+    for (int b = 14; b >= 0; b--) begin
+      if (((value >> b) & 1) != ((value >> 15) & 1)) break;
+      count++;
+    end
+    return count;
+  endfunction
+
   // combiner: noise weighting, mrc, reciprocal and floor
   function automatic comb_result_t combine(int num_ant, int y_re[2], int y_im[2], int y_exp[2],
                                            int h_re[2], int h_im[2], int h_exp, int noise_var[2]);
     comb_result_t result;
     longint ys_re[2], ys_im[2], hs_re[2], hs_im[2];
-    int power_exp[2], offset[2];
-    int g_max, d_max;
+    int power_exp[2], prod_exp[2];
+    bit zero[2];
+    int g_max, f_max;
+    bit any;
     longint z_re, z_im, rho;
     int lead, k, log2_rho, shift;
     longint mant, w_re, w_im, seed, err, corr, refined;
 
-    g_max = -1000;
-    d_max = -1000;
     for (int a = 0; a < num_ant; a++) begin
-      int lead, mant, noise;
+      int b, m, noise, n;
       longint r;
       noise = (noise_var[a] == 0) ? 1 : noise_var[a];
-      lead  = 0;
-      for (int b = 0; b < 16; b++) if ((noise >> b) & 1) lead = b;
-      mant = ((noise << (15 - lead)) >> 5) & 1023;
-      r    = noise_scale(lead & 1, mant >> 4);
+      b = 0;
+      for (int i = 0; i < 16; i++) if ((noise >> i) & 1) b = i;
+      m = ((noise << (15 - b)) >> 5) & 1023;
+      r = noise_scale(b & 1, m >> 4);
       ys_re[a] = (y_re[a] * r + 16384) >>> 15;
       ys_im[a] = (y_im[a] * r + 16384) >>> 15;
       hs_re[a] = (h_re[a] * r + 16384) >>> 15;
       hs_im[a] = (h_im[a] * r + 16384) >>> 15;
-      power_exp[a] = 2 * (-(lead >> 1) - 4);
-      offset[a] = y_exp[a] - h_exp;
-      if (power_exp[a] > g_max) g_max = power_exp[a];
-      if (offset[a] > d_max) d_max = offset[a];
+      n = sign_bits(hs_re[a] & 16'hffff);
+      if (sign_bits(hs_im[a] & 16'hffff) < n) n = sign_bits(hs_im[a] & 16'hffff);
+      zero[a] = (hs_re[a] == 0) && (hs_im[a] == 0);
+      hs_re[a] = hs_re[a] <<< n;
+      hs_im[a] = hs_im[a] <<< n;
+      power_exp[a] = 2 * (-(b >> 1) - 4 - n);
+      prod_exp[a] = power_exp[a] + y_exp[a] - h_exp + n;
+    end
+    g_max = 0;
+    f_max = 0;
+    any   = 0;
+    for (int a = 0; a < num_ant; a++) begin
+      if (!zero[a]) begin
+        if (!any || power_exp[a] > g_max) g_max = power_exp[a];
+        if (!any || prod_exp[a] > f_max) f_max = prod_exp[a];
+        any = 1;
+      end
     end
 
     z_re = 0;
@@ -95,8 +119,8 @@ package pass_model_pkg;
     rho  = 0;
     for (int a = 0; a < num_ant; a++) begin
       int sq, sp;
-      sq = g_max - power_exp[a];
-      sp = sq + d_max - offset[a];
+      sq = zero[a] ? 0 : g_max - power_exp[a];
+      sp = zero[a] ? 0 : f_max - prod_exp[a];
       if (sq > 40) sq = 40;
       if (sp > 40) sp = 40;
       z_re += (hs_re[a] * ys_re[a] + hs_im[a] * ys_im[a]) >>> sp;
@@ -120,7 +144,7 @@ package pass_model_pkg;
     end
     result.csi = int'(clamp(8 * (log2_rho + 8) + ((mant >> 12) & 7), 1, 255));
 
-    shift = d_max - k - 4;
+    shift = f_max - g_max - k - 4;
     w_re = clamp(shift_signed(z_re, (shift > 20) ? 20 : ((shift < -40) ? -40 : shift)), -131072,
                  131071);
     w_im = clamp(shift_signed(z_im, (shift > 20) ? 20 : ((shift < -40) ? -40 : shift)), -131072,
@@ -194,8 +218,8 @@ package pass_model_pkg;
       end
     endcase
 
-    u[0]  = clamp((comb.x_re * inv_a + 2048) >>> 12, -32768, 32767);
-    u[1]  = clamp((comb.x_im * inv_a + 2048) >>> 12, -32768, 32767);
+    u[0]  = (comb.x_re * inv_a + 2048) >>> 12;
+    u[1]  = (comb.x_im * inv_a + 2048) >>> 12;
     power = (comb.rho_mant * power_scale) >> 16;
     shift = comb.rho_exp + power_exp - 11;
     for (int axis = 0; axis < 2; axis++) begin

@@ -104,11 +104,13 @@ module tb_pass_env
   int            sat_seen;
   int            out_beats;
   int            sign_checks;
+  int            float_checks;
   int            soft_beats;
   int            ready_duty;
   bit            allow_stalls;
   bit            full_rate;
   longint        cycle;
+  longint        last_out_cycle;
   int            stall_left;
   bit            collect_mer;
   real           mer_signal;
@@ -189,6 +191,144 @@ module tb_pass_env
     endcase
     re = axis_level(constellation, i_bits) * scale;
     im = (constellation == C_BPSK) ? 0.0 : axis_level(constellation, q_bits) * scale;
+  endfunction
+
+  // floating-point check of the documented arithmetic on one carrier
+  function automatic void check_float(int y_re[2], int y_im[2], int y_exp[2], int h_re[2],
+                                      int h_im[2], int h_exp, int noise_var[2], int constellation,
+                                      comb_result_t comb, demap_result_t dm);
+    real num_re, num_im, rho, x_re, x_im, xq_re, xq_im, csi_f, level, spread, slack;
+    int bits;
+    num_re = 0.0;
+    num_im = 0.0;
+    rho    = 0.0;
+    spread = 0.0;
+    for (int a = 0; a < NA; a++) begin
+      real sigma2, hr, hi, yr, yi;
+      sigma2 = 256.0 * ((noise_var[a] == 0) ? 1.0 : noise_var[a]) * (2.0 ** (2 * h_exp));
+      hr     = h_re[a] * (2.0 ** h_exp);
+      hi     = h_im[a] * (2.0 ** h_exp);
+      yr     = y_re[a] * (2.0 ** y_exp[a]);
+      yi     = y_im[a] * (2.0 ** y_exp[a]);
+      num_re += (hr * yr + hi * yi) / sigma2;
+      num_im += (hr * yi - hi * yr) / sigma2;
+      rho += (hr * hr + hi * hi) / sigma2;
+      spread += $sqrt((hr * hr + hi * hi) * (yr * yr + yi * yi)) / sigma2;
+    end
+    float_checks++;
+    x_re = num_re / rho;
+    x_im = num_im / rho;
+    // the scaled values are integers, so small mantissas add a rounding error of about 1/abs(h'),
+    // and the noise table has six mantissa bits, so each antenna's weight can be 0.8% off
+    if (x_re > -15.5 && x_re < 15.5 && x_im > -15.5 && x_im < 15.5) begin
+      real magnitude, tolerance, h_max;
+      h_max = 1.0;
+      for (int a = 0; a < NA; a++)
+      if ($sqrt(1.0 * h_re[a] * h_re[a] + 1.0 * h_im[a] * h_im[a]) > h_max)
+        h_max = $sqrt(1.0 * h_re[a] * h_re[a] + 1.0 * h_im[a] * h_im[a]);
+      magnitude = $sqrt(x_re * x_re + x_im * x_im);
+      tolerance = 0.005 * magnitude + 3.0 / 2048.0 + 0.01 * spread / rho
+                  + (magnitude + 2.0 ** (y_exp[0] - h_exp) + 2.0 ** (y_exp[1] - h_exp)) / h_max;
+      if ((comb.x_re / 2048.0 - x_re) ** 2 + (comb.x_im / 2048.0 - x_im) ** 2 > tolerance ** 2)
+        fail($sformatf(
+             "equalized symbol %0d %0d far from %f %f (tolerance %f), y %0d %0d %0d %0d e %0d %0d, h %0d %0d %0d %0d e %0d, noise %0d %0d",
+             comb.x_re,
+             comb.x_im,
+             x_re,
+             x_im,
+             tolerance,
+             y_re[0],
+             y_im[0],
+             y_re[1],
+             y_im[1],
+             y_exp[0],
+             y_exp[1],
+             h_re[0],
+             h_im[0],
+             h_re[1],
+             h_im[1],
+             h_exp,
+             noise_var[0],
+             noise_var[1]
+             ));
+    end
+    csi_f = 8.0 * ($ln(rho) / $ln(2.0) + 8.0);
+    // the csi truncates its fraction and uses a linear fraction, so it reads up to two steps low
+    if (csi_f > 20.0 && csi_f < 250.0 && (comb.csi - csi_f > 1.0 || csi_f - comb.csi > 2.0))
+      fail($sformatf("csi %0d far from %f", comb.csi, csi_f));
+
+    // max-log llrs of the quantized symbol, by search over the constellation
+    bits = 2 * bits_per_axis(constellation);
+    if (constellation == C_BPSK) bits = 1;
+    // u has 11 fraction bits, so a steep metric can move by up to a^2 rho k / 2^11
+    case (constellation)
+      C_QPSK:  slack = 0.5 * rho * 4.0 / 2048.0;
+      C_16QAM: slack = 0.1 * rho * 8.0 / 2048.0;
+      C_64QAM: slack = rho * 16.0 / 42.0 / 2048.0;
+      default: slack = rho * 4.0 / 2048.0;
+    endcase
+    xq_re = comb.x_re / 2048.0;
+    xq_im = comb.x_im / 2048.0;
+    for (int lane = 0; lane < bits; lane++) begin
+      real d0, d1, llr_f, error;
+      d0 = 1.0e9;
+      d1 = 1.0e9;
+      for (int pattern = 0; pattern < (1 << bits); pattern++) begin
+        real s_re, s_im, distance;
+        modulate(constellation, pattern, s_re, s_im);
+        distance = (xq_re - s_re) ** 2 + (xq_im - s_im) ** 2;
+        if ((pattern >> lane) & 1) begin
+          if (distance < d1) d1 = distance;
+        end else if (distance < d0) d0 = distance;
+      end
+      llr_f = 2.0 * rho * (d1 - d0);
+      error = dm.llr[lane] - llr_f;
+      if (llr_f > 33.0 + slack && dm.llr[lane] != 31)
+        fail($sformatf("lane %0d llr %0d, expected 31 for %f", lane, dm.llr[lane], llr_f));
+      if (llr_f < -33.0 - slack && dm.llr[lane] != -31)
+        fail($sformatf("lane %0d llr %0d, expected -31 for %f", lane, dm.llr[lane], llr_f));
+      if (llr_f > -29.0 && llr_f < 29.0
+          && error ** 2 > (1.0 + slack + 0.03 * ((llr_f < 0) ? -llr_f : llr_f)) ** 2)
+        fail($sformatf(
+             "lane %0d llr %0d far from %f (constellation %0d, rho %f)",
+             lane,
+             dm.llr[lane],
+             llr_f,
+             constellation,
+             rho
+             ));
+    end
+
+    // expected symbol from the tanh of the 6-bit llrs
+    case (constellation)
+      C_QPSK:  level = 1.0 / $sqrt(2.0);
+      C_16QAM: level = 1.0 / $sqrt(10.0);
+      C_64QAM: level = 1.0 / $sqrt(42.0);
+      default: level = 1.0;
+    endcase
+    for (int axis = 0; axis < 2; axis++) begin
+      real t[3], magnitude, expected;
+      int per_axis, base;
+      per_axis = (constellation == C_BPSK) ? 1 : bits_per_axis(constellation);
+      base = axis * per_axis;
+      for (int b = 0; b < 3; b++) t[b] = (b < per_axis) ? $tanh(dm.llr[base+b] / 4.0) : 0.0;
+      case (constellation)
+        C_16QAM: magnitude = 2.0 + t[1];
+        C_64QAM: magnitude = 4.0 + t[1] * (2.0 + t[2]);
+        default: magnitude = 1.0;
+      endcase
+      expected = level * t[0] * magnitude * 8192.0;
+      if (constellation == C_BPSK && axis == 1) expected = 0.0;
+      // the tanh table tops out at 255/256, so strong symbols read slightly small
+      if ((((axis == 0) ? dm.expected_re : dm.expected_im) - expected) ** 2
+          > (8.0 + 0.01 * ((expected < 0.0) ? -expected : expected)) ** 2)
+        fail($sformatf(
+             "expected symbol axis %0d %0d far from %f",
+             axis,
+             (axis == 0) ? dm.expected_re : dm.expected_im,
+             expected
+             ));
+    end
   endfunction
 
   // one symbol: slot contents, chest stream, passes and expected results
@@ -311,6 +451,8 @@ module tb_pass_env
 
       comb = combine(NA, y_re, y_im, y_exp, h_re, h_im, h_exp, noise_var);
       dm   = demap(comb, constellation, erase);
+      if (comb.reliable && !erase)
+        check_float(y_re, y_im, y_exp, h_re, h_im, h_exp, noise_var, constellation, comb, dm);
       comb_symbol.push_back('{carrier: c, result: comb});
       demap_symbol.push_back('{carrier: c, result: dm});
       if (!pilot && !signaling) begin
@@ -489,6 +631,7 @@ module tb_pass_env
     if (rst_n && !clear) begin
       if (out_valid && out_ready) begin
         out_beats++;
+        last_out_cycle = cycle;
         if (out_expect.size() == 0) fail("unexpected output beat");
         else begin
           llr_beat_t expected;
@@ -684,6 +827,7 @@ module tb_pass_env
     sat_seen     = 0;
     out_beats    = 0;
     sign_checks  = 0;
+    float_checks = 0;
     soft_beats   = 0;
     ready_duty   = 100;
     allow_stalls = 1'b0;
@@ -711,6 +855,7 @@ module tb_pass_env
     // time for all passes of one symbol without backpressure
     begin
       longint start_cycle;
+      longint done_cycle;
       int     start_done;
       full_rate   = 1'b1;
       start_cycle = cycle;
@@ -718,9 +863,11 @@ module tb_pass_env
       make_symbol(index, SCENE_RANDOM, LOG2_N_MAX, C_64QAM, 1'b0, 3, 1'b0);
       index++;
       while (passes_done < start_done + 4) @(posedge clk);
-      $display("na=%0d: four passes of %0d carriers took %0d clocks to the last pass_done", NA,
-               3 * N_MAX / 4 + 1, cycle - start_cycle);
+      done_cycle = cycle;
       wait_drained(100000);
+      $display(
+          "na=%0d: four passes of %0d carriers took %0d clocks to the last pass_done, last beat %0d clocks later",
+          NA, 3 * N_MAX / 4 + 1, done_cycle - start_cycle, last_out_cycle - done_cycle);
       full_rate = 1'b0;
     end
 
@@ -783,8 +930,8 @@ module tb_pass_env
       fail($sformatf("llr_saturated pulsed %0d times, expected %0d", sat_seen, sat_expected));
     if (sign_checks == 0) fail("no high-snr carrier was checked for llr signs");
     $display(
-        "env na=%0d nmax=%0d: %0d symbols, %0d output beats, %0d soft values, %0d llr signs checked, %0d errors",
-        NA, N_MAX, index, out_beats, soft_beats, sign_checks, errors);
+        "env na=%0d nmax=%0d: %0d symbols, %0d output beats, %0d soft values, %0d llr signs checked, %0d carriers checked in floating point, %0d errors",
+        NA, N_MAX, index, out_beats, soft_beats, sign_checks, float_checks, errors);
     done = 1'b1;
   end
 
