@@ -1,0 +1,1 @@
+dv/unit/header_decoder/tb_header_decoder.sv
