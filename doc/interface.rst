@@ -148,7 +148,10 @@ until its count reaches the same index, so the two antennas stay aligned
 across every flush and datapath reset.
 
 Inside the block, a pair is presented one clock after the transfer that
-completes it, with its index. The skew queue of each antenna holds 8
+completes it, with its index, but never less than eight clocks after the
+previous pair. A source that keeps the rate but places its samples anywhere
+within their eight-clock slots is therefore evened out, and its jitter waits
+in the skew queues. The skew queue of each antenna holds 8
 samples. A skew error is reported in the clock after the sample that finds
 its queue full, and that sample is lost with the queues' contents. Pairing
 restarts at the index after the lost sample. A datapath reset empties both

@@ -21,6 +21,8 @@ module lgn_input_pair
   localparam int unsigned Depth = 8;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CountW = PtrW + 1;
+  localparam int unsigned PairSpacing = 8;
+  localparam int unsigned SpacingW = $clog2(PairSpacing);
 
   typedef struct packed {
     logic signed [InW-1:0] im;
@@ -28,25 +30,26 @@ module lgn_input_pair
   } raw_t;
 
   // per-antenna skew fifo
-  raw_t [NumAnt-1:0][ Depth-1:0] fifo;
-  logic [NumAnt-1:0][  PtrW-1:0] wr_ptr;
-  logic [NumAnt-1:0][  PtrW-1:0] rd_ptr;
-  logic [NumAnt-1:0][CountW-1:0] count;
+  raw_t [  NumAnt-1:0][ Depth-1:0] fifo;
+  logic [  NumAnt-1:0][  PtrW-1:0] wr_ptr;
+  logic [  NumAnt-1:0][  PtrW-1:0] rd_ptr;
+  logic [  NumAnt-1:0][CountW-1:0] count;
 
   // sample index of the next accepted sample per antenna, and of the next pair
-  logic [NumAnt-1:0][SIDX_W-1:0] in_sidx;
-  logic [SIDX_W-1:0]             next_sidx;
+  logic [  NumAnt-1:0][SIDX_W-1:0] in_sidx;
+  logic [  SIDX_W-1:0]             next_sidx;
 
-  logic [NumAnt-1:0]             accept;
-  logic [NumAnt-1:0]             behind;
-  logic [NumAnt-1:0]             push;
-  logic [NumAnt-1:0]             overflow;
-  logic [NumAnt-1:0]             not_empty;
-  logic                          pop;
-  logic [SIDX_W-1:0]             lead_sidx;
-  logic [SIDX_W-1:0]             overflow_sidx;
+  logic [  NumAnt-1:0]             accept;
+  logic [  NumAnt-1:0]             behind;
+  logic [  NumAnt-1:0]             push;
+  logic [  NumAnt-1:0]             overflow;
+  logic [  NumAnt-1:0]             not_empty;
+  logic                            pop;
+  logic [SpacingW-1:0]             spacing;
+  logic [  SIDX_W-1:0]             lead_sidx;
+  logic [  SIDX_W-1:0]             overflow_sidx;
 
-  raw_t [NumAnt-1:0]             in_raw;
+  raw_t [  NumAnt-1:0]             in_raw;
 
   assign s_axis_tready = {NumAnt{rst_n && !clear}};
 
@@ -58,7 +61,7 @@ module lgn_input_pair
 
   // accept, discard and overflow
   always_comb begin
-    pop = 1'b1;
+    pop = (spacing == '0);
     for (int a = 0; a < NumAnt; a++) begin
       not_empty[a] = (count[a] != '0);
       pop = pop && not_empty[a];
@@ -136,6 +139,20 @@ module lgn_input_pair
       if (push[a]) begin
         fifo[a][wr_ptr[a]] <= in_raw[a];
       end
+    end
+  end
+
+  // Pairs leave at least eight clocks apart, as the units behind expect, so a source
+  // that jitters within its sample slot waits in the skew queues.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spacing <= '0;
+    end else if (clear) begin
+      spacing <= '0;
+    end else if (pop && !(|overflow)) begin
+      spacing <= SpacingW'(PairSpacing - 1);
+    end else if (spacing != '0) begin
+      spacing <= spacing - 1'b1;
     end
   end
 

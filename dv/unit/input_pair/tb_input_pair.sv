@@ -39,12 +39,15 @@ module tb_input_pair #(
       .skew_error   (skew_error)
   );
 
-  // sources: one sample due every eight clocks, sent at a random point of its slot
+  // sources: one sample per antenna in every slot of eight clocks, at a random clock
+  // of the slot, so consecutive samples can be closer than eight clocks
   int credit[NUM_ANT];
   int unsigned sent[NUM_ANT];
+  int unsigned offset[NUM_ANT];
+  bit armed[NUM_ANT];
   int unsigned slot_clock;
-  int shift_total[NUM_ANT];
-  int shift_done[NUM_ANT];
+  int pause_total[NUM_ANT];
+  int pause_done[NUM_ANT];
   int errors = 0;
   int unsigned cycle = 0;
 
@@ -73,26 +76,31 @@ module tb_input_pair #(
       for (int a = 0; a < NUM_ANT; a++) begin
         credit[a] = 0;
         sent[a] = 0;
-        shift_done[a] = shift_total[a];
+        armed[a] = 1'b0;
+        pause_done[a] = pause_total[a];
       end
       slot_clock <= 0;
     end else begin
       slot_clock <= (slot_clock == 7) ? 0 : slot_clock + 1;
       for (int a = 0; a < NUM_ANT; a++) begin
-        if (slot_clock == 7) begin
-          credit[a] = credit[a] + 1;
-        end
-        credit[a] = credit[a] + shift_total[a] - shift_done[a];
-        shift_done[a] = shift_total[a];
         if (tvalid[a] && tready[a]) begin
           sent[a] = sent[a] + 1;
         end
+        if (slot_clock == 0) begin
+          credit[a] = credit[a] + 1 - (pause_total[a] - pause_done[a]);
+          pause_done[a] = pause_total[a];
+          if (credit[a] > 0 && !armed[a]) begin
+            armed[a]  = 1'b1;
+            offset[a] = $urandom_range(0, 3);
+            credit[a] = credit[a] - 1;
+          end
+        end
         // a valid once raised waits for ready, as the protocol requires
         if (!(tvalid[a] && !tready[a])) begin
-          if (credit[a] > 0 && $urandom_range(0, 1) == 0) begin
+          if (armed[a] && slot_clock >= offset[a]) begin
             tvalid[a] <= 1'b1;
             tdata[a]  <= encode(sent[a], a);
-            credit[a] = credit[a] - 1;
+            armed[a] = 1'b0;
           end else begin
             tvalid[a] <= 1'b0;
           end
@@ -105,6 +113,7 @@ module tb_input_pair #(
   int unsigned pairs = 0;
   int unsigned skew_events = 0;
   int unsigned expected_sidx = 0;
+  int unsigned last_pair_cycle = 0;
   logic gap_allowed = 1'b0;
 
   always @(posedge clk) begin
@@ -127,6 +136,11 @@ module tb_input_pair #(
         automatic int unsigned index[NUM_ANT];
         automatic logic sign_ok;
         pairs <= pairs + 1;
+        if (cycle - last_pair_cycle < 8) begin
+          $display("cycle %0d: pairs %0d clocks apart", cycle, cycle - last_pair_cycle);
+          errors++;
+        end
+        last_pair_cycle <= cycle;
         for (int a = 0; a < NUM_ANT; a++) begin
           index[a] = decode(pair.sample[a], sign_ok);
           if (!sign_ok || index[a] != (pair_sidx & ((1 << IndexW) - 1))) begin
@@ -157,10 +171,10 @@ module tb_input_pair #(
     repeat (samples * 8) @(posedge clk);
   endtask
 
-  // move the last antenna back or forward by whole samples
-  task automatic shift_last(int samples);
-    if (NUM_ANT > 1) begin
-      shift_total[NUM_ANT-1] += samples;
+  // an antenna skips whole sample slots and falls behind
+  task automatic pause(int unsigned ant, int unsigned samples);
+    if (ant < NUM_ANT) begin
+      pause_total[ant] += samples;
     end
   endtask
 
@@ -183,8 +197,8 @@ module tb_input_pair #(
     int unsigned pairs_before;
     string reason;
     for (int a = 0; a < NUM_ANT; a++) begin
-      shift_total[a] = 0;
-      shift_done[a]  = 0;
+      pause_total[a] = 0;
+      pause_done[a]  = 0;
     end
     tvalid = '0;
     tdata  = '0;
@@ -198,7 +212,7 @@ module tb_input_pair #(
     expect_skew_events(events_before, 0, "aligned");
 
     // skew inside the fifo
-    shift_last(-5);
+    pause(1, 5);
     run_samples(1000);
     expect_skew_events(events_before, 0, "skew 5");
 
@@ -214,14 +228,12 @@ module tb_input_pair #(
 
     // skew beyond the fifo
     events_before = skew_events;
-    shift_last(-(FifoDepth + 4));
+    pause(1, FifoDepth + 4);
     run_samples(800);
     expect_skew_events(events_before, NUM_ANT > 1, "skew 12");
 
-    // back to aligned after a flush
-    shift_last(FifoDepth + 4 + 5);
-    events_before = skew_events;
-    pulse_clear(1);
+    // back to aligned after the skew flushes, with no clear
+    pause(0, FifoDepth + 4 + 5);
     run_samples(200);
     events_before = skew_events;
     pairs_before  = pairs;
@@ -233,7 +245,7 @@ module tb_input_pair #(
     end
 
     // clear while antenna 0 is the one behind
-    shift_last(5);
+    pause(0, 5);
     run_samples(100);
     pairs_before = pairs;
     pulse_clear(2);
@@ -243,7 +255,7 @@ module tb_input_pair #(
       $display("only %0d pairs after the second clear", pairs - pairs_before);
       errors++;
     end
-    shift_last(-5);
+    pause(1, 5);
     run_samples(100);
 
     // reset in mid-traffic, then traffic from the first clock after it
