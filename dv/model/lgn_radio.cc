@@ -183,9 +183,15 @@ void lgn_model_log(const char *path) {
   r.log = fopen(path, "wb");
 }
 
+// positions are absolute sample indices, so a queue that ran dry starts at now
+static void sync_queue(Radio &r) {
+  r.queued_end = r.now + static_cast<int64_t>(r.queue.size());
+}
+
 // noise only, in samples
 void lgn_model_add_gap(int samples) {
   Radio &r = state();
+  sync_queue(r);
   for (int i = 0; i < samples; i++) r.queue.push_back(cplx(0.0, 0.0));
   r.queued_end += samples;
 }
@@ -199,6 +205,7 @@ int lgn_model_add_frame(int log2n, int guard, int constellation, int num_data,
   const double scale = 1.0 / std::sqrt(0.75 * n);
   const bool long_header = n > 256;
   std::uniform_int_distribution<unsigned> coin(0, 1);
+  sync_queue(r);
 
   FrameRecord f;
   f.log2n = log2n;
@@ -307,6 +314,7 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
   const int low = -(1 << (r.in_w - 1));
   const cplx rotation = std::polar(1.0, 2.0 * M_PI * std::fmod(r.cfo * n, 1.0));
   int out[MAX_ANT][2] = {{0, 0}, {0, 0}};
+  double gain_used[MAX_ANT] = {0.0, 0.0};
 
   for (int ant = 0; ant < r.num_ant; ant++) {
     Antenna &a = r.antennas[ant];
@@ -330,7 +338,8 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
     double sigma = std::sqrt(noise_var / 2.0);
     y += cplx(sigma * r.normal(r.rng), sigma * r.normal(r.rng));
 
-    double amplitude = full_scale * std::pow(10.0, (a.level_db + gain_at(a, n, r.gain_settle)) / 20.0);
+    gain_used[ant] = gain_at(a, n, r.gain_settle);
+    double amplitude = full_scale * std::pow(10.0, (a.level_db + gain_used[ant]) / 20.0);
     double values[2] = {y.real() * amplitude, y.imag() * amplitude};
     for (int part = 0; part < 2; part++) {
       double v = std::nearbyint(values[part]);
@@ -345,9 +354,12 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
     }
   }
 
+  // gain in 1/16 dB at the converter, so that a receiver model can undo it
   if (r.log) {
-    int16_t words[4] = {static_cast<int16_t>(out[0][0]), static_cast<int16_t>(out[0][1]),
-                        static_cast<int16_t>(out[1][0]), static_cast<int16_t>(out[1][1])};
+    int16_t words[6] = {static_cast<int16_t>(out[0][0]), static_cast<int16_t>(out[0][1]),
+                        static_cast<int16_t>(out[1][0]), static_cast<int16_t>(out[1][1]),
+                        static_cast<int16_t>(std::lround(16.0 * gain_used[0])),
+                        static_cast<int16_t>(std::lround(16.0 * gain_used[1]))};
     fwrite(words, sizeof(words), 1, r.log);
   }
 
@@ -356,6 +368,34 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
   *re1 = out[1][0];
   *im1 = out[1][1];
   r.now++;
+}
+
+void lgn_model_write_record(const char *path) {
+  Radio &r = state();
+  FILE *file = fopen(path, "w");
+  if (!file) return;
+  fprintf(file, "{\"num_ant\": %d, \"in_w\": %d, \"samples\": %lld, \"frames\": [\n", r.num_ant,
+          r.in_w, static_cast<long long>(r.now));
+  for (size_t i = 0; i < r.frames.size(); i++) {
+    const FrameRecord &f = r.frames[i];
+    fprintf(file, "{\"log2n\": %d, \"guard\": %d, \"constellation\": %d, \"num_data\": %d, ",
+            f.log2n, f.guard, f.constellation, f.num_data);
+    fprintf(file, "\"frame_count\": %d, \"header_errors\": %d, \"start\": %lld, \"symbols\": [",
+            f.frame_count, f.header_errors, static_cast<long long>(f.start));
+    for (size_t s = 0; s < f.symbols.size(); s++) {
+      const SymbolRecord &sym = f.symbols[s];
+      fprintf(file, "%s{\"start\": %lld, \"carriers\": [", s ? ", " : "",
+              static_cast<long long>(sym.start));
+      for (size_t j = 0; j < sym.carriers.size(); j++)
+        fprintf(file, "%s%d", j ? ", " : "", sym.carriers[j]);
+      fprintf(file, "], \"bits\": [");
+      for (size_t j = 0; j < sym.bits.size(); j++) fprintf(file, "%s%u", j ? ", " : "", sym.bits[j]);
+      fprintf(file, "]}");
+    }
+    fprintf(file, "]}%s\n", i + 1 < r.frames.size() ? "," : "");
+  }
+  fprintf(file, "]}\n");
+  fclose(file);
 }
 
 long long lgn_model_now() { return state().now; }

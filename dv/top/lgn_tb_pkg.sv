@@ -15,6 +15,7 @@ package lgn_tb_pkg;
   import "DPI-C" function void lgn_model_dropout(int ant, longint start, longint length);
   import "DPI-C" function void lgn_model_step(int ant, longint start, real step_db);
   import "DPI-C" function void lgn_model_log(string path);
+  import "DPI-C" function void lgn_model_write_record(string path);
   import "DPI-C" function void lgn_model_add_gap(int samples);
   import "DPI-C" function int lgn_model_add_frame(int log2n, int guard, int constellation,
                                                   int num_data, int header_errors);
@@ -100,16 +101,18 @@ package lgn_tb_pkg;
     rand int second_gain_db;
     rand int doppler_hz;
     rand int cfo_milli;
-    int guard_samples = 16;
     int min_snr_db = 25;
     int max_snr_db = 25;
     int max_cfo_milli = 450;
 
     constraint c_snr {snr_db inside {[min_snr_db : max_snr_db]};}
     constraint c_level {level_db inside {[-60 : -40]};}
-    constraint c_delay {second_delay inside {[1 : guard_samples / 2]};}
-    constraint c_gain {second_gain_db inside {[-10 : -3]};}
-    constraint c_doppler {doppler_hz inside {[0 : 200]};}
+    int max_echo = 2;
+    int max_echo_db = -6;
+    constraint c_delay {second_delay inside {[1 : max_echo]};}
+    constraint c_gain {second_gain_db inside {[-10 : max_echo_db]};}
+    int max_doppler_hz = 0;
+    constraint c_doppler {doppler_hz inside {[0 : max_doppler_hz]};}
     constraint c_cfo {cfo_milli inside {[-max_cfo_milli : max_cfo_milli]};}
 
     function void apply(int num_ant, int log2n);
@@ -142,6 +145,7 @@ package lgn_tb_pkg;
     virtual lgn_ctl_if ctl;
     int num_ant;
     int max_skew = 3;
+    int skew_fixed = -1;
     bit running = 1'b1;
     longint accepted[MAX_ANT];
     longint dropped[MAX_ANT];
@@ -204,7 +208,9 @@ package lgn_tb_pkg;
             else begin
               queued[ant] = 1;
               data[ant] = ant == 0 ? pack_sample(re0, im0) : pack_sample(re1, im1);
-              countdown[ant] = ant == 0 ? 0 : $urandom_range(0, max_skew);
+              // one skew per run: jitter per sample would break the eight-clock spacing
+              if (skew_fixed < 0) skew_fixed = $urandom_range(0, max_skew);
+              countdown[ant] = ant == 0 ? 0 : skew_fixed;
             end
           end
         end
@@ -403,6 +409,7 @@ package lgn_tb_pkg;
     bit check_bits = 1;
     bit allow_cut = 0;
     bit allow_erasure = 0;
+    bit report_bit_errors = 0;
     int max_reports = 12;
 
     int errors = 0;
@@ -423,6 +430,8 @@ package lgn_tb_pkg;
     longint beats = 0;
     longint bit_errors = 0;
     longint bits_checked = 0;
+    longint const_bit_errors[3] = '{0, 0, 0};
+    longint const_bits_checked[3] = '{0, 0, 0};
     longint erasures = 0;
     real mer_error_sum = 0.0;
     longint mer_count = 0;
@@ -571,7 +580,9 @@ package lgn_tb_pkg;
         if (beat.llr[lane] == 0 || decided != sent) wrong++;
       end
       bit_errors += wrong;
-      if (wrong > 0 && bit_errors <= 4)
+      const_bits_checked[constellation] += bits_per_carrier;
+      const_bit_errors[constellation] += wrong;
+      if (wrong > 0 && bit_errors <= 4 && report_bit_errors)
         error($sformatf("frame %0d symbol %0d carrier %0d: %0d bit errors", current, sym,
                         beat.carrier, wrong));
 

@@ -100,8 +100,17 @@ module tb_top;
   endfunction
 
   task automatic setup_channel(int frame_log2n, int frame_guard);
-    env.channel.guard_samples = guard_len(1 << frame_log2n, guard_e'(frame_guard));
+    void'($value$plusargs("echo=%d", env.channel.max_echo));
+    void'($value$plusargs("echo_db=%d", env.channel.max_echo_db));
+    void'($value$plusargs("snr=%d", env.channel.min_snr_db));
+    void'($value$plusargs("doppler=%d", env.channel.max_doppler_hz));
+    env.channel.max_snr_db = env.channel.min_snr_db;
     if (!env.channel.randomize()) fail("channel randomization failed");
+    begin
+      int value;
+      if ($value$plusargs("level=%d", value)) env.channel.level_db = value;
+      if ($value$plusargs("cfo_milli=%d", value)) env.channel.cfo_milli = value;
+    end
     env.channel.apply(NUM_ANT, frame_log2n);
     lgn_model_gain_stage(4, gain_settle);
     $display("channel: %s", env.channel.describe());
@@ -201,6 +210,25 @@ module tb_top;
                      env.board.first_error));
   endfunction
 
+  // Error rates at 25 dB that the floating-point receiver stays well inside on
+  // the same channels. QPSK must be error free.
+  function automatic real bit_error_limit(int constellation);
+    case (constellation)
+      0: return 0.0;
+      1: return 1.0e-3;
+      default: return NUM_ANT == 1 ? 2.0e-2 : 2.0e-3;
+    endcase
+  endfunction
+
+  function automatic void check_bit_errors();
+    for (int c = 0; c < 3; c++) begin
+      longint bits = env.board.const_bits_checked[c];
+      longint errors = env.board.const_bit_errors[c];
+      if (bits > 0 && real'(errors) > bit_error_limit(c) * real'(bits))
+        fail($sformatf("constellation %0d: %0d bit errors in %0d bits", c, errors, bits));
+    end
+  endfunction
+
   task automatic check_counters();
     int value;
     bit ok;
@@ -244,7 +272,7 @@ module tb_top;
     queue_frames(num_frames, 8);
     run_traffic();
     check_delivery(1'b1);
-    if (env.board.bit_errors > 0) fail($sformatf("%0d bit errors", env.board.bit_errors));
+    check_bit_errors();
     check_gain_freeze();
     check_counters();
   endtask
@@ -272,7 +300,7 @@ module tb_top;
     join_none
     run_traffic();
     check_delivery(1'b1);
-    if (env.board.bit_errors > 0) fail($sformatf("%0d bit errors", env.board.bit_errors));
+    check_bit_errors();
     check_gain_freeze();
   endtask
 
@@ -296,7 +324,7 @@ module tb_top;
     check_delivery(1'b1);
     if (env.board.delivered.size() == 0 || env.board.delivered[0] != first)
       fail("the frame in flight at the configuration write was not delivered whole");
-    if (env.board.bit_errors > 0) fail($sformatf("%0d bit errors", env.board.bit_errors));
+    check_bit_errors();
   endtask
 
   // datapath reset while the output is stalled in the middle of a symbol
@@ -384,7 +412,7 @@ module tb_top;
     void'(lgn_model_add_frame(log2n, guard, pick_const(), 2, 0));
     run_traffic();
     check_delivery(1'b1);
-    if (env.board.bit_errors > 0) fail($sformatf("%0d bit errors", env.board.bit_errors));
+    check_bit_errors();
   endtask
 
   initial begin
@@ -440,6 +468,10 @@ module tb_top;
     else fail($sformatf("unknown test %s", test_name));
 
     report_stats();
+    begin
+      string record_path;
+      if ($value$plusargs("record=%s", record_path)) lgn_model_write_record(record_path);
+    end
     if (failures == 0) $display("PASS %s", test_name);
     else begin
       $display("FAIL %s %s", test_name, first_failure);

@@ -1,0 +1,246 @@
+#!/usr/bin/env python3
+"""Floating-point receiver of the Lagoon-COFDM algorithm, for MER references.
+
+Usage: float_rx.py SAMPLES RECORD
+
+SAMPLES is the ADC log written by the testbench with +sample_log (six
+16-bit words per sample pair: I0, Q0, I1, Q1 and the two gains in 1/16 dB),
+RECORD the transmitter record written with +record. Each frame is acquired
+blind within a window around its recorded start, then demodulated with
+pilot-only channel estimates and maximal-ratio combining.
+"""
+import json
+import sys
+
+import numpy as np
+
+
+def active_carriers(n):
+    return 3 * n // 4 + 1
+
+
+def guard_length(n, guard):
+    return n >> (2 + guard)
+
+
+def bins(n):
+    k = active_carriers(n)
+    return (np.arange(k) - (k - 1) // 2) % n
+
+
+def lfsr(width, tap, count):
+    reg = (1 << width) - 1
+    out = np.zeros(count, dtype=int)
+    for i in range(count):
+        top = (reg >> (width - 1)) & 1
+        out[i] = top
+        reg = ((reg << 1) | (top ^ ((reg >> tap) & 1))) & ((1 << width) - 1)
+    return out
+
+
+def preamble_values(n):
+    k = active_carriers(n)
+    p = lfsr(9, 3, k // 2 + 1)
+    values = np.zeros(k, dtype=complex)
+    values[0::2] = np.sqrt(2.0) * (1.0 - 2.0 * p[: len(values[0::2])])
+    return values
+
+
+def pilot_mask(n, symbol):
+    k = active_carriers(n)
+    c = np.arange(k)
+    mask = (c % 12) == 3 * (symbol % 4)
+    mask[0] = mask[-1] = True
+    return mask
+
+
+def map_points(constellation, words):
+    m = 2 * (constellation + 1)
+    half = m // 2
+    scale = [1 / np.sqrt(2), 1 / np.sqrt(10), 1 / np.sqrt(42)][constellation]
+
+    def axis(offset):
+        value = np.zeros(len(words), dtype=int)
+        for i in range(half):
+            value = (value << 1) | ((words >> (offset + i)) & 1)
+        sign = np.where((value >> (half - 1)) & 1, -1.0, 1.0)
+        if constellation == 0:
+            magnitude = np.ones(len(words))
+        elif constellation == 1:
+            magnitude = np.where(value & 1, 1.0, 3.0)
+        else:
+            magnitude = np.array([7.0, 5.0, 1.0, 3.0])[value & 3]
+        return sign * magnitude
+
+    return (axis(0) + 1j * axis(half)) * scale
+
+
+def load_samples(path, num_ant, in_w):
+    raw = np.fromfile(path, dtype=np.int16).reshape(-1, 6).astype(float)
+    full_scale = 2.0 ** (in_w - 1)
+    antennas = []
+    for ant in range(num_ant):
+        value = (raw[:, 2 * ant] + 1j * raw[:, 2 * ant + 1]) / full_scale
+        antennas.append(value / 10.0 ** (raw[:, 4 + ant] / 16.0 / 20.0))
+    return np.array(antennas)
+
+
+def acquire(rx, n, g, around):
+    """Coarse timing and fractional CFO from the halves, then integer CFO and fine timing."""
+    half = n // 2
+    first = max(0, around - n)
+    last = min(rx.shape[1] - 2 * n, around + 2 * (n + g))
+    metric = []
+    for d in range(first, last):
+        a = rx[:, d : d + half]
+        b = rx[:, d + half : d + n]
+        corr = np.sum(np.conj(a) * b)
+        energy = 0.5 * np.sum(np.abs(a) ** 2 + np.abs(b) ** 2)
+        metric.append((abs(corr) / max(energy, 1e-12), corr))
+    values = np.array([m[0] for m in metric])
+    above = np.nonzero(values > 0.9 * values.max())[0]
+    plateau_mid = int((above[0] + above[-1]) // 2)
+    coarse = first + plateau_mid + g // 2
+    fraction = np.angle(metric[plateau_mid][1]) / np.pi
+
+    index = np.arange(rx.shape[1])
+    derotated = rx * np.exp(-2j * np.pi * fraction * index / n)
+
+    # integer offset by differential correlation over the even carriers
+    reference = preamble_values(n)
+    spectrum = np.fft.fft(derotated[:, coarse : coarse + n], axis=1)
+    carrier_bins = bins(n)
+    even = np.arange(0, active_carriers(n) - 2, 2)
+    best, integer = -1.0, 0
+    for offset in range(-16, 17, 2):
+        r0 = spectrum[:, (carrier_bins[even] + offset) % n]
+        r1 = spectrum[:, (carrier_bins[even + 2] + offset) % n]
+        score = abs(np.sum(r0 * np.conj(r1) * reference[even] * reference[even + 2]))
+        if score > best:
+            best, integer = score, offset
+    total = fraction + integer
+    derotated = rx * np.exp(-2j * np.pi * total * index / n)
+
+    # fine timing against the preamble's time-domain reference
+    spectrum = np.zeros(n, dtype=complex)
+    spectrum[carrier_bins] = reference
+    time_ref = np.fft.ifft(spectrum)
+    # the earliest path within 6 dB of the strongest, antennas added in power
+    candidates = np.arange(coarse - g, coarse + g + 1)
+    scores = np.array([np.sum(np.abs(derotated[:, d : d + n] @ np.conj(time_ref)) ** 2)
+                       for d in candidates])
+    fine = int(candidates[np.nonzero(scores >= 0.25 * scores.max())[0][0]])
+    return fine, total, derotated
+
+
+def demodulate(derotated, start, n, g, num_data):
+    """Carrier values of the signaling and data symbols, FFT window backed off by G/8."""
+    carrier_bins = bins(n)
+    backoff = g // 8
+    symbols = []
+    for s in range(num_data + 1):
+        useful = start + (s + 1) * (n + g) - backoff
+        spectrum = np.fft.fft(derotated[:, useful : useful + n], axis=1)
+        ramp = np.exp(2j * np.pi * carrier_bins * backoff / n)
+        symbols.append(spectrum[:, carrier_bins] * ramp)
+    return np.array(symbols)
+
+
+def estimate(symbols, n):
+    """Least squares at the pilots, linear in time over the pilot cycle, linear in frequency."""
+    count, num_ant, k = symbols.shape
+    pilots = 4.0 / 3.0 * (1.0 - 2.0 * lfsr(11, 1, k))
+    raw = np.full(symbols.shape, np.nan + 0j)
+    for s in range(count):
+        mask = pilot_mask(n, s)
+        raw[s][:, mask] = symbols[s][:, mask] / pilots[mask]
+
+    # time interpolation per carrier over the symbols that carry it, and
+    # linear extrapolation beyond the first and last of them
+    timed = raw.copy()
+    times = np.arange(count)
+    for c in range(k):
+        have = np.nonzero(~np.isnan(raw[:, 0, c]))[0]
+        if len(have) == 0:
+            continue
+        for a in range(num_ant):
+            values = raw[have, a, c]
+            line = np.interp(times, have, values.real) + 1j * np.interp(times, have, values.imag)
+            if len(have) >= 2:
+                head = times < have[0]
+                tail = times > have[-1]
+                line[head] = values[0] + (values[1] - values[0]) * (times[head] - have[0]) / (have[1] - have[0])
+                line[tail] = values[-1] + (values[-1] - values[-2]) * (times[tail] - have[-1]) / (have[-1] - have[-2])
+            timed[:, a, c] = line
+
+    # frequency interpolation over the carriers with an estimate
+    channel = np.zeros(symbols.shape, dtype=complex)
+    for s in range(count):
+        have = np.nonzero(~np.isnan(timed[s, 0, :]))[0]
+        for a in range(num_ant):
+            channel[s, a] = np.interp(np.arange(k), have, timed[s, a, have].real) + 1j * np.interp(
+                np.arange(k), have, timed[s, a, have].imag)
+
+    # common phase of each symbol from its own pilots, which also covers the
+    # symbols held at the ends of the frame where time interpolation has no
+    # later pilot
+    for s in range(count):
+        mask = pilot_mask(n, s)
+        error = np.sum(raw[s][:, mask] * np.conj(channel[s][:, mask]))
+        channel[s] *= np.exp(1j * np.angle(error))
+    return channel
+
+
+def noise_variance(derotated, start, n, g):
+    """Noise per bin from the preamble's odd carriers."""
+    carrier_bins = bins(n)
+    spectrum = np.fft.fft(derotated[:, start : start + n], axis=1)
+    odd = carrier_bins[1::2]
+    return np.mean(np.abs(spectrum[:, odd]) ** 2, axis=1)
+
+
+def main():
+    record = json.load(open(sys.argv[2]))
+    rx = load_samples(sys.argv[1], record["num_ant"], record["in_w"])
+    results = []
+    for index, frame in enumerate(record["frames"]):
+        n = 1 << frame["log2n"]
+        g = guard_length(n, frame["guard"])
+        num_data = frame["num_data"]
+        end = frame["symbols"][-1]["start"] + n + g
+        if end + n > rx.shape[1]:
+            continue
+        start, cfo, derotated = acquire(rx, n, g, frame["start"])
+        symbols = demodulate(derotated, start, n, g, num_data)
+        channel = estimate(symbols, n)
+        noise = noise_variance(derotated, start, n, g)
+
+        error_power, signal_power, bit_errors, bits = 0.0, 0.0, 0, 0
+        for s in range(1, num_data + 1):
+            carriers = np.array(frame["symbols"][s + 1]["carriers"])
+            words = np.array(frame["symbols"][s + 1]["bits"])
+            sent = map_points(frame["constellation"], words)
+            h = channel[s][:, carriers]
+            y = symbols[s][:, carriers]
+            weight = np.conj(h) / noise[:, None]
+            x = np.sum(weight * y, axis=0) / np.sum(np.abs(h) ** 2 / noise[:, None], axis=0)
+            error_power += np.sum(np.abs(x - sent) ** 2)
+            signal_power += np.sum(np.abs(sent) ** 2)
+            nearest = map_points(frame["constellation"],
+                                 np.arange(1 << (2 * (frame["constellation"] + 1))))
+            decided = np.argmin(np.abs(x[:, None] - nearest[None, :]), axis=1)
+            diff = decided ^ words
+            bit_errors += int(sum(bin(v).count("1") for v in diff))
+            bits += len(words) * 2 * (frame["constellation"] + 1)
+        mer = 10 * np.log10(signal_power / error_power)
+        offset = start - (frame["start"] + g)
+        results.append(mer)
+        print(f"frame {index}: N {n} G {g} constellation {frame['constellation']} L {num_data} "
+              f"timing {offset:+d} cfo {cfo:+.3f} mer {mer:.2f} dB bit errors {bit_errors}/{bits}")
+    if results:
+        print(f"mean mer {np.mean(results):.2f} dB over {len(results)} frames")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
