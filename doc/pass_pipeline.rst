@@ -10,7 +10,7 @@ final pass of the signaling symbol sends one soft value per data carrier to
 the header decoder. Every other pass writes the channel estimate for the
 next pass into the channel-estimate memory.
 
-The pipeline is built from four modules.
+The pipeline is built from five modules.
 
 .. list-table::
    :header-rows: 1
@@ -231,7 +231,7 @@ The steps below are exact. Antennas run a = 0 to A - 1 (A = 1 or 2).
    z = sum floor(p\ :sub:`a` / 2^min(40, F - f\ :sub:`a`)) and
    P = sum floor(q\ :sub:`a` / 2^min(40, G - g\ :sub:`a`)), with shifts of
    0 for empty antennas.
-#. Normalization. L = floor(log2 P), k = L - 15,
+#. Power normalization. L = floor(log2 P), k = L - 15,
    m = floor(P 2^-k) (2^15 <= m < 2^16), rho exponent e\ :sub:`rho` = k + G,
    so that rho = m 2^e\ :sub:`rho` to within the truncation of m.
 #. Floor. The carrier is unreliable when P = 0 or L + G < -6, that is
@@ -244,8 +244,8 @@ The steps below are exact. Antennas run a = 0 to A - 1 (A = 1 or 2).
 #. Numerator. s = clamp(F - G - k - 4, -40, 20),
    w = clamp(floor(z 2^s), -2^17, 2^17 - 1) per component.
 #. Reciprocal of m. i = floor(m / 2^9) mod 64,
-   S = round(2^16 / (1 + (i + 0.5)/64)), e = m S,
-   f = floor((2^32 - e) / 2^16), r1 = min(65535, floor(S f / 2^15)).
+   S = round(2^16 / (1 + (i + 0.5)/64)),
+   c = floor((2^32 - m S) / 2^16), r1 = min(65535, floor(S c / 2^15)).
    r1 approximates 2^31 / m.
 #. Equalized symbol, per component:
    x = clamp(floor((w r1 + 2^15) / 2^16), -32768, 32767). x is in Q4.11,
@@ -309,8 +309,8 @@ to a 16-bit mantissa. C\ :sub:`x` is round(2^13 a).
    with 11 fraction bits that never saturates.
 #. Scale. P = floor(m C\ :sub:`p` / 2^16), s = e\ :sub:`rho` + c\ :sub:`e` - 11.
 #. Per axis, v = abs(u) (18 bits), t = P v and
-   mu(k, n) = k t - n P 2^11. The thresholds compare v with 2, 4 and 6 in
-   Q4.11 (4096, 8192, 12288), strictly greater.
+   mu(k, n) = k t - n P 2^11. The thresholds compare v with 2, 4 and 6
+   (4096, 8192 and 12288 with 11 fraction bits), strictly greater.
 
    .. list-table:: Metrics
       :header-rows: 1
@@ -339,15 +339,14 @@ to a 16-bit mantissa. C\ :sub:`x` is round(2^13 a).
    sign Q, first Q), 64QAM (sign I, first I, second I, sign Q, first Q,
    second Q), BPSK (sign I). Unused lanes hold 0.
 #. Scaling of each lane's metric mu. For s >= 0, value = mu 2^min(s, 8).
-   For s < 0, n = min(-s, 40) and value = floor((mu + 2^(n-1)) / 2^n),
+   For s < 0, d = min(-s, 40) and value = floor((mu + 2^(d-1)) / 2^d),
    which is round half up.
 #. LLR = clamp(value, -31, 31) as a 6-bit field (-32 is never produced).
-   Because u has 11 fraction bits, a lane can differ from the max-log value
-   of x by up to rho a^2 k / 2^11 LSB, k being the slope of its metric.
-   This matters only for carriers close to a decision boundary at a high
-   SNR.
    The lane is saturated when value is outside [-31, 31]. The header soft
-   value is lane 0 clamped to [-127, 127].
+   value is lane 0 clamped to [-127, 127]. Because u has 11 fraction bits,
+   a lane can differ from the max-log value of x by up to rho a^2 k / 2^11
+   LSB, k being the slope of its metric. This matters only for carriers
+   close to a decision boundary at a high SNR.
 #. An erased or unreliable carrier has every LLR, the soft value, the CSI,
    the expected symbol and the reliability at 0, and is never counted as
    saturated.
@@ -365,7 +364,7 @@ expected value of 1 - 2b in Q0.8 for an LLR of q/2 nats.
    :header-rows: 1
 
    * - constellation
-     - magnitude mu per axis (Q.8)
+     - magnitude A per axis (Q.8)
    * - BPSK, QPSK
      - 256
    * - 16QAM
@@ -374,7 +373,7 @@ expected value of 1 - 2b in Q0.8 for an LLR of q/2 nats.
      - 1024 + floor(T1 (512 + T2) / 256)
 
 T0, T1 and T2 are the sign, first and second Gray bit lanes of the axis.
-The expected symbol is floor(T0 mu C\ :sub:`x` / 2^16) per axis in Q2.13
+The expected symbol is floor(T0 A C\ :sub:`x` / 2^16) per axis in Q2.13
 (8192 is 1.0). BPSK has an imaginary part of 0. The reliability is the
 smallest Theta[abs(q)] over the used lanes (0 to 255).
 
@@ -382,9 +381,9 @@ Timing
 ------
 
 The combiner is a 14-stage pipeline and the demapper a 7-stage pipeline,
-each holding its stages while its output is not taken. The largest step
-per stage is one 18 x 17-bit multiply (the quotient) or the 54-bit
-saturating shift of the numerator. The output and the soft stream each
+each holding its stages while its output is not taken. The largest steps
+per stage are the 18 x 17-bit quotient multiply, the 16 x 18-bit metric
+slope and the 54-bit saturating shift of the numerator. The output and the soft stream each
 leave through a two-entry FIFO, so ``out_ready`` and ``soft_ready`` do not
 reach back into the pipeline in the same clock.
 
