@@ -312,6 +312,10 @@ module lgn_output
       m_axis_tvalid && $stable(
       {m_axis_tdata, m_axis_tuser, m_axis_tlast}
   ));
+  input_known :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$isunknown(
+      {in.frame_start, in.last, in.constellation, in.sym, in.carrier}
+  ));
   input_stable :
   assert property (@(posedge clk) disable iff (!rst_n || clear) in_valid && !in_ready |=> in_valid);
   end_only_on_last :
