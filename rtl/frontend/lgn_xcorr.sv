@@ -214,30 +214,33 @@ module lgn_xcorr
   assign x_re = IN_W'(burst.sample.re);
   assign x_im = IN_W'(burst.sample.im);
 
+  // the four sign combinations are shared by every tap
+  logic signed [CORR_W-1:0] sum_ri;
+  logic signed [CORR_W-1:0] diff_ri;
+
+  assign sum_ri  = CORR_W'(x_re) + CORR_W'(x_im);
+  assign diff_ri = CORR_W'(x_re) - CORR_W'(x_im);
+
   always_comb begin
     for (int k = 0; k < REF_LEN; k++) begin
-      logic signed [CORR_W-1:0] xr;
-      logic signed [CORR_W-1:0] xi;
-      xr = CORR_W'(x_re);
-      xi = CORR_W'(x_im);
       unique case ({
         sign_re[k], sign_im[k]
       })
         2'b00: begin
-          tap_term[k].re = xr + xi;
-          tap_term[k].im = xi - xr;
+          tap_term[k].re = sum_ri;
+          tap_term[k].im = -diff_ri;
         end
         2'b01: begin
-          tap_term[k].re = xr - xi;
-          tap_term[k].im = xi + xr;
+          tap_term[k].re = diff_ri;
+          tap_term[k].im = sum_ri;
         end
         2'b10: begin
-          tap_term[k].re = xi - xr;
-          tap_term[k].im = -xi - xr;
+          tap_term[k].re = -diff_ri;
+          tap_term[k].im = -sum_ri;
         end
         default: begin
-          tap_term[k].re = -xr - xi;
-          tap_term[k].im = xr - xi;
+          tap_term[k].re = -sum_ri;
+          tap_term[k].im = diff_ri;
         end
       endcase
     end
