@@ -331,13 +331,16 @@ the codeword, or as 9 to 19 errors. Soft values have random magnitudes, and
 at N = 512 and 1024 some copies of a position disagree while their sum
 keeps the intended decision, and some sums are zero. Further cases are
 words within distance 8 of a codeword whose CRC is wrong, headers with an
-illegal field, headers whose echoes differ from the context, and positions
-without a value at log2n = 5 and 6. The expected result is the galois
-decode of the decided word followed by the checks above. A galois failure
-accepts ``HDR_FAIL_BCH``, ``HDR_FAIL_ROOTS`` or ``HDR_FAIL_SYND``. Every
-field of every result is compared, and a result with status ``HDR_OK`` whose
-information differs from the header sent is counted as a miscorrection that
-passed the CRC.
+illegal field, headers whose echoes differ from the context, positions
+without a value at log2n = 5 and 6, and words found by search whose locator
+overflows. The expected result is the galois decode of the decided word
+followed by the checks above. When galois finds no codeword, the expected
+cause (``HDR_FAIL_BCH``, ``HDR_FAIL_ROOTS`` or ``HDR_FAIL_SYND``) comes from
+a Python model of the Error locator and Chien search sections, with the
+syndromes computed directly as r(alpha^i) and the roots found by evaluating
+the locator at every position. Every field of every result is compared, and
+a result with status ``HDR_OK`` whose information differs from the header
+sent is counted as a miscorrection that passed the CRC.
 
 The soft values arrive with random gaps. Some cases are interrupted by
 ``clear``, by a reset or by a new ``start`` at a random clock and then run
@@ -345,7 +348,29 @@ again, after a reset from the first clock out of reset. No result may
 appear for an interrupted decode. The latency is checked on every result
 and printed as ``LATENCY n=<n> <clocks>``.
 
-In one run of 912 cases (300 per length and 12 at log2n = 5 and 6), every
-result matched, 0 to 8 errors were corrected at both lengths, and no
-miscorrection passed the CRC. The run also passed with the decoder started
-from a random state.
+.. list-table:: One run of 918 cases (the simulator, seed 1)
+   :header-rows: 1
+
+   * - result
+     - count
+   * - ``HDR_OK`` (0 to 8 corrected at both lengths)
+     - 636
+   * - ``HDR_FAIL_BCH``
+     - 6
+   * - ``HDR_FAIL_ROOTS``
+     - 140
+   * - ``HDR_FAIL_SYND``
+     - 0
+   * - ``HDR_FAIL_CRC``
+     - 70
+   * - ``HDR_FAIL_ECHO``
+     - 33
+   * - ``HDR_FAIL_FIELD``
+     - 33
+   * - miscorrections that passed the CRC
+     - 0
+   * - interrupted by clear, reset and start
+     - 33, 33, 32
+
+Every result matched. The run also passed with seeds 1 to 8 with the
+decoder started from a random state, and under Verilator.

@@ -21,9 +21,9 @@ PARITY = 80
 T = 8
 INFO_LONG = 152
 
-# status codes and the class that accepts any decoder failure
 OK, FAIL_BCH, FAIL_ROOTS, FAIL_SYND, FAIL_CRC, FAIL_ECHO, FAIL_FIELD = range(7)
-ANY_DECODER_FAILURE = 7
+OVERFLOW_CASES = 2
+OVERFLOW_TRIES = 4000
 
 # interruptions at a chosen clock after start, after which the case runs again
 NO_ACTION = 0
@@ -31,6 +31,89 @@ ACTIONS = {"clear": 1, "reset": 2, "restart": 3}
 
 # data carriers of the signaling symbol, by log2(N)
 SOFT_COUNT = {5: 22, 6: 44, 8: 176, 9: 352, 10: 704}
+
+
+# field arithmetic for the failure cause, written from the decoder's specification
+def field_tables():
+    power = []
+    value = 1
+    for _ in range(1023):
+        power.append(value)
+        value <<= 1
+        if value & 0x400:
+            value ^= 0x409
+    log = {value: index for index, value in enumerate(power)}
+    return power, log
+
+
+POWER, LOG = field_tables()
+
+
+def gf_mul(a, b):
+    if a == 0 or b == 0:
+        return 0
+    return POWER[(LOG[a] + LOG[b]) % 1023]
+
+
+def gf_pow(exponent):
+    return POWER[exponent % 1023]
+
+
+def syndromes_of(word):
+    syndromes = []
+    for i in range(1, 2 * T + 1):
+        value = 0
+        for bit in word:
+            value = gf_mul(value, gf_pow(i)) ^ bit
+        syndromes.append(value)
+    return syndromes
+
+
+def locator_of(word):
+    """Run the locator steps, returning the locator or None when it overflows."""
+    syndromes = syndromes_of(word)
+    cells = 3 * T + 1
+    delta = syndromes + [0] * (cells - 2 * T)
+    delta[cells - 1] = 1
+    theta = list(delta)
+    gamma, k = 1, 0
+    for _ in range(T):
+        padded_delta = delta + [0, 0]
+        padded_theta = theta + [0]
+        update = [gf_mul(gamma, padded_delta[i + 2]) ^ gf_mul(delta[0], padded_theta[i + 1]) for i in range(cells)]
+        if delta[0] != 0 and k >= 0:
+            theta = padded_delta[1 : cells + 1]
+            gamma, k = delta[0], -k
+        else:
+            k += 2
+        delta = update
+    if any(delta[2 * T + 1 :]):
+        return None
+    return delta[T : 2 * T + 1]
+
+
+def failure_cause(word):
+    """Return the status of a word that galois cannot decode."""
+    n = len(word)
+    locator = locator_of(word)
+    if locator is None:
+        return FAIL_BCH
+    degree = max([d for d in range(T + 1) if locator[d]], default=0)
+    roots = []
+    for position in range(n):
+        power = n - 1 - position
+        total = 0
+        for d, coefficient in enumerate(locator):
+            total ^= gf_mul(coefficient, gf_pow(-power * d))
+        if total == 0:
+            roots.append(position)
+    if len(roots) != degree:
+        return FAIL_ROOTS
+    corrected = list(word)
+    for position in roots:
+        corrected[position] ^= 1
+    assert any(syndromes_of(corrected))
+    return FAIL_SYND
 
 
 def code_length(log2n):
@@ -138,7 +221,7 @@ def expected(word, log2n, guard):
     k = n - PARITY
     message, found = CODE.decode(galois.GF2(np.array(word, dtype=int)), errors=True)
     if found < 0:
-        return dict(status=ANY_DECODER_FAILURE)
+        return dict(status=failure_cause(word))
     corrected = encode([int(bit) for bit in message])
     distance = sum(a != b for a, b in zip(corrected, word))
     assert distance == found <= T, (distance, found)
@@ -268,6 +351,8 @@ def main():
                 while case is None or case["result"].get("corrected") != index:
                     case = make_case_with_errors(rng, log2n, index)
             cases.append(case)
+        for _ in range(OVERFLOW_CASES):
+            cases.append(make_overflow_case(rng, log2n))
     for log2n in (5, 6):
         for _ in range(6):
             cases.append(make_case(rng, log2n, "random"))
@@ -293,6 +378,32 @@ def make_case_with_errors(rng, log2n, errors):
     for position in rng.sample(range(n), errors):
         decisions[position] ^= 1
     values = soft_values(rng, decisions, count, n, set())
+    word = decide(values, n)
+    info = header[: n - PARITY - 16]
+    return dict(
+        log2n=log2n,
+        guard=guard,
+        action=NO_ACTION,
+        action_at=0,
+        values=values,
+        result=expected(word, log2n, guard),
+        sent=from_bits(info + [0] * (INFO_LONG - len(info))),
+    )
+
+
+def make_overflow_case(rng, log2n):
+    """Search many-error words for one whose locator needs more than t + 1 coefficients."""
+    n = code_length(log2n)
+    guard = rng.randrange(3)
+    header = make_header(rng, log2n, guard)
+    codeword = encode(header)
+    for _ in range(OVERFLOW_TRIES):
+        decisions = list(codeword)
+        for position in rng.sample(range(n), rng.randrange(T + 1, 2 * T + 4)):
+            decisions[position] ^= 1
+        if locator_of(decisions) is None:
+            break
+    values = soft_values(rng, decisions, SOFT_COUNT[log2n], n, set())
     word = decide(values, n)
     info = header[: n - PARITY - 16]
     return dict(

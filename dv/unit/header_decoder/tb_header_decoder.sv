@@ -4,7 +4,6 @@ module tb_header_decoder;
   localparam int unsigned MAX_SOFT = 704;
   localparam int unsigned CASE_TIMEOUT = 4000;
   localparam longint unsigned WATCHDOG = 4_000_000;
-  localparam int unsigned ANY_DECODER_FAILURE = 7;
   localparam int unsigned QUIET_AFTER_CLEAR = 300;
   localparam int unsigned ACTION_NONE = 0;
   localparam int unsigned ACTION_CLEAR = 1;
@@ -131,6 +130,8 @@ module tb_header_decoder;
           soft_valid <= 1'b0;
           repeat (2) @(negedge clk);
           rst_n <= 1'b1;
+        end else begin
+          soft_valid <= 1'b0;
         end
         return;
       end
@@ -169,14 +170,10 @@ module tb_header_decoder;
     end
     status_seen[result.status]++;
     if (result.status == HDR_OK && result.info != sent_info) miscorrected++;
-    if (exp_status == ANY_DECODER_FAILURE) begin
-      if (!(result.status inside {HDR_FAIL_BCH, HDR_FAIL_ROOTS, HDR_FAIL_SYND})) begin
-        fail($sformatf("case %0d status %0d, expected a decoder failure", index, result.status));
-      end
-    end else if (result.status != hdr_status_e'(exp_status)) begin
+    if (result.status != hdr_status_e'(exp_status)) begin
       fail($sformatf("case %0d status %0d, expected %0d", index, result.status, exp_status));
     end
-    if (exp_status == ANY_DECODER_FAILURE || exp_status != HDR_OK) begin
+    if (exp_status != HDR_OK) begin
       if (result.constellation != '0 || result.num_data != '0 || result.info != '0 ||
           result.corrected != '0 || result.frame_count != '0) begin
         fail($sformatf("case %0d fields not zero on failure", index));
@@ -248,9 +245,9 @@ module tb_header_decoder;
       end
       run_case(index, action, 1'b0, interrupted);
       if (interrupted) begin
-        // after a reset the case starts again in the first clock out of reset
+        // the new start comes with the withdrawal of the stream, or in the first clock out of reset
         interruptions[action]++;
-        run_case(index, ACTION_NONE, action == ACTION_RESET, interrupted);
+        run_case(index, ACTION_NONE, action != ACTION_CLEAR, interrupted);
       end
       repeat ($urandom_range(0, 3)) @(negedge clk);
     end
