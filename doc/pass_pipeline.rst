@@ -405,8 +405,10 @@ sequencer therefore asserts ``clear`` only after the pass in progress has
 delivered its beats. The contents of the channel-estimate banks are kept
 and are not used again before they are rewritten.
 
-Symbol-buffer responses and estimate beats that arrive while ``clear`` is
-high are dropped. The symbol buffer must not deliver, after ``clear`` has
+While ``clear`` is high, ``pass_ready``, ``chest_req_valid``,
+``chest_ready`` and ``rd_valid`` are held low, so no request is taken or
+issued. Symbol-buffer responses that arrive while ``clear`` is high are
+dropped. The symbol buffer must not deliver, after ``clear`` has
 fallen, a response to a request it accepted before ``clear``. The symbol
 buffer meets this by clearing its own response pipeline.
 

@@ -47,7 +47,6 @@ module lgn_reestimator
   assign iterations_unused = iterations;
   /* verilator lint_on UNUSEDSIGNAL */
 
-
   localparam int unsigned NA = CFG.num_ant;
   localparam int unsigned N_MAX = CFG.n_max;
   localparam int unsigned ADDR_W = $clog2(N_MAX);
@@ -116,7 +115,7 @@ module lgn_reestimator
   assign fft_size = COUNT_W'(1) << current.desc.ctx.log2n;
   assign num_carriers = (fft_size >> 1) + (fft_size >> 2) + COUNT_W'(1);
   assign stream_mode = (current.pass == '0);
-  assign pass_ready = (state == PASS_IDLE);
+  assign pass_ready = (state == PASS_IDLE) && !clear;
   assign pass_accept = pass_valid && pass_ready;
   assign pass_complete = (state == PASS_RUN) && (rsp_count == num_carriers)
                          && (chest_count == num_carriers) && !chest_req_pending;
@@ -150,7 +149,7 @@ module lgn_reestimator
   end
 
   // chest stream request
-  assign chest_req_valid = (state == PASS_RUN) && chest_req_pending;
+  assign chest_req_valid = (state == PASS_RUN) && chest_req_pending && !clear;
 
   always_comb begin
     chest_req      = '0;
@@ -172,7 +171,7 @@ module lgn_reestimator
   request_info_t                    request_info;
   logic                             pilot;
 
-  assign rd_valid = (state == PASS_RUN) && (sym_count != num_carriers)
+  assign rd_valid = (state == PASS_RUN) && !clear && (sym_count != num_carriers)
                     && (issued != (SYMBUF_PTR_W + 1)'(SYMBUF_DEPTH));
   assign rd_fire = rd_valid && rd_ready;
   assign rd.slot = current.slot;
@@ -268,7 +267,8 @@ module lgn_reestimator
   logic                                  chest_remaining;
 
   assign chest_remaining = (state == PASS_RUN) && (chest_count != num_carriers);
-  assign chest_ready = chest_remaining && stream_mode && !chest_req_pending && chest_fifo_ready;
+  assign chest_ready = chest_remaining && stream_mode && !chest_req_pending && chest_fifo_ready
+                       && !clear;
   assign bank_read   = chest_remaining && !stream_mode && (writes_pending == '0)
                        && ((COUNT_W'(chest_fill) + COUNT_W'(bank_read_pending)) < COUNT_W'(CHEST_DEPTH));
   assign bank_read_select = !current.pass[0];
@@ -513,14 +513,14 @@ module lgn_reestimator
   // handshakes
   a_chest_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chest_req_valid && !chest_req_ready && !clear |=> chest_req_valid && $stable(
+    chest_req_valid && !chest_req_ready && !clear |=> clear || (chest_req_valid && $stable(
       chest_req
-  ));
+  )));
   a_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rd_valid && !rd_ready && !clear |=> rd_valid && $stable(
+    rd_valid && !rd_ready && !clear |=> clear || (rd_valid && $stable(
       rd
-  ));
+  )));
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_valid && !out_ready && !clear |=> out_valid && $stable(
