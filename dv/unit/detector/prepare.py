@@ -236,7 +236,7 @@ def reference_signs(log2n):
 
 
 def xcorr_model(streams, index_base, position, log2n, guard_code, window, threshold,
-                antennas=NUM_ANT):
+                antennas=NUM_ANT, in_w=IN_W):
     n = 1 << log2n
     cand = max(1, window)
     guard = n >> (2 + guard_code)
@@ -248,7 +248,7 @@ def xcorr_model(streams, index_base, position, log2n, guard_code, window, thresh
     lead = length - span
     start = position + d0 - lead - index_base
     sr, si = reference_signs(log2n)
-    corr_w = IN_W + 7
+    corr_w = in_w + 7
     trunc = max(0, corr_w - 18)
     combined = np.zeros(cand, dtype=object)
     energy = 0
@@ -368,9 +368,12 @@ def main():
         ok, offset, refined = xcorr_model(derotated, 0, coarse, log2n, guard_code, window, 128)
         ok1, offset1, refined1 = xcorr_model(derotated, 0, coarse, log2n, guard_code, window, 128,
                                              1)
+        ok16, offset16, refined16 = xcorr_model(derotated, 0, coarse, log2n, guard_code, window,
+                                                128, NUM_ANT, 16)
         xc_rows.append(name)
         cases.append(f"xc {name} {log2n} {guard_code} {window} 128 {coarse} {start} "
-                     f"{ok} {offset} {refined} {ok1} {offset1} {refined1}")
+                     f"{ok} {offset} {refined} {ok1} {offset1} {refined1} "
+                     f"{ok16} {offset16} {refined16}")
 
     with open(os.path.join(outdir, "cases.txt"), "w", encoding="ascii") as handle:
         handle.write(f"{len(cases)}\n")

@@ -3,6 +3,8 @@ module tb_detector;
 
 `ifdef LGN_UNIT_ONE_ANT
   localparam lgn_cfg_t CFG = '{num_ant: 1, n_max: 1024, in_w: 12};
+`elsif LGN_UNIT_WIDE_INPUT
+  localparam lgn_cfg_t CFG = '{num_ant: 2, n_max: 1024, in_w: 16};
 `else
   localparam lgn_cfg_t CFG = LGN_CFG_DEFAULT;
 `endif
@@ -351,6 +353,8 @@ module tb_detector;
     int unsigned base, coarse, exp_position, start;
     int one_ok, one_offset, threshold_one;
     int unsigned one_position;
+    int wide_ok, wide_offset;
+    int unsigned wide_position;
     cfg             = '0;
     enable          = 1'b1;
     log2n           = LOG2N_W'(8);
@@ -382,8 +386,17 @@ module tb_detector;
           code = $fscanf(fd, "%d %d %d %d %d %d", size_log2, guard_code, window, threshold, coarse,
                          start);
           code = $fscanf(fd, "%d %d %d", exp_ok, exp_offset, exp_position);
-          if (CFG.num_ant == 1) code = $fscanf(fd, "%d %d %d", exp_ok, exp_offset, exp_position);
-          else code = $fscanf(fd, "%d %d %d", one_ok, one_offset, one_position);
+          code = $fscanf(fd, "%d %d %d", one_ok, one_offset, one_position);
+          code = $fscanf(fd, "%d %d %d", wide_ok, wide_offset, wide_position);
+          if (CFG.num_ant == 1) begin
+            exp_ok       = one_ok;
+            exp_offset   = one_offset;
+            exp_position = one_position;
+          end else if (CFG.in_w == 16) begin
+            exp_ok       = wide_ok;
+            exp_offset   = wide_offset;
+            exp_position = wide_position;
+          end
           run_xcorr(name, size_log2, guard_code, window, threshold, coarse, exp_ok, exp_offset,
                     exp_position, start);
         end
