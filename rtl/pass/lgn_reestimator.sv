@@ -511,6 +511,16 @@ module lgn_reestimator
   end
 
   // handshakes
+  a_pass_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pass_valid && !pass_ready && !clear |=> clear || (pass_valid && $stable(
+      pass
+  )));
+  a_chest_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chest_valid && !chest_ready && !clear |=> clear || (chest_valid && $stable(
+      chest
+  )));
   a_chest_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     chest_req_valid && !chest_req_ready && !clear |=> clear || (chest_req_valid && $stable(
