@@ -169,17 +169,17 @@ Checks
      - reported for QPSK frames from the LLRs after a least-squares scale.
        Saturated LLRs lower it, so it is not checked against a target
    * - header
-     - after each frame start, the header registers (status, constellation,
-       L, size and guard echoes, frame counter and information bits) equal
-       the header sent, and the status is good
+     - after each frame start, the header registers (captured flag, status,
+       constellation, L, size and guard echoes, frame counter and information
+       bits) equal the header sent, and the status is good
    * - gain freeze
      - no gain update from the start of the signaling symbol to the start of
        data symbol 1, and in data symbols only within G/8 + 16 samples of a
        guard interval's start (the sequencer's step point u(s) - G, allowing
        for the timing back-off and the input latency)
    * - counters
-     - the frames-out counter equals the frames delivered, and the good
-       header counter is at least that
+     - FRAME_OUT equals the frames delivered plus the frames cut, and HDR_OK
+       is at least the frames delivered
    * - handshakes
      - output beats are never withdrawn or changed before acceptance, nothing
        is accepted or presented during the hardware reset, and APB accesses
@@ -249,13 +249,16 @@ long run.
        carrier index 60 is presented, then a datapath reset and a register
        read right after it, then the hold released. A second frame follows
      - the held beat stays presented and unchanged, the register read
-       succeeds, the frame is closed by its closing beat, and the next
-       frame is delivered
+       succeeds, the frame is closed by its closing beat, input ready is low
+       for exactly the two clocks of the clear, an ID read started in the
+       first clock after the clear completes within three clocks, and the
+       next frame is delivered
    * - hw_reset_traffic
      - a hardware reset of 13 clocks in data symbol 3 of the first frame,
        then a register write in the first clock after the reset, a read
        back and reconfiguration, then two more frames
-     - the write and read succeed, and the frames after the reset are
+     - the write completes within five clocks (the two-edge reset release
+       included), the read returns it, and the frames after the reset are
        delivered
    * - builds
      - one frame with L = 2 at N = 256 in each shipped build: antenna count
@@ -294,7 +297,8 @@ rounding and saturation step as specified. Its self-test runs at the start
 of every test. On flat channels with noise variances 0.01 and 0.1 it gives a
 combined MER of 20.40 to 20.44 dB against a sum of branch SNRs of 20.41 dB,
 it returns the sent bits and expected symbols for clean points of every
-constellation, and it marks a deep fade unreliable. The units ahead of the
+constellation, an empty antenna with a small noise variance leaves the other
+antenna's result intact, and it marks a deep fade unreliable. The units ahead of the
 pass pipeline and the header decoder are not modelled yet, so the model is
 not yet compared with the receiver's output.
 
@@ -342,8 +346,8 @@ Register binding
 ----------------
 
 The register addresses and fields that the tests use are held in
-``dv/top/lgn_tb_regs.sv`` and follow the register map of the Registers
-section. The header check reads HDR_STATUS, HDR_FRAME and HDR_INFO, taking
+``dv/top/lgn_tb_regs.sv``, which takes them from the generated register
+package. The header check reads HDR_STATUS, HDR_FRAME and HDR_INFO, taking
 information bit j as header bit j. The output format the scoreboard assumes
 is the package's tuser layout, with each LLR in the low six bits of its 8-bit
 lane, lane i holding bit b_i, and the carrier index in tuser being the

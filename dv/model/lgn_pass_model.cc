@@ -22,6 +22,16 @@ int64_t clamp64(int64_t value, int64_t low, int64_t high) {
 
 int floor_div2(int value) { return value >= 0 ? value / 2 : -((-value + 1) / 2); }
 
+// redundant sign bits of a 16-bit value, 15 for 0 and -1
+int sign_bits16(int64_t value) {
+  int count = 0;
+  for (int bit = 14; bit >= 0; bit--) {
+    if (((value >> bit) & 1) != ((value >> 15) & 1)) break;
+    count++;
+  }
+  return count;
+}
+
 int floor_log2(int64_t value) {
   int result = -1;
   while (value > 0) {
@@ -103,34 +113,45 @@ PassResult pass_carrier(const PassCarrier &in) {
 
   // noise scale and scaled values
   int64_t ys_re[2], ys_im[2], hs_re[2], hs_im[2];
-  int g[2], d[2];
+  int g[2], f[2];
+  bool empty[2] = {true, true};
   for (int a = 0; a < ants; a++) {
-    int e_field = static_cast<int>((in.noise_var[a] >> 10) & 63);
-    int exponent = e_field >= 32 ? e_field - 64 : e_field;
-    int mantissa = static_cast<int>(in.noise_var[a] & 1023);
-    int scale = noise_table(64 * (exponent & 1) + mantissa / 16);
+    unsigned variance = in.noise_var[a] & 0xFFFF;
+    if (variance == 0) variance = 1;
+    const int b = floor_log2(variance);
+    const int mantissa = static_cast<int>(((int64_t(variance) << (15 - b)) >> 5) & 1023);
+    const int scale = noise_table(64 * (b & 1) + mantissa / 16);
     ys_re[a] = floor_shift(int64_t(in.y_re[a]) * scale + 16384, 15);
     ys_im[a] = floor_shift(int64_t(in.y_im[a]) * scale + 16384, 15);
     hs_re[a] = floor_shift(int64_t(in.h_re[a]) * scale + 16384, 15);
     hs_im[a] = floor_shift(int64_t(in.h_im[a]) * scale + 16384, 15);
-    g[a] = 2 * (in.h_exp - floor_div2(exponent));
-    d[a] = in.y_exp[a] - in.h_exp;
+
+    // estimate normalized to 16 bits
+    const int norm = std::min(sign_bits16(hs_re[a]), sign_bits16(hs_im[a]));
+    empty[a] = hs_re[a] == 0 && hs_im[a] == 0;
+    hs_re[a] *= int64_t(1) << norm;
+    hs_im[a] *= int64_t(1) << norm;
+    g[a] = -2 * (floor_div2(b) + 4 + norm);
+    f[a] = g[a] + in.y_exp[a] - in.h_exp + norm;
   }
-  int big_g = g[0], big_d = d[0];
-  for (int a = 1; a < ants; a++) {
-    big_g = std::max(big_g, g[a]);
-    big_d = std::max(big_d, d[a]);
+  int big_g = 0, big_f = 0;
+  bool any = false;
+  for (int a = 0; a < ants; a++) {
+    if (empty[a]) continue;
+    big_g = any ? std::max(big_g, g[a]) : g[a];
+    big_f = any ? std::max(big_f, f[a]) : f[a];
+    any = true;
   }
 
   // products, alignment and sum
   int64_t z_re = 0, z_im = 0, power = 0;
   for (int a = 0; a < ants; a++) {
+    if (empty[a]) continue;
     int64_t p_re = hs_re[a] * ys_re[a] + hs_im[a] * ys_im[a];
     int64_t p_im = hs_re[a] * ys_im[a] - hs_im[a] * ys_re[a];
     int64_t q = hs_re[a] * hs_re[a] + hs_im[a] * hs_im[a];
-    int align = std::min(40, big_g - g[a] + big_d - d[a]);
-    z_re += floor_shift(p_re, align);
-    z_im += floor_shift(p_im, align);
+    z_re += floor_shift(p_re, std::min(40, big_f - f[a]));
+    z_im += floor_shift(p_im, std::min(40, big_f - f[a]));
     power += floor_shift(q, std::min(40, big_g - g[a]));
   }
 
@@ -146,14 +167,13 @@ PassResult pass_carrier(const PassCarrier &in) {
   r.csi = static_cast<int>(clamp64(8 * (log_p + big_g + 8) + ((m >> 12) & 7), 1, 255));
 
   // numerator, reciprocal and equalized symbol
-  const int s = static_cast<int>(clamp64(big_d - k - 4, -40, 20));
+  const int s = static_cast<int>(clamp64(big_f - big_g - k - 4, -40, 20));
   const int64_t w_re = clamp64(floor_shift(z_re, -s), -(1 << 17), (1 << 17) - 1);
   const int64_t w_im = clamp64(floor_shift(z_im, -s), -(1 << 17), (1 << 17) - 1);
   const int index = static_cast<int>((m >> 9) & 63);
   const int64_t seed = std::lround(65536.0 / (1.0 + (index + 0.5) / 64.0));
-  const int64_t e = m * seed;
-  const int64_t f = floor_shift((int64_t(1) << 32) - e, 16);
-  const int64_t r1 = std::min<int64_t>(65535, floor_shift(seed * f, 15));
+  const int64_t correction = floor_shift((int64_t(1) << 32) - m * seed, 16);
+  const int64_t r1 = std::min<int64_t>(65535, floor_shift(seed * correction, 15));
   r.x_re = static_cast<int>(clamp64(floor_shift(w_re * r1 + 32768, 16), -32768, 32767));
   r.x_im = static_cast<int>(clamp64(floor_shift(w_im * r1 + 32768, 16), -32768, 32767));
 
@@ -164,8 +184,8 @@ PassResult pass_carrier(const PassCarrier &in) {
 
   // demapper
   const DemapConstants &c = demap_constants(in.constellation);
-  const int64_t u_re = clamp64(floor_shift(int64_t(r.x_re) * c.cu + 2048, 12), -32768, 32767);
-  const int64_t u_im = clamp64(floor_shift(int64_t(r.x_im) * c.cu + 2048, 12), -32768, 32767);
+  const int64_t u_re = floor_shift(int64_t(r.x_re) * c.cu + 2048, 12);
+  const int64_t u_im = floor_shift(int64_t(r.x_im) * c.cu + 2048, 12);
   const int64_t scale_p = floor_shift(m * c.cp, 16);
   const int scale_s = r.rho_exp + c.ce - 11;
   int64_t metrics_re[3], metrics_im[3];
@@ -213,12 +233,13 @@ PassResult pass_carrier(const PassCarrier &in) {
 
 namespace {
 
-// noise variance field for a variance given in the units of abs(Y)^2
-unsigned encode_noise_var(double variance) {
-  int exponent = static_cast<int>(std::floor(std::log2(variance)));
-  int mantissa = static_cast<int>(std::lround((variance / std::ldexp(1.0, exponent) - 1.0) * 1024.0));
-  if (mantissa > 1023) mantissa = 1023;
-  return (static_cast<unsigned>(exponent & 63) << 10) | static_cast<unsigned>(mantissa);
+// noise variance field: sigma^2 = 256 v 2^(2 e_h) in the units of abs(Y)^2
+unsigned encode_noise_var(double variance, int h_exp) {
+  double field = variance / (256.0 * std::ldexp(1.0, 2 * h_exp));
+  long value = std::lround(field);
+  if (value < 1) value = 1;
+  if (value > 65535) value = 65535;
+  return static_cast<unsigned>(value);
 }
 
 }  // namespace
@@ -257,7 +278,7 @@ int lgn_pass_model_selftest(int verbose) {
         in.y_im[a] = static_cast<int>(std::lround(y.imag() * 4096.0));
         in.h_re[a] = static_cast<int>(std::lround(h.real() * 4096.0));
         in.h_im[a] = static_cast<int>(std::lround(h.imag() * 4096.0));
-        in.noise_var[a] = encode_noise_var(variances[a]);
+        in.noise_var[a] = encode_noise_var(variances[a], -12);
       }
       lgn::PassResult r = lgn::pass_carrier(in);
       lgn::cplx x(r.x_re / 2048.0, r.x_im / 2048.0);
@@ -288,7 +309,7 @@ int lgn_pass_model_selftest(int verbose) {
       in.y_re[0] = static_cast<int>(std::lround(point.real() * 4096.0));
       in.y_im[0] = static_cast<int>(std::lround(point.imag() * 4096.0));
       in.h_re[0] = 4096;
-      in.noise_var[0] = encode_noise_var(0.001);
+      in.noise_var[0] = encode_noise_var(0.001, -12);
       lgn::PassResult r = lgn::pass_carrier(in);
       for (int lane = 0; lane < bits_per; lane++)
         if ((r.llr[lane] < 0) != static_cast<int>((bits >> lane) & 1) || r.llr[lane] == 0) errors++;
@@ -299,6 +320,24 @@ int lgn_pass_model_selftest(int verbose) {
     }
   }
 
+  // an empty antenna with a small noise variance leaves the other one's precision
+  for (int constellation = 0; constellation < 3; constellation++) {
+    lgn::cplx point = lgn::map_point(constellation, 5);
+    lgn::PassCarrier in{};
+    in.num_ant = 2;
+    in.constellation = constellation;
+    in.h_exp = -12;
+    in.y_exp[0] = in.y_exp[1] = -12;
+    in.y_re[0] = static_cast<int>(std::lround(point.real() * 4096.0));
+    in.y_im[0] = static_cast<int>(std::lround(point.imag() * 4096.0));
+    in.h_re[0] = 4096;
+    in.y_re[1] = 3;
+    in.noise_var[0] = encode_noise_var(0.01, -12);
+    in.noise_var[1] = 1;
+    lgn::PassResult r = lgn::pass_carrier(in);
+    if (std::abs(lgn::cplx(r.x_re / 2048.0, r.x_im / 2048.0) - point) > 0.01) errors++;
+  }
+
   // a deep fade on the only antenna is unreliable
   lgn::PassCarrier fade{};
   fade.num_ant = 1;
@@ -306,7 +345,7 @@ int lgn_pass_model_selftest(int verbose) {
   fade.y_exp[0] = -12;
   fade.y_re[0] = 100;
   fade.h_re[0] = 8;
-  fade.noise_var[0] = encode_noise_var(0.01);
+  fade.noise_var[0] = encode_noise_var(0.01, -12);
   lgn::PassResult faded = lgn::pass_carrier(fade);
   if (faded.reliable || faded.csi != 0 || faded.llr[0] != 0) errors++;
 

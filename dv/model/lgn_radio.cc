@@ -297,6 +297,15 @@ void lgn_model_force_gain(int ant, int code) {
   a.gain_db = code;
 }
 
+// out-of-range queries answer empty, because they come from output beats
+static const SymbolRecord *find_symbol(int frame, int symbol) {
+  Radio &r = state();
+  if (frame < 0 || frame >= static_cast<int>(r.frames.size())) return nullptr;
+  const FrameRecord &f = r.frames[frame];
+  if (symbol < -1 || symbol + 1 >= static_cast<int>(f.symbols.size())) return nullptr;
+  return &f.symbols[symbol + 1];
+}
+
 // one sample pair at the ADC outputs
 void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
   Radio &r = state();
@@ -408,6 +417,10 @@ int lgn_model_num_frames() { return static_cast<int>(state().frames.size()); }
 
 void lgn_model_frame_info(int frame, int *log2n, int *guard, int *constellation,
                           int *num_data, int *frame_count, int *header_errors) {
+  if (frame < 0 || frame >= lgn_model_num_frames()) {
+    *log2n = *guard = *constellation = *num_data = *frame_count = *header_errors = -1;
+    return;
+  }
   const FrameRecord &f = state().frames[frame];
   *log2n = f.log2n;
   *guard = f.guard;
@@ -417,43 +430,57 @@ void lgn_model_frame_info(int frame, int *log2n, int *guard, int *constellation,
   *header_errors = f.header_errors;
 }
 
-long long lgn_model_frame_start(int frame) { return state().frames[frame].start; }
+long long lgn_model_frame_start(int frame) {
+  return frame >= 0 && frame < lgn_model_num_frames() ? state().frames[frame].start : -1;
+}
 
-long long lgn_model_frame_end(int frame) { return state().frames[frame].end; }
+long long lgn_model_frame_end(int frame) {
+  return frame >= 0 && frame < lgn_model_num_frames() ? state().frames[frame].end : -1;
+}
 
 // symbol -1 is the preamble, 0 the signaling symbol
 long long lgn_model_symbol_start(int frame, int symbol) {
-  return state().frames[frame].symbols[symbol + 1].start;
+  const SymbolRecord *rec = find_symbol(frame, symbol);
+  return rec ? rec->start : -1;
 }
 
 int lgn_model_header_bit(int frame, int index) {
+  if (frame < 0 || frame >= lgn_model_num_frames() || index < 0) return 0;
   const FrameRecord &f = state().frames[frame];
   return index < static_cast<int>(f.header.size()) ? f.header[index] : 0;
 }
 
 int lgn_model_codeword_bit(int frame, int index) {
-  return state().frames[frame].codeword[index];
+  if (frame < 0 || frame >= lgn_model_num_frames()) return 0;
+  const FrameRecord &f = state().frames[frame];
+  return index >= 0 && index < static_cast<int>(f.codeword.size()) ? f.codeword[index] : 0;
 }
 
 int lgn_model_header_length(int frame) {
+  if (frame < 0 || frame >= lgn_model_num_frames()) return 0;
   return static_cast<int>(state().frames[frame].header.size());
 }
 
 int lgn_model_data_count(int frame, int symbol) {
-  return static_cast<int>(state().frames[frame].symbols[symbol + 1].carriers.size());
+  const SymbolRecord *rec = find_symbol(frame, symbol);
+  return rec ? static_cast<int>(rec->carriers.size()) : 0;
 }
 
 int lgn_model_data_carrier(int frame, int symbol, int index) {
-  return state().frames[frame].symbols[symbol + 1].carriers[index];
+  const SymbolRecord *rec = find_symbol(frame, symbol);
+  if (!rec || index < 0 || index >= static_cast<int>(rec->carriers.size())) return -1;
+  return rec->carriers[index];
 }
 
 int lgn_model_data_bits(int frame, int symbol, int index) {
-  return static_cast<int>(state().frames[frame].symbols[symbol + 1].bits[index]);
+  const SymbolRecord *rec = find_symbol(frame, symbol);
+  if (!rec || index < 0 || index >= static_cast<int>(rec->bits.size())) return 0;
+  return static_cast<int>(rec->bits[index]);
 }
 
 void lgn_model_data_point(int frame, int symbol, int index, double *re, double *im) {
   const FrameRecord &f = state().frames[frame];
-  cplx p = lgn::map_point(f.constellation, f.symbols[symbol + 1].bits[index]);
+  cplx p = lgn::map_point(f.constellation, static_cast<unsigned>(lgn_model_data_bits(frame, symbol, index)));
   *re = p.real();
   *im = p.imag();
 }

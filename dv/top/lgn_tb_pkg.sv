@@ -85,6 +85,7 @@ package lgn_tb_pkg;
 
   typedef struct {
     int status;
+    bit captured;
     int constellation;
     int fft_code;
     int guard;
@@ -266,7 +267,7 @@ package lgn_tb_pkg;
         waited++;
       end while (vif.pready !== 1'b1 && waited < timeout);
       rdata = vif.prdata;
-      ok = vif.pready === 1'b1 && vif.pslverr === 1'b0;
+      ok = vif.pready === 1'b1 && vif.pslverr === 1'b0 && (write || !$isunknown(vif.prdata));
       if (vif.pready !== 1'b1) begin
         vif.abort <= 1;
         @(posedge vif.clk);
@@ -276,9 +277,12 @@ package lgn_tb_pkg;
       vif.pwrite <= 0;
       if (!ok) begin
         failures++;
-        last_error = vif.pready !== 1'b1 ?
-            $sformatf("apb %s of 0x%03h timed out", write ? "write" : "read", addr) :
-            $sformatf("apb %s of 0x%03h gave pslverr", write ? "write" : "read", addr);
+        if (vif.pready !== 1'b1)
+          last_error = $sformatf("apb %s of 0x%03h timed out", write ? "write" : "read", addr);
+        else if (vif.pslverr !== 1'b0)
+          last_error = $sformatf("apb %s of 0x%03h gave pslverr", write ? "write" : "read", addr);
+        else last_error = $sformatf("apb read of 0x%03h returned 0x%08h", addr, vif.prdata);
+        $display("apb: %s", last_error);
       end
     endtask
 
@@ -333,6 +337,7 @@ package lgn_tb_pkg;
       apb.read(TB_REG_HDR_STATUS, word, read_ok);
       ok &= read_ok;
       header.status = int'(word[TB_HDR_STATUS_LSB+:3]);
+      header.captured = word[TB_HDR_CAPTURED_BIT];
       header.constellation = int'(word[TB_HDR_CONST_LSB+:2]);
       header.fft_code = int'(word[TB_HDR_FFT_LSB+:2]);
       header.guard = int'(word[TB_HDR_GUARD_LSB+:2]);
@@ -510,8 +515,21 @@ package lgn_tb_pkg;
         end
         for (int f = next_frame; f < frame; f++) $display("scoreboard: frame %0d not delivered", f);
         begin_frame(frame);
+        if (frame_starts <= 4)
+          $display("scoreboard: frame %0d starts at clock %0d: symbol %0d carrier %0d constellation %0d csi %0d erasure %0d llr %0d %0d %0d %0d %0d %0d",
+                   frame, beat.cycle, beat.sym, beat.carrier, beat.constellation, beat.csi,
+                   beat.erasure, beat.llr[0], beat.llr[1], beat.llr[2], beat.llr[3], beat.llr[4],
+                   beat.llr[5]);
       end else if (current < 0) begin
         error($sformatf("beat outside a frame: symbol %0d carrier %0d", beat.sym, beat.carrier));
+        return;
+      end
+
+      if (sym > num_data) begin
+        error($sformatf("frame %0d: beat at symbol %0d carrier %0d after the last symbol without tlast",
+                        current, beat.sym, beat.carrier));
+        next_frame = current + 1;
+        current = -1;
         return;
       end
 

@@ -149,11 +149,11 @@ module tb_top;
           continue;
         end
         lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
-        if (header.status != int'(HDR_OK) || header.constellation != cons ||
+        if (!header.captured || header.status != int'(HDR_OK) || header.constellation != cons ||
             header.num_data != data || header.fft_code != log2n_f - 8 ||
             header.guard != guard_f || header.frame_count != frame_count)
-          fail($sformatf("frame %0d: header registers status %0d constellation %0d L %0d fft %0d guard %0d count %0d, sent %0d %0d %0d %0d %0d",
-                         frame, header.status, header.constellation, header.num_data,
+          fail($sformatf("frame %0d: header registers captured %0d status %0d constellation %0d L %0d fft %0d guard %0d count %0d, sent %0d %0d %0d %0d %0d",
+                         frame, header.captured, header.status, header.constellation, header.num_data,
                          header.fft_code, header.guard, header.frame_count, cons, data,
                          log2n_f - 8, guard_f, frame_count));
         for (int i = 0; i < lgn_model_header_length(frame) - 16; i++)
@@ -238,9 +238,9 @@ module tb_top;
     end
     env.regs.read_counter(CNT_FRAME_OUT, value, ok);
     if (!ok) fail("counter read failed");
-    else if (value != env.board.delivered.size())
-      fail($sformatf("frame counter %0d, %0d frames delivered", value,
-                     env.board.delivered.size()));
+    else if (value != env.board.delivered.size() + env.board.cut_frames.size())
+      fail($sformatf("FRAME_OUT counter %0d, %0d frames delivered and %0d cut", value,
+                     env.board.delivered.size(), env.board.cut_frames.size()));
     env.regs.read_counter(CNT_HDR_OK, value, ok);
     if (ok && value < env.board.delivered.size())
       fail($sformatf("header counter %0d below %0d frames delivered", value,
@@ -363,7 +363,31 @@ module tb_top;
         fail("presented beat changed across the datapath reset");
     end
     env.monitor.hold = 0;
-    repeat (2000) @(posedge clk);
+
+    // the clear shows as two clocks of input ready low, and the first clock
+    // after it must take an APB access
+    begin
+      int waited = 0;
+      int low_clocks = 0;
+      logic [APB_DATA_W-1:0] id;
+      while (in_if.tready[0] === 1'b1 && waited < 20_000) begin
+        @(posedge clk);
+        waited++;
+      end
+      while (in_if.tready[0] !== 1'b1 && low_clocks < 100) begin
+        @(posedge clk);
+        low_clocks++;
+      end
+      if (waited >= 20_000) fail("no clear seen after the datapath reset");
+      else begin
+        longint start_clock = clock_count;
+        if (low_clocks != 2) fail($sformatf("input ready low for %0d clocks in the clear", low_clocks));
+        env.apb.read(TB_REG_ID, id, ok);
+        if (!ok || id != TB_ID_VALUE || clock_count - start_clock > 3)
+          fail($sformatf("ID read right after the clear: ok %0d value 0x%08h in %0d clocks", ok, id,
+                         clock_count - start_clock));
+      end
+    end
     if (env.board.cut_frames.size() == closing_before)
       fail("frame not closed with a closing beat after the datapath reset");
 
@@ -394,9 +418,14 @@ module tb_top;
     ctl.rst_n <= 1'b1;
     env.last_reset_sample = lgn_model_now();
     expected = env.regs.cfg_word(log2n, guard, iterations, time_interp[0]);
-    env.apb.access(1'b1, TB_REG_CFG, expected, value, ok);
-    if (!ok) fail($sformatf("write in the first cycle after reset failed (%s)",
-                            env.apb.last_error));
+    begin
+      longint start_clock = clock_count;
+      env.apb.access(1'b1, TB_REG_CFG, expected, value, ok);
+      if (!ok) fail($sformatf("write in the first cycle after reset failed (%s)",
+                              env.apb.last_error));
+      else if (clock_count - start_clock > 5)
+        fail($sformatf("write after reset took %0d clocks", clock_count - start_clock));
+    end
     env.regs.read_cfg(value, ok);
     if (!ok || value != expected)
       fail($sformatf("configuration read back 0x%08h after reset, wrote 0x%08h", value, expected));
