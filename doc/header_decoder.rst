@@ -96,10 +96,10 @@ Soft combining and decision
 ``soft_ready`` is high from the clock after ``start`` until the value with
 ``last`` has been accepted, so one value can be taken every clock. The j-th
 accepted value (j counted from 0) is added to the accumulator of position
-j mod n. Each of the 248 accumulators is 10 bits wide, signed, cleared at
-``start``, and saturates at -512 and +511. Three copies of 8-bit values
-reach at most 384 in magnitude, so the saturation is never reached in
-normal operation. The decided bit of a position is 1 when its sum is
+j mod n. Each of the 248 accumulators is 10 bits wide, signed and cleared at
+``start``. A position receives at most three copies, whose sum lies between
+-384 and 381, so the accumulators never overflow. A value that would start
+a fourth copy is a protocol error, which an assertion reports. The decided bit of a position is 1 when its sum is
 negative and 0 otherwise. A zero sum, and a position that received no
 value, therefore decide 0.
 

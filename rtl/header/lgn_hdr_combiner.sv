@@ -17,14 +17,15 @@ module lgn_hdr_combiner
 );
 
   // three copies at most reach one position, so two guard bits are enough
+  localparam int unsigned MAX_COPIES = 3;
+  localparam int unsigned COPIES_W = $clog2(MAX_COPIES + 1);
   localparam int unsigned ACC_W = SOFT_W + 2;
-  localparam logic signed [ACC_W-1:0] ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
-  localparam logic signed [ACC_W-1:0] ACC_MIN = {1'b1, {(ACC_W - 1) {1'b0}}};
 
   logic accepting;
   logic [POSITION_W-1:0] position;
   logic [POSITION_W-1:0] last_position;
   logic take;
+  logic [COPIES_W-1:0] copies;
 
   logic stage_valid;
   logic stage_last;
@@ -32,8 +33,7 @@ module lgn_hdr_combiner
   logic signed [SOFT_W-1:0] stage_value;
 
   logic signed [ACC_W-1:0] sum[CODE_LONG];
-  logic signed [ACC_W:0] updated;
-  logic signed [ACC_W-1:0] saturated;
+  logic signed [ACC_W-1:0] updated;
 
   assign soft_ready = accepting;
   assign take = soft_valid && accepting;
@@ -44,15 +44,23 @@ module lgn_hdr_combiner
     if (!rst_n) begin
       accepting <= 1'b0;
       position  <= '0;
+      copies    <= '0;
     end else if (clear) begin
       accepting <= 1'b0;
       position  <= '0;
+      copies    <= '0;
     end else if (start) begin
       accepting <= 1'b1;
       position  <= '0;
+      copies    <= '0;
     end else if (take) begin
       if (soft_bit.last) accepting <= 1'b0;
-      position <= (position == last_position) ? '0 : position + 1'b1;
+      if (position == last_position) begin
+        position <= '0;
+        copies   <= copies + 1'b1;
+      end else begin
+        position <= position + 1'b1;
+      end
     end
   end
 
@@ -79,19 +87,13 @@ module lgn_hdr_combiner
     end
   end
 
-  // accumulate per position
-  assign updated = (ACC_W + 1)'(sum[stage_position]) + (ACC_W + 1)'(stage_value);
-
-  always_comb begin
-    if (updated > (ACC_W + 1)'(ACC_MAX)) saturated = ACC_MAX;
-    else if (updated < (ACC_W + 1)'(ACC_MIN)) saturated = ACC_MIN;
-    else saturated = updated[ACC_W-1:0];
-  end
+  // accumulate per position, one shared adder
+  assign updated = sum[stage_position] + ACC_W'(stage_value);
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < CODE_LONG; i++) begin
       if (start) sum[i] <= '0;
-      else if (stage_valid && stage_position == POSITION_W'(i)) sum[i] <= saturated;
+      else if (stage_valid && stage_position == POSITION_W'(i)) sum[i] <= updated;
     end
   end
 
@@ -106,6 +108,9 @@ module lgn_hdr_combiner
     soft_valid && !soft_ready && !clear |=> soft_valid && $stable(
       soft_bit
   ));
+
+  a_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> copies < COPIES_W'(MAX_COPIES));
 
   a_position_range :
   assert property (@(posedge clk) disable iff (!rst_n) position <= last_position);
