@@ -181,9 +181,10 @@ Checks
      - FRAME_OUT equals the frames delivered plus the frames cut, and HDR_OK
        is at least the frames delivered
    * - handshakes
-     - output beats are never withdrawn or changed before acceptance, nothing
-       is accepted or presented during the hardware reset, and APB accesses
-       follow the protocol
+     - output beats are never withdrawn or changed before acceptance and
+       hold no unknown bits, nothing is accepted or presented during the
+       hardware reset, APB accesses follow the protocol, and APB read data
+       holds no unknown bits
 
 Zero bit errors at 25 dB is reachable by a pilot-only receiver for QPSK
 alone. The floating-point receiver, on the e2e channels below, gives a post-

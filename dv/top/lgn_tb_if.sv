@@ -59,11 +59,6 @@ interface lgn_out_if
     tvalid && !tready |=> $stable(tdata) && $stable(tuser) && $stable(tlast))
   else $error("output beat changed before acceptance");
 
-  a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tvalid |-> !$isunknown({tdata, tuser, tlast}))
-  else $error("output beat has unknown bits");
-
   c_stalled_beat :
   cover property (@(posedge clk) disable iff (!rst_n) tvalid && !tready ##1 tvalid && tready);
 

@@ -373,6 +373,7 @@ package lgn_tb_pkg;
     longint accepted = 0;
     longint last_accept_cycle = 0;
     bit presented_now = 0;
+    longint unknown_beats = 0;
 
     function new(virtual lgn_out_if vif, virtual lgn_ctl_if ctl);
       this.vif = vif;
@@ -387,6 +388,14 @@ package lgn_tb_pkg;
         @(posedge vif.clk);
         cycle++;
         presented_now = ctl.rst_n && vif.tvalid === 1'b1;
+
+        // counted here rather than asserted, so that a stream of them stays one line each
+        if (presented_now && $isunknown({vif.tdata, vif.tuser, vif.tlast})) begin
+          unknown_beats++;
+          if (unknown_beats <= 3)
+            $display("monitor: beat with unknown bits at clock %0d: tdata %h tuser %h tlast %b",
+                     cycle, vif.tdata, vif.tuser, vif.tlast);
+        end
         if (ctl.rst_n && vif.tvalid === 1'b1 && vif.tready === 1'b1) begin
           out_beat_t beat;
           beat = decode_beat(vif.tdata, vif.tuser, vif.tlast);

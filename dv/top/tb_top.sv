@@ -202,6 +202,8 @@ module tb_top;
       foreach (env.board.cut_frames[d]) found |= env.board.cut_frames[d] == required[i];
       if (!found && require_all) fail($sformatf("frame %0d not delivered", required[i]));
     end
+    if (env.monitor.unknown_beats > 0)
+      fail($sformatf("%0d clocks with an output beat holding unknown bits", env.monitor.unknown_beats));
     if (env.board.current >= 0)
       fail($sformatf("frame %0d open at the end (symbol %0d carrier index %0d)",
                      env.board.current, env.board.sym, env.board.index));
