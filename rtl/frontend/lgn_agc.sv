@@ -43,6 +43,7 @@ module lgn_agc
   logic [GAIN_W-1:0] tag_next;
   logic [DelayW-1:0] delay_left;
   logic [SettleW-1:0] settle_left;
+  logic started;
   logic fire;
   logic [GAIN_W-1:0] fire_code;
   logic pending;
@@ -277,8 +278,18 @@ module lgn_agc
     end
   end
 
+  // no strobe leaves while the block is in reset, so the first update waits one clock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+    end else begin
+      started <= 1'b1;
+    end
+  end
+
   // update
-  assign fire = (init_pending || pending) && step_enable && !freeze && !clear && !tag_pending;
+  assign fire = started && (init_pending || pending) && step_enable && !freeze && !clear &&
+      !tag_pending;
   assign fire_code = init_pending ? cfg.init_gain : pending_code;
   assign gain_update = fire;
   assign gain_code = fire ? fire_code : code;

@@ -75,6 +75,7 @@ module tb_agc;
 
   int m_code;
   bit m_init_pending;
+  bit m_started;
   bit m_pending;
   bit m_pending_attack;
   int m_pending_code;
@@ -125,6 +126,7 @@ module tb_agc;
 
   function automatic void model_reset();
     m_code = 0;
+    m_started = 0;
     m_init_pending = 1;
     m_pending = 0;
     m_pending_attack = 0;
@@ -153,7 +155,8 @@ module tb_agc;
     int fire_code;
     bit measure;
     bit flush;
-    fire = (m_init_pending || m_pending) && step_enable && !freeze && !clear && !m_tag_pending;
+    fire = m_started && (m_init_pending || m_pending) && step_enable && !freeze && !clear &&
+        !m_tag_pending;
     fire_code = m_init_pending ? int'(cfg.init_gain) : m_pending_code;
     flush = clear || fire;
     measure = sample_valid && !flush && !(m_blank && m_settle_left != 0) &&
@@ -285,6 +288,7 @@ module tb_agc;
         end
       end
     end
+    m_started = 1;
   endtask
 
   always @(posedge clk) begin
@@ -449,10 +453,12 @@ module tb_agc;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    // the initial code is loaded by the first update
+    // the initial code is loaded by the first update, one clock after reset
     step_enable = 1'b1;
     @(posedge clk);
-    if (!gain_update || gain_code != cfg.init_gain) fail("no initial update in the first clock");
+    if (gain_update) fail("update strobe in the clock that reset ends");
+    @(posedge clk);
+    if (!gain_update || gain_code != cfg.init_gain) fail("no initial update in the second clock");
     @(negedge clk);
 
     // acquisition from a weak signal
@@ -608,14 +614,18 @@ module tb_agc;
     freeze = 1'b0;
     step_enable = 1'b1;
 
-    // reset in mid-traffic, an update in the first clock after it
+    // reset in mid-traffic, no strobe during it, an update in the second clock after it
     $display("%0t phase: reset", $time);
     @(negedge clk);
     rst_n = 1'b0;
-    repeat (3) @(negedge clk);
+    repeat (3) begin
+      @(negedge clk);
+      if (gain_update) fail("update strobe during reset");
+    end
     rst_n = 1'b1;
     @(posedge clk);
-    if (!gain_update) fail("no update in the first clock after reset");
+    @(posedge clk);
+    if (!gain_update) fail("no update in the second clock after reset");
     wait_samples(500);
 
     repeat (20) @(posedge clk);
