@@ -209,7 +209,9 @@ result and loads ``init_gain``. Every update discards the pending result, the
 open windows and the measurements still in the pipeline.
 
 After reset the code and the tag are 0, and the initial load is pending, so
-the first update loads ``init_gain``. The gain stage is taken to run at code 0
+the first update loads ``init_gain``. No update is made while the block is in
+reset, and none in the first clock after it, so the earliest update comes in
+the second clock after reset ends. The gain stage is taken to run at code 0
 until then.
 
 Tag and blanking
@@ -278,7 +280,7 @@ directed phases are acquisition from -40 dBFS, a +20 dB and a -20 dB step
 shortest preamble), freeze held across a pending decision (no update, then the
 update in the clock freeze falls), single-clock ``step_enable`` pulses,
 blanking length and tag delay over settle 0 to 40 and delay 0 to 15, clear in
-mid-window, and reset in mid-traffic with an update in the first clock after
-it. A random phase varies every field, the sample spacing, ``freeze``,
+mid-window, and reset in mid-traffic with no strobe during it and an update
+in the second clock after it. A random phase varies every field, the sample spacing, ``freeze``,
 ``step_enable`` and ``clear``. The test passes at IN_W = 10, 12 and 16, from a
 random initial state, and under both simulators.
