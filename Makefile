@@ -12,7 +12,7 @@ BUILDS := 2_1024_12 1_1024_12 2_256_12 1_256_12 2_512_12 1_512_12 \
 build_params = -GNUM_ANT=$(word 1,$(subst _, ,$(1))) -GN_MAX=$(word 2,$(subst _, ,$(1))) \
                -GIN_W=$(word 3,$(subst _, ,$(1)))
 
-.PHONY: all lint test elab tools-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -21,8 +21,12 @@ tools-check:
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
-lint: tools-check $(addprefix lint-,$(BUILDS))
+lint: tools-check regs-check $(addprefix lint-,$(BUILDS))
 	@echo "lint: $(words $(BUILDS)) builds clean"
+
+# the generated register files must match their source
+regs-check:
+	python3 scripts/gen_regs.py --check
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@mkdir -p $(BUILD)/lint/$*
