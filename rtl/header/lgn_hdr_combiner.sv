@@ -33,6 +33,7 @@ module lgn_hdr_combiner
   logic signed [SOFT_W-1:0] stage_value;
 
   logic signed [ACC_W-1:0] sum[CODE_LONG];
+  logic signed [ACC_W-1:0] current;
   logic signed [ACC_W-1:0] updated;
 
   assign soft_ready = accepting;
@@ -88,7 +89,14 @@ module lgn_hdr_combiner
   end
 
   // accumulate per position, one shared adder
-  assign updated = sum[stage_position] + ACC_W'(stage_value);
+  always_comb begin
+    current = '0;
+    for (int i = 0; i < CODE_LONG; i++) begin
+      current |= sum[i] & {ACC_W{stage_position == POSITION_W'(i)}};
+    end
+  end
+
+  assign updated = current + ACC_W'(stage_value);
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < CODE_LONG; i++) begin

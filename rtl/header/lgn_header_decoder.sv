@@ -96,8 +96,10 @@ module lgn_header_decoder
 
   function automatic logic [BYTE_W-1:0] word_byte(logic [CODE_LONG-1:0] bits,
                                                   logic [BYTE_INDEX_W-1:0] index);
+    logic [BYTE_W*(2**BYTE_INDEX_W)-1:0] padded;
     logic [BYTE_W-1:0] slice;
-    slice = bits[BYTE_W*index+:BYTE_W];
+    padded = (BYTE_W * (2 ** BYTE_INDEX_W))'(bits);
+    slice  = padded[BYTE_W*index+:BYTE_W];
     for (int p = 0; p < BYTE_W; p++) word_byte[BYTE_W-1-p] = slice[p];
   endfunction
 
