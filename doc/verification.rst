@@ -261,6 +261,12 @@ long run.
      - the write completes within five clocks (the two-edge reset release
        included), the read returns it, and the frames after the reset are
        delivered
+   * - hdr_errors
+     - four frames at N = 256 and 30 dB whose header codewords are sent
+       with 0, 8, 9 and 0 bits flipped
+     - the frames with 0 and 8 flips are delivered with the CORRECTED field
+       equal to the flips, the frame with 9 is not delivered, HDR_FAIL
+       reads 1 and HDR_OK 3
    * - builds
      - one frame with L = 2 at N = 256 in each shipped build: antenna count
        1 and 2, N_MAX 256, 512 and 1024, IN_W 10, 12 and 16

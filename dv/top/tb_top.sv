@@ -149,6 +149,9 @@ module tb_top;
           continue;
         end
         lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
+        if (header.corrected != header_errors)
+          fail($sformatf("frame %0d: %0d bits corrected, %0d flipped", frame, header.corrected,
+                         header_errors));
         if (!header.captured || header.status != int'(HDR_OK) || header.constellation != cons ||
             header.num_data != data || header.fft_code != log2n_f - 8 ||
             header.guard != guard_f || header.frame_count != frame_count)
@@ -438,6 +441,29 @@ module tb_top;
     if (env.board.delivered.size() < 2) fail("frames after the hardware reset not delivered");
   endtask
 
+  // headers sent with 0, 8 and 9 codeword bits flipped
+  task automatic test_hdr_errors();
+    int flips[4] = '{0, 8, 9, 0};
+    int frames[4];
+    int value;
+    bit ok;
+    lgn_model_add_gap(lead_in);
+    foreach (flips[i]) begin
+      frames[i] = lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(3), flips[i]);
+      lgn_model_add_gap(600);
+    end
+    run_traffic();
+    check_delivery(1'b1);
+    foreach (env.board.delivered[d])
+      if (env.board.delivered[d] == frames[2])
+        fail("frame with 9 header bit errors delivered");
+    check_bit_errors();
+    env.regs.read_counter(CNT_HDR_FAIL, value, ok);
+    if (!ok || value != 1) fail($sformatf("HDR_FAIL counter %0d, expected 1", value));
+    env.regs.read_counter(CNT_HDR_OK, value, ok);
+    if (!ok || value != 3) fail($sformatf("HDR_OK counter %0d, expected 3", value));
+  endtask
+
   task automatic test_builds();
     lgn_model_add_gap(lead_in);
     void'(lgn_model_add_frame(log2n, guard, pick_const(), 2, 0));
@@ -495,6 +521,7 @@ module tb_top;
     else if (test_name == "cfg_midframe") test_cfg_midframe();
     else if (test_name == "dp_reset_stall") test_dp_reset_stall();
     else if (test_name == "hw_reset_traffic") test_hw_reset_traffic();
+    else if (test_name == "hdr_errors") test_hdr_errors();
     else if (test_name.substr(0, 5) == "builds") test_builds();
     else fail($sformatf("unknown test %s", test_name));
 
