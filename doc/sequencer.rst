@@ -116,9 +116,11 @@ Pass scheduling
 Slots are allocated lowest free first. The signaling and data symbols enter
 a queue of four in job order, and are processed from its head in that order.
 
-* The signaling symbol runs one final pass as soon as its FFT is done. The
+* Every symbol waits for its FFT and for its pilot report, which writes the
+  noise variance into its slot descriptor.
+* The signaling symbol runs one final pass as soon as it is ready. The
   header decoder is started with the frame context when the pass is issued.
-* Data symbol s runs once its FFT is done and, with time interpolation on,
+* Data symbol s runs once it is ready and, with time interpolation on,
   once the FFT of symbol min(s + 3, L) of its frame is done (with the last
   transformed symbol in place of L when the frame was cut). It runs
   ``iterations`` + 1 passes, the last one final.

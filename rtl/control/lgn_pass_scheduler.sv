@@ -27,6 +27,8 @@ module lgn_pass_scheduler
 
     input logic                       fft_done_valid,
     input logic       [   SLOT_W-1:0] fft_done_slot,
+    input logic                       report_valid,
+    input logic       [   SLOT_W-1:0] report_slot,
     input slot_desc_t [NUM_SLOTS-1:0] desc,
 
     input logic hold,
@@ -80,6 +82,7 @@ module lgn_pass_scheduler
   logic        [            1:0]             cut_known;
   logic        [            1:0][ SYM_W-1:0] cut_at;
   logic        [  NUM_SLOTS-1:0]             slot_done;
+  logic        [  NUM_SLOTS-1:0]             slot_reported;
 
   // head symbol
   logic        [     SLOT_W-1:0]             head_slot;
@@ -131,7 +134,8 @@ module lgn_pass_scheduler
     end
   end
 
-  assign head_ready = slot_done[head_slot] &&
+  // the pilot report fills the descriptor's noise variance that the pass reads
+  assign head_ready = slot_done[head_slot] && slot_reported[head_slot] &&
       (!head_is_data ||
        (len_known[head_parity] && done_any[head_parity] && ({1'b0, done_sym[head_parity]} >= head_need)));
 
@@ -165,18 +169,20 @@ module lgn_pass_scheduler
   // frame progress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_any  <= '0;
-      done_sym  <= '0;
-      len_known <= '0;
-      len       <= '0;
-      cut_known <= '0;
-      cut_at    <= '0;
-      slot_done <= '0;
+      done_any      <= '0;
+      done_sym      <= '0;
+      len_known     <= '0;
+      len           <= '0;
+      cut_known     <= '0;
+      cut_at        <= '0;
+      slot_done     <= '0;
+      slot_reported <= '0;
     end else if (clear) begin
-      done_any  <= '0;
+      done_any <= '0;
       len_known <= '0;
       cut_known <= '0;
       slot_done <= '0;
+      slot_reported <= '0;
     end else begin
       if (frame_new) begin
         done_any[frame_new_parity]  <= 1'b0;
@@ -198,8 +204,12 @@ module lgn_pass_scheduler
           done_sym[desc[fft_done_slot].ctx.parity] <= desc[fft_done_slot].sym;
         end
       end
+      if (report_valid) begin
+        slot_reported[report_slot] <= 1'b1;
+      end
       if (free_valid) begin
         slot_done[free_slot] <= 1'b0;
+        slot_reported[free_slot] <= 1'b0;
       end
     end
   end

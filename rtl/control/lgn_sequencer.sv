@@ -54,6 +54,8 @@ module lgn_sequencer
     input  logic                           job_ready,
     output fft_job_t                       job,
     input  logic                           fft_done_valid,
+    input  logic                           report_valid,
+    input  logic        [      SLOT_W-1:0] report_slot,
     // shared struct, the other fields serve other units
     // verilator lint_off UNUSEDSIGNAL
     input  fft_done_t                      fft_done,
@@ -609,6 +611,8 @@ module lgn_sequencer
       .cut_sym         (overrun_seen ? sym - 1'b1 : sym),
       .fft_done_valid  (fft_done_valid),
       .fft_done_slot   (fft_done.slot),
+      .report_valid    (report_valid),
+      .report_slot     (report_slot),
       .desc            (desc),
       .hold            (hold_passes),
       .erase           (erase),

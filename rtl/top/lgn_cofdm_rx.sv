@@ -643,6 +643,8 @@ module lgn_cofdm_rx
       .job              (job),
       .fft_done_valid   (fft_done_valid),
       .fft_done         (fft_done),
+      .report_valid     (report_valid),
+      .report_slot      (report.slot),
       .overrun          (overrun),
       .desc_wr_valid    (desc_wr_valid),
       .desc_wr_slot     (desc_wr_slot),
