@@ -266,7 +266,9 @@ long run.
        with 0, 8, 9 and 0 bits flipped
      - the frames with 0 and 8 flips are delivered with the CORRECTED field
        equal to the flips, the frame with 9 is not delivered, HDR_FAIL
-       reads 1 and HDR_OK 3
+       reads 1 and HDR_OK 3, and the four header events of the event log
+       carry the status and corrected count that the header model gives for
+       each sent codeword
    * - builds
      - one frame with L = 2 at N = 256 in each shipped build: antenna count
        1 and 2, N_MAX 256, 512 and 1024, IN_W 10, 12 and 16
@@ -305,9 +307,16 @@ of every test. On flat channels with noise variances 0.01 and 0.1 it gives a
 combined MER of 20.40 to 20.44 dB against a sum of branch SNRs of 20.41 dB,
 it returns the sent bits and expected symbols for clean points of every
 constellation, an empty antenna with a small noise variance leaves the other
-antenna's result intact, and it marks a deep fade unreliable. The units ahead of the
-pass pipeline and the header decoder are not modelled yet, so the model is
-not yet compared with the receiver's output.
+antenna's result intact, and it marks a deep fade unreliable. The header decoder of the Header decoder section is modelled as well
+(``dv/model/lgn_header_model.cc``): copy combining and decision, syndromes,
+the simplified inversionless Berlekamp-Massey steps with their overflow
+test, the Chien search over the unshortened positions, and the checks in
+their order. Its self-test encodes random headers at every length, flips 0
+to 9 bits, and expects a good header with the flips corrected up to 8, no
+good header at 9, and an echo failure under a wrong guard. The hdr_errors
+test compares its outcome for each sent codeword with the header events of
+the receiver. The units ahead of the pass pipeline are not modelled, so the
+pass model is not yet compared with the receiver's output.
 
 Floating-point receiver
 -----------------------
@@ -354,10 +363,11 @@ Register binding
 
 The register addresses and fields that the tests use are held in
 ``dv/top/lgn_tb_regs.sv``, which takes them from the generated register
-package. The header check reads HDR_STATUS, HDR_FRAME and HDR_INFO, taking
-information bit j as header bit j. The output format the scoreboard assumes
-is the package's tuser layout, with each LLR in the low six bits of its 8-bit
-lane, lane i holding bit b_i, and the carrier index in tuser being the
-logical carrier index c. Every test first reads the ID register and then
-writes FRAME (the test's N and guard, ITERATIONS 0 unless ``+iterations`` is
-given, TIME_INTERP 1 unless ``+time_interp=0`` is given) and CONTROL.
+package. The header check reads HDR_STATUS, HDR_FRAME and HDR_INFO, where
+header bit i is information bit 151 - i and the information bits below the
+header are zero. The scoreboard reads the output as the Interface section
+gives it: each LLR sign-extended in its 8-bit lane, lane i holding bit b_i,
+and the logical carrier index c in tuser. Every test first reads the ID
+register and then writes FRAME (the test's N and guard, ITERATIONS 0 unless
+``+iterations`` is given, TIME_INTERP 1 unless ``+time_interp=0`` is given)
+and CONTROL.

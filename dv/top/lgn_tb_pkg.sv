@@ -5,6 +5,9 @@ package lgn_tb_pkg;
   // radio model
   import "DPI-C" function int lgn_model_selftest();
   import "DPI-C" function int lgn_pass_model_selftest(int verbose);
+  import "DPI-C" function int lgn_header_model_selftest();
+  import "DPI-C" function void lgn_header_model_frame(int frame, int log2n, int guard,
+                                                      output int status, output int corrected);
   import "DPI-C" function void lgn_model_init(int seed, int num_ant, int in_w);
   import "DPI-C" function void lgn_model_channel(int ant, real snr_db, real level_db);
   import "DPI-C" function void lgn_model_clear_paths(int ant);
@@ -351,6 +354,14 @@ package lgn_tb_pkg;
         ok &= read_ok;
         for (int b = 0; b < 32; b++) header.info[32*i+b] = word[b];
       end
+    endtask
+
+    // pops one event log entry, code 15 when the log is empty
+    task read_event(output int code, output int detail, output bit ok);
+      logic [APB_DATA_W-1:0] word;
+      apb.read(TB_REG_EVENT, word, ok);
+      code = int'(word[3:0]);
+      detail = int'(word[15:4]);
     endtask
 
     task read_counter(counter_e index, output int value, output bit ok);

@@ -7,6 +7,7 @@ package lgn_tb_regs;
   localparam logic [11:0] TB_REG_STATUS = LGN_REG_STATUS;
   localparam logic [11:0] TB_REG_IRQ_STATUS = LGN_REG_IRQ_STATUS;
   localparam logic [11:0] TB_REG_IRQ_ENABLE = LGN_REG_IRQ_ENABLE;
+  localparam logic [11:0] TB_REG_EVENT = LGN_REG_EVENT;
   localparam logic [11:0] TB_REG_HDR_STATUS = LGN_REG_HDR_STATUS;
   localparam logic [11:0] TB_REG_HDR_FRAME = LGN_REG_HDR_FRAME;
   localparam logic [11:0] TB_REG_HDR_INFO0 = LGN_REG_HDR_INFO_0;
@@ -30,7 +31,7 @@ package lgn_tb_regs;
   localparam int TB_HDR_CORRECTED_LSB = LGN_HDR_STATUS_CORRECTED_LSB;
   localparam int TB_HDR_NUM_DATA_LSB = LGN_HDR_STATUS_NUM_DATA_LSB;
 
-  // info bit j is header bit j, in word j / 32 at bit j mod 32
+  // information bit j is in word j / 32 at bit j mod 32
   localparam int TB_HDR_INFO_WORDS = 5;
 
   localparam bit TB_REGS_BOUND = 1'b1;

@@ -159,11 +159,17 @@ module tb_top;
                          frame, header.captured, header.status, header.constellation, header.num_data,
                          header.fft_code, header.guard, header.frame_count, cons, data,
                          log2n_f - 8, guard_f, frame_count));
-        for (int i = 0; i < lgn_model_header_length(frame) - 16; i++)
-          if (header.info[i] != bit'(lgn_model_header_bit(frame, i))) begin
-            fail($sformatf("frame %0d: header information bit %0d differs", frame, i));
+        // header bit i sits at information bit 151 - i, and the rest is zero
+        for (int i = 0; i < 32 * TB_HDR_INFO_WORDS - 8; i++) begin
+          int position = 151 - i;
+          bit expected = i < lgn_model_header_length(frame) - 16 ?
+              bit'(lgn_model_header_bit(frame, i)) : 1'b0;
+          if (position >= 0 && header.info[position] != expected) begin
+            fail($sformatf("frame %0d: information bit %0d (header bit %0d) differs", frame,
+                           position, i));
             break;
           end
+        end
       end
     end
   endtask
@@ -445,14 +451,33 @@ module tb_top;
   task automatic test_hdr_errors();
     int flips[4] = '{0, 8, 9, 0};
     int frames[4];
+    int header_events[$];
     int value;
     bit ok;
+    bit done = 0;
     lgn_model_add_gap(lead_in);
     foreach (flips[i]) begin
       frames[i] = lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(3), flips[i]);
       lgn_model_add_gap(600);
     end
+
+    // the log holds 16 entries, so it is emptied while the frames arrive
+    fork
+      while (!done) begin
+        int code, detail;
+        bit read_ok;
+        repeat (3000) @(posedge clk);
+        do begin
+          env.regs.read_event(code, detail, read_ok);
+          if (read_ok && (code == int'(EV_HDR_OK) || code == int'(EV_HDR_FAIL)))
+            header_events.push_back((code << 12) | detail);
+        end while (read_ok && code != 15);
+      end
+    join_none
     run_traffic();
+    done = 1;
+    repeat (3100) @(posedge clk);
+
     check_delivery(1'b1);
     foreach (env.board.delivered[d])
       if (env.board.delivered[d] == frames[2])
@@ -462,6 +487,21 @@ module tb_top;
     if (!ok || value != 1) fail($sformatf("HDR_FAIL counter %0d, expected 1", value));
     env.regs.read_counter(CNT_HDR_OK, value, ok);
     if (!ok || value != 3) fail($sformatf("HDR_OK counter %0d, expected 3", value));
+
+    // header events against the header model's decode of each sent codeword
+    if (header_events.size() != 4)
+      fail($sformatf("%0d header events logged, expected 4", header_events.size()));
+    foreach (header_events[i]) begin
+      int status, corrected, expected;
+      if (i >= 4) break;
+      lgn_header_model_frame(frames[i], log2n, guard, status, corrected);
+      expected = ((status == int'(HDR_OK) ? int'(EV_HDR_OK) : int'(EV_HDR_FAIL)) << 12) |
+          (status << 4) | corrected;
+      if (header_events[i] != expected)
+        fail($sformatf("header event %0d: code %0d status %0d corrected %0d, model %0d %0d %0d", i,
+                       header_events[i] >> 12, (header_events[i] >> 4) & 7, header_events[i] & 15,
+                       expected >> 12, status, corrected));
+    end
   endtask
 
   task automatic test_builds();
@@ -498,6 +538,8 @@ module tb_top;
     if (errors != 0) fail($sformatf("radio model self-test: %0d errors", errors));
     errors = lgn_pass_model_selftest(0);
     if (errors != 0) fail($sformatf("pass model self-test: %0d errors", errors));
+    errors = lgn_header_model_selftest();
+    if (errors != 0) fail($sformatf("header model self-test: %0d errors", errors));
 
     env = new(ctl, in_if, out_if, apb_if, NUM_ANT, N_MAX, IN_W);
     begin
