@@ -62,8 +62,10 @@ module lgn_pilot_interp
   logic [COL_W-1:0] last_column;
   logic [CARRIER_W-1:0] half_span;
   logic stream_end;
+  logic accept;
 
   assign req_ready   = rst_n && !clear && !busy;
+  assign accept      = req_valid && !clear && !busy;
   assign last_column = COL_W'(((CARRIER_W + 1)'(1) << log2n) >> 2);
   assign half_span   = CARRIER_W'(((CARRIER_W + 2)'(3) << log2n) >> 3);
 
@@ -82,7 +84,7 @@ module lgn_pilot_interp
       exponent <= '0;
     end else if (clear) begin
       busy <= 1'b0;
-    end else if (req_valid && req_ready) begin
+    end else if (accept) begin
       busy <= 1'b1;
       bank <= req.desc.ctx.parity;
       log2n <= req.desc.ctx.log2n;
@@ -140,7 +142,7 @@ module lgn_pilot_interp
       issue_column <= '0;
       anchor_credit <= '0;
     end else begin
-      if (req_valid && req_ready) begin
+      if (accept) begin
         issuing <= 1'b1;
         issue_done <= 1'b0;
         issue_column <= '0;
@@ -302,7 +304,7 @@ module lgn_pilot_interp
       have_right <= 1'b0;
       weight_index <= '0;
       carrier <= '0;
-    end else if (clear || (req_valid && req_ready)) begin
+    end else if (clear || accept) begin
       have_left <= 1'b0;
       have_right <= 1'b0;
       weight_index <= '0;
@@ -436,7 +438,7 @@ module lgn_pilot_interp
     end
   end
 
-  // output queue
+  // output queue, read into a head register so the port is driven from flops
   typedef struct packed {
     chan_t [MAX_ANT-1:0] h;
     tag_t tag;
@@ -446,11 +448,13 @@ module lgn_pilot_interp
   logic [CNT_W-2:0] out_wr;
   logic [CNT_W-2:0] out_rd;
   logic [CNT_W-1:0] out_count;
-  out_entry_t out_head;
+  logic head_valid;
+  logic head_load;
+  out_entry_t head;
 
-  assign out_pop = chest_valid && chest_ready;
-  assign out_head = out_mem[out_rd];
-  assign stream_end = out_pop && out_head.tag.last;
+  assign out_pop = head_valid && chest_ready;
+  assign head_load = out_count != '0 && (!head_valid || out_pop);
+  assign stream_end = out_pop && head.tag.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -458,16 +462,20 @@ module lgn_pilot_interp
       out_rd <= '0;
       out_count <= '0;
       out_credit <= '0;
+      head_valid <= 1'b0;
     end else if (clear) begin
       out_wr <= '0;
       out_rd <= '0;
       out_count <= '0;
       out_credit <= '0;
+      head_valid <= 1'b0;
     end else begin
       if (ramp_valid[0]) out_wr <= out_wr + 1'b1;
-      if (out_pop) out_rd <= out_rd + 1'b1;
-      out_count  <= out_count + CNT_W'(ramp_valid[0]) - CNT_W'(out_pop);
+      if (head_load) out_rd <= out_rd + 1'b1;
+      out_count  <= out_count + CNT_W'(ramp_valid[0]) - CNT_W'(head_load);
       out_credit <= out_credit + CNT_W'(emit) - CNT_W'(out_pop);
+      if (head_load) head_valid <= 1'b1;
+      else if (out_pop) head_valid <= 1'b0;
     end
   end
 
@@ -476,16 +484,17 @@ module lgn_pilot_interp
       out_mem[out_wr].tag <= ramp_tag[0];
       for (int a = 0; a < MAX_ANT; a++) out_mem[out_wr].h[a] <= ramp_out[a];
     end
+    if (head_load) head <= out_mem[out_rd];
   end
 
   always_comb begin
-    chest_valid = out_count != '0;
+    chest_valid = head_valid;
     chest = '0;
-    chest.h = out_head.h;
+    chest.h = head.h;
     chest.exponent = exponent;
-    chest.carrier = out_head.tag.carrier;
-    chest.pilot = out_head.tag.pilot;
-    chest.last = out_head.tag.last;
+    chest.carrier = head.tag.carrier;
+    chest.pilot = head.tag.pilot;
+    chest.last = head.tag.last;
   end
 
   // checks
@@ -499,7 +508,7 @@ module lgn_pilot_interp
   ));
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= CNT_W'(OUT_DEPTH));
   assert property (@(posedge clk) disable iff (!rst_n) anchor_count <= 3'(ANCHOR_DEPTH));
-  assert property (@(posedge clk) disable iff (!rst_n) out_count <= out_credit);
+  assert property (@(posedge clk) disable iff (!rst_n) out_count + CNT_W'(head_valid) <= out_credit);
   assert property (@(posedge clk) disable iff (!rst_n) blend_valid |-> anchor_count < 3'(ANCHOR_DEPTH) || anchor_pop);
 
   // carriers leave in order, K of them per stream
