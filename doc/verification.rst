@@ -31,8 +31,9 @@ Testbench
        the tests by name
    * - output monitor
      - ``dv/top/lgn_tb_pkg.sv``
-     - backpressure (random ready duty, random long stalls, forced holds)
-       and capture of accepted beats
+     - backpressure (random ready duty, random stalls within the absorbed
+       figure of the Interface section, forced holds) and capture of
+       accepted beats
    * - scoreboard
      - ``dv/top/lgn_tb_pkg.sv``
      - exact beat sequence per frame, hard decisions, MER of QPSK soft bits
@@ -228,10 +229,13 @@ long run.
      - N = 256, guard 1/16 or 1/4, pilot-only estimation, three frames of
        random or fixed constellation with L from 1 to 8, two static paths
        per antenna (echo of 1 or 2 samples at -10 to -6 dB), 25 dB SNR, CFO
-       up to 0.45 spacing, 70% ready duty with random stalls of 50 to 3,000
-       clocks. Both antenna counts
+       up to 0.45 spacing, 70% ready duty with random stalls of 50 clocks up
+       to one symbol period, at least ten symbol periods apart. Both antenna
+       counts
      - every beat in its place, every header delivered, bit errors within
-       the limits, gain freeze held, counters right
+       the limits, gain freeze held, counters right, and irq raised by
+       HDR_OK through IRQ_ENABLE and dropped two clocks after IRQ_STATUS is
+       cleared
    * - e2e_256_long
      - as e2e_256 with one frame of L = 255
      - as e2e_256

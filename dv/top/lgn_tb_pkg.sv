@@ -378,7 +378,8 @@ package lgn_tb_pkg;
     int ready_duty = 70;
     int stall_per_mille = 1;
     int stall_min = 50;
-    int stall_max = 3000;
+    int stall_max = 2000;
+    int stall_gap = 20_000;
     bit hold = 0;
     longint cycle = 0;
     longint accepted = 0;
@@ -392,8 +393,11 @@ package lgn_tb_pkg;
       vif.tready = 0;
     endfunction
 
+    // stalls stay within the absorbed figure: at most one symbol period, and
+    // far enough apart for the sample buffer to drain in between
     task run();
       int stall = 0;
+      int since_stall = 0;
       bit ready;
       forever begin
         @(posedge vif.clk);
@@ -416,11 +420,13 @@ package lgn_tb_pkg;
           last_accept_cycle = cycle;
         end
 
+        since_stall++;
         if (hold) ready = 0;
         else if (stall > 0) begin
           stall--;
           ready = 0;
-        end else if ($urandom_range(0, 999) < stall_per_mille) begin
+          since_stall = 0;
+        end else if (since_stall > stall_gap && $urandom_range(0, 999) < stall_per_mille) begin
           stall = $urandom_range(stall_min, stall_max);
           ready = 0;
         end else ready = $urandom_range(0, 99) < ready_duty;

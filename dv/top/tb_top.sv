@@ -278,7 +278,25 @@ module tb_top;
     env.drain(40_000, 400_000);
   endtask
 
+  // HDR_OK raises irq through IRQ_ENABLE, and writing 1 clears it
+  task automatic check_irq();
+    logic [APB_DATA_W-1:0] value;
+    bit ok;
+    env.apb.read(TB_REG_IRQ_STATUS, value, ok);
+    if (!ok || !value[int'(EV_HDR_OK)] || !value[int'(EV_FRAME_END)])
+      fail($sformatf("IRQ_STATUS 0x%08h after good frames", value));
+    if (ctl.irq !== 1'b1) fail("irq low with HDR_OK pending and enabled");
+    env.apb.write(TB_REG_IRQ_STATUS, 32'hffff_ffff, ok);
+    repeat (2) @(posedge clk);
+    if (ctl.irq !== 1'b0) fail("irq still high after IRQ_STATUS was cleared");
+    env.apb.read(TB_REG_IRQ_STATUS, value, ok);
+    if (!ok || value[9:0] != '0) fail($sformatf("IRQ_STATUS 0x%08h after clearing", value));
+  endtask
+
   task automatic test_e2e();
+    bit ok;
+    env.apb.write(TB_REG_IRQ_ENABLE, 32'(1) << int'(EV_HDR_OK), ok);
+    if (!ok) fail("IRQ_ENABLE write failed");
     lgn_model_add_gap(lead_in);
     queue_frames(num_frames, 8);
     run_traffic();
@@ -286,6 +304,7 @@ module tb_top;
     check_bit_errors();
     check_gain_freeze();
     check_counters();
+    check_irq();
   endtask
 
   // a one-symbol output stall starting in the last symbol of frame A
@@ -548,6 +567,8 @@ module tb_top;
     end
     env.monitor.ready_duty = 70;
     if (test_name.substr(0, 9) == "b2b_frames") env.monitor.stall_per_mille = 0;
+    env.monitor.stall_max = CLOCKS_PER_SAMPLE * ((1 << log2n) + guard_len(1 << log2n, guard_e'(guard)));
+    env.monitor.stall_gap = 10 * env.monitor.stall_max;
     setup_channel(log2n, guard);
 
     reset_dut();
