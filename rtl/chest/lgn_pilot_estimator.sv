@@ -41,7 +41,7 @@ module lgn_pilot_estimator
   localparam int unsigned ANT_W = $clog2(MAX_ANT);
 
   // pilot writes and preamble seed
-  logic signed [1:0][EXP_W-1:0] exponent_ref;
+  exponent_t [1:0] exponent_ref;
   logic exponent_ref_valid;
   logic exponent_ref_bank;
   logic signed [EXP_W-1:0] exponent_ref_value;

@@ -15,7 +15,7 @@ module lgn_pilot_interp
     output logic       req_ready,
     input  chest_req_t req,
 
-    input logic signed [1:0][EXP_W-1:0] exponent_ref,
+    input exponent_t [1:0] exponent_ref,
     input chan_t [1:0][3:0][1:0][MAX_ANT-1:0] edge_value,
 
     output logic                                                        rd_valid,

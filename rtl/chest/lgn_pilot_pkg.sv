@@ -5,6 +5,9 @@ package lgn_pilot_pkg;
   localparam int unsigned PILOT_SEQ_LEN = 1024;
   localparam int unsigned PREAMBLE_SEQ_LEN = 512;
 
+  // block exponent, kept signed inside packed arrays
+  typedef logic signed [EXP_W-1:0] exponent_t;
+
   // value of one estimate in the pilot memory
   localparam int unsigned ENTRY_W = 2 * CH_W;
 

@@ -21,7 +21,7 @@ module lgn_pilot_write
     input logic       xcorr_valid,
     input xcorr_rsp_t xcorr,
 
-    input logic signed [1:0][EXP_W-1:0] exponent_ref,
+    input exponent_t [1:0] exponent_ref,
     output logic exponent_ref_valid,
     output logic exponent_ref_bank,
     output logic signed [EXP_W-1:0] exponent_ref_value,
@@ -187,7 +187,7 @@ module lgn_pilot_write
   );
 
   // preamble bookkeeping
-  logic signed [MAX_ANT-1:0][EXP_W-1:0] pre_exponent;
+  exponent_t [MAX_ANT-1:0] pre_exponent;
   logic pre_bank;
   logic [LOG2N_W-1:0] pre_log2n;
   logic pre_complete;

@@ -816,6 +816,48 @@ module tb_pilot_estimator #(
     run_frame(frame, 1'b1);
     check_reports(frame, 0, frame.num_data, 0.0, 1'b0);
 
+    // random frames
+    for (int f = 0; f < 6; f++) begin
+      int log2n, shift;
+      bit interp_on;
+      log2n = 8 + int'($urandom % ($clog2(N_MAX) - 7));
+      frame = new_frame(
+          log2n,
+          guard_e'($urandom % 3),
+          1'(f),
+          1 + int'($urandom % 8),
+          2 * (int'($urandom % 17) - 8),
+          int'($urandom % 17) - 8
+      );
+      for (int a = 0; a < MAX_ANT; a++) frame.pre_exponent[a] = int'($urandom % 3) - 1;
+      shift = 0;
+      for (int s = 0; s < MAX_SYM; s++) begin
+        if ($urandom % 4 == 0) shift += int'($urandom % 5) - 2;
+        frame.shift[s] = shift;
+        for (int a = 0; a < MAX_ANT; a++) frame.exponent[s][a] = int'($urandom % 3) - 1;
+      end
+      num_paths = 1 + int'($urandom % 3);
+      for (int p = 0; p < num_paths; p++) begin
+        path_delay[p] = p == 0 ? 0.0 : real'($urandom % 5);
+        for (int a = 0; a < MAX_ANT; a++) begin
+          path_re[a][p] = (real'($urandom % 1000) / 1000.0 - 0.5) / num_paths;
+          path_im[a][p] = (real'($urandom % 1000) / 1000.0 - 0.5) / num_paths;
+        end
+      end
+      doppler   = real'($urandom % 30) / 1000.0;
+      interp_on = 1'($urandom % 2);
+      $display(
+          "random frame %0d: N = %0d, guard %0d, L = %0d, m = %0d, d = %0d, %0d paths, time interpolation %0b",
+          f, 1 << log2n, frame.guard, frame.num_data, frame.cfo, frame.timing, num_paths,
+          interp_on);
+      truth_limit = interp_on ? 0.04 : 0.0;
+      seed_frame(frame);
+      run_frame(frame, interp_on);
+      reports.delete();
+    end
+    doppler = 0.0;
+    truth_limit = 0.03;
+
     // noise
     $display("noise, N = 256");
     flat_channel();
