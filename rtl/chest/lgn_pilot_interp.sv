@@ -238,7 +238,9 @@ module lgn_pilot_interp
     end
   end
 
-  // anchor queue
+  // anchor queue, entered from a register
+  logic anchor_in_valid;
+  anchor_t anchor_in;
   anchor_t [ANCHOR_DEPTH-1:0] anchor_mem;
   logic [1:0] anchor_wr;
   logic [1:0] anchor_rd;
@@ -252,19 +254,23 @@ module lgn_pilot_interp
       anchor_wr <= '0;
       anchor_rd <= '0;
       anchor_count <= '0;
+      anchor_in_valid <= 1'b0;
     end else if (clear) begin
       anchor_wr <= '0;
       anchor_rd <= '0;
       anchor_count <= '0;
+      anchor_in_valid <= 1'b0;
     end else begin
-      if (blend_valid) anchor_wr <= anchor_wr + 1'b1;
+      anchor_in_valid <= blend_valid;
+      if (anchor_in_valid) anchor_wr <= anchor_wr + 1'b1;
       if (anchor_pop) anchor_rd <= anchor_rd + 1'b1;
-      anchor_count <= anchor_count + 3'(blend_valid) - 3'(anchor_pop);
+      anchor_count <= anchor_count + 3'(anchor_in_valid) - 3'(anchor_pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (blend_valid) anchor_mem[anchor_wr] <= blend_out;
+    anchor_in <= blend_out;
+    if (anchor_in_valid) anchor_mem[anchor_wr] <= anchor_in;
   end
 
   // frequency interpolation
@@ -509,7 +515,7 @@ module lgn_pilot_interp
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= CNT_W'(OUT_DEPTH));
   assert property (@(posedge clk) disable iff (!rst_n) anchor_count <= 3'(ANCHOR_DEPTH));
   assert property (@(posedge clk) disable iff (!rst_n) out_count + CNT_W'(head_valid) <= out_credit);
-  assert property (@(posedge clk) disable iff (!rst_n) blend_valid |-> anchor_count < 3'(ANCHOR_DEPTH) || anchor_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) anchor_in_valid |-> anchor_count < 3'(ANCHOR_DEPTH) || anchor_pop);
 
   // carriers leave in order, K of them per stream
   logic [CARRIER_W-1:0] expected_carrier;

@@ -605,21 +605,25 @@ module tb_pilot_estimator #(
       if (num_paths == 1 && magnitude(real'(r.slope)) > 300.0)
         fail($sformatf("symbol %0d slope %0d", s, r.slope));
       if (s >= 2) begin
-        noise_sum += r.noise_var[0];
+        for (int a = 0; a < NA; a++) noise_sum += real'(r.noise_var[a]) / NA;
         snr_sum += r.snr;
         used++;
       end
     end
     if (check_noise && used > 0) begin
       signal = 0.0;
-      for (int p = 0; p < num_paths; p++) signal += path_re[0][p] ** 2 + path_im[0][p] ** 2;
+      for (int a = 0; a < NA; a++) begin
+        for (int p = 0; p < num_paths; p++) begin
+          signal += (path_re[a][p] ** 2 + path_im[a][p] ** 2) / NA;
+        end
+      end
       expected_noise = 2.0 * (noise_sigma * amplitude / (2.0 ** model_ref[frame.parity])) ** 2 / 256.0;
       expected_snr = 256.0 * 10.0 * $log10(signal / (2.0 * noise_sigma ** 2));
       $display("noise_var mean %0.1f expected %0.1f, snr mean %0.1f expected %0.1f",
                noise_sum / used, expected_noise, snr_sum / used, expected_snr);
       if (magnitude(noise_sum / used - expected_noise) > 0.25 * expected_noise)
         fail("noise variance off");
-      if (magnitude(snr_sum / used - expected_snr) > 2.0 * 256.0) fail("snr off");
+      if (magnitude(snr_sum / used - expected_snr) > 1.0 * 256.0) fail("snr off");
     end
   endtask
 
@@ -864,7 +868,7 @@ module tb_pilot_estimator #(
     noise_sigma = 0.05;
     truth_limit = 0.0;
     reports.delete();
-    frame = new_frame(8, GUARD_1_16, 1'b1, 10, 2, 3);
+    frame = new_frame(8, GUARD_1_16, 1'b1, 15, 2, 3);
     seed_frame(frame);
     run_frame(frame, 1'b1);
     check_reports(frame, 0, frame.num_data, 0.0, 1'b1);
