@@ -236,7 +236,8 @@ Output
 ~~~~~~
 
 Each value is rotated to the symbol's own window with t = k (sigma - B),
-k = c - C0, and placed in the output queue (32 beats).
+k = c - C0, and placed in the output queue (32 beats and a head register
+that drives the port).
 
 .. list-table:: Estimate beat
    :header-rows: 1
@@ -453,8 +454,12 @@ a frame.
    * - reset in a stream and in a report walk
      - outputs quiet in reset, a request taken in the first clock after
        it, a whole frame after it
-   * - noise, 26 dB per antenna
-     - noise variance within 25%, SNR within 2 dB
+   * - six random frames (size, guard, L, m, d, window shifts, block
+       exponents from -1 to 1, one to three paths, Doppler, time
+       interpolation on or off)
+     - streams
+   * - noise at 26 dB, 15 data symbols
+     - mean noise variance within 25%, mean SNR within 1 dB
 
 The stream is taken with 70% random ready, and FFT beats come with random
 idle clocks. Streams overlap the FFT blocks that the sequencer lets them
