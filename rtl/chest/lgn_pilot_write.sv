@@ -269,6 +269,8 @@ module lgn_pilot_write
     seed_addr = PRE_ADDR_W'(seed_bin >>> 1);
     seed_read = seed_state == SEED_READ;
     seed_start = seed_state == SEED_IDLE && pre_complete && cfo_seen && xcorr_seen;
+    // a seed value also needs the next write slot for its odd neighbour, so it
+    // waits for two clocks without FFT beats
     seed_inject = seed_state == SEED_EMIT && !snoop_valid && !fft_valid;
     pre_max = pre_exponent[0];
     if (NA > 1 && pre_exponent[NA-1] > pre_max) pre_max = pre_exponent[NA-1];
