@@ -271,8 +271,8 @@ Window ramps
 
 A ramp multiplies a value by exp(j 2 pi t / N). The angle is
 A = (t mod N) 2^(16 - log2n) in 16 bits, with +pi = 2^15, so values of
-2^15 and above are negative. When A = 0 the value passes unchanged.
-Otherwise it is rotated by the CORDIC below.
+2^15 and above are negative. The value is rotated by the CORDIC below, also
+for A = 0, where the result can differ from the input by a few LSB.
 
 A window that starts sigma samples later multiplies carrier k by
 exp(j 2 pi k sigma / N), which gives the signs of the three ramps: stored

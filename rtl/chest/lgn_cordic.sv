@@ -9,7 +9,6 @@ module lgn_cordic
     input  logic                      rst_n,
     input  logic                      clear,
     input  logic                      in_valid,
-    input  logic                      in_bypass,
     input  cplx_t                     in,
     input  logic signed [ANGLE_W-1:0] in_angle,
     input  logic        [ USER_W-1:0] in_user,
@@ -25,11 +24,9 @@ module lgn_cordic
   typedef logic signed [CORDIC_W-1:0] coord_t;
 
   logic [STAGES-1:0] valid;
-  logic [STAGES-1:0] bypass;
   coord_t [STAGES-1:0] x;
   coord_t [STAGES-1:0] y;
   cordic_angle_t [STAGES-1:0] z;
-  cplx_t [STAGES-1:0] original;
   logic [STAGES-1:0][USER_W-1:0] user;
 
   // quadrant fold
@@ -87,8 +84,6 @@ module lgn_cordic
     x[0] <= fold_x;
     y[0] <= fold_y;
     z[0] <= fold_z;
-    bypass[0] <= in_bypass;
-    original[0] <= in;
     user[0] <= in_user;
     for (int i = 0; i < CORDIC_ITER; i++) begin
       logic turn_left;
@@ -102,8 +97,6 @@ module lgn_cordic
         y[i+1] <= y[i] - (x[i] >>> i);
         z[i+1] <= z[i] + ATAN_TABLE[i];
       end
-      bypass[i+1] <= bypass[i];
-      original[i+1] <= original[i];
       user[i+1] <= user[i];
     end
   end
@@ -120,8 +113,6 @@ module lgn_cordic
     logic [1:0] tail_valid;
     product_t product_x;
     product_t product_y;
-    logic tail_bypass;
-    cplx_t tail_original;
     logic [USER_W-1:0] tail_user;
     cplx_t result;
     logic [USER_W-1:0] result_user;
@@ -139,19 +130,13 @@ module lgn_cordic
     always_ff @(posedge clk) begin
       product_x <= product_t'(x[STAGES-1]) * product_t'(CORDIC_GAIN_INV);
       product_y <= product_t'(y[STAGES-1]) * product_t'(CORDIC_GAIN_INV);
-      tail_bypass <= bypass[STAGES-1];
-      tail_original <= original[STAGES-1];
       tail_user <= user[STAGES-1];
-      if (tail_bypass) begin
-        result <= tail_original;
-      end else begin
-        result.re <= saturate(
-            (CH_W + 8)'((product_x + (product_t'(1) <<< (15 + CORDIC_FRAC))) >>> (16 + CORDIC_FRAC))
-        );
-        result.im <= saturate(
-            (CH_W + 8)'((product_y + (product_t'(1) <<< (15 + CORDIC_FRAC))) >>> (16 + CORDIC_FRAC))
-        );
-      end
+      result.re <= saturate(
+          (CH_W + 8)'((product_x + (product_t'(1) <<< (15 + CORDIC_FRAC))) >>> (16 + CORDIC_FRAC))
+      );
+      result.im <= saturate(
+          (CH_W + 8)'((product_y + (product_t'(1) <<< (15 + CORDIC_FRAC))) >>> (16 + CORDIC_FRAC))
+      );
       result_user <= tail_user;
     end
 

@@ -427,7 +427,6 @@ module lgn_pilot_interp
           .rst_n    (rst_n),
           .clear    (clear),
           .in_valid (lane_valid[2]),
-          .in_bypass(lane_angle == '0),
           .in       (lane_h[a]),
           .in_angle (lane_angle),
           .in_user  (lane_tag[2]),

@@ -378,7 +378,6 @@ module lgn_pilot_report
       .rst_n    (rst_n),
       .clear    (clear),
       .in_valid (angle_in_valid),
-      .in_bypass(1'b0),
       .in       (angle_in),
       .in_angle ('0),
       .in_user  (angle_in_slope),

@@ -447,7 +447,6 @@ module lgn_pilot_write
       .rst_n    (rst_n),
       .clear    (clear),
       .in_valid (stage_valid[3]),
-      .in_bypass(ramp_angle == '0),
       .in       (aligned),
       .in_angle (ramp_angle),
       .in_user  (stage[3].target),

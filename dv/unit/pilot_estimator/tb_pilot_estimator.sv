@@ -215,7 +215,6 @@ module tb_pilot_estimator #(
   function automatic icplx_t rotate(icplx_t v, int angle);
     longint x, y, z, t;
     icplx_t result;
-    if (angle == 0) return v;
     x = longint'(v.re) * 4;
     y = longint'(v.im) * 4;
     z = angle;
