@@ -294,7 +294,7 @@ z becomes z - 2^14, and for z < -2^14, (X, Y) becomes (Y, -X) and z becomes
 z + 2^14. Then for i = 0 .. 13, with X' = X >> i and Y' = Y >> i taken
 before the step, the step is X -= Y', Y += X', z -= ATAN[i] when z >= 0,
 and X += Y', Y -= X', z += ATAN[i] otherwise. The result is
-saturate((X 39797 + 2^17) >> 18) per coordinate. The latency is 17 clocks.
+saturate((X 39797 + 2^17) >> 18) per coordinate. The latency is 18 clocks.
 
 Vectoring folds the vector into the right half plane. For x < 0 and y >= 0,
 (X, Y) becomes (Y, -X) and z starts at 2^14. For x < 0 and y < 0, (X, Y)

@@ -107,13 +107,18 @@ module lgn_cordic
     assign out_user = user[STAGES-1];
     assign out = '0;
   end else begin : g_rotate
-    // gain correction
+    // gain correction, the constant split in two bytes over two clocks
     typedef logic signed [PRODUCT_W-1:0] product_t;
 
-    logic [1:0] tail_valid;
+    localparam product_t GAIN_HIGH = product_t'(CORDIC_GAIN_INV) >>> 8;
+    localparam product_t GAIN_LOW = product_t'(CORDIC_GAIN_INV) & product_t'(255);
+
+    logic [2:0] tail_valid;
+    product_t [1:0] high_part;
+    product_t [1:0] low_part;
     product_t product_x;
     product_t product_y;
-    logic [USER_W-1:0] tail_user;
+    logic [1:0][USER_W-1:0] tail_user;
     cplx_t result;
     logic [USER_W-1:0] result_user;
 
@@ -123,24 +128,31 @@ module lgn_cordic
       end else if (clear) begin
         tail_valid <= '0;
       end else begin
-        tail_valid <= {tail_valid[0], valid[STAGES-1]};
+        tail_valid <= {tail_valid[1:0], valid[STAGES-1]};
       end
     end
 
     always_ff @(posedge clk) begin
-      product_x <= product_t'(x[STAGES-1]) * product_t'(CORDIC_GAIN_INV);
-      product_y <= product_t'(y[STAGES-1]) * product_t'(CORDIC_GAIN_INV);
-      tail_user <= user[STAGES-1];
+      high_part[0] <= product_t'(x[STAGES-1]) * GAIN_HIGH;
+      low_part[0] <= product_t'(x[STAGES-1]) * GAIN_LOW;
+      high_part[1] <= product_t'(y[STAGES-1]) * GAIN_HIGH;
+      low_part[1] <= product_t'(y[STAGES-1]) * GAIN_LOW;
+      tail_user[0] <= user[STAGES-1];
+
+      product_x <= (high_part[0] <<< 8) + low_part[0];
+      product_y <= (high_part[1] <<< 8) + low_part[1];
+      tail_user[1] <= tail_user[0];
+
       result.re <= saturate(
           (CH_W + 8)'((product_x + (product_t'(1) <<< (15 + CORDIC_FRAC))) >>> (16 + CORDIC_FRAC))
       );
       result.im <= saturate(
           (CH_W + 8)'((product_y + (product_t'(1) <<< (15 + CORDIC_FRAC))) >>> (16 + CORDIC_FRAC))
       );
-      result_user <= tail_user;
+      result_user <= tail_user[1];
     end
 
-    assign out_valid = tail_valid[1];
+    assign out_valid = tail_valid[2];
     assign out = result;
     assign out_user = result_user;
     assign out_angle = '0;
