@@ -106,7 +106,9 @@ that 8 errors are corrected and 9 are not decoded to the sent header.
 
 Time-domain samples are scaled to unit average power. Frames follow each
 other back to back or with a gap of silence, and the transmitter is silent
-before the first frame (3,000 samples) and after the last.
+after the last. Every test starts with 3,000 samples of silence and a
+warm-up frame (QPSK, L = 2) that no check requires, so that its own frames
+meet an AGC that has settled on the signal.
 
 .. list-table:: Channel and front end
    :header-rows: 1
@@ -155,8 +157,8 @@ Checks
        first beat has the frame-start flag, the last has tlast, and every
        beat has the frame's constellation and end status normal
    * - frame delivery
-     - every frame sent whole after the last hardware reset with a good
-       header is delivered, in order
+     - every frame after the warm-up frame, sent whole after the last
+       hardware reset with a good header, is delivered, in order
    * - cut frame
      - only where the test allows it: the closing beat is the next carrier in
        sequence, with the erasure flag, tlast and a cut status

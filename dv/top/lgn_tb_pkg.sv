@@ -663,6 +663,7 @@ package lgn_tb_pkg;
     int n_max;
     int in_w;
     longint last_reset_sample = 0;
+    int first_required_frame = 0;
 
     function new(virtual lgn_ctl_if ctl, virtual lgn_in_if in_vif, virtual lgn_out_if out_vif,
                  virtual lgn_apb_if apb_vif, int num_ant, int n_max, int in_w);
@@ -722,7 +723,8 @@ package lgn_tb_pkg;
       frames.delete();
       for (int f = 0; f < lgn_model_num_frames(); f++) begin
         lgn_model_frame_info(f, log2n, guard, cons, data, frame_count, header_errors);
-        if (header_errors <= 8 && lgn_model_frame_start(f) >= last_reset_sample &&
+        if (f >= first_required_frame && header_errors <= 8 &&
+            lgn_model_frame_start(f) >= last_reset_sample &&
             lgn_model_frame_end(f) <= lgn_model_now())
           frames.push_back(f);
       end

@@ -258,6 +258,33 @@ module tb_top;
                      env.board.delivered.size()));
   endtask
 
+  // status, last header and counters, printed for the record of a run
+  task automatic report_registers();
+    logic [APB_DATA_W-1:0] value;
+    bit ok;
+    string line = "registers:";
+    env.apb.read(TB_REG_STATUS, value, ok);
+    line = {line, $sformatf(" STATUS %h", value)};
+    env.apb.read(TB_REG_HDR_STATUS, value, ok);
+    line = {line, $sformatf(" HDR_STATUS %h", value)};
+    env.apb.read(TB_REG_IRQ_STATUS, value, ok);
+    line = {line, $sformatf(" IRQ_STATUS %h", value)};
+    for (int i = 0; i < int'(NUM_COUNTERS); i++) begin
+      int count;
+      env.regs.read_counter(counter_e'(i), count, ok);
+      line = {line, $sformatf(" %0d", count)};
+    end
+    $display("%s", line);
+  endtask
+
+  function automatic void report_gain_events();
+    foreach (env.radio.gain_events[i])
+      if (i < 40)
+        $display("gain: clock %0d sample %0d antenna %0d code %0d", env.radio.gain_events[i].cycle,
+                 env.radio.gain_events[i].sample, env.radio.gain_events[i].ant,
+                 env.radio.gain_events[i].code);
+  endfunction
+
   function automatic void report_stats();
     $display("stats: %0d beats, %0d frames delivered, %0d cut, %0d bits checked, %0d bit errors, %0d erasures, qpsk mer %.1f dB",
              env.board.beats, env.board.delivered.size(), env.board.cut_frames.size(),
@@ -267,6 +294,15 @@ module tb_top;
              env.radio.dropped[0], env.radio.dropped[1], lgn_model_clipped(0),
              lgn_model_clipped(1), env.radio.gain_events.size());
   endfunction
+
+  // Silence, then a warm-up frame that no check requires, so that the test
+  // frames meet an AGC already settled on the signal.
+  task automatic add_lead_in();
+    int warm_up;
+    lgn_model_add_gap(lead_in);
+    warm_up = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 2, 0);
+    env.first_required_frame = warm_up + 1;
+  endtask
 
   task automatic queue_frames(int count, int longest);
     for (int f = 0; f < count; f++)
@@ -297,7 +333,7 @@ module tb_top;
     bit ok;
     env.apb.write(TB_REG_IRQ_ENABLE, 32'(1) << int'(EV_HDR_OK), ok);
     if (!ok) fail("IRQ_ENABLE write failed");
-    lgn_model_add_gap(lead_in);
+    add_lead_in();
     queue_frames(num_frames, 8);
     run_traffic();
     check_delivery(1'b1);
@@ -311,7 +347,7 @@ module tb_top;
   task automatic test_b2b();
     int frame_a, frame_b, frame_c, last_a;
     int symbol_clocks;
-    lgn_model_add_gap(lead_in);
+    add_lead_in();
     last_a = pick_num_data(4);
     frame_a = lgn_model_add_frame(log2n, guard, pick_const(), last_a, 0);
     frame_b = lgn_model_add_frame(log2n, guard, pick_const(), 1, 0);
@@ -339,7 +375,7 @@ module tb_top;
     int first, second;
     logic [APB_DATA_W-1:0] value;
     bit ok;
-    lgn_model_add_gap(lead_in);
+    add_lead_in();
     first = lgn_model_add_frame(8, guard, pick_const(), 8, 0);
     lgn_model_add_gap(4000);
     second = lgn_model_add_frame(9, guard, pick_const(), 3, 0);
@@ -361,10 +397,13 @@ module tb_top;
   task automatic test_dp_reset_stall();
     int frame;
     out_beat_t held;
-    logic [APB_DATA_W-1:0] value;
     bit ok;
+    bit beat_held;
+    bit clear_seen = 0;
+    bit watch_done = 0;
+    int low_clocks = 0;
     int closing_before;
-    lgn_model_add_gap(lead_in);
+    add_lead_in();
     frame = lgn_model_add_frame(log2n, guard, pick_const(), 8, 0);
     lgn_model_add_gap(2000);
     void'(lgn_model_add_frame(log2n, guard, pick_const(), 3, 0));
@@ -376,49 +415,54 @@ module tb_top;
     env.monitor.hold = 1;
     while (!env.monitor.presented_now && lgn_model_now() < lgn_model_frame_end(frame) + 20_000)
       @(posedge clk);
-    if (!env.monitor.presented_now) fail("no beat presented to stall on");
+    beat_held = env.monitor.presented_now;
+    if (!beat_held) fail("no beat presented to stall on");
     held = decode_beat(out_if.tdata, out_if.tuser, out_if.tlast);
-
     closing_before = env.board.cut_frames.size();
+
+    // The clear shows as two clocks of input ready low. It can come within
+    // the DP_RESET write when no frame is open, so it is watched from before
+    // the write, and the watcher makes the access in the first clock after it.
+    fork
+      begin
+        int waited = 0;
+        logic [APB_DATA_W-1:0] id;
+        bit read_ok;
+        while (in_if.tready[0] === 1'b1 && waited < 40_000) begin
+          @(posedge clk);
+          waited++;
+        end
+        while (in_if.tready[0] !== 1'b1 && low_clocks < 100) begin
+          @(posedge clk);
+          low_clocks++;
+        end
+        clear_seen = waited < 40_000;
+        if (clear_seen) begin
+          longint start_clock = clock_count;
+          env.apb.read(TB_REG_ID, id, read_ok);
+          if (!read_ok || id != TB_ID_VALUE || clock_count - start_clock > 3)
+            fail($sformatf("ID read right after the clear: ok %0d value 0x%08h in %0d clocks",
+                           read_ok, id, clock_count - start_clock));
+        end
+        watch_done = 1;
+      end
+    join_none
+
     env.regs.datapath_reset(ok);
     if (!ok) fail($sformatf("datapath reset write failed (%s)", env.apb.last_error));
-    env.regs.read_cfg(value, ok);
-    if (!ok) fail($sformatf("access right after the datapath reset failed (%s)",
-                            env.apb.last_error));
     repeat (200) @(posedge clk);
-    if (!env.monitor.presented_now) fail("presented beat withdrawn across the datapath reset");
-    else begin
+    if (beat_held) begin
       out_beat_t now_beat = decode_beat(out_if.tdata, out_if.tuser, out_if.tlast);
-      if (now_beat.sym != held.sym || now_beat.carrier != held.carrier)
+      if (!env.monitor.presented_now) fail("presented beat withdrawn across the datapath reset");
+      else if (now_beat.sym != held.sym || now_beat.carrier != held.carrier)
         fail("presented beat changed across the datapath reset");
     end
     env.monitor.hold = 0;
 
-    // the clear shows as two clocks of input ready low, and the first clock
-    // after it must take an APB access
-    begin
-      int waited = 0;
-      int low_clocks = 0;
-      logic [APB_DATA_W-1:0] id;
-      while (in_if.tready[0] === 1'b1 && waited < 20_000) begin
-        @(posedge clk);
-        waited++;
-      end
-      while (in_if.tready[0] !== 1'b1 && low_clocks < 100) begin
-        @(posedge clk);
-        low_clocks++;
-      end
-      if (waited >= 20_000) fail("no clear seen after the datapath reset");
-      else begin
-        longint start_clock = clock_count;
-        if (low_clocks != 2) fail($sformatf("input ready low for %0d clocks in the clear", low_clocks));
-        env.apb.read(TB_REG_ID, id, ok);
-        if (!ok || id != TB_ID_VALUE || clock_count - start_clock > 3)
-          fail($sformatf("ID read right after the clear: ok %0d value 0x%08h in %0d clocks", ok, id,
-                         clock_count - start_clock));
-      end
-    end
-    if (env.board.cut_frames.size() == closing_before)
+    wait (watch_done);
+    if (!clear_seen) fail("no clear seen after the datapath reset");
+    else if (low_clocks != 2) fail($sformatf("input ready low for %0d clocks in the clear", low_clocks));
+    if (beat_held && env.board.cut_frames.size() == closing_before)
       fail("frame not closed with a closing beat after the datapath reset");
 
     run_traffic();
@@ -433,7 +477,7 @@ module tb_top;
     logic [APB_DATA_W-1:0] value;
     logic [APB_DATA_W-1:0] expected;
     bit ok;
-    lgn_model_add_gap(lead_in);
+    add_lead_in();
     first = lgn_model_add_frame(log2n, guard, pick_const(), 6, 0);
     lgn_model_add_gap(1500);
     void'(lgn_model_add_frame(log2n, guard, pick_const(), 3, 0));
@@ -474,7 +518,7 @@ module tb_top;
     int value;
     bit ok;
     bit done = 0;
-    lgn_model_add_gap(lead_in);
+    add_lead_in();
     foreach (flips[i]) begin
       frames[i] = lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(3), flips[i]);
       lgn_model_add_gap(600);
@@ -524,7 +568,7 @@ module tb_top;
   endtask
 
   task automatic test_builds();
-    lgn_model_add_gap(lead_in);
+    add_lead_in();
     void'(lgn_model_add_frame(log2n, guard, pick_const(), 2, 0));
     run_traffic();
     check_delivery(1'b1);
@@ -589,6 +633,8 @@ module tb_top;
     else fail($sformatf("unknown test %s", test_name));
 
     report_stats();
+    report_registers();
+    if ($test$plusargs("show_gain")) report_gain_events();
     begin
       string record_path;
       if ($value$plusargs("record=%s", record_path)) lgn_model_write_record(record_path);
