@@ -60,11 +60,13 @@ def gf_pow(exponent):
 
 
 def syndromes_of(word):
+    n = len(word)
+    exponents = [n - 1 - position for position, bit in enumerate(word) if bit]
     syndromes = []
     for i in range(1, 2 * T + 1):
         value = 0
-        for bit in word:
-            value = gf_mul(value, gf_pow(i)) ^ bit
+        for exponent in exponents:
+            value ^= POWER[(i * exponent) % 1023]
         syndromes.append(value)
     return syndromes
 
@@ -166,7 +168,7 @@ def make_header(rng, log2n, guard, constellation=None, length=None, echo=None, g
 
 def encode(header):
     codeword = CODE.encode(galois.GF2(np.array(header, dtype=int)))
-    return [int(bit) for bit in codeword]
+    return np.asarray(codeword, dtype=int).tolist()
 
 
 def soft_values(rng, decisions, count, n, zero_sums):
