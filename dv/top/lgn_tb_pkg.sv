@@ -114,7 +114,7 @@ package lgn_tb_pkg;
     int max_echo = 2;
     int max_echo_db = -6;
     constraint c_delay {second_delay inside {[1 : max_echo]};}
-    constraint c_gain {second_gain_db inside {[-10 : max_echo_db]};}
+    constraint c_gain {second_gain_db inside {[max_echo_db - 4 : max_echo_db]};}
     int max_doppler_hz = 0;
     constraint c_doppler {doppler_hz inside {[0 : max_doppler_hz]};}
     constraint c_cfo {cfo_milli inside {[-max_cfo_milli : max_cfo_milli]};}
@@ -462,6 +462,8 @@ package lgn_tb_pkg;
     longint bit_errors = 0;
     longint bits_checked = 0;
     longint const_bit_errors[3] = '{0, 0, 0};
+    int symbol_bit_errors[int];
+    int carrier_bit_errors[int];
     longint const_bits_checked[3] = '{0, 0, 0};
     longint erasures = 0;
     real mer_error_sum = 0.0;
@@ -626,6 +628,10 @@ package lgn_tb_pkg;
       bit_errors += wrong;
       const_bits_checked[constellation] += bits_per_carrier;
       const_bit_errors[constellation] += wrong;
+      if (wrong > 0) begin
+        symbol_bit_errors[sym] += wrong;
+        carrier_bit_errors[beat.carrier / 16] += wrong;
+      end
       if (wrong > 0 && bit_errors <= 4 && report_bit_errors)
         error($sformatf("frame %0d symbol %0d carrier %0d: %0d bit errors", current, sym,
                         beat.carrier, wrong));

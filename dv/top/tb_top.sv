@@ -285,6 +285,19 @@ module tb_top;
                  env.radio.gain_events[i].code);
   endfunction
 
+  function automatic void report_error_spread();
+    string line;
+    if (env.board.bit_errors == 0) return;
+    line = "bit errors by data symbol:";
+    foreach (env.board.symbol_bit_errors[sym])
+      line = {line, $sformatf(" %0d:%0d", sym, env.board.symbol_bit_errors[sym])};
+    $display("%s", line);
+    line = "bit errors by carrier/16:";
+    foreach (env.board.carrier_bit_errors[group])
+      line = {line, $sformatf(" %0d:%0d", group, env.board.carrier_bit_errors[group])};
+    $display("%s", line);
+  endfunction
+
   function automatic void report_stats();
     $display("stats: %0d beats, %0d frames delivered, %0d cut, %0d bits checked, %0d bit errors, %0d erasures, qpsk mer %.1f dB",
              env.board.beats, env.board.delivered.size(), env.board.cut_frames.size(),
@@ -633,6 +646,7 @@ module tb_top;
     else fail($sformatf("unknown test %s", test_name));
 
     report_stats();
+    report_error_spread();
     report_registers();
     if ($test$plusargs("show_gain")) report_gain_events();
     begin
