@@ -289,14 +289,16 @@ module lgn_pilot_interp
   logic [CNT_W-1:0] out_credit;
   logic out_pop;
 
-  always_comb begin
-    left_last = left.column == last_column;
-    unique case (right.column - left.column)
-      COL_W'(1): step = 4'd12;
-      COL_W'(2): step = 4'd6;
-      COL_W'(3): step = 4'd4;
-      default:   step = 4'd3;
+  function automatic logic [3:0] step_of(logic [COL_W-1:0] gap);
+    unique case (gap)
+      COL_W'(1): return 4'd12;
+      COL_W'(2): return 4'd6;
+      COL_W'(3): return 4'd4;
+      default:   return 4'd3;
     endcase
+  endfunction
+
+  always_comb begin
     emit = have_left && (have_right || left_last) && out_credit < CNT_W'(OUT_DEPTH);
     advance = emit && !left_last && 7'(weight_index) + 7'(step) == 7'(WEIGHT_STEPS);
     pop_left = busy && !have_left && anchor_count != '0;
@@ -308,14 +310,18 @@ module lgn_pilot_interp
     if (!rst_n) begin
       have_left <= 1'b0;
       have_right <= 1'b0;
+      left_last <= 1'b0;
       weight_index <= '0;
       carrier <= '0;
     end else if (clear || accept) begin
       have_left <= 1'b0;
       have_right <= 1'b0;
+      left_last <= 1'b0;
       weight_index <= '0;
       carrier <= '0;
     end else begin
+      if (pop_left) left_last <= anchor_head.column == last_column;
+      else if (advance) left_last <= right.column == last_column;
       if (emit) begin
         carrier <= carrier + 1'b1;
         weight_index <= advance ? '0 : weight_index + 6'(step);
@@ -335,10 +341,14 @@ module lgn_pilot_interp
     end
   end
 
+  // the step of the next segment is set when its right anchor arrives
   always_ff @(posedge clk) begin
     if (pop_left) left <= anchor_head;
     else if (advance) left <= right;
-    if (pop_right) right <= anchor_head;
+    if (pop_right) begin
+      right <= anchor_head;
+      step  <= step_of(anchor_head.column - (advance ? right.column : left.column));
+    end
   end
 
   // weighting
