@@ -256,7 +256,7 @@ that drives the port).
      - 1 for c = K - 1
 
 The stream runs at one carrier per clock while ``chest_ready`` is high and
-stalls with it. The first beat is ready about 25 clocks after the request.
+stalls with it. The first beat is presented 30 or 31 clocks after the request is taken.
 Pilot writes of a later FFT block can take a memory clock, which delays the
 stream by at most that clock.
 
