@@ -256,9 +256,9 @@ that drives the port).
      - 1 for c = K - 1
 
 The stream runs at one carrier per clock while ``chest_ready`` is high and
-stalls with it. The first beat is presented 30 or 31 clocks after the request is taken.
-Pilot writes of a later FFT block can take a memory clock, which delays the
-stream by at most that clock.
+stalls with it. The first beat is presented 30 or 31 clocks after the
+request is taken. Pilot writes of a later FFT block can take a memory
+clock, which delays the stream by at most that clock.
 
 The stream of symbol s reads the pilots of symbols s - 3 .. s + 3. The
 pilots of symbol s + 4 replace those of s, so the FFT of symbol s + 4 must
