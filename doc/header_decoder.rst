@@ -281,9 +281,10 @@ after the edge at which the last soft value is accepted: 59 for n = 176 and
    * - status and result
      - 1
 
-The longest paths are one 10 x 10 field multiplication followed by an XOR of
-two terms in the locator, and a constant multiplication followed by a
-nine-term XOR and a zero test in the Chien search.
+The longest path runs from the registered position through the 248-way
+accumulator read and the adder into the accumulators. A locator step is one
+10 x 10 field multiplication followed by an XOR of two terms, and a Chien test
+is a constant multiplication followed by a nine-term XOR and a zero test.
 
 Clear, reset and restart
 ------------------------
