@@ -99,9 +99,9 @@ accepted value (j counted from 0) is added to the accumulator of position
 j mod n. Each of the 248 accumulators is 10 bits wide, signed and cleared at
 ``start``. A position receives at most three copies, whose sum lies between
 -384 and 381, so the accumulators never overflow. A value that would start
-a fourth copy is a protocol error, which an assertion reports. The decided bit of a position is 1 when its sum is
-negative and 0 otherwise. A zero sum, and a position that received no
-value, therefore decide 0.
+a fourth copy is a protocol error, which an assertion reports. The decided
+bit of a position is 1 when its sum is negative and 0 otherwise. A zero sum,
+and a position that received no value, therefore decide 0.
 
 Syndromes
 ---------
