@@ -121,7 +121,7 @@ HeaderResult decode_header(const std::vector<int> &soft, int log2n, int guard) {
 
 extern "C" {
 
-int lgn_model_codeword_bit(int frame, int index);
+int lgn_model_sent_bit(int frame, int index);
 int lgn_model_header_length(int frame);
 
 // decodes a frame's codeword as sent, with its flipped bits, at full confidence
@@ -130,7 +130,7 @@ void lgn_header_model_frame(int frame, int log2n, int guard, int *status, int *c
   const int n = k + 80;
   const int data_carriers = log2n >= 10 ? 704 : (log2n == 9 ? 352 : 176);
   std::vector<int> soft(data_carriers);
-  for (int j = 0; j < data_carriers; j++) soft[j] = lgn_model_codeword_bit(frame, j % n) ? -64 : 64;
+  for (int j = 0; j < data_carriers; j++) soft[j] = lgn_model_sent_bit(frame, j % n) ? -64 : 64;
   lgn::HeaderResult r = lgn::decode_header(soft, log2n, guard);
   *status = r.status;
   *corrected = r.corrected;

@@ -34,6 +34,7 @@ struct FrameRecord {
   int64_t end;
   std::vector<uint8_t> header;
   std::vector<uint8_t> codeword;
+  std::vector<uint8_t> sent;  // codeword with the flipped bits
   std::vector<SymbolRecord> symbols;  // preamble, signaling, data 1 to L
 };
 
@@ -250,6 +251,8 @@ int lgn_model_add_frame(int log2n, int guard, int constellation, int num_data,
     }
   }
 
+  f.sent = sent;
+
   std::vector<uint8_t> w = lgn::pilot_sequence(active);
   const int m = lgn::bits_per_carrier(constellation);
   std::uniform_int_distribution<unsigned> word(0, (1u << m) - 1);
@@ -454,6 +457,12 @@ int lgn_model_codeword_bit(int frame, int index) {
   if (frame < 0 || frame >= lgn_model_num_frames()) return 0;
   const FrameRecord &f = state().frames[frame];
   return index >= 0 && index < static_cast<int>(f.codeword.size()) ? f.codeword[index] : 0;
+}
+
+int lgn_model_sent_bit(int frame, int index) {
+  if (frame < 0 || frame >= lgn_model_num_frames()) return 0;
+  const FrameRecord &f = state().frames[frame];
+  return index >= 0 && index < static_cast<int>(f.sent.size()) ? f.sent[index] : 0;
 }
 
 int lgn_model_header_length(int frame) {

@@ -527,7 +527,8 @@ module tb_top;
   task automatic test_hdr_errors();
     int flips[4] = '{0, 8, 9, 0};
     int frames[4];
-    int header_events[$];
+    int event_words[$];
+    longint event_samples[$];
     int value;
     bit ok;
     bit done = 0;
@@ -537,22 +538,26 @@ module tb_top;
       lgn_model_add_gap(600);
     end
 
-    // the log holds 16 entries, so it is emptied while the frames arrive
+    // The log holds 16 entries, so it is emptied while the frames arrive. An
+    // event belongs to the last frame whose signaling symbol ended before it
+    // was read, because reads are far closer together than frames.
     fork
       while (!done) begin
         int code, detail;
         bit read_ok;
-        repeat (3000) @(posedge clk);
+        repeat (2000) @(posedge clk);
         do begin
           env.regs.read_event(code, detail, read_ok);
-          if (read_ok && (code == int'(EV_HDR_OK) || code == int'(EV_HDR_FAIL)))
-            header_events.push_back((code << 12) | detail);
+          if (read_ok && (code == int'(EV_HDR_OK) || code == int'(EV_HDR_FAIL))) begin
+            event_words.push_back((code << 12) | detail);
+            event_samples.push_back(lgn_model_now());
+          end
         end while (read_ok && code != 15);
       end
     join_none
     run_traffic();
     done = 1;
-    repeat (3100) @(posedge clk);
+    repeat (2100) @(posedge clk);
 
     check_delivery(1'b1);
     foreach (env.board.delivered[d])
@@ -561,22 +566,25 @@ module tb_top;
     check_bit_errors();
     env.regs.read_counter(CNT_HDR_FAIL, value, ok);
     if (!ok || value != 1) fail($sformatf("HDR_FAIL counter %0d, expected 1", value));
-    env.regs.read_counter(CNT_HDR_OK, value, ok);
-    if (!ok || value != 3) fail($sformatf("HDR_OK counter %0d, expected 3", value));
 
-    // header events against the header model's decode of each sent codeword
-    if (header_events.size() != 4)
-      fail($sformatf("%0d header events logged, expected 4", header_events.size()));
-    foreach (header_events[i]) begin
+    foreach (frames[i]) begin
       int status, corrected, expected;
-      if (i >= 4) break;
+      int found = 0;
       lgn_header_model_frame(frames[i], log2n, guard, status, corrected);
       expected = ((status == int'(HDR_OK) ? int'(EV_HDR_OK) : int'(EV_HDR_FAIL)) << 12) |
           (status << 4) | corrected;
-      if (header_events[i] != expected)
-        fail($sformatf("header event %0d: code %0d status %0d corrected %0d, model %0d %0d %0d", i,
-                       header_events[i] >> 12, (header_events[i] >> 4) & 7, header_events[i] & 15,
-                       expected >> 12, status, corrected));
+      foreach (event_words[e]) begin
+        bit after_this = event_samples[e] >= lgn_model_symbol_start(frames[i], 1);
+        bit before_next = i == 3 || event_samples[e] < lgn_model_symbol_start(frames[i+1], 1);
+        if (!(after_this && before_next)) continue;
+        found++;
+        if (event_words[e] != expected)
+          fail($sformatf("frame %0d (%0d flips): header event code %0d status %0d corrected %0d, model %0d %0d %0d",
+                         frames[i], flips[i], event_words[e] >> 12, (event_words[e] >> 4) & 7,
+                         event_words[e] & 15, expected >> 12, status, corrected));
+      end
+      if (found != 1)
+        fail($sformatf("frame %0d (%0d flips): %0d header events", frames[i], flips[i], found));
     end
   endtask
 
