@@ -148,7 +148,10 @@ first data carrier is c = 1 and the last is c = K - 2.
 
 A header soft value has ``value`` (lane 0 saturated to 8 bits, see below)
 and ``last`` on c = K - 2. The signaling symbol is demapped as BPSK
-whatever the frame constellation.
+whatever the frame constellation, and the value of carrier c is negated
+where the pilot sequence bit w[c] is 1, which removes the transmitter's
+scrambling. The sequence comes from an 11-bit register set to all ones at
+the start of each pass and stepped once per carrier read.
 
 An erase request runs like any other pass (it reads the slot and takes the
 estimate stream) and sends the same beats with LLRs 0, CSI 0 and

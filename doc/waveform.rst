@@ -123,8 +123,12 @@ Signaling symbol
 ----------------
 
 The signaling symbol (s = 0, pilot phase 0) carries the header codeword as
-BPSK on its data carriers: the j-th data carrier carries 1 - 2 v[j mod n],
-where v[0..n-1] is the codeword in transmission order. At N = 256 the short
+BPSK on its data carriers, scrambled by the pilot sequence: the j-th data
+carrier, at carrier c, carries (1 - 2 v[j mod n]) (1 - 2 w[c]), where
+v[0..n-1] is the codeword in transmission order and w is the pilot sequence
+below. Without the scrambling the long runs of zero bits in a header would add
+up in phase, and the symbol would peak about 20 dB above its mean power at its
+first sample, which makes the AGC step down inside the detection window. At N = 256 the short
 header is sent (n = 176, filling the 176 data carriers exactly). At N = 512
 and 1024 the long header is sent (n = 248) and repeats cyclically over the
 352 or 704 data carriers.

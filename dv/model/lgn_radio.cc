@@ -266,7 +266,7 @@ int lgn_model_add_frame(int log2n, int guard, int constellation, int num_data,
       if (lgn::is_pilot(c, s, active)) {
         value = cplx((4.0 / 3.0) * (1.0 - 2.0 * w[c]), 0.0);
       } else if (s == 0) {
-        value = cplx(1.0 - 2.0 * sent[j % sent.size()], 0.0);
+        value = cplx((1.0 - 2.0 * sent[j % sent.size()]) * (1.0 - 2.0 * w[c]), 0.0);
         rec.carriers.push_back(c);
         rec.bits.push_back(sent[j % sent.size()]);
         j++;

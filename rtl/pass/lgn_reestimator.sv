@@ -55,6 +55,7 @@ module lgn_reestimator
   localparam int unsigned CHEST_DEPTH = 4;
   localparam int unsigned COUNT_W = CARRIER_W + 1;
   localparam int unsigned PILOT_SPACING = 12;
+  localparam int unsigned SCRAMBLE_W = 11;
 
   typedef struct packed {
     chan_t [NA-1:0]   h;
@@ -77,6 +78,7 @@ module lgn_reestimator
     logic                 last_carrier;
     logic                 write_back;
     logic                 bank;
+    logic                 scramble;
   } beat_t;
 
   typedef struct packed {
@@ -170,6 +172,7 @@ module lgn_reestimator
   logic                             join_fire;
   request_info_t                    request_info;
   logic                             pilot;
+  logic          [  SCRAMBLE_W-1:0] scramble;
 
   assign rd_valid = (state == PASS_RUN) && !clear && (sym_count != num_carriers)
                     && (issued != (SYMBUF_PTR_W + 1)'(SYMBUF_DEPTH));
@@ -196,6 +199,7 @@ module lgn_reestimator
     request_info.beat.last_carrier = (sym_count == num_carriers - COUNT_W'(1));
     request_info.beat.write_back = !current.final_pass;
     request_info.beat.bank = current.pass[0];
+    request_info.beat.scramble = scramble[SCRAMBLE_W-1];
     for (int a = 0; a < NA; a++) begin
       request_info.exponent[a]  = current.desc.exponent[a];
       request_info.noise_var[a] = current.desc.noise_var[a];
@@ -205,6 +209,7 @@ module lgn_reestimator
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sym_count         <= '0;
+      scramble          <= '1;
       rsp_count         <= '0;
       bin               <= '0;
       pilot_phase_count <= '0;
@@ -223,12 +228,14 @@ module lgn_reestimator
       arrived    <= '0;
     end else begin
       if (pass_accept) begin
+        scramble <= '1;
         sym_count <= '0;
         rsp_count <= '0;
         pilot_phase_count <= '0;
         bin <= CARRIER_W'((COUNT_W'(1) << pass.desc.ctx.log2n) - (COUNT_W'(3) << (pass.desc.ctx.log2n - 3)));
       end
       if (rd_fire) begin
+        scramble <= {scramble[SCRAMBLE_W-2:0], scramble[SCRAMBLE_W-1] ^ scramble[1]};
         sym_count <= sym_count + 1'b1;
         bin <= CARRIER_W'((COUNT_W'(bin) + 1'b1) & (fft_size - 1'b1));
         pilot_phase_count <= (pilot_phase_count == 4'(PILOT_SPACING - 1)) ? '0 : pilot_phase_count + 1'b1;
@@ -469,7 +476,8 @@ module lgn_reestimator
     llr_beat.last          = demap_tag.beat.last_data && demap_tag.beat.frame_end;
     llr_beat.end_status    = END_NORMAL;
     soft_beat              = '0;
-    soft_beat.value        = demap_soft;
+    // the signaling symbol is sent scrambled by the pilot sequence of its carrier
+    soft_beat.value        = demap_tag.beat.scramble ? -demap_soft : demap_soft;
     soft_beat.last         = demap_tag.beat.last_data;
   end
 

@@ -140,6 +140,14 @@ module tb_pass_env
     return int'(clamp(round_real(variance * (2.0 ** (-2 * h_exp - 8))), 0, 65535));
   endfunction
 
+  // pilot sequence w[c]: x^11 + x^2 + 1 from all ones, one output per carrier
+  function automatic bit pilot_bit(int c);
+    bit [10:0] state;
+    state = '1;
+    for (int i = 0; i < c; i++) state = {state[9:0], state[10] ^ state[1]};
+    return state[10];
+  endfunction
+
   function automatic bit is_pilot(int c, int k, int phase);
     return (c == 0) || (c == k - 1) || (c % 12 == 3 * phase);
   endfunction
@@ -475,7 +483,7 @@ module tb_pass_env
       end
       if (!pilot && signaling) begin
         hdr_soft_t expected;
-        expected.value = SOFT_W'(dm.soft_value);
+        expected.value = SOFT_W'(pilot_bit(c) ? -dm.soft_value : dm.soft_value);
         expected.last  = (c == k - 2);
         soft_expect.push_back(expected);
       end
