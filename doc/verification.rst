@@ -280,6 +280,64 @@ long run.
        1 and 2, N_MAX 256, 512 and 1024, IN_W 10, 12 and 16
      - as e2e_256
 
+Results
+-------
+
+One run of every line of ``dv/top/tests.list`` with the simulator, on the
+design as it stood when this table was written. A run that fails stays in
+the list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - first failure
+   * - builds_1_1024_12, builds_1_256_16, builds_2_1024_12,
+       builds_2_1024_16, builds_2_512_12
+     - pass
+     -
+   * - e2e_256_16qam, e2e_256_long
+     - pass
+     -
+   * - e2e_256_g16, e2e_256_64qam
+     - fail
+     - 16QAM and 64QAM bit error rates of 1.5e-2 and 1.7e-2, with the
+       errors in the later data symbols of each frame. The floating-point
+       receiver makes 0 and 1 errors on the same samples, and the same runs
+       pass with TIME_INTERP 0
+   * - builds_1_256_10
+     - fail
+     - 5 bit errors in 1,400 16QAM bits with one antenna (limit 1e-3)
+   * - b2b_frames, b2b_frames_iter3
+     - fail
+     - frame B (L = 1) and frame C are not delivered
+   * - e2e_256_g4, e2e_256_one_ant, e2e_256_one_ant_64qam,
+       e2e_256_random_init, builds_2_1024_10, hdr_errors
+     - fail
+     - a frame that follows another one closely (back to back or after 600
+       samples) is not delivered and no header event is logged for it
+   * - e2e_256_qpsk
+     - fail
+     - four detections, all counted as false alarms, and no header
+   * - builds_2_256_12
+     - fail
+     - no detection at all. The AGC steps by 1 dB every 273 samples
+       through both frames after its first attack
+   * - cfg_midframe
+     - fail
+     - the N = 256 frame in flight at the size write is not delivered
+       (header status 2, root count)
+   * - dp_reset_stall
+     - fail
+     - the frame to be stalled is not delivered, so the reset is taken with
+       no frame open. The clear is two clocks long and the access after it
+       completes
+   * - hw_reset_traffic
+     - fail
+     - no detection after the hardware reset, so no later frame is
+       delivered. The access in the first clock after the reset completes
+
 Cover points
 ------------
 
