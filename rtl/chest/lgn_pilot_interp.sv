@@ -367,12 +367,20 @@ module lgn_pilot_interp
   chan_t [1:0][MAX_ANT-1:0] lane_base;
   diff_t [MAX_ANT-1:0][1:0] lane_diff;
   weight_t lane_weight;
-  wprod_t [MAX_ANT-1:0][1:0] lane_product;
+  wprod_t [MAX_ANT-1:0][1:0] lane_high;
+  wprod_t [MAX_ANT-1:0][1:0] lane_low;
   chan_t [MAX_ANT-1:0] lane_h;
   logic signed [ANGLE_W-1:0] lane_angle;
-  logic signed [CARRIER_W:0] bin_index;
+  turn_t turn_step;
+  turn_t turn;
 
-  assign bin_index = $signed({1'b0, carrier}) - $signed({1'b0, half_span});
+  // the ramp turn k (sigma - B) steps by sigma - B per carrier, from carrier 0 at k = -C0
+  assign turn_step = turn_t'(shift) - turn_t'(back_off);
+
+  always_ff @(posedge clk) begin
+    if (carrier == '0 && !emit) turn <= -(turn_t'(half_span) * turn_step);
+    else if (emit) turn <= turn + turn_step;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,7 +397,7 @@ module lgn_pilot_interp
     lane_tag[0].pilot <= weight_index == '0 &&
                          (left.column == '0 || left_last || left.column[1:0] == phase);
     lane_tag[0].last <= left_last;
-    lane_turn[0] <= turn_t'(bin_index) * (turn_t'(shift) - turn_t'(back_off));
+    lane_turn[0] <= turn;
     lane_weight <= left_last ? '0 : WEIGHT_TABLE[weight_index];
     for (int a = 0; a < MAX_ANT; a++) begin
       lane_base[0][a] <= left.h[a];
@@ -406,7 +414,10 @@ module lgn_pilot_interp
     lane_base[1] <= lane_base[0];
     for (int a = 0; a < MAX_ANT; a++) begin
       for (int part = 0; part < 2; part++) begin
-        lane_product[a][part] <= wprod_t'(lane_diff[a][part]) * $signed({1'b0, lane_weight});
+        lane_high[a][part] <= wprod_t'(lane_diff[a][part]) * $signed(
+            {1'b0, lane_weight[WEIGHT_W-1:8]}
+        );
+        lane_low[a][part] <= wprod_t'(lane_diff[a][part]) * $signed({1'b0, lane_weight[7:0]});
       end
     end
 
@@ -414,9 +425,11 @@ module lgn_pilot_interp
     lane_angle <= ANGLE_W'((TURN_W'(lane_turn[1]) &
                             ((TURN_W'(1) << log2n) - TURN_W'(1))) << (ANGLE_W - 32'(log2n)));
     for (int a = 0; a < MAX_ANT; a++) begin
-      lane_h[a].re <= CH_W'((wprod_t'(lane_base[1][a].re) <<< WEIGHT_FRAC) + lane_product[a][0] +
+      lane_h[a].re <= CH_W'((wprod_t'(lane_base[1][a].re) <<< WEIGHT_FRAC) +
+                            (lane_high[a][0] <<< 8) + lane_low[a][0] +
                             (wprod_t'(1) <<< (WEIGHT_FRAC - 1)) >>> WEIGHT_FRAC);
-      lane_h[a].im <= CH_W'((wprod_t'(lane_base[1][a].im) <<< WEIGHT_FRAC) + lane_product[a][1] +
+      lane_h[a].im <= CH_W'((wprod_t'(lane_base[1][a].im) <<< WEIGHT_FRAC) +
+                            (lane_high[a][1] <<< 8) + lane_low[a][1] +
                             (wprod_t'(1) <<< (WEIGHT_FRAC - 1)) >>> WEIGHT_FRAC);
     end
   end
