@@ -331,7 +331,11 @@ both antennas unless noted:
      - abs(new(i-1))^2, i >= 2
 
 Sums are 44 bits. One complex product is formed per clock, so the walk
-takes N/16 (2 + 4 NA) clocks, and the report follows about 25 clocks later.
+takes N/16 (2 + 4 NA) clocks, and the report follows about 25 clocks later
+(about 665 clocks after the last FFT beat at N = 1024 with two antennas).
+This is shorter than an FFT block for every N from 64 up. A symbol that
+ends while the previous walk runs waits in a one-entry queue, which only
+the smallest formal sizes can reach.
 
 C and S are each normalized before the vectoring CORDIC. With b the index
 of the highest set bit of (re or im), where a negative part is first

@@ -131,7 +131,6 @@ module lgn_pilot_estimator
   logic [ADDR_W-1:0] int_rd_addr;
   logic int_rd_grant;
   logic [1:0][WORD_W-1:0] rd_data;
-  logic report_busy;
 
   always_comb begin
     rep_rd_grant = rep_rd_valid && !(wr_valid && wr_bank == rep_rd_bank);
@@ -179,7 +178,6 @@ module lgn_pilot_estimator
       .start_sym   (report_sym),
       .start_slot  (report_slot),
       .start_log2n (report_log2n),
-      .busy        (report_busy),
       .rd_valid    (rep_rd_valid),
       .rd_bank     (rep_rd_bank),
       .rd_addr     (rep_rd_addr),
@@ -218,7 +216,6 @@ module lgn_pilot_estimator
   logic unused;
   assign unused = ^{fft_done_valid, fft_done};
 
-  assert property (@(posedge clk) disable iff (!rst_n) report_start |-> !report_busy);
   assert property (@(posedge clk) disable iff (!rst_n)
     seed_busy |-> !(fft_valid && fft_job.ctx.parity == exponent_ref_bank && fft_job.kind != SYM_PREAMBLE))
   else $error("pilot beats of the seeded bank arrived before the seed walk ended");

@@ -9,12 +9,11 @@ module lgn_pilot_report
     input logic rst_n,
     input logic clear,
 
-    input  logic               start,
-    input  logic               start_bank,
-    input  logic [  SYM_W-1:0] start_sym,
-    input  logic [ SLOT_W-1:0] start_slot,
-    input  logic [LOG2N_W-1:0] start_log2n,
-    output logic               busy,
+    input logic               start,
+    input logic               start_bank,
+    input logic [  SYM_W-1:0] start_sym,
+    input logic [ SLOT_W-1:0] start_slot,
+    input logic [LOG2N_W-1:0] start_log2n,
 
     output logic                                                        rd_valid,
     output logic                                                        rd_bank,
@@ -76,6 +75,47 @@ module lgn_pilot_report
   assign last_column = COL_W'(((CARRIER_W + 1)'(1) << log2n) >> 2) - COL_W'(4) + COL_W'(sym[1:0]);
   assign op_last = op == OP_SIGNAL && 32'(op_ant) == NA - 1;
 
+  // a start that meets a walk in progress waits in one entry
+  logic pending;
+  logic pending_bank;
+  logic [SYM_W-1:0] pending_sym;
+  logic [SLOT_W-1:0] pending_slot;
+  logic [LOG2N_W-1:0] pending_log2n;
+  logic go;
+  logic go_bank;
+  logic [SYM_W-1:0] go_sym;
+  logic [SLOT_W-1:0] go_slot;
+  logic [LOG2N_W-1:0] go_log2n;
+
+  always_comb begin
+    go = state == WALK_IDLE && (pending || start);
+    go_bank = pending ? pending_bank : start_bank;
+    go_sym = pending ? pending_sym : start_sym;
+    go_slot = pending ? pending_slot : start_slot;
+    go_log2n = pending ? pending_log2n : start_log2n;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+    end else if (clear) begin
+      pending <= 1'b0;
+    end else if (start && !(go && !pending)) begin
+      pending <= 1'b1;
+    end else if (go) begin
+      pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start && !(go && !pending)) begin
+      pending_bank  <= start_bank;
+      pending_sym   <= start_sym;
+      pending_slot  <= start_slot;
+      pending_log2n <= start_log2n;
+    end
+  end
+
   // column values
   chan_t [MAX_ANT-1:0] fresh;
   chan_t [MAX_ANT-1:0] stale;
@@ -83,9 +123,8 @@ module lgn_pilot_report
   chan_t [MAX_ANT-1:0] fresh_prev2;
 
   assign rd_valid = state == WALK_READ;
-  assign rd_bank = bank;
-  assign rd_addr = ADDR_W'(column);
-  assign busy = state != WALK_IDLE;
+  assign rd_bank  = bank;
+  assign rd_addr  = ADDR_W'(column);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,13 +146,13 @@ module lgn_pilot_report
     end else begin
       unique case (state)
         WALK_IDLE: begin
-          if (start) begin
+          if (go) begin
             state <= WALK_READ;
-            bank <= start_bank;
-            sym <= start_sym;
-            slot <= start_slot;
-            log2n <= start_log2n;
-            column <= (start_sym[1:0] == '0) ? COL_W'(4) : COL_W'(start_sym[1:0]);
+            bank <= go_bank;
+            sym <= go_sym;
+            slot <= go_slot;
+            log2n <= go_log2n;
+            column <= (go_sym[1:0] == '0) ? COL_W'(4) : COL_W'(go_sym[1:0]);
             seen <= '0;
           end
         end
@@ -278,7 +317,7 @@ module lgn_pilot_report
       slope_im <= '0;
       noise_sum <= '0;
       signal_sum <= '0;
-    end else if (clear || (state == WALK_IDLE && start)) begin
+    end else if (clear || go) begin
       cpe_re <= '0;
       cpe_im <= '0;
       slope_re <= '0;
@@ -482,7 +521,7 @@ module lgn_pilot_report
   end
 
   // checks
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> state == WALK_IDLE);
+  assert property (@(posedge clk) disable iff (!rst_n) start && pending |-> go);
   assert property (@(posedge clk) disable iff (!rst_n) report_valid |=> !report_valid);
 
 endmodule
