@@ -223,24 +223,36 @@ module lgn_pilot_interp
     end
   end
 
-  function automatic logic signed [CH_W-1:0] blend(logic signed [CH_W-1:0] prev, diff_t diff,
-                                                   logic [1:0] quarters);
-    logic signed [DIFF_W+2:0] step;
-    step = ((DIFF_W + 3)'(diff) * $signed({1'b0, quarters}) + (DIFF_W + 3)'(2)) >>> 2;
-    return CH_W'((DIFF_W + 3)'(prev) + step);
+  // the quarter step is registered and added to prev on the way into the queue
+  typedef logic signed [DIFF_W+2:0] step_t;
+
+  function automatic step_t quarter_step(diff_t diff, logic [1:0] quarters);
+    return ((DIFF_W + 3)'(diff) * $signed({1'b0, quarters}) + (DIFF_W + 3)'(2)) >>> 2;
   endfunction
 
-  always_comb begin
-    blend_out.column = blend_column;
+  logic [COL_W-1:0] step_column;
+  chan_t [MAX_ANT-1:0] step_prev;
+  step_t [MAX_ANT-1:0][1:0] step_value;
+
+  always_ff @(posedge clk) begin
+    step_column <= blend_column;
     for (int a = 0; a < MAX_ANT; a++) begin
-      blend_out.h[a].re = blend(blend_prev[a].re, blend_diff[a][0], blend_lag);
-      blend_out.h[a].im = blend(blend_prev[a].im, blend_diff[a][1], blend_lag);
+      step_prev[a] <= blend_prev[a];
+      step_value[a][0] <= quarter_step(blend_diff[a][0], blend_lag);
+      step_value[a][1] <= quarter_step(blend_diff[a][1], blend_lag);
     end
   end
 
-  // anchor queue, entered from a register
+  always_comb begin
+    blend_out.column = step_column;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      blend_out.h[a].re = CH_W'(step_t'(step_prev[a].re) + step_value[a][0]);
+      blend_out.h[a].im = CH_W'(step_t'(step_prev[a].im) + step_value[a][1]);
+    end
+  end
+
+  // anchor queue
   logic anchor_in_valid;
-  anchor_t anchor_in;
   anchor_t [ANCHOR_DEPTH-1:0] anchor_mem;
   logic [1:0] anchor_wr;
   logic [1:0] anchor_rd;
@@ -269,8 +281,7 @@ module lgn_pilot_interp
   end
 
   always_ff @(posedge clk) begin
-    anchor_in <= blend_out;
-    if (anchor_in_valid) anchor_mem[anchor_wr] <= anchor_in;
+    if (anchor_in_valid) anchor_mem[anchor_wr] <= blend_out;
   end
 
   // frequency interpolation
