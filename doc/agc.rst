@@ -134,7 +134,7 @@ are taken at the first sample of each window.
      - 6
      - code
      - 32
-     - code loaded by the first update after reset or clear
+     - code loaded by the first update after reset
 
 Full scale (0 dBFS) is a mean power of 2^(2 IN_W - 2) per sample, which is
 the power of a complex tone whose I and Q peaks reach the most negative code.
@@ -236,10 +236,10 @@ Clear
 -----
 
 While ``clear`` is high no update is made and no sample is measured. Clear
-discards the pending result, the open windows and the measurement pipeline,
-and makes the initial load pending again, so the first update after a clear
-loads ``init_gain``. The code, the tag tracking and the blanking continue
-through a clear because the gain stage outside the block is not cleared.
+discards the pending result, the open windows and the measurement pipeline.
+The code, the tag tracking and the blanking continue through a clear because
+the gain stage outside the block is not cleared, and the loop keeps its code
+so that the link is found again without a new acquisition of the level.
 
 Assertions
 ----------

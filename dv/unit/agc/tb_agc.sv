@@ -272,7 +272,6 @@ module tb_agc;
       m_blank = (cfg.settle != 0);
       m_settle_left = cfg.settle;
     end else begin
-      if (clear) m_init_pending = 1;
       if (sample_valid) begin
         if (m_tag_pending) begin
           if (m_delay_left == 0) begin
@@ -568,20 +567,14 @@ module tb_agc;
     // clear in mid-window
     $display("%0t phase: clear", $time);
     for (int k = 0; k < 8; k++) begin
-      int waited;
       wait_samples($urandom_range(40, 1));
       @(negedge clk);
+      code_before = int'(gain_code);
       clear = 1'b1;
       repeat ($urandom_range(3, 1)) @(negedge clk);
       clear  = 1'b0;
-      waited = 0;
-      @(posedge clk);
-      while (!gain_update && waited < 200) begin
-        @(posedge clk);
-        waited++;
-      end
-      if (!gain_update || gain_code != cfg.init_gain) fail("no initial update after clear");
-      @(negedge clk);
+      // the loop keeps its code through a clear, so the link is found again at once
+      if (int'(gain_code) != code_before) fail("gain code changed by clear");
       source_dbfs = -15.0 - 20.0 * ($urandom_range(100, 0) / 100.0);
       wait_samples(1500);
     end
