@@ -1,0 +1,127 @@
+# usage, from the repository root: gatesyn tools/synth.tcl OUT_DIR NUM_ANT N_MAX IN_W [balanced|speed]
+
+lassign $argv out_dir num_ant n_max in_w goal
+if {$goal eq ""} {
+  set goal balanced
+}
+file mkdir $out_dir
+
+set pdk $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
+set cell_lib $pdk/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+set sram_dir $pdk/sg13g2_sram
+set threads [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 8}]
+
+# macros that lgn_ram_macro can place
+set macros {
+  RM_IHPSG13_1P_64x64_c2_bm_bist
+  RM_IHPSG13_1P_256x64_c2_bm_bist
+  RM_IHPSG13_1P_512x64_c2_bm_bist
+  RM_IHPSG13_1P_1024x64_c2_bm_bist
+  RM_IHPSG13_1P_256x32_c2_bm_bist
+  RM_IHPSG13_1P_512x32_c2_bm_bist
+  RM_IHPSG13_1P_1024x32_c2_bm_bist
+  RM_IHPSG13_1P_256x16_c2_bm_bist
+  RM_IHPSG13_1P_512x16_c2_bm_bist
+  RM_IHPSG13_1P_1024x16_c2_bm_bist
+}
+
+# units of lgn_cofdm_rx, kept apart for area and path reports
+set units {
+  lgn_reset_sync lgn_regs lgn_input_pair lgn_agc lgn_sample_buffer
+  lgn_burst_arbiter lgn_preamble_detector lgn_freq_recovery lgn_fft
+  lgn_symbol_buffer lgn_pilot_estimator lgn_reestimator lgn_header_decoder
+  lgn_output lgn_lock_supervisor lgn_sequencer
+}
+
+set_thread_count $threads
+
+# standard cells first, as they set the units
+read_liberty -dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2} $cell_lib
+foreach macro $macros {
+  read_liberty $sram_dir/lib/${macro}_slow_1p08V_125C.lib
+}
+read_lef -tech $pdk/sg13g2_stdcell/lef/sg13g2_tech.lef
+read_lef -library $pdk/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+foreach macro $macros {
+  read_lef -library $sram_dir/lef/${macro}.lef
+}
+
+# sources in file list order; the macro models share the cells' names, so
+# the Liberty cells stand in for them and their bodies are not built
+set sources {}
+set list_file [open rtl/lgn.f r]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+    continue
+  }
+  lappend sources $line
+}
+close $list_file
+lappend sources syn/lgn_build.sv
+
+read_rtl -top lgn_build -ignore_assertions \
+  -parameter NUM_ANT=$num_ant -parameter N_MAX=$n_max -parameter IN_W=$in_w \
+  {*}$sources
+
+set_keep_hierarchy {*}$units
+set_reset_inputs rst_n
+set_design_rules -same_polarity
+set_tie_cells -high {sg13g2_tiehi L_HI} -low {sg13g2_tielo L_LO}
+
+read_sdc syn/lgn_cofdm_rx.sdc
+
+synthesize -effort medium -goal $goal -removed $out_dir/removed.rpt
+
+report_results > $out_dir/results.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_design_area > $out_dir/area.rpt
+report_memories > $out_dir/memories.rpt
+report_estimate -path_count 40 > $out_dir/estimate.rpt
+report_wns -as_given > $out_dir/wns.rpt
+report_tns -as_given > $out_dir/tns.rpt
+report_checks -as_given -path_count 1 > $out_dir/worst_path.rpt
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.rpt
+
+# worst path and failing endpoints of each unit, from the endpoint list
+report_checks -as_given -path_count 1000000 -format end > $out_dir/all_endpoints.rpt
+set worst [dict create]
+set failing [dict create]
+set endpoint_file [open $out_dir/all_endpoints.rpt r]
+foreach line [split [read $endpoint_file] "\n"] {
+  if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line -> pin slack start]} {
+    continue
+  }
+  if {![regexp {^u_rx\.(?:g_[a-z_0-9]+\[[0-9]+\]\.)?(u_[a-z_0-9]+)/} $pin -> unit]} {
+    set unit ports
+  }
+  if {![dict exists $worst $unit]} {
+    dict set worst $unit [list $pin $slack]
+    dict set failing $unit 0
+  }
+  if {$slack < 0} {
+    dict incr failing $unit
+  }
+}
+close $endpoint_file
+
+set summary [open $out_dir/unit_slack.rpt w]
+puts $summary [format "%-22s %10s %8s  %s" unit slack failing endpoint]
+dict for {unit entry} $worst {
+  lassign $entry pin slack
+  puts $summary [format "%-22s %10s %8d  %s" $unit $slack [dict get $failing $unit] $pin]
+}
+close $summary
+
+file delete $out_dir/unit_paths.rpt
+dict for {unit entry} $worst {
+  set pin [lindex $entry 0]
+  if {$unit eq "ports"} {
+    set end_point [get_ports -quiet $pin]
+  } else {
+    set end_point [get_pins -quiet $pin]
+  }
+  report_checks -as_given -path_count 1 -to $end_point >> $out_dir/unit_paths.rpt
+}
+
+write_netlist $out_dir/lgn_build.v
