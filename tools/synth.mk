@@ -9,6 +9,9 @@ SYNTH_BUILD_full  := 2 1024 12 balanced
 SYNTH_BUILD_small := 1 256 12 balanced
 SYNTH_BUILD_speed := 2 1024 12 speed
 
+# the includer's default goal stays its own
+synth_default_goal := $(.DEFAULT_GOAL)
+
 .PHONY: synth synth-small synth-speed synth-full-run synth-small-run synth-speed-run
 
 synth: synth-full-run
@@ -25,3 +28,5 @@ synth-full-run synth-small-run synth-speed-run: synth-%-run:
 	@cat $(SYNTH_DIR)/$*/results.rpt $(SYNTH_DIR)/$*/unit_slack.rpt
 	@if [ "$*" != speed ] && ! grep -q "FLOW-040.*is met" $(SYNTH_DIR)/$*/synth.log; then \
 	  echo "synthesis: the clock of the constraints is not met"; exit 1; fi
+
+.DEFAULT_GOAL := $(synth_default_goal)
