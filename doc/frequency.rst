@@ -97,8 +97,11 @@ for the next FFT burst of antenna 0.
 With a symbol period of N + G samples, a residual offset of f cycles per
 sample gives a phase advance of 2^16 f (N + G) per symbol in ``cpe`` units,
 so a deadbeat correction needs a gain of 2^20 / (N + G). This is 963 at
-N = 1024 and 3855 at N = 256, both with a 1/16 guard. A loop gain of a
-quarter to a half of that is a reasonable start.
+N = 1024 and 3855 at N = 256, both with a 1/16 guard. The reset value of
+``track_gain``, 1440, is a loop gain of 0.37 at N = 256 with a 1/16 guard,
+0.75 at N = 512 with a 1/16 guard and 1.5 at N = 1024 with a 1/16 guard, so
+the loop is stable at every size without a write. Software that changes N
+or G may set 2^19 / (N + G) for a loop gain of one half.
 
 CORDIC rotator
 --------------

@@ -246,7 +246,7 @@ module tb_regs;
     #1;
     if (cfg.lock.recover_run != 4'h5 || cfg.lock.bad_run != 4'hA) fail("lock fields");
     write(LGN_REG_LOCK_RUN, LGN_LOCK_RUN_RESET);
-    if (cfg.agc.init_gain != 32 || cfg.agc.target != 8'h40 || cfg.agc.clip_level != 8'd120 || cfg.det.threshold != 8'd51 || cfg.track_gain != 16'h0100) begin
+    if (cfg.agc.init_gain != 32 || cfg.agc.target != 8'h40 || cfg.agc.clip_level != 8'd120 || cfg.det.threshold != 8'd51 || cfg.track_gain != 16'(LGN_TRACK_RESET)) begin
       fail("agc or tracking reset fields");
     end
   endtask
