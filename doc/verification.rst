@@ -293,50 +293,39 @@ the list.
    * - run
      - result
      - first failure
-   * - builds_1_1024_12, builds_1_256_16, builds_2_1024_12,
-       builds_2_1024_16, builds_2_512_12
+   * - builds_1_256_16, builds_2_1024_10, builds_2_1024_12,
+       builds_2_1024_16, builds_2_256_12, builds_2_512_12
      - pass
      -
-   * - e2e_256_16qam, e2e_256_long
+   * - e2e_256_g16, e2e_256_qpsk, e2e_256_long
      - pass
      -
-   * - e2e_256_g16, e2e_256_64qam
+   * - e2e_256_64qam, e2e_256_one_ant, b2b_frames, b2b_frames_iter3
      - fail
-     - 16QAM and 64QAM bit error rates of 1.5e-2 and 1.7e-2, with the
-       errors in the later data symbols of each frame. The floating-point
-       receiver makes 0 and 1 errors on the same samples, and the same runs
-       pass with TIME_INTERP 0
-   * - builds_1_256_10
+     - 64QAM bit error rates of 2.6e-2 (two antennas) and 1e-1 (one
+       antenna), growing towards the end of each frame. On the samples of
+       e2e_256_64qam the floating-point receiver makes 1 error in 10,512
+       bits. An earlier design state passed the same runs with TIME_INTERP 0
+   * - builds_1_1024_12
      - fail
-     - 5 bit errors in 1,400 16QAM bits with one antenna (limit 1e-3)
-   * - b2b_frames, b2b_frames_iter3
+     - 2 bit errors in 1,400 16QAM bits with one antenna (limit 1e-3)
+   * - e2e_256_16qam, e2e_256_g4, e2e_256_one_ant_64qam,
+       e2e_256_random_init, builds_1_256_10, hdr_errors
      - fail
-     - frame B (L = 1) and frame C are not delivered
-   * - e2e_256_g4, e2e_256_one_ant, e2e_256_one_ant_64qam,
-       e2e_256_random_init, builds_2_1024_10, hdr_errors
-     - fail
-     - a frame that follows another one closely (back to back or after 600
-       samples) is not delivered and no header event is logged for it
-   * - e2e_256_qpsk
-     - fail
-     - four detections, all counted as false alarms, and no header
-   * - builds_2_256_12
-     - fail
-     - no detection at all. The AGC steps by 1 dB every 273 samples
-       through both frames after its first attack
+     - one frame of the run is not delivered, and no header event is
+       logged for it
    * - cfg_midframe
      - fail
-     - the N = 256 frame in flight at the size write is not delivered
-       (header status 2, root count)
+     - the N = 512 frames after the size write are not delivered
    * - dp_reset_stall
      - fail
-     - the frame to be stalled is not delivered, so the reset is taken with
-       no frame open. The clear is two clocks long and the access after it
-       completes
+     - the held beat stays, the closing beat follows, the clear lasts two
+       clocks and the access after it completes, but the frame sent after
+       the reset is not delivered
    * - hw_reset_traffic
      - fail
-     - no detection after the hardware reset, so no later frame is
-       delivered. The access in the first clock after the reset completes
+     - the access in the first clock after the reset completes, but only
+       one of the two frames after the reset is delivered
 
 Cover points
 ------------

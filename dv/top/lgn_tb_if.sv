@@ -1,5 +1,5 @@
 interface lgn_ctl_if (
-  input logic clk
+    input logic clk
 );
   logic rst_n;
   logic irq;
@@ -8,13 +8,13 @@ endinterface
 interface lgn_in_if
   import lgn_pkg::*;
 (
-  input logic clk,
-  input logic rst_n
+    input logic clk,
+    input logic rst_n
 );
   logic [MAX_ANT-1:0]                 tvalid;
   logic [MAX_ANT-1:0]                 tready;
   logic [MAX_ANT-1:0][IN_TDATA_W-1:0] tdata;
-  logic [MAX_ANT-1:0][GAIN_W-1:0]     gain_code;
+  logic [MAX_ANT-1:0][    GAIN_W-1:0] gain_code;
   logic [MAX_ANT-1:0]                 gain_update;
 
   // nothing is taken while the logic behind the port is in reset
@@ -28,7 +28,9 @@ interface lgn_in_if
 
     a_valid_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      tvalid[ant] && !tready[ant] |=> tvalid[ant] && $stable(tdata[ant]))
+      tvalid[ant] && !tready[ant] |=> tvalid[ant] && $stable(
+        tdata[ant]
+    ))
     else $error("input %0d driver withdrew a beat", ant);
   end
 endinterface
@@ -36,8 +38,8 @@ endinterface
 interface lgn_out_if
   import lgn_pkg::*;
 (
-  input logic clk,
-  input logic rst_n
+    input logic clk,
+    input logic rst_n
 );
   logic                   tvalid;
   logic                   tready;
@@ -50,13 +52,17 @@ interface lgn_out_if
   else $error("output valid during hardware reset");
 
   a_beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tvalid && !tready |=> tvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid)
   else $error("output beat withdrawn before acceptance");
 
   a_beat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tvalid && !tready |=> $stable(tdata) && $stable(tuser) && $stable(tlast))
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> $stable(
+      tdata
+  ) && $stable(
+      tuser
+  ) && $stable(
+      tlast
+  ))
   else $error("output beat changed before acceptance");
 
   c_stalled_beat :
@@ -89,34 +95,39 @@ endinterface
 interface lgn_apb_if
   import lgn_pkg::*;
 (
-  input logic clk,
-  input logic rst_n
+    input logic clk,
+    input logic rst_n
 );
   logic                    psel;
   logic                    penable;
   logic                    pwrite;
-  logic [APB_ADDR_W-1:0]   paddr;
-  logic [APB_DATA_W-1:0]   pwdata;
+  logic [  APB_ADDR_W-1:0] paddr;
+  logic [  APB_DATA_W-1:0] pwdata;
   logic [APB_DATA_W/8-1:0] pstrb;
-  logic [2:0]              pprot;
+  logic [             2:0] pprot;
   logic                    pready;
-  logic [APB_DATA_W-1:0]   prdata;
+  logic [  APB_DATA_W-1:0] prdata;
   logic                    pslverr;
   logic                    abort;
 
   a_access_follows_setup :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    psel && !penable |=> psel && penable)
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
   else $error("apb setup phase not followed by an access phase");
 
   // the driver abandons an access that times out, and reports that itself
   a_access_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    psel && penable && !pready && !abort |=> psel && penable && $stable(paddr) && $stable(pwrite))
+    psel && penable && !pready && !abort |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ))
   else $error("apb access withdrawn before pready");
 
   a_read_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-    psel && penable && pready && !pwrite |-> !$isunknown({prdata, pslverr}))
+    psel && penable && pready && !pwrite |-> !$isunknown(
+      {prdata, pslverr}
+  ))
   else $error("apb read data unknown");
 endinterface

@@ -6,42 +6,108 @@ package lgn_tb_pkg;
   import "DPI-C" function int lgn_model_selftest();
   import "DPI-C" function int lgn_pass_model_selftest(int verbose);
   import "DPI-C" function int lgn_header_model_selftest();
-  import "DPI-C" function void lgn_header_model_frame(int frame, int log2n, int guard,
-                                                      output int status, output int corrected);
-  import "DPI-C" function void lgn_model_init(int seed, int num_ant, int in_w);
-  import "DPI-C" function void lgn_model_channel(int ant, real snr_db, real level_db);
+  import "DPI-C" function void lgn_header_model_frame(
+    int frame,
+    int log2n,
+    int guard,
+    output int status,
+    output int corrected
+  );
+  import "DPI-C" function void lgn_model_init(
+    int seed,
+    int num_ant,
+    int in_w
+  );
+  import "DPI-C" function void lgn_model_channel(
+    int  ant,
+    real snr_db,
+    real level_db
+  );
   import "DPI-C" function void lgn_model_clear_paths(int ant);
-  import "DPI-C" function void lgn_model_add_path(int ant, int delay, real gain_db, real phase,
-                                                  real doppler_hz);
+  import "DPI-C" function void lgn_model_add_path(
+    int  ant,
+    int  delay,
+    real gain_db,
+    real phase,
+    real doppler_hz
+  );
   import "DPI-C" function void lgn_model_cfo(real cycles_per_sample);
-  import "DPI-C" function void lgn_model_gain_stage(int delay, int settle);
-  import "DPI-C" function void lgn_model_dropout(int ant, longint start, longint length);
-  import "DPI-C" function void lgn_model_step(int ant, longint start, real step_db);
+  import "DPI-C" function void lgn_model_gain_stage(
+    int delay,
+    int settle
+  );
+  import "DPI-C" function void lgn_model_dropout(
+    int ant,
+    longint start,
+    longint length
+  );
+  import "DPI-C" function void lgn_model_step(
+    int ant,
+    longint start,
+    real step_db
+  );
   import "DPI-C" function void lgn_model_log(string path);
   import "DPI-C" function void lgn_model_write_record(string path);
   import "DPI-C" function void lgn_model_add_gap(int samples);
-  import "DPI-C" function int lgn_model_add_frame(int log2n, int guard, int constellation,
-                                                  int num_data, int header_errors);
-  import "DPI-C" function void lgn_model_set_gain(int ant, int code);
-  import "DPI-C" function void lgn_model_force_gain(int ant, int code);
-  import "DPI-C" function void lgn_model_next_pair(output int re0, output int im0,
-                                                   output int re1, output int im1);
+  import "DPI-C" function int lgn_model_add_frame(
+    int log2n,
+    int guard,
+    int constellation,
+    int num_data,
+    int header_errors
+  );
+  import "DPI-C" function void lgn_model_set_gain(
+    int ant,
+    int code
+  );
+  import "DPI-C" function void lgn_model_force_gain(
+    int ant,
+    int code
+  );
+  import "DPI-C" function void lgn_model_next_pair(
+    output int re0,
+    output int im0,
+    output int re1,
+    output int im1
+  );
   import "DPI-C" function longint lgn_model_now();
   import "DPI-C" function longint lgn_model_queued_end();
   import "DPI-C" function longint lgn_model_clipped(int ant);
   import "DPI-C" function int lgn_model_num_frames();
-  import "DPI-C" function void lgn_model_frame_info(int frame, output int log2n, output int guard,
-                                                    output int constellation, output int num_data,
-                                                    output int frame_count,
-                                                    output int header_errors);
+  import "DPI-C" function void lgn_model_frame_info(
+    int frame,
+    output int log2n,
+    output int guard,
+    output int constellation,
+    output int num_data,
+    output int frame_count,
+    output int header_errors
+  );
   import "DPI-C" function longint lgn_model_frame_start(int frame);
   import "DPI-C" function longint lgn_model_frame_end(int frame);
-  import "DPI-C" function longint lgn_model_symbol_start(int frame, int symbol);
-  import "DPI-C" function int lgn_model_header_bit(int frame, int index);
+  import "DPI-C" function longint lgn_model_symbol_start(
+    int frame,
+    int symbol
+  );
+  import "DPI-C" function int lgn_model_header_bit(
+    int frame,
+    int index
+  );
   import "DPI-C" function int lgn_model_header_length(int frame);
-  import "DPI-C" function int lgn_model_data_count(int frame, int symbol);
-  import "DPI-C" function int lgn_model_data_carrier(int frame, int symbol, int index);
-  import "DPI-C" function int lgn_model_data_bits(int frame, int symbol, int index);
+  import "DPI-C" function int lgn_model_data_count(
+    int frame,
+    int symbol
+  );
+  import "DPI-C" function int lgn_model_data_carrier(
+    int frame,
+    int symbol,
+    int index
+  );
+  import "DPI-C" function int lgn_model_data_bits(
+    int frame,
+    int symbol,
+    int index
+  );
 
   localparam int CLOCKS_PER_SAMPLE = 8;
 
@@ -123,17 +189,23 @@ package lgn_tb_pkg;
       for (int ant = 0; ant < num_ant; ant++) begin
         lgn_model_channel(ant, real'(snr_db), real'(level_db));
         lgn_model_clear_paths(ant);
-        lgn_model_add_path(ant, 0, 0.0, real'($urandom_range(0, 6283)) / 1000.0,
-                           real'(doppler_hz));
-        lgn_model_add_path(ant, second_delay, real'(second_gain_db),
-                           real'($urandom_range(0, 6283)) / 1000.0, -real'(doppler_hz));
+        lgn_model_add_path(ant, 0, 0.0, real'($urandom_range(0, 6283)) / 1000.0, real'(doppler_hz));
+        lgn_model_add_path(ant, second_delay, real'(second_gain_db), real'($urandom_range(0, 6283
+                           )) / 1000.0, -real'(doppler_hz));
       end
       lgn_model_cfo(real'(cfo_milli) / 1000.0 / real'(1 << log2n));
     endfunction
 
     function string describe();
-      return $sformatf("snr %0d dB, level %0d dBFS, echo %0d samples at %0d dB, doppler %0d Hz, cfo %0d/1000 spacing",
-                       snr_db, level_db, second_delay, second_gain_db, doppler_hz, cfo_milli);
+      return $sformatf(
+          "snr %0d dB, level %0d dBFS, echo %0d samples at %0d dB, doppler %0d Hz, cfo %0d/1000 spacing",
+          snr_db,
+          level_db,
+          second_delay,
+          second_gain_db,
+          doppler_hz,
+          cfo_milli
+      );
     endfunction
   endclass
 
@@ -162,10 +234,10 @@ package lgn_tb_pkg;
       this.num_ant = num_ant;
       for (int ant = 0; ant < MAX_ANT; ant++) begin
         accepted[ant] = 0;
-        dropped[ant] = 0;
+        dropped[ant]  = 0;
       end
       vif.tvalid = '0;
-      vif.tdata = '0;
+      vif.tdata  = '0;
     endfunction
 
     // the radio never waits: a sample that finds its lane still busy is lost
@@ -191,7 +263,8 @@ package lgn_tb_pkg;
         if (!ctl.rst_n) was_reset = 1'b1;
         else if (was_reset) begin
           was_reset = 1'b0;
-          for (int ant = 0; ant < num_ant; ant++) lgn_model_force_gain(ant, int'(vif.gain_code[ant]));
+          for (int ant = 0; ant < num_ant; ant++)
+          lgn_model_force_gain(ant, int'(vif.gain_code[ant]));
         end
 
         for (int ant = 0; ant < num_ant; ant++) begin
@@ -211,7 +284,7 @@ package lgn_tb_pkg;
             if (presented[ant] || queued[ant]) dropped[ant]++;
             else begin
               queued[ant] = 1;
-              data[ant] = ant == 0 ? pack_sample(re0, im0) : pack_sample(re1, im1);
+              data[ant]   = ant == 0 ? pack_sample(re0, im0) : pack_sample(re1, im1);
               // one skew per run: jitter per sample would break the eight-clock spacing
               if (skew_fixed < 0) skew_fixed = $urandom_range(0, max_skew);
               countdown[ant] = ant == 0 ? 0 : skew_fixed;
@@ -251,8 +324,8 @@ package lgn_tb_pkg;
     endfunction
 
     // starts the setup phase at the next clock edge
-    task access(bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata,
-                output logic [APB_DATA_W-1:0] rdata, output bit ok);
+    task access (bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata,
+                 output logic [APB_DATA_W-1:0] rdata, output bit ok);
       int waited = 0;
       @(posedge vif.clk);
       vif.abort <= 0;
@@ -291,11 +364,11 @@ package lgn_tb_pkg;
 
     task write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata, output bit ok);
       logic [APB_DATA_W-1:0] unused;
-      access(1'b1, addr, wdata, unused, ok);
+      access (1'b1, addr, wdata, unused, ok);
     endtask
 
     task read(logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] rdata, output bit ok);
-      access(1'b0, addr, '0, rdata, ok);
+      access (1'b0, addr, '0, rdata, ok);
     endtask
   endclass
 
@@ -307,8 +380,7 @@ package lgn_tb_pkg;
       this.apb = apb;
     endfunction
 
-    function logic [APB_DATA_W-1:0] cfg_word(int log2n, int guard, int iterations,
-                                             bit time_interp);
+    function logic [APB_DATA_W-1:0] cfg_word(int log2n, int guard, int iterations, bit time_interp);
       logic [APB_DATA_W-1:0] word = '0;
       word[TB_CFG_LOG2N_LSB+:LOG2N_W] = LOG2N_W'(log2n);
       word[TB_CFG_GUARD_LSB+:2] = 2'(guard);
@@ -360,7 +432,7 @@ package lgn_tb_pkg;
     task read_event(output int code, output int detail, output bit ok);
       logic [APB_DATA_W-1:0] word;
       apb.read(TB_REG_EVENT, word, ok);
-      code = int'(word[3:0]);
+      code   = int'(word[3:0]);
       detail = int'(word[15:4]);
     endtask
 
@@ -388,8 +460,8 @@ package lgn_tb_pkg;
     longint unknown_beats = 0;
 
     function new(virtual lgn_out_if vif, virtual lgn_ctl_if ctl);
-      this.vif = vif;
-      this.ctl = ctl;
+      this.vif   = vif;
+      this.ctl   = ctl;
       vif.tready = 0;
     endfunction
 
@@ -408,8 +480,13 @@ package lgn_tb_pkg;
         if (presented_now && $isunknown({vif.tdata, vif.tuser, vif.tlast})) begin
           unknown_beats++;
           if (unknown_beats <= 3)
-            $display("monitor: beat with unknown bits at clock %0d: tdata %h tuser %h tlast %b",
-                     cycle, vif.tdata, vif.tuser, vif.tlast);
+            $display(
+                "monitor: beat with unknown bits at clock %0d: tdata %h tuser %h tlast %b",
+                cycle,
+                vif.tdata,
+                vif.tuser,
+                vif.tlast
+            );
         end
         if (ctl.rst_n && vif.tvalid === 1'b1 && vif.tready === 1'b1) begin
           out_beat_t beat;
@@ -456,6 +533,12 @@ package lgn_tb_pkg;
     int constellation;
     int bits_per_carrier;
 
+    localparam int PROBE_BEATS = 24;
+    int probe_left = 0;
+    int probe_candidates[$];
+    int probe_errors[$];
+    int probe_bits = 0;
+
     int delivered[$];
     int cut_frames[$];
     longint beats = 0;
@@ -498,7 +581,7 @@ package lgn_tb_pkg;
       if (cons != beat.constellation) return 0;
       if (!check_bits || beat.erasure) return 1;
       for (int lane = 0; lane < 2 * (cons + 1); lane++)
-        if ((beat.llr[lane] < 0) != bit'((bits >> lane) & 1)) return 0;
+      if ((beat.llr[lane] < 0) != bit'((bits >> lane) & 1)) return 0;
       return 1;
     endfunction
 
@@ -506,11 +589,73 @@ package lgn_tb_pkg;
     function int match_frame(const ref out_beat_t beat);
       int frames = lgn_model_num_frames();
       for (int f = next_frame; f < frames && f < next_frame + 4; f++)
-        if (bits_match(f, beat)) return f;
+      if (bits_match(f, beat)) return f;
       return next_frame < frames ? next_frame : -1;
     endfunction
 
+    // Frames of one size look alike, so the frame is confirmed on the hard
+    // bits of its first beats against every candidate before bit errors count.
+    function void start_probe(int constellation_seen);
+      int frames = lgn_model_num_frames();
+      probe_candidates.delete();
+      probe_errors.delete();
+      probe_bits = 0;
+      for (int f = next_frame; f < frames && f < next_frame + 4; f++) begin
+        int log2n, guard, cons, data, frame_count, header_errors;
+        lgn_model_frame_info(f, log2n, guard, cons, data, frame_count, header_errors);
+        if (cons == constellation_seen) begin
+          probe_candidates.push_back(f);
+          probe_errors.push_back(0);
+        end
+      end
+      if (probe_candidates.size() == 0) begin
+        probe_candidates.push_back(current);
+        probe_errors.push_back(0);
+      end
+      probe_left = check_bits ? PROBE_BEATS : 0;
+    endfunction
+
+    function void probe_beat(const ref out_beat_t beat);
+      foreach (probe_candidates[c]) begin
+        int bits = lgn_model_data_bits(probe_candidates[c], sym, index);
+        for (int lane = 0; lane < bits_per_carrier; lane++)
+        if (beat.llr[lane] == 0 || (beat.llr[lane] < 0) != bit'((bits >> lane) & 1))
+          probe_errors[c]++;
+      end
+      probe_bits += bits_per_carrier;
+      probe_left--;
+      if (probe_left == 0) resolve_probe();
+    endfunction
+
+    function void resolve_probe();
+      int best = 0;
+      int keep_sym = sym;
+      int keep_index = index;
+      int keep_count = count;
+      if (probe_bits == 0) begin
+        probe_left = 0;
+        return;
+      end
+      foreach (probe_errors[c]) if (probe_errors[c] < probe_errors[best]) best = c;
+      if (probe_candidates[best] != current) begin
+        $display("scoreboard: frame start taken as frame %0d instead of %0d on its first bits",
+                 probe_candidates[best], current);
+        begin_frame(probe_candidates[best]);
+        sym   = keep_sym;
+        index = keep_index;
+        count = keep_count;
+      end
+      bits_checked += probe_bits;
+      bit_errors += probe_errors[best];
+      const_bits_checked[constellation] += probe_bits;
+      const_bit_errors[constellation] += probe_errors[best];
+      if (probe_errors[best] > 0) symbol_bit_errors[1] += probe_errors[best];
+      probe_left = 0;
+      probe_bits = 0;
+    endfunction
+
     function void close_frame(bit cut);
+      if (probe_left > 0) resolve_probe();
       if (cut) cut_frames.push_back(current);
       else delivered.push_back(current);
       next_frame = current + 1;
@@ -518,6 +663,7 @@ package lgn_tb_pkg;
     endfunction
 
     function void hardware_reset();
+      probe_left = 0;
       if (current >= 0) begin
         $display("scoreboard: frame %0d open at hardware reset, dropped", current);
         next_frame = current + 1;
@@ -533,9 +679,14 @@ package lgn_tb_pkg;
       if (beat.frame_start) begin
         int frame;
         frame_starts++;
+        if (probe_left > 0) resolve_probe();
         if (current >= 0)
-          error($sformatf("frame %0d: new frame start at symbol %0d carrier %0d", current,
-                          beat.sym, beat.carrier));
+          error($sformatf(
+                "frame %0d: new frame start at symbol %0d carrier %0d",
+                current,
+                beat.sym,
+                beat.carrier
+                ));
         frame = match_frame(beat);
         if (frame < 0) begin
           error("frame start with no transmitted frame left");
@@ -543,19 +694,36 @@ package lgn_tb_pkg;
         end
         for (int f = next_frame; f < frame; f++) $display("scoreboard: frame %0d not delivered", f);
         begin_frame(frame);
+        start_probe(beat.constellation);
         if (frame_starts <= 4)
-          $display("scoreboard: frame %0d starts at clock %0d: symbol %0d carrier %0d constellation %0d csi %0d erasure %0d llr %0d %0d %0d %0d %0d %0d",
-                   frame, beat.cycle, beat.sym, beat.carrier, beat.constellation, beat.csi,
-                   beat.erasure, beat.llr[0], beat.llr[1], beat.llr[2], beat.llr[3], beat.llr[4],
-                   beat.llr[5]);
+          $display(
+              "scoreboard: frame %0d starts at clock %0d: symbol %0d carrier %0d constellation %0d csi %0d erasure %0d llr %0d %0d %0d %0d %0d %0d",
+              frame,
+              beat.cycle,
+              beat.sym,
+              beat.carrier,
+              beat.constellation,
+              beat.csi,
+              beat.erasure,
+              beat.llr[0],
+              beat.llr[1],
+              beat.llr[2],
+              beat.llr[3],
+              beat.llr[4],
+              beat.llr[5]
+          );
       end else if (current < 0) begin
         error($sformatf("beat outside a frame: symbol %0d carrier %0d", beat.sym, beat.carrier));
         return;
       end
 
       if (sym > num_data) begin
-        error($sformatf("frame %0d: beat at symbol %0d carrier %0d after the last symbol without tlast",
-                        current, beat.sym, beat.carrier));
+        error($sformatf(
+              "frame %0d: beat at symbol %0d carrier %0d after the last symbol without tlast",
+              current,
+              beat.sym,
+              beat.carrier
+              ));
         next_frame = current + 1;
         current = -1;
         return;
@@ -566,8 +734,14 @@ package lgn_tb_pkg;
         expected_carrier = lgn_model_data_carrier(current, sym, index);
         if (!allow_cut) error($sformatf("frame %0d cut with status %0d", current, beat.end_status));
         if (!beat.last || !beat.erasure || beat.sym != sym || beat.carrier != expected_carrier)
-          error($sformatf("frame %0d: closing beat at symbol %0d carrier %0d, expected %0d/%0d with tlast and erasure",
-                          current, beat.sym, beat.carrier, sym, expected_carrier));
+          error($sformatf(
+                "frame %0d: closing beat at symbol %0d carrier %0d, expected %0d/%0d with tlast and erasure",
+                current,
+                beat.sym,
+                beat.carrier,
+                sym,
+                expected_carrier
+                ));
         close_frame(1'b1);
         return;
       end
@@ -575,26 +749,49 @@ package lgn_tb_pkg;
       expected_carrier = lgn_model_data_carrier(current, sym, index);
       expected_last = sym == num_data && index == count - 1;
       if (beat.sym != sym || beat.carrier != expected_carrier) begin
-        error($sformatf("frame %0d: beat at symbol %0d carrier %0d, expected symbol %0d carrier %0d",
-                        current, beat.sym, beat.carrier, sym, expected_carrier));
+        error($sformatf(
+              "frame %0d: beat at symbol %0d carrier %0d, expected symbol %0d carrier %0d",
+              current,
+              beat.sym,
+              beat.carrier,
+              sym,
+              expected_carrier
+              ));
         resync(beat);
         expected_last = sym == num_data && index == count - 1;
       end
       if (beat.constellation != constellation)
-        error($sformatf("frame %0d symbol %0d: constellation %0d, expected %0d", current, sym,
-                        beat.constellation, constellation));
+        error($sformatf(
+              "frame %0d symbol %0d: constellation %0d, expected %0d",
+              current,
+              sym,
+              beat.constellation,
+              constellation
+              ));
       if (beat.frame_start != (sym == 1 && index == 0))
-        error($sformatf("frame %0d symbol %0d carrier %0d: frame start flag %0d", current, sym,
-                        beat.carrier, beat.frame_start));
+        error($sformatf(
+              "frame %0d symbol %0d carrier %0d: frame start flag %0d",
+              current,
+              sym,
+              beat.carrier,
+              beat.frame_start
+              ));
       if (beat.last != expected_last)
-        error($sformatf("frame %0d symbol %0d carrier %0d: tlast %0d, expected %0d", current, sym,
-                        beat.carrier, beat.last, expected_last));
+        error($sformatf(
+              "frame %0d symbol %0d carrier %0d: tlast %0d, expected %0d",
+              current,
+              sym,
+              beat.carrier,
+              beat.last,
+              expected_last
+              ));
 
       if (beat.erasure) begin
         erasures++;
         if (!allow_erasure)
           error($sformatf("frame %0d symbol %0d carrier %0d: erasure", current, sym, beat.carrier));
-      end else if (check_bits) check_llrs(beat);
+      end else if (probe_left > 0) probe_beat(beat);
+      else if (check_bits) check_llrs(beat);
 
       index++;
       if (index == count) begin
@@ -607,13 +804,13 @@ package lgn_tb_pkg;
 
     function void resync(const ref out_beat_t beat);
       if (beat.sym < 1 || beat.sym > num_data) return;
-      sym = beat.sym;
+      sym   = beat.sym;
       count = lgn_model_data_count(current, sym);
       for (int i = 0; i < count; i++)
-        if (lgn_model_data_carrier(current, sym, i) == beat.carrier) begin
-          index = i;
-          return;
-        end
+      if (lgn_model_data_carrier(current, sym, i) == beat.carrier) begin
+        index = i;
+        return;
+      end
     endfunction
 
     function void check_llrs(const ref out_beat_t beat);
@@ -630,11 +827,12 @@ package lgn_tb_pkg;
       const_bit_errors[constellation] += wrong;
       if (wrong > 0) begin
         symbol_bit_errors[sym] += wrong;
-        carrier_bit_errors[beat.carrier / 16] += wrong;
+        carrier_bit_errors[beat.carrier/16] += wrong;
       end
       if (wrong > 0 && bit_errors <= 4 && report_bit_errors)
-        error($sformatf("frame %0d symbol %0d carrier %0d: %0d bit errors", current, sym,
-                        beat.carrier, wrong));
+        error($sformatf(
+              "frame %0d symbol %0d carrier %0d: %0d bit errors", current, sym, beat.carrier, wrong
+              ));
 
       // soft decisions are only linear in the received point for QPSK
       if (constellation == int'(CONST_QPSK))
@@ -729,9 +927,11 @@ package lgn_tb_pkg;
       frames.delete();
       for (int f = 0; f < lgn_model_num_frames(); f++) begin
         lgn_model_frame_info(f, log2n, guard, cons, data, frame_count, header_errors);
-        if (f >= first_required_frame && header_errors <= 8 &&
-            lgn_model_frame_start(f) >= last_reset_sample &&
-            lgn_model_frame_end(f) <= lgn_model_now())
+        if (f >= first_required_frame && header_errors <= 8 && lgn_model_frame_start(
+                f
+            ) >= last_reset_sample && lgn_model_frame_end(
+                f
+            ) <= lgn_model_now())
           frames.push_back(f);
       end
     endfunction

@@ -16,44 +16,44 @@ module tb_top;
 
   lgn_ctl_if ctl (.clk(clk));
   lgn_in_if in_if (
-    .clk  (clk),
-    .rst_n(ctl.rst_n)
+      .clk  (clk),
+      .rst_n(ctl.rst_n)
   );
   lgn_out_if out_if (
-    .clk  (clk),
-    .rst_n(ctl.rst_n)
+      .clk  (clk),
+      .rst_n(ctl.rst_n)
   );
   lgn_apb_if apb_if (
-    .clk  (clk),
-    .rst_n(ctl.rst_n)
+      .clk  (clk),
+      .rst_n(ctl.rst_n)
   );
 
   lgn_cofdm_rx #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) dut (
-    .clk          (clk),
-    .rst_n        (ctl.rst_n),
-    .s_axis_tvalid(in_if.tvalid[NUM_ANT-1:0]),
-    .s_axis_tready(in_if.tready[NUM_ANT-1:0]),
-    .s_axis_tdata (in_if.tdata[NUM_ANT-1:0]),
-    .gain_code    (in_if.gain_code[NUM_ANT-1:0]),
-    .gain_update  (in_if.gain_update[NUM_ANT-1:0]),
-    .m_axis_tvalid(out_if.tvalid),
-    .m_axis_tready(out_if.tready),
-    .m_axis_tdata (out_if.tdata),
-    .m_axis_tuser (out_if.tuser),
-    .m_axis_tlast (out_if.tlast),
-    .psel         (apb_if.psel),
-    .penable      (apb_if.penable),
-    .pwrite       (apb_if.pwrite),
-    .paddr        (apb_if.paddr),
-    .pwdata       (apb_if.pwdata),
-    .pstrb        (apb_if.pstrb),
-    .pprot        (apb_if.pprot),
-    .pready       (apb_if.pready),
-    .prdata       (apb_if.prdata),
-    .pslverr      (apb_if.pslverr),
-    .irq          (ctl.irq)
+      .clk          (clk),
+      .rst_n        (ctl.rst_n),
+      .s_axis_tvalid(in_if.tvalid[NUM_ANT-1:0]),
+      .s_axis_tready(in_if.tready[NUM_ANT-1:0]),
+      .s_axis_tdata (in_if.tdata[NUM_ANT-1:0]),
+      .gain_code    (in_if.gain_code[NUM_ANT-1:0]),
+      .gain_update  (in_if.gain_update[NUM_ANT-1:0]),
+      .m_axis_tvalid(out_if.tvalid),
+      .m_axis_tready(out_if.tready),
+      .m_axis_tdata (out_if.tdata),
+      .m_axis_tuser (out_if.tuser),
+      .m_axis_tlast (out_if.tlast),
+      .psel         (apb_if.psel),
+      .penable      (apb_if.penable),
+      .pwrite       (apb_if.pwrite),
+      .paddr        (apb_if.paddr),
+      .pwdata       (apb_if.pwdata),
+      .pstrb        (apb_if.pstrb),
+      .pprot        (apb_if.pprot),
+      .pready       (apb_if.pready),
+      .prdata       (apb_if.prdata),
+      .pslverr      (apb_if.pslverr),
+      .irq          (ctl.irq)
   );
 
   // antenna 1 lanes are idle in a one-antenna build
@@ -148,25 +148,51 @@ module tb_top;
           fail($sformatf("header read failed (%s)", env.apb.last_error));
           continue;
         end
+        // The registers hold the last header decoded, which can already be a
+        // later frame's when the output runs behind. The frame counter tells
+        // which frame it is.
+        for (int later = frame; later < frame + 4 && later < lgn_model_num_frames(); later++) begin
+          lgn_model_frame_info(later, log2n_f, guard_f, cons, data, frame_count, header_errors);
+          if (header.frame_count == frame_count) begin
+            frame = later;
+            break;
+          end
+        end
         lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
         if (header.corrected != header_errors)
-          fail($sformatf("frame %0d: %0d bits corrected, %0d flipped", frame, header.corrected,
-                         header_errors));
+          fail($sformatf(
+               "frame %0d: %0d bits corrected, %0d flipped", frame, header.corrected, header_errors
+               ));
         if (!header.captured || header.status != int'(HDR_OK) || header.constellation != cons ||
             header.num_data != data || header.fft_code != log2n_f - 8 ||
             header.guard != guard_f || header.frame_count != frame_count)
-          fail($sformatf("frame %0d: header registers captured %0d status %0d constellation %0d L %0d fft %0d guard %0d count %0d, sent %0d %0d %0d %0d %0d",
-                         frame, header.captured, header.status, header.constellation, header.num_data,
-                         header.fft_code, header.guard, header.frame_count, cons, data,
-                         log2n_f - 8, guard_f, frame_count));
+          fail($sformatf(
+               "frame %0d: header registers captured %0d status %0d constellation %0d L %0d fft %0d guard %0d count %0d, sent %0d %0d %0d %0d %0d",
+               frame,
+               header.captured,
+               header.status,
+               header.constellation,
+               header.num_data,
+               header.fft_code,
+               header.guard,
+               header.frame_count,
+               cons,
+               data,
+               log2n_f - 8,
+               guard_f,
+               frame_count
+               ));
         // header bit i sits at information bit 151 - i, and the rest is zero
         for (int i = 0; i < 32 * TB_HDR_INFO_WORDS - 8; i++) begin
           int position = 151 - i;
-          bit expected = i < lgn_model_header_length(frame) - 16 ?
-              bit'(lgn_model_header_bit(frame, i)) : 1'b0;
+          bit expected = i < lgn_model_header_length(
+              frame
+          ) - 16 ? bit'(lgn_model_header_bit(
+              frame, i
+          )) : 1'b0;
           if (position >= 0 && header.info[position] != expected) begin
-            fail($sformatf("frame %0d: information bit %0d (header bit %0d) differs", frame,
-                           position, i));
+            fail($sformatf(
+                 "frame %0d: information bit %0d (header bit %0d) differs", frame, position, i));
             break;
           end
         end
@@ -190,13 +216,24 @@ module tb_top;
       foreach (env.radio.gain_events[e]) begin
         longint sample = env.radio.gain_events[e].sample;
         if (sample >= frozen_start && sample < data_start)
-          fail($sformatf("frame %0d: gain update on antenna %0d at sample %0d inside the frozen window %0d to %0d",
-                         frame, env.radio.gain_events[e].ant, sample, frozen_start, data_start));
+          fail($sformatf(
+               "frame %0d: gain update on antenna %0d at sample %0d inside the frozen window %0d to %0d",
+               frame,
+               env.radio.gain_events[e].ant,
+               sample,
+               frozen_start,
+               data_start
+               ));
         if (sample >= data_start && sample < data_end) begin
           offset = (sample - data_start) % period;
           if (offset > tolerance && period - offset > tolerance)
-            fail($sformatf("frame %0d: gain update on antenna %0d at sample %0d, %0d samples from a guard start",
-                           frame, env.radio.gain_events[e].ant, sample, offset));
+            fail($sformatf(
+                 "frame %0d: gain update on antenna %0d at sample %0d, %0d samples from a guard start",
+                 frame,
+                 env.radio.gain_events[e].ant,
+                 sample,
+                 offset
+                 ));
         end
       end
     end
@@ -212,13 +249,17 @@ module tb_top;
       if (!found && require_all) fail($sformatf("frame %0d not delivered", required[i]));
     end
     if (env.monitor.unknown_beats > 0)
-      fail($sformatf("%0d clocks with an output beat holding unknown bits", env.monitor.unknown_beats));
+      fail($sformatf(
+           "%0d clocks with an output beat holding unknown bits", env.monitor.unknown_beats));
     if (env.board.current >= 0)
-      fail($sformatf("frame %0d open at the end (symbol %0d carrier index %0d)",
-                     env.board.current, env.board.sym, env.board.index));
+      fail($sformatf(
+           "frame %0d open at the end (symbol %0d carrier index %0d)",
+           env.board.current,
+           env.board.sym,
+           env.board.index
+           ));
     if (env.board.errors > 0)
-      fail($sformatf("%0d scoreboard errors, first: %s", env.board.errors,
-                     env.board.first_error));
+      fail($sformatf("%0d scoreboard errors, first: %s", env.board.errors, env.board.first_error));
   endfunction
 
   // Error rates at 25 dB that the floating-point receiver stays well inside on
@@ -250,12 +291,16 @@ module tb_top;
     env.regs.read_counter(CNT_FRAME_OUT, value, ok);
     if (!ok) fail("counter read failed");
     else if (value != env.board.delivered.size() + env.board.cut_frames.size())
-      fail($sformatf("FRAME_OUT counter %0d, %0d frames delivered and %0d cut", value,
-                     env.board.delivered.size(), env.board.cut_frames.size()));
+      fail($sformatf(
+           "FRAME_OUT counter %0d, %0d frames delivered and %0d cut",
+           value,
+           env.board.delivered.size(),
+           env.board.cut_frames.size()
+           ));
     env.regs.read_counter(CNT_HDR_OK, value, ok);
     if (ok && value < env.board.delivered.size())
-      fail($sformatf("header counter %0d below %0d frames delivered", value,
-                     env.board.delivered.size()));
+      fail($sformatf(
+           "header counter %0d below %0d frames delivered", value, env.board.delivered.size()));
   endtask
 
   // status, last header and counters, printed for the record of a run
@@ -279,10 +324,14 @@ module tb_top;
 
   function automatic void report_gain_events();
     foreach (env.radio.gain_events[i])
-      if (i < 40)
-        $display("gain: clock %0d sample %0d antenna %0d code %0d", env.radio.gain_events[i].cycle,
-                 env.radio.gain_events[i].sample, env.radio.gain_events[i].ant,
-                 env.radio.gain_events[i].code);
+    if (i < 40)
+      $display(
+          "gain: clock %0d sample %0d antenna %0d code %0d",
+          env.radio.gain_events[i].cycle,
+          env.radio.gain_events[i].sample,
+          env.radio.gain_events[i].ant,
+          env.radio.gain_events[i].code
+      );
   endfunction
 
   function automatic void report_error_spread();
@@ -290,22 +339,22 @@ module tb_top;
     if (env.board.bit_errors == 0) return;
     line = "bit errors by data symbol:";
     foreach (env.board.symbol_bit_errors[sym])
-      line = {line, $sformatf(" %0d:%0d", sym, env.board.symbol_bit_errors[sym])};
+    line = {line, $sformatf(" %0d:%0d", sym, env.board.symbol_bit_errors[sym])};
     $display("%s", line);
     line = "bit errors by carrier/16:";
     foreach (env.board.carrier_bit_errors[group])
-      line = {line, $sformatf(" %0d:%0d", group, env.board.carrier_bit_errors[group])};
+    line = {line, $sformatf(" %0d:%0d", group, env.board.carrier_bit_errors[group])};
     $display("%s", line);
   endfunction
 
   function automatic void report_stats();
-    $display("stats: %0d beats, %0d frames delivered, %0d cut, %0d bits checked, %0d bit errors, %0d erasures, qpsk mer %.1f dB",
-             env.board.beats, env.board.delivered.size(), env.board.cut_frames.size(),
-             env.board.bits_checked, env.board.bit_errors, env.board.erasures,
-             env.board.qpsk_mer_db());
+    $display(
+        "stats: %0d beats, %0d frames delivered, %0d cut, %0d bits checked, %0d bit errors, %0d erasures, qpsk mer %.1f dB",
+        env.board.beats, env.board.delivered.size(), env.board.cut_frames.size(),
+        env.board.bits_checked, env.board.bit_errors, env.board.erasures, env.board.qpsk_mer_db());
     $display("stats: input dropped %0d/%0d, clipped %0d/%0d, gain updates %0d",
-             env.radio.dropped[0], env.radio.dropped[1], lgn_model_clipped(0),
-             lgn_model_clipped(1), env.radio.gain_events.size());
+             env.radio.dropped[0], env.radio.dropped[1], lgn_model_clipped(0), lgn_model_clipped(1
+             ), env.radio.gain_events.size());
   endfunction
 
   // Silence, then a warm-up frame that no check requires, so that the test
@@ -423,10 +472,14 @@ module tb_top;
     env.board.allow_cut = 1;
 
     while (!(env.board.current == frame && env.board.sym == 2 && env.board.index > 60) &&
-           lgn_model_now() < lgn_model_frame_end(frame) + 20_000)
+           lgn_model_now() < lgn_model_frame_end(
+        frame
+    ) + 20_000)
       @(posedge clk);
     env.monitor.hold = 1;
-    while (!env.monitor.presented_now && lgn_model_now() < lgn_model_frame_end(frame) + 20_000)
+    while (!env.monitor.presented_now && lgn_model_now() < lgn_model_frame_end(
+        frame
+    ) + 20_000)
       @(posedge clk);
     beat_held = env.monitor.presented_now;
     if (!beat_held) fail("no beat presented to stall on");
@@ -454,8 +507,12 @@ module tb_top;
           longint start_clock = clock_count;
           env.apb.read(TB_REG_ID, id, read_ok);
           if (!read_ok || id != TB_ID_VALUE || clock_count - start_clock > 3)
-            fail($sformatf("ID read right after the clear: ok %0d value 0x%08h in %0d clocks",
-                           read_ok, id, clock_count - start_clock));
+            fail($sformatf(
+                 "ID read right after the clear: ok %0d value 0x%08h in %0d clocks",
+                 read_ok,
+                 id,
+                 clock_count - start_clock
+                 ));
         end
         watch_done = 1;
       end
@@ -474,14 +531,14 @@ module tb_top;
 
     wait (watch_done);
     if (!clear_seen) fail("no clear seen after the datapath reset");
-    else if (low_clocks != 2) fail($sformatf("input ready low for %0d clocks in the clear", low_clocks));
+    else if (low_clocks != 2)
+      fail($sformatf("input ready low for %0d clocks in the clear", low_clocks));
     if (beat_held && env.board.cut_frames.size() == closing_before)
       fail("frame not closed with a closing beat after the datapath reset");
 
     run_traffic();
     check_delivery(1'b0);
-    if (env.board.delivered.size() == 0)
-      fail("no frame delivered after the datapath reset");
+    if (env.board.delivered.size() == 0) fail("no frame delivered after the datapath reset");
   endtask
 
   // hardware reset in mid-frame, then an access in the first cycle after it
@@ -508,8 +565,8 @@ module tb_top;
     begin
       longint start_clock = clock_count;
       env.apb.access(1'b1, TB_REG_CFG, expected, value, ok);
-      if (!ok) fail($sformatf("write in the first cycle after reset failed (%s)",
-                              env.apb.last_error));
+      if (!ok)
+        fail($sformatf("write in the first cycle after reset failed (%s)", env.apb.last_error));
       else if (clock_count - start_clock > 5)
         fail($sformatf("write after reset took %0d clocks", clock_count - start_clock));
     end
@@ -561,8 +618,7 @@ module tb_top;
 
     check_delivery(1'b1);
     foreach (env.board.delivered[d])
-      if (env.board.delivered[d] == frames[2])
-        fail("frame with 9 header bit errors delivered");
+      if (env.board.delivered[d] == frames[2]) fail("frame with 9 header bit errors delivered");
     check_bit_errors();
     env.regs.read_counter(CNT_HDR_FAIL, value, ok);
     if (!ok || value != 1) fail($sformatf("HDR_FAIL counter %0d, expected 1", value));
@@ -579,9 +635,17 @@ module tb_top;
         if (!(after_this && before_next)) continue;
         found++;
         if (event_words[e] != expected)
-          fail($sformatf("frame %0d (%0d flips): header event code %0d status %0d corrected %0d, model %0d %0d %0d",
-                         frames[i], flips[i], event_words[e] >> 12, (event_words[e] >> 4) & 7,
-                         event_words[e] & 15, expected >> 12, status, corrected));
+          fail($sformatf(
+               "frame %0d (%0d flips): header event code %0d status %0d corrected %0d, model %0d %0d %0d",
+               frames[i],
+               flips[i],
+               event_words[e] >> 12,
+               (event_words[e] >> 4) & 7,
+               event_words[e] & 15,
+               expected >> 12,
+               status,
+               corrected
+               ));
       end
       if (found != 1)
         fail($sformatf("frame %0d (%0d flips): %0d header events", frames[i], flips[i], found));
@@ -632,7 +696,8 @@ module tb_top;
     end
     env.monitor.ready_duty = 70;
     if (test_name.substr(0, 9) == "b2b_frames") env.monitor.stall_per_mille = 0;
-    env.monitor.stall_max = CLOCKS_PER_SAMPLE * ((1 << log2n) + guard_len(1 << log2n, guard_e'(guard)));
+    env.monitor.stall_max = CLOCKS_PER_SAMPLE *
+        ((1 << log2n) + guard_len(1 << log2n, guard_e'(guard)));
     env.monitor.stall_gap = 10 * env.monitor.stall_max;
     setup_channel(log2n, guard);
 
