@@ -302,8 +302,8 @@ the list.
      -
    * - e2e_256_64qam, e2e_256_one_ant, b2b_frames, b2b_frames_iter3
      - fail
-     - 64QAM bit error rates of 2.6e-2 (two antennas) and 1e-1 (one
-       antenna), growing towards the end of each frame. On the samples of
+     - 64QAM bit error rates of 2.6e-2 to 6.2e-2 with two antennas and
+       1e-1 with one, growing towards the end of each frame. On the samples of
        e2e_256_64qam the floating-point receiver makes 1 error in 10,512
        bits. An earlier design state passed the same runs with TIME_INTERP 0
    * - builds_1_1024_12
