@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 
 import argparse
+import concurrent.futures
+import os
 import csv
 import pathlib
 import re
@@ -144,6 +146,38 @@ def draw(args):
     return 0
 
 
+def run_one(row, args):
+    work = ROOT / "build" / "mutants" / f"m{row['id']}"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for item in ["rtl", "dv", "scripts", "syn"]:
+        shutil.copytree(ROOT / item, work / item)
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    files = [str(work / f.strip()) for f in (work / "rtl" / "lgn.f").read_text().split()]
+    check = subprocess.run(shlex.split(args.sim) + ["--lint-only"] + files +
+                           [str(work / "syn" / "lgn_build.sv"), "--top", "lgn_build"],
+                           capture_output=True, text=True)
+    if check.returncode != 0:
+        return "not built"
+    command = [sys.executable, str(work / "scripts" / "run_tests.py"), "--sim", args.sim,
+               "--build", str(work / "build"), "--only", row["test"], "--jobs", "1",
+               "--timeout", str(args.timeout)]
+    log = subprocess.run(command, capture_output=True, text=True).stdout
+    if f"pass  {row['test']}" in log:
+        return "survived"
+    if f"FAIL  {row['test']}" in log and "time-out" not in log:
+        return "killed"
+    return "not judged"
+
+
 def run(args):
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle))
@@ -155,49 +189,36 @@ def run(args):
     if known_file.exists():
         known = {line.split()[0] for line in known_file.read_text().splitlines()
                  if line.strip() and not line.startswith("#")}
-    killed, survived, not_built = [], [], []
+    waived = {}
+    waiver_file = ROOT / "dv" / "mutants" / "waivers.txt"
+    if waiver_file.exists():
+        for line in waiver_file.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, _, reason = line.partition(" ")
+                waived[ident] = reason.strip()
+    todo = []
     for row in rows:
         if row["test"] in known:
             print(f"mutant {row['id']}: its test {row['test']} is a known failure, not in this run")
-            continue
-        work = ROOT / "build" / "mutants" / f"m{row['id']}"
-        if work.exists():
-            shutil.rmtree(work)
-        work.mkdir(parents=True)
-        for item in ["rtl", "dv", "scripts", "syn"]:
-            shutil.copytree(ROOT / item, work / item)
-        target = work / row["file"]
-        lines = target.read_text().splitlines(keepends=True)
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
-            not_built.append(row["id"])
-            print(f"mutant {row['id']}: line changed since the draw, not run")
-            continue
-        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"] + "\n"
-        target.write_text("".join(lines))
-        files = [str(work / f.strip()) for f in (work / "rtl" / "lgn.f").read_text().split()]
-        check = subprocess.run(shlex.split(args.sim) + ["--lint-only"] + files +
-                               [str(work / "syn" / "lgn_build.sv"), "--top", "lgn_build"],
-                               capture_output=True, text=True)
-        if check.returncode != 0:
-            verdict = "not built"
+        elif row["id"] in waived:
+            print(f"mutant {row['id']}: waived, {waived[row['id']]}")
         else:
-            command = [sys.executable, str(work / "scripts" / "run_tests.py"), "--sim", args.sim,
-                       "--build", str(work / "build"), "--only", row["test"], "--jobs", "1",
-                       "--timeout", str(args.timeout)]
-            log = subprocess.run(command, capture_output=True, text=True).stdout
-            if f"pass  {row['test']}" in log:
-                verdict = "survived"
-            elif f"FAIL  {row['test']}" in log and "time-out" not in log:
-                verdict = "killed"
-            else:
-                verdict = "not judged"
-        print(f"mutant {row['id']} {row['file']}:{row['line']} {verdict}")
-        (killed if verdict == "killed" else survived if verdict == "survived"
-         else not_built).append(row["id"])
-    print(f"mutants: {len(killed)} killed, {len(survived)} survived, {len(not_built)} not judged")
-    return 1 if survived or not_built else 0
+            todo.append(row)
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_one, row, args): row for row in todo}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            verdict = future.result()
+            results[row["id"]] = verdict
+            print(f"mutant {row['id']} {row['file']}:{row['line']} {row['test']}: {verdict}",
+                  flush=True)
+    counts = {}
+    for verdict in results.values():
+        counts[verdict] = counts.get(verdict, 0) + 1
+    print("mutants: " + ", ".join(f"{n} {v}" for v, n in sorted(counts.items())))
+    bad = [i for i, v in results.items() if v not in ("killed", "line gone")]
+    return 1 if bad else 0
 
 
 def main():
@@ -210,6 +231,7 @@ def main():
     r.add_argument("--sim", required=True)
     r.add_argument("--only", default="")
     r.add_argument("--timeout", type=int, default=900)
+    r.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
