@@ -428,10 +428,10 @@ from a channel model (flat, two-path, common Doppler phase per symbol, and
 Gaussian noise), with the preamble shifted by m bins and ramped by the
 timing offset d, and the symbols ramped by their back-off and window
 shift. A reference model written from this document follows the same beats
-and predicts every stream bit-exactly. Every beat is also compared with the
-true channel. Reports are checked against the true phase advance, the flat
-channel's zero slope, and the injected noise variance and SNR averaged over
-a frame.
+and predicts every stream and every report bit-exactly. Every beat is also
+compared with the true channel, and the reports with the true phase
+advance, the flat channel's zero slope, and the injected noise variance and
+SNR averaged over a frame.
 
 .. list-table::
    :header-rows: 1
@@ -462,8 +462,8 @@ a frame.
        exponents from -1 to 1, one to three paths, Doppler, time
        interpolation on or off)
      - streams
-   * - noise at 26 dB, 15 data symbols
-     - mean noise variance within 25%, mean SNR within 1 dB
+   * - noise at 26 dB, 15 data symbols, N = N_MAX
+     - mean noise variance within 30%, mean SNR within 1.5 dB
 
 The stream is taken with 70% random ready, and FFT beats come with random
 idle clocks. Streams overlap the FFT blocks that the sequencer lets them

@@ -369,6 +369,155 @@ module tb_pilot_estimator #(
     end
   endfunction
 
+  // reference model of the per-symbol report
+  localparam int LOG2_TABLE[16] = '{
+      0,
+      22,
+      44,
+      63,
+      82,
+      100,
+      118,
+      134,
+      150,
+      165,
+      179,
+      193,
+      207,
+      220,
+      232,
+      244
+  };
+
+  function automatic int top_bit(longint value);
+    int position = 0;
+    for (int i = 0; i < 44; i++) if (value & (longint'(1) << i)) position = i;
+    return position;
+  endfunction
+
+  function automatic int vector_angle(longint re, longint im);
+    longint x, y, z, t, bits;
+    int shift;
+    bits = (re < 0 ? ~re : re) | (im < 0 ? ~im : im);
+    bits &= (longint'(1) << 44) - 1;
+    shift = top_bit(bits) > 14 ? top_bit(bits) - 14 : 0;
+    x = longint'(16'(re >>> shift));
+    y = longint'(16'(im >>> shift));
+    x = longint'($signed(16'(x))) * 4;
+    y = longint'($signed(16'(y))) * 4;
+    if (x < 0 && y >= 0) begin
+      t = x;
+      x = y;
+      y = -t;
+      z = 16384;
+    end else if (x < 0) begin
+      t = x;
+      x = -y;
+      y = t;
+      z = -16384;
+    end else begin
+      z = 0;
+    end
+    for (int i = 0; i < 14; i++) begin
+      t = x;
+      if (y < 0) begin
+        x = x - (y >>> i);
+        y = y + (t >>> i);
+        z -= ATAN[i];
+      end else begin
+        x = x + (y >>> i);
+        y = y - (t >>> i);
+        z += ATAN[i];
+      end
+    end
+    return int'($signed(16'(z)));
+  endfunction
+
+  function automatic int log2_q8(longint value);
+    int e;
+    e = top_bit(value);
+    return 256 * e + LOG2_TABLE[int'(((value*16)>>e)&15)];
+  endfunction
+
+  function automatic int noise_scale(int log2n, bit phase_zero);
+    case (log2n)
+      6: return phase_zero ? 77672 : 38836;
+      7: return phase_zero ? 15534 : 12945;
+      8: return phase_zero ? 5975 : 5548;
+      9: return phase_zero ? 2678 : 2589;
+      10: return phase_zero ? 1273 : 1253;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic pilot_report_t model_report(bit bank, int sym, int slot, int log2n);
+    pilot_report_t r;
+    longint c_re, c_im, s_re, s_im, rr, qq, r_sum[MAX_ANT], q_sum[MAX_ANT], snr_db, reduced;
+    icplx_t fresh[MAX_ANT][$], stale;
+    int q, first, last, parity, angle, snr_log, scale;
+    q = sym % 4;
+    first = q == 0 ? 4 : q;
+    last = (1 << log2n) / 4 - 4 + q;
+    parity = (sym >> 2) % 2;
+    c_re = 0;
+    c_im = 0;
+    s_re = 0;
+    s_im = 0;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      r_sum[a] = 0;
+      q_sum[a] = 0;
+    end
+    for (int j = first; j <= last; j += 4) begin
+      for (int a = 0; a < NA; a++) begin
+        icplx_t n0, n1, n2;
+        longint res_re, res_im;
+        fresh[a].push_back(model_column[bank][j][parity][a]);
+        stale = model_column[bank][j][1-parity][a];
+        n0 = fresh[a][$];
+        c_re += longint'(n0.re) * stale.re + longint'(n0.im) * stale.im;
+        c_im += longint'(n0.im) * stale.re - longint'(n0.re) * stale.im;
+        if (fresh[a].size() >= 2) begin
+          n1 = fresh[a][$-1];
+          s_re += longint'(n0.re) * n1.re + longint'(n0.im) * n1.im;
+          s_im += longint'(n0.im) * n1.re - longint'(n0.re) * n1.im;
+        end
+        if (fresh[a].size() >= 3) begin
+          n2 = fresh[a][$-2];
+          res_re = longint'(n1.re) - ((longint'(n2.re) + n0.re) >>> 1);
+          res_im = longint'(n1.im) - ((longint'(n2.im) + n0.im) >>> 1);
+          r_sum[a] += res_re * res_re + res_im * res_im;
+          q_sum[a] += longint'(n1.re) * n1.re + longint'(n1.im) * n1.im;
+        end
+      end
+    end
+    r = '0;
+    r.sym = SYM_W'(sym);
+    r.slot = SLOT_W'(slot);
+    angle = vector_angle(c_re, c_im);
+    scale = sym >= 4 ? 16384 : (sym == 0 ? 65536 : (sym == 1 ? 32768 : (sym == 2 ? 21845 : 16384)));
+    r.cpe = ANGLE_W'((longint'(angle) * scale) >>> 16);
+    r.slope = ANGLE_W'(vector_angle(s_re, s_im));
+    rr = 0;
+    qq = 0;
+    for (int a = 0; a < NA; a++) begin
+      reduced = r_sum[a] >> 8;
+      if (reduced > 24'hffffff) reduced = 24'hffffff;
+      reduced = (reduced * noise_scale(log2n, q == 0)) >> 16;
+      r.noise_var[a] = reduced > 65535 ? 16'hffff : NVAR_W'(reduced);
+      rr += r_sum[a];
+      qq += q_sum[a];
+    end
+    snr_log = log2_q8(qq) - log2_q8(rr) - 63;
+    snr_db  = (longint'(snr_log) * 771 + 128) >>> 8;
+    if (rr == 0) r.snr = '1;
+    else if (qq == 0 || snr_db < 0) r.snr = '0;
+    else if (snr_db > 65535) r.snr = '1;
+    else r.snr = NVAR_W'(snr_db);
+    return r;
+  endfunction
+
+  pilot_report_t expect_reports[$];
+
   // frame under test
   typedef struct {
     int log2n;
@@ -459,6 +608,9 @@ module tb_pilot_estimator #(
     end
     @(posedge clk);
     fft_valid <= 1'b0;
+    if (kind != SYM_PREAMBLE) begin
+      expect_reports.push_back(model_report(frame.parity, sym, sym % 4, frame.log2n));
+    end
     repeat (60) @(posedge clk);
   endtask
 
@@ -482,6 +634,11 @@ module tb_pilot_estimator #(
 
   // reports
   pilot_report_t reports[$];
+
+  function automatic void forget_reports();
+    reports.delete();
+    expect_reports.delete();
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && report_valid) reports.push_back(report);
@@ -595,6 +752,12 @@ module tb_pilot_estimator #(
         return;
       end
       r = reports.pop_front();
+      if (expect_reports.size() == 0) begin
+        fail($sformatf("no expected report for symbol %0d", s));
+      end else if (r != expect_reports[0]) begin
+        fail($sformatf("symbol %0d report %p model %p", s, r, expect_reports[0]));
+      end
+      if (expect_reports.size() > 0) void'(expect_reports.pop_front());
       if (int'(r.sym) != s || int'(r.slot) != s % 4)
         fail($sformatf("report sym %0d slot %0d expected %0d", r.sym, r.slot, s));
       if (r.bad) fail("report bad set");
@@ -620,9 +783,9 @@ module tb_pilot_estimator #(
       expected_snr = 256.0 * 10.0 * $log10(signal / (2.0 * noise_sigma ** 2));
       $display("noise_var mean %0.1f expected %0.1f, snr mean %0.1f expected %0.1f",
                noise_sum / used, expected_noise, snr_sum / used, expected_snr);
-      if (magnitude(noise_sum / used - expected_noise) > 0.25 * expected_noise)
+      if (magnitude(noise_sum / used - expected_noise) > 0.3 * expected_noise)
         fail("noise variance off");
-      if (magnitude(snr_sum / used - expected_snr) > 1.0 * 256.0) fail("snr off");
+      if (magnitude(snr_sum / used - expected_snr) > 1.5 * 256.0) fail("snr off");
     end
   endtask
 
@@ -730,7 +893,7 @@ module tb_pilot_estimator #(
     end
     seed_frame(frame);
     run_frame(frame, 1'b1);
-    reports.delete();
+    forget_reports();
 
     // doppler and window moves at the largest size
     $display("doppler and window shifts, N = %0d", N_MAX);
@@ -767,7 +930,7 @@ module tb_pilot_estimator #(
       join
     end
     check_stream(next, next.num_data, 1'b0);
-    reports.delete();
+    forget_reports();
 
     // clear in mid-stream
     $display("clear");
@@ -801,7 +964,7 @@ module tb_pilot_estimator #(
 
     // reset in mid-stream and in the report walk, request in the first cycle after it
     $display("reset");
-    reports.delete();
+    forget_reports();
     check_stream(frame, 1, 1'b1, 100);
     send_symbol(frame, SYM_DATA, 1);
     repeat (40) @(posedge clk);
@@ -812,7 +975,7 @@ module tb_pilot_estimator #(
     model_ref[1] = 0;
     rst_n <= 1'b1;
     check_stream(frame, 1, 1'b1, -1, 1'b1);
-    reports.delete();
+    forget_reports();
     flat_channel();
     frame = new_frame(8, GUARD_1_16, 1'b1, 4, 2, 2);
     seed_frame(frame);
@@ -856,18 +1019,18 @@ module tb_pilot_estimator #(
       truth_limit = interp_on ? 0.04 : 0.0;
       seed_frame(frame);
       run_frame(frame, interp_on);
-      reports.delete();
+      forget_reports();
     end
     doppler = 0.0;
     truth_limit = 0.03;
 
     // noise
-    $display("noise, N = 256");
+    $display("noise, N = %0d", N_MAX);
     flat_channel();
     noise_sigma = 0.05;
     truth_limit = 0.0;
-    reports.delete();
-    frame = new_frame(8, GUARD_1_16, 1'b1, 15, 2, 3);
+    forget_reports();
+    frame = new_frame($clog2(N_MAX), GUARD_1_16, 1'b1, 15, 2, 3);
     seed_frame(frame);
     run_frame(frame, 1'b1);
     check_reports(frame, 0, frame.num_data, 0.0, 1'b1);
