@@ -302,10 +302,10 @@ the list.
      -
    * - e2e_256_64qam, e2e_256_one_ant, b2b_frames, b2b_frames_iter3
      - fail
-     - 64QAM bit error rates of 2.6e-2 to 6.2e-2 with two antennas and
-       1e-1 with one, growing towards the end of each frame. On the samples of
-       e2e_256_64qam the floating-point receiver makes 1 error in 10,512
-       bits. An earlier design state passed the same runs with TIME_INTERP 0
+     - 64QAM bit errors above the limit. On the same ADC samples the
+       receiver and the floating-point receiver make 45 and 1 errors in
+       10,512 bits (e2e_256_64qam), 373 and 16 in 4,200 (e2e_256_one_ant)
+       and 123 and 0 in 2,100 (b2b_frames)
    * - builds_1_1024_12
      - fail
      - 2 bit errors in 1,400 16QAM bits with one antenna (limit 1e-3)
