@@ -35,7 +35,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(LINT_SLANG) -f $(RTL_F) $(WRAP) --top $(WRAP_TOP) $(call build_params,$*)
 
 test: tools-check
-	python3 scripts/run_tests.py --sim "$(SIM)" --build $(BUILD)/test $(if $(ONLY),--only $(ONLY))
+	python3 scripts/run_tests.py --sim "$(SIM)" --sim-random "$(SIM_RANDOM)" --build $(BUILD)/test $(if $(ONLY),--only $(ONLY))
 
 elab: tools-check $(addprefix elab-,$(BUILDS))
 	@echo "elab: $(words $(BUILDS)) builds clean"

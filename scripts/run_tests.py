@@ -79,7 +79,7 @@ def known_failures():
     return known
 
 
-def run_one(test, sim, build, timeout):
+def run_one(test, sim, random_flags, build, timeout):
     out = build / test["name"]
     out.mkdir(parents=True, exist_ok=True)
     log = out / "sim.log"
@@ -97,7 +97,10 @@ def run_one(test, sim, build, timeout):
                 return test, False, "prepare step failed", time.time() - start
         command = shlex.split(sim) + ["-f", str(rtl), "-f", str(tbf)]
         command += [str(path) for path in test["dpi"]]
-        command += ["--top", test["top"], "--seed", str(test["seed"])] + test["args"]
+        args = [a for a in test["args"] if a != "+random_init"]
+        if "+random_init" in test["args"]:
+            args += shlex.split(random_flags) + ["+random_init"]
+        command += ["--top", test["top"], "--seed", str(test["seed"])] + args
         handle.write(" ".join(command) + "\n")
         handle.flush()
         try:
@@ -119,6 +122,7 @@ def run_one(test, sim, build, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
+    parser.add_argument("--sim-random", default="")
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
@@ -135,7 +139,8 @@ def main():
 
     passed, failed, known_failed, fixed = [], [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, t, args.sim, build, args.timeout) for t in tests]
+        jobs = [pool.submit(run_one, t, args.sim, args.sim_random, build, args.timeout)
+                for t in tests]
         for job in concurrent.futures.as_completed(jobs):
             test, ok, why, seconds = job.result()
             name = test["name"]

@@ -125,7 +125,11 @@ module tb_top;
     if (!ok) fail($sformatf("configuration write failed (%s)", env.apb.last_error));
   endtask
 
+  // a falling edge after time 0 applies the asynchronous reset before the first clock, as
+  // the level does in silicon; a random start state would otherwise show until that clock
   task automatic reset_dut();
+    ctl.rst_n = 1'b1;
+    #1ps;
     ctl.rst_n = 1'b0;
     repeat (20) @(posedge clk);
     ctl.rst_n <= 1'b1;
