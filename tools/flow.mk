@@ -1,6 +1,6 @@
 # tool commands for the flow; every other file names the step, not the tool
 
-SIM            := poppy sim
+SIM            := poppy sim --stop-after-errors 200
 SIM_VERSION    := poppy --version
 SIM_RANDOM     := --two-state=random:1 --two-state-module lgn_cofdm_rx
 
