@@ -22,7 +22,7 @@ module lgn_xcorr
     output burst_req_t        burst_req,
     input  logic              burst_valid,
     output logic              burst_ready,
-    // only the sample, the end flag and the destination are used from a beat
+    // only the sample, tag, first and last flags and the destination are used from a beat
     /* verilator lint_off UNUSEDSIGNAL */
     input  burst_beat_t       burst
     /* verilator lint_on UNUSEDSIGNAL */
@@ -31,15 +31,19 @@ module lgn_xcorr
   localparam int unsigned NA = CFG.num_ant;
   localparam int unsigned IN_W = CFG.in_w;
   localparam int unsigned REF_LEN = 64;
-  localparam int unsigned CORR_W = IN_W + 7;
+  localparam int unsigned X_W = (IN_W < 16) ? IN_W + 1 : 16;
+  localparam int unsigned Y_W = IN_W + 4;
+  localparam int unsigned PROD_W = X_W + 17;
+  localparam int unsigned CORR_W = Y_W + 7;
   localparam int unsigned TRUNC = (CORR_W > 18) ? CORR_W - 18 : 0;
   localparam int unsigned TR_W = CORR_W - TRUNC;
   localparam int unsigned POW_W = 2 * TR_W;
   localparam int unsigned COMB_W = POW_W + 1;
-  localparam int unsigned ENERGY_W = 2 * IN_W + 12;
+  localparam int unsigned ENERGY_W = 2 * Y_W + 11;
   localparam int unsigned CMP_W = 64;
   localparam int unsigned CAND_W = 8;
   localparam int unsigned BEAT_W = 10;
+  localparam int unsigned DRAIN_CLOCKS = 8;
   localparam int unsigned OK_FACTOR = 12;
   localparam int signed OFFSET_MIN = -(1 <<< (SHIFT_W - 1));
   localparam int signed OFFSET_MAX = (1 <<< (SHIFT_W - 1)) - 1;
@@ -67,7 +71,7 @@ module lgn_xcorr
 
   state_e state;
   pass_e pass;
-  logic [2:0] drain_count;
+  logic [3:0] drain_count;
   xcorr_req_t req_q;
   logic [CAND_W-1:0] cand_count;
   logic signed [SHIFT_W-1:0] first_offset;
@@ -90,7 +94,7 @@ module lgn_xcorr
     cand_req      = (window == '0) ? CAND_W'(1) : window;
     n_len         = 1 <<< req.ctx.log2n;
     guard_samples = n_len >>> (2 + int'(req.ctx.guard));
-    offset_start  = (guard_samples >>> 1) - (n_len >>> 6) - (int'(cand_req) >>> 1);
+    offset_start  = (guard_samples >>> 1) - (int'(cand_req) >>> 1);
     if (offset_start < OFFSET_MIN) offset_start = OFFSET_MIN;
     if (offset_start > OFFSET_MAX + 1 - int'(cand_req))
       offset_start = OFFSET_MAX + 1 - int'(cand_req);
@@ -167,7 +171,7 @@ module lgn_xcorr
         end
         S_DRAIN: begin
           drain_count <= drain_count + 1'b1;
-          if (drain_count == 3'd5) begin
+          if (drain_count == 4'(DRAIN_CLOCKS)) begin
             if (pass == PASS_STORE) begin
               pass  <= PASS_PEAK;
               state <= S_REQ;
@@ -204,15 +208,92 @@ module lgn_xcorr
     burst_req.dest    = DEST_XCORR;
   end
 
+  // gain tag compensation against the first beat of the pass
+  logic [ 3:0] tag_shift;
+  logic [15:0] tag_mantissa;
+  logic [ 3:0] ref_shift;
+
+  lgn_fft_gain_rom u_gain_rom (
+      .code    (burst.tag),
+      .shift   (tag_shift),
+      .mantissa(tag_mantissa)
+  );
+
+  logic comp1_valid;
+  logic signed [X_W-1:0] comp1_re;
+  logic signed [X_W-1:0] comp1_im;
+  logic [15:0] comp1_mantissa;
+  logic [3:0] comp1_shift;
+  logic [3:0] comp1_ref;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comp1_valid <= 1'b0;
+      ref_shift   <= '0;
+    end else begin
+      comp1_valid <= !clear && beat_take;
+      if (beat_take && burst.first) ref_shift <= tag_shift;
+    end
+  end
+
+  // the rotator can carry a full-scale corner past IN_W bits, so one more bit is kept
+  always_ff @(posedge clk) begin
+    comp1_re       <= X_W'(burst.sample.re);
+    comp1_im       <= X_W'(burst.sample.im);
+    comp1_mantissa <= tag_mantissa;
+    comp1_shift    <= tag_shift;
+    comp1_ref      <= (beat_take && burst.first) ? tag_shift : ref_shift;
+  end
+
+  logic comp2_valid;
+  logic signed [PROD_W-1:0] comp2_re;
+  logic signed [PROD_W-1:0] comp2_im;
+  logic [4:0] comp2_shift;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comp2_valid <= 1'b0;
+    end else begin
+      comp2_valid <= !clear && comp1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    comp2_re    <= PROD_W'(comp1_re * $signed({1'b0, comp1_mantissa}));
+    comp2_im    <= PROD_W'(comp1_im * $signed({1'b0, comp1_mantissa}));
+    comp2_shift <= 5'd15 + 5'(comp1_shift) - 5'(comp1_ref);
+  end
+
+  function automatic logic signed [Y_W-1:0] round_saturate(logic signed [PROD_W-1:0] value,
+                                                           logic [4:0] shift);
+    logic signed [PROD_W:0] rounded;
+    rounded = ((PROD_W + 1)'(value) + ((PROD_W + 1)'(1) <<< (shift - 1'b1))) >>> shift;
+    if (rounded > (PROD_W + 1)'((1 <<< (Y_W - 1)) - 1)) return {1'b0, {(Y_W - 1) {1'b1}}};
+    if (rounded < -(PROD_W + 1)'(1 <<< (Y_W - 1))) return {1'b1, {(Y_W - 1) {1'b0}}};
+    return Y_W'(rounded);
+  endfunction
+
+  logic corr_take;
+  logic signed [Y_W-1:0] x_re;
+  logic signed [Y_W-1:0] x_im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_take <= 1'b0;
+    end else begin
+      corr_take <= !clear && comp2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    x_re <= round_saturate(comp2_re, comp2_shift);
+    x_im <= round_saturate(comp2_im, comp2_shift);
+  end
+
   // transposed sign correlator
-  logic signed [IN_W-1:0] x_re;
-  logic signed [IN_W-1:0] x_im;
   corr_t partial[REF_LEN-1];
   corr_t tap_term[REF_LEN];
   logic signed [BEAT_W:0] beat_index;
-
-  assign x_re = IN_W'(burst.sample.re);
-  assign x_im = IN_W'(burst.sample.im);
 
   // the four sign combinations are shared by every tap
   logic signed [CORR_W-1:0] sum_ri;
@@ -247,7 +328,7 @@ module lgn_xcorr
   end
 
   always_ff @(posedge clk) begin
-    if (beat_take) begin
+    if (corr_take) begin
       partial[0] <= tap_term[0];
       for (int k = 1; k < REF_LEN - 1; k++) begin
         partial[k].re <= partial[k-1].re + tap_term[k].re;
@@ -259,9 +340,9 @@ module lgn_xcorr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_index <= '0;
-    end else if (clear || (state != S_RUN)) begin
+    end else if (clear || (state == S_IDLE) || (state == S_REQ)) begin
       beat_index <= -$signed({1'b0, lead});
-    end else if (beat_take) begin
+    end else if (corr_take) begin
       beat_index <= beat_index + 1'b1;
     end
   end
@@ -271,7 +352,7 @@ module lgn_xcorr
   logic energy_c1;
   corr_t corr_c1;
   logic [CAND_W-1:0] index_c1;
-  logic [2*IN_W:0] beat_energy;
+  logic [2*Y_W:0] beat_energy;
   logic cand_now;
 
   localparam logic signed [BEAT_W:0] FILL_BEATS = (BEAT_W + 1)'(REF_LEN - 1);
@@ -286,8 +367,8 @@ module lgn_xcorr
       valid_c1  <= 1'b0;
       energy_c1 <= 1'b0;
     end else begin
-      valid_c1  <= !clear && beat_take && cand_now;
-      energy_c1 <= !clear && beat_take && (pass != PASS_FIRST);
+      valid_c1  <= !clear && corr_take && cand_now;
+      energy_c1 <= !clear && corr_take && (pass != PASS_FIRST);
     end
   end
 
@@ -295,7 +376,7 @@ module lgn_xcorr
     corr_c1.re  <= partial[REF_LEN-2].re + tap_term[REF_LEN-1].re;
     corr_c1.im  <= partial[REF_LEN-2].im + tap_term[REF_LEN-1].im;
     index_c1    <= CAND_W'(beat_index - FILL_BEATS);
-    beat_energy <= (2 * IN_W + 1)'(x_re * x_re) + (2 * IN_W + 1)'(x_im * x_im);
+    beat_energy <= (2 * Y_W + 1)'(x_re * x_re) + (2 * Y_W + 1)'(x_im * x_im);
   end
 
   // c2: squares

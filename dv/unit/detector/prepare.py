@@ -240,7 +240,7 @@ def xcorr_model(streams, index_base, position, log2n, guard_code, window, thresh
     n = 1 << log2n
     cand = max(1, window)
     guard = n >> (2 + guard_code)
-    d0 = (guard >> 1) - (n >> 6) - (cand >> 1)
+    d0 = (guard >> 1) - (cand >> 1)
     d0 = max(-128, min(d0, 128 - cand))
     span = cand + REF_LEN - 1
     log2len = 6 if span <= 64 else 7 if span <= 128 else 8 if span <= 256 else 9
@@ -248,7 +248,7 @@ def xcorr_model(streams, index_base, position, log2n, guard_code, window, thresh
     lead = length - span
     start = position + d0 - lead - index_base
     sr, si = reference_signs(log2n)
-    corr_w = in_w + 7
+    corr_w = in_w + 11
     trunc = max(0, corr_w - 18)
     combined = np.zeros(cand, dtype=object)
     energy = 0
