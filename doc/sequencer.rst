@@ -66,8 +66,10 @@ Acquisition
 
 A detection is stale when its samples are no longer buffered (its position
 plus the buffer depth, less N and a margin of 64 samples, has been passed by
-the write index), or when it lies before the end of the last frame whose
-header was good. Stale detections are dropped from the queue in any state.
+the write index), or when it lies more than N/8 before the end of the last
+frame whose header was good (N of the search size). The coarse position of a
+preamble that directly follows a frame can fall a few samples before that
+frame's end, and the margin keeps such a detection. Stale detections are dropped from the queue in any state.
 Other detections wait in the queue while a candidate or frame is in flight
 and are taken in order once the timeline is idle, so a preamble that follows
 a rejected candidate, a failed header or a short frame is still found while
@@ -108,7 +110,10 @@ pending until the signaling symbol's last sample has arrived. Steps are
 enabled freely while the timeline is idle and nothing waits. During data
 symbols a step is enabled for the single sample pair at the start of each
 guard interval, u(s) - G for s = 1 to L. The AGC's gain tags make such a
-step invisible to the FFT.
+step invisible to the FFT. The top level also holds the AGC while the
+preamble detector reports a run in progress (its ``busy`` output), which
+covers the time from a plateau's first sample to the detection's arrival in
+the queue.
 
 Pass scheduling
 ---------------
@@ -129,6 +134,9 @@ a queue of four in job order, and are processed from its head in that order.
   asks for erasures.
 * The slot is freed when the final pass reports done. Symbols at or past a
   cut are freed without a pass once their FFT is done.
+* The descriptor sent with a pass of a cut frame carries the last
+  transformed symbol in place of L, so the pilot estimator does not
+  interpolate towards symbols that were never transformed.
 
 A frame that was cut is closed once none of its symbols is left to run and
 every data symbol already handed to the pass pipeline has reached the

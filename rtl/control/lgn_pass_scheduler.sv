@@ -315,6 +315,10 @@ module lgn_pass_scheduler
     pass.frame_start = head_is_data && (head_sym == SYM_W'(1));
     pass.frame_end   = head_final_sym && !cut_known[head_parity];
     pass.desc        = head_desc;
+    // a cut frame ends at its last transformed symbol for the estimator too
+    if (head_is_data && len_known[head_parity]) begin
+      pass.desc.ctx.num_data = head_last;
+    end
   end
 
   assign pass_valid = (state == P_ISSUE);
