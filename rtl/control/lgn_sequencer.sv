@@ -178,6 +178,7 @@ module lgn_sequencer
   logic                         job_samples_lost;
   logic                         det_stale;
   logic                         det_too_old;
+  logic         [   SIDX_W-1:0] stale_margin;
 
   // scheduler hand-over
   logic                         push_valid;
@@ -265,7 +266,11 @@ module lgn_sequencer
       last_sidx,
       det.position + SIDX_W'(DEPTH) - (SIDX_W'(1) << active_log2n) - SIDX_W'(OVERRUN_MARGIN)
   );
-  assign det_stale = det_too_old || (after_header && !after_or_at(det.position, frame_stop));
+  // a coarse position can fall a little before the frame end it follows, so allow N/8
+  assign stale_margin = (SIDX_W'(1) << active_log2n) >> 3;
+  assign det_stale = det_too_old || (after_header && !after_or_at(
+      det.position + stale_margin, frame_stop
+  ));
 
   // slot allocation, lowest free first
   always_comb begin
