@@ -15,7 +15,9 @@ code that was in effect at the converter when it was taken.
 The sequencer decides when a step may be taken. No step is taken while
 ``freeze`` is high, and steps are taken only in clocks where ``step_enable`` is
 high. A decision that cannot be taken stays pending and is replaced by the
-result of every newer window.
+result of every newer window. At the top level ``freeze`` is the sequencer's
+freeze ORed with the preamble detector's ``busy``, so attack and decay steps
+alike wait while a detector run is in progress.
 
 Ports
 -----

@@ -21,6 +21,7 @@ module lgn_preamble_detector
     input pair_t tap_half,
     input pair_t tap_full,
     input logic [SIDX_W-1:0] tap_sidx,
+    output logic busy,
     output logic det_valid,
     input logic det_ready,
     output detect_t det,
@@ -81,18 +82,19 @@ module lgn_preamble_detector
   logic                      in_run;
   logic        [ SIDX_W-1:0] run_start;
   logic        [  RUN_W-1:0] run_len;
-  logic                      run_blank;
   logic signed [  SUM_W-1:0] run_re;
   logic signed [  SUM_W-1:0] run_im;
   logic        [LOG2N_W-1:0] log2n_q;
   logic                      active;
   logic                      run_end;
   logic        [  RUN_W-1:0] plateau_min;
+  logic        [  RUN_W-1:0] hold_limit;
+  logic                      det_pending;
 
   assign active = metric_above && metric_full && enable;
   assign plateau_min = (cfg.plateau_min == '0) ? RUN_W'(1) : RUN_W'(cfg.plateau_min);
-  assign run_end     = metric_valid && !active && in_run && enable && !run_blank &&
-      !metric_blank && !blank && (run_len >= plateau_min);
+  assign run_end     = metric_valid && !active && !metric_blank && in_run && enable &&
+      (run_len >= plateau_min);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,29 +109,26 @@ module lgn_preamble_detector
       in_run    <= 1'b0;
       run_start <= '0;
       run_len   <= '0;
-      run_blank <= 1'b0;
       run_re    <= '0;
       run_im    <= '0;
     end else if (clear || !enable || (log2n != log2n_q)) begin
-      in_run    <= 1'b0;
-      run_len   <= '0;
-      run_blank <= 1'b0;
-      run_re    <= '0;
-      run_im    <= '0;
+      in_run  <= 1'b0;
+      run_len <= '0;
+      run_re  <= '0;
+      run_im  <= '0;
     end else if (metric_valid) begin
-      if (active) begin
+      // a blanked sample drops the run, and the next clean one above the threshold starts anew
+      if (active && !metric_blank) begin
         if (!in_run) begin
           in_run    <= 1'b1;
           run_start <= metric_sidx;
           run_len   <= RUN_W'(1);
-          run_blank <= metric_blank;
           run_re    <= SUM_W'(metric_re);
           run_im    <= SUM_W'(metric_im);
         end else begin
           if (run_len != '1) run_len <= run_len + 1'b1;
-          run_blank <= run_blank || metric_blank;
-          run_re    <= run_re + SUM_W'(metric_re);
-          run_im    <= run_im + SUM_W'(metric_im);
+          run_re <= run_re + SUM_W'(metric_re);
+          run_im <= run_im + SUM_W'(metric_im);
         end
       end else begin
         in_run <= 1'b0;
@@ -214,6 +213,23 @@ module lgn_preamble_detector
 
   assign vec_out.position = vec_out_position;
 
+  // agc hold: a run shorter than 2N, then its detection until it reaches the fifo
+  assign hold_limit = RUN_W'(1) << (log2n + 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_pending <= 1'b0;
+    end else if (clear) begin
+      det_pending <= 1'b0;
+    end else if (run_end) begin
+      det_pending <= 1'b1;
+    end else if (vec_out_valid) begin
+      det_pending <= 1'b0;
+    end
+  end
+
+  assign busy = (in_run && (run_len < hold_limit)) || det_pending;
+
   // detections wait here for the sequencer, a detection into a full fifo is dropped
   logic fifo_full;
 
@@ -262,7 +278,7 @@ module lgn_preamble_detector
   // the reset in disable iff is not a synchronous use of rst_n
   /* verilator lint_off SYNCASYNCNET */
   a_no_detect_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) run_end |-> enable && !run_blank);
+  assert property (@(posedge clk) disable iff (!rst_n) run_end |-> enable && !metric_blank);
   c_detection_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) vec_out_valid && fifo_full);
   a_run_counted :

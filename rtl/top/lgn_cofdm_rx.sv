@@ -111,6 +111,7 @@ module lgn_cofdm_rx
   // agc, one loop per antenna
   logic                       agc_freeze;
   logic                       agc_step_enable;
+  logic                       det_busy;
   logic  [NA-1:0]             agc_blank;
   logic  [NA-1:0][GAIN_W-1:0] agc_tag;
   pair_t                      pair_tagged;
@@ -126,7 +127,7 @@ module lgn_cofdm_rx
         .cfg         (rx_cfg.agc),
         .sample_valid(pair_valid),
         .sample      (pair_raw.sample[a]),
-        .freeze      (agc_freeze),
+        .freeze      (agc_freeze || det_busy),
         .step_enable (agc_step_enable),
         .gain_code   (gain_code[a]),
         .gain_update (gain_update[a]),
@@ -249,6 +250,7 @@ module lgn_cofdm_rx
       .tap_half       (tap_half),
       .tap_full       (tap_full),
       .tap_sidx       (tap_sidx),
+      .busy           (det_busy),
       .det_valid      (det_valid),
       .det_ready      (det_ready),
       .det            (det),

@@ -190,7 +190,6 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
     detections = []
     in_run = False
     run_start = run_len = 0
-    run_blank = False
     run_re = run_im = 0
     for i in range(total):
         above = False
@@ -201,18 +200,18 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
             e1, e2 = int(r1[i]) >> shift, int(r2[i]) >> shift
             power = pr * pr + pi * pi
             above = e1 != 0 and e2 != 0 and (power << 16) >= thr_sq * e1 * e2
-        if above:
+        if mark[i]:
+            in_run = False
+        elif above:
             if not in_run:
                 in_run, run_start, run_len = True, base + i, 1
-                run_blank = bool(mark[i])
                 run_re, run_im = int(p_re[i]), int(p_im[i])
             else:
                 run_len = min(run_len + 1, run_max)
-                run_blank = run_blank or bool(mark[i])
                 run_re += int(p_re[i])
                 run_im += int(p_im[i])
         else:
-            if in_run and not run_blank and not mark[i] and run_len >= plateau:
+            if in_run and run_len >= plateau:
                 centre = run_start + ((run_len - 1) >> 1)
                 position = (centre - (n - 1) + (n >> 6)) % (1 << 32)
                 magnitude = (run_re if run_re >= 0 else ~run_re) | (run_im if run_im >= 0 else ~run_im)

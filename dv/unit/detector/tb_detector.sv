@@ -25,6 +25,7 @@ module tb_detector;
   pair_t                     tap_half;
   pair_t                     tap_full;
   logic        [ SIDX_W-1:0] tap_sidx;
+  logic                      busy;
   logic                      det_valid;
   logic                      det_ready;
   detect_t                   det;
@@ -55,6 +56,7 @@ module tb_detector;
       .tap_half       (tap_half),
       .tap_full       (tap_full),
       .tap_sidx       (tap_sidx),
+      .busy           (busy),
       .det_valid      (det_valid),
       .det_ready      (det_ready),
       .det            (det),
@@ -129,6 +131,17 @@ module tb_detector;
   detect_t got_q[$];
   int ready_duty = 70;
   bit hold_ready = 1'b0;
+
+  // the agc hold covers every detection up to the clock it reaches the fifo output
+  logic busy_q;
+  logic det_valid_q;
+
+  always @(posedge clk) begin
+    busy_q      <= busy;
+    det_valid_q <= det_valid;
+    if (rst_n && !clear && det_valid && !det_valid_q && !busy_q)
+      fail("detection presented without the agc hold in the clock before");
+  end
 
   always @(posedge clk) begin
     if (rst_n && det_valid && det_ready) got_q.push_back(det);
