@@ -42,19 +42,19 @@ First review
        window start relative to the anchor is zero and the integer offset is
        a pure bin shift. The seed is read at bin k + m and rotated by the
        ramp of the timing refinement (Pilot estimator).
-     - not run yet
+     - pilot estimator testbench (seeding with m = 2 and -4 and several timing offsets), passes; top level not run yet
    * - The NCO phase taken as frequency times absolute index steps on every
        tracking update.
      - high
      - Phase anchor (index, phase) advanced at the old frequency before each
        tracking change (Frequency recovery).
-     - not run yet
+     - frequency recovery testbench (three tracking updates, no phase step at the derotator output), passes
    * - A timing-window move breaks time interpolation (20 ppm at N = 1024).
      - medium
      - Cumulative window shift in each job and slot descriptor, stored
        pilots rotated by the matching ramp (Pilot estimator). The sequencer
        does not move the window yet, so the shift is always zero.
-     - not run yet
+     - pilot estimator testbench (window shifts of 0, +1 and -2 samples), passes
    * - Configuration sampled while the old frame is still in flight runs the
        old frame's last symbols at the new size.
      - high
@@ -80,16 +80,16 @@ First review
      - Two pilot-memory banks chosen by frame parity. The sequencer starts a
        frame only when no symbol of the frame with the same parity is still
        queued (Sequencer, Acquisition).
-     - not run yet
+     - pilot estimator testbench (a frame's tail streamed while the next frame is seeded), passes
    * - FFT reads at 5/8 of the sample-buffer port leave 4% margin.
      - high
      - Two sample pairs per sample-buffer word, bursts at one sample per
        clock from half the accesses (Sample buffer).
-     - not run yet
+     - sample buffer testbench (bursts of 256 to 1,024 beats at one per clock with writes at the full input rate), passes
    * - A buffer of 4 x N_MAX is marginal for N_MAX = 256.
      - medium
      - Depth 4 x N_MAX and at least 2,048 sample pairs (Sample buffer).
-     - not run yet
+     - sample buffer testbench at N_MAX = 256 (depth 2,048), passes
 
 Second review
 -------------
@@ -135,11 +135,11 @@ Second review
      - high
      - Each antenna's sample and estimate are scaled by the inverse of its
        noise standard deviation before MRC (Pass pipeline).
-     - pass pipeline testbench (unequal noise)
+     - pass pipeline testbench (unequal noise: combined MER 20.2 to 20.5 dB against 20.41 dB), passes
    * - A datapath reset permanently misaligns antenna streams that arrive
        with a skew.
      - medium
      - The input pairing keeps the relative sample count of the streams
        across the reset and discards samples of the stream that is behind
        until the indices match (Interface).
-     - input pairing testbench (clear with a skew)
+     - input pairing testbench (clear with a skew), passes
