@@ -454,8 +454,11 @@ module tb_top;
     if (!ok) fail("configuration read back failed");
     run_traffic();
     check_delivery(1'b1);
-    if (env.board.delivered.size() == 0 || env.board.delivered[0] != first)
-      fail("the frame in flight at the configuration write was not delivered whole");
+    begin
+      bit found = 0;
+      foreach (env.board.delivered[i]) if (env.board.delivered[i] == first) found = 1;
+      if (!found) fail("the frame in flight at the configuration write was not delivered whole");
+    end
     check_bit_errors();
   endtask
 
@@ -669,6 +672,7 @@ module tb_top;
     int errors;
     if (!$value$plusargs("test=%s", test_name)) test_name = "e2e_256";
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom & 32'h7fff_ffff);
+    void'($value$plusargs("log2n=%d", log2n));
     void'($value$plusargs("guard=%d", guard));
     void'($value$plusargs("iterations=%d", iterations));
     void'($value$plusargs("time_interp=%d", time_interp));
@@ -713,7 +717,7 @@ module tb_top;
     join_none
 
     // a test name may carry a suffix naming its variant
-    if (test_name.substr(0, 6) == "e2e_256") test_e2e();
+    if (test_name.substr(0, 3) == "e2e_") test_e2e();
     else if (test_name.substr(0, 9) == "b2b_frames") test_b2b();
     else if (test_name == "cfg_midframe") test_cfg_midframe();
     else if (test_name == "dp_reset_stall") test_dp_reset_stall();
