@@ -109,13 +109,9 @@ module lgn_preamble_detector
       in_run    <= 1'b0;
       run_start <= '0;
       run_len   <= '0;
-      run_re    <= '0;
-      run_im    <= '0;
     end else if (clear || !enable || (log2n != log2n_q)) begin
       in_run  <= 1'b0;
       run_len <= '0;
-      run_re  <= '0;
-      run_im  <= '0;
     end else if (metric_valid) begin
       // a blanked sample drops the run, and the next clean one above the threshold starts anew
       if (active && !metric_blank) begin
@@ -123,15 +119,71 @@ module lgn_preamble_detector
           in_run    <= 1'b1;
           run_start <= metric_sidx;
           run_len   <= RUN_W'(1);
-          run_re    <= SUM_W'(metric_re);
-          run_im    <= SUM_W'(metric_im);
         end else begin
           if (run_len != '1) run_len <= run_len + 1'b1;
-          run_re <= run_re + SUM_W'(metric_re);
-          run_im <= run_im + SUM_W'(metric_im);
         end
       end else begin
         in_run <= 1'b0;
+      end
+    end
+  end
+
+  // fractional cfo from the strongest sample of the run
+  typedef struct packed {
+    logic                    first;
+    logic signed [ACC_W-1:0] re;
+    logic signed [ACC_W-1:0] im;
+  } peak_cand_t;
+
+  logic                   cand_valid;
+  logic                   mag_valid;
+  peak_cand_t             cand;
+  peak_cand_t             mag_cand;
+  logic       [ACC_W-1:0] abs_re;
+  logic       [ACC_W-1:0] abs_im;
+  logic       [  ACC_W:0] cand_mag;
+  logic       [  ACC_W:0] peak_mag;
+
+  // The magnitude is |re| + |im|, which orders the samples of one run like |P| because the
+  // angle of P barely moves along a run. The three stages finish before the next tap set.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid <= 1'b0;
+      mag_valid  <= 1'b0;
+      cand       <= '0;
+      mag_cand   <= '0;
+      abs_re     <= '0;
+      abs_im     <= '0;
+      cand_mag   <= '0;
+      peak_mag   <= '0;
+      run_re     <= '0;
+      run_im     <= '0;
+    end else if (clear || !enable || (log2n != log2n_q)) begin
+      cand_valid <= 1'b0;
+      mag_valid  <= 1'b0;
+      peak_mag   <= '0;
+      run_re     <= '0;
+      run_im     <= '0;
+    end else begin
+      cand_valid <= metric_valid && active && !metric_blank;
+      if (metric_valid) begin
+        cand.first <= !in_run;
+        cand.re    <= metric_re;
+        cand.im    <= metric_im;
+        abs_re     <= metric_re[ACC_W-1] ? -metric_re : metric_re;
+        abs_im     <= metric_im[ACC_W-1] ? -metric_im : metric_im;
+      end
+
+      mag_valid <= cand_valid;
+      if (cand_valid) begin
+        mag_cand <= cand;
+        cand_mag <= {1'b0, abs_re} + {1'b0, abs_im};
+      end
+
+      if (mag_valid && (mag_cand.first || cand_mag > peak_mag)) begin
+        peak_mag <= cand_mag;
+        run_re   <= SUM_W'(mag_cand.re);
+        run_im   <= SUM_W'(mag_cand.im);
       end
     end
   end
@@ -146,7 +198,7 @@ module lgn_preamble_detector
   assign centre   = run_start + SIDX_W'(half_len);
   assign position = centre - ((SIDX_W'(1) << log2n) - 1'b1) + ((SIDX_W'(1) << log2n) >> 6);
 
-  // run sum scaled to the vectoring width
+  // run peak scaled to the vectoring width
   logic                          norm_valid;
   logic        [     SIDX_W-1:0] norm_position;
   logic signed [      SUM_W-1:0] norm_re;
@@ -190,7 +242,7 @@ module lgn_preamble_detector
     vec_in_position <= norm_position;
   end
 
-  // fractional cfo from the angle of the run sum
+  // fractional cfo from the angle of the run peak
   logic                 vec_out_valid;
   detect_t              vec_out;
   logic    [SIDX_W-1:0] vec_out_position;
@@ -279,6 +331,8 @@ module lgn_preamble_detector
   /* verilator lint_off SYNCASYNCNET */
   a_no_detect_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) run_end |-> enable && !metric_blank);
+  a_peak_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) run_end |-> !cand_valid && !mag_valid);
   c_detection_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) vec_out_valid && fifo_full);
   a_run_counted :

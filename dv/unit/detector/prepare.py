@@ -190,7 +190,7 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
     detections = []
     in_run = False
     run_start = run_len = 0
-    run_re = run_im = 0
+    run_re = run_im = peak = 0
     for i in range(total):
         above = False
         if i >= n - 1:
@@ -206,10 +206,12 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
             if not in_run:
                 in_run, run_start, run_len = True, base + i, 1
                 run_re, run_im = int(p_re[i]), int(p_im[i])
+                peak = abs(run_re) + abs(run_im)
             else:
                 run_len = min(run_len + 1, run_max)
-                run_re += int(p_re[i])
-                run_im += int(p_im[i])
+                magnitude = abs(int(p_re[i])) + abs(int(p_im[i]))
+                if magnitude > peak:
+                    peak, run_re, run_im = magnitude, int(p_re[i]), int(p_im[i])
         else:
             if in_run and run_len >= plateau:
                 centre = run_start + ((run_len - 1) >> 1)
