@@ -192,11 +192,17 @@ module lgn_preamble_detector
   logic [SIDX_W-1:0] centre;
   logic [SIDX_W-1:0] position;
 
-  logic [ RUN_W-1:0] half_len;
+  logic [ RUN_W-1:0] run_cap;
+  logic [ RUN_W-1:0] used_len;
+  logic [ RUN_W-1:0] centre_offset;
 
-  assign half_len = (run_len - 1'b1) >> 1;
-  assign centre   = run_start + SIDX_W'(half_len);
-  assign position = centre - ((SIDX_W'(1) << log2n) - 1'b1) + ((SIDX_W'(1) << log2n) >> 6);
+  // a run longer than 5N/4 has merged with correlated signal before the preamble, so only
+  // its last 5N/4 samples, next to the signaling symbol, place the centre
+  assign run_cap       = (RUN_W'(1) << log2n) + ((RUN_W'(1) << log2n) >> 2);
+  assign used_len      = (run_len > run_cap) ? run_cap : run_len;
+  assign centre_offset = (run_len - used_len) + ((used_len - 1'b1) >> 1);
+  assign centre        = run_start + SIDX_W'(centre_offset);
+  assign position      = centre - ((SIDX_W'(1) << log2n) - 1'b1) + ((SIDX_W'(1) << log2n) >> 6);
 
   // run peak scaled to the vectoring width
   logic                          norm_valid;

@@ -214,7 +214,8 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
                     peak, run_re, run_im = magnitude, int(p_re[i]), int(p_im[i])
         else:
             if in_run and run_len >= plateau:
-                centre = run_start + ((run_len - 1) >> 1)
+                used = min(run_len, n + n // 4)
+                centre = run_start + (run_len - used) + ((used - 1) >> 1)
                 position = (centre - (n - 1) + (n >> 6)) % (1 << 32)
                 magnitude = (run_re if run_re >= 0 else ~run_re) | (run_im if run_im >= 0 else ~run_im)
                 shift = max(0, bitlen(magnitude) - 17)
