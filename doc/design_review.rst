@@ -143,3 +143,40 @@ Second review
        across the reset and discards samples of the stream that is behind
        until the indices match (Interface).
      - input pairing testbench (clear with a skew), passes
+
+Integration
+-----------
+
+These cases were found by the top-level tests once the whole receiver ran.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A gain step inside a preamble's detector run (a decay step after a
+       gap, or an attack step on a peak of the signaling symbol) blanks the
+       run, the plateau rule discards it and the frame is lost.
+     - high
+     - The detector holds the AGC while a run is in progress and until its
+       detection is queued, and a blanked sample restarts the run instead of
+       discarding it (Preamble detector, Plateau rule and AGC hold).
+     - top-level tests hdr_errors and e2e_256_random_init, detector
+       testbench (hold check), pass
+   * - The coarse position of a preamble that directly follows a frame lands
+       a few samples before that frame's end, and the sequencer drops the
+       detection as stale.
+     - high
+     - A detection is stale only when it lies more than N/8 before the end
+       of the last good frame (Sequencer, Acquisition).
+     - top-level test e2e_256_random_init, passes
+   * - The last data symbol of a frame joins the next preamble's run, and
+       the run centre moves the coarse position out of the
+       cross-correlation window (61 samples early at N = 256).
+     - high
+     - A run longer than 5N/4 is placed by its last 5N/4 samples (Preamble
+       detector, Plateau rule).
+     - top-level test e2e_256_g4, passes
