@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -195,6 +196,33 @@ void lgn_model_add_gap(int samples) {
   sync_queue(r);
   for (int i = 0; i < samples; i++) r.queue.push_back(cplx(0.0, 0.0));
   r.queued_end += samples;
+}
+
+// A preamble that belongs to no frame, to provoke a false alarm: only its
+// first `length` samples are sent (cyclic prefix included), and the second
+// half of its useful part is negated when asked.
+void lgn_model_add_partial_preamble(int log2n, int guard, int length,
+                                    int negate_second_half) {
+  Radio &r = state();
+  const int n = 1 << log2n;
+  const int g = lgn::guard_len(n, guard);
+  const int active = lgn::num_active(n);
+  const double scale = 1.0 / std::sqrt(0.75 * n);
+  sync_queue(r);
+
+  std::vector<uint8_t> p = lgn::preamble_sequence(active / 2 + 1);
+  std::vector<cplx> bins(n, cplx(0.0, 0.0));
+  for (int c = 0; c < active; c += 2)
+    bins[bin_of(c, n)] = std::sqrt(2.0) * (1.0 - 2.0 * p[c / 2]);
+  lgn::fft(bins, true);
+
+  std::vector<cplx> symbol;
+  for (int i = n - g; i < n; i++) symbol.push_back(bins[i] * scale);
+  for (int i = 0; i < n; i++)
+    symbol.push_back(bins[i] * scale * ((negate_second_half && i >= n / 2) ? -1.0 : 1.0));
+  const int sent = std::min(std::max(length, 0), n + g);
+  for (int i = 0; i < sent; i++) r.queue.push_back(symbol[i]);
+  r.queued_end += sent;
 }
 
 int lgn_model_add_frame(int log2n, int guard, int constellation, int num_data,

@@ -49,6 +49,12 @@ package lgn_tb_pkg;
   import "DPI-C" function void lgn_model_log(string path);
   import "DPI-C" function void lgn_model_write_record(string path);
   import "DPI-C" function void lgn_model_add_gap(int samples);
+  import "DPI-C" function void lgn_model_add_partial_preamble(
+    int log2n,
+    int guard,
+    int length,
+    int negate_second_half
+  );
   import "DPI-C" function int lgn_model_add_frame(
     int log2n,
     int guard,

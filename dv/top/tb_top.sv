@@ -659,6 +659,159 @@ module tb_top;
     end
   endtask
 
+  // fixed CFO from +cfo_milli, at the size given by +log2n
+  task automatic test_cfo();
+    $display("cfo: %0d/1000 spacing at N = %0d", env.channel.cfo_milli, 1 << log2n);
+    add_lead_in();
+    queue_frames(num_frames, 4);
+    run_traffic();
+    check_delivery(1'b1);
+    check_bit_errors();
+    check_counters();
+  endtask
+
+  // bit errors of each frame as it leaves, with its start modulo 128
+  task automatic report_frame_errors();
+    int reported = 0;
+    longint errors_before = 0;
+    longint bits_before = 0;
+    forever begin
+      @(posedge clk);
+      while (reported < env.board.delivered.size()) begin
+        int frame = env.board.delivered[reported];
+        $display("frame %0d: start %0d (%0d mod 128), %0d bit errors in %0d bits", frame,
+                 lgn_model_frame_start(frame), lgn_model_frame_start(frame) % 128,
+                 env.board.bit_errors - errors_before, env.board.bits_checked - bits_before);
+        errors_before = env.board.bit_errors;
+        bits_before   = env.board.bits_checked;
+        reported++;
+      end
+    end
+  endtask
+
+  // Integer CFO with the preamble at every sixteenth position modulo 128: the
+  // noise gap before each frame is stretched so that its start lands there.
+  task automatic test_preamble_seed();
+    $display("cfo: %0d/1000 spacing at N = %0d", env.channel.cfo_milli, 1 << log2n);
+    add_lead_in();
+    for (int i = 0; i < 8; i++) begin
+      int target = 16 * i + 5;
+      int position = int'((lgn_model_queued_end() + 400) % 128);
+      lgn_model_add_gap(400 + (target - position + 128) % 128);
+      void'(lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(3), 0));
+    end
+    fork
+      report_frame_errors();
+    join_none
+    run_traffic();
+    check_delivery(1'b1);
+    check_bit_errors();
+    check_counters();
+  endtask
+
+  // N = 256 frames, then N = 512 written while the receiver searches
+  task automatic test_cfg_idle();
+    int last_small, first_large;
+    logic [APB_DATA_W-1:0] value;
+    bit ok;
+    bit delivered = 0;
+    add_lead_in();
+    void'(lgn_model_add_frame(8, guard, pick_const(), 3, 0));
+    last_small = lgn_model_add_frame(8, guard, pick_const(), 2, 0);
+    lgn_model_add_gap(4000);
+    first_large = lgn_model_add_frame(9, guard, pick_const(), 2, 0);
+    lgn_model_add_gap(600);
+    void'(lgn_model_add_frame(9, guard, pick_const(), 2, 0));
+
+    // the write waits for the last small frame to leave the output
+    while (!delivered && lgn_model_now() < lgn_model_frame_end(
+        last_small
+    ) + 3000) begin
+      @(posedge clk);
+      foreach (env.board.delivered[i]) delivered |= env.board.delivered[i] == last_small;
+    end
+    env.wait_samples(lgn_model_frame_end(last_small) + 300);
+    if (!delivered) $display("note: frame %0d not out before the size write", last_small);
+    env.regs.configure(9, guard, iterations, time_interp[0], ok);
+    if (!ok) fail($sformatf("configuration write failed (%s)", env.apb.last_error));
+    env.regs.read_cfg(value, ok);
+    if (!ok || value != env.regs.cfg_word(9, guard, iterations, time_interp[0]))
+      fail($sformatf("configuration read back 0x%08h", value));
+    if (lgn_model_now() >= lgn_model_frame_start(first_large))
+      fail("size write came after the first N = 512 frame had started");
+    $display("cfg: N = 512 written at sample %0d, %0d after the last N = 256 frame",
+             lgn_model_now(), lgn_model_now() - lgn_model_frame_end(last_small));
+
+    log2n = 9;
+    run_traffic();
+    check_delivery(1'b1);
+    check_bit_errors();
+    check_counters();
+  endtask
+
+  // A preamble cut after five eighths of its useful part, and one whose
+  // second half is negated, each followed after N/2 samples of noise by a frame.
+  task automatic test_false_alarm();
+    int size = 1 << log2n;
+    int prefix = guard_len(size, guard_e'(guard));
+    int count[4];
+    bit ok;
+    add_lead_in();
+    lgn_model_add_gap(1500);
+    lgn_model_add_partial_preamble(log2n, guard, prefix + size / 2 + size / 8, 0);
+    lgn_model_add_gap(size / 2);
+    void'(lgn_model_add_frame(log2n, guard, pick_const(), 3, 0));
+    lgn_model_add_gap(1500);
+    lgn_model_add_partial_preamble(log2n, guard, prefix + size, 1);
+    lgn_model_add_gap(size / 2);
+    void'(lgn_model_add_frame(log2n, guard, pick_const(), 3, 0));
+    run_traffic();
+    check_delivery(1'b1);
+    check_bit_errors();
+
+    // The partial preambles are judged by the receiver, so the path each one
+    // took is printed and not checked.
+    env.regs.read_counter(CNT_DETECT, count[0], ok);
+    env.regs.read_counter(CNT_FALSE_ALARM, count[1], ok);
+    env.regs.read_counter(CNT_HDR_OK, count[2], ok);
+    env.regs.read_counter(CNT_HDR_FAIL, count[3], ok);
+    $display("false alarm: detections %0d, false alarms %0d, headers good %0d, failed %0d",
+             count[0], count[1], count[2], count[3]);
+  endtask
+
+  // frames A (L = 12), B (L = 1) and C, the output held one symbol period at A's end
+  task automatic test_b2b_boundary_stall();
+    int frame_a, last_a;
+    int symbol_clocks;
+    env.monitor.stall_per_mille = 0;
+    add_lead_in();
+    last_a  = 12;
+    frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), last_a, 0);
+    void'(lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 1, 0));
+    void'(lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0));
+    symbol_clocks = CLOCKS_PER_SAMPLE * ((1 << log2n) + guard_len(1 << log2n, guard_e'(guard)));
+    fork
+      begin
+        bit boundary = 0;
+        while (!boundary && lgn_model_now() < lgn_model_queued_end()) begin
+          @(posedge clk);
+          boundary = env.board.current == frame_a && env.board.sym == last_a &&
+              env.board.index >= env.board.count - 2;
+          foreach (env.board.delivered[i]) boundary |= env.board.delivered[i] == frame_a;
+        end
+        env.monitor.hold = 1;
+        $display("stall: output held at clock %0d", clock_count);
+        repeat (symbol_clocks) @(posedge clk);
+        env.monitor.hold = 0;
+      end
+    join_none
+    run_traffic();
+    check_delivery(1'b1);
+    check_bit_errors();
+    check_gain_freeze();
+    check_counters();
+  endtask
+
   task automatic test_builds();
     add_lead_in();
     void'(lgn_model_add_frame(log2n, guard, pick_const(), 2, 0));
@@ -723,6 +876,12 @@ module tb_top;
     else if (test_name == "dp_reset_stall") test_dp_reset_stall();
     else if (test_name == "hw_reset_traffic") test_hw_reset_traffic();
     else if (test_name == "hdr_errors") test_hdr_errors();
+    else if (test_name.substr(0, 3) == "cfo_") test_cfo();
+    else if (test_name == "preamble_seed") test_preamble_seed();
+    else if (test_name == "cfg_idle") test_cfg_idle();
+    else if (test_name == "false_alarm") test_false_alarm();
+    else if (test_name == "b2b_boundary_stall") test_b2b_boundary_stall();
+    else if (test_name.substr(0, 10) == "hdr_errors_") test_hdr_errors();
     else if (test_name.substr(0, 5) == "builds") test_builds();
     else fail($sformatf("unknown test %s", test_name));
 
