@@ -238,6 +238,11 @@ long run.
        the limits, gain freeze held, counters right, and irq raised by
        HDR_OK through IRQ_ENABLE and dropped two clocks after IRQ_STATUS is
        cleared
+   * - e2e_1024
+     - as e2e_256 at N = 1024 (``+log2n=10``) with two frames after the
+       warm-up frame, which follows a gap and so gives the early coarse
+       position. Both antenna counts
+     - as e2e_256
    * - e2e_256_long
      - as e2e_256 with one frame of L = 255
      - as e2e_256
