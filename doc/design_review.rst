@@ -27,14 +27,16 @@ First review
        freeze is raised again. The sequencer takes the first one at or after
        the frame's end once L is known, and issues no job past the frame's
        end (Sequencer, Acquisition).
-     - top-level test b2b_frames; not run yet
+     - top-level test b2b_boundary_stall (A with L = 12, a one-symbol
+       output stall at the A/B boundary, three iterations), passes. The
+       b2b_frames runs deliver every frame but fail on 64QAM bit errors
    * - Cross-correlation before the integer CFO is removed fails at a CFO of
        4 spacings at N = 1024.
      - high
      - Preamble FFT at the coarse timing, then the integer search, then the
        cross-correlation with the total CFO removed (Sequencer,
        Acquisition).
-     - not run yet
+     - top-level test cfo_1024_int4, passes
    * - The preamble seed has the wrong phase when the integer CFO is not zero
        (N = 256, m = 2, window start 64 mod 128).
      - high
@@ -42,7 +44,9 @@ First review
        window start relative to the anchor is zero and the integer offset is
        a pure bin shift. The seed is read at bin k + m and rotated by the
        ramp of the timing refinement (Pilot estimator).
-     - pilot estimator testbench (seeding with m = 2 and -4 and several timing offsets), passes; top level not run yet
+     - pilot estimator testbench (seeding with m = 2 and -4 and several timing offsets), passes. Top-level
+       test preamble_seed fails: one frame of nine, whose preamble holds a
+       gain step, has 10% bit errors
    * - The NCO phase taken as frequency times absolute index steps on every
        tracking update.
      - high
@@ -116,7 +120,7 @@ Second review
      - While idle (no candidate, no detection waiting) the configuration in
        use follows every valid write at once (Sequencer, Configuration in
        use).
-     - not run yet
+     - top-level test cfg_idle, passes
    * - Symbols transformed past a short frame's end corrupt its pilots,
        tracking and lock state.
      - high
@@ -129,7 +133,7 @@ Second review
      - Detections stay queued while a candidate is judged, and after a
        rejection or a failed header the oldest one still buffered is taken
        before the live search (Sequencer, Acquisition).
-     - not run yet
+     - top-level test false_alarm, passes
    * - The combiner ignores unequal antenna noise and misses the combining
        target by 4.8 dB.
      - high

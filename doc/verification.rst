@@ -60,6 +60,9 @@ failure.
    * - ``+test=NAME``
      - e2e_256
      - test to run
+   * - ``+log2n=L``
+     - 8
+     - log2 N of the frames of the e2e and cfo tests
    * - ``+seed=N``
      - drawn from the simulator's seed
      - seed of the radio model
@@ -106,7 +109,10 @@ that 8 errors are corrected and 9 are not decoded to the sent header.
 
 Time-domain samples are scaled to unit average power. Frames follow each
 other back to back or with a gap of silence, and the transmitter is silent
-after the last. Every test starts with 3,000 samples of silence and a
+after the last. A partial preamble, which belongs to no frame and is not
+recorded, can be sent between frames to provoke a false alarm. Only its
+first samples are sent (cyclic prefix included), or its whole length with
+the second half of the useful part negated. Every test starts with 3,000 samples of silence and a
 warm-up frame (QPSK, L = 2) that no check requires, so that its own frames
 meet an AGC that has settled on the signal.
 
@@ -279,7 +285,45 @@ long run.
        equal to the flips, the frame with 9 is not delivered, HDR_FAIL
        reads 1 and HDR_OK 3, and the four header events of the event log
        carry the status and corrected count that the header model gives for
-       each sent codeword
+       each sent codeword. The run hdr_errors_seed2 repeats it with another
+       seed
+   * - cfo
+     - as e2e_256 with 16QAM and a fixed CFO given by ``+cfo_milli``. The
+       runs are cfo_1024_int4 (4 spacings at N = 1024, two frames),
+       cfo_256_half (0.5 spacing), cfo_256_edge_pos (+15.75 spacings) and
+       cfo_256_edge_neg (-15.75 spacings), the last three with three frames
+       at N = 256
+     - every frame delivered, bit errors within the limits, counters right
+   * - preamble_seed
+     - N = 256, 16QAM, a CFO of exactly 2 spacings and eight frames with L
+       from 1 to 3. The noise gap before each frame (at least 400 samples)
+       is stretched so that the frame starts at 5, 21, 37 and so on up to
+       117 modulo 128, which moves the preamble window through every
+       sixteenth position of the 128-sample period
+     - as cfo. The bit errors of each frame are printed with its start
+   * - cfg_idle
+     - two frames at N = 256 (L = 3 and 2), 4,000 samples of noise, then
+       two frames at N = 512 with L = 2, 600 samples apart. N = 512 is
+       written to FRAME once the last N = 256 frame has been delivered and
+       at least 300 samples after its end. No datapath reset is made
+     - the write lands before the first N = 512 frame starts, the read back
+       matches, and every frame is delivered at its own size with bit
+       errors within the limits
+   * - false_alarm
+     - N = 256. A preamble cut after its cyclic prefix and five eighths of
+       its useful part, N/2 samples of noise and a frame with L = 3. Then
+       1,500 samples of noise, a whole preamble whose second useful half is
+       negated, N/2 samples of noise and a second frame with L = 3
+     - both frames delivered with bit errors within the limits. The
+       detection, false-alarm and header counters are printed and not
+       checked, because the receiver decides how each partial preamble ends
+       (rejected search or cross-correlation, or a failed header)
+   * - b2b_boundary_stall
+     - frames A (QPSK, L = 12), B (16QAM, L = 1) and C (QPSK, L = 3) back to
+       back at N = 256, guard 1/16, three iterations, no random stalls. The
+       output is held for one symbol period from A's last two beats
+     - no frame lost, every beat in its place, bit errors, gain freeze and
+       counters right
    * - builds
      - one frame with L = 2 at N = 256 in each shipped build: antenna count
        1 and 2, N_MAX 256, 512 and 1024, IN_W 10, 12 and 16
@@ -315,7 +359,7 @@ the list.
      - fail
      - 2 bit errors in 1,400 16QAM bits with one antenna (limit 1e-3)
    * - e2e_256_16qam, e2e_256_g4, e2e_256_one_ant_64qam,
-       e2e_256_random_init, builds_1_256_10, hdr_errors
+       e2e_256_random_init, builds_1_256_10
      - fail
      - one frame of the run is not delivered, and no header event is
        logged for it
@@ -331,6 +375,25 @@ the list.
      - fail
      - the access in the first clock after the reset completes, but only
        one of the two frames after the reset is delivered
+   * - cfo_1024_int4, cfo_256_half, cfo_256_edge_pos, cfo_256_edge_neg,
+       cfg_idle, false_alarm, b2b_boundary_stall, hdr_errors,
+       hdr_errors_seed2
+     - pass
+     -
+   * - preamble_seed
+     - fail
+     - frame 2 of nine (16QAM, L = 1, starting at 21 modulo 128) has 73 bit
+       errors in 700, and the other frames none. The floating-point receiver
+       makes no error in that frame on the same samples. Both gain codes
+       stepped up by 1 dB inside its preamble window (strobes at samples
+       6,205 and 6,209). The same seed passes with a CFO of 0 or 2.3
+       spacings or with time interpolation off, and fails alike at -2 and 4
+       spacings
+
+In the false_alarm run the receiver counted 11 detections, 2 false alarms,
+3 good headers and 1 failed header. No header was sent with errors, so the
+failed header came from a candidate that was not a frame. The counters do
+not tell which partial preamble took which path.
 
 Cover points
 ------------
