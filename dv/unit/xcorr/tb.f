@@ -1,0 +1,1 @@
+dv/unit/xcorr/tb_xcorr.sv
