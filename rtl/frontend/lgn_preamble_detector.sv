@@ -129,61 +129,135 @@ module lgn_preamble_detector
   end
 
   // fractional cfo from the strongest sample of the run
+  localparam int unsigned MANT_W = 17;
+  localparam int unsigned PEAK_SHIFT_W = $clog2(ACC_W);
+  localparam int unsigned POWER_W = 2 * MANT_W + 1;
+
   typedef struct packed {
     logic                    first;
     logic signed [ACC_W-1:0] re;
     logic signed [ACC_W-1:0] im;
   } peak_cand_t;
 
-  logic                   cand_valid;
-  logic                   mag_valid;
-  peak_cand_t             cand;
-  peak_cand_t             mag_cand;
-  logic       [ACC_W-1:0] abs_re;
-  logic       [ACC_W-1:0] abs_im;
-  logic       [  ACC_W:0] cand_mag;
-  logic       [  ACC_W:0] peak_mag;
+  typedef struct packed {
+    logic [PEAK_SHIFT_W-1:0] shift;
+    logic [POWER_W-1:0]      power;
+  } peak_power_t;
 
-  // The magnitude is |re| + |im|, which orders the samples of one run like |P| because the
-  // angle of P barely moves along a run. The three stages finish before the next tap set.
+  logic                           abs_valid;
+  logic                           mant_valid;
+  logic                           square_valid;
+  logic                           power_valid;
+  peak_cand_t                     abs_cand;
+  peak_cand_t                     mant_cand;
+  peak_cand_t                     square_cand;
+  peak_cand_t                     power_cand;
+  logic        [       ACC_W-1:0] abs_re;
+  logic        [       ACC_W-1:0] abs_im;
+  logic        [       ACC_W-1:0] abs_or;
+  logic        [PEAK_SHIFT_W-1:0] abs_shift;
+  logic        [      MANT_W-1:0] mant_re;
+  logic        [      MANT_W-1:0] mant_im;
+  logic        [PEAK_SHIFT_W-1:0] mant_shift;
+  logic        [    2*MANT_W-1:0] square_re;
+  logic        [    2*MANT_W-1:0] square_im;
+  logic        [PEAK_SHIFT_W-1:0] square_shift;
+  peak_power_t                    cand_power;
+  peak_power_t                    peak_power;
+  logic                           stronger;
+
+  // |P|^2 as a 17-bit mantissa pair and a shift, like the threshold test
+  assign abs_or = abs_re | abs_im;
+
+  always_comb begin
+    abs_shift = '0;
+    for (int b = MANT_W; b < ACC_W; b++) begin
+      if (abs_or[b]) abs_shift = PEAK_SHIFT_W'(b - MANT_W + 1);
+    end
+  end
+
+  // With 17-bit mantissas a power is below 2^35, and at least 2^32 once the shift is nonzero,
+  // so a shift two or more above the other always means the larger power.
+  always_comb begin
+    if (cand_power.shift == peak_power.shift) begin
+      stronger = cand_power.power > peak_power.power;
+    end else if (cand_power.shift == peak_power.shift + 1'b1) begin
+      stronger = {cand_power.power, 2'b00} > {2'b00, peak_power.power};
+    end else if (peak_power.shift == cand_power.shift + 1'b1) begin
+      stronger = {2'b00, cand_power.power} > {peak_power.power, 2'b00};
+    end else begin
+      stronger = cand_power.shift > peak_power.shift;
+    end
+  end
+
+  // Five stages, which finish before the next tap set arrives.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_valid <= 1'b0;
-      mag_valid  <= 1'b0;
-      cand       <= '0;
-      mag_cand   <= '0;
-      abs_re     <= '0;
-      abs_im     <= '0;
-      cand_mag   <= '0;
-      peak_mag   <= '0;
-      run_re     <= '0;
-      run_im     <= '0;
+      abs_valid    <= 1'b0;
+      mant_valid   <= 1'b0;
+      square_valid <= 1'b0;
+      power_valid  <= 1'b0;
+      abs_cand     <= '0;
+      mant_cand    <= '0;
+      square_cand  <= '0;
+      power_cand   <= '0;
+      abs_re       <= '0;
+      abs_im       <= '0;
+      mant_re      <= '0;
+      mant_im      <= '0;
+      mant_shift   <= '0;
+      square_re    <= '0;
+      square_im    <= '0;
+      square_shift <= '0;
+      cand_power   <= '0;
+      peak_power   <= '0;
+      run_re       <= '0;
+      run_im       <= '0;
     end else if (clear || !enable || (log2n != log2n_q)) begin
-      cand_valid <= 1'b0;
-      mag_valid  <= 1'b0;
-      peak_mag   <= '0;
-      run_re     <= '0;
-      run_im     <= '0;
+      abs_valid    <= 1'b0;
+      mant_valid   <= 1'b0;
+      square_valid <= 1'b0;
+      power_valid  <= 1'b0;
+      peak_power   <= '0;
+      run_re       <= '0;
+      run_im       <= '0;
     end else begin
-      cand_valid <= metric_valid && active && !metric_blank;
+      abs_valid <= metric_valid && active && !metric_blank;
       if (metric_valid) begin
-        cand.first <= !in_run;
-        cand.re    <= metric_re;
-        cand.im    <= metric_im;
-        abs_re     <= metric_re[ACC_W-1] ? -metric_re : metric_re;
-        abs_im     <= metric_im[ACC_W-1] ? -metric_im : metric_im;
+        abs_cand.first <= !in_run;
+        abs_cand.re    <= metric_re;
+        abs_cand.im    <= metric_im;
+        abs_re         <= metric_re[ACC_W-1] ? -metric_re : metric_re;
+        abs_im         <= metric_im[ACC_W-1] ? -metric_im : metric_im;
       end
 
-      mag_valid <= cand_valid;
-      if (cand_valid) begin
-        mag_cand <= cand;
-        cand_mag <= {1'b0, abs_re} + {1'b0, abs_im};
+      mant_valid <= abs_valid;
+      if (abs_valid) begin
+        mant_cand  <= abs_cand;
+        mant_re    <= MANT_W'(abs_re >> abs_shift);
+        mant_im    <= MANT_W'(abs_im >> abs_shift);
+        mant_shift <= abs_shift;
       end
 
-      if (mag_valid && (mag_cand.first || cand_mag > peak_mag)) begin
-        peak_mag <= cand_mag;
-        run_re   <= SUM_W'(mag_cand.re);
-        run_im   <= SUM_W'(mag_cand.im);
+      square_valid <= mant_valid;
+      if (mant_valid) begin
+        square_cand  <= mant_cand;
+        square_re    <= mant_re * mant_re;
+        square_im    <= mant_im * mant_im;
+        square_shift <= mant_shift;
+      end
+
+      power_valid <= square_valid;
+      if (square_valid) begin
+        power_cand       <= square_cand;
+        cand_power.power <= POWER_W'(square_re) + POWER_W'(square_im);
+        cand_power.shift <= square_shift;
+      end
+
+      if (power_valid && (power_cand.first || stronger)) begin
+        peak_power <= cand_power;
+        run_re     <= SUM_W'(power_cand.re);
+        run_im     <= SUM_W'(power_cand.im);
       end
     end
   end
@@ -338,7 +412,8 @@ module lgn_preamble_detector
   a_no_detect_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) run_end |-> enable && !metric_blank);
   a_peak_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) run_end |-> !cand_valid && !mag_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_end |-> !abs_valid && !mant_valid && !square_valid && !power_valid);
   c_detection_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) vec_out_valid && fifo_full);
   a_run_counted :

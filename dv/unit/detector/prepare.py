@@ -150,6 +150,13 @@ def vector_angle(re, im):
     return angle - 0x10000 if angle & 0x8000 else angle
 
 
+def peak_power(re, im):
+    # |P|^2 from 17-bit mantissas and a common shift, as the run peak compares it
+    a, b = abs(re), abs(im)
+    shift = max(0, bitlen(a | b) - 17)
+    return ((a >> shift) ** 2 + (b >> shift) ** 2) << (2 * shift)
+
+
 def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas=NUM_ANT):
     n = 1 << log2n
     half = n // 2
@@ -206,12 +213,12 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
             if not in_run:
                 in_run, run_start, run_len = True, base + i, 1
                 run_re, run_im = int(p_re[i]), int(p_im[i])
-                peak = abs(run_re) + abs(run_im)
+                peak = peak_power(run_re, run_im)
             else:
                 run_len = min(run_len + 1, run_max)
-                magnitude = abs(int(p_re[i])) + abs(int(p_im[i]))
-                if magnitude > peak:
-                    peak, run_re, run_im = magnitude, int(p_re[i]), int(p_im[i])
+                power = peak_power(int(p_re[i]), int(p_im[i]))
+                if power > peak:
+                    peak, run_re, run_im = power, int(p_re[i]), int(p_im[i])
         else:
             if in_run and run_len >= plateau:
                 used = min(run_len, n + n // 4)
