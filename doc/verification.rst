@@ -314,10 +314,11 @@ long run.
        its useful part, N/2 samples of noise and a frame with L = 3. Then
        1,500 samples of noise, a whole preamble whose second useful half is
        negated, N/2 samples of noise and a second frame with L = 3
-     - both frames delivered with bit errors within the limits. The
-       detection, false-alarm and header counters are printed and not
-       checked, because the receiver decides how each partial preamble ends
-       (rejected search or cross-correlation, or a failed header)
+     - both frames delivered with bit errors within the limits and the
+       counters right. The event log is emptied after each frame and
+       printed, and not checked, because the receiver decides how each
+       partial preamble ends (rejected search or cross-correlation, or a
+       failed header)
    * - b2b_boundary_stall
      - frames A (QPSK, L = 12), B (16QAM, L = 1) and C (QPSK, L = 3) back to
        back at N = 256, guard 1/16, three iterations, no random stalls. The
@@ -390,10 +391,10 @@ the list.
        spacings or with time interpolation off, and fails alike at -2 and 4
        spacings
 
-In the false_alarm run the receiver counted 11 detections, 2 false alarms,
-3 good headers and 1 failed header. No header was sent with errors, so the
-failed header came from a candidate that was not a frame. The counters do
-not tell which partial preamble took which path.
+In the false_alarm run the cut preamble was logged as a detection and a
+failed header, and the negated one as two false alarms. Each was followed
+in the log by the detection, the good header and the frame end of the frame
+sent after it.
 
 Cover points
 ------------

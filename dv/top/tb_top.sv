@@ -709,6 +709,30 @@ module tb_top;
     check_counters();
   endtask
 
+  task automatic wait_delivered(int frame, longint until_sample);
+    bit done = 0;
+    while (!done && lgn_model_now() < until_sample) begin
+      @(posedge clk);
+      foreach (env.board.delivered[i]) done |= env.board.delivered[i] == frame;
+    end
+  endtask
+
+  // empties the event log, listing the codes in the order logged
+  task automatic drain_events(output string codes, output int rejected, output int good);
+    int code, detail;
+    bit ok;
+    codes = "";
+    rejected = 0;
+    good = 0;
+    forever begin
+      env.regs.read_event(code, detail, ok);
+      if (!ok || code == 15) break;
+      codes = {codes, $sformatf(" %0d", code)};
+      if (code == int'(EV_FALSE_ALARM) || code == int'(EV_HDR_FAIL)) rejected++;
+      if (code == int'(EV_HDR_OK)) good++;
+    end
+  endtask
+
   // N = 256 frames, then N = 512 written while the receiver searches
   task automatic test_cfg_idle();
     int last_small, first_large;
@@ -724,12 +748,8 @@ module tb_top;
     void'(lgn_model_add_frame(9, guard, pick_const(), 2, 0));
 
     // the write waits for the last small frame to leave the output
-    while (!delivered && lgn_model_now() < lgn_model_frame_end(
-        last_small
-    ) + 3000) begin
-      @(posedge clk);
-      foreach (env.board.delivered[i]) delivered |= env.board.delivered[i] == last_small;
-    end
+    wait_delivered(last_small, lgn_model_frame_end(last_small) + 3000);
+    foreach (env.board.delivered[i]) delivered |= env.board.delivered[i] == last_small;
     env.wait_samples(lgn_model_frame_end(last_small) + 300);
     if (!delivered) $display("note: frame %0d not out before the size write", last_small);
     env.regs.configure(9, guard, iterations, time_interp[0], ok);
@@ -754,29 +774,35 @@ module tb_top;
   task automatic test_false_alarm();
     int size = 1 << log2n;
     int prefix = guard_len(size, guard_e'(guard));
-    int count[4];
-    bit ok;
+    int frames[2];
+    string codes;
+    int rejected, good;
     add_lead_in();
     lgn_model_add_gap(1500);
     lgn_model_add_partial_preamble(log2n, guard, prefix + size / 2 + size / 8, 0);
     lgn_model_add_gap(size / 2);
-    void'(lgn_model_add_frame(log2n, guard, pick_const(), 3, 0));
+    frames[0] = lgn_model_add_frame(log2n, guard, pick_const(), 3, 0);
     lgn_model_add_gap(1500);
     lgn_model_add_partial_preamble(log2n, guard, prefix + size, 1);
     lgn_model_add_gap(size / 2);
-    void'(lgn_model_add_frame(log2n, guard, pick_const(), 3, 0));
-    run_traffic();
+    frames[1] = lgn_model_add_frame(log2n, guard, pick_const(), 3, 0);
+
+    // The log is emptied after each frame leaves, while the next partial
+    // preamble is still 1,500 samples away and no header read is running.
+    wait_delivered(env.first_required_frame - 1, lgn_model_frame_start(frames[0]));
+    drain_events(codes, rejected, good);
+    $display("events before the first partial preamble:%s", codes);
+    foreach (frames[i]) begin
+      if (i == 0) wait_delivered(frames[0], lgn_model_frame_end(frames[0]) + 1000);
+      else run_traffic();
+      drain_events(codes, rejected, good);
+      $display("events of partial preamble %0d and frame %0d:%s", i, frames[i], codes);
+      if (rejected == 0)
+        $display("note: partial preamble %0d drew no false alarm or failed header", i);
+    end
     check_delivery(1'b1);
     check_bit_errors();
-
-    // The partial preambles are judged by the receiver, so the path each one
-    // took is printed and not checked.
-    env.regs.read_counter(CNT_DETECT, count[0], ok);
-    env.regs.read_counter(CNT_FALSE_ALARM, count[1], ok);
-    env.regs.read_counter(CNT_HDR_OK, count[2], ok);
-    env.regs.read_counter(CNT_HDR_FAIL, count[3], ok);
-    $display("false alarm: detections %0d, false alarms %0d, headers good %0d, failed %0d",
-             count[0], count[1], count[2], count[3]);
+    check_counters();
   endtask
 
   // frames A (L = 12), B (L = 1) and C, the output held one symbol period at A's end
