@@ -12,7 +12,7 @@ BUILDS := 2_1024_12 1_1024_12 2_256_12 1_256_12 2_512_12 1_512_12 \
 build_params = -GNUM_ANT=$(word 1,$(subst _, ,$(1))) -GN_MAX=$(word 2,$(subst _, ,$(1))) \
                -GIN_W=$(word 3,$(subst _, ,$(1)))
 
-.PHONY: all lint test elab mutants mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer elab mutants mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -45,6 +45,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	$(ELAB_CHECK) --top $(WRAP_TOP) $(call build_params,$*) -f $(RTL_F) $(WRAP) \
 	  > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
 	@if grep -q "ERROR" $(BUILD)/elab/$*.log; then cat $(BUILD)/elab/$*.log; exit 1; fi
+
+# post-equalizer MER against the floating-point receiver on the same samples
+mer: tools-check
+	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer $(if $(ONLY),--only $(ONLY))
 
 # one-line faults, each applied to a copy and run against its test
 mutants: tools-check
