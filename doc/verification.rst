@@ -386,10 +386,11 @@ the list.
      - frame 2 of nine (16QAM, L = 1, starting at 21 modulo 128) has 73 bit
        errors in 700, and the other frames none. The floating-point receiver
        makes no error in that frame on the same samples. Both gain codes
-       stepped up by 1 dB inside its preamble window (strobes at samples
-       6,205 and 6,209). The same seed passes with a CFO of 0 or 2.3
-       spacings or with time interpolation off, and fails alike at -2 and 4
-       spacings
+       stepped up by 1 dB inside its preamble (strobes at samples 6,205 and
+       6,209). The same seed fails alike at -2 and 4 spacings, and passes
+       with time interpolation off or at 0, 1.9, 2.05 and 2.3 spacings, the
+       last three with the same gain strobes. Eight further seeds at 2
+       spacings pass
 
 In the false_alarm run the cut preamble was logged as a detection and a
 failed header, and the negated one as two false alarms. Each was followed
@@ -457,9 +458,55 @@ and a common phase per symbol from its own pilots, and combines the antennas
 by maximal ratio with the noise measured on the preamble's odd carriers. It
 prints the timing error, CFO, MER and bit errors of each frame.
 
-It has not yet been run against the receiver's own output, so the
-post-equalizer and combined MER targets and the detection-rate targets are
-not measured.
+The receiver's post-equalizer MER is measured against it by ``make mer``.
+The target runs the tests e2e_256_64qam, e2e_256_one_ant,
+e2e_256_one_ant_64qam, e2e_256_16qam and b2b_frames with their seeds from
+``dv/top/tests.list`` and with the probe ``dv/top/lgn_mer_probe.sv`` bound
+into the pass pipeline. Given ``+mer_log=FILE``, the probe writes the
+equalized symbol x of every data carrier of a final pass.
+``scripts/mer_compare.py`` takes the MER of each delivered frame against the
+transmitted points, runs the floating-point receiver on the same samples,
+and fails a run whose MER, from the mean of its frames' error powers, is
+more than 1.0 dB below that of the floating-point receiver. The
+detection-rate targets are not measured yet.
+
+.. list-table:: Post-equalizer MER, ``make mer``
+   :header-rows: 1
+
+   * - run
+     - receiver
+     - floating-point receiver
+     - per frame, receiver minus floating point
+   * - e2e_256_64qam
+     - 26.11 dB
+     - 26.30 dB
+     - -0.39 to +0.15 dB
+   * - e2e_256_one_ant
+     - 22.16 dB
+     - 22.06 dB
+     - -0.45 to +0.87 dB
+   * - e2e_256_one_ant_64qam
+     - 22.02 dB
+     - 22.02 dB
+     - -0.47 to +0.41 dB
+   * - e2e_256_16qam
+     - 25.00 dB
+     - 25.13 dB
+     - -0.45 to +0.38 dB
+   * - b2b_frames
+     - 26.42 dB
+     - 26.46 dB
+     - -0.36 to +0.11 dB
+
+The MER follows the error of the detector's fractional CFO, which the
+tracking loop removes only over several symbols. A fractional CFO error of
+0.03 spacing, which the detector gave before it took the angle at the run's
+peak, cost about 8.6 dB on the two 64QAM frames of e2e_256_one_ant (13.3 and
+13.6 dB against 22.1 dB). With the seeds 7, 105, 106 and 206 of
+e2e_256_64qam and e2e_256_one_ant every run stays within 0.8 dB, but single
+frames of two to six symbols fall up to 1.9 dB short. Their loss is largest
+on the columns that hold the seed or the last pilot for two or three symbol
+periods.
 
 .. list-table:: Floating-point receiver, N = 256, 25 dB, e2e channels
    :header-rows: 1
