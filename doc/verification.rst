@@ -392,6 +392,12 @@ the list.
        last three with the same gain strobes. Eight further seeds at 2
        spacings pass
 
+Three more seeds of each passing run above were tried. All pass except
+cfo_256_edge_pos with seed 203, which makes 5 bit errors in 3,500 16QAM bits
+where the floating-point receiver makes none. The same seed makes 6 errors
+with no CFO at all, so the loss is the 16QAM one of the e2e runs and not
+the offset's.
+
 In the false_alarm run the cut preamble was logged as a detection and a
 failed header, and the negated one as two false alarms. Each was followed
 in the log by the detection, the good header and the frame end of the frame
