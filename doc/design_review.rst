@@ -27,9 +27,8 @@ First review
        freeze is raised again. The sequencer takes the first one at or after
        the frame's end once L is known, and issues no job past the frame's
        end (Sequencer, Acquisition).
-     - top-level test b2b_boundary_stall (A with L = 12, a one-symbol
-       output stall at the A/B boundary, three iterations), passes. The
-       b2b_frames runs deliver every frame but fail on 64QAM bit errors
+     - top-level tests b2b_frames and b2b_boundary_stall (A with L = 12, a
+       one-symbol output stall at the A/B boundary, three iterations), pass
    * - Cross-correlation before the integer CFO is removed fails at a CFO of
        4 spacings at N = 1024.
      - high
@@ -45,8 +44,7 @@ First review
        a pure bin shift. The seed is read at bin k + m and rotated by the
        ramp of the timing refinement (Pilot estimator).
      - pilot estimator testbench (seeding with m = 2 and -4 and several timing offsets), passes. Top-level
-       test preamble_seed fails: one frame of nine, whose preamble holds a
-       gain step, has 10% bit errors
+       test preamble_seed (m = 2, eight window positions), passes
    * - The NCO phase taken as frequency times absolute index steps on every
        tracking update.
      - high

@@ -350,12 +350,12 @@ the list.
    * - e2e_256_g16, e2e_256_qpsk, e2e_256_long
      - pass
      -
-   * - e2e_256_64qam, e2e_256_one_ant, b2b_frames, b2b_frames_iter3
+   * - e2e_256_64qam, e2e_256_one_ant
      - fail
      - 64QAM bit errors above the limit. On the same ADC samples the
        receiver and the floating-point receiver make 45 and 1 errors in
-       10,512 bits (e2e_256_64qam), 373 and 16 in 4,200 (e2e_256_one_ant)
-       and 123 and 0 in 2,100 (b2b_frames)
+       10,512 bits (e2e_256_64qam) and 373 and 16 in 4,200
+       (e2e_256_one_ant)
    * - builds_1_1024_12
      - fail
      - 2 bit errors in 1,400 16QAM bits with one antenna (limit 1e-3)
@@ -377,20 +377,18 @@ the list.
      - the access in the first clock after the reset completes, but only
        one of the two frames after the reset is delivered
    * - cfo_1024_int4, cfo_256_half, cfo_256_edge_pos, cfo_256_edge_neg,
-       cfg_idle, false_alarm, b2b_boundary_stall, hdr_errors,
-       hdr_errors_seed2
+       preamble_seed, cfg_idle, false_alarm, b2b_frames, b2b_frames_iter3,
+       b2b_boundary_stall, hdr_errors, hdr_errors_seed2
      - pass
      -
-   * - preamble_seed
-     - fail
-     - frame 2 of nine (16QAM, L = 1, starting at 21 modulo 128) has 73 bit
-       errors in 700, and the other frames none. The floating-point receiver
-       makes no error in that frame on the same samples. Both gain codes
-       stepped up by 1 dB inside its preamble (strobes at samples 6,205 and
-       6,209). The same seed fails alike at -2 and 4 spacings, and passes
-       with time interpolation off or at 0, 1.9, 2.05 and 2.3 spacings, the
-       last three with the same gain strobes. Eight further seeds at 2
-       spacings pass
+
+Before the detector picked the run's peak by its power, preamble_seed failed
+on one frame of nine (16QAM, L = 1, starting at 21 modulo 128) with 73 bit
+errors in 700, where the floating-point receiver makes none on the same
+samples. Both gain codes had stepped up by 1 dB inside that frame's
+preamble. The same seed failed alike at -2 and 4 spacings, and passed with
+time interpolation off or at 0, 1.9, 2.05 and 2.3 spacings. With the
+change it passes at -2, 2 and 4 spacings with the same gain steps.
 
 Three more seeds of each passing run above were tried. All pass except
 cfo_256_edge_pos with seed 203, which makes 5 bit errors in 3,500 16QAM bits
