@@ -347,15 +347,10 @@ the list.
        builds_2_1024_16, builds_2_256_12, builds_2_512_12
      - pass
      -
-   * - e2e_256_g16, e2e_256_qpsk, e2e_256_long
+   * - e2e_256_g16, e2e_256_qpsk, e2e_256_long, e2e_256_64qam,
+       e2e_256_one_ant
      - pass
      -
-   * - e2e_256_64qam, e2e_256_one_ant
-     - fail
-     - 64QAM bit errors above the limit. On the same ADC samples the
-       receiver and the floating-point receiver make 45 and 1 errors in
-       10,512 bits (e2e_256_64qam) and 373 and 16 in 4,200
-       (e2e_256_one_ant)
    * - builds_1_1024_12
      - fail
      - 2 bit errors in 1,400 16QAM bits with one antenna (limit 1e-3)
