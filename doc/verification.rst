@@ -299,7 +299,8 @@ long run.
        from 1 to 3. The noise gap before each frame (at least 400 samples)
        is stretched so that the frame starts at 5, 21, 37 and so on up to
        117 modulo 128, which moves the preamble window through every
-       sixteenth position of the 128-sample period
+       sixteenth position of the 128-sample period. The run
+       preamble_seed_m4 repeats it at -4 spacings
      - as cfo. The bit errors of each frame are printed with its start
    * - cfg_idle
      - two frames at N = 256 (L = 3 and 2), 4,000 samples of noise, then
@@ -372,7 +373,8 @@ the list.
      - the access in the first clock after the reset completes, but only
        one of the two frames after the reset is delivered
    * - cfo_1024_int4, cfo_256_half, cfo_256_edge_pos, cfo_256_edge_neg,
-       preamble_seed, cfg_idle, false_alarm, b2b_frames, b2b_frames_iter3,
+       preamble_seed, preamble_seed_m4, cfg_idle, false_alarm, b2b_frames,
+       b2b_frames_iter3,
        b2b_boundary_stall, hdr_errors, hdr_errors_seed2
      - pass
      -

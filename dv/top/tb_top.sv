@@ -903,7 +903,7 @@ module tb_top;
     else if (test_name == "hw_reset_traffic") test_hw_reset_traffic();
     else if (test_name == "hdr_errors") test_hdr_errors();
     else if (test_name.substr(0, 3) == "cfo_") test_cfo();
-    else if (test_name == "preamble_seed") test_preamble_seed();
+    else if (test_name.substr(0, 12) == "preamble_seed") test_preamble_seed();
     else if (test_name == "cfg_idle") test_cfg_idle();
     else if (test_name == "false_alarm") test_false_alarm();
     else if (test_name == "b2b_boundary_stall") test_b2b_boundary_stall();
