@@ -374,8 +374,7 @@ the list.
        one of the two frames after the reset is delivered
    * - cfo_1024_int4, cfo_256_half, cfo_256_edge_pos, cfo_256_edge_neg,
        preamble_seed, preamble_seed_m4, cfg_idle, false_alarm, b2b_frames,
-       b2b_frames_iter3,
-       b2b_boundary_stall, hdr_errors, hdr_errors_seed2
+       b2b_frames_iter3, b2b_boundary_stall, hdr_errors, hdr_errors_seed2
      - pass
      -
 
