@@ -26,7 +26,7 @@ The pipeline is built from five modules.
      - pipelined reciprocal (table seed and one Newton step)
    * - ``lgn_demapper``
      - LLRs, header soft values, expected symbol and reliability
-   * - ``lgn_pass_fifo``
+   * - ``lgn_fifo``
      - small flop FIFO used for the estimate and the two outputs
 
 Pass control

@@ -11,6 +11,7 @@ rtl/common/sram/RM_IHPSG13_1P_512x16_c2_bm_bist.sv
 rtl/common/sram/RM_IHPSG13_1P_1024x16_c2_bm_bist.sv
 rtl/common/lgn_ram_macro.sv
 rtl/common/lgn_ram_sp.sv
+rtl/common/lgn_fifo.sv
 rtl/common/lgn_reset_sync.sv
 rtl/common/lgn_burst_arbiter.sv
 rtl/frontend/lgn_input_pair.sv
@@ -41,7 +42,6 @@ rtl/chest/lgn_pilot_write.sv
 rtl/chest/lgn_pilot_interp.sv
 rtl/chest/lgn_pilot_report.sv
 rtl/chest/lgn_pilot_estimator.sv
-rtl/pass/lgn_pass_fifo.sv
 rtl/pass/lgn_recip.sv
 rtl/pass/lgn_combiner.sv
 rtl/pass/lgn_demapper.sv

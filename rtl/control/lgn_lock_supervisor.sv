@@ -48,10 +48,11 @@ module lgn_lock_supervisor
   event_t      [NUM_SOURCES-1:0] raised;
 
   // event queue
-  event_t      [EVENT_DEPTH-1:0] queue;
-  logic        [     EPTR_W-1:0] head;
-  logic        [     EPTR_W-1:0] tail;
-  logic        [       EPTR_W:0] count;
+  logic                          queue_ready;
+  // the fill level is not needed here
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [       EPTR_W:0] queue_count;
+  // verilator lint_on UNUSEDSIGNAL
   logic                          push;
   event_t                        push_entry;
   logic                          pick_any;
@@ -191,38 +192,26 @@ module lgn_lock_supervisor
     end
   end
 
-  assign push = pick_any && (count < (EPTR_W + 1)'(EVENT_DEPTH));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue <= '0;
-      head  <= '0;
-      tail  <= '0;
-      count <= '0;
-    end else if (clear) begin
-      head  <= '0;
-      tail  <= '0;
-      count <= '0;
-    end else begin
-      if (push) begin
-        queue[tail] <= push_entry;
-        tail <= tail + 1'b1;
-      end
-      if (event_valid) begin
-        head <= head + 1'b1;
-      end
-      count <= count + (EPTR_W + 1)'(push) - (EPTR_W + 1)'(event_valid);
-    end
-  end
-
   // the register block takes one entry per clock
-  assign event_valid = (count != '0);
-  assign event_entry = queue[head];
+  lgn_fifo #(
+      .T    (event_t),
+      .DEPTH(EVENT_DEPTH)
+  ) u_event_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (pick_any),
+      .in_ready (queue_ready),
+      .in       (push_entry),
+      .out_valid(event_valid),
+      .out_ready(1'b1),
+      .out      (event_entry),
+      .count    (queue_count)
+  );
+
+  assign push = pick_any && queue_ready;
 
   // assertions
-  a_event_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= (EPTR_W + 1)'(EVENT_DEPTH));
-
   a_lock_after_header :
   assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(
       state == LOCK_LOCKED

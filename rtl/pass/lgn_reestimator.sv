@@ -305,7 +305,7 @@ module lgn_reestimator
     end
   end
 
-  lgn_pass_fifo #(
+  lgn_fifo #(
       .T    (estimate_t),
       .DEPTH(CHEST_DEPTH)
   ) u_chest_fifo (
@@ -481,7 +481,7 @@ module lgn_reestimator
     soft_beat.last         = demap_tag.beat.last_data;
   end
 
-  lgn_pass_fifo #(
+  lgn_fifo #(
       .T    (llr_beat_t),
       .DEPTH(2)
   ) u_out_fifo (
@@ -497,7 +497,7 @@ module lgn_reestimator
       .count    (out_fill)
   );
 
-  lgn_pass_fifo #(
+  lgn_fifo #(
       .T    (hdr_soft_t),
       .DEPTH(2)
   ) u_soft_fifo (

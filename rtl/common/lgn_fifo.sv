@@ -1,4 +1,4 @@
-module lgn_pass_fifo #(
+module lgn_fifo #(
     parameter type         T     = logic,
     parameter int unsigned DEPTH = 4
 ) (
