@@ -330,6 +330,13 @@ long run.
      - one frame with L = 2 at N = 256 in each shipped build: antenna count
        1 and 2, N_MAX 256, 512 and 1024, IN_W 10, 12 and 16
      - as e2e_256
+   * - detect_rate
+     - 40 frames with L of 1 or 2 at N = 256, guard 1/16 and 0 dB per
+       antenna. Each frame has a 20 dB step of the received signal at a
+       random sample of the frame, up and down in turn. The header checker
+       is off, because headers at 0 dB carry channel errors
+     - at least 99% of the frames acquired, a frame counting as acquired
+       when a good or failed header event is logged for it
 
 Results
 -------
@@ -357,9 +364,15 @@ the list.
      - 2 bit errors in 1,400 16QAM bits with one antenna (limit 1e-3)
    * - e2e_256_16qam, e2e_256_g4, e2e_256_one_ant_64qam,
        e2e_256_random_init, builds_1_256_10
-     - fail
-     - one frame of the run is not delivered, and no header event is
-       logged for it
+     - pass
+     -
+   * - detect_rate
+     - fail (listed in dv/known_failures.txt)
+     - 36 to 38 of 40 frames acquired over seeds 151 to 154. Every miss is
+       a detection at the right place whose cross-correlation is rejected.
+       The burst also holds the end of the previous frame, 20 dB louder
+       when that frame's step came late, and the ok test divides the peak
+       by the energy of the whole burst
    * - cfg_midframe
      - fail
      - the N = 512 frames after the size write are not delivered

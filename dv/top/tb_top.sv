@@ -805,6 +805,62 @@ module tb_top;
     check_counters();
   endtask
 
+  // Frames at the set SNR, each with a 20 dB step of the received signal at a
+  // random sample of the frame, up and down in turn. A frame counts as
+  // acquired when a header result is logged for it.
+  task automatic test_detect_rate();
+    int frames[$];
+    longint steps[$];
+    longint event_samples[$];
+    int acquired = 0;
+    bit done = 0;
+    add_lead_in();
+    for (int f = 0; f < num_frames; f++) begin
+      longint start = lgn_model_queued_end();
+      longint at;
+      frames.push_back(lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(2), 0));
+      at = start + longint'($urandom_range(0, int'(lgn_model_queued_end() - start) - 1));
+      for (int a = 0; a < NUM_ANT; a++) lgn_model_step(a, at, (f % 2 == 0) ? 20.0 : -20.0);
+      steps.push_back(at);
+    end
+
+    fork
+      while (!done) begin
+        int code, detail;
+        bit read_ok;
+        repeat (2000) @(posedge clk);
+        do begin
+          env.regs.read_event(code, detail, read_ok);
+          if (read_ok && (code == int'(EV_HDR_OK) || code == int'(EV_HDR_FAIL)))
+            event_samples.push_back(lgn_model_now());
+        end while (read_ok && code != 15);
+      end
+    join_none
+    run_traffic();
+    done = 1;
+    repeat (2100) @(posedge clk);
+
+    // an event belongs to the last frame whose signaling symbol ended before it was read
+    foreach (frames[i]) begin
+      longint from = lgn_model_symbol_start(frames[i], 1);
+      longint limit = (i + 1 < frames.size()) ? lgn_model_symbol_start(frames[i+1], 1) : -1;
+      bit found = 0;
+      foreach (event_samples[e])
+      if (event_samples[e] >= from && (limit < 0 || event_samples[e] < limit)) found = 1;
+      if (found) acquired++;
+      else
+        $display(
+            "detect rate: frame %0d not acquired, step of %0d dB at sample %0d",
+            frames[i],
+            (i % 2 == 0) ? 20 : -20,
+            steps[i]
+        );
+    end
+    $display("detect rate: %0d of %0d frames acquired", acquired, frames.size());
+    if (100 * acquired < 99 * frames.size())
+      fail($sformatf("%0d of %0d frames acquired, below 99%%", acquired, frames.size()));
+  endtask
+
   // frames A (L = 12), B (L = 1) and C, the output held one symbol period at A's end
   task automatic test_b2b_boundary_stall();
     int frame_a, last_a;
@@ -891,9 +947,11 @@ module tb_top;
     reset_dut();
     env.start();
     configure(log2n, guard);
-    fork
-      header_checker();
-    join_none
+    // headers at 0 dB carry channel errors that the header checker would count as wrong
+    if (test_name != "detect_rate")
+      fork
+        header_checker();
+      join_none
 
     // a test name may carry a suffix naming its variant
     if (test_name.substr(0, 3) == "e2e_") test_e2e();
@@ -907,6 +965,7 @@ module tb_top;
     else if (test_name == "cfg_idle") test_cfg_idle();
     else if (test_name == "false_alarm") test_false_alarm();
     else if (test_name == "b2b_boundary_stall") test_b2b_boundary_stall();
+    else if (test_name == "detect_rate") test_detect_rate();
     else if (test_name.substr(0, 10) == "hdr_errors_") test_hdr_errors();
     else if (test_name.substr(0, 5) == "builds") test_builds();
     else fail($sformatf("unknown test %s", test_name));
