@@ -30,10 +30,19 @@ CONTROL_FILES = {
 TEST_BY_FILE = {
     "rtl/frontend/lgn_input_pair.sv": "unit.input_pair",
     "rtl/frontend/lgn_agc.sv": "unit.agc",
+    "rtl/frontend/lgn_agc_level.sv": "unit.agc",
     "rtl/frontend/lgn_sample_buffer.sv": "unit.sample_buffer",
+    "rtl/frontend/lgn_xcorr.sv": "unit.xcorr",
+    "rtl/frontend/lgn_nco.sv": "unit.freq_recovery",
+    "rtl/frontend/lgn_cordic_rotate.sv": "unit.freq_recovery",
+    "rtl/frontend/lgn_cfo_search.sv": "unit.freq_recovery",
+    "rtl/frontend/lgn_freq_recovery.sv": "unit.freq_recovery",
     "rtl/control/lgn_output.sv": "unit.output",
     "rtl/control/lgn_regs.sv": "unit.regs",
     "rtl/fft/lgn_symbol_buffer.sv": "unit.symbol_buffer",
+    "rtl/common/lgn_burst_arbiter.sv": "unit.burst_arbiter",
+    "rtl/common/lgn_reset_sync.sv": "unit.burst_arbiter",
+    "rtl/common/lgn_fifo.sv": "unit.pass_pipeline",
 }
 TEST_BY_FOLDER = {
     "rtl/fft": "unit.fft",
@@ -42,7 +51,8 @@ TEST_BY_FOLDER = {
     "rtl/chest": "unit.pilot_estimator",
     "rtl/frontend": "unit.detector",
     "rtl/common": "unit.ram",
-    "rtl/control": "top.e2e_256",
+    "rtl/control": "top.e2e_256_qpsk",
+    "rtl/top": "top.e2e_256_qpsk",
 }
 
 # fault operators, tried in this order on a drawn line
@@ -85,7 +95,7 @@ def candidate_lines():
                 in_assert = True
             if in_assert or not stripped or SKIP.match(line):
                 continue
-            if any(re.search(pattern, stripped) for pattern, _ in OPERATORS):
+            if mutate(stripped) is not None:
                 entry = f"{name}:{number}"
                 (control if name in CONTROL_FILES else data).append(entry)
     return control, data
@@ -103,9 +113,15 @@ def shuf(entries, count, seed):
     return result.stdout.split()
 
 
+ASSIGNMENT = re.compile(r"^\s*[A-Za-z_][\w.\[\]:+\-' ]*?\s*(<=|=)(?!=)")
+
+
 def mutate(line):
+    # the assignment operator itself is left alone, only the expression is changed
+    assign = ASSIGNMENT.match(line)
+    start = assign.end() if assign else 0
     for pattern, replacement in OPERATORS:
-        match = re.search(pattern, line)
+        match = re.compile(pattern).search(line, start)
         if match:
             return line[:match.start()] + replacement + line[match.end():]
     return None
@@ -114,7 +130,7 @@ def mutate(line):
 def test_for(name):
     if name in TEST_BY_FILE:
         return TEST_BY_FILE[name]
-    return TEST_BY_FOLDER.get(str(pathlib.Path(name).parent), "top.e2e_256")
+    return TEST_BY_FOLDER.get(str(pathlib.Path(name).parent), "top.e2e_256_qpsk")
 
 
 def draw(args):
