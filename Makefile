@@ -1,4 +1,5 @@
 include tools/flow.mk
+include tools/synth.mk
 
 BUILD    := build
 RTL_F    := rtl/lgn.f
