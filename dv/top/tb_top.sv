@@ -483,12 +483,16 @@ module tb_top;
         frame
     ) + 20_000)
       @(posedge clk);
+    // Take a beat only once ready is already low at the edge. The monitor and
+    // this task wake on the same edge in either order, so a beat seen with
+    // ready still high could transfer in that clock.
     env.monitor.hold = 1;
-    while (!env.monitor.presented_now && lgn_model_now() < lgn_model_frame_end(
+    while (!(out_if.tvalid === 1'b1 && out_if.tready === 1'b0) &&
+           lgn_model_now() < lgn_model_frame_end(
         frame
     ) + 20_000)
       @(posedge clk);
-    beat_held = env.monitor.presented_now;
+    beat_held = out_if.tvalid === 1'b1 && out_if.tready === 1'b0;
     if (!beat_held) fail("no beat presented to stall on");
     held = decode_beat(out_if.tdata, out_if.tuser, out_if.tlast);
     closing_before = env.board.cut_frames.size();
