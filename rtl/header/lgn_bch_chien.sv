@@ -78,11 +78,13 @@ module lgn_bch_chien
     end
   end
 
+`ifndef SYNTHESIS
   // assertions
   a_load_idle :
   assert property (@(posedge clk) disable iff (!rst_n || clear) load |-> !running);
 
   a_index_range :
   assert property (@(posedge clk) disable iff (!rst_n) running |-> index <= last_index);
+`endif
 
 endmodule

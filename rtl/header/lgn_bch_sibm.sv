@@ -107,11 +107,13 @@ module lgn_bch_sibm
     end
   end
 
+`ifndef SYNTHESIS
   // assertions
   a_load_idle :
   assert property (@(posedge clk) disable iff (!rst_n || clear) load |-> !busy);
 
   a_k_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(k) <= K_LIMIT && int'(k) >= -K_LIMIT);
+`endif
 
 endmodule

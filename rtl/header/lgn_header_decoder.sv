@@ -321,6 +321,7 @@ module lgn_header_decoder
     end
   end
 
+`ifndef SYNTHESIS
   // assertions
   // the reset in disable iff is not a synchronous use of rst_n
   /* verilator lint_off SYNCASYNCNET */
@@ -338,5 +339,6 @@ module lgn_header_decoder
   a_ready_combining :
   assert property (@(posedge clk) disable iff (!rst_n) soft_ready |-> state == ST_COMBINE);
   /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule
