@@ -1,0 +1,29 @@
+[tasks]
+good_32
+distance_32
+
+[options]
+good_32: mode prove
+distance_32: mode bmc
+distance_32: depth 70
+
+[engines]
+good_32: abc pdr
+distance_32: abc bmc3
+
+[script]
+good_32: read_slang -D SYNTHESIS -D FORMAL -G LOG2N=5 lgn_pkg.sv lgn_bch_tables_pkg.sv lgn_bch_pkg.sv lgn_hdr_combiner_free.sv lgn_bch_remainder.sv lgn_bch_sibm.sv lgn_bch_chien.sv lgn_header_decoder.sv lgn_header_decoder_check.sv lgn_header_formal.sv --top lgn_header_formal
+distance_32: read_slang -D SYNTHESIS -D FORMAL -D HEADER_DISTANCE -G LOG2N=5 lgn_pkg.sv lgn_bch_tables_pkg.sv lgn_bch_pkg.sv lgn_hdr_combiner_free.sv lgn_bch_remainder.sv lgn_bch_sibm.sv lgn_bch_chien.sv lgn_header_decoder.sv lgn_header_decoder_check.sv lgn_header_formal.sv --top lgn_header_formal
+prep -top lgn_header_formal
+
+[files]
+../rtl/lgn_pkg.sv
+../rtl/header/lgn_bch_tables_pkg.sv
+../rtl/header/lgn_bch_pkg.sv
+lgn_hdr_combiner_free.sv
+../rtl/header/lgn_bch_remainder.sv
+../rtl/header/lgn_bch_sibm.sv
+../rtl/header/lgn_bch_chien.sv
+../rtl/header/lgn_header_decoder.sv
+lgn_header_decoder_check.sv
+lgn_header_formal.sv

@@ -1,0 +1,304 @@
+module lgn_output_formal
+  import lgn_pkg::*;
+#(
+    parameter int unsigned LOG2N   = 5,
+    parameter int unsigned MAX_LEN = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic offer,
+    input logic begin_frame,
+    input logic [1:0] length_choice,
+    input const_e constellation_choice,
+    input logic cut,
+    input logic idle_close,
+    input logic overrun,
+    input logic m_axis_tready,
+    input logic [7:0] tracked_choice
+);
+
+  localparam lgn_cfg_t Cfg = '{num_ant: 1, n_max: 1 << LOG2N, in_w: 12};
+  localparam logic [CARRIER_W-1:0] LastCarrier = CARRIER_W'((3 << (LOG2N - 2)) - 1);
+  localparam int unsigned PilotSpacing = 12;
+
+  typedef struct packed {
+    logic [SYM_W-1:0] sym;
+    logic [CARRIER_W-1:0] carrier;
+    logic [3:0] carrier_mod;
+  } position_t;
+
+  localparam position_t FirstPosition = '{
+      sym: SYM_W'(1),
+      carrier: CARRIER_W'(1),
+      carrier_mod: 4'd1
+  };
+
+  // next data carrier in transmission order
+  function automatic position_t next_position(position_t at);
+    position_t next;
+    next = at;
+    next.carrier = at.carrier + 1'b1;
+    next.carrier_mod = (at.carrier_mod == 4'(PilotSpacing - 1)) ? 4'd0 : at.carrier_mod + 1'b1;
+    if (next.carrier_mod == 4'(3 * at.sym[1:0])) begin
+      next.carrier = next.carrier + 1'b1;
+      next.carrier_mod = (next.carrier_mod == 4'(PilotSpacing - 1)) ? 4'd0 : next.carrier_mod + 1'b1;
+    end
+    if (next.carrier > LastCarrier) begin
+      next = FirstPosition;
+      next.sym = at.sym + 1'b1;
+    end
+    return next;
+  endfunction
+
+  logic clear;
+  logic in_valid;
+  logic in_ready;
+  llr_beat_t in;
+  logic close_req;
+  end_status_e close_status;
+  logic close_done;
+  logic frame_open;
+  logic frame_sent;
+  logic m_axis_tvalid;
+  logic [OUT_TDATA_W-1:0] m_axis_tdata;
+  logic [OUT_TUSER_W-1:0] m_axis_tuser;
+  logic m_axis_tlast;
+
+  assign clear = 1'b0;
+
+  lgn_output #(
+      .CFG(Cfg)
+  ) u_output (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .in_valid     (in_valid),
+      .in_ready     (in_ready),
+      .in           (in),
+      .frame_log2n  (LOG2N_W'(LOG2N)),
+      .close_req    (close_req),
+      .close_status (close_status),
+      .close_done   (close_done),
+      .frame_open   (frame_open),
+      .frame_sent   (frame_sent),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tlast (m_axis_tlast)
+  );
+
+  // one reset at the start
+  logic started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+  always_comb assume (rst_n == started);
+
+  // beat source in the specified order
+  typedef enum logic [1:0] {
+    SRC_IDLE,
+    SRC_SEND,
+    SRC_CLOSE
+  } source_e;
+
+  source_e source_state;
+  position_t source_at;
+  logic [1:0] source_length;
+  const_e source_constellation;
+  logic source_first;
+  logic source_held;
+  logic source_last;
+  logic source_cut;
+  position_t cut_at;
+  logic cut_open;
+  end_status_e cut_status;
+
+  assign source_last = source_at.sym == SYM_W'(source_length) && source_at.carrier == LastCarrier;
+  assign in_valid = source_state == SRC_SEND && (offer || source_held);
+  assign source_cut = source_state == SRC_SEND && !source_held && cut;
+  assign close_req = source_cut || (source_state == SRC_IDLE && idle_close);
+  assign close_status = overrun ? END_CUT_OVERRUN : END_CUT_FLUSH;
+
+  always_comb begin
+    in = '0;
+    in.sym = source_at.sym;
+    in.carrier = source_at.carrier;
+    in.constellation = source_constellation;
+    in.frame_start = source_first;
+    in.last = source_last;
+    in.end_status = END_NORMAL;
+  end
+
+  always_comb begin
+    assume (length_choice != 2'd0 && 32'(length_choice) <= MAX_LEN);
+    assume (constellation_choice != CONST_BPSK);
+    if (source_cut) assume (!offer);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_state <= SRC_IDLE;
+      source_at <= FirstPosition;
+      source_length <= 2'd1;
+      source_constellation <= CONST_QPSK;
+      source_first <= 1'b0;
+      source_held <= 1'b0;
+      cut_at <= FirstPosition;
+      cut_open <= 1'b0;
+      cut_status <= END_CUT_FLUSH;
+    end else begin
+      source_held <= in_valid && !in_ready;
+      case (source_state)
+        SRC_IDLE: begin
+          if (close_req) begin
+            source_state <= SRC_CLOSE;
+            cut_open <= 1'b0;
+          end else if (begin_frame) begin
+            source_state <= SRC_SEND;
+            source_at <= FirstPosition;
+            source_length <= length_choice;
+            source_constellation <= constellation_choice;
+            source_first <= 1'b1;
+          end
+        end
+        SRC_SEND: begin
+          if (source_cut) begin
+            source_state <= SRC_CLOSE;
+            cut_at <= source_at;
+            cut_open <= !source_first;
+            cut_status <= close_status;
+          end else if (in_valid && in_ready) begin
+            source_first <= 1'b0;
+            source_at <= next_position(source_at);
+            if (source_last) source_state <= SRC_IDLE;
+          end
+        end
+        default: begin
+          if (close_done) source_state <= SRC_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // one tracked beat, chosen freely, stands for every beat
+  localparam int unsigned CountW = 8;
+
+  logic [CountW-1:0] tracked;
+  logic [CountW-1:0] in_count;
+  logic [CountW-1:0] out_count;
+  logic [CountW-1:0] cut_count;
+  logic recorded;
+  logic [OUT_TUSER_W-1:0] recorded_tuser;
+  logic recorded_tlast;
+  logic out_take;
+  logic out_closing;
+  logic out_in_frame;
+  logic closing_seen;
+
+  assign out_take = m_axis_tvalid && m_axis_tready;
+  assign out_closing = end_status_e'(m_axis_tuser[TUSER_END_LSB+:2]) != END_NORMAL;
+
+  // taken during reset and held, so it is one free constant
+  always_ff @(posedge clk) if (!rst_n) tracked <= tracked_choice;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_count <= '0;
+      out_count <= '0;
+      cut_count <= '0;
+      recorded <= 1'b0;
+      recorded_tuser <= '0;
+      recorded_tlast <= 1'b0;
+      out_in_frame <= 1'b0;
+      closing_seen <= 1'b0;
+    end else begin
+      if (in_valid && in_ready) begin
+        in_count <= in_count + 1'b1;
+        if (in_count == tracked) begin
+          recorded <= 1'b1;
+          recorded_tuser <= '0;
+          recorded_tuser[TUSER_SYM_LSB+:SYM_W] <= in.sym;
+          recorded_tuser[TUSER_CARRIER_LSB+:CARRIER_W] <= in.carrier;
+          recorded_tuser[TUSER_CONST_LSB+:2] <= in.constellation;
+          recorded_tuser[TUSER_FSTART_BIT] <= in.frame_start;
+          recorded_tlast <= in.last;
+        end
+      end
+      if (source_cut) cut_count <= in_count;
+      if (out_take) begin
+        out_in_frame <= !m_axis_tlast;
+        if (!out_closing) out_count <= out_count + 1'b1;
+        closing_seen <= out_closing;
+      end
+      if (close_req) closing_seen <= 1'b0;
+    end
+  end
+
+  // the checks
+  always_comb begin
+    if (rst_n && out_take && !out_closing) begin
+      a_beat_exists : assert (out_count != in_count);
+      a_beat_in_place :
+      assert (out_count != tracked ||
+          (recorded && m_axis_tuser == recorded_tuser && m_axis_tlast == recorded_tlast));
+    end
+  end
+
+`ifndef OUTPUT_CLOSE
+  // inductive strengthening, the tracked beat inside the unit
+  logic out_data;
+  logic [CountW-1:0] pending_beats;
+  logic [CountW-1:0] tracked_ahead;
+  logic [4:0] tracked_slot;
+
+  assign out_data = u_output.out_valid && !out_closing;
+  assign pending_beats = in_count - out_count;
+  assign tracked_ahead = tracked - out_count;
+  assign tracked_slot = u_output.rd_ptr + tracked_ahead[4:0] - 5'(out_data);
+
+  always_comb begin
+    if (rst_n) begin
+      a_counts : assert (pending_beats == CountW'(u_output.count) + CountW'(out_data));
+      a_pointers : assert (u_output.wr_ptr == u_output.rd_ptr + u_output.count[4:0]);
+      a_fill : assert (u_output.count <= 6'd32);
+      a_closing_status :
+      assert (3'(u_output.state) == 3'd0 || u_output.closing_status != END_NORMAL);
+      if (tracked_ahead < pending_beats) begin
+        a_tracked_recorded : assert (recorded);
+        if (out_data && tracked_ahead == '0) begin
+          a_tracked_out : assert (m_axis_tuser == recorded_tuser && m_axis_tlast == recorded_tlast);
+        end else begin
+          a_tracked_fifo :
+          assert (u_output.fifo[tracked_slot].tuser == recorded_tuser &&
+              u_output.fifo[tracked_slot].tlast == recorded_tlast);
+        end
+      end
+    end
+    for (int slot = 0; slot < 32; slot++) begin
+      if (rst_n && 6'(slot) < u_output.count) begin
+        assert (u_output.fifo[5'(u_output.rd_ptr+5'(slot))].tuser[TUSER_END_LSB+:2] == END_NORMAL);
+      end
+    end
+  end
+
+`endif
+
+  // frame flags and the closing beat, bounded only
+`ifdef OUTPUT_CLOSE
+  always_comb begin
+    if (rst_n && out_take) begin
+      a_start_flag : assert (out_in_frame != m_axis_tuser[TUSER_FSTART_BIT] || out_closing);
+      a_closing_beat :
+      assert (!out_closing || (m_axis_tlast && m_axis_tuser[TUSER_ERASE_BIT] &&
+          out_in_frame && source_state == SRC_CLOSE && cut_open && out_count == cut_count &&
+          end_status_e'(m_axis_tuser[TUSER_END_LSB+:2]) == cut_status &&
+          m_axis_tuser[TUSER_SYM_LSB+:SYM_W] == cut_at.sym &&
+          m_axis_tuser[TUSER_CARRIER_LSB+:CARRIER_W] == cut_at.carrier &&
+          const_e'(m_axis_tuser[TUSER_CONST_LSB+:2]) == source_constellation));
+    end
+    if (rst_n && close_done && source_state == SRC_CLOSE) begin
+      a_closed : assert (!out_in_frame && closing_seen == cut_open && out_count == in_count);
+    end
+  end
+`endif
+
+endmodule
