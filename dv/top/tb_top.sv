@@ -74,6 +74,13 @@ module tb_top;
 
   always @(posedge clk) clock_count <= clock_count + 1;
 
+  // detections taken by the sequencer, the count the DETECT counter must match
+  int detections_taken = 0;
+  always @(negedge clk) begin
+    if (ctl.rst_n !== 1'b1) detections_taken = 0;
+    else if (dut.det_valid === 1'b1 && dut.det_ready === 1'b1) detections_taken++;
+  end
+
   function automatic void fail(string reason);
     failures++;
     if (first_failure == "") first_failure = reason;
@@ -287,11 +294,18 @@ module tb_top;
 
   task automatic check_counters();
     int value;
+    int taken_before;
     bit ok;
     if (!TB_REGS_BOUND) begin
       fail("counters not checked: register map not bound");
       return;
     end
+    taken_before = detections_taken;
+    env.regs.read_counter(CNT_DETECT, value, ok);
+    if (!ok) fail("counter read failed");
+    else if (value < taken_before || value > detections_taken)
+      fail($sformatf(
+           "DETECT counter %0d, %0d detections taken from the queue", value, detections_taken));
     env.regs.read_counter(CNT_FRAME_OUT, value, ok);
     if (!ok) fail("counter read failed");
     else if (value != env.board.delivered.size() + env.board.cut_frames.size())
@@ -898,6 +912,62 @@ module tb_top;
     check_counters();
   endtask
 
+  // output stall long enough to overrun the sample buffer in the middle of a frame
+  task automatic test_output_overrun();
+    int frame_a, frame_b;
+    int symbol_clocks;
+    int closing_status = -1;
+    int closing_beats = 0;
+    int value;
+    bit ok;
+    bit found;
+    add_lead_in();
+    frame_a = lgn_model_add_frame(log2n, guard, pick_const(), 12, 0);
+    lgn_model_add_gap(4000);
+    frame_b = lgn_model_add_frame(log2n, guard, pick_const(), 3, 0);
+    env.board.allow_cut = 1;
+    symbol_clocks = CLOCKS_PER_SAMPLE * ((1 << log2n) + guard_len(1 << log2n, guard_e'(guard)));
+
+    // sampled at the falling edge, where the beat of the next transfer is settled
+    fork
+      forever begin
+        @(negedge clk);
+        if (out_if.tvalid === 1'b1 && out_if.tready === 1'b1 && out_if.tlast === 1'b1) begin
+          out_beat_t beat = decode_beat(out_if.tdata, out_if.tuser, out_if.tlast);
+          if (beat.end_status != int'(END_NORMAL)) begin
+            closing_status = beat.end_status;
+            closing_beats++;
+          end
+        end
+      end
+    join_none
+
+    while (!(env.board.current == frame_a && env.board.sym == 2) &&
+           lgn_model_now() < lgn_model_frame_end(
+        frame_a
+    ) + 20_000)
+      @(posedge clk);
+    if (env.board.current != frame_a) fail("frame to stall on not reached");
+    env.monitor.hold = 1;
+    repeat (14 * symbol_clocks) @(posedge clk);
+    env.monitor.hold = 0;
+
+    run_traffic();
+    check_delivery(1'b0);
+    found = 0;
+    foreach (env.board.cut_frames[i]) found |= env.board.cut_frames[i] == frame_a;
+    if (!found) fail("stalled frame not closed with a closing beat");
+    if (closing_beats != 1 || closing_status != int'(END_CUT_OVERRUN))
+      fail($sformatf("%0d closing beats, last status %0d", closing_beats, closing_status));
+    found = 0;
+    foreach (env.board.delivered[i]) found |= env.board.delivered[i] == frame_b;
+    if (!found) fail("frame after the overrun not delivered whole");
+    env.regs.read_counter(CNT_OVERRUN, value, ok);
+    if (!ok || value != 1) fail($sformatf("OVERRUN counter %0d after one overrun", value));
+    env.regs.read_counter(CNT_FRAME_CUT, value, ok);
+    if (!ok || value != 1) fail($sformatf("FRAME_CUT counter %0d after one overrun", value));
+  endtask
+
   task automatic test_builds();
     add_lead_in();
     void'(lgn_model_add_frame(log2n, guard, pick_const(), 2, 0));
@@ -970,6 +1040,7 @@ module tb_top;
     else if (test_name == "false_alarm") test_false_alarm();
     else if (test_name == "b2b_boundary_stall") test_b2b_boundary_stall();
     else if (test_name == "detect_rate") test_detect_rate();
+    else if (test_name == "output_overrun") test_output_overrun();
     else if (test_name.substr(0, 10) == "hdr_errors_") test_hdr_errors();
     else if (test_name.substr(0, 5) == "builds") test_builds();
     else fail($sformatf("unknown test %s", test_name));
