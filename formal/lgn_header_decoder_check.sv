@@ -50,6 +50,7 @@ module lgn_header_decoder_check
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
+      c_good : cover (header_good);
       if (header_good) begin
         a_good_codeword : assert (check_zero && crc == crc_received);
         a_good_all_bytes : assert (bytes_fixed == {1'b0, last_byte} + 1'b1);

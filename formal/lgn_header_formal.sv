@@ -42,4 +42,7 @@ module lgn_header_formal
   always_ff @(posedge clk) started <= 1'b1;
   always_comb assume (rst_n == started);
 
+  // the locator and root search are cut to free values in the proof
+  always_comb assume (u_decoder.degree <= lgn_bch_pkg::DEGREE_W'(lgn_bch_pkg::BCH_T));
+
 endmodule
