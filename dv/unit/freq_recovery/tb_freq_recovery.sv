@@ -606,6 +606,13 @@ module tb_freq_recovery;
     send_burst(32'd91000, 64, 1'b1, DEST_XCORR, 1000, 0.0);
     wait_drain();
 
+    // no tracking step left pending by the clear, seen through the anchor after a shift
+    send_burst(32'd92000, 256, 1'b0, DEST_FFT, 20000, 0.0);
+    wait_drain();
+    search_test(2, 8, 4, 0.3, 1'b1);
+    send_burst(32'd93000, 256, 1'b0, DEST_FFT, 20000, 0.0);
+    wait_drain();
+
     $display("checked %0d beats, largest derotator error %0.3f LSB", checked, rtl_worst);
     if (rtl_worst > 1.0) fail($sformatf("derotator error %0.3f LSB", rtl_worst));
     if (checked < 3000) fail("too few beats checked");
