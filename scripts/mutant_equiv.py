@@ -1,0 +1,88 @@
+#!/usr/bin/env python3
+
+import argparse
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+
+# unit top and the files it needs besides its own, for each mutant with a proof
+UNITS = {
+    "13": ("lgn_lock_supervisor", ["rtl/lgn_pkg.sv", "rtl/common/lgn_fifo.sv"]),
+    "14": ("lgn_output", ["rtl/lgn_pkg.sv"]),
+}
+
+EQY_TEMPLATE = """[gold]
+plugin -i slang
+read_slang --ignore-assertions --top {top} {files} {gold}
+prep -top {top}
+
+[gate]
+plugin -i slang
+read_slang --ignore-assertions --top {top} {files} {gate}
+prep -top {top}
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
+"""
+
+
+def mutate(row, source, target):
+    lines = source.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if lines[index].strip() != row["old"]:
+        sys.exit(f"mutant {row['id']}: line {row['line']} no longer holds the old text")
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+
+def prove(ident, rows, timeout):
+    row = rows[ident]
+    top, needs = UNITS[ident]
+    work = ROOT / "build" / "mutants" / "equiv" / f"m{ident}"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    gate = work / pathlib.Path(row["file"]).name
+    mutate(row, ROOT / row["file"], gate)
+    (work / "mutant.eqy").write_text(EQY_TEMPLATE.format(
+        top=top, files=" ".join(str(ROOT / f) for f in needs),
+        gold=ROOT / row["file"], gate=gate))
+    try:
+        result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, capture_output=True,
+                                text=True, timeout=timeout)
+        log = result.stdout
+    except subprocess.TimeoutExpired:
+        return "not proved (time-out)"
+    (work / "run.log").write_text(log)
+    if result.returncode == 0 and "Successfully proved designs equivalent" in log:
+        return "equivalent"
+    return "not proved"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--only", default=",".join(UNITS))
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+    with TABLE.open(newline="") as handle:
+        rows = {r["id"]: r for r in csv.DictReader(handle)}
+    failed = 0
+    for ident in args.only.split(","):
+        if ident not in UNITS:
+            sys.exit(f"mutant {ident}: no equivalence set-up")
+        verdict = prove(ident, rows, args.timeout)
+        print(f"mutant {ident} {rows[ident]['file']}:{rows[ident]['line']}: {verdict}", flush=True)
+        failed += verdict != "equivalent"
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
