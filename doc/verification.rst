@@ -187,8 +187,10 @@ Checks
        guard interval's start (the sequencer's step point u(s) - G, allowing
        for the timing back-off and the input latency)
    * - counters
-     - FRAME_OUT equals the frames delivered plus the frames cut, and HDR_OK
-       is at least the frames delivered
+     - FRAME_OUT equals the frames delivered plus the frames cut, HDR_OK
+       is at least the frames delivered, and DETECT equals the detections
+       taken from the detector's queue, counted by the testbench at the
+       handshake between the detector and the sequencer
    * - handshakes
      - output beats are never withdrawn or changed before acceptance and
        hold no unknown bits, nothing is accepted or presented during the
@@ -326,6 +328,14 @@ long run.
        output is held for one symbol period from A's last two beats
      - no frame lost, every beat in its place, bit errors, gain freeze and
        counters right
+   * - output_overrun
+     - build N_MAX = 256, so the sample buffer holds 1,024 pairs. A frame
+       at N = 256 with L = 12, 4,000 samples of noise and a frame with
+       L = 3. The output is held for 14 symbol periods from the first beat
+       of the first frame's data symbol 2
+     - the first frame ends with exactly one closing beat, of end status 1
+       (overrun), the second frame is delivered whole, and OVERRUN and
+       FRAME_CUT read 1
    * - builds
      - one frame with L = 2 at N = 256 in each shipped build: antenna count
        1 and 2, N_MAX 256, 512 and 1024, IN_W 10, 12 and 16
@@ -388,6 +398,9 @@ the list.
    * - cfo_1024_int4, cfo_256_half, cfo_256_edge_pos, cfo_256_edge_neg,
        preamble_seed, preamble_seed_m4, cfg_idle, false_alarm, b2b_frames,
        b2b_frames_iter3, b2b_boundary_stall, hdr_errors, hdr_errors_seed2
+     - pass
+     -
+   * - output_overrun
      - pass
      -
 
