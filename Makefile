@@ -1,5 +1,6 @@
 include tools/flow.mk
 include tools/synth.mk
+include formal/formal.mk
 
 BUILD    := build
 RTL_F    := rtl/lgn.f
