@@ -1,6 +1,4 @@
 include tools/flow.mk
-include tools/synth.mk
-include formal/formal.mk
 
 BUILD    := build
 RTL_F    := rtl/lgn.f
@@ -13,6 +11,9 @@ BUILDS := 2_1024_12 1_1024_12 2_256_12 1_256_12 2_512_12 1_512_12 \
 
 build_params = -GNUM_ANT=$(word 1,$(subst _, ,$(1))) -GN_MAX=$(word 2,$(subst _, ,$(1))) \
                -GIN_W=$(word 3,$(subst _, ,$(1)))
+
+include tools/synth.mk
+include formal/formal.mk
 
 .PHONY: all lint test mer elab mutants mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
