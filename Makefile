@@ -15,6 +15,8 @@ build_params = -GNUM_ANT=$(word 1,$(subst _, ,$(1))) -GN_MAX=$(word 2,$(subst _,
 include tools/synth.mk
 include formal/formal.mk
 
+.DEFAULT_GOAL := all
+
 .PHONY: all lint test mer elab mutants mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
