@@ -17,7 +17,7 @@ include formal/formal.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer elab mutants mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -58,6 +58,10 @@ mer: tools-check
 # one-line faults, each applied to a copy and run against its test
 mutants: tools-check
 	python3 scripts/mutants.py run --sim "$(SIM)"
+
+# the same, without the mutants left open in dv/mutants/open.txt
+mutants-ci: tools-check
+	python3 scripts/mutants.py run --sim "$(SIM)" --skip-open
 
 mutants-draw:
 	python3 scripts/mutants.py draw

@@ -216,15 +216,32 @@ def run(args):
             if line.strip() and not line.startswith("#"):
                 ident, _, reason = line.partition(" ")
                 waived[ident] = reason.strip()
+    # mutants left open are listed with a reason and stay out of the run that CI makes
+    opened = {}
+    open_file = ROOT / "dv" / "mutants" / "open.txt"
+    if args.skip_open and open_file.exists():
+        for line in open_file.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, _, reason = line.partition(" ")
+                opened[ident] = reason.strip()
+    sys.path.insert(0, str(ROOT / "scripts"))
+    import mutant_equiv
     todo = []
+    results = {}
     for row in rows:
         if row["test"] in known:
             print(f"mutant {row['id']}: its test {row['test']} is a known failure, not in this run")
         elif row["id"] in waived:
             print(f"mutant {row['id']}: waived, {waived[row['id']]}")
+        elif row["id"] in opened:
+            print(f"mutant {row['id']}: open, not in this run: {opened[row['id']]}")
+        elif row["id"] in mutant_equiv.UNITS:
+            verdict = mutant_equiv.prove(row["id"], {row["id"]: row}, args.timeout)
+            results[row["id"]] = "equivalent, proved" if verdict == "equivalent" else verdict
+            print(f"mutant {row['id']} {row['file']}:{row['line']}: {results[row['id']]}",
+                  flush=True)
         else:
             todo.append(row)
-    results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, row, args): row for row in todo}
         for future in concurrent.futures.as_completed(futures):
@@ -237,7 +254,7 @@ def run(args):
     for verdict in results.values():
         counts[verdict] = counts.get(verdict, 0) + 1
     print("mutants: " + ", ".join(f"{n} {v}" for v, n in sorted(counts.items())))
-    bad = [i for i, v in results.items() if v not in ("killed", "line gone")]
+    bad = [i for i, v in results.items() if v not in ("killed", "equivalent, proved")]
     return 1 if bad else 0
 
 
@@ -252,6 +269,7 @@ def main():
     r.add_argument("--only", default="")
     r.add_argument("--timeout", type=int, default=900)
     r.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    r.add_argument("--skip-open", action="store_true")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
