@@ -89,7 +89,9 @@ the RTL at commit 5fa1628. Every run passed. The totals are 94.2% of lines
 (4,908 of 5,211) and 96.8% of branches (1,104 of 1,141), above the required
 90%. The target took 13 min 48 s on 8 cores that other jobs shared (load
 average about 20) and used 52 min of CPU time. Compiling the six top-level
-builds takes most of it. Every run takes under 20 s except the detector and header decoder unit tests (40 s and 112 s, mostly in their prepare steps).
+builds takes most of it. Every run takes under 20 s except the detector unit
+test (40 s) and the header decoder unit test (112 s, most of it in its
+prepare step).
 
 .. list-table:: Line and branch coverage of rtl/
    :header-rows: 1
