@@ -14,6 +14,7 @@ build_params = -GNUM_ANT=$(word 1,$(subst _, ,$(1))) -GN_MAX=$(word 2,$(subst _,
 
 include tools/synth.mk
 include formal/formal.mk
+include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
