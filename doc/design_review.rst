@@ -62,14 +62,14 @@ First review
      - high
      - Frame context captured at detection and carried in every job and slot
        descriptor (Sequencer, Configuration in use).
-     - top-level test cfg_midframe; not run yet
+     - top-level test cfg_midframe, passes
    * - A datapath reset withdraws tvalid in mid-frame and never closes the
        frame.
      - medium
      - A presented beat stays until accepted, and an open frame is closed by
        one closing beat before the reset (Sequencer, Datapath reset and
        flush; Interface).
-     - top-level test dp_reset_stall; not run yet
+     - top-level test dp_reset_stall, passes
    * - Loss-of-lock cuts drop symbols, and the order property is too weak.
      - medium
      - Holdover never cuts a frame, symbols leave as erasures in their
@@ -124,7 +124,7 @@ Second review
      - high
      - No data-symbol FFT starts before the frame's header has been decoded
        (Sequencer, Acquisition). The samples wait in the sample buffer.
-     - not run yet
+     - top-level tests b2b_frames, b2b_frames_iter3 and b2b_boundary_stall (B with L = 1 between A and C), pass
    * - A real preamble latched behind a false alarm or a failed header is
        lost.
      - high
