@@ -1,4 +1,5 @@
 rtl/lgn_pkg.sv
+rtl/common/sram/lgn_sram_model.sv
 rtl/common/sram/RM_IHPSG13_1P_64x64_c2_bm_bist.sv
 rtl/common/sram/RM_IHPSG13_1P_256x64_c2_bm_bist.sv
 rtl/common/sram/RM_IHPSG13_1P_512x64_c2_bm_bist.sv

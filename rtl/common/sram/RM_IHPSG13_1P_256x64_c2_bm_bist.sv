@@ -21,35 +21,20 @@ module RM_IHPSG13_1P_256x64_c2_bm_bist (
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  localparam int unsigned Words = 256;
-  localparam int unsigned Bits = 64;
-
-  logic [Bits-1:0] cells  [Words];
-  logic [Bits-1:0] merged;
-
-  assign merged = (cells[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
-
-  // functional port only, the bist port is never enabled in this design
-  always_ff @(posedge A_CLK) begin
-    if ($isunknown(A_MEN) || (A_MEN && $isunknown({A_WEN, A_REN, A_ADDR}))) begin
-      A_DOUT <= 'x;
-    end else if (A_MEN && !A_BIST_EN) begin
-      if (A_WEN) begin
-        cells[A_ADDR] <= merged;
-      end
-      if (A_WEN && A_REN) begin
-        A_DOUT <= merged;
-      end else if (A_REN) begin
-        A_DOUT <= cells[A_ADDR];
-      end
-    end
-  end
-
-`ifndef SYNTHESIS
-  dly_tied_high :
-  assert property (@(posedge A_CLK) A_DLY === 1'b1);
-  bist_off :
-  assert property (@(posedge A_CLK) A_BIST_EN === 1'b0);
-`endif
+  lgn_sram_model #(
+      .WORDS(256),
+      .BITS (64)
+  ) u_model (
+      .clk    (A_CLK),
+      .men    (A_MEN),
+      .wen    (A_WEN),
+      .ren    (A_REN),
+      .addr   (A_ADDR),
+      .din    (A_DIN),
+      .bm     (A_BM),
+      .dly    (A_DLY),
+      .bist_en(A_BIST_EN),
+      .dout   (A_DOUT)
+  );
 
 endmodule
