@@ -198,6 +198,12 @@ def run_one(row, args):
     return "not judged"
 
 
+def prove_one(row, args):
+    import mutant_equiv
+    verdict = mutant_equiv.prove(row["id"], {row["id"]: row}, args.timeout)
+    return "equivalent, proved" if verdict == "equivalent" else verdict
+
+
 def run(args):
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle))
@@ -235,20 +241,20 @@ def run(args):
             print(f"mutant {row['id']}: waived, {waived[row['id']]}")
         elif row["id"] in opened:
             print(f"mutant {row['id']}: open, not in this run: {opened[row['id']]}")
-        elif row["id"] in mutant_equiv.UNITS:
-            verdict = mutant_equiv.prove(row["id"], {row["id"]: row}, args.timeout)
-            results[row["id"]] = "equivalent, proved" if verdict == "equivalent" else verdict
-            print(f"mutant {row['id']} {row['file']}:{row['line']}: {results[row['id']]}",
-                  flush=True)
         else:
             todo.append(row)
+    # the long runs start first
+    slow = {"unit.header_decoder", "unit.detector"}
+    todo.sort(key=lambda r: 0 if r["id"] in mutant_equiv.UNITS or r["test"] in slow else 1)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, row, args): row for row in todo}
+        futures = {pool.submit(prove_one if row["id"] in mutant_equiv.UNITS else run_one,
+                               row, args): row for row in todo}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             verdict = future.result()
             results[row["id"]] = verdict
-            print(f"mutant {row['id']} {row['file']}:{row['line']} {row['test']}: {verdict}",
+            test = "equivalence proof" if row["id"] in mutant_equiv.UNITS else row["test"]
+            print(f"mutant {row['id']} {row['file']}:{row['line']} {test}: {verdict}",
                   flush=True)
     counts = {}
     for verdict in results.values():
