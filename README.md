@@ -71,7 +71,9 @@ make -j$(nproc) lint elab && make test formal mutants-ci coverage
 | `make synth`, `make synth-small` | synthesis of the full-size and a reduced build at the slow corner (see `syn/README.rst`) |
 
 The commands of the simulator, the elaboration check and synthesis, and the
-versions seen, are kept in `tools/` (see `tools/README.rst`).
+versions seen, are kept in `tools/` (see `tools/README.rst`). The whole test
+command took 13.5 minutes on an 8-core machine, of which coverage took about
+seven.
 
 ## Measured results
 
@@ -149,5 +151,3 @@ weakness found by a test or a review, with its reason.
 - `top.hw_reset_traffic` fails under Verilator from a random start state,
   because the synchronized reset can start low and gets no falling edge in
   simulation; coverage runs therefore start from zeros.
-- Coverage takes about 14 minutes on a loaded 8-core machine, longer than
-  aimed at.
