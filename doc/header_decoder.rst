@@ -12,9 +12,9 @@ search of eight positions per clock. The corrected word is then checked
 again: its syndrome, the root count, the CRC-16, the field values and the
 echoes must all hold before the header is delivered as good.
 
-The decode structure follows Yin Min and Yi Bo, 閃存控制器中BCH編解碼器設計和驗證
-(Design and verification of the BCH codec in a flash memory controller),
-Communications Technology, 2012, issue 2: the syndromes from remainders in
+The decode structure follows the paper "Design and verification of the BCH
+codec in a flash memory controller" (in Chinese, Communications Technology,
+2012): the syndromes from remainders in
 its section 2, the simplified inversionless Berlekamp-Massey algorithm in
 section 3, and the premultiplied Chien search for several code lengths in
 section 4.
