@@ -119,6 +119,11 @@ weakness found by a test or a review, with its reason.
   stay at 0.
 - The FFT window is never moved from the pilots' phase slope, so a sampling
   clock offset is not tracked.
+- No test yet checks that a data symbol's FFT and passes fit the symbol
+  period at every size and guard at 10 Msps, and no run of back-to-back
+  maximum-length frames with three iterations was made. Only the pass timing
+  of the pass pipeline's testbench and end-to-end runs at N = 256 and 1024
+  without overrun exist.
 - The bit-accurate transaction model covers the pass pipeline and the header
   decoder only. The top-level scoreboard checks the exact beat sequence, the
   header fields and the hard decisions, not every LLR against a model.
