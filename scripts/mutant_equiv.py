@@ -34,13 +34,12 @@ engine smtbmc bitwuzla
 
 
 def mutate(row, source, target):
-    lines = source.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
-        sys.exit(f"mutant {row['id']}: line {row['line']} no longer holds the old text")
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
+    from mutants import apply_mutant
+    mutated = apply_mutant(row, source.read_text())
+    if mutated is None:
+        return False
+    target.write_text(mutated)
+    return True
 
 
 def prove(ident, rows, timeout):
@@ -51,7 +50,8 @@ def prove(ident, rows, timeout):
         shutil.rmtree(work)
     work.mkdir(parents=True)
     gate = work / pathlib.Path(row["file"]).name
-    mutate(row, ROOT / row["file"], gate)
+    if not mutate(row, ROOT / row["file"], gate):
+        return "line gone"
     (work / "mutant.eqy").write_text(EQY_TEMPLATE.format(
         top=top, files=" ".join(str(ROOT / f) for f in needs),
         gold=ROOT / row["file"], gate=gate))

@@ -162,6 +162,30 @@ def draw(args):
     return 0
 
 
+def apply_mutant(row, text):
+    lines = text.splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # the line may have moved since the draw; its text must still stand once
+        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        index = matches[0]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    return "".join(lines)
+
+
+def listed(path):
+    entries = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, _, reason = line.partition(" ")
+                entries[ident] = reason.strip()
+    return entries
+
+
 def run_one(row, args):
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
     if work.exists():
@@ -170,17 +194,10 @@ def run_one(row, args):
     for item in ["rtl", "dv", "scripts", "syn"]:
         shutil.copytree(ROOT / item, work / item)
     target = work / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # the line may have moved since the draw; its text must still stand once
-        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line gone"
-        index = matches[0]
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
+    mutated = apply_mutant(row, target.read_text())
+    if mutated is None:
+        return "line gone"
+    target.write_text(mutated)
     files = [str(work / f.strip()) for f in (work / "rtl" / "lgn.f").read_text().split()]
     check = subprocess.run(shlex.split(args.sim) + ["--lint-only"] + files +
                            [str(work / "syn" / "lgn_build.sv"), "--top", "lgn_build"],
@@ -210,26 +227,10 @@ def run(args):
     if args.only:
         wanted = set(args.only.split(","))
         rows = [r for r in rows if r["id"] in wanted or r["test"] in wanted]
-    known = set()
-    known_file = ROOT / "dv" / "known_failures.txt"
-    if known_file.exists():
-        known = {line.split()[0] for line in known_file.read_text().splitlines()
-                 if line.strip() and not line.startswith("#")}
-    waived = {}
-    waiver_file = ROOT / "dv" / "mutants" / "waivers.txt"
-    if waiver_file.exists():
-        for line in waiver_file.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                ident, _, reason = line.partition(" ")
-                waived[ident] = reason.strip()
+    known = listed(ROOT / "dv" / "known_failures.txt")
+    waived = listed(ROOT / "dv" / "mutants" / "waivers.txt")
     # mutants left open are listed with a reason and stay out of the run that CI makes
-    opened = {}
-    open_file = ROOT / "dv" / "mutants" / "open.txt"
-    if args.skip_open and open_file.exists():
-        for line in open_file.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                ident, _, reason = line.partition(" ")
-                opened[ident] = reason.strip()
+    opened = listed(ROOT / "dv" / "mutants" / "open.txt") if args.skip_open else {}
     sys.path.insert(0, str(ROOT / "scripts"))
     import mutant_equiv
     todo = []
