@@ -73,7 +73,7 @@ package lgn_pkg;
     END_NORMAL = 2'd0,
     END_CUT_OVERRUN = 2'd1,
     END_CUT_FLUSH = 2'd2,
-    END_RSVD = 2'd3
+    END_LOST_LOCK = 2'd3
   } end_status_e;
 
   typedef enum logic [1:0] {
@@ -321,6 +321,8 @@ package lgn_pkg;
     logic [ANGLE_W-1:0] phase_jump;
     logic [3:0] recover_run;
     logic [3:0] bad_run;
+    logic [7:0] power_floor;
+    logic [11:0] power_run;
   } lock_cfg_t;
 
   typedef struct packed {

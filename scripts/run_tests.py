@@ -18,7 +18,9 @@ def absolute_list(src, dst):
         line = line.strip()
         if not line or line.startswith("//") or line.startswith("#"):
             continue
-        if line.startswith("+") or line.startswith("-"):
+        if line.startswith("+incdir+"):
+            lines.append("+incdir+" + str(ROOT / line[len("+incdir+"):]))
+        elif line.startswith("+") or line.startswith("-"):
             lines.append(line)
         else:
             lines.append(str(ROOT / line))
@@ -45,10 +47,10 @@ def unit_tests():
 
 def top_tests():
     tests = []
-    listing = ROOT / "dv" / "top" / "tests.list"
-    if not listing.exists():
-        return tests
-    for line in listing.read_text().splitlines():
+    lines = []
+    for listing in sorted((ROOT / "dv" / "top").glob("tests*.list")):
+        lines += listing.read_text().splitlines()
+    for line in lines:
         line = line.split("#", 1)[0].strip()
         if not line:
             continue

@@ -96,7 +96,14 @@ package lgn_cofdm_regs_pkg;
   localparam int unsigned LGN_LOCK_RUN_RECOVER_RUN_WIDTH = 4;
   localparam int unsigned LGN_LOCK_RUN_BAD_RUN_LSB = 4;
   localparam int unsigned LGN_LOCK_RUN_BAD_RUN_WIDTH = 4;
-  localparam logic [31:0] LGN_LOCK_RUN_RESET = 32'h00000034;
+  localparam logic [31:0] LGN_LOCK_RUN_RESET = 32'h00000024;
+
+  localparam logic [11:0] LGN_REG_LOCK_POWER = 12'h038;
+  localparam int unsigned LGN_LOCK_POWER_FLOOR_LSB = 0;
+  localparam int unsigned LGN_LOCK_POWER_FLOOR_WIDTH = 8;
+  localparam int unsigned LGN_LOCK_POWER_RUN_LSB = 16;
+  localparam int unsigned LGN_LOCK_POWER_RUN_WIDTH = 12;
+  localparam logic [31:0] LGN_LOCK_POWER_RESET = 32'h00400060;
 
   localparam logic [11:0] LGN_REG_STATUS = 12'h040;
   localparam int unsigned LGN_STATUS_LOCK_STATE_LSB = 0;
@@ -218,7 +225,7 @@ package lgn_cofdm_regs_pkg;
   localparam int unsigned LGN_COUNTER_VALUE_WIDTH = 32;
   localparam logic [31:0] LGN_COUNTER_RESET = 32'h00000000;
 
-  localparam int unsigned LGN_REG_NUM = 40;
+  localparam int unsigned LGN_REG_NUM = 41;
   localparam logic [11:0] LGN_REG_TABLE_ADDR[LGN_REG_NUM] = '{
       12'h000,
       12'h004,
@@ -232,6 +239,7 @@ package lgn_cofdm_regs_pkg;
       12'h02C,
       12'h030,
       12'h034,
+      12'h038,
       12'h040,
       12'h044,
       12'h048,
@@ -273,7 +281,8 @@ package lgn_cofdm_regs_pkg;
       32'h00100033,
       32'h00006080,
       32'h20000600,
-      32'h00000034,
+      32'h00000024,
+      32'h00400060,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -316,6 +325,7 @@ package lgn_cofdm_regs_pkg;
       32'h0000FFFF,
       32'hFFFFFFFF,
       32'h000000FF,
+      32'h0FFF00FF,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -358,6 +368,7 @@ package lgn_cofdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
       32'h003F3F13,
       32'hFFFFFFFF,
       32'h0000FFFF,
@@ -388,6 +399,7 @@ package lgn_cofdm_regs_pkg;
       32'hFFFFFFFF
   };
   localparam logic [31:0] LGN_REG_TABLE_W1C[LGN_REG_NUM] = '{
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -469,9 +481,11 @@ package lgn_cofdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
       32'h00000000
   };
   localparam logic [0:0] LGN_REG_TABLE_VOLATILE[LGN_REG_NUM] = '{
+      1'b0,
       1'b0,
       1'b0,
       1'b0,
@@ -514,6 +528,7 @@ package lgn_cofdm_regs_pkg;
       1'b1
   };
   localparam logic [0:0] LGN_REG_TABLE_POP[LGN_REG_NUM] = '{
+      1'b0,
       1'b0,
       1'b0,
       1'b0,

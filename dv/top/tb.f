@@ -1,3 +1,4 @@
++incdir+dv/top
 dv/include/lgn_cofdm_regs_pkg.sv
 dv/top/lgn_tb_if.sv
 dv/top/lgn_tb_regs.sv

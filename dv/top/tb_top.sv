@@ -976,8 +976,14 @@ module tb_top;
     check_bit_errors();
   endtask
 
+  `include "tb_tests_budget.svh"
+  `include "tb_tests_lock.svh"
+  `include "tb_tests_acq.svh"
+  `include "tb_tests_random.svh"
+
   initial begin
     int seed;
+    bit handled;
     int errors;
     if (!$value$plusargs("test=%s", test_name)) test_name = "e2e_256";
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom & 32'h7fff_ffff);
@@ -1043,7 +1049,14 @@ module tb_top;
     else if (test_name == "output_overrun") test_output_overrun();
     else if (test_name.substr(0, 10) == "hdr_errors_") test_hdr_errors();
     else if (test_name.substr(0, 5) == "builds") test_builds();
-    else fail($sformatf("unknown test %s", test_name));
+    else begin
+      handled = 1'b0;
+      if (!handled) run_budget_test(handled);
+      if (!handled) run_lock_test(handled);
+      if (!handled) run_acq_test(handled);
+      if (!handled) run_random_test(handled);
+      if (!handled) fail($sformatf("unknown test %s", test_name));
+    end
 
     report_stats();
     report_error_spread();

@@ -55,6 +55,7 @@ module lgn_regs
   localparam logic [WordW-1:0] AddrXcorr = WordW'('h02C >> 2);
   localparam logic [WordW-1:0] AddrLockLevel = WordW'('h030 >> 2);
   localparam logic [WordW-1:0] AddrLockRun = WordW'('h034 >> 2);
+  localparam logic [WordW-1:0] AddrLockPower = WordW'('h038 >> 2);
   localparam logic [WordW-1:0] AddrStatus = WordW'('h040 >> 2);
   localparam logic [WordW-1:0] AddrCfo = WordW'('h044 >> 2);
   localparam logic [WordW-1:0] AddrSnr = WordW'('h048 >> 2);
@@ -78,7 +79,8 @@ module lgn_regs
   localparam logic [31:0] DetReset = (CFG.num_ant == 1) ? 32'h0010_004D : 32'h0010_0033;
   localparam logic [31:0] XcorrReset = 32'h0000_6080;
   localparam logic [31:0] LockLevelReset = 32'h2000_0600;
-  localparam logic [31:0] LockRunReset = 32'h0000_0034;
+  localparam logic [31:0] LockRunReset = 32'h0000_0024;
+  localparam logic [31:0] LockPowerReset = 32'h0040_0060;
 
   // writable bits of each configuration word
   localparam logic [31:0] FrameMask = 32'h0000_133F;
@@ -87,6 +89,7 @@ module lgn_regs
   localparam logic [31:0] DetMask = 32'h03FF_00FF;
   localparam logic [31:0] XcorrMask = 32'h0000_FFFF;
   localparam logic [31:0] LockRunMask = 32'h0000_00FF;
+  localparam logic [31:0] LockPowerMask = 32'h0FFF_00FF;
 
   logic access;
   logic write;
@@ -136,6 +139,7 @@ module lgn_regs
   logic [         31:0] xcorr_word;
   logic [         31:0] lock_level_word;
   logic [         31:0] lock_run_word;
+  logic [         31:0] lock_power_word;
   logic [NumEvents-1:0] irq_enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -150,6 +154,7 @@ module lgn_regs
       xcorr_word      <= XcorrReset;
       lock_level_word <= LockLevelReset;
       lock_run_word   <= LockRunReset;
+      lock_power_word <= LockPowerReset;
       irq_enable      <= '0;
     end else begin
       if (written(AddrControl) && pstrb[0]) enable <= pwdata[0];
@@ -162,6 +167,7 @@ module lgn_regs
       if (written(AddrXcorr)) xcorr_word <= merge(xcorr_word, XcorrMask);
       if (written(AddrLockLevel)) lock_level_word <= merge(lock_level_word, '1);
       if (written(AddrLockRun)) lock_run_word <= merge(lock_run_word, LockRunMask);
+      if (written(AddrLockPower)) lock_power_word <= merge(lock_power_word, LockPowerMask);
       if (written(AddrIrqEnable)) begin
         irq_enable <= NumEvents'(merge(32'(irq_enable), (32'(1) << NumEvents) - 1));
       end
@@ -193,6 +199,8 @@ module lgn_regs
     cfg.lock.phase_jump     = lock_level_word[31:16];
     cfg.lock.recover_run    = lock_run_word[3:0];
     cfg.lock.bad_run        = lock_run_word[7:4];
+    cfg.lock.power_floor    = lock_power_word[7:0];
+    cfg.lock.power_run      = lock_power_word[27:16];
   end
 
   // control pulses
@@ -358,6 +366,7 @@ module lgn_regs
       AddrXcorr:     read_data = xcorr_word;
       AddrLockLevel: read_data = lock_level_word;
       AddrLockRun:   read_data = lock_run_word;
+      AddrLockPower: read_data = lock_power_word;
       AddrStatus: begin
         read_data[1:0]   = status.lock_state;
         read_data[4]     = status.cfg_error;

@@ -63,7 +63,7 @@ make -j$(nproc) lint elab && make test formal mutants-ci coverage
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on twelve shipped builds (antenna count, `N_MAX`, `IN_W`), and a check of the generated register files against `doc/registers.yaml` |
 | `make elab` | the elaboration check on the same builds: no latch, loop, undriven or multiply driven net |
-| `make test` | every unit testbench in `dv/unit/` and every top-level test in `dv/top/tests.list`, in the simulator, with assertions on (`ONLY=name,...` runs a subset) |
+| `make test` | every unit testbench in `dv/unit/` and every top-level test in `dv/top/tests*.list`, in the simulator, with assertions on (`ONLY=name,...` runs a subset) |
 | `make formal` | the proofs of `formal/` at small sizes (`doc/formal.rst`); `make formal-twins` runs their concurrent twins in the simulator |
 | `make mutants` | the deliberate test faults of `dv/mutants/mutants.csv`, each applied to a copy and run against its test; `make mutants-ci` leaves out the rows listed as open |
 | `make mer` | the post-equalizer MER of five end-to-end runs against the floating-point receiver `dv/model/float_rx.py` |
