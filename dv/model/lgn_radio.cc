@@ -39,11 +39,39 @@ struct FrameRecord {
   std::vector<SymbolRecord> symbols;  // preamble, signaling, data 1 to L
 };
 
+// Classical (Jakes) fading by a sum of sinusoids: arrival angles equally
+// spaced with a random common offset, and a random phase per sinusoid.
+struct Fading {
+  std::vector<double> frequency;  // cycles per sample
+  std::vector<double> phase;      // radians
+  cplx at(int64_t n) const {
+    cplx sum(0.0, 0.0);
+    for (size_t m = 0; m < frequency.size(); m++)
+      sum += std::polar(1.0, phase[m] + 2.0 * M_PI * std::fmod(frequency[m] * n, 1.0));
+    return sum / std::sqrt(static_cast<double>(frequency.size()));
+  }
+};
+
+constexpr int FADING_SINUSOIDS = 32;
+
+Fading make_fading(std::mt19937_64 &rng, double max_doppler) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  Fading f;
+  const double offset = unit(rng);
+  for (int m = 0; m < FADING_SINUSOIDS; m++) {
+    double angle = 2.0 * M_PI * (m + offset) / FADING_SINUSOIDS;
+    f.frequency.push_back(max_doppler * std::cos(angle));
+    f.phase.push_back(2.0 * M_PI * unit(rng));
+  }
+  return f;
+}
+
 struct Path {
   int delay;
   double amplitude;
   double phase;
   double doppler;  // cycles per sample
+  Fading fading;   // none when empty
 };
 
 struct Dropout {
@@ -77,6 +105,7 @@ struct Antenna {
 
 struct Radio {
   std::mt19937_64 rng;
+  std::mt19937_64 fading_rng;  // apart from rng, so fading leaves the data bits unchanged
   std::normal_distribution<double> normal{0.0, 1.0};
   int num_ant = 2;
   int in_w = 12;
@@ -144,9 +173,10 @@ void lgn_model_init(int seed, int num_ant, int in_w) {
   radio.reset(new Radio());
   Radio &r = state();
   r.rng.seed(static_cast<uint64_t>(seed) * 0x9E3779B97F4A7C15ULL + 1);
+  r.fading_rng.seed(static_cast<uint64_t>(seed) * 0xD1B54A32D192ED03ULL + 7);
   r.num_ant = num_ant;
   r.in_w = in_w;
-  for (Antenna &a : r.antennas) a.paths.push_back(Path{0, 1.0, 0.0, 0.0});
+  for (Antenna &a : r.antennas) a.paths.push_back(Path{0, 1.0, 0.0, 0.0, Fading{}});
 }
 
 void lgn_model_channel(int ant, double snr_db, double level_db) {
@@ -160,8 +190,17 @@ void lgn_model_clear_paths(int ant) { state().antennas[ant].paths.clear(); }
 void lgn_model_add_path(int ant, int delay, double gain_db, double phase,
                         double doppler_hz) {
   Path p{delay, std::pow(10.0, gain_db / 20.0), phase,
-         doppler_hz / SAMPLE_RATE};
+         doppler_hz / SAMPLE_RATE, Fading{}};
   state().antennas[ant].paths.push_back(p);
+}
+
+// fades path `path` of antenna `ant` (in the order added) at the given maximum Doppler
+void lgn_model_path_fading(int ant, int path, double max_doppler_hz) {
+  Radio &r = state();
+  std::vector<Path> &paths = r.antennas[ant].paths;
+  if (path < 0 || path >= static_cast<int>(paths.size())) return;
+  if (max_doppler_hz <= 0.0) paths[path].fading = Fading{};
+  else paths[path].fading = make_fading(r.fading_rng, max_doppler_hz / SAMPLE_RATE);
 }
 
 void lgn_model_cfo(double cycles_per_sample) { state().cfo = cycles_per_sample; }
@@ -364,8 +403,9 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
       path_power += p.amplitude * p.amplitude;
       if (p.delay > n) continue;
       double turn = std::fmod(p.doppler * n, 1.0);
-      y += r.history[(n - p.delay) % HISTORY] *
-           std::polar(p.amplitude, p.phase + 2.0 * M_PI * turn);
+      cplx tap = std::polar(p.amplitude, p.phase + 2.0 * M_PI * turn);
+      if (!p.fading.frequency.empty()) tap *= p.fading.at(n);
+      y += r.history[(n - p.delay) % HISTORY] * tap;
     }
     y *= rotation;
     for (const Step &s : a.steps)
@@ -522,8 +562,54 @@ void lgn_model_data_point(int frame, int symbol, int index, double *re, double *
   *im = p.imag();
 }
 
+// J0 by the trapezoid rule on its integral, exact enough for the self-test
+static double bessel_j0(double x) {
+  const int steps = 2000;
+  double sum = 0.0;
+  for (int i = 0; i <= steps; i++) {
+    double weight = (i == 0 || i == steps) ? 0.5 : 1.0;
+    sum += weight * std::cos(x * std::sin(M_PI * i / steps));
+  }
+  return sum / steps;
+}
+
+// Mean power and autocorrelation of the fading process, averaged over
+// realizations and time, against 1 and J0(2 pi fd lag).
+int lgn_model_fading_selftest(double *power_out, double *correlation_out, double *j0_out) {
+  const double max_doppler = 1600.0 / SAMPLE_RATE;
+  const int64_t lag = 2000;  // 2 pi fd lag = 2.01
+  const int realizations = 24;
+  const int points = 4000;
+  const int64_t spacing = 250;
+  std::mt19937_64 rng(12345);
+  double power = 0.0;
+  cplx correlation(0.0, 0.0);
+  for (int k = 0; k < realizations; k++) {
+    Fading f = make_fading(rng, max_doppler);
+    for (int i = 0; i < points; i++) {
+      int64_t n = i * spacing;
+      cplx a = f.at(n);
+      power += std::norm(a);
+      correlation += f.at(n + lag) * std::conj(a);
+    }
+  }
+  power /= realizations * points;
+  correlation /= realizations * points;
+  const double expected = bessel_j0(2.0 * M_PI * max_doppler * lag);
+  if (power_out) *power_out = power;
+  if (correlation_out) *correlation_out = correlation.real();
+  if (j0_out) *j0_out = expected;
+  int errors = 0;
+  if (std::fabs(power - 1.0) > 0.05) errors++;
+  if (std::fabs(correlation.real() - expected) > 0.05 || std::fabs(correlation.imag()) > 0.05)
+    errors++;
+  return errors;
+}
+
 int lgn_model_selftest() {
   int errors = 0;
+
+  errors += lgn_model_fading_selftest(nullptr, nullptr, nullptr);
 
   // generator, minimal polynomials and encoder
   const std::vector<uint8_t> &g = lgn::bch_generator();

@@ -31,6 +31,11 @@ package lgn_tb_pkg;
     real phase,
     real doppler_hz
   );
+  import "DPI-C" function void lgn_model_path_fading(
+    int  ant,
+    int  path,
+    real max_doppler_hz
+  );
   import "DPI-C" function void lgn_model_cfo(real cycles_per_sample);
   import "DPI-C" function void lgn_model_gain_stage(
     int delay,
@@ -190,26 +195,32 @@ package lgn_tb_pkg;
     int max_doppler_hz = 0;
     constraint c_doppler {doppler_hz inside {[0 : max_doppler_hz]};}
     constraint c_cfo {cfo_milli inside {[-max_cfo_milli : max_cfo_milli]};}
+    // maximum Doppler of the Jakes fading on every path, 0 for none
+    int fading_hz = 0;
 
     function void apply(int num_ant, int log2n);
+      void'($value$plusargs("fading=%d", fading_hz));
       for (int ant = 0; ant < num_ant; ant++) begin
         lgn_model_channel(ant, real'(snr_db), real'(level_db));
         lgn_model_clear_paths(ant);
         lgn_model_add_path(ant, 0, 0.0, real'($urandom_range(0, 6283)) / 1000.0, real'(doppler_hz));
         lgn_model_add_path(ant, second_delay, real'(second_gain_db), real'($urandom_range(0, 6283
                            )) / 1000.0, -real'(doppler_hz));
+        if (fading_hz > 0)
+          for (int path = 0; path < 2; path++) lgn_model_path_fading(ant, path, real'(fading_hz));
       end
       lgn_model_cfo(real'(cfo_milli) / 1000.0 / real'(1 << log2n));
     endfunction
 
     function string describe();
       return $sformatf(
-          "snr %0d dB, level %0d dBFS, echo %0d samples at %0d dB, doppler %0d Hz, cfo %0d/1000 spacing",
+          "snr %0d dB, level %0d dBFS, echo %0d samples at %0d dB, doppler %0d Hz, fading %0d Hz, cfo %0d/1000 spacing",
           snr_db,
           level_db,
           second_delay,
           second_gain_db,
           doppler_hz,
+          fading_hz,
           cfo_milli
       );
     endfunction
