@@ -1,5 +1,211 @@
 // symbol budget and iteration runs, included in tb_top
 
+bind lgn_fft lgn_budget_fft_probe u_budget_fft_probe (
+    .clk       (clk),
+    .job_valid (job_valid),
+    .job_ready (job_ready),
+    .job       (job),
+    .in_valid  (in_valid),
+    .in_ready  (in_ready),
+    .in_beat   (in),
+    .done_valid(done_valid)
+);
+
+bind lgn_reestimator lgn_budget_pass_probe u_budget_pass_probe (
+    .clk       (clk),
+    .pass_valid(pass_valid),
+    .pass_ready(pass_ready),
+    .pass      (pass),
+    .pass_done (pass_done)
+);
+
+import "DPI-C" function int lgn_model_fading_selftest(
+  output real power,
+  output real correlation,
+  output real j0
+);
+
+// Clocks with an input stream not ready, counted from the first clock after
+// the hardware reset in which both are ready, because the reset is released
+// two clocks after rst_n rises.
+longint input_stalls = 0;
+bit input_live = 1'b0;
+always @(posedge clk) begin
+  if (ctl.rst_n !== 1'b1) input_live <= 1'b0;
+  else if (in_if.tready[NUM_ANT-1:0] === '1) input_live <= 1'b1;
+  else if (input_live) input_stalls++;
+end
+
+// Worst share of the symbol period over the data symbols measured. A held
+// output stretches the final passes, so the limit applies only with the
+// output always ready.
+task automatic report_budget(bit check, output real worst);
+  lgn_budget_pkg::symbol_budget_t worst_record;
+  real total = 0.0;
+  worst = 0.0;
+  foreach (lgn_budget_pkg::symbols[i]) begin
+    lgn_budget_pkg::symbol_budget_t record = lgn_budget_pkg::symbols[i];
+    real share = real'(record.fft_clocks + record.pass_clocks) / real'(record.period);
+    total += share;
+    if (share > worst) begin
+      worst = share;
+      worst_record = record;
+    end
+  end
+  if (lgn_budget_pkg::symbols.size() == 0) begin
+    fail("no data symbol measured");
+    return;
+  end
+  $display(
+      "budget: N %0d guard 1/%0d, %0d data symbols, worst %.1f%% of %0d clocks (FFT input %0d, passes %0d, symbol %0d), mean %.1f%%",
+      1 << worst_record.log2n, 4 << worst_record.guard, lgn_budget_pkg::symbols.size(),
+      100.0 * worst, worst_record.period, worst_record.fft_clocks, worst_record.pass_clocks,
+      worst_record.sym, 100.0 * total / lgn_budget_pkg::symbols.size());
+  if (lgn_budget_pkg::unmatched > 0)
+    fail($sformatf("%0d final passes without a matching FFT job", lgn_budget_pkg::unmatched));
+  if (check && worst > 1.0)
+    fail($sformatf("symbol %0d takes %.1f%% of its period", worst_record.sym, 100.0 * worst));
+endtask
+
+// no overrun, no cut, no lost input sample
+task automatic check_no_loss();
+  int value;
+  bit ok;
+  if (input_stalls > 0) fail($sformatf("input not ready for %0d clocks", input_stalls));
+  for (int ant = 0; ant < NUM_ANT; ant++)
+    if (env.radio.dropped[ant] > 0)
+      fail($sformatf("%0d samples lost on antenna %0d", env.radio.dropped[ant], ant));
+  if (env.board.cut_frames.size() > 0)
+    fail($sformatf("%0d frames cut", env.board.cut_frames.size()));
+  env.regs.read_counter(CNT_OVERRUN, value, ok);
+  if (!ok || value != 0) fail($sformatf("OVERRUN counter %0d", value));
+  env.regs.read_counter(CNT_FRAME_CUT, value, ok);
+  if (!ok || value != 0) fail($sformatf("FRAME_CUT counter %0d", value));
+endtask
+
+// every data carrier of every required frame has left
+function automatic void check_all_carriers();
+  int required[$];
+  longint expected = 0;
+  longint counted = 0;
+  env.required_frames(required);
+  foreach (required[i]) begin
+    int log2n_f, guard_f, cons, data, frame_count, header_errors;
+    lgn_model_frame_info(required[i], log2n_f, guard_f, cons, data, frame_count, header_errors);
+    for (int s = 1; s <= data; s++) expected += lgn_model_data_count(required[i], s);
+  end
+  foreach (env.board.delivered[d])
+  foreach (required[i])
+  if (env.board.delivered[d] == required[i]) begin
+    int log2n_f, guard_f, cons, data, frame_count, header_errors;
+    lgn_model_frame_info(required[i], log2n_f, guard_f, cons, data, frame_count, header_errors);
+    for (int s = 1; s <= data; s++) counted += lgn_model_data_count(required[i], s);
+  end
+  $display("budget: %0d data carriers required, %0d delivered in whole frames", expected, counted);
+  if (required.size() == 0) fail("no frame required");
+  if (counted != expected) fail($sformatf("%0d of %0d data carriers delivered", counted, expected));
+endfunction
+
+// Frames back to back at the size and guard of the run, three iterations and
+// the output always ready. Every data symbol's FFT input and passes are
+// timed against its symbol period. With a stall, the output runs at 50%
+// ready duty and is held for one symbol period, either from the last two
+// beats of the first frame (STALL_OUTPUT) or from half a symbol period
+// before the second frame's preamble arrives (STALL_PREAMBLE).
+typedef enum int {
+  STALL_NONE,
+  STALL_OUTPUT,
+  STALL_PREAMBLE
+} budget_stall_e;
+
+task automatic test_budget(int frames, int num_data, budget_stall_e stall);
+  int  first;
+  real worst;
+  int  symbol_clocks = CLOCKS_PER_SAMPLE * ((1 << log2n) + guard_len(1 << log2n, guard_e'(guard)));
+  lgn_budget_pkg::num_ant = NUM_ANT;
+  lgn_budget_pkg::clear();
+  env.monitor.stall_per_mille = 0;
+  env.monitor.ready_duty = stall == STALL_NONE ? 100 : 50;
+  if (iterations != 3) fail($sformatf("run with %0d iterations, the budget needs 3", iterations));
+  add_lead_in();
+  first = lgn_model_add_frame(log2n, guard, pick_const(), num_data, 0);
+  for (int f = 1; f < frames; f++)
+    void'(lgn_model_add_frame(log2n, guard, pick_const(), num_data, 0));
+
+  if (stall != STALL_NONE)
+    fork
+      begin
+        longint preamble = lgn_model_frame_start(first + 1);
+        bit boundary = 0;
+        while (!boundary && lgn_model_now() < lgn_model_queued_end()) begin
+          @(posedge clk);
+          if (stall == STALL_OUTPUT)
+            boundary = env.board.current == first && env.board.sym == num_data &&
+                env.board.index >= env.board.count - 2;
+          else boundary = lgn_model_now() >= preamble - symbol_clocks / CLOCKS_PER_SAMPLE / 2;
+        end
+        env.monitor.hold = 1;
+        $display(
+            "budget: output held at clock %0d, sample %0d, for %0d clocks (second frame from sample %0d)",
+            clock_count, lgn_model_now(), symbol_clocks, preamble);
+        repeat (symbol_clocks) @(posedge clk);
+        env.monitor.hold = 0;
+      end
+    join_none
+
+  run_traffic();
+  check_delivery(1'b1);
+  check_all_carriers();
+  check_no_loss();
+  check_bit_errors();
+  check_counters();
+  report_budget(stall == STALL_NONE, worst);
+endtask
+
+// statistics of the fading model against their expected values
+task automatic test_fading_stats();
+  real power, correlation, j0;
+  int errors = lgn_model_fading_selftest(power, correlation, j0);
+  $display("fading: mean power %.4f, autocorrelation at 2 pi fd lag = 2.01: %.4f, J0 %.4f", power,
+           correlation, j0);
+  if (errors != 0) fail($sformatf("fading statistics: %0d errors", errors));
+endtask
+
+// Frames of every constellation and of 1 to 32 data symbols, with one of
+// +long_frame symbols at the end when given, for the MER comparison with the
+// floating-point receiver.
+task automatic test_mer_sweep();
+  int lengths[4] = '{1, 2, 5, 32};
+  int long_frame = 0;
+  void'($value$plusargs("long_frame=%d", long_frame));
+  add_lead_in();
+  for (int c = 0; c < 3; c++)
+    foreach (lengths[i]) void'(lgn_model_add_frame(log2n, guard, c, lengths[i], 0));
+  if (long_frame > 0) void'(lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), long_frame, 0));
+  run_traffic();
+  check_delivery(1'b1);
+  check_counters();
+endtask
+
+// +frames frames of 16QAM with +num_data data symbols back to back, for the
+// iteration gain on a fading channel
+task automatic test_mer_gain();
+  add_lead_in();
+  for (int f = 0; f < num_frames; f++)
+    void'(lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), fixed_num_data, 0));
+  run_traffic();
+  check_delivery(1'b1);
+  check_counters();
+endtask
+
 task automatic run_budget_test(output bit handled);
-  handled = 1'b0;
+  handled = 1'b1;
+  if (test_name.substr(0, 6) == "budget_") test_budget(2, 24, STALL_NONE);
+  else if (test_name == "b2b_max") test_budget(2, 255, STALL_NONE);
+  else if (test_name == "b2b_max_stall_output") test_budget(2, 255, STALL_OUTPUT);
+  else if (test_name == "b2b_max_stall_preamble") test_budget(2, 255, STALL_PREAMBLE);
+  else if (test_name == "fading_stats") test_fading_stats();
+  else if (test_name.substr(0, 9) == "mer_sweep_") test_mer_sweep();
+  else if (test_name.substr(0, 8) == "mer_gain_") test_mer_gain();
+  else handled = 1'b0;
 endtask
