@@ -1,14 +1,16 @@
 #!/usr/bin/env python3
 """Floating-point receiver of the Lagoon-COFDM algorithm, for MER references.
 
-Usage: float_rx.py SAMPLES RECORD
+Usage: float_rx.py SAMPLES RECORD [--iterations I] [--time-interp T]
 
 SAMPLES is the ADC log written by the testbench with +sample_log (six
 16-bit words per sample pair: I0, Q0, I1, Q1 and the two gains in 1/16 dB),
 RECORD the transmitter record written with +record. Each frame is acquired
 blind within a window around its recorded start, then demodulated with
-pilot-only channel estimates and maximal-ratio combining.
+pilot estimates, I passes of decision-directed re-estimation and
+maximal-ratio combining.
 """
+import argparse
 import json
 import sys
 
@@ -146,20 +148,25 @@ def demodulate(derotated, start, n, g, num_data):
     return np.array(symbols)
 
 
-def estimate(symbols, n):
+def pilot_values(k):
+    return 4.0 / 3.0 * (1.0 - 2.0 * lfsr(11, 1, k))
+
+
+def estimate(symbols, n, time_interp=True):
     """Least squares at the pilots, linear in time over the pilot cycle, linear in frequency."""
     count, num_ant, k = symbols.shape
-    pilots = 4.0 / 3.0 * (1.0 - 2.0 * lfsr(11, 1, k))
+    pilots = pilot_values(k)
     raw = np.full(symbols.shape, np.nan + 0j)
     for s in range(count):
         mask = pilot_mask(n, s)
         raw[s][:, mask] = symbols[s][:, mask] / pilots[mask]
 
     # time interpolation per carrier over the symbols that carry it, and
-    # linear extrapolation beyond the first and last of them
+    # linear extrapolation beyond the first and last of them; without it a
+    # data symbol has its own pilots alone
     timed = raw.copy()
     times = np.arange(count)
-    for c in range(k):
+    for c in range(k if time_interp else 0):
         have = np.nonzero(~np.isnan(raw[:, 0, c]))[0]
         if len(have) == 0:
             continue
@@ -191,6 +198,56 @@ def estimate(symbols, n):
     return channel
 
 
+def combine(y, h, noise):
+    """Noise-weighted MRC: the equalized point and the combined SNR rho per carrier."""
+    rho = np.sum(np.abs(h) ** 2 / noise[:, None], axis=0)
+    numerator = np.sum(np.conj(h) * y / noise[:, None], axis=0)
+    x = numerator / np.where(rho > 0, rho, 1.0)
+    return x, rho
+
+
+def max_log(x, rho, constellation):
+    """Max-log LLRs in nats (positive for bit 0) and the nearest point's index."""
+    m = 2 * (constellation + 1)
+    points = map_points(constellation, np.arange(1 << m))
+    distance = np.abs(x[:, None] - points[None, :]) ** 2
+    llr = np.zeros((len(x), m))
+    for bit in range(m):
+        has_one = ((np.arange(1 << m) >> bit) & 1).astype(bool)
+        llr[:, bit] = rho * (distance[:, has_one].min(axis=1) - distance[:, ~has_one].min(axis=1))
+    return llr, np.argmin(distance, axis=1)
+
+
+# rho below 2^-6 marks a carrier unreliable, as the combiner's floor does
+RHO_FLOOR = 2.0 ** -6
+
+
+def reestimate(y, h, noise, constellation, n, symbol, iterations):
+    """Decision-directed passes: every data carrier is a virtual pilot, decided
+    from its LLRs and weighted by its reliability, merged with half the weight
+    into the current estimate, then each carrier takes the mean of its two
+    neighbours' merged values."""
+    k = y.shape[1]
+    pilots = pilot_mask(n, symbol)
+    known = pilot_values(k)
+    data = ~pilots
+    for _ in range(iterations):
+        x, rho = combine(y, h, noise)
+        llr, nearest = max_log(x[data], rho[data], constellation)
+        decided = np.zeros(k, dtype=complex)
+        weight = np.zeros(k)
+        decided[pilots] = known[pilots]
+        weight[pilots] = 1.0
+        decided[data] = map_points(constellation, nearest)
+        weight[data] = np.min(np.tanh(np.abs(llr) / 2.0), axis=1)
+        weight[data] *= rho[data] >= RHO_FLOOR
+        virtual = y / decided[None, :]
+        merged = h + weight[None, :] / 2.0 * (virtual - h)
+        padded = np.concatenate([merged[:, :1], merged, merged[:, -1:]], axis=1)
+        h = (padded[:, :-2] + padded[:, 2:]) / 2.0
+    return h
+
+
 def noise_variance(derotated, start, n, g):
     """Noise per bin from the preamble's odd carriers."""
     carrier_bins = bins(n)
@@ -200,8 +257,14 @@ def noise_variance(derotated, start, n, g):
 
 
 def main():
-    record = json.load(open(sys.argv[2]))
-    rx = load_samples(sys.argv[1], record["num_ant"], record["in_w"])
+    parser = argparse.ArgumentParser()
+    parser.add_argument("samples")
+    parser.add_argument("record")
+    parser.add_argument("--iterations", type=int, default=0)
+    parser.add_argument("--time-interp", type=int, default=1)
+    args = parser.parse_args()
+    record = json.load(open(args.record))
+    rx = load_samples(args.samples, record["num_ant"], record["in_w"])
     results = []
     for index, frame in enumerate(record["frames"]):
         n = 1 << frame["log2n"]
@@ -212,18 +275,19 @@ def main():
             continue
         start, cfo, derotated = acquire(rx, n, g, frame["start"])
         symbols = demodulate(derotated, start, n, g, num_data)
-        channel = estimate(symbols, n)
+        channel = estimate(symbols, n, args.time_interp != 0)
         noise = noise_variance(derotated, start, n, g)
+        for s in range(1, num_data + 1):
+            channel[s] = reestimate(symbols[s], channel[s], noise, frame["constellation"], n, s,
+                                    args.iterations)
 
         error_power, signal_power, bit_errors, bits = 0.0, 0.0, 0, 0
         for s in range(1, num_data + 1):
             carriers = np.array(frame["symbols"][s + 1]["carriers"])
             words = np.array(frame["symbols"][s + 1]["bits"])
             sent = map_points(frame["constellation"], words)
-            h = channel[s][:, carriers]
-            y = symbols[s][:, carriers]
-            weight = np.conj(h) / noise[:, None]
-            x = np.sum(weight * y, axis=0) / np.sum(np.abs(h) ** 2 / noise[:, None], axis=0)
+            x, rho = combine(symbols[s][:, carriers], channel[s][:, carriers], noise)
+            x = np.where(rho >= RHO_FLOOR, x, 0.0)
             error_power += np.sum(np.abs(x - sent) ** 2)
             signal_power += np.sum(np.abs(sent) ** 2)
             nearest = map_points(frame["constellation"],
