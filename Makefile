@@ -18,7 +18,7 @@ include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer mer-ci elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -52,9 +52,14 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
 	@if grep -q "ERROR" $(BUILD)/elab/$*.log; then cat $(BUILD)/elab/$*.log; exit 1; fi
 
-# post-equalizer MER against the floating-point receiver on the same samples
+# post-equalizer MER against the floating-point receiver on the same samples,
+# and the iteration gain on a fading channel
 mer: tools-check
 	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer $(if $(ONLY),--only $(ONLY))
+
+# the same targets on the short runs of fixed seeds that CI runs
+mer-ci: tools-check
+	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer-ci --only mer_sweep_ci_,mer_gain_ci_
 
 # one-line faults, each applied to a copy and run against its test
 mutants: tools-check

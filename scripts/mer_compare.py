@@ -1,11 +1,15 @@
 #!/usr/bin/env python3
 """Post-equalizer MER of the receiver against the floating-point receiver.
 
-Each selected top-level run is simulated with the equalizer probe bound into
-the pass pipeline, the ADC sample log and the transmitter record. The
-floating-point receiver then runs on the same samples, and both MERs are
-printed per frame and per run. A run fails when its MER is more than the
-allowed margin below the floating-point receiver's.
+Each selected run of dv/top/mer_runs.list is simulated with the equalizer
+probe bound into the pass pipeline, the ADC sample log and the transmitter
+record. The floating-point receiver then runs on the same samples with the
+run's iterations and time interpolation. A frame fails when its MER is more
+than the margin below the floating-point receiver's, and a run fails when a
+frame after the warm-up frame is not measured by both. The testbench's own
+verdict is printed but is not part of the result. Runs named
+mer_gain_<group>_it<I>_ti<T> form a group whose iteration gain, the better
+iterated MER over the better pilot-only MER, must reach the required gain.
 """
 import argparse
 import concurrent.futures
@@ -15,6 +19,7 @@ import re
 import shlex
 import subprocess
 import sys
+import time
 
 import numpy as np
 
@@ -25,16 +30,41 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 import run_tests  # noqa: E402
 from float_rx import map_points  # noqa: E402
 
-DEFAULT_RUNS = "e2e_256_64qam,e2e_256_one_ant,e2e_256_one_ant_64qam,e2e_256_16qam,b2b_frames"
+RUNS = ROOT / "dv" / "top" / "mer_runs.list"
 PROBE = ROOT / "dv" / "top" / "lgn_mer_probe.sv"
 EQ_SCALE = 2048.0
+WARM_UP_FRAMES = 1
+
+
+def mer_runs():
+    runs = []
+    for line in RUNS.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = shlex.split(line)
+        runs.append({
+            "name": words[0],
+            "filelist": ROOT / "dv" / "top" / "tb.f",
+            "dpi": sorted((ROOT / "dv" / "model").glob("*.cc")),
+            "seed": int(words[1]),
+            "args": words[2:],
+        })
+    return runs
+
+
+def plusarg(args, name, default):
+    for arg in args:
+        if arg.startswith(f"+{name}="):
+            return int(arg.split("=", 1)[1])
+    return default
 
 
 def read_probe(path):
     """Equalized data carriers, grouped into frames by the frame-start flag."""
     frames, current = [], None
     for line in path.read_text().splitlines():
-        start, sym, carrier, re_part, im_part, reliable = (int(v) for v in line.split())
+        start, sym, carrier, re_part, im_part, _ = (int(v) for v in line.split())
         if start:
             current = {}
             frames.append(current)
@@ -44,113 +74,203 @@ def read_probe(path):
     return frames
 
 
-def dut_mer(frame, sent):
-    """Per-symbol and whole-frame MER of the receiver's frame against the record."""
-    error, power, per_symbol = 0.0, 0.0, {}
+def frame_mer(frame, sent):
+    """MER of a delivered frame against the transmitted points."""
+    error, power = 0.0, 0.0
     for s in range(1, sent["num_data"] + 1):
         record = sent["symbols"][s + 1]
         points = map_points(sent["constellation"], np.array(record["bits"]))
         got = frame.get(s, {})
         x = np.array([got.get(c, 0.0) for c in record["carriers"]])
-        e = float(np.sum(np.abs(x - points) ** 2))
-        p = float(np.sum(np.abs(points) ** 2))
-        per_symbol[s] = 10 * np.log10(p / e)
-        error += e
-        power += p
-    return 10 * np.log10(power / error), per_symbol
+        error += float(np.sum(np.abs(x - points) ** 2))
+        power += float(np.sum(np.abs(points) ** 2))
+    return 10 * np.log10(power / max(error, 1e-30))
 
 
-def float_mer(samples, record):
-    result = subprocess.run([sys.executable, str(ROOT / "dv" / "model" / "float_rx.py"),
-                             str(samples), str(record)], capture_output=True, text=True)
+def float_mer(samples, record, iterations, time_interp):
+    command = [sys.executable, str(ROOT / "dv" / "model" / "float_rx.py"), str(samples),
+               str(record), "--iterations", str(iterations), "--time-interp", str(time_interp)]
+    result = subprocess.run(command, capture_output=True, text=True)
     mers = {}
     for line in result.stdout.splitlines():
         match = re.match(r"frame (\d+): .* mer ([-\d.]+) dB", line)
         if match:
             mers[int(match.group(1))] = float(match.group(2))
-    return mers
+    return mers, result.returncode
 
 
-def run_one(test, sim, build, timeout):
-    out = build / test["name"]
+def mean_mer(values):
+    """MER of the mean error power of frames measured alike."""
+    return -10 * np.log10(np.mean([10 ** (-v / 10) for v in values]))
+
+
+def run_one(run, sim, build, timeout):
+    start_time = time.time()
+    out = build / run["name"]
     out.mkdir(parents=True, exist_ok=True)
     rtl, tbf = out / "rtl.f", out / "tb.f"
     run_tests.absolute_list(ROOT / "rtl" / "lgn.f", rtl)
-    run_tests.absolute_list(test["filelist"], tbf)
+    run_tests.absolute_list(run["filelist"], tbf)
     samples, record, probe = out / "samples.bin", out / "record.json", out / "equalized.txt"
-    args = [a for a in test["args"] if a != "+random_init"]
+    for path in (samples, record, probe):
+        path.unlink(missing_ok=True)
     command = shlex.split(sim) + ["-f", str(rtl), "-f", str(tbf), str(PROBE)]
-    command += [str(path) for path in test["dpi"]]
-    command += ["--top", "tb_top", "--top", "lgn_mer_bind", "--seed", str(test["seed"])] + args
-    command += [f"+sample_log={samples}", f"+record={record}", f"+mer_log={probe}"]
+    command += [str(path) for path in run["dpi"]]
+    command += ["--top", "tb_top", "--top", "lgn_mer_bind", "--seed", str(run["seed"])]
+    command += run["args"] + [f"+sample_log={samples}", f"+record={record}",
+                              f"+mer_log={probe}"]
+    result = {"run": run, "rows": [], "missing": [], "why": "", "sim": ""}
     with (out / "sim.log").open("w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
-        subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=out, timeout=timeout)
+        try:
+            subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=out,
+                           timeout=timeout)
+        except subprocess.TimeoutExpired:
+            result["why"] = f"wall-clock time-out after {timeout} s"
+            return result
+    verdicts = [line for line in (out / "sim.log").read_text(errors="replace").splitlines()
+                if line.startswith("PASS ") or line.startswith("FAIL ")]
+    result["sim"] = verdicts[-1] if verdicts else "no result line"
     if not record.exists() or not probe.exists():
-        return test, None, "no record or probe output"
+        result["why"] = "no record or probe output"
+        return result
+
     sent = json.loads(record.read_text())
-    reference = float_mer(samples, record)
-    # a frame that was not delivered is skipped by its length
-    rows, index = [], 0
+    iterations = plusarg(run["args"], "iterations", 0)
+    time_interp = plusarg(run["args"], "time_interp", 1)
+    reference, code = float_mer(samples, record, iterations, time_interp)
+    if code != 0:
+        result["why"] = f"floating-point receiver exit code {code}"
+        return result
+
+    # each delivered frame is matched to the transmitted frame it fits best
+    # among the next few of its length, so a lost frame cannot shift the rest
+    measured, index = {}, 0
     for frame in read_probe(probe):
-        while index < len(sent["frames"]) and sent["frames"][index]["num_data"] != max(frame):
-            index += 1
-        if index == len(sent["frames"]):
-            break
-        mer, per_symbol = dut_mer(frame, sent["frames"][index])
-        rows.append((index, sent["frames"][index], mer, per_symbol, reference.get(index)))
-        index += 1
-    return test, rows, ""
+        if not frame:
+            continue
+        length = max(frame)
+        candidates = [i for i in range(index, min(index + 4, len(sent["frames"])))
+                      if sent["frames"][i]["num_data"] == length]
+        if not candidates:
+            continue
+        best = max(candidates, key=lambda i: frame_mer(frame, sent["frames"][i]))
+        measured[best] = frame_mer(frame, sent["frames"][best])
+        index = best + 1
+    for i, frame in enumerate(sent["frames"]):
+        if i < WARM_UP_FRAMES:
+            continue
+        if i in measured and i in reference:
+            result["rows"].append((i, frame, measured[i], reference[i]))
+        else:
+            result["missing"].append(i)
+    result["seconds"] = time.time() - start_time
+    return result
+
+
+def gain_groups(results):
+    groups = {}
+    for result in results:
+        match = re.match(r"(mer_gain_.*)_it(\d)_ti(\d)$", result["run"]["name"])
+        if match and result["rows"] and not result["missing"] and not result["why"]:
+            design = mean_mer([row[2] for row in result["rows"]])
+            floating = mean_mer([row[3] for row in result["rows"]])
+            key = (int(match.group(2)), int(match.group(3)))
+            groups.setdefault(match.group(1), {})[key] = (design, floating)
+    return groups
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
     parser.add_argument("--build", default=str(ROOT / "build" / "mer"))
-    parser.add_argument("--only", default=DEFAULT_RUNS)
+    parser.add_argument("--only", default="",
+                        help="run name prefixes, comma-separated (default: every run but the "
+                        "short CI versions)")
     parser.add_argument("--margin", type=float, default=1.0)
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--gain", type=float, default=1.5)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=1200)
     args = parser.parse_args()
 
-    wanted = [f"top.{name}" if not name.startswith("top.") else name
-              for name in args.only.split(",")]
-    tests = [t for t in run_tests.top_tests() if t["name"] in wanted]
+    if args.only:
+        prefixes = args.only.split(",")
+        runs = [r for r in mer_runs() if any(r["name"].startswith(p) for p in prefixes)]
+    else:
+        runs = [r for r in mer_runs() if "_ci_" not in r["name"]]
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    if not runs:
+        print("no run selected")
+        return 1
 
     failed = 0
+    results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, t, args.sim, build, args.timeout) for t in tests]
+        jobs = [pool.submit(run_one, r, args.sim, build, args.timeout) for r in runs]
         for job in concurrent.futures.as_completed(jobs):
-            test, rows, why = job.result()
-            name = test["name"]
-            if rows is None:
-                print(f"FAIL  {name}: {why}")
+            result = job.result()
+            results.append(result)
+            name = result["run"]["name"]
+            if result["why"]:
+                print(f"FAIL  {name}: {result['why']} ({result['sim']})", flush=True)
                 failed += 1
                 continue
-            dut_power, ref_power = [], []
-            for index, sent, mer, per_symbol, reference in rows:
-                symbols = " ".join(f"{s}:{v:.1f}" for s, v in per_symbol.items())
-                ref_text = "-" if reference is None else f"{reference:.2f}"
+            worst = None
+            for index, sent, mer, reference in result["rows"]:
+                difference = mer - reference
+                mark = "  below margin" if difference < -args.margin else ""
                 print(f"{name} frame {index}: constellation {sent['constellation']} "
-                      f"L {sent['num_data']} mer {mer:.2f} dB float {ref_text} dB "
-                      f"(symbols {symbols})")
-                if reference is not None:
-                    dut_power.append(10 ** (-mer / 10))
-                    ref_power.append(10 ** (-reference / 10))
-            if not dut_power:
-                print(f"FAIL  {name}: no frame measured by both receivers")
-                failed += 1
-                continue
-            mer = -10 * np.log10(np.mean(dut_power))
-            reference = -10 * np.log10(np.mean(ref_power))
-            verdict = "pass" if mer >= reference - args.margin else "FAIL"
-            failed += verdict == "FAIL"
-            print(f"{verdict}  {name}: mer {mer:.2f} dB, float {reference:.2f} dB, "
-                  f"difference {mer - reference:+.2f} dB over {len(dut_power)} frames", flush=True)
-    return 1 if failed or not tests else 0
+                      f"L {sent['num_data']} mer {mer:.2f} dB float {reference:.2f} dB "
+                      f"difference {difference:+.2f} dB{mark}")
+                worst = difference if worst is None else min(worst, difference)
+            problems = []
+            if result["missing"]:
+                problems.append(f"frames {result['missing']} not measured by both receivers")
+            if not result["rows"]:
+                problems.append("no frame measured")
+            elif worst < -args.margin:
+                problems.append(f"a frame {-worst:.2f} dB below the floating-point receiver")
+            verdict = "FAIL" if problems else "pass"
+            failed += bool(problems)
+            summary = ""
+            if result["rows"]:
+                design = mean_mer([row[2] for row in result["rows"]])
+                floating = mean_mer([row[3] for row in result["rows"]])
+                summary = (f"mer {design:.2f} dB, float {floating:.2f} dB, difference "
+                           f"{design - floating:+.2f} dB over {len(result['rows'])} frames, "
+                           f"worst frame {worst:+.2f} dB, ")
+            print(f"{verdict}  {name}: {summary}{result.get('seconds', 0):.0f} s"
+                  f"{'; ' + '; '.join(problems) if problems else ''}", flush=True)
+            # the testbench's own checks are not part of the MER verdict, because
+            # its header check counts channel errors at 20 dB under fading
+            if not result["sim"].startswith("PASS"):
+                print(f"note  {name}: testbench {result['sim']}", flush=True)
+
+    # iteration gain per group: the better iterated run over the better pilot-only run
+    measured = gain_groups(results)
+    groups = sorted({m.group(1) for m in (re.match(r"(mer_gain_.*)_it\d_ti\d$", r["name"])
+                                          for r in runs) if m})
+    for group in groups:
+        figures = measured.get(group, {})
+        wanted = [(3, 1), (3, 0), (0, 1), (0, 0)]
+        if any(key not in figures for key in wanted):
+            print(f"FAIL  {group}: gain not measured, runs {sorted(figures)} of {wanted}")
+            failed += 1
+            continue
+        line = ", ".join(f"it{i} ti{t} {figures[(i, t)][0]:.2f}/{figures[(i, t)][1]:.2f}"
+                         for i, t in wanted)
+        gains = []
+        for which in (0, 1):
+            iterated = max(figures[(3, 1)][which], figures[(3, 0)][which])
+            pilot_only = max(figures[(0, 1)][which], figures[(0, 0)][which])
+            gains.append(iterated - pilot_only)
+        verdict = "pass" if gains[0] >= args.gain else "FAIL"
+        failed += verdict == "FAIL"
+        print(f"{verdict}  {group}: iteration gain {gains[0]:+.2f} dB, floating point "
+              f"{gains[1]:+.2f} dB (design/float dB: {line})", flush=True)
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
