@@ -224,9 +224,10 @@ RHO_FLOOR = 2.0 ** -6
 
 def reestimate(y, h, noise, constellation, n, symbol, iterations):
     """Decision-directed passes: every data carrier is a virtual pilot, decided
-    from its LLRs and weighted by its reliability, merged with half the weight
-    into the current estimate, then each carrier takes the mean of its two
-    neighbours' merged values."""
+    from its LLRs and merged with a weight from its reliability and the
+    decided point's energy, then each inner carrier takes the mean of its two
+    neighbours' merged values. The FFT windows here carry no back-off ramp,
+    so the neighbours need no turn."""
     k = y.shape[1]
     pilots = pilot_mask(n, symbol)
     known = pilot_values(k)
@@ -235,16 +236,18 @@ def reestimate(y, h, noise, constellation, n, symbol, iterations):
         x, rho = combine(y, h, noise)
         llr, nearest = max_log(x[data], rho[data], constellation)
         decided = np.zeros(k, dtype=complex)
-        weight = np.zeros(k)
+        reliability = np.zeros(k)
         decided[pilots] = known[pilots]
-        weight[pilots] = 1.0
+        reliability[pilots] = 1.0
         decided[data] = map_points(constellation, nearest)
-        weight[data] = np.min(np.tanh(np.abs(llr) / 2.0), axis=1)
-        weight[data] *= rho[data] >= RHO_FLOOR
+        reliability[data] = np.min(np.tanh(np.abs(llr) / 2.0), axis=1)
+        reliability[data] *= rho[data] >= RHO_FLOOR
+        energy = np.abs(decided) ** 2
+        weight = reliability * energy / (1.0 + energy)
         virtual = y / decided[None, :]
-        merged = h + weight[None, :] / 2.0 * (virtual - h)
-        padded = np.concatenate([merged[:, :1], merged, merged[:, -1:]], axis=1)
-        h = (padded[:, :-2] + padded[:, 2:]) / 2.0
+        merged = h + weight[None, :] * (virtual - h)
+        h = merged.copy()
+        h[:, 1:-1] = (merged[:, :-2] + merged[:, 2:]) / 2.0
     return h
 
 
