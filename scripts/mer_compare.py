@@ -6,7 +6,8 @@ probe bound into the pass pipeline, the ADC sample log and the transmitter
 record. The floating-point receiver then runs on the same samples with the
 run's iterations and time interpolation. A frame fails when its MER is more
 than the margin below the floating-point receiver's, and a run fails when a
-frame after the warm-up frame is not measured by both. The testbench's own
+frame after the warm-up frame is not measured by both (a gain run needs
+20 of its frames). The testbench's own
 verdict is printed but is not part of the result. Runs named
 mer_gain_<group>_it<I>_ti<T> form a group whose iteration gain, the better
 iterated MER over the better pilot-only MER, must reach the required gain.
@@ -34,6 +35,7 @@ RUNS = ROOT / "dv" / "top" / "mer_runs.list"
 PROBE = ROOT / "dv" / "top" / "lgn_mer_probe.sv"
 EQ_SCALE = 2048.0
 WARM_UP_FRAMES = 1
+GAIN_FRAMES = 20
 
 
 def mer_runs():
@@ -61,17 +63,23 @@ def plusarg(args, name, default):
 
 
 def read_probe(path):
-    """Equalized data carriers, grouped into frames by the frame-start flag."""
+    """Equalized data carriers, grouped into frames by the frame-start flag,
+    each with the radio's sample index at its first carrier."""
     frames, current = [], None
     for line in path.read_text().splitlines():
-        start, sym, carrier, re_part, im_part, _ = (int(v) for v in line.split())
+        start, sym, carrier, re_part, im_part, _, sample = (int(v) for v in line.split())
         if start:
-            current = {}
+            current = {"sample": sample, "symbols": {}}
             frames.append(current)
         if current is None:
             continue
-        current.setdefault(sym, {})[carrier] = complex(re_part, im_part) / EQ_SCALE
+        current["symbols"].setdefault(sym, {})[carrier] = complex(re_part, im_part) / EQ_SCALE
     return frames
+
+
+def arrived(sent, sample):
+    """Whether a frame's first data symbol had begun to arrive."""
+    return sent["symbols"][2]["start"] <= sample
 
 
 def frame_mer(frame, sent):
@@ -80,7 +88,7 @@ def frame_mer(frame, sent):
     for s in range(1, sent["num_data"] + 1):
         record = sent["symbols"][s + 1]
         points = map_points(sent["constellation"], np.array(record["bits"]))
-        got = frame.get(s, {})
+        got = frame["symbols"].get(s, {})
         x = np.array([got.get(c, 0.0) for c in record["carriers"]])
         error += float(np.sum(np.abs(x - points) ** 2))
         power += float(np.sum(np.abs(points) ** 2))
@@ -144,15 +152,18 @@ def run_one(run, sim, build, timeout):
         result["why"] = f"floating-point receiver exit code {code}"
         return result
 
-    # each delivered frame is matched to the transmitted frame it fits best
-    # among the next few of its length, so a lost frame cannot shift the rest
+    # Each delivered frame is matched to the transmitted frame of its length,
+    # among the next four that had arrived when it left, whose points it fits
+    # best. A frame lost before it then cannot shift the rest, even at a MER
+    # too low to tell frames apart by their points alone.
     measured, index = {}, 0
     for frame in read_probe(probe):
-        if not frame:
+        if not frame["symbols"]:
             continue
-        length = max(frame)
+        length = max(frame["symbols"])
         candidates = [i for i in range(index, min(index + 4, len(sent["frames"])))
-                      if sent["frames"][i]["num_data"] == length]
+                      if sent["frames"][i]["num_data"] == length
+                      and arrived(sent["frames"][i], frame["sample"])]
         if not candidates:
             continue
         best = max(candidates, key=lambda i: frame_mer(frame, sent["frames"][i]))
@@ -170,14 +181,15 @@ def run_one(run, sim, build, timeout):
 
 
 def gain_groups(results):
+    """Per group and (iterations, time interpolation): frame -> (design, float) MER."""
     groups = {}
     for result in results:
         match = re.match(r"(mer_gain_.*)_it(\d)_ti(\d)$", result["run"]["name"])
-        if match and result["rows"] and not result["missing"] and not result["why"]:
-            design = mean_mer([row[2] for row in result["rows"]])
-            floating = mean_mer([row[3] for row in result["rows"]])
+        sent = len(result["rows"]) + len(result["missing"])
+        if match and not result["why"] and len(result["rows"]) >= min(GAIN_FRAMES, sent) > 0:
             key = (int(match.group(2)), int(match.group(3)))
-            groups.setdefault(match.group(1), {})[key] = (design, floating)
+            groups.setdefault(match.group(1), {})[key] = {
+                row[0]: (row[2], row[3]) for row in result["rows"]}
     return groups
 
 
@@ -226,8 +238,16 @@ def main():
                       f"difference {difference:+.2f} dB{mark}")
                 worst = difference if worst is None else min(worst, difference)
             problems = []
+            sent = len(result["rows"]) + len(result["missing"])
+            # a gain run averages over 20 frames and sends a spare two, because a
+            # header can fail in a deep fade on both antennas
+            need = min(GAIN_FRAMES, sent) if name.startswith("mer_gain_") else sent
             if result["missing"]:
-                problems.append(f"frames {result['missing']} not measured by both receivers")
+                text = f"frames {result['missing']} not measured by both receivers"
+                if len(result["rows"]) < need:
+                    problems.append(text)
+                else:
+                    print(f"note  {name}: {text}", flush=True)
             if not result["rows"]:
                 problems.append("no frame measured")
             elif worst < -args.margin:
@@ -253,12 +273,20 @@ def main():
     groups = sorted({m.group(1) for m in (re.match(r"(mer_gain_.*)_it\d_ti\d$", r["name"])
                                           for r in runs) if m})
     for group in groups:
-        figures = measured.get(group, {})
+        runs_of_group = measured.get(group, {})
         wanted = [(3, 1), (3, 0), (0, 1), (0, 0)]
-        if any(key not in figures for key in wanted):
-            print(f"FAIL  {group}: gain not measured, runs {sorted(figures)} of {wanted}")
+        if any(key not in runs_of_group for key in wanted):
+            print(f"FAIL  {group}: gain not measured, runs {sorted(runs_of_group)} of {wanted}")
             failed += 1
             continue
+        # the four runs see the same samples, and only frames measured in all count
+        common = set.intersection(*(set(runs_of_group[key]) for key in wanted))
+        if not common:
+            print(f"FAIL  {group}: no frame measured in all four runs")
+            failed += 1
+            continue
+        figures = {key: tuple(mean_mer([runs_of_group[key][f][which] for f in common])
+                              for which in (0, 1)) for key in wanted}
         line = ", ".join(f"it{i} ti{t} {figures[(i, t)][0]:.2f}/{figures[(i, t)][1]:.2f}"
                          for i, t in wanted)
         gains = []
@@ -266,10 +294,12 @@ def main():
             iterated = max(figures[(3, 1)][which], figures[(3, 0)][which])
             pilot_only = max(figures[(0, 1)][which], figures[(0, 0)][which])
             gains.append(iterated - pilot_only)
-        verdict = "pass" if gains[0] >= args.gain else "FAIL"
+        need = min(GAIN_FRAMES, min(len(runs_of_group[key]) for key in wanted))
+        verdict = "pass" if gains[0] >= args.gain and len(common) >= need else "FAIL"
         failed += verdict == "FAIL"
         print(f"{verdict}  {group}: iteration gain {gains[0]:+.2f} dB, floating point "
-              f"{gains[1]:+.2f} dB (design/float dB: {line})", flush=True)
+              f"{gains[1]:+.2f} dB over {len(common)} frames (design/float dB: {line})",
+              flush=True)
     return 1 if failed else 0
 
 

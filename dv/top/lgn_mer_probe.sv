@@ -16,6 +16,8 @@ module lgn_mer_probe
     input logic                  reliable
 );
 
+  import "DPI-C" function longint lgn_model_now();
+
   int    file = 0;
   string path;
 
@@ -26,11 +28,11 @@ module lgn_mer_probe
     end
   end
 
-  // one line per data carrier of a final pass
+  // one line per data carrier of a final pass, with the radio's sample index
   always @(posedge clk) begin
     if (file != 0 && rst_n && fire && final_pass && !signaling && !pilot) begin
-      $fwrite(file, "%0d %0d %0d %0d %0d %0d\n", frame_start, sym, carrier, $signed(x.re),
-              $signed(x.im), reliable);
+      $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d\n", frame_start, sym, carrier, $signed(x.re),
+              $signed(x.im), reliable, lgn_model_now());
     end
   end
 
