@@ -57,10 +57,10 @@ task automatic report_budget(bit check, output real worst);
     return;
   end
   $display(
-      "budget: N %0d guard 1/%0d, %0d data symbols, worst %.1f%% of %0d clocks (FFT input %0d, passes %0d, symbol %0d), mean %.1f%%",
+      "budget: N %0d guard 1/%0d, %0d data symbols, worst %.1f%% of %0d clocks (FFT input %0d, passes %0d of which %0d between request and pass_done, symbol %0d), mean %.1f%%",
       1 << worst_record.log2n, 4 << worst_record.guard, lgn_budget_pkg::symbols.size(),
       100.0 * worst, worst_record.period, worst_record.fft_clocks, worst_record.pass_clocks,
-      worst_record.sym, 100.0 * total / lgn_budget_pkg::symbols.size());
+      worst_record.pass_busy, worst_record.sym, 100.0 * total / lgn_budget_pkg::symbols.size());
   if (lgn_budget_pkg::unmatched > 0)
     fail($sformatf("%0d final passes without a matching FFT job", lgn_budget_pkg::unmatched));
   if (check && worst > 1.0)
@@ -172,16 +172,16 @@ task automatic test_fading_stats();
 endtask
 
 // Frames of every constellation and of 1 to 32 data symbols, with one of
-// +long_frame symbols at the end when given, for the MER comparison with the
+// +final_frame symbols at the end when given, for the MER comparison with the
 // floating-point receiver.
 task automatic test_mer_sweep();
   int lengths[4] = '{1, 2, 5, 32};
-  int long_frame = 0;
-  void'($value$plusargs("long_frame=%d", long_frame));
+  int final_frame = 0;
+  void'($value$plusargs("final_frame=%d", final_frame));
   add_lead_in();
   for (int c = 0; c < 3; c++)
     foreach (lengths[i]) void'(lgn_model_add_frame(log2n, guard, c, lengths[i], 0));
-  if (long_frame > 0) void'(lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), long_frame, 0));
+  if (final_frame > 0) void'(lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), final_frame, 0));
   run_traffic();
   check_delivery(1'b1);
   check_counters();
