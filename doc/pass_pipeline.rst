@@ -84,13 +84,9 @@ A word holds the estimate of every antenna and the estimate's exponent
      - bank 0
      - (always final)
 
-A non-final pass currently writes the estimate it used, unchanged, at the
-end of the pipeline. Re-estimation from the demapper's expected symbols is
-not implemented yet. It will replace the written value and leaves the
-memory, the bank order and the pass control as they are. With
-``iterations`` = 0 the single pass is final and takes the pilot estimator's
-stream directly. Every pass of a symbol therefore produces the same results
-today.
+A non-final pass writes the re-estimated channel (see Re-estimation) at
+the end of the pipeline. With ``iterations`` = 0 the single pass is final
+and takes the pilot estimator's stream directly.
 
 A pass that reads a bank does not issue its first bank read until every
 earlier non-final pass has written its last carrier, because it reads what
@@ -357,8 +353,9 @@ to a 16-bit mantissa. C\ :sub:`x` is round(2^13 a).
 Expected symbol and reliability
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These outputs are for re-estimation and are not yet used by the pass
-control. They are computed from the 6-bit LLRs q of the used lanes, with
+The reliability weights the virtual pilots of re-estimation. The expected
+symbol is not used there (the decision is), and is kept for the model's
+checks. They are computed from the 6-bit LLRs q of the used lanes, with
 T(q) = sign(q) Theta[abs(q)] and
 Theta[n] = min(255, round(256 tanh(n/4))) for n = 0 to 31, which is the
 expected value of 1 - 2b in Q0.8 for an LLR of q/2 nats.
@@ -379,6 +376,159 @@ T0, T1 and T2 are the sign, first and second Gray bit lanes of the axis.
 The expected symbol is floor(T0 A C\ :sub:`x` / 2^16) per axis in Q2.13
 (8192 is 1.0). BPSK has an imaginary part of 0. The reliability is the
 smallest Theta[abs(q)] over the used lanes (0 to 255).
+
+Re-estimation
+-------------
+
+Every pass before the final one turns the demapper's decisions into a new
+channel estimate for the next pass. Each data carrier acts as a virtual
+pilot: the received value divided by the decided constellation point gives a
+least-squares estimate per antenna, which is weighted by the carrier's
+reliability and merged with half the weight into the current estimate. The
+merged values are then averaged over the two carriers on each side, leaving
+out the carrier itself. Pilots take part at their known value with full
+weight. The divide is a multiply by the conjugate of the decided point and by
+a table entry for the reciprocal of its energy.
+
+The carrier's own value is left out of its average because a decision made
+from the carrier would otherwise be fed back into its own equalization, and
+the final pass would return the decisions of the previous pass with
+overconfident LLRs. Half the weight keeps the pilot estimate in the result,
+so that on a static channel, where the pilot estimate is already good, the
+iterations average two estimates of similar quality instead of replacing one
+by the other.
+
+Decisions
+~~~~~~~~~
+
+The decision is taken from the signs of the pass's 6-bit LLR lanes
+(q >= 0 is bit 0), per axis, as an odd integer level l:
+
+.. list-table::
+   :header-rows: 1
+
+   * - constellation
+     - abs(l)
+   * - BPSK, QPSK
+     - 1
+   * - 16QAM
+     - 3 if the first Gray bit lane is >= 0, else 1
+   * - 64QAM
+     - first Gray bit >= 0: 7 if the second Gray bit lane is >= 0, else 5.
+       First Gray bit < 0: 1 if the second is >= 0, else 3
+
+l is negative when the axis's sign lane is negative. BPSK (the signaling
+symbol) has l\ :sub:`Q` = 0. The decided point is a (l\ :sub:`I` + j
+l\ :sub:`Q`) with the level scale a of the constellation. At a pilot
+carrier, l\ :sub:`I` = 1 - 2 w[c] (w being the pilot sequence bit used
+for the header soft values) and l\ :sub:`Q` = 0, whatever the LLRs.
+
+With E = l\ :sub:`I`\ ^2 + l\ :sub:`Q`\ ^2, the factor
+R = round(2^14 / (a E)) (unsigned 16 bits) comes from the table below. At a
+pilot carrier R = 12288, which is 3/4 for the 4/3 boost.
+
+.. list-table:: Reciprocal table R
+   :header-rows: 1
+
+   * - constellation
+     - E: R
+   * - BPSK
+     - 1: 16384
+   * - QPSK
+     - 2: 11585
+   * - 16QAM
+     - 2: 25905, 10: 5181, 18: 2878
+   * - 64QAM
+     - 2: 53090, 10: 10618, 18: 5899, 26: 4084, 34: 3123, 50: 2124,
+       58: 1831, 74: 1435, 98: 1083
+
+Weight
+~~~~~~
+
+The weight W (0 to 256) is the demapper's reliability (0 to 255) at a data
+carrier and 256 at a pilot. An unreliable carrier (the combiner's floor) and
+every carrier of an erase request therefore have W = 0 at a data carrier and
+keep their current estimate as the merged value.
+
+Arithmetic per antenna
+~~~~~~~~~~~~~~~~~~~~~~
+
+For carrier c and antenna a, with y and h as under Number formats and the
+estimate exponent e\ :sub:`h` of the same carrier:
+
+#. Conjugate product, t = y (l\ :sub:`I` - j l\ :sub:`Q`), integer
+   complex (20 bits per component).
+#. Scale, u = t R (36 bits per component).
+#. Alignment to the estimate's exponent, with s = e\ :sub:`y,a` -
+   e\ :sub:`h`. For s < 14, d = min(14 - s, 40) and
+   v = floor((u + 2^(d-1)) / 2^d). For s >= 14, v = u 2^min(s - 14, 18).
+   Then g = clamp(v, -2^17, 2^17 - 1) per component. g is the virtual-pilot
+   estimate in LSB of h at exponent e\ :sub:`h`.
+#. Merge, per component, m = h + floor((W (g - h) + 2^8) / 2^9), a
+   19-bit value (no clamp is needed).
+#. Smoothing over frequency, per component,
+   h\ :sub:`new`\ (c) = clamp(floor((m(c-2) + m(c-1) + m(c+1) + m(c+2) + 2) / 4),
+   -32768, 32767). At the band edges the missing neighbours take the value
+   of the edge carrier: m(-2) = m(-1) = m(0) and m(K) = m(K+1) = m(K-1).
+   Carriers 0 and K - 1 are pilots, so the edges are filled with pilot
+   estimates.
+#. The word written to the other bank at address c holds
+   h\ :sub:`new` of every antenna and the exponent e\ :sub:`h` of carrier
+   c, unchanged.
+
+The noise variances of the descriptor stay valid for the new estimate
+because its exponent is unchanged. The pilot estimator gives one exponent
+per frame bank, so e\ :sub:`h` is the same on every carrier of a pass. An
+estimate stream whose exponent changed within a pass would have merged
+values of different exponents averaged without alignment (assertion
+``a_exponent_steady``).
+
+Choice of the algorithm
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The window, the weights and the merge were chosen with a floating-point
+simulation of 16QAM, 20 dB per antenna, two antennas and two paths (the
+second 6 dB down, 8 samples late), pilot-only estimation as the floating-point
+receiver does it, then three passes. MER after the final pass, in dB:
+
+.. list-table::
+   :header-rows: 1
+
+   * - merge, window
+     - static, N = 256
+     - 1.6 kHz, N = 256
+     - 1.6 kHz, N = 512
+   * - pilots only (0 iterations)
+     - 21.2
+     - 15.8
+     - 7.7
+   * - full weight, 2 each side
+     - 20.7
+     - 16.6
+     - 13.5
+   * - half weight, 2 each side (chosen)
+     - 21.7
+     - 17.2
+     - 13.5
+   * - full weight, 4 each side
+     - 20.6
+     - 15.9
+     - 14.3
+   * - half weight, 4 each side
+     - 19.8
+     - 14.9
+     - 13.9
+
+With the carrier itself in the average, the final MER counted against the
+transmitted points rose to the decision error rate alone, which is the
+feedback described above. A window of four carriers on each side loses
+to the channel's curvature at N = 256 and 8 samples of delay, and full
+weight falls below pilot-only estimation on a static channel. Zero filling at
+the band edges, instead of the edge value, lost a further 0.3 to 0.6 dB. A
+soft expected symbol in place of the decision, with a reciprocal of its own
+energy, gave within 0.1 dB of the decision at two antennas and lost up to
+10 dB at one antenna in fades, where a small expected symbol is divided into
+noise.
 
 Timing
 ------
@@ -508,9 +658,6 @@ signaling symbol, and ``clear`` in mid-pass followed by new traffic.
 Known limitations
 -----------------
 
-* Re-estimation (virtual pilots, smoothing over frequency, merging with
-  the pilots) is not implemented. Non-final passes write back the
-  estimate they used.
 * The noise variance is read with the exponent of the estimate beat. The
   pilot estimator gives both per frame bank, so they agree, but an
   estimate whose exponent changed after the report would be weighted with
