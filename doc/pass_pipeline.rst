@@ -385,14 +385,14 @@ channel estimate for the next pass. Each data carrier acts as a virtual
 pilot: the received value divided by the decided constellation point gives a
 least-squares estimate per antenna, which is weighted by the carrier's
 reliability and merged with half the weight into the current estimate. The
-merged values are then averaged over the two carriers on each side, leaving
-out the carrier itself. Pilots take part at their known value with full
-weight. The divide is a multiply by the conjugate of the decided point and by
-a table entry for the reciprocal of its energy.
+new estimate of a carrier is the mean of the merged values of its two
+neighbours, leaving out the carrier itself. Pilots take part at their known
+value with full weight. The divide is a multiply by the conjugate of the
+decided point and by a table entry for the reciprocal of its energy.
 
-The carrier's own value is left out of its average because a decision made
-from the carrier would otherwise be fed back into its own equalization, and
-the final pass would return the decisions of the previous pass with
+The carrier's own value is left out because a decision made from the
+carrier would otherwise be fed back into its own equalization, and the
+final pass would return the decisions of the previous pass with
 overconfident LLRs. Half the weight keeps the pilot estimate in the result,
 so that on a static channel, where the pilot estimate is already good, the
 iterations average two estimates of similar quality instead of replacing one
@@ -447,8 +447,8 @@ Weight
 
 The weight W (0 to 256) is the demapper's reliability (0 to 255) at a data
 carrier and 256 at a pilot. An unreliable carrier (the combiner's floor) and
-every carrier of an erase request therefore have W = 0 at a data carrier and
-keep their current estimate as the merged value.
+every data carrier of an erase request therefore have W = 0 and keep their
+current estimate as the merged value.
 
 Arithmetic per antenna
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -467,11 +467,10 @@ estimate exponent e\ :sub:`h` of the same carrier:
 #. Merge, per component, m = h + floor((W (g - h) + 2^8) / 2^9), a
    19-bit value (no clamp is needed).
 #. Smoothing over frequency, per component,
-   h\ :sub:`new`\ (c) = clamp(floor((m(c-2) + m(c-1) + m(c+1) + m(c+2) + 2) / 4),
-   -32768, 32767). At the band edges the missing neighbours take the value
-   of the edge carrier: m(-2) = m(-1) = m(0) and m(K) = m(K+1) = m(K-1).
-   Carriers 0 and K - 1 are pilots, so the edges are filled with pilot
-   estimates.
+   h\ :sub:`new`\ (c) = clamp(floor((m(c-1) + m(c+1) + 1) / 2), -32768,
+   32767). At the band edges the missing neighbour takes the value of the
+   edge carrier, m(-1) = m(0) and m(K) = m(K-1). Carriers 0 and K - 1 are
+   pilots, so the edges are filled with pilot estimates.
 #. The word written to the other bank at address c holds
    h\ :sub:`new` of every antenna and the exponent e\ :sub:`h` of carrier
    c, unchanged.
@@ -487,48 +486,79 @@ Choice of the algorithm
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The window, the weights and the merge were chosen with a floating-point
-simulation of 16QAM, 20 dB per antenna, two antennas and two paths (the
-second 6 dB down, 8 samples late), pilot-only estimation as the floating-point
-receiver does it, then three passes. MER after the final pass, in dB:
+simulation of 16QAM at 20 dB per antenna, two antennas and two paths per
+antenna (the second 6 dB down), each path faded independently with a
+classical spectrum. Timing, frequency and noise variance were ideal, and the
+pilot-only estimate was formed as the floating-point receiver forms it
+(linear in time over the pilot cycle, linear in frequency, common phase per
+symbol). The table gives the MER after the final pass of three iterations,
+in dB, at guard 1/16, each the mean over four frames of 32 data symbols on
+one seed.
 
 .. list-table::
    :header-rows: 1
 
-   * - merge, window
-     - static, N = 256
-     - 1.6 kHz, N = 256
-     - 1.6 kHz, N = 512
+   * - merge, neighbours each side
+     - static, N = 256, delay 8
+     - static, N = 256, delay 16
+     - 1.6 kHz, N = 256, delay 8
+     - 1.6 kHz, N = 512, delay 8
+     - 1.6 kHz, N = 1024, delay 8
    * - pilots only (0 iterations)
-     - 21.2
-     - 15.8
-     - 7.7
-   * - full weight, 2 each side
      - 20.7
-     - 16.6
-     - 13.5
-   * - half weight, 2 each side (chosen)
-     - 21.7
-     - 17.2
-     - 13.5
-   * - full weight, 4 each side
-     - 20.6
-     - 15.9
-     - 14.3
-   * - half weight, 4 each side
-     - 19.8
-     - 14.9
-     - 13.9
+     - 19.7
+     - 16.9
+     - 8.1
+     - -0.5
+   * - half weight, 1 (chosen)
+     - 21.3
+     - 20.1
+     - 18.8
+     - 11.6
+     - 1.8
+   * - half weight, 2
+     - 21.0
+     - 17.1
+     - 18.6
+     - 12.1
+     - 1.7
+   * - half weight, 4
+     - 18.5
+     - 11.6
+     - 16.4
+     - 13.4
+     - 4.0
+   * - full weight, 1
+     - 19.2
+     - 18.9
+     - 16.9
+     - 11.3
+     - 2.5
+   * - full weight, 2
+     - 20.2
+     - 18.4
+     - 18.0
+     - 12.3
+     - 2.9
 
-With the carrier itself in the average, the final MER counted against the
-transmitted points rose to the decision error rate alone, which is the
-feedback described above. A window of four carriers on each side loses
-to the channel's curvature at N = 256 and 8 samples of delay, and full
-weight falls below pilot-only estimation on a static channel. Zero filling at
-the band edges, instead of the edge value, lost a further 0.3 to 0.6 dB. A
-soft expected symbol in place of the decision, with a reciprocal of its own
-energy, gave within 0.1 dB of the decision at two antennas and lost up to
-10 dB at one antenna in fades, where a small expected symbol is divided into
-noise.
+One neighbour on each side is the only window that never fell below
+pilot-only estimation on a static channel with a delay up to N/16 samples.
+Wider windows gain at N = 512 and 1024 under Doppler but lose to the
+channel's curvature at the larger delays. With the carrier itself in the
+window, the final MER counted against the transmitted points rose towards
+the decision error rate alone, which is the feedback described above. A
+merge that smooths only the difference to the current estimate diverged
+over the passes, because a window without its centre has a negative
+response at some spacings. A soft expected symbol in place of the decision,
+with a reciprocal of its own energy, was within 0.1 dB at two antennas. At
+one antenna both varied by several dB from seed to seed, and the decision
+needs a 16-entry table instead of a reciprocal.
+
+A static channel with its second path at 32 samples (twice the 1/16 guard at
+N = 256) lost 1.9 dB over three passes (14.1 to 12.3 dB), where the pilot
+estimate is already poor. At N = 1024 and 1.6 kHz the figures are limited by
+the intercarrier interference of the Doppler spread, about 11 dB below the
+carrier.
 
 Timing
 ------
