@@ -557,8 +557,7 @@ needs a 16-entry table instead of a reciprocal.
 A static channel with its second path at 32 samples (twice the 1/16 guard at
 N = 256) lost 1.9 dB over three passes (14.1 to 12.3 dB), where the pilot
 estimate is already poor. At N = 1024 and 1.6 kHz the figures are limited by
-the intercarrier interference of the Doppler spread, about 11 dB below the
-carrier.
+the intercarrier interference of a Doppler spread of 0.16 carrier spacings.
 
 Timing
 ------
