@@ -46,6 +46,7 @@ rtl/chest/lgn_pilot_estimator.sv
 rtl/pass/lgn_recip.sv
 rtl/pass/lgn_combiner.sv
 rtl/pass/lgn_demapper.sv
+rtl/pass/lgn_reest_update.sv
 rtl/pass/lgn_reestimator.sv
 rtl/header/lgn_bch_tables_pkg.sv
 rtl/header/lgn_bch_pkg.sv

@@ -88,8 +88,10 @@ module lgn_reestimator
   } request_info_t;
 
   typedef struct packed {
-    beat_t     beat;
-    estimate_t estimate;
+    beat_t                    beat;
+    estimate_t                estimate;
+    cplx_t [NA-1:0]           y;
+    logic [NA-1:0][EXP_W-1:0] y_exponent;
   } tag_t;
 
   typedef enum logic {
@@ -364,8 +366,10 @@ module lgn_reestimator
       join_y[a] = head_data.data[a];
       join_h[a] = chest_head.h[a];
     end
-    join_tag.beat     = head_info.beat;
-    join_tag.estimate = chest_head;
+    join_tag.beat       = head_info.beat;
+    join_tag.estimate   = chest_head;
+    join_tag.y          = join_y;
+    join_tag.y_exponent = head_info.exponent;
   end
 
   logic                    comb_valid;
@@ -410,10 +414,10 @@ module lgn_reestimator
   logic        [    CSI_W-1:0]            demap_csi;
   logic                                   demap_saturated;
   tag_t                                   demap_tag;
-  // the expected symbol feeds re-estimation, which is not built yet
+  logic        [          7:0]            demap_reliability;
+  // the decision comes from the llr signs, so the expected symbol is left to the checks
   /* verilator lint_off UNUSEDSIGNAL */
   cplx_t                                  demap_expected;
-  logic        [          7:0]            demap_reliability;
   /* verilator lint_on UNUSEDSIGNAL */
 
   lgn_demapper #(
@@ -457,12 +461,40 @@ module lgn_reestimator
   assign to_soft = demap_tag.beat.final_pass && demap_tag.beat.signaling && !demap_tag.beat.pilot;
   assign demap_ready = to_output ? out_fifo_ready : (to_soft ? soft_fifo_ready : 1'b1);
 
-  // the estimate used is written back unchanged until re-estimation lands
-  assign bank_write = demap_valid && demap_tag.beat.write_back;
-  assign bank_write_select = demap_tag.beat.bank;
-  assign bank_write_addr = ADDR_W'(demap_tag.beat.carrier);
-  assign bank_write_data = demap_tag.estimate;
-  assign last_write = bank_write && demap_tag.beat.last_carrier;
+  // re-estimation and write-back of the next pass's estimate
+  logic update_valid;
+  logic update_last;
+
+  assign update_valid = demap_valid && demap_tag.beat.write_back;
+
+  lgn_reest_update #(
+      .CFG(CFG)
+  ) u_update (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .in_valid        (update_valid),
+      .in_carrier      (demap_tag.beat.carrier),
+      .in_last         (demap_tag.beat.last_carrier),
+      .in_bank         (demap_tag.beat.bank),
+      .in_pilot        (demap_tag.beat.pilot),
+      .in_pilot_bit    (demap_tag.beat.scramble),
+      .in_constellation(demap_tag.beat.constellation),
+      .in_llr          (demap_llr),
+      .in_reliability  (demap_reliability),
+      .in_y            (demap_tag.y),
+      .in_y_exponent   (demap_tag.y_exponent),
+      .in_h            (demap_tag.estimate.h),
+      .in_h_exponent   (demap_tag.estimate.exponent),
+      .wr_valid        (bank_write),
+      .wr_bank         (bank_write_select),
+      .wr_addr         (bank_write_addr),
+      .wr_h            (bank_write_data.h),
+      .wr_exponent     (bank_write_data.exponent),
+      .wr_last         (update_last)
+  );
+
+  assign last_write = bank_write && update_last;
 
   always_comb begin
     llr_beat               = '0;

@@ -1,0 +1,436 @@
+module lgn_reest_update
+  import lgn_pkg::*;
+#(
+    parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
+    localparam int unsigned NA = CFG.num_ant,
+    localparam int unsigned ADDR_W = $clog2(CFG.n_max),
+    localparam int unsigned REL_W = 8
+) (
+    input  logic                                   clk,
+    // the assertions sample rst_n in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                   rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                   clear,
+    input  logic                                   in_valid,
+    input  logic        [CARRIER_W-1:0]            in_carrier,
+    input  logic                                   in_last,
+    input  logic                                   in_bank,
+    input  logic                                   in_pilot,
+    input  logic                                   in_pilot_bit,
+    input  const_e                                 in_constellation,
+    input  logic        [LLR_LANES-1:0][LLR_W-1:0] in_llr,
+    input  logic        [    REL_W-1:0]            in_reliability,
+    input  cplx_t       [       NA-1:0]            in_y,
+    input  logic signed [       NA-1:0][EXP_W-1:0] in_y_exponent,
+    input  chan_t       [       NA-1:0]            in_h,
+    input  logic signed [    EXP_W-1:0]            in_h_exponent,
+    output logic                                   wr_valid,
+    output logic                                   wr_bank,
+    output logic        [   ADDR_W-1:0]            wr_addr,
+    output chan_t       [       NA-1:0]            wr_h,
+    output logic signed [    EXP_W-1:0]            wr_exponent,
+    output logic                                   wr_last
+);
+
+  localparam int unsigned LEVEL_W = 4;
+  localparam int unsigned RECIP_W = 16;
+  localparam int unsigned WEIGHT_W = 9;
+  localparam int unsigned ALIGN_W = EXP_W + 1;
+  localparam int unsigned PROD_W = DATA_W + LEVEL_W;
+  localparam int unsigned SCALED_W = PROD_W + RECIP_W;
+  localparam int unsigned MAX_LEFT = 18;
+  localparam int unsigned MAX_RIGHT = 40;
+  localparam int unsigned ALIGN_POINT = 14;
+  localparam int unsigned WIDE_W = SCALED_W + MAX_LEFT + 1;
+  localparam int unsigned VP_W = 18;
+  localparam int unsigned DIFF_W = VP_W + 1;
+  localparam int unsigned WPROD_W = DIFF_W + WEIGHT_W;
+  localparam int unsigned MERGE_W = 19;
+  localparam int unsigned MERGE_SHIFT = 9;
+  localparam int unsigned STAGES = 8;
+
+  localparam logic [RECIP_W-1:0] PILOT_RECIP = RECIP_W'(12288);
+  localparam logic [WEIGHT_W-1:0] FULL_WEIGHT = WEIGHT_W'(256);
+  localparam logic signed [WIDE_W-1:0] VP_MAX = WIDE_W'((1 << (VP_W - 1)) - 1);
+  localparam logic signed [WIDE_W-1:0] VP_MIN = -WIDE_W'(1 << (VP_W - 1));
+  localparam logic signed [MERGE_W:0] H_MAX = (MERGE_W + 1)'(32767);
+  localparam logic signed [MERGE_W:0] H_MIN = -(MERGE_W + 1)'(32768);
+
+  typedef logic signed [LEVEL_W-1:0] level_t;
+  typedef logic signed [ALIGN_W-1:0] align_t;
+
+  typedef struct packed {
+    logic [CARRIER_W-1:0]    carrier;
+    logic                    last;
+    logic                    bank;
+    logic signed [EXP_W-1:0] exponent;
+  } meta_t;
+
+  typedef struct packed {
+    logic signed [MERGE_W-1:0] im;
+    logic signed [MERGE_W-1:0] re;
+  } merged_t;
+
+  // level index 0 to 3 for abs(l) = 1, 3, 5, 7
+  function automatic logic [1:0] level_index(const_e c, logic first_neg, logic second_neg);
+    case (c)
+      CONST_16QAM: return first_neg ? 2'd0 : 2'd1;
+      CONST_64QAM: return first_neg ? (second_neg ? 2'd1 : 2'd0) : (second_neg ? 2'd2 : 2'd3);
+      default:     return 2'd0;
+    endcase
+  endfunction
+
+  // round(2^14 / (a E)), E = l_i^2 + l_q^2
+  function automatic logic [RECIP_W-1:0] recip(const_e c, logic [1:0] index_i, logic [1:0] index_q);
+    logic [1:0] low;
+    logic [1:0] high;
+    low  = (index_i < index_q) ? index_i : index_q;
+    high = (index_i < index_q) ? index_q : index_i;
+    case (c)
+      CONST_QPSK: return RECIP_W'(11585);
+      CONST_16QAM: begin
+        case ({
+          low, high
+        })
+          4'b00_00: return RECIP_W'(25905);
+          4'b00_01: return RECIP_W'(5181);
+          default:  return RECIP_W'(2878);
+        endcase
+      end
+      CONST_64QAM: begin
+        case ({
+          low, high
+        })
+          4'b00_00: return RECIP_W'(53090);
+          4'b00_01: return RECIP_W'(10618);
+          4'b01_01: return RECIP_W'(5899);
+          4'b00_10: return RECIP_W'(4084);
+          4'b01_10: return RECIP_W'(3123);
+          4'b00_11, 4'b10_10: return RECIP_W'(2124);
+          4'b01_11: return RECIP_W'(1831);
+          4'b10_11: return RECIP_W'(1435);
+          default: return RECIP_W'(1083);
+        endcase
+      end
+      default: return RECIP_W'(16384);
+    endcase
+  endfunction
+
+  function automatic level_t signed_level(logic negative, logic [1:0] index);
+    level_t magnitude;
+    magnitude = level_t'({index, 1'b1});
+    return negative ? -magnitude : magnitude;
+  endfunction
+
+  logic  [STAGES:1] valid;
+  meta_t            meta  [1:STAGES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid <= '0;
+    end else if (clear) begin
+      valid <= '0;
+    end else begin
+      valid <= {valid[STAGES-1:1], in_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    meta[1].carrier  <= in_carrier;
+    meta[1].last     <= in_last;
+    meta[1].bank     <= in_bank;
+    meta[1].exponent <= in_h_exponent;
+    for (int s = 2; s <= STAGES; s++) meta[s] <= meta[s-1];
+  end
+
+  // decision, reciprocal and weight
+  logic                  sign_i;
+  logic                  sign_q;
+  logic   [         1:0] index_i;
+  logic   [         1:0] index_q;
+  level_t                s1_level_i;
+  level_t                s1_level_q;
+  logic   [ RECIP_W-1:0] s1_recip;
+  logic   [WEIGHT_W-1:0] s1_weight;
+  cplx_t  [      NA-1:0] s1_y;
+  chan_t  [      NA-1:0] s1_h;
+  align_t [      NA-1:0] s1_align;
+
+  always_comb begin
+    sign_i  = in_llr[0][LLR_W-1];
+    sign_q  = 1'b0;
+    index_i = 2'd0;
+    index_q = 2'd0;
+    case (in_constellation)
+      CONST_QPSK: sign_q = in_llr[1][LLR_W-1];
+      CONST_16QAM: begin
+        sign_q  = in_llr[2][LLR_W-1];
+        index_i = level_index(CONST_16QAM, in_llr[1][LLR_W-1], 1'b0);
+        index_q = level_index(CONST_16QAM, in_llr[3][LLR_W-1], 1'b0);
+      end
+      CONST_64QAM: begin
+        sign_q  = in_llr[3][LLR_W-1];
+        index_i = level_index(CONST_64QAM, in_llr[1][LLR_W-1], in_llr[2][LLR_W-1]);
+        index_q = level_index(CONST_64QAM, in_llr[4][LLR_W-1], in_llr[5][LLR_W-1]);
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_pilot) begin
+      s1_level_i <= in_pilot_bit ? -level_t'(1) : level_t'(1);
+      s1_level_q <= '0;
+      s1_recip   <= PILOT_RECIP;
+      s1_weight  <= FULL_WEIGHT;
+    end else begin
+      s1_level_i <= signed_level(sign_i, index_i);
+      s1_level_q <= (in_constellation == CONST_BPSK) ? '0 : signed_level(sign_q, index_q);
+      s1_recip   <= recip(in_constellation, index_i, index_q);
+      s1_weight  <= WEIGHT_W'(in_reliability);
+    end
+    for (int a = 0; a < NA; a++) begin
+      s1_y[a]     <= in_y[a];
+      s1_h[a]     <= in_h[a];
+      s1_align[a] <= align_t'($signed(in_y_exponent[a])) - align_t'(in_h_exponent);
+    end
+  end
+
+  // conjugate product with the decided levels
+  logic signed [  PROD_W-1:0] s2_t_re   [NA];
+  logic signed [  PROD_W-1:0] s2_t_im   [NA];
+  logic        [ RECIP_W-1:0] s2_recip;
+  logic        [WEIGHT_W-1:0] s2_weight;
+  chan_t       [      NA-1:0] s2_h;
+  align_t      [      NA-1:0] s2_align;
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NA; a++) begin
+      s2_t_re[a] <= PROD_W'(s1_y[a].re) * PROD_W'(s1_level_i)
+                    + PROD_W'(s1_y[a].im) * PROD_W'(s1_level_q);
+      s2_t_im[a] <= PROD_W'(s1_y[a].im) * PROD_W'(s1_level_i)
+                    - PROD_W'(s1_y[a].re) * PROD_W'(s1_level_q);
+    end
+    s2_recip  <= s1_recip;
+    s2_weight <= s1_weight;
+    s2_h      <= s1_h;
+    s2_align  <= s1_align;
+  end
+
+  // reciprocal of the point's energy
+  logic signed [SCALED_W-1:0] s3_u_re   [NA];
+  logic signed [SCALED_W-1:0] s3_u_im   [NA];
+  logic        [WEIGHT_W-1:0] s3_weight;
+  chan_t       [      NA-1:0] s3_h;
+  align_t      [      NA-1:0] s3_align;
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NA; a++) begin
+      s3_u_re[a] <= SCALED_W'(s2_t_re[a]) * $signed(SCALED_W'({1'b0, s2_recip}));
+      s3_u_im[a] <= SCALED_W'(s2_t_im[a]) * $signed(SCALED_W'({1'b0, s2_recip}));
+    end
+    s3_weight <= s2_weight;
+    s3_h      <= s2_h;
+    s3_align  <= s2_align;
+  end
+
+  // alignment to the estimate's exponent, all but the rounding bit
+  function automatic logic signed [WIDE_W-1:0] align_value(logic signed [SCALED_W-1:0] value,
+                                                           align_t shift);
+    logic signed [WIDE_W-1:0] wide;
+    int                       amount;
+    wide = WIDE_W'(value);
+    if (shift >= align_t'(ALIGN_POINT)) begin
+      amount = int'(shift) - ALIGN_POINT;
+      if (amount > MAX_LEFT) amount = MAX_LEFT;
+      return wide <<< (amount + 1);
+    end
+    amount = ALIGN_POINT - int'(shift);
+    if (amount > MAX_RIGHT) amount = MAX_RIGHT;
+    return wide >>> (amount - 1);
+  endfunction
+
+  logic signed [  WIDE_W-1:0] s4_v_re   [NA];
+  logic signed [  WIDE_W-1:0] s4_v_im   [NA];
+  logic        [WEIGHT_W-1:0] s4_weight;
+  chan_t       [      NA-1:0] s4_h;
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NA; a++) begin
+      s4_v_re[a] <= align_value(s3_u_re[a], s3_align[a]);
+      s4_v_im[a] <= align_value(s3_u_im[a], s3_align[a]);
+    end
+    s4_weight <= s3_weight;
+    s4_h      <= s3_h;
+  end
+
+  // rounding and saturation of the virtual pilot
+  function automatic logic signed [VP_W-1:0] round_clamp(logic signed [WIDE_W-1:0] value);
+    logic signed [WIDE_W-1:0] rounded;
+    rounded = (value + WIDE_W'(1)) >>> 1;
+    if (rounded > VP_MAX) return VP_W'(VP_MAX);
+    if (rounded < VP_MIN) return VP_W'(VP_MIN);
+    return VP_W'(rounded);
+  endfunction
+
+  logic signed [    VP_W-1:0] s5_g_re   [NA];
+  logic signed [    VP_W-1:0] s5_g_im   [NA];
+  logic        [WEIGHT_W-1:0] s5_weight;
+  chan_t       [      NA-1:0] s5_h;
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NA; a++) begin
+      s5_g_re[a] <= round_clamp(s4_v_re[a]);
+      s5_g_im[a] <= round_clamp(s4_v_im[a]);
+    end
+    s5_weight <= s4_weight;
+    s5_h      <= s4_h;
+  end
+
+  // difference to the current estimate
+  logic signed [  DIFF_W-1:0] s6_d_re   [NA];
+  logic signed [  DIFF_W-1:0] s6_d_im   [NA];
+  logic        [WEIGHT_W-1:0] s6_weight;
+  chan_t       [      NA-1:0] s6_h;
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NA; a++) begin
+      s6_d_re[a] <= DIFF_W'(s5_g_re[a]) - DIFF_W'(s5_h[a].re);
+      s6_d_im[a] <= DIFF_W'(s5_g_im[a]) - DIFF_W'(s5_h[a].im);
+    end
+    s6_weight <= s5_weight;
+    s6_h      <= s5_h;
+  end
+
+  // weighted difference
+  logic signed [WPROD_W-1:0] s7_p_re[NA];
+  logic signed [WPROD_W-1:0] s7_p_im[NA];
+  chan_t       [     NA-1:0] s7_h;
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NA; a++) begin
+      s7_p_re[a] <= WPROD_W'(s6_d_re[a]) * $signed(WPROD_W'({1'b0, s6_weight}));
+      s7_p_im[a] <= WPROD_W'(s6_d_im[a]) * $signed(WPROD_W'({1'b0, s6_weight}));
+    end
+    s7_h <= s6_h;
+  end
+
+  // merge with half the weight
+  merged_t [NA-1:0] s8_m;
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NA; a++) begin
+      s8_m[a].re <= MERGE_W'(s7_h[a].re) + MERGE_W'((s7_p_re[a] + WPROD_W'(256)) >>> MERGE_SHIFT);
+      s8_m[a].im <= MERGE_W'(s7_h[a].im) + MERGE_W'((s7_p_im[a] + WPROD_W'(256)) >>> MERGE_SHIFT);
+    end
+  end
+
+  // window over carriers: newest, centre and oldest merged values
+  logic             flush;
+  logic             flush_pending;
+  logic             have_centre;
+  merged_t [NA-1:0] tap_new;
+  merged_t [NA-1:0] tap_centre;
+  merged_t [NA-1:0] tap_old;
+  meta_t            meta_new;
+  meta_t            meta_centre;
+
+  assign flush = flush_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_pending <= 1'b0;
+      have_centre   <= 1'b0;
+    end else if (clear) begin
+      flush_pending <= 1'b0;
+      have_centre   <= 1'b0;
+    end else begin
+      flush_pending <= valid[STAGES] && meta[STAGES].last;
+      if (flush) have_centre <= 1'b0;
+      else if (valid[STAGES]) have_centre <= 1'b1;
+    end
+  end
+
+  // the first carrier fills the whole window, the flush repeats the last one
+  always_ff @(posedge clk) begin
+    if (valid[STAGES]) begin
+      tap_new  <= s8_m;
+      meta_new <= meta[STAGES];
+      if (meta[STAGES].carrier == '0) begin
+        tap_centre  <= s8_m;
+        tap_old     <= s8_m;
+        meta_centre <= meta[STAGES];
+      end else begin
+        tap_centre  <= tap_new;
+        tap_old     <= tap_centre;
+        meta_centre <= meta_new;
+      end
+    end else if (flush) begin
+      tap_centre  <= tap_new;
+      tap_old     <= tap_centre;
+      meta_centre <= meta_new;
+    end
+  end
+
+  // mean of the two neighbours
+  logic write_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_next <= 1'b0;
+      wr_valid   <= 1'b0;
+    end else if (clear) begin
+      write_next <= 1'b0;
+      wr_valid   <= 1'b0;
+    end else begin
+      write_next <= flush || (valid[STAGES] && (meta[STAGES].carrier != '0));
+      wr_valid   <= write_next;
+    end
+  end
+
+  function automatic logic signed [CH_W-1:0] mean_clamp(logic signed [MERGE_W-1:0] low,
+                                                        logic signed [MERGE_W-1:0] high);
+    logic signed [MERGE_W:0] sum;
+    sum = ((MERGE_W + 1)'(low) + (MERGE_W + 1)'(high) + (MERGE_W + 1)'(1)) >>> 1;
+    if (sum > H_MAX) return CH_W'(H_MAX);
+    if (sum < H_MIN) return CH_W'(H_MIN);
+    return CH_W'(sum);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (write_next) begin
+      for (int a = 0; a < NA; a++) begin
+        wr_h[a].re <= mean_clamp(tap_old[a].re, tap_new[a].re);
+        wr_h[a].im <= mean_clamp(tap_old[a].im, tap_new[a].im);
+      end
+      wr_bank     <= meta_centre.bank;
+      wr_addr     <= ADDR_W'(meta_centre.carrier);
+      wr_exponent <= meta_centre.exponent;
+      wr_last     <= meta_centre.last;
+    end
+  end
+
+  // steady exponent within a pass
+  logic signed [EXP_W-1:0] pass_exponent;
+
+  always_ff @(posedge clk) begin
+    if (in_valid && (in_carrier == '0)) pass_exponent <= in_h_exponent;
+  end
+
+  a_exponent_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && !clear && (in_carrier != '0) |-> in_h_exponent == pass_exponent);
+  a_no_carrier_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush && !clear |-> !valid[STAGES]);
+  a_carrier_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid[STAGES] && !clear && (meta[STAGES].carrier != '0) |-> have_centre
+                     && (meta[STAGES].carrier == meta_new.carrier + 1'b1));
+  a_single_carrier_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid[STAGES] && !clear |-> !(meta[STAGES].last && (meta[STAGES].carrier == '0)));
+  a_weight_range :
+  assert property (@(posedge clk) disable iff (!rst_n) valid[2] |-> s2_weight <= FULL_WEIGHT);
+
+endmodule
