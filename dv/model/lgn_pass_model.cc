@@ -229,9 +229,114 @@ PassResult pass_carrier(const PassCarrier &in) {
   return r;
 }
 
+namespace {
+
+// level scale a of the constellation
+double level_scale(int constellation) {
+  switch (constellation) {
+    case 0:
+      return 1.0 / std::sqrt(2.0);
+    case 1:
+      return 1.0 / std::sqrt(10.0);
+    case 2:
+      return 1.0 / std::sqrt(42.0);
+    default:
+      return 1.0;
+  }
+}
+
+// decided level per axis, an odd integer, from the signs of the llr lanes
+int decided_level(int constellation, const int *lanes) {
+  int magnitude = 1;
+  if (constellation == 1) magnitude = lanes[1] >= 0 ? 3 : 1;
+  if (constellation == 2) {
+    if (lanes[1] >= 0)
+      magnitude = lanes[2] >= 0 ? 7 : 5;
+    else
+      magnitude = lanes[2] >= 0 ? 1 : 3;
+  }
+  return lanes[0] >= 0 ? magnitude : -magnitude;
+}
+
+struct Merged {
+  int64_t re[2];
+  int64_t im[2];
+};
+
+int64_t virtual_pilot(int64_t u, int shift) {
+  int64_t v;
+  if (shift < 14) {
+    const int d = std::min(14 - shift, 40);
+    v = floor_shift(u + (int64_t(1) << (d - 1)), d);
+  } else {
+    v = u * (int64_t(1) << std::min(shift - 14, 18));
+  }
+  return clamp64(v, -(int64_t(1) << 17), (int64_t(1) << 17) - 1);
+}
+
+}  // namespace
+
+std::vector<Estimate> reestimate(const std::vector<ReestCarrier> &carriers) {
+  const int count = static_cast<int>(carriers.size());
+  std::vector<Merged> merged(count);
+  for (int c = 0; c < count; c++) {
+    const PassCarrier &in = carriers[c].in;
+    int level_i, level_q, weight;
+    int64_t recip;
+    if (carriers[c].pilot) {
+      level_i = carriers[c].pilot_bit ? -1 : 1;
+      level_q = 0;
+      recip = 12288;
+      weight = 256;
+    } else {
+      const PassResult r = pass_carrier(in);
+      const int per_axis = in.constellation == PASS_BPSK ? 1 : in.constellation + 1;
+      level_i = decided_level(in.constellation == PASS_BPSK ? 0 : in.constellation, &r.llr[0]);
+      level_q = in.constellation == PASS_BPSK ? 0 : decided_level(in.constellation, &r.llr[per_axis]);
+      const int energy = level_i * level_i + level_q * level_q;
+      recip = std::lround(16384.0 / (level_scale(in.constellation) * energy));
+      weight = r.reliability;
+    }
+    for (int a = 0; a < in.num_ant; a++) {
+      const int64_t t_re = int64_t(in.y_re[a]) * level_i + int64_t(in.y_im[a]) * level_q;
+      const int64_t t_im = int64_t(in.y_im[a]) * level_i - int64_t(in.y_re[a]) * level_q;
+      const int shift = in.y_exp[a] - in.h_exp;
+      const int64_t g_re = virtual_pilot(t_re * recip, shift);
+      const int64_t g_im = virtual_pilot(t_im * recip, shift);
+      merged[c].re[a] = in.h_re[a] + floor_shift(weight * (g_re - in.h_re[a]) + 256, 9);
+      merged[c].im[a] = in.h_im[a] + floor_shift(weight * (g_im - in.h_im[a]) + 256, 9);
+    }
+  }
+
+  // mean of the two neighbours, the edge carriers standing in beyond the band
+  std::vector<Estimate> out(count);
+  for (int c = 0; c < count; c++) {
+    const Merged &low = merged[std::max(c - 1, 0)];
+    const Merged &high = merged[std::min(c + 1, count - 1)];
+    Estimate &e = out[c];
+    e = Estimate{};
+    e.h_exp = carriers[c].in.h_exp;
+    for (int a = 0; a < carriers[c].in.num_ant; a++) {
+      e.h_re[a] = static_cast<int>(clamp64(floor_shift(low.re[a] + high.re[a] + 1, 1), -32768, 32767));
+      e.h_im[a] = static_cast<int>(clamp64(floor_shift(low.im[a] + high.im[a] + 1, 1), -32768, 32767));
+    }
+  }
+  return out;
+}
+
 }  // namespace lgn
 
 namespace {
+
+std::vector<lgn::ReestCarrier> &reest_carriers() {
+  static std::vector<lgn::ReestCarrier> carriers;
+  return carriers;
+}
+
+std::vector<lgn::Estimate> &reest_results() {
+  static std::vector<lgn::Estimate> results;
+  return results;
+}
 
 // noise variance field: sigma^2 = 256 v 2^(2 e_h) in the units of abs(Y)^2
 unsigned encode_noise_var(double variance, int h_exp) {
@@ -245,6 +350,46 @@ unsigned encode_noise_var(double variance, int h_exp) {
 }  // namespace
 
 extern "C" {
+
+// a non-final pass, given carrier by carrier in the units of the pass pipeline
+void lgn_reest_begin() {
+  reest_carriers().clear();
+  reest_results().clear();
+}
+
+void lgn_reest_carrier(int num_ant, int constellation, int erase, int pilot, int pilot_bit,
+                       int y_re0, int y_im0, int y_re1, int y_im1, int y_exp0, int y_exp1,
+                       int h_re0, int h_im0, int h_re1, int h_im1, int h_exp, int noise_var0,
+                       int noise_var1) {
+  lgn::ReestCarrier c{};
+  c.in.num_ant = num_ant;
+  c.in.constellation = constellation;
+  c.in.erase = erase != 0;
+  c.in.y_re[0] = y_re0;
+  c.in.y_im[0] = y_im0;
+  c.in.y_re[1] = y_re1;
+  c.in.y_im[1] = y_im1;
+  c.in.y_exp[0] = y_exp0;
+  c.in.y_exp[1] = y_exp1;
+  c.in.h_re[0] = h_re0;
+  c.in.h_im[0] = h_im0;
+  c.in.h_re[1] = h_re1;
+  c.in.h_im[1] = h_im1;
+  c.in.h_exp = h_exp;
+  c.in.noise_var[0] = static_cast<unsigned>(noise_var0);
+  c.in.noise_var[1] = static_cast<unsigned>(noise_var1);
+  c.pilot = pilot != 0;
+  c.pilot_bit = pilot_bit != 0;
+  reest_carriers().push_back(c);
+}
+
+void lgn_reest_run() { reest_results() = lgn::reestimate(reest_carriers()); }
+
+// part 0 is the real and 1 the imaginary component
+int lgn_reest_result(int carrier, int ant, int part) {
+  const lgn::Estimate &e = reest_results().at(carrier);
+  return part ? e.h_im[ant] : e.h_re[ant];
+}
 
 // Runs the combiner and demapper model on flat channels with independent
 // noise and checks it against the waveform's bits and the sum of branch SNRs.

@@ -2,6 +2,7 @@
 #define LGN_PASS_MODEL_H
 
 #include <cstdint>
+#include <vector>
 
 namespace lgn {
 
@@ -38,6 +39,22 @@ struct PassResult {
 };
 
 PassResult pass_carrier(const PassCarrier &in);
+
+// one carrier of a non-final pass, with the pilot sequence bit at pilots
+struct ReestCarrier {
+  PassCarrier in;
+  bool pilot;
+  bool pilot_bit;
+};
+
+struct Estimate {
+  int h_re[2];
+  int h_im[2];
+  int h_exp;
+};
+
+// the estimate a non-final pass writes for the next one, carrier by carrier
+std::vector<Estimate> reestimate(const std::vector<ReestCarrier> &carriers);
 
 }  // namespace lgn
 

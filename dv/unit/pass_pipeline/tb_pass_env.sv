@@ -32,6 +32,43 @@ module tb_pass_env
     int slot;
   } chest_job_t;
 
+  typedef struct {
+    int bank;
+    int carrier;
+    int h_re[2];
+    int h_im[2];
+    int exponent;
+  } write_expect_t;
+
+  // bit-accurate re-estimation model
+  import "DPI-C" function void lgn_reest_begin();
+  import "DPI-C" function void lgn_reest_carrier(
+    int num_ant,
+    int constellation,
+    int erase,
+    int pilot,
+    int pilot_bit,
+    int y_re0,
+    int y_im0,
+    int y_re1,
+    int y_im1,
+    int y_exp0,
+    int y_exp1,
+    int h_re0,
+    int h_im0,
+    int h_re1,
+    int h_im1,
+    int h_exp,
+    int noise_var0,
+    int noise_var1
+  );
+  import "DPI-C" function void lgn_reest_run();
+  import "DPI-C" function int lgn_reest_result(
+    int carrier,
+    int ant,
+    int part
+  );
+
   // dut
   logic        clear;
   logic        pass_valid;
@@ -98,6 +135,9 @@ module tb_pass_env
   hdr_soft_t     soft_expect     [        $];
   demap_expect_t demap_expect    [        $];
   comb_expect_t  comb_expect     [        $];
+  write_expect_t write_expect    [        $];
+  int            writes_checked;
+  int            reest_symbols   [int];
   int            passes_sent;
   int            passes_done;
   int            sat_expected;
@@ -138,14 +178,6 @@ module tb_pass_env
   // noise variance in units of 256 LSB^2 of the estimate at its exponent
   function automatic int encode_noise(real variance, int h_exp);
     return int'(clamp(round_real(variance * (2.0 ** (-2 * h_exp - 8))), 0, 65535));
-  endfunction
-
-  // pilot sequence w[c]: x^11 + x^2 + 1 from all ones, one output per carrier
-  function automatic bit pilot_bit(int c);
-    bit [10:0] state;
-    state = '1;
-    for (int i = 0; i < c; i++) state = {state[9:0], state[10] ^ state[1]};
-    return state[10];
   endfunction
 
   function automatic bit is_pilot(int c, int k, int phase);
@@ -205,7 +237,7 @@ module tb_pass_env
   function automatic void check_float(int y_re[2], int y_im[2], int y_exp[2], int h_re[2],
                                       int h_im[2], int h_exp, int noise_var[2], int constellation,
                                       comb_result_t comb, demap_result_t dm);
-    real num_re, num_im, rho, x_re, x_im, xq_re, xq_im, csi_f, level, spread, slack;
+    real num_re, num_im, rho, x_re, x_im, xq_re, xq_im, csi_f, level, spread, slack, power_error;
     int bits;
     num_re = 0.0;
     num_im = 0.0;
@@ -229,14 +261,25 @@ module tb_pass_env
     // the scaled values are integers, so small mantissas add a rounding error of about 1/abs(h'),
     // and the noise table has six mantissa bits, so each antenna's weight can be 0.8% off
     if (x_re > -15.5 && x_re < 15.5 && x_im > -15.5 && x_im < 15.5) begin
-      real magnitude, tolerance, h_max;
+      real magnitude, tolerance, h_max, mantissa_error;
       h_max = 1.0;
-      for (int a = 0; a < NA; a++)
-      if ($sqrt(1.0 * h_re[a] * h_re[a] + 1.0 * h_im[a] * h_im[a]) > h_max)
-        h_max = $sqrt(1.0 * h_re[a] * h_re[a] + 1.0 * h_im[a] * h_im[a]);
+      mantissa_error = 0.0;
       magnitude = $sqrt(x_re * x_re + x_im * x_im);
+      for (int a = 0; a < NA; a++) begin
+        real h_abs, y_abs, share;
+        h_abs = $sqrt(1.0 * h_re[a] * h_re[a] + 1.0 * h_im[a] * h_im[a]);
+        y_abs = $sqrt(1.0 * y_re[a] * y_re[a] + 1.0 * y_im[a] * y_im[a]) *
+            (2.0 ** (y_exp[a] - h_exp));
+        if (h_abs > h_max) h_max = h_abs;
+        // each antenna's own term y/h carries the rounding of its scaled mantissa,
+        // which is at least half the estimate's, in proportion to its weight
+        share = h_abs * h_abs / (256.0 * ((noise_var[a] == 0) ? 1.0 : noise_var[a])) / rho;
+        if (h_abs >= 1.0)
+          mantissa_error += share * 2.0 * (y_abs / h_abs + 2.0 ** (y_exp[a] - h_exp)) / h_abs;
+      end
       tolerance = 0.005 * magnitude + 3.0 / 2048.0 + 0.01 * spread / rho
-                  + (magnitude + 2.0 ** (y_exp[0] - h_exp) + 2.0 ** (y_exp[1] - h_exp)) / h_max;
+                  + (magnitude + 2.0 ** (y_exp[0] - h_exp) + 2.0 ** (y_exp[1] - h_exp)) / h_max
+                  + mantissa_error;
       if ((comb.x_re / 2048.0 - x_re) ** 2 + (comb.x_im / 2048.0 - x_im) ** 2 > tolerance ** 2)
         fail($sformatf(
              "equalized symbol %0d %0d far from %f %f (tolerance %f), y %0d %0d %0d %0d e %0d %0d, h %0d %0d %0d %0d e %0d, noise %0d %0d",
@@ -261,8 +304,18 @@ module tb_pass_env
              ));
     end
     csi_f = 8.0 * ($ln(rho) / $ln(2.0) + 8.0);
+    // abs(h')^2 of a small scaled mantissa is off by up to about 3 / abs(h) of itself
+    power_error = 0.0;
+    for (int a = 0; a < NA; a++) begin
+      real h_abs;
+      h_abs = $sqrt(1.0 * h_re[a] * h_re[a] + 1.0 * h_im[a] * h_im[a]);
+      if (h_abs >= 1.0)
+        power_error += h_abs * h_abs / (256.0 * ((noise_var[a] == 0) ? 1.0 : noise_var[a])) / rho
+                       * 3.0 / h_abs;
+    end
+    power_error = 8.0 * $ln(1.0 + power_error) / $ln(2.0);
     // the csi truncates its fraction and uses a linear fraction, so it reads up to two steps low
-    if (csi_f > 20.0 && csi_f < 250.0 && (comb.csi - csi_f > 1.0 || csi_f - comb.csi > 2.0))
+    if (csi_f > 20.0 && csi_f < 250.0 && (comb.csi - csi_f > 1.0 + power_error || csi_f - comb.csi > 2.0 + power_error))
       fail($sformatf("csi %0d far from %f", comb.csi, csi_f));
 
     // max-log llrs of the quantized symbol, by search over the constellation
@@ -351,14 +404,19 @@ module tb_pass_env
 
   task automatic make_symbol(int index, scene_e scene, int log2n, int constellation, bit signaling,
                              int iterations, bit erase);
-    int n, k, half, slot, sym, phase, h_exp;
+    int n, k, half, slot, sym, phase, h_exp, delay;
     int y_exp[2], noise_var[2];
     real variance[2];
     real gain[2];
-    pass_req_t request;
+    real path_re[2][2], path_im[2][2];
+    pass_req_t  request;
     slot_desc_t desc;
-    comb_expect_t comb_symbol[$];
-    demap_expect_t demap_symbol[$];
+    int y_re[N_MAX][2], y_im[N_MAX][2], h_re[N_MAX][2], h_im[N_MAX][2];
+    bit pilot[N_MAX];
+    bit pilot_sign[N_MAX];
+    bit deep[N_MAX];
+    bit [10:0] lfsr;
+    int bits[N_MAX];
 
     n     = 1 << log2n;
     k     = 3 * n / 4 + 1;
@@ -368,10 +426,17 @@ module tb_pass_env
     phase = sym % 4;
     if (signaling) constellation = C_BPSK;
 
+    // two paths per antenna, the second up to N/128 samples late, so that
+    // the channel is smooth enough over carriers for re-estimation
+    delay = $urandom_range(n / 128, 0);
     for (int a = 0; a < 2; a++) begin
       variance[a] = 10.0 ** (-($urandom_range(35, 0) + 0.0) / 10.0);
       y_exp[a]    = -11 - $urandom_range(2, 0);
       gain[a]     = 1.0;
+      for (int path = 0; path < 2; path++) begin
+        path_re[a][path] = gauss() * ((path == 0) ? 0.7071 : 0.3536);
+        path_im[a][path] = gauss() * ((path == 0) ? 0.7071 : 0.3536);
+      end
     end
     case (scene)
       SCENE_NULL_ANT1: gain[1] = 0.0;
@@ -391,101 +456,144 @@ module tb_pass_env
     h_exp = (scene == SCENE_MER) ? -12 : -11 - $urandom_range(1, 0);
     for (int a = 0; a < 2; a++) noise_var[a] = encode_noise(variance[a], h_exp);
 
+    // pilot sequence w[c]: x^11 + x^2 + 1 from all ones, one output per carrier
+    lfsr = '1;
+    for (int c = 0; c < k; c++) begin
+      pilot_sign[c] = lfsr[10];
+      lfsr          = {lfsr[9:0], lfsr[10] ^ lfsr[1]};
+    end
+
+    // slot contents and the pilot estimator's stream
     chest_store[slot].delete();
-    comb_symbol.delete();
-    demap_symbol.delete();
     for (int c = 0; c < k; c++) begin
       int bin;
-      int y_re[2], y_im[2], h_re[2], h_im[2];
       real s_re, s_im;
-      bit pilot;
-      bit deep;
-      int bits;
-      comb_result_t comb;
-      demap_result_t dm;
       chest_beat_t beat;
       symbuf_rsp_t word;
 
-      bin   = (c - half + n) % n;
-      pilot = is_pilot(c, k, phase);
-      deep  = (scene == SCENE_FADE_BOTH) && ($urandom_range(3, 0) == 0);
-      bits  = $urandom_range(63, 0);
-      modulate(constellation, bits, s_re, s_im);
-      if (pilot) begin
-        s_re = $urandom_range(1, 0) ? 4.0 / 3.0 : -4.0 / 3.0;
+      bin      = (c - half + n) % n;
+      pilot[c] = is_pilot(c, k, phase);
+      deep[c]  = (scene == SCENE_FADE_BOTH) && ($urandom_range(3, 0) == 0);
+      bits[c]  = $urandom_range(63, 0);
+      modulate(constellation, bits[c], s_re, s_im);
+      if (pilot[c]) begin
+        s_re = pilot_sign[c] ? -4.0 / 3.0 : 4.0 / 3.0;
         s_im = 0.0;
       end
       word = '0;
       beat = '0;
       for (int a = 0; a < 2; a++) begin
-        real ch_re, ch_im, rx_re, rx_im, sigma;
+        real ch_re, ch_im, rx_re, rx_im, sigma, turn;
         if (scene == SCENE_MER) begin
           ch_re = 1.0;
           ch_im = 0.0;
         end else begin
-          ch_re = gain[a] * gauss() * 0.7071;
-          ch_im = gain[a] * gauss() * 0.7071;
+          turn = -6.283185307179586 * c * delay / n;
+          ch_re = gain[a] *
+              (path_re[a][0] + path_re[a][1] * $cos(turn) - path_im[a][1] * $sin(turn));
+          ch_im = gain[a] *
+              (path_im[a][0] + path_re[a][1] * $sin(turn) + path_im[a][1] * $cos(turn));
         end
-        if (deep) begin
+        if (deep[c]) begin
           ch_re = 1.0e-5;
           ch_im = 0.0;
         end
-        sigma   = $sqrt(variance[a] / 2.0);
-        rx_re   = ch_re * s_re - ch_im * s_im + sigma * gauss();
-        rx_im   = ch_re * s_im + ch_im * s_re + sigma * gauss();
-        h_re[a] = to_int16(ch_re * (2.0 ** (-h_exp)));
-        h_im[a] = to_int16(ch_im * (2.0 ** (-h_exp)));
-        y_re[a] = to_int16(rx_re * (2.0 ** (-y_exp[a])));
-        y_im[a] = to_int16(rx_im * (2.0 ** (-y_exp[a])));
+        sigma      = $sqrt(variance[a] / 2.0);
+        rx_re      = ch_re * s_re - ch_im * s_im + sigma * gauss();
+        rx_im      = ch_re * s_im + ch_im * s_re + sigma * gauss();
+        h_re[c][a] = to_int16(ch_re * (2.0 ** (-h_exp)));
+        h_im[c][a] = to_int16(ch_im * (2.0 ** (-h_exp)));
+        y_re[c][a] = to_int16(rx_re * (2.0 ** (-y_exp[a])));
+        y_im[c][a] = to_int16(rx_im * (2.0 ** (-y_exp[a])));
         if (a < NA) begin
-          word.data[a].re = DATA_W'(y_re[a]);
-          word.data[a].im = DATA_W'(y_im[a]);
-          beat.h[a].re    = CH_W'(h_re[a]);
-          beat.h[a].im    = CH_W'(h_im[a]);
+          word.data[a].re = DATA_W'(y_re[c][a]);
+          word.data[a].im = DATA_W'(y_im[c][a]);
+          beat.h[a].re    = CH_W'(h_re[c][a]);
+          beat.h[a].im    = CH_W'(h_im[c][a]);
         end
       end
       slot_mem[slot][bin] = word;
       beat.exponent       = EXP_W'(h_exp);
       beat.carrier        = CARRIER_W'(c);
-      beat.pilot          = pilot;
+      beat.pilot          = pilot[c];
       beat.last           = (c == k - 1);
       chest_store[slot].push_back(beat);
 
       if (scene == SCENE_MER) begin
-        mer_data[c]         = !pilot;
+        mer_data[c]         = !pilot[c];
         mer_reference[c]    = s_re;
         mer_reference_im[c] = s_im;
       end
+    end
 
-      comb = combine(NA, y_re, y_im, y_exp, h_re, h_im, h_exp, noise_var);
-      dm   = demap(comb, constellation, erase);
-      if (comb.reliable && !erase)
-        check_float(y_re, y_im, y_exp, h_re, h_im, h_exp, noise_var, constellation, comb, dm);
-      comb_symbol.push_back('{carrier: c, result: comb});
-      demap_symbol.push_back('{carrier: c, result: dm});
-      if (!pilot && !signaling) begin
-        llr_beat_t expected;
-        expected = '0;
-        for (int lane = 0; lane < LLR_LANES; lane++) expected.llr[lane] = LLR_W'(dm.llr[lane]);
-        expected.sym           = SYM_W'(sym);
-        expected.carrier       = CARRIER_W'(c);
-        expected.csi           = CSI_W'(dm.csi);
-        expected.constellation = const_e'(constellation);
-        expected.frame_start   = 1'b0;
-        expected.erasure       = erase;
-        expected.last          = 1'b0;
-        expected.end_status    = END_NORMAL;
-        out_expect.push_back(expected);
-        out_bits.push_back(
-            (comb.csi >= 8 * (8 + 6 + 2 * bits_per_axis(constellation
-            )) && !deep && !erase && comb.reliable && scene == SCENE_RANDOM) ? bits : -1);
-        if (dm.saturated) sat_expected++;
+    // every pass in order: its combiner and demapper results, and the
+    // estimate a non-final pass writes for the next one
+    for (int p = 0; p <= iterations; p++) begin
+      bit final_pass;
+      final_pass = (p == iterations);
+      if (!final_pass) lgn_reest_begin();
+      for (int c = 0; c < k; c++) begin
+        int yr[2], yi[2], hr[2], hi[2];
+        comb_result_t  comb;
+        demap_result_t dm;
+        for (int a = 0; a < 2; a++) begin
+          yr[a] = y_re[c][a];
+          yi[a] = y_im[c][a];
+          hr[a] = h_re[c][a];
+          hi[a] = h_im[c][a];
+        end
+        comb = combine(NA, yr, yi, y_exp, hr, hi, h_exp, noise_var);
+        dm   = demap(comb, constellation, erase);
+        if (comb.reliable && !erase)
+          check_float(yr, yi, y_exp, hr, hi, h_exp, noise_var, constellation, comb, dm);
+        comb_expect.push_back('{carrier: c, result: comb});
+        demap_expect.push_back('{carrier: c, result: dm});
+        if (!final_pass) begin
+          lgn_reest_carrier(NA, constellation, erase, pilot[c], pilot_sign[c], yr[0], yi[0], yr[1],
+                            yi[1], y_exp[0], y_exp[1], hr[0], hi[0], hr[1], hi[1], h_exp,
+                            noise_var[0], noise_var[1]);
+        end else if (!pilot[c] && !signaling) begin
+          llr_beat_t expected;
+          expected = '0;
+          for (int lane = 0; lane < LLR_LANES; lane++) expected.llr[lane] = LLR_W'(dm.llr[lane]);
+          expected.sym           = SYM_W'(sym);
+          expected.carrier       = CARRIER_W'(c);
+          expected.csi           = CSI_W'(dm.csi);
+          expected.constellation = const_e'(constellation);
+          expected.frame_start   = 1'b0;
+          expected.erasure       = erase;
+          expected.last          = 1'b0;
+          expected.end_status    = END_NORMAL;
+          out_expect.push_back(expected);
+          out_bits.push_back(
+              (comb.csi >= 8 * (8 + 6 + 2 * bits_per_axis(constellation
+              )) && !deep[c] && !erase && comb.reliable && scene == SCENE_RANDOM) ? bits[c] : -1);
+          if (dm.saturated) sat_expected++;
+        end else if (!pilot[c] && signaling) begin
+          hdr_soft_t expected;
+          expected.value = SOFT_W'(pilot_sign[c] ? -dm.soft_value : dm.soft_value);
+          expected.last  = (c == k - 2);
+          soft_expect.push_back(expected);
+        end
       end
-      if (!pilot && signaling) begin
-        hdr_soft_t expected;
-        expected.value = SOFT_W'(pilot_bit(c) ? -dm.soft_value : dm.soft_value);
-        expected.last  = (c == k - 2);
-        soft_expect.push_back(expected);
+      if (!final_pass) begin
+        int key;
+        key = 4 * log2n + constellation;
+        reest_symbols[key] = reest_symbols.exists(key) ? reest_symbols[key] + 1 : 1;
+        lgn_reest_run();
+        for (int c = 0; c < k; c++) begin
+          write_expect_t expected;
+          expected.bank    = p % 2;
+          expected.carrier = c;
+          expected.exponent = h_exp;
+          for (int a = 0; a < 2; a++) begin
+            h_re[c][a] = (a < NA) ? lgn_reest_result(c, a, 0) : 0;
+            h_im[c][a] = (a < NA) ? lgn_reest_result(c, a, 1) : 0;
+            expected.h_re[a] = h_re[c][a];
+            expected.h_im[a] = h_im[c][a];
+          end
+          write_expect.push_back(expected);
+        end
       end
     end
 
@@ -520,10 +628,6 @@ module tb_pass_env
           break;
         end
       end
-    end
-    for (int p = 0; p <= iterations; p++) begin
-      foreach (comb_symbol[i]) comb_expect.push_back(comb_symbol[i]);
-      foreach (demap_symbol[i]) demap_expect.push_back(demap_symbol[i]);
     end
     chest_jobs.push_back('{sym: sym, slot: slot});
     for (int p = 0; p <= iterations; p++) begin
@@ -724,6 +828,54 @@ module tb_pass_env
         end
       end
 
+      if (dut.bank_write) begin
+        if (write_expect.size() == 0) fail("unexpected estimate write");
+        else begin
+          write_expect_t expected;
+          bit            mismatch;
+          expected = write_expect.pop_front();
+          writes_checked++;
+          mismatch = int'(dut.bank_write_select) != expected.bank
+                     || int'(dut.bank_write_addr) != expected.carrier
+                     || $signed(dut.bank_write_data.exponent) != expected.exponent;
+          for (int a = 0; a < NA; a++)
+          if ($signed(
+                  dut.bank_write_data.h[a].re
+              ) != expected.h_re[a] || $signed(
+                  dut.bank_write_data.h[a].im
+              ) != expected.h_im[a])
+            mismatch = 1;
+          if (mismatch)
+            fail($sformatf(
+                 "estimate write bank %0d carrier %0d: h %0d %0d / %0d %0d e %0d, expected bank %0d carrier %0d h %0d %0d / %0d %0d e %0d",
+                 dut.bank_write_select,
+                 dut.bank_write_addr,
+                 $signed(
+                     dut.bank_write_data.h[0].re
+                 ),
+                 $signed(
+                     dut.bank_write_data.h[0].im
+                 ),
+                 $signed(
+                     dut.bank_write_data.h[NA-1].re
+                 ),
+                 $signed(
+                     dut.bank_write_data.h[NA-1].im
+                 ),
+                 $signed(
+                     dut.bank_write_data.exponent
+                 ),
+                 expected.bank,
+                 expected.carrier,
+                 expected.h_re[0],
+                 expected.h_im[0],
+                 expected.h_re[NA-1],
+                 expected.h_im[NA-1],
+                 expected.exponent
+                 ));
+        end
+      end
+
       if (dut.u_demapper.out_valid && dut.u_demapper.out_ready) begin
         if (demap_expect.size() == 0) fail("unexpected demapper beat");
         else begin
@@ -770,11 +922,13 @@ module tb_pass_env
     soft_expect.delete();
     demap_expect.delete();
     comb_expect.delete();
+    write_expect.delete();
   endfunction
 
   function automatic bit drained();
     return pass_queue.size() == 0 && !pass_valid && out_expect.size() == 0
-           && soft_expect.size() == 0 && demap_expect.size() == 0 && comb_expect.size() == 0;
+           && soft_expect.size() == 0 && demap_expect.size() == 0 && comb_expect.size() == 0
+           && write_expect.size() == 0;
   endfunction
 
   task automatic wait_drained(int limit);
@@ -826,24 +980,25 @@ module tb_pass_env
 
   initial begin
     int index;
-    done         = 1'b0;
-    errors       = 0;
-    clear        = 1'b0;
-    passes_sent  = 0;
-    passes_done  = 0;
-    sat_expected = 0;
-    sat_seen     = 0;
-    out_beats    = 0;
-    sign_checks  = 0;
-    float_checks = 0;
-    soft_beats   = 0;
-    ready_duty   = 100;
-    allow_stalls = 1'b0;
-    full_rate    = 1'b0;
-    cycle        = 0;
-    collect_mer  = 1'b0;
-    mer_signal   = 0.0;
-    mer_error    = 0.0;
+    done           = 1'b0;
+    errors         = 0;
+    clear          = 1'b0;
+    passes_sent    = 0;
+    passes_done    = 0;
+    sat_expected   = 0;
+    sat_seen       = 0;
+    out_beats      = 0;
+    sign_checks    = 0;
+    float_checks   = 0;
+    soft_beats     = 0;
+    writes_checked = 0;
+    ready_duty     = 100;
+    allow_stalls   = 1'b0;
+    full_rate      = 1'b0;
+    cycle          = 0;
+    collect_mer    = 1'b0;
+    mer_signal     = 0.0;
+    mer_error      = 0.0;
     @(posedge rst_n);
     repeat (5) @(posedge clk);
 
@@ -859,6 +1014,16 @@ module tb_pass_env
     make_symbol(index, SCENE_RANDOM, LOG2_N_MAX, C_BPSK, 1'b1, 0, 1'b0);
     index++;
     wait_drained(400000);
+
+    // three iterations at every size from 256 up, every constellation
+    for (int log2n = 8; log2n <= LOG2_N_MAX; log2n++) begin
+      for (int c = 0; c < 4; c++) begin
+        make_symbol(index, SCENE_RANDOM, log2n, c, c == C_BPSK, 3, 1'b0);
+        index++;
+        wait_queue_empty();
+      end
+    end
+    wait_drained(800000);
 
     // time for all passes of one symbol without backpressure
     begin
@@ -937,6 +1102,20 @@ module tb_pass_env
     if (sat_seen != sat_expected)
       fail($sformatf("llr_saturated pulsed %0d times, expected %0d", sat_seen, sat_expected));
     if (sign_checks == 0) fail("no high-snr carrier was checked for llr signs");
+    if (writes_checked == 0) fail("no estimate write was checked");
+    for (int log2n = 8; log2n <= LOG2_N_MAX; log2n++)
+    for (int c = 0; c < 4; c++)
+    if (!reest_symbols.exists(4 * log2n + c))
+      fail($sformatf("no re-estimation pass at N = %0d, constellation %0d", 1 << log2n, c));
+    begin
+      string line;
+      line = "";
+      foreach (reest_symbols[key])
+      line = {line, $sformatf(" N%0d/c%0d:%0d", 1 << (key / 4), key % 4, reest_symbols[key])};
+      $display(
+          "env na=%0d nmax=%0d: %0d estimate writes checked, non-final passes per size and constellation:%s",
+          NA, N_MAX, writes_checked, line);
+    end
     $display(
         "env na=%0d nmax=%0d: %0d symbols, %0d output beats, %0d soft values, %0d llr signs checked, %0d carriers checked in floating point, %0d errors",
         NA, N_MAX, index, out_beats, soft_beats, sign_checks, float_checks, errors);

@@ -3,14 +3,17 @@ module tb_pass_pipeline;
 
   localparam lgn_cfg_t CFG_TWO = '{num_ant: 2, n_max: 1024, in_w: 12};
   localparam lgn_cfg_t CFG_ONE = '{num_ant: 1, n_max: 256, in_w: 10};
+  localparam lgn_cfg_t CFG_ONE_LARGE = '{num_ant: 1, n_max: 1024, in_w: 12};
   localparam longint WATCHDOG = 6_000_000;
 
   logic clk;
   logic rst_n;
   logic done_two;
   logic done_one;
+  logic done_one_large;
   int   errors_two;
   int   errors_one;
+  int   errors_one_large;
 
   initial begin
     clk = 1'b0;
@@ -45,18 +48,29 @@ module tb_pass_pipeline;
       .errors(errors_one)
   );
 
+  tb_pass_env #(
+      .CFG        (CFG_ONE_LARGE),
+      .NUM_SYMBOLS(8),
+      .MER_TEST   (1'b0)
+  ) u_env_one_large (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (done_one_large),
+      .errors(errors_one_large)
+  );
+
   initial begin
     longint cycles;
     cycles = 0;
-    while (!(done_two === 1'b1 && done_one === 1'b1) && cycles < WATCHDOG) begin
+    while (!(done_two === 1'b1 && done_one === 1'b1 && done_one_large === 1'b1) && cycles < WATCHDOG) begin
       @(posedge clk);
       cycles++;
     end
     if (cycles >= WATCHDOG) begin
       $display("FAIL pass_pipeline watchdog after %0d clocks", cycles);
       $error("watchdog");
-    end else if (errors_two + errors_one != 0) begin
-      $display("FAIL pass_pipeline %0d mismatches", errors_two + errors_one);
+    end else if (errors_two + errors_one + errors_one_large != 0) begin
+      $display("FAIL pass_pipeline %0d mismatches", errors_two + errors_one + errors_one_large);
       $error("mismatches");
     end else begin
       $display("PASS pass_pipeline");
