@@ -383,20 +383,25 @@ Re-estimation
 Every pass before the final one turns the demapper's decisions into a new
 channel estimate for the next pass. Each data carrier acts as a virtual
 pilot: the received value divided by the decided constellation point gives a
-least-squares estimate per antenna, which is weighted by the carrier's
-reliability and merged with half the weight into the current estimate. The
-new estimate of a carrier is the mean of the merged values of its two
-neighbours, leaving out the carrier itself. Pilots take part at their known
-value with full weight. The divide is a multiply by the conjugate of the
-decided point and by a table entry for the reciprocal of its energy.
+least-squares estimate per antenna. It is merged into the current estimate
+with a weight from the carrier's reliability and the decided point's energy.
+The new estimate of a carrier is the mean of the merged values of its two
+neighbours, each turned by the phase step that the FFT window's early start
+puts between carriers, leaving out the carrier itself. Pilots take part at
+their known value with full reliability. The divide is a multiply by the
+conjugate of the decided point and by a table entry for the reciprocal of its
+energy.
 
 The carrier's own value is left out because a decision made from the
 carrier would otherwise be fed back into its own equalization, and the
 final pass would return the decisions of the previous pass with
-overconfident LLRs. Half the weight keeps the pilot estimate in the result,
-so that on a static channel, where the pilot estimate is already good, the
-iterations average two estimates of similar quality instead of replacing one
-by the other.
+overconfident LLRs. It still comes back at a quarter of the weight or less
+through its neighbours in later passes. The merge weight e/(1 + e) for a
+point of energy e (0.5 for a unit-energy point) treats the current estimate
+as about as good as a virtual pilot of unit energy, so that on a static
+channel, where the pilot estimate is already good, the iterations average
+two estimates instead of replacing one by the other, and inner points of
+16QAM and 64QAM, whose virtual pilots are noisier, count for less.
 
 Decisions
 ~~~~~~~~~
@@ -445,10 +450,27 @@ pilot carrier R = 12288, which is 3/4 for the 4/3 boost.
 Weight
 ~~~~~~
 
-The weight W (0 to 256) is the demapper's reliability (0 to 255) at a data
-carrier and 256 at a pilot. An unreliable carrier (the combiner's floor) and
-every data carrier of an erase request therefore have W = 0 and keep their
-current estimate as the merged value.
+The reliability W (0 to 256) is the demapper's reliability (0 to 255) at a
+data carrier and 256 at a pilot. An unreliable carrier (the combiner's floor)
+and every data carrier of an erase request therefore have W = 0 and keep
+their current estimate as the merged value. The energy share
+Q = round(512 e / (1 + e)) of the point's energy e = a^2 E comes from the
+table below, and the merge weight is V = floor(W Q / 256) (0 to 358).
+
+.. list-table:: Energy share Q
+   :header-rows: 1
+
+   * - carrier
+     - E: Q
+   * - pilot (e = 16/9)
+     - 328
+   * - BPSK, QPSK
+     - 1 or 2: 256
+   * - 16QAM
+     - 2: 85, 10: 256, 18: 329
+   * - 64QAM
+     - 2: 23, 10: 98, 18: 154, 26: 196, 34: 229, 50: 278, 58: 297,
+       74: 327, 98: 358
 
 Arithmetic per antenna
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -464,13 +486,23 @@ estimate exponent e\ :sub:`h` of the same carrier:
    v = floor((u + 2^(d-1)) / 2^d). For s >= 14, v = u 2^min(s - 14, 18).
    Then g = clamp(v, -2^17, 2^17 - 1) per component. g is the virtual-pilot
    estimate in LSB of h at exponent e\ :sub:`h`.
-#. Merge, per component, m = h + floor((W (g - h) + 2^8) / 2^9), a
+#. Merge, per component, m = h + floor((V (g - h) + 2^8) / 2^9), a
    19-bit value (no clamp is needed).
-#. Smoothing over frequency, per component,
-   h\ :sub:`new`\ (c) = clamp(floor((m(c-1) + m(c+1) + 1) / 2), -32768,
-   32767). At the band edges the missing neighbour takes the value of the
-   edge carrier, m(-1) = m(0) and m(K) = m(K-1). Carriers 0 and K - 1 are
-   pilots, so the edges are filled with pilot estimates.
+#. Smoothing over frequency. The FFT window starts G/8 samples early (see
+   the sequencer), which turns the estimate by -theta from one carrier to
+   the next, with theta = 2 pi (G/8) / N = pi / 16, pi / 32 and pi / 64 for
+   guard 1/4, 1/8 and 1/16 (the reserved guard code is taken as 1/16). With
+   C = round(2^15 cos theta) and S = round(2^15 sin theta) (32138 and 6393,
+   32610 and 3212, 32729 and 1608), A = m(c-1) + m(c+1) and
+   D = m(c+1) - m(c-1), for 0 < c < K - 1
+
+   h\ :sub:`new,re` = clamp(floor((A\ :sub:`re` C - D\ :sub:`im` S + 2^15) / 2^16), -32768, 32767),
+
+   h\ :sub:`new,im` = clamp(floor((A\ :sub:`im` C + D\ :sub:`re` S + 2^15) / 2^16), -32768, 32767),
+
+   which is the mean of m(c-1) e^(-j theta) and m(c+1) e^(j theta). The edge
+   carriers 0 and K - 1 are pilots and keep their own merged value,
+   h\ :sub:`new` = clamp(m, -32768, 32767), which feeds back no decision.
 #. The word written to the other bank at address c holds
    h\ :sub:`new` of every antenna and the exponent e\ :sub:`h` of carrier
    c, unchanged.
@@ -488,12 +520,12 @@ Choice of the algorithm
 The window, the weights and the merge were chosen with a floating-point
 simulation of 16QAM at 20 dB per antenna, two antennas and two paths per
 antenna (the second 6 dB down), each path faded independently with a
-classical spectrum. Timing, frequency and noise variance were ideal, and the
-pilot-only estimate was formed as the floating-point receiver forms it
-(linear in time over the pilot cycle, linear in frequency, common phase per
-symbol). The table gives the MER after the final pass of three iterations,
-in dB, at guard 1/16, each the mean over four frames of 32 data symbols on
-one seed.
+classical spectrum. Timing, frequency and noise variance were ideal apart
+from the window's early start of G/8 samples, and the pilot-only estimate
+was formed as the floating-point receiver forms it (linear in time over the
+pilot cycle, linear in frequency, common phase per symbol). The table gives
+the MER after the final pass of three iterations, in dB, each the mean over
+four frames of 32 data symbols on one seed, at guard 1/16 unless marked.
 
 .. list-table::
    :header-rows: 1
@@ -501,63 +533,73 @@ one seed.
    * - merge, neighbours each side
      - static, N = 256, delay 8
      - static, N = 256, delay 16
+     - static, N = 256, delay 2, guard 1/4, 25 dB
      - 1.6 kHz, N = 256, delay 8
      - 1.6 kHz, N = 512, delay 8
      - 1.6 kHz, N = 1024, delay 8
    * - pilots only (0 iterations)
-     - 20.7
-     - 19.7
-     - 16.9
+     - 20.6
+     - 19.2
+     - 23.9
+     - 16.8
      - 8.1
      - -0.5
-   * - half weight, 1 (chosen)
+   * - energy share, 1, turned (chosen)
+     - 21.9
+     - 20.3
+     - 27.2
+     - 19.3
+     - 12.0
+     - 2.1
+   * - half weight, 1, turned
      - 21.3
-     - 20.1
+     - 20.0
+     - 26.6
      - 18.8
-     - 11.6
+     - 11.5
      - 1.8
-   * - half weight, 2
-     - 21.0
-     - 17.1
+   * - half weight, 1, not turned
+     - 21.2
+     - 19.4
+     - 24.0
      - 18.6
-     - 12.1
-     - 1.7
-   * - half weight, 4
-     - 18.5
      - 11.6
-     - 16.4
-     - 13.4
-     - 4.0
-   * - full weight, 1
-     - 19.2
-     - 18.9
-     - 16.9
-     - 11.3
-     - 2.5
-   * - full weight, 2
-     - 20.2
-     - 18.4
-     - 18.0
-     - 12.3
-     - 2.9
+     - 1.7
+   * - energy share, 2, turned
+     - 21.3
+     - 17.0
+     - 27.0
+     - 18.8
+     - 12.7
+     - 2.6
+   * - half weight, 2, not turned
+     - 20.3
+     - 15.8
+     - 19.1
+     - 17.9
+     - 11.9
+     - 2.1
 
-One neighbour on each side is the only window that never fell below
+One neighbour on each side was the only window that never fell below
 pilot-only estimation on a static channel with a delay up to N/16 samples.
-Wider windows gain at N = 512 and 1024 under Doppler but lose to the
-channel's curvature at the larger delays. With the carrier itself in the
-window, the final MER counted against the transmitted points rose towards
-the decision error rate alone, which is the feedback described above. A
-merge that smooths only the difference to the current estimate diverged
-over the passes, because a window without its centre has a negative
-response at some spacings. A soft expected symbol in place of the decision,
-with a reciprocal of its own energy, was within 0.1 dB at two antennas. At
-one antenna both varied by several dB from seed to seed, and the decision
-needs a 16-entry table instead of a reciprocal.
+Two neighbours gain at N = 512 and 1024 under Doppler but lose to the
+channel's curvature at the larger delays. Without the turn, the mean of two
+neighbours shrinks the estimate by cos theta in every pass, which at guard
+1/4 left the iterations no better than the pilots. With the carrier itself
+in the window, the final MER counted against the transmitted points rose
+towards the decision error rate alone, which is the feedback described
+above. A merge that smooths only the difference to the current estimate
+diverged over the passes, because a window without its centre has a
+negative response at some spacings. A soft expected symbol in place of the
+decision, with a reciprocal of its own energy, was within 0.2 dB of the
+decision at one and two antennas, and the decision needs only a 16-entry
+table instead of a reciprocal.
 
 A static channel with its second path at 32 samples (twice the 1/16 guard at
-N = 256) lost 1.9 dB over three passes (14.1 to 12.3 dB), where the pilot
-estimate is already poor. At N = 1024 and 1.6 kHz the figures are limited by
-the intercarrier interference of a Doppler spread of 0.16 carrier spacings.
+N = 256) lost 0.2 dB over three passes (12.2 to 12.0 dB), where the pilot
+estimate is already poor. At N = 1024 and 1.6 kHz the
+figures are limited by the intercarrier interference of a Doppler spread of
+0.16 carrier spacings.
 
 Timing
 ------

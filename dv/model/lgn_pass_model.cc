@@ -283,42 +283,63 @@ std::vector<Estimate> reestimate(const std::vector<ReestCarrier> &carriers) {
     const PassCarrier &in = carriers[c].in;
     int level_i, level_q, weight;
     int64_t recip;
+    double energy;
     if (carriers[c].pilot) {
       level_i = carriers[c].pilot_bit ? -1 : 1;
       level_q = 0;
       recip = 12288;
       weight = 256;
+      energy = 16.0 / 9.0;
     } else {
       const PassResult r = pass_carrier(in);
       const int per_axis = in.constellation == PASS_BPSK ? 1 : in.constellation + 1;
       level_i = decided_level(in.constellation == PASS_BPSK ? 0 : in.constellation, &r.llr[0]);
       level_q = in.constellation == PASS_BPSK ? 0 : decided_level(in.constellation, &r.llr[per_axis]);
-      const int energy = level_i * level_i + level_q * level_q;
-      recip = std::lround(16384.0 / (level_scale(in.constellation) * energy));
+      const int sum = level_i * level_i + level_q * level_q;
+      const double scale = level_scale(in.constellation);
+      recip = std::lround(16384.0 / (scale * sum));
       weight = r.reliability;
+      energy = scale * scale * sum;
     }
+    const int64_t share = std::lround(512.0 * energy / (1.0 + energy));
+    const int64_t combined = (weight * share) >> 8;
     for (int a = 0; a < in.num_ant; a++) {
       const int64_t t_re = int64_t(in.y_re[a]) * level_i + int64_t(in.y_im[a]) * level_q;
       const int64_t t_im = int64_t(in.y_im[a]) * level_i - int64_t(in.y_re[a]) * level_q;
       const int shift = in.y_exp[a] - in.h_exp;
       const int64_t g_re = virtual_pilot(t_re * recip, shift);
       const int64_t g_im = virtual_pilot(t_im * recip, shift);
-      merged[c].re[a] = in.h_re[a] + floor_shift(weight * (g_re - in.h_re[a]) + 256, 9);
-      merged[c].im[a] = in.h_im[a] + floor_shift(weight * (g_im - in.h_im[a]) + 256, 9);
+      merged[c].re[a] = in.h_re[a] + floor_shift(combined * (g_re - in.h_re[a]) + 256, 9);
+      merged[c].im[a] = in.h_im[a] + floor_shift(combined * (g_im - in.h_im[a]) + 256, 9);
     }
   }
 
-  // mean of the two neighbours, the edge carriers standing in beyond the band
+  // mean of the two neighbours, each turned by the window's phase step to the
+  // carrier between them; the edge carriers keep their own merged value
   std::vector<Estimate> out(count);
   for (int c = 0; c < count; c++) {
-    const Merged &low = merged[std::max(c - 1, 0)];
-    const Merged &high = merged[std::min(c + 1, count - 1)];
+    const ReestCarrier &rc = carriers[c];
+    const double turn = M_PI / (16.0 * (1 << std::min(rc.guard, 2)));
+    const int64_t cosine = std::lround(32768.0 * std::cos(turn));
+    const int64_t sine = std::lround(32768.0 * std::sin(turn));
     Estimate &e = out[c];
     e = Estimate{};
-    e.h_exp = carriers[c].in.h_exp;
-    for (int a = 0; a < carriers[c].in.num_ant; a++) {
-      e.h_re[a] = static_cast<int>(clamp64(floor_shift(low.re[a] + high.re[a] + 1, 1), -32768, 32767));
-      e.h_im[a] = static_cast<int>(clamp64(floor_shift(low.im[a] + high.im[a] + 1, 1), -32768, 32767));
+    e.h_exp = rc.in.h_exp;
+    for (int a = 0; a < rc.in.num_ant; a++) {
+      int64_t re, im;
+      if (c == 0 || c == count - 1) {
+        re = merged[c].re[a];
+        im = merged[c].im[a];
+      } else {
+        const int64_t sum_re = merged[c - 1].re[a] + merged[c + 1].re[a];
+        const int64_t sum_im = merged[c - 1].im[a] + merged[c + 1].im[a];
+        const int64_t diff_re = merged[c + 1].re[a] - merged[c - 1].re[a];
+        const int64_t diff_im = merged[c + 1].im[a] - merged[c - 1].im[a];
+        re = floor_shift(sum_re * cosine - diff_im * sine + 32768, 16);
+        im = floor_shift(sum_im * cosine + diff_re * sine + 32768, 16);
+      }
+      e.h_re[a] = static_cast<int>(clamp64(re, -32768, 32767));
+      e.h_im[a] = static_cast<int>(clamp64(im, -32768, 32767));
     }
   }
   return out;
@@ -357,8 +378,8 @@ void lgn_reest_begin() {
   reest_results().clear();
 }
 
-void lgn_reest_carrier(int num_ant, int constellation, int erase, int pilot, int pilot_bit,
-                       int y_re0, int y_im0, int y_re1, int y_im1, int y_exp0, int y_exp1,
+void lgn_reest_carrier(int num_ant, int constellation, int guard, int erase, int pilot,
+                       int pilot_bit, int y_re0, int y_im0, int y_re1, int y_im1, int y_exp0, int y_exp1,
                        int h_re0, int h_im0, int h_re1, int h_im1, int h_exp, int noise_var0,
                        int noise_var1) {
   lgn::ReestCarrier c{};
@@ -380,6 +401,7 @@ void lgn_reest_carrier(int num_ant, int constellation, int erase, int pilot, int
   c.in.noise_var[1] = static_cast<unsigned>(noise_var1);
   c.pilot = pilot != 0;
   c.pilot_bit = pilot_bit != 0;
+  c.guard = guard;
   reest_carriers().push_back(c);
 }
 

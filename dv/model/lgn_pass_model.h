@@ -45,6 +45,7 @@ struct ReestCarrier {
   PassCarrier in;
   bool pilot;
   bool pilot_bit;
+  int guard;  // 0 for 1/4, 1 for 1/8, 2 for 1/16
 };
 
 struct Estimate {

@@ -19,6 +19,7 @@ module lgn_reest_update
     input  logic                                   in_pilot,
     input  logic                                   in_pilot_bit,
     input  const_e                                 in_constellation,
+    input  guard_e                                 in_guard,
     input  logic        [LLR_LANES-1:0][LLR_W-1:0] in_llr,
     input  logic        [    REL_W-1:0]            in_reliability,
     input  cplx_t       [       NA-1:0]            in_y,
@@ -49,13 +50,18 @@ module lgn_reest_update
   localparam int unsigned MERGE_W = 19;
   localparam int unsigned MERGE_SHIFT = 9;
   localparam int unsigned STAGES = 8;
+  localparam int unsigned SHARE_W = 9;
+  localparam int unsigned SUM_W = MERGE_W + 1;
+  localparam int unsigned TRIG_W = 16;
+  localparam int unsigned TURN_W = SUM_W + TRIG_W + 1;
 
   localparam logic [RECIP_W-1:0] PILOT_RECIP = RECIP_W'(12288);
   localparam logic [WEIGHT_W-1:0] FULL_WEIGHT = WEIGHT_W'(256);
+  localparam logic [SHARE_W-1:0] PILOT_SHARE = SHARE_W'(328);
   localparam logic signed [WIDE_W-1:0] VP_MAX = WIDE_W'((1 << (VP_W - 1)) - 1);
   localparam logic signed [WIDE_W-1:0] VP_MIN = -WIDE_W'(1 << (VP_W - 1));
-  localparam logic signed [MERGE_W:0] H_MAX = (MERGE_W + 1)'(32767);
-  localparam logic signed [MERGE_W:0] H_MIN = -(MERGE_W + 1)'(32768);
+  localparam logic signed [TURN_W-1:0] H_MAX = TURN_W'(32767);
+  localparam logic signed [TURN_W-1:0] H_MIN = -TURN_W'(32768);
 
   typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic signed [ALIGN_W-1:0] align_t;
@@ -65,7 +71,15 @@ module lgn_reest_update
     logic                    last;
     logic                    bank;
     logic signed [EXP_W-1:0] exponent;
+    guard_e                  guard;
   } meta_t;
+
+  typedef struct packed {
+    logic [CARRIER_W-1:0]    carrier;
+    logic                    last;
+    logic                    bank;
+    logic signed [EXP_W-1:0] exponent;
+  } write_meta_t;
 
   typedef struct packed {
     logic signed [MERGE_W-1:0] im;
@@ -117,6 +131,41 @@ module lgn_reest_update
     endcase
   endfunction
 
+  // round(512 e / (1 + e)) for the point's energy e = a^2 E, 256 at e = 1
+  function automatic logic [SHARE_W-1:0] share(const_e c, logic [1:0] index_i, logic [1:0] index_q);
+    logic [1:0] low;
+    logic [1:0] high;
+    low  = (index_i < index_q) ? index_i : index_q;
+    high = (index_i < index_q) ? index_q : index_i;
+    case (c)
+      CONST_16QAM: begin
+        case ({
+          low, high
+        })
+          4'b00_00: return SHARE_W'(85);
+          4'b00_01: return SHARE_W'(256);
+          default:  return SHARE_W'(329);
+        endcase
+      end
+      CONST_64QAM: begin
+        case ({
+          low, high
+        })
+          4'b00_00: return SHARE_W'(23);
+          4'b00_01: return SHARE_W'(98);
+          4'b01_01: return SHARE_W'(154);
+          4'b00_10: return SHARE_W'(196);
+          4'b01_10: return SHARE_W'(229);
+          4'b00_11, 4'b10_10: return SHARE_W'(278);
+          4'b01_11: return SHARE_W'(297);
+          4'b10_11: return SHARE_W'(327);
+          default: return SHARE_W'(358);
+        endcase
+      end
+      default: return SHARE_W'(256);
+    endcase
+  endfunction
+
   function automatic level_t signed_level(logic negative, logic [1:0] index);
     level_t magnitude;
     magnitude = level_t'({index, 1'b1});
@@ -141,6 +190,7 @@ module lgn_reest_update
     meta[1].last     <= in_last;
     meta[1].bank     <= in_bank;
     meta[1].exponent <= in_h_exponent;
+    meta[1].guard    <= in_guard;
     for (int s = 2; s <= STAGES; s++) meta[s] <= meta[s-1];
   end
 
@@ -153,6 +203,7 @@ module lgn_reest_update
   level_t                s1_level_q;
   logic   [ RECIP_W-1:0] s1_recip;
   logic   [WEIGHT_W-1:0] s1_weight;
+  logic   [ SHARE_W-1:0] s1_share;
   cplx_t  [      NA-1:0] s1_y;
   chan_t  [      NA-1:0] s1_h;
   align_t [      NA-1:0] s1_align;
@@ -184,11 +235,13 @@ module lgn_reest_update
       s1_level_q <= '0;
       s1_recip   <= PILOT_RECIP;
       s1_weight  <= FULL_WEIGHT;
+      s1_share   <= PILOT_SHARE;
     end else begin
       s1_level_i <= signed_level(sign_i, index_i);
       s1_level_q <= (in_constellation == CONST_BPSK) ? '0 : signed_level(sign_q, index_q);
       s1_recip   <= recip(in_constellation, index_i, index_q);
       s1_weight  <= WEIGHT_W'(in_reliability);
+      s1_share   <= share(in_constellation, index_i, index_q);
     end
     for (int a = 0; a < NA; a++) begin
       s1_y[a]     <= in_y[a];
@@ -213,7 +266,7 @@ module lgn_reest_update
                     - PROD_W'(s1_y[a].re) * PROD_W'(s1_level_q);
     end
     s2_recip  <= s1_recip;
-    s2_weight <= s1_weight;
+    s2_weight <= WEIGHT_W'((18'(s1_weight) * 18'(s1_share)) >> 8);
     s2_h      <= s1_h;
     s2_align  <= s1_align;
   end
@@ -328,7 +381,6 @@ module lgn_reest_update
 
   // window over carriers: newest, centre and oldest merged values
   logic             flush;
-  logic             flush_pending;
   logic             have_centre;
   merged_t [NA-1:0] tap_new;
   merged_t [NA-1:0] tap_centre;
@@ -336,17 +388,15 @@ module lgn_reest_update
   meta_t            meta_new;
   meta_t            meta_centre;
 
-  assign flush = flush_pending;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_pending <= 1'b0;
-      have_centre   <= 1'b0;
+      flush       <= 1'b0;
+      have_centre <= 1'b0;
     end else if (clear) begin
-      flush_pending <= 1'b0;
-      have_centre   <= 1'b0;
+      flush       <= 1'b0;
+      have_centre <= 1'b0;
     end else begin
-      flush_pending <= valid[STAGES] && meta[STAGES].last;
+      flush <= valid[STAGES] && meta[STAGES].last;
       if (flush) have_centre <= 1'b0;
       else if (valid[STAGES]) have_centre <= 1'b1;
     end
@@ -373,41 +423,125 @@ module lgn_reest_update
     end
   end
 
-  // mean of the two neighbours
-  logic write_next;
+  // output valid through the stages behind the window
+  logic       window_out;
+  logic [4:1] out_valid;
+
+  assign window_out = flush || (valid[STAGES] && (meta[STAGES].carrier != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_next <= 1'b0;
-      wr_valid   <= 1'b0;
+      out_valid <= '0;
     end else if (clear) begin
-      write_next <= 1'b0;
-      wr_valid   <= 1'b0;
+      out_valid <= '0;
     end else begin
-      write_next <= flush || (valid[STAGES] && (meta[STAGES].carrier != '0));
-      wr_valid   <= write_next;
+      out_valid <= {out_valid[3:1], window_out};
     end
   end
 
-  function automatic logic signed [CH_W-1:0] mean_clamp(logic signed [MERGE_W-1:0] low,
-                                                        logic signed [MERGE_W-1:0] high);
-    logic signed [MERGE_W:0] sum;
-    sum = ((MERGE_W + 1)'(low) + (MERGE_W + 1)'(high) + (MERGE_W + 1)'(1)) >>> 1;
-    if (sum > H_MAX) return CH_W'(H_MAX);
-    if (sum < H_MIN) return CH_W'(H_MIN);
-    return CH_W'(sum);
+  assign wr_valid = out_valid[4];
+
+  // turn of the neighbours by the window's phase step, round(2^15 cos) and round(2^15 sin)
+  function automatic logic [TRIG_W-1:0] turn_cos(guard_e guard);
+    case (guard)
+      GUARD_1_4: return TRIG_W'(32138);
+      GUARD_1_8: return TRIG_W'(32610);
+      default:   return TRIG_W'(32729);
+    endcase
   endfunction
 
+  function automatic logic [TRIG_W-1:0] turn_sin(guard_e guard);
+    case (guard)
+      GUARD_1_4: return TRIG_W'(6393);
+      GUARD_1_8: return TRIG_W'(3212);
+      default:   return TRIG_W'(1608);
+    endcase
+  endfunction
+
+  // sum and difference of the neighbours
+  typedef struct packed {
+    logic signed [SUM_W-1:0] im;
+    logic signed [SUM_W-1:0] re;
+  } pair_t;
+
+  logic                     s10_edge;
+  pair_t       [    NA-1:0] s10_sum;
+  pair_t       [    NA-1:0] s10_diff;
+  merged_t     [    NA-1:0] s10_centre;
+  write_meta_t              s10_meta;
+  logic        [TRIG_W-1:0] s10_cos;
+  logic        [TRIG_W-1:0] s10_sin;
+
   always_ff @(posedge clk) begin
-    if (write_next) begin
+    if (out_valid[1]) begin
       for (int a = 0; a < NA; a++) begin
-        wr_h[a].re <= mean_clamp(tap_old[a].re, tap_new[a].re);
-        wr_h[a].im <= mean_clamp(tap_old[a].im, tap_new[a].im);
+        s10_sum[a].re  <= SUM_W'(tap_old[a].re) + SUM_W'(tap_new[a].re);
+        s10_sum[a].im  <= SUM_W'(tap_old[a].im) + SUM_W'(tap_new[a].im);
+        s10_diff[a].re <= SUM_W'(tap_new[a].re) - SUM_W'(tap_old[a].re);
+        s10_diff[a].im <= SUM_W'(tap_new[a].im) - SUM_W'(tap_old[a].im);
       end
-      wr_bank     <= meta_centre.bank;
-      wr_addr     <= ADDR_W'(meta_centre.carrier);
-      wr_exponent <= meta_centre.exponent;
-      wr_last     <= meta_centre.last;
+      s10_edge <= (meta_centre.carrier == '0) || meta_centre.last;
+      s10_centre <= tap_centre;
+      s10_meta <= '{
+          carrier: meta_centre.carrier,
+          last: meta_centre.last,
+          bank: meta_centre.bank,
+          exponent: meta_centre.exponent
+      };
+      s10_cos <= turn_cos(meta_centre.guard);
+      s10_sin <= turn_sin(meta_centre.guard);
+    end
+  end
+
+  logic signed [TURN_W-1:0] s11_sum_cos_re [NA];
+  logic signed [TURN_W-1:0] s11_sum_cos_im [NA];
+  logic signed [TURN_W-1:0] s11_diff_sin_re[NA];
+  logic signed [TURN_W-1:0] s11_diff_sin_im[NA];
+  logic                     s11_edge;
+  merged_t     [    NA-1:0] s11_centre;
+  write_meta_t              s11_meta;
+
+  always_ff @(posedge clk) begin
+    if (out_valid[2]) begin
+      for (int a = 0; a < NA; a++) begin
+        s11_sum_cos_re[a]  <= TURN_W'(s10_sum[a].re) * $signed(TURN_W'({1'b0, s10_cos}));
+        s11_sum_cos_im[a]  <= TURN_W'(s10_sum[a].im) * $signed(TURN_W'({1'b0, s10_cos}));
+        s11_diff_sin_re[a] <= TURN_W'(s10_diff[a].re) * $signed(TURN_W'({1'b0, s10_sin}));
+        s11_diff_sin_im[a] <= TURN_W'(s10_diff[a].im) * $signed(TURN_W'({1'b0, s10_sin}));
+      end
+      s11_edge   <= s10_edge;
+      s11_centre <= s10_centre;
+      s11_meta   <= s10_meta;
+    end
+  end
+
+  // half the turned sum, or the edge carrier's own value
+  function automatic logic signed [CH_W-1:0] clamp_h(logic signed [TURN_W-1:0] value);
+    if (value > H_MAX) return CH_W'(H_MAX);
+    if (value < H_MIN) return CH_W'(H_MIN);
+    return CH_W'(value);
+  endfunction
+
+  logic signed [TURN_W-1:0] mean_re[NA];
+  logic signed [TURN_W-1:0] mean_im[NA];
+
+  always_comb begin
+    for (int a = 0; a < NA; a++) begin
+      mean_re[a] = (s11_sum_cos_re[a] - s11_diff_sin_im[a] + TURN_W'(1 << 15)) >>> 16;
+      mean_im[a] = (s11_sum_cos_im[a] + s11_diff_sin_re[a] + TURN_W'(1 << 15)) >>> 16;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_valid[3]) begin
+      for (int a = 0; a < NA; a++) begin
+        wr_h[a].re <= s11_edge ? clamp_h(TURN_W'(s11_centre[a].re)) : clamp_h(mean_re[a]);
+        wr_h[a].im <= s11_edge ? clamp_h(TURN_W'(s11_centre[a].im)) : clamp_h(mean_im[a]);
+      end
+      wr_bank     <= s11_meta.bank;
+      wr_addr     <= ADDR_W'(s11_meta.carrier);
+      wr_exponent <= s11_meta.exponent;
+      wr_last     <= s11_meta.last;
     end
   end
 
@@ -431,6 +565,6 @@ module lgn_reest_update
   assert property (@(posedge clk) disable iff (!rst_n)
     valid[STAGES] && !clear |-> !(meta[STAGES].last && (meta[STAGES].carrier == '0)));
   a_weight_range :
-  assert property (@(posedge clk) disable iff (!rst_n) valid[2] |-> s2_weight <= FULL_WEIGHT);
+  assert property (@(posedge clk) disable iff (!rst_n) valid[1] |-> s1_weight <= FULL_WEIGHT);
 
 endmodule

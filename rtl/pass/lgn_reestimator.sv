@@ -68,6 +68,7 @@ module lgn_reestimator
     logic [SYM_W-1:0]     sym;
     logic [CARRIER_W-1:0] carrier;
     const_e               constellation;
+    guard_e               guard;
     logic                 signaling;
     logic                 final_pass;
     logic                 erase;
@@ -192,6 +193,7 @@ module lgn_reestimator
     request_info.beat.signaling = (current.kind == SYM_SIGNALING);
     request_info.beat.constellation = request_info.beat.signaling ? CONST_BPSK
                                                                   : current.desc.ctx.constellation;
+    request_info.beat.guard = current.desc.ctx.guard;
     request_info.beat.final_pass = current.final_pass;
     request_info.beat.erase = current.erase;
     request_info.beat.pilot = pilot;
@@ -480,6 +482,7 @@ module lgn_reestimator
       .in_pilot        (demap_tag.beat.pilot),
       .in_pilot_bit    (demap_tag.beat.scramble),
       .in_constellation(demap_tag.beat.constellation),
+      .in_guard        (demap_tag.beat.guard),
       .in_llr          (demap_llr),
       .in_reliability  (demap_reliability),
       .in_y            (demap_tag.y),

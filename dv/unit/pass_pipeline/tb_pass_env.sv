@@ -45,6 +45,7 @@ module tb_pass_env
   import "DPI-C" function void lgn_reest_carrier(
     int num_ant,
     int constellation,
+    int guard,
     int erase,
     int pilot,
     int pilot_bit,
@@ -404,7 +405,7 @@ module tb_pass_env
 
   task automatic make_symbol(int index, scene_e scene, int log2n, int constellation, bit signaling,
                              int iterations, bit erase);
-    int n, k, half, slot, sym, phase, h_exp, delay;
+    int n, k, half, slot, sym, phase, h_exp, delay, guard;
     int y_exp[2], noise_var[2];
     real variance[2];
     real gain[2];
@@ -427,8 +428,10 @@ module tb_pass_env
     if (signaling) constellation = C_BPSK;
 
     // two paths per antenna, the second up to N/128 samples late, so that
-    // the channel is smooth enough over carriers for re-estimation
+    // the channel is smooth enough over carriers for re-estimation, and the
+    // phase step of a window that starts G/8 samples early
     delay = $urandom_range(n / 128, 0);
+    guard = $urandom_range(3, 0);
     for (int a = 0; a < 2; a++) begin
       variance[a] = 10.0 ** (-($urandom_range(35, 0) + 0.0) / 10.0);
       y_exp[a]    = -11 - $urandom_range(2, 0);
@@ -488,11 +491,13 @@ module tb_pass_env
           ch_re = 1.0;
           ch_im = 0.0;
         end else begin
-          turn = -6.283185307179586 * c * delay / n;
-          ch_re = gain[a] *
-              (path_re[a][0] + path_re[a][1] * $cos(turn) - path_im[a][1] * $sin(turn));
-          ch_im = gain[a] *
-              (path_im[a][0] + path_re[a][1] * $sin(turn) + path_im[a][1] * $cos(turn));
+          real path_sum_re, path_sum_im, step;
+          turn        = -6.283185307179586 * c * delay / n;
+          step        = -3.141592653589793 * c / (16.0 * (1 << ((guard > 2) ? 2 : guard)));
+          path_sum_re = path_re[a][0] + path_re[a][1] * $cos(turn) - path_im[a][1] * $sin(turn);
+          path_sum_im = path_im[a][0] + path_re[a][1] * $sin(turn) + path_im[a][1] * $cos(turn);
+          ch_re       = gain[a] * (path_sum_re * $cos(step) - path_sum_im * $sin(step));
+          ch_im       = gain[a] * (path_sum_re * $sin(step) + path_sum_im * $cos(step));
         end
         if (deep[c]) begin
           ch_re = 1.0e-5;
@@ -549,8 +554,8 @@ module tb_pass_env
         comb_expect.push_back('{carrier: c, result: comb});
         demap_expect.push_back('{carrier: c, result: dm});
         if (!final_pass) begin
-          lgn_reest_carrier(NA, constellation, erase, pilot[c], pilot_sign[c], yr[0], yi[0], yr[1],
-                            yi[1], y_exp[0], y_exp[1], hr[0], hi[0], hr[1], hi[1], h_exp,
+          lgn_reest_carrier(NA, constellation, guard, erase, pilot[c], pilot_sign[c], yr[0], yi[0],
+                            yr[1], yi[1], y_exp[0], y_exp[1], hr[0], hi[0], hr[1], hi[1], h_exp,
                             noise_var[0], noise_var[1]);
         end else if (!pilot[c] && !signaling) begin
           llr_beat_t expected;
@@ -602,6 +607,7 @@ module tb_pass_env
     desc.sym               = SYM_W'(sym);
     desc.pilot_phase       = 2'(phase);
     desc.ctx.log2n         = LOG2N_W'(log2n);
+    desc.ctx.guard         = guard_e'(guard);
     desc.ctx.constellation = signaling ? CONST_QPSK : const_e'(constellation);
     for (int a = 0; a < NA; a++) begin
       desc.exponent[a]  = EXP_W'(y_exp[a]);
