@@ -33,7 +33,7 @@ module lgn_demapper
     output tag_t                                    out_tag
 );
 
-  localparam int unsigned STAGES = 7;
+  localparam int unsigned STAGES = 10;
   localparam int unsigned U_W = 19;
   localparam int unsigned AXIS_W = 34;
   localparam int unsigned METRIC_W = 40;
@@ -143,23 +143,6 @@ module lgn_demapper
     return U_W'(product >>> 12);
   endfunction
 
-  function automatic metric_t weighted(logic [AXIS_W-1:0] t_abs, logic [26:0] p_scaled,
-                                       int unsigned k, int unsigned m);
-    return metric_t'(k) * metric_t'({1'b0, t_abs}) - metric_t'(m) * metric_t'({1'b0, p_scaled});
-  endfunction
-
-  function automatic logic signed [WIDE_W-1:0] scale_metric(metric_t value, shift_t shift);
-    logic signed [WIDE_W-1:0] wide;
-    int unsigned              amount;
-    wide = WIDE_W'(value);
-    if (shift >= 0) begin
-      amount = (int'(shift) > MAX_LEFT) ? MAX_LEFT : int'(shift);
-      return wide <<< amount;
-    end
-    amount = (-int'(shift) > MAX_RIGHT) ? MAX_RIGHT : -int'(shift);
-    return (wide + (WIDE_W'(1) <<< (amount - 1))) >>> amount;
-  endfunction
-
   function automatic logic signed [TANH_W-1:0] soft_level(logic [LLR_W-1:0] value);
     logic signed [LLR_W-1:0] q;
     logic        [LLR_W-2:0] magnitude;
@@ -217,6 +200,31 @@ module lgn_demapper
     end
   end
 
+  // absolute values
+  logic   [  U_W-2:0] s1b_v_re;
+  logic   [  U_W-2:0] s1b_v_im;
+  logic               s1b_neg_re;
+  logic               s1b_neg_im;
+  logic   [     15:0] s1b_power;
+  shift_t             s1b_shift;
+  const_e             s1b_const;
+  logic               s1b_zero;
+  logic   [CSI_W-1:0] s1b_csi;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      s1b_v_re   <= s1_u_re[U_W-1] ? (U_W - 1)'(-s1_u_re) : (U_W - 1)'(s1_u_re);
+      s1b_v_im   <= s1_u_im[U_W-1] ? (U_W - 1)'(-s1_u_im) : (U_W - 1)'(s1_u_im);
+      s1b_neg_re <= s1_u_re[U_W-1];
+      s1b_neg_im <= s1_u_im[U_W-1];
+      s1b_power  <= s1_power;
+      s1b_shift  <= s1_shift;
+      s1b_const  <= s1_const;
+      s1b_zero   <= s1_zero;
+      s1b_csi    <= s1_csi;
+    end
+  end
+
   // products with the llr scale
   logic   [AXIS_W-1:0] s2_t_re;
   logic   [AXIS_W-1:0] s2_t_im;
@@ -229,61 +237,169 @@ module lgn_demapper
   const_e              s2_const;
   logic                s2_zero;
   logic   [ CSI_W-1:0] s2_csi;
-  logic   [   U_W-2:0] v_re;
-  logic   [   U_W-2:0] v_im;
-
-  assign v_re = s1_u_re[U_W-1] ? (U_W - 1)'(-s1_u_re) : (U_W - 1)'(s1_u_re);
-  assign v_im = s1_u_im[U_W-1] ? (U_W - 1)'(-s1_u_im) : (U_W - 1)'(s1_u_im);
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      s2_t_re     <= s1_power * v_re;
-      s2_t_im     <= s1_power * v_im;
-      s2_v_re     <= v_re;
-      s2_v_im     <= v_im;
-      s2_neg_re   <= s1_u_re[U_W-1];
-      s2_neg_im   <= s1_u_im[U_W-1];
-      s2_p_scaled <= {s1_power, 11'd0};
-      s2_shift    <= s1_shift;
-      s2_const    <= s1_const;
-      s2_zero     <= s1_zero;
-      s2_csi      <= s1_csi;
+      s2_t_re     <= s1b_power * s1b_v_re;
+      s2_t_im     <= s1b_power * s1b_v_im;
+      s2_v_re     <= s1b_v_re;
+      s2_v_im     <= s1b_v_im;
+      s2_neg_re   <= s1b_neg_re;
+      s2_neg_im   <= s1b_neg_im;
+      s2_p_scaled <= {s1b_power, 11'd0};
+      s2_shift    <= s1b_shift;
+      s2_const    <= s1b_const;
+      s2_zero     <= s1b_zero;
+      s2_csi      <= s1b_csi;
     end
   end
 
-  // piecewise max-log metrics, per axis: sign, first and second gray bit
-  metric_t axis_metric[2][3];
+  // piecewise max-log metrics k t - n P 2^11, per axis: sign, first and second
+  // gray bit; the slopes k and offsets n are picked here and subtracted in the
+  // next stage
+  typedef enum logic [1:0] {
+    SLOPE_4  = 2'd0,
+    SLOPE_8  = 2'd1,
+    SLOPE_12 = 2'd2,
+    SLOPE_16 = 2'd3
+  } slope_e;
+
+  typedef enum logic [2:0] {
+    OFFSET_0  = 3'd0,
+    OFFSET_8  = 3'd1,
+    OFFSET_16 = 3'd2,
+    OFFSET_24 = 3'd3,
+    OFFSET_40 = 3'd4,
+    OFFSET_48 = 3'd5
+  } offset_e;
+
+  function automatic metric_t slope_term(logic [AXIS_W-1:0] t, slope_e k);
+    metric_t wide;
+    wide = metric_t'({1'b0, t});
+    case (k)
+      SLOPE_8:  return wide <<< 3;
+      SLOPE_12: return (wide <<< 3) + (wide <<< 2);
+      SLOPE_16: return wide <<< 4;
+      default:  return wide <<< 2;
+    endcase
+  endfunction
+
+  function automatic metric_t offset_term(logic [26:0] p_scaled, offset_e n);
+    metric_t wide;
+    wide = metric_t'({1'b0, p_scaled});
+    case (n)
+      OFFSET_8:  return wide <<< 3;
+      OFFSET_16: return wide <<< 4;
+      OFFSET_24: return (wide <<< 4) + (wide <<< 3);
+      OFFSET_40: return (wide <<< 5) + (wide <<< 3);
+      OFFSET_48: return (wide <<< 5) + (wide <<< 4);
+      default:   return '0;
+    endcase
+  endfunction
+
+  slope_e  axis_slope [2][3];
+  offset_e axis_offset[2][3];
+  logic    axis_negate[2][3];
 
   always_comb begin
     for (int axis = 0; axis < 2; axis++) begin
-      logic    [AXIS_W-1:0] t;
-      logic    [   U_W-2:0] v;
-      logic                 negative;
-      metric_t              sign_mag;
-      t                    = (axis == 0) ? s2_t_re : s2_t_im;
-      v                    = (axis == 0) ? s2_v_re : s2_v_im;
-      negative             = (axis == 0) ? s2_neg_re : s2_neg_im;
-      sign_mag             = weighted(t, s2_p_scaled, 4, 0);
-      axis_metric[axis][1] = '0;
-      axis_metric[axis][2] = '0;
+      logic [U_W-2:0] v;
+      v = (axis == 0) ? s2_v_re : s2_v_im;
+      for (int m = 0; m < 3; m++) begin
+        axis_slope[axis][m]  = SLOPE_4;
+        axis_offset[axis][m] = OFFSET_0;
+        axis_negate[axis][m] = 1'b0;
+      end
       case (s2_const)
         CONST_16QAM: begin
-          if (v > U_TWO) sign_mag = weighted(t, s2_p_scaled, 8, 8);
-          axis_metric[axis][1] = weighted(t, s2_p_scaled, 4, 8);
+          if (v > U_TWO) begin
+            axis_slope[axis][0]  = SLOPE_8;
+            axis_offset[axis][0] = OFFSET_8;
+          end
+          axis_offset[axis][1] = OFFSET_8;
         end
         CONST_64QAM: begin
-          if (v > U_SIX) sign_mag = weighted(t, s2_p_scaled, 16, 48);
-          else if (v > U_FOUR) sign_mag = weighted(t, s2_p_scaled, 12, 24);
-          else if (v > U_TWO) sign_mag = weighted(t, s2_p_scaled, 8, 8);
-          if (v > U_SIX) axis_metric[axis][1] = weighted(t, s2_p_scaled, 8, 40);
-          else if (v > U_TWO) axis_metric[axis][1] = weighted(t, s2_p_scaled, 4, 16);
-          else axis_metric[axis][1] = weighted(t, s2_p_scaled, 8, 24);
-          if (v > U_FOUR) axis_metric[axis][2] = weighted(t, s2_p_scaled, 4, 24);
-          else axis_metric[axis][2] = -weighted(t, s2_p_scaled, 4, 8);
+          if (v > U_SIX) begin
+            axis_slope[axis][0]  = SLOPE_16;
+            axis_offset[axis][0] = OFFSET_48;
+          end else if (v > U_FOUR) begin
+            axis_slope[axis][0]  = SLOPE_12;
+            axis_offset[axis][0] = OFFSET_24;
+          end else if (v > U_TWO) begin
+            axis_slope[axis][0]  = SLOPE_8;
+            axis_offset[axis][0] = OFFSET_8;
+          end
+          if (v > U_SIX) begin
+            axis_slope[axis][1]  = SLOPE_8;
+            axis_offset[axis][1] = OFFSET_40;
+          end else if (v > U_TWO) begin
+            axis_offset[axis][1] = OFFSET_16;
+          end else begin
+            axis_slope[axis][1]  = SLOPE_8;
+            axis_offset[axis][1] = OFFSET_24;
+          end
+          if (v > U_FOUR) begin
+            axis_offset[axis][2] = OFFSET_24;
+          end else begin
+            axis_offset[axis][2] = OFFSET_8;
+            axis_negate[axis][2] = 1'b1;
+          end
         end
         default: ;
       endcase
-      axis_metric[axis][0] = negative ? -sign_mag : sign_mag;
+      axis_negate[axis][0] = (axis == 0) ? s2_neg_re : s2_neg_im;
+    end
+  end
+
+  // lanes in the waveform's bit order, unused lanes held at zero
+  metric_t             lane_slope [LLR_LANES];
+  metric_t             lane_offset[LLR_LANES];
+  logic                lane_negate[LLR_LANES];
+  metric_t             s3a_slope  [LLR_LANES];
+  metric_t             s3a_offset [LLR_LANES];
+  logic                s3a_negate [LLR_LANES];
+  shift_t              s3a_shift;
+  const_e              s3a_const;
+  logic                s3a_zero;
+  logic    [CSI_W-1:0] s3a_csi;
+
+  function automatic metric_t axis_slope_term(logic axis, logic [1:0] m);
+    return slope_term(axis ? s2_t_im : s2_t_re, axis_slope[axis][m]);
+  endfunction
+
+  always_comb begin
+    for (int lane = 0; lane < LLR_LANES; lane++) begin
+      lane_slope[lane]  = '0;
+      lane_offset[lane] = '0;
+      lane_negate[lane] = 1'b0;
+    end
+    for (int axis = 0; axis < 2; axis++) begin
+      for (int m = 0; m < 3; m++) begin
+        int lane;
+        case (s2_const)
+          CONST_16QAM: lane = (m < 2) ? 2 * axis + m : LLR_LANES;
+          CONST_64QAM: lane = 3 * axis + m;
+          CONST_QPSK:  lane = (m == 0) ? axis : LLR_LANES;
+          default:     lane = (m == 0 && axis == 0) ? 0 : LLR_LANES;
+        endcase
+        if (lane < LLR_LANES) begin
+          lane_slope[lane]  = axis_slope_term(1'(axis), 2'(m));
+          lane_offset[lane] = offset_term(s2_p_scaled, axis_offset[axis][m]);
+          lane_negate[lane] = axis_negate[axis][m];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      s3a_slope  <= lane_slope;
+      s3a_offset <= lane_offset;
+      s3a_negate <= lane_negate;
+      s3a_shift  <= s2_shift;
+      s3a_const  <= s2_const;
+      s3a_zero   <= s2_zero;
+      s3a_csi    <= s2_csi;
     end
   end
 
@@ -295,36 +411,46 @@ module lgn_demapper
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      for (int lane = 0; lane < LLR_LANES; lane++) s3_metric[lane] <= '0;
-      case (s2_const)
-        CONST_16QAM: begin
-          s3_metric[0] <= axis_metric[0][0];
-          s3_metric[1] <= axis_metric[0][1];
-          s3_metric[2] <= axis_metric[1][0];
-          s3_metric[3] <= axis_metric[1][1];
-        end
-        CONST_64QAM: begin
-          s3_metric[0] <= axis_metric[0][0];
-          s3_metric[1] <= axis_metric[0][1];
-          s3_metric[2] <= axis_metric[0][2];
-          s3_metric[3] <= axis_metric[1][0];
-          s3_metric[4] <= axis_metric[1][1];
-          s3_metric[5] <= axis_metric[1][2];
-        end
-        CONST_QPSK: begin
-          s3_metric[0] <= axis_metric[0][0];
-          s3_metric[1] <= axis_metric[1][0];
-        end
-        default: s3_metric[0] <= axis_metric[0][0];
-      endcase
-      s3_shift <= s2_shift;
-      s3_const <= s2_const;
-      s3_zero  <= s2_zero;
-      s3_csi   <= s2_csi;
+      for (int lane = 0; lane < LLR_LANES; lane++) begin
+        s3_metric[lane] <= s3a_negate[lane] ? s3a_offset[lane] - s3a_slope[lane]
+                                            : s3a_slope[lane] - s3a_offset[lane];
+      end
+      s3_shift <= s3a_shift;
+      s3_const <= s3a_const;
+      s3_zero  <= s3a_zero;
+      s3_csi   <= s3a_csi;
     end
   end
 
-  // scale, round and saturate
+  // scale, all but the rounding bit
+  function automatic logic signed [WIDE_W-1:0] shift_metric(metric_t value, shift_t shift);
+    logic signed [WIDE_W-1:0] wide;
+    int unsigned              amount;
+    wide = WIDE_W'(value);
+    if (shift >= 0) begin
+      amount = (int'(shift) > MAX_LEFT) ? MAX_LEFT : int'(shift);
+      return wide <<< (amount + 1);
+    end
+    amount = (-int'(shift) > MAX_RIGHT) ? MAX_RIGHT : -int'(shift);
+    return wide >>> (amount - 1);
+  endfunction
+
+  logic signed [WIDE_W-1:0] s4a_value [LLR_LANES];
+  const_e                   s4a_const;
+  logic                     s4a_zero;
+  logic        [ CSI_W-1:0] s4a_csi;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      for (int lane = 0; lane < LLR_LANES; lane++)
+      s4a_value[lane] <= shift_metric(s3_metric[lane], s3_shift);
+      s4a_const <= s3_const;
+      s4a_zero  <= s3_zero;
+      s4a_csi   <= s3_csi;
+    end
+  end
+
+  // round and saturate
   logic        [LLR_LANES-1:0][LLR_W-1:0] s4_llr;
   logic signed [   SOFT_W-1:0]            s4_soft;
   logic                                   s4_saturated;
@@ -339,7 +465,7 @@ module lgn_demapper
     soft_next = '0;
     for (int lane = 0; lane < LLR_LANES; lane++) begin
       logic signed [WIDE_W-1:0] value;
-      value = scale_metric(s3_metric[lane], s3_shift);
+      value = (s4a_value[lane] + WIDE_W'(1)) >>> 1;
       lane_saturated[lane] = (value > LLR_MAX) || (value < -LLR_MAX);
       if (value > LLR_MAX) llr_next[lane] = LLR_W'(LLR_MAX);
       else if (value < -LLR_MAX) llr_next[lane] = LLR_W'(-LLR_MAX);
@@ -354,12 +480,12 @@ module lgn_demapper
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      s4_llr       <= s3_zero ? '0 : llr_next;
-      s4_soft      <= s3_zero ? '0 : soft_next;
-      s4_saturated <= !s3_zero && |(lane_saturated & lanes_used(s3_const));
-      s4_const     <= s3_const;
-      s4_zero      <= s3_zero;
-      s4_csi       <= s3_zero ? '0 : s3_csi;
+      s4_llr       <= s4a_zero ? '0 : llr_next;
+      s4_soft      <= s4a_zero ? '0 : soft_next;
+      s4_saturated <= !s4a_zero && |(lane_saturated & lanes_used(s4a_const));
+      s4_const     <= s4a_const;
+      s4_zero      <= s4a_zero;
+      s4_csi       <= s4a_zero ? '0 : s4a_csi;
     end
   end
 
