@@ -10,7 +10,7 @@ final pass of the signaling symbol sends one soft value per data carrier to
 the header decoder. Every other pass writes the channel estimate for the
 next pass into the channel-estimate memory.
 
-The pipeline is built from five modules.
+The pipeline is built from six modules.
 
 .. list-table::
    :header-rows: 1
@@ -26,6 +26,8 @@ The pipeline is built from five modules.
      - pipelined reciprocal (table seed and one Newton step)
    * - ``lgn_demapper``
      - LLRs, header soft values, expected symbol and reliability
+   * - ``lgn_reest_update``
+     - re-estimation of a non-final pass and its writes to the other bank
    * - ``lgn_fifo``
      - small flop FIFO used for the estimate and the two outputs
 
@@ -84,9 +86,11 @@ A word holds the estimate of every antenna and the estimate's exponent
      - bank 0
      - (always final)
 
-A non-final pass writes the re-estimated channel (see Re-estimation) at
-the end of the pipeline. With ``iterations`` = 0 the single pass is final
-and takes the pilot estimator's stream directly.
+A non-final pass writes the re-estimated channel (see Re-estimation) behind
+the demapper, one carrier per clock in carrier order, and the last carrier
+one clock after the others because its window needs no further carrier.
+With ``iterations`` = 0 the single pass is final and takes the pilot
+estimator's stream directly.
 
 A pass that reads a bank does not issue its first bank read until every
 earlier non-final pass has written its last carrier, because it reads what
@@ -395,8 +399,8 @@ energy.
 The carrier's own value is left out because a decision made from the
 carrier would otherwise be fed back into its own equalization, and the
 final pass would return the decisions of the previous pass with
-overconfident LLRs. It still comes back at a quarter of the weight or less
-through its neighbours in later passes. The merge weight e/(1 + e) for a
+overconfident LLRs. It still comes back at about an eighth of the weight or
+less through its neighbours in later passes. The merge weight e/(1 + e) for a
 point of energy e (0.5 for a unit-energy point) treats the current estimate
 as about as good as a virtual pilot of unit energy, so that on a static
 channel, where the pilot estimate is already good, the iterations average
@@ -604,19 +608,30 @@ figures are limited by the intercarrier interference of a Doppler spread of
 Timing
 ------
 
-The combiner is a 14-stage pipeline and the demapper a 7-stage pipeline,
+The combiner is a 14-stage pipeline and the demapper a 10-stage pipeline,
 each holding its stages while its output is not taken. The largest steps
 per stage are the 18 x 17-bit quotient multiply, the 16 x 18-bit metric
-slope and the 54-bit saturating shift of the numerator. The output and the soft stream each
-leave through a two-entry FIFO, so ``out_ready`` and ``soft_ready`` do not
-reach back into the pipeline in the same clock.
+slope and the 54-bit saturating shift of the numerator. The output and the
+soft stream each leave through a two-entry FIFO, so ``out_ready`` and
+``soft_ready`` do not reach back into the pipeline in the same clock.
+
+A non-final pass never waits for ``out_ready`` or ``soft_ready``. The
+demapper's output is always taken for it, and ``lgn_reest_update`` has no
+stall: eight stages up to the merged value (decision and tables, conjugate
+product, reciprocal product, alignment shift, rounding, difference, weight
+product, merge), the window register, and three stages to the bank write
+(neighbour sum and difference, turn products, rounding and clamp). The
+first bank write of a pass follows the first carrier out of the demapper by
+13 clocks. A stall of the output holds the final pass, and a pass queued
+behind it in the pipeline waits with it.
 
 With the symbol buffer, the estimate stream and the output always ready,
-the four passes of a symbol (``iterations`` = 3) take 3,151 clocks at
-N = 1024 and 847 clocks at N = 256 from the first request to the last
-``pass_done``, against 4K = 3,076 and 772 carrier clocks. The last output
-beat of the symbol (carrier K - 2) is taken 21 clocks after the last
-``pass_done``.
+the four passes of a symbol (``iterations`` = 3) take 3,199 clocks at
+N = 1024 and 895 clocks at N = 256 from the first request to the last
+``pass_done``, against 4K = 3,076 and 772 carrier clocks, within the
+architecture plan's budget of 3,316 and 1,012 clocks for four passes. The
+last output beat of the symbol (carrier K - 2) is taken 24 clocks after the
+last ``pass_done``.
 
 Clear and reset
 ---------------
@@ -682,35 +697,49 @@ Ports
 Verification
 ------------
 
-The unit testbench (dv/unit/pass_pipeline) drives the pipeline at two
+The unit testbench (dv/unit/pass_pipeline) drives the pipeline at three
 builds at once, two antennas with N_MAX = 1024 and one antenna with
-N_MAX = 256, through a stand-in symbol buffer with a fixed read latency of
-three clocks and random ready, and a stand-in estimate stream with random
-gaps. A reference model written from this document in SystemVerilog
-computes every combiner and demapper result. The testbench checks:
+N_MAX = 256 and 1024, through a stand-in symbol buffer with a fixed read
+latency of three clocks and random ready, and a stand-in estimate stream
+with random gaps. A reference model written from this document in
+SystemVerilog computes every combiner and demapper result, and the C++ pass
+model (dv/model/lgn_pass_model.cc, with its own combiner and demapper)
+computes the estimate that every non-final pass writes. The next pass's
+expected results are computed from that estimate. The testbench checks:
 
 * every combiner result (x, rho, CSI, floor) and every demapper result
   (LLRs, CSI, expected symbol, reliability) of every pass, bit for bit;
+* every estimate written to a bank, every carrier of every non-final pass
+  (bank, address, both antennas' values, exponent), bit for bit against
+  the C++ model;
 * every output beat and header soft value, field for field, in order;
-* every reliable carrier against a floating-point computation from the
-  same inputs: the equalized symbol (within 0.5 percent, three LSB, the
-  weight and rounding errors given above), the CSI (within two steps below
-  and one above 8 log2(rho) + 64), every LLR of the equalized symbol by
-  search over the constellation (within 1 LSB, 3 percent and the
-  resolution limit above, and saturated beyond 33) and the expected
-  symbol (within 1 percent and 8 LSB);
+* every reliable carrier of every pass against a floating-point computation
+  from the same inputs: the equalized symbol (within 0.5 percent, three LSB,
+  the weight and rounding errors given above, and the rounding of each
+  antenna's own scaled mantissa in proportion to its weight), the CSI
+  (within two steps below and one above 8 log2(rho) + 64, widened by the
+  same mantissa rounding), every LLR of the equalized symbol by search over
+  the constellation (within 1 LSB, 3 percent and the resolution limit above,
+  and saturated beyond 33) and the expected symbol (within 1 percent and
+  8 LSB);
 * the LLR signs against the transmitted bits (mapped from the waveform
   specification) on carriers with a combined SNR (rho) of at least 24, 30
-  or 36 dB for QPSK, 16QAM and 64QAM;
+  or 36 dB for QPSK, 16QAM and 64QAM, after re-estimation too;
 * the count of ``pass_done`` and ``llr_saturated`` pulses;
+* that every size from 256 to N_MAX had non-final passes of every
+  constellation and of the signaling symbol;
 * the combined MER with abs(H) = 1 on both antennas and noise variances
   0.01 and 0.1, which must be within 0.5 dB of 20.41 dB.
 
-The stimulus covers every constellation, N from 32 to N_MAX, iterations 0
-to 3, one antenna in a deep null, both antennas in a deep fade on a quarter
-of the carriers, unequal noise, random output backpressure between 30 and
-100 percent with stalls of 500 to 3,000 clocks, erase requests, the
-signaling symbol, and ``clear`` in mid-pass followed by new traffic.
+The channel has two paths per antenna, the second up to N/128 samples late,
+and the phase step of the window's early start for a random guard, so that
+re-estimation sees a channel like the receiver's. The stimulus covers every
+constellation, N from 32 to N_MAX, iterations 0 to 3, three iterations at
+every size from 256 to N_MAX for every constellation and the signaling
+symbol, one antenna in a deep null, both antennas in a deep fade on a
+quarter of the carriers, unequal noise, random output backpressure between
+30 and 100 percent with stalls of 500 to 3,000 clocks, erase requests, and
+``clear`` in mid-pass followed by new traffic.
 
 .. list-table:: Results (seeds 1 to 13)
    :header-rows: 1
@@ -719,10 +748,12 @@ signaling symbol, and ``clear`` in mid-pass followed by new traffic.
      - result
    * - bit-exact combiner, demapper, output and soft values
      - no mismatch
-   * - floating-point checks, about 26,000 carriers per seed
+   * - bit-exact estimate writes, 87,000 to 103,000 per seed
+     - no mismatch
+   * - floating-point checks, 149,000 to 162,000 carriers per seed
      - no mismatch
    * - combined MER, noise variances 0.01 and 0.1
-     - 20.21 to 20.48 dB (limit 19.91 dB)
+     - 20.28 to 20.50 dB (limit 19.91 dB)
    * - random start state of the pipeline
      - passes (seed 13)
 
@@ -733,3 +764,16 @@ Known limitations
   pilot estimator gives both per frame bank, so they agree, but an
   estimate whose exponent changed after the report would be weighted with
   a wrong noise level.
+* The turn of the neighbours assumes the sequencer's early window start of
+  G/8 samples. The rest of the channel's phase slope (its mean delay within
+  the window) is not turned, and shrinks the estimate by the cosine of the
+  remaining step per carrier in every pass.
+* A carrier's own observation returns into its estimate through its
+  neighbours from the second non-final pass on, with about an eighth of
+  the weight or less, so the final LLRs of a wrong decision are somewhat
+  overconfident.
+* The noise variances stay those of the pilot report in every pass, also
+  where re-estimation has made the estimate better than the pilots.
+* An antenna in a deep null gets an estimate of a few LSB from
+  re-estimation, which the combiner equalizes with the relative rounding
+  error of its small scaled mantissa (see Combiner and equalizer).
