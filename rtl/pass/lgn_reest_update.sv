@@ -381,7 +381,6 @@ module lgn_reest_update
 
   // window over carriers: newest, centre and oldest merged values
   logic             flush;
-  logic             have_centre;
   merged_t [NA-1:0] tap_new;
   merged_t [NA-1:0] tap_centre;
   merged_t [NA-1:0] tap_old;
@@ -390,15 +389,11 @@ module lgn_reest_update
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush       <= 1'b0;
-      have_centre <= 1'b0;
+      flush <= 1'b0;
     end else if (clear) begin
-      flush       <= 1'b0;
-      have_centre <= 1'b0;
+      flush <= 1'b0;
     end else begin
       flush <= valid[STAGES] && meta[STAGES].last;
-      if (flush) have_centre <= 1'b0;
-      else if (valid[STAGES]) have_centre <= 1'b1;
     end
   end
 
@@ -545,11 +540,19 @@ module lgn_reest_update
     end
   end
 
-  // steady exponent within a pass
+`ifndef SYNTHESIS
+  // assertions
   logic signed [EXP_W-1:0] pass_exponent;
+  logic                    have_centre;
 
   always_ff @(posedge clk) begin
     if (in_valid && (in_carrier == '0)) pass_exponent <= in_h_exponent;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) have_centre <= 1'b0;
+    else if (clear || flush) have_centre <= 1'b0;
+    else if (valid[STAGES]) have_centre <= 1'b1;
   end
 
   a_exponent_steady :
@@ -566,5 +569,6 @@ module lgn_reest_update
     valid[STAGES] && !clear |-> !(meta[STAGES].last && (meta[STAGES].carrier == '0)));
   a_weight_range :
   assert property (@(posedge clk) disable iff (!rst_n) valid[1] |-> s1_weight <= FULL_WEIGHT);
+`endif
 
 endmodule
