@@ -81,9 +81,11 @@ SKIP = re.compile(r"^\s*(//|assert|a_\w+:|cover|property|input|output|parameter|
                   r"logic|typedef|import|module|endmodule|function|task|`)")
 
 
-def candidate_lines():
+def candidate_lines(only=None):
     files = [line.strip() for line in (ROOT / "rtl" / "lgn.f").read_text().splitlines()]
     files = [f for f in files if f.endswith(".sv") and not f.endswith("_pkg.sv")]
+    if only:
+        files = [f for f in files if f in only]
     files = [f for f in files if "/sram/" not in f and "_rom.sv" not in f]
     control, data = [], []
     for name in files:
@@ -139,10 +141,11 @@ def draw(args):
         with TABLE.open() as handle:
             rows = list(csv.DictReader(handle))
     taken = {f"{r['file']}:{r['line']}" for r in rows}
-    control, data = candidate_lines()
+    control, data = candidate_lines(args.files.split(",") if args.files else None)
     control = [c for c in control if c not in taken]
     data = [d for d in data if d not in taken]
-    half = args.count // 2
+    # a draw limited to files of one kind takes all its lines from that kind
+    half = args.count // 2 if control and data else (args.count if control else 0)
     picked = [("control", e) for e in shuf(control, half, args.seed)]
     picked += [("data", e) for e in shuf(data, args.count - half, args.seed + 1)]
     next_id = max([int(r["id"]) for r in rows], default=0) + 1
@@ -271,6 +274,7 @@ def main():
     d = sub.add_parser("draw")
     d.add_argument("--count", type=int, default=30)
     d.add_argument("--seed", type=int, default=20261220)
+    d.add_argument("--files", default="", help="draw only from these files, comma-separated")
     r = sub.add_parser("run")
     r.add_argument("--sim", required=True)
     r.add_argument("--only", default="")
