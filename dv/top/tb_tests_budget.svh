@@ -184,6 +184,7 @@ task automatic test_mer_sweep();
   if (final_frame > 0) void'(lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), final_frame, 0));
   run_traffic();
   check_delivery(1'b1);
+  check_bit_errors();
   check_counters();
 endtask
 
