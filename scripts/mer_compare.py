@@ -199,7 +199,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "mer"))
     parser.add_argument("--only", default="",
                         help="run name prefixes, comma-separated (default: every run but the "
-                        "short CI versions)")
+                        "short CI versions and the diagnostic runs)")
     parser.add_argument("--margin", type=float, default=1.0)
     parser.add_argument("--gain", type=float, default=1.5)
     parser.add_argument("--jobs", type=int, default=2)
@@ -210,7 +210,7 @@ def main():
         prefixes = args.only.split(",")
         runs = [r for r in mer_runs() if any(r["name"].startswith(p) for p in prefixes)]
     else:
-        runs = [r for r in mer_runs() if "_ci_" not in r["name"]]
+        runs = [r for r in mer_runs() if "_ci_" not in r["name"] and "_diag_" not in r["name"]]
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     if not runs:

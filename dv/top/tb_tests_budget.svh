@@ -171,6 +171,17 @@ task automatic test_fading_stats();
   if (errors != 0) fail($sformatf("fading statistics: %0d errors", errors));
 endtask
 
+// +track_gain=G writes TRACK.GAIN before the frames, for diagnosis only
+task automatic write_track_gain();
+  int value;
+  bit ok;
+  if ($value$plusargs("track_gain=%d", value)) begin
+    env.apb.write(lgn_cofdm_regs_pkg::LGN_REG_TRACK, 32'(value), ok);
+    if (!ok) fail($sformatf("TRACK write failed (%s)", env.apb.last_error));
+    $display("mer: TRACK.GAIN written to %0d", value);
+  end
+endtask
+
 // Frames of every constellation and of 1 to 32 data symbols, with one of
 // +final_frame symbols at the end when given, for the MER comparison with the
 // floating-point receiver.
@@ -178,6 +189,7 @@ task automatic test_mer_sweep();
   int lengths[4] = '{1, 2, 5, 32};
   int final_frame = 0;
   void'($value$plusargs("final_frame=%d", final_frame));
+  write_track_gain();
   add_lead_in();
   for (int c = 0; c < 3; c++)
     foreach (lengths[i]) void'(lgn_model_add_frame(log2n, guard, c, lengths[i], 0));
@@ -191,6 +203,7 @@ endtask
 // +frames frames of 16QAM with +num_data data symbols back to back, for the
 // iteration gain on a fading channel
 task automatic test_mer_gain();
+  write_track_gain();
   add_lead_in();
   for (int f = 0; f < num_frames; f++)
     void'(lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), fixed_num_data, 0));
