@@ -79,6 +79,9 @@ failure.
    * - ``+cfo_milli=M``, ``+doppler=H``
      - random within 450, 0
      - CFO in thousandths of a spacing, largest Doppler shift in Hz
+   * - ``+fading=F``
+     - 0
+     - maximum Doppler in Hz of the fading of every path, 0 for none
    * - ``+echo=E``, ``+echo_db=D``
      - 2, -6
      - longest echo delay in samples, strongest echo in dB
@@ -91,6 +94,12 @@ failure.
    * - ``+sample_log=FILE``, ``+record=FILE``
      - none
      - ADC samples and transmitter record for the floating-point receiver
+   * - ``+final_frame=L``
+     - 0
+     - a last frame of L data symbols in the mer_sweep runs
+   * - ``+track_gain=G``
+     - none
+     - TRACK.GAIN written before the frames of the mer runs, for diagnosis
 
 Radio model
 -----------
@@ -122,8 +131,8 @@ meet an AGC that has settled on the signal.
    * - stage
      - model
    * - multipath
-     - per antenna, paths with an integer delay in samples, a gain, a phase
-       and a Doppler shift in Hz at 10 Msps
+     - per antenna, paths with an integer delay in samples, a gain, a phase,
+       a Doppler shift in Hz at 10 Msps and, where asked, fading (below)
    * - carrier offset
      - x[n] exp(j 2 pi f n), common to both antennas, with f in cycles per
        sample (e / N for e carrier spacings)
@@ -142,6 +151,34 @@ meet an AGC that has settled on the signal.
        samples
    * - ADC
      - rounded to IN_W bits and clipped to the signed range, clips counted
+
+Fading
+~~~~~~
+
+With ``+fading=F`` each path of each antenna is multiplied by its own
+fading process with the classical (Jakes) Doppler spectrum of maximum
+Doppler f\ :sub:`d` = F Hz, on top of the path's Doppler shift. The
+process is a sum of M = 32 complex sinusoids,
+
+   a(n) = M^(-1/2) sum over m of exp(j (2 pi f\ :sub:`d` cos(alpha\ :sub:`m`) n / 10^7 + phi\ :sub:`m`)),
+   alpha\ :sub:`m` = 2 pi (m + theta) / M,
+
+with theta drawn once per process and every phi\ :sub:`m` once per
+sinusoid, uniformly, from a generator seeded by the test's seed. That
+generator is kept apart from the one of the data bits and the noise, so a
+run with fading sends the same frames as the run without. Arrival angles
+equally spaced and turned by a random offset keep any two sinusoids at
+different frequencies, so the time average of abs(a)^2 is 1 and that of
+a(n + tau) conj(a(n)) is J0(2 pi f\ :sub:`d` tau) to within the truncation
+of the sum. The noise variance is set from the mean path powers, so the
+SNR of a faded run is its mean SNR.
+
+The radio model's self-test, which runs at the start of every test, checks
+24 fading processes at 1.6 kHz, each at 4,000 instants 250 samples apart.
+Their mean power must be within 0.05 of 1, and the mean of
+a(n + 2000) conj(a(n)) within 0.05 of J0(2.01) = 0.2178 in its real part
+and of 0 in its imaginary part. The run fading_stats prints the figures:
+a mean power of 1.0025 and an autocorrelation of 0.2188.
 
 The I sample is placed in ``tdata[15:0]`` and the Q sample in
 ``tdata[31:16]``, each sign-extended from IN_W bits. The gain stage is set to
@@ -423,6 +460,100 @@ failed header, and the negated one as two false alarms. Each was followed
 in the log by the detection, the good header and the frame end of the frame
 sent after it.
 
+Symbol budget
+-------------
+
+The budget tests check that a data symbol's FFT of both antennas and its
+four passes (three iterations and the final pass) fit the symbol period of
+8 (N + G) clocks at 10 Msps. Their runs are listed in
+``dv/top/tests_budget.list``. The measurement uses the specified ports of
+two units and no other internal signal. ``dv/top/lgn_budget_probe.sv``
+holds two probes, which ``tb_tests_budget.svh`` binds to ``lgn_fft``
+(``job_valid``, ``job_ready``, ``job``, ``in_valid``, ``in_ready`` and
+``in``, as in the FFT section) and to ``lgn_reestimator`` (``pass_valid``,
+``pass_ready``, ``pass`` and ``pass_done``, as in the Pass pipeline
+section). For every data symbol they record:
+
+* the FFT input time, from the clock its job is accepted to the clock the
+  last input beat of its last antenna block is taken,
+* the pass time, from the clock its pass 0 is accepted to the clock of the
+  ``pass_done`` of its final pass, which includes every wait of a pass on
+  the symbol buffer, the estimate stream or the output.
+
+A symbol's occupancy is the sum of the two divided by its symbol period. The
+sum counts the two as if they ran one after the other, as the budget of the
+architecture does, although the FFT of a later symbol overlaps the passes,
+so it is an upper bound. The FFT pipeline's latency is not counted, because
+it overlaps the previous symbol's passes. The FFT job and the passes of a
+symbol are matched by slot and symbol index, and a final pass without a
+matching job fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - stimulus
+     - passes when
+   * - budget_N_gG
+     - N = 256, 512 and 1024, guard 1/4 (g4), 1/8 (g8) and 1/16 (g16), nine
+       runs. Two frames of 24 data symbols back to back after the warm-up
+       frame, random constellations, three iterations, 25 dB, the output
+       always ready
+     - every data carrier of both frames delivered, input ready high from
+       the first clock after the hardware reset in which both streams are
+       ready, no sample lost by the radio driver, no frame cut, OVERRUN and
+       FRAME_CUT 0, bit errors within the limits, counters right, and no
+       data symbol above 100% occupancy
+   * - b2b_max
+     - N = 1024, guard 1/16, three iterations, two antennas, two frames of
+       255 data symbols back to back after the warm-up frame, the output
+       always ready
+     - as budget_N_gG
+   * - b2b_max_stall_output, b2b_max_stall_preamble
+     - as b2b_max with 50% random ready duty and one hold of one symbol
+       period (8,704 clocks), from the last two beats of the first frame,
+       or from half a symbol period before the second frame's preamble
+       arrives, so that it spans the preamble
+     - as budget_N_gG, except the occupancy limit, because the hold
+       stretches the final passes
+   * - fading_stats
+     - the fading figures of the radio model's self-test
+     - as the self-test
+
+.. list-table:: Worst occupancy, ``make test ONLY=top.budget_,top.b2b_max``
+   :header-rows: 1
+
+   * - N
+     - guard 1/4
+     - guard 1/8
+     - guard 1/16
+   * - 256
+     - 77.3%
+     - 84.9%
+     - 91.0%
+   * - 512
+     - 73.7%
+     - 81.8%
+     - 86.6%
+   * - 1024
+     - 71.8%
+     - 79.8%
+     - 84.5%
+
+The worst symbol of every run is the last data symbol of a frame, whose
+passes take longer than the others' (5,269 clocks at N = 1024 against about
+3,270 on average, with an FFT input of 2,086 clocks). The cause was not
+traced. The mean over the data symbols is 52 to 68%. b2b_max has the same
+worst figure, 84.5%, over its 512 data symbols. Every budget run passes.
+The budget runs took 12 to 28 seconds each and the three b2b_max runs 73 to
+85 seconds each, two at a time on a shared 8-core machine. The three
+b2b_max runs deliver every data carrier of both frames with nothing cut,
+no sample lost and the input always ready, with and without the stall,
+but fail on bit errors (from about symbol 36 of each 255-symbol frame),
+because the frequency tracking loop diverges at N = 1024 with the reset
+TRACK.GAIN (Post-equalizer MER below). They are listed in
+``dv/known_failures.txt``.
+
 Cover points
 ------------
 
@@ -484,57 +615,224 @@ and a common phase per symbol from its own pilots, and combines the antennas
 by maximal ratio with the noise measured on the preamble's odd carriers. It
 prints the timing error, CFO, MER and bit errors of each frame.
 
-The receiver's post-equalizer MER is measured against it by ``make mer``.
-The target runs the tests e2e_256_64qam, e2e_256_one_ant,
-e2e_256_one_ant_64qam, e2e_256_16qam and b2b_frames with their seeds from
-``dv/top/tests.list`` and with the probe ``dv/top/lgn_mer_probe.sv`` bound
-into the pass pipeline. Given ``+mer_log=FILE``, the probe writes the
-equalized symbol x of every data carrier of a final pass.
-``scripts/mer_compare.py`` takes the MER of each delivered frame against the
-transmitted points, runs the floating-point receiver on the same samples,
-and fails a run whose MER, from the mean of its frames' error powers, is
-more than 1.0 dB below that of the floating-point receiver. The
-detection-rate targets are not measured yet.
+``--iterations I`` adds I passes of the re-estimation of the Pass pipeline
+section on every data symbol, in floating point. A pass combines the
+antennas with the current estimate, takes max-log LLRs in nats with the
+combined SNR rho, and decides each data carrier to its nearest point. The
+received value divided by that point is the carrier's virtual pilot on each
+antenna, weighted by the smallest tanh(abs(LLR)/2) over the carrier's bits,
+or 0 where rho is below the combiner's floor of 2^-6. Pilots take part at
+their known value with reliability 1. The virtual pilot is merged into the
+current estimate with the weight e / (1 + e) times that reliability, e
+being the energy of the decided point (16/9 at a pilot). Each carrier's new
+estimate is the mean of the merged values of its two neighbours, and the
+edge carriers keep their own merged value. The FFT windows of this receiver
+are referred to the useful part, so the neighbours need none of the turn by
+the back-off's phase step that the pass pipeline applies. The final pass
+equalizes with the last estimate. ``--time-interp 0`` estimates a data
+symbol from its own pilots alone, as TIME_INTERP = 0 does.
 
-.. list-table:: Post-equalizer MER, ``make mer``
+Post-equalizer MER
+------------------
+
+``make mer`` measures the second target of the requirements on the runs
+of ``dv/top/mer_runs.list``, which has the format of the test lists. Each
+run is simulated with the probe ``dv/top/lgn_mer_probe.sv`` bound into the
+pass pipeline, which writes the equalized symbol x of every data carrier of
+a final pass (x / 2048 on the waveform's scale), and with the ADC sample log
+and the transmitter record. ``scripts/mer_compare.py`` matches each
+delivered frame to the transmitted frame of its length, among the next four,
+whose points it fits best, and takes its MER as the ratio of the summed
+power of the transmitted points to the summed power of x minus those points
+over its data carriers. It runs the floating-point receiver on the same
+samples with the run's iterations and time interpolation. The warm-up frame
+is left out. A run's MER is that of the mean error-to-signal ratio of its
+frames.
+
+The testbench's own verdict is printed but does not decide the result,
+because at 20 dB under fading its header check counts the bits that the
+BCH code corrected in the channel. A run fails when:
+
+* a frame is more than 1.0 dB below the floating-point receiver on the same
+  samples, or
+* a frame after the warm-up frame is not measured by both receivers (a
+  gain run sends 22 frames and needs 20, because a header can fail in a
+  deep fade on both antennas).
+
+.. list-table:: Runs of ``make mer``
+   :header-rows: 1
+
+   * - runs
+     - stimulus
+   * - mer_sweep_N_Aant_itI
+     - N = 256 (guard 1/4), 512 (1/8) and 1024 (1/16), A = 1 and 2
+       antennas, I = 0 and 3 iterations, time interpolation on. 25 dB, the
+       e2e channel (two static paths, the second 1 or 2 samples late at -10
+       to -6 dB), CFO up to 0.45 spacing, 70% ready duty with random
+       stalls. Frames of QPSK, 16QAM and 64QAM with L = 1, 2, 5 and 32 each,
+       then one 16QAM frame of 255 (``+final_frame``). The runs of one size
+       and antenna count share a seed, so both iteration counts see the
+       same samples
+   * - mer_gain_N_itI_tiT
+     - N = 256, 512 and 1024, guard 1/16, two antennas, 16QAM, 20 dB per
+       antenna, two paths per antenna (the second 1 to 8 samples late at
+       -10 to -6 dB), each faded on its own at 1.6 kHz maximum Doppler
+       (``+fading=1600``), 22 frames of 32 data symbols back to back.
+       I = 0 and 3, T = 1 and 0 (TIME_INTERP), four runs on one seed per
+       size
+
+The iteration gain of a size is the better MER of its two runs with three
+iterations less the better MER of its two runs with none, each taken over
+the frames measured in all four runs. The pilot-only figure is therefore
+the one at the better time-interpolation setting, as the requirement asks,
+and the gain must be at least 1.5 dB. The floating-point receiver's gain is
+formed the same way from its own four figures.
+
+``make mer-ci`` runs the short versions with the same checks:
+mer_sweep_ci_256_1ant_it0 and mer_sweep_ci_1024_2ant_it3 without the frame
+of 255, and the three gain groups with six frames each on other seeds.
+
+.. list-table:: Post-equalizer MER in dB, static channels, ``make mer``
    :header-rows: 1
 
    * - run
      - receiver
-     - floating-point receiver
-     - per frame, receiver minus floating point
-   * - e2e_256_64qam
-     - 26.11 dB
-     - 26.30 dB
-     - -0.39 to +0.15 dB
-   * - e2e_256_one_ant
-     - 22.16 dB
-     - 22.06 dB
-     - -0.45 to +0.87 dB
-   * - e2e_256_one_ant_64qam
-     - 22.02 dB
-     - 22.02 dB
-     - -0.47 to +0.41 dB
-   * - e2e_256_16qam
-     - 25.00 dB
-     - 25.13 dB
-     - -0.45 to +0.38 dB
-   * - b2b_frames
-     - 26.42 dB
-     - 26.46 dB
-     - -0.36 to +0.11 dB
+     - floating point
+     - worst frame, receiver less floating point
+     - result
+   * - mer_sweep_256_1ant_it0
+     - 22.06
+     - 22.03
+     - -0.50
+     - pass
+   * - mer_sweep_256_1ant_it3
+     - 23.50
+     - 23.49
+     - -0.02
+     - pass
+   * - mer_sweep_256_2ant_it0
+     - 25.40
+     - 25.43
+     - -1.18
+     - fail (64QAM, L = 2)
+   * - mer_sweep_256_2ant_it3
+     - 26.90
+     - 27.00
+     - -0.22
+     - pass
+   * - mer_sweep_512_1ant_it0
+     - 21.83
+     - 21.81
+     - -0.49
+     - pass
+   * - mer_sweep_512_1ant_it3
+     - 23.22
+     - 23.19
+     - -0.03
+     - pass
+   * - mer_sweep_512_2ant_it0
+     - 26.45
+     - 26.43
+     - -0.69
+     - pass
+   * - mer_sweep_512_2ant_it3
+     - 27.88
+     - 27.96
+     - -0.24
+     - pass
+   * - mer_sweep_1024_1ant_it0
+     - 3.31
+     - 22.37
+     - -30.37
+     - fail (L = 32 and 255)
+   * - mer_sweep_1024_1ant_it3
+     - 3.48
+     - 23.77
+     - -31.43
+     - fail (L = 32 and 255)
+   * - mer_sweep_1024_2ant_it0
+     - 1.85
+     - 26.39
+     - -36.02
+     - fail (L = 32 and 255)
+   * - mer_sweep_1024_2ant_it3
+     - 2.22
+     - 27.89
+     - -36.86
+     - fail (L = 32 and 255)
 
-The MER follows the error of the detector's fractional CFO, which the
-tracking loop removes only over several symbols. A fractional CFO error of
-0.03 spacing, which the detector gave before it took the angle at the run's
-peak, cost about 8.6 dB on the two 64QAM frames of e2e_256_one_ant (13.3 and
-13.6 dB against 22.1 dB). With the seeds 7, 105, 106 and 206 of
-e2e_256_64qam and e2e_256_one_ant every run stays within 0.8 dB, but single
-frames of two to six symbols fall up to 1.9 dB short. Their loss is largest
-on the columns that hold the seed or the last pilot for two or three symbol
-periods.
+At N = 256 and 512 every frame with three iterations is within 0.25 dB of
+the floating-point receiver, and the iterations add 1.4 to 1.5 dB on these
+static channels in both receivers. Without iterations one 64QAM frame of
+two symbols at N = 256 is 1.18 dB short. At N = 1024 the frames of up to
+five symbols are within 0.9 dB, but the frames of 32 symbols lose up to
+6.1 dB and the frame of 255 symbols falls to -7.6 to -9.3 dB, against 22
+to 28 dB for the floating-point receiver. The frequency tracking loop causes
+this, because the reset TRACK.GAIN gives it a loop gain of 1.5 at N = 1024
+and guard 1/16, and with the report one symbol late such a loop oscillates
+and grows. The diagnostic run mer_sweep_diag_1024_2ant_it0_track481 is
+mer_sweep_1024_2ant_it0 with TRACK.GAIN written to 2^19 / (N + G) = 481
+before the frames (``make mer ONLY=mer_sweep_diag_``). It has every frame
+within 0.27 dB of the floating-point receiver, the frame of 255 symbols
+included, and 26.51 dB against 26.44 dB over the run.
 
-.. list-table:: Floating-point receiver, N = 256, 25 dB, e2e channels
+.. list-table:: Iteration gain, 16QAM, 20 dB, two paths faded at 1.6 kHz, ``make mer``
+   :header-rows: 1
+
+   * - N
+     - receiver MER, 3 iterations (time interpolation on, off)
+     - receiver MER, no iterations (on, off)
+     - receiver gain
+     - floating-point MER, 3 iterations (on, off)
+     - floating-point MER, no iterations (on, off)
+     - floating-point gain
+     - frames
+   * - 256
+     - 14.14, 13.06
+     - 12.41, 12.19
+     - +1.74 dB
+     - 18.09, 17.14
+     - 15.67, 14.19
+     - +2.42 dB
+     - 21
+   * - 512
+     - -4.32, 4.89
+     - -3.75, 3.60
+     - +1.30 dB
+     - 12.14, 16.03
+     - 8.01, 14.88
+     - +1.14 dB
+     - 22
+   * - 1024
+     - -7.23, -2.15
+     - -6.55, -2.91
+     - +0.75 dB
+     - -0.20, 10.30
+     - -1.39, 9.56
+     - +0.74 dB
+     - 20
+
+The gain reaches the required 1.5 dB at N = 256 only. The floating-point
+receiver running the same re-estimation gains about as little at N = 512
+and 1024, where the pilot-only estimate with time interpolation off, from
+each symbol's own pilots every 12 carriers, is already the better one. Time
+interpolation over the four-symbol pilot cycle cannot follow 1.6 kHz at
+these sizes (a pilot column is refreshed every 435 microseconds at N = 1024,
+against a Doppler period of 625), and against it alone the iterations gain
+4.1 dB at N = 512 in floating point. Under fading the receiver is 2 to 16 dB
+below the floating-point receiver in absolute terms, because the frequency
+tracking loop turns the phase changes of the fading into NCO frequency
+steps one symbol late. The diagnostic run mer_gain_diag_512_it0_ti0_track0,
+which is mer_gain_ci_512_it0_ti0 with TRACK.GAIN written to 0, gives
+14.75 dB against 14.67 dB for the floating-point receiver
+(``make mer ONLY=mer_gain_diag_``). Frames 8 and 22 of the runs at N = 1024
+were lost to false alarms and frame 13 of the runs at N = 256 to a failed
+header, so those runs average over the frames measured in all four.
+
+``make mer`` took 16 minutes with two runs at a time on a shared 8-core
+machine. ``make mer-ci`` took about 4 minutes.
+
+.. list-table:: Floating-point receiver without iterations, N = 256, 25 dB, e2e channels
    :header-rows: 1
 
    * - case
