@@ -107,7 +107,6 @@ module lgn_ram_sp #(
 
     logic [MacroAddrW-1:0] macro_addr;
     logic [      RowW-1:0] row;
-    logic [      RowW-1:0] row_q;
     logic [      PadW-1:0] din;
     logic [      PadW-1:0] bm;
     logic [      PadW-1:0] dout       [Rows];
@@ -122,13 +121,6 @@ module lgn_ram_sp #(
     end else begin : g_row_addr
       assign macro_addr = addr[MacroAddrW-1:0];
       assign row = RowW'(addr[AddrW-1:MacroAddrW]);
-    end
-
-    // remember which row drives rdata until the next read
-    always_ff @(posedge clk) begin
-      if (ce && !we) begin
-        row_q <= row;
-      end
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
@@ -149,7 +141,28 @@ module lgn_ram_sp #(
       end
     end
 
-    assign rdata = dout[row_q][WIDTH-1:0];
+    if (Rows == 1) begin : g_one_row_read
+      assign rdata = dout[0][WIDTH-1:0];
+    end else begin : g_row_read
+      logic [RowW-1:0] row_q;
+
+      // remember which row drives rdata until the next read
+      always_ff @(posedge clk) begin
+        if (ce && !we) begin
+          row_q <= row;
+        end
+      end
+
+      // a row number past the last row reads row 0, so no read leaves the array
+      always_comb begin
+        rdata = dout[0][WIDTH-1:0];
+        for (int r = 1; r < Rows; r++) begin
+          if (row_q == RowW'(r)) begin
+            rdata = dout[r][WIDTH-1:0];
+          end
+        end
+      end
+    end
 
   end
 

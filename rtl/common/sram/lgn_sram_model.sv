@@ -21,9 +21,7 @@ module lgn_sram_model #(
 
   // functional port only, the bist port is never enabled in this design
   always_ff @(posedge clk) begin
-    if ($isunknown(men) || (men && $isunknown({wen, ren, addr}))) begin
-      dout <= 'x;
-    end else if (men && !bist_en) begin
+    if (men && !bist_en) begin
       if (wen) begin
         cells[addr] <= merged;
       end
@@ -33,6 +31,13 @@ module lgn_sram_model #(
         dout <= cells[addr];
       end
     end
+`ifndef SYNTHESIS
+    // unknown controls corrupt the read port in simulation only, because
+    // synthesis takes the library cell and would pass a written x on to the reader
+    if ($isunknown(men) || (men && $isunknown({wen, ren, addr}))) begin
+      dout <= 'x;
+    end
+`endif
   end
 
 `ifndef SYNTHESIS
