@@ -96,7 +96,7 @@ NA is the antenna count of the build (1 or 2).
    * - ``pready``, ``pslverr``
      - out
      - 1 each
-     - APB4 ready (no wait states outside reset) and error
+     - APB4 ready (one wait state) and error
    * - ``irq``
      - out
      - 1
@@ -259,11 +259,20 @@ Registers
 ---------
 
 The APB4 port follows the AMBA APB4 protocol. A transfer is a setup clock
-(``psel`` high, ``penable`` low) followed by an access clock (``psel`` and
-``penable`` high), in which ``pready`` is high and the transfer completes.
+(``psel`` high, ``penable`` low) followed by two access clocks (``psel`` and
+``penable`` high). The transfer acts in the first access clock. A write
+changes its register at the end of that clock, and a read takes its value in
+that clock, which is also when a read of EVENT removes its entry. ``pready``
+is low in the first access clock and high in the second, in which the
+transfer completes with ``prdata`` and ``pslverr``. Every transfer therefore has exactly one wait state, and
+``pready``, ``prdata``, ``pslverr`` and ``irq`` come from flip-flops.
+``prdata`` is 0 except in the clock that completes a read.
+
 While the block is in hardware reset ``pready`` is low, so no transfer
-completes until the reset ends. The register map has 32-bit registers at
-word addresses.
+completes until the reset ends. A transfer that is still in its access phase
+when the reset ends is taken as if the first clock after the reset were its
+setup clock, so it completes in the third clock after the reset. The register
+map has 32-bit registers at word addresses.
 
 * A write changes only the bytes whose ``pstrb`` bit is set.
 * An access to an address that holds no register completes with
@@ -462,7 +471,8 @@ Concurrent requests
    * - an event overflows the log while a write clears
        EVENT_STATUS.OVERFLOW
      - OVERFLOW stays set
-   * - a counter increments while CONTROL.CNT_CLEAR is written
+   * - a counter increments in the clock in which a write of
+       CONTROL.CNT_CLEAR completes
      - the counter reads 1
    * - an event is logged into a full log while EVENT is read
      - the read entry is removed, the new one is kept, nothing is dropped

@@ -91,41 +91,80 @@ module lgn_regs
   localparam logic [31:0] LockRunMask = 32'h0000_00FF;
   localparam logic [31:0] LockPowerMask = 32'h0FFF_00FF;
 
-  logic access;
-  logic write;
-  logic read;
+  // APB request, captured in its first clock and decoded in the next
+  logic idle;
+  logic start;
+  logic decode;
+  logic req_write;
   logic [WordW-1:0] word;
+  logic [31:0] req_wdata;
+  logic [APB_DATA_W/8-1:0] req_strb;
+  logic req_read;
+  logic req_writes;
   logic mapped;
   logic [31:0] read_data;
   logic [31:0] byte_mask;
 
-  assign access = psel && penable;
-  assign write  = access && pwrite;
-  assign read   = access && !pwrite;
   // registers are whole words, so the byte offset is ignored
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] byte_offset;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign byte_offset = paddr[1:0];
-  assign word = paddr[APB_ADDR_W-1:2];
-  // no transfer completes while the registers are in reset
-  assign pready = rst_n;
-  assign pslverr = access && !mapped;
-  assign prdata = (read && mapped) ? read_data : '0;
 
+  // A transfer starts in the first clock of psel outside a transfer, which is
+  // its setup clock, or the first clock after reset for an access held across
+  // the reset. It acts in the next clock and pready follows, so each transfer
+  // has one wait state.
+  assign idle = !decode && !pready;
+  assign start = psel && idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode <= 1'b0;
+    end else begin
+      decode <= start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      req_write <= pwrite;
+      word      <= paddr[APB_ADDR_W-1:2];
+      req_wdata <= pwdata;
+      req_strb  <= pstrb;
+    end
+  end
+
+  assign req_read   = decode && !req_write;
+  assign req_writes = decode && req_write;
+
+  // response, from flip-flops only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready  <= 1'b0;
+      pslverr <= 1'b0;
+      prdata  <= '0;
+    end else begin
+      pready  <= decode;
+      pslverr <= decode && !mapped;
+      prdata  <= (req_read && mapped) ? read_data : '0;
+    end
+  end
+
+  // write data and strobes
   always_comb begin
     for (int b = 0; b < APB_DATA_W / 8; b++) begin
-      byte_mask[8*b+:8] = {8{pstrb[b]}};
+      byte_mask[8*b+:8] = {8{req_strb[b]}};
     end
   end
 
   function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] mask);
-    return (old_value & ~(byte_mask & mask)) | (pwdata & byte_mask & mask);
+    return (old_value & ~(byte_mask & mask)) | (req_wdata & byte_mask & mask);
   endfunction
 
   function automatic logic written(logic [WordW-1:0] address);
-    return write && mapped && (word == address);
+    return req_writes && (word == address);
   endfunction
 
   // configuration words
@@ -157,7 +196,7 @@ module lgn_regs
       lock_power_word <= LockPowerReset;
       irq_enable      <= '0;
     end else begin
-      if (written(AddrControl) && pstrb[0]) enable <= pwdata[0];
+      if (written(AddrControl) && req_strb[0]) enable <= req_wdata[0];
       if (written(AddrFrame)) frame_word <= merge(frame_word, FrameMask);
       if (written(AddrCfoInit)) cfo_init_word <= merge(cfo_init_word, '1);
       if (written(AddrTrack)) track_word <= merge(track_word, TrackMask);
@@ -211,8 +250,8 @@ module lgn_regs
       clear_req     <= 1'b0;
       counter_clear <= 1'b0;
     end else begin
-      clear_req     <= written(AddrControl) && pstrb[0] && pwdata[1];
-      counter_clear <= written(AddrControl) && pstrb[0] && pwdata[2];
+      clear_req     <= written(AddrControl) && req_strb[0] && req_wdata[1];
+      counter_clear <= written(AddrControl) && req_strb[0] && req_wdata[2];
     end
   end
 
@@ -272,7 +311,7 @@ module lgn_regs
 
   assign log_full  = (log_count == LogCountW'(LogDepth));
   assign log_empty = (log_count == '0);
-  assign log_pop   = read && (word == AddrEvent) && !log_empty;
+  assign log_pop   = req_read && (word == AddrEvent) && !log_empty;
 
   // A push into a full log without a pop drops the oldest entry.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -325,7 +364,7 @@ module lgn_regs
     end
     irq_clear = '0;
     if (written(AddrIrqStatus)) begin
-      irq_clear = NumEvents'(pwdata & byte_mask);
+      irq_clear = NumEvents'(req_wdata & byte_mask);
     end
   end
 
@@ -338,7 +377,7 @@ module lgn_regs
       irq_status <= (irq_status & ~irq_clear) | irq_set;
       if (overflow_set) begin
         log_overflow <= 1'b1;
-      end else if (written(AddrEventStatus) && pstrb[1] && pwdata[8]) begin
+      end else if (written(AddrEventStatus) && req_strb[1] && req_wdata[8]) begin
         log_overflow <= 1'b0;
       end
       irq <= |(irq_status & irq_enable);
@@ -402,18 +441,30 @@ module lgn_regs
       end
       AddrHdrFrame:  read_data = 32'(hdr_q.frame_count);
       default: begin
-        if (word >= AddrHdrInfo && word < AddrHdrInfo + WordW'(InfoWords)) begin
-          read_data = 32'(hdr_q.info >> (32 * (word - AddrHdrInfo)));
-        end else if (word >= AddrCounter && word < AddrCounter + WordW'(NUM_COUNTERS)) begin
-          read_data = counter[word-AddrCounter];
-        end else begin
-          mapped = 1'b0;
+        mapped = 1'b0;
+        for (int i = 0; i < InfoWords; i++) begin
+          if (word == AddrHdrInfo + WordW'(i)) begin
+            mapped    = 1'b1;
+            read_data = 32'(hdr_q.info >> (32 * i));
+          end
+        end
+        for (int i = 0; i < NUM_COUNTERS; i++) begin
+          if (word == AddrCounter + WordW'(i)) begin
+            mapped    = 1'b1;
+            read_data = counter[i];
+          end
         end
       end
     endcase
   end
 
 `ifndef SYNTHESIS
+  setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> psel && penable && $stable(paddr));
+  access_held :
+  assert property (@(posedge clk) disable iff (!rst_n) decode |-> psel && penable);
+  ready_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
   log_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) log_count <= LogCountW'(LogDepth));
   no_pop_when_empty :

@@ -74,7 +74,8 @@ module tb_regs;
     if (clear_req) clear_pulses++;
   end
 
-  // apb master, one access phase per transfer, with an optional event in the access phase
+  // apb master with an optional event in the first clock of the access phase, the clock in
+  // which the transfer acts; pready must follow after exactly one wait state
   task automatic apb(input bit is_write, input logic [11:0] address, input logic [31:0] data,
                      input logic [3:0] strobe, output logic [31:0] rdata, output logic error,
                      input bit with_event = 1'b0, input event_t entry = '0);
@@ -94,14 +95,18 @@ module tb_regs;
       event_entry = entry;
     end
     @(negedge clk);
-    if (!pready) fail("pready low in the access phase");
+    if (pready) fail("pready high in the first clock of the access phase");
+    @(posedge clk);
+    #1;
+    event_valid = 1'b0;
+    @(negedge clk);
+    if (!pready) fail("pready low after one wait state");
     rdata = prdata;
     error = pslverr;
     @(posedge clk);
     #1;
-    psel        = 1'b0;
-    penable     = 1'b0;
-    event_valid = 1'b0;
+    psel    = 1'b0;
+    penable = 1'b0;
   endtask
 
   task automatic write(input logic [11:0] address, input logic [31:0] data,
@@ -280,7 +285,8 @@ module tb_regs;
     #1;
     cnt_inc = '0;
     expect_read(LGN_REG_COUNTER_SKEW, 32'hFFFF_FFFF, "saturated counter");
-    // a clear and an increment in the same clock leave one count
+    // a clear and an increment in the same clock leave one count, the clear following the
+    // clock in which the write acts
     #1;
     psel    = 1'b1;
     penable = 1'b0;
@@ -293,11 +299,11 @@ module tb_regs;
     penable = 1'b1;
     @(posedge clk);
     #1;
-    psel    = 1'b0;
-    penable = 1'b0;
     cnt_inc = NUM_COUNTERS'(1) << CNT_HDR_OK;
     @(posedge clk);
     #1;
+    psel    = 1'b0;
+    penable = 1'b0;
     cnt_inc = '0;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       expect_read(LGN_REG_COUNTER_DETECT + 12'(4 * i), (i == CNT_HDR_OK) ? 1 : 0,
@@ -437,6 +443,38 @@ module tb_regs;
     status = '0;
   endtask
 
+  // an access held in its access phase across the end of a reset completes as if its setup
+  // clock were the first clock after the reset
+  task automatic check_held_access();
+    int unsigned clocks;
+    @(negedge clk);
+    rst_n   = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = LGN_REG_IRQ_ENABLE;
+    pwdata  = 32'h9;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    if (pready) fail("pready high in reset");
+    rst_n  = 1'b1;
+    clocks = 0;
+    while (!pready && clocks < 10) begin
+      @(negedge clk);
+      clocks++;
+    end
+    if (clocks != 2) fail($sformatf("held access completed %0d clocks after the reset", clocks));
+    if (pslverr) fail("held access answered with an error");
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    expect_read(LGN_REG_IRQ_ENABLE, 32'h9, "write held across the reset");
+    write(LGN_REG_IRQ_ENABLE, 32'h0);
+  endtask
+
   initial begin
     logic [31:0] data;
     logic [31:0] first_time;
@@ -499,6 +537,7 @@ module tb_regs;
       expect_read(LGN_REG_TABLE_ADDR[i], LGN_REG_TABLE_RESET[i],
                   "reset value after mid-traffic reset");
     end
+    check_held_access();
 
     if (errors != 0) begin
       $display("FAIL regs %0d errors", errors);
