@@ -22,11 +22,7 @@ module lgn_build #(
   input  logic [lgn_pkg::APB_DATA_W-1:0]                  pwdata,
   input  logic [lgn_pkg::APB_DATA_W/8-1:0]                pstrb,
   input  logic [2:0]                                      pprot,
-  // pready follows the synchronized reset, so no transfer completes in reset
-  // and the first clock after it accepts one
-  // verilator lint_off SYNCASYNCNET
   output logic                                            pready,
-  // verilator lint_on SYNCASYNCNET
   output logic [lgn_pkg::APB_DATA_W-1:0]                  prdata,
   output logic                                            pslverr,
   output logic                                            irq
