@@ -40,9 +40,14 @@ module lgn_fft_input
   localparam int unsigned MantW = 16;
   localparam int unsigned QW = 4;
   localparam int unsigned ShiftW = 5;
+  localparam int unsigned Latency = 5;
   localparam int unsigned ProdW = DATA_W + MantW + 1;
+  localparam int unsigned LowW = MantW / 2;
+  localparam int unsigned PartW = DATA_W + LowW + 1;
 
   typedef logic signed [ProdW-1:0] prod_t;
+  typedef logic signed [ProdW:0] aligned_t;
+  typedef logic signed [PartW-1:0] part_t;
 
   logic busy;
   fft_job_t current;
@@ -60,13 +65,19 @@ module lgn_fft_input
   cplx_t raw_data;
   logic [MantW-1:0] raw_mantissa;
   logic [ShiftW-1:0] raw_shift;
-  logic raw_mark;
+  part_t high_re;
+  part_t low_re;
+  part_t high_im;
+  part_t low_im;
+  logic [ShiftW-1:0] part_shift;
   prod_t prod_re;
   prod_t prod_im;
   logic [ShiftW-1:0] prod_shift;
-  logic prod_mark;
+  aligned_t aligned_re;
+  aligned_t aligned_im;
   logic [1:0] part_sat;
   cplx_t scaled;
+  logic [Latency-1:0] mark_pipe;
 
   // the beat's sample index is not needed, the burst count gives the position
   logic unused_sidx;
@@ -147,24 +158,21 @@ module lgn_fft_input
       .mantissa(tag_mantissa)
   );
 
-  // gain compensation over three registers
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      raw_data     <= take ? in.sample : '0;
-      raw_mantissa <= take ? tag_mantissa : '0;
-      raw_shift    <= ShiftW'(InW) + ShiftW'(tag_shift) - ShiftW'(first ? tag_shift : ref_shift);
-      prod_re      <= raw_data.re * $signed({1'b0, raw_mantissa});
-      prod_im      <= raw_data.im * $signed({1'b0, raw_mantissa});
-      prod_shift   <= raw_shift;
-      out_data     <= scaled;
-      out_sat      <= part_sat[0] || part_sat[1];
+  // The product is rounded at bit shift - 1 and shifted right by shift. The
+  // shift is taken in one register and the rounding in the next, from
+  // floor((v + 2^(s-1)) / 2^s) = floor((floor(v / 2^(s-1)) + 1) / 2), and a
+  // shift of 0 is aligned one bit up so that the same rounding step keeps it.
+  function automatic aligned_t align(prod_t value, logic [ShiftW-1:0] shift);
+    if (shift == '0) begin
+      return aligned_t'(value) <<< 1;
     end
-  end
+    return aligned_t'(value) >>> (shift - ShiftW'(1));
+  endfunction
 
-  function automatic logic [DATA_W:0] fit(prod_t value, logic [ShiftW-1:0] shift);
+  function automatic logic [DATA_W:0] fit(aligned_t value);
     prod_t rounded;
     logic  over;
-    rounded = (shift == '0) ? value : (value + (prod_t'(1) <<< (shift - ShiftW'(1)))) >>> shift;
+    rounded = prod_t'((value + aligned_t'(1)) >>> 1);
     over = (rounded > prod_t'(2 ** (DATA_W - 1) - 1)) || (rounded < -prod_t'(2 ** (DATA_W - 1)));
     if (over) begin
       return {1'b1, rounded[ProdW-1], {(DATA_W - 1) {!rounded[ProdW-1]}}};
@@ -172,24 +180,41 @@ module lgn_fft_input
     return {1'b0, rounded[DATA_W-1:0]};
   endfunction
 
-  assign {part_sat[0], scaled.re} = fit(prod_re, prod_shift);
-  assign {part_sat[1], scaled.im} = fit(prod_im, prod_shift);
+  // gain compensation: half products, whole products, shift, rounding
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      raw_data     <= take ? in.sample : '0;
+      raw_mantissa <= take ? tag_mantissa : '0;
+      raw_shift    <= ShiftW'(InW) + ShiftW'(tag_shift) - ShiftW'(first ? tag_shift : ref_shift);
+      high_re      <= raw_data.re * $signed({1'b0, raw_mantissa[MantW-1:LowW]});
+      low_re       <= raw_data.re * $signed({1'b0, raw_mantissa[LowW-1:0]});
+      high_im      <= raw_data.im * $signed({1'b0, raw_mantissa[MantW-1:LowW]});
+      low_im       <= raw_data.im * $signed({1'b0, raw_mantissa[LowW-1:0]});
+      part_shift   <= raw_shift;
+      prod_re      <= (prod_t'(high_re) <<< LowW) + prod_t'(low_re);
+      prod_im      <= (prod_t'(high_im) <<< LowW) + prod_t'(low_im);
+      prod_shift   <= part_shift;
+      aligned_re   <= align(prod_re, prod_shift);
+      aligned_im   <= align(prod_im, prod_shift);
+      out_data     <= scaled;
+      out_sat      <= part_sat[0] || part_sat[1];
+    end
+  end
+
+  assign {part_sat[0], scaled.re} = fit(aligned_re);
+  assign {part_sat[1], scaled.im} = fit(aligned_im);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      raw_mark  <= 1'b0;
-      prod_mark <= 1'b0;
-      out_mark  <= 1'b0;
+      mark_pipe <= '0;
     end else if (clear) begin
-      raw_mark  <= 1'b0;
-      prod_mark <= 1'b0;
-      out_mark  <= 1'b0;
+      mark_pipe <= '0;
     end else if (advance) begin
-      raw_mark  <= block_start;
-      prod_mark <= raw_mark;
-      out_mark  <= prod_mark;
+      mark_pipe <= {mark_pipe[Latency-2:0], block_start};
     end
   end
+
+  assign out_mark = mark_pipe[Latency-1];
 
 `ifndef SYNTHESIS
   // the reset only disables the assertions here, it is not sampled as data

@@ -22,12 +22,19 @@ module lgn_fft_rotator
   localparam int unsigned TwFrac = 14;
   localparam int unsigned ProdW = 2 * DATA_W;
   localparam int unsigned AccW = ProdW + 1;
-  localparam int unsigned Latency = 3;
+  localparam int unsigned LowW = DATA_W / 2;
+  localparam int unsigned Latency = 4;
   localparam int unsigned LoneShift = LOG2_N_MAX - LOG2_DELAY - 1;
   localparam int unsigned PairShift = (LOG2_N_MAX >= LOG2_DELAY + 2) ? LOG2_N_MAX - LOG2_DELAY - 2 : 0;
 
   typedef logic signed [ProdW-1:0] prod_t;
   typedef logic signed [AccW-1:0] acc_t;
+
+  // one product in two halves of the twiddle, the signed upper and the unsigned lower
+  typedef struct packed {
+    logic signed [DATA_W+LowW-1:0] high;
+    logic signed [DATA_W+LowW:0]   low;
+  } split_t;
 
   logic [PosW-1:0] count;
   logic [PosW-1:0] position;
@@ -44,6 +51,11 @@ module lgn_fft_rotator
 
   cplx_t held_data;
   cplx_t held_twiddle;
+  split_t part_rr;
+  split_t part_ii;
+  split_t part_ri;
+  split_t part_ir;
+  logic split_sat;
   prod_t prod_rr;
   prod_t prod_ii;
   prod_t prod_ri;
@@ -101,17 +113,34 @@ module lgn_fft_rotator
       .twiddle(twiddle)
   );
 
-  // table read, products, then sum with rounding and saturation
+  function automatic split_t split_product(logic signed [DATA_W-1:0] data,
+                                           logic signed [DATA_W-1:0] factor);
+    split_t result;
+    result.high = data * $signed(factor[DATA_W-1:LowW]);
+    result.low  = data * $signed({1'b0, factor[LowW-1:0]});
+    return result;
+  endfunction
+
+  function automatic prod_t join_product(split_t value);
+    return (prod_t'(value.high) <<< LowW) + prod_t'(value.low);
+  endfunction
+
+  // table read, half products, whole products, then sum with rounding and saturation
   always_ff @(posedge clk) begin
     if (advance) begin
       held_data    <= in_data;
       held_twiddle <= twiddle;
       held_sat     <= in_sat;
-      prod_rr      <= held_data.re * held_twiddle.re;
-      prod_ii      <= held_data.im * held_twiddle.im;
-      prod_ri      <= held_data.re * held_twiddle.im;
-      prod_ir      <= held_data.im * held_twiddle.re;
-      prod_sat     <= held_sat;
+      part_rr      <= split_product(held_data.re, held_twiddle.re);
+      part_ii      <= split_product(held_data.im, held_twiddle.im);
+      part_ri      <= split_product(held_data.re, held_twiddle.im);
+      part_ir      <= split_product(held_data.im, held_twiddle.re);
+      split_sat    <= held_sat;
+      prod_rr      <= join_product(part_rr);
+      prod_ii      <= join_product(part_ii);
+      prod_ri      <= join_product(part_ri);
+      prod_ir      <= join_product(part_ir);
+      prod_sat     <= split_sat;
       out_data     <= rotated;
       out_sat      <= prod_sat || part_sat[0] || part_sat[1];
     end

@@ -50,9 +50,18 @@ module lgn_fft_stage
   cplx_t feed_data;
   logic feed_sat;
 
-  // stage role for this frame size
-  assign active = LOG2N_W'(LOG2_DELAY) < log2n;
-  assign lone = log2n[0] && (LOG2N_W'(LOG2_DELAY + 1) == log2n);
+  // Stage role for this frame size, registered. The size only changes while
+  // the pipeline is empty, several clocks before a new block reaches a stage.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+      lone   <= 1'b0;
+    end else begin
+      active <= LOG2N_W'(LOG2_DELAY) < log2n;
+      lone   <= log2n[0] && (LOG2N_W'(LOG2_DELAY + 1) == log2n);
+    end
+  end
+
   assign scaled = (LOG2_DELAY % 2 == 1) || lone;
 
   assign position = in_mark ? '0 : count;
@@ -82,11 +91,12 @@ module lgn_fft_stage
   assign b_re = rotate ? wide_t'(in_data.im) : wide_t'(in_data.re);
   assign b_im = rotate ? -wide_t'(in_data.re) : wide_t'(in_data.im);
 
+  // the rounding one of a halving part enters its adder as the carry in
   function automatic logic [DATA_W:0] fit(wide_t value, logic halve);
     wide_t shifted;
     logic over;
     logic signed [DATA_W-1:0] result;
-    shifted = halve ? (value + wide_t'(1)) >>> 1 : value;
+    shifted = halve ? value >>> 1 : value;
     over = (shifted > wide_t'(2 ** (DATA_W - 1) - 1)) || (shifted < -wide_t'(2 ** (DATA_W - 1)));
     if (over) begin
       result = shifted[SumW-1] ? {1'b1, {(DATA_W - 1) {1'b0}}} : {1'b0, {(DATA_W - 1) {1'b1}}};
@@ -96,10 +106,10 @@ module lgn_fft_stage
     return {over, result};
   endfunction
 
-  assign {part_sat[0], sum.re} = fit(a_re + b_re, scaled);
-  assign {part_sat[1], sum.im} = fit(a_im + b_im, scaled);
-  assign {part_sat[2], diff.re} = fit(a_re - b_re, scaled);
-  assign {part_sat[3], diff.im} = fit(a_im - b_im, scaled);
+  assign {part_sat[0], sum.re} = fit(a_re + b_re + wide_t'(scaled), scaled);
+  assign {part_sat[1], sum.im} = fit(a_im + b_im + wide_t'(scaled), scaled);
+  assign {part_sat[2], diff.re} = fit(a_re - b_re + wide_t'(scaled), scaled);
+  assign {part_sat[3], diff.im} = fit(a_im - b_im + wide_t'(scaled), scaled);
   assign sum_sat = stored_sat || in_sat || part_sat[0] || part_sat[1];
   assign diff_sat = stored_sat || in_sat || part_sat[2] || part_sat[3];
 

@@ -607,7 +607,7 @@ module tb_fft #(
     send_q.push_back(j);
     run_until_idle();
     measured_latency = int'(latency_out - latency_in);
-    expected_latency = N_MAX + 3 + LOG2_N_MAX + 3 * ((LOG2_N_MAX - 1) / 2);
+    expected_latency = N_MAX + 5 + LOG2_N_MAX + 4 * ((LOG2_N_MAX - 1) / 2);
     $display("latency N=%0d %0d clocks from first input beat to first output beat", N_MAX,
              measured_latency);
     if (measured_latency != expected_latency)
