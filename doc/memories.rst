@@ -2,9 +2,10 @@ Memories
 ========
 
 Every memory of the block is an instance of the single-port RAM wrapper
-``lgn_ram_sp``. Arrays of at most 4,096 bits are built from flops inside the
-wrapper, and larger arrays are tiled from the single-port SRAM macros of the
-IHP SG13G2 PDK. Both forms behave the same at the wrapper's ports, and the
+``lgn_ram_sp``. Arrays of fewer than 4,096 bits are built from flops inside
+the wrapper, and arrays of 4,096 bits or more are tiled from the single-port
+SRAM macros of the IHP SG13G2 PDK. The smallest macro (64 x 64) holds 4,096
+bits in about a quarter of the area of as many flops. Both forms behave the same at the wrapper's ports, and the
 simulation runs the macro models, so every test exercises the tiling.
 
 Ports
@@ -71,7 +72,8 @@ ceil(WIDTH / bits) x ceil(WORDS / words) macros, and among equal areas the one
 with fewer macros. The word is padded to whole macros and the unused bits are
 never written. The high address bits select a row of macros, only that row is
 enabled, and a register of the selected row, updated on every read, chooses
-the row whose output drives ``rdata``.
+the row whose output drives ``rdata``. A row number with no row behind it,
+which only an address past WORDS can give, selects row 0.
 
 .. list-table:: Tiling of the sizes in use
    :header-rows: 1
@@ -94,6 +96,12 @@ the row whose output drives ``rdata``.
    * - FFT delay line
      - 512 x 32
      - one 512 x 32
+   * - pilot memory bank (N_MAX = 256)
+     - 64 x 64
+     - one 64 x 64
+   * - preamble seed memory (N_MAX = 256)
+     - 128 x 32
+     - one 256 x 32
 
 Each macro has its functional port in use. Its BIST port is tied off with
 ``A_BIST_EN`` low, and ``A_DLY`` is tied high, which the datasheet
@@ -108,9 +116,9 @@ Verification
 ------------
 
 The RAM testbench drives random reads and writes with random bit masks into
-nine sizes at once (64 x 32 and 100 x 40 as flops, 2,048 x 120, 4,096 x 64,
-1,024 x 64, 512 x 64, 512 x 32, 128 x 40 and 1,536 x 96 as macros, the last
-two with a macro deeper than the array and with three rows), and compares
+ten sizes at once (64 x 32 and 100 x 40 as flops, 64 x 64, 2,048 x 120,
+4,096 x 64, 1,024 x 64, 512 x 64, 512 x 32, 128 x 40 and 1,536 x 96 as
+macros, the last two with a macro deeper than the array and with three rows), and compares
 every read with a plain array model, bit by bit for the bits written so far,
 over 20,000 clocks per size. Addresses near both ends of the array are drawn
 more often, so the row boundaries are crossed.

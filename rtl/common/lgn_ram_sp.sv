@@ -12,7 +12,8 @@ module lgn_ram_sp #(
 );
 
   localparam int unsigned AddrW = $clog2(WORDS);
-  localparam int unsigned FlopBitsMax = 4096;
+  // the smallest macro holds 4,096 bits in a quarter of the area of as many flops
+  localparam int unsigned MacroBitsMin = 4096;
   localparam int unsigned NumMacros = 10;
 
   // macro candidates, area in square microns from the datasheets
@@ -74,7 +75,7 @@ module lgn_ram_sp #(
     return best;
   endfunction
 
-  if (WORDS * WIDTH <= FlopBitsMax) begin : g_flops
+  if (WORDS * WIDTH < MacroBitsMin) begin : g_flops
 
     logic [WIDTH-1:0] cells[WORDS];
 

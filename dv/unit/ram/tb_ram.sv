@@ -1,6 +1,6 @@
 module tb_ram;
 
-  localparam int unsigned NumRams = 9;
+  localparam int unsigned NumRams = 10;
   localparam int unsigned WatchdogCycles = 200000;
 
   logic clk = 0;
@@ -91,6 +91,16 @@ module tb_ram;
       .start,
       .done  (done[8]),
       .errors(errors[8])
+  );
+
+  ram_checker #(
+      .WORDS(64),
+      .WIDTH(64)
+  ) u_smallest_macro (
+      .clk,
+      .start,
+      .done  (done[9]),
+      .errors(errors[9])
   );
 
   initial begin
