@@ -29,6 +29,8 @@ module lgn_fft_stage
   logic armed;
   logic active;
   logic lone;
+  logic role_active;
+  logic role_lone;
   logic rotate;
   logic scaled;
   logic second_half;
@@ -50,23 +52,27 @@ module lgn_fft_stage
   cplx_t feed_data;
   logic feed_sat;
 
-  // Stage role for this frame size, registered. The size only changes while
-  // the pipeline is empty, several clocks before a new block reaches a stage.
+  // Stage role for this frame size, registered for the datapath. The size
+  // only changes while the pipeline is empty, several clocks before a new
+  // block reaches a stage.
+  assign active = LOG2N_W'(LOG2_DELAY) < log2n;
+  assign lone   = log2n[0] && (LOG2N_W'(LOG2_DELAY + 1) == log2n);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active <= 1'b0;
-      lone   <= 1'b0;
+      role_active <= 1'b0;
+      role_lone   <= 1'b0;
     end else begin
-      active <= LOG2N_W'(LOG2_DELAY) < log2n;
-      lone   <= log2n[0] && (LOG2N_W'(LOG2_DELAY + 1) == log2n);
+      role_active <= active;
+      role_lone   <= lone;
     end
   end
 
-  assign scaled = (LOG2_DELAY % 2 == 1) || lone;
+  assign scaled = (LOG2_DELAY % 2 == 1) || role_lone;
 
   assign position = in_mark ? '0 : count;
   assign second_half = position[LOG2_DELAY];
-  assign rotate = (LOG2_DELAY % 2 == 0) && !lone && position[LOG2_DELAY+1] && second_half;
+  assign rotate = (LOG2_DELAY % 2 == 0) && !role_lone && position[LOG2_DELAY+1] && second_half;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,7 +83,7 @@ module lgn_fft_stage
       armed <= 1'b0;
     end else if (advance) begin
       count <= position + PosW'(1);
-      if (in_mark && active) begin
+      if (in_mark && role_active) begin
         armed <= 1'b1;
       end else if (position == PosW'(Delay)) begin
         armed <= 1'b0;
@@ -115,7 +121,7 @@ module lgn_fft_stage
 
   // first half fills the line and empties the previous differences
   always_comb begin
-    if (!active) begin
+    if (!role_active) begin
       next_out  = in_data;
       next_sat  = in_sat;
       feed_data = in_data;
@@ -157,7 +163,7 @@ module lgn_fft_stage
     end else if (clear) begin
       out_mark <= 1'b0;
     end else if (advance) begin
-      out_mark <= active ? (armed && !in_mark && position == PosW'(Delay)) : in_mark;
+      out_mark <= role_active ? (armed && !in_mark && position == PosW'(Delay)) : in_mark;
     end
   end
 
@@ -165,7 +171,7 @@ module lgn_fft_stage
   // the reset only disables the assertions here, it is not sampled as data
   /* verilator lint_off SYNCASYNCNET */
   mark_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) advance && in_mark && active |-> !armed)
+  assert property (@(posedge clk) disable iff (!rst_n || clear) advance && in_mark && role_active |-> !armed)
   else $error("block marker arrived before the previous one left the stage");
   /* verilator lint_on SYNCASYNCNET */
 `endif
