@@ -266,17 +266,22 @@ module lgn_regs
     end
   end
 
-  // saturating counters, where an increment in the clock of a clear leaves 1
+  // Saturating counters, where an increment in the clock of a clear leaves 1.
+  // The increments are registered first, because the event strobes are
+  // decoded late in the clock by the units that raise them.
   logic [NUM_COUNTERS-1:0][31:0] counter;
+  logic [NUM_COUNTERS-1:0]       counted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      counted <= '0;
       counter <= '0;
     end else begin
+      counted <= cnt_inc;
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         if (counter_clear) begin
-          counter[i] <= 32'(cnt_inc[i]);
-        end else if (cnt_inc[i] && counter[i] != '1) begin
+          counter[i] <= 32'(counted[i]);
+        end else if (counted[i] && counter[i] != '1) begin
           counter[i] <= counter[i] + 1'b1;
         end
       end
