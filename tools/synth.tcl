@@ -124,4 +124,64 @@ dict for {unit entry} $worst {
   report_checks -as_given -path_count 1 -to $end_point >> $out_dir/unit_paths.rpt
 }
 
+# failing endpoints grouped by unit, start register and end register (bit
+# indices dropped), each with the largest fan-out on its worst path
+proc register_group {pin} {
+  regsub {\$_[A-Z0-9_]+_/[A-Z_]+$} $pin {} name
+  regsub {/[A-Z_]+$} $name {} name
+  regsub -all {\[[0-9]+\](?=$|\.|/)} $name {} name
+  regsub -all {\[[0-9]+\]} $name {[*]} name
+  return $name
+}
+
+set groups [dict create]
+set group_order {}
+set endpoint_file [open $out_dir/all_endpoints.rpt r]
+foreach line [split [read $endpoint_file] "\n"] {
+  if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line -> pin slack start]} {
+    continue
+  }
+  if {$slack >= 0} {
+    continue
+  }
+  if {![regexp {^u_rx\.(?:g_[a-z_0-9]+\[[0-9]+\]\.)?(u_[a-z_0-9]+)/} $pin -> unit]} {
+    set unit ports
+  }
+  set key [list $unit [register_group $start] [register_group $pin]]
+  if {![dict exists $groups $key]} {
+    dict set groups $key [list $pin $slack 0]
+    lappend group_order $key
+  }
+  lassign [dict get $groups $key] first_pin worst count
+  dict set groups $key [list $first_pin $worst [expr {$count + 1}]]
+}
+close $endpoint_file
+
+set summary [open $out_dir/failing_groups.rpt w]
+puts $summary [format "%9s %6s %7s %9s  %-20s %s" slack count fanout delay unit "start -> end"]
+foreach key $group_order {
+  lassign $key unit start end
+  lassign [dict get $groups $key] pin slack count
+  if {$unit eq "ports"} {
+    set end_point [get_ports -quiet $pin]
+  } else {
+    set end_point [get_pins -quiet $pin]
+  }
+  report_checks -as_given -path_count 1 -to $end_point > $out_dir/group_path.tmp
+  set path_file [open $out_dir/group_path.tmp r]
+  set fanout 0
+  set delay 0
+  foreach line [split [read $path_file] "\n"] {
+    if {[regexp {^\s+([0-9.]+)\s+[0-9.]+\s+[v^]\s+([0-9]+)\s} $line -> stage_delay stage_fanout]
+        && $stage_fanout > $fanout} {
+      set fanout $stage_fanout
+      set delay $stage_delay
+    }
+  }
+  close $path_file
+  puts $summary [format "%9s %6d %7d %9s  %-20s %s -> %s" $slack $count $fanout $delay $unit $start $end]
+}
+close $summary
+file delete $out_dir/group_path.tmp
+
 write_netlist $out_dir/lgn_build.v
