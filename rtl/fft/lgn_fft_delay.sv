@@ -9,8 +9,10 @@ module lgn_fft_delay #(
     output logic [WIDTH-1:0] dout
 );
 
-  localparam int unsigned FlopBitsMax = 4096;
-  localparam bit UseRam = (DEPTH >= 4) && (DEPTH * WIDTH > FlopBitsMax / 2);
+  // A line goes to the RAM wrapper only where the wrapper gives it macros,
+  // because a shift register needs no write decode or read multiplexer.
+  localparam int unsigned MacroBitsMin = 4096;
+  localparam bit UseRam = (DEPTH >= 4) && (DEPTH * WIDTH >= MacroBitsMin);
 
   if (!UseRam) begin : g_shift
 
