@@ -531,7 +531,8 @@ module tb_top;
         if (clear_seen) begin
           longint start_clock = clock_count;
           env.apb.read(TB_REG_ID, id, read_ok);
-          if (!read_ok || id != TB_ID_VALUE || clock_count - start_clock > 3)
+          // setup clock, two access clocks (one wait state) and the driver's own clock
+          if (!read_ok || id != TB_ID_VALUE || clock_count - start_clock > 4)
             fail($sformatf(
                  "ID read right after the clear: ok %0d value 0x%08h in %0d clocks",
                  read_ok,
