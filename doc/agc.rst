@@ -73,10 +73,21 @@ Ports
      - out
      - 1
      - the detector ignores taps while high
+   * - ``level_valid``
+     - out
+     - 1
+     - one-clock strobe with each new ``level``
+   * - ``level``
+     - out
+     - 8
+     - mean power of the last attack window in 0.25 dB below full scale,
+       0 to 255
 
-``gain_update`` and ``gain_code`` are combinational from ``freeze``,
-``step_enable`` and ``clear``, so an update is never presented in a clock
-where ``freeze`` is high. ``tag`` is valid in the clock of ``sample_valid``.
+Every output is driven from a flip-flop except ``tag``, which is valid in the
+clock of ``sample_valid``. The update is decided one clock before its strobe
+leaves, so ``freeze``, ``step_enable`` and ``clear`` act on the strobe of the
+following clock. ``level`` is the AGC's own attack-window measurement, which
+the lock supervisor compares against its power floor.
 Samples must be at least four clocks apart (an assertion checks it), and at
 most one per eight clocks is the normal rate.
 
@@ -202,19 +213,19 @@ order when both windows close together:
 Update
 ------
 
-An update is made in every clock where a result or the initial load is
-pending, ``step_enable`` is high, ``freeze`` and ``clear`` are low, and the
-previous update has reached the tag (see below). In that clock
-``gain_update`` is high and ``gain_code`` already shows the new code, which
-it keeps until the next update. The initial load takes precedence over a
-result and loads ``init_gain``. Every update discards the pending result, the
-open windows and the measurements still in the pipeline.
+An update is decided in every clock where a result or the initial load is
+pending, ``step_enable`` is high, ``freeze`` and ``clear`` are low, no strobe
+is being presented, and the previous update has reached the tag (see below).
+In the next clock, the update clock, ``gain_update`` is high and
+``gain_code`` shows the new code, which it keeps until the next update. The
+initial load takes precedence over a result and loads ``init_gain``. Every
+update discards the pending result, the open windows and the measurements
+still in the pipeline, in the clock of its decision and in the update clock.
 
 After reset the code and the tag are 0, and the initial load is pending, so
-the first update loads ``init_gain``. No update is made while the block is in
-reset, and none in the first clock after it, so the earliest update comes in
-the second clock after reset ends. The gain stage is taken to run at code 0
-until then.
+the first update loads ``init_gain``. The strobe is low in reset, and the
+earliest update clock is the second clock after reset ends. The gain stage is
+taken to run at code 0 until then.
 
 Tag and blanking
 ----------------
@@ -234,10 +245,21 @@ A sample is measured only when it carries the new code and lies outside the
 settle time, so the first max(``settle``, ``delay``) samples after an update
 are skipped and the windows restart on the next one.
 
+Level output
+------------
+
+Each attack window that closes outside an update gives one ``level_valid``
+strobe, in the clock after the one in which its result reaches the decision
+logic. ``level`` is -L of that window, limited to 0 to 255, so it reads 0 at
+or above full scale and 255 (63.75 dB below full scale) for a silent input.
+At the reset configuration a level arrives every 16 measured samples. No level
+is given for samples that are not measured (settle time, tag delay and
+clear).
+
 Clear
 -----
 
-While ``clear`` is high no update is made and no sample is measured. Clear
+While ``clear`` is high no update is decided and no sample is measured. Clear
 discards the pending result, the open windows and the measurement pipeline.
 The code, the tag tracking and the blanking continue through a clear because
 the gain stage outside the block is not cleared, and the loop keeps its code
@@ -252,11 +274,12 @@ Assertions
    * - name
      - property
    * - ``a_no_update_frozen``
-     - ``freeze`` high implies ``gain_update`` low
+     - ``freeze`` high implies ``gain_update`` low in the next clock
    * - ``a_update_enabled``
-     - ``gain_update`` implies ``step_enable`` high and ``clear`` low
+     - ``step_enable`` low or ``clear`` high implies ``gain_update`` low in
+       the next clock
    * - ``a_code_held``
-     - ``gain_code`` changes only in and after an update clock
+     - ``gain_code`` changes only in an update clock
    * - ``a_one_change_in_flight``
      - no update while the previous code has not reached the tag
    * - ``a_blank_after_update``
@@ -274,13 +297,14 @@ The unit testbench (``dv/unit/agc``) closes the loop through a model of the
 gain stage and the converter, which applies each code ``delay`` samples after
 its strobe to a complex Gaussian source and saturates to IN_W bits. A
 reference model written from this section runs beside the design and compares
-``gain_update``, ``gain_code``, ``blank`` and ``tag`` in every clock. The tag
+``gain_update``, ``gain_code``, ``blank``, ``tag``, ``level_valid`` and
+``level`` in every clock. The tag
 is also checked against the code the gain stage model really used. The
 directed phases are acquisition from -40 dBFS, a +20 dB and a -20 dB step
 (settled within 2 dB of the target), clipping (first step at least
 ``attack_step``, and a +40 dB step taken to within 3 dB in 272 samples, the
 shortest preamble), freeze held across a pending decision (no update, then the
-update in the clock freeze falls), single-clock ``step_enable`` pulses,
+update in the clock after freeze falls), single-clock ``step_enable`` pulses,
 blanking length and tag delay over settle 0 to 40 and delay 0 to 15, clear in
 mid-window, and reset in mid-traffic with no strobe during it and an update
 in the second clock after it. A random phase varies every field, the sample spacing, ``freeze``,

@@ -118,8 +118,8 @@ AGC frozen window
 The wrapper drives every input of one ``lgn_agc`` freely after a reset in the
 first clock. The only assumption is the unit's own, that samples are at
 least four clocks apart. Two properties are proved for every reachable state:
-no ``gain_update`` in a clock where ``freeze`` is high, and ``gain_code``
-unchanged between two consecutive clocks with ``freeze`` high. The window
+no ``gain_update`` in the clock after one where ``freeze`` is high, and
+``gain_code`` unchanged between two consecutive clocks with ``freeze`` high. The window
 lengths, steps and levels do not enter, so IN_W 10 and 16 cover the shipped
 builds.
 
@@ -195,7 +195,7 @@ the testbench.
      - statement
    * - ``a_no_update_frozen``
      - ``lgn_agc`` (in the unit)
-     - no ``gain_update`` while ``freeze`` is high
+     - no ``gain_update`` in the clock after ``freeze`` is high
    * - ``a_gain_held_frozen``
      - ``lgn_agc``
      - ``gain_code`` stable across consecutive frozen clocks

@@ -52,7 +52,7 @@ NA is the antenna count of the build (1 or 2).
    * - ``gain_update``
      - out
      - NA
-     - one-clock strobe in the clock a new ``gain_code`` is first shown
+     - one-clock strobe in the clock a new ``gain_code`` is first shown, both from flip-flops one clock after the AGC's decision
    * - ``m_axis_tvalid``
      - out
      - 1

@@ -19,6 +19,8 @@ module lgn_agc_formal
   logic gain_update;
   logic [GAIN_W-1:0] tag;
   logic blank;
+  logic level_valid;
+  logic [AGC_LEVEL_W-1:0] level;
 
   lgn_agc #(
       .CFG(Cfg)
@@ -34,7 +36,9 @@ module lgn_agc_formal
       .gain_code   (gain_code),
       .gain_update (gain_update),
       .tag         (tag),
-      .blank       (blank)
+      .blank       (blank),
+      .level_valid (level_valid),
+      .level       (level)
   );
 
   // reset in the first clock, free afterwards
@@ -66,7 +70,7 @@ module lgn_agc_formal
 
   always_comb begin
     if (rst_n) begin
-      a_no_update_frozen : assert (!(freeze && gain_update));
+      a_no_update_frozen : assert (!(frozen_before && gain_update));
       a_gain_held_frozen : assert (!(freeze && frozen_before) || gain_code == gain_before);
     end
   end

@@ -25,6 +25,7 @@ package lgn_pkg;
 
   // fixed datapath widths
   localparam int unsigned GAIN_W = 6;
+  localparam int unsigned AGC_LEVEL_W = 8;
   localparam int unsigned SIDX_W = 32;
   localparam int unsigned DATA_W = 16;
   localparam int unsigned EXP_W = 6;

@@ -15,7 +15,9 @@ module lgn_agc
     output logic [GAIN_W-1:0] gain_code,
     output logic gain_update,
     output logic [GAIN_W-1:0] tag,
-    output logic blank
+    output logic blank,
+    output logic level_valid,
+    output logic [AGC_LEVEL_W-1:0] level
 );
 
   localparam int unsigned InW = CFG.in_w;
@@ -30,6 +32,7 @@ module lgn_agc
   localparam int unsigned SettleW = $bits(cfg.settle);
   localparam int unsigned DelayW = $bits(cfg.delay);
   localparam logic [GAIN_W-1:0] MaxCode = '1;
+  localparam int signed MaxLevel = (1 << AGC_LEVEL_W) - 1;
 
   // dead band around the target in quarter decibels, wider above it because attack windows are short
   localparam int signed AttackMargin = 12;
@@ -43,7 +46,6 @@ module lgn_agc
   logic [GAIN_W-1:0] tag_next;
   logic [DelayW-1:0] delay_left;
   logic [SettleW-1:0] settle_left;
-  logic started;
   logic fire;
   logic [GAIN_W-1:0] fire_code;
   logic pending;
@@ -53,7 +55,7 @@ module lgn_agc
   logic flush;
 
   assign tag = (tag_pending && delay_left == '0) ? tag_next : tag_code;
-  assign flush = clear || fire;
+  assign flush = clear || fire || gain_update;
   assign measure = sample_valid && !flush && !(blank && settle_left != '0) &&
       !(tag_pending && delay_left != '0);
 
@@ -278,29 +280,23 @@ module lgn_agc
     end
   end
 
-  // no strobe leaves while the block is in reset, so the first update waits one clock
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      started <= 1'b0;
-    end else begin
-      started <= 1'b1;
-    end
-  end
-
-  // update
-  assign fire = started && (init_pending || pending) && step_enable && !freeze && !clear &&
-      !tag_pending;
+  // update, decided one clock ahead of the registered strobe
+  assign fire = (init_pending || pending) && step_enable && !freeze && !clear && !tag_pending &&
+      !gain_update;
   assign fire_code = init_pending ? cfg.init_gain : pending_code;
-  assign gain_update = fire;
-  assign gain_code = fire ? fire_code : code;
+  assign gain_code = code;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       code <= '0;
       init_pending <= 1'b1;
-    end else if (fire) begin
-      code <= fire_code;
-      init_pending <= 1'b0;
+      gain_update <= 1'b0;
+    end else begin
+      gain_update <= fire;
+      if (fire) begin
+        code <= fire_code;
+        init_pending <= 1'b0;
+      end
     end
   end
 
@@ -313,8 +309,8 @@ module lgn_agc
       delay_left <= '0;
       blank <= 1'b0;
       settle_left <= '0;
-    end else if (fire) begin
-      tag_next <= fire_code;
+    end else if (gain_update) begin
+      tag_next <= code;
       tag_pending <= 1'b1;
       delay_left <= cfg.delay;
       blank <= (cfg.settle != '0);
@@ -338,6 +334,31 @@ module lgn_agc
     end
   end
 
+  // attack window level for the lock supervisor
+  logic signed [LevelW-1:0] level_below;
+
+  assign level_below = -attack_level;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_valid <= 1'b0;
+    end else begin
+      level_valid <= attack_valid && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (attack_valid) begin
+      if (level_below < 0) begin
+        level <= '0;
+      end else if (level_below > LevelW'(MaxLevel)) begin
+        level <= '1;
+      end else begin
+        level <= AGC_LEVEL_W'(level_below);
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   logic [3:0] since_sample;
 
@@ -352,19 +373,15 @@ module lgn_agc
   end
 
   a_no_update_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) freeze |-> !gain_update)
-  else $error("gain update while frozen");
+  assert property (@(posedge clk) disable iff (!rst_n) freeze |=> !gain_update)
+  else $error("gain update after a frozen clock");
 
   a_update_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) gain_update |-> step_enable && !clear)
+  assert property (@(posedge clk) disable iff (!rst_n) !step_enable || clear |=> !gain_update)
   else $error("gain update without step enable");
 
   a_code_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !gain_update && !$past(
-      gain_update
-  ) |-> $stable(
-      gain_code
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) !gain_update |-> $stable(gain_code))
   else $error("gain code moved without an update");
 
   a_one_change_in_flight :

@@ -109,12 +109,17 @@ module lgn_cofdm_rx
   );
 
   // agc, one loop per antenna
-  logic                       agc_freeze;
-  logic                       agc_step_enable;
-  logic                       det_busy;
-  logic  [NA-1:0]             agc_blank;
-  logic  [NA-1:0][GAIN_W-1:0] agc_tag;
-  pair_t                      pair_tagged;
+  logic                            agc_freeze;
+  logic                            agc_step_enable;
+  logic                            det_busy;
+  logic  [NA-1:0]                  agc_blank;
+  logic  [NA-1:0][     GAIN_W-1:0] agc_tag;
+  // the lock supervisor's power drop detector reads these once it is connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [NA-1:0]                  agc_level_valid;
+  logic  [NA-1:0][AGC_LEVEL_W-1:0] agc_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pair_t                           pair_tagged;
 
   for (genvar a = 0; a < NA; a++) begin : g_agc
     lgn_agc #(
@@ -132,7 +137,9 @@ module lgn_cofdm_rx
         .gain_code   (gain_code[a]),
         .gain_update (gain_update[a]),
         .tag         (agc_tag[a]),
-        .blank       (agc_blank[a])
+        .blank       (agc_blank[a]),
+        .level_valid (agc_level_valid[a]),
+        .level       (agc_level[a])
     );
   end
 

@@ -22,6 +22,8 @@ module tb_agc;
   logic gain_update;
   logic [GAIN_W-1:0] tag;
   logic blank;
+  logic level_valid;
+  logic [AGC_LEVEL_W-1:0] level;
 
   always #6.25 clk = !clk;
 
@@ -40,7 +42,9 @@ module tb_agc;
       .gain_code   (gain_code),
       .gain_update (gain_update),
       .tag         (tag),
-      .blank       (blank)
+      .blank       (blank),
+      .level_valid (level_valid),
+      .level       (level)
   );
 
   longint unsigned cycle = 0;
@@ -75,7 +79,10 @@ module tb_agc;
 
   int m_code;
   bit m_init_pending;
-  bit m_started;
+  bit m_strobe;
+  bit m_level_due;
+  int m_level;
+  int level_checks = 0;
   bit m_pending;
   bit m_pending_attack;
   int m_pending_code;
@@ -126,7 +133,8 @@ module tb_agc;
 
   function automatic void model_reset();
     m_code = 0;
-    m_started = 0;
+    m_strobe = 0;
+    m_level_due = 0;
     m_init_pending = 1;
     m_pending = 0;
     m_pending_attack = 0;
@@ -155,17 +163,25 @@ module tb_agc;
     int fire_code;
     bit measure;
     bit flush;
-    fire = m_started && (m_init_pending || m_pending) && step_enable && !freeze && !clear &&
-        !m_tag_pending;
+    fire = (m_init_pending || m_pending) && step_enable && !freeze && !clear && !m_tag_pending &&
+        !m_strobe;
     fire_code = m_init_pending ? int'(cfg.init_gain) : m_pending_code;
-    flush = clear || fire;
+    flush = clear || fire || m_strobe;
     measure = sample_valid && !flush && !(m_blank && m_settle_left != 0) &&
         !(m_tag_pending && m_delay_left != 0);
 
     checks++;
-    if (gain_update !== fire) fail($sformatf("gain_update %b, model %b", gain_update, fire));
-    if (gain_code !== GAIN_W'(fire ? fire_code : m_code))
-      fail($sformatf("gain_code %0d, model %0d", gain_code, fire ? fire_code : m_code));
+    if (gain_update !== m_strobe)
+      fail($sformatf("gain_update %b, model %b", gain_update, m_strobe));
+    if (gain_code !== GAIN_W'(m_code))
+      fail($sformatf("gain_code %0d, model %0d", gain_code, m_code));
+    if (level_valid !== m_level_due)
+      fail($sformatf("level_valid %b, model %b", level_valid, m_level_due));
+    if (m_level_due) begin
+      level_checks++;
+      if (level !== AGC_LEVEL_W'(m_level)) fail($sformatf("level %0d, model %0d", level, m_level));
+    end
+    m_level_due = 0;
     if (blank !== m_blank) fail($sformatf("blank %b, model %b", blank, m_blank));
     if (sample_valid && tag !== GAIN_W'(model_tag()))
       fail($sformatf("tag %0d, model %0d", tag, model_tag()));
@@ -225,6 +241,10 @@ module tb_agc;
         w = r.attack ? 0 : 1;
         level = level_of(r.sum, r.log2len);
         excess = level + int'(cfg.target);
+        if (r.attack) begin
+          m_level_due = 1;
+          m_level = (-level < 0) ? 0 : (-level > 255) ? 255 : -level;
+        end
         step = 0;
         if (r.attack) begin
           if (r.clipped) begin
@@ -261,12 +281,10 @@ module tb_agc;
       end
     end
 
-    // code, tag and blanking
-    if (fire) begin
+    // code, tag and blanking, tracked from the strobe
+    if (m_strobe) begin
       updates++;
-      m_code = fire_code;
-      m_init_pending = 0;
-      m_tag_next = fire_code;
+      m_tag_next = m_code;
       m_tag_pending = 1;
       m_delay_left = cfg.delay;
       m_blank = (cfg.settle != 0);
@@ -287,7 +305,11 @@ module tb_agc;
         end
       end
     end
-    m_started = 1;
+    if (fire) begin
+      m_code = fire_code;
+      m_init_pending = 0;
+    end
+    m_strobe = fire;
   endtask
 
   always @(posedge clk) begin
@@ -452,7 +474,7 @@ module tb_agc;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    // the initial code is loaded by the first update, one clock after reset
+    // the initial code is loaded by the first update, in the second clock after reset
     step_enable = 1'b1;
     @(posedge clk);
     if (gain_update) fail("update strobe in the clock that reset ends");
@@ -517,8 +539,8 @@ module tb_agc;
     if (!m_pending) fail("freeze: no decision pending");
     @(negedge clk);
     freeze = 1'b0;
-    @(posedge clk);
-    if (!gain_update) fail("pending update not taken when freeze fell");
+    repeat (2) @(posedge clk);
+    if (!gain_update) fail("pending update not taken in the clock after freeze fell");
     @(negedge clk);
     expect_settled("after freeze", 2.0);
 
@@ -572,7 +594,7 @@ module tb_agc;
       code_before = int'(gain_code);
       clear = 1'b1;
       repeat ($urandom_range(3, 1)) @(negedge clk);
-      clear  = 1'b0;
+      clear = 1'b0;
       // the loop keeps its code through a clear, so the link is found again at once
       if (int'(gain_code) != code_before) fail("gain code changed by clear");
       source_dbfs = -15.0 - 20.0 * ($urandom_range(100, 0) / 100.0);
@@ -622,8 +644,9 @@ module tb_agc;
     wait_samples(500);
 
     repeat (20) @(posedge clk);
+    if (level_checks == 0) fail("no level measurement seen");
     if (errors == 0) begin
-      $display("clocks checked %0d, updates %0d", checks, updates);
+      $display("clocks checked %0d, updates %0d, levels %0d", checks, updates, level_checks);
       $display("PASS agc");
     end else begin
       $display("FAIL agc %s", first_error);
