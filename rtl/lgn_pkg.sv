@@ -44,6 +44,7 @@ package lgn_pkg;
   localparam int unsigned ANGLE_W = 16;
   localparam int unsigned NVAR_W = 16;
   localparam int unsigned SHIFT_W = 8;
+  localparam int unsigned XCORR_OFFSET_W = 10;
   localparam int unsigned PASS_W = 2;
   localparam int unsigned FRAME_CNT_W = 16;
 
@@ -288,7 +289,7 @@ package lgn_pkg;
 
   typedef struct packed {
     logic ok;
-    logic signed [SHIFT_W-1:0] offset;
+    logic signed [XCORR_OFFSET_W-1:0] offset;
     logic [SIDX_W-1:0] position;
   } xcorr_rsp_t;
 

@@ -194,7 +194,7 @@ module lgn_pilot_write
   logic cfo_seen;
   logic signed [INT_CFO_W-1:0] cfo_offset;
   logic xcorr_seen;
-  logic signed [SHIFT_W-1:0] timing_offset;
+  logic signed [XCORR_OFFSET_W-1:0] timing_offset;
   logic seed_start;
 
   always_ff @(posedge clk or negedge rst_n) begin

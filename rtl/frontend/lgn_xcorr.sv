@@ -39,14 +39,67 @@ module lgn_xcorr
   localparam int unsigned TR_W = CORR_W - TRUNC;
   localparam int unsigned POW_W = 2 * TR_W;
   localparam int unsigned COMB_W = POW_W + 1;
-  localparam int unsigned ENERGY_W = 2 * Y_W + 11;
-  localparam int unsigned CMP_W = 64;
+  localparam int unsigned BEAT_ENERGY_W = 2 * Y_W + 1;
+  localparam int unsigned ENERGY_SHIFT = 2 * TRUNC + 1;
+  localparam int unsigned REF_LOG2 = $clog2(REF_LEN);
+  localparam int unsigned TERM_SHIFT = (ENERGY_SHIFT > REF_LOG2) ? ENERGY_SHIFT - REF_LOG2 : 0;
+  localparam int unsigned TERM_W = BEAT_ENERGY_W - TERM_SHIFT;
+  localparam int unsigned RUN_W = TERM_W + REF_LOG2;
+  localparam int unsigned ENERGY_W = RUN_W - (ENERGY_SHIFT - TERM_SHIFT);
+  localparam int unsigned SUM_ENERGY_W = ENERGY_W + 1;
+  localparam int unsigned STORE_W = POW_W + ENERGY_W;
   localparam int unsigned CAND_W = 8;
   localparam int unsigned BEAT_W = 10;
-  localparam int unsigned DRAIN_CLOCKS = 8;
-  localparam int unsigned OK_FACTOR = 12;
-  localparam int signed OFFSET_MIN = -(1 <<< (SHIFT_W - 1));
-  localparam int signed OFFSET_MAX = (1 <<< (SHIFT_W - 1)) - 1;
+  localparam int unsigned FILL_W = $clog2(REF_LEN) + 1;
+  localparam int unsigned DRAIN_CLOCKS = 12;
+  localparam int unsigned LOG_FRAC_W = 8;
+  localparam int unsigned MANT_W = 5;
+  localparam int unsigned LOG_W = 16;
+  localparam int unsigned COMB_MSB_W = $clog2(COMB_W);
+  localparam int unsigned ENERGY_MSB_W = $clog2(SUM_ENERGY_W);
+  localparam int signed OFFSET_MIN = -(1 <<< (XCORR_OFFSET_W - 1));
+  localparam int signed OFFSET_MAX = (1 <<< (XCORR_OFFSET_W - 1)) - 1;
+
+  // log2(12 x 2) in 1/256: six times the mean power of an uncorrelated input
+  // of the same energy, with the energy kept 2 TRUNC + 1 bits short
+  localparam logic signed [LOG_W-1:0] OkLog = 16'sd1174;
+  localparam logic signed [LOG_W-1:0] NoLog = {1'b1, {(LOG_W - 1) {1'b0}}};
+
+  // round(256 log2(1 + i/32))
+  localparam logic [LOG_FRAC_W-1:0] LogTable[1<<MANT_W] = '{
+      8'd0,
+      8'd11,
+      8'd22,
+      8'd33,
+      8'd44,
+      8'd54,
+      8'd63,
+      8'd73,
+      8'd82,
+      8'd92,
+      8'd100,
+      8'd109,
+      8'd118,
+      8'd126,
+      8'd134,
+      8'd142,
+      8'd150,
+      8'd157,
+      8'd165,
+      8'd172,
+      8'd179,
+      8'd186,
+      8'd193,
+      8'd200,
+      8'd207,
+      8'd213,
+      8'd220,
+      8'd226,
+      8'd232,
+      8'd238,
+      8'd244,
+      8'd250
+  };
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -74,7 +127,7 @@ module lgn_xcorr
   logic [3:0] drain_count;
   xcorr_req_t req_q;
   logic [CAND_W-1:0] cand_count;
-  logic signed [SHIFT_W-1:0] first_offset;
+  logic signed [XCORR_OFFSET_W-1:0] first_offset;
   logic [LOG2N_W-1:0] burst_log2len;
   logic [REF_LEN-1:0] sign_re;
   logic [REF_LEN-1:0] sign_im;
@@ -82,7 +135,7 @@ module lgn_xcorr
 
   // window placement
   logic [CAND_W-1:0] cand_req;
-  logic signed [31:0] offset_start;
+  logic signed [XCORR_OFFSET_W-1:0] offset_start;
   logic [LOG2N_W-1:0] log2len_req;
   logic [BEAT_W-1:0] lead_req;
   logic [BEAT_W-1:0] lead;
@@ -94,11 +147,8 @@ module lgn_xcorr
     cand_req      = (window == '0) ? CAND_W'(1) : window;
     n_len         = 1 <<< req.ctx.log2n;
     guard_samples = n_len >>> (2 + int'(req.ctx.guard));
-    offset_start  = (guard_samples >>> 1) - (int'(cand_req) >>> 1);
-    if (offset_start < OFFSET_MIN) offset_start = OFFSET_MIN;
-    if (offset_start > OFFSET_MAX + 1 - int'(cand_req))
-      offset_start = OFFSET_MAX + 1 - int'(cand_req);
-    span = int'(cand_req) + REF_LEN - 1;
+    offset_start  = XCORR_OFFSET_W'((guard_samples >>> 1) - (int'(cand_req) >>> 1));
+    span          = int'(cand_req) + REF_LEN - 1;
     if (span <= 64) log2len_req = 4'd6;
     else if (span <= 128) log2len_req = 4'd7;
     else if (span <= 256) log2len_req = 4'd8;
@@ -117,12 +167,27 @@ module lgn_xcorr
   // control
   logic beat_take;
   logic peak_found;
-  logic [COMB_W-1:0] peak;
-  logic [COMB_W+7:0] peak_scaled;
+  logic signed [LOG_W-1:0] peak;
+  logic signed [LOG_W-1:0] first_level;
+  logic signed [LOG_W-1:0] threshold_log;
   logic first_found;
   logic [CAND_W-1:0] first_index;
-  logic [ENERGY_W-1:0] energy;
   logic ok_q;
+
+  // log2 of the first-path fraction, threshold / 256
+  always_comb begin
+    int unsigned msb;
+    // only the bits just below the leading one are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [7:0] normalized;
+    /* verilator lint_on UNUSEDSIGNAL */
+    msb = 0;
+    for (int b = 1; b < 8; b++) begin
+      if (threshold_q[b]) msb = b;
+    end
+    normalized = threshold_q << (7 - msb);
+    threshold_log = LOG_W'(256 * msb) + LOG_W'(LogTable[normalized[6-:MANT_W]]) - LOG_W'(256 * 8);
+  end
 
   assign beat_take   = burst_valid && burst_ready;
   assign req_ready   = (state == S_IDLE);
@@ -139,7 +204,7 @@ module lgn_xcorr
       lead          <= '0;
       burst_log2len <= '0;
       threshold_q   <= '0;
-      peak_scaled   <= '0;
+      first_level   <= '0;
       ok_q          <= 1'b0;
     end else if (clear) begin
       state       <= S_IDLE;
@@ -152,7 +217,7 @@ module lgn_xcorr
           if (req_valid) begin
             req_q         <= req;
             cand_count    <= cand_req;
-            first_offset  <= SHIFT_W'(offset_start);
+            first_offset  <= offset_start;
             burst_log2len <= log2len_req;
             lead          <= lead_req;
             threshold_q   <= threshold;
@@ -183,14 +248,12 @@ module lgn_xcorr
           end
         end
         S_THRESH: begin
-          peak_scaled <= peak * threshold_q;
+          first_level <= (threshold_q == '0) ? NoLog : peak + threshold_log;
           pass        <= PASS_FIRST;
           state       <= S_REQ;
         end
         S_CHECK: begin
-          ok_q  <= first_found && (peak != '0) &&
-              ((CMP_W'(peak) << (2 * TRUNC + 32'(burst_log2len))) >=
-               CMP_W'(energy) * CMP_W'(OK_FACTOR * REF_LEN));
+          ok_q  <= first_found && peak_found && (peak >= OkLog);
           state <= S_RSP;
         end
         default: state <= S_IDLE;
@@ -352,7 +415,7 @@ module lgn_xcorr
   logic energy_c1;
   corr_t corr_c1;
   logic [CAND_W-1:0] index_c1;
-  logic [2*Y_W:0] beat_energy;
+  logic [BEAT_ENERGY_W-1:0] beat_energy;
   logic cand_now;
 
   localparam logic signed [BEAT_W:0] FILL_BEATS = (BEAT_W + 1)'(REF_LEN - 1);
@@ -368,7 +431,7 @@ module lgn_xcorr
       energy_c1 <= 1'b0;
     end else begin
       valid_c1  <= !clear && corr_take && cand_now;
-      energy_c1 <= !clear && corr_take && (pass != PASS_FIRST);
+      energy_c1 <= !clear && corr_take;
     end
   end
 
@@ -376,10 +439,10 @@ module lgn_xcorr
     corr_c1.re  <= partial[REF_LEN-2].re + tap_term[REF_LEN-1].re;
     corr_c1.im  <= partial[REF_LEN-2].im + tap_term[REF_LEN-1].im;
     index_c1    <= CAND_W'(beat_index - FILL_BEATS);
-    beat_energy <= (2 * Y_W + 1)'(x_re * x_re) + (2 * Y_W + 1)'(x_im * x_im);
+    beat_energy <= BEAT_ENERGY_W'(x_re * x_re) + BEAT_ENERGY_W'(x_im * x_im);
   end
 
-  // c2: squares
+  // c2: squares, and the energy of the reference span ending at the same beat
   logic valid_c2;
   logic [CAND_W-1:0] index_c2;
   logic signed [TR_W-1:0] trunc_re;
@@ -387,9 +450,14 @@ module lgn_xcorr
   logic [POW_W-1:0] square_re;
   logic [POW_W-1:0] square_im;
   logic [POW_W-1:0] power_c2;
+  logic [TERM_W-1:0] energy_term;
+  logic [TERM_W-1:0] energy_line[REF_LEN];
+  logic [FILL_W-1:0] energy_fill;
+  logic [RUN_W-1:0] energy_run;
 
   assign trunc_re = TR_W'(corr_c1.re >>> TRUNC);
   assign trunc_im = TR_W'(corr_c1.im >>> TRUNC);
+  assign energy_term = TERM_W'(beat_energy >> TERM_SHIFT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -407,103 +475,244 @@ module lgn_xcorr
 
   assign power_c2 = square_re + square_im;
 
+  // running sum over the last REF_LEN beats of the pass, each beat's term kept for its removal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      energy <= '0;
-    end else if (clear || (state == S_IDLE)) begin
-      energy <= '0;
+      energy_fill <= '0;
+      energy_run  <= '0;
+    end else if (clear || (state == S_REQ)) begin
+      energy_fill <= '0;
+      energy_run  <= '0;
     end else if (energy_c1) begin
-      energy <= energy + ENERGY_W'(beat_energy);
+      if (energy_fill == FILL_W'(REF_LEN)) begin
+        energy_run <= energy_run + RUN_W'(energy_term) - RUN_W'(energy_line[REF_LEN-1]);
+      end else begin
+        energy_run  <= energy_run + RUN_W'(energy_term);
+        energy_fill <= energy_fill + 1'b1;
+      end
     end
   end
 
-  // antenna 0 powers kept for the combination
-  logic [POW_W-1:0] stored_power;
+  always_ff @(posedge clk) begin
+    if (energy_c1) begin
+      energy_line[0] <= energy_term;
+      for (int k = 1; k < REF_LEN; k++) begin
+        energy_line[k] <= energy_line[k-1];
+      end
+    end
+  end
 
+  // c3: own power and energy, stored antenna 0 values read
+  logic valid_c3;
+  logic [CAND_W-1:0] index_c3;
+  logic [POW_W-1:0] power_c3;
+  logic [ENERGY_W-1:0] energy_c3;
+  logic [POW_W-1:0] stored_power;
+  logic [ENERGY_W-1:0] stored_energy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c3 <= 1'b0;
+    end else begin
+      valid_c3 <= !clear && valid_c2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    index_c3  <= index_c2;
+    power_c3  <= power_c2;
+    energy_c3 <= ENERGY_W'(energy_run >> (ENERGY_SHIFT - TERM_SHIFT));
+  end
+
+  // antenna 0 power and energy kept for the combination
   if (NA > 1) begin : g_store
     logic ram_ce;
     logic ram_we;
     logic [CAND_W-1:0] ram_addr;
+    logic [STORE_W-1:0] ram_rdata;
 
     always_comb begin
       if (pass == PASS_STORE) begin
-        ram_ce   = valid_c2;
+        ram_ce   = valid_c3;
         ram_we   = 1'b1;
-        ram_addr = index_c2;
+        ram_addr = index_c3;
       end else begin
-        ram_ce   = valid_c1;
+        ram_ce   = valid_c2;
         ram_we   = 1'b0;
-        ram_addr = index_c1;
+        ram_addr = index_c2;
       end
     end
 
     lgn_ram_sp #(
         .WORDS(1 << CAND_W),
-        .WIDTH(POW_W)
+        .WIDTH(STORE_W)
     ) u_power_ram (
         .clk  (clk),
         .ce   (ram_ce),
         .we   (ram_we),
         .addr (ram_addr),
         .wmask('1),
-        .wdata(power_c2),
-        .rdata(stored_power)
+        .wdata({energy_c3, power_c3}),
+        .rdata(ram_rdata)
     );
+
+    assign stored_power  = ram_rdata[POW_W-1:0];
+    assign stored_energy = ram_rdata[STORE_W-1:POW_W];
   end else begin : g_no_store
-    assign stored_power = '0;
+    assign stored_power  = '0;
+    assign stored_energy = '0;
   end
 
-  // c3: combined power
-  logic valid_c3;
-  logic [CAND_W-1:0] index_c3;
-  logic [COMB_W-1:0] comb_c3;
+  // c4: combined power and energy
+  logic valid_c4;
+  logic [CAND_W-1:0] index_c4;
+  logic [COMB_W-1:0] comb_c4;
+  logic [SUM_ENERGY_W-1:0] energy_c4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_c3 <= 1'b0;
+      valid_c4 <= 1'b0;
     end else begin
-      valid_c3 <= !clear && valid_c2 && (pass != PASS_STORE);
+      valid_c4 <= !clear && valid_c3 && (pass != PASS_STORE);
     end
   end
 
   always_ff @(posedge clk) begin
-    index_c3 <= index_c2;
-    comb_c3  <= COMB_W'(power_c2) + COMB_W'(stored_power);
+    index_c4  <= index_c3;
+    comb_c4   <= COMB_W'(power_c3) + COMB_W'(stored_power);
+    energy_c4 <= SUM_ENERGY_W'(energy_c3) + SUM_ENERGY_W'(stored_energy);
   end
 
-  // c4: peak, then the earliest candidate above the fraction of it
+  // c5: leading ones
+  logic valid_c5;
+  logic [CAND_W-1:0] index_c5;
+  logic [COMB_W-1:0] comb_c5;
+  logic [SUM_ENERGY_W-1:0] energy_c5;
+  logic [COMB_MSB_W-1:0] comb_msb;
+  logic [ENERGY_MSB_W-1:0] energy_msb;
+  logic [COMB_MSB_W-1:0] comb_msb_c5;
+  logic [ENERGY_MSB_W-1:0] energy_msb_c5;
+  logic zero_c5;
+
+  always_comb begin
+    comb_msb = '0;
+    for (int b = 1; b < COMB_W; b++) begin
+      if (comb_c4[b]) comb_msb = COMB_MSB_W'(b);
+    end
+    energy_msb = '0;
+    for (int b = 1; b < SUM_ENERGY_W; b++) begin
+      if (energy_c4[b]) energy_msb = ENERGY_MSB_W'(b);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      peak        <= '0;
+      valid_c5 <= 1'b0;
+    end else begin
+      valid_c5 <= !clear && valid_c4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    index_c5      <= index_c4;
+    comb_c5       <= comb_c4;
+    energy_c5     <= energy_c4;
+    comb_msb_c5   <= comb_msb;
+    energy_msb_c5 <= energy_msb;
+    zero_c5       <= (comb_c4 == '0) || (energy_c4 == '0);
+  end
+
+  // c6: mantissas, the bits just below each leading one
+  logic valid_c6;
+  logic [CAND_W-1:0] index_c6;
+  // only the bits just below each leading one are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [COMB_W-1:0] comb_normalized;
+  logic [SUM_ENERGY_W-1:0] energy_normalized;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MANT_W-1:0] comb_mant_c6;
+  logic [MANT_W-1:0] energy_mant_c6;
+  logic [COMB_MSB_W-1:0] comb_msb_c6;
+  logic [ENERGY_MSB_W-1:0] energy_msb_c6;
+  logic zero_c6;
+
+  assign comb_normalized   = comb_c5 << (COMB_MSB_W'(COMB_W - 1) - comb_msb_c5);
+  assign energy_normalized = energy_c5 << (ENERGY_MSB_W'(SUM_ENERGY_W - 1) - energy_msb_c5);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c6 <= 1'b0;
+    end else begin
+      valid_c6 <= !clear && valid_c5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    index_c6       <= index_c5;
+    comb_mant_c6   <= comb_normalized[COMB_W-2-:MANT_W];
+    energy_mant_c6 <= energy_normalized[SUM_ENERGY_W-2-:MANT_W];
+    comb_msb_c6    <= comb_msb_c5;
+    energy_msb_c6  <= energy_msb_c5;
+    zero_c6        <= zero_c5;
+  end
+
+  // c7: log2 of power over energy, 8 fraction bits
+  logic valid_c7;
+  logic [CAND_W-1:0] index_c7;
+  logic signed [LOG_W-1:0] ratio_c7;
+  logic signed [LOG_W-1:0] comb_log;
+  logic signed [LOG_W-1:0] energy_log;
+
+  assign comb_log   = LOG_W'({comb_msb_c6, LOG_FRAC_W'(0)}) + LOG_W'(LogTable[comb_mant_c6]);
+  assign energy_log = LOG_W'({energy_msb_c6, LOG_FRAC_W'(0)}) + LOG_W'(LogTable[energy_mant_c6]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c7 <= 1'b0;
+    end else begin
+      valid_c7 <= !clear && valid_c6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    index_c7 <= index_c6;
+    ratio_c7 <= zero_c6 ? NoLog : comb_log - energy_log;
+  end
+
+  // c8: peak, then the earliest candidate above the fraction of it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak        <= NoLog;
       peak_found  <= 1'b0;
       first_found <= 1'b0;
       first_index <= '0;
     end else if (clear || (state == S_IDLE)) begin
-      peak        <= '0;
+      peak        <= NoLog;
       peak_found  <= 1'b0;
       first_found <= 1'b0;
       first_index <= '0;
-    end else if (valid_c3) begin
+    end else if (valid_c7) begin
       if (pass == PASS_PEAK) begin
         peak_found <= 1'b1;
-        if (comb_c3 > peak) peak <= comb_c3;
-      end else if (!first_found && ({comb_c3, 8'd0} >= peak_scaled)) begin
+        if (ratio_c7 > peak) peak <= ratio_c7;
+      end else if (!first_found && (ratio_c7 >= first_level)) begin
         first_found <= 1'b1;
-        first_index <= index_c3;
+        first_index <= index_c7;
       end
     end
   end
 
   // response
-  logic signed [SHIFT_W:0] offset_sum;
+  logic signed [XCORR_OFFSET_W:0] offset_sum;
 
-  assign offset_sum = (SHIFT_W + 1)'(first_offset) + (SHIFT_W + 1)'({1'b0, first_index});
+  assign offset_sum = (XCORR_OFFSET_W + 1)'(first_offset) +
+      (XCORR_OFFSET_W + 1)'({1'b0, first_index});
 
   always_comb begin
     rsp_valid    = (state == S_RSP);
     rsp          = '0;
     rsp.ok       = ok_q;
-    rsp.offset   = SHIFT_W'(offset_sum);
+    rsp.offset   = XCORR_OFFSET_W'(offset_sum);
     rsp.position = req_q.position + SIDX_W'(offset_sum);
   end
 

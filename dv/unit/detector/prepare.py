@@ -6,6 +6,7 @@ specification gives for them, the true preamble positions, and the
 cross-correlation requests with their expected responses.
 """
 
+import math
 import os
 import sys
 
@@ -244,13 +245,24 @@ def reference_signs(log2n):
     return sr, si
 
 
+LOG_TABLE = [round(256 * math.log2(1 + i / 32)) for i in range(32)]
+NO_LOG = -(1 << 15)
+OK_LOG = 1174
+
+
+def log2_fixed(value):
+    """log2 in 1/256 from the leading one and the five bits below it."""
+    msb = max(0, value.bit_length() - 1)
+    mant = (value >> (msb - 5)) & 31 if msb >= 5 else (value << (5 - msb)) & 31
+    return 256 * msb + LOG_TABLE[mant]
+
+
 def xcorr_model(streams, index_base, position, log2n, guard_code, window, threshold,
                 antennas=NUM_ANT, in_w=IN_W):
     n = 1 << log2n
     cand = max(1, window)
     guard = n >> (2 + guard_code)
     d0 = (guard >> 1) - (cand >> 1)
-    d0 = max(-128, min(d0, 128 - cand))
     span = cand + REF_LEN - 1
     log2len = 6 if span <= 64 else 7 if span <= 128 else 8 if span <= 256 else 9
     length = 1 << log2len
@@ -259,12 +271,14 @@ def xcorr_model(streams, index_base, position, log2n, guard_code, window, thresh
     sr, si = reference_signs(log2n)
     corr_w = in_w + 11
     trunc = max(0, corr_w - 18)
-    combined = np.zeros(cand, dtype=object)
-    energy = 0
+    energy_shift = 2 * trunc + 1
+    term_shift = max(0, energy_shift - 6)
+    combined = [0] * cand
+    energy = [0] * cand
     for a in range(antennas):
         xr = streams[a][1][start:start + length]
         xi = streams[a][2][start:start + length]
-        energy += int(np.sum(xr * xr + xi * xi))
+        terms = [(int(r) * int(r) + int(i) * int(i)) >> term_shift for r, i in zip(xr, xi)]
         for j in range(cand):
             window_re = xr[lead + j:lead + j + REF_LEN]
             window_im = xi[lead + j:lead + j + REF_LEN]
@@ -272,10 +286,15 @@ def xcorr_model(streams, index_base, position, log2n, guard_code, window, thresh
             yi = int(np.sum(sr * window_im - si * window_re))
             tr, ti = yr >> trunc, yi >> trunc
             combined[j] += tr * tr + ti * ti
-    peak = max(combined)
-    scaled = peak * threshold
-    first = next(j for j in range(cand) if combined[j] * 256 >= scaled)
-    ok = peak != 0 and (peak << (2 * trunc + log2len)) >= energy * 12 * REF_LEN
+            energy[j] += sum(terms[lead + j:lead + j + REF_LEN]) >> (energy_shift - term_shift)
+    ratio = [NO_LOG if c == 0 or e == 0 else log2_fixed(c) - log2_fixed(e)
+             for c, e in zip(combined, energy)]
+    peak = max(ratio)
+    tmsb = threshold.bit_length() - 1
+    normalized = (threshold << (7 - tmsb)) & 0xFF
+    level = peak + 256 * tmsb + LOG_TABLE[(normalized >> 2) & 31] - 2048
+    first = next(j for j in range(cand) if ratio[j] >= level)
+    ok = peak >= OK_LOG
     offset = d0 + first
     return int(ok), offset, (position + offset) % (1 << 32)
 
@@ -360,7 +379,7 @@ def main():
     # cross-correlation around a coarse position
     xc_rows = []
     for log2n, guard_code, window, snr in [(8, 2, 32, 0.0), (8, 0, 64, 10.0), (9, 1, 48, 0.0),
-                                            (10, 0, 16, 0.0), (10, 2, 100, 3.0), (8, 2, 255, 20.0),
+                                            (10, 0, 64, 0.0), (10, 2, 100, 3.0), (8, 2, 255, 20.0),
                                             (8, 2, 32, -40.0)]:
         n = 1 << log2n
         guard = n >> (2 + guard_code)

@@ -16,7 +16,6 @@ import numpy as np
 IN_W = 12
 NUM_ANT = 2
 REF_LEN = 64
-OK_FACTOR = 12
 
 rng = np.random.default_rng(7)
 
@@ -68,8 +67,11 @@ def compensate(x, g, g0):
 
 # stimulus
 
-def stream(n, guard, start, total, level, snr_db, steps, echo):
-    """Samples of both antennas with tags. steps lists (index, tag) from the first."""
+def stream(n, guard, start, total, level, snr_db, steps, echo, loud=(0, 1.0)):
+    """Samples of both antennas with tags. steps lists (index, tag) from the first.
+
+    loud scales the whole input before the given index, as a louder stretch of
+    a previous frame does."""
     useful = preamble_useful(n)
     symbol = np.concatenate([useful[n - guard:], useful])
     noise_rms = level * 10 ** (-snr_db / 20)
@@ -84,6 +86,7 @@ def stream(n, guard, start, total, level, snr_db, steps, echo):
         x[start + echo[0]:start + echo[0] + len(symbol)] += level * echo[1] * symbol[:total - start - echo[0]]
         x += noise_rms * (rng.standard_normal(total) + 1j * rng.standard_normal(total)) / math.sqrt(2)
         x *= np.exp(2j * math.pi * rng.random())
+        x[:loud[0]] *= loud[1]
         # the tags scale the input against the last tag, then the converter clips
         x *= 10 ** ((tags - reference_tag) / 20)
         full = (1 << (IN_W - 1)) - 1
@@ -105,9 +108,25 @@ def rotate_corners(samples, indices):
 
 # model
 
+LOG_TABLE = [round(256 * math.log2(1 + i / 32)) for i in range(32)]
+NO_LOG = -(1 << 15)
+OK_LOG = 1174
+
+
+def log2_fixed(value):
+    """log2 in 1/256 from the leading one and the five bits below it."""
+    msb = max(0, value.bit_length() - 1)
+    mant = (value >> (msb - 5)) & 31 if msb >= 5 else (value << (5 - msb)) & 31
+    return 256 * msb + LOG_TABLE[mant]
+
+
+def wrap16(value):
+    return ((value + (1 << 15)) & 0xFFFF) - (1 << 15)
+
+
 def xcorr_model(samples, position, n, guard, window, threshold):
     cand = max(1, window)
-    d0 = max(-128, min((guard >> 1) - (cand >> 1), 128 - cand))
+    d0 = (guard >> 1) - (cand >> 1)
     span = cand + REF_LEN - 1
     log2len = next(l for l in (6, 7, 8, 9) if (1 << l) >= span)
     length = 1 << log2len
@@ -116,14 +135,16 @@ def xcorr_model(samples, position, n, guard, window, threshold):
     sr, si = reference_signs(n)
     corr_w = IN_W + 11
     trunc = max(0, corr_w - 18)
+    energy_shift = 2 * trunc + 1
+    term_shift = max(0, energy_shift - 6)
     combined = [0] * cand
-    energy = 0
+    energy = [0] * cand
     for a in range(NUM_ANT):
         re, im, tags = samples[a]
         g0 = int(tags[first])
         xr = [compensate(int(re[first + i]), int(tags[first + i]), g0) for i in range(length)]
         xi = [compensate(int(im[first + i]), int(tags[first + i]), g0) for i in range(length)]
-        energy += sum(r * r + i * i for r, i in zip(xr, xi))
+        terms = [(r * r + i * i) >> term_shift for r, i in zip(xr, xi)]
         for j in range(cand):
             yr = yi = 0
             for k in range(REF_LEN):
@@ -133,10 +154,19 @@ def xcorr_model(samples, position, n, guard, window, threshold):
             yr >>= trunc
             yi >>= trunc
             combined[j] += yr * yr + yi * yi
-    peak = max(combined)
-    found = [j for j in range(cand) if combined[j] * 256 >= threshold * peak]
+            energy[j] += sum(terms[lead + j:lead + j + REF_LEN]) >> (energy_shift - term_shift)
+    ratio = [NO_LOG if c == 0 or e == 0 else log2_fixed(c) - log2_fixed(e)
+             for c, e in zip(combined, energy)]
+    peak = max(ratio)
+    if threshold == 0:
+        level = NO_LOG
+    else:
+        tmsb = threshold.bit_length() - 1
+        normalized = (threshold << (7 - tmsb)) & 0xFF
+        level = wrap16(peak + 256 * tmsb + LOG_TABLE[(normalized >> 2) & 31] - 2048)
+    found = [j for j in range(cand) if ratio[j] >= level]
     j = found[0] if found else 0
-    ok = int(bool(found) and peak != 0 and (peak << (2 * trunc + log2len)) >= energy * OK_FACTOR * REF_LEN)
+    ok = int(bool(found) and peak >= OK_LOG)
     return ok, d0 + j, (position + d0 + j) % (1 << 32)
 
 
@@ -146,7 +176,7 @@ def main():
     total = 4000
     start = 1000
     # name, log2n, guard code, window, threshold, coarse offset from the useful start,
-    # steps, corners, level, snr, position must be exact
+    # steps, corners, level, snr, position must be exact, louder stretch before the preamble
     cases = [
         ("step_in_prefix", 9, 2, 96, 128, -30, [(0, 43), (start + 18, 30)], [], 300, 25, True),
         ("step_down_1024", 10, 2, 96, 128, -36, [(0, 50), (start + 10, 30)], [], 250, 25, True),
@@ -156,16 +186,23 @@ def main():
         ("rotated_corners", 9, 2, 96, 128, -10, [(0, 30)], [start + 40, start + 70, start + 75],
          300, 25, True),
         ("noise_only", 9, 2, 96, 128, -10, [(0, 45), (start + 200, 30)], [], 0, 0, False),
-        ("clamped", 10, 0, 96, 128, -100, [(0, 33)], [], 300, 25, True),
+        ("guard_quarter_1024", 10, 0, 96, 128, -100, [(0, 33)], [], 300, 25, True),
+        ("reach_late_512", 9, 2, 161, 128, -16 + 80, [(0, 33)], [], 300, 20, True),
+        ("reach_early_512", 9, 0, 161, 128, -64 - 80, [(0, 33)], [], 300, 20, True),
+        ("reach_early_1024", 10, 0, 255, 128, -128 - 127, [(0, 33)], [], 300, 20, True),
+        ("reach_late_1024", 10, 0, 255, 128, -128 + 127, [(0, 33)], [], 300, 20, True),
+        ("reach_late_256", 8, 2, 97, 128, -8 + 48, [(0, 33)], [], 300, 20, True),
+        ("louder_before", 8, 2, 97, 128, -6, [(0, 40)], [], 100, 0, True, (1000, 10.0)),
+        ("louder_before_1024", 10, 2, 255, 128, -30, [(0, 40)], [], 100, 0, True, (1020, 10.0)),
     ]
     lines = []
-    for name, log2n, guard_code, window, threshold, coarse, steps, corners, level, snr, exact in cases:
+    for name, log2n, guard_code, window, threshold, coarse, steps, corners, level, snr, exact, *loud in cases:
         n = 1 << log2n
         guard = n >> (2 + guard_code)
         if level == 0:
             samples = stream(n, guard, start, total, 1, -40, steps, (1, 0.0))
         else:
-            samples = stream(n, guard, start, total, level, snr, steps, (2, 0.4))
+            samples = stream(n, guard, start, total, level, snr, steps, (2, 0.4), *loud)
         rotate_corners(samples, corners)
         useful = start + guard
         position = useful + coarse

@@ -167,7 +167,7 @@ module tb_xcorr;
     end
     $display("%s: N=%0d window %0d ok %0d offset %0d position %0d, true start %0d", name,
              1 << size_log2, size_window, rsp.ok, rsp.offset, rsp.position, start);
-    if (rsp.ok != 1'(exp_ok) || rsp.offset != SHIFT_W'(exp_offset) || rsp.position != exp_position)
+    if (rsp.ok != 1'(exp_ok) || rsp.offset != XCORR_OFFSET_W'(exp_offset) || rsp.position != exp_position)
       fail($sformatf(
            "%s: response ok %0d offset %0d position %0d, model %0d %0d %0d",
            name,
