@@ -67,6 +67,9 @@ struct Antenna {
   std::vector<Path> paths;
   std::vector<Dropout> dropouts;
   std::vector<Step> steps;
+  std::vector<Step> level_steps;  // signal and noise together, in order of start
+  size_t level_next = 0;
+  double level_scale = 1.0;
   std::deque<GainChange> pending;
   double gain_db = 0.0;
   double ramp_from = 0.0;
@@ -177,6 +180,16 @@ void lgn_model_dropout(int ant, long long start, long long length) {
 
 void lgn_model_step(int ant, long long start, double step_db) {
   state().antennas[ant].steps.push_back(Step{start, step_db});
+}
+
+// a step of the whole converter input, noise included, as a change of the RF gain gives
+void lgn_model_level_step(int ant, long long start, double step_db) {
+  Antenna &a = state().antennas[ant];
+  auto later = [](const Step &x, const Step &y) { return x.start < y.start; };
+  Step step{start, step_db};
+  a.level_steps.insert(std::upper_bound(a.level_steps.begin() + a.level_next,
+                                        a.level_steps.end(), step, later),
+                       step);
 }
 
 void lgn_model_log(const char *path) {
@@ -377,6 +390,9 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
     double noise_var = path_power * (4.0 / 3.0) * std::pow(10.0, -a.snr_db / 10.0);
     double sigma = std::sqrt(noise_var / 2.0);
     y += cplx(sigma * r.normal(r.rng), sigma * r.normal(r.rng));
+    while (a.level_next < a.level_steps.size() && a.level_steps[a.level_next].start <= n)
+      a.level_scale *= std::pow(10.0, a.level_steps[a.level_next++].step_db / 20.0);
+    y *= a.level_scale;
 
     gain_used[ant] = gain_at(a, n, r.gain_settle);
     double amplitude = full_scale * std::pow(10.0, (a.level_db + gain_used[ant]) / 20.0);

@@ -1,5 +1,190 @@
 // acquisition and sampling-clock runs, included in tb_top
 
+import "DPI-C" function void lgn_model_level_step(
+  int ant,
+  longint start,
+  real step_db
+);
+
+// acquisition trace
+bit acq_trace = 1'b0;
+initial acq_trace = $test$plusargs("acq_trace");
+
+// headers at 0 dB carry channel errors that the header checker would count as wrong
+initial if ($test$plusargs("no_header_check")) header_check = 1'b0;
+
+always @(posedge clk) begin
+  if (acq_trace && ctl.rst_n === 1'b1) begin
+    if (dut.det_valid === 1'b1 && dut.det_ready === 1'b1)
+      $display("acq: detection position %0d frac_cfo %0d at sample %0d", dut.det.position,
+               $signed(dut.det.frac_cfo), lgn_model_now());
+    if (dut.search_done_valid === 1'b1)
+      $display("acq: integer cfo ok %b offset %0d", dut.search_done.ok,
+               $signed(dut.search_done.offset));
+    if (dut.xcorr_rsp_valid === 1'b1)
+      $display("acq: xcorr ok %b offset %0d position %0d", dut.xcorr_rsp.ok,
+               $signed(dut.xcorr_rsp.offset), dut.xcorr_rsp.position);
+  end
+end
+
+// accepted refinements, the timing the sequencer takes for a frame
+longint acq_positions[$];
+
+always @(posedge clk) begin
+  if (ctl.rst_n === 1'b1 && dut.xcorr_rsp_valid === 1'b1 && dut.xcorr_rsp.ok === 1'b1)
+    acq_positions.push_back(longint'(dut.xcorr_rsp.position));
+end
+
+// header results with the sample at which the log was read
+longint acq_header_samples[$];
+bit acq_log_done;
+
+task automatic acq_watch_log();
+  acq_log_done = 1'b0;
+  fork
+    while (!acq_log_done) begin
+      int code, detail;
+      bit read_ok;
+      repeat (2000) @(posedge clk);
+      do begin
+        env.regs.read_event(code, detail, read_ok);
+        if (read_ok && (code == int'(EV_HDR_OK) || code == int'(EV_HDR_FAIL)))
+          acq_header_samples.push_back(lgn_model_now());
+      end while (read_ok && code != 15);
+    end
+  join_none
+endtask
+
+task automatic acq_stop_log();
+  acq_log_done = 1'b1;
+  repeat (2100) @(posedge clk);
+endtask
+
+// A frame is detected when the refinement accepted for it starts the FFT window
+// inside its cyclic prefix, no later than two samples after the first useful
+// sample, and a header result is logged for it.
+function automatic bit acq_frame_found(int frame, int next_frame, int echo, output longint seen);
+  int log2n_f, guard_f, cons, data, frame_count, header_errors;
+  longint useful, from, limit;
+  int guard_samples;
+  bit timed = 1'b0;
+  bit logged = 1'b0;
+  lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
+  guard_samples = guard_len(1 << log2n_f, guard_e'(guard_f));
+  useful = lgn_model_symbol_start(frame, -1) + guard_samples;
+  seen = -1;
+  foreach (acq_positions[i]) begin
+    if (acq_positions[i] > useful - guard_samples && acq_positions[i] < useful + (1 << log2n_f) / 2)
+      seen = acq_positions[i];
+    if (acq_positions[i] >= useful - guard_samples + echo && acq_positions[i] <= useful + 2)
+      timed = 1'b1;
+  end
+  from  = lgn_model_symbol_start(frame, 1);
+  limit = (next_frame >= 0) ? lgn_model_symbol_start(next_frame, 1) : -1;
+  foreach (acq_header_samples[e])
+  if (acq_header_samples[e] >= from && (limit < 0 || acq_header_samples[e] < limit)) logged = 1'b1;
+  if (seen >= 0) seen -= useful;
+  return timed && logged;
+endfunction
+
+task automatic acq_check_silent_counters(string what);
+  int value;
+  bit ok;
+  env.regs.read_counter(CNT_DETECT, value, ok);
+  if (!ok || value != 0) fail($sformatf("%s: DETECT counter %0d", what, value));
+  env.regs.read_counter(CNT_FALSE_ALARM, value, ok);
+  if (!ok || value != 0) fail($sformatf("%s: FALSE_ALARM counter %0d", what, value));
+endtask
+
+// detector settings that the detector specification gives for the search size
+task automatic acq_set_detector(int size_log2);
+  bit ok;
+  int size = 1 << size_log2;
+  int window = (size_log2 <= 8) ? 97 : ((size_log2 == 9) ? 161 : 255);
+  int threshold = (NUM_ANT > 1) ? 51 : 77;
+  env.apb.write(lgn_cofdm_regs_pkg::LGN_REG_DET, (32'(size / 16) << lgn_cofdm_regs_pkg::LGN_DET_PLATEAU_MIN_LSB) | 32'(threshold), ok);
+  if (!ok) fail("DET write failed");
+  env.apb.write(lgn_cofdm_regs_pkg::LGN_REG_XCORR, (32'(window) << lgn_cofdm_regs_pkg::LGN_XCORR_WINDOW_LSB) | 32'd128, ok);
+  if (!ok) fail("XCORR write failed");
+endtask
+
+// Frames at the set SNR per antenna on the two-path channel, each with a
+// 20 dB step of the whole converter input at a random sample of the frame,
+// up and down in turn.
+task automatic test_acq_detect();
+  int frames[$];
+  longint steps[$];
+  int echo = env.channel.second_delay;
+  int found = 0;
+  if (log2n != 8) acq_set_detector(log2n);
+  add_lead_in();
+  for (int f = 0; f < num_frames; f++) begin
+    longint start = lgn_model_queued_end();
+    longint at;
+    frames.push_back(lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(2), 0));
+    at = start + longint'($urandom_range(0, int'(lgn_model_queued_end() - start) - 1));
+    for (int a = 0; a < NUM_ANT; a++) lgn_model_level_step(a, at, (f % 2 == 0) ? 20.0 : -20.0);
+    steps.push_back(at - start);
+    if (acq_trace)
+      $display("acq: frame %0d preamble at %0d, step at %0d", frames[f], lgn_model_symbol_start(
+               frames[f], -1), at);
+  end
+
+  acq_watch_log();
+  run_traffic();
+  acq_stop_log();
+
+  foreach (frames[i]) begin
+    longint seen;
+    if (acq_frame_found(frames[i], (i + 1 < frames.size()) ? frames[i+1] : -1, echo, seen))
+      found++;
+    else
+      $display(
+          "detect: frame %0d missed, %0d dB step %0d samples after its start, refined offset %0d",
+          frames[i],
+          (i % 2 == 0) ? 20 : -20,
+          steps[i],
+          seen
+      );
+  end
+  $display("detect: %0d of %0d frames detected at N = %0d, %0d dB SNR", found, frames.size(),
+           1 << log2n, env.channel.snr_db);
+  if (100 * found < 99 * frames.size())
+    fail($sformatf("%0d of %0d frames detected, below 99%%", found, frames.size()));
+endtask
+
+// Noise alone with a level step of 20 dB up or down every 2,500 samples on
+// average, at random places: no detection, no false alarm, no header.
+task automatic test_acq_noise();
+  longint length = 200_000;
+  longint start;
+  int steps = 0;
+  int level = 0;
+  void'($value$plusargs("noise_samples=%d", length));
+  if (log2n != 8) acq_set_detector(log2n);
+  start = lgn_model_queued_end() + 1000;
+  lgn_model_add_gap(int'(length) + 1000);
+  for (longint at = start + $urandom_range(4000, 1); at < start + length;
+       at += $urandom_range(4000, 1000)) begin
+    real step_db = (level > 0) ? -20.0 : ((level < 0) ? 20.0 : ($urandom_range(1, 0) ? 20.0 : -20.0));
+    level += (step_db > 0) ? 1 : -1;
+    for (int a = 0; a < NUM_ANT; a++) lgn_model_level_step(a, at, step_db);
+    steps++;
+  end
+
+  acq_watch_log();
+  env.wait_samples(start + length);
+  acq_stop_log();
+  if (acq_header_samples.size() != 0)
+    fail($sformatf("noise: %0d header results", acq_header_samples.size()));
+  acq_check_silent_counters("noise");
+  $display("noise: %0d samples at N = %0d with %0d level steps, %0d detections taken",
+           length, 1 << log2n, steps, detections_taken);
+endtask
+
 task automatic run_acq_test(output bit handled);
-  handled = 1'b0;
+  handled = 1'b1;
+  if (test_name.substr(0, 9) == "acq_detect") test_acq_detect();
+  else if (test_name.substr(0, 8) == "acq_noise") test_acq_noise();
+  else handled = 1'b0;
 endtask

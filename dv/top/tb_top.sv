@@ -1028,7 +1028,7 @@ module tb_top;
     env.start();
     configure(log2n, guard);
     // headers at 0 dB carry channel errors that the header checker would count as wrong
-    if (test_name != "detect_rate")
+    if (header_check && test_name != "detect_rate")
       fork
         header_checker();
       join_none
