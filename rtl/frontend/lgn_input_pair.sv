@@ -51,7 +51,22 @@ module lgn_input_pair
 
   raw_t [  NumAnt-1:0]             in_raw;
 
-  assign s_axis_tready = {NumAnt{rst_n && !clear}};
+  // The ready port is a flop, so the unit takes each datapath clear one clock late, in
+  // exactly the clocks where ready is low.
+  logic                            ready;
+  logic                            flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready <= 1'b0;
+      flush <= 1'b0;
+    end else begin
+      ready <= !clear;
+      flush <= clear;
+    end
+  end
+
+  assign s_axis_tready = {NumAnt{ready}};
 
   // lane unpacking
   for (genvar a = 0; a < NumAnt; a++) begin : g_lane
@@ -68,7 +83,7 @@ module lgn_input_pair
     end
     overflow_sidx = '0;
     for (int a = 0; a < NumAnt; a++) begin
-      accept[a] = s_axis_tvalid[a] && !clear;
+      accept[a] = s_axis_tvalid[a] && ready;
       behind[a] = $signed(in_sidx[a] - next_sidx) < 0;
       overflow[a] = accept[a] && !behind[a] && (count[a] == CountW'(Depth)) && !pop;
       push[a] = accept[a] && !behind[a];
@@ -108,7 +123,7 @@ module lgn_input_pair
       rd_ptr    <= '0;
       count     <= '0;
       next_sidx <= '0;
-    end else if (clear) begin
+    end else if (flush) begin
       wr_ptr    <= '0;
       rd_ptr    <= '0;
       count     <= '0;
@@ -147,7 +162,7 @@ module lgn_input_pair
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spacing <= '0;
-    end else if (clear) begin
+    end else if (flush) begin
       spacing <= '0;
     end else if (pop && !(|overflow)) begin
       spacing <= SpacingW'(PairSpacing - 1);
@@ -164,8 +179,8 @@ module lgn_input_pair
       pair       <= '0;
       skew_error <= 1'b0;
     end else begin
-      pair_valid <= pop && !clear && !(|overflow);
-      skew_error <= |overflow && !clear;
+      pair_valid <= pop && !flush && !(|overflow);
+      skew_error <= |overflow && !flush;
       if (pop) begin
         pair_sidx <= next_sidx;
         pair      <= '0;
@@ -182,15 +197,15 @@ module lgn_input_pair
     count_in_range :
     assert property (@(posedge clk) disable iff (!rst_n) count[a] <= CountW'(Depth));
     not_ready_in_clear :
-    assert property (@(posedge clk) clear |-> !s_axis_tready[a]);
+    assert property (@(posedge clk) flush |-> !s_axis_tready[a]);
   end
   pair_is_pulse_or_stream :
   assert property (@(posedge clk) disable iff (!rst_n) pair_valid |=> !pair_valid || $past(pop));
   index_advances :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) pair_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || flush) pair_valid && $past(
       pair_valid
   ) && !$past(
-      clear, 2
+      flush, 2
   ) |-> pair_sidx == $past(
       pair_sidx
   ) + 1'b1);

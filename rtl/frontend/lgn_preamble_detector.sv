@@ -44,6 +44,9 @@ module lgn_preamble_detector
   localparam int unsigned SUM_W = ACC_W + RUN_W;
   localparam int unsigned VEC_W = 18;
   localparam int unsigned VEC_SHIFT_W = $clog2(SUM_W);
+  localparam int unsigned OFFSET_W = RUN_W + 2;
+  localparam int unsigned HALF_W = SIDX_W / 2;
+  localparam int unsigned SIDE_W = SIDX_W + OFFSET_W;
 
   // autocorrelation metric
   logic                     metric_valid;
@@ -262,32 +265,40 @@ module lgn_preamble_detector
     end
   end
 
-  // coarse position: run centre less N - 1, moved N/64 later
-  logic [SIDX_W-1:0] centre;
-  logic [SIDX_W-1:0] position;
-
-  logic [ RUN_W-1:0] run_cap;
-  logic [ RUN_W-1:0] used_len;
-  logic [ RUN_W-1:0] centre_offset;
+  // Coarse position: run centre less N - 1, moved N/64 later. It is formed over four
+  // stages: the run's split at run end, the offset from the start with the vectoring input,
+  // and the 32-bit sum in two halves after the vectoring.
+  logic [RUN_W-1:0] run_cap;
+  logic run_long;
+  logic [RUN_W-1:0] used_len;
+  logic signed [OFFSET_W-1:0] position_adjust;
 
   // a run longer than 5N/4 has merged with correlated signal before the preamble, so only
   // its last 5N/4 samples, next to the signaling symbol, place the centre
-  assign run_cap       = (RUN_W'(1) << log2n) + ((RUN_W'(1) << log2n) >> 2);
-  assign used_len      = (run_len > run_cap) ? run_cap : run_len;
-  assign centre_offset = (run_len - used_len) + ((used_len - 1'b1) >> 1);
-  assign centre        = run_start + SIDX_W'(centre_offset);
-  assign position      = centre - ((SIDX_W'(1) << log2n) - 1'b1) + ((SIDX_W'(1) << log2n) >> 6);
+  assign run_cap  = (RUN_W'(1) << log2n) + ((RUN_W'(1) << log2n) >> 2);
+  assign run_long = run_len > run_cap;
+  assign used_len = run_long ? run_cap : run_len;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      position_adjust <= '0;
+    end else begin
+      position_adjust <= OFFSET_W'((32'(1) << log2n) >> 6) - OFFSET_W'((32'(1) << log2n) - 1);
+    end
+  end
 
   // run peak scaled to the vectoring width
   logic                          norm_valid;
-  logic        [     SIDX_W-1:0] norm_position;
+  logic        [     SIDX_W-1:0] norm_start;
+  logic        [      RUN_W-1:0] norm_excess;
+  logic        [      RUN_W-1:0] norm_half;
   logic signed [      SUM_W-1:0] norm_re;
   logic signed [      SUM_W-1:0] norm_im;
   logic        [VEC_SHIFT_W-1:0] norm_shift;
   logic                          vec_in_valid;
   logic signed [      VEC_W-1:0] vec_in_re;
   logic signed [      VEC_W-1:0] vec_in_im;
-  logic        [     SIDX_W-1:0] vec_in_position;
+  logic        [     SIDE_W-1:0] vec_in_side;
 
   always_comb begin
     logic [SUM_W-1:0] magnitude;
@@ -313,23 +324,25 @@ module lgn_preamble_detector
 
   always_ff @(posedge clk) begin
     if (run_end) begin
-      norm_position <= position;
-      norm_re       <= run_re;
-      norm_im       <= run_im;
+      norm_start  <= run_start;
+      norm_excess <= run_long ? run_len - run_cap : '0;
+      norm_half   <= (used_len - 1'b1) >> 1;
+      norm_re     <= run_re;
+      norm_im     <= run_im;
     end
-    vec_in_re       <= VEC_W'(norm_re >>> norm_shift);
-    vec_in_im       <= VEC_W'(norm_im >>> norm_shift);
-    vec_in_position <= norm_position;
+    vec_in_re   <= VEC_W'(norm_re >>> norm_shift);
+    vec_in_im   <= VEC_W'(norm_im >>> norm_shift);
+    vec_in_side <= {norm_start, OFFSET_W'(norm_excess) + OFFSET_W'(norm_half) + position_adjust};
   end
 
   // fractional cfo from the angle of the run peak
-  logic                 vec_out_valid;
-  detect_t              vec_out;
-  logic    [SIDX_W-1:0] vec_out_position;
+  logic                      vec_out_valid;
+  logic signed [ANGLE_W-1:0] vec_out_angle;
+  logic        [ SIDE_W-1:0] vec_out_side;
 
   lgn_cordic_vector #(
       .IN_W  (VEC_W),
-      .SIDE_W(SIDX_W)
+      .SIDE_W(SIDE_W)
   ) u_vector (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -337,13 +350,49 @@ module lgn_preamble_detector
       .in_valid (vec_in_valid),
       .in_re    (vec_in_re),
       .in_im    (vec_in_im),
-      .in_side  (vec_in_position),
+      .in_side  (vec_in_side),
       .out_valid(vec_out_valid),
-      .out_angle(vec_out.frac_cfo),
-      .out_side (vec_out_position)
+      .out_angle(vec_out_angle),
+      .out_side (vec_out_side)
   );
 
-  assign vec_out.position = vec_out_position;
+  // position: low half with its carry, then the high half
+  logic                       low_valid;
+  logic        [  HALF_W-1:0] low_sum;
+  logic                       low_carry;
+  logic        [  HALF_W-1:0] low_high;
+  logic                       low_negative;
+  logic signed [ ANGLE_W-1:0] low_angle;
+  logic                       found_valid;
+  detect_t                    found;
+  logic        [  SIDX_W-1:0] side_start;
+  logic signed [OFFSET_W-1:0] side_offset;
+  logic        [  HALF_W-1:0] offset_low;
+
+  assign {side_start, side_offset} = vec_out_side;
+  assign offset_low = HALF_W'(side_offset);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_valid   <= 1'b0;
+      found_valid <= 1'b0;
+    end else if (clear) begin
+      low_valid   <= 1'b0;
+      found_valid <= 1'b0;
+    end else begin
+      low_valid   <= vec_out_valid;
+      found_valid <= low_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    {low_carry, low_sum} <= {1'b0, side_start[HALF_W-1:0]} + {1'b0, offset_low};
+    low_high             <= side_start[SIDX_W-1:HALF_W];
+    low_negative         <= side_offset < 0;
+    low_angle            <= vec_out_angle;
+    found.position       <= {low_high + (low_negative ? '1 : '0) + HALF_W'(low_carry), low_sum};
+    found.frac_cfo       <= low_angle;
+  end
 
   // agc hold: a run shorter than 2N, then its detection until it reaches the fifo
   assign hold_limit = RUN_W'(1) << (log2n + 1'b1);
@@ -355,7 +404,7 @@ module lgn_preamble_detector
       det_pending <= 1'b0;
     end else if (run_end) begin
       det_pending <= 1'b1;
-    end else if (vec_out_valid) begin
+    end else if (found_valid) begin
       det_pending <= 1'b0;
     end
   end
@@ -372,8 +421,8 @@ module lgn_preamble_detector
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .push     (vec_out_valid),
-      .push_data(vec_out),
+      .push     (found_valid),
+      .push_data(found),
       .full     (fifo_full),
       .pop_valid(det_valid),
       .pop_ready(det_ready),
@@ -415,7 +464,7 @@ module lgn_preamble_detector
   assert property (@(posedge clk) disable iff (!rst_n)
       run_end |-> !abs_valid && !mant_valid && !square_valid && !power_valid);
   c_detection_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n) vec_out_valid && fifo_full);
+  cover property (@(posedge clk) disable iff (!rst_n) found_valid && fifo_full);
   a_run_counted :
   assert property (@(posedge clk) disable iff (!rst_n) in_run |-> run_len != '0);
   /* verilator lint_on SYNCASYNCNET */

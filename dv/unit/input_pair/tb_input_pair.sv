@@ -109,6 +109,11 @@ module tb_input_pair #(
     end
   end
 
+  // ready is registered: high from the second clock after reset and low in the clock after each clear
+  logic ready_expected = 1'b0;
+
+  always @(posedge clk) ready_expected <= rst_n && !clear;
+
   // scoreboard
   int unsigned pairs = 0;
   int unsigned skew_events = 0;
@@ -128,8 +133,9 @@ module tb_input_pair #(
         skew_events <= skew_events + 1;
         gap_allowed <= 1'b1;
       end
-      if (tready != {NUM_ANT{!clear}}) begin
-        $display("tready %b while clear %b at cycle %0d", tready, clear, cycle);
+      if (tready != {NUM_ANT{ready_expected}}) begin
+        $display("tready %b, expected %b from the clear of the previous clock, at cycle %0d",
+                 tready, ready_expected, cycle);
         errors++;
       end
       if (pair_valid) begin
