@@ -18,7 +18,7 @@ include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer detect elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -55,6 +55,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # post-equalizer MER against the floating-point receiver on the same samples
 mer: tools-check
 	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer $(if $(ONLY),--only $(ONLY))
+
+# preamble detection over 500 frames at N = 256 and 1024, and noise alone at every N
+detect: tools-check
+	python3 scripts/detect_rate.py --sim "$(SIM)" --build $(BUILD)/detect $(if $(FRAMES),--frames $(FRAMES))
 
 # one-line faults, each applied to a copy and run against its test
 mutants: tools-check

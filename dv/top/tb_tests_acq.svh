@@ -22,8 +22,9 @@ always @(posedge clk) begin
       $display("acq: integer cfo ok %b offset %0d", dut.search_done.ok,
                $signed(dut.search_done.offset));
     if (dut.xcorr_rsp_valid === 1'b1)
-      $display("acq: xcorr ok %b offset %0d position %0d", dut.xcorr_rsp.ok,
-               $signed(dut.xcorr_rsp.offset), dut.xcorr_rsp.position);
+      $display("acq: xcorr ok %b offset %0d position %0d peak %0d", dut.xcorr_rsp.ok,
+               $signed(dut.xcorr_rsp.offset), dut.xcorr_rsp.position,
+               $signed(dut.u_preamble_detector.u_xcorr.peak));
   end
 end
 

@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+"""Preamble detection rate and noise-only false detections at the top level.
+
+Runs the acquisition tests of dv/top/tb_tests_acq.svh at full length: frames at
+0 dB SNR per antenna on a two-path channel with a 20 dB level step placed at
+random in each frame, and noise alone with level steps at every FFT size. The
+required figures are at least 99% of the frames detected and no detection,
+false alarm or header in the noise.
+"""
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "scripts"))
+
+import run_tests  # noqa: E402
+
+COMMON = ["-GNUM_ANT=2", "+guard=2", "+snr=0", "+watchdog=400000000"]
+RUNS = [
+    ("detect_256", 301, ["+test=acq_detect_256", "+no_header_check", "+log2n=8", "+echo=8",
+                         "+echo_db=-3"]),
+    ("detect_1024", 302, ["+test=acq_detect_1024", "+no_header_check", "+log2n=10", "+echo=8",
+                          "+echo_db=-3"]),
+    ("noise_256", 303, ["+test=acq_noise_256", "+log2n=8"]),
+    ("noise_512", 304, ["+test=acq_noise_512", "+log2n=9"]),
+    ("noise_1024", 305, ["+test=acq_noise_1024", "+log2n=10"]),
+]
+
+
+def run(name, seed, args, sim, build, frames):
+    out = build / name
+    out.mkdir(parents=True, exist_ok=True)
+    rtl, tbf = out / "rtl.f", out / "tb.f"
+    run_tests.absolute_list(ROOT / "rtl" / "lgn.f", rtl)
+    run_tests.absolute_list(ROOT / "dv" / "top" / "tb.f", tbf)
+    command = shlex.split(sim) + ["-f", str(rtl), "-f", str(tbf)]
+    command += [str(p) for p in sorted((ROOT / "dv" / "model").glob("*.cc"))]
+    command += ["--top", "tb_top", "--seed", str(seed)] + COMMON + args
+    if name.startswith("detect"):
+        command.append(f"+frames={frames}")
+    log = out / "sim.log"
+    with log.open("w") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=out)
+    return name, result.returncode, log.read_text(errors="replace")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--build", default=str(ROOT / "build" / "detect"))
+    parser.add_argument("--frames", type=int, default=500)
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+    build = pathlib.Path(args.build).resolve()
+
+    failed = False
+    rows = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(run, name, seed, extra, args.sim, build, args.frames)
+                for name, seed, extra in RUNS]
+        for job in concurrent.futures.as_completed(jobs):
+            name, code, text = job.result()
+            passed = f"PASS acq_{name}" in text
+            found = re.search(r"^detect: (\d+) of (\d+) frames detected at N = (\d+)", text, re.M)
+            noise = re.search(r"^noise: (\d+) samples at N = (\d+) with (\d+) level steps", text,
+                              re.M)
+            if found:
+                hit, total, size = (int(v) for v in found.groups())
+                rows.append((name, f"N = {size}", f"{hit} of {total} frames detected "
+                             f"({100.0 * hit / total:.1f}%)"))
+            elif noise:
+                samples, size, steps = (int(v) for v in noise.groups())
+                rows.append((name, f"N = {size}", f"{samples} noise samples, {steps} level "
+                             f"steps: {'no detection' if passed else 'detections, see log'}"))
+            else:
+                rows.append((name, "-", "no result line"))
+            if code != 0 or not passed:
+                failed = True
+                rows[-1] = rows[-1] + (f"FAIL, log {build / name / 'sim.log'}",)
+    for row in sorted(rows):
+        print("  ".join(row))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
