@@ -80,7 +80,7 @@ localparam int unsigned LGN_XCORR_THRESHOLD_LSB = 0;
 localparam int unsigned LGN_XCORR_THRESHOLD_WIDTH = 8;
 localparam int unsigned LGN_XCORR_WINDOW_LSB = 8;
 localparam int unsigned LGN_XCORR_WINDOW_WIDTH = 8;
-localparam logic [31:0] LGN_XCORR_RESET = 32'h00006180;
+localparam logic [31:0] LGN_XCORR_RESET = 32'h00007980;
 
 localparam logic [11:0] LGN_REG_LOCK_LEVEL = 12'h030;
 localparam int unsigned LGN_LOCK_LEVEL_SNR_LOW_LSB = 0;
@@ -277,7 +277,7 @@ localparam logic [31:0] LGN_REG_TABLE_RESET[LGN_REG_NUM] = '{
     32'h84167840,
     32'h00204010,
     32'h00100033,
-    32'h00006180,
+    32'h00007980,
     32'h20000600,
     32'h00000024,
     32'h00400060,

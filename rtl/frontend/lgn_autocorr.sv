@@ -371,8 +371,9 @@ module lgn_autocorr
     metric_sidx  <= sidx_m[4];
   end
 
-  // assertions
+`ifndef SYNTHESIS
   a_tap_rate :
   assert property (@(posedge clk) disable iff (!rst_n || clear) tap_valid |-> !busy);
+`endif
 
 endmodule

@@ -371,7 +371,7 @@ module lgn_cfo_search
     done_log2n = log2n;
   end
 
-  // assertions
+`ifndef SYNTHESIS
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> (in_flight != '0));
   a_req_stable :
@@ -379,5 +379,6 @@ module lgn_cfo_search
       rd_valid && !rd_ready && !clear |=> rd_valid && $stable(
       rd
   ));
+`endif
 
 endmodule

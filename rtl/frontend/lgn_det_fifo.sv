@@ -48,7 +48,7 @@ module lgn_det_fifo #(
     if (do_push) entries[write_ptr] <= push_data;
   end
 
-  // assertions
+`ifndef SYNTHESIS
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= (PTR_W + 1)'(DEPTH));
   a_pop_stable :
@@ -56,5 +56,6 @@ module lgn_det_fifo #(
       pop_valid && !pop_ready && !clear |=> pop_valid && $stable(
       pop_data
   ));
+`endif
 
 endmodule

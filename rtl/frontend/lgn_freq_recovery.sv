@@ -156,7 +156,7 @@ module lgn_freq_recovery
   assign fft         = rot_beat;
   assign xcorr       = rot_beat;
 
-  // assertions
+`ifndef SYNTHESIS
   a_fft_stable :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       fft_valid && !fft_ready && !clear |=> fft_valid && $stable(
@@ -169,5 +169,6 @@ module lgn_freq_recovery
   ));
   a_one_dest :
   assert property (@(posedge clk) disable iff (!rst_n) !(fft_valid && xcorr_valid));
+`endif
 
 endmodule

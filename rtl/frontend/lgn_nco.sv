@@ -184,11 +184,12 @@ module lgn_nco
   assign out_phase = phase_p3;
   assign freq      = freq_q;
 
-  // assertions
+`ifndef SYNTHESIS
   property p_first_spacing;
     @(posedge clk) disable iff (!rst_n) advance && in_valid && in_beat.first |-> !first_hold;
   endproperty
   a_first_spacing :
   assert property (p_first_spacing);
+`endif
 
 endmodule

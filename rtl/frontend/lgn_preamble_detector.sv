@@ -455,7 +455,7 @@ module lgn_preamble_detector
       .burst          (burst)
   );
 
-  // assertions
+`ifndef SYNTHESIS
   // the reset in disable iff is not a synchronous use of rst_n
   /* verilator lint_off SYNCASYNCNET */
   a_no_detect_disabled :
@@ -468,5 +468,6 @@ module lgn_preamble_detector
   a_run_counted :
   assert property (@(posedge clk) disable iff (!rst_n) in_run |-> run_len != '0);
   /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule

@@ -139,6 +139,8 @@ module lgn_xcorr
   logic [LOG2N_W-1:0] log2len_req;
   logic [BEAT_W-1:0] lead_req;
   logic [BEAT_W-1:0] lead;
+  logic [BEAT_W-1:0] guard_req;
+  logic [BEAT_W-1:0] guard_q;
 
   always_comb begin
     int signed n_len;
@@ -147,6 +149,7 @@ module lgn_xcorr
     cand_req      = (window == '0) ? CAND_W'(1) : window;
     n_len         = 1 <<< req.ctx.log2n;
     guard_samples = n_len >>> (2 + int'(req.ctx.guard));
+    guard_req     = BEAT_W'(guard_samples);
     offset_start  = XCORR_OFFSET_W'((guard_samples >>> 1) - (int'(cand_req) >>> 1));
     span          = int'(cand_req) + REF_LEN - 1;
     if (span <= 64) log2len_req = 4'd6;
@@ -169,6 +172,8 @@ module lgn_xcorr
   logic peak_found;
   logic signed [LOG_W-1:0] peak;
   logic signed [LOG_W-1:0] first_level;
+  logic [CAND_W-1:0] peak_index;
+  logic [CAND_W-1:0] first_from;
   logic signed [LOG_W-1:0] threshold_log;
   logic first_found;
   logic [CAND_W-1:0] first_index;
@@ -205,6 +210,8 @@ module lgn_xcorr
       burst_log2len <= '0;
       threshold_q   <= '0;
       first_level   <= '0;
+      first_from    <= '0;
+      guard_q       <= '0;
       ok_q          <= 1'b0;
     end else if (clear) begin
       state       <= S_IDLE;
@@ -220,6 +227,7 @@ module lgn_xcorr
             first_offset  <= offset_start;
             burst_log2len <= log2len_req;
             lead          <= lead_req;
+            guard_q       <= guard_req;
             threshold_q   <= threshold;
             pass          <= (NA > 1) ? PASS_STORE : PASS_PEAK;
             state         <= S_REQ;
@@ -249,8 +257,9 @@ module lgn_xcorr
         end
         S_THRESH: begin
           first_level <= (threshold_q == '0) ? NoLog : peak + threshold_log;
-          pass        <= PASS_FIRST;
-          state       <= S_REQ;
+          first_from  <= ({2'b00, peak_index} > guard_q) ? CAND_W'({2'b00, peak_index} - guard_q) : '0;
+          pass <= PASS_FIRST;
+          state <= S_REQ;
         end
         S_CHECK: begin
           ok_q  <= first_found && peak_found && (peak >= OkLog);
@@ -679,23 +688,28 @@ module lgn_xcorr
     ratio_c7 <= zero_c6 ? NoLog : comb_log - energy_log;
   end
 
-  // c8: peak, then the earliest candidate above the fraction of it
+  // c8: peak, then the earliest candidate above the fraction of it and at most G before it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peak        <= NoLog;
       peak_found  <= 1'b0;
       first_found <= 1'b0;
       first_index <= '0;
+      peak_index  <= '0;
     end else if (clear || (state == S_IDLE)) begin
       peak        <= NoLog;
       peak_found  <= 1'b0;
       first_found <= 1'b0;
       first_index <= '0;
+      peak_index  <= '0;
     end else if (valid_c7) begin
       if (pass == PASS_PEAK) begin
         peak_found <= 1'b1;
-        if (ratio_c7 > peak) peak <= ratio_c7;
-      end else if (!first_found && (ratio_c7 >= first_level)) begin
+        if (ratio_c7 > peak) begin
+          peak       <= ratio_c7;
+          peak_index <= index_c7;
+        end
+      end else if (!first_found && (index_c7 >= first_from) && (ratio_c7 >= first_level)) begin
         first_found <= 1'b1;
         first_index <= index_c7;
       end
@@ -716,7 +730,7 @@ module lgn_xcorr
     rsp.position = req_q.position + SIDX_W'(offset_sum);
   end
 
-  // assertions
+`ifndef SYNTHESIS
   a_beat_dest :
   assert property (@(posedge clk) disable iff (!rst_n)
       burst_valid && burst_ready |-> burst.dest == DEST_XCORR);
@@ -730,5 +744,6 @@ module lgn_xcorr
   a_offset_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid && rsp.ok |-> int'(offset_sum) <= OFFSET_MAX && int'(offset_sum) >= OFFSET_MIN);
+`endif
 
 endmodule

@@ -293,7 +293,9 @@ def xcorr_model(streams, index_base, position, log2n, guard_code, window, thresh
     tmsb = threshold.bit_length() - 1
     normalized = (threshold << (7 - tmsb)) & 0xFF
     level = peak + 256 * tmsb + LOG_TABLE[(normalized >> 2) & 31] - 2048
-    first = next(j for j in range(cand) if ratio[j] >= level)
+    # the first path lies at most one guard before the peak
+    start = max(0, ratio.index(peak) - guard)
+    first = next(j for j in range(start, cand) if ratio[j] >= level)
     ok = peak >= OK_LOG
     offset = d0 + first
     return int(ok), offset, (position + offset) % (1 << 32)

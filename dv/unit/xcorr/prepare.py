@@ -164,7 +164,9 @@ def xcorr_model(samples, position, n, guard, window, threshold):
         tmsb = threshold.bit_length() - 1
         normalized = (threshold << (7 - tmsb)) & 0xFF
         level = wrap16(peak + 256 * tmsb + LOG_TABLE[(normalized >> 2) & 31] - 2048)
-    found = [j for j in range(cand) if ratio[j] >= level]
+    # the first path lies at most one guard before the peak
+    start = max(0, ratio.index(peak) - guard)
+    found = [j for j in range(start, cand) if ratio[j] >= level]
     j = found[0] if found else 0
     ok = int(bool(found) and peak >= OK_LOG)
     return ok, d0 + j, (position + d0 + j) % (1 << 32)
@@ -187,12 +189,13 @@ def main():
          300, 25, True),
         ("noise_only", 9, 2, 96, 128, -10, [(0, 45), (start + 200, 30)], [], 0, 0, False),
         ("guard_quarter_1024", 10, 0, 96, 128, -100, [(0, 33)], [], 300, 25, True),
-        ("reach_late_512", 9, 2, 161, 128, -16 + 80, [(0, 33)], [], 300, 20, True),
-        ("reach_early_512", 9, 0, 161, 128, -64 - 80, [(0, 33)], [], 300, 20, True),
+        ("reach_late_512", 9, 2, 193, 128, -16 + 96, [(0, 33)], [], 300, 20, True),
+        ("reach_early_512", 9, 0, 193, 128, -64 - 96, [(0, 33)], [], 300, 20, True),
         ("reach_early_1024", 10, 0, 255, 128, -128 - 127, [(0, 33)], [], 300, 20, True),
         ("reach_late_1024", 10, 0, 255, 128, -128 + 127, [(0, 33)], [], 300, 20, True),
-        ("reach_late_256", 8, 2, 97, 128, -8 + 48, [(0, 33)], [], 300, 20, True),
-        ("louder_before", 8, 2, 97, 128, -6, [(0, 40)], [], 100, 0, True, (1000, 10.0)),
+        ("reach_late_256", 8, 2, 121, 128, -8 + 60, [(0, 33)], [], 300, 20, True),
+        ("louder_before", 8, 2, 121, 128, -6, [(0, 40)], [], 100, 0, True, (1000, 10.0)),
+        ("reach_early_256", 8, 0, 121, 128, -32 - 60, [(0, 33)], [], 300, 20, True),
         ("louder_before_1024", 10, 2, 255, 128, -30, [(0, 40)], [], 100, 0, True, (1020, 10.0)),
     ]
     lines = []
