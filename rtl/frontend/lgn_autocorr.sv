@@ -10,6 +10,7 @@ module lgn_autocorr
     input  logic                      clear,
     input  logic        [LOG2N_W-1:0] log2n,
     input  logic        [        7:0] threshold,
+    input  logic        [        3:0] limit_shift,
     input  logic                      blank,
     input  logic                      tap_valid,
     // gain tags and the bits above IN_W are not used
@@ -54,6 +55,19 @@ module lgn_autocorr
     logic signed [IN_W-1:0] re;
   } small_t;
 
+  // Samples are limited to +-C, C = 2^(IN_W-1-limit_shift), before they enter the sums. The
+  // shift is taken only while the sums are empty, so a sample always meets the same limit
+  // when it is added and when it is taken out again.
+  logic [3:0] shift_q;
+  logic signed [IN_W-1:0] limit_high;
+  logic signed [IN_W-1:0] limit_low;
+
+  function automatic logic signed [IN_W-1:0] limited(logic signed [IN_W-1:0] part);
+    if (part > limit_high) return limit_high;
+    if (part < limit_low) return limit_low;
+    return part;
+  endfunction
+
   // tap capture and step sequence
   small_t cur_q[NA];
   small_t half_q[NA];
@@ -79,15 +93,26 @@ module lgn_autocorr
     end
   end
 
+  assign limit_high = IN_W'((1 << (IN_W - 1 - int'(shift_q))) - 1);
+  assign limit_low  = -IN_W'(1 << (IN_W - 1 - int'(shift_q)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_q <= '0;
+    end else if (fill == '0) begin
+      shift_q <= (limit_shift > 4'(IN_W - 2)) ? 4'(IN_W - 2) : limit_shift;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (tap_valid) begin
       for (int a = 0; a < NA; a++) begin
-        cur_q[a].re  <= IN_W'(tap_cur.sample[a].re);
-        cur_q[a].im  <= IN_W'(tap_cur.sample[a].im);
-        half_q[a].re <= IN_W'(tap_half.sample[a].re);
-        half_q[a].im <= IN_W'(tap_half.sample[a].im);
-        full_q[a].re <= IN_W'(tap_full.sample[a].re);
-        full_q[a].im <= IN_W'(tap_full.sample[a].im);
+        cur_q[a].re  <= limited(IN_W'(tap_cur.sample[a].re));
+        cur_q[a].im  <= limited(IN_W'(tap_cur.sample[a].im));
+        half_q[a].re <= limited(IN_W'(tap_half.sample[a].re));
+        half_q[a].im <= limited(IN_W'(tap_half.sample[a].im));
+        full_q[a].re <= limited(IN_W'(tap_full.sample[a].re));
+        full_q[a].im <= limited(IN_W'(tap_full.sample[a].im));
       end
       sidx_q <= tap_sidx;
     end

@@ -1,8 +1,7 @@
 module lgn_cordic_vector
   import lgn_pkg::*;
 #(
-    parameter int unsigned IN_W   = 18,
-    parameter int unsigned SIDE_W = 1
+    parameter int unsigned IN_W = 18
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -10,10 +9,8 @@ module lgn_cordic_vector
     input  logic                      in_valid,
     input  logic signed [   IN_W-1:0] in_re,
     input  logic signed [   IN_W-1:0] in_im,
-    input  logic        [ SIDE_W-1:0] in_side,
     output logic                      out_valid,
-    output logic signed [ANGLE_W-1:0] out_angle,
-    output logic        [ SIDE_W-1:0] out_side
+    output logic signed [ANGLE_W-1:0] out_angle
 );
 
   localparam int unsigned ITER = 16;
@@ -44,11 +41,10 @@ module lgn_cordic_vector
 
   localparam logic signed [Z_W-1:0] HALF_TURN = Z_W'(1) <<< (ANGLE_W + Z_FRAC - 1);
 
-  logic signed [   XY_W-1:0] x_stage     [ ITER+1];
-  logic signed [   XY_W-1:0] y_stage     [ ITER+1];
-  logic signed [    Z_W-1:0] z_stage     [ ITER+1];
+  logic signed [   XY_W-1:0] x_stage     [ITER+1];
+  logic signed [   XY_W-1:0] y_stage     [ITER+1];
+  logic signed [    Z_W-1:0] z_stage     [ITER+1];
   logic        [LATENCY-1:0] valid_stage;
-  logic        [ SIDE_W-1:0] side_stage  [LATENCY];
 
   // left half plane turned by pi
   always_ff @(posedge clk) begin
@@ -93,14 +89,6 @@ module lgn_cordic_vector
     end
   end
 
-  always_ff @(posedge clk) begin
-    side_stage[0] <= in_side;
-    for (int i = 1; i < LATENCY; i++) begin
-      side_stage[i] <= side_stage[i-1];
-    end
-  end
-
   assign out_valid = valid_stage[LATENCY-1];
-  assign out_side  = side_stage[LATENCY-1];
 
 endmodule

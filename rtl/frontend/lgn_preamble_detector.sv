@@ -16,6 +16,7 @@ module lgn_preamble_detector
     input logic enable,
     input logic [LOG2N_W-1:0] log2n,
     input logic blank,
+    input logic [7:0] agc_target,
     input logic tap_valid,
     input pair_t tap_cur,
     input pair_t tap_half,
@@ -48,6 +49,17 @@ module lgn_preamble_detector
   localparam int unsigned HALF_W = SIDX_W / 2;
   localparam int unsigned SIDE_W = SIDX_W + OFFSET_W;
 
+  // sample limit about 3 to 9 dB above the rms of one part at the AGC target, one
+  // halving of the full scale per 6 dB of target
+  logic [3:0] limit_shift;
+
+  always_comb begin
+    limit_shift = '0;
+    for (int step = 1; step <= 10; step++) begin
+      if (agc_target >= 8'(24 * step)) limit_shift = 4'(step);
+    end
+  end
+
   // autocorrelation metric
   logic                     metric_valid;
   logic                     metric_above;
@@ -66,6 +78,7 @@ module lgn_preamble_detector
       .clear       (clear),
       .log2n       (log2n),
       .threshold   (cfg.threshold),
+      .limit_shift (limit_shift),
       .blank       (blank),
       .tap_valid   (tap_valid),
       .tap_cur     (tap_cur),
@@ -341,8 +354,7 @@ module lgn_preamble_detector
   logic        [ SIDE_W-1:0] vec_out_side;
 
   lgn_cordic_vector #(
-      .IN_W  (VEC_W),
-      .SIDE_W(SIDE_W)
+      .IN_W(VEC_W)
   ) u_vector (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -350,10 +362,33 @@ module lgn_preamble_detector
       .in_valid (vec_in_valid),
       .in_re    (vec_in_re),
       .in_im    (vec_in_im),
-      .in_side  (vec_in_side),
       .out_valid(vec_out_valid),
-      .out_angle(vec_out_angle),
-      .out_side (vec_out_side)
+      .out_angle(vec_out_angle)
+  );
+
+  // At most two detections are in the vectoring at once, because run ends are at least two
+  // samples apart, so their positions wait in a two-entry queue beside it.
+  logic side_ready;
+  logic side_valid;
+  // the count is only watched by the assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] side_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lgn_fifo #(
+      .T    (logic [SIDE_W-1:0]),
+      .DEPTH(2)
+  ) u_side_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (vec_in_valid),
+      .in_ready (side_ready),
+      .in       (vec_in_side),
+      .out_valid(side_valid),
+      .out_ready(vec_out_valid),
+      .out      (vec_out_side),
+      .count    (side_count)
   );
 
   // position: low half with its carry, then the high half
@@ -465,6 +500,10 @@ module lgn_preamble_detector
       run_end |-> !abs_valid && !mant_valid && !square_valid && !power_valid);
   c_detection_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) found_valid && fifo_full);
+  a_side_room :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_in_valid |-> side_ready);
+  a_side_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_out_valid |-> side_valid);
   a_run_counted :
   assert property (@(posedge clk) disable iff (!rst_n) in_run |-> run_len != '0);
   /* verilator lint_on SYNCASYNCNET */

@@ -252,6 +252,7 @@ module lgn_cofdm_rx
       .enable         (det_enable),
       .log2n          (search_log2n),
       .blank          (|agc_blank),
+      .agc_target     (rx_cfg.agc.target),
       .tap_valid      (tap_valid),
       .tap_cur        (tap_cur),
       .tap_half       (tap_half),

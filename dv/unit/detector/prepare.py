@@ -17,6 +17,7 @@ NUM_ANT = 2
 N_MAX_LOG2 = 10
 REF_LEN = 64
 FULL_SCALE = (1 << (IN_W - 1)) - 1
+SAMPLE_LIMIT = 512
 VEC_ATAN = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
             652, 326, 163, 81, 41, 20, 10, 5]
 
@@ -163,8 +164,9 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
     half = n // 2
     total = len(blank)
     s = [st[0] for st in streams]
-    re = [st[1] for st in streams]
-    im = [st[2] for st in streams]
+    # the testbench sets the AGC target so that samples are limited to +-512
+    re = [np.clip(st[1], -SAMPLE_LIMIT, SAMPLE_LIMIT - 1) for st in streams]
+    im = [np.clip(st[2], -SAMPLE_LIMIT, SAMPLE_LIMIT - 1) for st in streams]
 
     def delayed(arr, lag):
         out = np.zeros(total, dtype=np.int64)
@@ -247,7 +249,7 @@ def reference_signs(log2n):
 
 LOG_TABLE = [round(256 * math.log2(1 + i / 32)) for i in range(32)]
 NO_LOG = -(1 << 15)
-OK_LOG = 1174
+OK_LOG = 1280
 
 
 def log2_fixed(value):

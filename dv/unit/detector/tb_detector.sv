@@ -51,6 +51,7 @@ module tb_detector;
       .enable         (enable),
       .log2n          (log2n),
       .blank          (blank),
+      .agc_target     (8'(24 * (CFG.in_w - 10))),
       .tap_valid      (tap_valid),
       .tap_cur        (tap_cur),
       .tap_half       (tap_half),
