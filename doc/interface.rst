@@ -38,8 +38,7 @@ NA is the antenna count of the build (1 or 2).
    * - ``s_axis_tready``
      - out
      - NA
-     - input stream ready, high except in reset and while the datapath
-       reset clears the block
+     - input stream ready from a flip-flop, one clock behind the block's own reset and datapath clear: high from the second clock after the reset ends, low in the two clocks after the clear starts
    * - ``s_axis_tdata``
      - in
      - NA x 32

@@ -370,7 +370,7 @@ module lgn_preamble_detector
   // samples apart, so their positions wait in a two-entry queue beside it.
   logic side_ready;
   logic side_valid;
-  // the count is only watched by the assertions
+  // the queue never fills, which a_side_room checks, so its level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] side_count;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -62,7 +62,7 @@ module lgn_xcorr
 
   // log2(12 x 2) in 1/256: six times the mean power of an uncorrelated input
   // of the same energy, with the energy kept 2 TRUNC + 1 bits short
-  localparam logic signed [LOG_W-1:0] OkLog = 16'sd1280;
+  localparam logic signed [LOG_W-1:0] OkLog = 16'sd1174;
   localparam logic signed [LOG_W-1:0] NoLog = {1'b1, {(LOG_W - 1) {1'b0}}};
 
   // round(256 log2(1 + i/32))

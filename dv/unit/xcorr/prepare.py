@@ -110,7 +110,7 @@ def rotate_corners(samples, indices):
 
 LOG_TABLE = [round(256 * math.log2(1 + i / 32)) for i in range(32)]
 NO_LOG = -(1 << 15)
-OK_LOG = 1280
+OK_LOG = 1174
 
 
 def log2_fixed(value):
