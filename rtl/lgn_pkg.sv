@@ -228,6 +228,7 @@ package lgn_pkg;
     logic [SYM_W-1:0] sym;
     logic [SLOT_W-1:0] slot;
     logic bad;
+    logic jump;
     logic signed [ANGLE_W-1:0] cpe;
     logic signed [ANGLE_W-1:0] slope;
     logic [NVAR_W-1:0] snr;
