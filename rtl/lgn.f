@@ -40,8 +40,11 @@ rtl/fft/lgn_symbol_buffer.sv
 rtl/chest/lgn_pilot_pkg.sv
 rtl/chest/lgn_cordic.sv
 rtl/chest/lgn_pilot_write.sv
+rtl/chest/lgn_pilot_book.sv
+rtl/chest/lgn_pilot_plan.sv
 rtl/chest/lgn_pilot_interp.sv
 rtl/chest/lgn_pilot_report.sv
+rtl/chest/lgn_pilot_timing.sv
 rtl/chest/lgn_pilot_estimator.sv
 rtl/pass/lgn_recip.sv
 rtl/pass/lgn_combiner.sv

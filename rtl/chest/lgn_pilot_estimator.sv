@@ -12,27 +12,31 @@ module lgn_pilot_estimator
     parameter type int_cfo_t = lgn_pkg::int_cfo_t,
     parameter type xcorr_rsp_t = lgn_pkg::xcorr_rsp_t
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  logic          clear,
-    input  logic          time_interp,
-    input  logic          fft_valid,
-    input  fft_beat_t     fft,
-    input  fft_job_t      fft_job,
-    input  logic          fft_done_valid,
-    input  fft_done_t     fft_done,
-    input  logic          int_cfo_valid,
-    input  int_cfo_t      int_cfo,
-    input  logic          xcorr_valid,
-    input  xcorr_rsp_t    xcorr,
-    input  logic          chest_req_valid,
-    output logic          chest_req_ready,
-    input  chest_req_t    chest_req,
-    output logic          chest_valid,
-    input  logic          chest_ready,
-    output chest_beat_t   chest,
-    output logic          report_valid,
-    output pilot_report_t report
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        clear,
+    input  logic                        time_interp,
+    input  logic          [ NVAR_W-1:0] snr_low,
+    input  logic          [ANGLE_W-1:0] phase_jump,
+    input  logic                        fft_valid,
+    input  fft_beat_t                   fft,
+    input  fft_job_t                    fft_job,
+    input  logic                        fft_done_valid,
+    input  fft_done_t                   fft_done,
+    input  logic                        int_cfo_valid,
+    input  int_cfo_t                    int_cfo,
+    input  logic                        xcorr_valid,
+    input  xcorr_rsp_t                  xcorr,
+    input  logic                        chest_req_valid,
+    output logic                        chest_req_ready,
+    input  chest_req_t                  chest_req,
+    output logic                        chest_valid,
+    input  logic                        chest_ready,
+    output chest_beat_t                 chest,
+    output logic                        report_valid,
+    output pilot_report_t               report,
+    output logic                        window_move_valid,
+    output logic                        window_move_later
 );
 
   localparam int unsigned NA = CFG.num_ant;
@@ -58,6 +62,10 @@ module lgn_pilot_estimator
   chan_t edge_wr_value;
   logic report_start;
   logic report_bank;
+  logic report_entry;
+  logic report_final;
+  logic seed_start;
+  book_t [1:0] book;
   logic [SYM_W-1:0] report_sym;
   logic [SLOT_W-1:0] report_slot;
   logic [LOG2N_W-1:0] report_log2n;
@@ -81,6 +89,7 @@ module lgn_pilot_estimator
       .xcorr_valid       (xcorr_valid),
       .xcorr             (xcorr),
       .exponent_ref      (exponent_ref),
+      .book              (book),
       .exponent_ref_valid(exponent_ref_valid),
       .exponent_ref_bank (exponent_ref_bank),
       .exponent_ref_value(exponent_ref_value),
@@ -97,10 +106,13 @@ module lgn_pilot_estimator
       .edge_wr_value     (edge_wr_value),
       .report_start      (report_start),
       .report_bank       (report_bank),
+      .report_entry      (report_entry),
       .report_sym        (report_sym),
       .report_slot       (report_slot),
       .report_log2n      (report_log2n),
-      .seed_busy         (seed_busy)
+      .report_final      (report_final),
+      .seed_busy         (seed_busy),
+      .seed_start        (seed_start)
   );
 
   // reference exponent per bank
@@ -165,7 +177,13 @@ module lgn_pilot_estimator
     );
   end
 
-  // per-symbol report
+  // per-symbol report and mark
+  logic report_out_bank;
+  logic report_out_entry;
+  logic signed [ANGLE_W-1:0] report_out_step;
+  logic [LOG2N_W-1:0] report_out_log2n;
+  logic report_out_final;
+
   lgn_pilot_report #(
       .CFG           (CFG),
       .pilot_report_t(pilot_report_t)
@@ -173,18 +191,60 @@ module lgn_pilot_estimator
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (clear),
+      .snr_low     (snr_low),
+      .phase_jump  (phase_jump),
       .start       (report_start),
       .start_bank  (report_bank),
+      .start_entry (report_entry),
       .start_sym   (report_sym),
       .start_slot  (report_slot),
       .start_log2n (report_log2n),
+      .start_final (report_final),
       .rd_valid    (rep_rd_valid),
       .rd_bank     (rep_rd_bank),
       .rd_addr     (rep_rd_addr),
       .rd_grant    (rep_rd_grant),
       .rd_data     (rd_data),
+      .book        (book),
       .report_valid(report_valid),
-      .report      (report)
+      .report      (report),
+      .report_bank (report_out_bank),
+      .report_entry(report_out_entry),
+      .report_step (report_out_step),
+      .report_log2n(report_out_log2n),
+      .report_final(report_out_final)
+  );
+
+  // pilot memory bookkeeping
+  lgn_pilot_book u_book (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .seed_valid(seed_start),
+      .seed_bank (exponent_ref_bank),
+      .mark_valid(report_valid),
+      .mark_bank (report_out_bank),
+      .mark_sym  (report.sym),
+      .mark_entry(report_out_entry),
+      .mark_bad  (report.bad),
+      .mark_jump (report.jump),
+      .mark_cpe  (report.cpe),
+      .mark_step (report_out_step),
+      .book      (book)
+  );
+
+  // sampling-clock tracking
+  lgn_pilot_timing u_timing (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .report_valid(report_valid),
+      .report_sym  (report.sym),
+      .report_bad  (report.bad),
+      .report_slope(report.slope),
+      .report_log2n(report_out_log2n),
+      .report_final(report_out_final),
+      .move_valid  (window_move_valid),
+      .move_later  (window_move_later)
   );
 
   // estimate stream
@@ -201,6 +261,7 @@ module lgn_pilot_estimator
       .req_ready   (chest_req_ready),
       .req         (chest_req),
       .exponent_ref(exponent_ref),
+      .book        (book),
       .edge_value  (edge_value),
       .rd_valid    (int_rd_valid),
       .rd_bank     (int_rd_bank),

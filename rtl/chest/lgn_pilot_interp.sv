@@ -15,8 +15,9 @@ module lgn_pilot_interp
     output logic       req_ready,
     input  chest_req_t req,
 
-    input exponent_t [1:0] exponent_ref,
-    input chan_t [1:0][3:0][1:0][MAX_ANT-1:0] edge_value,
+    input exponent_t [1:0]                        exponent_ref,
+    input book_t     [1:0]                        book,
+    input chan_t     [1:0][3:0][1:0][MAX_ANT-1:0] edge_value,
 
     output logic                                                        rd_valid,
     output logic                                                        rd_bank,
@@ -55,7 +56,6 @@ module lgn_pilot_interp
   logic [SYM_W-1:0] sym;
   logic data_symbol;
   logic interpolate;
-  logic [SYM_W-1:0] num_data;
   logic signed [SHIFT_W-1:0] shift;
   logic [CARRIER_W-1:0] back_off;
   logic signed [EXP_W-1:0] exponent;
@@ -63,9 +63,36 @@ module lgn_pilot_interp
   logic [CARRIER_W-1:0] half_span;
   logic stream_end;
   logic accept;
+  logic req_interp;
+  lgn_pilot_pkg::tag_t req_needed;
+  logic req_reported;
 
-  assign req_ready   = rst_n && !clear && !busy;
-  assign accept      = req_valid && !clear && !busy;
+  // a data symbol waits for the marks of the symbols it interpolates towards
+  always_comb begin
+    req_interp = time_interp && req.desc.kind == SYM_DATA;
+    if (req_interp && req.desc.sym + SYM_W'(3) <= req.desc.ctx.num_data &&
+        req.desc.sym <= SYM_W'(2 ** SYM_W - 4)) begin
+      req_needed = lgn_pilot_pkg::tag_t'({1'b0, req.desc.sym}) + lgn_pilot_pkg::tag_t'(3);
+    end else if (req_interp) begin
+      req_needed = lgn_pilot_pkg::tag_t'({1'b0, req.desc.ctx.num_data});
+    end else begin
+      req_needed = lgn_pilot_pkg::tag_t'({1'b0, req.desc.sym});
+    end
+    req_reported = book[req.desc.ctx.parity].reported >= req_needed;
+  end
+
+  assign accept = req_valid && req_ready && !clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_ready <= 1'b0;
+    end else if (clear) begin
+      req_ready <= 1'b0;
+    end else begin
+      req_ready <= req_valid && !req_ready && !busy && req_reported;
+    end
+  end
+
   assign last_column = COL_W'(((CARRIER_W + 1)'(1) << log2n) >> 2);
   assign half_span   = CARRIER_W'(((CARRIER_W + 2)'(3) << log2n) >> 3);
 
@@ -78,7 +105,6 @@ module lgn_pilot_interp
       sym <= '0;
       data_symbol <= 1'b0;
       interpolate <= 1'b0;
-      num_data <= '0;
       shift <= '0;
       back_off <= '0;
       exponent <= '0;
@@ -92,7 +118,6 @@ module lgn_pilot_interp
       sym <= req.desc.sym;
       data_symbol <= req.desc.kind == SYM_DATA;
       interpolate <= time_interp && req.desc.kind == SYM_DATA;
-      num_data <= req.desc.ctx.num_data;
       shift <= req.desc.shift;
       back_off <= CARRIER_W'(((CARRIER_W + 1)'(1) << req.desc.ctx.log2n) >> (5 + 32'(req.desc.ctx.guard)));
       exponent <= exponent_ref[req.desc.ctx.parity];
@@ -101,6 +126,23 @@ module lgn_pilot_interp
     end
   end
 
+  // per-phase plan: entries, weights and phasors
+  logic plan_done;
+  phase_plan_t [NUM_PHASES-1:0] plan;
+
+  lgn_pilot_plan u_plan (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .start       (accept),
+      .start_interp(time_interp && req.desc.kind == SYM_DATA),
+      .start_data  (req.desc.kind == SYM_DATA),
+      .start_sym   (req.desc.sym),
+      .start_book  (book[req.desc.ctx.parity]),
+      .done        (plan_done),
+      .plan        (plan)
+  );
+
   // anchor walk
   logic issuing;
   logic issue_done;
@@ -108,6 +150,7 @@ module lgn_pilot_interp
   logic [COL_W-1:0] next_column;
   logic issue_edge;
   logic issue_ok;
+  logic issue_skip;
   logic issue;
   logic [2:0] anchor_credit;
   logic anchor_pop;
@@ -123,7 +166,9 @@ module lgn_pilot_interp
     end else begin
       next_column = issue_column + COL_W'(4);
     end
-    issue_ok = issuing && !issue_done && anchor_credit < 3'(ANCHOR_DEPTH);
+    // a column with nothing but the seed is bridged by frequency interpolation
+    issue_skip = issuing && !issue_done && !issue_edge && plan[issue_column[1:0]].skip;
+    issue_ok = issuing && !issue_done && !issue_skip && anchor_credit < 3'(ANCHOR_DEPTH);
     rd_valid = issue_ok && !issue_edge;
     rd_bank = bank;
     rd_addr = ADDR_W'(issue_column);
@@ -143,10 +188,12 @@ module lgn_pilot_interp
       anchor_credit <= '0;
     end else begin
       if (accept) begin
-        issuing <= 1'b1;
+        issuing <= 1'b0;
         issue_done <= 1'b0;
         issue_column <= '0;
-      end else if (issue) begin
+      end else if (plan_done && busy) begin
+        issuing <= 1'b1;
+      end else if (issue || issue_skip) begin
         if (issue_column == last_column) begin
           issue_done <= 1'b1;
           issuing <= 1'b0;
@@ -158,31 +205,65 @@ module lgn_pilot_interp
   end
 
   // time interpolation
+  localparam int unsigned ROT_W = 2 * CH_W + 1;
+  typedef logic signed [ROT_W-1:0] turn_product_t;
+  typedef logic signed [ROT_W:0] turn_sum_t;
+
   logic read_valid;
   logic [COL_W-1:0] read_column;
   logic read_edge;
   logic read_side;
-  logic [1:0] lag;
-  logic signed [SYM_W:0] prev_sym;
-  logic prev_parity;
-  logic use_next;
+  phase_plan_t read_plan;
+  logic pick_valid;
+  logic [COL_W-1:0] pick_column;
+  logic pick_use_next;
+  logic [2:0] pick_weight;
+  logic pick_rotate;
+  cplx_t pick_phasor;
+  chan_t [MAX_ANT-1:0] pick_prev;
+  chan_t [MAX_ANT-1:0] pick_next;
+  logic turn_valid;
+  logic [COL_W-1:0] turn_column;
+  logic turn_use_next;
+  logic [2:0] turn_weight;
+  logic turn_rotate;
+  chan_t [MAX_ANT-1:0] turn_prev;
+  chan_t [MAX_ANT-1:0] turn_next;
+  turn_product_t [MAX_ANT-1:0][3:0] turn_product;
+  logic rot_valid;
+  logic [COL_W-1:0] rot_column;
+  logic rot_use_next;
+  logic [2:0] rot_weight;
+  chan_t [MAX_ANT-1:0] rot_prev;
+  chan_t [MAX_ANT-1:0] rot_next;
   logic blend_valid;
   logic [COL_W-1:0] blend_column;
-  logic [1:0] blend_lag;
+  logic [2:0] blend_weight;
   chan_t [MAX_ANT-1:0] blend_prev;
   diff_t [MAX_ANT-1:0][1:0] blend_diff;
   anchor_t blend_out;
 
+  assign read_plan = plan[read_column[1:0]];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid  <= 1'b0;
+      pick_valid  <= 1'b0;
+      turn_valid  <= 1'b0;
+      rot_valid   <= 1'b0;
       blend_valid <= 1'b0;
     end else if (clear) begin
       read_valid  <= 1'b0;
+      pick_valid  <= 1'b0;
+      turn_valid  <= 1'b0;
+      rot_valid   <= 1'b0;
       blend_valid <= 1'b0;
     end else begin
       read_valid  <= issue;
-      blend_valid <= read_valid;
+      pick_valid  <= read_valid;
+      turn_valid  <= pick_valid;
+      rot_valid   <= turn_valid;
+      blend_valid <= rot_valid;
     end
   end
 
@@ -192,42 +273,84 @@ module lgn_pilot_interp
     read_side   <= issue_column != '0;
   end
 
-  always_comb begin
-    lag = sym[1:0] - read_column[1:0];
-    prev_sym = $signed({1'b0, sym}) - $signed((SYM_W + 1)'(lag));
-    prev_parity = prev_sym[2];
-    use_next = interpolate && lag != '0 && prev_sym + (SYM_W + 1)'(4) <= $signed({1'b0, num_data});
-  end
-
+  // entries of the column, or the symbol's own edge pilot
   always_ff @(posedge clk) begin
-    blend_column <= read_column;
-    blend_lag <= use_next ? lag : 2'd0;
+    pick_column   <= read_column;
+    pick_use_next <= read_plan.use_next && !read_edge;
+    pick_weight   <= read_plan.weight;
+    pick_rotate   <= read_plan.rotate && !read_edge;
+    pick_phasor   <= read_plan.phasor;
     for (int a = 0; a < MAX_ANT; a++) begin
-      chan_t prev_value;
-      chan_t next_value;
-      if (a < NA) begin
-        prev_value = rd_data[bank][(32'(prev_parity)*NA+a)*ENTRY_W+:ENTRY_W];
-        next_value = rd_data[bank][(32'(!prev_parity)*NA+a)*ENTRY_W+:ENTRY_W];
-        if (read_edge) begin
-          prev_value = edge_value[bank][sym[1:0]][read_side][a];
-          next_value = prev_value;
-        end
+      if (a >= NA) begin
+        pick_prev[a] <= '0;
+        pick_next[a] <= '0;
+      end else if (read_edge) begin
+        pick_prev[a] <= edge_value[bank][sym[1:0]][read_side][a];
+        pick_next[a] <= edge_value[bank][sym[1:0]][read_side][a];
+      end else if (read_plan.use_next) begin
+        pick_prev[a] <= rd_data[bank][(32'(read_plan.prev_entry)*NA+a)*ENTRY_W+:ENTRY_W];
+        pick_next[a] <= rd_data[bank][(32'(!read_plan.prev_entry)*NA+a)*ENTRY_W+:ENTRY_W];
       end else begin
-        prev_value = '0;
-        next_value = '0;
+        pick_prev[a] <= rd_data[bank][(32'(read_plan.prev_entry)*NA+a)*ENTRY_W+:ENTRY_W];
+        pick_next[a] <= rd_data[bank][(32'(read_plan.prev_entry)*NA+a)*ENTRY_W+:ENTRY_W];
       end
-      if (!use_next) next_value = prev_value;
-      blend_prev[a] <= prev_value;
-      blend_diff[a][0] <= diff_t'(next_value.re) - diff_t'(prev_value.re);
-      blend_diff[a][1] <= diff_t'(next_value.im) - diff_t'(prev_value.im);
     end
   end
 
-  // the quarter step is registered and added to prev on the way into the queue
-  typedef logic signed [DIFF_W+2:0] step_t;
+  // held pilots are turned by the phasor of their phase
+  always_ff @(posedge clk) begin
+    turn_column   <= pick_column;
+    turn_use_next <= pick_use_next;
+    turn_weight   <= pick_weight;
+    turn_rotate   <= pick_rotate;
+    turn_prev     <= pick_prev;
+    turn_next     <= pick_next;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      turn_product[a][0] <= ROT_W'(pick_prev[a].re) * ROT_W'(pick_phasor.re);
+      turn_product[a][1] <= ROT_W'(pick_prev[a].im) * ROT_W'(pick_phasor.im);
+      turn_product[a][2] <= ROT_W'(pick_prev[a].re) * ROT_W'(pick_phasor.im);
+      turn_product[a][3] <= ROT_W'(pick_prev[a].im) * ROT_W'(pick_phasor.re);
+    end
+  end
 
-  function automatic step_t quarter_step(diff_t diff, logic [1:0] quarters);
-    return ((DIFF_W + 3)'(diff) * $signed({1'b0, quarters}) + (DIFF_W + 3)'(2)) >>> 2;
+  always_ff @(posedge clk) begin
+    rot_column   <= turn_column;
+    rot_use_next <= turn_use_next;
+    rot_weight   <= turn_weight;
+    rot_next     <= turn_next;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      if (turn_rotate) begin
+        rot_prev[a].re <= saturate(
+            (CH_W + 8)'((turn_sum_t'(turn_product[a][0]) -
+                                                turn_sum_t'(turn_product[a][1]) +
+                                                turn_sum_t'(2 ** 14)) >>> 15)
+        );
+        rot_prev[a].im <= saturate(
+            (CH_W + 8)'((turn_sum_t'(turn_product[a][2]) +
+                                                turn_sum_t'(turn_product[a][3]) +
+                                                turn_sum_t'(2 ** 14)) >>> 15)
+        );
+      end else begin
+        rot_prev[a] <= turn_prev[a];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    blend_column <= rot_column;
+    blend_weight <= rot_use_next ? rot_weight : 3'd0;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      blend_prev[a] <= rot_prev[a];
+      blend_diff[a][0] <= diff_t'(rot_next[a].re) - diff_t'(rot_prev[a].re);
+      blend_diff[a][1] <= diff_t'(rot_next[a].im) - diff_t'(rot_prev[a].im);
+    end
+  end
+
+  // the step in eighths is registered and added to prev on the way into the queue
+  typedef logic signed [DIFF_W+3:0] step_t;
+
+  function automatic step_t eighth_step(diff_t diff, logic [2:0] eighths);
+    return ((DIFF_W + 4)'(diff) * $signed({1'b0, eighths}) + (DIFF_W + 4)'(4)) >>> 3;
   endfunction
 
   logic [COL_W-1:0] step_column;
@@ -238,8 +361,8 @@ module lgn_pilot_interp
     step_column <= blend_column;
     for (int a = 0; a < MAX_ANT; a++) begin
       step_prev[a] <= blend_prev[a];
-      step_value[a][0] <= quarter_step(blend_diff[a][0], blend_lag);
-      step_value[a][1] <= quarter_step(blend_diff[a][1], blend_lag);
+      step_value[a][0] <= eighth_step(blend_diff[a][0], blend_weight);
+      step_value[a][1] <= eighth_step(blend_diff[a][1], blend_weight);
     end
   end
 
@@ -538,7 +661,7 @@ module lgn_pilot_interp
 
   // checks
   logic unused_inputs;
-  assign unused_inputs = ^{req.sym, req.slot, req.desc.exponent, req.desc.noise_var, req.desc.bad,
+  assign unused_inputs = ^{req.sym, req.slot, sym[SYM_W-1:2], read_plan.skip, req.desc.exponent, req.desc.noise_var, req.desc.bad,
                            req.desc.ctx.constellation, ramp_valid, ramp_tag, lane_h};
 
   assert property (@(posedge clk) disable iff (!rst_n || clear)

@@ -164,6 +164,156 @@ package lgn_pilot_pkg;
     return scale;
   endfunction
 
+  // pilot memory bookkeeping, per bank
+  localparam int unsigned TAG_W = SYM_W + 2;
+  localparam int unsigned SPAN_W = 5;
+  localparam int unsigned NUM_PHASES = 4;
+
+  typedef logic signed [TAG_W-1:0] tag_t;
+  typedef logic [SPAN_W-1:0] span_t;
+
+  typedef struct packed {
+    tag_t [NUM_PHASES-1:0][1:0] tag;
+    logic [NUM_PHASES-1:0][1:0] seed;
+    logic [NUM_PHASES-1:0] newest;
+    tag_t reported;
+    logic signed [ANGLE_W-1:0] rate;
+    logic jump_valid;
+    tag_t jump_sym;
+    logic signed [ANGLE_W-1:0] jump_angle;
+  } book_t;
+
+  // the book is passed whole, and these read a few fields of it
+  // verilator lint_off UNUSEDSIGNAL
+
+  // the seed stands for the preamble, one symbol period before symbol 0
+  function automatic tag_t entry_time(book_t book, logic [1:0] phase, logic entry);
+    return book.seed[phase][entry] ? -tag_t'(1) : book.tag[phase][entry];
+  endfunction
+
+  // symbol periods from an earlier time, clamped to the span field
+  function automatic span_t span_of(tag_t later, tag_t earlier);
+    tag_t difference;
+    difference = later - earlier;
+    if (difference < 0) return '0;
+    if (difference > tag_t'(2 ** SPAN_W - 1)) return '1;
+    return SPAN_W'(difference);
+  endfunction
+
+  // a pilot older than the frame's last phase jump is turned by the jump's angle
+  function automatic logic behind_jump(book_t book, tag_t when, tag_t now);
+    return book.jump_valid && when < book.jump_sym && book.jump_sym <= now;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // round(2^16 / span) for the common phase advance per symbol
+  localparam int unsigned RATE_SCALE_W = 18;
+  typedef logic signed [RATE_SCALE_W-1:0] rate_scale_t;
+
+  function automatic rate_scale_t rate_scale(span_t span);
+    unique case (span)
+      5'd0, 5'd1: return 18'sd65536;
+      5'd2: return 18'sd32768;
+      5'd3: return 18'sd21845;
+      5'd4: return 18'sd16384;
+      5'd5: return 18'sd13107;
+      5'd6: return 18'sd10923;
+      5'd7: return 18'sd9362;
+      5'd8: return 18'sd8192;
+      5'd9: return 18'sd7282;
+      5'd10: return 18'sd6554;
+      5'd11: return 18'sd5958;
+      5'd12: return 18'sd5461;
+      5'd13: return 18'sd5041;
+      5'd14: return 18'sd4681;
+      5'd15: return 18'sd4369;
+      default: return 18'sd4096;
+    endcase
+  endfunction
+
+  // round(256 log2(1 + 2^-(d/256))) at the middle of each step of 32 in d
+  typedef logic [7:0] log_add_t;
+  typedef log_add_t [63:0] log_add_table_t;
+
+  localparam log_add_table_t LOG_ADD_TABLE = '{
+      8'd2,
+      8'd2,
+      8'd2,
+      8'd2,
+      8'd2,
+      8'd2,
+      8'd3,
+      8'd3,
+      8'd3,
+      8'd3,
+      8'd4,
+      8'd4,
+      8'd4,
+      8'd5,
+      8'd5,
+      8'd5,
+      8'd6,
+      8'd7,
+      8'd7,
+      8'd8,
+      8'd8,
+      8'd9,
+      8'd10,
+      8'd11,
+      8'd12,
+      8'd13,
+      8'd14,
+      8'd15,
+      8'd17,
+      8'd18,
+      8'd20,
+      8'd21,
+      8'd23,
+      8'd25,
+      8'd28,
+      8'd30,
+      8'd33,
+      8'd35,
+      8'd38,
+      8'd42,
+      8'd45,
+      8'd49,
+      8'd53,
+      8'd58,
+      8'd63,
+      8'd68,
+      8'd73,
+      8'd79,
+      8'd86,
+      8'd93,
+      8'd100,
+      8'd108,
+      8'd116,
+      8'd125,
+      8'd134,
+      8'd144,
+      8'd155,
+      8'd166,
+      8'd178,
+      8'd191,
+      8'd204,
+      8'd218,
+      8'd233,
+      8'd248
+  };
+
+  // the interpolator turns held pilots by a phasor of this gain
+  localparam int signed PHASOR_ONE = 32767;
+
+  typedef struct packed {
+    logic prev_entry;
+    logic use_next;
+    logic [2:0] weight;
+    logic rotate;
+    logic skip;
+    cplx_t phasor;
+  } phase_plan_t;
+
   // pilot sequence w[c], generator x^11 + x^2 + 1 from all ones
   function automatic logic [PILOT_SEQ_LEN-1:0] pilot_sequence();
     logic [10:0] state;

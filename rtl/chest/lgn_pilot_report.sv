@@ -9,11 +9,15 @@ module lgn_pilot_report
     input logic rst_n,
     input logic clear,
 
+    input logic [ NVAR_W-1:0] snr_low,
+    input logic [ANGLE_W-1:0] phase_jump,
     input logic               start,
     input logic               start_bank,
+    input logic               start_entry,
     input logic [  SYM_W-1:0] start_sym,
     input logic [ SLOT_W-1:0] start_slot,
     input logic [LOG2N_W-1:0] start_log2n,
+    input logic               start_final,
 
     output logic                                                        rd_valid,
     output logic                                                        rd_bank,
@@ -21,8 +25,15 @@ module lgn_pilot_report
     input  logic                                                        rd_grant,
     input  logic [                      1:0][2*CFG.num_ant*ENTRY_W-1:0] rd_data,
 
-    output logic          report_valid,
-    output pilot_report_t report
+    input book_t [1:0] book,
+
+    output logic                        report_valid,
+    output pilot_report_t               report,
+    output logic                        report_bank,
+    output logic                        report_entry,
+    output logic signed   [ANGLE_W-1:0] report_step,
+    output logic          [LOG2N_W-1:0] report_log2n,
+    output logic                        report_final
 );
 
   localparam int unsigned NA = CFG.num_ant;
@@ -41,28 +52,36 @@ module lgn_pilot_report
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [LOG_W-1:0] log_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     WALK_IDLE,
     WALK_READ,
     WALK_WAIT,
+    WALK_READ_REF,
+    WALK_WAIT_REF,
     WALK_OPS,
     WALK_DRAIN,
     WALK_ANGLES,
     WALK_FINISH
   } walk_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     OP_CPE,
     OP_SLOPE,
+    OP_STEP,
     OP_NOISE,
     OP_SIGNAL
   } op_e;
 
+  localparam int unsigned FINISH_STAGES = 3;
+
   walk_state_e state;
+  logic [FINISH_STAGES-1:0] finish;
   logic bank;
+  logic entry;
   logic [SYM_W-1:0] sym;
   logic [SLOT_W-1:0] slot;
   logic [LOG2N_W-1:0] log2n;
+  logic final_window;
   logic [COL_W-1:0] column;
   logic [COL_W-1:0] last_column;
   logic [1:0] seen;
@@ -71,6 +90,8 @@ module lgn_pilot_report
   logic op_last;
   logic [3:0] drain;
   logic [1:0] angle_count;
+  logic [1:0] ref_phase;
+  logic ref_entry;
 
   assign last_column = COL_W'(((CARRIER_W + 1)'(1) << log2n) >> 2) - COL_W'(4) + COL_W'(sym[1:0]);
   assign op_last = op == OP_SIGNAL && 32'(op_ant) == NA - 1;
@@ -78,21 +99,27 @@ module lgn_pilot_report
   // a start that meets a walk in progress waits in one entry
   logic pending;
   logic pending_bank;
+  logic pending_entry;
   logic [SYM_W-1:0] pending_sym;
   logic [SLOT_W-1:0] pending_slot;
   logic [LOG2N_W-1:0] pending_log2n;
+  logic pending_final;
   logic go;
   logic go_bank;
+  logic go_entry;
   logic [SYM_W-1:0] go_sym;
   logic [SLOT_W-1:0] go_slot;
   logic [LOG2N_W-1:0] go_log2n;
+  logic go_final;
 
   always_comb begin
     go = state == WALK_IDLE && (pending || start);
     go_bank = pending ? pending_bank : start_bank;
+    go_entry = pending ? pending_entry : start_entry;
     go_sym = pending ? pending_sym : start_sym;
     go_slot = pending ? pending_slot : start_slot;
     go_log2n = pending ? pending_log2n : start_log2n;
+    go_final = pending ? pending_final : start_final;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -110,9 +137,11 @@ module lgn_pilot_report
   always_ff @(posedge clk) begin
     if (start && !(go && !pending)) begin
       pending_bank  <= start_bank;
+      pending_entry <= start_entry;
       pending_sym   <= start_sym;
       pending_slot  <= start_slot;
       pending_log2n <= start_log2n;
+      pending_final <= start_final;
     end
   end
 
@@ -121,10 +150,15 @@ module lgn_pilot_report
   chan_t [MAX_ANT-1:0] stale;
   chan_t [MAX_ANT-1:0] fresh_prev;
   chan_t [MAX_ANT-1:0] fresh_prev2;
+  chan_t [MAX_ANT-1:0] neighbour;
+  chan_t [MAX_ANT-1:0] neighbour_prev;
 
-  assign rd_valid = state == WALK_READ;
-  assign rd_bank  = bank;
-  assign rd_addr  = ADDR_W'(column);
+  // the pilots of the previous symbol sit one column lower
+  assign ref_phase = sym[1:0] - 2'd1;
+  assign ref_entry = book[bank].newest[ref_phase];
+  assign rd_valid  = state == WALK_READ && column <= last_column || state == WALK_READ_REF;
+  assign rd_bank   = bank;
+  assign rd_addr   = (state == WALK_READ_REF) ? ADDR_W'(column - 1'b1) : ADDR_W'(column);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,6 +167,7 @@ module lgn_pilot_report
       sym <= '0;
       slot <= '0;
       log2n <= '0;
+      final_window <= 1'b0;
       column <= '0;
       seen <= '0;
       op_ant <= '0;
@@ -149,9 +184,11 @@ module lgn_pilot_report
           if (go) begin
             state <= WALK_READ;
             bank <= go_bank;
+            entry <= go_entry;
             sym <= go_sym;
             slot <= go_slot;
             log2n <= go_log2n;
+            final_window <= go_final;
             column <= (go_sym[1:0] == '0) ? COL_W'(4) : COL_W'(go_sym[1:0]);
             seen <= '0;
           end
@@ -164,7 +201,9 @@ module lgn_pilot_report
             state <= WALK_WAIT;
           end
         end
-        WALK_WAIT: begin
+        WALK_WAIT: state <= WALK_READ_REF;
+        WALK_READ_REF: if (rd_grant) state <= WALK_WAIT_REF;
+        WALK_WAIT_REF: begin
           state <= WALK_OPS;
           op <= OP_CPE;
           op_ant <= '0;
@@ -183,17 +222,17 @@ module lgn_pilot_report
         end
         WALK_DRAIN: begin
           drain <= drain + 1'b1;
-          if (drain == 4'd3) begin
+          if (drain == 4'd5) begin
             state <= WALK_ANGLES;
             drain <= '0;
           end
         end
         WALK_ANGLES: begin
           drain <= drain + 1'b1;
-          if (drain == 4'd1) state <= WALK_FINISH;
+          if (drain == 4'd2) state <= WALK_FINISH;
         end
         WALK_FINISH: begin
-          if (angle_count == 2'd2) state <= WALK_IDLE;
+          if (finish[FINISH_STAGES-1]) state <= WALK_IDLE;
         end
         default: state <= WALK_IDLE;
       endcase
@@ -204,14 +243,20 @@ module lgn_pilot_report
     if (state == WALK_WAIT) begin
       for (int a = 0; a < MAX_ANT; a++) begin
         if (a < NA) begin
-          fresh[a] <= rd_data[bank][(32'(sym[2])*NA+a)*ENTRY_W+:ENTRY_W];
-          stale[a] <= rd_data[bank][(32'(!sym[2])*NA+a)*ENTRY_W+:ENTRY_W];
+          fresh[a] <= rd_data[bank][(32'(entry)*NA+a)*ENTRY_W+:ENTRY_W];
+          stale[a] <= rd_data[bank][(32'(!entry)*NA+a)*ENTRY_W+:ENTRY_W];
         end else begin
           fresh[a] <= '0;
           stale[a] <= '0;
         end
         fresh_prev[a]  <= fresh[a];
         fresh_prev2[a] <= fresh_prev[a];
+      end
+    end
+    if (state == WALK_WAIT_REF) begin
+      for (int a = 0; a < MAX_ANT; a++) begin
+        neighbour[a] <= (a < NA) ? rd_data[bank][(32'(ref_entry)*NA+a)*ENTRY_W+:ENTRY_W] : '0;
+        neighbour_prev[a] <= neighbour[a];
       end
     end
   end
@@ -226,12 +271,21 @@ module lgn_pilot_report
   logic [ANT_W-1:0] op_kind_ant;
   operand_t residual_re;
   operand_t residual_im;
+  operand_t guess_re;
+  operand_t guess_im;
+  logic step_term;
 
   always_comb begin
     residual_re = operand_t'(fresh_prev[op_ant].re) -
                   ((operand_t'(fresh_prev2[op_ant].re) + operand_t'(fresh[op_ant].re)) >>> 1);
     residual_im = operand_t'(fresh_prev[op_ant].im) -
                   ((operand_t'(fresh_prev2[op_ant].im) + operand_t'(fresh[op_ant].im)) >>> 1);
+    // previous symbol at the pilot before, three quarters from its column below
+    guess_re = operand_t'(neighbour_prev[op_ant].re) +
+               ((operand_t'(neighbour[op_ant].re) - operand_t'(neighbour_prev[op_ant].re)) >>> 2);
+    guess_im = operand_t'(neighbour_prev[op_ant].im) +
+               ((operand_t'(neighbour[op_ant].im) - operand_t'(neighbour_prev[op_ant].im)) >>> 2);
+    step_term = seen != '0 && column >= COL_W'(6);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -240,8 +294,8 @@ module lgn_pilot_report
     end else if (clear) begin
       op_valid <= 1'b0;
     end else begin
-      op_valid <= state == WALK_OPS &&
-                  (op == OP_CPE || (op == OP_SLOPE && seen != '0) || seen == 2'd2);
+      op_valid <= state == WALK_OPS && (op == OP_CPE || (op == OP_SLOPE && seen != '0) ||
+                                        (op == OP_STEP && step_term) || seen == 2'd2);
     end
   end
 
@@ -260,6 +314,12 @@ module lgn_pilot_report
         op_a_im <= operand_t'(fresh[op_ant].im);
         op_b_re <= operand_t'(fresh_prev[op_ant].re);
         op_b_im <= operand_t'(fresh_prev[op_ant].im);
+      end
+      OP_STEP: begin
+        op_a_re <= operand_t'(fresh_prev[op_ant].re);
+        op_a_im <= operand_t'(fresh_prev[op_ant].im);
+        op_b_re <= guess_re;
+        op_b_im <= guess_im;
       end
       OP_NOISE: begin
         op_a_re <= residual_re;
@@ -301,11 +361,40 @@ module lgn_pilot_report
     partial[3] <= prod_t'(op_a_re) * prod_t'(op_b_im);
   end
 
+  // the two partial products are added in a clock of their own
+  localparam int unsigned SUM_W = PROD_W + 1;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  logic sum_valid;
+  op_e sum_kind;
+  logic [ANT_W-1:0] sum_ant;
+  sum_t sum_re;
+  sum_t sum_im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_valid <= 1'b0;
+    end else if (clear) begin
+      sum_valid <= 1'b0;
+    end else begin
+      sum_valid <= mult_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sum_kind <= mult_kind;
+    sum_ant  <= mult_ant;
+    sum_re   <= sum_t'(partial[0]) + sum_t'(partial[1]);
+    sum_im   <= sum_t'(partial[2]) - sum_t'(partial[3]);
+  end
+
   // accumulators
   acc_t cpe_re;
   acc_t cpe_im;
   acc_t slope_re;
   acc_t slope_im;
+  acc_t step_re;
+  acc_t step_im;
   acc_t [MAX_ANT-1:0] noise_sum;
   acc_t [MAX_ANT-1:0] signal_sum;
 
@@ -315,6 +404,8 @@ module lgn_pilot_report
       cpe_im <= '0;
       slope_re <= '0;
       slope_im <= '0;
+      step_re <= '0;
+      step_im <= '0;
       noise_sum <= '0;
       signal_sum <= '0;
     end else if (clear || go) begin
@@ -322,22 +413,26 @@ module lgn_pilot_report
       cpe_im <= '0;
       slope_re <= '0;
       slope_im <= '0;
+      step_re <= '0;
+      step_im <= '0;
       noise_sum <= '0;
       signal_sum <= '0;
-    end else if (mult_valid) begin
-      unique case (mult_kind)
+    end else if (sum_valid) begin
+      unique case (sum_kind)
         OP_CPE: begin
-          cpe_re <= cpe_re + acc_t'(partial[0]) + acc_t'(partial[1]);
-          cpe_im <= cpe_im + acc_t'(partial[2]) - acc_t'(partial[3]);
+          cpe_re <= cpe_re + acc_t'(sum_re);
+          cpe_im <= cpe_im + acc_t'(sum_im);
         end
         OP_SLOPE: begin
-          slope_re <= slope_re + acc_t'(partial[0]) + acc_t'(partial[1]);
-          slope_im <= slope_im + acc_t'(partial[2]) - acc_t'(partial[3]);
+          slope_re <= slope_re + acc_t'(sum_re);
+          slope_im <= slope_im + acc_t'(sum_im);
         end
-        OP_NOISE:
-        noise_sum[mult_ant] <= noise_sum[mult_ant] + acc_t'(partial[0]) + acc_t'(partial[1]);
-        default:
-        signal_sum[mult_ant] <= signal_sum[mult_ant] + acc_t'(partial[0]) + acc_t'(partial[1]);
+        OP_STEP: begin
+          step_re <= step_re + acc_t'(sum_re);
+          step_im <= step_im + acc_t'(sum_im);
+        end
+        OP_NOISE: noise_sum[sum_ant] <= noise_sum[sum_ant] + acc_t'(sum_re);
+        default:  signal_sum[sum_ant] <= signal_sum[sum_ant] + acc_t'(sum_re);
       endcase
     end
   end
@@ -368,50 +463,38 @@ module lgn_pilot_report
   cplx_t unused_vector;
   logic angle_in_valid;
   cplx_t angle_in;
-  logic angle_in_slope;
+  logic [1:0] angle_in_kind;
   logic angle_out_valid;
   logic signed [ANGLE_W-1:0] angle_out;
-  logic angle_out_slope;
+  logic [1:0] angle_out_kind;
   logic signed [ANGLE_W-1:0] cpe_angle;
-
-  // the old pilots are four symbols back, or the preamble seed for the first symbols
-  localparam int unsigned CPE_PRODUCT_W = ANGLE_W + 18;
-  logic signed [17:0] cpe_scale;
-
-  always_comb begin
-    if (sym > SYM_W'(3)) begin
-      cpe_scale = 18'sd16384;
-    end else begin
-      unique case (sym[1:0])
-        2'd0: cpe_scale = 18'sd65536;
-        2'd1: cpe_scale = 18'sd32768;
-        2'd2: cpe_scale = 18'sd21845;
-        default: cpe_scale = 18'sd16384;
-      endcase
-    end
-  end
   logic signed [ANGLE_W-1:0] slope_angle;
+  logic signed [ANGLE_W-1:0] step_angle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       angle_in_valid <= 1'b0;
-      angle_in_slope <= 1'b0;
+      angle_in_kind  <= '0;
     end else if (clear) begin
       angle_in_valid <= 1'b0;
-      angle_in_slope <= 1'b0;
+      angle_in_kind  <= '0;
     end else begin
       angle_in_valid <= state == WALK_ANGLES;
-      angle_in_slope <= drain != '0;
+      angle_in_kind  <= drain[1:0];
     end
   end
 
   always_ff @(posedge clk) begin
-    angle_in <= (drain != '0) ? normalize(slope_re, slope_im) : normalize(cpe_re, cpe_im);
+    unique case (drain[1:0])
+      2'd0: angle_in <= normalize(cpe_re, cpe_im);
+      2'd1: angle_in <= normalize(slope_re, slope_im);
+      default: angle_in <= normalize(step_re, step_im);
+    endcase
   end
 
   lgn_cordic #(
       .VECTOR(1'b1),
-      .USER_W(1)
+      .USER_W(2)
   ) u_angle (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -419,11 +502,11 @@ module lgn_pilot_report
       .in_valid (angle_in_valid),
       .in       (angle_in),
       .in_angle ('0),
-      .in_user  (angle_in_slope),
+      .in_user  (angle_in_kind),
       .out_valid(angle_out_valid),
       .out      (unused_vector),
       .out_angle(angle_out),
-      .out_user (angle_out_slope)
+      .out_user (angle_out_kind)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -431,14 +514,68 @@ module lgn_pilot_report
       angle_count <= '0;
       cpe_angle   <= '0;
       slope_angle <= '0;
+      step_angle  <= '0;
     end else if (clear || state == WALK_IDLE) begin
       angle_count <= '0;
     end else if (angle_out_valid) begin
       angle_count <= angle_count + 1'b1;
-      if (angle_out_slope) slope_angle <= angle_out;
-      else cpe_angle <= ANGLE_W'((CPE_PRODUCT_W'(angle_out) * CPE_PRODUCT_W'(cpe_scale)) >>> 16);
+      unique case (angle_out_kind)
+        2'd0: cpe_angle <= angle_out;
+        2'd1: slope_angle <= angle_out;
+        default: step_angle <= angle_out;
+      endcase
     end
   end
+
+  // phase advance per symbol and step against the prediction
+  localparam int unsigned RATE_PRODUCT_W = ANGLE_W + RATE_SCALE_W;
+  localparam int unsigned PREDICT_W = ANGLE_W + SPAN_W + 1;
+
+  tag_t now;
+  tag_t old_time;
+  tag_t ref_time;
+  span_t old_span;
+  span_t ref_span;
+  logic old_turned;
+  logic ref_turned;
+  logic signed [ANGLE_W-1:0] advance;
+  logic signed [ANGLE_W-1:0] predicted;
+  logic signed [ANGLE_W-1:0] ref_angle;
+  logic signed [RATE_PRODUCT_W-1:0] rate_product;
+  logic signed [ANGLE_W-1:0] cpe_value;
+  logic signed [ANGLE_W-1:0] step_value;
+
+  assign now = tag_t'({1'b0, sym});
+  assign old_time = entry_time(book[bank], sym[1:0], !entry);
+  assign ref_time = entry_time(book[bank], ref_phase, ref_entry);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish <= '0;
+    end else if (clear) begin
+      finish <= '0;
+    end else begin
+      finish <= {
+        finish[FINISH_STAGES-2:0], state == WALK_FINISH && angle_count == 2'd3 && finish == '0
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    old_span <= span_of(now, old_time);
+    ref_span <= span_of(now, ref_time);
+    old_turned <= behind_jump(book[bank], old_time, now);
+    ref_turned <= behind_jump(book[bank], ref_time, now);
+
+    advance <= cpe_angle - (old_turned ? book[bank].jump_angle : '0);
+    predicted <= ANGLE_W'($signed({1'b0, ref_span}) * PREDICT_W'(book[bank].rate));
+    ref_angle <= ref_turned ? book[bank].jump_angle : '0;
+
+    rate_product <= RATE_PRODUCT_W'(advance) * RATE_PRODUCT_W'(rate_scale(old_span));
+    step_value <= step_angle - predicted - ref_angle;
+  end
+
+  assign cpe_value = ANGLE_W'(rate_product >>> 16);
 
   // noise and snr
   function automatic log_t log2_q8(logic [ACC_W-1:0] value);
@@ -450,36 +587,66 @@ module lgn_pilot_report
   endfunction
 
   // these stages settle while the angles are computed
-  logic [ACC_W-1:0] noise_total;
-  logic [ACC_W-1:0] signal_total;
-  log_t noise_log;
-  log_t signal_log;
-  log_t snr_log;
-  logic signed [LOG_W+11:0] snr_db;
+  localparam int unsigned DB_W = LOG_W + 12;
+  logic [MAX_ANT-1:0] signal_zero;
+  logic [MAX_ANT-1:0] noise_zero;
+  log_t [MAX_ANT-1:0] signal_log;
+  log_t [MAX_ANT-1:0] noise_log;
+  log_t [MAX_ANT-1:0] ratio_log;
+  logic [MAX_ANT-1:0] ratio_used;
+  logic unbounded;
+  log_t ratio_high;
+  log_t ratio_gap;
+  logic ratio_both;
+  log_t combined_log;
+  logic combined_none;
+  logic combined_unbounded;
+  logic signed [DB_W-1:0] snr_db;
+  logic snr_none;
+  logic snr_unbounded;
   logic [NVAR_W-1:0] snr_value;
   logic [MAX_ANT-1:0][NVAR_W-1:0] noise_value;
 
   always_ff @(posedge clk) begin
-    noise_total  <= '0;
-    signal_total <= '0;
-    if (NA > 1) begin
-      noise_total  <= noise_sum[0] + noise_sum[NA-1];
-      signal_total <= signal_sum[0] + signal_sum[NA-1];
-    end else begin
-      noise_total  <= noise_sum[0];
-      signal_total <= signal_sum[0];
+    for (int a = 0; a < MAX_ANT; a++) begin
+      signal_zero[a] <= a >= NA || signal_sum[a] == '0;
+      noise_zero[a]  <= noise_sum[a] == '0;
+      signal_log[a]  <= log2_q8(signal_sum[a]);
+      noise_log[a]   <= log2_q8(noise_sum[a]);
     end
-    noise_log  <= log2_q8(noise_total);
-    signal_log <= log2_q8(signal_total);
-  end
 
-  always_comb begin
-    snr_log = signal_log - noise_log - log_t'(RESIDUAL_LOG2);
-    snr_db  = ((LOG_W + 12)'(snr_log) * (LOG_W + 12)'(DB_PER_LOG2) + (LOG_W + 12)'(128)) >>> 8;
-    if (noise_total == '0) snr_value = '1;
-    else if (signal_total == '0 || snr_db < 0) snr_value = '0;
-    else if (snr_db > (LOG_W + 12)'(2 ** NVAR_W - 1)) snr_value = '1;
-    else snr_value = NVAR_W'(snr_db);
+    unbounded <= |(~signal_zero & noise_zero);
+    for (int a = 0; a < MAX_ANT; a++) begin
+      ratio_used[a] <= !signal_zero[a];
+      ratio_log[a]  <= signal_log[a] - noise_log[a];
+    end
+
+    // the antennas are combined as the sum of their ratios
+    combined_none <= ratio_used == '0;
+    combined_unbounded <= unbounded;
+    ratio_both <= &ratio_used;
+    if (!ratio_used[0] || (ratio_used[MAX_ANT-1] && ratio_log[MAX_ANT-1] > ratio_log[0])) begin
+      ratio_high <= ratio_log[MAX_ANT-1];
+      ratio_gap  <= ratio_log[MAX_ANT-1] - ratio_log[0];
+    end else begin
+      ratio_high <= ratio_log[0];
+      ratio_gap  <= ratio_log[0] - ratio_log[MAX_ANT-1];
+    end
+
+    snr_none <= combined_none;
+    snr_unbounded <= combined_unbounded;
+    if (ratio_both && ratio_gap < log_t'(2048)) begin
+      combined_log <= ratio_high + log_t'(LOG_ADD_TABLE[ratio_gap[10:5]]);
+    end else begin
+      combined_log <= ratio_high;
+    end
+
+    snr_db <= (DB_W'(combined_log - log_t'(RESIDUAL_LOG2)) * DB_W'(DB_PER_LOG2) + DB_W'(128)) >>> 8;
+
+    if (snr_unbounded) snr_value <= '1;
+    else if (snr_none || snr_db < 0) snr_value <= '0;
+    else if (snr_db > DB_W'(2 ** NVAR_W - 1)) snr_value <= '1;
+    else snr_value <= NVAR_W'(snr_db);
   end
 
   logic [MAX_ANT-1:0][23:0] noise_reduced;
@@ -498,24 +665,46 @@ module lgn_pilot_report
     end
   end
 
+  // quality mark
+  logic low;
+  logic [ANGLE_W:0] step_size;
+  logic jump;
+
+  always_comb begin
+    low = snr_value < snr_low;
+    step_size = step_value[ANGLE_W-1] ? -(ANGLE_W + 1)'(step_value) : (ANGLE_W + 1)'(step_value);
+    jump = sym != '0 && !low && step_size > (ANGLE_W + 1)'(phase_jump);
+  end
+
   // report
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report_valid <= 1'b0;
       report <= '0;
+      report_bank <= 1'b0;
+      report_entry <= 1'b0;
+      report_step <= '0;
+      report_log2n <= '0;
+      report_final <= 1'b0;
     end else if (clear) begin
       report_valid <= 1'b0;
     end else begin
-      report_valid <= state == WALK_FINISH && angle_count == 2'd2;
-      if (state == WALK_FINISH && angle_count == 2'd2) begin
+      report_valid <= finish[FINISH_STAGES-1];
+      if (finish[FINISH_STAGES-1]) begin
         report <= '0;
         report.sym <= sym;
         report.slot <= slot;
-        report.bad <= 1'b0;
-        report.cpe <= cpe_angle;
+        report.bad <= low || jump;
+        report.jump <= jump;
+        report.cpe <= cpe_value;
         report.slope <= slope_angle;
         report.snr <= snr_value;
         report.noise_var <= noise_value;
+        report_bank <= bank;
+        report_entry <= entry;
+        report_step <= step_value;
+        report_log2n <= log2n;
+        report_final <= final_window;
       end
     end
   end

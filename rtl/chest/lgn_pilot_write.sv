@@ -21,9 +21,10 @@ module lgn_pilot_write
     input logic       xcorr_valid,
     input xcorr_rsp_t xcorr,
 
-    input exponent_t [1:0] exponent_ref,
-    output logic exponent_ref_valid,
-    output logic exponent_ref_bank,
+    input  exponent_t   [      1:0] exponent_ref,
+    input  book_t       [      1:0] book,
+    output logic                    exponent_ref_valid,
+    output logic                    exponent_ref_bank,
     output logic signed [EXP_W-1:0] exponent_ref_value,
 
     output logic                             bank_wr_valid,
@@ -41,11 +42,14 @@ module lgn_pilot_write
 
     output logic               report_start,
     output logic               report_bank,
+    output logic               report_entry,
     output logic [  SYM_W-1:0] report_sym,
     output logic [ SLOT_W-1:0] report_slot,
     output logic [LOG2N_W-1:0] report_log2n,
+    output logic               report_final,
 
-    output logic seed_busy
+    output logic seed_busy,
+    output logic seed_start
 );
 
   localparam int unsigned NA = CFG.num_ant;
@@ -75,7 +79,22 @@ module lgn_pilot_write
     logic [SYM_W-1:0] sym;
     logic [SLOT_W-1:0] slot;
     logic [LOG2N_W-1:0] log2n;
+    logic final_window;
   } target_t;
+
+  // what the ramp rotator carries for each value
+  typedef struct packed {
+    logic seed;
+    logic write;
+    logic mark;
+    logic at_edge;
+    logic side;
+    logic bank;
+    logic [COL_W-1:0] column;
+    logic parity;
+    logic [ANT_W-1:0] ant;
+    logic [1:0] phase;
+  } written_t;
 
   // per-beat job carried through the pipeline
   typedef struct packed {
@@ -195,7 +214,6 @@ module lgn_pilot_write
   logic signed [INT_CFO_W-1:0] cfo_offset;
   logic xcorr_seen;
   logic signed [SHIFT_W-1:0] timing_offset;
-  logic seed_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -343,11 +361,13 @@ module lgn_pilot_write
       entry.target.side = carrier != '0;
       entry.target.bank = snoop_job.ctx.parity;
       entry.target.column = COL_W'(column_full);
-      entry.target.parity = snoop_job.sym[2];
+      entry.target.parity = !book[snoop_job.ctx.parity].newest[snoop_job.sym[1:0]];
       entry.target.ant = snoop.ant;
       entry.target.sym = snoop_job.sym;
       entry.target.slot = snoop_job.slot;
       entry.target.log2n = snoop_job.ctx.log2n;
+      entry.target.final_window = snoop_job.ctx.num_data == '0 ||
+          9'(snoop_job.sym) + 9'd4 > 9'(snoop_job.ctx.num_data);
       entry.align = (EXP_W + 1)'(snoop.exponent) - (EXP_W + 1)'(exponent_ref[snoop_job.ctx.parity]);
       entry.bin_index = bin_signed;
       entry.delay = (SHIFT_W + 2)'(back_off) - (SHIFT_W + 2)'(snoop_job.shift);
@@ -435,13 +455,27 @@ module lgn_pilot_write
   logic rotated_valid;
   logic signed [ANGLE_W-1:0] unused_angle;
   cplx_t rotated;
-  target_t rotated_job;
+  written_t ramp_job;
+  written_t rotated_job;
+
+  always_comb begin
+    ramp_job.seed = stage[3].target.seed;
+    ramp_job.write = stage[3].target.write;
+    ramp_job.mark = stage[3].target.mark;
+    ramp_job.at_edge = stage[3].target.at_edge;
+    ramp_job.side = stage[3].target.side;
+    ramp_job.bank = stage[3].target.bank;
+    ramp_job.column = stage[3].target.column;
+    ramp_job.parity = stage[3].target.parity;
+    ramp_job.ant = stage[3].target.ant;
+    ramp_job.phase = stage[3].target.sym[1:0];
+  end
 
   assign ramp_angle = turn_to_angle(stage[3].turn, stage[3].target.log2n);
 
   lgn_cordic #(
       .VECTOR(1'b0),
-      .USER_W($bits(target_t))
+      .USER_W($bits(written_t))
   ) u_ramp (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -449,7 +483,7 @@ module lgn_pilot_write
       .in_valid (stage_valid[3]),
       .in       (aligned),
       .in_angle (ramp_angle),
-      .in_user  (stage[3].target),
+      .in_user  (ramp_job),
       .out_valid(rotated_valid),
       .out      (rotated),
       .out_angle(unused_angle),
@@ -490,45 +524,88 @@ module lgn_pilot_write
     end
   end
 
+  // the write is registered, so every mask pin has a flop of its own
+  logic write_valid;
+  logic write_bank;
+  logic [ADDR_W-1:0] write_addr;
+  logic [2*NA*ENTRY_W-1:0] write_mask;
+  chan_t write_value;
+  chan_t write_data;
+
   always_comb begin
-    bank_wr_valid = 1'b0;
-    bank_wr_bank  = rotated_job.bank;
-    bank_wr_addr  = ADDR_W'(rotated_job.column);
-    bank_wr_mask  = '0;
-    bank_wr_data  = '0;
-    for (int e = 0; e < 2 * NA; e++) begin
-      bank_wr_data[e*ENTRY_W+:ENTRY_W] = write_now ? rotated : average_value;
-    end
+    write_valid = 1'b0;
+    write_bank  = rotated_job.bank;
+    write_addr  = ADDR_W'(rotated_job.column);
+    write_mask  = '0;
+    write_value = write_now ? rotated : average_value;
     if (write_now) begin
-      bank_wr_valid = 1'b1;
-      bank_wr_mask[(32'(rotated_job.parity)*NA+32'(rotated_job.ant))*ENTRY_W+:ENTRY_W] = '1;
+      write_valid = 1'b1;
+      write_mask[(32'(rotated_job.parity)*NA+32'(rotated_job.ant))*ENTRY_W+:ENTRY_W] = '1;
     end else if (average_pending) begin
-      bank_wr_valid = 1'b1;
-      bank_wr_bank = average_bank;
-      bank_wr_addr = average_column;
-      bank_wr_mask[(NA+32'(average_ant))*ENTRY_W+:ENTRY_W] = '1;
+      write_valid = 1'b1;
+      write_bank = average_bank;
+      write_addr = average_column;
+      write_mask[(NA+32'(average_ant))*ENTRY_W+:ENTRY_W] = '1;
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_wr_valid <= 1'b0;
+    end else if (clear) begin
+      bank_wr_valid <= 1'b0;
+    end else begin
+      bank_wr_valid <= write_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bank_wr_bank <= write_bank;
+    bank_wr_addr <= write_addr;
+    bank_wr_mask <= write_mask;
+    write_data   <= write_value;
+  end
+
+  always_comb begin
+    for (int e = 0; e < 2 * NA; e++) bank_wr_data[e*ENTRY_W+:ENTRY_W] = write_data;
   end
 
   assign edge_wr_valid = rotated_valid && rotated_job.write && rotated_job.at_edge && !rotated_job.seed;
   assign edge_wr_bank = rotated_job.bank;
-  assign edge_wr_symbol = rotated_job.sym[1:0];
+  assign edge_wr_symbol = rotated_job.phase;
   assign edge_wr_side = rotated_job.side;
   assign edge_wr_ant = rotated_job.ant;
   assign edge_wr_value = rotated;
 
   assign report_start = rotated_valid && rotated_job.mark;
   assign report_bank = rotated_job.bank;
-  assign report_sym = rotated_job.sym;
-  assign report_slot = rotated_job.slot;
-  assign report_log2n = rotated_job.log2n;
+  assign report_entry = rotated_job.parity;
+  // one block ends at a time, so its symbol waits here rather than in the rotator
+  logic [SYM_W-1:0] mark_sym;
+  logic [SLOT_W-1:0] mark_slot;
+  logic [LOG2N_W-1:0] mark_log2n;
+  logic mark_final;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[3] && stage[3].target.mark) begin
+      mark_sym   <= stage[3].target.sym;
+      mark_slot  <= stage[3].target.slot;
+      mark_log2n <= stage[3].target.log2n;
+      mark_final <= stage[3].target.final_window;
+    end
+  end
+
+  assign report_sym   = mark_sym;
+  assign report_slot  = mark_slot;
+  assign report_log2n = mark_log2n;
+  assign report_final = mark_final;
 
   // checks
   logic unused_fields;
   assign unused_fields = ^{xcorr.position, snoop_job.start, snoop_job.ctx.constellation,
-                           snoop_job.ctx.num_data, seed_bin[0], seed_bin[BIN_W-1], stage[3].value, stage[3].negate,
+                           seed_bin[0], seed_bin[BIN_W-1], stage[3].value, stage[3].negate,
                            stage[3].align, stage[3].bin_index, stage[3].delay,
-                           rotated_job.column[COL_W-1]};
+                           rotated_job.column[COL_W-1], stage[3].target.sym[SYM_W-1:2]};
 
   assert property (@(posedge clk) disable iff (!rst_n) write_now |-> !average_pending);
   assert property (@(posedge clk) disable iff (!rst_n) seed_inject |-> !snoop_valid && !fft_valid);

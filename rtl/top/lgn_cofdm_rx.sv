@@ -421,6 +421,11 @@ module lgn_cofdm_rx
   );
 
   // pilot estimator
+  // the window move request is applied by the sequencer
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        window_move_valid;
+  logic        window_move_later;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        chest_req_valid;
   logic        chest_req_ready;
   chest_req_t  chest_req;
@@ -439,27 +444,31 @@ module lgn_cofdm_rx
       .int_cfo_t     (int_cfo_t),
       .xcorr_rsp_t   (xcorr_rsp_t)
   ) u_pilot_estimator (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .clear          (clear),
-      .time_interp    (rx_cfg.time_interp),
-      .fft_valid      (fft_out_valid),
-      .fft            (fft_out),
-      .fft_job        (fft_out_job),
-      .fft_done_valid (fft_done_valid),
-      .fft_done       (fft_done),
-      .int_cfo_valid  (search_done_valid),
-      .int_cfo        (search_done),
-      .xcorr_valid    (xcorr_rsp_valid),
-      .xcorr          (xcorr_rsp),
-      .chest_req_valid(chest_req_valid),
-      .chest_req_ready(chest_req_ready),
-      .chest_req      (chest_req),
-      .chest_valid    (chest_valid),
-      .chest_ready    (chest_ready),
-      .chest          (chest),
-      .report_valid   (report_valid),
-      .report         (report)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .clear            (clear),
+      .time_interp      (rx_cfg.time_interp),
+      .snr_low          (rx_cfg.lock.snr_low),
+      .phase_jump       (rx_cfg.lock.phase_jump),
+      .fft_valid        (fft_out_valid),
+      .fft              (fft_out),
+      .fft_job          (fft_out_job),
+      .fft_done_valid   (fft_done_valid),
+      .fft_done         (fft_done),
+      .int_cfo_valid    (search_done_valid),
+      .int_cfo          (search_done),
+      .xcorr_valid      (xcorr_rsp_valid),
+      .xcorr            (xcorr_rsp),
+      .chest_req_valid  (chest_req_valid),
+      .chest_req_ready  (chest_req_ready),
+      .chest_req        (chest_req),
+      .chest_valid      (chest_valid),
+      .chest_ready      (chest_ready),
+      .chest            (chest),
+      .report_valid     (report_valid),
+      .report           (report),
+      .window_move_valid(window_move_valid),
+      .window_move_later(window_move_later)
   );
 
   // pass pipeline

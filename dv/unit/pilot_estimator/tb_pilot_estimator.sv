@@ -26,6 +26,10 @@ module tb_pilot_estimator #(
   logic rst_n = 1'b0;
   logic clear = 1'b0;
   logic time_interp = 1'b1;
+  logic [NVAR_W-1:0] snr_low = 16'h0600;
+  logic [ANGLE_W-1:0] phase_jump = 16'h2000;
+  logic window_move_valid;
+  logic window_move_later;
   logic fft_valid = 1'b0;
   fft_beat_t fft = '0;
   fft_job_t fft_job = '0;
@@ -56,27 +60,31 @@ module tb_pilot_estimator #(
       .int_cfo_t     (int_cfo_t),
       .xcorr_rsp_t   (xcorr_rsp_t)
   ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .clear          (clear),
-      .time_interp    (time_interp),
-      .fft_valid      (fft_valid),
-      .fft            (fft),
-      .fft_job        (fft_job),
-      .fft_done_valid (1'b0),
-      .fft_done       ('0),
-      .int_cfo_valid  (int_cfo_valid),
-      .int_cfo        (int_cfo),
-      .xcorr_valid    (xcorr_valid),
-      .xcorr          (xcorr),
-      .chest_req_valid(chest_req_valid),
-      .chest_req_ready(chest_req_ready),
-      .chest_req      (chest_req),
-      .chest_valid    (chest_valid),
-      .chest_ready    (chest_ready),
-      .chest          (chest),
-      .report_valid   (report_valid),
-      .report         (report)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .time_interp      (time_interp),
+      .snr_low          (snr_low),
+      .phase_jump       (phase_jump),
+      .fft_valid        (fft_valid),
+      .fft              (fft),
+      .fft_job          (fft_job),
+      .fft_done_valid   (1'b0),
+      .fft_done         ('0),
+      .int_cfo_valid    (int_cfo_valid),
+      .int_cfo          (int_cfo),
+      .xcorr_valid      (xcorr_valid),
+      .xcorr            (xcorr),
+      .chest_req_valid  (chest_req_valid),
+      .chest_req_ready  (chest_req_ready),
+      .chest_req        (chest_req),
+      .chest_valid      (chest_valid),
+      .chest_ready      (chest_ready),
+      .chest            (chest),
+      .report_valid     (report_valid),
+      .report           (report),
+      .window_move_valid(window_move_valid),
+      .window_move_later(window_move_later)
   );
 
   // result bookkeeping
@@ -186,6 +194,65 @@ module tb_pilot_estimator #(
   int model_pre_exp[MAX_ANT];
   int model_ref[2];
 
+  // bookkeeping of the pilot memory, per bank
+  typedef struct {
+    int tag[4][2];
+    bit seed[4][2];
+    bit newest[4];
+    int reported;
+    int rate;
+    bit jump_valid;
+    int jump_sym;
+    int jump_angle;
+  } book_model_t;
+
+  book_model_t model_book[2];
+
+  function automatic void book_reset(bit bank);
+    for (int p = 0; p < 4; p++) begin
+      for (int e = 0; e < 2; e++) begin
+        model_book[bank].tag[p][e]  = 0;
+        model_book[bank].seed[p][e] = 1'b0;
+      end
+      model_book[bank].newest[p] = 1'b0;
+    end
+    model_book[bank].reported = 255;
+    model_book[bank].rate = 0;
+    model_book[bank].jump_valid = 1'b0;
+    model_book[bank].jump_sym = 0;
+    model_book[bank].jump_angle = 0;
+  endfunction
+
+  function automatic void book_seed(bit bank);
+    book_reset(bank);
+    for (int p = 0; p < 4; p++) begin
+      model_book[bank].tag[p][0]  = p - 8;
+      model_book[bank].tag[p][1]  = p - 4;
+      model_book[bank].seed[p][1] = 1'b1;
+      model_book[bank].newest[p]  = 1'b1;
+    end
+    model_book[bank].reported = -1;
+  endfunction
+
+  function automatic int entry_time(bit bank, int phase, bit entry);
+    return model_book[bank].seed[phase][entry] ? -1 : model_book[bank].tag[phase][entry];
+  endfunction
+
+  function automatic int span_of(int later, int earlier);
+    int d = later - earlier;
+    return d < 0 ? 0 : (d > 31 ? 31 : d);
+  endfunction
+
+  function automatic bit behind_jump(bit bank, int when, int now);
+    return model_book[bank].jump_valid && when < model_book[bank].jump_sym &&
+        model_book[bank].jump_sym <= now;
+  endfunction
+
+  function automatic int wrap16(longint value);
+    longint v = value & 65535;
+    return v >= 32768 ? int'(v - 65536) : int'(v);
+  endfunction
+
   function automatic int sat16(longint value);
     if (value > 32767) return 32767;
     if (value < -32767) return -32767;
@@ -273,7 +340,7 @@ module tb_pilot_estimator #(
     v.im = align_one(v.im, exponent - model_ref[bank]);
     v = rotate(v, ramp_angle(-longint'(k) * (shift - (n >> (5 + guard))), log2n));
     if (c == 0 || c == 2 * half) model_edge[bank][sym%4][c!=0][ant] = v;
-    else model_column[bank][c/3][(sym>>2)%2][ant] = v;
+    else model_column[bank][c/3][!model_book[bank].newest[sym%4]][ant] = v;
   endfunction
 
   function automatic void model_seed(bit bank, int log2n, int guard, int m, int d);
@@ -283,6 +350,7 @@ module tb_pilot_estimator #(
     half = 3 * n / 8;
     model_ref[bank] = model_pre_exp[0];
     if (NA > 1 && model_pre_exp[1] > model_ref[bank]) model_ref[bank] = model_pre_exp[1];
+    book_seed(bank);
     for (int j = 0; j <= n / 4; j += 2) begin
       k   = 3 * j - half;
       bin = wrap(k + m, n);
@@ -305,12 +373,22 @@ module tb_pilot_estimator #(
   icplx_t expect_h[MAX_N][MAX_ANT];
   bit expect_pilot[MAX_N];
 
+  function automatic icplx_t turn_by(icplx_t v, icplx_t phasor);
+    icplx_t r;
+    r.re = sat16((longint'(v.re) * phasor.re - longint'(v.im) * phasor.im + 16384) >>> 15);
+    r.im = sat16((longint'(v.re) * phasor.im + longint'(v.im) * phasor.re + 16384) >>> 15);
+    return r;
+  endfunction
+
   function automatic void model_stream(slot_desc_t desc, bit interp_on);
-    int n, half, last, p, sym, lag, prev_sym, parity, weight, back;
+    int n, half, last, p, sym, weight, back;
     int anchors[$];
     icplx_t anchor_h[MAX_N/4+1][MAX_ANT];
     icplx_t prev, next, h;
-    bit bank, hold;
+    bit bank;
+    bit plan_prev[4], plan_next[4], plan_rotate[4], plan_skip[4];
+    int plan_weight[4];
+    icplx_t plan_phasor[4];
     n = 1 << desc.ctx.log2n;
     half = 3 * n / 8;
     last = n / 4;
@@ -319,24 +397,59 @@ module tb_pilot_estimator #(
     sym = desc.sym;
     bank = desc.ctx.parity;
     interp_on = interp_on && desc.kind == SYM_DATA;
+    for (int phase = 0; phase < 4; phase++) begin
+      bit newer, older, ahead, across, turned;
+      int newer_tag, older_tag, held, span, angle;
+      newer = model_book[bank].newest[phase];
+      older = !newer;
+      newer_tag = model_book[bank].tag[phase][newer];
+      older_tag = model_book[bank].tag[phase][older];
+      ahead = newer_tag > sym;
+      across = model_book[bank].jump_valid && sym < model_book[bank].jump_sym &&
+          model_book[bank].jump_sym <= newer_tag;
+      if (interp_on && ahead && desc.kind == SYM_DATA && model_book[bank].seed[phase][older] &&
+          !across) begin
+        plan_prev[phase] = newer;
+        plan_skip[phase] = 1'b0;
+        plan_next[phase] = 1'b0;
+        plan_weight[phase] = 0;
+        span = -span_of(newer_tag, sym);
+        turned = 1'b0;
+      end else if (interp_on && ahead && newer_tag - older_tag <= 8 && !across) begin
+        plan_prev[phase] = older;
+        plan_skip[phase] = 1'b0;
+        plan_next[phase] = 1'b1;
+        plan_weight[phase] = (newer_tag - older_tag == 4 ? 2 * (sym - older_tag) : sym - older_tag) % 8;
+        span = 0;
+        turned = behind_jump(bank, entry_time(bank, phase, older), sym);
+      end else begin
+        held = ahead ? entry_time(bank, phase, older) : entry_time(bank, phase, newer);
+        plan_prev[phase] = ahead ? older : newer;
+        plan_skip[phase] = desc.kind == SYM_DATA &&
+            model_book[bank].seed[phase][ahead ? older : newer];
+        plan_next[phase] = 1'b0;
+        plan_weight[phase] = 0;
+        span = span_of(sym, held);
+        turned = behind_jump(bank, held, sym);
+      end
+      angle = wrap16(
+          longint'(span) * model_book[bank].rate + (turned ? model_book[bank].jump_angle : 0));
+      plan_rotate[phase] = angle != 0;
+      plan_phasor[phase] = rotate('{re: 32767, im: 0}, angle);
+    end
     for (int j = 0; j <= last; j++) begin
       if (desc.kind == SYM_DATA && !interp_on && !(j == 0 || j == last || j % 4 == p)) continue;
+      if (!(j == 0 || j == last) && plan_skip[j%4]) continue;
       anchors.push_back(j);
-      lag = wrap(sym - j, 4);
-      prev_sym = sym - lag;
-      parity = prev_sym < 0 ? 1 : (prev_sym >> 2) % 2;
-      hold = !interp_on || lag == 0 || prev_sym + 4 > desc.ctx.num_data;
       for (int a = 0; a < NA; a++) begin
         if (j == 0 || j == last) begin
           anchor_h[j][a] = model_edge[bank][sym%4][j!=0][a];
         end else begin
-          prev = model_column[bank][j][parity][a];
-          next = model_column[bank][j][1-parity][a];
-          h = prev;
-          if (!hold) begin
-            h.re = prev.re + ((((next.re - prev.re) * lag) + 2) >>> 2);
-            h.im = prev.im + ((((next.im - prev.im) * lag) + 2) >>> 2);
-          end
+          prev = model_column[bank][j][plan_prev[j%4]][a];
+          next = plan_next[j%4] ? model_column[bank][j][!plan_prev[j%4]][a] : prev;
+          if (plan_rotate[j%4]) prev = turn_by(prev, plan_phasor[j%4]);
+          h.re = prev.re + ((((next.re - prev.re) * plan_weight[j%4]) + 4) >>> 3);
+          h.im = prev.im + ((((next.im - prev.im) * plan_weight[j%4]) + 4) >>> 3);
           anchor_h[j][a] = h;
         end
       end
@@ -450,29 +563,109 @@ module tb_pilot_estimator #(
     endcase
   endfunction
 
+  localparam int LOG_ADD[64] = '{
+      248,
+      233,
+      218,
+      204,
+      191,
+      178,
+      166,
+      155,
+      144,
+      134,
+      125,
+      116,
+      108,
+      100,
+      93,
+      86,
+      79,
+      73,
+      68,
+      63,
+      58,
+      53,
+      49,
+      45,
+      42,
+      38,
+      35,
+      33,
+      30,
+      28,
+      25,
+      23,
+      21,
+      20,
+      18,
+      17,
+      15,
+      14,
+      13,
+      12,
+      11,
+      10,
+      9,
+      8,
+      8,
+      7,
+      7,
+      6,
+      5,
+      5,
+      5,
+      4,
+      4,
+      4,
+      3,
+      3,
+      3,
+      3,
+      2,
+      2,
+      2,
+      2,
+      2,
+      2
+  };
+
+  function automatic longint rate_scale(int span);
+    return span <= 1 ? 65536 : (span >= 16 ? 4096 : (65536 + span / 2) / span);
+  endfunction
+
+  int model_step[$];
+
   function automatic pilot_report_t model_report(bit bank, int sym, int slot, int log2n);
     pilot_report_t r;
-    longint c_re, c_im, s_re, s_im, rr, qq, r_sum[MAX_ANT], q_sum[MAX_ANT], snr_db, reduced;
-    icplx_t fresh[MAX_ANT][$], stale;
-    int q, first, last, parity, angle, snr_log, scale;
+    longint c_re, c_im, s_re, s_im, t_re, t_im, r_sum[MAX_ANT], q_sum[MAX_ANT], snr_db, reduced;
+    icplx_t fresh[MAX_ANT][$], near[MAX_ANT][$], stale;
+    int q, first, last, angle, comb, step, old_time, ref_time, ref_phase, high, gap;
+    int ratio[MAX_ANT];
+    bit entry, ref_entry, low, jump, unbounded, used[MAX_ANT];
     q = sym % 4;
     first = q == 0 ? 4 : q;
     last = (1 << log2n) / 4 - 4 + q;
-    parity = (sym >> 2) % 2;
+    entry = !model_book[bank].newest[q];
+    ref_phase = (q + 3) % 4;
+    ref_entry = model_book[bank].newest[ref_phase];
     c_re = 0;
     c_im = 0;
     s_re = 0;
     s_im = 0;
+    t_re = 0;
+    t_im = 0;
     for (int a = 0; a < MAX_ANT; a++) begin
       r_sum[a] = 0;
       q_sum[a] = 0;
     end
     for (int j = first; j <= last; j += 4) begin
       for (int a = 0; a < NA; a++) begin
-        icplx_t n0, n1, n2;
-        longint res_re, res_im;
-        fresh[a].push_back(model_column[bank][j][parity][a]);
-        stale = model_column[bank][j][1-parity][a];
+        icplx_t n0, n1, n2, m0, m1;
+        longint res_re, res_im, g_re, g_im;
+        fresh[a].push_back(model_column[bank][j][entry][a]);
+        near[a].push_back(model_column[bank][j-1][ref_entry][a]);
+        stale = model_column[bank][j][!entry][a];
         n0 = fresh[a][$];
         c_re += longint'(n0.re) * stale.re + longint'(n0.im) * stale.im;
         c_im += longint'(n0.im) * stale.re - longint'(n0.re) * stale.im;
@@ -480,6 +673,14 @@ module tb_pilot_estimator #(
           n1 = fresh[a][$-1];
           s_re += longint'(n0.re) * n1.re + longint'(n0.im) * n1.im;
           s_im += longint'(n0.im) * n1.re - longint'(n0.re) * n1.im;
+          if (j >= 6) begin
+            m0   = near[a][$];
+            m1   = near[a][$-1];
+            g_re = longint'(m1.re) + ((longint'(m0.re) - m1.re) >>> 2);
+            g_im = longint'(m1.im) + ((longint'(m0.im) - m1.im) >>> 2);
+            t_re += longint'(n1.re) * g_re + longint'(n1.im) * g_im;
+            t_im += longint'(n1.im) * g_re - longint'(n1.re) * g_im;
+          end
         end
         if (fresh[a].size() >= 3) begin
           n2 = fresh[a][$-2];
@@ -493,26 +694,75 @@ module tb_pilot_estimator #(
     r = '0;
     r.sym = SYM_W'(sym);
     r.slot = SLOT_W'(slot);
-    angle = vector_angle(c_re, c_im);
-    scale = sym >= 4 ? 16384 : (sym == 0 ? 65536 : (sym == 1 ? 32768 : (sym == 2 ? 21845 : 16384)));
-    r.cpe = ANGLE_W'((longint'(angle) * scale) >>> 16);
+
+    // advance per symbol since the older pilots of the same carriers
+    old_time = entry_time(bank, q, !entry);
+    angle = wrap16(
+        vector_angle(
+            c_re, c_im
+        ) - (behind_jump(
+            bank, old_time, sym) ? model_book[bank].jump_angle : 0)
+    );
+    r.cpe = ANGLE_W'((longint'(angle) * rate_scale(span_of(sym, old_time))) >>> 16);
     r.slope = ANGLE_W'(vector_angle(s_re, s_im));
-    rr = 0;
-    qq = 0;
+
+    // step against the previous symbol's pilots and the predicted advance
+    ref_time = entry_time(bank, ref_phase, ref_entry);
+    step = wrap16(
+        vector_angle(
+            t_re, t_im
+        ) - wrap16(
+            longint'(span_of(sym, ref_time)) * model_book[bank].rate
+        ) - (behind_jump(
+            bank, ref_time, sym) ? model_book[bank].jump_angle : 0)
+    );
+
+    // snr of the combined antennas
+    unbounded = 1'b0;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      used[a]  = a < NA && q_sum[a] != 0;
+      ratio[a] = used[a] ? log2_q8(q_sum[a]) - log2_q8(r_sum[a]) : 0;
+      if (used[a] && r_sum[a] == 0) unbounded = 1'b1;
+    end
+    if (!used[0] || (used[MAX_ANT-1] && ratio[MAX_ANT-1] > ratio[0])) begin
+      high = ratio[MAX_ANT-1];
+      gap  = ratio[MAX_ANT-1] - ratio[0];
+    end else begin
+      high = ratio[0];
+      gap  = ratio[0] - ratio[MAX_ANT-1];
+    end
+    comb   = (used[0] && used[MAX_ANT-1] && gap < 2048) ? high + LOG_ADD[gap>>5] : high;
+    snr_db = (longint'(comb - 63) * 771 + 128) >>> 8;
+    if (unbounded) r.snr = '1;
+    else if (!used[0] && !used[MAX_ANT-1] || snr_db < 0) r.snr = '0;
+    else if (snr_db > 65535) r.snr = '1;
+    else r.snr = NVAR_W'(snr_db);
+
     for (int a = 0; a < NA; a++) begin
       reduced = r_sum[a] >> 8;
       if (reduced > 24'hffffff) reduced = 24'hffffff;
       reduced = (reduced * noise_scale(log2n, q == 0)) >> 16;
       r.noise_var[a] = reduced > 65535 ? 16'hffff : NVAR_W'(reduced);
-      rr += r_sum[a];
-      qq += q_sum[a];
     end
-    snr_log = log2_q8(qq) - log2_q8(rr) - 63;
-    snr_db  = (longint'(snr_log) * 771 + 128) >>> 8;
-    if (rr == 0) r.snr = '1;
-    else if (qq == 0 || snr_db < 0) r.snr = '0;
-    else if (snr_db > 65535) r.snr = '1;
-    else r.snr = NVAR_W'(snr_db);
+
+    // quality mark, then the bookkeeping it drives
+    low = r.snr < snr_low;
+    jump = sym != 0 && !low && (step < 0 ? -step : step) > int'(phase_jump);
+    r.bad = low || jump;
+    r.jump = jump;
+    model_step.push_back(step);
+    model_book[bank].tag[q][entry] = sym;
+    model_book[bank].seed[q][entry] = 1'b0;
+    model_book[bank].reported = sym;
+    if (!r.bad) begin
+      model_book[bank].newest[q] = entry;
+      model_book[bank].rate = $signed(r.cpe);
+    end
+    if (jump) begin
+      model_book[bank].jump_valid = 1'b1;
+      model_book[bank].jump_sym   = sym;
+      model_book[bank].jump_angle = step;
+    end
     return r;
   endfunction
 
@@ -675,7 +925,7 @@ module tb_pilot_estimator #(
       @(posedge clk);
       waits++;
     end while (!chest_req_ready);
-    if (present_now && waits != 1) fail($sformatf("request taken after %0d cycles", waits));
+    if (present_now && waits != 2) fail($sformatf("request taken after %0d cycles", waits));
     chest_req_valid <= 1'b0;
     count   = 0;
     bubbles = 0;
@@ -776,7 +1026,7 @@ module tb_pilot_estimator #(
       signal = 0.0;
       for (int a = 0; a < NA; a++) begin
         for (int p = 0; p < num_paths; p++) begin
-          signal += (path_re[a][p] ** 2 + path_im[a][p] ** 2) / NA;
+          signal += path_re[a][p] ** 2 + path_im[a][p] ** 2;
         end
       end
       expected_noise = 2.0 * (noise_sigma * amplitude / (2.0 ** model_ref[frame.parity])) ** 2 / 256.0;
@@ -864,6 +1114,8 @@ module tb_pilot_estimator #(
     frame_t frame;
     frame_t next;
     make_sequences();
+    book_reset(0);
+    book_reset(1);
     amplitude   = 2000.0;
     noise_sigma = 0.0;
     repeat (5) @(posedge clk);
@@ -973,6 +1225,8 @@ module tb_pilot_estimator #(
     if (chest_valid || report_valid || chest_req_ready) fail("outputs active in reset");
     model_ref[0] = 0;
     model_ref[1] = 0;
+    book_reset(0);
+    book_reset(1);
     rst_n <= 1'b1;
     check_stream(frame, 1, 1'b1, -1, 1'b1);
     forget_reports();

@@ -1,0 +1,77 @@
+module lgn_pilot_book
+  import lgn_pkg::*;
+  import lgn_pilot_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic seed_valid,
+    input logic seed_bank,
+
+    input logic                      mark_valid,
+    input logic                      mark_bank,
+    input logic        [  SYM_W-1:0] mark_sym,
+    input logic                      mark_entry,
+    input logic                      mark_bad,
+    input logic                      mark_jump,
+    input logic signed [ANGLE_W-1:0] mark_cpe,
+    input logic signed [ANGLE_W-1:0] mark_step,
+
+    output book_t [1:0] book
+);
+
+  // a reset leaves nothing pending, so a request without a seed is never held
+  function automatic book_t book_at_reset();
+    book_t value;
+    value = '0;
+    value.reported = tag_t'(2 ** SYM_W - 1);
+    return value;
+  endfunction
+
+  // the seed takes entry 1 of every column as symbol p - 4
+  function automatic book_t book_at_seed();
+    book_t value;
+    value = '0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      value.tag[p][0]  = tag_t'(p - 8);
+      value.tag[p][1]  = tag_t'(p - 4);
+      value.seed[p][1] = 1'b1;
+      value.newest[p]  = 1'b1;
+    end
+    value.reported = -tag_t'(1);
+    return value;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      book[0] <= book_at_reset();
+      book[1] <= book_at_reset();
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (seed_valid && seed_bank == 1'(b)) begin
+          book[b] <= book_at_seed();
+        end else if (mark_valid && mark_bank == 1'(b)) begin
+          book[b].tag[mark_sym[1:0]][mark_entry] <= tag_t'({1'b0, mark_sym});
+          book[b].seed[mark_sym[1:0]][mark_entry] <= 1'b0;
+          book[b].reported <= tag_t'({1'b0, mark_sym});
+          if (!mark_bad) begin
+            book[b].newest[mark_sym[1:0]] <= mark_entry;
+            book[b].rate <= mark_cpe;
+          end
+          if (mark_jump) begin
+            book[b].jump_valid <= 1'b1;
+            book[b].jump_sym   <= tag_t'({1'b0, mark_sym});
+            book[b].jump_angle <= mark_step;
+          end
+        end
+      end
+    end
+  end
+
+  // checks
+  assert property (@(posedge clk) disable iff (!rst_n) mark_jump && mark_valid |-> mark_bad);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mark_valid && !(seed_valid && seed_bank == mark_bank) |->
+      mark_entry != book[mark_bank].newest[mark_sym[1:0]]);
+
+endmodule

@@ -1,0 +1,218 @@
+module lgn_pilot_plan
+  import lgn_pkg::*;
+  import lgn_pilot_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic              start,
+    input logic              start_interp,
+    input logic              start_data,
+    input logic  [SYM_W-1:0] start_sym,
+    input book_t             start_book,
+
+    output logic                         done,
+    output phase_plan_t [NUM_PHASES-1:0] plan
+);
+
+  localparam int unsigned ANGLE_PRODUCT_W = ANGLE_W + SPAN_W + 1;
+
+  typedef logic signed [CORDIC_W-1:0] coord_t;
+
+  // the step counter reaches 15, so the table is padded to 16 entries
+  localparam cordic_angle_t [15:0] ATAN_PADDED = {
+    cordic_angle_t'(0), cordic_angle_t'(0), ATAN_TABLE
+  };
+  typedef logic signed [CORDIC_W+CORDIC_GAIN_W:0] gain_product_t;
+
+  typedef enum logic [2:0] {
+    PLAN_IDLE,
+    PLAN_CHOOSE,
+    PLAN_ANGLE,
+    PLAN_FOLD,
+    PLAN_TURN,
+    PLAN_GAIN,
+    PLAN_ROUND
+  } plan_state_e;
+
+  plan_state_e state;
+  logic [1:0] phase;
+  logic [3:0] step;
+  book_t book;
+  tag_t now;
+  logic interp;
+  logic data;
+  logic signed [SPAN_W:0] hold_span[NUM_PHASES];
+  logic [NUM_PHASES-1:0] turned;
+  logic signed [ANGLE_W-1:0] angle;
+  coord_t x;
+  coord_t y;
+  cordic_angle_t z;
+  gain_product_t product_x;
+  gain_product_t product_y;
+
+  // control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= PLAN_IDLE;
+      phase <= '0;
+      step  <= '0;
+    end else if (clear) begin
+      state <= PLAN_IDLE;
+    end else begin
+      unique case (state)
+        PLAN_IDLE: if (start) state <= PLAN_CHOOSE;
+        PLAN_CHOOSE: begin
+          state <= PLAN_ANGLE;
+          phase <= '0;
+        end
+        PLAN_ANGLE: state <= PLAN_FOLD;
+        PLAN_FOLD: begin
+          step <= '0;
+          if (angle != '0) begin
+            state <= PLAN_TURN;
+          end else if (phase == 2'(NUM_PHASES - 1)) begin
+            state <= PLAN_IDLE;
+          end else begin
+            state <= PLAN_ANGLE;
+            phase <= phase + 1'b1;
+          end
+        end
+        PLAN_TURN: begin
+          step <= step + 1'b1;
+          if (step == 4'(CORDIC_ITER - 1)) state <= PLAN_GAIN;
+        end
+        PLAN_GAIN: state <= PLAN_ROUND;
+        PLAN_ROUND: begin
+          if (phase == 2'(NUM_PHASES - 1)) begin
+            state <= PLAN_IDLE;
+          end else begin
+            state <= PLAN_ANGLE;
+            phase <= phase + 1'b1;
+          end
+        end
+        default: state <= PLAN_IDLE;
+      endcase
+    end
+  end
+
+  // which entries a column of each pilot phase is built from, then the phasor of
+  // each phase with a correction, by an iterative rotation of a unit vector
+  always_ff @(posedge clk) begin
+    if (start) begin
+      book <= start_book;
+      now <= tag_t'({1'b0, start_sym});
+      interp <= start_interp;
+      data <= start_data;
+    end
+    if (state == PLAN_CHOOSE) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        logic newer;
+        logic older;
+        tag_t newer_tag;
+        tag_t older_tag;
+        tag_t held_time;
+        logic ahead;
+        logic across_jump;
+        newer = book.newest[p];
+        older = !newer;
+        newer_tag = book.tag[p][newer];
+        older_tag = book.tag[p][older];
+        ahead = newer_tag > now;
+        across_jump = book.jump_valid && now < book.jump_sym && book.jump_sym <= newer_tag;
+        plan[p].rotate <= 1'b0;
+        plan[p].phasor <= '0;
+        plan[p].skip   <= 1'b0;
+        // a data symbol never takes the seed, whose preamble may have met a gain step
+        if (interp && ahead && data && book.seed[p][older] && !across_jump) begin
+          plan[p].prev_entry <= newer;
+          plan[p].use_next <= 1'b0;
+          plan[p].weight <= '0;
+          hold_span[p] <= -(SPAN_W + 1)'(span_of(newer_tag, now));
+          turned[p] <= 1'b0;
+        end else if (interp && ahead && newer_tag - older_tag <= tag_t'(8) && !across_jump) begin
+          plan[p].prev_entry <= older;
+          plan[p].use_next <= 1'b1;
+          plan[p].weight <= (newer_tag - older_tag == tag_t'(4)) ?
+              3'((now - older_tag) <<< 1) : 3'(now - older_tag);
+          hold_span[p] <= '0;
+          turned[p] <= behind_jump(book, entry_time(book, 2'(p), older), now);
+        end else begin
+          held_time = ahead ? entry_time(book, 2'(p), older) : entry_time(book, 2'(p), newer);
+          plan[p].prev_entry <= ahead ? older : newer;
+          plan[p].skip <= data && (ahead ? book.seed[p][older] : book.seed[p][newer]);
+          plan[p].use_next <= 1'b0;
+          plan[p].weight <= '0;
+          hold_span[p] <= (SPAN_W + 1)'(span_of(now, held_time));
+          turned[p] <= behind_jump(book, held_time, now);
+        end
+      end
+    end
+
+    if (state == PLAN_ANGLE) begin
+      angle <= ANGLE_W'(ANGLE_PRODUCT_W'($signed(hold_span[phase])) * ANGLE_PRODUCT_W'(book.rate)) +
+          (turned[phase] ? book.jump_angle : '0);
+    end
+
+    unique case (state)
+      PLAN_FOLD: begin
+        if (cordic_angle_t'(angle) > cordic_angle_t'(QUARTER_TURN)) begin
+          x <= '0;
+          y <= coord_t'(PHASOR_ONE) <<< CORDIC_FRAC;
+          z <= cordic_angle_t'(angle) - cordic_angle_t'(QUARTER_TURN);
+        end else if (cordic_angle_t'(angle) < -cordic_angle_t'(QUARTER_TURN)) begin
+          x <= '0;
+          y <= -(coord_t'(PHASOR_ONE) <<< CORDIC_FRAC);
+          z <= cordic_angle_t'(angle) + cordic_angle_t'(QUARTER_TURN);
+        end else begin
+          x <= coord_t'(PHASOR_ONE) <<< CORDIC_FRAC;
+          y <= '0;
+          z <= cordic_angle_t'(angle);
+        end
+      end
+      PLAN_TURN: begin
+        if (z >= 0) begin
+          x <= x - (y >>> step);
+          y <= y + (x >>> step);
+          z <= z - ATAN_PADDED[step];
+        end else begin
+          x <= x + (y >>> step);
+          y <= y - (x >>> step);
+          z <= z + ATAN_PADDED[step];
+        end
+      end
+      PLAN_GAIN: begin
+        product_x <= gain_product_t'(x) * gain_product_t'(CORDIC_GAIN_INV);
+        product_y <= gain_product_t'(y) * gain_product_t'(CORDIC_GAIN_INV);
+      end
+      PLAN_ROUND: begin
+        plan[phase].rotate <= 1'b1;
+        plan[phase].phasor.re <= saturate(
+            (CH_W + 8)'(
+            (product_x + (gain_product_t'(1) <<< (15 + CORDIC_FRAC))) >>> (16 + CORDIC_FRAC))
+        );
+        plan[phase].phasor.im <= saturate(
+            (CH_W + 8)'(
+            (product_y + (gain_product_t'(1) <<< (15 + CORDIC_FRAC))) >>> (16 + CORDIC_FRAC))
+        );
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done <= 1'b0;
+    end else if (clear) begin
+      done <= 1'b0;
+    end else begin
+      done <= phase == 2'(NUM_PHASES - 1) &&
+              (state == PLAN_ROUND || (state == PLAN_FOLD && angle == '0));
+    end
+  end
+
+  // checks
+  assert property (@(posedge clk) disable iff (!rst_n || clear) start |-> state == PLAN_IDLE);
+
+endmodule
