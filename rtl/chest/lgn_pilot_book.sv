@@ -16,6 +16,8 @@ module lgn_pilot_book
     input logic                      mark_jump,
     input logic signed [ANGLE_W-1:0] mark_cpe,
     input logic signed [ANGLE_W-1:0] mark_step,
+    input logic signed [ANGLE_W-1:0] mark_advance,
+    input logic                      mark_advance_ok,
 
     output book_t [1:0] book
 );
@@ -54,8 +56,11 @@ module lgn_pilot_book
           book[b].tag[mark_sym[1:0]][mark_entry] <= tag_t'({1'b0, mark_sym});
           book[b].seed[mark_sym[1:0]][mark_entry] <= 1'b0;
           book[b].reported <= tag_t'({1'b0, mark_sym});
+          book[b].advance[mark_sym[2:0]] <= mark_advance;
+          book[b].advance_ok[mark_sym[2:0]] <= mark_advance_ok;
           if (!mark_bad) begin
             book[b].newest[mark_sym[1:0]] <= mark_entry;
+            book[b].newest_cpe[mark_sym[1:0]] <= mark_cpe;
             book[b].rate <= mark_cpe;
           end
           if (mark_jump) begin

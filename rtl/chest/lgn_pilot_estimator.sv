@@ -181,6 +181,8 @@ module lgn_pilot_estimator
   logic report_out_bank;
   logic report_out_entry;
   logic signed [ANGLE_W-1:0] report_out_step;
+  logic signed [ANGLE_W-1:0] report_out_advance;
+  logic report_out_advance_ok;
   logic [LOG2N_W-1:0] report_out_log2n;
   logic report_out_final;
 
@@ -211,6 +213,8 @@ module lgn_pilot_estimator
       .report_bank (report_out_bank),
       .report_entry(report_out_entry),
       .report_step (report_out_step),
+      .report_advance(report_out_advance),
+      .report_advance_ok(report_out_advance_ok),
       .report_log2n(report_out_log2n),
       .report_final(report_out_final)
   );
@@ -229,6 +233,8 @@ module lgn_pilot_estimator
       .mark_jump (report.jump),
       .mark_cpe  (report.cpe),
       .mark_step (report_out_step),
+      .mark_advance(report_out_advance),
+      .mark_advance_ok(report_out_advance_ok),
       .book      (book)
   );
 

@@ -416,6 +416,7 @@ module lgn_pilot_interp
   logic [3:0] step;
   logic [5:0] weight_index;
   logic [CARRIER_W-1:0] carrier;
+  logic [3:0] carrier_mod;
   logic emit;
   logic advance;
   logic pop_left;
@@ -447,17 +448,20 @@ module lgn_pilot_interp
       left_last <= 1'b0;
       weight_index <= '0;
       carrier <= '0;
+      carrier_mod <= '0;
     end else if (clear || accept) begin
       have_left <= 1'b0;
       have_right <= 1'b0;
       left_last <= 1'b0;
       weight_index <= '0;
       carrier <= '0;
+      carrier_mod <= '0;
     end else begin
       if (pop_left) left_last <= anchor_head.column == last_column;
       else if (advance) left_last <= right.column == last_column;
       if (emit) begin
         carrier <= carrier + 1'b1;
+        carrier_mod <= (carrier_mod == 4'd11) ? '0 : carrier_mod + 1'b1;
         weight_index <= advance ? '0 : weight_index + 6'(step);
       end
       if (emit && left_last) begin
@@ -528,8 +532,8 @@ module lgn_pilot_interp
 
   always_ff @(posedge clk) begin
     lane_tag[0].carrier <= carrier;
-    lane_tag[0].pilot <= weight_index == '0 &&
-                         (left.column == '0 || left_last || left.column[1:0] == phase);
+    // from the carrier itself, as a skipped column starts no segment
+    lane_tag[0].pilot <= carrier == '0 || left_last || carrier_mod == {phase, 1'b0} + 4'(phase);
     lane_tag[0].last <= left_last;
     lane_turn[0] <= turn;
     lane_weight <= left_last ? '0 : WEIGHT_TABLE[weight_index];

@@ -168,6 +168,8 @@ package lgn_pilot_pkg;
   localparam int unsigned TAG_W = SYM_W + 2;
   localparam int unsigned SPAN_W = 5;
   localparam int unsigned NUM_PHASES = 4;
+  localparam int unsigned HISTORY = 8;
+  localparam int unsigned HISTORY_SPAN = 4;
 
   typedef logic signed [TAG_W-1:0] tag_t;
   typedef logic [SPAN_W-1:0] span_t;
@@ -176,6 +178,9 @@ package lgn_pilot_pkg;
     tag_t [NUM_PHASES-1:0][1:0] tag;
     logic [NUM_PHASES-1:0][1:0] seed;
     logic [NUM_PHASES-1:0] newest;
+    logic signed [NUM_PHASES-1:0][ANGLE_W-1:0] newest_cpe;
+    logic signed [HISTORY-1:0][ANGLE_W-1:0] advance;
+    logic [HISTORY-1:0] advance_ok;
     tag_t reported;
     logic signed [ANGLE_W-1:0] rate;
     logic jump_valid;

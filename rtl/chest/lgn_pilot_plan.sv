@@ -26,10 +26,12 @@ module lgn_pilot_plan
   };
   typedef logic signed [CORDIC_W+CORDIC_GAIN_W:0] gain_product_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PLAN_IDLE,
     PLAN_CHOOSE,
     PLAN_ANGLE,
+    PLAN_SUM,
+    PLAN_PICK,
     PLAN_FOLD,
     PLAN_TURN,
     PLAN_GAIN,
@@ -44,13 +46,25 @@ module lgn_pilot_plan
   logic interp;
   logic data;
   logic signed [SPAN_W:0] hold_span[NUM_PHASES];
+  logic signed [ANGLE_W-1:0] hold_rate[NUM_PHASES];
+  logic own_reported;
   logic [NUM_PHASES-1:0] turned;
   logic signed [ANGLE_W-1:0] angle;
+  logic signed [ANGLE_W-1:0] fallback;
+  logic signed [ANGLE_W-1:0] sum;
+  tag_t sum_index;
+  span_t sum_count;
+  logic sum_ok;
+  logic sum_back;
   coord_t x;
   coord_t y;
   cordic_angle_t z;
   gain_product_t product_x;
   gain_product_t product_y;
+
+  // a held pilot is turned by the advance that the nearer report measured
+  assign own_reported = !book.seed[now[1:0]][book.newest[now[1:0]]] &&
+      book.tag[now[1:0]][book.newest[now[1:0]]] == now;
 
   // control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -67,7 +81,9 @@ module lgn_pilot_plan
           state <= PLAN_ANGLE;
           phase <= '0;
         end
-        PLAN_ANGLE: state <= PLAN_FOLD;
+        PLAN_ANGLE: state <= PLAN_SUM;
+        PLAN_SUM: if (sum_count == '0) state <= PLAN_PICK;
+        PLAN_PICK: state <= PLAN_FOLD;
         PLAN_FOLD: begin
           step <= '0;
           if (angle != '0) begin
@@ -130,6 +146,7 @@ module lgn_pilot_plan
           plan[p].use_next <= 1'b0;
           plan[p].weight <= '0;
           hold_span[p] <= -(SPAN_W + 1)'(span_of(newer_tag, now));
+          hold_rate[p] <= book.newest_cpe[p];
           turned[p] <= 1'b0;
         end else if (interp && ahead && newer_tag - older_tag <= tag_t'(8) && !across_jump) begin
           plan[p].prev_entry <= older;
@@ -137,6 +154,7 @@ module lgn_pilot_plan
           plan[p].weight <= (newer_tag - older_tag == tag_t'(4)) ?
               3'((now - older_tag) <<< 1) : 3'(now - older_tag);
           hold_span[p] <= '0;
+          hold_rate[p] <= '0;
           turned[p] <= behind_jump(book, entry_time(book, 2'(p), older), now);
         end else begin
           held_time = ahead ? entry_time(book, 2'(p), older) : entry_time(book, 2'(p), newer);
@@ -145,15 +163,47 @@ module lgn_pilot_plan
           plan[p].use_next <= 1'b0;
           plan[p].weight <= '0;
           hold_span[p] <= (SPAN_W + 1)'(span_of(now, held_time));
+          hold_rate[p] <= own_reported ? book.newest_cpe[now[1:0]] : book.rate;
           turned[p] <= behind_jump(book, held_time, now);
         end
       end
     end
 
-    if (state == PLAN_ANGLE) begin
-      angle <= ANGLE_W'(ANGLE_PRODUCT_W'($signed(hold_span[phase])) * ANGLE_PRODUCT_W'(book.rate)) +
-          (turned[phase] ? book.jump_angle : '0);
-    end
+    // the advances measured symbol by symbol are summed over a short hold, and the
+    // reported rate times the span stands in for a longer one
+    unique case (state)
+      PLAN_ANGLE: begin
+        fallback <= ANGLE_W'(ANGLE_PRODUCT_W'($signed(
+            hold_span[phase]
+        )) * ANGLE_PRODUCT_W'(hold_rate[phase])) + (turned[phase] ? book.jump_angle : '0);
+        sum <= turned[phase] ? book.jump_angle : '0;
+        sum_back <= hold_span[phase] < 0;
+        if (hold_span[phase] < 0) begin
+          sum_index <= now + tag_t'(1);
+          sum_count <= span_t'(-hold_span[phase]);
+          sum_ok <= -hold_span[phase] <= (SPAN_W + 1)'(HISTORY_SPAN);
+        end else begin
+          sum_index <= now - tag_t'(hold_span[phase]) + tag_t'(1);
+          sum_count <= span_t'(hold_span[phase]);
+          sum_ok <= hold_span[phase] <= (SPAN_W + 1)'(HISTORY_SPAN);
+        end
+      end
+      PLAN_SUM: begin
+        if (sum_count != '0) begin
+          if (!sum_ok) begin
+            sum_count <= '0;
+          end else begin
+            sum <= sum_back ? sum - book.advance[sum_index[2:0]] :
+                sum + book.advance[sum_index[2:0]];
+            sum_ok <= book.advance_ok[sum_index[2:0]];
+            sum_index <= sum_index + tag_t'(1);
+            sum_count <= sum_count - 1'b1;
+          end
+        end
+      end
+      PLAN_PICK: angle <= sum_ok ? sum : fallback;
+      default:   ;
+    endcase
 
     unique case (state)
       PLAN_FOLD: begin

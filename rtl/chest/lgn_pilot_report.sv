@@ -32,6 +32,8 @@ module lgn_pilot_report
     output logic                        report_bank,
     output logic                        report_entry,
     output logic signed   [ANGLE_W-1:0] report_step,
+    output logic signed   [ANGLE_W-1:0] report_advance,
+    output logic                        report_advance_ok,
     output logic          [LOG2N_W-1:0] report_log2n,
     output logic                        report_final
 );
@@ -544,6 +546,7 @@ module lgn_pilot_report
   logic signed [RATE_PRODUCT_W-1:0] rate_product;
   logic signed [ANGLE_W-1:0] cpe_value;
   logic signed [ANGLE_W-1:0] step_value;
+  logic signed [ANGLE_W-1:0] advance_value;
 
   assign now = tag_t'({1'b0, sym});
   assign old_time = entry_time(book[bank], sym[1:0], !entry);
@@ -573,6 +576,7 @@ module lgn_pilot_report
 
     rate_product <= RATE_PRODUCT_W'(advance) * RATE_PRODUCT_W'(rate_scale(old_span));
     step_value <= step_angle - predicted - ref_angle;
+    advance_value <= step_angle - ref_angle;
   end
 
   assign cpe_value = ANGLE_W'(rate_product >>> 16);
@@ -684,6 +688,8 @@ module lgn_pilot_report
       report_bank <= 1'b0;
       report_entry <= 1'b0;
       report_step <= '0;
+      report_advance <= '0;
+      report_advance_ok <= 1'b0;
       report_log2n <= '0;
       report_final <= 1'b0;
     end else if (clear) begin
@@ -703,6 +709,9 @@ module lgn_pilot_report
         report_bank <= bank;
         report_entry <= entry;
         report_step <= step_value;
+        // the advance since the previous symbol, less any jump, for held pilots
+        report_advance <= jump ? advance_value - step_value : advance_value;
+        report_advance_ok <= ref_span == span_t'(1) && !low;
         report_log2n <= log2n;
         report_final <= final_window;
       end

@@ -199,6 +199,9 @@ module tb_pilot_estimator #(
     int tag[4][2];
     bit seed[4][2];
     bit newest[4];
+    int newest_cpe[4];
+    int advance[8];
+    bit advance_ok[8];
     int reported;
     int rate;
     bit jump_valid;
@@ -215,6 +218,11 @@ module tb_pilot_estimator #(
         model_book[bank].seed[p][e] = 1'b0;
       end
       model_book[bank].newest[p] = 1'b0;
+      model_book[bank].newest_cpe[p] = 0;
+    end
+    for (int k = 0; k < 8; k++) begin
+      model_book[bank].advance[k] = 0;
+      model_book[bank].advance_ok[k] = 1'b0;
     end
     model_book[bank].reported = 255;
     model_book[bank].rate = 0;
@@ -387,6 +395,8 @@ module tb_pilot_estimator #(
     icplx_t prev, next, h;
     bit bank;
     bit plan_prev[4], plan_next[4], plan_rotate[4], plan_skip[4];
+    bit own;
+    int own_rate;
     int plan_weight[4];
     icplx_t plan_phasor[4];
     n = 1 << desc.ctx.log2n;
@@ -397,9 +407,12 @@ module tb_pilot_estimator #(
     sym = desc.sym;
     bank = desc.ctx.parity;
     interp_on = interp_on && desc.kind == SYM_DATA;
+    own = model_book[bank].newest[sym%4];
+    own_rate = (!model_book[bank].seed[sym%4][own] && model_book[bank].tag[sym%4][own] == sym) ?
+        model_book[bank].newest_cpe[sym%4] : model_book[bank].rate;
     for (int phase = 0; phase < 4; phase++) begin
       bit newer, older, ahead, across, turned;
-      int newer_tag, older_tag, held, span, angle;
+      int newer_tag, older_tag, held, span, angle, rate;
       newer = model_book[bank].newest[phase];
       older = !newer;
       newer_tag = model_book[bank].tag[phase][newer];
@@ -414,6 +427,7 @@ module tb_pilot_estimator #(
         plan_next[phase] = 1'b0;
         plan_weight[phase] = 0;
         span = -span_of(newer_tag, sym);
+        rate = model_book[bank].newest_cpe[phase];
         turned = 1'b0;
       end else if (interp_on && ahead && newer_tag - older_tag <= 8 && !across) begin
         plan_prev[phase] = older;
@@ -421,6 +435,7 @@ module tb_pilot_estimator #(
         plan_next[phase] = 1'b1;
         plan_weight[phase] = (newer_tag - older_tag == 4 ? 2 * (sym - older_tag) : sym - older_tag) % 8;
         span = 0;
+        rate = 0;
         turned = behind_jump(bank, entry_time(bank, phase, older), sym);
       end else begin
         held = ahead ? entry_time(bank, phase, older) : entry_time(bank, phase, newer);
@@ -430,10 +445,24 @@ module tb_pilot_estimator #(
         plan_next[phase] = 1'b0;
         plan_weight[phase] = 0;
         span = span_of(sym, held);
+        rate = own_rate;
         turned = behind_jump(bank, held, sym);
       end
-      angle = wrap16(
-          longint'(span) * model_book[bank].rate + (turned ? model_book[bank].jump_angle : 0));
+      angle = wrap16(longint'(span) * rate + (turned ? model_book[bank].jump_angle : 0));
+      // short holds sum the advances measured symbol by symbol
+      if ((span < 0 ? -span : span) <= 4) begin
+        int sum, first;
+        bit ok;
+        sum = turned ? model_book[bank].jump_angle : 0;
+        ok = 1'b1;
+        first = span < 0 ? sym + 1 : sym - span + 1;
+        for (int k = 0; k < (span < 0 ? -span : span); k++) begin
+          ok &= model_book[bank].advance_ok[(first+k)%8];
+          if (span < 0) sum = wrap16(sum - model_book[bank].advance[(first+k)%8]);
+          else sum = wrap16(sum + model_book[bank].advance[(first+k)%8]);
+        end
+        if (ok) angle = sum;
+      end
       plan_rotate[phase] = angle != 0;
       plan_phasor[phase] = rotate('{re: 32767, im: 0}, angle);
     end
@@ -464,7 +493,7 @@ module tb_pilot_estimator #(
         c = 3 * left + o;
         weight = (o * 36 / gap) * 16384;
         weight = (2 * weight + 36) / 72;
-        expect_pilot[c] = o == 0 && (left == 0 || left % 4 == p);
+        expect_pilot[c] = c == 0 || c % 12 == 3 * p;
         for (int a = 0; a < NA; a++) begin
           h.re = int'((longint'(anchor_h[left][a].re) * 16384 +
                        longint'(anchor_h[right][a].re - anchor_h[left][a].re) * weight + 8192) >>> 14);
@@ -640,7 +669,7 @@ module tb_pilot_estimator #(
     pilot_report_t r;
     longint c_re, c_im, s_re, s_im, t_re, t_im, r_sum[MAX_ANT], q_sum[MAX_ANT], snr_db, reduced;
     icplx_t fresh[MAX_ANT][$], near[MAX_ANT][$], stale;
-    int q, first, last, angle, comb, step, old_time, ref_time, ref_phase, high, gap;
+    int q, first, last, angle, comb, step, advance, old_time, ref_time, ref_phase, high, gap;
     int ratio[MAX_ANT];
     bit entry, ref_entry, low, jump, unbounded, used[MAX_ANT];
     q = sym % 4;
@@ -708,14 +737,13 @@ module tb_pilot_estimator #(
 
     // step against the previous symbol's pilots and the predicted advance
     ref_time = entry_time(bank, ref_phase, ref_entry);
-    step = wrap16(
+    advance = wrap16(
         vector_angle(
             t_re, t_im
-        ) - wrap16(
-            longint'(span_of(sym, ref_time)) * model_book[bank].rate
         ) - (behind_jump(
             bank, ref_time, sym) ? model_book[bank].jump_angle : 0)
     );
+    step = wrap16(advance - wrap16(longint'(span_of(sym, ref_time)) * model_book[bank].rate));
 
     // snr of the combined antennas
     unbounded = 1'b0;
@@ -754,8 +782,11 @@ module tb_pilot_estimator #(
     model_book[bank].tag[q][entry] = sym;
     model_book[bank].seed[q][entry] = 1'b0;
     model_book[bank].reported = sym;
+    model_book[bank].advance[sym%8] = jump ? wrap16(advance - step) : advance;
+    model_book[bank].advance_ok[sym%8] = span_of(sym, ref_time) == 1 && !low;
     if (!r.bad) begin
       model_book[bank].newest[q] = entry;
+      model_book[bank].newest_cpe[q] = $signed(r.cpe);
       model_book[bank].rate = $signed(r.cpe);
     end
     if (jump) begin
