@@ -1,33 +1,54 @@
 module lgn_lock_supervisor
   import lgn_pkg::*;
 #(
+    parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
     parameter type hdr_result_t = lgn_pkg::hdr_result_t,
-    parameter type event_t = lgn_pkg::event_t
+    parameter type event_t = lgn_pkg::event_t,
+    parameter int unsigned LEVEL_W = 8,
+    parameter int unsigned POWER_RUN_W = 12
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           clear,
-    input  logic                           frame_start,
-    input  logic                           frame_end,
-    input  logic                           false_alarm,
-    input  logic                           cut,
-    input  logic                           cfg_error,
-    input  logic                           skew_error,
-    input  logic                           hdr_valid,
+    input  logic                                        clk,
+    // the assertions sample rst_n in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                        rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                        clear,
+    // the pilot thresholds serve the pilot estimator
+    // verilator lint_off UNUSEDSIGNAL
+    input  lock_cfg_t                                   cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic        [ POWER_RUN_W-1:0]              period,
+    input  logic                                        pair_valid,
+    input  logic        [      SIDX_W-1:0]              pair_sidx,
+    input  logic        [     MAX_ANT-1:0]              level_valid,
+    input  logic        [     MAX_ANT-1:0][LEVEL_W-1:0] level,
+    input  logic                                        frame_start,
+    input  logic        [      SIDX_W-1:0]              frame_position,
+    input  logic                                        frame_end,
+    input  logic                                        frame_lost,
+    input  logic                                        false_alarm,
+    input  logic                                        cut,
+    input  logic                                        cfg_error,
+    input  logic                                        skew_error,
+    input  logic                                        hdr_valid,
     // shared struct, the other fields serve other units
     // verilator lint_off UNUSEDSIGNAL
-    input  hdr_result_t                    hdr,
+    input  hdr_result_t                                 hdr,
     // verilator lint_on UNUSEDSIGNAL
-    output lock_state_e                    lock_state,
-    output logic                           erase,
-    output logic        [NUM_COUNTERS-1:0] cnt_inc,
-    output logic                           event_valid,
-    output event_t                         event_entry
+    input  logic                                        mark_valid,
+    input  logic                                        mark_bad,
+    input  logic                                        mark_jump,
+    output lock_state_e                                 lock_state,
+    output logic        [NUM_COUNTERS-1:0]              cnt_inc,
+    output logic                                        event_valid,
+    output event_t                                      event_entry
 );
 
+  localparam int unsigned NA = CFG.num_ant;
   localparam int unsigned EVENT_DEPTH = 4;
   localparam int unsigned EPTR_W = $clog2(EVENT_DEPTH);
-  localparam int unsigned NUM_SOURCES = 7;
+  localparam int unsigned NUM_SOURCES = 9;
+  localparam int unsigned RUN_COUNT_W = 4;
 
   typedef enum int unsigned {
     SRC_HDR = 0,
@@ -36,12 +57,61 @@ module lgn_lock_supervisor
     SRC_CUT = 3,
     SRC_CFG = 4,
     SRC_SKEW = 5,
-    SRC_DETECT = 6
+    SRC_DETECT = 6,
+    SRC_LOSS = 7,
+    SRC_RELOCK = 8
   } source_e;
 
   lock_state_e                   state;
-  logic                          hdr_ok;
+
+  // strobes of the other units, one clock late
+  logic                          frame_start_q;
+  logic        [     SIDX_W-1:0] frame_position_q;
+  logic                          frame_end_q;
+  logic                          frame_lost_q;
+  logic                          false_alarm_q;
+  logic                          cut_q;
   logic                          cfg_error_q;
+  logic                          cfg_error_seen;
+  logic                          skew_error_q;
+  logic                          hdr_valid_q;
+  logic                          hdr_ok_q;
+  logic        [            2:0] hdr_status_q;
+  logic        [            3:0] hdr_corrected_q;
+  logic                          mark_valid_q;
+  logic                          mark_bad_q;
+  logic                          mark_jump_q;
+
+  // lock held since a good header, and lost in the frame being acquired
+  logic                          linked;
+  logic                          lost_in_frame;
+  logic                          watch;
+
+  // quality mark runs
+  logic        [RUN_COUNT_W-1:0] bad_count;
+  logic        [RUN_COUNT_W-1:0] good_count;
+  logic        [RUN_COUNT_W-1:0] bad_limit;
+  logic        [RUN_COUNT_W-1:0] good_limit;
+  logic                          mark_loss;
+  logic                          recovered;
+
+  // input power
+  logic        [    MAX_ANT-1:0] below;
+  logic                          all_below;
+  logic        [POWER_RUN_W-1:0] run;
+  logic                          drop;
+  logic                          drop_q;
+  logic                          drop_hit;
+  logic                          drop_end;
+  logic                          drop_long;
+  logic                          long_seen;
+  logic                          hit_seen;
+  logic        [     SIDX_W-1:0] hit_sidx;
+  logic                          drop_recent;
+  logic                          power_loss;
+
+  logic                          in_frame;
+  logic                          loss;
 
   // event sources of this cycle
   logic        [NUM_SOURCES-1:0] raise;
@@ -75,7 +145,186 @@ module lgn_lock_supervisor
     return mask;
   endfunction
 
-  assign hdr_ok = (hdr.status == HDR_OK);
+  function automatic logic after_or_at(logic [SIDX_W-1:0] a, logic [SIDX_W-1:0] b);
+    logic [SIDX_W-1:0] diff;
+    diff = a - b;
+    return !diff[SIDX_W-1];
+  endfunction
+
+  // input strobes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_start_q    <= 1'b0;
+      frame_position_q <= '0;
+      frame_end_q      <= 1'b0;
+      frame_lost_q     <= 1'b0;
+      false_alarm_q    <= 1'b0;
+      cut_q            <= 1'b0;
+      cfg_error_q      <= 1'b0;
+      cfg_error_seen   <= 1'b0;
+      skew_error_q     <= 1'b0;
+      hdr_valid_q      <= 1'b0;
+      hdr_ok_q         <= 1'b0;
+      hdr_status_q     <= '0;
+      hdr_corrected_q  <= '0;
+      mark_valid_q     <= 1'b0;
+      mark_bad_q       <= 1'b0;
+      mark_jump_q      <= 1'b0;
+    end else begin
+      frame_start_q    <= frame_start && !clear;
+      frame_position_q <= frame_position;
+      frame_end_q      <= frame_end && !clear;
+      frame_lost_q     <= frame_lost && !clear;
+      false_alarm_q    <= false_alarm && !clear;
+      cut_q            <= cut && !clear;
+      cfg_error_q      <= cfg_error;
+      cfg_error_seen   <= cfg_error_q;
+      skew_error_q     <= skew_error;
+      hdr_valid_q      <= hdr_valid && !clear;
+      hdr_ok_q         <= hdr.status == HDR_OK;
+      hdr_status_q     <= hdr.status;
+      hdr_corrected_q  <= hdr.corrected;
+      mark_valid_q     <= mark_valid && !clear;
+      mark_bad_q       <= mark_bad;
+      mark_jump_q      <= mark_jump;
+    end
+  end
+
+  // quality marks: a run of bad ones or one phase jump loses lock, a run of good ones recovers
+  assign bad_limit  = (cfg.bad_run == '0) ? RUN_COUNT_W'(1) : cfg.bad_run;
+  assign good_limit = (cfg.recover_run == '0) ? RUN_COUNT_W'(1) : cfg.recover_run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_count  <= '0;
+      good_count <= '0;
+    end else if (clear || hdr_valid_q) begin
+      bad_count  <= '0;
+      good_count <= '0;
+    end else if (mark_valid_q) begin
+      if (mark_bad_q) begin
+        good_count <= '0;
+        if (bad_count != '1) begin
+          bad_count <= bad_count + 1'b1;
+        end
+      end else begin
+        bad_count <= '0;
+        if (good_count != '1) begin
+          good_count <= good_count + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign mark_loss = mark_valid_q && (mark_jump_q || (mark_bad_q && (bad_count + 1'b1 >= bad_limit)));
+  assign recovered = mark_valid_q && !mark_bad_q && (good_count + 1'b1 >= good_limit);
+
+  // input power below the floor on every antenna
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      below <= '0;
+    end else if (clear) begin
+      below <= '0;
+    end else begin
+      for (int a = 0; a < MAX_ANT; a++) begin
+        if (a >= NA) begin
+          below[a] <= 1'b1;
+        end else if (level_valid[a]) begin
+          below[a] <= level[a] > cfg.power_floor;
+        end
+      end
+    end
+  end
+
+  assign all_below = &below;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run    <= '0;
+      drop_q <= 1'b0;
+    end else if (clear) begin
+      run    <= '0;
+      drop_q <= 1'b0;
+    end else begin
+      drop_q <= drop;
+      if (!all_below) begin
+        run <= '0;
+      end else if (pair_valid && run != '1) begin
+        run <= run + 1'b1;
+      end
+    end
+  end
+
+  assign drop      = all_below && (cfg.power_run != '0) && (run >= cfg.power_run);
+  assign drop_hit  = drop && !drop_q;
+  assign drop_end  = drop_q && !drop;
+  assign drop_long = drop && (run >= period);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_seen <= 1'b0;
+      hit_sidx <= '0;
+    end else if (clear) begin
+      hit_seen <= 1'b0;
+    end else if (drop_hit) begin
+      hit_seen <= 1'b1;
+      hit_sidx <= pair_sidx;
+    end
+  end
+
+  // a drop that began at or after a candidate's coarse position belongs to its frame
+  assign drop_recent = drop_q || (hit_seen && after_or_at(hit_sidx, frame_position_q));
+
+  // Between a locked frame's end and the next candidate, a drop that ends within a symbol period
+  // is a dropout, and a longer one ends the transmission.
+  assign in_frame = (state == LOCK_HEADER) || (state == LOCK_LOCKED);
+  assign power_loss = (in_frame && drop_hit) || (frame_start_q && drop_recent) ||
+      (watch && drop_end && !long_seen);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      long_seen <= 1'b0;
+    end else if (clear || !all_below) begin
+      long_seen <= 1'b0;
+    end else if (drop_long) begin
+      long_seen <= 1'b1;
+    end
+  end
+
+  assign loss = linked && (mark_loss || power_loss ||
+                           (hdr_valid_q && !hdr_ok_q && state == LOCK_HEADER));
+
+  // lock held across frames
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      linked        <= 1'b0;
+      lost_in_frame <= 1'b0;
+      watch         <= 1'b0;
+    end else if (clear) begin
+      linked        <= 1'b0;
+      lost_in_frame <= 1'b0;
+      watch         <= 1'b0;
+    end else begin
+      if (frame_start_q) begin
+        lost_in_frame <= linked && power_loss;
+      end else if (loss && power_loss && state == LOCK_HEADER) begin
+        lost_in_frame <= 1'b1;
+      end
+
+      if (frame_end_q && state == LOCK_LOCKED) begin
+        watch <= 1'b1;
+      end else if (frame_start_q || loss || drop_long) begin
+        watch <= 1'b0;
+      end
+
+      if (loss || (watch && drop_long)) begin
+        linked <= 1'b0;
+      end else if ((state == LOCK_HEADER && hdr_valid_q && hdr_ok_q && !lost_in_frame) ||
+                   (state == LOCK_HOLDOVER && recovered)) begin
+        linked <= 1'b1;
+      end
+    end
+  end
 
   // lock state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -86,22 +335,39 @@ module lgn_lock_supervisor
     end else begin
       case (state)
         LOCK_SEARCHING: begin
-          if (frame_start) begin
+          if (frame_start_q) begin
             state <= LOCK_HEADER;
           end
         end
         LOCK_HEADER: begin
-          if (hdr_valid) begin
-            state <= hdr_ok ? LOCK_LOCKED : LOCK_SEARCHING;
-          end else if (cut) begin
+          if (hdr_valid_q) begin
+            if (!hdr_ok_q) begin
+              state <= LOCK_SEARCHING;
+            end else if (lost_in_frame || (loss && power_loss)) begin
+              state <= LOCK_HOLDOVER;
+            end else begin
+              state <= LOCK_LOCKED;
+            end
+          end else if (cut_q || frame_lost_q) begin
             state <= LOCK_SEARCHING;
           end
         end
-        LOCK_LOCKED, LOCK_HOLDOVER: begin
-          if (frame_end || cut) begin
+        LOCK_LOCKED: begin
+          if (frame_end_q || cut_q || frame_lost_q) begin
             state <= LOCK_SEARCHING;
-          end else if (frame_start) begin
+          end else if (frame_start_q) begin
             state <= LOCK_HEADER;
+          end else if (loss) begin
+            state <= LOCK_HOLDOVER;
+          end
+        end
+        LOCK_HOLDOVER: begin
+          if (frame_end_q || cut_q || frame_lost_q) begin
+            state <= LOCK_SEARCHING;
+          end else if (frame_start_q) begin
+            state <= LOCK_HEADER;
+          end else if (recovered) begin
+            state <= LOCK_LOCKED;
           end
         end
         default: state <= LOCK_SEARCHING;
@@ -110,49 +376,53 @@ module lgn_lock_supervisor
   end
 
   assign lock_state = state;
-  assign erase      = 1'b0;
 
   // counters
-  always_comb begin
-    cnt_inc               = '0;
-    cnt_inc[CNT_HDR_OK]   = hdr_valid && hdr_ok;
-    cnt_inc[CNT_HDR_FAIL] = hdr_valid && !hdr_ok;
-  end
-
-  // events raised this cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_error_q <= 1'b0;
+      cnt_inc <= '0;
     end else begin
-      cfg_error_q <= cfg_error;
+      cnt_inc                <= '0;
+      cnt_inc[CNT_HDR_OK]    <= hdr_valid_q && hdr_ok_q;
+      cnt_inc[CNT_HDR_FAIL]  <= hdr_valid_q && !hdr_ok_q;
+      cnt_inc[CNT_LOCK_LOSS] <= loss;
     end
   end
 
+  // events raised this cycle
   always_comb begin
-    raise                        = '0;
-    raised                       = '0;
+    raise = '0;
+    raised = '0;
 
-    raise[SRC_HDR]               = hdr_valid;
-    raised[SRC_HDR].code         = hdr_ok ? EV_HDR_OK : EV_HDR_FAIL;
-    raised[SRC_HDR].detail       = {5'd0, hdr.status, hdr.corrected};
+    raise[SRC_HDR] = hdr_valid_q;
+    raised[SRC_HDR].code = hdr_ok_q ? EV_HDR_OK : EV_HDR_FAIL;
+    raised[SRC_HDR].detail = {5'd0, hdr_status_q, hdr_corrected_q};
 
-    raise[SRC_FALSE_ALARM]       = false_alarm;
+    raise[SRC_FALSE_ALARM] = false_alarm_q;
     raised[SRC_FALSE_ALARM].code = EV_FALSE_ALARM;
 
-    raise[SRC_FRAME_END]         = frame_end;
-    raised[SRC_FRAME_END].code   = EV_FRAME_END;
+    raise[SRC_FRAME_END] = frame_end_q;
+    raised[SRC_FRAME_END].code = EV_FRAME_END;
 
-    raise[SRC_CUT]               = cut;
-    raised[SRC_CUT].code         = EV_FRAME_CUT;
+    raise[SRC_CUT] = cut_q || frame_lost_q;
+    raised[SRC_CUT].code = EV_FRAME_CUT;
+    raised[SRC_CUT].detail = 12'(cut_q ? END_CUT_OVERRUN : END_LOST_LOCK);
 
-    raise[SRC_CFG]               = cfg_error && !cfg_error_q;
-    raised[SRC_CFG].code         = EV_CFG_ERROR;
+    raise[SRC_CFG] = cfg_error_q && !cfg_error_seen;
+    raised[SRC_CFG].code = EV_CFG_ERROR;
 
-    raise[SRC_SKEW]              = skew_error;
-    raised[SRC_SKEW].code        = EV_SKEW;
+    raise[SRC_SKEW] = skew_error_q;
+    raised[SRC_SKEW].code = EV_SKEW;
 
-    raise[SRC_DETECT]            = frame_start;
-    raised[SRC_DETECT].code      = EV_DETECT;
+    raise[SRC_DETECT] = frame_start_q;
+    raised[SRC_DETECT].code = EV_DETECT;
+
+    raise[SRC_LOSS] = loss;
+    raised[SRC_LOSS].code = EV_LOCK_LOSS;
+
+    raise[SRC_RELOCK]            = state == LOCK_HOLDOVER && recovered && !frame_end_q && !cut_q &&
+        !frame_lost_q && !frame_start_q;
+    raised[SRC_RELOCK].code = EV_RELOCK;
   end
 
   // events that meet in one cycle wait their turn
@@ -165,7 +435,6 @@ module lgn_lock_supervisor
       pending <= (pending | raise) & ~({NUM_SOURCES{push}} & pick_mask(pending | raise));
     end
   end
-
 
   assign sources  = pending | raise;
   assign chosen   = pick_mask(sources);
@@ -211,12 +480,26 @@ module lgn_lock_supervisor
 
   assign push = pick_any && queue_ready;
 
-  // assertions
+`ifndef SYNTHESIS
   a_lock_after_header :
   assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(
       state == LOCK_LOCKED
   ) |-> $past(
-      hdr_valid && hdr_ok
+      (hdr_valid_q && hdr_ok_q) || recovered
   ));
+
+  a_holdover_after_loss :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(
+      state == LOCK_HOLDOVER
+  ) |-> $past(
+      loss || lost_in_frame
+  ));
+
+  a_loss_once :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) loss |=> !linked);
+
+  a_run_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> all_below);
+`endif
 
 endmodule
