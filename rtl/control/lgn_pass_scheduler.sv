@@ -16,14 +16,15 @@ module lgn_pass_scheduler
     output logic              push_ready,
     input  logic [SLOT_W-1:0] push_slot,
 
-    input logic             frame_new,
-    input logic             frame_new_parity,
-    input logic             frame_len_valid,
-    input logic             frame_len_parity,
-    input logic [SYM_W-1:0] frame_len,
-    input logic             cut_valid,
-    input logic             cut_parity,
-    input logic [SYM_W-1:0] cut_sym,
+    input logic                    frame_new,
+    input logic                    frame_new_parity,
+    input logic                    frame_len_valid,
+    input logic                    frame_len_parity,
+    input logic        [SYM_W-1:0] frame_len,
+    input logic                    cut_valid,
+    input logic                    cut_parity,
+    input logic        [SYM_W-1:0] cut_sym,
+    input end_status_e             cut_status,
 
     input logic                       fft_done_valid,
     input logic       [   SLOT_W-1:0] fft_done_slot,
@@ -32,7 +33,6 @@ module lgn_pass_scheduler
     input slot_desc_t [NUM_SLOTS-1:0] desc,
 
     input logic hold,
-    input logic erase,
     input logic sym_out,
 
     output logic      pass_valid,
@@ -46,12 +46,13 @@ module lgn_pass_scheduler
     output logic              free_valid,
     output logic [SLOT_W-1:0] free_slot,
 
-    output logic               close_req,
-    input  logic               close_done,
-    output logic [LOG2N_W-1:0] out_log2n,
-    output logic               erased,
-    output logic               drained,
-    output logic [        1:0] parity_busy
+    output logic                      close_req,
+    output end_status_e               close_status,
+    input  logic                      close_done,
+    output logic        [LOG2N_W-1:0] out_log2n,
+    output logic                      erased,
+    output logic                      drained,
+    output logic        [        1:0] parity_busy
 );
 
   localparam int unsigned QUEUE_DEPTH = NUM_SLOTS;
@@ -75,8 +76,8 @@ module lgn_pass_scheduler
   logic                                      pop;
 
   // per-frame progress, indexed by frame parity
-  logic        [            1:0]             done_any;
-  logic        [            1:0][ SYM_W-1:0] done_sym;
+  logic        [            1:0]             reported_any;
+  logic        [            1:0][ SYM_W-1:0] reported_sym;
   logic        [            1:0]             len_known;
   logic        [            1:0][ SYM_W-1:0] len;
   logic        [            1:0]             cut_known;
@@ -134,14 +135,17 @@ module lgn_pass_scheduler
     end
   end
 
-  // the pilot report fills the descriptor's noise variance that the pass reads
+  // The pilot report fills the descriptor's mark and noise variance, and the pilot estimator
+  // needs the marks of the lookahead symbols, so progress is counted in reports.
   assign head_ready = slot_done[head_slot] && slot_reported[head_slot] &&
       (!head_is_data ||
-       (len_known[head_parity] && done_any[head_parity] && ({1'b0, done_sym[head_parity]} >= head_need)));
+       (len_known[head_parity] && reported_any[head_parity] &&
+        ({1'b0, reported_sym[head_parity]} >= head_need)));
 
   assign head_final_sym = head_is_data && len_known[head_parity] && (head_sym == head_last);
 
-  assign pass_last = head_is_data ? iterations : '0;
+  // an erased symbol needs no re-estimation
+  assign pass_last = (head_is_data && !head_desc.bad) ? iterations : '0;
 
   // queue
   always_ff @(posedge clk or negedge rst_n) begin
@@ -169,8 +173,8 @@ module lgn_pass_scheduler
   // frame progress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_any      <= '0;
-      done_sym      <= '0;
+      reported_any  <= '0;
+      reported_sym  <= '0;
       len_known     <= '0;
       len           <= '0;
       cut_known     <= '0;
@@ -178,14 +182,14 @@ module lgn_pass_scheduler
       slot_done     <= '0;
       slot_reported <= '0;
     end else if (clear) begin
-      done_any <= '0;
+      reported_any <= '0;
       len_known <= '0;
       cut_known <= '0;
       slot_done <= '0;
       slot_reported <= '0;
     end else begin
       if (frame_new) begin
-        done_any[frame_new_parity]  <= 1'b0;
+        reported_any[frame_new_parity] <= 1'b0;
         len_known[frame_new_parity] <= 1'b0;
         cut_known[frame_new_parity] <= 1'b0;
       end
@@ -199,13 +203,13 @@ module lgn_pass_scheduler
       end
       if (fft_done_valid) begin
         slot_done[fft_done_slot] <= 1'b1;
-        if (desc[fft_done_slot].kind == SYM_DATA) begin
-          done_any[desc[fft_done_slot].ctx.parity] <= 1'b1;
-          done_sym[desc[fft_done_slot].ctx.parity] <= desc[fft_done_slot].sym;
-        end
       end
       if (report_valid) begin
         slot_reported[report_slot] <= 1'b1;
+        if (desc[report_slot].kind == SYM_DATA) begin
+          reported_any[desc[report_slot].ctx.parity] <= 1'b1;
+          reported_sym[desc[report_slot].ctx.parity] <= desc[report_slot].sym;
+        end
       end
       if (free_valid) begin
         slot_done[free_slot] <= 1'b0;
@@ -225,6 +229,7 @@ module lgn_pass_scheduler
       pass_index   <= '0;
       close_wait   <= 1'b0;
       close_parity <= 1'b0;
+      close_status <= END_CUT_OVERRUN;
       out_log2n    <= '0;
     end else if (clear) begin
       state      <= P_IDLE;
@@ -234,6 +239,7 @@ module lgn_pass_scheduler
       if (cut_valid && !cut_known[cut_parity]) begin
         close_wait   <= 1'b1;
         close_parity <= cut_parity;
+        close_status <= cut_status;
       end
 
       case (state)
@@ -310,7 +316,7 @@ module lgn_pass_scheduler
     pass.slot        = head_slot;
     pass.pass        = pass_index;
     pass.final_pass  = (pass_index == pass_last);
-    pass.erase       = erase && head_is_data;
+    pass.erase       = head_desc.bad && head_is_data;
     pass.kind        = head_desc.kind;
     pass.frame_start = head_is_data && (head_sym == SYM_W'(1));
     pass.frame_end   = head_final_sym && !cut_known[head_parity];
