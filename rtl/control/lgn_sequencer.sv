@@ -12,7 +12,8 @@ module lgn_sequencer
     parameter type slot_desc_t = lgn_pkg::slot_desc_t,
     parameter type pass_req_t = lgn_pkg::pass_req_t,
     parameter type hdr_result_t = lgn_pkg::hdr_result_t,
-    parameter type frame_ctx_t = lgn_pkg::frame_ctx_t
+    parameter type frame_ctx_t = lgn_pkg::frame_ctx_t,
+    parameter int unsigned PERIOD_W = 12
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -78,7 +79,9 @@ module lgn_sequencer
     // verilator lint_off UNUSEDSIGNAL
     input  hdr_result_t                    hdr,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                           erase,
+    input  logic                           holdover,
+    input  logic                           move_valid,
+    input  logic                           move_late,
     input  logic                           skew_error,
     output logic                           agc_freeze,
     output logic                           agc_step_enable,
@@ -88,7 +91,10 @@ module lgn_sequencer
     input  logic                           close_done,
     input  logic                           frame_open,
     output logic                           frame_start,
+    output logic        [      SIDX_W-1:0] frame_position,
+    output logic        [    PERIOD_W-1:0] frame_period,
     output logic                           frame_end,
+    output logic                           frame_lost,
     output logic                           false_alarm,
     output logic                           cut,
     output logic        [NUM_COUNTERS-1:0] cnt_inc
@@ -98,12 +104,15 @@ module lgn_sequencer
   localparam int unsigned DEPTH = sample_depth(CFG);
   localparam int unsigned MIN_LOG2N = (CFG.n_max < 256) ? 5 : 8;
   localparam int unsigned CLEAR_CYCLES = 2;
+  localparam int unsigned LEN_W = LOG2_NMAX + 2;
+  localparam int unsigned STOP_W = PERIOD_W + SYM_W;
 
   // samples kept clear of the write pointer when a job is issued
   localparam int unsigned OVERRUN_MARGIN = 64;
 
   typedef enum logic [3:0] {
     S_SEARCH,
+    S_TAKE,
     S_PRE_WAIT,
     S_PRE_JOB,
     S_PRE_FFT,
@@ -128,6 +137,7 @@ module lgn_sequencer
   } flush_state_e;
 
   acq_state_e                   state;
+  acq_state_e                   state_q;
   flush_state_e                 flush_state;
 
   // configuration in use
@@ -142,23 +152,43 @@ module lgn_sequencer
   logic         [   SIDX_W-1:0] coarse;
   logic         [   SIDX_W-1:0] sym_start;
   logic         [   SIDX_W-1:0] sig_end;
-  logic         [   SIDX_W-1:0] frame_stop;
   logic         [    SYM_W-1:0] sym;
+  logic signed  [  SHIFT_W-1:0] shift;
   logic         [   SIDX_W-1:0] step_point;
   logic         [    SYM_W-1:0] step_sym;
   logic         [   SLOT_W-1:0] pre_slot;
   logic         [   SLOT_W-1:0] job_slot;
   detect_t                      cand;
-  logic                         after_header;
   logic         [          2:0] fft_pending;
   logic                         fft_idle;
   logic         [          1:0] parity_busy;
 
-  // derived lengths of the frame in flight
-  logic         [   SIDX_W-1:0] n_len;
-  logic         [   SIDX_W-1:0] g_len;
-  logic         [   SIDX_W-1:0] backoff;
-  logic         [   SIDX_W-1:0] period;
+  // lengths of the frame in flight, set when its candidate is taken
+  logic         [    LEN_W-1:0] n_len;
+  logic         [    LEN_W-1:0] g_len;
+  logic         [    LEN_W-1:0] backoff;
+  logic         [ PERIOD_W-1:0] period;
+  logic         [    LEN_W-1:0] data_after;
+  frame_ctx_t                   next_ctx;
+  logic         [    LEN_W-1:0] take_n;
+  logic         [    LEN_W-1:0] take_g;
+  logic         [    LEN_W-1:0] take_backoff;
+  logic         [   SIDX_W-1:0] data_lost_after;
+
+  // end of the frame by its count, one product stage behind the header
+  logic         [          1:0] stop_stage;
+  logic         [   SIDX_W-1:0] stop_base;
+  logic         [    SYM_W-1:0] stop_count;
+  logic         [   STOP_W-1:0] stop_product;
+  logic         [   SIDX_W-1:0] frame_stop;
+  logic                         stop_rule;
+
+  // window of the next job, registered from the timeline
+  logic         [   SIDX_W-1:0] win_start;
+  logic         [   SIDX_W-1:0] in_limit;
+  logic         [   SIDX_W-1:0] lost_limit;
+  logic                         moved_q;
+  logic                         fresh;
 
   // slots
   logic         [NUM_SLOTS-1:0] busy;
@@ -173,25 +203,39 @@ module lgn_sequencer
   // samples
   logic         [   SIDX_W-1:0] last_sidx;
   logic                         any_sample;
-  logic         [   SIDX_W-1:0] job_start;
   logic                         job_samples_in;
   logic                         job_samples_lost;
+  logic         [   SIDX_W-1:0] old_offset;
+  logic         [   SIDX_W-1:0] stale_margin;
   logic                         det_stale;
   logic                         det_too_old;
-  logic         [   SIDX_W-1:0] stale_margin;
+
+  // holdover ending and window moves
+  logic                         in_data;
+  logic                         hold_take;
+  logic                         ending;
+  logic         [   SIDX_W-1:0] end_limit;
+  logic                         end_cut;
+  logic                         move_pending;
+  logic                         move_dir;
+  logic                         move_apply;
+  logic signed  [  SHIFT_W-1:0] move_step;
 
   // scheduler hand-over
-  logic                         push_valid;
   logic                         push_ready;
   logic                         sched_drained;
   logic                         sched_close_req;
+  end_status_e                  sched_close_status;
   logic                         sched_erased;
   logic                         hold_passes;
   logic                         sched_push;
   logic                         frame_new;
   logic                         len_valid;
   logic                         cut_valid;
+  logic                         overrun_cut;
   logic                         overrun_seen;
+  logic         [    SYM_W-1:0] cut_sym;
+  end_status_e                  cut_status;
 
   // flush
   logic         [          1:0] clear_count;
@@ -229,13 +273,18 @@ module lgn_sequencer
   end
 
   assign search_log2n = active_log2n;
-  assign det_enable = cfg.enable && !cfg_error && (flush_state == F_RUN);
+  assign det_enable   = cfg.enable && !cfg_error && (flush_state == F_RUN);
 
-  // frame lengths from the captured context
-  assign n_len = SIDX_W'(1) << ctx.log2n;
-  assign g_len = n_len >> (2 + ctx.guard);
-  assign backoff = g_len >> 3;
-  assign period = n_len + g_len;
+  // detection limits at the search size
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_offset   <= '0;
+      stale_margin <= '0;
+    end else begin
+      old_offset   <= SIDX_W'(DEPTH - OVERRUN_MARGIN) - (SIDX_W'(1) << active_log2n);
+      stale_margin <= (SIDX_W'(1) << active_log2n) >> 3;
+    end
+  end
 
   // newest sample written
   always_ff @(posedge clk or negedge rst_n) begin
@@ -248,29 +297,50 @@ module lgn_sequencer
     end
   end
 
-  // the pair after a block's last sample must have arrived
-  always_comb begin
-    case (state)
-      S_PRE_WAIT, S_PRE_JOB: job_start = coarse;
-      default:               job_start = sym_start - backoff;
-    endcase
+  // The window limits are one clock behind the timeline, so a wait state decides only in its
+  // second clock and after a window move.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_start  <= '0;
+      in_limit   <= '0;
+      lost_limit <= '0;
+      state_q    <= S_SEARCH;
+    end else begin
+      state_q <= state;
+      case (state)
+        S_PRE_WAIT, S_PRE_JOB: begin
+          win_start  <= coarse;
+          in_limit   <= coarse + SIDX_W'(n_len) + SIDX_W'(1);
+          lost_limit <= coarse + SIDX_W'(DEPTH - OVERRUN_MARGIN);
+        end
+        default: begin
+          win_start  <= sym_start - SIDX_W'(backoff);
+          in_limit   <= sym_start + SIDX_W'(data_after);
+          lost_limit <= sym_start + data_lost_after;
+        end
+      endcase
+    end
   end
 
-  assign job_samples_in = any_sample && after_or_at(last_sidx, job_start + n_len + SIDX_W'(1));
-  assign job_samples_lost = any_sample && after_or_at(
-      last_sidx, job_start + SIDX_W'(DEPTH) - SIDX_W'(OVERRUN_MARGIN)
-  );
+  assign fresh = (state == state_q) && !moved_q;
 
-  // detections before the end of the frame in flight, or no longer buffered
-  assign det_too_old = any_sample && after_or_at(
-      last_sidx,
-      det.position + SIDX_W'(DEPTH) - (SIDX_W'(1) << active_log2n) - SIDX_W'(OVERRUN_MARGIN)
-  );
-  // a coarse position can fall a little before the frame end it follows, so allow N/8
-  assign stale_margin = (SIDX_W'(1) << active_log2n) >> 3;
-  assign det_stale = det_too_old || (after_header && !after_or_at(
-      det.position + stale_margin, frame_stop
-  ));
+  // the pair after a block's last sample must have arrived
+  assign job_samples_in = fresh && any_sample && after_or_at(last_sidx, in_limit);
+  assign job_samples_lost = fresh && any_sample && after_or_at(last_sidx, lost_limit);
+
+  // detections no longer buffered, or before the end of the last frame received locked
+  assign det_too_old = any_sample && after_or_at(last_sidx, det.position + old_offset);
+  assign in_data = (state == S_DATA_WAIT) || (state == S_DATA_JOB);
+
+  always_comb begin
+    det_stale = det_too_old;
+    if (holdover && in_data) begin
+      det_stale = det_too_old || !after_or_at(det.position, sig_end);
+    end else if (stop_rule) begin
+      // a coarse position can fall a little before the frame end it follows, so allow N/8
+      det_stale = det_too_old || !after_or_at(det.position + stale_margin, frame_stop);
+    end
+  end
 
   // slot allocation, lowest free first
   always_comb begin
@@ -319,42 +389,113 @@ module lgn_sequencer
 
   assign fft_idle = (fft_pending == '0) && !alloc;
 
+  // a detection in holdover ends the frame at the first symbol whose window ends after it
+  assign hold_take = holdover && in_data && det_valid && !det_stale && !ending &&
+      (flush_state == F_RUN);
+  assign end_cut = ending && fresh && !after_or_at(end_limit, in_limit);
+
+  // window moves apply between data jobs
+  assign move_apply = move_pending && (state == S_DATA_WAIT) && fresh && (stop_stage == '0) &&
+      !overrun_seen && !job_samples_lost && !end_cut && !job_samples_in;
+  assign move_step = move_dir ? SHIFT_W'(1) : -SHIFT_W'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_pending <= 1'b0;
+      move_dir     <= 1'b0;
+      moved_q      <= 1'b0;
+    end else if (clear || !in_data) begin
+      move_pending <= 1'b0;
+      moved_q      <= 1'b0;
+    end else begin
+      moved_q <= move_apply;
+      if (move_valid && move_pending && !move_apply && (move_late != move_dir)) begin
+        move_pending <= 1'b0;
+      end else if (move_valid && !move_pending) begin
+        move_pending <= 1'b1;
+        move_dir     <= move_late;
+      end else if (move_apply) begin
+        move_pending <= 1'b0;
+      end
+    end
+  end
+
+  // context and lengths of the next candidate
+  always_comb begin
+    next_ctx        = '0;
+    next_ctx.log2n  = active_log2n;
+    next_ctx.guard  = active_guard;
+    next_ctx.parity = parity ? 1'b0 : 1'b1;
+  end
+
+  assign take_n = LEN_W'(1) << active_log2n;
+  assign take_g = take_n >> (2 + active_guard);
+  assign take_backoff = take_n >> (5 + active_guard);
+
   // acquisition and frame timeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state        <= S_SEARCH;
-      ctx          <= '0;
-      parity       <= 1'b0;
-      coarse       <= '0;
-      sym_start    <= '0;
-      sig_end      <= '0;
-      frame_stop   <= '0;
-      sym          <= '0;
-      pre_slot     <= '0;
-      job_slot     <= '0;
-      cand         <= '0;
-      after_header <= 1'b0;
-      overrun_seen <= 1'b0;
+      state           <= S_SEARCH;
+      ctx             <= '0;
+      parity          <= 1'b0;
+      coarse          <= '0;
+      sym_start       <= '0;
+      sig_end         <= '0;
+      sym             <= '0;
+      shift           <= '0;
+      pre_slot        <= '0;
+      job_slot        <= '0;
+      cand            <= '0;
+      n_len           <= '0;
+      g_len           <= '0;
+      backoff         <= '0;
+      period          <= '0;
+      data_after      <= '0;
+      data_lost_after <= '0;
+      overrun_seen    <= 1'b0;
+      ending          <= 1'b0;
+      end_limit       <= '0;
     end else if (clear) begin
       state        <= S_SEARCH;
-      after_header <= 1'b0;
       overrun_seen <= 1'b0;
+      ending       <= 1'b0;
     end else begin
-      if (overrun && (state == S_DATA_WAIT || state == S_DATA_JOB)) begin
+      if (overrun && in_data) begin
         overrun_seen <= 1'b1;
+      end
+
+      if (hold_take) begin
+        ending    <= 1'b1;
+        cand      <= det;
+        end_limit <= det.position + SIDX_W'(1);
+      end
+
+      if (move_apply) begin
+        sym_start <= sym_start + SIDX_W'(move_step);
+        shift     <= shift + move_step;
       end
 
       case (state)
         S_SEARCH: begin
           if (det_valid && !det_stale && flush_state == F_RUN) begin
-            ctx        <= '0;
-            ctx.log2n  <= active_log2n;
-            ctx.guard  <= active_guard;
-            ctx.parity <= !parity;
-            coarse     <= det.position;
-            cand       <= det;
-            state      <= S_PRE_WAIT;
+            cand  <= det;
+            state <= S_TAKE;
           end
+        end
+
+        S_TAKE: begin
+          ctx             <= next_ctx;
+          coarse          <= cand.position;
+          shift           <= '0;
+          n_len           <= take_n;
+          g_len           <= take_g;
+          backoff         <= take_backoff;
+          period          <= PERIOD_W'(take_n) + PERIOD_W'(take_g);
+          data_after      <= take_n + LEN_W'(1) - take_backoff;
+          data_lost_after <= SIDX_W'(DEPTH - OVERRUN_MARGIN) - SIDX_W'(take_backoff);
+          overrun_seen    <= 1'b0;
+          ending          <= 1'b0;
+          state           <= S_PRE_WAIT;
         end
 
         // the previous frame's transforms finish before the nco moves to this one
@@ -402,8 +543,7 @@ module lgn_sequencer
           if (xcorr_rsp_valid) begin
             if (xcorr_rsp.ok) begin
               parity    <= ctx.parity;
-              sym_start <= xcorr_rsp.position + period;
-              sig_end   <= xcorr_rsp.position + period + n_len;
+              sym_start <= xcorr_rsp.position + SIDX_W'(period);
               sym       <= '0;
               state     <= S_SIG_WAIT;
             end else begin
@@ -417,13 +557,14 @@ module lgn_sequencer
             state <= S_REJECT;
           end else if (job_samples_in && slot_free_any && push_ready) begin
             job_slot <= slot_pick;
+            sig_end  <= sym_start + SIDX_W'(n_len);
             state    <= S_SIG_JOB;
           end
         end
 
         S_SIG_JOB: begin
           if (job_ready) begin
-            sym_start <= sym_start + period;
+            sym_start <= sym_start + SIDX_W'(period);
             sym       <= SYM_W'(1);
             state     <= S_HDR_WAIT;
           end
@@ -434,8 +575,6 @@ module lgn_sequencer
             if (hdr.status == HDR_OK) begin
               ctx.constellation <= hdr.constellation;
               ctx.num_data      <= hdr.num_data;
-              frame_stop        <= sym_start + period * SIDX_W'(hdr.num_data) - g_len;
-              after_header      <= 1'b1;
               state             <= S_DATA_WAIT;
             end else begin
               state <= S_REJECT;
@@ -443,10 +582,12 @@ module lgn_sequencer
           end
         end
 
+        // a cut or a holdover ending that has already taken its candidate judges it next
         S_DATA_WAIT: begin
-          if (overrun_seen || job_samples_lost) begin
+          if (overrun_seen || job_samples_lost || end_cut) begin
             overrun_seen <= 1'b0;
-            state        <= S_SEARCH;
+            ending       <= 1'b0;
+            state        <= (ending || hold_take) ? S_TAKE : S_SEARCH;
           end else if (job_samples_in && slot_free_any && push_ready) begin
             job_slot <= slot_pick;
             state    <= S_DATA_JOB;
@@ -455,9 +596,10 @@ module lgn_sequencer
 
         S_DATA_JOB: begin
           if (job_ready) begin
-            sym_start <= sym_start + period;
+            sym_start <= sym_start + SIDX_W'(period);
             if (sym == ctx.num_data) begin
-              state <= S_SEARCH;
+              ending <= 1'b0;
+              state  <= (ending || hold_take) ? S_TAKE : S_SEARCH;
             end else begin
               sym   <= sym + 1'b1;
               state <= S_DATA_WAIT;
@@ -474,8 +616,46 @@ module lgn_sequencer
     end
   end
 
+  // end of the frame by its count: base, then product, then sum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_stage   <= '0;
+      stop_base    <= '0;
+      stop_count   <= '0;
+      stop_product <= '0;
+      frame_stop   <= '0;
+      stop_rule    <= 1'b0;
+    end else if (clear) begin
+      stop_stage <= '0;
+      stop_rule  <= 1'b0;
+    end else begin
+      stop_stage <= {stop_stage[0], len_valid};
+      if (len_valid) begin
+        stop_base  <= sym_start - SIDX_W'(g_len);
+        stop_count <= hdr.num_data;
+      end
+      if (stop_stage[0]) begin
+        stop_product <= STOP_W'(period) * STOP_W'(stop_count);
+      end
+
+      if (stop_stage[1]) begin
+        frame_stop <= stop_base + SIDX_W'(stop_product);
+      end else if (move_apply) begin
+        frame_stop <= frame_stop + SIDX_W'(move_step);
+      end
+
+      // detections after a frame that lost lock are all judged
+      if (holdover) begin
+        stop_rule <= 1'b0;
+      end else if (stop_stage[1]) begin
+        stop_rule <= 1'b1;
+      end
+    end
+  end
+
   // detections are taken in order, stale ones dropped
-  assign det_ready = det_valid && (det_stale || (state == S_SEARCH && flush_state == F_RUN));
+  assign det_ready = det_valid &&
+      (det_stale || (state == S_SEARCH && flush_state == F_RUN) || hold_take);
 
   assign cfo_set_valid = (state == S_PRE_WAIT) && !job_samples_lost && job_samples_in &&
       slot_free_any && fft_idle && !parity_busy[ctx.parity];
@@ -492,14 +672,15 @@ module lgn_sequencer
     job       = '0;
     job.slot  = job_slot;
     job.ctx   = ctx;
-    job.shift = '0;
-    job.start = job_start;
+    job.shift = shift;
+    job.start = win_start;
     job.sym   = sym;
     case (state)
       S_PRE_JOB: begin
         job_valid = 1'b1;
         job.kind  = SYM_PREAMBLE;
         job.sym   = '0;
+        job.shift = '0;
       end
       S_SIG_JOB: begin
         job_valid = 1'b1;
@@ -528,8 +709,7 @@ module lgn_sequencer
   assign desc_wr_slot     = job_slot;
 
   // signaling and data symbols queue for passes
-  assign push_valid       = alloc && (job.kind != SYM_PREAMBLE);
-  assign sched_push       = push_valid;
+  assign sched_push       = alloc && (job.kind != SYM_PREAMBLE);
 
   // search and cross-correlation requests
   assign search_req_valid = (state == S_CFO_REQ);
@@ -547,16 +727,19 @@ module lgn_sequencer
   // frame bookkeeping toward the scheduler
   assign frame_new = (state == S_XC_WAIT) && xcorr_rsp_valid && xcorr_rsp.ok;
   assign len_valid = (state == S_HDR_WAIT) && hdr_valid && (hdr.status == HDR_OK);
-  assign cut_valid = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost);
+  assign overrun_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost);
+  assign cut_valid = overrun_cut || ((state == S_DATA_WAIT) && end_cut);
+  assign cut_sym = overrun_seen ? sym - 1'b1 : sym;
+  assign cut_status = overrun_cut ? END_CUT_OVERRUN : END_LOST_LOCK;
 
-  assign track_enable = after_header && (state == S_DATA_WAIT || state == S_DATA_JOB);
+  assign track_enable = in_data;
 
   // agc: frozen from detection to the end of the signaling symbol
   always_comb begin
     agc_freeze = det_valid && !det_stale;
     case (state)
-      S_PRE_WAIT, S_PRE_JOB, S_PRE_FFT, S_CFO_REQ, S_CFO_WAIT, S_XC_REQ, S_XC_WAIT, S_SIG_WAIT,
-      S_SIG_JOB:
+      S_TAKE, S_PRE_WAIT, S_PRE_JOB, S_PRE_FFT, S_CFO_REQ, S_CFO_WAIT, S_XC_REQ, S_XC_WAIT,
+      S_SIG_WAIT, S_SIG_JOB:
       agc_freeze = 1'b1;
       S_HDR_WAIT: agc_freeze = agc_freeze || !after_or_at(last_sidx, sig_end);
       default: ;
@@ -568,13 +751,13 @@ module lgn_sequencer
     if (!rst_n) begin
       step_point <= '0;
       step_sym   <= '0;
-    end else if (clear) begin
+    end else if (clear || state == S_TAKE) begin
       step_sym <= '0;
     end else if (len_valid) begin
       step_point <= sig_end;
       step_sym   <= SYM_W'(1);
     end else if (pair_valid && step_sym != '0 && after_or_at(pair_sidx, step_point)) begin
-      step_point <= step_point + period;
+      step_point <= step_point + SIDX_W'(period);
       step_sym   <= (step_sym == ctx.num_data) ? '0 : step_sym + 1'b1;
     end
   end
@@ -613,14 +796,14 @@ module lgn_sequencer
       .frame_len       (hdr.num_data),
       .cut_valid       (cut_valid),
       .cut_parity      (ctx.parity),
-      .cut_sym         (overrun_seen ? sym - 1'b1 : sym),
+      .cut_sym         (cut_sym),
+      .cut_status      (cut_status),
       .fft_done_valid  (fft_done_valid),
       .fft_done_slot   (fft_done.slot),
       .report_valid    (report_valid),
       .report_slot     (report_slot),
       .desc            (desc),
       .hold            (hold_passes),
-      .erase           (erase),
       .sym_out         (sym_out),
       .pass_valid      (pass_valid),
       .pass_ready      (pass_ready),
@@ -631,6 +814,7 @@ module lgn_sequencer
       .free_valid      (sched_free),
       .free_slot       (sched_free_slot),
       .close_req       (sched_close_req),
+      .close_status    (sched_close_status),
       .close_done      (close_done),
       .out_log2n       (out_log2n),
       .erased          (sched_erased),
@@ -685,25 +869,32 @@ module lgn_sequencer
   assign flush_close = (flush_state == F_CLOSE);
 
   assign close_req = sched_close_req || flush_close;
-  assign close_status = flush_close ? END_CUT_FLUSH : END_CUT_OVERRUN;
+  assign close_status = flush_close ? END_CUT_FLUSH : sched_close_status;
 
   // supervisor events
   assign frame_start = frame_new;
+  assign frame_position = coarse;
+  assign frame_period = period;
   assign frame_end = (state == S_DATA_JOB) && job_ready && (sym == ctx.num_data);
+  assign frame_lost = (state == S_DATA_WAIT) && end_cut && !overrun_cut;
   assign false_alarm = (state == S_CFO_WAIT && search_done_valid && !search_done.ok) ||
                        (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok);
-  assign cut = cut_valid;
+  assign cut = overrun_cut;
 
-  always_comb begin
-    cnt_inc                  = '0;
-    cnt_inc[CNT_DETECT]      = det_valid && det_ready;
-    cnt_inc[CNT_FALSE_ALARM] = false_alarm;
-    cnt_inc[CNT_OVERRUN]     = cut_valid;
-    cnt_inc[CNT_FRAME_CUT]   = close_req && frame_open;
-    cnt_inc[CNT_ERASED]      = sched_erased;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_inc <= '0;
+    end else begin
+      cnt_inc                  <= '0;
+      cnt_inc[CNT_DETECT]      <= det_valid && det_ready;
+      cnt_inc[CNT_FALSE_ALARM] <= false_alarm;
+      cnt_inc[CNT_OVERRUN]     <= overrun_cut;
+      cnt_inc[CNT_FRAME_CUT]   <= close_req && frame_open;
+      cnt_inc[CNT_ERASED]      <= sched_erased;
+    end
   end
 
-  // assertions
+`ifndef SYNTHESIS
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       job_valid && !job_ready |=> job_valid && $stable(
@@ -729,5 +920,21 @@ module lgn_sequencer
 
   a_no_step_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) agc_freeze |-> !agc_step_enable);
+
+  // one frame context at a time: a candidate is taken only once the old timeline has ended
+  a_one_context :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      state == S_TAKE |-> !ending && !overrun_seen);
+
+  a_job_window_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      job_valid |-> job.start == ((job.kind == SYM_PREAMBLE) ? coarse :
+                                  sym_start - SIDX_W'(backoff)));
+
+  a_shift_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      move_apply |-> (shift != {1'b0, {(SHIFT_W - 1) {1'b1}}}) &&
+                     (shift != {1'b1, {(SHIFT_W - 1) {1'b0}}}));
+`endif
 
 endmodule
