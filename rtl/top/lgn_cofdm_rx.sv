@@ -34,6 +34,9 @@ module lgn_cofdm_rx
 );
 
   localparam int unsigned NA = CFG.num_ant;
+  localparam int unsigned LEVEL_W = 8;
+  localparam int unsigned POWER_RUN_W = 12;
+  localparam int unsigned PILOT_SPACING = 12;
 
   // reset
   logic rst_sync_n;
@@ -52,6 +55,7 @@ module lgn_cofdm_rx
   logic                           hdr_valid;
   hdr_result_t                    hdr_result;
   logic        [NUM_COUNTERS-1:0] cnt_inc;
+  logic        [NUM_COUNTERS-1:0] unit_cnt_inc;
   logic                           event_valid;
   event_t                         event_entry;
   logic                           cfg_error;
@@ -566,36 +570,65 @@ module lgn_cofdm_rx
   );
 
   // lock supervisor
-  lock_state_e                    lock_state;
-  logic                           sup_erase;
-  logic                           sym_out;
-  logic                           seq_frame_start;
-  logic                           seq_frame_end;
-  logic                           seq_false_alarm;
-  logic                           seq_cut;
-  logic        [NUM_COUNTERS-1:0] sup_cnt_inc;
-  logic        [NUM_COUNTERS-1:0] seq_cnt_inc;
+  lock_state_e                                 lock_state;
+  logic                                        sym_out;
+  logic                                        seq_frame_start;
+  logic        [      SIDX_W-1:0]              seq_frame_position;
+  logic        [ POWER_RUN_W-1:0]              seq_frame_period;
+  logic                                        seq_frame_end;
+  logic                                        seq_frame_lost;
+  logic                                        seq_false_alarm;
+  logic                                        seq_cut;
+  logic        [NUM_COUNTERS-1:0]              sup_cnt_inc;
+  logic        [NUM_COUNTERS-1:0]              seq_cnt_inc;
+  logic        [     MAX_ANT-1:0]              agc_level_valid;
+  logic        [     MAX_ANT-1:0][LEVEL_W-1:0] agc_level;
+  logic                                        mark_valid;
+  logic                                        move_valid;
+  logic                                        move_late;
+
+  // not yet connected: the agc level measurement and the estimator's window moves
+  assign agc_level_valid = '0;
+  assign agc_level = '0;
+  assign move_valid = 1'b0;
+  assign move_late = 1'b0;
+
+  // quality marks of data symbols, from their own pilot reports
+  assign mark_valid = report_valid && (desc[report.slot].kind == SYM_DATA);
 
   lgn_lock_supervisor #(
+      .CFG         (CFG),
       .hdr_result_t(hdr_result_t),
-      .event_t     (event_t)
+      .event_t     (event_t),
+      .LEVEL_W     (LEVEL_W),
+      .POWER_RUN_W (POWER_RUN_W)
   ) u_lock_supervisor (
-      .clk        (clk),
-      .rst_n      (rst_sync_n),
-      .clear      (clear),
-      .frame_start(seq_frame_start),
-      .frame_end  (seq_frame_end),
-      .false_alarm(seq_false_alarm),
-      .cut        (seq_cut),
-      .cfg_error  (cfg_error),
-      .skew_error (skew_error),
-      .hdr_valid  (hdr_valid),
-      .hdr        (hdr_result),
-      .lock_state (lock_state),
-      .erase      (sup_erase),
-      .cnt_inc    (sup_cnt_inc),
-      .event_valid(event_valid),
-      .event_entry(event_entry)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .clear         (clear),
+      .cfg           (rx_cfg.lock),
+      .period        (seq_frame_period),
+      .pair_valid    (pair_valid),
+      .pair_sidx     (pair_sidx),
+      .level_valid   (agc_level_valid),
+      .level         (agc_level),
+      .frame_start   (seq_frame_start),
+      .frame_position(seq_frame_position),
+      .frame_end     (seq_frame_end),
+      .frame_lost    (seq_frame_lost),
+      .false_alarm   (seq_false_alarm),
+      .cut           (seq_cut),
+      .cfg_error     (cfg_error),
+      .skew_error    (skew_error),
+      .hdr_valid     (hdr_valid),
+      .hdr           (hdr_result),
+      .mark_valid    (mark_valid),
+      .mark_bad      (report.bad),
+      .mark_jump     (1'b0),
+      .lock_state    (lock_state),
+      .cnt_inc       (sup_cnt_inc),
+      .event_valid   (event_valid),
+      .event_entry   (event_entry)
   );
 
   // sequencer
@@ -611,7 +644,8 @@ module lgn_cofdm_rx
       .slot_desc_t (slot_desc_t),
       .pass_req_t  (pass_req_t),
       .hdr_result_t(hdr_result_t),
-      .frame_ctx_t (frame_ctx_t)
+      .frame_ctx_t (frame_ctx_t),
+      .PERIOD_W    (POWER_RUN_W)
   ) u_sequencer (
       .clk              (clk),
       .rst_n            (rst_sync_n),
@@ -662,7 +696,9 @@ module lgn_cofdm_rx
       .hdr_ctx          (hdr_ctx),
       .hdr_valid        (hdr_valid),
       .hdr              (hdr_result),
-      .erase            (sup_erase),
+      .holdover         (lock_state == LOCK_HOLDOVER),
+      .move_valid       (move_valid),
+      .move_late        (move_late),
       .skew_error       (skew_error),
       .agc_freeze       (agc_freeze),
       .agc_step_enable  (agc_step_enable),
@@ -672,7 +708,10 @@ module lgn_cofdm_rx
       .close_done       (close_done),
       .frame_open       (frame_open),
       .frame_start      (seq_frame_start),
+      .frame_position   (seq_frame_position),
+      .frame_period     (seq_frame_period),
       .frame_end        (seq_frame_end),
+      .frame_lost       (seq_frame_lost),
       .false_alarm      (seq_false_alarm),
       .cut              (seq_cut),
       .cnt_inc          (seq_cnt_inc)
@@ -682,14 +721,20 @@ module lgn_cofdm_rx
   assign sym_out = llr_valid && llr_ready &&
       (llr.carrier == CARRIER_W'(((3 << out_log2n) >> 2) - 1));
 
-  // counters
-  always_comb begin
-    cnt_inc = sup_cnt_inc | seq_cnt_inc;
-    cnt_inc[CNT_SKEW] = skew_error;
-    cnt_inc[CNT_FFT_SAT] = fft_sat;
-    cnt_inc[CNT_LLR_SAT] = llr_sat;
-    cnt_inc[CNT_FRAME_OUT] = frame_sent;
+  // counters, the units' own strobes registered here
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      unit_cnt_inc <= '0;
+    end else begin
+      unit_cnt_inc                <= '0;
+      unit_cnt_inc[CNT_SKEW]      <= skew_error;
+      unit_cnt_inc[CNT_FFT_SAT]   <= fft_sat;
+      unit_cnt_inc[CNT_LLR_SAT]   <= llr_sat;
+      unit_cnt_inc[CNT_FRAME_OUT] <= frame_sent;
+    end
   end
+
+  assign cnt_inc = sup_cnt_inc | seq_cnt_inc | unit_cnt_inc;
 
   // status
   always_comb begin
@@ -702,5 +747,89 @@ module lgn_cofdm_rx
       rx_status.gain[a] = gain_code[a];
     end
   end
+
+`ifndef SYNTHESIS
+  // Output order. Every frame starts at symbol 1, carrier 1 and runs through the data carriers in
+  // order, an erased symbol is erased whole, and a closing beat is the next data carrier. Only a
+  // datapath reset or skew flush may close a frame in the middle of a symbol.
+  logic                        out_take;
+  logic                        out_closing;
+  end_status_e                 out_status;
+  logic        [    SYM_W-1:0] out_sym;
+  logic        [CARRIER_W-1:0] out_carrier;
+  logic                        out_in_frame;
+  logic        [  LOG2N_W-1:0] out_frame_log2n;
+  logic        [    SYM_W-1:0] out_next_sym;
+  logic        [CARRIER_W-1:0] out_next_carrier;
+  logic                        out_symbol_erased;
+  logic        [CARRIER_W-1:0] out_last_carrier;
+  logic        [  LOG2N_W-1:0] out_log2n_now;
+
+  assign out_take = m_axis_tvalid && m_axis_tready;
+  assign out_status = end_status_e'(m_axis_tuser[TUSER_END_LSB+:2]);
+  assign out_closing = out_status != END_NORMAL;
+  assign out_sym = m_axis_tuser[TUSER_SYM_LSB+:SYM_W];
+  assign out_carrier = m_axis_tuser[TUSER_CARRIER_LSB+:CARRIER_W];
+  assign out_log2n_now = out_in_frame ? out_frame_log2n : out_log2n;
+  assign out_last_carrier = CARRIER_W'(((3 << out_log2n_now) >> 2) - 1);
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      out_in_frame      <= 1'b0;
+      out_frame_log2n   <= '0;
+      out_next_sym      <= '0;
+      out_next_carrier  <= '0;
+      out_symbol_erased <= 1'b0;
+    end else if (out_take) begin
+      out_in_frame      <= !m_axis_tlast;
+      out_frame_log2n   <= out_log2n_now;
+      out_symbol_erased <= m_axis_tuser[TUSER_ERASE_BIT];
+      out_next_sym      <= out_sym;
+      out_next_carrier  <= out_carrier + CARRIER_W'(1);
+      if ((int'(out_carrier) + 1) % PILOT_SPACING == 3 * (int'(out_sym) % 4)) begin
+        out_next_carrier <= out_carrier + CARRIER_W'(2);
+      end
+      if (out_carrier >= out_last_carrier) begin
+        out_next_sym     <= out_sym + 1'b1;
+        out_next_carrier <= CARRIER_W'(1);
+      end
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+  a_out_frame_start :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) out_take && !out_in_frame |->
+      m_axis_tuser[TUSER_FSTART_BIT] && !out_closing && out_sym == SYM_W'(1) &&
+      out_carrier == CARRIER_W'(1));
+
+  a_out_next_carrier :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) out_take && out_in_frame |->
+      !m_axis_tuser[TUSER_FSTART_BIT] && out_sym == out_next_sym &&
+      out_carrier == out_next_carrier);
+
+  a_out_last_carrier :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) out_take && m_axis_tlast &&
+      !out_closing |-> out_carrier == out_last_carrier);
+
+  a_out_closing_beat :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) out_take && out_closing |->
+      m_axis_tlast && m_axis_tuser[TUSER_ERASE_BIT] && m_axis_tdata == '0 &&
+      m_axis_tuser[TUSER_CSI_LSB+:CSI_W] == '0);
+
+  a_out_whole_symbols :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) out_take && out_closing &&
+      out_status != END_CUT_FLUSH |-> out_carrier == CARRIER_W'(1));
+
+  a_out_erasure :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) out_take &&
+      m_axis_tuser[TUSER_ERASE_BIT] |-> m_axis_tdata == '0 &&
+      m_axis_tuser[TUSER_CSI_LSB+:CSI_W] == '0);
+
+  a_out_erased_whole :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) out_take && out_in_frame &&
+      !out_closing && out_carrier != CARRIER_W'(1) |->
+      m_axis_tuser[TUSER_ERASE_BIT] == out_symbol_erased);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule
