@@ -20,8 +20,8 @@ module lgn_lock_supervisor
     input  logic        [ POWER_RUN_W-1:0]              period,
     input  logic                                        pair_valid,
     input  logic        [      SIDX_W-1:0]              pair_sidx,
-    input  logic        [     MAX_ANT-1:0]              level_valid,
-    input  logic        [     MAX_ANT-1:0][LEVEL_W-1:0] level,
+    input  logic        [ CFG.num_ant-1:0]              level_valid,
+    input  logic        [ CFG.num_ant-1:0][LEVEL_W-1:0] level,
     input  logic                                        frame_start,
     input  logic        [      SIDX_W-1:0]              frame_position,
     input  logic                                        frame_end,
@@ -96,7 +96,7 @@ module lgn_lock_supervisor
   logic                          recovered;
 
   // input power
-  logic        [    MAX_ANT-1:0] below;
+  logic        [         NA-1:0] below;
   logic                          all_below;
   logic        [POWER_RUN_W-1:0] run;
   logic                          drop;
@@ -226,10 +226,8 @@ module lgn_lock_supervisor
     end else if (clear) begin
       below <= '0;
     end else begin
-      for (int a = 0; a < MAX_ANT; a++) begin
-        if (a >= NA) begin
-          below[a] <= 1'b1;
-        end else if (level_valid[a]) begin
+      for (int a = 0; a < NA; a++) begin
+        if (level_valid[a]) begin
           below[a] <= level[a] > cfg.power_floor;
         end
       end

@@ -34,7 +34,6 @@ module lgn_cofdm_rx
 );
 
   localparam int unsigned NA = CFG.num_ant;
-  localparam int unsigned LEVEL_W = 8;
   localparam int unsigned POWER_RUN_W = 12;
   localparam int unsigned PILOT_SPACING = 12;
 
@@ -118,11 +117,8 @@ module lgn_cofdm_rx
   logic                            det_busy;
   logic  [NA-1:0]                  agc_blank;
   logic  [NA-1:0][     GAIN_W-1:0] agc_tag;
-  // the lock supervisor's power drop detector reads these once it is connected
-  /* verilator lint_off UNUSEDSIGNAL */
   logic  [NA-1:0]                  agc_level_valid;
   logic  [NA-1:0][AGC_LEVEL_W-1:0] agc_level;
-  /* verilator lint_on UNUSEDSIGNAL */
   pair_t                           pair_tagged;
 
   for (genvar a = 0; a < NA; a++) begin : g_agc
@@ -577,28 +573,24 @@ module lgn_cofdm_rx
   );
 
   // lock supervisor
-  lock_state_e                                 lock_state;
-  logic                                        sym_out;
-  logic                                        seq_frame_start;
-  logic        [      SIDX_W-1:0]              seq_frame_position;
-  logic        [ POWER_RUN_W-1:0]              seq_frame_period;
-  logic                                        seq_frame_end;
-  logic                                        seq_frame_lost;
-  logic                                        seq_false_alarm;
-  logic                                        seq_cut;
-  logic        [NUM_COUNTERS-1:0]              sup_cnt_inc;
-  logic        [NUM_COUNTERS-1:0]              seq_cnt_inc;
-  logic        [     MAX_ANT-1:0]              agc_level_valid;
-  logic        [     MAX_ANT-1:0][LEVEL_W-1:0] agc_level;
-  logic                                        mark_valid;
-  logic                                        move_valid;
-  logic                                        move_late;
+  lock_state_e                    lock_state;
+  logic                           sym_out;
+  logic                           seq_frame_start;
+  logic        [      SIDX_W-1:0] seq_frame_position;
+  logic        [ POWER_RUN_W-1:0] seq_frame_period;
+  logic                           seq_frame_end;
+  logic                           seq_frame_lost;
+  logic                           seq_false_alarm;
+  logic                           seq_cut;
+  logic        [NUM_COUNTERS-1:0] sup_cnt_inc;
+  logic        [NUM_COUNTERS-1:0] seq_cnt_inc;
+  logic                           mark_valid;
+  logic                           move_valid;
+  logic                           move_late;
 
-  // not yet connected: the agc level measurement and the estimator's window moves
-  assign agc_level_valid = '0;
-  assign agc_level = '0;
+  // not yet connected: the estimator's window moves
   assign move_valid = 1'b0;
-  assign move_late = 1'b0;
+  assign move_late  = 1'b0;
 
   // quality marks of data symbols, from their own pilot reports
   assign mark_valid = report_valid && (desc[report.slot].kind == SYM_DATA);
@@ -607,7 +599,7 @@ module lgn_cofdm_rx
       .CFG         (CFG),
       .hdr_result_t(hdr_result_t),
       .event_t     (event_t),
-      .LEVEL_W     (LEVEL_W),
+      .LEVEL_W     (AGC_LEVEL_W),
       .POWER_RUN_W (POWER_RUN_W)
   ) u_lock_supervisor (
       .clk           (clk),
@@ -631,7 +623,7 @@ module lgn_cofdm_rx
       .hdr           (hdr_result),
       .mark_valid    (mark_valid),
       .mark_bad      (report.bad),
-      .mark_jump     (1'b0),
+      .mark_jump     (report.jump),
       .lock_state    (lock_state),
       .cnt_inc       (sup_cnt_inc),
       .event_valid   (event_valid),
