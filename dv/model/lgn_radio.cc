@@ -56,6 +56,18 @@ struct Step {
   double step_db;
 };
 
+struct Burst {
+  int64_t start;
+  int64_t length;
+  double level_db;  // noise power against the received signal power
+  bool keep_signal;
+};
+
+struct PhaseJump {
+  int64_t start;
+  double radians;
+};
+
 struct GainChange {
   int64_t start;
   double to_db;
@@ -67,6 +79,7 @@ struct Antenna {
   std::vector<Path> paths;
   std::vector<Dropout> dropouts;
   std::vector<Step> steps;
+  std::vector<Burst> bursts;
   std::deque<GainChange> pending;
   double gain_db = 0.0;
   double ramp_from = 0.0;
@@ -87,8 +100,21 @@ struct Radio {
   std::deque<cplx> queue;
   std::vector<cplx> history = std::vector<cplx>(HISTORY, cplx(0.0, 0.0));
   int64_t now = 0;      // samples sent to the ADC so far
+  int64_t sent = 0;     // transmitter samples taken from the queue
   int64_t queued_end = 0;
   int frame_counter = 0;
+
+  // Sampling-clock offset: ADC sample n is taken at transmitter time tau,
+  // which advances by 1 + offset per sample once the offset is set.
+  bool resampling = false;
+  double clock_offset = 0.0;
+  double tau = 0.0;
+  int64_t offset_from = 0;
+
+  std::vector<PhaseJump> jumps;
+  std::vector<Dropout> slips;
+  bool last_lost = false;
+  int preamble_extension = 0;
 
   std::vector<FrameRecord> frames;
   std::vector<Antenna> antennas = std::vector<Antenna>(MAX_ANT);
@@ -132,6 +158,46 @@ double gain_at(Antenna &a, int64_t index, int settle) {
   a.gain_db = a.ramp_from + (a.ramp_to - a.ramp_from) *
                                 static_cast<double>(elapsed) / settle;
   return a.gain_db;
+}
+
+// Band-limited interpolation of the transmitted signal at a fractional time,
+// by a 32-tap Kaiser-windowed sinc (about -73 dB error on the waveform).
+constexpr int INTERP_HALF = 16;
+
+double bessel_i0(double x) {
+  double sum = 1.0, term = 1.0;
+  for (int k = 1; k < 40; k++) {
+    term *= (x / (2.0 * k)) * (x / (2.0 * k));
+    sum += term;
+  }
+  return sum;
+}
+
+cplx interpolate(const Radio &r, double t) {
+  constexpr double beta = 6.0;
+  const int64_t base = static_cast<int64_t>(std::floor(t));
+  cplx y(0.0, 0.0);
+  for (int64_t i = base - INTERP_HALF + 1; i <= base + INTERP_HALF; i++) {
+    if (i < 0) continue;
+    const double d = t - static_cast<double>(i);
+    const double ratio = d / INTERP_HALF;
+    const double window = bessel_i0(beta * std::sqrt(std::max(0.0, 1.0 - ratio * ratio))) /
+                          bessel_i0(beta);
+    const double sinc = std::fabs(d) < 1e-12 ? 1.0 : std::sin(M_PI * d) / (M_PI * d);
+    y += r.history[i % HISTORY] * (sinc * window);
+  }
+  return y;
+}
+
+// takes the next transmitter sample into the history
+void advance_transmitter(Radio &r) {
+  cplx tx(0.0, 0.0);
+  if (!r.queue.empty()) {
+    tx = r.queue.front();
+    r.queue.pop_front();
+  }
+  r.history[r.sent % HISTORY] = tx;
+  r.sent++;
 }
 
 }  // namespace
@@ -187,7 +253,7 @@ void lgn_model_log(const char *path) {
 
 // positions are absolute sample indices, so a queue that ran dry starts at now
 static void sync_queue(Radio &r) {
-  r.queued_end = r.now + static_cast<int64_t>(r.queue.size());
+  r.queued_end = r.sent + static_cast<int64_t>(r.queue.size());
 }
 
 // noise only, in samples
@@ -254,7 +320,25 @@ int lgn_model_add_frame(int log2n, int guard, int constellation, int num_data,
     for (int c = 0; c < active; c += 2)
       bins[bin_of(c, n)] = std::sqrt(2.0) * (1.0 - 2.0 * p[c / 2]);
     f.symbols.push_back(rec);
-    push_symbol(r, bins, n, g, scale);
+    if (r.preamble_extension != 0) {
+      // The preamble repeats every N/2 samples, so samples taken further back
+      // lengthen its periodic part, and zeros at its start shorten it.
+      std::vector<cplx> time = bins;
+      lgn::fft(time, true);
+      const int extension = r.preamble_extension;
+      r.preamble_extension = 0;
+      std::vector<cplx> samples;
+      for (int i = -g - std::max(extension, 0); i < n; i++)
+        samples.push_back(time[((i % n) + n) % n] * scale);
+      for (int i = 0; i < -extension && i < static_cast<int>(samples.size()); i++)
+        samples[i] = cplx(0.0, 0.0);
+      for (const cplx &v : samples) r.queue.push_back(v);
+      r.queued_end += static_cast<int64_t>(samples.size());
+      f.start = r.queued_end - n - g;
+      f.symbols.back().start = f.start;
+    } else {
+      push_symbol(r, bins, n, g, scale);
+    }
   }
 
   // header and codeword
@@ -342,12 +426,13 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
   Radio &r = state();
   const int64_t n = r.now;
 
-  cplx tx(0.0, 0.0);
-  if (!r.queue.empty()) {
-    tx = r.queue.front();
-    r.queue.pop_front();
+  if (!r.resampling) {
+    advance_transmitter(r);
+  } else {
+    r.tau = static_cast<double>(r.offset_from) +
+            static_cast<double>(n - r.offset_from) * (1.0 + r.clock_offset);
+    while (r.sent <= static_cast<int64_t>(std::floor(r.tau)) + INTERP_HALF) advance_transmitter(r);
   }
-  r.history[n % HISTORY] = tx;
 
   const double full_scale = std::ldexp(1.0, r.in_w - 1);
   const int high = (1 << (r.in_w - 1)) - 1;
@@ -364,10 +449,12 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
       path_power += p.amplitude * p.amplitude;
       if (p.delay > n) continue;
       double turn = std::fmod(p.doppler * n, 1.0);
-      y += r.history[(n - p.delay) % HISTORY] *
-           std::polar(p.amplitude, p.phase + 2.0 * M_PI * turn);
+      cplx x = r.resampling ? interpolate(r, r.tau - p.delay) : r.history[(n - p.delay) % HISTORY];
+      y += x * std::polar(p.amplitude, p.phase + 2.0 * M_PI * turn);
     }
     y *= rotation;
+    for (const PhaseJump &j : r.jumps)
+      if (n >= j.start) y *= std::polar(1.0, j.radians);
     for (const Step &s : a.steps)
       if (n >= s.start) y *= std::pow(10.0, s.step_db / 20.0);
     for (const Dropout &d : a.dropouts)
@@ -376,7 +463,16 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
     // snr is per carrier, and only 3/4 of the bins carry signal
     double noise_var = path_power * (4.0 / 3.0) * std::pow(10.0, -a.snr_db / 10.0);
     double sigma = std::sqrt(noise_var / 2.0);
-    y += cplx(sigma * r.normal(r.rng), sigma * r.normal(r.rng));
+    const cplx noise(sigma * r.normal(r.rng), sigma * r.normal(r.rng));
+    y += noise;
+
+    // bursts draw their own noise only inside their span, so other runs keep their samples
+    for (const Burst &b : a.bursts) {
+      if (n < b.start || n >= b.start + b.length) continue;
+      if (!b.keep_signal) y = noise;
+      double burst_sigma = std::sqrt(path_power * std::pow(10.0, b.level_db / 10.0) / 2.0);
+      y += cplx(burst_sigma * r.normal(r.rng), burst_sigma * r.normal(r.rng));
+    }
 
     gain_used[ant] = gain_at(a, n, r.gain_settle);
     double amplitude = full_scale * std::pow(10.0, (a.level_db + gain_used[ant]) / 20.0);
@@ -407,7 +503,60 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
   *im0 = out[0][1];
   *re1 = out[1][0];
   *im1 = out[1][1];
+  r.last_lost = false;
+  for (const Dropout &d : r.slips)
+    if (n >= d.start && n < d.start + d.length) r.last_lost = true;
   r.now++;
+}
+
+// From sample `from` on, ADC sample n is taken at transmitter time
+// from + (n - from)(1 + ppm 1e-6): a positive offset is a slow receiver clock.
+void lgn_model_clock_offset(double ppm, long long from) {
+  Radio &r = state();
+  r.resampling = true;
+  r.tau = static_cast<double>(from);
+  r.offset_from = from;
+  r.clock_offset = ppm * 1e-6;
+}
+
+// every antenna's signal turned by `degrees` from sample `start` on
+void lgn_model_phase_jump(long long start, double degrees) {
+  state().jumps.push_back(PhaseJump{start, degrees * M_PI / 180.0});
+}
+
+// extra noise at `level_db` against the received signal power, over a span
+// of one antenna, with the signal itself removed unless kept
+void lgn_model_burst(int ant, long long start, long long length, double level_db,
+                     int keep_signal) {
+  state().antennas[ant].bursts.push_back(Burst{start, length, level_db, keep_signal != 0});
+}
+
+// samples of the span are made but never reach the input
+void lgn_model_slip(long long start, long long length) {
+  state().slips.push_back(Dropout{start, length});
+}
+
+int lgn_model_pair_lost() { return state().last_lost ? 1 : 0; }
+
+// Reshapes the next frame's preamble: a positive count sends that many more
+// samples of its periodic part ahead of the cyclic prefix, a negative count
+// replaces that many of its first samples by silence. The frame's recorded
+// start stays at its cyclic prefix.
+void lgn_model_preamble_extension(int samples) { state().preamble_extension = samples; }
+
+// the queued samples of the last frame are cut after data symbol `sent_data`,
+// and the frame's end moves there, while its record keeps every symbol
+void lgn_model_truncate_last_frame(int sent_data) {
+  Radio &r = state();
+  if (r.frames.empty()) return;
+  FrameRecord &f = r.frames.back();
+  if (sent_data < 0 || sent_data >= f.num_data) return;
+  const int64_t cut = f.symbols[sent_data + 2].start;
+  const int64_t remove = r.queued_end - cut;
+  if (remove <= 0 || remove > static_cast<int64_t>(r.queue.size())) return;
+  for (int64_t i = 0; i < remove; i++) r.queue.pop_back();
+  r.queued_end = cut;
+  f.end = cut;
 }
 
 void lgn_model_write_record(const char *path) {

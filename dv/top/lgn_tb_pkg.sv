@@ -46,6 +46,28 @@ package lgn_tb_pkg;
     longint start,
     real step_db
   );
+  import "DPI-C" function void lgn_model_clock_offset(
+    real    ppm,
+    longint from
+  );
+  import "DPI-C" function void lgn_model_phase_jump(
+    longint start,
+    real    degrees
+  );
+  import "DPI-C" function void lgn_model_burst(
+    int     ant,
+    longint start,
+    longint length,
+    real    level_db,
+    int     keep_signal
+  );
+  import "DPI-C" function void lgn_model_slip(
+    longint start,
+    longint length
+  );
+  import "DPI-C" function int lgn_model_pair_lost();
+  import "DPI-C" function void lgn_model_preamble_extension(int samples);
+  import "DPI-C" function void lgn_model_truncate_last_frame(int sent_data);
   import "DPI-C" function void lgn_model_log(string path);
   import "DPI-C" function void lgn_model_write_record(string path);
   import "DPI-C" function void lgn_model_add_gap(int samples);
@@ -231,6 +253,7 @@ package lgn_tb_pkg;
     bit running = 1'b1;
     longint accepted[MAX_ANT];
     longint dropped[MAX_ANT];
+    longint slipped = 0;
     longint cycle;
     gain_event_t gain_events[$];
 
@@ -284,8 +307,10 @@ package lgn_tb_pkg;
           end
         end
 
-        if (running && phase == 0) begin
-          lgn_model_next_pair(re0, im0, re1, im1);
+        // a slipped pair is made by the radio but never offered
+        if (running && phase == 0) lgn_model_next_pair(re0, im0, re1, im1);
+        if (running && phase == 0 && lgn_model_pair_lost() != 0) slipped++;
+        else if (running && phase == 0) begin
           for (int ant = 0; ant < num_ant; ant++) begin
             if (presented[ant] || queued[ant]) dropped[ant]++;
             else begin
@@ -313,6 +338,7 @@ package lgn_tb_pkg;
 
   class apb_driver;
     virtual lgn_apb_if vif;
+    semaphore bus = new(1);
     int timeout = 64;
     int failures = 0;
     string last_error = "";
@@ -333,6 +359,8 @@ package lgn_tb_pkg;
     task access (bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata,
                  output logic [APB_DATA_W-1:0] rdata, output bit ok);
       int waited = 0;
+      // tests poll the event log while the header checker reads
+      bus.get(1);
       @(posedge vif.clk);
       vif.abort <= 0;
       vif.psel <= 1;
@@ -357,6 +385,7 @@ package lgn_tb_pkg;
       vif.psel <= 0;
       vif.penable <= 0;
       vif.pwrite <= 0;
+      bus.put(1);
       if (!ok) begin
         failures++;
         if (vif.pready !== 1'b1)
@@ -524,6 +553,22 @@ package lgn_tb_pkg;
     bit allow_cut = 0;
     bit allow_erasure = 0;
     bit report_bit_errors = 0;
+
+    // per-frame rules of the lock tests: symbols that may leave as erasures,
+    // symbols whose bits are not judged, and frames that may end by lost lock
+    bit may_erase[int][int];
+    bit unjudged[int][int];
+    bit may_lose_lock[int];
+
+    // what the output carried: erased symbols and closing beats
+    int erased_frame[$];
+    int erased_sym[$];
+    int closing_frame[$];
+    int closing_sym[$];
+    int closing_status[$];
+    int symbol_erased_beats = 0;
+    longint frame_symbol_bits[int][int];
+    longint frame_symbol_errors[int][int];
     int max_reports = 12;
 
     int errors = 0;
@@ -662,6 +707,7 @@ package lgn_tb_pkg;
 
     function void close_frame(bit cut);
       if (probe_left > 0) resolve_probe();
+      symbol_erased_beats = 0;
       if (cut) cut_frames.push_back(current);
       else delivered.push_back(current);
       next_frame = current + 1;
@@ -737,8 +783,22 @@ package lgn_tb_pkg;
 
       // closing beat of a cut frame
       if (beat.end_status != int'(END_NORMAL)) begin
+        bit lost_lock_ok;
         expected_carrier = lgn_model_data_carrier(current, sym, index);
-        if (!allow_cut) error($sformatf("frame %0d cut with status %0d", current, beat.end_status));
+        lost_lock_ok = beat.end_status == int'(END_LOST_LOCK) && may_lose_lock.exists(current);
+        if (!allow_cut && !lost_lock_ok)
+          error($sformatf("frame %0d cut with status %0d", current, beat.end_status));
+        if (index != 0 && beat.end_status != int'(END_CUT_FLUSH))
+          error($sformatf(
+                "frame %0d: closing beat of status %0d inside symbol %0d at index %0d, after a partial symbol",
+                current,
+                beat.end_status,
+                sym,
+                index
+                ));
+        closing_frame.push_back(current);
+        closing_sym.push_back(sym);
+        closing_status.push_back(beat.end_status);
         if (!beat.last || !beat.erasure || beat.sym != sym || beat.carrier != expected_carrier)
           error($sformatf(
                 "frame %0d: closing beat at symbol %0d carrier %0d, expected %0d/%0d with tlast and erasure",
@@ -794,13 +854,36 @@ package lgn_tb_pkg;
 
       if (beat.erasure) begin
         erasures++;
-        if (!allow_erasure)
+        symbol_erased_beats++;
+        if (!allow_erasure && !(may_erase.exists(current) && may_erase[current].exists(sym)))
           error($sformatf("frame %0d symbol %0d carrier %0d: erasure", current, sym, beat.carrier));
+        if (beat.csi != 0 || beat.llr.or() != 0)
+          error($sformatf(
+                "frame %0d symbol %0d carrier %0d: erasure with CSI %0d or LLRs not 0",
+                current,
+                sym,
+                beat.carrier,
+                beat.csi
+                ));
+      end else if (unjudged.exists(current) && unjudged[current].exists(sym)) begin
       end else if (probe_left > 0) probe_beat(beat);
       else if (check_bits) check_llrs(beat);
 
       index++;
       if (index == count) begin
+        // the mark belongs to the whole symbol, so every beat of it is erased or none
+        if (symbol_erased_beats == count) begin
+          erased_frame.push_back(current);
+          erased_sym.push_back(sym);
+        end else if (symbol_erased_beats != 0)
+          error($sformatf(
+                "frame %0d symbol %0d: %0d of %0d beats erased",
+                current,
+                sym,
+                symbol_erased_beats,
+                count
+                ));
+        symbol_erased_beats = 0;
         index = 0;
         sym++;
         if (sym <= num_data) count = lgn_model_data_count(current, sym);
@@ -829,6 +912,8 @@ package lgn_tb_pkg;
         if (beat.llr[lane] == 0 || decided != sent) wrong++;
       end
       bit_errors += wrong;
+      frame_symbol_bits[current][sym] += bits_per_carrier;
+      frame_symbol_errors[current][sym] += wrong;
       const_bits_checked[constellation] += bits_per_carrier;
       const_bit_errors[constellation] += wrong;
       if (wrong > 0) begin
