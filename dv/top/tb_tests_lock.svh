@@ -1,5 +1,709 @@
 // loss of lock, holdover and dropouts, included in tb_top
 
+typedef struct {
+  int code;
+  int detail;
+  longint clock;
+  longint sample;
+} logged_event_t;
+
+logged_event_t lock_events[$];
+bit lock_polling = 0;
+longint lock_flag_clocks[$];
+longint lock_flag_samples[$];
+
+function automatic int symbol_clocks_of(int frame_log2n, int frame_guard);
+  return CLOCKS_PER_SAMPLE *
+      ((1 << frame_log2n) + guard_len(1 << frame_log2n, guard_e'(frame_guard)));
+endfunction
+
+// empties the event log into lock_events
+task automatic drain_lock_events();
+  int code, detail;
+  bit ok;
+  do begin
+    env.regs.read_event(code, detail, ok);
+    if (ok && code != 15) lock_events.push_back('{code, detail, clock_count, lgn_model_now()});
+  end while (ok && code != 15);
+endtask
+
+task automatic poll_lock_events();
+  lock_polling = 1;
+  while (lock_polling) begin
+    repeat (1000) @(posedge clk);
+    drain_lock_events();
+  end
+endtask
+
+// irq carries LOCK_LOSS alone, and each rise is taken as one flag
+task automatic watch_lock_irq();
+  bit ok;
+  forever begin
+    @(posedge clk);
+    if (ctl.irq === 1'b1) begin
+      lock_flag_clocks.push_back(clock_count);
+      lock_flag_samples.push_back(lgn_model_now());
+      env.apb.write(TB_REG_IRQ_STATUS, 32'(1) << int'(EV_LOCK_LOSS), ok);
+      if (!ok) fail("IRQ_STATUS clear failed");
+      while (ctl.irq === 1'b1) @(posedge clk);
+    end
+  end
+endtask
+
+task automatic start_lock_watch();
+  bit ok;
+  env.apb.write(TB_REG_IRQ_ENABLE, 32'(1) << int'(EV_LOCK_LOSS), ok);
+  if (!ok) fail("IRQ_ENABLE write failed");
+  fork
+    watch_lock_irq();
+    poll_lock_events();
+  join_none
+endtask
+
+task automatic stop_lock_watch();
+  lock_polling = 0;
+  repeat (2) @(posedge clk);
+  drain_lock_events();
+endtask
+
+function automatic int count_events(event_e code);
+  int count = 0;
+  foreach (lock_events[i]) if (lock_events[i].code == int'(code)) count++;
+  return count;
+endfunction
+
+function automatic string event_codes();
+  string text = "";
+  foreach (lock_events[i]) text = {text, $sformatf(" %0d", lock_events[i].code)};
+  return text;
+endfunction
+
+// clock at which sample `sample` is made, taken by a watcher forked in time
+task automatic clock_of_sample(longint sample, output longint clock);
+  while (lgn_model_now() < sample) @(posedge clk);
+  clock = clock_count;
+endtask
+
+// first loss-of-lock flag at or after a clock, in symbol periods, -1 if none
+function automatic real flag_periods_after(longint from_clock, int period_clocks);
+  foreach (lock_flag_clocks[i])
+  if (lock_flag_clocks[i] >= from_clock)
+    return real'(lock_flag_clocks[i] - from_clock) / real'(period_clocks);
+  return -1.0;
+endfunction
+
+function automatic bit in_list(int value, const ref int list[$]);
+  foreach (list[i]) if (list[i] == value) return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic bit was_erased(int frame, int sym);
+  foreach (env.board.erased_frame[i])
+  if (env.board.erased_frame[i] == frame && env.board.erased_sym[i] == sym) return 1'b1;
+  return 1'b0;
+endfunction
+
+// data symbols of a frame whose FFT window, with a margin for the timing,
+// meets the span [from, from + length) of transmitter samples
+function automatic void symbols_touched(int frame, longint from, longint length, bit whole_tail,
+                                        output int touched[$]);
+  int log2n_f, guard_f, cons, data, frame_count, header_errors;
+  int size, prefix;
+  touched.delete();
+  lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
+  size   = 1 << log2n_f;
+  prefix = guard_len(size, guard_e'(guard_f));
+  for (int s = 1; s <= data; s++) begin
+    longint useful = lgn_model_symbol_start(frame, s) + prefix;
+    longint first = useful - prefix / 8 - 8;
+    longint last = useful + size - prefix / 8 + 8;
+    if (whole_tail ? last > from : (last > from && first < from + length)) touched.push_back(s);
+  end
+endfunction
+
+// the preamble or signaling symbol of the frame meets the span
+function automatic bit header_touched(int frame, longint from, longint length);
+  return lgn_model_frame_start(frame) < from + length && lgn_model_symbol_start(frame, 1) > from;
+endfunction
+
+// every listed frame delivered whole and ended normally
+function automatic void check_frames_whole(const ref int frames[$]);
+  foreach (frames[i]) begin
+    bit found = 0;
+    foreach (env.board.delivered[d]) found |= env.board.delivered[d] == frames[i];
+    if (!found) fail($sformatf("frame %0d not delivered whole", frames[i]));
+  end
+endfunction
+
+function automatic void check_output_clean();
+  if (env.monitor.unknown_beats > 0)
+    fail($sformatf("%0d clocks with an output beat holding unknown bits", env.monitor.unknown_beats
+         ));
+  if (env.board.current >= 0)
+    fail($sformatf(
+         "frame %0d open at the end (symbol %0d carrier index %0d)",
+         env.board.current,
+         env.board.sym,
+         env.board.index
+         ));
+  if (env.board.errors > 0)
+    fail($sformatf("%0d scoreboard errors, first: %s", env.board.errors, env.board.first_error));
+endfunction
+
+// counters against the event log and the output
+task automatic check_lock_counters(int overruns);
+  int value;
+  bit ok;
+  check_counters();
+  env.regs.read_counter(CNT_LOCK_LOSS, value, ok);
+  if (!ok || value != count_events(EV_LOCK_LOSS))
+    fail($sformatf("LOCK_LOSS counter %0d, %0d LOCK_LOSS events", value, count_events(EV_LOCK_LOSS)
+         ));
+  if (lock_flag_clocks.size() > value || (value > 0 && lock_flag_clocks.size() == 0))
+    fail($sformatf("LOCK_LOSS counter %0d, irq raised %0d times", value, lock_flag_clocks.size()));
+  env.regs.read_counter(CNT_ERASED, value, ok);
+  if (!ok || value != env.board.erased_frame.size())
+    fail(
+        $sformatf(
+        "ERASED counter %0d, %0d symbols erased at the output", value, env.board.erased_frame.size()
+        ));
+  env.regs.read_counter(CNT_HDR_FAIL, value, ok);
+  if (!ok || value != count_events(EV_HDR_FAIL))
+    fail($sformatf("HDR_FAIL counter %0d, %0d HDR_FAIL events", value, count_events(EV_HDR_FAIL)));
+  env.regs.read_counter(CNT_FALSE_ALARM, value, ok);
+  if (!ok || value != count_events(EV_FALSE_ALARM))
+    fail($sformatf(
+         "FALSE_ALARM counter %0d, %0d FALSE_ALARM events", value, count_events(EV_FALSE_ALARM)));
+  env.regs.read_counter(CNT_FRAME_CUT, value, ok);
+  if (!ok || value != env.board.closing_frame.size())
+    fail($sformatf("FRAME_CUT counter %0d, %0d closing beats", value, env.board.closing_frame.size()
+         ));
+  env.regs.read_counter(CNT_OVERRUN, value, ok);
+  if (!ok || value != overruns)
+    fail($sformatf("OVERRUN counter %0d, expected %0d", value, overruns));
+  if (count_events(EV_RELOCK) > count_events(EV_LOCK_LOSS))
+    fail($sformatf("more RELOCK than LOCK_LOSS events:%s", event_codes()));
+  begin
+    int losses = 0;
+    foreach (lock_events[i]) begin
+      if (lock_events[i].code == int'(EV_LOCK_LOSS)) losses++;
+      if (lock_events[i].code == int'(EV_RELOCK) && losses == 0)
+        fail($sformatf("RELOCK logged before any LOCK_LOSS:%s", event_codes()));
+    end
+  end
+endtask
+
+task automatic check_searching_at_end();
+  logic [APB_DATA_W-1:0] value;
+  bit ok;
+  env.apb.read(TB_REG_STATUS, value, ok);
+  if (!ok || value[1:0] != 2'(LOCK_SEARCHING))
+    fail($sformatf("STATUS.LOCK_STATE %0d after the traffic, expected searching", value[1:0]));
+endtask
+
+function automatic void mark_optional(int frame, const ref int symbols[$]);
+  foreach (symbols[i]) begin
+    env.board.may_erase[frame][symbols[i]] = 1'b1;
+    env.board.unjudged[frame][symbols[i]]  = 1'b1;
+  end
+endfunction
+
+// holds the output for one symbol period from the given sample on
+task automatic absorbed_stall_at(longint sample, int period_clocks);
+  fork
+    begin
+      env.wait_samples(sample);
+      env.monitor.hold = 1;
+      repeat (period_clocks) @(posedge clk);
+      env.monitor.hold = 0;
+    end
+  join_none
+endtask
+
+// frames counted from the dropout to the first one delivered with a correct
+// header whose signaling symbol ended after the dropout started
+function automatic int frames_to_header(longint from, int first, int last);
+  int counted = 0;
+  for (int f = first; f <= last; f++) begin
+    bit seen = 0;
+    if (lgn_model_symbol_start(f, 1) <= from) continue;
+    counted++;
+    foreach (env.board.delivered[d]) seen |= env.board.delivered[d] == f;
+    foreach (env.board.cut_frames[d]) seen |= env.board.cut_frames[d] == f;
+    if (seen) return counted;
+  end
+  return -1;
+endfunction
+
+// A 200-sample dropout in frame F of A, F, B, C sent back to back: the signal
+// is lost with the noise still arriving (+dropout=signal) or the samples never
+// reach the input (+dropout=slip). +place chooses where it starts.
+task automatic test_dropout();
+  string form = "signal";
+  string place = "random";
+  int length = 200;
+  int frame_a, frame_f, frame_b, frame_c;
+  int size = 1 << log2n;
+  int prefix = guard_len(size, guard_e'(guard));
+  int period = size + prefix;
+  int period_clocks = symbol_clocks_of(log2n, guard);
+  int data_f = log2n >= 10 ? 10 : 16;
+  bit stall = $test$plusargs("absorbed_stall");
+  longint start, dropout_clock;
+  int touched[$];
+  int optional_frames[$];
+  int required[$];
+  real periods;
+  int header_frames;
+
+  void'($value$plusargs("dropout=%s", form));
+  void'($value$plusargs("place=%s", place));
+  void'($value$plusargs("dropout_len=%d", length));
+  env.monitor.stall_per_mille = 0;
+  if (stall) env.monitor.ready_duty = 50;
+
+  add_lead_in();
+  frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 4, 0);
+  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), data_f, 0);
+  frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 4, 0);
+  frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
+
+  case (place)
+    "preamble": start = lgn_model_frame_start(frame_f) + $urandom_range(0, period - 1);
+    "signaling": start = lgn_model_symbol_start(frame_f, 0) + $urandom_range(0, period - 1);
+    "guard": begin
+      int s = $urandom_range(1, data_f - 1);
+      start = lgn_model_symbol_start(frame_f, s) +
+          (prefix > length ? $urandom_range(0, prefix - length) : 0);
+    end
+    "data": begin
+      int s = $urandom_range(1, data_f);
+      start = lgn_model_symbol_start(frame_f, s) + $urandom_range(0, period - 1);
+    end
+    default:
+    start = lgn_model_frame_start(frame_f) +
+        $urandom_range(0, int'(lgn_model_frame_end(frame_f) - lgn_model_frame_start(frame_f)) - 1);
+  endcase
+
+  if (form == "slip") lgn_model_slip(start, length);
+  else for (int a = 0; a < NUM_ANT; a++) lgn_model_dropout(a, start, length);
+
+  // what the dropout may spoil
+  symbols_touched(frame_f, start, length, form == "slip", touched);
+  mark_optional(frame_f, touched);
+  if (form == "slip") env.board.may_lose_lock[frame_f] = 1'b1;
+  if (header_touched(frame_f, start, length)) optional_frames.push_back(frame_f);
+  if (header_touched(frame_b, start, length)) optional_frames.push_back(frame_b);
+  for (int f = frame_a; f <= frame_c; f++)
+    if (!in_list(f, optional_frames) && !(form == "slip" && f == frame_f)) required.push_back(f);
+
+  start_lock_watch();
+  if (stall) absorbed_stall_at(start, period_clocks);
+  clock_of_sample(start, dropout_clock);
+  run_traffic();
+  stop_lock_watch();
+
+  periods = flag_periods_after(dropout_clock, period_clocks);
+  header_frames = frames_to_header(start, frame_a, frame_c);
+  $display(
+      "dropout: form %s N %0d guard %0d antennas %0d stall %0d place %s start %0d (%0d into frame %0d) flag %.2f periods, header %0d frames, erased %0d, events%s",
+      form, size, guard, NUM_ANT, stall, place, start, start - lgn_model_frame_start(frame_f),
+      frame_f, periods, header_frames, env.board.erased_frame.size(), event_codes());
+
+  foreach (lock_flag_clocks[i])
+    if (lock_flag_clocks[i] < dropout_clock)
+      fail($sformatf("loss of lock flagged at clock %0d, before the dropout", lock_flag_clocks[i]));
+  if (periods < 0.0) fail("loss of lock not flagged after the dropout");
+  else if (periods > 4.0)
+    fail($sformatf("loss of lock flagged %.2f symbol periods after the dropout", periods));
+  if (header_frames < 0) fail("no correct header after the dropout");
+  else if (header_frames > 2)
+    fail($sformatf("first correct header %0d frames after the dropout", header_frames));
+
+  check_frames_whole(required);
+  if (form == "slip" && !in_list(frame_f, optional_frames)) begin
+    bit ended = 0;
+    foreach (env.board.delivered[d]) ended |= env.board.delivered[d] == frame_f;
+    foreach (env.board.cut_frames[d]) ended |= env.board.cut_frames[d] == frame_f;
+    if (!ended) fail($sformatf("frame %0d with the slip neither ended nor closed", frame_f));
+  end
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0);
+  check_searching_at_end();
+endtask
+
+// A slip of two symbol periods and more in a long frame F, so that F's count
+// still runs when the preamble of B arrives: the detection ends F in holdover
+// with the lost-lock closing beat, and B and C are delivered whole.
+task automatic test_slip_long_holdover();
+  int size = 1 << log2n;
+  int prefix = guard_len(size, guard_e'(guard));
+  int period = size + prefix;
+  int period_clocks = symbol_clocks_of(log2n, guard);
+  int length = 2 * period + 50;
+  int frame_a, frame_f, frame_b, frame_c;
+  int touched [$];
+  int required[$];
+  longint start, slip_clock, early, late;
+  int last_low, last_high;
+  real periods;
+  bit  closed = 0;
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
+  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 24, 0);
+  frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
+  frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 2, 0);
+  start   = lgn_model_symbol_start(frame_f, 4) + $urandom_range(0, period - 1);
+  lgn_model_slip(start, length);
+  symbols_touched(frame_f, start, length, 1'b1, touched);
+  mark_optional(frame_f, touched);
+  env.board.may_lose_lock[frame_f] = 1'b1;
+
+  // B's preamble reaches the receiver `length` samples early on F's timeline,
+  // and F's symbols whose windows end before its detection leave
+  early = lgn_model_frame_start(frame_b) - length - size / 4;
+  late = lgn_model_frame_start(frame_b) - length + prefix + size;
+  last_low = 0;
+  last_high = 0;
+  for (int s = 1; s <= 24; s++) begin
+    longint window_end = lgn_model_symbol_start(frame_f, s) + prefix + size - prefix / 8;
+    if (window_end <= early) last_low = s;
+    if (window_end <= late) last_high = s;
+  end
+
+  start_lock_watch();
+  clock_of_sample(start, slip_clock);
+  run_traffic();
+  stop_lock_watch();
+
+  periods = flag_periods_after(slip_clock, period_clocks);
+  $display("slip: %0d samples from %0d, flag %.2f periods, events%s", length, start, periods,
+           event_codes());
+  if (periods < 0.0 || periods > 4.0)
+    fail($sformatf("loss of lock flagged %.2f symbol periods after the slip", periods));
+  foreach (env.board.closing_frame[i])
+    if (env.board.closing_frame[i] == frame_f) begin
+      closed = 1;
+      if (env.board.closing_status[i] != int'(END_LOST_LOCK))
+        fail($sformatf("frame %0d closed with status %0d", frame_f, env.board.closing_status[i]));
+      if (env.board.closing_sym[i] < last_low + 1 || env.board.closing_sym[i] > last_high + 1)
+        fail($sformatf(
+             "frame %0d closed at symbol %0d, expected %0d to %0d from the detection of frame %0d",
+             frame_f,
+             env.board.closing_sym[i],
+             last_low + 1,
+             last_high + 1,
+             frame_b
+             ));
+    end
+  if (!closed) fail($sformatf("frame %0d not ended by the detection in holdover", frame_f));
+  required = '{frame_a, frame_b, frame_c};
+  check_frames_whole(required);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0);
+  check_searching_at_end();
+endtask
+
+// F announces 30 data symbols and sends 6, then silence, so that it is in
+// holdover when a preamble with its second half negated arrives. The
+// rejected candidate ends F with the lost-lock closing beat, and B and C are
+// delivered whole.
+task automatic test_holdover_false_alarm();
+  int size = 1 << log2n;
+  int prefix = guard_len(size, guard_e'(guard));
+  int period = size + prefix;
+  int period_clocks = symbol_clocks_of(log2n, guard);
+  int frame_a, frame_f, frame_b, frame_c;
+  int touched [$];
+  int required[$];
+  longint silence, silence_clock;
+  real periods;
+  bit  closed = 0;
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
+  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 30, 0);
+  lgn_model_truncate_last_frame(6);
+  silence = lgn_model_frame_end(frame_f);
+  lgn_model_add_gap(4 * period);
+  lgn_model_add_partial_preamble(log2n, guard, prefix + size, 1);
+  lgn_model_add_gap(size / 2 + 600);
+  frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
+  frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 2, 0);
+  symbols_touched(frame_f, silence, 1, 1'b1, touched);
+  mark_optional(frame_f, touched);
+  env.board.may_lose_lock[frame_f] = 1'b1;
+
+  start_lock_watch();
+  clock_of_sample(silence, silence_clock);
+  run_traffic();
+  stop_lock_watch();
+
+  periods = flag_periods_after(silence_clock, period_clocks);
+  $display("holdover false alarm: silence from %0d, flag %.2f periods, events%s", silence, periods,
+           event_codes());
+  if (periods < 0.0 || periods > 4.0)
+    fail($sformatf("loss of lock flagged %.2f symbol periods after the signal stopped", periods));
+  foreach (env.board.closing_frame[i])
+    if (env.board.closing_frame[i] == frame_f) begin
+      closed = 1;
+      if (env.board.closing_status[i] != int'(END_LOST_LOCK))
+        fail($sformatf("frame %0d closed with status %0d", frame_f, env.board.closing_status[i]));
+    end
+  if (!closed) fail($sformatf("frame %0d not ended by the candidate in holdover", frame_f));
+  if (count_events(EV_FALSE_ALARM) + count_events(EV_HDR_FAIL) == 0)
+    fail("the negated preamble drew neither a false alarm nor a failed header");
+  required = '{frame_a, frame_b, frame_c};
+  check_frames_whole(required);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0);
+  check_searching_at_end();
+endtask
+
+// Symbol 10 of a 24-symbol frame at N = 1024 (pilot phase 2), or symbols 10
+// and 11, carry noise alone at the signal's power. The bad symbols leave as
+// erasures, and their neighbours with the frame's bit error rate.
+task automatic test_bad_symbol();
+  int size = 1 << log2n;
+  int period_clocks = symbol_clocks_of(log2n, guard);
+  int bad = 10;
+  int run = test_name == "bad_symbol_pair" ? 2 : 1;
+  int frame_f, frame_b;
+  int required[$];
+  longint from, burst_end, bad_clock;
+  longint near_bits = 0, near_errors = 0;
+  real periods;
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 24, 0);
+  frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0);
+  from = lgn_model_symbol_start(frame_f, bad);
+  burst_end = lgn_model_symbol_start(frame_f, bad + run);
+  for (int a = 0; a < NUM_ANT; a++) lgn_model_burst(a, from, burst_end - from, 0.0, 0);
+  for (int s = bad; s < bad + run; s++) begin
+    env.board.may_erase[frame_f][s] = 1'b1;
+    env.board.unjudged[frame_f][s]  = 1'b1;
+  end
+
+  start_lock_watch();
+  clock_of_sample(from, bad_clock);
+  run_traffic();
+  stop_lock_watch();
+
+  for (int s = bad - 3; s <= bad + run + 2; s++)
+    if (s < bad || s >= bad + run) begin
+      near_bits += env.board.frame_symbol_bits[frame_f][s];
+      near_errors += env.board.frame_symbol_errors[frame_f][s];
+    end
+  periods = flag_periods_after(bad_clock, period_clocks);
+  $display(
+      "bad symbols: %0d from symbol %0d, neighbours %0d bit errors in %0d, flag %.2f periods, events%s",
+      run, bad, near_errors, near_bits, periods, event_codes());
+
+  for (int s = bad; s < bad + run; s++)
+    if (!was_erased(frame_f, s)) fail($sformatf("bad symbol %0d not erased", s));
+  if (env.board.erased_frame.size() != run)
+    fail($sformatf("%0d symbols erased, expected %0d", env.board.erased_frame.size(), run));
+  if (near_bits == 0) fail("neighbours of the bad symbols not delivered");
+  else if (real'(near_errors) > bit_error_limit(int'(CONST_16QAM)) * real'(near_bits))
+    fail($sformatf("neighbours: %0d bit errors in %0d bits", near_errors, near_bits));
+  if (run == 1 && lock_flag_clocks.size() != 0) fail("one bad symbol lost the lock");
+  if (run == 2) begin
+    if (periods < 0.0 || periods > 4.0)
+      fail($sformatf("loss of lock flagged %.2f symbol periods after the first bad symbol", periods
+           ));
+    if (count_events(EV_RELOCK) != 1)
+      fail($sformatf("%0d RELOCK events after the good symbols came back", count_events(EV_RELOCK)
+           ));
+  end
+  required = '{frame_f, frame_b};
+  check_frames_whole(required);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0);
+  check_searching_at_end();
+endtask
+
+// every antenna turned by 90 or 180 degrees from the start of a random data
+// symbol s of a 16-symbol frame on
+task automatic test_phase_jump();
+  int degrees = test_name == "phase_jump_90" ? 90 : 180;
+  int period_clocks = symbol_clocks_of(log2n, guard);
+  int frame_f, frame_b;
+  int jump_symbol = $urandom_range(5, 12);
+  int after[$];
+  int required[$];
+  longint at, jump_clock;
+  real periods;
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 16, 0);
+  frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
+  at = lgn_model_symbol_start(frame_f, jump_symbol);
+  lgn_model_phase_jump(at, real'(degrees));
+
+  // the three symbols before it interpolate towards pilots that were turned
+  for (int s = jump_symbol; s <= 16; s++) after.push_back(s);
+  mark_optional(frame_f, after);
+  for (int s = jump_symbol - 3; s < jump_symbol; s++) env.board.unjudged[frame_f][s] = 1'b1;
+
+  start_lock_watch();
+  clock_of_sample(at, jump_clock);
+  run_traffic();
+  stop_lock_watch();
+
+  periods = flag_periods_after(jump_clock, period_clocks);
+  $display("phase jump: %0d degrees at symbol %0d, flag %.2f periods, erased %0d, events%s",
+           degrees, jump_symbol, periods, env.board.erased_frame.size(), event_codes());
+  if (periods < 0.0 || periods > 4.0)
+    fail($sformatf("loss of lock flagged %.2f symbol periods after the jump", periods));
+  if (!was_erased(frame_f, jump_symbol))
+    fail($sformatf("symbol %0d with the jump not erased", jump_symbol));
+  required = '{frame_f, frame_b};
+  check_frames_whole(required);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0);
+  check_searching_at_end();
+endtask
+
+// three frames with 9 header bit errors in a row, then two good frames
+task automatic test_hdr_fail_run();
+  int period_clocks = symbol_clocks_of(log2n, guard);
+  int failed[3];
+  int required[$];
+  longint signaling_end, signaling_clock;
+  real periods;
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  required.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0));
+  foreach (failed[i]) begin
+    failed[i] = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 9);
+    lgn_model_add_gap(600);
+  end
+  required.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0));
+  required.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 2, 0));
+  signaling_end = lgn_model_symbol_start(failed[0], 1);
+
+  start_lock_watch();
+  clock_of_sample(signaling_end, signaling_clock);
+  run_traffic();
+  stop_lock_watch();
+
+  periods = flag_periods_after(signaling_clock, period_clocks);
+  $display("header failures: flag %.2f periods after the first failed signaling symbol, events%s",
+           periods, event_codes());
+  if (count_events(EV_HDR_FAIL) != 3)
+    fail($sformatf("%0d HDR_FAIL events for three failed headers", count_events(EV_HDR_FAIL)));
+  if (periods < 0.0 || periods > 4.0)
+    fail($sformatf("loss of lock flagged %.2f symbol periods after the first failed header", periods
+         ));
+  foreach (failed[i])
+    foreach (env.board.delivered[d])
+      if (env.board.delivered[d] == failed[i])
+        fail($sformatf("frame %0d with a failed header delivered", failed[i]));
+  check_frames_whole(required);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0);
+  check_searching_at_end();
+endtask
+
+// Output held with a beat presented in the middle of a symbol, then a
+// datapath reset: in holdover after a slip (dp_reset_holdover), or while
+// locked at carrier index 40 of symbol 3 (dp_reset_midsymbol). The frame
+// ends with the beats before the hold and the closing beat at the next
+// carrier, with the flush status.
+task automatic test_dp_reset_lock();
+  int size = 1 << log2n;
+  int prefix = guard_len(size, guard_e'(guard));
+  int period = size + prefix;
+  bit in_holdover = test_name == "dp_reset_holdover";
+  int frame_a, frame_f, frame_b;
+  int touched[$];
+  int required[$];
+  int stop_sym = in_holdover ? 8 : 3;
+  int stop_index = in_holdover ? 100 : 40;
+  longint limit;
+  bit ok;
+  bit closed = 0;
+  logic [APB_DATA_W-1:0] value;
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
+  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 16, 0);
+  lgn_model_add_gap(3000);
+  frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
+  void'(lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 2, 0));
+  if (in_holdover) begin
+    longint start = lgn_model_symbol_start(frame_f, 4) + 20;
+    lgn_model_slip(start, 200);
+    symbols_touched(frame_f, start, 200, 1'b1, touched);
+    mark_optional(frame_f, touched);
+    env.board.may_lose_lock[frame_f] = 1'b1;
+  end
+  env.board.allow_cut = 1;
+  limit = lgn_model_frame_end(frame_f) + 20_000;
+  start_lock_watch();
+
+  if (in_holdover) begin
+    while (lock_flag_clocks.size() == 0 && lgn_model_now() < limit) @(posedge clk);
+    if (lock_flag_clocks.size() == 0) fail("no loss of lock to reset in");
+  end
+  while (!(env.board.current == frame_f && (env.board.sym > stop_sym ||
+         (env.board.sym == stop_sym && env.board.index >= stop_index))) && lgn_model_now() < limit)
+    @(posedge clk);
+  env.monitor.hold = 1;
+  while (!(out_if.tvalid === 1'b1 && out_if.tready === 1'b0) && lgn_model_now() < limit)
+    @(posedge clk);
+  if (in_holdover) begin
+    env.apb.read(TB_REG_STATUS, value, ok);
+    if (!ok || value[1:0] != 2'(LOCK_HOLDOVER))
+      $display("note: STATUS.LOCK_STATE %0d at the datapath reset", value[1:0]);
+  end
+  env.regs.datapath_reset(ok);
+  if (!ok) fail($sformatf("datapath reset write failed (%s)", env.apb.last_error));
+  repeat (200) @(posedge clk);
+  env.monitor.hold = 0;
+
+  run_traffic();
+  stop_lock_watch();
+  $display("datapath reset: %0s, closing beats %0d, events%s", in_holdover ? "holdover" : "locked",
+           env.board.closing_frame.size(), event_codes());
+  foreach (env.board.closing_frame[i])
+    if (env.board.closing_frame[i] == frame_f) begin
+      closed = 1;
+      if (env.board.closing_status[i] != int'(END_CUT_FLUSH))
+        fail($sformatf("frame %0d closed with status %0d", frame_f, env.board.closing_status[i]));
+    end
+  if (!closed) fail($sformatf("frame %0d not closed by the datapath reset", frame_f));
+  required = '{frame_a, frame_b};
+  check_frames_whole(required);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0);
+  check_searching_at_end();
+endtask
+
 task automatic run_lock_test(output bit handled);
-  handled = 1'b0;
+  handled = 1'b1;
+  if (test_name.substr(0, 7) == "dropout_") test_dropout();
+  else if (test_name == "slip_long_holdover") test_slip_long_holdover();
+  else if (test_name == "holdover_false_alarm") test_holdover_false_alarm();
+  else if (test_name.substr(0, 10) == "bad_symbol_") test_bad_symbol();
+  else if (test_name.substr(0, 10) == "phase_jump_") test_phase_jump();
+  else if (test_name == "hdr_fail_run") test_hdr_fail_run();
+  else if (test_name.substr(0, 8) == "dp_reset_" && test_name != "dp_reset_stall")
+    test_dp_reset_lock();
+  else handled = 1'b0;
 endtask
