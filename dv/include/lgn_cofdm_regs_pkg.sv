@@ -103,7 +103,7 @@ package lgn_cofdm_regs_pkg;
   localparam int unsigned LGN_LOCK_POWER_FLOOR_WIDTH = 8;
   localparam int unsigned LGN_LOCK_POWER_RUN_LSB = 16;
   localparam int unsigned LGN_LOCK_POWER_RUN_WIDTH = 12;
-  localparam logic [31:0] LGN_LOCK_POWER_RESET = 32'h00400060;
+  localparam logic [31:0] LGN_LOCK_POWER_RESET = 32'h00600078;
 
   localparam logic [11:0] LGN_REG_STATUS = 12'h040;
   localparam int unsigned LGN_STATUS_LOCK_STATE_LSB = 0;
@@ -282,7 +282,7 @@ package lgn_cofdm_regs_pkg;
       32'h00006080,
       32'h20000600,
       32'h00000024,
-      32'h00400060,
+      32'h00600078,
       32'h00000000,
       32'h00000000,
       32'h00000000,

@@ -80,7 +80,7 @@ module lgn_regs
   localparam logic [31:0] XcorrReset = 32'h0000_6080;
   localparam logic [31:0] LockLevelReset = 32'h2000_0600;
   localparam logic [31:0] LockRunReset = 32'h0000_0024;
-  localparam logic [31:0] LockPowerReset = 32'h0040_0060;
+  localparam logic [31:0] LockPowerReset = 32'h0060_0078;
 
   // writable bits of each configuration word
   localparam logic [31:0] FrameMask = 32'h0000_133F;
