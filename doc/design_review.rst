@@ -5,7 +5,7 @@ The architecture plan was reviewed before design work by reviewers who had
 no part in it, working concrete cases through it. A second set of cases came
 later from a reading of the plan and the requirements. Each row gives the
 failing case, its severity, the fix or the reason for none, and the test or
-run that covers it. "Not run yet" means that no test covering the case
+run that covers it. "Not yet covered" means that no test covering the case
 passes today, and the case stands in the known issues of the README.
 
 First review
@@ -72,10 +72,14 @@ First review
      - top-level test dp_reset_stall, passes
    * - Loss-of-lock cuts drop symbols, and the order property is too weak.
      - medium
-     - Holdover never cuts a frame, symbols leave as erasures in their
-       place, and the checked property is the exact beat sequence per frame.
-       Holdover itself is not built yet.
-     - top-level scoreboard (exact sequence); holdover not run yet
+     - Holdover never cuts a frame for its own sake. Bad symbols leave as
+       erasures in their place, and the checked property is the exact beat
+       sequence per frame (Interface, Output order). Only a detection in
+       holdover ends such a frame early, with whole symbols and the
+       lost-lock closing beat.
+     - top-level scoreboard (exact sequence) and the output order
+       assertions of the top level in every top-level test; top-level test
+       dropout_256_signal_data, passes
    * - The pilot memory holds one frame, so A's tail is interpolated from
        B's pilots.
      - high
@@ -107,11 +111,11 @@ Second review
    * - Holdover erases good symbols and can send the damaged one as valid
        data, because the slot descriptor carries no quality mark.
      - high
-     - Each slot descriptor has fields for the symbol's own noise variance
-       and a bad mark, filled from its pilot report. Erasure by that mark
-       and exclusion of bad pilots from interpolation are not built, because
-       holdover is not built.
-     - not built yet
+     - Each slot descriptor holds the symbol's own noise variance and bad
+       mark, filled from its pilot report before the symbol is processed, and
+       erasure follows that mark alone (Sequencer, Pass scheduling).
+     - top-level tests bad_symbol_single and bad_symbol_pair, not yet
+       covered
    * - A configuration written while searching is never applied, so the
        receiver can search forever at the old size.
      - high
@@ -182,3 +186,81 @@ These cases were found by the top-level tests once the whole receiver ran.
      - A run longer than 5N/4 is placed by its last 5N/4 samples (Preamble
        detector, Plateau rule).
      - top-level test e2e_256_g4, passes
+
+Loss of lock and holdover
+-------------------------
+
+The loss-of-lock, holdover and output-order rules were reviewed on their own
+before they were built. The findings are numbered after the first review's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 26 8 34 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 12
+     - Interpolating across a bad symbol needs pilots five to seven symbols
+       ahead (N = 1024, guard 1/16, symbol 10 bad, pilot phase 2: symbol 7
+       needs the pilots of symbol 14, which cannot be transformed before 7
+       frees its slot), so waiting deadlocks into an overrun.
+     - high
+     - Symbols b-3 to b-1 hold b-4's pilots one-sided with the phase
+       correction, the pilot memory keeps b-4's pilots, and b+1 to b+3
+       interpolate between b-4 and b+4 (Pilot estimator). The scheduler
+       waits for the pilot reports, not only the FFTs, of the lookahead
+       symbols, so every mark is known when a symbol is processed
+       (Sequencer, Pass scheduling).
+     - top-level tests bad_symbol_single and bad_symbol_pair, not yet
+       covered
+   * - 13
+     - A candidate judged in parallel with a frame in holdover needs a slot
+       that the old frame never frees (N = 1024, L = 255, holdover at
+       symbol 40, detection during 42).
+     - high
+     - No candidate is judged in parallel. A detection in holdover ends the
+       frame as a frame boundary does, with whole symbols and the closing
+       beat with the lost-lock status, and the candidate is judged as from
+       searching (Interface, Loss of lock and holdover; Sequencer, Holdover
+       ending).
+     - top-level tests holdover_false_alarm, passes, and
+       slip_long_holdover, not yet covered
+   * - 14
+     - A 200-sample dropout may set no mark (a dropout inside a 1/4 guard at
+       N = 1024), a run of three marks is never reached, and a slip flagged
+       on the third mark lands at 4.35 symbol periods with the absorbed
+       stall.
+     - medium
+     - An input power drop detector on the AGC's level of every antenna
+       (LOCK_POWER), a mark run of at most two, and the four-period bound
+       counting the absorbed stall (Interface, Loss of lock and holdover).
+     - top-level tests dropout_256_signal_data,
+       dropout_256_signal_preamble, dropout_256_signal_guard,
+       dropout_256_slip_signaling, dropout_1024_signal_guard and
+       dropout_1024_signal_data_stall, pass; dropout_256_signal_signaling,
+       dropout_256_slip_data, dropout_256_signal_one_ant_stall,
+       dropout_1024_slip_data, dropout_1024_slip_preamble_stall and
+       dropout_1024_slip_one_ant, not yet covered
+   * - 15
+     - One NCO anchor shared by two frame contexts steps the old frame's
+       phase when the candidate's frequency differs.
+     - medium
+     - Removed with finding 13. The NCO is set for a candidate only once no
+       FFT job of the old frame is outstanding, and tracking runs only in a
+       frame's data symbols.
+     - top-level test holdover_false_alarm (the frames after the candidate
+       in holdover delivered whole), passes
+   * - 16
+     - "Symbols 1 to j whole" cannot hold for a datapath reset in
+       mid-symbol (N = 256, output stalled at carrier 40 of symbol 3).
+     - low
+     - A datapath reset or skew flush closes an in-order prefix that may end
+       at any carrier with the closing beat at the next carrier. Overflow
+       and holdover endings keep whole symbols. The output order
+       assertions of the top level state exactly this (Interface, Output
+       order).
+     - top-level test dp_reset_midsymbol, passes; dp_reset_holdover, not
+       yet covered

@@ -221,22 +221,54 @@ constellation's bits are 0.
    * - 31 to 30
      - end status
      - on the ``m_axis_tlast`` beat: 0 normal end, 1 cut for lost samples
-       (overrun), 2 cut by a datapath reset or skew flush. 0 on every other
-       beat
+       (overrun), 2 cut by a datapath reset or skew flush, 3 ended in
+       holdover by a detection (lost lock). 0 on every other beat
+
+Output order
+~~~~~~~~~~~~
 
 For every frame whose header is good the output carries data symbols 1 to L
 in order, each with its data carriers in increasing c, each exactly once. The
 first beat has the frame start flag and the last has ``m_axis_tlast`` with
-end status 0. A symbol received while the receiver is in holdover is sent in
-its place as erasures (LLRs 0, CSI 0, erasure flag set). A frame whose header
-fails sends no beat.
+end status 0. A frame whose header fails sends no beat.
 
-A frame that is cut carries data symbols 1 to j whole, and then one closing
-beat with ``m_axis_tlast`` and the cut status. The closing beat is the next
-data carrier in sequence after the last beat of the frame: the next carrier
-of the same symbol that is not a pilot, or carrier 1 of symbol j + 1 when the
-symbol's last data carrier has been sent. It carries the erasure flag, LLRs
-0, CSI 0 and the constellation of the frame, and it is not a frame start.
+A data symbol whose quality mark is bad is sent in its place as erasures.
+Every beat of the symbol has the erasure flag set, LLRs 0 and CSI 0, and no
+other beat of the frame is erased. The mark is the symbol's own (see Loss of
+lock and holdover below), so whether a symbol is erased does not depend on
+the lock state at the time it is processed, and the good symbols around a
+short fade are sent normally.
+
+A frame can also end early. It then ends with one closing beat, which is the
+next data carrier in sequence after the last beat of the frame: the next
+carrier of the same symbol that is not a pilot, or carrier 1 of the next
+symbol when the symbol's last data carrier has been sent. The closing beat
+has ``m_axis_tlast``, the end status, the erasure flag, LLRs 0, CSI 0 and the
+constellation of the frame, and it is not a frame start. What precedes it
+depends on the ending:
+
+.. list-table:: Early endings
+   :header-rows: 1
+
+   * - ending
+     - end status
+     - beats before the closing beat
+   * - samples of a data symbol lost (overrun)
+     - 1
+     - data symbols 1 to j whole, so the closing beat is carrier 1 of
+       symbol j + 1
+   * - datapath reset or skew flush
+     - 2
+     - an in-order prefix of the frame that may end at any data carrier
+   * - detection in holdover
+     - 3
+     - data symbols 1 to j whole, so the closing beat is carrier 1 of
+       symbol j + 1
+
+A frame that ends early before any of its beats has been sent sends nothing.
+Erased symbols count as sent symbols in all of these cases. The top level
+checks these rules with concurrent assertions on the output port in every
+simulation.
 
 Backpressure is absorbed as long as the stall stays within the
 specification's figure: a single stall of one symbol period (8 (N + G)
@@ -247,13 +279,105 @@ figure no sample and no beat is lost. A longer stall can overrun the sample
 buffer, and the frame in progress is then cut with end status 1.
 
 The output unit holds 32 beats in its FIFO and one in the output register.
-A beat taken from the pass pipeline reaches ``m_axis_tvalid`` two clocks
-later when the FIFO is empty. When the sequencer asks to close a frame that
+``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tuser`` and ``m_axis_tlast``
+come from that register. A beat taken from the pass pipeline reaches
+``m_axis_tvalid`` two clocks later when the FIFO is empty. When the sequencer asks to close a frame that
 is open, the unit stops taking beats, sends every beat it holds, computes the
 closing beat in two clocks, presents it and reports completion in the clock
 after it is transferred. With no frame open, completion is reported in the
 clock after the request. A frame counts as open from the clock its first beat
 is taken in until its ``m_axis_tlast`` beat is transferred.
+
+Loss of lock and holdover
+-------------------------
+
+STATUS.LOCK_STATE shows the lock supervisor's state.
+
+.. list-table:: Lock states
+   :header-rows: 1
+
+   * - state
+     - entered when
+   * - 0 searching
+     - reset, a datapath reset, a failed header, the end of a frame's
+       timeline (its last data symbol's samples have arrived), an overrun
+       cut, a detection that ends a frame in holdover
+   * - 1 header
+     - a candidate passes the cross-correlation (DETECT event)
+   * - 2 locked
+     - a good header, unless the input power dropped since the candidate
+       was taken, or RECOVER_RUN good marks in a row in holdover (RELOCK
+       event)
+   * - 3 holdover
+     - loss of lock while locked, or a good header after an input power
+       drop since the candidate was taken
+
+Every data symbol carries a quality mark from its own pilot report. The
+mark is bad when the combined pilot SNR is below LOCK_LEVEL.SNR_LOW or the
+common-phase step against the tracking loop's prediction exceeds
+LOCK_LEVEL.PHASE_JUMP. The second case is also a phase jump. Marks are set by
+the pilot estimator (see Pilot estimator) and are stored in the symbol's slot
+descriptor before the symbol is processed. A bad mark erases the symbol at
+the output, whatever the lock state.
+
+Lock is held from a good header that enters the locked state until loss of
+lock is declared. It is still held after the frame's timeline ends, while
+the receiver searches for the next frame. Loss of lock is declared once while
+lock is held, and logs LOCK_LOSS and counts it, from the first of these
+causes:
+
+* BAD_RUN data symbols with a bad mark in a row (LOCK_RUN.BAD_RUN, 0 counts
+  as 1). The run counts reports in symbol order and starts again at every
+  header, so the last symbols of a frame whose timeline has ended still
+  count.
+* One data symbol with a phase jump.
+* A failed header.
+* An input power drop: the AGC's level of every antenna below
+  LOCK_POWER.FLOOR (a level above FLOOR, both in 0.25 dB below full scale)
+  for LOCK_POWER.RUN input samples in a row. In the header and locked states
+  the drop is declared when the run is complete. When a candidate passes
+  the cross-correlation, a run completed at or after its coarse position is
+  declared at once. Between the end of a locked frame's timeline and the
+  next candidate, a drop is declared when the level returns above the floor,
+  if the drop lasted less than one symbol period of that frame (N + G
+  samples). A longer drop is taken as the end of the transmission, and lock
+  is released without an event.
+
+Loss of lock is declared within four symbol periods of its cause, including
+the specification's absorbed output stall. A dropout of 200 samples at the
+reset configuration is declared by the power drop, about RUN + 32 samples
+after it starts. The marks depend on the FFT and the pilot report, and a run
+of two bad marks at most keeps them within the bound.
+
+In holdover the frame's timeline, the NCO and the tracking loops carry on.
+Symbols are transformed, processed and sent in order, the bad ones as
+erasures, and the tracking loop ignores the reports of bad symbols.
+RECOVER_RUN good marks in a row (LOCK_RUN.RECOVER_RUN, 0 counts as 1) return
+the receiver to locked and log RELOCK. A frame that reaches the end of its
+timeline in holdover ends normally, with end status 0, and the receiver
+searches.
+
+In holdover the detector searches live. A detection at the head of the
+detector's queue whose position lies at or after the end of the frame's
+signaling symbol, and whose samples are still buffered, ends the frame as a
+frame boundary does. The data symbols whose FFT windows end before the
+detection's position, and those whose FFT jobs were issued before the
+detection was taken, are processed and sent. At the first data symbol with
+no job yet whose window ends at or after the position, the frame is closed by the closing beat with end status
+3 (FRAME_CUT event, detail 3). The detection is then judged as a candidate
+from the searching state. If it is rejected, a false alarm is counted and the
+receiver searches. No candidate is judged while a frame's timeline is
+running, so a false alarm in holdover costs the rest of that frame. After a
+frame that lost lock, the stale-detection rule of a frame boundary does not
+apply.
+
+None of this stalls the output. A datapath reset returns the supervisor to
+searching and releases lock without an event.
+
+The FFT window of data symbol s is the N samples from
+p + (s + 1)(N + G) - G/8, where p is the refined position of the frame's
+preamble, moved by the sampling-clock tracking's window moves applied before
+its job (see Sequencer).
 
 Registers
 ---------
@@ -305,7 +429,7 @@ saturate at 0xFFFFFFFF and are set to 0 by writing CONTROL.CNT_CLEAR.
      - failed headers
    * - 4
      - LOCK_LOSS
-     - losses of lock
+     - losses of lock, one per LOCK_LOSS event
    * - 5
      - OVERRUN
      - frames cut for lost samples
@@ -326,7 +450,7 @@ saturate at 0xFFFFFFFF and are set to 0 by writing CONTROL.CNT_CLEAR.
      - close requests while a frame is open at the output
    * - 11
      - ERASED
-     - symbols sent as erasures
+     - data symbols sent as erasures
 
 The meaning of each configuration field, its scale and its effect are given
 in the section of the unit that reads it. The reset
@@ -382,14 +506,22 @@ is set.
      - FRAME_END, the last data symbol of a frame has arrived
      - 0
    * - 7
-     - FRAME_CUT, a frame is cut for lost samples
-     - 0
+     - FRAME_CUT, a frame is cut for lost samples or ended in holdover by a
+       detection
+     - the end status of its closing beat (1 or 3)
    * - 8
      - SKEW, input skew overflow
      - 0
    * - 9
      - CFG_ERROR, the FRAME register holds an invalid configuration
      - 0
+
+An event is logged two clocks after the clock in which its cause is decided
+(the sequencer's or the lock supervisor's strobe), and the counters count one
+or two clocks after it, because both paths are registered. Events raised in
+the same clock are logged one per clock in this order: header result, false
+alarm, frame end, frame cut, configuration error, skew, detect, lock loss,
+relock.
 
 Bit k of IRQ_STATUS is set in the clock after an event of code k is logged,
 and cleared by writing 1 to it. ``irq`` is high in the clock after any bit of

@@ -42,7 +42,11 @@ Acquisition
      - action
    * - take a detection
      - a detection at the head of the detector's queue that is not stale
-     - capture the frame context with the opposite parity of the last frame
+     - hold it as the candidate
+   * - capture the context
+     - the next clock
+     - capture the frame context with the opposite parity of the last frame,
+       and the frame's lengths (N, G, G/8, N + G) from it
    * - preamble job
      - the preamble's N samples and one more buffered, a free slot, no FFT
        job outstanding, and no queued symbol of a frame with the same parity
@@ -67,9 +71,13 @@ Acquisition
 A detection is stale when its samples are no longer buffered (its position
 plus the buffer depth, less N and a margin of 64 samples, has been passed by
 the write index), or when it lies more than N/8 before the end of the last
-frame whose header was good (N of the search size). The coarse position of a
-preamble that directly follows a frame can fall a few samples before that
-frame's end, and the margin keeps such a detection. Stale detections are dropped from the queue in any state.
+frame whose header was good and which has not lost lock (N of the search
+size). The coarse position of a preamble that directly follows a frame can
+fall a few samples before that frame's end, and the margin keeps such a
+detection. While a frame's timeline runs in holdover, the second rule is
+replaced by a detection before the end of the frame's signaling symbol, and
+after a frame that lost lock it does not apply. Stale detections are dropped
+from the queue in any state.
 Other detections wait in the queue while a candidate or frame is in flight
 and are taken in order once the timeline is idle, so a preamble that follows
 a rejected candidate, a failed header or a short frame is still found while
@@ -92,6 +100,24 @@ and data symbols starts a back-off of G/8 samples earlier, at u(s) - G/8, so
 that a small late timing error stays inside the guard. The preamble window
 starts at the coarse position itself, which is the NCO anchor.
 
+The frame's end by its count, p + (L + 1)(N + G) + N, is computed from the
+header in three clocks: a base, then the product of N + G and L in a stage of
+its own, then the sum. The stale rule above waits for it.
+
+The window start of the next job and the two indices it is judged by (the
+pair after its last sample, and the write index at which it would be
+overwritten) are registered from the timeline. A wait state therefore
+decides in its second clock, and one clock after each window move.
+
+Sampling-clock tracking moves the window. The pilot estimator requests a
+move of one sample, later or earlier, and the sequencer applies it between
+two data jobs of the frame in progress. The start of the next job, every
+later start, the frame's end by its count and the cumulative window shift
+carried in each job and slot descriptor all move by one. A second request
+before the first is applied cancels it if it goes the other way and is
+dropped otherwise, and requests outside a frame's data symbols are dropped.
+The shift starts at 0 for every frame.
+
 A job is issued once the pair after its last sample has been presented. If
 the write index has come within 64 samples of overwriting the window's
 first sample (at the buffer depth) when a data job is due, the frame is cut
@@ -100,6 +126,19 @@ cuts the frame at the symbol of the last job issued.
 
 The last data symbol's job ends the timeline: searching resumes as soon as
 its samples have arrived, while its processing goes on.
+
+Holdover ending
+---------------
+
+While the lock supervisor is in holdover and the timeline is in its data
+symbols, a detection that is not stale is taken from the queue as the next
+candidate. The sequencer goes on issuing data jobs whose windows end before
+the detection's position. At the first job whose window ends at or after
+it, the frame is cut with the status END_LOST_LOCK (no overrun is counted),
+and the candidate's context is captured as after a detection in searching.
+If the frame reaches its last data symbol first, it ends normally and the
+candidate follows. An overrun in the meantime cuts the frame with
+END_CUT_OVERRUN, and the candidate still follows.
 
 AGC freeze and step points
 --------------------------
@@ -122,16 +161,18 @@ Slots are allocated lowest free first. The signaling and data symbols enter
 a queue of four in job order, and are processed from its head in that order.
 
 * Every symbol waits for its FFT and for its pilot report, which writes the
-  noise variance into its slot descriptor.
+  quality mark and the noise variance into its slot descriptor.
 * The signaling symbol runs one final pass as soon as it is ready. The
   header decoder is started with the frame context when the pass is issued.
 * Data symbol s runs once it is ready and, with time interpolation on,
-  once the FFT of symbol min(s + 3, L) of its frame is done (with the last
-  transformed symbol in place of L when the frame was cut). It runs
-  ``iterations`` + 1 passes, the last one final.
+  once the pilot report of symbol min(s + 3, L) of its frame is in (with the
+  last transformed symbol in place of L when the frame was cut), because the
+  pilot estimator needs the marks of the symbols ahead. It runs
+  ``iterations`` + 1 passes, the last one final. A symbol with a bad mark
+  runs the final pass only.
 * The final pass of data symbol s carries frame_start for s = 1 and
-  frame_end for s = L. It carries the erase flag when the lock supervisor
-  asks for erasures.
+  frame_end for s = L. Every pass of a symbol with a bad mark carries the
+  erase flag, so the symbol leaves as erasures.
 * The slot is freed when the final pass reports done. Symbols at or past a
   cut are freed without a pass once their FFT is done.
 * The descriptor sent with a pass of a cut frame carries the last
@@ -142,7 +183,7 @@ A frame that was cut is closed once none of its symbols is left to run and
 every data symbol already handed to the pass pipeline has reached the
 output (the output unit reports the last data carrier, carrier K - 2, of
 every symbol it takes). The sequencer then requests the closing beat with
-the status END_CUT_OVERRUN.
+the status of the cut, END_CUT_OVERRUN or END_LOST_LOCK.
 
 Datapath reset and flush
 ------------------------
@@ -180,25 +221,19 @@ Counters and events
    * - erased
      - final passes sent as erasures
 
-The lock supervisor counts good and failed headers and logs the events
-(detect, header result, false alarm, frame end, frame cut, configuration
-error, skew). Events that meet in one clock are queued and logged one per
-clock in a fixed order.
+The counter strobes are registered before they leave the sequencer. The
+lock supervisor registers the sequencer's event strobes, counts good and
+failed headers and losses of lock, and logs the events (detect, header
+result, false alarm, frame end, frame cut with its status, configuration
+error, skew, lock loss, relock). Events that meet in one clock are queued and
+logged one per clock in a fixed order.
 
 Lock states
 -----------
 
-.. list-table::
-   :header-rows: 1
-
-   * - state
-     - entered when
-   * - searching
-     - reset, a failed header, the end of the frame's timeline, a cut
-   * - header
-     - a candidate is accepted by the cross-correlation
-   * - locked
-     - a good header
-   * - holdover
-     - not entered yet; loss of lock from pilot SNR and phase jumps is not
-       built
+The lock supervisor's states, the causes of loss of lock and the rules of
+holdover are specified in the interface document (Loss of lock and
+holdover). The sequencer reads only whether the supervisor is in holdover,
+for the stale rule and the holdover ending, and tells it when a candidate
+passes the cross-correlation (with its coarse position), when a timeline
+ends, when a frame is cut or ended in holdover, and N + G of the frame.
