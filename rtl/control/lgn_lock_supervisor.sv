@@ -72,7 +72,6 @@ module lgn_lock_supervisor
   logic                          false_alarm_q;
   logic                          cut_q;
   logic                          cfg_error_q;
-  logic                          cfg_error_seen;
   logic                          skew_error_q;
   logic                          hdr_valid_q;
   logic                          hdr_ok_q;
@@ -112,6 +111,7 @@ module lgn_lock_supervisor
 
   logic                          in_frame;
   logic                          loss;
+  logic                          relock;
 
   // event sources of this cycle
   logic        [NUM_SOURCES-1:0] raise;
@@ -161,7 +161,6 @@ module lgn_lock_supervisor
       false_alarm_q    <= 1'b0;
       cut_q            <= 1'b0;
       cfg_error_q      <= 1'b0;
-      cfg_error_seen   <= 1'b0;
       skew_error_q     <= 1'b0;
       hdr_valid_q      <= 1'b0;
       hdr_ok_q         <= 1'b0;
@@ -178,7 +177,6 @@ module lgn_lock_supervisor
       false_alarm_q    <= false_alarm && !clear;
       cut_q            <= cut && !clear;
       cfg_error_q      <= cfg_error;
-      cfg_error_seen   <= cfg_error_q;
       skew_error_q     <= skew_error;
       hdr_valid_q      <= hdr_valid && !clear;
       hdr_ok_q         <= hdr.status == HDR_OK;
@@ -216,7 +214,8 @@ module lgn_lock_supervisor
     end
   end
 
-  assign mark_loss = mark_valid_q && (mark_jump_q || (mark_bad_q && (bad_count + 1'b1 >= bad_limit)));
+  assign mark_loss = mark_valid_q &&
+      (mark_jump_q || (mark_bad_q && (bad_count + 1'b1 >= bad_limit)));
   assign recovered = mark_valid_q && !mark_bad_q && (good_count + 1'b1 >= good_limit);
 
   // input power below the floor on every antenna
@@ -292,6 +291,10 @@ module lgn_lock_supervisor
   assign loss = linked && (mark_loss || power_loss ||
                            (hdr_valid_q && !hdr_ok_q && state == LOCK_HEADER));
 
+  // a frame event in the same clock takes precedence over recovery
+  assign relock = (state == LOCK_HOLDOVER) && recovered && !frame_end_q && !cut_q &&
+      !frame_lost_q && !frame_start_q;
+
   // lock held across frames
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -318,7 +321,7 @@ module lgn_lock_supervisor
       if (loss || (watch && drop_long)) begin
         linked <= 1'b0;
       end else if ((state == LOCK_HEADER && hdr_valid_q && hdr_ok_q && !lost_in_frame) ||
-                   (state == LOCK_HOLDOVER && recovered)) begin
+                   relock) begin
         linked <= 1'b1;
       end
     end
@@ -364,7 +367,7 @@ module lgn_lock_supervisor
             state <= LOCK_SEARCHING;
           end else if (frame_start_q) begin
             state <= LOCK_HEADER;
-          end else if (recovered) begin
+          end else if (relock) begin
             state <= LOCK_LOCKED;
           end
         end
@@ -389,38 +392,37 @@ module lgn_lock_supervisor
 
   // events raised this cycle
   always_comb begin
-    raise = '0;
-    raised = '0;
+    raise                        = '0;
+    raised                       = '0;
 
-    raise[SRC_HDR] = hdr_valid_q;
-    raised[SRC_HDR].code = hdr_ok_q ? EV_HDR_OK : EV_HDR_FAIL;
-    raised[SRC_HDR].detail = {5'd0, hdr_status_q, hdr_corrected_q};
+    raise[SRC_HDR]               = hdr_valid_q;
+    raised[SRC_HDR].code         = hdr_ok_q ? EV_HDR_OK : EV_HDR_FAIL;
+    raised[SRC_HDR].detail       = {5'd0, hdr_status_q, hdr_corrected_q};
 
-    raise[SRC_FALSE_ALARM] = false_alarm_q;
+    raise[SRC_FALSE_ALARM]       = false_alarm_q;
     raised[SRC_FALSE_ALARM].code = EV_FALSE_ALARM;
 
-    raise[SRC_FRAME_END] = frame_end_q;
-    raised[SRC_FRAME_END].code = EV_FRAME_END;
+    raise[SRC_FRAME_END]         = frame_end_q;
+    raised[SRC_FRAME_END].code   = EV_FRAME_END;
 
-    raise[SRC_CUT] = cut_q || frame_lost_q;
-    raised[SRC_CUT].code = EV_FRAME_CUT;
-    raised[SRC_CUT].detail = 12'(cut_q ? END_CUT_OVERRUN : END_LOST_LOCK);
+    raise[SRC_CUT]               = cut_q || frame_lost_q;
+    raised[SRC_CUT].code         = EV_FRAME_CUT;
+    raised[SRC_CUT].detail       = 12'(cut_q ? END_CUT_OVERRUN : END_LOST_LOCK);
 
-    raise[SRC_CFG] = cfg_error_q && !cfg_error_seen;
-    raised[SRC_CFG].code = EV_CFG_ERROR;
+    raise[SRC_CFG]               = cfg_error && !cfg_error_q;
+    raised[SRC_CFG].code         = EV_CFG_ERROR;
 
-    raise[SRC_SKEW] = skew_error_q;
-    raised[SRC_SKEW].code = EV_SKEW;
+    raise[SRC_SKEW]              = skew_error_q;
+    raised[SRC_SKEW].code        = EV_SKEW;
 
-    raise[SRC_DETECT] = frame_start_q;
-    raised[SRC_DETECT].code = EV_DETECT;
+    raise[SRC_DETECT]            = frame_start_q;
+    raised[SRC_DETECT].code      = EV_DETECT;
 
-    raise[SRC_LOSS] = loss;
-    raised[SRC_LOSS].code = EV_LOCK_LOSS;
+    raise[SRC_LOSS]              = loss;
+    raised[SRC_LOSS].code        = EV_LOCK_LOSS;
 
-    raise[SRC_RELOCK]            = state == LOCK_HOLDOVER && recovered && !frame_end_q && !cut_q &&
-        !frame_lost_q && !frame_start_q;
-    raised[SRC_RELOCK].code = EV_RELOCK;
+    raise[SRC_RELOCK]            = relock;
+    raised[SRC_RELOCK].code      = EV_RELOCK;
   end
 
   // events that meet in one cycle wait their turn
@@ -483,7 +485,7 @@ module lgn_lock_supervisor
   assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(
       state == LOCK_LOCKED
   ) |-> $past(
-      (hdr_valid_q && hdr_ok_q) || recovered
+      (hdr_valid_q && hdr_ok_q) || relock
   ));
 
   a_holdover_after_loss :

@@ -97,7 +97,7 @@ module lgn_sequencer
     output logic                           frame_lost,
     output logic                           false_alarm,
     output logic                           cut,
-    output logic        [NUM_COUNTERS-1:0] cnt_inc
+    output logic        [NUM_COUNTERS-1:0] counter_inc
 );
 
   localparam int unsigned LOG2_NMAX = $clog2(CFG.n_max);
@@ -136,110 +136,115 @@ module lgn_sequencer
     F_CLEAR
   } flush_state_e;
 
-  acq_state_e                   state;
-  acq_state_e                   state_q;
-  flush_state_e                 flush_state;
+  acq_state_e                      state;
+  acq_state_e                      state_q;
+  flush_state_e                    flush_state;
 
   // configuration in use
-  logic         [  LOG2N_W-1:0] active_log2n;
-  guard_e                       active_guard;
-  logic                         cfg_valid;
-  logic                         acquiring;
+  logic         [     LOG2N_W-1:0] active_log2n;
+  guard_e                          active_guard;
+  logic                            cfg_valid;
+  logic                            acquiring;
 
   // frame being acquired or received
-  frame_ctx_t                   ctx;
-  logic                         parity;
-  logic         [   SIDX_W-1:0] coarse;
-  logic         [   SIDX_W-1:0] sym_start;
-  logic         [   SIDX_W-1:0] sig_end;
-  logic         [    SYM_W-1:0] sym;
-  logic signed  [  SHIFT_W-1:0] shift;
-  logic         [   SIDX_W-1:0] step_point;
-  logic         [    SYM_W-1:0] step_sym;
-  logic         [   SLOT_W-1:0] pre_slot;
-  logic         [   SLOT_W-1:0] job_slot;
-  detect_t                      cand;
-  logic         [          2:0] fft_pending;
-  logic                         fft_idle;
-  logic         [          1:0] parity_busy;
+  frame_ctx_t                      ctx;
+  logic                            parity;
+  logic         [      SIDX_W-1:0] coarse;
+  logic         [      SIDX_W-1:0] sym_start;
+  logic         [      SIDX_W-1:0] sig_end;
+  logic         [       SYM_W-1:0] sym;
+  logic signed  [     SHIFT_W-1:0] shift;
+  logic         [      SIDX_W-1:0] step_point;
+  logic         [       SYM_W-1:0] step_sym;
+  logic         [      SLOT_W-1:0] pre_slot;
+  logic         [      SLOT_W-1:0] job_slot;
+  detect_t                         cand;
+  logic         [             2:0] fft_pending;
+  logic                            fft_idle;
+  logic         [             1:0] parity_busy;
 
   // lengths of the frame in flight, set when its candidate is taken
-  logic         [    LEN_W-1:0] n_len;
-  logic         [    LEN_W-1:0] g_len;
-  logic         [    LEN_W-1:0] backoff;
-  logic         [ PERIOD_W-1:0] period;
-  logic         [    LEN_W-1:0] data_after;
-  frame_ctx_t                   next_ctx;
-  logic         [    LEN_W-1:0] take_n;
-  logic         [    LEN_W-1:0] take_g;
-  logic         [    LEN_W-1:0] take_backoff;
-  logic         [   SIDX_W-1:0] data_lost_after;
+  logic         [       LEN_W-1:0] n_len;
+  logic         [       LEN_W-1:0] g_len;
+  logic         [       LEN_W-1:0] backoff;
+  logic         [    PERIOD_W-1:0] period;
+  logic         [       LEN_W-1:0] data_after;
+  frame_ctx_t                      next_ctx;
+  logic         [       LEN_W-1:0] take_n;
+  logic         [       LEN_W-1:0] take_g;
+  logic         [       LEN_W-1:0] take_backoff;
+  logic         [      SIDX_W-1:0] data_lost_after;
 
   // end of the frame by its count, one product stage behind the header
-  logic         [          1:0] stop_stage;
-  logic         [   SIDX_W-1:0] stop_base;
-  logic         [    SYM_W-1:0] stop_count;
-  logic         [   STOP_W-1:0] stop_product;
-  logic         [   SIDX_W-1:0] frame_stop;
-  logic                         stop_rule;
+  logic         [             1:0] stop_stage;
+  logic         [      SIDX_W-1:0] stop_base;
+  logic         [       SYM_W-1:0] stop_count;
+  logic         [      STOP_W-1:0] stop_product;
+  logic         [      SIDX_W-1:0] frame_stop;
+  logic                            stop_rule;
+  logic                            after_header;
+  logic                            hold_rule;
 
   // window of the next job, registered from the timeline
-  logic         [   SIDX_W-1:0] win_start;
-  logic         [   SIDX_W-1:0] in_limit;
-  logic         [   SIDX_W-1:0] lost_limit;
-  logic                         moved_q;
-  logic                         fresh;
+  logic         [      SIDX_W-1:0] win_start;
+  logic         [      SIDX_W-1:0] in_limit;
+  logic         [      SIDX_W-1:0] lost_limit;
+  logic                            moved_q;
+  logic                            fresh;
 
   // slots
-  logic         [NUM_SLOTS-1:0] busy;
-  logic                         slot_free_any;
-  logic         [   SLOT_W-1:0] slot_pick;
-  logic                         alloc;
-  logic                         acq_free;
-  logic         [   SLOT_W-1:0] acq_free_slot;
-  logic                         sched_free;
-  logic         [   SLOT_W-1:0] sched_free_slot;
+  logic         [   NUM_SLOTS-1:0] busy;
+  logic                            slot_free_any;
+  logic         [      SLOT_W-1:0] slot_pick;
+  logic                            alloc;
+  logic                            acq_free;
+  logic         [      SLOT_W-1:0] acq_free_slot;
+  logic                            sched_free;
+  logic         [      SLOT_W-1:0] sched_free_slot;
 
   // samples
-  logic         [   SIDX_W-1:0] last_sidx;
-  logic                         any_sample;
-  logic                         job_samples_in;
-  logic                         job_samples_lost;
-  logic         [   SIDX_W-1:0] old_offset;
-  logic         [   SIDX_W-1:0] stale_margin;
-  logic                         det_stale;
-  logic                         det_too_old;
+  logic         [      SIDX_W-1:0] last_sidx;
+  logic                            any_sample;
+  logic                            job_samples_in;
+  logic                            job_samples_lost;
+  logic         [      SIDX_W-1:0] old_offset;
+  logic         [      SIDX_W-1:0] stale_margin;
+  logic                            det_stale;
+  logic                            det_too_old;
 
   // holdover ending and window moves
-  logic                         in_data;
-  logic                         hold_take;
-  logic                         ending;
-  logic         [   SIDX_W-1:0] end_limit;
-  logic                         end_cut;
-  logic                         move_pending;
-  logic                         move_dir;
-  logic                         move_apply;
-  logic signed  [  SHIFT_W-1:0] move_step;
+  logic                            in_data;
+  logic                            hold_take;
+  logic                            ending;
+  logic         [      SIDX_W-1:0] end_limit;
+  logic                            end_cut;
+  logic                            move_pending;
+  logic                            move_dir;
+  logic                            move_apply;
+  logic signed  [     SHIFT_W-1:0] move_step;
 
   // scheduler hand-over
-  logic                         push_ready;
-  logic                         sched_drained;
-  logic                         sched_close_req;
-  end_status_e                  sched_close_status;
-  logic                         sched_erased;
-  logic                         hold_passes;
-  logic                         sched_push;
-  logic                         frame_new;
-  logic                         len_valid;
-  logic                         cut_valid;
-  logic                         overrun_cut;
-  logic                         overrun_seen;
-  logic         [    SYM_W-1:0] cut_sym;
-  end_status_e                  cut_status;
+  logic                            push_ready;
+  logic                            sched_drained;
+  logic                            sched_close_req;
+  end_status_e                     sched_close_status;
+  logic                            sched_erased;
+  logic                            hold_passes;
+  logic                            sched_push;
+  logic                            frame_new;
+  logic                            len_valid;
+  logic                            cut_valid;
+  logic                            overrun_cut;
+  logic                            overrun_seen;
+  logic                            wait_cut;
+  logic         [       SYM_W-1:0] cut_sym;
+  end_status_e                     cut_status;
+
+  logic         [NUM_COUNTERS-1:0] cnt_inc;
 
   // flush
-  logic         [          1:0] clear_count;
-  logic                         flush_close;
+  logic         [             1:0] clear_count;
+  logic                            flush_close;
 
   function automatic logic after_or_at(logic [SIDX_W-1:0] a, logic [SIDX_W-1:0] b);
     logic [SIDX_W-1:0] diff;
@@ -273,7 +278,7 @@ module lgn_sequencer
   end
 
   assign search_log2n = active_log2n;
-  assign det_enable   = cfg.enable && !cfg_error && (flush_state == F_RUN);
+
 
   // detection limits at the search size
   always_ff @(posedge clk or negedge rst_n) begin
@@ -285,6 +290,9 @@ module lgn_sequencer
       stale_margin <= (SIDX_W'(1) << active_log2n) >> 3;
     end
   end
+
+  // the detector stops for a datapath reset
+  assign det_enable = cfg.enable && !cfg_error && (flush_state == F_RUN);
 
   // newest sample written
   always_ff @(posedge clk or negedge rst_n) begin
@@ -332,15 +340,15 @@ module lgn_sequencer
   assign det_too_old = any_sample && after_or_at(last_sidx, det.position + old_offset);
   assign in_data = (state == S_DATA_WAIT) || (state == S_DATA_JOB);
 
-  always_comb begin
-    det_stale = det_too_old;
-    if (holdover && in_data) begin
-      det_stale = det_too_old || !after_or_at(det.position, sig_end);
-    end else if (stop_rule) begin
-      // a coarse position can fall a little before the frame end it follows, so allow N/8
-      det_stale = det_too_old || !after_or_at(det.position + stale_margin, frame_stop);
-    end
-  end
+  // the boundary rule holds after a frame that kept lock, the holdover rule while one runs
+  assign after_header = stop_rule && !holdover;
+  assign hold_rule = holdover && in_data;
+
+  assign det_stale = det_too_old || (after_header && !after_or_at(
+      det.position + stale_margin, frame_stop
+  )) || (hold_rule && !after_or_at(
+      det.position, sig_end
+  ));
 
   // slot allocation, lowest free first
   always_comb begin
@@ -452,18 +460,12 @@ module lgn_sequencer
       period          <= '0;
       data_after      <= '0;
       data_lost_after <= '0;
-      overrun_seen    <= 1'b0;
       ending          <= 1'b0;
       end_limit       <= '0;
     end else if (clear) begin
-      state        <= S_SEARCH;
-      overrun_seen <= 1'b0;
-      ending       <= 1'b0;
+      state  <= S_SEARCH;
+      ending <= 1'b0;
     end else begin
-      if (overrun && in_data) begin
-        overrun_seen <= 1'b1;
-      end
-
       if (hold_take) begin
         ending    <= 1'b1;
         cand      <= det;
@@ -493,7 +495,6 @@ module lgn_sequencer
           period          <= PERIOD_W'(take_n) + PERIOD_W'(take_g);
           data_after      <= take_n + LEN_W'(1) - take_backoff;
           data_lost_after <= SIDX_W'(DEPTH - OVERRUN_MARGIN) - SIDX_W'(take_backoff);
-          overrun_seen    <= 1'b0;
           ending          <= 1'b0;
           state           <= S_PRE_WAIT;
         end
@@ -585,9 +586,8 @@ module lgn_sequencer
         // a cut or a holdover ending that has already taken its candidate judges it next
         S_DATA_WAIT: begin
           if (overrun_seen || job_samples_lost || end_cut) begin
-            overrun_seen <= 1'b0;
-            ending       <= 1'b0;
-            state        <= (ending || hold_take) ? S_TAKE : S_SEARCH;
+            ending <= 1'b0;
+            state  <= (ending || hold_take) ? S_TAKE : S_SEARCH;
           end else if (job_samples_in && slot_free_any && push_ready) begin
             job_slot <= slot_pick;
             state    <= S_DATA_JOB;
@@ -613,6 +613,19 @@ module lgn_sequencer
 
         default: state <= S_SEARCH;
       endcase
+    end
+  end
+
+  // overrun during the data symbols, acted on in the next wait and dropped with its frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overrun_seen <= 1'b0;
+    end else if (clear) begin
+      overrun_seen <= 1'b0;
+    end else if (state == S_TAKE || wait_cut) begin
+      overrun_seen <= 1'b0;
+    end else if (overrun && in_data) begin
+      overrun_seen <= 1'b1;
     end
   end
 
@@ -728,6 +741,7 @@ module lgn_sequencer
   assign frame_new = (state == S_XC_WAIT) && xcorr_rsp_valid && xcorr_rsp.ok;
   assign len_valid = (state == S_HDR_WAIT) && hdr_valid && (hdr.status == HDR_OK);
   assign overrun_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost);
+  assign wait_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost || end_cut);
   assign cut_valid = overrun_cut || ((state == S_DATA_WAIT) && end_cut);
   assign cut_sym = overrun_seen ? sym - 1'b1 : sym;
   assign cut_status = overrun_cut ? END_CUT_OVERRUN : END_LOST_LOCK;
@@ -881,16 +895,20 @@ module lgn_sequencer
                        (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok);
   assign cut = overrun_cut;
 
+  always_comb begin
+    cnt_inc                  = '0;
+    cnt_inc[CNT_DETECT]      = det_valid && det_ready;
+    cnt_inc[CNT_FALSE_ALARM] = false_alarm;
+    cnt_inc[CNT_OVERRUN]     = overrun_cut;
+    cnt_inc[CNT_FRAME_CUT]   = close_req && frame_open;
+    cnt_inc[CNT_ERASED]      = sched_erased;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_inc <= '0;
+      counter_inc <= '0;
     end else begin
-      cnt_inc                  <= '0;
-      cnt_inc[CNT_DETECT]      <= det_valid && det_ready;
-      cnt_inc[CNT_FALSE_ALARM] <= false_alarm;
-      cnt_inc[CNT_OVERRUN]     <= overrun_cut;
-      cnt_inc[CNT_FRAME_CUT]   <= close_req && frame_open;
-      cnt_inc[CNT_ERASED]      <= sched_erased;
+      counter_inc <= cnt_inc;
     end
   end
 
@@ -921,10 +939,9 @@ module lgn_sequencer
   a_no_step_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) agc_freeze |-> !agc_step_enable);
 
-  // one frame context at a time: a candidate is taken only once the old timeline has ended
+  // a holdover ending is used up by the candidate it took
   a_one_context :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      state == S_TAKE |-> !ending && !overrun_seen);
+  assert property (@(posedge clk) disable iff (!rst_n || clear) state == S_TAKE |-> !ending);
 
   a_job_window_fresh :
   assert property (@(posedge clk) disable iff (!rst_n || clear)

@@ -713,7 +713,7 @@ module lgn_cofdm_rx
       .frame_lost       (seq_frame_lost),
       .false_alarm      (seq_false_alarm),
       .cut              (seq_cut),
-      .cnt_inc          (seq_cnt_inc)
+      .counter_inc      (seq_cnt_inc)
   );
 
   // last data carrier of a symbol taken by the output (carrier K - 2 is never a pilot)
