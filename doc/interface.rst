@@ -368,8 +368,8 @@ no job yet whose window ends at or after the position, the frame is closed by th
 from the searching state. If it is rejected, a false alarm is counted and the
 receiver searches. No candidate is judged while a frame's timeline is
 running, so a false alarm in holdover costs the rest of that frame. After a
-frame that lost lock, the stale-detection rule of a frame boundary does not
-apply.
+frame that ended in holdover, the stale-detection rule of a frame boundary
+does not apply.
 
 None of this stalls the output. A datapath reset returns the supervisor to
 searching and releases lock without an event.

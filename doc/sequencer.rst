@@ -71,12 +71,12 @@ Acquisition
 A detection is stale when its samples are no longer buffered (its position
 plus the buffer depth, less N and a margin of 64 samples, has been passed by
 the write index), or when it lies more than N/8 before the end of the last
-frame whose header was good and which has not lost lock (N of the search
-size). The coarse position of a preamble that directly follows a frame can
+frame whose header was good and which did not end in holdover (N of the
+search size). The coarse position of a preamble that directly follows a frame can
 fall a few samples before that frame's end, and the margin keeps such a
 detection. While a frame's timeline runs in holdover, the second rule is
 replaced by a detection before the end of the frame's signaling symbol, and
-after a frame that lost lock it does not apply. Stale detections are dropped
+it is restored when the frame returns to locked. Stale detections are dropped
 from the queue in any state.
 Other detections wait in the queue while a candidate or frame is in flight
 and are taken in order once the timeline is idle, so a preamble that follows

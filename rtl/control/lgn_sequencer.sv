@@ -182,6 +182,7 @@ module lgn_sequencer
   logic         [      STOP_W-1:0] stop_product;
   logic         [      SIDX_W-1:0] frame_stop;
   logic                            stop_rule;
+  logic                            stop_known;
   logic                            after_header;
   logic                            hold_rule;
 
@@ -638,9 +639,11 @@ module lgn_sequencer
       stop_product <= '0;
       frame_stop   <= '0;
       stop_rule    <= 1'b0;
+      stop_known   <= 1'b0;
     end else if (clear) begin
       stop_stage <= '0;
       stop_rule  <= 1'b0;
+      stop_known <= 1'b0;
     end else begin
       stop_stage <= {stop_stage[0], len_valid};
       if (len_valid) begin
@@ -657,10 +660,14 @@ module lgn_sequencer
         frame_stop <= frame_stop + SIDX_W'(move_step);
       end
 
-      // detections after a frame that lost lock are all judged
+      if (stop_stage[1]) begin
+        stop_known <= 1'b1;
+      end
+
+      // detections after a frame that ended in holdover are all judged
       if (holdover) begin
         stop_rule <= 1'b0;
-      end else if (stop_stage[1]) begin
+      end else if (stop_stage[1] || (stop_known && in_data)) begin
         stop_rule <= 1'b1;
       end
     end
