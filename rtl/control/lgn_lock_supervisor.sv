@@ -188,7 +188,7 @@ module lgn_lock_supervisor
     end
   end
 
-  // quality marks: a run of bad ones or one phase jump loses lock, a run of good ones recovers
+  // runs of quality marks
   assign bad_limit  = (cfg.bad_run == '0) ? RUN_COUNT_W'(1) : cfg.bad_run;
   assign good_limit = (cfg.recover_run == '0) ? RUN_COUNT_W'(1) : cfg.recover_run;
 
@@ -269,7 +269,7 @@ module lgn_lock_supervisor
     end
   end
 
-  // a drop that began at or after a candidate's coarse position belongs to its frame
+  // a drop completed at or after a candidate's coarse position belongs to its frame
   assign drop_recent = drop_q || (hit_seen && after_or_at(hit_sidx, frame_position_q));
 
   // Between a locked frame's end and the next candidate, a drop that ends within a symbol period

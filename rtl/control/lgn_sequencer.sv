@@ -630,7 +630,7 @@ module lgn_sequencer
     end
   end
 
-  // end of the frame by its count: base, then product, then sum
+  // end of the frame by its count, in three stages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stop_stage   <= '0;
