@@ -428,11 +428,8 @@ module lgn_cofdm_rx
   );
 
   // pilot estimator
-  // the window move request is applied by the sequencer
-  /* verilator lint_off UNUSEDSIGNAL */
   logic        window_move_valid;
   logic        window_move_later;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic        chest_req_valid;
   logic        chest_req_ready;
   chest_req_t  chest_req;
@@ -594,12 +591,6 @@ module lgn_cofdm_rx
   logic        [NUM_COUNTERS-1:0] sup_cnt_inc;
   logic        [NUM_COUNTERS-1:0] seq_cnt_inc;
   logic                           mark_valid;
-  logic                           move_valid;
-  logic                           move_late;
-
-  // not yet connected: the estimator's window moves
-  assign move_valid = 1'b0;
-  assign move_late  = 1'b0;
 
   // quality marks of data symbols, from their own pilot reports
   assign mark_valid = report_valid && (desc[report.slot].kind == SYM_DATA);
@@ -705,8 +696,8 @@ module lgn_cofdm_rx
       .hdr_valid        (hdr_valid),
       .hdr              (hdr_result),
       .holdover         (lock_state == LOCK_HOLDOVER),
-      .move_valid       (move_valid),
-      .move_late        (move_late),
+      .move_valid       (window_move_valid),
+      .move_late        (window_move_later),
       .skew_error       (skew_error),
       .agc_freeze       (agc_freeze),
       .agc_step_enable  (agc_step_enable),
