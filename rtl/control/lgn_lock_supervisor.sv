@@ -85,6 +85,9 @@ module lgn_lock_supervisor
   logic                          linked;
   logic                          lost_in_frame;
   logic                          watch;
+  logic        [POWER_RUN_W+1:0] watch_count;
+  logic        [POWER_RUN_W+1:0] watch_limit;
+  logic                          frame_missing;
 
   // quality mark runs
   logic        [RUN_COUNT_W-1:0] bad_count;
@@ -278,6 +281,25 @@ module lgn_lock_supervisor
   assign power_loss = (in_frame && drop_hit) || (frame_start_q && drop_recent) ||
       (watch && drop_end && !long_seen);
 
+  // With the input power up, the next frame must pass the cross-correlation within three and a
+  // half symbol periods of the last one's end, or a frame was missed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_limit <= '0;
+      watch_count <= '0;
+    end else begin
+      watch_limit <= (POWER_RUN_W + 2)'(period) + ((POWER_RUN_W + 2)'(period) << 1) +
+          (POWER_RUN_W + 2)'(period >> 1);
+      if (!watch) begin
+        watch_count <= '0;
+      end else if (pair_valid && watch_count != '1) begin
+        watch_count <= watch_count + 1'b1;
+      end
+    end
+  end
+
+  assign frame_missing = watch && !all_below && (watch_count >= watch_limit);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       long_seen <= 1'b0;
@@ -288,7 +310,7 @@ module lgn_lock_supervisor
     end
   end
 
-  assign loss = linked && (mark_loss || power_loss ||
+  assign loss = linked && (mark_loss || power_loss || frame_missing ||
                            (hdr_valid_q && !hdr_ok_q && state == LOCK_HEADER));
 
   // a frame event in the same clock takes precedence over recovery
