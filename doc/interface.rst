@@ -342,6 +342,11 @@ causes:
   if the drop lasted less than one symbol period of that frame (N + G
   samples). A longer drop is taken as the end of the transmission, and lock
   is released without an event.
+* A missed frame: after a locked frame's timeline ends, no candidate passes
+  the cross-correlation within 3.5 symbol periods of that frame (counted in
+  input samples from the end of the timeline) while the input power is above
+  the floor. Frames that follow each other with no gap therefore keep lock,
+  and a gap between frames that is not below the floor costs a loss of lock.
 
 Loss of lock is declared within four symbol periods of its cause, including
 the specification's absorbed output stall. A dropout of 200 samples at the
