@@ -18,7 +18,7 @@ include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer mer-ci elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer mer-ci detect elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -60,6 +60,10 @@ mer: tools-check
 # the same targets on the short runs of fixed seeds that CI runs
 mer-ci: tools-check
 	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer-ci --only mer_sweep_ci_,mer_gain_ci_
+
+# preamble detection over 500 frames at N = 256 and 1024, and noise alone at every N
+detect: tools-check
+	python3 scripts/detect_rate.py --sim "$(SIM)" --build $(BUILD)/detect $(if $(FRAMES),--frames $(FRAMES))
 
 # one-line faults, each applied to a copy and run against its test
 mutants: tools-check
