@@ -229,6 +229,7 @@ package lgn_tb_pkg;
     int max_skew = 3;
     int skew_fixed = -1;
     bit running = 1'b1;
+    bit resume_now = 1'b0;
     longint accepted[MAX_ANT];
     longint dropped[MAX_ANT];
     longint cycle;
@@ -282,6 +283,12 @@ package lgn_tb_pkg;
             lgn_model_set_gain(ant, int'(vif.gain_code[ant]));
             gain_events.push_back('{cycle, lgn_model_now(), ant, int'(vif.gain_code[ant])});
           end
+        end
+
+        // a resume after a pause takes its sample at once
+        if (resume_now) begin
+          resume_now = 1'b0;
+          phase = 0;
         end
 
         if (running && phase == 0) begin

@@ -3,4 +3,6 @@ dv/include/lgn_cofdm_regs_pkg.sv
 dv/top/lgn_tb_if.sv
 dv/top/lgn_tb_regs.sv
 dv/top/lgn_tb_pkg.sv
+dv/top/lgn_tb_random_pkg.sv
+dv/top/lgn_mer_probe.sv
 dv/top/tb_top.sv

@@ -132,12 +132,19 @@ module tb_top;
     if (!ok) fail($sformatf("configuration write failed (%s)", env.apb.last_error));
   endtask
 
-  // a falling edge after time 0 applies the asynchronous reset before the first clock, as
-  // the level does in silicon; a random start state would otherwise show until that clock
+  // From a random start state the synchronized reset can already be low, and a
+  // falling rst_n then gives the flops behind it no edge, so they would keep
+  // random values until the first clock. rst_n is therefore held high for three
+  // clocks with assertions off, which raises the synchronized reset, and its
+  // fall then resets every flop at once, as the level does in silicon.
   task automatic reset_dut();
+    $assertoff;
     ctl.rst_n = 1'b1;
+    repeat (3) @(posedge clk);
     #1ps;
     ctl.rst_n = 1'b0;
+    #1ps;
+    $asserton;
     repeat (20) @(posedge clk);
     ctl.rst_n <= 1'b1;
     @(posedge clk);
