@@ -18,7 +18,7 @@ include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer random combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -55,6 +55,17 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # post-equalizer MER against the floating-point receiver on the same samples
 mer: tools-check
 	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer $(if $(ONLY),--only $(ONLY))
+
+# the constrained-random test on more seeds (SEEDS from FIRST_SEED, LONG=1 for long frames)
+SEEDS      ?= 40
+FIRST_SEED ?= 1000
+random: tools-check
+	python3 scripts/random_seeds.py --sim "$(SIM)" --build $(BUILD)/random --first $(FIRST_SEED) \
+	  --count $(SEEDS) $(if $(LONG),--long)
+
+# combined MER against ideal maximal-ratio combining, and the deep-null runs
+combining: tools-check
+	python3 scripts/combining.py --sim "$(SIM)" --build $(BUILD)/combining
 
 # one-line faults, each applied to a copy and run against its test
 mutants: tools-check
