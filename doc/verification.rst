@@ -40,9 +40,22 @@ Testbench
    * - protocol assertions and cover points
      - ``dv/top/lgn_tb_if.sv``
      - input, output and APB handshakes, and the cover points below
+   * - random scenarios and measurements
+     - ``dv/top/lgn_tb_random_pkg.sv``
+     - the scenario class of the constrained-random runs and its
+       covergroups, the MER meter on the equalizer probe, and ideal
+       maximal-ratio combining
    * - tests
-     - ``dv/top/tb_top.sv``, ``dv/top/tests.list``
+     - ``dv/top/tb_top.sv``, ``tb_tests_*.svh``, ``dv/top/tests*.list``
      - the top-level tests and their seeds and parameters
+
+Every run starts with ``rst_n`` high for three clocks with assertions off,
+and then holds it low for 20 clocks. From a random start state the
+synchronized reset can already be low, and a falling ``rst_n`` would then
+give the flops behind it no edge, so they would keep their random values
+until the first clock. The three clocks raise the synchronized reset, and the
+fall of ``rst_n`` then resets every flop at once, as the level does in
+silicon.
 
 ``tb_top`` takes the parameters ``NUM_ANT``, ``N_MAX`` and ``IN_W`` and builds
 the receiver's configuration from them, so every shipped build runs with
@@ -347,6 +360,58 @@ long run.
        is off, because headers at 0 dB carry channel errors
      - at least 99% of the frames acquired, a frame counting as acquired
        when a good or failed header event is logged for it
+   * - random
+     - one drawn scenario per seed (see Constrained-random regression).
+       Runs random_1 to random_10, one with one antenna and one with
+       N_MAX 512
+     - the rules of that section
+   * - combining
+     - static channel with independent noise per antenna and no CFO, two
+       frames of 16QAM with L from 1 to 8 and three iterations, flat or
+       with a second path at -6 dB (2 samples late on antenna 0, 3 on
+       antenna 1), branch SNRs of 20 and 20 dB or 20 and 10 dB, at N = 256
+       and 1024, guard 1/16. Eight runs, named by channel, size and SNRs
+     - every frame delivered, counters right, and the combined MER (see
+       Combined MER) within 0.5 dB of ideal combining
+   * - deep_null
+     - two antennas at 20 dB on a flat channel, frames A (L = 24), B
+       (L = 16) and C (L = 24). Antenna 1 goes 30 dB down
+       (deep_null_atten), or carries noise alone (deep_null_off), from the
+       start of A's data symbol 4 to the start of C's data symbol 12, so
+       frame B is received with antenna 1 in the null throughout
+     - every frame delivered with every carrier, no erasure (beats and
+       ERASED), no loss of lock (LOCK_LOSS and the event log), gain freeze
+       and counters right, and frame B's MER no more than 0.5 dB below
+       ideal reception on antenna 0 alone
+   * - build_traffic
+     - in each of the twelve shipped builds: the build's largest N, guard
+       1/16, three iterations, two frames of each constellation with L
+       from 2 to 6
+     - as e2e_256, without the interrupt check
+   * - reset_hardware
+     - a hardware reset of 12 to 40 clocks in data symbol 3 of a frame,
+       with the output always ready. After it, a FRAME write whose setup
+       phase falls in the first clock after the reset ends (the clock
+       after the second rising edge after ``rst_n`` rises). A second reset
+       in the next frame is followed in the same way by an ID read
+     - in reset the input ready, output valid, gain update, ``pready`` and
+       ``irq`` are low and the gain codes 0. In the first clock after it
+       the sample presented on each stream is taken and the output is
+       ready. Each access completes with no wait state (three clocks from
+       the call, one before the setup phase), the write reads back, and
+       HDR_STATUS and FRAME_OUT read 0. The frames after the resets are
+       delivered
+   * - reset_datapath
+     - a datapath reset in data symbol 2 of a frame with the output always
+       ready. The input is paused before the write and resumed in the
+       first clock of the clear, so that each stream presents a sample in
+       the clear. An ID read is started so that its setup phase falls in
+       the first clock after the clear
+     - input ready low for exactly two clocks, the sample of each stream
+       taken in the first clock after the clear, the read completes with
+       no wait state and returns the ID, the frame is closed by one
+       closing beat, FRAME and every counter are kept, and the two frames
+       after it are delivered
 
 Results
 -------
@@ -423,6 +488,97 @@ failed header, and the negated one as two false alarms. Each was followed
 in the log by the detection, the good header and the frame end of the frame
 sent after it.
 
+Constrained-random regression
+-----------------------------
+
+The random test draws one scenario per seed from the class
+``random_scenario``. Its scalars are drawn by ``randomize()`` once per run,
+and the paths, the frames and the impairments are filled in
+``post_randomize`` from them.
+
+.. list-table:: Draws
+   :header-rows: 1
+
+   * - draw
+     - range
+   * - N, guard, iterations, time interpolation
+     - 256 to N_MAX, 1/4 to 1/16, 0 to 3, on in three runs of four
+   * - frames and length
+     - 2 to 4 frames (at most 3 at N = 1024), L from 1 to the drawn
+       longest (1 to 32, half that at N = 1024, 128 with ``+long``),
+       each frame's constellation drawn alone
+   * - spacing
+     - back to back, or noise gaps of 0 to 2,000 samples
+   * - delay profile
+     - 1 to 3 paths per antenna, the first at 0 dB and delay 0, the others
+       at -3 to -12 dB and delays up to three quarters of the guard
+   * - Doppler
+     - largest shift 0 to 1,600 Hz, and each path's shift drawn within
+       plus and minus that, so that the paths beat
+   * - CFO
+     - -16 to +16 carrier spacings, the integer search range of the
+       Waveform section
+   * - SNR and level
+     - 10 to 30 dB per antenna, -60 to -40 dBFS at gain code 0
+   * - gain steps
+     - 0 to 2 steps of 6 to 20 dB of the received signal, alternating in
+       sign on each antenna
+   * - dropouts
+     - 0 to 2 spans of 50 to 400 samples with no signal on one antenna
+   * - output backpressure
+     - ready duty 50 to 100%, and either no stall, random stalls of 50
+       clocks up to one symbol period at least ten periods apart, or one
+       stall of a symbol period from the last two beats of a drawn frame,
+       while the next frame's preamble arrives
+
+Steps and dropouts land in a frame's data symbols at a drawn place. Sampling
+clock offset and slips are not drawn yet, and the Doppler is a set of shifts
+per path, not Jakes fading. Every delivered frame must follow every rule of
+the Checks section. Frames hit by a step or a dropout, and the frame after
+each, need not be delivered, and may carry erasures where a dropout was
+drawn. Every other frame must be delivered. The header check of such runs
+accepts more corrected bits than were flipped, because the channel can flip
+header bits.
+
+The specification gives no bit error rate on these channels. The limits of
+the Checks section are applied to the frames without impairment of runs at
+25 dB or more with no Doppler. In runs at 20 dB or more a frame without
+impairment with more than one bit error in five fails the run, because that
+rate means the frame was not demodulated at all. Other error rates are
+printed per frame and not checked.
+
+CI runs the seeds of ``dv/top/tests_random.list``. ``make random`` runs
+``SEEDS`` more (40 unless given) from ``FIRST_SEED`` (1000), and ``LONG=1``
+lengthens the frames. Each run prints its scenario in one line.
+
+Combined MER
+------------
+
+The MER of a run is taken from the equalizer probe (``dv/top/lgn_mer_probe.sv``,
+bound with ``--top lgn_mer_bind`` and ``+mer_log=FILE``), which logs the
+equalized point x of every data carrier of every final pass. x / 2048 is the
+estimate of the sent point on the waveform's unit-power scale. The log is
+read at the end of the run, its frames in delivery order, and each carrier is
+compared with the point the transmitter sent. The MER of a set of frames is
+10 log10 of the summed power of the sent points over the summed power of the
+errors, with no scale fitted, over every data carrier of every symbol. The
+warm-up frame is left out.
+
+The reference is ideal maximal-ratio combining with the channel known: for
+each active carrier the branch SNRs times the carrier's power gain
+abs(H)^2 / sum of path powers are added, and the reference MER is the
+inverse of the mean of the inverse of that sum over the carriers. On a flat
+channel it is the sum of the branch SNRs. On the two-path channel it is below
+the plain sum (21.7 against 23.0 dB for 20 and 20 dB), because the error
+power is averaged over carriers in and out of the fades. The requirement
+does not say how the sum is taken on a frequency-selective channel, so this
+reading is the testbench's. The target is met when the measured MER is
+within 0.5 dB of the reference, above or below.
+
+``make combining`` runs every combining and deep-null line with four frames
+and three seeds, and one-antenna runs at 20 dB at N = 256 and 1024 for the
+single-branch figure, and prints each run's MER and reference.
+
 Cover points
 ------------
 
@@ -443,6 +599,14 @@ Cover points
      - ``c_closing_beat``
    * - a gain update on each antenna
      - ``c_gain_update``
+   * - each size, guard, iteration count, path count, Doppler band, CFO
+       band, SNR band, step and dropout count, ready duty band, stall kind
+       and spacing of a random run, and size crossed with guard and with
+       iterations, Doppler crossed with paths
+     - ``cg_run`` of ``scenario_coverage``, once per random run
+   * - each constellation crossed with each length band (1, 2 to 8, 9 to
+       32, 33 to 255), and frames with and without impairment
+     - ``cg_frame`` of ``scenario_coverage``, once per frame of a random run
 
 Status of the reference models
 ------------------------------

@@ -68,13 +68,11 @@ def run_one(test, binary, build, timeout):
                                     stderr=subprocess.STDOUT, cwd=out)
             if result.returncode != 0:
                 return test, "prepare step failed", time.time() - start
-        # Runs start from zeros, also with +random_init. A random start state is
-        # left to the simulator, because here the synchronized reset can start low
-        # with no falling edge, and later flops then hold random values until the
-        # first clock.
+        # runs marked +random_init start from random values, the others from zeros
         args = [a for a in test["args"] if not a.startswith("-G")]
+        initial = ["+verilator+rand+reset+2"] if "+random_init" in args else []
         command = [str(binary), f"+verilator+seed+{test['seed']}",
-                   f"+verilator+coverage+file+{data}"] + args
+                   f"+verilator+coverage+file+{data}"] + initial + args
         handle.write(" ".join(command) + "\n")
         handle.flush()
         try:

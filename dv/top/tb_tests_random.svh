@@ -79,6 +79,7 @@ task automatic test_random();
     fail("scenario randomization failed");
     return;
   end
+  header_flips_only = 1'b0;
   draws = new(scenario);
   draws.sample_run();
   $display("scenario: %s", scenario.describe());
@@ -256,7 +257,7 @@ task automatic test_combining();
   foreach (measured[f])
   $display("combining: frame %0d mer %.2f dB", measured[f], meter.frame_mer_db(measured[f]));
   $display(
-      "combining: N %0d %s snr %.0f/%.0f dB: mer %.2f dB, ideal combining %.2f dB (sum of branch snrs %.2f dB), difference %+.2f dB",
+      "combining: N %0d %s snr %.0f/%.0f dB: mer %.2f dB, ideal combining %.2f dB (sum of branch snrs %.2f dB), difference %.2f dB",
       1 << log2n, two_path ? "two-path" : "flat", snr[0], NUM_ANT > 1 ? snr[1] : 0.0, mer, ideal,
       plain_sum, mer - ideal);
   if (mer < ideal - 0.5 || mer > ideal + 0.5)

@@ -71,6 +71,8 @@ module tb_top;
   string first_failure = "";
   int frames_in_test = 0;
   bit header_check = 1'b1;
+  // cleared where the channel itself can flip header bits
+  bit header_flips_only = 1'b1;
 
   always @(posedge clk) clock_count <= clock_count + 1;
 
@@ -177,7 +179,7 @@ module tb_top;
           end
         end
         lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
-        if (header.corrected != header_errors)
+        if (header_flips_only ? header.corrected != header_errors : header.corrected < header_errors)
           fail($sformatf(
                "frame %0d: %0d bits corrected, %0d flipped", frame, header.corrected, header_errors
                ));
