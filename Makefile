@@ -18,7 +18,7 @@ include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer dropout lock-mer elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -55,6 +55,15 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # post-equalizer MER against the floating-point receiver on the same samples
 mer: tools-check
 	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer $(if $(ONLY),--only $(ONLY))
+
+# worst loss-of-lock delay and reacquisition over random dropout placements
+dropout: tools-check
+	python3 scripts/dropout_sweep.py --sim "$(SIM)" --build $(BUILD)/dropout $(if $(RUNS),--runs $(RUNS))
+
+# MER of the sampling-clock runs against the same runs without the offset,
+# and of the neighbours of bad symbols
+lock-mer: tools-check
+	python3 scripts/lock_mer.py --sim "$(SIM)" --build $(BUILD)/lock_mer $(if $(ONLY),--only $(ONLY))
 
 # one-line faults, each applied to a copy and run against its test
 mutants: tools-check

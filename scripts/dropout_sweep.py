@@ -1,0 +1,120 @@
+#!/usr/bin/env python3
+"""Worst loss-of-lock and reacquisition figures over many dropout placements.
+
+Each configuration (FFT size, dropout form, antenna count, absorbed stall) runs
+the top-level dropout test on several seeds, each placing the 200-sample
+dropout at random in the frame. The worst symbol periods to the loss-of-lock
+flag and the worst frames to the next correct header are printed per
+configuration and overall, against the limits of 4 periods and 2 frames.
+"""
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
+LINE = re.compile(r"^dropout: .* flag (-?[\d.]+) periods, header (-?\d+) frames")
+FLAG_LIMIT = 4.0
+HEADER_LIMIT = 2
+
+
+def configurations():
+    for log2n in (8, 10):
+        for form in ("signal", "slip"):
+            for antennas in (2, 1):
+                for stall in (False, True):
+                    yield log2n, form, antennas, stall
+
+
+def make_test(log2n, form, antennas, stall, seed):
+    label = f"{1 << log2n}_{form}_{antennas}ant{'_stall' if stall else ''}"
+    name = f"dropout_{label}"
+    args = [f"-GNUM_ANT={antennas}", f"+test={name}", f"+log2n={log2n}", "+guard=2",
+            f"+dropout={form}", "+place=random"]
+    if stall:
+        args.append("+absorbed_stall")
+    return label, {
+        "name": f"dropout.{label}.{seed}",
+        "pass_name": name,
+        "dir": ROOT / "dv" / "top",
+        "top": "tb_top",
+        "filelist": ROOT / "dv" / "top" / "tb.f",
+        "dpi": sorted((ROOT / "dv" / "model").glob("*.cc")),
+        "seed": seed,
+        "args": args,
+    }
+
+
+def figures(log):
+    for line in log.read_text(errors="replace").splitlines():
+        match = LINE.match(line)
+        if match:
+            return float(match.group(1)), int(match.group(2)), line
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--build", default=str(ROOT / "build" / "dropout"))
+    parser.add_argument("--runs", type=int, default=6)
+    parser.add_argument("--seed", type=int, default=7000)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=1200)
+    args = parser.parse_args()
+
+    build = pathlib.Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    tests = []
+    for index, config in enumerate(configurations()):
+        for run in range(args.runs):
+            tests.append(make_test(*config, args.seed + 100 * index + run))
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = {pool.submit(run_tests.run_one, test, args.sim, "", build, args.timeout): label
+                for label, test in tests}
+        for job in concurrent.futures.as_completed(jobs):
+            label = jobs[job]
+            test, ok, why, seconds = job.result()
+            found = figures(build / test["name"] / "sim.log")
+            results.setdefault(label, []).append((test, ok, why, found))
+            state = "pass" if ok else "FAIL"
+            detail = found[2] if found else "no dropout line"
+            print(f"{state}  {test['name']} ({seconds:.0f} s): {detail}"
+                  + ("" if ok else f" [{why}]"), flush=True)
+
+    print()
+    print(f"{'configuration':28} {'runs':>4} {'failed':>6} {'worst flag':>11} {'worst header':>13}")
+    worst_flag, worst_header, failures, unmeasured = 0.0, 0, 0, 0
+    for label in sorted(results):
+        rows = results[label]
+        flags = [r[3][0] for r in rows if r[3]]
+        headers = [r[3][1] for r in rows if r[3]]
+        failed = sum(1 for r in rows if not r[1])
+        missing = sum(1 for r in rows if not r[3] or r[3][0] < 0 or r[3][1] < 0)
+        flag = max(flags) if flags else float("nan")
+        header = max(headers) if headers else -1
+        print(f"{label:28} {len(rows):4d} {failed:6d} {flag:11.2f} {header:13d}"
+              + (f"  ({missing} without a flag or header)" if missing else ""))
+        failures += failed
+        unmeasured += missing
+        if flags:
+            worst_flag = max(worst_flag, flag)
+        if headers:
+            worst_header = max(worst_header, header)
+    print(f"worst over {len(tests)} runs: loss of lock flagged after {worst_flag:.2f} symbol "
+          f"periods (limit {FLAG_LIMIT:.0f}), correct header within {worst_header} frames "
+          f"(limit {HEADER_LIMIT}), {failures} runs failed, {unmeasured} without a figure")
+    ok = (failures == 0 and unmeasured == 0 and worst_flag <= FLAG_LIMIT
+          and worst_header <= HEADER_LIMIT)
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
