@@ -91,6 +91,21 @@ failure.
    * - ``+sample_log=FILE``, ``+record=FILE``
      - none
      - ADC samples and transmitter record for the floating-point receiver
+   * - ``+dropout=F``, ``+place=P``, ``+dropout_len=S``
+     - signal, random, 200
+     - dropout form (signal or slip), where it starts (preamble, signaling,
+       guard, data or random) and its length in samples
+   * - ``+absorbed_stall``
+     - off
+     - the absorbed output stall of one symbol period from the dropout's
+       start, with 50% ready duty
+   * - ``+sco_ppm=E``
+     - 0
+     - sampling-clock offset in parts per million
+   * - ``+coarse_error=X``
+     - 0
+     - coarse timing error that the reshaped preamble gives the detector, in
+       samples from its unbiased position, negative when early
 
 Radio model
 -----------
@@ -142,6 +157,28 @@ meet an AGC that has settled on the signal.
        samples
    * - ADC
      - rounded to IN_W bits and clipped to the signed range, clips counted
+   * - sampling-clock offset
+     - from a given sample on, ADC sample n is taken at transmitter time
+       n0 + (n - n0)(1 + e 10^-6) for an offset of e ppm, by a 32-tap
+       Kaiser-windowed sinc (beta 6), whose error on the waveform is about
+       -73 dB. A positive offset is a slow receiver clock
+   * - slip
+     - the pairs of a span are made but never offered on either input, so
+       time passes and the receiver's sample index falls behind the
+       transmitter's
+   * - phase jump
+     - every antenna's signal turned by a given angle from a given sample on
+   * - noise burst
+     - over a span of one antenna, noise at a given power against the
+       received signal's, with the signal kept or removed
+   * - reshaped preamble
+     - the next frame's preamble either starts with more samples of its
+       N/2-periodic part ahead of the cyclic prefix, or has its first samples
+       replaced by silence, while its recorded start stays at the cyclic
+       prefix
+   * - truncated frame
+     - the last frame queued stops after a given data symbol, while its
+       header still announces every symbol
 
 The I sample is placed in ``tdata[15:0]`` and the Q sample in
 ``tdata[31:16]``, each sign-extended from IN_W bits. The gain stage is set to
@@ -186,6 +223,22 @@ Checks
        data symbol 1, and in data symbols only within G/8 + 16 samples of a
        guard interval's start (the sequencer's step point u(s) - G, allowing
        for the timing back-off and the input latency)
+   * - erasures in the lock tests
+     - a symbol is erased whole or not at all, with LLRs and CSI 0. Only the
+       symbols a test marks as spoilt may be erased, and their bits are not
+       judged. Every other symbol must be delivered and judged
+   * - closing beats in the lock tests
+     - a closing beat after an overrun or with the lost-lock status follows
+       whole symbols (it is the first data carrier of its symbol). After a
+       datapath reset it may follow any carrier. The lost-lock status is
+       accepted only on a frame the test names
+   * - counters and events in the lock tests
+     - the event log is drained every 1,000 clocks. LOCK_LOSS, HDR_FAIL
+       and FALSE_ALARM equal their events, LOCK_LOSS agrees with the rises
+       of ``irq`` (enabled for LOCK_LOSS alone), ERASED equals the symbols
+       erased at the output, FRAME_CUT the closing beats, OVERRUN what the
+       test caused, and no RELOCK comes before a LOCK_LOSS. STATUS.LOCK_STATE
+       reads searching once the traffic has drained
    * - counters
      - FRAME_OUT equals the frames delivered plus the frames cut, HDR_OK
        is at least the frames delivered, and DETECT equals the detections
@@ -347,6 +400,140 @@ long run.
        is off, because headers at 0 dB carry channel errors
      - at least 99% of the frames acquired, a frame counting as acquired
        when a good or failed header event is logged for it
+
+Loss of lock and acquisition tests
+----------------------------------
+
+These runs are listed in ``dv/top/tests_lock.list`` and
+``dv/top/tests_acq.list``. The lock runs enable ``irq`` for LOCK_LOSS alone
+and take each rise as the loss-of-lock flag, clearing it at once. The delay
+to the flag is counted in symbol periods of 8 (N + G) clocks from the clock
+in which the radio makes the first sample of the disturbance. The frames to
+a correct header are counted from the dropout's start over the frames whose
+signaling symbol ends after it, up to and including the first one that is
+delivered or closed with a correct header. A frame that was hit in its
+preamble or signaling symbol therefore counts as one.
+
+A symbol is spoilt by a dropout when its FFT window, u(s) - G/8 to
+u(s) + N - G/8 widened by 8 samples on each side, meets the dropout. After a
+slip every later symbol of the frame is spoilt, because its window no longer
+lies where the receiver places it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - passes when
+   * - dropout
+     - frames A (L = 4), F (L = 16 at N = 256, 10 at 1024), B (L = 4) and C
+       (L = 3), QPSK, back to back. A 200-sample dropout starts in F: in the
+       preamble, in the signaling symbol, in a guard interval (wholly inside
+       it when G is longer than the dropout) or in a data symbol. The signal
+       is lost with the noise still arriving (``signal``) or the samples
+       never reach the input (``slip``). The runs are dropout_N_FORM_PLACE
+       with ``_one_ant`` for one antenna and ``_stall`` for the absorbed
+       stall
+     - loss of lock is flagged within 4 symbol periods and never before the
+       dropout, a correct header is delivered within 2 frames, every frame
+       that the dropout does not reach in its preamble or signaling symbol
+       is delivered whole with every unspoilt symbol judged and none erased
+       (F too in the signal form, where it ends by its count), F after a
+       slip ends by its count or with the lost-lock closing beat, and the
+       counters, events and lock state are right
+   * - slip_long_holdover
+     - N = 256, guard 1/16. Frames A (L = 3), F (L = 24), B (L = 3) and C
+       (L = 2) back to back, and a slip of 2 (N + G) + 50 samples starting
+       in F's data symbol 4, so that B's preamble arrives while F's count
+       still runs
+     - loss of lock within 4 periods, F closed by the lost-lock closing
+       beat at the first symbol whose window ends after B's detection (the
+       range allows for the coarse position), the symbols before the slip
+       delivered and judged, A, B and C delivered whole
+   * - holdover_false_alarm
+     - N = 256. F announces L = 30 and sends 6 data symbols, then 4 symbol
+       periods of silence, a preamble whose second useful half is negated,
+       N/2 + 600 samples of silence and frames B and C
+     - loss of lock within 4 periods of the silence, the negated preamble
+       drawing a false alarm or a failed header, F closed by the lost-lock
+       closing beat, symbols 1 to 6 of F judged and not erased, A, B and C
+       delivered whole
+   * - bad_symbol_single, bad_symbol_pair
+     - N = 1024, guard 1/16, 16QAM. F (L = 24) and B (L = 3). Data symbol 10
+       (pilot phase 2), or symbols 10 and 11, carry noise alone at the
+       signal's power on every antenna, so the input power stays level
+     - the bad symbols and no others are erased, the three symbols on each
+       side of them are judged with the 16QAM bit error limit, one bad
+       symbol loses no lock, two flag it within 4 periods and log one RELOCK
+       when the good symbols come back, no overrun, F and B delivered whole
+   * - phase_jump_90, phase_jump_180
+     - N = 256, QPSK. F (L = 16) and B (L = 3). Every antenna turned by 90
+       or 180 degrees from the start of data symbol s, drawn from 5 to 12
+     - loss of lock within 4 periods of the jump, symbol s erased, symbols
+       1 to s - 4 judged and none before s erased, F and B delivered whole.
+       Symbols s - 3 to s - 1 are not judged, because their time
+       interpolation reaches pilots after the jump, and symbols from s on
+       may be erased
+   * - hdr_fail_run
+     - N = 256. A good frame, three frames whose headers carry 9 bit errors
+       (600 samples apart), then two good frames
+     - three HDR_FAIL events, loss of lock within 4 periods of the first
+       failed signaling symbol's end, no beat of a failed frame, the good
+       frames delivered whole
+   * - dp_reset_holdover, dp_reset_midsymbol
+     - N = 256. F (L = 16) between good frames. The output is held once a
+       beat of F is presented, then a datapath reset is written and the hold
+       released after 200 clocks. In dp_reset_holdover the hold starts at
+       carrier index 100 of symbol 8 after a 200-sample slip in symbol 4 has
+       been flagged, in dp_reset_midsymbol at carrier index 40 of symbol 3
+       while locked
+     - F ends with the beats sent before the reset and the closing beat at
+       the next carrier with the flush status, the frames before and after
+       it delivered whole, counters and lock state right
+   * - sco
+     - a sampling-clock offset of +50 or -50 ppm over the whole run, N = 256
+       and 1024, guard 1/16, 16QAM, a frame of L = 255 and a frame of L = 3.
+       The runs are sco_N_p50 and sco_N_m50
+     - both frames delivered whole with no erasure, no loss of lock, bit
+       errors within the limits (printed per quarter of the long frame).
+       ``make lock-mer`` measures the MER against the same run without the
+       offset
+   * - xcorr_reach
+     - three frames (16QAM, L = 3), each after 1,500 samples of silence, with
+       the preamble reshaped so that the detector's coarse position lands
+       at ``+coarse_error`` samples from its unbiased place. The reshaping
+       follows the Preamble detector section: silence ahead of the preamble
+       makes the position N (t - t^2) / 4 early for a threshold t, and
+       every sample added to or taken from the front of the periodic part
+       moves it half a sample. The runs are xcorr_reach_N_gG_early and
+       xcorr_reach_N_gG_late at the extremes of the coarse error that the
+       cross-correlation must cover
+     - the frames delivered whole with bit errors within the limits, no
+       false alarm, counters right
+   * - acq_random
+     - four frames (three at N = 1024) of random constellation and L from 1
+       to 4 after random gaps, with a CFO drawn within 15.75 spacings, an
+       echo within half the guard at -7 to -3 dB and a coarse timing error
+       drawn per frame within the cross-correlation's reach and what the
+       reshaping can place
+     - every frame delivered whole, bit errors within the limits, DETECT
+       equal to the detections taken, no FALSE_ALARM and no HDR_FAIL, and
+       HDR_OK equal to the frames sent
+
+``make dropout`` runs the dropout test with random placement on six seeds
+(``RUNS=n`` changes it) for every combination of N = 256 and 1024 (guard
+1/16), both forms, one and two antennas, and with and without the absorbed
+stall, and prints the worst delay to the flag and the worst frames to a
+correct header of each combination and overall. It fails when a run fails,
+when a run gives no figure, or when a worst figure is past its limit.
+
+``make lock-mer`` runs the sco and bad_symbol tests with the equalizer probe
+of ``make mer``. It runs each sco test again on its seed without the offset
+and fails when the long frame's MER falls more than 1.0 dB below that run's.
+For the bad-symbol runs it compares the MER of the three symbols on each
+side of the bad ones with that of the frame's other symbols, with the same
+margin. The output carries soft bits only, which saturate at the SNRs
+where a 1 dB loss shows, so the MER is not measured in ``make test``.
 
 Results
 -------
