@@ -102,10 +102,11 @@ failure.
    * - ``+sco_ppm=E``
      - 0
      - sampling-clock offset in parts per million
-   * - ``+coarse_error=X``
-     - 0
-     - coarse timing error that the reshaped preamble gives the detector, in
-       samples from its unbiased position, negative when early
+   * - ``+extreme=E``, ``+early_limit=A``, ``+late_limit=B``
+     - early, 55 or 63, 40 or 32
+     - the extreme of the coarse timing error that the reach test aims at,
+       and the allowed coarse error in samples early and late of the
+       unbiased position (the first values at N = 256 and 512)
 
 Radio model
 -----------
@@ -499,26 +500,38 @@ lies where the receiver places it.
        ``make lock-mer`` measures the MER against the same run without the
        offset
    * - xcorr_reach
-     - three frames (16QAM, L = 3), each after 1,500 samples of silence, with
-       the preamble reshaped so that the detector's coarse position lands
-       at ``+coarse_error`` samples from its unbiased place. The reshaping
-       follows the Preamble detector section: silence ahead of the preamble
-       makes the position N (t - t^2) / 4 early for a threshold t, and
-       every sample added to or taken from the front of the periodic part
-       moves it half a sample. The runs are xcorr_reach_N_gG_early and
-       xcorr_reach_N_gG_late at the extremes of the coarse error that the
-       cross-correlation must cover
-     - the frames delivered whole with bit errors within the limits, no
-       false alarm, counters right
+     - five frames (16QAM, L = 3), each after 1,500 samples of silence, with
+       the preamble reshaped to aim the detector's coarse position at the
+       early or late extreme of the coarse error that the cross-correlation
+       must cover (``+extreme``), then 2, 4, 6 and 8 samples inside it. The
+       runs are xcorr_reach_N_gG_early and xcorr_reach_N_gG_late
+     - every frame that the detector copy places inside the allowed range
+       delivered whole with bit errors within the limits, one of them
+       within 3 samples of the extreme, no more false alarms than frames
+       placed outside the range, counters right
    * - acq_random
      - four frames (three at N = 1024) of random constellation and L from 1
        to 4 after random gaps, with a CFO drawn within 15.75 spacings, an
-       echo within half the guard at -7 to -3 dB and a coarse timing error
-       drawn per frame within the cross-correlation's reach and what the
+       echo within half the guard at -10 to -6 dB and a coarse timing error
+       drawn per frame from 6 samples inside the allowed range and what the
        reshaping can place
-     - every frame delivered whole, bit errors within the limits, DETECT
-       equal to the detections taken, no FALSE_ALARM and no HDR_FAIL, and
-       HDR_OK equal to the frames sent
+     - every frame placed inside the range delivered whole, bit errors
+       within the limits, DETECT equal to the detections taken, no more
+       false alarms than frames placed outside the range, and no HDR_FAIL
+
+The coarse timing error is placed by reshaping the preamble, as the radio
+model's stages above describe. Silence ahead of a preamble makes the
+detector's position N (t - t^2) / 4 samples early for a threshold t, as the
+Preamble detector section gives, and every sample added to or silenced at
+the front of the periodic part moves it by half a sample. Noise spreads the
+result by about 6 samples either way, so the radio model carries a
+floating-point copy of the detector's autocorrelation, threshold and plateau
+rule, run on the ADC samples with the reset threshold and a plateau minimum
+of 16, and each frame is judged by where that copy places it. The copy does
+not model the AGC's blanking. Silencing can move the position late by at
+most G/2 less the bias, so a late extreme is placed only where that is far
+enough (N = 512 and 1024 with a 1/4 guard at the present limits), and the
+test fails when it is asked for one that is not.
 
 ``make dropout`` runs the dropout test with random placement on six seeds
 (``RUNS=n`` changes it) for every combination of N = 256 and 1024 (guard

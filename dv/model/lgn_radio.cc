@@ -68,6 +68,24 @@ struct PhaseJump {
   double radians;
 };
 
+// Floating-point copy of the preamble detector's autocorrelation and plateau
+// rule, run on the ADC samples, so that tests know where the coarse position
+// of each preamble lands without looking into the receiver.
+struct CoarseModel {
+  bool on = false;
+  int half = 128;
+  int size = 256;
+  double threshold = 0.2;
+  int plateau_min = 16;
+  std::vector<std::vector<cplx>> ring;
+  cplx p = 0.0;
+  double r1 = 0.0;
+  double r2 = 0.0;
+  int64_t run_first = -1;
+  int64_t run_length = 0;
+  std::vector<int64_t> positions;
+};
+
 struct GainChange {
   int64_t start;
   double to_db;
@@ -111,6 +129,7 @@ struct Radio {
   double tau = 0.0;
   int64_t offset_from = 0;
 
+  CoarseModel coarse;
   std::vector<PhaseJump> jumps;
   std::vector<Dropout> slips;
   bool last_lost = false;
@@ -503,6 +522,33 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
   *im0 = out[0][1];
   *re1 = out[1][0];
   *im1 = out[1][1];
+  if (r.coarse.on) {
+    CoarseModel &c = r.coarse;
+    const int depth = 2 * c.size;
+    for (int ant = 0; ant < r.num_ant; ant++) {
+      const cplx now_sample(out[ant][0], out[ant][1]);
+      c.ring[ant][n % depth] = now_sample;
+      const cplx half_back = n >= c.half ? c.ring[ant][(n - c.half) % depth] : cplx(0.0, 0.0);
+      const cplx older = n >= c.size ? c.ring[ant][(n - c.size) % depth] : cplx(0.0, 0.0);
+      c.p += now_sample * std::conj(half_back) - half_back * std::conj(older);
+      c.r1 += std::norm(now_sample) - std::norm(half_back);
+      c.r2 += std::norm(half_back) - std::norm(older);
+    }
+    const bool above = n >= c.size - 1 && c.r1 > 0.0 && c.r2 > 0.0 &&
+                       std::norm(c.p) >= c.threshold * c.threshold * c.r1 * c.r2;
+    if (above) {
+      if (c.run_length == 0) c.run_first = n;
+      c.run_length++;
+    } else if (c.run_length > 0) {
+      if (c.run_length >= c.plateau_min) {
+        const int64_t limited = std::min<int64_t>(c.run_length, 5 * c.size / 4);
+        c.positions.push_back(c.run_first + (c.run_length - limited) + ((limited - 1) >> 1) -
+                              (c.size - 1) + c.size / 64);
+      }
+      c.run_length = 0;
+    }
+  }
+
   r.last_lost = false;
   for (const Dropout &d : r.slips)
     if (n >= d.start && n < d.start + d.length) r.last_lost = true;
@@ -537,6 +583,32 @@ void lgn_model_slip(long long start, long long length) {
 }
 
 int lgn_model_pair_lost() { return state().last_lost ? 1 : 0; }
+
+// starts the detector copy at size 2^log2n, threshold/256 and the shortest run
+void lgn_model_coarse_start(int log2n, int threshold, int plateau_min) {
+  CoarseModel &c = state().coarse;
+  c.on = true;
+  c.size = 1 << log2n;
+  c.half = c.size / 2;
+  c.threshold = threshold / 256.0;
+  c.plateau_min = std::max(plateau_min, 1);
+  c.ring.assign(MAX_ANT, std::vector<cplx>(2 * c.size, cplx(0.0, 0.0)));
+  c.p = 0.0;
+  c.r1 = 0.0;
+  c.r2 = 0.0;
+  c.run_length = 0;
+  c.positions.clear();
+}
+
+// the detector copy's coarse position nearest to `near`, or -1 when none lies within `span`
+long long lgn_model_coarse_position(long long near, long long span) {
+  long long best = -1;
+  for (int64_t position : state().coarse.positions)
+    if (std::llabs(position - near) <= span &&
+        (best < 0 || std::llabs(position - near) < std::llabs(best - near)))
+      best = position;
+  return best;
+}
 
 // Reshapes the next frame's preamble: a positive count sends that many more
 // samples of its periodic part ahead of the cyclic prefix, a negative count

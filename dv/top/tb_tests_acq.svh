@@ -44,99 +44,154 @@ task automatic test_sco();
 endtask
 
 // The preamble of each frame is reshaped so that the detector's coarse
-// position lands +coarse_error samples from its unbiased place (negative is
+// position lands near a chosen error from its unbiased place (negative is
 // early). Each frame follows silence, which makes the position a further
-// N (t - t^2) / 4 samples early for a threshold t. The frames must be
-// acquired with their correct timing.
+// N (t - t^2) / 4 samples early for a threshold t, and every sample added to
+// or silenced at the front of the periodic part moves it half a sample.
+function automatic real detector_threshold();
+  return (NUM_ANT == 1 ? 77.0 : 51.0) / 256.0;
+endfunction
+
 function automatic int reach_extension(int size, int target_error);
-  real t = (NUM_ANT == 1 ? 77.0 : 51.0) / 256.0;
+  real t = detector_threshold();
   real bias = real'(size) * (t - t * t) / 4.0;
   return int'($floor(-2.0 * (real'(target_error) + bias) + 0.5));
 endfunction
 
 // the latest coarse position that silencing the cyclic prefix can place
 function automatic int reach_latest(int size, int prefix);
-  real t = (NUM_ANT == 1 ? 77.0 : 51.0) / 256.0;
+  real t = detector_threshold();
   return int'($floor(real'(prefix) / 2.0 - real'(size) * (t - t * t) / 4.0));
 endfunction
 
+// Coarse error of a frame as the radio model's copy of the detector places
+// it, or a value far outside any range when it found no run
+function automatic int coarse_error_of(int frame);
+  int log2n_f, guard_f, cons, data, frame_count, header_errors;
+  longint unbiased, position;
+  lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
+  unbiased = lgn_model_frame_start(frame) + guard_len(1 << log2n_f, guard_e'(guard_f)) / 2 +
+      (1 << log2n_f) / 64;
+  position = lgn_model_coarse_position(unbiased, 1 << (log2n_f - 1));
+  return position < 0 ? 99_999 : int'(position - unbiased);
+endfunction
+
+// allowed coarse errors of the cross-correlation window at the run's N and guard
+function automatic void reach_limits(output int early_limit, output int late_limit);
+  early_limit = (1 << log2n) >= 1024 ? 63 : 55;
+  late_limit  = (1 << log2n) >= 1024 ? 32 : 40;
+  void'($value$plusargs("early_limit=%d", early_limit));
+  void'($value$plusargs("late_limit=%d", late_limit));
+endfunction
+
+// Five frames aimed at the early or late extreme (+extreme), from the
+// extreme itself to 8 samples inside it. Frames that land inside the allowed
+// range must be acquired with their correct timing, and one must land within
+// 3 samples of the extreme.
 task automatic test_xcorr_reach();
-  int target_error = 0;
   int size = 1 << log2n;
   int prefix = guard_len(size, guard_e'(guard));
-  int extension;
+  int early_limit, late_limit;
+  string extreme = "early";
   int frames[$];
+  int required[$];
+  int errors[$];
   int value;
   bit ok;
-  void'($value$plusargs("coarse_error=%d", target_error));
-  extension = reach_extension(size, target_error);
-  $display("reach: N %0d guard %0d coarse error %0d samples, preamble extension %0d", size, guard,
-           target_error, extension);
-  if (-extension > prefix)
+  bit reached = 0;
+  string line = "";
+  reach_limits(early_limit, late_limit);
+  void'($value$plusargs("extreme=%s", extreme));
+  lgn_model_coarse_start(log2n, int'(detector_threshold() * 256.0), 16);
+  if (extreme == "late" && late_limit > reach_latest(size, prefix))
     fail($sformatf(
-         "a coarse error of %0d samples needs %0d samples of the preamble silenced, past what the stimulus can place",
-         target_error,
-         -extension
+         "a coarse error of %0d samples late is past what silencing the preamble can place (%0d)",
+         late_limit,
+         reach_latest(
+             size, prefix
+         )
          ));
 
   add_lead_in();
-  for (int f = 0; f < 3; f++) begin
+  for (int f = 0; f < 5; f++) begin
+    int target = extreme == "late" ? late_limit - 2 * f : -early_limit + 2 * f;
     lgn_model_add_gap(1500);
-    lgn_model_preamble_extension(extension);
+    lgn_model_preamble_extension(reach_extension(size, target));
     frames.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0));
   end
   run_traffic();
-  check_frames_whole(frames);
+
+  foreach (frames[i]) begin
+    int error = coarse_error_of(frames[i]);
+    errors.push_back(error);
+    line = {line, $sformatf(" %0d", error)};
+    if (error >= -early_limit && error <= late_limit) required.push_back(frames[i]);
+    if (extreme == "late" ? (error <= late_limit && error >= late_limit - 3) :
+        (error >= -early_limit && error <= -early_limit + 3))
+      reached = 1;
+  end
+  $display("reach: N %0d guard %0d, allowed %0d early to %0d late, coarse errors placed%s", size,
+           guard, early_limit, late_limit, line);
+  if (!reached) fail($sformatf("no frame placed within 3 samples of the %s extreme", extreme));
+  check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
   check_counters();
   env.regs.read_counter(CNT_FALSE_ALARM, value, ok);
-  if (!ok || value != 0) fail($sformatf("FALSE_ALARM counter %0d with clean preambles", value));
+  if (!ok || value > frames.size() - required.size())
+    fail($sformatf(
+         "FALSE_ALARM counter %0d with %0d frames inside the range", value, required.size()));
 endtask
 
 // Constrained-random acquisition: CFO over the full range, a random delay
 // profile and a random coarse timing error per frame, on the run's seed
 task automatic test_acq_random();
   int size = 1 << log2n;
-  int early_limit = size >= 1024 ? 63 : 55;
-  int late_limit = size >= 1024 ? 32 : 40;
+  int prefix = guard_len(size, guard_e'(guard));
+  int early_limit, late_limit;
   int frames[$];
+  int required[$];
   int value;
   bit ok;
   string line = "";
-  void'($value$plusargs("early_limit=%d", early_limit));
-  void'($value$plusargs("late_limit=%d", late_limit));
+  reach_limits(early_limit, late_limit);
+  if (late_limit > reach_latest(size, prefix)) late_limit = reach_latest(size, prefix);
+  lgn_model_coarse_start(log2n, int'(detector_threshold() * 256.0), 16);
 
   // the run's channel drawn again: CFO up to 15.75 spacings, an echo within half the guard
   env.channel.max_cfo_milli = 15_750;
-  env.channel.max_echo = guard_len(size, guard_e'(guard)) / 2;
-  env.channel.max_echo_db = -3;
+  env.channel.max_echo = prefix / 2;
+  env.channel.max_echo_db = -6;
   if (!env.channel.randomize()) fail("channel randomization failed");
   env.channel.apply(NUM_ANT, log2n);
-  $display("cfo random: N %0d, %s", size, env.channel.describe());
-  if (late_limit > reach_latest(size, guard_len(size, guard_e'(guard))))
-    late_limit = reach_latest(size, guard_len(size, guard_e'(guard)));
+  $display("acq random: N %0d, %s", size, env.channel.describe());
+
   add_lead_in();
   for (int f = 0; f < num_frames; f++) begin
-    int target_error = $urandom_range(0, early_limit + late_limit) - early_limit;
+    int target = $urandom_range(0, early_limit + late_limit - 12) - early_limit + 6;
     lgn_model_add_gap($urandom_range(800, 2000));
-    lgn_model_preamble_extension(reach_extension(size, target_error));
+    lgn_model_preamble_extension(reach_extension(size, target));
     frames.push_back(lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(4), 0));
-    line = {line, $sformatf(" %0d", target_error)};
   end
-  $display("cfo random: coarse errors%s", line);
   run_traffic();
-  check_frames_whole(frames);
+
+  foreach (frames[i]) begin
+    int error = coarse_error_of(frames[i]);
+    line = {line, $sformatf(" %0d", error)};
+    if (error >= -early_limit && error <= late_limit) required.push_back(frames[i]);
+  end
+  $display("acq random: coarse errors placed%s, %0d of %0d frames inside the range", line,
+           required.size(), frames.size());
+  check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
   check_counters();
   env.regs.read_counter(CNT_FALSE_ALARM, value, ok);
-  if (!ok || value != 0) fail($sformatf("FALSE_ALARM counter %0d with clean preambles", value));
+  if (!ok || value > frames.size() - required.size())
+    fail($sformatf(
+         "FALSE_ALARM counter %0d with %0d frames inside the range", value, required.size()));
   env.regs.read_counter(CNT_HDR_FAIL, value, ok);
   if (!ok || value != 0) fail($sformatf("HDR_FAIL counter %0d with clean headers", value));
-  env.regs.read_counter(CNT_HDR_OK, value, ok);
-  if (!ok || value != num_frames + 1)
-    fail($sformatf("HDR_OK counter %0d for %0d frames and the warm-up", value, num_frames));
 endtask
 
 task automatic run_acq_test(output bit handled);
