@@ -18,7 +18,7 @@ include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer mer-ci random combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer mer-ci dropout lock-mer random combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -60,6 +60,15 @@ mer: tools-check
 # the same targets on the short runs of fixed seeds that CI runs
 mer-ci: tools-check
 	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer-ci --only mer_sweep_ci_,mer_gain_ci_
+
+# worst loss-of-lock delay and reacquisition over random dropout placements
+dropout: tools-check
+	python3 scripts/dropout_sweep.py --sim "$(SIM)" --build $(BUILD)/dropout $(if $(RUNS),--runs $(RUNS))
+
+# MER of the sampling-clock runs against the same runs without the offset,
+# and of the neighbours of bad symbols
+lock-mer: tools-check
+	python3 scripts/lock_mer.py --sim "$(SIM)" --build $(BUILD)/lock_mer $(if $(ONLY),--only $(ONLY))
 
 # the constrained-random test on more seeds (SEEDS from FIRST_SEED, LONG=1 for long frames)
 SEEDS      ?= 40
