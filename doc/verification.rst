@@ -713,8 +713,13 @@ and the paths, the frames and the impairments are filled in
      - 1 to 3 paths per antenna, the first at 0 dB and delay 0, the others
        at -3 to -12 dB and delays up to three quarters of the guard
    * - Doppler
-     - largest shift 0 to 1,600 Hz, and each path's shift drawn within
-       plus and minus that, so that the paths beat
+     - largest Doppler 0 to 1,600 Hz, in half the runs as Jakes fading of
+       every path, in the others as a shift per path drawn within plus and
+       minus that, so that the paths beat
+   * - sampling clock
+     - offset of -50 to +50 ppm over the whole run, none in half the runs.
+       The specification gives no range, and this is the range of the lock
+       tests
    * - CFO
      - -16 to +16 carrier spacings, the integer search range of the
        Waveform section
@@ -723,20 +728,22 @@ and the paths, the frames and the impairments are filled in
    * - gain steps
      - 0 to 2 steps of 6 to 20 dB of the received signal, alternating in
        sign on each antenna
-   * - dropouts
-     - 0 to 2 spans of 50 to 400 samples with no signal on one antenna
+   * - dropouts and slips
+     - 0 to 2 spans of 50 to 400 samples with no signal on one antenna, and
+       0 or 1 span of 50 to 400 samples that never reach the input
    * - output backpressure
      - ready duty 50 to 100%, and either no stall, random stalls of 50
        clocks up to one symbol period at least ten periods apart, or one
        stall of a symbol period from the last two beats of a drawn frame,
        while the next frame's preamble arrives
 
-Steps and dropouts land in a frame's data symbols at a drawn place. Sampling
-clock offset and slips are not drawn yet, and the Doppler is a set of shifts
-per path, not Jakes fading. Every delivered frame must follow every rule of
-the Checks section. Frames hit by a step or a dropout, and the frame after
-each, need not be delivered, and may carry erasures where a dropout was
-drawn. Every other frame must be delivered. The header check of such runs
+Steps, dropouts and slips land in a frame's data symbols at a drawn place.
+Every delivered frame must follow every rule of the Checks section. Frames
+hit by a step, a dropout or a slip, and the frame after each, need not be
+delivered. Erasures are allowed in runs with a dropout or a slip, and a
+closing beat in runs with a slip. Every other frame must be delivered. The
+gain freeze is not checked in runs with a slip, because the receiver's
+symbol timing then trails the transmitter's record by the slip. The header check of such runs
 accepts more corrected bits than were flipped, because the channel can flip
 header bits.
 
@@ -799,14 +806,15 @@ Cover points
      - ``c_closing_beat``
    * - a gain update on each antenna
      - ``c_gain_update``
-   * - each size, guard, iteration count, path count, Doppler band, CFO
-       band, SNR band, step and dropout count, ready duty band, stall kind
-       and spacing of a random run, and size crossed with guard and with
-       iterations, Doppler crossed with paths
-     - ``cg_run`` of ``scenario_coverage``, once per random run
+   * - each size, guard, iteration count, path count, Doppler band,
+       fading or shifts, clock offset sign, CFO band, SNR band, step,
+       dropout and slip count, ready duty band, stall kind and spacing of a
+       random run, and size crossed with guard and with iterations, Doppler
+       crossed with paths and with fading
+     - ``cg_random_run`` of ``tb_top``, once per random run
    * - each constellation crossed with each length band (1, 2 to 8, 9 to
        32, 33 to 255), and frames with and without impairment
-     - ``cg_frame`` of ``scenario_coverage``, once per frame of a random run
+     - ``cg_random_frame`` of ``tb_top``, once per frame of a random run
 
 Status of the reference models
 ------------------------------

@@ -22,7 +22,8 @@ package lgn_tb_random_pkg;
 
   typedef enum int {
     IMPAIR_STEP,
-    IMPAIR_DROPOUT
+    IMPAIR_DROPOUT,
+    IMPAIR_SLIP
   } impairment_e;
 
   typedef struct {
@@ -59,11 +60,14 @@ package lgn_tb_random_pkg;
     rand bit back_to_back;
     rand int num_paths;
     rand int doppler_hz;
+    rand bit fading;
+    rand int clock_ppm;
     rand int cfo_milli;
     rand int snr_db;
     rand int level_db;
     rand int num_steps;
     rand int num_dropouts;
+    rand int num_slips;
     rand int ready_duty;
     rand stall_mode_e stall_mode;
     rand int stall_frame;
@@ -107,6 +111,16 @@ package lgn_tb_random_pkg;
         [1 : 400] := 1,
         [401 : 1600] := 1
       };
+      fading dist {
+        1 := 1,
+        0 := 1
+      };
+      clock_ppm inside {[-50 : 50]};
+      clock_ppm dist {
+        0 := 2,
+        [-50 : -1] := 1,
+        [1 : 50] := 1
+      };
       cfo_milli inside {[-16000 : 16000]};
       cfo_milli dist {
         [-500 : 500] := 2,
@@ -124,7 +138,8 @@ package lgn_tb_random_pkg;
     constraint c_impairments {
       num_steps inside {[0 : 2]};
       num_dropouts inside {[0 : 2]};
-      num_steps + num_dropouts <= MAX_IMPAIRMENTS;
+      num_slips inside {[0 : 1]};
+      num_steps + num_dropouts + num_slips <= MAX_IMPAIRMENTS;
       num_steps dist {
         0 := 2,
         [1 : 2] := 1
@@ -132,6 +147,10 @@ package lgn_tb_random_pkg;
       num_dropouts dist {
         0 := 3,
         [1 : 2] := 1
+      };
+      num_slips dist {
+        0 := 3,
+        1 := 1
       };
     }
 
@@ -146,8 +165,9 @@ package lgn_tb_random_pkg;
       int prefix = int'(guard_len(size, guard_e'(guard)));
       int reach = prefix * 3 / 4;
 
-      // paths within the guard, the first the strongest, with Doppler shifts
-      // spread over plus and minus the drawn maximum so that the paths beat
+      // Paths within the guard, the first the strongest. Without fading each
+      // path has a Doppler shift within plus and minus the drawn maximum, so
+      // that the paths beat.
       for (int ant = 0; ant < MAX_ANT; ant++) begin
         for (int p = 0; p < MAX_PATHS; p++) begin
           paths[ant][p].delay = p == 0 ? 0 : $urandom_range(1, reach);
@@ -164,9 +184,10 @@ package lgn_tb_random_pkg;
       end
 
       num_impairments = 0;
-      for (int i = 0; i < num_steps + num_dropouts; i++) begin
+      for (int i = 0; i < num_steps + num_dropouts + num_slips; i++) begin
         impairment_t impairment;
-        impairment.kind = i < num_steps ? IMPAIR_STEP : IMPAIR_DROPOUT;
+        impairment.kind = i < num_steps ? IMPAIR_STEP :
+            i < num_steps + num_dropouts ? IMPAIR_DROPOUT : IMPAIR_SLIP;
         impairment.ant = $urandom_range(0, num_ant - 1);
         impairment.frame = $urandom_range(0, num_frames - 1);
         impairment.offset_per_mille = $urandom_range(0, 999);
@@ -200,9 +221,11 @@ package lgn_tb_random_pkg;
       text = {
         text,
         $sformatf(
-            "; paths %0d doppler %0d Hz cfo %0d/1000 snr %0d dB level %0d dBFS",
+            "; paths %0d doppler %0d Hz fading %0d clock %0d ppm cfo %0d/1000 snr %0d dB level %0d dBFS",
             num_paths,
             doppler_hz,
+            fading,
+            clock_ppm,
             cfo_milli,
             snr_db,
             level_db
@@ -211,82 +234,16 @@ package lgn_tb_random_pkg;
       text = {
         text,
         $sformatf(
-            "; steps %0d dropouts %0d; ready duty %0d stalls %s at frame %0d",
+            "; steps %0d dropouts %0d slips %0d; ready duty %0d stalls %s at frame %0d",
             num_steps,
             num_dropouts,
+            num_slips,
             ready_duty,
             stall_mode.name(),
             stall_frame
         )
       };
       return text;
-    endfunction
-  endclass
-
-  // draws of the random regression, sampled once per run and once per frame
-  class scenario_coverage;
-    random_scenario scenario;
-    int constellation;
-    int num_data;
-    bit impaired;
-
-    covergroup cg_run;
-      cp_size: coverpoint scenario.log2n {bins n256 = {8}; bins n512 = {9}; bins n1024 = {10};}
-      cp_guard: coverpoint scenario.guard {bins g4 = {0}; bins g8 = {1}; bins g16 = {2};}
-      cp_iterations: coverpoint scenario.iterations {bins none = {0}; bins some[] = {[1 : 3]};}
-      cp_paths: coverpoint scenario.num_paths {bins count[] = {[1 : MAX_PATHS]};}
-      cp_doppler: coverpoint scenario.doppler_hz {
-        bins none = {0}; bins slow = {[1 : 400]}; bins fast = {[401 : 1200]};
-        bins fastest = {[1201 : 1600]};
-      }
-      cp_cfo: coverpoint scenario.cfo_milli {
-        bins below_minus_8 = {[-16000 : -8001]}; bins minus_8_to_2 = {[-8000 : -2001]};
-        bins minus_2_to_half = {[-2000 : -501]}; bins within_half = {[-500 : 500]};
-        bins half_to_2 = {[501 : 2000]}; bins plus_2_to_8 = {[2001 : 8000]};
-        bins above_8 = {[8001 : 16000]};
-      }
-      cp_snr: coverpoint scenario.snr_db {
-        bins low = {[10 : 17]}; bins middle = {[18 : 24]}; bins high = {[25 : 30]};
-      }
-      cp_steps: coverpoint scenario.num_steps {bins count[] = {[0 : 2]};}
-      cp_dropouts: coverpoint scenario.num_dropouts {bins count[] = {[0 : 2]};}
-      cp_duty: coverpoint scenario.ready_duty {
-        bins half = {[50 : 69]}; bins most = {[70 : 99]}; bins full = {100};
-      }
-      cp_stall: coverpoint scenario.stall_mode;
-      cp_spacing: coverpoint scenario.back_to_back;
-      x_size_guard: cross cp_size, cp_guard;
-      x_size_iterations: cross cp_size, cp_iterations;
-      x_doppler_paths: cross cp_doppler, cp_paths;
-    endgroup
-
-    covergroup cg_frame;
-      cp_constellation: coverpoint constellation {
-        bins qpsk = {0}; bins qam16 = {1}; bins qam64 = {2};
-      }
-      cp_length: coverpoint num_data {
-        bins one = {1}; bins up_to_8 = {[2 : 8]}; bins up_to_32 = {[9 : 32]};
-        bins over_32 = {[33 : 255]};
-      }
-      cp_impaired: coverpoint impaired;
-      x_constellation_length: cross cp_constellation, cp_length;
-    endgroup
-
-    function new(random_scenario scenario);
-      this.scenario = scenario;
-      cg_run = new();
-      cg_frame = new();
-    endfunction
-
-    function void sample_run();
-      cg_run.sample();
-    endfunction
-
-    function void sample_frame(int constellation, int num_data, bit impaired);
-      this.constellation = constellation;
-      this.num_data = num_data;
-      this.impaired = impaired;
-      cg_frame.sample();
     endfunction
   endclass
 

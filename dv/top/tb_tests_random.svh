@@ -1,25 +1,79 @@
 // constrained-random and corner runs, included in tb_top
 
+// Draws of the random runs, sampled once per run and once per frame. They
+// sit in the module, because the coverage simulator does not count the bins
+// of a covergroup inside a class.
+lgn_tb_random_pkg::random_scenario drawn = new();
+int drawn_constellation;
+int drawn_num_data;
+bit drawn_impaired;
+
+covergroup cg_random_run;
+  cp_size: coverpoint drawn.log2n {bins n256 = {8}; bins n512 = {9}; bins n1024 = {10};}
+  cp_guard: coverpoint drawn.guard {bins g4 = {0}; bins g8 = {1}; bins g16 = {2};}
+  cp_iterations: coverpoint drawn.iterations {bins none = {0}; bins some[] = {[1 : 3]};}
+  cp_paths: coverpoint drawn.num_paths {bins count[] = {[1 : 3]};}
+  cp_doppler: coverpoint drawn.doppler_hz {
+    bins none = {0}; bins slow = {[1 : 400]}; bins fast = {[401 : 1200]};
+    bins fastest = {[1201 : 1600]};
+  }
+  cp_fading: coverpoint drawn.fading;
+  cp_clock: coverpoint drawn.clock_ppm {
+    bins slow = {[-50 : -1]}; bins none = {0}; bins fast = {[1 : 50]};
+  }
+  cp_cfo: coverpoint drawn.cfo_milli {
+    bins below_minus_8 = {[-16000 : -8001]}; bins minus_8_to_2 = {[-8000 : -2001]};
+    bins minus_2_to_half = {[-2000 : -501]}; bins within_half = {[-500 : 500]};
+    bins half_to_2 = {[501 : 2000]}; bins plus_2_to_8 = {[2001 : 8000]};
+    bins above_8 = {[8001 : 16000]};
+  }
+  cp_snr: coverpoint drawn.snr_db {bins low = {[10 : 17]}; bins middle = {[18 : 24]}; bins high = {[25 : 30]};}
+  cp_steps: coverpoint drawn.num_steps {bins count[] = {[0 : 2]};}
+  cp_dropouts: coverpoint drawn.num_dropouts {bins count[] = {[0 : 2]};}
+  cp_slips: coverpoint drawn.num_slips {bins count[] = {[0 : 1]};}
+  cp_duty: coverpoint drawn.ready_duty {bins half = {[50 : 69]}; bins most = {[70 : 99]}; bins full = {100};}
+  cp_stall: coverpoint drawn.stall_mode {
+    bins none = {lgn_tb_random_pkg::STALL_NONE}; bins random = {lgn_tb_random_pkg::STALL_RANDOM};
+    bins boundary = {lgn_tb_random_pkg::STALL_BOUNDARY};
+  }
+  cp_spacing: coverpoint drawn.back_to_back;
+  x_size_guard: cross cp_size, cp_guard;
+  x_size_iterations: cross cp_size, cp_iterations;
+  x_doppler_paths: cross cp_doppler, cp_paths;
+  x_doppler_fading: cross cp_doppler, cp_fading;
+endgroup
+
+covergroup cg_random_frame;
+  cp_constellation: coverpoint drawn_constellation {bins qpsk = {0}; bins qam16 = {1}; bins qam64 = {2};}
+  cp_length: coverpoint drawn_num_data {
+    bins one = {1}; bins up_to_8 = {[2 : 8]}; bins up_to_32 = {[9 : 32]}; bins over_32 = {[33 : 255]};
+  }
+  cp_impaired: coverpoint drawn_impaired;
+  x_constellation_length: cross cp_constellation, cp_length;
+endgroup
+
+cg_random_run random_run_coverage = new();
+cg_random_frame random_frame_coverage = new();
+
 // bit errors and bits of each frame as the scoreboard closes it
 int frame_bits[int];
 int frame_bit_errors[int];
 
 task automatic track_frame_errors();
-  int closed = 0;
+  int delivered_seen = 0;
+  int cut_seen = 0;
   longint errors_before = 0;
   longint bits_before = 0;
   forever begin
     @(posedge clk);
-    while (closed < env.board.delivered.size() + env.board.cut_frames.size()) begin
-      int frame = closed < env.board.delivered.size() ? env.board.delivered[closed] : -1;
-      if (frame >= 0) begin
-        frame_bits[frame] = int'(env.board.bits_checked - bits_before);
-        frame_bit_errors[frame] = int'(env.board.bit_errors - errors_before);
-      end
-      errors_before = env.board.bit_errors;
-      bits_before = env.board.bits_checked;
-      closed++;
-    end
+    if (env.board.delivered.size() > delivered_seen) begin
+      int frame = env.board.delivered[delivered_seen++];
+      frame_bits[frame] = int'(env.board.bits_checked - bits_before);
+      frame_bit_errors[frame] = int'(env.board.bit_errors - errors_before);
+    end else if (env.board.cut_frames.size() > cut_seen) cut_seen++;
+    else continue;
+    errors_before = env.board.bit_errors;
+    bits_before = env.board.bits_checked;
   end
 endtask
 
@@ -34,7 +88,7 @@ task automatic set_plateau(int frame_log2n);
   if (!ok) fail($sformatf("DET write failed (%s)", env.apb.last_error));
 endtask
 
-function automatic int symbol_clocks_of(int frame_log2n, int frame_guard);
+function automatic int period_clocks(int frame_log2n, int frame_guard);
   return CLOCKS_PER_SAMPLE * ((1 << frame_log2n) + guard_len(1 << frame_log2n, guard_e'(frame_guard)));
 endfunction
 
@@ -63,8 +117,7 @@ endtask
 // dropout, and the frame after each, may be lost; every other frame must be
 // delivered, and whatever is delivered must follow every beat rule.
 task automatic test_random();
-  lgn_tb_random_pkg::random_scenario scenario = new();
-  lgn_tb_random_pkg::scenario_coverage draws;
+  lgn_tb_random_pkg::random_scenario scenario = drawn;
   int frames[$];
   bit excused[int];
   bit clean_limits;
@@ -80,8 +133,7 @@ task automatic test_random();
     return;
   end
   header_flips_only = 1'b0;
-  draws = new(scenario);
-  draws.sample_run();
+  random_run_coverage.sample();
   $display("scenario: %s", scenario.describe());
 
   // channel
@@ -89,14 +141,18 @@ task automatic test_random();
     lgn_model_channel(ant, real'(scenario.snr_db), real'(scenario.level_db));
     lgn_model_clear_paths(ant);
     for (int p = 0; p < scenario.num_paths; p++) begin
+      real shift = scenario.fading ? 0.0 : scenario.paths[ant][p].doppler_hz;
       lgn_model_add_path(ant, scenario.paths[ant][p].delay, scenario.paths[ant][p].gain_db,
-                         scenario.paths[ant][p].phase, scenario.paths[ant][p].doppler_hz);
-      $display("path: antenna %0d delay %0d gain %.1f dB doppler %.0f Hz", ant,
-               scenario.paths[ant][p].delay, scenario.paths[ant][p].gain_db,
-               scenario.paths[ant][p].doppler_hz);
+                         scenario.paths[ant][p].phase, shift);
+      if (scenario.fading && scenario.doppler_hz > 0)
+        lgn_model_path_fading(ant, p, real'(scenario.doppler_hz));
+      $display("path: antenna %0d delay %0d gain %.1f dB doppler %.0f Hz%s", ant,
+               scenario.paths[ant][p].delay, scenario.paths[ant][p].gain_db, shift,
+               scenario.fading ? " with fading" : "");
     end
   end
   lgn_model_cfo(real'(scenario.cfo_milli) / 1000.0 / real'(1 << scenario.log2n));
+  if (scenario.clock_ppm != 0) lgn_model_clock_offset(real'(scenario.clock_ppm), 0);
 
   // receiver configuration
   log2n = scenario.log2n;
@@ -108,7 +164,7 @@ task automatic test_random();
 
   // output backpressure within the absorbed figure of the Interface section
   env.monitor.ready_duty = scenario.ready_duty;
-  env.monitor.stall_max = symbol_clocks_of(log2n, guard);
+  env.monitor.stall_max = period_clocks(log2n, guard);
   env.monitor.stall_gap = 10 * env.monitor.stall_max;
   env.monitor.stall_per_mille = scenario.stall_mode == lgn_tb_random_pkg::STALL_RANDOM ? 1 : 0;
 
@@ -131,24 +187,35 @@ task automatic test_random();
       lgn_model_step(impairment.ant, at, real'(impairment.step_db));
       $display("impairment: step of %0d dB on antenna %0d at sample %0d (frame %0d)",
                impairment.step_db, impairment.ant, at, frame);
-    end else begin
+    end else if (impairment.kind == lgn_tb_random_pkg::IMPAIR_DROPOUT) begin
       lgn_model_dropout(impairment.ant, at, impairment.length);
       env.board.allow_erasure = 1;
       $display("impairment: dropout of %0d samples on antenna %0d at sample %0d (frame %0d)",
                impairment.length, impairment.ant, at, frame);
+    end else begin
+      // a slip spoils the rest of its frame, which may end in holdover or lost lock
+      lgn_model_slip(at, impairment.length);
+      env.board.allow_erasure = 1;
+      env.board.allow_cut = 1;
+      $display("impairment: slip of %0d samples at sample %0d (frame %0d)", impairment.length, at,
+               frame);
     end
     excused[frame] = 1;
     if (impairment.frame + 1 < frames.size()) excused[frames[impairment.frame+1]] = 1;
   end
-  foreach (frames[f]) draws.sample_frame(scenario.constellation[f], scenario.num_data[f],
-                                         excused.exists(frames[f]));
+  foreach (frames[f]) begin
+    drawn_constellation = scenario.constellation[f];
+    drawn_num_data = scenario.num_data[f];
+    drawn_impaired = excused.exists(frames[f]);
+    random_frame_coverage.sample();
+  end
 
   end_sample = lgn_model_queued_end();
   watchdog_clocks = clock_count + 3 * CLOCKS_PER_SAMPLE * end_sample + 1_000_000;
   fork
     track_frame_errors();
     if (scenario.stall_mode == lgn_tb_random_pkg::STALL_BOUNDARY)
-      stall_at_frame_end(frames[scenario.stall_frame], symbol_clocks_of(log2n, guard));
+      stall_at_frame_end(frames[scenario.stall_frame], period_clocks(log2n, guard));
   join_none
   run_traffic();
 
@@ -192,7 +259,9 @@ task automatic test_random();
            const_errors[c],
            const_bits[c]
            ));
-  check_gain_freeze();
+  // After a slip the receiver's symbol timing trails the sent one by the
+  // slip, so the freeze windows taken from the transmitter no longer apply.
+  if (scenario.num_slips == 0) check_gain_freeze();
   check_counters();
 endtask
 
@@ -281,7 +350,7 @@ task automatic test_deep_null();
   int value;
   bit ok;
   bit done = 0;
-  int lock_events = 0;
+  int lock_losses = 0;
 
   if (!$value$plusargs("mer_log=%s", probe_log)) begin
     fail("no +mer_log given, so the equalizer probe writes nothing");
@@ -320,7 +389,7 @@ task automatic test_deep_null();
       repeat (2000) @(posedge clk);
       do begin
         env.regs.read_event(code, detail, read_ok);
-        if (read_ok && code == int'(EV_LOCK_LOSS)) lock_events++;
+        if (read_ok && code == int'(EV_LOCK_LOSS)) lock_losses++;
       end while (read_ok && code != 15);
     end
   join_none
@@ -337,7 +406,7 @@ task automatic test_deep_null();
   if (!ok || value != 0) fail($sformatf("ERASED counter %0d", value));
   env.regs.read_counter(CNT_LOCK_LOSS, value, ok);
   if (!ok || value != 0) fail($sformatf("LOCK_LOSS counter %0d", value));
-  if (lock_events > 0) fail($sformatf("%0d loss-of-lock events", lock_events));
+  if (lock_losses > 0) fail($sformatf("%0d loss-of-lock events", lock_losses));
 
   // MER of frame B, which lies whole within the null
   if (!meter.measure(probe_log, env.board.delivered)) fail(meter.problem);

@@ -171,7 +171,12 @@ module tb_top;
         // The registers hold the last header decoded, which can already be a
         // later frame's when the output runs behind. The frame counter tells
         // which frame it is.
-        for (int later = frame; later < frame + 4 && later < lgn_model_num_frames(); later++) begin
+        // In random runs the scoreboard can take a frame start for a later
+        // frame when the frame's bits are badly hit, so earlier frames are
+        // searched as well.
+        for (int later = header_flips_only || frame < 4 ? frame : frame - 4;
+             later < frame + 4 && later < lgn_model_num_frames();
+             later++) begin
           lgn_model_frame_info(later, log2n_f, guard_f, cons, data, frame_count, header_errors);
           if (header.frame_count == frame_count) begin
             frame = later;
