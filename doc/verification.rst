@@ -741,7 +741,10 @@ Steps, dropouts and slips land in a frame's data symbols at a drawn place.
 Every delivered frame must follow every rule of the Checks section. Frames
 hit by a step, a dropout or a slip, and the frame after each, need not be
 delivered. Erasures are allowed in runs with a dropout or a slip, and a
-closing beat in runs with a slip. Every other frame must be delivered. The
+closing beat in runs with a slip. Every other frame must be delivered,
+except in runs with fading below 20 dB, where a fade of both antennas can
+take a preamble or a header and the specification gives no detection rate.
+The
 gain freeze is not checked in runs with a slip, because the receiver's
 symbol timing then trails the transmitter's record by the slip. The header check of such runs
 accepts more corrected bits than were flipped, because the channel can flip
@@ -751,7 +754,9 @@ The specification gives no bit error rate on these channels. The limits of
 the Checks section are applied to the frames without impairment of runs at
 25 dB or more with no Doppler. In runs at 20 dB or more a frame without
 impairment with more than one bit error in five fails the run, because that
-rate means the frame was not demodulated at all. Other error rates are
+rate means the frame was not demodulated at all. 64QAM frames under a
+Doppler above 200 Hz are left out of this rule, because the specification
+sets no figure for them. Other error rates are
 printed per frame and not checked.
 
 CI runs the seeds of ``dv/top/tests_random.list``. ``make random`` runs

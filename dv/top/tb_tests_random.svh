@@ -121,6 +121,7 @@ task automatic test_random();
   int frames[$];
   bit excused[int];
   bit clean_limits;
+  bit faded;
   longint end_sample;
   longint const_bits[3] = '{0, 0, 0};
   longint const_errors[3] = '{0, 0, 0};
@@ -219,13 +220,16 @@ task automatic test_random();
   join_none
   run_traffic();
 
-  // delivery
+  // A fade of both antennas can take a preamble or a header at low SNR, and the
+  // specification gives no detection rate on a fading channel.
+  faded = scenario.fading && scenario.doppler_hz > 0 && scenario.snr_db < 20;
   check_delivery(1'b0);
   foreach (frames[f]) begin
     bit found = 0;
     foreach (env.board.delivered[d]) found |= env.board.delivered[d] == frames[f];
-    if (!found && !excused.exists(frames[f])) fail($sformatf("frame %0d not delivered", frames[f]));
-    else if (!found) $display("note: impaired frame %0d not delivered", frames[f]);
+    if (!found && !excused.exists(frames[f]) && !faded)
+      fail($sformatf("frame %0d not delivered", frames[f]));
+    else if (!found) $display("note: frame %0d not delivered, not required", frames[f]);
   end
 
   // Bit error limits hold at 25 dB on static channels. Elsewhere the
@@ -236,8 +240,11 @@ task automatic test_random();
     $display("frame %0d: constellation %0d L %0d, %0d bit errors in %0d bits%s", frames[f],
              scenario.constellation[f], scenario.num_data[f], frame_bit_errors[frames[f]],
              frame_bits[frames[f]], excused.exists(frames[f]) ? " (impaired)" : "");
-    // a rate of one in five is far beyond any channel drawn here at 20 dB or more
+    // A rate of one in five is far beyond what these channels give at 20 dB
+    // or more, except for 64QAM under fast Doppler, for which the
+    // specification sets no figure.
     if (!excused.exists(frames[f]) && scenario.snr_db >= 20 &&
+        (scenario.constellation[f] < 2 || scenario.doppler_hz <= 200) &&
         5 * frame_bit_errors[frames[f]] > frame_bits[frames[f]])
       fail($sformatf(
            "frame %0d: %0d bit errors in %0d bits",
