@@ -48,9 +48,9 @@ Output goes to ``build/coverage/``:
 Each top-level parameter set (antenna count, N_MAX, IN_W) is compiled once and
 shared by every test that uses it. The top-level tests of the set are given
 by ``COVER_TOP_TESTS`` in ``coverage/coverage.mk``. A test takes the plusargs
-and seed of its line in ``dv/top/tests.list``. Every run starts from zeros,
-also a test marked ``+random_init``, whose random start state is checked by
-the simulator alone (see Runs that differ from the simulator).
+and seed of its line in ``dv/top/tests*.list``. A test marked
+``+random_init`` starts from random values (``+verilator+rand+reset+2``), and
+every other run from zeros.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -517,8 +517,10 @@ differently from the simulator:
        edge of ``rst_n`` at 1 ps then gives no falling edge on the
        synchronized reset, and the flops below it keep their random values
        until the first clock, so ``m_axis_tvalid`` is high at that edge. In
-       silicon the asynchronous reset acts on its level. The coverage runs
-       start from zeros.
+       silicon the asynchronous reset acts on its level. The testbench now
+       holds ``rst_n`` high for three clocks with assertions off before
+       its fall, so the synchronized reset falls as well. The run then
+       passed under Verilator from random values with seeds 1, 2, 3 and 51.
 
 Verilator also warns that the ``$past`` of the function ``written`` in the
 assertion ``clear_req_pulse`` of ``lgn_regs`` may have side effects

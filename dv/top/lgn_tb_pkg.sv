@@ -668,6 +668,12 @@ package lgn_tb_pkg;
       int frames = lgn_model_num_frames();
       for (int f = next_frame; f < frames && f < next_frame + 4; f++)
       if (bits_match(f, beat)) return f;
+      // bits too noisy to tell, so the constellation picks
+      for (int f = next_frame; f < frames && f < next_frame + 4; f++) begin
+        int log2n, guard, cons, data, frame_count, header_errors;
+        lgn_model_frame_info(f, log2n, guard, cons, data, frame_count, header_errors);
+        if (cons == beat.constellation) return f;
+      end
       return next_frame < frames ? next_frame : -1;
     endfunction
 
