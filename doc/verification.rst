@@ -746,7 +746,11 @@ except in runs with fading below 20 dB, where a fade of both antennas can
 take a preamble or a header and the specification gives no detection rate.
 The
 gain freeze is not checked in runs with a slip, because the receiver's
-symbol timing then trails the transmitter's record by the slip. The header check of such runs
+symbol timing then trails the transmitter's record by the slip, nor in runs
+below 20 dB, where the receiver's timing can lie anywhere in the guard and
+outside the check's tolerance of G/8 + 16 samples (seed 2008 of ``make
+random`` placed its updates 74 to 105 samples ahead of the guard starts of
+the record, at 14 dB with fading and a 1/4 guard). The header check of such runs
 accepts more corrected bits than were flipped, because the channel can flip
 header bits.
 

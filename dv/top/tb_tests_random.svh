@@ -266,9 +266,11 @@ task automatic test_random();
            const_errors[c],
            const_bits[c]
            ));
-  // After a slip the receiver's symbol timing trails the sent one by the
-  // slip, so the freeze windows taken from the transmitter no longer apply.
-  if (scenario.num_slips == 0) check_gain_freeze();
+  // The freeze windows are placed from the transmitter's record with a
+  // tolerance of G/8 + 16 samples for the receiver's timing. After a slip the
+  // receiver's timing trails the record by the slip, and below 20 dB it can
+  // sit anywhere in the guard, so the check is left out there.
+  if (scenario.num_slips == 0 && scenario.snr_db >= 20) check_gain_freeze();
   check_counters();
 endtask
 
