@@ -425,8 +425,9 @@ long run.
        with a second path at -6 dB (2 samples late on antenna 0, 3 on
        antenna 1), branch SNRs of 20 and 20 dB or 20 and 10 dB, at N = 256
        and 1024, guard 1/16. Eight runs, named by channel, size and SNRs
-     - every frame delivered, counters right, and the combined MER (see
-       Combined MER) within 0.5 dB of ideal combining
+     - every frame delivered, counters right, LOCK_LOSS and ERASED at 0,
+       and the combined MER (see Combined MER) within 0.5 dB of ideal
+       combining
    * - deep_null
      - two antennas at 20 dB on a flat channel, frames A (L = 24), B
        (L = 16) and C (L = 24). Antenna 1 goes 30 dB down
@@ -794,6 +795,97 @@ within 0.5 dB of the reference, above or below.
 ``make combining`` runs every combining and deep-null line with four frames
 and three seeds, and one-antenna runs at 20 dB at N = 256 and 1024 for the
 single-branch figure, and prints each run's MER and reference.
+
+Results of the random, corner and combining runs
+------------------------------------------------
+
+The runs below were made with the simulator on branch commits of the
+receiver that include the loss-of-lock work of the sequencer and supervisor
+but not yet the re-estimation passes, which write the estimate back
+unchanged.
+
+.. list-table:: Runs of ``dv/top/tests_random.list``
+   :header-rows: 1
+
+   * - runs
+     - result
+   * - reset_hardware, reset_datapath
+     - pass
+   * - build_traffic, all twelve shipped builds
+     - pass
+   * - random_1 to random_10
+     - pass
+   * - combining, eight runs
+     - fail (listed in ``dv/known_failures.txt``), on the MER as below.
+       With two antennas at 20 and 20 dB at N = 1024, LOCK_LOSS also reads
+       2 or 3 on the static channel
+   * - deep_null_atten, deep_null_off
+     - fail (listed), on the MER alone. Every frame is delivered with
+       every carrier, with no erasure and no loss of lock
+
+``make random`` on seeds 2000 to 2023 passed 22 runs. Seed 2019 (N = 256,
+guard 1/8, 25 dB, three paths within 21 samples, Doppler shifts up to
+417 Hz, +17 ppm) lost its last frame to a failed header (status 2, root
+count), with 15 detections and 3 false alarms for five frames sent. Seed
+2008 failed on checks that have since been corrected in the testbench (a
+frame start matched to the wrong frame, and the gain freeze below 20 dB).
+Earlier forms of the scenario class found 64QAM frames at N = 1024 with
+half their bits wrong behind good headers, on delays of 26 to 73 samples
+with frames of one or two symbols, and three failed headers of four at 30 dB
+on delays of up to 176 samples in a 1/4 guard.
+
+.. list-table:: Combined MER, ``make combining`` (three seeds, four frames each)
+   :header-rows: 1
+
+   * - run
+     - ideal combining
+     - measured
+   * - flat, N = 256, 20 and 20 dB
+     - 23.01 dB
+     - 21.35 to 21.70 dB
+   * - flat, N = 256, 20 and 10 dB
+     - 20.41 dB
+     - 17.97 to 19.19 dB
+   * - two-path, N = 256, 20 and 20 dB
+     - 21.67 dB
+     - 19.69 to 19.96 dB
+   * - two-path, N = 256, 20 and 10 dB
+     - 18.05 dB
+     - 16.39 to 16.77 dB
+   * - flat, N = 1024, 20 and 20 dB
+     - 23.01 dB
+     - 21.67 to 21.76 dB
+   * - flat, N = 1024, 20 and 10 dB
+     - 20.41 dB
+     - 18.97 to 19.15 dB
+   * - two-path, N = 1024, 20 and 20 dB
+     - 21.66 dB
+     - 20.29 to 20.44 dB
+   * - two-path, N = 1024, 20 and 10 dB
+     - 18.04 dB
+     - 16.63 to 16.88 dB
+   * - one antenna, flat, N = 256, 20 dB
+     - 20.00 dB
+     - 18.16 to 18.51 dB
+   * - one antenna, flat, N = 1024, 20 dB
+     - 20.00 dB
+     - 18.70 to 18.81 dB, and 11.98 dB in one run whose last frame came
+       out at 7.0 dB
+   * - deep null, antenna 1 30 dB down, frame B
+     - 20.00 dB (antenna 0 alone)
+     - 18.62 to 18.89 dB
+   * - deep null, antenna 1 off, frame B
+     - 20.00 dB (antenna 0 alone)
+     - 18.70 to 18.89 dB
+
+Target 3 is not met end to end: the combined MER is 1.2 to 2.4 dB below
+ideal combining. The one-antenna runs fall 1.2 to 1.8 dB short of the
+branch SNR by themselves, which is the noise of the pilot-only channel
+estimate, and the combined runs lose about as much. The combiner's own
+loss is within 0.5 dB of the one-antenna figure plus the ideal diversity
+gain in every run but one (flat 20 and 10 dB at N = 256, seed 502). With
+antenna 1 in the null, frame B comes within 0.2 dB of the one-antenna
+runs.
 
 Cover points
 ------------

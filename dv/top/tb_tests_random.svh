@@ -320,6 +320,16 @@ task automatic test_combining();
   check_delivery(1'b1);
   check_counters();
 
+  // a static channel at these SNRs never loses lock
+  begin
+    int count;
+    bit ok;
+    env.regs.read_counter(CNT_LOCK_LOSS, count, ok);
+    if (!ok || count != 0) fail($sformatf("LOCK_LOSS counter %0d on a static channel", count));
+    env.regs.read_counter(CNT_ERASED, count, ok);
+    if (!ok || count != 0) fail($sformatf("ERASED counter %0d on a static channel", count));
+  end
+
   if (!meter.measure(probe_log, env.board.delivered)) fail(meter.problem);
   if (meter.measured_carriers(measured) != meter.expected_carriers(measured))
     fail($sformatf(
