@@ -881,11 +881,13 @@ on delays of up to 176 samples in a 1/4 guard.
 Target 3 is not met end to end: the combined MER is 1.2 to 2.4 dB below
 ideal combining. The one-antenna runs fall 1.2 to 1.8 dB short of the
 branch SNR by themselves, which is the noise of the pilot-only channel
-estimate, and the combined runs lose about as much. The combiner's own
-loss is within 0.5 dB of the one-antenna figure plus the ideal diversity
-gain in every run but one (flat 20 and 10 dB at N = 256, seed 502). With
-antenna 1 in the null, frame B comes within 0.2 dB of the one-antenna
-runs.
+estimate, and the combined runs lose about as much. Taking the mean
+one-antenna loss of each size (1.7 dB at N = 256, 1.25 dB at N = 1024) from
+ideal combining, every combined run lands within 0.5 dB of the result but
+one (flat, 20 and 10 dB, N = 256, seed 502, 0.73 dB below). With antenna 1
+in the null, frame B (18.62 to 18.89 dB) is at or above the one-antenna
+runs at N = 256 (18.16 to 18.51 dB), so the null costs nothing beyond the
+estimation loss.
 
 Cover points
 ------------
