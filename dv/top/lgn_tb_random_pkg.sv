@@ -27,7 +27,7 @@ package lgn_tb_random_pkg;
   } impairment_e;
 
   typedef struct {
-    int delay;
+    int  delay;
     real gain_db;
     real phase;
     real doppler_hz;
@@ -271,8 +271,9 @@ package lgn_tb_random_pkg;
         problem = $sformatf("cannot read the probe log %s", path);
         return 0;
       end
-      while ($fscanf(file, "%d %d %d %d %d %d", start, sym, carrier, re_part, im_part, reliable) == 6)
-      begin
+      while ($fscanf(
+          file, "%d %d %d %d %d %d", start, sym, carrier, re_part, im_part, reliable
+      ) == 6) begin
         real sent_re, sent_im, error_re, error_im;
         if (start != 0) begin
           group++;
@@ -281,7 +282,7 @@ package lgn_tb_random_pkg;
             lgn_model_frame_info(frame, log2n, guard, cons, data, frame_count, header_errors);
             error_sum[frame] = 0.0;
             power_sum[frame] = 0.0;
-            carriers[frame] = 0;
+            carriers[frame]  = 0;
           end
           index_symbol = -1;
         end
@@ -352,11 +353,11 @@ package lgn_tb_random_pkg;
   function automatic real ideal_mrc_mer_db(int log2n, int num_ant, real snr_db[MAX_ANT],
                                            path_t paths[MAX_ANT][MAX_PATHS],
                                            int num_paths[MAX_ANT]);
-    int size = 1 << log2n;
-    int active = int'(num_active(size));
+    int  size = 1 << log2n;
+    int  active = int'(num_active(size));
     real error = 0.0;
     for (int c = 0; c < active; c++) begin
-      int bin = c - (active - 1) / 2;
+      int  bin = c - (active - 1) / 2;
       real snr = 0.0;
       for (int ant = 0; ant < num_ant; ant++) begin
         real h_re = 0.0;

@@ -14,7 +14,9 @@ covergroup cg_random_run;
   cp_iterations: coverpoint drawn.iterations {bins none = {0}; bins some[] = {[1 : 3]};}
   cp_paths: coverpoint drawn.num_paths {bins count[] = {[1 : 3]};}
   cp_doppler: coverpoint drawn.doppler_hz {
-    bins none = {0}; bins slow = {[1 : 400]}; bins fast = {[401 : 1200]};
+    bins none = {0};
+    bins slow = {[1 : 400]};
+    bins fast = {[401 : 1200]};
     bins fastest = {[1201 : 1600]};
   }
   cp_fading: coverpoint drawn.fading;
@@ -22,18 +24,26 @@ covergroup cg_random_run;
     bins slow = {[-50 : -1]}; bins none = {0}; bins fast = {[1 : 50]};
   }
   cp_cfo: coverpoint drawn.cfo_milli {
-    bins below_minus_8 = {[-16000 : -8001]}; bins minus_8_to_2 = {[-8000 : -2001]};
-    bins minus_2_to_half = {[-2000 : -501]}; bins within_half = {[-500 : 500]};
-    bins half_to_2 = {[501 : 2000]}; bins plus_2_to_8 = {[2001 : 8000]};
+    bins below_minus_8 = {[-16000 : -8001]};
+    bins minus_8_to_2 = {[-8000 : -2001]};
+    bins minus_2_to_half = {[-2000 : -501]};
+    bins within_half = {[-500 : 500]};
+    bins half_to_2 = {[501 : 2000]};
+    bins plus_2_to_8 = {[2001 : 8000]};
     bins above_8 = {[8001 : 16000]};
   }
-  cp_snr: coverpoint drawn.snr_db {bins low = {[10 : 17]}; bins middle = {[18 : 24]}; bins high = {[25 : 30]};}
+  cp_snr: coverpoint drawn.snr_db {
+    bins low = {[10 : 17]}; bins middle = {[18 : 24]}; bins high = {[25 : 30]};
+  }
   cp_steps: coverpoint drawn.num_steps {bins count[] = {[0 : 2]};}
   cp_dropouts: coverpoint drawn.num_dropouts {bins count[] = {[0 : 2]};}
   cp_slips: coverpoint drawn.num_slips {bins count[] = {[0 : 1]};}
-  cp_duty: coverpoint drawn.ready_duty {bins half = {[50 : 69]}; bins most = {[70 : 99]}; bins full = {100};}
+  cp_duty: coverpoint drawn.ready_duty {
+    bins half = {[50 : 69]}; bins most = {[70 : 99]}; bins full = {100};
+  }
   cp_stall: coverpoint drawn.stall_mode {
-    bins none = {lgn_tb_random_pkg::STALL_NONE}; bins random = {lgn_tb_random_pkg::STALL_RANDOM};
+    bins none = {lgn_tb_random_pkg::STALL_NONE};
+    bins random = {lgn_tb_random_pkg::STALL_RANDOM};
     bins boundary = {lgn_tb_random_pkg::STALL_BOUNDARY};
   }
   cp_spacing: coverpoint drawn.back_to_back;
@@ -44,9 +54,14 @@ covergroup cg_random_run;
 endgroup
 
 covergroup cg_random_frame;
-  cp_constellation: coverpoint drawn_constellation {bins qpsk = {0}; bins qam16 = {1}; bins qam64 = {2};}
+  cp_constellation: coverpoint drawn_constellation {
+    bins qpsk = {0}; bins qam16 = {1}; bins qam64 = {2};
+  }
   cp_length: coverpoint drawn_num_data {
-    bins one = {1}; bins up_to_8 = {[2 : 8]}; bins up_to_32 = {[9 : 32]}; bins over_32 = {[33 : 255]};
+    bins one = {1};
+    bins up_to_8 = {[2 : 8]};
+    bins up_to_32 = {[9 : 32]};
+    bins over_32 = {[33 : 255]};
   }
   cp_impaired: coverpoint drawn_impaired;
   x_constellation_length: cross cp_constellation, cp_length;
@@ -73,7 +88,7 @@ task automatic track_frame_errors();
     end else if (env.board.cut_frames.size() > cut_seen) cut_seen++;
     else continue;
     errors_before = env.board.bit_errors;
-    bits_before = env.board.bits_checked;
+    bits_before   = env.board.bits_checked;
   end
 endtask
 
@@ -89,7 +104,8 @@ task automatic set_plateau(int frame_log2n);
 endtask
 
 function automatic int period_clocks(int frame_log2n, int frame_guard);
-  return CLOCKS_PER_SAMPLE * ((1 << frame_log2n) + guard_len(1 << frame_log2n, guard_e'(frame_guard)));
+  return CLOCKS_PER_SAMPLE *
+      ((1 << frame_log2n) + guard_len(1 << frame_log2n, guard_e'(frame_guard)));
 endfunction
 
 // holds the output for one symbol period from the last two beats of a frame
@@ -126,7 +142,7 @@ task automatic test_random();
   longint const_bits[3] = '{0, 0, 0};
   longint const_errors[3] = '{0, 0, 0};
 
-  scenario.num_ant = NUM_ANT;
+  scenario.num_ant   = NUM_ANT;
   scenario.max_log2n = $clog2(N_MAX);
   if ($test$plusargs("long")) scenario.max_num_data = 128;
   if (!scenario.randomize()) begin
@@ -173,8 +189,8 @@ task automatic test_random();
   add_lead_in();
   for (int f = 0; f < scenario.num_frames; f++) begin
     if (scenario.gap[f] > 0) lgn_model_add_gap(scenario.gap[f]);
-    frames.push_back(lgn_model_add_frame(log2n, guard, scenario.constellation[f],
-                                         scenario.num_data[f], 0));
+    frames.push_back(lgn_model_add_frame(
+                     log2n, guard, scenario.constellation[f], scenario.num_data[f], 0));
   end
   lgn_model_add_gap(1000);
 
@@ -236,36 +252,37 @@ task automatic test_random();
   // specification sets no figure, and the errors are only reported.
   clean_limits = scenario.snr_db >= 25 && scenario.doppler_hz == 0;
   foreach (frames[f])
-  if (frame_bits.exists(frames[f])) begin
-    $display("frame %0d: constellation %0d L %0d, %0d bit errors in %0d bits%s", frames[f],
-             scenario.constellation[f], scenario.num_data[f], frame_bit_errors[frames[f]],
-             frame_bits[frames[f]], excused.exists(frames[f]) ? " (impaired)" : "");
-    // A rate of one in five is far beyond what these channels give at 20 dB
-    // or more, except for 64QAM under fast Doppler, for which the
-    // specification sets no figure.
-    if (!excused.exists(frames[f]) && scenario.snr_db >= 20 &&
-        (scenario.constellation[f] < 2 || scenario.doppler_hz <= 200) &&
-        5 * frame_bit_errors[frames[f]] > frame_bits[frames[f]])
-      fail($sformatf(
-           "frame %0d: %0d bit errors in %0d bits",
-           frames[f],
-           frame_bit_errors[frames[f]],
-           frame_bits[frames[f]]
-           ));
-    if (!excused.exists(frames[f])) begin
-      const_bits[scenario.constellation[f]] += frame_bits[frames[f]];
-      const_errors[scenario.constellation[f]] += frame_bit_errors[frames[f]];
+    if (frame_bits.exists(frames[f])) begin
+      $display("frame %0d: constellation %0d L %0d, %0d bit errors in %0d bits%s", frames[f],
+               scenario.constellation[f], scenario.num_data[f], frame_bit_errors[frames[f]],
+               frame_bits[frames[f]], excused.exists(frames[f]) ? " (impaired)" : "");
+      // A rate of one in five is far beyond what these channels give at 20 dB
+      // or more, except for 64QAM under fast Doppler, for which the
+      // specification sets no figure.
+      if (!excused.exists(
+              frames[f]
+          ) && scenario.snr_db >= 20 && (scenario.constellation[f] < 2 || scenario.doppler_hz <= 200
+              ) && 5 * frame_bit_errors[frames[f]] > frame_bits[frames[f]])
+        fail($sformatf(
+             "frame %0d: %0d bit errors in %0d bits",
+             frames[f],
+             frame_bit_errors[frames[f]],
+             frame_bits[frames[f]]
+             ));
+      if (!excused.exists(frames[f])) begin
+        const_bits[scenario.constellation[f]] += frame_bits[frames[f]];
+        const_errors[scenario.constellation[f]] += frame_bit_errors[frames[f]];
+      end
     end
-  end
   if (clean_limits)
     for (int c = 0; c < 3; c++)
-    if (const_bits[c] > 0 && real'(const_errors[c]) > bit_error_limit(c) * real'(const_bits[c]))
-      fail($sformatf(
-           "constellation %0d: %0d bit errors in %0d bits of clean frames",
-           c,
-           const_errors[c],
-           const_bits[c]
-           ));
+      if (const_bits[c] > 0 && real'(const_errors[c]) > bit_error_limit(c) * real'(const_bits[c]))
+        fail($sformatf(
+             "constellation %0d: %0d bit errors in %0d bits of clean frames",
+             c,
+             const_errors[c],
+             const_bits[c]
+             ));
   // The freeze windows are placed from the transmitter's record with a
   // tolerance of G/8 + 16 samples for the receiver's timing. After a slip the
   // receiver's timing trails the record by the slip, and below 20 dB it can
@@ -298,8 +315,8 @@ task automatic test_combining();
 
   // flat, or a second path at -6 dB, two samples late on antenna 0 and three on antenna 1
   for (int ant = 0; ant < MAX_ANT; ant++) begin
-    paths[ant][0] = '{0, 0.0, 0.0, 0.0};
-    paths[ant][1] = '{2 + ant, -6.0, 0.0, 0.0};
+    paths[ant][0]  = '{0, 0.0, 0.0, 0.0};
+    paths[ant][1]  = '{2 + ant, -6.0, 0.0, 0.0};
     num_paths[ant] = two_path ? 2 : 1;
   end
   for (int ant = 0; ant < NUM_ANT; ant++) begin
@@ -334,8 +351,12 @@ task automatic test_combining();
   if (meter.measured_carriers(measured) != meter.expected_carriers(measured))
     fail($sformatf(
          "probe log holds %0d data carriers of the measured frames, %0d sent",
-         meter.measured_carriers(measured),
-         meter.expected_carriers(measured)
+         meter.measured_carriers(
+             measured
+         ),
+         meter.expected_carriers(
+             measured
+         )
          ));
   ideal = lgn_tb_random_pkg::ideal_mrc_mer_db(log2n, NUM_ANT, snr, paths, num_paths);
   plain_sum = 0.0;
@@ -343,7 +364,7 @@ task automatic test_combining();
   plain_sum = 10.0 * $log10(plain_sum);
   mer = meter.mer_db(measured);
   foreach (measured[f])
-  $display("combining: frame %0d mer %.2f dB", measured[f], meter.frame_mer_db(measured[f]));
+    $display("combining: frame %0d mer %.2f dB", measured[f], meter.frame_mer_db(measured[f]));
   $display(
       "combining: N %0d %s snr %.0f/%.0f dB: mer %.2f dB, ideal combining %.2f dB (sum of branch snrs %.2f dB), difference %.2f dB",
       1 << log2n, two_path ? "two-path" : "flat", snr[0], NUM_ANT > 1 ? snr[1] : 0.0, mer, ideal,
@@ -431,12 +452,17 @@ task automatic test_deep_null();
   if (!meter.measure(probe_log, env.board.delivered)) fail(meter.problem);
   null_frames.push_back(frame_b);
   ideal = lgn_tb_random_pkg::ideal_mrc_mer_db(log2n, 1, snr, paths, num_paths);
-  mer = meter.mer_db(null_frames);
+  mer   = meter.mer_db(null_frames);
   $display("null: frame %0d on antenna 0 alone: mer %.2f dB, antenna 0 alone ideally %.2f dB",
            frame_b, mer, ideal);
   foreach (env.board.delivered[d])
-  $display("null: frame %0d mer %.2f dB", env.board.delivered[d],
-           meter.frame_mer_db(env.board.delivered[d]));
+    $display(
+        "null: frame %0d mer %.2f dB",
+        env.board.delivered[d],
+        meter.frame_mer_db(
+            env.board.delivered[d]
+        )
+    );
   if (mer < ideal - 0.5)
     fail($sformatf("mer %.2f dB in the null, antenna 0 alone ideally %.2f dB", mer, ideal));
 endtask
@@ -461,7 +487,8 @@ endtask
 // must have it taken, and the output must be taking beats.
 function automatic void check_first_clock(string which);
   for (int ant = 0; ant < NUM_ANT; ant++) begin
-    if (in_if.tvalid[ant] !== 1'b1) fail($sformatf("%s: no sample presented on input %0d", which, ant));
+    if (in_if.tvalid[ant] !== 1'b1)
+      fail($sformatf("%s: no sample presented on input %0d", which, ant));
     else if (in_if.tready[ant] !== 1'b1)
       fail($sformatf("%s: input %0d sample not taken in the first clock", which, ant));
   end
@@ -530,7 +557,8 @@ task automatic test_reset_hardware();
              clock_count - start_clock
              ));
       env.regs.read_cfg(value, ok);
-      if (!ok || value != expected) fail($sformatf("FRAME reads 0x%08h, wrote 0x%08h", value, expected));
+      if (!ok || value != expected)
+        fail($sformatf("FRAME reads 0x%08h, wrote 0x%08h", value, expected));
       env.apb.read(TB_REG_HDR_STATUS, value, ok);
       if (!ok || value != '0) fail($sformatf("HDR_STATUS 0x%08h after the hardware reset", value));
       env.regs.read_counter(CNT_FRAME_OUT, count, ok);
@@ -583,7 +611,9 @@ task automatic test_reset_datapath();
   void'(lgn_model_add_frame(log2n, guard, pick_const(), 2, 0));
 
   while (!(env.board.current == frame && env.board.sym == 2) &&
-         lgn_model_now() < lgn_model_frame_end(frame) + 20_000)
+         lgn_model_now() < lgn_model_frame_end(
+      frame
+  ) + 20_000)
     @(posedge clk);
   if (env.board.current != frame) fail("frame for the datapath reset not reached");
   closing_before = env.board.cut_frames.size();
@@ -652,24 +682,25 @@ task automatic test_reset_datapath();
   // registers and counters are kept
   expected = env.regs.cfg_word(log2n, guard, iterations, time_interp[0]);
   env.regs.read_cfg(value, ok);
-  if (!ok || value != expected) fail($sformatf("FRAME reads 0x%08h after the datapath reset", value));
+  if (!ok || value != expected)
+    fail($sformatf("FRAME reads 0x%08h after the datapath reset", value));
   for (int i = 0; i < int'(NUM_COUNTERS); i++) begin
     env.regs.read_counter(counter_e'(i), count, ok);
     if (!ok || count < counters_before[i])
-      fail($sformatf(
-           "counter %0d reads %0d after the datapath reset, %0d before",
-           i,
-           count,
-           counters_before[i]
-           ));
+      fail(
+          $sformatf(
+          "counter %0d reads %0d after the datapath reset, %0d before", i, count, counters_before[i]
+          ));
   end
 
   run_traffic();
   check_delivery(1'b0);
   check_bit_errors();
   if (env.board.delivered.size() < 3)
-    fail($sformatf("%0d frames delivered, the warm-up frame and two after the reset required",
-                   env.board.delivered.size()));
+    fail($sformatf(
+         "%0d frames delivered, the warm-up frame and two after the reset required",
+         env.board.delivered.size()
+         ));
 endtask
 
 task automatic run_random_test(output bit handled);

@@ -162,6 +162,7 @@ module tb_top;
         bit ok;
         int frame = env.board.current;
         int log2n_f, guard_f, cons, data, frame_count, header_errors;
+        int first;
         seen = env.board.frame_starts;
         env.regs.read_header(header, ok);
         if (!ok) begin
@@ -174,9 +175,8 @@ module tb_top;
         // In random runs the scoreboard can take a frame start for a later
         // frame when the frame's bits are badly hit, so earlier frames are
         // searched as well.
-        for (int later = header_flips_only || frame < 4 ? frame : frame - 4;
-             later < frame + 4 && later < lgn_model_num_frames();
-             later++) begin
+        first = header_flips_only || frame < 4 ? frame : frame - 4;
+        for (int later = first; later < frame + 4 && later < lgn_model_num_frames(); later++) begin
           lgn_model_frame_info(later, log2n_f, guard_f, cons, data, frame_count, header_errors);
           if (header.frame_count == frame_count) begin
             frame = later;
