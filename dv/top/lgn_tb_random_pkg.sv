@@ -158,6 +158,7 @@ package lgn_tb_random_pkg;
       ready_duty inside {[50 : 100]};
       stall_frame inside {[0 : MAX_FRAMES - 1]};
       stall_frame < num_frames - 1;
+      stall_mode == STALL_BOUNDARY -> back_to_back;
     }
 
     function void post_randomize();

@@ -482,6 +482,28 @@ task automatic test_build_traffic();
   check_counters();
 endtask
 
+// the first gain update of each antenna after the given radio clock loads INIT_GAIN
+function automatic void check_init_gain(longint after_cycle, string which);
+  int expected = int'(lgn_cofdm_regs_pkg::LGN_AGC_TIMING_RESET[
+      lgn_cofdm_regs_pkg::LGN_AGC_TIMING_INIT_GAIN_LSB+:lgn_cofdm_regs_pkg::LGN_AGC_TIMING_INIT_GAIN_WIDTH]);
+  for (int ant = 0; ant < NUM_ANT; ant++) begin
+    bit found = 0;
+    foreach (env.radio.gain_events[e])
+    if (!found && env.radio.gain_events[e].ant == ant && env.radio.gain_events[e].cycle > after_cycle) begin
+      found = 1;
+      if (env.radio.gain_events[e].code != expected)
+        fail($sformatf(
+             "%s: first gain code on antenna %0d is %0d, INIT_GAIN is %0d",
+             which,
+             ant,
+             env.radio.gain_events[e].code,
+             expected
+             ));
+    end
+    if (!found) fail($sformatf("%s: no gain update on antenna %0d", which, ant));
+  end
+endfunction
+
 // Checks the first clock after a reset ends, at the falling edge before the
 // rising edge that samples it: every input stream that presents a sample
 // must have it taken, and the output must be taking beats.
@@ -504,6 +526,7 @@ task automatic test_reset_hardware();
   logic [APB_DATA_W-1:0] expected;
   int count;
   bit ok;
+  longint release_cycles[2];
   env.monitor.ready_duty = 100;
   env.monitor.stall_per_mille = 0;
   add_lead_in();
@@ -538,6 +561,7 @@ task automatic test_reset_hardware();
     env.board.hardware_reset();
     ctl.rst_n <= 1'b1;
     env.last_reset_sample = lgn_model_now();
+    release_cycles[round] = env.radio.cycle;
     @(posedge clk);
     start_clock = clock_count;
     fork
@@ -572,6 +596,9 @@ task automatic test_reset_hardware();
              ok,
              clock_count - start_clock
              ));
+      env.regs.read_cfg(value, ok);
+      if (!ok || value != lgn_cofdm_regs_pkg::LGN_FRAME_RESET)
+        fail($sformatf("FRAME reads 0x%08h after the hardware reset", value));
     end
     configure(log2n, guard);
   end
@@ -579,6 +606,8 @@ task automatic test_reset_hardware();
   run_traffic();
   check_delivery(1'b1);
   check_bit_errors();
+  check_init_gain(release_cycles[0], "first hardware reset");
+  check_init_gain(release_cycles[1], "second hardware reset");
   if (env.board.delivered.size() < 3)
     fail($sformatf("%0d frames delivered", env.board.delivered.size()));
 endtask
@@ -595,6 +624,7 @@ task automatic test_reset_datapath();
   bit ok;
   bit watch_done = 0;
   bit clear_seen = 0;
+  longint clear_cycle = 0;
   int low_clocks = 0;
   longint access_clocks = -1;
   logic [APB_DATA_W-1:0] id;
@@ -637,7 +667,8 @@ task automatic test_reset_datapath();
         @(negedge clk);
         waited++;
       end
-      clear_seen = waited < 100_000;
+      clear_seen  = waited < 100_000;
+      clear_cycle = env.radio.cycle;
       if (clear_seen) begin
         env.radio.running = 1;
         env.radio.resume_now = 1;
@@ -696,6 +727,7 @@ task automatic test_reset_datapath();
   run_traffic();
   check_delivery(1'b0);
   check_bit_errors();
+  if (clear_seen) check_init_gain(clear_cycle, "datapath reset");
   if (env.board.delivered.size() < 3)
     fail($sformatf(
          "%0d frames delivered, the warm-up frame and two after the reset required",
