@@ -453,9 +453,14 @@ long run.
        ``irq`` are low and the gain codes 0. In the first clock after it
        the sample presented on each stream is taken and the output is
        ready. Each access completes with no wait state (three clocks from
-       the call, one before the setup phase), the write reads back, and
-       HDR_STATUS and FRAME_OUT read 0. The frames after the resets are
-       delivered
+       the call, one before the setup phase), the write reads back,
+       HDR_STATUS and FRAME_OUT read 0, FRAME reads its reset value after
+       the second reset, the first gain update of each antenna after each
+       reset carries INIT_GAIN, and the frames after the resets are
+       delivered. No beat can be presented in the first clock after
+       either reset (the hardware reset drops the frame, and the clear of
+       a datapath reset follows the closing beat), so the output access
+       is a ready output that must take no stray beat
    * - reset_datapath
      - a datapath reset in data symbol 2 of a frame with the output always
        ready. The input is paused before the write and resumed in the
@@ -465,8 +470,9 @@ long run.
      - input ready low for exactly two clocks, the sample of each stream
        taken in the first clock after the clear, the read completes with
        no wait state and returns the ID, the frame is closed by one
-       closing beat, FRAME and every counter are kept, and the two frames
-       after it are delivered
+       closing beat, FRAME and every counter are kept, the first gain
+       update of each antenna after the clear carries INIT_GAIN, and the
+       two frames after it are delivered
 
 Loss of lock and acquisition tests
 ----------------------------------
@@ -809,8 +815,12 @@ unchanged.
 
    * - runs
      - result
-   * - reset_hardware, reset_datapath
+   * - reset_hardware
      - pass
+   * - reset_datapath
+     - fail (listed): the first gain update after the clear is one AGC
+       step from the code held before (31 and 26) instead of INIT_GAIN
+       (32). Every other check passes
    * - build_traffic, all twelve shipped builds
      - pass
    * - random_1 to random_10
