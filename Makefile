@@ -18,7 +18,7 @@ include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer mer-ci dropout lock-mer random combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer mer-ci dropout lock-mer detect random combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -80,6 +80,10 @@ random: tools-check
 # combined MER against ideal maximal-ratio combining, and the deep-null runs
 combining: tools-check
 	python3 scripts/combining.py --sim "$(SIM)" --build $(BUILD)/combining
+
+# preamble detection over 500 frames at N = 256 and 1024, and noise alone at every N
+detect: tools-check
+	python3 scripts/detect_rate.py --sim "$(SIM)" --build $(BUILD)/detect $(if $(FRAMES),--frames $(FRAMES))
 
 # one-line faults, each applied to a copy and run against its test
 mutants: tools-check

@@ -452,8 +452,8 @@ long run.
      - in reset the input ready, output valid, gain update, ``pready`` and
        ``irq`` are low and the gain codes 0. In the first clock after it
        the sample presented on each stream is taken and the output is
-       ready. Each access completes with no wait state (three clocks from
-       the call, one before the setup phase), the write reads back,
+       ready. Each access completes with its one wait state (four clocks
+       from the call, one before the setup phase), the write reads back,
        HDR_STATUS and FRAME_OUT read 0, FRAME reads its reset value after
        the second reset, the first gain update of each antenna after each
        reset carries INIT_GAIN, and the frames after the resets are
@@ -469,7 +469,7 @@ long run.
        the first clock after the clear
      - input ready low for exactly two clocks, the sample of each stream
        taken in the first clock after the clear, the read completes with
-       no wait state and returns the ID, the frame is closed by one
+       its one wait state and returns the ID, the frame is closed by one
        closing beat, FRAME and every counter are kept, the first gain
        update of each antenna after the clear carries INIT_GAIN, and the
        two frames after it are delivered
@@ -816,7 +816,10 @@ unchanged.
    * - runs
      - result
    * - reset_hardware
-     - pass
+     - fail (listed): since input pairing takes its ready from a flop,
+       ``s_axis_tready`` is low in the first clock after the reset ends,
+       where the Interface section has both streams accept transfers.
+       Every other check passes
    * - reset_datapath
      - fail (listed): the first gain update after the clear is one AGC
        step from the code held before (31 and 26) instead of INIT_GAIN

@@ -40,12 +40,16 @@ rtl/fft/lgn_symbol_buffer.sv
 rtl/chest/lgn_pilot_pkg.sv
 rtl/chest/lgn_cordic.sv
 rtl/chest/lgn_pilot_write.sv
+rtl/chest/lgn_pilot_book.sv
+rtl/chest/lgn_pilot_plan.sv
 rtl/chest/lgn_pilot_interp.sv
 rtl/chest/lgn_pilot_report.sv
+rtl/chest/lgn_pilot_timing.sv
 rtl/chest/lgn_pilot_estimator.sv
 rtl/pass/lgn_recip.sv
 rtl/pass/lgn_combiner.sv
 rtl/pass/lgn_demapper.sv
+rtl/pass/lgn_reest_update.sv
 rtl/pass/lgn_reestimator.sv
 rtl/header/lgn_bch_tables_pkg.sv
 rtl/header/lgn_bch_pkg.sv

@@ -1,203 +1,191 @@
 // acquisition and sampling-clock runs, included in tb_top
 
-// A sampling-clock offset of +sco_ppm over the whole run, and a frame of 255
-// data symbols: every carrier delivered, no erasure and no loss of lock.
-task automatic test_sco();
-  int ppm = 0;
-  int frame_f, frame_b;
-  int required[$];
-  int value;
-  bit ok;
-  longint quarter_bits[4] = '{0, 0, 0, 0};
-  longint quarter_errors[4] = '{0, 0, 0, 0};
-  string line = "";
-  void'($value$plusargs("sco_ppm=%d", ppm));
-  lgn_model_clock_offset(real'(ppm), lgn_model_now());
-  env.monitor.stall_per_mille = 0;
+import "DPI-C" function void lgn_model_level_step(
+  int ant,
+  longint start,
+  real step_db
+);
 
-  add_lead_in();
-  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 255, 0);
-  lgn_model_add_gap(600);
-  frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0);
-  start_lock_watch();
-  run_traffic();
-  stop_lock_watch();
+// acquisition trace
+bit acq_trace = 1'b0;
+initial acq_trace = $test$plusargs("acq_trace");
 
-  // bit errors by quarter of the long frame show a window left behind
-  for (int s = 1; s <= 255; s++) begin
-    quarter_bits[(s-1)/64] += env.board.frame_symbol_bits[frame_f][s];
-    quarter_errors[(s-1)/64] += env.board.frame_symbol_errors[frame_f][s];
+// headers at 0 dB carry channel errors that the header checker would count as wrong
+initial if ($test$plusargs("no_header_check")) header_check = 1'b0;
+
+always @(posedge clk) begin
+  if (acq_trace && ctl.rst_n === 1'b1) begin
+    if (dut.det_valid === 1'b1 && dut.det_ready === 1'b1)
+      $display("acq: detection position %0d frac_cfo %0d at sample %0d", dut.det.position,
+               $signed(dut.det.frac_cfo), lgn_model_now());
+    if (dut.search_done_valid === 1'b1)
+      $display("acq: integer cfo ok %b offset %0d", dut.search_done.ok,
+               $signed(dut.search_done.offset));
+    if (dut.xcorr_rsp_valid === 1'b1)
+      $display("acq: xcorr ok %b offset %0d position %0d peak %0d", dut.xcorr_rsp.ok,
+               $signed(dut.xcorr_rsp.offset), dut.xcorr_rsp.position,
+               $signed(dut.u_preamble_detector.u_xcorr.peak));
   end
-  foreach (quarter_bits[q])
-    line = {line, $sformatf(" %0d/%0d", quarter_errors[q], quarter_bits[q])};
-  $display("sco: %0d ppm at N = %0d, bit errors by quarter of the frame:%s, events%s", ppm,
-           1 << log2n, line, event_codes());
+end
 
-  if (lock_flag_clocks.size() != 0) fail($sformatf("lock lost with a %0d ppm clock offset", ppm));
-  env.regs.read_counter(CNT_LOCK_LOSS, value, ok);
-  if (!ok || value != 0) fail($sformatf("LOCK_LOSS counter %0d", value));
-  required = '{frame_f, frame_b};
-  check_frames_whole(required);
-  check_output_clean();
-  check_bit_errors();
-  check_lock_counters(0);
+// accepted refinements, the timing the sequencer takes for a frame
+longint acq_positions[$];
+
+always @(posedge clk) begin
+  if (ctl.rst_n === 1'b1 && dut.xcorr_rsp_valid === 1'b1 && dut.xcorr_rsp.ok === 1'b1)
+    acq_positions.push_back(longint'(dut.xcorr_rsp.position));
+end
+
+// header results with the sample at which the log was read
+longint acq_header_samples[$];
+bit acq_log_done;
+
+task automatic acq_watch_log();
+  acq_log_done = 1'b0;
+  fork
+    while (!acq_log_done) begin
+      int code, detail;
+      bit read_ok;
+      repeat (2000) @(posedge clk);
+      do begin
+        env.regs.read_event(code, detail, read_ok);
+        if (read_ok && (code == int'(EV_HDR_OK) || code == int'(EV_HDR_FAIL)))
+          acq_header_samples.push_back(lgn_model_now());
+      end while (read_ok && code != 15);
+    end
+  join_none
 endtask
 
-// The preamble of each frame is reshaped so that the detector's coarse
-// position lands near a chosen error from its unbiased place (negative is
-// early). Each frame follows silence, which makes the position a further
-// N (t - t^2) / 4 samples early for a threshold t, and every sample added to
-// or silenced at the front of the periodic part moves it half a sample.
-function automatic real detector_threshold();
-  return (NUM_ANT == 1 ? 77.0 : 51.0) / 256.0;
-endfunction
+task automatic acq_stop_log();
+  acq_log_done = 1'b1;
+  repeat (2100) @(posedge clk);
+endtask
 
-function automatic int reach_extension(int size, int target_error);
-  real t = detector_threshold();
-  real bias = real'(size) * (t - t * t) / 4.0;
-  return int'($floor(-2.0 * (real'(target_error) + bias) + 0.5));
-endfunction
-
-// the latest coarse position that silencing the cyclic prefix can place
-function automatic int reach_latest(int size, int prefix);
-  real t = detector_threshold();
-  return int'($floor(real'(prefix) / 2.0 - real'(size) * (t - t * t) / 4.0));
-endfunction
-
-// Coarse error of a frame as the radio model's copy of the detector places
-// it, or a value far outside any range when it found no run
-function automatic int coarse_error_of(int frame);
+// A frame is detected when the refinement accepted for it starts the FFT window
+// inside its cyclic prefix, no later than two samples after the first useful
+// sample, and a header result is logged for it.
+function automatic bit acq_frame_found(int frame, int next_frame, int echo, output longint seen);
   int log2n_f, guard_f, cons, data, frame_count, header_errors;
-  longint unbiased, position;
+  longint useful, from, limit;
+  int guard_samples;
+  bit timed = 1'b0;
+  bit logged = 1'b0;
   lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
-  unbiased = lgn_model_frame_start(frame) + guard_len(1 << log2n_f, guard_e'(guard_f)) / 2 +
-      (1 << log2n_f) / 64;
-  position = lgn_model_coarse_position(unbiased, 1 << (log2n_f - 1));
-  return position < 0 ? 99_999 : int'(position - unbiased);
+  guard_samples = guard_len(1 << log2n_f, guard_e'(guard_f));
+  useful = lgn_model_symbol_start(frame, -1) + guard_samples;
+  seen = -1;
+  foreach (acq_positions[i]) begin
+    if (acq_positions[i] > useful - guard_samples && acq_positions[i] < useful + (1 << log2n_f) / 2)
+      seen = acq_positions[i];
+    if (acq_positions[i] >= useful - guard_samples + echo && acq_positions[i] <= useful + 2)
+      timed = 1'b1;
+  end
+  from  = lgn_model_symbol_start(frame, 1);
+  limit = (next_frame >= 0) ? lgn_model_symbol_start(next_frame, 1) : -1;
+  foreach (acq_header_samples[e])
+  if (acq_header_samples[e] >= from && (limit < 0 || acq_header_samples[e] < limit)) logged = 1'b1;
+  if (seen >= 0) seen -= useful;
+  return timed && logged;
 endfunction
 
-// allowed coarse errors of the cross-correlation window at the run's N and guard
-function automatic void reach_limits(output int early_limit, output int late_limit);
-  early_limit = (1 << log2n) >= 1024 ? 63 : 55;
-  late_limit  = (1 << log2n) >= 1024 ? 32 : 40;
-  void'($value$plusargs("early_limit=%d", early_limit));
-  void'($value$plusargs("late_limit=%d", late_limit));
-endfunction
-
-// Five frames aimed at the early or late extreme (+extreme), from the
-// extreme itself to 8 samples inside it. Frames that land inside the allowed
-// range must be acquired with their correct timing, and one must land within
-// 3 samples of the extreme.
-task automatic test_xcorr_reach();
-  int size = 1 << log2n;
-  int prefix = guard_len(size, guard_e'(guard));
-  int early_limit, late_limit;
-  string extreme = "early";
-  int frames[$];
-  int required[$];
-  int errors[$];
+task automatic acq_check_silent_counters(string what);
   int value;
   bit ok;
-  bit reached = 0;
-  string line = "";
-  reach_limits(early_limit, late_limit);
-  void'($value$plusargs("extreme=%s", extreme));
-  lgn_model_coarse_start(log2n, int'(detector_threshold() * 256.0), 16);
-  if (extreme == "late" && late_limit > reach_latest(size, prefix))
-    fail($sformatf(
-         "a coarse error of %0d samples late is past what silencing the preamble can place (%0d)",
-         late_limit,
-         reach_latest(
-             size, prefix
-         )
-         ));
-
-  add_lead_in();
-  for (int f = 0; f < 5; f++) begin
-    int target = extreme == "late" ? late_limit - 2 * f : -early_limit + 2 * f;
-    lgn_model_add_gap(1500);
-    lgn_model_preamble_extension(reach_extension(size, target));
-    frames.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0));
-  end
-  run_traffic();
-
-  foreach (frames[i]) begin
-    int error = coarse_error_of(frames[i]);
-    errors.push_back(error);
-    line = {line, $sformatf(" %0d", error)};
-    if (error >= -early_limit && error <= late_limit) required.push_back(frames[i]);
-    if (extreme == "late" ? (error <= late_limit && error >= late_limit - 3) :
-        (error >= -early_limit && error <= -early_limit + 3))
-      reached = 1;
-  end
-  $display("reach: N %0d guard %0d, allowed %0d early to %0d late, coarse errors placed%s", size,
-           guard, early_limit, late_limit, line);
-  if (!reached) fail($sformatf("no frame placed within 3 samples of the %s extreme", extreme));
-  check_frames_whole(required);
-  check_output_clean();
-  check_bit_errors();
-  check_counters();
+  env.regs.read_counter(CNT_DETECT, value, ok);
+  if (!ok || value != 0) fail($sformatf("%s: DETECT counter %0d", what, value));
   env.regs.read_counter(CNT_FALSE_ALARM, value, ok);
-  if (!ok || value > frames.size() - required.size())
-    fail($sformatf(
-         "FALSE_ALARM counter %0d with %0d frames inside the range", value, required.size()));
+  if (!ok || value != 0) fail($sformatf("%s: FALSE_ALARM counter %0d", what, value));
 endtask
 
-// Constrained-random acquisition: CFO over the full range, a random delay
-// profile and a random coarse timing error per frame, on the run's seed
-task automatic test_acq_random();
-  int size = 1 << log2n;
-  int prefix = guard_len(size, guard_e'(guard));
-  int early_limit, late_limit;
-  int frames[$];
-  int required[$];
-  int value;
+// detector settings that the detector specification gives for the search size
+task automatic acq_set_detector(int size_log2);
   bit ok;
-  string line = "";
-  reach_limits(early_limit, late_limit);
-  if (late_limit > reach_latest(size, prefix)) late_limit = reach_latest(size, prefix);
-  lgn_model_coarse_start(log2n, int'(detector_threshold() * 256.0), 16);
+  int size = 1 << size_log2;
+  int window = (size_log2 <= 8) ? 121 : ((size_log2 == 9) ? 193 : 255);
+  int threshold = (NUM_ANT > 1) ? 51 : 77;
+  env.apb.write(lgn_cofdm_regs_pkg::LGN_REG_DET, (32'(size / 16) << lgn_cofdm_regs_pkg::LGN_DET_PLATEAU_MIN_LSB) | 32'(threshold), ok);
+  if (!ok) fail("DET write failed");
+  env.apb.write(lgn_cofdm_regs_pkg::LGN_REG_XCORR, (32'(window) << lgn_cofdm_regs_pkg::LGN_XCORR_WINDOW_LSB) | 32'd128, ok);
+  if (!ok) fail("XCORR write failed");
+endtask
 
-  // the run's channel drawn again: CFO up to 15.75 spacings, an echo within half the guard
-  env.channel.max_cfo_milli = 15_750;
-  env.channel.max_echo = prefix / 2;
-  env.channel.max_echo_db = -6;
-  if (!env.channel.randomize()) fail("channel randomization failed");
-  env.channel.apply(NUM_ANT, log2n);
-  $display("acq random: N %0d, %s", size, env.channel.describe());
-
+// Frames at the set SNR per antenna on the two-path channel, each with a
+// 20 dB step of the whole converter input at a random sample of the frame,
+// up and down in turn.
+task automatic test_acq_detect();
+  int frames[$];
+  longint steps[$];
+  int echo = env.channel.second_delay;
+  int found = 0;
+  if (log2n != 8) acq_set_detector(log2n);
   add_lead_in();
   for (int f = 0; f < num_frames; f++) begin
-    int target = $urandom_range(0, early_limit + late_limit - 12) - early_limit + 6;
-    lgn_model_add_gap($urandom_range(800, 2000));
-    lgn_model_preamble_extension(reach_extension(size, target));
-    frames.push_back(lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(4), 0));
+    longint start = lgn_model_queued_end();
+    longint at;
+    frames.push_back(lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(2), 0));
+    at = start + longint'($urandom_range(0, int'(lgn_model_queued_end() - start) - 1));
+    for (int a = 0; a < NUM_ANT; a++) lgn_model_level_step(a, at, (f % 2 == 0) ? 20.0 : -20.0);
+    steps.push_back(at - start);
+    if (acq_trace)
+      $display("acq: frame %0d preamble at %0d, step at %0d", frames[f], lgn_model_symbol_start(
+               frames[f], -1), at);
   end
+
+  acq_watch_log();
   run_traffic();
+  acq_stop_log();
 
   foreach (frames[i]) begin
-    int error = coarse_error_of(frames[i]);
-    line = {line, $sformatf(" %0d", error)};
-    if (error >= -early_limit && error <= late_limit) required.push_back(frames[i]);
+    longint seen;
+    if (acq_frame_found(frames[i], (i + 1 < frames.size()) ? frames[i+1] : -1, echo, seen))
+      found++;
+    else
+      $display(
+          "detect: frame %0d missed, %0d dB step %0d samples after its start, refined offset %0d",
+          frames[i],
+          (i % 2 == 0) ? 20 : -20,
+          steps[i],
+          seen
+      );
   end
-  $display("acq random: coarse errors placed%s, %0d of %0d frames inside the range", line,
-           required.size(), frames.size());
-  check_frames_whole(required);
-  check_output_clean();
-  check_bit_errors();
-  check_counters();
-  env.regs.read_counter(CNT_FALSE_ALARM, value, ok);
-  if (!ok || value > frames.size() - required.size())
-    fail($sformatf(
-         "FALSE_ALARM counter %0d with %0d frames inside the range", value, required.size()));
-  env.regs.read_counter(CNT_HDR_FAIL, value, ok);
-  if (!ok || value != 0) fail($sformatf("HDR_FAIL counter %0d with clean headers", value));
+  $display("detect: %0d of %0d frames detected at N = %0d, %0d dB SNR", found, frames.size(),
+           1 << log2n, env.channel.snr_db);
+  if (100 * found < 99 * frames.size())
+    fail($sformatf("%0d of %0d frames detected, below 99%%", found, frames.size()));
+endtask
+
+// Noise alone with a level step of 20 dB up or down every 2,500 samples on
+// average, at random places: no detection, no false alarm, no header.
+task automatic test_acq_noise();
+  longint length = 200_000;
+  longint start;
+  int steps = 0;
+  int level = 0;
+  void'($value$plusargs("noise_samples=%d", length));
+  if (log2n != 8) acq_set_detector(log2n);
+  start = lgn_model_queued_end() + 1000;
+  lgn_model_add_gap(int'(length) + 1000);
+  for (longint at = start + $urandom_range(4000, 1); at < start + length;
+       at += $urandom_range(4000, 1000)) begin
+    real step_db = (level > 0) ? -20.0 : ((level < 0) ? 20.0 : ($urandom_range(1, 0) ? 20.0 : -20.0));
+    level += (step_db > 0) ? 1 : -1;
+    for (int a = 0; a < NUM_ANT; a++) lgn_model_level_step(a, at, step_db);
+    steps++;
+  end
+
+  acq_watch_log();
+  env.wait_samples(start + length);
+  acq_stop_log();
+  if (acq_header_samples.size() != 0)
+    fail($sformatf("noise: %0d header results", acq_header_samples.size()));
+  acq_check_silent_counters("noise");
+  $display("noise: %0d samples at N = %0d with %0d level steps, %0d detections taken",
+           length, 1 << log2n, steps, detections_taken);
 endtask
 
 task automatic run_acq_test(output bit handled);
   handled = 1'b1;
-  if (test_name.substr(0, 3) == "sco_") test_sco();
-  else if (test_name.substr(0, 11) == "xcorr_reach_") test_xcorr_reach();
-  else if (test_name.substr(0, 10) == "acq_random_") test_acq_random();
+  if (test_name.substr(0, 9) == "acq_detect") test_acq_detect();
+  else if (test_name.substr(0, 8) == "acq_noise") test_acq_noise();
   else handled = 1'b0;
 endtask

@@ -504,6 +504,10 @@ function automatic void check_init_gain(longint after_cycle, string which);
   end
 endfunction
 
+// An access started one clock before its setup clock completes after the
+// setup clock, the wait state and the completing clock.
+localparam int APB_CALL_CLOCKS = 4;
+
 // Checks the first clock after a reset ends, at the falling edge before the
 // rising edge that samples it: every input stream that presents a sample
 // must have it taken, and the output must be taking beats.
@@ -574,7 +578,7 @@ task automatic test_reset_hardware();
     if (round == 0) begin
       expected = env.regs.cfg_word(log2n, guard, iterations, time_interp[0]);
       env.apb.write(TB_REG_CFG, expected, ok);
-      if (!ok || clock_count - start_clock != 3)
+      if (!ok || clock_count - start_clock != APB_CALL_CLOCKS)
         fail($sformatf(
              "write in the first clock after the hardware reset: ok %0d in %0d clocks",
              ok,
@@ -589,7 +593,7 @@ task automatic test_reset_hardware();
       if (!ok || count != 0) fail($sformatf("FRAME_OUT %0d after the hardware reset", count));
     end else begin
       env.apb.read(TB_REG_ID, value, ok);
-      if (!ok || value != TB_ID_VALUE || clock_count - start_clock != 3)
+      if (!ok || value != TB_ID_VALUE || clock_count - start_clock != APB_CALL_CLOCKS)
         fail($sformatf(
              "ID read in the first clock after the hardware reset: 0x%08h, ok %0d in %0d clocks",
              value,
@@ -699,7 +703,7 @@ task automatic test_reset_datapath();
   if (!clear_seen) fail("no clear seen after the datapath reset");
   else begin
     if (low_clocks != 2) fail($sformatf("input ready low for %0d clocks in the clear", low_clocks));
-    if (!read_ok || id != TB_ID_VALUE || access_clocks != 2)
+    if (!read_ok || id != TB_ID_VALUE || access_clocks != APB_CALL_CLOCKS - 1)
       fail($sformatf(
            "ID read in the first clock after the clear: 0x%08h, ok %0d in %0d clocks",
            id,

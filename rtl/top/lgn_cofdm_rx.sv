@@ -252,6 +252,7 @@ module lgn_cofdm_rx
       .enable         (det_enable),
       .log2n          (search_log2n),
       .blank          (|agc_blank),
+      .agc_target     (rx_cfg.agc.target),
       .tap_valid      (tap_valid),
       .tap_cur        (tap_cur),
       .tap_half       (tap_half),
@@ -428,6 +429,8 @@ module lgn_cofdm_rx
   );
 
   // pilot estimator
+  logic        window_move_valid;
+  logic        window_move_later;
   logic        chest_req_valid;
   logic        chest_req_ready;
   chest_req_t  chest_req;
@@ -446,27 +449,31 @@ module lgn_cofdm_rx
       .int_cfo_t     (int_cfo_t),
       .xcorr_rsp_t   (xcorr_rsp_t)
   ) u_pilot_estimator (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .clear          (clear),
-      .time_interp    (rx_cfg.time_interp),
-      .fft_valid      (fft_out_valid),
-      .fft            (fft_out),
-      .fft_job        (fft_out_job),
-      .fft_done_valid (fft_done_valid),
-      .fft_done       (fft_done),
-      .int_cfo_valid  (search_done_valid),
-      .int_cfo        (search_done),
-      .xcorr_valid    (xcorr_rsp_valid),
-      .xcorr          (xcorr_rsp),
-      .chest_req_valid(chest_req_valid),
-      .chest_req_ready(chest_req_ready),
-      .chest_req      (chest_req),
-      .chest_valid    (chest_valid),
-      .chest_ready    (chest_ready),
-      .chest          (chest),
-      .report_valid   (report_valid),
-      .report         (report)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .clear            (clear),
+      .time_interp      (rx_cfg.time_interp),
+      .snr_low          (rx_cfg.lock.snr_low),
+      .phase_jump       (rx_cfg.lock.phase_jump),
+      .fft_valid        (fft_out_valid),
+      .fft              (fft_out),
+      .fft_job          (fft_out_job),
+      .fft_done_valid   (fft_done_valid),
+      .fft_done         (fft_done),
+      .int_cfo_valid    (search_done_valid),
+      .int_cfo          (search_done),
+      .xcorr_valid      (xcorr_rsp_valid),
+      .xcorr            (xcorr_rsp),
+      .chest_req_valid  (chest_req_valid),
+      .chest_req_ready  (chest_req_ready),
+      .chest_req        (chest_req),
+      .chest_valid      (chest_valid),
+      .chest_ready      (chest_ready),
+      .chest            (chest),
+      .report_valid     (report_valid),
+      .report           (report),
+      .window_move_valid(window_move_valid),
+      .window_move_later(window_move_later)
   );
 
   // pass pipeline
@@ -585,12 +592,6 @@ module lgn_cofdm_rx
   logic        [NUM_COUNTERS-1:0] sup_cnt_inc;
   logic        [NUM_COUNTERS-1:0] seq_cnt_inc;
   logic                           mark_valid;
-  logic                           move_valid;
-  logic                           move_late;
-
-  // not yet connected: the estimator's window moves
-  assign move_valid = 1'b0;
-  assign move_late  = 1'b0;
 
   // quality marks of data symbols, from their own pilot reports
   assign mark_valid = report_valid && (desc[report.slot].kind == SYM_DATA);
@@ -696,8 +697,8 @@ module lgn_cofdm_rx
       .hdr_valid        (hdr_valid),
       .hdr              (hdr_result),
       .holdover         (lock_state == LOCK_HOLDOVER),
-      .move_valid       (move_valid),
-      .move_late        (move_late),
+      .move_valid       (window_move_valid),
+      .move_late        (window_move_later),
       .skew_error       (skew_error),
       .agc_freeze       (agc_freeze),
       .agc_step_enable  (agc_step_enable),
@@ -713,7 +714,7 @@ module lgn_cofdm_rx
       .frame_lost       (seq_frame_lost),
       .false_alarm      (seq_false_alarm),
       .cut              (seq_cut),
-      .cnt_inc          (seq_cnt_inc)
+      .counter_inc      (seq_cnt_inc)
   );
 
   // last data carrier of a symbol taken by the output (carrier K - 2 is never a pilot)
