@@ -751,15 +751,14 @@ delivered. Erasures are allowed in runs with a dropout or a slip, and a
 closing beat in runs with a slip. Every other frame must be delivered,
 except in runs with fading below 20 dB, where a fade of both antennas can
 take a preamble or a header and the specification gives no detection rate.
-The
-gain freeze is not checked in runs with a slip, because the receiver's
+The gain freeze is not checked in runs with a slip, because the receiver's
 symbol timing then trails the transmitter's record by the slip, nor in runs
 below 20 dB, where the receiver's timing can lie anywhere in the guard and
 outside the check's tolerance of G/8 + 16 samples (seed 2008 of ``make
 random`` placed its updates 74 to 105 samples ahead of the guard starts of
-the record, at 14 dB with fading and a 1/4 guard). The header check of such runs
-accepts more corrected bits than were flipped, because the channel can flip
-header bits.
+the record, at 14 dB with fading and a 1/4 guard). The header check of
+random runs accepts more corrected bits than were flipped, because the
+channel can flip header bits.
 
 The specification gives no bit error rate on these channels. The limits of
 the Checks section are applied to the frames without impairment of runs at
@@ -767,8 +766,8 @@ the Checks section are applied to the frames without impairment of runs at
 impairment with more than one bit error in five fails the run, because that
 rate means the frame was not demodulated at all. 64QAM frames under a
 Doppler above 200 Hz are left out of this rule, because the specification
-sets no figure for them. Other error rates are
-printed per frame and not checked.
+sets no figure for them. Other error rates are printed per frame and not
+checked.
 
 CI runs the seeds of ``dv/top/tests_random.list``. ``make random`` runs
 ``SEEDS`` more (40 unless given) from ``FIRST_SEED`` (1000), and ``LONG=1``
