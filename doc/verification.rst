@@ -747,8 +747,8 @@ and the paths, the frames and the impairments are filled in
 Steps, dropouts and slips land in a frame's data symbols at a drawn place.
 Every delivered frame must follow every rule of the Checks section. Frames
 hit by a step, a dropout or a slip, and the frame after each, need not be
-delivered. Erasures are allowed in runs with a dropout or a slip, and a
-closing beat in runs with a slip. Every other frame must be delivered,
+delivered. Erasures are allowed in runs with a step, a dropout or a slip,
+because each can cost lock, and a closing beat in runs with a slip. Every other frame must be delivered,
 except in runs with fading below 20 dB, where a fade of both antennas can
 take a preamble or a header and the specification gives no detection rate.
 The gain freeze is not checked in runs with a slip, because the receiver's

@@ -200,8 +200,10 @@ task automatic test_random();
     int frame = frames[impairment.frame];
     longint from = lgn_model_symbol_start(frame, 1);
     longint at = from + (lgn_model_frame_end(frame) - from) * impairment.offset_per_mille / 1000;
+    // a step can cost lock, and the symbols of a holdover are erased
     if (impairment.kind == lgn_tb_random_pkg::IMPAIR_STEP) begin
       lgn_model_step(impairment.ant, at, real'(impairment.step_db));
+      env.board.allow_erasure = 1;
       $display("impairment: step of %0d dB on antenna %0d at sample %0d (frame %0d)",
                impairment.step_db, impairment.ant, at, frame);
     end else if (impairment.kind == lgn_tb_random_pkg::IMPAIR_DROPOUT) begin
