@@ -804,49 +804,58 @@ single-branch figure, and prints each run's MER and reference.
 Results of the random, corner and combining runs
 ------------------------------------------------
 
-The runs below were made with the simulator on branch commits of the
-receiver that include the loss-of-lock work of the sequencer and supervisor
-but not yet the re-estimation passes, which write the estimate back
-unchanged.
+The runs below were made with the simulator after main, with the
+re-estimation passes, the loss-of-lock supervisor and the front-end changes,
+had been merged into the branch of these tests.
 
 .. list-table:: Runs of ``dv/top/tests_random.list``
    :header-rows: 1
 
    * - runs
      - result
-   * - reset_hardware
-     - fail (listed): since input pairing takes its ready from a flop,
-       ``s_axis_tready`` is low in the first clock after the reset ends,
-       where the Interface section has both streams accept transfers.
-       Every other check passes
-   * - reset_datapath
-     - fail (listed): the first gain update after the clear is one AGC
-       step from the code held before (31 and 26) instead of INIT_GAIN
-       (32). Every other check passes
    * - build_traffic, all twelve shipped builds
      - pass
-   * - random_1 to random_10
+   * - hw_reset_traffic (random start state)
      - pass
-   * - combining, eight runs
-     - fail (listed in ``dv/known_failures.txt``), on the MER as below.
-       With two antennas at 20 and 20 dB at N = 1024, LOCK_LOSS also reads
-       2 or 3 on the static channel
+   * - reset_hardware
+     - fail (listed in ``dv/known_failures.txt``): since input pairing
+       takes its ready from a flop, ``s_axis_tready`` is low in the first
+       clock after the reset ends, where the Interface section has both
+       streams accept transfers. Every other check passes
+   * - reset_datapath
+     - fail (listed): the first gain update after the clear is one AGC
+       step from the code held before instead of INIT_GAIN (32). Every
+       other check passes
+   * - combining_flat_256_equal
+     - pass
+   * - the other seven combining runs
+     - fail (listed): LOCK_LOSS reads 1 to 3 on the static channel in six
+       of them, and two-path at N = 256 with 20 and 20 dB is 0.57 dB
+       below ideal combining
    * - deep_null_atten, deep_null_off
-     - fail (listed), on the MER alone. Every frame is delivered with
-       every carrier, with no erasure and no loss of lock
+     - fail (listed): two losses of lock while antenna 0 holds. Every
+       frame is delivered with every carrier and no erasure, and frame B's
+       MER is 20.0 to 20.3 dB
+   * - random_2, 3, 5, 6, 7, 9 and 10
+     - pass
+   * - random_1, 4 and 8
+     - fail (listed): after a loss of lock in the warm-up frame, at 11 to
+       14 dB with Doppler or fading, 11 erased beats leave and then no
+       beat at all. The frame is never closed and no later frame is
+       delivered
 
-``make random`` on seeds 2000 to 2023 passed 22 runs. Seed 2019 (N = 256,
-guard 1/8, 25 dB, three paths within 21 samples, Doppler shifts up to
-417 Hz, +17 ppm) lost its last frame to a failed header (status 2, root
-count), with 15 detections and 3 false alarms for five frames sent. Seed
-2008 failed on checks that have since been corrected in the testbench (a
-frame start matched to the wrong frame, and the gain freeze below 20 dB).
-Earlier forms of the scenario class found 64QAM frames at N = 1024 with
-half their bits wrong behind good headers, on delays of 26 to 73 samples
-with frames of one or two symbols, and three failed headers of four at 30 dB
-on delays of up to 176 samples in a 1/4 guard.
+Before the merge, with pilot-only estimates, every random run and every
+reset run passed, and the combined MER was 1.2 to 2.4 dB below ideal
+combining. Earlier forms of the scenario class found 64QAM frames at
+N = 1024 with half their bits wrong behind good headers, on delays of 26 to
+73 samples with frames of one or two symbols, and three failed headers of
+four at 30 dB on delays of up to 176 samples in a 1/4 guard. ``make random``
+on seeds 2000 to 2023 then passed 22 runs. Seed 2019 (N = 256, guard 1/8,
+25 dB, three paths within 21 samples, Doppler shifts up to 417 Hz, +17 ppm)
+lost its last frame to a failed header (status 2, root count), with 15
+detections and 3 false alarms for five frames sent.
 
-.. list-table:: Combined MER, ``make combining`` (three seeds, four frames each)
+.. list-table:: Combined MER, ``make combining`` (two seeds, four frames each)
    :header-rows: 1
 
    * - run
@@ -854,52 +863,53 @@ on delays of up to 176 samples in a 1/4 guard.
      - measured
    * - flat, N = 256, 20 and 20 dB
      - 23.01 dB
-     - 21.35 to 21.70 dB
+     - 22.96 and 23.14 dB
    * - flat, N = 256, 20 and 10 dB
      - 20.41 dB
-     - 17.97 to 19.19 dB
+     - 20.46 and 20.63 dB
    * - two-path, N = 256, 20 and 20 dB
      - 21.67 dB
-     - 19.69 to 19.96 dB
+     - 20.51 and 20.85 dB
    * - two-path, N = 256, 20 and 10 dB
      - 18.05 dB
-     - 16.39 to 16.77 dB
+     - 17.56 and 17.83 dB
    * - flat, N = 1024, 20 and 20 dB
      - 23.01 dB
-     - 21.67 to 21.76 dB
+     - 23.16 and 23.19 dB
    * - flat, N = 1024, 20 and 10 dB
      - 20.41 dB
-     - 18.97 to 19.15 dB
+     - 20.57 and 20.67 dB
    * - two-path, N = 1024, 20 and 20 dB
      - 21.66 dB
-     - 20.29 to 20.44 dB
+     - 21.73 and 21.88 dB
    * - two-path, N = 1024, 20 and 10 dB
      - 18.04 dB
-     - 16.63 to 16.88 dB
+     - 18.07 and 18.14 dB
    * - one antenna, flat, N = 256, 20 dB
      - 20.00 dB
-     - 18.16 to 18.51 dB
+     - 20.18 and 20.35 dB
    * - one antenna, flat, N = 1024, 20 dB
      - 20.00 dB
-     - 18.70 to 18.81 dB, and 11.98 dB in one run whose last frame came
-       out at 7.0 dB
+     - 20.16 and 20.20 dB
    * - deep null, antenna 1 30 dB down, frame B
      - 20.00 dB (antenna 0 alone)
-     - 18.62 to 18.89 dB
+     - 20.19 and 20.34 dB
    * - deep null, antenna 1 off, frame B
      - 20.00 dB (antenna 0 alone)
-     - 18.70 to 18.89 dB
+     - 20.19 and 20.34 dB
 
-Target 3 is not met end to end: the combined MER is 1.2 to 2.4 dB below
-ideal combining. The one-antenna runs fall 1.2 to 1.8 dB short of the
-branch SNR by themselves, which is the noise of the pilot-only channel
-estimate, and the combined runs lose about as much. Taking the mean
-one-antenna loss of each size (1.7 dB at N = 256, 1.25 dB at N = 1024) from
-ideal combining, every combined run lands within 0.5 dB of the result but
-one (flat, 20 and 10 dB, N = 256, seed 502, 0.73 dB below). With antenna 1
-in the null, frame B (18.62 to 18.89 dB) is at or above the one-antenna
-runs at N = 256 (18.16 to 18.51 dB), so the null costs nothing beyond the
-estimation loss.
+Target 3 is met in the MER on every flat channel and on the two-path channel
+at N = 1024, and missed on the two-path channel at N = 256 with 20 and 20 dB
+(0.82 and 1.16 dB below). Every run but two-path N = 256 fails only on its
+LOCK_LOSS count. Note that the measured MER exceeds ideal combining by up to
+0.35 dB in most runs, which is beyond the spread of a figure over some
+3,500 carriers (about 0.1 dB). A likely cause is that a carrier's own
+received value enters its re-estimated channel, which takes part of its
+noise out of the equalized point, so the measured MER can overstate the
+combining by that much. This was not confirmed, and the bit error rate is
+not affected by it. With pilot-only estimates, before the merge, the same
+runs were 1.2 to 2.4 dB below ideal combining and the one-antenna runs 1.2
+to 1.8 dB below their branch SNR.
 
 Cover points
 ------------
