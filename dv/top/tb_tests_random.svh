@@ -129,9 +129,9 @@ task automatic stall_at_frame_end(int frame, int clocks);
   env.monitor.hold = 0;
 endtask
 
-// Constrained-random run: one scenario per seed. Frames hit by a step or a
-// dropout, and the frame after each, may be lost; every other frame must be
-// delivered, and whatever is delivered must follow every beat rule.
+// Constrained-random run, one scenario per seed. Frames hit by a step, a
+// dropout or a slip, and the frame after each, may be lost. Every other frame
+// must be delivered, and whatever is delivered must follow every beat rule.
 task automatic test_random();
   lgn_tb_random_pkg::random_scenario scenario = drawn;
   int frames[$];
@@ -194,7 +194,7 @@ task automatic test_random();
   end
   lgn_model_add_gap(1000);
 
-  // steps and dropouts land in a frame's data symbols
+  // steps, dropouts and slips land in a frame's data symbols
   for (int i = 0; i < scenario.num_impairments; i++) begin
     lgn_tb_random_pkg::impairment_t impairment = scenario.impairments[i];
     int frame = frames[impairment.frame];
