@@ -72,6 +72,15 @@ package lgn_tb_pkg;
   );
   import "DPI-C" function int lgn_model_pair_lost();
   import "DPI-C" function void lgn_model_preamble_extension(int samples);
+  import "DPI-C" function void lgn_model_coarse_start(
+    int log2n,
+    int threshold,
+    int plateau_min
+  );
+  import "DPI-C" function longint lgn_model_coarse_position(
+    longint near,
+    longint span
+  );
   import "DPI-C" function void lgn_model_truncate_last_frame(int sent_data);
   import "DPI-C" function void lgn_model_log(string path);
   import "DPI-C" function void lgn_model_write_record(string path);
@@ -262,6 +271,7 @@ package lgn_tb_pkg;
     int max_skew = 3;
     int skew_fixed = -1;
     bit running = 1'b1;
+    bit resume_now = 1'b0;
     longint accepted[MAX_ANT];
     longint dropped[MAX_ANT];
     longint slipped = 0;
@@ -316,6 +326,12 @@ package lgn_tb_pkg;
             lgn_model_set_gain(ant, int'(vif.gain_code[ant]));
             gain_events.push_back('{cycle, lgn_model_now(), ant, int'(vif.gain_code[ant])});
           end
+        end
+
+        // a resume after a pause takes its sample at once
+        if (resume_now) begin
+          resume_now = 1'b0;
+          phase = 0;
         end
 
         // a slipped pair is made by the radio but never offered
@@ -652,6 +668,12 @@ package lgn_tb_pkg;
       int frames = lgn_model_num_frames();
       for (int f = next_frame; f < frames && f < next_frame + 4; f++)
       if (bits_match(f, beat)) return f;
+      // bits too noisy to tell, so the constellation picks
+      for (int f = next_frame; f < frames && f < next_frame + 4; f++) begin
+        int log2n, guard, cons, data, frame_count, header_errors;
+        lgn_model_frame_info(f, log2n, guard, cons, data, frame_count, header_errors);
+        if (cons == beat.constellation) return f;
+      end
       return next_frame < frames ? next_frame : -1;
     endfunction
 
