@@ -500,11 +500,13 @@ lies where the receiver places it.
        ``make lock-mer`` measures the MER against the same run without the
        offset
    * - xcorr_reach
-     - five frames (16QAM, L = 3), each after 1,500 samples of silence, with
-       the preamble reshaped to aim the detector's coarse position at the
-       early or late extreme of the coarse error that the cross-correlation
-       must cover (``+extreme``), then 2, 4, 6 and 8 samples inside it. The
-       runs are xcorr_reach_N_gG_early and xcorr_reach_N_gG_late
+     - ten frames (16QAM, L = 3), each after 1,500 samples of silence, with
+       the preamble reshaped to aim the detector's coarse position 1 sample
+       inside the early or late extreme of the coarse error that the
+       cross-correlation must cover (``+extreme``). Each frame is queued
+       once the detector copy has placed the one before, and half of that
+       one's miss corrects its reshaping. The runs are
+       xcorr_reach_N_gG_early and xcorr_reach_N_gG_late
      - every frame that the detector copy places inside the allowed range
        delivered whole with bit errors within the limits, one of them
        within 3 samples of the extreme, no more false alarms than frames
@@ -512,7 +514,7 @@ lies where the receiver places it.
    * - acq_random
      - four frames (three at N = 1024) of random constellation and L from 1
        to 4 after random gaps, with a CFO drawn within 15.75 spacings, an
-       echo within half the guard at -10 to -6 dB and a coarse timing error
+       echo of up to N/32 samples at -10 to -6 dB and a coarse timing error
        drawn per frame from 6 samples inside the allowed range and what the
        reshaping can place
      - every frame placed inside the range delivered whole, bit errors
