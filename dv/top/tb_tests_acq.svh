@@ -120,18 +120,33 @@ task automatic test_xcorr_reach();
     error = coarse_error_of(frame);
     line  = {line, $sformatf(" %0d", error)};
     if (error >= -early_limit && error <= late_limit) required.push_back(frame);
+    else begin
+      int all[$];
+      for (int sym = 1; sym <= 3; sym++) all.push_back(sym);
+      mark_optional(frame, all);
+      header_unjudged[frame] = 1'b1;
+    end
     if (extreme == "late" ? (error <= late_limit && error >= late_limit - 3) :
         (error >= -early_limit && error <= -early_limit + 3))
       reached = 1;
-    // silencing cannot reach past the cyclic prefix
+    // Silencing cannot reach past the cyclic prefix, and a periodic part
+    // longer than N/2 - 32 ahead of the useful part would hold a second copy
+    // of the cross-correlation's reference.
     if (error != 99_999) extension += error - target;
     if (extension < -prefix) extension = -prefix;
+    if (extension > size / 2 - 32 - prefix) extension = size / 2 - 32 - prefix;
   end
   run_traffic();
 
   $display("reach: N %0d guard %0d, allowed %0d early to %0d late, coarse errors placed%s", size,
            guard, early_limit, late_limit, line);
-  if (!reached) fail($sformatf("no frame placed within 3 samples of the %s extreme", extreme));
+  if (!reached)
+    fail($sformatf(
+         "no frame placed within 3 samples of the %s extreme (the reshaping reaches from %0d samples of silence to %0d of periodic part ahead of the prefix)",
+         extreme,
+         prefix,
+         size / 2 - 32 - prefix
+         ));
   check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
@@ -172,7 +187,9 @@ task automatic test_acq_random();
   for (int f = 0; f < num_frames; f++) begin
     int target = $urandom_range(0, early_limit + late_limit - 12) - early_limit + 6;
     lgn_model_add_gap($urandom_range(800, 2000));
-    lgn_model_preamble_extension(reach_extension(size, target));
+    lgn_model_preamble_extension(
+        reach_extension(size, target
+        ) > size / 2 - 32 - prefix ? size / 2 - 32 - prefix : reach_extension(size, target));
     frames.push_back(lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(4), 0));
   end
   run_traffic();
@@ -182,6 +199,7 @@ task automatic test_acq_random();
     line = {line, $sformatf(" %0d", error)};
     if (error >= -early_limit && error <= late_limit) required.push_back(frames[i]);
   end
+  if (required.size() != frames.size()) fail("random placement left the allowed range");
   $display("acq random: coarse errors placed%s, %0d of %0d frames inside the range", line,
            required.size(), frames.size());
   check_frames_whole(required);
