@@ -94,8 +94,8 @@ def main():
     worst_flag, worst_header, failures, unmeasured = 0.0, 0, 0, 0
     for label in sorted(results):
         rows = results[label]
-        flags = [r[3][0] for r in rows if r[3]]
-        headers = [r[3][1] for r in rows if r[3]]
+        flags = [r[3][0] for r in rows if r[3] and r[3][0] >= 0]
+        headers = [r[3][1] for r in rows if r[3] and r[3][1] >= 0]
         failed = sum(1 for r in rows if not r[1])
         missing = sum(1 for r in rows if not r[3] or r[3][0] < 0 or r[3][1] < 0)
         flag = max(flags) if flags else float("nan")
@@ -110,7 +110,8 @@ def main():
             worst_header = max(worst_header, header)
     print(f"worst over {len(tests)} runs: loss of lock flagged after {worst_flag:.2f} symbol "
           f"periods (limit {FLAG_LIMIT:.0f}), correct header within {worst_header} frames "
-          f"(limit {HEADER_LIMIT}), {failures} runs failed, {unmeasured} without a figure")
+          f"(limit {HEADER_LIMIT}), {failures} runs failed, {unmeasured} runs with no flag "
+          f"or no correct header, which the worst figures leave out")
     ok = (failures == 0 and unmeasured == 0 and worst_flag <= FLAG_LIMIT
           and worst_header <= HEADER_LIMIT)
     return 0 if ok else 1
