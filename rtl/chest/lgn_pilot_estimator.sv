@@ -181,6 +181,8 @@ module lgn_pilot_estimator
   logic report_out_bank;
   logic report_out_entry;
   logic signed [ANGLE_W-1:0] report_out_step;
+  logic signed [ANGLE_W-1:0] report_out_advance;
+  logic report_out_advance_ok;
   logic [LOG2N_W-1:0] report_out_log2n;
   logic report_out_final;
 
@@ -188,48 +190,52 @@ module lgn_pilot_estimator
       .CFG           (CFG),
       .pilot_report_t(pilot_report_t)
   ) u_report (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (clear),
-      .snr_low     (snr_low),
-      .phase_jump  (phase_jump),
-      .start       (report_start),
-      .start_bank  (report_bank),
-      .start_entry (report_entry),
-      .start_sym   (report_sym),
-      .start_slot  (report_slot),
-      .start_log2n (report_log2n),
-      .start_final (report_final),
-      .rd_valid    (rep_rd_valid),
-      .rd_bank     (rep_rd_bank),
-      .rd_addr     (rep_rd_addr),
-      .rd_grant    (rep_rd_grant),
-      .rd_data     (rd_data),
-      .book        (book),
-      .report_valid(report_valid),
-      .report      (report),
-      .report_bank (report_out_bank),
-      .report_entry(report_out_entry),
-      .report_step (report_out_step),
-      .report_log2n(report_out_log2n),
-      .report_final(report_out_final)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .snr_low          (snr_low),
+      .phase_jump       (phase_jump),
+      .start            (report_start),
+      .start_bank       (report_bank),
+      .start_entry      (report_entry),
+      .start_sym        (report_sym),
+      .start_slot       (report_slot),
+      .start_log2n      (report_log2n),
+      .start_final      (report_final),
+      .rd_valid         (rep_rd_valid),
+      .rd_bank          (rep_rd_bank),
+      .rd_addr          (rep_rd_addr),
+      .rd_grant         (rep_rd_grant),
+      .rd_data          (rd_data),
+      .book             (book),
+      .report_valid     (report_valid),
+      .report           (report),
+      .report_bank      (report_out_bank),
+      .report_entry     (report_out_entry),
+      .report_step      (report_out_step),
+      .report_advance   (report_out_advance),
+      .report_advance_ok(report_out_advance_ok),
+      .report_log2n     (report_out_log2n),
+      .report_final     (report_out_final)
   );
 
   // pilot memory bookkeeping
   lgn_pilot_book u_book (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .seed_valid(seed_start),
-      .seed_bank (exponent_ref_bank),
-      .mark_valid(report_valid),
-      .mark_bank (report_out_bank),
-      .mark_sym  (report.sym),
-      .mark_entry(report_out_entry),
-      .mark_bad  (report.bad),
-      .mark_jump (report.jump),
-      .mark_cpe  (report.cpe),
-      .mark_step (report_out_step),
-      .book      (book)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seed_valid     (seed_start),
+      .seed_bank      (exponent_ref_bank),
+      .mark_valid     (report_valid),
+      .mark_bank      (report_out_bank),
+      .mark_sym       (report.sym),
+      .mark_entry     (report_out_entry),
+      .mark_bad       (report.bad),
+      .mark_jump      (report.jump),
+      .mark_cpe       (report.cpe),
+      .mark_step      (report_out_step),
+      .mark_advance   (report_out_advance),
+      .mark_advance_ok(report_out_advance_ok),
+      .book           (book)
   );
 
   // sampling-clock tracking
