@@ -102,11 +102,10 @@ failure.
    * - ``+sco_ppm=E``
      - 0
      - sampling-clock offset in parts per million
-   * - ``+extreme=E``, ``+early_limit=A``, ``+late_limit=B``
-     - early, 55 or 63, 40 or 32
-     - the extreme of the coarse timing error that the reach test aims at,
-       and the allowed coarse error in samples early and late of the
-       unbiased position (the first values at N = 256 and 512)
+   * - ``+reach_error=X``
+     - none
+     - takes every detection of the reach test at X samples from the middle
+       of the cyclic prefix, to explore past the allowed range
 
 Radio model
 -----------
@@ -172,11 +171,6 @@ meet an AGC that has settled on the signal.
    * - noise burst
      - over a span of one antenna, noise at a given power against the
        received signal's, with the signal kept or removed
-   * - reshaped preamble
-     - the next frame's preamble either starts with more samples of its
-       N/2-periodic part ahead of the cyclic prefix, or has its first samples
-       replaced by silence, while its recorded start stays at the cyclic
-       prefix
    * - truncated frame
      - the last frame queued stops after a given data symbol, while its
        header still announces every symbol
@@ -500,40 +494,36 @@ lies where the receiver places it.
        ``make lock-mer`` measures the MER against the same run without the
        offset
    * - xcorr_reach
-     - ten frames (16QAM, L = 3), each after 1,500 samples of silence, with
-       the preamble reshaped to aim the detector's coarse position 1 sample
-       inside the early or late extreme of the coarse error that the
-       cross-correlation must cover (``+extreme``). Each frame is queued
-       once the detector copy has placed the one before, and half of that
-       one's miss corrects its reshaping. The runs are
-       xcorr_reach_N_gG_early and xcorr_reach_N_gG_late
-     - every frame that the detector copy places inside the allowed range
-       delivered whole with bit errors within the limits, one of them
-       within 3 samples of the extreme, no more false alarms than frames
-       placed outside the range, counters right
+     - N = 256, 512 and 1024 at guards 1/4, 1/8 and 1/16, with DET and
+       XCORR set as the Preamble detector section gives for N. Four frames
+       (16QAM, L = 3) after 1,500 samples of silence each, whose detections
+       are taken at -E, +E, -E/2 and +E/2 samples from the middle of the
+       cyclic prefix (E = 60, 96 and 127, the allowed coarse timing error).
+       The runs are xcorr_reach_N_gG
+     - every frame detected, acquired with its correct timing and delivered
+       whole with bit errors within the limits, no false alarm, counters
+       right
    * - acq_random
      - four frames (three at N = 1024) of random constellation and L from 1
        to 4 after random gaps, with a CFO drawn within 15.75 spacings, an
-       echo of up to N/32 samples at -10 to -6 dB and a coarse timing error
-       drawn per frame from 6 samples inside the allowed range and what the
-       reshaping can place
-     - every frame placed inside the range delivered whole, bit errors
-       within the limits, DETECT equal to the detections taken, no more
-       false alarms than frames placed outside the range, and no HDR_FAIL
+       echo of up to N/32 samples at -10 to -6 dB, and each detection taken
+       at a coarse error drawn within plus or minus E, on fixed seeds
+     - every frame delivered whole, bit errors within the limits, DETECT
+       equal to the detections taken, no FALSE_ALARM and no HDR_FAIL, and
+       HDR_OK equal to the frames sent and the warm-up frame
 
-The coarse timing error is placed by reshaping the preamble, as the radio
-model's stages above describe. Silence ahead of a preamble makes the
-detector's position N (t - t^2) / 4 samples early for a threshold t, as the
-Preamble detector section gives, and every sample added to or silenced at
-the front of the periodic part moves it by half a sample. Noise spreads the
-result by about 6 samples either way, so the radio model carries a
-floating-point copy of the detector's autocorrelation, threshold and plateau
-rule, run on the ADC samples with the reset threshold and a plateau minimum
-of 16, and each frame is judged by where that copy places it. The copy does
-not model the AGC's blanking. Silencing can move the position late by at
-most G/2 less the bias, so a late extreme is placed only where that is far
-enough (N = 512 and 1024 with a 1/4 guard at the present limits), and the
-test fails when it is asked for one that is not.
+The coarse error is placed by injection. While the detector presents a
+detection (``det_valid``) whose position lies within N/2 of a frame's cyclic
+prefix, the testbench forces the top level's ``det`` to the middle of that
+prefix plus the chosen error, keeps it until the sequencer has taken it
+(``det_valid`` and ``det_ready``), and releases it. The receiver counts
+samples exactly as the radio makes them in these runs, because no sample is
+lost and no datapath reset is made. A preamble cannot be shaped to land the
+detector's own position at these extremes: the plateau rule places a run
+longer than 5N/4 by its end, silencing the cyclic prefix moves it late by at
+most G/2, and a periodic part reaching N/2 ahead of the useful part adds a
+second copy of the cross-correlation's reference. The detector's own
+placement is covered by the e2e, cfo and detection runs.
 
 ``make dropout`` runs the dropout test with random placement on six seeds
 (``RUNS=n`` changes it) for every combination of N = 256 and 1024 (guard

@@ -68,24 +68,6 @@ struct PhaseJump {
   double radians;
 };
 
-// Floating-point copy of the preamble detector's autocorrelation and plateau
-// rule, run on the ADC samples, so that tests know where the coarse position
-// of each preamble lands without looking into the receiver.
-struct CoarseModel {
-  bool on = false;
-  int half = 128;
-  int size = 256;
-  double threshold = 0.2;
-  int plateau_min = 16;
-  std::vector<std::vector<cplx>> ring;
-  cplx p = 0.0;
-  double r1 = 0.0;
-  double r2 = 0.0;
-  int64_t run_first = -1;
-  int64_t run_length = 0;
-  std::vector<int64_t> positions;
-};
-
 struct GainChange {
   int64_t start;
   double to_db;
@@ -129,11 +111,9 @@ struct Radio {
   double tau = 0.0;
   int64_t offset_from = 0;
 
-  CoarseModel coarse;
   std::vector<PhaseJump> jumps;
   std::vector<Dropout> slips;
   bool last_lost = false;
-  int preamble_extension = 0;
 
   std::vector<FrameRecord> frames;
   std::vector<Antenna> antennas = std::vector<Antenna>(MAX_ANT);
@@ -339,25 +319,7 @@ int lgn_model_add_frame(int log2n, int guard, int constellation, int num_data,
     for (int c = 0; c < active; c += 2)
       bins[bin_of(c, n)] = std::sqrt(2.0) * (1.0 - 2.0 * p[c / 2]);
     f.symbols.push_back(rec);
-    if (r.preamble_extension != 0) {
-      // The preamble repeats every N/2 samples, so samples taken further back
-      // lengthen its periodic part, and zeros at its start shorten it.
-      std::vector<cplx> time = bins;
-      lgn::fft(time, true);
-      const int extension = r.preamble_extension;
-      r.preamble_extension = 0;
-      std::vector<cplx> samples;
-      for (int i = -g - std::max(extension, 0); i < n; i++)
-        samples.push_back(time[((i % n) + n) % n] * scale);
-      for (int i = 0; i < -extension && i < static_cast<int>(samples.size()); i++)
-        samples[i] = cplx(0.0, 0.0);
-      for (const cplx &v : samples) r.queue.push_back(v);
-      r.queued_end += static_cast<int64_t>(samples.size());
-      f.start = r.queued_end - n - g;
-      f.symbols.back().start = f.start;
-    } else {
-      push_symbol(r, bins, n, g, scale);
-    }
+    push_symbol(r, bins, n, g, scale);
   }
 
   // header and codeword
@@ -522,33 +484,6 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
   *im0 = out[0][1];
   *re1 = out[1][0];
   *im1 = out[1][1];
-  if (r.coarse.on) {
-    CoarseModel &c = r.coarse;
-    const int depth = 2 * c.size;
-    for (int ant = 0; ant < r.num_ant; ant++) {
-      const cplx now_sample(out[ant][0], out[ant][1]);
-      c.ring[ant][n % depth] = now_sample;
-      const cplx half_back = n >= c.half ? c.ring[ant][(n - c.half) % depth] : cplx(0.0, 0.0);
-      const cplx older = n >= c.size ? c.ring[ant][(n - c.size) % depth] : cplx(0.0, 0.0);
-      c.p += now_sample * std::conj(half_back) - half_back * std::conj(older);
-      c.r1 += std::norm(now_sample) - std::norm(half_back);
-      c.r2 += std::norm(half_back) - std::norm(older);
-    }
-    const bool above = n >= c.size - 1 && c.r1 > 0.0 && c.r2 > 0.0 &&
-                       std::norm(c.p) >= c.threshold * c.threshold * c.r1 * c.r2;
-    if (above) {
-      if (c.run_length == 0) c.run_first = n;
-      c.run_length++;
-    } else if (c.run_length > 0) {
-      if (c.run_length >= c.plateau_min) {
-        const int64_t limited = std::min<int64_t>(c.run_length, 5 * c.size / 4);
-        c.positions.push_back(c.run_first + (c.run_length - limited) + ((limited - 1) >> 1) -
-                              (c.size - 1) + c.size / 64);
-      }
-      c.run_length = 0;
-    }
-  }
-
   r.last_lost = false;
   for (const Dropout &d : r.slips)
     if (n >= d.start && n < d.start + d.length) r.last_lost = true;
@@ -583,38 +518,6 @@ void lgn_model_slip(long long start, long long length) {
 }
 
 int lgn_model_pair_lost() { return state().last_lost ? 1 : 0; }
-
-// starts the detector copy at size 2^log2n, threshold/256 and the shortest run
-void lgn_model_coarse_start(int log2n, int threshold, int plateau_min) {
-  CoarseModel &c = state().coarse;
-  c.on = true;
-  c.size = 1 << log2n;
-  c.half = c.size / 2;
-  c.threshold = threshold / 256.0;
-  c.plateau_min = std::max(plateau_min, 1);
-  c.ring.assign(MAX_ANT, std::vector<cplx>(2 * c.size, cplx(0.0, 0.0)));
-  c.p = 0.0;
-  c.r1 = 0.0;
-  c.r2 = 0.0;
-  c.run_length = 0;
-  c.positions.clear();
-}
-
-// the detector copy's coarse position nearest to `near`, or -1 when none lies within `span`
-long long lgn_model_coarse_position(long long near, long long span) {
-  long long best = -1;
-  for (int64_t position : state().coarse.positions)
-    if (std::llabs(position - near) <= span &&
-        (best < 0 || std::llabs(position - near) < std::llabs(best - near)))
-      best = position;
-  return best;
-}
-
-// Reshapes the next frame's preamble: a positive count sends that many more
-// samples of its periodic part ahead of the cyclic prefix, a negative count
-// replaces that many of its first samples by silence. The frame's recorded
-// start stays at its cyclic prefix.
-void lgn_model_preamble_extension(int samples) { state().preamble_extension = samples; }
 
 // the queued samples of the last frame are cut after data symbol `sent_data`,
 // and the frame's end moves there, while its record keeps every symbol

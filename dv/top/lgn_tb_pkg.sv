@@ -66,16 +66,6 @@ package lgn_tb_pkg;
     longint length
   );
   import "DPI-C" function int lgn_model_pair_lost();
-  import "DPI-C" function void lgn_model_preamble_extension(int samples);
-  import "DPI-C" function void lgn_model_coarse_start(
-    int log2n,
-    int threshold,
-    int plateau_min
-  );
-  import "DPI-C" function longint lgn_model_coarse_position(
-    longint near,
-    longint span
-  );
   import "DPI-C" function void lgn_model_truncate_last_frame(int sent_data);
   import "DPI-C" function void lgn_model_log(string path);
   import "DPI-C" function void lgn_model_write_record(string path);

@@ -43,133 +43,116 @@ task automatic test_sco();
   check_lock_counters(0);
 endtask
 
-// The preamble of each frame is reshaped so that the detector's coarse
-// position lands near a chosen error from its unbiased place (negative is
-// early). Each frame follows silence, which makes the position a further
-// N (t - t^2) / 4 samples early for a threshold t, and every sample added to
-// or silenced at the front of the periodic part moves it half a sample.
-function automatic real detector_threshold();
-  return (NUM_ANT == 1 ? 77.0 : 51.0) / 256.0;
+// allowed coarse timing error E of the Preamble detector section, from the
+// middle of the preamble's cyclic prefix
+function automatic int allowed_coarse_error(int size_log2);
+  return size_log2 <= 8 ? 60 : (size_log2 == 9 ? 96 : 127);
 endfunction
 
-function automatic int reach_extension(int size, int target_error);
-  real t = detector_threshold();
-  real bias = real'(size) * (t - t * t) / 4.0;
-  return int'($floor(-2.0 * (real'(target_error) + bias) + 0.5));
-endfunction
+// detector and window settings that the Preamble detector section gives for N
+task automatic reach_set_detector(int size_log2);
+  bit ok;
+  int threshold = NUM_ANT > 1 ? 51 : 77;
+  int window = 2 * allowed_coarse_error(size_log2) + 1;
+  env.apb.write(
+      lgn_cofdm_regs_pkg::LGN_REG_DET,
+      (32'((1 << size_log2) / 16) << lgn_cofdm_regs_pkg::LGN_DET_PLATEAU_MIN_LSB) | 32'(threshold),
+      ok);
+  if (!ok) fail("DET write failed");
+  env.apb.write(lgn_cofdm_regs_pkg::LGN_REG_XCORR,
+                (32'(window) << lgn_cofdm_regs_pkg::LGN_XCORR_WINDOW_LSB) | 32'd128, ok);
+  if (!ok) fail("XCORR write failed");
+endtask
 
-// the latest coarse position that silencing the cyclic prefix can place
-function automatic int reach_latest(int size, int prefix);
-  real t = detector_threshold();
-  return int'($floor(real'(prefix) / 2.0 - real'(size) * (t - t * t) / 4.0));
-endfunction
-
-// Coarse error of a frame as the radio model's copy of the detector places
-// it, or a value far outside any range when it found no run
-function automatic int coarse_error_of(int frame);
+function automatic longint prefix_middle(int frame);
   int log2n_f, guard_f, cons, data, frame_count, header_errors;
-  longint unbiased, position;
   lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
-  unbiased = lgn_model_frame_start(frame) + guard_len(1 << log2n_f, guard_e'(guard_f)) / 2 +
-      (1 << log2n_f) / 64;
-  position = lgn_model_coarse_position(unbiased, 1 << (log2n_f - 1));
-  return position < 0 ? 99_999 : int'(position - unbiased);
+  return lgn_model_frame_start(frame) + guard_len(1 << log2n_f, guard_e'(guard_f)) / 2;
 endfunction
 
-// allowed coarse errors of the cross-correlation window at the run's N and guard
-function automatic void reach_limits(output int early_limit, output int late_limit);
-  early_limit = (1 << log2n) >= 1024 ? 63 : 55;
-  late_limit  = (1 << log2n) >= 1024 ? 32 : 40;
-  void'($value$plusargs("early_limit=%d", early_limit));
-  void'($value$plusargs("late_limit=%d", late_limit));
-endfunction
+// The coarse position of each detection is replaced, at the detector's output
+// while the sequencer takes it, by the middle of the frame's cyclic prefix
+// moved by the next error of the list. The receiver's sample index equals the
+// radio's here, because no sample is lost and no datapath reset is made.
+int reach_errors[$];
+int reach_placed[int];
 
-// Ten frames aimed 1 sample inside the early or late extreme (+extreme),
-// each queued once the detector copy has placed the one before, whose miss
-// corrects the next reshaping by half. Frames that land inside the allowed range must
-// be acquired with their correct timing, and one must land within 3 samples
-// of the extreme.
+task automatic inject_coarse_errors(const ref int frames[$]);
+  int next = 0;
+  forever begin
+    @(negedge clk);
+    if (ctl.rst_n === 1'b1 && dut.det_valid === 1'b1 && next < reach_errors.size()) begin
+      longint position = longint'(dut.det.position);
+      int frame = -1;
+      foreach (frames[i])
+      if (position > prefix_middle(
+              frames[i]
+          ) - (1 << log2n) / 2 && position < prefix_middle(
+              frames[i]
+          ) + (1 << log2n) / 2)
+        frame = frames[i];
+      if (frame >= 0 && !reach_placed.exists(frame)) begin
+        detect_t forced = dut.det;
+        int error = reach_errors[next++];
+        forced.position = SIDX_W'(prefix_middle(frame) + error);
+        reach_placed[frame] = error;
+        $display("reach: frame %0d detected %0d samples from its prefix middle, taken at %0d",
+                 frame, int'(position - prefix_middle(frame)), error);
+        force dut.det = forced;
+        do @(posedge clk); while (!(dut.det_valid === 1'b1 && dut.det_ready === 1'b1));
+        @(negedge clk);
+        release dut.det;
+      end
+    end
+  end
+endtask
+
+// Four frames whose coarse positions are taken at -E, +E, -E/2 and +E/2 from
+// the middle of the cyclic prefix: each must be acquired with its correct
+// timing and delivered whole.
 task automatic test_xcorr_reach();
-  int size = 1 << log2n;
-  int prefix = guard_len(size, guard_e'(guard));
-  int early_limit, late_limit;
-  string extreme = "early";
-  int target;
-  int extension;
+  int allowed = allowed_coarse_error(log2n);
   int frames[$];
-  int required[$];
   int value;
   bit ok;
-  bit reached = 0;
-  string line = "";
-  reach_limits(early_limit, late_limit);
-  void'($value$plusargs("extreme=%s", extreme));
-  target = extreme == "late" ? late_limit - 1 : -early_limit + 1;
-  extension = reach_extension(size, target);
-  lgn_model_coarse_start(log2n, int'(detector_threshold() * 256.0), 16);
-
-  add_lead_in();
-  for (int f = 0; f < 10; f++) begin
-    int frame;
+  reach_set_detector(log2n);
+  reach_errors = '{-allowed, allowed, -allowed / 2, allowed / 2};
+  // +reach_error moves every frame by one error, to explore past the range
+  begin
     int error;
-    lgn_model_add_gap(1500);
-    lgn_model_preamble_extension(extension);
-    frame = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0);
-    frames.push_back(frame);
-    env.wait_samples(lgn_model_symbol_start(frame, 1) + 64);
-    error = coarse_error_of(frame);
-    line  = {line, $sformatf(" %0d", error)};
-    if (error >= -early_limit && error <= late_limit) required.push_back(frame);
-    else begin
-      int all[$];
-      for (int sym = 1; sym <= 3; sym++) all.push_back(sym);
-      mark_optional(frame, all);
-      header_unjudged[frame] = 1'b1;
-    end
-    if (extreme == "late" ? (error <= late_limit && error >= late_limit - 3) :
-        (error >= -early_limit && error <= -early_limit + 3))
-      reached = 1;
-    // Silencing cannot reach past the cyclic prefix, and a periodic part
-    // longer than N/2 - 32 ahead of the useful part would hold a second copy
-    // of the cross-correlation's reference.
-    if (error != 99_999) extension += error - target;
-    if (extension < -prefix) extension = -prefix;
-    if (extension > size / 2 - 32 - prefix) extension = size / 2 - 32 - prefix;
+    if ($value$plusargs("reach_error=%d", error)) reach_errors = '{error, error, error, error};
   end
+  add_lead_in();
+  foreach (reach_errors[f]) begin
+    lgn_model_add_gap(1500);
+    frames.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0));
+  end
+  fork
+    inject_coarse_errors(frames);
+  join_none
   run_traffic();
 
-  $display("reach: N %0d guard %0d, allowed %0d early to %0d late, coarse errors placed%s", size,
-           guard, early_limit, late_limit, line);
-  if (!reached)
-    fail($sformatf(
-         "no frame placed within 3 samples of the %s extreme (the reshaping reaches from %0d samples of silence to %0d of periodic part ahead of the prefix)",
-         extreme,
-         prefix,
-         size / 2 - 32 - prefix
-         ));
-  check_frames_whole(required);
+  foreach (frames[i])
+    if (!reach_placed.exists(frames[i])) fail($sformatf("frame %0d never detected", frames[i]));
+  check_frames_whole(frames);
   check_output_clean();
   check_bit_errors();
   check_counters();
   env.regs.read_counter(CNT_FALSE_ALARM, value, ok);
-  if (!ok || (value != 0 && required.size() == frames.size()))
-    fail($sformatf("FALSE_ALARM counter %0d with every frame inside the range", value));
+  if (!ok || value != 0) fail($sformatf("FALSE_ALARM counter %0d", value));
 endtask
 
 // Constrained-random acquisition: CFO over the full range, a random delay
-// profile and a random coarse timing error per frame, on the run's seed
+// profile and a coarse timing error drawn per frame within the allowed range
+// and injected as in the reach test, on the run's seed
 task automatic test_acq_random();
   int size = 1 << log2n;
-  int prefix = guard_len(size, guard_e'(guard));
-  int early_limit, late_limit;
+  int allowed = allowed_coarse_error(log2n);
   int frames[$];
-  int required[$];
   int value;
   bit ok;
   string line = "";
-  reach_limits(early_limit, late_limit);
-  if (late_limit > reach_latest(size, prefix)) late_limit = reach_latest(size, prefix);
-  lgn_model_coarse_start(log2n, int'(detector_threshold() * 256.0), 16);
+  reach_set_detector(log2n);
 
   // The run's channel drawn again: CFO up to 15.75 spacings and an echo of up
   // to N/32 samples. The specification states no delay spread, and at N = 1024
@@ -185,33 +168,30 @@ task automatic test_acq_random();
 
   add_lead_in();
   for (int f = 0; f < num_frames; f++) begin
-    int target = $urandom_range(0, early_limit + late_limit - 12) - early_limit + 6;
+    reach_errors.push_back($urandom_range(0, 2 * allowed) - allowed);
     lgn_model_add_gap($urandom_range(800, 2000));
-    lgn_model_preamble_extension(
-        reach_extension(size, target
-        ) > size / 2 - 32 - prefix ? size / 2 - 32 - prefix : reach_extension(size, target));
     frames.push_back(lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(4), 0));
+    line = {line, $sformatf(" %0d", reach_errors[f])};
   end
+  $display("acq random: coarse errors%s", line);
+  fork
+    inject_coarse_errors(frames);
+  join_none
   run_traffic();
 
-  foreach (frames[i]) begin
-    int error = coarse_error_of(frames[i]);
-    line = {line, $sformatf(" %0d", error)};
-    if (error >= -early_limit && error <= late_limit) required.push_back(frames[i]);
-  end
-  if (required.size() != frames.size()) fail("random placement left the allowed range");
-  $display("acq random: coarse errors placed%s, %0d of %0d frames inside the range", line,
-           required.size(), frames.size());
-  check_frames_whole(required);
+  foreach (frames[i])
+  if (!reach_placed.exists(frames[i])) fail($sformatf("frame %0d never detected", frames[i]));
+  check_frames_whole(frames);
   check_output_clean();
   check_bit_errors();
   check_counters();
   env.regs.read_counter(CNT_FALSE_ALARM, value, ok);
-  if (!ok || value > frames.size() - required.size())
-    fail($sformatf(
-         "FALSE_ALARM counter %0d with %0d frames inside the range", value, required.size()));
+  if (!ok || value != 0) fail($sformatf("FALSE_ALARM counter %0d with clean preambles", value));
   env.regs.read_counter(CNT_HDR_FAIL, value, ok);
   if (!ok || value != 0) fail($sformatf("HDR_FAIL counter %0d with clean headers", value));
+  env.regs.read_counter(CNT_HDR_OK, value, ok);
+  if (!ok || value != num_frames + 1)
+    fail($sformatf("HDR_OK counter %0d for %0d frames and the warm-up frame", value, num_frames));
 endtask
 
 task automatic run_acq_test(output bit handled);

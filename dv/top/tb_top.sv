@@ -71,8 +71,6 @@ module tb_top;
   string first_failure = "";
   int frames_in_test = 0;
   bit header_check = 1'b1;
-  // frames whose header registers a test does not judge
-  bit header_unjudged[int];
 
   always @(posedge clk) clock_count <= clock_count + 1;
 
@@ -172,7 +170,6 @@ module tb_top;
           end
         end
         lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
-        if (header_unjudged.exists(frame)) continue;
         if (header.corrected != header_errors)
           fail($sformatf(
                "frame %0d: %0d bits corrected, %0d flipped", frame, header.corrected, header_errors
