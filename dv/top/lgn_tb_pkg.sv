@@ -337,7 +337,7 @@ package lgn_tb_pkg;
 
   class apb_driver;
     virtual lgn_apb_if vif;
-    semaphore bus = new(1);
+    std::semaphore bus = new(1);
     int timeout = 64;
     int failures = 0;
     string last_error = "";
