@@ -432,10 +432,11 @@ lies where the receiver places it.
      - loss of lock is flagged within 4 symbol periods and never before the
        dropout, a correct header is delivered within 2 frames, every frame
        that the dropout does not reach in its preamble or signaling symbol
-       is delivered whole with every unspoilt symbol judged and none erased
-       (F too in the signal form, where it ends by its count), F after a
-       slip ends by its count or with the lost-lock closing beat, and the
-       counters, events and lock state are right
+       is delivered whole with every unspoilt symbol judged and none erased,
+       F ends by its count or with the lost-lock closing beat (a detection
+       in holdover, false or not, ends it, as the Loss of lock and holdover
+       section states), and the counters, events and lock state are right.
+       The run prints whether F ended early
    * - slip_long_holdover
      - N = 256, guard 1/16. Frames A (L = 3), F (L = 24), B (L = 3) and C
        (L = 2) back to back, and a slip of 2 (N + G) + 50 samples starting
@@ -528,8 +529,9 @@ placement is covered by the e2e, cfo and detection runs.
 ``make dropout`` runs the dropout test with random placement on six seeds
 (``RUNS=n`` changes it) for every combination of N = 256 and 1024 (guard
 1/16), both forms, one and two antennas, and with and without the absorbed
-stall, and prints the worst delay to the flag and the worst frames to a
-correct header of each combination and overall. It fails when a run fails,
+stall, and prints the worst delay to the flag, the worst frames to a correct
+header and the number of frames that a detection in holdover ended early, for
+each combination and overall. It fails when a run fails,
 when a run gives no figure, or when a worst figure is past its limit.
 
 ``make lock-mer`` runs the sco and bad_symbol tests with the equalizer probe

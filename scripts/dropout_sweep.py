@@ -5,7 +5,8 @@ Each configuration (FFT size, dropout form, antenna count, absorbed stall) runs
 the top-level dropout test on several seeds, each placing the 200-sample
 dropout at random in the frame. The worst symbol periods to the loss-of-lock
 flag and the worst frames to the next correct header are printed per
-configuration and overall, against the limits of 4 periods and 2 frames.
+configuration and overall, against the limits of 4 periods and 2 frames,
+with the count of frames that a detection in holdover ended early.
 """
 import argparse
 import concurrent.futures
@@ -18,7 +19,8 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
-LINE = re.compile(r"^dropout: .* flag (-?[\d.]+) periods, header (-?\d+) frames")
+LINE = re.compile(r"^dropout: .* flag (-?[\d.]+) periods, header (-?\d+) frames, "
+                  r"erased \d+, ended in holdover (\d)")
 FLAG_LIMIT = 4.0
 HEADER_LIMIT = 2
 
@@ -54,7 +56,7 @@ def figures(log):
     for line in log.read_text(errors="replace").splitlines():
         match = LINE.match(line)
         if match:
-            return float(match.group(1)), int(match.group(2)), line
+            return float(match.group(1)), int(match.group(2)), line, int(match.group(3))
     return None
 
 
@@ -90,7 +92,8 @@ def main():
                   + ("" if ok else f" [{why}]"), flush=True)
 
     print()
-    print(f"{'configuration':28} {'runs':>4} {'failed':>6} {'worst flag':>11} {'worst header':>13}")
+    print(f"{'configuration':28} {'runs':>4} {'failed':>6} {'worst flag':>11} {'worst header':>13} "
+          f"{'ended early':>12}")
     worst_flag, worst_header, failures, unmeasured = 0.0, 0, 0, 0
     for label in sorted(results):
         rows = results[label]
@@ -100,7 +103,8 @@ def main():
         missing = sum(1 for r in rows if not r[3] or r[3][0] < 0 or r[3][1] < 0)
         flag = max(flags) if flags else float("nan")
         header = max(headers) if headers else -1
-        print(f"{label:28} {len(rows):4d} {failed:6d} {flag:11.2f} {header:13d}"
+        early = sum(1 for r in rows if r[3] and r[3][3])
+        print(f"{label:28} {len(rows):4d} {failed:6d} {flag:11.2f} {header:13d} {early:12d}"
               + (f"  ({missing} without a flag or header)" if missing else ""))
         failures += failed
         unmeasured += missing

@@ -255,6 +255,7 @@ task automatic test_dropout();
   int required[$];
   real periods;
   int header_frames;
+  bit ended_early = 0;
 
   void'($value$plusargs("dropout=%s", form));
   void'($value$plusargs("place=%s", place));
@@ -291,11 +292,14 @@ task automatic test_dropout();
   // what the dropout may spoil
   symbols_touched(frame_f, start, length, form == "slip", touched);
   mark_optional(frame_f, touched);
-  if (form == "slip") env.board.may_lose_lock[frame_f] = 1'b1;
+  // A detection in holdover may end F in either form. A false alarm in
+  // holdover costs the rest of the frame, as the Loss of lock and holdover
+  // section states, and the run reports when that happened.
+  env.board.may_lose_lock[frame_f] = 1'b1;
   if (header_touched(frame_f, start, length)) optional_frames.push_back(frame_f);
   if (header_touched(frame_b, start, length)) optional_frames.push_back(frame_b);
   for (int f = frame_a; f <= frame_c; f++)
-    if (!in_list(f, optional_frames) && !(form == "slip" && f == frame_f)) required.push_back(f);
+    if (!in_list(f, optional_frames) && f != frame_f) required.push_back(f);
 
   start_lock_watch();
   if (stall) absorbed_stall_at(start, period_clocks);
@@ -305,10 +309,11 @@ task automatic test_dropout();
 
   periods = flag_periods_after(dropout_clock, period_clocks);
   header_frames = frames_to_header(start, frame_a, frame_c);
+  foreach (env.board.closing_frame[i]) if (env.board.closing_frame[i] == frame_f) ended_early = 1;
   $display(
-      "dropout: form %s N %0d guard %0d antennas %0d stall %0d place %s start %0d (%0d into frame %0d) flag %.2f periods, header %0d frames, erased %0d, events%s",
+      "dropout: form %s N %0d guard %0d antennas %0d stall %0d place %s start %0d (%0d into frame %0d) flag %.2f periods, header %0d frames, erased %0d, ended in holdover %0d, events%s",
       form, size, guard, NUM_ANT, stall, place, start, start - lgn_model_frame_start(frame_f),
-      frame_f, periods, header_frames, env.board.erased_frame.size(), event_codes());
+      frame_f, periods, header_frames, env.board.erased_frame.size(), ended_early, event_codes());
 
   foreach (lock_flag_clocks[i])
     if (lock_flag_clocks[i] < dropout_clock)
@@ -321,11 +326,11 @@ task automatic test_dropout();
     fail($sformatf("first correct header %0d frames after the dropout", header_frames));
 
   check_frames_whole(required);
-  if (form == "slip" && !in_list(frame_f, optional_frames)) begin
+  if (!in_list(frame_f, optional_frames)) begin
     bit ended = 0;
     foreach (env.board.delivered[d]) ended |= env.board.delivered[d] == frame_f;
     foreach (env.board.cut_frames[d]) ended |= env.board.cut_frames[d] == frame_f;
-    if (!ended) fail($sformatf("frame %0d with the slip neither ended nor closed", frame_f));
+    if (!ended) fail($sformatf("frame %0d with the dropout neither ended nor closed", frame_f));
   end
   check_output_clean();
   check_bit_errors();
