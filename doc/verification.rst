@@ -440,19 +440,23 @@ lies where the receiver places it.
    * - slip_long_holdover
      - N = 256, guard 1/16. Frames A (L = 3), F (L = 24), B (L = 3) and C
        (L = 2) back to back, and a slip of 2 (N + G) + 50 samples starting
-       in F's data symbol 4, so that B's preamble arrives while F's count
+       in F's data symbol 19, so that B's preamble arrives while F's count
        still runs
-     - loss of lock within 4 periods, F closed by the lost-lock closing
-       beat at the first symbol whose window ends after B's detection (the
-       range allows for the coarse position), the symbols before the slip
-       delivered and judged, A, B and C delivered whole
+     - loss of lock within 4 periods of the slip's end (the receiver sees
+       nothing of it before), F closed by the lost-lock closing beat at a
+       symbol that fits the detection of B's preamble (the symbols whose
+       windows end before its coarse position are sent, and those whose
+       windows end before the sample at which it is taken may be), the
+       symbols before the slip delivered and judged, A, B and C delivered
+       whole
    * - holdover_false_alarm
      - N = 256. F announces L = 30 and sends 6 data symbols, then 4 symbol
        periods of silence, a preamble whose second useful half is negated,
        N/2 + 600 samples of silence and frames B and C
      - loss of lock within 4 periods of the silence, the negated preamble
        drawing a false alarm or a failed header, F closed by the lost-lock
-       closing beat, symbols 1 to 6 of F judged and not erased, A, B and C
+       closing beat at a symbol that fits a detection taken after the
+       silence began, symbols 1 to 6 of F judged and not erased, A, B and C
        delivered whole
    * - bad_symbol_single, bad_symbol_pair
      - N = 1024, guard 1/16, 16QAM. F (L = 24) and B (L = 3). Data symbol 10

@@ -78,6 +78,50 @@ function automatic string event_codes();
   return text;
 endfunction
 
+// Detections taken by the sequencer: the coarse position and the receiver's
+// sample index when taken, both in the receiver's count, which falls behind
+// the radio's by the samples of a slip once it has passed
+longint taken_positions[$];
+longint taken_at[$];
+
+task automatic log_detections(longint slip_start, longint slip_length);
+  forever begin
+    @(posedge clk);
+    if (ctl.rst_n === 1'b1 && dut.det_valid === 1'b1 && dut.det_ready === 1'b1) begin
+      longint now = lgn_model_now();
+      taken_positions.push_back(longint'(dut.det.position));
+      taken_at.push_back(now >= slip_start + slip_length ? now - slip_length : now);
+    end
+  end
+endtask
+
+// A frame ended in holdover by a detection at position p, taken when the
+// receiver had sample t, sends the data symbols whose windows end before p
+// and may send those whose windows end before t, whose jobs can already have
+// been issued. The closing symbol must fit one detection taken after `from`.
+function automatic bit closing_fits(int frame, int closing_sym, longint from, longint near = -1,
+                                    longint span = 0);
+  int log2n_f, guard_f, cons, data, frame_count, header_errors;
+  int size, prefix;
+  lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
+  size   = 1 << log2n_f;
+  prefix = guard_len(size, guard_e'(guard_f));
+  foreach (taken_positions[d]) begin
+    int first = 0;
+    int last = 0;
+    if (taken_at[d] < from) continue;
+    if (near >= 0 && (taken_positions[d] < near - span || taken_positions[d] > near + span))
+      continue;
+    for (int s = 1; s <= data; s++) begin
+      longint window_end = lgn_model_symbol_start(frame, s) + prefix + size - prefix / 8;
+      if (window_end <= taken_positions[d]) first = s;
+      if (window_end <= taken_at[d]) last = s;
+    end
+    if (closing_sym - 1 >= first && closing_sym - 1 <= last) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 // clock at which sample `sample` is made, taken by a watcher forked in time
 task automatic clock_of_sample(longint sample, output longint clock);
   while (lgn_model_now() < sample) @(posedge clk);
@@ -350,8 +394,7 @@ task automatic test_slip_long_holdover();
   int frame_a, frame_f, frame_b, frame_c;
   int touched [$];
   int required[$];
-  longint start, slip_clock, early, late;
-  int last_low, last_high;
+  longint start, slip_clock;
   real periods;
   bit  closed = 0;
   env.monitor.stall_per_mille = 0;
@@ -361,48 +404,49 @@ task automatic test_slip_long_holdover();
   frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 24, 0);
   frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
   frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 2, 0);
-  start   = lgn_model_symbol_start(frame_f, 4) + $urandom_range(0, period - 1);
+  start   = lgn_model_symbol_start(frame_f, 19) + $urandom_range(0, period - 1);
   lgn_model_slip(start, length);
   symbols_touched(frame_f, start, length, 1'b1, touched);
   mark_optional(frame_f, touched);
   env.board.may_lose_lock[frame_f] = 1'b1;
 
-  // B's preamble reaches the receiver `length` samples early on F's timeline,
-  // and F's symbols whose windows end before its detection leave
-  early = lgn_model_frame_start(frame_b) - length - size / 4;
-  late = lgn_model_frame_start(frame_b) - length + prefix + size;
-  last_low = 0;
-  last_high = 0;
-  for (int s = 1; s <= 24; s++) begin
-    longint window_end = lgn_model_symbol_start(frame_f, s) + prefix + size - prefix / 8;
-    if (window_end <= early) last_low = s;
-    if (window_end <= late) last_high = s;
-  end
-
   start_lock_watch();
-  clock_of_sample(start, slip_clock);
+  fork
+    log_detections(start, length);
+  join_none
+  clock_of_sample(start + length, slip_clock);
   run_traffic();
   stop_lock_watch();
 
+  // the receiver sees nothing of a slip until samples come again, so the
+  // bound is counted from the slip's end here
   periods = flag_periods_after(slip_clock, period_clocks);
-  $display("slip: %0d samples from %0d, flag %.2f periods, events%s", length, start, periods,
-           event_codes());
+  $display("slip: %0d samples from %0d, flag %.2f periods after its end, events%s", length, start,
+           periods, event_codes());
   if (periods < 0.0 || periods > 4.0)
-    fail($sformatf("loss of lock flagged %.2f symbol periods after the slip", periods));
+    fail($sformatf("loss of lock flagged %.2f symbol periods after the slip's end", periods));
   foreach (env.board.closing_frame[i])
     if (env.board.closing_frame[i] == frame_f) begin
       closed = 1;
       if (env.board.closing_status[i] != int'(END_LOST_LOCK))
         fail($sformatf("frame %0d closed with status %0d", frame_f, env.board.closing_status[i]));
-      if (env.board.closing_sym[i] < last_low + 1 || env.board.closing_sym[i] > last_high + 1)
+      // B's preamble reaches the receiver `length` samples early
+      if (!closing_fits(
+              frame_f,
+              env.board.closing_sym[i],
+              start,
+              lgn_model_frame_start(
+                  frame_b
+              ) - length + prefix / 2,
+              size / 2
+          ))
         fail($sformatf(
-             "frame %0d closed at symbol %0d, expected %0d to %0d from the detection of frame %0d",
+             "frame %0d closed at symbol %0d, which fits no detection of frame %0d's preamble",
              frame_f,
              env.board.closing_sym[i],
-             last_low + 1,
-             last_high + 1,
              frame_b
              ));
+      $display("slip: frame %0d closed at symbol %0d", frame_f, env.board.closing_sym[i]);
     end
   if (!closed) fail($sformatf("frame %0d not ended by the detection in holdover", frame_f));
   required = '{frame_a, frame_b, frame_c};
@@ -445,6 +489,9 @@ task automatic test_holdover_false_alarm();
   env.board.may_lose_lock[frame_f] = 1'b1;
 
   start_lock_watch();
+  fork
+    log_detections(0, 0);
+  join_none
   clock_of_sample(silence, silence_clock);
   run_traffic();
   stop_lock_watch();
@@ -459,6 +506,12 @@ task automatic test_holdover_false_alarm();
       closed = 1;
       if (env.board.closing_status[i] != int'(END_LOST_LOCK))
         fail($sformatf("frame %0d closed with status %0d", frame_f, env.board.closing_status[i]));
+      if (!closing_fits(frame_f, env.board.closing_sym[i], silence))
+        fail($sformatf(
+             "frame %0d closed at symbol %0d, which fits no detection taken after the silence began",
+             frame_f,
+             env.board.closing_sym[i]
+             ));
     end
   if (!closed) fail($sformatf("frame %0d not ended by the candidate in holdover", frame_f));
   if (count_events(EV_FALSE_ALARM) + count_events(EV_HDR_FAIL) == 0)
