@@ -141,6 +141,13 @@ function automatic bit in_list(int value, const ref int list[$]);
   return 1'b0;
 endfunction
 
+function automatic string erased_list(int frame);
+  string text = "";
+  foreach (env.board.erased_frame[i])
+  if (env.board.erased_frame[i] == frame) text = {text, $sformatf(" %0d", env.board.erased_sym[i])};
+  return text;
+endfunction
+
 function automatic bit was_erased(int frame, int sym);
   foreach (env.board.erased_frame[i])
   if (env.board.erased_frame[i] == frame && env.board.erased_sym[i] == sym) return 1'b1;
@@ -355,9 +362,10 @@ task automatic test_dropout();
   header_frames = frames_to_header(start, frame_a, frame_c);
   foreach (env.board.closing_frame[i]) if (env.board.closing_frame[i] == frame_f) ended_early = 1;
   $display(
-      "dropout: form %s N %0d guard %0d antennas %0d stall %0d place %s start %0d (%0d into frame %0d) flag %.2f periods, header %0d frames, erased %0d, ended in holdover %0d, events%s",
+      "dropout: form %s N %0d guard %0d antennas %0d stall %0d place %s start %0d (%0d into frame %0d) flag %.2f periods, header %0d frames, erased %0d, ended in holdover %0d, events%s, erased symbols%s",
       form, size, guard, NUM_ANT, stall, place, start, start - lgn_model_frame_start(frame_f),
-      frame_f, periods, header_frames, env.board.erased_frame.size(), ended_early, event_codes());
+      frame_f, periods, header_frames, env.board.erased_frame.size(), ended_early, event_codes(),
+      erased_list(frame_f));
 
   foreach (lock_flag_clocks[i])
     if (lock_flag_clocks[i] < dropout_clock)
