@@ -40,7 +40,7 @@ task automatic test_sco();
   check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
-  check_lock_counters(0);
+  check_lock_counters(0, 0);
 endtask
 
 // allowed coarse timing error E of the Preamble detector section, from the

@@ -202,10 +202,16 @@ function automatic void check_output_clean();
 endfunction
 
 // counters against the event log and the output
-task automatic check_lock_counters(int overruns);
+// Loss of lock is declared once while lock is held, so one cause gives one
+// LOCK_LOSS (losses of -1 leaves the number free)
+task automatic check_lock_counters(int overruns, int losses);
   int value;
   bit ok;
   check_counters();
+  if (losses >= 0 && count_events(EV_LOCK_LOSS) != losses)
+    fail($sformatf(
+         "%0d LOCK_LOSS events, expected %0d:%s", count_events(EV_LOCK_LOSS), losses, event_codes()
+         ));
   env.regs.read_counter(CNT_LOCK_LOSS, value, ok);
   if (!ok || value != count_events(EV_LOCK_LOSS))
     fail($sformatf("LOCK_LOSS counter %0d, %0d LOCK_LOSS events", value, count_events(EV_LOCK_LOSS)
@@ -386,7 +392,7 @@ task automatic test_dropout();
   end
   check_output_clean();
   check_bit_errors();
-  check_lock_counters(0);
+  check_lock_counters(0, 1);
   check_searching_at_end();
 endtask
 
@@ -461,7 +467,7 @@ task automatic test_slip_long_holdover();
   check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
-  check_lock_counters(0);
+  check_lock_counters(0, 1);
   check_searching_at_end();
 endtask
 
@@ -528,7 +534,7 @@ task automatic test_holdover_false_alarm();
   check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
-  check_lock_counters(0);
+  check_lock_counters(0, -1);
   check_searching_at_end();
 endtask
 
@@ -593,7 +599,7 @@ task automatic test_bad_symbol();
   check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
-  check_lock_counters(0);
+  check_lock_counters(0, run - 1);
   check_searching_at_end();
 endtask
 
@@ -637,7 +643,7 @@ task automatic test_phase_jump();
   check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
-  check_lock_counters(0);
+  check_lock_counters(0, 1);
   check_searching_at_end();
 endtask
 
@@ -680,7 +686,7 @@ task automatic test_hdr_fail_run();
   check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
-  check_lock_counters(0);
+  check_lock_counters(0, 1);
   check_searching_at_end();
 endtask
 
@@ -757,7 +763,7 @@ task automatic test_dp_reset_lock();
   check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
-  check_lock_counters(0);
+  check_lock_counters(0, -1);
   check_searching_at_end();
 endtask
 
