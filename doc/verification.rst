@@ -421,8 +421,9 @@ lies where the receiver places it.
      - stimulus
      - passes when
    * - dropout
-     - frames A (L = 4), F (L = 16 at N = 256, 10 at 1024), B (L = 4) and C
-       (L = 3), QPSK, back to back. A 200-sample dropout starts in F: in the
+     - frames A (16QAM, L = 4), F (QPSK, L = 16 at N = 256, 10 at 1024), B
+       (16QAM, L = 4) and C (64QAM, L = 3) back to back, so that a frame
+       whose first symbol is spoilt is still matched by its constellation. A 200-sample dropout starts in F: in the
        preamble, in the signaling symbol, in a guard interval (wholly inside
        it when G is longer than the dropout) or in a data symbol. The signal
        is lost with the noise still arriving (``signal``) or the samples
