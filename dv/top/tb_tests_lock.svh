@@ -177,6 +177,18 @@ function automatic bit header_touched(int frame, longint from, longint length);
   return lgn_model_frame_start(frame) < from + length && lgn_model_symbol_start(frame, 1) > from;
 endfunction
 
+// A frame ends by its count, or with the lost-lock closing beat when a
+// detection in holdover ends it, as the Loss of lock and holdover section
+// allows; the run says which
+function automatic void check_frame_ended(int frame);
+  bit whole = 0;
+  bit closed = 0;
+  foreach (env.board.delivered[d]) whole |= env.board.delivered[d] == frame;
+  foreach (env.board.closing_frame[i]) closed |= env.board.closing_frame[i] == frame;
+  if (!whole && !closed) fail($sformatf("frame %0d neither delivered nor closed", frame));
+  if (closed) $display("note: frame %0d ended early by a detection in holdover", frame);
+endfunction
+
 // every listed frame delivered whole and ended normally
 function automatic void check_frames_whole(const ref int frames[$]);
   foreach (frames[i]) begin
@@ -357,6 +369,7 @@ task automatic test_dropout();
   env.board.may_lose_lock[frame_f] = 1'b1;
   if (header_touched(frame_f, start, length)) optional_frames.push_back(frame_f);
   if (header_touched(frame_b, start, length)) optional_frames.push_back(frame_b);
+  foreach (optional_frames[i]) header_corrected_free[optional_frames[i]] = 1'b1;
   for (int f = frame_a; f <= frame_c; f++)
     if (!in_list(f, optional_frames) && f != frame_f) required.push_back(f);
 
@@ -565,6 +578,7 @@ task automatic test_bad_symbol();
     env.board.may_erase[frame_f][s] = 1'b1;
     env.board.unjudged[frame_f][s]  = 1'b1;
   end
+  if (run > 1) env.board.may_lose_lock[frame_f] = 1'b1;
 
   start_lock_watch();
   clock_of_sample(from, bad_clock);
@@ -593,11 +607,12 @@ task automatic test_bad_symbol();
     if (periods < 0.0 || periods > 4.0)
       fail($sformatf("loss of lock flagged %.2f symbol periods after the first bad symbol", periods
            ));
-    if (count_events(EV_RELOCK) != 1)
+    if (count_events(EV_RELOCK) != 1 && count_events(EV_FRAME_CUT) == 0)
       fail($sformatf("%0d RELOCK events after the good symbols came back", count_events(EV_RELOCK)
            ));
   end
-  required = '{frame_f, frame_b};
+  check_frame_ended(frame_f);
+  required = '{frame_b};
   check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
@@ -623,6 +638,7 @@ task automatic test_phase_jump();
   frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
   at = lgn_model_symbol_start(frame_f, jump_symbol);
   lgn_model_phase_jump(at, real'(degrees));
+  env.board.may_lose_lock[frame_f] = 1'b1;
 
   // the three symbols before it interpolate towards pilots that were turned
   for (int s = jump_symbol; s <= 16; s++) after.push_back(s);
@@ -641,7 +657,8 @@ task automatic test_phase_jump();
     fail($sformatf("loss of lock flagged %.2f symbol periods after the jump", periods));
   if (!was_erased(frame_f, jump_symbol))
     fail($sformatf("symbol %0d with the jump not erased", jump_symbol));
-  required = '{frame_f, frame_b};
+  check_frame_ended(frame_f);
+  required = '{frame_b};
   check_frames_whole(required);
   check_output_clean();
   check_bit_errors();

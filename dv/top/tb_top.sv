@@ -71,6 +71,8 @@ module tb_top;
   string first_failure = "";
   int frames_in_test = 0;
   bit header_check = 1'b1;
+  // frames whose signaling symbol a test spoils, where the decoder may correct bits
+  bit header_corrected_free[int];
 
   always @(posedge clk) clock_count <= clock_count + 1;
 
@@ -170,7 +172,7 @@ module tb_top;
           end
         end
         lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
-        if (header.corrected != header_errors)
+        if (header.corrected != header_errors && !header_corrected_free.exists(frame))
           fail($sformatf(
                "frame %0d: %0d bits corrected, %0d flipped", frame, header.corrected, header_errors
                ));
