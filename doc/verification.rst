@@ -400,7 +400,7 @@ Loss of lock and acquisition tests
 ----------------------------------
 
 These runs are listed in ``dv/top/tests_lock.list`` and
-``dv/top/tests_acq.list``. The lock runs enable ``irq`` for LOCK_LOSS alone
+``dv/top/tests_sync.list``. The lock runs enable ``irq`` for LOCK_LOSS alone
 and take each rise as the loss-of-lock flag, clearing it at once. The delay
 to the flag is counted in symbol periods of 8 (N + G) clocks from the clock
 in which the radio makes the first sample of the disturbance. The frames to

@@ -983,6 +983,7 @@ module tb_top;
   `include "tb_tests_lock.svh"
   `include "tb_tests_acq.svh"
   `include "tb_tests_random.svh"
+  `include "tb_tests_sync.svh"
 
   initial begin
     int seed;
@@ -1058,6 +1059,7 @@ module tb_top;
       if (!handled) run_lock_test(handled);
       if (!handled) run_acq_test(handled);
       if (!handled) run_random_test(handled);
+      if (!handled) run_sync_test(handled);
       if (!handled) fail($sformatf("unknown test %s", test_name));
     end
 
