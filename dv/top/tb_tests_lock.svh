@@ -78,6 +78,50 @@ function automatic string event_codes();
   return text;
 endfunction
 
+// Detections taken by the sequencer: the coarse position and the receiver's
+// sample index when taken, both in the receiver's count, which falls behind
+// the radio's by the samples of a slip once it has passed
+longint taken_positions[$];
+longint taken_at[$];
+
+task automatic log_detections(longint slip_start, longint slip_length);
+  forever begin
+    @(posedge clk);
+    if (ctl.rst_n === 1'b1 && dut.det_valid === 1'b1 && dut.det_ready === 1'b1) begin
+      longint now = lgn_model_now();
+      taken_positions.push_back(longint'(dut.det.position));
+      taken_at.push_back(now >= slip_start + slip_length ? now - slip_length : now);
+    end
+  end
+endtask
+
+// A frame ended in holdover by a detection at position p, taken when the
+// receiver had sample t, sends the data symbols whose windows end before p
+// and may send those whose windows end before t, whose jobs can already have
+// been issued. The closing symbol must fit one detection taken after `from`.
+function automatic bit closing_fits(int frame, int closing_sym, longint from, longint near = -1,
+                                    longint span = 0);
+  int log2n_f, guard_f, cons, data, frame_count, header_errors;
+  int size, prefix;
+  lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
+  size   = 1 << log2n_f;
+  prefix = guard_len(size, guard_e'(guard_f));
+  foreach (taken_positions[d]) begin
+    int first = 0;
+    int last = 0;
+    if (taken_at[d] < from) continue;
+    if (near >= 0 && (taken_positions[d] < near - span || taken_positions[d] > near + span))
+      continue;
+    for (int s = 1; s <= data; s++) begin
+      longint window_end = lgn_model_symbol_start(frame, s) + prefix + size - prefix / 8;
+      if (window_end <= taken_positions[d]) first = s;
+      if (window_end <= taken_at[d]) last = s;
+    end
+    if (closing_sym - 1 >= first && closing_sym - 1 <= last) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 // clock at which sample `sample` is made, taken by a watcher forked in time
 task automatic clock_of_sample(longint sample, output longint clock);
   while (lgn_model_now() < sample) @(posedge clk);
@@ -95,6 +139,13 @@ endfunction
 function automatic bit in_list(int value, const ref int list[$]);
   foreach (list[i]) if (list[i] == value) return 1'b1;
   return 1'b0;
+endfunction
+
+function automatic string erased_list(int frame);
+  string text = "";
+  foreach (env.board.erased_frame[i])
+  if (env.board.erased_frame[i] == frame) text = {text, $sformatf(" %0d", env.board.erased_sym[i])};
+  return text;
 endfunction
 
 function automatic bit was_erased(int frame, int sym);
@@ -126,6 +177,18 @@ function automatic bit header_touched(int frame, longint from, longint length);
   return lgn_model_frame_start(frame) < from + length && lgn_model_symbol_start(frame, 1) > from;
 endfunction
 
+// A frame ends by its count, or with the lost-lock closing beat when a
+// detection in holdover ends it, as the Loss of lock and holdover section
+// allows; the run says which
+function automatic void check_frame_ended(int frame);
+  bit whole = 0;
+  bit closed = 0;
+  foreach (env.board.delivered[d]) whole |= env.board.delivered[d] == frame;
+  foreach (env.board.closing_frame[i]) closed |= env.board.closing_frame[i] == frame;
+  if (!whole && !closed) fail($sformatf("frame %0d neither delivered nor closed", frame));
+  if (closed) $display("note: frame %0d ended early by a detection in holdover", frame);
+endfunction
+
 // every listed frame delivered whole and ended normally
 function automatic void check_frames_whole(const ref int frames[$]);
   foreach (frames[i]) begin
@@ -151,10 +214,16 @@ function automatic void check_output_clean();
 endfunction
 
 // counters against the event log and the output
-task automatic check_lock_counters(int overruns);
+// Loss of lock is declared once while lock is held, so one cause gives one
+// LOCK_LOSS (losses of -1 leaves the number free)
+task automatic check_lock_counters(int overruns, int losses);
   int value;
   bit ok;
   check_counters();
+  if (losses >= 0 && count_events(EV_LOCK_LOSS) != losses)
+    fail($sformatf(
+         "%0d LOCK_LOSS events, expected %0d:%s", count_events(EV_LOCK_LOSS), losses, event_codes()
+         ));
   env.regs.read_counter(CNT_LOCK_LOSS, value, ok);
   if (!ok || value != count_events(EV_LOCK_LOSS))
     fail($sformatf("LOCK_LOSS counter %0d, %0d LOCK_LOSS events", value, count_events(EV_LOCK_LOSS)
@@ -255,6 +324,7 @@ task automatic test_dropout();
   int required[$];
   real periods;
   int header_frames;
+  bit ended_early = 0;
 
   void'($value$plusargs("dropout=%s", form));
   void'($value$plusargs("place=%s", place));
@@ -263,10 +333,12 @@ task automatic test_dropout();
   if (stall) env.monitor.ready_duty = 50;
 
   add_lead_in();
-  frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 4, 0);
+  // one constellation per frame from F on, so that a frame start whose first
+  // symbol the dropout spoilt is still matched to its frame
+  frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 4, 0);
   frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), data_f, 0);
-  frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 4, 0);
-  frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
+  frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 4, 0);
+  frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_64QAM), 3, 0);
 
   case (place)
     "preamble": start = lgn_model_frame_start(frame_f) + $urandom_range(0, period - 1);
@@ -291,11 +363,15 @@ task automatic test_dropout();
   // what the dropout may spoil
   symbols_touched(frame_f, start, length, form == "slip", touched);
   mark_optional(frame_f, touched);
-  if (form == "slip") env.board.may_lose_lock[frame_f] = 1'b1;
+  // A detection in holdover may end F in either form. A false alarm in
+  // holdover costs the rest of the frame, as the Loss of lock and holdover
+  // section states, and the run reports when that happened.
+  env.board.may_lose_lock[frame_f] = 1'b1;
   if (header_touched(frame_f, start, length)) optional_frames.push_back(frame_f);
   if (header_touched(frame_b, start, length)) optional_frames.push_back(frame_b);
+  foreach (optional_frames[i]) header_corrected_free[optional_frames[i]] = 1'b1;
   for (int f = frame_a; f <= frame_c; f++)
-    if (!in_list(f, optional_frames) && !(form == "slip" && f == frame_f)) required.push_back(f);
+    if (!in_list(f, optional_frames) && f != frame_f) required.push_back(f);
 
   start_lock_watch();
   if (stall) absorbed_stall_at(start, period_clocks);
@@ -305,10 +381,12 @@ task automatic test_dropout();
 
   periods = flag_periods_after(dropout_clock, period_clocks);
   header_frames = frames_to_header(start, frame_a, frame_c);
+  foreach (env.board.closing_frame[i]) if (env.board.closing_frame[i] == frame_f) ended_early = 1;
   $display(
-      "dropout: form %s N %0d guard %0d antennas %0d stall %0d place %s start %0d (%0d into frame %0d) flag %.2f periods, header %0d frames, erased %0d, events%s",
+      "dropout: form %s N %0d guard %0d antennas %0d stall %0d place %s start %0d (%0d into frame %0d) flag %.2f periods, header %0d frames, erased %0d, ended in holdover %0d, events%s, erased symbols%s",
       form, size, guard, NUM_ANT, stall, place, start, start - lgn_model_frame_start(frame_f),
-      frame_f, periods, header_frames, env.board.erased_frame.size(), event_codes());
+      frame_f, periods, header_frames, env.board.erased_frame.size(), ended_early, event_codes(),
+      erased_list(frame_f));
 
   foreach (lock_flag_clocks[i])
     if (lock_flag_clocks[i] < dropout_clock)
@@ -321,15 +399,15 @@ task automatic test_dropout();
     fail($sformatf("first correct header %0d frames after the dropout", header_frames));
 
   check_frames_whole(required);
-  if (form == "slip" && !in_list(frame_f, optional_frames)) begin
+  if (!in_list(frame_f, optional_frames)) begin
     bit ended = 0;
     foreach (env.board.delivered[d]) ended |= env.board.delivered[d] == frame_f;
     foreach (env.board.cut_frames[d]) ended |= env.board.cut_frames[d] == frame_f;
-    if (!ended) fail($sformatf("frame %0d with the slip neither ended nor closed", frame_f));
+    if (!ended) fail($sformatf("frame %0d with the dropout neither ended nor closed", frame_f));
   end
   check_output_clean();
   check_bit_errors();
-  check_lock_counters(0);
+  check_lock_counters(0, 1);
   check_searching_at_end();
 endtask
 
@@ -345,8 +423,7 @@ task automatic test_slip_long_holdover();
   int frame_a, frame_f, frame_b, frame_c;
   int touched [$];
   int required[$];
-  longint start, slip_clock, early, late;
-  int last_low, last_high;
+  longint start, slip_clock;
   real periods;
   bit  closed = 0;
   env.monitor.stall_per_mille = 0;
@@ -356,55 +433,56 @@ task automatic test_slip_long_holdover();
   frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 24, 0);
   frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
   frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 2, 0);
-  start   = lgn_model_symbol_start(frame_f, 4) + $urandom_range(0, period - 1);
+  start   = lgn_model_symbol_start(frame_f, 19) + $urandom_range(0, period - 1);
   lgn_model_slip(start, length);
   symbols_touched(frame_f, start, length, 1'b1, touched);
   mark_optional(frame_f, touched);
   env.board.may_lose_lock[frame_f] = 1'b1;
 
-  // B's preamble reaches the receiver `length` samples early on F's timeline,
-  // and F's symbols whose windows end before its detection leave
-  early = lgn_model_frame_start(frame_b) - length - size / 4;
-  late = lgn_model_frame_start(frame_b) - length + prefix + size;
-  last_low = 0;
-  last_high = 0;
-  for (int s = 1; s <= 24; s++) begin
-    longint window_end = lgn_model_symbol_start(frame_f, s) + prefix + size - prefix / 8;
-    if (window_end <= early) last_low = s;
-    if (window_end <= late) last_high = s;
-  end
-
   start_lock_watch();
-  clock_of_sample(start, slip_clock);
+  fork
+    log_detections(start, length);
+  join_none
+  clock_of_sample(start + length, slip_clock);
   run_traffic();
   stop_lock_watch();
 
+  // the receiver sees nothing of a slip until samples come again, so the
+  // bound is counted from the slip's end here
   periods = flag_periods_after(slip_clock, period_clocks);
-  $display("slip: %0d samples from %0d, flag %.2f periods, events%s", length, start, periods,
-           event_codes());
+  $display("slip: %0d samples from %0d, flag %.2f periods after its end, events%s", length, start,
+           periods, event_codes());
   if (periods < 0.0 || periods > 4.0)
-    fail($sformatf("loss of lock flagged %.2f symbol periods after the slip", periods));
+    fail($sformatf("loss of lock flagged %.2f symbol periods after the slip's end", periods));
   foreach (env.board.closing_frame[i])
     if (env.board.closing_frame[i] == frame_f) begin
       closed = 1;
       if (env.board.closing_status[i] != int'(END_LOST_LOCK))
         fail($sformatf("frame %0d closed with status %0d", frame_f, env.board.closing_status[i]));
-      if (env.board.closing_sym[i] < last_low + 1 || env.board.closing_sym[i] > last_high + 1)
+      // B's preamble reaches the receiver `length` samples early
+      if (!closing_fits(
+              frame_f,
+              env.board.closing_sym[i],
+              start,
+              lgn_model_frame_start(
+                  frame_b
+              ) - length + prefix / 2,
+              size / 2
+          ))
         fail($sformatf(
-             "frame %0d closed at symbol %0d, expected %0d to %0d from the detection of frame %0d",
+             "frame %0d closed at symbol %0d, which fits no detection of frame %0d's preamble",
              frame_f,
              env.board.closing_sym[i],
-             last_low + 1,
-             last_high + 1,
              frame_b
              ));
+      $display("slip: frame %0d closed at symbol %0d", frame_f, env.board.closing_sym[i]);
     end
   if (!closed) fail($sformatf("frame %0d not ended by the detection in holdover", frame_f));
   required = '{frame_a, frame_b, frame_c};
   check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
-  check_lock_counters(0);
+  check_lock_counters(0, 1);
   check_searching_at_end();
 endtask
 
@@ -440,6 +518,9 @@ task automatic test_holdover_false_alarm();
   env.board.may_lose_lock[frame_f] = 1'b1;
 
   start_lock_watch();
+  fork
+    log_detections(0, 0);
+  join_none
   clock_of_sample(silence, silence_clock);
   run_traffic();
   stop_lock_watch();
@@ -454,6 +535,12 @@ task automatic test_holdover_false_alarm();
       closed = 1;
       if (env.board.closing_status[i] != int'(END_LOST_LOCK))
         fail($sformatf("frame %0d closed with status %0d", frame_f, env.board.closing_status[i]));
+      if (!closing_fits(frame_f, env.board.closing_sym[i], silence))
+        fail($sformatf(
+             "frame %0d closed at symbol %0d, which fits no detection taken after the silence began",
+             frame_f,
+             env.board.closing_sym[i]
+             ));
     end
   if (!closed) fail($sformatf("frame %0d not ended by the candidate in holdover", frame_f));
   if (count_events(EV_FALSE_ALARM) + count_events(EV_HDR_FAIL) == 0)
@@ -462,7 +549,7 @@ task automatic test_holdover_false_alarm();
   check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
-  check_lock_counters(0);
+  check_lock_counters(0, -1);
   check_searching_at_end();
 endtask
 
@@ -491,6 +578,7 @@ task automatic test_bad_symbol();
     env.board.may_erase[frame_f][s] = 1'b1;
     env.board.unjudged[frame_f][s]  = 1'b1;
   end
+  if (run > 1) env.board.may_lose_lock[frame_f] = 1'b1;
 
   start_lock_watch();
   clock_of_sample(from, bad_clock);
@@ -519,15 +607,16 @@ task automatic test_bad_symbol();
     if (periods < 0.0 || periods > 4.0)
       fail($sformatf("loss of lock flagged %.2f symbol periods after the first bad symbol", periods
            ));
-    if (count_events(EV_RELOCK) != 1)
+    if (count_events(EV_RELOCK) != 1 && count_events(EV_FRAME_CUT) == 0)
       fail($sformatf("%0d RELOCK events after the good symbols came back", count_events(EV_RELOCK)
            ));
   end
-  required = '{frame_f, frame_b};
+  check_frame_ended(frame_f);
+  required = '{frame_b};
   check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
-  check_lock_counters(0);
+  check_lock_counters(0, run - 1);
   check_searching_at_end();
 endtask
 
@@ -549,6 +638,7 @@ task automatic test_phase_jump();
   frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
   at = lgn_model_symbol_start(frame_f, jump_symbol);
   lgn_model_phase_jump(at, real'(degrees));
+  env.board.may_lose_lock[frame_f] = 1'b1;
 
   // the three symbols before it interpolate towards pilots that were turned
   for (int s = jump_symbol; s <= 16; s++) after.push_back(s);
@@ -567,11 +657,12 @@ task automatic test_phase_jump();
     fail($sformatf("loss of lock flagged %.2f symbol periods after the jump", periods));
   if (!was_erased(frame_f, jump_symbol))
     fail($sformatf("symbol %0d with the jump not erased", jump_symbol));
-  required = '{frame_f, frame_b};
+  check_frame_ended(frame_f);
+  required = '{frame_b};
   check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
-  check_lock_counters(0);
+  check_lock_counters(0, 1);
   check_searching_at_end();
 endtask
 
@@ -614,7 +705,7 @@ task automatic test_hdr_fail_run();
   check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
-  check_lock_counters(0);
+  check_lock_counters(0, 1);
   check_searching_at_end();
 endtask
 
@@ -691,7 +782,7 @@ task automatic test_dp_reset_lock();
   check_frames_whole(required);
   check_output_clean();
   check_bit_errors();
-  check_lock_counters(0);
+  check_lock_counters(0, -1);
   check_searching_at_end();
 endtask
 

@@ -73,6 +73,8 @@ module tb_top;
   bit header_check = 1'b1;
   // cleared where the channel itself can flip header bits
   bit header_flips_only = 1'b1;
+  // frames whose signaling symbol a test spoils, where the decoder may correct bits
+  bit header_corrected_free[int];
 
   always @(posedge clk) clock_count <= clock_count + 1;
 
@@ -184,7 +186,8 @@ module tb_top;
           end
         end
         lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
-        if (header_flips_only ? header.corrected != header_errors : header.corrected < header_errors)
+        if (!header_corrected_free.exists(frame) &&
+            (header_flips_only ? header.corrected != header_errors : header.corrected < header_errors))
           fail($sformatf(
                "frame %0d: %0d bits corrected, %0d flipped", frame, header.corrected, header_errors
                ));
@@ -995,6 +998,7 @@ module tb_top;
   `include "tb_tests_lock.svh"
   `include "tb_tests_acq.svh"
   `include "tb_tests_random.svh"
+  `include "tb_tests_sync.svh"
 
   initial begin
     int seed;
@@ -1070,6 +1074,7 @@ module tb_top;
       if (!handled) run_lock_test(handled);
       if (!handled) run_acq_test(handled);
       if (!handled) run_random_test(handled);
+      if (!handled) run_sync_test(handled);
       if (!handled) fail($sformatf("unknown test %s", test_name));
     end
 
