@@ -14,17 +14,22 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 UNITS = {
     "13": ("lgn_lock_supervisor", ["rtl/lgn_pkg.sv", "rtl/common/lgn_fifo.sv"]),
     "14": ("lgn_output", ["rtl/lgn_pkg.sv"]),
+    "35": ("lgn_reest_update", ["rtl/lgn_pkg.sv"]),
+    "36": ("lgn_reest_update", ["rtl/lgn_pkg.sv"]),
 }
+
+# the solver takes no memory cells, so the table ROMs of these units become logic
+MAP_ROMS = {"35", "36"}
 
 EQY_TEMPLATE = """[gold]
 plugin -i slang
 read_slang --ignore-assertions --top {top} {files} {gold}
-prep -top {top}
+prep -top {top}{extra}
 
 [gate]
 plugin -i slang
 read_slang --ignore-assertions --top {top} {files} {gate}
-prep -top {top}
+prep -top {top}{extra}
 
 [strategy sby]
 use sby
@@ -54,7 +59,8 @@ def prove(ident, rows, timeout):
         return "line gone"
     (work / "mutant.eqy").write_text(EQY_TEMPLATE.format(
         top=top, files=" ".join(str(ROOT / f) for f in needs),
-        gold=ROOT / row["file"], gate=gate))
+        gold=ROOT / row["file"], gate=gate,
+        extra="\nmemory_map\nopt_clean" if ident in MAP_ROMS else ""))
     try:
         result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, capture_output=True,
                                 text=True, timeout=timeout)
