@@ -25,6 +25,7 @@ package lgn_pkg;
 
   // fixed datapath widths
   localparam int unsigned GAIN_W = 6;
+  localparam int unsigned AGC_LEVEL_W = 8;
   localparam int unsigned SIDX_W = 32;
   localparam int unsigned DATA_W = 16;
   localparam int unsigned EXP_W = 6;
@@ -43,6 +44,7 @@ package lgn_pkg;
   localparam int unsigned ANGLE_W = 16;
   localparam int unsigned NVAR_W = 16;
   localparam int unsigned SHIFT_W = 8;
+  localparam int unsigned XCORR_OFFSET_W = 10;
   localparam int unsigned PASS_W = 2;
   localparam int unsigned FRAME_CNT_W = 16;
 
@@ -228,6 +230,7 @@ package lgn_pkg;
     logic [SYM_W-1:0] sym;
     logic [SLOT_W-1:0] slot;
     logic bad;
+    logic jump;
     logic signed [ANGLE_W-1:0] cpe;
     logic signed [ANGLE_W-1:0] slope;
     logic [NVAR_W-1:0] snr;
@@ -287,7 +290,7 @@ package lgn_pkg;
 
   typedef struct packed {
     logic ok;
-    logic signed [SHIFT_W-1:0] offset;
+    logic signed [XCORR_OFFSET_W-1:0] offset;
     logic [SIDX_W-1:0] position;
   } xcorr_rsp_t;
 
