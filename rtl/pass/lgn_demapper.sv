@@ -33,7 +33,7 @@ module lgn_demapper
     output tag_t                                    out_tag
 );
 
-  localparam int unsigned STAGES = 10;
+  localparam int unsigned STAGES = 12;
   localparam int unsigned U_W = 19;
   localparam int unsigned AXIS_W = 34;
   localparam int unsigned METRIC_W = 40;
@@ -225,7 +225,41 @@ module lgn_demapper
     end
   end
 
-  // products with the llr scale
+  // products with the llr scale, as two partial products of nine bits of v
+  localparam int unsigned PART_W = (U_W - 1) / 2;
+
+  logic   [AXIS_W-PART_W-1:0] s2p_high_re;
+  logic   [AXIS_W-PART_W-1:0] s2p_high_im;
+  logic   [    16+PART_W-1:0] s2p_low_re;
+  logic   [    16+PART_W-1:0] s2p_low_im;
+  logic   [          U_W-2:0] s2p_v_re;
+  logic   [          U_W-2:0] s2p_v_im;
+  logic                       s2p_neg_re;
+  logic                       s2p_neg_im;
+  logic   [             15:0] s2p_power;
+  shift_t                     s2p_shift;
+  const_e                     s2p_const;
+  logic                       s2p_zero;
+  logic   [        CSI_W-1:0] s2p_csi;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      s2p_high_re <= s1b_power * s1b_v_re[U_W-2:PART_W];
+      s2p_high_im <= s1b_power * s1b_v_im[U_W-2:PART_W];
+      s2p_low_re  <= s1b_power * s1b_v_re[PART_W-1:0];
+      s2p_low_im  <= s1b_power * s1b_v_im[PART_W-1:0];
+      s2p_v_re    <= s1b_v_re;
+      s2p_v_im    <= s1b_v_im;
+      s2p_neg_re  <= s1b_neg_re;
+      s2p_neg_im  <= s1b_neg_im;
+      s2p_power   <= s1b_power;
+      s2p_shift   <= s1b_shift;
+      s2p_const   <= s1b_const;
+      s2p_zero    <= s1b_zero;
+      s2p_csi     <= s1b_csi;
+    end
+  end
+
   logic   [AXIS_W-1:0] s2_t_re;
   logic   [AXIS_W-1:0] s2_t_im;
   logic   [   U_W-2:0] s2_v_re;
@@ -240,17 +274,17 @@ module lgn_demapper
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      s2_t_re     <= s1b_power * s1b_v_re;
-      s2_t_im     <= s1b_power * s1b_v_im;
-      s2_v_re     <= s1b_v_re;
-      s2_v_im     <= s1b_v_im;
-      s2_neg_re   <= s1b_neg_re;
-      s2_neg_im   <= s1b_neg_im;
-      s2_p_scaled <= {s1b_power, 11'd0};
-      s2_shift    <= s1b_shift;
-      s2_const    <= s1b_const;
-      s2_zero     <= s1b_zero;
-      s2_csi      <= s1b_csi;
+      s2_t_re     <= (AXIS_W'(s2p_high_re) << PART_W) + AXIS_W'(s2p_low_re);
+      s2_t_im     <= (AXIS_W'(s2p_high_im) << PART_W) + AXIS_W'(s2p_low_im);
+      s2_v_re     <= s2p_v_re;
+      s2_v_im     <= s2p_v_im;
+      s2_neg_re   <= s2p_neg_re;
+      s2_neg_im   <= s2p_neg_im;
+      s2_p_scaled <= {s2p_power, 11'd0};
+      s2_shift    <= s2p_shift;
+      s2_const    <= s2p_const;
+      s2_zero     <= s2p_zero;
+      s2_csi      <= s2p_csi;
     end
   end
 
@@ -273,29 +307,47 @@ module lgn_demapper
     OFFSET_48 = 3'd5
   } offset_e;
 
-  function automatic metric_t slope_term(logic [AXIS_W-1:0] t, slope_e k);
-    metric_t wide;
-    wide = metric_t'({1'b0, t});
-    case (k)
-      SLOPE_8:  return wide <<< 3;
-      SLOPE_12: return (wide <<< 3) + (wide <<< 2);
-      SLOPE_16: return wide <<< 4;
-      default:  return wide <<< 2;
-    endcase
-  endfunction
+  // the slope and offset multiples, formed a stage ahead of the choice
+  metric_t             s2m_slope  [2] [4];
+  metric_t             s2m_offset [6];
+  logic    [  U_W-2:0] s2m_v_re;
+  logic    [  U_W-2:0] s2m_v_im;
+  logic                s2m_neg_re;
+  logic                s2m_neg_im;
+  shift_t              s2m_shift;
+  const_e              s2m_const;
+  logic                s2m_zero;
+  logic    [CSI_W-1:0] s2m_csi;
 
-  function automatic metric_t offset_term(logic [26:0] p_scaled, offset_e n);
-    metric_t wide;
-    wide = metric_t'({1'b0, p_scaled});
-    case (n)
-      OFFSET_8:  return wide <<< 3;
-      OFFSET_16: return wide <<< 4;
-      OFFSET_24: return (wide <<< 4) + (wide <<< 3);
-      OFFSET_40: return (wide <<< 5) + (wide <<< 3);
-      OFFSET_48: return (wide <<< 5) + (wide <<< 4);
-      default:   return '0;
-    endcase
-  endfunction
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      for (int axis = 0; axis < 2; axis++) begin
+        metric_t t;
+        t = metric_t'({1'b0, (axis == 0) ? s2_t_re : s2_t_im});
+        s2m_slope[axis][SLOPE_4]  <= t <<< 2;
+        s2m_slope[axis][SLOPE_8]  <= t <<< 3;
+        s2m_slope[axis][SLOPE_12] <= (t <<< 3) + (t <<< 2);
+        s2m_slope[axis][SLOPE_16] <= t <<< 4;
+      end
+      s2m_offset[OFFSET_0] <= '0;
+      s2m_offset[OFFSET_8] <= metric_t'({1'b0, s2_p_scaled}) <<< 3;
+      s2m_offset[OFFSET_16] <= metric_t'({1'b0, s2_p_scaled}) <<< 4;
+      s2m_offset[OFFSET_24] <= (metric_t'({1'b0, s2_p_scaled}) <<< 4)
+                               + (metric_t'({1'b0, s2_p_scaled}) <<< 3);
+      s2m_offset[OFFSET_40] <= (metric_t'({1'b0, s2_p_scaled}) <<< 5)
+                               + (metric_t'({1'b0, s2_p_scaled}) <<< 3);
+      s2m_offset[OFFSET_48] <= (metric_t'({1'b0, s2_p_scaled}) <<< 5)
+                               + (metric_t'({1'b0, s2_p_scaled}) <<< 4);
+      s2m_v_re <= s2_v_re;
+      s2m_v_im <= s2_v_im;
+      s2m_neg_re <= s2_neg_re;
+      s2m_neg_im <= s2_neg_im;
+      s2m_shift <= s2_shift;
+      s2m_const <= s2_const;
+      s2m_zero <= s2_zero;
+      s2m_csi <= s2_csi;
+    end
+  end
 
   slope_e  axis_slope [2][3];
   offset_e axis_offset[2][3];
@@ -304,13 +356,13 @@ module lgn_demapper
   always_comb begin
     for (int axis = 0; axis < 2; axis++) begin
       logic [U_W-2:0] v;
-      v = (axis == 0) ? s2_v_re : s2_v_im;
+      v = (axis == 0) ? s2m_v_re : s2m_v_im;
       for (int m = 0; m < 3; m++) begin
         axis_slope[axis][m]  = SLOPE_4;
         axis_offset[axis][m] = OFFSET_0;
         axis_negate[axis][m] = 1'b0;
       end
-      case (s2_const)
+      case (s2m_const)
         CONST_16QAM: begin
           if (v > U_TWO) begin
             axis_slope[axis][0]  = SLOPE_8;
@@ -347,7 +399,7 @@ module lgn_demapper
         end
         default: ;
       endcase
-      axis_negate[axis][0] = (axis == 0) ? s2_neg_re : s2_neg_im;
+      axis_negate[axis][0] = (axis == 0) ? s2m_neg_re : s2m_neg_im;
     end
   end
 
@@ -364,7 +416,7 @@ module lgn_demapper
   logic    [CSI_W-1:0] s3a_csi;
 
   function automatic metric_t axis_slope_term(logic axis, logic [1:0] m);
-    return slope_term(axis ? s2_t_im : s2_t_re, axis_slope[axis][m]);
+    return s2m_slope[axis][axis_slope[axis][m]];
   endfunction
 
   always_comb begin
@@ -376,7 +428,7 @@ module lgn_demapper
     for (int axis = 0; axis < 2; axis++) begin
       for (int m = 0; m < 3; m++) begin
         int lane;
-        case (s2_const)
+        case (s2m_const)
           CONST_16QAM: lane = (m < 2) ? 2 * axis + m : LLR_LANES;
           CONST_64QAM: lane = 3 * axis + m;
           CONST_QPSK:  lane = (m == 0) ? axis : LLR_LANES;
@@ -384,7 +436,7 @@ module lgn_demapper
         endcase
         if (lane < LLR_LANES) begin
           lane_slope[lane]  = axis_slope_term(1'(axis), 2'(m));
-          lane_offset[lane] = offset_term(s2_p_scaled, axis_offset[axis][m]);
+          lane_offset[lane] = s2m_offset[axis_offset[axis][m]];
           lane_negate[lane] = axis_negate[axis][m];
         end
       end
@@ -396,10 +448,10 @@ module lgn_demapper
       s3a_slope  <= lane_slope;
       s3a_offset <= lane_offset;
       s3a_negate <= lane_negate;
-      s3a_shift  <= s2_shift;
-      s3a_const  <= s2_const;
-      s3a_zero   <= s2_zero;
-      s3a_csi    <= s2_csi;
+      s3a_shift  <= s2m_shift;
+      s3a_const  <= s2m_const;
+      s3a_zero   <= s2m_zero;
+      s3a_csi    <= s2m_csi;
     end
   end
 
@@ -502,6 +554,10 @@ module lgn_demapper
   logic        [    CSI_W-1:0]            s5_csi;
   logic signed [   TANH_W-1:0]            level            [LLR_LANES];
   logic        [    REL_W-1:0]            reliability_next;
+  logic        [    LLR_W-2:0]            lane_magnitude   [LLR_LANES];
+  logic        [    LLR_W-2:0]            pair_min         [        3];
+  logic        [    LLR_W-2:0]            quad_min;
+  logic        [    LLR_W-2:0]            weakest;
 
   function automatic logic [MAG_W-1:0] magnitude(const_e c, logic signed [TANH_W-1:0] first,
                                                  logic signed [TANH_W-1:0] second);
@@ -518,12 +574,19 @@ module lgn_demapper
 
   always_comb begin
     for (int lane = 0; lane < LLR_LANES; lane++) level[lane] = soft_level(s4_llr[lane]);
-    reliability_next = '1;
+    // the table rises with the magnitude, so the weakest lane is found first
     for (int lane = 0; lane < LLR_LANES; lane++) begin
-      logic [REL_W-1:0] strength;
-      strength = level[lane][TANH_W-1] ? REL_W'(-level[lane]) : REL_W'(level[lane]);
-      if (lanes_used(s4_const) [lane] && strength < reliability_next) reliability_next = strength;
+      logic signed [LLR_W-1:0] q;
+      q = $signed(s4_llr[lane]);
+      lane_magnitude[lane] = !lanes_used(s4_const) [lane] ?
+          '1 : (q[LLR_W-1] ? (LLR_W - 1)'(-q) : (LLR_W - 1)'(q));
     end
+    pair_min[0] = (lane_magnitude[1] < lane_magnitude[0]) ? lane_magnitude[1] : lane_magnitude[0];
+    pair_min[1] = (lane_magnitude[3] < lane_magnitude[2]) ? lane_magnitude[3] : lane_magnitude[2];
+    pair_min[2] = (lane_magnitude[5] < lane_magnitude[4]) ? lane_magnitude[5] : lane_magnitude[4];
+    quad_min = (pair_min[1] < pair_min[0]) ? pair_min[1] : pair_min[0];
+    weakest = (pair_min[2] < quad_min) ? pair_min[2] : quad_min;
+    reliability_next = TANH_Q[weakest];
   end
 
   always_ff @(posedge clk) begin

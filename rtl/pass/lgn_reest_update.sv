@@ -49,7 +49,7 @@ module lgn_reest_update
   localparam int unsigned WPROD_W = DIFF_W + WEIGHT_W;
   localparam int unsigned MERGE_W = 19;
   localparam int unsigned MERGE_SHIFT = 9;
-  localparam int unsigned STAGES = 8;
+  localparam int unsigned STAGES = 9;
   localparam int unsigned SHARE_W = 9;
   localparam int unsigned SUM_W = MERGE_W + 1;
   localparam int unsigned TRIG_W = 16;
@@ -271,7 +271,37 @@ module lgn_reest_update
     s2_align  <= s1_align;
   end
 
-  // reciprocal of the point's energy
+  // reciprocal of the point's energy, as two partial products of its bytes
+  localparam int unsigned HALF_W = RECIP_W / 2;
+
+  logic signed [PROD_W+HALF_W:0] s3p_high_re[NA];
+  logic signed [PROD_W+HALF_W:0] s3p_high_im[NA];
+  logic signed [PROD_W+HALF_W:0] s3p_low_re [NA];
+  logic signed [PROD_W+HALF_W:0] s3p_low_im [NA];
+  logic        [   WEIGHT_W-1:0] s3p_weight;
+  chan_t       [         NA-1:0] s3p_h;
+  align_t      [         NA-1:0] s3p_align;
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NA; a++) begin
+      s3p_high_re[a] <= (PROD_W + HALF_W + 1)'(s2_t_re[a]) * $signed(
+          (PROD_W + HALF_W + 1)'({1'b0, s2_recip[RECIP_W-1:HALF_W]})
+      );
+      s3p_high_im[a] <= (PROD_W + HALF_W + 1)'(s2_t_im[a]) * $signed(
+          (PROD_W + HALF_W + 1)'({1'b0, s2_recip[RECIP_W-1:HALF_W]})
+      );
+      s3p_low_re[a] <= (PROD_W + HALF_W + 1)'(s2_t_re[a]) * $signed(
+          (PROD_W + HALF_W + 1)'({1'b0, s2_recip[HALF_W-1:0]})
+      );
+      s3p_low_im[a] <= (PROD_W + HALF_W + 1)'(s2_t_im[a]) * $signed(
+          (PROD_W + HALF_W + 1)'({1'b0, s2_recip[HALF_W-1:0]})
+      );
+    end
+    s3p_weight <= s2_weight;
+    s3p_h      <= s2_h;
+    s3p_align  <= s2_align;
+  end
+
   logic signed [SCALED_W-1:0] s3_u_re   [NA];
   logic signed [SCALED_W-1:0] s3_u_im   [NA];
   logic        [WEIGHT_W-1:0] s3_weight;
@@ -280,12 +310,12 @@ module lgn_reest_update
 
   always_ff @(posedge clk) begin
     for (int a = 0; a < NA; a++) begin
-      s3_u_re[a] <= SCALED_W'(s2_t_re[a]) * $signed(SCALED_W'({1'b0, s2_recip}));
-      s3_u_im[a] <= SCALED_W'(s2_t_im[a]) * $signed(SCALED_W'({1'b0, s2_recip}));
+      s3_u_re[a] <= (SCALED_W'(s3p_high_re[a]) <<< HALF_W) + SCALED_W'(s3p_low_re[a]);
+      s3_u_im[a] <= (SCALED_W'(s3p_high_im[a]) <<< HALF_W) + SCALED_W'(s3p_low_im[a]);
     end
-    s3_weight <= s2_weight;
-    s3_h      <= s2_h;
-    s3_align  <= s2_align;
+    s3_weight <= s3p_weight;
+    s3_h      <= s3p_h;
+    s3_align  <= s3p_align;
   end
 
   // alignment to the estimate's exponent, all but the rounding bit
@@ -389,7 +419,7 @@ module lgn_reest_update
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush <= 1'b0;
+      flush <= '0;
     end else if (clear) begin
       flush <= 1'b0;
     end else begin
@@ -420,7 +450,7 @@ module lgn_reest_update
 
   // output valid through the stages behind the window
   logic       window_out;
-  logic [4:1] out_valid;
+  logic [5:1] out_valid;
 
   assign window_out = flush || (valid[STAGES] && (meta[STAGES].carrier != '0));
 
@@ -430,11 +460,11 @@ module lgn_reest_update
     end else if (clear) begin
       out_valid <= '0;
     end else begin
-      out_valid <= {out_valid[3:1], window_out};
+      out_valid <= {out_valid[4:1], window_out};
     end
   end
 
-  assign wr_valid = out_valid[4];
+  assign wr_valid = out_valid[5];
 
   // turn of the neighbours by the window's phase step, round(2^15 cos) and round(2^15 sin)
   function automatic logic [TRIG_W-1:0] turn_cos(guard_e guard);
@@ -488,6 +518,41 @@ module lgn_reest_update
     end
   end
 
+  // turn products, as two partial products of the bytes of the sine and cosine
+  localparam int unsigned TRIG_HALF = TRIG_W / 2;
+  localparam int unsigned PART_W = SUM_W + TRIG_HALF + 1;
+
+  logic signed [PART_W-1:0] s11p_sum_cos_re [NA][2];
+  logic signed [PART_W-1:0] s11p_sum_cos_im [NA][2];
+  logic signed [PART_W-1:0] s11p_diff_sin_re[NA][2];
+  logic signed [PART_W-1:0] s11p_diff_sin_im[NA][2];
+  logic                     s11p_edge;
+  merged_t     [    NA-1:0] s11p_centre;
+  write_meta_t              s11p_meta;
+
+  function automatic logic signed [PART_W-1:0] part(logic signed [SUM_W-1:0] value,
+                                                    logic [TRIG_HALF-1:0] factor);
+    return PART_W'(value) * $signed(PART_W'({1'b0, factor}));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (out_valid[2]) begin
+      for (int a = 0; a < NA; a++) begin
+        s11p_sum_cos_re[a][1]  <= part(s10_sum[a].re, s10_cos[TRIG_W-1:TRIG_HALF]);
+        s11p_sum_cos_re[a][0]  <= part(s10_sum[a].re, s10_cos[TRIG_HALF-1:0]);
+        s11p_sum_cos_im[a][1]  <= part(s10_sum[a].im, s10_cos[TRIG_W-1:TRIG_HALF]);
+        s11p_sum_cos_im[a][0]  <= part(s10_sum[a].im, s10_cos[TRIG_HALF-1:0]);
+        s11p_diff_sin_re[a][1] <= part(s10_diff[a].re, s10_sin[TRIG_W-1:TRIG_HALF]);
+        s11p_diff_sin_re[a][0] <= part(s10_diff[a].re, s10_sin[TRIG_HALF-1:0]);
+        s11p_diff_sin_im[a][1] <= part(s10_diff[a].im, s10_sin[TRIG_W-1:TRIG_HALF]);
+        s11p_diff_sin_im[a][0] <= part(s10_diff[a].im, s10_sin[TRIG_HALF-1:0]);
+      end
+      s11p_edge   <= s10_edge;
+      s11p_centre <= s10_centre;
+      s11p_meta   <= s10_meta;
+    end
+  end
+
   logic signed [TURN_W-1:0] s11_sum_cos_re [NA];
   logic signed [TURN_W-1:0] s11_sum_cos_im [NA];
   logic signed [TURN_W-1:0] s11_diff_sin_re[NA];
@@ -496,17 +561,22 @@ module lgn_reest_update
   merged_t     [    NA-1:0] s11_centre;
   write_meta_t              s11_meta;
 
+  function automatic logic signed [TURN_W-1:0] join_parts(logic signed [PART_W-1:0] high,
+                                                          logic signed [PART_W-1:0] low);
+    return (TURN_W'(high) <<< TRIG_HALF) + TURN_W'(low);
+  endfunction
+
   always_ff @(posedge clk) begin
-    if (out_valid[2]) begin
+    if (out_valid[3]) begin
       for (int a = 0; a < NA; a++) begin
-        s11_sum_cos_re[a]  <= TURN_W'(s10_sum[a].re) * $signed(TURN_W'({1'b0, s10_cos}));
-        s11_sum_cos_im[a]  <= TURN_W'(s10_sum[a].im) * $signed(TURN_W'({1'b0, s10_cos}));
-        s11_diff_sin_re[a] <= TURN_W'(s10_diff[a].re) * $signed(TURN_W'({1'b0, s10_sin}));
-        s11_diff_sin_im[a] <= TURN_W'(s10_diff[a].im) * $signed(TURN_W'({1'b0, s10_sin}));
+        s11_sum_cos_re[a]  <= join_parts(s11p_sum_cos_re[a][1], s11p_sum_cos_re[a][0]);
+        s11_sum_cos_im[a]  <= join_parts(s11p_sum_cos_im[a][1], s11p_sum_cos_im[a][0]);
+        s11_diff_sin_re[a] <= join_parts(s11p_diff_sin_re[a][1], s11p_diff_sin_re[a][0]);
+        s11_diff_sin_im[a] <= join_parts(s11p_diff_sin_im[a][1], s11p_diff_sin_im[a][0]);
       end
-      s11_edge   <= s10_edge;
-      s11_centre <= s10_centre;
-      s11_meta   <= s10_meta;
+      s11_edge   <= s11p_edge;
+      s11_centre <= s11p_centre;
+      s11_meta   <= s11p_meta;
     end
   end
 
@@ -528,7 +598,7 @@ module lgn_reest_update
   end
 
   always_ff @(posedge clk) begin
-    if (out_valid[3]) begin
+    if (out_valid[4]) begin
       for (int a = 0; a < NA; a++) begin
         wr_h[a].re <= s11_edge ? clamp_h(TURN_W'(s11_centre[a].re)) : clamp_h(mean_re[a]);
         wr_h[a].im <= s11_edge ? clamp_h(TURN_W'(s11_centre[a].im)) : clamp_h(mean_im[a]);
