@@ -748,9 +748,9 @@ quarter of the carriers, unequal noise, random output backpressure between
      - result
    * - bit-exact combiner, demapper, output and soft values
      - no mismatch
-   * - bit-exact estimate writes, 87,000 to 103,000 per seed
+   * - bit-exact estimate writes, 88,000 to 102,000 per seed
      - no mismatch
-   * - floating-point checks, 149,000 to 162,000 carriers per seed
+   * - floating-point checks, 133,000 to 156,000 carriers per seed
      - no mismatch
    * - combined MER, noise variances 0.01 and 0.1
      - 20.28 to 20.50 dB (limit 19.91 dB)

@@ -16,10 +16,11 @@ UNITS = {
     "14": ("lgn_output", ["rtl/lgn_pkg.sv"]),
     "35": ("lgn_reest_update", ["rtl/lgn_pkg.sv"]),
     "36": ("lgn_reest_update", ["rtl/lgn_pkg.sv"]),
+    "37": ("lgn_reest_update", ["rtl/lgn_pkg.sv"]),
 }
 
 # the solver takes no memory cells, so the table ROMs of these units become logic
-MAP_ROMS = {"35", "36"}
+MAP_ROMS = {"35", "36", "37"}
 
 EQY_TEMPLATE = """[gold]
 plugin -i slang
