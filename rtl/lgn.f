@@ -41,6 +41,7 @@ rtl/chest/lgn_pilot_pkg.sv
 rtl/chest/lgn_cordic.sv
 rtl/chest/lgn_pilot_write.sv
 rtl/chest/lgn_pilot_book.sv
+rtl/chest/lgn_pilot_phasor.sv
 rtl/chest/lgn_pilot_plan.sv
 rtl/chest/lgn_pilot_interp.sv
 rtl/chest/lgn_pilot_report.sv

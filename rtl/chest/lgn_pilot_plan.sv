@@ -18,29 +18,18 @@ module lgn_pilot_plan
 
   localparam int unsigned ANGLE_PRODUCT_W = ANGLE_W + SPAN_W + 1;
 
-  typedef logic signed [CORDIC_W-1:0] coord_t;
-
-  // the step counter reaches 15, so the table is padded to 16 entries
-  localparam cordic_angle_t [15:0] ATAN_PADDED = {
-    cordic_angle_t'(0), cordic_angle_t'(0), ATAN_TABLE
-  };
-  typedef logic signed [CORDIC_W+CORDIC_GAIN_W:0] gain_product_t;
-
   typedef enum logic [3:0] {
     PLAN_IDLE,
     PLAN_CHOOSE,
     PLAN_ANGLE,
     PLAN_SUM,
     PLAN_PICK,
-    PLAN_FOLD,
-    PLAN_TURN,
-    PLAN_GAIN,
-    PLAN_ROUND
+    PLAN_CHECK,
+    PLAN_WAIT
   } plan_state_e;
 
   plan_state_e state;
   logic [1:0] phase;
-  logic [3:0] step;
   book_t book;
   tag_t now;
   logic interp;
@@ -56,11 +45,9 @@ module lgn_pilot_plan
   span_t sum_count;
   logic sum_ok;
   logic sum_back;
-  coord_t x;
-  coord_t y;
-  cordic_angle_t z;
-  gain_product_t product_x;
-  gain_product_t product_y;
+  logic phasor_start;
+  logic phasor_done;
+  cplx_t phasor;
 
   // a held pilot is turned by the advance that the nearer report measured
   assign own_reported = !book.seed[now[1:0]][book.newest[now[1:0]]] &&
@@ -71,7 +58,6 @@ module lgn_pilot_plan
     if (!rst_n) begin
       state <= PLAN_IDLE;
       phase <= '0;
-      step  <= '0;
     end else if (clear) begin
       state <= PLAN_IDLE;
     end else begin
@@ -83,11 +69,10 @@ module lgn_pilot_plan
         end
         PLAN_ANGLE: state <= PLAN_SUM;
         PLAN_SUM: if (sum_count == '0) state <= PLAN_PICK;
-        PLAN_PICK: state <= PLAN_FOLD;
-        PLAN_FOLD: begin
-          step <= '0;
+        PLAN_PICK: state <= PLAN_CHECK;
+        PLAN_CHECK: begin
           if (angle != '0) begin
-            state <= PLAN_TURN;
+            state <= PLAN_WAIT;
           end else if (phase == 2'(NUM_PHASES - 1)) begin
             state <= PLAN_IDLE;
           end else begin
@@ -95,17 +80,14 @@ module lgn_pilot_plan
             phase <= phase + 1'b1;
           end
         end
-        PLAN_TURN: begin
-          step <= step + 1'b1;
-          if (step == 4'(CORDIC_ITER - 1)) state <= PLAN_GAIN;
-        end
-        PLAN_GAIN: state <= PLAN_ROUND;
-        PLAN_ROUND: begin
-          if (phase == 2'(NUM_PHASES - 1)) begin
-            state <= PLAN_IDLE;
-          end else begin
-            state <= PLAN_ANGLE;
-            phase <= phase + 1'b1;
+        PLAN_WAIT: begin
+          if (phasor_done) begin
+            if (phase == 2'(NUM_PHASES - 1)) begin
+              state <= PLAN_IDLE;
+            end else begin
+              state <= PLAN_ANGLE;
+              phase <= phase + 1'b1;
+            end
           end
         end
         default: state <= PLAN_IDLE;
@@ -205,51 +187,24 @@ module lgn_pilot_plan
       default:   ;
     endcase
 
-    unique case (state)
-      PLAN_FOLD: begin
-        if (cordic_angle_t'(angle) > cordic_angle_t'(QUARTER_TURN)) begin
-          x <= '0;
-          y <= coord_t'(PHASOR_ONE) <<< CORDIC_FRAC;
-          z <= cordic_angle_t'(angle) - cordic_angle_t'(QUARTER_TURN);
-        end else if (cordic_angle_t'(angle) < -cordic_angle_t'(QUARTER_TURN)) begin
-          x <= '0;
-          y <= -(coord_t'(PHASOR_ONE) <<< CORDIC_FRAC);
-          z <= cordic_angle_t'(angle) + cordic_angle_t'(QUARTER_TURN);
-        end else begin
-          x <= coord_t'(PHASOR_ONE) <<< CORDIC_FRAC;
-          y <= '0;
-          z <= cordic_angle_t'(angle);
-        end
-      end
-      PLAN_TURN: begin
-        if (z >= 0) begin
-          x <= x - (y >>> step);
-          y <= y + (x >>> step);
-          z <= z - ATAN_PADDED[step];
-        end else begin
-          x <= x + (y >>> step);
-          y <= y - (x >>> step);
-          z <= z + ATAN_PADDED[step];
-        end
-      end
-      PLAN_GAIN: begin
-        product_x <= gain_product_t'(x) * gain_product_t'(CORDIC_GAIN_INV);
-        product_y <= gain_product_t'(y) * gain_product_t'(CORDIC_GAIN_INV);
-      end
-      PLAN_ROUND: begin
-        plan[phase].rotate <= 1'b1;
-        plan[phase].phasor.re <= saturate(
-            (CH_W + 8)'(
-            (product_x + (gain_product_t'(1) <<< (15 + CORDIC_FRAC))) >>> (16 + CORDIC_FRAC))
-        );
-        plan[phase].phasor.im <= saturate(
-            (CH_W + 8)'(
-            (product_y + (gain_product_t'(1) <<< (15 + CORDIC_FRAC))) >>> (16 + CORDIC_FRAC))
-        );
-      end
-      default: ;
-    endcase
+    if (state == PLAN_WAIT && phasor_done) begin
+      plan[phase].rotate <= 1'b1;
+      plan[phase].phasor <= phasor;
+    end
   end
+
+  // unit vector of each correction
+  assign phasor_start = state == PLAN_CHECK && angle != '0;
+
+  lgn_pilot_phasor u_phasor (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .start (phasor_start),
+      .angle (angle),
+      .done  (phasor_done),
+      .phasor(phasor)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,7 +213,7 @@ module lgn_pilot_plan
       done <= 1'b0;
     end else begin
       done <= phase == 2'(NUM_PHASES - 1) &&
-              (state == PLAN_ROUND || (state == PLAN_FOLD && angle == '0));
+          ((state == PLAN_WAIT && phasor_done) || (state == PLAN_CHECK && angle == '0));
     end
   end
 

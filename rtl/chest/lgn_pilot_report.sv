@@ -61,6 +61,10 @@ module lgn_pilot_report
     WALK_READ_REF,
     WALK_WAIT_REF,
     WALK_OPS,
+    WALK_GAP,
+    WALK_SLOPE_DRAIN,
+    WALK_SLOPE_ANGLE,
+    WALK_SLOPE_WAIT,
     WALK_DRAIN,
     WALK_ANGLES,
     WALK_FINISH
@@ -70,9 +74,20 @@ module lgn_pilot_report
     OP_CPE,
     OP_SLOPE,
     OP_STEP,
+    OP_DOWN,
+    OP_UP,
     OP_NOISE,
     OP_SIGNAL
   } op_e;
+
+  localparam int unsigned SUM_W = PROD_W + 1;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  logic sum_valid;
+  op_e sum_kind;
+  logic [ANT_W-1:0] sum_ant;
+  sum_t sum_re;
+  sum_t sum_im;
 
   localparam int unsigned FINISH_STAGES = 3;
 
@@ -92,11 +107,14 @@ module lgn_pilot_report
   logic op_last;
   logic [3:0] drain;
   logic [1:0] angle_count;
+  logic second;
   logic [1:0] ref_phase;
   logic ref_entry;
 
   assign last_column = COL_W'(((CARRIER_W + 1)'(1) << log2n) >> 2) - COL_W'(4) + COL_W'(sym[1:0]);
-  assign op_last = op == OP_SIGNAL && 32'(op_ant) == NA - 1;
+  // the first pass takes the phase sums, the second the noise around the measured slope
+  assign op_last = second ? (op == OP_SIGNAL && 32'(op_ant) == NA - 1) :
+      (op == OP_STEP && 32'(op_ant) == NA - 1);
 
   // a start that meets a walk in progress waits in one entry
   logic pending;
@@ -151,9 +169,17 @@ module lgn_pilot_report
   chan_t [MAX_ANT-1:0] fresh;
   chan_t [MAX_ANT-1:0] stale;
   chan_t [MAX_ANT-1:0] fresh_prev;
-  chan_t [MAX_ANT-1:0] fresh_prev2;
   chan_t [MAX_ANT-1:0] neighbour;
   chan_t [MAX_ANT-1:0] neighbour_prev;
+  operand_t [MAX_ANT-1:0][1:0] turned_down;
+  operand_t [MAX_ANT-1:0][2:0][1:0] turned_up;
+  logic turn_start;
+  logic turn_done;
+  cplx_t slope_phasor;
+
+  function automatic logic [COL_W-1:0] first_column(logic [1:0] phase);
+    return (phase == '0) ? COL_W'(4) : COL_W'(phase);
+  endfunction
 
   // the pilots of the previous symbol sit one column lower
   assign ref_phase = sym[1:0] - 2'd1;
@@ -175,11 +201,13 @@ module lgn_pilot_report
       op_ant <= '0;
       op <= OP_CPE;
       drain <= '0;
+      second <= 1'b0;
     end else if (clear) begin
       state <= WALK_IDLE;
       seen <= '0;
       op_ant <= '0;
       op <= OP_CPE;
+      second <= 1'b0;
     end else begin
       unique case (state)
         WALK_IDLE: begin
@@ -191,35 +219,62 @@ module lgn_pilot_report
             slot <= go_slot;
             log2n <= go_log2n;
             final_window <= go_final;
-            column <= (go_sym[1:0] == '0) ? COL_W'(4) : COL_W'(go_sym[1:0]);
+            column <= first_column(go_sym[1:0]);
             seen <= '0;
+            second <= 1'b0;
           end
         end
         WALK_READ: begin
           if (column > last_column) begin
-            state <= WALK_DRAIN;
+            state <= second ? WALK_DRAIN : WALK_SLOPE_DRAIN;
             drain <= '0;
           end else if (rd_grant) begin
             state <= WALK_WAIT;
           end
         end
-        WALK_WAIT: state <= WALK_READ_REF;
-        WALK_READ_REF: if (rd_grant) state <= WALK_WAIT_REF;
-        WALK_WAIT_REF: begin
-          state <= WALK_OPS;
-          op <= OP_CPE;
+        WALK_WAIT: begin
+          state <= second ? WALK_OPS : WALK_READ_REF;
+          op <= second ? OP_DOWN : OP_CPE;
           op_ant <= '0;
         end
+        WALK_READ_REF: if (rd_grant) state <= WALK_WAIT_REF;
+        WALK_WAIT_REF: state <= WALK_OPS;
         WALK_OPS: begin
           if (op_last) begin
             state  <= WALK_READ;
             column <= column + COL_W'(4);
             if (seen != 2'd2) seen <= seen + 1'b1;
-          end else if (op == OP_SIGNAL) begin
-            op <= OP_CPE;
+          end else if (op == OP_UP && 32'(op_ant) == NA - 1) begin
+            // the turned values come back from the multiplier three clocks later
+            state <= WALK_GAP;
+            drain <= '0;
+            op <= OP_NOISE;
+            op_ant <= '0;
+          end else if (op == OP_STEP || op == OP_SIGNAL) begin
+            op <= second ? OP_NOISE : OP_CPE;
+            op_ant <= op_ant + 1'b1;
+          end else if (op == OP_UP) begin
+            op <= OP_DOWN;
             op_ant <= op_ant + 1'b1;
           end else begin
             op <= op_e'(op + 1'b1);
+          end
+        end
+        WALK_GAP: begin
+          drain <= drain + 1'b1;
+          if (drain == 4'd2) state <= WALK_OPS;
+        end
+        WALK_SLOPE_DRAIN: begin
+          drain <= drain + 1'b1;
+          if (drain == 4'd5) state <= WALK_SLOPE_ANGLE;
+        end
+        WALK_SLOPE_ANGLE: state <= WALK_SLOPE_WAIT;
+        WALK_SLOPE_WAIT: begin
+          if (turn_done) begin
+            state  <= WALK_READ;
+            second <= 1'b1;
+            column <= first_column(sym[1:0]);
+            seen   <= '0;
           end
         end
         WALK_DRAIN: begin
@@ -231,7 +286,7 @@ module lgn_pilot_report
         end
         WALK_ANGLES: begin
           drain <= drain + 1'b1;
-          if (drain == 4'd2) state <= WALK_FINISH;
+          if (drain == 4'd1) state <= WALK_FINISH;
         end
         WALK_FINISH: begin
           if (finish[FINISH_STAGES-1]) state <= WALK_IDLE;
@@ -251,8 +306,18 @@ module lgn_pilot_report
           fresh[a] <= '0;
           stale[a] <= '0;
         end
-        fresh_prev[a]  <= fresh[a];
-        fresh_prev2[a] <= fresh_prev[a];
+        fresh_prev[a]   <= fresh[a];
+        turned_up[a][2] <= turned_up[a][1];
+        turned_up[a][1] <= turned_up[a][0];
+      end
+    end
+    if (sum_valid && (sum_kind == OP_DOWN || sum_kind == OP_UP)) begin
+      if (sum_kind == OP_DOWN) begin
+        turned_down[sum_ant][0] <= operand_t'((sum_re + sum_t'(2 ** 14)) >>> 15);
+        turned_down[sum_ant][1] <= operand_t'((sum_im + sum_t'(2 ** 14)) >>> 15);
+      end else begin
+        turned_up[sum_ant][0][0] <= operand_t'((sum_re + sum_t'(2 ** 14)) >>> 15);
+        turned_up[sum_ant][0][1] <= operand_t'((sum_im + sum_t'(2 ** 14)) >>> 15);
       end
     end
     if (state == WALK_WAIT_REF) begin
@@ -278,10 +343,11 @@ module lgn_pilot_report
   logic step_term;
 
   always_comb begin
+    // neighbours turned towards the middle pilot by the symbol's own slope
     residual_re = operand_t'(fresh_prev[op_ant].re) -
-                  ((operand_t'(fresh_prev2[op_ant].re) + operand_t'(fresh[op_ant].re)) >>> 1);
+                  ((turned_up[op_ant][2][0] + turned_down[op_ant][0]) >>> 1);
     residual_im = operand_t'(fresh_prev[op_ant].im) -
-                  ((operand_t'(fresh_prev2[op_ant].im) + operand_t'(fresh[op_ant].im)) >>> 1);
+                  ((turned_up[op_ant][2][1] + turned_down[op_ant][1]) >>> 1);
     // previous symbol at the pilot before, three quarters from its column below
     guess_re = operand_t'(neighbour_prev[op_ant].re) +
                ((operand_t'(neighbour[op_ant].re) - operand_t'(neighbour_prev[op_ant].re)) >>> 2);
@@ -297,7 +363,8 @@ module lgn_pilot_report
       op_valid <= 1'b0;
     end else begin
       op_valid <= state == WALK_OPS && (op == OP_CPE || (op == OP_SLOPE && seen != '0) ||
-                                        (op == OP_STEP && step_term) || seen == 2'd2);
+                                        (op == OP_STEP && step_term) || op == OP_DOWN ||
+                                        op == OP_UP || seen == 2'd2);
     end
   end
 
@@ -322,6 +389,18 @@ module lgn_pilot_report
         op_a_im <= operand_t'(fresh_prev[op_ant].im);
         op_b_re <= guess_re;
         op_b_im <= guess_im;
+      end
+      OP_DOWN: begin
+        op_a_re <= operand_t'(fresh[op_ant].re);
+        op_a_im <= operand_t'(fresh[op_ant].im);
+        op_b_re <= operand_t'(slope_phasor.re);
+        op_b_im <= operand_t'(slope_phasor.im);
+      end
+      OP_UP: begin
+        op_a_re <= operand_t'(fresh[op_ant].re);
+        op_a_im <= operand_t'(fresh[op_ant].im);
+        op_b_re <= operand_t'(slope_phasor.re);
+        op_b_im <= -operand_t'(slope_phasor.im);
       end
       OP_NOISE: begin
         op_a_re <= residual_re;
@@ -364,14 +443,6 @@ module lgn_pilot_report
   end
 
   // the two partial products are added in a clock of their own
-  localparam int unsigned SUM_W = PROD_W + 1;
-  typedef logic signed [SUM_W-1:0] sum_t;
-
-  logic sum_valid;
-  op_e sum_kind;
-  logic [ANT_W-1:0] sum_ant;
-  sum_t sum_re;
-  sum_t sum_im;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -433,8 +504,9 @@ module lgn_pilot_report
           step_re <= step_re + acc_t'(sum_re);
           step_im <= step_im + acc_t'(sum_im);
         end
-        OP_NOISE: noise_sum[sum_ant] <= noise_sum[sum_ant] + acc_t'(sum_re);
-        default:  signal_sum[sum_ant] <= signal_sum[sum_ant] + acc_t'(sum_re);
+        OP_NOISE:  noise_sum[sum_ant] <= noise_sum[sum_ant] + acc_t'(sum_re);
+        OP_SIGNAL: signal_sum[sum_ant] <= signal_sum[sum_ant] + acc_t'(sum_re);
+        default:   ;
       endcase
     end
   end
@@ -481,17 +553,15 @@ module lgn_pilot_report
       angle_in_valid <= 1'b0;
       angle_in_kind  <= '0;
     end else begin
-      angle_in_valid <= state == WALK_ANGLES;
-      angle_in_kind  <= drain[1:0];
+      angle_in_valid <= state == WALK_ANGLES || state == WALK_SLOPE_ANGLE;
+      angle_in_kind  <= (state == WALK_SLOPE_ANGLE) ? 2'd1 : {drain[0], 1'b0};
     end
   end
 
   always_ff @(posedge clk) begin
-    unique case (drain[1:0])
-      2'd0: angle_in <= normalize(cpe_re, cpe_im);
-      2'd1: angle_in <= normalize(slope_re, slope_im);
-      default: angle_in <= normalize(step_re, step_im);
-    endcase
+    if (state == WALK_SLOPE_ANGLE) angle_in <= normalize(slope_re, slope_im);
+    else if (drain[0]) angle_in <= normalize(step_re, step_im);
+    else angle_in <= normalize(cpe_re, cpe_im);
   end
 
   lgn_cordic #(
@@ -549,6 +619,19 @@ module lgn_pilot_report
   logic signed [ANGLE_W-1:0] advance_value;
 
   assign now = tag_t'({1'b0, sym});
+
+  // unit vector of the slope for the second pass
+  assign turn_start = angle_out_valid && angle_out_kind == 2'd1;
+
+  lgn_pilot_phasor u_slope_phasor (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .start (turn_start),
+      .angle (angle_out),
+      .done  (turn_done),
+      .phasor(slope_phasor)
+  );
   assign old_time = entry_time(book[bank], sym[1:0], !entry);
   assign ref_time = entry_time(book[bank], ref_phase, ref_entry);
 

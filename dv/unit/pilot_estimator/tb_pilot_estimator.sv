@@ -672,6 +672,7 @@ module tb_pilot_estimator #(
     int q, first, last, angle, comb, step, advance, old_time, ref_time, ref_phase, high, gap;
     int ratio[MAX_ANT];
     bit entry, ref_entry, low, jump, unbounded, used[MAX_ANT];
+    icplx_t phasor;
     q = sym % 4;
     first = q == 0 ? 4 : q;
     last = (1 << log2n) / 4 - 4 + q;
@@ -711,13 +712,26 @@ module tb_pilot_estimator #(
             t_im += longint'(n1.im) * g_re - longint'(n1.re) * g_im;
           end
         end
-        if (fresh[a].size() >= 3) begin
-          n2 = fresh[a][$-2];
-          res_re = longint'(n1.re) - ((longint'(n2.re) + n0.re) >>> 1);
-          res_im = longint'(n1.im) - ((longint'(n2.im) + n0.im) >>> 1);
-          r_sum[a] += res_re * res_re + res_im * res_im;
-          q_sum[a] += longint'(n1.re) * n1.re + longint'(n1.im) * n1.im;
-        end
+      end
+    end
+
+    // noise around the symbol's own slope, neighbours turned towards the middle pilot
+    phasor = rotate('{re: 32767, im: 0}, vector_angle(s_re, s_im));
+    for (int a = 0; a < NA; a++) begin
+      for (int i = 2; i < fresh[a].size(); i++) begin
+        icplx_t n0, n1, n2;
+        longint res_re, res_im, down_re, down_im, up_re, up_im;
+        n0 = fresh[a][i];
+        n1 = fresh[a][i-1];
+        n2 = fresh[a][i-2];
+        down_re = (longint'(n0.re) * phasor.re + longint'(n0.im) * phasor.im + 16384) >>> 15;
+        down_im = (longint'(n0.im) * phasor.re - longint'(n0.re) * phasor.im + 16384) >>> 15;
+        up_re = (longint'(n2.re) * phasor.re - longint'(n2.im) * phasor.im + 16384) >>> 15;
+        up_im = (longint'(n2.im) * phasor.re + longint'(n2.re) * phasor.im + 16384) >>> 15;
+        res_re = longint'(n1.re) - ((up_re + down_re) >>> 1);
+        res_im = longint'(n1.im) - ((up_im + down_im) >>> 1);
+        r_sum[a] += res_re * res_re + res_im * res_im;
+        q_sum[a] += longint'(n1.re) * n1.re + longint'(n1.im) * n1.im;
       end
     end
     r = '0;
