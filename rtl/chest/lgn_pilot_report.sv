@@ -665,10 +665,9 @@ module lgn_pilot_report
   assign cpe_value = ANGLE_W'(rate_product >>> 16);
 
   // noise and snr
-  function automatic log_t log2_q8(logic [ACC_W-1:0] value);
-    logic [POS_W-1:0] position;
+  // log2 in 1/256, the leading one found in one clock and the fraction read in the next
+  function automatic log_t log2_q8(logic [ACC_W-1:0] value, logic [POS_W-1:0] position);
     logic [3:0] fraction;
-    position = top_bit(value);
     fraction = 4'({value, 4'd0} >> position);
     return log_t'({position, 8'd0}) + log_t'(LOG2_TABLE[fraction]);
   endfunction
@@ -677,6 +676,8 @@ module lgn_pilot_report
   localparam int unsigned DB_W = LOG_W + 12;
   logic [MAX_ANT-1:0] signal_zero;
   logic [MAX_ANT-1:0] noise_zero;
+  logic [MAX_ANT-1:0][POS_W-1:0] signal_top;
+  logic [MAX_ANT-1:0][POS_W-1:0] noise_top;
   log_t [MAX_ANT-1:0] signal_log;
   log_t [MAX_ANT-1:0] noise_log;
   log_t [MAX_ANT-1:0] ratio_log;
@@ -698,8 +699,10 @@ module lgn_pilot_report
     for (int a = 0; a < MAX_ANT; a++) begin
       signal_zero[a] <= a >= NA || signal_sum[a] == '0;
       noise_zero[a]  <= noise_sum[a] == '0;
-      signal_log[a]  <= log2_q8(signal_sum[a]);
-      noise_log[a]   <= log2_q8(noise_sum[a]);
+      signal_top[a]  <= top_bit(signal_sum[a]);
+      noise_top[a]   <= top_bit(noise_sum[a]);
+      signal_log[a]  <= log2_q8(signal_sum[a], signal_top[a]);
+      noise_log[a]   <= log2_q8(noise_sum[a], noise_top[a]);
     end
 
     unbounded <= |(~signal_zero & noise_zero);
@@ -736,19 +739,21 @@ module lgn_pilot_report
     else snr_value <= NVAR_W'(snr_db);
   end
 
+  // reduce, scale and limit in clocks of their own
+  localparam int unsigned NOISE_PRODUCT_W = 24 + NV_SCALE_W;
   logic [MAX_ANT-1:0][23:0] noise_reduced;
+  logic [NV_SCALE_W-1:0] noise_factor;
+  logic [MAX_ANT-1:0][NOISE_PRODUCT_W-1:0] noise_product;
 
   always_ff @(posedge clk) begin
+    noise_factor <= noise_scale(log2n, sym[1:0] == '0);
     for (int a = 0; a < MAX_ANT; a++) begin
-      logic [ 24+NV_SCALE_W-1:0] product;
-      logic [24+NV_SCALE_W-17:0] scaled;
       if ((noise_sum[a] >>> 8) > acc_t'(2 ** 24 - 1)) noise_reduced[a] <= '1;
       else noise_reduced[a] <= 24'(noise_sum[a] >>> 8);
-      product = (24 + NV_SCALE_W)'(noise_reduced[a]) *
-          (24 + NV_SCALE_W)'(noise_scale(log2n, sym[1:0] == '0));
-      scaled = (24 + NV_SCALE_W - 16)'(product >> 16);
-      noise_value[a] <= (a < NA) ? ((scaled > (24 + NV_SCALE_W - 16)'(2 ** NVAR_W - 1)) ?
-                                    '1 : NVAR_W'(scaled)) : '0;
+      noise_product[a] <= NOISE_PRODUCT_W'(noise_reduced[a]) * NOISE_PRODUCT_W'(noise_factor);
+      if (a >= NA) noise_value[a] <= '0;
+      else if ((noise_product[a] >> 16) > NOISE_PRODUCT_W'(2 ** NVAR_W - 1)) noise_value[a] <= '1;
+      else noise_value[a] <= NVAR_W'(noise_product[a] >> 16);
     end
   end
 
