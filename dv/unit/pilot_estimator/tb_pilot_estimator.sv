@@ -12,7 +12,7 @@ module tb_pilot_estimator #(
   localparam real PI = 3.14159265358979323846;
   localparam longint WATCHDOG = 3_000_000;
   localparam int MAX_N = 1024;
-  localparam int MAX_SYM = 16;
+  localparam int MAX_SYM = 48;
 
   // interpolation tables of the specification
   localparam int ATAN[14] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
@@ -147,6 +147,11 @@ module tb_pilot_estimator #(
   real doppler;
   real amplitude;
   real noise_sigma;
+  real antenna_gain[MAX_ANT] = '{1.0, 1.0};
+  int jump_sym = -1;
+  real jump_phase = 0.0;
+  real drift = 0.0;
+  bit noise_only[MAX_SYM];
 
   function automatic void channel(int ant, int k, int sym, int n, output real hr, output real hi);
     real phase;
@@ -158,7 +163,12 @@ module tb_pilot_estimator #(
       hi += path_re[ant][p] * $sin(phase) + path_im[ant][p] * $cos(phase);
     end
     phase = doppler * sym;
+    if (jump_sym >= 0 && sym >= jump_sym) phase += jump_phase;
+    // the useful part of symbol sym arrives drift * (sym + 1) samples late
+    phase -= 2.0 * PI * k * drift * (sym + 1) / n;
     rotate_real(hr, hi, phase);
+    hr *= antenna_gain[ant];
+    hi *= antenna_gain[ant];
   endfunction
 
   function automatic void rotate_real(inout real re, inout real im, input real phase);
@@ -826,6 +836,57 @@ module tb_pilot_estimator #(
     int pre_exponent[MAX_ANT];
   } frame_t;
 
+  // window shifts either from the frame or from the unit's own move requests
+  bit follow_moves = 1'b0;
+  int move_total = 0;
+  int moved_shift[MAX_SYM];
+  int moves_seen[$];
+  int expect_moves[$];
+
+  function automatic int shift_of(frame_t frame, int sym);
+    return follow_moves ? moved_shift[sym] : frame.shift[sym];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && window_move_valid) begin
+      moves_seen.push_back(window_move_later ? 1 : -1);
+      move_total <= move_total + (window_move_later ? 1 : -1);
+    end
+  end
+
+  // reference model of the delay tracking
+  bit timing_active = 1'b0;
+  int timing_ref = 0;
+  int timing_estimate = 0;
+  int timing_requested = 0;
+
+  function automatic void model_timing(pilot_report_t r, int log2n, int num_data);
+    int change, delay, error;
+    bit reference;
+    reference = r.sym == 0 || !timing_active;
+    if (r.sym == 0) timing_active = !r.bad;
+    else if (!r.bad) timing_active = 1'b1;
+    if (r.bad) return;
+    if (reference) begin
+      timing_ref = $signed(r.slope);
+      timing_estimate = 0;
+      timing_requested = 0;
+      return;
+    end
+    change = wrap16($signed(r.slope) - timing_ref);
+    delay = wrap16((-longint'(change) * 5461) >>> (24 - log2n));
+    timing_estimate = wrap16(timing_estimate + ((delay - timing_estimate) >>> 3));
+    error = wrap16(timing_estimate - timing_requested * 256);
+    if (num_data == 0 || r.sym + 4 > num_data) return;
+    if (error > 128) begin
+      expect_moves.push_back(1);
+      timing_requested++;
+    end else if (error < -128) begin
+      expect_moves.push_back(-1);
+      timing_requested--;
+    end
+  endfunction
+
   function automatic frame_ctx_t context_of(frame_t frame);
     frame_ctx_t ctx;
     ctx = '0;
@@ -848,7 +909,8 @@ module tb_pilot_estimator #(
     icplx_t y;
     n = 1 << frame.log2n;
     half = 3 * n / 8;
-    shift = kind == SYM_PREAMBLE ? 0 : frame.shift[sym];
+    if (follow_moves && kind != SYM_PREAMBLE) moved_shift[sym] = move_total;
+    shift = kind == SYM_PREAMBLE ? 0 : shift_of(frame, sym);
     for (int a = 0; a < NA; a++) begin
       exponent = kind == SYM_PREAMBLE ? frame.pre_exponent[a] : frame.exponent[sym][a];
       scale = amplitude / (2.0 ** exponent);
@@ -877,6 +939,11 @@ module tb_pilot_estimator #(
         if (kind == SYM_PREAMBLE) phase = -2.0 * PI * carrier_k * frame.timing / n;
         else phase = 2.0 * PI * carrier_k * (shift - back_off(frame)) / n;
         rotate_real(yr, yi, phase);
+        if (kind != SYM_PREAMBLE && noise_only[sym]) begin
+          // noise alone at the power of the signal
+          yr = 0.8 * gauss();
+          yi = 0.8 * gauss();
+        end
         y.re = to_word((yr + noise_sigma * gauss()) * scale);
         y.im = to_word((yi + noise_sigma * gauss()) * scale);
         model_beat(kind, sym, frame.parity, frame.log2n, int'(frame.guard), shift, a, bin, y,
@@ -905,6 +972,7 @@ module tb_pilot_estimator #(
     fft_valid <= 1'b0;
     if (kind != SYM_PREAMBLE) begin
       expect_reports.push_back(model_report(frame.parity, sym, sym % 4, frame.log2n));
+      model_timing(expect_reports[$], frame.log2n, frame.num_data);
     end
     repeat (60) @(posedge clk);
   endtask
@@ -941,6 +1009,8 @@ module tb_pilot_estimator #(
 
   // request one stream and check it against the model and the true channel
   int  ready_percent = 70;
+  int  truth_first = 0;
+  int  truth_tail = 0;
   real truth_limit = 0.03;
 
   task automatic check_stream(frame_t frame, int sym, bit interp_on, int abort_after = -1,
@@ -954,7 +1024,7 @@ module tb_pilot_estimator #(
     desc.kind = sym == 0 ? SYM_SIGNALING : SYM_DATA;
     desc.sym = SYM_W'(sym);
     desc.pilot_phase = 2'(sym % 4);
-    desc.shift = SHIFT_W'(frame.shift[sym]);
+    desc.shift = SHIFT_W'(shift_of(frame, sym));
     desc.ctx = context_of(frame);
     model_stream(desc, interp_on);
     reference = model_ref[frame.parity];
@@ -1000,13 +1070,14 @@ module tb_pilot_estimator #(
                  expect_h[count][a].im
                  ));
           end
-          if (truth_limit > 0.0) begin
+          if (truth_limit > 0.0 && !noise_only[sym] && sym != jump_sym && sym >= truth_first &&
+              sym <= frame.num_data - truth_tail) begin
             channel(a, count - half, sym, n, hr, hi);
-            rotate_real(hr, hi, 2.0 * PI * (count - half) * (frame.shift[sym] - back_off(frame
+            rotate_real(hr, hi, 2.0 * PI * (count - half) * (shift_of(frame, sym) - back_off(frame
                         )) / n);
             er = chest.h[a].re - hr * scale;
             ei = chest.h[a].im - hi * scale;
-            limit = (truth_limit + (sym + 3 > frame.num_data ? 3.0 * doppler : 0.0)) * scale + 8.0;
+            limit = truth_limit * scale + 8.0;
             if ($sqrt(er * er + ei * ei) > limit) begin
               fail($sformatf(
                    "sym %0d carrier %0d ant %0d h %0d,%0d channel %0.1f,%0.1f",
@@ -1033,7 +1104,8 @@ module tb_pilot_estimator #(
   endtask
 
   // report checks against the true channel
-  task automatic check_reports(frame_t frame, int first, int last, real cpe_step, bit check_noise);
+  task automatic check_reports(frame_t frame, int first, int last, real cpe_step, bit check_noise,
+                               longint bad_mask = 0, longint jump_mask = 0);
     real noise_sum, snr_sum, expected_noise, expected_snr, angle, signal;
     int used;
     noise_sum = 0.0;
@@ -1055,11 +1127,14 @@ module tb_pilot_estimator #(
       if (expect_reports.size() > 0) void'(expect_reports.pop_front());
       if (int'(r.sym) != s || int'(r.slot) != s % 4)
         fail($sformatf("report sym %0d slot %0d expected %0d", r.sym, r.slot, s));
-      if (r.bad) fail("report bad set");
+      if (r.bad != bad_mask[s] || r.jump != jump_mask[s])
+        fail($sformatf("symbol %0d marked bad %0b jump %0b", s, r.bad, r.jump));
       angle = cpe_step * 32768.0 / PI;
-      if (magnitude(real'(r.cpe) - angle) > 100.0 + 8000.0 * noise_sigma)
+      if (!r.bad && !noise_only[s] && !(s >= 4 && noise_only[s-4]) && magnitude(
+              real'(r.cpe) - angle
+          ) > 100.0 + 8000.0 * noise_sigma)
         fail($sformatf("symbol %0d cpe %0d expected %0.0f", s, r.cpe, angle));
-      if (num_paths == 1 && magnitude(real'(r.slope)) > 300.0)
+      if (num_paths == 1 && drift == 0.0 && !r.bad && magnitude(real'(r.slope)) > 300.0)
         fail($sformatf("symbol %0d slope %0d", s, r.slope));
       if (s >= 2) begin
         for (int a = 0; a < NA; a++) noise_sum += real'(r.noise_var[a]) / NA;
@@ -1333,6 +1408,103 @@ module tb_pilot_estimator #(
     seed_frame(frame);
     run_frame(frame, 1'b1);
     check_reports(frame, 0, frame.num_data, 0.0, 1'b1);
+
+    // a symbol of noise alone, then two in a row, marked bad from their own pilots
+    $display("bad symbols, N = 256");
+    two_path_channel();
+    noise_sigma = 0.01;
+    truth_limit = 0.04;
+    forget_reports();
+    noise_only[6] = 1'b1;
+    frame = new_frame(8, GUARD_1_16, 1'b1, 14, 2, 2);
+    seed_frame(frame);
+    run_frame(frame, 1'b1);
+    check_reports(frame, 0, frame.num_data, 0.0, 1'b0, 64'h40);
+    noise_only[7] = 1'b1;
+    frame = new_frame(8, GUARD_1_16, 1'b0, 14, -2, 1);
+    seed_frame(frame);
+    run_frame(frame, 1'b1);
+    check_reports(frame, 0, frame.num_data, 0.0, 1'b0, 64'hc0);
+
+    // the thresholds come from the ports
+    $display("SNR threshold at zero, phase jump threshold at its largest");
+    snr_low = '0;
+    phase_jump = '1;
+    truth_limit = 0.0;
+    frame = new_frame(8, GUARD_1_16, 1'b1, 10, 2, 2);
+    seed_frame(frame);
+    run_frame(frame, 1'b1);
+    check_reports(frame, 0, frame.num_data, 0.0, 1'b0);
+    snr_low = 16'h0600;
+    phase_jump = 16'h2000;
+    noise_only[6] = 1'b0;
+    noise_only[7] = 1'b0;
+
+    // a common phase jump of a quarter turn from symbol 6 on
+    $display("phase jump, N = 256");
+    flat_channel();
+    jump_sym = 6;
+    jump_phase = PI / 2.0;
+    truth_limit = 0.04;
+    frame = new_frame(8, GUARD_1_8, 1'b0, 14, 2, 2);
+    seed_frame(frame);
+    run_frame(frame, 1'b1);
+    check_reports(frame, 0, frame.num_data, 0.0, 1'b0, 64'h40, 64'h40);
+    $display("phase jump threshold at its largest");
+    phase_jump = '1;
+    truth_limit = 0.0;
+    frame = new_frame(8, GUARD_1_8, 1'b1, 10, 2, 2);
+    seed_frame(frame);
+    run_frame(frame, 1'b1);
+    check_reports(frame, 0, 5, 0.0, 1'b0);
+    forget_reports();
+    phase_jump = 16'h2000;
+    jump_sym   = -1;
+
+    // one antenna faded 30 dB, then switched off, while the other holds
+    $display("deep fade on antenna 1, N = 256");
+    noise_sigma = 0.03;
+    truth_limit = 0.0;
+    antenna_gain[MAX_ANT-1] = 0.0316;
+    frame = new_frame(8, GUARD_1_16, 1'b0, 10, 2, 1);
+    seed_frame(frame);
+    run_frame(frame, 1'b1);
+    check_reports(frame, 0, frame.num_data, 0.0, 1'b0);
+    antenna_gain[MAX_ANT-1] = 0.0;
+    frame = new_frame(8, GUARD_1_16, 1'b1, 10, 2, 1);
+    seed_frame(frame);
+    run_frame(frame, 1'b1);
+    check_reports(frame, 0, frame.num_data, 0.0, 1'b0);
+    antenna_gain[MAX_ANT-1] = 1.0;
+
+    // the symbols drift against the windows, which follow the unit's own move requests
+    for (int sign = 1; sign >= -1; sign -= 2) begin
+      $display("timing drift of %0d/20 sample per symbol, N = 256", sign);
+      flat_channel();
+      noise_sigma = 0.0;
+      drift = sign * 0.05;
+      // held pilots do not follow the drift, so only interpolated symbols meet the channel
+      truth_limit = 0.04;
+      truth_first = 4;
+      truth_tail = 3;
+      follow_moves = 1'b1;
+      move_total = 0;
+      moves_seen.delete();
+      expect_moves.delete();
+      frame = new_frame(8, GUARD_1_16, sign > 0, 44, 2, 0);
+      seed_frame(frame);
+      run_frame(frame, 1'b1);
+      check_reports(frame, 0, frame.num_data, 0.0, 1'b0);
+      if (moves_seen != expect_moves)
+        fail($sformatf("moves %p, model %p", moves_seen, expect_moves));
+      if (moves_seen.size() < 2) fail($sformatf("%0d moves for 2.2 samples", moves_seen.size()));
+      foreach (moves_seen[i]) if (moves_seen[i] != sign) fail("move against the drift");
+      $display("moves %p", moves_seen);
+      follow_moves = 1'b0;
+      drift = 0.0;
+      truth_first = 0;
+      truth_tail = 0;
+    end
 
     repeat (100) @(posedge clk);
     $display("%0d streams, %0d beats checked", streams_checked, beats_checked);
