@@ -731,7 +731,12 @@ module lgn_pilot_report
       combined_log <= ratio_high;
     end
 
-    snr_db <= (DB_W'(combined_log - log_t'(RESIDUAL_LOG2)) * DB_W'(DB_PER_LOG2) + DB_W'(128)) >>> 8;
+    // signed throughout, so a ratio below the residual gain clamps to 0 dB
+    snr_db <= (DB_W'(combined_log - log_t'(RESIDUAL_LOG2)) * $signed(
+        DB_W'(DB_PER_LOG2)
+    ) + $signed(
+        DB_W'(128)
+    )) >>> 8;
 
     if (snr_unbounded) snr_value <= '1;
     else if (snr_none || snr_db < 0) snr_value <= '0;
