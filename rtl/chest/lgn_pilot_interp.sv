@@ -35,8 +35,10 @@ module lgn_pilot_interp
   localparam int unsigned COL_W = LOG2_NMAX - 1;
   localparam int unsigned ADDR_W = LOG2_NMAX - 2;
   localparam int unsigned ANCHOR_DEPTH = 4;
-  localparam int unsigned OUT_DEPTH = 32;
+  // deep enough for the beats in flight from the weighting to the queue at full rate
+  localparam int unsigned OUT_DEPTH = 24;
   localparam int unsigned CNT_W = $clog2(OUT_DEPTH) + 1;
+  localparam int unsigned PTR_W = $clog2(OUT_DEPTH);
   localparam int unsigned DIFF_W = CH_W + 1;
   localparam int unsigned TURN_W = CARRIER_W + SHIFT_W + 2;
 
@@ -138,7 +140,7 @@ module lgn_pilot_interp
       .start_interp(time_interp && req.desc.kind == SYM_DATA),
       .start_data  (req.desc.kind == SYM_DATA),
       .start_sym   (req.desc.sym),
-      .start_book  (book[req.desc.ctx.parity]),
+      .book        (book[bank]),
       .done        (plan_done),
       .plan        (plan)
   );
@@ -611,8 +613,8 @@ module lgn_pilot_interp
   } out_entry_t;
 
   out_entry_t [OUT_DEPTH-1:0] out_mem;
-  logic [CNT_W-2:0] out_wr;
-  logic [CNT_W-2:0] out_rd;
+  logic [PTR_W-1:0] out_wr;
+  logic [PTR_W-1:0] out_rd;
   logic [CNT_W-1:0] out_count;
   logic head_valid;
   logic head_load;
@@ -636,8 +638,8 @@ module lgn_pilot_interp
       out_credit <= '0;
       head_valid <= 1'b0;
     end else begin
-      if (ramp_valid[0]) out_wr <= out_wr + 1'b1;
-      if (head_load) out_rd <= out_rd + 1'b1;
+      if (ramp_valid[0]) out_wr <= (out_wr == PTR_W'(OUT_DEPTH - 1)) ? '0 : out_wr + 1'b1;
+      if (head_load) out_rd <= (out_rd == PTR_W'(OUT_DEPTH - 1)) ? '0 : out_rd + 1'b1;
       out_count  <= out_count + CNT_W'(ramp_valid[0]) - CNT_W'(head_load);
       out_credit <= out_credit + CNT_W'(emit) - CNT_W'(out_pop);
       if (head_load) head_valid <= 1'b1;

@@ -10,7 +10,7 @@ module lgn_pilot_plan
     input logic              start_interp,
     input logic              start_data,
     input logic  [SYM_W-1:0] start_sym,
-    input book_t             start_book,
+    input book_t             book,
 
     output logic                         done,
     output phase_plan_t [NUM_PHASES-1:0] plan
@@ -30,7 +30,7 @@ module lgn_pilot_plan
 
   plan_state_e state;
   logic [1:0] phase;
-  book_t book;
+  logic signed [ANGLE_W-1:0] jump_angle;
   tag_t now;
   logic interp;
   logic data;
@@ -99,12 +99,14 @@ module lgn_pilot_plan
   // each phase with a correction, by an iterative rotation of a unit vector
   always_ff @(posedge clk) begin
     if (start) begin
-      book <= start_book;
       now <= tag_t'({1'b0, start_sym});
       interp <= start_interp;
       data <= start_data;
     end
+    // the book of the bank is read live, as no report of a symbol that a plan
+    // reads can arrive while it runs, but the jump angle is held with the choice
     if (state == PLAN_CHOOSE) begin
+      jump_angle <= book.jump_angle;
       for (int p = 0; p < NUM_PHASES; p++) begin
         logic newer;
         logic older;
@@ -157,8 +159,8 @@ module lgn_pilot_plan
       PLAN_ANGLE: begin
         fallback <= ANGLE_W'(ANGLE_PRODUCT_W'($signed(
             hold_span[phase]
-        )) * ANGLE_PRODUCT_W'(hold_rate[phase])) + (turned[phase] ? book.jump_angle : '0);
-        sum <= turned[phase] ? book.jump_angle : '0;
+        )) * ANGLE_PRODUCT_W'(hold_rate[phase])) + (turned[phase] ? jump_angle : '0);
+        sum <= turned[phase] ? jump_angle : '0;
         sum_back <= hold_span[phase] < 0;
         if (hold_span[phase] < 0) begin
           sum_index <= now + tag_t'(1);

@@ -461,7 +461,7 @@ module lgn_pilot_report
     sum_im   <= sum_t'(partial[2]) - sum_t'(partial[3]);
   end
 
-  // accumulators
+  // accumulators, each added in two halves
   acc_t cpe_re;
   acc_t cpe_im;
   acc_t slope_re;
@@ -470,44 +470,110 @@ module lgn_pilot_report
   acc_t step_im;
   acc_t [MAX_ANT-1:0] noise_sum;
   acc_t [MAX_ANT-1:0] signal_sum;
+  logic acc_clear;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpe_re <= '0;
-      cpe_im <= '0;
-      slope_re <= '0;
-      slope_im <= '0;
-      step_re <= '0;
-      step_im <= '0;
-      noise_sum <= '0;
-      signal_sum <= '0;
-    end else if (clear || go) begin
-      cpe_re <= '0;
-      cpe_im <= '0;
-      slope_re <= '0;
-      slope_im <= '0;
-      step_re <= '0;
-      step_im <= '0;
-      noise_sum <= '0;
-      signal_sum <= '0;
-    end else if (sum_valid) begin
-      unique case (sum_kind)
-        OP_CPE: begin
-          cpe_re <= cpe_re + acc_t'(sum_re);
-          cpe_im <= cpe_im + acc_t'(sum_im);
-        end
-        OP_SLOPE: begin
-          slope_re <= slope_re + acc_t'(sum_re);
-          slope_im <= slope_im + acc_t'(sum_im);
-        end
-        OP_STEP: begin
-          step_re <= step_re + acc_t'(sum_re);
-          step_im <= step_im + acc_t'(sum_im);
-        end
-        OP_NOISE:  noise_sum[sum_ant] <= noise_sum[sum_ant] + acc_t'(sum_re);
-        OP_SIGNAL: signal_sum[sum_ant] <= signal_sum[sum_ant] + acc_t'(sum_re);
-        default:   ;
-      endcase
+  assign acc_clear = clear || go;
+
+  lgn_pilot_acc #(
+      .IN_W (SUM_W),
+      .ACC_W(ACC_W)
+  ) u_cpe_re (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (acc_clear),
+      .add   (sum_valid && sum_kind == OP_CPE),
+      .addend(sum_re),
+      .sum   (cpe_re)
+  );
+
+  lgn_pilot_acc #(
+      .IN_W (SUM_W),
+      .ACC_W(ACC_W)
+  ) u_cpe_im (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (acc_clear),
+      .add   (sum_valid && sum_kind == OP_CPE),
+      .addend(sum_im),
+      .sum   (cpe_im)
+  );
+
+  lgn_pilot_acc #(
+      .IN_W (SUM_W),
+      .ACC_W(ACC_W)
+  ) u_slope_re (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (acc_clear),
+      .add   (sum_valid && sum_kind == OP_SLOPE),
+      .addend(sum_re),
+      .sum   (slope_re)
+  );
+
+  lgn_pilot_acc #(
+      .IN_W (SUM_W),
+      .ACC_W(ACC_W)
+  ) u_slope_im (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (acc_clear),
+      .add   (sum_valid && sum_kind == OP_SLOPE),
+      .addend(sum_im),
+      .sum   (slope_im)
+  );
+
+  lgn_pilot_acc #(
+      .IN_W (SUM_W),
+      .ACC_W(ACC_W)
+  ) u_step_re (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (acc_clear),
+      .add   (sum_valid && sum_kind == OP_STEP),
+      .addend(sum_re),
+      .sum   (step_re)
+  );
+
+  lgn_pilot_acc #(
+      .IN_W (SUM_W),
+      .ACC_W(ACC_W)
+  ) u_step_im (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (acc_clear),
+      .add   (sum_valid && sum_kind == OP_STEP),
+      .addend(sum_im),
+      .sum   (step_im)
+  );
+
+  for (genvar a = 0; a < MAX_ANT; a++) begin : g_power
+    if (a < NA) begin : g_used
+      lgn_pilot_acc #(
+          .IN_W (SUM_W),
+          .ACC_W(ACC_W)
+      ) u_noise (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .clear (acc_clear),
+          .add   (sum_valid && sum_kind == OP_NOISE && 32'(sum_ant) == a),
+          .addend(sum_re),
+          .sum   (noise_sum[a])
+      );
+
+      lgn_pilot_acc #(
+          .IN_W (SUM_W),
+          .ACC_W(ACC_W)
+      ) u_signal (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .clear (acc_clear),
+          .add   (sum_valid && sum_kind == OP_SIGNAL && 32'(sum_ant) == a),
+          .addend(sum_re),
+          .sum   (signal_sum[a])
+      );
+    end else begin : g_unused
+      assign noise_sum[a]  = '0;
+      assign signal_sum[a] = '0;
     end
   end
 

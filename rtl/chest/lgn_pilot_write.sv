@@ -394,8 +394,8 @@ module lgn_pilot_write
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [CH_W+7:0] wide_t;
 
-  logic [3:0] stage_valid;
-  job_t [3:0] stage;
+  logic [4:0] stage_valid;
+  job_t [4:0] stage;
   product_t product_re;
   product_t product_im;
   wide_t scaled_re;
@@ -408,11 +408,13 @@ module lgn_pilot_write
     end else if (clear) begin
       stage_valid <= '0;
     end else begin
-      stage_valid <= {stage_valid[2:0], entry_valid};
+      stage_valid <= {stage_valid[3:0], entry_valid};
     end
   end
 
-  function automatic wide_t align_value(wide_t value, logic signed [EXP_W:0] align);
+  // a right shift by n rounds as ((v >> (n - 1)) + 1) >> 1, so the shift and
+  // the rounding add fall in clocks of their own
+  function automatic wide_t align_shift(wide_t value, logic signed [EXP_W:0] align);
     wide_t result;
     if (align >= 0) begin
       if (align > 8)
@@ -421,10 +423,14 @@ module lgn_pilot_write
     end else if (align < -16) begin
       result = '0;
     end else begin
-      result = (value + ((wide_t'(1) <<< (-align)) >>> 1)) >>> (-align);
+      result = value >>> (-align - 1);
     end
     return result;
   endfunction
+
+  wide_t shifted_re;
+  wide_t shifted_im;
+  logic  round_half;
 
   always_ff @(posedge clk) begin
     stage[0] <= entry;
@@ -446,8 +452,18 @@ module lgn_pilot_write
     end
 
     stage[3]   <= stage[2];
-    aligned.re <= saturate(align_value(scaled_re, stage[2].align));
-    aligned.im <= saturate(align_value(scaled_im, stage[2].align));
+    shifted_re <= align_shift(scaled_re, stage[2].align);
+    shifted_im <= align_shift(scaled_im, stage[2].align);
+    round_half <= stage[2].align < 0 && stage[2].align >= -16;
+
+    stage[4]   <= stage[3];
+    if (round_half) begin
+      aligned.re <= saturate((shifted_re + wide_t'(1)) >>> 1);
+      aligned.im <= saturate((shifted_im + wide_t'(1)) >>> 1);
+    end else begin
+      aligned.re <= saturate(shifted_re);
+      aligned.im <= saturate(shifted_im);
+    end
   end
 
   // window ramp
@@ -459,19 +475,19 @@ module lgn_pilot_write
   written_t rotated_job;
 
   always_comb begin
-    ramp_job.seed = stage[3].target.seed;
-    ramp_job.write = stage[3].target.write;
-    ramp_job.mark = stage[3].target.mark;
-    ramp_job.at_edge = stage[3].target.at_edge;
-    ramp_job.side = stage[3].target.side;
-    ramp_job.bank = stage[3].target.bank;
-    ramp_job.column = stage[3].target.column;
-    ramp_job.parity = stage[3].target.parity;
-    ramp_job.ant = stage[3].target.ant;
-    ramp_job.phase = stage[3].target.sym[1:0];
+    ramp_job.seed = stage[4].target.seed;
+    ramp_job.write = stage[4].target.write;
+    ramp_job.mark = stage[4].target.mark;
+    ramp_job.at_edge = stage[4].target.at_edge;
+    ramp_job.side = stage[4].target.side;
+    ramp_job.bank = stage[4].target.bank;
+    ramp_job.column = stage[4].target.column;
+    ramp_job.parity = stage[4].target.parity;
+    ramp_job.ant = stage[4].target.ant;
+    ramp_job.phase = stage[4].target.sym[1:0];
   end
 
-  assign ramp_angle = turn_to_angle(stage[3].turn, stage[3].target.log2n);
+  assign ramp_angle = turn_to_angle(stage[4].turn, stage[4].target.log2n);
 
   lgn_cordic #(
       .VECTOR(1'b0),
@@ -480,7 +496,7 @@ module lgn_pilot_write
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .in_valid (stage_valid[3]),
+      .in_valid (stage_valid[4]),
       .in       (aligned),
       .in_angle (ramp_angle),
       .in_user  (ramp_job),
@@ -587,11 +603,11 @@ module lgn_pilot_write
   logic mark_final;
 
   always_ff @(posedge clk) begin
-    if (stage_valid[3] && stage[3].target.mark) begin
-      mark_sym   <= stage[3].target.sym;
-      mark_slot  <= stage[3].target.slot;
-      mark_log2n <= stage[3].target.log2n;
-      mark_final <= stage[3].target.final_window;
+    if (stage_valid[4] && stage[4].target.mark) begin
+      mark_sym   <= stage[4].target.sym;
+      mark_slot  <= stage[4].target.slot;
+      mark_log2n <= stage[4].target.log2n;
+      mark_final <= stage[4].target.final_window;
     end
   end
 
@@ -603,9 +619,9 @@ module lgn_pilot_write
   // checks
   logic unused_fields;
   assign unused_fields = ^{xcorr.position, snoop_job.start, snoop_job.ctx.constellation,
-                           seed_bin[0], seed_bin[BIN_W-1], stage[3].value, stage[3].negate,
-                           stage[3].align, stage[3].bin_index, stage[3].delay,
-                           rotated_job.column[COL_W-1], stage[3].target.sym[SYM_W-1:2]};
+                           seed_bin[0], seed_bin[BIN_W-1], stage[4].value, stage[4].negate,
+                           stage[4].align, stage[4].bin_index, stage[4].delay,
+                           rotated_job.column[COL_W-1], stage[4].target.sym[SYM_W-1:2]};
 
   assert property (@(posedge clk) disable iff (!rst_n) write_now |-> !average_pending);
   assert property (@(posedge clk) disable iff (!rst_n) seed_inject |-> !snoop_valid && !fft_valid);
