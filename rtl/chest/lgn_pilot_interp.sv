@@ -231,6 +231,15 @@ module lgn_pilot_interp
   logic turn_rotate;
   chan_t [MAX_ANT-1:0] turn_prev;
   chan_t [MAX_ANT-1:0] turn_next;
+  turn_product_t [MAX_ANT-1:0][3:0] turn_upper;
+  turn_product_t [MAX_ANT-1:0][3:0] turn_lower;
+  logic join_valid;
+  logic [COL_W-1:0] join_column;
+  logic join_use_next;
+  logic [2:0] join_weight;
+  logic join_rotate;
+  chan_t [MAX_ANT-1:0] join_prev;
+  chan_t [MAX_ANT-1:0] join_next;
   turn_product_t [MAX_ANT-1:0][3:0] turn_product;
   logic rot_valid;
   logic [COL_W-1:0] rot_column;
@@ -252,19 +261,22 @@ module lgn_pilot_interp
       read_valid  <= 1'b0;
       pick_valid  <= 1'b0;
       turn_valid  <= 1'b0;
+      join_valid  <= 1'b0;
       rot_valid   <= 1'b0;
       blend_valid <= 1'b0;
     end else if (clear) begin
       read_valid  <= 1'b0;
       pick_valid  <= 1'b0;
       turn_valid  <= 1'b0;
+      join_valid  <= 1'b0;
       rot_valid   <= 1'b0;
       blend_valid <= 1'b0;
     end else begin
       read_valid  <= issue;
       pick_valid  <= read_valid;
       turn_valid  <= pick_valid;
-      rot_valid   <= turn_valid;
+      join_valid  <= turn_valid;
+      rot_valid   <= join_valid;
       blend_valid <= rot_valid;
     end
   end
@@ -308,20 +320,37 @@ module lgn_pilot_interp
     turn_prev     <= pick_prev;
     turn_next     <= pick_next;
     for (int a = 0; a < MAX_ANT; a++) begin
-      turn_product[a][0] <= ROT_W'(pick_prev[a].re) * ROT_W'(pick_phasor.re);
-      turn_product[a][1] <= ROT_W'(pick_prev[a].im) * ROT_W'(pick_phasor.im);
-      turn_product[a][2] <= ROT_W'(pick_prev[a].re) * ROT_W'(pick_phasor.im);
-      turn_product[a][3] <= ROT_W'(pick_prev[a].im) * ROT_W'(pick_phasor.re);
+      turn_upper[a][0] <= ROT_W'(pick_prev[a].re) * ROT_W'($signed(pick_phasor.re[15:8]));
+      turn_lower[a][0] <= ROT_W'(pick_prev[a].re) * $signed({1'b0, pick_phasor.re[7:0]});
+      turn_upper[a][1] <= ROT_W'(pick_prev[a].im) * ROT_W'($signed(pick_phasor.im[15:8]));
+      turn_lower[a][1] <= ROT_W'(pick_prev[a].im) * $signed({1'b0, pick_phasor.im[7:0]});
+      turn_upper[a][2] <= ROT_W'(pick_prev[a].re) * ROT_W'($signed(pick_phasor.im[15:8]));
+      turn_lower[a][2] <= ROT_W'(pick_prev[a].re) * $signed({1'b0, pick_phasor.im[7:0]});
+      turn_upper[a][3] <= ROT_W'(pick_prev[a].im) * ROT_W'($signed(pick_phasor.re[15:8]));
+      turn_lower[a][3] <= ROT_W'(pick_prev[a].im) * $signed({1'b0, pick_phasor.re[7:0]});
+    end
+  end
+
+  // each product from its two byte products
+  always_ff @(posedge clk) begin
+    join_column   <= turn_column;
+    join_use_next <= turn_use_next;
+    join_weight   <= turn_weight;
+    join_rotate   <= turn_rotate;
+    join_prev     <= turn_prev;
+    join_next     <= turn_next;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      for (int k = 0; k < 4; k++) turn_product[a][k] <= (turn_upper[a][k] <<< 8) + turn_lower[a][k];
     end
   end
 
   always_ff @(posedge clk) begin
-    rot_column   <= turn_column;
-    rot_use_next <= turn_use_next;
-    rot_weight   <= turn_weight;
-    rot_next     <= turn_next;
+    rot_column   <= join_column;
+    rot_use_next <= join_use_next;
+    rot_weight   <= join_weight;
+    rot_next     <= join_next;
     for (int a = 0; a < MAX_ANT; a++) begin
-      if (turn_rotate) begin
+      if (join_rotate) begin
         rot_prev[a].re <= saturate(
             (CH_W + 8)'((turn_sum_t'(turn_product[a][0]) -
                                                 turn_sum_t'(turn_product[a][1]) +
@@ -333,7 +362,7 @@ module lgn_pilot_interp
                                                 turn_sum_t'(2 ** 14)) >>> 15)
         );
       end else begin
-        rot_prev[a] <= turn_prev[a];
+        rot_prev[a] <= join_prev[a];
       end
     end
   end

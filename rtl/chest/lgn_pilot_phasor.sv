@@ -25,6 +25,7 @@ module lgn_pilot_phasor
     PHASOR_IDLE,
     PHASOR_TURN,
     PHASOR_GAIN,
+    PHASOR_SUM,
     PHASOR_ROUND
   } phasor_state_e;
 
@@ -35,6 +36,14 @@ module lgn_pilot_phasor
   cordic_angle_t z;
   gain_product_t product_x;
   gain_product_t product_y;
+  gain_product_t upper_x;
+  gain_product_t upper_y;
+  gain_product_t lower_x;
+  gain_product_t lower_y;
+
+  // the gain constant in two bytes, one narrow product each
+  localparam gain_product_t GAIN_HIGH = gain_product_t'(CORDIC_GAIN_INV) >>> 8;
+  localparam gain_product_t GAIN_LOW = gain_product_t'(CORDIC_GAIN_INV) & gain_product_t'(255);
 
   // the unit vector turned by the angle, as the pipelined rotator would turn it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -56,7 +65,8 @@ module lgn_pilot_phasor
           step <= step + 1'b1;
           if (step == 4'(CORDIC_ITER - 1)) state <= PHASOR_GAIN;
         end
-        PHASOR_GAIN: state <= PHASOR_ROUND;
+        PHASOR_GAIN: state <= PHASOR_SUM;
+        PHASOR_SUM: state <= PHASOR_ROUND;
         PHASOR_ROUND: state <= PHASOR_IDLE;
         default: state <= PHASOR_IDLE;
       endcase
@@ -92,8 +102,14 @@ module lgn_pilot_phasor
         end
       end
       PHASOR_GAIN: begin
-        product_x <= gain_product_t'(x) * gain_product_t'(CORDIC_GAIN_INV);
-        product_y <= gain_product_t'(y) * gain_product_t'(CORDIC_GAIN_INV);
+        upper_x <= gain_product_t'(x) * GAIN_HIGH;
+        lower_x <= gain_product_t'(x) * GAIN_LOW;
+        upper_y <= gain_product_t'(y) * GAIN_HIGH;
+        lower_y <= gain_product_t'(y) * GAIN_LOW;
+      end
+      PHASOR_SUM: begin
+        product_x <= (upper_x <<< 8) + lower_x;
+        product_y <= (upper_y <<< 8) + lower_y;
       end
       PHASOR_ROUND: begin
         phasor.re <= saturate(

@@ -89,7 +89,7 @@ module lgn_pilot_report
   sum_t sum_re;
   sum_t sum_im;
 
-  localparam int unsigned FINISH_STAGES = 3;
+  localparam int unsigned FINISH_STAGES = 4;
 
   walk_state_e state;
   logic [FINISH_STAGES-1:0] finish;
@@ -245,7 +245,7 @@ module lgn_pilot_report
             column <= column + COL_W'(4);
             if (seen != 2'd2) seen <= seen + 1'b1;
           end else if (op == OP_UP && 32'(op_ant) == NA - 1) begin
-            // the turned values come back from the multiplier three clocks later
+            // the turned values come back from the multiplier four clocks later
             state <= WALK_GAP;
             drain <= '0;
             op <= OP_NOISE;
@@ -262,11 +262,11 @@ module lgn_pilot_report
         end
         WALK_GAP: begin
           drain <= drain + 1'b1;
-          if (drain == 4'd2) state <= WALK_OPS;
+          if (drain == 4'd3) state <= WALK_OPS;
         end
         WALK_SLOPE_DRAIN: begin
           drain <= drain + 1'b1;
-          if (drain == 4'd5) state <= WALK_SLOPE_ANGLE;
+          if (drain == 4'd6) state <= WALK_SLOPE_ANGLE;
         end
         WALK_SLOPE_ANGLE: state <= WALK_SLOPE_WAIT;
         WALK_SLOPE_WAIT: begin
@@ -279,7 +279,7 @@ module lgn_pilot_report
         end
         WALK_DRAIN: begin
           drain <= drain + 1'b1;
-          if (drain == 4'd5) begin
+          if (drain == 4'd6) begin
             state <= WALK_ANGLES;
             drain <= '0;
           end
@@ -417,7 +417,24 @@ module lgn_pilot_report
     endcase
   end
 
-  // a times conj(b)
+  // a times conj(b), each product from two narrow ones over the low 9 bits of b
+  localparam int unsigned LOW_BITS = 9;
+
+  typedef logic signed [PROD_W-1:0] half_t;
+
+  function automatic half_t upper_product(operand_t a, logic signed [OPERAND_W-LOW_BITS-1:0] high);
+    return half_t'(a) * half_t'(high);
+  endfunction
+
+  function automatic half_t lower_product(operand_t a, logic [LOW_BITS-1:0] low);
+    return half_t'(a) * $signed({1'b0, low});
+  endfunction
+
+  logic half_valid;
+  op_e half_kind;
+  logic [ANT_W-1:0] half_ant;
+  half_t [3:0] upper;
+  half_t [3:0] lower;
   logic mult_valid;
   op_e mult_kind;
   logic [ANT_W-1:0] mult_ant;
@@ -425,21 +442,32 @@ module lgn_pilot_report
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      half_valid <= 1'b0;
       mult_valid <= 1'b0;
     end else if (clear) begin
+      half_valid <= 1'b0;
       mult_valid <= 1'b0;
     end else begin
-      mult_valid <= op_valid;
+      half_valid <= op_valid;
+      mult_valid <= half_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    mult_kind  <= op_kind;
-    mult_ant   <= op_kind_ant;
-    partial[0] <= prod_t'(op_a_re) * prod_t'(op_b_re);
-    partial[1] <= prod_t'(op_a_im) * prod_t'(op_b_im);
-    partial[2] <= prod_t'(op_a_im) * prod_t'(op_b_re);
-    partial[3] <= prod_t'(op_a_re) * prod_t'(op_b_im);
+    half_kind <= op_kind;
+    half_ant  <= op_kind_ant;
+    upper[0]  <= upper_product(op_a_re, op_b_re[OPERAND_W-1:LOW_BITS]);
+    lower[0]  <= lower_product(op_a_re, op_b_re[LOW_BITS-1:0]);
+    upper[1]  <= upper_product(op_a_im, op_b_im[OPERAND_W-1:LOW_BITS]);
+    lower[1]  <= lower_product(op_a_im, op_b_im[LOW_BITS-1:0]);
+    upper[2]  <= upper_product(op_a_im, op_b_re[OPERAND_W-1:LOW_BITS]);
+    lower[2]  <= lower_product(op_a_im, op_b_re[LOW_BITS-1:0]);
+    upper[3]  <= upper_product(op_a_re, op_b_im[OPERAND_W-1:LOW_BITS]);
+    lower[3]  <= lower_product(op_a_re, op_b_im[LOW_BITS-1:0]);
+
+    mult_kind <= half_kind;
+    mult_ant  <= half_ant;
+    for (int k = 0; k < 4; k++) partial[k] <= (upper[k] <<< LOW_BITS) + lower[k];
   end
 
   // the two partial products are added in a clock of their own
@@ -589,16 +617,19 @@ module lgn_pilot_report
     return value[ACC_W-1] ? ~value : value;
   endfunction
 
-  function automatic cplx_t normalize(acc_t re, acc_t im);
+  // the shift that leaves the larger part with 15 bits and a sign
+  function automatic logic [POS_W-1:0] norm_shift(acc_t re, acc_t im);
     logic [POS_W-1:0] position;
-    logic [POS_W-1:0] shift;
-    cplx_t result;
     position = top_bit(magnitude_bits(re) | magnitude_bits(im));
-    shift = (position > POS_W'(14)) ? position - POS_W'(14) : '0;
-    result.re = DATA_W'(re >>> shift);
-    result.im = DATA_W'(im >>> shift);
-    return result;
+    return (position > POS_W'(14)) ? position - POS_W'(14) : '0;
   endfunction
+
+  // the sum is chosen and its shift found in one clock, and shifted in the next
+  logic pick_valid;
+  logic [1:0] pick_kind;
+  acc_t pick_re;
+  acc_t pick_im;
+  logic [POS_W-1:0] pick_shift;
 
   cplx_t unused_vector;
   logic angle_in_valid;
@@ -613,21 +644,39 @@ module lgn_pilot_report
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pick_valid <= 1'b0;
+      pick_kind <= '0;
       angle_in_valid <= 1'b0;
-      angle_in_kind  <= '0;
+      angle_in_kind <= '0;
     end else if (clear) begin
+      pick_valid <= 1'b0;
+      pick_kind <= '0;
       angle_in_valid <= 1'b0;
-      angle_in_kind  <= '0;
+      angle_in_kind <= '0;
     end else begin
-      angle_in_valid <= state == WALK_ANGLES || state == WALK_SLOPE_ANGLE;
-      angle_in_kind  <= (state == WALK_SLOPE_ANGLE) ? 2'd1 : {drain[0], 1'b0};
+      pick_valid <= state == WALK_ANGLES || state == WALK_SLOPE_ANGLE;
+      pick_kind <= (state == WALK_SLOPE_ANGLE) ? 2'd1 : {drain[0], 1'b0};
+      angle_in_valid <= pick_valid;
+      angle_in_kind <= pick_kind;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state == WALK_SLOPE_ANGLE) angle_in <= normalize(slope_re, slope_im);
-    else if (drain[0]) angle_in <= normalize(step_re, step_im);
-    else angle_in <= normalize(cpe_re, cpe_im);
+    if (state == WALK_SLOPE_ANGLE) begin
+      pick_re <= slope_re;
+      pick_im <= slope_im;
+      pick_shift <= norm_shift(slope_re, slope_im);
+    end else if (drain[0]) begin
+      pick_re <= step_re;
+      pick_im <= step_im;
+      pick_shift <= norm_shift(step_re, step_im);
+    end else begin
+      pick_re <= cpe_re;
+      pick_im <= cpe_im;
+      pick_shift <= norm_shift(cpe_re, cpe_im);
+    end
+    angle_in.re <= DATA_W'(pick_re >>> pick_shift);
+    angle_in.im <= DATA_W'(pick_im >>> pick_shift);
   end
 
   lgn_cordic #(
@@ -679,7 +728,10 @@ module lgn_pilot_report
   logic signed [ANGLE_W-1:0] advance;
   logic signed [ANGLE_W-1:0] predicted;
   logic signed [ANGLE_W-1:0] ref_angle;
+  logic signed [ANGLE_W+RATE_SCALE_W-8-1:0] rate_upper;
+  logic signed [ANGLE_W+9-1:0] rate_lower;
   logic signed [RATE_PRODUCT_W-1:0] rate_product;
+  rate_scale_t old_scale;
   logic signed [ANGLE_W-1:0] cpe_value;
   logic signed [ANGLE_W-1:0] step_value;
   logic signed [ANGLE_W-1:0] advance_value;
@@ -723,7 +775,10 @@ module lgn_pilot_report
     predicted <= ANGLE_W'($signed({1'b0, ref_span}) * PREDICT_W'(book[bank].rate));
     ref_angle <= ref_turned ? book[bank].jump_angle : '0;
 
-    rate_product <= RATE_PRODUCT_W'(advance) * RATE_PRODUCT_W'(rate_scale(old_span));
+    old_scale <= rate_scale(old_span);
+    rate_upper <= advance * $signed(old_scale[RATE_SCALE_W-1:8]);
+    rate_lower <= advance * $signed({1'b0, old_scale[7:0]});
+    rate_product <= (RATE_PRODUCT_W'(rate_upper) <<< 8) + RATE_PRODUCT_W'(rate_lower);
     step_value <= step_angle - predicted - ref_angle;
     advance_value <= step_angle - ref_angle;
   end
@@ -814,6 +869,8 @@ module lgn_pilot_report
   localparam int unsigned NOISE_PRODUCT_W = 24 + NV_SCALE_W;
   logic [MAX_ANT-1:0][23:0] noise_reduced;
   logic [NV_SCALE_W-1:0] noise_factor;
+  logic [MAX_ANT-1:0][23+NV_SCALE_W-8:0] noise_upper;
+  logic [MAX_ANT-1:0][23+8:0] noise_lower;
   logic [MAX_ANT-1:0][NOISE_PRODUCT_W-1:0] noise_product;
 
   always_ff @(posedge clk) begin
@@ -821,7 +878,9 @@ module lgn_pilot_report
     for (int a = 0; a < MAX_ANT; a++) begin
       if ((noise_sum[a] >>> 8) > acc_t'(2 ** 24 - 1)) noise_reduced[a] <= '1;
       else noise_reduced[a] <= 24'(noise_sum[a] >>> 8);
-      noise_product[a] <= NOISE_PRODUCT_W'(noise_reduced[a]) * NOISE_PRODUCT_W'(noise_factor);
+      noise_upper[a] <= noise_reduced[a] * noise_factor[NV_SCALE_W-1:8];
+      noise_lower[a] <= noise_reduced[a] * noise_factor[7:0];
+      noise_product[a] <= (NOISE_PRODUCT_W'(noise_upper[a]) << 8) + NOISE_PRODUCT_W'(noise_lower[a]);
       if (a >= NA) noise_value[a] <= '0;
       else if ((noise_product[a] >> 16) > NOISE_PRODUCT_W'(2 ** NVAR_W - 1)) noise_value[a] <= '1;
       else noise_value[a] <= NVAR_W'(noise_product[a] >> 16);

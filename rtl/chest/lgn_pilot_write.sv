@@ -129,16 +129,33 @@ module lgn_pilot_write
     end
   end
 
+  // the signed bin and the carrier are formed on the way into the snoop register
+  logic [CARRIER_W:0] in_size;
+  bin_t in_bin;
+  bin_t in_carrier;
+  bin_t bin_signed;
+  bin_t carrier_signed;
+
+  always_comb begin
+    in_size = (CARRIER_W + 1)'(1) << fft_job.ctx.log2n;
+    if (fft.bin >= CARRIER_W'(in_size >> 1)) begin
+      in_bin = bin_t'({1'b0, fft.bin}) - bin_t'(in_size);
+    end else begin
+      in_bin = bin_t'({1'b0, fft.bin});
+    end
+    in_carrier = in_bin + bin_t'((in_size >> 2) + (in_size >> 3));
+  end
+
   always_ff @(posedge clk) begin
     snoop <= fft;
     snoop_job <= fft_job;
+    bin_signed <= in_bin;
+    carrier_signed <= in_carrier;
   end
 
   // carrier decode
   logic [CARRIER_W:0] size;
   logic [CARRIER_W-1:0] half_span;
-  bin_t bin_signed;
-  bin_t carrier_signed;
   logic active;
   logic [CARRIER_W-1:0] carrier;
   logic [CARRIER_W-1:0] column_full;
@@ -152,12 +169,6 @@ module lgn_pilot_write
   always_comb begin
     size = (CARRIER_W + 1)'(1) << snoop_job.ctx.log2n;
     half_span = CARRIER_W'((size >> 2) + (size >> 3));
-    if (snoop.bin >= CARRIER_W'(size >> 1)) begin
-      bin_signed = bin_t'({1'b0, snoop.bin}) - bin_t'(size);
-    end else begin
-      bin_signed = bin_t'({1'b0, snoop.bin});
-    end
-    carrier_signed = bin_signed + bin_t'({1'b0, half_span});
     active = carrier_signed >= 0 && carrier_signed <= bin_t'({half_span, 1'b0});
     carrier = carrier_signed[CARRIER_W-1:0];
     column_full = third(carrier);
@@ -272,6 +283,7 @@ module lgn_pilot_write
   logic [ANT_W-1:0] seed_ant;
   logic [MAX_ANT*ENTRY_W-1:0] seed_hold;
   logic seed_inject;
+  logic decoded_beat;
   logic [COL_W-1:0] last_column;
   bin_t seed_k;
   bin_t seed_bin;
@@ -289,7 +301,7 @@ module lgn_pilot_write
     seed_start = seed_state == SEED_IDLE && pre_complete && cfo_seen && xcorr_seen;
     // a seed value also needs the next write slot for its odd neighbour, so it
     // waits for two clocks without FFT beats
-    seed_inject = seed_state == SEED_EMIT && !snoop_valid && !fft_valid;
+    seed_inject = seed_state == SEED_EMIT && !decoded_beat && !snoop_valid;
     pre_max = pre_exponent[0];
     if (NA > 1 && pre_exponent[NA-1] > pre_max) pre_max = pre_exponent[NA-1];
   end
@@ -344,33 +356,64 @@ module lgn_pilot_write
   assign exponent_ref_bank = pre_bank;
   assign exponent_ref_value = pre_max;
 
-  // pipeline entry
+  // decoded beat, registered before the pipeline entry
+  logic beat_valid;
+  job_t beat;
+  logic decoded_valid;
+  job_t decoded;
+
+  always_comb begin
+    beat = '0;
+    beat_valid = snoop_valid && (is_pilot || (last_block && !is_preamble));
+    begin
+      beat.value = snoop.data;
+      beat.negate = PILOT_SEQ[carrier];
+      beat.target.write = is_pilot;
+      beat.target.mark = last_block;
+      beat.target.at_edge = is_edge;
+      beat.target.side = carrier != '0;
+      beat.target.bank = snoop_job.ctx.parity;
+      beat.target.column = COL_W'(column_full);
+      beat.target.parity = !book[snoop_job.ctx.parity].newest[snoop_job.sym[1:0]];
+      beat.target.ant = snoop.ant;
+      beat.target.sym = snoop_job.sym;
+      beat.target.slot = snoop_job.slot;
+      beat.target.log2n = snoop_job.ctx.log2n;
+      beat.target.final_window = snoop_job.ctx.num_data == '0 ||
+          9'(snoop_job.sym) + 9'd4 > 9'(snoop_job.ctx.num_data);
+      beat.align = (EXP_W + 1)'(snoop.exponent) - (EXP_W + 1)'(exponent_ref[snoop_job.ctx.parity]);
+      beat.bin_index = bin_signed;
+      beat.delay = (SHIFT_W + 2)'(back_off) - (SHIFT_W + 2)'(snoop_job.shift);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decoded_valid <= 1'b0;
+      decoded_beat  <= 1'b0;
+    end else if (clear) begin
+      decoded_valid <= 1'b0;
+      decoded_beat  <= 1'b0;
+    end else begin
+      decoded_valid <= beat_valid;
+      decoded_beat  <= snoop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    decoded <= beat;
+  end
+
+  // pipeline entry, a seed value only in a clock that no beat can take
   logic entry_valid;
   job_t entry;
 
   always_comb begin
     entry = '0;
     entry_valid = 1'b0;
-    if (snoop_valid && (is_pilot || (last_block && !is_preamble))) begin
+    if (decoded_valid) begin
       entry_valid = 1'b1;
-      entry.value = snoop.data;
-      entry.negate = PILOT_SEQ[carrier];
-      entry.target.write = is_pilot;
-      entry.target.mark = last_block;
-      entry.target.at_edge = is_edge;
-      entry.target.side = carrier != '0;
-      entry.target.bank = snoop_job.ctx.parity;
-      entry.target.column = COL_W'(column_full);
-      entry.target.parity = !book[snoop_job.ctx.parity].newest[snoop_job.sym[1:0]];
-      entry.target.ant = snoop.ant;
-      entry.target.sym = snoop_job.sym;
-      entry.target.slot = snoop_job.slot;
-      entry.target.log2n = snoop_job.ctx.log2n;
-      entry.target.final_window = snoop_job.ctx.num_data == '0 ||
-          9'(snoop_job.sym) + 9'd4 > 9'(snoop_job.ctx.num_data);
-      entry.align = (EXP_W + 1)'(snoop.exponent) - (EXP_W + 1)'(exponent_ref[snoop_job.ctx.parity]);
-      entry.bin_index = bin_signed;
-      entry.delay = (SHIFT_W + 2)'(back_off) - (SHIFT_W + 2)'(snoop_job.shift);
+      entry = decoded;
     end else if (seed_inject) begin
       entry_valid = 1'b1;
       entry.value = seed_hold[seed_ant*ENTRY_W+:ENTRY_W];
@@ -624,7 +667,7 @@ module lgn_pilot_write
                            rotated_job.column[COL_W-1], stage[4].target.sym[SYM_W-1:2]};
 
   assert property (@(posedge clk) disable iff (!rst_n) write_now |-> !average_pending);
-  assert property (@(posedge clk) disable iff (!rst_n) seed_inject |-> !snoop_valid && !fft_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) seed_inject |-> !decoded_valid && !snoop_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
     snoop_valid && is_pilot |-> carrier <= {half_span[CARRIER_W-2:0], 1'b0});
   assert property (@(posedge clk) disable iff (!rst_n) seed_inject |-> !$past(seed_inject));
