@@ -5,12 +5,16 @@ The pilot estimator snoops the FFT output, forms a least-squares channel
 estimate at every pilot of every signaling and data symbol, and keeps the
 estimates in a pilot memory. On request it interpolates them in time and in
 frequency and streams a channel estimate for both antennas in carrier order,
-one carrier per clock. The preamble spectrum seeds the memory, so the first
-symbols of a frame have an earlier value to interpolate from. After each
-symbol's FFT it reports the common phase error, the phase slope, the pilot
-SNR and the noise variance per antenna.
+one carrier per clock. The preamble spectrum seeds the memory for the
+signaling symbol. After each symbol's FFT it reports the common phase
+advance, the phase slope, the pilot SNR of the combined antennas and the
+noise variance per antenna, and marks the symbol bad when its pilots are too
+noisy or its common phase jumped. Pilots of a bad symbol are kept out of time
+interpolation. From the phase slope it tracks the delay of the symbols
+against their FFT windows and asks the sequencer to move the window by one
+sample when the delay has drifted by half a sample.
 
-The unit is made of five modules in ``rtl/chest``:
+The unit is made of these modules in ``rtl/chest``:
 
 .. list-table::
    :header-rows: 1
@@ -22,14 +26,24 @@ The unit is made of five modules in ``rtl/chest``:
        reference exponents
    * - ``lgn_pilot_write``
      - FFT snoop, preamble store, seed walk, scale, alignment and ramp of
-       every stored value
+       every stored value, registered memory write
+   * - ``lgn_pilot_book``
+     - bookkeeping of the pilot memory per bank
    * - ``lgn_pilot_interp``
      - estimate stream (time interpolation, frequency interpolation, output
        ramp, output queue)
+   * - ``lgn_pilot_plan``
+     - per-phase plan of a stream: entries, weights and phase corrections
    * - ``lgn_pilot_report``
-     - per-symbol report
+     - per-symbol report and quality mark
+   * - ``lgn_pilot_acc``
+     - accumulator added in two halves
+   * - ``lgn_pilot_timing``
+     - delay tracking and window move requests
    * - ``lgn_cordic``
      - pipelined CORDIC, rotation or vectoring
+   * - ``lgn_pilot_phasor``
+     - iterative CORDIC that turns a unit vector by an angle
 
 The sequences, tables and constants are in the package ``lgn_pilot_pkg``.
 The pilot sequence w and the preamble sequence p are computed at elaboration
@@ -38,9 +52,11 @@ by constant functions that run the generators of the Waveform specification
 
 Throughout, N = 2^log2n is the frame's FFT size, K = 3N/4 + 1, C0 = (K - 1)/2,
 G is the guard length and B = G/8 = N >> (5 + guard code) is the window
-back-off. A carrier c sits at frequency bin k = c - C0. Arithmetic right
-shifts (written >>) round towards minus infinity. "Saturate" means limiting
-to -32767 .. +32767.
+back-off. A carrier c sits at frequency bin k = c - C0. The pilot phase of
+symbol s is q = s mod 4, and column j = c/3 carries the pilots of phase
+j mod 4. Arithmetic right shifts (written >>) round towards minus infinity.
+"Saturate" means limiting to -32767 .. +32767. Angles are 16-bit two's
+complement with +pi = 2^15, and sums of angles wrap.
 
 Ports
 -----
@@ -57,7 +73,11 @@ Ports
    * - ``time_interp``
      - in
      - register field, 1 for linear time interpolation and 0 for none,
-       sampled when a request is accepted
+       read while a request is presented and sampled when it is accepted
+   * - ``snr_low``, ``phase_jump``
+     - in
+     - LOCK_LEVEL.SNR_LOW (dB in Q8.8) and LOCK_LEVEL.PHASE_JUMP (angle),
+       read when a report is formed
    * - ``fft_valid``, ``fft``, ``fft_job``
      - in
      - FFT output stream (no ready) with the job of the block
@@ -72,18 +92,21 @@ Ports
      - cross-correlation result, offset d in samples
    * - ``chest_req_valid``, ``chest_req_ready``, ``chest_req``
      - in, out, in
-     - stream request (symbol, slot, slot descriptor)
+     - stream request (symbol, slot, slot descriptor); ready is a flip-flop
    * - ``chest_valid``, ``chest_ready``, ``chest``
      - out, in, out
      - estimate stream (``chest_beat_t``)
    * - ``report_valid``, ``report``
      - out
      - one-clock pulse with the per-symbol report (``pilot_report_t``)
+   * - ``window_move_valid``, ``window_move_later``
+     - out
+     - one-clock request to move the FFT window by one sample, later when
+       ``window_move_later`` is 1 and earlier when it is 0
 
 Everything the unit uses about a frame comes from the job or the slot
 descriptor: bank = ``ctx.parity``, log2n, guard, L = ``ctx.num_data``,
-symbol s, kind, pilot phase q = s mod 4 and the cumulative window shift
-sigma
+symbol s, kind, pilot phase q and the cumulative window shift sigma
 (``shift``).
 
 Least-squares estimates
@@ -115,30 +138,78 @@ seed) with a = e - E, e being the block exponent of the beat:
      - 0
 
 Last, the value is rotated to the reference window (see Window ramps) with
-t = -k (sigma - B).
+t = -k (sigma - B). Every stored pilot is therefore in the same window,
+whatever window shift its symbol had, and pilots of symbols on either side
+of a window move meet without a phase ramp between them.
 
 Pilot memory
 ------------
 
-The pilots of one symbol fall on columns j = c/3. Column j carries pilots in
-the symbols with s mod 4 = j mod 4, so two entries per column hold the
-latest two pilot cycles: the entry of parity floor(s/4) mod 2 (bit 2 of s)
-receives the pilot of symbol s. Columns 1 .. N/4 - 1 are kept in one
-``lgn_ram_sp`` per bank, N_MAX/4 words of 2 x 2 x 32 bits (one antenna:
-2 x 32), written by bit mask one entry at a time. Entry e of antenna a sits
-at bits (e * NA + a) * 32, imaginary part in the upper half.
+Columns 1 .. N/4 - 1 are kept in one ``lgn_ram_sp`` per bank, N_MAX/4 words
+of 2 x 2 x 32 bits (one antenna: 2 x 32), so every column has two entries.
+Entry e of antenna a sits at bits (e * NA + a) * 32, imaginary part in the
+upper half. A symbol's pilots are written into the entry of their column
+that does not hold the newest good pilot of their phase (see Bookkeeping),
+so the newest good pilot survives a bad symbol. The write is registered, so
+a value reaches the memory one clock after it leaves the ramp rotator and
+the mask pins of the memories are driven by flip-flops (synthesis keeps
+one per entry and antenna, each driving 32 pins through buffers) rather
+than by decoding logic.
 
 The edge columns 0 and N/4 (carriers 0 and K - 1) carry a pilot in every
-symbol. They are held in flops by bank, s mod 4, side and antenna.
+symbol. They are held in flops by bank, s mod 4, side and antenna, and a
+stream uses the edge pilots of its own symbol.
 
 The bank is the frame parity, so the tail of one frame is still read from
 its own bank while the next frame is seeded and written. The sequencer
 starts a frame only when no symbol of the previous frame with the same
 parity is still queued.
 
-Each bank memory has one port, given in this order: writes from the write
-pipeline, reads of the report walk, reads of the estimate stream. A stream
-read that loses waits for the next clock.
+Each bank memory has one port, given in this order: writes, reads of the
+report walk, reads of the estimate stream. A read that loses waits for the
+next clock.
+
+Bookkeeping
+-----------
+
+``lgn_pilot_book`` keeps, for each bank:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - contents
+   * - ``tag[p][e]``, ``seed[p][e]``
+     - symbol whose pilots entry e of the columns of phase p holds, and
+       whether it is the seed
+   * - ``newest[p]``
+     - entry with the newest good pilots of phase p
+   * - ``newest_cpe[p]``
+     - ``cpe`` of the report of that symbol
+   * - ``advance[s mod 8]``, ``advance_ok[s mod 8]``
+     - phase advance of symbol s since symbol s - 1 (see Per-symbol report)
+   * - ``reported``
+     - last symbol reported
+   * - ``rate``
+     - ``cpe`` of the last good report
+   * - ``jump_valid``, ``jump_sym``, ``jump_angle``
+     - last phase jump of the frame: its symbol and its step
+
+The time of an entry is its tag, or -1 for the seed, the preamble's place
+one symbol period before the signaling symbol. A pilot whose time is before
+``jump_sym`` is taken as turned by ``jump_angle`` when it is used for a
+symbol at or after ``jump_sym``.
+
+The seed walk resets the bank: tag[p][1] = p - 4 with the seed flag,
+tag[p][0] = p - 8, newest[p] = 1, ``reported`` = -1, and every other field
+0. Each report of symbol s with pilot phase q, written into entry e, sets
+tag[q][e] = s, clears seed[q][e], sets ``reported`` = s and
+``advance[s mod 8]``, and when the symbol is good also newest[q] = e,
+newest_cpe[q] and ``rate`` to its ``cpe``. A jump sets the jump fields. A
+bad symbol therefore leaves newest[q] on the previous good pilot, which the
+next pilot of phase q does not overwrite. A hardware reset sets
+``reported`` to 255 and every other field to 0, so a request made before any
+seed is taken at once. ``clear`` leaves the bookkeeping as it is.
 
 Preamble seed
 -------------
@@ -176,10 +247,11 @@ without a phase step. Keeping the memory in this reference rather than at
 the back-off also takes the ramp of B off the values that frequency
 interpolation works on.
 
-Entry 1 holds the pilot cycle before the first pilots, so the seed acts as
-the earlier value of every column until the pilot of cycle 1 (symbols 4 to
-7) overwrites it. It counts as one cycle earlier, which keeps the time
-weights at quarters.
+Entry 1 of every column holds the seed, and the bookkeeping of the bank is
+reset so that the seed stands as the pilot of symbol p - 4 in each pilot
+phase p (see Bookkeeping). The seed serves the signaling symbol, whose
+columns without a pilot of their own hold it. Data symbols never take the
+seed, because a gain step inside the preamble can spoil it.
 
 The walk takes 2 + 2 NA clocks per even column and about 25 more to drain,
 about 800 clocks at N = 1024 with two antennas. It injects a value only in
@@ -194,36 +266,82 @@ the cross-correlation result.
 Estimate stream
 ---------------
 
-A request is accepted when the previous stream has left completely. It
-captures bank, log2n, guard, s, q, kind, L, sigma, the bank's E and
-``time_interp``.
-
-Anchors
+Request
 ~~~~~~~
 
-The stream interpolates between anchors, which are columns with a value:
+A request is taken when the previous stream has left completely and the
+reports it depends on are in: for a data symbol with ``time_interp`` = 1 the
+reports up to min(s + 3, L), and otherwise the report of s. The sequencer
+asks for a stream only after the FFT of those symbols, so the wait is the
+report latency. ``chest_req_ready`` is a flip-flop that rises in the clock
+after such a request is presented. The request captures bank, log2n, guard,
+s, q, kind, sigma, the bank's E and ``time_interp``, and the plan below is
+formed from the bookkeeping at that moment.
 
-* every column 0 .. N/4 for the signaling symbol, and for a data symbol
-  with ``time_interp`` = 1,
-* columns 0 and N/4 and the columns j with j mod 4 = q for a data symbol
-  with ``time_interp`` = 0.
+Plan
+~~~~
 
-An edge column takes the symbol's own edge pilot. Any other column j takes
-lag = (s - j) mod 4, s' = s - lag, and the entries prev (parity bit 2 of s'
-in two's complement, so 1 when s' < 0) and next (the other entry). Its
-value is
+For each pilot phase p, with n = newest[p] (tag T_n), o the other entry
+(tag T_o) and J the jump symbol, the columns of phase p take one of:
 
-  h = prev + ((lag (next - prev) + 2) >> 2)
+.. list-table::
+   :header-rows: 1
 
-when the symbol is a data symbol, ``time_interp`` = 1, lag is not 0 and
-s' + 4 <= L, and h = prev otherwise. The signaling symbol therefore uses its
-own pilots and the seed. A data symbol near the end of the frame, whose next
-pilot would lie past L, holds the last pilot.
+   * - case
+     - condition
+     - value of a column
+   * - backward hold
+     - data symbol, ``time_interp`` = 1, T_n > s, entry o is the seed, no
+       jump with s < J <= T_n
+     - entry n turned by -A(s, T_n)
+   * - interpolation
+     - ``time_interp`` = 1, T_n > s, T_n - T_o <= 8, no jump with
+       s < J <= T_n
+     - o + ((w (n - o) + 4) >> 3), o turned by the jump angle when its time
+       is before J and J <= s
+   * - forward hold
+     - any other case
+     - entry h turned by A(t_h, s) and by the jump angle when t_h < J <= s,
+       with h = o when T_n > s and h = n otherwise, and t_h its time
+   * - bridged
+     - a data symbol whose hold falls on the seed
+     - no anchor (frequency interpolation spans the column)
+
+The weight w is 2 (s - T_o) when T_n - T_o = 4 and s - T_o when
+T_n - T_o = 8, in eighths. In ordinary operation T_n - T_o = 4 and this is
+linear interpolation over the pilot cycle. Around a bad symbol b of phase
+q(b) it gives the rules of the design review: symbols b - 3 .. b - 1 find
+T_n = b - 4 and hold it forward, the memory keeps the pilots of b - 4, and
+symbols b + 1 .. b + 3 interpolate between b - 4 and b + 4 in eighths. A
+data symbol near a frame's end whose next pilot would lie past L holds the
+last pilot forward, and a data symbol before the first pilot of a phase
+holds that pilot backward. A data symbol with ``time_interp`` = 0 uses only
+the columns of its own phase and the edges, and the signaling symbol uses
+every column, its own pilots and the seed held forward.
+
+The phase correction A(from, to) is the common phase advance between two
+symbol times. For a hold of at most 4 symbol periods it is the sum of
+``advance[k]`` for k = from + 1 .. to when every ``advance_ok[k]`` is set,
+and otherwise (to - from) R, where R = newest_cpe[p] for a backward hold,
+newest_cpe[q] for a forward hold when symbol s is its own phase's newest
+good pilot, and ``rate`` else. The correction is the sum of A and the jump
+angle, wrapped to 16 bits.
+
+For each phase with a correction other than 0 the plan turns the unit
+vector (32767, 0) by the correction with ``lgn_pilot_phasor``, which runs
+the rotation of the CORDIC below one micro-rotation per clock, and keeps
+the result as the phasor (c_re, c_im). A turned value is
+
+  re = saturate((v_re c_re - v_im c_im + 2^14) >> 15),
+  im = saturate((v_re c_im + v_im c_re + 2^14) >> 15).
+
+A phase without a correction is not turned.
 
 Frequency interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Between two consecutive anchors jl < jr the carriers c = 3 jl + o,
+Columns 0 and N/4 and every column that is not bridged are anchors. Between
+two consecutive anchors jl < jr the carriers c = 3 jl + o,
 o = 0 .. 3 (jr - jl) - 1, get
 
   h = (hl 2^14 + W[w] (hr - hl) + 2^13) >> 14, w = 36 o / (3 (jr - jl)),
@@ -236,7 +354,7 @@ Output
 ~~~~~~
 
 Each value is rotated to the symbol's own window with t = k (sigma - B),
-k = c - C0, and placed in the output queue (32 beats and a head register
+k = c - C0, and placed in the output queue (24 beats and a head register
 that drives the port).
 
 .. list-table:: Estimate beat
@@ -251,20 +369,20 @@ that drives the port).
    * - ``carrier``
      - c, from 0 to K - 1
    * - ``pilot``
-     - 1 when c is a pilot of symbol s
+     - 1 when c = 0, c = K - 1 or c mod 12 = 3q
    * - ``last``
      - 1 for c = K - 1
 
 The stream runs at one carrier per clock while ``chest_ready`` is high and
-stalls with it. The first beat is presented 30 or 31 clocks after the
-request is taken. Pilot writes of a later FFT block can take a memory
-clock, which delays the stream by at most that clock.
+stalls with it. The first beat is presented 52 clocks after the request is
+taken, and about 20 clocks later for each phase that the plan turns. Pilot writes of a later FFT
+block can take a memory clock, which delays the stream by at most that
+clock.
 
-The stream of symbol s reads the pilots of symbols s - 3 .. s + 3. The
-pilots of symbol s + 4 replace those of s, so the FFT of symbol s + 4 must
-not start its output before the stream of s has ended. The four-slot
-symbol buffer gives this, because the slot of s is freed only after its
-final pass.
+The stream of symbol s reads the pilots of symbols up to s + 3. The FFT of
+symbol s + 4 must not start its output before the stream of s has ended,
+which the four-slot symbol buffer gives, because the slot of s is freed
+only after its final pass.
 
 Window ramps
 ------------
@@ -310,37 +428,57 @@ The last beat of a signaling or data block marks the symbol. When the mark
 leaves the write pipeline, all of the symbol's pilots are in memory and the
 report walk starts. It reads the columns j = j0, j0 + 4, .., N/4 - 4 + q
 (j0 = 4 when q = 0, else q), which are the symbol's scattered pilots without
-the edges. At walk position i it takes, per antenna, new(i) from the entry
-of parity bit 2 of s and old(i) from the other entry, which is the pilot of
-symbol s - 4 or the seed. With conj the complex conjugate and all sums over
-both antennas unless noted:
+the edges, in two passes. At walk position i it takes, per antenna, new(i)
+from the entry the symbol was written to, old(i) from the other entry (the
+newest good pilot of the phase, at time t_old), and in the first pass
+nb(i) from column j - 1 in entry newest[q - 1], the newest good pilot of
+the previous phase (at time t_ref, normally symbol s - 1). With conj the
+complex conjugate and all sums over both antennas unless noted:
 
 .. list-table::
    :header-rows: 1
 
    * - sum
+     - pass
      - terms
    * - C
+     - 1
      - new(i) conj(old(i)), every i
    * - S
+     - 1
      - new(i) conj(new(i-1)), i >= 1
+   * - D
+     - 1
+     - new(i-1) conj(g(i-1)), i >= 1 and j(i) >= 6, with
+       g(i-1) = nb(i-1) + ((nb(i) - nb(i-1)) >> 2) per component, the
+       previous symbol's pilots interpolated to the carriers of new(i-1)
    * - R_a (per antenna)
-     - abs(r)^2 with r = new(i-1) - ((new(i-2) + new(i)) >> 1) per
-       component, i >= 2
+     - 2
+     - abs(r)^2 with r = new(i-1) - ((u(i-2) + d(i)) >> 1) per component,
+       i >= 2
    * - Q_a (per antenna)
+     - 2
      - abs(new(i-1))^2, i >= 2
 
-Sums are 44 bits. One complex product is formed per clock, so the walk
-takes N/16 (2 + 4 NA) clocks, and the report follows about 25 clocks later
-(about 665 clocks after the last FFT beat at N = 1024 with two antennas).
-This is shorter than an FFT block for every N from 64 up. A symbol that
-ends while the previous walk runs waits in a one-entry queue, which only
-the smallest formal sizes can reach.
+Between the passes the angle of S is taken and turned into a phasor c by
+``lgn_pilot_phasor`` as in the stream's plan. In the second pass
+d(i) = new(i) conj(c) and u(i) = new(i) c, each rounded as
+(x + 2^14) >> 15, turn the neighbours of new(i-1) by the symbol's own slope
+towards it, so a delay of the channel or of the symbol against its window
+does not enter the residual. Sums are 44 bits. One complex product is
+formed per clock, the two partial products are added in the next clock and
+accumulated in the one after. The walk takes N/16 (4 + 3 NA) clocks for the
+first pass, about 45 between the passes and N/16 (6 + 4 NA) for the second,
+and the report follows about 30 clocks later (1,620 to 1,670 clocks after
+the last FFT beat at N = 1024 with two antennas). This is shorter than an FFT
+block of two antennas for every N from 64 up. A symbol that ends while the
+previous walk runs waits in a one-entry queue, which only the smallest
+formal sizes can reach.
 
-C and S are each normalized before the vectoring CORDIC. With b the index
-of the highest set bit of (re or im), where a negative part is first
-inverted bit by bit, both parts are shifted right by max(0, b - 14) and kept
-to 16 bits.
+C, S and D are each normalized before the vectoring CORDIC. With b the
+index of the highest set bit of (re or im), where a negative part is first
+inverted bit by bit, both parts are shifted right by max(0, b - 14) and
+kept to 16 bits.
 
 .. list-table:: Report fields
    :header-rows: 1
@@ -350,13 +488,14 @@ to 16 bits.
    * - ``sym``, ``slot``
      - of the FFT job
    * - ``cpe``
-     - (angle of C x R) >> 16 with R = 16384 for s >= 4 and 65536, 32768,
-       21845, 16384 for s = 0, 1, 2, 3, with +pi = 2^15. The angle of C is the
-       phase advance since the same carriers' previous pilots, which lie
-       four symbol periods back, or s + 1 periods back at the preamble for
-       s < 4. ``cpe`` is therefore the advance per symbol period, positive
-       when the phase advanced. It is unambiguous while the advance stays
-       within pi/4 per symbol.
+     - ((angle of C - J_old) x V[span]) >> 16, with span = s - t_old
+       clamped to 1 .. 16, V[span] = round(2^16 / span) (V[16] for larger
+       spans), and J_old the jump angle when t_old < ``jump_sym`` <= s, else
+       0. It is the phase advance per symbol period since the same
+       carriers' previous good pilots, normally four periods back, or
+       s + 1 periods back at the preamble for s < 4, positive when the phase
+       advanced. It is unambiguous while the advance over the span stays
+       within pi.
    * - ``slope``
      - angle of S, the phase advance per 12 carriers across the symbol's
        pilots in the reference window. A window that starts late by delta
@@ -366,17 +505,42 @@ to 16 bits.
        LSB^2 of ``h`` at the bank's exponent E, for the noise variance per
        carrier of the FFT data (complex, both components).
    * - ``snr``
-     - dB in Q8.8 (1/256 dB) from the sums over antennas: 65535 when
-       sum R = 0, 0 when sum Q = 0, else
-       min(65535, max(0, ((L(sum Q) - L(sum R) - 63) 771 + 128) >> 8))
+     - dB in Q8.8 (1/256 dB) of the sum over antennas of Q_a / R_a, below
    * - ``bad``
-     - 0. No rule marks a symbol bad yet.
+     - 1 when ``snr`` < ``snr_low``, or when ``jump`` is 1
+   * - ``jump``
+     - 1 for a data symbol (s >= 1) whose ``snr`` is not below ``snr_low``
+       and whose step is beyond ``phase_jump``: abs(step) > ``phase_jump``,
+       both read as unsigned magnitudes
 
-L(x) = 256 e + T[f], with e the index of the highest set bit of x, f the
-four bits below it ((16 x) >> e, low four bits) and
-T[f] = round(256 log2(1 + f/16)) = 0, 22, 44, 63, 82, 100, 118, 134, 150,
-165, 179, 193, 207, 220, 232, 244. The constant 63 is 256 log2(32/27) and
-771 is 256 x 10 log10(2), rounded.
+The step is the common phase change since the previous symbol against the
+prediction of the tracking loop,
+
+  step = (angle of D - J_ref) - span_ref x ``rate``,
+
+with span_ref = s - t_ref clamped to 0 .. 31, J_ref the jump angle when
+t_ref < ``jump_sym`` <= s, and ``rate`` the ``cpe`` of the last good
+report, the advance per symbol that the loop has not yet taken out. The
+advance kept for the stream is angle of D - J_ref, or span_ref x ``rate``
+for a jump, and it is valid when span_ref = 1 and ``snr`` is not below
+``snr_low``. A deep fade or a switched-off input on one antenna leaves the
+other antenna's ratio in the sum, so it sets no mark. The signaling
+symbol's step is measured against the seed and never sets ``jump``.
+
+The SNR follows from logarithms. L(x) = 256 e + T[f], with e the index of
+the highest set bit of x, f the four bits below it ((16 x) >> e, low four
+bits) and T[f] = round(256 log2(1 + f/16)) = 0, 22, 44, 63, 82, 100, 118,
+134, 150, 165, 179, 193, 207, 220, 232, 244. Per antenna with Q_a > 0,
+l_a = L(Q_a) - L(R_a). With two such antennas, h = max(l_0, l_1),
+g = abs(l_0 - l_1) and l = h + A[g >> 5] when g < 2048, else h, where
+A[i] = round(256 log2(1 + 2^-((32 i + 16)/256))) = 248, 233, 218, 204,
+191, 178, 166, 155, 144, 134, 125, 116, 108, 100, 93, 86, 79, 73, 68, 63,
+58, 53, 49, 45, 42, 38, 35, 33, 30, 28, 25, 23, 21, 20, 18, 17, 15, 14, 13,
+12, 11, 10, 9, 8, 8, 7, 7, 6, 5, 5, 5, 4, 4, 4, 3, 3, 3, 3, 2, 2, 2, 2, 2, 2.
+With one, l = l_a. Then ``snr`` is 65535 when some antenna has Q_a > 0 and
+R_a = 0, 0 when no antenna has Q_a > 0, and otherwise
+min(65535, max(0, ((l - 63) 771 + 128) >> 8)), signed throughout. The
+constant 63 is 256 log2(32/27) and 771 is 256 x 10 log10(2), rounded.
 
 NV = round(2^16 32 / (27 n)) over the n residuals of a symbol: n = N/16 - 3
 when q = 0 and N/16 - 2 otherwise.
@@ -404,34 +568,123 @@ when q = 0 and N/16 - 2 otherwise.
      - 1253
 
 The factor 32/27 undoes the noise gain of the residual (the 3/4 scale and
-the second difference). The second difference is blind to a linear phase
-across the pilots but not to channel curvature, so a long delay spread at
+the second difference). Curvature of the channel across 24 carriers that is
+not a linear phase still enters the residual, so a long delay spread at
 N = 256 raises the noise variance and lowers the SNR.
+
+Window moves
+------------
+
+``lgn_pilot_timing`` follows the delay of the symbols against their
+nominal place from the reports. The first good report of a frame (the
+signaling symbol, or the first good one after it) sets the reference slope
+S0 and clears the estimate and the request count. Each later good report
+gives the delay in 1/256 sample,
+
+  delay = -((slope - S0) x 5461) >> (24 - log2n),
+
+5461 being 2^16 / 12 rounded, and the estimate follows it as
+estimate += (delay - estimate) >> 3. With M the number of requests made in
+the frame (later counted +1, earlier -1), a report of a data symbol s with
+s + 4 <= L requests a move later when estimate - 256 M > 128 and earlier
+when it is below -128, and counts it. The stored pilots carry no window
+shift, so the slope and the estimate do not see the moves and a request
+that takes effect some symbols later does not disturb the loop. Bad symbols
+are skipped. The sequencer applies a request from its next FFT job of the
+frame on. A request comes at most once per report, about 7 clocks after it.
 
 Clear and reset
 ---------------
 
-``rst_n`` resets every control flop. ``clear`` returns the write pipeline,
-the seed walk, the stream and the report walk to idle within one clock,
-drops ``chest_valid`` and any report in progress, and forgets the preamble
-and the CFO and timing results. The pilot memories, edge store and
-reference exponents keep their contents, which the next frame's seed and
-pilots overwrite before any stream reads them. A reset also sets the
+``rst_n`` resets every control flop and the bookkeeping. ``clear`` returns
+the write pipeline, the seed walk, the stream and its plan, the report walk
+and the delay tracking to idle within one clock, drops ``chest_valid``, any
+report in progress and any window move request, and forgets the preamble
+and the CFO and timing results. The pilot memories, edge store, reference
+exponents and bookkeeping keep their contents, which the next frame's seed
+and pilots overwrite before any stream reads them. A reset also sets the
 reference exponents to 0. ``chest_req_ready`` is low while ``rst_n`` is low
-or ``clear`` is high, and high in the first clock after either ends.
+or ``clear`` is high, and rises in the second clock after either ends when
+a request is presented.
+
+Registers
+---------
+
+The memories hold the pilots (2 banks of N_MAX/4 x 128 bits) and the
+preamble (N_MAX/2 x 64 bits) in macros. The 14,834 registers of the default
+build hold the following, counted in a synthesis of the unit alone at the
+slow corner. The unit had 10,589 before the quality mark, the bookkeeping,
+the phase corrections, the second report pass, the delay tracking and the
+added pipeline stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - registers
+     - contents
+   * - output queue
+     - 1,900
+     - 24 beats of two estimates and a carrier tag, and the head register
+       that drives the port. The queue takes every beat in flight between
+       the weighting and the queue when ``chest_ready`` falls, which is 23
+       at full rate, so no beat is lost and no bubble appears.
+   * - output rotators
+     - 2,196
+     - the 18 stages of the window ramp, one pipelined CORDIC per antenna
+   * - write rotator
+     - 1,321
+     - the 18 stages of the stored pilots' ramp with each value's target
+   * - edge pilots
+     - 1,024
+     - carriers 0 and K - 1 of 4 symbols, both sides, two antennas, two
+       banks
+   * - anchor path
+     - 2,612
+     - column read, entry choice, the turn of held pilots (byte products,
+       products, rounding), time weights, anchor queue of 4, the left and
+       right anchors and the frequency weighting
+   * - report
+     - 3,486
+     - walk state and column values (about 800), the product pipeline and
+       its two sums (about 530), ten accumulators (450), the vectoring
+       CORDIC (709), the slope's phasor rotator (231), the log, SNR, noise
+       and angle stages and the report register
+   * - write pipeline
+     - 930
+     - snoop and decoded beat, scale, sign, alignment and their job
+       fields, seed walk values, the registered memory write
+   * - bookkeeping
+     - 652
+     - the fields of Bookkeeping for two banks
+   * - plan
+     - 569
+     - the four phase plans with their phasors, spans, rates and sums, and
+       the plan's phasor rotator
+   * - delay tracking and reference exponents
+     - 144
+     - the fields of Window moves and E of both banks
+
+The rotators must stay pipelined, because they take one value per clock,
+and the output queue is as short as the credit loop allows. None of these
+arrays fits a macro, as the smallest macro holds 64 words and none has a
+read and a write port. The reduced build holds its pilot memory banks and
+preamble store in macros as well.
 
 Verification
 ------------
 
 The unit testbench (``dv/unit/pilot_estimator``) builds FFT output blocks
-from a channel model (flat, two-path, common Doppler phase per symbol, and
-Gaussian noise), with the preamble shifted by m bins and ramped by the
-timing offset d, and the symbols ramped by their back-off and window
-shift. A reference model written from this document follows the same beats
-and predicts every stream and every report bit-exactly. Every beat is also
-compared with the true channel, and the reports with the true phase
-advance, the flat channel's zero slope, and the injected noise variance and
-SNR averaged over a frame.
+from a channel model (flat, two-path, common Doppler phase per symbol,
+Gaussian noise, symbols of noise alone, a common phase jump, a gain per
+antenna and a delay that drifts from symbol to symbol), with the preamble
+shifted by m bins and ramped by the timing offset d, and the symbols ramped
+by their back-off and window shift. A reference model written from this
+document follows the same beats and predicts every stream, every report
+with its marks, the bookkeeping and every window move request bit-exactly.
+Every beat is also compared with the true channel, and the reports with the
+true phase advance, the flat channel's zero slope, and the injected noise
+variance and SNR averaged over a frame.
 
 .. list-table::
    :header-rows: 1
@@ -445,29 +698,47 @@ SNR averaged over a frame.
      - streams, alignment
    * - N = N_MAX, Doppler 0.02 rad per symbol, m = 2, d = 5, window shifts
        0, +1, -2
-     - streams across shift changes, cpe
+     - streams across shift changes, the held symbols of the frame's end
+       against the channel, cpe
    * - a frame's last three symbols streamed while the next frame's
        preamble, seed and signaling pilots arrive, then the next frame with
        time interpolation off
      - the two banks, both anchor modes
    * - clear after 40 beats of a stalled stream
-     - valid dropped, a request taken in the first clock after the clear,
+     - valid dropped, a request taken in the second clock after the clear,
        the stream complete
    * - clear in the seed walk, then a whole frame on the same bank
      - a new seed after the clear
    * - reset in a stream and in a report walk
-     - outputs quiet in reset, a request taken in the first clock after
+     - outputs quiet in reset, a request taken in the second clock after
        it, a whole frame after it
    * - six random frames (size, guard, L, m, d, window shifts, block
        exponents from -1 to 1, one to three paths, Doppler, time
        interpolation on or off)
      - streams
    * - noise at 26 dB, 15 data symbols, N = N_MAX
-     - mean noise variance within 30%, mean SNR within 1.5 dB
+     - mean noise variance within 30%, mean SNR of the combination within
+       1.5 dB
+   * - symbol 6 of noise alone, then symbols 6 and 7, two paths, N = 256
+     - those symbols marked bad and no other, the neighbours against the
+       channel
+   * - the same with ``snr_low`` 0 and ``phase_jump`` at its largest
+     - no mark
+   * - a quarter-turn phase jump from symbol 6, then ``phase_jump`` at its
+       largest
+     - symbol 6 marked bad with ``jump`` and no other, the neighbours
+       against the channel; no mark
+   * - antenna 1 30 dB down, then switched off, noise at 30 dB
+     - no mark
+   * - a delay drifting by +0.05 and by -0.05 sample per symbol over 44
+       symbols, each window following the unit's own requests
+     - the requests (two, with the drift) against the model, the
+       interpolated symbols against the channel across the moves
 
 The stream is taken with 70% random ready, and FFT beats come with random
 idle clocks. Streams overlap the FFT blocks that the sequencer lets them
 meet: the signaling stream runs while symbol 1 arrives, and with time
-interpolation off the stream of symbol s runs while symbol s + 1 arrives. The testbench passes at the default build (two antennas,
-N_MAX 1024), at one antenna with N_MAX 256 and IN_W 10, at N_MAX 512, and
-from a random start state of the unit.
+interpolation off the stream of symbol s runs while symbol s + 1 arrives.
+The testbench passes at the default build (two antennas, N_MAX 1024), at one
+antenna with N_MAX 256 and IN_W 10, at N_MAX 512, and from a random start
+state of the unit.
