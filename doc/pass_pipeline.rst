@@ -10,7 +10,7 @@ final pass of the signaling symbol sends one soft value per data carrier to
 the header decoder. Every other pass writes the channel estimate for the
 next pass into the channel-estimate memory.
 
-The pipeline is built from five modules.
+The pipeline is built from six modules.
 
 .. list-table::
    :header-rows: 1
@@ -26,6 +26,8 @@ The pipeline is built from five modules.
      - pipelined reciprocal (table seed and one Newton step)
    * - ``lgn_demapper``
      - LLRs, header soft values, expected symbol and reliability
+   * - ``lgn_reest_update``
+     - re-estimation of a non-final pass and its writes to the other bank
    * - ``lgn_fifo``
      - small flop FIFO used for the estimate and the two outputs
 
@@ -84,13 +86,11 @@ A word holds the estimate of every antenna and the estimate's exponent
      - bank 0
      - (always final)
 
-A non-final pass currently writes the estimate it used, unchanged, at the
-end of the pipeline. Re-estimation from the demapper's expected symbols is
-not implemented yet. It will replace the written value and leaves the
-memory, the bank order and the pass control as they are. With
-``iterations`` = 0 the single pass is final and takes the pilot estimator's
-stream directly. Every pass of a symbol therefore produces the same results
-today.
+A non-final pass writes the re-estimated channel (see Re-estimation) behind
+the demapper, one carrier per clock in carrier order, and the last carrier
+one clock after the others because its window needs no further carrier.
+With ``iterations`` = 0 the single pass is final and takes the pilot
+estimator's stream directly.
 
 A pass that reads a bank does not issue its first bank read until every
 earlier non-final pass has written its last carrier, because it reads what
@@ -357,8 +357,9 @@ to a 16-bit mantissa. C\ :sub:`x` is round(2^13 a).
 Expected symbol and reliability
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These outputs are for re-estimation and are not yet used by the pass
-control. They are computed from the 6-bit LLRs q of the used lanes, with
+The reliability weights the virtual pilots of re-estimation. The expected
+symbol is not used there (the decision is), and is kept for the model's
+checks. They are computed from the 6-bit LLRs q of the used lanes, with
 T(q) = sign(q) Theta[abs(q)] and
 Theta[n] = min(255, round(256 tanh(n/4))) for n = 0 to 31, which is the
 expected value of 1 - 2b in Q0.8 for an LLR of q/2 nats.
@@ -380,22 +381,257 @@ The expected symbol is floor(T0 A C\ :sub:`x` / 2^16) per axis in Q2.13
 (8192 is 1.0). BPSK has an imaginary part of 0. The reliability is the
 smallest Theta[abs(q)] over the used lanes (0 to 255).
 
+Re-estimation
+-------------
+
+Every pass before the final one turns the demapper's decisions into a new
+channel estimate for the next pass. Each data carrier acts as a virtual
+pilot: the received value divided by the decided constellation point gives a
+least-squares estimate per antenna. It is merged into the current estimate
+with a weight from the carrier's reliability and the decided point's energy.
+The new estimate of a carrier is the mean of the merged values of its two
+neighbours, each turned by the phase step that the FFT window's early start
+puts between carriers, leaving out the carrier itself. Pilots take part at
+their known value with full reliability. The divide is a multiply by the
+conjugate of the decided point and by a table entry for the reciprocal of its
+energy.
+
+The carrier's own value is left out because a decision made from the
+carrier would otherwise be fed back into its own equalization, and the
+final pass would return the decisions of the previous pass with
+overconfident LLRs. It still comes back at about an eighth of the weight or
+less through its neighbours in later passes. The merge weight e/(1 + e) for a
+point of energy e (0.5 for a unit-energy point) treats the current estimate
+as about as good as a virtual pilot of unit energy, so that on a static
+channel, where the pilot estimate is already good, the iterations average
+two estimates instead of replacing one by the other, and inner points of
+16QAM and 64QAM, whose virtual pilots are noisier, count for less.
+
+Decisions
+~~~~~~~~~
+
+The decision is taken from the signs of the pass's 6-bit LLR lanes
+(q >= 0 is bit 0), per axis, as an odd integer level l:
+
+.. list-table::
+   :header-rows: 1
+
+   * - constellation
+     - abs(l)
+   * - BPSK, QPSK
+     - 1
+   * - 16QAM
+     - 3 if the first Gray bit lane is >= 0, else 1
+   * - 64QAM
+     - first Gray bit >= 0: 7 if the second Gray bit lane is >= 0, else 5.
+       First Gray bit < 0: 1 if the second is >= 0, else 3
+
+l is negative when the axis's sign lane is negative. BPSK (the signaling
+symbol) has l\ :sub:`Q` = 0. The decided point is a (l\ :sub:`I` + j
+l\ :sub:`Q`) with the level scale a of the constellation. At a pilot
+carrier, l\ :sub:`I` = 1 - 2 w[c] (w being the pilot sequence bit used
+for the header soft values) and l\ :sub:`Q` = 0, whatever the LLRs.
+
+With E = l\ :sub:`I`\ ^2 + l\ :sub:`Q`\ ^2, the factor
+R = round(2^14 / (a E)) (unsigned 16 bits) comes from the table below. At a
+pilot carrier R = 12288, which is 3/4 for the 4/3 boost.
+
+.. list-table:: Reciprocal table R
+   :header-rows: 1
+
+   * - constellation
+     - E: R
+   * - BPSK
+     - 1: 16384
+   * - QPSK
+     - 2: 11585
+   * - 16QAM
+     - 2: 25905, 10: 5181, 18: 2878
+   * - 64QAM
+     - 2: 53090, 10: 10618, 18: 5899, 26: 4084, 34: 3123, 50: 2124,
+       58: 1831, 74: 1435, 98: 1083
+
+Weight
+~~~~~~
+
+The reliability W (0 to 256) is the demapper's reliability (0 to 255) at a
+data carrier and 256 at a pilot. An unreliable carrier (the combiner's floor)
+and every data carrier of an erase request therefore have W = 0 and keep
+their current estimate as the merged value. The energy share
+Q = round(512 e / (1 + e)) of the point's energy e = a^2 E comes from the
+table below, and the merge weight is V = floor(W Q / 256) (0 to 358).
+
+.. list-table:: Energy share Q
+   :header-rows: 1
+
+   * - carrier
+     - E: Q
+   * - pilot (e = 16/9)
+     - 328
+   * - BPSK, QPSK
+     - 1 or 2: 256
+   * - 16QAM
+     - 2: 85, 10: 256, 18: 329
+   * - 64QAM
+     - 2: 23, 10: 98, 18: 154, 26: 196, 34: 229, 50: 278, 58: 297,
+       74: 327, 98: 358
+
+Arithmetic per antenna
+~~~~~~~~~~~~~~~~~~~~~~
+
+For carrier c and antenna a, with y and h as under Number formats and the
+estimate exponent e\ :sub:`h` of the same carrier:
+
+#. Conjugate product, t = y (l\ :sub:`I` - j l\ :sub:`Q`), integer
+   complex (20 bits per component).
+#. Scale, u = t R (36 bits per component).
+#. Alignment to the estimate's exponent, with s = e\ :sub:`y,a` -
+   e\ :sub:`h`. For s < 14, d = min(14 - s, 40) and
+   v = floor((u + 2^(d-1)) / 2^d). For s >= 14, v = u 2^min(s - 14, 18).
+   Then g = clamp(v, -2^17, 2^17 - 1) per component. g is the virtual-pilot
+   estimate in LSB of h at exponent e\ :sub:`h`.
+#. Merge, per component, m = h + floor((V (g - h) + 2^8) / 2^9), a
+   19-bit value (no clamp is needed).
+#. Smoothing over frequency. The FFT window starts G/8 samples early (see
+   the sequencer), which turns the estimate by -theta from one carrier to
+   the next, with theta = 2 pi (G/8) / N = pi / 16, pi / 32 and pi / 64 for
+   guard 1/4, 1/8 and 1/16 (the reserved guard code is taken as 1/16). With
+   C = round(2^15 cos theta) and S = round(2^15 sin theta) (32138 and 6393,
+   32610 and 3212, 32729 and 1608), A = m(c-1) + m(c+1) and
+   D = m(c+1) - m(c-1), for 0 < c < K - 1
+
+   h\ :sub:`new,re` = clamp(floor((A\ :sub:`re` C - D\ :sub:`im` S + 2^15) / 2^16), -32768, 32767),
+
+   h\ :sub:`new,im` = clamp(floor((A\ :sub:`im` C + D\ :sub:`re` S + 2^15) / 2^16), -32768, 32767),
+
+   which is the mean of m(c-1) e^(-j theta) and m(c+1) e^(j theta). The edge
+   carriers 0 and K - 1 are pilots and keep their own merged value,
+   h\ :sub:`new` = clamp(m, -32768, 32767), which feeds back no decision.
+#. The word written to the other bank at address c holds
+   h\ :sub:`new` of every antenna and the exponent e\ :sub:`h` of carrier
+   c, unchanged.
+
+The noise variances of the descriptor stay valid for the new estimate
+because its exponent is unchanged. The pilot estimator gives one exponent
+per frame bank, so e\ :sub:`h` is the same on every carrier of a pass. An
+estimate stream whose exponent changed within a pass would have merged
+values of different exponents averaged without alignment (assertion
+``a_exponent_steady``).
+
+Choice of the algorithm
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The window, the weights and the merge were chosen with a floating-point
+simulation of 16QAM at 20 dB per antenna, two antennas and two paths per
+antenna (the second 6 dB down), each path faded independently with a
+classical spectrum. Timing, frequency and noise variance were ideal apart
+from the window's early start of G/8 samples, and the pilot-only estimate
+was formed as the floating-point receiver forms it (linear in time over the
+pilot cycle, linear in frequency, common phase per symbol). The table gives
+the MER after the final pass of three iterations, in dB, each the mean over
+four frames of 32 data symbols on one seed, at guard 1/16 unless marked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - merge, neighbours each side
+     - static, N = 256, delay 8
+     - static, N = 256, delay 16
+     - static, N = 256, delay 2, guard 1/4, 25 dB
+     - 1.6 kHz, N = 256, delay 8
+     - 1.6 kHz, N = 512, delay 8
+     - 1.6 kHz, N = 1024, delay 8
+   * - pilots only (0 iterations)
+     - 20.6
+     - 19.2
+     - 23.9
+     - 16.8
+     - 8.1
+     - -0.5
+   * - energy share, 1, turned (chosen)
+     - 21.9
+     - 20.3
+     - 27.2
+     - 19.3
+     - 12.0
+     - 2.1
+   * - half weight, 1, turned
+     - 21.3
+     - 20.0
+     - 26.6
+     - 18.8
+     - 11.5
+     - 1.8
+   * - half weight, 1, not turned
+     - 21.2
+     - 19.4
+     - 24.0
+     - 18.6
+     - 11.6
+     - 1.7
+   * - energy share, 2, turned
+     - 21.3
+     - 17.0
+     - 27.0
+     - 18.8
+     - 12.7
+     - 2.6
+   * - half weight, 2, not turned
+     - 20.3
+     - 15.8
+     - 19.1
+     - 17.9
+     - 11.9
+     - 2.1
+
+One neighbour on each side was the only window that never fell below
+pilot-only estimation on a static channel with a delay up to N/16 samples.
+Two neighbours gain at N = 512 and 1024 under Doppler but lose to the
+channel's curvature at the larger delays. Without the turn, the mean of two
+neighbours shrinks the estimate by cos theta in every pass, which at guard
+1/4 left the iterations no better than the pilots. With the carrier itself
+in the window, the final MER counted against the transmitted points rose
+towards the decision error rate alone, which is the feedback described
+above. A merge that smooths only the difference to the current estimate
+diverged over the passes, because a window without its centre has a
+negative response at some spacings. A soft expected symbol in place of the
+decision, with a reciprocal of its own energy, was within 0.2 dB of the
+decision at one and two antennas, and the decision needs only a 16-entry
+table instead of a reciprocal.
+
+A static channel with its second path at 32 samples (twice the 1/16 guard at
+N = 256) lost 0.2 dB over three passes (12.2 to 12.0 dB), where the pilot
+estimate is already poor. At N = 1024 and 1.6 kHz the
+figures are limited by the intercarrier interference of a Doppler spread of
+0.16 carrier spacings.
+
 Timing
 ------
 
-The combiner is a 14-stage pipeline and the demapper a 7-stage pipeline,
+The combiner is a 14-stage pipeline and the demapper a 10-stage pipeline,
 each holding its stages while its output is not taken. The largest steps
 per stage are the 18 x 17-bit quotient multiply, the 16 x 18-bit metric
-slope and the 54-bit saturating shift of the numerator. The output and the soft stream each
-leave through a two-entry FIFO, so ``out_ready`` and ``soft_ready`` do not
-reach back into the pipeline in the same clock.
+slope and the 54-bit saturating shift of the numerator. The output and the
+soft stream each leave through a two-entry FIFO, so ``out_ready`` and
+``soft_ready`` do not reach back into the pipeline in the same clock.
+
+A non-final pass never waits for ``out_ready`` or ``soft_ready``. The
+demapper's output is always taken for it, and ``lgn_reest_update`` has no
+stall: eight stages up to the merged value (decision and tables, conjugate
+product, reciprocal product, alignment shift, rounding, difference, weight
+product, merge), the window register, and three stages to the bank write
+(neighbour sum and difference, turn products, rounding and clamp). The
+first bank write of a pass follows the first carrier out of the demapper by
+13 clocks. A stall of the output holds the final pass, and a pass queued
+behind it in the pipeline waits with it.
 
 With the symbol buffer, the estimate stream and the output always ready,
-the four passes of a symbol (``iterations`` = 3) take 3,151 clocks at
-N = 1024 and 847 clocks at N = 256 from the first request to the last
-``pass_done``, against 4K = 3,076 and 772 carrier clocks. The last output
-beat of the symbol (carrier K - 2) is taken 21 clocks after the last
-``pass_done``.
+the four passes of a symbol (``iterations`` = 3) take 3,199 clocks at
+N = 1024 and 895 clocks at N = 256 from the first request to the last
+``pass_done``, against 4K = 3,076 and 772 carrier clocks, within the
+architecture plan's budget of 3,316 and 1,012 clocks for four passes. The
+last output beat of the symbol (carrier K - 2) is taken 24 clocks after the
+last ``pass_done``.
 
 Clear and reset
 ---------------
@@ -461,35 +697,49 @@ Ports
 Verification
 ------------
 
-The unit testbench (dv/unit/pass_pipeline) drives the pipeline at two
+The unit testbench (dv/unit/pass_pipeline) drives the pipeline at three
 builds at once, two antennas with N_MAX = 1024 and one antenna with
-N_MAX = 256, through a stand-in symbol buffer with a fixed read latency of
-three clocks and random ready, and a stand-in estimate stream with random
-gaps. A reference model written from this document in SystemVerilog
-computes every combiner and demapper result. The testbench checks:
+N_MAX = 256 and 1024, through a stand-in symbol buffer with a fixed read
+latency of three clocks and random ready, and a stand-in estimate stream
+with random gaps. A reference model written from this document in
+SystemVerilog computes every combiner and demapper result, and the C++ pass
+model (dv/model/lgn_pass_model.cc, with its own combiner and demapper)
+computes the estimate that every non-final pass writes. The next pass's
+expected results are computed from that estimate. The testbench checks:
 
 * every combiner result (x, rho, CSI, floor) and every demapper result
   (LLRs, CSI, expected symbol, reliability) of every pass, bit for bit;
+* every estimate written to a bank, every carrier of every non-final pass
+  (bank, address, both antennas' values, exponent), bit for bit against
+  the C++ model;
 * every output beat and header soft value, field for field, in order;
-* every reliable carrier against a floating-point computation from the
-  same inputs: the equalized symbol (within 0.5 percent, three LSB, the
-  weight and rounding errors given above), the CSI (within two steps below
-  and one above 8 log2(rho) + 64), every LLR of the equalized symbol by
-  search over the constellation (within 1 LSB, 3 percent and the
-  resolution limit above, and saturated beyond 33) and the expected
-  symbol (within 1 percent and 8 LSB);
+* every reliable carrier of every pass against a floating-point computation
+  from the same inputs: the equalized symbol (within 0.5 percent, three LSB,
+  the weight and rounding errors given above, and the rounding of each
+  antenna's own scaled mantissa in proportion to its weight), the CSI
+  (within two steps below and one above 8 log2(rho) + 64, widened by the
+  same mantissa rounding), every LLR of the equalized symbol by search over
+  the constellation (within 1 LSB, 3 percent and the resolution limit above,
+  and saturated beyond 33) and the expected symbol (within 1 percent and
+  8 LSB);
 * the LLR signs against the transmitted bits (mapped from the waveform
   specification) on carriers with a combined SNR (rho) of at least 24, 30
-  or 36 dB for QPSK, 16QAM and 64QAM;
+  or 36 dB for QPSK, 16QAM and 64QAM, after re-estimation too;
 * the count of ``pass_done`` and ``llr_saturated`` pulses;
+* that every size from 256 to N_MAX had non-final passes of every
+  constellation and of the signaling symbol;
 * the combined MER with abs(H) = 1 on both antennas and noise variances
   0.01 and 0.1, which must be within 0.5 dB of 20.41 dB.
 
-The stimulus covers every constellation, N from 32 to N_MAX, iterations 0
-to 3, one antenna in a deep null, both antennas in a deep fade on a quarter
-of the carriers, unequal noise, random output backpressure between 30 and
-100 percent with stalls of 500 to 3,000 clocks, erase requests, the
-signaling symbol, and ``clear`` in mid-pass followed by new traffic.
+The channel has two paths per antenna, the second up to N/128 samples late,
+and the phase step of the window's early start for a random guard, so that
+re-estimation sees a channel like the receiver's. The stimulus covers every
+constellation, N from 32 to N_MAX, iterations 0 to 3, three iterations at
+every size from 256 to N_MAX for every constellation and the signaling
+symbol, one antenna in a deep null, both antennas in a deep fade on a
+quarter of the carriers, unequal noise, random output backpressure between
+30 and 100 percent with stalls of 500 to 3,000 clocks, erase requests, and
+``clear`` in mid-pass followed by new traffic.
 
 .. list-table:: Results (seeds 1 to 13)
    :header-rows: 1
@@ -498,20 +748,32 @@ signaling symbol, and ``clear`` in mid-pass followed by new traffic.
      - result
    * - bit-exact combiner, demapper, output and soft values
      - no mismatch
-   * - floating-point checks, about 26,000 carriers per seed
+   * - bit-exact estimate writes, 87,000 to 103,000 per seed
+     - no mismatch
+   * - floating-point checks, 149,000 to 162,000 carriers per seed
      - no mismatch
    * - combined MER, noise variances 0.01 and 0.1
-     - 20.21 to 20.48 dB (limit 19.91 dB)
+     - 20.28 to 20.50 dB (limit 19.91 dB)
    * - random start state of the pipeline
      - passes (seed 13)
 
 Known limitations
 -----------------
 
-* Re-estimation (virtual pilots, smoothing over frequency, merging with
-  the pilots) is not implemented. Non-final passes write back the
-  estimate they used.
 * The noise variance is read with the exponent of the estimate beat. The
   pilot estimator gives both per frame bank, so they agree, but an
   estimate whose exponent changed after the report would be weighted with
   a wrong noise level.
+* The turn of the neighbours assumes the sequencer's early window start of
+  G/8 samples. The rest of the channel's phase slope (its mean delay within
+  the window) is not turned, and shrinks the estimate by the cosine of the
+  remaining step per carrier in every pass.
+* A carrier's own observation returns into its estimate through its
+  neighbours from the second non-final pass on, with about an eighth of
+  the weight or less, so the final LLRs of a wrong decision are somewhat
+  overconfident.
+* The noise variances stay those of the pilot report in every pass, also
+  where re-estimation has made the estimate better than the pilots.
+* An antenna in a deep null gets an estimate of a few LSB from
+  re-estimation, which the combiner equalizes with the relative rounding
+  error of its small scaled mantissa (see Combiner and equalizer).
