@@ -245,7 +245,7 @@ module lgn_pilot_report
             column <= column + COL_W'(4);
             if (seen != 2'd2) seen <= seen + 1'b1;
           end else if (op == OP_UP && 32'(op_ant) == NA - 1) begin
-            // the turned values come back from the multiplier four clocks later
+            // the turned values come back from the multiplier five clocks later
             state <= WALK_GAP;
             drain <= '0;
             op <= OP_NOISE;
@@ -262,11 +262,11 @@ module lgn_pilot_report
         end
         WALK_GAP: begin
           drain <= drain + 1'b1;
-          if (drain == 4'd3) state <= WALK_OPS;
+          if (drain == 4'd4) state <= WALK_OPS;
         end
         WALK_SLOPE_DRAIN: begin
           drain <= drain + 1'b1;
-          if (drain == 4'd6) state <= WALK_SLOPE_ANGLE;
+          if (drain == 4'd7) state <= WALK_SLOPE_ANGLE;
         end
         WALK_SLOPE_ANGLE: state <= WALK_SLOPE_WAIT;
         WALK_SLOPE_WAIT: begin
@@ -279,7 +279,7 @@ module lgn_pilot_report
         end
         WALK_DRAIN: begin
           drain <= drain + 1'b1;
-          if (drain == 4'd6) begin
+          if (drain == 4'd7) begin
             state <= WALK_ANGLES;
             drain <= '0;
           end
@@ -470,23 +470,55 @@ module lgn_pilot_report
     for (int k = 0; k < 4; k++) partial[k] <= (upper[k] <<< LOW_BITS) + lower[k];
   end
 
-  // the two partial products are added in a clock of their own
+  // the two partial products are added low half first, the carry taken into
+  // the high half in the next clock
+  localparam int unsigned SPLIT = SUM_W / 2;
+  localparam int unsigned HIGH_W = SUM_W - SPLIT;
+
+  logic split_valid;
+  op_e split_kind;
+  logic [ANT_W-1:0] split_ant;
+  logic [SPLIT:0] low_re;
+  logic [SPLIT:0] low_im;
+  logic [1:0][HIGH_W-1:0] high_re;
+  logic [1:0][HIGH_W-1:0] high_im;
+  sum_t [3:0] extended;
+
+  // the difference adds the complement of the subtrahend, inverted at its own width
+  logic [SPLIT-1:0] inverted_low;
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) extended[k] = sum_t'(partial[k]);
+    inverted_low = ~extended[3][SPLIT-1:0];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_valid <= 1'b0;
+      split_valid <= 1'b0;
+      sum_valid   <= 1'b0;
     end else if (clear) begin
-      sum_valid <= 1'b0;
+      split_valid <= 1'b0;
+      sum_valid   <= 1'b0;
     end else begin
-      sum_valid <= mult_valid;
+      split_valid <= mult_valid;
+      sum_valid   <= split_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    sum_kind <= mult_kind;
-    sum_ant  <= mult_ant;
-    sum_re   <= sum_t'(partial[0]) + sum_t'(partial[1]);
-    sum_im   <= sum_t'(partial[2]) - sum_t'(partial[3]);
+    split_kind <= mult_kind;
+    split_ant <= mult_ant;
+    low_re <= (SPLIT + 1)'(extended[0][SPLIT-1:0]) + (SPLIT + 1)'(extended[1][SPLIT-1:0]);
+    low_im <= (SPLIT + 1)'(extended[2][SPLIT-1:0]) + (SPLIT + 1)'(inverted_low) + (SPLIT + 1)'(1);
+    high_re[0] <= extended[0][SUM_W-1:SPLIT];
+    high_re[1] <= extended[1][SUM_W-1:SPLIT];
+    high_im[0] <= extended[2][SUM_W-1:SPLIT];
+    high_im[1] <= ~extended[3][SUM_W-1:SPLIT];
+
+    sum_kind <= split_kind;
+    sum_ant <= split_ant;
+    sum_re <= {high_re[0] + high_re[1] + HIGH_W'(low_re[SPLIT]), low_re[SPLIT-1:0]};
+    sum_im <= {high_im[0] + high_im[1] + HIGH_W'(low_im[SPLIT]), low_im[SPLIT-1:0]};
   end
 
   // accumulators, each added in two halves
@@ -869,6 +901,8 @@ module lgn_pilot_report
   localparam int unsigned NOISE_PRODUCT_W = 24 + NV_SCALE_W;
   logic [MAX_ANT-1:0][23:0] noise_reduced;
   logic [NV_SCALE_W-1:0] noise_factor;
+  // the 24-bit value in two halves, each product narrow enough for one clock
+  logic [MAX_ANT-1:0][3:0][20:0] noise_bytes;
   logic [MAX_ANT-1:0][23+NV_SCALE_W-8:0] noise_upper;
   logic [MAX_ANT-1:0][23+8:0] noise_lower;
   logic [MAX_ANT-1:0][NOISE_PRODUCT_W-1:0] noise_product;
@@ -878,8 +912,13 @@ module lgn_pilot_report
     for (int a = 0; a < MAX_ANT; a++) begin
       if ((noise_sum[a] >>> 8) > acc_t'(2 ** 24 - 1)) noise_reduced[a] <= '1;
       else noise_reduced[a] <= 24'(noise_sum[a] >>> 8);
-      noise_upper[a] <= noise_reduced[a] * noise_factor[NV_SCALE_W-1:8];
-      noise_lower[a] <= noise_reduced[a] * noise_factor[7:0];
+      noise_bytes[a][0] <= 21'(noise_reduced[a][11:0] * noise_factor[NV_SCALE_W-1:8]);
+      noise_bytes[a][1] <= 21'(noise_reduced[a][23:12] * noise_factor[NV_SCALE_W-1:8]);
+      noise_bytes[a][2] <= 21'(noise_reduced[a][11:0] * noise_factor[7:0]);
+      noise_bytes[a][3] <= 21'(noise_reduced[a][23:12] * noise_factor[7:0]);
+      noise_upper[a] <= ((23 + NV_SCALE_W - 7)'(noise_bytes[a][1]) << 12) +
+          (23 + NV_SCALE_W - 7)'(noise_bytes[a][0]);
+      noise_lower[a] <= (32'(noise_bytes[a][3]) << 12) + 32'(noise_bytes[a][2]);
       noise_product[a] <= (NOISE_PRODUCT_W'(noise_upper[a]) << 8) + NOISE_PRODUCT_W'(noise_lower[a]);
       if (a >= NA) noise_value[a] <= '0;
       else if ((noise_product[a] >> 16) > NOISE_PRODUCT_W'(2 ** NVAR_W - 1)) noise_value[a] <= '1;
