@@ -35,8 +35,10 @@ module lgn_pilot_interp
   localparam int unsigned COL_W = LOG2_NMAX - 1;
   localparam int unsigned ADDR_W = LOG2_NMAX - 2;
   localparam int unsigned ANCHOR_DEPTH = 4;
-  localparam int unsigned OUT_DEPTH = 32;
+  // deep enough for the beats in flight from the weighting to the queue at full rate
+  localparam int unsigned OUT_DEPTH = 24;
   localparam int unsigned CNT_W = $clog2(OUT_DEPTH) + 1;
+  localparam int unsigned PTR_W = $clog2(OUT_DEPTH);
   localparam int unsigned DIFF_W = CH_W + 1;
   localparam int unsigned TURN_W = CARRIER_W + SHIFT_W + 2;
 
@@ -138,7 +140,7 @@ module lgn_pilot_interp
       .start_interp(time_interp && req.desc.kind == SYM_DATA),
       .start_data  (req.desc.kind == SYM_DATA),
       .start_sym   (req.desc.sym),
-      .start_book  (book[req.desc.ctx.parity]),
+      .book        (book[bank]),
       .done        (plan_done),
       .plan        (plan)
   );
@@ -229,6 +231,15 @@ module lgn_pilot_interp
   logic turn_rotate;
   chan_t [MAX_ANT-1:0] turn_prev;
   chan_t [MAX_ANT-1:0] turn_next;
+  turn_product_t [MAX_ANT-1:0][3:0] turn_upper;
+  turn_product_t [MAX_ANT-1:0][3:0] turn_lower;
+  logic join_valid;
+  logic [COL_W-1:0] join_column;
+  logic join_use_next;
+  logic [2:0] join_weight;
+  logic join_rotate;
+  chan_t [MAX_ANT-1:0] join_prev;
+  chan_t [MAX_ANT-1:0] join_next;
   turn_product_t [MAX_ANT-1:0][3:0] turn_product;
   logic rot_valid;
   logic [COL_W-1:0] rot_column;
@@ -250,19 +261,22 @@ module lgn_pilot_interp
       read_valid  <= 1'b0;
       pick_valid  <= 1'b0;
       turn_valid  <= 1'b0;
+      join_valid  <= 1'b0;
       rot_valid   <= 1'b0;
       blend_valid <= 1'b0;
     end else if (clear) begin
       read_valid  <= 1'b0;
       pick_valid  <= 1'b0;
       turn_valid  <= 1'b0;
+      join_valid  <= 1'b0;
       rot_valid   <= 1'b0;
       blend_valid <= 1'b0;
     end else begin
       read_valid  <= issue;
       pick_valid  <= read_valid;
       turn_valid  <= pick_valid;
-      rot_valid   <= turn_valid;
+      join_valid  <= turn_valid;
+      rot_valid   <= join_valid;
       blend_valid <= rot_valid;
     end
   end
@@ -306,20 +320,37 @@ module lgn_pilot_interp
     turn_prev     <= pick_prev;
     turn_next     <= pick_next;
     for (int a = 0; a < MAX_ANT; a++) begin
-      turn_product[a][0] <= ROT_W'(pick_prev[a].re) * ROT_W'(pick_phasor.re);
-      turn_product[a][1] <= ROT_W'(pick_prev[a].im) * ROT_W'(pick_phasor.im);
-      turn_product[a][2] <= ROT_W'(pick_prev[a].re) * ROT_W'(pick_phasor.im);
-      turn_product[a][3] <= ROT_W'(pick_prev[a].im) * ROT_W'(pick_phasor.re);
+      turn_upper[a][0] <= ROT_W'(pick_prev[a].re) * ROT_W'($signed(pick_phasor.re[15:8]));
+      turn_lower[a][0] <= ROT_W'(pick_prev[a].re) * $signed({1'b0, pick_phasor.re[7:0]});
+      turn_upper[a][1] <= ROT_W'(pick_prev[a].im) * ROT_W'($signed(pick_phasor.im[15:8]));
+      turn_lower[a][1] <= ROT_W'(pick_prev[a].im) * $signed({1'b0, pick_phasor.im[7:0]});
+      turn_upper[a][2] <= ROT_W'(pick_prev[a].re) * ROT_W'($signed(pick_phasor.im[15:8]));
+      turn_lower[a][2] <= ROT_W'(pick_prev[a].re) * $signed({1'b0, pick_phasor.im[7:0]});
+      turn_upper[a][3] <= ROT_W'(pick_prev[a].im) * ROT_W'($signed(pick_phasor.re[15:8]));
+      turn_lower[a][3] <= ROT_W'(pick_prev[a].im) * $signed({1'b0, pick_phasor.re[7:0]});
+    end
+  end
+
+  // each product from its two byte products
+  always_ff @(posedge clk) begin
+    join_column   <= turn_column;
+    join_use_next <= turn_use_next;
+    join_weight   <= turn_weight;
+    join_rotate   <= turn_rotate;
+    join_prev     <= turn_prev;
+    join_next     <= turn_next;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      for (int k = 0; k < 4; k++) turn_product[a][k] <= (turn_upper[a][k] <<< 8) + turn_lower[a][k];
     end
   end
 
   always_ff @(posedge clk) begin
-    rot_column   <= turn_column;
-    rot_use_next <= turn_use_next;
-    rot_weight   <= turn_weight;
-    rot_next     <= turn_next;
+    rot_column   <= join_column;
+    rot_use_next <= join_use_next;
+    rot_weight   <= join_weight;
+    rot_next     <= join_next;
     for (int a = 0; a < MAX_ANT; a++) begin
-      if (turn_rotate) begin
+      if (join_rotate) begin
         rot_prev[a].re <= saturate(
             (CH_W + 8)'((turn_sum_t'(turn_product[a][0]) -
                                                 turn_sum_t'(turn_product[a][1]) +
@@ -331,7 +362,7 @@ module lgn_pilot_interp
                                                 turn_sum_t'(2 ** 14)) >>> 15)
         );
       end else begin
-        rot_prev[a] <= turn_prev[a];
+        rot_prev[a] <= join_prev[a];
       end
     end
   end
@@ -611,8 +642,8 @@ module lgn_pilot_interp
   } out_entry_t;
 
   out_entry_t [OUT_DEPTH-1:0] out_mem;
-  logic [CNT_W-2:0] out_wr;
-  logic [CNT_W-2:0] out_rd;
+  logic [PTR_W-1:0] out_wr;
+  logic [PTR_W-1:0] out_rd;
   logic [CNT_W-1:0] out_count;
   logic head_valid;
   logic head_load;
@@ -636,8 +667,8 @@ module lgn_pilot_interp
       out_credit <= '0;
       head_valid <= 1'b0;
     end else begin
-      if (ramp_valid[0]) out_wr <= out_wr + 1'b1;
-      if (head_load) out_rd <= out_rd + 1'b1;
+      if (ramp_valid[0]) out_wr <= (out_wr == PTR_W'(OUT_DEPTH - 1)) ? '0 : out_wr + 1'b1;
+      if (head_load) out_rd <= (out_rd == PTR_W'(OUT_DEPTH - 1)) ? '0 : out_rd + 1'b1;
       out_count  <= out_count + CNT_W'(ramp_valid[0]) - CNT_W'(head_load);
       out_credit <= out_credit + CNT_W'(emit) - CNT_W'(out_pop);
       if (head_load) head_valid <= 1'b1;
