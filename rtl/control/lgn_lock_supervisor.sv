@@ -35,10 +35,14 @@ module lgn_lock_supervisor
     // verilator lint_off UNUSEDSIGNAL
     input  hdr_result_t                                 hdr,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic        [       SYM_W-1:0]              timeline_sym,
     input  logic                                        mark_valid,
+    input  logic        [       SYM_W-1:0]              mark_sym,
     input  logic                                        mark_bad,
     input  logic                                        mark_jump,
     output lock_state_e                                 lock_state,
+    output logic                                        quiet_valid,
+    output logic        [      SIDX_W-1:0]              quiet_until,
     output logic        [NUM_COUNTERS-1:0]              cnt_inc,
     output logic                                        event_valid,
     output event_t                                      event_entry
@@ -80,6 +84,9 @@ module lgn_lock_supervisor
   logic                          mark_valid_q;
   logic                          mark_bad_q;
   logic                          mark_jump_q;
+  logic        [      SYM_W-1:0] mark_sym_q;
+  logic        [      SYM_W-1:0] recover_from;
+  logic                          mark_counts;
 
   // lock held since a good header, and lost in the frame being acquired
   logic                          linked;
@@ -172,6 +179,7 @@ module lgn_lock_supervisor
       mark_valid_q     <= 1'b0;
       mark_bad_q       <= 1'b0;
       mark_jump_q      <= 1'b0;
+      mark_sym_q       <= '0;
     end else begin
       frame_start_q    <= frame_start && !clear;
       frame_position_q <= frame_position;
@@ -188,6 +196,7 @@ module lgn_lock_supervisor
       mark_valid_q     <= mark_valid && !clear;
       mark_bad_q       <= mark_bad;
       mark_jump_q      <= mark_jump;
+      mark_sym_q       <= mark_sym;
     end
   end
 
@@ -202,6 +211,8 @@ module lgn_lock_supervisor
     end else if (clear || hdr_valid_q) begin
       bad_count  <= '0;
       good_count <= '0;
+    end else if (loss) begin
+      good_count <= '0;
     end else if (mark_valid_q) begin
       if (mark_bad_q) begin
         good_count <= '0;
@@ -210,7 +221,7 @@ module lgn_lock_supervisor
         end
       end else begin
         bad_count <= '0;
-        if (good_count != '1) begin
+        if (good_count != '1 && mark_counts) begin
           good_count <= good_count + 1'b1;
         end
       end
@@ -219,7 +230,21 @@ module lgn_lock_supervisor
 
   assign mark_loss = mark_valid_q &&
       (mark_jump_q || (mark_bad_q && (bad_count + 1'b1 >= bad_limit)));
-  assign recovered = mark_valid_q && !mark_bad_q && (good_count + 1'b1 >= good_limit);
+  assign recovered = mark_counts && !mark_bad_q && (good_count + 1'b1 >= good_limit);
+
+  // A power drop is seen before the symbols already in flight report, so their good marks do
+  // not count towards recovery.
+  assign mark_counts = mark_valid_q && (mark_sym_q >= recover_from);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recover_from <= '0;
+    end else if (clear || hdr_valid_q) begin
+      recover_from <= '0;
+    end else if (loss && power_loss) begin
+      recover_from <= timeline_sym;
+    end
+  end
 
   // input power below the floor on every antenna
   always_ff @(posedge clk or negedge rst_n) begin
@@ -280,6 +305,20 @@ module lgn_lock_supervisor
   assign in_frame = (state == LOCK_HEADER) || (state == LOCK_LOCKED);
   assign power_loss = (in_frame && drop_hit) || (frame_start_q && drop_recent) ||
       (watch && drop_end && !long_seen);
+
+  // The detector's windows can rise where the signal returns after a dropout, so detections up
+  // to one and a half symbol periods after a short drop are not taken in holdover.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_valid <= 1'b0;
+      quiet_until <= '0;
+    end else if (clear) begin
+      quiet_valid <= 1'b0;
+    end else if (drop_end && !long_seen) begin
+      quiet_valid <= 1'b1;
+      quiet_until <= pair_sidx + SIDX_W'(period) + SIDX_W'(period >> 1);
+    end
+  end
 
   // With the input power up, the next frame must pass the cross-correlation within three and a
   // half symbol periods of the last one's end, or a frame was missed.

@@ -80,6 +80,8 @@ module lgn_sequencer
     input  hdr_result_t                    hdr,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                           holdover,
+    input  logic                           quiet_valid,
+    input  logic        [      SIDX_W-1:0] quiet_until,
     input  logic                           move_valid,
     input  logic                           move_late,
     input  logic                           skew_error,
@@ -95,6 +97,7 @@ module lgn_sequencer
     output logic        [    PERIOD_W-1:0] frame_period,
     output logic                           frame_end,
     output logic                           frame_lost,
+    output logic        [       SYM_W-1:0] timeline_sym,
     output logic                           false_alarm,
     output logic                           cut,
     output logic        [NUM_COUNTERS-1:0] counter_inc
@@ -349,6 +352,8 @@ module lgn_sequencer
       det.position + stale_margin, frame_stop
   )) || (hold_rule && !after_or_at(
       det.position, sig_end
+  )) || (hold_rule && quiet_valid && !after_or_at(
+      det.position, quiet_until
   ));
 
   // slot allocation, lowest free first
@@ -895,6 +900,7 @@ module lgn_sequencer
   // supervisor events
   assign frame_start = frame_new;
   assign frame_position = coarse;
+  assign timeline_sym = sym;
   assign frame_period = period;
   assign frame_end = (state == S_DATA_JOB) && job_ready && (sym == ctx.num_data);
   assign frame_lost = (state == S_DATA_WAIT) && end_cut && !overrun_cut;

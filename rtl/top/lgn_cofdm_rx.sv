@@ -580,12 +580,15 @@ module lgn_cofdm_rx
 
   // lock supervisor
   lock_state_e                    lock_state;
+  logic                           quiet_valid;
+  logic        [      SIDX_W-1:0] quiet_until;
   logic                           sym_out;
   logic                           seq_frame_start;
   logic        [      SIDX_W-1:0] seq_frame_position;
   logic        [ POWER_RUN_W-1:0] seq_frame_period;
   logic                           seq_frame_end;
   logic                           seq_frame_lost;
+  logic        [       SYM_W-1:0] seq_timeline_sym;
   logic                           seq_false_alarm;
   logic                           seq_cut;
   logic        [NUM_COUNTERS-1:0] sup_cnt_inc;
@@ -621,10 +624,14 @@ module lgn_cofdm_rx
       .skew_error    (skew_error),
       .hdr_valid     (hdr_valid),
       .hdr           (hdr_result),
+      .timeline_sym  (seq_timeline_sym),
       .mark_valid    (mark_valid),
+      .mark_sym      (report.sym),
       .mark_bad      (report.bad),
       .mark_jump     (report.jump),
       .lock_state    (lock_state),
+      .quiet_valid   (quiet_valid),
+      .quiet_until   (quiet_until),
       .cnt_inc       (sup_cnt_inc),
       .event_valid   (event_valid),
       .event_entry   (event_entry)
@@ -696,6 +703,8 @@ module lgn_cofdm_rx
       .hdr_valid        (hdr_valid),
       .hdr              (hdr_result),
       .holdover         (lock_state == LOCK_HOLDOVER),
+      .quiet_valid      (quiet_valid),
+      .quiet_until      (quiet_until),
       .move_valid       (window_move_valid),
       .move_late        (window_move_later),
       .skew_error       (skew_error),
@@ -711,6 +720,7 @@ module lgn_cofdm_rx
       .frame_period     (seq_frame_period),
       .frame_end        (seq_frame_end),
       .frame_lost       (seq_frame_lost),
+      .timeline_sym     (seq_timeline_sym),
       .false_alarm      (seq_false_alarm),
       .cut              (seq_cut),
       .counter_inc      (seq_cnt_inc)
