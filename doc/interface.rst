@@ -357,11 +357,11 @@ of two bad marks at most keeps them within the bound.
 In holdover the frame's timeline, the NCO and the tracking loops carry on.
 Symbols are transformed, processed and sent in order, the bad ones as
 erasures, and the tracking loop ignores the reports of bad symbols.
-RECOVER_RUN good marks in a row (LOCK_RUN.RECOVER_RUN, 0 counts as 1), counted
-from the loss of lock, return the receiver to locked and log RELOCK. After a
-loss from an input power drop, only the marks of data symbols whose FFT jobs
-were issued after the loss count, because the symbols already in flight
-report after the drop is seen. A frame that reaches the end of its
+RECOVER_RUN good marks in a row (LOCK_RUN.RECOVER_RUN, 0 counts as 1),
+counted from the loss of lock, return the receiver to locked and log RELOCK.
+After a loss from an input power drop, only the marks of data symbols whose
+FFT jobs were issued after the loss count, because the symbols already in
+flight report after the drop is seen. A frame that reaches the end of its
 timeline in holdover ends normally, with end status 0, and the receiver
 searches.
 
@@ -370,16 +370,16 @@ detector's queue whose position lies at or after the end of the frame's
 signaling symbol, and whose samples are still buffered, ends the frame as a
 frame boundary does. A detection that lies within 1.5 symbol periods after
 the end of a short input power drop (shorter than one symbol period) is taken
-as the dropout's edge and dropped. The data symbols whose FFT windows end before the
-detection's position, and those whose FFT jobs were issued before the
-detection was taken, are processed and sent. At the first data symbol with
-no job yet whose window ends at or after the position, the frame is closed by the closing beat with end status
-3 (FRAME_CUT event, detail 3). The detection is then judged as a candidate
-from the searching state. If it is rejected, a false alarm is counted and the
-receiver searches. No candidate is judged while a frame's timeline is
-running, so a false alarm in holdover costs the rest of that frame. After a
-frame that ended in holdover, the stale-detection rule of a frame boundary
-does not apply.
+as the dropout's edge and dropped. The data symbols whose FFT windows end
+before the detection's position, and those whose FFT jobs were issued before
+the detection was taken, are processed and sent. At the first data symbol
+with no job yet whose window ends at or after the position, the frame is
+closed by the closing beat with end status 3 (FRAME_CUT event, detail 3). The
+detection is then judged as a candidate from the searching state. If it is
+rejected, a false alarm is counted and the receiver searches. No candidate is
+judged while a frame's timeline is running, so a false alarm in holdover
+costs the rest of that frame. After a frame that ended in holdover, the
+stale-detection rule of a frame boundary does not apply.
 
 None of this stalls the output. A datapath reset returns the supervisor to
 searching and releases lock without an event.
