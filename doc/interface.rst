@@ -367,18 +367,22 @@ searches.
 In holdover the detector searches live. A detection at the head of the
 detector's queue whose position lies at or after the end of the frame's
 signaling symbol, and whose samples are still buffered, ends the frame as a
-frame boundary does. A detection that lies within 1.5 symbol periods after
-the end of a short input power drop (shorter than one symbol period) is taken
-as the dropout's edge and dropped. The data symbols whose FFT windows end
-before the detection's position, and those whose FFT jobs were issued before
-the detection was taken, are processed and sent. At the first data symbol
-with no job yet whose window ends at or after the position, the frame is
-closed by the closing beat with end status 3 (FRAME_CUT event, detail 3). The
-detection is then judged as a candidate from the searching state. If it is
-rejected, a false alarm is counted and the receiver searches. No candidate is
-judged while a frame's timeline is running, so a false alarm in holdover
-costs the rest of that frame. After a frame that ended in holdover, the
-stale-detection rule of a frame boundary does not apply.
+frame boundary does, provided that the latest quality mark reported for the
+frame is bad. While the latest mark is good the frame is recovering, and
+detections are dropped as stale, because the detector also fires on data
+symbols now and then and such a detection would end a frame that is about to
+relock. A detection that lies within 1.5 symbol periods after the end of a
+short input power drop (shorter than one symbol period) is taken as the
+dropout's edge and dropped. The data symbols whose FFT windows end before the
+detection's position, and those whose FFT jobs were issued before the
+detection was taken, are processed and sent. At the first data symbol with no
+job yet whose window ends at or after the position, the frame is closed by
+the closing beat with end status 3 (FRAME_CUT event, detail 3). The detection
+is then judged as a candidate from the searching state. If it is rejected, a
+false alarm is counted and the receiver searches. No candidate is judged
+while a frame's timeline is running, so a false alarm in holdover costs the
+rest of that frame. After a frame that ended in holdover, the stale-detection
+rule of a frame boundary does not apply.
 
 None of this stalls the output. A datapath reset returns the supervisor to
 searching and releases lock without an event.

@@ -41,6 +41,7 @@ module lgn_lock_supervisor
     input  logic                                        mark_bad,
     input  logic                                        mark_jump,
     output lock_state_e                                 lock_state,
+    output logic                                        last_bad,
     output logic                                        quiet_valid,
     output logic        [      SIDX_W-1:0]              quiet_until,
     output logic        [NUM_COUNTERS-1:0]              cnt_inc,
@@ -231,6 +232,17 @@ module lgn_lock_supervisor
   assign mark_loss = mark_valid_q &&
       (mark_jump_q || (mark_bad_q && (bad_count + 1'b1 >= bad_limit)));
   assign recovered = mark_counts && !mark_bad_q && (good_count + 1'b1 >= good_limit);
+
+  // latest quality mark of the frame, good until its first report
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_bad <= 1'b0;
+    end else if (clear || hdr_valid_q) begin
+      last_bad <= 1'b0;
+    end else if (mark_valid_q) begin
+      last_bad <= mark_bad_q;
+    end
+  end
 
   // A power drop is seen before the symbols already in flight report, so their good marks do
   // not count towards recovery.

@@ -80,6 +80,7 @@ module lgn_sequencer
     input  hdr_result_t                    hdr,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                           holdover,
+    input  logic                           last_bad,
     input  logic                           quiet_valid,
     input  logic        [      SIDX_W-1:0] quiet_until,
     input  logic                           move_valid,
@@ -344,7 +345,9 @@ module lgn_sequencer
   assign det_too_old = any_sample && after_or_at(last_sidx, det.position + old_offset);
   assign in_data = (state == S_DATA_WAIT) || (state == S_DATA_JOB);
 
-  // the boundary rule holds after a frame that kept lock, the holdover rule while one runs
+  // The boundary rule holds after a frame that kept lock, the holdover rule while one runs. In
+  // holdover a detection is taken only while the frame's latest mark is bad, because detections
+  // on data symbols would otherwise end frames that are about to relock.
   assign after_header = stop_rule && !holdover;
   assign hold_rule = holdover && in_data;
 
@@ -354,7 +357,7 @@ module lgn_sequencer
       det.position, sig_end
   )) || (hold_rule && quiet_valid && !after_or_at(
       det.position, quiet_until
-  ));
+  )) || (hold_rule && !last_bad);
 
   // slot allocation, lowest free first
   always_comb begin

@@ -581,6 +581,7 @@ module lgn_cofdm_rx
 
   // lock supervisor
   lock_state_e                    lock_state;
+  logic                           last_bad;
   logic                           quiet_valid;
   logic        [      SIDX_W-1:0] quiet_until;
   logic                           sym_out;
@@ -631,6 +632,7 @@ module lgn_cofdm_rx
       .mark_bad      (report.bad),
       .mark_jump     (report.jump),
       .lock_state    (lock_state),
+      .last_bad      (last_bad),
       .quiet_valid   (quiet_valid),
       .quiet_until   (quiet_until),
       .cnt_inc       (sup_cnt_inc),
@@ -704,6 +706,7 @@ module lgn_cofdm_rx
       .hdr_valid        (hdr_valid),
       .hdr              (hdr_result),
       .holdover         (lock_state == LOCK_HOLDOVER),
+      .last_bad         (last_bad),
       .quiet_valid      (quiet_valid),
       .quiet_until      (quiet_until),
       .move_valid       (window_move_valid),
