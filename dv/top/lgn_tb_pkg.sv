@@ -66,7 +66,6 @@ package lgn_tb_pkg;
     longint length
   );
   import "DPI-C" function int lgn_model_pair_lost();
-  import "DPI-C" function void lgn_model_preamble_extension(int samples);
   import "DPI-C" function void lgn_model_truncate_last_frame(int sent_data);
   import "DPI-C" function void lgn_model_log(string path);
   import "DPI-C" function void lgn_model_write_record(string path);
@@ -338,7 +337,7 @@ package lgn_tb_pkg;
 
   class apb_driver;
     virtual lgn_apb_if vif;
-    semaphore bus = new(1);
+    std::semaphore bus = new(1);
     int timeout = 64;
     int failures = 0;
     string last_error = "";
