@@ -183,9 +183,117 @@ task automatic test_acq_noise();
            length, 1 << log2n, steps, detections_taken);
 endtask
 
+// detections taken by the sequencer, with the sample at which each was taken
+longint acq_detections[$];
+
+always @(negedge clk) begin
+  if (ctl.rst_n === 1'b1 && dut.det_valid === 1'b1 && dut.det_ready === 1'b1)
+    acq_detections.push_back(longint'(dut.det.position));
+end
+
+task automatic acq_read_counter(counter_e which, output int value);
+  bit ok;
+  env.regs.read_counter(which, value, ok);
+  if (!ok) fail("counter read failed");
+endtask
+
+// Level steps of 20 dB inside the autocorrelation window: in noise just before
+// a preamble, across a preamble's plateau, and in noise alone. Every preamble
+// is found with its timing, and no detection is taken outside the frames.
+task automatic test_acq_step_window();
+  int size = 1 << log2n;
+  int prefix = guard_len(size, guard_e'(guard));
+  int echo = env.channel.second_delay;
+  int frames[$];
+  longint quiet_from[$];
+  longint quiet_to[$];
+  string where[$];
+  int value;
+  if (log2n != 8) acq_set_detector(log2n);
+  add_lead_in();
+
+  // in noise, a quarter symbol before the preamble
+  lgn_model_add_gap(3000);
+  for (int a = 0; a < NUM_ANT; a++)
+    lgn_model_level_step(a, lgn_model_queued_end() - size / 4, 20.0);
+  frames.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 2, 0));
+  where.push_back("step up in noise before the preamble");
+  lgn_model_add_gap(3000);
+  for (int a = 0; a < NUM_ANT; a++)
+    lgn_model_level_step(a, lgn_model_queued_end() - size / 4, -20.0);
+  frames.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 2, 0));
+  where.push_back("step down in noise before the preamble");
+
+  // across the plateau: the middle of the useful part lies in every window of the plateau
+  lgn_model_add_gap(3000);
+  for (int a = 0; a < NUM_ANT; a++)
+    lgn_model_level_step(a, lgn_model_queued_end() + prefix + size / 2, 20.0);
+  frames.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 2, 0));
+  where.push_back("step up across the plateau");
+  lgn_model_add_gap(3000);
+  for (int a = 0; a < NUM_ANT; a++)
+    lgn_model_level_step(a, lgn_model_queued_end() + prefix + size / 2, -20.0);
+  frames.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 2, 0));
+  where.push_back("step down across the plateau");
+
+  // in noise alone, up then down, far from any preamble
+  quiet_from.push_back(lgn_model_queued_end());
+  lgn_model_add_gap(8 * size + 4000);
+  quiet_to.push_back(lgn_model_queued_end());
+  for (int a = 0; a < NUM_ANT; a++) begin
+    lgn_model_level_step(a, quiet_from[0] + 2000, 20.0);
+    lgn_model_level_step(a, quiet_from[0] + 2000 + 4 * size, -20.0);
+  end
+  frames.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 2, 0));
+  where.push_back("frame after the steps in noise");
+
+  if (acq_trace)
+    foreach (frames[i])
+    $display("acq: frame %0d preamble at %0d, %s", frames[i], lgn_model_symbol_start(frames[i], -1),
+             where[i]);
+
+  acq_watch_log();
+  run_traffic();
+  acq_stop_log();
+
+  foreach (frames[i]) begin
+    longint seen;
+    if (!acq_frame_found(frames[i], (i + 1 < frames.size()) ? frames[i+1] : -1, echo, seen))
+      fail($sformatf("%s: frame %0d not found with its timing (refined offset %0d)", where[i],
+                     frames[i], seen));
+  end
+
+  // no detection from the steps in noise alone
+  foreach (acq_detections[d])
+  if (acq_detections[d] >= quiet_from[0] && acq_detections[d] < quiet_to[0] - size)
+    fail($sformatf("detection at sample %0d from the steps in noise alone", acq_detections[d]));
+  acq_read_counter(CNT_FALSE_ALARM, value);
+  if (value != 0) fail($sformatf("FALSE_ALARM counter %0d", value));
+  $display("step window: %0d frames, %0d detections taken", frames.size(), acq_detections.size());
+endtask
+
+// Frames at the detector settings the specification gives for the size: all
+// delivered, and no false alarm.
+task automatic test_acq_settings();
+  int value;
+  if (log2n != 8) acq_set_detector(log2n);
+  add_lead_in();
+  queue_frames(num_frames, 4);
+  run_traffic();
+  check_delivery(1'b1);
+  check_bit_errors();
+  check_counters();
+  acq_read_counter(CNT_FALSE_ALARM, value);
+  if (value != 0) fail($sformatf("FALSE_ALARM counter %0d over %0d frames", value, num_frames));
+  $display("settings: N = %0d, %0d frames, %0d detections taken, FALSE_ALARM %0d", 1 << log2n,
+           num_frames, acq_detections.size(), value);
+endtask
+
 task automatic run_acq_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 9) == "acq_detect") test_acq_detect();
   else if (test_name.substr(0, 8) == "acq_noise") test_acq_noise();
+  else if (test_name.substr(0, 14) == "acq_step_window") test_acq_step_window();
+  else if (test_name.substr(0, 11) == "acq_settings") test_acq_settings();
   else handled = 1'b0;
 endtask
