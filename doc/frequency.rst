@@ -178,10 +178,13 @@ power (the first one wins a tie) and the largest of the others.
    * - ``search_done.offset``
      - m of the largest power
    * - ``search_done.ok``
-     - largest power nonzero and at least twice the second largest
+     - largest power nonzero and at least 1.5 times the second largest
+       (second + floor(second / 2) <= largest)
 
-The criterion of 3 dB passes most frames at 0 dB per antenna and rejects
-about nine in ten noise-only spectra. The cross-correlation then rejects what
+The criterion of 1.8 dB passes most frames at 0 dB per antenna, also when a
+level step inside the preamble spreads its spectrum (10 more of 500 frames
+detected at N = 256 in the top-level detection run than with 3 dB), and
+rejects most noise-only spectra. The cross-correlation then rejects what
 is left. With ``rd_ready`` high throughout, the search answers about N + 45 clocks
 after its request. At N = 32 and 64 the band with the search range exceeds
 N/2, and offsets whose terms fall outside the bins read are evaluated on the

@@ -41,7 +41,6 @@ module lgn_cfo_search
   localparam int unsigned MAG_W = 2 * MAG_IN_W;
   localparam int unsigned IDX_W = BIN_W + 2;
   localparam int unsigned LFSR_W = 9;
-  localparam int unsigned RATIO_SHIFT = 1;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -366,7 +365,7 @@ module lgn_cfo_search
     done_valid = (state == S_DONE);
     done = '0;
     done.ok     = (best_mag != '0) &&
-        (((MAG_W + RATIO_SHIFT)'(second_mag) << RATIO_SHIFT) <= (MAG_W + RATIO_SHIFT)'(best_mag));
+        (((MAG_W + 1)'(second_mag) + (MAG_W + 1)'(second_mag >> 1)) <= (MAG_W + 1)'(best_mag));
     done.offset = INT_CFO_W'(2 * int'(best_index) - 2 * int'(WIN_HALF));
     done_log2n = log2n;
   end
