@@ -170,6 +170,7 @@ task automatic test_acq_noise();
     real step_db = (level > 0) ? -20.0 : ((level < 0) ? 20.0 : ($urandom_range(1, 0) ? 20.0 : -20.0));
     level += (step_db > 0) ? 1 : -1;
     for (int a = 0; a < NUM_ANT; a++) lgn_model_level_step(a, at, step_db);
+    if (acq_trace) $display("acq: step %0.0f dB at %0d", step_db, at);
     steps++;
   end
 
