@@ -75,7 +75,7 @@ package lgn_cofdm_regs_pkg;
   localparam int unsigned LGN_DET_THRESHOLD_WIDTH = 8;
   localparam int unsigned LGN_DET_PLATEAU_MIN_LSB = 16;
   localparam int unsigned LGN_DET_PLATEAU_MIN_WIDTH = 10;
-  localparam logic [31:0] LGN_DET_RESET = 32'h00100033;
+  localparam logic [31:0] LGN_DET_RESET = 32'h00200033;
 
   localparam logic [11:0] LGN_REG_XCORR = 12'h02C;
   localparam int unsigned LGN_XCORR_THRESHOLD_LSB = 0;
@@ -278,7 +278,7 @@ package lgn_cofdm_regs_pkg;
       32'h000005A0,
       32'h84167840,
       32'h00204010,
-      32'h00100033,
+      32'h00200033,
       32'h00007980,
       32'h20000600,
       32'h00000024,

@@ -103,7 +103,7 @@ task automatic acq_set_detector(int size_log2);
   int size = 1 << size_log2;
   int window = (size_log2 <= 8) ? 121 : ((size_log2 == 9) ? 193 : 255);
   int threshold = (NUM_ANT > 1) ? 51 : 77;
-  env.apb.write(lgn_cofdm_regs_pkg::LGN_REG_DET, (32'(size / 16) << lgn_cofdm_regs_pkg::LGN_DET_PLATEAU_MIN_LSB) | 32'(threshold), ok);
+  env.apb.write(lgn_cofdm_regs_pkg::LGN_REG_DET, (32'(size / 8) << lgn_cofdm_regs_pkg::LGN_DET_PLATEAU_MIN_LSB) | 32'(threshold), ok);
   if (!ok) fail("DET write failed");
   env.apb.write(lgn_cofdm_regs_pkg::LGN_REG_XCORR, (32'(window) << lgn_cofdm_regs_pkg::LGN_XCORR_WINDOW_LSB) | 32'd128, ok);
   if (!ok) fail("XCORR write failed");

@@ -76,7 +76,7 @@ module lgn_regs
   localparam logic [31:0] AgcLevelReset = 32'h8416_7840;
   localparam logic [31:0] AgcTimingReset = 32'h0020_4010;
   // one antenna needs a higher threshold for the same false-alarm rate
-  localparam logic [31:0] DetReset = (CFG.num_ant == 1) ? 32'h0010_004D : 32'h0010_0033;
+  localparam logic [31:0] DetReset = (CFG.num_ant == 1) ? 32'h0020_004D : 32'h0020_0033;
   localparam logic [31:0] XcorrReset = 32'h0000_7980;
   localparam logic [31:0] LockLevelReset = 32'h2000_0600;
   localparam logic [31:0] LockRunReset = 32'h0000_0024;
