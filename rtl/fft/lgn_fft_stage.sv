@@ -31,8 +31,10 @@ module lgn_fft_stage
   logic lone;
   logic role_active;
   logic role_lone;
+  logic [PosW-1:0] next_count;
+  logic turn;
   logic rotate;
-  logic scaled;
+  logic [3:0] halving;
   logic second_half;
 
   wide_t a_re;
@@ -54,7 +56,9 @@ module lgn_fft_stage
 
   // Stage role for this frame size, registered for the datapath. The size
   // only changes while the pipeline is empty, several clocks before a new
-  // block reaches a stage.
+  // block reaches a stage. The halving flag is kept once per butterfly
+  // output, because one flop would drive the carry in and the shift select
+  // of all four adders.
   assign active = LOG2N_W'(LOG2_DELAY) < log2n;
   assign lone   = log2n[0] && (LOG2N_W'(LOG2_DELAY + 1) == log2n);
 
@@ -62,27 +66,34 @@ module lgn_fft_stage
     if (!rst_n) begin
       role_active <= 1'b0;
       role_lone   <= 1'b0;
+      halving     <= '0;
     end else begin
       role_active <= active;
       role_lone   <= lone;
+      halving     <= {4{(LOG2_DELAY % 2 == 1) || lone}};
     end
   end
 
-  assign scaled = (LOG2_DELAY % 2 == 1) || role_lone;
-
   assign position = in_mark ? '0 : count;
   assign second_half = position[LOG2_DELAY];
-  assign rotate = (LOG2_DELAY % 2 == 0) && !role_lone && position[LOG2_DELAY+1] && second_half;
+  assign next_count = position + PosW'(1);
+
+  // the -j select is decoded from the next count a clock early, so that only
+  // the block marker is left in front of the adders
+  assign rotate = (LOG2_DELAY % 2 == 0) && !role_lone && !in_mark && turn;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count <= '0;
+      turn  <= 1'b0;
       armed <= 1'b0;
     end else if (clear) begin
       count <= '0;
+      turn  <= 1'b0;
       armed <= 1'b0;
     end else if (advance) begin
-      count <= position + PosW'(1);
+      count <= next_count;
+      turn  <= next_count[LOG2_DELAY+1] && next_count[LOG2_DELAY];
       if (in_mark && role_active) begin
         armed <= 1'b1;
       end else if (position == PosW'(Delay)) begin
@@ -112,10 +123,10 @@ module lgn_fft_stage
     return {over, result};
   endfunction
 
-  assign {part_sat[0], sum.re} = fit(a_re + b_re + wide_t'(scaled), scaled);
-  assign {part_sat[1], sum.im} = fit(a_im + b_im + wide_t'(scaled), scaled);
-  assign {part_sat[2], diff.re} = fit(a_re - b_re + wide_t'(scaled), scaled);
-  assign {part_sat[3], diff.im} = fit(a_im - b_im + wide_t'(scaled), scaled);
+  assign {part_sat[0], sum.re} = fit(a_re + b_re + wide_t'(halving[0]), halving[0]);
+  assign {part_sat[1], sum.im} = fit(a_im + b_im + wide_t'(halving[1]), halving[1]);
+  assign {part_sat[2], diff.re} = fit(a_re - b_re + wide_t'(halving[2]), halving[2]);
+  assign {part_sat[3], diff.im} = fit(a_im - b_im + wide_t'(halving[3]), halving[3]);
   assign sum_sat = stored_sat || in_sat || part_sat[0] || part_sat[1];
   assign diff_sat = stored_sat || in_sat || part_sat[2] || part_sat[3];
 
