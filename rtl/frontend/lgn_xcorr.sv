@@ -51,7 +51,7 @@ module lgn_xcorr
   localparam int unsigned CAND_W = 8;
   localparam int unsigned BEAT_W = 10;
   localparam int unsigned FILL_W = $clog2(REF_LEN) + 1;
-  localparam int unsigned DRAIN_CLOCKS = 12;
+  localparam int unsigned DRAIN_CLOCKS = 13;
   localparam int unsigned LOG_FRAC_W = 8;
   localparam int unsigned MANT_W = 5;
   localparam int unsigned LOG_W = 16;
@@ -336,13 +336,33 @@ module lgn_xcorr
     comp2_shift <= 5'd15 + 5'(comp1_shift) - 5'(comp1_ref);
   end
 
-  function automatic logic signed [Y_W-1:0] round_saturate(logic signed [PROD_W-1:0] value,
+  // rounding add, then the shift and saturation in the next clock
+  logic comp3_valid;
+  logic signed [PROD_W:0] comp3_re;
+  logic signed [PROD_W:0] comp3_im;
+  logic [4:0] comp3_shift;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comp3_valid <= 1'b0;
+    end else begin
+      comp3_valid <= !clear && comp2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    comp3_re    <= (PROD_W + 1)'(comp2_re) + ((PROD_W + 1)'(1) <<< (comp2_shift - 1'b1));
+    comp3_im    <= (PROD_W + 1)'(comp2_im) + ((PROD_W + 1)'(1) <<< (comp2_shift - 1'b1));
+    comp3_shift <= comp2_shift;
+  end
+
+  function automatic logic signed [Y_W-1:0] shift_saturate(logic signed [PROD_W:0] value,
                                                            logic [4:0] shift);
-    logic signed [PROD_W:0] rounded;
-    rounded = ((PROD_W + 1)'(value) + ((PROD_W + 1)'(1) <<< (shift - 1'b1))) >>> shift;
-    if (rounded > (PROD_W + 1)'((1 <<< (Y_W - 1)) - 1)) return {1'b0, {(Y_W - 1) {1'b1}}};
-    if (rounded < -(PROD_W + 1)'(1 <<< (Y_W - 1))) return {1'b1, {(Y_W - 1) {1'b0}}};
-    return Y_W'(rounded);
+    logic signed [PROD_W:0] shifted;
+    shifted = value >>> shift;
+    if (shifted > (PROD_W + 1)'((1 <<< (Y_W - 1)) - 1)) return {1'b0, {(Y_W - 1) {1'b1}}};
+    if (shifted < -(PROD_W + 1)'(1 <<< (Y_W - 1))) return {1'b1, {(Y_W - 1) {1'b0}}};
+    return Y_W'(shifted);
   endfunction
 
   logic corr_take;
@@ -353,13 +373,13 @@ module lgn_xcorr
     if (!rst_n) begin
       corr_take <= 1'b0;
     end else begin
-      corr_take <= !clear && comp2_valid;
+      corr_take <= !clear && comp3_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    x_re <= round_saturate(comp2_re, comp2_shift);
-    x_im <= round_saturate(comp2_im, comp2_shift);
+    x_re <= shift_saturate(comp3_re, comp3_shift);
+    x_im <= shift_saturate(comp3_im, comp3_shift);
   end
 
   // transposed sign correlator
