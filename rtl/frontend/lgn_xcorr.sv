@@ -51,7 +51,7 @@ module lgn_xcorr
   localparam int unsigned CAND_W = 8;
   localparam int unsigned BEAT_W = 10;
   localparam int unsigned FILL_W = $clog2(REF_LEN) + 1;
-  localparam int unsigned DRAIN_CLOCKS = 13;
+  localparam int unsigned DRAIN_CLOCKS = 14;
   localparam int unsigned LOG_FRAC_W = 8;
   localparam int unsigned MANT_W = 5;
   localparam int unsigned LOG_W = 16;
@@ -483,6 +483,8 @@ module lgn_xcorr
   logic [TERM_W-1:0] energy_line[REF_LEN];
   logic [FILL_W-1:0] energy_fill;
   logic [RUN_W-1:0] energy_run;
+  logic energy_step;
+  logic signed [TERM_W:0] energy_delta;
 
   assign trunc_re = TR_W'(corr_c1.re >>> TRUNC);
   assign trunc_im = TR_W'(corr_c1.im >>> TRUNC);
@@ -504,20 +506,30 @@ module lgn_xcorr
 
   assign power_c2 = square_re + square_im;
 
-  // running sum over the last REF_LEN beats of the pass, each beat's term kept for its removal
+  // Running sum over the last REF_LEN beats of the pass, each beat's term kept for its
+  // removal. The change of a beat is formed first and added in the next clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      energy_fill <= '0;
-      energy_run  <= '0;
+      energy_fill  <= '0;
+      energy_run   <= '0;
+      energy_step  <= 1'b0;
+      energy_delta <= '0;
     end else if (clear || (state == S_REQ)) begin
       energy_fill <= '0;
       energy_run  <= '0;
-    end else if (energy_c1) begin
-      if (energy_fill == FILL_W'(REF_LEN)) begin
-        energy_run <= energy_run + RUN_W'(energy_term) - RUN_W'(energy_line[REF_LEN-1]);
-      end else begin
-        energy_run  <= energy_run + RUN_W'(energy_term);
-        energy_fill <= energy_fill + 1'b1;
+      energy_step <= 1'b0;
+    end else begin
+      energy_step <= energy_c1;
+      if (energy_c1) begin
+        if (energy_fill == FILL_W'(REF_LEN)) begin
+          energy_delta <= $signed({1'b0, energy_term}) - $signed({1'b0, energy_line[REF_LEN-1]});
+        end else begin
+          energy_delta <= $signed({1'b0, energy_term});
+          energy_fill  <= energy_fill + 1'b1;
+        end
+      end
+      if (energy_step) begin
+        energy_run <= energy_run + RUN_W'(energy_delta);
       end
     end
   end
@@ -529,6 +541,24 @@ module lgn_xcorr
         energy_line[k] <= energy_line[k-1];
       end
     end
+  end
+
+  // c2b: power held while the energy of the same span is summed
+  logic valid_c2b;
+  logic [CAND_W-1:0] index_c2b;
+  logic [POW_W-1:0] power_c2b;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c2b <= 1'b0;
+    end else begin
+      valid_c2b <= !clear && valid_c2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    index_c2b <= index_c2;
+    power_c2b <= power_c2;
   end
 
   // c3: own power and energy, stored antenna 0 values read
@@ -543,13 +573,13 @@ module lgn_xcorr
     if (!rst_n) begin
       valid_c3 <= 1'b0;
     end else begin
-      valid_c3 <= !clear && valid_c2;
+      valid_c3 <= !clear && valid_c2b;
     end
   end
 
   always_ff @(posedge clk) begin
-    index_c3  <= index_c2;
-    power_c3  <= power_c2;
+    index_c3  <= index_c2b;
+    power_c3  <= power_c2b;
     energy_c3 <= ENERGY_W'(energy_run >> (ENERGY_SHIFT - TERM_SHIFT));
   end
 
@@ -566,9 +596,9 @@ module lgn_xcorr
         ram_we   = 1'b1;
         ram_addr = index_c3;
       end else begin
-        ram_ce   = valid_c2;
+        ram_ce   = valid_c2b;
         ram_we   = 1'b0;
-        ram_addr = index_c2;
+        ram_addr = index_c2b;
       end
     end
 
