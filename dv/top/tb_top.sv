@@ -71,6 +71,10 @@ module tb_top;
   string first_failure = "";
   int frames_in_test = 0;
   bit header_check = 1'b1;
+  // cleared where the channel itself can flip header bits
+  bit header_flips_only = 1'b1;
+  // frames whose signaling symbol a test spoils, where the decoder may correct bits
+  bit header_corrected_free[int];
 
   always @(posedge clk) clock_count <= clock_count + 1;
 
@@ -132,12 +136,19 @@ module tb_top;
     if (!ok) fail($sformatf("configuration write failed (%s)", env.apb.last_error));
   endtask
 
-  // a falling edge after time 0 applies the asynchronous reset before the first clock, as
-  // the level does in silicon; a random start state would otherwise show until that clock
+  // From a random start state the synchronized reset can already be low, and a
+  // falling rst_n then gives the flops behind it no edge, so they would keep
+  // random values until the first clock. rst_n is therefore held high for three
+  // clocks with assertions off, which raises the synchronized reset, and its
+  // fall then resets every flop at once, as the level does in silicon.
   task automatic reset_dut();
+    $assertoff;
     ctl.rst_n = 1'b1;
+    repeat (3) @(posedge clk);
     #1ps;
     ctl.rst_n = 1'b0;
+    #1ps;
+    $asserton;
     repeat (20) @(posedge clk);
     ctl.rst_n <= 1'b1;
     @(posedge clk);
@@ -153,6 +164,7 @@ module tb_top;
         bit ok;
         int frame = env.board.current;
         int log2n_f, guard_f, cons, data, frame_count, header_errors;
+        int first;
         seen = env.board.frame_starts;
         env.regs.read_header(header, ok);
         if (!ok) begin
@@ -162,7 +174,11 @@ module tb_top;
         // The registers hold the last header decoded, which can already be a
         // later frame's when the output runs behind. The frame counter tells
         // which frame it is.
-        for (int later = frame; later < frame + 4 && later < lgn_model_num_frames(); later++) begin
+        // In random runs the scoreboard can take a frame start for a later
+        // frame when the frame's bits are badly hit, so earlier frames are
+        // searched as well.
+        first = header_flips_only || frame < 4 ? frame : frame - 4;
+        for (int later = first; later < frame + 4 && later < lgn_model_num_frames(); later++) begin
           lgn_model_frame_info(later, log2n_f, guard_f, cons, data, frame_count, header_errors);
           if (header.frame_count == frame_count) begin
             frame = later;
@@ -170,7 +186,8 @@ module tb_top;
           end
         end
         lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
-        if (header.corrected != header_errors)
+        if (!header_corrected_free.exists(frame) &&
+            (header_flips_only ? header.corrected != header_errors : header.corrected < header_errors))
           fail($sformatf(
                "frame %0d: %0d bits corrected, %0d flipped", frame, header.corrected, header_errors
                ));
@@ -981,6 +998,7 @@ module tb_top;
   `include "tb_tests_lock.svh"
   `include "tb_tests_acq.svh"
   `include "tb_tests_random.svh"
+  `include "tb_tests_sync.svh"
 
   initial begin
     int seed;
@@ -1056,6 +1074,7 @@ module tb_top;
       if (!handled) run_lock_test(handled);
       if (!handled) run_acq_test(handled);
       if (!handled) run_random_test(handled);
+      if (!handled) run_sync_test(handled);
       if (!handled) fail($sformatf("unknown test %s", test_name));
     end
 

@@ -61,6 +61,10 @@ module lgn_pilot_report
     WALK_READ_REF,
     WALK_WAIT_REF,
     WALK_OPS,
+    WALK_GAP,
+    WALK_SLOPE_DRAIN,
+    WALK_SLOPE_ANGLE,
+    WALK_SLOPE_WAIT,
     WALK_DRAIN,
     WALK_ANGLES,
     WALK_FINISH
@@ -70,11 +74,22 @@ module lgn_pilot_report
     OP_CPE,
     OP_SLOPE,
     OP_STEP,
+    OP_DOWN,
+    OP_UP,
     OP_NOISE,
     OP_SIGNAL
   } op_e;
 
-  localparam int unsigned FINISH_STAGES = 3;
+  localparam int unsigned SUM_W = PROD_W + 1;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  logic sum_valid;
+  op_e sum_kind;
+  logic [ANT_W-1:0] sum_ant;
+  sum_t sum_re;
+  sum_t sum_im;
+
+  localparam int unsigned FINISH_STAGES = 4;
 
   walk_state_e state;
   logic [FINISH_STAGES-1:0] finish;
@@ -92,11 +107,14 @@ module lgn_pilot_report
   logic op_last;
   logic [3:0] drain;
   logic [1:0] angle_count;
+  logic second;
   logic [1:0] ref_phase;
   logic ref_entry;
 
   assign last_column = COL_W'(((CARRIER_W + 1)'(1) << log2n) >> 2) - COL_W'(4) + COL_W'(sym[1:0]);
-  assign op_last = op == OP_SIGNAL && 32'(op_ant) == NA - 1;
+  // the first pass takes the phase sums, the second the noise around the measured slope
+  assign op_last = second ? (op == OP_SIGNAL && 32'(op_ant) == NA - 1) :
+      (op == OP_STEP && 32'(op_ant) == NA - 1);
 
   // a start that meets a walk in progress waits in one entry
   logic pending;
@@ -151,9 +169,17 @@ module lgn_pilot_report
   chan_t [MAX_ANT-1:0] fresh;
   chan_t [MAX_ANT-1:0] stale;
   chan_t [MAX_ANT-1:0] fresh_prev;
-  chan_t [MAX_ANT-1:0] fresh_prev2;
   chan_t [MAX_ANT-1:0] neighbour;
   chan_t [MAX_ANT-1:0] neighbour_prev;
+  operand_t [MAX_ANT-1:0][1:0] turned_down;
+  operand_t [MAX_ANT-1:0][2:0][1:0] turned_up;
+  logic turn_start;
+  logic turn_done;
+  cplx_t slope_phasor;
+
+  function automatic logic [COL_W-1:0] first_column(logic [1:0] phase);
+    return (phase == '0) ? COL_W'(4) : COL_W'(phase);
+  endfunction
 
   // the pilots of the previous symbol sit one column lower
   assign ref_phase = sym[1:0] - 2'd1;
@@ -175,11 +201,13 @@ module lgn_pilot_report
       op_ant <= '0;
       op <= OP_CPE;
       drain <= '0;
+      second <= 1'b0;
     end else if (clear) begin
       state <= WALK_IDLE;
       seen <= '0;
       op_ant <= '0;
       op <= OP_CPE;
+      second <= 1'b0;
     end else begin
       unique case (state)
         WALK_IDLE: begin
@@ -191,47 +219,74 @@ module lgn_pilot_report
             slot <= go_slot;
             log2n <= go_log2n;
             final_window <= go_final;
-            column <= (go_sym[1:0] == '0) ? COL_W'(4) : COL_W'(go_sym[1:0]);
+            column <= first_column(go_sym[1:0]);
             seen <= '0;
+            second <= 1'b0;
           end
         end
         WALK_READ: begin
           if (column > last_column) begin
-            state <= WALK_DRAIN;
+            state <= second ? WALK_DRAIN : WALK_SLOPE_DRAIN;
             drain <= '0;
           end else if (rd_grant) begin
             state <= WALK_WAIT;
           end
         end
-        WALK_WAIT: state <= WALK_READ_REF;
-        WALK_READ_REF: if (rd_grant) state <= WALK_WAIT_REF;
-        WALK_WAIT_REF: begin
-          state <= WALK_OPS;
-          op <= OP_CPE;
+        WALK_WAIT: begin
+          state <= second ? WALK_OPS : WALK_READ_REF;
+          op <= second ? OP_DOWN : OP_CPE;
           op_ant <= '0;
         end
+        WALK_READ_REF: if (rd_grant) state <= WALK_WAIT_REF;
+        WALK_WAIT_REF: state <= WALK_OPS;
         WALK_OPS: begin
           if (op_last) begin
             state  <= WALK_READ;
             column <= column + COL_W'(4);
             if (seen != 2'd2) seen <= seen + 1'b1;
-          end else if (op == OP_SIGNAL) begin
-            op <= OP_CPE;
+          end else if (op == OP_UP && 32'(op_ant) == NA - 1) begin
+            // the turned values come back from the multiplier five clocks later
+            state <= WALK_GAP;
+            drain <= '0;
+            op <= OP_NOISE;
+            op_ant <= '0;
+          end else if (op == OP_STEP || op == OP_SIGNAL) begin
+            op <= second ? OP_NOISE : OP_CPE;
+            op_ant <= op_ant + 1'b1;
+          end else if (op == OP_UP) begin
+            op <= OP_DOWN;
             op_ant <= op_ant + 1'b1;
           end else begin
             op <= op_e'(op + 1'b1);
           end
         end
+        WALK_GAP: begin
+          drain <= drain + 1'b1;
+          if (drain == 4'd4) state <= WALK_OPS;
+        end
+        WALK_SLOPE_DRAIN: begin
+          drain <= drain + 1'b1;
+          if (drain == 4'd7) state <= WALK_SLOPE_ANGLE;
+        end
+        WALK_SLOPE_ANGLE: state <= WALK_SLOPE_WAIT;
+        WALK_SLOPE_WAIT: begin
+          if (turn_done) begin
+            state  <= WALK_READ;
+            second <= 1'b1;
+            column <= first_column(sym[1:0]);
+            seen   <= '0;
+          end
+        end
         WALK_DRAIN: begin
           drain <= drain + 1'b1;
-          if (drain == 4'd5) begin
+          if (drain == 4'd7) begin
             state <= WALK_ANGLES;
             drain <= '0;
           end
         end
         WALK_ANGLES: begin
           drain <= drain + 1'b1;
-          if (drain == 4'd2) state <= WALK_FINISH;
+          if (drain == 4'd1) state <= WALK_FINISH;
         end
         WALK_FINISH: begin
           if (finish[FINISH_STAGES-1]) state <= WALK_IDLE;
@@ -251,8 +306,18 @@ module lgn_pilot_report
           fresh[a] <= '0;
           stale[a] <= '0;
         end
-        fresh_prev[a]  <= fresh[a];
-        fresh_prev2[a] <= fresh_prev[a];
+        fresh_prev[a]   <= fresh[a];
+        turned_up[a][2] <= turned_up[a][1];
+        turned_up[a][1] <= turned_up[a][0];
+      end
+    end
+    if (sum_valid && (sum_kind == OP_DOWN || sum_kind == OP_UP)) begin
+      if (sum_kind == OP_DOWN) begin
+        turned_down[sum_ant][0] <= operand_t'((sum_re + sum_t'(2 ** 14)) >>> 15);
+        turned_down[sum_ant][1] <= operand_t'((sum_im + sum_t'(2 ** 14)) >>> 15);
+      end else begin
+        turned_up[sum_ant][0][0] <= operand_t'((sum_re + sum_t'(2 ** 14)) >>> 15);
+        turned_up[sum_ant][0][1] <= operand_t'((sum_im + sum_t'(2 ** 14)) >>> 15);
       end
     end
     if (state == WALK_WAIT_REF) begin
@@ -278,10 +343,11 @@ module lgn_pilot_report
   logic step_term;
 
   always_comb begin
+    // neighbours turned towards the middle pilot by the symbol's own slope
     residual_re = operand_t'(fresh_prev[op_ant].re) -
-                  ((operand_t'(fresh_prev2[op_ant].re) + operand_t'(fresh[op_ant].re)) >>> 1);
+                  ((turned_up[op_ant][2][0] + turned_down[op_ant][0]) >>> 1);
     residual_im = operand_t'(fresh_prev[op_ant].im) -
-                  ((operand_t'(fresh_prev2[op_ant].im) + operand_t'(fresh[op_ant].im)) >>> 1);
+                  ((turned_up[op_ant][2][1] + turned_down[op_ant][1]) >>> 1);
     // previous symbol at the pilot before, three quarters from its column below
     guess_re = operand_t'(neighbour_prev[op_ant].re) +
                ((operand_t'(neighbour[op_ant].re) - operand_t'(neighbour_prev[op_ant].re)) >>> 2);
@@ -297,7 +363,8 @@ module lgn_pilot_report
       op_valid <= 1'b0;
     end else begin
       op_valid <= state == WALK_OPS && (op == OP_CPE || (op == OP_SLOPE && seen != '0) ||
-                                        (op == OP_STEP && step_term) || seen == 2'd2);
+                                        (op == OP_STEP && step_term) || op == OP_DOWN ||
+                                        op == OP_UP || seen == 2'd2);
     end
   end
 
@@ -323,6 +390,18 @@ module lgn_pilot_report
         op_b_re <= guess_re;
         op_b_im <= guess_im;
       end
+      OP_DOWN: begin
+        op_a_re <= operand_t'(fresh[op_ant].re);
+        op_a_im <= operand_t'(fresh[op_ant].im);
+        op_b_re <= operand_t'(slope_phasor.re);
+        op_b_im <= operand_t'(slope_phasor.im);
+      end
+      OP_UP: begin
+        op_a_re <= operand_t'(fresh[op_ant].re);
+        op_a_im <= operand_t'(fresh[op_ant].im);
+        op_b_re <= operand_t'(slope_phasor.re);
+        op_b_im <= -operand_t'(slope_phasor.im);
+      end
       OP_NOISE: begin
         op_a_re <= residual_re;
         op_a_im <= residual_im;
@@ -338,7 +417,24 @@ module lgn_pilot_report
     endcase
   end
 
-  // a times conj(b)
+  // a times conj(b), each product from two narrow ones over the low 9 bits of b
+  localparam int unsigned LOW_BITS = 9;
+
+  typedef logic signed [PROD_W-1:0] half_t;
+
+  function automatic half_t upper_product(operand_t a, logic signed [OPERAND_W-LOW_BITS-1:0] high);
+    return half_t'(a) * half_t'(high);
+  endfunction
+
+  function automatic half_t lower_product(operand_t a, logic [LOW_BITS-1:0] low);
+    return half_t'(a) * $signed({1'b0, low});
+  endfunction
+
+  logic half_valid;
+  op_e half_kind;
+  logic [ANT_W-1:0] half_ant;
+  half_t [3:0] upper;
+  half_t [3:0] lower;
   logic mult_valid;
   op_e mult_kind;
   logic [ANT_W-1:0] mult_ant;
@@ -346,51 +442,86 @@ module lgn_pilot_report
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      half_valid <= 1'b0;
       mult_valid <= 1'b0;
     end else if (clear) begin
+      half_valid <= 1'b0;
       mult_valid <= 1'b0;
     end else begin
-      mult_valid <= op_valid;
+      half_valid <= op_valid;
+      mult_valid <= half_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    mult_kind  <= op_kind;
-    mult_ant   <= op_kind_ant;
-    partial[0] <= prod_t'(op_a_re) * prod_t'(op_b_re);
-    partial[1] <= prod_t'(op_a_im) * prod_t'(op_b_im);
-    partial[2] <= prod_t'(op_a_im) * prod_t'(op_b_re);
-    partial[3] <= prod_t'(op_a_re) * prod_t'(op_b_im);
+    half_kind <= op_kind;
+    half_ant  <= op_kind_ant;
+    upper[0]  <= upper_product(op_a_re, op_b_re[OPERAND_W-1:LOW_BITS]);
+    lower[0]  <= lower_product(op_a_re, op_b_re[LOW_BITS-1:0]);
+    upper[1]  <= upper_product(op_a_im, op_b_im[OPERAND_W-1:LOW_BITS]);
+    lower[1]  <= lower_product(op_a_im, op_b_im[LOW_BITS-1:0]);
+    upper[2]  <= upper_product(op_a_im, op_b_re[OPERAND_W-1:LOW_BITS]);
+    lower[2]  <= lower_product(op_a_im, op_b_re[LOW_BITS-1:0]);
+    upper[3]  <= upper_product(op_a_re, op_b_im[OPERAND_W-1:LOW_BITS]);
+    lower[3]  <= lower_product(op_a_re, op_b_im[LOW_BITS-1:0]);
+
+    mult_kind <= half_kind;
+    mult_ant  <= half_ant;
+    for (int k = 0; k < 4; k++) partial[k] <= (upper[k] <<< LOW_BITS) + lower[k];
   end
 
-  // the two partial products are added in a clock of their own
-  localparam int unsigned SUM_W = PROD_W + 1;
-  typedef logic signed [SUM_W-1:0] sum_t;
+  // the two partial products are added low half first, the carry taken into
+  // the high half in the next clock
+  localparam int unsigned SPLIT = SUM_W / 2;
+  localparam int unsigned HIGH_W = SUM_W - SPLIT;
 
-  logic sum_valid;
-  op_e sum_kind;
-  logic [ANT_W-1:0] sum_ant;
-  sum_t sum_re;
-  sum_t sum_im;
+  logic split_valid;
+  op_e split_kind;
+  logic [ANT_W-1:0] split_ant;
+  logic [SPLIT:0] low_re;
+  logic [SPLIT:0] low_im;
+  logic [1:0][HIGH_W-1:0] high_re;
+  logic [1:0][HIGH_W-1:0] high_im;
+  sum_t [3:0] extended;
+
+  // the difference adds the complement of the subtrahend, inverted at its own width
+  logic [SPLIT-1:0] inverted_low;
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) extended[k] = sum_t'(partial[k]);
+    inverted_low = ~extended[3][SPLIT-1:0];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_valid <= 1'b0;
+      split_valid <= 1'b0;
+      sum_valid   <= 1'b0;
     end else if (clear) begin
-      sum_valid <= 1'b0;
+      split_valid <= 1'b0;
+      sum_valid   <= 1'b0;
     end else begin
-      sum_valid <= mult_valid;
+      split_valid <= mult_valid;
+      sum_valid   <= split_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    sum_kind <= mult_kind;
-    sum_ant  <= mult_ant;
-    sum_re   <= sum_t'(partial[0]) + sum_t'(partial[1]);
-    sum_im   <= sum_t'(partial[2]) - sum_t'(partial[3]);
+    split_kind <= mult_kind;
+    split_ant <= mult_ant;
+    low_re <= (SPLIT + 1)'(extended[0][SPLIT-1:0]) + (SPLIT + 1)'(extended[1][SPLIT-1:0]);
+    low_im <= (SPLIT + 1)'(extended[2][SPLIT-1:0]) + (SPLIT + 1)'(inverted_low) + (SPLIT + 1)'(1);
+    high_re[0] <= extended[0][SUM_W-1:SPLIT];
+    high_re[1] <= extended[1][SUM_W-1:SPLIT];
+    high_im[0] <= extended[2][SUM_W-1:SPLIT];
+    high_im[1] <= ~extended[3][SUM_W-1:SPLIT];
+
+    sum_kind <= split_kind;
+    sum_ant <= split_ant;
+    sum_re <= {high_re[0] + high_re[1] + HIGH_W'(low_re[SPLIT]), low_re[SPLIT-1:0]};
+    sum_im <= {high_im[0] + high_im[1] + HIGH_W'(low_im[SPLIT]), low_im[SPLIT-1:0]};
   end
 
-  // accumulators
+  // accumulators, each added in two halves
   acc_t cpe_re;
   acc_t cpe_im;
   acc_t slope_re;
@@ -399,43 +530,110 @@ module lgn_pilot_report
   acc_t step_im;
   acc_t [MAX_ANT-1:0] noise_sum;
   acc_t [MAX_ANT-1:0] signal_sum;
+  logic acc_clear;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpe_re <= '0;
-      cpe_im <= '0;
-      slope_re <= '0;
-      slope_im <= '0;
-      step_re <= '0;
-      step_im <= '0;
-      noise_sum <= '0;
-      signal_sum <= '0;
-    end else if (clear || go) begin
-      cpe_re <= '0;
-      cpe_im <= '0;
-      slope_re <= '0;
-      slope_im <= '0;
-      step_re <= '0;
-      step_im <= '0;
-      noise_sum <= '0;
-      signal_sum <= '0;
-    end else if (sum_valid) begin
-      unique case (sum_kind)
-        OP_CPE: begin
-          cpe_re <= cpe_re + acc_t'(sum_re);
-          cpe_im <= cpe_im + acc_t'(sum_im);
-        end
-        OP_SLOPE: begin
-          slope_re <= slope_re + acc_t'(sum_re);
-          slope_im <= slope_im + acc_t'(sum_im);
-        end
-        OP_STEP: begin
-          step_re <= step_re + acc_t'(sum_re);
-          step_im <= step_im + acc_t'(sum_im);
-        end
-        OP_NOISE: noise_sum[sum_ant] <= noise_sum[sum_ant] + acc_t'(sum_re);
-        default:  signal_sum[sum_ant] <= signal_sum[sum_ant] + acc_t'(sum_re);
-      endcase
+  assign acc_clear = clear || go;
+
+  lgn_pilot_acc #(
+      .IN_W (SUM_W),
+      .ACC_W(ACC_W)
+  ) u_cpe_re (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (acc_clear),
+      .add   (sum_valid && sum_kind == OP_CPE),
+      .addend(sum_re),
+      .sum   (cpe_re)
+  );
+
+  lgn_pilot_acc #(
+      .IN_W (SUM_W),
+      .ACC_W(ACC_W)
+  ) u_cpe_im (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (acc_clear),
+      .add   (sum_valid && sum_kind == OP_CPE),
+      .addend(sum_im),
+      .sum   (cpe_im)
+  );
+
+  lgn_pilot_acc #(
+      .IN_W (SUM_W),
+      .ACC_W(ACC_W)
+  ) u_slope_re (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (acc_clear),
+      .add   (sum_valid && sum_kind == OP_SLOPE),
+      .addend(sum_re),
+      .sum   (slope_re)
+  );
+
+  lgn_pilot_acc #(
+      .IN_W (SUM_W),
+      .ACC_W(ACC_W)
+  ) u_slope_im (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (acc_clear),
+      .add   (sum_valid && sum_kind == OP_SLOPE),
+      .addend(sum_im),
+      .sum   (slope_im)
+  );
+
+  lgn_pilot_acc #(
+      .IN_W (SUM_W),
+      .ACC_W(ACC_W)
+  ) u_step_re (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (acc_clear),
+      .add   (sum_valid && sum_kind == OP_STEP),
+      .addend(sum_re),
+      .sum   (step_re)
+  );
+
+  lgn_pilot_acc #(
+      .IN_W (SUM_W),
+      .ACC_W(ACC_W)
+  ) u_step_im (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (acc_clear),
+      .add   (sum_valid && sum_kind == OP_STEP),
+      .addend(sum_im),
+      .sum   (step_im)
+  );
+
+  for (genvar a = 0; a < MAX_ANT; a++) begin : g_power
+    if (a < NA) begin : g_used
+      lgn_pilot_acc #(
+          .IN_W (SUM_W),
+          .ACC_W(ACC_W)
+      ) u_noise (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .clear (acc_clear),
+          .add   (sum_valid && sum_kind == OP_NOISE && 32'(sum_ant) == a),
+          .addend(sum_re),
+          .sum   (noise_sum[a])
+      );
+
+      lgn_pilot_acc #(
+          .IN_W (SUM_W),
+          .ACC_W(ACC_W)
+      ) u_signal (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .clear (acc_clear),
+          .add   (sum_valid && sum_kind == OP_SIGNAL && 32'(sum_ant) == a),
+          .addend(sum_re),
+          .sum   (signal_sum[a])
+      );
+    end else begin : g_unused
+      assign noise_sum[a]  = '0;
+      assign signal_sum[a] = '0;
     end
   end
 
@@ -451,16 +649,19 @@ module lgn_pilot_report
     return value[ACC_W-1] ? ~value : value;
   endfunction
 
-  function automatic cplx_t normalize(acc_t re, acc_t im);
+  // the shift that leaves the larger part with 15 bits and a sign
+  function automatic logic [POS_W-1:0] norm_shift(acc_t re, acc_t im);
     logic [POS_W-1:0] position;
-    logic [POS_W-1:0] shift;
-    cplx_t result;
     position = top_bit(magnitude_bits(re) | magnitude_bits(im));
-    shift = (position > POS_W'(14)) ? position - POS_W'(14) : '0;
-    result.re = DATA_W'(re >>> shift);
-    result.im = DATA_W'(im >>> shift);
-    return result;
+    return (position > POS_W'(14)) ? position - POS_W'(14) : '0;
   endfunction
+
+  // the sum is chosen and its shift found in one clock, and shifted in the next
+  logic pick_valid;
+  logic [1:0] pick_kind;
+  acc_t pick_re;
+  acc_t pick_im;
+  logic [POS_W-1:0] pick_shift;
 
   cplx_t unused_vector;
   logic angle_in_valid;
@@ -475,23 +676,39 @@ module lgn_pilot_report
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pick_valid <= 1'b0;
+      pick_kind <= '0;
       angle_in_valid <= 1'b0;
-      angle_in_kind  <= '0;
+      angle_in_kind <= '0;
     end else if (clear) begin
+      pick_valid <= 1'b0;
+      pick_kind <= '0;
       angle_in_valid <= 1'b0;
-      angle_in_kind  <= '0;
+      angle_in_kind <= '0;
     end else begin
-      angle_in_valid <= state == WALK_ANGLES;
-      angle_in_kind  <= drain[1:0];
+      pick_valid <= state == WALK_ANGLES || state == WALK_SLOPE_ANGLE;
+      pick_kind <= (state == WALK_SLOPE_ANGLE) ? 2'd1 : {drain[0], 1'b0};
+      angle_in_valid <= pick_valid;
+      angle_in_kind <= pick_kind;
     end
   end
 
   always_ff @(posedge clk) begin
-    unique case (drain[1:0])
-      2'd0: angle_in <= normalize(cpe_re, cpe_im);
-      2'd1: angle_in <= normalize(slope_re, slope_im);
-      default: angle_in <= normalize(step_re, step_im);
-    endcase
+    if (state == WALK_SLOPE_ANGLE) begin
+      pick_re <= slope_re;
+      pick_im <= slope_im;
+      pick_shift <= norm_shift(slope_re, slope_im);
+    end else if (drain[0]) begin
+      pick_re <= step_re;
+      pick_im <= step_im;
+      pick_shift <= norm_shift(step_re, step_im);
+    end else begin
+      pick_re <= cpe_re;
+      pick_im <= cpe_im;
+      pick_shift <= norm_shift(cpe_re, cpe_im);
+    end
+    angle_in.re <= DATA_W'(pick_re >>> pick_shift);
+    angle_in.im <= DATA_W'(pick_im >>> pick_shift);
   end
 
   lgn_cordic #(
@@ -543,12 +760,28 @@ module lgn_pilot_report
   logic signed [ANGLE_W-1:0] advance;
   logic signed [ANGLE_W-1:0] predicted;
   logic signed [ANGLE_W-1:0] ref_angle;
+  logic signed [ANGLE_W+RATE_SCALE_W-8-1:0] rate_upper;
+  logic signed [ANGLE_W+9-1:0] rate_lower;
   logic signed [RATE_PRODUCT_W-1:0] rate_product;
+  rate_scale_t old_scale;
   logic signed [ANGLE_W-1:0] cpe_value;
   logic signed [ANGLE_W-1:0] step_value;
   logic signed [ANGLE_W-1:0] advance_value;
 
   assign now = tag_t'({1'b0, sym});
+
+  // unit vector of the slope for the second pass
+  assign turn_start = angle_out_valid && angle_out_kind == 2'd1;
+
+  lgn_pilot_phasor u_slope_phasor (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .start (turn_start),
+      .angle (angle_out),
+      .done  (turn_done),
+      .phasor(slope_phasor)
+  );
   assign old_time = entry_time(book[bank], sym[1:0], !entry);
   assign ref_time = entry_time(book[bank], ref_phase, ref_entry);
 
@@ -574,7 +807,10 @@ module lgn_pilot_report
     predicted <= ANGLE_W'($signed({1'b0, ref_span}) * PREDICT_W'(book[bank].rate));
     ref_angle <= ref_turned ? book[bank].jump_angle : '0;
 
-    rate_product <= RATE_PRODUCT_W'(advance) * RATE_PRODUCT_W'(rate_scale(old_span));
+    old_scale <= rate_scale(old_span);
+    rate_upper <= advance * $signed(old_scale[RATE_SCALE_W-1:8]);
+    rate_lower <= advance * $signed({1'b0, old_scale[7:0]});
+    rate_product <= (RATE_PRODUCT_W'(rate_upper) <<< 8) + RATE_PRODUCT_W'(rate_lower);
     step_value <= step_angle - predicted - ref_angle;
     advance_value <= step_angle - ref_angle;
   end
@@ -582,10 +818,9 @@ module lgn_pilot_report
   assign cpe_value = ANGLE_W'(rate_product >>> 16);
 
   // noise and snr
-  function automatic log_t log2_q8(logic [ACC_W-1:0] value);
-    logic [POS_W-1:0] position;
+  // log2 in 1/256, the leading one found in one clock and the fraction read in the next
+  function automatic log_t log2_q8(logic [ACC_W-1:0] value, logic [POS_W-1:0] position);
     logic [3:0] fraction;
-    position = top_bit(value);
     fraction = 4'({value, 4'd0} >> position);
     return log_t'({position, 8'd0}) + log_t'(LOG2_TABLE[fraction]);
   endfunction
@@ -594,6 +829,8 @@ module lgn_pilot_report
   localparam int unsigned DB_W = LOG_W + 12;
   logic [MAX_ANT-1:0] signal_zero;
   logic [MAX_ANT-1:0] noise_zero;
+  logic [MAX_ANT-1:0][POS_W-1:0] signal_top;
+  logic [MAX_ANT-1:0][POS_W-1:0] noise_top;
   log_t [MAX_ANT-1:0] signal_log;
   log_t [MAX_ANT-1:0] noise_log;
   log_t [MAX_ANT-1:0] ratio_log;
@@ -615,8 +852,10 @@ module lgn_pilot_report
     for (int a = 0; a < MAX_ANT; a++) begin
       signal_zero[a] <= a >= NA || signal_sum[a] == '0;
       noise_zero[a]  <= noise_sum[a] == '0;
-      signal_log[a]  <= log2_q8(signal_sum[a]);
-      noise_log[a]   <= log2_q8(noise_sum[a]);
+      signal_top[a]  <= top_bit(signal_sum[a]);
+      noise_top[a]   <= top_bit(noise_sum[a]);
+      signal_log[a]  <= log2_q8(signal_sum[a], signal_top[a]);
+      noise_log[a]   <= log2_q8(noise_sum[a], noise_top[a]);
     end
 
     unbounded <= |(~signal_zero & noise_zero);
@@ -645,7 +884,12 @@ module lgn_pilot_report
       combined_log <= ratio_high;
     end
 
-    snr_db <= (DB_W'(combined_log - log_t'(RESIDUAL_LOG2)) * DB_W'(DB_PER_LOG2) + DB_W'(128)) >>> 8;
+    // signed throughout, so a ratio below the residual gain clamps to 0 dB
+    snr_db <= (DB_W'(combined_log - log_t'(RESIDUAL_LOG2)) * $signed(
+        DB_W'(DB_PER_LOG2)
+    ) + $signed(
+        DB_W'(128)
+    )) >>> 8;
 
     if (snr_unbounded) snr_value <= '1;
     else if (snr_none || snr_db < 0) snr_value <= '0;
@@ -653,19 +897,32 @@ module lgn_pilot_report
     else snr_value <= NVAR_W'(snr_db);
   end
 
+  // reduce, scale and limit in clocks of their own
+  localparam int unsigned NOISE_PRODUCT_W = 24 + NV_SCALE_W;
   logic [MAX_ANT-1:0][23:0] noise_reduced;
+  logic [NV_SCALE_W-1:0] noise_factor;
+  // the 24-bit value in two halves, each product narrow enough for one clock
+  logic [MAX_ANT-1:0][3:0][20:0] noise_bytes;
+  logic [MAX_ANT-1:0][23+NV_SCALE_W-8:0] noise_upper;
+  logic [MAX_ANT-1:0][23+8:0] noise_lower;
+  logic [MAX_ANT-1:0][NOISE_PRODUCT_W-1:0] noise_product;
 
   always_ff @(posedge clk) begin
+    noise_factor <= noise_scale(log2n, sym[1:0] == '0);
     for (int a = 0; a < MAX_ANT; a++) begin
-      logic [ 24+NV_SCALE_W-1:0] product;
-      logic [24+NV_SCALE_W-17:0] scaled;
       if ((noise_sum[a] >>> 8) > acc_t'(2 ** 24 - 1)) noise_reduced[a] <= '1;
       else noise_reduced[a] <= 24'(noise_sum[a] >>> 8);
-      product = (24 + NV_SCALE_W)'(noise_reduced[a]) *
-          (24 + NV_SCALE_W)'(noise_scale(log2n, sym[1:0] == '0));
-      scaled = (24 + NV_SCALE_W - 16)'(product >> 16);
-      noise_value[a] <= (a < NA) ? ((scaled > (24 + NV_SCALE_W - 16)'(2 ** NVAR_W - 1)) ?
-                                    '1 : NVAR_W'(scaled)) : '0;
+      noise_bytes[a][0] <= 21'(noise_reduced[a][11:0] * noise_factor[NV_SCALE_W-1:8]);
+      noise_bytes[a][1] <= 21'(noise_reduced[a][23:12] * noise_factor[NV_SCALE_W-1:8]);
+      noise_bytes[a][2] <= 21'(noise_reduced[a][11:0] * noise_factor[7:0]);
+      noise_bytes[a][3] <= 21'(noise_reduced[a][23:12] * noise_factor[7:0]);
+      noise_upper[a] <= ((23 + NV_SCALE_W - 7)'(noise_bytes[a][1]) << 12) +
+          (23 + NV_SCALE_W - 7)'(noise_bytes[a][0]);
+      noise_lower[a] <= (32'(noise_bytes[a][3]) << 12) + 32'(noise_bytes[a][2]);
+      noise_product[a] <= (NOISE_PRODUCT_W'(noise_upper[a]) << 8) + NOISE_PRODUCT_W'(noise_lower[a]);
+      if (a >= NA) noise_value[a] <= '0;
+      else if ((noise_product[a] >> 16) > NOISE_PRODUCT_W'(2 ** NVAR_W - 1)) noise_value[a] <= '1;
+      else noise_value[a] <= NVAR_W'(noise_product[a] >> 16);
     end
   end
 
