@@ -260,10 +260,11 @@ Clear
 -----
 
 While ``clear`` is high no update is decided and no sample is measured. Clear
-discards the pending result, the open windows and the measurement pipeline.
-The code, the tag tracking and the blanking continue through a clear because
-the gain stage outside the block is not cleared, and the loop keeps its code
-so that the link is found again without a new acquisition of the level.
+discards the pending result, the open windows and the measurement pipeline,
+and makes the initial load pending again, so the first update after a
+datapath reset loads ``init_gain`` as after the hardware reset. The code, the
+tag tracking and the blanking continue through a clear because the gain stage
+outside the block is not cleared.
 
 Assertions
 ----------

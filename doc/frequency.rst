@@ -97,11 +97,16 @@ for the next FFT burst of antenna 0.
 With a symbol period of N + G samples, a residual offset of f cycles per
 sample gives a phase advance of 2^16 f (N + G) per symbol in ``cpe`` units,
 so a deadbeat correction needs a gain of 2^20 / (N + G). This is 963 at
-N = 1024 and 3855 at N = 256, both with a 1/16 guard. The reset value of
-``track_gain``, 1440, is a loop gain of 0.37 at N = 256 with a 1/16 guard,
-0.75 at N = 512 with a 1/16 guard and 1.5 at N = 1024 with a 1/16 guard, so
-the loop is stable at every size without a write. Software that changes N
-or G may set 2^19 / (N + G) for a loop gain of one half.
+N = 1024 and 3855 at N = 256, both with a 1/16 guard. The pilot report
+averages the advance over the four-symbol pilot cycle and arrives a symbol
+after it, so the loop sees a delay of about three symbol periods, and a
+first-order loop with that delay needs a gain below about 0.45. The reset
+value of ``track_gain``, 320, is a loop gain of 0.08 at N = 256 with a 1/16
+guard, 0.33 at N = 1024 with a 1/16 guard and 0.39 at N = 1024 with a 1/4
+guard, so the loop is stable at every size and guard without a write. The
+earlier reset value of 1440 (a loop gain of 1.5 at N = 1024) diverged within
+about 35 symbols. Software that changes N or G may set
+0.4 x 2^20 / (N + G) for a loop gain of 0.4.
 
 CORDIC rotator
 --------------

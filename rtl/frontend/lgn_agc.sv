@@ -296,6 +296,8 @@ module lgn_agc
       if (fire) begin
         code <= fire_code;
         init_pending <= 1'b0;
+      end else if (clear) begin
+        init_pending <= 1'b1;
       end
     end
   end

@@ -308,6 +308,8 @@ module tb_agc;
     if (fire) begin
       m_code = fire_code;
       m_init_pending = 0;
+    end else if (clear) begin
+      m_init_pending = 1;
     end
     m_strobe = fire;
   endtask
