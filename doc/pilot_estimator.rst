@@ -466,10 +466,12 @@ d(i) = new(i) conj(c) and u(i) = new(i) c, each rounded as
 (x + 2^14) >> 15, turn the neighbours of new(i-1) by the symbol's own slope
 towards it, so a delay of the channel or of the symbol against its window
 does not enter the residual. Sums are 44 bits. One complex product is
-formed per clock, the two partial products are added in the next clock and
-accumulated in the one after. The walk takes N/16 (4 + 3 NA) clocks for the
-first pass, about 45 between the passes and N/16 (6 + 4 NA) for the second,
-and the report follows about 30 clocks later (1,620 to 1,670 clocks after
+formed per clock from two narrow products and their sum, the two partial
+products of each part are added over two clocks (low half, then high half
+with the carry), and the result is accumulated in two halves in the same
+way. The walk takes N/16 (4 + 3 NA) clocks for the
+first pass, about 45 between the passes and N/16 (7 + 4 NA) for the second,
+and the report follows about 35 clocks later (1,680 to 1,730 clocks after
 the last FFT beat at N = 1024 with two antennas). This is shorter than an FFT
 block of two antennas for every N from 64 up. A symbol that ends while the
 previous walk runs waits in a one-entry queue, which only the smallest
@@ -611,11 +613,11 @@ Registers
 ---------
 
 The memories hold the pilots (2 banks of N_MAX/4 x 128 bits) and the
-preamble (N_MAX/2 x 64 bits) in macros. The 14,834 registers of the default
+preamble (N_MAX/2 x 64 bits) in macros. The 15,093 registers of the default
 build hold the following, counted in a synthesis of the unit alone at the
 slow corner. The unit had 10,589 before the quality mark, the bookkeeping,
 the phase corrections, the second report pass, the delay tracking and the
-added pipeline stages.
+pipeline stages that keep every step within one clock.
 
 .. list-table::
    :header-rows: 1
@@ -645,13 +647,13 @@ added pipeline stages.
        products, rounding), time weights, anchor queue of 4, the left and
        right anchors and the frequency weighting
    * - report
-     - 3,486
+     - 3,745
      - walk state and column values (about 800), the product pipeline and
-       its two sums (about 530), ten accumulators (450), the vectoring
+       its two sums (about 800), ten accumulators (450), the vectoring
        CORDIC (709), the slope's phasor rotator (231), the log, SNR, noise
        and angle stages and the report register
    * - write pipeline
-     - 930
+     - 932
      - snoop and decoded beat, scale, sign, alignment and their job
        fields, seed walk values, the registered memory write
    * - bookkeeping
@@ -662,7 +664,7 @@ added pipeline stages.
      - the four phase plans with their phasors, spans, rates and sums, and
        the plan's phasor rotator
    * - delay tracking and reference exponents
-     - 144
+     - 142
      - the fields of Window moves and E of both banks
 
 The rotators must stay pipelined, because they take one value per clock,
