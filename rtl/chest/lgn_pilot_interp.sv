@@ -676,12 +676,22 @@ module lgn_pilot_interp
     end
   end
 
+  // entries chosen by compare, as 24 entries leave pointer values unused
+  out_entry_t out_read;
+
+  always_comb begin
+    out_read = out_mem[0];
+    for (int i = 1; i < OUT_DEPTH; i++) if (out_rd == PTR_W'(i)) out_read = out_mem[i];
+  end
+
   always_ff @(posedge clk) begin
-    if (ramp_valid[0]) begin
-      out_mem[out_wr].tag <= ramp_tag[0];
-      for (int a = 0; a < MAX_ANT; a++) out_mem[out_wr].h[a] <= ramp_out[a];
+    for (int i = 0; i < OUT_DEPTH; i++) begin
+      if (ramp_valid[0] && out_wr == PTR_W'(i)) begin
+        out_mem[i].tag <= ramp_tag[0];
+        for (int a = 0; a < MAX_ANT; a++) out_mem[i].h[a] <= ramp_out[a];
+      end
     end
-    if (head_load) head <= out_mem[out_rd];
+    if (head_load) head <= out_read;
   end
 
   always_comb begin
