@@ -304,10 +304,13 @@ For each pilot phase p, with n = newest[p] (tag T_n), o the other entry
      - entry h turned by A(t_h, s) and by the jump angle when t_h < J <= s,
        with h = o when T_n > s and h = n otherwise, and t_h its time
    * - bridged
-     - a data symbol whose hold falls on the seed
+     - a data symbol whose hold falls on the seed, unless the hold of its
+       own phase does too
      - no anchor (frequency interpolation spans the column)
 
-The weight w is 2 (s - T_o) when T_n - T_o = 4 and s - T_o when
+The exception keeps the columns of the symbol's own phase as anchors, so
+anchors are never more than four columns apart. The weight w is
+2 (s - T_o) when T_n - T_o = 4 and s - T_o when
 T_n - T_o = 8, in eighths. In ordinary operation T_n - T_o = 4 and this is
 linear interpolation over the pilot cycle. Around a bad symbol b of phase
 q(b) it gives the rules of the design review: symbols b - 3 .. b - 1 find
@@ -724,6 +727,9 @@ variance and SNR averaged over a frame.
    * - symbol 6 of noise alone, then symbols 6 and 7, two paths, N = 256
      - those symbols marked bad and no other, the neighbours against the
        channel
+   * - a signaling symbol and data symbol 1 of noise alone, L = 2, time
+       interpolation on and off
+     - both marked bad, every stream whole
    * - the same with ``snr_low`` 0 and ``phase_jump`` at its largest
      - no mark
    * - a quarter-turn phase jump from symbol 6, then ``phase_jump`` at its

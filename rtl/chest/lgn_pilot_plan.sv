@@ -37,6 +37,7 @@ module lgn_pilot_plan
   logic signed [SPAN_W:0] hold_span[NUM_PHASES];
   logic signed [ANGLE_W-1:0] hold_rate[NUM_PHASES];
   logic own_reported;
+  logic own_bridged;
   logic [NUM_PHASES-1:0] turned;
   logic signed [ANGLE_W-1:0] angle;
   logic signed [ANGLE_W-1:0] fallback;
@@ -52,6 +53,10 @@ module lgn_pilot_plan
   // a held pilot is turned by the advance that the nearer report measured
   assign own_reported = !book.seed[now[1:0]][book.newest[now[1:0]]] &&
       book.tag[now[1:0]][book.newest[now[1:0]]] == now;
+
+  // the symbol's own columns are never bridged, so anchors stay at most four
+  // columns apart; a bad symbol before its phase's first good pilot keeps the seed
+  assign own_bridged = book.seed[now[1:0]][book.newest[now[1:0]]];
 
   // control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -143,7 +148,8 @@ module lgn_pilot_plan
         end else begin
           held_time = ahead ? entry_time(book, 2'(p), older) : entry_time(book, 2'(p), newer);
           plan[p].prev_entry <= ahead ? older : newer;
-          plan[p].skip <= data && (ahead ? book.seed[p][older] : book.seed[p][newer]);
+          plan[p].skip <= data && !own_bridged &&
+              (ahead ? book.seed[p][older] : book.seed[p][newer]);
           plan[p].use_next <= 1'b0;
           plan[p].weight <= '0;
           hold_span[p] <= (SPAN_W + 1)'(span_of(now, held_time));

@@ -406,6 +406,7 @@ module tb_pilot_estimator #(
     bit bank;
     bit plan_prev[4], plan_next[4], plan_rotate[4], plan_skip[4];
     bit own;
+    bit own_bridged;
     int own_rate;
     int plan_weight[4];
     icplx_t plan_phasor[4];
@@ -418,6 +419,7 @@ module tb_pilot_estimator #(
     bank = desc.ctx.parity;
     interp_on = interp_on && desc.kind == SYM_DATA;
     own = model_book[bank].newest[sym%4];
+    own_bridged = model_book[bank].seed[sym%4][own];
     own_rate = (!model_book[bank].seed[sym%4][own] && model_book[bank].tag[sym%4][own] == sym) ?
         model_book[bank].newest_cpe[sym%4] : model_book[bank].rate;
     for (int phase = 0; phase < 4; phase++) begin
@@ -450,7 +452,7 @@ module tb_pilot_estimator #(
       end else begin
         held = ahead ? entry_time(bank, phase, older) : entry_time(bank, phase, newer);
         plan_prev[phase] = ahead ? older : newer;
-        plan_skip[phase] = desc.kind == SYM_DATA &&
+        plan_skip[phase] = desc.kind == SYM_DATA && !own_bridged &&
             model_book[bank].seed[phase][ahead ? older : newer];
         plan_next[phase] = 1'b0;
         plan_weight[phase] = 0;
@@ -1425,6 +1427,25 @@ module tb_pilot_estimator #(
     seed_frame(frame);
     run_frame(frame, 1'b1);
     check_reports(frame, 0, frame.num_data, 0.0, 1'b0, 64'hc0);
+
+    // a bad signaling symbol and a bad first data symbol leave only the seed
+    // for most columns, which the streams must still cover whole
+    $display("bad signaling and first data symbols, L = 2");
+    noise_only[6] = 1'b0;
+    noise_only[7] = 1'b0;
+    noise_only[0] = 1'b1;
+    noise_only[1] = 1'b1;
+    truth_limit   = 0.0;
+    for (int interp_on = 1; interp_on >= 0; interp_on--) begin
+      frame = new_frame(8, GUARD_1_16, 1'(interp_on), 2, 2, 1);
+      seed_frame(frame);
+      run_frame(frame, 1'(interp_on));
+      check_reports(frame, 0, frame.num_data, 0.0, 1'b0, 64'h3);
+    end
+    noise_only[0] = 1'b0;
+    noise_only[1] = 1'b0;
+    noise_only[6] = 1'b1;
+    noise_only[7] = 1'b1;
 
     // the thresholds come from the ports
     $display("SNR threshold at zero, phase jump threshold at its largest");
