@@ -714,6 +714,9 @@ module lgn_pilot_interp
       chest
   ));
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= CNT_W'(OUT_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    pop_right |-> anchor_head.column - (advance ? right.column : left.column) <= COL_W'(4))
+  else $error("anchors more than four columns apart");
   assert property (@(posedge clk) disable iff (!rst_n) anchor_count <= 3'(ANCHOR_DEPTH));
   assert property (@(posedge clk) disable iff (!rst_n) out_count + CNT_W'(head_valid) <= out_credit);
   assert property (@(posedge clk) disable iff (!rst_n) anchor_in_valid |-> anchor_count < 3'(ANCHOR_DEPTH) || anchor_pop);
