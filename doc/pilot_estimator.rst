@@ -38,6 +38,8 @@ The unit is made of these modules in ``rtl/chest``:
      - per-symbol report and quality mark
    * - ``lgn_pilot_acc``
      - accumulator added in two halves
+   * - ``lgn_pilot_vector``
+     - iterative CORDIC that takes the angle of a vector
    * - ``lgn_pilot_timing``
      - delay tracking and window move requests
    * - ``lgn_cordic``
@@ -474,13 +476,15 @@ products of each part are added over two clocks (low half, then high half
 with the carry), and the result is accumulated in two halves in the same
 way. The walk takes N/16 (4 + 3 NA) clocks for the
 first pass, about 45 between the passes and N/16 (7 + 4 NA) for the second,
-and the report follows about 35 clocks later (1,680 to 1,730 clocks after
+and the report follows about 50 clocks later (1,700 to 1,750 clocks after
 the last FFT beat at N = 1024 with two antennas). This is shorter than an FFT
 block of two antennas for every N from 64 up. A symbol that ends while the
 previous walk runs waits in a one-entry queue, which only the smallest
 formal sizes can reach.
 
-C, S and D are each normalized before the vectoring CORDIC. With b the
+C, S and D are each normalized and their angles taken one after the
+other by ``lgn_pilot_vector``, which runs the vectoring of the CORDIC below
+one micro-rotation per clock. With b the
 index of the highest set bit of (re or im), where a negative part is first
 inverted bit by bit, both parts are shifted right by max(0, b - 14) and
 kept to 16 bits.
@@ -616,7 +620,7 @@ Registers
 ---------
 
 The memories hold the pilots (2 banks of N_MAX/4 x 128 bits) and the
-preamble (N_MAX/2 x 64 bits) in macros. The 15,093 registers of the default
+preamble (N_MAX/2 x 64 bits) in macros. The 14,448 registers of the default
 build hold the following, counted in a synthesis of the unit alone at the
 slow corner. The unit had 10,589 before the quality mark, the bookkeeping,
 the phase corrections, the second report pass, the delay tracking and the
@@ -650,11 +654,11 @@ pipeline stages that keep every step within one clock.
        products, rounding), time weights, anchor queue of 4, the left and
        right anchors and the frequency weighting
    * - report
-     - 3,745
+     - 3,100
      - walk state and column values (about 800), the product pipeline and
-       its two sums (about 800), ten accumulators (450), the vectoring
-       CORDIC (709), the slope's phasor rotator (231), the log, SNR, noise
-       and angle stages and the report register
+       its two sums (about 800), ten accumulators (450), the slope's phasor
+       rotator (231), the iterative vectoring (64), the log, SNR,
+       noise and angle stages and the report register
    * - write pipeline
      - 932
      - snoop and decoded beat, scale, sign, alignment and their job
@@ -670,8 +674,11 @@ pipeline stages that keep every step within one clock.
      - 142
      - the fields of Window moves and E of both banks
 
-The rotators must stay pipelined, because they take one value per clock,
-and the output queue is as short as the credit loop allows. None of these
+The angles of the report, three per symbol, go through one iterative
+vectoring stage in place of an 18-stage pipeline, which saves about 640
+registers. The rotators of the write path and of the stream must stay
+pipelined, because they take one value per clock, and the output queue is
+as short as the credit loop allows. None of these
 arrays fits a macro, as the smallest macro holds 64 words and none has a
 read and a write port. The reduced build holds its pilot memory banks and
 preamble store in macros as well.

@@ -45,6 +45,7 @@ rtl/chest/lgn_pilot_phasor.sv
 rtl/chest/lgn_pilot_plan.sv
 rtl/chest/lgn_pilot_interp.sv
 rtl/chest/lgn_pilot_acc.sv
+rtl/chest/lgn_pilot_vector.sv
 rtl/chest/lgn_pilot_report.sv
 rtl/chest/lgn_pilot_timing.sv
 rtl/chest/lgn_pilot_estimator.sv

@@ -67,6 +67,7 @@ module lgn_pilot_report
     WALK_SLOPE_WAIT,
     WALK_DRAIN,
     WALK_ANGLES,
+    WALK_ANGLE_WAIT,
     WALK_FINISH
   } walk_state_e;
 
@@ -92,6 +93,7 @@ module lgn_pilot_report
   localparam int unsigned FINISH_STAGES = 4;
 
   walk_state_e state;
+  logic angle_out_valid;
   logic [FINISH_STAGES-1:0] finish;
   logic bank;
   logic entry;
@@ -284,9 +286,17 @@ module lgn_pilot_report
             drain <= '0;
           end
         end
-        WALK_ANGLES: begin
-          drain <= drain + 1'b1;
-          if (drain == 4'd1) state <= WALK_FINISH;
+        // one angle at a time through the iterative vectoring
+        WALK_ANGLES: state <= WALK_ANGLE_WAIT;
+        WALK_ANGLE_WAIT: begin
+          if (angle_out_valid) begin
+            if (drain[0]) begin
+              state <= WALK_FINISH;
+            end else begin
+              state <= WALK_ANGLES;
+              drain <= 4'd1;
+            end
+          end
         end
         WALK_FINISH: begin
           if (finish[FINISH_STAGES-1]) state <= WALK_IDLE;
@@ -663,11 +673,9 @@ module lgn_pilot_report
   acc_t pick_im;
   logic [POS_W-1:0] pick_shift;
 
-  cplx_t unused_vector;
   logic angle_in_valid;
   cplx_t angle_in;
   logic [1:0] angle_in_kind;
-  logic angle_out_valid;
   logic signed [ANGLE_W-1:0] angle_out;
   logic [1:0] angle_out_kind;
   logic signed [ANGLE_W-1:0] cpe_angle;
@@ -711,21 +719,18 @@ module lgn_pilot_report
     angle_in.im <= DATA_W'(pick_im >>> pick_shift);
   end
 
-  lgn_cordic #(
-      .VECTOR(1'b1),
+  lgn_pilot_vector #(
       .USER_W(2)
   ) u_angle (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .in_valid (angle_in_valid),
-      .in       (angle_in),
-      .in_angle ('0),
-      .in_user  (angle_in_kind),
-      .out_valid(angle_out_valid),
-      .out      (unused_vector),
-      .out_angle(angle_out),
-      .out_user (angle_out_kind)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (clear),
+      .start   (angle_in_valid),
+      .in      (angle_in),
+      .in_user (angle_in_kind),
+      .done    (angle_out_valid),
+      .angle   (angle_out),
+      .out_user(angle_out_kind)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
