@@ -340,7 +340,11 @@ the result as the phasor (c_re, c_im). A turned value is
   re = saturate((v_re c_re - v_im c_im + 2^14) >> 15),
   im = saturate((v_re c_im + v_im c_re + 2^14) >> 15).
 
-A phase without a correction is not turned.
+A phase without a correction is not turned. The correction is common to
+all carriers, so a held pilot is not turned for a change of the symbols'
+delay over the hold. With a sampling-clock offset of 50 ppm at N = 1024 the
+last symbols of a long frame, held over up to 3 symbol periods, keep a
+phase error of up to about 0.4 rad at the outermost carriers.
 
 Frequency interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~
