@@ -40,9 +40,22 @@ Testbench
    * - protocol assertions and cover points
      - ``dv/top/lgn_tb_if.sv``
      - input, output and APB handshakes, and the cover points below
+   * - random scenarios and measurements
+     - ``dv/top/lgn_tb_random_pkg.sv``
+     - the scenario class of the constrained-random runs and its
+       covergroups, the MER meter on the equalizer probe, and ideal
+       maximal-ratio combining
    * - tests
-     - ``dv/top/tb_top.sv``, ``dv/top/tests.list``
+     - ``dv/top/tb_top.sv``, ``tb_tests_*.svh``, ``dv/top/tests*.list``
      - the top-level tests and their seeds and parameters
+
+Every run starts with ``rst_n`` high for three clocks with assertions off,
+and then holds it low for 20 clocks. From a random start state the
+synchronized reset can already be low, and a falling ``rst_n`` would then
+give the flops behind it no edge, so they would keep their random values
+until the first clock. The three clocks raise the synchronized reset, and the
+fall of ``rst_n`` then resets every flop at once, as the level does in
+silicon.
 
 ``tb_top`` takes the parameters ``NUM_ANT``, ``N_MAX`` and ``IN_W`` and builds
 the receiver's configuration from them, so every shipped build runs with
@@ -79,6 +92,9 @@ failure.
    * - ``+cfo_milli=M``, ``+doppler=H``
      - random within 450, 0
      - CFO in thousandths of a spacing, largest Doppler shift in Hz
+   * - ``+fading=F``
+     - 0
+     - maximum Doppler in Hz of the fading of every path, 0 for none
    * - ``+echo=E``, ``+echo_db=D``
      - 2, -6
      - longest echo delay in samples, strongest echo in dB
@@ -91,6 +107,27 @@ failure.
    * - ``+sample_log=FILE``, ``+record=FILE``
      - none
      - ADC samples and transmitter record for the floating-point receiver
+   * - ``+final_frame=L``
+     - 0
+     - a last frame of L data symbols in the mer_sweep runs
+   * - ``+track_gain=G``
+     - none
+     - TRACK.GAIN written before the frames of the mer runs, for diagnosis
+   * - ``+dropout=F``, ``+place=P``, ``+dropout_len=S``
+     - signal, random, 200
+     - dropout form (signal or slip), where it starts (preamble, signaling,
+       guard, data or random) and its length in samples
+   * - ``+absorbed_stall``
+     - off
+     - the absorbed output stall of one symbol period from the dropout's
+       start, with 50% ready duty
+   * - ``+sco_ppm=E``
+     - 0
+     - sampling-clock offset in parts per million
+   * - ``+reach_error=X``
+     - none
+     - takes every detection of the reach test at X samples from the middle
+       of the cyclic prefix, to explore past the allowed range
 
 Radio model
 -----------
@@ -122,8 +159,8 @@ meet an AGC that has settled on the signal.
    * - stage
      - model
    * - multipath
-     - per antenna, paths with an integer delay in samples, a gain, a phase
-       and a Doppler shift in Hz at 10 Msps
+     - per antenna, paths with an integer delay in samples, a gain, a phase,
+       a Doppler shift in Hz at 10 Msps and, where asked, fading (below)
    * - carrier offset
      - x[n] exp(j 2 pi f n), common to both antennas, with f in cycles per
        sample (e / N for e carrier spacings)
@@ -142,6 +179,51 @@ meet an AGC that has settled on the signal.
        samples
    * - ADC
      - rounded to IN_W bits and clipped to the signed range, clips counted
+   * - sampling-clock offset
+     - from a given sample on, ADC sample n is taken at transmitter time
+       n0 + (n - n0)(1 + e 10^-6) for an offset of e ppm, by a 32-tap
+       Kaiser-windowed sinc (beta 6), whose error on the waveform is about
+       -73 dB. A positive offset is a slow receiver clock
+   * - slip
+     - the pairs of a span are made but never offered on either input, so
+       time passes and the receiver's sample index falls behind the
+       transmitter's
+   * - phase jump
+     - every antenna's signal turned by a given angle from a given sample on
+   * - noise burst
+     - over a span of one antenna, noise at a given power against the
+       received signal's, with the signal kept or removed
+   * - truncated frame
+     - the last frame queued stops after a given data symbol, while its
+       header still announces every symbol
+
+Fading
+~~~~~~
+
+With ``+fading=F`` each path of each antenna is multiplied by its own
+fading process with the classical (Jakes) Doppler spectrum of maximum
+Doppler f\ :sub:`d` = F Hz, on top of the path's Doppler shift. The
+process is a sum of M = 32 complex sinusoids,
+
+   a(n) = M^(-1/2) sum over m of exp(j (2 pi f\ :sub:`d` cos(alpha\ :sub:`m`) n / 10^7 + phi\ :sub:`m`)),
+   alpha\ :sub:`m` = 2 pi (m + theta) / M,
+
+with theta drawn once per process and every phi\ :sub:`m` once per
+sinusoid, uniformly, from a generator seeded by the test's seed. That
+generator is kept apart from the one of the data bits and the noise, so a
+run with fading sends the same frames as the run without. Arrival angles
+equally spaced and turned by a random offset keep any two sinusoids at
+different frequencies, so the time average of abs(a)^2 is 1 and that of
+a(n + tau) conj(a(n)) is J0(2 pi f\ :sub:`d` tau) to within the truncation
+of the sum. The noise variance is set from the mean path powers, so the
+SNR of a faded run is its mean SNR.
+
+The radio model's self-test, which runs at the start of every test, checks
+24 fading processes at 1.6 kHz, each at 4,000 instants 250 samples apart.
+Their mean power must be within 0.05 of 1, and the mean of
+a(n + 2000) conj(a(n)) within 0.05 of J0(2.01) = 0.2178 in its real part
+and of 0 in its imaginary part. The run fading_stats prints the figures:
+a mean power of 1.0025 and an autocorrelation of 0.2188.
 
 The I sample is placed in ``tdata[15:0]`` and the Q sample in
 ``tdata[31:16]``, each sign-extended from IN_W bits. The gain stage is set to
@@ -186,6 +268,22 @@ Checks
        data symbol 1, and in data symbols only within G/8 + 16 samples of a
        guard interval's start (the sequencer's step point u(s) - G, allowing
        for the timing back-off and the input latency)
+   * - erasures in the lock tests
+     - a symbol is erased whole or not at all, with LLRs and CSI 0. Only the
+       symbols a test marks as spoilt may be erased, and their bits are not
+       judged. Every other symbol must be delivered and judged
+   * - closing beats in the lock tests
+     - a closing beat after an overrun or with the lost-lock status follows
+       whole symbols (it is the first data carrier of its symbol). After a
+       datapath reset it may follow any carrier. The lost-lock status is
+       accepted only on a frame the test names
+   * - counters and events in the lock tests
+     - the event log is drained every 1,000 clocks. LOCK_LOSS, HDR_FAIL
+       and FALSE_ALARM equal their events, LOCK_LOSS agrees with the rises
+       of ``irq`` (enabled for LOCK_LOSS alone), ERASED equals the symbols
+       erased at the output, FRAME_CUT the closing beats, OVERRUN what the
+       test caused, and no RELOCK comes before a LOCK_LOSS. STATUS.LOCK_STATE
+       reads searching once the traffic has drained
    * - counters
      - FRAME_OUT equals the frames delivered plus the frames cut, HDR_OK
        is at least the frames delivered, and DETECT equals the detections
@@ -347,6 +445,216 @@ long run.
        is off, because headers at 0 dB carry channel errors
      - at least 99% of the frames acquired, a frame counting as acquired
        when a good or failed header event is logged for it
+   * - random
+     - one drawn scenario per seed (see Constrained-random regression).
+       Runs random_1 to random_10, one with one antenna and one with
+       N_MAX 512
+     - the rules of that section
+   * - combining
+     - static channel with independent noise per antenna and no CFO, two
+       frames of 16QAM with L from 1 to 8 and three iterations, flat or
+       with a second path at -6 dB (2 samples late on antenna 0, 3 on
+       antenna 1), branch SNRs of 20 and 20 dB or 20 and 10 dB, at N = 256
+       and 1024, guard 1/16. Eight runs, named by channel, size and SNRs
+     - every frame delivered, counters right, LOCK_LOSS and ERASED at 0,
+       and the combined MER (see Combined MER) within 0.5 dB of ideal
+       combining
+   * - deep_null
+     - two antennas at 20 dB on a flat channel, frames A (L = 24), B
+       (L = 16) and C (L = 24). Antenna 1 goes 30 dB down
+       (deep_null_atten), or carries noise alone (deep_null_off), from the
+       start of A's data symbol 4 to the start of C's data symbol 12, so
+       frame B is received with antenna 1 in the null throughout
+     - every frame delivered with every carrier, no erasure (beats and
+       ERASED), no loss of lock (LOCK_LOSS and the event log), gain freeze
+       and counters right, and frame B's MER no more than 0.5 dB below
+       ideal reception on antenna 0 alone
+   * - build_traffic
+     - in each of the twelve shipped builds: the build's largest N, guard
+       1/16, three iterations, two frames of each constellation with L
+       from 2 to 6
+     - as e2e_256, without the interrupt check
+   * - reset_hardware
+     - a hardware reset of 12 to 40 clocks in data symbol 3 of a frame,
+       with the output always ready. After it, a FRAME write whose setup
+       phase falls in the first clock after the reset ends (the clock
+       after the second rising edge after ``rst_n`` rises). A second reset
+       in the next frame is followed in the same way by an ID read
+     - in reset the input ready, output valid, gain update, ``pready`` and
+       ``irq`` are low and the gain codes 0. In the first clock after it
+       the sample presented on each stream is taken and the output is
+       ready. Each access completes with its one wait state (four clocks
+       from the call, one before the setup phase), the write reads back,
+       HDR_STATUS and FRAME_OUT read 0, FRAME reads its reset value after
+       the second reset, the first gain update of each antenna after each
+       reset carries INIT_GAIN, and the frames after the resets are
+       delivered. No beat can be presented in the first clock after
+       either reset (the hardware reset drops the frame, and the clear of
+       a datapath reset follows the closing beat), so the output access
+       is a ready output that must take no stray beat
+   * - reset_datapath
+     - a datapath reset in data symbol 2 of a frame with the output always
+       ready. The input is paused before the write and resumed in the
+       first clock of the clear, so that each stream presents a sample in
+       the clear. An ID read is started so that its setup phase falls in
+       the first clock after the clear
+     - input ready low for exactly two clocks, the sample of each stream
+       taken in the first clock after the clear, the read completes with
+       its one wait state and returns the ID, the frame is closed by one
+       closing beat, FRAME and every counter are kept, the first gain
+       update of each antenna after the clear carries INIT_GAIN, and the
+       two frames after it are delivered
+
+Loss of lock and acquisition tests
+----------------------------------
+
+These runs are listed in ``dv/top/tests_lock.list`` and
+``dv/top/tests_sync.list``. The lock runs enable ``irq`` for LOCK_LOSS alone
+and take each rise as the loss-of-lock flag, clearing it at once. The delay
+to the flag is counted in symbol periods of 8 (N + G) clocks from the clock
+in which the radio makes the first sample of the disturbance. The frames to
+a correct header are counted from the dropout's start over the frames whose
+signaling symbol ends after it, up to and including the first one that is
+delivered or closed with a correct header. A frame that was hit in its
+preamble or signaling symbol therefore counts as one.
+
+A symbol is spoilt by a dropout when its FFT window, u(s) - G/8 to
+u(s) + N - G/8 widened by 8 samples on each side, meets the dropout. After a
+slip every later symbol of the frame is spoilt, because its window no longer
+lies where the receiver places it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - passes when
+   * - dropout
+     - frames A (16QAM, L = 4), F (QPSK, L = 16 at N = 256, 10 at 1024), B
+       (16QAM, L = 4) and C (64QAM, L = 3) back to back, so that a frame
+       whose first symbol is spoilt is still matched by its constellation. A 200-sample dropout starts in F: in the
+       preamble, in the signaling symbol, in a guard interval (wholly inside
+       it when G is longer than the dropout) or in a data symbol. The signal
+       is lost with the noise still arriving (``signal``) or the samples
+       never reach the input (``slip``). The runs are dropout_N_FORM_PLACE
+       with ``_one_ant`` for one antenna and ``_stall`` for the absorbed
+       stall
+     - loss of lock is flagged within 4 symbol periods and never before the
+       dropout, a correct header is delivered within 2 frames, every frame
+       that the dropout does not reach in its preamble or signaling symbol
+       is delivered whole with every unspoilt symbol judged and none erased,
+       F ends by its count or with the lost-lock closing beat (a detection
+       in holdover, false or not, ends it, as the Loss of lock and holdover
+       section states), and the counters, events and lock state are right.
+       The run prints whether F ended early
+   * - slip_long_holdover
+     - N = 256, guard 1/16. Frames A (L = 3), F (L = 24), B (L = 3) and C
+       (L = 2) back to back, and a slip of 2 (N + G) + 50 samples starting
+       in F's data symbol 19, so that B's preamble arrives while F's count
+       still runs
+     - loss of lock within 4 periods of the slip's end (the receiver sees
+       nothing of it before), F closed by the lost-lock closing beat at a
+       symbol that fits the detection of B's preamble (the symbols whose
+       windows end before its coarse position are sent, and those whose
+       windows end before the sample at which it is taken may be), the
+       symbols before the slip delivered and judged, A, B and C delivered
+       whole
+   * - holdover_false_alarm
+     - N = 256. F announces L = 30 and sends 6 data symbols, then 4 symbol
+       periods of silence, a preamble whose second useful half is negated,
+       N/2 + 600 samples of silence and frames B and C
+     - loss of lock within 4 periods of the silence, the negated preamble
+       drawing a false alarm or a failed header, F closed by the lost-lock
+       closing beat at a symbol that fits a detection taken after the
+       silence began, symbols 1 to 6 of F judged and not erased, A, B and C
+       delivered whole
+   * - bad_symbol_single, bad_symbol_pair
+     - N = 1024, guard 1/16, 16QAM. F (L = 24) and B (L = 3). Data symbol 10
+       (pilot phase 2), or symbols 10 and 11, carry noise alone at the
+       signal's power on every antenna, so the input power stays level
+     - the bad symbols and no others are erased, the three symbols on each
+       side of them are judged with the 16QAM bit error limit, one bad
+       symbol loses no lock, two flag it within 4 periods and log one RELOCK
+       when the good symbols come back, no overrun, F and B delivered whole
+   * - phase_jump_90, phase_jump_180
+     - N = 256, QPSK. F (L = 16) and B (L = 3). Every antenna turned by 90
+       or 180 degrees from the start of data symbol s, drawn from 5 to 12
+     - loss of lock within 4 periods of the jump, symbol s erased, symbols
+       1 to s - 4 judged and none before s erased, F and B delivered whole.
+       Symbols s - 3 to s - 1 are not judged, because their time
+       interpolation reaches pilots after the jump, and symbols from s on
+       may be erased
+   * - hdr_fail_run
+     - N = 256. A good frame, three frames whose headers carry 9 bit errors
+       (600 samples apart), then two good frames
+     - three HDR_FAIL events, loss of lock within 4 periods of the first
+       failed signaling symbol's end, no beat of a failed frame, the good
+       frames delivered whole
+   * - dp_reset_holdover, dp_reset_midsymbol
+     - N = 256. F (L = 16) between good frames. The output is held once a
+       beat of F is presented, then a datapath reset is written and the hold
+       released after 200 clocks. In dp_reset_holdover the hold starts at
+       carrier index 100 of symbol 8 after a 200-sample slip in symbol 4 has
+       been flagged, in dp_reset_midsymbol at carrier index 40 of symbol 3
+       while locked
+     - F ends with the beats sent before the reset and the closing beat at
+       the next carrier with the flush status, the frames before and after
+       it delivered whole, counters and lock state right
+   * - sco
+     - a sampling-clock offset of +50 or -50 ppm over the whole run, N = 256
+       and 1024, guard 1/16, 16QAM, a frame of L = 255 and a frame of L = 3.
+       The runs are sco_N_p50 and sco_N_m50
+     - both frames delivered whole with no erasure, no loss of lock, bit
+       errors within the limits (printed per quarter of the long frame).
+       ``make lock-mer`` measures the MER against the same run without the
+       offset
+   * - xcorr_reach
+     - N = 256, 512 and 1024 at guards 1/4, 1/8 and 1/16, with DET and
+       XCORR set as the Preamble detector section gives for N. Four frames
+       (16QAM, L = 3) after 1,500 samples of silence each, whose detections
+       are taken at -E, +E, -E/2 and +E/2 samples from the middle of the
+       cyclic prefix (E = 60, 96 and 127, the allowed coarse timing error).
+       The runs are xcorr_reach_N_gG
+     - every frame detected, acquired with its correct timing and delivered
+       whole with bit errors within the limits, no false alarm, counters
+       right
+   * - acq_random
+     - four frames (three at N = 1024) of random constellation and L from 1
+       to 4 after random gaps, with a CFO drawn within 15.75 spacings, an
+       echo of up to N/32 samples at -10 to -6 dB, and each detection taken
+       at a coarse error drawn within plus or minus E, on fixed seeds
+     - every frame delivered whole, bit errors within the limits, DETECT
+       equal to the detections taken, no FALSE_ALARM and no HDR_FAIL, and
+       HDR_OK equal to the frames sent and the warm-up frame
+
+The coarse error is placed by injection. While the detector presents a
+detection (``det_valid``) whose position lies within N/2 of a frame's cyclic
+prefix, the testbench forces the top level's ``det`` to the middle of that
+prefix plus the chosen error, keeps it until the sequencer has taken it
+(``det_valid`` and ``det_ready``), and releases it. The receiver counts
+samples exactly as the radio makes them in these runs, because no sample is
+lost and no datapath reset is made. A preamble cannot be shaped to land the
+detector's own position at these extremes: the plateau rule places a run
+longer than 5N/4 by its end, silencing the cyclic prefix moves it late by at
+most G/2, and a periodic part reaching N/2 ahead of the useful part adds a
+second copy of the cross-correlation's reference. The detector's own
+placement is covered by the e2e, cfo and detection runs.
+
+``make dropout`` runs the dropout test with random placement on six seeds
+(``RUNS=n`` changes it) for every combination of N = 256 and 1024 (guard
+1/16), both forms, one and two antennas, and with and without the absorbed
+stall, and prints the worst delay to the flag, the worst frames to a correct
+header and the number of frames that a detection in holdover ended early, for
+each combination and overall. It fails when a run fails,
+when a run gives no figure, or when a worst figure is past its limit.
+
+``make lock-mer`` runs the sco and bad_symbol tests with the equalizer probe
+of ``make mer``. It runs each sco test again on its seed without the offset
+and fails when the long frame's MER falls more than 1.0 dB below that run's.
+For the bad-symbol runs it compares the MER of the three symbols on each
+side of the bad ones with that of the frame's other symbols, with the same
+margin. The output carries soft bits only, which saturate at the SNRs
+where a 1 dB loss shows, so the MER is not measured in ``make test``.
 
 Results
 -------
@@ -423,6 +731,315 @@ failed header, and the negated one as two false alarms. Each was followed
 in the log by the detection, the good header and the frame end of the frame
 sent after it.
 
+Symbol budget
+-------------
+
+The budget tests check that a data symbol's FFT of both antennas and its
+four passes (three iterations and the final pass) fit the symbol period of
+8 (N + G) clocks at 10 Msps. Their runs are listed in
+``dv/top/tests_budget.list``. The measurement uses the specified ports of
+two units and no other internal signal. ``dv/top/lgn_budget_probe.sv``
+holds two probes, which ``tb_tests_budget.svh`` binds to ``lgn_fft``
+(``job_valid``, ``job_ready``, ``job``, ``in_valid``, ``in_ready`` and
+``in``, as in the FFT section) and to ``lgn_reestimator`` (``pass_valid``,
+``pass_ready``, ``pass`` and ``pass_done``, as in the Pass pipeline
+section). For every data symbol they record:
+
+* the FFT input time, from the clock its job is accepted to the clock the
+  last input beat of its last antenna block is taken,
+* the pass time, from the clock its pass 0 is accepted to the clock of the
+  ``pass_done`` of its final pass, which includes every wait of a pass on
+  the symbol buffer, the estimate stream or the output.
+
+A symbol's occupancy is the sum of the two divided by its symbol period. The
+sum counts the two as if they ran one after the other, as the budget of the
+architecture does, although the FFT of a later symbol overlaps the passes,
+so it is an upper bound. The FFT pipeline's latency is not counted, because
+it overlaps the previous symbol's passes. The FFT job and the passes of a
+symbol are matched by slot and symbol index, and a final pass without a
+matching job fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - stimulus
+     - passes when
+   * - budget_N_gG
+     - N = 256, 512 and 1024, guard 1/4 (g4), 1/8 (g8) and 1/16 (g16), nine
+       runs. Two frames of 24 data symbols back to back after the warm-up
+       frame, random constellations, three iterations, 25 dB, the output
+       always ready
+     - every data carrier of both frames delivered, input ready high from
+       the first clock after the hardware reset in which both streams are
+       ready, no sample lost by the radio driver, no frame cut, OVERRUN and
+       FRAME_CUT 0, bit errors within the limits, counters right, and no
+       data symbol above 100% occupancy
+   * - b2b_max
+     - N = 1024, guard 1/16, three iterations, two antennas, two frames of
+       255 data symbols back to back after the warm-up frame, the output
+       always ready
+     - as budget_N_gG
+   * - b2b_max_stall_output, b2b_max_stall_preamble
+     - as b2b_max with 50% random ready duty and one hold of one symbol
+       period (8,704 clocks), from the last two beats of the first frame,
+       or from half a symbol period before the second frame's preamble
+       arrives, so that it spans the preamble
+     - as budget_N_gG, except the occupancy limit, because the hold
+       stretches the final passes
+   * - fading_stats
+     - the fading figures of the radio model's self-test
+     - as the self-test
+
+.. list-table:: Worst occupancy, ``make test ONLY=top.budget_,top.b2b_max``
+   :header-rows: 1
+
+   * - N
+     - guard 1/4
+     - guard 1/8
+     - guard 1/16
+   * - 256
+     - 77.3%
+     - 84.9%
+     - 91.0%
+   * - 512
+     - 73.7%
+     - 81.8%
+     - 86.6%
+   * - 1024
+     - 71.8%
+     - 79.8%
+     - 84.5%
+
+The worst symbol of every run is the last data symbol of a frame, whose
+passes take longer than the others' (5,269 clocks at N = 1024 against about
+3,270 on average, with an FFT input of 2,086 clocks). The cause was not
+traced. The mean over the data symbols is 52 to 68%. b2b_max has the same
+worst figure, 84.5%, over its 512 data symbols. Every budget run passes.
+The budget runs took 12 to 28 seconds each and the three b2b_max runs 73 to
+85 seconds each, two at a time on a shared 8-core machine. The three
+b2b_max runs deliver every data carrier of both frames with nothing cut,
+no sample lost and the input always ready, with and without the stall,
+but fail on bit errors (from about symbol 36 of each 255-symbol frame),
+because the frequency tracking loop diverges at N = 1024 with the reset
+TRACK.GAIN (Post-equalizer MER below). They are listed in
+``dv/known_failures.txt``.
+Constrained-random regression
+-----------------------------
+
+The random test draws one scenario per seed from the class
+``random_scenario``. Its scalars are drawn by ``randomize()`` once per run,
+and the paths, the frames and the impairments are filled in
+``post_randomize`` from them.
+
+.. list-table:: Draws
+   :header-rows: 1
+
+   * - draw
+     - range
+   * - N, guard, iterations, time interpolation
+     - 256 to N_MAX, 1/4 to 1/16, 0 to 3, on in three runs of four
+   * - frames and length
+     - 2 to 4 frames (at most 3 at N = 1024), L from 1 to the drawn
+       longest (1 to 32, half that at N = 1024, 128 with ``+long``),
+       each frame's constellation drawn alone
+   * - spacing
+     - back to back, or noise gaps of 0 to 2,000 samples
+   * - delay profile
+     - 1 to 3 paths per antenna, the first at 0 dB and delay 0, the others
+       at -3 to -12 dB and delays up to three quarters of the guard
+   * - Doppler
+     - largest Doppler 0 to 1,600 Hz, in half the runs as Jakes fading of
+       every path, in the others as a shift per path drawn within plus and
+       minus that, so that the paths beat
+   * - sampling clock
+     - offset of -50 to +50 ppm over the whole run, none in half the runs.
+       The specification gives no range, and this is the range of the lock
+       tests
+   * - CFO
+     - -16 to +16 carrier spacings, the integer search range of the
+       Waveform section
+   * - SNR and level
+     - 10 to 30 dB per antenna, -60 to -40 dBFS at gain code 0
+   * - gain steps
+     - 0 to 2 steps of 6 to 20 dB of the received signal, alternating in
+       sign on each antenna
+   * - dropouts and slips
+     - 0 to 2 spans of 50 to 400 samples with no signal on one antenna, and
+       0 or 1 span of 50 to 400 samples that never reach the input
+   * - output backpressure
+     - ready duty 50 to 100%, and either no stall, random stalls of 50
+       clocks up to one symbol period at least ten periods apart, or one
+       stall of a symbol period from the last two beats of a drawn frame,
+       while the next frame's preamble arrives
+
+Steps, dropouts and slips land in a frame's data symbols at a drawn place.
+Every delivered frame must follow every rule of the Checks section. Frames
+hit by a step, a dropout or a slip, and the frame after each, need not be
+delivered. Erasures are allowed in runs with a step, a dropout or a slip,
+because each can cost lock, and a closing beat in runs with a slip. Every other frame must be delivered,
+except in runs with fading below 20 dB, where a fade of both antennas can
+take a preamble or a header and the specification gives no detection rate.
+The gain freeze is not checked in runs with a slip, because the receiver's
+symbol timing then trails the transmitter's record by the slip, nor in runs
+below 20 dB, where the receiver's timing can lie anywhere in the guard and
+outside the check's tolerance of G/8 + 16 samples (seed 2008 of ``make
+random`` placed its updates 74 to 105 samples ahead of the guard starts of
+the record, at 14 dB with fading and a 1/4 guard). The header check of
+random runs accepts more corrected bits than were flipped, because the
+channel can flip header bits.
+
+The specification gives no bit error rate on these channels. The limits of
+the Checks section are applied to the frames without impairment of runs at
+25 dB or more with no Doppler. In runs at 20 dB or more a frame without
+impairment with more than one bit error in five fails the run, because that
+rate means the frame was not demodulated at all. 64QAM frames under a
+Doppler above 200 Hz are left out of this rule, because the specification
+sets no figure for them. Other error rates are printed per frame and not
+checked.
+
+CI runs the seeds of ``dv/top/tests_random.list``. ``make random`` runs
+``SEEDS`` more (40 unless given) from ``FIRST_SEED`` (1000), and ``LONG=1``
+lengthens the frames. Each run prints its scenario in one line.
+
+Combined MER
+------------
+
+The MER of a run is taken from the equalizer probe (``dv/top/lgn_mer_probe.sv``,
+bound with ``--top lgn_mer_bind`` and ``+mer_log=FILE``), which logs the
+equalized point x of every data carrier of every final pass. x / 2048 is the
+estimate of the sent point on the waveform's unit-power scale. The log is
+read at the end of the run, its frames in delivery order, and each carrier is
+compared with the point the transmitter sent. The MER of a set of frames is
+10 log10 of the summed power of the sent points over the summed power of the
+errors, with no scale fitted, over every data carrier of every symbol. The
+warm-up frame is left out.
+
+The reference is ideal maximal-ratio combining with the channel known: for
+each active carrier the branch SNRs times the carrier's power gain
+abs(H)^2 / sum of path powers are added, and the reference MER is the
+inverse of the mean of the inverse of that sum over the carriers. On a flat
+channel it is the sum of the branch SNRs. On the two-path channel it is below
+the plain sum (21.7 against 23.0 dB for 20 and 20 dB), because the error
+power is averaged over carriers in and out of the fades. The requirement
+does not say how the sum is taken on a frequency-selective channel, so this
+reading is the testbench's. The target is met when the measured MER is
+within 0.5 dB of the reference, above or below.
+
+``make combining`` runs every combining and deep-null line with four frames
+and three seeds, and one-antenna runs at 20 dB at N = 256 and 1024 for the
+single-branch figure, and prints each run's MER and reference.
+
+Results of the random, corner and combining runs
+------------------------------------------------
+
+The runs below were made with the simulator after main, with the
+re-estimation passes, the loss-of-lock supervisor and the front-end changes,
+had been merged into the branch of these tests.
+
+.. list-table:: Runs of ``dv/top/tests_random.list``
+   :header-rows: 1
+
+   * - runs
+     - result
+   * - build_traffic, all twelve shipped builds
+     - pass
+   * - hw_reset_traffic (random start state)
+     - pass
+   * - reset_hardware
+     - fail (listed in ``dv/known_failures.txt``): since input pairing
+       takes its ready from a flop, ``s_axis_tready`` is low in the first
+       clock after the reset ends, where the Interface section has both
+       streams accept transfers. Every other check passes
+   * - reset_datapath
+     - fail (listed): the first gain update after the clear is one AGC
+       step from the code held before instead of INIT_GAIN (32). Every
+       other check passes
+   * - combining_flat_256_equal
+     - pass
+   * - the other seven combining runs
+     - fail (listed): LOCK_LOSS reads 1 to 3 on the static channel in six
+       of them, and two-path at N = 256 with 20 and 20 dB is 0.57 dB
+       below ideal combining
+   * - deep_null_atten, deep_null_off
+     - fail (listed): two losses of lock while antenna 0 holds. Every
+       frame is delivered with every carrier and no erasure, and frame B's
+       MER is 20.0 to 20.3 dB
+   * - random_2, 3, 5, 6, 7, 9 and 10
+     - pass
+   * - random_1, 4 and 8
+     - fail (listed): after a loss of lock in the warm-up frame, at 11 to
+       14 dB with Doppler or fading, 11 erased beats leave and then no
+       beat at all. The frame is never closed and no later frame is
+       delivered
+
+Before the merge, with pilot-only estimates, every random run and every
+reset run passed, and the combined MER was 1.2 to 2.4 dB below ideal
+combining. Earlier forms of the scenario class found 64QAM frames at
+N = 1024 with half their bits wrong behind good headers, on delays of 26 to
+73 samples with frames of one or two symbols, and three failed headers of
+four at 30 dB on delays of up to 176 samples in a 1/4 guard. ``make random``
+on seeds 2000 to 2023 then passed 22 runs. Seed 2019 (N = 256, guard 1/8,
+25 dB, three paths within 21 samples, Doppler shifts up to 417 Hz, +17 ppm)
+lost its last frame to a failed header (status 2, root count), with 15
+detections and 3 false alarms for five frames sent.
+
+.. list-table:: Combined MER, ``make combining`` (two seeds, four frames each)
+   :header-rows: 1
+
+   * - run
+     - ideal combining
+     - measured
+   * - flat, N = 256, 20 and 20 dB
+     - 23.01 dB
+     - 22.96 and 23.14 dB
+   * - flat, N = 256, 20 and 10 dB
+     - 20.41 dB
+     - 20.46 and 20.63 dB
+   * - two-path, N = 256, 20 and 20 dB
+     - 21.67 dB
+     - 20.51 and 20.85 dB
+   * - two-path, N = 256, 20 and 10 dB
+     - 18.05 dB
+     - 17.56 and 17.83 dB
+   * - flat, N = 1024, 20 and 20 dB
+     - 23.01 dB
+     - 23.16 and 23.19 dB
+   * - flat, N = 1024, 20 and 10 dB
+     - 20.41 dB
+     - 20.57 and 20.67 dB
+   * - two-path, N = 1024, 20 and 20 dB
+     - 21.66 dB
+     - 21.73 and 21.88 dB
+   * - two-path, N = 1024, 20 and 10 dB
+     - 18.04 dB
+     - 18.07 and 18.14 dB
+   * - one antenna, flat, N = 256, 20 dB
+     - 20.00 dB
+     - 20.18 and 20.35 dB
+   * - one antenna, flat, N = 1024, 20 dB
+     - 20.00 dB
+     - 20.16 and 20.20 dB
+   * - deep null, antenna 1 30 dB down, frame B
+     - 20.00 dB (antenna 0 alone)
+     - 20.19 and 20.34 dB
+   * - deep null, antenna 1 off, frame B
+     - 20.00 dB (antenna 0 alone)
+     - 20.19 and 20.34 dB
+
+Target 3 is met in the MER on every flat channel and on the two-path channel
+at N = 1024, and missed on the two-path channel at N = 256 with 20 and 20 dB
+(0.82 and 1.16 dB below). Every run but two-path N = 256 fails only on its
+LOCK_LOSS count. Note that the measured MER exceeds ideal combining by up to
+0.35 dB in most runs, which is beyond the spread of a figure over some
+3,500 carriers (about 0.1 dB). A likely cause is that a carrier's own
+received value enters its re-estimated channel, which takes part of its
+noise out of the equalized point, so the measured MER can overstate the
+combining by that much. This was not confirmed, and the bit error rate is
+not affected by it. With pilot-only estimates, before the merge, the same
+runs were 1.2 to 2.4 dB below ideal combining and the one-antenna runs 1.2
+to 1.8 dB below their branch SNR.
+
 Cover points
 ------------
 
@@ -443,6 +1060,15 @@ Cover points
      - ``c_closing_beat``
    * - a gain update on each antenna
      - ``c_gain_update``
+   * - each size, guard, iteration count, path count, Doppler band,
+       fading or shifts, clock offset sign, CFO band, SNR band, step,
+       dropout and slip count, ready duty band, stall kind and spacing of a
+       random run, and size crossed with guard and with iterations, Doppler
+       crossed with paths and with fading
+     - ``cg_random_run`` of ``tb_top``, once per random run
+   * - each constellation crossed with each length band (1, 2 to 8, 9 to
+       32, 33 to 255), and frames with and without impairment
+     - ``cg_random_frame`` of ``tb_top``, once per frame of a random run
 
 Status of the reference models
 ------------------------------
@@ -484,57 +1110,224 @@ and a common phase per symbol from its own pilots, and combines the antennas
 by maximal ratio with the noise measured on the preamble's odd carriers. It
 prints the timing error, CFO, MER and bit errors of each frame.
 
-The receiver's post-equalizer MER is measured against it by ``make mer``.
-The target runs the tests e2e_256_64qam, e2e_256_one_ant,
-e2e_256_one_ant_64qam, e2e_256_16qam and b2b_frames with their seeds from
-``dv/top/tests.list`` and with the probe ``dv/top/lgn_mer_probe.sv`` bound
-into the pass pipeline. Given ``+mer_log=FILE``, the probe writes the
-equalized symbol x of every data carrier of a final pass.
-``scripts/mer_compare.py`` takes the MER of each delivered frame against the
-transmitted points, runs the floating-point receiver on the same samples,
-and fails a run whose MER, from the mean of its frames' error powers, is
-more than 1.0 dB below that of the floating-point receiver. The
-detection-rate targets are not measured yet.
+``--iterations I`` adds I passes of the re-estimation of the Pass pipeline
+section on every data symbol, in floating point. A pass combines the
+antennas with the current estimate, takes max-log LLRs in nats with the
+combined SNR rho, and decides each data carrier to its nearest point. The
+received value divided by that point is the carrier's virtual pilot on each
+antenna, weighted by the smallest tanh(abs(LLR)/2) over the carrier's bits,
+or 0 where rho is below the combiner's floor of 2^-6. Pilots take part at
+their known value with reliability 1. The virtual pilot is merged into the
+current estimate with the weight e / (1 + e) times that reliability, e
+being the energy of the decided point (16/9 at a pilot). Each carrier's new
+estimate is the mean of the merged values of its two neighbours, and the
+edge carriers keep their own merged value. The FFT windows of this receiver
+are referred to the useful part, so the neighbours need none of the turn by
+the back-off's phase step that the pass pipeline applies. The final pass
+equalizes with the last estimate. ``--time-interp 0`` estimates a data
+symbol from its own pilots alone, as TIME_INTERP = 0 does.
 
-.. list-table:: Post-equalizer MER, ``make mer``
+Post-equalizer MER
+------------------
+
+``make mer`` measures the second target of the requirements on the runs
+of ``dv/top/mer_runs.list``, which has the format of the test lists. Each
+run is simulated with the probe ``dv/top/lgn_mer_probe.sv`` bound into the
+pass pipeline, which writes the equalized symbol x of every data carrier of
+a final pass (x / 2048 on the waveform's scale), and with the ADC sample log
+and the transmitter record. ``scripts/mer_compare.py`` matches each
+delivered frame to the transmitted frame of its length, among the next four,
+whose points it fits best, and takes its MER as the ratio of the summed
+power of the transmitted points to the summed power of x minus those points
+over its data carriers. It runs the floating-point receiver on the same
+samples with the run's iterations and time interpolation. The warm-up frame
+is left out. A run's MER is that of the mean error-to-signal ratio of its
+frames.
+
+The testbench's own verdict is printed but does not decide the result,
+because at 20 dB under fading its header check counts the bits that the
+BCH code corrected in the channel. A run fails when:
+
+* a frame is more than 1.0 dB below the floating-point receiver on the same
+  samples, or
+* a frame after the warm-up frame is not measured by both receivers (a
+  gain run sends 22 frames and needs 20, because a header can fail in a
+  deep fade on both antennas).
+
+.. list-table:: Runs of ``make mer``
+   :header-rows: 1
+
+   * - runs
+     - stimulus
+   * - mer_sweep_N_Aant_itI
+     - N = 256 (guard 1/4), 512 (1/8) and 1024 (1/16), A = 1 and 2
+       antennas, I = 0 and 3 iterations, time interpolation on. 25 dB, the
+       e2e channel (two static paths, the second 1 or 2 samples late at -10
+       to -6 dB), CFO up to 0.45 spacing, 70% ready duty with random
+       stalls. Frames of QPSK, 16QAM and 64QAM with L = 1, 2, 5 and 32 each,
+       then one 16QAM frame of 255 (``+final_frame``). The runs of one size
+       and antenna count share a seed, so both iteration counts see the
+       same samples
+   * - mer_gain_N_itI_tiT
+     - N = 256, 512 and 1024, guard 1/16, two antennas, 16QAM, 20 dB per
+       antenna, two paths per antenna (the second 1 to 8 samples late at
+       -10 to -6 dB), each faded on its own at 1.6 kHz maximum Doppler
+       (``+fading=1600``), 22 frames of 32 data symbols back to back.
+       I = 0 and 3, T = 1 and 0 (TIME_INTERP), four runs on one seed per
+       size
+
+The iteration gain of a size is the better MER of its two runs with three
+iterations less the better MER of its two runs with none, each taken over
+the frames measured in all four runs. The pilot-only figure is therefore
+the one at the better time-interpolation setting, as the requirement asks,
+and the gain must be at least 1.5 dB. The floating-point receiver's gain is
+formed the same way from its own four figures.
+
+``make mer-ci`` runs the short versions with the same checks:
+mer_sweep_ci_256_1ant_it0 and mer_sweep_ci_1024_2ant_it3 without the frame
+of 255, and the three gain groups with six frames each on other seeds.
+
+.. list-table:: Post-equalizer MER in dB, static channels, ``make mer``
    :header-rows: 1
 
    * - run
      - receiver
-     - floating-point receiver
-     - per frame, receiver minus floating point
-   * - e2e_256_64qam
-     - 26.11 dB
-     - 26.30 dB
-     - -0.39 to +0.15 dB
-   * - e2e_256_one_ant
-     - 22.16 dB
-     - 22.06 dB
-     - -0.45 to +0.87 dB
-   * - e2e_256_one_ant_64qam
-     - 22.02 dB
-     - 22.02 dB
-     - -0.47 to +0.41 dB
-   * - e2e_256_16qam
-     - 25.00 dB
-     - 25.13 dB
-     - -0.45 to +0.38 dB
-   * - b2b_frames
-     - 26.42 dB
-     - 26.46 dB
-     - -0.36 to +0.11 dB
+     - floating point
+     - worst frame, receiver less floating point
+     - result
+   * - mer_sweep_256_1ant_it0
+     - 22.06
+     - 22.03
+     - -0.50
+     - pass
+   * - mer_sweep_256_1ant_it3
+     - 23.50
+     - 23.49
+     - -0.02
+     - pass
+   * - mer_sweep_256_2ant_it0
+     - 25.40
+     - 25.43
+     - -1.18
+     - fail (64QAM, L = 2)
+   * - mer_sweep_256_2ant_it3
+     - 26.90
+     - 27.00
+     - -0.22
+     - pass
+   * - mer_sweep_512_1ant_it0
+     - 21.83
+     - 21.81
+     - -0.49
+     - pass
+   * - mer_sweep_512_1ant_it3
+     - 23.22
+     - 23.19
+     - -0.03
+     - pass
+   * - mer_sweep_512_2ant_it0
+     - 26.45
+     - 26.43
+     - -0.69
+     - pass
+   * - mer_sweep_512_2ant_it3
+     - 27.88
+     - 27.96
+     - -0.24
+     - pass
+   * - mer_sweep_1024_1ant_it0
+     - 3.31
+     - 22.37
+     - -30.37
+     - fail (L = 32 and 255)
+   * - mer_sweep_1024_1ant_it3
+     - 3.48
+     - 23.77
+     - -31.43
+     - fail (L = 32 and 255)
+   * - mer_sweep_1024_2ant_it0
+     - 1.85
+     - 26.39
+     - -36.02
+     - fail (L = 32 and 255)
+   * - mer_sweep_1024_2ant_it3
+     - 2.22
+     - 27.89
+     - -36.86
+     - fail (L = 32 and 255)
 
-The MER follows the error of the detector's fractional CFO, which the
-tracking loop removes only over several symbols. A fractional CFO error of
-0.03 spacing, which the detector gave before it took the angle at the run's
-peak, cost about 8.6 dB on the two 64QAM frames of e2e_256_one_ant (13.3 and
-13.6 dB against 22.1 dB). With the seeds 7, 105, 106 and 206 of
-e2e_256_64qam and e2e_256_one_ant every run stays within 0.8 dB, but single
-frames of two to six symbols fall up to 1.9 dB short. Their loss is largest
-on the columns that hold the seed or the last pilot for two or three symbol
-periods.
+At N = 256 and 512 every frame with three iterations is within 0.25 dB of
+the floating-point receiver, and the iterations add 1.4 to 1.5 dB on these
+static channels in both receivers. Without iterations one 64QAM frame of
+two symbols at N = 256 is 1.18 dB short. At N = 1024 the frames of up to
+five symbols are within 0.9 dB, but the frames of 32 symbols lose up to
+6.1 dB and the frame of 255 symbols falls to -7.6 to -9.3 dB, against 22
+to 28 dB for the floating-point receiver. The frequency tracking loop causes
+this, because the reset TRACK.GAIN gives it a loop gain of 1.5 at N = 1024
+and guard 1/16, and with the report one symbol late such a loop oscillates
+and grows. The diagnostic run mer_sweep_diag_1024_2ant_it0_track481 is
+mer_sweep_1024_2ant_it0 with TRACK.GAIN written to 2^19 / (N + G) = 481
+before the frames (``make mer ONLY=mer_sweep_diag_``). It has every frame
+within 0.27 dB of the floating-point receiver, the frame of 255 symbols
+included, and 26.51 dB against 26.44 dB over the run.
 
-.. list-table:: Floating-point receiver, N = 256, 25 dB, e2e channels
+.. list-table:: Iteration gain, 16QAM, 20 dB, two paths faded at 1.6 kHz, ``make mer``
+   :header-rows: 1
+
+   * - N
+     - receiver MER, 3 iterations (time interpolation on, off)
+     - receiver MER, no iterations (on, off)
+     - receiver gain
+     - floating-point MER, 3 iterations (on, off)
+     - floating-point MER, no iterations (on, off)
+     - floating-point gain
+     - frames
+   * - 256
+     - 14.14, 13.06
+     - 12.41, 12.19
+     - +1.74 dB
+     - 18.09, 17.14
+     - 15.67, 14.19
+     - +2.42 dB
+     - 21
+   * - 512
+     - -4.32, 4.89
+     - -3.75, 3.60
+     - +1.30 dB
+     - 12.14, 16.03
+     - 8.01, 14.88
+     - +1.14 dB
+     - 22
+   * - 1024
+     - -7.23, -2.15
+     - -6.55, -2.91
+     - +0.75 dB
+     - -0.20, 10.30
+     - -1.39, 9.56
+     - +0.74 dB
+     - 20
+
+The gain reaches the required 1.5 dB at N = 256 only. The floating-point
+receiver running the same re-estimation gains about as little at N = 512
+and 1024, where the pilot-only estimate with time interpolation off, from
+each symbol's own pilots every 12 carriers, is already the better one. Time
+interpolation over the four-symbol pilot cycle cannot follow 1.6 kHz at
+these sizes (a pilot column is refreshed every 435 microseconds at N = 1024,
+against a Doppler period of 625), and against it alone the iterations gain
+4.1 dB at N = 512 in floating point. Under fading the receiver is 2 to 16 dB
+below the floating-point receiver in absolute terms, because the frequency
+tracking loop turns the phase changes of the fading into NCO frequency
+steps one symbol late. The diagnostic run mer_gain_diag_512_it0_ti0_track0,
+which is mer_gain_ci_512_it0_ti0 with TRACK.GAIN written to 0, gives
+14.75 dB against 14.67 dB for the floating-point receiver
+(``make mer ONLY=mer_gain_diag_``). Frames 8 and 22 of the runs at N = 1024
+were lost to false alarms and frame 13 of the runs at N = 256 to a failed
+header, so those runs average over the frames measured in all four.
+
+``make mer`` took 16 minutes with two runs at a time on a shared 8-core
+machine. ``make mer-ci`` took about 4 minutes.
+
+.. list-table:: Floating-point receiver without iterations, N = 256, 25 dB, e2e channels
    :header-rows: 1
 
    * - case

@@ -39,11 +39,39 @@ struct FrameRecord {
   std::vector<SymbolRecord> symbols;  // preamble, signaling, data 1 to L
 };
 
+// Classical (Jakes) fading by a sum of sinusoids: arrival angles equally
+// spaced with a random common offset, and a random phase per sinusoid.
+struct Fading {
+  std::vector<double> frequency;  // cycles per sample
+  std::vector<double> phase;      // radians
+  cplx at(int64_t n) const {
+    cplx sum(0.0, 0.0);
+    for (size_t m = 0; m < frequency.size(); m++)
+      sum += std::polar(1.0, phase[m] + 2.0 * M_PI * std::fmod(frequency[m] * n, 1.0));
+    return sum / std::sqrt(static_cast<double>(frequency.size()));
+  }
+};
+
+constexpr int FADING_SINUSOIDS = 32;
+
+Fading make_fading(std::mt19937_64 &rng, double max_doppler) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  Fading f;
+  const double offset = unit(rng);
+  for (int m = 0; m < FADING_SINUSOIDS; m++) {
+    double angle = 2.0 * M_PI * (m + offset) / FADING_SINUSOIDS;
+    f.frequency.push_back(max_doppler * std::cos(angle));
+    f.phase.push_back(2.0 * M_PI * unit(rng));
+  }
+  return f;
+}
+
 struct Path {
   int delay;
   double amplitude;
   double phase;
   double doppler;  // cycles per sample
+  Fading fading;   // none when empty
 };
 
 struct Dropout {
@@ -93,6 +121,7 @@ struct Antenna {
 
 struct Radio {
   std::mt19937_64 rng;
+  std::mt19937_64 fading_rng;  // apart from rng, so fading leaves the data bits unchanged
   std::normal_distribution<double> normal{0.0, 1.0};
   int num_ant = 2;
   int in_w = 12;
@@ -117,7 +146,6 @@ struct Radio {
   std::vector<PhaseJump> jumps;
   std::vector<Dropout> slips;
   bool last_lost = false;
-  int preamble_extension = 0;
 
   std::vector<FrameRecord> frames;
   std::vector<Antenna> antennas = std::vector<Antenna>(MAX_ANT);
@@ -213,9 +241,10 @@ void lgn_model_init(int seed, int num_ant, int in_w) {
   radio.reset(new Radio());
   Radio &r = state();
   r.rng.seed(static_cast<uint64_t>(seed) * 0x9E3779B97F4A7C15ULL + 1);
+  r.fading_rng.seed(static_cast<uint64_t>(seed) * 0xD1B54A32D192ED03ULL + 7);
   r.num_ant = num_ant;
   r.in_w = in_w;
-  for (Antenna &a : r.antennas) a.paths.push_back(Path{0, 1.0, 0.0, 0.0});
+  for (Antenna &a : r.antennas) a.paths.push_back(Path{0, 1.0, 0.0, 0.0, Fading{}});
 }
 
 void lgn_model_channel(int ant, double snr_db, double level_db) {
@@ -229,8 +258,17 @@ void lgn_model_clear_paths(int ant) { state().antennas[ant].paths.clear(); }
 void lgn_model_add_path(int ant, int delay, double gain_db, double phase,
                         double doppler_hz) {
   Path p{delay, std::pow(10.0, gain_db / 20.0), phase,
-         doppler_hz / SAMPLE_RATE};
+         doppler_hz / SAMPLE_RATE, Fading{}};
   state().antennas[ant].paths.push_back(p);
+}
+
+// fades path `path` of antenna `ant` (in the order added) at the given maximum Doppler
+void lgn_model_path_fading(int ant, int path, double max_doppler_hz) {
+  Radio &r = state();
+  std::vector<Path> &paths = r.antennas[ant].paths;
+  if (path < 0 || path >= static_cast<int>(paths.size())) return;
+  if (max_doppler_hz <= 0.0) paths[path].fading = Fading{};
+  else paths[path].fading = make_fading(r.fading_rng, max_doppler_hz / SAMPLE_RATE);
 }
 
 void lgn_model_cfo(double cycles_per_sample) { state().cfo = cycles_per_sample; }
@@ -333,25 +371,7 @@ int lgn_model_add_frame(int log2n, int guard, int constellation, int num_data,
     for (int c = 0; c < active; c += 2)
       bins[bin_of(c, n)] = std::sqrt(2.0) * (1.0 - 2.0 * p[c / 2]);
     f.symbols.push_back(rec);
-    if (r.preamble_extension != 0) {
-      // The preamble repeats every N/2 samples, so samples taken further back
-      // lengthen its periodic part, and zeros at its start shorten it.
-      std::vector<cplx> time = bins;
-      lgn::fft(time, true);
-      const int extension = r.preamble_extension;
-      r.preamble_extension = 0;
-      std::vector<cplx> samples;
-      for (int i = -g - std::max(extension, 0); i < n; i++)
-        samples.push_back(time[((i % n) + n) % n] * scale);
-      for (int i = 0; i < -extension && i < static_cast<int>(samples.size()); i++)
-        samples[i] = cplx(0.0, 0.0);
-      for (const cplx &v : samples) r.queue.push_back(v);
-      r.queued_end += static_cast<int64_t>(samples.size());
-      f.start = r.queued_end - n - g;
-      f.symbols.back().start = f.start;
-    } else {
-      push_symbol(r, bins, n, g, scale);
-    }
+    push_symbol(r, bins, n, g, scale);
   }
 
   // header and codeword
@@ -463,7 +483,9 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
       if (p.delay > n) continue;
       double turn = std::fmod(p.doppler * n, 1.0);
       cplx x = r.resampling ? interpolate(r, r.tau - p.delay) : r.history[(n - p.delay) % HISTORY];
-      y += x * std::polar(p.amplitude, p.phase + 2.0 * M_PI * turn);
+      cplx tap = std::polar(p.amplitude, p.phase + 2.0 * M_PI * turn);
+      if (!p.fading.frequency.empty()) tap *= p.fading.at(n);
+      y += x * tap;
     }
     y *= rotation;
     for (const PhaseJump &j : r.jumps)
@@ -553,12 +575,6 @@ void lgn_model_slip(long long start, long long length) {
 }
 
 int lgn_model_pair_lost() { return state().last_lost ? 1 : 0; }
-
-// Reshapes the next frame's preamble: a positive count sends that many more
-// samples of its periodic part ahead of the cyclic prefix, a negative count
-// replaces that many of its first samples by silence. The frame's recorded
-// start stays at its cyclic prefix.
-void lgn_model_preamble_extension(int samples) { state().preamble_extension = samples; }
 
 // the queued samples of the last frame are cut after data symbol `sent_data`,
 // and the frame's end moves there, while its record keeps every symbol
@@ -687,8 +703,54 @@ void lgn_model_data_point(int frame, int symbol, int index, double *re, double *
   *im = p.imag();
 }
 
+// J0 by the trapezoid rule on its integral, exact enough for the self-test
+static double bessel_j0(double x) {
+  const int steps = 2000;
+  double sum = 0.0;
+  for (int i = 0; i <= steps; i++) {
+    double weight = (i == 0 || i == steps) ? 0.5 : 1.0;
+    sum += weight * std::cos(x * std::sin(M_PI * i / steps));
+  }
+  return sum / steps;
+}
+
+// Mean power and autocorrelation of the fading process, averaged over
+// realizations and time, against 1 and J0(2 pi fd lag).
+int lgn_model_fading_selftest(double *power_out, double *correlation_out, double *j0_out) {
+  const double max_doppler = 1600.0 / SAMPLE_RATE;
+  const int64_t lag = 2000;  // 2 pi fd lag = 2.01
+  const int realizations = 24;
+  const int points = 4000;
+  const int64_t spacing = 250;
+  std::mt19937_64 rng(12345);
+  double power = 0.0;
+  cplx correlation(0.0, 0.0);
+  for (int k = 0; k < realizations; k++) {
+    Fading f = make_fading(rng, max_doppler);
+    for (int i = 0; i < points; i++) {
+      int64_t n = i * spacing;
+      cplx a = f.at(n);
+      power += std::norm(a);
+      correlation += f.at(n + lag) * std::conj(a);
+    }
+  }
+  power /= realizations * points;
+  correlation /= realizations * points;
+  const double expected = bessel_j0(2.0 * M_PI * max_doppler * lag);
+  if (power_out) *power_out = power;
+  if (correlation_out) *correlation_out = correlation.real();
+  if (j0_out) *j0_out = expected;
+  int errors = 0;
+  if (std::fabs(power - 1.0) > 0.05) errors++;
+  if (std::fabs(correlation.real() - expected) > 0.05 || std::fabs(correlation.imag()) > 0.05)
+    errors++;
+  return errors;
+}
+
 int lgn_model_selftest() {
   int errors = 0;
+
+  errors += lgn_model_fading_selftest(nullptr, nullptr, nullptr);
 
   // generator, minimal polynomials and encoder
   const std::vector<uint8_t> &g = lgn::bch_generator();
