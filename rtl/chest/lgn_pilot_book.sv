@@ -58,11 +58,14 @@ module lgn_pilot_book
           book[b].reported <= tag_t'({1'b0, mark_sym});
           book[b].advance[mark_sym[2:0]] <= mark_advance;
           book[b].advance_ok[mark_sym[2:0]] <= mark_advance_ok;
-          if (!mark_bad) begin
+          // a jump symbol's pilots are sound, so they become the phase's
+          // reference; its advance is unknown, so the rate starts again from 0
+          if (!mark_bad || mark_jump) begin
             book[b].newest[mark_sym[1:0]] <= mark_entry;
-            book[b].newest_cpe[mark_sym[1:0]] <= mark_cpe;
-            book[b].rate <= mark_cpe;
+            book[b].newest_cpe[mark_sym[1:0]] <= mark_jump ? '0 : mark_cpe;
           end
+          if (!mark_bad) book[b].rate <= mark_cpe;
+          else if (mark_jump) book[b].rate <= '0;
           if (mark_jump) begin
             book[b].jump_valid <= 1'b1;
             book[b].jump_sym   <= tag_t'({1'b0, mark_sym});

@@ -810,11 +810,12 @@ module tb_pilot_estimator #(
     model_book[bank].reported = sym;
     model_book[bank].advance[sym%8] = jump ? wrap16(advance - step) : advance;
     model_book[bank].advance_ok[sym%8] = span_of(sym, ref_time) == 1 && !low;
-    if (!r.bad) begin
+    if (!r.bad || jump) begin
       model_book[bank].newest[q] = entry;
-      model_book[bank].newest_cpe[q] = $signed(r.cpe);
-      model_book[bank].rate = $signed(r.cpe);
+      model_book[bank].newest_cpe[q] = jump ? 0 : $signed(r.cpe);
     end
+    if (!r.bad) model_book[bank].rate = $signed(r.cpe);
+    else if (jump) model_book[bank].rate = 0;
     if (jump) begin
       model_book[bank].jump_valid = 1'b1;
       model_book[bank].jump_sym   = sym;
