@@ -207,9 +207,12 @@ tag[p][0] = p - 8, newest[p] = 1, ``reported`` = -1, and every other field
 0. Each report of symbol s with pilot phase q, written into entry e, sets
 tag[q][e] = s, clears seed[q][e], sets ``reported`` = s and
 ``advance[s mod 8]``, and when the symbol is good also newest[q] = e,
-newest_cpe[q] and ``rate`` to its ``cpe``. A jump sets the jump fields. A
-bad symbol therefore leaves newest[q] on the previous good pilot, which the
-next pilot of phase q does not overwrite. A hardware reset sets
+newest_cpe[q] and ``rate`` to its ``cpe``. A jump sets the jump fields,
+and because the pilots of a jump symbol are sound (its SNR is not low), it
+also sets newest[q] = e with newest_cpe[q] = 0 and ``rate`` = 0, so the
+prediction starts again after the jump. A symbol marked for its SNR leaves
+newest[q] on the previous good pilot, which the next pilot of phase q does
+not overwrite. A hardware reset sets
 ``reported`` to 255 and every other field to 0, so a request made before any
 seed is taken at once. ``clear`` leaves the bookkeeping as it is.
 
@@ -314,11 +317,13 @@ The exception keeps the columns of the symbol's own phase as anchors, so
 anchors are never more than four columns apart. The weight w is
 2 (s - T_o) when T_n - T_o = 4 and s - T_o when
 T_n - T_o = 8, in eighths. In ordinary operation T_n - T_o = 4 and this is
-linear interpolation over the pilot cycle. Around a bad symbol b of phase
-q(b) it gives the rules of the design review: symbols b - 3 .. b - 1 find
+linear interpolation over the pilot cycle. Around a symbol b marked for its
+SNR it gives the rules of the design review: symbols b - 3 .. b - 1 find
 T_n = b - 4 and hold it forward, the memory keeps the pilots of b - 4, and
-symbols b + 1 .. b + 3 interpolate between b - 4 and b + 4 in eighths. A
-data symbol near a frame's end whose next pilot would lie past L holds the
+symbols b + 1 .. b + 3 interpolate between b - 4 and b + 4 in eighths.
+Around a jump symbol b the symbols b - 3 .. b - 1 hold b - 4 as well (the
+jump lies between them and b), while b + 1 .. b + 3 interpolate between b
+and b + 4. A data symbol near a frame's end whose next pilot would lie past L holds the
 last pilot forward, and a data symbol before the first pilot of a phase
 holds that pilot backward. A data symbol with ``time_interp`` = 0 uses only
 the columns of its own phase and the edges, and the signaling symbol uses
