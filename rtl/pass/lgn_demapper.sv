@@ -415,6 +415,17 @@ module lgn_demapper
   logic                s3a_zero;
   logic    [CSI_W-1:0] s3a_csi;
 
+  function automatic metric_t offset_choice(offset_e n);
+    case (n)
+      OFFSET_8:  return s2m_offset[OFFSET_8];
+      OFFSET_16: return s2m_offset[OFFSET_16];
+      OFFSET_24: return s2m_offset[OFFSET_24];
+      OFFSET_40: return s2m_offset[OFFSET_40];
+      OFFSET_48: return s2m_offset[OFFSET_48];
+      default:   return '0;
+    endcase
+  endfunction
+
   function automatic metric_t axis_slope_term(logic axis, logic [1:0] m);
     return s2m_slope[axis][axis_slope[axis][m]];
   endfunction
@@ -436,7 +447,7 @@ module lgn_demapper
         endcase
         if (lane < LLR_LANES) begin
           lane_slope[lane]  = axis_slope_term(1'(axis), 2'(m));
-          lane_offset[lane] = s2m_offset[axis_offset[axis][m]];
+          lane_offset[lane] = offset_choice(axis_offset[axis][m]);
           lane_negate[lane] = axis_negate[axis][m];
         end
       end

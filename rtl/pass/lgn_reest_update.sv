@@ -349,11 +349,15 @@ module lgn_reest_update
   end
 
   // rounding and saturation of the virtual pilot
+  // the range test looks at the top bits alone, so the rounding add stays
+  // as narrow as the result
   function automatic logic signed [VP_W-1:0] round_clamp(logic signed [WIDE_W-1:0] value);
-    logic signed [WIDE_W-1:0] rounded;
-    rounded = (value + WIDE_W'(1)) >>> 1;
-    if (rounded > VP_MAX) return VP_W'(VP_MAX);
-    if (rounded < VP_MIN) return VP_W'(VP_MIN);
+    logic                   fits;
+    logic signed [VP_W+1:0] rounded;
+    fits    = (&value[WIDE_W-1:VP_W]) || !(|value[WIDE_W-1:VP_W]);
+    rounded = ((VP_W + 2)'($signed(value[VP_W:0])) + (VP_W + 2)'(1)) >>> 1;
+    if (!fits) return value[WIDE_W-1] ? VP_W'(VP_MIN) : VP_W'(VP_MAX);
+    if (rounded > (VP_W + 2)'(VP_MAX)) return VP_W'(VP_MAX);
     return VP_W'(rounded);
   endfunction
 
