@@ -80,6 +80,9 @@ module lgn_sequencer
     input  hdr_result_t                    hdr,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                           holdover,
+    input  logic                           last_bad,
+    input  logic                           quiet_valid,
+    input  logic        [      SIDX_W-1:0] quiet_until,
     input  logic                           move_valid,
     input  logic                           move_late,
     input  logic                           skew_error,
@@ -95,6 +98,7 @@ module lgn_sequencer
     output logic        [    PERIOD_W-1:0] frame_period,
     output logic                           frame_end,
     output logic                           frame_lost,
+    output logic        [       SYM_W-1:0] timeline_sym,
     output logic                           false_alarm,
     output logic                           cut,
     output logic        [NUM_COUNTERS-1:0] counter_inc
@@ -341,7 +345,9 @@ module lgn_sequencer
   assign det_too_old = any_sample && after_or_at(last_sidx, det.position + old_offset);
   assign in_data = (state == S_DATA_WAIT) || (state == S_DATA_JOB);
 
-  // the boundary rule holds after a frame that kept lock, the holdover rule while one runs
+  // The boundary rule holds after a frame that kept lock, the holdover rule while one runs. In
+  // holdover a detection is taken only while the frame's latest mark is bad, because detections
+  // on data symbols would otherwise end frames that are about to relock.
   assign after_header = stop_rule && !holdover;
   assign hold_rule = holdover && in_data;
 
@@ -349,7 +355,9 @@ module lgn_sequencer
       det.position + stale_margin, frame_stop
   )) || (hold_rule && !after_or_at(
       det.position, sig_end
-  ));
+  )) || (hold_rule && quiet_valid && !after_or_at(
+      det.position, quiet_until
+  )) || (hold_rule && !last_bad);
 
   // slot allocation, lowest free first
   always_comb begin
@@ -895,6 +903,7 @@ module lgn_sequencer
   // supervisor events
   assign frame_start = frame_new;
   assign frame_position = coarse;
+  assign timeline_sym = sym;
   assign frame_period = period;
   assign frame_end = (state == S_DATA_JOB) && job_ready && (sym == ctx.num_data);
   assign frame_lost = (state == S_DATA_WAIT) && end_cut && !overrun_cut;
