@@ -31,7 +31,7 @@ module lgn_combiner
 );
 
   localparam int unsigned NA = CFG.num_ant;
-  localparam int unsigned STAGES = 14;
+  localparam int unsigned STAGES = 15;
   localparam int unsigned SCALE_W = 16;
   localparam int unsigned ALIGN_W = 10;
   localparam int unsigned PROD_W = 33;
@@ -532,10 +532,12 @@ module lgn_combiner
   logic signed [   NUMER_W-1:0] s10_w_im;
   logic signed [   NUMER_W-1:0] s11_w_re;
   logic signed [   NUMER_W-1:0] s11_w_im;
-  logic        [RHO_MANT_W-1:0] rho_mant_pipe[9:11];
-  logic signed [ RHO_EXP_W-1:0] rho_exp_pipe [9:11];
-  logic        [     CSI_W-1:0] csi_pipe     [9:11];
-  logic                         reliable_pipe[9:11];
+  logic signed [   NUMER_W-1:0] s11b_w_re;
+  logic signed [   NUMER_W-1:0] s11b_w_im;
+  logic        [RHO_MANT_W-1:0] rho_mant_pipe[9:12];
+  logic signed [ RHO_EXP_W-1:0] rho_exp_pipe [9:12];
+  logic        [     CSI_W-1:0] csi_pipe     [9:12];
+  logic                         reliable_pipe[9:12];
 
   lgn_recip u_recip (
       .clk   (clk),
@@ -553,11 +555,13 @@ module lgn_combiner
       s10_w_im         <= s9_w_im;
       s11_w_re         <= s10_w_re;
       s11_w_im         <= s10_w_im;
+      s11b_w_re        <= s11_w_re;
+      s11b_w_im        <= s11_w_im;
       rho_mant_pipe[9] <= s8_mant;
       rho_exp_pipe[9]  <= s8_exp;
       csi_pipe[9]      <= s8_csi;
       reliable_pipe[9] <= s8_reliable;
-      for (int s = 10; s <= 11; s++) begin
+      for (int s = 10; s <= 12; s++) begin
         rho_mant_pipe[s] <= rho_mant_pipe[s-1];
         rho_exp_pipe[s]  <= rho_exp_pipe[s-1];
         csi_pipe[s]      <= csi_pipe[s-1];
@@ -576,12 +580,12 @@ module lgn_combiner
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      s12_q_re     <= s11_w_re * $signed({1'b0, recip});
-      s12_q_im     <= s11_w_im * $signed({1'b0, recip});
-      s12_mant     <= rho_mant_pipe[11];
-      s12_exp      <= rho_exp_pipe[11];
-      s12_csi      <= csi_pipe[11];
-      s12_reliable <= reliable_pipe[11];
+      s12_q_re     <= s11b_w_re * $signed({1'b0, recip});
+      s12_q_im     <= s11b_w_im * $signed({1'b0, recip});
+      s12_mant     <= rho_mant_pipe[12];
+      s12_exp      <= rho_exp_pipe[12];
+      s12_csi      <= csi_pipe[12];
+      s12_reliable <= reliable_pipe[12];
     end
   end
 

@@ -106,8 +106,23 @@ module lgn_recip (
   end
 
   // newton step, correction
+  logic [15:0] correction_held;
+  logic [15:0] seed_refine;
+
   assign correction = 16'((33'h1_0000_0000 - {1'b0, product}) >> 16);
-  assign refined    = (seed_newton * correction) >> 15;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      correction_held <= '0;
+      seed_refine     <= '0;
+    end else if (enable) begin
+      correction_held <= correction;
+      seed_refine     <= seed_newton;
+    end
+  end
+
+  // newton step, second product
+  assign refined = (seed_refine * correction_held) >> 15;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
