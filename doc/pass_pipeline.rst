@@ -608,10 +608,11 @@ figures are limited by the intercarrier interference of a Doppler spread of
 Timing
 ------
 
-The combiner is a 15-stage pipeline and the demapper a 12-stage pipeline,
+The combiner is a 17-stage pipeline and the demapper a 12-stage pipeline,
 each holding its stages while its output is not taken. The largest steps
-per stage are the 18 x 17-bit quotient multiply, the 16 x 18-bit metric
-slope and the 54-bit saturating shift of the numerator. The output and the
+per stage are the 16 x 16-bit products of the combiner and the reciprocal,
+the 18 x 9-bit partial products of the quotient and the 54-bit saturating
+shift of the numerator. The output and the
 soft stream each leave through a two-entry FIFO, so ``out_ready`` and
 ``soft_ready`` do not reach back into the pipeline in the same clock.
 
@@ -626,11 +627,11 @@ follows it out of the demapper by 15 clocks. A stall of the output holds
 the final pass, and a pass queued behind it in the pipeline waits with it.
 
 With the symbol buffer, the estimate stream and the output always ready,
-the four passes of a symbol (``iterations`` = 3) take 3,214 clocks at
-N = 1024 and 910 clocks at N = 256 from the first request to the last
+the four passes of a symbol (``iterations`` = 3) take 3,220 clocks at
+N = 1024 and 916 clocks at N = 256 from the first request to the last
 ``pass_done``, against 4K = 3,076 and 772 carrier clocks, within the
 architecture plan's budget of 3,316 and 1,012 clocks for four passes. The
-last output beat of the symbol (carrier K - 2) is taken 27 clocks after the
+last output beat of the symbol (carrier K - 2) is taken 29 clocks after the
 last ``pass_done``.
 
 Clear and reset

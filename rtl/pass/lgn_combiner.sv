@@ -31,7 +31,7 @@ module lgn_combiner
 );
 
   localparam int unsigned NA = CFG.num_ant;
-  localparam int unsigned STAGES = 15;
+  localparam int unsigned STAGES = 17;
   localparam int unsigned SCALE_W = 16;
   localparam int unsigned ALIGN_W = 10;
   localparam int unsigned PROD_W = 33;
@@ -485,6 +485,29 @@ module lgn_combiner
     end
   end
 
+  // shift amounts, a stage ahead of the shifts
+  logic signed [    SUM_W-1:0] s7b_z_re;
+  logic signed [    SUM_W-1:0] s7b_z_im;
+  logic        [RHO_SUM_W-1:0] s7b_rho;
+  logic                        s7b_zero;
+  align_t                      s7b_power_exp;
+  align_t                      s7b_norm_shift;
+  align_t                      s7b_log2_rho;
+  align_t                      s7b_numer_shift;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      s7b_z_re <= s7_z_re;
+      s7b_z_im <= s7_z_im;
+      s7b_rho <= s7_rho;
+      s7b_zero <= s7_zero;
+      s7b_power_exp <= s7_power_exp;
+      s7b_norm_shift <= align_t'(s7_lead) - align_t'(RHO_MANT_W - 1);
+      s7b_log2_rho <= align_t'(s7_lead) + s7_power_exp;
+      s7b_numer_shift <= s7_quot_exp - (align_t'(s7_lead) - align_t'(RHO_MANT_W - 1)) - align_t'(4);
+    end
+  end
+
   // normalize, floor and csi
   logic signed [   NUMER_W-1:0] s8_w_re;
   logic signed [   NUMER_W-1:0] s8_w_im;
@@ -492,30 +515,24 @@ module lgn_combiner
   logic signed [ RHO_EXP_W-1:0] s8_exp;
   logic        [     CSI_W-1:0] s8_csi;
   logic                         s8_reliable;
-  align_t                       norm_shift;
-  align_t                       log2_rho;
-  align_t                       numer_shift;
   logic        [RHO_MANT_W-1:0] mant;
   logic                         floor_ok;
   int                           csi_level;
 
   always_comb begin
-    norm_shift  = align_t'(s7_lead) - align_t'(RHO_MANT_W - 1);
-    log2_rho    = align_t'(s7_lead) + s7_power_exp;
-    numer_shift = s7_quot_exp - norm_shift - align_t'(4);
-    if (norm_shift >= 0) mant = RHO_MANT_W'(s7_rho >> norm_shift);
-    else mant = RHO_MANT_W'(s7_rho << -norm_shift);
-    floor_ok  = !s7_zero && (log2_rho >= align_t'(FLOOR_LOG2));
-    csi_level = 8 * (int'(log2_rho) + CSI_OFFSET) + int'(mant[14:12]);
+    if (s7b_norm_shift >= 0) mant = RHO_MANT_W'(s7b_rho >> s7b_norm_shift);
+    else mant = RHO_MANT_W'(s7b_rho << -s7b_norm_shift);
+    floor_ok  = !s7b_zero && (s7b_log2_rho >= align_t'(FLOOR_LOG2));
+    csi_level = 8 * (int'(s7b_log2_rho) + CSI_OFFSET) + int'(mant[14:12]);
   end
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      s8_w_re     <= align_numer(s7_z_re, numer_shift);
-      s8_w_im     <= align_numer(s7_z_im, numer_shift);
+      s8_w_re     <= align_numer(s7b_z_re, s7b_numer_shift);
+      s8_w_im     <= align_numer(s7b_z_im, s7b_numer_shift);
       // an unreliable carrier still feeds the reciprocal a normalized mantissa
       s8_mant     <= floor_ok ? mant : '1;
-      s8_exp      <= RHO_EXP_W'(norm_shift + s7_power_exp);
+      s8_exp      <= RHO_EXP_W'(s7b_norm_shift + s7b_power_exp);
       s8_reliable <= floor_ok;
       if (!floor_ok) s8_csi <= '0;
       else if (csi_level > 255) s8_csi <= 8'd255;
@@ -570,22 +587,45 @@ module lgn_combiner
     end
   end
 
-  // quotient
-  logic signed [NUMER_W+RHO_MANT_W:0] s12_q_re;
-  logic signed [NUMER_W+RHO_MANT_W:0] s12_q_im;
-  logic        [      RHO_MANT_W-1:0] s12_mant;
-  logic signed [       RHO_EXP_W-1:0] s12_exp;
-  logic        [           CSI_W-1:0] s12_csi;
-  logic                               s12_reliable;
+  // quotient, as two partial products of the bytes of the reciprocal
+  localparam int unsigned QUOT_W = NUMER_W + RHO_MANT_W + 1;
+  localparam int unsigned BYTE_W = RHO_MANT_W / 2;
+
+  logic signed [NUMER_W+BYTE_W:0] s12p_q_re     [2];
+  logic signed [NUMER_W+BYTE_W:0] s12p_q_im     [2];
+  logic        [  RHO_MANT_W-1:0] s12p_mant;
+  logic signed [   RHO_EXP_W-1:0] s12p_exp;
+  logic        [       CSI_W-1:0] s12p_csi;
+  logic                           s12p_reliable;
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      s12_q_re     <= s11b_w_re * $signed({1'b0, recip});
-      s12_q_im     <= s11b_w_im * $signed({1'b0, recip});
-      s12_mant     <= rho_mant_pipe[12];
-      s12_exp      <= rho_exp_pipe[12];
-      s12_csi      <= csi_pipe[12];
-      s12_reliable <= reliable_pipe[12];
+      s12p_q_re[1]  <= s11b_w_re * $signed({1'b0, recip[RHO_MANT_W-1:BYTE_W]});
+      s12p_q_re[0]  <= s11b_w_re * $signed({1'b0, recip[BYTE_W-1:0]});
+      s12p_q_im[1]  <= s11b_w_im * $signed({1'b0, recip[RHO_MANT_W-1:BYTE_W]});
+      s12p_q_im[0]  <= s11b_w_im * $signed({1'b0, recip[BYTE_W-1:0]});
+      s12p_mant     <= rho_mant_pipe[12];
+      s12p_exp      <= rho_exp_pipe[12];
+      s12p_csi      <= csi_pipe[12];
+      s12p_reliable <= reliable_pipe[12];
+    end
+  end
+
+  logic signed [    QUOT_W-1:0] s12_q_re;
+  logic signed [    QUOT_W-1:0] s12_q_im;
+  logic        [RHO_MANT_W-1:0] s12_mant;
+  logic signed [ RHO_EXP_W-1:0] s12_exp;
+  logic        [     CSI_W-1:0] s12_csi;
+  logic                         s12_reliable;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      s12_q_re     <= (QUOT_W'(s12p_q_re[1]) <<< BYTE_W) + QUOT_W'(s12p_q_re[0]);
+      s12_q_im     <= (QUOT_W'(s12p_q_im[1]) <<< BYTE_W) + QUOT_W'(s12p_q_im[0]);
+      s12_mant     <= s12p_mant;
+      s12_exp      <= s12p_exp;
+      s12_csi      <= s12p_csi;
+      s12_reliable <= s12p_reliable;
     end
   end
 
