@@ -485,59 +485,64 @@ module lgn_combiner
     end
   end
 
-  // shift amounts, a stage ahead of the shifts
-  logic signed [    SUM_W-1:0] s7b_z_re;
-  logic signed [    SUM_W-1:0] s7b_z_im;
-  logic        [RHO_SUM_W-1:0] s7b_rho;
-  logic                        s7b_zero;
-  align_t                      s7b_power_exp;
-  align_t                      s7b_norm_shift;
-  align_t                      s7b_log2_rho;
-  align_t                      s7b_numer_shift;
+  // normalize, floor and csi
+  align_t                  norm_shift;
+  align_t                  log2_rho;
+  align_t                  numer_shift;
+  logic   [RHO_MANT_W-1:0] mant;
+  logic                    floor_ok;
+  int                      csi_level;
+
+  always_comb begin
+    norm_shift  = align_t'(s7_lead) - align_t'(RHO_MANT_W - 1);
+    log2_rho    = align_t'(s7_lead) + s7_power_exp;
+    numer_shift = s7_quot_exp - norm_shift - align_t'(4);
+    if (norm_shift >= 0) mant = RHO_MANT_W'(s7_rho >> norm_shift);
+    else mant = RHO_MANT_W'(s7_rho << -norm_shift);
+    floor_ok  = !s7_zero && (log2_rho >= align_t'(FLOOR_LOG2));
+    csi_level = 8 * (int'(log2_rho) + CSI_OFFSET) + int'(mant[14:12]);
+  end
+
+  // the numerator waits a stage for its shift amount
+  logic signed [     SUM_W-1:0] s7b_z_re;
+  logic signed [     SUM_W-1:0] s7b_z_im;
+  align_t                       s7b_numer_shift;
+  logic        [RHO_MANT_W-1:0] s7b_mant;
+  logic signed [ RHO_EXP_W-1:0] s7b_exp;
+  logic        [     CSI_W-1:0] s7b_csi;
+  logic                         s7b_reliable;
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      s7b_z_re <= s7_z_re;
-      s7b_z_im <= s7_z_im;
-      s7b_rho <= s7_rho;
-      s7b_zero <= s7_zero;
-      s7b_power_exp <= s7_power_exp;
-      s7b_norm_shift <= align_t'(s7_lead) - align_t'(RHO_MANT_W - 1);
-      s7b_log2_rho <= align_t'(s7_lead) + s7_power_exp;
-      s7b_numer_shift <= s7_quot_exp - (align_t'(s7_lead) - align_t'(RHO_MANT_W - 1)) - align_t'(4);
+      s7b_z_re        <= s7_z_re;
+      s7b_z_im        <= s7_z_im;
+      s7b_numer_shift <= numer_shift;
+      // an unreliable carrier still feeds the reciprocal a normalized mantissa
+      s7b_mant        <= floor_ok ? mant : '1;
+      s7b_exp         <= RHO_EXP_W'(norm_shift + s7_power_exp);
+      s7b_reliable    <= floor_ok;
+      if (!floor_ok) s7b_csi <= '0;
+      else if (csi_level > 255) s7b_csi <= 8'd255;
+      else if (csi_level < 1) s7b_csi <= 8'd1;
+      else s7b_csi <= csi_level[CSI_W-1:0];
     end
   end
 
-  // normalize, floor and csi
   logic signed [   NUMER_W-1:0] s8_w_re;
   logic signed [   NUMER_W-1:0] s8_w_im;
   logic        [RHO_MANT_W-1:0] s8_mant;
   logic signed [ RHO_EXP_W-1:0] s8_exp;
   logic        [     CSI_W-1:0] s8_csi;
   logic                         s8_reliable;
-  logic        [RHO_MANT_W-1:0] mant;
-  logic                         floor_ok;
-  int                           csi_level;
-
-  always_comb begin
-    if (s7b_norm_shift >= 0) mant = RHO_MANT_W'(s7b_rho >> s7b_norm_shift);
-    else mant = RHO_MANT_W'(s7b_rho << -s7b_norm_shift);
-    floor_ok  = !s7b_zero && (s7b_log2_rho >= align_t'(FLOOR_LOG2));
-    csi_level = 8 * (int'(s7b_log2_rho) + CSI_OFFSET) + int'(mant[14:12]);
-  end
 
   always_ff @(posedge clk) begin
     if (enable) begin
       s8_w_re     <= align_numer(s7b_z_re, s7b_numer_shift);
       s8_w_im     <= align_numer(s7b_z_im, s7b_numer_shift);
-      // an unreliable carrier still feeds the reciprocal a normalized mantissa
-      s8_mant     <= floor_ok ? mant : '1;
-      s8_exp      <= RHO_EXP_W'(s7b_norm_shift + s7b_power_exp);
-      s8_reliable <= floor_ok;
-      if (!floor_ok) s8_csi <= '0;
-      else if (csi_level > 255) s8_csi <= 8'd255;
-      else if (csi_level < 1) s8_csi <= 8'd1;
-      else s8_csi <= csi_level[CSI_W-1:0];
+      s8_mant     <= s7b_mant;
+      s8_exp      <= s7b_exp;
+      s8_reliable <= s7b_reliable;
+      s8_csi      <= s7b_csi;
     end
   end
 

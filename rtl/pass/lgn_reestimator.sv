@@ -129,7 +129,7 @@ module lgn_reestimator
     if (!rst_n) begin
       state             <= PASS_IDLE;
       current           <= '0;
-      chest_req_pending <= 1'b0;
+      chest_req_pending <= '0;
       pass_done         <= 1'b0;
       writes_pending    <= '0;
     end else if (clear) begin
