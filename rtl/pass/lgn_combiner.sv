@@ -31,7 +31,7 @@ module lgn_combiner
 );
 
   localparam int unsigned NA = CFG.num_ant;
-  localparam int unsigned STAGES = 14;
+  localparam int unsigned STAGES = 17;
   localparam int unsigned SCALE_W = 16;
   localparam int unsigned ALIGN_W = 10;
   localparam int unsigned PROD_W = 33;
@@ -486,18 +486,12 @@ module lgn_combiner
   end
 
   // normalize, floor and csi
-  logic signed [   NUMER_W-1:0] s8_w_re;
-  logic signed [   NUMER_W-1:0] s8_w_im;
-  logic        [RHO_MANT_W-1:0] s8_mant;
-  logic signed [ RHO_EXP_W-1:0] s8_exp;
-  logic        [     CSI_W-1:0] s8_csi;
-  logic                         s8_reliable;
-  align_t                       norm_shift;
-  align_t                       log2_rho;
-  align_t                       numer_shift;
-  logic        [RHO_MANT_W-1:0] mant;
-  logic                         floor_ok;
-  int                           csi_level;
+  align_t                  norm_shift;
+  align_t                  log2_rho;
+  align_t                  numer_shift;
+  logic   [RHO_MANT_W-1:0] mant;
+  logic                    floor_ok;
+  int                      csi_level;
 
   always_comb begin
     norm_shift  = align_t'(s7_lead) - align_t'(RHO_MANT_W - 1);
@@ -509,18 +503,46 @@ module lgn_combiner
     csi_level = 8 * (int'(log2_rho) + CSI_OFFSET) + int'(mant[14:12]);
   end
 
+  // the numerator waits a stage for its shift amount
+  logic signed [     SUM_W-1:0] s7b_z_re;
+  logic signed [     SUM_W-1:0] s7b_z_im;
+  align_t                       s7b_numer_shift;
+  logic        [RHO_MANT_W-1:0] s7b_mant;
+  logic signed [ RHO_EXP_W-1:0] s7b_exp;
+  logic        [     CSI_W-1:0] s7b_csi;
+  logic                         s7b_reliable;
+
   always_ff @(posedge clk) begin
     if (enable) begin
-      s8_w_re     <= align_numer(s7_z_re, numer_shift);
-      s8_w_im     <= align_numer(s7_z_im, numer_shift);
+      s7b_z_re        <= s7_z_re;
+      s7b_z_im        <= s7_z_im;
+      s7b_numer_shift <= numer_shift;
       // an unreliable carrier still feeds the reciprocal a normalized mantissa
-      s8_mant     <= floor_ok ? mant : '1;
-      s8_exp      <= RHO_EXP_W'(norm_shift + s7_power_exp);
-      s8_reliable <= floor_ok;
-      if (!floor_ok) s8_csi <= '0;
-      else if (csi_level > 255) s8_csi <= 8'd255;
-      else if (csi_level < 1) s8_csi <= 8'd1;
-      else s8_csi <= csi_level[CSI_W-1:0];
+      s7b_mant        <= floor_ok ? mant : '1;
+      s7b_exp         <= RHO_EXP_W'(norm_shift + s7_power_exp);
+      s7b_reliable    <= floor_ok;
+      if (!floor_ok) s7b_csi <= '0;
+      else if (csi_level > 255) s7b_csi <= 8'd255;
+      else if (csi_level < 1) s7b_csi <= 8'd1;
+      else s7b_csi <= csi_level[CSI_W-1:0];
+    end
+  end
+
+  logic signed [   NUMER_W-1:0] s8_w_re;
+  logic signed [   NUMER_W-1:0] s8_w_im;
+  logic        [RHO_MANT_W-1:0] s8_mant;
+  logic signed [ RHO_EXP_W-1:0] s8_exp;
+  logic        [     CSI_W-1:0] s8_csi;
+  logic                         s8_reliable;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      s8_w_re     <= align_numer(s7b_z_re, s7b_numer_shift);
+      s8_w_im     <= align_numer(s7b_z_im, s7b_numer_shift);
+      s8_mant     <= s7b_mant;
+      s8_exp      <= s7b_exp;
+      s8_reliable <= s7b_reliable;
+      s8_csi      <= s7b_csi;
     end
   end
 
@@ -532,10 +554,12 @@ module lgn_combiner
   logic signed [   NUMER_W-1:0] s10_w_im;
   logic signed [   NUMER_W-1:0] s11_w_re;
   logic signed [   NUMER_W-1:0] s11_w_im;
-  logic        [RHO_MANT_W-1:0] rho_mant_pipe[9:11];
-  logic signed [ RHO_EXP_W-1:0] rho_exp_pipe [9:11];
-  logic        [     CSI_W-1:0] csi_pipe     [9:11];
-  logic                         reliable_pipe[9:11];
+  logic signed [   NUMER_W-1:0] s11b_w_re;
+  logic signed [   NUMER_W-1:0] s11b_w_im;
+  logic        [RHO_MANT_W-1:0] rho_mant_pipe[9:12];
+  logic signed [ RHO_EXP_W-1:0] rho_exp_pipe [9:12];
+  logic        [     CSI_W-1:0] csi_pipe     [9:12];
+  logic                         reliable_pipe[9:12];
 
   lgn_recip u_recip (
       .clk   (clk),
@@ -553,11 +577,13 @@ module lgn_combiner
       s10_w_im         <= s9_w_im;
       s11_w_re         <= s10_w_re;
       s11_w_im         <= s10_w_im;
+      s11b_w_re        <= s11_w_re;
+      s11b_w_im        <= s11_w_im;
       rho_mant_pipe[9] <= s8_mant;
       rho_exp_pipe[9]  <= s8_exp;
       csi_pipe[9]      <= s8_csi;
       reliable_pipe[9] <= s8_reliable;
-      for (int s = 10; s <= 11; s++) begin
+      for (int s = 10; s <= 12; s++) begin
         rho_mant_pipe[s] <= rho_mant_pipe[s-1];
         rho_exp_pipe[s]  <= rho_exp_pipe[s-1];
         csi_pipe[s]      <= csi_pipe[s-1];
@@ -566,22 +592,45 @@ module lgn_combiner
     end
   end
 
-  // quotient
-  logic signed [NUMER_W+RHO_MANT_W:0] s12_q_re;
-  logic signed [NUMER_W+RHO_MANT_W:0] s12_q_im;
-  logic        [      RHO_MANT_W-1:0] s12_mant;
-  logic signed [       RHO_EXP_W-1:0] s12_exp;
-  logic        [           CSI_W-1:0] s12_csi;
-  logic                               s12_reliable;
+  // quotient, as two partial products of the bytes of the reciprocal
+  localparam int unsigned QUOT_W = NUMER_W + RHO_MANT_W + 1;
+  localparam int unsigned BYTE_W = RHO_MANT_W / 2;
+
+  logic signed [NUMER_W+BYTE_W:0] s12p_q_re     [2];
+  logic signed [NUMER_W+BYTE_W:0] s12p_q_im     [2];
+  logic        [  RHO_MANT_W-1:0] s12p_mant;
+  logic signed [   RHO_EXP_W-1:0] s12p_exp;
+  logic        [       CSI_W-1:0] s12p_csi;
+  logic                           s12p_reliable;
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      s12_q_re     <= s11_w_re * $signed({1'b0, recip});
-      s12_q_im     <= s11_w_im * $signed({1'b0, recip});
-      s12_mant     <= rho_mant_pipe[11];
-      s12_exp      <= rho_exp_pipe[11];
-      s12_csi      <= csi_pipe[11];
-      s12_reliable <= reliable_pipe[11];
+      s12p_q_re[1]  <= s11b_w_re * $signed({1'b0, recip[RHO_MANT_W-1:BYTE_W]});
+      s12p_q_re[0]  <= s11b_w_re * $signed({1'b0, recip[BYTE_W-1:0]});
+      s12p_q_im[1]  <= s11b_w_im * $signed({1'b0, recip[RHO_MANT_W-1:BYTE_W]});
+      s12p_q_im[0]  <= s11b_w_im * $signed({1'b0, recip[BYTE_W-1:0]});
+      s12p_mant     <= rho_mant_pipe[12];
+      s12p_exp      <= rho_exp_pipe[12];
+      s12p_csi      <= csi_pipe[12];
+      s12p_reliable <= reliable_pipe[12];
+    end
+  end
+
+  logic signed [    QUOT_W-1:0] s12_q_re;
+  logic signed [    QUOT_W-1:0] s12_q_im;
+  logic        [RHO_MANT_W-1:0] s12_mant;
+  logic signed [ RHO_EXP_W-1:0] s12_exp;
+  logic        [     CSI_W-1:0] s12_csi;
+  logic                         s12_reliable;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      s12_q_re     <= (QUOT_W'(s12p_q_re[1]) <<< BYTE_W) + QUOT_W'(s12p_q_re[0]);
+      s12_q_im     <= (QUOT_W'(s12p_q_im[1]) <<< BYTE_W) + QUOT_W'(s12p_q_im[0]);
+      s12_mant     <= s12p_mant;
+      s12_exp      <= s12p_exp;
+      s12_csi      <= s12p_csi;
+      s12_reliable <= s12p_reliable;
     end
   end
 
