@@ -114,8 +114,7 @@ Second review
      - Each slot descriptor holds the symbol's own noise variance and bad
        mark, filled from its pilot report before the symbol is processed, and
        erasure follows that mark alone (Sequencer, Pass scheduling).
-     - top-level tests bad_symbol_single and bad_symbol_pair, not yet
-       covered
+     - top-level tests bad_symbol_single and bad_symbol_pair, pass
    * - A configuration written while searching is never applied, so the
        receiver can search forever at the old size.
      - high
@@ -214,8 +213,7 @@ before they were built. The findings are numbered after the first review's.
        waits for the pilot reports, not only the FFTs, of the lookahead
        symbols, so every mark is known when a symbol is processed
        (Sequencer, Pass scheduling).
-     - top-level tests bad_symbol_single and bad_symbol_pair, not yet
-       covered
+     - top-level tests bad_symbol_single and bad_symbol_pair, pass
    * - 13
      - A candidate judged in parallel with a frame in holdover needs a slot
        that the old frame never frees (N = 1024, L = 255, holdover at
@@ -226,8 +224,7 @@ before they were built. The findings are numbered after the first review's.
        beat with the lost-lock status, and the candidate is judged as from
        searching (Interface, Loss of lock and holdover; Sequencer, Holdover
        ending).
-     - top-level tests holdover_false_alarm, passes, and
-       slip_long_holdover, not yet covered
+     - top-level tests holdover_false_alarm and slip_long_holdover, pass
    * - 14
      - A 200-sample dropout may set no mark (a dropout inside a 1/4 guard at
        N = 1024), a run of three marks is never reached, and a slip flagged
@@ -238,12 +235,12 @@ before they were built. The findings are numbered after the first review's.
        (LOCK_POWER), a mark run of at most two, and the four-period bound
        counting the absorbed stall (Interface, Loss of lock and holdover).
      - top-level tests dropout_256_signal_data,
-       dropout_256_signal_preamble, dropout_256_signal_guard,
-       dropout_256_slip_signaling, dropout_1024_signal_guard and
-       dropout_1024_signal_data_stall, pass; dropout_256_signal_signaling,
-       dropout_256_slip_data, dropout_256_signal_one_ant_stall,
+       dropout_256_signal_preamble, dropout_256_signal_signaling,
+       dropout_256_signal_guard, dropout_256_slip_data,
+       dropout_256_slip_signaling, dropout_256_signal_one_ant_stall,
+       dropout_1024_signal_guard, dropout_1024_signal_data_stall,
        dropout_1024_slip_data, dropout_1024_slip_preamble_stall and
-       dropout_1024_slip_one_ant, not yet covered
+       dropout_1024_slip_one_ant, pass
    * - 15
      - One NCO anchor shared by two frame contexts steps the old frame's
        phase when the candidate's frequency differs.
@@ -262,5 +259,4 @@ before they were built. The findings are numbered after the first review's.
        and holdover endings keep whole symbols. The output order
        assertions of the top level state exactly this (Interface, Output
        order).
-     - top-level test dp_reset_midsymbol, passes; dp_reset_holdover, not
-       yet covered
+     - top-level tests dp_reset_midsymbol and dp_reset_holdover, pass
