@@ -337,15 +337,17 @@ causes:
   the drop is declared when the run is complete. When a candidate passes
   the cross-correlation, a run completed at or after its coarse position is
   declared at once. Between the end of a locked frame's timeline and the
-  next candidate, a drop is declared when the level returns above the floor,
-  if the drop lasted less than one symbol period of that frame (N + G
-  samples). A longer drop is taken as the end of the transmission, and lock
-  is released without an event.
+  next candidate, a drop that lasts one symbol period of that frame (N + G
+  samples) is taken as the end of the transmission, and lock is released
+  without an event.
 * A missed frame: after a locked frame's timeline ends, no candidate passes
-  the cross-correlation within 3.5 symbol periods of that frame (counted in
-  input samples from the end of the timeline) while the input power is above
-  the floor. Frames that follow each other with no gap therefore keep lock,
-  and a gap between frames that is not below the floor costs a loss of lock.
+  the cross-correlation within 3.5 symbol periods of that frame while the
+  input power is above the floor. The count is in input samples from the end
+  of the timeline and starts again at the first sample of every drop below
+  the floor, so a shorter pause of the transmitter between frames keeps lock,
+  while a dropout that hides the next preamble is declared 3.5 periods after
+  it starts. A gap between frames that is not below the floor costs a loss of
+  lock.
 
 Loss of lock is declared within four symbol periods of its cause, including
 the specification's absorbed output stall. A dropout of 200 samples at the

@@ -312,11 +312,8 @@ module lgn_lock_supervisor
   // a drop completed at or after a candidate's coarse position belongs to its frame
   assign drop_recent = drop_q || (hit_seen && after_or_at(hit_sidx, frame_position_q));
 
-  // Between a locked frame's end and the next candidate, a drop that ends within a symbol period
-  // is a dropout, and a longer one ends the transmission.
   assign in_frame = (state == LOCK_HEADER) || (state == LOCK_LOCKED);
-  assign power_loss = (in_frame && drop_hit) || (frame_start_q && drop_recent) ||
-      (watch && drop_end && !long_seen);
+  assign power_loss = (in_frame && drop_hit) || (frame_start_q && drop_recent);
 
   // The detector's windows can rise where the signal returns after a dropout, so detections up
   // to one and a half symbol periods after a short drop are not taken in holdover.
@@ -333,7 +330,8 @@ module lgn_lock_supervisor
   end
 
   // With the input power up, the next frame must pass the cross-correlation within three and a
-  // half symbol periods of the last one's end, or a frame was missed.
+  // half symbol periods of the last one's end, or a frame was missed. A pause of the transmitter
+  // between frames restarts the count where it begins, and a long one ends the transmission.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watch_limit <= '0;
@@ -341,7 +339,7 @@ module lgn_lock_supervisor
     end else begin
       watch_limit <= (POWER_RUN_W + 2)'(period) + ((POWER_RUN_W + 2)'(period) << 1) +
           (POWER_RUN_W + 2)'(period >> 1);
-      if (!watch) begin
+      if (!watch || (all_below && run == '0)) begin
         watch_count <= '0;
       end else if (pair_valid && watch_count != '1) begin
         watch_count <= watch_count + 1'b1;
