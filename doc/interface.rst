@@ -340,6 +340,9 @@ causes:
   next candidate, a drop that lasts one symbol period of that frame (N + G
   samples) is taken as the end of the transmission, and lock is released
   without an event.
+* A slipped timeline: a candidate passes the cross-correlation at a coarse
+  position more than N/8 before the end of the last frame that had a good
+  header, which happens when input samples were lost in that frame.
 * A missed frame: after a locked frame's timeline ends, no candidate passes
   the cross-correlation within 3.5 symbol periods of that frame while the
   input power is above the floor. The count is in input samples from the end

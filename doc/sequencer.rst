@@ -74,9 +74,12 @@ the write index), or when it lies more than N/8 before the end of the last
 frame whose header was good and which did not end in holdover (N of the
 search size). The coarse position of a preamble that directly follows a frame can
 fall a few samples before that frame's end, and the margin keeps such a
-detection. While a frame's timeline runs in holdover, the second rule is
-replaced by a detection before the end of the frame's signaling symbol, and
-it is restored when the frame returns to locked. Stale detections are dropped
+detection. After the timeline of a frame whose latest quality mark is bad
+the second rule does not apply, so that a preamble that arrives early after
+samples were lost in the frame's last symbol is kept. While a frame's
+timeline runs in holdover, the second rule is replaced by a detection before
+the end of the frame's signaling symbol (and the holdover rules of the
+interface document), and it is restored when the frame returns to locked. Stale detections are dropped
 from the queue in any state.
 Other detections wait in the queue while a candidate or frame is in flight
 and are taken in order once the timeline is idle, so a preamble that follows

@@ -24,6 +24,7 @@ module lgn_lock_supervisor
     input  logic        [ CFG.num_ant-1:0][LEVEL_W-1:0] level,
     input  logic                                        frame_start,
     input  logic        [      SIDX_W-1:0]              frame_position,
+    input  logic                                        frame_early,
     input  logic                                        frame_end,
     input  logic                                        frame_lost,
     input  logic                                        false_alarm,
@@ -71,6 +72,7 @@ module lgn_lock_supervisor
 
   // strobes of the other units, one clock late
   logic                          frame_start_q;
+  logic                          frame_early_q;
   logic        [     SIDX_W-1:0] frame_position_q;
   logic                          frame_end_q;
   logic                          frame_lost_q;
@@ -122,6 +124,8 @@ module lgn_lock_supervisor
 
   logic                          in_frame;
   logic                          loss;
+  logic                          slipped;
+  logic                          header_failed;
   logic                          relock;
 
   // event sources of this cycle
@@ -166,6 +170,7 @@ module lgn_lock_supervisor
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_start_q    <= 1'b0;
+      frame_early_q    <= 1'b0;
       frame_position_q <= '0;
       frame_end_q      <= 1'b0;
       frame_lost_q     <= 1'b0;
@@ -183,6 +188,7 @@ module lgn_lock_supervisor
       mark_sym_q       <= '0;
     end else begin
       frame_start_q    <= frame_start && !clear;
+      frame_early_q    <= frame_early;
       frame_position_q <= frame_position;
       frame_end_q      <= frame_end && !clear;
       frame_lost_q     <= frame_lost && !clear;
@@ -359,8 +365,9 @@ module lgn_lock_supervisor
     end
   end
 
-  assign loss = linked && (mark_loss || power_loss || frame_missing ||
-                           (hdr_valid_q && !hdr_ok_q && state == LOCK_HEADER));
+  assign slipped = frame_start_q && frame_early_q;
+  assign header_failed = hdr_valid_q && !hdr_ok_q && (state == LOCK_HEADER);
+  assign loss = linked && (mark_loss || power_loss || frame_missing || slipped || header_failed);
 
   // a frame event in the same clock takes precedence over recovery
   assign relock = (state == LOCK_HOLDOVER) && recovered && !frame_end_q && !cut_q &&

@@ -95,6 +95,7 @@ module lgn_sequencer
     input  logic                           frame_open,
     output logic                           frame_start,
     output logic        [      SIDX_W-1:0] frame_position,
+    output logic                           frame_early,
     output logic        [    PERIOD_W-1:0] frame_period,
     output logic                           frame_end,
     output logic                           frame_lost,
@@ -345,10 +346,11 @@ module lgn_sequencer
   assign det_too_old = any_sample && after_or_at(last_sidx, det.position + old_offset);
   assign in_data = (state == S_DATA_WAIT) || (state == S_DATA_JOB);
 
-  // The boundary rule holds after a frame that kept lock, the holdover rule while one runs. In
+  // The boundary rule holds during a locked frame and after one whose latest mark is good, and
+  // the holdover rule while a frame runs in holdover. In
   // holdover a detection is taken only while the frame's latest mark is bad, because detections
   // on data symbols would otherwise end frames that are about to relock.
-  assign after_header = stop_rule && !holdover;
+  assign after_header = stop_rule && !holdover && !(last_bad && !in_data);
   assign hold_rule = holdover && in_data;
 
   assign det_stale = det_too_old || (after_header && !after_or_at(
@@ -903,6 +905,9 @@ module lgn_sequencer
   // supervisor events
   assign frame_start = frame_new;
   assign frame_position = coarse;
+
+  // a candidate well before the end of the last locked frame means that frame's timeline slipped
+  assign frame_early = stop_known && !after_or_at(coarse + stale_margin, frame_stop);
   assign timeline_sym = sym;
   assign frame_period = period;
   assign frame_end = (state == S_DATA_JOB) && job_ready && (sym == ctx.num_data);

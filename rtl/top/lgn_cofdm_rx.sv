@@ -590,6 +590,7 @@ module lgn_cofdm_rx
   logic        [ POWER_RUN_W-1:0] seq_frame_period;
   logic                           seq_frame_end;
   logic                           seq_frame_lost;
+  logic                           seq_frame_early;
   logic        [       SYM_W-1:0] seq_timeline_sym;
   logic                           seq_false_alarm;
   logic                           seq_cut;
@@ -618,6 +619,7 @@ module lgn_cofdm_rx
       .level         (agc_level),
       .frame_start   (seq_frame_start),
       .frame_position(seq_frame_position),
+      .frame_early   (seq_frame_early),
       .frame_end     (seq_frame_end),
       .frame_lost    (seq_frame_lost),
       .false_alarm   (seq_false_alarm),
@@ -721,6 +723,7 @@ module lgn_cofdm_rx
       .frame_open       (frame_open),
       .frame_start      (seq_frame_start),
       .frame_position   (seq_frame_position),
+      .frame_early      (seq_frame_early),
       .frame_period     (seq_frame_period),
       .frame_end        (seq_frame_end),
       .frame_lost       (seq_frame_lost),
