@@ -110,7 +110,8 @@ its own, then the sum. The stale rule above waits for it.
 The window start of the next job and the two indices it is judged by (the
 pair after its last sample, and the write index at which it would be
 overwritten) are registered from the timeline. A wait state therefore
-decides in its second clock, and one clock after each window move.
+decides in its second clock. A window move is applied in the clock after it
+is decided, and the limits follow one clock later.
 
 Sampling-clock tracking moves the window. The pilot estimator requests a
 move of one sample, later or earlier, and the sequencer applies it between
@@ -162,6 +163,8 @@ Pass scheduling
 
 Slots are allocated lowest free first. The signaling and data symbols enter
 a queue of four in job order, and are processed from its head in that order.
+Whether the head symbol is ready is registered, so a symbol that reaches the
+head is judged from its second clock there.
 
 * Every symbol waits for its FFT and for its pilot report, which writes the
   quality mark and the noise variance into its slot descriptor.

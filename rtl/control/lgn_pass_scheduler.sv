@@ -95,6 +95,8 @@ module lgn_pass_scheduler
   logic        [      SYM_W-1:0]             head_last;
   logic        [        SYM_W:0]             head_need;
   logic                                      head_ready;
+  logic                                      head_ready_q;
+  logic                                      head_settled;
   logic                                      head_final_sym;
 
   logic        [     PASS_W-1:0]             pass_index;
@@ -218,6 +220,21 @@ module lgn_pass_scheduler
     end
   end
 
+  // The readiness of the head symbol is registered, so a new head is judged from its second
+  // clock at the head.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_ready_q <= 1'b0;
+      head_settled <= 1'b0;
+    end else if (clear) begin
+      head_ready_q <= 1'b0;
+      head_settled <= 1'b0;
+    end else begin
+      head_ready_q <= head_ready;
+      head_settled <= !pop && !(push_valid && push_ready && count == '0);
+    end
+  end
+
   // a cut frame closes once none of its symbols is left to run
   assign close_now = close_wait && (in_flight == '0) &&
       ((count == '0) || (head_parity != close_parity) || !head_is_data);
@@ -251,7 +268,7 @@ module lgn_pass_scheduler
               if (slot_done[head_slot]) begin
                 state <= P_FREE;
               end
-            end else if (head_ready) begin
+            end else if (head_ready_q && head_settled) begin
               pass_index <= '0;
               state      <= P_ISSUE;
             end

@@ -196,6 +196,8 @@ module lgn_sequencer
   logic         [      SIDX_W-1:0] in_limit;
   logic         [      SIDX_W-1:0] lost_limit;
   logic                            moved_q;
+  logic                            moved_q2;
+  logic signed  [     SHIFT_W-1:0] move_step_q;
   logic                            fresh;
 
   // slots
@@ -336,7 +338,7 @@ module lgn_sequencer
     end
   end
 
-  assign fresh = (state == state_q) && !moved_q;
+  assign fresh = (state == state_q) && !moved_q && !moved_q2;
 
   // the pair after a block's last sample must have arrived
   assign job_samples_in = fresh && any_sample && after_or_at(last_sidx, in_limit);
@@ -413,7 +415,8 @@ module lgn_sequencer
       (flush_state == F_RUN);
   assign end_cut = ending && fresh && !after_or_at(end_limit, in_limit);
 
-  // window moves apply between data jobs
+  // A window move is decided between data jobs and applied in the next clock, and the window
+  // limits follow one clock after that.
   assign move_apply = move_pending && (state == S_DATA_WAIT) && fresh && (stop_stage == '0) &&
       !overrun_seen && !job_samples_lost && !end_cut && !job_samples_in;
   assign move_step = move_dir ? SHIFT_W'(1) : -SHIFT_W'(1);
@@ -423,11 +426,18 @@ module lgn_sequencer
       move_pending <= 1'b0;
       move_dir     <= 1'b0;
       moved_q      <= 1'b0;
+      moved_q2     <= 1'b0;
+      move_step_q  <= '0;
     end else if (clear || !in_data) begin
       move_pending <= 1'b0;
       moved_q      <= 1'b0;
+      moved_q2     <= 1'b0;
     end else begin
-      moved_q <= move_apply;
+      moved_q  <= move_apply;
+      moved_q2 <= moved_q;
+      if (move_apply) begin
+        move_step_q <= move_step;
+      end
       if (move_valid && move_pending && !move_apply && (move_late != move_dir)) begin
         move_pending <= 1'b0;
       end else if (move_valid && !move_pending) begin
@@ -483,9 +493,9 @@ module lgn_sequencer
         end_limit <= det.position + SIDX_W'(1);
       end
 
-      if (move_apply) begin
-        sym_start <= sym_start + SIDX_W'(move_step);
-        shift     <= shift + move_step;
+      if (moved_q) begin
+        sym_start <= sym_start + SIDX_W'(move_step_q);
+        shift     <= shift + move_step_q;
       end
 
       case (state)
@@ -666,8 +676,8 @@ module lgn_sequencer
 
       if (stop_stage[1]) begin
         frame_stop <= stop_base + SIDX_W'(stop_product);
-      end else if (move_apply) begin
-        frame_stop <= frame_stop + SIDX_W'(move_step);
+      end else if (moved_q) begin
+        frame_stop <= frame_stop + SIDX_W'(move_step_q);
       end
 
       if (stop_stage[1]) begin
