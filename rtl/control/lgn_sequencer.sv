@@ -195,6 +195,8 @@ module lgn_sequencer
   logic         [      SIDX_W-1:0] win_start;
   logic         [      SIDX_W-1:0] in_limit;
   logic         [      SIDX_W-1:0] lost_limit;
+  logic         [      SIDX_W-1:0] sig_next;
+  logic         [      SIDX_W-1:0] stop_next;
   logic                            moved_q;
   logic                            moved_q2;
   logic signed  [     SHIFT_W-1:0] move_step_q;
@@ -320,9 +322,13 @@ module lgn_sequencer
       win_start  <= '0;
       in_limit   <= '0;
       lost_limit <= '0;
+      sig_next   <= '0;
+      stop_next  <= '0;
       state_q    <= S_SEARCH;
     end else begin
-      state_q <= state;
+      state_q   <= state;
+      sig_next  <= sym_start + SIDX_W'(n_len);
+      stop_next <= sym_start - SIDX_W'(g_len);
       case (state)
         S_PRE_WAIT, S_PRE_JOB: begin
           win_start  <= coarse;
@@ -579,7 +585,7 @@ module lgn_sequencer
             state <= S_REJECT;
           end else if (job_samples_in && slot_free_any && push_ready) begin
             job_slot <= slot_pick;
-            sig_end  <= sym_start + SIDX_W'(n_len);
+            sig_end  <= sig_next;
             state    <= S_SIG_JOB;
           end
         end
@@ -667,7 +673,7 @@ module lgn_sequencer
     end else begin
       stop_stage <= {stop_stage[0], len_valid};
       if (len_valid) begin
-        stop_base  <= sym_start - SIDX_W'(g_len);
+        stop_base  <= stop_next;
         stop_count <= hdr.num_data;
       end
       if (stop_stage[0]) begin
