@@ -18,7 +18,7 @@ include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer detect dropout lock-mer elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer mer-ci detect dropout lock-mer random combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -52,13 +52,14 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
 	@if grep -q "ERROR" $(BUILD)/elab/$*.log; then cat $(BUILD)/elab/$*.log; exit 1; fi
 
-# post-equalizer MER against the floating-point receiver on the same samples
+# post-equalizer MER against the floating-point receiver on the same samples,
+# and the iteration gain on a fading channel
 mer: tools-check
 	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer $(if $(ONLY),--only $(ONLY))
 
-# preamble detection over 500 frames at N = 256 and 1024, and noise alone at every N
-detect: tools-check
-	python3 scripts/detect_rate.py --sim "$(SIM)" --build $(BUILD)/detect $(if $(FRAMES),--frames $(FRAMES))
+# the same targets on the short runs of fixed seeds that CI runs
+mer-ci: tools-check
+	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer-ci --only mer_sweep_ci_,mer_gain_ci_
 
 # worst loss-of-lock delay and reacquisition over random dropout placements
 dropout: tools-check
@@ -68,6 +69,21 @@ dropout: tools-check
 # and of the neighbours of bad symbols
 lock-mer: tools-check
 	python3 scripts/lock_mer.py --sim "$(SIM)" --build $(BUILD)/lock_mer $(if $(ONLY),--only $(ONLY))
+
+# the constrained-random test on more seeds (SEEDS from FIRST_SEED, LONG=1 for long frames)
+SEEDS      ?= 40
+FIRST_SEED ?= 1000
+random: tools-check
+	python3 scripts/random_seeds.py --sim "$(SIM)" --build $(BUILD)/random --first $(FIRST_SEED) \
+	  --count $(SEEDS) $(if $(LONG),--long)
+
+# combined MER against ideal maximal-ratio combining, and the deep-null runs
+combining: tools-check
+	python3 scripts/combining.py --sim "$(SIM)" --build $(BUILD)/combining
+
+# preamble detection over 500 frames at N = 256 and 1024, and noise alone at every N
+detect: tools-check
+	python3 scripts/detect_rate.py --sim "$(SIM)" --build $(BUILD)/detect $(if $(FRAMES),--frames $(FRAMES))
 
 # one-line faults, each applied to a copy and run against its test
 mutants: tools-check
