@@ -333,13 +333,14 @@ causes:
 * A failed header.
 * An input power drop: the AGC's level of every antenna below
   LOCK_POWER.FLOOR (a level above FLOOR, both in 0.25 dB below full scale)
-  for LOCK_POWER.RUN input samples in a row. In the header and locked states
+  for LOCK_POWER.RUN input samples in a row. In the header state, and in the
+  locked state for a drop that starts before the frame's end by its count,
   the drop is declared when the run is complete. When a candidate passes
   the cross-correlation, a run completed at or after its coarse position is
   declared at once. Between the end of a locked frame's timeline and the
-  next candidate, a drop that lasts one symbol period of that frame (N + G
-  samples) is taken as the end of the transmission, and lock is released
-  without an event.
+  next candidate, one symbol period of that frame (N + G samples) in all
+  below the floor is taken as the end of the transmission, and lock is
+  released without an event.
 * A slipped timeline: a candidate passes the cross-correlation at a coarse
   position more than N/8 before the end of the last frame that had a good
   header, which happens when input samples were lost in that frame.

@@ -25,6 +25,7 @@ module lgn_lock_supervisor
     input  logic                                        frame_start,
     input  logic        [      SIDX_W-1:0]              frame_position,
     input  logic                                        frame_early,
+    input  logic        [      SIDX_W-1:0]              frame_end_sidx,
     input  logic                                        frame_end,
     input  logic                                        frame_lost,
     input  logic                                        false_alarm,
@@ -97,6 +98,8 @@ module lgn_lock_supervisor
   logic                          watch;
   logic        [POWER_RUN_W+1:0] watch_count;
   logic        [POWER_RUN_W+1:0] watch_limit;
+  logic        [  POWER_RUN_W:0] quiet_count;
+  logic                          transmission_end;
   logic                          frame_missing;
 
   // quality mark runs
@@ -116,6 +119,8 @@ module lgn_lock_supervisor
   logic                          drop_hit;
   logic                          drop_end;
   logic                          drop_long;
+  logic        [     SIDX_W-1:0] drop_start;
+  logic                          drop_in_frame;
   logic                          long_seen;
   logic                          hit_seen;
   logic        [     SIDX_W-1:0] hit_sidx;
@@ -283,13 +288,17 @@ module lgn_lock_supervisor
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run    <= '0;
-      drop_q <= 1'b0;
+      run        <= '0;
+      drop_q     <= 1'b0;
+      drop_start <= '0;
     end else if (clear) begin
       run    <= '0;
       drop_q <= 1'b0;
     end else begin
       drop_q <= drop;
+      if (all_below && run == '0) begin
+        drop_start <= pair_sidx;
+      end
       if (!all_below) begin
         run <= '0;
       end else if (pair_valid && run != '1) begin
@@ -319,7 +328,10 @@ module lgn_lock_supervisor
   assign drop_recent = drop_q || (hit_seen && after_or_at(hit_sidx, frame_position_q));
 
   assign in_frame = (state == LOCK_HEADER) || (state == LOCK_LOCKED);
-  assign power_loss = (in_frame && drop_hit) || (frame_start_q && drop_recent);
+  // The timeline ends when the last data job is issued, which can be after its samples, so a drop
+  // that starts at or after the frame's end by its count is left to the watch between frames.
+  assign drop_in_frame = (state == LOCK_HEADER) || !after_or_at(drop_start, frame_end_sidx);
+  assign power_loss = (in_frame && drop_hit && drop_in_frame) || (frame_start_q && drop_recent);
 
   // The detector's windows can rise where the signal returns after a dropout, so detections up
   // to one and a half symbol periods after a short drop are not taken in holdover.
@@ -337,11 +349,13 @@ module lgn_lock_supervisor
 
   // With the input power up, the next frame must pass the cross-correlation within three and a
   // half symbol periods of the last one's end, or a frame was missed. A pause of the transmitter
-  // between frames restarts the count where it begins, and a long one ends the transmission.
+  // between frames restarts the count where it begins, and a symbol period below the floor in all
+  // ends the transmission.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watch_limit <= '0;
       watch_count <= '0;
+      quiet_count <= '0;
     end else begin
       watch_limit <= (POWER_RUN_W + 2)'(period) + ((POWER_RUN_W + 2)'(period) << 1) +
           (POWER_RUN_W + 2)'(period >> 1);
@@ -350,10 +364,18 @@ module lgn_lock_supervisor
       end else if (pair_valid && watch_count != '1) begin
         watch_count <= watch_count + 1'b1;
       end
+
+      // a level that flickers about the floor on noise must not hide the end of a transmission
+      if (!watch) begin
+        quiet_count <= '0;
+      end else if (pair_valid && all_below && quiet_count != '1) begin
+        quiet_count <= quiet_count + 1'b1;
+      end
     end
   end
 
   assign frame_missing = watch && !all_below && (watch_count >= watch_limit);
+  assign transmission_end = watch && (quiet_count >= (POWER_RUN_W + 1)'(period));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -392,11 +414,11 @@ module lgn_lock_supervisor
 
       if (frame_end_q && state == LOCK_LOCKED) begin
         watch <= 1'b1;
-      end else if (frame_start_q || loss || drop_long) begin
+      end else if (frame_start_q || loss || transmission_end) begin
         watch <= 1'b0;
       end
 
-      if (loss || (watch && drop_long)) begin
+      if (loss || transmission_end) begin
         linked <= 1'b0;
       end else if ((state == LOCK_HEADER && hdr_valid_q && hdr_ok_q && !lost_in_frame) ||
                    relock) begin

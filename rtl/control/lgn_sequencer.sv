@@ -96,6 +96,7 @@ module lgn_sequencer
     output logic                           frame_start,
     output logic        [      SIDX_W-1:0] frame_position,
     output logic                           frame_early,
+    output logic        [      SIDX_W-1:0] frame_end_sidx,
     output logic        [    PERIOD_W-1:0] frame_period,
     output logic                           frame_end,
     output logic                           frame_lost,
@@ -707,9 +708,9 @@ module lgn_sequencer
       slot_free_any && fft_idle && !parity_busy[ctx.parity];
   assign cfo_set = cand;
 
-  // preamble slot is released once its spectrum has been searched
-  assign acq_free      = ((state == S_CFO_WAIT) && search_done_valid) ||
-                         ((state == S_PRE_FFT) && (flush_state != F_RUN));
+  // The preamble slot is released once its spectrum has been searched. A flush leaves it to the
+  // clear, because the transform may still be writing it.
+  assign acq_free = (state == S_CFO_WAIT) && search_done_valid;
   assign acq_free_slot = pre_slot;
 
   // fft jobs
@@ -921,6 +922,7 @@ module lgn_sequencer
   // supervisor events
   assign frame_start = frame_new;
   assign frame_position = coarse;
+  assign frame_end_sidx = frame_stop;
 
   // a candidate well before the end of the last locked frame means that frame's timeline slipped
   assign frame_early = stop_known && !after_or_at(coarse + stale_margin, frame_stop);
