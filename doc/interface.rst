@@ -333,19 +333,25 @@ causes:
 * A failed header.
 * An input power drop: the AGC's level of every antenna below
   LOCK_POWER.FLOOR (a level above FLOOR, both in 0.25 dB below full scale)
-  for LOCK_POWER.RUN input samples in a row. In the header and locked states
+  for LOCK_POWER.RUN input samples in a row. In the header state, and in the
+  locked state for a drop that starts before the frame's end by its count,
   the drop is declared when the run is complete. When a candidate passes
   the cross-correlation, a run completed at or after its coarse position is
   declared at once. Between the end of a locked frame's timeline and the
-  next candidate, a drop is declared when the level returns above the floor,
-  if the drop lasted less than one symbol period of that frame (N + G
-  samples). A longer drop is taken as the end of the transmission, and lock
-  is released without an event.
+  next candidate, one symbol period of that frame (N + G samples) in all
+  below the floor is taken as the end of the transmission, and lock is
+  released without an event.
+* A slipped timeline: a candidate passes the cross-correlation at a coarse
+  position more than N/8 before the end of the last frame that had a good
+  header, which happens when input samples were lost in that frame.
 * A missed frame: after a locked frame's timeline ends, no candidate passes
-  the cross-correlation within 3.5 symbol periods of that frame (counted in
-  input samples from the end of the timeline) while the input power is above
-  the floor. Frames that follow each other with no gap therefore keep lock,
-  and a gap between frames that is not below the floor costs a loss of lock.
+  the cross-correlation within 3.5 symbol periods of that frame while the
+  input power is above the floor. The count is in input samples from the end
+  of the timeline and starts again at the first sample of every drop below
+  the floor, so a shorter pause of the transmitter between frames keeps lock,
+  while a dropout that hides the next preamble is declared 3.5 periods after
+  it starts. A gap between frames that is not below the floor costs a loss of
+  lock.
 
 Loss of lock is declared within four symbol periods of its cause, including
 the specification's absorbed output stall. A dropout of 200 samples at the

@@ -74,9 +74,12 @@ the write index), or when it lies more than N/8 before the end of the last
 frame whose header was good and which did not end in holdover (N of the
 search size). The coarse position of a preamble that directly follows a frame can
 fall a few samples before that frame's end, and the margin keeps such a
-detection. While a frame's timeline runs in holdover, the second rule is
-replaced by a detection before the end of the frame's signaling symbol, and
-it is restored when the frame returns to locked. Stale detections are dropped
+detection. After the timeline of a frame whose latest quality mark is bad
+the second rule does not apply, so that a preamble that arrives early after
+samples were lost in the frame's last symbol is kept. While a frame's
+timeline runs in holdover, the second rule is replaced by a detection before
+the end of the frame's signaling symbol (and the holdover rules of the
+interface document), and it is restored when the frame returns to locked. Stale detections are dropped
 from the queue in any state.
 Other detections wait in the queue while a candidate or frame is in flight
 and are taken in order once the timeline is idle, so a preamble that follows
@@ -107,7 +110,8 @@ its own, then the sum. The stale rule above waits for it.
 The window start of the next job and the two indices it is judged by (the
 pair after its last sample, and the write index at which it would be
 overwritten) are registered from the timeline. A wait state therefore
-decides in its second clock, and one clock after each window move.
+decides in its second clock. A window move is applied in the clock after it
+is decided, and the limits follow one clock later.
 
 Sampling-clock tracking moves the window. The pilot estimator requests a
 move of one sample, later or earlier, and the sequencer applies it between
@@ -159,6 +163,8 @@ Pass scheduling
 
 Slots are allocated lowest free first. The signaling and data symbols enter
 a queue of four in job order, and are processed from its head in that order.
+Whether the head symbol is ready is registered, so a symbol that reaches the
+head is judged from its second clock there.
 
 * Every symbol waits for its FFT and for its pilot report, which writes the
   quality mark and the noise variance into its slot descriptor.

@@ -95,6 +95,8 @@ module lgn_sequencer
     input  logic                           frame_open,
     output logic                           frame_start,
     output logic        [      SIDX_W-1:0] frame_position,
+    output logic                           frame_early,
+    output logic        [      SIDX_W-1:0] frame_end_sidx,
     output logic        [    PERIOD_W-1:0] frame_period,
     output logic                           frame_end,
     output logic                           frame_lost,
@@ -194,7 +196,11 @@ module lgn_sequencer
   logic         [      SIDX_W-1:0] win_start;
   logic         [      SIDX_W-1:0] in_limit;
   logic         [      SIDX_W-1:0] lost_limit;
+  logic         [      SIDX_W-1:0] sig_next;
+  logic         [      SIDX_W-1:0] stop_next;
   logic                            moved_q;
+  logic                            moved_q2;
+  logic signed  [     SHIFT_W-1:0] move_step_q;
   logic                            fresh;
 
   // slots
@@ -317,9 +323,13 @@ module lgn_sequencer
       win_start  <= '0;
       in_limit   <= '0;
       lost_limit <= '0;
+      sig_next   <= '0;
+      stop_next  <= '0;
       state_q    <= S_SEARCH;
     end else begin
-      state_q <= state;
+      state_q   <= state;
+      sig_next  <= sym_start + SIDX_W'(n_len);
+      stop_next <= sym_start - SIDX_W'(g_len);
       case (state)
         S_PRE_WAIT, S_PRE_JOB: begin
           win_start  <= coarse;
@@ -335,7 +345,7 @@ module lgn_sequencer
     end
   end
 
-  assign fresh = (state == state_q) && !moved_q;
+  assign fresh = (state == state_q) && !moved_q && !moved_q2;
 
   // the pair after a block's last sample must have arrived
   assign job_samples_in = fresh && any_sample && after_or_at(last_sidx, in_limit);
@@ -345,10 +355,11 @@ module lgn_sequencer
   assign det_too_old = any_sample && after_or_at(last_sidx, det.position + old_offset);
   assign in_data = (state == S_DATA_WAIT) || (state == S_DATA_JOB);
 
-  // The boundary rule holds after a frame that kept lock, the holdover rule while one runs. In
+  // The boundary rule holds during a locked frame and after one whose latest mark is good, and
+  // the holdover rule while a frame runs in holdover. In
   // holdover a detection is taken only while the frame's latest mark is bad, because detections
   // on data symbols would otherwise end frames that are about to relock.
-  assign after_header = stop_rule && !holdover;
+  assign after_header = stop_rule && !holdover && !(last_bad && !in_data);
   assign hold_rule = holdover && in_data;
 
   assign det_stale = det_too_old || (after_header && !after_or_at(
@@ -411,7 +422,8 @@ module lgn_sequencer
       (flush_state == F_RUN);
   assign end_cut = ending && fresh && !after_or_at(end_limit, in_limit);
 
-  // window moves apply between data jobs
+  // A window move is decided between data jobs and applied in the next clock, and the window
+  // limits follow one clock after that.
   assign move_apply = move_pending && (state == S_DATA_WAIT) && fresh && (stop_stage == '0) &&
       !overrun_seen && !job_samples_lost && !end_cut && !job_samples_in;
   assign move_step = move_dir ? SHIFT_W'(1) : -SHIFT_W'(1);
@@ -421,11 +433,18 @@ module lgn_sequencer
       move_pending <= 1'b0;
       move_dir     <= 1'b0;
       moved_q      <= 1'b0;
+      moved_q2     <= 1'b0;
+      move_step_q  <= '0;
     end else if (clear || !in_data) begin
       move_pending <= 1'b0;
       moved_q      <= 1'b0;
+      moved_q2     <= 1'b0;
     end else begin
-      moved_q <= move_apply;
+      moved_q  <= move_apply;
+      moved_q2 <= moved_q;
+      if (move_apply) begin
+        move_step_q <= move_step;
+      end
       if (move_valid && move_pending && !move_apply && (move_late != move_dir)) begin
         move_pending <= 1'b0;
       end else if (move_valid && !move_pending) begin
@@ -481,9 +500,9 @@ module lgn_sequencer
         end_limit <= det.position + SIDX_W'(1);
       end
 
-      if (move_apply) begin
-        sym_start <= sym_start + SIDX_W'(move_step);
-        shift     <= shift + move_step;
+      if (moved_q) begin
+        sym_start <= sym_start + SIDX_W'(move_step_q);
+        shift     <= shift + move_step_q;
       end
 
       case (state)
@@ -567,7 +586,7 @@ module lgn_sequencer
             state <= S_REJECT;
           end else if (job_samples_in && slot_free_any && push_ready) begin
             job_slot <= slot_pick;
-            sig_end  <= sym_start + SIDX_W'(n_len);
+            sig_end  <= sig_next;
             state    <= S_SIG_JOB;
           end
         end
@@ -655,7 +674,7 @@ module lgn_sequencer
     end else begin
       stop_stage <= {stop_stage[0], len_valid};
       if (len_valid) begin
-        stop_base  <= sym_start - SIDX_W'(g_len);
+        stop_base  <= stop_next;
         stop_count <= hdr.num_data;
       end
       if (stop_stage[0]) begin
@@ -664,8 +683,8 @@ module lgn_sequencer
 
       if (stop_stage[1]) begin
         frame_stop <= stop_base + SIDX_W'(stop_product);
-      end else if (move_apply) begin
-        frame_stop <= frame_stop + SIDX_W'(move_step);
+      end else if (moved_q) begin
+        frame_stop <= frame_stop + SIDX_W'(move_step_q);
       end
 
       if (stop_stage[1]) begin
@@ -689,9 +708,9 @@ module lgn_sequencer
       slot_free_any && fft_idle && !parity_busy[ctx.parity];
   assign cfo_set = cand;
 
-  // preamble slot is released once its spectrum has been searched
-  assign acq_free      = ((state == S_CFO_WAIT) && search_done_valid) ||
-                         ((state == S_PRE_FFT) && (flush_state != F_RUN));
+  // The preamble slot is released once its spectrum has been searched. A flush leaves it to the
+  // clear, because the transform may still be writing it.
+  assign acq_free = (state == S_CFO_WAIT) && search_done_valid;
   assign acq_free_slot = pre_slot;
 
   // fft jobs
@@ -903,6 +922,10 @@ module lgn_sequencer
   // supervisor events
   assign frame_start = frame_new;
   assign frame_position = coarse;
+  assign frame_end_sidx = frame_stop;
+
+  // a candidate well before the end of the last locked frame means that frame's timeline slipped
+  assign frame_early = stop_known && !after_or_at(coarse + stale_margin, frame_stop);
   assign timeline_sym = sym;
   assign frame_period = period;
   assign frame_end = (state == S_DATA_JOB) && job_ready && (sym == ctx.num_data);
