@@ -520,7 +520,7 @@ matching job fails the test.
      - the fading figures of the radio model's self-test
      - as the self-test
 
-.. list-table:: Worst occupancy, ``make test ONLY=top.budget_,top.b2b_max``
+.. list-table:: Worst occupancy, ``make test ONLY=top.budget_``
    :header-rows: 1
 
    * - N
@@ -528,30 +528,34 @@ matching job fails the test.
      - guard 1/8
      - guard 1/16
    * - 256
-     - 77.3%
-     - 84.9%
-     - 91.0%
+     - 76.6%
+     - 87.3%
+     - 93.5%
    * - 512
-     - 73.7%
-     - 81.8%
-     - 86.6%
+     - 75.1%
+     - 83.1%
+     - 87.9%
    * - 1024
-     - 71.8%
-     - 79.8%
-     - 84.5%
+     - 72.6%
+     - 80.6%
+     - 85.1%
 
-The worst symbol of every run is the last data symbol of a frame, whose
-passes take longer than the others' (5,269 clocks at N = 1024 against about
-3,270 on average, with an FFT input of 2,086 clocks). The cause was not
-traced. The mean over the data symbols is 52 to 68%. b2b_max has the same
-worst figure, 84.5%, over its 512 data symbols. Every budget run passes.
-The budget runs took 12 to 28 seconds each and the three b2b_max runs 73 to
-85 seconds each, two at a time on a shared 8-core machine. The three
-b2b_max runs deliver every data carrier of both frames with nothing cut,
-no sample lost and the input always ready, with and without the stall,
-but fail on bit errors (from about symbol 36 of each 255-symbol frame),
-because the frequency tracking loop diverges at N = 1024 with the reset
-TRACK.GAIN (Post-equalizer MER below). They are listed in
+The worst symbol of every run is one of the last two data symbols of a
+frame, whose passes take longer than the others' (5,326 clocks at N = 1024
+and guard 1/16 against about 3,300 on average, with an FFT input of 2,085
+clocks). The cause was not traced. The mean over the data symbols is 53 to
+69%. Every budget run passes. The budget runs took 24 to 55 seconds each
+and the three b2b_max runs 67 to 136 seconds each, two at a time on a
+shared 8-core machine.
+
+The three b2b_max runs deliver every data carrier of both frames with
+nothing cut, no sample lost and the input always ready, with and without
+the stall. They fail on erasures and bit errors from about data symbol 40
+of each frame, because the frequency tracking loop diverges at N = 1024
+with the reset TRACK.GAIN (Post-equalizer MER below) and the lock
+supervisor then erases the symbols. Their occupancy figures are therefore
+not those of re-estimated symbols, and the figure for N = 1024 at guard
+1/16 is taken from budget_1024_g16. They are listed in
 ``dv/known_failures.txt``.
 
 Cover points
@@ -657,7 +661,7 @@ BCH code corrected in the channel. A run fails when:
   samples, or
 * a frame after the warm-up frame is not measured by both receivers (a
   gain run sends 22 frames and needs 20, because a header can fail in a
-  deep fade on both antennas).
+  deep fade on both antennas, and a short version needs all six).
 
 .. list-table:: Runs of ``make mer``
    :header-rows: 1
@@ -671,8 +675,8 @@ BCH code corrected in the channel. A run fails when:
        to -6 dB), CFO up to 0.45 spacing, 70% ready duty with random
        stalls. Frames of QPSK, 16QAM and 64QAM with L = 1, 2, 5 and 32 each,
        then one 16QAM frame of 255 (``+final_frame``). The runs of one size
-       and antenna count share a seed, so both iteration counts see the
-       same samples
+       and antenna count share a seed, so both iteration counts get the
+       same frames, channel and noise
    * - mer_gain_N_itI_tiT
      - N = 256, 512 and 1024, guard 1/16, two antennas, 16QAM, 20 dB per
        antenna, two paths per antenna (the second 1 to 8 samples late at
@@ -701,80 +705,81 @@ of 255, and the three gain groups with six frames each on other seeds.
      - worst frame, receiver less floating point
      - result
    * - mer_sweep_256_1ant_it0
-     - 22.06
-     - 22.03
-     - -0.50
+     - 20.68
+     - 20.53
+     - -0.34
      - pass
    * - mer_sweep_256_1ant_it3
-     - 23.50
-     - 23.49
-     - -0.02
+     - 22.04
+     - 22.02
+     - -0.07
      - pass
    * - mer_sweep_256_2ant_it0
-     - 25.40
-     - 25.43
-     - -1.18
-     - fail (64QAM, L = 2)
+     - 24.63
+     - 24.55
+     - -0.13
+     - pass
    * - mer_sweep_256_2ant_it3
-     - 26.90
-     - 27.00
+     - 26.00
+     - 26.03
      - -0.22
      - pass
    * - mer_sweep_512_1ant_it0
-     - 21.83
-     - 21.81
-     - -0.49
+     - 22.13
+     - 22.09
+     - -0.09
      - pass
    * - mer_sweep_512_1ant_it3
-     - 23.22
-     - 23.19
-     - -0.03
+     - 23.47
+     - 23.46
+     - -0.02
      - pass
    * - mer_sweep_512_2ant_it0
-     - 26.45
-     - 26.43
-     - -0.69
+     - 25.36
+     - 25.44
+     - -0.21
      - pass
    * - mer_sweep_512_2ant_it3
-     - 27.88
-     - 27.96
-     - -0.24
+     - 26.75
+     - 26.87
+     - -0.42
      - pass
    * - mer_sweep_1024_1ant_it0
-     - 3.31
-     - 22.37
-     - -30.37
+     - 6.13
+     - 23.06
+     - -28.20
      - fail (L = 32 and 255)
    * - mer_sweep_1024_1ant_it3
-     - 3.48
-     - 23.77
-     - -31.43
+     - 5.90
+     - 24.46
+     - -29.68
      - fail (L = 32 and 255)
    * - mer_sweep_1024_2ant_it0
-     - 1.85
-     - 26.39
-     - -36.02
+     - 6.32
+     - 25.00
+     - -30.05
      - fail (L = 32 and 255)
    * - mer_sweep_1024_2ant_it3
-     - 2.22
-     - 27.89
-     - -36.86
+     - 6.34
+     - 26.48
+     - -31.26
      - fail (L = 32 and 255)
 
-At N = 256 and 512 every frame with three iterations is within 0.25 dB of
-the floating-point receiver, and the iterations add 1.4 to 1.5 dB on these
-static channels in both receivers. Without iterations one 64QAM frame of
-two symbols at N = 256 is 1.18 dB short. At N = 1024 the frames of up to
-five symbols are within 0.9 dB, but the frames of 32 symbols lose up to
-6.1 dB and the frame of 255 symbols falls to -7.6 to -9.3 dB, against 22
-to 28 dB for the floating-point receiver. The frequency tracking loop causes
-this, because the reset TRACK.GAIN gives it a loop gain of 1.5 at N = 1024
-and guard 1/16, and with the report one symbol late such a loop oscillates
-and grows. The diagnostic run mer_sweep_diag_1024_2ant_it0_track481 is
+At N = 256 and 512 every frame of 1 to 255 symbols, of every constellation
+and with one or two antennas, is within 0.42 dB of the floating-point
+receiver, with and without iterations. The iterations add 1.3 to 1.4 dB on
+these static channels in both receivers. At N = 1024 the frames of up to
+five symbols are within 1.0 dB, but the frames of 32 symbols lose up to
+7.1 dB and the frame of 255 symbols falls to -4.7 to -5.2 dB, against 23
+to 26.5 dB for the floating-point receiver, with its symbols erased from
+about symbol 41 on. The frequency tracking loop causes this, because the
+reset TRACK.GAIN gives it a loop gain of 1.5 at N = 1024 and guard 1/16,
+and with the report one symbol late such a loop oscillates and grows. The
+diagnostic run mer_sweep_diag_1024_2ant_it0_track481 is
 mer_sweep_1024_2ant_it0 with TRACK.GAIN written to 2^19 / (N + G) = 481
 before the frames (``make mer ONLY=mer_sweep_diag_``). It has every frame
-within 0.27 dB of the floating-point receiver, the frame of 255 symbols
-included, and 26.51 dB against 26.44 dB over the run.
+within 0.23 dB of the floating-point receiver, the frame of 255 symbols
+included, and 24.98 dB against 25.00 dB over the run.
 
 .. list-table:: Iteration gain, 16QAM, 20 dB, two paths faded at 1.6 kHz, ``make mer``
    :header-rows: 1
@@ -788,49 +793,66 @@ included, and 26.51 dB against 26.44 dB over the run.
      - floating-point gain
      - frames
    * - 256
-     - 14.14, 13.06
-     - 12.41, 12.19
-     - +1.74 dB
-     - 18.09, 17.14
-     - 15.67, 14.19
-     - +2.42 dB
-     - 21
-   * - 512
-     - -4.32, 4.89
-     - -3.75, 3.60
-     - +1.30 dB
-     - 12.14, 16.03
-     - 8.01, 14.88
-     - +1.14 dB
+     - 16.98, 18.04
+     - 13.97, 16.93
+     - +1.12 dB
+     - 19.22, 19.74
+     - 16.13, 18.21
+     - +1.53 dB
      - 22
-   * - 1024
-     - -7.23, -2.15
-     - -6.55, -2.91
-     - +0.75 dB
-     - -0.20, 10.30
-     - -1.39, 9.56
-     - +0.74 dB
+   * - 512
+     - -2.99, -1.29
+     - -2.98, -1.31
+     - +0.02 dB
+     - 9.75, 15.46
+     - 6.41, 14.44
+     - +1.02 dB
      - 20
+   * - 1024
+     - -3.24, none
+     - -3.23, none
+     - not measured
+     - 0.11, 10.45
+     - -1.44, 9.72
+     - +0.73 dB
+     - 22
 
-The gain reaches the required 1.5 dB at N = 256 only. The floating-point
-receiver running the same re-estimation gains about as little at N = 512
+The receiver misses the required 1.5 dB at every size, and at N = 1024 its
+gain could not be measured, because with time interpolation off it
+delivered no frame after a loss of lock in the first frame (21 detections
+reached no header result). The floating-point receiver running the same
+re-estimation reaches 1.53 dB at N = 256 and 1.02 and 0.73 dB at N = 512
 and 1024, where the pilot-only estimate with time interpolation off, from
-each symbol's own pilots every 12 carriers, is already the better one. Time
-interpolation over the four-symbol pilot cycle cannot follow 1.6 kHz at
-these sizes (a pilot column is refreshed every 435 microseconds at N = 1024,
-against a Doppler period of 625), and against it alone the iterations gain
-4.1 dB at N = 512 in floating point. Under fading the receiver is 2 to 16 dB
-below the floating-point receiver in absolute terms, because the frequency
-tracking loop turns the phase changes of the fading into NCO frequency
-steps one symbol late. The diagnostic run mer_gain_diag_512_it0_ti0_track0,
-which is mer_gain_ci_512_it0_ti0 with TRACK.GAIN written to 0, gives
-14.75 dB against 14.67 dB for the floating-point receiver
-(``make mer ONLY=mer_gain_diag_``). Frames 8 and 22 of the runs at N = 1024
-were lost to false alarms and frame 13 of the runs at N = 256 to a failed
-header, so those runs average over the frames measured in all four.
+each symbol's own pilots every 12 carriers, is already the better one.
+Linear time interpolation over the four-symbol pilot cycle follows 1.6 kHz
+poorly at these sizes (a pilot column is refreshed every 218 microseconds
+at N = 512 and every 435 at N = 1024, against a Doppler period of 625), and
+against it alone the iterations gain
+3.3 dB at N = 512 in floating point. The floating-point figures at N = 1024
+were taken by running ``float_rx.py`` by hand on the samples of the four
+runs, because ``mer_compare.py`` counts only frames that both receivers
+measured.
 
-``make mer`` took 16 minutes with two runs at a time on a shared 8-core
-machine. ``make mer-ci`` took about 4 minutes.
+Under fading the receiver is 1.3 to 16.8 dB below the floating-point
+receiver. At N = 512 the lock supervisor erases most symbols from the
+first frame on, and frames 12 and 20 were not delivered. The frequency
+tracking loop turns the phase changes of the fading into NCO frequency
+steps one symbol late, and before the lock supervisor's quality marks were
+merged, the diagnostic run mer_gain_diag_512_it0_ti0_track0, which is
+mer_gain_ci_512_it0_ti0 with TRACK.GAIN written to 0
+(``make mer ONLY=mer_gain_diag_``), gave 14.75 dB against 14.67 dB for the
+floating-point receiver. On the current design it gives 3.87 dB against
+14.25 dB, with 28 symbols erased and five losses of lock in six frames, so
+a second cause remains, which was not traced.
+
+``make mer`` took 15 minutes with two runs at a time on a shared 8-core
+machine. ``make mer-ci`` took 7.7 minutes. Of its runs,
+mer_sweep_ci_256_1ant_it0 passes (22.70 against 22.59 dB), and
+mer_sweep_ci_1024_2ant_it3 fails on one frame of 32 symbols 1.80 dB short
+(26.33 against 26.65 dB over the run). The gain at N = 256 is +1.32 dB
+(floating point +1.38 dB) over six frames, and the gains at N = 512 and 1024
+are not measured, because a frame was lost at N = 512 and no frame was
+delivered with time interpolation off at N = 1024.
 
 .. list-table:: Floating-point receiver without iterations, N = 256, 25 dB, e2e channels
    :header-rows: 1
