@@ -146,7 +146,6 @@ struct Radio {
   std::vector<PhaseJump> jumps;
   std::vector<Dropout> slips;
   bool last_lost = false;
-  int preamble_extension = 0;
 
   std::vector<FrameRecord> frames;
   std::vector<Antenna> antennas = std::vector<Antenna>(MAX_ANT);
@@ -372,25 +371,7 @@ int lgn_model_add_frame(int log2n, int guard, int constellation, int num_data,
     for (int c = 0; c < active; c += 2)
       bins[bin_of(c, n)] = std::sqrt(2.0) * (1.0 - 2.0 * p[c / 2]);
     f.symbols.push_back(rec);
-    if (r.preamble_extension != 0) {
-      // The preamble repeats every N/2 samples, so samples taken further back
-      // lengthen its periodic part, and zeros at its start shorten it.
-      std::vector<cplx> time = bins;
-      lgn::fft(time, true);
-      const int extension = r.preamble_extension;
-      r.preamble_extension = 0;
-      std::vector<cplx> samples;
-      for (int i = -g - std::max(extension, 0); i < n; i++)
-        samples.push_back(time[((i % n) + n) % n] * scale);
-      for (int i = 0; i < -extension && i < static_cast<int>(samples.size()); i++)
-        samples[i] = cplx(0.0, 0.0);
-      for (const cplx &v : samples) r.queue.push_back(v);
-      r.queued_end += static_cast<int64_t>(samples.size());
-      f.start = r.queued_end - n - g;
-      f.symbols.back().start = f.start;
-    } else {
-      push_symbol(r, bins, n, g, scale);
-    }
+    push_symbol(r, bins, n, g, scale);
   }
 
   // header and codeword
@@ -594,12 +575,6 @@ void lgn_model_slip(long long start, long long length) {
 }
 
 int lgn_model_pair_lost() { return state().last_lost ? 1 : 0; }
-
-// Reshapes the next frame's preamble: a positive count sends that many more
-// samples of its periodic part ahead of the cyclic prefix, a negative count
-// replaces that many of its first samples by silence. The frame's recorded
-// start stays at its cyclic prefix.
-void lgn_model_preamble_extension(int samples) { state().preamble_extension = samples; }
 
 // the queued samples of the last frame are cut after data symbol `sent_data`,
 // and the frame's end moves there, while its record keeps every symbol

@@ -71,7 +71,6 @@ package lgn_tb_pkg;
     longint length
   );
   import "DPI-C" function int lgn_model_pair_lost();
-  import "DPI-C" function void lgn_model_preamble_extension(int samples);
   import "DPI-C" function void lgn_model_truncate_last_frame(int sent_data);
   import "DPI-C" function void lgn_model_log(string path);
   import "DPI-C" function void lgn_model_write_record(string path);
@@ -262,6 +261,7 @@ package lgn_tb_pkg;
     int max_skew = 3;
     int skew_fixed = -1;
     bit running = 1'b1;
+    bit resume_now = 1'b0;
     longint accepted[MAX_ANT];
     longint dropped[MAX_ANT];
     longint slipped = 0;
@@ -318,6 +318,12 @@ package lgn_tb_pkg;
           end
         end
 
+        // a resume after a pause takes its sample at once
+        if (resume_now) begin
+          resume_now = 1'b0;
+          phase = 0;
+        end
+
         // a slipped pair is made by the radio but never offered
         if (running && phase == 0) lgn_model_next_pair(re0, im0, re1, im1);
         if (running && phase == 0 && lgn_model_pair_lost() != 0) slipped++;
@@ -349,7 +355,7 @@ package lgn_tb_pkg;
 
   class apb_driver;
     virtual lgn_apb_if vif;
-    semaphore bus = new(1);
+    std::semaphore bus = new(1);
     int timeout = 64;
     int failures = 0;
     string last_error = "";
@@ -652,6 +658,12 @@ package lgn_tb_pkg;
       int frames = lgn_model_num_frames();
       for (int f = next_frame; f < frames && f < next_frame + 4; f++)
       if (bits_match(f, beat)) return f;
+      // bits too noisy to tell, so the constellation picks
+      for (int f = next_frame; f < frames && f < next_frame + 4; f++) begin
+        int log2n, guard, cons, data, frame_count, header_errors;
+        lgn_model_frame_info(f, log2n, guard, cons, data, frame_count, header_errors);
+        if (cons == beat.constellation) return f;
+      end
       return next_frame < frames ? next_frame : -1;
     endfunction
 
