@@ -799,35 +799,38 @@ matching job fails the test.
      - guard 1/8
      - guard 1/16
    * - 256
-     - 76.6%
-     - 87.3%
-     - 93.5%
+     - 80.2%
+     - 87.5%
+     - 94.8%
    * - 512
      - 75.1%
-     - 83.1%
-     - 87.9%
+     - 83.4%
+     - 88.3%
    * - 1024
-     - 72.6%
+     - 72.5%
      - 80.6%
-     - 85.1%
+     - 85.3%
 
 The worst symbol of every run is one of the last two data symbols of a
-frame, whose passes take longer than the others' (5,326 clocks at N = 1024
+frame, whose passes take longer than the others' (5,343 clocks at N = 1024
 and guard 1/16 against about 3,300 on average, with an FFT input of 2,085
 clocks). The cause was not traced. The mean over the data symbols is 53 to
-69%. Every budget run passes. The budget runs took 24 to 55 seconds each
-and the three b2b_max runs 67 to 136 seconds each, two at a time on a
-shared 8-core machine.
+71%. No data symbol of any run exceeds its symbol period, and no run loses
+an input sample, cuts a frame or misses a carrier. The budget runs took 19
+to 38 seconds each and the three b2b_max runs 62 to 87 seconds each, two at
+a time on a shared 8-core machine.
 
-The three b2b_max runs deliver every data carrier of both frames with
-nothing cut, no sample lost and the input always ready, with and without
-the stall. They fail on erasures and bit errors from about data symbol 40
-of each frame, because the frequency tracking loop diverges at N = 1024
-with the reset TRACK.GAIN (Post-equalizer MER below) and the lock
-supervisor then erases the symbols. Their occupancy figures are therefore
-not those of re-estimated symbols, and the figure for N = 1024 at guard
-1/16 is taken from budget_1024_g16. They are listed in
-``dv/known_failures.txt``.
+Seven of the twelve runs pass. budget_1024_g4 and budget_1024_g8 fail on
+64QAM bit errors (4.5e-3 and 3.5e-3 against the limit of 2e-3), which grow
+from about data symbol 17 of each frame. The three b2b_max runs fail on
+erasures and bit errors from about data symbol 40 of each frame. Both
+follow from the frequency tracking loop, whose reset TRACK.GAIN is a loop
+gain of 1.5 at N = 1024 with guard 1/16 and more with the longer guards,
+and which oscillates and grows with its report one symbol late
+(Post-equalizer MER below). The lock supervisor then erases the symbols of
+the b2b_max runs, so their occupancy is not that of re-estimated symbols,
+and the figure for N = 1024 at guard 1/16 is taken from budget_1024_g16.
+All five runs are listed in ``dv/known_failures.txt``.
 Constrained-random regression
 -----------------------------
 

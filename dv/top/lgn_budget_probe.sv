@@ -10,8 +10,6 @@ package lgn_budget_pkg;
     longint period;
     longint fft_clocks;
     longint pass_clocks;
-    longint pass_busy;
-    longint pass_start;
   } symbol_budget_t;
 
   int num_ant = 2;
@@ -49,8 +47,7 @@ module lgn_budget_fft_probe
     input fft_job_t    job,
     input logic        in_valid,
     input logic        in_ready,
-    input burst_beat_t in_beat,
-    input logic        done_valid
+    input burst_beat_t in_beat
 );
 
   longint cycle = 0;
@@ -88,9 +85,7 @@ module lgn_budget_pass_probe
 
   longint cycle = 0;
   longint first_pass[NUM_SLOTS];
-  longint busy_clocks[NUM_SLOTS];
   longint symbol_fft[NUM_SLOTS];
-  longint accepted_at = 0;
   pass_req_t current;
   bit busy = 1'b0;
 
@@ -100,7 +95,6 @@ module lgn_budget_pass_probe
     // one pass at a time: pass_done ends the pass accepted last
     if (pass_done === 1'b1 && busy) begin
       busy = 1'b0;
-      busy_clocks[int'(current.slot)] += cycle - accepted_at + 1;
       if (current.final_pass && current.kind == SYM_DATA) begin
         automatic int slot = int'(current.slot);
         automatic symbol_budget_t record;
@@ -115,8 +109,6 @@ module lgn_budget_pass_probe
           record.period = symbol_period(record.log2n, record.guard);
           record.fft_clocks = symbol_fft[slot];
           record.pass_clocks = cycle - first_pass[slot] + 1;
-          record.pass_busy = busy_clocks[slot];
-          record.pass_start = first_pass[slot];
           symbols.push_back(record);
         end
       end
@@ -125,11 +117,9 @@ module lgn_budget_pass_probe
     if (pass_valid === 1'b1 && pass_ready === 1'b1) begin
       current = pass;
       busy = 1'b1;
-      accepted_at = cycle;
       if (pass.pass == '0) begin
         automatic int slot = int'(pass.slot);
         first_pass[slot] = cycle;
-        busy_clocks[slot] = 0;
         symbol_fft[slot] = (fft_data[slot] && fft_sym[slot] == int'(pass.desc.sym)) ?
             fft_clocks[slot] : -1;
         if (symbol_fft[slot] < 0 && pass.kind == SYM_DATA)

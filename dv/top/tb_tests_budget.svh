@@ -1,14 +1,13 @@
 // symbol budget and iteration runs, included in tb_top
 
 bind lgn_fft lgn_budget_fft_probe u_budget_fft_probe (
-    .clk       (clk),
-    .job_valid (job_valid),
-    .job_ready (job_ready),
-    .job       (job),
-    .in_valid  (in_valid),
-    .in_ready  (in_ready),
-    .in_beat   (in),
-    .done_valid(done_valid)
+    .clk      (clk),
+    .job_valid(job_valid),
+    .job_ready(job_ready),
+    .job      (job),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_beat  (in)
 );
 
 bind lgn_reestimator lgn_budget_pass_probe u_budget_pass_probe (
@@ -57,10 +56,10 @@ task automatic report_budget(bit check, output real worst);
     return;
   end
   $display(
-      "budget: N %0d guard 1/%0d, %0d data symbols, worst %.1f%% of %0d clocks (FFT input %0d, passes %0d of which %0d between request and pass_done, symbol %0d), mean %.1f%%",
+      "budget: N %0d guard 1/%0d, %0d data symbols, worst %.1f%% of %0d clocks (FFT input %0d, passes %0d, symbol %0d), mean %.1f%%",
       1 << worst_record.log2n, 4 << worst_record.guard, lgn_budget_pkg::symbols.size(),
       100.0 * worst, worst_record.period, worst_record.fft_clocks, worst_record.pass_clocks,
-      worst_record.pass_busy, worst_record.sym, 100.0 * total / lgn_budget_pkg::symbols.size());
+      worst_record.sym, 100.0 * total / lgn_budget_pkg::symbols.size());
   if (lgn_budget_pkg::unmatched > 0)
     fail($sformatf("%0d final passes without a matching FFT job", lgn_budget_pkg::unmatched));
   if (check && worst > 1.0)
