@@ -815,22 +815,18 @@ The worst symbol of every run is one of the last two data symbols of a
 frame, whose passes take longer than the others' (5,343 clocks at N = 1024
 and guard 1/16 against about 3,300 on average, with an FFT input of 2,085
 clocks). The cause was not traced. The mean over the data symbols is 53 to
-71%. No data symbol of any run exceeds its symbol period, and no run loses
-an input sample, cuts a frame or misses a carrier. The budget runs took 19
-to 38 seconds each and the three b2b_max runs 62 to 87 seconds each, two at
-a time on a shared 8-core machine.
+71%. No data symbol of a run with the output always ready exceeds its
+symbol period, and no run loses an input sample, cuts a frame or misses a
+carrier. The budget runs took 19 to 48 seconds each and the three b2b_max
+runs 62 to 115 seconds each, two at a time on a shared 8-core machine.
 
-Seven of the twelve runs pass. budget_1024_g4 and budget_1024_g8 fail on
-64QAM bit errors (4.5e-3 and 3.5e-3 against the limit of 2e-3), which grow
-from about data symbol 17 of each frame. The three b2b_max runs fail on
-erasures and bit errors from about data symbol 40 of each frame. Both
-follow from the frequency tracking loop, whose reset TRACK.GAIN is a loop
-gain of 1.5 at N = 1024 with guard 1/16 and more with the longer guards,
-and which oscillates and grows with its report one symbol late
-(Post-equalizer MER below). The lock supervisor then erases the symbols of
-the b2b_max runs, so their occupancy is not that of re-estimated symbols,
-and the figure for N = 1024 at guard 1/16 is taken from budget_1024_g16.
-All five runs are listed in ``dv/known_failures.txt``.
+Every run passes with the TRACK.GAIN reset value of 320. With the earlier
+reset value of 1440, a loop gain of 1.5 at N = 1024 with guard 1/16 and more
+with the longer guards, the frequency tracking loop oscillated and grew
+with its report late, and budget_1024_g4, budget_1024_g8 and the three
+b2b_max runs failed on bit errors and erasures from data symbols 17 to 40
+on, although no carrier was missing. b2b_max has the same worst occupancy
+as budget_1024_g16, 85.3%, over its 512 data symbols.
 Constrained-random regression
 -----------------------------
 
@@ -1186,7 +1182,7 @@ BCH code corrected in the channel. A run fails when:
 The iteration gain of a size is the better MER of its two runs with three
 iterations less the better MER of its two runs with none, each taken over
 the frames measured in all four runs. The pilot-only figure is therefore
-the one at the better time-interpolation setting, as the requirement asks,
+the one at the better time-interpolation setting,
 and the gain must be at least 1.5 dB. The floating-point receiver's gain is
 formed the same way from its own four figures.
 
