@@ -1199,81 +1199,76 @@ of 255, and the three gain groups with six frames each on other seeds.
      - worst frame, receiver less floating point
      - result
    * - mer_sweep_256_1ant_it0
-     - 20.68
-     - 20.53
-     - -0.34
-     - pass
-   * - mer_sweep_256_1ant_it3
-     - 22.04
-     - 22.02
-     - -0.07
-     - pass
-   * - mer_sweep_256_2ant_it0
-     - 24.63
-     - 24.55
+     - 21.88
+     - 21.83
      - -0.13
      - pass
-   * - mer_sweep_256_2ant_it3
-     - 26.00
-     - 26.03
-     - -0.22
-     - pass
-   * - mer_sweep_512_1ant_it0
-     - 22.13
-     - 22.09
+   * - mer_sweep_256_1ant_it3
+     - 23.23
+     - 23.23
      - -0.09
      - pass
+   * - mer_sweep_256_2ant_it0
+     - 24.12
+     - 24.18
+     - -0.26
+     - pass
+   * - mer_sweep_256_2ant_it3
+     - 25.56
+     - 25.69
+     - -0.38
+     - pass
+   * - mer_sweep_512_1ant_it0
+     - 22.45
+     - 22.42
+     - -0.04
+     - pass
    * - mer_sweep_512_1ant_it3
-     - 23.47
-     - 23.46
-     - -0.02
+     - 23.76
+     - 23.78
+     - -0.09
      - pass
    * - mer_sweep_512_2ant_it0
-     - 25.36
-     - 25.44
-     - -0.21
+     - 25.77
+     - 25.84
+     - -0.19
      - pass
    * - mer_sweep_512_2ant_it3
-     - 26.75
-     - 26.87
-     - -0.42
+     - 27.22
+     - 27.31
+     - -0.15
      - pass
    * - mer_sweep_1024_1ant_it0
-     - 6.13
-     - 23.06
-     - -28.20
-     - fail (L = 32 and 255)
+     - 22.82
+     - 22.75
+     - -0.04
+     - pass
    * - mer_sweep_1024_1ant_it3
-     - 5.90
-     - 24.46
-     - -29.68
-     - fail (L = 32 and 255)
+     - 24.24
+     - 24.24
+     - -0.06
+     - pass
    * - mer_sweep_1024_2ant_it0
-     - 6.32
-     - 25.00
-     - -30.05
-     - fail (L = 32 and 255)
+     - 24.86
+     - 24.86
+     - -0.07
+     - pass
    * - mer_sweep_1024_2ant_it3
-     - 6.34
-     - 26.48
-     - -31.26
-     - fail (L = 32 and 255)
+     - 26.23
+     - 26.28
+     - -0.14
+     - pass
 
-At N = 256 and 512 every frame of 1 to 255 symbols, of every constellation
-and with one or two antennas, is within 0.42 dB of the floating-point
-receiver, with and without iterations. The iterations add 1.3 to 1.4 dB on
-these static channels in both receivers. At N = 1024 the frames of up to
-five symbols are within 1.0 dB, but the frames of 32 symbols lose up to
-7.1 dB and the frame of 255 symbols falls to -4.7 to -5.2 dB, against 23
-to 26.5 dB for the floating-point receiver, with its symbols erased from
-about symbol 41 on. The frequency tracking loop causes this, because the
-reset TRACK.GAIN gives it a loop gain of 1.5 at N = 1024 and guard 1/16,
-and with the report one symbol late such a loop oscillates and grows. The
-diagnostic run mer_sweep_diag_1024_2ant_it0_track481 is
-mer_sweep_1024_2ant_it0 with TRACK.GAIN written to 2^19 / (N + G) = 481
-before the frames (``make mer ONLY=mer_sweep_diag_``). It has every frame
-within 0.23 dB of the floating-point receiver, the frame of 255 symbols
-included, and 24.98 dB against 25.00 dB over the run.
+Every frame of 1 to 255 symbols, of every constellation, with one or two
+antennas and at every size, is within 0.38 dB of the floating-point
+receiver, with and without iterations. The iterations add 1.3 to 1.5 dB on
+these static channels in both receivers. With the earlier TRACK.GAIN reset
+value of 1440, a loop gain of 1.5 at N = 1024 and guard 1/16, the frequency
+tracking loop oscillated and grew with its report late, and the frames of
+32 and 255 symbols at N = 1024 lost up to 7 and 31 dB. The diagnostic run
+mer_sweep_diag_1024_2ant_it0_track481 (``make mer ONLY=mer_sweep_diag_``)
+writes TRACK.GAIN = 2^19 / (N + G) before the frames, and it had every frame
+within 0.23 dB then.
 
 .. list-table:: Iteration gain, 16QAM, 20 dB, two paths faded at 1.6 kHz, ``make mer``
    :header-rows: 1
@@ -1285,68 +1280,63 @@ included, and 24.98 dB against 25.00 dB over the run.
      - floating-point MER, 3 iterations (on, off)
      - floating-point MER, no iterations (on, off)
      - floating-point gain
-     - frames
+     - frames measured (on, off)
    * - 256
-     - 16.98, 18.04
-     - 13.97, 16.93
-     - +1.12 dB
-     - 19.22, 19.74
-     - 16.13, 18.21
-     - +1.53 dB
-     - 22
+     - 12.95, 14.17
+     - 12.08, 13.72
+     - +0.45 dB
+     - 18.93, 19.30
+     - 16.27, 17.95
+     - +1.35 dB
+     - 22, 22
    * - 512
-     - -2.99, -1.29
-     - -2.98, -1.31
-     - +0.02 dB
-     - 9.75, 15.46
-     - 6.41, 14.44
-     - +1.02 dB
-     - 20
-   * - 1024
-     - -3.24, none
-     - -3.23, none
+     - 3.63, 6.18
+     - 2.58, 6.06
      - not measured
-     - 0.11, 10.45
-     - -1.44, 9.72
-     - +0.73 dB
-     - 22
+     - 10.90, 15.58
+     - 6.85, 14.63
+     - not measured
+     - 19, 5
+   * - 1024
+     - -2.51, none
+     - -2.61, none
+     - not measured
+     - -0.95, none
+     - -2.37, none
+     - not measured
+     - 18, 0
 
-The receiver misses the required 1.5 dB at every size, and at N = 1024 its
-gain could not be measured, because with time interpolation off it
-delivered no frame after a loss of lock in the first frame (21 detections
-reached no header result). The floating-point receiver running the same
-re-estimation reaches 1.53 dB at N = 256 and 1.02 and 0.73 dB at N = 512
-and 1024, where the pilot-only estimate with time interpolation off, from
-each symbol's own pilots every 12 carriers, is already the better one.
-Linear time interpolation over the four-symbol pilot cycle follows 1.6 kHz
-poorly at these sizes (a pilot column is refreshed every 218 microseconds
-at N = 512 and every 435 at N = 1024, against a Doppler period of 625), and
-against it alone the iterations gain
-3.3 dB at N = 512 in floating point. The floating-point figures at N = 1024
-were taken by running ``float_rx.py`` by hand on the samples of the four
-runs, because ``mer_compare.py`` counts only frames that both receivers
-measured.
+The receiver misses the required 1.5 dB. At N = 256 it gains 0.45 dB, and
+at N = 512 and 1024 its gain could not be measured, because with time
+interpolation off it delivered only five frames at N = 512 and none at
+N = 1024 after a loss of lock in an early frame. The MERs in the table for
+those sizes are over the frames that were measured, so the two settings are
+not over the same frames. The floating-point receiver running the same
+re-estimation gains 1.35 dB at N = 256. On the design before the merge of
+the lock supervisor and the new tracking gain it gained 1.14 dB at N = 512
+and 0.74 dB at N = 1024 on the same runs, where the pilot-only estimate with
+time interpolation off, from each symbol's own pilots every 12 carriers, is
+already the better one. Linear time interpolation over the four-symbol pilot
+cycle follows 1.6 kHz poorly at these sizes (a pilot column is refreshed
+every 218 microseconds at N = 512 and every 435 at N = 1024, against a
+Doppler period of 625).
 
-Under fading the receiver is 1.3 to 16.8 dB below the floating-point
-receiver. At N = 512 the lock supervisor erases most symbols from the
-first frame on, and frames 12 and 20 were not delivered. The frequency
-tracking loop turns the phase changes of the fading into NCO frequency
-steps one symbol late, and before the lock supervisor's quality marks were
-merged, the diagnostic run mer_gain_diag_512_it0_ti0_track0, which is
-mer_gain_ci_512_it0_ti0 with TRACK.GAIN written to 0
-(``make mer ONLY=mer_gain_diag_``), gave 14.75 dB against 14.67 dB for the
-floating-point receiver. On the current design it gives 3.87 dB against
-14.25 dB, with 28 symbols erased and five losses of lock in six frames, so
-a second cause remains, which was not traced.
+Under fading the receiver is 0.2 to 9.4 dB below the floating-point
+receiver, and the lock supervisor erases many symbols (about 126,000
+erased carriers in the runs at N = 512 on the earlier design). Frames are
+also lost to false alarms and failed headers at 20 dB. The diagnostic run
+mer_gain_diag_512_it0_ti0_track0 (``make mer ONLY=mer_gain_diag_``), which
+writes TRACK.GAIN = 0, came within 0.1 dB of the floating-point receiver
+before the lock supervisor was merged, but 10.4 dB below after it, with
+28 symbols erased and five losses of lock in six frames. The cause of the
+erasures and of the lost frames under fading was not traced.
 
-``make mer`` took 15 minutes with two runs at a time on a shared 8-core
-machine. ``make mer-ci`` took 7.7 minutes. Of its runs,
-mer_sweep_ci_256_1ant_it0 passes (22.70 against 22.59 dB), and
-mer_sweep_ci_1024_2ant_it3 fails on one frame of 32 symbols 1.80 dB short
-(26.33 against 26.65 dB over the run). The gain at N = 256 is +1.32 dB
-(floating point +1.38 dB) over six frames, and the gains at N = 512 and 1024
-are not measured, because a frame was lost at N = 512 and no frame was
-delivered with time interpolation off at N = 1024.
+``make mer`` took about 20 minutes in two calls, with two runs at a time on a shared 8-core
+machine. The short gain runs of ``make mer-ci`` give +1.32 dB at N = 256
+(floating point +1.27 dB) and +0.17 dB at N = 512 (floating point
++1.23 dB) over six frames, and no figure at N = 1024, where two frames were
+not delivered.
+
 
 .. list-table:: Floating-point receiver without iterations, N = 256, 25 dB, e2e channels
    :header-rows: 1
