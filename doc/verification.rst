@@ -800,8 +800,8 @@ matching job fails the test.
      - guard 1/16
    * - 256
      - 80.2%
-     - 87.5%
-     - 94.8%
+     - 87.2%
+     - 95.1%
    * - 512
      - 75.1%
      - 83.4%
@@ -817,7 +817,7 @@ and guard 1/16 against about 3,300 on average, with an FFT input of 2,085
 clocks). The cause was not traced. The mean over the data symbols is 53 to
 71%. No data symbol of a run with the output always ready exceeds its
 symbol period, and no run loses an input sample, cuts a frame or misses a
-carrier. The budget runs took 19 to 48 seconds each and the three b2b_max
+carrier. The budget runs took 11 to 48 seconds each and the three b2b_max
 runs 62 to 115 seconds each, two at a time on a shared 8-core machine.
 
 Every run passes with the TRACK.GAIN reset value of 320. With the earlier
