@@ -791,7 +791,7 @@ matching job fails the test.
      - the fading figures of the radio model's self-test
      - as the self-test
 
-.. list-table:: Worst occupancy, ``make test ONLY=top.budget_,top.b2b_max``
+.. list-table:: Worst occupancy, ``make test ONLY=top.budget_``
    :header-rows: 1
 
    * - N
@@ -799,31 +799,34 @@ matching job fails the test.
      - guard 1/8
      - guard 1/16
    * - 256
-     - 77.3%
-     - 84.9%
-     - 91.0%
+     - 80.2%
+     - 87.2%
+     - 95.1%
    * - 512
-     - 73.7%
-     - 81.8%
-     - 86.6%
+     - 75.1%
+     - 83.4%
+     - 88.3%
    * - 1024
-     - 71.8%
-     - 79.8%
-     - 84.5%
+     - 72.5%
+     - 80.6%
+     - 85.3%
 
-The worst symbol of every run is the last data symbol of a frame, whose
-passes take longer than the others' (5,269 clocks at N = 1024 against about
-3,270 on average, with an FFT input of 2,086 clocks). The cause was not
-traced. The mean over the data symbols is 52 to 68%. b2b_max has the same
-worst figure, 84.5%, over its 512 data symbols. Every budget run passes.
-The budget runs took 12 to 28 seconds each and the three b2b_max runs 73 to
-85 seconds each, two at a time on a shared 8-core machine. The three
-b2b_max runs deliver every data carrier of both frames with nothing cut,
-no sample lost and the input always ready, with and without the stall,
-but fail on bit errors (from about symbol 36 of each 255-symbol frame),
-because the frequency tracking loop diverges at N = 1024 with the reset
-TRACK.GAIN (Post-equalizer MER below). They are listed in
-``dv/known_failures.txt``.
+The worst symbol of every run is one of the last two data symbols of a
+frame, whose passes take longer than the others' (5,343 clocks at N = 1024
+and guard 1/16 against about 3,300 on average, with an FFT input of 2,085
+clocks). The cause was not traced. The mean over the data symbols is 53 to
+71%. No data symbol of a run with the output always ready exceeds its
+symbol period, and no run loses an input sample, cuts a frame or misses a
+carrier. The budget runs took 11 to 48 seconds each and the three b2b_max
+runs 62 to 115 seconds each, two at a time on a shared 8-core machine.
+
+Every run passes with the TRACK.GAIN reset value of 320. With the earlier
+reset value of 1440, a loop gain of 1.5 at N = 1024 with guard 1/16 and more
+with the longer guards, the frequency tracking loop oscillated and grew
+with its report late, and budget_1024_g4, budget_1024_g8 and the three
+b2b_max runs failed on bit errors and erasures from data symbols 17 to 40
+on, although no carrier was missing. b2b_max has the same worst occupancy
+as budget_1024_g16, 85.3%, over its 512 data symbols.
 Constrained-random regression
 -----------------------------
 
@@ -1152,7 +1155,7 @@ BCH code corrected in the channel. A run fails when:
   samples, or
 * a frame after the warm-up frame is not measured by both receivers (a
   gain run sends 22 frames and needs 20, because a header can fail in a
-  deep fade on both antennas).
+  deep fade on both antennas, and a short version needs all six).
 
 .. list-table:: Runs of ``make mer``
    :header-rows: 1
@@ -1166,8 +1169,8 @@ BCH code corrected in the channel. A run fails when:
        to -6 dB), CFO up to 0.45 spacing, 70% ready duty with random
        stalls. Frames of QPSK, 16QAM and 64QAM with L = 1, 2, 5 and 32 each,
        then one 16QAM frame of 255 (``+final_frame``). The runs of one size
-       and antenna count share a seed, so both iteration counts see the
-       same samples
+       and antenna count share a seed, so both iteration counts get the
+       same frames, channel and noise
    * - mer_gain_N_itI_tiT
      - N = 256, 512 and 1024, guard 1/16, two antennas, 16QAM, 20 dB per
        antenna, two paths per antenna (the second 1 to 8 samples late at
@@ -1179,7 +1182,7 @@ BCH code corrected in the channel. A run fails when:
 The iteration gain of a size is the better MER of its two runs with three
 iterations less the better MER of its two runs with none, each taken over
 the frames measured in all four runs. The pilot-only figure is therefore
-the one at the better time-interpolation setting, as the requirement asks,
+the one at the better time-interpolation setting,
 and the gain must be at least 1.5 dB. The floating-point receiver's gain is
 formed the same way from its own four figures.
 
@@ -1196,80 +1199,76 @@ of 255, and the three gain groups with six frames each on other seeds.
      - worst frame, receiver less floating point
      - result
    * - mer_sweep_256_1ant_it0
-     - 22.06
-     - 22.03
-     - -0.50
+     - 21.88
+     - 21.83
+     - -0.13
      - pass
    * - mer_sweep_256_1ant_it3
-     - 23.50
-     - 23.49
-     - -0.02
+     - 23.23
+     - 23.23
+     - -0.09
      - pass
    * - mer_sweep_256_2ant_it0
-     - 25.40
-     - 25.43
-     - -1.18
-     - fail (64QAM, L = 2)
+     - 24.12
+     - 24.18
+     - -0.26
+     - pass
    * - mer_sweep_256_2ant_it3
-     - 26.90
-     - 27.00
-     - -0.22
+     - 25.56
+     - 25.69
+     - -0.38
      - pass
    * - mer_sweep_512_1ant_it0
-     - 21.83
-     - 21.81
-     - -0.49
+     - 22.45
+     - 22.42
+     - -0.04
      - pass
    * - mer_sweep_512_1ant_it3
-     - 23.22
-     - 23.19
-     - -0.03
+     - 23.76
+     - 23.78
+     - -0.09
      - pass
    * - mer_sweep_512_2ant_it0
-     - 26.45
-     - 26.43
-     - -0.69
+     - 25.77
+     - 25.84
+     - -0.19
      - pass
    * - mer_sweep_512_2ant_it3
-     - 27.88
-     - 27.96
-     - -0.24
+     - 27.22
+     - 27.31
+     - -0.15
      - pass
    * - mer_sweep_1024_1ant_it0
-     - 3.31
-     - 22.37
-     - -30.37
-     - fail (L = 32 and 255)
+     - 22.82
+     - 22.75
+     - -0.04
+     - pass
    * - mer_sweep_1024_1ant_it3
-     - 3.48
-     - 23.77
-     - -31.43
-     - fail (L = 32 and 255)
+     - 24.24
+     - 24.24
+     - -0.06
+     - pass
    * - mer_sweep_1024_2ant_it0
-     - 1.85
-     - 26.39
-     - -36.02
-     - fail (L = 32 and 255)
+     - 24.86
+     - 24.86
+     - -0.07
+     - pass
    * - mer_sweep_1024_2ant_it3
-     - 2.22
-     - 27.89
-     - -36.86
-     - fail (L = 32 and 255)
+     - 26.23
+     - 26.28
+     - -0.14
+     - pass
 
-At N = 256 and 512 every frame with three iterations is within 0.25 dB of
-the floating-point receiver, and the iterations add 1.4 to 1.5 dB on these
-static channels in both receivers. Without iterations one 64QAM frame of
-two symbols at N = 256 is 1.18 dB short. At N = 1024 the frames of up to
-five symbols are within 0.9 dB, but the frames of 32 symbols lose up to
-6.1 dB and the frame of 255 symbols falls to -7.6 to -9.3 dB, against 22
-to 28 dB for the floating-point receiver. The frequency tracking loop causes
-this, because the reset TRACK.GAIN gives it a loop gain of 1.5 at N = 1024
-and guard 1/16, and with the report one symbol late such a loop oscillates
-and grows. The diagnostic run mer_sweep_diag_1024_2ant_it0_track481 is
-mer_sweep_1024_2ant_it0 with TRACK.GAIN written to 2^19 / (N + G) = 481
-before the frames (``make mer ONLY=mer_sweep_diag_``). It has every frame
-within 0.27 dB of the floating-point receiver, the frame of 255 symbols
-included, and 26.51 dB against 26.44 dB over the run.
+Every frame of 1 to 255 symbols, of every constellation, with one or two
+antennas and at every size, is within 0.38 dB of the floating-point
+receiver, with and without iterations. The iterations add 1.3 to 1.5 dB on
+these static channels in both receivers. With the earlier TRACK.GAIN reset
+value of 1440, a loop gain of 1.5 at N = 1024 and guard 1/16, the frequency
+tracking loop oscillated and grew with its report late, and the frames of
+32 and 255 symbols at N = 1024 lost up to 7 and 31 dB. The diagnostic run
+mer_sweep_diag_1024_2ant_it0_track481 (``make mer ONLY=mer_sweep_diag_``)
+writes TRACK.GAIN = 2^19 / (N + G) before the frames, and it had every frame
+within 0.23 dB then.
 
 .. list-table:: Iteration gain, 16QAM, 20 dB, two paths faded at 1.6 kHz, ``make mer``
    :header-rows: 1
@@ -1281,51 +1280,63 @@ included, and 26.51 dB against 26.44 dB over the run.
      - floating-point MER, 3 iterations (on, off)
      - floating-point MER, no iterations (on, off)
      - floating-point gain
-     - frames
+     - frames measured (on, off)
    * - 256
-     - 14.14, 13.06
-     - 12.41, 12.19
-     - +1.74 dB
-     - 18.09, 17.14
-     - 15.67, 14.19
-     - +2.42 dB
-     - 21
+     - 12.95, 14.17
+     - 12.08, 13.72
+     - +0.45 dB
+     - 18.93, 19.30
+     - 16.27, 17.95
+     - +1.35 dB
+     - 22, 22
    * - 512
-     - -4.32, 4.89
-     - -3.75, 3.60
-     - +1.30 dB
-     - 12.14, 16.03
-     - 8.01, 14.88
-     - +1.14 dB
-     - 22
+     - 3.63, 6.18
+     - 2.58, 6.06
+     - not measured
+     - 10.90, 15.58
+     - 6.85, 14.63
+     - not measured
+     - 19, 5
    * - 1024
-     - -7.23, -2.15
-     - -6.55, -2.91
-     - +0.75 dB
-     - -0.20, 10.30
-     - -1.39, 9.56
-     - +0.74 dB
-     - 20
+     - -2.51, none
+     - -2.61, none
+     - not measured
+     - -0.95, none
+     - -2.37, none
+     - not measured
+     - 18, 0
 
-The gain reaches the required 1.5 dB at N = 256 only. The floating-point
-receiver running the same re-estimation gains about as little at N = 512
-and 1024, where the pilot-only estimate with time interpolation off, from
-each symbol's own pilots every 12 carriers, is already the better one. Time
-interpolation over the four-symbol pilot cycle cannot follow 1.6 kHz at
-these sizes (a pilot column is refreshed every 435 microseconds at N = 1024,
-against a Doppler period of 625), and against it alone the iterations gain
-4.1 dB at N = 512 in floating point. Under fading the receiver is 2 to 16 dB
-below the floating-point receiver in absolute terms, because the frequency
-tracking loop turns the phase changes of the fading into NCO frequency
-steps one symbol late. The diagnostic run mer_gain_diag_512_it0_ti0_track0,
-which is mer_gain_ci_512_it0_ti0 with TRACK.GAIN written to 0, gives
-14.75 dB against 14.67 dB for the floating-point receiver
-(``make mer ONLY=mer_gain_diag_``). Frames 8 and 22 of the runs at N = 1024
-were lost to false alarms and frame 13 of the runs at N = 256 to a failed
-header, so those runs average over the frames measured in all four.
+The receiver misses the required 1.5 dB. At N = 256 it gains 0.45 dB, and
+at N = 512 and 1024 its gain could not be measured, because with time
+interpolation off it delivered only five frames at N = 512 and none at
+N = 1024 after a loss of lock in an early frame. The MERs in the table for
+those sizes are over the frames that were measured, so the two settings are
+not over the same frames. The floating-point receiver running the same
+re-estimation gains 1.35 dB at N = 256. On the design before the merge of
+the lock supervisor and the new tracking gain it gained 1.14 dB at N = 512
+and 0.74 dB at N = 1024 on the same runs, where the pilot-only estimate with
+time interpolation off, from each symbol's own pilots every 12 carriers, is
+already the better one. Linear time interpolation over the four-symbol pilot
+cycle follows 1.6 kHz poorly at these sizes (a pilot column is refreshed
+every 218 microseconds at N = 512 and every 435 at N = 1024, against a
+Doppler period of 625).
 
-``make mer`` took 16 minutes with two runs at a time on a shared 8-core
-machine. ``make mer-ci`` took about 4 minutes.
+Under fading the receiver is 0.2 to 9.4 dB below the floating-point
+receiver, and the lock supervisor erases many symbols (about 126,000
+erased carriers in the runs at N = 512 on the earlier design). Frames are
+also lost to false alarms and failed headers at 20 dB. The diagnostic run
+mer_gain_diag_512_it0_ti0_track0 (``make mer ONLY=mer_gain_diag_``), which
+writes TRACK.GAIN = 0, came within 0.1 dB of the floating-point receiver
+before the lock supervisor was merged, but 10.4 dB below after it, with
+28 symbols erased and five losses of lock in six frames. The cause of the
+erasures and of the lost frames under fading was not traced.
+
+``make mer`` took about 20 minutes in two calls, with two runs at a time on a shared 8-core
+machine. The short gain runs of ``make mer-ci`` give +1.32 dB at N = 256
+(floating point +1.27 dB) and +0.17 dB at N = 512 (floating point
++1.23 dB) over six frames, and no figure at N = 1024, where two frames were
+not delivered.
+
 
 .. list-table:: Floating-point receiver without iterations, N = 256, 25 dB, e2e channels
    :header-rows: 1
