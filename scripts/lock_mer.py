@@ -11,6 +11,7 @@ import argparse
 import concurrent.futures
 import copy
 import pathlib
+import re
 import sys
 
 import numpy as np
@@ -30,9 +31,18 @@ def mean_mer(values):
     return -10 * np.log10(np.mean([10 ** (-v / 10) for v in values]))
 
 
-def longest(rows):
-    rows = [r for r in rows if r[1]["num_data"] == max(x[1]["num_data"] for x in rows)]
+def frame_of_length(rows, length):
+    rows = [r for r in rows if r[1]["num_data"] == length]
     return rows[0] if rows else None
+
+
+def erased_symbols(log):
+    """Symbols the scoreboard saw erased, from the line the bad-symbol test prints."""
+    for line in log.read_text(errors="replace").splitlines():
+        match = re.match(r"bad symbols: .* erased symbols([\d ]*)$", line)
+        if match:
+            return {int(v) for v in match.group(1).split()}
+    return None
 
 
 def main():
@@ -73,22 +83,39 @@ def main():
             print(f"FAIL  {name}: {why or 'no frame measured'}")
             failed += 1
             continue
-        _, sent, mer, per_symbol, _ = longest(result)
+        length = 255 if test["pass_name"].startswith("sco_") else 24
+        row = frame_of_length(result, length)
+        if not row:
+            print(f"FAIL  {name}: the frame of {length} data symbols was not measured")
+            failed += 1
+            continue
+        _, sent, mer, per_symbol, _ = row
         if test["pass_name"].startswith("sco_"):
             reference, why = rows[name + ".no_offset"]
+            reference = frame_of_length(reference or [], length)
             if not reference:
-                print(f"FAIL  {name}: reference run without the offset: {why or 'no frame'}")
+                print(f"FAIL  {name}: reference run without the offset: {why or 'no long frame'}")
                 failed += 1
                 continue
-            ref_mer = longest(reference)[2]
+            ref_mer = reference[2]
             verdict = "pass" if mer >= ref_mer - MARGIN else "FAIL"
             print(f"{verdict}  {name}: L {sent['num_data']} mer {mer:.2f} dB, "
                   f"same run without the offset {ref_mer:.2f} dB, difference {mer - ref_mer:+.2f} dB")
         else:
             run = 2 if test["pass_name"].endswith("pair") else 1
-            bad = range(BAD_SYMBOL, BAD_SYMBOL + run)
+            erased = erased_symbols(build / name / "sim.log")
+            if erased is None:
+                print(f"FAIL  {name}: no erased-symbol line in the simulation log")
+                failed += 1
+                continue
+            # erased symbols carry no equalized value worth measuring
+            bad = set(range(BAD_SYMBOL, BAD_SYMBOL + run)) | erased
             near = [s for s in range(BAD_SYMBOL - 3, BAD_SYMBOL + run + 3) if s not in bad]
             far = [s for s in per_symbol if s not in bad and s not in near]
+            if not near or not far:
+                print(f"FAIL  {name}: erased symbols {sorted(erased)} leave nothing to compare")
+                failed += 1
+                continue
             near_mer = mean_mer([per_symbol[s] for s in near])
             far_mer = mean_mer([per_symbol[s] for s in far])
             verdict = "pass" if near_mer >= far_mer - MARGIN else "FAIL"

@@ -592,8 +592,8 @@ task automatic test_bad_symbol();
     end
   periods = flag_periods_after(bad_clock, period_clocks);
   $display(
-      "bad symbols: %0d from symbol %0d, neighbours %0d bit errors in %0d, flag %.2f periods, events%s",
-      run, bad, near_errors, near_bits, periods, event_codes());
+      "bad symbols: %0d from symbol %0d, neighbours %0d bit errors in %0d, flag %.2f periods, events%s, erased symbols%s",
+      run, bad, near_errors, near_bits, periods, event_codes(), erased_list(frame_f));
 
   for (int s = bad; s < bad + run; s++)
     if (!was_erased(frame_f, s)) fail($sformatf("bad symbol %0d not erased", s));
