@@ -41,8 +41,10 @@ rtl/chest/lgn_pilot_pkg.sv
 rtl/chest/lgn_cordic.sv
 rtl/chest/lgn_pilot_write.sv
 rtl/chest/lgn_pilot_book.sv
+rtl/chest/lgn_pilot_phasor.sv
 rtl/chest/lgn_pilot_plan.sv
 rtl/chest/lgn_pilot_interp.sv
+rtl/chest/lgn_pilot_acc.sv
 rtl/chest/lgn_pilot_report.sv
 rtl/chest/lgn_pilot_timing.sv
 rtl/chest/lgn_pilot_estimator.sv
