@@ -433,7 +433,9 @@ lies where the receiver places it.
      - loss of lock is flagged within 4 symbol periods and never before the
        dropout, a correct header is delivered within 2 frames, every frame
        that the dropout does not reach in its preamble or signaling symbol
-       is delivered whole with every unspoilt symbol judged and none erased,
+       is delivered whole with every unspoilt symbol judged and none erased
+       (B may be lost after a slip in F's last three symbols, whose flag
+       comes after B's detection and leaves it stale),
        F ends by its count or with the lost-lock closing beat (a detection
        in holdover, false or not, ends it, as the Loss of lock and holdover
        section states), and the counters, events and lock state are right.

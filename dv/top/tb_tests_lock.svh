@@ -369,6 +369,12 @@ task automatic test_dropout();
   env.board.may_lose_lock[frame_f] = 1'b1;
   if (header_touched(frame_f, start, length)) optional_frames.push_back(frame_f);
   if (header_touched(frame_b, start, length)) optional_frames.push_back(frame_b);
+  // A slip in F's last three symbols is flagged after B's preamble has been
+  // detected, while F is still locked, so B's detection lies before F's end by
+  // more than N/8 and is stale. The correct header then comes with C, which
+  // the limit of two frames allows.
+  if (form == "slip" && start >= lgn_model_symbol_start(frame_f, data_f - 2))
+    optional_frames.push_back(frame_b);
   foreach (optional_frames[i]) header_corrected_free[optional_frames[i]] = 1'b1;
   for (int f = frame_a; f <= frame_c; f++)
     if (!in_list(f, optional_frames) && f != frame_f) required.push_back(f);
