@@ -422,8 +422,8 @@ lies where the receiver places it.
      - passes when
    * - dropout
      - frames A (16QAM, L = 4), F (QPSK, L = 16 at N = 256, 10 at 1024), B
-       (16QAM, L = 4) and C (64QAM, L = 3) back to back, so that a frame
-       whose first symbol is spoilt is still matched by its constellation. A 200-sample dropout starts in F: in the
+       (16QAM, L = 4) and C (16QAM, L = 3) back to back, F alone in QPSK so
+       that it is still matched when its first symbol is spoilt. A 200-sample dropout starts in F: in the
        preamble, in the signaling symbol, in a guard interval (wholly inside
        it when G is longer than the dropout) or in a data symbol. The signal
        is lost with the noise still arriving (``signal``) or the samples

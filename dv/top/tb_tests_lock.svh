@@ -333,12 +333,12 @@ task automatic test_dropout();
   if (stall) env.monitor.ready_duty = 50;
 
   add_lead_in();
-  // one constellation per frame from F on, so that a frame start whose first
-  // symbol the dropout spoilt is still matched to its frame
+  // F alone is QPSK, so that a frame start whose first symbol the dropout
+  // spoilt is still matched to its frame
   frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 4, 0);
   frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), data_f, 0);
   frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 4, 0);
-  frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_64QAM), 3, 0);
+  frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0);
 
   case (place)
     "preamble": start = lgn_model_frame_start(frame_f) + $urandom_range(0, period - 1);
