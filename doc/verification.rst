@@ -549,6 +549,59 @@ side of the bad ones with that of the frame's other symbols, with the same
 margin. The output carries soft bits only, which saturate at the SNRs
 where a 1 dB loss shows, so the MER is not measured in ``make test``.
 
+Lock and acquisition results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One run of every line of ``dv/top/tests_lock.list`` and
+``dv/top/tests_sync.list`` with the simulator, on the design as it stood
+when this table was written. Failing runs stay in the lists and are named in
+``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - figure or first failure
+   * - dropout runs, slip_long_holdover, holdover_false_alarm,
+       bad_symbol_single, bad_symbol_pair, phase_jump_90, phase_jump_180,
+       hdr_fail_run, dp_reset_holdover, dp_reset_midsymbol, except the one
+       below
+     - pass
+     - loss of lock 0.1 to 0.8 symbol periods after a signal dropout and
+       1.6 to 3.9 after a slip, a correct header within 1 or 2 frames
+   * - dropout_256_signal_preamble
+     - fail
+     - 6 QPSK bit errors in data symbols 1 and 2 of the frame whose
+       preamble lost 200 samples, which is still acquired with a good
+       header and no mark
+   * - sco_256_p50, sco_256_m50
+     - pass
+     - no bit error in 255 symbols
+   * - sco_1024_p50, sco_1024_m50
+     - fail
+     - symbols erased and lock lost from about data symbol 40, the same
+       with no offset: the common-phase loop oscillates at N = 1024 with
+       TRACK.GAIN at its reset value
+   * - xcorr_reach at every N and guard, acq_random_512, acq_random_1024,
+       acq_random_256_one_ant
+     - pass
+     -
+   * - acq_random_256
+     - fail
+     - 73 bit errors in 3,150 64QAM bits (limit 2e-3) in a frame of
+       L = 3 on an 8-sample echo at -10 dB, also with no CFO
+
+``make dropout`` with ``RUNS=3`` (48 runs, random placement) gave a correct
+header within 2 frames in every run, and loss of lock flagged in every run.
+The worst delays were 0.75 symbol periods for a signal dropout and 4.78 for a
+slip, against the limit of 4. Two slips in the last data symbol of a frame,
+both with the absorbed stall, were flagged after 4.35 and 4.78 periods, by
+the missed-frame rule. Five other runs failed on bit errors next to a bad
+symbol near a frame's end or on the first frame after silence with one
+antenna, where a clean symbol was marked bad and lock was lost before the
+dropout.
+
 Results
 -------
 
