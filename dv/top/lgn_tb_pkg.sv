@@ -31,6 +31,11 @@ package lgn_tb_pkg;
     real phase,
     real doppler_hz
   );
+  import "DPI-C" function void lgn_model_path_fading(
+    int  ant,
+    int  path,
+    real max_doppler_hz
+  );
   import "DPI-C" function void lgn_model_cfo(real cycles_per_sample);
   import "DPI-C" function void lgn_model_gain_stage(
     int delay,
@@ -211,26 +216,32 @@ package lgn_tb_pkg;
     int max_doppler_hz = 0;
     constraint c_doppler {doppler_hz inside {[0 : max_doppler_hz]};}
     constraint c_cfo {cfo_milli inside {[-max_cfo_milli : max_cfo_milli]};}
+    // maximum Doppler of the Jakes fading on every path, 0 for none
+    int fading_hz = 0;
 
     function void apply(int num_ant, int log2n);
+      void'($value$plusargs("fading=%d", fading_hz));
       for (int ant = 0; ant < num_ant; ant++) begin
         lgn_model_channel(ant, real'(snr_db), real'(level_db));
         lgn_model_clear_paths(ant);
         lgn_model_add_path(ant, 0, 0.0, real'($urandom_range(0, 6283)) / 1000.0, real'(doppler_hz));
         lgn_model_add_path(ant, second_delay, real'(second_gain_db), real'($urandom_range(0, 6283
                            )) / 1000.0, -real'(doppler_hz));
+        if (fading_hz > 0)
+          for (int path = 0; path < 2; path++) lgn_model_path_fading(ant, path, real'(fading_hz));
       end
       lgn_model_cfo(real'(cfo_milli) / 1000.0 / real'(1 << log2n));
     endfunction
 
     function string describe();
       return $sformatf(
-          "snr %0d dB, level %0d dBFS, echo %0d samples at %0d dB, doppler %0d Hz, cfo %0d/1000 spacing",
+          "snr %0d dB, level %0d dBFS, echo %0d samples at %0d dB, doppler %0d Hz, fading %0d Hz, cfo %0d/1000 spacing",
           snr_db,
           level_db,
           second_delay,
           second_gain_db,
           doppler_hz,
+          fading_hz,
           cfo_milli
       );
     endfunction
@@ -250,6 +261,7 @@ package lgn_tb_pkg;
     int max_skew = 3;
     int skew_fixed = -1;
     bit running = 1'b1;
+    bit resume_now = 1'b0;
     longint accepted[MAX_ANT];
     longint dropped[MAX_ANT];
     longint slipped = 0;
@@ -304,6 +316,12 @@ package lgn_tb_pkg;
             lgn_model_set_gain(ant, int'(vif.gain_code[ant]));
             gain_events.push_back('{cycle, lgn_model_now(), ant, int'(vif.gain_code[ant])});
           end
+        end
+
+        // a resume after a pause takes its sample at once
+        if (resume_now) begin
+          resume_now = 1'b0;
+          phase = 0;
         end
 
         // a slipped pair is made by the radio but never offered
@@ -640,6 +658,12 @@ package lgn_tb_pkg;
       int frames = lgn_model_num_frames();
       for (int f = next_frame; f < frames && f < next_frame + 4; f++)
       if (bits_match(f, beat)) return f;
+      // bits too noisy to tell, so the constellation picks
+      for (int f = next_frame; f < frames && f < next_frame + 4; f++) begin
+        int log2n, guard, cons, data, frame_count, header_errors;
+        lgn_model_frame_info(f, log2n, guard, cons, data, frame_count, header_errors);
+        if (cons == beat.constellation) return f;
+      end
       return next_frame < frames ? next_frame : -1;
     endfunction
 
