@@ -10,7 +10,6 @@ typedef struct {
 logged_event_t lock_events[$];
 bit lock_polling = 0;
 longint lock_flag_clocks[$];
-longint lock_flag_samples[$];
 
 function automatic int symbol_clocks_of(int frame_log2n, int frame_guard);
   return CLOCKS_PER_SAMPLE *
@@ -42,7 +41,6 @@ task automatic watch_lock_irq();
     @(posedge clk);
     if (ctl.irq === 1'b1) begin
       lock_flag_clocks.push_back(clock_count);
-      lock_flag_samples.push_back(lgn_model_now());
       env.apb.write(TB_REG_IRQ_STATUS, 32'(1) << int'(EV_LOCK_LOSS), ok);
       if (!ok) fail("IRQ_STATUS clear failed");
       while (ctl.irq === 1'b1) @(posedge clk);

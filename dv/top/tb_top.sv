@@ -186,8 +186,10 @@ module tb_top;
           end
         end
         lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
-        if (!header_corrected_free.exists(frame) &&
-            (header_flips_only ? header.corrected != header_errors : header.corrected < header_errors))
+        if (!header_corrected_free.exists(
+                frame
+            ) && (header_flips_only ? header.corrected != header_errors :
+                  header.corrected < header_errors))
           fail($sformatf(
                "frame %0d: %0d bits corrected, %0d flipped", frame, header.corrected, header_errors
                ));
