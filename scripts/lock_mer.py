@@ -1,39 +1,103 @@
 #!/usr/bin/env python3
 """Post-equalizer MER of the sampling-clock and bad-symbol runs.
 
-The runs are simulated with the equalizer probe of `make mer`. A sampling-clock
-run (sco_*) is simulated again with the same seed and no offset, and its long
-frame must keep its MER within 1.0 dB of that run. A bad-symbol run
-(bad_symbol_*) must give the three symbols on each side of the bad ones a MER
-within 1.0 dB of the frame's symbols further away.
+The runs are simulated with the equalizer probe of `make mer` bound into the
+pass pipeline. A sampling-clock run (sco_*) is simulated again with the same
+seed and no offset, and its long frame must keep its MER within 1.0 dB of that
+run. A bad-symbol run (bad_symbol_*) must give the three symbols on each side
+of the bad ones a MER within 1.0 dB of the frame's symbols further away.
 """
 import argparse
 import concurrent.futures
 import copy
+import json
 import pathlib
 import re
+import shlex
+import subprocess
 import sys
 
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "dv" / "model"))
 
-import mer_compare  # noqa: E402
 import run_tests  # noqa: E402
+from float_rx import map_points  # noqa: E402
 
 ROOT = run_tests.ROOT
+PROBE = ROOT / "dv" / "top" / "lgn_mer_probe.sv"
+EQ_SCALE = 2048.0
 DEFAULT_RUNS = "sco_256_p50,sco_256_m50,sco_1024_p50,sco_1024_m50,bad_symbol_single,bad_symbol_pair"
 MARGIN = 1.0
 BAD_SYMBOL = 10
 
 
+def simulate(test, sim, build, timeout):
+    out = build / test["name"]
+    out.mkdir(parents=True, exist_ok=True)
+    rtl, tbf = out / "rtl.f", out / "tb.f"
+    run_tests.absolute_list(ROOT / "rtl" / "lgn.f", rtl)
+    run_tests.absolute_list(test["filelist"], tbf)
+    record, probe = out / "record.json", out / "equalized.txt"
+    for path in (record, probe):
+        path.unlink(missing_ok=True)
+    command = shlex.split(sim) + ["-f", str(rtl), "-f", str(tbf), str(PROBE)]
+    command += [str(path) for path in test["dpi"]]
+    command += ["--top", "tb_top", "--top", "lgn_mer_bind", "--seed", str(test["seed"])]
+    command += test["args"] + [f"+record={record}", f"+mer_log={probe}"]
+    with (out / "sim.log").open("w") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        try:
+            subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=out,
+                           timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return test, None, f"wall-clock time-out after {timeout} s"
+    if not record.exists() or not probe.exists():
+        return test, None, "no record or probe output"
+    return test, (json.loads(record.read_text()), probe, out / "sim.log"), ""
+
+
+def probe_frames(path):
+    """Equalized data carriers per delivered frame, by symbol and carrier."""
+    frames, current = [], None
+    for line in path.read_text().splitlines():
+        fields = [int(v) for v in line.split()]
+        start, sym, carrier, re_part, im_part = fields[:5]
+        if start:
+            current = {}
+            frames.append(current)
+        if current is not None:
+            current.setdefault(sym, {})[carrier] = complex(re_part, im_part) / EQ_SCALE
+    return frames
+
+
+def symbol_mers(frame, sent):
+    mers = {}
+    for s in range(1, sent["num_data"] + 1):
+        if s not in frame:
+            continue
+        record = sent["symbols"][s + 1]
+        points = map_points(sent["constellation"], np.array(record["bits"]))
+        x = np.array([frame[s].get(c, 0.0) for c in record["carriers"]])
+        error = float(np.sum(np.abs(x - points) ** 2))
+        mers[s] = 10 * np.log10(float(np.sum(np.abs(points) ** 2)) / max(error, 1e-30))
+    return mers
+
+
+def frame_of_length(result, length):
+    """Per-symbol MER of the delivered frame of the given length."""
+    sent, probe, _ = result
+    record = [f for f in sent["frames"] if f["num_data"] == length]
+    frames = [f for f in probe_frames(probe) if f and max(f) == length]
+    if len(record) != 1 or len(frames) != 1:
+        return None
+    return symbol_mers(frames[0], record[0])
+
+
 def mean_mer(values):
     return -10 * np.log10(np.mean([10 ** (-v / 10) for v in values]))
-
-
-def frame_of_length(rows, length):
-    rows = [r for r in rows if r[1]["num_data"] == length]
-    return rows[0] if rows else None
 
 
 def erased_symbols(log):
@@ -68,56 +132,52 @@ def main():
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
-    rows = {}
+    results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(mer_compare.run_one, t, args.sim, build, args.timeout) for t in runs]
+        jobs = [pool.submit(simulate, t, args.sim, build, args.timeout) for t in runs]
         for job in concurrent.futures.as_completed(jobs):
             test, result, why = job.result()
-            rows[test["name"]] = (result, why)
+            results[test["name"]] = (result, why)
 
     failed = 0
     for test in tests:
         name = test["name"]
-        result, why = rows[name]
-        if not result:
-            print(f"FAIL  {name}: {why or 'no frame measured'}")
-            failed += 1
-            continue
+        result, why = results[name]
         length = 255 if test["pass_name"].startswith("sco_") else 24
-        row = frame_of_length(result, length)
-        if not row:
-            print(f"FAIL  {name}: the frame of {length} data symbols was not measured")
+        mers = frame_of_length(result, length) if result else None
+        if not mers:
+            print(f"FAIL  {name}: the frame of {length} data symbols was not measured {why}")
             failed += 1
             continue
-        _, sent, mer, per_symbol, _ = row
         if test["pass_name"].startswith("sco_"):
-            reference, why = rows[name + ".no_offset"]
-            reference = frame_of_length(reference or [], length)
+            reference, why = results[name + ".no_offset"]
+            reference = frame_of_length(reference, length) if reference else None
             if not reference:
-                print(f"FAIL  {name}: reference run without the offset: {why or 'no long frame'}")
+                print(f"FAIL  {name}: the run without the offset gave no long frame {why}")
                 failed += 1
                 continue
-            ref_mer = reference[2]
+            mer, ref_mer = mean_mer(mers.values()), mean_mer(reference.values())
             verdict = "pass" if mer >= ref_mer - MARGIN else "FAIL"
-            print(f"{verdict}  {name}: L {sent['num_data']} mer {mer:.2f} dB, "
-                  f"same run without the offset {ref_mer:.2f} dB, difference {mer - ref_mer:+.2f} dB")
+            print(f"{verdict}  {name}: mer {mer:.2f} dB over {len(mers)} symbols, same run "
+                  f"without the offset {ref_mer:.2f} dB, difference {mer - ref_mer:+.2f} dB")
         else:
             run = 2 if test["pass_name"].endswith("pair") else 1
-            erased = erased_symbols(build / name / "sim.log")
+            erased = erased_symbols(result[2])
             if erased is None:
                 print(f"FAIL  {name}: no erased-symbol line in the simulation log")
                 failed += 1
                 continue
             # erased symbols carry no equalized value worth measuring
             bad = set(range(BAD_SYMBOL, BAD_SYMBOL + run)) | erased
-            near = [s for s in range(BAD_SYMBOL - 3, BAD_SYMBOL + run + 3) if s not in bad]
-            far = [s for s in per_symbol if s not in bad and s not in near]
+            near = [s for s in range(BAD_SYMBOL - 3, BAD_SYMBOL + run + 3)
+                    if s not in bad and s in mers]
+            far = [s for s in mers if s not in bad and s not in near]
             if not near or not far:
                 print(f"FAIL  {name}: erased symbols {sorted(erased)} leave nothing to compare")
                 failed += 1
                 continue
-            near_mer = mean_mer([per_symbol[s] for s in near])
-            far_mer = mean_mer([per_symbol[s] for s in far])
+            near_mer = mean_mer([mers[s] for s in near])
+            far_mer = mean_mer([mers[s] for s in far])
             verdict = "pass" if near_mer >= far_mer - MARGIN else "FAIL"
             print(f"{verdict}  {name}: neighbours of the bad symbols {near_mer:.2f} dB, "
                   f"other symbols {far_mer:.2f} dB, difference {near_mer - far_mer:+.2f} dB")
