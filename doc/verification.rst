@@ -711,6 +711,33 @@ symbol near a frame's end or on the first frame after silence with one
 antenna, where a clean symbol was marked bad and lock was lost before the
 dropout.
 
+.. list-table:: Post-equalizer MER of the lock runs, ``make lock-mer``
+   :header-rows: 1
+
+   * - run
+     - measured
+     - against
+     - difference
+   * - sco_256_p50
+     - 26.37 dB over 255 symbols
+     - 26.55 dB, same run without the offset
+     - -0.18 dB
+   * - sco_256_m50
+     - 23.91 dB
+     - 24.04 dB, same run without the offset
+     - -0.13 dB
+   * - bad_symbol_single
+     - 26.71 dB, three symbols each side of the bad one
+     - 26.37 dB, the other symbols
+     - +0.35 dB
+   * - bad_symbol_pair
+     - 26.87 dB, three symbols each side of the bad ones
+     - 26.91 dB, the other symbols
+     - -0.04 dB
+
+The N = 1024 sampling-clock runs were not measured, because they lose lock
+with and without the offset.
+
 Results
 -------
 
