@@ -589,7 +589,8 @@ lies where the receiver places it.
    * - hdr_fail_run
      - N = 256. A good frame, three frames whose headers carry 9 bit errors
        (600 samples apart), then two good frames
-     - three HDR_FAIL events, loss of lock within 4 periods of the first
+     - at least three HDR_FAIL events (a detection inside a failed frame's
+       data can fail a header too), loss of lock within 4 periods of the first
        failed signaling symbol's end, no beat of a failed frame, the good
        frames delivered whole
    * - dp_reset_holdover, dp_reset_midsymbol

@@ -61,6 +61,8 @@ endfunction
 // radio's here, because no sample is lost and no datapath reset is made.
 int reach_errors[$];
 int reach_placed[int];
+// a force needs a static right-hand side
+detect_t reach_forced;
 
 task automatic inject_coarse_errors(const ref int frames[$]);
   int next = 0;
@@ -77,13 +79,13 @@ task automatic inject_coarse_errors(const ref int frames[$]);
           ) + (1 << log2n) / 2)
         frame = frames[i];
       if (frame >= 0 && !reach_placed.exists(frame)) begin
-        detect_t forced = dut.det;
         int error = reach_errors[next++];
-        forced.position = SIDX_W'(prefix_middle(frame) + error);
+        reach_forced = dut.det;
+        reach_forced.position = SIDX_W'(prefix_middle(frame) + error);
         reach_placed[frame] = error;
         $display("reach: frame %0d detected %0d samples from its prefix middle, taken at %0d",
                  frame, int'(position - prefix_middle(frame)), error);
-        force dut.det = forced;
+        force dut.det = reach_forced;
         do @(posedge clk); while (!(dut.det_valid === 1'b1 && dut.det_ready === 1'b1));
         @(negedge clk);
         release dut.det;
