@@ -675,16 +675,21 @@ when this table was written. Failing runs stay in the lists and are named in
      - figure or first failure
    * - dropout runs, slip_long_holdover, holdover_false_alarm,
        bad_symbol_single, bad_symbol_pair, phase_jump_90, phase_jump_180,
-       hdr_fail_run, dp_reset_holdover, dp_reset_midsymbol, except the one
-       below
+       hdr_fail_run, dp_reset_midsymbol
      - pass
-     - loss of lock 0.1 to 0.8 symbol periods after a signal dropout and
-       1.6 to 3.9 after a slip, a correct header within 1 or 2 frames
-   * - dropout_256_signal_preamble
+     - loss of lock 0.10 to 0.77 symbol periods after a signal dropout and
+       1.93 to 3.46 after a 200-sample slip, 2.44 after the end of the long
+       slip, 1.62 after a phase jump and 2.55 after two bad symbols; a
+       correct header within 1 or 2 frames. hdr_fail_run saw four header
+       failures for the three frames sent with 9 bit errors
+   * - dropout_1024_slip_data
      - fail
-     - 6 QPSK bit errors in data symbols 1 and 2 of the frame whose
-       preamble lost 200 samples, which is still acquired with a good
-       header and no mark
+     - 29 QPSK bit errors in the symbols before the slip, because the first
+       two misplaced symbols (data symbols 7 and 8 of 10) keep a good mark
+   * - dp_reset_holdover
+     - fail
+     - after the datapath reset the symbol buffer's assertion reports an
+       FFT write into a slot that is not allocated, on every clock
    * - sco_256_p50, sco_256_m50
      - pass
      - no bit error in 255 symbols
