@@ -707,15 +707,16 @@ when this table was written. Failing runs stay in the lists and are named in
      - 73 bit errors in 3,150 64QAM bits (limit 2e-3) in a frame of
        L = 3 on an 8-sample echo at -10 dB, also with no CFO
 
-``make dropout`` with ``RUNS=3`` (48 runs, random placement) gave a correct
-header within 2 frames in every run, and loss of lock flagged in every run.
-The worst delays were 0.75 symbol periods for a signal dropout and 4.78 for a
-slip, against the limit of 4. Two slips in the last data symbol of a frame,
-both with the absorbed stall, were flagged after 4.35 and 4.78 periods, by
-the missed-frame rule. Five other runs failed on bit errors next to a bad
-symbol near a frame's end or on the first frame after silence with one
-antenna, where a clean symbol was marked bad and lock was lost before the
-dropout.
+``make dropout`` with ``RUNS=3`` (48 runs, random placement) flagged loss of
+lock in every run. The worst delays were 0.47 symbol periods for a signal
+dropout (0.19 at N = 1024) and 4.73 for a slip, against the limit of 4, and
+the first correct header came within 2 frames in all runs but one. Three runs
+failed. Two slips in the last data symbol of a frame with the absorbed stall
+were flagged after 4.66 and 4.73 periods, by the missed-frame rule. A slip
+inside the signaling symbol at N = 1024 (seed 8202) left the output stopped
+after 11 erased beats of the frame's first data symbol, with assertions of
+the pilot interpolator and the re-estimator failing, so no later frame was
+delivered.
 
 .. list-table:: Post-equalizer MER of the lock runs, ``make lock-mer``
    :header-rows: 1
