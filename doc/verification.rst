@@ -532,9 +532,10 @@ lies where the receiver places it.
    * - dropout
      - frames A (16QAM, L = 4), F (QPSK, L = 16 at N = 256, 10 at 1024), B
        (16QAM, L = 4) and C (16QAM, L = 3) back to back, F alone in QPSK so
-       that it is still matched when its first symbol is spoilt. A 200-sample dropout starts in F: in the
-       preamble, in the signaling symbol, in a guard interval (wholly inside
-       it when G is longer than the dropout) or in a data symbol. The signal
+       that it is still matched when its first symbol is spoilt. A
+       200-sample dropout starts in F: in the preamble, in the signaling
+       symbol, in a guard interval (wholly inside it when G is longer than
+       the dropout) or in a data symbol. The signal
        is lost with the noise still arriving (``signal``) or the samples
        never reach the input (``slip``). The runs are dropout_N_FORM_PLACE
        with ``_one_ant`` for one antenna and ``_stall`` for the absorbed
@@ -577,12 +578,15 @@ lies where the receiver places it.
      - the bad symbols and no others are erased, the three symbols on each
        side of them are judged with the 16QAM bit error limit, one bad
        symbol loses no lock, two flag it within 4 periods and log one RELOCK
-       when the good symbols come back, no overrun, F and B delivered whole
+       when the good symbols come back (unless a detection in holdover ends
+       F first), no overrun, B delivered whole and F ended by its count or
+       by a detection in holdover
    * - phase_jump_90, phase_jump_180
      - N = 256, QPSK. F (L = 16) and B (L = 3). Every antenna turned by 90
        or 180 degrees from the start of data symbol s, drawn from 5 to 12
      - loss of lock within 4 periods of the jump, symbol s erased, symbols
-       1 to s - 4 judged and none before s erased, F and B delivered whole.
+       1 to s - 4 judged and none before s erased, B delivered whole and F
+       ended by its count or by a detection in holdover.
        Symbols s - 3 to s - 1 are not judged, because their time
        interpolation reaches pilots after the jump, and symbols from s on
        may be erased
