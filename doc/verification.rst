@@ -610,7 +610,9 @@ lies where the receiver places it.
    * - sco
      - a sampling-clock offset of +50 or -50 ppm over the whole run, N = 256
        and 1024, guard 1/16, 16QAM, a frame of L = 255 and a frame of L = 3.
-       The runs are sco_N_p50 and sco_N_m50
+       The runs are sco_N_p50 and sco_N_m50. At N = 1024 the CI runs send
+       L = 96 (``+sco_symbols``) to keep within the CI time, and
+       ``make lock-mer`` runs them at L = 255
      - both frames delivered whole with no erasure, no loss of lock, bit
        errors within the limits (printed per quarter of the long frame).
        ``make lock-mer`` measures the MER against the same run without the

@@ -124,6 +124,10 @@ def main():
     for test in tests:
         runs.append(test)
         if test["pass_name"].startswith("sco_"):
+            # the full frame of 255 symbols, which CI shortens at N = 1024
+            test["args"] = [a for a in test["args"]
+                            if not a.startswith(("+sco_symbols=", "+watchdog="))]
+            test["args"] += ["+sco_symbols=255", "+watchdog=6000000"]
             reference = copy.deepcopy(test)
             reference["name"] += ".no_offset"
             reference["args"] = [a for a in test["args"] if not a.startswith("+sco_ppm=")]

@@ -1,7 +1,8 @@
 // sampling-clock, cross-correlation reach and random acquisition runs, included in tb_top
 
-// A sampling-clock offset of +sco_ppm over the whole run, and a frame of 255
-// data symbols: every carrier delivered, no erasure and no loss of lock.
+// A sampling-clock offset of +sco_ppm over the whole run, and a frame of
+// +sco_symbols data symbols (255 unless given): every carrier delivered, no
+// erasure and no loss of lock.
 task automatic test_sco();
   int ppm = 0;
   int frame_f, frame_b;
@@ -11,12 +12,14 @@ task automatic test_sco();
   longint quarter_bits[4] = '{0, 0, 0, 0};
   longint quarter_errors[4] = '{0, 0, 0, 0};
   string line = "";
+  int symbols = 255;
   void'($value$plusargs("sco_ppm=%d", ppm));
+  void'($value$plusargs("sco_symbols=%d", symbols));
   lgn_model_clock_offset(real'(ppm), lgn_model_now());
   env.monitor.stall_per_mille = 0;
 
   add_lead_in();
-  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 255, 0);
+  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), symbols, 0);
   lgn_model_add_gap(600);
   frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0);
   start_lock_watch();
@@ -24,9 +27,9 @@ task automatic test_sco();
   stop_lock_watch();
 
   // bit errors by quarter of the long frame show a window left behind
-  for (int s = 1; s <= 255; s++) begin
-    quarter_bits[(s-1)/64] += env.board.frame_symbol_bits[frame_f][s];
-    quarter_errors[(s-1)/64] += env.board.frame_symbol_errors[frame_f][s];
+  for (int s = 1; s <= symbols; s++) begin
+    quarter_bits[4*(s-1)/symbols] += env.board.frame_symbol_bits[frame_f][s];
+    quarter_errors[4*(s-1)/symbols] += env.board.frame_symbol_errors[frame_f][s];
   end
   foreach (quarter_bits[q])
     line = {line, $sformatf(" %0d/%0d", quarter_errors[q], quarter_bits[q])};
