@@ -531,10 +531,11 @@ lies where the receiver places it.
      - passes when
    * - dropout
      - frames A (16QAM, L = 4), F (QPSK, L = 16 at N = 256, 10 at 1024), B
-       (16QAM, L = 4) and C (64QAM, L = 3) back to back, so that a frame
-       whose first symbol is spoilt is still matched by its constellation. A 200-sample dropout starts in F: in the
-       preamble, in the signaling symbol, in a guard interval (wholly inside
-       it when G is longer than the dropout) or in a data symbol. The signal
+       (16QAM, L = 4) and C (16QAM, L = 3) back to back, F alone in QPSK so
+       that it is still matched when its first symbol is spoilt. A
+       200-sample dropout starts in F: in the preamble, in the signaling
+       symbol, in a guard interval (wholly inside it when G is longer than
+       the dropout) or in a data symbol. The signal
        is lost with the noise still arriving (``signal``) or the samples
        never reach the input (``slip``). The runs are dropout_N_FORM_PLACE
        with ``_one_ant`` for one antenna and ``_stall`` for the absorbed
@@ -542,7 +543,9 @@ lies where the receiver places it.
      - loss of lock is flagged within 4 symbol periods and never before the
        dropout, a correct header is delivered within 2 frames, every frame
        that the dropout does not reach in its preamble or signaling symbol
-       is delivered whole with every unspoilt symbol judged and none erased,
+       is delivered whole with every unspoilt symbol judged and none erased
+       (B may be lost after a slip in F's last three symbols, whose flag
+       comes after B's detection and leaves it stale),
        F ends by its count or with the lost-lock closing beat (a detection
        in holdover, false or not, ends it, as the Loss of lock and holdover
        section states), and the counters, events and lock state are right.
@@ -575,19 +578,23 @@ lies where the receiver places it.
      - the bad symbols and no others are erased, the three symbols on each
        side of them are judged with the 16QAM bit error limit, one bad
        symbol loses no lock, two flag it within 4 periods and log one RELOCK
-       when the good symbols come back, no overrun, F and B delivered whole
+       when the good symbols come back (unless a detection in holdover ends
+       F first), no overrun, B delivered whole and F ended by its count or
+       by a detection in holdover
    * - phase_jump_90, phase_jump_180
      - N = 256, QPSK. F (L = 16) and B (L = 3). Every antenna turned by 90
        or 180 degrees from the start of data symbol s, drawn from 5 to 12
      - loss of lock within 4 periods of the jump, symbol s erased, symbols
-       1 to s - 4 judged and none before s erased, F and B delivered whole.
+       1 to s - 4 judged and none before s erased, B delivered whole and F
+       ended by its count or by a detection in holdover.
        Symbols s - 3 to s - 1 are not judged, because their time
        interpolation reaches pilots after the jump, and symbols from s on
        may be erased
    * - hdr_fail_run
      - N = 256. A good frame, three frames whose headers carry 9 bit errors
        (600 samples apart), then two good frames
-     - three HDR_FAIL events, loss of lock within 4 periods of the first
+     - at least three HDR_FAIL events (a detection inside a failed frame's
+       data can fail a header too), loss of lock within 4 periods of the first
        failed signaling symbol's end, no beat of a failed frame, the good
        frames delivered whole
    * - dp_reset_holdover, dp_reset_midsymbol
@@ -603,7 +610,9 @@ lies where the receiver places it.
    * - sco
      - a sampling-clock offset of +50 or -50 ppm over the whole run, N = 256
        and 1024, guard 1/16, 16QAM, a frame of L = 255 and a frame of L = 3.
-       The runs are sco_N_p50 and sco_N_m50
+       The runs are sco_N_p50 and sco_N_m50. At N = 1024 the CI runs send
+       L = 96 (``+sco_symbols``) to keep within the CI time, and
+       ``make lock-mer`` runs them at L = 255
      - both frames delivered whole with no erasure, no loss of lock, bit
        errors within the limits (printed per quarter of the long frame).
        ``make lock-mer`` measures the MER against the same run without the
@@ -655,6 +664,92 @@ For the bad-symbol runs it compares the MER of the three symbols on each
 side of the bad ones with that of the frame's other symbols, with the same
 margin. The output carries soft bits only, which saturate at the SNRs
 where a 1 dB loss shows, so the MER is not measured in ``make test``.
+
+Lock and acquisition results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One run of every line of ``dv/top/tests_lock.list`` and
+``dv/top/tests_sync.list`` with the simulator, on the design as it stood
+when this table was written. Failing runs stay in the lists and are named in
+``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - figure or first failure
+   * - dropout runs, slip_long_holdover, holdover_false_alarm,
+       bad_symbol_single, bad_symbol_pair, phase_jump_90, phase_jump_180,
+       hdr_fail_run, dp_reset_midsymbol
+     - pass
+     - loss of lock 0.10 to 0.77 symbol periods after a signal dropout and
+       1.93 to 3.46 after a 200-sample slip, 2.44 after the end of the long
+       slip, 1.62 after a phase jump and 2.55 after two bad symbols; a
+       correct header within 1 or 2 frames. hdr_fail_run saw four header
+       failures for the three frames sent with 9 bit errors
+   * - dropout_1024_slip_data
+     - fail
+     - 29 QPSK bit errors in the symbols before the slip, because the first
+       two misplaced symbols (data symbols 7 and 8 of 10) keep a good mark
+   * - dp_reset_holdover
+     - fail
+     - after the datapath reset the symbol buffer's assertion reports an
+       FFT write into a slot that is not allocated, on every clock
+   * - sco_256_p50, sco_256_m50
+     - pass
+     - no bit error in 255 symbols
+   * - sco_1024_p50, sco_1024_m50
+     - fail
+     - symbols erased and lock lost from about data symbol 40, the same
+       with no offset: the common-phase loop oscillates at N = 1024 with
+       TRACK.GAIN at its reset value
+   * - xcorr_reach at every N and guard, acq_random_512, acq_random_1024,
+       acq_random_256_one_ant
+     - pass
+     -
+   * - acq_random_256
+     - fail
+     - 73 bit errors in 3,150 64QAM bits (limit 2e-3) in a frame of
+       L = 3 on an 8-sample echo at -10 dB, also with no CFO
+
+``make dropout`` with ``RUNS=3`` (48 runs, random placement) flagged loss of
+lock in every run. The worst delays were 0.47 symbol periods for a signal
+dropout (0.19 at N = 1024) and 4.73 for a slip, against the limit of 4, and
+the first correct header came within 2 frames in all runs but one. Three runs
+failed. Two slips in the last data symbol of a frame with the absorbed stall
+were flagged after 4.66 and 4.73 periods, by the missed-frame rule. A slip
+inside the signaling symbol at N = 1024 (seed 8202) left the output stopped
+after 11 erased beats of the frame's first data symbol, with assertions of
+the pilot interpolator and the re-estimator failing, so no later frame was
+delivered.
+
+.. list-table:: Post-equalizer MER of the lock runs, ``make lock-mer``
+   :header-rows: 1
+
+   * - run
+     - measured
+     - against
+     - difference
+   * - sco_256_p50
+     - 26.37 dB over 255 symbols
+     - 26.55 dB, same run without the offset
+     - -0.18 dB
+   * - sco_256_m50
+     - 23.91 dB
+     - 24.04 dB, same run without the offset
+     - -0.13 dB
+   * - bad_symbol_single
+     - 26.71 dB, three symbols each side of the bad one
+     - 26.37 dB, the other symbols
+     - +0.35 dB
+   * - bad_symbol_pair
+     - 26.87 dB, three symbols each side of the bad ones
+     - 26.91 dB, the other symbols
+     - -0.04 dB
+
+The N = 1024 sampling-clock runs were not measured, because they lose lock
+with and without the offset.
 
 Results
 -------

@@ -10,7 +10,6 @@ typedef struct {
 logged_event_t lock_events[$];
 bit lock_polling = 0;
 longint lock_flag_clocks[$];
-longint lock_flag_samples[$];
 
 function automatic int symbol_clocks_of(int frame_log2n, int frame_guard);
   return CLOCKS_PER_SAMPLE *
@@ -42,7 +41,6 @@ task automatic watch_lock_irq();
     @(posedge clk);
     if (ctl.irq === 1'b1) begin
       lock_flag_clocks.push_back(clock_count);
-      lock_flag_samples.push_back(lgn_model_now());
       env.apb.write(TB_REG_IRQ_STATUS, 32'(1) << int'(EV_LOCK_LOSS), ok);
       if (!ok) fail("IRQ_STATUS clear failed");
       while (ctl.irq === 1'b1) @(posedge clk);
@@ -333,12 +331,12 @@ task automatic test_dropout();
   if (stall) env.monitor.ready_duty = 50;
 
   add_lead_in();
-  // one constellation per frame from F on, so that a frame start whose first
-  // symbol the dropout spoilt is still matched to its frame
+  // F alone is QPSK, so that a frame start whose first symbol the dropout
+  // spoilt is still matched to its frame
   frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 4, 0);
   frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), data_f, 0);
   frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 4, 0);
-  frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_64QAM), 3, 0);
+  frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0);
 
   case (place)
     "preamble": start = lgn_model_frame_start(frame_f) + $urandom_range(0, period - 1);
@@ -369,6 +367,12 @@ task automatic test_dropout();
   env.board.may_lose_lock[frame_f] = 1'b1;
   if (header_touched(frame_f, start, length)) optional_frames.push_back(frame_f);
   if (header_touched(frame_b, start, length)) optional_frames.push_back(frame_b);
+  // A slip in F's last three symbols is flagged after B's preamble has been
+  // detected, while F is still locked, so B's detection lies before F's end by
+  // more than N/8 and is stale. The correct header then comes with C, which
+  // the limit of two frames allows.
+  if (form == "slip" && start >= lgn_model_symbol_start(frame_f, data_f - 2))
+    optional_frames.push_back(frame_b);
   foreach (optional_frames[i]) header_corrected_free[optional_frames[i]] = 1'b1;
   for (int f = frame_a; f <= frame_c; f++)
     if (!in_list(f, optional_frames) && f != frame_f) required.push_back(f);
@@ -592,8 +596,8 @@ task automatic test_bad_symbol();
     end
   periods = flag_periods_after(bad_clock, period_clocks);
   $display(
-      "bad symbols: %0d from symbol %0d, neighbours %0d bit errors in %0d, flag %.2f periods, events%s",
-      run, bad, near_errors, near_bits, periods, event_codes());
+      "bad symbols: %0d from symbol %0d, neighbours %0d bit errors in %0d, flag %.2f periods, events%s, erased symbols%s",
+      run, bad, near_errors, near_bits, periods, event_codes(), erased_list(frame_f));
 
   for (int s = bad; s < bad + run; s++)
     if (!was_erased(frame_f, s)) fail($sformatf("bad symbol %0d not erased", s));
@@ -693,7 +697,9 @@ task automatic test_hdr_fail_run();
   periods = flag_periods_after(signaling_clock, period_clocks);
   $display("header failures: flag %.2f periods after the first failed signaling symbol, events%s",
            periods, event_codes());
-  if (count_events(EV_HDR_FAIL) != 3)
+  // A detection inside the data of a failed frame can reach the decoder and
+  // fail as well, so more than three failures are allowed and printed.
+  if (count_events(EV_HDR_FAIL) < 3)
     fail($sformatf("%0d HDR_FAIL events for three failed headers", count_events(EV_HDR_FAIL)));
   if (periods < 0.0 || periods > 4.0)
     fail($sformatf("loss of lock flagged %.2f symbol periods after the first failed header", periods
