@@ -844,6 +844,13 @@ had been merged into the branch of these tests.
        beat at all. The frame is never closed and no later frame is
        delivered
 
+``make random`` on seeds 3000 to 3023 passed 17 runs. The seven others
+(3001, 3004, 3005, 3008, 3012, 3014 and 3016, at 11 to 29 dB) end in the
+same way as random_1: after a loss of lock, 11 erased beats leave and the
+frame is never closed. Seed 3014 shows it at 29 dB on two static-like paths
+inside a 1/4 guard at N = 512, in the warm-up frame, which holds no
+impairment.
+
 Before the merge, with pilot-only estimates, every random run and every
 reset run passed, and the combined MER was 1.2 to 2.4 dB below ideal
 combining. Earlier forms of the scenario class found 64QAM frames at
