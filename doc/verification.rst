@@ -115,11 +115,10 @@ failure.
    * - ``+sco_ppm=E``
      - 0
      - sampling-clock offset in parts per million
-   * - ``+extreme=E``, ``+early_limit=A``, ``+late_limit=B``
-     - early, 55 or 63, 40 or 32
-     - the extreme of the coarse timing error that the reach test aims at,
-       and the allowed coarse error in samples early and late of the
-       unbiased position (the first values at N = 256 and 512)
+   * - ``+reach_error=X``
+     - none
+     - takes every detection of the reach test at X samples from the middle
+       of the cyclic prefix, to explore past the allowed range
 
 Radio model
 -----------
@@ -185,11 +184,6 @@ meet an AGC that has settled on the signal.
    * - noise burst
      - over a span of one antenna, noise at a given power against the
        received signal's, with the signal kept or removed
-   * - reshaped preamble
-     - the next frame's preamble either starts with more samples of its
-       N/2-periodic part ahead of the cyclic prefix, or has its first samples
-       replaced by silence, while its recorded start stays at the cyclic
-       prefix
    * - truncated frame
      - the last frame queued stops after a given data symbol, while its
        header still announces every symbol
@@ -478,7 +472,7 @@ Loss of lock and acquisition tests
 ----------------------------------
 
 These runs are listed in ``dv/top/tests_lock.list`` and
-``dv/top/tests_acq.list``. The lock runs enable ``irq`` for LOCK_LOSS alone
+``dv/top/tests_sync.list``. The lock runs enable ``irq`` for LOCK_LOSS alone
 and take each rise as the loss-of-lock flag, clearing it at once. The delay
 to the flag is counted in symbol periods of 8 (N + G) clocks from the clock
 in which the radio makes the first sample of the disturbance. The frames to
@@ -499,8 +493,9 @@ lies where the receiver places it.
      - stimulus
      - passes when
    * - dropout
-     - frames A (L = 4), F (L = 16 at N = 256, 10 at 1024), B (L = 4) and C
-       (L = 3), QPSK, back to back. A 200-sample dropout starts in F: in the
+     - frames A (16QAM, L = 4), F (QPSK, L = 16 at N = 256, 10 at 1024), B
+       (16QAM, L = 4) and C (64QAM, L = 3) back to back, so that a frame
+       whose first symbol is spoilt is still matched by its constellation. A 200-sample dropout starts in F: in the
        preamble, in the signaling symbol, in a guard interval (wholly inside
        it when G is longer than the dropout) or in a data symbol. The signal
        is lost with the noise still arriving (``signal``) or the samples
@@ -510,26 +505,31 @@ lies where the receiver places it.
      - loss of lock is flagged within 4 symbol periods and never before the
        dropout, a correct header is delivered within 2 frames, every frame
        that the dropout does not reach in its preamble or signaling symbol
-       is delivered whole with every unspoilt symbol judged and none erased
-       (F too in the signal form, where it ends by its count), F after a
-       slip ends by its count or with the lost-lock closing beat, and the
-       counters, events and lock state are right
+       is delivered whole with every unspoilt symbol judged and none erased,
+       F ends by its count or with the lost-lock closing beat (a detection
+       in holdover, false or not, ends it, as the Loss of lock and holdover
+       section states), and the counters, events and lock state are right.
+       The run prints whether F ended early
    * - slip_long_holdover
      - N = 256, guard 1/16. Frames A (L = 3), F (L = 24), B (L = 3) and C
        (L = 2) back to back, and a slip of 2 (N + G) + 50 samples starting
-       in F's data symbol 4, so that B's preamble arrives while F's count
+       in F's data symbol 19, so that B's preamble arrives while F's count
        still runs
-     - loss of lock within 4 periods, F closed by the lost-lock closing
-       beat at the first symbol whose window ends after B's detection (the
-       range allows for the coarse position), the symbols before the slip
-       delivered and judged, A, B and C delivered whole
+     - loss of lock within 4 periods of the slip's end (the receiver sees
+       nothing of it before), F closed by the lost-lock closing beat at a
+       symbol that fits the detection of B's preamble (the symbols whose
+       windows end before its coarse position are sent, and those whose
+       windows end before the sample at which it is taken may be), the
+       symbols before the slip delivered and judged, A, B and C delivered
+       whole
    * - holdover_false_alarm
      - N = 256. F announces L = 30 and sends 6 data symbols, then 4 symbol
        periods of silence, a preamble whose second useful half is negated,
        N/2 + 600 samples of silence and frames B and C
      - loss of lock within 4 periods of the silence, the negated preamble
        drawing a false alarm or a failed header, F closed by the lost-lock
-       closing beat, symbols 1 to 6 of F judged and not erased, A, B and C
+       closing beat at a symbol that fits a detection taken after the
+       silence began, symbols 1 to 6 of F judged and not erased, A, B and C
        delivered whole
    * - bad_symbol_single, bad_symbol_pair
      - N = 1024, guard 1/16, 16QAM. F (L = 24) and B (L = 3). Data symbol 10
@@ -572,44 +572,43 @@ lies where the receiver places it.
        ``make lock-mer`` measures the MER against the same run without the
        offset
    * - xcorr_reach
-     - five frames (16QAM, L = 3), each after 1,500 samples of silence, with
-       the preamble reshaped to aim the detector's coarse position at the
-       early or late extreme of the coarse error that the cross-correlation
-       must cover (``+extreme``), then 2, 4, 6 and 8 samples inside it. The
-       runs are xcorr_reach_N_gG_early and xcorr_reach_N_gG_late
-     - every frame that the detector copy places inside the allowed range
-       delivered whole with bit errors within the limits, one of them
-       within 3 samples of the extreme, no more false alarms than frames
-       placed outside the range, counters right
+     - N = 256, 512 and 1024 at guards 1/4, 1/8 and 1/16, with DET and
+       XCORR set as the Preamble detector section gives for N. Four frames
+       (16QAM, L = 3) after 1,500 samples of silence each, whose detections
+       are taken at -E, +E, -E/2 and +E/2 samples from the middle of the
+       cyclic prefix (E = 60, 96 and 127, the allowed coarse timing error).
+       The runs are xcorr_reach_N_gG
+     - every frame detected, acquired with its correct timing and delivered
+       whole with bit errors within the limits, no false alarm, counters
+       right
    * - acq_random
      - four frames (three at N = 1024) of random constellation and L from 1
        to 4 after random gaps, with a CFO drawn within 15.75 spacings, an
-       echo within half the guard at -10 to -6 dB and a coarse timing error
-       drawn per frame from 6 samples inside the allowed range and what the
-       reshaping can place
-     - every frame placed inside the range delivered whole, bit errors
-       within the limits, DETECT equal to the detections taken, no more
-       false alarms than frames placed outside the range, and no HDR_FAIL
+       echo of up to N/32 samples at -10 to -6 dB, and each detection taken
+       at a coarse error drawn within plus or minus E, on fixed seeds
+     - every frame delivered whole, bit errors within the limits, DETECT
+       equal to the detections taken, no FALSE_ALARM and no HDR_FAIL, and
+       HDR_OK equal to the frames sent and the warm-up frame
 
-The coarse timing error is placed by reshaping the preamble, as the radio
-model's stages above describe. Silence ahead of a preamble makes the
-detector's position N (t - t^2) / 4 samples early for a threshold t, as the
-Preamble detector section gives, and every sample added to or silenced at
-the front of the periodic part moves it by half a sample. Noise spreads the
-result by about 6 samples either way, so the radio model carries a
-floating-point copy of the detector's autocorrelation, threshold and plateau
-rule, run on the ADC samples with the reset threshold and a plateau minimum
-of 16, and each frame is judged by where that copy places it. The copy does
-not model the AGC's blanking. Silencing can move the position late by at
-most G/2 less the bias, so a late extreme is placed only where that is far
-enough (N = 512 and 1024 with a 1/4 guard at the present limits), and the
-test fails when it is asked for one that is not.
+The coarse error is placed by injection. While the detector presents a
+detection (``det_valid``) whose position lies within N/2 of a frame's cyclic
+prefix, the testbench forces the top level's ``det`` to the middle of that
+prefix plus the chosen error, keeps it until the sequencer has taken it
+(``det_valid`` and ``det_ready``), and releases it. The receiver counts
+samples exactly as the radio makes them in these runs, because no sample is
+lost and no datapath reset is made. A preamble cannot be shaped to land the
+detector's own position at these extremes: the plateau rule places a run
+longer than 5N/4 by its end, silencing the cyclic prefix moves it late by at
+most G/2, and a periodic part reaching N/2 ahead of the useful part adds a
+second copy of the cross-correlation's reference. The detector's own
+placement is covered by the e2e, cfo and detection runs.
 
 ``make dropout`` runs the dropout test with random placement on six seeds
 (``RUNS=n`` changes it) for every combination of N = 256 and 1024 (guard
 1/16), both forms, one and two antennas, and with and without the absorbed
-stall, and prints the worst delay to the flag and the worst frames to a
-correct header of each combination and overall. It fails when a run fails,
+stall, and prints the worst delay to the flag, the worst frames to a correct
+header and the number of frames that a detection in holdover ended early, for
+each combination and overall. It fails when a run fails,
 when a run gives no figure, or when a worst figure is past its limit.
 
 ``make lock-mer`` runs the sco and bad_symbol tests with the equalizer probe
