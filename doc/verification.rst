@@ -805,7 +805,9 @@ Results of the random, corner and combining runs
 
 The runs below were made with the simulator after main, with the
 re-estimation passes, the loss-of-lock supervisor and the front-end changes,
-had been merged into the branch of these tests.
+had been merged into the branch of these tests, together with the lock
+tests' branch. The combining figures were measured before the last merge of
+the lock tests' branch.
 
 .. list-table:: Runs of ``dv/top/tests_random.list``
    :header-rows: 1
@@ -835,11 +837,11 @@ had been merged into the branch of these tests.
      - fail (listed): two losses of lock while antenna 0 holds. Every
        frame is delivered with every carrier and no erasure, and frame B's
        MER is 20.0 to 20.3 dB
-   * - random_2, 3, 5, 6, 7, 9 and 10
+   * - random_2, 3, 5, 6, 7 and 10
      - pass
-   * - random_1, 4 and 8
+   * - random_1, 4, 8 and 9
      - fail (listed): after a loss of lock in the warm-up frame, at 11 to
-       14 dB with Doppler or fading, 11 erased beats leave and then no
+       19 dB with Doppler or fading, 11 erased beats leave and then no
        beat at all. The frame is never closed and no later frame is
        delivered
 
