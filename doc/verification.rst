@@ -830,13 +830,13 @@ the lock tests' branch.
    * - combining_flat_256_equal
      - pass
    * - the other seven combining runs
-     - fail (listed): LOCK_LOSS reads 1 to 3 on the static channel in six
-       of them, and two-path at N = 256 with 20 and 20 dB is 0.57 dB
-       below ideal combining
+     - fail (listed): LOCK_LOSS reads 1 to 3 on the static channel. The
+       combined MER is within 0.5 dB of ideal combining in each (-0.43 to
+       +0.22 dB)
    * - deep_null_atten, deep_null_off
-     - fail (listed): two losses of lock while antenna 0 holds. Every
-       frame is delivered with every carrier and no erasure, and frame B's
-       MER is 20.0 to 20.3 dB
+     - fail (listed): one or two losses of lock while antenna 0 holds.
+       Every frame is delivered with every carrier and no erasure, and
+       frame B's MER is 20.0 to 20.3 dB
    * - random_2, 3, 5, 6, 7 and 10
      - pass
    * - random_1, 4, 8 and 9
