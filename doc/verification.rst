@@ -768,6 +768,11 @@ Doppler above 200 Hz are left out of this rule, because the specification
 sets no figure for them. Other error rates are printed per frame and not
 checked.
 
+The coverage simulator draws other scenarios than the simulator from the
+same seed, so the random runs of the coverage set are scenarios of their
+own. Its report lists the bins of ``cg_random_run`` and
+``cg_random_frame`` among the cover points.
+
 CI runs the seeds of ``dv/top/tests_random.list``. ``make random`` runs
 ``SEEDS`` more (40 unless given) from ``FIRST_SEED`` (1000), and ``LONG=1``
 lengthens the frames. Each run prints its scenario in one line.
