@@ -61,10 +61,6 @@ mer: tools-check
 mer-ci: tools-check
 	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer-ci --only mer_sweep_ci_,mer_gain_ci_
 
-# preamble detection over 500 frames at N = 256 and 1024, and noise alone at every N
-detect: tools-check
-	python3 scripts/detect_rate.py --sim "$(SIM)" --build $(BUILD)/detect $(if $(FRAMES),--frames $(FRAMES))
-
 # worst loss-of-lock delay and reacquisition over random dropout placements
 dropout: tools-check
 	python3 scripts/dropout_sweep.py --sim "$(SIM)" --build $(BUILD)/dropout $(if $(RUNS),--runs $(RUNS))
@@ -84,6 +80,10 @@ random: tools-check
 # combined MER against ideal maximal-ratio combining, and the deep-null runs
 combining: tools-check
 	python3 scripts/combining.py --sim "$(SIM)" --build $(BUILD)/combining
+
+# preamble detection over 500 frames at N = 256 and 1024, and noise alone at every N
+detect: tools-check
+	python3 scripts/detect_rate.py --sim "$(SIM)" --build $(BUILD)/detect $(if $(FRAMES),--frames $(FRAMES))
 
 # one-line faults, each applied to a copy and run against its test
 mutants: tools-check

@@ -165,7 +165,6 @@ module tb_top;
         int frame = env.board.current;
         int log2n_f, guard_f, cons, data, frame_count, header_errors;
         int first;
-        bit count_wrong;
         seen = env.board.frame_starts;
         env.regs.read_header(header, ok);
         if (!ok) begin
@@ -187,9 +186,8 @@ module tb_top;
           end
         end
         lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
-        count_wrong = header_flips_only ? header.corrected != header_errors :
-            header.corrected < header_errors;
-        if (count_wrong && !header_corrected_free.exists(frame))
+        if (!header_corrected_free.exists(frame) &&
+            (header_flips_only ? header.corrected != header_errors : header.corrected < header_errors))
           fail($sformatf(
                "frame %0d: %0d bits corrected, %0d flipped", frame, header.corrected, header_errors
                ));
