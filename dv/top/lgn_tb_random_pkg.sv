@@ -266,16 +266,22 @@ package lgn_tb_random_pkg;
       int index_of[int];
       int index_symbol = -1;
       int start, sym, carrier, re_part, im_part, reliable;
+      string line;
       $fflush();
       file = $fopen(path, "r");
       if (file == 0) begin
         problem = $sformatf("cannot read the probe log %s", path);
         return 0;
       end
-      while ($fscanf(
-          file, "%d %d %d %d %d %d", start, sym, carrier, re_part, im_part, reliable
-      ) == 6) begin
+      // the first six fields of each line, so that fields added later are skipped
+      while ($fgets(
+          line, file
+      ) != 0) begin
         real sent_re, sent_im, error_re, error_im;
+        if ($sscanf(
+                line, "%d %d %d %d %d %d", start, sym, carrier, re_part, im_part, reliable
+            ) != 6)
+          continue;
         if (start != 0) begin
           group++;
           frame = group < frames.size() ? frames[group] : -1;
