@@ -38,6 +38,8 @@ The unit is made of these modules in ``rtl/chest``:
      - per-symbol report and quality mark
    * - ``lgn_pilot_acc``
      - accumulator added in two halves
+   * - ``lgn_pilot_vector``
+     - iterative CORDIC that takes the angle of a vector
    * - ``lgn_pilot_timing``
      - delay tracking and window move requests
    * - ``lgn_cordic``
@@ -304,10 +306,13 @@ For each pilot phase p, with n = newest[p] (tag T_n), o the other entry
      - entry h turned by A(t_h, s) and by the jump angle when t_h < J <= s,
        with h = o when T_n > s and h = n otherwise, and t_h its time
    * - bridged
-     - a data symbol whose hold falls on the seed
+     - a data symbol whose hold falls on the seed, unless the hold of its
+       own phase does too
      - no anchor (frequency interpolation spans the column)
 
-The weight w is 2 (s - T_o) when T_n - T_o = 4 and s - T_o when
+The exception keeps the columns of the symbol's own phase as anchors, so
+anchors are never more than four columns apart. The weight w is
+2 (s - T_o) when T_n - T_o = 4 and s - T_o when
 T_n - T_o = 8, in eighths. In ordinary operation T_n - T_o = 4 and this is
 linear interpolation over the pilot cycle. Around a bad symbol b of phase
 q(b) it gives the rules of the design review: symbols b - 3 .. b - 1 find
@@ -335,7 +340,11 @@ the result as the phasor (c_re, c_im). A turned value is
   re = saturate((v_re c_re - v_im c_im + 2^14) >> 15),
   im = saturate((v_re c_im + v_im c_re + 2^14) >> 15).
 
-A phase without a correction is not turned.
+A phase without a correction is not turned. The correction is common to
+all carriers, so a held pilot is not turned for a change of the symbols'
+delay over the hold. With a sampling-clock offset of 50 ppm at N = 1024 the
+last symbols of a long frame, held over up to 3 symbol periods, keep a
+phase error of up to about 0.4 rad at the outermost carriers.
 
 Frequency interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -466,16 +475,20 @@ d(i) = new(i) conj(c) and u(i) = new(i) c, each rounded as
 (x + 2^14) >> 15, turn the neighbours of new(i-1) by the symbol's own slope
 towards it, so a delay of the channel or of the symbol against its window
 does not enter the residual. Sums are 44 bits. One complex product is
-formed per clock, the two partial products are added in the next clock and
-accumulated in the one after. The walk takes N/16 (4 + 3 NA) clocks for the
-first pass, about 45 between the passes and N/16 (6 + 4 NA) for the second,
-and the report follows about 30 clocks later (1,620 to 1,670 clocks after
+formed per clock from two narrow products and their sum, the two partial
+products of each part are added over two clocks (low half, then high half
+with the carry), and the result is accumulated in two halves in the same
+way. The walk takes N/16 (4 + 3 NA) clocks for the
+first pass, about 45 between the passes and N/16 (7 + 4 NA) for the second,
+and the report follows about 50 clocks later (1,700 to 1,750 clocks after
 the last FFT beat at N = 1024 with two antennas). This is shorter than an FFT
 block of two antennas for every N from 64 up. A symbol that ends while the
 previous walk runs waits in a one-entry queue, which only the smallest
 formal sizes can reach.
 
-C, S and D are each normalized before the vectoring CORDIC. With b the
+C, S and D are each normalized and their angles taken one after the
+other by ``lgn_pilot_vector``, which runs the vectoring of the CORDIC below
+one micro-rotation per clock. With b the
 index of the highest set bit of (re or im), where a negative part is first
 inverted bit by bit, both parts are shifted right by max(0, b - 14) and
 kept to 16 bits.
@@ -611,11 +624,11 @@ Registers
 ---------
 
 The memories hold the pilots (2 banks of N_MAX/4 x 128 bits) and the
-preamble (N_MAX/2 x 64 bits) in macros. The 14,834 registers of the default
+preamble (N_MAX/2 x 64 bits) in macros. The 14,448 registers of the default
 build hold the following, counted in a synthesis of the unit alone at the
 slow corner. The unit had 10,589 before the quality mark, the bookkeeping,
 the phase corrections, the second report pass, the delay tracking and the
-added pipeline stages.
+pipeline stages that keep every step within one clock.
 
 .. list-table::
    :header-rows: 1
@@ -645,13 +658,13 @@ added pipeline stages.
        products, rounding), time weights, anchor queue of 4, the left and
        right anchors and the frequency weighting
    * - report
-     - 3,486
+     - 3,100
      - walk state and column values (about 800), the product pipeline and
-       its two sums (about 530), ten accumulators (450), the vectoring
-       CORDIC (709), the slope's phasor rotator (231), the log, SNR, noise
-       and angle stages and the report register
+       its two sums (about 800), ten accumulators (450), the slope's phasor
+       rotator (231), the iterative vectoring (64), the log, SNR,
+       noise and angle stages and the report register
    * - write pipeline
-     - 930
+     - 932
      - snoop and decoded beat, scale, sign, alignment and their job
        fields, seed walk values, the registered memory write
    * - bookkeeping
@@ -662,11 +675,14 @@ added pipeline stages.
      - the four phase plans with their phasors, spans, rates and sums, and
        the plan's phasor rotator
    * - delay tracking and reference exponents
-     - 144
+     - 142
      - the fields of Window moves and E of both banks
 
-The rotators must stay pipelined, because they take one value per clock,
-and the output queue is as short as the credit loop allows. None of these
+The angles of the report, three per symbol, go through one iterative
+vectoring stage in place of an 18-stage pipeline, which saves about 640
+registers. The rotators of the write path and of the stream must stay
+pipelined, because they take one value per clock, and the output queue is
+as short as the credit loop allows. None of these
 arrays fits a macro, as the smallest macro holds 64 words and none has a
 read and a write port. The reduced build holds its pilot memory banks and
 preamble store in macros as well.
@@ -722,6 +738,9 @@ variance and SNR averaged over a frame.
    * - symbol 6 of noise alone, then symbols 6 and 7, two paths, N = 256
      - those symbols marked bad and no other, the neighbours against the
        channel
+   * - a signaling symbol and data symbol 1 of noise alone, L = 2, time
+       interpolation on and off
+     - both marked bad, every stream whole
    * - the same with ``snr_low`` 0 and ``phase_jump`` at its largest
      - no mark
    * - a quarter-turn phase jump from symbol 6, then ``phase_jump`` at its
