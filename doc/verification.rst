@@ -938,11 +938,11 @@ single-branch figure, and prints each run's MER and reference.
 Results of the random, corner and combining runs
 ------------------------------------------------
 
-The runs below were made with the simulator after main, with the
-re-estimation passes, the loss-of-lock supervisor and the front-end changes,
-had been merged into the branch of these tests, together with the lock
-tests' branch. The combining figures were measured before the last merge of
-the lock tests' branch.
+The runs of the first table were made with the simulator after main, with
+the re-estimation passes, the loss-of-lock supervisor and the front-end
+changes, had been merged into the branch of these tests, together with the
+lock tests' branch and the later pilot-estimator and front-end branches.
+The figures of ``make combining`` were measured before the last two merges.
 
 .. list-table:: Runs of ``dv/top/tests_random.list``
    :header-rows: 1
@@ -959,33 +959,29 @@ the lock tests' branch.
        clock after the reset ends, where the Interface section has both
        streams accept transfers. Every other check passes
    * - reset_datapath
-     - fail (listed): the first gain update after the clear is one AGC
-       step from the code held before instead of INIT_GAIN (32). Every
-       other check passes
+     - pass (it failed before the last front-end merge, whose first gain
+       update after the clear was one AGC step from the code held before
+       instead of INIT_GAIN)
    * - combining_flat_256_equal
      - pass
    * - the other seven combining runs
      - fail (listed): LOCK_LOSS reads 1 to 3 on the static channel. The
-       combined MER is within 0.5 dB of ideal combining in each (-0.43 to
+       combined MER is within 0.5 dB of ideal combining in each (-0.42 to
        +0.22 dB)
    * - deep_null_atten, deep_null_off
      - fail (listed): one or two losses of lock while antenna 0 holds.
        Every frame is delivered with every carrier and no erasure, and
-       frame B's MER is 20.0 to 20.3 dB
-   * - random_2, 3, 5, 6, 7 and 10
-     - pass
-   * - random_1, 4, 8 and 9
-     - fail (listed): after a loss of lock in the warm-up frame, at 11 to
-       19 dB with Doppler or fading, 11 erased beats leave and then no
-       beat at all. The frame is never closed and no later frame is
-       delivered
+       frame B's MER is 20.14 dB
+   * - random_1 to random_10
+     - pass. Before the estimate-stream fix of the pilot estimator,
+       random_1, 4, 8 and 9 ended after a loss of lock in the warm-up
+       frame: 11 erased beats left, and then no beat at all
 
-``make random`` on seeds 3000 to 3023 passed 17 runs. The seven others
-(3001, 3004, 3005, 3008, 3012, 3014 and 3016, at 11 to 29 dB) end in the
-same way as random_1: after a loss of lock, 11 erased beats leave and the
-frame is never closed. Seed 3014 shows it at 29 dB on two static-like paths
-inside a 1/4 guard at N = 512, in the warm-up frame, which holds no
-impairment.
+``make random`` on seeds 3000 to 3023, before the estimate-stream fix,
+passed 17 runs. The seven others (3001, 3004, 3005, 3008, 3012, 3014 and
+3016, at 11 to 29 dB) ended in the same output stop, seed 3014 at 29 dB on
+two slowly turning paths inside a 1/4 guard at N = 512, in the warm-up
+frame, which holds no impairment. These seeds were not rerun after the fix.
 
 Before the merge, with pilot-only estimates, every random run and every
 reset run passed, and the combined MER was 1.2 to 2.4 dB below ideal
