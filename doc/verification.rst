@@ -1040,7 +1040,8 @@ detections and 3 false alarms for five frames sent.
 In these figures target 3 is met in the MER on every flat channel and on
 the two-path channel at N = 1024, and missed on the two-path channel at
 N = 256 with 20 and 20 dB (0.82 and 1.16 dB below). After the last merges
-the CI run of that case was 0.42 dB below, and every combining run fails
+the CI run of that case was 0.42 dB below, and every combining run but flat
+N = 256 with 20 and 20 dB fails
 on its LOCK_LOSS count alone. Note that the measured MER exceeds ideal combining by up to
 0.35 dB in most runs, which is beyond the spread of a figure over some
 3,500 carriers (about 0.1 dB). The Pass pipeline section gives the
