@@ -1037,21 +1037,20 @@ detections and 3 false alarms for five frames sent.
      - 20.00 dB (antenna 0 alone)
      - 20.19 and 20.34 dB
 
-In these figures target 3 is met in the MER on every flat channel and on
-the two-path channel at N = 1024, and missed on the two-path channel at
-N = 256 with 20 and 20 dB (0.82 and 1.16 dB below). After the last merges
-the CI run of that case was 0.42 dB below, and every combining run but flat
-N = 256 with 20 and 20 dB fails
-on its LOCK_LOSS count alone. Note that the measured MER exceeds ideal combining by up to
-0.35 dB in most runs, which is beyond the spread of a figure over some
-3,500 carriers (about 0.1 dB). The Pass pipeline section gives the
-cause among its known limitations: from the second non-final pass a
-carrier's own observation comes back into its estimate through its
-neighbours, which takes part of its noise out of the equalized point, so the
-measured MER can overstate the combining by that much. The bit error rate
-is not affected by it. With pilot-only estimates, before the merge, the same
-runs were 1.2 to 2.4 dB below ideal combining and the one-antenna runs 1.2
-to 1.8 dB below their branch SNR.
+In these figures target 3 is met in the MER on every flat channel and on the
+two-path channel at N = 1024, and missed on the two-path channel at N = 256
+with 20 and 20 dB (0.82 and 1.16 dB below). After the last merges the CI run
+of that case was 0.42 dB below, and every combining run but flat N = 256
+with 20 and 20 dB fails on its LOCK_LOSS count alone. Note that the measured
+MER exceeds ideal combining by up to 0.35 dB in most runs, which is beyond
+the spread of a figure over some 3,500 carriers (about 0.1 dB). The Pass
+pipeline section gives the cause among its known limitations: from the
+second non-final pass a carrier's own observation comes back into its
+estimate through its neighbours, which takes part of its noise out of the
+equalized point, so the measured MER can overstate the combining by that
+much. The bit error rate is not affected by it. With pilot-only estimates,
+before the merge, the same runs were 1.2 to 2.4 dB below ideal combining and
+the one-antenna runs 1.2 to 1.8 dB below their branch SNR.
 
 Cover points
 ------------
