@@ -996,6 +996,11 @@ Doppler above 200 Hz are left out of this rule, because the specification
 sets no figure for them. Other error rates are printed per frame and not
 checked.
 
+The coverage simulator draws other scenarios than the simulator from the
+same seed, so the random runs of the coverage set are scenarios of their
+own. Its report lists the bins of ``cg_random_run`` and
+``cg_random_frame`` among the cover points.
+
 CI runs the seeds of ``dv/top/tests_random.list``. ``make random`` runs
 ``SEEDS`` more (40 unless given) from ``FIRST_SEED`` (1000), and ``LONG=1``
 lengthens the frames. Each run prints its scenario in one line.
@@ -1031,9 +1036,11 @@ single-branch figure, and prints each run's MER and reference.
 Results of the random, corner and combining runs
 ------------------------------------------------
 
-The runs below were made with the simulator after main, with the
-re-estimation passes, the loss-of-lock supervisor and the front-end changes,
-had been merged into the branch of these tests.
+The runs of the first table were made with the simulator after main, with
+the re-estimation passes, the loss-of-lock supervisor and the front-end
+changes, had been merged into the branch of these tests, together with the
+lock tests' branch and the later pilot-estimator and front-end branches.
+The figures of ``make combining`` were measured before the last two merges.
 
 .. list-table:: Runs of ``dv/top/tests_random.list``
    :header-rows: 1
@@ -1050,26 +1057,35 @@ had been merged into the branch of these tests.
        clock after the reset ends, where the Interface section has both
        streams accept transfers. Every other check passes
    * - reset_datapath
-     - fail (listed): the first gain update after the clear is one AGC
-       step from the code held before instead of INIT_GAIN (32). Every
-       other check passes
+     - pass (it failed before the last front-end merge, whose first gain
+       update after the clear was one AGC step from the code held before
+       instead of INIT_GAIN)
    * - combining_flat_256_equal
      - pass
    * - the other seven combining runs
-     - fail (listed): LOCK_LOSS reads 1 to 3 on the static channel in six
-       of them, and two-path at N = 256 with 20 and 20 dB is 0.57 dB
-       below ideal combining
+     - fail (listed): LOCK_LOSS reads 1 to 3 on the static channel. The
+       combined MER is within 0.5 dB of ideal combining in each (-0.42 to
+       +0.22 dB)
    * - deep_null_atten, deep_null_off
-     - fail (listed): two losses of lock while antenna 0 holds. Every
-       frame is delivered with every carrier and no erasure, and frame B's
-       MER is 20.0 to 20.3 dB
-   * - random_2, 3, 5, 6, 7, 9 and 10
-     - pass
-   * - random_1, 4 and 8
-     - fail (listed): after a loss of lock in the warm-up frame, at 11 to
-       14 dB with Doppler or fading, 11 erased beats leave and then no
-       beat at all. The frame is never closed and no later frame is
-       delivered
+     - fail (listed): one or two losses of lock while antenna 0 holds.
+       Every frame is delivered with every carrier and no erasure, and
+       frame B's MER is 20.14 dB
+   * - random_1 to random_10
+     - pass. Before the estimate-stream fix of the pilot estimator,
+       random_1, 4, 8 and 9 ended after a loss of lock in the warm-up
+       frame: 11 erased beats left, and then no beat at all
+
+``make random`` on seeds 3000 to 3023, before the estimate-stream fix,
+passed 17 runs. The seven others (3001, 3004, 3005, 3008, 3012, 3014 and
+3016, at 11 to 29 dB) ended in the same output stop, seed 3014 at 29 dB on
+two slowly turning paths inside a 1/4 guard at N = 512, in the warm-up
+frame, which holds no impairment. After the fix seeds 3001 to 3007 pass.
+Seed 3008 still fails, on a weakness of the testbench: the scoreboard
+identifies a frame from the hard bits of its first beats among the sent
+frames of the same constellation, and after a slip those bits are spoilt,
+so it took frame 1 (L = 7) for frame 3 (L = 6) and reported the beats after
+frame 3's last symbol as errors. A frame should rather be identified by the
+header registers' frame counter, which was not done.
 
 Before the merge, with pilot-only estimates, every random run and every
 reset run passed, and the combined MER was 1.2 to 2.4 dB below ideal
@@ -1125,18 +1141,20 @@ detections and 3 false alarms for five frames sent.
      - 20.00 dB (antenna 0 alone)
      - 20.19 and 20.34 dB
 
-Target 3 is met in the MER on every flat channel and on the two-path channel
-at N = 1024, and missed on the two-path channel at N = 256 with 20 and 20 dB
-(0.82 and 1.16 dB below). Every run but two-path N = 256 fails only on its
-LOCK_LOSS count. Note that the measured MER exceeds ideal combining by up to
-0.35 dB in most runs, which is beyond the spread of a figure over some
-3,500 carriers (about 0.1 dB). A likely cause is that a carrier's own
-received value enters its re-estimated channel, which takes part of its
-noise out of the equalized point, so the measured MER can overstate the
-combining by that much. This was not confirmed, and the bit error rate is
-not affected by it. With pilot-only estimates, before the merge, the same
-runs were 1.2 to 2.4 dB below ideal combining and the one-antenna runs 1.2
-to 1.8 dB below their branch SNR.
+In these figures target 3 is met in the MER on every flat channel and on the
+two-path channel at N = 1024, and missed on the two-path channel at N = 256
+with 20 and 20 dB (0.82 and 1.16 dB below). After the last merges the CI run
+of that case was 0.42 dB below, and every combining run but flat N = 256
+with 20 and 20 dB fails on its LOCK_LOSS count alone. Note that the measured
+MER exceeds ideal combining by up to 0.35 dB in most runs, which is beyond
+the spread of a figure over some 3,500 carriers (about 0.1 dB). The Pass
+pipeline section gives the cause among its known limitations: from the
+second non-final pass a carrier's own observation comes back into its
+estimate through its neighbours, which takes part of its noise out of the
+equalized point, so the measured MER can overstate the combining by that
+much. The bit error rate is not affected by it. With pilot-only estimates,
+before the merge, the same runs were 1.2 to 2.4 dB below ideal combining and
+the one-antenna runs 1.2 to 1.8 dB below their branch SNR.
 
 Cover points
 ------------
