@@ -217,8 +217,18 @@ def main():
         print("no run selected")
         return 1
 
+    # a listed run or gain group is reported with its reason and does not fail the target
+    known = run_tests.known_failures()
     failed = 0
     results = []
+
+    def count_failure(name):
+        nonlocal failed
+        reason = known.get(f"mer.{name}")
+        if reason:
+            print(f"known {name}: {reason}", flush=True)
+        else:
+            failed += 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [pool.submit(run_one, r, args.sim, build, args.timeout) for r in runs]
         for job in concurrent.futures.as_completed(jobs):
@@ -227,7 +237,7 @@ def main():
             name = result["run"]["name"]
             if result["why"]:
                 print(f"FAIL  {name}: {result['why']} ({result['sim']})", flush=True)
-                failed += 1
+                count_failure(name)
                 continue
             worst = None
             for index, sent, mer, reference in result["rows"]:
@@ -253,7 +263,8 @@ def main():
             elif worst < -args.margin:
                 problems.append(f"a frame {-worst:.2f} dB below the floating-point receiver")
             verdict = "FAIL" if problems else "pass"
-            failed += bool(problems)
+            if problems:
+                count_failure(name)
             summary = ""
             if result["rows"]:
                 design = mean_mer([row[2] for row in result["rows"]])
@@ -277,13 +288,13 @@ def main():
         wanted = [(3, 1), (3, 0), (0, 1), (0, 0)]
         if any(key not in runs_of_group for key in wanted):
             print(f"FAIL  {group}: gain not measured, runs {sorted(runs_of_group)} of {wanted}")
-            failed += 1
+            count_failure(group)
             continue
         # the four runs see the same samples, and only frames measured in all count
         common = set.intersection(*(set(runs_of_group[key]) for key in wanted))
         if not common:
             print(f"FAIL  {group}: no frame measured in all four runs")
-            failed += 1
+            count_failure(group)
             continue
         figures = {key: tuple(mean_mer([runs_of_group[key][f][which] for f in common])
                               for which in (0, 1)) for key in wanted}
@@ -296,10 +307,11 @@ def main():
             gains.append(iterated - pilot_only)
         need = min(GAIN_FRAMES, min(len(runs_of_group[key]) for key in wanted))
         verdict = "pass" if gains[0] >= args.gain and len(common) >= need else "FAIL"
-        failed += verdict == "FAIL"
         print(f"{verdict}  {group}: iteration gain {gains[0]:+.2f} dB, floating point "
               f"{gains[1]:+.2f} dB over {len(common)} frames (design/float dB: {line})",
               flush=True)
+        if verdict == "FAIL":
+            count_failure(group)
     return 1 if failed else 0
 
 
