@@ -391,7 +391,9 @@ The stream runs at one carrier per clock while ``chest_ready`` is high and
 stalls with it. The first beat is presented 52 clocks after the request is
 taken, and about 20 clocks later for each phase that the plan turns. Pilot writes of a later FFT
 block can take a memory clock, which delays the stream by at most that
-clock.
+clock. An assertion flags a stream in progress that presents no beat for
+16 N_MAX clocks, so a stream that stops short of carrier K - 1 is caught in
+the unit rather than as a pass that never ends.
 
 The stream of symbol s reads the pilots of symbols up to s + 3. The FFT of
 symbol s + 4 must not start its output before the stream of s has ended,

@@ -741,4 +741,26 @@ module lgn_pilot_interp
   assert property (@(posedge clk) disable iff (!rst_n || clear)
     req_valid && req_ready |-> !chest_valid);
 
+`ifndef SYNTHESIS
+  // stream progress, so a stream that stops short is caught here rather than as a hung pass
+  localparam int unsigned STALL_LIMIT = 16 * CFG.n_max;
+  localparam int unsigned STALL_W = $clog2(STALL_LIMIT + 1);
+
+  logic [STALL_W-1:0] stall_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_count <= '0;
+    end else if (clear || !busy || chest_valid) begin
+      stall_count <= '0;
+    end else if (stall_count != STALL_W'(STALL_LIMIT)) begin
+      stall_count <= stall_count + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    stall_count != STALL_W'(STALL_LIMIT))
+  else $error("estimate stream gave no beat for %0d clocks", STALL_LIMIT);
+`endif
+
 endmodule
