@@ -38,7 +38,9 @@ NA is the antenna count of the build (1 or 2).
    * - ``s_axis_tready``
      - out
      - NA
-     - input stream ready from a flip-flop, one clock behind the block's own reset and datapath clear: high from the second clock after the reset ends, low in the two clocks after the clear starts
+     - input stream ready from a flip-flop, low in reset and in the two
+       clocks of a datapath reset's clear, high from the first clock after
+       either ends
    * - ``s_axis_tdata``
      - in
      - NA x 32

@@ -1052,10 +1052,7 @@ The figures of ``make combining`` were measured before the last two merges.
    * - hw_reset_traffic (random start state)
      - pass
    * - reset_hardware
-     - fail (listed in ``dv/known_failures.txt``): since input pairing
-       takes its ready from a flop, ``s_axis_tready`` is low in the first
-       clock after the reset ends, where the Interface section has both
-       streams accept transfers. Every other check passes
+     - pass
    * - reset_datapath
      - pass (it failed before the last front-end merge, whose first gain
        update after the clear was one AGC step from the code held before

@@ -1,7 +1,8 @@
 module lgn_reset_sync (
     input  logic clk,
     input  logic rst_in_n,
-    output logic rst_out_n
+    output logic rst_out_n,
+    output logic rst_early_n
 );
 
   localparam int unsigned Stages = 2;
@@ -20,12 +21,20 @@ module lgn_reset_sync (
     end
   end
 
-  assign rst_out_n = sync[Stages-1];
+  assign rst_out_n   = sync[Stages-1];
+
+  // The stage before the output resets the flops that must be loaded in the clock where
+  // rst_out_n releases, so a registered ready can rise in the first clock after the reset.
+  assign rst_early_n = sync[Stages-2];
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
   held_in_reset :
   assert property (@(posedge clk) !rst_in_n |=> !rst_out_n);
+  released_after_early :
+  assert property (@(posedge clk) $rose(rst_out_n) |-> $past(rst_early_n));
+  output_follows_early :
+  assert property (@(posedge clk) !rst_early_n |-> !rst_out_n);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -19,6 +19,7 @@ module lgn_sequencer
     input  logic                           rst_n,
     input  logic                           clear_req,
     output logic                           clear,
+    output logic                           clear_next,
     // shared struct, the other fields serve other units
     // verilator lint_off UNUSEDSIGNAL
     input  rx_cfg_t                        cfg,
@@ -914,6 +915,10 @@ module lgn_sequencer
   end
 
   assign clear = (flush_state == F_CLEAR);
+
+  // clear of the next clock, for the registered input ready
+  assign clear_next = (flush_state == F_CLOSE_WAIT && close_done) ||
+      (flush_state == F_CLEAR && clear_count != '0);
   assign flush_close = (flush_state == F_CLOSE);
 
   assign close_req = sched_close_req || flush_close;
@@ -952,6 +957,11 @@ module lgn_sequencer
   end
 
 `ifndef SYNTHESIS
+  a_clear_next :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_next |=> clear);
+  a_clear_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> $past(clear_next));
+
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       job_valid && !job_ready |=> job_valid && $stable(

@@ -6,7 +6,9 @@ module lgn_input_pair
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
+    input  logic                                    rst_early_n,
     input  logic                                    clear,
+    input  logic                                    clear_next,
     input  logic  [CFG.num_ant-1:0]                 s_axis_tvalid,
     output logic  [CFG.num_ant-1:0]                 s_axis_tready,
     input  logic  [CFG.num_ant-1:0][IN_TDATA_W-1:0] s_axis_tdata,
@@ -51,18 +53,15 @@ module lgn_input_pair
 
   raw_t [  NumAnt-1:0]             in_raw;
 
-  // The ready port is a flop, so the unit takes each datapath clear one clock late, in
-  // exactly the clocks where ready is low.
+  // Ready is loaded one clock ahead from the reset stage before rst_n and from the clear of the
+  // next clock, so it is low in exactly the clocks of reset and clear.
   logic                            ready;
-  logic                            flush;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_early_n) begin
+    if (!rst_early_n) begin
       ready <= 1'b0;
-      flush <= 1'b0;
     end else begin
-      ready <= !clear;
-      flush <= clear;
+      ready <= !clear_next;
     end
   end
 
@@ -123,7 +122,7 @@ module lgn_input_pair
       rd_ptr    <= '0;
       count     <= '0;
       next_sidx <= '0;
-    end else if (flush) begin
+    end else if (clear) begin
       wr_ptr    <= '0;
       rd_ptr    <= '0;
       count     <= '0;
@@ -162,7 +161,7 @@ module lgn_input_pair
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spacing <= '0;
-    end else if (flush) begin
+    end else if (clear) begin
       spacing <= '0;
     end else if (pop && !(|overflow)) begin
       spacing <= SpacingW'(PairSpacing - 1);
@@ -179,8 +178,8 @@ module lgn_input_pair
       pair       <= '0;
       skew_error <= 1'b0;
     end else begin
-      pair_valid <= pop && !flush && !(|overflow);
-      skew_error <= |overflow && !flush;
+      pair_valid <= pop && !clear && !(|overflow);
+      skew_error <= |overflow && !clear;
       if (pop) begin
         pair_sidx <= next_sidx;
         pair      <= '0;
@@ -196,16 +195,16 @@ module lgn_input_pair
   for (genvar a = 0; a < NumAnt; a++) begin : g_assert
     count_in_range :
     assert property (@(posedge clk) disable iff (!rst_n) count[a] <= CountW'(Depth));
-    not_ready_in_clear :
-    assert property (@(posedge clk) flush |-> !s_axis_tready[a]);
+    ready_outside_reset_and_clear :
+    assert property (@(posedge clk) s_axis_tready[a] == (rst_n && !clear));
   end
   pair_is_pulse_or_stream :
   assert property (@(posedge clk) disable iff (!rst_n) pair_valid |=> !pair_valid || $past(pop));
   index_advances :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) pair_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || clear) pair_valid && $past(
       pair_valid
   ) && !$past(
-      flush, 2
+      clear, 2
   ) |-> pair_sidx == $past(
       pair_sidx
   ) + 1'b1);

@@ -39,12 +39,15 @@ module lgn_cofdm_rx
 
   // reset
   logic rst_sync_n;
+  logic rst_early_n;
   logic clear;
+  logic clear_next;
 
   lgn_reset_sync u_reset_sync (
-      .clk      (clk),
-      .rst_in_n (rst_n),
-      .rst_out_n(rst_sync_n)
+      .clk        (clk),
+      .rst_in_n   (rst_n),
+      .rst_out_n  (rst_sync_n),
+      .rst_early_n(rst_early_n)
   );
 
   // registers
@@ -101,7 +104,9 @@ module lgn_cofdm_rx
   ) u_input_pair (
       .clk          (clk),
       .rst_n        (rst_sync_n),
+      .rst_early_n  (rst_early_n),
       .clear        (clear),
+      .clear_next   (clear_next),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata (s_axis_tdata),
@@ -664,6 +669,7 @@ module lgn_cofdm_rx
       .rst_n            (rst_sync_n),
       .clear_req        (clear_req),
       .clear            (clear),
+      .clear_next       (clear_next),
       .cfg              (rx_cfg),
       .cfg_error        (cfg_error),
       .pair_valid       (pair_valid),

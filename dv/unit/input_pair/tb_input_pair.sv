@@ -10,7 +10,9 @@ module tb_input_pair #(
   localparam int unsigned FifoDepth = 8;
 
   logic clk = 1'b0;
+  logic rst_early_n = 1'b1;
   logic rst_n = 1'b0;
+  logic clear_next = 1'b0;
   logic clear = 1'b0;
 
   logic [NUM_ANT-1:0] tvalid;
@@ -23,13 +25,27 @@ module tb_input_pair #(
 
   always #6.25 clk = !clk;
 
+  // rst_n and clear one clock behind their early copies, as the reset synchronizer and the
+  // sequencer give them
+  always @(posedge clk or negedge rst_early_n) begin
+    if (!rst_early_n) begin
+      rst_n <= 1'b0;
+    end else begin
+      rst_n <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) clear <= clear_next;
+
   lgn_input_pair #(
       .CFG   (Cfg),
       .pair_t(pair_t)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
+      .rst_early_n  (rst_early_n),
       .clear        (clear),
+      .clear_next   (clear_next),
       .s_axis_tvalid(tvalid),
       .s_axis_tready(tready),
       .s_axis_tdata (tdata),
@@ -109,11 +125,6 @@ module tb_input_pair #(
     end
   end
 
-  // ready is registered: high from the second clock after reset and low in the clock after each clear
-  logic ready_expected = 1'b0;
-
-  always @(posedge clk) ready_expected <= rst_n && !clear;
-
   // scoreboard
   int unsigned pairs = 0;
   int unsigned skew_events = 0;
@@ -125,6 +136,10 @@ module tb_input_pair #(
     if (!rst_n) begin
       expected_sidx <= 0;
       gap_allowed   <= 1'b0;
+      if (tready != '0) begin
+        $display("tready %b in reset at cycle %0d", tready, cycle);
+        errors++;
+      end
     end else begin
       if (clear) begin
         gap_allowed <= 1'b1;
@@ -133,9 +148,8 @@ module tb_input_pair #(
         skew_events <= skew_events + 1;
         gap_allowed <= 1'b1;
       end
-      if (tready != {NUM_ANT{ready_expected}}) begin
-        $display("tready %b, expected %b from the clear of the previous clock, at cycle %0d",
-                 tready, ready_expected, cycle);
+      if (tready != {NUM_ANT{!clear}}) begin
+        $display("tready %b while clear %b at cycle %0d", tready, clear, cycle);
         errors++;
       end
       if (pair_valid) begin
@@ -186,9 +200,9 @@ module tb_input_pair #(
 
   task automatic pulse_clear(int unsigned clocks);
     @(negedge clk);
-    clear = 1'b1;
+    clear_next = 1'b1;
     repeat (clocks) @(negedge clk);
-    clear = 1'b0;
+    clear_next = 1'b0;
   endtask
 
   task automatic expect_skew_events(int unsigned count_before, bit expected, string label);
@@ -206,11 +220,12 @@ module tb_input_pair #(
       pause_total[a] = 0;
       pause_done[a]  = 0;
     end
+    rst_early_n = 1'b0;
     tvalid = '0;
-    tdata  = '0;
+    tdata = '0;
     repeat (5) @(posedge clk);
     @(negedge clk);
-    rst_n = 1'b1;
+    rst_early_n   = 1'b1;
 
     // aligned streams with random valid patterns
     events_before = skew_events;
@@ -266,9 +281,9 @@ module tb_input_pair #(
 
     // reset in mid-traffic, then traffic from the first clock after it
     @(negedge clk);
-    rst_n = 1'b0;
+    rst_early_n = 1'b0;
     repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    rst_early_n  = 1'b1;
     pairs_before = pairs;
     run_samples(500);
     if (pairs - pairs_before < 490) begin
