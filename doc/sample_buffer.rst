@@ -50,6 +50,11 @@ Ports
      - in
      - 1
      - clock, reset and datapath clear
+   * - ``rst_early_n``, ``clear_next``
+     - in
+     - 1
+     - the reset synchronizer's stage before ``rst_n``, and the clear of the
+       next clock, which load the registered request ready
    * - ``wr_valid``, ``wr_pair``, ``wr_sidx``
      - in
      - 1, ``pair_t``, 32
@@ -108,8 +113,9 @@ Bursts
 A request asks for 2^``log2len`` samples of antenna ``ant`` from index
 ``start``, in index order. ``log2len`` must be less than log2(D). The request
 is taken when ``burst_req_ready`` is high, which is when no burst is open,
-``clear`` is low and the unit is out of reset, so the first clock after a
-reset or a clear takes a request. The next request is taken in the clock
+``clear`` is low and the unit is out of reset. ``burst_req_ready`` is a
+flip-flop loaded one clock ahead, so the first clock after a reset or a
+clear takes a request. The next request is taken in the clock
 after the last beat of the previous burst.
 
 Every sample of a request must have been taken by the clock before the

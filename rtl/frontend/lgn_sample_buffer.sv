@@ -8,7 +8,9 @@ module lgn_sample_buffer
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_early_n,
     input logic clear,
+    input logic clear_next,
     input logic wr_valid,
     input pair_t wr_pair,
     input logic [SIDX_W-1:0] wr_sidx,
@@ -198,6 +200,8 @@ module lgn_sample_buffer
 
   // burst control
   logic burst_busy;
+  logic busy_next;
+  logic req_ready;
   logic [SIDX_W-1:0] start_sidx;
   logic burst_ant;
   burst_dest_e burst_dest;
@@ -349,8 +353,30 @@ module lgn_sample_buffer
   end
 
   // burst request
-  assign burst_req_ready = rst_n && !burst_busy && !clear;
   assign burst_accept = burst_req_valid && burst_req_ready;
+
+  always_comb begin
+    busy_next = burst_busy;
+    if (clear) begin
+      busy_next = 1'b0;
+    end else if (burst_accept) begin
+      busy_next = 1'b1;
+    end else if (beat_fire && beat_last) begin
+      busy_next = 1'b0;
+    end
+  end
+
+  // Ready is loaded one clock ahead, from the reset stage before rst_n and the clear of the
+  // next clock, so a request is still taken in the first clock after a reset or a clear.
+  always_ff @(posedge clk or negedge rst_early_n) begin
+    if (!rst_early_n) begin
+      req_ready <= 1'b0;
+    end else begin
+      req_ready <= !busy_next && !clear_next;
+    end
+  end
+
+  assign burst_req_ready = req_ready;
   assign req_len = LenW'(1) << burst_req.log2len;
 
   // beats
@@ -544,6 +570,10 @@ module lgn_sample_buffer
       burst
   ))
   else $error("beat changed while stalled");
+
+  a_req_ready_when_idle :
+  assert property (@(posedge clk) burst_req_ready == (rst_n && !burst_busy && !clear))
+  else $error("request ready out of step with the burst state");
 
   a_req_ready_idle :
   assert property (@(posedge clk) disable iff (!rst_n) burst_req_ready |-> !burst_valid)

@@ -180,7 +180,9 @@ module lgn_cofdm_rx
   ) u_sample_buffer (
       .clk            (clk),
       .rst_n          (rst_sync_n),
+      .rst_early_n    (rst_early_n),
       .clear          (clear),
+      .clear_next     (clear_next),
       .wr_valid       (pair_valid),
       .wr_pair        (pair_tagged),
       .wr_sidx        (pair_sidx),

@@ -13,7 +13,9 @@ module tb_sample_buffer;
   localparam longint unsigned WatchdogCycles = 3_000_000;
 
   logic clk = 1'b0;
+  logic rst_early_n = 1'b1;
   logic rst_n = 1'b0;
+  logic clear_next = 1'b0;
   logic clear = 1'b0;
   logic wr_valid = 1'b0;
   pair_t wr_pair = '0;
@@ -34,6 +36,18 @@ module tb_sample_buffer;
 
   always #6.25 clk = !clk;
 
+  // rst_n and clear one clock behind their early copies, as the reset synchronizer and the
+  // sequencer give them
+  always @(posedge clk or negedge rst_early_n) begin
+    if (!rst_early_n) begin
+      rst_n <= 1'b0;
+    end else begin
+      rst_n <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) clear <= clear_next;
+
   lgn_sample_buffer #(
       .CFG         (CFG),
       .pair_t      (pair_t),
@@ -42,7 +56,9 @@ module tb_sample_buffer;
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .rst_early_n    (rst_early_n),
       .clear          (clear),
+      .clear_next     (clear_next),
       .wr_valid       (wr_valid),
       .wr_pair        (wr_pair),
       .wr_sidx        (wr_sidx),
@@ -328,10 +344,12 @@ module tb_sample_buffer;
 
   task automatic pulse_clear(int unsigned length);
     @(negedge clk);
-    clear   = 1'b1;
+    clear_next = 1'b1;
+    @(negedge clk);
     written = 0;
-    repeat (length) @(negedge clk);
-    clear = 1'b0;
+    repeat (length - 1) @(negedge clk);
+    clear_next = 1'b0;
+    @(negedge clk);
   endtask
 
   function automatic int unsigned max_log2n();
@@ -369,8 +387,9 @@ module tb_sample_buffer;
   initial begin
     int unsigned len_log2;
     if ($test$plusargs("verbose")) $display("depth %0d pairs", Depth);
+    rst_early_n = 1'b0;
     repeat (5) @(negedge clk);
-    rst_n = 1'b1;
+    rst_early_n = 1'b1;
 
     // writes at full rate and slower, taps with a live search size
     log2n = LOG2N_W'(5);
@@ -485,10 +504,11 @@ module tb_sample_buffer;
         pulses_before = overruns;
         check_data = 1'b0;
         @(negedge clk);
-        clear   = 1'b1;
-        written = 0;
+        clear_next = 1'b1;
         @(negedge clk);
-        clear = 1'b0;
+        written = 0;
+        clear_next = 1'b0;
+        @(negedge clk);
         burst_req_valid = 1'b1;
         burst_req.start = head - 15;
         burst_req.log2len = LOG2N_W'(4);
@@ -514,15 +534,17 @@ module tb_sample_buffer;
     request_burst(safe_start(256), 8, 0, DEST_FFT);
     repeat (100) @(negedge clk);
     writing = 1'b0;
-    rst_n   = 1'b0;
+    rst_early_n = 1'b0;
     ref_mem.delete();
     written = 0;
     repeat (3) @(negedge clk);
     if (burst_req_ready) fail("request ready in reset");
-    rst_n = 1'b1;
+    rst_early_n = 1'b1;
+    @(negedge clk);
+    if (!burst_req_ready) fail("request not ready in the first clock after reset");
     wr_valid = 1'b1;
-    wr_pair = random_pair();
-    wr_sidx = next_sidx;
+    wr_pair  = random_pair();
+    wr_sidx  = next_sidx;
     next_sidx++;
     @(negedge clk);
     wr_valid = 1'b0;
