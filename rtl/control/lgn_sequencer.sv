@@ -915,11 +915,11 @@ module lgn_sequencer
   end
 
   assign clear = (flush_state == F_CLEAR);
+  assign flush_close = (flush_state == F_CLOSE);
 
-  // clear of the next clock, for the registered input ready
+  // clear of the next clock, for the registered readies
   assign clear_next = (flush_state == F_CLOSE_WAIT && close_done) ||
       (flush_state == F_CLEAR && clear_count != '0);
-  assign flush_close = (flush_state == F_CLOSE);
 
   assign close_req = sched_close_req || flush_close;
   assign close_status = flush_close ? END_CUT_FLUSH : sched_close_status;
