@@ -59,7 +59,7 @@ mer: tools-check
 
 # the same targets on the short runs of fixed seeds that CI runs
 mer-ci: tools-check
-	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer-ci --only mer_sweep_ci_,mer_gain_ci_
+	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer-ci --only mer_sweep_ci_,mer_gain_ci_ --jobs $(shell nproc)
 
 # worst loss-of-lock delay and reacquisition over random dropout placements
 dropout: tools-check
