@@ -337,21 +337,24 @@ causes:
   locked state for a drop that starts before the frame's end by its count,
   the drop is declared when the run is complete. When a candidate passes
   the cross-correlation, a run completed at or after its coarse position is
-  declared at once. Between the end of a locked frame's timeline and the
-  next candidate, one symbol period of that frame (N + G samples) in all
-  below the floor is taken as the end of the transmission, and lock is
-  released without an event.
+  declared at once.
 * A slipped timeline: a candidate passes the cross-correlation at a coarse
   position more than N/8 before the end of the last frame that had a good
   header, which happens when input samples were lost in that frame.
 * A missed frame: after a locked frame's timeline ends, no candidate passes
   the cross-correlation within 3.5 symbol periods of that frame while the
-  input power is above the floor. The count is in input samples from the end
-  of the timeline and starts again at the first sample of every drop below
-  the floor, so a shorter pause of the transmitter between frames keeps lock,
-  while a dropout that hides the next preamble is declared 3.5 periods after
-  it starts. A gap between frames that is not below the floor costs a loss of
-  lock.
+  input is not paused. Between frames an antenna is paused while its AGC
+  level is above LOCK_POWER.FLOOR minus 36 (9 dB nearer full scale than the
+  floor, and 0 for a FLOOR of 36 or less). The noise of a pause lies only the
+  antenna's SNR below the AGC target, so at the reset values a pause is seen
+  on an antenna at 10 dB SNR or more. The count is in input samples from
+  the end of the timeline and starts again at the first sample of every
+  pause of all antennas, so a shorter pause of the transmitter between
+  frames keeps lock, while a dropout that hides the next preamble is
+  declared 3.5 periods after it starts. One symbol period of that frame
+  (N + G samples) in all with every antenna paused is taken as the end of
+  the transmission, and lock is released without an event. A gap between
+  frames that is not seen as a pause costs a loss of lock.
 
 Loss of lock is declared within four symbol periods of its cause, including
 the specification's absorbed output stall. A dropout of 200 samples at the

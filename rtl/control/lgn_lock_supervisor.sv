@@ -56,6 +56,7 @@ module lgn_lock_supervisor
   localparam int unsigned EPTR_W = $clog2(EVENT_DEPTH);
   localparam int unsigned NUM_SOURCES = 9;
   localparam int unsigned RUN_COUNT_W = 4;
+  localparam logic [LEVEL_W-1:0] PAUSE_MARGIN = LEVEL_W'(36);
 
   typedef enum int unsigned {
     SRC_HDR = 0,
@@ -126,6 +127,12 @@ module lgn_lock_supervisor
   logic        [     SIDX_W-1:0] hit_sidx;
   logic                          drop_recent;
   logic                          power_loss;
+
+  // transmitter pause between frames
+  logic        [    LEVEL_W-1:0] pause_level;
+  logic        [         NA-1:0] paused;
+  logic                          all_paused;
+  logic                          all_paused_q;
 
   logic                          in_frame;
   logic                          loss;
@@ -286,6 +293,28 @@ module lgn_lock_supervisor
 
   assign all_below = &below;
 
+  // A pause between frames is judged 9 dB above the floor, because its noise lies only the
+  // antenna's SNR below the AGC target and stays above the floor on an antenna under about 14 dB.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      paused       <= '0;
+      all_paused_q <= 1'b0;
+    end else if (clear) begin
+      paused       <= '0;
+      all_paused_q <= 1'b0;
+    end else begin
+      all_paused_q <= all_paused;
+      for (int a = 0; a < NA; a++) begin
+        if (level_valid[a]) begin
+          paused[a] <= level[a] > pause_level;
+        end
+      end
+    end
+  end
+
+  assign pause_level = (cfg.power_floor > PAUSE_MARGIN) ? cfg.power_floor - PAUSE_MARGIN : '0;
+  assign all_paused  = &paused;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run        <= '0;
@@ -349,8 +378,8 @@ module lgn_lock_supervisor
 
   // With the input power up, the next frame must pass the cross-correlation within three and a
   // half symbol periods of the last one's end, or a frame was missed. A pause of the transmitter
-  // between frames restarts the count where it begins, and a symbol period below the floor in all
-  // ends the transmission.
+  // between frames restarts the count where it begins, and a symbol period paused in all ends the
+  // transmission.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watch_limit <= '0;
@@ -359,22 +388,22 @@ module lgn_lock_supervisor
     end else begin
       watch_limit <= (POWER_RUN_W + 2)'(period) + ((POWER_RUN_W + 2)'(period) << 1) +
           (POWER_RUN_W + 2)'(period >> 1);
-      if (!watch || (all_below && run == '0)) begin
+      if (!watch || (all_paused && !all_paused_q)) begin
         watch_count <= '0;
       end else if (pair_valid && watch_count != '1) begin
         watch_count <= watch_count + 1'b1;
       end
 
-      // a level that flickers about the floor on noise must not hide the end of a transmission
+      // a level that flickers about the pause level must not hide the end of a transmission
       if (!watch) begin
         quiet_count <= '0;
-      end else if (pair_valid && all_below && quiet_count != '1) begin
+      end else if (pair_valid && all_paused && quiet_count != '1) begin
         quiet_count <= quiet_count + 1'b1;
       end
     end
   end
 
-  assign frame_missing = watch && !all_below && (watch_count >= watch_limit);
+  assign frame_missing = watch && !all_paused && (watch_count >= watch_limit);
   assign transmission_end = watch && (quiet_count >= (POWER_RUN_W + 1)'(period));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -600,6 +629,9 @@ module lgn_lock_supervisor
 
   a_run_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) drop |-> all_below);
+
+  a_below_paused :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) all_below |-> all_paused);
 `endif
 
 endmodule
