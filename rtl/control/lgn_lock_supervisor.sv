@@ -132,7 +132,9 @@ module lgn_lock_supervisor
   logic        [    LEVEL_W-1:0] pause_level;
   logic        [         NA-1:0] paused;
   logic                          all_paused;
-  logic                          all_paused_q;
+  logic        [POWER_RUN_W-1:0] pause_run;
+  logic                          pause;
+  logic                          pause_q;
 
   logic                          in_frame;
   logic                          loss;
@@ -295,25 +297,35 @@ module lgn_lock_supervisor
 
   // A pause between frames is judged 9 dB above the floor, because its noise lies only the
   // antenna's SNR below the AGC target and stays above the floor on an antenna under about 14 dB.
+  // It must last a power run, because single windows of the signal dip that far.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      paused       <= '0;
-      all_paused_q <= 1'b0;
+      paused    <= '0;
+      pause_run <= '0;
+      pause_q   <= 1'b0;
     end else if (clear) begin
-      paused       <= '0;
-      all_paused_q <= 1'b0;
+      paused    <= '0;
+      pause_run <= '0;
+      pause_q   <= 1'b0;
     end else begin
-      all_paused_q <= all_paused;
+      pause_q <= pause;
       for (int a = 0; a < NA; a++) begin
         if (level_valid[a]) begin
           paused[a] <= level[a] > pause_level;
         end
+      end
+
+      if (!all_paused) begin
+        pause_run <= '0;
+      end else if (pair_valid && pause_run != '1) begin
+        pause_run <= pause_run + 1'b1;
       end
     end
   end
 
   assign pause_level = (cfg.power_floor > PAUSE_MARGIN) ? cfg.power_floor - PAUSE_MARGIN : '0;
   assign all_paused  = &paused;
+  assign pause       = all_paused && (pause_run >= cfg.power_run);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,8 +400,10 @@ module lgn_lock_supervisor
     end else begin
       watch_limit <= (POWER_RUN_W + 2)'(period) + ((POWER_RUN_W + 2)'(period) << 1) +
           (POWER_RUN_W + 2)'(period >> 1);
-      if (!watch || (all_paused && !all_paused_q)) begin
+      if (!watch) begin
         watch_count <= '0;
+      end else if (pause && !pause_q) begin
+        watch_count <= (POWER_RUN_W + 2)'(pause_run);
       end else if (pair_valid && watch_count != '1) begin
         watch_count <= watch_count + 1'b1;
       end
@@ -397,13 +411,13 @@ module lgn_lock_supervisor
       // a level that flickers about the pause level must not hide the end of a transmission
       if (!watch) begin
         quiet_count <= '0;
-      end else if (pair_valid && all_paused && quiet_count != '1) begin
+      end else if (pair_valid && pause && quiet_count != '1) begin
         quiet_count <= quiet_count + 1'b1;
       end
     end
   end
 
-  assign frame_missing = watch && !all_paused && (watch_count >= watch_limit);
+  assign frame_missing = watch && !pause && (watch_count >= watch_limit);
   assign transmission_end = watch && (quiet_count >= (POWER_RUN_W + 1)'(period));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -632,6 +646,9 @@ module lgn_lock_supervisor
 
   a_below_paused :
   assert property (@(posedge clk) disable iff (!rst_n || clear) all_below |-> all_paused);
+
+  a_pause_run :
+  assert property (@(posedge clk) disable iff (!rst_n) pause |-> all_paused);
 `endif
 
 endmodule
