@@ -348,12 +348,11 @@ causes:
   than the floor, and 0 for a FLOOR of 36 or less) for LOCK_POWER.RUN input
   samples in a row. The noise of a pause lies only the antenna's SNR below
   the AGC target, so at the reset values a pause is seen on an antenna at
-  10 dB SNR or more. The count is in input samples from the end of the
-  timeline and starts again from the first sample of every pause, so a
-  shorter pause of the transmitter between
-  frames keeps lock, while a dropout that hides the next preamble is
-  declared 3.5 periods after it starts. One symbol period of that frame
-  (N + G samples) in all paused is taken as the end of
+  10 dB SNR or more. The count is in input samples from the end of the timeline
+  and starts again from the first sample of every pause, so a shorter pause
+  of the transmitter between frames keeps lock, while a dropout that hides
+  the next preamble is declared 3.5 periods after it starts. One symbol
+  period of that frame (N + G samples) in all paused is taken as the end of
   the transmission, and lock is released without an event. A gap between
   frames that is not seen as a pause costs a loss of lock.
 
