@@ -56,6 +56,7 @@ module lgn_lock_supervisor
   localparam int unsigned EPTR_W = $clog2(EVENT_DEPTH);
   localparam int unsigned NUM_SOURCES = 9;
   localparam int unsigned RUN_COUNT_W = 4;
+  localparam logic [LEVEL_W-1:0] PAUSE_MARGIN = LEVEL_W'(36);
 
   typedef enum int unsigned {
     SRC_HDR = 0,
@@ -126,6 +127,14 @@ module lgn_lock_supervisor
   logic        [     SIDX_W-1:0] hit_sidx;
   logic                          drop_recent;
   logic                          power_loss;
+
+  // transmitter pause between frames
+  logic        [    LEVEL_W-1:0] pause_level;
+  logic        [         NA-1:0] paused;
+  logic                          all_paused;
+  logic        [POWER_RUN_W-1:0] pause_run;
+  logic                          pause;
+  logic                          pause_q;
 
   logic                          in_frame;
   logic                          loss;
@@ -286,6 +295,38 @@ module lgn_lock_supervisor
 
   assign all_below = &below;
 
+  // A pause between frames is judged 9 dB above the floor, because its noise lies only the
+  // antenna's SNR below the AGC target and stays above the floor on an antenna under about 14 dB.
+  // It must last a power run, because single windows of the signal dip that far.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      paused    <= '0;
+      pause_run <= '0;
+      pause_q   <= 1'b0;
+    end else if (clear) begin
+      paused    <= '0;
+      pause_run <= '0;
+      pause_q   <= 1'b0;
+    end else begin
+      pause_q <= pause;
+      for (int a = 0; a < NA; a++) begin
+        if (level_valid[a]) begin
+          paused[a] <= level[a] > pause_level;
+        end
+      end
+
+      if (!all_paused) begin
+        pause_run <= '0;
+      end else if (pair_valid && pause_run != '1) begin
+        pause_run <= pause_run + 1'b1;
+      end
+    end
+  end
+
+  assign pause_level = (cfg.power_floor > PAUSE_MARGIN) ? cfg.power_floor - PAUSE_MARGIN : '0;
+  assign all_paused  = &paused;
+  assign pause       = all_paused && (pause_run >= cfg.power_run);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run        <= '0;
@@ -349,8 +390,8 @@ module lgn_lock_supervisor
 
   // With the input power up, the next frame must pass the cross-correlation within three and a
   // half symbol periods of the last one's end, or a frame was missed. A pause of the transmitter
-  // between frames restarts the count where it begins, and a symbol period below the floor in all
-  // ends the transmission.
+  // between frames restarts the count where it begins, and a symbol period paused in all ends the
+  // transmission.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watch_limit <= '0;
@@ -359,22 +400,24 @@ module lgn_lock_supervisor
     end else begin
       watch_limit <= (POWER_RUN_W + 2)'(period) + ((POWER_RUN_W + 2)'(period) << 1) +
           (POWER_RUN_W + 2)'(period >> 1);
-      if (!watch || (all_below && run == '0)) begin
+      if (!watch) begin
         watch_count <= '0;
+      end else if (pause && !pause_q) begin
+        watch_count <= (POWER_RUN_W + 2)'(pause_run);
       end else if (pair_valid && watch_count != '1) begin
         watch_count <= watch_count + 1'b1;
       end
 
-      // a level that flickers about the floor on noise must not hide the end of a transmission
+      // a level that flickers about the pause level must not hide the end of a transmission
       if (!watch) begin
         quiet_count <= '0;
-      end else if (pair_valid && all_below && quiet_count != '1) begin
+      end else if (pair_valid && pause && quiet_count != '1) begin
         quiet_count <= quiet_count + 1'b1;
       end
     end
   end
 
-  assign frame_missing = watch && !all_below && (watch_count >= watch_limit);
+  assign frame_missing = watch && !pause && (watch_count >= watch_limit);
   assign transmission_end = watch && (quiet_count >= (POWER_RUN_W + 1)'(period));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -600,6 +643,12 @@ module lgn_lock_supervisor
 
   a_run_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) drop |-> all_below);
+
+  a_below_paused :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) all_below |-> all_paused);
+
+  a_pause_run :
+  assert property (@(posedge clk) disable iff (!rst_n) pause |-> all_paused);
 `endif
 
 endmodule
