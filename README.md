@@ -86,7 +86,9 @@ make -j$(nproc) lint elab && make -j3 test formal mutants-ci coverage mer-ci
 | `make synth`, `make synth-small`, `make synth-speed` | synthesis of the full-size and a reduced build at the slow corner, and a depth ranking (see `syn/README.rst`) |
 
 The commands of the simulator, the elaboration check and synthesis, and the
-versions seen, are kept in `tools/` (see `tools/README.rst`).
+versions seen, are kept in `tools/` (see `tools/README.rst`). The whole test
+command took 24.5 minutes through `.ci/run` on a clean clone on an 8-core
+machine.
 
 ## Measured results
 
@@ -113,7 +115,7 @@ line says otherwise. Each names the make target that measured it.
 | synthesis, one antenna, N_MAX 256 | 354,041 cells, 6.08 mm2, slack +0.06 ns by the estimate, -3.83 ns on the netlist | 80 MHz | `make synth-small` |
 | formal proofs at N = 32 and 64 | AGC frozen window and output beat order proved in full, closing beat bounded to 12 clocks, good header bounded to 90 clocks | | `make formal` |
 | mutants | 35 rows: 26 killed, 5 proved equivalent, 2 waived, 2 open (28 and 41, argued equivalent, not proved) | | `make mutants` |
-| line and branch coverage of `rtl/` | @COV@ | 90% | `make coverage` |
+| line and branch coverage of `rtl/` | 95.0% of lines (6,446 of 6,783), 96.9% of branches (1,454 of 1,501), over the unit testbenches and 23 top-level tests | 90% | `make coverage` |
 
 ## Known issues
 
