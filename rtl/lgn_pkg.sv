@@ -395,6 +395,47 @@ package lgn_pkg;
   localparam int unsigned TUSER_ERASE_BIT = 29;
   localparam int unsigned TUSER_END_LSB = 30;
 
+  // fraction of log2 from a 5-bit mantissa, round(256 log2(1 + i/32))
+  localparam int unsigned LOG_MANT_W = 5;
+  localparam int unsigned LOG_FRAC_W = 8;
+
+  function automatic logic [LOG_FRAC_W-1:0] log2_frac(logic [LOG_MANT_W-1:0] mantissa);
+    case (mantissa)
+      5'd0: return 8'd0;
+      5'd1: return 8'd11;
+      5'd2: return 8'd22;
+      5'd3: return 8'd33;
+      5'd4: return 8'd44;
+      5'd5: return 8'd54;
+      5'd6: return 8'd63;
+      5'd7: return 8'd73;
+      5'd8: return 8'd82;
+      5'd9: return 8'd92;
+      5'd10: return 8'd100;
+      5'd11: return 8'd109;
+      5'd12: return 8'd118;
+      5'd13: return 8'd126;
+      5'd14: return 8'd134;
+      5'd15: return 8'd142;
+      5'd16: return 8'd150;
+      5'd17: return 8'd157;
+      5'd18: return 8'd165;
+      5'd19: return 8'd172;
+      5'd20: return 8'd179;
+      5'd21: return 8'd186;
+      5'd22: return 8'd193;
+      5'd23: return 8'd200;
+      5'd24: return 8'd207;
+      5'd25: return 8'd213;
+      5'd26: return 8'd220;
+      5'd27: return 8'd226;
+      5'd28: return 8'd232;
+      5'd29: return 8'd238;
+      5'd30: return 8'd244;
+      default: return 8'd250;
+    endcase
+  endfunction
+
   // waveform helpers
   function automatic int unsigned num_active(int unsigned n);
     return 3 * n / 4 + 1;

@@ -22,50 +22,14 @@ module lgn_agc_level #(
   localparam int unsigned LowW = SumW / 2;
   localparam int unsigned HighW = SumW - LowW;
   localparam int unsigned MsbW = $clog2(SumW);
-  localparam int unsigned MantW = 5;
-  localparam int unsigned FracW = 8;
+  localparam int unsigned MantW = lgn_pkg::LOG_MANT_W;
+  localparam int unsigned FracW = lgn_pkg::LOG_FRAC_W;
   localparam int unsigned Log2W = LEVEL_W;
   localparam int unsigned ScaleW = 13;
   localparam int unsigned ProductW = Log2W + ScaleW;
 
   // 4 x 10 log10(2) / 256 in units of 2^-16
   localparam logic signed [ScaleW-1:0] QuarterDbPerLog2 = 13'sd3083;
-
-  // round(256 log2(1 + i/32))
-  localparam logic [FracW-1:0] LogTable[1<<MantW] = '{
-      8'd0,
-      8'd11,
-      8'd22,
-      8'd33,
-      8'd44,
-      8'd54,
-      8'd63,
-      8'd73,
-      8'd82,
-      8'd92,
-      8'd100,
-      8'd109,
-      8'd118,
-      8'd126,
-      8'd134,
-      8'd142,
-      8'd150,
-      8'd157,
-      8'd165,
-      8'd172,
-      8'd179,
-      8'd186,
-      8'd193,
-      8'd200,
-      8'd207,
-      8'd213,
-      8'd220,
-      8'd226,
-      8'd232,
-      8'd238,
-      8'd244,
-      8'd250
-  };
 
   // split accumulator
   logic [LowW-1:0] sum_low;
@@ -190,7 +154,7 @@ module lgn_agc_level #(
 
   always_ff @(posedge clk) begin
     if (stage_mant) begin
-      log2_value <= (exponent <<< FracW) + Log2W'(LogTable[mant_q]);
+      log2_value <= (exponent <<< FracW) + Log2W'(lgn_pkg::log2_frac(mant_q));
     end
   end
 

@@ -52,8 +52,6 @@ module lgn_xcorr
   localparam int unsigned BEAT_W = 10;
   localparam int unsigned FILL_W = $clog2(REF_LEN) + 1;
   localparam int unsigned DRAIN_CLOCKS = 14;
-  localparam int unsigned LOG_FRAC_W = 8;
-  localparam int unsigned MANT_W = 5;
   localparam int unsigned LOG_W = 16;
   localparam int unsigned COMB_MSB_W = $clog2(COMB_W);
   localparam int unsigned ENERGY_MSB_W = $clog2(SUM_ENERGY_W);
@@ -64,42 +62,6 @@ module lgn_xcorr
   // of the same energy, with the energy kept 2 TRUNC + 1 bits short
   localparam logic signed [LOG_W-1:0] OkLog = 16'sd1174;
   localparam logic signed [LOG_W-1:0] NoLog = {1'b1, {(LOG_W - 1) {1'b0}}};
-
-  // round(256 log2(1 + i/32))
-  localparam logic [LOG_FRAC_W-1:0] LogTable[1<<MANT_W] = '{
-      8'd0,
-      8'd11,
-      8'd22,
-      8'd33,
-      8'd44,
-      8'd54,
-      8'd63,
-      8'd73,
-      8'd82,
-      8'd92,
-      8'd100,
-      8'd109,
-      8'd118,
-      8'd126,
-      8'd134,
-      8'd142,
-      8'd150,
-      8'd157,
-      8'd165,
-      8'd172,
-      8'd179,
-      8'd186,
-      8'd193,
-      8'd200,
-      8'd207,
-      8'd213,
-      8'd220,
-      8'd226,
-      8'd232,
-      8'd238,
-      8'd244,
-      8'd250
-  };
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -191,7 +153,8 @@ module lgn_xcorr
       if (threshold_q[b]) msb = b;
     end
     normalized = threshold_q << (7 - msb);
-    threshold_log = LOG_W'(256 * msb) + LOG_W'(LogTable[normalized[6-:MANT_W]]) - LOG_W'(256 * 8);
+    threshold_log = LOG_W'(256 * msb) + LOG_W'(log2_frac(normalized[6-:LOG_MANT_W])) -
+        LOG_W'(256 * 8);
   end
 
   assign beat_take   = burst_valid && burst_ready;
@@ -689,8 +652,8 @@ module lgn_xcorr
   logic [COMB_W-1:0] comb_normalized;
   logic [SUM_ENERGY_W-1:0] energy_normalized;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [MANT_W-1:0] comb_mant_c6;
-  logic [MANT_W-1:0] energy_mant_c6;
+  logic [LOG_MANT_W-1:0] comb_mant_c6;
+  logic [LOG_MANT_W-1:0] energy_mant_c6;
   logic [COMB_MSB_W-1:0] comb_msb_c6;
   logic [ENERGY_MSB_W-1:0] energy_msb_c6;
   logic zero_c6;
@@ -708,8 +671,8 @@ module lgn_xcorr
 
   always_ff @(posedge clk) begin
     index_c6       <= index_c5;
-    comb_mant_c6   <= comb_normalized[COMB_W-2-:MANT_W];
-    energy_mant_c6 <= energy_normalized[SUM_ENERGY_W-2-:MANT_W];
+    comb_mant_c6   <= comb_normalized[COMB_W-2-:LOG_MANT_W];
+    energy_mant_c6 <= energy_normalized[SUM_ENERGY_W-2-:LOG_MANT_W];
     comb_msb_c6    <= comb_msb_c5;
     energy_msb_c6  <= energy_msb_c5;
     zero_c6        <= zero_c5;
@@ -722,8 +685,8 @@ module lgn_xcorr
   logic signed [LOG_W-1:0] comb_log;
   logic signed [LOG_W-1:0] energy_log;
 
-  assign comb_log   = LOG_W'({comb_msb_c6, LOG_FRAC_W'(0)}) + LOG_W'(LogTable[comb_mant_c6]);
-  assign energy_log = LOG_W'({energy_msb_c6, LOG_FRAC_W'(0)}) + LOG_W'(LogTable[energy_mant_c6]);
+  assign comb_log   = LOG_W'({comb_msb_c6, LOG_FRAC_W'(0)}) + LOG_W'(log2_frac(comb_mant_c6));
+  assign energy_log = LOG_W'({energy_msb_c6, LOG_FRAC_W'(0)}) + LOG_W'(log2_frac(energy_mant_c6));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
