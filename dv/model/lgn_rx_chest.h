@@ -1,0 +1,140 @@
+#ifndef LGN_RX_CHEST_H
+#define LGN_RX_CHEST_H
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+#include "lgn_rx_fft.h"
+
+namespace lgn {
+
+struct Cplx16 {
+  int re = 0;
+  int im = 0;
+};
+
+// fields of pilot_report_t
+struct PilotReport {
+  int sym = 0;
+  int slot = 0;
+  bool bad = false;
+  bool jump = false;
+  int cpe = 0;
+  int slope = 0;
+  unsigned snr = 0;
+  std::array<unsigned, 2> noise_var{{0, 0}};
+};
+
+// fields of chest_beat_t
+struct ChestBeat {
+  std::array<Cplx16, 2> h;
+  int exponent = 0;
+  int carrier = 0;
+  bool pilot = false;
+  bool last = false;
+};
+
+// one window move request, later or earlier by one sample
+struct WindowMove {
+  bool valid = false;
+  bool later = false;
+};
+
+class PilotEstimator {
+ public:
+  PilotEstimator(int num_ant, int n_max);
+
+  // register fields
+  void set_levels(unsigned snr_low, unsigned phase_jump);
+
+  // hardware reset and datapath clear
+  void reset();
+  void clear();
+
+  // FFT snoop, one beat at a time in output order
+  void fft_beat(const FftJob &job, int ant, int bin, int re, int im, int exponent, bool last);
+  void fft_block(const FftJob &job, const FftBlock &block);
+
+  // results that release the seed walk of the stored preamble
+  void int_cfo(bool ok, int offset);
+  void xcorr(bool ok, int offset);
+  bool seed_pending() const { return preamble_stored_ && !seeded_; }
+
+  // report of a signaling or data symbol once all its blocks are in; false
+  // when no symbol is waiting
+  bool report(PilotReport &out);
+
+  // window move that follows a report, from the delay tracking
+  WindowMove window_move() const { return move_; }
+
+  // estimate stream of a request, formed from the bookkeeping as it stands
+  std::vector<ChestBeat> stream(int sym, int slot, const SlotDescriptor &desc, bool time_interp);
+
+  int reference_exponent(int bank) const { return ref_exp_[bank]; }
+
+ private:
+  struct Book {
+    int tag[4][2];
+    bool seed[4][2];
+    int newest[4];
+    int newest_cpe[4];
+    int advance[8];
+    bool advance_ok[8];
+    int reported;
+    int rate;
+    bool jump_valid;
+    int jump_sym;
+    int jump_angle;
+  };
+
+  struct Pending {
+    FftJob job;
+    int blocks = 0;
+  };
+
+  void book_reset(int bank);
+  void book_seed(int bank);
+  int entry_time(int bank, int phase, int entry) const;
+  bool behind_jump(int bank, int when, int now) const;
+  void seed();
+  void track(const PilotReport &report, int log2n, int num_data);
+  PilotReport make_report(int bank, int sym, int slot, int log2n);
+
+  Cplx16 &column(int bank, int col, int entry, int ant);
+  Cplx16 &edge(int bank, int sym4, int side, int ant);
+
+  int num_ant_;
+  int n_max_;
+  unsigned snr_low_ = 0x0600;
+  unsigned phase_jump_ = 0x2000;
+
+  std::vector<Cplx16> column_;
+  std::vector<Cplx16> edge_;
+  std::vector<Cplx16> preamble_;
+  std::array<int, 2> pre_exp_{{0, 0}};
+  int pre_bank_ = 0;
+  int pre_log2n_ = 0;
+  std::array<int, 2> ref_exp_{{0, 0}};
+  std::array<Book, 2> book_;
+
+  bool preamble_stored_ = false;
+  bool seeded_ = false;
+  bool cfo_ok_ = false;
+  bool xcorr_ok_ = false;
+  int cfo_offset_ = 0;
+  int xcorr_offset_ = 0;
+
+  std::vector<Pending> pending_;
+  std::vector<PilotReport> reports_;
+
+  bool timing_active_ = false;
+  int timing_ref_ = 0;
+  int timing_estimate_ = 0;
+  int timing_requested_ = 0;
+  WindowMove move_;
+};
+
+}  // namespace lgn
+
+#endif
