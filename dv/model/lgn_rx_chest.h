@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <vector>
 
 #include "lgn_rx_fft.h"
@@ -61,15 +62,12 @@ class PilotEstimator {
   void xcorr(bool ok, int offset);
   bool seed_pending() const { return preamble_stored_ && !seeded_; }
 
-  // report of a signaling or data symbol once all its blocks are in; false
-  // when no symbol is waiting
-  bool report(PilotReport &out);
+  // next report of a signaling or data symbol whose blocks are all in, with
+  // the window move that follows it; false when none is waiting
+  bool report(PilotReport &out, WindowMove *move = nullptr);
 
-  // window move that follows a report, from the delay tracking
-  WindowMove window_move() const { return move_; }
-
-  // estimate stream of a request, formed from the bookkeeping as it stands
-  std::vector<ChestBeat> stream(int sym, int slot, const SlotDescriptor &desc, bool time_interp);
+  // estimate stream of a request, planned from the bookkeeping as it stands
+  std::vector<ChestBeat> stream(int sym, const SlotDescriptor &desc, bool time_interp);
 
   int reference_exponent(int bank) const { return ref_exp_[bank]; }
 
@@ -88,9 +86,9 @@ class PilotEstimator {
     int jump_angle;
   };
 
-  struct Pending {
-    FftJob job;
-    int blocks = 0;
+  struct Reported {
+    PilotReport report;
+    WindowMove move;
   };
 
   void book_reset(int bank);
@@ -98,7 +96,7 @@ class PilotEstimator {
   int entry_time(int bank, int phase, int entry) const;
   bool behind_jump(int bank, int when, int now) const;
   void seed();
-  void track(const PilotReport &report, int log2n, int num_data);
+  WindowMove track(const PilotReport &report, int log2n, int num_data);
   PilotReport make_report(int bank, int sym, int slot, int log2n);
 
   Cplx16 &column(int bank, int col, int entry, int ant);
@@ -118,6 +116,7 @@ class PilotEstimator {
   std::array<int, 2> ref_exp_{{0, 0}};
   std::array<Book, 2> book_;
 
+  bool preamble_open_ = false;
   bool preamble_stored_ = false;
   bool seeded_ = false;
   bool cfo_ok_ = false;
@@ -125,14 +124,12 @@ class PilotEstimator {
   int cfo_offset_ = 0;
   int xcorr_offset_ = 0;
 
-  std::vector<Pending> pending_;
-  std::vector<PilotReport> reports_;
+  std::deque<Reported> reports_;
 
   bool timing_active_ = false;
   int timing_ref_ = 0;
   int timing_estimate_ = 0;
   int timing_requested_ = 0;
-  WindowMove move_;
 };
 
 }  // namespace lgn

@@ -1,0 +1,709 @@
+#include "lgn_rx_chest.h"
+
+#include <algorithm>
+
+#include "lgn_waveform.h"
+
+namespace lgn {
+
+namespace {
+
+const int kAtan[14] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
+
+const int kLog2Fraction[16] = {0,   22,  44,  63,  82,  100, 118, 134,
+                               150, 165, 179, 193, 207, 220, 232, 244};
+
+const int kLogAdd[64] = {248, 233, 218, 204, 191, 178, 166, 155, 144, 134, 125, 116, 108,
+                         100, 93,  86,  79,  73,  68,  63,  58,  53,  49,  45,  42,  38,
+                         35,  33,  30,  28,  25,  23,  21,  20,  18,  17,  15,  14,  13,
+                         12,  11,  10,  9,   8,   8,   7,   7,   6,   5,   5,   5,   4,
+                         4,   4,   3,   3,   3,   3,   2,   2,   2,   2,   2,   2};
+
+int wrap16(int64_t value) {
+  const int64_t v = value & 65535;
+  return v >= 32768 ? static_cast<int>(v - 65536) : static_cast<int>(v);
+}
+
+int saturate(int64_t value) {
+  if (value > 32767) return 32767;
+  if (value < -32767) return -32767;
+  return static_cast<int>(value);
+}
+
+int span_of(int later, int earlier) {
+  const int d = later - earlier;
+  return d < 0 ? 0 : (d > 31 ? 31 : d);
+}
+
+Cplx16 least_squares(Cplx16 y, bool negate, int scale) {
+  Cplx16 v;
+  v.re = static_cast<int>((int64_t(y.re) * scale + 16384) >> 15);
+  v.im = static_cast<int>((int64_t(y.im) * scale + 16384) >> 15);
+  if (negate) {
+    v.re = -v.re;
+    v.im = -v.im;
+  }
+  return v;
+}
+
+int align_one(int value, int shift) {
+  if (shift > 8) return value == 0 ? 0 : (value < 0 ? -32767 : 32767);
+  if (shift >= 0) return saturate(int64_t(value) * (int64_t(1) << shift));
+  if (shift < -16) return 0;
+  return saturate((int64_t(value) + (int64_t(1) << (-shift - 1))) >> (-shift));
+}
+
+Cplx16 align(Cplx16 v, int shift) {
+  v.re = align_one(v.re, shift);
+  v.im = align_one(v.im, shift);
+  return v;
+}
+
+// rotation of the pipelined cordic
+Cplx16 rotate(Cplx16 v, int angle) {
+  int64_t x = int64_t(v.re) * 4;
+  int64_t y = int64_t(v.im) * 4;
+  int64_t z = angle;
+  if (z > 16384) {
+    const int64_t t = x;
+    x = -y;
+    y = t;
+    z -= 16384;
+  } else if (z < -16384) {
+    const int64_t t = x;
+    x = y;
+    y = -t;
+    z += 16384;
+  }
+  for (int i = 0; i < 14; i++) {
+    const int64_t t = x;
+    if (z >= 0) {
+      x = x - (y >> i);
+      y = y + (t >> i);
+      z -= kAtan[i];
+    } else {
+      x = x + (y >> i);
+      y = y - (t >> i);
+      z += kAtan[i];
+    }
+  }
+  Cplx16 out;
+  out.re = saturate((x * 39797 + (int64_t(1) << 17)) >> 18);
+  out.im = saturate((y * 39797 + (int64_t(1) << 17)) >> 18);
+  return out;
+}
+
+int ramp_angle(int64_t turns, int log2n) {
+  int wrapped = static_cast<int>(turns & ((int64_t(1) << log2n) - 1));
+  wrapped <<= (16 - log2n);
+  return wrapped >= 32768 ? wrapped - 65536 : wrapped;
+}
+
+Cplx16 turn_by(Cplx16 v, Cplx16 phasor) {
+  Cplx16 r;
+  r.re = saturate((int64_t(v.re) * phasor.re - int64_t(v.im) * phasor.im + 16384) >> 15);
+  r.im = saturate((int64_t(v.re) * phasor.im + int64_t(v.im) * phasor.re + 16384) >> 15);
+  return r;
+}
+
+int top_bit(int64_t value) {
+  int position = 0;
+  for (int i = 0; i < 44; i++) {
+    if (value & (int64_t(1) << i)) position = i;
+  }
+  return position;
+}
+
+// vectoring of the iterative cordic on a 44-bit sum
+int vector_angle(int64_t re, int64_t im) {
+  int64_t bits = (re < 0 ? ~re : re) | (im < 0 ? ~im : im);
+  bits &= (int64_t(1) << 44) - 1;
+  const int shift = top_bit(bits) > 14 ? top_bit(bits) - 14 : 0;
+  int64_t x = int64_t(static_cast<int16_t>(static_cast<uint16_t>((re >> shift) & 0xffff))) * 4;
+  int64_t y = int64_t(static_cast<int16_t>(static_cast<uint16_t>((im >> shift) & 0xffff))) * 4;
+  int64_t z;
+  if (x < 0 && y >= 0) {
+    const int64_t t = x;
+    x = y;
+    y = -t;
+    z = 16384;
+  } else if (x < 0) {
+    const int64_t t = x;
+    x = -y;
+    y = t;
+    z = -16384;
+  } else {
+    z = 0;
+  }
+  for (int i = 0; i < 14; i++) {
+    const int64_t t = x;
+    if (y < 0) {
+      x = x - (y >> i);
+      y = y + (t >> i);
+      z -= kAtan[i];
+    } else {
+      x = x + (y >> i);
+      y = y - (t >> i);
+      z += kAtan[i];
+    }
+  }
+  return wrap16(z);
+}
+
+int log2_q8(int64_t value) {
+  const int e = top_bit(value);
+  return 256 * e + kLog2Fraction[static_cast<int>(((value * 16) >> e) & 15)];
+}
+
+int64_t noise_scale(int log2n, bool phase_zero) {
+  switch (log2n) {
+    case 6:
+      return phase_zero ? 77672 : 38836;
+    case 7:
+      return phase_zero ? 15534 : 12945;
+    case 8:
+      return phase_zero ? 5975 : 5548;
+    case 9:
+      return phase_zero ? 2678 : 2589;
+    case 10:
+      return phase_zero ? 1273 : 1253;
+    default:
+      return 0;
+  }
+}
+
+int64_t rate_scale(int span) {
+  if (span <= 1) return 65536;
+  if (span >= 16) return 4096;
+  return (65536 + span / 2) / span;
+}
+
+const std::vector<uint8_t> &pilot_bits() {
+  static const std::vector<uint8_t> bits = pilot_sequence(1024);
+  return bits;
+}
+
+const std::vector<uint8_t> &preamble_bits() {
+  static const std::vector<uint8_t> bits = preamble_sequence(512);
+  return bits;
+}
+
+}  // namespace
+
+PilotEstimator::PilotEstimator(int num_ant, int n_max)
+    : num_ant_(num_ant),
+      n_max_(n_max),
+      column_(size_t(2) * (n_max / 4 + 1) * 2 * 2),
+      edge_(size_t(2) * 4 * 2 * 2),
+      preamble_(size_t(n_max / 2) * 2) {
+  reset();
+}
+
+void PilotEstimator::set_levels(unsigned snr_low, unsigned phase_jump) {
+  snr_low_ = snr_low & 0xffff;
+  phase_jump_ = phase_jump & 0xffff;
+}
+
+Cplx16 &PilotEstimator::column(int bank, int col, int entry, int ant) {
+  return column_[((size_t(bank) * (n_max_ / 4 + 1) + col) * 2 + entry) * 2 + ant];
+}
+
+Cplx16 &PilotEstimator::edge(int bank, int sym4, int side, int ant) {
+  return edge_[((size_t(bank) * 4 + sym4) * 2 + side) * 2 + ant];
+}
+
+void PilotEstimator::reset() {
+  book_reset(0);
+  book_reset(1);
+  ref_exp_ = {{0, 0}};
+  clear();
+}
+
+void PilotEstimator::clear() {
+  preamble_stored_ = false;
+  preamble_open_ = false;
+  seeded_ = false;
+  cfo_ok_ = false;
+  xcorr_ok_ = false;
+  reports_.clear();
+  timing_active_ = false;
+  timing_ref_ = 0;
+  timing_estimate_ = 0;
+  timing_requested_ = 0;
+}
+
+void PilotEstimator::book_reset(int bank) {
+  Book &b = book_[bank];
+  for (int p = 0; p < 4; p++) {
+    for (int e = 0; e < 2; e++) {
+      b.tag[p][e] = 0;
+      b.seed[p][e] = false;
+    }
+    b.newest[p] = 0;
+    b.newest_cpe[p] = 0;
+  }
+  for (int k = 0; k < 8; k++) {
+    b.advance[k] = 0;
+    b.advance_ok[k] = false;
+  }
+  b.reported = 255;
+  b.rate = 0;
+  b.jump_valid = false;
+  b.jump_sym = 0;
+  b.jump_angle = 0;
+}
+
+void PilotEstimator::book_seed(int bank) {
+  book_reset(bank);
+  Book &b = book_[bank];
+  for (int p = 0; p < 4; p++) {
+    b.tag[p][0] = p - 8;
+    b.tag[p][1] = p - 4;
+    b.seed[p][1] = true;
+    b.newest[p] = 1;
+  }
+  b.reported = -1;
+}
+
+int PilotEstimator::entry_time(int bank, int phase, int entry) const {
+  const Book &b = book_[bank];
+  return b.seed[phase][entry] ? -1 : b.tag[phase][entry];
+}
+
+bool PilotEstimator::behind_jump(int bank, int when, int now) const {
+  const Book &b = book_[bank];
+  return b.jump_valid && when < b.jump_sym && b.jump_sym <= now;
+}
+
+void PilotEstimator::fft_block(const FftJob &job, const FftBlock &block) {
+  for (int t = 0; t < block.size(); t++) {
+    fft_beat(job, block.ant, block.bin[t], block.re[t], block.im[t], block.exponent,
+             t == block.size() - 1);
+  }
+}
+
+void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int im, int exponent,
+                              bool last) {
+  const int log2n = job.ctx.log2n;
+  const int n = 1 << log2n;
+  const int half = 3 * n / 8;
+  const int bank = job.ctx.parity ? 1 : 0;
+  const Cplx16 y{re, im};
+
+  // preamble store
+  if (job.kind == KIND_PREAMBLE) {
+    if (!preamble_open_) {
+      preamble_open_ = true;
+      preamble_stored_ = false;
+      seeded_ = false;
+      cfo_ok_ = false;
+      xcorr_ok_ = false;
+    }
+    if (bin % 2 == 0) preamble_[size_t(bin / 2) * 2 + ant] = y;
+    pre_exp_[ant] = exponent;
+    pre_bank_ = bank;
+    pre_log2n_ = log2n;
+    if (last && ant == num_ant_ - 1) {
+      preamble_open_ = false;
+      preamble_stored_ = true;
+      if (cfo_ok_ && xcorr_ok_) seed();
+    }
+    return;
+  }
+
+  // least-squares pilots, aligned and turned to the reference window
+  const int k = bin >= n / 2 ? bin - n : bin;
+  const int c = k + half;
+  const int q = job.sym % 4;
+  if (c >= 0 && c <= 2 * half && c % 3 == 0 &&
+      (c == 0 || c == 2 * half || c % 12 == 3 * q)) {
+    Cplx16 v = least_squares(y, pilot_bits()[c] != 0, 24576);
+    v = align(v, exponent - ref_exp_[bank]);
+    const int back = n >> (5 + job.ctx.guard);
+    v = rotate(v, ramp_angle(-int64_t(k) * (job.shift - back), log2n));
+    if (c == 0 || c == 2 * half) {
+      edge(bank, q, c != 0, ant) = v;
+    } else {
+      column(bank, c / 3, book_[bank].newest[q] ? 0 : 1, ant) = v;
+    }
+  }
+
+  // the last block of the job marks the symbol
+  if (last && ant == num_ant_ - 1) {
+    Reported r;
+    r.report = make_report(bank, job.sym, job.slot, log2n);
+    r.move = track(r.report, log2n, job.ctx.num_data);
+    reports_.push_back(r);
+  }
+}
+
+void PilotEstimator::int_cfo(bool ok, int offset) {
+  if (!ok) return;
+  cfo_ok_ = true;
+  cfo_offset_ = offset;
+  if (preamble_stored_ && !seeded_ && xcorr_ok_) seed();
+}
+
+void PilotEstimator::xcorr(bool ok, int offset) {
+  if (!ok) return;
+  xcorr_ok_ = true;
+  xcorr_offset_ = offset;
+  if (preamble_stored_ && !seeded_ && cfo_ok_) seed();
+}
+
+void PilotEstimator::seed() {
+  const int bank = pre_bank_;
+  const int log2n = pre_log2n_;
+  const int n = 1 << log2n;
+  const int half = 3 * n / 8;
+  const int m = cfo_offset_;
+  const int d = xcorr_offset_;
+  seeded_ = true;
+
+  int reference = pre_exp_[0];
+  if (num_ant_ > 1 && pre_exp_[1] > reference) reference = pre_exp_[1];
+  ref_exp_[bank] = reference;
+  book_seed(bank);
+
+  Cplx16 previous[2];
+  for (int j = 0; j <= n / 4; j += 2) {
+    const int k = 3 * j - half;
+    const int bin = ((k + m) % n + n) % n;
+    for (int a = 0; a < num_ant_; a++) {
+      Cplx16 v = least_squares(preamble_[size_t(bin / 2) * 2 + a], preamble_bits()[3 * j / 2] != 0,
+                               23170);
+      v = align(v, pre_exp_[a] - reference);
+      v = rotate(v, ramp_angle(int64_t(k) * d, log2n));
+      if (j != 0 && j != n / 4) column(bank, j, 1, a) = v;
+      if (j != 0) {
+        Cplx16 &odd = column(bank, j - 1, 1, a);
+        odd.re = (previous[a].re + v.re) >> 1;
+        odd.im = (previous[a].im + v.im) >> 1;
+      }
+      previous[a] = v;
+    }
+  }
+}
+
+PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) {
+  Book &b = book_[bank];
+  const int q = sym % 4;
+  const int first = q == 0 ? 4 : q;
+  const int last = (1 << log2n) / 4 - 4 + q;
+  const int entry = b.newest[q] ? 0 : 1;
+  const int ref_phase = (q + 3) % 4;
+  const int ref_entry = b.newest[ref_phase];
+
+  // first pass
+  int64_t c_re = 0, c_im = 0, s_re = 0, s_im = 0, t_re = 0, t_im = 0;
+  int64_t r_sum[2] = {0, 0};
+  int64_t q_sum[2] = {0, 0};
+  std::vector<Cplx16> fresh[2];
+  std::vector<Cplx16> near[2];
+  for (int j = first; j <= last; j += 4) {
+    for (int a = 0; a < num_ant_; a++) {
+      fresh[a].push_back(column(bank, j, entry, a));
+      near[a].push_back(column(bank, j - 1, ref_entry, a));
+      const Cplx16 stale = column(bank, j, 1 - entry, a);
+      const Cplx16 n0 = fresh[a].back();
+      c_re += int64_t(n0.re) * stale.re + int64_t(n0.im) * stale.im;
+      c_im += int64_t(n0.im) * stale.re - int64_t(n0.re) * stale.im;
+      if (fresh[a].size() >= 2) {
+        const Cplx16 n1 = fresh[a][fresh[a].size() - 2];
+        s_re += int64_t(n0.re) * n1.re + int64_t(n0.im) * n1.im;
+        s_im += int64_t(n0.im) * n1.re - int64_t(n0.re) * n1.im;
+        if (j >= 6) {
+          const Cplx16 m0 = near[a].back();
+          const Cplx16 m1 = near[a][near[a].size() - 2];
+          const int64_t g_re = int64_t(m1.re) + ((int64_t(m0.re) - m1.re) >> 2);
+          const int64_t g_im = int64_t(m1.im) + ((int64_t(m0.im) - m1.im) >> 2);
+          t_re += int64_t(n1.re) * g_re + int64_t(n1.im) * g_im;
+          t_im += int64_t(n1.im) * g_re - int64_t(n1.re) * g_im;
+        }
+      }
+    }
+  }
+
+  // second pass, neighbours turned by the symbol's own slope
+  const Cplx16 phasor = rotate(Cplx16{32767, 0}, vector_angle(s_re, s_im));
+  for (int a = 0; a < num_ant_; a++) {
+    for (size_t i = 2; i < fresh[a].size(); i++) {
+      const Cplx16 n0 = fresh[a][i];
+      const Cplx16 n1 = fresh[a][i - 1];
+      const Cplx16 n2 = fresh[a][i - 2];
+      const int64_t down_re =
+          (int64_t(n0.re) * phasor.re + int64_t(n0.im) * phasor.im + 16384) >> 15;
+      const int64_t down_im =
+          (int64_t(n0.im) * phasor.re - int64_t(n0.re) * phasor.im + 16384) >> 15;
+      const int64_t up_re = (int64_t(n2.re) * phasor.re - int64_t(n2.im) * phasor.im + 16384) >> 15;
+      const int64_t up_im = (int64_t(n2.im) * phasor.re + int64_t(n2.re) * phasor.im + 16384) >> 15;
+      const int64_t res_re = int64_t(n1.re) - ((up_re + down_re) >> 1);
+      const int64_t res_im = int64_t(n1.im) - ((up_im + down_im) >> 1);
+      r_sum[a] += res_re * res_re + res_im * res_im;
+      q_sum[a] += int64_t(n1.re) * n1.re + int64_t(n1.im) * n1.im;
+    }
+  }
+
+  PilotReport r;
+  r.sym = sym;
+  r.slot = slot;
+
+  // advance per symbol since the older pilots of the same carriers
+  const int old_time = entry_time(bank, q, 1 - entry);
+  const int angle =
+      wrap16(vector_angle(c_re, c_im) - (behind_jump(bank, old_time, sym) ? b.jump_angle : 0));
+  r.cpe = wrap16((int64_t(angle) * rate_scale(span_of(sym, old_time))) >> 16);
+  r.slope = vector_angle(s_re, s_im);
+
+  // step against the previous symbol's pilots and the predicted advance
+  const int ref_time = entry_time(bank, ref_phase, ref_entry);
+  const int advance =
+      wrap16(vector_angle(t_re, t_im) - (behind_jump(bank, ref_time, sym) ? b.jump_angle : 0));
+  const int step = wrap16(advance - wrap16(int64_t(span_of(sym, ref_time)) * b.rate));
+
+  // snr of the combined antennas
+  bool unbounded = false;
+  bool used[2] = {false, false};
+  int ratio[2] = {0, 0};
+  for (int a = 0; a < 2; a++) {
+    used[a] = a < num_ant_ && q_sum[a] != 0;
+    ratio[a] = used[a] ? log2_q8(q_sum[a]) - log2_q8(r_sum[a]) : 0;
+    if (used[a] && r_sum[a] == 0) unbounded = true;
+  }
+  int high, gap;
+  if (!used[0] || (used[1] && ratio[1] > ratio[0])) {
+    high = ratio[1];
+    gap = ratio[1] - ratio[0];
+  } else {
+    high = ratio[0];
+    gap = ratio[0] - ratio[1];
+  }
+  const int comb = (used[0] && used[1] && gap < 2048) ? high + kLogAdd[gap >> 5] : high;
+  const int64_t snr_db = (int64_t(comb - 63) * 771 + 128) >> 8;
+  if (unbounded) {
+    r.snr = 65535;
+  } else if ((!used[0] && !used[1]) || snr_db < 0) {
+    r.snr = 0;
+  } else if (snr_db > 65535) {
+    r.snr = 65535;
+  } else {
+    r.snr = static_cast<unsigned>(snr_db);
+  }
+
+  for (int a = 0; a < num_ant_; a++) {
+    int64_t reduced = r_sum[a] >> 8;
+    if (reduced > 0xffffff) reduced = 0xffffff;
+    reduced = (reduced * noise_scale(log2n, q == 0)) >> 16;
+    r.noise_var[a] = reduced > 65535 ? 65535u : static_cast<unsigned>(reduced);
+  }
+
+  // quality mark, then the bookkeeping it drives
+  const bool low = r.snr < snr_low_;
+  const int magnitude = step < 0 ? -step : step;
+  const bool jump = sym != 0 && !low && magnitude > static_cast<int>(phase_jump_);
+  r.bad = low || jump;
+  r.jump = jump;
+  b.tag[q][entry] = sym;
+  b.seed[q][entry] = false;
+  b.reported = sym;
+  b.advance[sym % 8] = jump ? wrap16(advance - step) : advance;
+  b.advance_ok[sym % 8] = span_of(sym, ref_time) == 1 && !low;
+  if (!r.bad || jump) {
+    b.newest[q] = entry;
+    b.newest_cpe[q] = jump ? 0 : r.cpe;
+  }
+  if (!r.bad) {
+    b.rate = r.cpe;
+  } else if (jump) {
+    b.rate = 0;
+  }
+  if (jump) {
+    b.jump_valid = true;
+    b.jump_sym = sym;
+    b.jump_angle = step;
+  }
+  return r;
+}
+
+WindowMove PilotEstimator::track(const PilotReport &r, int log2n, int num_data) {
+  WindowMove move;
+  const bool reference = r.sym == 0 || !timing_active_;
+  if (r.sym == 0) {
+    timing_active_ = !r.bad;
+  } else if (!r.bad) {
+    timing_active_ = true;
+  }
+  if (r.bad) return move;
+  if (reference) {
+    timing_ref_ = r.slope;
+    timing_estimate_ = 0;
+    timing_requested_ = 0;
+    return move;
+  }
+  const int change = wrap16(int64_t(r.slope) - timing_ref_);
+  const int delay = wrap16((-int64_t(change) * 5461) >> (24 - log2n));
+  timing_estimate_ = wrap16(timing_estimate_ + ((delay - timing_estimate_) >> 3));
+  const int error = wrap16(timing_estimate_ - int64_t(timing_requested_) * 256);
+  if (num_data == 0 || r.sym + 4 > num_data) return move;
+  if (error > 128) {
+    move.valid = true;
+    move.later = true;
+    timing_requested_++;
+  } else if (error < -128) {
+    move.valid = true;
+    move.later = false;
+    timing_requested_--;
+  }
+  return move;
+}
+
+bool PilotEstimator::report(PilotReport &out, WindowMove *move) {
+  if (reports_.empty()) return false;
+  out = reports_.front().report;
+  if (move) *move = reports_.front().move;
+  reports_.pop_front();
+  return true;
+}
+
+std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &desc,
+                                              bool time_interp) {
+  const int log2n = desc.ctx.log2n;
+  const int n = 1 << log2n;
+  const int half = 3 * n / 8;
+  const int last = n / 4;
+  const int back = n >> (5 + desc.ctx.guard);
+  const int p = desc.pilot_phase;
+  const int bank = desc.ctx.parity ? 1 : 0;
+  const bool data = desc.kind == KIND_DATA;
+  const bool interp_on = time_interp && data;
+  const Book &b = book_[bank];
+  const int s = sym;
+
+  // plan per pilot phase
+  const int own = b.newest[s % 4];
+  const bool own_bridged = b.seed[s % 4][own];
+  const int own_rate =
+      (!b.seed[s % 4][own] && b.tag[s % 4][own] == s) ? b.newest_cpe[s % 4] : b.rate;
+  int plan_prev[4], plan_weight[4];
+  bool plan_next[4], plan_rotate[4], plan_skip[4];
+  Cplx16 plan_phasor[4];
+  for (int phase = 0; phase < 4; phase++) {
+    const int newer = b.newest[phase];
+    const int older = 1 - newer;
+    const int newer_tag = b.tag[phase][newer];
+    const int older_tag = b.tag[phase][older];
+    const bool ahead = newer_tag > s;
+    const bool across = b.jump_valid && s < b.jump_sym && b.jump_sym <= newer_tag;
+    int span, rate;
+    bool turned;
+    if (interp_on && ahead && data && b.seed[phase][older] && !across) {
+      // backward hold
+      plan_prev[phase] = newer;
+      plan_skip[phase] = false;
+      plan_next[phase] = false;
+      plan_weight[phase] = 0;
+      span = -span_of(newer_tag, s);
+      rate = b.newest_cpe[phase];
+      turned = false;
+    } else if (interp_on && ahead && newer_tag - older_tag <= 8 && !across) {
+      // interpolation
+      plan_prev[phase] = older;
+      plan_skip[phase] = false;
+      plan_next[phase] = true;
+      plan_weight[phase] =
+          (newer_tag - older_tag == 4 ? 2 * (s - older_tag) : s - older_tag) % 8;
+      span = 0;
+      rate = 0;
+      turned = behind_jump(bank, entry_time(bank, phase, older), s);
+    } else {
+      // forward hold
+      const int held_entry = ahead ? older : newer;
+      const int held = entry_time(bank, phase, held_entry);
+      plan_prev[phase] = held_entry;
+      plan_skip[phase] = data && !own_bridged && b.seed[phase][held_entry];
+      plan_next[phase] = false;
+      plan_weight[phase] = 0;
+      span = span_of(s, held);
+      rate = own_rate;
+      turned = behind_jump(bank, held, s);
+    }
+    int angle = wrap16(int64_t(span) * rate + (turned ? b.jump_angle : 0));
+
+    // short holds sum the advances measured symbol by symbol
+    const int length = span < 0 ? -span : span;
+    if (length <= 4) {
+      int sum = turned ? b.jump_angle : 0;
+      bool ok = true;
+      const int first = span < 0 ? s + 1 : s - span + 1;
+      for (int k = 0; k < length; k++) {
+        const int index = ((first + k) % 8 + 8) % 8;
+        ok = ok && b.advance_ok[index];
+        sum = span < 0 ? wrap16(sum - b.advance[index]) : wrap16(sum + b.advance[index]);
+      }
+      if (ok) angle = sum;
+    }
+    plan_rotate[phase] = angle != 0;
+    plan_phasor[phase] = rotate(Cplx16{32767, 0}, angle);
+  }
+
+  // anchors
+  std::vector<int> anchors;
+  std::vector<std::array<Cplx16, 2>> anchor_h(last + 1);
+  for (int j = 0; j <= last; j++) {
+    const bool is_edge = j == 0 || j == last;
+    if (data && !interp_on && !(is_edge || j % 4 == p)) continue;
+    if (!is_edge && plan_skip[j % 4]) continue;
+    anchors.push_back(j);
+    for (int a = 0; a < num_ant_; a++) {
+      if (is_edge) {
+        anchor_h[j][a] = edge(bank, s % 4, j != 0, a);
+      } else {
+        const int phase = j % 4;
+        Cplx16 prev = column(bank, j, plan_prev[phase], a);
+        const Cplx16 next = plan_next[phase] ? column(bank, j, 1 - plan_prev[phase], a) : prev;
+        if (plan_rotate[phase]) prev = turn_by(prev, plan_phasor[phase]);
+        Cplx16 h;
+        h.re = prev.re + (((next.re - prev.re) * plan_weight[phase] + 4) >> 3);
+        h.im = prev.im + (((next.im - prev.im) * plan_weight[phase] + 4) >> 3);
+        anchor_h[j][a] = h;
+      }
+    }
+  }
+
+  // frequency interpolation and the ramp to the symbol's own window
+  std::vector<ChestBeat> out(2 * half + 1);
+  const int exponent = ref_exp_[bank];
+  for (size_t i = 0; i + 1 < anchors.size(); i++) {
+    const int left = anchors[i];
+    const int right = anchors[i + 1];
+    const int gap = 3 * (right - left);
+    for (int o = 0; o < gap; o++) {
+      const int c = 3 * left + o;
+      const int64_t weight = ((int64_t(o) * 36 / gap) * 16384 * 2 + 36) / 72;
+      ChestBeat &beat = out[c];
+      beat.carrier = c;
+      beat.exponent = exponent;
+      beat.pilot = c == 0 || c % 12 == 3 * p;
+      beat.last = false;
+      for (int a = 0; a < num_ant_; a++) {
+        const Cplx16 l = anchor_h[left][a];
+        const Cplx16 r = anchor_h[right][a];
+        Cplx16 h;
+        h.re = static_cast<int>((int64_t(l.re) * 16384 + int64_t(r.re - l.re) * weight + 8192) >> 14);
+        h.im = static_cast<int>((int64_t(l.im) * 16384 + int64_t(r.im - l.im) * weight + 8192) >> 14);
+        beat.h[a] = rotate(h, ramp_angle(int64_t(c - half) * (desc.shift - back), log2n));
+      }
+    }
+  }
+  ChestBeat &end = out[2 * half];
+  end.carrier = 2 * half;
+  end.exponent = exponent;
+  end.pilot = true;
+  end.last = true;
+  for (int a = 0; a < num_ant_; a++) {
+    end.h[a] = rotate(anchor_h[last][a], ramp_angle(int64_t(half) * (desc.shift - back), log2n));
+  }
+  return out;
+}
+
+}  // namespace lgn
