@@ -1,0 +1,60 @@
+#ifndef LGN_STAGE_SINK_H
+#define LGN_STAGE_SINK_H
+
+#include <cstdint>
+#include <functional>
+
+namespace lgn_stage {
+
+enum Stream {
+  GAIN,
+  PAIR,
+  PLATEAU,
+  DETECT,
+  INT_CFO,
+  XCORR,
+  NCO,
+  FREQ,
+  FFT_IN,
+  FFT_OUT,
+  FFT_DONE,
+  SLOT,
+  PASS,
+  PILOT,
+  CHEST,
+  WINDOW,
+  LOCK,
+  NUM_STREAMS
+};
+
+constexpr int MAX_FIELDS = 18;
+
+// one observation at a unit boundary, fields in the order of field_name()
+struct Event {
+  Stream stream;
+  int64_t cycle;  // rising clock edges since the start of the run, this one included
+  int64_t radio;  // sample pairs the radio model had made by then
+  int count;
+  int64_t value[MAX_FIELDS];
+
+  int64_t operator[](int index) const { return value[index]; }
+};
+
+const char *stream_name(Stream stream);
+int field_count(Stream stream);
+const char *field_name(Stream stream, int index);
+
+// index of a named field, or -1
+int field_index(Stream stream, const char *name);
+
+using Callback = std::function<void(const Event &)>;
+
+// Callbacks are called in simulation order, in the clock cycle of the event.
+// A callback registered after the first clock must be followed by a call of
+// lgn_stage_pkg::refresh() in the testbench, or the probes stay idle.
+int subscribe(Callback callback);
+void unsubscribe(int handle);
+
+}  // namespace lgn_stage
+
+#endif
