@@ -7,4 +7,5 @@ dv/top/lgn_tb_random_pkg.sv
 dv/top/lgn_mer_probe.sv
 dv/top/lgn_budget_probe.sv
 dv/top/lgn_stage_probe.sv
+dv/top/lgn_stage_check.sv
 dv/top/tb_top.sv

@@ -1,0 +1,410 @@
+#include "lgn_rx_stage_check.h"
+
+#include <sstream>
+
+namespace lgn {
+
+namespace {
+
+using lgn_stage::Event;
+
+int64_t field(const Event &event, const char *name, int64_t fallback = 0) {
+  const int index = lgn_stage::field_index(event.stream, name);
+  return index < 0 ? fallback : event.value[index];
+}
+
+bool has(const Event &event, const char *name) {
+  return lgn_stage::field_index(event.stream, name) >= 0;
+}
+
+int log2_exact(size_t value) {
+  int bits = 0;
+  while ((size_t(1) << bits) < value) bits++;
+  return (size_t(1) << bits) == value ? bits : -1;
+}
+
+std::string text(const Event &event) {
+  std::ostringstream out;
+  out << lgn_stage::stream_name(event.stream) << " cycle " << event.cycle;
+  for (int i = 0; i < event.count; i++) {
+    out << ' ' << lgn_stage::field_name(event.stream, i) << '=' << event.value[i];
+  }
+  return out.str();
+}
+
+}  // namespace
+
+void StageCount::check(bool equal, const std::string &what) {
+  compared++;
+  if (equal) return;
+  mismatches++;
+  if (first.empty()) first = what;
+}
+
+StageCheck::StageCheck(int num_ant, int n_max, int in_w)
+    : num_ant_(num_ant),
+      n_max_(n_max),
+      model_(num_ant, n_max, in_w),
+      own_(num_ant, n_max),
+      chained_(num_ant, n_max) {}
+
+void StageCheck::set_levels(unsigned snr_low, unsigned phase_jump) {
+  own_.estimator.set_levels(snr_low, phase_jump);
+  chained_.estimator.set_levels(snr_low, phase_jump);
+}
+
+void StageCheck::reset(bool hardware) {
+  for (Chain *chain : {&own_, &chained_}) {
+    if (hardware) {
+      chain->estimator.reset();
+    } else {
+      chain->estimator.clear();
+    }
+    chain->reports.clear();
+    chain->moves.clear();
+    chain->streams.clear();
+  }
+  in_blocks_.clear();
+  out_.reset();
+  done_expected_.clear();
+  window_expected_.clear();
+  if (hardware) desc_valid_ = {{false, false, false, false}};
+}
+
+FftJob StageCheck::job_of(int slot, int sym, int kind) const {
+  FftJob job;
+  job.slot = slot;
+  job.sym = sym;
+  job.kind = kind;
+  if (desc_valid_[slot]) {
+    job.shift = desc_[slot].shift;
+    job.ctx = desc_[slot].ctx;
+  }
+  return job;
+}
+
+void StageCheck::event(const Event &event) {
+  switch (event.stream) {
+    case lgn_stage::SLOT: {
+      const int slot = static_cast<int>(field(event, "slot"));
+      SlotDescriptor &d = desc_[slot & 3];
+      d.kind = static_cast<int>(field(event, "kind"));
+      d.sym = static_cast<int>(field(event, "sym"));
+      d.pilot_phase = static_cast<int>(field(event, "pilot_phase"));
+      d.exponent[0] = static_cast<int>(field(event, "exp0"));
+      d.exponent[1] = static_cast<int>(field(event, "exp1"));
+      d.shift = static_cast<int>(field(event, "shift"));
+      d.noise_var[0] = static_cast<unsigned>(field(event, "nvar0"));
+      d.noise_var[1] = static_cast<unsigned>(field(event, "nvar1"));
+      d.bad = field(event, "bad") != 0;
+      d.ctx.log2n = static_cast<int>(field(event, "log2n"));
+      d.ctx.guard = static_cast<int>(field(event, "guard"));
+      d.ctx.constellation = static_cast<int>(field(event, "const"));
+      d.ctx.num_data = static_cast<int>(field(event, "num_data"));
+      d.ctx.parity = field(event, "parity") != 0;
+      desc_valid_[slot & 3] = true;
+      break;
+    }
+    case lgn_stage::FFT_IN:
+      fft_in(event);
+      break;
+    case lgn_stage::FFT_OUT:
+      fft_out(event);
+      break;
+    case lgn_stage::FFT_DONE:
+      done(event);
+      break;
+    case lgn_stage::INT_CFO:
+      own_.estimator.int_cfo(field(event, "ok") != 0, static_cast<int>(field(event, "offset")));
+      chained_.estimator.int_cfo(field(event, "ok") != 0,
+                                 static_cast<int>(field(event, "offset")));
+      break;
+    case lgn_stage::XCORR:
+      if (field(event, "op") == 1) {
+        own_.estimator.xcorr(field(event, "ok") != 0, static_cast<int>(field(event, "offset")));
+        chained_.estimator.xcorr(field(event, "ok") != 0,
+                                 static_cast<int>(field(event, "offset")));
+      }
+      break;
+    case lgn_stage::PILOT:
+      pilot(event, own_, report, &window);
+      pilot(event, chained_, chained_report, nullptr);
+      break;
+    case lgn_stage::WINDOW:
+      if (window_expected_.empty()) {
+        window.check(false, "window move the model did not request: " + text(event));
+      } else {
+        window.check(window_expected_.front() == (field(event, "later") != 0),
+                     "window move in the wrong direction: " + text(event));
+        window_expected_.pop_front();
+      }
+      break;
+    case lgn_stage::CHEST:
+      if (field(event, "pass") == 0) {
+        chest(event, own_, stream);
+        chest(event, chained_, chained_stream);
+      }
+      break;
+    default:
+      break;
+  }
+}
+
+void StageCheck::fft_in(const Event &event) {
+  if (field(event, "index") == 0) {
+    InBlock block;
+    block.slot = static_cast<int>(field(event, "slot"));
+    block.sym = static_cast<int>(field(event, "sym"));
+    block.kind = static_cast<int>(field(event, "kind"));
+    block.ant = static_cast<int>(field(event, "ant"));
+    block.exponent = static_cast<int>(field(event, "exponent"));
+    block.raw = has(event, "tag");
+    in_blocks_.push_back(block);
+  }
+  if (in_blocks_.empty()) return;
+  InBlock &block = in_blocks_.back();
+  block.re.push_back(static_cast<int>(field(event, "re")));
+  block.im.push_back(static_cast<int>(field(event, "im")));
+  block.saturated = block.saturated || field(event, "sat") != 0;
+  if (block.raw) {
+    FftSample sample;
+    sample.re = static_cast<int>(field(event, "raw_re"));
+    sample.im = static_cast<int>(field(event, "raw_im"));
+    sample.tag = static_cast<int>(field(event, "tag"));
+    block.samples.push_back(sample);
+  }
+}
+
+void StageCheck::fft_out(const Event &event) {
+  if (!out_ || out_->position >= out_->expected.size()) {
+    if (in_blocks_.empty()) {
+      fft.check(false, "output block with no input block: " + text(event));
+      return;
+    }
+    out_.reset(new OutBlock());
+    out_->in = in_blocks_.front();
+    in_blocks_.pop_front();
+    const InBlock &in = out_->in;
+    fft.check(in.slot == field(event, "slot") && in.sym == field(event, "sym") &&
+                  in.ant == field(event, "ant"),
+              "output block does not follow the input order: " + text(event));
+    const int log2n = log2_exact(in.re.size());
+    FftBlock &expected = out_->expected;
+    expected.ant = in.ant;
+    expected.log2n = log2n < 0 ? 0 : log2n;
+    expected.re = in.re;
+    expected.im = in.im;
+    expected.exponent = in.exponent;
+    bool saturated = in.saturated;
+
+    // compensation from the raw samples, when the probe carries them
+    if (in.raw && log2n >= 0) {
+      std::vector<int> re, im;
+      bool comp_sat = false;
+      model_.compensate(in.samples, re, im, comp_sat);
+      for (size_t k = 0; k < re.size(); k++) {
+        std::ostringstream what;
+        what << "compensation sym " << in.sym << " ant " << in.ant << " sample " << k << ": design "
+             << in.re[k] << ',' << in.im[k] << " model " << re[k] << ',' << im[k];
+        compensation.check(re[k] == in.re[k] && im[k] == in.im[k], what.str());
+      }
+      const int exponent = model_.exponent(log2n, in.samples[0].tag);
+      compensation.check(exponent == in.exponent && comp_sat == in.saturated,
+                         "block exponent or saturation of the compensation, sym " +
+                             std::to_string(in.sym));
+      expected.exponent = exponent;
+      saturated = comp_sat;
+    }
+    if (log2n < 0) {
+      fft.check(false, "input block of " + std::to_string(in.re.size()) + " samples");
+    } else {
+      model_.transform(log2n, expected.re, expected.im, saturated);
+    }
+    expected.saturated = saturated;
+    expected.bin.resize(expected.re.size());
+    for (int t = 0; t < expected.size(); t++) expected.bin[t] = RxFft::bit_reverse(t, log2n);
+
+    if (in.ant == 0) {
+      job_done_ = FftDone();
+      job_done_.slot = in.slot;
+    }
+    job_done_.exponent[in.ant] = expected.exponent;
+    job_done_.saturated = job_done_.saturated || saturated;
+    if (in.ant == num_ant_ - 1) done_expected_.push_back(job_done_);
+    if (expected.size() == 0) return;
+  }
+
+  OutBlock &block = *out_;
+  const int t = block.position++;
+  const FftBlock &expected = block.expected;
+  const int bin = static_cast<int>(field(event, "bin"));
+  const int re = static_cast<int>(field(event, "re"));
+  const int im = static_cast<int>(field(event, "im"));
+  const int exponent = static_cast<int>(field(event, "exponent"));
+  std::ostringstream what;
+  what << "fft sym " << block.in.sym << " ant " << block.in.ant << " position " << t << " bin "
+       << bin << ": design " << re << ',' << im << " exp " << exponent << ", model "
+       << expected.re[t] << ',' << expected.im[t] << " exp " << expected.exponent;
+  fft.check(bin == expected.bin[t] && re == expected.re[t] && im == expected.im[t] &&
+                exponent == expected.exponent,
+            what.str());
+
+  // both pilot estimators snoop the block
+  const FftJob job = job_of(block.in.slot, block.in.sym, block.in.kind);
+  const bool last = t == expected.size() - 1;
+  own_.estimator.fft_beat(job, block.in.ant, bin, re, im, exponent, last);
+  chained_.estimator.fft_beat(job, block.in.ant, expected.bin[t], expected.re[t], expected.im[t],
+                              expected.exponent, last);
+  drain(own_);
+  drain(chained_);
+}
+
+void StageCheck::done(const Event &event) {
+  if (done_expected_.empty()) {
+    fft_done.check(false, "completion with no job: " + text(event));
+    return;
+  }
+  const FftDone expected = done_expected_.front();
+  done_expected_.pop_front();
+  std::ostringstream what;
+  what << "completion: " << text(event) << ", model slot " << expected.slot << " exp "
+       << expected.exponent[0] << ' ' << expected.exponent[1] << " sat " << expected.saturated;
+  fft_done.check(field(event, "slot") == expected.slot &&
+                     field(event, "exp0") == expected.exponent[0] &&
+                     (num_ant_ < 2 || field(event, "exp1") == expected.exponent[1]) &&
+                     (field(event, "sat") != 0) == expected.saturated,
+                 what.str());
+}
+
+void StageCheck::drain(Chain &chain) {
+  PilotReport r;
+  WindowMove move;
+  while (chain.estimator.report(r, &move)) {
+    chain.reports.push_back(r);
+    chain.moves.push_back(move);
+  }
+}
+
+void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, StageCount *moves) {
+  drain(chain);
+  if (chain.reports.empty()) {
+    count.check(false, "report the model did not form: " + text(event));
+    return;
+  }
+  const PilotReport r = chain.reports.front();
+  const WindowMove move = chain.moves.front();
+  chain.reports.pop_front();
+  chain.moves.pop_front();
+  std::ostringstream what;
+  what << "report: " << text(event) << ", model slot " << r.slot << " sym " << r.sym << " bad "
+       << r.bad << " jump " << r.jump << " cpe " << r.cpe << " slope " << r.slope << " snr "
+       << r.snr << " nvar " << r.noise_var[0] << ' ' << r.noise_var[1];
+  count.check(field(event, "slot") == r.slot && field(event, "sym") == r.sym &&
+                  (field(event, "bad") != 0) == r.bad && (field(event, "jump") != 0) == r.jump &&
+                  field(event, "cpe") == r.cpe && field(event, "slope") == r.slope &&
+                  field(event, "snr") == r.snr && field(event, "nvar0") == r.noise_var[0] &&
+                  (num_ant_ < 2 || field(event, "nvar1") == r.noise_var[1]),
+              what.str());
+
+  if (!moves) return;
+  if (!window_expected_.empty()) {
+    moves->check(false, "window move the design did not request before report of sym " +
+                            std::to_string(r.sym));
+    window_expected_.clear();
+  }
+  if (move.valid) window_expected_.push_back(move.later);
+}
+
+void StageCheck::chest(const Event &event, Chain &chain, StageCount &count) {
+  const int slot = static_cast<int>(field(event, "slot"));
+  const int sym = static_cast<int>(field(event, "sym"));
+  const int carrier = static_cast<int>(field(event, "carrier"));
+  const auto key = std::make_pair(slot, sym);
+  if (carrier == 0) {
+    drain(chain);
+    chain.streams[key] = chain.estimator.stream(sym, desc_[slot & 3], time_interp_);
+  }
+  const auto found = chain.streams.find(key);
+  if (found == chain.streams.end() || carrier >= static_cast<int>(found->second.size())) {
+    count.check(false, "estimate beat with no planned stream: " + text(event));
+    return;
+  }
+  const ChestBeat &b = found->second[carrier];
+  std::ostringstream what;
+  what << "estimate: " << text(event) << ", model exp " << b.exponent << " pilot " << b.pilot
+       << " h " << b.h[0].re << ',' << b.h[0].im << ' ' << b.h[1].re << ',' << b.h[1].im;
+  count.check(field(event, "exponent") == b.exponent && (field(event, "pilot") != 0) == b.pilot &&
+                  field(event, "h0_re") == b.h[0].re && field(event, "h0_im") == b.h[0].im &&
+                  (num_ant_ < 2 ||
+                   (field(event, "h1_re") == b.h[1].re && field(event, "h1_im") == b.h[1].im)),
+              what.str());
+  if (b.last) chain.streams.erase(found);
+}
+
+long long StageCheck::summary(FILE *file) const {
+  const std::pair<const char *, const StageCount *> rows[] = {
+      {"fft compensation values", &compensation},
+      {"fft output beats", &fft},
+      {"fft completions", &fft_done},
+      {"pilot reports on the design's fft output", &report},
+      {"window moves", &window},
+      {"estimate beats on the design's fft output", &stream},
+      {"pilot reports on the model's fft output", &chained_report},
+      {"estimate beats on the model's fft output", &chained_stream},
+  };
+  long long total = 0;
+  for (const auto &row : rows) {
+    fprintf(file, "model stage %s: %lld compared, %lld mismatches\n", row.first,
+            row.second->compared, row.second->mismatches);
+    if (!row.second->first.empty()) fprintf(file, "  first: %s\n", row.second->first.c_str());
+    total += row.second->mismatches;
+  }
+  return total;
+}
+
+}  // namespace lgn
+
+namespace {
+
+std::unique_ptr<lgn::StageCheck> &stage_check() {
+  static std::unique_ptr<lgn::StageCheck> instance;
+  return instance;
+}
+
+int stage_handle = 0;
+
+}  // namespace
+
+extern "C" {
+
+// Subscribes the stage comparison to the probes. The testbench must call
+// lgn_stage_pkg::refresh() after this when the run has already started.
+void lgn_rx_stage_check_start(int num_ant, int n_max, int in_w, int time_interp, int snr_low,
+                              int phase_jump) {
+  if (stage_handle) lgn_stage::unsubscribe(stage_handle);
+  stage_check().reset(new lgn::StageCheck(num_ant, n_max, in_w));
+  stage_check()->set_time_interp(time_interp != 0);
+  stage_check()->set_levels(static_cast<unsigned>(snr_low), static_cast<unsigned>(phase_jump));
+  stage_handle = lgn_stage::subscribe([](const lgn_stage::Event &event) {
+    if (stage_check()) stage_check()->event(event);
+  });
+}
+
+void lgn_rx_stage_check_config(int time_interp, int snr_low, int phase_jump) {
+  if (!stage_check()) return;
+  stage_check()->set_time_interp(time_interp != 0);
+  stage_check()->set_levels(static_cast<unsigned>(snr_low), static_cast<unsigned>(phase_jump));
+}
+
+void lgn_rx_stage_check_reset(int hardware) {
+  if (stage_check()) stage_check()->reset(hardware != 0);
+}
+
+int lgn_rx_stage_check_finish() {
+  if (!stage_check()) return 0;
+  const long long total = stage_check()->summary(stdout);
+  fflush(stdout);
+  return total > 0x7fffffff ? 0x7fffffff : static_cast<int>(total);
+}
+
+}  // extern "C"
