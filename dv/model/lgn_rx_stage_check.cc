@@ -45,6 +45,7 @@ StageCheck::StageCheck(int num_ant, int n_max, int in_w)
     : num_ant_(num_ant),
       n_max_(n_max),
       model_(num_ant, n_max, in_w),
+      buffer_(num_ant, n_max),
       own_(num_ant, n_max),
       chained_(num_ant, n_max) {}
 
@@ -54,6 +55,7 @@ void StageCheck::set_levels(unsigned snr_low, unsigned phase_jump) {
 }
 
 void StageCheck::reset(bool hardware) {
+  if (hardware) armed_ = true;
   for (Chain *chain : {&own_, &chained_}) {
     if (hardware) {
       chain->estimator.reset();
@@ -84,6 +86,8 @@ FftJob StageCheck::job_of(int slot, int sym, int kind) const {
 }
 
 void StageCheck::event(const Event &event) {
+  // a random start state can show activity before the first reset
+  if (!armed_) return;
   switch (event.stream) {
     case lgn_stage::SLOT: {
       const int slot = static_cast<int>(field(event, "slot"));
@@ -115,17 +119,21 @@ void StageCheck::event(const Event &event) {
       done(event);
       break;
     case lgn_stage::INT_CFO:
-      own_.estimator.int_cfo(field(event, "ok") != 0, static_cast<int>(field(event, "offset")));
-      chained_.estimator.int_cfo(field(event, "ok") != 0,
-                                 static_cast<int>(field(event, "offset")));
-      break;
-    case lgn_stage::XCORR:
-      if (field(event, "op") == 1) {
-        own_.estimator.xcorr(field(event, "ok") != 0, static_cast<int>(field(event, "offset")));
-        chained_.estimator.xcorr(field(event, "ok") != 0,
-                                 static_cast<int>(field(event, "offset")));
+    case lgn_stage::XCORR: {
+      if (event.stream == lgn_stage::XCORR && field(event, "op") != 1) break;
+      const bool ok = field(event, "ok") != 0;
+      const int offset = static_cast<int>(field(event, "offset"));
+      const bool waiting = own_.estimator.seed_pending();
+      for (Chain *chain : {&own_, &chained_}) {
+        if (event.stream == lgn_stage::INT_CFO) {
+          chain->estimator.int_cfo(ok, offset);
+        } else {
+          chain->estimator.xcorr(ok, offset);
+        }
       }
+      if (waiting && !own_.estimator.seed_pending()) seeds++;
       break;
+    }
     case lgn_stage::PILOT:
       pilot(event, own_, report, &window);
       pilot(event, chained_, chained_report, nullptr);
@@ -140,6 +148,7 @@ void StageCheck::event(const Event &event) {
       }
       break;
     case lgn_stage::CHEST:
+      symbol(event);
       if (field(event, "pass") == 0) {
         chest(event, own_, stream);
         chest(event, chained_, chained_stream);
@@ -230,7 +239,10 @@ void StageCheck::fft_out(const Event &event) {
     }
     job_done_.exponent[in.ant] = expected.exponent;
     job_done_.saturated = job_done_.saturated || saturated;
-    if (in.ant == num_ant_ - 1) done_expected_.push_back(job_done_);
+    if (in.ant == num_ant_ - 1) {
+      done_expected_.push_back(job_done_);
+      if (job_done_.saturated) saturated_jobs++;
+    }
     if (expected.size() == 0) return;
   }
 
@@ -252,6 +264,10 @@ void StageCheck::fft_out(const Event &event) {
   // both pilot estimators snoop the block
   const FftJob job = job_of(block.in.slot, block.in.sym, block.in.kind);
   const bool last = t == expected.size() - 1;
+  if (last) {
+    buffer_.write_block(block.in.slot, expected);
+    if (block.in.ant == num_ant_ - 1) buffer_.done(job_done_);
+  }
   own_.estimator.fft_beat(job, block.in.ant, bin, re, im, exponent, last);
   chained_.estimator.fft_beat(job, block.in.ant, expected.bin[t], expected.re[t], expected.im[t],
                               expected.exponent, last);
@@ -276,6 +292,28 @@ void StageCheck::done(const Event &event) {
                  what.str());
 }
 
+void StageCheck::symbol(const Event &event) {
+  const int slot = static_cast<int>(field(event, "slot")) & 3;
+  const int log2n = desc_[slot].ctx.log2n;
+  const int n = 1 << log2n;
+  const int carrier = static_cast<int>(field(event, "carrier"));
+  const int bin = ((carrier - 3 * n / 8) % n + n) % n;
+  const SlotDescriptor &d = buffer_.desc(slot);
+  bool equal = field(event, "y0_re") == buffer_.re(slot, 0, bin) &&
+               field(event, "y0_im") == buffer_.im(slot, 0, bin) &&
+               field(event, "y_exp0") == d.exponent[0];
+  if (num_ant_ > 1) {
+    equal = equal && field(event, "y1_re") == buffer_.re(slot, 1, bin) &&
+            field(event, "y1_im") == buffer_.im(slot, 1, bin) &&
+            field(event, "y_exp1") == d.exponent[1];
+  }
+  std::ostringstream what;
+  what << "symbol buffer: " << text(event) << ", model " << buffer_.re(slot, 0, bin) << ','
+       << buffer_.im(slot, 0, bin) << ' ' << buffer_.re(slot, 1, bin) << ','
+       << buffer_.im(slot, 1, bin) << " exp " << d.exponent[0] << ' ' << d.exponent[1];
+  symbols.check(equal, what.str());
+}
+
 void StageCheck::drain(Chain &chain) {
   PilotReport r;
   WindowMove move;
@@ -293,6 +331,10 @@ void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, Stag
   }
   const PilotReport r = chain.reports.front();
   const WindowMove move = chain.moves.front();
+  if (&chain == &own_) {
+    bad_reports += r.bad;
+    jump_reports += r.jump;
+  }
   chain.reports.pop_front();
   chain.moves.pop_front();
   std::ostringstream what;
@@ -323,6 +365,8 @@ void StageCheck::chest(const Event &event, Chain &chain, StageCount &count) {
   if (carrier == 0) {
     drain(chain);
     chain.streams[key] = chain.estimator.stream(sym, desc_[slot & 3], time_interp_);
+    if (&chain == &own_ && !time_interp_ && desc_[slot & 3].kind == KIND_DATA)
+      streams_without_interp++;
   }
   const auto found = chain.streams.find(key);
   if (found == chain.streams.end() || carrier >= static_cast<int>(found->second.size())) {
@@ -351,6 +395,7 @@ long long StageCheck::summary(FILE *file) const {
       {"estimate beats on the design's fft output", &stream},
       {"pilot reports on the model's fft output", &chained_report},
       {"estimate beats on the model's fft output", &chained_stream},
+      {"symbol buffer reads of the passes", &symbols},
   };
   long long total = 0;
   for (const auto &row : rows) {
@@ -359,6 +404,10 @@ long long StageCheck::summary(FILE *file) const {
     if (!row.second->first.empty()) fprintf(file, "  first: %s\n", row.second->first.c_str());
     total += row.second->mismatches;
   }
+  fprintf(file,
+          "model stage runs saw %lld saturated jobs, %lld preamble seeds, %lld bad and %lld jump "
+          "reports, %lld data streams without time interpolation\n",
+          saturated_jobs, seeds, bad_reports, jump_reports, streams_without_interp);
   return total;
 }
 

@@ -48,6 +48,14 @@ class StageCheck {
   StageCount stream;
   StageCount chained_report;
   StageCount chained_stream;
+  StageCount symbols;
+
+  // what the runs exercised
+  long long saturated_jobs = 0;
+  long long bad_reports = 0;
+  long long jump_reports = 0;
+  long long seeds = 0;
+  long long streams_without_interp = 0;
 
  private:
   struct InBlock {
@@ -80,6 +88,7 @@ class StageCheck {
   void fft_in(const lgn_stage::Event &event);
   void fft_out(const lgn_stage::Event &event);
   void done(const lgn_stage::Event &event);
+  void symbol(const lgn_stage::Event &event);
   void pilot(const lgn_stage::Event &event, Chain &chain, StageCount &count,
              StageCount *moves);
   void chest(const lgn_stage::Event &event, Chain &chain, StageCount &count);
@@ -88,7 +97,9 @@ class StageCheck {
 
   int num_ant_;
   int n_max_;
+  bool armed_ = false;
   RxFft model_;
+  SymbolBuffer buffer_;
   bool time_interp_ = true;
   std::array<SlotDescriptor, 4> desc_;
   std::array<bool, 4> desc_valid_{{false, false, false, false}};

@@ -37,7 +37,7 @@ module lgn_stage_check
   // register fields the two stages read, from the apb port
   logic [APB_DATA_W-1:0] frame = LGN_FRAME_RESET;
   logic [APB_DATA_W-1:0] lock_level = LGN_LOCK_LEVEL_RESET;
-  bit was_reset = 1'b1;
+  bit was_reset = 1'b0;
   bit was_clear = 1'b0;
   bit enabled = 1'b0;
   bit strict = 1'b0;
@@ -64,18 +64,23 @@ module lgn_stage_check
     end
   end
 
+  // the comparison starts at the end of a reset, so a random start state
+  // before the first reset is not compared
   always @(posedge clk) begin
     if (enabled) begin
-      if (rst_n !== 1'b1) begin
-        if (!was_reset) lgn_rx_stage_check_reset(1);
+      if (rst_n === 1'b0) begin
         frame = LGN_FRAME_RESET;
         lock_level = LGN_LOCK_LEVEL_RESET;
-        configure();
         was_reset = 1'b1;
-      end else begin
-        // a datapath clear holds the input ready low for two clocks
-        if (!was_reset && tready !== 1'b1 && !was_clear) lgn_rx_stage_check_reset(0);
-        was_clear = tready !== 1'b1;
+      end else if (rst_n === 1'b1) begin
+        if (was_reset) begin
+          lgn_rx_stage_check_reset(1);
+          configure();
+        end else if (tready !== 1'b1 && !was_clear) begin
+          // a datapath clear holds the input ready low for two clocks
+          lgn_rx_stage_check_reset(0);
+        end
+        was_clear = !was_reset && tready !== 1'b1;
         was_reset = 1'b0;
         if (psel && penable && pwrite && pready) begin
           if (paddr == LGN_REG_FRAME) frame = merge(frame, pwdata, pstrb);
