@@ -1206,6 +1206,164 @@ test compares its outcome for each sent codeword with the header events of
 the receiver. The units ahead of the pass pipeline are not modelled, so the
 pass model is not yet compared with the receiver's output.
 
+Stage probes
+------------
+
+``dv/top/lgn_stage_probe.sv`` binds observers into the receiver at its unit
+boundaries: one into the top level and one each into the preamble detector,
+the NCO, the FFT and the pass pipeline. They only read, so the design is the
+same with and without them. Each observation is an event of one stream,
+passed through DPI-C to the sink ``dv/model/lgn_stage_sink.cc``. The file is
+in ``dv/top/tb.f`` and its binds are made in the compilation unit, so every
+top-level simulation has the probes.
+
+With ``+stage_log=PREFIX`` the sink writes one file per stream,
+``PREFIX.STREAM.log``, for example ``run.fft_out.log``. Its first line starts
+with ``#`` and names the columns. Every other line is one event: the clock
+count (rising edges since the start of the run, the first being 1), the
+number of sample pairs the radio model had made by then, and the stream's
+fields in decimal. Signed quantities are written with their sign, unsigned
+ones as non-negative numbers. The radio count is given for orientation only,
+because the latency from the radio model to the receiver's input is not
+fixed. Events are aligned with the model by their sample index, symbol and
+carrier.
+
+A model in ``dv/model`` takes the events in the same simulation by
+registering a callback with ``lgn_stage::subscribe()`` (declared in
+``lgn_stage_sink.h``). The callback receives every event in simulation
+order, in the clock it is written, as a ``lgn_stage::Event`` with the
+stream, the clock count, the radio count and the fields in the order below.
+``lgn_stage::field_index()`` gives a field's position from its name. Events
+of different streams in the same clock come in no defined order.
+
+The probes are idle unless a log prefix is given or a callback is
+registered. They ask the sink at the start of the run, when the receiver's
+reset ends and every 256 clocks after that. A testbench that registers a
+callback once the run has started and needs its events from the next clock
+on calls ``lgn_stage_pkg::refresh()``. An idle probe calls the sink once
+every 256 clocks and writes nothing. No event is written while the
+synchronized reset is asserted.
+
+In every stream an event is written in the clock in which its strobe or
+handshake is sampled high, with the values presented in that clock. The
+exceptions are the NCO register changes of the freq stream, which are
+written in the clock after the change with the new values, and the FFT input
+samples, which are written when they enter the first butterfly stage. In a
+one-antenna build the fields of antenna 1 are 0.
+
+.. list-table:: Front end and acquisition
+   :header-rows: 1
+
+   * - stream
+     - written
+     - fields
+   * - gain
+     - in each update clock of an antenna's AGC (``gain_update`` high)
+     - ``ant``, ``code`` (the new gain code), ``sidx`` (the index of the
+       last sample pair presented in or before the update clock, -1 before
+       the first)
+   * - pair
+     - when a sample pair is presented to the AGC and the sample buffer
+     - ``sidx`` (the pair's sample index), then ``re``, ``im`` and ``tag``
+       of antenna 0 and of antenna 1 (``re0`` to ``tag1``). The samples are
+       the raw input, IN_W bits sign-extended, and the tag is the gain code
+       the pair is written with
+   * - plateau
+     - in the clock of the metric of a run's ending sample, when the run
+       gives a detection
+     - ``start`` (the run's first sample index), ``length`` (its saturating
+       length), ``used`` (the length that places the centre, at most 5N/4),
+       ``peak_re`` and ``peak_im`` (P at the run's peak, the value S_re,
+       S_im of the Fractional CFO section)
+   * - detect
+     - at each operation of the detection FIFO
+     - ``op``, ``position`` (the coarse position), ``frac_cfo`` (signed, +pi
+       = 2^15). The operations are 0 for a detection entering the FIFO, 1
+       for a detection dropped at a full FIFO, 2 for a detection taken by
+       the sequencer and 3 for a flush, written when ``clear`` rises, with
+       position and ``frac_cfo`` 0
+   * - int_cfo
+     - when the integer search finishes
+     - ``slot`` and ``log2n`` of the search request, ``ok``, ``offset`` (m,
+       in carrier spacings, signed)
+   * - xcorr
+     - when the cross-correlator accepts a request (``op`` 0) and when it
+       responds (``op`` 1)
+     - ``op``, ``position`` (the coarse position in a request, the refined
+       position in a response), ``log2n`` (of the request), ``ok`` (1 when
+       the candidate is accepted), ``offset`` (the first path's offset from
+       the coarse position in samples, signed)
+   * - nco
+     - when the first beat of each burst reaches the NCO's phase stage
+     - ``sidx`` (the burst's first sample index), ``ant``, ``dest`` (0 for
+       the FFT, 1 for the cross-correlator), ``phase`` (phase(n) of the first
+       beat, unsigned, 2^32 a full turn), ``freq`` (the F that the burst
+       advances by, signed), ``anchor_sidx`` and ``anchor_phase`` (the
+       anchor the first beat's phase was computed from)
+   * - freq
+     - in the clock after each change of the frequency word, and when a
+       pilot report enters the tracking loop
+     - ``op``, ``freq`` (F), ``anchor_sidx``, ``anchor_phase``, ``delta``
+       (the change of F, D for a tracking correction), ``error`` (the report's
+       ``cpe`` for ``op`` 4, else 0). The operations are 0 clear, 1 set from a
+       detection, 2 integer update, 3 tracking correction applied and 4 a
+       report with ``bad`` low taken while tracking is enabled, written in
+       the report's clock with F and the anchor as they stand
+   * - lock
+     - in the first clock that shows a new lock state
+     - ``state``, ``previous`` (0 searching, 1 header, 2 locked, 3
+       holdover), ``sidx`` as in gain
+
+.. list-table:: FFT, symbol buffer and pass pipeline
+   :header-rows: 1
+
+   * - stream
+     - written
+     - fields
+   * - fft_in
+     - when a compensated sample enters the first butterfly stage, one
+       event per sample and antenna
+     - ``slot``, ``sym`` and ``kind`` (0 preamble, 1 signaling, 2 data) of
+       the job, ``ant``, ``index`` (n = 0 to N - 1 in the block, in time
+       order), ``sidx`` (the sample index read, job start + n), ``re`` and
+       ``im`` (y of the Gain compensation section), ``exponent`` (the
+       block exponent E), ``sat`` (1 when the compensation clamped)
+   * - fft_out
+     - each output beat
+     - ``slot``, ``sym``, ``kind``, ``ant``, ``bin`` (the natural bin index,
+       beats come in bit-reversed order), ``re``, ``im``, ``exponent`` (E)
+   * - fft_done
+     - each job completion
+     - ``slot``, ``exp0``, ``exp1`` (the block exponents), ``sat``
+   * - slot
+     - each allocation write of a slot descriptor
+     - ``slot``, ``kind``, ``sym``, ``pilot_phase``, ``exp0``, ``exp1``,
+       ``shift`` (the cumulative window shift, signed), ``nvar0``,
+       ``nvar1``, ``bad``, then the frame context: ``log2n``, ``guard``,
+       ``const``, ``num_data``, ``parity``. The exponents, noise variances
+       and bad flag are overwritten later from the fft_done and pilot
+       events of the same slot
+   * - pass
+     - when the pass pipeline accepts a pass request
+     - ``slot``, ``pass``, ``final``, ``erase``, ``kind``, ``sym``,
+       ``frame_start``, ``frame_end``, ``log2n``, ``const``
+   * - pilot
+     - each per-symbol pilot report
+     - ``slot``, ``sym``, ``bad``, ``jump``, ``cpe`` (+pi = 2^15), ``slope``
+       (same unit), ``snr`` (1/256 dB), ``nvar0``, ``nvar1``
+   * - chest
+     - when a carrier's channel estimate and its symbol-buffer value enter
+       the combiner, once per carrier and pass, in carrier order
+     - ``slot``, ``sym``, ``pass``, ``final``, ``carrier`` (0 to 3N/4),
+       ``pilot``, ``exponent`` (e_h), ``h0_re``, ``h0_im``, ``h1_re``,
+       ``h1_im`` (h_a), ``y0_re``, ``y0_im``, ``y1_re``, ``y1_im`` (y_a),
+       ``y_exp0``, ``y_exp1`` (e_y,a). In pass 0 the estimate is the pilot
+       estimator's stream, in later passes the re-estimated one
+   * - window
+     - each window move request of the pilot estimator
+     - ``later`` (1 later, 0 earlier), ``slot`` and ``sym`` of the last
+       pilot report before it
+
 Floating-point receiver
 -----------------------
 

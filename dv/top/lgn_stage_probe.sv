@@ -148,6 +148,8 @@ module lgn_stage_probe
     if (cycle % 256 == 0 || (rst_n && was_reset)) refresh();
     was_reset = !rst_n;
 
+    if (rst_n === 1'b1 && pair_valid) last_sidx = longint'(pair_sidx);
+
     if (active && rst_n === 1'b1) begin
       // front end
       for (int a = 0; a < NUM_ANT; a++) begin
@@ -224,7 +226,6 @@ module lgn_stage_probe
       last_sidx = -1;
     end else begin
       last_lock = lock_state;
-      if (pair_valid) last_sidx = longint'(pair_sidx);
     end
   end
 
