@@ -1327,11 +1327,16 @@ one-antenna build the fields of antenna 1 are 0.
        the job, ``ant``, ``index`` (n = 0 to N - 1 in the block, in time
        order), ``sidx`` (the sample index read, job start + n), ``re`` and
        ``im`` (y of the Gain compensation section), ``exponent`` (the
-       block exponent E), ``sat`` (1 when the compensation clamped)
+       block exponent E), ``sat`` (1 when the compensation clamped), then
+       the beat as the FFT took it: ``raw_re``, ``raw_im`` (the derotated
+       sample x) and ``tag`` (its gain code g)
    * - fft_out
      - each output beat
      - ``slot``, ``sym``, ``kind``, ``ant``, ``bin`` (the natural bin index,
-       beats come in bit-reversed order), ``re``, ``im``, ``exponent`` (E)
+       beats come in bit-reversed order), ``re``, ``im``, ``exponent`` (E),
+       ``first`` and ``last`` of the block, then from the job: ``shift``
+       (the cumulative window shift, signed), ``log2n``, ``guard``,
+       ``num_data`` and ``parity``
    * - fft_done
      - each job completion
      - ``slot``, ``exp0``, ``exp1`` (the block exponents), ``sat``
@@ -1359,6 +1364,11 @@ one-antenna build the fields of antenna 1 are 0.
        ``h1_im`` (h_a), ``y0_re``, ``y0_im``, ``y1_re``, ``y1_im`` (y_a),
        ``y_exp0``, ``y_exp1`` (e_y,a). In pass 0 the estimate is the pilot
        estimator's stream, in later passes the re-estimated one
+   * - chest_req
+     - when the pilot estimator accepts an estimate request (pass 0 of a
+       signaling or data symbol)
+     - ``slot``, ``sym``, ``time_interp`` (the register field in that
+       clock)
    * - window
      - each window move request of the pilot estimator
      - ``later`` (1 later, 0 earlier), ``slot`` and ``sym`` of the last

@@ -22,6 +22,7 @@ enum Stream {
   PASS,
   PILOT,
   CHEST,
+  CHEST_REQ,
   WINDOW,
   LOCK,
   NUM_STREAMS

@@ -17,6 +17,7 @@ package lgn_stage_pkg;
     STAGE_PASS,
     STAGE_PILOT,
     STAGE_CHEST,
+    STAGE_CHEST_REQ,
     STAGE_WINDOW,
     STAGE_LOCK
   } stage_stream_e;
@@ -120,6 +121,10 @@ module lgn_stage_probe
     input pass_req_t                          pass,
     input logic                               report_valid,
     input pilot_report_t                      report,
+    input logic                               chest_req_valid,
+    input logic                               chest_req_ready,
+    input chest_req_t                         chest_req,
+    input logic                               time_interp,
     input logic                               window_move_valid,
     input logic                               window_move_later,
     input lock_state_e                        lock_state
@@ -186,7 +191,9 @@ module lgn_stage_probe
       if (fft_out_valid) begin
         put(STAGE_FFT_OUT, cycle, fft_out_job.slot, fft_out_job.sym, fft_out_job.kind, fft_out.ant,
             fft_out.bin, $signed(fft_out.data.re), $signed(fft_out.data.im), $signed(
-            fft_out.exponent));
+            fft_out.exponent), fft_out.first, fft_out.last, $signed(fft_out_job.shift),
+            fft_out_job.ctx.log2n, fft_out_job.ctx.guard, fft_out_job.ctx.num_data,
+            fft_out_job.ctx.parity);
       end
       if (fft_done_valid) begin
         put(STAGE_FFT_DONE, cycle, fft_done.slot, $signed(fft_done.exponent[0]),
@@ -212,6 +219,9 @@ module lgn_stage_probe
         put(STAGE_PILOT, cycle, report.slot, report.sym, report.bad, report.jump, $signed(report.cpe
             ), $signed(report.slope), report.snr, report.noise_var[0],
             NUM_ANT > 1 ? report.noise_var[1] : 0);
+      end
+      if (chest_req_valid && chest_req_ready) begin
+        put(STAGE_CHEST_REQ, cycle, chest_req.slot, chest_req.sym, time_interp);
       end
       if (window_move_valid) begin
         put(STAGE_WINDOW, cycle, window_move_later, report_slot, report_sym);
@@ -364,6 +374,9 @@ module lgn_stage_fft_probe
     int     index;
     longint sidx;
     int     exponent;
+    int     raw_re;
+    int     raw_im;
+    int     tag;
   } entry_t;
 
   longint cycle = 0;
@@ -381,7 +394,8 @@ module lgn_stage_fft_probe
       if (active && pipe[LATENCY-1].valid) begin
         put(STAGE_FFT_IN, cycle, pipe[LATENCY-1].slot, pipe[LATENCY-1].sym, pipe[LATENCY-1].kind,
             pipe[LATENCY-1].ant, pipe[LATENCY-1].index, pipe[LATENCY-1].sidx, $signed(out_data.re),
-            $signed(out_data.im), pipe[LATENCY-1].exponent, out_sat);
+            $signed(out_data.im), pipe[LATENCY-1].exponent, out_sat, pipe[LATENCY-1].raw_re,
+            pipe[LATENCY-1].raw_im, pipe[LATENCY-1].tag);
       end
 
       entry = '{default: 0};
@@ -398,6 +412,9 @@ module lgn_stage_fft_probe
         entry.index = count;
         entry.sidx = longint'(in.sidx);
         entry.exponent = exponent_q;
+        entry.raw_re = int'($signed(in.sample.re));
+        entry.raw_im = int'($signed(in.sample.im));
+        entry.tag = int'(in.tag);
         count++;
       end
       for (int i = LATENCY - 1; i > 0; i--) pipe[i] = pipe[i-1];
@@ -509,6 +526,10 @@ bind lgn_cofdm_rx lgn_stage_probe #(
     .pass             (pass),
     .report_valid     (report_valid),
     .report           (report),
+    .chest_req_valid  (chest_req_valid),
+    .chest_req_ready  (chest_req_ready),
+    .chest_req        (chest_req),
+    .time_interp      (rx_cfg.time_interp),
     .window_move_valid(window_move_valid),
     .window_move_later(window_move_later),
     .lock_state       (lock_state)
