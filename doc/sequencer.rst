@@ -22,7 +22,9 @@ the frame has arrived.
 A configuration is valid when the guard code is not 3 and
 8 <= log2 N <= log2 N_MAX (5 <= log2 N in formal builds with N_MAX below
 256). An invalid configuration sets ``cfg_error`` (status register and an
-event) and keeps the last valid one in use. The detector is enabled only
+event) and keeps the last valid one in use. Only the size and the guard are
+checked. ITERATIONS and TIME_INTERP take the written value even in an
+invalid write, and they are not captured with the frame context. The detector is enabled only
 when the receiver is enabled, the configuration is valid and no datapath
 reset is in progress.
 
@@ -176,6 +178,11 @@ head is judged from its second clock there.
   pilot estimator needs the marks of the symbols ahead. It runs
   ``iterations`` + 1 passes, the last one final. A symbol with a bad mark
   runs the final pass only.
+* The pass count is ITERATIONS as it reads in the clock in which the
+  symbol's first pass is issued, and it holds for all of that symbol's
+  passes, so a write applies from the next symbol to start. TIME_INTERP is
+  read in every clock by the readiness rule above, so a write applies to
+  the symbol at the head from the second clock after it.
 * The final pass of data symbol s carries frame_start for s = 1 and
   frame_end for s = L. Every pass of a symbol with a bad mark carries the
   erase flag, so the symbol leaves as erasures.

@@ -101,6 +101,7 @@ module lgn_pass_scheduler
 
   logic        [     PASS_W-1:0]             pass_index;
   logic        [     PASS_W-1:0]             pass_last;
+  logic        [     PASS_W-1:0]             symbol_iterations;
   logic                                      close_wait;
   logic                                      close_parity;
   logic                                      close_now;
@@ -146,8 +147,9 @@ module lgn_pass_scheduler
 
   assign head_final_sym = head_is_data && len_known[head_parity] && (head_sym == head_last);
 
-  // an erased symbol needs no re-estimation
-  assign pass_last = (head_is_data && !head_desc.bad) ? iterations : '0;
+  // An erased symbol needs no re-estimation. The count is taken when the symbol's first pass
+  // is issued, so a register write cannot change a request that is waiting or skip the final pass.
+  assign pass_last = (head_is_data && !head_desc.bad) ? symbol_iterations : '0;
 
   // queue
   always_ff @(posedge clk or negedge rst_n) begin
@@ -242,12 +244,13 @@ module lgn_pass_scheduler
   // pass issue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state        <= P_IDLE;
-      pass_index   <= '0;
-      close_wait   <= 1'b0;
-      close_parity <= 1'b0;
-      close_status <= END_CUT_OVERRUN;
-      out_log2n    <= '0;
+      state             <= P_IDLE;
+      pass_index        <= '0;
+      symbol_iterations <= '0;
+      close_wait        <= 1'b0;
+      close_parity      <= 1'b0;
+      close_status      <= END_CUT_OVERRUN;
+      out_log2n         <= '0;
     end else if (clear) begin
       state      <= P_IDLE;
       pass_index <= '0;
@@ -269,8 +272,9 @@ module lgn_pass_scheduler
                 state <= P_FREE;
               end
             end else if (head_ready_q && head_settled) begin
-              pass_index <= '0;
-              state      <= P_ISSUE;
+              pass_index        <= '0;
+              symbol_iterations <= iterations;
+              state             <= P_ISSUE;
             end
           end
         end
