@@ -1215,7 +1215,9 @@ the NCO, the FFT and the pass pipeline. They only read, so the design is the
 same with and without them. Each observation is an event of one stream,
 passed through DPI-C to the sink ``dv/model/lgn_stage_sink.cc``. The file is
 in ``dv/top/tb.f`` and its binds are made in the compilation unit, so every
-top-level simulation has the probes.
+top-level simulation has the probes. At the start of every run they check
+that the sink's list of streams matches their own, and the run fails with
+``$error`` when it does not.
 
 With ``+stage_log=PREFIX`` the sink writes one file per stream,
 ``PREFIX.STREAM.log``, for example ``run.fft_out.log``. Its first line starts
@@ -1268,6 +1270,12 @@ one-antenna build the fields of antenna 1 are 0.
        of antenna 0 and of antenna 1 (``re0`` to ``tag1``). The samples are
        the raw input, IN_W bits sign-extended, and the tag is the gain code
        the pair is written with
+   * - metric
+     - when the detector's metric of a sample is presented
+     - ``sidx`` (the sample index n), ``p_re`` and ``p_im`` (P of the Running
+       sums section), ``above`` (the detection condition holds), ``full``
+       (the metric is valid, from sample N - 1 after a restart), ``blank``
+       (the sample is marked as blanked)
    * - plateau
      - in the clock of the metric of a run's ending sample, when the run
        gives a detection
@@ -1320,6 +1328,12 @@ one-antenna build the fields of antenna 1 are 0.
    * - stream
      - written
      - fields
+   * - job
+     - when the FFT accepts a job
+     - ``slot``, ``kind``, ``sym``, ``start`` (the sample index of the
+       window's first sample), ``shift`` (the cumulative window shift,
+       signed), then the frame context: ``log2n``, ``guard``, ``const``,
+       ``num_data``, ``parity``
    * - fft_in
      - when a compensated sample enters the first butterfly stage, one
        event per sample and antenna

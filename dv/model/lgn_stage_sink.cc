@@ -47,6 +47,9 @@ const StreamInfo kStreams[NUM_STREAMS] = {
     {"chest_req", {"slot", "sym", "time_interp"}},
     {"window", {"later", "slot", "sym"}},
     {"lock", {"state", "previous", "sidx"}},
+    {"metric", {"sidx", "p_re", "p_im", "above", "full", "blank"}},
+    {"job",
+     {"slot", "kind", "sym", "start", "shift", "log2n", "guard", "const", "num_data", "parity"}},
 };
 
 struct Sink {
@@ -135,6 +138,12 @@ int lgn_stage_active() {
 }
 
 void lgn_stage_close() { sink().close(); }
+
+int lgn_stage_stream_count() { return NUM_STREAMS; }
+
+const char *lgn_stage_stream_name(int stream) {
+  return stream >= 0 && stream < NUM_STREAMS ? stream_name(static_cast<Stream>(stream)) : "";
+}
 
 void lgn_stage_put(int stream, long long cycle, long long v0, long long v1, long long v2,
                    long long v3, long long v4, long long v5, long long v6, long long v7,

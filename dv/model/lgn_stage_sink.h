@@ -25,6 +25,8 @@ enum Stream {
   CHEST_REQ,
   WINDOW,
   LOCK,
+  METRIC,
+  JOB,
   NUM_STREAMS
 };
 

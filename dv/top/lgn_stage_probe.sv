@@ -19,7 +19,9 @@ package lgn_stage_pkg;
     STAGE_CHEST,
     STAGE_CHEST_REQ,
     STAGE_WINDOW,
-    STAGE_LOCK
+    STAGE_LOCK,
+    STAGE_METRIC,
+    STAGE_JOB
   } stage_stream_e;
 
   typedef enum int {
@@ -40,6 +42,8 @@ package lgn_stage_pkg;
   import "DPI-C" function void lgn_stage_open(string prefix);
   import "DPI-C" function int lgn_stage_active();
   import "DPI-C" function void lgn_stage_close();
+  import "DPI-C" function int lgn_stage_stream_count();
+  import "DPI-C" function string lgn_stage_stream_name(int stream);
   import "DPI-C" function void lgn_stage_put(
     int stream,
     longint cycle,
@@ -68,6 +72,26 @@ package lgn_stage_pkg;
   // call after registering a callback in the model once the run has started
   function automatic void refresh();
     active = lgn_stage_active() != 0;
+  endfunction
+
+  // the sink's stream table must match the enum above
+  function automatic void check_streams();
+    stage_stream_e stream;
+    string name;
+    if (lgn_stage_stream_count() != stream.num()) begin
+      $error("stage sink has %0d streams, the probes %0d", lgn_stage_stream_count(), stream.num());
+      return;
+    end
+    stream = stream.first();
+    for (int index = 0; index < stream.num(); index++) begin
+      name = stream.name();
+      name = name.substr(6, name.len() - 1).tolower();
+      if (name != lgn_stage_stream_name(index)) begin
+        $error("stage stream %0d is %s in the probes and %s in the sink", index, name,
+               lgn_stage_stream_name(index));
+      end
+      stream = stream.next();
+    end
   endfunction
 
   function automatic void put(stage_stream_e stream, longint cycle, longint v0 = 0, longint v1 = 0,
@@ -108,6 +132,9 @@ module lgn_stage_probe
     input xcorr_req_t                         xcorr_req,
     input logic                               xcorr_rsp_valid,
     input xcorr_rsp_t                         xcorr_rsp,
+    input logic                               job_valid,
+    input logic                               job_ready,
+    input fft_job_t                           job,
     input logic                               fft_out_valid,
     input fft_beat_t                          fft_out,
     input fft_job_t                           fft_out_job,
@@ -142,6 +169,7 @@ module lgn_stage_probe
   int report_sym = -1;
 
   initial begin
+    check_streams();
     if ($value$plusargs("stage_log=%s", prefix)) lgn_stage_open(prefix);
     refresh();
   end
@@ -188,6 +216,10 @@ module lgn_stage_probe
       end
 
       // fft and symbol buffer
+      if (job_valid && job_ready) begin
+        put(STAGE_JOB, cycle, job.slot, job.kind, job.sym, job.start, $signed(job.shift),
+            job.ctx.log2n, job.ctx.guard, job.ctx.constellation, job.ctx.num_data, job.ctx.parity);
+      end
       if (fft_out_valid) begin
         put(STAGE_FFT_OUT, cycle, fft_out_job.slot, fft_out_job.sym, fft_out_job.kind, fft_out.ant,
             fft_out.bin, $signed(fft_out.data.re), $signed(fft_out.data.im), $signed(
@@ -245,12 +277,20 @@ module lgn_stage_detect_probe
   import lgn_pkg::*;
   import lgn_stage_pkg::*;
 #(
+    parameter int unsigned ACC_W = 35,
     parameter int unsigned RUN_W = 12,
     parameter int unsigned SUM_W = 48
 ) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     clear,
+    input logic                     metric_valid,
+    input logic                     metric_above,
+    input logic                     metric_full,
+    input logic                     metric_blank,
+    input logic signed [ ACC_W-1:0] metric_re,
+    input logic signed [ ACC_W-1:0] metric_im,
+    input logic        [SIDX_W-1:0] metric_sidx,
     input logic                     run_end,
     input logic        [SIDX_W-1:0] run_start,
     input logic        [ RUN_W-1:0] run_len,
@@ -268,6 +308,10 @@ module lgn_stage_detect_probe
   always @(posedge clk) begin
     cycle++;
     if (active && rst_n === 1'b1) begin
+      if (metric_valid) begin
+        put(STAGE_METRIC, cycle, metric_sidx, metric_re, metric_im, metric_above, metric_full,
+            metric_blank);
+      end
       if (run_end) put(STAGE_PLATEAU, cycle, run_start, run_len, used_len, run_re, run_im);
       if (found_valid) begin
         put(STAGE_DETECT, cycle, fifo_full ? DETECT_DROP : DETECT_PUSH, found.position, $signed(
@@ -513,6 +557,9 @@ bind lgn_cofdm_rx lgn_stage_probe #(
     .xcorr_req        (xcorr_req),
     .xcorr_rsp_valid  (xcorr_rsp_valid),
     .xcorr_rsp        (xcorr_rsp),
+    .job_valid        (job_valid),
+    .job_ready        (job_ready),
+    .job              (job),
     .fft_out_valid    (fft_out_valid),
     .fft_out          (fft_out),
     .fft_out_job      (fft_out_job),
@@ -536,21 +583,29 @@ bind lgn_cofdm_rx lgn_stage_probe #(
 );
 
 bind lgn_preamble_detector lgn_stage_detect_probe #(
+    .ACC_W(ACC_W),
     .RUN_W(RUN_W),
     .SUM_W(SUM_W)
 ) u_stage_probe (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (clear),
-    .run_end    (run_end),
-    .run_start  (run_start),
-    .run_len    (run_len),
-    .used_len   (used_len),
-    .run_re     (run_re),
-    .run_im     (run_im),
-    .found_valid(found_valid),
-    .found      (found),
-    .fifo_full  (fifo_full)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (clear),
+    .metric_valid(metric_valid),
+    .metric_above(metric_above),
+    .metric_full (metric_full),
+    .metric_blank(metric_blank),
+    .metric_re   (metric_re),
+    .metric_im   (metric_im),
+    .metric_sidx (metric_sidx),
+    .run_end     (run_end),
+    .run_start   (run_start),
+    .run_len     (run_len),
+    .used_len    (used_len),
+    .run_re      (run_re),
+    .run_im      (run_im),
+    .found_valid (found_valid),
+    .found       (found),
+    .fifo_full   (fifo_full)
 );
 
 bind lgn_nco lgn_stage_nco_probe u_stage_probe (
