@@ -67,6 +67,7 @@ void StageCheck::reset(bool hardware) {
     chain->streams.clear();
   }
   in_blocks_.clear();
+  jobs_.clear();
   out_.reset();
   done_expected_.clear();
   window_expected_.clear();
@@ -109,8 +110,26 @@ void StageCheck::event(const Event &event) {
       desc_valid_[slot & 3] = true;
       break;
     }
+    case lgn_stage::JOB: {
+      FftJob job;
+      job.slot = static_cast<int>(field(event, "slot"));
+      job.kind = static_cast<int>(field(event, "kind"));
+      job.sym = static_cast<int>(field(event, "sym"));
+      job.start = static_cast<uint32_t>(field(event, "start"));
+      job.shift = static_cast<int>(field(event, "shift"));
+      job.ctx.log2n = static_cast<int>(field(event, "log2n"));
+      job.ctx.guard = static_cast<int>(field(event, "guard"));
+      job.ctx.constellation = static_cast<int>(field(event, "const"));
+      job.ctx.num_data = static_cast<int>(field(event, "num_data"));
+      job.ctx.parity = field(event, "parity") != 0;
+      jobs_.push_back(job);
+      break;
+    }
     case lgn_stage::FFT_IN:
       fft_in(event);
+      break;
+    case lgn_stage::CHEST_REQ:
+      request(event);
       break;
     case lgn_stage::FFT_OUT:
       fft_out(event);
@@ -168,10 +187,24 @@ void StageCheck::fft_in(const Event &event) {
     block.ant = static_cast<int>(field(event, "ant"));
     block.exponent = static_cast<int>(field(event, "exponent"));
     block.raw = has(event, "tag");
+    while (!jobs_.empty() && !(jobs_.front().slot == block.slot && jobs_.front().sym == block.sym &&
+                               jobs_.front().kind == block.kind)) {
+      jobs_.pop_front();
+    }
+    if (!jobs_.empty()) {
+      block.start = jobs_.front().start;
+      if (block.ant == num_ant_ - 1) jobs_.pop_front();
+    } else {
+      block.start = static_cast<uint32_t>(field(event, "sidx"));
+      window_start.check(false, "input block with no job: " + text(event));
+    }
     in_blocks_.push_back(block);
   }
   if (in_blocks_.empty()) return;
   InBlock &block = in_blocks_.back();
+  const uint32_t sidx = block.start + static_cast<uint32_t>(field(event, "index"));
+  window_start.check(sidx == static_cast<uint32_t>(field(event, "sidx")),
+                     "sample read outside the job's window: " + text(event));
   block.re.push_back(static_cast<int>(field(event, "re")));
   block.im.push_back(static_cast<int>(field(event, "im")));
   block.saturated = block.saturated || field(event, "sat") != 0;
@@ -194,9 +227,8 @@ void StageCheck::fft_out(const Event &event) {
     out_->in = in_blocks_.front();
     in_blocks_.pop_front();
     const InBlock &in = out_->in;
-    fft.check(in.slot == field(event, "slot") && in.sym == field(event, "sym") &&
-                  in.ant == field(event, "ant"),
-              "output block does not follow the input order: " + text(event));
+    out_->in_order = in.slot == field(event, "slot") && in.sym == field(event, "sym") &&
+                     in.ant == field(event, "ant");
     const int log2n = log2_exact(in.re.size());
     FftBlock &expected = out_->expected;
     expected.ant = in.ant;
@@ -218,7 +250,7 @@ void StageCheck::fft_out(const Event &event) {
         compensation.check(re[k] == in.re[k] && im[k] == in.im[k], what.str());
       }
       const int exponent = model_.exponent(log2n, in.samples[0].tag);
-      compensation.check(exponent == in.exponent && comp_sat == in.saturated,
+      block_exponent.check(exponent == in.exponent && comp_sat == in.saturated,
                          "block exponent or saturation of the compensation, sym " +
                              std::to_string(in.sym));
       expected.exponent = exponent;
@@ -257,13 +289,24 @@ void StageCheck::fft_out(const Event &event) {
   what << "fft sym " << block.in.sym << " ant " << block.in.ant << " position " << t << " bin "
        << bin << ": design " << re << ',' << im << " exp " << exponent << ", model "
        << expected.re[t] << ',' << expected.im[t] << " exp " << expected.exponent;
+  const bool last = t == expected.size() - 1;
+  const bool markers = !has(event, "first") || ((field(event, "first") != 0) == (t == 0) &&
+                                                (field(event, "last") != 0) == last);
+  if (!block.in_order) what << ", block out of the input order";
   fft.check(bin == expected.bin[t] && re == expected.re[t] && im == expected.im[t] &&
-                exponent == expected.exponent,
+                exponent == expected.exponent && markers && block.in_order,
             what.str());
 
   // both pilot estimators snoop the block
-  const FftJob job = job_of(block.in.slot, block.in.sym, block.in.kind);
-  const bool last = t == expected.size() - 1;
+  FftJob job = job_of(block.in.slot, block.in.sym, block.in.kind);
+  if (has(event, "parity")) {
+    job.shift = static_cast<int>(field(event, "shift"));
+    job.ctx.log2n = static_cast<int>(field(event, "log2n"));
+    job.ctx.guard = static_cast<int>(field(event, "guard"));
+    job.ctx.num_data = static_cast<int>(field(event, "num_data"));
+    job.ctx.parity = field(event, "parity") != 0;
+  }
+
   if (last) {
     buffer_.write_block(block.in.slot, expected);
     if (block.in.ant == num_ant_ - 1) buffer_.done(job_done_);
@@ -357,12 +400,26 @@ void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, Stag
   if (move.valid) window_expected_.push_back(move.later);
 }
 
+void StageCheck::request(const Event &event) {
+  const int slot = static_cast<int>(field(event, "slot"));
+  const int sym = static_cast<int>(field(event, "sym"));
+  requests_seen_ = true;
+  time_interp.check((field(event, "time_interp") != 0) == time_interp_,
+                    "TIME_INTERP from the register writes differs: " + text(event));
+  for (Chain *chain : {&own_, &chained_}) {
+    drain(*chain);
+    chain->streams[std::make_pair(slot, sym)] =
+        chain->estimator.stream(sym, desc_[slot & 3], time_interp_);
+  }
+  if (!time_interp_ && desc_[slot & 3].kind == KIND_DATA) streams_without_interp++;
+}
+
 void StageCheck::chest(const Event &event, Chain &chain, StageCount &count) {
   const int slot = static_cast<int>(field(event, "slot"));
   const int sym = static_cast<int>(field(event, "sym"));
   const int carrier = static_cast<int>(field(event, "carrier"));
   const auto key = std::make_pair(slot, sym);
-  if (carrier == 0) {
+  if (carrier == 0 && !requests_seen_) {
     drain(chain);
     chain.streams[key] = chain.estimator.stream(sym, desc_[slot & 3], time_interp_);
     if (&chain == &own_ && !time_interp_ && desc_[slot & 3].kind == KIND_DATA)
@@ -387,7 +444,9 @@ void StageCheck::chest(const Event &event, Chain &chain, StageCount &count) {
 
 long long StageCheck::summary(FILE *file) const {
   const std::pair<const char *, const StageCount *> rows[] = {
+      {"fft input windows", &window_start},
       {"fft compensation values", &compensation},
+      {"fft block exponents and clamps of the compensation", &block_exponent},
       {"fft output beats", &fft},
       {"fft completions", &fft_done},
       {"pilot reports on the design's fft output", &report},
@@ -396,6 +455,7 @@ long long StageCheck::summary(FILE *file) const {
       {"pilot reports on the model's fft output", &chained_report},
       {"estimate beats on the model's fft output", &chained_stream},
       {"symbol buffer reads of the passes", &symbols},
+      {"TIME_INTERP at estimate requests", &time_interp},
   };
   long long total = 0;
   for (const auto &row : rows) {

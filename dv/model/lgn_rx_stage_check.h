@@ -40,7 +40,10 @@ class StageCheck {
   // one line per comparison, then the total of mismatches
   long long summary(FILE *file) const;
 
+  StageCount window_start;
+  StageCount time_interp;
   StageCount compensation;
+  StageCount block_exponent;
   StageCount fft;
   StageCount fft_done;
   StageCount report;
@@ -64,6 +67,7 @@ class StageCheck {
     int kind = 0;
     int ant = 0;
     int exponent = 0;
+    uint32_t start = 0;
     bool raw = false;
     bool saturated = false;
     std::vector<FftSample> samples;
@@ -75,6 +79,7 @@ class StageCheck {
     InBlock in;
     FftBlock expected;
     int position = 0;
+    bool in_order = true;
   };
 
   struct Chain {
@@ -92,6 +97,7 @@ class StageCheck {
   void pilot(const lgn_stage::Event &event, Chain &chain, StageCount &count,
              StageCount *moves);
   void chest(const lgn_stage::Event &event, Chain &chain, StageCount &count);
+  void request(const lgn_stage::Event &event);
   void drain(Chain &chain);
   FftJob job_of(int slot, int sym, int kind) const;
 
@@ -110,6 +116,8 @@ class StageCheck {
   Chain own_;
   Chain chained_;
   std::deque<bool> window_expected_;
+  std::deque<FftJob> jobs_;
+  bool requests_seen_ = false;
 };
 
 }  // namespace lgn
