@@ -33,6 +33,11 @@ module lgn_stage_check
   );
   import "DPI-C" function void lgn_rx_stage_check_reset(int hardware);
   import "DPI-C" function int lgn_rx_stage_check_finish();
+  import "DPI-C" function int lgn_rx_mid_selftest(
+    int num_ant,
+    int n_max,
+    int in_w
+  );
 
   // register fields the two stages read, from the apb port
   logic [APB_DATA_W-1:0] frame = LGN_FRAME_RESET;
@@ -58,6 +63,7 @@ module lgn_stage_check
     enabled = !$test$plusargs("no_stage_check");
     strict  = $test$plusargs("stage_check_strict");
     if (enabled) begin
+      if (lgn_rx_mid_selftest(NUM_ANT, N_MAX, IN_W) != 0) $error("model self-test failed");
       lgn_rx_stage_check_start(NUM_ANT, N_MAX, IN_W, int'(frame[LGN_FRAME_TIME_INTERP_LSB]),
                                int'(lock_level[15:0]), int'(lock_level[31:16]));
       lgn_stage_pkg::refresh();
