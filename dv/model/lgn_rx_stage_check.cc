@@ -32,7 +32,14 @@ std::string text(const Event &event) {
   return out.str();
 }
 
+StageHooks &hooks() {
+  static StageHooks instance;
+  return instance;
+}
+
 }  // namespace
+
+void set_stage_hooks(const StageHooks &value) { hooks() = value; }
 
 void StageCount::check(bool equal, const std::string &what) {
   compared++;
@@ -108,6 +115,7 @@ void StageCheck::event(const Event &event) {
       d.ctx.num_data = static_cast<int>(field(event, "num_data"));
       d.ctx.parity = field(event, "parity") != 0;
       desc_valid_[slot & 3] = true;
+      buffer_.allocate(slot & 3, d);
       break;
     }
     case lgn_stage::JOB: {
@@ -309,7 +317,11 @@ void StageCheck::fft_out(const Event &event) {
 
   if (last) {
     buffer_.write_block(block.in.slot, expected);
-    if (block.in.ant == num_ant_ - 1) buffer_.done(job_done_);
+    if (hooks().block) hooks().block(block.in.slot, expected);
+    if (block.in.ant == num_ant_ - 1) {
+      buffer_.done(job_done_);
+      if (hooks().done) hooks().done(job_done_);
+    }
   }
   own_.estimator.fft_beat(job, block.in.ant, bin, re, im, exponent, last);
   chained_.estimator.fft_beat(job, block.in.ant, expected.bin[t], expected.re[t], expected.im[t],
@@ -377,6 +389,9 @@ void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, Stag
   if (&chain == &own_) {
     bad_reports += r.bad;
     jump_reports += r.jump;
+  } else {
+    buffer_.report(r.slot, r.noise_var.data(), r.bad);
+    if (hooks().report) hooks().report(r);
   }
   chain.reports.pop_front();
   chain.moves.pop_front();
@@ -411,6 +426,7 @@ void StageCheck::request(const Event &event) {
     chain->streams[std::make_pair(slot, sym)] =
         chain->estimator.stream(sym, desc_[slot & 3], time_interp_);
   }
+  if (hooks().stream) hooks().stream(slot, sym, chained_.streams[std::make_pair(slot, sym)]);
   if (!time_interp_ && desc_[slot & 3].kind == KIND_DATA) streams_without_interp++;
 }
 

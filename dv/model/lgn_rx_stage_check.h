@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <string>
@@ -24,6 +25,18 @@ struct StageCount {
   void check(bool equal, const std::string &what);
 };
 
+// results of the chained path (model FFT and model pilot estimator) for the
+// units behind it, each hook called when the design reaches the same point
+struct StageHooks {
+  std::function<void(int slot, const FftBlock &block)> block;
+  std::function<void(const FftDone &done)> done;
+  std::function<void(const PilotReport &report)> report;
+  std::function<void(int slot, int sym, const std::vector<ChestBeat> &stream)> stream;
+};
+
+// set once, before or after the comparison starts
+void set_stage_hooks(const StageHooks &hooks);
+
 // The FFT and the pilot estimator of the model, each run on the design's own
 // input from the stage probes and compared with the design's output there.
 class StageCheck {
@@ -36,6 +49,9 @@ class StageCheck {
 
   // hardware reset, or the datapath clear seen at the input ready
   void reset(bool hardware);
+
+  // slots as the chained path fills them, descriptors from the allocation writes
+  const SymbolBuffer &buffer() const { return buffer_; }
 
   // one line per comparison, then the total of mismatches
   long long summary(FILE *file) const;
