@@ -1388,6 +1388,87 @@ one-antenna build the fields of antenna 1 are 0.
      - ``later`` (1 later, 0 earlier), ``slot`` and ``sym`` of the last
        pilot report before it
 
+FFT and pilot estimator model
+-----------------------------
+
+The model of the middle of the receiver is written from the FFT, Symbol
+buffer and Pilot estimator sections. ``dv/model/lgn_rx_fft.cc`` holds the
+FFT input controller, which reads each antenna's window of N samples from
+the job's start, compensates every sample for its gain tag against the
+block's first tag and gives the block exponent, the pipeline in the array
+form of the Pipeline arithmetic section with its rounding, halving, clamps
+and twiddle table, and the symbol buffer with its four slots and
+descriptors. ``dv/model/lgn_rx_chest.cc`` holds the pilot estimator: the
+least-squares pilots with their alignment and ramp, both pilot memory banks
+with the edge store and the bookkeeping, the preamble seed, the per-symbol
+report with its quality mark, the delay tracking with its window move
+requests, and the estimate stream with its plan, time and frequency
+interpolation and output ramp. The CORDIC, vectoring, logarithm and noise
+tables are those of the section.
+
+``dv/top/lgn_stage_check.sv`` is bound into ``tb_top`` in every top-level
+test. It runs the model's self-test, which compares the FFT at every size
+up to N_MAX with a double-precision transform of the antenna-referred
+samples (noise blocks at -18 dBFS, constant tag and a 6 dB tag step) and
+runs the pilot estimator on a flat channel with a common phase advance of
+0.02 rad per symbol. It then subscribes ``lgn::StageCheck``
+(``dv/model/lgn_rx_stage_check.cc``) to the stage probes and prints one
+line per comparison at the end of the run, ``model stage NAME: C compared,
+M mismatches``, with the first mismatch below it. TIME_INTERP and
+LOCK_LEVEL are taken from the APB writes at the port, a hardware reset from
+``rst_n`` and a datapath clear from ``s_axis_tready`` falling while
+``rst_n`` is high. Nothing is compared before the first reset ends, because
+a random start state can show activity then. The pilot estimator runs twice,
+once on the design's FFT output and once chained on the model's own, so a
+departure is placed in the first stage that shows it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - comparison
+     - model input
+     - compared with
+   * - FFT input windows
+     - ``start`` of the job stream
+     - ``sidx`` of every fft_in event
+   * - compensation, block exponent and clamps
+     - ``raw_re``, ``raw_im`` and ``tag`` of fft_in
+     - ``re``, ``im``, ``exponent`` and ``sat`` of fft_in
+   * - FFT output beats
+     - the design's compensated input (fft_in ``re``, ``im``)
+     - every fft_out field
+   * - completions
+     - the model's blocks
+     - fft_done
+   * - pilot reports
+     - fft_out, int_cfo, xcorr responses, LOCK_LEVEL
+     - every pilot field
+   * - window moves
+     - the model's delay tracking
+     - window
+   * - estimate beats
+     - the bookkeeping when chest_req is accepted, the slot descriptor,
+       TIME_INTERP
+     - the pass 0 chest events
+   * - symbol buffer reads
+     - the model's FFT output by slot and its exponents
+     - ``y`` and ``y_exp`` of the chest events of every pass
+
+A mismatch fails the test only with ``+stage_check_strict``. Without it the
+counts are printed and the test's verdict is its own, because the
+comparison has not yet been run on every top-level test. ``+no_stage_check``
+turns the model off.
+
+Until the front end and the sequencer are modelled, the comparison takes
+these values from the probes rather than from the ports: the derotated
+samples and gain tags that the FFT reads, the accepted FFT jobs and the
+slot descriptors written at allocation, the integer CFO and
+cross-correlation results, the clock of each pilot report and the clock of
+each accepted estimate request. The model forms a symbol's report, and
+updates its bookkeeping, when the design's report appears, so that a stream
+planned in between sees the bookkeeping as the design does. A report and a
+request in the same clock are taken in that order.
+
 Floating-point receiver
 -----------------------
 

@@ -225,7 +225,7 @@ void PilotEstimator::clear() {
   seeded_ = false;
   cfo_ok_ = false;
   xcorr_ok_ = false;
-  reports_.clear();
+  marks_.clear();
   timing_active_ = false;
   timing_ref_ = 0;
   timing_estimate_ = 0;
@@ -330,10 +330,13 @@ void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int i
 
   // the last block of the job marks the symbol
   if (last && ant == num_ant_ - 1) {
-    Reported r;
-    r.report = make_report(bank, job.sym, job.slot, log2n);
-    r.move = track(r.report, log2n, job.ctx.num_data);
-    reports_.push_back(r);
+    Mark mark;
+    mark.bank = bank;
+    mark.sym = job.sym;
+    mark.slot = job.slot;
+    mark.log2n = log2n;
+    mark.num_data = job.ctx.num_data;
+    marks_.push_back(mark);
   }
 }
 
@@ -558,10 +561,12 @@ WindowMove PilotEstimator::track(const PilotReport &r, int log2n, int num_data) 
 }
 
 bool PilotEstimator::report(PilotReport &out, WindowMove *move) {
-  if (reports_.empty()) return false;
-  out = reports_.front().report;
-  if (move) *move = reports_.front().move;
-  reports_.pop_front();
+  if (marks_.empty()) return false;
+  const Mark mark = marks_.front();
+  marks_.pop_front();
+  out = make_report(mark.bank, mark.sym, mark.slot, mark.log2n);
+  const WindowMove next = track(out, mark.log2n, mark.num_data);
+  if (move) *move = next;
   return true;
 }
 

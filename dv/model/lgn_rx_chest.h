@@ -62,9 +62,13 @@ class PilotEstimator {
   void xcorr(bool ok, int offset);
   bool seed_pending() const { return preamble_stored_ && !seeded_; }
 
-  // next report of a signaling or data symbol whose blocks are all in, with
-  // the window move that follows it; false when none is waiting
+  // Forms the report of the oldest signaling or data symbol whose blocks are
+  // all in, updates the bookkeeping and the delay tracking, and gives the
+  // window move that follows. False when no symbol is waiting. A caller that
+  // follows the design calls it when the design's report appears, because
+  // a stream planned in between must see the bookkeeping without it.
   bool report(PilotReport &out, WindowMove *move = nullptr);
+  int waiting_reports() const { return static_cast<int>(marks_.size()); }
 
   // estimate stream of a request, planned from the bookkeeping as it stands
   std::vector<ChestBeat> stream(int sym, const SlotDescriptor &desc, bool time_interp);
@@ -86,9 +90,12 @@ class PilotEstimator {
     int jump_angle;
   };
 
-  struct Reported {
-    PilotReport report;
-    WindowMove move;
+  struct Mark {
+    int bank = 0;
+    int sym = 0;
+    int slot = 0;
+    int log2n = 0;
+    int num_data = 0;
   };
 
   void book_reset(int bank);
@@ -124,7 +131,7 @@ class PilotEstimator {
   int cfo_offset_ = 0;
   int xcorr_offset_ = 0;
 
-  std::deque<Reported> reports_;
+  std::deque<Mark> marks_;
 
   bool timing_active_ = false;
   int timing_ref_ = 0;

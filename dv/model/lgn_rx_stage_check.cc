@@ -69,8 +69,6 @@ void StageCheck::reset(bool hardware) {
     } else {
       chain->estimator.clear();
     }
-    chain->reports.clear();
-    chain->moves.clear();
     chain->streams.clear();
   }
   in_blocks_.clear();
@@ -326,8 +324,6 @@ void StageCheck::fft_out(const Event &event) {
   own_.estimator.fft_beat(job, block.in.ant, bin, re, im, exponent, last);
   chained_.estimator.fft_beat(job, block.in.ant, expected.bin[t], expected.re[t], expected.im[t],
                               expected.exponent, last);
-  drain(own_);
-  drain(chained_);
 }
 
 void StageCheck::done(const Event &event) {
@@ -369,23 +365,13 @@ void StageCheck::symbol(const Event &event) {
   symbols.check(equal, what.str());
 }
 
-void StageCheck::drain(Chain &chain) {
+void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, StageCount *moves) {
   PilotReport r;
   WindowMove move;
-  while (chain.estimator.report(r, &move)) {
-    chain.reports.push_back(r);
-    chain.moves.push_back(move);
-  }
-}
-
-void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, StageCount *moves) {
-  drain(chain);
-  if (chain.reports.empty()) {
+  if (!chain.estimator.report(r, &move)) {
     count.check(false, "report the model did not form: " + text(event));
     return;
   }
-  const PilotReport r = chain.reports.front();
-  const WindowMove move = chain.moves.front();
   if (&chain == &own_) {
     bad_reports += r.bad;
     jump_reports += r.jump;
@@ -393,8 +379,6 @@ void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, Stag
     buffer_.report(r.slot, r.noise_var.data(), r.bad);
     if (hooks().report) hooks().report(r);
   }
-  chain.reports.pop_front();
-  chain.moves.pop_front();
   std::ostringstream what;
   what << "report: " << text(event) << ", model slot " << r.slot << " sym " << r.sym << " bad "
        << r.bad << " jump " << r.jump << " cpe " << r.cpe << " slope " << r.slope << " snr "
@@ -422,7 +406,6 @@ void StageCheck::request(const Event &event) {
   time_interp.check((field(event, "time_interp") != 0) == time_interp_,
                     "TIME_INTERP from the register writes differs: " + text(event));
   for (Chain *chain : {&own_, &chained_}) {
-    drain(*chain);
     chain->streams[std::make_pair(slot, sym)] =
         chain->estimator.stream(sym, desc_[slot & 3], time_interp_);
   }
@@ -436,7 +419,6 @@ void StageCheck::chest(const Event &event, Chain &chain, StageCount &count) {
   const int carrier = static_cast<int>(field(event, "carrier"));
   const auto key = std::make_pair(slot, sym);
   if (carrier == 0 && !requests_seen_) {
-    drain(chain);
     chain.streams[key] = chain.estimator.stream(sym, desc_[slot & 3], time_interp_);
     if (&chain == &own_ && !time_interp_ && desc_[slot & 3].kind == KIND_DATA)
       streams_without_interp++;

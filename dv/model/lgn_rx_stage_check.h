@@ -101,8 +101,6 @@ class StageCheck {
   struct Chain {
     explicit Chain(int num_ant, int n_max) : estimator(num_ant, n_max) {}
     PilotEstimator estimator;
-    std::deque<PilotReport> reports;
-    std::deque<WindowMove> moves;
     std::map<std::pair<int, int>, std::vector<ChestBeat>> streams;
   };
 
@@ -114,7 +112,6 @@ class StageCheck {
              StageCount *moves);
   void chest(const lgn_stage::Event &event, Chain &chain, StageCount &count);
   void request(const lgn_stage::Event &event);
-  void drain(Chain &chain);
   FftJob job_of(int slot, int sym, int kind) const;
 
   int num_ant_;
