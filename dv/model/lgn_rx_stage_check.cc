@@ -50,7 +50,6 @@ void StageCount::check(bool equal, const std::string &what) {
 
 StageCheck::StageCheck(int num_ant, int n_max, int in_w)
     : num_ant_(num_ant),
-      n_max_(n_max),
       model_(num_ant, n_max, in_w),
       buffer_(num_ant, n_max),
       own_(num_ant, n_max),
@@ -76,6 +75,7 @@ void StageCheck::reset(bool hardware) {
   out_.reset();
   done_expected_.clear();
   window_expected_.clear();
+  buffer_.clear();
   if (hardware) desc_valid_ = {{false, false, false, false}};
 }
 

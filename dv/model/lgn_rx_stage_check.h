@@ -115,7 +115,6 @@ class StageCheck {
   FftJob job_of(int slot, int sym, int kind) const;
 
   int num_ant_;
-  int n_max_;
   bool armed_ = false;
   RxFft model_;
   SymbolBuffer buffer_;
