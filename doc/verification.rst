@@ -1459,8 +1459,11 @@ counts are printed and the test's verdict is its own, because the
 comparison has not yet been run on every top-level test. ``+no_stage_check``
 turns the model off. The runs of ``dv/top/tests_model.list`` are strict:
 ``e2e_256_ti0``, ``bad_symbol_ti0`` and ``phase_jump_180_ti0`` run with
-TIME_INTERP at 0, so the holds of a data symbol's own pilot phase around a
-bad symbol and a phase jump are compared as well. With a one-line fault
+TIME_INTERP at 0, so streams built from a symbol's own pilot phase and the
+edges are compared, around a bad symbol and a phase jump as well. A symbol
+marked bad is erased without an estimate stream, so the hold of a bad
+symbol's own phase is reached only in the unit testbench. With a one-line
+fault
 placed in the model (the halving's rounding, or the scale of the
 least-squares pilots) ``e2e_256_ti0`` fails, and the counts show the fault
 in the first stage that it reaches.
