@@ -47,9 +47,8 @@ module lgn_stage_check
   bit enabled = 1'b0;
   bit strict = 1'b0;
 
-  function automatic logic [APB_DATA_W-1:0] merge(logic [APB_DATA_W-1:0] old,
-                                                  logic [APB_DATA_W-1:0] data,
-                                                  logic [APB_DATA_W/8-1:0] strobe);
+  function automatic logic [APB_DATA_W-1:0] merge(
+      logic [APB_DATA_W-1:0] old, logic [APB_DATA_W-1:0] data, logic [APB_DATA_W/8-1:0] strobe);
     for (int b = 0; b < APB_DATA_W / 8; b++) if (strobe[b]) old[8*b+:8] = data[8*b+:8];
     return old;
   endfunction
@@ -98,7 +97,7 @@ module lgn_stage_check
   end
 
   final begin
-    automatic int  mismatches;
+    automatic int mismatches;
     automatic string test_name = "";
     if (enabled) begin
       mismatches = lgn_rx_stage_check_finish();
