@@ -304,6 +304,11 @@ For each pilot phase p, with n = newest[p] (tag T_n), o the other entry
        s < J <= T_n
      - o + ((w (n - o) + 4) >> 3), o turned by the jump angle when its time
        is before J and J <= s
+   * - extrapolation
+     - data symbol, ``time_interp`` = 1, T_n < s <= T_n + 3,
+       T_n + 4 > L, entry o is not the seed, T_n - T_o = 4, no jump with
+       T_o < J <= s
+     - o + ((w (n - o) + 4) >> 3), saturated
    * - forward hold
      - any other case
      - entry h turned by A(t_h, s) and by the jump angle when t_h < J <= s,
@@ -314,20 +319,25 @@ For each pilot phase p, with n = newest[p] (tag T_n), o the other entry
      - no anchor (frequency interpolation spans the column)
 
 The exception keeps the columns of the symbol's own phase as anchors, so
-anchors are never more than four columns apart. The weight w is
-2 (s - T_o) when T_n - T_o = 4 and s - T_o when
-T_n - T_o = 8, in eighths. In ordinary operation T_n - T_o = 4 and this is
-linear interpolation over the pilot cycle. Around a symbol b marked for its
-SNR it gives the rules of the design review: symbols b - 3 .. b - 1 find
+anchors are never more than four columns apart. The weight w is 2 (s - T_o)
+when T_n - T_o = 4 and s - T_o when T_n - T_o = 8, in eighths. It is 10, 12
+or 14 for an extrapolation, whose result can leave the 16-bit range and is
+saturated. In ordinary operation T_n - T_o = 4 and this is linear
+interpolation over the pilot cycle. Around a symbol b marked for its SNR it
+gives the rules of the design review: symbols b - 3 .. b - 1 find
 T_n = b - 4 and hold it forward, the memory keeps the pilots of b - 4, and
 symbols b + 1 .. b + 3 interpolate between b - 4 and b + 4 in eighths.
 Around a jump symbol b the symbols b - 3 .. b - 1 hold b - 4 as well (the
 jump lies between them and b), while b + 1 .. b + 3 interpolate between b
-and b + 4. A data symbol near a frame's end whose next pilot would lie past L holds the
-last pilot forward, and a data symbol before the first pilot of a phase
-holds that pilot backward. A data symbol with ``time_interp`` = 0 uses only
-the columns of its own phase and the edges, and the signaling symbol uses
-every column, its own pilots and the seed held forward.
+and b + 4. A data symbol near a frame's end whose next pilot would lie past
+L extrapolates the last two pilots of the phase in a straight line, as the
+floating-point receiver does, and holds the last pilot forward when the two
+are not four symbols apart (a bad symbol between them, or the seed). A data
+symbol before the first pilot of a phase holds that pilot backward, because
+the pilot after it is still to come when the stream starts. A data symbol
+with ``time_interp`` = 0 uses only the columns of its own phase and the
+edges, and the signaling symbol uses every column, its own pilots and the
+seed held forward.
 
 The phase correction A(from, to) is the common phase advance between two
 symbol times. For a hold of at most 4 symbol periods it is the sum of
@@ -761,7 +771,9 @@ variance and SNR averaged over a frame.
      - the requests (two, with the drift) against the model, the
        interpolated symbols against the channel across the moves
 
-The stream is taken with 70% random ready, and FFT beats come with random
+The testbench counts the pilot phases that its model extrapolates at a
+frame's end and fails when there are none. The stream is taken with 70%
+random ready, and FFT beats come with random
 idle clocks. Streams overlap the FFT blocks that the sequencer lets them
 meet: the signaling stream runs while symbol 1 arrives, and with time
 interpolation off the stream of symbol s runs while symbol s + 1 arrives.

@@ -133,16 +133,17 @@ module lgn_pilot_interp
   phase_plan_t [NUM_PHASES-1:0] plan;
 
   lgn_pilot_plan u_plan (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (clear),
-      .start       (accept),
-      .start_interp(time_interp && req.desc.kind == SYM_DATA),
-      .start_data  (req.desc.kind == SYM_DATA),
-      .start_sym   (req.desc.sym),
-      .book        (book[bank]),
-      .done        (plan_done),
-      .plan        (plan)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .start         (accept),
+      .start_interp  (time_interp && req.desc.kind == SYM_DATA),
+      .start_data    (req.desc.kind == SYM_DATA),
+      .start_sym     (req.desc.sym),
+      .start_num_data(req.desc.ctx.num_data),
+      .book          (book[bank]),
+      .done          (plan_done),
+      .plan          (plan)
   );
 
   // anchor walk
@@ -219,7 +220,7 @@ module lgn_pilot_interp
   logic pick_valid;
   logic [COL_W-1:0] pick_column;
   logic pick_use_next;
-  logic [2:0] pick_weight;
+  logic [TIME_WEIGHT_W-1:0] pick_weight;
   logic pick_rotate;
   cplx_t pick_phasor;
   chan_t [MAX_ANT-1:0] pick_prev;
@@ -227,7 +228,7 @@ module lgn_pilot_interp
   logic turn_valid;
   logic [COL_W-1:0] turn_column;
   logic turn_use_next;
-  logic [2:0] turn_weight;
+  logic [TIME_WEIGHT_W-1:0] turn_weight;
   logic turn_rotate;
   chan_t [MAX_ANT-1:0] turn_prev;
   chan_t [MAX_ANT-1:0] turn_next;
@@ -236,7 +237,7 @@ module lgn_pilot_interp
   logic join_valid;
   logic [COL_W-1:0] join_column;
   logic join_use_next;
-  logic [2:0] join_weight;
+  logic [TIME_WEIGHT_W-1:0] join_weight;
   logic join_rotate;
   chan_t [MAX_ANT-1:0] join_prev;
   chan_t [MAX_ANT-1:0] join_next;
@@ -244,12 +245,12 @@ module lgn_pilot_interp
   logic rot_valid;
   logic [COL_W-1:0] rot_column;
   logic rot_use_next;
-  logic [2:0] rot_weight;
+  logic [TIME_WEIGHT_W-1:0] rot_weight;
   chan_t [MAX_ANT-1:0] rot_prev;
   chan_t [MAX_ANT-1:0] rot_next;
   logic blend_valid;
   logic [COL_W-1:0] blend_column;
-  logic [2:0] blend_weight;
+  logic [TIME_WEIGHT_W-1:0] blend_weight;
   chan_t [MAX_ANT-1:0] blend_prev;
   diff_t [MAX_ANT-1:0][1:0] blend_diff;
   anchor_t blend_out;
@@ -369,7 +370,7 @@ module lgn_pilot_interp
 
   always_ff @(posedge clk) begin
     blend_column <= rot_column;
-    blend_weight <= rot_use_next ? rot_weight : 3'd0;
+    blend_weight <= rot_use_next ? rot_weight : '0;
     for (int a = 0; a < MAX_ANT; a++) begin
       blend_prev[a] <= rot_prev[a];
       blend_diff[a][0] <= diff_t'(rot_next[a].re) - diff_t'(rot_prev[a].re);
@@ -380,7 +381,7 @@ module lgn_pilot_interp
   // the step in eighths is registered and added to prev on the way into the queue
   typedef logic signed [DIFF_W+3:0] step_t;
 
-  function automatic step_t eighth_step(diff_t diff, logic [2:0] eighths);
+  function automatic step_t eighth_step(diff_t diff, logic [TIME_WEIGHT_W-1:0] eighths);
     return ((DIFF_W + 4)'(diff) * $signed({1'b0, eighths}) + (DIFF_W + 4)'(4)) >>> 3;
   endfunction
 
@@ -400,8 +401,8 @@ module lgn_pilot_interp
   always_comb begin
     blend_out.column = step_column;
     for (int a = 0; a < MAX_ANT; a++) begin
-      blend_out.h[a].re = CH_W'(step_t'(step_prev[a].re) + step_value[a][0]);
-      blend_out.h[a].im = CH_W'(step_t'(step_prev[a].im) + step_value[a][1]);
+      blend_out.h[a].re = saturate((CH_W + 8)'(step_t'(step_prev[a].re) + step_value[a][0]));
+      blend_out.h[a].im = saturate((CH_W + 8)'(step_t'(step_prev[a].im) + step_value[a][1]));
     end
   end
 

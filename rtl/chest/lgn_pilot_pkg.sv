@@ -310,10 +310,13 @@ package lgn_pilot_pkg;
   // the interpolator turns held pilots by a phasor of this gain
   localparam int signed PHASOR_ONE = 32767;
 
+  // time weight in eighths, up to 14 for extrapolation past the newest pilot
+  localparam int unsigned TIME_WEIGHT_W = 4;
+
   typedef struct packed {
     logic prev_entry;
     logic use_next;
-    logic [2:0] weight;
+    logic [TIME_WEIGHT_W-1:0] weight;
     logic rotate;
     logic skip;
     cplx_t phasor;

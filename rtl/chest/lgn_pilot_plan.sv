@@ -10,6 +10,7 @@ module lgn_pilot_plan
     input logic              start_interp,
     input logic              start_data,
     input logic  [SYM_W-1:0] start_sym,
+    input logic  [SYM_W-1:0] start_num_data,
     input book_t             book,
 
     output logic                         done,
@@ -32,6 +33,7 @@ module lgn_pilot_plan
   logic [1:0] phase;
   logic signed [ANGLE_W-1:0] jump_angle;
   tag_t now;
+  tag_t num_data;
   logic interp;
   logic data;
   logic signed [SPAN_W:0] hold_span[NUM_PHASES];
@@ -105,6 +107,7 @@ module lgn_pilot_plan
   always_ff @(posedge clk) begin
     if (start) begin
       now <= tag_t'({1'b0, start_sym});
+      num_data <= tag_t'({1'b0, start_num_data});
       interp <= start_interp;
       data <= start_data;
     end
@@ -120,12 +123,15 @@ module lgn_pilot_plan
         tag_t held_time;
         logic ahead;
         logic across_jump;
+        logic past_last;
         newer = book.newest[p];
         older = !newer;
         newer_tag = book.tag[p][newer];
         older_tag = book.tag[p][older];
         ahead = newer_tag > now;
         across_jump = book.jump_valid && now < book.jump_sym && book.jump_sym <= newer_tag;
+        past_last = newer_tag < now && now - newer_tag <= tag_t'(3) &&
+            newer_tag + tag_t'(4) > num_data;
         plan[p].rotate <= 1'b0;
         plan[p].phasor <= '0;
         plan[p].skip   <= 1'b0;
@@ -141,10 +147,23 @@ module lgn_pilot_plan
           plan[p].prev_entry <= older;
           plan[p].use_next <= 1'b1;
           plan[p].weight <= (newer_tag - older_tag == tag_t'(4)) ?
-              3'((now - older_tag) <<< 1) : 3'(now - older_tag);
+              TIME_WEIGHT_W'((now - older_tag) <<< 1) : TIME_WEIGHT_W'(now - older_tag);
           hold_span[p] <= '0;
           hold_rate[p] <= '0;
           turned[p] <= behind_jump(book, entry_time(book, 2'(p), older), now);
+        end else if (interp && past_last && !book.seed[p][older] &&
+                     newer_tag - older_tag == tag_t'(4) &&
+                     !behind_jump(
+                book, older_tag, now
+            )) begin
+          // the phase has no later pilot in the frame, so its last two pilots
+          // are extrapolated as the floating-point receiver does
+          plan[p].prev_entry <= older;
+          plan[p].use_next <= 1'b1;
+          plan[p].weight <= TIME_WEIGHT_W'((now - older_tag) <<< 1);
+          hold_span[p] <= '0;
+          hold_rate[p] <= '0;
+          turned[p] <= 1'b0;
         end else begin
           held_time = ahead ? entry_time(book, 2'(p), older) : entry_time(book, 2'(p), newer);
           plan[p].prev_entry <= ahead ? older : newer;

@@ -92,6 +92,7 @@ module tb_pilot_estimator #(
   string first_error = "";
   int beats_checked = 0;
   int streams_checked = 0;
+  int phases_extrapolated = 0;
 
   function automatic void fail(string message);
     if (errors == 0) first_error = message;
@@ -449,6 +450,21 @@ module tb_pilot_estimator #(
         span = 0;
         rate = 0;
         turned = behind_jump(bank, entry_time(bank, phase, older), sym);
+      end else if (interp_on && !ahead && newer_tag < sym && sym - newer_tag <= 3 &&
+                   newer_tag + 4 > int'(desc.ctx.num_data) &&
+                   !model_book[bank].seed[phase][older] && newer_tag - older_tag == 4 &&
+                   !behind_jump(
+              bank, older_tag, sym
+          )) begin
+        // last two pilots of the phase extrapolated at the frame's end
+        plan_prev[phase]   = older;
+        plan_skip[phase]   = 1'b0;
+        plan_next[phase]   = 1'b1;
+        plan_weight[phase] = 2 * (sym - older_tag);
+        phases_extrapolated++;
+        span   = 0;
+        rate   = 0;
+        turned = 1'b0;
       end else begin
         held = ahead ? entry_time(bank, phase, older) : entry_time(bank, phase, newer);
         plan_prev[phase] = ahead ? older : newer;
@@ -489,8 +505,8 @@ module tb_pilot_estimator #(
           prev = model_column[bank][j][plan_prev[j%4]][a];
           next = plan_next[j%4] ? model_column[bank][j][!plan_prev[j%4]][a] : prev;
           if (plan_rotate[j%4]) prev = turn_by(prev, plan_phasor[j%4]);
-          h.re = prev.re + ((((next.re - prev.re) * plan_weight[j%4]) + 4) >>> 3);
-          h.im = prev.im + ((((next.im - prev.im) * plan_weight[j%4]) + 4) >>> 3);
+          h.re = sat16(prev.re + ((((next.re - prev.re) * plan_weight[j%4]) + 4) >>> 3));
+          h.im = sat16(prev.im + ((((next.im - prev.im) * plan_weight[j%4]) + 4) >>> 3));
           anchor_h[j][a] = h;
         end
       end
@@ -1529,7 +1545,9 @@ module tb_pilot_estimator #(
     end
 
     repeat (100) @(posedge clk);
-    $display("%0d streams, %0d beats checked", streams_checked, beats_checked);
+    $display("%0d streams, %0d beats checked, %0d phases extrapolated", streams_checked,
+             beats_checked, phases_extrapolated);
+    if (phases_extrapolated == 0) fail("no stream extrapolated the pilots of a frame's end");
     if (errors == 0 && streams_checked > 0) begin
       $display("PASS pilot_estimator");
     end else begin
