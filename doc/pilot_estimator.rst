@@ -306,7 +306,7 @@ For each pilot phase p, with n = newest[p] (tag T_n), o the other entry
        is before J and J <= s
    * - extrapolation
      - data symbol, ``time_interp`` = 1, T_n < s <= T_n + 3,
-       T_n + 4 > L, entry o is not the seed, T_n - T_o = 4, no jump with
+       T_n + 4 > L, neither entry is the seed, T_n - T_o = 4, no jump with
        T_o < J <= s
      - o + ((w (n - o) + 4) >> 3), saturated
    * - forward hold

@@ -151,7 +151,7 @@ module lgn_pilot_plan
           hold_span[p] <= '0;
           hold_rate[p] <= '0;
           turned[p] <= behind_jump(book, entry_time(book, 2'(p), older), now);
-        end else if (interp && past_last && !book.seed[p][older] &&
+        end else if (interp && past_last && !book.seed[p][newer] && !book.seed[p][older] &&
                      newer_tag - older_tag == tag_t'(4) &&
                      !behind_jump(
                 book, older_tag, now

@@ -452,7 +452,8 @@ module tb_pilot_estimator #(
         turned = behind_jump(bank, entry_time(bank, phase, older), sym);
       end else if (interp_on && !ahead && newer_tag < sym && sym - newer_tag <= 3 &&
                    newer_tag + 4 > int'(desc.ctx.num_data) &&
-                   !model_book[bank].seed[phase][older] && newer_tag - older_tag == 4 &&
+                   !model_book[bank].seed[phase][newer] && !model_book[bank].seed[phase][older] &&
+                   newer_tag - older_tag == 4 &&
                    !behind_jump(
               bank, older_tag, sym
           )) begin
