@@ -482,30 +482,37 @@ complex conjugate and all sums over both antennas unless noted:
      - 2
      - abs(r)^2 with r = new(i-1) - ((u(i-2) + d(i)) >> 1) per component,
        i >= 2
+   * - T_a (per antenna)
+     - 2
+     - abs(t)^2 with t = new(i-1) - o(i-1) per component, i >= 2
    * - Q_a (per antenna)
      - 2
      - abs(new(i-1))^2, i >= 2
 
-Between the passes the angle of S is taken and turned into a phasor c by
-``lgn_pilot_phasor`` as in the stream's plan. In the second pass
-d(i) = new(i) conj(c) and u(i) = new(i) c, each rounded as
-(x + 2^14) >> 15, turn the neighbours of new(i-1) by the symbol's own slope
-towards it, so a delay of the channel or of the symbol against its window
-does not enter the residual. Sums are 44 bits. One complex product is
-formed per clock from two narrow products and their sum, the two partial
-products of each part are added over two clocks (low half, then high half
-with the carry), and the result is accumulated in two halves in the same
-way. The walk takes N/16 (4 + 3 NA) clocks for the
-first pass, about 45 between the passes and N/16 (7 + 4 NA) for the second,
-and the report follows about 50 clocks later (1,700 to 1,750 clocks after
-the last FFT beat at N = 1024 with two antennas). This is shorter than an FFT
-block of two antennas for every N from 64 up. A symbol that ends while the
-previous walk runs waits in a one-entry queue, which only the smallest
-formal sizes can reach.
+Between the passes the angles of S and of C are taken and turned into the
+phasors c and v by ``lgn_pilot_phasor`` as in the stream's plan, one after
+the other. In the second pass d(i) = new(i) conj(c) and u(i) = new(i) c,
+each rounded as (x + 2^14) >> 15, turn the neighbours of new(i-1) by the
+symbol's own slope towards it, so a delay of the channel or of the symbol
+against its window does not enter the residual. In the same way
+o(i) = old(i) v turns the older pilot of the carrier by the measured
+advance, so the common phase change since then does not enter the residual
+across time. Sums are 44 bits. One complex product is formed per clock
+from two narrow products and their sum, the two partial products of each
+part are added over two clocks (low half, then high half with the carry),
+and the result is accumulated in two halves in the same way. Per walk
+position the second pass forms d, u and o of each antenna, then the terms
+of T and Q, then after max(0, 5 - 3 NA) idle clocks the terms of R, because
+a turned value is ready six clocks after its product is started. The walk
+takes N/16 (4 + 3 NA) clocks for the first pass, about 80 between the
+passes and N/16 (2 + 6 NA + max(0, 5 - 3 NA)) for the second, and the
+report follows about 35 clocks later (1,681 clocks from the start of the
+walk at N = 1024 with two antennas in the unit testbench). A symbol that
+ends while the previous walk runs waits in a one-entry queue.
 
-C, S and D are each normalized and their angles taken one after the
-other by ``lgn_pilot_vector``, which runs the vectoring of the CORDIC below
-one micro-rotation per clock. With b the
+S and C are normalized and their angles taken between the passes, and D
+after the second pass, by ``lgn_pilot_vector``, which runs the vectoring of
+the CORDIC below one micro-rotation per clock. With b the
 index of the highest set bit of (re or im), where a negative part is first
 inverted bit by bit, both parts are shifted right by max(0, b - 14) and
 kept to 16 bits.
@@ -531,9 +538,11 @@ kept to 16 bits.
        pilots in the reference window. A window that starts late by delta
        samples against the useful part gives 2 pi 12 delta / N.
    * - ``noise_var[a]``
-     - min(65535, (min(R_a >> 8, 2^24 - 1) NV) >> 16). The unit is 256
-       LSB^2 of ``h`` at the bank's exponent E, for the noise variance per
-       carrier of the FFT data (complex, both components).
+     - min(65535, (min(R_a >> 8, 2^24 - 1) NV) >> 16), or with T_a and NT
+       in place of R_a and NV when antenna a takes the residual across time
+       (below). The unit is 256 LSB^2 of ``h`` at the bank's exponent E,
+       for the noise variance per carrier of the FFT data (complex, both
+       components).
    * - ``snr``
      - dB in Q8.8 (1/256 dB) of the sum over antennas of Q_a / R_a, below
    * - ``bad``
@@ -557,11 +566,25 @@ for a jump, and it is valid when span_ref = 1 and ``snr`` is not below
 other antenna's ratio in the sum, so it sets no mark. The signaling
 symbol's step is measured against the seed and never sets ``jump``.
 
+Each antenna takes the residual across time where it is well below the
+one across the carriers. With the logarithm L below, antenna a takes T_a
+when L(T_a) - 106 + 256 < L(R_a), and R_a otherwise. The constant 106 is
+256 log2(4/3), because t holds the noise of two pilots and r 3/2 of one, and
+the margin of 256 (a factor of 2) keeps two estimates of plain noise from
+biasing the level low by taking their minimum. The residual across
+carriers also holds the curvature of the channel over 24 carriers, which
+dominates at N = 256 with a long echo (7 samples turn the echo by 2 rad
+from one pilot to the next). The residual across time also holds the
+change of the channel over the span since the older pilot, which
+dominates under fast fading. Each choice therefore keeps the estimate
+that the channel disturbs less.
+
 The SNR follows from logarithms. L(x) = 256 e + T[f], with e the index of
 the highest set bit of x, f the four bits below it ((16 x) >> e, low four
 bits) and T[f] = round(256 log2(1 + f/16)) = 0, 22, 44, 63, 82, 100, 118,
 134, 150, 165, 179, 193, 207, 220, 232, 244. Per antenna with Q_a > 0,
-l_a = L(Q_a) - L(R_a). With two such antennas, h = max(l_0, l_1),
+l_a = L(Q_a) - L(R_a), or L(Q_a) - (L(T_a) - 106) when the antenna takes
+T_a. With two such antennas, h = max(l_0, l_1),
 g = abs(l_0 - l_1) and l = h + A[g >> 5] when g < 2048, else h, where
 A[i] = round(256 log2(1 + 2^-((32 i + 16)/256))) = 248, 233, 218, 204,
 191, 178, 166, 155, 144, 134, 125, 116, 108, 100, 93, 86, 79, 73, 68, 63,
@@ -569,7 +592,8 @@ A[i] = round(256 log2(1 + 2^-((32 i + 16)/256))) = 248, 233, 218, 204,
 12, 11, 10, 9, 8, 8, 7, 7, 6, 5, 5, 5, 4, 4, 4, 3, 3, 3, 3, 2, 2, 2, 2, 2, 2.
 With one, l = l_a. Then ``snr`` is 65535 when some antenna has Q_a > 0 and
 R_a = 0, 0 when no antenna has Q_a > 0, and otherwise
-min(65535, max(0, ((l - 63) 771 + 128) >> 8)), signed throughout. The
+min(65535, max(0, ((l - 63) 771 + 128) >> 8)), signed throughout, where
+R_a = 0 stands for the chosen residual being 0. The
 constant 63 is 256 log2(32/27) and 771 is 256 x 10 log10(2), rounded.
 
 NV = round(2^16 32 / (27 n)) over the n residuals of a symbol: n = N/16 - 3
@@ -597,10 +621,37 @@ when q = 0 and N/16 - 2 otherwise.
      - 1273
      - 1253
 
-The factor 32/27 undoes the noise gain of the residual (the 3/4 scale and
-the second difference). Curvature of the channel across 24 carriers that is
-not a linear phase still enters the residual, so a long delay spread at
-N = 256 raises the noise variance and lowers the SNR.
+The factor 32/27 undoes the noise gain of the residual across carriers
+(the 3/4 scale and the second difference). NT = round(2^16 8 / (9 n)) does
+the same for the residual across time (the 3/4 scale and two pilots).
+
+.. list-table:: NT
+   :header-rows: 1
+
+   * - N
+     - q = 0
+     - q = 1, 2, 3
+   * - 64
+     - 58254
+     - 29127
+   * - 128
+     - 11651
+     - 9709
+   * - 256
+     - 4481
+     - 4161
+   * - 512
+     - 2009
+     - 1942
+   * - 1024
+     - 955
+     - 940
+
+Both residuals are raised by the channel where neither is clean. For the
+first symbols of a frame the older pilot is the seed, whose odd columns are
+interpolated between even ones and which a coarse timing error beyond the
+guard spoils, so on a long echo at N = 256 the level of those symbols can
+still be several dB too high.
 
 Window moves
 ------------
@@ -695,6 +746,12 @@ pipeline stages that keep every step within one clock.
      - 142
      - the fields of Window moves and E of both banks
 
+These counts were taken before the frame-end extrapolation and the
+residual across time were added. Counted from the RTL, these add about 430
+registers to the report (the turned older pilots, the phasors v and c, two
+accumulators, the log and choice stages) and about 20 to the plan and the
+anchor path, and no synthesis has counted them yet.
+
 The angles of the report, three per symbol, go through one iterative
 vectoring stage in place of an 18-stage pipeline, which saves about 640
 registers. The rotators of the write path and of the stream must stay
@@ -752,6 +809,8 @@ variance and SNR averaged over a frame.
    * - noise at 26 dB, 15 data symbols, N = N_MAX
      - mean noise variance within 30%, mean SNR of the combination within
        1.5 dB
+   * - the same at N = 256 on a second path 7 samples late
+     - the same limits, met through the residual across time
    * - symbol 6 of noise alone, then symbols 6 and 7, two paths, N = 256
      - those symbols marked bad and no other, the neighbours against the
        channel
@@ -772,7 +831,9 @@ variance and SNR averaged over a frame.
        interpolated symbols against the channel across the moves
 
 The testbench counts the pilot phases that its model extrapolates at a
-frame's end and fails when there are none. The stream is taken with 70%
+frame's end and fails when there are none. Against the true channel it
+allows 1.9 times the usual error in the last three symbols of a frame with
+time interpolation, the noise gain of the extrapolation. The stream is taken with 70%
 random ready, and FFT beats come with random
 idle clocks. Streams overlap the FFT blocks that the sequencer lets them
 meet: the signaling stream runs while symbol 1 arrives, and with time

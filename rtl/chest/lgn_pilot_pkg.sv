@@ -164,6 +164,26 @@ package lgn_pilot_pkg;
     return scale;
   endfunction
 
+  // the time residual holds the noise of two pilots, 4/3 of the frequency
+  // residual's, so its log is taken down by round(256 log2(4/3)) and its scale is
+  // round(2^16 * 8 / (9 * count))
+  localparam int unsigned TIME_RESIDUAL_LOG2 = 106;
+  localparam int unsigned TIME_MARGIN_LOG2 = 256;
+
+  function automatic logic [NV_SCALE_W-1:0] time_noise_scale(logic [LOG2N_W-1:0] log2n,
+                                                             logic phase_zero);
+    logic [NV_SCALE_W-1:0] scale;
+    unique case (log2n)
+      4'd6: scale = phase_zero ? 17'd58254 : 17'd29127;
+      4'd7: scale = phase_zero ? 17'd11651 : 17'd9709;
+      4'd8: scale = phase_zero ? 17'd4481 : 17'd4161;
+      4'd9: scale = phase_zero ? 17'd2009 : 17'd1942;
+      4'd10: scale = phase_zero ? 17'd955 : 17'd940;
+      default: scale = '0;
+    endcase
+    return scale;
+  endfunction
+
   // pilot memory bookkeeping, per bank
   localparam int unsigned TAG_W = SYM_W + 2;
   localparam int unsigned SPAN_W = 5;

@@ -65,20 +65,24 @@ module lgn_pilot_report
     WALK_SLOPE_DRAIN,
     WALK_SLOPE_ANGLE,
     WALK_SLOPE_WAIT,
+    WALK_CPE_ANGLE,
+    WALK_CPE_WAIT,
     WALK_DRAIN,
     WALK_ANGLES,
     WALK_ANGLE_WAIT,
     WALK_FINISH
   } walk_state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     OP_CPE,
     OP_SLOPE,
     OP_STEP,
     OP_DOWN,
     OP_UP,
-    OP_NOISE,
-    OP_SIGNAL
+    OP_OLD,
+    OP_TIME,
+    OP_SIGNAL,
+    OP_NOISE
   } op_e;
 
   localparam int unsigned SUM_W = PROD_W + 1;
@@ -91,6 +95,9 @@ module lgn_pilot_report
   sum_t sum_im;
 
   localparam int unsigned FINISH_STAGES = 4;
+  // idle clocks before the residuals across the carriers, so that the last
+  // antenna's residual comes six clocks after its turn up
+  localparam int unsigned GAP_CLOCKS = (3 * NA < 5) ? 5 - 3 * NA : 0;
 
   walk_state_e state;
   logic angle_out_valid;
@@ -115,7 +122,7 @@ module lgn_pilot_report
 
   assign last_column = COL_W'(((CARRIER_W + 1)'(1) << log2n) >> 2) - COL_W'(4) + COL_W'(sym[1:0]);
   // the first pass takes the phase sums, the second the noise around the measured slope
-  assign op_last = second ? (op == OP_SIGNAL && 32'(op_ant) == NA - 1) :
+  assign op_last = second ? (op == OP_NOISE && 32'(op_ant) == NA - 1) :
       (op == OP_STEP && 32'(op_ant) == NA - 1);
 
   // a start that meets a walk in progress waits in one entry
@@ -175,9 +182,12 @@ module lgn_pilot_report
   chan_t [MAX_ANT-1:0] neighbour_prev;
   operand_t [MAX_ANT-1:0][1:0] turned_down;
   operand_t [MAX_ANT-1:0][2:0][1:0] turned_up;
+  operand_t [MAX_ANT-1:0][1:0][1:0] turned_old;
   logic turn_start;
   logic turn_done;
+  cplx_t turn_phasor;
   cplx_t slope_phasor;
+  cplx_t cpe_phasor;
 
   function automatic logic [COL_W-1:0] first_column(logic [1:0] phase);
     return (phase == '0) ? COL_W'(4) : COL_W'(phase);
@@ -239,24 +249,33 @@ module lgn_pilot_report
           op <= second ? OP_DOWN : OP_CPE;
           op_ant <= '0;
         end
-        WALK_READ_REF: if (rd_grant) state <= WALK_WAIT_REF;
-        WALK_WAIT_REF: state <= WALK_OPS;
+        WALK_READ_REF:    if (rd_grant) state <= WALK_WAIT_REF;
+        WALK_WAIT_REF:    state <= WALK_OPS;
         WALK_OPS: begin
           if (op_last) begin
             state  <= WALK_READ;
             column <= column + COL_W'(4);
             if (seen != 2'd2) seen <= seen + 1'b1;
-          end else if (op == OP_UP && 32'(op_ant) == NA - 1) begin
-            // the turned values come back from the multiplier five clocks later
-            state <= WALK_GAP;
-            drain <= '0;
-            op <= OP_NOISE;
+          end else if (op == OP_OLD && 32'(op_ant) == NA - 1) begin
+            op <= OP_TIME;
             op_ant <= '0;
-          end else if (op == OP_STEP || op == OP_SIGNAL) begin
-            op <= second ? OP_NOISE : OP_CPE;
+          end else if (op == OP_TIME && 32'(op_ant) == NA - 1) begin
+            op <= OP_SIGNAL;
+            op_ant <= '0;
+          end else if (op == OP_SIGNAL && 32'(op_ant) == NA - 1) begin
+            // the turned values come back from the multiplier six clocks after
+            // their operation, which one antenna must wait out before its residual
+            if (GAP_CLOCKS > 0) state <= WALK_GAP;
+            drain  <= '0;
+            op     <= OP_NOISE;
+            op_ant <= '0;
+          end else if (op == OP_STEP) begin
+            op <= OP_CPE;
             op_ant <= op_ant + 1'b1;
-          end else if (op == OP_UP) begin
+          end else if (op == OP_OLD) begin
             op <= OP_DOWN;
+            op_ant <= op_ant + 1'b1;
+          end else if (op == OP_TIME || op == OP_SIGNAL || op == OP_NOISE) begin
             op_ant <= op_ant + 1'b1;
           end else begin
             op <= op_e'(op + 1'b1);
@@ -264,14 +283,16 @@ module lgn_pilot_report
         end
         WALK_GAP: begin
           drain <= drain + 1'b1;
-          if (drain == 4'd4) state <= WALK_OPS;
+          if (32'(drain) == GAP_CLOCKS - 1) state <= WALK_OPS;
         end
         WALK_SLOPE_DRAIN: begin
           drain <= drain + 1'b1;
           if (drain == 4'd7) state <= WALK_SLOPE_ANGLE;
         end
         WALK_SLOPE_ANGLE: state <= WALK_SLOPE_WAIT;
-        WALK_SLOPE_WAIT: begin
+        WALK_SLOPE_WAIT:  if (turn_done) state <= WALK_CPE_ANGLE;
+        WALK_CPE_ANGLE:   state <= WALK_CPE_WAIT;
+        WALK_CPE_WAIT: begin
           if (turn_done) begin
             state  <= WALK_READ;
             second <= 1'b1;
@@ -286,22 +307,13 @@ module lgn_pilot_report
             drain <= '0;
           end
         end
-        // one angle at a time through the iterative vectoring
-        WALK_ANGLES: state <= WALK_ANGLE_WAIT;
-        WALK_ANGLE_WAIT: begin
-          if (angle_out_valid) begin
-            if (drain[0]) begin
-              state <= WALK_FINISH;
-            end else begin
-              state <= WALK_ANGLES;
-              drain <= 4'd1;
-            end
-          end
-        end
+        // the angle of the step sum, the others having been taken between the passes
+        WALK_ANGLES:      state <= WALK_ANGLE_WAIT;
+        WALK_ANGLE_WAIT:  if (angle_out_valid) state <= WALK_FINISH;
         WALK_FINISH: begin
           if (finish[FINISH_STAGES-1]) state <= WALK_IDLE;
         end
-        default: state <= WALK_IDLE;
+        default:          state <= WALK_IDLE;
       endcase
     end
   end
@@ -316,20 +328,31 @@ module lgn_pilot_report
           fresh[a] <= '0;
           stale[a] <= '0;
         end
-        fresh_prev[a]   <= fresh[a];
-        turned_up[a][2] <= turned_up[a][1];
-        turned_up[a][1] <= turned_up[a][0];
+        fresh_prev[a]    <= fresh[a];
+        turned_up[a][2]  <= turned_up[a][1];
+        turned_up[a][1]  <= turned_up[a][0];
+        turned_old[a][1] <= turned_old[a][0];
       end
     end
-    if (sum_valid && (sum_kind == OP_DOWN || sum_kind == OP_UP)) begin
-      if (sum_kind == OP_DOWN) begin
-        turned_down[sum_ant][0] <= operand_t'((sum_re + sum_t'(2 ** 14)) >>> 15);
-        turned_down[sum_ant][1] <= operand_t'((sum_im + sum_t'(2 ** 14)) >>> 15);
-      end else begin
-        turned_up[sum_ant][0][0] <= operand_t'((sum_re + sum_t'(2 ** 14)) >>> 15);
-        turned_up[sum_ant][0][1] <= operand_t'((sum_im + sum_t'(2 ** 14)) >>> 15);
-      end
+    if (sum_valid) begin
+      unique case (sum_kind)
+        OP_DOWN: begin
+          turned_down[sum_ant][0] <= operand_t'((sum_re + sum_t'(2 ** 14)) >>> 15);
+          turned_down[sum_ant][1] <= operand_t'((sum_im + sum_t'(2 ** 14)) >>> 15);
+        end
+        OP_UP: begin
+          turned_up[sum_ant][0][0] <= operand_t'((sum_re + sum_t'(2 ** 14)) >>> 15);
+          turned_up[sum_ant][0][1] <= operand_t'((sum_im + sum_t'(2 ** 14)) >>> 15);
+        end
+        OP_OLD: begin
+          turned_old[sum_ant][0][0] <= operand_t'((sum_re + sum_t'(2 ** 14)) >>> 15);
+          turned_old[sum_ant][0][1] <= operand_t'((sum_im + sum_t'(2 ** 14)) >>> 15);
+        end
+        default: ;
+      endcase
     end
+    if (state == WALK_SLOPE_WAIT && turn_done) slope_phasor <= turn_phasor;
+    if (state == WALK_CPE_WAIT && turn_done) cpe_phasor <= turn_phasor;
     if (state == WALK_WAIT_REF) begin
       for (int a = 0; a < MAX_ANT; a++) begin
         neighbour[a] <= (a < NA) ? rd_data[bank][(32'(ref_entry)*NA+a)*ENTRY_W+:ENTRY_W] : '0;
@@ -348,6 +371,8 @@ module lgn_pilot_report
   logic [ANT_W-1:0] op_kind_ant;
   operand_t residual_re;
   operand_t residual_im;
+  operand_t drift_re;
+  operand_t drift_im;
   operand_t guess_re;
   operand_t guess_im;
   logic step_term;
@@ -358,6 +383,9 @@ module lgn_pilot_report
                   ((turned_up[op_ant][2][0] + turned_down[op_ant][0]) >>> 1);
     residual_im = operand_t'(fresh_prev[op_ant].im) -
                   ((turned_up[op_ant][2][1] + turned_down[op_ant][1]) >>> 1);
+    // the same pilot against the older pilot of its carrier turned by the advance
+    drift_re = operand_t'(fresh_prev[op_ant].re) - turned_old[op_ant][1][0];
+    drift_im = operand_t'(fresh_prev[op_ant].im) - turned_old[op_ant][1][1];
     // previous symbol at the pilot before, three quarters from its column below
     guess_re = operand_t'(neighbour_prev[op_ant].re) +
                ((operand_t'(neighbour[op_ant].re) - operand_t'(neighbour_prev[op_ant].re)) >>> 2);
@@ -374,7 +402,7 @@ module lgn_pilot_report
     end else begin
       op_valid <= state == WALK_OPS && (op == OP_CPE || (op == OP_SLOPE && seen != '0) ||
                                         (op == OP_STEP && step_term) || op == OP_DOWN ||
-                                        op == OP_UP || seen == 2'd2);
+                                        op == OP_UP || op == OP_OLD || seen == 2'd2);
     end
   end
 
@@ -412,11 +440,23 @@ module lgn_pilot_report
         op_b_re <= operand_t'(slope_phasor.re);
         op_b_im <= -operand_t'(slope_phasor.im);
       end
+      OP_OLD: begin
+        op_a_re <= operand_t'(stale[op_ant].re);
+        op_a_im <= operand_t'(stale[op_ant].im);
+        op_b_re <= operand_t'(cpe_phasor.re);
+        op_b_im <= -operand_t'(cpe_phasor.im);
+      end
       OP_NOISE: begin
         op_a_re <= residual_re;
         op_a_im <= residual_im;
         op_b_re <= residual_re;
         op_b_im <= residual_im;
+      end
+      OP_TIME: begin
+        op_a_re <= drift_re;
+        op_a_im <= drift_im;
+        op_b_re <= drift_re;
+        op_b_im <= drift_im;
       end
       default: begin
         op_a_re <= operand_t'(fresh_prev[op_ant].re);
@@ -539,6 +579,7 @@ module lgn_pilot_report
   acc_t step_re;
   acc_t step_im;
   acc_t [MAX_ANT-1:0] noise_sum;
+  acc_t [MAX_ANT-1:0] time_sum;
   acc_t [MAX_ANT-1:0] signal_sum;
   logic acc_clear;
 
@@ -633,6 +674,18 @@ module lgn_pilot_report
       lgn_pilot_acc #(
           .IN_W (SUM_W),
           .ACC_W(ACC_W)
+      ) u_time (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .clear (acc_clear),
+          .add   (sum_valid && sum_kind == OP_TIME && 32'(sum_ant) == a),
+          .addend(sum_re),
+          .sum   (time_sum[a])
+      );
+
+      lgn_pilot_acc #(
+          .IN_W (SUM_W),
+          .ACC_W(ACC_W)
       ) u_signal (
           .clk   (clk),
           .rst_n (rst_n),
@@ -643,6 +696,7 @@ module lgn_pilot_report
       );
     end else begin : g_unused
       assign noise_sum[a]  = '0;
+      assign time_sum[a]   = '0;
       assign signal_sum[a] = '0;
     end
   end
@@ -694,8 +748,8 @@ module lgn_pilot_report
       angle_in_valid <= 1'b0;
       angle_in_kind <= '0;
     end else begin
-      pick_valid <= state == WALK_ANGLES || state == WALK_SLOPE_ANGLE;
-      pick_kind <= (state == WALK_SLOPE_ANGLE) ? 2'd1 : {drain[0], 1'b0};
+      pick_valid <= state == WALK_ANGLES || state == WALK_SLOPE_ANGLE || state == WALK_CPE_ANGLE;
+      pick_kind <= (state == WALK_SLOPE_ANGLE) ? 2'd1 : (state == WALK_CPE_ANGLE) ? 2'd0 : 2'd2;
       angle_in_valid <= pick_valid;
       angle_in_kind <= pick_kind;
     end
@@ -706,14 +760,14 @@ module lgn_pilot_report
       pick_re <= slope_re;
       pick_im <= slope_im;
       pick_shift <= norm_shift(slope_re, slope_im);
-    end else if (drain[0]) begin
-      pick_re <= step_re;
-      pick_im <= step_im;
-      pick_shift <= norm_shift(step_re, step_im);
-    end else begin
+    end else if (state == WALK_CPE_ANGLE) begin
       pick_re <= cpe_re;
       pick_im <= cpe_im;
       pick_shift <= norm_shift(cpe_re, cpe_im);
+    end else begin
+      pick_re <= step_re;
+      pick_im <= step_im;
+      pick_shift <= norm_shift(step_re, step_im);
     end
     angle_in.re <= DATA_W'(pick_re >>> pick_shift);
     angle_in.im <= DATA_W'(pick_im >>> pick_shift);
@@ -775,17 +829,17 @@ module lgn_pilot_report
 
   assign now = tag_t'({1'b0, sym});
 
-  // unit vector of the slope for the second pass
-  assign turn_start = angle_out_valid && angle_out_kind == 2'd1;
+  // unit vectors of the slope and of the advance for the second pass
+  assign turn_start = angle_out_valid && angle_out_kind != 2'd2;
 
-  lgn_pilot_phasor u_slope_phasor (
+  lgn_pilot_phasor u_turn_phasor (
       .clk   (clk),
       .rst_n (rst_n),
       .clear (clear),
       .start (turn_start),
       .angle (angle_out),
       .done  (turn_done),
-      .phasor(slope_phasor)
+      .phasor(turn_phasor)
   );
   assign old_time = entry_time(book[bank], sym[1:0], !entry);
   assign ref_time = entry_time(book[bank], ref_phase, ref_entry);
@@ -834,10 +888,18 @@ module lgn_pilot_report
   localparam int unsigned DB_W = LOG_W + 12;
   logic [MAX_ANT-1:0] signal_zero;
   logic [MAX_ANT-1:0] noise_zero;
+  logic [MAX_ANT-1:0] time_zero;
   logic [MAX_ANT-1:0][POS_W-1:0] signal_top;
   logic [MAX_ANT-1:0][POS_W-1:0] noise_top;
+  logic [MAX_ANT-1:0][POS_W-1:0] time_top;
   log_t [MAX_ANT-1:0] signal_log;
   log_t [MAX_ANT-1:0] noise_log;
+  log_t [MAX_ANT-1:0] time_log;
+  logic [MAX_ANT-1:0] use_time;
+  logic [MAX_ANT-1:0] level_zero;
+  logic [MAX_ANT-1:0] level_signal_zero;
+  log_t [MAX_ANT-1:0] level_signal_log;
+  log_t [MAX_ANT-1:0] level_log;
   log_t [MAX_ANT-1:0] ratio_log;
   logic [MAX_ANT-1:0] ratio_used;
   logic unbounded;
@@ -857,16 +919,31 @@ module lgn_pilot_report
     for (int a = 0; a < MAX_ANT; a++) begin
       signal_zero[a] <= a >= NA || signal_sum[a] == '0;
       noise_zero[a]  <= noise_sum[a] == '0;
+      time_zero[a]   <= time_sum[a] == '0;
       signal_top[a]  <= top_bit(signal_sum[a]);
       noise_top[a]   <= top_bit(noise_sum[a]);
+      time_top[a]    <= top_bit(time_sum[a]);
       signal_log[a]  <= log2_q8(signal_sum[a], signal_top[a]);
       noise_log[a]   <= log2_q8(noise_sum[a], noise_top[a]);
+      time_log[a]    <= log2_q8(time_sum[a], time_top[a]) - log_t'(TIME_RESIDUAL_LOG2);
     end
 
-    unbounded <= |(~signal_zero & noise_zero);
+    // the residual across time only where it is less than half the one across the
+    // carriers, so that two estimates of plain noise do not bias the level low
     for (int a = 0; a < MAX_ANT; a++) begin
-      ratio_used[a] <= !signal_zero[a];
-      ratio_log[a]  <= signal_log[a] - noise_log[a];
+      use_time[a] <= time_log[a] + log_t'(TIME_MARGIN_LOG2) < noise_log[a];
+      level_zero[a] <= (time_log[a] + log_t'(TIME_MARGIN_LOG2) < noise_log[a]) ?
+          time_zero[a] : noise_zero[a];
+      level_log[a] <= (time_log[a] + log_t'(TIME_MARGIN_LOG2) < noise_log[a]) ?
+          time_log[a] : noise_log[a];
+      level_signal_zero[a] <= signal_zero[a];
+      level_signal_log[a] <= signal_log[a];
+    end
+
+    unbounded <= |(~level_signal_zero & level_zero);
+    for (int a = 0; a < MAX_ANT; a++) begin
+      ratio_used[a] <= !level_signal_zero[a];
+      ratio_log[a]  <= level_signal_log[a] - level_log[a];
     end
 
     // the antennas are combined as the sum of their ratios
@@ -905,7 +982,7 @@ module lgn_pilot_report
   // reduce, scale and limit in clocks of their own
   localparam int unsigned NOISE_PRODUCT_W = 24 + NV_SCALE_W;
   logic [MAX_ANT-1:0][23:0] noise_reduced;
-  logic [NV_SCALE_W-1:0] noise_factor;
+  logic [MAX_ANT-1:0][NV_SCALE_W-1:0] noise_factor;
   // the 24-bit value in two halves, each product narrow enough for one clock
   logic [MAX_ANT-1:0][3:0][20:0] noise_bytes;
   logic [MAX_ANT-1:0][23+NV_SCALE_W-8:0] noise_upper;
@@ -913,14 +990,23 @@ module lgn_pilot_report
   logic [MAX_ANT-1:0][NOISE_PRODUCT_W-1:0] noise_product;
 
   always_ff @(posedge clk) begin
-    noise_factor <= noise_scale(log2n, sym[1:0] == '0);
     for (int a = 0; a < MAX_ANT; a++) begin
-      if ((noise_sum[a] >>> 8) > acc_t'(2 ** 24 - 1)) noise_reduced[a] <= '1;
-      else noise_reduced[a] <= 24'(noise_sum[a] >>> 8);
-      noise_bytes[a][0] <= 21'(noise_reduced[a][11:0] * noise_factor[NV_SCALE_W-1:8]);
-      noise_bytes[a][1] <= 21'(noise_reduced[a][23:12] * noise_factor[NV_SCALE_W-1:8]);
-      noise_bytes[a][2] <= 21'(noise_reduced[a][11:0] * noise_factor[7:0]);
-      noise_bytes[a][3] <= 21'(noise_reduced[a][23:12] * noise_factor[7:0]);
+      noise_factor[a] <= use_time[a] ? time_noise_scale(
+          log2n, sym[1:0] == '0
+      ) : noise_scale(
+          log2n, sym[1:0] == '0
+      );
+      if (use_time[a]) begin
+        if ((time_sum[a] >>> 8) > acc_t'(2 ** 24 - 1)) noise_reduced[a] <= '1;
+        else noise_reduced[a] <= 24'(time_sum[a] >>> 8);
+      end else begin
+        if ((noise_sum[a] >>> 8) > acc_t'(2 ** 24 - 1)) noise_reduced[a] <= '1;
+        else noise_reduced[a] <= 24'(noise_sum[a] >>> 8);
+      end
+      noise_bytes[a][0] <= 21'(noise_reduced[a][11:0] * noise_factor[a][NV_SCALE_W-1:8]);
+      noise_bytes[a][1] <= 21'(noise_reduced[a][23:12] * noise_factor[a][NV_SCALE_W-1:8]);
+      noise_bytes[a][2] <= 21'(noise_reduced[a][11:0] * noise_factor[a][7:0]);
+      noise_bytes[a][3] <= 21'(noise_reduced[a][23:12] * noise_factor[a][7:0]);
       noise_upper[a] <= ((23 + NV_SCALE_W - 7)'(noise_bytes[a][1]) << 12) +
           (23 + NV_SCALE_W - 7)'(noise_bytes[a][0]);
       noise_lower[a] <= (32'(noise_bytes[a][3]) << 12) + 32'(noise_bytes[a][2]);

@@ -610,6 +610,17 @@ module tb_pilot_estimator #(
     return 256 * e + LOG2_TABLE[int'(((value*16)>>e)&15)];
   endfunction
 
+  function automatic int time_noise_scale(int log2n, bit phase_zero);
+    case (log2n)
+      6: return phase_zero ? 58254 : 29127;
+      7: return phase_zero ? 11651 : 9709;
+      8: return phase_zero ? 4481 : 4161;
+      9: return phase_zero ? 2009 : 1942;
+      10: return phase_zero ? 955 : 940;
+      default: return 0;
+    endcase
+  endfunction
+
   function automatic int noise_scale(int log2n, bit phase_zero);
     case (log2n)
       6: return phase_zero ? 77672 : 38836;
@@ -697,7 +708,11 @@ module tb_pilot_estimator #(
   function automatic pilot_report_t model_report(bit bank, int sym, int slot, int log2n);
     pilot_report_t r;
     longint c_re, c_im, s_re, s_im, t_re, t_im, r_sum[MAX_ANT], q_sum[MAX_ANT], snr_db, reduced;
-    icplx_t fresh[MAX_ANT][$], near[MAX_ANT][$], stale;
+    longint d_sum[MAX_ANT];
+    int r_log[MAX_ANT], d_log[MAX_ANT];
+    bit by_time[MAX_ANT];
+    icplx_t fresh[MAX_ANT][$], near[MAX_ANT][$], older[MAX_ANT][$], stale;
+    icplx_t advance_phasor;
     int q, first, last, angle, comb, step, advance, old_time, ref_time, ref_phase, high, gap;
     int ratio[MAX_ANT];
     bit entry, ref_entry, low, jump, unbounded, used[MAX_ANT];
@@ -717,6 +732,7 @@ module tb_pilot_estimator #(
     for (int a = 0; a < MAX_ANT; a++) begin
       r_sum[a] = 0;
       q_sum[a] = 0;
+      d_sum[a] = 0;
     end
     for (int j = first; j <= last; j += 4) begin
       for (int a = 0; a < NA; a++) begin
@@ -725,6 +741,7 @@ module tb_pilot_estimator #(
         fresh[a].push_back(model_column[bank][j][entry][a]);
         near[a].push_back(model_column[bank][j-1][ref_entry][a]);
         stale = model_column[bank][j][!entry][a];
+        older[a].push_back(stale);
         n0 = fresh[a][$];
         c_re += longint'(n0.re) * stale.re + longint'(n0.im) * stale.im;
         c_im += longint'(n0.im) * stale.re - longint'(n0.re) * stale.im;
@@ -745,11 +762,20 @@ module tb_pilot_estimator #(
     end
 
     // noise around the symbol's own slope, neighbours turned towards the middle pilot
+    // and against the older pilot of the carrier turned by the advance
     phasor = rotate('{re: 32767, im: 0}, vector_angle(s_re, s_im));
+    advance_phasor = rotate('{re: 32767, im: 0}, vector_angle(c_re, c_im));
     for (int a = 0; a < NA; a++) begin
       for (int i = 2; i < fresh[a].size(); i++) begin
-        icplx_t n0, n1, n2;
-        longint res_re, res_im, down_re, down_im, up_re, up_im;
+        icplx_t n0, n1, n2, o1;
+        longint res_re, res_im, down_re, down_im, up_re, up_im, old_re, old_im;
+        o1 = older[a][i-1];
+        old_re = (longint'(o1.re) * advance_phasor.re - longint'(o1.im) * advance_phasor.im +
+                  16384) >>> 15;
+        old_im = (longint'(o1.im) * advance_phasor.re + longint'(o1.re) * advance_phasor.im +
+                  16384) >>> 15;
+        d_sum[a] += (longint'(fresh[a][i-1].re) - old_re) * (longint'(fresh[a][i-1].re) - old_re) +
+            (longint'(fresh[a][i-1].im) - old_im) * (longint'(fresh[a][i-1].im) - old_im);
         n0 = fresh[a][i];
         n1 = fresh[a][i-1];
         n2 = fresh[a][i-2];
@@ -789,11 +815,16 @@ module tb_pilot_estimator #(
     step = wrap16(advance - wrap16(longint'(span_of(sym, ref_time)) * model_book[bank].rate));
 
     // snr of the combined antennas
+    // each antenna takes the residual across time, scaled by 3/4, where it is under half
+    // the one across the carriers
     unbounded = 1'b0;
     for (int a = 0; a < MAX_ANT; a++) begin
-      used[a]  = a < NA && q_sum[a] != 0;
-      ratio[a] = used[a] ? log2_q8(q_sum[a]) - log2_q8(r_sum[a]) : 0;
-      if (used[a] && r_sum[a] == 0) unbounded = 1'b1;
+      r_log[a] = log2_q8(r_sum[a]);
+      d_log[a] = log2_q8(d_sum[a]) - 106;
+      by_time[a] = d_log[a] + 256 < r_log[a];
+      used[a] = a < NA && q_sum[a] != 0;
+      ratio[a] = used[a] ? log2_q8(q_sum[a]) - (by_time[a] ? d_log[a] : r_log[a]) : 0;
+      if (used[a] && (by_time[a] ? d_sum[a] : r_sum[a]) == 0) unbounded = 1'b1;
     end
     if (!used[0] || (used[MAX_ANT-1] && ratio[MAX_ANT-1] > ratio[0])) begin
       high = ratio[MAX_ANT-1];
@@ -810,9 +841,10 @@ module tb_pilot_estimator #(
     else r.snr = NVAR_W'(snr_db);
 
     for (int a = 0; a < NA; a++) begin
-      reduced = r_sum[a] >> 8;
+      reduced = (by_time[a] ? d_sum[a] : r_sum[a]) >> 8;
       if (reduced > 24'hffffff) reduced = 24'hffffff;
-      reduced = (reduced * noise_scale(log2n, q == 0)) >> 16;
+      reduced = (reduced *
+                 (by_time[a] ? time_noise_scale(log2n, q == 0) : noise_scale(log2n, q == 0))) >> 16;
       r.noise_var[a] = reduced > 65535 ? 16'hffff : NVAR_W'(reduced);
     end
 
@@ -1098,6 +1130,8 @@ module tb_pilot_estimator #(
             er = chest.h[a].re - hr * scale;
             ei = chest.h[a].im - hi * scale;
             limit = truth_limit * scale + 8.0;
+            // extrapolated pilots carry up to 1.9 times the noise of one pilot
+            if (interp_on && sym > frame.num_data - 3) limit = 1.9 * truth_limit * scale + 8.0;
             if ($sqrt(er * er + ei * ei) > limit) begin
               fail($sformatf(
                    "sym %0d carrier %0d ant %0d h %0d,%0d channel %0.1f,%0.1f",
@@ -1425,6 +1459,19 @@ module tb_pilot_estimator #(
     truth_limit = 0.0;
     forget_reports();
     frame = new_frame($clog2(N_MAX), GUARD_1_16, 1'b1, 15, 2, 3);
+    seed_frame(frame);
+    run_frame(frame, 1'b1);
+    check_reports(frame, 0, frame.num_data, 0.0, 1'b1);
+
+    // an echo of 7 samples at N = 256 turns the channel by 2 rad between pilots, so
+    // only the residual across time measures the noise
+    $display("noise on a long echo, N = 256");
+    two_path_channel();
+    path_delay[1] = 7.0;
+    noise_sigma   = 0.05;
+    truth_limit   = 0.0;
+    forget_reports();
+    frame = new_frame(8, GUARD_1_16, 1'b0, 15, 2, 3);
     seed_frame(frame);
     run_frame(frame, 1'b1);
     check_reports(frame, 0, frame.num_data, 0.0, 1'b1);
