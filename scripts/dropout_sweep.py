@@ -6,7 +6,9 @@ the top-level dropout test on several seeds, each placing the 200-sample
 dropout at random in the frame. The worst symbol periods to the loss-of-lock
 flag and the worst frames to the next correct header are printed per
 configuration and overall, against the limits of 4 periods and 2 frames,
-with the count of frames that a detection in holdover ended early.
+with the count of frames that a detection in holdover ended early. Slips are
+also placed in the frame's last data symbol alone, where the next preamble
+arrives early.
 """
 import argparse
 import concurrent.futures
@@ -27,17 +29,25 @@ HEADER_LIMIT = 2
 
 def configurations():
     for log2n in (8, 10):
-        for form in ("signal", "slip"):
+        for form, place in (("signal", "random"), ("slip", "random"), ("slip", "last")):
             for antennas in (2, 1):
                 for stall in (False, True):
-                    yield log2n, form, antennas, stall
+                    yield log2n, form, place, antennas, stall
 
 
-def make_test(log2n, form, antennas, stall, seed):
-    label = f"{1 << log2n}_{form}_{antennas}ant{'_stall' if stall else ''}"
+# the random placements keep the seeds they had before the last-symbol slips were added
+def seed_block(log2n, form, place, antennas, stall):
+    if place == "last":
+        return 16 + 4 * (log2n == 10) + 2 * (antennas == 1) + stall
+    return 8 * (log2n == 10) + 4 * (form == "slip") + 2 * (antennas == 1) + stall
+
+
+def make_test(log2n, form, place, antennas, stall, seed):
+    label = (f"{1 << log2n}_{form}{'_last' if place == 'last' else ''}_{antennas}ant"
+             f"{'_stall' if stall else ''}")
     name = f"dropout_{label}"
     args = [f"-GNUM_ANT={antennas}", f"+test={name}", f"+log2n={log2n}", "+guard=2",
-            f"+dropout={form}", "+place=random"]
+            f"+dropout={form}", f"+place={place}"]
     if stall:
         args.append("+absorbed_stall")
     return label, {
@@ -73,9 +83,9 @@ def main():
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     tests = []
-    for index, config in enumerate(configurations()):
+    for config in configurations():
         for run in range(args.runs):
-            tests.append(make_test(*config, args.seed + 100 * index + run))
+            tests.append(make_test(*config, args.seed + 100 * seed_block(*config) + run))
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -350,6 +350,7 @@ task automatic test_dropout();
       int s = $urandom_range(1, data_f);
       start = lgn_model_symbol_start(frame_f, s) + $urandom_range(0, period - 1);
     end
+    "last": start = lgn_model_symbol_start(frame_f, data_f) + $urandom_range(0, period - 1);
     default:
     start = lgn_model_frame_start(frame_f) +
         $urandom_range(0, int'(lgn_model_frame_end(frame_f) - lgn_model_frame_start(frame_f)) - 1);
