@@ -314,12 +314,30 @@ STATUS.LOCK_STATE shows the lock supervisor's state.
        drop since the candidate was taken
 
 Every data symbol carries a quality mark from its own pilot report. The
-mark is bad when the combined pilot SNR is below LOCK_LEVEL.SNR_LOW or the
-common-phase step against the tracking loop's prediction exceeds
-LOCK_LEVEL.PHASE_JUMP. The second case is also a phase jump. Marks are set by
-the pilot estimator (see Pilot estimator) and are stored in the symbol's slot
-descriptor before the symbol is processed. A bad mark erases the symbol at
-the output, whatever the lock state.
+mark is bad in any of these cases:
+
+* The combined pilot SNR is below LOCK_LEVEL.SNR_LOW, or it is both more
+  than 12 dB below the recent SNR of the frame and below SNR_LOW + 12 dB.
+  The recent SNR starts at the signaling symbol's and moves a quarter of
+  the way towards the SNR of every data symbol that is not below SNR_LOW.
+  An SNR_LOW of 0 turns both cases off.
+* The common-phase step against the tracking loop's prediction exceeds both
+  LOCK_LEVEL.PHASE_JUMP and eight times the mean step of the good symbols.
+  The mean moves a quarter of the way towards each good symbol's step and
+  starts at 0 after a reset, so on a static channel the limit is
+  PHASE_JUMP. Under fast fading the common phase turns by tens of degrees
+  from one symbol to the next, and the limit rises with it. This case is
+  also a phase jump.
+* The phase slope across the pilots has moved by more than PHASE_JUMP from
+  the slope of the frame's last good symbol (the signaling symbol at
+  first). A window that slips by d samples turns the slope by
+  2 pi 12 d / N, which is 124, 112 and 135 degrees for d = 200 at N = 1024,
+  512 and 256, far more than fading turns it from one symbol to the next.
+  Every symbol after a slip is therefore bad until the frame ends.
+
+Marks are set by the pilot estimator (see Pilot estimator) and are stored in
+the symbol's slot descriptor before the symbol is processed. A bad mark
+erases the symbol at the output, whatever the lock state.
 
 Lock is held from a good header that enters the locked state until loss of
 lock is declared. It is still held after the frame's timeline ends, while
@@ -350,7 +368,8 @@ causes:
   than the floor, and 0 for a FLOOR of 36 or less) for LOCK_POWER.RUN input
   samples in a row. The noise of a pause lies only the antenna's SNR below
   the AGC target, so at the reset values a pause is seen on an antenna at
-  10 dB SNR or more. The count is in input samples from the end of the timeline
+  10 dB SNR or more. The count is in input samples from the frame's end by
+  its count, also when the timeline ends later because the output stalls,
   and starts again from the first sample of every pause, so a shorter pause
   of the transmitter between frames keeps lock, while a dropout that hides
   the next preamble is declared 3.5 periods after it starts. One symbol
