@@ -341,11 +341,24 @@ seed held forward.
 
 The phase correction A(from, to) is the common phase advance between two
 symbol times. For a hold of at most 4 symbol periods it is the sum of
-``advance[k]`` for k = from + 1 .. to when every ``advance_ok[k]`` is set,
-and otherwise (to - from) R, where R = newest_cpe[p] for a backward hold,
-newest_cpe[q] for a forward hold when symbol s is its own phase's newest
-good pilot, and ``rate`` else. The correction is the sum of A and the jump
-angle, wrapped to 16 bits.
+``advance[k]`` less b for k = from + 1 .. to when every ``advance_ok[k]`` is
+set, and otherwise (to - from) R, where R = newest_cpe[p] for a backward
+hold, newest_cpe[q] for a forward hold when symbol s is its own phase's
+newest good pilot, and ``rate`` else. The correction is the sum of A and
+the jump angle, wrapped to 16 bits.
+
+The bias b corrects the advances, which compare a symbol with the previous
+symbol's pilots interpolated over 12 carriers. On a long echo at N = 256 the
+interpolation is biased, by about -0.017 rad per symbol for a 6-sample echo
+at -6 dB (computed for two static paths), which a hold adds up. The plan
+measures b on the last report r (symbol ``reported``, phase r mod 4), whose
+rate comes from the same carriers and is unbiased. With t the time of the
+other entry of that phase and n = r - t, b = ((sum of ``advance[k]`` for
+k = t + 1 .. r) V[n] >> 16) - newest_cpe[r mod 4], when report r is the
+newest good pilot of its phase, 1 <= n <= 4, no jump lies in t < J <= r and
+every ``advance_ok[k]`` of the sum is set. Otherwise b = 0. The sum is
+formed at full width before the product and b is wrapped to 16 bits, as is
+each b times the hold's span.
 
 For each phase with a correction other than 0 the plan turns the unit
 vector (32767, 0) by the correction with ``lgn_pilot_phasor``, which runs
@@ -398,9 +411,10 @@ that drives the port).
      - 1 for c = K - 1
 
 The stream runs at one carrier per clock while ``chest_ready`` is high and
-stalls with it. The first beat is presented 52 clocks after the request is
-taken, and about 20 clocks later for each phase that the plan turns. Pilot writes of a later FFT
-block can take a memory clock, which delays the stream by at most that
+stalls with it. The first beat is presented 55 to 58 clocks after the
+request is taken (the bias sum takes one clock per advance), and about 20
+clocks later for each phase that the plan turns. Pilot writes of a later
+FFT block can take a memory clock, which delays the stream by at most that
 clock. An assertion flags a stream in progress that presents no beat for
 16 N_MAX clocks, so a stream that stops short of carrier K - 1 is caught in
 the unit rather than as a pass that never ends.
@@ -746,11 +760,12 @@ pipeline stages that keep every step within one clock.
      - 142
      - the fields of Window moves and E of both banks
 
-These counts were taken before the frame-end extrapolation and the
-residual across time were added. Counted from the RTL, these add about 430
-registers to the report (the turned older pilots, the phasors v and c, two
-accumulators, the log and choice stages) and about 20 to the plan and the
-anchor path, and no synthesis has counted them yet.
+These counts were taken before the frame-end extrapolation, the bias of
+the advances and the residual across time were added. Counted from the
+RTL, these add about 430 registers to the report (the turned older pilots,
+the phasors v and c, two accumulators, the log and choice stages) and about
+160 to the plan and the anchor path (the bias sum, its product and the
+wider time weights), and no synthesis has counted them yet.
 
 The angles of the report, three per symbol, go through one iterative
 vectoring stage in place of an 18-stage pipeline, which saves about 640

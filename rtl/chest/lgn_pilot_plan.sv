@@ -22,6 +22,9 @@ module lgn_pilot_plan
   typedef enum logic [3:0] {
     PLAN_IDLE,
     PLAN_CHOOSE,
+    PLAN_BIAS,
+    PLAN_BIAS_SCALE,
+    PLAN_BIAS_END,
     PLAN_ANGLE,
     PLAN_SUM,
     PLAN_PICK,
@@ -48,6 +51,22 @@ module lgn_pilot_plan
   span_t sum_count;
   logic sum_ok;
   logic sum_back;
+  localparam int unsigned BIAS_PRODUCT_W = ANGLE_W + 2 + RATE_SCALE_W;
+
+  logic [1:0] last_phase;
+  logic last_entry;
+  tag_t last_old;
+  tag_t last_span;
+  logic last_ok;
+  tag_t bias_index;
+  logic [2:0] bias_count;
+  logic signed [ANGLE_W+1:0] bias_sum;
+  logic bias_ok;
+  rate_scale_t bias_scale;
+  logic signed [ANGLE_W-1:0] bias_rate;
+  logic signed [BIAS_PRODUCT_W-1:0] bias_product;
+  logic signed [ANGLE_W-1:0] bias;
+  logic signed [ANGLE_W-1:0] correction;
   logic phasor_start;
   logic phasor_done;
   cplx_t phasor;
@@ -55,6 +74,17 @@ module lgn_pilot_plan
   // a held pilot is turned by the advance that the nearer report measured
   assign own_reported = !book.seed[now[1:0]][book.newest[now[1:0]]] &&
       book.tag[now[1:0]][book.newest[now[1:0]]] == now;
+
+  // the last report, good and not across a jump, with the span of its rate
+  assign last_phase = book.reported[1:0];
+  assign last_entry = book.newest[last_phase];
+  assign last_old = entry_time(book, last_phase, !last_entry);
+  assign last_span = book.reported - last_old;
+  assign last_ok = !book.seed[last_phase][last_entry] &&
+      book.tag[last_phase][last_entry] == book.reported && last_span >= tag_t'(1) &&
+      last_span <= tag_t'(HISTORY_SPAN) && !behind_jump(
+      book, last_old, book.reported
+  );
 
   // the symbol's own columns are never bridged, so anchors stay at most four
   // columns apart; a bad symbol before its phase's first good pilot keeps the seed
@@ -71,9 +101,12 @@ module lgn_pilot_plan
       unique case (state)
         PLAN_IDLE: if (start) state <= PLAN_CHOOSE;
         PLAN_CHOOSE: begin
-          state <= PLAN_ANGLE;
+          state <= PLAN_BIAS;
           phase <= '0;
         end
+        PLAN_BIAS: if (bias_count <= 3'd1) state <= PLAN_BIAS_SCALE;
+        PLAN_BIAS_SCALE: state <= PLAN_BIAS_END;
+        PLAN_BIAS_END: state <= PLAN_ANGLE;
         PLAN_ANGLE: state <= PLAN_SUM;
         PLAN_SUM: if (sum_count == '0) state <= PLAN_PICK;
         PLAN_PICK: state <= PLAN_CHECK;
@@ -178,6 +211,32 @@ module lgn_pilot_plan
       end
     end
 
+    // The advance measured against the previous symbol's pilots, interpolated
+    // across 12 carriers, is biased on a long echo at N = 256. The advances over
+    // the span of the last report, less that report's rate measured on its own
+    // carriers, give the bias per symbol, which a short hold takes out.
+    unique case (state)
+      PLAN_CHOOSE: begin
+        bias_index <= last_old + tag_t'(1);
+        bias_count <= last_ok ? 3'(last_span) : 3'd0;
+        bias_sum <= '0;
+        bias_ok <= last_ok;
+        bias_scale <= rate_scale(span_t'(last_span));
+        bias_rate <= book.newest_cpe[last_phase];
+      end
+      PLAN_BIAS: begin
+        if (bias_count != '0) begin
+          bias_sum <= bias_sum + (ANGLE_W + 2)'($signed(book.advance[bias_index[2:0]]));
+          bias_ok <= bias_ok && book.advance_ok[bias_index[2:0]];
+          bias_index <= bias_index + tag_t'(1);
+          bias_count <= bias_count - 1'b1;
+        end
+      end
+      PLAN_BIAS_SCALE: bias_product <= BIAS_PRODUCT_W'(bias_sum) * BIAS_PRODUCT_W'(bias_scale);
+      PLAN_BIAS_END: bias <= bias_ok ? ANGLE_W'(bias_product >>> 16) - bias_rate : '0;
+      default: ;
+    endcase
+
     // the advances measured symbol by symbol are summed over a short hold, and the
     // reported rate times the span stands in for a longer one
     unique case (state)
@@ -185,6 +244,9 @@ module lgn_pilot_plan
         fallback <= ANGLE_W'(ANGLE_PRODUCT_W'($signed(
             hold_span[phase]
         )) * ANGLE_PRODUCT_W'(hold_rate[phase])) + (turned[phase] ? jump_angle : '0);
+        correction <= ANGLE_W'(ANGLE_PRODUCT_W'($signed(
+            hold_span[phase]
+        )) * ANGLE_PRODUCT_W'(bias));
         sum <= turned[phase] ? jump_angle : '0;
         sum_back <= hold_span[phase] < 0;
         if (hold_span[phase] < 0) begin
@@ -210,7 +272,7 @@ module lgn_pilot_plan
           end
         end
       end
-      PLAN_PICK: angle <= sum_ok ? sum : fallback;
+      PLAN_PICK: angle <= sum_ok ? sum - correction : fallback;
       default:   ;
     endcase
 

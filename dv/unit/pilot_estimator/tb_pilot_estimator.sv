@@ -410,6 +410,7 @@ module tb_pilot_estimator #(
     bit own_bridged;
     int own_rate;
     int plan_weight[4];
+    int plan_bias;
     icplx_t plan_phasor[4];
     n = 1 << desc.ctx.log2n;
     half = 3 * n / 8;
@@ -423,6 +424,27 @@ module tb_pilot_estimator #(
     own_bridged = model_book[bank].seed[sym%4][own];
     own_rate = (!model_book[bank].seed[sym%4][own] && model_book[bank].tag[sym%4][own] == sym) ?
         model_book[bank].newest_cpe[sym%4] : model_book[bank].rate;
+    // bias of the advances over the last report's span against its rate
+    begin
+      longint bias_sum;
+      bit bias_ok, last_entry;
+      int last, last_phase, last_old, last_span;
+      last = model_book[bank].reported;
+      last_phase = ((last % 4) + 4) % 4;
+      last_entry = model_book[bank].newest[last_phase];
+      last_old = entry_time(bank, last_phase, !last_entry);
+      last_span = last - last_old;
+      bias_ok = !model_book[bank].seed[last_phase][last_entry] &&
+          model_book[bank].tag[last_phase][last_entry] == last && last_span >= 1 &&
+          last_span <= 4 && !behind_jump(bank, last_old, last);
+      bias_sum = 0;
+      for (int k = last_old + 1; bias_ok && k <= last; k++) begin
+        bias_sum += model_book[bank].advance[(k%8+8)%8];
+        bias_ok &= model_book[bank].advance_ok[(k%8+8)%8];
+      end
+      plan_bias = bias_ok ? wrap16(((bias_sum * rate_scale(last_span)) >>> 16) -
+                                   model_book[bank].newest_cpe[last_phase]) : 0;
+    end
     for (int phase = 0; phase < 4; phase++) begin
       bit newer, older, ahead, across, turned;
       int newer_tag, older_tag, held, span, angle, rate;
@@ -490,7 +512,7 @@ module tb_pilot_estimator #(
           if (span < 0) sum = wrap16(sum - model_book[bank].advance[(first+k)%8]);
           else sum = wrap16(sum + model_book[bank].advance[(first+k)%8]);
         end
-        if (ok) angle = sum;
+        if (ok) angle = wrap16(sum - wrap16(longint'(span) * plan_bias));
       end
       plan_rotate[phase] = angle != 0;
       plan_phasor[phase] = rotate('{re: 32767, im: 0}, angle);
