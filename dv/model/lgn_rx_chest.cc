@@ -172,6 +172,23 @@ int64_t noise_scale(int log2n, bool phase_zero) {
   }
 }
 
+int64_t time_noise_scale(int log2n, bool phase_zero) {
+  switch (log2n) {
+    case 6:
+      return phase_zero ? 58254 : 29127;
+    case 7:
+      return phase_zero ? 11651 : 9709;
+    case 8:
+      return phase_zero ? 4481 : 4161;
+    case 9:
+      return phase_zero ? 2009 : 1942;
+    case 10:
+      return phase_zero ? 955 : 940;
+    default:
+      return 0;
+  }
+}
+
 int64_t rate_scale(int span) {
   if (span <= 1) return 65536;
   if (span >= 16) return 4096;
@@ -401,13 +418,16 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
   int64_t c_re = 0, c_im = 0, s_re = 0, s_im = 0, t_re = 0, t_im = 0;
   int64_t r_sum[2] = {0, 0};
   int64_t q_sum[2] = {0, 0};
+  int64_t t_sum[2] = {0, 0};
   std::vector<Cplx16> fresh[2];
   std::vector<Cplx16> near[2];
+  std::vector<Cplx16> older[2];
   for (int j = first; j <= last; j += 4) {
     for (int a = 0; a < num_ant_; a++) {
       fresh[a].push_back(column(bank, j, entry, a));
       near[a].push_back(column(bank, j - 1, ref_entry, a));
       const Cplx16 stale = column(bank, j, 1 - entry, a);
+      older[a].push_back(stale);
       const Cplx16 n0 = fresh[a].back();
       c_re += int64_t(n0.re) * stale.re + int64_t(n0.im) * stale.im;
       c_im += int64_t(n0.im) * stale.re - int64_t(n0.re) * stale.im;
@@ -427,10 +447,19 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
     }
   }
 
-  // second pass, neighbours turned by the symbol's own slope
+  // second pass, neighbours turned by the symbol's own slope and the older
+  // pilot of the carrier turned by the measured advance
   const Cplx16 phasor = rotate(Cplx16{32767, 0}, vector_angle(s_re, s_im));
+  const Cplx16 turn = rotate(Cplx16{32767, 0}, vector_angle(c_re, c_im));
   for (int a = 0; a < num_ant_; a++) {
     for (size_t i = 2; i < fresh[a].size(); i++) {
+      const Cplx16 o1 = older[a][i - 1];
+      const int64_t old_re = (int64_t(o1.re) * turn.re - int64_t(o1.im) * turn.im + 16384) >> 15;
+      const int64_t old_im = (int64_t(o1.im) * turn.re + int64_t(o1.re) * turn.im + 16384) >> 15;
+      const int64_t diff_re = fresh[a][i - 1].re - old_re;
+      const int64_t diff_im = fresh[a][i - 1].im - old_im;
+      t_sum[a] += diff_re * diff_re + diff_im * diff_im;
+
       const Cplx16 n0 = fresh[a][i];
       const Cplx16 n1 = fresh[a][i - 1];
       const Cplx16 n2 = fresh[a][i - 2];
@@ -464,14 +493,19 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
       wrap16(vector_angle(t_re, t_im) - (behind_jump(bank, ref_time, sym) ? b.jump_angle : 0));
   const int step = wrap16(advance - wrap16(int64_t(span_of(sym, ref_time)) * b.rate));
 
-  // snr of the combined antennas
+  // snr of the combined antennas, each taking the residual across time where
+  // it is under half the one across the carriers
   bool unbounded = false;
   bool used[2] = {false, false};
+  bool by_time[2] = {false, false};
   int ratio[2] = {0, 0};
   for (int a = 0; a < 2; a++) {
+    const int r_log = log2_q8(r_sum[a]);
+    const int t_log = log2_q8(t_sum[a]) - 106;
+    by_time[a] = t_log + 256 < r_log;
     used[a] = a < num_ant_ && q_sum[a] != 0;
-    ratio[a] = used[a] ? log2_q8(q_sum[a]) - log2_q8(r_sum[a]) : 0;
-    if (used[a] && r_sum[a] == 0) unbounded = true;
+    ratio[a] = used[a] ? log2_q8(q_sum[a]) - (by_time[a] ? t_log : r_log) : 0;
+    if (used[a] && (by_time[a] ? t_sum[a] : r_sum[a]) == 0) unbounded = true;
   }
   int high, gap;
   if (!used[0] || (used[1] && ratio[1] > ratio[0])) {
@@ -494,9 +528,11 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
   }
 
   for (int a = 0; a < num_ant_; a++) {
-    int64_t reduced = r_sum[a] >> 8;
+    int64_t reduced = (by_time[a] ? t_sum[a] : r_sum[a]) >> 8;
     if (reduced > 0xffffff) reduced = 0xffffff;
-    reduced = (reduced * noise_scale(log2n, q == 0)) >> 16;
+    reduced = (reduced * (by_time[a] ? time_noise_scale(log2n, q == 0)
+                                     : noise_scale(log2n, q == 0))) >>
+              16;
     r.noise_var[a] = reduced > 65535 ? 65535u : static_cast<unsigned>(reduced);
   }
 
@@ -589,6 +625,24 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
   const bool own_bridged = b.seed[s % 4][own];
   const int own_rate =
       (!b.seed[s % 4][own] && b.tag[s % 4][own] == s) ? b.newest_cpe[s % 4] : b.rate;
+  // bias of the advances, from the last report's advances against its rate
+  int bias = 0;
+  {
+    const int last_sym = b.reported;
+    const int last_phase = ((last_sym % 4) + 4) % 4;
+    const int last_entry = b.newest[last_phase];
+    const int last_old = entry_time(bank, last_phase, 1 - last_entry);
+    const int last_span = last_sym - last_old;
+    bool ok = !b.seed[last_phase][last_entry] && b.tag[last_phase][last_entry] == last_sym &&
+              last_span >= 1 && last_span <= 4 && !behind_jump(bank, last_old, last_sym);
+    int64_t sum = 0;
+    for (int k = last_old + 1; ok && k <= last_sym; k++) {
+      sum += b.advance[(k % 8 + 8) % 8];
+      ok = ok && b.advance_ok[(k % 8 + 8) % 8];
+    }
+    if (ok) bias = wrap16(((sum * rate_scale(last_span)) >> 16) - b.newest_cpe[last_phase]);
+  }
+
   int plan_prev[4], plan_weight[4];
   bool plan_next[4], plan_rotate[4], plan_skip[4];
   Cplx16 plan_phasor[4];
@@ -620,6 +674,18 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
       span = 0;
       rate = 0;
       turned = behind_jump(bank, entry_time(bank, phase, older), s);
+    } else if (interp_on && !ahead && newer_tag < s && s - newer_tag <= 3 &&
+               newer_tag + 4 > desc.ctx.num_data && !b.seed[phase][newer] &&
+               !b.seed[phase][older] && newer_tag - older_tag == 4 &&
+               !behind_jump(bank, older_tag, s)) {
+      // last two pilots extrapolated at the frame's end
+      plan_prev[phase] = older;
+      plan_skip[phase] = false;
+      plan_next[phase] = true;
+      plan_weight[phase] = 2 * (s - older_tag);
+      span = 0;
+      rate = 0;
+      turned = false;
     } else {
       // forward hold
       const int held_entry = ahead ? older : newer;
@@ -645,7 +711,7 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
         ok = ok && b.advance_ok[index];
         sum = span < 0 ? wrap16(sum - b.advance[index]) : wrap16(sum + b.advance[index]);
       }
-      if (ok) angle = sum;
+      if (ok) angle = wrap16(sum - wrap16(int64_t(span) * bias));
     }
     plan_rotate[phase] = angle != 0;
     plan_phasor[phase] = rotate(Cplx16{32767, 0}, angle);
@@ -668,8 +734,8 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
         const Cplx16 next = plan_next[phase] ? column(bank, j, 1 - plan_prev[phase], a) : prev;
         if (plan_rotate[phase]) prev = turn_by(prev, plan_phasor[phase]);
         Cplx16 h;
-        h.re = prev.re + (((next.re - prev.re) * plan_weight[phase] + 4) >> 3);
-        h.im = prev.im + (((next.im - prev.im) * plan_weight[phase] + 4) >> 3);
+        h.re = saturate(prev.re + (((next.re - prev.re) * plan_weight[phase] + 4) >> 3));
+        h.im = saturate(prev.im + (((next.im - prev.im) * plan_weight[phase] + 4) >> 3));
         anchor_h[j][a] = h;
       }
     }
