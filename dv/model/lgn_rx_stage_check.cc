@@ -75,8 +75,12 @@ void StageCheck::reset(bool hardware) {
   out_.reset();
   done_expected_.clear();
   window_expected_.clear();
-  buffer_.clear();
-  if (hardware) desc_valid_ = {{false, false, false, false}};
+
+  // passes in flight at a clear still read the descriptors as they stood
+  if (hardware) {
+    buffer_.clear();
+    desc_valid_ = {{false, false, false, false}};
+  }
 }
 
 FftJob StageCheck::job_of(int slot, int sym, int kind) const {
