@@ -176,6 +176,13 @@ void StageCheck::event(const Event &event) {
         window_expected_.pop_front();
       }
       break;
+    case lgn_stage::PASS: {
+      // the slot can be allocated again while the pass's last beats are in flight
+      const int slot = static_cast<int>(field(event, "slot")) & 3;
+      pass_exponent_[slot][0] = buffer_.desc(slot).exponent[0];
+      pass_exponent_[slot][1] = buffer_.desc(slot).exponent[1];
+      break;
+    }
     case lgn_stage::CHEST:
       symbol(event);
       if (field(event, "pass") == 0) {
@@ -353,19 +360,19 @@ void StageCheck::symbol(const Event &event) {
   const int n = 1 << log2n;
   const int carrier = static_cast<int>(field(event, "carrier"));
   const int bin = ((carrier - 3 * n / 8) % n + n) % n;
-  const SlotDescriptor &d = buffer_.desc(slot);
+  const int *exponent = pass_exponent_[slot];
   bool equal = field(event, "y0_re") == buffer_.re(slot, 0, bin) &&
                field(event, "y0_im") == buffer_.im(slot, 0, bin) &&
-               field(event, "y_exp0") == d.exponent[0];
+               field(event, "y_exp0") == exponent[0];
   if (num_ant_ > 1) {
     equal = equal && field(event, "y1_re") == buffer_.re(slot, 1, bin) &&
             field(event, "y1_im") == buffer_.im(slot, 1, bin) &&
-            field(event, "y_exp1") == d.exponent[1];
+            field(event, "y_exp1") == exponent[1];
   }
   std::ostringstream what;
   what << "symbol buffer: " << text(event) << ", model " << buffer_.re(slot, 0, bin) << ','
        << buffer_.im(slot, 0, bin) << ' ' << buffer_.re(slot, 1, bin) << ','
-       << buffer_.im(slot, 1, bin) << " exp " << d.exponent[0] << ' ' << d.exponent[1];
+       << buffer_.im(slot, 1, bin) << " exp " << exponent[0] << ' ' << exponent[1];
   symbols.check(equal, what.str());
 }
 
