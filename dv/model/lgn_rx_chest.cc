@@ -503,6 +503,7 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
     const int r_log = log2_q8(r_sum[a]);
     const int t_log = log2_q8(t_sum[a]) - 106;
     by_time[a] = t_log + 256 < r_log;
+    if (by_time[a] && a < num_ant_) seen_.by_time++;
     used[a] = a < num_ant_ && q_sum[a] != 0;
     ratio[a] = used[a] ? log2_q8(q_sum[a]) - (by_time[a] ? t_log : r_log) : 0;
     if (used[a] && (by_time[a] ? t_sum[a] : r_sum[a]) == 0) unbounded = true;
@@ -683,6 +684,7 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
       plan_skip[phase] = false;
       plan_next[phase] = true;
       plan_weight[phase] = 2 * (s - older_tag);
+      seen_.extrapolated++;
       span = 0;
       rate = 0;
       turned = false;
@@ -712,6 +714,7 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
         sum = span < 0 ? wrap16(sum - b.advance[index]) : wrap16(sum + b.advance[index]);
       }
       if (ok) angle = wrap16(sum - wrap16(int64_t(span) * bias));
+      if (ok && span != 0 && bias != 0) seen_.biased++;
     }
     plan_rotate[phase] = angle != 0;
     plan_phasor[phase] = rotate(Cplx16{32767, 0}, angle);

@@ -75,6 +75,14 @@ class PilotEstimator {
 
   int reference_exponent(int bank) const { return ref_exp_[bank]; }
 
+  // what the reports and plans met, for coverage
+  struct Seen {
+    long long extrapolated = 0;
+    long long biased = 0;
+    long long by_time = 0;
+  };
+  const Seen &seen() const { return seen_; }
+
  private:
   struct Book {
     int tag[4][2];
@@ -132,6 +140,7 @@ class PilotEstimator {
   int xcorr_offset_ = 0;
 
   std::deque<Mark> marks_;
+  Seen seen_;
 
   bool timing_active_ = false;
   int timing_ref_ = 0;

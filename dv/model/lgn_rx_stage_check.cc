@@ -477,6 +477,11 @@ long long StageCheck::summary(FILE *file) const {
           "model stage runs saw %lld saturated jobs, %lld preamble seeds, %lld bad and %lld jump "
           "reports, %lld data streams without time interpolation\n",
           saturated_jobs, seeds, bad_reports, jump_reports, streams_without_interp);
+  const PilotEstimator::Seen &seen = own_.estimator.seen();
+  fprintf(file,
+          "model stage runs saw %lld extrapolated phases, %lld holds turned with a bias, %lld "
+          "antenna reports with the residual across time\n",
+          seen.extrapolated, seen.biased, seen.by_time);
   return total;
 }
 
