@@ -1468,6 +1468,55 @@ placed in the model (the halving's rounding, or the scale of the
 least-squares pilots) ``e2e_256_ti0`` fails, and the counts show the fault
 in the first stage that it reaches.
 
+The figures below are the sums over 33 top-level tests, one run each, of
+``make test ONLY=`` with these tests: e2e_256_g16, e2e_256_one_ant_64qam,
+e2e_256_ti0, e2e_1024, e2e_1024_one_ant, builds_2_512_12,
+build_traffic_1_256_10, build_traffic_2_512_16, build_traffic_2_1024_16,
+cfo_256_edge_neg, preamble_seed_m4, sco_256_p50, sco_1024_m50,
+bad_symbol_pair, bad_symbol_ti0, phase_jump_90, phase_jump_180_ti0,
+dropout_256_slip_data, dp_reset_midsymbol, reset_datapath,
+hw_reset_traffic, b2b_boundary_stall, output_overrun and random_1 to
+random_10. Every test passed. The runs held 141 preamble seeds, 140 bad and
+9 jump reports, 89 data streams with time interpolation off and 5 FFT jobs
+that saturated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - comparison
+     - values compared
+     - mismatches
+   * - FFT input windows (samples)
+     - 1,207,040
+     - 0
+   * - compensation (samples)
+     - 1,206,784
+     - 0
+   * - block exponents and clamps of the compensation (blocks)
+     - 2,542
+     - 0
+   * - FFT output beats
+     - 1,206,784
+     - 0
+   * - FFT completions
+     - 1,325
+     - 0
+   * - pilot reports, on the design's FFT output and chained
+     - 1,182 each
+     - 0
+   * - window moves
+     - 9
+     - 0
+   * - estimate beats, on the design's FFT output and chained
+     - 420,119 each
+     - 0
+   * - symbol buffer reads of the passes
+     - 663,798
+     - 0
+   * - TIME_INTERP at estimate requests
+     - 1,175
+     - 0
+
 Until the front end and the sequencer are modelled, the comparison takes
 these values from the probes rather than from the ports: the derotated
 samples and gain tags that the FFT reads, the accepted FFT jobs and the
