@@ -37,9 +37,16 @@ StageHooks &hooks() {
   return instance;
 }
 
+FftSource &fft_source() {
+  static FftSource instance;
+  return instance;
+}
+
 }  // namespace
 
 void set_stage_hooks(const StageHooks &value) { hooks() = value; }
+
+void set_fft_source(const FftSource &source) { fft_source() = source; }
 
 void StageCount::check(bool equal, const std::string &what) {
   compared++;
@@ -210,6 +217,11 @@ void StageCheck::fft_in(const Event &event) {
     }
     if (!jobs_.empty()) {
       block.start = jobs_.front().start;
+      const int length = 1 << jobs_.front().ctx.log2n;
+      if (fft_source()) {
+        block.sourced = fft_source()(block.ant, block.start, length, block.source) &&
+                        static_cast<int>(block.source.size()) == length;
+      }
       if (block.ant == num_ant_ - 1) jobs_.pop_front();
     } else {
       block.start = static_cast<uint32_t>(field(event, "sidx"));
@@ -231,6 +243,15 @@ void StageCheck::fft_in(const Event &event) {
     sample.im = static_cast<int>(field(event, "raw_im"));
     sample.tag = static_cast<int>(field(event, "tag"));
     block.samples.push_back(sample);
+    const size_t index = block.samples.size() - 1;
+    if (block.sourced && index < block.source.size()) {
+      const FftSample &model = block.source[index];
+      std::ostringstream what;
+      what << "front-end model's fft input: " << text(event) << ", model " << model.re << ','
+           << model.im << " tag " << model.tag;
+      front_input.check(model.re == sample.re && model.im == sample.im && model.tag == sample.tag,
+                        what.str());
+    }
   }
 }
 
@@ -282,12 +303,20 @@ void StageCheck::fft_out(const Event &event) {
     expected.bin.resize(expected.re.size());
     for (int t = 0; t < expected.size(); t++) expected.bin[t] = RxFft::bit_reverse(t, log2n);
 
+    // the chained path starts from the front-end model where there is one
+    FftBlock &chained = out_->chained;
+    if (in.sourced && log2n >= 0) {
+      chained = model_.block(in.ant, log2n, in.source);
+    } else {
+      chained = expected;
+    }
+
     if (in.ant == 0) {
       job_done_ = FftDone();
       job_done_.slot = in.slot;
     }
-    job_done_.exponent[in.ant] = expected.exponent;
-    job_done_.saturated = job_done_.saturated || saturated;
+    job_done_.exponent[in.ant] = chained.exponent;
+    job_done_.saturated = job_done_.saturated || chained.saturated;
     if (in.ant == num_ant_ - 1) {
       done_expected_.push_back(job_done_);
       if (job_done_.saturated) saturated_jobs++;
@@ -324,17 +353,18 @@ void StageCheck::fft_out(const Event &event) {
     job.ctx.parity = field(event, "parity") != 0;
   }
 
+  const FftBlock &chained = block.chained;
   if (last) {
-    buffer_.write_block(block.in.slot, expected);
-    if (hooks().block) hooks().block(block.in.slot, expected);
+    buffer_.write_block(block.in.slot, chained);
+    if (hooks().block) hooks().block(block.in.slot, chained);
     if (block.in.ant == num_ant_ - 1) {
       buffer_.done(job_done_);
       if (hooks().done) hooks().done(job_done_);
     }
   }
   own_.estimator.fft_beat(job, block.in.ant, bin, re, im, exponent, last);
-  chained_.estimator.fft_beat(job, block.in.ant, expected.bin[t], expected.re[t], expected.im[t],
-                              expected.exponent, last);
+  chained_.estimator.fft_beat(job, block.in.ant, chained.bin[t], chained.re[t], chained.im[t],
+                              chained.exponent, last);
 }
 
 void StageCheck::done(const Event &event) {
@@ -454,6 +484,7 @@ void StageCheck::chest(const Event &event, Chain &chain, StageCount &count) {
 long long StageCheck::summary(FILE *file) const {
   const std::pair<const char *, const StageCount *> rows[] = {
       {"fft input windows", &window_start},
+      {"fft input from the front-end model", &front_input},
       {"fft compensation values", &compensation},
       {"fft block exponents and clamps of the compensation", &block_exponent},
       {"fft output beats", &fft},

@@ -37,6 +37,13 @@ struct StageHooks {
 // set once, before or after the comparison starts
 void set_stage_hooks(const StageHooks &hooks);
 
+// The FFT input of one antenna block as a front-end model made it, N samples
+// from start, false when it has none. Called once per block at its first
+// input sample. When it is set the chained path starts from it.
+using FftSource =
+    std::function<bool(int ant, uint32_t start, int length, std::vector<FftSample> &out)>;
+void set_fft_source(const FftSource &source);
+
 // The FFT and the pilot estimator of the model, each run on the design's own
 // input from the stage probes and compared with the design's output there.
 class StageCheck {
@@ -57,6 +64,7 @@ class StageCheck {
   long long summary(FILE *file) const;
 
   StageCount window_start;
+  StageCount front_input;
   StageCount time_interp;
   StageCount compensation;
   StageCount block_exponent;
@@ -85,8 +93,10 @@ class StageCheck {
     int exponent = 0;
     uint32_t start = 0;
     bool raw = false;
+    bool sourced = false;
     bool saturated = false;
     std::vector<FftSample> samples;
+    std::vector<FftSample> source;
     std::vector<int> re;
     std::vector<int> im;
   };
@@ -94,6 +104,7 @@ class StageCheck {
   struct OutBlock {
     InBlock in;
     FftBlock expected;
+    FftBlock chained;
     int position = 0;
     bool in_order = true;
   };
