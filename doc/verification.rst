@@ -1517,9 +1517,13 @@ that saturated.
      - 1,175
      - 0
 
-Until the front end and the sequencer are modelled, the comparison takes
-these values from the probes rather than from the ports: the derotated
-samples and gain tags that the FFT reads, the accepted FFT jobs and the
+A front-end model can hand the FFT input of each job to the chained path
+with ``lgn::set_fft_source()``. The chained path then starts from that
+model, and its samples and tags are compared with the design's raw FFT
+input (``fft input from the front-end model``). Otherwise, and until the
+front end and the sequencer are modelled, the comparison takes these values
+from the probes rather than from the ports: the derotated samples and gain
+tags that the FFT reads, the accepted FFT jobs and the
 slot descriptors written at allocation, the integer CFO and
 cross-correlation results, the clock of each pilot report and the clock of
 each accepted estimate request. The model forms a symbol's report, and
