@@ -217,11 +217,6 @@ void StageCheck::fft_in(const Event &event) {
     }
     if (!jobs_.empty()) {
       block.start = jobs_.front().start;
-      const int length = 1 << jobs_.front().ctx.log2n;
-      if (fft_source()) {
-        block.sourced = fft_source()(block.ant, block.start, length, block.source) &&
-                        static_cast<int>(block.source.size()) == length;
-      }
       if (block.ant == num_ant_ - 1) jobs_.pop_front();
     } else {
       block.start = static_cast<uint32_t>(field(event, "sidx"));
@@ -243,15 +238,6 @@ void StageCheck::fft_in(const Event &event) {
     sample.im = static_cast<int>(field(event, "raw_im"));
     sample.tag = static_cast<int>(field(event, "tag"));
     block.samples.push_back(sample);
-    const size_t index = block.samples.size() - 1;
-    if (block.sourced && index < block.source.size()) {
-      const FftSample &model = block.source[index];
-      std::ostringstream what;
-      what << "front-end model's fft input: " << text(event) << ", model " << model.re << ','
-           << model.im << " tag " << model.tag;
-      front_input.check(model.re == sample.re && model.im == sample.im && model.tag == sample.tag,
-                        what.str());
-    }
   }
 }
 
@@ -305,8 +291,24 @@ void StageCheck::fft_out(const Event &event) {
 
     // the chained path starts from the front-end model where there is one
     FftBlock &chained = out_->chained;
-    if (in.sourced && log2n >= 0) {
-      chained = model_.block(in.ant, log2n, in.source);
+    std::vector<FftSample> source;
+    const bool sourced = log2n >= 0 && fft_source() &&
+                         fft_source()(in.ant, in.start, 1 << log2n, source) &&
+                         source.size() == in.re.size();
+    if (sourced && in.raw) {
+      for (size_t k = 0; k < source.size(); k++) {
+        const FftSample &model = source[k];
+        const FftSample &design = in.samples[k];
+        std::ostringstream what;
+        what << "front-end model's fft input, sym " << in.sym << " ant " << in.ant << " sample "
+             << k << ": design " << design.re << ',' << design.im << " tag " << design.tag
+             << ", model " << model.re << ',' << model.im << " tag " << model.tag;
+        front_input.check(model.re == design.re && model.im == design.im && model.tag == design.tag,
+                          what.str());
+      }
+    }
+    if (sourced) {
+      chained = model_.block(in.ant, log2n, source);
     } else {
       chained = expected;
     }

@@ -39,7 +39,8 @@ void set_stage_hooks(const StageHooks &hooks);
 
 // The FFT input of one antenna block as a front-end model made it, N samples
 // from start, false when it has none. Called once per block at its first
-// input sample. When it is set the chained path starts from it.
+// output beat, when the whole input window has entered the FFT. When it is
+// set the chained path starts from it.
 using FftSource =
     std::function<bool(int ant, uint32_t start, int length, std::vector<FftSample> &out)>;
 void set_fft_source(const FftSource &source);
@@ -93,10 +94,8 @@ class StageCheck {
     int exponent = 0;
     uint32_t start = 0;
     bool raw = false;
-    bool sourced = false;
     bool saturated = false;
     std::vector<FftSample> samples;
-    std::vector<FftSample> source;
     std::vector<int> re;
     std::vector<int> im;
   };
