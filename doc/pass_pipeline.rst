@@ -521,89 +521,162 @@ values of different exponents averaged without alignment (assertion
 Choice of the algorithm
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The window, the weights and the merge were chosen with a floating-point
-simulation of 16QAM at 20 dB per antenna, two antennas and two paths per
-antenna (the second 6 dB down), each path faded independently with a
-classical spectrum. Timing, frequency and noise variance were ideal apart
-from the window's early start of G/8 samples, and the pilot-only estimate
-was formed as the floating-point receiver forms it (linear in time over the
-pilot cycle, linear in frequency, common phase per symbol). The table gives
-the MER after the final pass of three iterations, in dB, each the mean over
-four frames of 32 data symbols on one seed, at guard 1/16 unless marked.
+The window, the weights and the merge were chosen with the floating-point
+receiver. ``scripts/reest_study.py faded`` runs the candidates on the sample
+logs of the ``make mer`` gain runs at 0 iterations (16QAM, 20 dB per
+antenna, two antennas, two paths per antenna fading independently at
+1.6 kHz, the second path 1 to 8 samples late and 6 to 10 dB down, guard
+1/16, 22 measured frames of 32 data symbols). Its baseline is checked
+against the receiver's own re-estimation. The table gives the MER after the
+final pass of three iterations (the mean error power over the frames) and
+the uncoded bit error rate in units of 10^-3, each with the time
+interpolation setting that gives the higher MER, which was the setting
+without time interpolation for every row.
 
-.. list-table::
+.. list-table:: Faded channel, ``scripts/reest_study.py faded`` on the ``make mer`` gain runs
    :header-rows: 1
 
-   * - merge, neighbours each side
-     - static, N = 256, delay 8
-     - static, N = 256, delay 16
-     - static, N = 256, delay 2, guard 1/4, 25 dB
-     - 1.6 kHz, N = 256, delay 8
-     - 1.6 kHz, N = 512, delay 8
-     - 1.6 kHz, N = 1024, delay 8
+   * - estimate
+     - N = 256
+     - N = 512
+     - N = 1024
    * - pilots only (0 iterations)
-     - 20.6
-     - 19.2
-     - 23.9
-     - 16.8
-     - 8.1
-     - -0.5
-   * - energy share, 1, turned (chosen)
-     - 21.9
-     - 20.3
-     - 27.2
-     - 19.3
-     - 12.0
-     - 2.1
-   * - half weight, 1, turned
-     - 21.3
-     - 20.0
-     - 26.6
-     - 18.8
-     - 11.5
-     - 1.8
-   * - half weight, 1, not turned
-     - 21.2
-     - 19.4
-     - 24.0
-     - 18.6
-     - 11.6
-     - 1.7
-   * - energy share, 2, turned
-     - 21.3
-     - 17.0
-     - 27.0
-     - 18.8
-     - 12.7
-     - 2.6
-   * - half weight, 2, not turned
-     - 20.3
-     - 15.8
-     - 19.1
-     - 17.9
-     - 11.9
-     - 2.1
+     - 17.95 dB, 2.25
+     - 14.69 dB, 10.2
+     - 9.43 dB, 47.9
+   * - one neighbour each side, own carrier left out (chosen)
+     - 19.30 dB, 1.97
+     - 15.69 dB, 9.75
+     - 10.25 dB, 48.3
+   * - 2 each side
+     - 19.26 dB, 1.73
+     - 15.71 dB, 9.17
+     - 10.30 dB, 46.6
+   * - 4 each side
+     - 19.22 dB, 1.58
+     - 15.74 dB, 8.44
+     - 10.37 dB, 44.8
+   * - 8 each side
+     - 19.08 dB, 1.53
+     - 15.77 dB, 7.79
+     - 10.53 dB, 42.4
+   * - own carrier in the window
+     - 20.42 dB, 1.98
+     - 16.38 dB, 9.67
+     - 10.59 dB, 47.6
+   * - reliability squared
+     - 19.29 dB, 1.91
+     - 15.66 dB, 9.74
+     - 10.20 dB, 48.2
+   * - merged into the pilot estimate
+     - 18.36 dB, 1.99
+     - 15.03 dB, 9.76
+     - 9.75 dB, 47.9
+   * - previous symbol's final estimate, quarter weight
+     - 19.32 dB, 1.92
+     - 15.48 dB, 10.8
+     - 9.89 dB, 52.6
+   * - transmitted points as decisions, cubic fit over 16 each side
+     - 18.78 dB, 1.56
+     - 15.39 dB, 8.00
+     - 10.16 dB, 40.9
 
-One neighbour on each side was the only window that never fell below
-pilot-only estimation on a static channel with a delay up to N/16 samples.
-Two neighbours gain at N = 512 and 1024 under Doppler but lose to the
-channel's curvature at the larger delays. Without the turn, the mean of two
-neighbours shrinks the estimate by cos theta in every pass, which at guard
-1/4 left the iterations no better than the pilots. With the carrier itself
-in the window, the final MER counted against the transmitted points rose
-towards the decision error rate alone, which is the feedback described
-above. A merge that smooths only the difference to the current estimate
-diverged over the passes, because a window without its centre has a
-negative response at some spacings. A soft expected symbol in place of the
-decision, with a reciprocal of its own energy, was within 0.2 dB of the
-decision at one and two antennas, and the decision needs only a 16-entry
-table instead of a reciprocal.
+The last row is a bound for any estimator that leaves the carrier's own
+observation out. It uses the transmitted points at every carrier and a
+least-squares cubic over 32 neighbours, and gains only 0.83, 0.70 and
+0.73 dB over the pilots. The remaining error is the noise and the
+intercarrier interference of the Doppler spread (0.04, 0.08 and 0.16
+carrier spacings), which a one-tap equalizer keeps with any channel
+estimate, so no re-estimation of this kind can reach the iteration gain of
+1.5 dB that the requirements set for this channel. The chosen algorithm and
+the window with the carrier itself lie above the bound at N = 256 and 512
+because the carrier's own decision returns into its estimate (see below).
+Their bit error rates, which that feedback does not improve, are above the
+bound.
 
-A static channel with its second path at 32 samples (twice the 1/16 guard at
-N = 256) lost 0.2 dB over three passes (12.2 to 12.0 dB), where the pilot
-estimate is already poor. At N = 1024 and 1.6 kHz the
-figures are limited by the intercarrier interference of a Doppler spread of
-0.16 carrier spacings.
+Wider windows lower the bit error rate of these channels by up to a fifth,
+because their delay spread is at most N/32 samples. On a static channel with
+a delay near the guard they lose several dB, as the next table shows
+(``scripts/reest_study.py static``, four frames of 32 data symbols on
+frequency-domain channels with the second path 6 dB down, 20 dB per
+antenna, the pilot estimate with time interpolation). The same window must
+serve every delay up to the guard, so one neighbour on each side was kept.
+A window chosen per pass from a measured delay spread would take the lower
+bit error rates of the faded rows and was not built.
+
+.. list-table:: Static channel, MER after three iterations, ``scripts/reest_study.py static``
+   :header-rows: 1
+
+   * - N, guard, second path
+     - pilots only
+     - 1 each side
+     - 2 each side
+     - 4 each side
+     - 8 each side
+   * - 256, 16, 2
+     - 22.18 dB
+     - 23.53 dB
+     - 23.41 dB
+     - 23.29 dB
+     - 22.81 dB
+   * - 256, 16, 8
+     - 21.91 dB
+     - 23.19 dB
+     - 22.47 dB
+     - 19.51 dB
+     - 13.43 dB
+   * - 256, 16, 16
+     - 20.37 dB
+     - 20.92 dB
+     - 17.13 dB
+     - 11.28 dB
+     - 8.72 dB
+   * - 1024, 64, 32
+     - 21.13 dB
+     - 22.37 dB
+     - 21.45 dB
+     - 17.69 dB
+     - 10.72 dB
+   * - 1024, 64, 64
+     - 21.58 dB
+     - 22.38 dB
+     - 19.51 dB
+     - 14.33 dB
+     - 10.78 dB
+   * - 256, 64, 16
+     - 19.78 dB
+     - 20.18 dB
+     - 16.10 dB
+     - 9.90 dB
+     - 7.24 dB
+
+The other candidates were rejected for these reasons.
+
+* With the carrier itself in the window, the MER counted against the
+  transmitted points rises towards what the decisions alone give, with no
+  lower bit error rate. The carrier's decision is returned to it with
+  overconfident LLRs.
+* Merging into the pilot estimate in every pass, instead of the current
+  estimate, removes the return of a carrier's own observation through its
+  neighbours. It gives the same bit error rate as the chosen merge at a
+  lower MER, and it would need a third bank for the pilot estimate.
+* A steeper reliability weight (its square) changed nothing by more than
+  0.05 dB.
+* The previous symbol's final estimate, turned by the common phase between
+  it and the pilot estimate and averaged in with a quarter of the weight,
+  is as good as the chosen merge at N = 256 and worse at N = 512 and 1024.
+  From one symbol to the next the channel moves by 4, 9 and 17 percent of
+  a Doppler cycle, and a common phase cannot follow two paths that
+  fade independently. It would also need a memory for the previous
+  estimate.
+
+Without the turn, the mean of two neighbours shrinks the estimate by
+cos theta in every pass, which at guard 1/4 leaves the iterations no better
+than the pilots. A merge that smooths only the difference to the current
+estimate diverges over the passes, because a window without its centre has
+a negative response at some spacings. A soft expected symbol in place of the
+decision would need a reciprocal of its own energy, where the decision
+needs only a 16-entry table.
 
 Timing
 ------
@@ -772,7 +845,14 @@ Known limitations
 * A carrier's own observation returns into its estimate through its
   neighbours from the second non-final pass on, with about an eighth of
   the weight or less, so the final LLRs of a wrong decision are somewhat
-  overconfident.
+  overconfident. On the faded gain runs this lifts the final MER by 0.5 dB
+  at N = 256 and 0.3 dB at N = 512 above the bound of an estimate from
+  perfect decisions (see Choice of the algorithm).
+* The iteration gain of 1.5 dB that the requirements set for 16QAM at
+  1.6 kHz is not reached at N = 256, 512 or 1024. Perfect decisions would
+  gain 0.83, 0.70 and 0.73 dB over the pilots on the same frames, because
+  noise and intercarrier interference bound the MER of a one-tap
+  equalizer.
 * The noise variances stay those of the pilot report in every pass, also
   where re-estimation has made the estimate better than the pilots.
 * An antenna in a deep null gets an estimate of a few LSB from

@@ -1,0 +1,280 @@
+#!/usr/bin/env python3
+"""Re-estimation candidates in the floating-point receiver.
+
+Usage:
+  reest_study.py faded RUN_DIR...
+  reest_study.py static
+
+faded takes the folders of gain runs written by make mer (samples.bin and
+record.json of a run with fading) and prints, per run, the MER and the
+uncoded bit error rate of the final pass for pilot-only estimation and each
+candidate, over the same frames. static builds frequency-domain frames of a
+static two-path channel and prints the same for the smoothing windows.
+"""
+import argparse
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "dv" / "model"))
+
+import float_rx as fr  # noqa: E402
+
+ITERATIONS = 3
+WARM_UP_FRAMES = 1
+
+
+def window_mean(values, half_width, own):
+    """Mean over up to half_width carriers each side, cut at the band edges,
+    with or without the carrier itself. The edge carriers keep their value."""
+    num_ant, k = values.shape
+    sums = np.concatenate([np.zeros((num_ant, 1)), np.cumsum(values, axis=1)], axis=1)
+    out = values.copy()
+    for c in range(1, k - 1):
+        low, high = max(0, c - half_width), min(k, c + half_width + 1)
+        total, count = sums[:, high] - sums[:, low], high - low
+        if not own:
+            total, count = total - values[:, c], count - 1
+        out[:, c] = total / count
+    return out
+
+
+def reestimate(y, h, noise, constellation, n, symbol, half_width=1, own=False,
+               reliability_power=1.0, merge_into="current"):
+    """float_rx.reestimate with the candidates as options; the defaults are
+    the receiver's own algorithm."""
+    k = y.shape[1]
+    pilots = fr.pilot_mask(n, symbol)
+    known = fr.pilot_values(k)
+    data = ~pilots
+    pilot_estimate = h
+    for _ in range(ITERATIONS):
+        x, rho = fr.combine(y, h, noise)
+        llr, nearest = fr.max_log(x[data], rho[data], constellation)
+        decided = np.zeros(k, dtype=complex)
+        reliability = np.zeros(k)
+        decided[pilots] = known[pilots]
+        reliability[pilots] = 1.0
+        decided[data] = fr.map_points(constellation, nearest)
+        reliability[data] = np.min(np.tanh(np.abs(llr) / 2.0), axis=1) ** reliability_power
+        reliability[data] *= rho[data] >= fr.RHO_FLOOR
+        energy = np.abs(decided) ** 2
+        weight = reliability * energy / (1.0 + energy)
+        reference = h if merge_into == "current" else pilot_estimate
+        merged = reference + weight[None, :] * (y / decided[None, :] - reference)
+        h = window_mean(merged, half_width, own)
+    return h
+
+
+def local_fit(values, half_width, degree):
+    """Leave-one-out polynomial fit over half_width carriers each side, cut at
+    the band edges."""
+    num_ant, k = values.shape
+
+    def taps_at(c):
+        taps = np.array([j for j in range(c - half_width, c + half_width + 1)
+                         if 0 <= j < k and j != c])
+        return taps, np.linalg.pinv(np.vander(taps - c, degree + 1))[-1]
+
+    out = np.zeros_like(values)
+    inner = slice(half_width, k - half_width)
+    taps, weights = taps_at(half_width)
+    for tap, weight in zip(taps - half_width, weights):
+        out[:, inner] += weight * values[:, half_width + tap:k - half_width + tap]
+    for c in list(range(half_width)) + list(range(k - half_width, k)):
+        taps, weights = taps_at(c)
+        out[:, c] = values[:, taps] @ weights
+    return out
+
+
+def transmitted(frame, n, symbol):
+    """Every carrier's transmitted value, pilots included."""
+    k = fr.active_carriers(n)
+    carriers, points = frame["sent"][symbol - 1]
+    values = np.zeros(k, dtype=complex)
+    pilots = fr.pilot_mask(n, symbol)
+    values[pilots] = fr.pilot_values(k)[pilots]
+    values[carriers] = points
+    return values
+
+
+def faded_frames(run):
+    run = pathlib.Path(run)
+    record = json.loads((run / "record.json").read_text())
+    rx = fr.load_samples(run / "samples.bin", record["num_ant"], record["in_w"])
+    frames = []
+    for index, frame in enumerate(record["frames"]):
+        n = 1 << frame["log2n"]
+        g = fr.guard_length(n, frame["guard"])
+        if index < WARM_UP_FRAMES or frame["symbols"][-1]["start"] + 2 * n + g > rx.shape[1]:
+            continue
+        start, _, derotated = fr.acquire(rx, n, g, frame["start"])
+        symbols = fr.demodulate(derotated, start, n, g, frame["num_data"])
+        sent = []
+        for s in range(1, frame["num_data"] + 1):
+            record_symbol = frame["symbols"][s + 1]
+            sent.append((np.array(record_symbol["carriers"]),
+                         fr.map_points(frame["constellation"], np.array(record_symbol["bits"]))))
+        frames.append({"n": n, "constellation": frame["constellation"], "symbols": symbols,
+                       "pilot": {t: fr.estimate(symbols, n, t == 1) for t in (0, 1)},
+                       "noise": fr.noise_variance(derotated, start, n, g), "sent": sent})
+    return frames
+
+
+def static_frames(rng, n, delay, echo_db=-6.0, snr_db=20.0, count=4, num_data=32):
+    """Frames through a static two-path channel per antenna, without the
+    window's back-off, in the frequency domain."""
+    k = fr.active_carriers(n)
+    frequency = np.arange(k) - (k - 1) // 2
+    frames = []
+    for _ in range(count):
+        paths = np.exp(2j * np.pi * rng.random((2, 2))) * np.array([1.0, 10 ** (echo_db / 20)])
+        channel = paths[:, :1] + paths[:, 1:] * np.exp(-2j * np.pi * frequency * delay / n)
+        noise = np.full(2, 10 ** (-snr_db / 10))
+        symbols = np.zeros((num_data + 1, 2, k), dtype=complex)
+        sent = []
+        for s in range(num_data + 1):
+            pilots = fr.pilot_mask(n, s)
+            values = np.where(pilots, fr.pilot_values(k), 0.0).astype(complex)
+            carriers = np.nonzero(~pilots)[0]
+            points = fr.map_points(1, rng.integers(0, 16, len(carriers)))
+            values[carriers] = points
+            if s > 0:
+                sent.append((carriers, points))
+            noise_values = rng.standard_normal((2, k)) + 1j * rng.standard_normal((2, k))
+            symbols[s] = channel * values + np.sqrt(noise[:, None] / 2) * noise_values
+        frames.append({"n": n, "constellation": 1, "symbols": symbols,
+                       "pilot": {t: fr.estimate(symbols, n, t == 1) for t in (0, 1)},
+                       "noise": noise, "sent": sent})
+    return frames
+
+
+def measure(frames, channel_of):
+    """MER of the mean error power over frames, and the bit error rate."""
+    mers, errors, bits = [], 0, 0
+    for frame in frames:
+        constellation = frame["constellation"]
+        width = 2 * (constellation + 1)
+        points = fr.map_points(constellation, np.arange(1 << width))
+        error, power = 0.0, 0.0
+        for s, (carriers, sent) in enumerate(frame["sent"], start=1):
+            h = channel_of(frame, s)
+            x, rho = fr.combine(frame["symbols"][s][:, carriers], h[:, carriers], frame["noise"])
+            x = np.where(rho >= fr.RHO_FLOOR, x, 0.0)
+            error += np.sum(np.abs(x - sent) ** 2)
+            power += np.sum(np.abs(sent) ** 2)
+            decided = np.argmin(np.abs(x[:, None] - points[None, :]), axis=1)
+            words = np.argmin(np.abs(sent[:, None] - points[None, :]), axis=1)
+            errors += sum(bin(v).count("1") for v in decided ^ words)
+            bits += len(sent) * width
+        mers.append(10 * np.log10(power / error))
+    return -10 * np.log10(np.mean([10 ** (-v / 10) for v in mers])), errors / max(bits, 1)
+
+
+def iterated(time_interp, **options):
+    def channel_of(frame, s):
+        return reestimate(frame["symbols"][s], frame["pilot"][time_interp][s], frame["noise"],
+                          frame["constellation"], frame["n"], s, **options)
+    return channel_of
+
+
+def with_previous(share):
+    """The previous symbol's final estimate, turned by the common phase
+    against this symbol's pilot estimate at its pilots, averaged into the
+    pilot estimate before the passes."""
+    finals = {}
+
+    def channel_of(frame, s):
+        h = frame["pilot"][0][s]
+        previous = finals.get((id(frame), s - 1))
+        if previous is not None:
+            pilots = fr.pilot_mask(frame["n"], s)
+            phase = np.angle(np.sum(np.conj(previous[:, pilots]) * h[:, pilots]))
+            h = (1 - share) * h + share * previous * np.exp(1j * phase)
+        final = reestimate(frame["symbols"][s], h, frame["noise"], frame["constellation"],
+                           frame["n"], s)
+        finals[(id(frame), s)] = final
+        return final
+    return channel_of
+
+
+def perfect_decisions(half_width, degree):
+    def channel_of(frame, s):
+        y = frame["symbols"][s]
+        return local_fit(y / transmitted(frame, frame["n"], s)[None, :], half_width, degree)
+    return channel_of
+
+
+def check_baseline(frame):
+    """The study's baseline must be the receiver's own re-estimation."""
+    s = 1
+    args = (frame["symbols"][s], frame["pilot"][0][s], frame["noise"], frame["constellation"],
+            frame["n"], s)
+    ours = reestimate(*args)
+    theirs = fr.reestimate(*args, ITERATIONS)
+    if not np.allclose(ours, theirs):
+        raise SystemExit("study baseline differs from float_rx.reestimate")
+
+
+def report(name, result):
+    print(f"  {name:58s} {result[0]:6.2f} dB  ber {result[1]:.5f}", flush=True)
+
+
+def study_faded(runs):
+    for run in runs:
+        frames = faded_frames(run)
+        if not frames:
+            print(f"{run}: no frame")
+            return 1
+        check_baseline(frames[0])
+        print(f"{run}: N {frames[0]['n']}, {len(frames)} frames")
+        for t in (0, 1):
+            report(f"pilots only, time interpolation {t}", measure(frames, lambda f, s, t=t: f["pilot"][t][s]))
+        candidates = [
+            ("chosen (1 each side, own left out)", {}),
+            ("2 each side", {"half_width": 2}),
+            ("4 each side", {"half_width": 4}),
+            ("8 each side", {"half_width": 8}),
+            ("own carrier in the window", {"own": True}),
+            ("reliability squared", {"reliability_power": 2.0}),
+            ("merged into the pilot estimate", {"merge_into": "pilot"}),
+        ]
+        for name, options in candidates:
+            for t in (0, 1):
+                report(f"{name}, time interpolation {t}", measure(frames, iterated(t, **options)))
+        for share in (0.25, 0.5):
+            report(f"previous symbol averaged in, share {share}", measure(frames, with_previous(share)))
+        report("perfect decisions, cubic fit 16 each side", measure(frames, perfect_decisions(16, 3)))
+    return 0
+
+
+def study_static():
+    rng = np.random.default_rng(1)
+    for n, guard, delays in ((256, 2, (2, 8, 16)), (1024, 2, (8, 32, 64)), (256, 0, (16, 64))):
+        for delay in delays:
+            frames = static_frames(rng, n, delay)
+            print(f"static, N {n}, guard {fr.guard_length(n, guard)}, second path at {delay}")
+            for t in (0, 1):
+                report(f"pilots only, time interpolation {t}", measure(frames, lambda f, s, t=t: f["pilot"][t][s]))
+            for half_width in (1, 2, 4, 8):
+                report(f"{half_width} each side, time interpolation 1",
+                       measure(frames, iterated(1, half_width=half_width)))
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("kind", choices=["faded", "static"])
+    parser.add_argument("runs", nargs="*")
+    args = parser.parse_args()
+    if args.kind == "faded":
+        if not args.runs:
+            parser.error("faded needs run folders")
+        return study_faded(args.runs)
+    return study_static()
+
+
+if __name__ == "__main__":
+    sys.exit(main())
