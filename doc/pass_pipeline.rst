@@ -560,6 +560,10 @@ without time interpolation for every row.
      - 19.08 dB, 1.53
      - 15.77 dB, 7.79
      - 10.53 dB, 42.4
+   * - 1, 2, 4 or 8 each side, chosen per pass
+     - 19.22 dB, 1.57
+     - 15.75 dB, 8.35
+     - 10.37 dB, 44.7
    * - own carrier in the window
      - 20.42 dB, 1.98
      - 16.38 dB, 9.67
@@ -601,8 +605,14 @@ a delay near the guard they lose several dB, as the next table shows
 frequency-domain channels with the second path 6 dB down, 20 dB per
 antenna, the pilot estimate with time interpolation). The same window must
 serve every delay up to the guard, so one neighbour on each side was kept.
-A window chosen per pass from a measured delay spread would take the lower
-bit error rates of the faded rows and was not built.
+
+A width chosen in every pass takes most of the lower bit error rate without
+that loss. The four means are formed side by side, and the one with the
+smallest sum of squared differences to the merged values of the pass is
+written. It stays within 0.2 dB of one neighbour on every static channel of
+the table. It needs a delay line of 17 merged values and three more window sums
+per antenna, and the write of a carrier would trail it by eight carriers. It
+was not built.
 
 .. list-table:: Static channel, MER after three iterations, ``scripts/reest_study.py static``
    :header-rows: 1
@@ -613,42 +623,49 @@ bit error rates of the faded rows and was not built.
      - 2 each side
      - 4 each side
      - 8 each side
+     - chosen per pass
    * - 256, 16, 2
      - 22.18 dB
      - 23.53 dB
      - 23.41 dB
      - 23.29 dB
      - 22.81 dB
+     - 23.41 dB
    * - 256, 16, 8
      - 21.91 dB
      - 23.19 dB
      - 22.47 dB
      - 19.51 dB
      - 13.43 dB
+     - 23.03 dB
    * - 256, 16, 16
      - 20.37 dB
      - 20.92 dB
      - 17.13 dB
      - 11.28 dB
      - 8.72 dB
+     - 20.92 dB
    * - 1024, 64, 32
      - 21.13 dB
      - 22.37 dB
      - 21.45 dB
      - 17.69 dB
      - 10.72 dB
+     - 22.19 dB
    * - 1024, 64, 64
      - 21.58 dB
      - 22.38 dB
      - 19.51 dB
      - 14.33 dB
      - 10.78 dB
+     - 22.38 dB
    * - 256, 64, 16
      - 19.78 dB
      - 20.18 dB
      - 16.10 dB
      - 9.90 dB
      - 7.24 dB
+     - 20.18 dB
 
 The other candidates were rejected for these reasons.
 

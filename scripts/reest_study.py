@@ -64,7 +64,12 @@ def reestimate(y, h, noise, constellation, n, symbol, half_width=1, own=False,
         weight = reliability * energy / (1.0 + energy)
         reference = h if merge_into == "current" else pilot_estimate
         merged = reference + weight[None, :] * (y / decided[None, :] - reference)
-        h = window_mean(merged, half_width, own)
+        if isinstance(half_width, tuple):
+            # the width whose mean predicts the merged values best in this pass
+            means = [window_mean(merged, width, own) for width in half_width]
+            h = min(means, key=lambda mean: np.sum(np.abs(mean - merged) ** 2))
+        else:
+            h = window_mean(merged, half_width, own)
     return h
 
 
@@ -237,6 +242,7 @@ def study_faded(runs):
             ("2 each side", {"half_width": 2}),
             ("4 each side", {"half_width": 4}),
             ("8 each side", {"half_width": 8}),
+            ("1, 2, 4 or 8 each side, chosen per pass", {"half_width": (1, 2, 4, 8)}),
             ("own carrier in the window", {"own": True}),
             ("reliability squared", {"reliability_power": 2.0}),
             ("merged into the pilot estimate", {"merge_into": "pilot"}),
@@ -258,7 +264,7 @@ def study_static():
             print(f"static, N {n}, guard {fr.guard_length(n, guard)}, second path at {delay}")
             for t in (0, 1):
                 report(f"pilots only, time interpolation {t}", measure(frames, lambda f, s, t=t: f["pilot"][t][s]))
-            for half_width in (1, 2, 4, 8):
+            for half_width in (1, 2, 4, 8, (1, 2, 4, 8)):
                 report(f"{half_width} each side, time interpolation 1",
                        measure(frames, iterated(1, half_width=half_width)))
     return 0
