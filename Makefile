@@ -18,7 +18,7 @@ include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer mer-ci detect dropout lock-mer random combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer mer-ci reest-study detect dropout lock-mer random combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -60,6 +60,13 @@ mer: tools-check
 # the same targets on the short runs of fixed seeds that CI runs
 mer-ci: tools-check
 	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer-ci --only mer_sweep_ci_,mer_gain_ci_ --jobs $(shell nproc)
+
+# re-estimation candidates in the floating-point receiver, on the samples of the
+# gain runs at 0 iterations and on static channels
+reest-study: tools-check
+	-python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/reest_study --only mer_gain_256_it0_ti0,mer_gain_512_it0_ti0,mer_gain_1024_it0_ti0
+	python3 scripts/reest_study.py faded $(foreach n,256 512 1024,$(BUILD)/reest_study/mer_gain_$(n)_it0_ti0)
+	python3 scripts/reest_study.py static
 
 # worst loss-of-lock delay and reacquisition over random dropout placements
 dropout: tools-check

@@ -522,8 +522,9 @@ Choice of the algorithm
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The window, the weights and the merge were chosen with the floating-point
-receiver. ``scripts/reest_study.py faded`` runs the candidates on the sample
-logs of the ``make mer`` gain runs at 0 iterations (16QAM, 20 dB per
+receiver. ``make reest-study`` runs the candidates (scripts/reest_study.py)
+on the sample logs of the ``make mer`` gain runs at 0 iterations, simulated
+again on their seeds, (16QAM, 20 dB per
 antenna, two antennas, two paths per antenna fading independently at
 1.6 kHz, the second path 1 to 8 samples late and 6 to 10 dB down, guard
 1/16, 22 measured frames of 32 data symbols). Its baseline is checked
@@ -533,7 +534,7 @@ the uncoded bit error rate in units of 10^-3, each with the time
 interpolation setting that gives the higher MER, which was the setting
 without time interpolation for every row.
 
-.. list-table:: Faded channel, ``scripts/reest_study.py faded`` on the ``make mer`` gain runs
+.. list-table:: Faded channel, ``make reest-study``
    :header-rows: 1
 
    * - estimate
@@ -586,7 +587,8 @@ without time interpolation for every row.
      - 10.16 dB, 40.9
 
 The last row is a bound for any estimator that leaves the carrier's own
-observation out. It uses the transmitted points at every carrier and a
+observation out. The sample log does not hold the faded channel itself, so
+the MER with ideal channel knowledge was not measured on these frames. It uses the transmitted points at every carrier and a
 least-squares cubic over 32 neighbours, and gains only 0.83, 0.70 and
 0.73 dB over the pilots. The remaining error is the noise and the
 intercarrier interference of the Doppler spread (0.04, 0.08 and 0.16
@@ -601,7 +603,7 @@ bound.
 Wider windows lower the bit error rate of these channels by up to a fifth,
 because their delay spread is at most N/32 samples. On a static channel with
 a delay near the guard they lose several dB, as the next table shows
-(``scripts/reest_study.py static``, four frames of 32 data symbols on
+(``make reest-study``, four frames of 32 data symbols on
 frequency-domain channels with the second path 6 dB down, 20 dB per
 antenna, the pilot estimate with time interpolation). The same window must
 serve every delay up to the guard, so one neighbour on each side was kept.
@@ -610,14 +612,17 @@ A width chosen in every pass takes most of the lower bit error rate without
 that loss. The four means are formed side by side, and the one with the
 smallest sum of squared differences to the merged values of the pass is
 written. It stays within 0.2 dB of one neighbour on every static channel of
-the table. It needs a delay line of 17 merged values and three more window sums
+the table. On a static channel one neighbour reaches or passes the MER of
+ideal channel knowledge at short delays, which is the return of the
+carrier's own decision described below. It needs a delay line of 17 merged values and three more window sums
 per antenna, and the write of a carrier would trail it by eight carriers. It
 was not built.
 
-.. list-table:: Static channel, MER after three iterations, ``scripts/reest_study.py static``
+.. list-table:: Static channel, MER after three iterations, ``make reest-study``
    :header-rows: 1
 
    * - N, guard, second path
+     - ideal channel
      - pilots only
      - 1 each side
      - 2 each side
@@ -625,6 +630,7 @@ was not built.
      - 8 each side
      - chosen per pass
    * - 256, 16, 2
+     - 23.32 dB
      - 22.18 dB
      - 23.53 dB
      - 23.41 dB
@@ -632,6 +638,7 @@ was not built.
      - 22.81 dB
      - 23.41 dB
    * - 256, 16, 8
+     - 23.14 dB
      - 21.91 dB
      - 23.19 dB
      - 22.47 dB
@@ -639,6 +646,7 @@ was not built.
      - 13.43 dB
      - 23.03 dB
    * - 256, 16, 16
+     - 22.79 dB
      - 20.37 dB
      - 20.92 dB
      - 17.13 dB
@@ -646,6 +654,7 @@ was not built.
      - 8.72 dB
      - 20.92 dB
    * - 1024, 64, 32
+     - 22.35 dB
      - 21.13 dB
      - 22.37 dB
      - 21.45 dB
@@ -653,6 +662,7 @@ was not built.
      - 10.72 dB
      - 22.19 dB
    * - 1024, 64, 64
+     - 23.53 dB
      - 21.58 dB
      - 22.38 dB
      - 19.51 dB
@@ -660,6 +670,7 @@ was not built.
      - 10.78 dB
      - 22.38 dB
    * - 256, 64, 16
+     - 22.33 dB
      - 19.78 dB
      - 20.18 dB
      - 16.10 dB

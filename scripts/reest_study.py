@@ -152,7 +152,7 @@ def static_frames(rng, n, delay, echo_db=-6.0, snr_db=20.0, count=4, num_data=32
             symbols[s] = channel * values + np.sqrt(noise[:, None] / 2) * noise_values
         frames.append({"n": n, "constellation": 1, "symbols": symbols,
                        "pilot": {t: fr.estimate(symbols, n, t == 1) for t in (0, 1)},
-                       "noise": noise, "sent": sent})
+                       "noise": noise, "sent": sent, "channel": channel})
     return frames
 
 
@@ -264,6 +264,7 @@ def study_static():
             print(f"static, N {n}, guard {fr.guard_length(n, guard)}, second path at {delay}")
             for t in (0, 1):
                 report(f"pilots only, time interpolation {t}", measure(frames, lambda f, s, t=t: f["pilot"][t][s]))
+            report("ideal channel knowledge", measure(frames, lambda f, s: f["channel"]))
             for half_width in (1, 2, 4, 8, (1, 2, 4, 8)):
                 report(f"{half_width} each side, time interpolation 1",
                        measure(frames, iterated(1, half_width=half_width)))
