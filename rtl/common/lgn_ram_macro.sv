@@ -70,4 +70,14 @@ module lgn_ram_macro #(
 
   `undef LGN_SRAM_PINS
 
+`ifndef SYNTHESIS
+  one_operation :
+  assert property (@(posedge clk) men |-> wen != ren)
+  else $error("macro enabled with neither or both of read and write");
+
+  access_known :
+  assert property (@(posedge clk) men |-> !$isunknown({wen, ren, addr}))
+  else $error("macro access with an unknown command or address");
+`endif
+
 endmodule

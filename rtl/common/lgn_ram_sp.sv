@@ -167,4 +167,16 @@ module lgn_ram_sp #(
 
   end
 
+`ifndef SYNTHESIS
+  access_known :
+  assert property (@(posedge clk) ce |-> !$isunknown({we, addr}))
+  else $error("RAM access with an unknown command or address");
+
+  if (WORDS != 2 ** AddrW) begin : g_partial
+    address_in_range :
+    assert property (@(posedge clk) ce |-> addr <= AddrW'(WORDS - 1))
+    else $error("RAM address %0d past the last word", addr);
+  end
+`endif
+
 endmodule

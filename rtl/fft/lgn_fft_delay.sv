@@ -98,4 +98,19 @@ module lgn_fft_delay #(
 
   end
 
+`ifndef SYNTHESIS
+  if (UseRam) begin : g_ram_checks
+    // the reset only disables the assertion here, it is not sampled as data
+    /* verilator lint_off SYNCASYNCNET */
+    read_before_write :
+    assert property (@(posedge clk) disable iff (!rst_n) g_ram.read_issued |-> g_ram.phase[0])
+    else $error("pair read did not land ahead of its write beat");
+    /* verilator lint_on SYNCASYNCNET */
+
+    if (DEPTH % 2 != 0) begin : g_odd
+      $error("lgn_fft_delay: a RAM line needs an even depth, got %0d", DEPTH);
+    end
+  end
+`endif
+
 endmodule

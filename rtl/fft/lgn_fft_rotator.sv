@@ -175,4 +175,19 @@ module lgn_fft_rotator
 
   assign out_mark = mark_pipe[Latency-1];
 
+`ifndef SYNTHESIS
+  // the reset only disables the assertions here, it is not sampled as data
+  /* verilator lint_off SYNCASYNCNET */
+  control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) advance |-> !$isunknown(
+      {clear, in_mark, log2n}
+  ))
+  else $error("rotator advanced with unknown control");
+
+  size_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) advance |-> log2n <= LOG2N_W'(LOG2_N_MAX))
+  else $error("transform size above the build's maximum");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule
