@@ -62,11 +62,9 @@ class PilotEstimator {
   void xcorr(bool ok, int offset);
   bool seed_pending() const { return preamble_stored_ && !seeded_; }
 
-  // Forms the report of the oldest signaling or data symbol whose blocks are
-  // all in, updates the bookkeeping and the delay tracking, and gives the
-  // window move that follows. False when no symbol is waiting. A caller that
-  // follows the design calls it when the design's report appears, because
-  // a stream planned in between must see the bookkeeping without it.
+  // Report of the oldest symbol whose blocks are all in, with the window move
+  // that follows. Call it when the design reports, because a stream planned
+  // before that must not see the report's bookkeeping.
   bool report(PilotReport &out, WindowMove *move = nullptr);
   int waiting_reports() const { return static_cast<int>(marks_.size()); }
 
