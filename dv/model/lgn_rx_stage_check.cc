@@ -188,6 +188,7 @@ void StageCheck::event(const Event &event) {
       const int slot = static_cast<int>(field(event, "slot")) & 3;
       pass_exponent_[slot][0] = buffer_.desc(slot).exponent[0];
       pass_exponent_[slot][1] = buffer_.desc(slot).exponent[1];
+      pass_log2n_[slot] = static_cast<int>(field(event, "log2n"));
       break;
     }
     case lgn_stage::CHEST:
@@ -388,7 +389,7 @@ void StageCheck::done(const Event &event) {
 
 void StageCheck::symbol(const Event &event) {
   const int slot = static_cast<int>(field(event, "slot")) & 3;
-  const int log2n = desc_[slot].ctx.log2n;
+  const int log2n = pass_log2n_[slot];
   const int n = 1 << log2n;
   const int carrier = static_cast<int>(field(event, "carrier"));
   const int bin = ((carrier - 3 * n / 8) % n + n) % n;

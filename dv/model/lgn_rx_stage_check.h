@@ -132,6 +132,7 @@ class StageCheck {
   std::array<SlotDescriptor, 4> desc_;
   std::array<bool, 4> desc_valid_{{false, false, false, false}};
   int pass_exponent_[4][2] = {};
+  int pass_log2n_[4] = {};
   std::deque<InBlock> in_blocks_;
   std::unique_ptr<OutBlock> out_;
   std::deque<FftDone> done_expected_;
