@@ -124,6 +124,12 @@ before the first is applied cancels it if it goes the other way and is
 dropped otherwise, and requests outside a frame's data symbols are dropped.
 The shift starts at 0 for every frame.
 
+A slot is allocated, lowest free first, in the clock in which the FFT
+accepts the job, and its descriptor is written in the same clock with the
+job's kind, symbol, pilot phase (s mod 4), cumulative window shift and frame
+context. Its exponents, noise variances and bad flag are written as 0, and
+the FFT's completion and the pilot report fill them later.
+
 A job is issued once the pair after its last sample has been presented. If
 the write index has come within 64 samples of overwriting the window's
 first sample (at the buffer depth) when a data job is due, the frame is cut
