@@ -148,8 +148,9 @@ stream that is ahead, and the samples of the other stream are discarded
 until its count reaches the same index, so the two antennas stay aligned
 across every flush and datapath reset.
 
-Inside the block, a pair is presented one clock after the transfer that
-completes it, with its index, but never less than eight clocks after the
+Inside the block, a pair is presented in the second clock after the
+transfer that completes it (one clock in the skew queue and one in the pair
+register), with its index, but never less than eight clocks after the
 previous pair. A source that keeps the rate but places its samples anywhere
 within their eight-clock slots is therefore evened out, and its jitter waits
 in the skew queues. The skew queue of each antenna holds 8
