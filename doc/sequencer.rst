@@ -19,6 +19,12 @@ size. A write made while a candidate or a frame is in flight applies from
 the next idle cycle, which comes at the latest when the last data symbol of
 the frame has arrived.
 
+The size and guard in use are registered from the register fields in every
+idle clock. A FRAME write acts in its first access clock A, at whose end the
+register changes. When the receiver is idle in clock A + 1, the new size
+reaches the detector's and the sample buffer's ``log2n`` in clock A + 2.
+Otherwise it reaches them in the clock after the first idle clock.
+
 A configuration is valid when the guard code is not 3 and
 8 <= log2 N <= log2 N_MAX (5 <= log2 N in formal builds with N_MAX below
 256). An invalid configuration sets ``cfg_error`` (status register and an
