@@ -53,8 +53,9 @@ int field_index(Stream stream, const char *name);
 using Callback = std::function<void(const Event &)>;
 
 // Callbacks are called in simulation order, in the clock cycle of the event.
-// A callback registered after the first clock must be followed by a call of
-// lgn_stage_pkg::refresh() in the testbench, or the probes stay idle.
+// Idle probes look for callbacks only every 256 clocks, so a callback
+// registered once the run has started should be followed by a call of
+// lgn_stage_pkg::refresh() in the testbench, or early events are missed.
 int subscribe(Callback callback);
 void unsubscribe(int handle);
 
