@@ -1242,7 +1242,7 @@ The probes are idle unless a log prefix is given or a callback is
 registered. They ask the sink at the start of the run, when the receiver's
 reset ends and every 256 clocks after that. A testbench that registers a
 callback once the run has started and needs its events from the next clock
-on calls ``lgn_stage_pkg::refresh()``. An idle probe calls the sink once
+on calls ``lgn_stage_pkg::refresh()``. Idle probes call the sink once
 every 256 clocks and writes nothing. No event is written while the
 synchronized reset is asserted.
 
