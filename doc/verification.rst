@@ -1244,7 +1244,8 @@ reset ends and every 256 clocks after that. A testbench that registers a
 callback once the run has started and needs its events from the next clock
 on calls ``lgn_stage_pkg::refresh()``. Idle probes call the sink once
 every 256 clocks and writes nothing. No event is written while the
-synchronized reset is asserted.
+synchronized reset is asserted. Events from the clocks before the first
+reset show the receiver's start state and carry no meaning.
 
 In every stream an event is written in the clock in which its strobe or
 handshake is sampled high, with the values presented in that clock. The
@@ -1317,6 +1318,10 @@ one-antenna build the fields of antenna 1 are 0.
        detection, 2 integer update, 3 tracking correction applied and 4 a
        report with ``bad`` low taken while tracking is enabled, written in
        the report's clock with F and the anchor as they stand
+   * - search
+     - in the first clock that shows a new search size at the detector and
+       the sample buffer, and when the receiver's reset ends
+     - ``log2n`` (the size in use), ``sidx`` as in gain
    * - lock
      - in the first clock that shows a new lock state
      - ``state``, ``previous`` (0 searching, 1 header, 2 locked, 3

@@ -50,6 +50,7 @@ const StreamInfo kStreams[NUM_STREAMS] = {
     {"metric", {"sidx", "p_re", "p_im", "above", "full", "blank"}},
     {"job",
      {"slot", "kind", "sym", "start", "shift", "log2n", "guard", "const", "num_data", "parity"}},
+    {"search", {"log2n", "sidx"}},
 };
 
 struct Sink {

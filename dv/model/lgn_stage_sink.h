@@ -27,6 +27,7 @@ enum Stream {
   LOCK,
   METRIC,
   JOB,
+  SEARCH,
   NUM_STREAMS
 };
 

@@ -21,7 +21,8 @@ package lgn_stage_pkg;
     STAGE_WINDOW,
     STAGE_LOCK,
     STAGE_METRIC,
-    STAGE_JOB
+    STAGE_JOB,
+    STAGE_SEARCH
   } stage_stream_e;
 
   typedef enum int {
@@ -118,6 +119,7 @@ module lgn_stage_probe
     input logic          [        SIDX_W-1:0] pair_sidx,
     input logic          [       NUM_ANT-1:0] gain_update,
     input logic          [NUM_ANT*GAIN_W-1:0] gain_code,
+    input logic          [       LOG2N_W-1:0] search_log2n,
     input logic                               det_valid,
     input logic                               det_ready,
     input detect_t                            det,
@@ -167,6 +169,7 @@ module lgn_stage_probe
   int xcorr_log2n_q = 0;
   int report_slot = -1;
   int report_sym = -1;
+  int last_search = -1;
 
   initial begin
     check_streams();
@@ -195,6 +198,7 @@ module lgn_stage_probe
       end
 
       // acquisition
+      if (int'(search_log2n) != last_search) put(STAGE_SEARCH, cycle, search_log2n, last_sidx);
       if (det_valid && det_ready) begin
         put(STAGE_DETECT, cycle, DETECT_POP, det.position, $signed(det.frac_cfo));
       end
@@ -264,10 +268,12 @@ module lgn_stage_probe
     end
 
     if (rst_n !== 1'b1) begin
-      last_lock = LOCK_SEARCHING;
-      last_sidx = -1;
+      last_lock   = LOCK_SEARCHING;
+      last_sidx   = -1;
+      last_search = -1;
     end else begin
-      last_lock = lock_state;
+      last_lock   = lock_state;
+      last_search = int'(search_log2n);
     end
   end
 
@@ -543,6 +549,7 @@ bind lgn_cofdm_rx lgn_stage_probe #(
     .pair_sidx        (pair_sidx),
     .gain_update      (gain_update),
     .gain_code        (gain_code),
+    .search_log2n     (search_log2n),
     .det_valid        (det_valid),
     .det_ready        (det_ready),
     .det              (det),
