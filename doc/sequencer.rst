@@ -19,6 +19,12 @@ size. A write made while a candidate or a frame is in flight applies from
 the next idle cycle, which comes at the latest when the last data symbol of
 the frame has arrived.
 
+The size and guard in use are registered from the register fields in every
+idle clock. A FRAME write acts in its first access clock A, at whose end the
+register changes. When the receiver is idle in clock A + 1, the new size
+reaches the detector's and the sample buffer's ``log2n`` in clock A + 2.
+Otherwise it reaches them in the clock after the first idle clock.
+
 A configuration is valid when the guard code is not 3 and
 8 <= log2 N <= log2 N_MAX (5 <= log2 N in formal builds with N_MAX below
 256). An invalid configuration sets ``cfg_error`` (status register and an
@@ -123,6 +129,12 @@ carried in each job and slot descriptor all move by one. A second request
 before the first is applied cancels it if it goes the other way and is
 dropped otherwise, and requests outside a frame's data symbols are dropped.
 The shift starts at 0 for every frame.
+
+A slot is allocated, lowest free first, in the clock in which the FFT
+accepts the job, and its descriptor is written in the same clock with the
+job's kind, symbol, pilot phase (s mod 4), cumulative window shift and frame
+context. Its exponents, noise variances and bad flag are written as 0, and
+the FFT's completion and the pilot report fill them later.
 
 A job is issued once the pair after its last sample has been presented. If
 the write index has come within 64 samples of overwriting the window's
