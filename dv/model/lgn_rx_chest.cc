@@ -233,10 +233,14 @@ void PilotEstimator::reset() {
   book_reset(0);
   book_reset(1);
   ref_exp_ = {{0, 0}};
+  ref_slope_ = 0;
   clear();
 }
 
 void PilotEstimator::clear() {
+  recent_snr_ = 0;
+  mean_step_ = 0;
+  ref_valid_ = false;
   preamble_stored_ = false;
   preamble_open_ = false;
   seeded_ = false;
@@ -537,17 +541,49 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
     r.noise_var[a] = reduced > 65535 ? 65535u : static_cast<unsigned>(reduced);
   }
 
-  // quality mark, then the bookkeeping it drives
-  const bool low = r.snr < snr_low_;
-  const int magnitude = step < 0 ? -step : step;
-  const bool jump = sym != 0 && !low && magnitude > static_cast<int>(phase_jump_);
-  r.bad = low || jump;
+  // quality mark
+  const unsigned drop_base = recent_snr_ > 3840 ? recent_snr_ - 3840 : 0;
+  const unsigned drop_cap =
+      snr_low_ == 0 ? 0 : (snr_low_ > 62463 ? 65535 : snr_low_ + 3072);
+  const unsigned drop_level = std::min(drop_base, drop_cap);
+  const bool low = r.snr < snr_low_ || (sym >= 1 && r.snr < drop_level);
+  const unsigned magnitude = static_cast<unsigned>(step < 0 ? -step : step);
+  const unsigned limit = 8 * mean_step_ > phase_jump_ ? 8 * mean_step_ : phase_jump_;
+  const bool jump = sym >= 1 && !low && magnitude > limit;
+  const int moved_by = wrap16(int64_t(r.slope) - ref_slope_);
+  const bool moved = sym >= 1 && ref_valid_ && !low &&
+                     static_cast<unsigned>(moved_by < 0 ? -moved_by : moved_by) > phase_jump_;
+  const bool good = !low && !jump && !moved;
+  r.bad = !good;
   r.jump = jump;
+
+  // mark registers
+  if (sym == 0) {
+    recent_snr_ = r.snr;
+  } else if (r.snr >= snr_low_) {
+    recent_snr_ = static_cast<unsigned>(
+        int64_t(recent_snr_) + ((int64_t(r.snr) - int64_t(recent_snr_)) >> 2));
+  }
+  if (sym == 0) {
+    mean_step_ = 0;
+  } else if (good) {
+    const int64_t e = int64_t(magnitude) - int64_t(mean_step_);
+    mean_step_ = static_cast<unsigned>(int64_t(mean_step_) + (e >= 0 ? e >> 1 : e >> 4));
+  }
+  if (sym == 0 || !ref_valid_) {
+    if (!low) ref_slope_ = r.slope;
+    ref_valid_ = !low;
+  } else if (good) {
+    ref_slope_ = r.slope;
+  }
+
+  // bookkeeping, where a moved symbol counts as a low one
+  const bool held = low || moved;
   b.tag[q][entry] = sym;
   b.seed[q][entry] = false;
   b.reported = sym;
   b.advance[sym % 8] = jump ? wrap16(advance - step) : advance;
-  b.advance_ok[sym % 8] = span_of(sym, ref_time) == 1 && !low;
+  b.advance_ok[sym % 8] = span_of(sym, ref_time) == 1 && !held;
   if (!r.bad || jump) {
     b.newest[q] = entry;
     b.newest_cpe[q] = jump ? 0 : r.cpe;

@@ -138,6 +138,12 @@ class PilotEstimator {
   int xcorr_offset_ = 0;
 
   std::deque<Mark> marks_;
+
+  // quality mark registers shared by both banks
+  unsigned recent_snr_ = 0;
+  unsigned mean_step_ = 0;
+  int ref_slope_ = 0;
+  bool ref_valid_ = false;
   Seen seen_;
 
   bool timing_active_ = false;
