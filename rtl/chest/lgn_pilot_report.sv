@@ -932,7 +932,8 @@ module lgn_pilot_report
   end
 
   // quality mark
-  localparam logic [NVAR_W-1:0] SNR_DROP = NVAR_W'(12 * 256);
+  localparam logic [NVAR_W-1:0] SNR_DROP = NVAR_W'(15 * 256);
+  localparam logic [NVAR_W-1:0] SNR_CAP = NVAR_W'(12 * 256);
 
   logic low;
   logic [ANGLE_W:0] step_size;
@@ -958,8 +959,8 @@ module lgn_pilot_report
   always_ff @(posedge clk) begin
     drop_base <= (snr_recent > SNR_DROP) ? snr_recent - SNR_DROP : '0;
     if (snr_low == '0) drop_cap <= '0;
-    else if (snr_low > ~SNR_DROP) drop_cap <= '1;
-    else drop_cap <= snr_low + SNR_DROP;
+    else if (snr_low > ~SNR_CAP) drop_cap <= '1;
+    else drop_cap <= snr_low + SNR_CAP;
     drop_level <= (drop_base < drop_cap) ? drop_base : drop_cap;
     snr_error <= $signed({1'b0, snr_value}) - $signed({1'b0, snr_recent});
     step_magnitude <= step_size;
@@ -981,8 +982,8 @@ module lgn_pilot_report
 
   // A window slip turns the phase slope across the pilots, so the slope is held from the last
   // good symbol and a symbol that has moved away from it is marked bad. The common-phase step
-  // limit rises to eight times the mean step of good symbols, because a fast fade turns the
-  // common phase by more than the register's limit from one symbol to the next.
+  // limit rises to eight times the mean step of the frame's good symbols, because a fast fade
+  // turns the common phase by more than the register's limit from one symbol to the next.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snr_recent  <= '0;
@@ -1000,8 +1001,14 @@ module lgn_pilot_report
         snr_recent <= NVAR_W'($signed({1'b0, snr_recent}) + (snr_error >>> 2));
       end
 
-      if (sym != '0 && good) begin
-        step_spread <= ANGLE_W'($signed({2'b0, step_spread}) + (spread_error >>> 2));
+      // the mean rises quickly and falls slowly, because a fade that rests for a few symbols
+      // does not make the next fast one a jump
+      if (sym == '0) begin
+        step_spread <= '0;
+      end else if (good && !spread_error[ANGLE_W+1]) begin
+        step_spread <= ANGLE_W'($signed({2'b0, step_spread}) + (spread_error >>> 1));
+      end else if (good) begin
+        step_spread <= ANGLE_W'($signed({2'b0, step_spread}) + (spread_error >>> 4));
       end
 
       if (sym == '0 || !slope_known) begin
