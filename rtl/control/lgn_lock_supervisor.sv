@@ -57,7 +57,6 @@ module lgn_lock_supervisor
   localparam int unsigned NUM_SOURCES = 9;
   localparam int unsigned RUN_COUNT_W = 4;
   localparam logic [LEVEL_W-1:0] PAUSE_MARGIN = LEVEL_W'(36);
-  localparam int unsigned GAP_W = 16;
 
   typedef enum int unsigned {
     SRC_HDR = 0,
@@ -103,8 +102,6 @@ module lgn_lock_supervisor
   logic        [  POWER_RUN_W:0] quiet_count;
   logic                          transmission_end;
   logic                          frame_missing;
-  logic        [      GAP_W-1:0] end_distance;
-  logic        [POWER_RUN_W+1:0] end_gap;
 
   // quality mark runs
   logic        [RUN_COUNT_W-1:0] bad_count;
@@ -391,19 +388,6 @@ module lgn_lock_supervisor
     end
   end
 
-  // The last data job can be issued well after the frame's end when the output stalls, so the
-  // count between frames starts from the samples already past that end.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_distance <= '0;
-    end else begin
-      end_distance <= pair_sidx[GAP_W-1:0] - frame_end_sidx[GAP_W-1:0];
-    end
-  end
-
-  assign end_gap = (end_distance[GAP_W-1] || !(frame_end_q && state == LOCK_LOCKED)) ? '0 :
-      (end_distance > GAP_W'(watch_limit)) ? watch_limit : (POWER_RUN_W + 2)'(end_distance);
-
   // With the input power up, the next frame must pass the cross-correlation within three and a
   // half symbol periods of the last one's end, or a frame was missed. A pause of the transmitter
   // between frames restarts the count where it begins, and a symbol period paused in all ends the
@@ -417,7 +401,7 @@ module lgn_lock_supervisor
       watch_limit <= (POWER_RUN_W + 2)'(period) + ((POWER_RUN_W + 2)'(period) << 1) +
           (POWER_RUN_W + 2)'(period >> 1);
       if (!watch) begin
-        watch_count <= end_gap;
+        watch_count <= '0;
       end else if (pause && !pause_q) begin
         watch_count <= (POWER_RUN_W + 2)'(pause_run);
       end else if (pair_valid && watch_count != '1) begin
