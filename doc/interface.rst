@@ -317,14 +317,15 @@ Every data symbol carries a quality mark from its own pilot report. The
 mark is bad in any of these cases:
 
 * The combined pilot SNR is below LOCK_LEVEL.SNR_LOW, or it is both more
-  than 12 dB below the recent SNR of the frame and below SNR_LOW + 12 dB.
+  than 15 dB below the recent SNR of the frame and below SNR_LOW + 12 dB.
   The recent SNR starts at the signaling symbol's and moves a quarter of
   the way towards the SNR of every data symbol that is not below SNR_LOW.
   An SNR_LOW of 0 turns both cases off.
 * The common-phase step against the tracking loop's prediction exceeds both
-  LOCK_LEVEL.PHASE_JUMP and eight times the mean step of the good symbols.
-  The mean moves a quarter of the way towards each good symbol's step and
-  starts at 0 after a reset, so on a static channel the limit is
+  LOCK_LEVEL.PHASE_JUMP and eight times the mean step of the frame's good
+  symbols. The mean starts at 0 at the signaling symbol and moves half of
+  the way towards a good data symbol's step when the step is larger, and a
+  sixteenth of the way when it is smaller. On a static channel the limit is
   PHASE_JUMP. Under fast fading the common phase turns by tens of degrees
   from one symbol to the next, and the limit rises with it. This case is
   also a phase jump.
@@ -368,8 +369,7 @@ causes:
   than the floor, and 0 for a FLOOR of 36 or less) for LOCK_POWER.RUN input
   samples in a row. The noise of a pause lies only the antenna's SNR below
   the AGC target, so at the reset values a pause is seen on an antenna at
-  10 dB SNR or more. The count is in input samples from the frame's end by
-  its count, also when the timeline ends later because the output stalls,
+  10 dB SNR or more. The count is in input samples from the end of the timeline
   and starts again from the first sample of every pause, so a shorter pause
   of the transmitter between frames keeps lock, while a dropout that hides
   the next preamble is declared 3.5 periods after it starts. One symbol
