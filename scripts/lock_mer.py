@@ -4,7 +4,8 @@
 The runs are simulated with the equalizer probe of `make mer` bound into the
 pass pipeline. A sampling-clock run (sco_*) is simulated again with the same
 seed and no offset, and its long frame must keep its MER within 1.0 dB of that
-run. A bad-symbol run (bad_symbol_*) must give the three symbols on each side
+run. The long frame has 255 symbols, or with --ci the run's own length from
+its list line, which CI shortens at N = 1024. A bad-symbol run (bad_symbol_*) must give the three symbols on each side
 of the bad ones a MER within 1.0 dB of the frame's symbols further away.
 """
 import argparse
@@ -116,6 +117,8 @@ def main():
     parser.add_argument("--only", default=DEFAULT_RUNS)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--ci", action="store_true",
+                        help="keep each sampling-clock run's own frame length")
     args = parser.parse_args()
 
     wanted = args.only.split(",")
@@ -123,11 +126,18 @@ def main():
     runs = []
     for test in tests:
         runs.append(test)
+        test["length"] = 24
         if test["pass_name"].startswith("sco_"):
             # the full frame of 255 symbols, which CI shortens at N = 1024
-            test["args"] = [a for a in test["args"]
-                            if not a.startswith(("+sco_symbols=", "+watchdog="))]
-            test["args"] += ["+sco_symbols=255", "+watchdog=6000000"]
+            test["length"] = 255
+            if args.ci:
+                for arg in test["args"]:
+                    if arg.startswith("+sco_symbols="):
+                        test["length"] = int(arg.partition("=")[2])
+            else:
+                test["args"] = [a for a in test["args"]
+                                if not a.startswith(("+sco_symbols=", "+watchdog="))]
+                test["args"] += ["+sco_symbols=255", "+watchdog=6000000"]
             reference = copy.deepcopy(test)
             reference["name"] += ".no_offset"
             reference["args"] = [a for a in test["args"] if not a.startswith("+sco_ppm=")]
@@ -147,7 +157,7 @@ def main():
     for test in tests:
         name = test["name"]
         result, why = results[name]
-        length = 255 if test["pass_name"].startswith("sco_") else 24
+        length = test["length"]
         mers = frame_of_length(result, length) if result else None
         if not mers:
             print(f"FAIL  {name}: the frame of {length} data symbols was not measured {why}")
