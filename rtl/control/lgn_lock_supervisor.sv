@@ -140,6 +140,7 @@ module lgn_lock_supervisor
   logic                          loss;
   logic                          slipped;
   logic                          header_failed;
+  logic                          late_bad;
   logic                          relock;
 
   // event sources of this cycle
@@ -432,7 +433,11 @@ module lgn_lock_supervisor
 
   assign slipped = frame_start_q && frame_early_q;
   assign header_failed = hdr_valid_q && !hdr_ok_q && (state == LOCK_HEADER);
-  assign loss = linked && (mark_loss || power_loss || frame_missing || slipped || header_failed);
+  // No later symbol can complete a run once the timeline has ended, and the next preamble is
+  // judged before the last symbol reports, so a bad mark reported then is declared at once.
+  assign late_bad = watch && mark_valid_q && mark_bad_q;
+  assign loss = linked && (mark_loss || power_loss || frame_missing || slipped || header_failed ||
+                           late_bad);
 
   // a frame event in the same clock takes precedence over recovery
   assign relock = (state == LOCK_HOLDOVER) && recovered && !frame_end_q && !cut_q &&
