@@ -376,6 +376,10 @@ causes:
   period of that frame (N + G samples) in all paused is taken as the end of
   the transmission, and lock is released without an event. A gap between
   frames that is not seen as a pause costs a loss of lock.
+* A bad mark reported after a locked frame's timeline has ended. No later
+  symbol can complete a run then, and samples lost in the last data symbol
+  would otherwise be declared only by the missed-frame rule, 3.5 periods
+  after the frame.
 
 Loss of lock is declared within four symbol periods of its cause, including
 the specification's absorbed output stall. A dropout of 200 samples at the
