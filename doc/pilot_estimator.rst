@@ -527,11 +527,9 @@ kept to 16 bits.
    * - ``snr``
      - dB in Q8.8 (1/256 dB) of the sum over antennas of Q_a / R_a, below
    * - ``bad``
-     - 1 when ``snr`` < ``snr_low``, or when ``jump`` is 1
+     - 1 when the symbol is low, jumped or moved (see Quality mark below)
    * - ``jump``
-     - 1 for a data symbol (s >= 1) whose ``snr`` is not below ``snr_low``
-       and whose step is beyond ``phase_jump``: abs(step) > ``phase_jump``,
-       both read as unsigned magnitudes
+     - 1 when the symbol jumped
 
 The step is the common phase change since the previous symbol against the
 prediction of the tracking loop,
@@ -542,10 +540,58 @@ with span_ref = s - t_ref clamped to 0 .. 31, J_ref the jump angle when
 t_ref < ``jump_sym`` <= s, and ``rate`` the ``cpe`` of the last good
 report, the advance per symbol that the loop has not yet taken out. The
 advance kept for the stream is angle of D - J_ref, or span_ref x ``rate``
-for a jump, and it is valid when span_ref = 1 and ``snr`` is not below
-``snr_low``. A deep fade or a switched-off input on one antenna leaves the
+for a jump, and it is valid when span_ref = 1 and the symbol is neither low
+nor moved. A deep fade or a switched-off input on one antenna leaves the
 other antenna's ratio in the sum, so it sets no mark. The signaling
 symbol's step is measured against the seed and never sets ``jump``.
+
+Quality mark
+~~~~~~~~~~~~
+
+The mark of symbol s uses three registers of the unit, one of each for all
+banks: the recent SNR R (16 bits, Q8.8 dB), the mean step M (16 bits,
+unsigned, in the angle unit of 2^16 per turn) and the reference slope P
+(16 bits, signed) with its flag K. ``rst_n`` sets all four to 0, and
+``clear`` sets R, M and K to 0 and keeps P. With abs() taken of the 16-bit
+value sign-extended to 17 bits (so abs(-32768) = 32768) and every compare
+unsigned and strict as written:
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - value
+   * - drop level
+     - min(B, C), with B = R - 3840 when R > 3840, else 0 (3840 is 15 dB),
+       and C = 0 when ``snr_low`` = 0, 65535 when ``snr_low`` > 62463,
+       else ``snr_low`` + 3072 (12 dB)
+   * - low
+     - ``snr`` < ``snr_low``, or s >= 1 and ``snr`` < drop level
+   * - jump limit
+     - 8 M when 8 M > ``phase_jump``, else ``phase_jump`` (19 bits)
+   * - jumped
+     - s >= 1, not low, and abs(step) > jump limit
+   * - moved
+     - s >= 1, K = 1, not low, and abs(wrap16(``slope`` - P)) >
+       ``phase_jump``
+   * - good
+     - not low, not jumped and not moved
+
+The registers are updated when the report is made, from the values of
+this report:
+
+* R: at s = 0, R = ``snr``. At s >= 1 with ``snr`` >= ``snr_low``,
+  R = R + ((``snr`` - R) >>> 2), the difference taken as a 17-bit signed
+  value and the shift arithmetic (rounding towards minus infinity).
+* M: at s = 0, M = 0. At s >= 1 when good, with e = abs(step) - M as an
+  18-bit signed value, M = M + (e >>> 1) when e >= 0 and M + (e >>> 4)
+  when e < 0, both arithmetic shifts.
+* P and K: at s = 0, or while K = 0, P = ``slope`` and K = 1 when not low,
+  else 0. At s >= 1 with K = 1, P = ``slope`` when good.
+
+The bookkeeping and the delay tracking take a moved symbol as a bad one
+that did not jump: its pilots do not become the newest entry, ``rate`` is
+not updated, and the delay tracking skips it.
 
 The SNR follows from logarithms. L(x) = 256 e + T[f], with e the index of
 the highest set bit of x, f the four bits below it ((16 x) >> e, low four
