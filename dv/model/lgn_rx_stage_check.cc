@@ -1,6 +1,7 @@
 #include "lgn_rx_stage_check.h"
 
 #include <sstream>
+#include <unordered_map>
 
 namespace lgn {
 
@@ -8,14 +9,24 @@ namespace {
 
 using lgn_stage::Event;
 
-int64_t field(const Event &event, const char *name, int64_t fallback = 0) {
+// field positions looked up once per stream and name, because the names are
+// searched by string and the probes send a few million events per run
+int index_of(const Event &event, const char *name) {
+  static std::unordered_map<const char *, int> cache[lgn_stage::NUM_STREAMS];
+  std::unordered_map<const char *, int> &known = cache[event.stream];
+  const auto found = known.find(name);
+  if (found != known.end()) return found->second;
   const int index = lgn_stage::field_index(event.stream, name);
+  known.emplace(name, index);
+  return index;
+}
+
+int64_t field(const Event &event, const char *name, int64_t fallback = 0) {
+  const int index = index_of(event, name);
   return index < 0 ? fallback : event.value[index];
 }
 
-bool has(const Event &event, const char *name) {
-  return lgn_stage::field_index(event.stream, name) >= 0;
-}
+bool has(const Event &event, const char *name) { return index_of(event, name) >= 0; }
 
 int log2_exact(size_t value) {
   int bits = 0;
