@@ -553,7 +553,7 @@ kept to 16 bits.
        samples against the useful part gives 2 pi 12 delta / N.
    * - ``noise_var[a]``
      - min(65535, (min(R_a >> 8, 2^24 - 1) NV) >> 16), or with T_a and NT
-       in place of R_a and NV when antenna a takes the residual across time
+       in place of R_a and NV when the antennas take the residual across time
        (below). The unit is 256 LSB^2 of ``h`` at the bank's exponent E,
        for the noise variance per carrier of the FFT data (complex, both
        components).
@@ -580,9 +580,11 @@ for a jump, and it is valid when span_ref = 1 and ``snr`` is not below
 other antenna's ratio in the sum, so it sets no mark. The signaling
 symbol's step is measured against the seed and never sets ``jump``.
 
-Each antenna takes the residual across time where it is well below the
-one across the carriers. With the logarithm L below, antenna a takes T_a
-when L(T_a) - 106 + 256 < L(R_a), and R_a otherwise. The constant 106 is
+The antennas take the residual across time where it is well below the one
+across the carriers. With the logarithm L below, every antenna takes T_a
+when L(T_a) - 106 + 256 < L(R_a) holds for every antenna of the build, and
+every antenna takes R_a otherwise, so that the combining weights of the
+antennas come from one kind of estimate. The constant 106 is
 256 log2(4/3), because t holds the noise of two pilots and r 3/2 of one, and
 the margin of 256 (a factor of 2) keeps two estimates of plain noise from
 biasing the level low by taking their minimum. The residual across
@@ -597,7 +599,7 @@ The SNR follows from logarithms. L(x) = 256 e + T[f], with e the index of
 the highest set bit of x, f the four bits below it ((16 x) >> e, low four
 bits) and T[f] = round(256 log2(1 + f/16)) = 0, 22, 44, 63, 82, 100, 118,
 134, 150, 165, 179, 193, 207, 220, 232, 244. Per antenna with Q_a > 0,
-l_a = L(Q_a) - L(R_a), or L(Q_a) - (L(T_a) - 106) when the antenna takes
+l_a = L(Q_a) - L(R_a), or L(Q_a) - (L(T_a) - 106) when the antennas take
 T_a. With two such antennas, h = max(l_0, l_1),
 g = abs(l_0 - l_1) and l = h + A[g >> 5] when g < 2048, else h, where
 A[i] = round(256 log2(1 + 2^-((32 i + 16)/256))) = 248, 233, 218, 204,

@@ -896,6 +896,8 @@ module lgn_pilot_report
   log_t [MAX_ANT-1:0] noise_log;
   log_t [MAX_ANT-1:0] time_log;
   logic [MAX_ANT-1:0] use_time;
+  logic [MAX_ANT-1:0] time_lower;
+  logic by_time;
   logic [MAX_ANT-1:0] level_zero;
   logic [MAX_ANT-1:0] level_signal_zero;
   log_t [MAX_ANT-1:0] level_signal_log;
@@ -915,6 +917,13 @@ module lgn_pilot_report
   logic [NVAR_W-1:0] snr_value;
   logic [MAX_ANT-1:0][NVAR_W-1:0] noise_value;
 
+  always_comb begin
+    for (int a = 0; a < MAX_ANT; a++) begin
+      time_lower[a] = a >= NA || time_log[a] + log_t'(TIME_MARGIN_LOG2) < noise_log[a];
+    end
+    by_time = &time_lower;
+  end
+
   always_ff @(posedge clk) begin
     for (int a = 0; a < MAX_ANT; a++) begin
       signal_zero[a] <= a >= NA || signal_sum[a] == '0;
@@ -928,14 +937,14 @@ module lgn_pilot_report
       time_log[a]    <= log2_q8(time_sum[a], time_top[a]) - log_t'(TIME_RESIDUAL_LOG2);
     end
 
-    // the residual across time only where it is less than half the one across the
-    // carriers, so that two estimates of plain noise do not bias the level low
+    // The residual across time only where it is less than half the one across the
+    // carriers, so that two estimates of plain noise do not bias the level low,
+    // and on every antenna or none, so that the combining weights of the antennas
+    // come from one kind of estimate.
     for (int a = 0; a < MAX_ANT; a++) begin
-      use_time[a] <= time_log[a] + log_t'(TIME_MARGIN_LOG2) < noise_log[a];
-      level_zero[a] <= (time_log[a] + log_t'(TIME_MARGIN_LOG2) < noise_log[a]) ?
-          time_zero[a] : noise_zero[a];
-      level_log[a] <= (time_log[a] + log_t'(TIME_MARGIN_LOG2) < noise_log[a]) ?
-          time_log[a] : noise_log[a];
+      use_time[a] <= by_time;
+      level_zero[a] <= by_time ? time_zero[a] : noise_zero[a];
+      level_log[a] <= by_time ? time_log[a] : noise_log[a];
       level_signal_zero[a] <= signal_zero[a];
       level_signal_log[a] <= signal_log[a];
     end

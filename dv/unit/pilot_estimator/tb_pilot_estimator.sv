@@ -732,7 +732,8 @@ module tb_pilot_estimator #(
     longint c_re, c_im, s_re, s_im, t_re, t_im, r_sum[MAX_ANT], q_sum[MAX_ANT], snr_db, reduced;
     longint d_sum[MAX_ANT];
     int r_log[MAX_ANT], d_log[MAX_ANT];
-    bit by_time[MAX_ANT];
+    bit by_time  [MAX_ANT];
+    bit all_time;
     icplx_t fresh[MAX_ANT][$], near[MAX_ANT][$], older[MAX_ANT][$], stale;
     icplx_t advance_phasor;
     int q, first, last, angle, comb, step, advance, old_time, ref_time, ref_phase, high, gap;
@@ -837,14 +838,18 @@ module tb_pilot_estimator #(
     step = wrap16(advance - wrap16(longint'(span_of(sym, ref_time)) * model_book[bank].rate));
 
     // snr of the combined antennas
-    // each antenna takes the residual across time, scaled by 3/4, where it is under half
-    // the one across the carriers
+    // the antennas take the residual across time, scaled by 3/4, where on each it is
+    // under half the one across the carriers
     unbounded = 1'b0;
     for (int a = 0; a < MAX_ANT; a++) begin
-      r_log[a] = log2_q8(r_sum[a]);
-      d_log[a] = log2_q8(d_sum[a]) - 106;
-      by_time[a] = d_log[a] + 256 < r_log[a];
-      used[a] = a < NA && q_sum[a] != 0;
+      r_log[a]   = log2_q8(r_sum[a]);
+      d_log[a]   = log2_q8(d_sum[a]) - 106;
+      by_time[a] = a >= NA || d_log[a] + 256 < r_log[a];
+    end
+    all_time = by_time[0] && by_time[MAX_ANT-1];
+    for (int a = 0; a < MAX_ANT; a++) by_time[a] = all_time;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      used[a]  = a < NA && q_sum[a] != 0;
       ratio[a] = used[a] ? log2_q8(q_sum[a]) - (by_time[a] ? d_log[a] : r_log[a]) : 0;
       if (used[a] && (by_time[a] ? d_sum[a] : r_sum[a]) == 0) unbounded = 1'b1;
     end
