@@ -18,6 +18,7 @@ module lgn_pilot_plan
 );
 
   localparam int unsigned ANGLE_PRODUCT_W = ANGLE_W + SPAN_W + 1;
+  localparam int unsigned BIAS_PRODUCT_W = ANGLE_W + 2 + RATE_SCALE_W;
 
   typedef enum logic [3:0] {
     PLAN_IDLE,
@@ -51,12 +52,11 @@ module lgn_pilot_plan
   span_t sum_count;
   logic sum_ok;
   logic sum_back;
-  localparam int unsigned BIAS_PRODUCT_W = ANGLE_W + 2 + RATE_SCALE_W;
-
   logic [1:0] last_phase;
   logic last_entry;
   tag_t last_old;
   tag_t last_span;
+  logic last_across;
   logic last_ok;
   tag_t bias_index;
   logic [2:0] bias_count;
@@ -80,11 +80,10 @@ module lgn_pilot_plan
   assign last_entry = book.newest[last_phase];
   assign last_old = entry_time(book, last_phase, !last_entry);
   assign last_span = book.reported - last_old;
+  assign last_across = behind_jump(book, last_old, book.reported);
   assign last_ok = !book.seed[last_phase][last_entry] &&
       book.tag[last_phase][last_entry] == book.reported && last_span >= tag_t'(1) &&
-      last_span <= tag_t'(HISTORY_SPAN) && !behind_jump(
-      book, last_old, book.reported
-  );
+      last_span <= tag_t'(HISTORY_SPAN) && !last_across;
 
   // the symbol's own columns are never bridged, so anchors stay at most four
   // columns apart; a bad symbol before its phase's first good pilot keeps the seed
