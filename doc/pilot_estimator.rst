@@ -560,11 +560,12 @@ kept to 16 bits.
    * - ``snr``
      - dB in Q8.8 (1/256 dB) of the sum over antennas of Q_a / R_a, below
    * - ``bad``
-     - 1 when ``snr`` < ``snr_low``, or when ``jump`` is 1
+     - 1 when the symbol is low, when ``jump`` is 1 or when it is misplaced
+       (below)
    * - ``jump``
-     - 1 for a data symbol (s >= 1) whose ``snr`` is not below ``snr_low``
-       and whose step is beyond ``phase_jump``: abs(step) > ``phase_jump``,
-       both read as unsigned magnitudes
+     - 1 for a data symbol (s >= 1) that is not low and whose step is
+       beyond the jump limit: abs(step) > max(8 M, ``phase_jump``), both
+       read as unsigned magnitudes
 
 The step is the common phase change since the previous symbol against the
 prediction of the tracking loop,
@@ -575,10 +576,37 @@ with span_ref = s - t_ref clamped to 0 .. 31, J_ref the jump angle when
 t_ref < ``jump_sym`` <= s, and ``rate`` the ``cpe`` of the last good
 report, the advance per symbol that the loop has not yet taken out. The
 advance kept for the stream is angle of D - J_ref, or span_ref x ``rate``
-for a jump, and it is valid when span_ref = 1 and ``snr`` is not below
-``snr_low``. A deep fade or a switched-off input on one antenna leaves the
+for a jump, and it is valid when span_ref = 1 and the symbol is neither low
+nor misplaced. A deep fade or a switched-off input on one antenna leaves the
 other antenna's ratio in the sum, so it sets no mark. The signaling
 symbol's step is measured against the seed and never sets ``jump``.
+
+Three further values, kept across frames and cleared by ``rst_n`` and
+``clear``, carry the history that the mark compares with:
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - update at each report of symbol s
+   * - recent SNR P
+     - ``snr`` when s = 0, else P + ((``snr`` - P) >> 2) when ``snr`` is not
+       below ``snr_low``
+   * - mean step M
+     - M + ((abs(step) - M) >> 2) for a good data symbol
+   * - reference slope Z, known flag
+     - ``slope`` and known = not low when s = 0 or Z is not known, else
+       ``slope`` for a good symbol
+
+A symbol is low when ``snr`` < ``snr_low``, or when s >= 1 and ``snr`` is
+below min(max(0, P - 3072), C), where C is 0 when ``snr_low`` is 0 and
+``snr_low`` + 3072 otherwise (65535 at most), so a fall of 12 dB against the
+frame's recent SNR marks the symbol. A data symbol that is not low is
+misplaced when Z is known and abs(``slope`` - Z) > ``phase_jump``, because
+a window slip turns the slope across the pilots. The limit of the step rises
+with M, because fast fading turns the common phase by more than
+``phase_jump`` from one symbol to the next. All values are the ones held
+before the report's own update.
 
 The antennas take the residual across time where it is well below the one
 across the carriers. With the logarithm L below, every antenna takes T_a
