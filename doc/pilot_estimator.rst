@@ -876,7 +876,8 @@ variance and SNR averaged over a frame.
        interpolated symbols against the channel across the moves
 
 The testbench counts the pilot phases that its model extrapolates at a
-frame's end and fails when there are none. Against the true channel it
+frame's end and the holds whose turn takes out a bias of the advances, and
+fails when either count is 0. Against the true channel it
 allows 1.9 times the usual error in the last three symbols of a frame with
 time interpolation, the noise gain of the extrapolation. The stream is taken with 70%
 random ready, and FFT beats come with random

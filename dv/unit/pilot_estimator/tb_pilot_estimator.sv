@@ -93,6 +93,7 @@ module tb_pilot_estimator #(
   int beats_checked = 0;
   int streams_checked = 0;
   int phases_extrapolated = 0;
+  int holds_corrected = 0;
 
   function automatic void fail(string message);
     if (errors == 0) first_error = message;
@@ -513,6 +514,7 @@ module tb_pilot_estimator #(
           else sum = wrap16(sum + model_book[bank].advance[(first+k)%8]);
         end
         if (ok) angle = wrap16(sum - wrap16(longint'(span) * plan_bias));
+        if (ok && span != 0 && plan_bias != 0) holds_corrected++;
       end
       plan_rotate[phase] = angle != 0;
       plan_phasor[phase] = rotate('{re: 32767, im: 0}, angle);
@@ -1620,9 +1622,10 @@ module tb_pilot_estimator #(
     end
 
     repeat (100) @(posedge clk);
-    $display("%0d streams, %0d beats checked, %0d phases extrapolated", streams_checked,
-             beats_checked, phases_extrapolated);
+    $display("%0d streams, %0d beats checked, %0d phases extrapolated, %0d holds corrected",
+             streams_checked, beats_checked, phases_extrapolated, holds_corrected);
     if (phases_extrapolated == 0) fail("no stream extrapolated the pilots of a frame's end");
+    if (holds_corrected == 0) fail("no hold took out a bias of the advances");
     if (errors == 0 && streams_checked > 0) begin
       $display("PASS pilot_estimator");
     end else begin
