@@ -581,8 +581,8 @@ nor misplaced. A deep fade or a switched-off input on one antenna leaves the
 other antenna's ratio in the sum, so it sets no mark. The signaling
 symbol's step is measured against the seed and never sets ``jump``.
 
-Three further values, kept across frames and cleared by ``rst_n`` and
-``clear``, carry the history that the mark compares with:
+Three further values carry the history that the mark compares with. Each
+signaling symbol starts them again, and ``rst_n`` and ``clear`` clear them:
 
 .. list-table::
    :header-rows: 1
@@ -593,20 +593,22 @@ Three further values, kept across frames and cleared by ``rst_n`` and
      - ``snr`` when s = 0, else P + ((``snr`` - P) >> 2) when ``snr`` is not
        below ``snr_low``
    * - mean step M
-     - M + ((abs(step) - M) >> 2) for a good data symbol
+     - 0 when s = 0, else for a good data symbol M + ((abs(step) - M) >> 1)
+       when abs(step) >= M and M + ((abs(step) - M) >> 4) when it is
+       smaller, so M rises quickly and falls slowly
    * - reference slope Z, known flag
      - ``slope`` and known = not low when s = 0 or Z is not known, else
        ``slope`` for a good symbol
 
 A symbol is low when ``snr`` < ``snr_low``, or when s >= 1 and ``snr`` is
-below min(max(0, P - 3072), C), where C is 0 when ``snr_low`` is 0 and
-``snr_low`` + 3072 otherwise (65535 at most), so a fall of 12 dB against the
-frame's recent SNR marks the symbol. A data symbol that is not low is
-misplaced when Z is known and abs(``slope`` - Z) > ``phase_jump``, because
-a window slip turns the slope across the pilots. The limit of the step rises
-with M, because fast fading turns the common phase by more than
-``phase_jump`` from one symbol to the next. All values are the ones held
-before the report's own update.
+below min(max(0, P - 3840), C), where C is 0 when ``snr_low`` is 0 and
+``snr_low`` + 3072 otherwise (65535 at most), so a fall of 15 dB against the
+frame's recent SNR marks the symbol, at a level never more than 12 dB above
+``snr_low``. A data symbol that is not low is misplaced when Z is known and
+abs(``slope`` - Z) > ``phase_jump``, because a window slip turns the slope
+across the pilots. The limit of the step rises with M, because fast fading
+turns the common phase by more than ``phase_jump`` from one symbol to the
+next. All values are the ones held before the report's own update.
 
 The antennas take the residual across time where it is well below the one
 across the carriers. With the logarithm L below, every antenna takes T_a
