@@ -520,9 +520,11 @@ of T and Q, then after max(0, 5 - 3 NA) idle clocks the terms of R, because
 a turned value is ready six clocks after its product is started. The walk
 takes N/16 (4 + 3 NA) clocks for the first pass, about 80 between the
 passes and N/16 (2 + 6 NA + max(0, 5 - 3 NA)) for the second, and the
-report follows about 35 clocks later (1,681 clocks from the start of the
-walk at N = 1024 with two antennas in the unit testbench). A symbol that
-ends while the previous walk runs waits in a one-entry queue.
+report follows about 35 clocks later. The unit testbench prints the longest
+time from the last beat of a block to its report, which was 533, 907 and
+1,702 clocks at N = 256, 512 and 1024 with two antennas
+(``make test ONLY=unit.pilot_estimator``). A symbol that ends while the
+previous walk runs waits in a one-entry queue.
 
 S and C are normalized and their angles taken between the passes, and D
 after the second pass, by ``lgn_pilot_vector``, which runs the vectoring of

@@ -1088,6 +1088,34 @@ module tb_pilot_estimator #(
     if (rst_n && report_valid) reports.push_back(report);
   end
 
+  // clocks from the last FFT beat of a signaling or data block to its report
+  longint clock_count = 0;
+  longint block_end[$];
+  int block_log2n[$];
+  longint report_latency[16];
+
+  initial foreach (report_latency[i]) report_latency[i] = 0;
+
+  always @(posedge clk) begin
+    clock_count++;
+    if (!rst_n || clear) begin
+      block_end.delete();
+      block_log2n.delete();
+    end else begin
+      if (fft_valid && fft.last && int'(fft.ant) == NA - 1 && fft_job.kind != SYM_PREAMBLE) begin
+        block_end.push_back(clock_count);
+        block_log2n.push_back(int'(fft_job.ctx.log2n));
+      end
+      if (report_valid && block_end.size() > 0) begin
+        longint latency;
+        int size;
+        latency = clock_count - block_end.pop_front();
+        size = block_log2n.pop_front();
+        if (latency > report_latency[size]) report_latency[size] = latency;
+      end
+    end
+  end
+
   // request one stream and check it against the model and the true channel
   int  ready_percent = 70;
   int  truth_first = 0;
@@ -1622,6 +1650,13 @@ module tb_pilot_estimator #(
     end
 
     repeat (100) @(posedge clk);
+    foreach (report_latency[i])
+    if (report_latency[i] > 0)
+      $display(
+          "N = %0d: a report at most %0d clocks after the last beat of its block",
+          1 << i,
+          report_latency[i]
+      );
     $display("%0d streams, %0d beats checked, %0d phases extrapolated, %0d holds corrected",
              streams_checked, beats_checked, phases_extrapolated, holds_corrected);
     if (phases_extrapolated == 0) fail("no stream extrapolated the pilots of a frame's end");
