@@ -562,12 +562,9 @@ kept to 16 bits.
    * - ``snr``
      - dB in Q8.8 (1/256 dB) of the sum over antennas of Q_a / R_a, below
    * - ``bad``
-     - 1 when the symbol is low, when ``jump`` is 1 or when it is misplaced
-       (below)
+     - 1 when the symbol is low, jumped or moved (see Quality mark below)
    * - ``jump``
-     - 1 for a data symbol (s >= 1) that is not low and whose step is
-       beyond the jump limit: abs(step) > max(8 M, ``phase_jump``), both
-       read as unsigned magnitudes
+     - 1 when the symbol jumped
 
 The step is the common phase change since the previous symbol against the
 prediction of the tracking loop,
@@ -579,38 +576,9 @@ t_ref < ``jump_sym`` <= s, and ``rate`` the ``cpe`` of the last good
 report, the advance per symbol that the loop has not yet taken out. The
 advance kept for the stream is angle of D - J_ref, or span_ref x ``rate``
 for a jump, and it is valid when span_ref = 1 and the symbol is neither low
-nor misplaced. A deep fade or a switched-off input on one antenna leaves the
+nor moved. A deep fade or a switched-off input on one antenna leaves the
 other antenna's ratio in the sum, so it sets no mark. The signaling
 symbol's step is measured against the seed and never sets ``jump``.
-
-Three further values carry the history that the mark compares with. Each
-signaling symbol starts them again, and ``rst_n`` and ``clear`` clear them:
-
-.. list-table::
-   :header-rows: 1
-
-   * - value
-     - update at each report of symbol s
-   * - recent SNR P
-     - ``snr`` when s = 0, else P + ((``snr`` - P) >> 2) when ``snr`` is not
-       below ``snr_low``
-   * - mean step M
-     - 0 when s = 0, else for a good data symbol M + ((abs(step) - M) >> 1)
-       when abs(step) >= M and M + ((abs(step) - M) >> 4) when it is
-       smaller, so M rises quickly and falls slowly
-   * - reference slope Z, known flag
-     - ``slope`` and known = not low when s = 0 or Z is not known, else
-       ``slope`` for a good symbol
-
-A symbol is low when ``snr`` < ``snr_low``, or when s >= 1 and ``snr`` is
-below min(max(0, P - 3840), C), where C is 0 when ``snr_low`` is 0 and
-``snr_low`` + 3072 otherwise (65535 at most), so a fall of 15 dB against the
-frame's recent SNR marks the symbol, at a level never more than 12 dB above
-``snr_low``. A data symbol that is not low is misplaced when Z is known and
-abs(``slope`` - Z) > ``phase_jump``, because a window slip turns the slope
-across the pilots. The limit of the step rises with M, because fast fading
-turns the common phase by more than ``phase_jump`` from one symbol to the
-next. All values are the ones held before the report's own update.
 
 The antennas take the residual across time where it is well below the one
 across the carriers. With the logarithm L below, every antenna takes T_a
@@ -700,6 +668,54 @@ first symbols of a frame the older pilot is the seed, whose odd columns are
 interpolated between even ones and which a coarse timing error beyond the
 guard spoils, so on a long echo at N = 256 the level of those symbols can
 still be several dB too high.
+
+Quality mark
+~~~~~~~~~~~~
+
+The mark of symbol s uses three registers of the unit, one of each for all
+banks: the recent SNR Y (16 bits, Q8.8 dB), the mean step M (16 bits,
+unsigned, in the angle unit of 2^16 per turn) and the reference slope P
+(16 bits, signed) with its flag K. ``rst_n`` sets all four to 0, and
+``clear`` sets Y, M and K to 0 and keeps P. With abs() taken of the 16-bit
+value sign-extended to 17 bits (so abs(-32768) = 32768) and every compare
+unsigned and strict as written:
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - value
+   * - drop level
+     - min(B, C), with B = Y - 3840 when Y > 3840, else 0 (3840 is 15 dB),
+       and C = 0 when ``snr_low`` = 0, 65535 when ``snr_low`` > 62463,
+       else ``snr_low`` + 3072 (12 dB)
+   * - low
+     - ``snr`` < ``snr_low``, or s >= 1 and ``snr`` < drop level
+   * - jump limit
+     - 8 M when 8 M > ``phase_jump``, else ``phase_jump`` (19 bits)
+   * - jumped
+     - s >= 1, not low, and abs(step) > jump limit
+   * - moved
+     - s >= 1, K = 1, not low, and abs(wrap16(``slope`` - P)) >
+       ``phase_jump``
+   * - good
+     - not low, not jumped and not moved
+
+The registers are updated when the report is made, from the values of
+this report:
+
+* Y: at s = 0, Y = ``snr``. At s >= 1 with ``snr`` >= ``snr_low``,
+  Y = Y + ((``snr`` - Y) >>> 2), the difference taken as a 17-bit signed
+  value and the shift arithmetic (rounding towards minus infinity).
+* M: at s = 0, M = 0. At s >= 1 when good, with e = abs(step) - M as an
+  18-bit signed value, M = M + (e >>> 1) when e >= 0 and M + (e >>> 4)
+  when e < 0, both arithmetic shifts.
+* P and K: at s = 0, or while K = 0, P = ``slope`` and K = 1 when not low,
+  else 0. At s >= 1 with K = 1, P = ``slope`` when good.
+
+The bookkeeping and the delay tracking take a moved symbol as a bad one
+that did not jump: its pilots do not become the newest entry, ``rate`` is
+not updated, and the delay tracking skips it.
 
 Window moves
 ------------
