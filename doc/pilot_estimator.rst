@@ -520,9 +520,11 @@ of T and Q, then after max(0, 5 - 3 NA) idle clocks the terms of R, because
 a turned value is ready six clocks after its product is started. The walk
 takes N/16 (4 + 3 NA) clocks for the first pass, about 80 between the
 passes and N/16 (2 + 6 NA + max(0, 5 - 3 NA)) for the second, and the
-report follows about 35 clocks later (1,681 clocks from the start of the
-walk at N = 1024 with two antennas in the unit testbench). A symbol that
-ends while the previous walk runs waits in a one-entry queue.
+report follows about 35 clocks later. The unit testbench prints the longest
+time from the last beat of a block to its report, which was 533, 907 and
+1,702 clocks at N = 256, 512 and 1024 with two antennas
+(``make test ONLY=unit.pilot_estimator``). A symbol that ends while the
+previous walk runs waits in a one-entry queue.
 
 S and C are normalized and their angles taken between the passes, and D
 after the second pass, by ``lgn_pilot_vector``, which runs the vectoring of
@@ -553,7 +555,7 @@ kept to 16 bits.
        samples against the useful part gives 2 pi 12 delta / N.
    * - ``noise_var[a]``
      - min(65535, (min(R_a >> 8, 2^24 - 1) NV) >> 16), or with T_a and NT
-       in place of R_a and NV when antenna a takes the residual across time
+       in place of R_a and NV when the antennas take the residual across time
        (below). The unit is 256 LSB^2 of ``h`` at the bank's exponent E,
        for the noise variance per carrier of the FFT data (complex, both
        components).
@@ -578,9 +580,11 @@ nor moved. A deep fade or a switched-off input on one antenna leaves the
 other antenna's ratio in the sum, so it sets no mark. The signaling
 symbol's step is measured against the seed and never sets ``jump``.
 
-Each antenna takes the residual across time where it is well below the
-one across the carriers. With the logarithm L below, antenna a takes T_a
-when L(T_a) - 106 + 256 < L(R_a), and R_a otherwise. The constant 106 is
+The antennas take the residual across time where it is well below the one
+across the carriers. With the logarithm L below, every antenna takes T_a
+when L(T_a) - 106 + 256 < L(R_a) holds for every antenna of the build, and
+every antenna takes R_a otherwise, so that the combining weights of the
+antennas come from one kind of estimate. The constant 106 is
 256 log2(4/3), because t holds the noise of two pilots and r 3/2 of one, and
 the margin of 256 (a factor of 2) keeps two estimates of plain noise from
 biasing the level low by taking their minimum. The residual across
@@ -591,59 +595,11 @@ change of the channel over the span since the older pilot, which
 dominates under fast fading. Each choice therefore keeps the estimate
 that the channel disturbs less.
 
-Quality mark
-~~~~~~~~~~~~
-
-The mark of symbol s uses three registers of the unit, one of each for all
-banks: the recent SNR R (16 bits, Q8.8 dB), the mean step M (16 bits,
-unsigned, in the angle unit of 2^16 per turn) and the reference slope P
-(16 bits, signed) with its flag K. ``rst_n`` sets all four to 0, and
-``clear`` sets R, M and K to 0 and keeps P. With abs() taken of the 16-bit
-value sign-extended to 17 bits (so abs(-32768) = 32768) and every compare
-unsigned and strict as written:
-
-.. list-table::
-   :header-rows: 1
-
-   * - term
-     - value
-   * - drop level
-     - min(B, C), with B = R - 3840 when R > 3840, else 0 (3840 is 15 dB),
-       and C = 0 when ``snr_low`` = 0, 65535 when ``snr_low`` > 62463,
-       else ``snr_low`` + 3072 (12 dB)
-   * - low
-     - ``snr`` < ``snr_low``, or s >= 1 and ``snr`` < drop level
-   * - jump limit
-     - 8 M when 8 M > ``phase_jump``, else ``phase_jump`` (19 bits)
-   * - jumped
-     - s >= 1, not low, and abs(step) > jump limit
-   * - moved
-     - s >= 1, K = 1, not low, and abs(wrap16(``slope`` - P)) >
-       ``phase_jump``
-   * - good
-     - not low, not jumped and not moved
-
-The registers are updated when the report is made, from the values of
-this report:
-
-* R: at s = 0, R = ``snr``. At s >= 1 with ``snr`` >= ``snr_low``,
-  R = R + ((``snr`` - R) >>> 2), the difference taken as a 17-bit signed
-  value and the shift arithmetic (rounding towards minus infinity).
-* M: at s = 0, M = 0. At s >= 1 when good, with e = abs(step) - M as an
-  18-bit signed value, M = M + (e >>> 1) when e >= 0 and M + (e >>> 4)
-  when e < 0, both arithmetic shifts.
-* P and K: at s = 0, or while K = 0, P = ``slope`` and K = 1 when not low,
-  else 0. At s >= 1 with K = 1, P = ``slope`` when good.
-
-The bookkeeping and the delay tracking take a moved symbol as a bad one
-that did not jump: its pilots do not become the newest entry, ``rate`` is
-not updated, and the delay tracking skips it.
-
 The SNR follows from logarithms. L(x) = 256 e + T[f], with e the index of
 the highest set bit of x, f the four bits below it ((16 x) >> e, low four
 bits) and T[f] = round(256 log2(1 + f/16)) = 0, 22, 44, 63, 82, 100, 118,
 134, 150, 165, 179, 193, 207, 220, 232, 244. Per antenna with Q_a > 0,
-l_a = L(Q_a) - L(R_a), or L(Q_a) - (L(T_a) - 106) when the antenna takes
+l_a = L(Q_a) - L(R_a), or L(Q_a) - (L(T_a) - 106) when the antennas take
 T_a. With two such antennas, h = max(l_0, l_1),
 g = abs(l_0 - l_1) and l = h + A[g >> 5] when g < 2048, else h, where
 A[i] = round(256 log2(1 + 2^-((32 i + 16)/256))) = 248, 233, 218, 204,
@@ -712,6 +668,54 @@ first symbols of a frame the older pilot is the seed, whose odd columns are
 interpolated between even ones and which a coarse timing error beyond the
 guard spoils, so on a long echo at N = 256 the level of those symbols can
 still be several dB too high.
+
+Quality mark
+~~~~~~~~~~~~
+
+The mark of symbol s uses three registers of the unit, one of each for all
+banks: the recent SNR Y (16 bits, Q8.8 dB), the mean step M (16 bits,
+unsigned, in the angle unit of 2^16 per turn) and the reference slope P
+(16 bits, signed) with its flag K. ``rst_n`` sets all four to 0, and
+``clear`` sets Y, M and K to 0 and keeps P. With abs() taken of the 16-bit
+value sign-extended to 17 bits (so abs(-32768) = 32768) and every compare
+unsigned and strict as written:
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - value
+   * - drop level
+     - min(B, C), with B = Y - 3840 when Y > 3840, else 0 (3840 is 15 dB),
+       and C = 0 when ``snr_low`` = 0, 65535 when ``snr_low`` > 62463,
+       else ``snr_low`` + 3072 (12 dB)
+   * - low
+     - ``snr`` < ``snr_low``, or s >= 1 and ``snr`` < drop level
+   * - jump limit
+     - 8 M when 8 M > ``phase_jump``, else ``phase_jump`` (19 bits)
+   * - jumped
+     - s >= 1, not low, and abs(step) > jump limit
+   * - moved
+     - s >= 1, K = 1, not low, and abs(wrap16(``slope`` - P)) >
+       ``phase_jump``
+   * - good
+     - not low, not jumped and not moved
+
+The registers are updated when the report is made, from the values of
+this report:
+
+* Y: at s = 0, Y = ``snr``. At s >= 1 with ``snr`` >= ``snr_low``,
+  Y = Y + ((``snr`` - Y) >>> 2), the difference taken as a 17-bit signed
+  value and the shift arithmetic (rounding towards minus infinity).
+* M: at s = 0, M = 0. At s >= 1 when good, with e = abs(step) - M as an
+  18-bit signed value, M = M + (e >>> 1) when e >= 0 and M + (e >>> 4)
+  when e < 0, both arithmetic shifts.
+* P and K: at s = 0, or while K = 0, P = ``slope`` and K = 1 when not low,
+  else 0. At s >= 1 with K = 1, P = ``slope`` when good.
+
+The bookkeeping and the delay tracking take a moved symbol as a bad one
+that did not jump: its pilots do not become the newest entry, ``rate`` is
+not updated, and the delay tracking skips it.
 
 Window moves
 ------------
@@ -892,7 +896,8 @@ variance and SNR averaged over a frame.
        interpolated symbols against the channel across the moves
 
 The testbench counts the pilot phases that its model extrapolates at a
-frame's end and fails when there are none. Against the true channel it
+frame's end and the holds whose turn takes out a bias of the advances, and
+fails when either count is 0. Against the true channel it
 allows 1.9 times the usual error in the last three symbols of a frame with
 time interpolation, the noise gain of the extrapolation. The stream is taken with 70%
 random ready, and FFT beats come with random

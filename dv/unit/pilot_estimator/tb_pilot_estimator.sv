@@ -93,6 +93,7 @@ module tb_pilot_estimator #(
   int beats_checked = 0;
   int streams_checked = 0;
   int phases_extrapolated = 0;
+  int holds_corrected = 0;
 
   function automatic void fail(string message);
     if (errors == 0) first_error = message;
@@ -513,6 +514,7 @@ module tb_pilot_estimator #(
           else sum = wrap16(sum + model_book[bank].advance[(first+k)%8]);
         end
         if (ok) angle = wrap16(sum - wrap16(longint'(span) * plan_bias));
+        if (ok && span != 0 && plan_bias != 0) holds_corrected++;
       end
       plan_rotate[phase] = angle != 0;
       plan_phasor[phase] = rotate('{re: 32767, im: 0}, angle);
@@ -732,7 +734,8 @@ module tb_pilot_estimator #(
     longint c_re, c_im, s_re, s_im, t_re, t_im, r_sum[MAX_ANT], q_sum[MAX_ANT], snr_db, reduced;
     longint d_sum[MAX_ANT];
     int r_log[MAX_ANT], d_log[MAX_ANT];
-    bit by_time[MAX_ANT];
+    bit by_time  [MAX_ANT];
+    bit all_time;
     icplx_t fresh[MAX_ANT][$], near[MAX_ANT][$], older[MAX_ANT][$], stale;
     icplx_t advance_phasor;
     int q, first, last, angle, comb, step, advance, old_time, ref_time, ref_phase, high, gap;
@@ -837,14 +840,18 @@ module tb_pilot_estimator #(
     step = wrap16(advance - wrap16(longint'(span_of(sym, ref_time)) * model_book[bank].rate));
 
     // snr of the combined antennas
-    // each antenna takes the residual across time, scaled by 3/4, where it is under half
-    // the one across the carriers
+    // the antennas take the residual across time, scaled by 3/4, where on each it is
+    // under half the one across the carriers
     unbounded = 1'b0;
     for (int a = 0; a < MAX_ANT; a++) begin
-      r_log[a] = log2_q8(r_sum[a]);
-      d_log[a] = log2_q8(d_sum[a]) - 106;
-      by_time[a] = d_log[a] + 256 < r_log[a];
-      used[a] = a < NA && q_sum[a] != 0;
+      r_log[a]   = log2_q8(r_sum[a]);
+      d_log[a]   = log2_q8(d_sum[a]) - 106;
+      by_time[a] = a >= NA || d_log[a] + 256 < r_log[a];
+    end
+    all_time = by_time[0] && by_time[MAX_ANT-1];
+    for (int a = 0; a < MAX_ANT; a++) by_time[a] = all_time;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      used[a]  = a < NA && q_sum[a] != 0;
       ratio[a] = used[a] ? log2_q8(q_sum[a]) - (by_time[a] ? d_log[a] : r_log[a]) : 0;
       if (used[a] && (by_time[a] ? d_sum[a] : r_sum[a]) == 0) unbounded = 1'b1;
     end
@@ -1079,6 +1086,34 @@ module tb_pilot_estimator #(
 
   always @(posedge clk) begin
     if (rst_n && report_valid) reports.push_back(report);
+  end
+
+  // clocks from the last FFT beat of a signaling or data block to its report
+  longint clock_count = 0;
+  longint block_end[$];
+  int block_log2n[$];
+  longint report_latency[16];
+
+  initial foreach (report_latency[i]) report_latency[i] = 0;
+
+  always @(posedge clk) begin
+    clock_count++;
+    if (!rst_n || clear) begin
+      block_end.delete();
+      block_log2n.delete();
+    end else begin
+      if (fft_valid && fft.last && int'(fft.ant) == NA - 1 && fft_job.kind != SYM_PREAMBLE) begin
+        block_end.push_back(clock_count);
+        block_log2n.push_back(int'(fft_job.ctx.log2n));
+      end
+      if (report_valid && block_end.size() > 0) begin
+        longint latency;
+        int size;
+        latency = clock_count - block_end.pop_front();
+        size = block_log2n.pop_front();
+        if (latency > report_latency[size]) report_latency[size] = latency;
+      end
+    end
   end
 
   // request one stream and check it against the model and the true channel
@@ -1615,9 +1650,17 @@ module tb_pilot_estimator #(
     end
 
     repeat (100) @(posedge clk);
-    $display("%0d streams, %0d beats checked, %0d phases extrapolated", streams_checked,
-             beats_checked, phases_extrapolated);
+    foreach (report_latency[i])
+    if (report_latency[i] > 0)
+      $display(
+          "N = %0d: a report at most %0d clocks after the last beat of its block",
+          1 << i,
+          report_latency[i]
+      );
+    $display("%0d streams, %0d beats checked, %0d phases extrapolated, %0d holds corrected",
+             streams_checked, beats_checked, phases_extrapolated, holds_corrected);
     if (phases_extrapolated == 0) fail("no stream extrapolated the pilots of a frame's end");
+    if (holds_corrected == 0) fail("no hold took out a bias of the advances");
     if (errors == 0 && streams_checked > 0) begin
       $display("PASS pilot_estimator");
     end else begin
