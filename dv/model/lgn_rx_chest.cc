@@ -497,19 +497,23 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
       wrap16(vector_angle(t_re, t_im) - (behind_jump(bank, ref_time, sym) ? b.jump_angle : 0));
   const int step = wrap16(advance - wrap16(int64_t(span_of(sym, ref_time)) * b.rate));
 
-  // snr of the combined antennas, each taking the residual across time where
-  // it is under half the one across the carriers
+  // snr of the combined antennas, all taking the residual across time where
+  // it is under half the one across the carriers on every antenna
   bool unbounded = false;
   bool used[2] = {false, false};
-  bool by_time[2] = {false, false};
   int ratio[2] = {0, 0};
+  int r_log[2], t_log[2];
+  bool across_time = true;
   for (int a = 0; a < 2; a++) {
-    const int r_log = log2_q8(r_sum[a]);
-    const int t_log = log2_q8(t_sum[a]) - 106;
-    by_time[a] = t_log + 256 < r_log;
-    if (by_time[a] && a < num_ant_) seen_.by_time++;
+    r_log[a] = log2_q8(r_sum[a]);
+    t_log[a] = log2_q8(t_sum[a]) - 106;
+    if (a < num_ant_) across_time = across_time && t_log[a] + 256 < r_log[a];
+  }
+  const bool by_time[2] = {across_time, across_time};
+  if (across_time) seen_.by_time++;
+  for (int a = 0; a < 2; a++) {
     used[a] = a < num_ant_ && q_sum[a] != 0;
-    ratio[a] = used[a] ? log2_q8(q_sum[a]) - (by_time[a] ? t_log : r_log) : 0;
+    ratio[a] = used[a] ? log2_q8(q_sum[a]) - (by_time[a] ? t_log[a] : r_log[a]) : 0;
     if (used[a] && (by_time[a] ? t_sum[a] : r_sum[a]) == 0) unbounded = true;
   }
   int high, gap;

@@ -525,7 +525,7 @@ long long StageCheck::summary(FILE *file) const {
   const PilotEstimator::Seen &seen = own_.estimator.seen();
   fprintf(file,
           "model stage runs saw %lld extrapolated phases, %lld holds turned with a bias, %lld "
-          "antenna reports with the residual across time\n",
+          "reports with the residual across time\n",
           seen.extrapolated, seen.biased, seen.by_time);
   return total;
 }
