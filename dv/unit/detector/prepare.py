@@ -134,10 +134,6 @@ def bitlen(value):
     return int(value).bit_length()
 
 
-def floor_shift(value, shift):
-    return int(value) >> shift
-
-
 def vector_angle(re, im):
     if re < 0:
         x, y, z = -re, -im, 1 << 19
@@ -175,14 +171,15 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
 
     c_re = np.zeros(total, dtype=np.int64)
     c_im = np.zeros(total, dtype=np.int64)
-    e_cur = np.zeros(total, dtype=np.int64)
-    e_half = np.zeros(total, dtype=np.int64)
+    s_re = np.zeros(total, dtype=np.int64)
+    s_im = np.zeros(total, dtype=np.int64)
     for a in range(antennas):
         hr, hi = delayed(re[a], half), delayed(im[a], half)
         c_re += re[a] * hr + im[a] * hi
         c_im += im[a] * hr - re[a] * hi
-        e_cur += re[a] * re[a] + im[a] * im[a]
-        e_half += hr * hr + hi * hi
+        sr, si, shr, shi = np.sign(re[a]), np.sign(im[a]), np.sign(hr), np.sign(hi)
+        s_re += sr * shr + si * shi
+        s_im += si * shr - sr * shi
 
     def window_sum(arr):
         csum = np.cumsum(arr)
@@ -191,7 +188,9 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
         return out
 
     p_re, p_im = window_sum(c_re), window_sum(c_im)
-    r1, r2 = window_sum(e_cur), window_sum(e_half)
+    q_re, q_im = window_sum(s_re), window_sum(s_im)
+    # the largest |S| of a window is 2 x antennas x n/2
+    bound_sq = (antennas * n) ** 2
     thr_sq = threshold * threshold
     mark = blank.copy()
     mark[1:] |= blank[:-1]
@@ -204,12 +203,8 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
     for i in range(total):
         above = False
         if i >= n - 1:
-            either = int(r1[i]) | int(r2[i])
-            shift = max(0, bitlen(either) - 17)
-            pr, pi = floor_shift(p_re[i], shift), floor_shift(p_im[i], shift)
-            e1, e2 = int(r1[i]) >> shift, int(r2[i]) >> shift
-            power = pr * pr + pi * pi
-            above = e1 != 0 and e2 != 0 and (power << 16) >= thr_sq * e1 * e2
+            power = int(q_re[i]) ** 2 + int(q_im[i]) ** 2
+            above = (power << 16) >= thr_sq * bound_sq
         if mark[i]:
             in_run = False
         elif above:
