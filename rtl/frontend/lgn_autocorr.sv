@@ -22,6 +22,7 @@ module lgn_autocorr
     input  logic        [ SIDX_W-1:0] tap_sidx,
     output logic                      metric_valid,
     output logic                      metric_above,
+    output logic                      metric_edge,
     output logic                      metric_full,
     output logic                      metric_blank,
     output logic signed [  ACC_W-1:0] metric_re,
@@ -39,7 +40,7 @@ module lgn_autocorr
   localparam int unsigned SGN_W = L_MAX + 3;
   localparam int unsigned SGN_SQ_W = 2 * SGN_W;
   localparam int unsigned SCALE_W = $clog2(4 * L_MAX + 5);
-  localparam int unsigned CMP_W = SGN_SQ_W + 16 + 1;
+  localparam int unsigned CMP_W = SGN_SQ_W + 24 + 1;
   localparam int unsigned NUM_STEPS = 2;
 
   typedef enum logic [1:0] {
@@ -298,7 +299,8 @@ module lgn_autocorr
   end
 
   // Metric: |S|^2 x 2^16 >= threshold^2 x (2 NA N/2)^2, where 2 NA N/2 is the largest |S| of
-  // a window, a power of two, so the right side is a shift.
+  // a window, a power of two, so the right side is a shift. The edge level is 15/16 of the
+  // threshold.
   logic [4:0] valid_m;
   logic [SIDX_W-1:0] sidx_m[6];
   logic [5:0] blank_m;
@@ -311,18 +313,22 @@ module lgn_autocorr
   logic [SGN_SQ_W-1:0] sq_im;
   logic [SGN_SQ_W-1:0] power;
   logic [15:0] thr_sq;
+  logic [23:0] edge_sq;
   logic [SCALE_W-1:0] scale;
   logic [CMP_W-1:0] lhs;
   logic [CMP_W-1:0] rhs;
+  logic [CMP_W-1:0] rhs_edge;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_m <= '0;
       thr_sq  <= '0;
+      edge_sq <= '0;
       scale   <= '0;
     end else begin
       valid_m <= restart ? '0 : {valid_m[3:0], sums_ready};
       thr_sq  <= threshold * threshold;
+      edge_sq <= 24'(thr_sq) * 24'd225;
       scale   <= SCALE_W'(2 * (int'(log2n) + int'($clog2(NA))));
     end
   end
@@ -347,6 +353,7 @@ module lgn_autocorr
     // m3: both sides of the comparison
     lhs        <= CMP_W'(power) << 16;
     rhs        <= CMP_W'(thr_sq) << scale;
+    rhs_edge   <= CMP_W'(edge_sq) << scale;
 
     for (int s = 1; s < 6; s++) begin
       sidx_m[s]  <= sidx_m[s-1];
@@ -359,16 +366,21 @@ module lgn_autocorr
 
   // m4: decision, held one clock to line up with the window flags
   logic above_m5;
+  logic edge_m5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       above_m5     <= 1'b0;
+      edge_m5      <= 1'b0;
       metric_valid <= 1'b0;
       metric_above <= 1'b0;
+      metric_edge  <= 1'b0;
     end else begin
       above_m5     <= lhs >= rhs;
+      edge_m5      <= (lhs << 8) >= rhs_edge;
       metric_valid <= valid_m[4] && !restart;
       metric_above <= above_m5;
+      metric_edge  <= edge_m5;
     end
   end
 

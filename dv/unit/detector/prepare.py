@@ -197,28 +197,31 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
     run_max = (1 << (N_MAX_LOG2 + 2)) - 1
     plateau = max(1, plateau_min)
     detections = []
-    in_run = False
+    in_run = run_hit = False
     run_start = run_len = 0
     run_re = run_im = peak = 0
     for i in range(total):
-        above = False
+        above = edge = False
         if i >= n - 1:
             power = int(q_re[i]) ** 2 + int(q_im[i]) ** 2
             above = (power << 16) >= thr_sq * bound_sq
+            # the run's edges are taken at 15/16 of the threshold
+            edge = (power << 24) >= 225 * thr_sq * bound_sq
         if mark[i]:
             in_run = False
-        elif above:
+        elif edge:
             if not in_run:
-                in_run, run_start, run_len = True, base + i, 1
+                in_run, run_hit, run_start, run_len = True, above, base + i, 1
                 run_re, run_im = int(p_re[i]), int(p_im[i])
                 peak = peak_power(run_re, run_im)
             else:
+                run_hit = run_hit or above
                 run_len = min(run_len + 1, run_max)
                 power = peak_power(int(p_re[i]), int(p_im[i]))
                 if power > peak:
                     peak, run_re, run_im = power, int(p_re[i]), int(p_im[i])
         else:
-            if in_run and run_len >= plateau:
+            if in_run and run_hit and run_len >= plateau:
                 used = min(run_len, n + n // 4)
                 centre = run_start + (run_len - used) + ((used - 1) >> 1)
                 position = (centre - (n - 1) + (n >> 6)) % (1 << 32)
@@ -272,10 +275,14 @@ def xcorr_model(streams, index_base, position, log2n, guard_code, window, thresh
     term_shift = max(0, energy_shift - 6)
     combined = [0] * cand
     energy = [0] * cand
+    signs = [0] * cand
     for a in range(antennas):
         xr = streams[a][1][start:start + length]
         xi = streams[a][2][start:start + length]
         terms = [(int(r) * int(r) + int(i) * int(i)) >> term_shift for r, i in zip(xr, xi)]
+        # signs of the beats, zero counting as positive
+        xr_s = np.where(xr < 0, -1, 1)
+        xi_s = np.where(xi < 0, -1, 1)
         for j in range(cand):
             window_re = xr[lead + j:lead + j + REF_LEN]
             window_im = xi[lead + j:lead + j + REF_LEN]
@@ -283,9 +290,18 @@ def xcorr_model(streams, index_base, position, log2n, guard_code, window, thresh
             yi = int(np.sum(sr * window_im - si * window_re))
             tr, ti = yr >> trunc, yi >> trunc
             combined[j] += tr * tr + ti * ti
+            window_re = xr_s[lead + j:lead + j + REF_LEN]
+            window_im = xi_s[lead + j:lead + j + REF_LEN]
+            yr = int(np.sum(sr * window_re + si * window_im))
+            yi = int(np.sum(sr * window_im - si * window_re))
+            signs[j] += yr * yr + yi * yi
             energy[j] += sum(terms[lead + j:lead + j + REF_LEN]) >> (energy_shift - term_shift)
-    ratio = [NO_LOG if c == 0 or e == 0 else log2_fixed(c) - log2_fixed(e)
-             for c, e in zip(combined, energy)]
+    linear = [NO_LOG if c == 0 or e == 0 else log2_fixed(c) - log2_fixed(e)
+              for c, e in zip(combined, energy)]
+    # the uncorrelated sign power 4 REF_LEN antennas is placed at log2(4) like the linear ratio
+    bias = 256 * (int(math.log2(4 * REF_LEN * antennas)) - 2)
+    ratio = [max(lin, NO_LOG if c == 0 else log2_fixed(c) - bias)
+             for lin, c in zip(linear, signs)]
     peak = max(ratio)
     tmsb = threshold.bit_length() - 1
     normalized = (threshold << (7 - tmsb)) & 0xFF
