@@ -47,7 +47,11 @@ module lgn_xcorr
   localparam int unsigned RUN_W = TERM_W + REF_LOG2;
   localparam int unsigned ENERGY_W = RUN_W - (ENERGY_SHIFT - TERM_SHIFT);
   localparam int unsigned SUM_ENERGY_W = ENERGY_W + 1;
-  localparam int unsigned STORE_W = POW_W + ENERGY_W;
+  localparam int unsigned SGN_CORR_W = REF_LOG2 + 3;
+  localparam int unsigned SGN_POW_W = 2 * REF_LOG2 + 3;
+  localparam int unsigned SGN_COMB_W = SGN_POW_W + 1;
+  localparam int unsigned SGN_MSB_W = $clog2(SGN_COMB_W);
+  localparam int unsigned STORE_W = SGN_POW_W + POW_W + ENERGY_W;
   localparam int unsigned CAND_W = 8;
   localparam int unsigned BEAT_W = 10;
   localparam int unsigned FILL_W = $clog2(REF_LEN) + 1;
@@ -62,6 +66,10 @@ module lgn_xcorr
   // of the same energy, with the energy kept 2 TRUNC + 1 bits short
   localparam logic signed [LOG_W-1:0] OkLog = 16'sd1174;
   localparam logic signed [LOG_W-1:0] NoLog = {1'b1, {(LOG_W - 1) {1'b0}}};
+
+  // An uncorrelated sign input gives a mean power of 4 REF_LEN per antenna. The bias moves
+  // it to log2(4), the uncorrelated level of the linear ratio, so both share the threshold.
+  localparam logic signed [LOG_W-1:0] SignBias = LOG_W'(256 * ($clog2(4 * REF_LEN * NA) - 2));
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -83,6 +91,11 @@ module lgn_xcorr
     logic signed [CORR_W-1:0] im;
     logic signed [CORR_W-1:0] re;
   } corr_t;
+
+  typedef struct packed {
+    logic signed [SGN_CORR_W-1:0] im;
+    logic signed [SGN_CORR_W-1:0] re;
+  } sgn_corr_t;
 
   state_e state;
   pass_e pass;
@@ -392,6 +405,71 @@ module lgn_xcorr
     end
   end
 
+  // The same correlation on the signs of the beat, which a level step inside the span
+  // cannot weaken. Zero counts as positive.
+  sgn_corr_t sgn_partial[REF_LEN-1];
+  sgn_corr_t sgn_term[REF_LEN];
+  logic signed [SGN_CORR_W-1:0] sgn_sum_ri;
+  logic signed [SGN_CORR_W-1:0] sgn_diff_ri;
+
+  always_comb begin
+    unique case ({
+      x_re[Y_W-1], x_im[Y_W-1]
+    })
+      2'b00: begin
+        sgn_sum_ri  = SGN_CORR_W'(2);
+        sgn_diff_ri = '0;
+      end
+      2'b01: begin
+        sgn_sum_ri  = '0;
+        sgn_diff_ri = SGN_CORR_W'(2);
+      end
+      2'b10: begin
+        sgn_sum_ri  = '0;
+        sgn_diff_ri = -SGN_CORR_W'(2);
+      end
+      default: begin
+        sgn_sum_ri  = -SGN_CORR_W'(2);
+        sgn_diff_ri = '0;
+      end
+    endcase
+  end
+
+  always_comb begin
+    for (int k = 0; k < REF_LEN; k++) begin
+      unique case ({
+        sign_re[k], sign_im[k]
+      })
+        2'b00: begin
+          sgn_term[k].re = sgn_sum_ri;
+          sgn_term[k].im = -sgn_diff_ri;
+        end
+        2'b01: begin
+          sgn_term[k].re = sgn_diff_ri;
+          sgn_term[k].im = sgn_sum_ri;
+        end
+        2'b10: begin
+          sgn_term[k].re = -sgn_diff_ri;
+          sgn_term[k].im = -sgn_sum_ri;
+        end
+        default: begin
+          sgn_term[k].re = -sgn_sum_ri;
+          sgn_term[k].im = sgn_diff_ri;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (corr_take) begin
+      sgn_partial[0] <= sgn_term[0];
+      for (int k = 1; k < REF_LEN - 1; k++) begin
+        sgn_partial[k].re <= sgn_partial[k-1].re + sgn_term[k].re;
+        sgn_partial[k].im <= sgn_partial[k-1].im + sgn_term[k].im;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_index <= '0;
@@ -406,6 +484,7 @@ module lgn_xcorr
   logic valid_c1;
   logic energy_c1;
   corr_t corr_c1;
+  sgn_corr_t sgn_c1;
   logic [CAND_W-1:0] index_c1;
   logic [BEAT_ENERGY_W-1:0] beat_energy;
   logic cand_now;
@@ -430,6 +509,8 @@ module lgn_xcorr
   always_ff @(posedge clk) begin
     corr_c1.re  <= partial[REF_LEN-2].re + tap_term[REF_LEN-1].re;
     corr_c1.im  <= partial[REF_LEN-2].im + tap_term[REF_LEN-1].im;
+    sgn_c1.re   <= sgn_partial[REF_LEN-2].re + sgn_term[REF_LEN-1].re;
+    sgn_c1.im   <= sgn_partial[REF_LEN-2].im + sgn_term[REF_LEN-1].im;
     index_c1    <= CAND_W'(beat_index - FILL_BEATS);
     beat_energy <= BEAT_ENERGY_W'(x_re * x_re) + BEAT_ENERGY_W'(x_im * x_im);
   end
@@ -442,6 +523,8 @@ module lgn_xcorr
   logic [POW_W-1:0] square_re;
   logic [POW_W-1:0] square_im;
   logic [POW_W-1:0] power_c2;
+  logic [SGN_POW_W-1:0] sgn_square_re;
+  logic [SGN_POW_W-1:0] sgn_square_im;
   logic [TERM_W-1:0] energy_term;
   logic [TERM_W-1:0] energy_line[REF_LEN];
   logic [FILL_W-1:0] energy_fill;
@@ -462,9 +545,11 @@ module lgn_xcorr
   end
 
   always_ff @(posedge clk) begin
-    index_c2  <= index_c1;
+    index_c2 <= index_c1;
     square_re <= POW_W'(trunc_re * trunc_re);
     square_im <= POW_W'(trunc_im * trunc_im);
+    sgn_square_re <= SGN_POW_W'(sgn_c1.re * sgn_c1.re);
+    sgn_square_im <= SGN_POW_W'(sgn_c1.im * sgn_c1.im);
   end
 
   assign power_c2 = square_re + square_im;
@@ -510,6 +595,7 @@ module lgn_xcorr
   logic valid_c2b;
   logic [CAND_W-1:0] index_c2b;
   logic [POW_W-1:0] power_c2b;
+  logic [SGN_POW_W-1:0] sgn_power_c2b;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -522,6 +608,7 @@ module lgn_xcorr
   always_ff @(posedge clk) begin
     index_c2b <= index_c2;
     power_c2b <= power_c2;
+    sgn_power_c2b <= sgn_square_re + sgn_square_im;
   end
 
   // c3: own power and energy, stored antenna 0 values read
@@ -531,6 +618,8 @@ module lgn_xcorr
   logic [ENERGY_W-1:0] energy_c3;
   logic [POW_W-1:0] stored_power;
   logic [ENERGY_W-1:0] stored_energy;
+  logic [SGN_POW_W-1:0] sgn_power_c3;
+  logic [SGN_POW_W-1:0] stored_sgn_power;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -541,9 +630,10 @@ module lgn_xcorr
   end
 
   always_ff @(posedge clk) begin
-    index_c3  <= index_c2b;
-    power_c3  <= power_c2b;
+    index_c3 <= index_c2b;
+    power_c3 <= power_c2b;
     energy_c3 <= ENERGY_W'(energy_run >> (ENERGY_SHIFT - TERM_SHIFT));
+    sgn_power_c3 <= sgn_power_c2b;
   end
 
   // antenna 0 power and energy kept for the combination
@@ -574,15 +664,17 @@ module lgn_xcorr
         .we   (ram_we),
         .addr (ram_addr),
         .wmask('1),
-        .wdata({energy_c3, power_c3}),
+        .wdata({sgn_power_c3, energy_c3, power_c3}),
         .rdata(ram_rdata)
     );
 
-    assign stored_power  = ram_rdata[POW_W-1:0];
-    assign stored_energy = ram_rdata[STORE_W-1:POW_W];
+    assign stored_power = ram_rdata[POW_W-1:0];
+    assign stored_energy = ram_rdata[POW_W+ENERGY_W-1:POW_W];
+    assign stored_sgn_power = ram_rdata[STORE_W-1:POW_W+ENERGY_W];
   end else begin : g_no_store
-    assign stored_power  = '0;
+    assign stored_power = '0;
     assign stored_energy = '0;
+    assign stored_sgn_power = '0;
   end
 
   // c4: combined power and energy
@@ -590,6 +682,7 @@ module lgn_xcorr
   logic [CAND_W-1:0] index_c4;
   logic [COMB_W-1:0] comb_c4;
   logic [SUM_ENERGY_W-1:0] energy_c4;
+  logic [SGN_COMB_W-1:0] sgn_comb_c4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -600,9 +693,10 @@ module lgn_xcorr
   end
 
   always_ff @(posedge clk) begin
-    index_c4  <= index_c3;
-    comb_c4   <= COMB_W'(power_c3) + COMB_W'(stored_power);
+    index_c4 <= index_c3;
+    comb_c4 <= COMB_W'(power_c3) + COMB_W'(stored_power);
     energy_c4 <= SUM_ENERGY_W'(energy_c3) + SUM_ENERGY_W'(stored_energy);
+    sgn_comb_c4 <= SGN_COMB_W'(sgn_power_c3) + SGN_COMB_W'(stored_sgn_power);
   end
 
   // c5: leading ones
@@ -615,6 +709,10 @@ module lgn_xcorr
   logic [COMB_MSB_W-1:0] comb_msb_c5;
   logic [ENERGY_MSB_W-1:0] energy_msb_c5;
   logic zero_c5;
+  logic [SGN_COMB_W-1:0] sgn_comb_c5;
+  logic [SGN_MSB_W-1:0] sgn_msb;
+  logic [SGN_MSB_W-1:0] sgn_msb_c5;
+  logic sgn_zero_c5;
 
   always_comb begin
     comb_msb = '0;
@@ -624,6 +722,10 @@ module lgn_xcorr
     energy_msb = '0;
     for (int b = 1; b < SUM_ENERGY_W; b++) begin
       if (energy_c4[b]) energy_msb = ENERGY_MSB_W'(b);
+    end
+    sgn_msb = '0;
+    for (int b = 1; b < SGN_COMB_W; b++) begin
+      if (sgn_comb_c4[b]) sgn_msb = SGN_MSB_W'(b);
     end
   end
 
@@ -642,6 +744,9 @@ module lgn_xcorr
     comb_msb_c5   <= comb_msb;
     energy_msb_c5 <= energy_msb;
     zero_c5       <= (comb_c4 == '0) || (energy_c4 == '0);
+    sgn_comb_c5   <= sgn_comb_c4;
+    sgn_msb_c5    <= sgn_msb;
+    sgn_zero_c5   <= sgn_comb_c4 == '0;
   end
 
   // c6: mantissas, the bits just below each leading one
@@ -657,9 +762,16 @@ module lgn_xcorr
   logic [COMB_MSB_W-1:0] comb_msb_c6;
   logic [ENERGY_MSB_W-1:0] energy_msb_c6;
   logic zero_c6;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SGN_COMB_W-1:0] sgn_normalized;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LOG_MANT_W-1:0] sgn_mant_c6;
+  logic [SGN_MSB_W-1:0] sgn_msb_c6;
+  logic sgn_zero_c6;
 
-  assign comb_normalized   = comb_c5 << (COMB_MSB_W'(COMB_W - 1) - comb_msb_c5);
+  assign comb_normalized = comb_c5 << (COMB_MSB_W'(COMB_W - 1) - comb_msb_c5);
   assign energy_normalized = energy_c5 << (ENERGY_MSB_W'(SUM_ENERGY_W - 1) - energy_msb_c5);
+  assign sgn_normalized = sgn_comb_c5 << (SGN_MSB_W'(SGN_COMB_W - 1) - sgn_msb_c5);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -676,6 +788,9 @@ module lgn_xcorr
     comb_msb_c6    <= comb_msb_c5;
     energy_msb_c6  <= energy_msb_c5;
     zero_c6        <= zero_c5;
+    sgn_mant_c6    <= sgn_normalized[SGN_COMB_W-2-:LOG_MANT_W];
+    sgn_msb_c6     <= sgn_msb_c5;
+    sgn_zero_c6    <= sgn_zero_c5;
   end
 
   // c7: log2 of power over energy, 8 fraction bits
@@ -684,9 +799,12 @@ module lgn_xcorr
   logic signed [LOG_W-1:0] ratio_c7;
   logic signed [LOG_W-1:0] comb_log;
   logic signed [LOG_W-1:0] energy_log;
+  logic signed [LOG_W-1:0] sgn_log;
+  logic signed [LOG_W-1:0] sgn_ratio_c7;
 
   assign comb_log   = LOG_W'({comb_msb_c6, LOG_FRAC_W'(0)}) + LOG_W'(log2_frac(comb_mant_c6));
   assign energy_log = LOG_W'({energy_msb_c6, LOG_FRAC_W'(0)}) + LOG_W'(log2_frac(energy_mant_c6));
+  assign sgn_log    = LOG_W'({sgn_msb_c6, LOG_FRAC_W'(0)}) + LOG_W'(log2_frac(sgn_mant_c6));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -699,9 +817,28 @@ module lgn_xcorr
   always_ff @(posedge clk) begin
     index_c7 <= index_c6;
     ratio_c7 <= zero_c6 ? NoLog : comb_log - energy_log;
+    sgn_ratio_c7 <= sgn_zero_c6 ? NoLog : sgn_log - SignBias;
   end
 
-  // c8: peak, then the earliest candidate above the fraction of it and at most G before it
+  // c8: score, the larger of the two ratios
+  logic valid_c8;
+  logic [CAND_W-1:0] index_c8;
+  logic signed [LOG_W-1:0] score_c8;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c8 <= 1'b0;
+    end else begin
+      valid_c8 <= !clear && valid_c7;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    index_c8 <= index_c7;
+    score_c8 <= (sgn_ratio_c7 > ratio_c7) ? sgn_ratio_c7 : ratio_c7;
+  end
+
+  // c9: peak, then the earliest candidate above the fraction of it and at most G before it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peak        <= NoLog;
@@ -715,16 +852,16 @@ module lgn_xcorr
       first_found <= 1'b0;
       first_index <= '0;
       peak_index  <= '0;
-    end else if (valid_c7) begin
+    end else if (valid_c8) begin
       if (pass == PASS_PEAK) begin
         peak_found <= 1'b1;
-        if (ratio_c7 > peak) begin
-          peak       <= ratio_c7;
-          peak_index <= index_c7;
+        if (score_c8 > peak) begin
+          peak       <= score_c8;
+          peak_index <= index_c8;
         end
-      end else if (!first_found && (index_c7 >= first_from) && (ratio_c7 >= first_level)) begin
+      end else if (!first_found && (index_c8 >= first_from) && (score_c8 >= first_level)) begin
         first_found <= 1'b1;
-        first_index <= index_c7;
+        first_index <= index_c8;
       end
     end
   end

@@ -139,24 +139,36 @@ def xcorr_model(samples, position, n, guard, window, threshold):
     term_shift = max(0, energy_shift - 6)
     combined = [0] * cand
     energy = [0] * cand
+    signs = [0] * cand
     for a in range(NUM_ANT):
         re, im, tags = samples[a]
         g0 = int(tags[first])
         xr = [compensate(int(re[first + i]), int(tags[first + i]), g0) for i in range(length)]
         xi = [compensate(int(im[first + i]), int(tags[first + i]), g0) for i in range(length)]
         terms = [(r * r + i * i) >> term_shift for r, i in zip(xr, xi)]
+        # signs of the compensated beats, zero counting as positive
+        xr_s = [-1 if r < 0 else 1 for r in xr]
+        xi_s = [-1 if i < 0 else 1 for i in xi]
         for j in range(cand):
-            yr = yi = 0
+            yr = yi = sr_sum = si_sum = 0
             for k in range(REF_LEN):
                 r, i = xr[lead + j + k], xi[lead + j + k]
                 yr += int(sr[k]) * r + int(si[k]) * i
                 yi += int(sr[k]) * i - int(si[k]) * r
+                r, i = xr_s[lead + j + k], xi_s[lead + j + k]
+                sr_sum += int(sr[k]) * r + int(si[k]) * i
+                si_sum += int(sr[k]) * i - int(si[k]) * r
             yr >>= trunc
             yi >>= trunc
             combined[j] += yr * yr + yi * yi
+            signs[j] += sr_sum * sr_sum + si_sum * si_sum
             energy[j] += sum(terms[lead + j:lead + j + REF_LEN]) >> (energy_shift - term_shift)
-    ratio = [NO_LOG if c == 0 or e == 0 else log2_fixed(c) - log2_fixed(e)
-             for c, e in zip(combined, energy)]
+    linear = [NO_LOG if c == 0 or e == 0 else log2_fixed(c) - log2_fixed(e)
+              for c, e in zip(combined, energy)]
+    # the uncorrelated sign power 4 REF_LEN NUM_ANT is placed at log2(4) like the linear ratio
+    bias = 256 * (int(math.log2(4 * REF_LEN * NUM_ANT)) - 2)
+    ratio = [max(lin, NO_LOG if c == 0 else log2_fixed(c) - bias)
+             for lin, c in zip(linear, signs)]
     peak = max(ratio)
     if threshold == 0:
         level = NO_LOG
