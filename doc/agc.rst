@@ -89,7 +89,13 @@ leaves, so ``freeze``, ``step_enable`` and ``clear`` act on the strobe of the
 following clock. ``level`` is the AGC's own attack-window measurement, which
 the lock supervisor compares against its power floor.
 Samples must be at least four clocks apart (an assertion checks it), and at
-most one per eight clocks is the normal rate.
+most one per eight clocks is the normal rate. At the top level ``sample_valid``
+of a pair is high in the clock in which the input pairing presents it, the
+second clock after the clock of the input transfer that completes the pair,
+and every timing of this section counts from that clock. A sample presented
+in the clock of an update (the ``gain_update`` clock) is not one of the
+samples after the update, so it counts neither for ``delay`` nor for
+``settle``.
 
 Configuration
 -------------
