@@ -71,10 +71,16 @@ def main():
             found = re.search(r"^detect: (\d+) of (\d+) frames detected at N = (\d+)", text, re.M)
             noise = re.search(r"^noise: (\d+) samples at N = (\d+) with (\d+) level steps", text,
                               re.M)
+            stray = re.search(r"^detect: (\d+) detections taken, (\d+) away from every preamble, "
+                              r"FALSE_ALARM (\d+)", text, re.M)
             if found:
                 hit, total, size = (int(v) for v in found.groups())
                 rows.append((name, f"N = {size}", f"{hit} of {total} frames detected "
                              f"({100.0 * hit / total:.1f}%)"))
+                if stray:
+                    taken, away, alarms = (int(v) for v in stray.groups())
+                    rows[-1] = rows[-1] + (f"{taken} detections taken, {away} on data symbols, "
+                                           f"{alarms} false alarms",)
             elif noise:
                 samples, size, steps = (int(v) for v in noise.groups())
                 rows.append((name, f"N = {size}", f"{samples} noise samples, {steps} level "

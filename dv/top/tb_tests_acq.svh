@@ -97,6 +97,36 @@ task automatic acq_check_silent_counters(string what);
   if (!ok || value != 0) fail($sformatf("%s: FALSE_ALARM counter %0d", what, value));
 endtask
 
+// detections taken by the sequencer
+longint acq_detections[$];
+
+always @(negedge clk) begin
+  if (ctl.rst_n === 1'b1 && dut.det_valid === 1'b1 && dut.det_ready === 1'b1)
+    acq_detections.push_back(longint'(dut.det.position));
+end
+
+// taken detections more than N/2 from the middle of every frame's cyclic prefix, which come
+// from data symbols
+function automatic int acq_stray_detections();
+  int stray = 0;
+  foreach (acq_detections[d]) begin
+    bit near = 1'b0;
+    for (int f = 0; f < lgn_model_num_frames(); f++) begin
+      int log2n_f, guard_f, cons, data, frame_count, header_errors;
+      int prefix;
+      longint middle;
+      lgn_model_frame_info(f, log2n_f, guard_f, cons, data, frame_count, header_errors);
+      prefix = guard_len(1 << log2n_f, guard_e'(guard_f));
+      middle = lgn_model_symbol_start(f, -1) + prefix / 2;
+      if (acq_detections[d] > middle - (1 << log2n_f) / 2 &&
+          acq_detections[d] < middle + (1 << log2n_f) / 2)
+        near = 1'b1;
+    end
+    if (!near) stray++;
+  end
+  return stray;
+endfunction
+
 // detector settings that the detector specification gives for the search size
 task automatic acq_set_detector(int size_log2);
   bit ok;
@@ -117,6 +147,7 @@ task automatic test_acq_detect();
   longint steps[$];
   int echo = env.channel.second_delay;
   int found = 0;
+  int value;
   if (log2n != 8) acq_set_detector(log2n);
   add_lead_in();
   for (int f = 0; f < num_frames; f++) begin
@@ -150,6 +181,9 @@ task automatic test_acq_detect();
   end
   $display("detect: %0d of %0d frames detected at N = %0d, %0d dB SNR", found, frames.size(),
            1 << log2n, env.channel.snr_db);
+  acq_read_counter(CNT_FALSE_ALARM, value);
+  $display("detect: %0d detections taken, %0d away from every preamble, FALSE_ALARM %0d",
+           acq_detections.size(), acq_stray_detections(), value);
   if (100 * found < 99 * frames.size())
     fail($sformatf("%0d of %0d frames detected, below 99%%", found, frames.size()));
 endtask
@@ -183,14 +217,6 @@ task automatic test_acq_noise();
   $display("noise: %0d samples at N = %0d with %0d level steps, %0d detections taken",
            length, 1 << log2n, steps, detections_taken);
 endtask
-
-// detections taken by the sequencer, with the sample at which each was taken
-longint acq_detections[$];
-
-always @(negedge clk) begin
-  if (ctl.rst_n === 1'b1 && dut.det_valid === 1'b1 && dut.det_ready === 1'b1)
-    acq_detections.push_back(longint'(dut.det.position));
-end
 
 task automatic acq_read_counter(counter_e which, output int value);
   bit ok;
@@ -286,8 +312,9 @@ task automatic test_acq_settings();
   check_counters();
   acq_read_counter(CNT_FALSE_ALARM, value);
   if (value != 0) fail($sformatf("FALSE_ALARM counter %0d over %0d frames", value, num_frames));
-  $display("settings: N = %0d, %0d frames, %0d detections taken, FALSE_ALARM %0d", 1 << log2n,
-           num_frames, acq_detections.size(), value);
+  $display({"settings: N = %0d, %0d frames, %0d detections taken, %0d away from every preamble, ",
+            "FALSE_ALARM %0d"}, 1 << log2n, num_frames, acq_detections.size(),
+           acq_stray_detections(), value);
 endtask
 
 task automatic run_acq_test(output bit handled);
