@@ -312,9 +312,8 @@ task automatic test_acq_settings();
   check_counters();
   acq_read_counter(CNT_FALSE_ALARM, value);
   if (value != 0) fail($sformatf("FALSE_ALARM counter %0d over %0d frames", value, num_frames));
-  $display({"settings: N = %0d, %0d frames, %0d detections taken, %0d away from every preamble, ",
-            "FALSE_ALARM %0d"}, 1 << log2n, num_frames, acq_detections.size(),
-           acq_stray_detections(), value);
+  $display("settings: N = %0d, %0d frames, %0d detections taken, %0d away from every preamble",
+           1 << log2n, num_frames, acq_detections.size(), acq_stray_detections());
 endtask
 
 task automatic run_acq_test(output bit handled);
