@@ -177,6 +177,23 @@ module lgn_autocorr
     return part[IN_W-1] ? -2'sd1 : 2'sd1;
   endfunction
 
+  // parts of sgn(left) conj(sgn(right)), each -2 to 2
+  function automatic logic signed [SGN_TERM_W-1:0] sign_re(small_t left, small_t right);
+    logic signed [SGN_TERM_W-1:0] rr;
+    logic signed [SGN_TERM_W-1:0] ii;
+    rr = SGN_TERM_W'(sgn(left.re) * sgn(right.re));
+    ii = SGN_TERM_W'(sgn(left.im) * sgn(right.im));
+    return rr + ii;
+  endfunction
+
+  function automatic logic signed [SGN_TERM_W-1:0] sign_im(small_t left, small_t right);
+    logic signed [SGN_TERM_W-1:0] ir;
+    logic signed [SGN_TERM_W-1:0] ri;
+    ir = SGN_TERM_W'(sgn(left.im) * sgn(right.re));
+    ri = SGN_TERM_W'(sgn(left.re) * sgn(right.im));
+    return ir - ri;
+  endfunction
+
   op_e op_p;
   logic signed [PROD_W-1:0] prod_rr[NA];
   logic signed [PROD_W-1:0] prod_ii[NA];
@@ -195,28 +212,12 @@ module lgn_autocorr
 
   for (genvar a = 0; a < NA; a++) begin : g_ant
     always_ff @(posedge clk) begin
-      prod_rr[a] <= PROD_W'(left_m[a].re * right_m[a].re);
-      prod_ii[a] <= PROD_W'(left_m[a].im * right_m[a].im);
-      prod_ir[a] <= PROD_W'(left_m[a].im * right_m[a].re);
-      prod_ri[a] <= PROD_W'(left_m[a].re * right_m[a].im);
-      sgn_re_p[a] <= SGN_TERM_W'(sgn(
-          left_m[a].re
-      ) * sgn(
-          right_m[a].re
-      )) + SGN_TERM_W'(sgn(
-          left_m[a].im
-      ) * sgn(
-          right_m[a].im
-      ));
-      sgn_im_p[a] <= SGN_TERM_W'(sgn(
-          left_m[a].im
-      ) * sgn(
-          right_m[a].re
-      )) - SGN_TERM_W'(sgn(
-          left_m[a].re
-      ) * sgn(
-          right_m[a].im
-      ));
+      prod_rr[a]  <= PROD_W'(left_m[a].re * right_m[a].re);
+      prod_ii[a]  <= PROD_W'(left_m[a].im * right_m[a].im);
+      prod_ir[a]  <= PROD_W'(left_m[a].im * right_m[a].re);
+      prod_ri[a]  <= PROD_W'(left_m[a].re * right_m[a].im);
+      sgn_re_p[a] <= sign_re(left_m[a], right_m[a]);
+      sgn_im_p[a] <= sign_im(left_m[a], right_m[a]);
     end
   end
 
