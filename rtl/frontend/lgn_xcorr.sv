@@ -838,7 +838,9 @@ module lgn_xcorr
     score_c8 <= (sgn_ratio_c7 > ratio_c7) ? sgn_ratio_c7 : ratio_c7;
   end
 
-  // c9: peak, then the earliest candidate above the fraction of it and at most G before it
+  // c9: peak, then the earliest candidate above the fraction of it and at most G before it.
+  // A first path must also pass the acceptance level on its own, because with a weak peak
+  // the fraction lets noise candidates at the start of the search qualify.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peak        <= NoLog;
@@ -859,7 +861,8 @@ module lgn_xcorr
           peak       <= score_c8;
           peak_index <= index_c8;
         end
-      end else if (!first_found && (index_c8 >= first_from) && (score_c8 >= first_level)) begin
+      end else if (!first_found && (index_c8 >= first_from) && (score_c8 >= first_level) &&
+                   (score_c8 >= OkLog)) begin
         first_found <= 1'b1;
         first_index <= index_c8;
       end

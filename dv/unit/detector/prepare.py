@@ -308,9 +308,11 @@ def xcorr_model(streams, index_base, position, log2n, guard_code, window, thresh
     level = peak + 256 * tmsb + LOG_TABLE[(normalized >> 2) & 31] - 2048
     # the first path lies at most one guard before the peak
     start = max(0, ratio.index(peak) - guard)
-    first = next(j for j in range(start, cand) if ratio[j] >= level)
-    ok = peak >= OK_LOG
-    offset = d0 + first
+    # a first path must also pass the acceptance level on its own
+    first = next((j for j in range(start, cand) if ratio[j] >= level and ratio[j] >= OK_LOG),
+                 None)
+    ok = first is not None
+    offset = d0 + (first if first is not None else 0)
     return int(ok), offset, (position + offset) % (1 << 32)
 
 

@@ -178,7 +178,8 @@ def xcorr_model(samples, position, n, guard, window, threshold):
         level = wrap16(peak + 256 * tmsb + LOG_TABLE[(normalized >> 2) & 31] - 2048)
     # the first path lies at most one guard before the peak
     start = max(0, ratio.index(peak) - guard)
-    found = [j for j in range(start, cand) if ratio[j] >= level]
+    # a first path must also pass the acceptance level on its own
+    found = [j for j in range(start, cand) if ratio[j] >= level and ratio[j] >= OK_LOG]
     j = found[0] if found else 0
     ok = int(bool(found) and peak >= OK_LOG)
     return ok, d0 + j, (position + d0 + j) % (1 << 32)
