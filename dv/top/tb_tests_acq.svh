@@ -303,6 +303,7 @@ endtask
 // delivered, and no false alarm.
 task automatic test_acq_settings();
   int value;
+  int stray;
   if (log2n != 8) acq_set_detector(log2n);
   add_lead_in();
   queue_frames(num_frames, 4);
@@ -312,8 +313,10 @@ task automatic test_acq_settings();
   check_counters();
   acq_read_counter(CNT_FALSE_ALARM, value);
   if (value != 0) fail($sformatf("FALSE_ALARM counter %0d over %0d frames", value, num_frames));
+  stray = acq_stray_detections();
   $display("settings: N = %0d, %0d frames, %0d detections taken, %0d away from every preamble",
-           1 << log2n, num_frames, acq_detections.size(), acq_stray_detections());
+           1 << log2n, num_frames, acq_detections.size(), stray);
+  if (stray != 0) fail($sformatf("%0d detections on data symbols of clean frames", stray));
 endtask
 
 task automatic run_acq_test(output bit handled);
