@@ -22,7 +22,6 @@ module lgn_autocorr
     input  logic        [ SIDX_W-1:0] tap_sidx,
     output logic                      metric_valid,
     output logic                      metric_above,
-    output logic                      metric_edge,
     output logic                      metric_full,
     output logic                      metric_blank,
     output logic signed [  ACC_W-1:0] metric_re,
@@ -32,20 +31,22 @@ module lgn_autocorr
 
   localparam int unsigned NA = CFG.num_ant;
   localparam int unsigned IN_W = CFG.in_w;
-  localparam int unsigned L_MAX = log2_n_max(CFG);
   localparam int unsigned PROD_W = 2 * IN_W + 1;
   localparam int unsigned TERM_W = PROD_W + 1;
-  localparam int unsigned FILL_W = L_MAX + 2;
-  localparam int unsigned SGN_TERM_W = 5;
-  localparam int unsigned SGN_W = L_MAX + 3;
-  localparam int unsigned SGN_SQ_W = 2 * SGN_W;
-  localparam int unsigned SCALE_W = $clog2(4 * L_MAX + 5);
-  localparam int unsigned CMP_W = SGN_SQ_W + 24 + 1;
-  localparam int unsigned NUM_STEPS = 2;
+  localparam int unsigned FILL_W = log2_n_max(CFG) + 2;
+  localparam int unsigned NORM_W = 18;
+  localparam int unsigned SQ_W = 2 * NORM_W;
+  localparam int unsigned SHIFT_BITS = $clog2(ACC_W);
+  localparam int unsigned EHALF_W = NORM_W - 1;
+  localparam int unsigned CMP_W = SQ_W + 16 + 1;
+  localparam int unsigned NUM_STEPS = 5;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     OP_P_ADD,
     OP_P_SUB,
+    OP_R1_ADD,
+    OP_R1R2,
+    OP_R2_SUB,
     OP_NONE
   } op_e;
 
@@ -72,7 +73,7 @@ module lgn_autocorr
   small_t half_q[NA];
   small_t full_q[NA];
   logic [SIDX_W-1:0] sidx_q;
-  logic step;
+  logic [2:0] step;
   logic busy;
   logic blank_seen;
   logic blank_q;
@@ -147,7 +148,7 @@ module lgn_autocorr
         blank_seen <= blank_seen || blank;
         if (busy) begin
           step <= step + 1'b1;
-          if (step == 1'(NUM_STEPS - 1)) busy <= 1'b0;
+          if (step == 3'(NUM_STEPS - 1)) busy <= 1'b0;
         end
       end
     end
@@ -161,46 +162,36 @@ module lgn_autocorr
   always_comb begin
     op_m = busy ? op_e'(step) : OP_NONE;
     for (int a = 0; a < NA; a++) begin
-      if (step == 1'b0) begin
-        left_m[a]  = cur_q[a];
-        right_m[a] = half_q[a];
-      end else begin
-        left_m[a]  = half_q[a];
-        right_m[a] = full_q[a];
-      end
+      unique case (step)
+        3'd0: begin
+          left_m[a]  = cur_q[a];
+          right_m[a] = half_q[a];
+        end
+        3'd1: begin
+          left_m[a]  = half_q[a];
+          right_m[a] = full_q[a];
+        end
+        3'd2: begin
+          left_m[a]  = cur_q[a];
+          right_m[a] = cur_q[a];
+        end
+        3'd3: begin
+          left_m[a]  = half_q[a];
+          right_m[a] = half_q[a];
+        end
+        default: begin
+          left_m[a]  = full_q[a];
+          right_m[a] = full_q[a];
+        end
+      endcase
     end
   end
-
-  // ternary sign of a part, zero counting as zero so that a silent input never correlates
-  function automatic logic signed [1:0] sgn(logic signed [IN_W-1:0] part);
-    if (part == '0) return 2'sd0;
-    return part[IN_W-1] ? -2'sd1 : 2'sd1;
-  endfunction
-
-  // parts of sgn(left) conj(sgn(right)), each -2 to 2
-  function automatic logic signed [SGN_TERM_W-1:0] sign_re(small_t left, small_t right);
-    logic signed [SGN_TERM_W-1:0] rr;
-    logic signed [SGN_TERM_W-1:0] ii;
-    rr = SGN_TERM_W'(sgn(left.re) * sgn(right.re));
-    ii = SGN_TERM_W'(sgn(left.im) * sgn(right.im));
-    return rr + ii;
-  endfunction
-
-  function automatic logic signed [SGN_TERM_W-1:0] sign_im(small_t left, small_t right);
-    logic signed [SGN_TERM_W-1:0] ir;
-    logic signed [SGN_TERM_W-1:0] ri;
-    ir = SGN_TERM_W'(sgn(left.im) * sgn(right.re));
-    ri = SGN_TERM_W'(sgn(left.re) * sgn(right.im));
-    return ir - ri;
-  endfunction
 
   op_e op_p;
   logic signed [PROD_W-1:0] prod_rr[NA];
   logic signed [PROD_W-1:0] prod_ii[NA];
   logic signed [PROD_W-1:0] prod_ir[NA];
   logic signed [PROD_W-1:0] prod_ri[NA];
-  logic signed [SGN_TERM_W-1:0] sgn_re_p[NA];
-  logic signed [SGN_TERM_W-1:0] sgn_im_p[NA];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,12 +203,10 @@ module lgn_autocorr
 
   for (genvar a = 0; a < NA; a++) begin : g_ant
     always_ff @(posedge clk) begin
-      prod_rr[a]  <= PROD_W'(left_m[a].re * right_m[a].re);
-      prod_ii[a]  <= PROD_W'(left_m[a].im * right_m[a].im);
-      prod_ir[a]  <= PROD_W'(left_m[a].im * right_m[a].re);
-      prod_ri[a]  <= PROD_W'(left_m[a].re * right_m[a].im);
-      sgn_re_p[a] <= sign_re(left_m[a], right_m[a]);
-      sgn_im_p[a] <= sign_im(left_m[a], right_m[a]);
+      prod_rr[a] <= PROD_W'(left_m[a].re * right_m[a].re);
+      prod_ii[a] <= PROD_W'(left_m[a].im * right_m[a].im);
+      prod_ir[a] <= PROD_W'(left_m[a].im * right_m[a].re);
+      prod_ri[a] <= PROD_W'(left_m[a].re * right_m[a].im);
     end
   end
 
@@ -225,8 +214,6 @@ module lgn_autocorr
   op_e op_t;
   logic signed [TERM_W+1:0] term_re;
   logic signed [TERM_W+1:0] term_im;
-  logic signed [SGN_TERM_W-1:0] sgn_term_re;
-  logic signed [SGN_TERM_W-1:0] sgn_term_im;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,122 +226,147 @@ module lgn_autocorr
   always_ff @(posedge clk) begin
     logic signed [TERM_W+1:0] sum_re;
     logic signed [TERM_W+1:0] sum_im;
-    logic signed [SGN_TERM_W-1:0] sgn_sum_re;
-    logic signed [SGN_TERM_W-1:0] sgn_sum_im;
     sum_re = '0;
     sum_im = '0;
-    sgn_sum_re = '0;
-    sgn_sum_im = '0;
     for (int a = 0; a < NA; a++) begin
       sum_re = sum_re + (TERM_W + 2)'(prod_rr[a]) + (TERM_W + 2)'(prod_ii[a]);
       sum_im = sum_im + (TERM_W + 2)'(prod_ir[a]) - (TERM_W + 2)'(prod_ri[a]);
-      sgn_sum_re = sgn_sum_re + sgn_re_p[a];
-      sgn_sum_im = sgn_sum_im + sgn_im_p[a];
     end
-    term_re     <= sum_re;
-    term_im     <= sum_im;
-    sgn_term_re <= sgn_sum_re;
-    sgn_term_im <= sgn_sum_im;
+    term_re <= sum_re;
+    term_im <= sum_im;
   end
 
-  // running sums, the products for the angle and their signs for the metric
+  // running sums
   logic signed [ACC_W-1:0] acc_p_re;
   logic signed [ACC_W-1:0] acc_p_im;
-  logic signed [SGN_W-1:0] acc_s_re;
-  logic signed [SGN_W-1:0] acc_s_im;
+  logic signed [ACC_W-1:0] acc_r1;
+  logic signed [ACC_W-1:0] acc_r2;
+  logic signed [ACC_W-1:0] term_re_ext;
+  logic signed [ACC_W-1:0] term_im_ext;
   logic sums_ready;
+
+  assign term_re_ext = ACC_W'(term_re);
+  assign term_im_ext = ACC_W'(term_im);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_p_re   <= '0;
       acc_p_im   <= '0;
-      acc_s_re   <= '0;
-      acc_s_im   <= '0;
+      acc_r1     <= '0;
+      acc_r2     <= '0;
       sums_ready <= 1'b0;
     end else if (restart) begin
       acc_p_re   <= '0;
       acc_p_im   <= '0;
-      acc_s_re   <= '0;
-      acc_s_im   <= '0;
+      acc_r1     <= '0;
+      acc_r2     <= '0;
       sums_ready <= 1'b0;
     end else begin
-      sums_ready <= (op_t == OP_P_SUB);
+      sums_ready <= (op_t == OP_R2_SUB);
       unique case (op_t)
         OP_P_ADD: begin
-          acc_p_re <= acc_p_re + ACC_W'(term_re);
-          acc_p_im <= acc_p_im + ACC_W'(term_im);
-          acc_s_re <= acc_s_re + SGN_W'(sgn_term_re);
-          acc_s_im <= acc_s_im + SGN_W'(sgn_term_im);
+          acc_p_re <= acc_p_re + term_re_ext;
+          acc_p_im <= acc_p_im + term_im_ext;
         end
         OP_P_SUB: begin
           if (sub_enable) begin
-            acc_p_re <= acc_p_re - ACC_W'(term_re);
-            acc_p_im <= acc_p_im - ACC_W'(term_im);
-            acc_s_re <= acc_s_re - SGN_W'(sgn_term_re);
-            acc_s_im <= acc_s_im - SGN_W'(sgn_term_im);
+            acc_p_re <= acc_p_re - term_re_ext;
+            acc_p_im <= acc_p_im - term_im_ext;
           end
         end
-        default: ;
+        OP_R1_ADD: acc_r1 <= acc_r1 + term_re_ext;
+        OP_R1R2: begin
+          if (sub_enable) acc_r1 <= acc_r1 - term_re_ext;
+          acc_r2 <= acc_r2 + term_re_ext;
+        end
+        OP_R2_SUB: begin
+          if (sub_enable) acc_r2 <= acc_r2 - term_re_ext;
+        end
+        default:   ;
       endcase
     end
   end
 
-  // Metric: |S|^2 x 2^16 >= threshold^2 x (2 NA N/2)^2, where 2 NA N/2 is the largest |S| of
-  // a window, a power of two, so the right side is a shift. The edge level is 15/16 of the
-  // threshold.
+  // metric: |P|^2 x 2^16 >= threshold^2 x R1 x R2, after a common scale
   logic [4:0] valid_m;
   logic [SIDX_W-1:0] sidx_m[6];
   logic [5:0] blank_m;
   logic [5:0] full_m;
   logic signed [ACC_W-1:0] p_re_m[6];
   logic signed [ACC_W-1:0] p_im_m[6];
-  logic signed [SGN_W-1:0] s_re_m0;
-  logic signed [SGN_W-1:0] s_im_m0;
-  logic [SGN_SQ_W-1:0] sq_re;
-  logic [SGN_SQ_W-1:0] sq_im;
-  logic [SGN_SQ_W-1:0] power;
+  logic [SHIFT_BITS-1:0] norm_shift;
+  logic [SHIFT_BITS-1:0] norm_shift_q;
+  logic [ACC_W-1:0] r1_m1;
+  logic [ACC_W-1:0] r2_m1;
+  logic signed [NORM_W-1:0] p_re_n;
+  logic signed [NORM_W-1:0] p_im_n;
+  logic [EHALF_W-1:0] r1_n;
+  logic [EHALF_W-1:0] r2_n;
+  logic [SQ_W-1:0] sq_re;
+  logic [SQ_W-1:0] sq_im;
+  logic [SQ_W-1:0] energy;
+  logic nonzero_m3;
+  logic [SQ_W-1:0] power;
   logic [15:0] thr_sq;
-  logic [23:0] edge_sq;
-  logic [SCALE_W-1:0] scale;
+  logic [CMP_W-1:0] thr_lo;
+  logic [CMP_W-1:0] thr_hi;
+  logic nonzero_m4;
   logic [CMP_W-1:0] lhs;
   logic [CMP_W-1:0] rhs;
-  logic [CMP_W-1:0] rhs_edge;
+  logic nonzero_m5;
+
+  always_comb begin
+    logic [ACC_W-1:0] either;
+    either = acc_r1 | acc_r2;
+    norm_shift = '0;
+    for (int b = EHALF_W; b < ACC_W; b++) begin
+      if (either[b]) norm_shift = SHIFT_BITS'(b - EHALF_W + 1);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_m <= '0;
       thr_sq  <= '0;
-      edge_sq <= '0;
-      scale   <= '0;
     end else begin
       valid_m <= restart ? '0 : {valid_m[3:0], sums_ready};
       thr_sq  <= threshold * threshold;
-      edge_sq <= 24'(thr_sq) * 24'd225;
-      scale   <= SCALE_W'(2 * (int'(log2n) + int'($clog2(NA))));
     end
   end
 
   always_ff @(posedge clk) begin
-    // m0: snapshot
-    sidx_m[0]  <= sidx_q;
-    blank_m[0] <= blank_q;
-    full_m[0]  <= window_full;
-    p_re_m[0]  <= acc_p_re;
-    p_im_m[0]  <= acc_p_im;
-    s_re_m0    <= acc_s_re;
-    s_im_m0    <= acc_s_im;
+    // m0: snapshot and scale
+    sidx_m[0]    <= sidx_q;
+    blank_m[0]   <= blank_q;
+    full_m[0]    <= window_full;
+    p_re_m[0]    <= acc_p_re;
+    p_im_m[0]    <= acc_p_im;
+    r1_m1        <= acc_r1;
+    r2_m1        <= acc_r2;
+    norm_shift_q <= norm_shift;
 
-    // m1: squares
-    sq_re      <= SGN_SQ_W'(s_re_m0 * s_re_m0);
-    sq_im      <= SGN_SQ_W'(s_im_m0 * s_im_m0);
+    // m1: normalized values
+    p_re_n       <= NORM_W'(p_re_m[0] >>> norm_shift_q);
+    p_im_n       <= NORM_W'(p_im_m[0] >>> norm_shift_q);
+    r1_n         <= EHALF_W'(r1_m1 >> norm_shift_q);
+    r2_n         <= EHALF_W'(r2_m1 >> norm_shift_q);
 
-    // m2: power
-    power      <= sq_re + sq_im;
+    // m2: squares and energy product
+    sq_re        <= SQ_W'(p_re_n * p_re_n);
+    sq_im        <= SQ_W'(p_im_n * p_im_n);
+    energy       <= SQ_W'(r1_n * r2_n);
+    nonzero_m3   <= (r1_n != '0) && (r2_n != '0);
 
-    // m3: both sides of the comparison
-    lhs        <= CMP_W'(power) << 16;
-    rhs        <= CMP_W'(thr_sq) << scale;
-    rhs_edge   <= CMP_W'(edge_sq) << scale;
+    // m3: power and threshold products
+    power        <= sq_re + sq_im;
+    thr_lo       <= CMP_W'(thr_sq * energy[EHALF_W-1:0]);
+    thr_hi       <= CMP_W'(thr_sq * energy[SQ_W-1:EHALF_W]);
+    nonzero_m4   <= nonzero_m3;
+
+    // m4: both sides of the comparison
+    lhs          <= CMP_W'(power) << 16;
+    rhs          <= thr_lo + (thr_hi << EHALF_W);
+    nonzero_m5   <= nonzero_m4;
 
     for (int s = 1; s < 6; s++) begin
       sidx_m[s]  <= sidx_m[s-1];
@@ -365,23 +377,14 @@ module lgn_autocorr
     end
   end
 
-  // m4: decision, held one clock to line up with the window flags
-  logic above_m5;
-  logic edge_m5;
-
+  // m5: decision
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      above_m5     <= 1'b0;
-      edge_m5      <= 1'b0;
       metric_valid <= 1'b0;
       metric_above <= 1'b0;
-      metric_edge  <= 1'b0;
     end else begin
-      above_m5     <= lhs >= rhs;
-      edge_m5      <= (lhs << 8) >= rhs_edge;
       metric_valid <= valid_m[4] && !restart;
-      metric_above <= above_m5;
-      metric_edge  <= edge_m5;
+      metric_above <= nonzero_m5 && (lhs >= rhs);
     end
   end
 

@@ -63,7 +63,6 @@ module lgn_preamble_detector
   // autocorrelation metric
   logic                     metric_valid;
   logic                     metric_above;
-  logic                     metric_edge;
   logic                     metric_full;
   logic                     metric_blank;
   logic signed [ ACC_W-1:0] metric_re;
@@ -88,7 +87,6 @@ module lgn_preamble_detector
       .tap_sidx    (tap_sidx),
       .metric_valid(metric_valid),
       .metric_above(metric_above),
-      .metric_edge (metric_edge),
       .metric_full (metric_full),
       .metric_blank(metric_blank),
       .metric_re   (metric_re),
@@ -96,25 +94,22 @@ module lgn_preamble_detector
       .metric_sidx (metric_sidx)
   );
 
-  // plateau: a run of samples above the edge level that reaches the threshold
+  // plateau: a run of samples above the threshold
   logic                      in_run;
-  logic                      run_hit;
   logic        [ SIDX_W-1:0] run_start;
   logic        [  RUN_W-1:0] run_len;
   logic signed [  SUM_W-1:0] run_re;
   logic signed [  SUM_W-1:0] run_im;
   logic        [LOG2N_W-1:0] log2n_q;
   logic                      active;
-  logic                      hit;
   logic                      run_end;
   logic        [  RUN_W-1:0] plateau_min;
   logic        [  RUN_W-1:0] hold_limit;
   logic                      det_pending;
 
-  assign active = metric_edge && metric_full && enable;
-  assign hit = metric_above && metric_full;
+  assign active = metric_above && metric_full && enable;
   assign plateau_min = (cfg.plateau_min == '0) ? RUN_W'(1) : RUN_W'(cfg.plateau_min);
-  assign run_end     = metric_valid && !active && !metric_blank && in_run && run_hit && enable &&
+  assign run_end     = metric_valid && !active && !metric_blank && in_run && enable &&
       (run_len >= plateau_min);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -128,23 +123,19 @@ module lgn_preamble_detector
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_run    <= 1'b0;
-      run_hit   <= 1'b0;
       run_start <= '0;
       run_len   <= '0;
     end else if (clear || !enable || (log2n != log2n_q)) begin
       in_run  <= 1'b0;
-      run_hit <= 1'b0;
       run_len <= '0;
     end else if (metric_valid) begin
-      // a blanked sample drops the run, and the next clean one above the edge level starts anew
+      // a blanked sample drops the run, and the next clean one above the threshold starts anew
       if (active && !metric_blank) begin
         if (!in_run) begin
           in_run    <= 1'b1;
-          run_hit   <= hit;
           run_start <= metric_sidx;
           run_len   <= RUN_W'(1);
         end else begin
-          run_hit <= run_hit || hit;
           if (run_len != '1) run_len <= run_len + 1'b1;
         end
       end else begin
@@ -504,8 +495,6 @@ module lgn_preamble_detector
   /* verilator lint_off SYNCASYNCNET */
   a_no_detect_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) run_end |-> enable && !metric_blank);
-  a_run_reached_threshold :
-  assert property (@(posedge clk) disable iff (!rst_n) run_end |-> run_hit);
   a_peak_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
       run_end |-> !abs_valid && !mant_valid && !square_valid && !power_valid);

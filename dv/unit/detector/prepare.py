@@ -134,6 +134,10 @@ def bitlen(value):
     return int(value).bit_length()
 
 
+def floor_shift(value, shift):
+    return int(value) >> shift
+
+
 def vector_angle(re, im):
     if re < 0:
         x, y, z = -re, -im, 1 << 19
@@ -171,15 +175,14 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
 
     c_re = np.zeros(total, dtype=np.int64)
     c_im = np.zeros(total, dtype=np.int64)
-    s_re = np.zeros(total, dtype=np.int64)
-    s_im = np.zeros(total, dtype=np.int64)
+    e_cur = np.zeros(total, dtype=np.int64)
+    e_half = np.zeros(total, dtype=np.int64)
     for a in range(antennas):
         hr, hi = delayed(re[a], half), delayed(im[a], half)
         c_re += re[a] * hr + im[a] * hi
         c_im += im[a] * hr - re[a] * hi
-        sr, si, shr, shi = np.sign(re[a]), np.sign(im[a]), np.sign(hr), np.sign(hi)
-        s_re += sr * shr + si * shi
-        s_im += si * shr - sr * shi
+        e_cur += re[a] * re[a] + im[a] * im[a]
+        e_half += hr * hr + hi * hi
 
     def window_sum(arr):
         csum = np.cumsum(arr)
@@ -188,40 +191,39 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
         return out
 
     p_re, p_im = window_sum(c_re), window_sum(c_im)
-    q_re, q_im = window_sum(s_re), window_sum(s_im)
-    # the largest |S| of a window is 2 x antennas x n/2
-    bound_sq = (antennas * n) ** 2
+    r1, r2 = window_sum(e_cur), window_sum(e_half)
     thr_sq = threshold * threshold
     mark = blank.copy()
     mark[1:] |= blank[:-1]
     run_max = (1 << (N_MAX_LOG2 + 2)) - 1
     plateau = max(1, plateau_min)
     detections = []
-    in_run = run_hit = False
+    in_run = False
     run_start = run_len = 0
     run_re = run_im = peak = 0
     for i in range(total):
-        above = edge = False
+        above = False
         if i >= n - 1:
-            power = int(q_re[i]) ** 2 + int(q_im[i]) ** 2
-            above = (power << 16) >= thr_sq * bound_sq
-            # the run's edges are taken at 15/16 of the threshold
-            edge = (power << 24) >= 225 * thr_sq * bound_sq
+            either = int(r1[i]) | int(r2[i])
+            shift = max(0, bitlen(either) - 17)
+            pr, pi = floor_shift(p_re[i], shift), floor_shift(p_im[i], shift)
+            e1, e2 = int(r1[i]) >> shift, int(r2[i]) >> shift
+            power = pr * pr + pi * pi
+            above = e1 != 0 and e2 != 0 and (power << 16) >= thr_sq * e1 * e2
         if mark[i]:
             in_run = False
-        elif edge:
+        elif above:
             if not in_run:
-                in_run, run_hit, run_start, run_len = True, above, base + i, 1
+                in_run, run_start, run_len = True, base + i, 1
                 run_re, run_im = int(p_re[i]), int(p_im[i])
                 peak = peak_power(run_re, run_im)
             else:
-                run_hit = run_hit or above
                 run_len = min(run_len + 1, run_max)
                 power = peak_power(int(p_re[i]), int(p_im[i]))
                 if power > peak:
                     peak, run_re, run_im = power, int(p_re[i]), int(p_im[i])
         else:
-            if in_run and run_hit and run_len >= plateau:
+            if in_run and run_len >= plateau:
                 used = min(run_len, n + n // 4)
                 centre = run_start + (run_len - used) + ((used - 1) >> 1)
                 position = (centre - (n - 1) + (n >> 6)) % (1 << 32)
