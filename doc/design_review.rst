@@ -260,3 +260,63 @@ before they were built. The findings are numbered after the first review's.
        assertions of the top level state exactly this (Interface, Output
        order).
      - top-level tests dp_reset_midsymbol and dp_reset_holdover, pass
+
+Detector metric on signs
+------------------------
+
+A detection metric on the signs of the delayed products, normalized by the
+largest possible sum of the window, was proposed to make the run immune to
+level steps inside the preamble, with the run taken at 15/16 of the
+threshold and reaching it once. A fresh review of that change found the
+cases below with a floating-point model of the metric. The change was
+withdrawn, and the detector keeps the energy-normalized metric. The sign
+correlation beside the linear one in the cross-correlation drew no finding
+and stays (Preamble detector, Cross-correlation).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Noise at N = 256 with two antennas and T = 51: the metric exceeds
+       the threshold with a probability of 4e-5 per sample, and 45 runs
+       passed the plateau rule in 84,000,000 samples, about one failing
+       200,000-sample noise run in ten.
+     - high
+     - Sign metric withdrawn. The energy-normalized metric gave no
+       detection in the noise runs of the detection target.
+     - top-level tests acq_noise_256, acq_noise_512 and acq_noise_1024,
+       pass; make detect (noise at every N, no detection)
+   * - The one-antenna build at 0 dB: the sign plateau of 1/3 lies against
+       T = 77 (0.3), and 69% of frames were detected at N = 256 (84% at
+       N = 1024).
+     - high
+     - Sign metric withdrawn.
+     - not yet covered (no top-level detection run of the one-antenna
+       build at 0 dB with a level step)
+   * - One antenna in a deep null: the sign sum counts it at full weight and
+       halves the plateau to 1/6, below T = 0.2 (23% of frames detected at
+       N = 256).
+     - high
+     - Sign metric withdrawn.
+     - not yet covered (the deep-null runs of the combining target are at
+       20 dB, and no run switches an antenna off during acquisition)
+   * - A constant or DC-biased antenna that is switched off gives sign
+       products of +1 and a metric of 0.5 or more, one false alarm after
+       another.
+     - medium
+     - Sign metric withdrawn. The energy-normalized metric weights such an
+       antenna by its small energy.
+     - not yet covered
+   * - The fractional CFO taken at the largest linear abs(P) of a run whose
+       extent no longer depends on level picks windows dominated by loud
+       products of a step next to the preamble (9% of frames more than 0.2
+       spacing off with a 20 dB step just after the preamble at N = 256).
+     - medium
+     - Sign metric withdrawn, so the run ends where the energy-normalized
+       metric falls, as before.
+     - unit detector testbench (largest angle error 0.060 spacing at
+       N = 256 with 12 gain steps), passes
