@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstring>
 #include <map>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -53,11 +54,23 @@ const StreamInfo kStreams[NUM_STREAMS] = {
     {"search", {"log2n", "sidx"}},
 };
 
+using CallbackList = std::vector<Callback>;
+
 struct Sink {
   std::string prefix;
   FILE *files[NUM_STREAMS] = {};
   std::map<int, Callback> callbacks;
   int next_handle = 1;
+
+  // Events are handed to a list rebuilt only when the subscriptions change. A callback that
+  // changes them while it runs does not disturb the list being walked.
+  std::shared_ptr<const CallbackList> current = std::make_shared<const CallbackList>();
+
+  void rebuild() {
+    auto list = std::make_shared<CallbackList>();
+    for (const auto &entry : callbacks) list->push_back(entry.second);
+    current = std::move(list);
+  }
 
   ~Sink() { close(); }
 
@@ -97,9 +110,12 @@ Sink &sink() {
 const char *stream_name(Stream stream) { return kStreams[stream].name; }
 
 int field_count(Stream stream) {
-  int count = 0;
-  while (count < MAX_FIELDS && kStreams[stream].fields[count]) count++;
-  return count;
+  static int counts[NUM_STREAMS] = {};
+  if (counts[stream] == 0) {
+    while (counts[stream] < MAX_FIELDS && kStreams[stream].fields[counts[stream]])
+      counts[stream]++;
+  }
+  return counts[stream];
 }
 
 const char *field_name(Stream stream, int index) {
@@ -116,10 +132,15 @@ int subscribe(Callback callback) {
   Sink &s = sink();
   const int handle = s.next_handle++;
   s.callbacks[handle] = std::move(callback);
+  s.rebuild();
   return handle;
 }
 
-void unsubscribe(int handle) { sink().callbacks.erase(handle); }
+void unsubscribe(int handle) {
+  Sink &s = sink();
+  s.callbacks.erase(handle);
+  s.rebuild();
+}
 
 }  // namespace lgn_stage
 
@@ -169,14 +190,9 @@ void lgn_stage_put(int stream, long long cycle, long long v0, long long v1, long
     fprintf(file, "\n");
   }
 
-  // a callback may unsubscribe itself, so walk a copy of the handles
   if (!s.callbacks.empty()) {
-    std::vector<int> handles;
-    for (const auto &entry : s.callbacks) handles.push_back(entry.first);
-    for (int handle : handles) {
-      const auto found = s.callbacks.find(handle);
-      if (found != s.callbacks.end()) found->second(event);
-    }
+    const std::shared_ptr<const CallbackList> list = s.current;
+    for (const Callback &callback : *list) callback(event);
   }
 }
 
