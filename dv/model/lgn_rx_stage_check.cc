@@ -460,12 +460,15 @@ void StageCheck::request(const Event &event) {
   requests_seen_ = true;
   time_interp.check((field(event, "time_interp") != 0) == time_interp_,
                     "TIME_INTERP from the register writes differs: " + text(event));
+  // a cut frame's requests carry the last transformed symbol in place of L
+  SlotDescriptor desc = desc_[slot & 3];
+  if (has(event, "num_data")) desc.ctx.num_data = static_cast<int>(field(event, "num_data"));
+  if (has(event, "shift")) desc.shift = static_cast<int>(field(event, "shift"));
   for (Chain *chain : {&own_, &chained_}) {
-    chain->streams[std::make_pair(slot, sym)] =
-        chain->estimator.stream(sym, desc_[slot & 3], time_interp_);
+    chain->streams[std::make_pair(slot, sym)] = chain->estimator.stream(sym, desc, time_interp_);
   }
   if (hooks().stream) hooks().stream(slot, sym, chained_.streams[std::make_pair(slot, sym)]);
-  if (!time_interp_ && desc_[slot & 3].kind == KIND_DATA) streams_without_interp++;
+  if (!time_interp_ && desc.kind == KIND_DATA) streams_without_interp++;
 }
 
 void StageCheck::chest(const Event &event, Chain &chain, StageCount &count) {
