@@ -411,7 +411,7 @@ that drives the port).
      - 1 for c = K - 1
 
 The stream runs at one carrier per clock while ``chest_ready`` is high and
-stalls with it. The first beat is presented 55 to 58 clocks after the
+stalls with it. The first beat is presented 56 to 59 clocks after the
 request is taken (the bias sum takes one clock per advance), and about 20
 clocks later for each phase that the plan turns. Pilot writes of a later
 FFT block can take a memory clock, which delays the stream by at most that

@@ -25,6 +25,7 @@ module lgn_pilot_plan
     PLAN_CHOOSE,
     PLAN_BIAS,
     PLAN_BIAS_SCALE,
+    PLAN_BIAS_JOIN,
     PLAN_BIAS_END,
     PLAN_ANGLE,
     PLAN_SUM,
@@ -64,6 +65,8 @@ module lgn_pilot_plan
   logic bias_ok;
   rate_scale_t bias_scale;
   logic signed [ANGLE_W-1:0] bias_rate;
+  logic signed [BIAS_PRODUCT_W-1:0] bias_upper;
+  logic signed [BIAS_PRODUCT_W-1:0] bias_lower;
   logic signed [BIAS_PRODUCT_W-1:0] bias_product;
   logic signed [ANGLE_W-1:0] bias;
   logic signed [ANGLE_W-1:0] correction;
@@ -104,7 +107,8 @@ module lgn_pilot_plan
           phase <= '0;
         end
         PLAN_BIAS: if (bias_count <= 3'd1) state <= PLAN_BIAS_SCALE;
-        PLAN_BIAS_SCALE: state <= PLAN_BIAS_END;
+        PLAN_BIAS_SCALE: state <= PLAN_BIAS_JOIN;
+        PLAN_BIAS_JOIN: state <= PLAN_BIAS_END;
         PLAN_BIAS_END: state <= PLAN_ANGLE;
         PLAN_ANGLE: state <= PLAN_SUM;
         PLAN_SUM: if (sum_count == '0) state <= PLAN_PICK;
@@ -231,7 +235,14 @@ module lgn_pilot_plan
           bias_count <= bias_count - 1'b1;
         end
       end
-      PLAN_BIAS_SCALE: bias_product <= BIAS_PRODUCT_W'(bias_sum) * BIAS_PRODUCT_W'(bias_scale);
+      // the product from two narrow ones, joined in the next clock
+      PLAN_BIAS_SCALE: begin
+        bias_upper <= BIAS_PRODUCT_W'(bias_sum) * BIAS_PRODUCT_W'($signed(
+            bias_scale[RATE_SCALE_W-1:9]
+        ));
+        bias_lower <= BIAS_PRODUCT_W'(bias_sum) * $signed({1'b0, bias_scale[8:0]});
+      end
+      PLAN_BIAS_JOIN: bias_product <= (bias_upper <<< 9) + bias_lower;
       PLAN_BIAS_END: bias <= bias_ok ? ANGLE_W'(bias_product >>> 16) - bias_rate : '0;
       default: ;
     endcase
