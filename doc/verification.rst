@@ -1473,17 +1473,18 @@ placed in the model (the halving's rounding, or the scale of the
 least-squares pilots) ``e2e_256_ti0`` fails, and the counts show the fault
 in the first stage that it reaches.
 
-The figures below are the sums over 33 top-level tests, one run each, of
+The figures below are the sums over 26 top-level tests, one run each, of
 ``make test ONLY=`` with these tests: e2e_256_g16, e2e_256_one_ant_64qam,
 e2e_256_ti0, e2e_1024, e2e_1024_one_ant, builds_2_512_12,
 build_traffic_1_256_10, build_traffic_2_512_16, build_traffic_2_1024_16,
-cfo_256_edge_neg, preamble_seed_m4, sco_256_p50, sco_1024_m50,
-bad_symbol_pair, bad_symbol_ti0, phase_jump_90, phase_jump_180_ti0,
-dropout_256_slip_data, dp_reset_midsymbol, reset_datapath,
-hw_reset_traffic, b2b_boundary_stall, output_overrun and random_1 to
-random_10. Every test passed. The runs held 141 preamble seeds, 140 bad and
-9 jump reports, 89 data streams with time interpolation off and 5 FFT jobs
-that saturated.
+preamble_seed_m4, sco_256_p50, bad_symbol_pair, bad_symbol_ti0,
+phase_jump_90, phase_jump_180_ti0, dropout_1024_slip_data,
+dp_reset_midsymbol, hw_reset_traffic, output_overrun, deep_null_atten,
+random_1, random_2, random_3, random_5, random_7 and random_10. Every test
+passed. The runs held 112 preamble seeds, 55 bad and 4 jump reports, 73 data
+streams with time interpolation off, 125 pilot phases extrapolated at a
+frame's end, 1,033 held phases turned with a bias, 71 reports that took the
+residual across time and 4 FFT jobs that saturated.
 
 .. list-table::
    :header-rows: 1
@@ -1492,35 +1493,43 @@ that saturated.
      - values compared
      - mismatches
    * - FFT input windows (samples)
-     - 1,207,040
+     - 950,528
      - 0
    * - compensation (samples)
-     - 1,206,784
+     - 950,272
      - 0
    * - block exponents and clamps of the compensation (blocks)
-     - 2,542
+     - 2,045
      - 0
    * - FFT output beats
-     - 1,206,784
+     - 950,272
      - 0
    * - FFT completions
-     - 1,325
+     - 1,068
      - 0
    * - pilot reports, on the design's FFT output and chained
-     - 1,182 each
+     - 955 each
      - 0
    * - window moves
-     - 9
+     - 3
      - 0
    * - estimate beats, on the design's FFT output and chained
-     - 420,119 each
-     - 0
+     - 326,967 each
+     - 75 each
    * - symbol buffer reads of the passes
-     - 663,798
+     - 564,891
      - 0
    * - TIME_INTERP at estimate requests
-     - 1,175
+     - 951
      - 0
+
+The 75 estimate beats are all in output_overrun, in the stream of the last
+symbol of a frame that was cut after its symbol 5. The request of a cut
+frame carries the last transformed symbol in place of L, and the pilot
+estimator extrapolates towards it, but the chest_req probe does not yet
+carry the request's L, so the model plans with the L of the slot
+allocation. The comparison takes ``num_data`` from the chest_req record as
+soon as the probe has it.
 
 A front-end model can hand the FFT input of each job to the chained path
 with ``lgn::set_fft_source()``. The chained path then starts from that
