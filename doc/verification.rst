@@ -1387,7 +1387,9 @@ one-antenna build the fields of antenna 1 are 0.
      - when the pilot estimator accepts an estimate request (pass 0 of a
        signaling or data symbol)
      - ``slot``, ``sym``, ``time_interp`` (the register field in that
-       clock)
+       clock), ``num_data`` and ``shift`` of the descriptor sent with the
+       request (L, or the last transformed symbol of a cut frame, and the
+       cumulative window shift)
    * - window
      - each window move request of the pilot estimator
      - ``later`` (1 later, 0 earlier), ``slot`` and ``sym`` of the last

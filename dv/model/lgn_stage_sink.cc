@@ -45,7 +45,7 @@ const StreamInfo kStreams[NUM_STREAMS] = {
     {"chest",
      {"slot", "sym", "pass", "final", "carrier", "pilot", "exponent", "h0_re", "h0_im", "h1_re",
       "h1_im", "y0_re", "y0_im", "y1_re", "y1_im", "y_exp0", "y_exp1"}},
-    {"chest_req", {"slot", "sym", "time_interp"}},
+    {"chest_req", {"slot", "sym", "time_interp", "num_data", "shift"}},
     {"window", {"later", "slot", "sym"}},
     {"lock", {"state", "previous", "sidx"}},
     {"metric", {"sidx", "p_re", "p_im", "above", "full", "blank"}},

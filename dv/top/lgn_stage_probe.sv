@@ -257,7 +257,8 @@ module lgn_stage_probe
             NUM_ANT > 1 ? report.noise_var[1] : 0);
       end
       if (chest_req_valid && chest_req_ready) begin
-        put(STAGE_CHEST_REQ, cycle, chest_req.slot, chest_req.sym, time_interp);
+        put(STAGE_CHEST_REQ, cycle, chest_req.slot, chest_req.sym, time_interp,
+            chest_req.desc.ctx.num_data, $signed(chest_req.desc.shift));
       end
       if (window_move_valid) begin
         put(STAGE_WINDOW, cycle, window_move_later, report_slot, report_sym);
