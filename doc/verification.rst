@@ -1528,10 +1528,12 @@ residual across time and 4 FFT jobs that saturated.
 The 75 estimate beats are all in output_overrun, in the stream of the last
 symbol of a frame that was cut after its symbol 5. The request of a cut
 frame carries the last transformed symbol in place of L, and the pilot
-estimator extrapolates towards it, but the chest_req probe does not yet
-carry the request's L, so the model plans with the L of the slot
-allocation. The comparison takes ``num_data`` from the chest_req record as
-soon as the probe has it.
+estimator extrapolates towards it, but the chest_req record did not yet
+carry the request's L, so the model planned with the L of the slot
+allocation. The record now carries ``num_data`` and ``shift``, which the
+comparison takes, and output_overrun run again (``make test
+ONLY=top.output_overrun``) compared its 2,509 estimate beats with no
+mismatch.
 
 A front-end model can hand the FFT input of each job to the chained path
 with ``lgn::set_fft_source()``. The chained path then starts from that
