@@ -1454,8 +1454,8 @@ departure is placed in the first stage that shows it.
      - the model's delay tracking
      - window
    * - estimate beats
-     - the bookkeeping when chest_req is accepted, the slot descriptor,
-       TIME_INTERP
+     - the bookkeeping when chest_req is accepted, the slot descriptor with
+       the request's L and window shift, TIME_INTERP
      - the pass 0 chest events
    * - symbol buffer reads
      - the model's FFT output by slot and its exponents
@@ -1543,8 +1543,8 @@ front end and the sequencer are modelled, the comparison takes these values
 from the probes rather than from the ports: the derotated samples and gain
 tags that the FFT reads, the accepted FFT jobs and the
 slot descriptors written at allocation, the integer CFO and
-cross-correlation results, the clock of each pilot report and the clock of
-each accepted estimate request. The model forms a symbol's report, and
+cross-correlation results, the clock of each pilot report, and the clock,
+L and window shift of each accepted estimate request. The model forms a symbol's report, and
 updates its bookkeeping, when the design's report appears, so that a stream
 planned in between sees the bookkeeping as the design does. A report and a
 request in the same clock are taken in that order.
