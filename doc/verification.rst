@@ -1470,8 +1470,7 @@ TIME_INTERP at 0, so streams built from a symbol's own pilot phase and the
 edges are compared, around a bad symbol and a phase jump as well. A symbol
 marked bad is erased without an estimate stream, so the hold of a bad
 symbol's own phase is reached only in the unit testbench. With a one-line
-fault
-placed in the model (the halving's rounding, or the scale of the
+fault placed in the model (the halving's rounding, or the scale of the
 least-squares pilots) ``e2e_256_ti0`` fails, and the counts show the fault
 in the first stage that it reaches.
 
