@@ -1,0 +1,144 @@
+#include "lgn_rx_front.h"
+
+#include <algorithm>
+
+namespace lgn {
+
+namespace {
+
+const int kPairSpacing = 8;
+const int kSkewDepth = 8;
+
+int sign_extend(uint32_t value, int width) {
+  uint32_t mask = (width >= 32) ? 0xffffffffu : ((1u << width) - 1);
+  value &= mask;
+  if (width < 32 && (value >> (width - 1)) & 1) return static_cast<int>(value | ~mask);
+  return static_cast<int>(value);
+}
+
+}  // namespace
+
+RxFront::RxFront(const FrontBuild &build) : build_(build) {
+  if (build_.num_ant == 1) cfg_.det.threshold = 77;
+  for (int ant = 0; ant < 2; ant++) agc_[ant].init(build_.in_w);
+  int depth = std::max(4 * build_.n_max, 2048);
+  ring_.assign(depth, StoredPair());
+  ring_valid_.assign(depth, 0);
+  reset();
+}
+
+void RxFront::reset() {
+  for (int ant = 0; ant < 2; ant++) {
+    agc_[ant].reset();
+    queue_[ant].clear();
+    accepted_[ant] = 0;
+  }
+  in_reset_ = true;
+  clear_ = false;
+  last_pair_clock_ = -100;
+  next_sidx_ = 0;
+  pair_valid_ = false;
+  std::fill(ring_valid_.begin(), ring_valid_.end(), 0);
+  detector_reset();
+  freq_ = 0;
+  anchor_index_ = 0;
+  anchor_phase_ = 0;
+  pending_track_ = 0;
+}
+
+void RxFront::flush() {
+  for (int ant = 0; ant < 2; ant++) queue_[ant].clear();
+  next_sidx_ = std::max(accepted_[0], build_.num_ant > 1 ? accepted_[1] : accepted_[0]);
+  std::fill(ring_valid_.begin(), ring_valid_.end(), 0);
+  detector_reset();
+  freq_ = cfg_.cfo_init;
+  anchor_index_ = 0;
+  anchor_phase_ = 0;
+  pending_track_ = 0;
+}
+
+void RxFront::clock(const FrontPorts &ports) {
+  // reset and clear from the ports
+  if (!ports.rst_n) {
+    if (!in_reset_) reset();
+    in_reset_ = true;
+  } else if (in_reset_ && ports.tready[0]) {
+    in_reset_ = false;
+  }
+  bool was_clear = clear_;
+  clear_ = !in_reset_ && !ports.tready[0];
+  pair_valid_ = false;
+  if (in_reset_) {
+    for (int ant = 0; ant < 2; ant++) agc_[ant].reset();
+    clock_++;
+    return;
+  }
+  if (clear_ && !was_clear) flush();
+
+  // pair presented this clock
+  bool present = !clear_ && clock_ - last_pair_clock_ >= kPairSpacing;
+  for (int ant = 0; ant < build_.num_ant; ant++) present = present && !queue_[ant].empty();
+  StoredPair pair;
+  if (present) {
+    pair.sidx = next_sidx_;
+    for (int ant = 0; ant < build_.num_ant; ant++) {
+      pair.sample[ant] = queue_[ant].front();
+      queue_[ant].pop_front();
+    }
+    last_pair_clock_ = clock_;
+    next_sidx_++;
+  }
+
+  // AGC of each antenna
+  bool blank_now = false;
+  for (int ant = 0; ant < build_.num_ant; ant++) blank_now = blank_now || agc_[ant].blank();
+  for (int ant = 0; ant < build_.num_ant; ant++) {
+    agc_[ant].clock(cfg_.agc, gate_[ant], clear_, present, pair.sample[ant]);
+    if (present) pair.tag[ant] = agc_[ant].tag();
+    if (agc_[ant].gain_update()) {
+      GainUpdate update;
+      update.clock = clock_ + 1;
+      update.ant = ant;
+      update.code = agc_[ant].gain_code();
+      update.next_sidx = next_sidx_;
+      gain_updates_.push_back(update);
+    }
+  }
+
+  if (present) take_pair(pair);
+  detector_clock(blank_now);
+
+  // transfers of this clock, presented from the next one
+  for (int ant = 0; ant < build_.num_ant; ant++) {
+    if (!(ports.tvalid[ant] && ports.tready[ant])) continue;
+    uint32_t index = accepted_[ant]++;
+    if (index < next_sidx_ + queue_[ant].size()) continue;
+    if (static_cast<int>(queue_[ant].size()) >= kSkewDepth) {
+      skew_errors_++;
+      continue;
+    }
+    Sample sample;
+    sample.re = sign_extend(ports.tdata[ant], build_.in_w);
+    sample.im = sign_extend(ports.tdata[ant] >> 16, build_.in_w);
+    queue_[ant].push_back(sample);
+  }
+  clock_++;
+}
+
+void RxFront::take_pair(const StoredPair &pair) {
+  pair_valid_ = true;
+  pair_ = pair;
+  size_t slot = pair.sidx % ring_.size();
+  ring_[slot] = pair;
+  ring_valid_[slot] = 1;
+  detector_pair(pair);
+}
+
+bool RxFront::stored(uint32_t sidx, StoredPair &out) const {
+  size_t slot = sidx % ring_.size();
+  if (!ring_valid_[slot] || ring_[slot].sidx != sidx) return false;
+  out = ring_[slot];
+  return true;
+}
+
+}  // namespace lgn

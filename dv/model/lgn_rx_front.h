@@ -1,0 +1,313 @@
+#ifndef LGN_RX_FRONT_H
+#define LGN_RX_FRONT_H
+
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <utility>
+#include <vector>
+
+namespace lgn {
+
+struct FrontBuild {
+  int num_ant = 2;
+  int n_max = 1024;
+  int in_w = 12;
+};
+
+struct AgcConfig {
+  int target = 64;
+  int clip_level = 120;
+  int attack_step = 6;
+  int decay_step = 1;
+  int window_log2 = 0x84;
+  int settle = 16;
+  int delay = 4;
+  int init_gain = 32;
+};
+
+struct DetConfig {
+  int threshold = 51;
+  int plateau_min = 32;
+  int xcorr_threshold = 128;
+  int xcorr_window = 121;
+};
+
+// the register fields the front end reads, as software wrote them
+struct FrontConfig {
+  bool enable = true;
+  int log2n = 8;
+  int guard = 2;
+  int32_t cfo_init = 0;
+  uint16_t track_gain = 320;
+  AgcConfig agc;
+  DetConfig det;
+};
+
+// one clock of the input ports, sampled at its rising edge
+struct FrontPorts {
+  bool rst_n = false;
+  bool tvalid[2] = {false, false};
+  bool tready[2] = {false, false};
+  uint32_t tdata[2] = {0, 0};
+};
+
+struct Sample {
+  int re = 0;
+  int im = 0;
+};
+
+// one pair as stored in the sample buffer, samples in IN_W bits
+struct StoredPair {
+  uint32_t sidx = 0;
+  Sample sample[2];
+  int tag[2] = {0, 0};
+};
+
+struct GainUpdate {
+  int64_t clock = 0;
+  int ant = 0;
+  int code = 0;
+  uint32_t next_sidx = 0;
+};
+
+struct Detection {
+  uint32_t position = 0;
+  int16_t frac_cfo = 0;
+  uint32_t first = 0;
+  uint32_t length = 0;
+  uint32_t ending = 0;
+  int64_t clock = 0;
+};
+
+struct XcorrResult {
+  bool ok = false;
+  int offset = 0;
+  uint32_t position = 0;
+  int peak = 0;
+};
+
+struct IntCfoResult {
+  bool ok = false;
+  int offset = 0;
+};
+
+// one derotated beat of a burst, 16-bit fields
+struct BurstBeat {
+  uint32_t sidx = 0;
+  int re = 0;
+  int im = 0;
+  int tag = 0;
+  bool present = false;
+};
+
+// per-antenna control of the AGC in one clock, from the sequencer and the
+// detector, or from the gain ports while the sequencer is not modelled
+struct AgcGate {
+  bool freeze = false;
+  bool step_enable = true;
+};
+
+class Agc {
+ public:
+  void init(int in_w);
+  void reset();
+  void clear();
+
+  // one clock: the gate is the decision of this clock, the strobe leaves in
+  // the next one
+  void clock(const AgcConfig &cfg, const AgcGate &gate, bool clear, bool sample_valid,
+             const Sample &sample);
+
+  bool gain_update() const { return update_; }
+  int gain_code() const { return code_; }
+  int tag() const { return tag_; }
+  bool blank() const { return blank_; }
+  bool level_valid() const { return level_valid_; }
+  int level() const { return level_; }
+  bool eligible() const { return eligible_; }
+  int pending_code() const;
+
+  static int level_of(uint64_t sum, int window, int in_w);
+
+ private:
+  struct Window {
+    int log2 = 0;
+    int count = 0;
+    uint64_t sum = 0;
+    bool clip = false;
+    bool open = false;
+  };
+  struct Closed {
+    int64_t ready = 0;
+    bool attack = false;
+    bool decay = false;
+    uint64_t attack_sum = 0;
+    uint64_t decay_sum = 0;
+    int attack_log2 = 0;
+    int decay_log2 = 0;
+    bool attack_clip = false;
+    bool decay_clip = false;
+  };
+
+  void discard();
+  void measure(const AgcConfig &cfg, const Sample &sample);
+  void resolve(const AgcConfig &cfg, const Closed &closed);
+
+  int in_w_ = 12;
+  int64_t clock_ = 0;
+  int code_ = 0;
+  int tag_ = 0;
+  int old_code_ = 0;
+  int tag_delay_left_ = 0;
+  bool tag_pending_ = false;
+  int settle_left_ = 0;
+  bool blank_ = false;
+  int blank_samples_left_ = 0;
+  bool blank_fall_next_ = false;
+  bool update_ = false;
+  bool decided_ = false;
+  int decided_code_ = 0;
+  bool init_pending_ = true;
+  bool pending_ = false;
+  bool pending_attack_ = false;
+  int pending_code_ = 0;
+  bool eligible_ = false;
+  bool level_valid_ = false;
+  int level_ = 0;
+  bool level_next_ = false;
+  int level_next_value_ = 0;
+  Window attack_;
+  Window decay_;
+  std::deque<Closed> pipeline_;
+};
+
+class RxFront {
+ public:
+  explicit RxFront(const FrontBuild &build);
+
+  // hardware reset of the model, before the first clock
+  void reset();
+
+  // register fields in effect from the next clock
+  void set_config(const FrontConfig &cfg) { cfg_ = cfg; }
+  const FrontConfig &config() const { return cfg_; }
+
+  // AGC gate of the next clock, per antenna
+  void set_agc_gate(int ant, const AgcGate &gate) { gate_[ant] = gate; }
+
+  // advance one clock on the port values sampled at its rising edge
+  void clock(const FrontPorts &ports);
+
+  int64_t clock_count() const { return clock_; }
+  bool in_reset() const { return in_reset_; }
+  bool clearing() const { return clear_; }
+
+  // gain port, as it reads after the clock
+  int gain_code(int ant) const { return agc_[ant].gain_code(); }
+  bool gain_update(int ant) const { return agc_[ant].gain_update(); }
+  bool agc_eligible(int ant) const { return agc_[ant].eligible(); }
+  int agc_pending_code(int ant) const { return agc_[ant].pending_code(); }
+  bool agc_blank(int ant) const { return agc_[ant].blank(); }
+  int agc_level(int ant) const { return agc_[ant].level(); }
+  bool agc_level_valid(int ant) const { return agc_[ant].level_valid(); }
+  const std::vector<GainUpdate> &gain_updates() const { return gain_updates_; }
+
+  // pairs
+  bool pair_valid() const { return pair_valid_; }
+  const StoredPair &pair() const { return pair_; }
+  uint32_t pairs_taken() const { return next_sidx_; }
+  bool stored(uint32_t sidx, StoredPair &out) const;
+
+  // detector
+  bool detector_busy() const { return busy_; }
+  const std::deque<Detection> &detections() const { return fifo_; }
+  void take_detection() { fifo_.pop_front(); }
+  const std::vector<Detection> &detection_log() const { return detection_log_; }
+  static int16_t vector_angle(int64_t re, int64_t im);
+  long long skew_errors() const { return skew_errors_; }
+
+  // frequency recovery
+  void nco_set(uint32_t position, int16_t frac_cfo, int log2n);
+  void nco_integer(const IntCfoResult &result, int log2n);
+  void nco_report(int16_t cpe, bool bad, bool track_enable);
+  int32_t nco_frequency() const { return freq_; }
+  uint32_t phase_of(uint32_t sidx) const;
+  std::vector<BurstBeat> burst(uint32_t start, int length, int ant, bool fft);
+  static void rotate(int re, int im, uint32_t phase, int &out_re, int &out_im);
+
+  // integer CFO on the preamble spectrum, bins in natural order per antenna
+  IntCfoResult integer_search(const std::vector<std::vector<Sample>> &bins, int log2n) const;
+
+  // timing refinement around a coarse position
+  XcorrResult xcorr(uint32_t position, int log2n, int guard);
+
+ private:
+  struct PendingTap {
+    StoredPair pair;
+    uint32_t taken = 0;
+    int64_t tap_clock = 0;
+  };
+  struct DetectorState {
+    int log2n = 8;
+    int64_t bound = 512;
+    uint32_t count = 0;
+    int64_t p_re = 0;
+    int64_t p_im = 0;
+    int64_t r1 = 0;
+    int64_t r2 = 0;
+    bool run = false;
+    int64_t run_since = 0;
+    uint32_t first = 0;
+    uint32_t length = 0;
+    unsigned __int128 peak = 0;
+    int64_t peak_re = 0;
+    int64_t peak_im = 0;
+  };
+
+  void flush();
+  void take_pair(const StoredPair &pair);
+  void detector_reset();
+  void det_restart();
+  void detector_pair(const StoredPair &pair);
+  void detector_clock(bool blank_now);
+  void detector_sample(const PendingTap &tap, bool blanked);
+
+  FrontBuild build_;
+  FrontConfig cfg_;
+  AgcGate gate_[2];
+  Agc agc_[2];
+  int64_t clock_ = 0;
+  int sync_[2] = {0, 0};
+  bool in_reset_ = true;
+  bool clear_ = false;
+
+  std::deque<Sample> queue_[2];
+  uint32_t accepted_[2] = {0, 0};
+  long long skew_errors_ = 0;
+  int64_t last_pair_clock_ = -100;
+  uint32_t next_sidx_ = 0;
+  bool pair_valid_ = false;
+  StoredPair pair_;
+  std::vector<StoredPair> ring_;
+  std::vector<uint8_t> ring_valid_;
+  std::vector<GainUpdate> gain_updates_;
+
+  std::deque<PendingTap> taps_;
+  uint32_t taken_since_clear_ = 0;
+  bool blank_seen_ = false;
+  DetectorState det_;
+  bool busy_ = false;
+  std::deque<std::pair<Detection, int64_t>> in_flight_;
+  std::deque<Detection> fifo_;
+  std::vector<Detection> detection_log_;
+
+  int32_t freq_ = 0;
+  uint32_t anchor_index_ = 0;
+  uint32_t anchor_phase_ = 0;
+  int64_t pending_track_ = 0;
+};
+
+}  // namespace lgn
+
+#endif

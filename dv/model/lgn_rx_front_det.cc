@@ -1,0 +1,206 @@
+#include "lgn_rx_front.h"
+
+#include <algorithm>
+
+namespace lgn {
+
+namespace {
+
+const int kTapLatency = 5;
+const int kMetricLatency = 14;
+const int kFifoLatency = 23;
+const size_t kFifoDepth = 4;
+
+using u128 = unsigned __int128;
+
+int bit_length(uint64_t value) {
+  int length = 0;
+  while (value) {
+    length++;
+    value >>= 1;
+  }
+  return length;
+}
+
+int64_t limit(int64_t value, int64_t bound) { return std::min(std::max(value, -bound), bound - 1); }
+
+// ones' complement magnitude for the bit length of a signed part
+uint64_t ones_magnitude(int64_t value) {
+  return value < 0 ? static_cast<uint64_t>(~value) : static_cast<uint64_t>(value);
+}
+
+}  // namespace
+
+void RxFront::detector_reset() {
+  taps_.clear();
+  in_flight_.clear();
+  fifo_.clear();
+  taken_since_clear_ = 0;
+  det_restart();
+  blank_seen_ = false;
+  busy_ = false;
+}
+
+void RxFront::det_restart() {
+  det_ = DetectorState();
+  det_.log2n = cfg_.log2n;
+  int steps = std::min(std::min(cfg_.agc.target / 24, 10), build_.in_w - 2);
+  det_.bound = int64_t{1} << (build_.in_w - 1 - steps);
+}
+
+void RxFront::detector_pair(const StoredPair &pair) {
+  taken_since_clear_++;
+  PendingTap tap;
+  tap.pair = pair;
+  tap.taken = taken_since_clear_;
+  tap.tap_clock = clock_ + kTapLatency;
+  taps_.push_back(tap);
+}
+
+void RxFront::detector_clock(bool blank_now) {
+  // taps due this clock, blank seen since the previous tap set
+  blank_seen_ = blank_seen_ || blank_now;
+  while (!taps_.empty() && taps_.front().tap_clock <= clock_) {
+    PendingTap tap = taps_.front();
+    taps_.pop_front();
+    detector_sample(tap, blank_seen_);
+    blank_seen_ = false;
+  }
+
+  // detections entering the FIFO
+  while (!in_flight_.empty() && in_flight_.front().second <= clock_) {
+    if (fifo_.size() < kFifoDepth) fifo_.push_back(in_flight_.front().first);
+    in_flight_.pop_front();
+  }
+
+  int n = 1 << det_.log2n;
+  bool run_busy = det_.run && det_.run_since <= clock_ && det_.length < static_cast<uint32_t>(2 * n);
+  busy_ = run_busy || !in_flight_.empty();
+}
+
+void RxFront::detector_sample(const PendingTap &tap, bool blanked) {
+  if (cfg_.log2n != det_.log2n) det_restart();
+  int n = 1 << det_.log2n;
+  int64_t metric_clock = tap.tap_clock + kMetricLatency;
+
+  // taps n, n - N/2 and n - N, zero before the buffer's first pair
+  Sample cur[2], half[2], full[2];
+  for (int ant = 0; ant < build_.num_ant; ant++) {
+    StoredPair pair;
+    cur[ant] = tap.pair.sample[ant];
+    if (static_cast<uint32_t>(n / 2) < tap.taken && stored(tap.pair.sidx - n / 2, pair))
+      half[ant] = pair.sample[ant];
+    if (static_cast<uint32_t>(n) < tap.taken && stored(tap.pair.sidx - n, pair))
+      full[ant] = pair.sample[ant];
+  }
+
+  // running sums
+  bool subtract = det_.count >= static_cast<uint32_t>(n / 2);
+  bool valid = det_.count >= static_cast<uint32_t>(n - 1);
+  det_.count++;
+  for (int ant = 0; ant < build_.num_ant; ant++) {
+    int64_t cr = limit(cur[ant].re, det_.bound), ci = limit(cur[ant].im, det_.bound);
+    int64_t hr = limit(half[ant].re, det_.bound), hi = limit(half[ant].im, det_.bound);
+    int64_t fr = limit(full[ant].re, det_.bound), fi = limit(full[ant].im, det_.bound);
+    det_.p_re += cr * hr + ci * hi;
+    det_.p_im += ci * hr - cr * hi;
+    det_.r1 += cr * cr + ci * ci;
+    det_.r2 += hr * hr + hi * hi;
+    if (subtract) {
+      det_.p_re -= hr * fr + hi * fi;
+      det_.p_im -= hi * fr - hr * fi;
+      det_.r1 -= hr * hr + hi * hi;
+      det_.r2 -= fr * fr + fi * fi;
+    }
+  }
+
+  // metric after a common scale
+  bool above = false;
+  if (valid) {
+    int length = bit_length(static_cast<uint64_t>(det_.r1 | det_.r2));
+    int shift = length > 17 ? length - 17 : 0;
+    int64_t pr = det_.p_re >> shift;
+    int64_t pi = det_.p_im >> shift;
+    uint64_t e1 = static_cast<uint64_t>(det_.r1) >> shift;
+    uint64_t e2 = static_cast<uint64_t>(det_.r2) >> shift;
+    uint64_t threshold = static_cast<uint64_t>(cfg_.det.threshold);
+    above = e1 != 0 && e2 != 0 &&
+            (static_cast<u128>(pr * pr + pi * pi) << 16) >=
+                static_cast<u128>(threshold * threshold) * e1 * e2;
+  }
+
+  // plateau rule
+  if (blanked || !cfg_.enable) {
+    det_.run = false;
+    return;
+  }
+  if (above) {
+    uint64_t a = static_cast<uint64_t>(det_.p_re < 0 ? -det_.p_re : det_.p_re);
+    uint64_t b = static_cast<uint64_t>(det_.p_im < 0 ? -det_.p_im : det_.p_im);
+    int length = bit_length(a | b);
+    int shift = length > 17 ? length - 17 : 0;
+    u128 power = (static_cast<u128>((a >> shift) * (a >> shift) + (b >> shift) * (b >> shift)))
+                 << (2 * shift);
+    if (!det_.run) {
+      det_.run = true;
+      det_.run_since = metric_clock;
+      det_.first = tap.pair.sidx;
+      det_.length = 0;
+      det_.peak = power;
+      det_.peak_re = det_.p_re;
+      det_.peak_im = det_.p_im;
+    } else if (power > det_.peak) {
+      det_.peak = power;
+      det_.peak_re = det_.p_re;
+      det_.peak_im = det_.p_im;
+    }
+    uint32_t saturate = (1u << (bit_length(build_.n_max) - 1 + 2)) - 1;
+    if (det_.length < saturate) det_.length++;
+    return;
+  }
+  if (!det_.run) return;
+  det_.run = false;
+  uint32_t minimum = cfg_.det.plateau_min == 0 ? 1 : cfg_.det.plateau_min;
+  if (det_.length < minimum) return;
+
+  Detection detection;
+  uint32_t used = std::min<uint32_t>(det_.length, 5 * n / 4);
+  detection.first = det_.first;
+  detection.length = det_.length;
+  detection.ending = tap.pair.sidx;
+  detection.position = det_.first + (det_.length - used) + ((used - 1) >> 1) - (n - 1) + n / 64;
+  detection.frac_cfo = vector_angle(det_.peak_re, det_.peak_im);
+  detection.clock = metric_clock + kFifoLatency;
+  in_flight_.push_back({detection, detection.clock});
+  detection_log_.push_back(detection);
+}
+
+int16_t RxFront::vector_angle(int64_t re, int64_t im) {
+  static const int64_t kAtan[16] = {131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
+                                    652,    326,   163,   81,    41,    20,    10,   5};
+  int length = bit_length(ones_magnitude(re) | ones_magnitude(im));
+  int shift = length > 17 ? length - 17 : 0;
+  int64_t x = re >> shift;
+  int64_t y = im >> shift;
+  int64_t z = 0;
+  if (x < 0) {
+    x = -x;
+    y = -y;
+    z = int64_t{1} << 19;
+  }
+  for (int i = 0; i < 16; i++) {
+    int64_t xs = x >> i, ys = y >> i;
+    if (y >= 0) {
+      x += ys;
+      y -= xs;
+      z += kAtan[i];
+    } else {
+      x -= ys;
+      y += xs;
+      z -= kAtan[i];
+    }
+  }
+  return static_cast<int16_t>(static_cast<uint16_t>((z + 8) >> 4));
+}
+
+}  // namespace lgn
