@@ -35,6 +35,7 @@ void RxFront::reset() {
   }
   in_reset_ = true;
   clear_ = false;
+  delayed_valid_ = false;
   last_pair_clock_ = -100;
   next_sidx_ = 0;
   pair_valid_ = false;
@@ -48,21 +49,21 @@ void RxFront::reset() {
 
 void RxFront::flush() {
   for (int ant = 0; ant < 2; ant++) queue_[ant].clear();
+  delayed_valid_ = false;
   next_sidx_ = std::max(accepted_[0], build_.num_ant > 1 ? accepted_[1] : accepted_[0]);
   std::fill(ring_valid_.begin(), ring_valid_.end(), 0);
   detector_reset();
-  freq_ = cfg_.cfo_init;
-  anchor_index_ = 0;
-  anchor_phase_ = 0;
-  pending_track_ = 0;
+  nco_clear();
 }
 
 void RxFront::clock(const FrontPorts &ports) {
   // reset and clear from the ports
+  // the state before the first hardware reset is unknown
   if (!ports.rst_n) {
     if (!in_reset_) reset();
     in_reset_ = true;
-  } else if (in_reset_ && ports.tready[0]) {
+    reset_seen_ = true;
+  } else if (in_reset_ && reset_seen_ && ports.tready[0]) {
     in_reset_ = false;
   }
   bool was_clear = clear_;
@@ -75,14 +76,18 @@ void RxFront::clock(const FrontPorts &ports) {
   }
   if (clear_ && !was_clear) flush();
 
-  // pair presented this clock
-  bool present = !clear_ && clock_ - last_pair_clock_ >= kPairSpacing;
-  for (int ant = 0; ant < build_.num_ant; ant++) present = present && !queue_[ant].empty();
-  StoredPair pair;
-  if (present) {
-    pair.sidx = next_sidx_;
+  // the pairing presents a pair, which reaches the AGC and the buffer in the next clock
+  bool present = delayed_valid_ && !clear_;
+  StoredPair pair = delayed_pair_;
+  delayed_valid_ = !clear_ && clock_ - last_pair_clock_ >= kPairSpacing;
+  for (int ant = 0; ant < build_.num_ant; ant++)
+    delayed_valid_ = delayed_valid_ && !queue_[ant].empty();
+  if (delayed_valid_) {
+    delayed_pair_ = StoredPair();
+    delayed_pair_.sidx = next_sidx_;
+    delayed_pair_.clock = clock_ + 1;
     for (int ant = 0; ant < build_.num_ant; ant++) {
-      pair.sample[ant] = queue_[ant].front();
+      delayed_pair_.sample[ant] = queue_[ant].front();
       queue_[ant].pop_front();
     }
     last_pair_clock_ = clock_;
@@ -93,7 +98,7 @@ void RxFront::clock(const FrontPorts &ports) {
   bool blank_now = false;
   for (int ant = 0; ant < build_.num_ant; ant++) blank_now = blank_now || agc_[ant].blank();
   for (int ant = 0; ant < build_.num_ant; ant++) {
-    agc_[ant].clock(cfg_.agc, gate_[ant], clear_, present, pair.sample[ant]);
+    agc_[ant].clock(clock_, cfg_.agc, gate_[ant], clear_, present, pair.sample[ant]);
     if (present) pair.tag[ant] = agc_[ant].tag();
     if (agc_[ant].gain_update()) {
       GainUpdate update;

@@ -60,6 +60,7 @@ struct Sample {
 // one pair as stored in the sample buffer, samples in IN_W bits
 struct StoredPair {
   uint32_t sidx = 0;
+  int64_t clock = 0;
   Sample sample[2];
   int tag[2] = {0, 0};
 };
@@ -116,8 +117,8 @@ class Agc {
 
   // one clock: the gate is the decision of this clock, the strobe leaves in
   // the next one
-  void clock(const AgcConfig &cfg, const AgcGate &gate, bool clear, bool sample_valid,
-             const Sample &sample);
+  void clock(int64_t now, const AgcConfig &cfg, const AgcGate &gate, bool clear,
+             bool sample_valid, const Sample &sample);
 
   bool gain_update() const { return update_; }
   int gain_code() const { return code_; }
@@ -129,6 +130,7 @@ class Agc {
   int pending_code() const;
 
   static int level_of(uint64_t sum, int window, int in_w);
+  void set_trace(int ant) { trace_ = ant + 1; }
 
  private:
   struct Window {
@@ -155,6 +157,7 @@ class Agc {
   void resolve(const AgcConfig &cfg, const Closed &closed);
 
   int in_w_ = 12;
+  int trace_ = 0;
   int64_t clock_ = 0;
   int code_ = 0;
   int tag_ = 0;
@@ -185,6 +188,9 @@ class Agc {
 class RxFront {
  public:
   explicit RxFront(const FrontBuild &build);
+  int num_ant() const { return build_.num_ant; }
+  int n_max() const { return build_.n_max; }
+  int in_w() const { return build_.in_w; }
 
   // hardware reset of the model, before the first clock
   void reset();
@@ -196,10 +202,19 @@ class RxFront {
   // AGC gate of the next clock, per antenna
   void set_agc_gate(int ant, const AgcGate &gate) { gate_[ant] = gate; }
 
+  // the sequencer's hold of the next clock, ORed with the detector's busy
+  void set_sequencer_hold(bool freeze, bool step_enable) {
+    for (int ant = 0; ant < 2; ant++) gate_[ant] = AgcGate{freeze || busy_, step_enable};
+  }
+
   // advance one clock on the port values sampled at its rising edge
   void clock(const FrontPorts &ports);
 
   int64_t clock_count() const { return clock_; }
+  void set_trace(bool on) {
+    if (on)
+      for (int ant = 0; ant < 2; ant++) agc_[ant].set_trace(ant);
+  }
   bool in_reset() const { return in_reset_; }
   bool clearing() const { return clear_; }
 
@@ -224,14 +239,24 @@ class RxFront {
   const std::deque<Detection> &detections() const { return fifo_; }
   void take_detection() { fifo_.pop_front(); }
   const std::vector<Detection> &detection_log() const { return detection_log_; }
+  size_t detections_in_flight() const { return in_flight_.size(); }
+  Detection take_in_flight() {
+    Detection detection = in_flight_.front().first;
+    in_flight_.pop_front();
+    return detection;
+  }
   static int16_t vector_angle(int64_t re, int64_t im);
   long long skew_errors() const { return skew_errors_; }
 
   // frequency recovery
+  void nco_clear();
   void nco_set(uint32_t position, int16_t frac_cfo, int log2n);
+  void nco_burst_start(uint32_t start, int ant, bool fft);
   void nco_integer(const IntCfoResult &result, int log2n);
   void nco_report(int16_t cpe, bool bad, bool track_enable);
   int32_t nco_frequency() const { return freq_; }
+  uint32_t nco_anchor_index() const { return anchor_index_; }
+  uint32_t nco_anchor_phase() const { return anchor_phase_; }
   uint32_t phase_of(uint32_t sidx) const;
   std::vector<BurstBeat> burst(uint32_t start, int length, int ant, bool fft);
   static void rotate(int re, int im, uint32_t phase, int &out_re, int &out_im);
@@ -280,12 +305,15 @@ class RxFront {
   int64_t clock_ = 0;
   int sync_[2] = {0, 0};
   bool in_reset_ = true;
+  bool reset_seen_ = false;
   bool clear_ = false;
 
   std::deque<Sample> queue_[2];
   uint32_t accepted_[2] = {0, 0};
   long long skew_errors_ = 0;
   int64_t last_pair_clock_ = -100;
+  bool delayed_valid_ = false;
+  StoredPair delayed_pair_;
   uint32_t next_sidx_ = 0;
   bool pair_valid_ = false;
   StoredPair pair_;

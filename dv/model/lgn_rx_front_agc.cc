@@ -1,6 +1,7 @@
 #include "lgn_rx_front.h"
 
 #include <algorithm>
+#include <cstdio>
 
 namespace lgn {
 
@@ -48,9 +49,10 @@ void Agc::init(int in_w) {
 }
 
 void Agc::reset() {
-  int in_w = in_w_;
+  int in_w = in_w_, trace = trace_;
   *this = Agc();
   in_w_ = in_w;
+  trace_ = trace;
 }
 
 void Agc::discard() {
@@ -140,10 +142,16 @@ void Agc::measure(const AgcConfig &cfg, const Sample &sample) {
     }
   }
   if (closed.attack || closed.decay) pipeline_.push_back(closed);
+  if (trace_ && (closed.attack || closed.decay))
+    std::printf("agc%d: clock %lld window closes attack %d %llu decay %d %llu\n", trace_ - 1,
+                static_cast<long long>(clock_), closed.attack,
+                static_cast<unsigned long long>(closed.attack_sum), closed.decay,
+                static_cast<unsigned long long>(closed.decay_sum));
 }
 
-void Agc::clock(const AgcConfig &cfg, const AgcGate &gate, bool clear, bool sample_valid,
-                const Sample &sample) {
+void Agc::clock(int64_t now, const AgcConfig &cfg, const AgcGate &gate, bool clear,
+                bool sample_valid, const Sample &sample) {
+  clock_ = now;
   bool update_clock = update_;
 
   // level strobe
@@ -211,6 +219,10 @@ void Agc::clock(const AgcConfig &cfg, const AgcGate &gate, bool clear, bool samp
     measure(cfg, sample);
   }
 
+  if (trace_ && decide)
+    std::printf("agc%d: clock %lld decides code %d\n", trace_ - 1, static_cast<long long>(clock_),
+                next_code);
+
   // registered outputs
   update_ = decide;
   if (decide) {
@@ -222,7 +234,6 @@ void Agc::clock(const AgcConfig &cfg, const AgcGate &gate, bool clear, bool samp
     discard();
   }
   blank_ = blank_next;
-  clock_++;
 }
 
 }  // namespace lgn

@@ -82,16 +82,26 @@ void RxFront::rotate(int re, int im, uint32_t phase, int &out_re, int &out_im) {
   out_im = saturate16((y * kRotateGain + round) >> 24);
 }
 
+void RxFront::nco_clear() {
+  freq_ = cfg_.cfo_init;
+  anchor_index_ = 0;
+  anchor_phase_ = 0;
+  pending_track_ = 0;
+}
+
+// a pending tracking correction moves the anchor to the first beat of an FFT burst of antenna 0
+void RxFront::nco_burst_start(uint32_t start, int ant, bool fft) {
+  if (!fft || ant != 0 || pending_track_ == 0) return;
+  uint32_t phase = phase_of(start);
+  anchor_index_ = start;
+  anchor_phase_ = phase;
+  freq_ = static_cast<int32_t>(static_cast<uint32_t>(freq_) +
+                               static_cast<uint32_t>(static_cast<int64_t>(pending_track_)));
+  pending_track_ = 0;
+}
+
 std::vector<BurstBeat> RxFront::burst(uint32_t start, int length, int ant, bool fft) {
-  // a pending tracking correction moves the anchor to the first beat
-  if (fft && ant == 0 && pending_track_ != 0) {
-    uint32_t phase = phase_of(start);
-    anchor_index_ = start;
-    anchor_phase_ = phase;
-    freq_ = static_cast<int32_t>(static_cast<uint32_t>(freq_) +
-                                 static_cast<uint32_t>(static_cast<int64_t>(pending_track_)));
-    pending_track_ = 0;
-  }
+  nco_burst_start(start, ant, fft);
 
   std::vector<BurstBeat> beats;
   beats.reserve(length);

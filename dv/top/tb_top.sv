@@ -56,6 +56,29 @@ module tb_top;
       .irq          (ctl.irq)
   );
 
+  lgn_front_monitor #(
+      .NUM_ANT(NUM_ANT),
+      .N_MAX  (N_MAX),
+      .IN_W   (IN_W)
+  ) front_monitor (
+      .clk        (clk),
+      .rst_n      (ctl.rst_n),
+      .tvalid     (in_if.tvalid),
+      .tready     (in_if.tready),
+      .tdata      (in_if.tdata),
+      .gain_code  (in_if.gain_code),
+      .gain_update(in_if.gain_update),
+      .psel       (apb_if.psel),
+      .penable    (apb_if.penable),
+      .pwrite     (apb_if.pwrite),
+      .paddr      (apb_if.paddr),
+      .pwdata     (apb_if.pwdata),
+      .pstrb      (apb_if.pstrb),
+      .det_valid  (dut.det_valid),
+      .det_ready  (dut.det_ready),
+      .det        (dut.det)
+  );
+
   // antenna 1 lanes are idle in a one-antenna build
   if (NUM_ANT < MAX_ANT) begin : g_one_antenna
     assign in_if.tready[MAX_ANT-1:NUM_ANT] = '0;

@@ -1,0 +1,237 @@
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <memory>
+
+#include "lgn_rx_front.h"
+#include "lgn_rx_front_stage.h"
+#include "lgn_stage_sink.h"
+
+namespace lgn {
+
+namespace {
+
+// register image of the fields the front end reads, reset values first
+class FrontRegisters {
+ public:
+  explicit FrontRegisters(int num_ant) : num_ant_(num_ant) { reset(); }
+
+  void reset() {
+    image_ = {{0x008, 0x1},       {0x010, 0x1328},   {0x014, 0x0},
+              {0x018, 0x140},     {0x020, 0x84167840}, {0x024, 0x204010},
+              {0x028, (0x20u << 16) | (num_ant_ == 1 ? 77u : 51u)}, {0x02c, 0x7980}};
+  }
+
+  void write(int addr, uint32_t data, int strobe) {
+    auto it = image_.find(addr & 0xffc);
+    if (it == image_.end()) return;
+    for (int byte = 0; byte < 4; byte++) {
+      if (!((strobe >> byte) & 1)) continue;
+      uint32_t mask = 0xffu << (8 * byte);
+      it->second = (it->second & ~mask) | (data & mask);
+    }
+  }
+
+  FrontConfig config() const {
+    FrontConfig cfg;
+    uint32_t control = image_.at(0x008), frame = image_.at(0x010);
+    uint32_t level = image_.at(0x020), timing = image_.at(0x024);
+    uint32_t det = image_.at(0x028), xcorr = image_.at(0x02c);
+    cfg.enable = control & 1;
+    cfg.log2n = frame & 15;
+    cfg.guard = (frame >> 4) & 3;
+    cfg.cfo_init = static_cast<int32_t>(image_.at(0x014));
+    cfg.track_gain = static_cast<uint16_t>(image_.at(0x018) & 0xffff);
+    cfg.agc.target = level & 0xff;
+    cfg.agc.clip_level = (level >> 8) & 0xff;
+    cfg.agc.attack_step = (level >> 16) & 15;
+    cfg.agc.decay_step = (level >> 20) & 15;
+    cfg.agc.window_log2 = (level >> 24) & 0xff;
+    cfg.agc.settle = timing & 0xfff;
+    cfg.agc.delay = (timing >> 12) & 15;
+    cfg.agc.init_gain = (timing >> 16) & 63;
+    cfg.det.threshold = det & 0xff;
+    cfg.det.plateau_min = (det >> 16) & 0x3ff;
+    cfg.det.xcorr_threshold = xcorr & 0xff;
+    cfg.det.xcorr_window = (xcorr >> 8) & 0xff;
+    return cfg;
+  }
+
+ private:
+  int num_ant_;
+  std::map<int, uint32_t> image_;
+};
+
+struct PortClock {
+  FrontPorts ports;
+  bool write = false;
+  int addr = 0;
+  uint32_t data = 0;
+  int strobe = 0;
+};
+
+struct FrontCheck {
+  std::unique_ptr<RxFront> front;
+  std::unique_ptr<FrontRegisters> registers;
+  std::unique_ptr<FrontStageCheck> stage;
+  int64_t cycle = 0;
+  int num_ant = 2;
+  bool have_previous = false;
+  PortClock previous;
+  long long updates = 0;
+  long long codes_compared = 0;
+  long long mismatches = 0;
+  long long updates_while_busy = 0;
+  long long detections = 0;
+  long long detections_early = 0;
+  long long detection_mismatches = 0;
+  int reported = 0;
+  bool trace = false;
+};
+
+FrontCheck &check() {
+  static FrontCheck instance;
+  return instance;
+}
+
+void mismatch(FrontCheck &state, const char *what, int ant, int expected, int observed) {
+  state.mismatches++;
+  if (state.reported++ < 20)
+    std::printf("front: clock %lld antenna %d %s: model %d, port %d\n",
+                static_cast<long long>(state.front->clock_count()), ant, what, expected,
+                observed);
+}
+
+void detection_mismatch(FrontCheck &state, const char *what, const Detection &expected,
+                        unsigned position, int frac_cfo) {
+  state.detection_mismatches++;
+  if (state.reported++ < 20)
+    std::printf("front: clock %lld %s: model position %u frac_cfo %d, design position %u frac_cfo %d\n",
+                static_cast<long long>(state.front->clock_count()), what, expected.position,
+                expected.frac_cfo, position, frac_cfo);
+}
+
+}  // namespace
+
+}  // namespace lgn
+
+using namespace lgn;
+
+extern "C" void lgn_front_open(int num_ant, int n_max, int in_w) {
+  FrontCheck &state = check();
+  FrontBuild build;
+  build.num_ant = num_ant;
+  build.n_max = n_max;
+  build.in_w = in_w;
+  state.num_ant = num_ant;
+  state.front.reset(new RxFront(build));
+  state.registers.reset(new FrontRegisters(num_ant));
+  state.front->set_config(state.registers->config());
+  state.stage.reset(new FrontStageCheck(*state.front, num_ant));
+  lgn_stage::subscribe([](const lgn_stage::Event &event) {
+    if (check().stage) check().stage->event(event);
+  });
+  state.trace = std::getenv("LGN_FRONT_TRACE") != nullptr;
+  state.front->set_trace(state.trace);
+}
+
+extern "C" void lgn_front_clock(int rst_n, int tvalid, int tready, unsigned tdata0,
+                                unsigned tdata1, int gain_update, int gain_code0,
+                                int gain_code1, int apb_write, int paddr, unsigned pwdata,
+                                int pstrb, int det_taken, unsigned det_position,
+                                int det_frac_cfo) {
+  FrontCheck &state = check();
+  if (!state.front) return;
+  state.cycle++;
+  PortClock now;
+  now.ports.rst_n = rst_n != 0;
+  for (int ant = 0; ant < 2; ant++) {
+    now.ports.tvalid[ant] = (tvalid >> ant) & 1;
+    now.ports.tready[ant] = (tready >> ant) & 1;
+  }
+  now.ports.tdata[0] = tdata0;
+  now.ports.tdata[1] = tdata1;
+  now.write = apb_write != 0;
+  now.addr = paddr;
+  now.data = pwdata;
+  now.strobe = pstrb;
+
+  // the previous clock runs with the decision the gain port shows now
+  if (state.have_previous) {
+    RxFront &front = *state.front;
+    for (int ant = 0; ant < state.num_ant; ant++) {
+      AgcGate gate;
+      gate.freeze = !((gain_update >> ant) & 1);
+      front.set_agc_gate(ant, gate);
+    }
+    bool was_clear = front.clearing();
+    bool busy_before = front.detector_busy();
+    front.clock(state.previous.ports);
+    if (!state.previous.ports.rst_n || (front.clearing() && !was_clear)) state.stage->reset();
+    state.stage->run_until(state.cycle - 1);
+    if (!state.previous.ports.rst_n) {
+      state.registers->reset();
+    } else if (state.previous.write) {
+      state.registers->write(state.previous.addr, state.previous.data, state.previous.strobe);
+    }
+    front.set_config(state.registers->config());
+
+    int codes[2] = {gain_code0, gain_code1};
+    for (int ant = 0; ant < state.num_ant; ant++) {
+      bool port_update = (gain_update >> ant) & 1;
+      if (!front.in_reset() && now.ports.rst_n) {
+        if (port_update != front.gain_update(ant))
+          mismatch(state, "update with nothing pending", ant, front.gain_update(ant),
+                   port_update);
+        if (port_update) state.updates++;
+        if (port_update && busy_before) state.updates_while_busy++;
+        if (port_update && state.trace)
+          std::printf("front: clock %lld antenna %d port update code %d\n",
+                      static_cast<long long>(front.clock_count()), ant, codes[ant]);
+        state.codes_compared++;
+        if (codes[ant] != front.gain_code(ant))
+          mismatch(state, "gain code", ant, front.gain_code(ant), codes[ant]);
+      }
+    }
+  }
+  // detection taken by the sequencer in this clock
+  if (state.have_previous && det_taken && !state.front->in_reset()) {
+    RxFront &front = *state.front;
+    state.detections++;
+    Detection expected;
+    if (!front.detections().empty()) {
+      expected = front.detections().front();
+      front.take_detection();
+    } else if (front.detections_in_flight() != 0) {
+      expected = front.take_in_flight();
+      if (expected.clock > front.clock_count()) state.detections_early++;
+    } else {
+      detection_mismatch(state, "detection not predicted", Detection(), det_position, det_frac_cfo);
+      expected.position = det_position + 1;
+    }
+    if (state.trace)
+      std::printf("front: clock %lld detection taken, model entry clock %lld\n",
+                  static_cast<long long>(front.clock_count()),
+                  static_cast<long long>(expected.clock));
+    if (expected.position != det_position || expected.frac_cfo != det_frac_cfo)
+      detection_mismatch(state, "detection", expected, det_position, det_frac_cfo);
+  }
+
+  state.previous = now;
+  state.have_previous = true;
+}
+
+extern "C" int lgn_front_finish() {
+  FrontCheck &state = check();
+  if (!state.front) return 0;
+  std::printf("front: %lld gain updates, %lld gain codes compared, %lld mismatches, %lld updates "
+              "while the model's detector was busy\n",
+              state.updates, state.codes_compared, state.mismatches, state.updates_while_busy);
+  std::printf("front: %lld detections taken compared, %lld mismatches, %lld taken before the "
+              "model's FIFO entry, %zu made by the model\n",
+              state.detections, state.detection_mismatches, state.detections_early,
+              state.front->detection_log().size());
+  state.stage->print();
+  return state.mismatches != 0 || state.detection_mismatches != 0 ||
+         state.stage->mismatches() != 0;
+}

@@ -1,0 +1,256 @@
+#include "lgn_rx_front_stage.h"
+
+#include "lgn_rx_fft.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace lgn {
+
+using lgn_stage::Event;
+
+namespace {
+
+enum { DETECT_PUSH = 0, DETECT_DROP = 1, DETECT_POP = 2, DETECT_FLUSH = 3 };
+enum { FREQ_CLEAR = 0, FREQ_SET = 1, FREQ_SHIFT = 2, FREQ_TRACK = 3, FREQ_ERROR = 4 };
+
+}  // namespace
+
+void FrontStageCount::check(bool equal, const char *stage, int64_t cycle, const std::string &text) {
+  compared++;
+  if (equal) return;
+  mismatches++;
+  if (reported++ < 5) std::printf("front stage: cycle %lld %s: %s\n", static_cast<long long>(cycle), stage, text.c_str());
+}
+
+FrontStageCheck::FrontStageCheck(RxFront &front, int num_ant) : front_(front), num_ant_(num_ant) {}
+
+void FrontStageCheck::reset() {
+  armed_ = true;
+  queue_.clear();
+  detections_seen_ = front_.detection_log().size();
+  preamble_bins_.clear();
+  last_pop_valid_ = false;
+  burst_law_.clear();
+  block_law_valid_[0] = block_law_valid_[1] = false;
+}
+
+// probes fire on the random state before the first hardware reset
+void FrontStageCheck::event(const Event &event) {
+  if (armed_) queue_.push_back(event);
+}
+
+// pilot reports go first within a cycle, because the loop's input of the same cycle needs their flag
+void FrontStageCheck::run_until(int64_t cycle) {
+  while (!queue_.empty() && queue_.front().cycle <= cycle) {
+    int64_t now = queue_.front().cycle;
+    std::vector<Event> group;
+    while (!queue_.empty() && queue_.front().cycle == now) {
+      group.push_back(queue_.front());
+      queue_.pop_front();
+    }
+    std::stable_partition(group.begin(), group.end(),
+                          [](const Event &event) { return event.stream == lgn_stage::PILOT; });
+    for (const Event &event : group) handle(event);
+  }
+}
+
+void FrontStageCheck::handle(const Event &event) {
+  char text[256];
+  switch (event.stream) {
+    case lgn_stage::PAIR: {
+      StoredPair pair;
+      uint32_t sidx = static_cast<uint32_t>(event[0]);
+      bool found = front_.stored(sidx, pair);
+      bool equal = found;
+      for (int ant = 0; found && ant < num_ant_; ant++)
+        equal = equal && pair.sample[ant].re == event[1 + 3 * ant] &&
+                pair.sample[ant].im == event[2 + 3 * ant] && pair.tag[ant] == event[3 + 3 * ant];
+      std::snprintf(text, sizeof text, "pair %u: model %s %d %d tag %d, design %lld %lld tag %lld",
+                    sidx, found ? "" : "(none)", pair.sample[0].re, pair.sample[0].im,
+                    pair.tag[0], static_cast<long long>(event[1]),
+                    static_cast<long long>(event[2]), static_cast<long long>(event[3]));
+      pairs.check(equal, "pair", event.cycle, text);
+      if (found) pair_delay_ = event.cycle - 1 - pair.clock;
+      break;
+    }
+    case lgn_stage::DETECT: {
+      int op = static_cast<int>(event[0]);
+      if (op == DETECT_PUSH || op == DETECT_DROP) {
+        const std::vector<Detection> &log = front_.detection_log();
+        bool found = detections_seen_ < log.size();
+        Detection model = found ? log[detections_seen_] : Detection();
+        detections_seen_ = std::min(detections_seen_ + 1, log.size());
+        std::snprintf(text, sizeof text,
+                      "detection: model %s position %u frac_cfo %d, design position %lld "
+                      "frac_cfo %lld",
+                      found ? "" : "(none)", model.position, model.frac_cfo,
+                      static_cast<long long>(event[1]), static_cast<long long>(event[2]));
+        if (found) detect_delay_ = event.cycle - 1 - model.clock;
+        detections.check(found && model.position == static_cast<uint32_t>(event[1]) &&
+                             model.frac_cfo == event[2],
+                         "detect", event.cycle, text);
+      } else if (op == DETECT_POP) {
+        last_pop_valid_ = true;
+        last_pop_position_ = static_cast<uint32_t>(event[1]);
+        last_pop_frac_ = static_cast<int16_t>(event[2]);
+      } else if (op == DETECT_FLUSH) {
+        detections_seen_ = front_.detection_log().size();
+      }
+      break;
+    }
+    case lgn_stage::FFT_OUT: {
+      if (event[2] != 0) break;
+      int slot = static_cast<int>(event[0]);
+      int ant = static_cast<int>(event[3]);
+      int bin = static_cast<int>(event[4]);
+      std::vector<std::vector<Sample>> &bins = preamble_bins_[slot];
+      if (bins.size() != 2) bins.assign(2, std::vector<Sample>(front_.n_max()));
+      bins[ant][bin].re = static_cast<int>(event[5]);
+      bins[ant][bin].im = static_cast<int>(event[6]);
+      break;
+    }
+    case lgn_stage::FFT_IN: {
+      int ant = static_cast<int>(event[3]);
+      int index = static_cast<int>(event[4]);
+      uint32_t sidx = static_cast<uint32_t>(event[5]);
+      StoredPair pair;
+      bool found = front_.stored(sidx, pair);
+      if (index == 0) {
+        auto law = burst_law_.find({ant, sidx});
+        block_law_valid_[ant] = law != burst_law_.end();
+        if (block_law_valid_[ant]) {
+          block_start_[ant] = sidx;
+          block_law_[ant] = law->second;
+          burst_law_.erase(law);
+        }
+        block_tag_[ant] = found ? pair.tag[ant] : 0;
+      }
+      int model_re = 0, model_im = 0;
+      if (found && block_law_valid_[ant]) {
+        uint32_t phase = block_law_[ant].first +
+                         static_cast<uint32_t>(block_law_[ant].second) * (sidx - block_start_[ant]);
+        int rotated_re, rotated_im;
+        RxFront::rotate(pair.sample[ant].re, pair.sample[ant].im, phase, rotated_re, rotated_im);
+        int tag = pair.tag[ant];
+        int shift = front_.in_w() + RxFft::gain_shift(tag) - RxFft::gain_shift(block_tag_[ant]);
+        int64_t mantissa = RxFft::gain_mantissa(tag);
+        int64_t parts[2] = {rotated_re * mantissa, rotated_im * mantissa};
+        for (int64_t &part : parts) {
+          if (shift > 0) part = (part + (int64_t{1} << (shift - 1))) >> shift;
+          part = std::min<int64_t>(std::max<int64_t>(part, -32768), 32767);
+        }
+        model_re = static_cast<int>(parts[0]);
+        model_im = static_cast<int>(parts[1]);
+      }
+      std::snprintf(text, sizeof text,
+                    "fft input antenna %d sample %u: model %s %d %d, design %lld %lld", ant, sidx,
+                    found && block_law_valid_[ant] ? "" : "(none)", model_re, model_im,
+                    static_cast<long long>(event[6]), static_cast<long long>(event[7]));
+      derotated.check(found && block_law_valid_[ant] && model_re == event[6] && model_im == event[7],
+                      "fft_in", event.cycle, text);
+      break;
+    }
+    case lgn_stage::INT_CFO: {
+      int slot = static_cast<int>(event[0]);
+      int log2n = static_cast<int>(event[1]);
+      IntCfoResult model = front_.integer_search(preamble_bins_[slot], log2n);
+      std::snprintf(text, sizeof text, "integer cfo: model ok %d offset %d, design ok %lld offset %lld",
+                    model.ok, model.offset, static_cast<long long>(event[2]),
+                    static_cast<long long>(event[3]));
+      int_cfo.check(model.ok == (event[2] != 0) && (!model.ok || model.offset == event[3]),
+                    "int_cfo", event.cycle, text);
+      last_int_.ok = event[2] != 0;
+      last_int_.offset = static_cast<int>(event[3]);
+      last_int_log2n_ = log2n;
+      break;
+    }
+    case lgn_stage::XCORR: {
+      if (event[0] == 0) {
+        xcorr_request_ = static_cast<uint32_t>(event[1]);
+        xcorr_log2n_ = static_cast<int>(event[2]);
+        xcorr_model_ = front_.xcorr(xcorr_request_, xcorr_log2n_, front_.config().guard);
+        xcorr_pending_ = true;
+      } else if (xcorr_pending_) {
+        xcorr_pending_ = false;
+        std::snprintf(text, sizeof text,
+                      "xcorr at %u: model ok %d offset %d peak %d, design ok %lld offset %lld",
+                      xcorr_request_, xcorr_model_.ok, xcorr_model_.offset, xcorr_model_.peak,
+                      static_cast<long long>(event[3]), static_cast<long long>(event[4]));
+        xcorr.check(xcorr_model_.ok == (event[3] != 0) && xcorr_model_.offset == event[4],
+                    "xcorr", event.cycle, text);
+      }
+      break;
+    }
+    case lgn_stage::PILOT: {
+      last_report_cycle_ = event.cycle;
+      last_report_bad_ = event[2] != 0;
+      break;
+    }
+    case lgn_stage::FREQ: {
+      int op = static_cast<int>(event[0]);
+      // the sequencer's track enable is seen only as the report reaching the loop
+      if (op == FREQ_ERROR) {
+        bool bad = last_report_cycle_ == event.cycle && last_report_bad_;
+        front_.nco_report(static_cast<int16_t>(event[5]), bad, true);
+        break;
+      }
+      if (op == FREQ_CLEAR) {
+        front_.nco_clear();
+      } else if (op == FREQ_SET && last_pop_valid_) {
+        front_.nco_set(last_pop_position_, last_pop_frac_, front_.config().log2n);
+      } else if (op == FREQ_SHIFT) {
+        front_.nco_integer(last_int_, last_int_log2n_);
+      } else if (op != FREQ_TRACK) {
+        break;
+      }
+      std::snprintf(text, sizeof text,
+                    "frequency op %d: model freq %d anchor %u phase %u, design freq %lld anchor "
+                    "%lld phase %lld",
+                    op, front_.nco_frequency(), front_.nco_anchor_index(),
+                    front_.nco_anchor_phase(), static_cast<long long>(event[1]),
+                    static_cast<long long>(event[2]), static_cast<long long>(event[3]));
+      bool equal = front_.nco_frequency() == static_cast<int32_t>(event[1]) &&
+                   front_.nco_anchor_index() == static_cast<uint32_t>(event[2]) &&
+                   front_.nco_anchor_phase() == static_cast<uint32_t>(event[3]);
+      frequency.check(equal, "freq", event.cycle, text);
+      break;
+    }
+    case lgn_stage::NCO: {
+      uint32_t sidx = static_cast<uint32_t>(event[0]);
+      uint32_t phase = front_.phase_of(sidx);
+      std::snprintf(text, sizeof text, "burst phase at %u: model %u, design %lld", sidx, phase,
+                    static_cast<long long>(event[3]));
+      nco.check(phase == static_cast<uint32_t>(event[3]), "nco", event.cycle, text);
+      int ant = static_cast<int>(event[1]);
+      front_.nco_burst_start(sidx, ant, event[2] == 0);
+      if (event[2] == 0) burst_law_[{ant, sidx}] = {front_.phase_of(sidx), front_.nco_frequency()};
+      break;
+    }
+    default:
+      break;
+  }
+}
+
+void FrontStageCheck::print() const {
+  const struct {
+    const char *name;
+    const FrontStageCount *count;
+  } rows[] = {{"pairs and tags", &pairs},     {"detections", &detections},
+              {"integer cfo", &int_cfo},      {"xcorr", &xcorr},
+              {"frequency word", &frequency}, {"burst phase", &nco},
+              {"derotated and compensated FFT input", &derotated}};
+  for (const auto &row : rows)
+    std::printf("front stage: %s %lld compared, %lld mismatches\n", row.name, row.count->compared,
+                row.count->mismatches);
+  std::printf("front stage: pairs reach the buffer %lld clocks after the model's pairing, "
+              "detections reach the FIFO %lld clocks after the model's\n",
+              static_cast<long long>(pair_delay_), static_cast<long long>(detect_delay_));
+}
+
+long long FrontStageCheck::mismatches() const {
+  return pairs.mismatches + detections.mismatches + int_cfo.mismatches + xcorr.mismatches +
+         frequency.mismatches + nco.mismatches + derotated.mismatches;
+}
+
+}  // namespace lgn

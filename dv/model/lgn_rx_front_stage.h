@@ -1,0 +1,76 @@
+#ifndef LGN_RX_FRONT_STAGE_H
+#define LGN_RX_FRONT_STAGE_H
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "lgn_rx_front.h"
+#include "lgn_stage_sink.h"
+
+namespace lgn {
+
+struct FrontStageCount {
+  long long compared = 0;
+  long long mismatches = 0;
+  int reported = 0;
+
+  void check(bool equal, const char *stage, int64_t cycle, const std::string &text);
+};
+
+// The front end's stages compared with the stage probes, each stage run on
+// the design's own decisions of the stage before it where the model does not
+// yet make them itself.
+class FrontStageCheck {
+ public:
+  FrontStageCheck(RxFront &front, int num_ant);
+
+  void reset();
+  void event(const lgn_stage::Event &event);
+  void run_until(int64_t cycle);
+  void print() const;
+  long long mismatches() const;
+
+  FrontStageCount pairs;
+  FrontStageCount detections;
+  FrontStageCount int_cfo;
+  FrontStageCount xcorr;
+  FrontStageCount frequency;
+  FrontStageCount nco;
+  FrontStageCount derotated;
+
+ private:
+  void handle(const lgn_stage::Event &event);
+
+  RxFront &front_;
+  int num_ant_;
+  bool armed_ = false;
+  std::deque<lgn_stage::Event> queue_;
+  int64_t pair_delay_ = 0;
+  int64_t detect_delay_ = 0;
+  size_t detections_seen_ = 0;
+  bool last_pop_valid_ = false;
+  uint32_t last_pop_position_ = 0;
+  int16_t last_pop_frac_ = 0;
+  std::map<int, std::vector<std::vector<Sample>>> preamble_bins_;
+  IntCfoResult last_int_;
+  int last_int_log2n_ = 8;
+  bool xcorr_pending_ = false;
+  uint32_t xcorr_request_ = 0;
+  int xcorr_log2n_ = 8;
+  XcorrResult xcorr_model_;
+  std::map<std::pair<int, uint32_t>, std::pair<uint32_t, int32_t>> burst_law_;
+  bool block_law_valid_[2] = {false, false};
+  uint32_t block_start_[2] = {0, 0};
+  std::pair<uint32_t, int32_t> block_law_[2];
+  int block_tag_[2] = {0, 0};
+  int64_t last_report_cycle_ = -1;
+  bool last_report_bad_ = false;
+};
+
+}  // namespace lgn
+
+#endif

@@ -1,0 +1,70 @@
+// Feeds the front end of the transaction model from the top-level ports and
+// compares every gain code and update with it.
+module lgn_front_monitor
+  import lgn_pkg::*;
+#(
+    parameter int NUM_ANT = 2,
+    parameter int N_MAX = 1024,
+    parameter int IN_W = 12
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic    [     MAX_ANT-1:0]                 tvalid,
+    input logic    [     MAX_ANT-1:0]                 tready,
+    input logic    [     MAX_ANT-1:0][IN_TDATA_W-1:0] tdata,
+    input logic    [     MAX_ANT-1:0][    GAIN_W-1:0] gain_code,
+    input logic    [     MAX_ANT-1:0]                 gain_update,
+    input logic                                       psel,
+    input logic                                       penable,
+    input logic                                       pwrite,
+    input logic    [  APB_ADDR_W-1:0]                 paddr,
+    input logic    [  APB_DATA_W-1:0]                 pwdata,
+    input logic    [APB_DATA_W/8-1:0]                 pstrb,
+    input logic                                       det_valid,
+    input logic                                       det_ready,
+    input detect_t                                    det
+);
+
+  import "DPI-C" function void lgn_front_open(
+    int num_ant,
+    int n_max,
+    int in_w
+  );
+  import "DPI-C" function void lgn_front_clock(
+    int rst_n,
+    int tvalid,
+    int tready,
+    int unsigned tdata0,
+    int unsigned tdata1,
+    int gain_update,
+    int gain_code0,
+    int gain_code1,
+    int apb_write,
+    int paddr,
+    int unsigned pwdata,
+    int pstrb,
+    int det_taken,
+    int unsigned det_position,
+    int det_frac_cfo
+  );
+  import "DPI-C" function int lgn_front_finish();
+
+  logic setup_seen = 1'b0;
+
+  initial lgn_front_open(NUM_ANT, N_MAX, IN_W);
+
+  // a write acts in its first access clock
+  always @(posedge clk) begin
+    lgn_front_clock(int'(rst_n === 1'b1), int'(tvalid & {MAX_ANT{1'b1}}), int'(tready), tdata[0],
+                    tdata[1], int'(gain_update), int'(gain_code[0]), int'(gain_code[1]),
+                    int'(psel && penable && pwrite && setup_seen), int'(paddr), pwdata, int'(pstrb),
+                    int'(det_valid === 1'b1 && det_ready === 1'b1), det.position, int'($signed(
+                    det.frac_cfo)));
+    setup_seen <= psel && !penable;
+  end
+
+  final begin
+    if (lgn_front_finish() != 0) $error("front end model: gain port mismatch");
+  end
+
+endmodule
