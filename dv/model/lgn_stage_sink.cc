@@ -27,8 +27,12 @@ const StreamInfo kStreams[NUM_STREAMS] = {
     {"xcorr", {"op", "position", "log2n", "ok", "offset"}},
     {"nco", {"sidx", "ant", "dest", "phase", "freq", "anchor_sidx", "anchor_phase"}},
     {"freq", {"op", "freq", "anchor_sidx", "anchor_phase", "delta", "error"}},
-    {"fft_in", {"slot", "sym", "kind", "ant", "index", "sidx", "re", "im", "exponent", "sat"}},
-    {"fft_out", {"slot", "sym", "kind", "ant", "bin", "re", "im", "exponent"}},
+    {"fft_in",
+     {"slot", "sym", "kind", "ant", "index", "sidx", "re", "im", "exponent", "sat", "raw_re",
+      "raw_im", "tag"}},
+    {"fft_out",
+     {"slot", "sym", "kind", "ant", "bin", "re", "im", "exponent", "first", "last", "shift",
+      "log2n", "guard", "num_data", "parity"}},
     {"fft_done", {"slot", "exp0", "exp1", "sat"}},
     {"slot",
      {"slot", "kind", "sym", "pilot_phase", "exp0", "exp1", "shift", "nvar0", "nvar1", "bad",
@@ -40,8 +44,12 @@ const StreamInfo kStreams[NUM_STREAMS] = {
     {"chest",
      {"slot", "sym", "pass", "final", "carrier", "pilot", "exponent", "h0_re", "h0_im", "h1_re",
       "h1_im", "y0_re", "y0_im", "y1_re", "y1_im", "y_exp0", "y_exp1"}},
+    {"chest_req", {"slot", "sym", "time_interp"}},
     {"window", {"later", "slot", "sym"}},
     {"lock", {"state", "previous", "sidx"}},
+    {"metric", {"sidx", "p_re", "p_im", "above", "full", "blank"}},
+    {"job",
+     {"slot", "kind", "sym", "start", "shift", "log2n", "guard", "const", "num_data", "parity"}},
 };
 
 struct Sink {
@@ -130,6 +138,12 @@ int lgn_stage_active() {
 }
 
 void lgn_stage_close() { sink().close(); }
+
+int lgn_stage_stream_count() { return NUM_STREAMS; }
+
+const char *lgn_stage_stream_name(int stream) {
+  return stream >= 0 && stream < NUM_STREAMS ? stream_name(static_cast<Stream>(stream)) : "";
+}
 
 void lgn_stage_put(int stream, long long cycle, long long v0, long long v1, long long v2,
                    long long v3, long long v4, long long v5, long long v6, long long v7,

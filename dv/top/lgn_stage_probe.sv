@@ -17,8 +17,11 @@ package lgn_stage_pkg;
     STAGE_PASS,
     STAGE_PILOT,
     STAGE_CHEST,
+    STAGE_CHEST_REQ,
     STAGE_WINDOW,
-    STAGE_LOCK
+    STAGE_LOCK,
+    STAGE_METRIC,
+    STAGE_JOB
   } stage_stream_e;
 
   typedef enum int {
@@ -39,6 +42,8 @@ package lgn_stage_pkg;
   import "DPI-C" function void lgn_stage_open(string prefix);
   import "DPI-C" function int lgn_stage_active();
   import "DPI-C" function void lgn_stage_close();
+  import "DPI-C" function int lgn_stage_stream_count();
+  import "DPI-C" function string lgn_stage_stream_name(int stream);
   import "DPI-C" function void lgn_stage_put(
     int stream,
     longint cycle,
@@ -67,6 +72,26 @@ package lgn_stage_pkg;
   // call after registering a callback in the model once the run has started
   function automatic void refresh();
     active = lgn_stage_active() != 0;
+  endfunction
+
+  // the sink's stream table must match the enum above
+  function automatic void check_streams();
+    stage_stream_e stream;
+    string name;
+    if (lgn_stage_stream_count() != stream.num()) begin
+      $error("stage sink has %0d streams, the probes %0d", lgn_stage_stream_count(), stream.num());
+      return;
+    end
+    stream = stream.first();
+    for (int index = 0; index < stream.num(); index++) begin
+      name = stream.name();
+      name = name.substr(6, name.len() - 1).tolower();
+      if (name != lgn_stage_stream_name(index)) begin
+        $error("stage stream %0d is %s in the probes and %s in the sink", index, name,
+               lgn_stage_stream_name(index));
+      end
+      stream = stream.next();
+    end
   endfunction
 
   function automatic void put(stage_stream_e stream, longint cycle, longint v0 = 0, longint v1 = 0,
@@ -107,6 +132,9 @@ module lgn_stage_probe
     input xcorr_req_t                         xcorr_req,
     input logic                               xcorr_rsp_valid,
     input xcorr_rsp_t                         xcorr_rsp,
+    input logic                               job_valid,
+    input logic                               job_ready,
+    input fft_job_t                           job,
     input logic                               fft_out_valid,
     input fft_beat_t                          fft_out,
     input fft_job_t                           fft_out_job,
@@ -120,6 +148,10 @@ module lgn_stage_probe
     input pass_req_t                          pass,
     input logic                               report_valid,
     input pilot_report_t                      report,
+    input logic                               chest_req_valid,
+    input logic                               chest_req_ready,
+    input chest_req_t                         chest_req,
+    input logic                               time_interp,
     input logic                               window_move_valid,
     input logic                               window_move_later,
     input lock_state_e                        lock_state
@@ -137,6 +169,7 @@ module lgn_stage_probe
   int report_sym = -1;
 
   initial begin
+    check_streams();
     if ($value$plusargs("stage_log=%s", prefix)) lgn_stage_open(prefix);
     refresh();
   end
@@ -147,6 +180,8 @@ module lgn_stage_probe
     cycle++;
     if (cycle % 256 == 0 || (rst_n && was_reset)) refresh();
     was_reset = !rst_n;
+
+    if (rst_n === 1'b1 && pair_valid) last_sidx = longint'(pair_sidx);
 
     if (active && rst_n === 1'b1) begin
       // front end
@@ -181,10 +216,16 @@ module lgn_stage_probe
       end
 
       // fft and symbol buffer
+      if (job_valid && job_ready) begin
+        put(STAGE_JOB, cycle, job.slot, job.kind, job.sym, job.start, $signed(job.shift),
+            job.ctx.log2n, job.ctx.guard, job.ctx.constellation, job.ctx.num_data, job.ctx.parity);
+      end
       if (fft_out_valid) begin
         put(STAGE_FFT_OUT, cycle, fft_out_job.slot, fft_out_job.sym, fft_out_job.kind, fft_out.ant,
             fft_out.bin, $signed(fft_out.data.re), $signed(fft_out.data.im), $signed(
-            fft_out.exponent));
+            fft_out.exponent), fft_out.first, fft_out.last, $signed(fft_out_job.shift),
+            fft_out_job.ctx.log2n, fft_out_job.ctx.guard, fft_out_job.ctx.num_data,
+            fft_out_job.ctx.parity);
       end
       if (fft_done_valid) begin
         put(STAGE_FFT_DONE, cycle, fft_done.slot, $signed(fft_done.exponent[0]),
@@ -211,6 +252,9 @@ module lgn_stage_probe
             ), $signed(report.slope), report.snr, report.noise_var[0],
             NUM_ANT > 1 ? report.noise_var[1] : 0);
       end
+      if (chest_req_valid && chest_req_ready) begin
+        put(STAGE_CHEST_REQ, cycle, chest_req.slot, chest_req.sym, time_interp);
+      end
       if (window_move_valid) begin
         put(STAGE_WINDOW, cycle, window_move_later, report_slot, report_sym);
       end
@@ -224,7 +268,6 @@ module lgn_stage_probe
       last_sidx = -1;
     end else begin
       last_lock = lock_state;
-      if (pair_valid) last_sidx = longint'(pair_sidx);
     end
   end
 
@@ -234,12 +277,20 @@ module lgn_stage_detect_probe
   import lgn_pkg::*;
   import lgn_stage_pkg::*;
 #(
+    parameter int unsigned ACC_W = 35,
     parameter int unsigned RUN_W = 12,
     parameter int unsigned SUM_W = 48
 ) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     clear,
+    input logic                     metric_valid,
+    input logic                     metric_above,
+    input logic                     metric_full,
+    input logic                     metric_blank,
+    input logic signed [ ACC_W-1:0] metric_re,
+    input logic signed [ ACC_W-1:0] metric_im,
+    input logic        [SIDX_W-1:0] metric_sidx,
     input logic                     run_end,
     input logic        [SIDX_W-1:0] run_start,
     input logic        [ RUN_W-1:0] run_len,
@@ -257,6 +308,10 @@ module lgn_stage_detect_probe
   always @(posedge clk) begin
     cycle++;
     if (active && rst_n === 1'b1) begin
+      if (metric_valid) begin
+        put(STAGE_METRIC, cycle, metric_sidx, metric_re, metric_im, metric_above, metric_full,
+            metric_blank);
+      end
       if (run_end) put(STAGE_PLATEAU, cycle, run_start, run_len, used_len, run_re, run_im);
       if (found_valid) begin
         put(STAGE_DETECT, cycle, fifo_full ? DETECT_DROP : DETECT_PUSH, found.position, $signed(
@@ -363,6 +418,9 @@ module lgn_stage_fft_probe
     int     index;
     longint sidx;
     int     exponent;
+    int     raw_re;
+    int     raw_im;
+    int     tag;
   } entry_t;
 
   longint cycle = 0;
@@ -380,7 +438,8 @@ module lgn_stage_fft_probe
       if (active && pipe[LATENCY-1].valid) begin
         put(STAGE_FFT_IN, cycle, pipe[LATENCY-1].slot, pipe[LATENCY-1].sym, pipe[LATENCY-1].kind,
             pipe[LATENCY-1].ant, pipe[LATENCY-1].index, pipe[LATENCY-1].sidx, $signed(out_data.re),
-            $signed(out_data.im), pipe[LATENCY-1].exponent, out_sat);
+            $signed(out_data.im), pipe[LATENCY-1].exponent, out_sat, pipe[LATENCY-1].raw_re,
+            pipe[LATENCY-1].raw_im, pipe[LATENCY-1].tag);
       end
 
       entry = '{default: 0};
@@ -397,6 +456,9 @@ module lgn_stage_fft_probe
         entry.index = count;
         entry.sidx = longint'(in.sidx);
         entry.exponent = exponent_q;
+        entry.raw_re = int'($signed(in.sample.re));
+        entry.raw_im = int'($signed(in.sample.im));
+        entry.tag = int'(in.tag);
         count++;
       end
       for (int i = LATENCY - 1; i > 0; i--) pipe[i] = pipe[i-1];
@@ -495,6 +557,9 @@ bind lgn_cofdm_rx lgn_stage_probe #(
     .xcorr_req        (xcorr_req),
     .xcorr_rsp_valid  (xcorr_rsp_valid),
     .xcorr_rsp        (xcorr_rsp),
+    .job_valid        (job_valid),
+    .job_ready        (job_ready),
+    .job              (job),
     .fft_out_valid    (fft_out_valid),
     .fft_out          (fft_out),
     .fft_out_job      (fft_out_job),
@@ -508,27 +573,39 @@ bind lgn_cofdm_rx lgn_stage_probe #(
     .pass             (pass),
     .report_valid     (report_valid),
     .report           (report),
+    .chest_req_valid  (chest_req_valid),
+    .chest_req_ready  (chest_req_ready),
+    .chest_req        (chest_req),
+    .time_interp      (rx_cfg.time_interp),
     .window_move_valid(window_move_valid),
     .window_move_later(window_move_later),
     .lock_state       (lock_state)
 );
 
 bind lgn_preamble_detector lgn_stage_detect_probe #(
+    .ACC_W(ACC_W),
     .RUN_W(RUN_W),
     .SUM_W(SUM_W)
 ) u_stage_probe (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (clear),
-    .run_end    (run_end),
-    .run_start  (run_start),
-    .run_len    (run_len),
-    .used_len   (used_len),
-    .run_re     (run_re),
-    .run_im     (run_im),
-    .found_valid(found_valid),
-    .found      (found),
-    .fifo_full  (fifo_full)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (clear),
+    .metric_valid(metric_valid),
+    .metric_above(metric_above),
+    .metric_full (metric_full),
+    .metric_blank(metric_blank),
+    .metric_re   (metric_re),
+    .metric_im   (metric_im),
+    .metric_sidx (metric_sidx),
+    .run_end     (run_end),
+    .run_start   (run_start),
+    .run_len     (run_len),
+    .used_len    (used_len),
+    .run_re      (run_re),
+    .run_im      (run_im),
+    .found_valid (found_valid),
+    .found       (found),
+    .fifo_full   (fifo_full)
 );
 
 bind lgn_nco lgn_stage_nco_probe u_stage_probe (
