@@ -78,7 +78,20 @@ struct Detection {
   uint32_t first = 0;
   uint32_t length = 0;
   uint32_t ending = 0;
+  uint32_t used = 0;
+  int64_t peak_re = 0;
+  int64_t peak_im = 0;
   int64_t clock = 0;
+};
+
+// the detector's metric of one sample
+struct MetricRecord {
+  uint32_t sidx = 0;
+  int64_t p_re = 0;
+  int64_t p_im = 0;
+  bool above = false;
+  bool full = false;
+  bool blank = false;
 };
 
 struct XcorrResult {
@@ -239,6 +252,7 @@ class RxFront {
   const std::deque<Detection> &detections() const { return fifo_; }
   void take_detection() { fifo_.pop_front(); }
   const std::vector<Detection> &detection_log() const { return detection_log_; }
+  bool metric_of(uint32_t sidx, MetricRecord &out) const;
   size_t detections_in_flight() const { return in_flight_.size(); }
   Detection take_in_flight() {
     Detection detection = in_flight_.front().first;
@@ -329,6 +343,7 @@ class RxFront {
   std::deque<std::pair<Detection, int64_t>> in_flight_;
   std::deque<Detection> fifo_;
   std::vector<Detection> detection_log_;
+  std::deque<MetricRecord> metric_log_;
 
   int32_t freq_ = 0;
   uint32_t anchor_index_ = 0;

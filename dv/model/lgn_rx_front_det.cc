@@ -10,6 +10,7 @@ const int kTapLatency = 5;
 const int kMetricLatency = 14;
 const int kFifoLatency = 23;
 const size_t kFifoDepth = 4;
+const size_t kMetricHistory = 256;
 
 using u128 = unsigned __int128;
 
@@ -33,6 +34,7 @@ uint64_t ones_magnitude(int64_t value) {
 
 void RxFront::detector_reset() {
   taps_.clear();
+  metric_log_.clear();
   in_flight_.clear();
   fifo_.clear();
   taken_since_clear_ = 0;
@@ -129,6 +131,16 @@ void RxFront::detector_sample(const PendingTap &tap, bool blanked) {
                 static_cast<u128>(threshold * threshold) * e1 * e2;
   }
 
+  MetricRecord record;
+  record.sidx = tap.pair.sidx;
+  record.p_re = det_.p_re;
+  record.p_im = det_.p_im;
+  record.above = above;
+  record.full = valid;
+  record.blank = blanked;
+  metric_log_.push_back(record);
+  if (metric_log_.size() > kMetricHistory) metric_log_.pop_front();
+
   // plateau rule
   if (blanked || !cfg_.enable) {
     det_.run = false;
@@ -168,11 +180,24 @@ void RxFront::detector_sample(const PendingTap &tap, bool blanked) {
   detection.first = det_.first;
   detection.length = det_.length;
   detection.ending = tap.pair.sidx;
+  detection.used = used;
+  detection.peak_re = det_.peak_re;
+  detection.peak_im = det_.peak_im;
   detection.position = det_.first + (det_.length - used) + ((used - 1) >> 1) - (n - 1) + n / 64;
   detection.frac_cfo = vector_angle(det_.peak_re, det_.peak_im);
   detection.clock = metric_clock + kFifoLatency;
   in_flight_.push_back({detection, detection.clock});
   detection_log_.push_back(detection);
+}
+
+bool RxFront::metric_of(uint32_t sidx, MetricRecord &out) const {
+  for (auto it = metric_log_.rbegin(); it != metric_log_.rend(); ++it) {
+    if (it->sidx == sidx) {
+      out = *it;
+      return true;
+    }
+  }
+  return false;
 }
 
 int16_t RxFront::vector_angle(int64_t re, int64_t im) {

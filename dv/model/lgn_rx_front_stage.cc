@@ -29,6 +29,7 @@ void FrontStageCheck::reset() {
   armed_ = true;
   queue_.clear();
   detections_seen_ = front_.detection_log().size();
+  plateaus_seen_ = detections_seen_;
   preamble_bins_.clear();
   last_pop_valid_ = false;
   burst_law_.clear();
@@ -74,6 +75,43 @@ void FrontStageCheck::handle(const Event &event) {
       if (found) pair_delay_ = event.cycle - 1 - pair.clock;
       break;
     }
+    case lgn_stage::METRIC: {
+      MetricRecord model;
+      uint32_t sidx = static_cast<uint32_t>(event[0]);
+      bool found = front_.metric_of(sidx, model);
+      std::snprintf(text, sizeof text,
+                    "metric of %u: model %s P %lld %lld above %d full %d blank %d, design P %lld "
+                    "%lld above %lld full %lld blank %lld",
+                    sidx, found ? "" : "(none)", static_cast<long long>(model.p_re),
+                    static_cast<long long>(model.p_im), model.above, model.full, model.blank,
+                    static_cast<long long>(event[1]), static_cast<long long>(event[2]),
+                    static_cast<long long>(event[3]), static_cast<long long>(event[4]),
+                    static_cast<long long>(event[5]));
+      metrics.check(found && model.p_re == event[1] && model.p_im == event[2] &&
+                        model.above == (event[3] != 0) && model.full == (event[4] != 0) &&
+                        model.blank == (event[5] != 0),
+                    "metric", event.cycle, text);
+      break;
+    }
+    case lgn_stage::PLATEAU: {
+      const std::vector<Detection> &log = front_.detection_log();
+      bool found = plateaus_seen_ < log.size();
+      Detection model = found ? log[plateaus_seen_] : Detection();
+      plateaus_seen_ = std::min(plateaus_seen_ + 1, log.size());
+      std::snprintf(text, sizeof text,
+                    "plateau: model %s start %u length %u used %u peak %lld %lld, design start "
+                    "%lld length %lld used %lld peak %lld %lld",
+                    found ? "" : "(none)", model.first, model.length, model.used,
+                    static_cast<long long>(model.peak_re), static_cast<long long>(model.peak_im),
+                    static_cast<long long>(event[0]), static_cast<long long>(event[1]),
+                    static_cast<long long>(event[2]), static_cast<long long>(event[3]),
+                    static_cast<long long>(event[4]));
+      plateaus.check(found && model.first == static_cast<uint32_t>(event[0]) &&
+                         model.length == event[1] && model.used == event[2] &&
+                         model.peak_re == event[3] && model.peak_im == event[4],
+                     "plateau", event.cycle, text);
+      break;
+    }
     case lgn_stage::DETECT: {
       int op = static_cast<int>(event[0]);
       if (op == DETECT_PUSH || op == DETECT_DROP) {
@@ -96,6 +134,7 @@ void FrontStageCheck::handle(const Event &event) {
         last_pop_frac_ = static_cast<int16_t>(event[2]);
       } else if (op == DETECT_FLUSH) {
         detections_seen_ = front_.detection_log().size();
+  plateaus_seen_ = detections_seen_;
       }
       break;
     }
@@ -133,6 +172,14 @@ void FrontStageCheck::handle(const Event &event) {
         int rotated_re, rotated_im;
         RxFront::rotate(pair.sample[ant].re, pair.sample[ant].im, phase, rotated_re, rotated_im);
         int tag = pair.tag[ant];
+        if (event.count > 12) {
+          std::snprintf(text, sizeof text,
+                        "rotator antenna %d sample %u: model %d %d tag %d, design %lld %lld tag %lld",
+                        ant, sidx, rotated_re, rotated_im, tag, static_cast<long long>(event[10]),
+                        static_cast<long long>(event[11]), static_cast<long long>(event[12]));
+          rotator.check(rotated_re == event[10] && rotated_im == event[11] && tag == event[12],
+                        "rotator", event.cycle, text);
+        }
         int shift = front_.in_w() + RxFft::gain_shift(tag) - RxFft::gain_shift(block_tag_[ant]);
         int64_t mantissa = RxFft::gain_mantissa(tag);
         int64_t parts[2] = {rotated_re * mantissa, rotated_im * mantissa};
@@ -236,9 +283,11 @@ void FrontStageCheck::print() const {
   const struct {
     const char *name;
     const FrontStageCount *count;
-  } rows[] = {{"pairs and tags", &pairs},     {"detections", &detections},
+  } rows[] = {{"pairs and tags", &pairs},     {"detector metrics", &metrics},
+              {"plateaus", &plateaus},         {"detections", &detections},
               {"integer cfo", &int_cfo},      {"xcorr", &xcorr},
               {"frequency word", &frequency}, {"burst phase", &nco},
+              {"rotator output", &rotator},
               {"derotated and compensated FFT input", &derotated}};
   for (const auto &row : rows)
     std::printf("front stage: %s %lld compared, %lld mismatches\n", row.name, row.count->compared,
@@ -249,8 +298,9 @@ void FrontStageCheck::print() const {
 }
 
 long long FrontStageCheck::mismatches() const {
-  return pairs.mismatches + detections.mismatches + int_cfo.mismatches + xcorr.mismatches +
-         frequency.mismatches + nco.mismatches + derotated.mismatches;
+  return pairs.mismatches + metrics.mismatches + plateaus.mismatches + detections.mismatches + int_cfo.mismatches + xcorr.mismatches +
+         frequency.mismatches + nco.mismatches + rotator.mismatches +
+         derotated.mismatches;
 }
 
 }  // namespace lgn

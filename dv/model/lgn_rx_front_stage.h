@@ -35,11 +35,14 @@ class FrontStageCheck {
   long long mismatches() const;
 
   FrontStageCount pairs;
+  FrontStageCount metrics;
+  FrontStageCount plateaus;
   FrontStageCount detections;
   FrontStageCount int_cfo;
   FrontStageCount xcorr;
   FrontStageCount frequency;
   FrontStageCount nco;
+  FrontStageCount rotator;
   FrontStageCount derotated;
 
  private:
@@ -52,6 +55,7 @@ class FrontStageCheck {
   int64_t pair_delay_ = 0;
   int64_t detect_delay_ = 0;
   size_t detections_seen_ = 0;
+  size_t plateaus_seen_ = 0;
   bool last_pop_valid_ = false;
   uint32_t last_pop_position_ = 0;
   int16_t last_pop_frac_ = 0;

@@ -50,21 +50,33 @@ module lgn_front_monitor
   import "DPI-C" function int lgn_front_finish();
 
   logic setup_seen = 1'b0;
+  string test_name = "";
+  bit det_forced = 1'b0;
 
-  initial lgn_front_open(NUM_ANT, N_MAX, IN_W);
+  // the reach and random acquisition tests force the detection at the queue's output
+  function automatic bit forces_detection(string name);
+    string reach = name.substr(0, 11);
+    string random = name.substr(0, 10);
+    return reach == "xcorr_reach_" || random == "acq_random_";
+  endfunction
+
+  initial begin
+    lgn_front_open(NUM_ANT, N_MAX, IN_W);
+    if ($value$plusargs("test=%s", test_name)) det_forced = forces_detection(test_name);
+  end
 
   // a write acts in its first access clock
   always @(posedge clk) begin
     lgn_front_clock(int'(rst_n === 1'b1), int'(tvalid & {MAX_ANT{1'b1}}), int'(tready), tdata[0],
                     tdata[1], int'(gain_update), int'(gain_code[0]), int'(gain_code[1]),
                     int'(psel && penable && pwrite && setup_seen), int'(paddr), pwdata, int'(pstrb),
-                    int'(det_valid === 1'b1 && det_ready === 1'b1), det.position, int'($signed(
-                    det.frac_cfo)));
+                    int'(det_valid === 1'b1 && det_ready === 1'b1 && !det_forced), det.position,
+                    int'($signed(det.frac_cfo)));
     setup_seen <= psel && !penable;
   end
 
   final begin
-    if (lgn_front_finish() != 0) $error("front end model: gain port mismatch");
+    if (lgn_front_finish() != 0) $error("front end model mismatch");
   end
 
 endmodule
