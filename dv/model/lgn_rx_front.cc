@@ -45,6 +45,7 @@ void RxFront::reset() {
   anchor_index_ = 0;
   anchor_phase_ = 0;
   pending_track_ = 0;
+  track_pending_ = false;
 }
 
 void RxFront::flush() {

@@ -349,6 +349,7 @@ class RxFront {
   uint32_t anchor_index_ = 0;
   uint32_t anchor_phase_ = 0;
   int64_t pending_track_ = 0;
+  bool track_pending_ = false;
 };
 
 }  // namespace lgn

@@ -116,9 +116,9 @@ void RxFront::detector_sample(const PendingTap &tap, bool blanked) {
     }
   }
 
-  // metric after a common scale
+  // metric after a common scale, counted only once the window is full
   bool above = false;
-  if (valid) {
+  {
     int length = bit_length(static_cast<uint64_t>(det_.r1 | det_.r2));
     int shift = length > 17 ? length - 17 : 0;
     int64_t pr = det_.p_re >> shift;
@@ -146,7 +146,7 @@ void RxFront::detector_sample(const PendingTap &tap, bool blanked) {
     det_.run = false;
     return;
   }
-  if (above) {
+  if (above && valid) {
     uint64_t a = static_cast<uint64_t>(det_.p_re < 0 ? -det_.p_re : det_.p_re);
     uint64_t b = static_cast<uint64_t>(det_.p_im < 0 ? -det_.p_im : det_.p_im);
     int length = bit_length(a | b);

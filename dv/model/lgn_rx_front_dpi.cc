@@ -62,6 +62,8 @@ class FrontRegisters {
   std::map<int, uint32_t> image_;
 };
 
+const int kCounterLag = 8;
+
 struct PortClock {
   FrontPorts ports;
   bool write = false;
@@ -82,6 +84,9 @@ struct FrontCheck {
   long long codes_compared = 0;
   long long mismatches = 0;
   long long updates_while_busy = 0;
+  int64_t count_base = 0;
+  long long false_alarm_reads = 0;
+  long long false_alarm_mismatches = 0;
   long long detections = 0;
   long long detections_early = 0;
   long long detection_mismatches = 0;
@@ -135,14 +140,15 @@ extern "C" void lgn_front_open(int num_ant, int n_max, int in_w) {
   state.front->set_trace(state.trace);
 }
 
-extern "C" void lgn_front_clock(int rst_n, int tvalid, int tready, unsigned tdata0,
-                                unsigned tdata1, int gain_update, int gain_code0,
-                                int gain_code1, int apb_write, int paddr, unsigned pwdata,
-                                int pstrb, int det_taken, unsigned det_position,
-                                int det_frac_cfo) {
+// Called only in clocks where a port of interest is active or changes. The
+// clocks in between are run here with the same levels and no transfer.
+extern "C" void lgn_front_clock(long long cycle, int rst_n, int tvalid, int tready,
+                                unsigned tdata0, unsigned tdata1, int gain_update,
+                                int gain_code0, int gain_code1, int apb_write, int paddr,
+                                unsigned pwdata, int pstrb, int det_taken, unsigned det_position,
+                                int det_frac_cfo, int apb_read, unsigned prdata) {
   FrontCheck &state = check();
   if (!state.front) return;
-  state.cycle++;
   PortClock now;
   now.ports.rst_n = rst_n != 0;
   for (int ant = 0; ant < 2; ant++) {
@@ -156,33 +162,38 @@ extern "C" void lgn_front_clock(int rst_n, int tvalid, int tready, unsigned tdat
   now.data = pwdata;
   now.strobe = pstrb;
 
-  // the previous clock runs with the decision the gain port shows now
+  // each clock runs with the decision the gain port shows in the clock after it
   if (state.have_previous) {
     RxFront &front = *state.front;
-    for (int ant = 0; ant < state.num_ant; ant++) {
-      AgcGate gate;
-      gate.freeze = !((gain_update >> ant) & 1);
-      front.set_agc_gate(ant, gate);
-    }
-    bool was_clear = front.clearing();
-    bool busy_before = front.detector_busy();
-    front.clock(state.previous.ports);
-    if (!state.previous.ports.rst_n || (front.clearing() && !was_clear)) state.stage->reset();
-    state.stage->run_until(state.cycle - 1);
-    if (!state.previous.ports.rst_n) {
-      state.registers->reset();
-    } else if (state.previous.write) {
-      state.registers->write(state.previous.addr, state.previous.data, state.previous.strobe);
-    }
-    front.set_config(state.registers->config());
+    for (int64_t clock = state.cycle; clock < cycle; clock++) {
+      bool first = clock == state.cycle;
+      bool last = clock == cycle - 1;
+      FrontPorts ports = state.previous.ports;
+      if (!first) ports.tvalid[0] = ports.tvalid[1] = false;
+      for (int ant = 0; ant < state.num_ant; ant++) {
+        AgcGate gate;
+        gate.freeze = !(last && ((gain_update >> ant) & 1));
+        front.set_agc_gate(ant, gate);
+      }
+      bool was_clear = front.clearing();
+      bool busy_before = front.detector_busy();
+      front.clock(ports);
+      if (!ports.rst_n || (front.clearing() && !was_clear)) state.stage->reset();
+      state.stage->run_until(clock);
+      if (!ports.rst_n) {
+        state.registers->reset();
+      } else if (first && state.previous.write) {
+        state.registers->write(state.previous.addr, state.previous.data, state.previous.strobe);
+      }
+      front.set_config(state.registers->config());
 
-    int codes[2] = {gain_code0, gain_code1};
-    for (int ant = 0; ant < state.num_ant; ant++) {
-      bool port_update = (gain_update >> ant) & 1;
-      if (!front.in_reset() && now.ports.rst_n) {
+      int codes[2] = {gain_code0, gain_code1};
+      for (int ant = 0; ant < state.num_ant && !front.in_reset() && now.ports.rst_n; ant++) {
+        bool port_update = last && ((gain_update >> ant) & 1);
         if (port_update != front.gain_update(ant))
           mismatch(state, "update with nothing pending", ant, front.gain_update(ant),
                    port_update);
+        if (!last) continue;
         if (port_update) state.updates++;
         if (port_update && busy_before) state.updates_while_busy++;
         if (port_update && state.trace)
@@ -217,8 +228,29 @@ extern "C" void lgn_front_clock(int rst_n, int tvalid, int tready, unsigned tdat
       detection_mismatch(state, "detection", expected, det_position, det_frac_cfo);
   }
 
+  // the false alarm counter against the model's rejections, which the counter
+  // sees a few clocks later
+  if (!rst_n) state.count_base = cycle;
+  if (apb_write && (paddr & 0xffc) == 0x008 && (pstrb & 1) && ((pwdata >> 2) & 1))
+    state.count_base = cycle;
+  if (apb_read && (paddr & 0xffc) == 0x104) {
+    const std::vector<int64_t> &rejections = state.stage->rejections;
+    long long settled = 0, all = 0;
+    for (int64_t at : rejections) {
+      if (at <= state.count_base) continue;
+      all += at <= cycle;
+      settled += at <= cycle - kCounterLag;
+    }
+    state.false_alarm_reads++;
+    if (prdata < settled || prdata > all) {
+      state.false_alarm_mismatches++;
+      std::printf("front: clock %lld FALSE_ALARM reads %u, model %lld\n", cycle, prdata, all);
+    }
+  }
+
   state.previous = now;
   state.have_previous = true;
+  state.cycle = cycle;
 }
 
 extern "C" int lgn_front_finish() {
@@ -232,6 +264,8 @@ extern "C" int lgn_front_finish() {
               state.detections, state.detection_mismatches, state.detections_early,
               state.front->detection_log().size());
   state.stage->print();
+  std::printf("front: FALSE_ALARM read %lld times against the model's rejections, %lld mismatches\n",
+              state.false_alarm_reads, state.false_alarm_mismatches);
   return state.mismatches != 0 || state.detection_mismatches != 0 ||
-         state.stage->mismatches() != 0;
+         state.stage->mismatches() != 0 || state.false_alarm_mismatches != 0;
 }

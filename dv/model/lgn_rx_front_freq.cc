@@ -22,6 +22,7 @@ void RxFront::nco_set(uint32_t position, int16_t frac_cfo, int log2n) {
   anchor_index_ = position;
   anchor_phase_ = 0;
   pending_track_ = 0;
+  track_pending_ = false;
 }
 
 void RxFront::nco_integer(const IntCfoResult &result, int log2n) {
@@ -34,6 +35,7 @@ void RxFront::nco_report(int16_t cpe, bool bad, bool track_enable) {
   if (!track_enable || bad) return;
   int64_t product = static_cast<int64_t>(cpe) * static_cast<int64_t>(cfg_.track_gain);
   pending_track_ += product >> 4;
+  track_pending_ = true;
 }
 
 uint32_t RxFront::phase_of(uint32_t sidx) const {
@@ -87,17 +89,19 @@ void RxFront::nco_clear() {
   anchor_index_ = 0;
   anchor_phase_ = 0;
   pending_track_ = 0;
+  track_pending_ = false;
 }
 
 // a pending tracking correction moves the anchor to the first beat of an FFT burst of antenna 0
 void RxFront::nco_burst_start(uint32_t start, int ant, bool fft) {
-  if (!fft || ant != 0 || pending_track_ == 0) return;
+  if (!fft || ant != 0 || !track_pending_) return;
   uint32_t phase = phase_of(start);
   anchor_index_ = start;
   anchor_phase_ = phase;
   freq_ = static_cast<int32_t>(static_cast<uint32_t>(freq_) +
                                static_cast<uint32_t>(static_cast<int64_t>(pending_track_)));
   pending_track_ = 0;
+  track_pending_ = false;
 }
 
 std::vector<BurstBeat> RxFront::burst(uint32_t start, int length, int ant, bool fft) {

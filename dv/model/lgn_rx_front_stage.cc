@@ -207,6 +207,7 @@ void FrontStageCheck::handle(const Event &event) {
                     static_cast<long long>(event[3]));
       int_cfo.check(model.ok == (event[2] != 0) && (!model.ok || model.offset == event[3]),
                     "int_cfo", event.cycle, text);
+      if (!model.ok) rejections.push_back(event.cycle);
       last_int_.ok = event[2] != 0;
       last_int_.offset = static_cast<int>(event[3]);
       last_int_log2n_ = log2n;
@@ -226,6 +227,7 @@ void FrontStageCheck::handle(const Event &event) {
                       static_cast<long long>(event[3]), static_cast<long long>(event[4]));
         xcorr.check(xcorr_model_.ok == (event[3] != 0) && xcorr_model_.offset == event[4],
                     "xcorr", event.cycle, text);
+        if (!xcorr_model_.ok) rejections.push_back(event.cycle);
       }
       break;
     }

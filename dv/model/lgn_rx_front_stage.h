@@ -45,6 +45,9 @@ class FrontStageCheck {
   FrontStageCount rotator;
   FrontStageCount derotated;
 
+  // clocks of the model's rejections by the integer search or the refinement
+  std::vector<int64_t> rejections;
+
  private:
   void handle(const lgn_stage::Event &event);
 

@@ -1,5 +1,5 @@
 // Feeds the front end of the transaction model from the top-level ports and
-// compares every gain code and update with it.
+// compares the gain ports and the FALSE_ALARM counter with it.
 module lgn_front_monitor
   import lgn_pkg::*;
 #(
@@ -17,9 +17,11 @@ module lgn_front_monitor
     input logic                                       psel,
     input logic                                       penable,
     input logic                                       pwrite,
+    input logic                                       pready,
     input logic    [  APB_ADDR_W-1:0]                 paddr,
     input logic    [  APB_DATA_W-1:0]                 pwdata,
     input logic    [APB_DATA_W/8-1:0]                 pstrb,
+    input logic    [  APB_DATA_W-1:0]                 prdata,
     input logic                                       det_valid,
     input logic                                       det_ready,
     input detect_t                                    det
@@ -31,6 +33,7 @@ module lgn_front_monitor
     int in_w
   );
   import "DPI-C" function void lgn_front_clock(
+    longint cycle,
     int rst_n,
     int tvalid,
     int tready,
@@ -45,13 +48,24 @@ module lgn_front_monitor
     int pstrb,
     int det_taken,
     int unsigned det_position,
-    int det_frac_cfo
+    int det_frac_cfo,
+    int apb_read,
+    int unsigned prdata
   );
   import "DPI-C" function int lgn_front_finish();
 
   logic setup_seen = 1'b0;
+  longint cycle = 0;
+  bit active;
+  bit write;
+  bit read;
+  bit taken;
+  logic last_rst_n = 1'b0;
+  logic [MAX_ANT-1:0] last_tready = '0;
+  logic [MAX_ANT-1:0][GAIN_W-1:0] last_code = '0;
   string test_name = "";
   bit det_forced = 1'b0;
+  bit enabled = 1'b1;
 
   // the reach and random acquisition tests force the detection at the queue's output
   function automatic bit forces_detection(string name);
@@ -60,23 +74,36 @@ module lgn_front_monitor
     return reach == "xcorr_reach_" || random == "acq_random_";
   endfunction
 
+  // +no_front_model leaves the model out, to measure its cost
   initial begin
-    lgn_front_open(NUM_ANT, N_MAX, IN_W);
+    enabled = !$test$plusargs("no_front_model");
+    if (enabled) lgn_front_open(NUM_ANT, N_MAX, IN_W);
     if ($value$plusargs("test=%s", test_name)) det_forced = forces_detection(test_name);
   end
 
-  // a write acts in its first access clock
+  // The model is called only in the clocks that carry something, because a
+  // call in every clock doubles the cost of the model. A write acts in its
+  // first access clock.
   always @(posedge clk) begin
-    lgn_front_clock(int'(rst_n === 1'b1), int'(tvalid & {MAX_ANT{1'b1}}), int'(tready), tdata[0],
-                    tdata[1], int'(gain_update), int'(gain_code[0]), int'(gain_code[1]),
-                    int'(psel && penable && pwrite && setup_seen), int'(paddr), pwdata, int'(pstrb),
-                    int'(det_valid === 1'b1 && det_ready === 1'b1 && !det_forced), det.position,
-                    int'($signed(det.frac_cfo)));
-    setup_seen <= psel && !penable;
+    cycle++;
+    write = psel && penable && pwrite && setup_seen;
+    read = psel && penable && !pwrite && pready === 1'b1;
+    taken = det_valid === 1'b1 && det_ready === 1'b1 && !det_forced;
+    active = rst_n !== 1'b1 || rst_n !== last_rst_n || tvalid != '0 || tready !== last_tready ||
+        gain_update != '0 || gain_code !== last_code || write || read || taken;
+    if (enabled && active)
+      lgn_front_clock(cycle, int'(rst_n === 1'b1), int'(tvalid & {MAX_ANT{1'b1}}), int'(tready),
+                      tdata[0], tdata[1], int'(gain_update), int'(gain_code[0]), int'(gain_code[1]),
+                      int'(write), int'(paddr), pwdata, int'(pstrb), int'(taken), det.position,
+                      int'($signed(det.frac_cfo)), int'(read), prdata);
+    setup_seen  <= psel && !penable;
+    last_rst_n  <= rst_n;
+    last_tready <= tready;
+    last_code   <= gain_code;
   end
 
   final begin
-    if (lgn_front_finish() != 0) $error("front end model mismatch");
+    if (enabled && lgn_front_finish() != 0) $error("front end model mismatch");
   end
 
 endmodule

@@ -71,9 +71,11 @@ module tb_top;
       .psel       (apb_if.psel),
       .penable    (apb_if.penable),
       .pwrite     (apb_if.pwrite),
+      .pready     (apb_if.pready),
       .paddr      (apb_if.paddr),
       .pwdata     (apb_if.pwdata),
       .pstrb      (apb_if.pstrb),
+      .prdata     (apb_if.prdata),
       .det_valid  (dut.det_valid),
       .det_ready  (dut.det_ready),
       .det        (dut.det)
