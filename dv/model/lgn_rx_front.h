@@ -286,6 +286,7 @@ class RxFront {
     StoredPair pair;
     uint32_t taken = 0;
     int64_t tap_clock = 0;
+    int log2n = 8;
   };
   struct DetectorState {
     int log2n = 8;
@@ -307,7 +308,7 @@ class RxFront {
   void flush();
   void take_pair(const StoredPair &pair);
   void detector_reset();
-  void det_restart();
+  void det_restart(int log2n);
   void detector_pair(const StoredPair &pair);
   void detector_clock(bool blank_now);
   void detector_sample(const PendingTap &tap, bool blanked);

@@ -38,14 +38,14 @@ void RxFront::detector_reset() {
   in_flight_.clear();
   fifo_.clear();
   taken_since_clear_ = 0;
-  det_restart();
+  det_restart(cfg_.log2n);
   blank_seen_ = false;
   busy_ = false;
 }
 
-void RxFront::det_restart() {
+void RxFront::det_restart(int log2n) {
   det_ = DetectorState();
-  det_.log2n = cfg_.log2n;
+  det_.log2n = log2n;
   int steps = std::min(std::min(cfg_.agc.target / 24, 10), build_.in_w - 2);
   det_.bound = int64_t{1} << (build_.in_w - 1 - steps);
 }
@@ -56,6 +56,7 @@ void RxFront::detector_pair(const StoredPair &pair) {
   tap.pair = pair;
   tap.taken = taken_since_clear_;
   tap.tap_clock = clock_ + kTapLatency;
+  tap.log2n = cfg_.log2n;
   taps_.push_back(tap);
 }
 
@@ -81,7 +82,7 @@ void RxFront::detector_clock(bool blank_now) {
 }
 
 void RxFront::detector_sample(const PendingTap &tap, bool blanked) {
-  if (cfg_.log2n != det_.log2n) det_restart();
+  if (tap.log2n != det_.log2n) det_restart(tap.log2n);
   int n = 1 << det_.log2n;
   int64_t metric_clock = tap.tap_clock + kMetricLatency;
 
