@@ -67,6 +67,12 @@ void RxFront::clock(const FrontPorts &ports) {
   } else if (in_reset_ && reset_seen_ && ports.tready[0]) {
     in_reset_ = false;
   }
+  // a size reaches the detector one clock after the register, and a tap meets
+  // the size of the clock before it
+  search_log2n_ = older_log2n_;
+  older_log2n_ = previous_log2n_;
+  previous_log2n_ = cfg_.log2n;
+
   bool was_clear = clear_;
   clear_ = !in_reset_ && !ports.tready[0];
   pair_valid_ = false;

@@ -340,6 +340,9 @@ class RxFront {
   uint32_t taken_since_clear_ = 0;
   bool blank_seen_ = false;
   DetectorState det_;
+  int search_log2n_ = 8;
+  int previous_log2n_ = 8;
+  int older_log2n_ = 8;
   bool busy_ = false;
   std::deque<std::pair<Detection, int64_t>> in_flight_;
   std::deque<Detection> fifo_;

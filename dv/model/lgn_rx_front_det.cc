@@ -81,9 +81,12 @@ void RxFront::detector_clock(bool blank_now) {
   busy_ = run_busy || !in_flight_.empty();
 }
 
+// The buffer places the taps with the size it sampled in the clock after the
+// pair was taken, and the detector restarts on the size it saw before the tap.
 void RxFront::detector_sample(const PendingTap &tap, bool blanked) {
-  if (tap.log2n != det_.log2n) det_restart(tap.log2n);
+  if (search_log2n_ != det_.log2n) det_restart(search_log2n_);
   int n = 1 << det_.log2n;
+  int tap_n = 1 << tap.log2n;
   int64_t metric_clock = tap.tap_clock + kMetricLatency;
 
   // taps n, n - N/2 and n - N, zero before the buffer's first pair
@@ -91,9 +94,9 @@ void RxFront::detector_sample(const PendingTap &tap, bool blanked) {
   for (int ant = 0; ant < build_.num_ant; ant++) {
     StoredPair pair;
     cur[ant] = tap.pair.sample[ant];
-    if (static_cast<uint32_t>(n / 2) < tap.taken && stored(tap.pair.sidx - n / 2, pair))
+    if (static_cast<uint32_t>(tap_n / 2) < tap.taken && stored(tap.pair.sidx - tap_n / 2, pair))
       half[ant] = pair.sample[ant];
-    if (static_cast<uint32_t>(n) < tap.taken && stored(tap.pair.sidx - n, pair))
+    if (static_cast<uint32_t>(tap_n) < tap.taken && stored(tap.pair.sidx - tap_n, pair))
       full[ant] = pair.sample[ant];
   }
 

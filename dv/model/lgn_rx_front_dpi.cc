@@ -87,6 +87,9 @@ struct FrontCheck {
   int64_t count_base = 0;
   long long false_alarm_reads = 0;
   long long false_alarm_mismatches = 0;
+  size_t next_decision = 0;
+  long long events_read = 0;
+  long long event_mismatches = 0;
   long long detections = 0;
   long long detections_early = 0;
   long long detection_mismatches = 0;
@@ -180,10 +183,16 @@ extern "C" void lgn_front_clock(long long cycle, int rst_n, int tvalid, int trea
       front.clock(ports);
       if (!ports.rst_n || (front.clearing() && !was_clear)) state.stage->reset();
       state.stage->run_until(clock);
+      if (state.trace && front.pair_valid() && front.pair().sidx < 4)
+        std::printf("front: clock %lld pair %u taken\n", static_cast<long long>(clock),
+                    front.pair().sidx);
       if (!ports.rst_n) {
         state.registers->reset();
       } else if (first && state.previous.write) {
         state.registers->write(state.previous.addr, state.previous.data, state.previous.strobe);
+        if (state.trace)
+          std::printf("front: clock %lld register 0x%03x written 0x%08x\n",
+                      static_cast<long long>(clock), state.previous.addr, state.previous.data);
       }
       front.set_config(state.registers->config());
 
@@ -248,6 +257,22 @@ extern "C" void lgn_front_clock(long long cycle, int rst_n, int tvalid, int trea
     }
   }
 
+  // DETECT and FALSE_ALARM entries of the event log, in the model's order
+  if (!rst_n) state.next_decision = state.stage->decisions.size();
+  if (apb_read && (paddr & 0xffc) == 0x058) {
+    int code = static_cast<int>(prdata & 15);
+    const std::vector<int> &decisions = state.stage->decisions;
+    if (code == kEventDetect || code == kEventFalseAlarm) {
+      state.events_read++;
+      bool known = state.next_decision < decisions.size();
+      int expected = known ? decisions[state.next_decision++] : -1;
+      if (expected != code) {
+        state.event_mismatches++;
+        std::printf("front: clock %lld event log code %d, model %d\n", cycle, code, expected);
+      }
+    }
+  }
+
   state.previous = now;
   state.have_previous = true;
   state.cycle = cycle;
@@ -266,6 +291,10 @@ extern "C" int lgn_front_finish() {
   state.stage->print();
   std::printf("front: FALSE_ALARM read %lld times against the model's rejections, %lld mismatches\n",
               state.false_alarm_reads, state.false_alarm_mismatches);
+  std::printf("front: %lld DETECT and FALSE_ALARM entries of the event log compared, %lld "
+              "mismatches\n",
+              state.events_read, state.event_mismatches);
   return state.mismatches != 0 || state.detection_mismatches != 0 ||
-         state.stage->mismatches() != 0 || state.false_alarm_mismatches != 0;
+         state.stage->mismatches() != 0 || state.false_alarm_mismatches != 0 ||
+         state.event_mismatches != 0;
 }

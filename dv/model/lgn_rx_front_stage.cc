@@ -14,7 +14,16 @@ namespace {
 enum { DETECT_PUSH = 0, DETECT_DROP = 1, DETECT_POP = 2, DETECT_FLUSH = 3 };
 enum { FREQ_CLEAR = 0, FREQ_SET = 1, FREQ_SHIFT = 2, FREQ_TRACK = 3, FREQ_ERROR = 4 };
 
+std::function<void(const FrontBlock &)> &block_hook() {
+  static std::function<void(const FrontBlock &)> hook;
+  return hook;
+}
+
 }  // namespace
+
+void set_front_block_hook(std::function<void(const FrontBlock &)> hook) {
+  block_hook() = std::move(hook);
+}
 
 void FrontStageCount::check(bool equal, const char *stage, int64_t cycle, const std::string &text) {
   compared++;
@@ -149,6 +158,10 @@ void FrontStageCheck::handle(const Event &event) {
       bins[ant][bin].im = static_cast<int>(event[6]);
       break;
     }
+    case lgn_stage::JOB: {
+      job_log2n_[static_cast<int>(event[0])] = static_cast<int>(event[5]);
+      break;
+    }
     case lgn_stage::FFT_IN: {
       int ant = static_cast<int>(event[3]);
       int index = static_cast<int>(event[4]);
@@ -164,6 +177,31 @@ void FrontStageCheck::handle(const Event &event) {
           burst_law_.erase(law);
         }
         block_tag_[ant] = found ? pair.tag[ant] : 0;
+        auto size = job_log2n_.find(static_cast<int>(event[0]));
+        if (block_hook() && block_law_valid_[ant] && size != job_log2n_.end()) {
+          FrontBlock block;
+          block.slot = static_cast<int>(event[0]);
+          block.sym = static_cast<int>(event[1]);
+          block.kind = static_cast<int>(event[2]);
+          block.ant = ant;
+          block.log2n = size->second;
+          block.start = sidx;
+          for (int i = 0; i < (1 << block.log2n); i++) {
+            BurstBeat beat;
+            beat.sidx = sidx + static_cast<uint32_t>(i);
+            StoredPair stored_pair;
+            beat.present = front_.stored(beat.sidx, stored_pair);
+            uint32_t phase = block_law_[ant].first +
+                             static_cast<uint32_t>(block_law_[ant].second) * static_cast<uint32_t>(i);
+            if (beat.present) {
+              beat.tag = stored_pair.tag[ant];
+              RxFront::rotate(stored_pair.sample[ant].re, stored_pair.sample[ant].im, phase,
+                              beat.re, beat.im);
+            }
+            block.beats.push_back(beat);
+          }
+          block_hook()(block);
+        }
       }
       int model_re = 0, model_im = 0;
       if (found && block_law_valid_[ant]) {
@@ -207,7 +245,10 @@ void FrontStageCheck::handle(const Event &event) {
                     static_cast<long long>(event[3]));
       int_cfo.check(model.ok == (event[2] != 0) && (!model.ok || model.offset == event[3]),
                     "int_cfo", event.cycle, text);
-      if (!model.ok) rejections.push_back(event.cycle);
+      if (!model.ok) {
+        rejections.push_back(event.cycle);
+        decisions.push_back(kEventFalseAlarm);
+      }
       last_int_.ok = event[2] != 0;
       last_int_.offset = static_cast<int>(event[3]);
       last_int_log2n_ = log2n;
@@ -228,6 +269,7 @@ void FrontStageCheck::handle(const Event &event) {
         xcorr.check(xcorr_model_.ok == (event[3] != 0) && xcorr_model_.offset == event[4],
                     "xcorr", event.cycle, text);
         if (!xcorr_model_.ok) rejections.push_back(event.cycle);
+        decisions.push_back(xcorr_model_.ok ? kEventDetect : kEventFalseAlarm);
       }
       break;
     }

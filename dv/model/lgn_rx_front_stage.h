@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <string>
 #include <utility>
@@ -12,6 +13,24 @@
 #include "lgn_stage_sink.h"
 
 namespace lgn {
+
+// one antenna's FFT input window as the model derotates it, raw 16-bit parts
+// and gain tags, before the FFT's gain compensation
+struct FrontBlock {
+  int slot = 0;
+  int sym = 0;
+  int kind = 0;
+  int ant = 0;
+  int log2n = 0;
+  uint32_t start = 0;
+  std::vector<BurstBeat> beats;
+};
+
+// Called with every FFT input window a few clocks after its first sample has
+// entered the FFT, when the model's NCO has taken every change before it.
+void set_front_block_hook(std::function<void(const FrontBlock &)> hook);
+
+enum { kEventDetect = 0, kEventFalseAlarm = 1 };
 
 struct FrontStageCount {
   long long compared = 0;
@@ -48,6 +67,9 @@ class FrontStageCheck {
   // clocks of the model's rejections by the integer search or the refinement
   std::vector<int64_t> rejections;
 
+  // event codes of the model's acquisition decisions, in order
+  std::vector<int> decisions;
+
  private:
   void handle(const lgn_stage::Event &event);
 
@@ -74,6 +96,7 @@ class FrontStageCheck {
   uint32_t block_start_[2] = {0, 0};
   std::pair<uint32_t, int32_t> block_law_[2];
   int block_tag_[2] = {0, 0};
+  std::map<int, int> job_log2n_;
   int64_t last_report_cycle_ = -1;
   bool last_report_bad_ = false;
 };
