@@ -56,31 +56,6 @@ module tb_top;
       .irq          (ctl.irq)
   );
 
-  lgn_front_monitor #(
-      .NUM_ANT(NUM_ANT),
-      .N_MAX  (N_MAX),
-      .IN_W   (IN_W)
-  ) front_monitor (
-      .clk        (clk),
-      .rst_n      (ctl.rst_n),
-      .tvalid     (in_if.tvalid),
-      .tready     (in_if.tready),
-      .tdata      (in_if.tdata),
-      .gain_code  (in_if.gain_code),
-      .gain_update(in_if.gain_update),
-      .psel       (apb_if.psel),
-      .penable    (apb_if.penable),
-      .pwrite     (apb_if.pwrite),
-      .pready     (apb_if.pready),
-      .paddr      (apb_if.paddr),
-      .pwdata     (apb_if.pwdata),
-      .pstrb      (apb_if.pstrb),
-      .prdata     (apb_if.prdata),
-      .det_valid  (dut.det_valid),
-      .det_ready  (dut.det_ready),
-      .det        (dut.det)
-  );
-
   // antenna 1 lanes are idle in a one-antenna build
   if (NUM_ANT < MAX_ANT) begin : g_one_antenna
     assign in_if.tready[MAX_ANT-1:NUM_ANT] = '0;
@@ -1130,5 +1105,31 @@ module tb_top;
     $error("watchdog after %0d clocks", watchdog_clocks);
     $finish;
   end
+
+  // after every other process, so that the tests' random stimulus is unchanged
+  lgn_front_monitor #(
+      .NUM_ANT(NUM_ANT),
+      .N_MAX  (N_MAX),
+      .IN_W   (IN_W)
+  ) front_monitor (
+      .clk        (clk),
+      .rst_n      (ctl.rst_n),
+      .tvalid     (in_if.tvalid),
+      .tready     (in_if.tready),
+      .tdata      (in_if.tdata),
+      .gain_code  (in_if.gain_code),
+      .gain_update(in_if.gain_update),
+      .psel       (apb_if.psel),
+      .penable    (apb_if.penable),
+      .pwrite     (apb_if.pwrite),
+      .pready     (apb_if.pready),
+      .paddr      (apb_if.paddr),
+      .pwdata     (apb_if.pwdata),
+      .pstrb      (apb_if.pstrb),
+      .prdata     (apb_if.prdata),
+      .det_valid  (dut.det_valid),
+      .det_ready  (dut.det_ready),
+      .det        (dut.det)
+  );
 
 endmodule
