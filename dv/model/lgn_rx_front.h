@@ -249,6 +249,10 @@ class RxFront {
 
   // detector
   bool detector_busy() const { return busy_; }
+
+  // the search size in use at the detector from the given clock on, when
+  // the sequencer's own timing is known
+  void search_size(int64_t clock, int log2n);
   const std::deque<Detection> &detections() const { return fifo_; }
   void take_detection() { fifo_.pop_front(); }
   const std::vector<Detection> &detection_log() const { return detection_log_; }
@@ -286,7 +290,8 @@ class RxFront {
     StoredPair pair;
     uint32_t taken = 0;
     int64_t tap_clock = 0;
-    int log2n = 8;
+    bool marked = false;
+    bool blanked = false;
   };
   struct DetectorState {
     int log2n = 8;
@@ -311,7 +316,8 @@ class RxFront {
   void det_restart(int log2n);
   void detector_pair(const StoredPair &pair);
   void detector_clock(bool blank_now);
-  void detector_sample(const PendingTap &tap, bool blanked);
+  void detector_sample(const PendingTap &tap);
+  int size_at(int64_t clock) const;
 
   FrontBuild build_;
   FrontConfig cfg_;
@@ -340,9 +346,9 @@ class RxFront {
   uint32_t taken_since_clear_ = 0;
   bool blank_seen_ = false;
   DetectorState det_;
-  int search_log2n_ = 8;
-  int previous_log2n_ = 8;
-  int older_log2n_ = 8;
+  std::deque<std::pair<int64_t, int>> sizes_;
+  int frame_log2n_ = 8;
+  bool sizes_from_probe_ = false;
   bool busy_ = false;
   std::deque<std::pair<Detection, int64_t>> in_flight_;
   std::deque<Detection> fifo_;

@@ -38,7 +38,7 @@ void RxFront::detector_reset() {
   in_flight_.clear();
   fifo_.clear();
   taken_since_clear_ = 0;
-  det_restart(cfg_.log2n);
+  det_restart(size_at(clock_));
   blank_seen_ = false;
   busy_ = false;
 }
@@ -56,19 +56,40 @@ void RxFront::detector_pair(const StoredPair &pair) {
   tap.pair = pair;
   tap.taken = taken_since_clear_;
   tap.tap_clock = clock_ + kTapLatency;
-  tap.log2n = cfg_.log2n;
   taps_.push_back(tap);
 }
 
+void RxFront::search_size(int64_t clock, int log2n) {
+  if (!sizes_from_probe_) sizes_.clear();
+  sizes_from_probe_ = true;
+  sizes_.push_back({clock, log2n});
+}
+
+int RxFront::size_at(int64_t clock) const {
+  int log2n = sizes_.empty() ? cfg_.log2n : sizes_.front().second;
+  for (const auto &size : sizes_)
+    if (size.first <= clock) log2n = size.second;
+  return log2n;
+}
+
 void RxFront::detector_clock(bool blank_now) {
-  // taps due this clock, blank seen since the previous tap set
+  // blank seen since the previous tap set, marked on the tap due now
   blank_seen_ = blank_seen_ || blank_now;
-  while (!taps_.empty() && taps_.front().tap_clock <= clock_) {
-    PendingTap tap = taps_.front();
-    taps_.pop_front();
-    detector_sample(tap, blank_seen_);
+  for (PendingTap &tap : taps_) {
+    if (tap.tap_clock > clock_) break;
+    if (tap.marked) continue;
+    tap.marked = true;
+    tap.blanked = blank_seen_;
     blank_seen_ = false;
   }
+
+  // A tap is run a clock after it is due, once the search size of its clock
+  // is known from the probes.
+  while (!taps_.empty() && taps_.front().tap_clock < clock_) {
+    detector_sample(taps_.front());
+    taps_.pop_front();
+  }
+  while (sizes_.size() > 16) sizes_.pop_front();
 
   // detections entering the FIFO
   while (!in_flight_.empty() && in_flight_.front().second <= clock_) {
@@ -83,10 +104,12 @@ void RxFront::detector_clock(bool blank_now) {
 
 // The buffer places the taps with the size it sampled in the clock after the
 // pair was taken, and the detector restarts on the size it saw before the tap.
-void RxFront::detector_sample(const PendingTap &tap, bool blanked) {
-  if (search_log2n_ != det_.log2n) det_restart(search_log2n_);
+void RxFront::detector_sample(const PendingTap &tap) {
+  bool blanked = tap.blanked;
+  int detector_log2n = size_at(tap.tap_clock - 1);
+  if (detector_log2n != det_.log2n) det_restart(detector_log2n);
   int n = 1 << det_.log2n;
-  int tap_n = 1 << tap.log2n;
+  int tap_n = 1 << size_at(tap.pair.clock + 1);
   int64_t metric_clock = tap.tap_clock + kMetricLatency;
 
   // taps n, n - N/2 and n - N, zero before the buffer's first pair
