@@ -270,7 +270,9 @@ void FrontStageCheck::handle(const Event &event) {
                       "xcorr at %u: model ok %d offset %d peak %d, design ok %lld offset %lld",
                       xcorr_request_, xcorr_model_.ok, xcorr_model_.offset, xcorr_model_.peak,
                       static_cast<long long>(event[3]), static_cast<long long>(event[4]));
-        xcorr.check(xcorr_model_.ok == (event[3] != 0) && xcorr_model_.offset == event[4],
+        // the offset of a rejected candidate is not specified
+        xcorr.check(xcorr_model_.ok == (event[3] != 0) &&
+                        (!xcorr_model_.ok || xcorr_model_.offset == event[4]),
                     "xcorr", event.cycle, text);
         if (!xcorr_model_.ok) rejections.push_back(event.cycle);
         decisions.push_back(xcorr_model_.ok ? kEventDetect : kEventFalseAlarm);
