@@ -76,7 +76,7 @@ XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard) {
   int energy_shift = 2 * power_shift + 1 - 6;
   const std::vector<Sample> &signs = reference(log2n);
 
-  std::vector<int64_t> power(window, 0), energy(window, 0);
+  std::vector<int64_t> power(window, 0), energy(window, 0), sign_power(window, 0);
   for (int ant = 0; ant < build_.num_ant; ant++) {
     std::vector<BurstBeat> beats = burst(start, length, ant, false);
     int first_tag = beats.front().tag;
@@ -101,32 +101,44 @@ XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard) {
     // candidates and span energies
     for (int j = 0; j < window; j++) {
       int first = lead + j;
-      int64_t y_re = 0, y_im = 0, span = 0;
+      int64_t y_re = 0, y_im = 0, span = 0, z_re = 0, z_im = 0;
       for (int k = 0; k < kReferenceLength; k++) {
         int64_t xr = re[first + k], xi = im[first + k];
         y_re += signs[k].re * xr + signs[k].im * xi;
         y_im += signs[k].re * xi - signs[k].im * xr;
         span += (xr * xr + xi * xi) >> energy_shift;
+        int64_t ur = xr < 0 ? -1 : 1, ui = xi < 0 ? -1 : 1;
+        z_re += signs[k].re * ur + signs[k].im * ui;
+        z_im += signs[k].re * ui - signs[k].im * ur;
       }
+      sign_power[j] += z_re * z_re + z_im * z_im;
       int64_t pr = y_re >> power_shift, pi = y_im >> power_shift;
       power[j] += pr * pr + pi * pi;
       energy[j] += span >> 6;
     }
   }
 
-  // peak and first path on the normalized power
+  // each candidate scored by the larger of its linear and its sign ratio
+  int sign_offset = 256 * (log2_of(256 * static_cast<uint64_t>(build_.num_ant)) / 256 - 2);
   std::vector<int> ratio(window);
   int peak = 0;
   for (int j = 0; j < window; j++) {
-    ratio[j] = (power[j] == 0 || energy[j] == 0)
-                   ? -32768
-                   : log2_of(static_cast<uint64_t>(power[j])) - log2_of(static_cast<uint64_t>(energy[j]));
+    int linear = (power[j] == 0 || energy[j] == 0)
+                     ? -32768
+                     : log2_of(static_cast<uint64_t>(power[j])) -
+                           log2_of(static_cast<uint64_t>(energy[j]));
+    int by_sign =
+        sign_power[j] == 0 ? -32768 : log2_of(static_cast<uint64_t>(sign_power[j])) - sign_offset;
+    ratio[j] = std::max(linear, by_sign);
     if (ratio[j] > ratio[peak]) peak = j;
   }
+
+  // the first path must also pass the acceptance level on its own
   int threshold = cfg_.det.xcorr_threshold;
   int first_path = peak;
   for (int j = std::max(0, peak - guard_samples); j <= peak; j++) {
-    if (threshold == 0 || ratio[j] >= ratio[peak] + log2_of(threshold) - 2048) {
+    bool near_peak = threshold == 0 || ratio[j] >= ratio[peak] + log2_of(threshold) - 2048;
+    if (near_peak && ratio[j] >= kAcceptLevel) {
       first_path = j;
       break;
     }
