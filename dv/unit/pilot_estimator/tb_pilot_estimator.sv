@@ -92,6 +92,8 @@ module tb_pilot_estimator #(
   string first_error = "";
   int beats_checked = 0;
   int streams_checked = 0;
+  int phases_extrapolated = 0;
+  int holds_corrected = 0;
 
   function automatic void fail(string message);
     if (errors == 0) first_error = message;
@@ -409,6 +411,7 @@ module tb_pilot_estimator #(
     bit own_bridged;
     int own_rate;
     int plan_weight[4];
+    int plan_bias;
     icplx_t plan_phasor[4];
     n = 1 << desc.ctx.log2n;
     half = 3 * n / 8;
@@ -422,6 +425,27 @@ module tb_pilot_estimator #(
     own_bridged = model_book[bank].seed[sym%4][own];
     own_rate = (!model_book[bank].seed[sym%4][own] && model_book[bank].tag[sym%4][own] == sym) ?
         model_book[bank].newest_cpe[sym%4] : model_book[bank].rate;
+    // bias of the advances over the last report's span against its rate
+    begin
+      longint bias_sum;
+      bit bias_ok, last_entry;
+      int last, last_phase, last_old, last_span;
+      last = model_book[bank].reported;
+      last_phase = ((last % 4) + 4) % 4;
+      last_entry = model_book[bank].newest[last_phase];
+      last_old = entry_time(bank, last_phase, !last_entry);
+      last_span = last - last_old;
+      bias_ok = !model_book[bank].seed[last_phase][last_entry] &&
+          model_book[bank].tag[last_phase][last_entry] == last && last_span >= 1 &&
+          last_span <= 4 && !behind_jump(bank, last_old, last);
+      bias_sum = 0;
+      for (int k = last_old + 1; bias_ok && k <= last; k++) begin
+        bias_sum += model_book[bank].advance[(k%8+8)%8];
+        bias_ok &= model_book[bank].advance_ok[(k%8+8)%8];
+      end
+      plan_bias = bias_ok ? wrap16(((bias_sum * rate_scale(last_span)) >>> 16) -
+                                   model_book[bank].newest_cpe[last_phase]) : 0;
+    end
     for (int phase = 0; phase < 4; phase++) begin
       bit newer, older, ahead, across, turned;
       int newer_tag, older_tag, held, span, angle, rate;
@@ -449,6 +473,22 @@ module tb_pilot_estimator #(
         span = 0;
         rate = 0;
         turned = behind_jump(bank, entry_time(bank, phase, older), sym);
+      end else if (interp_on && !ahead && newer_tag < sym && sym - newer_tag <= 3 &&
+                   newer_tag + 4 > int'(desc.ctx.num_data) &&
+                   !model_book[bank].seed[phase][newer] && !model_book[bank].seed[phase][older] &&
+                   newer_tag - older_tag == 4 &&
+                   !behind_jump(
+              bank, older_tag, sym
+          )) begin
+        // last two pilots of the phase extrapolated at the frame's end
+        plan_prev[phase]   = older;
+        plan_skip[phase]   = 1'b0;
+        plan_next[phase]   = 1'b1;
+        plan_weight[phase] = 2 * (sym - older_tag);
+        phases_extrapolated++;
+        span   = 0;
+        rate   = 0;
+        turned = 1'b0;
       end else begin
         held = ahead ? entry_time(bank, phase, older) : entry_time(bank, phase, newer);
         plan_prev[phase] = ahead ? older : newer;
@@ -473,7 +513,8 @@ module tb_pilot_estimator #(
           if (span < 0) sum = wrap16(sum - model_book[bank].advance[(first+k)%8]);
           else sum = wrap16(sum + model_book[bank].advance[(first+k)%8]);
         end
-        if (ok) angle = sum;
+        if (ok) angle = wrap16(sum - wrap16(longint'(span) * plan_bias));
+        if (ok && span != 0 && plan_bias != 0) holds_corrected++;
       end
       plan_rotate[phase] = angle != 0;
       plan_phasor[phase] = rotate('{re: 32767, im: 0}, angle);
@@ -489,8 +530,8 @@ module tb_pilot_estimator #(
           prev = model_column[bank][j][plan_prev[j%4]][a];
           next = plan_next[j%4] ? model_column[bank][j][!plan_prev[j%4]][a] : prev;
           if (plan_rotate[j%4]) prev = turn_by(prev, plan_phasor[j%4]);
-          h.re = prev.re + ((((next.re - prev.re) * plan_weight[j%4]) + 4) >>> 3);
-          h.im = prev.im + ((((next.im - prev.im) * plan_weight[j%4]) + 4) >>> 3);
+          h.re = sat16(prev.re + ((((next.re - prev.re) * plan_weight[j%4]) + 4) >>> 3));
+          h.im = sat16(prev.im + ((((next.im - prev.im) * plan_weight[j%4]) + 4) >>> 3));
           anchor_h[j][a] = h;
         end
       end
@@ -593,6 +634,17 @@ module tb_pilot_estimator #(
     return 256 * e + LOG2_TABLE[int'(((value*16)>>e)&15)];
   endfunction
 
+  function automatic int time_noise_scale(int log2n, bit phase_zero);
+    case (log2n)
+      6: return phase_zero ? 58254 : 29127;
+      7: return phase_zero ? 11651 : 9709;
+      8: return phase_zero ? 4481 : 4161;
+      9: return phase_zero ? 2009 : 1942;
+      10: return phase_zero ? 955 : 940;
+      default: return 0;
+    endcase
+  endfunction
+
   function automatic int noise_scale(int log2n, bit phase_zero);
     case (log2n)
       6: return phase_zero ? 77672 : 38836;
@@ -680,7 +732,12 @@ module tb_pilot_estimator #(
   function automatic pilot_report_t model_report(bit bank, int sym, int slot, int log2n);
     pilot_report_t r;
     longint c_re, c_im, s_re, s_im, t_re, t_im, r_sum[MAX_ANT], q_sum[MAX_ANT], snr_db, reduced;
-    icplx_t fresh[MAX_ANT][$], near[MAX_ANT][$], stale;
+    longint d_sum[MAX_ANT];
+    int r_log[MAX_ANT], d_log[MAX_ANT];
+    bit by_time  [MAX_ANT];
+    bit all_time;
+    icplx_t fresh[MAX_ANT][$], near[MAX_ANT][$], older[MAX_ANT][$], stale;
+    icplx_t advance_phasor;
     int q, first, last, angle, comb, step, advance, old_time, ref_time, ref_phase, high, gap;
     int ratio[MAX_ANT];
     bit entry, ref_entry, low, jump, unbounded, used[MAX_ANT];
@@ -700,6 +757,7 @@ module tb_pilot_estimator #(
     for (int a = 0; a < MAX_ANT; a++) begin
       r_sum[a] = 0;
       q_sum[a] = 0;
+      d_sum[a] = 0;
     end
     for (int j = first; j <= last; j += 4) begin
       for (int a = 0; a < NA; a++) begin
@@ -708,6 +766,7 @@ module tb_pilot_estimator #(
         fresh[a].push_back(model_column[bank][j][entry][a]);
         near[a].push_back(model_column[bank][j-1][ref_entry][a]);
         stale = model_column[bank][j][!entry][a];
+        older[a].push_back(stale);
         n0 = fresh[a][$];
         c_re += longint'(n0.re) * stale.re + longint'(n0.im) * stale.im;
         c_im += longint'(n0.im) * stale.re - longint'(n0.re) * stale.im;
@@ -728,11 +787,20 @@ module tb_pilot_estimator #(
     end
 
     // noise around the symbol's own slope, neighbours turned towards the middle pilot
+    // and against the older pilot of the carrier turned by the advance
     phasor = rotate('{re: 32767, im: 0}, vector_angle(s_re, s_im));
+    advance_phasor = rotate('{re: 32767, im: 0}, vector_angle(c_re, c_im));
     for (int a = 0; a < NA; a++) begin
       for (int i = 2; i < fresh[a].size(); i++) begin
-        icplx_t n0, n1, n2;
-        longint res_re, res_im, down_re, down_im, up_re, up_im;
+        icplx_t n0, n1, n2, o1;
+        longint res_re, res_im, down_re, down_im, up_re, up_im, old_re, old_im;
+        o1 = older[a][i-1];
+        old_re = (longint'(o1.re) * advance_phasor.re - longint'(o1.im) * advance_phasor.im +
+                  16384) >>> 15;
+        old_im = (longint'(o1.im) * advance_phasor.re + longint'(o1.re) * advance_phasor.im +
+                  16384) >>> 15;
+        d_sum[a] += (longint'(fresh[a][i-1].re) - old_re) * (longint'(fresh[a][i-1].re) - old_re) +
+            (longint'(fresh[a][i-1].im) - old_im) * (longint'(fresh[a][i-1].im) - old_im);
         n0 = fresh[a][i];
         n1 = fresh[a][i-1];
         n2 = fresh[a][i-2];
@@ -772,11 +840,20 @@ module tb_pilot_estimator #(
     step = wrap16(advance - wrap16(longint'(span_of(sym, ref_time)) * model_book[bank].rate));
 
     // snr of the combined antennas
+    // the antennas take the residual across time, scaled by 3/4, where on each it is
+    // under half the one across the carriers
     unbounded = 1'b0;
     for (int a = 0; a < MAX_ANT; a++) begin
+      r_log[a]   = log2_q8(r_sum[a]);
+      d_log[a]   = log2_q8(d_sum[a]) - 106;
+      by_time[a] = a >= NA || d_log[a] + 256 < r_log[a];
+    end
+    all_time = by_time[0] && by_time[MAX_ANT-1];
+    for (int a = 0; a < MAX_ANT; a++) by_time[a] = all_time;
+    for (int a = 0; a < MAX_ANT; a++) begin
       used[a]  = a < NA && q_sum[a] != 0;
-      ratio[a] = used[a] ? log2_q8(q_sum[a]) - log2_q8(r_sum[a]) : 0;
-      if (used[a] && r_sum[a] == 0) unbounded = 1'b1;
+      ratio[a] = used[a] ? log2_q8(q_sum[a]) - (by_time[a] ? d_log[a] : r_log[a]) : 0;
+      if (used[a] && (by_time[a] ? d_sum[a] : r_sum[a]) == 0) unbounded = 1'b1;
     end
     if (!used[0] || (used[MAX_ANT-1] && ratio[MAX_ANT-1] > ratio[0])) begin
       high = ratio[MAX_ANT-1];
@@ -793,9 +870,10 @@ module tb_pilot_estimator #(
     else r.snr = NVAR_W'(snr_db);
 
     for (int a = 0; a < NA; a++) begin
-      reduced = r_sum[a] >> 8;
+      reduced = (by_time[a] ? d_sum[a] : r_sum[a]) >> 8;
       if (reduced > 24'hffffff) reduced = 24'hffffff;
-      reduced = (reduced * noise_scale(log2n, q == 0)) >> 16;
+      reduced = (reduced *
+                 (by_time[a] ? time_noise_scale(log2n, q == 0) : noise_scale(log2n, q == 0))) >> 16;
       r.noise_var[a] = reduced > 65535 ? 16'hffff : NVAR_W'(reduced);
     end
 
@@ -1010,6 +1088,34 @@ module tb_pilot_estimator #(
     if (rst_n && report_valid) reports.push_back(report);
   end
 
+  // clocks from the last FFT beat of a signaling or data block to its report
+  longint clock_count = 0;
+  longint block_end[$];
+  int block_log2n[$];
+  longint report_latency[16];
+
+  initial foreach (report_latency[i]) report_latency[i] = 0;
+
+  always @(posedge clk) begin
+    clock_count++;
+    if (!rst_n || clear) begin
+      block_end.delete();
+      block_log2n.delete();
+    end else begin
+      if (fft_valid && fft.last && int'(fft.ant) == NA - 1 && fft_job.kind != SYM_PREAMBLE) begin
+        block_end.push_back(clock_count);
+        block_log2n.push_back(int'(fft_job.ctx.log2n));
+      end
+      if (report_valid && block_end.size() > 0) begin
+        longint latency;
+        int size;
+        latency = clock_count - block_end.pop_front();
+        size = block_log2n.pop_front();
+        if (latency > report_latency[size]) report_latency[size] = latency;
+      end
+    end
+  end
+
   // request one stream and check it against the model and the true channel
   int  ready_percent = 70;
   int  truth_first = 0;
@@ -1081,6 +1187,8 @@ module tb_pilot_estimator #(
             er = chest.h[a].re - hr * scale;
             ei = chest.h[a].im - hi * scale;
             limit = truth_limit * scale + 8.0;
+            // extrapolated pilots carry up to 1.9 times the noise of one pilot
+            if (interp_on && sym > frame.num_data - 3) limit = 1.9 * truth_limit * scale + 8.0;
             if ($sqrt(er * er + ei * ei) > limit) begin
               fail($sformatf(
                    "sym %0d carrier %0d ant %0d h %0d,%0d channel %0.1f,%0.1f",
@@ -1412,6 +1520,19 @@ module tb_pilot_estimator #(
     run_frame(frame, 1'b1);
     check_reports(frame, 0, frame.num_data, 0.0, 1'b1);
 
+    // an echo of 7 samples at N = 256 turns the channel by 2 rad between pilots, so
+    // only the residual across time measures the noise
+    $display("noise on a long echo, N = 256");
+    two_path_channel();
+    path_delay[1] = 7.0;
+    noise_sigma   = 0.05;
+    truth_limit   = 0.0;
+    forget_reports();
+    frame = new_frame(8, GUARD_1_16, 1'b0, 15, 2, 3);
+    seed_frame(frame);
+    run_frame(frame, 1'b1);
+    check_reports(frame, 0, frame.num_data, 0.0, 1'b1);
+
     // a symbol of noise alone, then two in a row, marked bad from their own pilots
     $display("bad symbols, N = 256");
     two_path_channel();
@@ -1529,7 +1650,17 @@ module tb_pilot_estimator #(
     end
 
     repeat (100) @(posedge clk);
-    $display("%0d streams, %0d beats checked", streams_checked, beats_checked);
+    foreach (report_latency[i])
+    if (report_latency[i] > 0)
+      $display(
+          "N = %0d: a report at most %0d clocks after the last beat of its block",
+          1 << i,
+          report_latency[i]
+      );
+    $display("%0d streams, %0d beats checked, %0d phases extrapolated, %0d holds corrected",
+             streams_checked, beats_checked, phases_extrapolated, holds_corrected);
+    if (phases_extrapolated == 0) fail("no stream extrapolated the pilots of a frame's end");
+    if (holds_corrected == 0) fail("no hold took out a bias of the advances");
     if (errors == 0 && streams_checked > 0) begin
       $display("PASS pilot_estimator");
     end else begin
