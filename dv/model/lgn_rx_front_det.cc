@@ -98,7 +98,7 @@ void RxFront::detector_clock(bool blank_now) {
   }
 
   int n = 1 << det_.log2n;
-  bool run_busy = det_.run && det_.run_since <= clock_ && det_.length < static_cast<uint32_t>(2 * n);
+  bool run_busy = det_.run && det_.run_since < clock_ && det_.length < static_cast<uint32_t>(2 * n);
   busy_ = run_busy || !in_flight_.empty();
 }
 

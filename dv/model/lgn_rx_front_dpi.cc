@@ -179,8 +179,8 @@ extern "C" void lgn_front_clock(long long cycle, int rst_n, int tvalid, int trea
         front.set_agc_gate(ant, gate);
       }
       bool was_clear = front.clearing();
-      bool busy_before = front.detector_busy();
       front.clock(ports);
+      bool busy = front.detector_busy();
       if (!ports.rst_n || (front.clearing() && !was_clear)) state.stage->reset();
       state.stage->run_until(clock);
       if (state.trace && front.pair_valid() && front.pair().sidx < 4)
@@ -204,7 +204,7 @@ extern "C" void lgn_front_clock(long long cycle, int rst_n, int tvalid, int trea
                    port_update);
         if (!last) continue;
         if (port_update) state.updates++;
-        if (port_update && busy_before) state.updates_while_busy++;
+        if (port_update && busy) state.updates_while_busy++;
         if (port_update && state.trace)
           std::printf("front: clock %lld antenna %d port update code %d\n",
                       static_cast<long long>(front.clock_count()), ant, codes[ant]);
