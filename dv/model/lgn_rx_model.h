@@ -1,0 +1,135 @@
+#ifndef LGN_RX_MODEL_H
+#define LGN_RX_MODEL_H
+
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "lgn_pass_model.h"
+
+namespace lgn {
+
+enum { KIND_PREAMBLE = 0, KIND_SIGNALING = 1, KIND_DATA = 2 };
+enum { END_NORMAL = 0, END_CUT_OVERRUN = 1, END_CUT_FLUSH = 2, END_LOST_LOCK = 3 };
+
+struct FrameContext {
+  int log2n = 0;
+  int guard = 0;
+  int constellation = 0;
+  int num_data = 0;
+  bool parity = false;
+};
+
+struct SlotDescriptor {
+  int kind = KIND_PREAMBLE;
+  int sym = 0;
+  int pilot_phase = 0;
+  int exponent[2] = {0, 0};
+  int shift = 0;
+  unsigned noise_var[2] = {0, 0};
+  bool bad = false;
+  FrameContext ctx;
+};
+
+// one carrier of the estimate stream into pass 0
+struct EstimateBeat {
+  int carrier = 0;
+  int h_re[2] = {0, 0};
+  int h_im[2] = {0, 0};
+  int exponent = 0;
+  bool pilot = false;
+  bool last = false;
+};
+
+struct OutBeat {
+  int llr[6] = {0, 0, 0, 0, 0, 0};
+  int sym = 0;
+  int carrier = 0;
+  int csi = 0;
+  int constellation = 0;
+  bool frame_start = false;
+  bool erasure = false;
+  bool last = false;
+  int end_status = END_NORMAL;
+};
+
+struct HeaderOutcome {
+  int status = 0;
+  int corrected = 0;
+  FrameContext ctx;
+  int frame_count = 0;
+};
+
+struct ScoreCounts {
+  long long compared = 0;
+  long long mismatches = 0;
+  long long unpredicted = 0;
+  long long closing = 0;
+  long long status_from_port = 0;
+  long long expected_left = 0;
+};
+
+class RxModel {
+public:
+  void build(int num_ant, int n_max);
+  void set_iterations(int iterations) { iterations_ = iterations; }
+
+  // back end inputs, taken from the stage probes until the front end is modelled
+  void symbol_bin(int slot, int ant, int bin, int re, int im);
+  void descriptor_write(int slot, const SlotDescriptor &desc);
+  void exponent_update(int slot, int exponent0, int exponent1);
+  void report_update(int slot, unsigned noise_var0, unsigned noise_var1, bool bad);
+  void estimate_request(int slot, int sym);
+  void estimate_beat(const EstimateBeat &beat);
+
+  // events seen at the ports
+  void hardware_reset();
+  void datapath_reset();
+  void port_beat(const OutBeat &beat, long long cycle);
+
+  const ScoreCounts &counts() const { return counts_; }
+  const std::vector<HeaderOutcome> &headers() const { return headers_; }
+  long long symbols_modelled() const { return symbols_; }
+  void finish();
+
+private:
+  struct Expected {
+    OutBeat beat;
+    long long frame;
+  };
+
+  void run_symbol(int slot);
+  std::vector<PassResult> final_pass(int slot, const std::vector<EstimateBeat> &estimate);
+  void mismatch(const std::string &text);
+  void compare(const OutBeat &port, const OutBeat &expected, long long cycle);
+  OutBeat closing_beat(int end_status) const;
+
+  int num_ant_ = 2;
+  int n_max_ = 1024;
+  int iterations_ = 0;
+  std::vector<std::vector<int>> buffer_re_;
+  std::vector<std::vector<int>> buffer_im_;
+  SlotDescriptor desc_[4];
+  int stream_slot_ = -1;
+  int stream_sym_ = 0;
+  std::vector<EstimateBeat> stream_;
+
+  long long frame_ = -1;
+  FrameContext frame_ctx_;
+  bool frame_open_ = false;
+  std::vector<HeaderOutcome> headers_;
+  std::deque<Expected> expected_;
+  OutBeat last_sent_;
+  bool sent_in_frame_ = false;
+  long long symbols_ = 0;
+
+  ScoreCounts counts_;
+  int reports_ = 0;
+};
+
+RxModel &rx_model();
+
+}  // namespace lgn
+
+#endif
