@@ -2,25 +2,10 @@
 #include <random>
 #include <vector>
 
+#include "lgn_header_model.h"
 #include "lgn_waveform.h"
 
 namespace lgn {
-
-enum {
-  HDR_OK = 0,
-  HDR_FAIL_BCH = 1,
-  HDR_FAIL_ROOTS = 2,
-  HDR_FAIL_SYND = 3,
-  HDR_FAIL_CRC = 4,
-  HDR_FAIL_ECHO = 5,
-  HDR_FAIL_FIELD = 6
-};
-
-struct HeaderResult {
-  int status = HDR_OK;
-  int corrected = 0;
-  std::vector<uint8_t> header;
-};
 
 static int field_value(const std::vector<uint8_t> &bits, int first, int width) {
   int value = 0;

@@ -99,10 +99,16 @@ private:
     long long frame;
   };
 
+  struct PortBeat {
+    OutBeat beat;
+    long long cycle;
+  };
+
   void run_symbol(int slot);
   std::vector<PassResult> final_pass(int slot, const std::vector<EstimateBeat> &estimate);
+  void drain();
+  void note(const std::string &text);
   void mismatch(const std::string &text);
-  void compare(const OutBeat &port, const OutBeat &expected, long long cycle);
   OutBeat closing_beat(int end_status) const;
 
   int num_ant_ = 2;
@@ -120,6 +126,8 @@ private:
   bool frame_open_ = false;
   std::vector<HeaderOutcome> headers_;
   std::deque<Expected> expected_;
+  std::deque<PortBeat> port_;
+  long long current_frame_ = -1;
   OutBeat last_sent_;
   bool sent_in_frame_ = false;
   long long symbols_ = 0;

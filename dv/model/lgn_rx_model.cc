@@ -1,0 +1,418 @@
+#include "lgn_rx_model.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "lgn_header_model.h"
+#include "lgn_waveform.h"
+
+namespace lgn {
+
+namespace {
+
+int header_field(const std::vector<uint8_t> &bits, int first, int width) {
+  int value = 0;
+  for (int i = 0; i < width; i++) value = (value << 1) | bits[first + i];
+  return value;
+}
+
+std::string describe(const OutBeat &b) {
+  char text[160];
+  std::snprintf(text, sizeof(text),
+                "sym %d carrier %d llr %d %d %d %d %d %d csi %d const %d start %d erase %d last %d "
+                "end %d",
+                b.sym, b.carrier, b.llr[0], b.llr[1], b.llr[2], b.llr[3], b.llr[4], b.llr[5], b.csi,
+                b.constellation, b.frame_start, b.erasure, b.last, b.end_status);
+  return text;
+}
+
+bool same(const OutBeat &a, const OutBeat &b) {
+  for (int lane = 0; lane < 6; lane++)
+    if (a.llr[lane] != b.llr[lane]) return false;
+  return a.sym == b.sym && a.carrier == b.carrier && a.csi == b.csi &&
+         a.constellation == b.constellation && a.frame_start == b.frame_start &&
+         a.erasure == b.erasure && a.last == b.last && a.end_status == b.end_status;
+}
+
+}  // namespace
+
+void RxModel::build(int num_ant, int n_max) {
+  num_ant_ = num_ant;
+  n_max_ = n_max;
+  buffer_re_.assign(4 * 2, std::vector<int>(n_max, 0));
+  buffer_im_.assign(4 * 2, std::vector<int>(n_max, 0));
+  hardware_reset();
+}
+
+void RxModel::hardware_reset() {
+  for (auto &d : desc_) d = SlotDescriptor{};
+  iterations_ = 3;
+  stream_slot_ = -1;
+  stream_.clear();
+  frame_open_ = false;
+  expected_.clear();
+  port_.clear();
+  sent_in_frame_ = false;
+}
+
+void RxModel::datapath_reset() {
+  for (auto &d : desc_) d = SlotDescriptor{};
+  stream_slot_ = -1;
+  stream_.clear();
+  frame_open_ = false;
+}
+
+void RxModel::symbol_bin(int slot, int ant, int bin, int re, int im) {
+  if (slot < 0 || slot > 3 || ant < 0 || ant > 1 || bin < 0 || bin >= n_max_) return;
+  buffer_re_[2 * slot + ant][bin] = re;
+  buffer_im_[2 * slot + ant][bin] = im;
+}
+
+void RxModel::descriptor_write(int slot, const SlotDescriptor &desc) { desc_[slot & 3] = desc; }
+
+void RxModel::exponent_update(int slot, int exponent0, int exponent1) {
+  desc_[slot & 3].exponent[0] = exponent0;
+  desc_[slot & 3].exponent[1] = exponent1;
+}
+
+void RxModel::report_update(int slot, unsigned noise_var0, unsigned noise_var1, bool bad) {
+  desc_[slot & 3].noise_var[0] = noise_var0;
+  desc_[slot & 3].noise_var[1] = noise_var1;
+  desc_[slot & 3].bad = bad;
+}
+
+void RxModel::estimate_request(int slot, int sym) {
+  stream_slot_ = slot & 3;
+  stream_sym_ = sym;
+  stream_.clear();
+}
+
+void RxModel::estimate_beat(const EstimateBeat &beat) {
+  if (stream_slot_ < 0) return;
+  stream_.push_back(beat);
+  if (beat.last) {
+    run_symbol(stream_slot_);
+    stream_slot_ = -1;
+    stream_.clear();
+  }
+}
+
+// every pass of one symbol, from the pilot estimator's stream to the final results
+std::vector<PassResult> RxModel::final_pass(int slot, const std::vector<EstimateBeat> &estimate) {
+  const SlotDescriptor &d = desc_[slot];
+  const int n = 1 << d.ctx.log2n;
+  const int k = num_active(n);
+  const bool signaling = d.kind == KIND_SIGNALING;
+  const bool erase = !signaling && d.bad;
+  const int passes = signaling || erase ? 1 : iterations_ + 1;
+  const std::vector<uint8_t> w = pilot_sequence(k);
+
+  std::vector<PassCarrier> carriers(k);
+  for (int c = 0; c < k; c++) {
+    PassCarrier &in = carriers[c];
+    const int bin = ((c - (k - 1) / 2) % n + n) % n;
+    in.num_ant = num_ant_;
+    in.constellation = signaling ? PASS_BPSK : d.ctx.constellation;
+    in.erase = erase;
+    for (int a = 0; a < 2; a++) {
+      const bool used = a < num_ant_;
+      in.y_re[a] = used ? buffer_re_[2 * slot + a][bin] : 0;
+      in.y_im[a] = used ? buffer_im_[2 * slot + a][bin] : 0;
+      in.y_exp[a] = used ? d.exponent[a] : 0;
+      in.h_re[a] = used ? estimate[c].h_re[a] : 0;
+      in.h_im[a] = used ? estimate[c].h_im[a] : 0;
+      in.noise_var[a] = used ? d.noise_var[a] : 0;
+    }
+    in.h_exp = estimate[c].exponent;
+  }
+
+  for (int pass = 0; pass + 1 < passes; pass++) {
+    std::vector<ReestCarrier> reest(k);
+    for (int c = 0; c < k; c++) {
+      reest[c].in = carriers[c];
+      reest[c].pilot = c == 0 || c == k - 1 || c % 12 == 3 * (d.sym % 4);
+      reest[c].pilot_bit = w[c] != 0;
+      reest[c].guard = d.ctx.guard;
+    }
+    const std::vector<Estimate> next = reestimate(reest);
+    for (int c = 0; c < k; c++) {
+      for (int a = 0; a < num_ant_; a++) {
+        carriers[c].h_re[a] = next[c].h_re[a];
+        carriers[c].h_im[a] = next[c].h_im[a];
+      }
+      carriers[c].h_exp = next[c].h_exp;
+    }
+  }
+
+  std::vector<PassResult> results(k);
+  for (int c = 0; c < k; c++) results[c] = pass_carrier(carriers[c]);
+  return results;
+}
+
+void RxModel::run_symbol(int slot) {
+  const SlotDescriptor &d = desc_[slot];
+  const int n = 1 << d.ctx.log2n;
+  const int k = num_active(n);
+  if (static_cast<int>(stream_.size()) != k || d.kind == KIND_PREAMBLE) {
+    char text[120];
+    std::snprintf(text, sizeof(text), "estimate stream of %d carriers for slot %d of %d carriers",
+                  static_cast<int>(stream_.size()), slot, k);
+    note(text);
+    return;
+  }
+  symbols_++;
+  const std::vector<PassResult> results = final_pass(slot, stream_);
+  auto pilot = [&](int c) { return c == 0 || c == k - 1 || c % 12 == 3 * (d.sym % 4); };
+
+  // signaling symbol: soft values, descrambled, into the header decoder
+  if (d.kind == KIND_SIGNALING) {
+    const std::vector<uint8_t> w = pilot_sequence(k);
+    std::vector<int> soft;
+    for (int c = 1; c < k - 1; c++)
+      if (!pilot(c)) soft.push_back(w[c] ? -results[c].soft : results[c].soft);
+    const HeaderResult r = decode_header(soft, d.ctx.log2n, d.ctx.guard);
+    HeaderOutcome outcome;
+    outcome.status = r.status;
+    outcome.corrected = r.corrected;
+    outcome.ctx = d.ctx;
+    if (r.status == HDR_OK) {
+      outcome.ctx.constellation = header_field(r.header, 0, 2);
+      outcome.ctx.num_data = header_field(r.header, 2, 8);
+      outcome.frame_count = header_field(r.header, 14, 16);
+    }
+    headers_.push_back(outcome);
+    frame_++;
+    frame_open_ = r.status == HDR_OK;
+    frame_ctx_ = outcome.ctx;
+    return;
+  }
+
+  // data symbol: one beat per data carrier, in carrier order
+  if (!frame_open_) {
+    char text[120];
+    std::snprintf(text, sizeof(text), "data symbol %d processed without a good header", d.sym);
+    note(text);
+    return;
+  }
+  for (int c = 1; c < k - 1; c++) {
+    if (pilot(c)) continue;
+    Expected e;
+    e.frame = frame_;
+    OutBeat &b = e.beat;
+    for (int lane = 0; lane < 6; lane++) b.llr[lane] = results[c].llr[lane];
+    b.sym = d.sym;
+    b.carrier = c;
+    b.csi = results[c].csi;
+    b.constellation = frame_ctx_.constellation;
+    b.frame_start = d.sym == 1 && c == 1;
+    b.erasure = d.bad;
+    b.last = d.sym == frame_ctx_.num_data && c == k - 2;
+    b.end_status = END_NORMAL;
+    expected_.push_back(e);
+  }
+  drain();
+}
+
+void RxModel::note(const std::string &text) {
+  if (reports_ < 12) {
+    reports_++;
+    std::printf("model: %s\n", text.c_str());
+  }
+}
+
+void RxModel::mismatch(const std::string &text) {
+  counts_.mismatches++;
+  note(text);
+}
+
+void RxModel::port_beat(const OutBeat &beat, long long cycle) {
+  port_.push_back({beat, cycle});
+  drain();
+}
+
+// the carrier that follows the last beat sent, skipping pilots
+OutBeat RxModel::closing_beat(int end_status) const {
+  OutBeat b;
+  const int k = num_active(1 << frame_ctx_.log2n);
+  int sym = last_sent_.sym;
+  int c = last_sent_.carrier + 1;
+  auto pilot = [&](int s, int carrier) {
+    return carrier == 0 || carrier == k - 1 || carrier % 12 == 3 * (s % 4);
+  };
+  while (c < k - 1 && pilot(sym, c)) c++;
+  if (c >= k - 1) {
+    sym++;
+    c = 1;
+  }
+  b.sym = sym;
+  b.carrier = c;
+  b.constellation = frame_ctx_.constellation;
+  b.erasure = true;
+  b.last = true;
+  b.end_status = end_status;
+  return b;
+}
+
+void RxModel::drain() {
+  while (!port_.empty()) {
+    const OutBeat port = port_.front().beat;
+    const long long cycle = port_.front().cycle;
+
+    // closing beat of a frame that ended early
+    if (port.end_status != END_NORMAL) {
+      port_.pop_front();
+      counts_.compared++;
+      counts_.closing++;
+      if (!sent_in_frame_) {
+        mismatch("closing beat with no frame open: " + describe(port));
+        continue;
+      }
+      const OutBeat expected = closing_beat(port.end_status);
+      if (port.end_status != END_CUT_FLUSH) counts_.status_from_port++;
+      bool whole = last_sent_.carrier == num_active(1 << frame_ctx_.log2n) - 2;
+      if (port.end_status != END_CUT_FLUSH && !whole)
+        mismatch("closing beat after a partial symbol: " + describe(port));
+      else if (!same(port, expected))
+        mismatch("clock " + std::to_string(cycle) + ": closing beat " + describe(port) +
+                 ", model " + describe(expected));
+
+      // what the frame still had in the model is never sent
+      long long dropped = 0;
+      while (!expected_.empty() && expected_.front().frame == current_frame_) {
+        expected_.pop_front();
+        dropped++;
+      }
+      if (dropped > 0 && port.end_status != END_CUT_FLUSH)
+        mismatch("frame cut with " + std::to_string(dropped) + " modelled beats left");
+      sent_in_frame_ = false;
+      continue;
+    }
+
+    if (expected_.empty()) return;
+    const Expected e = expected_.front();
+    expected_.pop_front();
+    port_.pop_front();
+    counts_.compared++;
+    if (!same(port, e.beat))
+      mismatch("clock " + std::to_string(cycle) + ": beat " + describe(port) + ", model " +
+               describe(e.beat));
+    current_frame_ = e.frame;
+    last_sent_ = e.beat;
+    sent_in_frame_ = !port.last;
+  }
+}
+
+void RxModel::finish() {
+  counts_.unpredicted += static_cast<long long>(port_.size());
+  counts_.mismatches += static_cast<long long>(port_.size());
+  if (!port_.empty()) note("beat the model did not predict: " + describe(port_.front().beat));
+  port_.clear();
+  counts_.expected_left = static_cast<long long>(expected_.size());
+}
+
+RxModel &rx_model() {
+  static RxModel model;
+  return model;
+}
+
+}  // namespace lgn
+
+extern "C" {
+
+void lgn_rx_model_build(int num_ant, int n_max) { lgn::rx_model().build(num_ant, n_max); }
+
+void lgn_rx_model_hardware_reset() { lgn::rx_model().hardware_reset(); }
+
+void lgn_rx_model_datapath_reset() { lgn::rx_model().datapath_reset(); }
+
+void lgn_rx_model_iterations(int iterations) { lgn::rx_model().set_iterations(iterations); }
+
+void lgn_rx_model_symbol_bin(int slot, int ant, int bin, int re, int im) {
+  lgn::rx_model().symbol_bin(slot, ant, bin, re, im);
+}
+
+void lgn_rx_model_descriptor(int slot, int kind, int sym, int pilot_phase, int exponent0,
+                             int exponent1, int shift, int noise_var0, int noise_var1, int bad,
+                             int log2n, int guard, int constellation, int num_data, int parity) {
+  lgn::SlotDescriptor d;
+  d.kind = kind;
+  d.sym = sym;
+  d.pilot_phase = pilot_phase;
+  d.exponent[0] = exponent0;
+  d.exponent[1] = exponent1;
+  d.shift = shift;
+  d.noise_var[0] = static_cast<unsigned>(noise_var0);
+  d.noise_var[1] = static_cast<unsigned>(noise_var1);
+  d.bad = bad != 0;
+  d.ctx.log2n = log2n;
+  d.ctx.guard = guard;
+  d.ctx.constellation = constellation;
+  d.ctx.num_data = num_data;
+  d.ctx.parity = parity != 0;
+  lgn::rx_model().descriptor_write(slot, d);
+}
+
+void lgn_rx_model_exponents(int slot, int exponent0, int exponent1) {
+  lgn::rx_model().exponent_update(slot, exponent0, exponent1);
+}
+
+void lgn_rx_model_report(int slot, int noise_var0, int noise_var1, int bad) {
+  lgn::rx_model().report_update(slot, static_cast<unsigned>(noise_var0),
+                                static_cast<unsigned>(noise_var1), bad != 0);
+}
+
+void lgn_rx_model_estimate_request(int slot, int sym) {
+  lgn::rx_model().estimate_request(slot, sym);
+}
+
+void lgn_rx_model_estimate(int carrier, int h_re0, int h_im0, int h_re1, int h_im1, int exponent,
+                           int pilot, int last) {
+  lgn::EstimateBeat b;
+  b.carrier = carrier;
+  b.h_re[0] = h_re0;
+  b.h_im[0] = h_im0;
+  b.h_re[1] = h_re1;
+  b.h_im[1] = h_im1;
+  b.exponent = exponent;
+  b.pilot = pilot != 0;
+  b.last = last != 0;
+  lgn::rx_model().estimate_beat(b);
+}
+
+void lgn_rx_model_port_beat(int llr0, int llr1, int llr2, int llr3, int llr4, int llr5, int sym,
+                            int carrier, int csi, int constellation, int frame_start, int erasure,
+                            int last, int end_status, long long cycle) {
+  lgn::OutBeat b;
+  const int llr[6] = {llr0, llr1, llr2, llr3, llr4, llr5};
+  for (int lane = 0; lane < 6; lane++) b.llr[lane] = llr[lane];
+  b.sym = sym;
+  b.carrier = carrier;
+  b.csi = csi;
+  b.constellation = constellation;
+  b.frame_start = frame_start != 0;
+  b.erasure = erasure != 0;
+  b.last = last != 0;
+  b.end_status = end_status;
+  lgn::rx_model().port_beat(b, cycle);
+}
+
+void lgn_rx_model_finish() { lgn::rx_model().finish(); }
+
+// 0 compared, 1 mismatches, 2 unpredicted, 3 closing, 4 status from the port,
+// 5 expected beats left, 6 symbols modelled, 7 headers decoded
+long long lgn_rx_model_count(int which) {
+  const lgn::ScoreCounts &c = lgn::rx_model().counts();
+  switch (which) {
+    case 0: return c.compared;
+    case 1: return c.mismatches;
+    case 2: return c.unpredicted;
+    case 3: return c.closing;
+    case 4: return c.status_from_port;
+    case 5: return c.expected_left;
+    case 6: return lgn::rx_model().symbols_modelled();
+    case 7: return static_cast<long long>(lgn::rx_model().headers().size());
+    default: return -1;
+  }
+}
+
+}  // extern "C"
