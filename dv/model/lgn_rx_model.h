@@ -7,30 +7,11 @@
 #include <vector>
 
 #include "lgn_pass_model.h"
+#include "lgn_rx_fft.h"
 
 namespace lgn {
 
-enum { KIND_PREAMBLE = 0, KIND_SIGNALING = 1, KIND_DATA = 2 };
 enum { END_NORMAL = 0, END_CUT_OVERRUN = 1, END_CUT_FLUSH = 2, END_LOST_LOCK = 3 };
-
-struct FrameContext {
-  int log2n = 0;
-  int guard = 0;
-  int constellation = 0;
-  int num_data = 0;
-  bool parity = false;
-};
-
-struct SlotDescriptor {
-  int kind = KIND_PREAMBLE;
-  int sym = 0;
-  int pilot_phase = 0;
-  int exponent[2] = {0, 0};
-  int shift = 0;
-  unsigned noise_var[2] = {0, 0};
-  bool bad = false;
-  FrameContext ctx;
-};
 
 // one carrier of the estimate stream into pass 0
 struct EstimateBeat {
