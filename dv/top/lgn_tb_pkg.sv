@@ -141,6 +141,32 @@ package lgn_tb_pkg;
     int index
   );
 
+  import "DPI-C" function void lgn_rx_model_build(
+    int num_ant,
+    int n_max
+  );
+  import "DPI-C" function void lgn_rx_model_hardware_reset();
+  import "DPI-C" function void lgn_rx_model_iterations(int iterations);
+  import "DPI-C" function void lgn_rx_model_port_beat(
+    int llr0,
+    int llr1,
+    int llr2,
+    int llr3,
+    int llr4,
+    int llr5,
+    int sym,
+    int carrier,
+    int csi,
+    int constellation,
+    int frame_start,
+    int erasure,
+    int last,
+    int end_status,
+    longint cycle
+  );
+  import "DPI-C" function void lgn_rx_model_finish();
+  import "DPI-C" function longint lgn_rx_model_count(int which);
+
   localparam int CLOCKS_PER_SAMPLE = 8;
 
   // input lane format: I in the low half, Q in the high half, sign-extended
@@ -1011,6 +1037,10 @@ package lgn_tb_pkg;
       forever begin
         wait (monitor.beats.size() > 0);
         beat = monitor.beats.pop_front();
+        lgn_rx_model_port_beat(beat.llr[0], beat.llr[1], beat.llr[2], beat.llr[3], beat.llr[4],
+                               beat.llr[5], beat.sym, beat.carrier, beat.csi, beat.constellation,
+                               int'(beat.frame_start), int'(beat.erasure), int'(beat.last),
+                               beat.end_status, beat.cycle);
         board.check_beat(beat);
       end
     endtask

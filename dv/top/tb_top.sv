@@ -85,6 +85,25 @@ module tb_top;
     else if (dut.det_valid === 1'b1 && dut.det_ready === 1'b1) detections_taken++;
   end
 
+  // the receiver model sees the resets and the pass count as the ports do
+  always @(posedge clk) begin
+    if (ctl.rst_n !== 1'b1) lgn_rx_model_hardware_reset();
+    else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
+             apb_if.paddr == TB_REG_CFG)
+      lgn_rx_model_iterations(int'(apb_if.pwdata[TB_CFG_ITER_LSB+:PASS_W]));
+  end
+
+  function automatic void check_model();
+    longint compared, mismatches;
+    lgn_rx_model_finish();
+    compared   = lgn_rx_model_count(0);
+    mismatches = lgn_rx_model_count(1);
+    $display(
+        "model: %0d beats compared, %0d mismatches (%0d not predicted, %0d closing beats, %0d cut causes from the port, %0d modelled beats not sent), %0d symbols and %0d headers modelled",
+        compared, mismatches, lgn_rx_model_count(2), lgn_rx_model_count(3), lgn_rx_model_count(4),
+        lgn_rx_model_count(5), lgn_rx_model_count(6), lgn_rx_model_count(7));
+  endfunction
+
   function automatic void fail(string reason);
     failures++;
     if (first_failure == "") first_failure = reason;
@@ -1033,6 +1052,7 @@ module tb_top;
     errors = lgn_header_model_selftest();
     if (errors != 0) fail($sformatf("header model self-test: %0d errors", errors));
 
+    lgn_rx_model_build(NUM_ANT, N_MAX);
     env = new(ctl, in_if, out_if, apb_if, NUM_ANT, N_MAX, IN_W);
     begin
       string log_path;
@@ -1080,6 +1100,7 @@ module tb_top;
       if (!handled) fail($sformatf("unknown test %s", test_name));
     end
 
+    check_model();
     report_stats();
     report_error_spread();
     report_registers();
