@@ -4,6 +4,7 @@
 #include <cstdio>
 
 #include "lgn_header_model.h"
+#include "lgn_stage_sink.h"
 #include "lgn_waveform.h"
 
 namespace lgn {
@@ -42,10 +43,100 @@ void RxModel::build(int num_ant, int n_max) {
   buffer_re_.assign(4 * 2, std::vector<int>(n_max, 0));
   buffer_im_.assign(4 * 2, std::vector<int>(n_max, 0));
   hardware_reset();
+  if (probe_handle_ < 0)
+    probe_handle_ = lgn_stage::subscribe([this](const lgn_stage::Event &e) { probe_event(e); });
+}
+
+// Until the front end and the pilot estimator are modelled, the back end takes
+// the symbol buffer, the descriptors and pass 0's estimate from the probes.
+void RxModel::probe_event(const lgn_stage::Event &e) {
+  using namespace lgn_stage;
+  auto field = [&](const char *name) {
+    const int index = field_index(e.stream, name);
+    return index < 0 ? 0 : static_cast<int>(e[index]);
+  };
+  switch (e.stream) {
+    case FFT_OUT:
+      symbol_bin(field("slot"), field("ant"), field("bin"), field("re"), field("im"));
+      break;
+    case FFT_DONE:
+      exponent_update(field("slot"), field("exp0"), field("exp1"), e.cycle);
+      break;
+    case SLOT: {
+      SlotDescriptor d;
+      d.kind = field("kind");
+      d.sym = field("sym");
+      d.pilot_phase = field("pilot_phase");
+      d.exponent[0] = field("exp0");
+      d.exponent[1] = field("exp1");
+      d.shift = field("shift");
+      d.noise_var[0] = static_cast<unsigned>(field("nvar0"));
+      d.noise_var[1] = static_cast<unsigned>(field("nvar1"));
+      d.bad = field("bad") != 0;
+      d.ctx.log2n = field("log2n");
+      d.ctx.guard = field("guard");
+      d.ctx.constellation = field("const");
+      d.ctx.num_data = field("num_data");
+      d.ctx.parity = field("parity") != 0;
+      descriptor_write(field("slot"), d, e.cycle);
+      break;
+    }
+    case PILOT:
+      report_update(field("slot"), static_cast<unsigned>(field("nvar0")),
+                    static_cast<unsigned>(field("nvar1")), field("bad") != 0, e.cycle);
+      break;
+    case CHEST: {
+      EstimateBeat b;
+      b.carrier = field("carrier");
+      b.h_re[0] = field("h0_re");
+      b.h_im[0] = field("h0_im");
+      b.h_re[1] = field("h1_re");
+      b.h_im[1] = field("h1_im");
+      b.exponent = field("exponent");
+      b.pilot = field("pilot") != 0;
+      const int pass = field("pass");
+      const int slot = field("slot");
+      if (pass == 0 && b.carrier == 0) estimate_request(slot, field("sym"));
+      if (pass == 0) {
+        b.last = b.carrier == num_active(1 << desc_[slot & 3].ctx.log2n) - 1;
+        estimate_beat(b);
+      } else {
+        probe_estimate(slot, pass, b);
+      }
+      break;
+    }
+    default:
+      break;
+  }
+}
+
+// the re-estimate of a later pass against the model's, to place a departure
+void RxModel::probe_estimate(int slot, int pass, const EstimateBeat &beat) {
+  const auto found = reestimates_.find(slot * 4 + pass);
+  if (found == reestimates_.end()) return;
+  const std::vector<Estimate> &model = found->second;
+  if (beat.carrier >= static_cast<int>(model.size())) return;
+  const Estimate &m = model[beat.carrier];
+  counts_.estimates++;
+  bool equal = m.h_exp == beat.exponent;
+  for (int a = 0; a < num_ant_; a++)
+    equal = equal && m.h_re[a] == beat.h_re[a] && m.h_im[a] == beat.h_im[a];
+  if (!equal) {
+    counts_.estimate_mismatches++;
+    char text[200];
+    std::snprintf(text, sizeof(text),
+                  "slot %d pass %d carrier %d: estimate %d %d %d %d exp %d, model %d %d %d %d exp %d",
+                  slot, pass, beat.carrier, beat.h_re[0], beat.h_im[0], beat.h_re[1],
+                  beat.h_im[1], beat.exponent, m.h_re[0], m.h_im[0], m.h_re[1], m.h_im[1],
+                  m.h_exp);
+    note(text);
+  }
 }
 
 void RxModel::hardware_reset() {
   for (auto &d : desc_) d = SlotDescriptor{};
+  for (int slot = 0; slot < 4; slot++) exponent_cycle_[slot] = report_cycle_[slot] = -1;
+  reestimates_.clear();
   iterations_ = 3;
   stream_slot_ = -1;
   stream_.clear();
@@ -68,17 +159,34 @@ void RxModel::symbol_bin(int slot, int ant, int bin, int re, int im) {
   buffer_im_[2 * slot + ant][bin] = im;
 }
 
-void RxModel::descriptor_write(int slot, const SlotDescriptor &desc) { desc_[slot & 3] = desc; }
-
-void RxModel::exponent_update(int slot, int exponent0, int exponent1) {
-  desc_[slot & 3].exponent[0] = exponent0;
-  desc_[slot & 3].exponent[1] = exponent1;
+// an update in the allocation's own clock keeps its fields
+void RxModel::descriptor_write(int slot, const SlotDescriptor &desc, long long cycle) {
+  SlotDescriptor &d = desc_[slot & 3];
+  const SlotDescriptor before = d;
+  d = desc;
+  if (exponent_cycle_[slot & 3] == cycle) {
+    d.exponent[0] = before.exponent[0];
+    d.exponent[1] = before.exponent[1];
+  }
+  if (report_cycle_[slot & 3] == cycle) {
+    d.noise_var[0] = before.noise_var[0];
+    d.noise_var[1] = before.noise_var[1];
+    d.bad = before.bad;
+  }
 }
 
-void RxModel::report_update(int slot, unsigned noise_var0, unsigned noise_var1, bool bad) {
+void RxModel::exponent_update(int slot, int exponent0, int exponent1, long long cycle) {
+  desc_[slot & 3].exponent[0] = exponent0;
+  desc_[slot & 3].exponent[1] = exponent1;
+  exponent_cycle_[slot & 3] = cycle;
+}
+
+void RxModel::report_update(int slot, unsigned noise_var0, unsigned noise_var1, bool bad,
+                            long long cycle) {
   desc_[slot & 3].noise_var[0] = noise_var0;
   desc_[slot & 3].noise_var[1] = noise_var1;
   desc_[slot & 3].bad = bad;
+  report_cycle_[slot & 3] = cycle;
 }
 
 void RxModel::estimate_request(int slot, int sym) {
@@ -126,6 +234,7 @@ std::vector<PassResult> RxModel::final_pass(int slot, const std::vector<Estimate
     in.h_exp = estimate[c].exponent;
   }
 
+  for (int pass = 1; pass < 4; pass++) reestimates_.erase(slot * 4 + pass);
   for (int pass = 0; pass + 1 < passes; pass++) {
     std::vector<ReestCarrier> reest(k);
     for (int c = 0; c < k; c++) {
@@ -135,6 +244,7 @@ std::vector<PassResult> RxModel::final_pass(int slot, const std::vector<Estimate
       reest[c].guard = d.ctx.guard;
     }
     const std::vector<Estimate> next = reestimate(reest);
+    reestimates_[slot * 4 + pass + 1] = next;
     for (int c = 0; c < k; c++) {
       for (int a = 0; a < num_ant_; a++) {
         carriers[c].h_re[a] = next[c].h_re[a];
@@ -349,16 +459,16 @@ void lgn_rx_model_descriptor(int slot, int kind, int sym, int pilot_phase, int e
   d.ctx.constellation = constellation;
   d.ctx.num_data = num_data;
   d.ctx.parity = parity != 0;
-  lgn::rx_model().descriptor_write(slot, d);
+  lgn::rx_model().descriptor_write(slot, d, -1);
 }
 
 void lgn_rx_model_exponents(int slot, int exponent0, int exponent1) {
-  lgn::rx_model().exponent_update(slot, exponent0, exponent1);
+  lgn::rx_model().exponent_update(slot, exponent0, exponent1, -1);
 }
 
 void lgn_rx_model_report(int slot, int noise_var0, int noise_var1, int bad) {
   lgn::rx_model().report_update(slot, static_cast<unsigned>(noise_var0),
-                                static_cast<unsigned>(noise_var1), bad != 0);
+                                static_cast<unsigned>(noise_var1), bad != 0, -1);
 }
 
 void lgn_rx_model_estimate_request(int slot, int sym) {
@@ -411,6 +521,8 @@ long long lgn_rx_model_count(int which) {
     case 5: return c.expected_left;
     case 6: return lgn::rx_model().symbols_modelled();
     case 7: return static_cast<long long>(lgn::rx_model().headers().size());
+    case 8: return c.estimates;
+    case 9: return c.estimate_mismatches;
     default: return -1;
   }
 }

@@ -3,11 +3,16 @@
 
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <string>
 #include <vector>
 
 #include "lgn_pass_model.h"
 #include "lgn_rx_fft.h"
+
+namespace lgn_stage {
+struct Event;
+}
 
 namespace lgn {
 
@@ -49,6 +54,8 @@ struct ScoreCounts {
   long long closing = 0;
   long long status_from_port = 0;
   long long expected_left = 0;
+  long long estimates = 0;
+  long long estimate_mismatches = 0;
 };
 
 class RxModel {
@@ -58,9 +65,10 @@ public:
 
   // back end inputs, taken from the stage probes until the front end is modelled
   void symbol_bin(int slot, int ant, int bin, int re, int im);
-  void descriptor_write(int slot, const SlotDescriptor &desc);
-  void exponent_update(int slot, int exponent0, int exponent1);
-  void report_update(int slot, unsigned noise_var0, unsigned noise_var1, bool bad);
+  void descriptor_write(int slot, const SlotDescriptor &desc, long long cycle);
+  void exponent_update(int slot, int exponent0, int exponent1, long long cycle);
+  void report_update(int slot, unsigned noise_var0, unsigned noise_var1, bool bad,
+                     long long cycle);
   void estimate_request(int slot, int sym);
   void estimate_beat(const EstimateBeat &beat);
 
@@ -85,6 +93,8 @@ private:
     long long cycle;
   };
 
+  void probe_event(const lgn_stage::Event &e);
+  void probe_estimate(int slot, int pass, const EstimateBeat &beat);
   void run_symbol(int slot);
   std::vector<PassResult> final_pass(int slot, const std::vector<EstimateBeat> &estimate);
   void drain();
@@ -98,6 +108,10 @@ private:
   std::vector<std::vector<int>> buffer_re_;
   std::vector<std::vector<int>> buffer_im_;
   SlotDescriptor desc_[4];
+  long long exponent_cycle_[4] = {-1, -1, -1, -1};
+  long long report_cycle_[4] = {-1, -1, -1, -1};
+  std::map<int, std::vector<Estimate>> reestimates_;
+  int probe_handle_ = -1;
   int stream_slot_ = -1;
   int stream_sym_ = 0;
   std::vector<EstimateBeat> stream_;
