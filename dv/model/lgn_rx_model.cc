@@ -98,7 +98,7 @@ void RxModel::probe_event(const lgn_stage::Event &e) {
       const int slot = field("slot");
       if (pass == 0 && b.carrier == 0) estimate_request(slot, field("sym"));
       if (pass == 0) {
-        b.last = b.carrier == num_active(1 << desc_[slot & 3].ctx.log2n) - 1;
+        b.last = b.carrier == num_active(1 << stream_desc_.ctx.log2n) - 1;
         estimate_beat(b);
       } else {
         probe_estimate(slot, pass, b);
@@ -192,6 +192,7 @@ void RxModel::report_update(int slot, unsigned noise_var0, unsigned noise_var1, 
 void RxModel::estimate_request(int slot, int sym) {
   stream_slot_ = slot & 3;
   stream_sym_ = sym;
+  stream_desc_ = desc_[slot & 3];
   stream_.clear();
 }
 
@@ -206,8 +207,8 @@ void RxModel::estimate_beat(const EstimateBeat &beat) {
 }
 
 // every pass of one symbol, from the pilot estimator's stream to the final results
-std::vector<PassResult> RxModel::final_pass(int slot, const std::vector<EstimateBeat> &estimate) {
-  const SlotDescriptor &d = desc_[slot];
+std::vector<PassResult> RxModel::final_pass(int slot, const SlotDescriptor &d,
+                                            const std::vector<EstimateBeat> &estimate) {
   const int n = 1 << d.ctx.log2n;
   const int k = num_active(n);
   const bool signaling = d.kind == KIND_SIGNALING;
@@ -259,8 +260,10 @@ std::vector<PassResult> RxModel::final_pass(int slot, const std::vector<Estimate
   return results;
 }
 
+// the descriptor is the one the pass was issued with, because the slot can be
+// allocated again in the clock of its last carrier
 void RxModel::run_symbol(int slot) {
-  const SlotDescriptor &d = desc_[slot];
+  const SlotDescriptor &d = stream_desc_;
   const int n = 1 << d.ctx.log2n;
   const int k = num_active(n);
   if (static_cast<int>(stream_.size()) != k || d.kind == KIND_PREAMBLE) {
@@ -271,7 +274,7 @@ void RxModel::run_symbol(int slot) {
     return;
   }
   symbols_++;
-  const std::vector<PassResult> results = final_pass(slot, stream_);
+  const std::vector<PassResult> results = final_pass(slot, d, stream_);
   auto pilot = [&](int c) { return c == 0 || c == k - 1 || c % 12 == 3 * (d.sym % 4); };
 
   // signaling symbol: soft values, descrambled, into the header decoder
@@ -288,7 +291,10 @@ void RxModel::run_symbol(int slot) {
     if (r.status == HDR_OK) {
       outcome.ctx.constellation = header_field(r.header, 0, 2);
       outcome.ctx.num_data = header_field(r.header, 2, 8);
+      outcome.fft_code = header_field(r.header, 10, 2);
+      outcome.guard_code = header_field(r.header, 12, 2);
       outcome.frame_count = header_field(r.header, 14, 16);
+      outcome.bits = r.header;
     }
     headers_.push_back(outcome);
     frame_++;
@@ -400,6 +406,29 @@ void RxModel::drain() {
 
     if (expected_.empty()) return;
     const Expected e = expected_.front();
+
+    // Out of step: a beat the model did not predict is counted and passed
+    // over, and modelled beats that were not sent are dropped, so that one
+    // missing symbol is not reported on every later beat.
+    const long long port_key = port.frame_start ? -1 : port.sym * 1024LL + port.carrier;
+    const long long model_key = e.beat.frame_start ? -1 : e.beat.sym * 1024LL + e.beat.carrier;
+    if (port_key != model_key) {
+      const bool port_behind = model_key == -1 ? port_key != -1 : port_key != -1 && port_key < model_key;
+      if (port_behind) {
+        port_.pop_front();
+        counts_.compared++;
+        counts_.unpredicted++;
+        mismatch("clock " + std::to_string(cycle) + ": beat the model did not predict, " +
+                 describe(port) + ", model next " + describe(e.beat));
+      } else {
+        expected_.pop_front();
+        counts_.missing++;
+        counts_.mismatches++;
+        if (counts_.missing <= 3) note("modelled beat not sent: " + describe(e.beat));
+      }
+      continue;
+    }
+
     expected_.pop_front();
     port_.pop_front();
     counts_.compared++;
@@ -508,6 +537,34 @@ void lgn_rx_model_port_beat(int llr0, int llr1, int llr2, int llr3, int llr4, in
 
 void lgn_rx_model_finish() { lgn::rx_model().finish(); }
 
+// the newest good header the model decoded with this frame count, or -1
+int lgn_rx_model_find_header(int frame_count) {
+  const auto &headers = lgn::rx_model().headers();
+  for (int i = static_cast<int>(headers.size()) - 1; i >= 0; i--)
+    if (headers[i].status == lgn::HDR_OK && headers[i].frame_count == frame_count) return i;
+  return -1;
+}
+
+// 0 status, 1 corrected, 2 constellation, 3 L, 4 FFT code, 5 guard, 6 frame count,
+// 7 header length, then header bit i at 8 + i
+int lgn_rx_model_header_field(int index, int which) {
+  const lgn::HeaderOutcome &h = lgn::rx_model().headers().at(index);
+  switch (which) {
+    case 0: return h.status;
+    case 1: return h.corrected;
+    case 2: return h.ctx.constellation;
+    case 3: return h.ctx.num_data;
+    case 4: return h.fft_code;
+    case 5: return h.guard_code;
+    case 6: return h.frame_count;
+    case 7: return static_cast<int>(h.bits.size());
+    default: {
+      const int bit = which - 8;
+      return bit >= 0 && bit < static_cast<int>(h.bits.size()) ? h.bits[bit] : 0;
+    }
+  }
+}
+
 // 0 compared, 1 mismatches, 2 unpredicted, 3 closing, 4 status from the port,
 // 5 expected beats left, 6 symbols modelled, 7 headers decoded
 long long lgn_rx_model_count(int which) {
@@ -523,6 +580,7 @@ long long lgn_rx_model_count(int which) {
     case 7: return static_cast<long long>(lgn::rx_model().headers().size());
     case 8: return c.estimates;
     case 9: return c.estimate_mismatches;
+    case 10: return c.missing;
     default: return -1;
   }
 }

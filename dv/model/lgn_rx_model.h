@@ -44,13 +44,17 @@ struct HeaderOutcome {
   int status = 0;
   int corrected = 0;
   FrameContext ctx;
+  int fft_code = 0;
+  int guard_code = 0;
   int frame_count = 0;
+  std::vector<uint8_t> bits;
 };
 
 struct ScoreCounts {
   long long compared = 0;
   long long mismatches = 0;
   long long unpredicted = 0;
+  long long missing = 0;
   long long closing = 0;
   long long status_from_port = 0;
   long long expected_left = 0;
@@ -96,7 +100,8 @@ private:
   void probe_event(const lgn_stage::Event &e);
   void probe_estimate(int slot, int pass, const EstimateBeat &beat);
   void run_symbol(int slot);
-  std::vector<PassResult> final_pass(int slot, const std::vector<EstimateBeat> &estimate);
+  std::vector<PassResult> final_pass(int slot, const SlotDescriptor &desc,
+                                     const std::vector<EstimateBeat> &estimate);
   void drain();
   void note(const std::string &text);
   void mismatch(const std::string &text);
@@ -114,6 +119,7 @@ private:
   int probe_handle_ = -1;
   int stream_slot_ = -1;
   int stream_sym_ = 0;
+  SlotDescriptor stream_desc_;
   std::vector<EstimateBeat> stream_;
 
   long long frame_ = -1;

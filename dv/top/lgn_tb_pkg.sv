@@ -165,6 +165,11 @@ package lgn_tb_pkg;
     longint cycle
   );
   import "DPI-C" function void lgn_rx_model_finish();
+  import "DPI-C" function int lgn_rx_model_find_header(int frame_count);
+  import "DPI-C" function int lgn_rx_model_header_field(
+    int index,
+    int which
+  );
   import "DPI-C" function longint lgn_rx_model_count(int which);
 
   localparam int CLOCKS_PER_SAMPLE = 8;

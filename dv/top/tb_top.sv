@@ -93,16 +93,78 @@ module tb_top;
       lgn_rx_model_iterations(int'(apb_if.pwdata[TB_CFG_ITER_LSB+:PASS_W]));
   end
 
+  int model_headers = 0;
+  int model_header_mismatches = 0;
+
+  // header registers against the header the model decoded with the same frame count
+  function automatic void check_model_header(const ref hdr_regs_t header);
+    int index = lgn_rx_model_find_header(header.frame_count);
+    int length;
+    bit differs;
+    model_headers++;
+    if (index < 0) begin
+      model_header_mismatches++;
+      fail($sformatf("header registers show frame count %0d, which the model did not decode",
+                     header.frame_count));
+      return;
+    end
+    length = lgn_rx_model_header_field(index, 7);
+    differs = header.status != lgn_rx_model_header_field(index, 0) ||
+        header.corrected != lgn_rx_model_header_field(index, 1) ||
+        header.constellation != lgn_rx_model_header_field(index, 2) ||
+        header.num_data != lgn_rx_model_header_field(index, 3) ||
+        header.fft_code != lgn_rx_model_header_field(index, 4) ||
+        header.guard != lgn_rx_model_header_field(index, 5);
+    // header bit i sits at information bit 151 - i, and the rest is zero
+    for (int i = 0; i < 152; i++)
+      differs |= header.info[151-i] != (i < length - 16 ? bit'(lgn_rx_model_header_field(
+          index, 8 + i
+      )) : 1'b0);
+    if (differs) begin
+      model_header_mismatches++;
+      fail($sformatf(
+           "header registers of frame count %0d: status %0d corrected %0d constellation %0d L %0d fft %0d guard %0d, model %0d %0d %0d %0d %0d %0d",
+           header.frame_count,
+           header.status,
+           header.corrected,
+           header.constellation,
+           header.num_data,
+           header.fft_code,
+           header.guard,
+           lgn_rx_model_header_field(
+               index, 0
+           ),
+           lgn_rx_model_header_field(
+               index, 1
+           ),
+           lgn_rx_model_header_field(
+               index, 2
+           ),
+           lgn_rx_model_header_field(
+               index, 3
+           ),
+           lgn_rx_model_header_field(
+               index, 4
+           ),
+           lgn_rx_model_header_field(
+               index, 5
+           )
+           ));
+    end
+  endfunction
+
   function automatic void check_model();
     longint compared, mismatches;
     lgn_rx_model_finish();
     compared   = lgn_rx_model_count(0);
     mismatches = lgn_rx_model_count(1);
     $display(
-        "model: %0d beats compared, %0d mismatches (%0d not predicted, %0d closing beats, %0d cut causes from the port, %0d modelled beats not sent), %0d symbols and %0d headers modelled, %0d re-estimates compared with %0d mismatches",
-        compared, mismatches, lgn_rx_model_count(2), lgn_rx_model_count(3), lgn_rx_model_count(4),
-        lgn_rx_model_count(5), lgn_rx_model_count(6), lgn_rx_model_count(7), lgn_rx_model_count(8),
-        lgn_rx_model_count(9));
+        "model: %0d beats compared, %0d mismatches (%0d not predicted, %0d modelled and not sent, %0d closing beats, %0d cut causes from the port), %0d modelled beats left at the end, %0d symbols and %0d headers modelled, %0d re-estimates compared with %0d mismatches",
+        compared, mismatches, lgn_rx_model_count(2), lgn_rx_model_count(10), lgn_rx_model_count(3),
+        lgn_rx_model_count(4), lgn_rx_model_count(5), lgn_rx_model_count(6), lgn_rx_model_count(7),
+        lgn_rx_model_count(8), lgn_rx_model_count(9));
+    $display("model: %0d header register reads compared, %0d mismatches", model_headers,
+             model_header_mismatches);
     if (mismatches > 0) fail($sformatf("%0d output beats differ from the receiver model", mismatches));
   endfunction
 
@@ -192,6 +254,7 @@ module tb_top;
           fail($sformatf("header read failed (%s)", env.apb.last_error));
           continue;
         end
+        check_model_header(header);
         // The registers hold the last header decoded, which can already be a
         // later frame's when the output runs behind. The frame counter tells
         // which frame it is.
