@@ -1203,8 +1203,8 @@ their order. Its self-test encodes random headers at every length, flips 0
 to 9 bits, and expects a good header with the flips corrected up to 8, no
 good header at 9, and an echo failure under a wrong guard. The hdr_errors
 test compares its outcome for each sent codeword with the header events of
-the receiver. The units ahead of the pass pipeline are not modelled, so the
-pass model is not yet compared with the receiver's output.
+the receiver. Both are now parts of the receiver model below, which compares
+them with the receiver's output in every top-level test.
 
 Stage probes
 ------------
@@ -1363,6 +1363,99 @@ one-antenna build the fields of antenna 1 are 0.
      - each window move request of the pilot estimator
      - ``later`` (1 later, 0 earlier), ``slot`` and ``sym`` of the last
        pilot report before it
+
+Receiver model and scoreboard
+-----------------------------
+
+The receiver model (``dv/model/lgn_rx_model.cc``, class ``lgn::RxModel``) is
+compiled into every top-level simulation and predicts every beat of the
+output stream. It holds the four symbol-buffer slots and their descriptors,
+runs every pass of each symbol through the pass model (combiner, equalizer,
+demapper and re-estimation, ``iterations`` + 1 passes, one final pass for a
+symbol with a bad mark), decodes the signaling symbol's soft values with the
+header model, and builds the beats of each data symbol from the decoded
+header: the LLRs and CSI of the final pass, the symbol and carrier, the
+header's constellation, the frame start on carrier 1 of symbol 1, the
+erasure flag from the symbol's quality mark, and ``m_axis_tlast`` on carrier
+K - 2 of symbol L. A frame whose header the model fails sends no beat.
+
+The scoreboard hands every transferred output beat to the model, which
+compares each field exactly with the next beat it predicts. A beat that
+leaves before the model has computed it waits until it has, so the order of
+the probes and the port within a clock does not matter. A beat that the
+model did not predict, and a predicted beat that the receiver skipped, each
+count as one mismatch, and the comparison goes on from the next beat that
+both agree on. A closing beat must be the next data carrier after the last
+beat of its frame, with ``m_axis_tlast``, the erasure flag, LLRs 0, CSI 0
+and the frame's constellation. For end status 1 and 3 the last beat before
+it must end a symbol, and the model must have no beat of the frame left.
+Every test prints one line with the beats compared and the mismatches, and
+a mismatch fails the test. The beat-sequence, header, hard-decision and MER
+checks of the testbench run beside it.
+
+The header checker compares the header registers that it reads after each
+frame start with the header the model decoded with the same frame count:
+status, corrected bits, constellation, L, FFT code, guard and every
+information bit. At the end of every test five counters are read and
+compared with the model's count since the last hardware reset or CNT_CLEAR:
+HDR_OK and HDR_FAIL (the model's header results), LLR_SAT (beats of its
+final passes with a saturated LLR lane), ERASED (symbols sent as erasures)
+and FRAME_CUT (closing beats). The re-estimate that each later pass takes is compared
+carrier by carrier with the model's, which places a departure in the pass
+pipeline before it reaches the output.
+
+.. list-table:: Inputs of the receiver model
+   :header-rows: 1
+
+   * - input
+     - taken from
+   * - resets, ITERATIONS (FRAME register writes), CNT_CLEAR
+     - the ports
+   * - output beats
+     - the output port, for comparison only
+   * - symbol-buffer contents
+     - stage probe fft_out
+   * - slot descriptors (symbol, frame context, window shift)
+     - stage probe slot
+   * - block exponents
+     - stage probe fft_done
+   * - noise variances and quality marks
+     - stage probe pilot
+   * - estimate stream of pass 0
+     - stage probe chest (pass 0)
+
+Values taken from the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification leaves these decisions to timing, so the model takes them
+from the ports:
+
+* The carrier at which a datapath reset or a skew flush cuts a frame (end
+  status 2). Where the prefix ends depends on when the request meets the
+  pass in progress. The model drops the rest of the frame's beats.
+* The hardware reset, which empties the model.
+
+Known issues of the model
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The symbol buffer, the block exponents, the slot descriptors, the noise
+  variances, the quality marks and pass 0's estimate are taken from the
+  stage probes, not from models of the FFT, the pilot estimator and the
+  sequencer. The output is therefore predicted from the design's own
+  channel estimates and FFT output, and a fault ahead of the pass pipeline
+  is not seen by this comparison.
+* The frame timeline is not modelled. Which symbols are transformed and
+  passed, and the symbol indices and frame context of the descriptors, come
+  from the probes.
+* The cause of an early end with status 1 (overrun) or 3 (lost lock) is
+  taken from the port. The model checks the closing beat's position and
+  fields, and that the frame had no modelled beat left.
+* The lock supervisor is not modelled. The counters DETECT, FALSE_ALARM,
+  LOCK_LOSS, OVERRUN, SKEW, FFT_SAT and FRAME_OUT, the event log and
+  STATUS.LOCK_STATE are not compared with the model.
+* The gain codes are not compared with the model.
+* When FRAME.ITERATIONS takes effect for a frame in flight is not given by
+  the specification. The model applies a write from the clock it is made.
 
 Floating-point receiver
 -----------------------

@@ -146,6 +146,15 @@ void RxModel::hardware_reset() {
   sent_in_frame_ = false;
 }
 
+// the receiver's own counters as the model predicts them
+void RxModel::clear_counters() {
+  counts_.header_ok = 0;
+  counts_.header_fail = 0;
+  counts_.llr_saturated = 0;
+  counts_.erased = 0;
+  counts_.frames_cut = 0;
+}
+
 void RxModel::datapath_reset() {
   for (auto &d : desc_) d = SlotDescriptor{};
   stream_slot_ = -1;
@@ -297,6 +306,10 @@ void RxModel::run_symbol(int slot) {
       outcome.bits = r.header;
     }
     headers_.push_back(outcome);
+    if (r.status == HDR_OK)
+      counts_.header_ok++;
+    else
+      counts_.header_fail++;
     frame_++;
     frame_open_ = r.status == HDR_OK;
     frame_ctx_ = outcome.ctx;
@@ -314,6 +327,7 @@ void RxModel::run_symbol(int slot) {
     if (pilot(c)) continue;
     Expected e;
     e.frame = frame_;
+    e.saturated = results[c].saturated && !d.bad;
     OutBeat &b = e.beat;
     for (int lane = 0; lane < 6; lane++) b.llr[lane] = results[c].llr[lane];
     b.sym = d.sym;
@@ -379,6 +393,7 @@ void RxModel::drain() {
       port_.pop_front();
       counts_.compared++;
       counts_.closing++;
+      counts_.frames_cut++;
       if (!sent_in_frame_) {
         mismatch("closing beat with no frame open: " + describe(port));
         continue;
@@ -437,6 +452,8 @@ void RxModel::drain() {
                describe(e.beat));
     current_frame_ = e.frame;
     last_sent_ = e.beat;
+    if (e.saturated) counts_.llr_saturated++;
+    if (e.beat.erasure && e.beat.carrier == 1) counts_.erased++;
     sent_in_frame_ = !port.last;
   }
 }
@@ -463,6 +480,8 @@ void lgn_rx_model_build(int num_ant, int n_max) { lgn::rx_model().build(num_ant,
 void lgn_rx_model_hardware_reset() { lgn::rx_model().hardware_reset(); }
 
 void lgn_rx_model_datapath_reset() { lgn::rx_model().datapath_reset(); }
+
+void lgn_rx_model_clear_counters() { lgn::rx_model().clear_counters(); }
 
 void lgn_rx_model_iterations(int iterations) { lgn::rx_model().set_iterations(iterations); }
 
@@ -581,6 +600,11 @@ long long lgn_rx_model_count(int which) {
     case 8: return c.estimates;
     case 9: return c.estimate_mismatches;
     case 10: return c.missing;
+    case 11: return c.header_ok;
+    case 12: return c.header_fail;
+    case 13: return c.llr_saturated;
+    case 14: return c.erased;
+    case 15: return c.frames_cut;
     default: return -1;
   }
 }

@@ -59,6 +59,11 @@ struct ScoreCounts {
   long long status_from_port = 0;
   long long expected_left = 0;
   long long estimates = 0;
+  long long header_ok = 0;
+  long long header_fail = 0;
+  long long llr_saturated = 0;
+  long long erased = 0;
+  long long frames_cut = 0;
   long long estimate_mismatches = 0;
 };
 
@@ -79,6 +84,7 @@ public:
   // events seen at the ports
   void hardware_reset();
   void datapath_reset();
+  void clear_counters();
   void port_beat(const OutBeat &beat, long long cycle);
 
   const ScoreCounts &counts() const { return counts_; }
@@ -90,6 +96,7 @@ private:
   struct Expected {
     OutBeat beat;
     long long frame;
+    bool saturated;
   };
 
   struct PortBeat {

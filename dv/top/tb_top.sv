@@ -91,6 +91,9 @@ module tb_top;
     else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
              apb_if.paddr == TB_REG_CFG)
       lgn_rx_model_iterations(int'(apb_if.pwdata[TB_CFG_ITER_LSB+:PASS_W]));
+    else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
+             apb_if.paddr == TB_REG_CTRL && apb_if.pwdata[lgn_cofdm_regs_pkg::LGN_CONTROL_CNT_CLEAR_LSB])
+      lgn_rx_model_clear_counters();
   end
 
   int model_headers = 0;
@@ -152,6 +155,23 @@ module tb_top;
            ));
     end
   endfunction
+
+  // counters the model predicts, read at the end of the test
+  task automatic check_model_counters();
+    counter_e names[5] = '{CNT_HDR_OK, CNT_HDR_FAIL, CNT_LLR_SAT, CNT_ERASED, CNT_FRAME_CUT};
+    string line = "model: counters";
+    for (int i = 0; i < 5; i++) begin
+      int value;
+      bit ok;
+      longint expected = lgn_rx_model_count(11 + i);
+      env.regs.read_counter(names[i], value, ok);
+      line = {line, $sformatf(" %s %0d/%0d", names[i].name(), value, expected)};
+      if (!ok) fail($sformatf("counter %s not read", names[i].name()));
+      else if (longint'(unsigned'(value)) != expected)
+        fail($sformatf("counter %s reads %0d, model %0d", names[i].name(), value, expected));
+    end
+    $display("%s", line);
+  endtask
 
   function automatic void check_model();
     longint compared, mismatches;
@@ -1166,6 +1186,7 @@ module tb_top;
     end
 
     check_model();
+    if (ctl.rst_n === 1'b1) check_model_counters();
     report_stats();
     report_error_spread();
     report_registers();
