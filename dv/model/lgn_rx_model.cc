@@ -51,8 +51,21 @@ void RxModel::build(int num_ant, int n_max) {
 // the symbol buffer, the descriptors and pass 0's estimate from the probes.
 void RxModel::probe_event(const lgn_stage::Event &e) {
   using namespace lgn_stage;
+  // field positions looked up once per name, since the probes call this every clock
+  static std::vector<std::pair<const char *, int>> positions[NUM_STREAMS];
   auto field = [&](const char *name) {
-    const int index = field_index(e.stream, name);
+    int index = -1;
+    bool known = false;
+    for (const auto &p : positions[e.stream])
+      if (p.first == name) {
+        index = p.second;
+        known = true;
+        break;
+      }
+    if (!known) {
+      index = field_index(e.stream, name);
+      positions[e.stream].push_back({name, index});
+    }
     return index < 0 ? 0 : static_cast<int>(e[index]);
   };
   switch (e.stream) {
@@ -202,6 +215,7 @@ void RxModel::estimate_request(int slot, int sym) {
   stream_slot_ = slot & 3;
   stream_sym_ = sym;
   stream_desc_ = desc_[slot & 3];
+  stream_iterations_ = iterations_;
   stream_.clear();
 }
 
@@ -222,7 +236,7 @@ std::vector<PassResult> RxModel::final_pass(int slot, const SlotDescriptor &d,
   const int k = num_active(n);
   const bool signaling = d.kind == KIND_SIGNALING;
   const bool erase = !signaling && d.bad;
-  const int passes = signaling || erase ? 1 : iterations_ + 1;
+  const int passes = signaling || erase ? 1 : stream_iterations_ + 1;
   const std::vector<uint8_t> w = pilot_sequence(k);
 
   std::vector<PassCarrier> carriers(k);

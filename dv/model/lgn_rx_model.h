@@ -127,6 +127,7 @@ private:
   int stream_slot_ = -1;
   int stream_sym_ = 0;
   SlotDescriptor stream_desc_;
+  int stream_iterations_ = 0;
   std::vector<EstimateBeat> stream_;
 
   long long frame_ = -1;
