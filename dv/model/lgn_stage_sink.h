@@ -22,8 +22,11 @@ enum Stream {
   PASS,
   PILOT,
   CHEST,
+  CHEST_REQ,
   WINDOW,
   LOCK,
+  METRIC,
+  JOB,
   NUM_STREAMS
 };
 
