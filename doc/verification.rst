@@ -1447,6 +1447,8 @@ pipeline before it reaches the output.
      - stage probe pilot
    * - estimate stream of pass 0
      - stage probe chest (pass 0)
+   * - clock of each symbol's first pass
+     - stage probe pass
 
 Values taken from the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1478,8 +1480,10 @@ Known issues of the model
   LOCK_LOSS, OVERRUN, SKEW, FFT_SAT and FRAME_OUT, the event log and
   STATUS.LOCK_STATE are not compared with the model.
 * The gain codes are not compared with the model.
-* When FRAME.ITERATIONS takes effect for a frame in flight is not given by
-  the specification. The model applies a write from the clock it is made.
+* The pass count is ITERATIONS as the model saw it written at the APB port
+  when the pass pipeline accepted the symbol's first pass (stage probe
+  pass). A write in the clock of the issue itself may be taken one way in
+  the model and the other in the design.
 
 Floating-point receiver
 -----------------------

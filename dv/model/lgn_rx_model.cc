@@ -94,6 +94,9 @@ void RxModel::probe_event(const lgn_stage::Event &e) {
       descriptor_write(field("slot"), d, e.cycle);
       break;
     }
+    case PASS:
+      if (field("pass") == 0) pass_iterations_[field("slot") & 3] = iterations_;
+      break;
     case PILOT:
       report_update(field("slot"), static_cast<unsigned>(field("nvar0")),
                     static_cast<unsigned>(field("nvar1")), field("bad") != 0, e.cycle);
@@ -148,7 +151,10 @@ void RxModel::probe_estimate(int slot, int pass, const EstimateBeat &beat) {
 
 void RxModel::hardware_reset() {
   for (auto &d : desc_) d = SlotDescriptor{};
-  for (int slot = 0; slot < 4; slot++) exponent_cycle_[slot] = report_cycle_[slot] = -1;
+  for (int slot = 0; slot < 4; slot++) {
+    exponent_cycle_[slot] = report_cycle_[slot] = -1;
+    pass_iterations_[slot] = -1;
+  }
   reestimates_.clear();
   iterations_ = 3;
   stream_slot_ = -1;
@@ -215,7 +221,8 @@ void RxModel::estimate_request(int slot, int sym) {
   stream_slot_ = slot & 3;
   stream_sym_ = sym;
   stream_desc_ = desc_[slot & 3];
-  stream_iterations_ = iterations_;
+  stream_iterations_ = pass_iterations_[slot & 3] >= 0 ? pass_iterations_[slot & 3] : iterations_;
+  pass_iterations_[slot & 3] = -1;
   stream_.clear();
 }
 

@@ -128,6 +128,7 @@ private:
   int stream_sym_ = 0;
   SlotDescriptor stream_desc_;
   int stream_iterations_ = 0;
+  int pass_iterations_[4] = {-1, -1, -1, -1};
   std::vector<EstimateBeat> stream_;
 
   long long frame_ = -1;
