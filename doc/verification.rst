@@ -1401,7 +1401,13 @@ header model, and builds the beats of each data symbol from the decoded
 header: the LLRs and CSI of the final pass, the symbol and carrier, the
 header's constellation, the frame start on carrier 1 of symbol 1, the
 erasure flag from the symbol's quality mark, and ``m_axis_tlast`` on carrier
-K - 2 of symbol L. A frame whose header the model fails sends no beat.
+K - 2 of symbol L. A frame whose header the model fails sends no beat. The
+data symbols after a good header are counted 1, 2 and on by the model, and
+each is demapped with the model's symbol index (for its pilot phase) and the
+model's constellation. The symbol index and frame context of the probed
+descriptor are compared with these, and the count of differences is printed
+without failing the test, because any difference that matters reaches the
+beats.
 
 The scoreboard hands every transferred output beat to the model, which
 compares each field exactly with the next beat it predicts. A beat that
@@ -1424,7 +1430,11 @@ information bit. At the end of every test five counters are read and
 compared with the model's count since the last hardware reset or CNT_CLEAR:
 HDR_OK and HDR_FAIL (the model's header results), LLR_SAT (beats of its
 final passes with a saturated LLR lane), ERASED (symbols sent as erasures)
-and FRAME_CUT (closing beats). The re-estimate that each later pass takes is compared
+and FRAME_CUT (closing beats). Every event log entry read at the APB port is
+recorded, the log is read empty at the end, and its HDR_OK and HDR_FAIL
+entries with their detail must be the model's header results since the
+hardware reset, in order and all of them. When EVENT_STATUS.OVERFLOW is set
+they need only appear in the model's order. The re-estimate that each later pass takes is compared
 carrier by carrier with the model's, which places a departure in the pass
 pipeline before it reaches the output.
 
@@ -1471,14 +1481,15 @@ Known issues of the model
   channel estimates and FFT output, and a fault ahead of the pass pipeline
   is not seen by this comparison.
 * The frame timeline is not modelled. Which symbols are transformed and
-  passed, and the symbol indices and frame context of the descriptors, come
-  from the probes.
+  passed, and the FFT size and guard of a frame, come from the probes. The
+  symbol index, constellation and L are the model's own.
 * The cause of an early end with status 1 (overrun) or 3 (lost lock) is
   taken from the port. The model checks the closing beat's position and
   fields, and that the frame had no modelled beat left.
 * The lock supervisor is not modelled. The counters DETECT, FALSE_ALARM,
-  LOCK_LOSS, OVERRUN, SKEW, FFT_SAT and FRAME_OUT, the event log and
-  STATUS.LOCK_STATE are not compared with the model.
+  LOCK_LOSS, OVERRUN, SKEW, FFT_SAT and FRAME_OUT, the event log's entries
+  other than the header results, their time stamps and STATUS.LOCK_STATE
+  are not compared with the model.
 * The gain codes are not compared with the model.
 * The pass count is ITERATIONS as the model saw it written at the APB port
   when the pass pipeline accepted the symbol's first pass (stage probe

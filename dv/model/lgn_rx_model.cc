@@ -160,9 +160,11 @@ void RxModel::hardware_reset() {
   stream_slot_ = -1;
   stream_.clear();
   frame_open_ = false;
+  frame_sym_ = 0;
   expected_.clear();
   port_.clear();
   sent_in_frame_ = false;
+  clear_counters();
 }
 
 // the receiver's own counters as the model predicts them
@@ -293,15 +295,41 @@ std::vector<PassResult> RxModel::final_pass(int slot, const SlotDescriptor &d,
 // the descriptor is the one the pass was issued with, because the slot can be
 // allocated again in the clock of its last carrier
 void RxModel::run_symbol(int slot) {
-  const SlotDescriptor &d = stream_desc_;
-  const int n = 1 << d.ctx.log2n;
+  const SlotDescriptor &probed = stream_desc_;
+  const int n = 1 << probed.ctx.log2n;
   const int k = num_active(n);
-  if (static_cast<int>(stream_.size()) != k || d.kind == KIND_PREAMBLE) {
+  if (static_cast<int>(stream_.size()) != k || probed.kind == KIND_PREAMBLE) {
     char text[120];
     std::snprintf(text, sizeof(text), "estimate stream of %d carriers for slot %d of %d carriers",
                   static_cast<int>(stream_.size()), slot, k);
     note(text);
     return;
+  }
+
+  // A data symbol takes its index, constellation and L from the model's own
+  // count and header, and the probed descriptor is only checked against them.
+  SlotDescriptor d = probed;
+  if (d.kind == KIND_DATA) {
+    if (!frame_open_) {
+      char text[120];
+      std::snprintf(text, sizeof(text), "data symbol %d processed without a good header", d.sym);
+      note(text);
+      return;
+    }
+    d.sym = ++frame_sym_;
+    d.ctx = frame_ctx_;
+    counts_.descriptors++;
+    if (probed.sym != d.sym || probed.ctx.constellation != d.ctx.constellation ||
+        probed.ctx.log2n != d.ctx.log2n || probed.ctx.guard != d.ctx.guard) {
+      counts_.descriptor_mismatches++;
+      char text[160];
+      std::snprintf(text, sizeof(text),
+                    "slot %d: descriptor symbol %d constellation %d size %d guard %d, model %d %d "
+                    "%d %d",
+                    slot, probed.sym, probed.ctx.constellation, probed.ctx.log2n, probed.ctx.guard,
+                    d.sym, d.ctx.constellation, d.ctx.log2n, d.ctx.guard);
+      note(text);
+    }
   }
   symbols_++;
   const std::vector<PassResult> results = final_pass(slot, d, stream_);
@@ -334,16 +362,11 @@ void RxModel::run_symbol(int slot) {
     frame_++;
     frame_open_ = r.status == HDR_OK;
     frame_ctx_ = outcome.ctx;
+    frame_sym_ = 0;
     return;
   }
 
   // data symbol: one beat per data carrier, in carrier order
-  if (!frame_open_) {
-    char text[120];
-    std::snprintf(text, sizeof(text), "data symbol %d processed without a good header", d.sym);
-    note(text);
-    return;
-  }
   for (int c = 1; c < k - 1; c++) {
     if (pilot(c)) continue;
     Expected e;
@@ -626,6 +649,8 @@ long long lgn_rx_model_count(int which) {
     case 13: return c.llr_saturated;
     case 14: return c.erased;
     case 15: return c.frames_cut;
+    case 16: return c.descriptors;
+    case 17: return c.descriptor_mismatches;
     default: return -1;
   }
 }

@@ -64,6 +64,8 @@ struct ScoreCounts {
   long long llr_saturated = 0;
   long long erased = 0;
   long long frames_cut = 0;
+  long long descriptors = 0;
+  long long descriptor_mismatches = 0;
   long long estimate_mismatches = 0;
 };
 
@@ -133,6 +135,7 @@ private:
 
   long long frame_ = -1;
   FrameContext frame_ctx_;
+  int frame_sym_ = 0;
   bool frame_open_ = false;
   std::vector<HeaderOutcome> headers_;
   std::deque<Expected> expected_;

@@ -85,10 +85,23 @@ module tb_top;
     else if (dut.det_valid === 1'b1 && dut.det_ready === 1'b1) detections_taken++;
   end
 
+  // every event log entry read at the APB port since the last hardware reset
+  int log_codes[$];
+  int log_details[$];
+  longint first_model_header = 0;
+
   // the receiver model sees the resets and the pass count as the ports do
   always @(posedge clk) begin
-    if (ctl.rst_n !== 1'b1) lgn_rx_model_hardware_reset();
-    else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
+    if (ctl.rst_n !== 1'b1) begin
+      lgn_rx_model_hardware_reset();
+      log_codes.delete();
+      log_details.delete();
+      first_model_header = lgn_rx_model_count(7);
+    end else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && !apb_if.pwrite &&
+                 apb_if.paddr == TB_REG_EVENT && apb_if.prdata[3:0] != 4'hf) begin
+      log_codes.push_back(int'(apb_if.prdata[3:0]));
+      log_details.push_back(int'(apb_if.prdata[15:4]));
+    end else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
              apb_if.paddr == TB_REG_CFG)
       lgn_rx_model_iterations(int'(apb_if.pwdata[TB_CFG_ITER_LSB+:PASS_W]));
     else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
@@ -173,6 +186,53 @@ module tb_top;
     $display("%s", line);
   endtask
 
+  // Header events of the log against the model's header results since the
+  // hardware reset, in order. With an overflow the log may have lost some, so
+  // the events read need only appear in the model's order.
+  task automatic check_model_events();
+    logic [APB_DATA_W-1:0] word;
+    bit ok, overflow;
+    int code, detail, read_codes[$], read_details[$];
+    int next = 0, compared = 0, differ = 0;
+    longint last = lgn_rx_model_count(7);
+    env.apb.read(lgn_cofdm_regs_pkg::LGN_REG_EVENT_STATUS, word, ok);
+    overflow = word[lgn_cofdm_regs_pkg::LGN_EVENT_STATUS_OVERFLOW_LSB];
+    for (int i = 0; i < 20; i++) begin
+      env.regs.read_event(code, detail, ok);
+      if (!ok || code == 15) break;
+    end
+    foreach (log_codes[i])
+      if (log_codes[i] == int'(EV_HDR_OK) || log_codes[i] == int'(EV_HDR_FAIL)) begin
+        read_codes.push_back(log_codes[i]);
+        read_details.push_back(log_details[i]);
+      end
+    foreach (read_codes[i]) begin
+      bit found = 0;
+      longint h = first_model_header + next;
+      while (h < last) begin
+        int status = lgn_rx_model_header_field(int'(h), 0);
+        int expected_code = status == 0 ? int'(EV_HDR_OK) : int'(EV_HDR_FAIL);
+        int expected_detail = (status << 4) | lgn_rx_model_header_field(int'(h), 1);
+        found = read_codes[i] == expected_code && read_details[i] == expected_detail;
+        h++;
+        if (found || !overflow) break;
+      end
+      next = int'(h - first_model_header);
+      compared++;
+      if (!found) begin
+        differ++;
+        fail($sformatf("event log: header event %0d (code %0d detail 0x%03h) is not the model's next header result",
+                       i, read_codes[i], read_details[i]));
+        break;
+      end
+    end
+    if (!overflow && differ == 0 && compared != last - first_model_header)
+      fail($sformatf("event log: %0d header events, the model decoded %0d headers", compared,
+                     last - first_model_header));
+    $display("model: %0d header events of the log compared%s, %0d of %0d headers decoded by the model",
+             compared, overflow ? " (log overflowed)" : "", compared, last - first_model_header);
+  endtask
+
   function automatic void check_model();
     longint compared, mismatches;
     lgn_rx_model_finish();
@@ -185,6 +245,8 @@ module tb_top;
         lgn_rx_model_count(8), lgn_rx_model_count(9));
     $display("model: %0d header register reads compared, %0d mismatches", model_headers,
              model_header_mismatches);
+    $display("model: %0d data symbol descriptors compared with the model's count and header, %0d differ",
+             lgn_rx_model_count(16), lgn_rx_model_count(17));
     if (mismatches > 0) fail($sformatf("%0d output beats differ from the receiver model", mismatches));
   endfunction
 
@@ -1186,7 +1248,10 @@ module tb_top;
     end
 
     check_model();
-    if (ctl.rst_n === 1'b1) check_model_counters();
+    if (ctl.rst_n === 1'b1) begin
+      check_model_counters();
+      check_model_events();
+    end
     report_stats();
     report_error_spread();
     report_registers();
