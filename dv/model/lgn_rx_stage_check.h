@@ -1,0 +1,137 @@
+#ifndef LGN_RX_STAGE_CHECK_H
+#define LGN_RX_STAGE_CHECK_H
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "lgn_rx_chest.h"
+#include "lgn_rx_fft.h"
+#include "lgn_stage_sink.h"
+
+namespace lgn {
+
+struct StageCount {
+  long long compared = 0;
+  long long mismatches = 0;
+  std::string first;
+
+  void check(bool equal, const std::string &what);
+};
+
+// results of the chained path (model FFT and model pilot estimator) for the
+// units behind it, each hook called when the design reaches the same point
+struct StageHooks {
+  std::function<void(int slot, const FftBlock &block)> block;
+  std::function<void(const FftDone &done)> done;
+  std::function<void(const PilotReport &report)> report;
+  std::function<void(int slot, int sym, const std::vector<ChestBeat> &stream)> stream;
+};
+
+// set once, before or after the comparison starts
+void set_stage_hooks(const StageHooks &hooks);
+
+// The FFT and the pilot estimator of the model, each run on the design's own
+// input from the stage probes and compared with the design's output there.
+class StageCheck {
+ public:
+  StageCheck(int num_ant, int n_max, int in_w);
+
+  void set_time_interp(bool on) { time_interp_ = on; }
+  void set_levels(unsigned snr_low, unsigned phase_jump);
+  void event(const lgn_stage::Event &event);
+
+  // hardware reset, or the datapath clear seen at the input ready
+  void reset(bool hardware);
+
+  // slots as the chained path fills them, descriptors from the allocation writes
+  const SymbolBuffer &buffer() const { return buffer_; }
+
+  // one line per comparison, then the total of mismatches
+  long long summary(FILE *file) const;
+
+  StageCount window_start;
+  StageCount time_interp;
+  StageCount compensation;
+  StageCount block_exponent;
+  StageCount fft;
+  StageCount fft_done;
+  StageCount report;
+  StageCount window;
+  StageCount stream;
+  StageCount chained_report;
+  StageCount chained_stream;
+  StageCount symbols;
+
+  // what the runs exercised
+  long long saturated_jobs = 0;
+  long long bad_reports = 0;
+  long long jump_reports = 0;
+  long long seeds = 0;
+  long long streams_without_interp = 0;
+
+ private:
+  struct InBlock {
+    int slot = 0;
+    int sym = 0;
+    int kind = 0;
+    int ant = 0;
+    int exponent = 0;
+    uint32_t start = 0;
+    bool raw = false;
+    bool saturated = false;
+    std::vector<FftSample> samples;
+    std::vector<int> re;
+    std::vector<int> im;
+  };
+
+  struct OutBlock {
+    InBlock in;
+    FftBlock expected;
+    int position = 0;
+    bool in_order = true;
+  };
+
+  struct Chain {
+    explicit Chain(int num_ant, int n_max) : estimator(num_ant, n_max) {}
+    PilotEstimator estimator;
+    std::map<std::pair<int, int>, std::vector<ChestBeat>> streams;
+  };
+
+  void fft_in(const lgn_stage::Event &event);
+  void fft_out(const lgn_stage::Event &event);
+  void done(const lgn_stage::Event &event);
+  void symbol(const lgn_stage::Event &event);
+  void pilot(const lgn_stage::Event &event, Chain &chain, StageCount &count,
+             StageCount *moves);
+  void chest(const lgn_stage::Event &event, Chain &chain, StageCount &count);
+  void request(const lgn_stage::Event &event);
+  FftJob job_of(int slot, int sym, int kind) const;
+
+  int num_ant_;
+  bool armed_ = false;
+  RxFft model_;
+  SymbolBuffer buffer_;
+  bool time_interp_ = true;
+  std::array<SlotDescriptor, 4> desc_;
+  std::array<bool, 4> desc_valid_{{false, false, false, false}};
+  std::deque<InBlock> in_blocks_;
+  std::unique_ptr<OutBlock> out_;
+  std::deque<FftDone> done_expected_;
+  FftDone job_done_;
+  Chain own_;
+  Chain chained_;
+  std::deque<bool> window_expected_;
+  std::deque<FftJob> jobs_;
+  bool requests_seen_ = false;
+};
+
+}  // namespace lgn
+
+#endif
