@@ -1445,20 +1445,22 @@ pipeline before it reaches the output.
      - taken from
    * - resets, ITERATIONS (FRAME register writes), CNT_CLEAR
      - the ports
-   * - output beats
-     - the output port, for comparison only
-   * - symbol-buffer contents
-     - stage probe fft_out
-   * - slot descriptors (symbol, frame context, window shift)
+   * - output beats, header registers, counters, event log
+     - the ports, for comparison only
+   * - symbol-buffer contents and block exponents
+     - the FFT model (see FFT and pilot estimator model), run on the FFT
+       input of stage probe fft_in
+   * - noise variances, quality marks and pass 0's estimate stream
+     - the pilot estimator model, chained on the FFT model's output
+   * - slot allocations (symbol kind, FFT size, guard, window shift)
      - stage probe slot
-   * - block exponents
-     - stage probe fft_done
-   * - noise variances and quality marks
-     - stage probe pilot
-   * - estimate stream of pass 0
-     - stage probe chest (pass 0)
-   * - clock of each symbol's first pass
-     - stage probe pass
+   * - clock of each symbol's first pass and of its estimate request
+     - stage probes pass and chest_req
+
+The probe streams fft_out, fft_done, pilot and chest (pass 0) fed the back
+end before the FFT and pilot estimator models were chained in, and still do
+when those models are absent. The chest stream of the later passes is
+compared with the model's re-estimates.
 
 Values taken from the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1474,12 +1476,10 @@ from the ports:
 Known issues of the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The symbol buffer, the block exponents, the slot descriptors, the noise
-  variances, the quality marks and pass 0's estimate are taken from the
-  stage probes, not from models of the FFT, the pilot estimator and the
-  sequencer. The output is therefore predicted from the design's own
-  channel estimates and FFT output, and a fault ahead of the pass pipeline
-  is not seen by this comparison.
+* The FFT input (after the NCO and the gain compensation) is taken from
+  stage probe fft_in, not from the front end model, so a fault ahead of the
+  FFT reaches the output comparison only through the front end's own
+  checks.
 * The frame timeline is not modelled. Which symbols are transformed and
   passed, and the FFT size and guard of a frame, come from the probes. The
   symbol index, constellation and L are the model's own.

@@ -4,6 +4,7 @@
 #include <cstdio>
 
 #include "lgn_header_model.h"
+#include "lgn_rx_stage_check.h"
 #include "lgn_stage_sink.h"
 #include "lgn_waveform.h"
 
@@ -45,6 +46,36 @@ void RxModel::build(int num_ant, int n_max) {
   hardware_reset();
   if (probe_handle_ < 0)
     probe_handle_ = lgn_stage::subscribe([this](const lgn_stage::Event &e) { probe_event(e); });
+
+  // the FFT and the pilot estimator of the model, chained on the design's FFT input
+  StageHooks hooks;
+  hooks.block = [this](int slot, const FftBlock &block) {
+    for (int t = 0; t < block.size(); t++)
+      symbol_bin(slot, block.ant, block.bin[t], block.re[t], block.im[t]);
+  };
+  hooks.done = [this](const FftDone &done) {
+    exponent_update(done.slot, done.exponent[0], done.exponent[1], -1);
+  };
+  hooks.report = [this](const PilotReport &report) {
+    report_update(report.slot, report.noise_var[0], report.noise_var[1], report.bad, -1);
+  };
+  hooks.stream = [this](int slot, int sym, const std::vector<ChestBeat> &stream) {
+    estimate_request(slot, sym);
+    for (const ChestBeat &c : stream) {
+      EstimateBeat b;
+      b.carrier = c.carrier;
+      for (int a = 0; a < 2; a++) {
+        b.h_re[a] = c.h[a].re;
+        b.h_im[a] = c.h[a].im;
+      }
+      b.exponent = c.exponent;
+      b.pilot = c.pilot;
+      b.last = c.last;
+      estimate_beat(b);
+    }
+  };
+  set_stage_hooks(hooks);
+  chained_ = true;
 }
 
 // Until the front end and the pilot estimator are modelled, the back end takes
@@ -70,9 +101,11 @@ void RxModel::probe_event(const lgn_stage::Event &e) {
   };
   switch (e.stream) {
     case FFT_OUT:
+      if (chained_) break;
       symbol_bin(field("slot"), field("ant"), field("bin"), field("re"), field("im"));
       break;
     case FFT_DONE:
+      if (chained_) break;
       exponent_update(field("slot"), field("exp0"), field("exp1"), e.cycle);
       break;
     case SLOT: {
@@ -98,6 +131,7 @@ void RxModel::probe_event(const lgn_stage::Event &e) {
       if (field("pass") == 0) pass_iterations_[field("slot") & 3] = iterations_;
       break;
     case PILOT:
+      if (chained_) break;
       report_update(field("slot"), static_cast<unsigned>(field("nvar0")),
                     static_cast<unsigned>(field("nvar1")), field("bad") != 0, e.cycle);
       break;
@@ -112,6 +146,7 @@ void RxModel::probe_event(const lgn_stage::Event &e) {
       b.pilot = field("pilot") != 0;
       const int pass = field("pass");
       const int slot = field("slot");
+      if (pass == 0 && chained_) break;
       if (pass == 0 && b.carrier == 0) estimate_request(slot, field("sym"));
       if (pass == 0) {
         b.last = b.carrier == num_active(1 << stream_desc_.ctx.log2n) - 1;

@@ -126,6 +126,7 @@ private:
   long long report_cycle_[4] = {-1, -1, -1, -1};
   std::map<int, std::vector<Estimate>> reestimates_;
   int probe_handle_ = -1;
+  bool chained_ = false;
   int stream_slot_ = -1;
   int stream_sym_ = 0;
   SlotDescriptor stream_desc_;
