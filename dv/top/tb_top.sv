@@ -90,25 +90,6 @@ module tb_top;
   int log_details[$];
   longint first_model_header = 0;
 
-  // the receiver model sees the resets and the pass count as the ports do
-  always @(posedge clk) begin
-    if (ctl.rst_n !== 1'b1) begin
-      lgn_rx_model_hardware_reset();
-      log_codes.delete();
-      log_details.delete();
-      first_model_header = lgn_rx_model_count(7);
-    end else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && !apb_if.pwrite &&
-                 apb_if.paddr == TB_REG_EVENT && apb_if.prdata[3:0] != 4'hf) begin
-      log_codes.push_back(int'(apb_if.prdata[3:0]));
-      log_details.push_back(int'(apb_if.prdata[15:4]));
-    end else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
-             apb_if.paddr == TB_REG_CFG)
-      lgn_rx_model_iterations(int'(apb_if.pwdata[TB_CFG_ITER_LSB+:PASS_W]));
-    else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
-             apb_if.paddr == TB_REG_CTRL && apb_if.pwdata[lgn_cofdm_regs_pkg::LGN_CONTROL_CNT_CLEAR_LSB])
-      lgn_rx_model_clear_counters();
-  end
-
   int model_headers = 0;
   int model_header_mismatches = 0;
 
@@ -1276,6 +1257,27 @@ module tb_top;
     $display("FAIL %s watchdog after %0d clocks", test_name, watchdog_clocks);
     $error("watchdog after %0d clocks", watchdog_clocks);
     $finish;
+  end
+
+  // The receiver model sees the resets and the register writes as the ports
+  // do. This block stays after the other processes of the module, so that
+  // their random seeds are those they had before it was added.
+  always @(posedge clk) begin
+    if (ctl.rst_n !== 1'b1) begin
+      lgn_rx_model_hardware_reset();
+      log_codes.delete();
+      log_details.delete();
+      first_model_header = lgn_rx_model_count(7);
+    end else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && !apb_if.pwrite &&
+                 apb_if.paddr == TB_REG_EVENT && apb_if.prdata[3:0] != 4'hf) begin
+      log_codes.push_back(int'(apb_if.prdata[3:0]));
+      log_details.push_back(int'(apb_if.prdata[15:4]));
+    end else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
+             apb_if.paddr == TB_REG_CFG)
+      lgn_rx_model_iterations(int'(apb_if.pwdata[TB_CFG_ITER_LSB+:PASS_W]));
+    else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
+             apb_if.paddr == TB_REG_CTRL && apb_if.pwdata[lgn_cofdm_regs_pkg::LGN_CONTROL_CNT_CLEAR_LSB])
+      lgn_rx_model_clear_counters();
   end
 
 endmodule
