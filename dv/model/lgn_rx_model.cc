@@ -211,13 +211,6 @@ void RxModel::clear_counters() {
   counts_.frames_cut = 0;
 }
 
-void RxModel::datapath_reset() {
-  for (auto &d : desc_) d = SlotDescriptor{};
-  stream_slot_ = -1;
-  stream_.clear();
-  frame_open_ = false;
-}
-
 void RxModel::symbol_bin(int slot, int ant, int bin, int re, int im) {
   if (slot < 0 || slot > 3 || ant < 0 || ant > 1 || bin < 0 || bin >= n_max_) return;
   buffer_re_[2 * slot + ant][bin] = re;
@@ -558,63 +551,9 @@ void lgn_rx_model_build(int num_ant, int n_max) { lgn::rx_model().build(num_ant,
 
 void lgn_rx_model_hardware_reset() { lgn::rx_model().hardware_reset(); }
 
-void lgn_rx_model_datapath_reset() { lgn::rx_model().datapath_reset(); }
-
-void lgn_rx_model_clear_counters() { lgn::rx_model().clear_counters(); }
-
 void lgn_rx_model_iterations(int iterations) { lgn::rx_model().set_iterations(iterations); }
 
-void lgn_rx_model_symbol_bin(int slot, int ant, int bin, int re, int im) {
-  lgn::rx_model().symbol_bin(slot, ant, bin, re, im);
-}
-
-void lgn_rx_model_descriptor(int slot, int kind, int sym, int pilot_phase, int exponent0,
-                             int exponent1, int shift, int noise_var0, int noise_var1, int bad,
-                             int log2n, int guard, int constellation, int num_data, int parity) {
-  lgn::SlotDescriptor d;
-  d.kind = kind;
-  d.sym = sym;
-  d.pilot_phase = pilot_phase;
-  d.exponent[0] = exponent0;
-  d.exponent[1] = exponent1;
-  d.shift = shift;
-  d.noise_var[0] = static_cast<unsigned>(noise_var0);
-  d.noise_var[1] = static_cast<unsigned>(noise_var1);
-  d.bad = bad != 0;
-  d.ctx.log2n = log2n;
-  d.ctx.guard = guard;
-  d.ctx.constellation = constellation;
-  d.ctx.num_data = num_data;
-  d.ctx.parity = parity != 0;
-  lgn::rx_model().descriptor_write(slot, d, -1);
-}
-
-void lgn_rx_model_exponents(int slot, int exponent0, int exponent1) {
-  lgn::rx_model().exponent_update(slot, exponent0, exponent1, -1);
-}
-
-void lgn_rx_model_report(int slot, int noise_var0, int noise_var1, int bad) {
-  lgn::rx_model().report_update(slot, static_cast<unsigned>(noise_var0),
-                                static_cast<unsigned>(noise_var1), bad != 0, -1);
-}
-
-void lgn_rx_model_estimate_request(int slot, int sym) {
-  lgn::rx_model().estimate_request(slot, sym);
-}
-
-void lgn_rx_model_estimate(int carrier, int h_re0, int h_im0, int h_re1, int h_im1, int exponent,
-                           int pilot, int last) {
-  lgn::EstimateBeat b;
-  b.carrier = carrier;
-  b.h_re[0] = h_re0;
-  b.h_im[0] = h_im0;
-  b.h_re[1] = h_re1;
-  b.h_im[1] = h_im1;
-  b.exponent = exponent;
-  b.pilot = pilot != 0;
-  b.last = last != 0;
-  lgn::rx_model().estimate_beat(b);
-}
+void lgn_rx_model_clear_counters() { lgn::rx_model().clear_counters(); }
 
 void lgn_rx_model_port_beat(int llr0, int llr1, int llr2, int llr3, int llr4, int llr5, int sym,
                             int carrier, int csi, int constellation, int frame_start, int erasure,

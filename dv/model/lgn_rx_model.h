@@ -74,7 +74,7 @@ public:
   void build(int num_ant, int n_max);
   void set_iterations(int iterations) { iterations_ = iterations; }
 
-  // back end inputs, taken from the stage probes until the front end is modelled
+  // back end inputs
   void symbol_bin(int slot, int ant, int bin, int re, int im);
   void descriptor_write(int slot, const SlotDescriptor &desc, long long cycle);
   void exponent_update(int slot, int exponent0, int exponent1, long long cycle);
@@ -85,7 +85,6 @@ public:
 
   // events seen at the ports
   void hardware_reset();
-  void datapath_reset();
   void clear_counters();
   void port_beat(const OutBeat &beat, long long cycle);
 
