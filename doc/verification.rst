@@ -1242,9 +1242,10 @@ The probes are idle unless a log prefix is given or a callback is
 registered. They ask the sink at the start of the run, when the receiver's
 reset ends and every 256 clocks after that. A testbench that registers a
 callback once the run has started and needs its events from the next clock
-on calls ``lgn_stage_pkg::refresh()``. An idle probe calls the sink once
+on calls ``lgn_stage_pkg::refresh()``. Idle probes call the sink once
 every 256 clocks and writes nothing. No event is written while the
-synchronized reset is asserted.
+synchronized reset is asserted. Events from the clocks before the first
+reset show the receiver's start state and carry no meaning.
 
 In every stream an event is written in the clock in which its strobe or
 handshake is sampled high, with the values presented in that clock. The
@@ -1317,6 +1318,10 @@ one-antenna build the fields of antenna 1 are 0.
        detection, 2 integer update, 3 tracking correction applied and 4 a
        report with ``bad`` low taken while tracking is enabled, written in
        the report's clock with F and the anchor as they stand
+   * - search
+     - in the first clock that shows a new search size at the detector and
+       the sample buffer, and when the receiver's reset ends
+     - ``log2n`` (the size in use), ``sidx`` as in gain
    * - lock
      - in the first clock that shows a new lock state
      - ``state``, ``previous`` (0 searching, 1 header, 2 locked, 3
@@ -1576,9 +1581,62 @@ placed in the model (the halving's rounding, or the scale of the
 least-squares pilots) ``e2e_256_ti0`` fails, and the counts show the fault
 in the first stage that it reaches.
 
-Until the front end and the sequencer are modelled, the comparison takes
-these values from the probes rather than from the ports: the derotated
-samples and gain tags that the FFT reads, the accepted FFT jobs and the
+The figures below are the sums over 33 top-level tests, one run each, of
+``make test ONLY=`` with these tests: e2e_256_g16, e2e_256_one_ant_64qam,
+e2e_256_ti0, e2e_1024, e2e_1024_one_ant, builds_2_512_12,
+build_traffic_1_256_10, build_traffic_2_512_16, build_traffic_2_1024_16,
+cfo_256_edge_neg, preamble_seed_m4, sco_256_p50, sco_1024_m50,
+bad_symbol_pair, bad_symbol_ti0, phase_jump_90, phase_jump_180_ti0,
+dropout_256_slip_data, dp_reset_midsymbol, reset_datapath,
+hw_reset_traffic, b2b_boundary_stall, output_overrun and random_1 to
+random_10. Every test passed. The runs held 141 preamble seeds, 140 bad and
+9 jump reports, 89 data streams with time interpolation off and 5 FFT jobs
+that saturated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - comparison
+     - values compared
+     - mismatches
+   * - FFT input windows (samples)
+     - 1,207,040
+     - 0
+   * - compensation (samples)
+     - 1,206,784
+     - 0
+   * - block exponents and clamps of the compensation (blocks)
+     - 2,542
+     - 0
+   * - FFT output beats
+     - 1,206,784
+     - 0
+   * - FFT completions
+     - 1,325
+     - 0
+   * - pilot reports, on the design's FFT output and chained
+     - 1,182 each
+     - 0
+   * - window moves
+     - 9
+     - 0
+   * - estimate beats, on the design's FFT output and chained
+     - 420,119 each
+     - 0
+   * - symbol buffer reads of the passes
+     - 663,798
+     - 0
+   * - TIME_INTERP at estimate requests
+     - 1,175
+     - 0
+
+A front-end model can hand the FFT input of each job to the chained path
+with ``lgn::set_fft_source()``. The chained path then starts from that
+model, and its samples and tags are compared with the design's raw FFT
+input (``fft input from the front-end model``). Otherwise, and until the
+front end and the sequencer are modelled, the comparison takes these values
+from the probes rather than from the ports: the derotated samples and gain
+tags that the FFT reads, the accepted FFT jobs and the
 slot descriptors written at allocation, the integer CFO and
 cross-correlation results, the clock of each pilot report and the clock of
 each accepted estimate request. The model forms a symbol's report, and

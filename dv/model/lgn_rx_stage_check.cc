@@ -37,9 +37,16 @@ StageHooks &hooks() {
   return instance;
 }
 
+FftSource &fft_source() {
+  static FftSource instance;
+  return instance;
+}
+
 }  // namespace
 
 void set_stage_hooks(const StageHooks &value) { hooks() = value; }
+
+void set_fft_source(const FftSource &source) { fft_source() = source; }
 
 void StageCount::check(bool equal, const std::string &what) {
   compared++;
@@ -75,8 +82,12 @@ void StageCheck::reset(bool hardware) {
   out_.reset();
   done_expected_.clear();
   window_expected_.clear();
-  buffer_.clear();
-  if (hardware) desc_valid_ = {{false, false, false, false}};
+
+  // passes in flight at a clear still read the descriptors as they stood
+  if (hardware) {
+    buffer_.clear();
+    desc_valid_ = {{false, false, false, false}};
+  }
 }
 
 FftJob StageCheck::job_of(int slot, int sym, int kind) const {
@@ -172,6 +183,14 @@ void StageCheck::event(const Event &event) {
         window_expected_.pop_front();
       }
       break;
+    case lgn_stage::PASS: {
+      // the slot can be allocated again while the pass's last beats are in flight
+      const int slot = static_cast<int>(field(event, "slot")) & 3;
+      pass_exponent_[slot][0] = buffer_.desc(slot).exponent[0];
+      pass_exponent_[slot][1] = buffer_.desc(slot).exponent[1];
+      pass_log2n_[slot] = static_cast<int>(field(event, "log2n"));
+      break;
+    }
     case lgn_stage::CHEST:
       symbol(event);
       if (field(event, "pass") == 0) {
@@ -271,12 +290,36 @@ void StageCheck::fft_out(const Event &event) {
     expected.bin.resize(expected.re.size());
     for (int t = 0; t < expected.size(); t++) expected.bin[t] = RxFft::bit_reverse(t, log2n);
 
+    // the chained path starts from the front-end model where there is one
+    FftBlock &chained = out_->chained;
+    std::vector<FftSample> source;
+    const bool sourced = log2n >= 0 && fft_source() &&
+                         fft_source()(in.ant, in.start, 1 << log2n, source) &&
+                         source.size() == in.re.size();
+    if (sourced && in.raw) {
+      for (size_t k = 0; k < source.size(); k++) {
+        const FftSample &model = source[k];
+        const FftSample &design = in.samples[k];
+        std::ostringstream what;
+        what << "front-end model's fft input, sym " << in.sym << " ant " << in.ant << " sample "
+             << k << ": design " << design.re << ',' << design.im << " tag " << design.tag
+             << ", model " << model.re << ',' << model.im << " tag " << model.tag;
+        front_input.check(model.re == design.re && model.im == design.im && model.tag == design.tag,
+                          what.str());
+      }
+    }
+    if (sourced) {
+      chained = model_.block(in.ant, log2n, source);
+    } else {
+      chained = expected;
+    }
+
     if (in.ant == 0) {
       job_done_ = FftDone();
       job_done_.slot = in.slot;
     }
-    job_done_.exponent[in.ant] = expected.exponent;
-    job_done_.saturated = job_done_.saturated || saturated;
+    job_done_.exponent[in.ant] = chained.exponent;
+    job_done_.saturated = job_done_.saturated || chained.saturated;
     if (in.ant == num_ant_ - 1) {
       done_expected_.push_back(job_done_);
       if (job_done_.saturated) saturated_jobs++;
@@ -313,17 +356,18 @@ void StageCheck::fft_out(const Event &event) {
     job.ctx.parity = field(event, "parity") != 0;
   }
 
+  const FftBlock &chained = block.chained;
   if (last) {
-    buffer_.write_block(block.in.slot, expected);
-    if (hooks().block) hooks().block(block.in.slot, expected);
+    buffer_.write_block(block.in.slot, chained);
+    if (hooks().block) hooks().block(block.in.slot, chained);
     if (block.in.ant == num_ant_ - 1) {
       buffer_.done(job_done_);
       if (hooks().done) hooks().done(job_done_);
     }
   }
   own_.estimator.fft_beat(job, block.in.ant, bin, re, im, exponent, last);
-  chained_.estimator.fft_beat(job, block.in.ant, expected.bin[t], expected.re[t], expected.im[t],
-                              expected.exponent, last);
+  chained_.estimator.fft_beat(job, block.in.ant, chained.bin[t], chained.re[t], chained.im[t],
+                              chained.exponent, last);
 }
 
 void StageCheck::done(const Event &event) {
@@ -345,23 +389,23 @@ void StageCheck::done(const Event &event) {
 
 void StageCheck::symbol(const Event &event) {
   const int slot = static_cast<int>(field(event, "slot")) & 3;
-  const int log2n = desc_[slot].ctx.log2n;
+  const int log2n = pass_log2n_[slot];
   const int n = 1 << log2n;
   const int carrier = static_cast<int>(field(event, "carrier"));
   const int bin = ((carrier - 3 * n / 8) % n + n) % n;
-  const SlotDescriptor &d = buffer_.desc(slot);
+  const int *exponent = pass_exponent_[slot];
   bool equal = field(event, "y0_re") == buffer_.re(slot, 0, bin) &&
                field(event, "y0_im") == buffer_.im(slot, 0, bin) &&
-               field(event, "y_exp0") == d.exponent[0];
+               field(event, "y_exp0") == exponent[0];
   if (num_ant_ > 1) {
     equal = equal && field(event, "y1_re") == buffer_.re(slot, 1, bin) &&
             field(event, "y1_im") == buffer_.im(slot, 1, bin) &&
-            field(event, "y_exp1") == d.exponent[1];
+            field(event, "y_exp1") == exponent[1];
   }
   std::ostringstream what;
   what << "symbol buffer: " << text(event) << ", model " << buffer_.re(slot, 0, bin) << ','
        << buffer_.im(slot, 0, bin) << ' ' << buffer_.re(slot, 1, bin) << ','
-       << buffer_.im(slot, 1, bin) << " exp " << d.exponent[0] << ' ' << d.exponent[1];
+       << buffer_.im(slot, 1, bin) << " exp " << exponent[0] << ' ' << exponent[1];
   symbols.check(equal, what.str());
 }
 
@@ -443,6 +487,7 @@ void StageCheck::chest(const Event &event, Chain &chain, StageCount &count) {
 long long StageCheck::summary(FILE *file) const {
   const std::pair<const char *, const StageCount *> rows[] = {
       {"fft input windows", &window_start},
+      {"fft input from the front-end model", &front_input},
       {"fft compensation values", &compensation},
       {"fft block exponents and clamps of the compensation", &block_exponent},
       {"fft output beats", &fft},

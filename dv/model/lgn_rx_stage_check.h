@@ -37,6 +37,14 @@ struct StageHooks {
 // set once, before or after the comparison starts
 void set_stage_hooks(const StageHooks &hooks);
 
+// The FFT input of one antenna block as a front-end model made it, N samples
+// from start, false when it has none. Called once per block at its first
+// output beat, when the whole input window has entered the FFT. When it is
+// set the chained path starts from it.
+using FftSource =
+    std::function<bool(int ant, uint32_t start, int length, std::vector<FftSample> &out)>;
+void set_fft_source(const FftSource &source);
+
 // The FFT and the pilot estimator of the model, each run on the design's own
 // input from the stage probes and compared with the design's output there.
 class StageCheck {
@@ -57,6 +65,7 @@ class StageCheck {
   long long summary(FILE *file) const;
 
   StageCount window_start;
+  StageCount front_input;
   StageCount time_interp;
   StageCount compensation;
   StageCount block_exponent;
@@ -94,6 +103,7 @@ class StageCheck {
   struct OutBlock {
     InBlock in;
     FftBlock expected;
+    FftBlock chained;
     int position = 0;
     bool in_order = true;
   };
@@ -121,6 +131,8 @@ class StageCheck {
   bool time_interp_ = true;
   std::array<SlotDescriptor, 4> desc_;
   std::array<bool, 4> desc_valid_{{false, false, false, false}};
+  int pass_exponent_[4][2] = {};
+  int pass_log2n_[4] = {};
   std::deque<InBlock> in_blocks_;
   std::unique_ptr<OutBlock> out_;
   std::deque<FftDone> done_expected_;
