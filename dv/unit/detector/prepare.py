@@ -277,10 +277,14 @@ def xcorr_model(streams, index_base, position, log2n, guard_code, window, thresh
     term_shift = max(0, energy_shift - 6)
     combined = [0] * cand
     energy = [0] * cand
+    signs = [0] * cand
     for a in range(antennas):
         xr = streams[a][1][start:start + length]
         xi = streams[a][2][start:start + length]
         terms = [(int(r) * int(r) + int(i) * int(i)) >> term_shift for r, i in zip(xr, xi)]
+        # signs of the beats, zero counting as positive
+        xr_s = np.where(xr < 0, -1, 1)
+        xi_s = np.where(xi < 0, -1, 1)
         for j in range(cand):
             window_re = xr[lead + j:lead + j + REF_LEN]
             window_im = xi[lead + j:lead + j + REF_LEN]
@@ -288,18 +292,29 @@ def xcorr_model(streams, index_base, position, log2n, guard_code, window, thresh
             yi = int(np.sum(sr * window_im - si * window_re))
             tr, ti = yr >> trunc, yi >> trunc
             combined[j] += tr * tr + ti * ti
+            window_re = xr_s[lead + j:lead + j + REF_LEN]
+            window_im = xi_s[lead + j:lead + j + REF_LEN]
+            yr = int(np.sum(sr * window_re + si * window_im))
+            yi = int(np.sum(sr * window_im - si * window_re))
+            signs[j] += yr * yr + yi * yi
             energy[j] += sum(terms[lead + j:lead + j + REF_LEN]) >> (energy_shift - term_shift)
-    ratio = [NO_LOG if c == 0 or e == 0 else log2_fixed(c) - log2_fixed(e)
-             for c, e in zip(combined, energy)]
+    linear = [NO_LOG if c == 0 or e == 0 else log2_fixed(c) - log2_fixed(e)
+              for c, e in zip(combined, energy)]
+    # the uncorrelated sign power 4 REF_LEN antennas is placed at log2(4) like the linear ratio
+    bias = 256 * (int(math.log2(4 * REF_LEN * antennas)) - 2)
+    ratio = [max(lin, NO_LOG if c == 0 else log2_fixed(c) - bias)
+             for lin, c in zip(linear, signs)]
     peak = max(ratio)
     tmsb = threshold.bit_length() - 1
     normalized = (threshold << (7 - tmsb)) & 0xFF
     level = peak + 256 * tmsb + LOG_TABLE[(normalized >> 2) & 31] - 2048
     # the first path lies at most one guard before the peak
     start = max(0, ratio.index(peak) - guard)
-    first = next(j for j in range(start, cand) if ratio[j] >= level)
-    ok = peak >= OK_LOG
-    offset = d0 + first
+    # a first path must also pass the acceptance level on its own
+    first = next((j for j in range(start, cand) if ratio[j] >= level and ratio[j] >= OK_LOG),
+                 None)
+    ok = first is not None
+    offset = d0 + (first if first is not None else 0)
     return int(ok), offset, (position + offset) % (1 << 32)
 
 
