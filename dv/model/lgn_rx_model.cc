@@ -4,6 +4,7 @@
 #include <cstdio>
 
 #include "lgn_header_model.h"
+#include "lgn_rx_front_stage.h"
 #include "lgn_rx_stage_check.h"
 #include "lgn_stage_sink.h"
 #include "lgn_waveform.h"
@@ -76,6 +77,26 @@ void RxModel::build(int num_ant, int n_max) {
   };
   set_stage_hooks(hooks);
   chained_ = true;
+
+  // the FFT model's input from the front end model rather than the fft_in probe
+  set_front_block_hook([this](const FrontBlock &block) {
+    if (front_blocks_.size() >= 32) front_blocks_.erase(front_blocks_.begin());
+    front_blocks_[{block.ant, block.start}] = block.beats;
+  });
+  set_fft_source([this](int ant, uint32_t start, int length, std::vector<FftSample> &out) {
+    const auto found = front_blocks_.find({ant, start});
+    if (found == front_blocks_.end() || static_cast<int>(found->second.size()) < length)
+      return false;
+    out.resize(length);
+    for (int i = 0; i < length; i++) {
+      out[i].re = found->second[i].re;
+      out[i].im = found->second[i].im;
+      out[i].tag = found->second[i].tag;
+    }
+    front_blocks_.erase(found);
+    counts_.front_blocks++;
+    return true;
+  });
 }
 
 // Until the front end and the pilot estimator are modelled, the back end takes
@@ -196,6 +217,7 @@ void RxModel::hardware_reset() {
   stream_.clear();
   frame_open_ = false;
   frame_sym_ = 0;
+  front_blocks_.clear();
   expected_.clear();
   port_.clear();
   sent_in_frame_ = false;
@@ -625,6 +647,7 @@ long long lgn_rx_model_count(int which) {
     case 15: return c.frames_cut;
     case 16: return c.descriptors;
     case 17: return c.descriptor_mismatches;
+    case 18: return c.front_blocks;
     default: return -1;
   }
 }

@@ -9,6 +9,7 @@
 
 #include "lgn_pass_model.h"
 #include "lgn_rx_fft.h"
+#include "lgn_rx_front.h"
 
 namespace lgn_stage {
 struct Event;
@@ -66,6 +67,7 @@ struct ScoreCounts {
   long long frames_cut = 0;
   long long descriptors = 0;
   long long descriptor_mismatches = 0;
+  long long front_blocks = 0;
   long long estimate_mismatches = 0;
 };
 
@@ -126,6 +128,7 @@ private:
   std::map<int, std::vector<Estimate>> reestimates_;
   int probe_handle_ = -1;
   bool chained_ = false;
+  std::map<std::pair<int, uint32_t>, std::vector<BurstBeat>> front_blocks_;
   int stream_slot_ = -1;
   int stream_sym_ = 0;
   SlotDescriptor stream_desc_;

@@ -226,8 +226,8 @@ module tb_top;
         lgn_rx_model_count(8), lgn_rx_model_count(9));
     $display("model: %0d header register reads compared, %0d mismatches", model_headers,
              model_header_mismatches);
-    $display("model: %0d data symbol descriptors compared with the model's count and header, %0d differ",
-             lgn_rx_model_count(16), lgn_rx_model_count(17));
+    $display("model: %0d data symbol descriptors compared with the model's count and header, %0d differ, %0d FFT input blocks from the front end model",
+             lgn_rx_model_count(16), lgn_rx_model_count(17), lgn_rx_model_count(18));
     if (mismatches > 0) fail($sformatf("%0d output beats differ from the receiver model", mismatches));
   endfunction
 
