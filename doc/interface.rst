@@ -315,12 +315,31 @@ STATUS.LOCK_STATE shows the lock supervisor's state.
        drop since the candidate was taken
 
 Every data symbol carries a quality mark from its own pilot report. The
-mark is bad when the combined pilot SNR is below LOCK_LEVEL.SNR_LOW or the
-common-phase step against the tracking loop's prediction exceeds
-LOCK_LEVEL.PHASE_JUMP. The second case is also a phase jump. Marks are set by
-the pilot estimator (see Pilot estimator) and are stored in the symbol's slot
-descriptor before the symbol is processed. A bad mark erases the symbol at
-the output, whatever the lock state.
+mark is bad in any of these cases:
+
+* The combined pilot SNR is below LOCK_LEVEL.SNR_LOW, or it is both more
+  than 15 dB below the recent SNR of the frame and below SNR_LOW + 12 dB.
+  The recent SNR starts at the signaling symbol's and moves a quarter of
+  the way towards the SNR of every data symbol that is not below SNR_LOW.
+  An SNR_LOW of 0 turns both cases off.
+* The common-phase step against the tracking loop's prediction exceeds both
+  LOCK_LEVEL.PHASE_JUMP and eight times the mean step of the frame's good
+  symbols. The mean starts at 0 at the signaling symbol and moves half of
+  the way towards a good data symbol's step when the step is larger, and a
+  sixteenth of the way when it is smaller. On a static channel the limit is
+  PHASE_JUMP. Under fast fading the common phase turns by tens of degrees
+  from one symbol to the next, and the limit rises with it. This case is
+  also a phase jump.
+* The phase slope across the pilots has moved by more than PHASE_JUMP from
+  the slope of the frame's last good symbol (the signaling symbol at
+  first). A window that slips by d samples turns the slope by
+  2 pi 12 d / N, which is 124, 112 and 135 degrees for d = 200 at N = 1024,
+  512 and 256, far more than fading turns it from one symbol to the next.
+  Every symbol after a slip is therefore bad until the frame ends.
+
+Marks are set by the pilot estimator (see Pilot estimator) and are stored in
+the symbol's slot descriptor before the symbol is processed. A bad mark
+erases the symbol at the output, whatever the lock state.
 
 Lock is held from a good header that enters the locked state until loss of
 lock is declared. It is still held after the frame's timeline ends, while
@@ -358,6 +377,10 @@ causes:
   period of that frame (N + G samples) in all paused is taken as the end of
   the transmission, and lock is released without an event. A gap between
   frames that is not seen as a pause costs a loss of lock.
+* A bad mark reported after a locked frame's timeline has ended. No later
+  symbol can complete a run then, and samples lost in the last data symbol
+  would otherwise be declared only by the missed-frame rule, 3.5 periods
+  after the frame.
 
 Loss of lock is declared within four symbol periods of its cause, including
 the specification's absorbed output stall. A dropout of 200 samples at the
