@@ -58,9 +58,11 @@ void RxModel::build(int num_ant, int n_max) {
     exponent_update(done.slot, done.exponent[0], done.exponent[1], -1);
   };
   hooks.report = [this](const PilotReport &report) {
+    if (!chained_estimates_) return;
     report_update(report.slot, report.noise_var[0], report.noise_var[1], report.bad, -1);
   };
   hooks.stream = [this](int slot, int sym, const std::vector<ChestBeat> &stream) {
+    if (!chained_estimates_) return;
     estimate_request(slot, sym);
     for (const ChestBeat &c : stream) {
       EstimateBeat b;
@@ -152,7 +154,7 @@ void RxModel::probe_event(const lgn_stage::Event &e) {
       if (field("pass") == 0) pass_iterations_[field("slot") & 3] = iterations_;
       break;
     case PILOT:
-      if (chained_) break;
+      if (chained_ && chained_estimates_) break;
       report_update(field("slot"), static_cast<unsigned>(field("nvar0")),
                     static_cast<unsigned>(field("nvar1")), field("bad") != 0, e.cycle);
       break;
@@ -167,7 +169,7 @@ void RxModel::probe_event(const lgn_stage::Event &e) {
       b.pilot = field("pilot") != 0;
       const int pass = field("pass");
       const int slot = field("slot");
-      if (pass == 0 && chained_) break;
+      if (pass == 0 && chained_ && chained_estimates_) break;
       if (pass == 0 && b.carrier == 0) estimate_request(slot, field("sym"));
       if (pass == 0) {
         b.last = b.carrier == num_active(1 << stream_desc_.ctx.log2n) - 1;
@@ -574,6 +576,9 @@ void lgn_rx_model_build(int num_ant, int n_max) { lgn::rx_model().build(num_ant,
 void lgn_rx_model_hardware_reset() { lgn::rx_model().hardware_reset(); }
 
 void lgn_rx_model_iterations(int iterations) { lgn::rx_model().set_iterations(iterations); }
+
+// 1 to take the pilot reports and pass 0's estimates from the design's probes
+void lgn_rx_model_probe_estimates(int on) { lgn::rx_model().set_probe_estimates(on != 0); }
 
 void lgn_rx_model_clear_counters() { lgn::rx_model().clear_counters(); }
 

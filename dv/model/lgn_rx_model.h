@@ -75,6 +75,7 @@ class RxModel {
 public:
   void build(int num_ant, int n_max);
   void set_iterations(int iterations) { iterations_ = iterations; }
+  void set_probe_estimates(bool on) { chained_estimates_ = !on; }
 
   // back end inputs
   void symbol_bin(int slot, int ant, int bin, int re, int im);
@@ -128,6 +129,7 @@ private:
   std::map<int, std::vector<Estimate>> reestimates_;
   int probe_handle_ = -1;
   bool chained_ = false;
+  bool chained_estimates_ = true;
   std::map<std::pair<int, uint32_t>, std::vector<BurstBeat>> front_blocks_;
   int stream_slot_ = -1;
   int stream_sym_ = 0;

@@ -1181,6 +1181,8 @@ module tb_top;
     if (errors != 0) fail($sformatf("header model self-test: %0d errors", errors));
 
     lgn_rx_model_build(NUM_ANT, N_MAX);
+    // +model_probe_estimates feeds the back end the design's own pilot reports and estimates
+    if ($test$plusargs("model_probe_estimates")) lgn_rx_model_probe_estimates(1);
     env = new(ctl, in_if, out_if, apb_if, NUM_ANT, N_MAX, IN_W);
     begin
       string log_path;
