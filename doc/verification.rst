@@ -1452,9 +1452,12 @@ pipeline before it reaches the output.
      - the ports
    * - output beats, header registers, counters, event log
      - the ports, for comparison only
+   * - FFT input windows (derotated samples and gain tags)
+     - the front end model, which runs from the input ports, for each FFT
+       job the design accepts (stage probe job)
    * - symbol-buffer contents and block exponents
-     - the FFT model (see FFT and pilot estimator model), run on the FFT
-       input of stage probe fft_in
+     - the FFT model (see FFT and pilot estimator model), run on those
+       windows
    * - noise variances, quality marks and pass 0's estimate stream
      - the pilot estimator model, chained on the FFT model's output
    * - slot allocations (symbol kind, FFT size, guard, window shift)
@@ -1462,10 +1465,11 @@ pipeline before it reaches the output.
    * - clock of each symbol's first pass and of its estimate request
      - stage probes pass and chest_req
 
-The probe streams fft_out, fft_done, pilot and chest (pass 0) fed the back
-end before the FFT and pilot estimator models were chained in, and still do
-when those models are absent. The chest stream of the later passes is
-compared with the model's re-estimates.
+With ``+model_probe_estimates`` the pilot reports and pass 0's estimate
+stream are taken from the stage probes pilot and chest instead, which checks
+the back end on the design's own channel estimates. Where a front end or FFT
+model has no window for a job, the FFT model runs on stage probe fft_in. The
+chest stream of the later passes is compared with the model's re-estimates.
 
 Values taken from the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1481,13 +1485,16 @@ from the ports:
 Known issues of the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The FFT input (after the NCO and the gain compensation) is taken from
-  stage probe fft_in, not from the front end model, so a fault ahead of the
-  FFT reaches the output comparison only through the front end's own
-  checks.
-* The frame timeline is not modelled. Which symbols are transformed and
-  passed, and the FFT size and guard of a frame, come from the probes. The
-  symbol index, constellation and L are the model's own.
+* After the pilot estimator changes of the Quality mark subsection and the
+  estimate stream, the pilot estimator model has not yet been brought in
+  line. Its estimate stream differs from the design's (top.e2e_256_g16:
+  2,389 of 4,053 estimate beats, top.e2e_1024: 5,896 of 13,073), so the
+  output comparison fails on CSI and LLRs in every top-level test unless
+  ``+model_probe_estimates`` is given.
+* The frame timeline and the sequencer are not modelled. Which symbols are
+  transformed and passed, the FFT jobs, the FFT size and guard of a frame,
+  and the AGC hold come from the probes or, for the gain updates, from the
+  ports. The symbol index, constellation and L are the model's own.
 * The cause of an early end with status 1 (overrun) or 3 (lost lock) is
   taken from the port. The model checks the closing beat's position and
   fields, and that the frame had no modelled beat left.
@@ -1500,6 +1507,42 @@ Known issues of the model
   when the pass pipeline accepted the symbol's first pass (stage probe
   pass). A write in the clock of the issue itself may be taken one way in
   the model and the other in the design.
+
+Results of the receiver model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every top-level test of the test lists was run with ``make test`` (all
+``top.`` names, two at a time) with the back end fed from the FFT and pilot
+estimator models on the design's FFT input, before the front end model was
+chained in and before the latest pilot estimator and quality mark changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - result
+   * - top-level tests
+     - 134 run, 131 pass, 3 fail on their own checks and are listed known
+       failures (acq_detect_1024, acq_random_256, dropout_1024_slip_data),
+       with no model mismatch in any
+   * - output beats compared field by field
+     - 2,238,544, no mismatch, 9 of them closing beats
+   * - re-estimates of the later passes, carrier by carrier
+     - 4,915,534, no mismatch
+   * - header register reads
+     - 534, no mismatch
+   * - header results in the event log
+     - 690, no mismatch
+   * - counters HDR_OK, HDR_FAIL, LLR_SAT, ERASED, FRAME_CUT
+     - no difference in any test
+   * - data symbol descriptors against the model's count and header
+     - 5,071, no difference
+
+With the front end model chained in, top.e2e_256_g16 and top.e2e_1024 give
+every FFT input sample, FFT output beat and symbol-buffer read of the passes
+without a mismatch. After the later pilot estimator changes were merged they
+fail on the output comparison, as listed above, and pass with
+``+model_probe_estimates`` (2,978 and 9,844 beats, no mismatch).
 
 FFT and pilot estimator model
 -----------------------------
