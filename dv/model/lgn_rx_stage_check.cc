@@ -1,6 +1,7 @@
 #include "lgn_rx_stage_check.h"
 
 #include <sstream>
+#include <unordered_map>
 
 namespace lgn {
 
@@ -8,14 +9,24 @@ namespace {
 
 using lgn_stage::Event;
 
-int64_t field(const Event &event, const char *name, int64_t fallback = 0) {
+// field positions looked up once per stream and name, because the names are
+// searched by string and the probes send a few million events per run
+int index_of(const Event &event, const char *name) {
+  static std::unordered_map<const char *, int> cache[lgn_stage::NUM_STREAMS];
+  std::unordered_map<const char *, int> &known = cache[event.stream];
+  const auto found = known.find(name);
+  if (found != known.end()) return found->second;
   const int index = lgn_stage::field_index(event.stream, name);
+  known.emplace(name, index);
+  return index;
+}
+
+int64_t field(const Event &event, const char *name, int64_t fallback = 0) {
+  const int index = index_of(event, name);
   return index < 0 ? fallback : event.value[index];
 }
 
-bool has(const Event &event, const char *name) {
-  return lgn_stage::field_index(event.stream, name) >= 0;
-}
+bool has(const Event &event, const char *name) { return index_of(event, name) >= 0; }
 
 int log2_exact(size_t value) {
   int bits = 0;
@@ -449,12 +460,15 @@ void StageCheck::request(const Event &event) {
   requests_seen_ = true;
   time_interp.check((field(event, "time_interp") != 0) == time_interp_,
                     "TIME_INTERP from the register writes differs: " + text(event));
+  // a cut frame's requests carry the last transformed symbol in place of L
+  SlotDescriptor desc = desc_[slot & 3];
+  if (has(event, "num_data")) desc.ctx.num_data = static_cast<int>(field(event, "num_data"));
+  if (has(event, "shift")) desc.shift = static_cast<int>(field(event, "shift"));
   for (Chain *chain : {&own_, &chained_}) {
-    chain->streams[std::make_pair(slot, sym)] =
-        chain->estimator.stream(sym, desc_[slot & 3], time_interp_);
+    chain->streams[std::make_pair(slot, sym)] = chain->estimator.stream(sym, desc, time_interp_);
   }
   if (hooks().stream) hooks().stream(slot, sym, chained_.streams[std::make_pair(slot, sym)]);
-  if (!time_interp_ && desc_[slot & 3].kind == KIND_DATA) streams_without_interp++;
+  if (!time_interp_ && desc.kind == KIND_DATA) streams_without_interp++;
 }
 
 void StageCheck::chest(const Event &event, Chain &chain, StageCount &count) {
@@ -511,6 +525,11 @@ long long StageCheck::summary(FILE *file) const {
           "model stage runs saw %lld saturated jobs, %lld preamble seeds, %lld bad and %lld jump "
           "reports, %lld data streams without time interpolation\n",
           saturated_jobs, seeds, bad_reports, jump_reports, streams_without_interp);
+  const PilotEstimator::Seen &seen = own_.estimator.seen();
+  fprintf(file,
+          "model stage runs saw %lld extrapolated phases, %lld holds turned with a bias, %lld "
+          "reports with the residual across time\n",
+          seen.extrapolated, seen.biased, seen.by_time);
   return total;
 }
 
