@@ -1485,12 +1485,6 @@ from the ports:
 Known issues of the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* After the pilot estimator changes of the Quality mark subsection and the
-  estimate stream, the pilot estimator model has not yet been brought in
-  line. Its estimate stream differs from the design's (top.e2e_256_g16:
-  2,389 of 4,053 estimate beats, top.e2e_1024: 5,896 of 13,073), so the
-  output comparison fails on CSI and LLRs in every top-level test unless
-  ``+model_probe_estimates`` is given.
 * The frame timeline and the sequencer are not modelled. Which symbols are
   transformed and passed, the FFT jobs, the FFT size and guard of a frame,
   and the AGC hold come from the probes or, for the gain updates, from the
@@ -1502,7 +1496,9 @@ Known issues of the model
   LOCK_LOSS, OVERRUN, SKEW, FFT_SAT and FRAME_OUT, the event log's entries
   other than the header results, their time stamps and STATUS.LOCK_STATE
   are not compared with the model.
-* The gain codes are not compared with the model.
+* The gain codes are compared by the front end model, but the sequencer's
+  AGC hold, which decides in which clock a step may be taken, is taken from
+  the gain update ports.
 * The pass count is ITERATIONS as the model saw it written at the APB port
   when the pass pipeline accepted the symbol's first pass (stage probe
   pass). A write in the clock of the issue itself may be taken one way in
@@ -1538,11 +1534,12 @@ chained in and before the latest pilot estimator and quality mark changes.
    * - data symbol descriptors against the model's count and header
      - 5,071, no difference
 
-With the front end model chained in, top.e2e_256_g16 and top.e2e_1024 give
-every FFT input sample, FFT output beat and symbol-buffer read of the passes
-without a mismatch. After the later pilot estimator changes were merged they
-fail on the output comparison, as listed above, and pass with
-``+model_probe_estimates`` (2,978 and 9,844 beats, no mismatch).
+With the front end model chained in and the later pilot estimator and
+quality mark changes merged with the models that follow them,
+top.e2e_256_g16, top.e2e_1024 and top.e2e_1024_one_ant pass with every
+output beat equal to the model's (2,978 and 9,844 beats in the first two),
+and every FFT input sample, FFT output beat, estimate beat and symbol-buffer
+read of the passes equal to the design's.
 
 FFT and pilot estimator model
 -----------------------------
