@@ -1537,11 +1537,15 @@ chained in and before the latest pilot estimator and quality mark changes.
      - 5,071, no difference
 
 With the front end model chained in and the later pilot estimator and
-quality mark changes merged with the models that follow them,
-top.e2e_256_g16, top.e2e_1024 and top.e2e_1024_one_ant pass with every
-output beat equal to the model's (2,978 and 9,844 beats in the first two),
-and every FFT input sample, FFT output beat, estimate beat and symbol-buffer
-read of the passes equal to the design's.
+quality mark changes merged with the models that follow them, 39 top-level
+tests were run again (the lock, reset, dropout, slip, holdover, overrun,
+header, build, random, sampling-clock, combining and deep-null tests among
+them). 36 passed. top.output_overrun failed on the pilot estimator model's
+stream near the overrun cut (6 beats one CSI step off), and
+top.dropout_256_slip_data and top.random_4 on the front end model's check of
+one cross-correlation result. All three pass with the models' later fixes
+merged, together with top.e2e_256_g16, with every output beat equal to the
+model's.
 
 FFT and pilot estimator model
 -----------------------------
