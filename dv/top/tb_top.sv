@@ -101,22 +101,22 @@ module tb_top;
     model_headers++;
     if (index < 0) begin
       model_header_mismatches++;
-      fail($sformatf("header registers show frame count %0d, which the model did not decode",
-                     header.frame_count));
+      fail($sformatf(
+           "header registers show frame count %0d, which the model did not decode",
+           header.frame_count
+           ));
       return;
     end
     length = lgn_rx_model_header_field(index, 7);
-    differs = header.status != lgn_rx_model_header_field(index, 0) ||
-        header.corrected != lgn_rx_model_header_field(index, 1) ||
-        header.constellation != lgn_rx_model_header_field(index, 2) ||
-        header.num_data != lgn_rx_model_header_field(index, 3) ||
-        header.fft_code != lgn_rx_model_header_field(index, 4) ||
-        header.guard != lgn_rx_model_header_field(index, 5);
+    differs = header.status != lgn_rx_model_header_field(index, 0) || header.corrected !=
+        lgn_rx_model_header_field(index, 1) || header.constellation != lgn_rx_model_header_field(
+        index, 2) || header.num_data != lgn_rx_model_header_field(index, 3) || header.fft_code !=
+        lgn_rx_model_header_field(index, 4) || header.guard != lgn_rx_model_header_field(index, 5);
     // header bit i sits at information bit 151 - i, and the rest is zero
     for (int i = 0; i < 152; i++)
-      differs |= header.info[151-i] != (i < length - 16 ? bit'(lgn_rx_model_header_field(
-          index, 8 + i
-      )) : 1'b0);
+    differs |= header.info[151-i] != (i < length - 16 ? bit'(lgn_rx_model_header_field(
+        index, 8 + i
+    )) : 1'b0);
     if (differs) begin
       model_header_mismatches++;
       fail($sformatf(
@@ -202,16 +202,24 @@ module tb_top;
       compared++;
       if (!found) begin
         differ++;
-        fail($sformatf("event log: header event %0d (code %0d detail 0x%03h) is not the model's next header result",
-                       i, read_codes[i], read_details[i]));
+        fail($sformatf(
+             "event log: header event %0d (code %0d detail 0x%03h) is not the model's next header result",
+             i,
+             read_codes[i],
+             read_details[i]
+             ));
         break;
       end
     end
     if (!overflow && differ == 0 && compared != last - first_model_header)
-      fail($sformatf("event log: %0d header events, the model decoded %0d headers", compared,
-                     last - first_model_header));
-    $display("model: %0d header events of the log compared%s, %0d of %0d headers decoded by the model",
-             compared, overflow ? " (log overflowed)" : "", compared, last - first_model_header);
+      fail($sformatf(
+           "event log: %0d header events, the model decoded %0d headers",
+           compared,
+           last - first_model_header
+           ));
+    $display(
+        "model: %0d header events of the log compared%s, %0d of %0d headers decoded by the model",
+        compared, overflow ? " (log overflowed)" : "", compared, last - first_model_header);
   endtask
 
   function automatic void check_model();
@@ -226,9 +234,11 @@ module tb_top;
         lgn_rx_model_count(8), lgn_rx_model_count(9));
     $display("model: %0d header register reads compared, %0d mismatches", model_headers,
              model_header_mismatches);
-    $display("model: %0d data symbol descriptors compared with the model's count and header, %0d differ, %0d FFT input blocks from the front end model",
-             lgn_rx_model_count(16), lgn_rx_model_count(17), lgn_rx_model_count(18));
-    if (mismatches > 0) fail($sformatf("%0d output beats differ from the receiver model", mismatches));
+    $display(
+        "model: %0d data symbol descriptors compared with the model's count and header, %0d differ, %0d FFT input blocks from the front end model",
+        lgn_rx_model_count(16), lgn_rx_model_count(17), lgn_rx_model_count(18));
+    if (mismatches > 0)
+      fail($sformatf("%0d output beats differ from the receiver model", mismatches));
   endfunction
 
   function automatic void fail(string reason);
