@@ -1203,8 +1203,8 @@ their order. Its self-test encodes random headers at every length, flips 0
 to 9 bits, and expects a good header with the flips corrected up to 8, no
 good header at 9, and an echo failure under a wrong guard. The hdr_errors
 test compares its outcome for each sent codeword with the header events of
-the receiver. The units ahead of the pass pipeline are not modelled, so the
-pass model is not yet compared with the receiver's output.
+the receiver. Both are now parts of the receiver model below, which compares
+them with the receiver's output in every top-level test.
 
 Stage probes
 ------------
@@ -1394,6 +1394,158 @@ one-antenna build the fields of antenna 1 are 0.
      - each window move request of the pilot estimator
      - ``later`` (1 later, 0 earlier), ``slot`` and ``sym`` of the last
        pilot report before it
+
+Receiver model and scoreboard
+-----------------------------
+
+The receiver model (``dv/model/lgn_rx_model.cc``, class ``lgn::RxModel``) is
+compiled into every top-level simulation and predicts every beat of the
+output stream. It holds the four symbol-buffer slots and their descriptors,
+runs every pass of each symbol through the pass model (combiner, equalizer,
+demapper and re-estimation, ``iterations`` + 1 passes, one final pass for a
+symbol with a bad mark), decodes the signaling symbol's soft values with the
+header model, and builds the beats of each data symbol from the decoded
+header: the LLRs and CSI of the final pass, the symbol and carrier, the
+header's constellation, the frame start on carrier 1 of symbol 1, the
+erasure flag from the symbol's quality mark, and ``m_axis_tlast`` on carrier
+K - 2 of symbol L. A frame whose header the model fails sends no beat. The
+data symbols after a good header are counted 1, 2 and on by the model, and
+each is demapped with the model's symbol index (for its pilot phase) and the
+model's constellation. The symbol index and frame context of the probed
+descriptor are compared with these, and the count of differences is printed
+without failing the test, because any difference that matters reaches the
+beats.
+
+The scoreboard hands every transferred output beat to the model, which
+compares each field exactly with the next beat it predicts. A beat that
+leaves before the model has computed it waits until it has, so the order of
+the probes and the port within a clock does not matter. A beat that the
+model did not predict, and a predicted beat that the receiver skipped, each
+count as one mismatch, and the comparison goes on from the next beat that
+both agree on. A closing beat must be the next data carrier after the last
+beat of its frame, with ``m_axis_tlast``, the erasure flag, LLRs 0, CSI 0
+and the frame's constellation. For end status 1 and 3 the last beat before
+it must end a symbol, and the model must have no beat of the frame left.
+Every test prints one line with the beats compared and the mismatches, and
+a mismatch fails the test. The beat-sequence, header, hard-decision and MER
+checks of the testbench run beside it.
+
+The header checker compares the header registers that it reads after each
+frame start with the header the model decoded with the same frame count:
+status, corrected bits, constellation, L, FFT code, guard and every
+information bit. At the end of every test five counters are read and
+compared with the model's count since the last hardware reset or CNT_CLEAR:
+HDR_OK and HDR_FAIL (the model's header results), LLR_SAT (beats of its
+final passes with a saturated LLR lane), ERASED (symbols sent as erasures)
+and FRAME_CUT (closing beats). Every event log entry read at the APB port is
+recorded, the log is read empty at the end, and its HDR_OK and HDR_FAIL
+entries with their detail must be the model's header results since the
+hardware reset, in order and all of them. When EVENT_STATUS.OVERFLOW is set
+they need only appear in the model's order. The re-estimate that each later pass takes is compared
+carrier by carrier with the model's, which places a departure in the pass
+pipeline before it reaches the output.
+
+.. list-table:: Inputs of the receiver model
+   :header-rows: 1
+
+   * - input
+     - taken from
+   * - resets, ITERATIONS (FRAME register writes), CNT_CLEAR
+     - the ports
+   * - output beats, header registers, counters, event log
+     - the ports, for comparison only
+   * - FFT input windows (derotated samples and gain tags)
+     - the front end model, which runs from the input ports, for each FFT
+       job the design accepts (stage probe job)
+   * - symbol-buffer contents and block exponents
+     - the FFT model (see FFT and pilot estimator model), run on those
+       windows
+   * - noise variances, quality marks and pass 0's estimate stream
+     - the pilot estimator model, chained on the FFT model's output
+   * - slot allocations (symbol kind, FFT size, guard, window shift)
+     - stage probe slot
+   * - clock of each symbol's first pass and of its estimate request
+     - stage probes pass and chest_req
+
+With ``+model_probe_estimates`` the pilot reports and pass 0's estimate
+stream are taken from the stage probes pilot and chest instead, which checks
+the back end on the design's own channel estimates. Where a front end or FFT
+model has no window for a job, the FFT model runs on stage probe fft_in. The
+chest stream of the later passes is compared with the model's re-estimates.
+
+Values taken from the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification leaves these decisions to timing, so the model takes them
+from the ports:
+
+* The carrier at which a datapath reset or a skew flush cuts a frame (end
+  status 2). Where the prefix ends depends on when the request meets the
+  pass in progress. The model drops the rest of the frame's beats.
+* The hardware reset, which empties the model.
+
+Known issues of the model
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The frame timeline and the sequencer are not modelled. Which symbols are
+  transformed and passed, the FFT jobs, the FFT size and guard of a frame,
+  and the AGC hold come from the probes or, for the gain updates, from the
+  ports. The symbol index, constellation and L are the model's own.
+* The cause of an early end with status 1 (overrun) or 3 (lost lock) is
+  taken from the port. The model checks the closing beat's position and
+  fields, and that the frame had no modelled beat left.
+* The lock supervisor is not modelled. The counters DETECT, FALSE_ALARM,
+  LOCK_LOSS, OVERRUN, SKEW, FFT_SAT and FRAME_OUT, the event log's entries
+  other than the header results, their time stamps and STATUS.LOCK_STATE
+  are not compared with the model.
+* The gain codes are compared by the front end model, but the sequencer's
+  AGC hold, which decides in which clock a step may be taken, is taken from
+  the gain update ports.
+* The pass count is ITERATIONS as the model saw it written at the APB port
+  when the pass pipeline accepted the symbol's first pass (stage probe
+  pass). A write in the clock of the issue itself may be taken one way in
+  the model and the other in the design.
+
+Results of the receiver model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every top-level test of the test lists was run with ``make test`` (all
+``top.`` names, two at a time) with the back end fed from the FFT and pilot
+estimator models on the design's FFT input, before the front end model was
+chained in and before the latest pilot estimator and quality mark changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - result
+   * - top-level tests
+     - 134 run, 131 pass, 3 fail on their own checks and are listed known
+       failures (acq_detect_1024, acq_random_256, dropout_1024_slip_data),
+       with no model mismatch in any
+   * - output beats compared field by field
+     - 2,238,544, no mismatch, 9 of them closing beats
+   * - re-estimates of the later passes, carrier by carrier
+     - 4,915,534, no mismatch
+   * - header register reads
+     - 534, no mismatch
+   * - header results in the event log
+     - 690, no mismatch
+   * - counters HDR_OK, HDR_FAIL, LLR_SAT, ERASED, FRAME_CUT
+     - no difference in any test
+   * - data symbol descriptors against the model's count and header
+     - 5,071, no difference
+
+With the front end model chained in and the later pilot estimator and
+quality mark changes merged with the models that follow them, 39 top-level
+tests were run again (the lock, reset, dropout, slip, holdover, overrun,
+header, build, random, sampling-clock, combining and deep-null tests among
+them). 36 passed. top.output_overrun failed on the pilot estimator model's
+stream near the overrun cut (6 beats one CSI step off), and
+top.dropout_256_slip_data and top.random_4 on the front end model's check of
+one cross-correlation result. All three pass with the models' later fixes
+merged, together with top.e2e_256_g16, with every output beat equal to the
+model's.
 
 FFT and pilot estimator model
 -----------------------------

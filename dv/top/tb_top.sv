@@ -85,6 +85,162 @@ module tb_top;
     else if (dut.det_valid === 1'b1 && dut.det_ready === 1'b1) detections_taken++;
   end
 
+  // every event log entry read at the APB port since the last hardware reset
+  int log_codes[$];
+  int log_details[$];
+  longint first_model_header = 0;
+
+  int model_headers = 0;
+  int model_header_mismatches = 0;
+
+  // header registers against the header the model decoded with the same frame count
+  function automatic void check_model_header(const ref hdr_regs_t header);
+    int index = lgn_rx_model_find_header(header.frame_count);
+    int length;
+    bit differs;
+    model_headers++;
+    if (index < 0) begin
+      model_header_mismatches++;
+      fail($sformatf(
+           "header registers show frame count %0d, which the model did not decode",
+           header.frame_count
+           ));
+      return;
+    end
+    length = lgn_rx_model_header_field(index, 7);
+    differs = header.status != lgn_rx_model_header_field(index, 0) || header.corrected !=
+        lgn_rx_model_header_field(index, 1) || header.constellation != lgn_rx_model_header_field(
+        index, 2) || header.num_data != lgn_rx_model_header_field(index, 3) || header.fft_code !=
+        lgn_rx_model_header_field(index, 4) || header.guard != lgn_rx_model_header_field(index, 5);
+    // header bit i sits at information bit 151 - i, and the rest is zero
+    for (int i = 0; i < 152; i++)
+    differs |= header.info[151-i] != (i < length - 16 ? bit'(lgn_rx_model_header_field(
+        index, 8 + i
+    )) : 1'b0);
+    if (differs) begin
+      model_header_mismatches++;
+      fail($sformatf(
+           "header registers of frame count %0d: status %0d corrected %0d constellation %0d L %0d fft %0d guard %0d, model %0d %0d %0d %0d %0d %0d",
+           header.frame_count,
+           header.status,
+           header.corrected,
+           header.constellation,
+           header.num_data,
+           header.fft_code,
+           header.guard,
+           lgn_rx_model_header_field(
+               index, 0
+           ),
+           lgn_rx_model_header_field(
+               index, 1
+           ),
+           lgn_rx_model_header_field(
+               index, 2
+           ),
+           lgn_rx_model_header_field(
+               index, 3
+           ),
+           lgn_rx_model_header_field(
+               index, 4
+           ),
+           lgn_rx_model_header_field(
+               index, 5
+           )
+           ));
+    end
+  endfunction
+
+  // counters the model predicts, read at the end of the test
+  task automatic check_model_counters();
+    counter_e names[5] = '{CNT_HDR_OK, CNT_HDR_FAIL, CNT_LLR_SAT, CNT_ERASED, CNT_FRAME_CUT};
+    string line = "model: counters";
+    for (int i = 0; i < 5; i++) begin
+      int value;
+      bit ok;
+      longint expected = lgn_rx_model_count(11 + i);
+      env.regs.read_counter(names[i], value, ok);
+      line = {line, $sformatf(" %s %0d/%0d", names[i].name(), value, expected)};
+      if (!ok) fail($sformatf("counter %s not read", names[i].name()));
+      else if (longint'(unsigned'(value)) != expected)
+        fail($sformatf("counter %s reads %0d, model %0d", names[i].name(), value, expected));
+    end
+    $display("%s", line);
+  endtask
+
+  // Header events of the log against the model's header results since the
+  // hardware reset, in order. With an overflow the log may have lost some, so
+  // the events read need only appear in the model's order.
+  task automatic check_model_events();
+    logic [APB_DATA_W-1:0] word;
+    bit ok, overflow;
+    int code, detail, read_codes[$], read_details[$];
+    int next = 0, compared = 0, differ = 0;
+    longint last = lgn_rx_model_count(7);
+    env.apb.read(lgn_cofdm_regs_pkg::LGN_REG_EVENT_STATUS, word, ok);
+    overflow = word[lgn_cofdm_regs_pkg::LGN_EVENT_STATUS_OVERFLOW_LSB];
+    for (int i = 0; i < 20; i++) begin
+      env.regs.read_event(code, detail, ok);
+      if (!ok || code == 15) break;
+    end
+    foreach (log_codes[i])
+      if (log_codes[i] == int'(EV_HDR_OK) || log_codes[i] == int'(EV_HDR_FAIL)) begin
+        read_codes.push_back(log_codes[i]);
+        read_details.push_back(log_details[i]);
+      end
+    foreach (read_codes[i]) begin
+      bit found = 0;
+      longint h = first_model_header + next;
+      while (h < last) begin
+        int status = lgn_rx_model_header_field(int'(h), 0);
+        int expected_code = status == 0 ? int'(EV_HDR_OK) : int'(EV_HDR_FAIL);
+        int expected_detail = (status << 4) | lgn_rx_model_header_field(int'(h), 1);
+        found = read_codes[i] == expected_code && read_details[i] == expected_detail;
+        h++;
+        if (found || !overflow) break;
+      end
+      next = int'(h - first_model_header);
+      compared++;
+      if (!found) begin
+        differ++;
+        fail($sformatf(
+             "event log: header event %0d (code %0d detail 0x%03h) is not the model's next header result",
+             i,
+             read_codes[i],
+             read_details[i]
+             ));
+        break;
+      end
+    end
+    if (!overflow && differ == 0 && compared != last - first_model_header)
+      fail($sformatf(
+           "event log: %0d header events, the model decoded %0d headers",
+           compared,
+           last - first_model_header
+           ));
+    $display(
+        "model: %0d header events of the log compared%s, %0d of %0d headers decoded by the model",
+        compared, overflow ? " (log overflowed)" : "", compared, last - first_model_header);
+  endtask
+
+  function automatic void check_model();
+    longint compared, mismatches;
+    lgn_rx_model_finish();
+    compared   = lgn_rx_model_count(0);
+    mismatches = lgn_rx_model_count(1);
+    $display(
+        "model: %0d beats compared, %0d mismatches (%0d not predicted, %0d modelled and not sent, %0d closing beats, %0d cut causes from the port), %0d modelled beats left at the end, %0d symbols and %0d headers modelled, %0d re-estimates compared with %0d mismatches",
+        compared, mismatches, lgn_rx_model_count(2), lgn_rx_model_count(10), lgn_rx_model_count(3),
+        lgn_rx_model_count(4), lgn_rx_model_count(5), lgn_rx_model_count(6), lgn_rx_model_count(7),
+        lgn_rx_model_count(8), lgn_rx_model_count(9));
+    $display("model: %0d header register reads compared, %0d mismatches", model_headers,
+             model_header_mismatches);
+    $display(
+        "model: %0d data symbol descriptors compared with the model's count and header, %0d differ, %0d FFT input blocks from the front end model",
+        lgn_rx_model_count(16), lgn_rx_model_count(17), lgn_rx_model_count(18));
+    if (mismatches > 0)
+      fail($sformatf("%0d output beats differ from the receiver model", mismatches));
+  endfunction
+
   function automatic void fail(string reason);
     failures++;
     if (first_failure == "") first_failure = reason;
@@ -171,6 +327,7 @@ module tb_top;
           fail($sformatf("header read failed (%s)", env.apb.last_error));
           continue;
         end
+        check_model_header(header);
         // The registers hold the last header decoded, which can already be a
         // later frame's when the output runs behind. The frame counter tells
         // which frame it is.
@@ -1033,6 +1190,9 @@ module tb_top;
     errors = lgn_header_model_selftest();
     if (errors != 0) fail($sformatf("header model self-test: %0d errors", errors));
 
+    lgn_rx_model_build(NUM_ANT, N_MAX);
+    // +model_probe_estimates feeds the back end the design's own pilot reports and estimates
+    if ($test$plusargs("model_probe_estimates")) lgn_rx_model_probe_estimates(1);
     env = new(ctl, in_if, out_if, apb_if, NUM_ANT, N_MAX, IN_W);
     begin
       string log_path;
@@ -1080,6 +1240,11 @@ module tb_top;
       if (!handled) fail($sformatf("unknown test %s", test_name));
     end
 
+    check_model();
+    if (ctl.rst_n === 1'b1) begin
+      check_model_counters();
+      check_model_events();
+    end
     report_stats();
     report_error_spread();
     report_registers();
@@ -1104,6 +1269,27 @@ module tb_top;
     $display("FAIL %s watchdog after %0d clocks", test_name, watchdog_clocks);
     $error("watchdog after %0d clocks", watchdog_clocks);
     $finish;
+  end
+
+  // The receiver model sees the resets and the register writes as the ports
+  // do. This block stays after the other processes of the module, so that
+  // their random seeds are those they had before it was added.
+  always @(posedge clk) begin
+    if (ctl.rst_n !== 1'b1) begin
+      lgn_rx_model_hardware_reset();
+      log_codes.delete();
+      log_details.delete();
+      first_model_header = lgn_rx_model_count(7);
+    end else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && !apb_if.pwrite &&
+                 apb_if.paddr == TB_REG_EVENT && apb_if.prdata[3:0] != 4'hf) begin
+      log_codes.push_back(int'(apb_if.prdata[3:0]));
+      log_details.push_back(int'(apb_if.prdata[15:4]));
+    end else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
+             apb_if.paddr == TB_REG_CFG)
+      lgn_rx_model_iterations(int'(apb_if.pwdata[TB_CFG_ITER_LSB+:PASS_W]));
+    else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
+             apb_if.paddr == TB_REG_CTRL && apb_if.pwdata[lgn_cofdm_regs_pkg::LGN_CONTROL_CNT_CLEAR_LSB])
+      lgn_rx_model_clear_counters();
   end
 
   // after every other process, so that the tests' random stimulus is unchanged
