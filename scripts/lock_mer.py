@@ -44,7 +44,7 @@ def simulate(test, sim, build, timeout):
     for path in (record, probe):
         path.unlink(missing_ok=True)
     command = shlex.split(sim) + ["-f", str(rtl), "-f", str(tbf), str(PROBE)]
-    command += [str(path) for path in test["dpi"]]
+    command += run_tests.dpi_arguments(test["dpi"], build)
     command += ["--top", "tb_top", "--top", "lgn_mer_bind", "--seed", str(test["seed"])]
     command += test["args"] + [f"+record={record}", f"+mer_log={probe}"]
     with (out / "sim.log").open("w") as handle:
@@ -153,6 +153,8 @@ def main():
             test, result, why = job.result()
             results[test["name"]] = (result, why)
 
+    # a listed run is reported with its reason and does not fail the target
+    known = run_tests.known_failures()
     failed = 0
     for test in tests:
         name = test["name"]
@@ -195,7 +197,12 @@ def main():
             verdict = "pass" if near_mer >= far_mer - MARGIN else "FAIL"
             print(f"{verdict}  {name}: neighbours of the bad symbols {near_mer:.2f} dB, "
                   f"other symbols {far_mer:.2f} dB, difference {near_mer - far_mer:+.2f} dB")
-        failed += verdict == "FAIL"
+        if verdict == "FAIL":
+            reason = known.get(f"lockmer.{test['pass_name']}")
+            if reason:
+                print(f"known {name}: {reason}")
+            else:
+                failed += 1
     return 1 if failed or not tests else 0
 
 

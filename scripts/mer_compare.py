@@ -123,7 +123,7 @@ def run_one(run, sim, build, timeout):
     for path in (samples, record, probe):
         path.unlink(missing_ok=True)
     command = shlex.split(sim) + ["-f", str(rtl), "-f", str(tbf), str(PROBE)]
-    command += [str(path) for path in run["dpi"]]
+    command += run_tests.dpi_arguments(run["dpi"], build)
     command += ["--top", "tb_top", "--top", "lgn_mer_bind", "--seed", str(run["seed"])]
     command += run["args"] + [f"+sample_log={samples}", f"+record={record}",
                               f"+mer_log={probe}"]

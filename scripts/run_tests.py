@@ -2,14 +2,19 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import pathlib
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+MODEL_DIR = ROOT / "dv" / "model"
+CXX_FLAGS = ["-std=c++17", "-O2", "-fPIC"]
+LIBRARY_LOCK = threading.Lock()
 
 
 def absolute_list(src, dst):
@@ -25,6 +30,57 @@ def absolute_list(src, dst):
         else:
             lines.append(str(ROOT / line))
     dst.write_text("\n".join(lines) + "\n")
+
+
+def model_library(build):
+    """Build the C++ models once per content into a shared library for DPI-C.
+
+    Compiling them into every simulation took about 20 s a run. The name
+    carries a hash of the sources, so parallel targets share one build and a
+    changed source gets a new library. Each compile writes a name of its own
+    and renames it, so two builds that race leave one whole file.
+    """
+    sources = sorted(MODEL_DIR.glob("*.cc"))
+    digest = hashlib.sha256()
+    for path in sources + sorted(MODEL_DIR.glob("*.h")):
+        digest.update(path.name.encode() + b"\0" + path.read_bytes())
+    folder = pathlib.Path(build).resolve().parent / "model"
+    library = folder / f"liblgn_model_{digest.hexdigest()[:16]}.so"
+    if library.exists():
+        return library
+    objects = folder / f"objects.{os.getpid()}"
+    objects.mkdir(parents=True, exist_ok=True)
+    compiler = os.environ.get("CXX", "c++")
+
+    def compile_one(path):
+        target = objects / (path.stem + ".o")
+        subprocess.run([compiler] + CXX_FLAGS + ["-c", str(path), "-o", str(target)], check=True)
+        return target
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
+        targets = list(pool.map(compile_one, sources))
+    partial = folder / f"{library.name}.{os.getpid()}"
+    subprocess.run([compiler, "-shared", "-o", str(partial)] + [str(t) for t in targets], check=True)
+    os.replace(partial, library)
+    for target in targets:
+        target.unlink()
+    objects.rmdir()
+    return library
+
+
+def dpi_arguments(paths, build):
+    """Simulator arguments for a test's C and C++ files.
+
+    The models shared by every top-level test come as one library through the
+    standard -sv_lib switch (named without its suffix); a unit's own files are
+    compiled with its run.
+    """
+    paths = sorted(pathlib.Path(p) for p in paths)
+    if paths and paths == sorted(MODEL_DIR.glob("*.cc")):
+        with LIBRARY_LOCK:
+            library = model_library(build)
+        return ["-sv_lib", str(library.with_suffix(""))]
+    return [str(path) for path in paths]
 
 
 def unit_tests():
@@ -98,7 +154,7 @@ def run_one(test, sim, random_flags, build, timeout):
             if result.returncode != 0:
                 return test, False, "prepare step failed", time.time() - start
         command = shlex.split(sim) + ["-f", str(rtl), "-f", str(tbf)]
-        command += [str(path) for path in test["dpi"]]
+        command += dpi_arguments(test["dpi"], build)
         args = [a for a in test["args"] if a != "+random_init"]
         if "+random_init" in test["args"]:
             args += shlex.split(random_flags) + ["+random_init"]
@@ -138,6 +194,8 @@ def main():
     known = known_failures()
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    if any(t["dpi"] and t["dpi"] == sorted(MODEL_DIR.glob("*.cc")) for t in tests):
+        model_library(build)
 
     passed, failed, known_failed, fixed = [], [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
