@@ -18,7 +18,7 @@ include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer mer-ci reest-study detect dropout lock-mer random combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer mer-ci reest-study detect dropout lock-mer lock-mer-ci random combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -76,6 +76,10 @@ dropout: tools-check
 # and of the neighbours of bad symbols
 lock-mer: tools-check
 	python3 scripts/lock_mer.py --sim "$(SIM)" --build $(BUILD)/lock_mer $(if $(ONLY),--only $(ONLY))
+
+# the same checks on the runs' own frame lengths, shorter at N = 1024
+lock-mer-ci: tools-check
+	python3 scripts/lock_mer.py --sim "$(SIM)" --build $(BUILD)/lock_mer_ci --ci --jobs 3 $(if $(ONLY),--only $(ONLY))
 
 # the constrained-random test on more seeds (SEEDS from FIRST_SEED, LONG=1 for long frames)
 SEEDS      ?= 40
