@@ -23,6 +23,7 @@ rtl/frontend/lgn_preamble_ref_rom.sv
 rtl/frontend/lgn_autocorr.sv
 rtl/frontend/lgn_cordic_vector.sv
 rtl/frontend/lgn_det_fifo.sv
+rtl/frontend/lgn_sign_correlator.sv
 rtl/frontend/lgn_xcorr.sv
 rtl/frontend/lgn_preamble_detector.sv
 rtl/frontend/lgn_cordic_rotate.sv

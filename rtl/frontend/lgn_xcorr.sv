@@ -358,59 +358,34 @@ module lgn_xcorr
     x_im <= shift_saturate(comp3_im, comp3_shift);
   end
 
-  // transposed sign correlator
-  corr_t partial[REF_LEN-1];
-  corr_t tap_term[REF_LEN];
+  // sign correlator against the stored reference
   logic signed [BEAT_W:0] beat_index;
-
-  // the four sign combinations are shared by every tap
   logic signed [CORR_W-1:0] sum_ri;
   logic signed [CORR_W-1:0] diff_ri;
+  corr_t corr_total;
 
   assign sum_ri  = CORR_W'(x_re) + CORR_W'(x_im);
   assign diff_ri = CORR_W'(x_re) - CORR_W'(x_im);
 
-  always_comb begin
-    for (int k = 0; k < REF_LEN; k++) begin
-      unique case ({
-        sign_re[k], sign_im[k]
-      })
-        2'b00: begin
-          tap_term[k].re = sum_ri;
-          tap_term[k].im = -diff_ri;
-        end
-        2'b01: begin
-          tap_term[k].re = diff_ri;
-          tap_term[k].im = sum_ri;
-        end
-        2'b10: begin
-          tap_term[k].re = -diff_ri;
-          tap_term[k].im = -sum_ri;
-        end
-        default: begin
-          tap_term[k].re = -sum_ri;
-          tap_term[k].im = diff_ri;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (corr_take) begin
-      partial[0] <= tap_term[0];
-      for (int k = 1; k < REF_LEN - 1; k++) begin
-        partial[k].re <= partial[k-1].re + tap_term[k].re;
-        partial[k].im <= partial[k-1].im + tap_term[k].im;
-      end
-    end
-  end
+  lgn_sign_correlator #(
+      .TAPS (REF_LEN),
+      .WIDTH(CORR_W)
+  ) u_linear (
+      .clk     (clk),
+      .take    (corr_take),
+      .sign_re (sign_re),
+      .sign_im (sign_im),
+      .sum_ri  (sum_ri),
+      .diff_ri (diff_ri),
+      .total_re(corr_total.re),
+      .total_im(corr_total.im)
+  );
 
   // The same correlation on the signs of the beat, which a level step inside the span
   // cannot weaken. Zero counts as positive.
-  sgn_corr_t sgn_partial[REF_LEN-1];
-  sgn_corr_t sgn_term[REF_LEN];
   logic signed [SGN_CORR_W-1:0] sgn_sum_ri;
   logic signed [SGN_CORR_W-1:0] sgn_diff_ri;
+  sgn_corr_t sgn_total;
 
   always_comb begin
     unique case ({
@@ -435,40 +410,19 @@ module lgn_xcorr
     endcase
   end
 
-  always_comb begin
-    for (int k = 0; k < REF_LEN; k++) begin
-      unique case ({
-        sign_re[k], sign_im[k]
-      })
-        2'b00: begin
-          sgn_term[k].re = sgn_sum_ri;
-          sgn_term[k].im = -sgn_diff_ri;
-        end
-        2'b01: begin
-          sgn_term[k].re = sgn_diff_ri;
-          sgn_term[k].im = sgn_sum_ri;
-        end
-        2'b10: begin
-          sgn_term[k].re = -sgn_diff_ri;
-          sgn_term[k].im = -sgn_sum_ri;
-        end
-        default: begin
-          sgn_term[k].re = -sgn_sum_ri;
-          sgn_term[k].im = sgn_diff_ri;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (corr_take) begin
-      sgn_partial[0] <= sgn_term[0];
-      for (int k = 1; k < REF_LEN - 1; k++) begin
-        sgn_partial[k].re <= sgn_partial[k-1].re + sgn_term[k].re;
-        sgn_partial[k].im <= sgn_partial[k-1].im + sgn_term[k].im;
-      end
-    end
-  end
+  lgn_sign_correlator #(
+      .TAPS (REF_LEN),
+      .WIDTH(SGN_CORR_W)
+  ) u_sign (
+      .clk     (clk),
+      .take    (corr_take),
+      .sign_re (sign_re),
+      .sign_im (sign_im),
+      .sum_ri  (sgn_sum_ri),
+      .diff_ri (sgn_diff_ri),
+      .total_re(sgn_total.re),
+      .total_im(sgn_total.im)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -507,10 +461,8 @@ module lgn_xcorr
   end
 
   always_ff @(posedge clk) begin
-    corr_c1.re  <= partial[REF_LEN-2].re + tap_term[REF_LEN-1].re;
-    corr_c1.im  <= partial[REF_LEN-2].im + tap_term[REF_LEN-1].im;
-    sgn_c1.re   <= sgn_partial[REF_LEN-2].re + sgn_term[REF_LEN-1].re;
-    sgn_c1.im   <= sgn_partial[REF_LEN-2].im + sgn_term[REF_LEN-1].im;
+    corr_c1     <= corr_total;
+    sgn_c1      <= sgn_total;
     index_c1    <= CAND_W'(beat_index - FILL_BEATS);
     beat_energy <= BEAT_ENERGY_W'(x_re * x_re) + BEAT_ENERGY_W'(x_im * x_im);
   end
