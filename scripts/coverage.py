@@ -13,11 +13,16 @@ import subprocess
 import sys
 import time
 
-from run_tests import ROOT, absolute_list, top_tests, unit_tests
+from run_tests import ROOT, absolute_list, known_failures, top_tests, unit_tests
 
+# large generated files are split so that the C++ compile runs in parallel
 VERILATE = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
             "--coverage-user", "-Wno-fatal", "-Wno-lint",
-            "-Wno-style", "--timescale", "1ns/1ps"]
+            "-Wno-style", "--timescale", "1ns/1ps",
+            "--output-split", "20000", "--output-split-cfuncs", "2000"]
+
+# the slowest builds, started first
+SLOW_BUILDS = ("unit.pilot_estimator",)
 
 TOP_DEFAULTS = {"NUM_ANT": "2", "N_MAX": "1024", "IN_W": "12"}
 
@@ -111,8 +116,10 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # the top-level builds take longest, so they start first, and the tests of
         # each build start as soon as it is ready
-        order = sorted(builds, key=lambda name: not name.startswith("top"))
-        compiles = {pool.submit(build_one, name, *builds[name], build, 2) for name in order}
+        order = sorted(builds, key=lambda name: (name not in SLOW_BUILDS,
+                                                 not name.startswith("top")))
+        compiles = {pool.submit(build_one, name, *builds[name], build,
+                                4 if name in SLOW_BUILDS else 2) for name in order}
         pending = set(compiles)
         while pending:
             done, pending = concurrent.futures.wait(
@@ -137,6 +144,12 @@ def run(args):
     data = sorted(str(p) for p in (build / "run").glob("*/coverage.dat"))
     subprocess.run(["verilator_coverage", "--write", str(build / "merged.dat")] + data,
                    check=True)
+    # a run listed as coverage.NAME is reported with its reason and does not fail the target
+    known = known_failures()
+    listed = [name for name in failed if f"coverage.{name}" in known]
+    for name in sorted(listed):
+        print(f"known {name} under coverage: {known['coverage.' + name]}")
+    failed = [name for name in failed if name not in listed]
     if failed:
         print("failed under coverage: " + " ".join(sorted(failed)))
     return 1 if failed else 0
