@@ -34,17 +34,20 @@ registers, and `sw/lgn_cofdm_regs.h` is the register header for software.
   supervisor.
 - Preamble detection by power-normalized delayed autocorrelation over both
   antennas, detection queue for frame boundaries, integer CFO search on the
-  preamble spectrum, and first-path cross-correlation that judges each
-  candidate against the energy of its own reference span.
+  preamble spectrum, and first-path cross-correlation that scores each
+  candidate by the larger of its linear ratio (against the energy of its own
+  reference span) and its sign ratio, and takes a first path only where it
+  passes the acceptance level itself.
 - NCO with a phase anchor and a CORDIC derotator, CPE tracking loop, and FFT
   window moves from the pilots' phase slope for sampling-clock offsets.
 - One radix-2^2 single-delay-feedback FFT for 256 to 1024 points with block
   floating point, shared by both antennas, with guard removal and gain-tag
   compensation.
 - Pilot estimator with least-squares pilots, two frame banks, preamble
-  seeding, time and frequency interpolation, held pilots with phase
-  correction at a frame's end and around bad symbols, per-symbol quality
-  marks and reports.
+  seeding, time and frequency interpolation, straight-line extrapolation of
+  the last pilots at a frame's end, held pilots with phase correction around
+  bad symbols, and per-symbol reports whose noise comes from the residual
+  across carriers or, where it is smaller, across time.
 - Pass pipeline with noise-weighted MRC, a divide-free reciprocal, a
   deep-fade floor, max-log demapping for BPSK to 64QAM, and up to three
   decision-directed re-estimation passes per symbol (virtual pilots weighted
@@ -55,6 +58,10 @@ registers, and `sw/lgn_cofdm_regs.h` is the register header for software.
 - Sequencer with frame contexts carried by every job, latched detections,
   cut frames closed by a closing beat, and a datapath reset that closes an
   open frame before it clears.
+- Quality mark per symbol from its own pilot report: low combined pilot SNR,
+  an SNR drop below the frame's recent SNR, a common-phase step against the
+  tracking loop's prediction, or a phase-slope move that shows a slipped
+  window.
 - Lock supervisor: loss of lock from quality-mark runs, phase jumps, header
   failures, input power drops and missed frames, holdover that keeps the
   timeline, erasure of bad symbols by their own mark, relock, counters, event
@@ -66,7 +73,7 @@ The test command, which CI runs through `.ci/run` after installing the Python
 packages it needs, is:
 
 ```
-make -j$(nproc) lint elab && make -j3 test formal mutants-ci coverage mer-ci
+make -j$(nproc) lint elab && make -j3 test formal mutants-ci coverage mer-ci lock-mer-ci
 ```
 
 | target | what it does |
@@ -80,10 +87,21 @@ make -j$(nproc) lint elab && make -j3 test formal mutants-ci coverage mer-ci
 | `make mer` | post-equalizer MER against the floating-point receiver `dv/model/float_rx.py` on static channels, and the iteration gain under 1.6 kHz fading, at N = 256, 512 and 1024 (`dv/top/mer_runs.list`); `make mer-ci` runs the short fixed-seed versions |
 | `make detect` | preamble detection over 500 frames at N = 256 and 1024, and 200,000 samples of noise with level steps at every N |
 | `make dropout` | loss-of-lock delay and frames to the next good header over random dropout and slip placements |
-| `make lock-mer` | MER of the sampling-clock runs against the same runs without the offset, and of the neighbours of bad symbols |
+| `make lock-mer` | MER of the sampling-clock runs (255 symbols) against the same runs without the offset, and of the neighbours of bad symbols; `make lock-mer-ci` runs them on their own shorter frames |
+| `make reest-study` | re-estimation candidates and the bound of perfect decisions in the floating-point receiver, on the samples of the gain runs and on static channels |
 | `make combining` | combined MER against the sum of branch SNRs on static channels, and the deep-null runs |
 | `make random` | the constrained-random top-level test on more seeds (`SEEDS`, `FIRST_SEED`) |
 | `make synth`, `make synth-small`, `make synth-speed` | synthesis of the full-size and a reduced build at the slow corner, and a depth ranking (see `syn/README.rst`) |
+
+Every top-level test runs the whole-receiver transaction model of
+`dv/model/` (C++, written from the specification, loaded through DPI-C) on
+the samples that the testbench drives, and compares every field of every
+output beat, every gain code and update, the header registers, the header,
+saturation, erasure and cut counters, the event log's header, detection and
+false-alarm entries, and the units' boundaries through the stage probes of
+`dv/top/lgn_stage_probe.sv`. A difference fails the test. What the model
+still takes from the design is listed in the known issues below and in
+`doc/verification.rst`.
 
 The commands of the simulator, the elaboration check and synthesis, and the
 versions seen, are kept in `tools/` (see `tools/README.rst`). The whole test
@@ -97,16 +115,17 @@ line says otherwise. Each names the make target that measured it.
 
 | figure | result | requirement | measured by |
 | --- | --- | --- | --- |
-| unit and top-level tests | 143 passed, 0 failed, 3 known failures (`acq_detect_1024`, `dropout_1024_slip_data`, `acq_random_256`) | | `make test` |
-| preamble detection, 0 dB SNR per antenna, two-path channel, a 20 dB level step at a random sample of each frame | 96.8% of 500 frames at N = 256 and 92.0% at N = 1024, measured before a stop of the estimate stream was fixed; the short CI runs give 100 of 100 (N = 256) and 39 of 40 (N = 1024) on the final design | at least 99% of 500 frames | `make detect`, `make test ONLY=top.acq_detect_` |
+| unit and top-level tests | 148 passed, 0 failed, 3 known failures (`acq_detect_1024`, `acq_random_256`, `dropout_256_slip_last`) | | `make test` |
+| whole-receiver model against the design, every top-level test | 2,262,427 output beats compared field by field with 20 differing (all in `dropout_256_slip_last`), 4,925,554 re-estimates, 22,755,486 gain codes and 13,258 gain updates with none differing; 7.8 million FFT output beats and 2.7 million channel-estimate beats at the stage probes, with differences in `dropout_256_slip_last` and 2 of 18 pilot reports in `acq_step_window_1024` | every beat equal to the model | `make test` |
+| preamble detection, 0 dB SNR per antenna, two-path channel, a 20 dB level step at a random sample of each frame | 495 of 500 frames (99.0%) at N = 256 and 468 of 500 (93.6%) at N = 1024, on the final front end before the merge of the other units; 13 and 31 false alarms; the short CI runs give 100 of 100 (N = 256) and 39 of 40 (N = 1024) | at least 99% of 500 frames | `make detect`, `make test ONLY=top.acq_detect_` |
 | detections in 200,000 samples of noise with level steps | none at N = 256, 512 and 1024 (DETECT and FALSE_ALARM read 0, no header event) | none | `make detect` |
-| post-equalizer MER against the floating-point receiver, static channels, every constellation, 1 and 2 antennas, 0 and 3 iterations, N = 256, 512 and 1024, frames of 1 to 255 symbols | all 12 runs within the margin, worst frame 0.38 dB below; the short CI runs are within 0.24 dB | within 1.0 dB | `make mer`, `make mer-ci` |
-| iteration gain over pilot-only estimation, 16QAM, 20 dB, two paths faded at 1.6 kHz | +0.45 dB at N = 256 (floating point +1.35 dB), not measured at 512 and 1024 because frames were lost; short CI runs +1.21, +1.15 and +0.18 dB at N = 256, 512 and 1024 (floating point +1.27, +1.23 and +0.80 dB) | at least 1.5 dB | `make mer`, `make mer-ci` |
+| post-equalizer MER against the floating-point receiver, static channels, every constellation, 1 and 2 antennas, 0 and 3 iterations, N = 256, 512 and 1024, frames of 1 to 255 symbols | all 12 sweep runs within the margin, worst frame 0.38 dB below, on the design at the start of this work; the 18 short-frame runs (1 to 8 data symbols, flat and echo channels) worst 0.89 dB below; the short CI runs within 0.24 dB on the final design | within 1.0 dB | `make mer`, `make mer-ci` |
+| iteration gain over pilot-only estimation, 16QAM, 20 dB, two paths faded at 1.6 kHz | +1.35 dB at N = 256 and +0.99 dB at N = 512 (floating point +1.36 and +1.00 dB) on the design at the start of this work, N = 1024 not checked (18 of 22 frames measured); short CI runs on the final design +1.21, +1.20 and +0.64 dB at N = 256, 512 and 1024 (floating point +1.27, +1.23 and +0.80 dB); the bound of perfect decisions in the floating-point receiver is +0.83, +0.70 and +0.73 dB | at least 1.5 dB | `make mer`, `make mer-ci`, `make reest-study` |
 | combined MER on static channels, branch SNRs 20/20 and 20/10 dB | flat: 22.96 to 23.19 dB against 23.01 dB, 20.46 to 20.67 dB against 20.41 dB; two-path at N = 1024: 21.73 to 21.88 against 21.66 dB, 18.07 to 18.14 against 18.04 dB; two-path at N = 256 and 20/20 dB: 20.51 to 20.85 against 21.67 dB in the longer run, 0.42 dB below in the CI run | within 0.5 dB of the sum of branch SNRs | `make combining` |
 | one antenna 30 dB down or off while the other holds at 20 dB | 20.14 dB against 20.00 dB for the good antenna alone, every carrier delivered, no erasure, no loss of lock | within 0.5 dB of the good antenna | `make test ONLY=top.deep_null_` |
-| loss of lock after a 200-sample dropout, 48 random placements | within 0.47 symbol periods when the signal is lost, within 4.73 periods after a slip; a correct header within 2 frames in 47 runs, the 48th stopped on a fault since fixed | within 4 symbol periods, a correct header within 2 frames | `make dropout RUNS=3` |
-| MER with a 50 ppm sampling-clock offset, 255 symbols at N = 256 | 0.18 and 0.13 dB below the run without the offset; at N = 1024 the CI runs (96 symbols) pass, the 255-symbol figure was not measured | within 1.0 dB | `make lock-mer` |
-| worst share of the symbol period taken by a data symbol's FFT and four passes, 10 Msps, output always ready | N = 256: 80.2, 87.2, 95.1% at guard 1/4, 1/8, 1/16; N = 512: 75.1, 83.4, 88.3%; N = 1024: 72.5, 80.6, 85.3% | no overrun | `make test ONLY=top.budget_` |
+| loss of lock after a 200-sample dropout, 144 random placements (signal lost and slip, N = 256 and 1024, 1 and 2 antennas, with and without the absorbed stall) | worst 4.34 symbol periods (N = 256, one antenna, slip in the last data symbol); one slip in the last symbol at N = 1024 never flagged; a correct header within 2 frames in every other run; measured on the lock supervisor's branch before the merge of the pilot estimator's noise change | within 4 symbol periods, a correct header within 2 frames | `make dropout` |
+| MER with a 50 ppm sampling-clock offset, 255 symbols | N = 256: 0.17 and 0.13 dB below the run without the offset; N = 1024: 1.60 and 1.56 dB below; measured on the front end's and the lock supervisor's branches before the merge | within 1.0 dB | `make lock-mer` |
+| worst share of the symbol period taken by a data symbol's FFT and four passes, 10 Msps, output always ready | N = 256: 79.3, 88.1, 93.3% at guard 1/4, 1/8, 1/16; N = 512: 74.6, 82.9, 87.8%; N = 1024: 71.7, 80.3, 85.1% | no overrun | `make test ONLY=top.budget_` |
 | back-to-back frames of 255 symbols, N = 1024, guard 1/16, three iterations, with and without the absorbed stall across a frame boundary | every carrier delivered, nothing cut | nothing cut | `make test ONLY=top.b2b_max` |
 | four passes of one symbol with nothing stalled | 916 clocks at N = 256, 3,220 at N = 1024 | within the symbol period | `make test ONLY=unit.pass_pipeline` |
 | header decoder: 0 to 8 bit errors corrected, 9 or more flagged, miscorrections passing the CRC | all corrected, all flagged, 0 miscorrections in 918 words | | `make test ONLY=unit.header_decoder` |
@@ -115,7 +134,7 @@ line says otherwise. Each names the make target that measured it.
 | synthesis, one antenna, N_MAX 256 | 354,041 cells, 6.08 mm2, slack +0.06 ns by the estimate, -3.83 ns on the netlist | 80 MHz | `make synth-small` |
 | formal proofs at N = 32 and 64 | AGC frozen window and output beat order proved in full, closing beat bounded to 12 clocks, good header bounded to 90 clocks | | `make formal` |
 | mutants | 35 rows: 26 killed, 5 proved equivalent, 2 waived, 2 open (28 and 41, argued equivalent, not proved) | | `make mutants` |
-| line and branch coverage of `rtl/` | 95.0% of lines (6,446 of 6,783), 96.9% of branches (1,454 of 1,501), over the unit testbenches and 23 top-level tests | 90% | `make coverage` |
+| line and branch coverage of `rtl/` | 95.1% of lines (6,633 of 6,975), 96.8% of branches (1,500 of 1,549), over the unit testbenches and 23 top-level tests; `top.cfg_midframe` fails under coverage on the event-log comparison (known failure) | 90% | `make coverage` |
 
 ## Known issues
 
@@ -123,77 +142,110 @@ Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by a test, a probe or a review, with its reason. The failing
 tests are listed with their reasons in `dv/known_failures.txt`.
 
-- Preamble detection misses the 99% target. The remaining misses come from
-  level steps inside the preamble, which move the coarse position beyond the
-  allowed error, spread the spectrum that the integer CFO search judges, or
-  fall inside the cross-correlation's reference span (`top.acq_detect_1024`,
-  39 of 40). The 500-frame figures were measured before the stop of the
-  estimate stream was fixed and were not rerun on the final design.
-- The iteration gain target is missed: +0.45 dB at N = 256 in `make mer`, and
-  +1.21, +1.15 and +0.18 dB in the short CI runs (`mer.mer_gain_ci_*`). The
-  floating-point receiver of the same algorithm gains only 0.8 to 1.35 dB, so
-  frequency-only smoothing of the virtual pilots cannot reach 1.5 dB at
-  1.6 kHz Doppler. Under fading the design is also 1.3 to 6.1 dB below the
-  floating-point receiver in single frames, with symbols erased after losses
-  of lock, and at N = 512 and 1024 `make mer` lost frames.
-- A slip in a frame's last data symbol is flagged only through the
-  missed-frame rule, at up to 4.73 symbol periods with the absorbed stall,
-  against the limit of 4. A slip in the last three symbols also leaves the
-  next frame stale, so the correct header comes two frames later.
-- After a slip, the first misplaced symbols can keep a good quality mark and
-  leave with bit errors instead of as erasures (`top.dropout_1024_slip_data`,
-  29 bit errors, and sweep seeds 8200, 8201, 8203 and 8300). A symbol 78%
-  blanked can also keep a good mark.
-- A 64QAM frame of three data symbols on an 8-sample echo at -10 dB leaves
-  73 bit errors in 3,150 (`top.acq_random_256`), which points at the channel
-  estimate of short frames.
+- Preamble detection misses the 99% target at N = 1024: 468 of 500 frames
+  (93.6%) against 495 of 500 (99.0%) at N = 256 (`make detect`). This was the
+  second attempt. Most misses at N = 1024 have a 20 dB level step near the
+  middle of the preamble's useful part, which keeps the energy-normalized
+  metric below the threshold on one side of the plateau and moves the coarse
+  position beyond the allowed error of 127 samples (`top.acq_detect_1024`,
+  39 of 40). A metric on the samples' signs reached 497 of 500 at N = 1024,
+  but its review found noise detections at N = 256, a one-antenna build at
+  69% and an antenna in a deep null halving the metric
+  (`doc/design_review.rst`), so it was withdrawn.
+- The iteration gain target is missed: +1.35 dB at N = 256 and +0.99 dB at
+  N = 512 in `make mer`, and +1.21, +1.20 and +0.64 dB in the short runs of
+  `make mer-ci`, against 1.5 dB. This was the second attempt. In the
+  floating-point receiver an estimate from perfect decisions gains only
+  +0.83, +0.70 and +0.73 dB over pilot-only estimation on the same frames
+  (`make reest-study`), because noise and intercarrier interference at
+  1.6 kHz bound a one-tap equalizer, so no re-estimation of this
+  architecture reaches the figure. At N = 1024 `make mer` measured 18 of the
+  22 frames it needs and gave no checked figure.
+- Under 1.6 kHz fading the design is up to 5 dB below the floating-point
+  receiver in single frames (`mer.mer_gain_ci_*` lines). The frequency
+  tracking loop follows the fading's common phase, which bends the phase that
+  time interpolation takes as linear, and at a frame's start the design holds
+  the first pilot of each phase where the floating-point receiver
+  extrapolates from pilots up to six symbols ahead. At N = 1024 two symbols a
+  run are erased with a pilot SNR under the 6 dB threshold.
+- After a 200-sample slip in a frame's last data symbol, loss of lock is
+  flagged at up to 4.34 symbol periods against the limit of 4, and in one of
+  144 placements (N = 1024, one antenna, with the absorbed stall) not at
+  all, and the next frame was then delivered from its early position with
+  396 bit errors (`make dropout`). A correct header follows within 2 frames
+  in every other run. A slip in the last symbol gives 2 frames, because the
+  next frame's detection is judged stale before the last symbol's report
+  arrives.
+- With a sampling-clock offset of 50 ppm at N = 1024 the MER of a
+  255-symbol frame is 1.60 and 1.56 dB below the run without the offset,
+  against 1.0 dB (`make lock-mer`, and `lockmer.sco_1024_*` in
+  `make lock-mer-ci`). About 0.8 dB is the offset's own intercarrier
+  interference; the rest sits in the first two symbols and the last quarter,
+  where held pilots are turned for the common phase and not for the delay
+  drift.
+- A 64QAM frame of four data symbols after an injected coarse timing error
+  of 53 samples, beyond the guard, on a 7-sample echo leaves 93 bit errors in
+  7,356 (`top.acq_random_256`): its preamble seed is spoiled, so the first
+  symbols' noise is overestimated and weak carriers' LLRs round to 0.
+- `top.dropout_256_slip_last` fails on the model comparison: 2 of 33 NCO
+  frequency words and 20 output beats differ from the model after a slip in
+  the frame's last symbol, not yet traced to the model or the design.
+- In `top.acq_step_window_1024` 2 of 18 pilot reports of the pilot
+  estimator model differ from the design's at the stage probes. The stage
+  comparison fails a test only in the three runs of `dv/top/tests_model.list`,
+  so the test passes; the difference is not traced.
+- The transaction model does not yet model the frame timeline, the
+  sequencer or the lock supervisor. It takes from the stage probes the FFT
+  jobs and slot allocations, the clocks of each pass and estimate request,
+  the NCO's set, integer offset and tracking inputs, and the AGC's freeze and
+  step points (the gain values and whether an update may happen are
+  checked, not its clock). The counters DETECT, LOCK_LOSS, OVERRUN, SKEW,
+  FFT_SAT and FRAME_OUT, the loss-of-lock events, time stamps and the lock
+  state are not compared. Predicted beats left at a test's end and
+  descriptor differences are reported without failing the test.
+- The quality mark's SNR drop of 15 dB, its cap at SNR_LOW + 12 dB and the
+  factor of 8 on the mean phase step are constants, not registers. Under
+  fast fading at N = 1024 (median step 41 degrees a symbol) a 90 degree jump
+  may go unflagged. The pilot estimator's unit testbench does not reach the
+  slope-move and SNR-drop rules.
+- A pilot report can take longer than a 256-point FFT block (533 clocks
+  against 512). Its one-entry queue covered this in every test run, but a
+  longer run of back-to-back blocks than any tested could overrun it.
 - A bad symbol within the last three of a frame leaves the symbols after it
   holding the pilots of b-4 over five to seven symbols with a common-phase
-  correction only, and they carry a few bit errors. Held pilots correct the
-  common phase, not the delay drift (up to about 0.4 rad at the band edges
-  at 50 ppm and N = 1024). At N = 1024 a fast fade and a phase jump cannot be
-  told apart within one symbol.
+  correction only, and they carry a few bit errors. At N = 1024 a fast fade
+  and a phase jump cannot be told apart within one symbol.
 - The missed-frame rule sees a pause between frames only on an antenna
   whose SNR is above about 10 dB; below that, a gap between frames or the end
   of a transmission costs one loss of lock. Clipping while the AGC settles
   after silence can set bad marks and a loss of lock on a clean one-antenna
   frame.
-- Detections on data symbols are frequent and are rejected as false alarms.
-  In holdover such a detection ends the frame early, as the specification
-  allows, and detections inside a failed frame can fail further headers.
+- Detections inside a failed frame can fail further headers, and in holdover
+  a detection on a data symbol ends the frame early, as the specification
+  allows.
 - Re-estimation lets a carrier's own observation return through its
-  neighbours from the second pass on at about an eighth of the weight, which
-  puts the measured MER 0.15 to 0.35 dB above ideal channel knowledge. The
-  noise variances are not re-estimated.
-- The whole-receiver bit-accurate transaction model is not built. The
-  top-level scoreboard checks the exact beat sequence (erasures and closing
-  beats included), the header fields, the hard decisions and the MER, and
-  compares LLRs and estimates bit for bit against a model only in the pass
-  pipeline's own testbench. The scoreboard picks a frame by the hard bits of
-  its first beats, which a slip can spoil.
-- The netlist as written misses 80 MHz by up to 3.45 ns before buffering
-  (1,332 endpoints), although the layout estimate meets it. This is the
+  neighbours from the second pass on, which puts the measured MER up to
+  0.5 dB above the bound of perfect decisions and makes the final LLRs
+  overconfident. The noise variances are not re-estimated.
+- The netlist as written missed 80 MHz by up to 3.45 ns before buffering
+  (1,332 endpoints), although the layout estimate met it. This was the
   second attempt at the clock; the units still failing are listed in
-  `syn/README.rst` (frequency recovery, sample buffer, autocorrelation,
-  combiner products, demapper, re-estimator, AGC, sequencer, pilot
-  estimator, FFT adders). The figures were taken before the last fixes of
-  the lock supervisor, input ready and pilot stream. Hold, the fast corner,
-  place and route, equivalence of the netlist and gate-level simulation were
-  not run.
-- The pilot estimator grew to 14,448 registers with the new functions; no
-  array of it fits a macro. The demapper has 626 lines of logic, past the
-  600-line split guideline. `lgn_ram_sp`, `lgn_ram_macro`, `lgn_fft_delay`
-  and `lgn_fft_rotator` carry no concurrent assertions.
-- Counters show an event one clock later than before; the interface document
-  does not state this latency.
+  `syn/README.rst`. The figures were taken on a merge before this design's
+  last changes and were not rerun. Hold, the fast corner, place and route,
+  equivalence of the netlist and gate-level simulation were not run.
+- The pilot estimator has about 14,400 registers and no array of it fits a
+  macro. The demapper has 626 lines of logic, past the 600-line split
+  guideline.
+- Counters show an event one clock later than the event; the interface
+  document does not state this latency.
 - Formal proofs are partial: the output order is proved on the output unit
   with an abstract source, not on the pass scheduler; the closing beat is
   bounded to 12 clocks; the good-header check is bounded to 90 clocks on the
   short code only (`doc/formal.rst`). The output-order rule with erasures,
   holdover and resets runs as a concurrent assertion in every top-level
-  simulation and is not yet proved.
-- Mutant 28 (the AGC's reset value of `pending`) is argued equivalent but not
-  proved, and is left out of the CI run (`dv/mutants/open.txt`).
+  simulation and is not proved.
+- Mutants 28 and 41 (reset values argued unobservable) are not proved, and
+  are left out of the CI run (`dv/mutants/open.txt`).
 - The specification gives the CFO range and the delay spread that the
   receiver must take only through its waveform parameters; the tests use
   +-15.75 carrier spacings and echoes up to N/32 in the random acquisition
