@@ -105,7 +105,7 @@ still takes from the design is listed in the known issues below and in
 
 The commands of the simulator, the elaboration check and synthesis, and the
 versions seen, are kept in `tools/` (see `tools/README.rst`). The whole test
-command took 24.5 minutes through `.ci/run` on a clean clone on an 8-core
+command took 18.4 minutes through `.ci/run` on a clean clone on an 8-core
 machine.
 
 ## Measured results
@@ -134,7 +134,7 @@ line says otherwise. Each names the make target that measured it.
 | synthesis, one antenna, N_MAX 256 | 354,041 cells, 6.08 mm2, slack +0.06 ns by the estimate, -3.83 ns on the netlist | 80 MHz | `make synth-small` |
 | formal proofs at N = 32 and 64 | AGC frozen window and output beat order proved in full, closing beat bounded to 12 clocks, good header bounded to 90 clocks | | `make formal` |
 | mutants | 35 rows: 26 killed, 5 proved equivalent, 2 waived, 2 open (28 and 41, argued equivalent, not proved) | | `make mutants` |
-| line and branch coverage of `rtl/` | 95.1% of lines (6,633 of 6,975), 96.8% of branches (1,500 of 1,549), over the unit testbenches and 23 top-level tests; `top.cfg_midframe` fails under coverage on the event-log comparison (known failure) | 90% | `make coverage` |
+| line and branch coverage of `rtl/` | 95.1% of lines (6,610 of 6,952), 96.8% of branches (1,498 of 1,547), over the unit testbenches and 23 top-level tests; `top.cfg_midframe` fails under coverage on the event-log comparison (known failure) | 90% | `make coverage` |
 
 ## Known issues
 
