@@ -5,8 +5,9 @@ The runs are simulated with the equalizer probe of `make mer` bound into the
 pass pipeline. A sampling-clock run (sco_*) is simulated again with the same
 seed and no offset, and its long frame must keep its MER within 1.0 dB of that
 run. The long frame has 255 symbols, or with --ci the run's own length from
-its list line, which CI shortens at N = 1024. A bad-symbol run (bad_symbol_*) must give the three symbols on each side
-of the bad ones a MER within 1.0 dB of the frame's symbols further away.
+its list line, which CI shortens at N = 1024. A bad-symbol run (bad_symbol_*)
+must give the three symbols on each side of the bad ones a MER within 1.0 dB of
+the frame's symbols further away.
 """
 import argparse
 import concurrent.futures

@@ -15,6 +15,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 MODEL_DIR = ROOT / "dv" / "model"
 CXX_FLAGS = ["-std=c++17", "-O2", "-fPIC"]
 LIBRARY_LOCK = threading.Lock()
+LIBRARIES = {}
 
 
 def absolute_list(src, dst):
@@ -77,9 +78,11 @@ def dpi_arguments(paths, build):
     """
     paths = sorted(pathlib.Path(p) for p in paths)
     if paths and paths == sorted(MODEL_DIR.glob("*.cc")):
+        # the first run of a process builds or finds the library, and the others wait for it
         with LIBRARY_LOCK:
-            library = model_library(build)
-        return ["-sv_lib", str(library.with_suffix(""))]
+            if build not in LIBRARIES:
+                LIBRARIES[build] = model_library(build)
+        return ["-sv_lib", str(LIBRARIES[build].with_suffix(""))]
     return [str(path) for path in paths]
 
 
@@ -194,8 +197,6 @@ def main():
     known = known_failures()
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    if any(t["dpi"] and t["dpi"] == sorted(MODEL_DIR.glob("*.cc")) for t in tests):
-        model_library(build)
 
     passed, failed, known_failed, fixed = [], [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
