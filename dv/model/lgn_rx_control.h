@@ -1,0 +1,110 @@
+#ifndef LGN_RX_CONTROL_H
+#define LGN_RX_CONTROL_H
+
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+namespace lgn {
+
+// event codes and counter indices of the register map
+enum EventCode {
+  EVENT_DETECT = 0,
+  EVENT_FALSE_ALARM = 1,
+  EVENT_HDR_OK = 2,
+  EVENT_HDR_FAIL = 3,
+  EVENT_LOCK_LOSS = 4,
+  EVENT_RELOCK = 5,
+  EVENT_FRAME_END = 6,
+  EVENT_FRAME_CUT = 7,
+  EVENT_SKEW = 8,
+  EVENT_CFG_ERROR = 9,
+  EVENT_EMPTY = 15
+};
+
+enum CounterIndex {
+  COUNT_DETECT = 0,
+  COUNT_FALSE_ALARM = 1,
+  COUNT_HDR_OK = 2,
+  COUNT_HDR_FAIL = 3,
+  COUNT_LOCK_LOSS = 4,
+  COUNT_OVERRUN = 5,
+  COUNT_SKEW = 6,
+  COUNT_FFT_SAT = 7,
+  COUNT_LLR_SAT = 8,
+  COUNT_FRAME_OUT = 9,
+  COUNT_FRAME_CUT = 10,
+  COUNT_ERASED = 11,
+  NUM_COUNTS = 12
+};
+
+enum LockState { LOCK_SEARCHING = 0, LOCK_HEADER = 1, LOCK_LOCKED = 2, LOCK_HOLDOVER = 3 };
+
+// One event as the model predicts it. cause is the clock in which the
+// sequencer or the lock supervisor decides it (the clock count of the stage
+// probes), -1 when the model cannot place it in time.
+struct PredictedEvent {
+  int code = 0;
+  int detail = 0;
+  long long cause = -1;
+  std::string source;
+};
+
+// What every part of the model predicts for the registers: counters, the
+// event log and the lock state. The scoreboard compares these with what it
+// reads at the APB port.
+class Predictions {
+ public:
+  void hardware_reset(long long cycle);
+  void clear_counters();
+
+  void event(int code, int detail, long long cause, const std::string &source);
+  void count(int counter, long long amount = 1);
+  void lock_state(int state, long long cycle);
+
+  long long counter(int index) const;
+  const std::vector<PredictedEvent> &events() const { return events_; }
+  long long reset_cycle() const { return reset_cycle_; }
+  int lock_state() const { return lock_state_; }
+
+  // lock state in force at a clock, from the recorded changes
+  int lock_state_at(long long cycle) const;
+
+ private:
+  long long counters_[NUM_COUNTS] = {};
+  std::vector<PredictedEvent> events_;
+  long long reset_cycle_ = -1;
+  int lock_state_ = LOCK_SEARCHING;
+  std::deque<std::pair<long long, int>> lock_changes_;
+};
+
+Predictions &predictions();
+
+// What the sequencer model tells the lock supervisor model, as the Lock
+// states section of the sequencer document lists it. Clock counts are those
+// of the stage probes, sample indices are sample-pair indices.
+class LockInputs {
+ public:
+  virtual ~LockInputs() = default;
+
+  virtual void candidate_passed(long long cycle, uint32_t coarse_position, int symbol_period) = 0;
+  virtual void header_result(long long cycle, bool good) = 0;
+  virtual void data_job(long long cycle, int symbol) = 0;
+  virtual void timeline_end(long long cycle, uint32_t end_by_count) = 0;
+  virtual void frame_cut(long long cycle, int end_status) = 0;
+  virtual void datapath_reset(long long cycle) = 0;
+};
+
+// What the sequencer model reads from the lock supervisor model.
+class LockView {
+ public:
+  virtual ~LockView() = default;
+
+  virtual bool holdover() const = 0;
+  virtual int state() const = 0;
+};
+
+}  // namespace lgn
+
+#endif
