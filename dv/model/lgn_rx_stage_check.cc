@@ -53,7 +53,49 @@ FftSource &fft_source() {
   return instance;
 }
 
+template <typename T>
+using Listeners = std::vector<std::pair<int, std::function<void(const T &)>>>;
+
+Listeners<ChainedReport> &report_listeners() {
+  static Listeners<ChainedReport> instance;
+  return instance;
+}
+
+Listeners<ChainedWindowMove> &move_listeners() {
+  static Listeners<ChainedWindowMove> instance;
+  return instance;
+}
+
+int next_listener = 1;
+
 }  // namespace
+
+int listen_reports(const std::function<void(const ChainedReport &)> &listener) {
+  report_listeners().emplace_back(next_listener, listener);
+  return next_listener++;
+}
+
+int listen_window_moves(const std::function<void(const ChainedWindowMove &)> &listener) {
+  move_listeners().emplace_back(next_listener, listener);
+  return next_listener++;
+}
+
+void stop_listening(int handle) {
+  auto &reports = report_listeners();
+  for (auto it = reports.begin(); it != reports.end(); ++it) {
+    if (it->first == handle) {
+      reports.erase(it);
+      return;
+    }
+  }
+  auto &moves = move_listeners();
+  for (auto it = moves.begin(); it != moves.end(); ++it) {
+    if (it->first == handle) {
+      moves.erase(it);
+      return;
+    }
+  }
+}
 
 void set_stage_hooks(const StageHooks &value) { hooks() = value; }
 
@@ -87,12 +129,12 @@ void StageCheck::reset(bool hardware) {
       chain->estimator.clear();
     }
     chain->streams.clear();
+    chain->moves.clear();
   }
   in_blocks_.clear();
   jobs_.clear();
   out_.reset();
   done_expected_.clear();
-  window_expected_.clear();
 
   // passes in flight at a clear still read the descriptors as they stood
   if (hardware) {
@@ -182,17 +224,12 @@ void StageCheck::event(const Event &event) {
       break;
     }
     case lgn_stage::PILOT:
-      pilot(event, own_, report, &window);
-      pilot(event, chained_, chained_report, nullptr);
+      pilot(event, own_, report, window);
+      pilot(event, chained_, chained_report, chained_window);
       break;
     case lgn_stage::WINDOW:
-      if (window_expected_.empty()) {
-        window.check(false, "window move the model did not request: " + text(event));
-      } else {
-        window.check(window_expected_.front() == (field(event, "later") != 0),
-                     "window move in the wrong direction: " + text(event));
-        window_expected_.pop_front();
-      }
+      window_move(event, own_, window);
+      window_move(event, chained_, chained_window);
       break;
     case lgn_stage::PASS: {
       // the slot can be allocated again while the pass's last beats are in flight
@@ -420,7 +457,17 @@ void StageCheck::symbol(const Event &event) {
   symbols.check(equal, what.str());
 }
 
-void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, StageCount *moves) {
+void StageCheck::window_move(const Event &event, Chain &chain, StageCount &count) {
+  if (chain.moves.empty()) {
+    count.check(false, "window move the model did not request: " + text(event));
+    return;
+  }
+  count.check(chain.moves.front() == (field(event, "later") != 0),
+              "window move in the wrong direction: " + text(event));
+  chain.moves.pop_front();
+}
+
+void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, StageCount &moves) {
   PilotReport r;
   WindowMove move;
   if (!chain.estimator.report(r, &move)) {
@@ -430,28 +477,42 @@ void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, Stag
   if (&chain == &own_) {
     bad_reports += r.bad;
     jump_reports += r.jump;
-  } else {
-    buffer_.report(r.slot, r.noise_var.data(), r.bad);
-    if (hooks().report) hooks().report(r);
   }
   std::ostringstream what;
   what << "report: " << text(event) << ", model slot " << r.slot << " sym " << r.sym << " bad "
        << r.bad << " jump " << r.jump << " cpe " << r.cpe << " slope " << r.slope << " snr "
        << r.snr << " nvar " << r.noise_var[0] << ' ' << r.noise_var[1];
-  count.check(field(event, "slot") == r.slot && field(event, "sym") == r.sym &&
-                  (field(event, "bad") != 0) == r.bad && (field(event, "jump") != 0) == r.jump &&
-                  field(event, "cpe") == r.cpe && field(event, "slope") == r.slope &&
-                  field(event, "snr") == r.snr && field(event, "nvar0") == r.noise_var[0] &&
-                  (num_ant_ < 2 || field(event, "nvar1") == r.noise_var[1]),
-              what.str());
+  const bool equal =
+      field(event, "slot") == r.slot && field(event, "sym") == r.sym &&
+      (field(event, "bad") != 0) == r.bad && (field(event, "jump") != 0) == r.jump &&
+      field(event, "cpe") == r.cpe && field(event, "slope") == r.slope &&
+      field(event, "snr") == r.snr && field(event, "nvar0") == r.noise_var[0] &&
+      (num_ant_ < 2 || field(event, "nvar1") == r.noise_var[1]);
+  count.check(equal, what.str());
 
-  if (!moves) return;
-  if (!window_expected_.empty()) {
-    moves->check(false, "window move the design did not request before report of sym " +
-                            std::to_string(r.sym));
-    window_expected_.clear();
+  if (!chain.moves.empty()) {
+    moves.check(false, "window move the design did not request before report of sym " +
+                           std::to_string(r.sym));
+    chain.moves.clear();
   }
-  if (move.valid) window_expected_.push_back(move.later);
+  if (move.valid) chain.moves.push_back(move.later);
+
+  // the chained results go on to the back end and the other models
+  if (&chain != &chained_) return;
+  buffer_.report(r.slot, r.noise_var.data(), r.bad);
+  if (hooks().report) hooks().report(r);
+  ChainedReport chained;
+  chained.cycle = event.cycle;
+  chained.report = r;
+  chained.equal = equal;
+  for (const auto &listener : report_listeners()) listener.second(chained);
+  if (!move.valid) return;
+  ChainedWindowMove request;
+  request.report_cycle = event.cycle;
+  request.sym = r.sym;
+  request.slot = r.slot;
+  request.later = move.later;
+  for (const auto &listener : move_listeners()) listener.second(request);
 }
 
 void StageCheck::request(const Event &event) {
@@ -508,6 +569,7 @@ long long StageCheck::summary(FILE *file) const {
       {"fft completions", &fft_done},
       {"pilot reports on the design's fft output", &report},
       {"window moves", &window},
+      {"window moves of the chained delay tracking", &chained_window},
       {"estimate beats on the design's fft output", &stream},
       {"pilot reports on the model's fft output", &chained_report},
       {"estimate beats on the model's fft output", &chained_stream},

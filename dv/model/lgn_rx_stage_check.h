@@ -37,6 +37,33 @@ struct StageHooks {
 // set once, before or after the comparison starts
 void set_stage_hooks(const StageHooks &hooks);
 
+// One report of the chained pilot estimator (model FFT on the front-end
+// model's input where there is one), given in the clock of the design's
+// report of the same symbol. report.bad is the quality mark. equal tells
+// whether the design's report had the same fields.
+struct ChainedReport {
+  long long cycle = -1;
+  PilotReport report;
+  bool equal = true;
+};
+
+// A window move request of the chained delay tracking. It is decided with
+// the report of sym, in report_cycle, and the design raises its own request
+// a few clocks later (Window moves of the pilot estimator).
+struct ChainedWindowMove {
+  long long report_cycle = -1;
+  int sym = 0;
+  int slot = 0;
+  bool later = false;
+};
+
+// Listeners for other parts of the model, any number, called in the order
+// they were added. A hardware reset or datapath clear drops nothing here,
+// because each listener sees the resets at the ports itself.
+int listen_reports(const std::function<void(const ChainedReport &)> &listener);
+int listen_window_moves(const std::function<void(const ChainedWindowMove &)> &listener);
+void stop_listening(int handle);
+
 // The FFT input of one antenna block as a front-end model made it, N samples
 // from start, false when it has none. Called once per block at its first
 // output beat, when the whole input window has entered the FFT. When it is
@@ -73,6 +100,7 @@ class StageCheck {
   StageCount fft_done;
   StageCount report;
   StageCount window;
+  StageCount chained_window;
   StageCount stream;
   StageCount chained_report;
   StageCount chained_stream;
@@ -112,14 +140,15 @@ class StageCheck {
     explicit Chain(int num_ant, int n_max) : estimator(num_ant, n_max) {}
     PilotEstimator estimator;
     std::map<std::pair<int, int>, std::vector<ChestBeat>> streams;
+    std::deque<bool> moves;
   };
 
   void fft_in(const lgn_stage::Event &event);
   void fft_out(const lgn_stage::Event &event);
   void done(const lgn_stage::Event &event);
   void symbol(const lgn_stage::Event &event);
-  void pilot(const lgn_stage::Event &event, Chain &chain, StageCount &count,
-             StageCount *moves);
+  void pilot(const lgn_stage::Event &event, Chain &chain, StageCount &count, StageCount &moves);
+  void window_move(const lgn_stage::Event &event, Chain &chain, StageCount &count);
   void chest(const lgn_stage::Event &event, Chain &chain, StageCount &count);
   void request(const lgn_stage::Event &event);
   FftJob job_of(int slot, int sym, int kind) const;
@@ -139,7 +168,6 @@ class StageCheck {
   FftDone job_done_;
   Chain own_;
   Chain chained_;
-  std::deque<bool> window_expected_;
   std::deque<FftJob> jobs_;
   bool requests_seen_ = false;
 };
