@@ -68,6 +68,14 @@ Listeners<ChainedWindowMove> &move_listeners() {
 
 int next_listener = 1;
 
+// the first difference of any comparison, for the testbench's error
+std::string &first_difference() {
+  static std::string instance;
+  return instance;
+}
+
+long long total_mismatches = 0;
+
 }  // namespace
 
 int listen_reports(const std::function<void(const ChainedReport &)> &listener) {
@@ -101,11 +109,17 @@ void set_stage_hooks(const StageHooks &value) { hooks() = value; }
 
 void set_fft_source(const FftSource &source) { fft_source() = source; }
 
+long long stage_mismatches() { return total_mismatches; }
+
+const std::string &stage_first_difference() { return first_difference(); }
+
 void StageCount::check(bool equal, const std::string &what) {
   compared++;
   if (equal) return;
   mismatches++;
+  total_mismatches++;
   if (first.empty()) first = what;
+  if (first_difference().empty()) first_difference() = what;
 }
 
 StageCheck::StageCheck(int num_ant, int n_max, int in_w)
@@ -113,7 +127,10 @@ StageCheck::StageCheck(int num_ant, int n_max, int in_w)
       model_(num_ant, n_max, in_w),
       buffer_(num_ant, n_max),
       own_(num_ant, n_max),
-      chained_(num_ant, n_max) {}
+      chained_(num_ant, n_max) {
+  first_difference().clear();
+  total_mismatches = 0;
+}
 
 void StageCheck::set_levels(unsigned snr_low, unsigned phase_jump) {
   own_.estimator.set_levels(snr_low, phase_jump);
@@ -577,12 +594,16 @@ long long StageCheck::summary(FILE *file) const {
       {"TIME_INTERP at estimate requests", &time_interp},
   };
   long long total = 0;
+  long long compared = 0;
   for (const auto &row : rows) {
     fprintf(file, "model stage %s: %lld compared, %lld mismatches\n", row.first,
             row.second->compared, row.second->mismatches);
     if (!row.second->first.empty()) fprintf(file, "  first: %s\n", row.second->first.c_str());
     total += row.second->mismatches;
+    compared += row.second->compared;
   }
+  fprintf(file, "model stages: %lld values compared, %lld mismatches%s%s\n", compared, total,
+          first_difference().empty() ? "" : ", first: ", first_difference().c_str());
   fprintf(file,
           "model stage runs saw %lld saturated jobs, %lld preamble seeds, %lld bad and %lld jump "
           "reports, %lld data streams without time interpolation\n",
@@ -632,6 +653,14 @@ void lgn_rx_stage_check_config(int time_interp, int snr_low, int phase_jump) {
 void lgn_rx_stage_check_reset(int hardware) {
   if (stage_check()) stage_check()->reset(hardware != 0);
 }
+
+// mismatches so far, and the first of them
+int lgn_rx_stage_check_mismatches() {
+  const long long total = lgn::stage_mismatches();
+  return total > 0x7fffffff ? 0x7fffffff : static_cast<int>(total);
+}
+
+const char *lgn_rx_stage_check_first() { return lgn::stage_first_difference().c_str(); }
 
 int lgn_rx_stage_check_finish() {
   if (!stage_check()) return 0;

@@ -72,6 +72,10 @@ using FftSource =
     std::function<bool(int ant, uint32_t start, int length, std::vector<FftSample> &out)>;
 void set_fft_source(const FftSource &source);
 
+// mismatches of every comparison since the comparison started, and the first
+long long stage_mismatches();
+const std::string &stage_first_difference();
+
 // The FFT and the pilot estimator of the model, each run on the design's own
 // input from the stage probes and compared with the design's output there.
 class StageCheck {

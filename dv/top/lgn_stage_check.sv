@@ -32,6 +32,8 @@ module lgn_stage_check
     int phase_jump
   );
   import "DPI-C" function void lgn_rx_stage_check_reset(int hardware);
+  import "DPI-C" function int lgn_rx_stage_check_mismatches();
+  import "DPI-C" function string lgn_rx_stage_check_first();
   import "DPI-C" function int lgn_rx_stage_check_finish();
   import "DPI-C" function int lgn_rx_mid_selftest(
     int num_ant,
@@ -45,7 +47,7 @@ module lgn_stage_check
   bit was_reset = 1'b0;
   bit was_clear = 1'b0;
   bit enabled = 1'b0;
-  bit strict = 1'b0;
+  bit reported = 1'b0;
 
   function automatic logic [APB_DATA_W-1:0] merge(
       logic [APB_DATA_W-1:0] old, logic [APB_DATA_W-1:0] data, logic [APB_DATA_W/8-1:0] strobe);
@@ -60,7 +62,6 @@ module lgn_stage_check
 
   initial begin
     enabled = !$test$plusargs("no_stage_check");
-    strict  = $test$plusargs("stage_check_strict");
     if (enabled) begin
       if (lgn_rx_mid_selftest(NUM_ANT, N_MAX, IN_W) != 0) $error("model self-test failed");
       lgn_rx_stage_check_start(NUM_ANT, N_MAX, IN_W, int'(frame[LGN_FRAME_TIME_INTERP_LSB]),
@@ -93,6 +94,10 @@ module lgn_stage_check
           configure();
         end
       end
+      if (!reported && lgn_rx_stage_check_mismatches() != 0) begin
+        $error("model stage mismatch: %s", lgn_rx_stage_check_first());
+        reported = 1'b1;
+      end
     end
   end
 
@@ -102,8 +107,7 @@ module lgn_stage_check
     if (enabled) begin
       mismatches = lgn_rx_stage_check_finish();
       void'($value$plusargs("test=%s", test_name));
-      if (strict && mismatches != 0)
-        $display("FAIL %s model stages: %0d mismatches", test_name, mismatches);
+      if (mismatches != 0) $display("FAIL %s model stages: %0d mismatches", test_name, mismatches);
     end
   end
 
