@@ -42,8 +42,9 @@ enum CounterIndex {
 enum LockState { LOCK_SEARCHING = 0, LOCK_HEADER = 1, LOCK_LOCKED = 2, LOCK_HOLDOVER = 3 };
 
 // One event as the model predicts it. cause is the clock in which the
-// sequencer or the lock supervisor decides it (the clock count of the stage
-// probes), -1 when the model cannot place it in time.
+// sequencer or the lock supervisor decides it (the strobe clock, in the clock
+// count of the stage probes). The event is logged two clocks later, or later
+// still when other events are queued before it.
 struct PredictedEvent {
   int code = 0;
   int detail = 0;
@@ -51,29 +52,51 @@ struct PredictedEvent {
   std::string source;
 };
 
+// One counter increment with the clock of its cause, as for events.
+struct PredictedCount {
+  int counter = 0;
+  long long cause = -1;
+  long long amount = 1;
+};
+
 // What every part of the model predicts for the registers: counters, the
-// event log and the lock state. The scoreboard compares these with what it
-// reads at the APB port.
+// event log and the lock state. Parts may add their predictions late and out
+// of clock order. The register check (lgn_rx_regs.cc) compares them with
+// what is read at the APB port, and it alone calls hardware_reset() and
+// clear_counters(), from the ports.
 class Predictions {
  public:
+  // every clock with the hardware reset asserted
   void hardware_reset(long long cycle);
-  void clear_counters();
+  // first access clock of a CONTROL.CNT_CLEAR write
+  void clear_counters(long long cycle);
 
   void event(int code, int detail, long long cause, const std::string &source);
-  void count(int counter, long long amount = 1);
+  void count(int counter, long long cause, long long amount = 1);
+  // cycle is the first clock that shows the new state, as in the lock probe
   void lock_state(int state, long long cycle);
 
+  // all increments since the last clear, whatever their clocks
   long long counter(int index) const;
+  // the values that a read acting in the given clock may return
+  void counter_bounds(int index, long long cycle, long long &low, long long &high) const;
+
   const std::vector<PredictedEvent> &events() const { return events_; }
+  const std::vector<PredictedCount> &counts() const { return counts_; }
   long long reset_cycle() const { return reset_cycle_; }
   int lock_state() const { return lock_state_; }
 
   // lock state in force at a clock, from the recorded changes
   int lock_state_at(long long cycle) const;
 
+  // clocks from a cause to the first read that shows its count, at least and at most
+  static int count_delay_min(int counter);
+  static int count_delay_max(int counter);
+
  private:
-  long long counters_[NUM_COUNTS] = {};
   std::vector<PredictedEvent> events_;
+  std::vector<PredictedCount> counts_;
+  std::vector<long long> clears_;
   long long reset_cycle_ = -1;
   int lock_state_ = LOCK_SEARCHING;
   std::deque<std::pair<long long, int>> lock_changes_;
