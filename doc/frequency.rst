@@ -84,15 +84,22 @@ is 33 bits signed, and the shift is arithmetic (rounding toward minus
 infinity). Several reports before the next burst add up.
 
 The pending correction is applied when the first beat of the next FFT burst
-of antenna 0 reaches the phase stage. That beat's phase is computed with the
-old F and old anchor. The anchor then moves to that beat (its index and that
-phase), F becomes F + D, and the rest of the burst advances by the new F.
-The phase of every later sample is therefore continuous at the anchor, and
-the old and new phase laws agree there exactly. Bursts of antenna 1 and
-cross-correlation bursts never move the anchor. A set drops the pending
-correction, including one from a report in the clock before it. A correction
-that would be applied in the clock of a set or of an integer update waits
-for the next FFT burst of antenna 0.
+of antenna 0 leaves the phase stage, which is the clock of its ``nco`` probe
+event and later than its arrival when the output stalls. That beat's phase
+is computed with the old F and old anchor. The anchor then moves to that
+beat (its index and that phase), F becomes F + D, and the rest of the burst
+advances by the new F. The phase of every later sample is therefore
+continuous at the anchor, and the old and new phase laws agree there
+exactly. Bursts of antenna 1 and cross-correlation bursts never move the
+anchor. A correction that would be applied in the clock of a set or of an
+integer update waits for the next FFT burst of antenna 0.
+
+The product of a report is registered, so a first beat that leaves the
+phase stage in clock u applies the reports of clocks up to u - 2, and a
+report of clock u - 1 or u waits for the next FFT burst of antenna 0. A set
+in clock u drops the reports of clocks up to u - 1 and keeps one of clock u,
+which starts the new pending correction. A clear in clock u drops the
+reports of clocks up to u.
 
 With a symbol period of N + G samples, a residual offset of f cycles per
 sample gives a phase advance of 2^16 f (N + G) per symbol in ``cpe`` units,
