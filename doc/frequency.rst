@@ -99,7 +99,7 @@ phase stage in clock u applies the reports of clocks up to u - 2, and a
 report of clock u - 1 or u waits for the next FFT burst of antenna 0. A set
 in clock u drops the reports of clocks up to u - 1 and keeps one of clock u,
 which starts the new pending correction. A clear in clock u drops the
-reports of clocks up to u.
+reports of clocks up to u. An integer update drops no report.
 
 With a symbol period of N + G samples, a residual offset of f cycles per
 sample gives a phase advance of 2^16 f (N + G) per symbol in ``cpe`` units,
