@@ -728,15 +728,21 @@ gives the delay in 1/256 sample,
 
   delay = -((slope - S0) x 5461) >> (24 - log2n),
 
-5461 being 2^16 / 12 rounded, and the estimate follows it as
-estimate += (delay - estimate) >> 3. With M the number of requests made in
-the frame (later counted +1, earlier -1), a report of a data symbol s with
-s + 4 <= L requests a move later when estimate - 256 M > 128 and earlier
-when it is below -128, and counts it. The stored pilots carry no window
-shift, so the slope and the estimate do not see the moves and a request
-that takes effect some symbols later does not disturb the loop. Bad symbols
-are skipped. The sequencer applies a request from its next FFT job of the
-frame on. A request comes at most once per report, about 7 clocks after it.
+5461 being 2^16 / 12 rounded and slope - S0 wrapped to 16 bits, and the
+estimate follows it as estimate += (delay - estimate) >> 3. The delay, the
+estimate and their difference are 16-bit signed values. With M the number
+of requests made in the frame (later counted +1, earlier -1), a report of a
+data symbol s with s + 4 <= L requests a move later when estimate - 256 M >
+128 and earlier when it is below -128, and counts it. The value estimate - 256 M is
+formed in 16 bits, with 256 M wrapped to 16 bits. The stored pilots carry
+no window shift, so the slope and the estimate do not see the moves and a
+request that takes effect some symbols later does not disturb the loop.
+Bad symbols are skipped.
+
+A request comes at most once per report. ``window_move_valid`` is high in
+the sixth clock after ``report_valid`` (report in clock t, request in clock
+t + 6) at every size, and a clear in clocks t to t + 5 drops it. The
+sequencer applies a request from its next FFT job of the frame on.
 
 Clear and reset
 ---------------
