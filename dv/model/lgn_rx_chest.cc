@@ -622,7 +622,7 @@ WindowMove PilotEstimator::track(const PilotReport &r, int log2n, int num_data) 
   }
   const int change = wrap16(int64_t(r.slope) - timing_ref_);
   const int delay = wrap16((-int64_t(change) * 5461) >> (24 - log2n));
-  timing_estimate_ = wrap16(timing_estimate_ + ((delay - timing_estimate_) >> 3));
+  timing_estimate_ = wrap16(timing_estimate_ + (wrap16(delay - timing_estimate_) >> 3));
   const int error = wrap16(timing_estimate_ - int64_t(timing_requested_) * 256);
   if (num_data == 0 || r.sym + 4 > num_data) return move;
   if (error > 128) {

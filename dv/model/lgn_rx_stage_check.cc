@@ -70,6 +70,9 @@ Listeners<ChainedWindowMove> &move_listeners() {
 
 int next_listener = 1;
 
+// window_move_valid follows report_valid by six clocks
+constexpr long long kMoveDelay = 6;
+
 // the first difference of any comparison, for the testbench's error
 std::string &first_difference() {
   static std::string instance;
@@ -447,7 +450,7 @@ void StageCheck::done(const Event &event) {
   std::ostringstream what;
   what << "completion: " << text(event) << ", model slot " << expected.slot << " exp "
        << expected.exponent[0] << ' ' << expected.exponent[1] << " sat " << expected.saturated;
-  if (expected.saturated) predictions().count(COUNT_FFT_SAT);
+  if (expected.saturated) predictions().count(COUNT_FFT_SAT, event.cycle);
   fft_done.check(field(event, "slot") == expected.slot &&
                      field(event, "exp0") == expected.exponent[0] &&
                      (num_ant_ < 2 || field(event, "exp1") == expected.exponent[1]) &&
@@ -482,9 +485,13 @@ void StageCheck::window_move(const Event &event, Chain &chain, StageCount &count
     count.check(false, "window move the model did not request: " + text(event));
     return;
   }
-  count.check(chain.moves.front() == (field(event, "later") != 0),
-              "window move in the wrong direction: " + text(event));
+  const Chain::Move expected = chain.moves.front();
   chain.moves.pop_front();
+  std::ostringstream what;
+  what << "window move: " << text(event) << ", model later " << expected.later << " in cycle "
+       << expected.cycle;
+  count.check(expected.later == (field(event, "later") != 0) && expected.cycle == event.cycle,
+              what.str());
 }
 
 void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, StageCount &moves) {
@@ -515,7 +522,7 @@ void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, Stag
                            std::to_string(r.sym));
     chain.moves.clear();
   }
-  if (move.valid) chain.moves.push_back(move.later);
+  if (move.valid) chain.moves.push_back(Chain::Move{move.later, event.cycle + kMoveDelay});
 
   // the chained results go on to the back end and the other models
   if (&chain != &chained_) return;
@@ -529,6 +536,7 @@ void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, Stag
   if (!move.valid) return;
   ChainedWindowMove request;
   request.report_cycle = event.cycle;
+  request.cycle = event.cycle + kMoveDelay;
   request.sym = r.sym;
   request.slot = r.slot;
   request.later = move.later;

@@ -47,11 +47,13 @@ struct ChainedReport {
   bool equal = true;
 };
 
-// A window move request of the chained delay tracking. It is decided with
-// the report of sym, in report_cycle, and the design raises its own request
-// a few clocks later (Window moves of the pilot estimator).
+// A window move request of the chained delay tracking, decided with the
+// report of sym in report_cycle and given then. cycle is the clock in which
+// the request is raised, six clocks later. A datapath clear in between drops
+// it, which the listener must see at the ports.
 struct ChainedWindowMove {
   long long report_cycle = -1;
+  long long cycle = -1;
   int sym = 0;
   int slot = 0;
   bool later = false;
@@ -144,7 +146,11 @@ class StageCheck {
     explicit Chain(int num_ant, int n_max) : estimator(num_ant, n_max) {}
     PilotEstimator estimator;
     std::map<std::pair<int, int>, std::vector<ChestBeat>> streams;
-    std::deque<bool> moves;
+    struct Move {
+      bool later;
+      long long cycle;
+    };
+    std::deque<Move> moves;
   };
 
   void fft_in(const lgn_stage::Event &event);
