@@ -46,7 +46,6 @@ module lgn_stage_check
   logic [APB_DATA_W-1:0] lock_level = LGN_LOCK_LEVEL_RESET;
   bit was_reset = 1'b0;
   bit was_clear = 1'b0;
-  bit enabled = 1'b0;
   bit reported = 1'b0;
 
   function automatic logic [APB_DATA_W-1:0] merge(
@@ -61,54 +60,47 @@ module lgn_stage_check
   endfunction
 
   initial begin
-    enabled = !$test$plusargs("no_stage_check");
-    if (enabled) begin
-      if (lgn_rx_mid_selftest(NUM_ANT, N_MAX, IN_W) != 0) $error("model self-test failed");
-      lgn_rx_stage_check_start(NUM_ANT, N_MAX, IN_W, int'(frame[LGN_FRAME_TIME_INTERP_LSB]),
-                               int'(lock_level[15:0]), int'(lock_level[31:16]));
-      lgn_stage_pkg::refresh();
-    end
+    if (lgn_rx_mid_selftest(NUM_ANT, N_MAX, IN_W) != 0) $error("model self-test failed");
+    lgn_rx_stage_check_start(NUM_ANT, N_MAX, IN_W, int'(frame[LGN_FRAME_TIME_INTERP_LSB]),
+                             int'(lock_level[15:0]), int'(lock_level[31:16]));
+    lgn_stage_pkg::refresh();
   end
 
   // the comparison starts at the end of a reset, so a random start state
   // before the first reset is not compared
   always @(posedge clk) begin
-    if (enabled) begin
-      if (rst_n === 1'b0) begin
-        frame = LGN_FRAME_RESET;
-        lock_level = LGN_LOCK_LEVEL_RESET;
-        was_reset = 1'b1;
-      end else if (rst_n === 1'b1) begin
-        if (was_reset) begin
-          lgn_rx_stage_check_reset(1);
-          configure();
-        end else if (tready !== 1'b1 && !was_clear) begin
-          // a datapath clear holds the input ready low for two clocks
-          lgn_rx_stage_check_reset(0);
-        end
-        was_clear = !was_reset && tready !== 1'b1;
-        was_reset = 1'b0;
-        if (psel && penable && pwrite && pready) begin
-          if (paddr == LGN_REG_FRAME) frame = merge(frame, pwdata, pstrb);
-          if (paddr == LGN_REG_LOCK_LEVEL) lock_level = merge(lock_level, pwdata, pstrb);
-          configure();
-        end
+    if (rst_n === 1'b0) begin
+      frame = LGN_FRAME_RESET;
+      lock_level = LGN_LOCK_LEVEL_RESET;
+      was_reset = 1'b1;
+    end else if (rst_n === 1'b1) begin
+      if (was_reset) begin
+        lgn_rx_stage_check_reset(1);
+        configure();
+      end else if (tready !== 1'b1 && !was_clear) begin
+        // a datapath clear holds the input ready low for two clocks
+        lgn_rx_stage_check_reset(0);
       end
-      if (!reported && lgn_rx_stage_check_mismatches() != 0) begin
-        $error("model stage mismatch: %s", lgn_rx_stage_check_first());
-        reported = 1'b1;
+      was_clear = !was_reset && tready !== 1'b1;
+      was_reset = 1'b0;
+      if (psel && penable && pwrite && pready) begin
+        if (paddr == LGN_REG_FRAME) frame = merge(frame, pwdata, pstrb);
+        if (paddr == LGN_REG_LOCK_LEVEL) lock_level = merge(lock_level, pwdata, pstrb);
+        configure();
       end
+    end
+    if (!reported && lgn_rx_stage_check_mismatches() != 0) begin
+      $error("model stage mismatch: %s", lgn_rx_stage_check_first());
+      reported = 1'b1;
     end
   end
 
   final begin
     automatic int mismatches;
     automatic string test_name = "";
-    if (enabled) begin
-      mismatches = lgn_rx_stage_check_finish();
-      void'($value$plusargs("test=%s", test_name));
-      if (mismatches != 0) $display("FAIL %s model stages: %0d mismatches", test_name, mismatches);
-    end
+    mismatches = lgn_rx_stage_check_finish();
+    void'($value$plusargs("test=%s", test_name));
+    if (mismatches != 0) $display("FAIL %s model stages: %0d mismatches", test_name, mismatches);
   end
 
 endmodule
