@@ -1571,15 +1571,22 @@ up to N_MAX with a double-precision transform of the antenna-referred
 samples (noise blocks at -18 dBFS, constant tag and a 6 dB tag step) and
 runs the pilot estimator on a flat channel with a common phase advance of
 0.02 rad per symbol. It then subscribes ``lgn::StageCheck``
-(``dv/model/lgn_rx_stage_check.cc``) to the stage probes and prints one
-line per comparison at the end of the run, ``model stage NAME: C compared,
-M mismatches``, with the first mismatch below it. TIME_INTERP and
+(``dv/model/lgn_rx_stage_check.cc``) to the stage probes. TIME_INTERP and
 LOCK_LEVEL are taken from the APB writes at the port, a hardware reset from
 ``rst_n`` and a datapath clear from ``s_axis_tready`` falling while
 ``rst_n`` is high. Nothing is compared before the first reset ends, because
 a random start state can show activity then. The pilot estimator runs twice,
 once on the design's FFT output and once chained on the model's own, so a
 departure is placed in the first stage that shows it.
+
+Every comparison is strict in every top-level test, and none can be turned
+off. The first difference raises an error in the clock after it is found,
+with the design's and the model's values. At the end of the run one line
+per comparison is printed, ``model stage NAME: C compared, M mismatches``
+with the first mismatch below it, then the summary line ``model stages: C
+values compared, M mismatches, first: ...``. A run with a mismatch ends
+with the result line ``FAIL NAME model stages: M mismatches`` after the
+test's own result, so the test fails.
 
 .. list-table::
    :header-rows: 1
@@ -1602,9 +1609,9 @@ departure is placed in the first stage that shows it.
    * - pilot reports
      - fft_out, int_cfo, xcorr responses, LOCK_LEVEL
      - every pilot field
-   * - window moves
-     - the model's delay tracking
-     - window
+   * - window moves, on the design's FFT output and chained
+     - the model's delay tracking, six clocks after the design's report
+     - direction and clock of every window event
    * - estimate beats
      - the bookkeeping when chest_req is accepted, the slot descriptor with
        the request's L and window shift, TIME_INTERP
@@ -1613,12 +1620,9 @@ departure is placed in the first stage that shows it.
      - the model's FFT output by slot and its exponents
      - ``y`` and ``y_exp`` of the chest events of every pass
 
-A mismatch fails the test only with ``+stage_check_strict``. Without it the
-counts are printed and the test's verdict is its own, because the
-comparison has not yet been run on every top-level test. ``+no_stage_check``
-turns the model off. The runs of ``dv/top/tests_model.list`` are strict:
-``e2e_256_ti0``, ``bad_symbol_ti0`` and ``phase_jump_180_ti0`` run with
-TIME_INTERP at 0, so streams built from a symbol's own pilot phase and the
+The three runs of ``dv/top/tests_model.list`` (``e2e_256_ti0``,
+``bad_symbol_ti0`` and ``phase_jump_180_ti0``) run with TIME_INTERP at 0,
+so streams built from a symbol's own pilot phase and the
 edges are compared, around a bad symbol and a phase jump as well. A symbol
 marked bad is erased without an estimate stream, so the hold of a bad
 symbol's own phase is reached only in the unit testbench. With a one-line
@@ -1699,6 +1703,15 @@ L and window shift of each accepted estimate request. The model forms a symbol's
 updates its bookkeeping, when the design's report appears, so that a stream
 planned in between sees the bookkeeping as the design does. A report and a
 request in the same clock are taken in that order.
+
+The chained results feed the rest of the model. ``lgn::listen_reports()``
+gives every report of the chained pilot estimator, with the clock of the
+design's report of the same symbol, to the lock supervisor and frequency
+tracking models. ``lgn::listen_window_moves()`` gives every window move
+request of the chained delay tracking to the sequencer model, with the
+clock in which the design raises it, six clocks after the report. Each FFT
+job that the FFT model finds saturated adds one to the predicted FFT_SAT
+counter, in the clock of the design's completion of that job.
 
 Floating-point receiver
 -----------------------
