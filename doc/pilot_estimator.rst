@@ -896,6 +896,11 @@ variance and SNR averaged over a frame.
        against the channel; no mark
    * - antenna 1 30 dB down, then switched off, noise at 30 dB
      - no mark
+   * - noisy pilots at full scale (data exponents one above the
+       preamble's, noise at 4 dB), two paths, Doppler 0.3 rad per symbol,
+       ``snr_low`` 0 and ``phase_jump`` at its largest
+     - reports against the model where residual terms exceed 17 bits (the
+       run fails when none does)
    * - a delay drifting by +0.05 and by -0.05 sample per symbol over 44
        symbols, each window following the unit's own requests
      - the requests (two, with the drift) against the model, the

@@ -44,7 +44,9 @@ module lgn_pilot_report
   localparam int unsigned ADDR_W = LOG2_NMAX - 2;
   localparam int unsigned ANT_W = $clog2(MAX_ANT);
   localparam int unsigned ACC_W = 44;
-  localparam int unsigned OPERAND_W = CH_W + 1;
+  // the residuals of near full-scale pilots turned by up to 45 degrees reach
+  // about +-79,000, so operands carry two bits above the pilot width
+  localparam int unsigned OPERAND_W = CH_W + 2;
   localparam int unsigned PROD_W = 2 * OPERAND_W + 1;
   localparam int unsigned POS_W = $clog2(ACC_W);
   localparam int unsigned LOG_W = 16;

@@ -94,6 +94,7 @@ module tb_pilot_estimator #(
   int streams_checked = 0;
   int phases_extrapolated = 0;
   int holds_corrected = 0;
+  int wide_terms = 0;
 
   function automatic void fail(string message);
     if (errors == 0) first_error = message;
@@ -182,6 +183,10 @@ module tb_pilot_estimator #(
 
   function automatic real magnitude(real value);
     return value < 0.0 ? -value : value;
+  endfunction
+
+  function automatic bit fits17(longint value);
+    return value >= -65536 && value <= 65535;
   endfunction
 
   function automatic real gauss();
@@ -794,6 +799,7 @@ module tb_pilot_estimator #(
       for (int i = 2; i < fresh[a].size(); i++) begin
         icplx_t n0, n1, n2, o1;
         longint res_re, res_im, down_re, down_im, up_re, up_im, old_re, old_im;
+        bit wide;
         o1 = older[a][i-1];
         old_re = (longint'(o1.re) * advance_phasor.re - longint'(o1.im) * advance_phasor.im +
                   16384) >>> 15;
@@ -810,6 +816,11 @@ module tb_pilot_estimator #(
         up_im = (longint'(n2.im) * phasor.re + longint'(n2.re) * phasor.im + 16384) >>> 15;
         res_re = longint'(n1.re) - ((up_re + down_re) >>> 1);
         res_im = longint'(n1.im) - ((up_im + down_im) >>> 1);
+        wide = !fits17(up_re + down_re) || !fits17(up_im + down_im);
+        wide |= !fits17(res_re) || !fits17(res_im);
+        wide |= !fits17(longint'(fresh[a][i-1].re) - old_re);
+        wide |= !fits17(longint'(fresh[a][i-1].im) - old_im);
+        if (wide) wide_terms++;
         r_sum[a] += res_re * res_re + res_im * res_im;
         q_sum[a] += longint'(n1.re) * n1.re + longint'(n1.im) * n1.im;
       end
@@ -1619,6 +1630,28 @@ module tb_pilot_estimator #(
     run_frame(frame, 1'b1);
     check_reports(frame, 0, frame.num_data, 0.0, 1'b0);
     antenna_gain[MAX_ANT-1] = 1.0;
+
+    // noisy pilots at full scale, turned by the slope and the advance beyond it
+    $display("pilots at full scale, N = 256");
+    two_path_channel();
+    doppler = 0.3;
+    amplitude = 40000.0;
+    noise_sigma = 0.5;
+    truth_limit = 0.0;
+    snr_low = '0;
+    phase_jump = '1;
+    frame = new_frame(8, GUARD_1_8, 1'b0, 12, 2, 1);
+    for (int s = 0; s < MAX_SYM; s++) for (int a = 0; a < MAX_ANT; a++) frame.exponent[s][a] = 1;
+    seed_frame(frame);
+    run_frame(frame, 1'b1);
+    check_reports(frame, 0, frame.num_data, 0.3, 1'b0);
+    if (wide_terms == 0) fail("no residual term beyond 17 bits");
+    $display("%0d residual terms beyond 17 bits", wide_terms);
+    doppler = 0.0;
+    amplitude = 2000.0;
+    noise_sigma = 0.0;
+    snr_low = 16'h0600;
+    phase_jump = 16'h2000;
 
     // the symbols drift against the windows, which follow the unit's own move requests
     for (int sign = 1; sign >= -1; sign -= 2) begin
