@@ -5,6 +5,7 @@ import concurrent.futures
 import hashlib
 import os
 import pathlib
+import re
 import shlex
 import subprocess
 import sys
@@ -140,6 +141,44 @@ def known_failures():
     return known
 
 
+STAGE_LINE = re.compile(r"^model stage (.+): (\d+) compared, (\d+) mismatches$")
+
+
+def stage_counts(log):
+    """Counts of the FFT and pilot estimator comparison in a top-level log."""
+    counts = {}
+    if log.exists():
+        for line in log.read_text(errors="replace").splitlines():
+            match = STAGE_LINE.match(line)
+            if match:
+                counts[match.group(1)] = (int(match.group(2)), int(match.group(3)))
+    return counts
+
+
+def print_stage_totals(tests, build):
+    totals = {}
+    missing = []
+    for test in tests:
+        if test["top"] != "tb_top":
+            continue
+        counts = stage_counts(build / test["name"] / "sim.log")
+        if not counts:
+            missing.append(test["name"])
+        for name, (compared, mismatches) in counts.items():
+            entry = totals.setdefault(name, [0, 0, 0, 0])
+            entry[0] += compared
+            entry[1] += mismatches
+            entry[2] += compared > 0
+            entry[3] += mismatches > 0
+    if not totals and not missing:
+        return
+    print("model stage comparisons over the top-level runs:")
+    for name, (compared, mismatches, runs, failing) in totals.items():
+        print(f"  {name}: {compared} compared in {runs} runs, {mismatches} mismatches in {failing} runs")
+    if missing:
+        print(f"  no stage comparison counts in {len(missing)} runs: {', '.join(missing)}")
+
+
 def run_one(test, sim, random_flags, build, timeout):
     out = build / test["name"]
     out.mkdir(parents=True, exist_ok=True)
@@ -219,6 +258,7 @@ def main():
 
     for name in fixed:
         print(f"note: {name} passes but is listed as a known failure")
+    print_stage_totals(tests, build)
     if not tests:
         print("no tests found")
         return 1
