@@ -68,6 +68,22 @@ Listeners<ChainedWindowMove> &move_listeners() {
   return instance;
 }
 
+Listeners<ChainedBlock> &block_listeners() {
+  static Listeners<ChainedBlock> instance;
+  return instance;
+}
+
+template <typename T>
+bool remove_listener(Listeners<T> &listeners, int handle) {
+  for (auto it = listeners.begin(); it != listeners.end(); ++it) {
+    if (it->first == handle) {
+      listeners.erase(it);
+      return true;
+    }
+  }
+  return false;
+}
+
 int next_listener = 1;
 
 // window_move_valid follows report_valid by six clocks
@@ -93,21 +109,15 @@ int listen_window_moves(const std::function<void(const ChainedWindowMove &)> &li
   return next_listener++;
 }
 
+int listen_blocks(const std::function<void(const ChainedBlock &)> &listener) {
+  block_listeners().emplace_back(next_listener, listener);
+  return next_listener++;
+}
+
 void stop_listening(int handle) {
-  auto &reports = report_listeners();
-  for (auto it = reports.begin(); it != reports.end(); ++it) {
-    if (it->first == handle) {
-      reports.erase(it);
-      return;
-    }
-  }
-  auto &moves = move_listeners();
-  for (auto it = moves.begin(); it != moves.end(); ++it) {
-    if (it->first == handle) {
-      moves.erase(it);
-      return;
-    }
-  }
+  if (remove_listener(report_listeners(), handle)) return;
+  if (remove_listener(move_listeners(), handle)) return;
+  remove_listener(block_listeners(), handle);
 }
 
 void set_stage_hooks(const StageHooks &value) { hooks() = value; }
@@ -155,6 +165,7 @@ void StageCheck::reset(bool hardware) {
   }
   in_blocks_.clear();
   jobs_.clear();
+  model_job_queue_.clear();
   out_.reset();
   done_expected_.clear();
 
@@ -162,17 +173,35 @@ void StageCheck::reset(bool hardware) {
   if (hardware) {
     buffer_.clear();
     desc_valid_ = {{false, false, false, false}};
+    model_desc_valid_ = {{false, false, false, false}};
   }
 }
 
-FftJob StageCheck::job_of(int slot, int sym, int kind) const {
+void StageCheck::model_job(const FftJob &job) {
+  model_jobs_ = true;
+  model_job_queue_.push_back(job);
+}
+
+void StageCheck::model_descriptor(int slot, const SlotDescriptor &desc) {
+  model_jobs_ = true;
+  model_desc_[slot & 3] = desc;
+  model_desc_valid_[slot & 3] = true;
+  buffer_.allocate(slot & 3, desc);
+}
+
+const SlotDescriptor &StageCheck::descriptor(int slot, bool chained) const {
+  return chained && model_jobs_ ? model_desc_[slot & 3] : desc_[slot & 3];
+}
+
+FftJob StageCheck::job_of(int slot, int sym, int kind, bool chained) const {
   FftJob job;
   job.slot = slot;
   job.sym = sym;
   job.kind = kind;
-  if (desc_valid_[slot]) {
-    job.shift = desc_[slot].shift;
-    job.ctx = desc_[slot].ctx;
+  const bool valid = chained && model_jobs_ ? model_desc_valid_[slot] : desc_valid_[slot];
+  if (valid) {
+    job.shift = descriptor(slot, chained).shift;
+    job.ctx = descriptor(slot, chained).ctx;
   }
   return job;
 }
@@ -199,7 +228,7 @@ void StageCheck::event(const Event &event) {
       d.ctx.num_data = static_cast<int>(field(event, "num_data"));
       d.ctx.parity = field(event, "parity") != 0;
       desc_valid_[slot & 3] = true;
-      buffer_.allocate(slot & 3, d);
+      if (!model_jobs_) buffer_.allocate(slot & 3, d);
       break;
     }
     case lgn_stage::JOB: {
@@ -293,6 +322,21 @@ void StageCheck::fft_in(const Event &event) {
       block.start = static_cast<uint32_t>(field(event, "sidx"));
       window_start.check(false, "input block with no job: " + text(event));
     }
+    block.chained_start = block.start;
+    if (model_jobs_) {
+      auto &queue = model_job_queue_;
+      while (!queue.empty() &&
+             !(queue.front().slot == block.slot && queue.front().sym == block.sym &&
+               queue.front().kind == block.kind)) {
+        queue.pop_front();
+      }
+      if (!queue.empty()) {
+        block.chained_start = queue.front().start;
+        if (block.ant == num_ant_ - 1) queue.pop_front();
+      } else {
+        front_input.check(false, "input block with no job of the sequencer model: " + text(event));
+      }
+    }
     in_blocks_.push_back(block);
   }
   if (in_blocks_.empty()) return;
@@ -364,7 +408,7 @@ void StageCheck::fft_out(const Event &event) {
     FftBlock &chained = out_->chained;
     std::vector<FftSample> source;
     const bool sourced = log2n >= 0 && fft_source() &&
-                         fft_source()(in.ant, in.start, 1 << log2n, source) &&
+                         fft_source()(in.ant, in.chained_start, 1 << log2n, source) &&
                          source.size() == in.re.size();
     if (sourced && in.raw) {
       for (size_t k = 0; k < source.size(); k++) {
@@ -417,7 +461,8 @@ void StageCheck::fft_out(const Event &event) {
             what.str());
 
   // both pilot estimators snoop the block
-  FftJob job = job_of(block.in.slot, block.in.sym, block.in.kind);
+  FftJob job = job_of(block.in.slot, block.in.sym, block.in.kind, false);
+  FftJob chained_fields = job_of(block.in.slot, block.in.sym, block.in.kind, true);
   if (has(event, "parity")) {
     job.shift = static_cast<int>(field(event, "shift"));
     job.ctx.log2n = static_cast<int>(field(event, "log2n"));
@@ -430,14 +475,24 @@ void StageCheck::fft_out(const Event &event) {
   if (last) {
     buffer_.write_block(block.in.slot, chained);
     if (hooks().block) hooks().block(block.in.slot, chained);
+    if (!block_listeners().empty()) {
+      ChainedBlock given;
+      given.cycle = event.cycle;
+      given.slot = block.in.slot;
+      given.sym = block.in.sym;
+      given.kind = block.in.kind;
+      given.block = chained;
+      for (const auto &listener : block_listeners()) listener.second(given);
+    }
     if (block.in.ant == num_ant_ - 1) {
       buffer_.done(job_done_);
       if (hooks().done) hooks().done(job_done_);
     }
   }
   own_.estimator.fft_beat(job, block.in.ant, bin, re, im, exponent, last);
-  chained_.estimator.fft_beat(job, block.in.ant, chained.bin[t], chained.re[t], chained.im[t],
-                              chained.exponent, last);
+  if (!model_jobs_) chained_fields = job;
+  chained_.estimator.fft_beat(chained_fields, block.in.ant, chained.bin[t], chained.re[t],
+                              chained.im[t], chained.exponent, last);
 }
 
 void StageCheck::done(const Event &event) {
@@ -550,12 +605,13 @@ void StageCheck::request(const Event &event) {
   time_interp.check((field(event, "time_interp") != 0) == time_interp_,
                     "TIME_INTERP from the register writes differs: " + text(event));
   // a cut frame's requests carry the last transformed symbol in place of L
-  SlotDescriptor desc = desc_[slot & 3];
-  if (has(event, "num_data")) desc.ctx.num_data = static_cast<int>(field(event, "num_data"));
-  if (has(event, "shift")) desc.shift = static_cast<int>(field(event, "shift"));
   for (Chain *chain : {&own_, &chained_}) {
+    SlotDescriptor desc = descriptor(slot, chain == &chained_);
+    if (has(event, "num_data")) desc.ctx.num_data = static_cast<int>(field(event, "num_data"));
+    if (has(event, "shift")) desc.shift = static_cast<int>(field(event, "shift"));
     chain->streams[std::make_pair(slot, sym)] = chain->estimator.stream(sym, desc, time_interp_);
   }
+  const SlotDescriptor &desc = desc_[slot & 3];
   if (hooks().stream) hooks().stream(slot, sym, chained_.streams[std::make_pair(slot, sym)]);
   if (!time_interp_ && desc.kind == KIND_DATA) streams_without_interp++;
 }
@@ -566,7 +622,8 @@ void StageCheck::chest(const Event &event, Chain &chain, StageCount &count) {
   const int carrier = static_cast<int>(field(event, "carrier"));
   const auto key = std::make_pair(slot, sym);
   if (carrier == 0 && !requests_seen_) {
-    chain.streams[key] = chain.estimator.stream(sym, desc_[slot & 3], time_interp_);
+    chain.streams[key] = chain.estimator.stream(sym, descriptor(slot, &chain == &chained_),
+                                                time_interp_);
     if (&chain == &own_ && !time_interp_ && desc_[slot & 3].kind == KIND_DATA)
       streams_without_interp++;
   }
@@ -639,6 +696,18 @@ std::unique_ptr<lgn::StageCheck> &stage_check() {
 int stage_handle = 0;
 
 }  // namespace
+
+namespace lgn {
+
+void chained_job(long long, const FftJob &job) {
+  if (stage_check()) stage_check()->model_job(job);
+}
+
+void chained_descriptor(long long, int slot, const SlotDescriptor &desc) {
+  if (stage_check()) stage_check()->model_descriptor(slot, desc);
+}
+
+}  // namespace lgn
 
 extern "C" {
 

@@ -59,11 +59,23 @@ struct ChainedWindowMove {
   bool later = false;
 };
 
+// One antenna block of the chained FFT, given in the clock of the design's
+// last output beat of the same block. block.bin maps output position to
+// natural bin.
+struct ChainedBlock {
+  long long cycle = -1;
+  int slot = 0;
+  int sym = 0;
+  int kind = 0;
+  FftBlock block;
+};
+
 // Listeners for other parts of the model, any number, called in the order
 // they were added. A hardware reset or datapath clear drops nothing here,
 // because each listener sees the resets at the ports itself.
 int listen_reports(const std::function<void(const ChainedReport &)> &listener);
 int listen_window_moves(const std::function<void(const ChainedWindowMove &)> &listener);
+int listen_blocks(const std::function<void(const ChainedBlock &)> &listener);
 void stop_listening(int handle);
 
 // The FFT input of one antenna block as a front-end model made it, N samples
@@ -73,6 +85,13 @@ void stop_listening(int handle);
 using FftSource =
     std::function<bool(int ant, uint32_t start, int length, std::vector<FftSample> &out)>;
 void set_fft_source(const FftSource &source);
+
+// The sequencer model's FFT jobs and slot descriptors, given in the clock in
+// which the design accepts the job. From the first one on, the chained path
+// takes its windows, descriptors and slot allocations from these, and the
+// path on the design's input keeps the probes job and slot.
+void chained_job(long long cycle, const FftJob &job);
+void chained_descriptor(long long cycle, int slot, const SlotDescriptor &desc);
 
 // mismatches of every comparison since the comparison started, and the first
 long long stage_mismatches();
@@ -85,6 +104,8 @@ class StageCheck {
   StageCheck(int num_ant, int n_max, int in_w);
 
   void set_time_interp(bool on) { time_interp_ = on; }
+  void model_job(const FftJob &job);
+  void model_descriptor(int slot, const SlotDescriptor &desc);
   void set_levels(unsigned snr_low, unsigned phase_jump);
   void event(const lgn_stage::Event &event);
 
@@ -127,6 +148,7 @@ class StageCheck {
     int ant = 0;
     int exponent = 0;
     uint32_t start = 0;
+    uint32_t chained_start = 0;
     bool raw = false;
     bool saturated = false;
     std::vector<FftSample> samples;
@@ -161,7 +183,8 @@ class StageCheck {
   void window_move(const lgn_stage::Event &event, Chain &chain, StageCount &count);
   void chest(const lgn_stage::Event &event, Chain &chain, StageCount &count);
   void request(const lgn_stage::Event &event);
-  FftJob job_of(int slot, int sym, int kind) const;
+  FftJob job_of(int slot, int sym, int kind, bool chained) const;
+  const SlotDescriptor &descriptor(int slot, bool chained) const;
 
   int num_ant_;
   bool armed_ = false;
@@ -179,6 +202,10 @@ class StageCheck {
   Chain own_;
   Chain chained_;
   std::deque<FftJob> jobs_;
+  bool model_jobs_ = false;
+  std::deque<FftJob> model_job_queue_;
+  std::array<SlotDescriptor, 4> model_desc_;
+  std::array<bool, 4> model_desc_valid_{{false, false, false, false}};
   bool requests_seen_ = false;
 };
 
