@@ -1690,28 +1690,42 @@ comparison takes, and output_overrun run again (``make test
 ONLY=top.output_overrun``) compared its 2,509 estimate beats with no
 mismatch.
 
-A front-end model can hand the FFT input of each job to the chained path
-with ``lgn::set_fft_source()``. The chained path then starts from that
-model, and its samples and tags are compared with the design's raw FFT
-input (``fft input from the front-end model``). Otherwise, and until the
-front end and the sequencer are modelled, the comparison takes these values
-from the probes rather than from the ports: the derotated samples and gain
-tags that the FFT reads, the accepted FFT jobs and the
-slot descriptors written at allocation, the integer CFO and
-cross-correlation results, the clock of each pilot report, and the clock,
-L and window shift of each accepted estimate request. The model forms a symbol's report, and
-updates its bookkeeping, when the design's report appears, so that a stream
-planned in between sees the bookkeeping as the design does. A report and a
-request in the same clock are taken in that order.
+The chained path starts from the front-end model where it has the window.
+The front-end model hands the FFT input of each job to it with
+``lgn::set_fft_source()``, and those samples and tags are compared with the
+design's raw FFT input (``fft input from the front-end model``). The
+sequencer model can give the chained path its FFT jobs and slot
+descriptors through ``lgn::chained_job()`` and ``lgn::chained_descriptor()``.
+From the first call on, the chained path takes its window starts, the
+descriptors for its pilot estimator and its symbol buffer allocations from
+them, and a block with no job of the sequencer model is a mismatch. The
+path on the design's own FFT input always takes the jobs and descriptors
+from the probes job and slot.
+
+These values are still taken from the probes:
+
+* the jobs and slot descriptors of the chained path, until the sequencer
+  model gives them,
+* the integer CFO and cross-correlation results that release the preamble
+  seed, which the front-end model compares with its own results in every
+  run,
+* the clock of each pilot report, because the model forms a symbol's
+  report and updates its bookkeeping when the design's report appears, so
+  that a stream planned in between sees the bookkeeping as the design does
+  (a report and a request in the same clock are taken in that order),
+* the clock, L and window shift of each accepted estimate request.
 
 The chained results feed the rest of the model. ``lgn::listen_reports()``
 gives every report of the chained pilot estimator, with the clock of the
 design's report of the same symbol, to the lock supervisor and frequency
 tracking models. ``lgn::listen_window_moves()`` gives every window move
 request of the chained delay tracking to the sequencer model, with the
-clock in which the design raises it, six clocks after the report. Each FFT
-job that the FFT model finds saturated adds one to the predicted FFT_SAT
-counter, in the clock of the design's completion of that job.
+clock in which the design raises it, six clocks after the report.
+``lgn::listen_blocks()`` gives every block of the chained FFT, in the clock
+of the design's last output beat of the block, to the front end's integer
+CFO search. Each FFT job that the FFT model finds saturated adds one to the
+predicted FFT_SAT counter, in the clock of the design's completion of that
+job.
 
 Floating-point receiver
 -----------------------
