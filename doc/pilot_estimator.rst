@@ -517,14 +517,8 @@ part are added over two clocks (low half, then high half with the carry),
 and the result is accumulated in two halves in the same way. Per walk
 position the second pass forms d, u and o of each antenna, then the terms
 of T and Q, then after max(0, 5 - 3 NA) idle clocks the terms of R, because
-a turned value is ready six clocks after its product is started. The walk
-takes N/16 (4 + 3 NA) clocks for the first pass, about 80 between the
-passes and N/16 (2 + 6 NA + max(0, 5 - 3 NA)) for the second, and the
-report follows about 35 clocks later. The unit testbench prints the longest
-time from the last beat of a block to its report, which was 533, 907 and
-1,702 clocks at N = 256, 512 and 1024 with two antennas
-(``make test ONLY=unit.pilot_estimator``). A symbol that ends while the
-previous walk runs waits in a one-entry queue.
+a turned value is ready six clocks after its product is started. The
+clock of the report is given under Report timing below.
 
 S and C are normalized and their angles taken between the passes, and D
 after the second pass, by ``lgn_pilot_vector``, which runs the vectoring of
@@ -716,6 +710,46 @@ this report:
 The bookkeeping and the delay tracking take a moved symbol as a bad one
 that did not jump: its pilots do not become the newest entry, ``rate`` is
 not updated, and the delay tracking skips it.
+
+Report timing
+~~~~~~~~~~~~~
+
+The clock of every report follows from the FFT output. Each beat of a
+signaling or data block that is a pilot of columns 1 to N/4 - 1 (the
+pilots kept in the pilot memory, not the edges) is written to its bank 26
+clocks after the clock in which it is presented. The block's mark leaves
+the write pipeline 25 clocks after the block's last beat (the last beat of
+the last antenna). The walk of the symbol starts in that clock g when no
+walk is running. Otherwise the symbol waits in a one-entry queue, and its
+walk starts in the clock in which the running walk's ``report_valid`` is
+high.
+
+The walk presents one read at a time and presents it again in every
+following clock until it is granted. A read is refused in exactly the
+clocks in which a pilot of the same bank is written, and granted in every
+other clock, because the estimate stream gives way to it. With n_c walk
+positions (N/16 - 1 when q = 0, else N/16) and
+X = 2 + 6 NA + max(0, 5 - 3 NA):
+
+#. First pass. The column read of position 0 is presented from clock
+   g + 1. When the column read of a position is granted in clock a, the
+   read of column j - 1 is presented from clock a + 2. When that read is
+   granted in clock b, the next position's column read is presented from
+   clock b + 2 + 3 NA.
+#. Second pass. Its first column read is presented 81 clocks after the
+   clock b + 2 + 3 NA of the last position. When a column read is granted
+   in clock a, the next position's is presented from clock a + X.
+#. ``report_valid`` is high 32 clocks after the clock a + X of the last
+   position.
+
+Without a refused read the report is therefore high in clock
+g + 114 + n_c (4 + 3 NA + X), and every refused read delays it by one
+clock. The seed walk writes only the bank of a frame whose own walks have
+not started, so it never meets a report walk. A clear ends the walk and
+empties the queue. The unit testbench prints the longest time from the last
+beat of a block to its report, which was 534, 924 and 1,703 clocks at
+N = 256, 512 and 1024 with two antennas (``make test
+ONLY=unit.pilot_estimator``).
 
 Window moves
 ------------
