@@ -877,7 +877,8 @@ shifted by m bins and ramped by the timing offset d, and the symbols ramped
 by their back-off and window shift. A reference model written from this
 document follows the same beats and predicts every stream, every report
 with its marks, the bookkeeping and every window move request bit-exactly.
-Every beat is also compared with the true channel, and the reports with the
+It also predicts the clock of every report from the FFT beats as Report
+timing gives it, and fails when a report comes in another clock. Every beat is also compared with the true channel, and the reports with the
 true phase advance, the flat channel's zero slope, and the injected noise
 variance and SNR averaged over a frame.
 

@@ -1099,29 +1099,84 @@ module tb_pilot_estimator #(
     if (rst_n && report_valid) reports.push_back(report);
   end
 
-  // clocks from the last FFT beat of a signaling or data block to its report
+  // clocks from the last FFT beat of a signaling or data block to its report, and
+  // the report clock of the Report timing section
   longint clock_count = 0;
   longint block_end[$];
   int block_log2n[$];
+  int block_sym[$];
+  bit block_bank[$];
   longint report_latency[16];
+  bit pilot_write[longint];
+  longint walk_free = 0;
+  int report_clocks_checked = 0;
 
   initial foreach (report_latency[i]) report_latency[i] = 0;
+
+  function automatic bit memory_pilot(int log2n, int sym, int bin);
+    int n, k, c, count;
+    n = 1 << log2n;
+    count = 3 * n / 4 + 1;
+    k = bin >= n / 2 ? bin - n : bin;
+    c = k + (count - 1) / 2;
+    return c > 0 && c < count - 1 && c % 3 == 0 && (c / 3) % 4 == sym % 4;
+  endfunction
+
+  function automatic longint granted(longint clock, bit bank);
+    while (pilot_write.exists(2 * clock + bank)) clock++;
+    return clock;
+  endfunction
+
+  function automatic longint report_clock(longint start, bit bank, int log2n, int sym);
+    int positions, second_step;
+    longint read_clock, column_grant, ref_grant;
+    positions   = (1 << log2n) / 16 - (sym % 4 == 0 ? 1 : 0);
+    second_step = 2 + 6 * NA + (3 * NA < 5 ? 5 - 3 * NA : 0);
+    read_clock  = start + 1;
+    for (int i = 0; i < positions; i++) begin
+      column_grant = granted(read_clock, bank);
+      ref_grant = granted(column_grant + 2, bank);
+      read_clock = ref_grant + 2 + 3 * NA;
+    end
+    read_clock += 81;
+    for (int i = 0; i < positions; i++) begin
+      read_clock = granted(read_clock, bank) + second_step;
+    end
+    return read_clock + 32;
+  endfunction
 
   always @(posedge clk) begin
     clock_count++;
     if (!rst_n || clear) begin
       block_end.delete();
       block_log2n.delete();
+      block_sym.delete();
+      block_bank.delete();
+      walk_free = 0;
     end else begin
+      if (fft_valid && fft_job.kind != SYM_PREAMBLE) begin
+        if (memory_pilot(int'(fft_job.ctx.log2n), int'(fft_job.sym), int'(fft.bin)))
+          pilot_write[2*(clock_count+26)+fft_job.ctx.parity] = 1'b1;
+      end
       if (fft_valid && fft.last && int'(fft.ant) == NA - 1 && fft_job.kind != SYM_PREAMBLE) begin
         block_end.push_back(clock_count);
         block_log2n.push_back(int'(fft_job.ctx.log2n));
+        block_sym.push_back(int'(fft_job.sym));
+        block_bank.push_back(fft_job.ctx.parity);
       end
       if (report_valid && block_end.size() > 0) begin
-        longint latency;
+        longint latency, start, expected;
         int size;
+        start = block_end[0] + 25 > walk_free ? block_end[0] + 25 : walk_free;
+        expected = report_clock(start, block_bank[0], block_log2n[0], block_sym[0]);
+        if (expected != clock_count)
+          fail($sformatf("report in clock %0d, expected in %0d", clock_count, expected));
+        report_clocks_checked++;
+        walk_free = clock_count;
         latency = clock_count - block_end.pop_front();
         size = block_log2n.pop_front();
+        void'(block_sym.pop_front());
+        void'(block_bank.pop_front());
         if (latency > report_latency[size]) report_latency[size] = latency;
       end
     end
@@ -1692,6 +1747,8 @@ module tb_pilot_estimator #(
       );
     $display("%0d streams, %0d beats checked, %0d phases extrapolated, %0d holds corrected",
              streams_checked, beats_checked, phases_extrapolated, holds_corrected);
+    $display("%0d report clocks checked", report_clocks_checked);
+    if (report_clocks_checked == 0) fail("no report clock checked");
     if (phases_extrapolated == 0) fail("no stream extrapolated the pilots of a frame's end");
     if (holds_corrected == 0) fail("no hold took out a bias of the advances");
     if (errors == 0 && streams_checked > 0) begin
