@@ -263,9 +263,9 @@ about 800 clocks at N = 1024 with two antennas. It injects a value only in
 a clock with no FFT beat and none in the next, so the odd-column write can
 follow in a free clock. The FFT output of the seeded bank's signaling block
 must not start before the walk has ended. An assertion checks this. The
-FFT latency from the first input beat to the first output beat
-(N + 3 + log2 N_MAX + 3 floor((log2 N_MAX - 1)/2) clocks) is longer than
-the walk, so the order holds whenever the signaling job starts at or after
+FFT latency from the first input beat to the first output beat (L of
+the FFT's Timing section, 287 clocks at N = 256 and 1,055 at N = 1024 in
+the default build) is longer than the walk, so the order holds whenever the signaling job starts at or after
 the cross-correlation result.
 
 Estimate stream
