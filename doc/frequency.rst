@@ -62,7 +62,12 @@ A burst is consecutive sample indices of one antenna. The phase of its first
 beat is computed from the anchor with a three-stage pipelined multiply (the
 low 32 bits of a 32 x 32 product from three 16 x 16 partial products). Each
 later beat of the burst adds the F latched at the first beat. Both give
-phase(n) exactly, so the reference model may use the formula. A frequency
+phase(n) exactly, so the reference model may use the formula. The first
+beat's phase is taken from F and the anchor as they stand in the clock in
+which the beat enters the NCO, which is two clocks before it leaves the
+phase stage when the output does not stall. The burst advances by that F,
+or by F + D as F stands in the clock the first beat leaves the phase stage
+when the burst applies a tracking correction (see Tracking). A frequency
 change in mid-burst applies from the next burst.
 
 A first beat is held at the input while another first beat is in the two
