@@ -1,5 +1,6 @@
 #include "lgn_rx_stage_check.h"
 
+#include <algorithm>
 #include <sstream>
 #include <unordered_map>
 
@@ -86,6 +87,12 @@ bool remove_listener(Listeners<T> &listeners, int handle) {
 
 int next_listener = 1;
 
+// clocks of the report walk (Report timing of the pilot estimator)
+constexpr long long kPilotWriteDelay = 26;
+constexpr long long kMarkDelay = 25;
+constexpr long long kPassGap = 81;
+constexpr long long kReportDelay = 32;
+
 // window_move_valid follows report_valid by six clocks
 constexpr long long kMoveDelay = 6;
 
@@ -166,6 +173,10 @@ void StageCheck::reset(bool hardware) {
   in_blocks_.clear();
   jobs_.clear();
   model_job_queue_.clear();
+  walks_.clear();
+  pilot_writes_[0].clear();
+  pilot_writes_[1].clear();
+  last_report_ = -1;
   out_.reset();
   done_expected_.clear();
 
@@ -275,6 +286,7 @@ void StageCheck::event(const Event &event) {
       break;
     }
     case lgn_stage::PILOT:
+      report_time(event);
       pilot(event, own_, report, window);
       pilot(event, chained_, chained_report, chained_window);
       break;
@@ -489,6 +501,26 @@ void StageCheck::fft_out(const Event &event) {
       if (hooks().done) hooks().done(job_done_);
     }
   }
+  // pilot memory writes and the symbol's mark, which time the report walk
+  if (block.in.kind != KIND_PREAMBLE && job.ctx.log2n > 0) {
+    const int n = 1 << job.ctx.log2n;
+    const int k = bin >= n / 2 ? bin - n : bin;
+    const int c = k + 3 * n / 8;
+    const int phase = block.in.sym % 4;
+    const int bank = job.ctx.parity ? 1 : 0;
+    if (c > 0 && c < 3 * n / 4 && c % 12 == 3 * phase) {
+      pilot_writes_[bank].insert(event.cycle + kPilotWriteDelay);
+    }
+    if (last && block.in.ant == num_ant_ - 1) {
+      Walk walk;
+      walk.mark = event.cycle + kMarkDelay;
+      walk.bank = bank;
+      walk.phase = phase;
+      walk.log2n = job.ctx.log2n;
+      walks_.push_back(walk);
+    }
+  }
+
   own_.estimator.fft_beat(job, block.in.ant, bin, re, im, exponent, last);
   if (!model_jobs_) chained_fields = job;
   chained_.estimator.fft_beat(chained_fields, block.in.ant, chained.bin[t], chained.re[t],
@@ -598,6 +630,52 @@ void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, Stag
   for (const auto &listener : move_listeners()) listener.second(request);
 }
 
+// Clock of a walk's report. A read is refused in every clock with a pilot
+// write to the same bank and presented again in the next.
+long long StageCheck::walk_end(const Walk &walk, long long start) const {
+  const std::set<long long> &writes = pilot_writes_[walk.bank];
+  const auto grant = [&writes](long long clock) {
+    while (writes.count(clock)) clock++;
+    return clock;
+  };
+  const int positions = (1 << walk.log2n) / 16 - (walk.phase == 0 ? 1 : 0);
+  const int spacing = 2 + 6 * num_ant_ + std::max(0, 5 - 3 * num_ant_);
+
+  // first pass, a column read and the read of the column before it
+  long long presented = start + 1;
+  for (int i = 0; i < positions; i++) {
+    const long long column = grant(presented);
+    const long long before = grant(column + 2);
+    presented = before + 2 + 3 * num_ant_;
+  }
+
+  // second pass, then the report
+  presented += kPassGap;
+  for (int i = 0; i < positions; i++) presented = grant(presented) + spacing;
+  return presented + kReportDelay;
+}
+
+void StageCheck::report_time(const Event &event) {
+  if (walks_.empty()) {
+    report_clock.check(false, "report with no symbol marked: " + text(event));
+  } else {
+    const Walk walk = walks_.front();
+    walks_.pop_front();
+
+    // a symbol marked while a walk runs waits for that walk's report
+    const long long start = std::max(walk.mark, last_report_);
+    const long long expected = walk_end(walk, start);
+    std::ostringstream what;
+    what << "report clock: " << text(event) << ", model cycle " << expected << " (mark "
+         << walk.mark << ", walk from " << start << ")";
+    report_clock.check(expected == event.cycle, what.str());
+  }
+  last_report_ = event.cycle;
+
+  // no later walk starts before this report
+  for (auto &writes : pilot_writes_) writes.erase(writes.begin(), writes.lower_bound(event.cycle));
+}
+
 void StageCheck::request(const Event &event) {
   const int slot = static_cast<int>(field(event, "slot"));
   const int sym = static_cast<int>(field(event, "sym"));
@@ -653,6 +731,7 @@ long long StageCheck::summary(FILE *file) const {
       {"fft output beats", &fft},
       {"fft completions", &fft_done},
       {"pilot reports on the design's fft output", &report},
+      {"pilot report clocks", &report_clock},
       {"window moves", &window},
       {"window moves of the chained delay tracking", &chained_window},
       {"estimate beats on the design's fft output", &stream},

@@ -8,6 +8,7 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -126,6 +127,7 @@ class StageCheck {
   StageCount fft;
   StageCount fft_done;
   StageCount report;
+  StageCount report_clock;
   StageCount window;
   StageCount chained_window;
   StageCount stream;
@@ -164,6 +166,14 @@ class StageCheck {
     bool in_order = true;
   };
 
+  // a symbol's report walk, from the clock its mark leaves the write pipeline
+  struct Walk {
+    long long mark = 0;
+    int bank = 0;
+    int phase = 0;
+    int log2n = 0;
+  };
+
   struct Chain {
     explicit Chain(int num_ant, int n_max) : estimator(num_ant, n_max) {}
     PilotEstimator estimator;
@@ -183,6 +193,8 @@ class StageCheck {
   void window_move(const lgn_stage::Event &event, Chain &chain, StageCount &count);
   void chest(const lgn_stage::Event &event, Chain &chain, StageCount &count);
   void request(const lgn_stage::Event &event);
+  void report_time(const lgn_stage::Event &event);
+  long long walk_end(const Walk &walk, long long start) const;
   FftJob job_of(int slot, int sym, int kind, bool chained) const;
   const SlotDescriptor &descriptor(int slot, bool chained) const;
 
@@ -207,6 +219,9 @@ class StageCheck {
   std::array<SlotDescriptor, 4> model_desc_;
   std::array<bool, 4> model_desc_valid_{{false, false, false, false}};
   bool requests_seen_ = false;
+  std::deque<Walk> walks_;
+  std::set<long long> pilot_writes_[2];
+  long long last_report_ = -1;
 };
 
 }  // namespace lgn
