@@ -1609,6 +1609,10 @@ test's own result, so the test fails.
    * - pilot reports
      - fft_out, int_cfo, xcorr responses, LOCK_LEVEL
      - every pilot field
+   * - pilot report clocks
+     - the clocks of the fft_out beats, by Report timing of the pilot
+       estimator
+     - the clock of every pilot event
    * - window moves, on the design's FFT output and chained
      - the model's delay tracking, six clocks after the design's report
      - direction and clock of every window event
@@ -1712,7 +1716,9 @@ These values are still taken from the probes:
 * the clock of each pilot report, because the model forms a symbol's
   report and updates its bookkeeping when the design's report appears, so
   that a stream planned in between sees the bookkeeping as the design does
-  (a report and a request in the same clock are taken in that order),
+  (a report and a request in the same clock are taken in that order). The
+  clock itself is compared with the model's prediction,
+* the clocks of the FFT output beats, from which that prediction is made,
 * the clock, L and window shift of each accepted estimate request.
 
 The chained results feed the rest of the model. ``lgn::listen_reports()``
