@@ -1634,65 +1634,94 @@ fault placed in the model (the halving's rounding, or the scale of the
 least-squares pilots) ``e2e_256_ti0`` fails, and the counts show the fault
 in the first stage that it reaches.
 
-The figures below are the sums over 26 top-level tests, one run each, of
-``make test ONLY=`` with these tests: e2e_256_g16, e2e_256_one_ant_64qam,
-e2e_256_ti0, e2e_1024, e2e_1024_one_ant, builds_2_512_12,
-build_traffic_1_256_10, build_traffic_2_512_16, build_traffic_2_1024_16,
-preamble_seed_m4, sco_256_p50, bad_symbol_pair, bad_symbol_ti0,
-phase_jump_90, phase_jump_180_ti0, dropout_1024_slip_data,
-dp_reset_midsymbol, hw_reset_traffic, output_overrun, deep_null_atten,
-random_1, random_2, random_3, random_5, random_7 and random_10. Every test
-passed. The runs held 112 preamble seeds, 55 bad and 4 jump reports, 73 data
-streams with time interpolation off, 125 pilot phases extrapolated at a
-frame's end, 1,033 held phases turned with a bias, 71 reports that took the
-residual across time and 4 FFT jobs that saturated.
+Every comparison runs in every top-level test. The figures below are the
+sums over one run of each of the 136 top-level tests of the test lists
+(``make test ONLY=top.``, two at a time), which printed the totals. 133
+passed. acq_detect_1024 and acq_random_256 fail on their own checks and
+are listed known failures, with no stage mismatch. dropout_256_slip_last
+fails on the stage comparison as well (see Known failures): the FFT, the
+pilot reports, the window moves and the estimates on the design's own FFT
+input agree, and the chained path differs through its input, because 188
+FFT input samples of the front-end model differ from the design's after
+the slip. acq_noise_256, acq_noise_512, acq_noise_1024 and fading_stats
+receive no frame and compare no value. Window moves occur only in the four
+sampling-clock runs (sco_256_p50, sco_256_m50, sco_1024_p50 and
+sco_1024_m50). The runs held 742 preamble seeds, 346 bad and 9 jump
+reports, 89 data streams with time interpolation off, 542 pilot phases
+extrapolated at a frame's end, 5,162 held phases turned with a bias, 348
+reports that took the residual across time and 20 FFT jobs that
+saturated.
 
 .. list-table::
    :header-rows: 1
 
    * - comparison
      - values compared
+     - runs that compared values
      - mismatches
    * - FFT input windows (samples)
-     - 950,528
+     - 7,845,040
+     - 132
      - 0
+   * - FFT input from the front-end model (samples)
+     - 7,844,096
+     - 132
+     - 188, in dropout_256_slip_last
    * - compensation (samples)
-     - 950,272
+     - 7,844,608
+     - 132
      - 0
    * - block exponents and clamps of the compensation (blocks)
-     - 2,045
+     - 12,874
+     - 132
      - 0
    * - FFT output beats
-     - 950,272
+     - 7,844,258
+     - 132
      - 0
    * - FFT completions
-     - 1,068
+     - 6,643
+     - 132
      - 0
-   * - pilot reports, on the design's FFT output and chained
-     - 955 each
+   * - pilot reports on the design's FFT output
+     - 5,891
+     - 132
      - 0
-   * - window moves
-     - 3
+   * - pilot report clocks
+     - 5,891
+     - 132
      - 0
-   * - estimate beats, on the design's FFT output and chained
-     - 326,967 each
-     - 75 each
+   * - window moves, on the design's FFT output and chained
+     - 16 each
+     - 4
+     - 0
+   * - estimate beats on the design's FFT output
+     - 2,745,141
+     - 132
+     - 0
+   * - pilot reports on the model's FFT output
+     - 5,891
+     - 132
+     - 3, in dropout_256_slip_last
+   * - estimate beats on the model's FFT output
+     - 2,745,141
+     - 132
+     - 684, in dropout_256_slip_last
    * - symbol buffer reads of the passes
-     - 564,891
-     - 0
+     - 7,670,695
+     - 132
+     - 577, in dropout_256_slip_last
    * - TIME_INTERP at estimate requests
-     - 951
+     - 5,877
+     - 132
      - 0
 
-The 75 estimate beats are all in output_overrun, in the stream of the last
-symbol of a frame that was cut after its symbol 5. The request of a cut
-frame carries the last transformed symbol in place of L, and the pilot
-estimator extrapolates towards it, but the chest_req record did not yet
-carry the request's L, so the model planned with the L of the slot
-allocation. The record now carries ``num_data`` and ``shift``, which the
-comparison takes, and output_overrun run again (``make test
-ONLY=top.output_overrun``) compared its 2,509 estimate beats with no
-mismatch.
+Before the fix of the second report pass, acq_step_window_1024 differed
+in the SNR of 2 of its 18 pilot reports, the two symbols after a preamble
+that saturated. Their pilots were near full scale, and the design formed
+the residuals and the sum of the turned neighbours in 17 bits, where the
+Per-symbol report section asks for exact values. With the fix every report
+of the run is equal to the model.
 
 The chained path starts from the front-end model where it has the window.
 The front-end model hands the FFT input of each job to it with
