@@ -1639,8 +1639,7 @@ sums over one run of each of the 136 top-level tests of the test lists
 (``make test ONLY=top.``, two at a time), which printed the totals. 133
 passed. acq_detect_1024 and acq_random_256 fail on their own checks and
 are listed known failures, with no stage mismatch. dropout_256_slip_last
-fails on the stage comparison as well, as its line in
-``dv/known_failures.txt`` gives. The FFT, the pilot reports, the window
+fails on the stage comparison as well. The FFT, the pilot reports, the window
 moves and the estimates on the design's own FFT input agree, and the
 chained path differs through its input, because 188 FFT input samples of
 the front-end model differ from the design's after the slip. acq_noise_256, acq_noise_512, acq_noise_1024 and fading_stats
