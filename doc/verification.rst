@@ -1638,12 +1638,13 @@ Every comparison runs in every top-level test. The figures below are the
 sums over one run of each of the 136 top-level tests of the test lists
 (``make test ONLY=top.``, two at a time), which printed the totals. 133
 passed. acq_detect_1024 and acq_random_256 fail on their own checks and
-are listed known failures, with no stage mismatch. dropout_256_slip_last
-fails on the stage comparison as well. The FFT, the pilot reports, the window
-moves and the estimates on the design's own FFT input agree, and the
-chained path differs through its input, because 188 FFT input samples of
-the front-end model differ from the design's after the slip. acq_noise_256, acq_noise_512, acq_noise_1024 and fading_stats
-receive no frame and compare no value. Window moves occur only in the four
+are listed known failures, with no stage mismatch. dropout_256_slip_last,
+a known failure of the front-end model, fails on the stage comparison as
+well. The FFT, the pilot reports, the window moves and the estimates on the
+design's own FFT input agree, and the chained path differs through its
+input, because 188 FFT input samples of the front-end model differ from the
+design's after the slip. acq_noise_256, acq_noise_512, acq_noise_1024 and
+fading_stats receive no frame and compare no value. Window moves occur only in the four
 sampling-clock runs (sco_256_p50, sco_256_m50, sco_1024_p50 and
 sco_1024_m50). The runs held 742 preamble seeds, 346 bad and 9 jump
 reports, 89 data streams with time interpolation off, 542 pilot phases
