@@ -256,7 +256,9 @@ Level output
 
 Each attack window that closes outside an update gives one ``level_valid``
 strobe, in the clock after the one in which its result reaches the decision
-logic. ``level`` is -L of that window, limited to 0 to 255, so it reads 0 at
+logic, which is the ninth clock after the clock of the window's last
+sample. A window whose measurement an update or a clear discards (see
+Update and Clear) gives no strobe. ``level`` is -L of that window, limited to 0 to 255, so it reads 0 at
 or above full scale and 255 (63.75 dB below full scale) for a silent input.
 At the reset configuration a level arrives every 16 measured samples. No level
 is given for samples that are not measured (settle time, tag delay and
