@@ -126,12 +126,20 @@ a word and from the even-pair register when it did not.
 
 The burst reads each word that holds one of its samples once, (``start`` mod
 2 + 2^``log2len`` + 1) / 2 words in all, rounded down. The words go into a
-four-word FIFO of the selected antenna's two lanes, and a read is issued only
-when the FIFO and the read in flight leave room for it. The first beat waits
-until three words are held or every word has been read, so the slots of a
-pair cannot starve the burst once it has started. From then on the burst
-gives one beat per clock while ``burst_ready`` is high. The first beat is
-presented three to eight clocks after the request is accepted.
+four-word FIFO of the selected antenna's two lanes. For a request accepted
+in clock a, a read is issued in every clock from a + 1 on in which a word
+is left to read, ``clear`` is low, the port is free of the write and tap
+slots of every pair (see Port schedule), and the words held plus a read
+issued in the clock before number fewer than four. The word of a read
+issued in clock r is held from clock r + 2. The first beat is presented in
+the first clock in which three words are held, or in which every word has
+been read, none was read in the clock before and at least one is held.
+The slots of a pair therefore cannot starve the burst once it has started.
+After the first beat has been taken, a beat is presented in every clock in
+which a word is held, and a word leaves the FIFO when the beat of its odd
+sample or the burst's last beat is taken. The burst gives one beat per
+clock while ``burst_ready`` is high. The first beat is presented three to
+eight clocks after the request is accepted.
 
 Each beat carries the sample, its tag, ``sidx``, ``ant`` and ``dest`` from the
 request, ``first`` on the first beat and ``last`` on the last. A beat once
