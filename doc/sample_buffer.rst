@@ -145,6 +145,16 @@ Each beat carries the sample, its tag, ``sidx``, ``ant`` and ``dest`` from the
 request, ``first`` on the first beat and ``last`` on the last. A beat once
 presented is held until it is taken or a clear ends the burst.
 
+Request arbitration
+-------------------
+
+The FFT and the cross-correlator share the request port through
+``lgn_burst_arbiter``, which adds no register on the request path. In a
+clock in which both present a request, the FFT's is passed on. A request
+that was passed on and not taken keeps the port in the following clocks
+until it is taken, so a later request of the FFT never overtakes a waiting
+request of the cross-correlator. ``clear`` drops the held choice.
+
 Port schedule
 -------------
 
