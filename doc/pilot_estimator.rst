@@ -851,11 +851,13 @@ pipeline stages that keep every step within one clock.
      - the fields of Window moves and E of both banks
 
 These counts were taken before the frame-end extrapolation, the bias of
-the advances and the residual across time were added. Counted from the
-RTL, these add about 430 registers to the report (the turned older pilots,
-the phasors v and c, two accumulators, the log and choice stages) and about
-160 to the plan and the anchor path (the bias sum, its product and the
-wider time weights), and no synthesis has counted them yet.
+the advances and the residual across time were added, and before the
+report's operands were widened to 18 bits. Counted from the RTL, these add
+about 490 registers to the report (the turned older pilots, the phasors v
+and c, two accumulators, the log and choice stages, and about 60 for the
+wider operands, products and sums) and about 160 to the plan and the
+anchor path (the bias sum, its product and the wider time weights), and no
+synthesis has counted them yet.
 
 The angles of the report, three per symbol, go through one iterative
 vectoring stage in place of an 18-stage pipeline, which saves about 640
