@@ -1211,7 +1211,7 @@ Stage probes
 
 ``dv/top/lgn_stage_probe.sv`` binds observers into the receiver at its unit
 boundaries: one into the top level and one each into the preamble detector,
-the NCO, the FFT and the pass pipeline. They only read, so the design is the
+the NCO, the FFT, the pass pipeline, the sequencer and the lock supervisor. They only read, so the design is the
 same with and without them. Each observation is an event of one stream,
 passed through DPI-C to the sink ``dv/model/lgn_stage_sink.cc``. The file is
 in ``dv/top/tb.f`` and its binds are made in the compilation unit, so every
@@ -1394,6 +1394,92 @@ one-antenna build the fields of antenna 1 are 0.
      - each window move request of the pilot estimator
      - ``later`` (1 later, 0 earlier), ``slot`` and ``sym`` of the last
        pilot report before it
+
+.. list-table:: Sequencer, lock supervisor and register block
+   :header-rows: 1
+
+   * - stream
+     - written
+     - fields
+   * - seq
+     - in the clock of each of the sequencer's strobes and inputs below
+     - ``op``, ``position``, ``period``, ``early``, ``status``, ``sym``,
+       ``slot``, ``good``, ``const``, ``num_data``, ``open``, then ``sidx``
+       as in gain. Fields an operation does not name are 0
+   * - supervisor
+     - in the clock in which the lock supervisor decides a loss of lock, a
+       relock or the end of a transmission (``op`` 0 to 2), and in the first
+       clock in which lock is held or the missed-frame watch starts or stops
+       (``op`` 3 to 5)
+     - ``op``, ``cause`` (bits of the causes of a loss, below), ``state``
+       (the lock state in that clock), ``bad_run`` and ``good_run`` (the
+       counts of the Quality mark runs section of the sequencer document, as
+       they stand in that clock), ``sidx`` as in gain
+   * - event
+     - in the clock in which the lock supervisor hands an entry to the event
+       log, which logs it with the TIME of that clock
+     - ``code``, ``detail``
+   * - count
+     - in the clock in which the register block takes a counter increment,
+       one event per counter; reads show it from the second clock after
+     - ``index`` (the COUNTER index)
+
+.. list-table:: Operations of the seq stream
+   :header-rows: 1
+
+   * - op
+     - strobe or input
+     - fields
+   * - 0
+     - candidate passed (DETECT event)
+     - ``position`` (coarse position), ``period`` (N + G of the candidate),
+       ``early`` (the slipped-timeline flag)
+   * - 1
+     - false alarm
+     -
+   * - 2
+     - header result at the sequencer and the lock supervisor
+     - ``good``, ``status`` (header status), ``const``, ``num_data`` (L)
+   * - 3
+     - frame end (FRAME_END event)
+     - ``position`` (the frame's end by its count), ``period``, ``sym`` (L)
+   * - 4
+     - overrun cut
+     - ``status`` (1), ``sym`` (the symbol the frame is cut at)
+   * - 5
+     - holdover ending cut
+     - ``status`` (3), ``sym`` (the symbol the frame is cut at),
+       ``position`` (the held detection's position)
+   * - 6
+     - overrun report of the sample buffer
+     - ``sym`` (the sequencer's next data symbol)
+   * - 7
+     - the pass pipeline reports a pass done
+     - ``slot``
+   * - 8
+     - close request to the output
+     - ``status`` (end status), ``open`` (the output reports a frame open,
+       so FRAME_CUT counts it)
+   * - 9
+     - close done from the output
+     -
+   * - 10
+     - the output takes a symbol's last data carrier
+     -
+   * - 11
+     - first clock of a datapath reset's clear
+     -
+   * - 12
+     - a detection taken in holdover as the next candidate
+     - ``position``, ``sym`` (the sequencer's next data symbol)
+
+The ``cause`` bits of a loss of lock are 1 for a bad run, 2 for a phase
+jump, 4 for a failed header, 8 for an input power drop, 16 for a slipped
+timeline, 32 for a missed frame and 64 for a bad mark after a locked frame's
+timeline. More than one can be set in one clock. The supervisor stream's
+operations are 0 loss of lock, 1 relock, 2 end of a transmission (lock
+released without an event), 3 lock held, 4 watch started and 5 watch
+stopped.
 
 Receiver model and scoreboard
 -----------------------------

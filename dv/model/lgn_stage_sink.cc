@@ -52,6 +52,12 @@ const StreamInfo kStreams[NUM_STREAMS] = {
     {"job",
      {"slot", "kind", "sym", "start", "shift", "log2n", "guard", "const", "num_data", "parity"}},
     {"search", {"log2n", "sidx"}},
+    {"seq",
+     {"op", "position", "period", "early", "status", "sym", "slot", "good", "const", "num_data",
+      "open", "sidx"}},
+    {"supervisor", {"op", "cause", "state", "bad_run", "good_run", "sidx"}},
+    {"event", {"code", "detail"}},
+    {"count", {"index"}},
 };
 
 using CallbackList = std::vector<Callback>;

@@ -28,6 +28,10 @@ enum Stream {
   METRIC,
   JOB,
   SEARCH,
+  SEQ,
+  SUPERVISOR,
+  EVENT,
+  COUNT,
   NUM_STREAMS
 };
 

@@ -22,7 +22,11 @@ package lgn_stage_pkg;
     STAGE_LOCK,
     STAGE_METRIC,
     STAGE_JOB,
-    STAGE_SEARCH
+    STAGE_SEARCH,
+    STAGE_SEQ,
+    STAGE_SUPERVISOR,
+    STAGE_EVENT,
+    STAGE_COUNT
   } stage_stream_e;
 
   typedef enum int {
@@ -39,6 +43,40 @@ package lgn_stage_pkg;
     FREQ_TRACK = 3,
     FREQ_ERROR = 4
   } freq_op_e;
+
+  typedef enum int {
+    SEQ_CANDIDATE    = 0,
+    SEQ_FALSE_ALARM  = 1,
+    SEQ_HEADER       = 2,
+    SEQ_FRAME_END    = 3,
+    SEQ_OVERRUN_CUT  = 4,
+    SEQ_HOLDOVER_CUT = 5,
+    SEQ_OVERRUN      = 6,
+    SEQ_PASS_DONE    = 7,
+    SEQ_CLOSE_REQ    = 8,
+    SEQ_CLOSE_DONE   = 9,
+    SEQ_SYM_OUT      = 10,
+    SEQ_CLEAR        = 11,
+    SEQ_HOLD_TAKE    = 12
+  } seq_op_e;
+
+  typedef enum int {
+    SUP_LOSS       = 0,
+    SUP_RELOCK     = 1,
+    SUP_RELEASE    = 2,
+    SUP_HELD       = 3,
+    SUP_WATCH      = 4,
+    SUP_WATCH_STOP = 5
+  } supervisor_op_e;
+
+  // causes of a loss of lock, one bit each
+  localparam int CAUSE_BAD_RUN = 1;
+  localparam int CAUSE_JUMP = 2;
+  localparam int CAUSE_HEADER = 4;
+  localparam int CAUSE_POWER = 8;
+  localparam int CAUSE_SLIP = 16;
+  localparam int CAUSE_MISSED = 32;
+  localparam int CAUSE_LATE_BAD = 64;
 
   import "DPI-C" function void lgn_stage_open(string prefix);
   import "DPI-C" function int lgn_stage_active();
@@ -156,7 +194,10 @@ module lgn_stage_probe
     input logic                               time_interp,
     input logic                               window_move_valid,
     input logic                               window_move_later,
-    input lock_state_e                        lock_state
+    input lock_state_e                        lock_state,
+    input logic                               event_valid,
+    input event_t                             event_entry,
+    input logic          [  NUM_COUNTERS-1:0] cnt_inc
 );
 
   string prefix;
@@ -264,8 +305,10 @@ module lgn_stage_probe
         put(STAGE_WINDOW, cycle, window_move_later, report_slot, report_sym);
       end
 
-      // lock supervisor
+      // lock supervisor and register block
       if (lock_state != last_lock) put(STAGE_LOCK, cycle, lock_state, last_lock, last_sidx);
+      if (event_valid) put(STAGE_EVENT, cycle, event_entry.code, event_entry.detail);
+      for (int i = 0; i < NUM_COUNTERS; i++) if (cnt_inc[i]) put(STAGE_COUNT, cycle, i);
     end
 
     if (rst_n !== 1'b1) begin
@@ -540,6 +583,167 @@ module lgn_stage_pass_probe
 
 endmodule
 
+module lgn_stage_seq_probe
+  import lgn_pkg::*;
+  import lgn_stage_pkg::*;
+#(
+    parameter int unsigned PERIOD_W = 12
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       clear,
+    input logic                       pair_valid,
+    input logic        [  SIDX_W-1:0] pair_sidx,
+    input logic                       frame_start,
+    input logic        [  SIDX_W-1:0] coarse,
+    input logic        [PERIOD_W-1:0] period,
+    input logic                       frame_early,
+    input logic                       false_alarm,
+    input logic                       hdr_valid,
+    input hdr_result_t                hdr,
+    input logic                       frame_end,
+    input logic        [  SIDX_W-1:0] frame_stop,
+    input logic        [   SYM_W-1:0] sym,
+    input logic                       overrun_cut,
+    input logic                       frame_lost,
+    input logic        [   SYM_W-1:0] cut_sym,
+    input logic        [  SIDX_W-1:0] end_limit,
+    input logic                       hold_take,
+    input logic        [  SIDX_W-1:0] det_position,
+    input logic                       overrun,
+    input logic                       pass_done,
+    input logic        [  SLOT_W-1:0] pass_slot,
+    input logic                       close_req,
+    input end_status_e                close_status,
+    input logic                       close_done,
+    input logic                       frame_open,
+    input logic                       sym_out
+);
+
+  longint cycle = 0;
+  longint last_sidx = -1;
+  bit clear_q = 1'b0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n === 1'b1 && pair_valid) last_sidx = longint'(pair_sidx);
+    if (active && rst_n === 1'b1) begin
+      if (frame_start) begin
+        put(STAGE_SEQ, cycle, SEQ_CANDIDATE, coarse, period, frame_early, 0, 0, 0, 0, 0, 0, 0,
+            last_sidx);
+      end
+      if (false_alarm)
+        put(STAGE_SEQ, cycle, SEQ_FALSE_ALARM, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, last_sidx);
+      if (hdr_valid) begin
+        put(STAGE_SEQ, cycle, SEQ_HEADER, 0, 0, 0, hdr.status, 0, 0, hdr.status == HDR_OK,
+            hdr.constellation, hdr.num_data, 0, last_sidx);
+      end
+      if (frame_end) begin
+        put(STAGE_SEQ, cycle, SEQ_FRAME_END, frame_stop, period, 0, 0, sym, 0, 0, 0, 0, 0,
+            last_sidx);
+      end
+      if (overrun_cut) begin
+        put(STAGE_SEQ, cycle, SEQ_OVERRUN_CUT, 0, 0, 0, END_CUT_OVERRUN, cut_sym, 0, 0, 0, 0, 0,
+            last_sidx);
+      end
+      if (frame_lost) begin
+        put(STAGE_SEQ, cycle, SEQ_HOLDOVER_CUT, end_limit - 1, 0, 0, END_LOST_LOCK, cut_sym, 0, 0,
+            0, 0, 0, last_sidx);
+      end
+      if (overrun) put(STAGE_SEQ, cycle, SEQ_OVERRUN, 0, 0, 0, 0, sym, 0, 0, 0, 0, 0, last_sidx);
+      if (pass_done) begin
+        put(STAGE_SEQ, cycle, SEQ_PASS_DONE, 0, 0, 0, 0, 0, pass_slot, 0, 0, 0, 0, last_sidx);
+      end
+      if (close_req) begin
+        put(STAGE_SEQ, cycle, SEQ_CLOSE_REQ, 0, 0, 0, close_status, 0, 0, 0, 0, 0, frame_open,
+            last_sidx);
+      end
+      if (close_done)
+        put(STAGE_SEQ, cycle, SEQ_CLOSE_DONE, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, last_sidx);
+      if (sym_out) put(STAGE_SEQ, cycle, SEQ_SYM_OUT, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, last_sidx);
+      if (clear && !clear_q)
+        put(STAGE_SEQ, cycle, SEQ_CLEAR, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, last_sidx);
+      if (hold_take) begin
+        put(STAGE_SEQ, cycle, SEQ_HOLD_TAKE, det_position, 0, 0, 0, sym, 0, 0, 0, 0, 0, last_sidx);
+      end
+    end
+    clear_q = clear === 1'b1;
+    if (rst_n !== 1'b1) last_sidx = -1;
+  end
+
+endmodule
+
+module lgn_stage_lock_probe
+  import lgn_pkg::*;
+  import lgn_stage_pkg::*;
+#(
+    parameter int unsigned RUN_COUNT_W = 4
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          pair_valid,
+    input logic        [     SIDX_W-1:0] pair_sidx,
+    input lock_state_e                   state,
+    input logic                          loss,
+    input logic                          mark_valid,
+    input logic                          mark_bad,
+    input logic                          mark_jump,
+    input logic        [RUN_COUNT_W-1:0] bad_count,
+    input logic        [RUN_COUNT_W-1:0] good_count,
+    input logic        [RUN_COUNT_W-1:0] bad_limit,
+    input logic                          header_failed,
+    input logic                          power_loss,
+    input logic                          slipped,
+    input logic                          frame_missing,
+    input logic                          late_bad,
+    input logic                          relock,
+    input logic                          transmission_end,
+    input logic                          linked,
+    input logic                          watch
+);
+
+  longint cycle = 0;
+  longint last_sidx = -1;
+  bit linked_q = 1'b0;
+  bit watch_q = 1'b0;
+  int cause;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n === 1'b1 && pair_valid) last_sidx = longint'(pair_sidx);
+    if (active && rst_n === 1'b1) begin
+      if (loss) begin
+        cause = 0;
+        if (mark_valid && mark_bad && (RUN_COUNT_W'(bad_count + 1'b1) >= bad_limit))
+          cause |= CAUSE_BAD_RUN;
+        if (mark_valid && mark_jump) cause |= CAUSE_JUMP;
+        if (header_failed) cause |= CAUSE_HEADER;
+        if (power_loss) cause |= CAUSE_POWER;
+        if (slipped) cause |= CAUSE_SLIP;
+        if (frame_missing) cause |= CAUSE_MISSED;
+        if (late_bad) cause |= CAUSE_LATE_BAD;
+        put(STAGE_SUPERVISOR, cycle, SUP_LOSS, cause, state, bad_count, good_count, last_sidx);
+      end
+      if (relock)
+        put(STAGE_SUPERVISOR, cycle, SUP_RELOCK, 0, state, bad_count, good_count, last_sidx);
+      if (transmission_end && linked && !loss) begin
+        put(STAGE_SUPERVISOR, cycle, SUP_RELEASE, 0, state, bad_count, good_count, last_sidx);
+      end
+      if (linked && !linked_q) begin
+        put(STAGE_SUPERVISOR, cycle, SUP_HELD, 0, state, bad_count, good_count, last_sidx);
+      end
+      if (watch != watch_q) begin
+        put(STAGE_SUPERVISOR, cycle, watch ? SUP_WATCH : SUP_WATCH_STOP, 0, state, bad_count,
+            good_count, last_sidx);
+      end
+    end
+    linked_q = linked === 1'b1;
+    watch_q  = watch === 1'b1;
+    if (rst_n !== 1'b1) last_sidx = -1;
+  end
+
+endmodule
+
 bind lgn_cofdm_rx lgn_stage_probe #(
     .NUM_ANT(NA)
 ) u_stage_probe (
@@ -587,7 +791,10 @@ bind lgn_cofdm_rx lgn_stage_probe #(
     .time_interp      (rx_cfg.time_interp),
     .window_move_valid(window_move_valid),
     .window_move_later(window_move_later),
-    .lock_state       (lock_state)
+    .lock_state       (lock_state),
+    .event_valid      (event_valid),
+    .event_entry      (event_entry),
+    .cnt_inc          (cnt_inc)
 );
 
 bind lgn_preamble_detector lgn_stage_detect_probe #(
@@ -669,4 +876,64 @@ bind lgn_reestimator lgn_stage_pass_probe #(
     .estimate  (chest_head),
     .y         (join_y),
     .y_exponent(head_info.exponent)
+);
+
+bind lgn_sequencer lgn_stage_seq_probe #(
+    .PERIOD_W(PERIOD_W)
+) u_stage_probe (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (clear),
+    .pair_valid  (pair_valid),
+    .pair_sidx   (pair_sidx),
+    .frame_start (frame_start),
+    .coarse      (coarse),
+    .period      (period),
+    .frame_early (frame_early),
+    .false_alarm (false_alarm),
+    .hdr_valid   (hdr_valid),
+    .hdr         (hdr),
+    .frame_end   (frame_end),
+    .frame_stop  (frame_stop),
+    .sym         (sym),
+    .overrun_cut (overrun_cut),
+    .frame_lost  (frame_lost),
+    .cut_sym     (cut_sym),
+    .end_limit   (end_limit),
+    .hold_take   (hold_take),
+    .det_position(det.position),
+    .overrun     (overrun),
+    .pass_done   (pass_done),
+    .pass_slot   (pass.slot),
+    .close_req   (close_req),
+    .close_status(close_status),
+    .close_done  (close_done),
+    .frame_open  (frame_open),
+    .sym_out     (sym_out)
+);
+
+bind lgn_lock_supervisor lgn_stage_lock_probe #(
+    .RUN_COUNT_W(RUN_COUNT_W)
+) u_stage_probe (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .pair_valid      (pair_valid),
+    .pair_sidx       (pair_sidx),
+    .state           (state),
+    .loss            (loss),
+    .mark_valid      (mark_valid_q),
+    .mark_bad        (mark_bad_q),
+    .mark_jump       (mark_jump_q),
+    .bad_count       (bad_count),
+    .good_count      (good_count),
+    .bad_limit       (bad_limit),
+    .header_failed   (header_failed),
+    .power_loss      (power_loss),
+    .slipped         (slipped),
+    .frame_missing   (frame_missing),
+    .late_bad        (late_bad),
+    .relock          (relock),
+    .transmission_end(transmission_end),
+    .linked          (linked),
+    .watch           (watch)
 );
