@@ -307,12 +307,12 @@ STATUS.LOCK_STATE shows the lock supervisor's state.
    * - 1 header
      - a candidate passes the cross-correlation (DETECT event)
    * - 2 locked
-     - a good header, unless the input power dropped since the candidate
-       was taken, or RECOVER_RUN good marks in a row in holdover (RELOCK
-       event)
+     - a good header, unless a loss of lock from an input power drop was
+       declared since the candidate passed, or RECOVER_RUN good marks in a
+       row in holdover (RELOCK event)
    * - 3 holdover
-     - loss of lock while locked, or a good header after an input power
-       drop since the candidate was taken
+     - loss of lock while locked, or a good header after a loss of lock
+       from an input power drop since the candidate passed
 
 Every data symbol carries a quality mark from its own pilot report. The
 mark is bad in any of these cases:
@@ -420,7 +420,9 @@ rest of that frame. After a frame that ended in holdover, the stale-detection
 rule of a frame boundary does not apply.
 
 None of this stalls the output. A datapath reset returns the supervisor to
-searching and releases lock without an event.
+searching and releases lock without an event. The clock of every decision,
+the counts and their corners are given in the Lock supervisor section of the
+sequencer document.
 
 The FFT window of data symbol s is the N samples from
 p + (s + 1)(N + G) - G/8, where p is the refined position of the frame's
@@ -457,6 +459,10 @@ map has 32-bit registers at word addresses.
   read has a side effect.
 * A datapath reset leaves every register, counter and the event log as they
   are.
+* A read of a status field returns its value in the read's first access
+  clock. STATUS.LOCK_STATE changes in the second clock after the strobe that
+  causes the change (the clock that the lock stage stream writes), and
+  STATUS.CFG_ERROR as given in the Sequencer document.
 
 .. include:: registers.rst
 
@@ -573,12 +579,75 @@ is set.
      - CFG_ERROR, the FRAME register holds an invalid configuration
      - 0
 
-An event is logged two clocks after the clock in which its cause is decided
-(the sequencer's or the lock supervisor's strobe), and the counters count one
-or two clocks after it, because both paths are registered. Events raised in
-the same clock are logged one per clock in this order: header result, false
-alarm, frame end, frame cut, configuration error, skew, detect, lock loss,
-relock.
+TIME reads 0 in the first clock after the hardware reset ends and adds 1 in
+every clock, wrapping at 2^32. A read of TIME returns its value in the read's
+first access clock. An entry's time stamp is TIME in the clock in which it is
+logged, and a read of EVENT in a later clock returns it.
+
+Every event has a strobe, a one-clock signal in the clock in which its cause
+is decided (the Sequencer document lists them). The lock supervisor
+registers the strobe and raises the event in the next clock, its decision
+clock, and hands it to the log, which logs it in the clock after that. An
+event that waits for no other is therefore logged two clocks after its
+strobe. LOCK_LOSS and RELOCK are raised in the clock in which the supervisor
+decides them, which is the clock after the strobe of the report, header
+result or candidate that causes them, or the clock after the pair that
+completes a power drop or a missed-frame count. One event is handed to the
+log per clock. Events that are waiting are handed over in this order, among
+all that wait and not only among those raised together: header result,
+false alarm, frame end, frame cut, configuration error, skew, detect, lock
+loss, relock.
+
+A counter counts its strobe's event three clocks after the strobe, or four
+for the counters of the lock supervisor: a read whose first access clock is
+at least that many clocks after the strobe shows it. A write of
+CONTROL.CNT_CLEAR whose first access clock is A replaces every counter at
+the end of clock A + 1 with the increment it would have added then (0 or 1),
+and reads from A + 2 on show it.
+
+.. list-table:: Counter strobes
+   :header-rows: 1
+
+   * - counter
+     - strobe
+     - clocks
+   * - DETECT
+     - a detection leaves the detector's queue
+     - 3
+   * - FALSE_ALARM
+     - a rejecting response of the integer search or cross-correlation
+     - 3
+   * - HDR_OK, HDR_FAIL
+     - the header decoder's result
+     - 4
+   * - LOCK_LOSS
+     - the clock before the lock supervisor decides the loss
+     - 4
+   * - OVERRUN
+     - an overrun cut is decided
+     - 3
+   * - SKEW
+     - the input pairing reports a skew error
+     - 3
+   * - FFT_SAT
+     - the FFT reports a job done with its saturation flag
+     - 3
+   * - LLR_SAT
+     - a final-pass beat with a saturated LLR lane enters the pass
+       pipeline's output FIFO (the strobe follows one clock later)
+     - 4
+   * - FRAME_OUT
+     - a beat with ``m_axis_tlast`` is transferred
+     - 3
+   * - FRAME_CUT
+     - a close request in a clock in which the output has a frame open,
+       from the clock after its first beat was taken to the clock in which
+       its ``m_axis_tlast`` beat is transferred
+     - 3
+   * - ERASED
+     - the pass pipeline accepts the final pass of a data symbol with a bad
+       mark
+     - 3
 
 Bit k of IRQ_STATUS is set in the clock after an event of code k is logged,
 and cleared by writing 1 to it. ``irq`` is high in the clock after any bit of

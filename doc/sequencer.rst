@@ -28,7 +28,11 @@ Otherwise it reaches them in the clock after the first idle clock.
 A configuration is valid when the guard code is not 3 and
 8 <= log2 N <= log2 N_MAX (5 <= log2 N in formal builds with N_MAX below
 256). An invalid configuration sets ``cfg_error`` (status register and an
-event) and keeps the last valid one in use. Only the size and the guard are
+event) and keeps the last valid one in use. ``cfg_error`` is registered in
+every idle clock from the FRAME register and holds otherwise, so after a
+write in clock A it shows from clock A + 2 when the receiver is idle in
+A + 1, and a later valid write clears it the same way. CFG_ERROR is logged
+only where ``cfg_error`` rises, so a run of invalid writes logs one event. Only the size and the guard are
 checked. ITERATIONS and TIME_INTERP take the written value even in an
 invalid write, and they are not captured with the frame context. The detector is enabled only
 when the receiver is enabled, the configuration is valid and no datapath
@@ -73,7 +77,7 @@ Acquisition
      - the header decoder's result
      - on a good header, L and the constellation enter the context
    * - data jobs
-     - each symbol's samples and a free slot
+     - a good header, then each symbol's samples and a free slot
      - FFT job and pass queue entry for symbols 1 to L in order
 
 A detection is stale when its samples are no longer buffered (its position
@@ -95,8 +99,16 @@ a rejected candidate, a failed header or a short frame is still found while
 it is buffered.
 
 A rejected integer search or cross-correlation counts a false alarm. A
-failed header sends nothing for the frame. Either way the sequencer returns
-to the queue of detections.
+failed header sends nothing for the frame. Either way the sequencer spends
+one clock in a reject state and takes the next detection from the second
+clock after the result (the int_cfo or xcorr response, or the header
+result). A candidate whose preamble or signaling window comes within 64
+samples of being overwritten before its job is issued is dropped the same
+way, without a false alarm or an event.
+
+No data job is issued before the header result, so a failed header leaves
+only the signaling symbol to finish its pass. The preamble and signaling jobs
+and their descriptors carry constellation 0 and L = 0.
 
 The NCO is set only when no FFT job is outstanding, so the previous frame's
 symbols are all transformed with their own frequency and anchor.
@@ -158,6 +170,18 @@ If the frame reaches its last data symbol first, it ends normally and the
 candidate follows. An overrun in the meantime cuts the frame with
 END_CUT_OVERRUN, and the candidate still follows.
 
+Tracking enable
+---------------
+
+``track_enable`` is high while the timeline is in its data symbols: from the
+clock after a good header result up to and including the clock in which the
+FFT accepts the last data job (s = L), the clock in which a cut or holdover
+ending is decided, or the first clock of a datapath reset's clear. Holdover
+does not change it. The frequency recovery takes a pilot report into the
+tracking loop when ``track_enable`` is high in the report's clock, so the
+signaling symbol's report never enters the loop, and neither does the report
+of a symbol that arrives after the last data job was accepted.
+
 AGC freeze and step points
 --------------------------
 
@@ -167,7 +191,18 @@ pending until the signaling symbol's last sample has arrived. Steps are
 enabled freely while the timeline is idle and nothing waits. During data
 symbols a step is enabled for the single sample pair at the start of each
 guard interval, u(s) - G for s = 1 to L. The AGC's gain tags make such a
-step invisible to the FFT. The top level also holds the AGC while the
+step invisible to the FFT.
+
+``agc_step_enable`` is high in the clock in which the pair is presented. The
+step points are counted from p and are not moved by the window moves. They
+are armed in the clock of the good header result, starting at u(1) - G, and
+in every later clock that presents a pair at or after the armed point, the
+point moves on by N + G (after s = L nothing is armed). A point whose pair
+came before the header is therefore passed over, so a step is enabled only at
+the points u(s) - G whose pairs are presented after the clock of the header
+result. Taking the next candidate disarms them. No step is enabled in a
+frozen clock. While the header is pending the freeze holds up to and
+including the clock that presents pair u(1) - G. The top level also holds the AGC while the
 preamble detector reports a run in progress (its ``busy`` output), which
 covers the time from a plateau's first sample to the detection's arrival in
 the queue.
@@ -253,12 +288,232 @@ result, false alarm, frame end, frame cut with its status, configuration
 error, skew, lock loss, relock). Events that meet in one clock are queued and
 logged one per clock in a fixed order.
 
-Lock states
------------
+Each strobe is high for one clock, the clock in which its cause is decided:
+
+.. list-table::
+   :header-rows: 1
+
+   * - strobe
+     - clock
+   * - detection taken (DETECT counter)
+     - a detection leaves the queue (``det_valid`` and ``det_ready``), stale
+       or taken as a candidate
+   * - candidate passed (DETECT event)
+     - the cross-correlation's response with ``ok`` set, with the coarse
+       position, N + G and the early flag below
+   * - false alarm
+     - the integer search's or the cross-correlation's response with ``ok``
+       clear
+   * - frame end (FRAME_END event)
+     - the FFT accepts the job of data symbol L, whether or not the frame
+       runs in holdover
+   * - overrun cut (OVERRUN counter, FRAME_CUT event with detail 1)
+     - the cut is decided while waiting for a data job, after an overrun
+       report of the sample buffer or with the window within 64 samples of
+       being overwritten
+   * - holdover ending (FRAME_CUT event with detail 3)
+     - the cut is decided while waiting for a data job whose window ends at
+       or after the held detection's position
+   * - close request (FRAME_CUT counter)
+     - the pass scheduler asks the output to close a cut frame, or the first
+       clock of a flush's closing step, counted when the output reports a
+       frame open in that clock
+   * - erased symbol (ERASED counter)
+     - the pass pipeline accepts the final pass of a data symbol with a bad
+       mark
+   * - configuration error (CFG_ERROR event)
+     - an idle clock in which the FRAME register holds an invalid size or
+       guard while ``cfg_error`` is low; ``cfg_error`` and
+       STATUS.CFG_ERROR are high from the next clock
+
+The early flag is set when a frame with a good header has been received
+since the hardware reset or the last datapath reset, and the candidate's
+coarse position plus N/8 lies before that frame's end by its count. It marks
+a slipped timeline for the lock supervisor.
+
+Probe-visible strobes are listed in the Stage probes section of the
+verification document.
+
+Lock supervisor
+---------------
 
 The lock supervisor's states, the causes of loss of lock and the rules of
 holdover are specified in the interface document (Loss of lock and
 holdover). The sequencer reads only whether the supervisor is in holdover,
-for the stale rule and the holdover ending, and tells it when a candidate
-passes the cross-correlation (with its coarse position), when a timeline
-ends, when a frame is cut or ended in holdover, and N + G of the frame.
+for the stale rule and the holdover ending, and whether the latest quality
+mark of the frame is bad. This section gives the supervisor's clock-level
+behaviour.
+
+Inputs
+~~~~~~
+
+The supervisor registers every strobe it receives once: the sequencer's
+strobes above, the header decoder's result, the pilot reports of data
+symbols (the bad and jump flags and the symbol index, the reports of
+signaling symbols are ignored), and the skew error. It decides in the clock
+after the strobe, here called the decision clock. A new lock state, a loss
+of lock or a relock therefore shows in the second clock after the strobe,
+which is the clock that the lock stage stream writes. Strobes raised in the
+clear clocks of a datapath reset are discarded.
+
+In the decision clock the state moves as follows, with a datapath reset's
+first clear clock moving every state to searching:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - decision
+     - next state
+   * - searching
+     - candidate passed
+     - header
+   * - header
+     - failed header
+     - searching
+   * - header
+     - good header, with an input power loss declared since the candidate
+       passed or in this clock
+     - holdover
+   * - header
+     - good header otherwise
+     - locked
+   * - header
+     - overrun cut or holdover ending, without a header result
+     - searching
+   * - locked, holdover
+     - frame end, overrun cut or holdover ending
+     - searching
+   * - locked, holdover
+     - candidate passed, with none of the above
+     - header
+   * - locked
+     - loss of lock, with none of the above
+     - holdover
+   * - holdover
+     - relock, with none of the above
+     - locked
+
+Lock is held from the clock after the decision clock of a good header that
+enters the locked state, or of a relock, up to and including the clock in
+which a loss of lock is declared, the transmission ends or a datapath reset
+clears. A loss of lock is declared only while lock is held, so it is declared
+once. An input power loss while lock is not held (before the first locked
+frame, for example) has no effect, and the good header that follows enters
+the locked state.
+
+Quality mark runs
+~~~~~~~~~~~~~~~~~
+
+Two counts, the bad run and the good run (each saturating at 15), are set to
+0 in the decision clock of a header result (good or failed), which counts no
+report of that clock, and by a datapath reset. Otherwise, in the decision
+clock of a data symbol's report:
+
+* A bad mark increments the bad run and sets the good run to 0.
+* A good mark sets the bad run to 0 and increments the good run if the mark
+  counts for recovery.
+
+In the decision clock of a loss of lock the good run is set to 0 and
+neither run counts the report of that clock. A report declares loss of lock
+when its jump flag is set, or when its mark is bad and the bad run plus one
+reaches BAD_RUN (0 counts as 1). Runs are counted in the order of the
+reports, across the end of a timeline, until the next header result.
+
+A mark counts for recovery when its symbol index is at least the recovery
+start. The recovery start is set to 0 by every header result and by a
+datapath reset, and a loss of lock from an input power drop sets it to the
+symbol of the sequencer's next data job (L once the last data job has been
+issued). In holdover, a report whose mark is good and counts, with the good
+run plus one reaching RECOVER_RUN (0 counts as 1), relocks, unless a frame
+end, overrun cut, holdover ending or candidate passed is decided in the same
+clock.
+
+The latest mark given to the sequencer is cleared by every header result
+and datapath reset and set to the mark of each data symbol's report, from
+the clock after its decision clock.
+
+Input power
+~~~~~~~~~~~
+
+Each antenna is below the floor from the clock after an AGC ``level_valid``
+strobe with ``level`` greater than FLOOR, until the clock after a strobe with
+``level`` at most FLOOR. It is paused likewise with the pause level, FLOOR -
+36 for a FLOOR above 36 and 0 otherwise, in place of FLOOR. After the
+hardware reset and every datapath reset no antenna is below the floor or
+paused until its first level strobe, and a level holds through the settle
+time and other samples for which the AGC gives no level.
+
+The drop run counts the pairs presented while every antenna is below the
+floor, and is set to 0 in every clock in which one is not. It saturates at
+4095. The drop holds in every clock in which every antenna is below the floor
+and the run is at least RUN, so it begins in the clock after the RUN-th pair
+of the run is presented (RUN = 0 turns the drop off). The drop's start is the
+first pair of the run, and its hit index is the RUN-th pair. The pause and
+its run are formed in the same way from the paused antennas, except that a
+RUN of 0 makes every clock in which all antennas are paused a pause. Because
+the pause level lies below the floor, a drop is always a pause.
+
+An input power loss is decided in a clock in which either of these holds:
+
+* The drop begins in this clock, and the state is header, or the state is
+  locked and the drop's start lies before the frame's end by its count.
+* A candidate passed is decided in this clock, and the drop held in the
+  previous clock, or the hit index of the latest drop since the hardware
+  reset or the last datapath reset lies at or after the candidate's coarse
+  position.
+
+With lock held it is declared as a loss of lock. In the header state, and at
+a candidate passed, it also makes the frame's good header enter holdover. A
+drop that begins in another state, or in the locked state at or after the
+frame's end by its count, is declared only at the next candidate passed as
+above. Between frames it also counts as a pause for the watch below.
+
+A drop is long while its run reaches N + G. When a drop ends (the first
+clock without it after a clock with it) and it was not long, the quiet limit
+is set to the latest pair presented plus 3 (N + G) / 2, and it holds until
+the next such drop or datapath reset. While the timeline runs in holdover a
+detection before the quiet limit is stale. N + G here and below is that of the last candidate
+the sequencer has taken.
+
+Missed frames and pauses
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The watch starts in the decision clock of a frame end whose state is locked,
+and stops with a candidate passed, a loss of lock, the end of a transmission
+or a datapath reset. While it runs, two counts are kept, both 0 while it
+does not run:
+
+* The gap count adds one for every pair presented from the clock after the
+  decision clock on. In the first clock of a pause it is set to the pause
+  run, which is RUN, so that it counts from the first pair of the pause.
+* The quiet count adds one for every pair presented in a clock with a pause,
+  across every pause of the watch.
+
+A missed frame is decided in a clock in which the gap count is at least
+7 (N + G) / 2 and there is no pause, so in the clock after the pair that
+completes the count or in the first clock after a pause. A bad mark whose
+decision clock falls while the watch runs is a loss of lock at once. The transmission ends, and
+lock is released without an event, in the clock in which the quiet count
+reaches N + G.
+
+Events and counters
+~~~~~~~~~~~~~~~~~~~
+
+The supervisor raises each event in its decision clock: the clock after the
+strobe of the sequencer, the header decoder or the input pairing, or, for
+LOCK_LOSS and RELOCK, the clock in which the loss or relock is decided. A
+loss from an input power drop is decided in the clock after the RUN-th pair of
+the drop, and a missed frame in the clock after the pair that completes the
+gap count (or the first clock after a pause). Raised events wait in one
+pending flag per source (the header result, false alarm, frame end, frame
+cut, configuration error, skew, detect, lock loss and relock, in that order),
+and in every clock the first pending source in that order is handed to the
+register block, which logs it in the next clock. The order therefore holds
+among every event still waiting, not only among those raised together. An
+event raised while one of the same source still waits is merged into it, and
+the waiting one's detail is logged. The clear of a datapath reset drops the
+pending events and every event raised in its two clocks.
+
+The counts of good and failed headers and of losses of lock are strobed in
+the clock after the decision clock.
