@@ -226,18 +226,36 @@ head is judged from its second clock there.
   ``iterations`` + 1 passes, the last one final. A symbol with a bad mark
   runs the final pass only.
 * The pass count is ITERATIONS as it reads in the clock in which the
-  symbol's first pass is issued, and it holds for all of that symbol's
-  passes, so a write applies from the next symbol to start. TIME_INTERP is
+  symbol's first pass is decided, the clock before its request is first
+  presented, and it holds for all of that symbol's passes, so a write
+  applies from the next symbol to start. TIME_INTERP is
   read in every clock by the readiness rule above, so a write applies to
   the symbol at the head from the second clock after it.
-* The final pass of data symbol s carries frame_start for s = 1 and
-  frame_end for s = L. Every pass of a symbol with a bad mark carries the
-  erase flag, so the symbol leaves as erasures.
+* Every pass of data symbol 1 carries frame_start, and every pass of data
+  symbol L carries frame_end unless a cut of its frame is known when the
+  pass is presented. Only the final pass's flags reach the output. A symbol
+  with a bad mark runs its single pass as pass 0, which carries the erase
+  flag, so the symbol leaves as erasures.
 * The slot is freed when the final pass reports done. Symbols at or past a
   cut are freed without a pass once their FFT is done.
 * The descriptor sent with a pass of a cut frame carries the last
   transformed symbol in place of L, so the pilot estimator does not
   interpolate towards symbols that were never transformed.
+
+The scheduler takes one step per clock. While it is idle, a due close (see
+below) comes first. Otherwise, with the queue not empty and no flush
+holding the passes, the head symbol's first pass is decided in a clock in
+which the registered readiness is set and the head has not changed in the
+previous clock (no pop, and no push into an empty queue). Its request is
+presented from the next clock until the pass pipeline accepts it. After a
+non-final pass reports done, the next pass is presented from the following
+clock. After the final pass reports done, the slot is freed and the queue
+pops in the following clock, so the next head can be decided two clocks
+after the pop at the earliest. A head symbol at or past a cut is decided
+for freeing, without the settling rule, in an idle clock from the clock
+after its FFT's completion, and is freed and popped in the next clock. The
+header decoder is started in the clock in which the signaling symbol's pass
+is accepted.
 
 A frame that was cut is closed once none of its symbols is left to run and
 every data symbol already handed to the pass pipeline has reached the
