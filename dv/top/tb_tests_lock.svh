@@ -304,7 +304,8 @@ endfunction
 
 // A 200-sample dropout in frame F of A, F, B, C sent back to back: the signal
 // is lost with the noise still arriving (+dropout=signal) or the samples never
-// reach the input (+dropout=slip). +place chooses where it starts.
+// reach the input (+dropout=slip). +place chooses where it starts, and
+// +place_offset fixes its offset into the last data symbol.
 task automatic test_dropout();
   string form = "signal";
   string place = "random";
@@ -350,7 +351,11 @@ task automatic test_dropout();
       int s = $urandom_range(1, data_f);
       start = lgn_model_symbol_start(frame_f, s) + $urandom_range(0, period - 1);
     end
-    "last": start = lgn_model_symbol_start(frame_f, data_f) + $urandom_range(0, period - 1);
+    "last": begin
+      int offset;
+      if (!$value$plusargs("place_offset=%d", offset)) offset = $urandom_range(0, period - 1);
+      start = lgn_model_symbol_start(frame_f, data_f) + offset;
+    end
     default:
     start = lgn_model_frame_start(frame_f) +
         $urandom_range(0, int'(lgn_model_frame_end(frame_f) - lgn_model_frame_start(frame_f)) - 1);
