@@ -372,7 +372,8 @@ signaling symbols are ignored), and the skew error. It decides in the clock
 after the strobe, here called the decision clock. A new lock state, a loss
 of lock or a relock therefore shows in the second clock after the strobe,
 which is the clock that the lock stage stream writes. Strobes raised in the
-clear clocks of a datapath reset are discarded.
+clear clocks of a datapath reset are discarded, except skew errors, whose
+events are dropped only when raised in a clear clock.
 
 In the decision clock the state moves as follows, with a datapath reset's
 first clear clock moving every state to searching:
