@@ -1416,8 +1416,8 @@ one-antenna build the fields of antenna 1 are 0.
        counts of the Quality mark runs section of the sequencer document, as
        they stand in that clock), ``sidx`` as in gain
    * - event
-     - in the clock in which the lock supervisor hands an entry to the event
-       log, which logs it with the TIME of that clock
+     - in the clock in which an entry is logged (two clocks after its strobe
+       when no other event waits), whose TIME is the entry's time stamp
      - ``code``, ``detail``
    * - count
      - in the clock in which the register block takes a counter increment,
