@@ -60,7 +60,7 @@ Acquisition
      - capture the frame context with the opposite parity of the last frame,
        and the frame's lengths (N, G, G/8, N + G) from it
    * - preamble job
-     - the preamble's N samples and one more buffered, a free slot, no FFT
+     - pair c + N + 1 presented (c the coarse position), a free slot, no FFT
        job outstanding, and no queued symbol of a frame with the same parity
      - set the NCO from the detection (anchor at the coarse position), then
        issue the FFT job with its window starting at the coarse position
@@ -148,7 +148,9 @@ job's kind, symbol, pilot phase (s mod 4), cumulative window shift and frame
 context. Its exponents, noise variances and bad flag are written as 0, and
 the FFT's completion and the pilot report fill them later.
 
-A job is issued once the pair after its last sample has been presented. If
+A job is issued once the second pair after its window's last sample (window
+start + N + 1) has been presented, so a wait decides at the earliest in the
+clock after the clock that presents it. If
 the write index has come within 64 samples of overwriting the window's
 first sample (at the buffer depth) when a data job is due, the frame is cut
 at that symbol. An overrun reported by the sample buffer during a data job
