@@ -598,6 +598,7 @@ module lgn_stage_seq_probe
     input logic        [  SIDX_W-1:0] coarse,
     input logic        [PERIOD_W-1:0] period,
     input logic                       frame_early,
+    input logic                       frame_slipped,
     input logic                       false_alarm,
     input logic                       hdr_valid,
     input hdr_result_t                hdr,
@@ -632,8 +633,9 @@ module lgn_stage_seq_probe
         put(STAGE_SEQ, cycle, SEQ_CANDIDATE, coarse, period, frame_early, 0, 0, 0, 0, 0, 0, 0,
             last_sidx);
       end
-      if (false_alarm)
-        put(STAGE_SEQ, cycle, SEQ_FALSE_ALARM, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, last_sidx);
+      if (false_alarm) begin
+        put(STAGE_SEQ, cycle, SEQ_FALSE_ALARM, 0, 0, frame_slipped, 0, 0, 0, 0, 0, 0, 0, last_sidx);
+      end
       if (hdr_valid) begin
         put(STAGE_SEQ, cycle, SEQ_HEADER, 0, 0, 0, hdr.status, 0, 0, hdr.status == HDR_OK,
             hdr.constellation, hdr.num_data, 0, last_sidx);
@@ -881,35 +883,36 @@ bind lgn_reestimator lgn_stage_pass_probe #(
 bind lgn_sequencer lgn_stage_seq_probe #(
     .PERIOD_W(PERIOD_W)
 ) u_stage_probe (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .clear       (clear),
-    .pair_valid  (pair_valid),
-    .pair_sidx   (pair_sidx),
-    .frame_start (frame_start),
-    .coarse      (coarse),
-    .period      (period),
-    .frame_early (frame_early),
-    .false_alarm (false_alarm),
-    .hdr_valid   (hdr_valid),
-    .hdr         (hdr),
-    .frame_end   (frame_end),
-    .frame_stop  (frame_stop),
-    .sym         (sym),
-    .overrun_cut (overrun_cut),
-    .frame_lost  (frame_lost),
-    .cut_sym     (cut_sym),
-    .end_limit   (end_limit),
-    .hold_take   (hold_take),
-    .det_position(det.position),
-    .overrun     (overrun),
-    .pass_done   (pass_done),
-    .pass_slot   (pass.slot),
-    .close_req   (close_req),
-    .close_status(close_status),
-    .close_done  (close_done),
-    .frame_open  (frame_open),
-    .sym_out     (sym_out)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .clear        (clear),
+    .pair_valid   (pair_valid),
+    .pair_sidx    (pair_sidx),
+    .frame_start  (frame_start),
+    .coarse       (coarse),
+    .period       (period),
+    .frame_early  (frame_early),
+    .frame_slipped(frame_slipped),
+    .false_alarm  (false_alarm),
+    .hdr_valid    (hdr_valid),
+    .hdr          (hdr),
+    .frame_end    (frame_end),
+    .frame_stop   (frame_stop),
+    .sym          (sym),
+    .overrun_cut  (overrun_cut),
+    .frame_lost   (frame_lost),
+    .cut_sym      (cut_sym),
+    .end_limit    (end_limit),
+    .hold_take    (hold_take),
+    .det_position (det.position),
+    .overrun      (overrun),
+    .pass_done    (pass_done),
+    .pass_slot    (pass.slot),
+    .close_req    (close_req),
+    .close_status (close_status),
+    .close_done   (close_done),
+    .frame_open   (frame_open),
+    .sym_out      (sym_out)
 );
 
 bind lgn_lock_supervisor lgn_stage_lock_probe #(

@@ -25,6 +25,7 @@ module lgn_lock_supervisor
     input  logic                                        frame_start,
     input  logic        [      SIDX_W-1:0]              frame_position,
     input  logic                                        frame_early,
+    input  logic                                        frame_slipped,
     input  logic        [      SIDX_W-1:0]              frame_end_sidx,
     input  logic                                        frame_end,
     input  logic                                        frame_lost,
@@ -75,6 +76,7 @@ module lgn_lock_supervisor
   // strobes of the other units, one clock late
   logic                          frame_start_q;
   logic                          frame_early_q;
+  logic                          frame_slipped_q;
   logic        [     SIDX_W-1:0] frame_position_q;
   logic                          frame_end_q;
   logic                          frame_lost_q;
@@ -186,6 +188,7 @@ module lgn_lock_supervisor
     if (!rst_n) begin
       frame_start_q    <= 1'b0;
       frame_early_q    <= 1'b0;
+      frame_slipped_q  <= 1'b0;
       frame_position_q <= '0;
       frame_end_q      <= 1'b0;
       frame_lost_q     <= 1'b0;
@@ -204,6 +207,7 @@ module lgn_lock_supervisor
     end else begin
       frame_start_q    <= frame_start && !clear;
       frame_early_q    <= frame_early;
+      frame_slipped_q  <= frame_slipped && !clear;
       frame_position_q <= frame_position;
       frame_end_q      <= frame_end && !clear;
       frame_lost_q     <= frame_lost && !clear;
@@ -431,7 +435,7 @@ module lgn_lock_supervisor
     end
   end
 
-  assign slipped = frame_start_q && frame_early_q;
+  assign slipped = (frame_start_q && frame_early_q) || frame_slipped_q;
   assign header_failed = hdr_valid_q && !hdr_ok_q && (state == LOCK_HEADER);
   // No later symbol can complete a run once the timeline has ended, and the next preamble is
   // judged before the last symbol reports, so a bad mark reported then is declared at once.
@@ -540,37 +544,38 @@ module lgn_lock_supervisor
 
   // events raised this cycle
   always_comb begin
-    raise                        = '0;
-    raised                       = '0;
+    raise                          = '0;
+    raised                         = '0;
 
-    raise[SRC_HDR]               = hdr_valid_q;
-    raised[SRC_HDR].code         = hdr_ok_q ? EV_HDR_OK : EV_HDR_FAIL;
-    raised[SRC_HDR].detail       = {5'd0, hdr_status_q, hdr_corrected_q};
+    raise[SRC_HDR]                 = hdr_valid_q;
+    raised[SRC_HDR].code           = hdr_ok_q ? EV_HDR_OK : EV_HDR_FAIL;
+    raised[SRC_HDR].detail         = {5'd0, hdr_status_q, hdr_corrected_q};
 
-    raise[SRC_FALSE_ALARM]       = false_alarm_q;
-    raised[SRC_FALSE_ALARM].code = EV_FALSE_ALARM;
+    raise[SRC_FALSE_ALARM]         = false_alarm_q;
+    raised[SRC_FALSE_ALARM].code   = EV_FALSE_ALARM;
+    raised[SRC_FALSE_ALARM].detail = 12'(frame_slipped_q);
 
-    raise[SRC_FRAME_END]         = frame_end_q;
-    raised[SRC_FRAME_END].code   = EV_FRAME_END;
+    raise[SRC_FRAME_END]           = frame_end_q;
+    raised[SRC_FRAME_END].code     = EV_FRAME_END;
 
-    raise[SRC_CUT]               = cut_q || frame_lost_q;
-    raised[SRC_CUT].code         = EV_FRAME_CUT;
-    raised[SRC_CUT].detail       = 12'(cut_q ? END_CUT_OVERRUN : END_LOST_LOCK);
+    raise[SRC_CUT]                 = cut_q || frame_lost_q;
+    raised[SRC_CUT].code           = EV_FRAME_CUT;
+    raised[SRC_CUT].detail         = 12'(cut_q ? END_CUT_OVERRUN : END_LOST_LOCK);
 
-    raise[SRC_CFG]               = cfg_error && !cfg_error_q;
-    raised[SRC_CFG].code         = EV_CFG_ERROR;
+    raise[SRC_CFG]                 = cfg_error && !cfg_error_q;
+    raised[SRC_CFG].code           = EV_CFG_ERROR;
 
-    raise[SRC_SKEW]              = skew_error_q;
-    raised[SRC_SKEW].code        = EV_SKEW;
+    raise[SRC_SKEW]                = skew_error_q;
+    raised[SRC_SKEW].code          = EV_SKEW;
 
-    raise[SRC_DETECT]            = frame_start_q;
-    raised[SRC_DETECT].code      = EV_DETECT;
+    raise[SRC_DETECT]              = frame_start_q;
+    raised[SRC_DETECT].code        = EV_DETECT;
 
-    raise[SRC_LOSS]              = loss;
-    raised[SRC_LOSS].code        = EV_LOCK_LOSS;
+    raise[SRC_LOSS]                = loss;
+    raised[SRC_LOSS].code          = EV_LOCK_LOSS;
 
-    raise[SRC_RELOCK]            = relock;
-    raised[SRC_RELOCK].code      = EV_RELOCK;
+    raise[SRC_RELOCK]              = relock;
+    raised[SRC_RELOCK].code        = EV_RELOCK;
   end
 
   // events that meet in one cycle wait their turn

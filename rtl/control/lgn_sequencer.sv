@@ -97,6 +97,7 @@ module lgn_sequencer
     output logic                           frame_start,
     output logic        [      SIDX_W-1:0] frame_position,
     output logic                           frame_early,
+    output logic                           frame_slipped,
     output logic        [      SIDX_W-1:0] frame_end_sidx,
     output logic        [    PERIOD_W-1:0] frame_period,
     output logic                           frame_end,
@@ -116,6 +117,9 @@ module lgn_sequencer
 
   // samples kept clear of the write pointer when a job is issued
   localparam int unsigned OVERRUN_MARGIN = 64;
+
+  // refinement error and window-move lag allowed before a candidate counts as early
+  localparam int unsigned SLIP_MARGIN = 16;
 
   typedef enum logic [3:0] {
     S_SEARCH,
@@ -192,6 +196,7 @@ module lgn_sequencer
   logic                            stop_known;
   logic                            after_header;
   logic                            hold_rule;
+  logic         [      SIDX_W-1:0] slip_limit;
 
   // window of the next job, registered from the timeline
   logic         [      SIDX_W-1:0] win_start;
@@ -571,7 +576,7 @@ module lgn_sequencer
 
         S_XC_WAIT: begin
           if (xcorr_rsp_valid) begin
-            if (xcorr_rsp.ok) begin
+            if (xcorr_rsp.ok && !frame_slipped) begin
               parity    <= ctx.parity;
               sym_start <= xcorr_rsp.position + SIDX_W'(period);
               sym       <= '0;
@@ -773,7 +778,7 @@ module lgn_sequencer
   assign xcorr_req_valid = (state == S_XC_REQ);
 
   // frame bookkeeping toward the scheduler
-  assign frame_new = (state == S_XC_WAIT) && xcorr_rsp_valid && xcorr_rsp.ok;
+  assign frame_new = (state == S_XC_WAIT) && xcorr_rsp_valid && xcorr_rsp.ok && !frame_slipped;
   assign len_valid = (state == S_HDR_WAIT) && hdr_valid && (hdr.status == HDR_OK);
   assign overrun_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost);
   assign wait_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost || end_cut);
@@ -929,14 +934,29 @@ module lgn_sequencer
   assign frame_position = coarse;
   assign frame_end_sidx = frame_stop;
 
-  // a candidate well before the end of the last locked frame means that frame's timeline slipped
-  assign frame_early = stop_known && !after_or_at(coarse + stale_margin, frame_stop);
+  // A following preamble's useful part starts G after the last frame's end at the earliest, so a
+  // refined position before that means samples were lost. The limit is registered from the
+  // timeline to keep the response's compare to one subtraction.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_limit <= '0;
+    end else begin
+      slip_limit <= frame_stop + SIDX_W'(g_len) - SIDX_W'(SLIP_MARGIN);
+    end
+  end
+
+  assign frame_early = stop_known && !after_or_at(xcorr_rsp.position, slip_limit);
+
+  // while the boundary rule holds, an early candidate is not acquired, because the lost samples
+  // may include the start of its own preamble
+  assign frame_slipped = (state == S_XC_WAIT) && xcorr_rsp_valid && xcorr_rsp.ok &&
+      after_header && frame_early;
   assign timeline_sym = sym;
   assign frame_period = period;
   assign frame_end = (state == S_DATA_JOB) && job_ready && (sym == ctx.num_data);
   assign frame_lost = (state == S_DATA_WAIT) && end_cut && !overrun_cut;
   assign false_alarm = (state == S_CFO_WAIT && search_done_valid && !search_done.ok) ||
-                       (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok);
+                       (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok) || frame_slipped;
   assign cut = overrun_cut;
 
   always_comb begin
@@ -991,6 +1011,10 @@ module lgn_sequencer
   // a holdover ending is used up by the candidate it took
   a_one_context :
   assert property (@(posedge clk) disable iff (!rst_n || clear) state == S_TAKE |-> !ending);
+
+  a_slipped_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) frame_slipped |-> !frame_new &&
+      false_alarm);
 
   a_job_window_fresh :
   assert property (@(posedge clk) disable iff (!rst_n || clear)

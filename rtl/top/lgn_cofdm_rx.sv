@@ -598,6 +598,7 @@ module lgn_cofdm_rx
   logic                           seq_frame_end;
   logic                           seq_frame_lost;
   logic                           seq_frame_early;
+  logic                           seq_frame_slipped;
   logic        [      SIDX_W-1:0] seq_frame_end_sidx;
   logic        [       SYM_W-1:0] seq_timeline_sym;
   logic                           seq_false_alarm;
@@ -628,6 +629,7 @@ module lgn_cofdm_rx
       .frame_start   (seq_frame_start),
       .frame_position(seq_frame_position),
       .frame_early   (seq_frame_early),
+      .frame_slipped (seq_frame_slipped),
       .frame_end_sidx(seq_frame_end_sidx),
       .frame_end     (seq_frame_end),
       .frame_lost    (seq_frame_lost),
@@ -734,6 +736,7 @@ module lgn_cofdm_rx
       .frame_start      (seq_frame_start),
       .frame_position   (seq_frame_position),
       .frame_early      (seq_frame_early),
+      .frame_slipped    (seq_frame_slipped),
       .frame_end_sidx   (seq_frame_end_sidx),
       .frame_period     (seq_frame_period),
       .frame_end        (seq_frame_end),
