@@ -360,9 +360,13 @@ causes:
   the drop is declared when the run is complete. When a candidate passes
   the cross-correlation, a run completed at or after its coarse position is
   declared at once.
-* A slipped timeline: a candidate passes the cross-correlation at a coarse
-  position more than N/8 before the end of the last frame that had a good
-  header, which happens when input samples were lost in that frame.
+* A slipped timeline: the cross-correlation places a candidate's preamble
+  more than 16 samples before the end of the last frame that had a good
+  header plus G, the earliest start of a following preamble's useful part,
+  which happens when input samples were lost. While that frame's latest
+  mark is good and it did not end in holdover, the candidate is rejected
+  (FALSE_ALARM with detail 1), because the lost samples may include the
+  start of its own preamble.
 * A missed frame: after a locked frame's timeline ends, no candidate passes
   the cross-correlation within 3.5 symbol periods of that frame while the
   input is not paused. The input is paused once the AGC level of every
@@ -483,7 +487,7 @@ saturate at 0xFFFFFFFF and are set to 0 by writing CONTROL.CNT_CLEAR.
    * - 1
      - FALSE_ALARM
      - detections rejected by the integer CFO search or the
-       cross-correlation
+       cross-correlation, and candidates rejected as early
    * - 2
      - HDR_OK
      - good headers
@@ -552,7 +556,7 @@ is set.
      - 0
    * - 1
      - FALSE_ALARM, a detection is rejected
-     - 0
+     - 1 for a candidate rejected as early (slipped timeline), else 0
    * - 2
      - HDR_OK, a good header
      - bits 6:4 header status, bits 3:0 corrected bits
@@ -615,7 +619,8 @@ and reads from A + 2 on show it.
      - a detection leaves the detector's queue
      - 3
    * - FALSE_ALARM
-     - a rejecting response of the integer search or cross-correlation
+     - a rejecting response of the integer search or cross-correlation, or
+       a candidate rejected as early
      - 3
    * - HDR_OK, HDR_FAIL
      - the header decoder's result

@@ -98,8 +98,9 @@ and are taken in order once the timeline is idle, so a preamble that follows
 a rejected candidate, a failed header or a short frame is still found while
 it is buffered.
 
-A rejected integer search or cross-correlation counts a false alarm. A
-failed header sends nothing for the frame. Either way the sequencer spends
+A rejected integer search or cross-correlation counts a false alarm, and
+so does a candidate rejected as early (see Counters and events). A failed
+header sends nothing for the frame. Either way the sequencer spends
 one clock in a reject state and takes the next detection from the second
 clock after the result (the int_cfo or xcorr response, or the header
 result). A candidate whose preamble or signaling window comes within 64
@@ -319,11 +320,12 @@ Each strobe is high for one clock, the clock in which its cause is decided:
      - a detection leaves the queue (``det_valid`` and ``det_ready``), stale
        or taken as a candidate
    * - candidate passed (DETECT event)
-     - the cross-correlation's response with ``ok`` set, with the coarse
-       position, N + G and the early flag below
+     - the cross-correlation's response with ``ok`` set and the candidate
+       not rejected as early, with the coarse position, N + G and the early
+       flag below
    * - false alarm
      - the integer search's or the cross-correlation's response with ``ok``
-       clear
+       clear, or a candidate rejected as early (with the early flag)
    * - frame end (FRAME_END event)
      - the FFT accepts the job of data symbol L, whether or not the frame
        runs in holdover
@@ -347,9 +349,22 @@ Each strobe is high for one clock, the clock in which its cause is decided:
        STATUS.CFG_ERROR are high from the next clock
 
 The early flag is set when a frame with a good header has been received
-since the hardware reset or the last datapath reset, and the candidate's
-coarse position plus N/8 lies before that frame's end by its count. It marks
-a slipped timeline for the lock supervisor.
+since the hardware reset or the last datapath reset, and the refined
+position p of the cross-correlation's response lies more than 16 samples
+before that frame's end by its count plus G of the candidate. A following
+preamble's useful part cannot start before that point unless input samples
+were lost, so the flag marks a slipped timeline for the lock supervisor. The
+16 samples allow for the refinement's error and the lag of the window moves.
+The limit is registered from the timeline in every clock.
+
+While the boundary rule of the stale test applies (the last frame's header
+was good, it did not end in holdover and its latest quality mark is good),
+a candidate with the early flag is rejected at the cross-correlation's
+response: it is not acquired, no DETECT event is raised, and a false alarm
+is counted with detail 1. The lost samples may include the start of its own
+preamble, which would place the frame late by more than the guard with no
+quality mark to show it. Otherwise the candidate is taken and the flag goes
+with the candidate passed.
 
 Probe-visible strobes are listed in the Stage probes section of the
 verification document.

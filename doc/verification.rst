@@ -1436,7 +1436,7 @@ one-antenna build the fields of antenna 1 are 0.
        ``early`` (the slipped-timeline flag)
    * - 1
      - false alarm
-     -
+     - ``early`` (1 for a candidate rejected as early)
    * - 2
      - header result at the sequencer and the lock supervisor
      - ``good``, ``status`` (header status), ``const``, ``num_data`` (L)
