@@ -361,12 +361,12 @@ causes:
   the cross-correlation, a run completed at or after its coarse position is
   declared at once.
 * A slipped timeline: the cross-correlation places a candidate's preamble
-  more than 16 samples before the end of the last frame that had a good
-  header plus G, the earliest start of a following preamble's useful part,
-  which happens when input samples were lost. While that frame's latest
-  mark is good and it did not end in holdover, the candidate is rejected
+  more than 16 samples before the end by count of the last frame that had a
+  good header, which can only happen when input samples were lost. A slip of
+  up to G + 16 samples is not seen this way. While that frame's latest mark
+  is good and it did not end in holdover, the candidate is rejected
   (FALSE_ALARM with detail 1), because the lost samples may include the
-  start of its own preamble.
+  start of its own preamble. The judgment waits for that frame's last mark.
 * A missed frame: after a locked frame's timeline ends, no candidate passes
   the cross-correlation within 3.5 symbol periods of that frame while the
   input is not paused. The input is paused once the AGC level of every
@@ -391,6 +391,14 @@ the specification's absorbed output stall. A dropout of 200 samples at the
 reset configuration is declared by the power drop, about RUN + 32 samples
 after it starts. The marks depend on the FFT and the pilot report, and a run
 of two bad marks at most keeps them within the bound.
+
+Two cases fall outside this. A slip that removes most of the next preamble,
+so that it is never detected, is declared only by the missed-frame rule,
+whose count runs in input pairs, so the slip's own lost samples add to the
+3.5 periods (4.34 periods at N = 256 for a 200-sample slip). A slip that
+starts within about 150 samples of a frame's end leaves the last data
+symbol's mark good although its window holds samples of the next preamble,
+so that symbol is sent as data and not erased.
 
 In holdover the frame's timeline, the NCO and the tracking loops carry on.
 Symbols are transformed, processed and sent in order, the bad ones as

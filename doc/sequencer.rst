@@ -320,12 +320,14 @@ Each strobe is high for one clock, the clock in which its cause is decided:
      - a detection leaves the queue (``det_valid`` and ``det_ready``), stale
        or taken as a candidate
    * - candidate passed (DETECT event)
-     - the cross-correlation's response with ``ok`` set and the candidate
+     - the judgment of a candidate that the cross-correlation accepted (its
+       response, or the end of the wait for the last mark below) when it is
        not rejected as early, with the coarse position, N + G and the early
        flag below
    * - false alarm
      - the integer search's or the cross-correlation's response with ``ok``
-       clear, or a candidate rejected as early (with the early flag)
+       clear, or the judgment of a candidate rejected as early (with the
+       early flag)
    * - frame end (FRAME_END event)
      - the FFT accepts the job of data symbol L, whether or not the frame
        runs in holdover
@@ -348,23 +350,36 @@ Each strobe is high for one clock, the clock in which its cause is decided:
        guard while ``cfg_error`` is low; ``cfg_error`` and
        STATUS.CFG_ERROR are high from the next clock
 
-The early flag is set when a frame with a good header has been received
-since the hardware reset or the last datapath reset, and the refined
-position p of the cross-correlation's response lies more than 16 samples
-before that frame's end by its count plus G of the candidate. A following
-preamble's useful part cannot start before that point unless input samples
-were lost, so the flag marks a slipped timeline for the lock supervisor. The
-16 samples allow for the refinement's error and the lag of the window moves.
-The limit is registered from the timeline in every clock.
+The end by count E of the last frame with a good header is recorded from
+its header on and moves with the frame's window moves. The record is cleared
+by the hardware reset, by a datapath reset and by the lock supervisor's
+release at the end of a transmission, which also turns off the boundary rule
+of the stale test until the next good header. The early flag is set when E
+is recorded and the refined position p of the cross-correlation's response
+lies more than 16 samples before E (p + 16 < E, with E - 16 registered from
+the timeline in every clock). A following preamble's useful part starts at
+E + G or later, so the flag marks a timeline that lost samples. A change of
+the first path within the guard between two frames never sets it, and a
+slip of up to G + 16 samples is not seen by this rule.
 
-While the boundary rule of the stale test applies (the last frame's header
-was good, it did not end in holdover and its latest quality mark is good),
-a candidate with the early flag is rejected at the cross-correlation's
-response: it is not acquired, no DETECT event is raised, and a false alarm
-is counted with detail 1. The lost samples may include the start of its own
-preamble, which would place the frame late by more than the guard with no
-quality mark to show it. Otherwise the candidate is taken and the flag goes
-with the candidate passed.
+While the boundary rule applies (E is recorded, the last frame did not end
+in holdover, and its latest quality mark is good), a candidate with the
+early flag is rejected: it is not acquired, no DETECT event is raised, the
+lock state stays searching, a false alarm is counted and FALSE_ALARM is
+logged with detail 1, and the lock supervisor declares a loss of lock if
+lock is held (FALSE_ALARM is logged before LOCK_LOSS). The lost samples may
+include the start of its own preamble, which would place the frame late by
+more than the guard with no quality mark to show it. Otherwise the candidate
+is taken and the flag goes with the candidate passed.
+
+The judgment waits for the last mark. When the last frame's timeline ended
+with its last data job, the sequencer waits from that job's acceptance until
+the pilot report of the job's slot has arrived, and the wait ends in the
+second clock after the report, when the supervisor's latest mark shows it.
+An early candidate whose response comes during the wait is held, with its
+refined position, and judged in the first clock after the wait. A candidate
+that is not early is judged at its response. The decision clock of the
+judgment is the strobe clock of the candidate passed or of the false alarm.
 
 Probe-visible strobes are listed in the Stage probes section of the
 verification document.
@@ -404,6 +419,9 @@ first clear clock moving every state to searching:
    * - searching
      - candidate passed
      - header
+   * - searching
+     - candidate rejected as early (loss of lock if lock is held)
+     - searching
    * - header
      - failed header
      - searching

@@ -45,6 +45,7 @@ module lgn_lock_supervisor
     input  logic                                        mark_jump,
     output lock_state_e                                 lock_state,
     output logic                                        last_bad,
+    output logic                                        released,
     output logic                                        quiet_valid,
     output logic        [      SIDX_W-1:0]              quiet_until,
     output logic        [NUM_COUNTERS-1:0]              cnt_inc,
@@ -424,6 +425,7 @@ module lgn_lock_supervisor
 
   assign frame_missing = watch && !pause && (watch_count >= watch_limit);
   assign transmission_end = watch && (quiet_count >= (POWER_RUN_W + 1)'(period));
+  assign released = transmission_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -81,6 +81,7 @@ module lgn_sequencer
     input  hdr_result_t                    hdr,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                           holdover,
+    input  logic                           released,
     input  logic                           last_bad,
     input  logic                           quiet_valid,
     input  logic        [      SIDX_W-1:0] quiet_until,
@@ -131,6 +132,7 @@ module lgn_sequencer
     S_CFO_WAIT,
     S_XC_REQ,
     S_XC_WAIT,
+    S_XC_HOLD,
     S_SIG_WAIT,
     S_SIG_JOB,
     S_HDR_WAIT,
@@ -197,6 +199,12 @@ module lgn_sequencer
   logic                            after_header;
   logic                            hold_rule;
   logic         [      SIDX_W-1:0] slip_limit;
+  logic         [      SIDX_W-1:0] held_position;
+  logic         [      SIDX_W-1:0] xc_position;
+  logic                            xc_judge;
+  logic         [      SLOT_W-1:0] mark_slot;
+  logic                            mark_hit;
+  logic                            mark_wait;
 
   // window of the next job, registered from the timeline
   logic         [      SIDX_W-1:0] win_start;
@@ -574,16 +582,20 @@ module lgn_sequencer
           end
         end
 
-        S_XC_WAIT: begin
-          if (xcorr_rsp_valid) begin
-            if (xcorr_rsp.ok && !frame_slipped) begin
-              parity    <= ctx.parity;
-              sym_start <= xcorr_rsp.position + SIDX_W'(period);
-              sym       <= '0;
-              state     <= S_SIG_WAIT;
-            end else begin
-              state <= S_REJECT;
-            end
+        // an early candidate waits for the last frame's last mark before it is judged
+        S_XC_WAIT, S_XC_HOLD: begin
+          if (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok) begin
+            state <= S_REJECT;
+          end else if (state == S_XC_WAIT && xcorr_rsp_valid && !xc_judge) begin
+            held_position <= xcorr_rsp.position;
+            state         <= S_XC_HOLD;
+          end else if (frame_new) begin
+            parity    <= ctx.parity;
+            sym_start <= xc_position + SIDX_W'(period);
+            sym       <= '0;
+            state     <= S_SIG_WAIT;
+          end else if (frame_slipped) begin
+            state <= S_REJECT;
           end
         end
 
@@ -697,8 +709,12 @@ module lgn_sequencer
         stop_known <= 1'b1;
       end
 
-      // detections after a frame that ended in holdover are all judged
-      if (holdover) begin
+      if (released) begin
+        stop_known <= 1'b0;
+      end
+
+      // detections after a frame that ended in holdover or a transmission are all judged
+      if (holdover || released) begin
         stop_rule <= 1'b0;
       end else if (stop_stage[1] || (stop_known && in_data)) begin
         stop_rule <= 1'b1;
@@ -778,7 +794,7 @@ module lgn_sequencer
   assign xcorr_req_valid = (state == S_XC_REQ);
 
   // frame bookkeeping toward the scheduler
-  assign frame_new = (state == S_XC_WAIT) && xcorr_rsp_valid && xcorr_rsp.ok && !frame_slipped;
+  assign frame_new = xc_judge && !frame_slipped;
   assign len_valid = (state == S_HDR_WAIT) && hdr_valid && (hdr.status == HDR_OK);
   assign overrun_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost);
   assign wait_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost || end_cut);
@@ -792,7 +808,7 @@ module lgn_sequencer
   always_comb begin
     agc_freeze = det_valid && !det_stale;
     case (state)
-      S_TAKE, S_PRE_WAIT, S_PRE_JOB, S_PRE_FFT, S_CFO_REQ, S_CFO_WAIT, S_XC_REQ, S_XC_WAIT,
+      S_TAKE, S_PRE_WAIT, S_PRE_JOB, S_PRE_FFT, S_CFO_REQ, S_CFO_WAIT, S_XC_REQ, S_XC_WAIT, S_XC_HOLD,
       S_SIG_WAIT, S_SIG_JOB:
       agc_freeze = 1'b1;
       S_HDR_WAIT: agc_freeze = agc_freeze || !after_or_at(last_sidx, sig_end);
@@ -934,23 +950,48 @@ module lgn_sequencer
   assign frame_position = coarse;
   assign frame_end_sidx = frame_stop;
 
-  // A following preamble's useful part starts G after the last frame's end at the earliest, so a
-  // refined position before that means samples were lost. The limit is registered from the
-  // timeline to keep the response's compare to one subtraction.
+  // A following preamble's useful part cannot start before the last frame's end by its count
+  // unless samples were lost. The limit is registered from the timeline to keep the response's
+  // compare to one subtraction.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slip_limit <= '0;
     end else begin
-      slip_limit <= frame_stop + SIDX_W'(g_len) - SIDX_W'(SLIP_MARGIN);
+      slip_limit <= frame_stop - SIDX_W'(SLIP_MARGIN);
     end
   end
 
-  assign frame_early = stop_known && !after_or_at(xcorr_rsp.position, slip_limit);
+  assign xc_position = (state == S_XC_HOLD) ? held_position : xcorr_rsp.position;
+  assign frame_early = stop_known && !after_or_at(xc_position, slip_limit);
+
+  // The last data job's mark reaches the supervisor's latest mark two clocks after its report,
+  // and the wait ends in the same clock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_slot <= '0;
+      mark_hit  <= 1'b0;
+      mark_wait <= 1'b0;
+    end else if (clear) begin
+      mark_hit  <= 1'b0;
+      mark_wait <= 1'b0;
+    end else begin
+      mark_hit <= report_valid && (report_slot == mark_slot) && mark_wait;
+      if (frame_end) begin
+        mark_slot <= job_slot;
+        mark_wait <= 1'b1;
+      end else if (mark_hit) begin
+        mark_wait <= 1'b0;
+      end
+    end
+  end
+
+  // a passed candidate is judged at once unless it is early and the last mark is still due
+  assign xc_judge = ((state == S_XC_WAIT) && xcorr_rsp_valid && xcorr_rsp.ok &&
+                     !(frame_early && mark_wait)) || ((state == S_XC_HOLD) && !mark_wait);
 
   // while the boundary rule holds, an early candidate is not acquired, because the lost samples
   // may include the start of its own preamble
-  assign frame_slipped = (state == S_XC_WAIT) && xcorr_rsp_valid && xcorr_rsp.ok &&
-      after_header && frame_early;
+  assign frame_slipped = xc_judge && after_header && frame_early;
   assign timeline_sym = sym;
   assign frame_period = period;
   assign frame_end = (state == S_DATA_JOB) && job_ready && (sym == ctx.num_data);

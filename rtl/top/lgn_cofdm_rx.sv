@@ -589,6 +589,7 @@ module lgn_cofdm_rx
   // lock supervisor
   lock_state_e                    lock_state;
   logic                           last_bad;
+  logic                           lock_released;
   logic                           quiet_valid;
   logic        [      SIDX_W-1:0] quiet_until;
   logic                           sym_out;
@@ -646,6 +647,7 @@ module lgn_cofdm_rx
       .mark_jump     (report.jump),
       .lock_state    (lock_state),
       .last_bad      (last_bad),
+      .released      (lock_released),
       .quiet_valid   (quiet_valid),
       .quiet_until   (quiet_until),
       .cnt_inc       (sup_cnt_inc),
@@ -720,6 +722,7 @@ module lgn_cofdm_rx
       .hdr_valid        (hdr_valid),
       .hdr              (hdr_result),
       .holdover         (lock_state == LOCK_HOLDOVER),
+      .released         (lock_released),
       .last_bad         (last_bad),
       .quiet_valid      (quiet_valid),
       .quiet_until      (quiet_until),
