@@ -1472,6 +1472,10 @@ one-antenna build the fields of antenna 1 are 0.
    * - 12
      - a detection taken in holdover as the next candidate
      - ``position``, ``sym`` (the sequencer's next data symbol)
+   * - 13
+     - first clock in which an early candidate is held for the last frame's
+       last mark
+     - ``early`` (1)
 
 The ``cause`` bits of a loss of lock are 1 for a bad run, 2 for a phase
 jump, 4 for a failed header, 8 for an input power drop, 16 for a slipped

@@ -57,7 +57,8 @@ package lgn_stage_pkg;
     SEQ_CLOSE_DONE   = 9,
     SEQ_SYM_OUT      = 10,
     SEQ_CLEAR        = 11,
-    SEQ_HOLD_TAKE    = 12
+    SEQ_HOLD_TAKE    = 12,
+    SEQ_EARLY_HELD   = 13
   } seq_op_e;
 
   typedef enum int {
@@ -618,17 +619,22 @@ module lgn_stage_seq_probe
     input end_status_e                close_status,
     input logic                       close_done,
     input logic                       frame_open,
-    input logic                       sym_out
+    input logic                       sym_out,
+    input logic                       early_held
 );
 
   longint cycle = 0;
   longint last_sidx = -1;
   bit clear_q = 1'b0;
+  bit held_q = 1'b0;
 
   always @(posedge clk) begin
     cycle++;
     if (rst_n === 1'b1 && pair_valid) last_sidx = longint'(pair_sidx);
     if (active && rst_n === 1'b1) begin
+      if (early_held && !held_q) begin
+        put(STAGE_SEQ, cycle, SEQ_EARLY_HELD, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, last_sidx);
+      end
       if (frame_start) begin
         put(STAGE_SEQ, cycle, SEQ_CANDIDATE, coarse, period, frame_early, 0, 0, 0, 0, 0, 0, 0,
             last_sidx);
@@ -670,6 +676,7 @@ module lgn_stage_seq_probe
       end
     end
     clear_q = clear === 1'b1;
+    held_q  = early_held === 1'b1;
     if (rst_n !== 1'b1) last_sidx = -1;
   end
 
@@ -912,7 +919,8 @@ bind lgn_sequencer lgn_stage_seq_probe #(
     .close_status (close_status),
     .close_done   (close_done),
     .frame_open   (frame_open),
-    .sym_out      (sym_out)
+    .sym_out      (sym_out),
+    .early_held   (state == S_XC_HOLD)
 );
 
 bind lgn_lock_supervisor lgn_stage_lock_probe #(
