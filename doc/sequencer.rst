@@ -378,8 +378,8 @@ the pilot report of the job's slot has arrived, and the wait ends in the
 second clock after the report, when the supervisor's latest mark shows it.
 An early candidate whose response comes during the wait is held, with its
 refined position, and judged in the first clock after the wait. A candidate
-that is not early is judged at its response. The decision clock of the
-judgment is the strobe clock of the candidate passed or of the false alarm.
+that is not early is judged at its response. The candidate passed or the
+false alarm is strobed in the clock of the judgment.
 
 Probe-visible strobes are listed in the Stage probes section of the
 verification document.
@@ -390,9 +390,9 @@ Lock supervisor
 The lock supervisor's states, the causes of loss of lock and the rules of
 holdover are specified in the interface document (Loss of lock and
 holdover). The sequencer reads only whether the supervisor is in holdover,
-for the stale rule and the holdover ending, and whether the latest quality
-mark of the frame is bad. This section gives the supervisor's clock-level
-behaviour.
+for the stale rule and the holdover ending, whether the latest quality mark
+of the frame is bad, and the release at the end of a transmission. This
+section gives the supervisor's clock-level behaviour.
 
 Inputs
 ~~~~~~
