@@ -1725,10 +1725,11 @@ least-squares pilots) ``e2e_256_ti0`` fails, and the counts show the fault
 in the first stage that it reaches.
 
 Every comparison runs in every top-level test. The figures below are the
-sums over one run of each of the 136 top-level tests of the test lists
+sums over one run of each of the 138 top-level tests of the test lists
 (``make test ONLY=top.``, two at a time), which printed the totals. 133
-passed. acq_detect_1024 and acq_random_256 fail on their own checks and
-are listed known failures, with no stage mismatch. dropout_256_slip_last,
+passed. acq_detect_1024, acq_random_256, dropout_1024_slip_tail_1ant_stall
+and dropout_1024_slip_end_1ant_stall fail on their own checks and are
+listed known failures, with no stage mismatch. dropout_256_slip_last,
 a known failure of the front-end model, fails on the stage comparison as
 well. The FFT, the pilot reports, the window moves and the estimates on the
 design's own FFT input agree, and the chained path differs through its
@@ -1736,9 +1737,9 @@ input, because 188 FFT input samples of the front-end model differ from the
 design's after the slip. acq_noise_256, acq_noise_512, acq_noise_1024 and
 fading_stats receive no frame and compare no value. Window moves occur only in the four
 sampling-clock runs (sco_256_p50, sco_256_m50, sco_1024_p50 and
-sco_1024_m50). The runs held 742 preamble seeds, 346 bad and 9 jump
-reports, 89 data streams with time interpolation off, 542 pilot phases
-extrapolated at a frame's end, 5,162 held phases turned with a bias, 348
+sco_1024_m50). The runs held 752 preamble seeds, 346 bad and 9 jump
+reports, 89 data streams with time interpolation off, 554 pilot phases
+extrapolated at a frame's end, 5,234 held phases turned with a bias, 349
 reports that took the residual across time and 20 FFT jobs that
 saturated.
 
@@ -1750,60 +1751,60 @@ saturated.
      - runs that compared values
      - mismatches
    * - FFT input windows (samples)
-     - 7,845,040
-     - 132
+     - 7,902,384
+     - 134
      - 0
    * - FFT input from the front-end model (samples)
-     - 7,844,096
-     - 132
+     - 7,901,440
+     - 134
      - 188, in dropout_256_slip_last
    * - compensation (samples)
-     - 7,844,608
-     - 132
+     - 7,901,952
+     - 134
      - 0
    * - block exponents and clamps of the compensation (blocks)
-     - 12,874
-     - 132
+     - 12,930
+     - 134
      - 0
    * - FFT output beats
-     - 7,844,258
-     - 132
+     - 7,901,602
+     - 134
      - 0
    * - FFT completions
-     - 6,643
-     - 132
+     - 6,699
+     - 134
      - 0
    * - pilot reports on the design's FFT output
-     - 5,891
-     - 132
+     - 5,937
+     - 134
      - 0
    * - pilot report clocks
-     - 5,891
-     - 132
+     - 5,937
+     - 134
      - 0
    * - window moves, on the design's FFT output and chained
      - 16 each
      - 4
      - 0
    * - estimate beats on the design's FFT output
-     - 2,745,141
-     - 132
+     - 2,780,515
+     - 134
      - 0
    * - pilot reports on the model's FFT output
-     - 5,891
-     - 132
+     - 5,937
+     - 134
      - 3, in dropout_256_slip_last
    * - estimate beats on the model's FFT output
-     - 2,745,141
-     - 132
+     - 2,780,515
+     - 134
      - 684, in dropout_256_slip_last
    * - symbol buffer reads of the passes
-     - 7,670,695
-     - 132
+     - 7,706,069
+     - 134
      - 577, in dropout_256_slip_last
    * - TIME_INTERP at estimate requests
-     - 5,877
-     - 132
+     - 5,923
+     - 134
      - 0
 
 Before the fix of the second report pass, acq_step_window_1024 differed
