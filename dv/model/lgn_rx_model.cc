@@ -5,6 +5,7 @@
 
 #include "lgn_header_model.h"
 #include "lgn_rx_front_stage.h"
+#include "lgn_rx_seq.h"
 #include "lgn_rx_stage_check.h"
 #include "lgn_stage_sink.h"
 #include "lgn_waveform.h"
@@ -44,6 +45,7 @@ void RxModel::build(int num_ant, int n_max) {
   n_max_ = n_max;
   buffer_re_.assign(4 * 2, std::vector<int>(n_max, 0));
   buffer_im_.assign(4 * 2, std::vector<int>(n_max, 0));
+  rx_sequencer().build(num_ant, n_max);
   hardware_reset();
   if (probe_handle_ < 0)
     probe_handle_ = lgn_stage::subscribe([this](const lgn_stage::Event &e) { probe_event(e); });
@@ -407,6 +409,8 @@ void RxModel::run_symbol(int slot) {
       outcome.bits = r.header;
     }
     headers_.push_back(outcome);
+    rx_sequencer().header_result(0, r.status == HDR_OK, outcome.ctx.constellation,
+                                 outcome.ctx.num_data);
     if (r.status == HDR_OK)
       counts_.header_ok++;
     else
@@ -495,6 +499,7 @@ void RxModel::drain() {
         continue;
       }
       const OutBeat expected = closing_beat(port.end_status);
+      rx_sequencer().closing_beat(cycle, port.end_status);
       if (port.end_status != END_CUT_FLUSH) counts_.status_from_port++;
       bool whole = last_sent_.carrier == num_active(1 << frame_ctx_.log2n) - 2;
       if (port.end_status != END_CUT_FLUSH && !whole)
@@ -560,6 +565,8 @@ void RxModel::finish() {
   if (!port_.empty()) note("beat the model did not predict: " + describe(port_.front().beat));
   port_.clear();
   counts_.expected_left = static_cast<long long>(expected_.size());
+  rx_sequencer().finish();
+  rx_sequencer().summary(stdout);
 }
 
 RxModel &rx_model() {
@@ -573,7 +580,10 @@ extern "C" {
 
 void lgn_rx_model_build(int num_ant, int n_max) { lgn::rx_model().build(num_ant, n_max); }
 
-void lgn_rx_model_hardware_reset() { lgn::rx_model().hardware_reset(); }
+void lgn_rx_model_hardware_reset() {
+  lgn::rx_model().hardware_reset();
+  lgn::rx_sequencer().hardware_reset(0);
+}
 
 void lgn_rx_model_iterations(int iterations) { lgn::rx_model().set_iterations(iterations); }
 
@@ -581,6 +591,11 @@ void lgn_rx_model_iterations(int iterations) { lgn::rx_model().set_iterations(it
 void lgn_rx_model_probe_estimates(int on) { lgn::rx_model().set_probe_estimates(on != 0); }
 
 void lgn_rx_model_clear_counters() { lgn::rx_model().clear_counters(); }
+
+// an APB write in its first access clock, the clock count of the stage probes
+void lgn_rx_model_register_write(long long cycle, int address, unsigned data, int strobe) {
+  lgn::rx_sequencer().register_write(cycle, address, data, strobe);
+}
 
 void lgn_rx_model_port_beat(int llr0, int llr1, int llr2, int llr3, int llr4, int llr5, int sym,
                             int carrier, int csi, int constellation, int frame_start, int erasure,
@@ -653,6 +668,7 @@ long long lgn_rx_model_count(int which) {
     case 16: return c.descriptors;
     case 17: return c.descriptor_mismatches;
     case 18: return c.front_blocks;
+    case 19: return lgn::rx_sequencer().mismatches();
     default: return -1;
   }
 }

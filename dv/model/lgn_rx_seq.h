@@ -6,10 +6,15 @@
 #include <deque>
 #include <functional>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "lgn_rx_control.h"
 #include "lgn_rx_fft.h"
+
+namespace lgn_stage {
+struct Event;
+}
 
 namespace lgn {
 
@@ -52,11 +57,11 @@ struct SeqCount {
 };
 
 // The sequencer of the receiver: configuration in use, detection queue,
-// acquisition, frame timeline, slots, pass queue, closing requests, AGC gate
-// and the counters and events it causes. Inputs come in clock order; the
-// design's own choice of clock is taken where the specification leaves it to
-// timing (which clock a job, a pass or a request is accepted in), and every
-// value of that decision is compared with the model's.
+// acquisition, frame timeline, slots, pass queue, closing requests and AGC
+// gate, with the counters and events it causes. Inputs come in clock order.
+// Where the specification leaves the clock of a decision to timing (a job
+// accepted once a slot frees, a pass started, a detection taken), the
+// design's clock is taken and every value of the decision is compared.
 class RxSequencer {
  public:
   void build(int num_ant, int n_max);
@@ -69,7 +74,9 @@ class RxSequencer {
   // front end
   void pair(long long cycle, uint32_t sidx);
   void detection(long long cycle, uint32_t position, int frac_cfo);
+  void detection_dropped(long long cycle);
   void integer_result(long long cycle, bool ok);
+  void xcorr_request(long long cycle);
   void xcorr_result(long long cycle, bool ok, uint32_t position);
   void skew_error(long long cycle);
   void overrun(long long cycle);
@@ -81,8 +88,9 @@ class RxSequencer {
   void window_move(long long cycle, bool later);
   void header_result(long long cycle, bool good, int constellation, int num_data);
   void pass_done(long long cycle, int slot);
-  void output_symbol(long long cycle, int sym);
-  void close_done(long long cycle);
+
+  // the closing beat seen at the output, against the cut the model made
+  void closing_beat(long long cycle, int end_status);
 
   // the design's decisions, each compared with the model's next one
   void detection_taken(long long cycle, uint32_t position, int frac_cfo);
@@ -90,21 +98,25 @@ class RxSequencer {
   void descriptor_written(long long cycle, int slot, const SlotDescriptor &desc);
   void pass_accepted(long long cycle, const SeqPass &pass);
   void estimate_requested(long long cycle, const SeqEstimate &request);
+  void search_shown(long long cycle, int log2n);
 
   // the model's own results, for the parts of the chain behind it
   std::function<void(long long cycle, const FftJob &job)> on_job;
   std::function<void(long long cycle, int slot, const SlotDescriptor &desc)> on_descriptor;
   std::function<void(long long cycle, const SeqPass &pass)> on_pass;
   std::function<void(long long cycle, const SeqEstimate &request)> on_estimate;
-  std::function<void(long long cycle, int end_status)> on_close;
 
   // configuration in use and the search size the detector runs at
   int search_log2n() const { return search_log2n_; }
   int search_guard() const { return search_guard_; }
   bool detector_enabled() const;
+  bool cfg_error() const { return cfg_error_; }
 
-  // AGC gate of a clock, for the front end model: the sample pair presented
-  // in that clock, or none
+  // descriptor of a slot as the model allocated it
+  const SlotDescriptor &descriptor(int slot) const { return slots_[slot & 3].desc; }
+
+  // AGC gate in a clock, for the front end model, with the sample pair
+  // presented in that clock if there is one
   SeqAgcGate agc_gate(long long cycle, bool pair_valid, uint32_t sidx) const;
 
   // end of the run: predicted decisions left over count as mismatches
@@ -112,6 +124,7 @@ class RxSequencer {
   long long mismatches() const;
   void summary(FILE *file) const;
 
+  SeqCount searches;
   SeqCount detections;
   SeqCount jobs;
   SeqCount descriptors;
@@ -119,14 +132,21 @@ class RxSequencer {
   SeqCount estimates;
   SeqCount closes;
 
+  // what the runs exercised
+  long long stale_dropped = 0;
+  long long false_alarms = 0;
+  long long cuts = 0;
+  long long window_moves = 0;
+  long long holdover_endings = 0;
+
  private:
   enum State {
     IDLE,
-    CAPTURE,
     PREAMBLE_JOB,
     INTEGER_SEARCH,
     CROSS_CORRELATION,
     SIGNALING_JOB,
+    HEADER,
     DATA_JOBS,
     FLUSH
   };
@@ -137,11 +157,13 @@ class RxSequencer {
     long long cycle = 0;
   };
 
+  enum SlotState { SLOT_FREE, SLOT_BUSY, SLOT_FREEING };
+
   struct Slot {
-    bool busy = false;
+    SlotState state = SLOT_FREE;
     bool fft_done = false;
-    bool reported = false;
-    bool final_issued = false;
+    long long report_cycle = -1;
+    long long frame = -1;
     bool cut = false;
     SlotDescriptor desc;
   };
@@ -151,74 +173,101 @@ class RxSequencer {
     int sym = 0;
     int kind = KIND_DATA;
     int passes_issued = 0;
-    int iterations = -1;
+    int passes = 1;
+    int iterations = 0;
     long long frame = 0;
   };
 
   struct Frame {
     long long index = -1;
     FrameContext ctx;
-    uint32_t refined = 0;
+    int n = 256;
+    int g = 16;
     uint32_t coarse = 0;
+    uint32_t refined = 0;
     int shift = 0;
-    int next_sym = 0;
+    int next_sym = 1;
     int last_transformed = 0;
-    bool header_known = false;
     bool header_good = false;
     bool cut = false;
     int end_status = 0;
     bool timeline_done = false;
+    bool ended_in_holdover = false;
+    bool latest_mark_bad = false;
+    int handed = 0;
     uint32_t end_by_count = 0;
+    std::vector<long long> report_cycle;
   };
 
+  struct Move {
+    long long cycle = 0;
+    int step = 0;
+  };
+
+  void probe(const lgn_stage::Event &event);
+  uint32_t frame_value(long long cycle) const;
+  bool holdover() const;
   bool stale(const Queued &detection) const;
-  void drop_stale(long long cycle);
-  void take_candidate(long long cycle);
-  bool window_due(uint32_t start, int length) const;
+  bool holdover_candidate(const Queued &detection) const;
+  void capture(long long cycle, const Queued &detection);
+  void apply_moves(long long cycle);
   uint32_t useful_start(int sym) const;
-  FftJob next_job() const;
-  int lowest_free() const;
-  void issue_job(long long cycle, const FftJob &job);
+  bool expected_job(FftJob &job) const;
   void end_timeline(long long cycle);
   void cut_frame(long long cycle, int sym, int end_status);
+  void check_cut_due(long long cycle);
   void try_close(long long cycle);
-  SeqPass next_pass(const Symbol &symbol) const;
   void free_slot(int slot);
+  void idle_check(long long cycle);
+  bool idle() const;
+  Frame *frame_of(long long index);
 
   int num_ant_ = 2;
   int n_max_ = 1024;
+  int log2_n_max_ = 10;
   uint32_t depth_ = 4096;
+  int probe_handle_ = -1;
+  bool armed_ = false;
   LockInputs *lock_inputs_ = nullptr;
   const LockView *lock_view_ = nullptr;
+  int probe_lock_state_ = LOCK_SEARCHING;
+  long long now_ = 0;
 
-  uint32_t frame_register_ = 0x1328;
+  std::vector<std::pair<long long, uint32_t>> frame_writes_;
   bool enable_ = true;
   bool cfg_error_ = false;
   int search_log2n_ = 8;
   int search_guard_ = 2;
-  int iterations_ = 3;
-  bool time_interp_ = true;
+  bool config_pending_ = false;
+  long long config_write_ = 0;
+  int pending_log2n_ = 8;
+  int pending_guard_ = 2;
+  std::deque<std::pair<long long, int>> searches_expected_;
 
   State state_ = IDLE;
   std::deque<Queued> queue_;
   Queued candidate_;
+  bool holdover_pending_ = false;
+  Queued holdover_detection_;
   Frame frame_;
-  Frame last_frame_;
+  Frame previous_;
   bool parity_ = false;
-  bool last_good_end_valid_ = false;
-  uint32_t last_good_end_ = 0;
-  bool last_mark_bad_ = false;
-  uint32_t write_index_ = 0;
+  long long frames_ = 0;
+  uint32_t last_pair_ = 0;
   bool pairs_seen_ = false;
-  int window_request_ = 0;
+  std::deque<Move> moves_;
+  int outstanding_ = 0;
+  int preamble_slot_ = -1;
 
   Slot slots_[4];
   std::deque<Symbol> pass_queue_;
-  std::deque<FftJob> jobs_expected_;
-  std::deque<SeqPass> passes_expected_;
+  std::deque<std::pair<int, SlotDescriptor>> descriptors_expected_;
   std::deque<SeqEstimate> estimates_expected_;
+  std::deque<int> closes_expected_;
   bool close_pending_ = false;
-  long long flush_cycle_ = -1;
+  int close_status_ = 0;
+  long long close_frame_ = -1;
+  bool flushing_ = false;
 };
 
 RxSequencer &rx_sequencer();

@@ -148,6 +148,12 @@ package lgn_tb_pkg;
   import "DPI-C" function void lgn_rx_model_hardware_reset();
   import "DPI-C" function void lgn_rx_model_iterations(int iterations);
   import "DPI-C" function void lgn_rx_model_clear_counters();
+  import "DPI-C" function void lgn_rx_model_register_write(
+    longint cycle,
+    int address,
+    int unsigned data,
+    int strobe
+  );
   import "DPI-C" function void lgn_rx_model_probe_estimates(int on);
   import "DPI-C" function void lgn_rx_model_port_beat(
     int llr0,

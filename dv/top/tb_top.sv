@@ -239,6 +239,8 @@ module tb_top;
         lgn_rx_model_count(16), lgn_rx_model_count(17), lgn_rx_model_count(18));
     if (mismatches > 0)
       fail($sformatf("%0d output beats differ from the receiver model", mismatches));
+    if (lgn_rx_model_count(19) > 0)
+      fail($sformatf("%0d sequencer decisions differ from the sequencer model", lgn_rx_model_count(19)));
   endfunction
 
   function automatic void fail(string reason);
@@ -1290,6 +1292,16 @@ module tb_top;
     else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
              apb_if.paddr == TB_REG_CTRL && apb_if.pwdata[lgn_cofdm_regs_pkg::LGN_CONTROL_CNT_CLEAR_LSB])
       lgn_rx_model_clear_counters();
+  end
+
+  // register writes reach the sequencer model in their first access clock, counted as the stage
+  // probes count clocks
+  logic apb_setup_seen = 1'b0;
+  always @(posedge clk) begin
+    if (ctl.rst_n === 1'b1 && apb_if.psel && apb_if.penable && apb_if.pwrite && apb_setup_seen)
+      lgn_rx_model_register_write(clock_count + 1, int'(apb_if.paddr), apb_if.pwdata,
+                                  int'(apb_if.pstrb));
+    apb_setup_seen <= apb_if.psel && !apb_if.penable;
   end
 
   // after every other process, so that the tests' random stimulus is unchanged

@@ -1,0 +1,982 @@
+#include "lgn_rx_seq.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "lgn_rx_model.h"
+#include "lgn_stage_sink.h"
+#include "lgn_waveform.h"
+
+namespace lgn {
+
+namespace {
+
+const int kMargin = 64;
+const uint32_t kFrameReset = 0x1328;
+
+// signed distance a - b of two sample indices
+int32_t distance(uint32_t a, uint32_t b) { return static_cast<int32_t>(a - b); }
+
+std::string job_text(const FftJob &j) {
+  char text[160];
+  std::snprintf(text, sizeof(text),
+                "slot %d kind %d sym %d start %u shift %d log2n %d guard %d const %d L %d parity %d",
+                j.slot, j.kind, j.sym, j.start, j.shift, j.ctx.log2n, j.ctx.guard,
+                j.ctx.constellation, j.ctx.num_data, j.ctx.parity);
+  return text;
+}
+
+std::string pass_text(const SeqPass &p) {
+  char text[160];
+  std::snprintf(text, sizeof(text),
+                "slot %d pass %d final %d erase %d kind %d sym %d start %d end %d log2n %d const %d",
+                p.slot, p.pass, p.final_pass, p.erase, p.kind, p.sym, p.frame_start, p.frame_end,
+                p.log2n, p.constellation);
+  return text;
+}
+
+std::string descriptor_text(const SlotDescriptor &d) {
+  char text[160];
+  std::snprintf(text, sizeof(text),
+                "kind %d sym %d phase %d shift %d exp %d %d nvar %u %u bad %d log2n %d guard %d "
+                "const %d L %d parity %d",
+                d.kind, d.sym, d.pilot_phase, d.shift, d.exponent[0], d.exponent[1],
+                d.noise_var[0], d.noise_var[1], d.bad, d.ctx.log2n, d.ctx.guard,
+                d.ctx.constellation, d.ctx.num_data, d.ctx.parity);
+  return text;
+}
+
+bool same_job(const FftJob &a, const FftJob &b) {
+  return a.kind == b.kind && a.sym == b.sym && a.start == b.start && a.shift == b.shift &&
+         a.ctx.log2n == b.ctx.log2n && a.ctx.guard == b.ctx.guard &&
+         a.ctx.constellation == b.ctx.constellation && a.ctx.num_data == b.ctx.num_data &&
+         a.ctx.parity == b.ctx.parity;
+}
+
+bool same_descriptor(const SlotDescriptor &a, const SlotDescriptor &b) {
+  return a.kind == b.kind && a.sym == b.sym && a.pilot_phase == b.pilot_phase &&
+         a.shift == b.shift && a.exponent[0] == b.exponent[0] && a.exponent[1] == b.exponent[1] &&
+         a.noise_var[0] == b.noise_var[0] && a.noise_var[1] == b.noise_var[1] && a.bad == b.bad &&
+         a.ctx.log2n == b.ctx.log2n && a.ctx.guard == b.ctx.guard &&
+         a.ctx.constellation == b.ctx.constellation && a.ctx.num_data == b.ctx.num_data &&
+         a.ctx.parity == b.ctx.parity;
+}
+
+// The frame flags are specified for the final pass only.
+bool same_pass(const SeqPass &a, const SeqPass &b) {
+  const bool flags = !b.final_pass || (a.frame_start == b.frame_start && a.frame_end == b.frame_end);
+  return a.slot == b.slot && a.pass == b.pass && a.final_pass == b.final_pass &&
+         a.erase == b.erase && a.kind == b.kind && a.sym == b.sym && flags &&
+         a.log2n == b.log2n && a.constellation == b.constellation;
+}
+
+}  // namespace
+
+void SeqCount::check(bool equal, long long cycle, const std::string &what) {
+  compared++;
+  if (equal) return;
+  mismatches++;
+  if (first.empty()) first = "clock " + std::to_string(cycle) + ": " + what;
+  if (mismatches <= 6) std::printf("sequencer model: clock %lld: %s\n", cycle, what.c_str());
+}
+
+void RxSequencer::build(int num_ant, int n_max) {
+  num_ant_ = num_ant;
+  n_max_ = n_max;
+  log2_n_max_ = 0;
+  while ((1 << log2_n_max_) < n_max) log2_n_max_++;
+  depth_ = static_cast<uint32_t>(std::max(4 * n_max, 2048));
+  hardware_reset(0);
+  armed_ = false;
+  if (probe_handle_ < 0)
+    probe_handle_ = lgn_stage::subscribe([this](const lgn_stage::Event &e) { probe(e); });
+}
+
+void RxSequencer::set_lock(LockInputs *inputs, const LockView *view) {
+  lock_inputs_ = inputs;
+  lock_view_ = view;
+}
+
+void RxSequencer::hardware_reset(long long cycle) {
+  armed_ = true;
+  now_ = cycle;
+  frame_writes_.clear();
+  frame_writes_.push_back({-1, kFrameReset});
+  enable_ = true;
+  cfg_error_ = false;
+  search_log2n_ = 8;
+  search_guard_ = 2;
+  config_pending_ = false;
+  searches_expected_.clear();
+  state_ = IDLE;
+  queue_.clear();
+  holdover_pending_ = false;
+  frame_ = Frame();
+  previous_ = Frame();
+  parity_ = false;
+  pairs_seen_ = false;
+  moves_.clear();
+  outstanding_ = 0;
+  preamble_slot_ = -1;
+  for (Slot &slot : slots_) slot = Slot();
+  pass_queue_.clear();
+  descriptors_expected_.clear();
+  estimates_expected_.clear();
+  closes_expected_.clear();
+  close_pending_ = false;
+  flushing_ = false;
+  probe_lock_state_ = LOCK_SEARCHING;
+}
+
+// FRAME as it reads in a clock: a write changes it at the end of its clock
+uint32_t RxSequencer::frame_value(long long cycle) const {
+  uint32_t value = kFrameReset;
+  for (const auto &write : frame_writes_) {
+    if (write.first >= cycle) break;
+    value = write.second;
+  }
+  return value;
+}
+
+bool RxSequencer::holdover() const {
+  if (lock_view_) return lock_view_->holdover();
+  return probe_lock_state_ == LOCK_HOLDOVER;
+}
+
+bool RxSequencer::detector_enabled() const { return enable_ && !cfg_error_ && !flushing_; }
+
+bool RxSequencer::idle() const { return state_ == IDLE && queue_.empty() && !flushing_; }
+
+void RxSequencer::register_write(long long cycle, int address, uint32_t data, int strobe) {
+  now_ = cycle;
+  auto merge = [&](uint32_t old) {
+    for (int byte = 0; byte < 4; byte++) {
+      if (!((strobe >> byte) & 1)) continue;
+      const uint32_t mask = 0xffu << (8 * byte);
+      old = (old & ~mask) | (data & mask);
+    }
+    return old;
+  };
+
+  if ((address & 0xffc) == 0x010) {
+    const uint32_t value = merge(frame_value(cycle + 1));
+    frame_writes_.push_back({cycle, value});
+    const int log2n = value & 15;
+    const int guard = (value >> 4) & 3;
+    const bool valid = guard != 3 && log2n >= 8 && log2n <= log2_n_max_;
+    if (!valid) {
+      cfg_error_ = true;
+      predictions().event(EVENT_CFG_ERROR, 0, cycle, "sequencer");
+      return;
+    }
+    cfg_error_ = false;
+    config_pending_ = true;
+    config_write_ = cycle;
+    pending_log2n_ = log2n;
+    pending_guard_ = guard;
+    idle_check(cycle + 1);
+    return;
+  }
+
+  if ((address & 0xffc) == 0x008 && (strobe & 1)) {
+    enable_ = data & 1;
+    if (((data >> 1) & 1) && !flushing_) flushing_ = true;
+  }
+}
+
+// The size and guard in use follow the registers in every idle clock and
+// reach the detector in the clock after.
+void RxSequencer::idle_check(long long cycle) {
+  if (!config_pending_ || !idle()) return;
+  config_pending_ = false;
+  search_guard_ = pending_guard_;
+  if (pending_log2n_ == search_log2n_) return;
+  search_log2n_ = pending_log2n_;
+  searches_expected_.push_back({std::max(cycle, config_write_ + 1) + 1, search_log2n_});
+}
+
+void RxSequencer::search_shown(long long cycle, int log2n) {
+  if (searches_expected_.empty()) {
+    searches.check(log2n == search_log2n_, cycle,
+                   "search size " + std::to_string(log2n) + " shown, none predicted");
+    return;
+  }
+  const auto expected = searches_expected_.front();
+  searches_expected_.pop_front();
+  searches.check(expected.first == cycle && expected.second == log2n, cycle,
+                 "search size " + std::to_string(log2n) + ", model " +
+                     std::to_string(expected.second) + " from clock " +
+                     std::to_string(expected.first));
+}
+
+void RxSequencer::pair(long long cycle, uint32_t sidx) {
+  now_ = cycle;
+  last_pair_ = sidx;
+  pairs_seen_ = true;
+  check_cut_due(cycle);
+}
+
+void RxSequencer::detection(long long cycle, uint32_t position, int frac_cfo) {
+  now_ = cycle;
+  Queued entry;
+  entry.position = position;
+  entry.frac_cfo = frac_cfo;
+  entry.cycle = cycle;
+  queue_.push_back(entry);
+}
+
+void RxSequencer::detection_dropped(long long cycle) { now_ = cycle; }
+
+// samples no longer buffered, or a detection before the end of the last
+// good frame, or in holdover one that cannot end the frame
+bool RxSequencer::stale(const Queued &d) const {
+  const int n = 1 << search_log2n_;
+  const uint32_t limit = d.position + depth_ - static_cast<uint32_t>(n) - kMargin;
+  if (pairs_seen_ && distance(last_pair_ + 1, limit) > 0) return true;
+
+  if (state_ == DATA_JOBS && holdover()) {
+    const uint32_t signaling_end = useful_start(0) + static_cast<uint32_t>(frame_.n);
+    if (distance(d.position, signaling_end) < 0) return true;
+    return !frame_.latest_mark_bad;
+  }
+
+  const Frame *last = nullptr;
+  if (frame_.header_good && !frame_.cut)
+    last = &frame_;
+  else if (previous_.header_good && !previous_.cut)
+    last = &previous_;
+  if (!last || last->ended_in_holdover) return false;
+  if (last->timeline_done && last->latest_mark_bad) return false;
+  return distance(d.position, last->end_by_count) < -(n / 8);
+}
+
+bool RxSequencer::holdover_candidate(const Queued &) const {
+  return state_ == DATA_JOBS && holdover() && frame_.latest_mark_bad;
+}
+
+void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_cfo) {
+  now_ = cycle;
+  predictions().count(COUNT_DETECT);
+  if (queue_.empty()) {
+    detections.check(false, cycle, "detection " + std::to_string(position) + " taken, none queued");
+    return;
+  }
+  const Queued head = queue_.front();
+  queue_.pop_front();
+  detections.check(head.position == position && head.frac_cfo == frac_cfo, cycle,
+                   "detection " + std::to_string(position) + " taken, model " +
+                       std::to_string(head.position));
+
+  if (stale(head)) {
+    stale_dropped++;
+    idle_check(cycle + 1);
+    return;
+  }
+  if (state_ == IDLE && !flushing_) {
+    capture(cycle, head);
+    return;
+  }
+  if (holdover_candidate(head) && !holdover_pending_) {
+    holdover_pending_ = true;
+    holdover_detection_ = head;
+    holdover_endings++;
+    check_cut_due(cycle);
+    return;
+  }
+  detections.check(false, cycle,
+                   "detection " + std::to_string(position) + " taken while the model is busy");
+}
+
+// the frame context is captured in the clock after the candidate is taken
+void RxSequencer::capture(long long cycle, const Queued &detection) {
+  candidate_ = detection;
+  if (frame_.index >= 0) previous_ = frame_;
+  frame_ = Frame();
+  frame_.index = frames_++;
+  parity_ = !parity_;
+  frame_.ctx.log2n = search_log2n_;
+  frame_.ctx.guard = search_guard_;
+  frame_.ctx.parity = parity_;
+  frame_.n = 1 << search_log2n_;
+  frame_.g = guard_len(frame_.n, search_guard_);
+  frame_.coarse = detection.position;
+  state_ = PREAMBLE_JOB;
+  (void)cycle;
+}
+
+uint32_t RxSequencer::useful_start(int sym) const {
+  return frame_.refined + static_cast<uint32_t>((sym + 1) * (frame_.n + frame_.g));
+}
+
+// window moves take effect in the clock after their decision
+void RxSequencer::apply_moves(long long cycle) {
+  while (!moves_.empty() && moves_.front().cycle + 1 < cycle) {
+    const int step = moves_.front().step;
+    moves_.pop_front();
+    if (state_ != DATA_JOBS || frame_.cut) continue;
+    frame_.shift += step;
+    frame_.end_by_count += static_cast<uint32_t>(step);
+    window_moves++;
+  }
+}
+
+void RxSequencer::window_move(long long cycle, bool later) {
+  now_ = cycle;
+  if (state_ != DATA_JOBS || frame_.cut) return;
+  const int step = later ? 1 : -1;
+  if (!moves_.empty() && moves_.back().cycle + 1 >= cycle) {
+    if (moves_.back().step != step) moves_.pop_back();
+    return;
+  }
+  moves_.push_back({cycle, step});
+}
+
+bool RxSequencer::expected_job(FftJob &job) const {
+  job = FftJob();
+  job.ctx = frame_.ctx;
+  switch (state_) {
+    case PREAMBLE_JOB:
+      job.kind = KIND_PREAMBLE;
+      job.start = frame_.coarse;
+      job.ctx.constellation = 0;
+      job.ctx.num_data = 0;
+      return true;
+    case SIGNALING_JOB:
+      job.kind = KIND_SIGNALING;
+      job.start = useful_start(0) - static_cast<uint32_t>(frame_.g / 8);
+      job.ctx.constellation = 0;
+      job.ctx.num_data = 0;
+      return true;
+    case DATA_JOBS:
+      if (frame_.cut || frame_.next_sym > frame_.ctx.num_data) return false;
+      job.kind = KIND_DATA;
+      job.sym = frame_.next_sym;
+      job.shift = frame_.shift;
+      job.start = useful_start(job.sym) - static_cast<uint32_t>(frame_.g / 8) +
+                  static_cast<uint32_t>(frame_.shift);
+      return true;
+    default:
+      return false;
+  }
+}
+
+void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
+  now_ = cycle;
+  apply_moves(cycle);
+  FftJob expected;
+  if (!expected_job(expected)) {
+    jobs.check(false, cycle, "job " + job_text(job) + " accepted, none due in the model");
+    return;
+  }
+  expected.slot = job.slot;
+  std::string fault;
+  if (!same_job(job, expected)) fault = "job " + job_text(job) + ", model " + job_text(expected);
+
+  // the samples and a free slot, lowest first; the clock is the design's
+  const int n = 1 << expected.ctx.log2n;
+  if (!pairs_seen_ || distance(last_pair_, expected.start + static_cast<uint32_t>(n)) < 0)
+    fault = "job " + job_text(job) + " accepted before its samples were presented";
+  int lowest = -1;
+  for (int slot = 0; slot < 4 && lowest < 0; slot++)
+    if (slots_[slot].state == SLOT_FREE) lowest = slot;
+  const int slot = job.slot & 3;
+  if (slots_[slot].state == SLOT_BUSY || (lowest >= 0 && lowest < slot))
+    fault = "job in slot " + std::to_string(slot) + ", model's lowest free slot " +
+            std::to_string(lowest);
+  if (expected.kind == KIND_PREAMBLE) {
+    bool same_parity = false;
+    for (const Symbol &s : pass_queue_)
+      if (slots_[s.slot].desc.ctx.parity == expected.ctx.parity) same_parity = true;
+    if (outstanding_ != 0 || same_parity)
+      fault = "preamble job with an FFT job outstanding or a symbol of its parity queued";
+  }
+  if (holdover_pending_ && expected.kind == KIND_DATA &&
+      distance(expected.start + static_cast<uint32_t>(n), holdover_detection_.position) > 0)
+    fault = "data job whose window ends after the detection that ends the frame";
+  jobs.check(fault.empty(), cycle, fault);
+
+  // allocation and descriptor
+  expected.slot = slot;
+  Slot &s = slots_[slot];
+  s = Slot();
+  s.state = SLOT_BUSY;
+  s.frame = frame_.index;
+  SlotDescriptor &d = s.desc;
+  d.kind = expected.kind;
+  d.sym = expected.sym;
+  d.pilot_phase = expected.sym % 4;
+  d.shift = expected.shift;
+  d.ctx = expected.ctx;
+  descriptors_expected_.push_back({slot, d});
+  outstanding_++;
+  if (on_job) on_job(cycle, expected);
+  if (on_descriptor) on_descriptor(cycle, slot, d);
+
+  switch (expected.kind) {
+    case KIND_PREAMBLE:
+      preamble_slot_ = slot;
+      state_ = INTEGER_SEARCH;
+      break;
+    case KIND_SIGNALING: {
+      Symbol symbol;
+      symbol.slot = slot;
+      symbol.kind = KIND_SIGNALING;
+      symbol.frame = frame_.index;
+      pass_queue_.push_back(symbol);
+      state_ = HEADER;
+      break;
+    }
+    default: {
+      Symbol symbol;
+      symbol.slot = slot;
+      symbol.sym = expected.sym;
+      symbol.frame = frame_.index;
+      pass_queue_.push_back(symbol);
+      frame_.last_transformed = expected.sym;
+      frame_.next_sym++;
+      if (lock_inputs_) lock_inputs_->data_job(cycle, expected.sym);
+      if (expected.sym == frame_.ctx.num_data)
+        end_timeline(cycle);
+      else
+        check_cut_due(cycle);
+      break;
+    }
+  }
+}
+
+void RxSequencer::descriptor_written(long long cycle, int slot, const SlotDescriptor &desc) {
+  now_ = cycle;
+  if (descriptors_expected_.empty()) {
+    descriptors.check(false, cycle,
+                      "descriptor of slot " + std::to_string(slot) + " written with no job");
+    return;
+  }
+  const auto expected = descriptors_expected_.front();
+  descriptors_expected_.pop_front();
+  descriptors.check(expected.first == slot && same_descriptor(desc, expected.second), cycle,
+                    "slot " + std::to_string(slot) + " descriptor " + descriptor_text(desc) +
+                        ", model slot " + std::to_string(expected.first) + " " +
+                        descriptor_text(expected.second));
+}
+
+void RxSequencer::end_timeline(long long cycle) {
+  frame_.timeline_done = true;
+  frame_.ended_in_holdover = holdover();
+  moves_.clear();
+  predictions().event(EVENT_FRAME_END, 0, cycle, "sequencer");
+  if (lock_inputs_) lock_inputs_->timeline_end(cycle, frame_.end_by_count);
+  state_ = IDLE;
+  if (holdover_pending_) {
+    holdover_pending_ = false;
+    capture(cycle, holdover_detection_);
+  }
+  idle_check(cycle + 1);
+}
+
+// A data job due with its window about to be overwritten cuts the frame, as
+// does a detection in holdover once the next window reaches it.
+void RxSequencer::check_cut_due(long long cycle) {
+  if (state_ != DATA_JOBS || frame_.cut || frame_.next_sym > frame_.ctx.num_data) return;
+  FftJob next;
+  if (!expected_job(next)) return;
+  const uint32_t n = static_cast<uint32_t>(frame_.n);
+  if (holdover_pending_ && distance(next.start + n, holdover_detection_.position) > 0) {
+    cut_frame(cycle, next.sym, END_LOST_LOCK);
+    return;
+  }
+  const bool due = pairs_seen_ && distance(last_pair_, next.start + n) >= 0;
+  if (due && distance(last_pair_ + 1, next.start + depth_ - kMargin) >= 0)
+    cut_frame(cycle, next.sym, END_CUT_OVERRUN);
+}
+
+void RxSequencer::overrun(long long cycle) {
+  now_ = cycle;
+  if (state_ != DATA_JOBS || frame_.cut || frame_.last_transformed < 1) return;
+  cut_frame(cycle, frame_.last_transformed, END_CUT_OVERRUN);
+}
+
+void RxSequencer::cut_frame(long long cycle, int sym, int end_status) {
+  cuts++;
+  frame_.cut = true;
+  frame_.end_status = end_status;
+  frame_.last_transformed = sym - 1;
+  moves_.clear();
+  if (end_status == END_CUT_OVERRUN) predictions().count(COUNT_OVERRUN);
+  predictions().event(EVENT_FRAME_CUT, end_status, cycle, "sequencer");
+  if (lock_inputs_) lock_inputs_->frame_cut(cycle, end_status);
+
+  // symbols at or past the cut leave the pass queue and free once transformed
+  for (auto it = pass_queue_.begin(); it != pass_queue_.end();) {
+    if (it->frame == frame_.index && it->kind == KIND_DATA && it->sym >= sym) {
+      slots_[it->slot].cut = true;
+      if (slots_[it->slot].fft_done) free_slot(it->slot);
+      it = pass_queue_.erase(it);
+    } else {
+      ++it;
+    }
+  }
+  close_pending_ = true;
+  close_status_ = end_status;
+  close_frame_ = frame_.index;
+  frame_.ended_in_holdover = end_status == END_LOST_LOCK;
+  state_ = IDLE;
+  if (holdover_pending_) {
+    holdover_pending_ = false;
+    capture(cycle, holdover_detection_);
+  }
+  try_close(cycle);
+  idle_check(cycle + 1);
+}
+
+// A cut frame is closed once none of its symbols is left to run. The close
+// request counts only when the frame is open at the output.
+void RxSequencer::try_close(long long cycle) {
+  if (!close_pending_) return;
+  for (const Symbol &s : pass_queue_)
+    if (s.frame == close_frame_) return;
+  close_pending_ = false;
+  const Frame *f = frame_.index == close_frame_ ? &frame_ : &previous_;
+  if (f->handed > 0) {
+    predictions().count(COUNT_FRAME_CUT);
+    closes_expected_.push_back(close_status_);
+  }
+  (void)cycle;
+}
+
+void RxSequencer::closing_beat(long long cycle, int end_status) {
+  if (end_status == END_CUT_FLUSH) return;
+  if (closes_expected_.empty()) {
+    closes.check(false, cycle,
+                 "closing beat with end status " + std::to_string(end_status) +
+                     ", the model cut no frame");
+    return;
+  }
+  const int expected = closes_expected_.front();
+  closes_expected_.pop_front();
+  closes.check(expected == end_status, cycle,
+               "closing beat with end status " + std::to_string(end_status) + ", model " +
+                   std::to_string(expected));
+}
+
+void RxSequencer::integer_result(long long cycle, bool ok) {
+  now_ = cycle;
+  if (state_ != INTEGER_SEARCH) return;
+  if (ok) {
+    state_ = CROSS_CORRELATION;
+    return;
+  }
+  false_alarms++;
+  predictions().count(COUNT_FALSE_ALARM);
+  predictions().event(EVENT_FALSE_ALARM, 0, cycle, "sequencer");
+  if (preamble_slot_ >= 0) free_slot(preamble_slot_);
+  preamble_slot_ = -1;
+  state_ = IDLE;
+  idle_check(cycle + 1);
+}
+
+void RxSequencer::xcorr_request(long long cycle) {
+  now_ = cycle;
+  if (preamble_slot_ >= 0) free_slot(preamble_slot_);
+  preamble_slot_ = -1;
+}
+
+void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
+  now_ = cycle;
+  if (state_ != CROSS_CORRELATION) return;
+  if (!ok) {
+    false_alarms++;
+    predictions().count(COUNT_FALSE_ALARM);
+    predictions().event(EVENT_FALSE_ALARM, 0, cycle, "sequencer");
+    state_ = IDLE;
+    idle_check(cycle + 1);
+    return;
+  }
+  frame_.refined = position;
+  predictions().event(EVENT_DETECT, 0, cycle, "sequencer");
+  if (lock_inputs_)
+    lock_inputs_->candidate_passed(cycle, frame_.coarse, frame_.n + frame_.g);
+  state_ = SIGNALING_JOB;
+}
+
+void RxSequencer::header_result(long long cycle, bool good, int constellation, int num_data) {
+  cycle = std::max(cycle, now_);
+  if (state_ != HEADER) return;
+  if (lock_inputs_) lock_inputs_->header_result(cycle, good);
+  if (!good || num_data < 1) {
+    state_ = IDLE;
+    idle_check(cycle + 1);
+    return;
+  }
+  frame_.header_good = true;
+  frame_.ctx.constellation = constellation;
+  frame_.ctx.num_data = num_data;
+  frame_.next_sym = 1;
+  frame_.report_cycle.assign(num_data + 1, -1);
+  frame_.end_by_count = frame_.refined +
+                        static_cast<uint32_t>((num_data + 1) * (frame_.n + frame_.g) + frame_.n);
+  state_ = DATA_JOBS;
+  check_cut_due(cycle);
+}
+
+void RxSequencer::fft_done(long long cycle, int slot) {
+  now_ = cycle;
+  Slot &s = slots_[slot & 3];
+  s.fft_done = true;
+  if (outstanding_ > 0) outstanding_--;
+  if (s.cut && s.state != SLOT_FREE) free_slot(slot & 3);
+}
+
+RxSequencer::Frame *RxSequencer::frame_of(long long index) {
+  if (frame_.index == index) return &frame_;
+  if (previous_.index == index) return &previous_;
+  return nullptr;
+}
+
+void RxSequencer::pilot_report(long long cycle, int slot, int sym, bool bad) {
+  now_ = cycle;
+  Slot &s = slots_[slot & 3];
+  s.report_cycle = cycle;
+  s.desc.bad = bad;
+  Frame *f = frame_of(s.frame);
+  if (!f || s.desc.kind != KIND_DATA) return;
+  f->latest_mark_bad = bad;
+  if (sym >= 0 && sym < static_cast<int>(f->report_cycle.size())) f->report_cycle[sym] = cycle;
+}
+
+void RxSequencer::pass_accepted(long long cycle, const SeqPass &pass) {
+  now_ = cycle;
+  if (pass_queue_.empty()) {
+    passes.check(false, cycle, "pass " + pass_text(pass) + " with no symbol queued in the model");
+    return;
+  }
+  Symbol &head = pass_queue_.front();
+  Slot &slot = slots_[head.slot];
+  Frame *f = frame_of(head.frame);
+  const SlotDescriptor &d = slot.desc;
+  const bool data = head.kind == KIND_DATA;
+
+  if (head.passes_issued == 0) {
+    head.iterations = (frame_value(cycle) >> 8) & 3;
+    head.passes = !data || d.bad ? 1 : head.iterations + 1;
+  }
+  SeqPass expected;
+  expected.slot = head.slot;
+  expected.pass = head.passes_issued;
+  expected.final_pass = head.passes_issued + 1 == head.passes;
+  expected.erase = data && d.bad;
+  expected.kind = head.kind;
+  expected.sym = head.sym;
+  expected.frame_start = data && expected.final_pass && head.sym == 1;
+  expected.frame_end = data && expected.final_pass && f && !f->cut && head.sym == f->ctx.num_data;
+  expected.log2n = d.ctx.log2n;
+  expected.constellation = d.ctx.constellation;
+  expected.iterations = head.iterations;
+  std::string fault;
+  if (!same_pass(pass, expected)) fault = "pass " + pass_text(pass) + ", model " + pass_text(expected);
+
+  // ready: transformed, reported, and with time interpolation the report
+  // of the symbol three ahead (or the frame's last) is in
+  bool ready = slot.fft_done && slot.report_cycle >= 0 && slot.report_cycle < cycle;
+  const bool time_interp = (frame_value(cycle - 1) >> 12) & 1;
+  if (data && time_interp && f && head.passes_issued == 0) {
+    const int last = f->cut ? f->last_transformed : f->ctx.num_data;
+    const int ahead = std::min(head.sym + 3, last);
+    ready = ready && ahead < static_cast<int>(f->report_cycle.size()) &&
+            f->report_cycle[ahead] >= 0 && f->report_cycle[ahead] < cycle;
+  }
+  if (!ready) fault = "pass " + pass_text(pass) + " before the symbol is ready";
+  passes.check(fault.empty(), cycle, fault);
+
+  if (head.passes_issued == 0) {
+    SeqEstimate request;
+    request.slot = head.slot;
+    request.sym = head.sym;
+    request.num_data = f && f->cut ? f->last_transformed : d.ctx.num_data;
+    request.shift = d.shift;
+    estimates_expected_.push_back(request);
+  }
+  head.passes_issued++;
+  if (on_pass) on_pass(cycle, expected);
+  if (!expected.final_pass) return;
+
+  if (expected.erase) predictions().count(COUNT_ERASED);
+  if (data && f) f->handed++;
+  slot.state = SLOT_FREEING;
+  pass_queue_.pop_front();
+  try_close(cycle);
+}
+
+void RxSequencer::estimate_requested(long long cycle, const SeqEstimate &request) {
+  now_ = cycle;
+  if (estimates_expected_.empty()) {
+    estimates.check(false, cycle,
+                    "estimate request for slot " + std::to_string(request.slot) +
+                        " with no pass 0 in the model");
+    return;
+  }
+  SeqEstimate expected = estimates_expected_.front();
+  estimates_expected_.pop_front();
+  expected.time_interp = (frame_value(cycle) >> 12) & 1;
+  char text[200];
+  std::snprintf(text, sizeof(text),
+                "estimate request slot %d sym %d L %d shift %d interp %d, model %d %d %d %d %d",
+                request.slot, request.sym, request.num_data, request.shift, request.time_interp,
+                expected.slot, expected.sym, expected.num_data, expected.shift,
+                expected.time_interp);
+  estimates.check(request.slot == expected.slot && request.sym == expected.sym &&
+                      request.num_data == expected.num_data && request.shift == expected.shift &&
+                      request.time_interp == expected.time_interp,
+                  cycle, text);
+  if (on_estimate) on_estimate(cycle, expected);
+}
+
+void RxSequencer::pass_done(long long cycle, int slot) {
+  now_ = cycle;
+  if (slots_[slot & 3].state == SLOT_FREEING) free_slot(slot & 3);
+}
+
+void RxSequencer::free_slot(int slot) { slots_[slot & 3].state = SLOT_FREE; }
+
+void RxSequencer::skew_error(long long cycle) {
+  now_ = cycle;
+  flushing_ = true;
+}
+
+// the datapath clear empties every unit; registers and counters are kept
+void RxSequencer::clear(long long cycle) {
+  now_ = cycle;
+  flushing_ = false;
+  state_ = IDLE;
+  queue_.clear();
+  holdover_pending_ = false;
+  moves_.clear();
+  outstanding_ = 0;
+  preamble_slot_ = -1;
+  for (Slot &slot : slots_) slot = Slot();
+  pass_queue_.clear();
+  close_pending_ = false;
+  if (frame_.index >= 0) {
+    frame_.cut = true;
+    frame_.ended_in_holdover = true;
+  }
+  if (lock_inputs_) lock_inputs_->datapath_reset(cycle);
+  const uint32_t value = frame_value(cycle + 1);
+  const int log2n = value & 15;
+  const int guard = (value >> 4) & 3;
+  if (guard != 3 && log2n >= 8 && log2n <= log2_n_max_) {
+    config_pending_ = true;
+    config_write_ = cycle;
+    pending_log2n_ = log2n;
+    pending_guard_ = guard;
+  }
+  idle_check(cycle + 1);
+}
+
+SeqAgcGate RxSequencer::agc_gate(long long cycle, bool pair_valid, uint32_t sidx) const {
+  (void)cycle;
+  SeqAgcGate gate;
+  bool waiting = false;
+  for (const Queued &d : queue_)
+    if (!stale(d)) waiting = true;
+  switch (state_) {
+    case IDLE:
+      gate.freeze = waiting;
+      gate.step_enable = !waiting;
+      return gate;
+    case PREAMBLE_JOB:
+    case INTEGER_SEARCH:
+    case CROSS_CORRELATION:
+    case SIGNALING_JOB:
+      gate.freeze = true;
+      gate.step_enable = false;
+      return gate;
+    default:
+      break;
+  }
+
+  // header pending up to the signaling symbol's last sample, then the first
+  // pair of each guard interval
+  const uint32_t signaling_end = useful_start(0) + static_cast<uint32_t>(frame_.n);
+  if (state_ == HEADER && pairs_seen_ && distance(last_pair_ + 1, signaling_end) < 0) {
+    gate.freeze = true;
+    gate.step_enable = false;
+    return gate;
+  }
+  gate.freeze = waiting;
+  gate.step_enable = false;
+  if (!pair_valid) return gate;
+  const int last = state_ == HEADER ? 1 : frame_.ctx.num_data;
+  for (int s = std::max(1, frame_.next_sym - 1); s <= last; s++) {
+    const uint32_t point = useful_start(s) - static_cast<uint32_t>(frame_.g) +
+                           static_cast<uint32_t>(frame_.shift);
+    if (point == sidx) gate.step_enable = true;
+  }
+  return gate;
+}
+
+void RxSequencer::finish() {
+  const long long left = static_cast<long long>(estimates_expected_.size() +
+                                                descriptors_expected_.size());
+  if (left > 0) {
+    estimates.check(estimates_expected_.empty(), now_,
+                    std::to_string(estimates_expected_.size()) +
+                        " predicted estimate requests never made");
+    descriptors.check(descriptors_expected_.empty(), now_,
+                      std::to_string(descriptors_expected_.size()) +
+                          " predicted descriptors never written");
+  }
+  estimates_expected_.clear();
+  descriptors_expected_.clear();
+  if (!searches_expected_.empty())
+    searches.check(false, now_, "predicted search size change never shown");
+  searches_expected_.clear();
+  if (!closes_expected_.empty())
+    closes.check(false, now_, "predicted closing beat never sent");
+  closes_expected_.clear();
+}
+
+long long RxSequencer::mismatches() const {
+  return searches.mismatches + detections.mismatches + jobs.mismatches +
+         descriptors.mismatches + passes.mismatches + estimates.mismatches + closes.mismatches;
+}
+
+void RxSequencer::summary(FILE *file) const {
+  const std::pair<const char *, const SeqCount *> lines[] = {
+      {"search sizes", &searches},  {"detections taken", &detections},
+      {"jobs", &jobs},              {"slot descriptors", &descriptors},
+      {"pass requests", &passes},   {"estimate requests", &estimates},
+      {"closing statuses", &closes}};
+  for (const auto &line : lines) {
+    std::fprintf(file, "model sequencer %s: %lld compared, %lld mismatches\n", line.first,
+                 line.second->compared, line.second->mismatches);
+    if (!line.second->first.empty()) std::fprintf(file, "  first: %s\n", line.second->first.c_str());
+  }
+  std::fprintf(file,
+               "model sequencer: %lld stale detections, %lld false alarms, %lld cuts, %lld "
+               "window moves, %lld holdover endings\n",
+               stale_dropped, false_alarms, cuts, window_moves, holdover_endings);
+}
+
+void RxSequencer::probe(const lgn_stage::Event &e) {
+  using namespace lgn_stage;
+  auto field = [&](const char *name) {
+    const int index = field_index(e.stream, name);
+    return index < 0 ? 0LL : static_cast<long long>(e[index]);
+  };
+  const long long cycle = e.cycle;
+  if (!armed_) return;
+  switch (e.stream) {
+    case PAIR:
+      pair(cycle, static_cast<uint32_t>(field("sidx")));
+      break;
+    case SEARCH:
+      search_shown(cycle, static_cast<int>(field("log2n")));
+      break;
+    case DETECT: {
+      const int op = static_cast<int>(field("op"));
+      const uint32_t position = static_cast<uint32_t>(field("position"));
+      const int frac = static_cast<int>(field("frac_cfo"));
+      if (op == 0) detection(cycle, position, frac);
+      if (op == 1) detection_dropped(cycle);
+      if (op == 2) detection_taken(cycle, position, frac);
+      if (op == 3) clear(cycle);
+      break;
+    }
+    case INT_CFO:
+      integer_result(cycle, field("ok") != 0);
+      break;
+    case XCORR:
+      if (field("op") == 0)
+        xcorr_request(cycle);
+      else
+        xcorr_result(cycle, field("ok") != 0, static_cast<uint32_t>(field("position")));
+      break;
+    case JOB: {
+      FftJob job;
+      job.slot = static_cast<int>(field("slot"));
+      job.kind = static_cast<int>(field("kind"));
+      job.sym = static_cast<int>(field("sym"));
+      job.start = static_cast<uint32_t>(field("start"));
+      job.shift = static_cast<int>(field("shift"));
+      job.ctx.log2n = static_cast<int>(field("log2n"));
+      job.ctx.guard = static_cast<int>(field("guard"));
+      job.ctx.constellation = static_cast<int>(field("const"));
+      job.ctx.num_data = static_cast<int>(field("num_data"));
+      job.ctx.parity = field("parity") != 0;
+      job_accepted(cycle, job);
+      break;
+    }
+    case SLOT: {
+      SlotDescriptor d;
+      d.kind = static_cast<int>(field("kind"));
+      d.sym = static_cast<int>(field("sym"));
+      d.pilot_phase = static_cast<int>(field("pilot_phase"));
+      d.exponent[0] = static_cast<int>(field("exp0"));
+      d.exponent[1] = static_cast<int>(field("exp1"));
+      d.shift = static_cast<int>(field("shift"));
+      d.noise_var[0] = static_cast<unsigned>(field("nvar0"));
+      d.noise_var[1] = static_cast<unsigned>(field("nvar1"));
+      d.bad = field("bad") != 0;
+      d.ctx.log2n = static_cast<int>(field("log2n"));
+      d.ctx.guard = static_cast<int>(field("guard"));
+      d.ctx.constellation = static_cast<int>(field("const"));
+      d.ctx.num_data = static_cast<int>(field("num_data"));
+      d.ctx.parity = field("parity") != 0;
+      descriptor_written(cycle, static_cast<int>(field("slot")), d);
+      break;
+    }
+    case FFT_DONE:
+      fft_done(cycle, static_cast<int>(field("slot")));
+      break;
+    case PILOT:
+      pilot_report(cycle, static_cast<int>(field("slot")), static_cast<int>(field("sym")),
+                   field("bad") != 0);
+      break;
+    case WINDOW:
+      window_move(cycle, field("later") != 0);
+      break;
+    case PASS: {
+      SeqPass p;
+      p.slot = static_cast<int>(field("slot"));
+      p.pass = static_cast<int>(field("pass"));
+      p.final_pass = field("final") != 0;
+      p.erase = field("erase") != 0;
+      p.kind = static_cast<int>(field("kind"));
+      p.sym = static_cast<int>(field("sym"));
+      p.frame_start = field("frame_start") != 0;
+      p.frame_end = field("frame_end") != 0;
+      p.log2n = static_cast<int>(field("log2n"));
+      p.constellation = static_cast<int>(field("const"));
+      pass_accepted(cycle, p);
+      break;
+    }
+    case CHEST: {
+      const int slot = static_cast<int>(field("slot"));
+      const int k = num_active(1 << slots_[slot & 3].desc.ctx.log2n);
+      if (field("final") != 0 && field("carrier") == k - 1) pass_done(cycle, slot);
+      break;
+    }
+    case CHEST_REQ: {
+      SeqEstimate r;
+      r.slot = static_cast<int>(field("slot"));
+      r.sym = static_cast<int>(field("sym"));
+      r.time_interp = field("time_interp") != 0;
+      r.num_data = static_cast<int>(field("num_data"));
+      r.shift = static_cast<int>(field("shift"));
+      estimate_requested(cycle, r);
+      break;
+    }
+    case LOCK:
+      probe_lock_state_ = static_cast<int>(field("state"));
+      break;
+    default:
+      break;
+  }
+}
+
+RxSequencer &rx_sequencer() {
+  static RxSequencer instance;
+  return instance;
+}
+
+}  // namespace lgn
