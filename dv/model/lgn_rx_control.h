@@ -114,6 +114,10 @@ class LockInputs {
   virtual void candidate_passed(long long cycle, uint32_t coarse_position, int symbol_period) = 0;
   virtual void header_result(long long cycle, bool good) = 0;
   virtual void data_job(long long cycle, int symbol) = 0;
+  // once the end by count of a frame with a good header is computed, and
+  // again after each window move
+  virtual void frame_end_by_count(long long cycle, uint32_t end_by_count, int log2n) = 0;
+  // the last data symbol's samples have arrived, a normal end only
   virtual void timeline_end(long long cycle, uint32_t end_by_count) = 0;
   virtual void frame_cut(long long cycle, int end_status) = 0;
   virtual void datapath_reset(long long cycle) = 0;
@@ -126,6 +130,11 @@ class LockView {
 
   virtual bool holdover() const = 0;
   virtual int state() const = 0;
+  // latest quality mark reported for the frame, for the stale rule
+  virtual bool latest_mark_bad() const = 0;
+  // in holdover, the latest mark bad and not the edge of a short power drop;
+  // the sequencer checks the signaling end and the buffering itself
+  virtual bool detection_ends_frame(uint32_t position) const = 0;
 };
 
 }  // namespace lgn

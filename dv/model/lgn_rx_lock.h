@@ -89,13 +89,14 @@ class LockSupervisor : public LockInputs, public LockView {
   void timeline_end(long long cycle, uint32_t end_by_count) override;
   void frame_cut(long long cycle, int end_status) override;
   void datapath_reset(long long cycle) override;
-  void frame_end_by_count(long long cycle, uint32_t end_by_count, int log2n);
+  void frame_end_by_count(long long cycle, uint32_t end_by_count, int log2n) override;
 
   // what the sequencer reads
   bool holdover() const override { return state_ == LOCK_HOLDOVER; }
   int state() const override { return state_; }
   bool lock_held() const { return held_; }
-  bool latest_mark_bad() const { return latest_bad_; }
+  bool latest_mark_bad() const override { return latest_bad_; }
+  bool detection_ends_frame(uint32_t position) const override;
   bool dropout_edge(uint32_t position) const;
 
   // design's lock stream, compared in order with the predicted changes
