@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -56,6 +57,7 @@ struct LockCounts {
   long long relocks = 0;
   long long releases = 0;
   long long reports = 0;
+  long long reports_differ = 0;
   long long samples = 0;
 };
 
@@ -70,17 +72,24 @@ class LockSupervisor : public LockInputs, public LockView {
   const LockConfig &config() const { return cfg_; }
 
   // quality marks, one per pilot report (symbol 0 is the signaling symbol)
-  void pilot_report(long long cycle, int symbol, bool bad, bool jump, unsigned snr);
+  void pilot_report(long long cycle, int symbol, bool bad, bool jump);
+  void chained_report(long long cycle, int symbol, bool bad, bool jump, bool equal);
 
-  // AGC level of an antenna, in force from the given clock on
-  void agc_level(long long cycle, int ant, int level);
-
-  // one input sample pair presented to the AGC
-  void input_pair(long long cycle, uint32_t sidx);
+  // one input sample pair presented to the AGC, with the level in force on
+  // each antenna
+  void input_pair(long long cycle, uint32_t sidx, const int level[2]);
 
   // every input up to this clock is known, run them
   void run_until(long long cycle);
   void set_num_ant(int num_ant) { num_ant_ = num_ant; }
+  // inputs wait for run_until() instead of running at once
+  void set_paced(bool paced) { paced_ = paced; }
+  void set_trace(bool trace) { trace_ = trace; }
+  // acquisition, timeline and reports from the design's probes
+  void set_probe_driven(bool timeline, bool reports) {
+    probe_driven_ = timeline;
+    probe_reports_ = reports;
+  }
 
   // sequencer
   void candidate_passed(long long cycle, uint32_t coarse_position, int symbol_period) override;
@@ -110,7 +119,6 @@ class LockSupervisor : public LockInputs, public LockView {
  private:
   enum InputKind {
     INPUT_RESET,
-    INPUT_LEVEL,
     INPUT_PAIR,
     INPUT_REPORT,
     INPUT_CANDIDATE,
@@ -119,7 +127,8 @@ class LockSupervisor : public LockInputs, public LockView {
     INPUT_END_BY_COUNT,
     INPUT_TIMELINE_END,
     INPUT_CUT,
-    INPUT_DATAPATH_RESET
+    INPUT_DATAPATH_RESET,
+    INPUT_WRITE
   };
 
   struct Input {
@@ -134,17 +143,33 @@ class LockSupervisor : public LockInputs, public LockView {
 
   void queue(const Input &input);
   void apply(const Input &input);
+  void write(int addr, uint32_t data, int strobe);
   void enter(long long cycle, int state, int cause);
   void lose(long long cycle, int cause);
   void release(long long cycle);
+  void end_timeline(long long cycle);
   void clear_frame();
   void mark(long long cycle, int symbol, bool bad, bool jump);
-  void sample(long long cycle, uint32_t sidx);
+  void sample(long long cycle, uint32_t sidx, const int level[2]);
   void compare();
   void mismatch(const std::string &text);
 
+  struct ProbeFrame {
+    uint32_t coarse = 0;
+    uint32_t refined = 0;
+    int log2n = 8;
+    int guard_length = 0;
+    int last_symbol = -1;
+  };
+
   LockConfig cfg_;
+  bool probe_driven_ = false;
+  bool probe_reports_ = false;
+  ProbeFrame probe_;
+  uint32_t image_[3] = {0x20000600, 0x24, 0x600078};
   int num_ant_ = 2;
+  bool paced_ = false;
+  bool trace_ = false;
   std::deque<Input> inputs_;
   long long next_order_ = 0;
   long long reached_ = -1;
@@ -156,14 +181,13 @@ class LockSupervisor : public LockInputs, public LockView {
   int bad_run_ = 0;
   int good_run_ = 0;
   bool after_power_loss_ = false;
-  long long loss_cycle_ = -1;
   long long jobs_issued_ = 0;
-  long long first_counted_job_ = 0;
-  std::deque<long long> job_numbers_;
-  int last_symbol_ = 0;
+  long long loss_job_ = 0;
+  std::map<int, long long> job_number_;
 
   // frame timeline
   bool frame_good_ = false;
+  bool frame_end_known_ = false;
   bool last_good_valid_ = false;
   uint32_t last_good_end_ = 0;
   int last_good_log2n_ = 8;
@@ -174,16 +198,14 @@ class LockSupervisor : public LockInputs, public LockView {
   bool drop_since_candidate_ = false;
 
   // input power
-  int level_[2] = {0, 0};
   int drop_length_ = 0;
-  int pause_length_ = 0;
-  bool drop_complete_ = false;
-  uint32_t drop_complete_index_ = 0;
-  bool drop_complete_valid_ = false;
   uint32_t drop_start_index_ = 0;
+  bool drop_complete_valid_ = false;
+  uint32_t drop_complete_index_ = 0;
   bool short_drop_valid_ = false;
   uint32_t short_drop_end_ = 0;
   int short_drop_period_ = 0;
+  int pause_length_ = 0;
   bool missed_running_ = false;
   long long missed_count_ = 0;
   long long paused_total_ = 0;
@@ -196,6 +218,7 @@ class LockSupervisor : public LockInputs, public LockView {
   int latency_ = 1;
   LockCounts counts_;
   int reported_ = 0;
+  int clock_reported_ = 0;
   std::string first_mismatch_;
 };
 

@@ -8,5 +8,6 @@ dv/top/lgn_mer_probe.sv
 dv/top/lgn_budget_probe.sv
 dv/top/lgn_stage_probe.sv
 dv/top/lgn_stage_check.sv
+dv/top/lgn_lock_check.sv
 dv/top/lgn_front_monitor.sv
 dv/top/tb_top.sv
