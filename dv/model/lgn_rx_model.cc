@@ -47,6 +47,18 @@ void RxModel::build(int num_ant, int n_max) {
   buffer_im_.assign(4 * 2, std::vector<int>(n_max, 0));
   rx_sequencer().build(num_ant, n_max);
   hardware_reset();
+
+  // slots and pass counts from the sequencer model
+  if (!listening_) {
+    listening_ = true;
+    rx_sequencer().listen_descriptors(
+        [this](long long cycle, int slot, const SlotDescriptor &desc) {
+          descriptor_write(slot, desc, cycle);
+        });
+    rx_sequencer().listen_passes([this](long long, const SeqPass &pass) {
+      if (pass.pass == 0) pass_iterations_[pass.slot & 3] = pass.iterations;
+    });
+  }
   if (probe_handle_ < 0)
     probe_handle_ = lgn_stage::subscribe([this](const lgn_stage::Event &e) { probe_event(e); });
 
@@ -134,6 +146,7 @@ void RxModel::probe_event(const lgn_stage::Event &e) {
       exponent_update(field("slot"), field("exp0"), field("exp1"), e.cycle);
       break;
     case SLOT: {
+      if (chained_) break;
       SlotDescriptor d;
       d.kind = field("kind");
       d.sym = field("sym");
@@ -153,6 +166,7 @@ void RxModel::probe_event(const lgn_stage::Event &e) {
       break;
     }
     case PASS:
+      if (chained_) break;
       if (field("pass") == 0) pass_iterations_[field("slot") & 3] = iterations_;
       break;
     case PILOT:
@@ -411,10 +425,20 @@ void RxModel::run_symbol(int slot) {
     headers_.push_back(outcome);
     rx_sequencer().header_result(0, r.status == HDR_OK, outcome.ctx.constellation,
                                  outcome.ctx.num_data);
-    if (r.status == HDR_OK)
+
+    // The design's result comes 15 + 2n/8 clocks after its last soft value,
+    // which the model does not place, so the events carry no clock.
+    const long long now = rx_sequencer().now();
+    const int detail = (r.status << 4) | r.corrected;
+    if (r.status == HDR_OK) {
       counts_.header_ok++;
-    else
+      predictions().count(COUNT_HDR_OK, now);
+      predictions().event(EVENT_HDR_OK, detail, -1, "header");
+    } else {
       counts_.header_fail++;
+      predictions().count(COUNT_HDR_FAIL, now);
+      predictions().event(EVENT_HDR_FAIL, detail, -1, "header");
+    }
     frame_++;
     frame_open_ = r.status == HDR_OK;
     frame_ctx_ = outcome.ctx;
@@ -553,7 +577,10 @@ void RxModel::drain() {
                describe(e.beat));
     current_frame_ = e.frame;
     last_sent_ = e.beat;
-    if (e.saturated) counts_.llr_saturated++;
+    if (e.saturated) {
+      counts_.llr_saturated++;
+      predictions().count(COUNT_LLR_SAT, cycle);
+    }
     if (e.beat.erasure && e.beat.carrier == 1) counts_.erased++;
     sent_in_frame_ = !port.last;
   }
@@ -565,6 +592,8 @@ void RxModel::finish() {
   if (!port_.empty()) note("beat the model did not predict: " + describe(port_.front().beat));
   port_.clear();
   counts_.expected_left = static_cast<long long>(expected_.size());
+  if (!expected_.empty()) note("modelled beat never sent: " + describe(expected_.front().beat));
+  counts_.mismatches += counts_.expected_left + counts_.descriptor_mismatches;
   rx_sequencer().finish();
   rx_sequencer().summary(stdout);
 }

@@ -129,6 +129,7 @@ private:
   std::map<int, std::vector<Estimate>> reestimates_;
   int probe_handle_ = -1;
   bool chained_ = false;
+  bool listening_ = false;
   bool chained_estimates_ = true;
   std::map<std::pair<int, uint32_t>, std::vector<BurstBeat>> front_blocks_;
   int stream_slot_ = -1;

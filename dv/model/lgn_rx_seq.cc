@@ -256,7 +256,7 @@ bool RxSequencer::holdover_candidate(const Queued &) const {
 
 void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_cfo) {
   now_ = cycle;
-  predictions().count(COUNT_DETECT);
+  predictions().count(COUNT_DETECT, cycle);
   if (queue_.empty()) {
     detections.check(false, cycle, "detection " + std::to_string(position) + " taken, none queued");
     return;
@@ -293,10 +293,9 @@ void RxSequencer::capture(long long cycle, const Queued &detection) {
   if (frame_.index >= 0) previous_ = frame_;
   frame_ = Frame();
   frame_.index = frames_++;
-  parity_ = !parity_;
   frame_.ctx.log2n = search_log2n_;
   frame_.ctx.guard = search_guard_;
-  frame_.ctx.parity = parity_;
+  frame_.ctx.parity = !parity_;
   frame_.n = 1 << search_log2n_;
   frame_.g = guard_len(frame_.n, search_guard_);
   frame_.coarse = detection.position;
@@ -317,6 +316,7 @@ void RxSequencer::apply_moves(long long cycle) {
     frame_.shift += step;
     frame_.end_by_count += static_cast<uint32_t>(step);
     window_moves++;
+    if (lock_inputs_) lock_inputs_->frame_end_by_count(cycle, frame_.end_by_count, frame_.ctx.log2n);
   }
 }
 
@@ -409,8 +409,8 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
   d.ctx = expected.ctx;
   descriptors_expected_.push_back({slot, d});
   outstanding_++;
-  if (on_job) on_job(cycle, expected);
-  if (on_descriptor) on_descriptor(cycle, slot, d);
+  for (const auto &listener : job_listeners_) listener(cycle, expected);
+  for (const auto &listener : descriptor_listeners_) listener(cycle, slot, d);
 
   switch (expected.kind) {
     case KIND_PREAMBLE:
@@ -501,7 +501,7 @@ void RxSequencer::cut_frame(long long cycle, int sym, int end_status) {
   frame_.end_status = end_status;
   frame_.last_transformed = sym - 1;
   moves_.clear();
-  if (end_status == END_CUT_OVERRUN) predictions().count(COUNT_OVERRUN);
+  if (end_status == END_CUT_OVERRUN) predictions().count(COUNT_OVERRUN, cycle);
   predictions().event(EVENT_FRAME_CUT, end_status, cycle, "sequencer");
   if (lock_inputs_) lock_inputs_->frame_cut(cycle, end_status);
 
@@ -537,10 +537,9 @@ void RxSequencer::try_close(long long cycle) {
   close_pending_ = false;
   const Frame *f = frame_.index == close_frame_ ? &frame_ : &previous_;
   if (f->handed > 0) {
-    predictions().count(COUNT_FRAME_CUT);
+    predictions().count(COUNT_FRAME_CUT, cycle);
     closes_expected_.push_back(close_status_);
   }
-  (void)cycle;
 }
 
 void RxSequencer::closing_beat(long long cycle, int end_status) {
@@ -566,7 +565,7 @@ void RxSequencer::integer_result(long long cycle, bool ok) {
     return;
   }
   false_alarms++;
-  predictions().count(COUNT_FALSE_ALARM);
+  predictions().count(COUNT_FALSE_ALARM, cycle);
   predictions().event(EVENT_FALSE_ALARM, 0, cycle, "sequencer");
   if (preamble_slot_ >= 0) free_slot(preamble_slot_);
   preamble_slot_ = -1;
@@ -585,13 +584,15 @@ void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
   if (state_ != CROSS_CORRELATION) return;
   if (!ok) {
     false_alarms++;
-    predictions().count(COUNT_FALSE_ALARM);
+    predictions().count(COUNT_FALSE_ALARM, cycle);
     predictions().event(EVENT_FALSE_ALARM, 0, cycle, "sequencer");
     state_ = IDLE;
     idle_check(cycle + 1);
     return;
   }
+  // a rejected candidate leaves the parity of the last frame as it was
   frame_.refined = position;
+  parity_ = frame_.ctx.parity;
   predictions().event(EVENT_DETECT, 0, cycle, "sequencer");
   if (lock_inputs_)
     lock_inputs_->candidate_passed(cycle, frame_.coarse, frame_.n + frame_.g);
@@ -615,6 +616,7 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   frame_.end_by_count = frame_.refined +
                         static_cast<uint32_t>((num_data + 1) * (frame_.n + frame_.g) + frame_.n);
   state_ = DATA_JOBS;
+  if (lock_inputs_) lock_inputs_->frame_end_by_count(cycle, frame_.end_by_count, frame_.ctx.log2n);
   check_cut_due(cycle);
 }
 
@@ -696,10 +698,10 @@ void RxSequencer::pass_accepted(long long cycle, const SeqPass &pass) {
     estimates_expected_.push_back(request);
   }
   head.passes_issued++;
-  if (on_pass) on_pass(cycle, expected);
+  for (const auto &listener : pass_listeners_) listener(cycle, expected);
   if (!expected.final_pass) return;
 
-  if (expected.erase) predictions().count(COUNT_ERASED);
+  if (expected.erase) predictions().count(COUNT_ERASED, cycle);
   if (data && f) f->handed++;
   slot.state = SLOT_FREEING;
   pass_queue_.pop_front();
@@ -727,7 +729,7 @@ void RxSequencer::estimate_requested(long long cycle, const SeqEstimate &request
                       request.num_data == expected.num_data && request.shift == expected.shift &&
                       request.time_interp == expected.time_interp,
                   cycle, text);
-  if (on_estimate) on_estimate(cycle, expected);
+  for (const auto &listener : estimate_listeners_) listener(cycle, expected);
 }
 
 void RxSequencer::pass_done(long long cycle, int slot) {

@@ -100,17 +100,29 @@ class RxSequencer {
   void estimate_requested(long long cycle, const SeqEstimate &request);
   void search_shown(long long cycle, int log2n);
 
-  // the model's own results, for the parts of the chain behind it
-  std::function<void(long long cycle, const FftJob &job)> on_job;
-  std::function<void(long long cycle, int slot, const SlotDescriptor &desc)> on_descriptor;
-  std::function<void(long long cycle, const SeqPass &pass)> on_pass;
-  std::function<void(long long cycle, const SeqEstimate &request)> on_estimate;
+  // The model's own results for the parts of the chain behind it, each
+  // called in the clock in which the design makes the same decision. A job
+  // and its slot descriptor come together; listeners stay across resets.
+  using JobListener = std::function<void(long long cycle, const FftJob &job)>;
+  using DescriptorListener =
+      std::function<void(long long cycle, int slot, const SlotDescriptor &desc)>;
+  using PassListener = std::function<void(long long cycle, const SeqPass &pass)>;
+  using EstimateListener = std::function<void(long long cycle, const SeqEstimate &request)>;
+  void listen_jobs(const JobListener &listener) { job_listeners_.push_back(listener); }
+  void listen_descriptors(const DescriptorListener &listener) {
+    descriptor_listeners_.push_back(listener);
+  }
+  void listen_passes(const PassListener &listener) { pass_listeners_.push_back(listener); }
+  void listen_estimates(const EstimateListener &listener) {
+    estimate_listeners_.push_back(listener);
+  }
 
   // configuration in use and the search size the detector runs at
   int search_log2n() const { return search_log2n_; }
   int search_guard() const { return search_guard_; }
   bool detector_enabled() const;
   bool cfg_error() const { return cfg_error_; }
+  long long now() const { return now_; }
 
   // descriptor of a slot as the model allocated it
   const SlotDescriptor &descriptor(int slot) const { return slots_[slot & 3].desc; }
@@ -226,6 +238,10 @@ class RxSequencer {
   int n_max_ = 1024;
   int log2_n_max_ = 10;
   uint32_t depth_ = 4096;
+  std::vector<JobListener> job_listeners_;
+  std::vector<DescriptorListener> descriptor_listeners_;
+  std::vector<PassListener> pass_listeners_;
+  std::vector<EstimateListener> estimate_listeners_;
   int probe_handle_ = -1;
   bool armed_ = false;
   LockInputs *lock_inputs_ = nullptr;

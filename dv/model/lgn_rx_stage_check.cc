@@ -447,7 +447,7 @@ void StageCheck::done(const Event &event) {
   std::ostringstream what;
   what << "completion: " << text(event) << ", model slot " << expected.slot << " exp "
        << expected.exponent[0] << ' ' << expected.exponent[1] << " sat " << expected.saturated;
-  if (expected.saturated) predictions().count(COUNT_FFT_SAT);
+  if (expected.saturated) predictions().count(COUNT_FFT_SAT, event.cycle);
   fft_done.check(field(event, "slot") == expected.slot &&
                      field(event, "exp0") == expected.exponent[0] &&
                      (num_ant_ < 2 || field(event, "exp1") == expected.exponent[1]) &&
