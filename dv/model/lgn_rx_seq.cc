@@ -4,6 +4,7 @@
 #include <cstdio>
 
 #include "lgn_rx_model.h"
+#include "lgn_rx_stage_check.h"
 #include "lgn_stage_sink.h"
 #include "lgn_waveform.h"
 
@@ -12,6 +13,7 @@ namespace lgn {
 namespace {
 
 const int kMargin = 64;
+const int kMoveDelay = 6;
 const uint32_t kFrameReset = 0x1328;
 
 // signed distance a - b of two sample indices
@@ -88,8 +90,20 @@ void RxSequencer::build(int num_ant, int n_max) {
   depth_ = static_cast<uint32_t>(std::max(4 * n_max, 2048));
   hardware_reset(0);
   armed_ = false;
-  if (probe_handle_ < 0)
+  if (probe_handle_ < 0) {
     probe_handle_ = lgn_stage::subscribe([this](const lgn_stage::Event &e) { probe(e); });
+
+    // marks and window moves of the chained pilot estimator, in the clock of
+    // the design's report
+    listen_reports([this](const ChainedReport &r) {
+      if (armed_) pilot_report(r.cycle, r.report.slot, r.report.sym, r.report.bad);
+    });
+    listen_window_moves([this](const ChainedWindowMove &m) {
+      if (!armed_) return;
+      moves_expected_.push_back({m.report_cycle + kMoveDelay, m.later ? 1 : -1});
+      window_move(m.report_cycle + kMoveDelay, m.later);
+    });
+  }
 }
 
 void RxSequencer::set_lock(LockInputs *inputs, const LockView *view) {
@@ -116,6 +130,7 @@ void RxSequencer::hardware_reset(long long cycle) {
   parity_ = false;
   pairs_seen_ = false;
   moves_.clear();
+  moves_expected_.clear();
   outstanding_ = 0;
   preamble_slot_ = -1;
   for (Slot &slot : slots_) slot = Slot();
@@ -321,7 +336,6 @@ void RxSequencer::apply_moves(long long cycle) {
 }
 
 void RxSequencer::window_move(long long cycle, bool later) {
-  now_ = cycle;
   if (state_ != DATA_JOBS || frame_.cut) return;
   const int step = later ? 1 : -1;
   if (!moves_.empty() && moves_.back().cycle + 1 >= cycle) {
@@ -732,6 +746,19 @@ void RxSequencer::estimate_requested(long long cycle, const SeqEstimate &request
   for (const auto &listener : estimate_listeners_) listener(cycle, expected);
 }
 
+void RxSequencer::window_shown(long long cycle, bool later) {
+  if (moves_expected_.empty()) {
+    moves.check(false, cycle, "window move with none predicted");
+    return;
+  }
+  const Move expected = moves_expected_.front();
+  moves_expected_.pop_front();
+  moves.check(expected.cycle == cycle && (expected.step > 0) == later, cycle,
+              std::string("window move ") + (later ? "later" : "earlier") + ", model " +
+                  (expected.step > 0 ? "later" : "earlier") + " in clock " +
+                  std::to_string(expected.cycle));
+}
+
 void RxSequencer::pass_done(long long cycle, int slot) {
   now_ = cycle;
   if (slots_[slot & 3].state == SLOT_FREEING) free_slot(slot & 3);
@@ -832,19 +859,22 @@ void RxSequencer::finish() {
   if (!searches_expected_.empty())
     searches.check(false, now_, "predicted search size change never shown");
   searches_expected_.clear();
+  if (!moves_expected_.empty()) moves.check(false, now_, "predicted window move never made");
+  moves_expected_.clear();
   if (!closes_expected_.empty())
     closes.check(false, now_, "predicted closing beat never sent");
   closes_expected_.clear();
 }
 
 long long RxSequencer::mismatches() const {
-  return searches.mismatches + detections.mismatches + jobs.mismatches +
+  return searches.mismatches + detections.mismatches + moves.mismatches + jobs.mismatches +
          descriptors.mismatches + passes.mismatches + estimates.mismatches + closes.mismatches;
 }
 
 void RxSequencer::summary(FILE *file) const {
   const std::pair<const char *, const SeqCount *> lines[] = {
       {"search sizes", &searches},  {"detections taken", &detections},
+      {"window moves", &moves},
       {"jobs", &jobs},              {"slot descriptors", &descriptors},
       {"pass requests", &passes},   {"estimate requests", &estimates},
       {"closing statuses", &closes}};
@@ -930,12 +960,8 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
     case FFT_DONE:
       fft_done(cycle, static_cast<int>(field("slot")));
       break;
-    case PILOT:
-      pilot_report(cycle, static_cast<int>(field("slot")), static_cast<int>(field("sym")),
-                   field("bad") != 0);
-      break;
     case WINDOW:
-      window_move(cycle, field("later") != 0);
+      window_shown(cycle, field("later") != 0);
       break;
     case PASS: {
       SeqPass p;

@@ -86,6 +86,7 @@ class RxSequencer {
   void fft_done(long long cycle, int slot);
   void pilot_report(long long cycle, int slot, int sym, bool bad);
   void window_move(long long cycle, bool later);
+  void window_shown(long long cycle, bool later);
   void header_result(long long cycle, bool good, int constellation, int num_data);
   void pass_done(long long cycle, int slot);
 
@@ -138,6 +139,7 @@ class RxSequencer {
 
   SeqCount searches;
   SeqCount detections;
+  SeqCount moves;
   SeqCount jobs;
   SeqCount descriptors;
   SeqCount passes;
@@ -272,6 +274,7 @@ class RxSequencer {
   uint32_t last_pair_ = 0;
   bool pairs_seen_ = false;
   std::deque<Move> moves_;
+  std::deque<Move> moves_expected_;
   int outstanding_ = 0;
   int preamble_slot_ = -1;
 
