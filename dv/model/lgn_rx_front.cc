@@ -49,6 +49,8 @@ void RxFront::reset() {
   anchor_phase_ = 0;
   pending_track_ = 0;
   track_pending_ = false;
+  held_clock_ = -1;
+  freq_changes_.clear();
 }
 
 void RxFront::flush() {
@@ -57,7 +59,7 @@ void RxFront::flush() {
   next_sidx_ = std::max(accepted_[0], build_.num_ant > 1 ? accepted_[1] : accepted_[0]);
   std::fill(ring_valid_.begin(), ring_valid_.end(), 0);
   detector_reset();
-  nco_clear();
+  nco_clear(clock_);
 }
 
 void RxFront::clock(const FrontPorts &ports) {

@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <string>
 #include <utility>
 #include <vector>
@@ -114,6 +115,20 @@ struct BurstBeat {
   int tag = 0;
   bool present = false;
 };
+
+// one change of the frequency word, or a report taken by the tracking loop,
+// with the fields of the freq stream
+struct FreqChange {
+  int op = 0;
+  int32_t freq = 0;
+  uint32_t anchor_index = 0;
+  uint32_t anchor_phase = 0;
+  int32_t delta = 0;
+  int error = 0;
+  int64_t clock = 0;
+};
+
+enum FreqOp { FREQ_OP_CLEAR = 0, FREQ_OP_SET = 1, FREQ_OP_SHIFT = 2, FREQ_OP_TRACK = 3, FREQ_OP_ERROR = 4 };
 
 // per-antenna control of the AGC in one clock, from the sequencer and the
 // detector, or from the gain ports while the sequencer is not modelled
@@ -253,6 +268,7 @@ class RxFront {
   // the search size in use at the detector from the given clock on, when
   // the sequencer's own timing is known
   void search_size(int64_t clock, int log2n);
+  int search_log2n(int64_t clock) const { return size_at(clock); }
   const std::deque<Detection> &detections() const { return fifo_; }
   void take_detection() { fifo_.pop_front(); }
   const std::vector<Detection> &detection_log() const { return detection_log_; }
@@ -266,12 +282,13 @@ class RxFront {
   static int16_t vector_angle(int64_t re, int64_t im);
   long long skew_errors() const { return skew_errors_; }
 
-  // frequency recovery
-  void nco_clear();
-  void nco_set(uint32_t position, int16_t frac_cfo, int log2n);
-  void nco_burst_start(uint32_t start, int ant, bool fft);
-  void nco_integer(const IntCfoResult &result, int log2n);
-  void nco_report(int16_t cpe, bool bad, bool track_enable);
+  // frequency recovery, each call at the clock of its event
+  void nco_clear(int64_t clock);
+  void nco_set(int64_t clock, uint32_t position, int16_t frac_cfo, int log2n);
+  void nco_burst_start(int64_t clock, uint32_t start, int ant, bool fft);
+  void nco_integer(int64_t clock, const IntCfoResult &result, int log2n);
+  void nco_report(int64_t clock, int16_t cpe, bool bad, bool track_enable);
+  std::deque<FreqChange> &freq_changes() { return freq_changes_; }
   int32_t nco_frequency() const { return freq_; }
   uint32_t nco_anchor_index() const { return anchor_index_; }
   uint32_t nco_anchor_phase() const { return anchor_phase_; }
@@ -360,6 +377,10 @@ class RxFront {
   uint32_t anchor_phase_ = 0;
   int64_t pending_track_ = 0;
   bool track_pending_ = false;
+  int64_t held_clock_ = -1;
+  std::deque<FreqChange> freq_changes_;
+
+  void freq_change(int op, int64_t clock, int32_t before, int error = 0);
 };
 
 }  // namespace lgn

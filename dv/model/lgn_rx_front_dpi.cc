@@ -90,9 +90,6 @@ struct FrontCheck {
   size_t next_decision = 0;
   long long events_read = 0;
   long long event_mismatches = 0;
-  long long detections = 0;
-  long long detections_early = 0;
-  long long detection_mismatches = 0;
   int reported = 0;
   bool trace = false;
 };
@@ -110,22 +107,13 @@ void mismatch(FrontCheck &state, const char *what, int ant, int expected, int ob
                 observed);
 }
 
-void detection_mismatch(FrontCheck &state, const char *what, const Detection &expected,
-                        unsigned position, int frac_cfo) {
-  state.detection_mismatches++;
-  if (state.reported++ < 20)
-    std::printf("front: clock %lld %s: model position %u frac_cfo %d, design position %u frac_cfo %d\n",
-                static_cast<long long>(state.front->clock_count()), what, expected.position,
-                expected.frac_cfo, position, frac_cfo);
-}
-
 }  // namespace
 
 }  // namespace lgn
 
 using namespace lgn;
 
-extern "C" void lgn_front_open(int num_ant, int n_max, int in_w) {
+extern "C" void lgn_front_open(int num_ant, int n_max, int in_w, int forced_detection) {
   FrontCheck &state = check();
   FrontBuild build;
   build.num_ant = num_ant;
@@ -136,6 +124,7 @@ extern "C" void lgn_front_open(int num_ant, int n_max, int in_w) {
   state.registers.reset(new FrontRegisters(num_ant));
   state.front->set_config(state.registers->config());
   state.stage.reset(new FrontStageCheck(*state.front, num_ant));
+  state.stage->set_forced_detection(forced_detection != 0);
   lgn_stage::subscribe([](const lgn_stage::Event &event) {
     if (check().stage) check().stage->event(event);
   });
@@ -148,8 +137,7 @@ extern "C" void lgn_front_open(int num_ant, int n_max, int in_w) {
 extern "C" void lgn_front_clock(long long cycle, int rst_n, int tvalid, int tready,
                                 unsigned tdata0, unsigned tdata1, int gain_update,
                                 int gain_code0, int gain_code1, int apb_write, int paddr,
-                                unsigned pwdata, int pstrb, int det_taken, unsigned det_position,
-                                int det_frac_cfo, int apb_read, unsigned prdata) {
+                                unsigned pwdata, int pstrb, int apb_read, unsigned prdata) {
   FrontCheck &state = check();
   if (!state.front) return;
   PortClock now;
@@ -214,29 +202,6 @@ extern "C" void lgn_front_clock(long long cycle, int rst_n, int tvalid, int trea
       }
     }
   }
-  // detection taken by the sequencer in this clock
-  if (state.have_previous && det_taken && !state.front->in_reset()) {
-    RxFront &front = *state.front;
-    state.detections++;
-    Detection expected;
-    if (!front.detections().empty()) {
-      expected = front.detections().front();
-      front.take_detection();
-    } else if (front.detections_in_flight() != 0) {
-      expected = front.take_in_flight();
-      if (expected.clock > front.clock_count()) state.detections_early++;
-    } else {
-      detection_mismatch(state, "detection not predicted", Detection(), det_position, det_frac_cfo);
-      expected.position = det_position + 1;
-    }
-    if (state.trace)
-      std::printf("front: clock %lld detection taken, model entry clock %lld\n",
-                  static_cast<long long>(front.clock_count()),
-                  static_cast<long long>(expected.clock));
-    if (expected.position != det_position || expected.frac_cfo != det_frac_cfo)
-      detection_mismatch(state, "detection", expected, det_position, det_frac_cfo);
-  }
-
   // the false alarm counter against the model's rejections, which the counter
   // sees a few clocks later
   if (!rst_n) state.count_base = cycle;
@@ -284,17 +249,13 @@ extern "C" int lgn_front_finish() {
   std::printf("front: %lld gain updates, %lld gain codes compared, %lld mismatches, %lld updates "
               "while the model's detector was busy\n",
               state.updates, state.codes_compared, state.mismatches, state.updates_while_busy);
-  std::printf("front: %lld detections taken compared, %lld mismatches, %lld taken before the "
-              "model's FIFO entry, %zu made by the model\n",
-              state.detections, state.detection_mismatches, state.detections_early,
-              state.front->detection_log().size());
+  state.stage->finish(state.cycle);
   state.stage->print();
   std::printf("front: FALSE_ALARM read %lld times against the model's rejections, %lld mismatches\n",
               state.false_alarm_reads, state.false_alarm_mismatches);
   std::printf("front: %lld DETECT and FALSE_ALARM entries of the event log compared, %lld "
               "mismatches\n",
               state.events_read, state.event_mismatches);
-  return state.mismatches != 0 || state.detection_mismatches != 0 ||
-         state.stage->mismatches() != 0 || state.false_alarm_mismatches != 0 ||
+  return state.mismatches != 0 || state.stage->mismatches() != 0 || state.false_alarm_mismatches != 0 ||
          state.event_mismatches != 0;
 }

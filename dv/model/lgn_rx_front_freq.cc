@@ -16,26 +16,46 @@ int saturate16(int64_t value) { return static_cast<int>(std::min<int64_t>(std::m
 
 }  // namespace
 
-void RxFront::nco_set(uint32_t position, int16_t frac_cfo, int log2n) {
+void RxFront::freq_change(int op, int64_t clock, int32_t before, int error) {
+  FreqChange change;
+  change.op = op;
+  change.freq = freq_;
+  change.anchor_index = anchor_index_;
+  change.anchor_phase = anchor_phase_;
+  change.delta = static_cast<int32_t>(static_cast<uint32_t>(freq_) - static_cast<uint32_t>(before));
+  change.error = error;
+  change.clock = clock;
+  freq_changes_.push_back(change);
+}
+
+void RxFront::nco_set(int64_t clock, uint32_t position, int16_t frac_cfo, int log2n) {
+  int32_t before = freq_;
   uint32_t fraction = static_cast<uint32_t>(static_cast<int32_t>(frac_cfo)) << (17 - log2n);
   freq_ = static_cast<int32_t>(static_cast<uint32_t>(cfg_.cfo_init) + fraction);
   anchor_index_ = position;
   anchor_phase_ = 0;
   pending_track_ = 0;
   track_pending_ = false;
+  held_clock_ = clock;
+  freq_change(FREQ_OP_SET, clock, before);
 }
 
-void RxFront::nco_integer(const IntCfoResult &result, int log2n) {
+// the frequency word changes even for an offset of 0, and the freq stream shows it
+void RxFront::nco_integer(int64_t clock, const IntCfoResult &result, int log2n) {
   if (!result.ok) return;
+  int32_t before = freq_;
   uint32_t step = static_cast<uint32_t>(static_cast<int32_t>(result.offset)) << (32 - log2n);
   freq_ = static_cast<int32_t>(static_cast<uint32_t>(freq_) + step);
+  held_clock_ = clock;
+  freq_change(FREQ_OP_SHIFT, clock, before);
 }
 
-void RxFront::nco_report(int16_t cpe, bool bad, bool track_enable) {
+void RxFront::nco_report(int64_t clock, int16_t cpe, bool bad, bool track_enable) {
   if (!track_enable || bad) return;
   int64_t product = static_cast<int64_t>(cpe) * static_cast<int64_t>(cfg_.track_gain);
   pending_track_ += product >> 4;
   track_pending_ = true;
+  freq_change(FREQ_OP_ERROR, clock, freq_, cpe);
 }
 
 uint32_t RxFront::phase_of(uint32_t sidx) const {
@@ -84,17 +104,22 @@ void RxFront::rotate(int re, int im, uint32_t phase, int &out_re, int &out_im) {
   out_im = saturate16((y * kRotateGain + round) >> 24);
 }
 
-void RxFront::nco_clear() {
+void RxFront::nco_clear(int64_t clock) {
+  int32_t before = freq_;
   freq_ = cfg_.cfo_init;
   anchor_index_ = 0;
   anchor_phase_ = 0;
   pending_track_ = 0;
   track_pending_ = false;
+  freq_change(FREQ_OP_CLEAR, clock, before);
 }
 
-// a pending tracking correction moves the anchor to the first beat of an FFT burst of antenna 0
-void RxFront::nco_burst_start(uint32_t start, int ant, bool fft) {
-  if (!fft || ant != 0 || !track_pending_) return;
+// A pending correction moves the anchor to the first beat of an FFT burst of
+// antenna 0. It waits when a set or an integer update takes effect from the
+// same clock.
+void RxFront::nco_burst_start(int64_t clock, uint32_t start, int ant, bool fft) {
+  if (!fft || ant != 0 || !track_pending_ || clock == held_clock_) return;
+  int32_t before = freq_;
   uint32_t phase = phase_of(start);
   anchor_index_ = start;
   anchor_phase_ = phase;
@@ -102,10 +127,11 @@ void RxFront::nco_burst_start(uint32_t start, int ant, bool fft) {
                                static_cast<uint32_t>(static_cast<int64_t>(pending_track_)));
   pending_track_ = 0;
   track_pending_ = false;
+  freq_change(FREQ_OP_TRACK, clock, before);
 }
 
 std::vector<BurstBeat> RxFront::burst(uint32_t start, int length, int ant, bool fft) {
-  nco_burst_start(start, ant, fft);
+  nco_burst_start(clock_, start, ant, fft);
 
   std::vector<BurstBeat> beats;
   beats.reserve(length);

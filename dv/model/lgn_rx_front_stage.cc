@@ -12,7 +12,9 @@ using lgn_stage::Event;
 namespace {
 
 enum { DETECT_PUSH = 0, DETECT_DROP = 1, DETECT_POP = 2, DETECT_FLUSH = 3 };
-enum { FREQ_CLEAR = 0, FREQ_SET = 1, FREQ_SHIFT = 2, FREQ_TRACK = 3, FREQ_ERROR = 4 };
+
+// clocks from a model change of the frequency word to the design's freq event
+const int64_t kFreqLag = 4;
 
 std::function<void(const FrontBlock &)> &block_hook() {
   static std::function<void(const FrontBlock &)> hook;
@@ -40,7 +42,9 @@ void FrontStageCheck::reset() {
   detections_seen_ = front_.detection_log().size();
   plateaus_seen_ = detections_seen_;
   preamble_bins_.clear();
-  last_pop_valid_ = false;
+  taken_valid_ = false;
+  track_enable_ = false;
+  reports_.clear();
   burst_law_.clear();
   block_law_valid_[0] = block_law_valid_[1] = false;
 }
@@ -59,10 +63,59 @@ void FrontStageCheck::run_until(int64_t cycle) {
       group.push_back(queue_.front());
       queue_.pop_front();
     }
-    std::stable_partition(group.begin(), group.end(),
-                          [](const Event &event) { return event.stream == lgn_stage::PILOT; });
+    auto rank = [](const Event &event) {
+      if (event.stream == lgn_stage::PILOT) return 0;
+      if (event.stream == lgn_stage::INT_CFO || event.stream == lgn_stage::JOB) return 1;
+      return 2;
+    };
+    std::stable_sort(group.begin(), group.end(),
+                     [&](const Event &a, const Event &b) { return rank(a) < rank(b); });
     for (const Event &event : group) handle(event);
+    expire_changes(now);
   }
+}
+
+// A change the model made that the design has not shown within a few clocks is
+// a mismatch. The design's events of one clock may come in another order than
+// the model's, so each is matched with the oldest change of its own kind.
+void FrontStageCheck::expire_changes(int64_t cycle) {
+  std::deque<FreqChange> &changes = front_.freq_changes();
+  while (!changes.empty() && changes.front().clock + kFreqLag < cycle) {
+    const FreqChange &change = changes.front();
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "frequency op %d at clock %lld: model freq %d anchor %u phase %u delta %d error "
+                  "%d, design none",
+                  change.op, static_cast<long long>(change.clock), change.freq,
+                  change.anchor_index, change.anchor_phase, change.delta, change.error);
+    frequency.check(false, "freq", cycle, text);
+    changes.pop_front();
+  }
+}
+
+void FrontStageCheck::finish(int64_t cycle) { expire_changes(cycle + kFreqLag + 1); }
+
+void FrontStageCheck::freq_event(const Event &event) {
+  int op = static_cast<int>(event[0]);
+  std::deque<FreqChange> &changes = front_.freq_changes();
+  auto found = std::find_if(changes.begin(), changes.end(),
+                            [op](const FreqChange &change) { return change.op == op; });
+  bool known = found != changes.end();
+  FreqChange model = known ? *found : FreqChange();
+  if (known) changes.erase(found);
+  char text[256];
+  std::snprintf(text, sizeof text,
+                "frequency op %d: model %s freq %d anchor %u phase %u delta %d error %d, design "
+                "freq %lld anchor %lld phase %lld delta %lld error %lld",
+                op, known ? "" : "(none)", model.freq, model.anchor_index, model.anchor_phase,
+                model.delta, model.error, static_cast<long long>(event[1]),
+                static_cast<long long>(event[2]), static_cast<long long>(event[3]),
+                static_cast<long long>(event[4]), static_cast<long long>(event[5]));
+  bool equal = known && model.freq == static_cast<int32_t>(event[1]) &&
+               model.anchor_index == static_cast<uint32_t>(event[2]) &&
+               model.anchor_phase == static_cast<uint32_t>(event[3]) &&
+               model.delta == static_cast<int32_t>(event[4]) && model.error == event[5];
+  frequency.check(equal, "freq", event.cycle, text);
 }
 
 void FrontStageCheck::handle(const Event &event) {
@@ -138,9 +191,7 @@ void FrontStageCheck::handle(const Event &event) {
                              model.frac_cfo == event[2],
                          "detect", event.cycle, text);
       } else if (op == DETECT_POP) {
-        last_pop_valid_ = true;
-        last_pop_position_ = static_cast<uint32_t>(event[1]);
-        last_pop_frac_ = static_cast<int16_t>(event[2]);
+        take_detection(event);
       } else if (op == DETECT_FLUSH) {
         detections_seen_ = front_.detection_log().size();
   plateaus_seen_ = detections_seen_;
@@ -164,6 +215,10 @@ void FrontStageCheck::handle(const Event &event) {
     }
     case lgn_stage::JOB: {
       job_log2n_[static_cast<int>(event[0])] = static_cast<int>(event[5]);
+      int kind = static_cast<int>(event[1]);
+      int sym = static_cast<int>(event[2]);
+      if (kind == 2 && sym == 1) track_enable_ = true;
+      if (kind != 2 || sym >= static_cast<int>(event[8])) track_enable_ = false;
       break;
     }
     case lgn_stage::FFT_IN: {
@@ -253,9 +308,7 @@ void FrontStageCheck::handle(const Event &event) {
         rejections.push_back(event.cycle);
         decisions.push_back(kEventFalseAlarm);
       }
-      last_int_.ok = event[2] != 0;
-      last_int_.offset = static_cast<int>(event[3]);
-      last_int_log2n_ = log2n;
+      front_.nco_integer(event.cycle, model, log2n);
       break;
     }
     case lgn_stage::XCORR: {
@@ -280,37 +333,29 @@ void FrontStageCheck::handle(const Event &event) {
       break;
     }
     case lgn_stage::PILOT: {
-      last_report_cycle_ = event.cycle;
-      last_report_bad_ = event[2] != 0;
+      if (!report_source_) {
+        report(event.cycle, static_cast<int16_t>(event[4]), event[2] != 0);
+      } else if (reports_.empty() || reports_.front().first != event.cycle) {
+        std::snprintf(text, sizeof text, "report of slot %lld sym %lld: the model formed none",
+                      static_cast<long long>(event[0]), static_cast<long long>(event[1]));
+        frequency.check(false, "pilot", event.cycle, text);
+      }
+      while (!reports_.empty() && reports_.front().first <= event.cycle) {
+        report(reports_.front().first, static_cast<int16_t>(reports_.front().second.cpe),
+               reports_.front().second.bad);
+        reports_.pop_front();
+      }
       break;
     }
     case lgn_stage::FREQ: {
       int op = static_cast<int>(event[0]);
-      // the sequencer's track enable is seen only as the report reaching the loop
-      if (op == FREQ_ERROR) {
-        bool bad = last_report_cycle_ == event.cycle && last_report_bad_;
-        front_.nco_report(static_cast<int16_t>(event[5]), bad, true);
-        break;
+      if (op == FREQ_OP_SET) {
+        if (taken_valid_)
+          front_.nco_set(event.cycle - 1, taken_.position, taken_.frac_cfo, taken_log2n_);
+        else
+          frequency.check(false, "freq", event.cycle, "NCO set with no detection taken");
       }
-      if (op == FREQ_CLEAR) {
-        front_.nco_clear();
-      } else if (op == FREQ_SET && last_pop_valid_) {
-        front_.nco_set(last_pop_position_, last_pop_frac_, front_.config().log2n);
-      } else if (op == FREQ_SHIFT) {
-        front_.nco_integer(last_int_, last_int_log2n_);
-      } else if (op != FREQ_TRACK) {
-        break;
-      }
-      std::snprintf(text, sizeof text,
-                    "frequency op %d: model freq %d anchor %u phase %u, design freq %lld anchor "
-                    "%lld phase %lld",
-                    op, front_.nco_frequency(), front_.nco_anchor_index(),
-                    front_.nco_anchor_phase(), static_cast<long long>(event[1]),
-                    static_cast<long long>(event[2]), static_cast<long long>(event[3]));
-      bool equal = front_.nco_frequency() == static_cast<int32_t>(event[1]) &&
-                   front_.nco_anchor_index() == static_cast<uint32_t>(event[2]) &&
-                   front_.nco_anchor_phase() == static_cast<uint32_t>(event[3]);
-      frequency.check(equal, "freq", event.cycle, text);
+      freq_event(event);
       break;
     }
     case lgn_stage::NCO: {
@@ -320,7 +365,7 @@ void FrontStageCheck::handle(const Event &event) {
                     static_cast<long long>(event[3]));
       nco.check(phase == static_cast<uint32_t>(event[3]), "nco", event.cycle, text);
       int ant = static_cast<int>(event[1]);
-      front_.nco_burst_start(sidx, ant, event[2] == 0);
+      front_.nco_burst_start(event.cycle, sidx, ant, event[2] == 0);
       if (event[2] == 0) burst_law_[{ant, sidx}] = {front_.phase_of(sidx), front_.nco_frequency()};
       break;
     }
@@ -329,12 +374,55 @@ void FrontStageCheck::handle(const Event &event) {
   }
 }
 
+void FrontStageCheck::take_detection(const Event &event) {
+  Detection model;
+  bool found = true;
+  if (!front_.detections().empty()) {
+    model = front_.detections().front();
+    front_.take_detection();
+  } else if (front_.detections_in_flight() != 0) {
+    model = front_.take_in_flight();
+  } else {
+    found = false;
+  }
+  uint32_t position = static_cast<uint32_t>(event[1]);
+  int16_t frac_cfo = static_cast<int16_t>(event[2]);
+  if (!forced_) {
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "detection taken: model %s position %u frac_cfo %d, design position %u frac_cfo %d",
+                  found ? "" : "(none)", model.position, model.frac_cfo, position, frac_cfo);
+    taken.check(found && model.position == position && model.frac_cfo == frac_cfo, "taken",
+                event.cycle, text);
+  }
+  if (forced_) {
+    model.position = position;
+    model.frac_cfo = frac_cfo;
+  }
+  taken_ = model;
+  taken_valid_ = found || forced_;
+  taken_log2n_ = front_.search_log2n(event.cycle);
+}
+
+void FrontStageCheck::report(int64_t cycle, int16_t cpe, bool bad) {
+  front_.nco_report(cycle, cpe, bad, track_enable_);
+}
+
+void FrontStageCheck::chained_report(int64_t cycle, int cpe, bool bad) {
+  report_source_ = true;
+  Report entry;
+  entry.cpe = cpe;
+  entry.bad = bad;
+  reports_.push_back({cycle, entry});
+}
+
 void FrontStageCheck::print() const {
   const struct {
     const char *name;
     const FrontStageCount *count;
   } rows[] = {{"pairs and tags", &pairs},     {"detector metrics", &metrics},
               {"plateaus", &plateaus},         {"detections", &detections},
+              {"detections taken", &taken},
               {"integer cfo", &int_cfo},      {"xcorr", &xcorr},
               {"frequency word", &frequency}, {"burst phase", &nco},
               {"rotator output", &rotator},
@@ -348,7 +436,8 @@ void FrontStageCheck::print() const {
 }
 
 long long FrontStageCheck::mismatches() const {
-  return pairs.mismatches + metrics.mismatches + plateaus.mismatches + detections.mismatches + int_cfo.mismatches + xcorr.mismatches +
+  return pairs.mismatches + metrics.mismatches + plateaus.mismatches + detections.mismatches +
+         taken.mismatches + int_cfo.mismatches + xcorr.mismatches +
          frequency.mismatches + nco.mismatches + rotator.mismatches +
          derotated.mismatches;
 }

@@ -50,6 +50,13 @@ class FrontStageCheck {
   void reset();
   void event(const lgn_stage::Event &event);
   void run_until(int64_t cycle);
+  void finish(int64_t cycle);
+
+  // the detection at the queue's output is injected by the test
+  void set_forced_detection(bool forced) { forced_ = forced; }
+
+  // a pilot report of the model, in the clock of the design's report of the same symbol
+  void chained_report(int64_t cycle, int cpe, bool bad);
   void print() const;
   long long mismatches() const;
 
@@ -57,6 +64,7 @@ class FrontStageCheck {
   FrontStageCount metrics;
   FrontStageCount plateaus;
   FrontStageCount detections;
+  FrontStageCount taken;
   FrontStageCount int_cfo;
   FrontStageCount xcorr;
   FrontStageCount frequency;
@@ -71,7 +79,16 @@ class FrontStageCheck {
   std::vector<int> decisions;
 
  private:
+  struct Report {
+    int cpe = 0;
+    bool bad = false;
+  };
+
   void handle(const lgn_stage::Event &event);
+  void take_detection(const lgn_stage::Event &event);
+  void report(int64_t cycle, int16_t cpe, bool bad);
+  void freq_event(const lgn_stage::Event &event);
+  void expire_changes(int64_t cycle);
 
   RxFront &front_;
   int num_ant_;
@@ -81,12 +98,14 @@ class FrontStageCheck {
   int64_t detect_delay_ = 0;
   size_t detections_seen_ = 0;
   size_t plateaus_seen_ = 0;
-  bool last_pop_valid_ = false;
-  uint32_t last_pop_position_ = 0;
-  int16_t last_pop_frac_ = 0;
+  bool forced_ = false;
+  bool taken_valid_ = false;
+  Detection taken_;
+  int taken_log2n_ = 8;
   std::map<int, std::vector<std::vector<Sample>>> preamble_bins_;
-  IntCfoResult last_int_;
-  int last_int_log2n_ = 8;
+  bool track_enable_ = false;
+  bool report_source_ = false;
+  std::deque<std::pair<int64_t, Report>> reports_;
   bool xcorr_pending_ = false;
   uint32_t xcorr_request_ = 0;
   int xcorr_log2n_ = 8;
@@ -97,8 +116,6 @@ class FrontStageCheck {
   std::pair<uint32_t, int32_t> block_law_[2];
   int block_tag_[2] = {0, 0};
   std::map<int, int> job_log2n_;
-  int64_t last_report_cycle_ = -1;
-  bool last_report_bad_ = false;
 };
 
 }  // namespace lgn

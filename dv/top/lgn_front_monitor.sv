@@ -21,16 +21,14 @@ module lgn_front_monitor
     input logic    [  APB_ADDR_W-1:0]                 paddr,
     input logic    [  APB_DATA_W-1:0]                 pwdata,
     input logic    [APB_DATA_W/8-1:0]                 pstrb,
-    input logic    [  APB_DATA_W-1:0]                 prdata,
-    input logic                                       det_valid,
-    input logic                                       det_ready,
-    input detect_t                                    det
+    input logic    [  APB_DATA_W-1:0]                 prdata
 );
 
   import "DPI-C" function void lgn_front_open(
     int num_ant,
     int n_max,
-    int in_w
+    int in_w,
+    int forced_detection
   );
   import "DPI-C" function void lgn_front_clock(
     longint cycle,
@@ -46,9 +44,6 @@ module lgn_front_monitor
     int paddr,
     int unsigned pwdata,
     int pstrb,
-    int det_taken,
-    int unsigned det_position,
-    int det_frac_cfo,
     int apb_read,
     int unsigned prdata
   );
@@ -59,7 +54,6 @@ module lgn_front_monitor
   bit active;
   bit write;
   bit read;
-  bit taken;
   logic last_rst_n = 1'b0;
   logic [MAX_ANT-1:0] last_tready = '0;
   logic [MAX_ANT-1:0][GAIN_W-1:0] last_code = '0;
@@ -77,8 +71,8 @@ module lgn_front_monitor
   // +no_front_model leaves the model out, to measure its cost
   initial begin
     enabled = !$test$plusargs("no_front_model");
-    if (enabled) lgn_front_open(NUM_ANT, N_MAX, IN_W);
     if ($value$plusargs("test=%s", test_name)) det_forced = forces_detection(test_name);
+    if (enabled) lgn_front_open(NUM_ANT, N_MAX, IN_W, int'(det_forced));
   end
 
   // The model is called only in the clocks that carry something, because a
@@ -88,14 +82,12 @@ module lgn_front_monitor
     cycle++;
     write = psel && penable && pwrite && setup_seen;
     read = psel && penable && !pwrite && pready === 1'b1;
-    taken = det_valid === 1'b1 && det_ready === 1'b1 && !det_forced;
     active = rst_n !== 1'b1 || rst_n !== last_rst_n || tvalid != '0 || tready !== last_tready ||
-        gain_update != '0 || gain_code !== last_code || write || read || taken;
+        gain_update != '0 || gain_code !== last_code || write || read;
     if (enabled && active)
       lgn_front_clock(cycle, int'(rst_n === 1'b1), int'(tvalid & {MAX_ANT{1'b1}}), int'(tready),
                       tdata[0], tdata[1], int'(gain_update), int'(gain_code[0]), int'(gain_code[1]),
-                      int'(write), int'(paddr), pwdata, int'(pstrb), int'(taken), det.position,
-                      int'($signed(det.frac_cfo)), int'(read), prdata);
+                      int'(write), int'(paddr), pwdata, int'(pstrb), int'(read), prdata);
     setup_seen  <= psel && !penable;
     last_rst_n  <= rst_n;
     last_tready <= tready;

@@ -1312,10 +1312,7 @@ module tb_top;
       .paddr      (apb_if.paddr),
       .pwdata     (apb_if.pwdata),
       .pstrb      (apb_if.pstrb),
-      .prdata     (apb_if.prdata),
-      .det_valid  (dut.det_valid),
-      .det_ready  (dut.det_ready),
-      .det        (dut.det)
+      .prdata     (apb_if.prdata)
   );
 
 endmodule
