@@ -5,6 +5,7 @@
 
 #include "lgn_rx_front.h"
 #include "lgn_rx_front_stage.h"
+#include "lgn_rx_stage_check.h"
 #include "lgn_stage_sink.h"
 
 namespace lgn {
@@ -101,6 +102,10 @@ FrontCheck &check() {
 
 void mismatch(FrontCheck &state, const char *what, int ant, int expected, int observed) {
   state.mismatches++;
+  if (front_first_difference().empty())
+    front_first_difference() = "clock " + std::to_string(state.front->clock_count()) +
+                               " antenna " + std::to_string(ant) + " " + what + ": model " +
+                               std::to_string(expected) + ", port " + std::to_string(observed);
   if (state.reported++ < 20)
     std::printf("front: clock %lld antenna %d %s: model %d, port %d\n",
                 static_cast<long long>(state.front->clock_count()), ant, what, expected,
@@ -128,18 +133,22 @@ extern "C" void lgn_front_open(int num_ant, int n_max, int in_w, int forced_dete
   lgn_stage::subscribe([](const lgn_stage::Event &event) {
     if (check().stage) check().stage->event(event);
   });
+  listen_reports([](const ChainedReport &chained) {
+    if (check().stage)
+      check().stage->chained_report(chained.cycle, chained.report.cpe, chained.report.bad);
+  });
   state.trace = std::getenv("LGN_FRONT_TRACE") != nullptr;
   state.front->set_trace(state.trace);
 }
 
 // Called only in clocks where a port of interest is active or changes. The
 // clocks in between are run here with the same levels and no transfer.
-extern "C" void lgn_front_clock(long long cycle, int rst_n, int tvalid, int tready,
+extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tready,
                                 unsigned tdata0, unsigned tdata1, int gain_update,
                                 int gain_code0, int gain_code1, int apb_write, int paddr,
                                 unsigned pwdata, int pstrb, int apb_read, unsigned prdata) {
   FrontCheck &state = check();
-  if (!state.front) return;
+  if (!state.front) return 0;
   PortClock now;
   now.ports.rst_n = rst_n != 0;
   for (int ant = 0; ant < 2; ant++) {
@@ -219,6 +228,9 @@ extern "C" void lgn_front_clock(long long cycle, int rst_n, int tvalid, int trea
     if (prdata < settled || prdata > all) {
       state.false_alarm_mismatches++;
       std::printf("front: clock %lld FALSE_ALARM reads %u, model %lld\n", cycle, prdata, all);
+      if (front_first_difference().empty())
+        front_first_difference() = "clock " + std::to_string(cycle) + " FALSE_ALARM reads " +
+                                   std::to_string(prdata) + ", model " + std::to_string(all);
     }
   }
 
@@ -234,6 +246,9 @@ extern "C" void lgn_front_clock(long long cycle, int rst_n, int tvalid, int trea
       if (expected != code) {
         state.event_mismatches++;
         std::printf("front: clock %lld event log code %d, model %d\n", cycle, code, expected);
+        if (front_first_difference().empty())
+          front_first_difference() = "clock " + std::to_string(cycle) + " event log code " +
+                                     std::to_string(code) + ", model " + std::to_string(expected);
       }
     }
   }
@@ -241,7 +256,10 @@ extern "C" void lgn_front_clock(long long cycle, int rst_n, int tvalid, int trea
   state.previous = now;
   state.have_previous = true;
   state.cycle = cycle;
+  return !front_first_difference().empty();
 }
+
+extern "C" const char *lgn_front_first() { return front_first_difference().c_str(); }
 
 extern "C" int lgn_front_finish() {
   FrontCheck &state = check();
@@ -256,6 +274,12 @@ extern "C" int lgn_front_finish() {
   std::printf("front: %lld DETECT and FALSE_ALARM entries of the event log compared, %lld "
               "mismatches\n",
               state.events_read, state.event_mismatches);
-  return state.mismatches != 0 || state.stage->mismatches() != 0 || state.false_alarm_mismatches != 0 ||
-         state.event_mismatches != 0;
+
+  long long compared = state.codes_compared + state.stage->compared() + state.false_alarm_reads +
+                       state.events_read;
+  long long mismatches = state.mismatches + state.stage->mismatches() +
+                         state.false_alarm_mismatches + state.event_mismatches;
+  std::printf("front model: %lld values compared, %lld mismatches%s%s\n", compared, mismatches,
+              mismatches ? ", first: " : "", front_first_difference().c_str());
+  return mismatches != 0;
 }

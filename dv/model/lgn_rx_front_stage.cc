@@ -27,10 +27,17 @@ void set_front_block_hook(std::function<void(const FrontBlock &)> hook) {
   block_hook() = std::move(hook);
 }
 
+std::string &front_first_difference() {
+  static std::string first;
+  return first;
+}
+
 void FrontStageCount::check(bool equal, const char *stage, int64_t cycle, const std::string &text) {
   compared++;
   if (equal) return;
   mismatches++;
+  if (front_first_difference().empty())
+    front_first_difference() = "cycle " + std::to_string(cycle) + " " + stage + ": " + text;
   if (reported++ < 5) std::printf("front stage: cycle %lld %s: %s\n", static_cast<long long>(cycle), stage, text.c_str());
 }
 
@@ -440,6 +447,13 @@ long long FrontStageCheck::mismatches() const {
          taken.mismatches + int_cfo.mismatches + xcorr.mismatches +
          frequency.mismatches + nco.mismatches + rotator.mismatches +
          derotated.mismatches;
+}
+
+long long FrontStageCheck::compared() const {
+  return pairs.compared + metrics.compared + plateaus.compared + detections.compared +
+         taken.compared + int_cfo.compared + xcorr.compared +
+         frequency.compared + nco.compared + rotator.compared +
+         derotated.compared;
 }
 
 }  // namespace lgn

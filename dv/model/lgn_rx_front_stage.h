@@ -40,6 +40,9 @@ struct FrontStageCount {
   void check(bool equal, const char *stage, int64_t cycle, const std::string &text);
 };
 
+// the first difference of any front end comparison in the run
+std::string &front_first_difference();
+
 // The front end's stages compared with the stage probes, each stage run on
 // the design's own decisions of the stage before it where the model does not
 // yet make them itself.
@@ -59,6 +62,7 @@ class FrontStageCheck {
   void chained_report(int64_t cycle, int cpe, bool bad);
   void print() const;
   long long mismatches() const;
+  long long compared() const;
 
   FrontStageCount pairs;
   FrontStageCount metrics;

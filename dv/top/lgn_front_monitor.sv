@@ -30,7 +30,7 @@ module lgn_front_monitor
     int in_w,
     int forced_detection
   );
-  import "DPI-C" function void lgn_front_clock(
+  import "DPI-C" function int lgn_front_clock(
     longint cycle,
     int rst_n,
     int tvalid,
@@ -48,6 +48,7 @@ module lgn_front_monitor
     int unsigned prdata
   );
   import "DPI-C" function int lgn_front_finish();
+  import "DPI-C" function string lgn_front_first();
 
   logic setup_seen = 1'b0;
   longint cycle = 0;
@@ -60,6 +61,7 @@ module lgn_front_monitor
   string test_name = "";
   bit det_forced = 1'b0;
   bit enabled = 1'b1;
+  bit reported = 1'b0;
 
   // the reach and random acquisition tests force the detection at the queue's output
   function automatic bit forces_detection(string name);
@@ -84,10 +86,16 @@ module lgn_front_monitor
     read = psel && penable && !pwrite && pready === 1'b1;
     active = rst_n !== 1'b1 || rst_n !== last_rst_n || tvalid != '0 || tready !== last_tready ||
         gain_update != '0 || gain_code !== last_code || write || read;
-    if (enabled && active)
-      lgn_front_clock(cycle, int'(rst_n === 1'b1), int'(tvalid & {MAX_ANT{1'b1}}), int'(tready),
-                      tdata[0], tdata[1], int'(gain_update), int'(gain_code[0]), int'(gain_code[1]),
-                      int'(write), int'(paddr), pwdata, int'(pstrb), int'(read), prdata);
+    if (enabled && active) begin
+      if (lgn_front_clock(
+              cycle, int'(rst_n === 1'b1), int'(tvalid & {MAX_ANT{1'b1}}), int'(tready), tdata[0],
+              tdata[1], int'(gain_update), int'(gain_code[0]), int'(gain_code[1]), int'(write),
+              int'(paddr), pwdata, int'(pstrb), int'(read), prdata
+          ) != 0 && !reported) begin
+        $error("front end model mismatch: %s", lgn_front_first());
+        reported = 1'b1;
+      end
+    end
     setup_seen  <= psel && !penable;
     last_rst_n  <= rst_n;
     last_tready <= tready;
