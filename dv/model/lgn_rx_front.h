@@ -383,6 +383,16 @@ class RxFront {
   void freq_change(int op, int64_t clock, int32_t before, int error = 0);
 };
 
+// the running front end model, nullptr until the testbench opens it
+RxFront *front_model();
+
+// Observers are called after every clock of the front end model, in clock
+// order and with the stage-probe clock count, reset and clear clocks
+// included. The pair presented, the AGC levels and the clear are read from
+// the model.
+using FrontObserver = std::function<void(const RxFront &front, int64_t clock)>;
+int observe_front(const FrontObserver &observer);
+
 }  // namespace lgn
 
 #endif

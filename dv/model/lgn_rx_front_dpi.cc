@@ -3,6 +3,7 @@
 #include <map>
 #include <memory>
 
+#include "lgn_rx_control.h"
 #include "lgn_rx_front.h"
 #include "lgn_rx_front_stage.h"
 #include "lgn_rx_stage_check.h"
@@ -93,6 +94,8 @@ struct FrontCheck {
   long long event_mismatches = 0;
   int reported = 0;
   bool trace = false;
+  long long skew_errors = 0;
+  std::vector<FrontObserver> observers;
 };
 
 FrontCheck &check() {
@@ -113,6 +116,13 @@ void mismatch(FrontCheck &state, const char *what, int ant, int expected, int ob
 }
 
 }  // namespace
+
+RxFront *front_model() { return check().front.get(); }
+
+int observe_front(const FrontObserver &observer) {
+  check().observers.push_back(observer);
+  return static_cast<int>(check().observers.size()) - 1;
+}
 
 }  // namespace lgn
 
@@ -178,6 +188,15 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
       bool was_clear = front.clearing();
       front.clock(ports);
       bool busy = front.detector_busy();
+      for (const FrontObserver &observer : state.observers) observer(front, clock);
+
+      // skew errors of the input pairing
+      if (!ports.rst_n) state.skew_errors = front.skew_errors();
+      if (front.skew_errors() != state.skew_errors) {
+        state.skew_errors = front.skew_errors();
+        predictions().count(COUNT_SKEW, clock + 1);
+        predictions().event(EVENT_SKEW, 0, clock + 1, "front");
+      }
       if (!ports.rst_n || (front.clearing() && !was_clear)) state.stage->reset();
       state.stage->run_until(clock);
       if (state.trace && front.pair_valid() && front.pair().sidx < 4)
