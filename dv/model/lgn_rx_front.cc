@@ -47,9 +47,9 @@ void RxFront::reset() {
   freq_ = 0;
   anchor_index_ = 0;
   anchor_phase_ = 0;
-  pending_track_ = 0;
-  track_pending_ = false;
+  pending_track_.clear();
   held_clock_ = -1;
+  clear_clock_ = -1;
   freq_changes_.clear();
 }
 
@@ -59,7 +59,9 @@ void RxFront::flush() {
   next_sidx_ = std::max(accepted_[0], build_.num_ant > 1 ? accepted_[1] : accepted_[0]);
   std::fill(ring_valid_.begin(), ring_valid_.end(), 0);
   detector_reset();
-  nco_clear(clock_);
+
+  // clock_ + 1 is the stage-probe clock of the ports of this call
+  nco_clear(clock_ + 1);
 }
 
 void RxFront::clock(const FrontPorts &ports) {
@@ -88,6 +90,7 @@ void RxFront::clock(const FrontPorts &ports) {
     return;
   }
   if (clear_ && !was_clear) flush();
+  if (clear_ && was_clear) nco_clear(clock_ + 1);
 
   // the pairing presents a pair, which reaches the AGC and the buffer in the next clock
   bool present = delayed_valid_ && !clear_;

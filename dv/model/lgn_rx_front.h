@@ -375,9 +375,9 @@ class RxFront {
   int32_t freq_ = 0;
   uint32_t anchor_index_ = 0;
   uint32_t anchor_phase_ = 0;
-  int64_t pending_track_ = 0;
-  bool track_pending_ = false;
+  std::deque<std::pair<int64_t, int64_t>> pending_track_;
   int64_t held_clock_ = -1;
+  int64_t clear_clock_ = -1;
   std::deque<FreqChange> freq_changes_;
 
   void freq_change(int op, int64_t clock, int32_t before, int error = 0);

@@ -197,7 +197,10 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
         predictions().count(COUNT_SKEW, clock + 1);
         predictions().event(EVENT_SKEW, 0, clock + 1, "front");
       }
-      if (!ports.rst_n || (front.clearing() && !was_clear)) state.stage->reset();
+      if (!ports.rst_n)
+        state.stage->reset(true, clock);
+      else if (front.clearing() && !was_clear)
+        state.stage->reset(false, clock);
       state.stage->run_until(clock);
       if (state.trace && front.pair_valid() && front.pair().sidx < 4)
         std::printf("front: clock %lld pair %u taken\n", static_cast<long long>(clock),

@@ -34,8 +34,7 @@ void RxFront::nco_set(int64_t clock, uint32_t position, int16_t frac_cfo, int lo
   freq_ = static_cast<int32_t>(static_cast<uint32_t>(cfg_.cfo_init) + fraction);
   anchor_index_ = position;
   anchor_phase_ = 0;
-  pending_track_ = 0;
-  track_pending_ = false;
+  while (!pending_track_.empty() && pending_track_.front().first < clock) pending_track_.pop_front();
   held_clock_ = clock;
   freq_change(FREQ_OP_SET, clock, before);
 }
@@ -50,12 +49,13 @@ void RxFront::nco_integer(int64_t clock, const IntCfoResult &result, int log2n) 
   freq_change(FREQ_OP_SHIFT, clock, before);
 }
 
+// a report of the clock of a clear, or before it, is dropped by the clear
 void RxFront::nco_report(int64_t clock, int16_t cpe, bool bad, bool track_enable) {
   if (!track_enable || bad) return;
-  int64_t product = static_cast<int64_t>(cpe) * static_cast<int64_t>(cfg_.track_gain);
-  pending_track_ += product >> 4;
-  track_pending_ = true;
   freq_change(FREQ_OP_ERROR, clock, freq_, cpe);
+  if (clock <= clear_clock_) return;
+  int64_t product = static_cast<int64_t>(cpe) * static_cast<int64_t>(cfg_.track_gain);
+  pending_track_.push_back({clock, product >> 4});
 }
 
 uint32_t RxFront::phase_of(uint32_t sidx) const {
@@ -109,24 +109,29 @@ void RxFront::nco_clear(int64_t clock) {
   freq_ = cfg_.cfo_init;
   anchor_index_ = 0;
   anchor_phase_ = 0;
-  pending_track_ = 0;
-  track_pending_ = false;
+  pending_track_.clear();
+  clear_clock_ = clock;
   freq_change(FREQ_OP_CLEAR, clock, before);
 }
 
-// A pending correction moves the anchor to the first beat of an FFT burst of
-// antenna 0. It waits when a set or an integer update takes effect from the
-// same clock.
+// The reports up to two clocks before the first beat of an FFT burst of
+// antenna 0 move the anchor to that beat. They wait when a set or an integer
+// update takes effect from the same clock.
 void RxFront::nco_burst_start(int64_t clock, uint32_t start, int ant, bool fft) {
-  if (!fft || ant != 0 || !track_pending_ || clock == held_clock_) return;
+  if (!fft || ant != 0 || clock == held_clock_) return;
+  int64_t correction = 0;
+  bool apply = false;
+  while (!pending_track_.empty() && pending_track_.front().first <= clock - 2) {
+    correction += pending_track_.front().second;
+    pending_track_.pop_front();
+    apply = true;
+  }
+  if (!apply) return;
   int32_t before = freq_;
   uint32_t phase = phase_of(start);
   anchor_index_ = start;
   anchor_phase_ = phase;
-  freq_ = static_cast<int32_t>(static_cast<uint32_t>(freq_) +
-                               static_cast<uint32_t>(static_cast<int64_t>(pending_track_)));
-  pending_track_ = 0;
-  track_pending_ = false;
+  freq_ = static_cast<int32_t>(static_cast<uint32_t>(freq_) + static_cast<uint32_t>(correction));
   freq_change(FREQ_OP_TRACK, clock, before);
 }
 

@@ -43,9 +43,9 @@ void FrontStageCount::check(bool equal, const char *stage, int64_t cycle, const 
 
 FrontStageCheck::FrontStageCheck(RxFront &front, int num_ant) : front_(front), num_ant_(num_ant) {}
 
-void FrontStageCheck::reset() {
+void FrontStageCheck::reset(bool hardware, int64_t cycle) {
   armed_ = true;
-  queue_.clear();
+  while (!queue_.empty() && (hardware || queue_.front().cycle <= cycle)) queue_.pop_front();
   detections_seen_ = front_.detection_log().size();
   plateaus_seen_ = detections_seen_;
   preamble_bins_.clear();

@@ -50,7 +50,9 @@ class FrontStageCheck {
  public:
   FrontStageCheck(RxFront &front, int num_ant);
 
-  void reset();
+  // hardware reset, or a datapath clear in the given clock, whose events are
+  // dropped with the model's state and whose later events are kept
+  void reset(bool hardware, int64_t cycle);
   void event(const lgn_stage::Event &event);
   void run_until(int64_t cycle);
   void finish(int64_t cycle);
