@@ -90,6 +90,7 @@ struct FrontCheck {
   long long false_alarm_reads = 0;
   long long false_alarm_mismatches = 0;
   size_t next_decision = 0;
+  bool overflow = false;
   long long events_read = 0;
   long long event_mismatches = 0;
   int reported = 0;
@@ -256,15 +257,23 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
     }
   }
 
-  // DETECT and FALSE_ALARM entries of the event log, in the model's order
-  if (!rst_n) state.next_decision = state.stage->decisions.size();
+  // DETECT and FALSE_ALARM entries of the event log, in the model's order.
+  // Once the log has overflowed, entries the log dropped are skipped.
+  if (!rst_n) {
+    state.next_decision = state.stage->decisions.size();
+    state.overflow = false;
+  }
+  if (apb_read && (paddr & 0xffc) == 0x060 && ((prdata >> 8) & 1)) state.overflow = true;
   if (apb_read && (paddr & 0xffc) == 0x058) {
     int code = static_cast<int>(prdata & 15);
     const std::vector<int> &decisions = state.stage->decisions;
     if (code == kEventDetect || code == kEventFalseAlarm) {
       state.events_read++;
-      bool known = state.next_decision < decisions.size();
-      int expected = known ? decisions[state.next_decision++] : -1;
+      size_t next = state.next_decision;
+      while (state.overflow && next < decisions.size() && decisions[next] != code) next++;
+      bool known = next < decisions.size();
+      int expected = known ? decisions[next] : -1;
+      if (known) state.next_decision = next + 1;
       if (expected != code) {
         state.event_mismatches++;
         std::printf("front: clock %lld event log code %d, model %d\n", cycle, code, expected);

@@ -52,12 +52,18 @@ module lgn_front_monitor
 
   logic setup_seen = 1'b0;
   longint cycle = 0;
-  bit active;
   bit write;
   bit read;
-  logic last_rst_n = 1'b0;
-  logic [MAX_ANT-1:0] last_tready = '0;
-  logic [MAX_ANT-1:0][GAIN_W-1:0] last_code = '0;
+  bit sample_rst_n;
+  logic [MAX_ANT-1:0] sample_tvalid;
+  logic [MAX_ANT-1:0] sample_tready;
+  logic [MAX_ANT-1:0][IN_TDATA_W-1:0] sample_tdata;
+  logic [MAX_ANT-1:0] sample_update;
+  logic [MAX_ANT-1:0][GAIN_W-1:0] sample_code;
+  logic [APB_ADDR_W-1:0] sample_paddr;
+  logic [APB_DATA_W-1:0] sample_pwdata;
+  logic [APB_DATA_W/8-1:0] sample_pstrb;
+  logic [APB_DATA_W-1:0] sample_prdata;
   string test_name = "";
   bit det_forced = 1'b0;
   bit enabled = 1'b1;
@@ -77,29 +83,39 @@ module lgn_front_monitor
     if (enabled) lgn_front_open(NUM_ANT, N_MAX, IN_W, int'(det_forced));
   end
 
-  // The model is called only in the clocks that carry something, because a
-  // call in every clock doubles the cost of the model. A write acts in its
-  // first access clock.
+  // The ports are sampled at the rising edge and handed to the model at the
+  // falling edge, once every stage probe event of the clock has been
+  // delivered, because the model reads the sequencer model's AGC gate of that
+  // clock. A write acts in its first access clock.
   always @(posedge clk) begin
     cycle++;
     write = psel && penable && pwrite && setup_seen;
     read = psel && penable && !pwrite && pready === 1'b1;
-    active = rst_n !== 1'b1 || rst_n !== last_rst_n || tvalid != '0 || tready !== last_tready ||
-        gain_update != '0 || gain_code !== last_code || write || read;
-    if (enabled && active) begin
+    sample_rst_n = rst_n === 1'b1;
+    sample_tvalid = tvalid & {MAX_ANT{1'b1}};
+    sample_tready = tready;
+    sample_tdata = tdata;
+    sample_update = gain_update;
+    sample_code = gain_code;
+    sample_paddr = paddr;
+    sample_pwdata = pwdata;
+    sample_pstrb = pstrb;
+    sample_prdata = prdata;
+    setup_seen <= psel && !penable;
+  end
+
+  always @(negedge clk) begin
+    if (enabled && cycle > 0) begin
       if (lgn_front_clock(
-              cycle, int'(rst_n === 1'b1), int'(tvalid & {MAX_ANT{1'b1}}), int'(tready), tdata[0],
-              tdata[1], int'(gain_update), int'(gain_code[0]), int'(gain_code[1]), int'(write),
-              int'(paddr), pwdata, int'(pstrb), int'(read), prdata
+              cycle, int'(sample_rst_n), int'(sample_tvalid), int'(sample_tready), sample_tdata[0],
+              sample_tdata[1], int'(sample_update), int'(sample_code[0]), int'(sample_code[1]),
+              int'(write), int'(sample_paddr), sample_pwdata, int'(sample_pstrb), int'(read),
+              sample_prdata
           ) != 0 && !reported) begin
         $error("front end model mismatch: %s", lgn_front_first());
         reported = 1'b1;
       end
     end
-    setup_seen  <= psel && !penable;
-    last_rst_n  <= rst_n;
-    last_tready <= tready;
-    last_code   <= gain_code;
   end
 
   final begin
