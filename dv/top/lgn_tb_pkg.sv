@@ -513,12 +513,17 @@ package lgn_tb_pkg;
       end
     endtask
 
-    // pops one event log entry, code 15 when the log is empty
+    // Pops one event log entry, code 15 when the log is empty. The time stamp
+    // is read right after every entry, so that the model compares it.
     task read_event(output int code, output int detail, output bit ok);
       logic [APB_DATA_W-1:0] word;
+      bit time_ok;
       apb.read(TB_REG_EVENT, word, ok);
       code   = int'(word[3:0]);
       detail = int'(word[15:4]);
+      if (!ok || code == 15) return;
+      apb.read(TB_REG_EVENT_TIME, word, time_ok);
+      ok &= time_ok;
     endtask
 
     task read_counter(counter_e index, output int value, output bit ok);

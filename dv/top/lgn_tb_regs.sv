@@ -8,6 +8,8 @@ package lgn_tb_regs;
   localparam logic [11:0] TB_REG_IRQ_STATUS = LGN_REG_IRQ_STATUS;
   localparam logic [11:0] TB_REG_IRQ_ENABLE = LGN_REG_IRQ_ENABLE;
   localparam logic [11:0] TB_REG_EVENT = LGN_REG_EVENT;
+  localparam logic [11:0] TB_REG_EVENT_TIME = LGN_REG_EVENT_TIME;
+  localparam logic [11:0] TB_REG_EVENT_STATUS = LGN_REG_EVENT_STATUS;
   localparam logic [11:0] TB_REG_HDR_STATUS = LGN_REG_HDR_STATUS;
   localparam logic [11:0] TB_REG_HDR_FRAME = LGN_REG_HDR_FRAME;
   localparam logic [11:0] TB_REG_HDR_INFO0 = LGN_REG_HDR_INFO_0;
@@ -35,5 +37,22 @@ package lgn_tb_regs;
   localparam int TB_HDR_INFO_WORDS = 5;
 
   localparam bit TB_REGS_BOUND = 1'b1;
+
+  // register checks against the model's predictions
+  import "DPI-C" function void lgn_regs_reset(longint cycle);
+  import "DPI-C" function void lgn_regs_transfer(
+    longint cycle,
+    int write,
+    int addr,
+    int unsigned data,
+    int strobe
+  );
+  import "DPI-C" function void lgn_regs_irq(
+    longint cycle,
+    int level
+  );
+  import "DPI-C" function void lgn_regs_frame_out(longint cycle);
+  import "DPI-C" function int lgn_regs_finish(longint cycle);
+  import "DPI-C" function string lgn_regs_first_mismatch();
 
 endpackage

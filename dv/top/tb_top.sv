@@ -78,6 +78,10 @@ module tb_top;
 
   always @(posedge clk) clock_count <= clock_count + 1;
 
+  // clock count of the stage probes, kept by the port monitor at the end
+  longint port_cycle = 0;
+  logic port_irq = 1'b0;
+
   // detections taken by the sequencer, the count the DETECT counter must match
   int detections_taken = 0;
   always @(negedge clk) begin
@@ -221,6 +225,40 @@ module tb_top;
         "model: %0d header events of the log compared%s, %0d of %0d headers decoded by the model",
         compared, overflow ? " (log overflowed)" : "", compared, last - first_model_header);
   endtask
+
+  // The register check of the model compares every counter, event log,
+  // STATUS and IRQ_STATUS read at the port, and the irq pin. At the end of a
+  // test every counter is read and the log is read empty.
+  task automatic read_model_registers();
+    logic [APB_DATA_W-1:0] word;
+    string line = "model: counters";
+    bit ok;
+    int code, detail;
+    for (int i = 0; i < 12; i++) begin
+      counter_e index = counter_e'(i);
+      int value;
+      env.regs.read_counter(index, value, ok);
+      if (!ok) fail($sformatf("counter %s not read", index.name()));
+      line = {line, $sformatf(" %s %0d", index.name(), value)};
+    end
+    $display("%s", line);
+    env.apb.read(TB_REG_STATUS, word, ok);
+    env.apb.read(TB_REG_IRQ_STATUS, word, ok);
+    env.apb.read(TB_REG_EVENT_STATUS, word, ok);
+    for (int i = 0; i < 20; i++) begin
+      env.regs.read_event(code, detail, ok);
+      if (!ok || code == 15) break;
+    end
+    env.apb.read(TB_REG_EVENT_STATUS, word, ok);
+  endtask
+
+  // reported only, unless +model_registers_strict, until every part predicts its events
+  function automatic void check_model_registers();
+    int mismatches = lgn_regs_finish(port_cycle);
+    if (mismatches > 0 && $test$plusargs("model_registers_strict"))
+      fail($sformatf("%0d register reads differ from the model, first %s", mismatches,
+                     lgn_regs_first_mismatch()));
+  endfunction
 
   function automatic void check_model();
     longint compared, mismatches;
@@ -1244,10 +1282,12 @@ module tb_top;
     if (ctl.rst_n === 1'b1) begin
       check_model_counters();
       check_model_events();
+      read_model_registers();
     end
     report_stats();
     report_error_spread();
     report_registers();
+    check_model_registers();
     if ($test$plusargs("show_gain")) report_gain_events();
     begin
       string record_path;
@@ -1273,8 +1313,25 @@ module tb_top;
 
   // The receiver model sees the resets and the register writes as the ports
   // do. This block stays after the other processes of the module, so that
-  // their random seeds are those they had before it was added.
+  // their random seeds are those they had before it was added. Its clock
+  // count is that of the stage probes, and a transfer acts in the clock
+  // before the one that completes it.
   always @(posedge clk) begin
+    port_cycle++;
+    if (ctl.rst_n !== 1'b1) begin
+      lgn_regs_reset(port_cycle);
+      port_irq = 1'b0;
+    end else begin
+      if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1)
+        lgn_regs_transfer(port_cycle - 1, int'(apb_if.pwrite), int'(apb_if.paddr),
+                          apb_if.pwrite ? apb_if.pwdata : apb_if.prdata, int'(apb_if.pstrb));
+      if (ctl.irq !== port_irq) begin
+        port_irq = ctl.irq;
+        lgn_regs_irq(port_cycle, int'(port_irq === 1'b1));
+      end
+      if (out_if.tvalid === 1'b1 && out_if.tready === 1'b1 && out_if.tlast === 1'b1)
+        lgn_regs_frame_out(port_cycle);
+    end
     if (ctl.rst_n !== 1'b1) begin
       lgn_rx_model_hardware_reset();
       log_codes.delete();

@@ -1,0 +1,361 @@
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "lgn_rx_control.h"
+
+namespace lgn {
+
+namespace {
+
+// register map
+const int kRegControl = 0x008;
+const int kRegStatus = 0x040;
+const int kRegIrqStatus = 0x050;
+const int kRegIrqEnable = 0x054;
+const int kRegEvent = 0x058;
+const int kRegEventTime = 0x05c;
+const int kRegEventStatus = 0x060;
+const int kRegCounter = 0x100;
+
+const int kControlCountClear = 1 << 2;
+const int kEventStatusOverflow = 1 << 8;
+const int kIrqBits = 10;
+const size_t kLogDepth = 16;
+
+// clocks from a cause to its entry in the log, with an empty queue
+const int kLogDelay = 2;
+
+// TIME reads 0 in this clock after the last clock with rst_n low at the port
+const int kTimeOrigin = 1;
+
+// Events raised in one clock are logged in this order: header result, false
+// alarm, frame end, frame cut, configuration error, skew, detect, lock loss,
+// relock.
+int log_rank(int code) {
+  switch (code) {
+    case EVENT_HDR_OK:
+    case EVENT_HDR_FAIL: return 0;
+    case EVENT_FALSE_ALARM: return 1;
+    case EVENT_FRAME_END: return 2;
+    case EVENT_FRAME_CUT: return 3;
+    case EVENT_CFG_ERROR: return 4;
+    case EVENT_SKEW: return 5;
+    case EVENT_DETECT: return 6;
+    case EVENT_LOCK_LOSS: return 7;
+    case EVENT_RELOCK: return 8;
+    default: return 9;
+  }
+}
+
+const char *counter_name(int index) {
+  static const char *names[NUM_COUNTS] = {"DETECT",  "FALSE_ALARM", "HDR_OK",    "HDR_FAIL",
+                                          "LOCK_LOSS", "OVERRUN",   "SKEW",      "FFT_SAT",
+                                          "LLR_SAT", "FRAME_OUT",   "FRAME_CUT", "ERASED"};
+  return index >= 0 && index < NUM_COUNTS ? names[index] : "?";
+}
+
+const char *event_name(int code) {
+  static const char *names[10] = {"DETECT",    "FALSE_ALARM", "HDR_OK",    "HDR_FAIL", "LOCK_LOSS",
+                                  "RELOCK",    "FRAME_END",   "FRAME_CUT", "SKEW",     "CFG_ERROR"};
+  if (code == EVENT_EMPTY) return "empty";
+  return code >= 0 && code < 10 ? names[code] : "?";
+}
+
+struct Transfer {
+  long long cycle = 0;
+  bool write = false;
+  int addr = 0;
+  uint32_t data = 0;
+  int strobe = 0;
+};
+
+struct LogEntry {
+  int code = 0;
+  int detail = 0;
+  long long logged = 0;
+  std::string source;
+};
+
+struct Tally {
+  long long compared = 0;
+  long long mismatches = 0;
+  std::string first;
+
+  void check(bool equal, const std::string &text) {
+    compared++;
+    if (equal) return;
+    mismatches++;
+    if (first.empty()) first = text;
+    if (mismatches <= 10) std::printf("registers: %s\n", text.c_str());
+  }
+};
+
+uint32_t merge_bytes(uint32_t old, uint32_t data, int strobe) {
+  for (int byte = 0; byte < 4; byte++)
+    if ((strobe >> byte) & 1) old = (old & ~(0xffu << (8 * byte))) | (data & (0xffu << (8 * byte)));
+  return old;
+}
+
+// Every transfer at the APB port and every change of irq, compared at the end
+// of a run (the next hardware reset or the end of the test) with what the
+// model parts predicted, because they may predict a cause some clocks late.
+class RegisterCheck {
+ public:
+  void reset(long long cycle) {
+    if (!in_reset_) compare(cycle);
+    in_reset_ = true;
+    reset_cycle_ = cycle;
+    transfers_.clear();
+    irq_changes_.clear();
+    irq_level_ = 0;
+    predictions().hardware_reset(cycle);
+  }
+
+  void transfer(const Transfer &transfer) {
+    in_reset_ = false;
+    transfers_.push_back(transfer);
+    if (transfer.write && transfer.addr == kRegControl && (transfer.strobe & 1) &&
+        (transfer.data & kControlCountClear))
+      predictions().clear_counters(transfer.cycle);
+  }
+
+  void irq(long long cycle, int level) {
+    in_reset_ = false;
+    if (level == irq_level_) return;
+    irq_level_ = level;
+    irq_changes_.emplace_back(cycle, level);
+  }
+
+  void frame_out(long long cycle) {
+    in_reset_ = false;
+    predictions().count(COUNT_FRAME_OUT, cycle);
+  }
+
+  int finish(long long cycle) {
+    if (!in_reset_) compare(cycle);
+    in_reset_ = true;
+    std::printf(
+        "registers: %lld counter reads compared, %lld mismatches; %lld event log reads with %lld "
+        "time stamps compared, %lld mismatches; %lld event status reads, %lld mismatches; %lld "
+        "STATUS.LOCK_STATE reads, %lld mismatches; %lld IRQ_STATUS reads, %lld mismatches; irq "
+        "over %lld clocks, %lld mismatches\n",
+        counters_.compared, counters_.mismatches, entries_.compared, times_.compared,
+        entries_.mismatches + times_.mismatches, status_.compared, status_.mismatches,
+        lock_.compared, lock_.mismatches, irq_status_.compared, irq_status_.mismatches,
+        irq_pin_.compared, irq_pin_.mismatches);
+    std::printf("registers: %lld events predicted, %lld logged before the last read, %lld "
+                "dropped by the log\n",
+                predicted_, logged_, dropped_);
+    if (!first_.empty()) std::printf("registers: first mismatch: %s\n", first_.c_str());
+    return static_cast<int>(std::min<long long>(mismatches(), 1 << 30));
+  }
+
+  long long mismatches() const {
+    return counters_.mismatches + entries_.mismatches + times_.mismatches + status_.mismatches +
+           lock_.mismatches + irq_status_.mismatches + irq_pin_.mismatches;
+  }
+
+  const std::string &first() const { return first_; }
+
+ private:
+  void note_first(const Tally &tally) {
+    if (first_.empty() && !tally.first.empty()) first_ = tally.first;
+  }
+
+  void compare(long long until);
+  void compare_counter(const Transfer &read);
+
+  bool in_reset_ = true;
+  long long reset_cycle_ = -1;
+  std::vector<Transfer> transfers_;
+  std::vector<std::pair<long long, int>> irq_changes_;
+  int irq_level_ = 0;
+
+  Tally counters_, entries_, times_, status_, lock_, irq_status_, irq_pin_;
+  long long predicted_ = 0;
+  long long logged_ = 0;
+  long long dropped_ = 0;
+  std::string first_;
+};
+
+void RegisterCheck::compare_counter(const Transfer &read) {
+  const int index = (read.addr - kRegCounter) / 4;
+  long long low = 0, high = 0;
+  predictions().counter_bounds(index, read.cycle, low, high);
+  char text[200];
+  std::snprintf(text, sizeof text, "clock %lld: counter %s reads %u, model %lld to %lld",
+                read.cycle, counter_name(index), read.data, low, high);
+  counters_.check(read.data >= low && read.data <= high, text);
+}
+
+void RegisterCheck::compare(long long until) {
+  // log clock of every predicted event, one per clock in cause and rank order
+  std::vector<PredictedEvent> events = predictions().events();
+  std::stable_sort(events.begin(), events.end(),
+                   [](const PredictedEvent &a, const PredictedEvent &b) {
+                     if (a.cause != b.cause) return a.cause < b.cause;
+                     return log_rank(a.code) < log_rank(b.code);
+                   });
+  std::vector<LogEntry> logged;
+  long long next_free = 0;
+  for (const PredictedEvent &event : events) {
+    LogEntry entry;
+    entry.code = event.code;
+    entry.detail = event.detail;
+    entry.logged = std::max(event.cause + kLogDelay, next_free);
+    entry.source = event.source;
+    next_free = entry.logged + 1;
+    if (entry.logged < until) logged.push_back(entry);
+  }
+  predicted_ += static_cast<long long>(events.size());
+
+  // registers in clock order: a transfer acts before an entry logged in its clock
+  const long long time_zero = reset_cycle_ + kTimeOrigin;
+  std::deque<LogEntry> log;
+  bool overflow = false;
+  long long event_time = 0;
+  uint32_t irq_status = 0, irq_enable = 0;
+  size_t next_entry = 0, next_transfer = 0, next_irq = 0;
+  int irq_port = 0, irq_model = 0;
+  long long last_read = -1;
+  long long irq_mismatch_run = 0;
+  char text[240];
+  for (long long cycle = reset_cycle_ + 1; cycle < until; cycle++) {
+    // irq shows the status and enable of the clock before
+    while (next_irq < irq_changes_.size() && irq_changes_[next_irq].first <= cycle)
+      irq_port = irq_changes_[next_irq++].second;
+    if (irq_port != irq_model) {
+      if (irq_mismatch_run++ == 0) {
+        std::snprintf(text, sizeof text,
+                      "clock %lld: irq %d, model %d (IRQ_STATUS 0x%03x, IRQ_ENABLE 0x%03x)", cycle,
+                      irq_port, irq_model, irq_status, irq_enable);
+        irq_pin_.check(false, text);
+      }
+    } else {
+      irq_mismatch_run = 0;
+      irq_pin_.compared++;
+    }
+    irq_model = (irq_status & irq_enable) != 0;
+
+    uint32_t irq_set = 0;
+    bool logging = next_entry < logged.size() && logged[next_entry].logged == cycle;
+    uint32_t irq_clear = 0;
+    bool overflow_clear = false;
+
+    while (next_transfer < transfers_.size() && transfers_[next_transfer].cycle <= cycle) {
+      const Transfer &t = transfers_[next_transfer++];
+      if (t.write) {
+        if (t.addr == kRegIrqStatus) irq_clear |= merge_bytes(0, t.data, t.strobe);
+        if (t.addr == kRegIrqEnable)
+          irq_enable = merge_bytes(irq_enable, t.data, t.strobe) & ((1u << kIrqBits) - 1);
+        if (t.addr == kRegEventStatus && (t.strobe & 2) && (t.data & kEventStatusOverflow))
+          overflow_clear = true;
+        continue;
+      }
+      if (t.addr == kRegEvent) {
+        const int code = static_cast<int>(t.data & 15);
+        const int detail = static_cast<int>((t.data >> 4) & 0xfff);
+        last_read = cycle;
+        if (log.empty()) {
+          std::snprintf(text, sizeof text, "clock %lld: event log read %s detail 0x%03x, model empty",
+                        cycle, event_name(code), detail);
+          entries_.check(code == EVENT_EMPTY && detail == 0, text);
+        } else {
+          const LogEntry entry = log.front();
+          log.pop_front();
+          std::snprintf(text, sizeof text,
+                        "clock %lld: event log read %s detail 0x%03x, model %s detail 0x%03x "
+                        "(%s, logged in clock %lld)",
+                        cycle, event_name(code), detail, event_name(entry.code), entry.detail,
+                        entry.source.c_str(), entry.logged);
+          entries_.check(code == entry.code && detail == entry.detail, text);
+          event_time = entry.logged - time_zero;
+        }
+      } else if (t.addr == kRegEventTime) {
+        std::snprintf(text, sizeof text, "clock %lld: EVENT_TIME reads %u, model %lld", cycle,
+                      t.data, event_time);
+        times_.check(t.data == static_cast<uint32_t>(event_time), text);
+      } else if (t.addr == kRegEventStatus) {
+        const uint32_t expected = static_cast<uint32_t>(log.size()) | (overflow ? kEventStatusOverflow : 0);
+        std::snprintf(text, sizeof text, "clock %lld: EVENT_STATUS reads 0x%03x, model 0x%03x",
+                      cycle, t.data, expected);
+        status_.check((t.data & 0x11f) == expected, text);
+      } else if (t.addr == kRegStatus) {
+        const int state = predictions().lock_state_at(cycle);
+        std::snprintf(text, sizeof text, "clock %lld: STATUS.LOCK_STATE reads %u, model %d", cycle,
+                      t.data & 3, state);
+        lock_.check(static_cast<int>(t.data & 3) == state, text);
+      } else if (t.addr == kRegIrqStatus) {
+        std::snprintf(text, sizeof text, "clock %lld: IRQ_STATUS reads 0x%03x, model 0x%03x", cycle,
+                      t.data & 0x3ff, irq_status);
+        irq_status_.check((t.data & 0x3ff) == irq_status, text);
+      } else if (t.addr >= kRegCounter && t.addr < kRegCounter + 4 * NUM_COUNTS) {
+        compare_counter(t);
+      }
+    }
+
+    // the entry logged in this clock
+    bool dropped = false;
+    if (logging) {
+      const LogEntry &entry = logged[next_entry++];
+      if (log.size() == kLogDepth) {
+        log.pop_front();
+        overflow = true;
+        dropped = true;
+        dropped_++;
+      }
+      log.push_back(entry);
+      irq_set |= 1u << entry.code;
+    }
+    if (overflow_clear && !dropped) overflow = false;
+    irq_status = ((irq_status & ~irq_clear) | irq_set) & ((1u << kIrqBits) - 1);
+  }
+  for (const LogEntry &entry : logged)
+    if (entry.logged < last_read) logged_++;
+
+  note_first(counters_);
+  note_first(entries_);
+  note_first(times_);
+  note_first(status_);
+  note_first(lock_);
+  note_first(irq_status_);
+  note_first(irq_pin_);
+}
+
+RegisterCheck &register_check() {
+  static RegisterCheck instance;
+  return instance;
+}
+
+}  // namespace
+
+}  // namespace lgn
+
+using namespace lgn;
+
+extern "C" {
+
+void lgn_regs_reset(long long cycle) { register_check().reset(cycle); }
+
+void lgn_regs_transfer(long long cycle, int write, int addr, unsigned data, int strobe) {
+  Transfer transfer;
+  transfer.cycle = cycle;
+  transfer.write = write != 0;
+  transfer.addr = addr & 0xffc;
+  transfer.data = data;
+  transfer.strobe = strobe;
+  register_check().transfer(transfer);
+}
+
+void lgn_regs_irq(long long cycle, int level) { register_check().irq(cycle, level); }
+
+void lgn_regs_frame_out(long long cycle) { register_check().frame_out(cycle); }
+
+int lgn_regs_finish(long long cycle) { return register_check().finish(cycle); }
+
+const char *lgn_regs_first_mismatch() { return register_check().first().c_str(); }
+}
