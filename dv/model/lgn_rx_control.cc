@@ -1,6 +1,7 @@
 #include "lgn_rx_control.h"
 
 #include <algorithm>
+#include <climits>
 #include <cstdint>
 #include <iterator>
 
@@ -16,6 +17,7 @@ void Predictions::hardware_reset(long long cycle) {
   events_.clear();
   counts_.clear();
   clears_.clear();
+  datapath_clears_.clear();
   reset_cycle_ = cycle;
   lock_state_ = LOCK_SEARCHING;
   lock_changes_.clear();
@@ -23,6 +25,10 @@ void Predictions::hardware_reset(long long cycle) {
 }
 
 void Predictions::clear_counters(long long cycle) { clears_.push_back(cycle); }
+
+void Predictions::datapath_clear(long long cycle) {
+  if (cycle > reset_cycle_) datapath_clears_.push_back(cycle);
+}
 
 // predictions for clocks before the reset ended belong to a run the reset dropped
 void Predictions::event(int code, int detail, long long cause, const std::string &source) {
@@ -52,38 +58,34 @@ void Predictions::lock_state(int state, long long cycle) {
   lock_state_ = lock_changes_.back().second;
 }
 
-// The interface document gives one or two clocks from the cause to the
-// count, and one more to the read that shows it.
-int Predictions::count_delay_min(int) { return 1; }
-int Predictions::count_delay_max(int) { return 3; }
-
-long long Predictions::counter(int index) const {
-  if (index < 0 || index >= NUM_COUNTS) return -1;
-  long long low = 0, high = 0;
-  counter_bounds(index, INT64_MAX / 2, low, high);
-  return high;
+// the lock supervisor's own counters and LLR_SAT take a clock more
+int Predictions::count_delay(int counter) {
+  switch (counter) {
+    case COUNT_HDR_OK:
+    case COUNT_HDR_FAIL:
+    case COUNT_LOCK_LOSS:
+    case COUNT_LLR_SAT: return 4;
+    default: return 3;
+  }
 }
 
-// An increment made in clock k is seen by reads from clock k + 1 and
-// survives a clear written in clock w when k >= w.
-void Predictions::counter_bounds(int index, long long cycle, long long &low,
-                                 long long &high) const {
-  low = high = 0;
-  if (index < 0 || index >= NUM_COUNTS) return;
-  long long cleared = reset_cycle_;
+long long Predictions::counter(int index) const { return counter_at(index, INT64_MAX / 2); }
+
+// A read in clock A shows a count whose strobe s has s + delay <= A. A clear
+// written in clock w replaces the counters at the end of clock w + 1 with the
+// increment of that clock, so a count survives it when s + delay >= w + 2.
+long long Predictions::counter_at(int index, long long cycle) const {
+  if (index < 0 || index >= NUM_COUNTS) return -1;
+  long long cleared = LLONG_MIN / 2;
   for (long long at : clears_)
-    if (at < cycle) cleared = std::max(cleared, at);
-  const long long first = count_delay_min(index) - 1;
-  const long long last = count_delay_max(index) - 1;
+    if (at + 2 <= cycle) cleared = std::max(cleared, at + 2);
+  long long total = 0;
   for (const PredictedCount &entry : counts_) {
     if (entry.counter != index) continue;
-    const long long earliest = entry.cause + first;
-    const long long latest = entry.cause + last;
-    if (latest < cycle && earliest >= cleared) low += entry.amount;
-    if (earliest < cycle && latest >= cleared) high += entry.amount;
+    const long long shown = entry.cause + count_delay(index);
+    if (shown <= cycle && shown >= cleared) total += entry.amount;
   }
-  low = std::min(low, kCounterLimit);
-  high = std::min(high, kCounterLimit);
+  return std::min(total, kCounterLimit);
 }
 
 int Predictions::lock_state_at(long long cycle) const {

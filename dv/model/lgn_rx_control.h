@@ -41,10 +41,11 @@ enum CounterIndex {
 
 enum LockState { LOCK_SEARCHING = 0, LOCK_HEADER = 1, LOCK_LOCKED = 2, LOCK_HOLDOVER = 3 };
 
-// One event as the model predicts it. cause is the clock in which the
-// sequencer or the lock supervisor decides it (the strobe clock, in the clock
-// count of the stage probes). The event is logged two clocks later, or later
-// still when other events are queued before it.
+// One event as the model predicts it. cause is the clock of its strobe (the
+// stage probes' clock count): the sequencer's, the header decoder's or the
+// input pairing's strobe, and for LOCK_LOSS and RELOCK the clock before the
+// supervisor decides them. The supervisor raises the event in the next clock
+// and the log takes it a clock later, or later still when other events wait.
 struct PredictedEvent {
   int code = 0;
   int detail = 0;
@@ -52,7 +53,7 @@ struct PredictedEvent {
   std::string source;
 };
 
-// One counter increment with the clock of its cause, as for events.
+// One counter increment with the clock of its strobe, as for events.
 struct PredictedCount {
   int counter = 0;
   long long cause = -1;
@@ -70,6 +71,8 @@ class Predictions {
   void hardware_reset(long long cycle);
   // first access clock of a CONTROL.CNT_CLEAR write
   void clear_counters(long long cycle);
+  // first of the two clear clocks of a datapath reset, from the sequencer model
+  void datapath_clear(long long cycle);
 
   void event(int code, int detail, long long cause, const std::string &source);
   void count(int counter, long long cause, long long amount = 1);
@@ -78,25 +81,26 @@ class Predictions {
 
   // all increments since the last clear, whatever their clocks
   long long counter(int index) const;
-  // the values that a read acting in the given clock may return
-  void counter_bounds(int index, long long cycle, long long &low, long long &high) const;
+  // the value that a read with this first access clock returns
+  long long counter_at(int index, long long cycle) const;
 
   const std::vector<PredictedEvent> &events() const { return events_; }
   const std::vector<PredictedCount> &counts() const { return counts_; }
+  const std::vector<long long> &datapath_clears() const { return datapath_clears_; }
   long long reset_cycle() const { return reset_cycle_; }
   int lock_state() const { return lock_state_; }
 
   // lock state in force at a clock, from the recorded changes
   int lock_state_at(long long cycle) const;
 
-  // clocks from a cause to the first read that shows its count, at least and at most
-  static int count_delay_min(int counter);
-  static int count_delay_max(int counter);
+  // clocks from a strobe to the first read that shows its count
+  static int count_delay(int counter);
 
  private:
   std::vector<PredictedEvent> events_;
   std::vector<PredictedCount> counts_;
   std::vector<long long> clears_;
+  std::vector<long long> datapath_clears_;
   long long reset_cycle_ = -1;
   int lock_state_ = LOCK_SEARCHING;
   std::deque<std::pair<long long, int>> lock_changes_;

@@ -26,15 +26,12 @@ const int kEventStatusOverflow = 1 << 8;
 const int kIrqBits = 10;
 const size_t kLogDepth = 16;
 
-// clocks from a cause to its entry in the log, with an empty queue
-const int kLogDelay = 2;
+// The synchronizer releases the reset two edges after the last clock that
+// samples rst_n low, and TIME reads 0 in the clock after that.
+const int kTimeOrigin = 3;
 
-// TIME reads 0 in this clock after the last clock with rst_n low at the port
-const int kTimeOrigin = 1;
-
-// Events raised in one clock are logged in this order: header result, false
-// alarm, frame end, frame cut, configuration error, skew, detect, lock loss,
-// relock.
+// pending source of an event, in the order the supervisor hands them over
+const int kSources = 9;
 int log_rank(int code) {
   switch (code) {
     case EVENT_HDR_OK:
@@ -115,7 +112,9 @@ class RegisterCheck {
     predictions().hardware_reset(cycle);
   }
 
+  // clocks before the first reset show the start state and are not compared
   void transfer(const Transfer &transfer) {
+    if (reset_cycle_ < 0) return;
     in_reset_ = false;
     transfers_.push_back(transfer);
     if (transfer.write && transfer.addr == kRegControl && (transfer.strobe & 1) &&
@@ -124,6 +123,7 @@ class RegisterCheck {
   }
 
   void irq(long long cycle, int level) {
+    if (reset_cycle_ < 0) return;
     in_reset_ = false;
     if (level == irq_level_) return;
     irq_level_ = level;
@@ -131,6 +131,7 @@ class RegisterCheck {
   }
 
   void frame_out(long long cycle) {
+    if (reset_cycle_ < 0) return;
     in_reset_ = false;
     predictions().count(COUNT_FRAME_OUT, cycle);
   }
@@ -147,9 +148,9 @@ class RegisterCheck {
         entries_.mismatches + times_.mismatches, status_.compared, status_.mismatches,
         lock_.compared, lock_.mismatches, irq_status_.compared, irq_status_.mismatches,
         irq_pin_.compared, irq_pin_.mismatches);
-    std::printf("registers: %lld events predicted, %lld logged before the last read, %lld "
-                "dropped by the log\n",
-                predicted_, logged_, dropped_);
+    std::printf("registers: %lld events predicted, %lld merged while waiting, %lld dropped by a "
+                "datapath reset, %lld logged before the last read, %lld dropped by the full log\n",
+                predicted_, merged_, cleared_, logged_, dropped_);
     if (!first_.empty()) std::printf("registers: first mismatch: %s\n", first_.c_str());
     return static_cast<int>(std::min<long long>(mismatches(), 1 << 30));
   }
@@ -168,6 +169,7 @@ class RegisterCheck {
 
   void compare(long long until);
   void compare_counter(const Transfer &read);
+  std::vector<LogEntry> schedule(long long until);
 
   bool in_reset_ = true;
   long long reset_cycle_ = -1;
@@ -179,39 +181,77 @@ class RegisterCheck {
   long long predicted_ = 0;
   long long logged_ = 0;
   long long dropped_ = 0;
+  long long merged_ = 0;
+  long long cleared_ = 0;
   std::string first_;
 };
 
 void RegisterCheck::compare_counter(const Transfer &read) {
   const int index = (read.addr - kRegCounter) / 4;
-  long long low = 0, high = 0;
-  predictions().counter_bounds(index, read.cycle, low, high);
+  const long long expected = predictions().counter_at(index, read.cycle);
   char text[200];
-  std::snprintf(text, sizeof text, "clock %lld: counter %s reads %u, model %lld to %lld",
-                read.cycle, counter_name(index), read.data, low, high);
-  counters_.check(read.data >= low && read.data <= high, text);
+  std::snprintf(text, sizeof text, "clock %lld: counter %s reads %u, model %lld", read.cycle,
+                counter_name(index), read.data, expected);
+  counters_.check(read.data == expected, text);
+}
+
+// The supervisor raises an event in the clock after its strobe into the
+// pending flag of its source, merging it into one that still waits, and in
+// every clock hands the first pending source to the log, which logs it in the
+// next clock. A datapath reset's two clear clocks drop what is pending.
+std::vector<LogEntry> RegisterCheck::schedule(long long until) {
+  std::vector<PredictedEvent> events = predictions().events();
+  std::stable_sort(events.begin(), events.end(),
+                   [](const PredictedEvent &a, const PredictedEvent &b) { return a.cause < b.cause; });
+  std::vector<long long> clears = predictions().datapath_clears();
+  std::sort(clears.begin(), clears.end());
+  predicted_ += static_cast<long long>(events.size());
+
+  std::vector<LogEntry> logged;
+  bool waiting[kSources] = {};
+  LogEntry pending[kSources];
+  size_t next = 0, next_clear = 0;
+  int count = 0;
+  long long cycle = 0;
+  while (next < events.size() || count > 0) {
+    if (count == 0) cycle = std::max(cycle, events[next].cause + 1);
+    if (cycle >= until) break;
+    for (; next < events.size() && events[next].cause + 1 == cycle; next++) {
+      const int source = log_rank(events[next].code);
+      if (source >= kSources) continue;
+      if (waiting[source]) {
+        merged_++;
+        continue;
+      }
+      waiting[source] = true;
+      count++;
+      pending[source].code = events[next].code;
+      pending[source].detail = events[next].detail;
+      pending[source].source = events[next].source;
+    }
+    while (next_clear < clears.size() && clears[next_clear] + 1 < cycle) next_clear++;
+    if (next_clear < clears.size() && clears[next_clear] <= cycle) {
+      for (int source = 0; source < kSources; source++) {
+        if (waiting[source]) cleared_++;
+        waiting[source] = false;
+      }
+      count = 0;
+    }
+    for (int source = 0; source < kSources && count > 0; source++) {
+      if (!waiting[source]) continue;
+      waiting[source] = false;
+      count--;
+      pending[source].logged = cycle + 1;
+      if (pending[source].logged < until) logged.push_back(pending[source]);
+      break;
+    }
+    cycle++;
+  }
+  return logged;
 }
 
 void RegisterCheck::compare(long long until) {
-  // log clock of every predicted event, one per clock in cause and rank order
-  std::vector<PredictedEvent> events = predictions().events();
-  std::stable_sort(events.begin(), events.end(),
-                   [](const PredictedEvent &a, const PredictedEvent &b) {
-                     if (a.cause != b.cause) return a.cause < b.cause;
-                     return log_rank(a.code) < log_rank(b.code);
-                   });
-  std::vector<LogEntry> logged;
-  long long next_free = 0;
-  for (const PredictedEvent &event : events) {
-    LogEntry entry;
-    entry.code = event.code;
-    entry.detail = event.detail;
-    entry.logged = std::max(event.cause + kLogDelay, next_free);
-    entry.source = event.source;
-    next_free = entry.logged + 1;
-    if (entry.logged < until) logged.push_back(entry);
-  }
-  predicted_ += static_cast<long long>(events.size());
+  const std::vector<LogEntry> logged = schedule(until);
 
   // registers in clock order: a transfer acts before an entry logged in its clock
   const long long time_zero = reset_cycle_ + kTimeOrigin;
