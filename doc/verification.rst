@@ -1206,6 +1206,94 @@ test compares its outcome for each sent codeword with the header events of
 the receiver. Both are now parts of the receiver model below, which compares
 them with the receiver's output in every top-level test.
 
+Registers against the model
+---------------------------
+
+Every part of the receiver model puts the counter increments, event log
+entries and lock state changes it predicts into one collector
+(``lgn::predictions()`` in ``dv/model/lgn_rx_control.h``), each with the
+clock of its strobe in the clock count of the stage probes. The register
+check (``dv/model/lgn_rx_regs.cc``) records every transfer at the APB port,
+every change of ``irq`` and every transferred beat with ``m_axis_tlast``,
+and compares them with the collector at the end of each run, that is at the
+next hardware reset and at the end of the test. The parts may therefore
+predict a cause some clocks after it happened. A transfer acts in its first
+access clock, the clock before the one that completes it.
+
+.. list-table:: Register values compared with the model
+   :header-rows: 1
+
+   * - read or pin
+     - expected value
+   * - COUNTER, each of the twelve
+     - the increments whose strobe lies at least the counter's latency
+       (3 clocks, 4 for HDR_OK, HDR_FAIL, LOCK_LOSS and LLR_SAT) before the
+       read, less those that a CONTROL.CNT_CLEAR write replaced
+   * - EVENT
+     - the next entry of the modelled log, or code 15 and detail 0 when it is
+       empty
+   * - EVENT_TIME
+     - the time stamp of the entry last read from EVENT
+   * - EVENT_STATUS
+     - the modelled log's fill level and OVERFLOW
+   * - STATUS.LOCK_STATE
+     - the predicted lock state in the read's first access clock
+   * - IRQ_STATUS
+     - the modelled status bits, bits 9:0
+   * - ``irq``
+     - every clock from the end of the hardware reset
+
+The modelled log follows the Event log and interrupt section of the
+interface document. An event is raised in the clock after its strobe into
+the pending flag of its source, and an event raised while one of the same
+source waits is merged into it. In every clock the first waiting source in
+the specified order is handed over and logged in the next clock, stamped
+with TIME, which reads 0 three clocks after the last clock that samples
+``rst_n`` low. A datapath reset's two clear clocks drop what waits. An entry
+logged into a full log drops the oldest entry and sets OVERFLOW, so an entry
+that the model predicts and the log dropped is never read. A read in the
+clock in which an entry is logged does not see it. IRQ_STATUS takes the bit
+of each logged entry in the next clock and loses the bits written 1 at the
+end of the write's first access clock, and ``irq`` follows IRQ_STATUS and
+IRQ_ENABLE one clock later.
+
+At the end of every test the testbench reads the twelve counters, STATUS,
+IRQ_STATUS and EVENT_STATUS, then EVENT until it returns code 15, and
+EVENT_TIME after every EVENT read that returns an entry (the register access
+class does this for every test). Counter and event reads made by a test in
+mid-run are compared in the same way. Each test prints one line with the
+reads compared and the mismatches of each kind, and one with the events
+predicted, merged, dropped by a datapath reset and dropped by the full log.
+
+.. list-table:: Sources of the predictions
+   :header-rows: 1
+
+   * - prediction
+     - model part
+   * - DETECT, FALSE_ALARM, OVERRUN, FRAME_CUT and ERASED counters; DETECT,
+       FALSE_ALARM, FRAME_END, FRAME_CUT and CFG_ERROR events; datapath
+       reset clear clocks
+     - sequencer model
+   * - HDR_OK, HDR_FAIL and LLR_SAT counters, header result events
+     - back end model (header decoder and output beats)
+   * - LOCK_LOSS counter, LOCK_LOSS and RELOCK events, lock state
+     - lock supervisor model
+   * - SKEW counter and event
+     - front end model (input pairing)
+   * - FFT_SAT counter
+     - FFT model
+   * - FRAME_OUT counter
+     - the port, one count per transferred beat with ``m_axis_tlast``
+
+The clock of each output transfer depends on the backpressure of the
+receiving side, so FRAME_OUT is counted from the port, and the beat itself is
+compared with the model's beat by the scoreboard. The resets, CNT_CLEAR,
+IRQ_ENABLE and the W1C writes are taken from the port as well.
+
+Until every part predicts its events, a difference fails the test only with
+``+model_registers_strict``. The five counters and the header results of the
+log are compared strictly in every test as in Receiver model and scoreboard.
+
 Stage probes
 ------------
 
