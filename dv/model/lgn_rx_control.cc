@@ -30,9 +30,11 @@ void Predictions::datapath_clear(long long cycle) {
   if (cycle > reset_cycle_) datapath_clears_.push_back(cycle);
 }
 
-// predictions for clocks before the reset ended belong to a run the reset dropped
+// Predictions for clocks before the reset ended belong to a run the reset
+// dropped. An event or count without a clock is kept, and the register check
+// fails on it.
 void Predictions::event(int code, int detail, long long cause, const std::string &source) {
-  if (cause <= reset_cycle_) return;
+  if (cause >= 0 && cause <= reset_cycle_) return;
   PredictedEvent entry;
   entry.code = code;
   entry.detail = detail;
@@ -42,7 +44,7 @@ void Predictions::event(int code, int detail, long long cause, const std::string
 }
 
 void Predictions::count(int counter, long long cause, long long amount) {
-  if (counter < 0 || counter >= NUM_COUNTS || cause <= reset_cycle_) return;
+  if (counter < 0 || counter >= NUM_COUNTS || (cause >= 0 && cause <= reset_cycle_)) return;
   PredictedCount entry;
   entry.counter = counter;
   entry.cause = cause;
@@ -81,7 +83,7 @@ long long Predictions::counter_at(int index, long long cycle) const {
     if (at + 2 <= cycle) cleared = std::max(cleared, at + 2);
   long long total = 0;
   for (const PredictedCount &entry : counts_) {
-    if (entry.counter != index) continue;
+    if (entry.counter != index || entry.cause < 0) continue;
     const long long shown = entry.cause + count_delay(index);
     if (shown <= cycle && shown >= cleared) total += entry.amount;
   }

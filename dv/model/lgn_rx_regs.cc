@@ -149,15 +149,16 @@ class RegisterCheck {
         lock_.compared, lock_.mismatches, irq_status_.compared, irq_status_.mismatches,
         irq_pin_.compared, irq_pin_.mismatches);
     std::printf("registers: %lld events predicted, %lld merged while waiting, %lld dropped by a "
-                "datapath reset, %lld logged before the last read, %lld dropped by the full log\n",
-                predicted_, merged_, cleared_, logged_, dropped_);
+                "datapath reset, %lld logged before the last read, %lld dropped by the full log, "
+                "%lld events and counts without a clock\n",
+                predicted_, merged_, cleared_, logged_, dropped_, unplaced_.mismatches);
     if (!first_.empty()) std::printf("registers: first mismatch: %s\n", first_.c_str());
     return static_cast<int>(std::min<long long>(mismatches(), 1 << 30));
   }
 
   long long mismatches() const {
     return counters_.mismatches + entries_.mismatches + times_.mismatches + status_.mismatches +
-           lock_.mismatches + irq_status_.mismatches + irq_pin_.mismatches;
+           lock_.mismatches + irq_status_.mismatches + irq_pin_.mismatches + unplaced_.mismatches;
   }
 
   const std::string &first() const { return first_; }
@@ -177,7 +178,7 @@ class RegisterCheck {
   std::vector<std::pair<long long, int>> irq_changes_;
   int irq_level_ = 0;
 
-  Tally counters_, entries_, times_, status_, lock_, irq_status_, irq_pin_;
+  Tally counters_, entries_, times_, status_, lock_, irq_status_, irq_pin_, unplaced_;
   long long predicted_ = 0;
   long long logged_ = 0;
   long long dropped_ = 0;
@@ -200,7 +201,23 @@ void RegisterCheck::compare_counter(const Transfer &read) {
 // every clock hands the first pending source to the log, which logs it in the
 // next clock. A datapath reset's two clear clocks drop what is pending.
 std::vector<LogEntry> RegisterCheck::schedule(long long until) {
-  std::vector<PredictedEvent> events = predictions().events();
+  std::vector<PredictedEvent> events;
+  for (const PredictedEvent &event : predictions().events()) {
+    if (event.cause >= 0) {
+      events.push_back(event);
+      continue;
+    }
+    char text[160];
+    std::snprintf(text, sizeof text, "event %s detail 0x%03x from the %s model has no clock",
+                  event_name(event.code), event.detail, event.source.c_str());
+    unplaced_.check(false, text);
+  }
+  for (const PredictedCount &count : predictions().counts()) {
+    if (count.cause >= 0) continue;
+    char text[160];
+    std::snprintf(text, sizeof text, "a %s count has no clock", counter_name(count.counter));
+    unplaced_.check(false, text);
+  }
   std::stable_sort(events.begin(), events.end(),
                    [](const PredictedEvent &a, const PredictedEvent &b) { return a.cause < b.cause; });
   std::vector<long long> clears = predictions().datapath_clears();
@@ -364,6 +381,7 @@ void RegisterCheck::compare(long long until) {
   note_first(lock_);
   note_first(irq_status_);
   note_first(irq_pin_);
+  note_first(unplaced_);
 }
 
 RegisterCheck &register_check() {
