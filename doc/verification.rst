@@ -1206,12 +1206,100 @@ test compares its outcome for each sent codeword with the header events of
 the receiver. Both are now parts of the receiver model below, which compares
 them with the receiver's output in every top-level test.
 
+Registers against the model
+---------------------------
+
+Every part of the receiver model puts the counter increments, event log
+entries and lock state changes it predicts into one collector
+(``lgn::predictions()`` in ``dv/model/lgn_rx_control.h``), each with the
+clock of its strobe in the clock count of the stage probes. The register
+check (``dv/model/lgn_rx_regs.cc``) records every transfer at the APB port,
+every change of ``irq`` and every transferred beat with ``m_axis_tlast``,
+and compares them with the collector at the end of each run, that is at the
+next hardware reset and at the end of the test. The parts may therefore
+predict a cause some clocks after it happened. A transfer acts in its first
+access clock, the clock before the one that completes it.
+
+.. list-table:: Register values compared with the model
+   :header-rows: 1
+
+   * - read or pin
+     - expected value
+   * - COUNTER, each of the twelve
+     - the increments whose strobe lies at least the counter's latency
+       (3 clocks, 4 for HDR_OK, HDR_FAIL, LOCK_LOSS and LLR_SAT) before the
+       read, less those that a CONTROL.CNT_CLEAR write replaced
+   * - EVENT
+     - the next entry of the modelled log, or code 15 and detail 0 when it is
+       empty
+   * - EVENT_TIME
+     - the time stamp of the entry last read from EVENT
+   * - EVENT_STATUS
+     - the modelled log's fill level and OVERFLOW
+   * - STATUS.LOCK_STATE
+     - the predicted lock state in the read's first access clock
+   * - IRQ_STATUS
+     - the modelled status bits, bits 9:0
+   * - ``irq``
+     - every clock from the end of the hardware reset
+
+The modelled log follows the Event log and interrupt section of the
+interface document. An event is raised in the clock after its strobe into
+the pending flag of its source, and an event raised while one of the same
+source waits is merged into it. In every clock the first waiting source in
+the specified order is handed over and logged in the next clock, stamped
+with TIME, which reads 0 three clocks after the last clock that samples
+``rst_n`` low. A datapath reset's two clear clocks drop what waits. An entry
+logged into a full log drops the oldest entry and sets OVERFLOW, so an entry
+that the model predicts and the log dropped is never read. A read in the
+clock in which an entry is logged does not see it. IRQ_STATUS takes the bit
+of each logged entry in the next clock and loses the bits written 1 at the
+end of the write's first access clock, and ``irq`` follows IRQ_STATUS and
+IRQ_ENABLE one clock later.
+
+At the end of every test the testbench reads the twelve counters, STATUS,
+IRQ_STATUS and EVENT_STATUS, then EVENT until it returns code 15, and
+EVENT_TIME after every EVENT read that returns an entry (the register access
+class does this for every test). Counter and event reads made by a test in
+mid-run are compared in the same way. Each test prints one line with the
+reads compared and the mismatches of each kind, and one with the events
+predicted, merged, dropped by a datapath reset and dropped by the full log.
+
+.. list-table:: Sources of the predictions
+   :header-rows: 1
+
+   * - prediction
+     - model part
+   * - DETECT, FALSE_ALARM, OVERRUN, FRAME_CUT and ERASED counters; DETECT,
+       FALSE_ALARM, FRAME_END, FRAME_CUT and CFG_ERROR events; datapath
+       reset clear clocks
+     - sequencer model
+   * - HDR_OK, HDR_FAIL and LLR_SAT counters, header result events
+     - back end model (header decoder and output beats)
+   * - LOCK_LOSS counter, LOCK_LOSS and RELOCK events, lock state
+     - lock supervisor model
+   * - SKEW counter and event
+     - front end model (input pairing)
+   * - FFT_SAT counter
+     - FFT model
+   * - FRAME_OUT counter
+     - the port, one count per transferred beat with ``m_axis_tlast``
+
+The clock of each output transfer depends on the backpressure of the
+receiving side, so FRAME_OUT is counted from the port, and the beat itself is
+compared with the model's beat by the scoreboard. The resets, CNT_CLEAR,
+IRQ_ENABLE and the W1C writes are taken from the port as well.
+
+Until every part predicts its events, a difference fails the test only with
+``+model_registers_strict``. The five counters and the header results of the
+log are compared strictly in every test as in Receiver model and scoreboard.
+
 Stage probes
 ------------
 
 ``dv/top/lgn_stage_probe.sv`` binds observers into the receiver at its unit
 boundaries: one into the top level and one each into the preamble detector,
-the NCO, the FFT and the pass pipeline. They only read, so the design is the
+the NCO, the FFT, the pass pipeline, the sequencer and the lock supervisor. They only read, so the design is the
 same with and without them. Each observation is an event of one stream,
 passed through DPI-C to the sink ``dv/model/lgn_stage_sink.cc``. The file is
 in ``dv/top/tb.f`` and its binds are made in the compilation unit, so every
@@ -1394,6 +1482,92 @@ one-antenna build the fields of antenna 1 are 0.
      - each window move request of the pilot estimator
      - ``later`` (1 later, 0 earlier), ``slot`` and ``sym`` of the last
        pilot report before it
+
+.. list-table:: Sequencer, lock supervisor and register block
+   :header-rows: 1
+
+   * - stream
+     - written
+     - fields
+   * - seq
+     - in the clock of each of the sequencer's strobes and inputs below
+     - ``op``, ``position``, ``period``, ``early``, ``status``, ``sym``,
+       ``slot``, ``good``, ``const``, ``num_data``, ``open``, then ``sidx``
+       as in gain. Fields an operation does not name are 0
+   * - supervisor
+     - in the clock in which the lock supervisor decides a loss of lock, a
+       relock or the end of a transmission (``op`` 0 to 2), and in the first
+       clock in which lock is held or the missed-frame watch starts or stops
+       (``op`` 3 to 5)
+     - ``op``, ``cause`` (bits of the causes of a loss, below), ``state``
+       (the lock state in that clock), ``bad_run`` and ``good_run`` (the
+       counts of the Quality mark runs section of the sequencer document, as
+       they stand in that clock), ``sidx`` as in gain
+   * - event
+     - in the clock in which the lock supervisor hands an entry to the event
+       log, which logs it with the TIME of that clock
+     - ``code``, ``detail``
+   * - count
+     - in the clock in which the register block takes a counter increment,
+       one event per counter; reads show it from the second clock after
+     - ``index`` (the COUNTER index)
+
+.. list-table:: Operations of the seq stream
+   :header-rows: 1
+
+   * - op
+     - strobe or input
+     - fields
+   * - 0
+     - candidate passed (DETECT event)
+     - ``position`` (coarse position), ``period`` (N + G of the candidate),
+       ``early`` (the slipped-timeline flag)
+   * - 1
+     - false alarm
+     -
+   * - 2
+     - header result at the sequencer and the lock supervisor
+     - ``good``, ``status`` (header status), ``const``, ``num_data`` (L)
+   * - 3
+     - frame end (FRAME_END event)
+     - ``position`` (the frame's end by its count), ``period``, ``sym`` (L)
+   * - 4
+     - overrun cut
+     - ``status`` (1), ``sym`` (the symbol the frame is cut at)
+   * - 5
+     - holdover ending cut
+     - ``status`` (3), ``sym`` (the symbol the frame is cut at),
+       ``position`` (the held detection's position)
+   * - 6
+     - overrun report of the sample buffer
+     - ``sym`` (the sequencer's next data symbol)
+   * - 7
+     - the pass pipeline reports a pass done
+     - ``slot``
+   * - 8
+     - close request to the output
+     - ``status`` (end status), ``open`` (the output reports a frame open,
+       so FRAME_CUT counts it)
+   * - 9
+     - close done from the output
+     -
+   * - 10
+     - the output takes a symbol's last data carrier
+     -
+   * - 11
+     - first clock of a datapath reset's clear
+     -
+   * - 12
+     - a detection taken in holdover as the next candidate
+     - ``position``, ``sym`` (the sequencer's next data symbol)
+
+The ``cause`` bits of a loss of lock are 1 for a bad run, 2 for a phase
+jump, 4 for a failed header, 8 for an input power drop, 16 for a slipped
+timeline, 32 for a missed frame and 64 for a bad mark after a locked frame's
+timeline. More than one can be set in one clock. The supervisor stream's
+operations are 0 loss of lock, 1 relock, 2 end of a transmission (lock
+released without an event), 3 lock held, 4 watch started and 5 watch
+stopped.
 
 Receiver model and scoreboard
 -----------------------------

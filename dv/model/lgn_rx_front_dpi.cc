@@ -3,8 +3,10 @@
 #include <map>
 #include <memory>
 
+#include "lgn_rx_control.h"
 #include "lgn_rx_front.h"
 #include "lgn_rx_front_stage.h"
+#include "lgn_rx_stage_check.h"
 #include "lgn_stage_sink.h"
 
 namespace lgn {
@@ -88,13 +90,13 @@ struct FrontCheck {
   long long false_alarm_reads = 0;
   long long false_alarm_mismatches = 0;
   size_t next_decision = 0;
+  bool overflow = false;
   long long events_read = 0;
   long long event_mismatches = 0;
-  long long detections = 0;
-  long long detections_early = 0;
-  long long detection_mismatches = 0;
   int reported = 0;
   bool trace = false;
+  long long skew_errors = 0;
+  std::vector<FrontObserver> observers;
 };
 
 FrontCheck &check() {
@@ -104,28 +106,30 @@ FrontCheck &check() {
 
 void mismatch(FrontCheck &state, const char *what, int ant, int expected, int observed) {
   state.mismatches++;
+  if (front_first_difference().empty())
+    front_first_difference() = "clock " + std::to_string(state.front->clock_count()) +
+                               " antenna " + std::to_string(ant) + " " + what + ": model " +
+                               std::to_string(expected) + ", port " + std::to_string(observed);
   if (state.reported++ < 20)
     std::printf("front: clock %lld antenna %d %s: model %d, port %d\n",
                 static_cast<long long>(state.front->clock_count()), ant, what, expected,
                 observed);
 }
 
-void detection_mismatch(FrontCheck &state, const char *what, const Detection &expected,
-                        unsigned position, int frac_cfo) {
-  state.detection_mismatches++;
-  if (state.reported++ < 20)
-    std::printf("front: clock %lld %s: model position %u frac_cfo %d, design position %u frac_cfo %d\n",
-                static_cast<long long>(state.front->clock_count()), what, expected.position,
-                expected.frac_cfo, position, frac_cfo);
-}
-
 }  // namespace
+
+RxFront *front_model() { return check().front.get(); }
+
+int observe_front(const FrontObserver &observer) {
+  check().observers.push_back(observer);
+  return static_cast<int>(check().observers.size()) - 1;
+}
 
 }  // namespace lgn
 
 using namespace lgn;
 
-extern "C" void lgn_front_open(int num_ant, int n_max, int in_w) {
+extern "C" void lgn_front_open(int num_ant, int n_max, int in_w, int forced_detection) {
   FrontCheck &state = check();
   FrontBuild build;
   build.num_ant = num_ant;
@@ -136,8 +140,13 @@ extern "C" void lgn_front_open(int num_ant, int n_max, int in_w) {
   state.registers.reset(new FrontRegisters(num_ant));
   state.front->set_config(state.registers->config());
   state.stage.reset(new FrontStageCheck(*state.front, num_ant));
+  state.stage->set_forced_detection(forced_detection != 0);
   lgn_stage::subscribe([](const lgn_stage::Event &event) {
     if (check().stage) check().stage->event(event);
+  });
+  listen_reports([](const ChainedReport &chained) {
+    if (check().stage)
+      check().stage->chained_report(chained.cycle, chained.report.cpe, chained.report.bad);
   });
   state.trace = std::getenv("LGN_FRONT_TRACE") != nullptr;
   state.front->set_trace(state.trace);
@@ -145,13 +154,12 @@ extern "C" void lgn_front_open(int num_ant, int n_max, int in_w) {
 
 // Called only in clocks where a port of interest is active or changes. The
 // clocks in between are run here with the same levels and no transfer.
-extern "C" void lgn_front_clock(long long cycle, int rst_n, int tvalid, int tready,
+extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tready,
                                 unsigned tdata0, unsigned tdata1, int gain_update,
                                 int gain_code0, int gain_code1, int apb_write, int paddr,
-                                unsigned pwdata, int pstrb, int det_taken, unsigned det_position,
-                                int det_frac_cfo, int apb_read, unsigned prdata) {
+                                unsigned pwdata, int pstrb, int apb_read, unsigned prdata) {
   FrontCheck &state = check();
-  if (!state.front) return;
+  if (!state.front) return 0;
   PortClock now;
   now.ports.rst_n = rst_n != 0;
   for (int ant = 0; ant < 2; ant++) {
@@ -181,7 +189,19 @@ extern "C" void lgn_front_clock(long long cycle, int rst_n, int tvalid, int trea
       bool was_clear = front.clearing();
       front.clock(ports);
       bool busy = front.detector_busy();
-      if (!ports.rst_n || (front.clearing() && !was_clear)) state.stage->reset();
+      for (const FrontObserver &observer : state.observers) observer(front, clock);
+
+      // skew errors of the input pairing
+      if (!ports.rst_n) state.skew_errors = front.skew_errors();
+      if (front.skew_errors() != state.skew_errors) {
+        state.skew_errors = front.skew_errors();
+        predictions().count(COUNT_SKEW, clock + 1);
+        predictions().event(EVENT_SKEW, 0, clock + 1, "front");
+      }
+      if (!ports.rst_n)
+        state.stage->reset(true, clock);
+      else if (front.clearing() && !was_clear)
+        state.stage->reset(false, clock);
       state.stage->run_until(clock);
       if (state.trace && front.pair_valid() && front.pair().sidx < 4)
         std::printf("front: clock %lld pair %u taken\n", static_cast<long long>(clock),
@@ -214,29 +234,6 @@ extern "C" void lgn_front_clock(long long cycle, int rst_n, int tvalid, int trea
       }
     }
   }
-  // detection taken by the sequencer in this clock
-  if (state.have_previous && det_taken && !state.front->in_reset()) {
-    RxFront &front = *state.front;
-    state.detections++;
-    Detection expected;
-    if (!front.detections().empty()) {
-      expected = front.detections().front();
-      front.take_detection();
-    } else if (front.detections_in_flight() != 0) {
-      expected = front.take_in_flight();
-      if (expected.clock > front.clock_count()) state.detections_early++;
-    } else {
-      detection_mismatch(state, "detection not predicted", Detection(), det_position, det_frac_cfo);
-      expected.position = det_position + 1;
-    }
-    if (state.trace)
-      std::printf("front: clock %lld detection taken, model entry clock %lld\n",
-                  static_cast<long long>(front.clock_count()),
-                  static_cast<long long>(expected.clock));
-    if (expected.position != det_position || expected.frac_cfo != det_frac_cfo)
-      detection_mismatch(state, "detection", expected, det_position, det_frac_cfo);
-  }
-
   // the false alarm counter against the model's rejections, which the counter
   // sees a few clocks later
   if (!rst_n) state.count_base = cycle;
@@ -254,21 +251,35 @@ extern "C" void lgn_front_clock(long long cycle, int rst_n, int tvalid, int trea
     if (prdata < settled || prdata > all) {
       state.false_alarm_mismatches++;
       std::printf("front: clock %lld FALSE_ALARM reads %u, model %lld\n", cycle, prdata, all);
+      if (front_first_difference().empty())
+        front_first_difference() = "clock " + std::to_string(cycle) + " FALSE_ALARM reads " +
+                                   std::to_string(prdata) + ", model " + std::to_string(all);
     }
   }
 
-  // DETECT and FALSE_ALARM entries of the event log, in the model's order
-  if (!rst_n) state.next_decision = state.stage->decisions.size();
+  // DETECT and FALSE_ALARM entries of the event log, in the model's order.
+  // Once the log has overflowed, entries the log dropped are skipped.
+  if (!rst_n) {
+    state.next_decision = state.stage->decisions.size();
+    state.overflow = false;
+  }
+  if (apb_read && (paddr & 0xffc) == 0x060 && ((prdata >> 8) & 1)) state.overflow = true;
   if (apb_read && (paddr & 0xffc) == 0x058) {
     int code = static_cast<int>(prdata & 15);
     const std::vector<int> &decisions = state.stage->decisions;
     if (code == kEventDetect || code == kEventFalseAlarm) {
       state.events_read++;
-      bool known = state.next_decision < decisions.size();
-      int expected = known ? decisions[state.next_decision++] : -1;
+      size_t next = state.next_decision;
+      while (state.overflow && next < decisions.size() && decisions[next] != code) next++;
+      bool known = next < decisions.size();
+      int expected = known ? decisions[next] : -1;
+      if (known) state.next_decision = next + 1;
       if (expected != code) {
         state.event_mismatches++;
         std::printf("front: clock %lld event log code %d, model %d\n", cycle, code, expected);
+        if (front_first_difference().empty())
+          front_first_difference() = "clock " + std::to_string(cycle) + " event log code " +
+                                     std::to_string(code) + ", model " + std::to_string(expected);
       }
     }
   }
@@ -276,7 +287,10 @@ extern "C" void lgn_front_clock(long long cycle, int rst_n, int tvalid, int trea
   state.previous = now;
   state.have_previous = true;
   state.cycle = cycle;
+  return !front_first_difference().empty();
 }
+
+extern "C" const char *lgn_front_first() { return front_first_difference().c_str(); }
 
 extern "C" int lgn_front_finish() {
   FrontCheck &state = check();
@@ -284,17 +298,19 @@ extern "C" int lgn_front_finish() {
   std::printf("front: %lld gain updates, %lld gain codes compared, %lld mismatches, %lld updates "
               "while the model's detector was busy\n",
               state.updates, state.codes_compared, state.mismatches, state.updates_while_busy);
-  std::printf("front: %lld detections taken compared, %lld mismatches, %lld taken before the "
-              "model's FIFO entry, %zu made by the model\n",
-              state.detections, state.detection_mismatches, state.detections_early,
-              state.front->detection_log().size());
+  state.stage->finish(state.cycle);
   state.stage->print();
   std::printf("front: FALSE_ALARM read %lld times against the model's rejections, %lld mismatches\n",
               state.false_alarm_reads, state.false_alarm_mismatches);
   std::printf("front: %lld DETECT and FALSE_ALARM entries of the event log compared, %lld "
               "mismatches\n",
               state.events_read, state.event_mismatches);
-  return state.mismatches != 0 || state.detection_mismatches != 0 ||
-         state.stage->mismatches() != 0 || state.false_alarm_mismatches != 0 ||
-         state.event_mismatches != 0;
+
+  long long compared = state.codes_compared + state.stage->compared() + state.false_alarm_reads +
+                       state.events_read;
+  long long mismatches = state.mismatches + state.stage->mismatches() +
+                         state.false_alarm_mismatches + state.event_mismatches;
+  std::printf("front model: %lld values compared, %lld mismatches%s%s\n", compared, mismatches,
+              mismatches ? ", first: " : "", front_first_difference().c_str());
+  return mismatches != 0;
 }
