@@ -227,6 +227,7 @@ void RxSequencer::search_shown(long long cycle, int log2n) {
 void RxSequencer::pair(long long cycle, uint32_t sidx) {
   now_ = cycle;
   last_pair_ = sidx;
+  last_pair_cycle_ = cycle;
   pairs_seen_ = true;
   check_cut_due(cycle);
 }
@@ -843,6 +844,16 @@ SeqAgcGate RxSequencer::agc_gate(long long cycle, bool pair_valid, uint32_t sidx
   return gate;
 }
 
+// An update leaves in the clock after its decision, which the gate of the
+// clock before must allow. The detector's busy is not the sequencer's.
+void RxSequencer::gain_shown(long long cycle, int ant) {
+  const SeqAgcGate gate = agc_gate(cycle - 1, last_pair_cycle_ == cycle - 1, last_pair_);
+  gains.check(!gate.freeze && gate.step_enable, cycle,
+              "gain update of antenna " + std::to_string(ant) + " where the model's gate " +
+                  (gate.freeze ? "freezes the AGC" : "allows no step") + ", state " +
+                  std::to_string(state_) + ", last pair " + std::to_string(last_pair_));
+}
+
 void RxSequencer::finish() {
   const long long left = static_cast<long long>(estimates_expected_.size() +
                                                 descriptors_expected_.size());
@@ -867,14 +878,15 @@ void RxSequencer::finish() {
 }
 
 long long RxSequencer::mismatches() const {
-  return searches.mismatches + detections.mismatches + moves.mismatches + jobs.mismatches +
+  return searches.mismatches + detections.mismatches + moves.mismatches + gains.mismatches +
+         jobs.mismatches +
          descriptors.mismatches + passes.mismatches + estimates.mismatches + closes.mismatches;
 }
 
 void RxSequencer::summary(FILE *file) const {
   const std::pair<const char *, const SeqCount *> lines[] = {
       {"search sizes", &searches},  {"detections taken", &detections},
-      {"window moves", &moves},
+      {"window moves", &moves},     {"gain updates against the AGC gate", &gains},
       {"jobs", &jobs},              {"slot descriptors", &descriptors},
       {"pass requests", &passes},   {"estimate requests", &estimates},
       {"closing statuses", &closes}};
@@ -962,6 +974,9 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
       break;
     case WINDOW:
       window_shown(cycle, field("later") != 0);
+      break;
+    case GAIN:
+      gain_shown(cycle, static_cast<int>(field("ant")));
       break;
     case PASS: {
       SeqPass p;

@@ -87,6 +87,7 @@ class RxSequencer {
   void pilot_report(long long cycle, int slot, int sym, bool bad);
   void window_move(long long cycle, bool later);
   void window_shown(long long cycle, bool later);
+  void gain_shown(long long cycle, int ant);
   void header_result(long long cycle, bool good, int constellation, int num_data);
   void pass_done(long long cycle, int slot);
 
@@ -140,6 +141,7 @@ class RxSequencer {
   SeqCount searches;
   SeqCount detections;
   SeqCount moves;
+  SeqCount gains;
   SeqCount jobs;
   SeqCount descriptors;
   SeqCount passes;
@@ -272,6 +274,7 @@ class RxSequencer {
   bool parity_ = false;
   long long frames_ = 0;
   uint32_t last_pair_ = 0;
+  long long last_pair_cycle_ = -1;
   bool pairs_seen_ = false;
   std::deque<Move> moves_;
   std::deque<Move> moves_expected_;
