@@ -1585,100 +1585,196 @@ erasure flag from the symbol's quality mark, and ``m_axis_tlast`` on carrier
 K - 2 of symbol L. A frame whose header the model fails sends no beat. The
 data symbols after a good header are counted 1, 2 and on by the model, and
 each is demapped with the model's symbol index (for its pilot phase) and the
-model's constellation. The symbol index and frame context of the probed
-descriptor are compared with these, and the count of differences is printed
-without failing the test, because any difference that matters reaches the
-beats.
+model's constellation. The slot descriptors and the pass count of each
+symbol come from the sequencer model below. The symbol index and frame
+context of each data symbol's descriptor are compared with the model's own
+count and header, and a difference fails the test.
 
 The scoreboard hands every transferred output beat to the model, which
 compares each field exactly with the next beat it predicts. A beat that
 leaves before the model has computed it waits until it has, so the order of
 the probes and the port within a clock does not matter. A beat that the
-model did not predict, and a predicted beat that the receiver skipped, each
-count as one mismatch, and the comparison goes on from the next beat that
-both agree on. A closing beat must be the next data carrier after the last
-beat of its frame, with ``m_axis_tlast``, the erasure flag, LLRs 0, CSI 0
-and the frame's constellation. For end status 1 and 3 the last beat before
-it must end a symbol, and the model must have no beat of the frame left.
-Every test prints one line with the beats compared and the mismatches, and
-a mismatch fails the test. The beat-sequence, header, hard-decision and MER
-checks of the testbench run beside it.
+model did not predict, a predicted beat that the receiver skipped, and a
+predicted beat still waiting at the end of the test each count as one
+mismatch, and the comparison goes on from the next beat that both agree on.
+A closing beat must be the next data carrier after the last beat of its
+frame, with ``m_axis_tlast``, the erasure flag, LLRs 0, CSI 0 and the
+frame's constellation. For end status 1 and 3 the last beat before it must
+end a symbol, the model must have no beat of the frame left, and the status
+must be the one of the sequencer model's cut. Every test prints one line
+with the beats compared and the mismatches, and a mismatch fails the test.
+The beat-sequence, header, hard-decision and MER checks of the testbench run
+beside it.
 
 The header checker compares the header registers that it reads after each
 frame start with the header the model decoded with the same frame count:
 status, corrected bits, constellation, L, FFT code, guard and every
-information bit. At the end of every test five counters are read and
-compared with the model's count since the last hardware reset or CNT_CLEAR:
-HDR_OK and HDR_FAIL (the model's header results), LLR_SAT (beats of its
-final passes with a saturated LLR lane), ERASED (symbols sent as erasures)
-and FRAME_CUT (closing beats). Every event log entry read at the APB port is
-recorded, the log is read empty at the end, and its HDR_OK and HDR_FAIL
-entries with their detail must be the model's header results since the
-hardware reset, in order and all of them. When EVENT_STATUS.OVERFLOW is set
-they need only appear in the model's order. The re-estimate that each later pass takes is compared
-carrier by carrier with the model's, which places a departure in the pass
-pipeline before it reaches the output.
+information bit. The model puts its header results (HDR_OK and HDR_FAIL,
+counters and events), LLR_SAT and everything the sequencer model predicts
+into the collector ``lgn::predictions()``, from which the register checks
+compare the counters and the event log. The re-estimate that each later
+pass takes is compared carrier by carrier with the model's, which places a
+departure in the pass pipeline before it reaches the output.
 
-.. list-table:: Inputs of the receiver model
+Sequencer model
+~~~~~~~~~~~~~~~
+
+The sequencer model (``dv/model/lgn_rx_seq.cc``, class
+``lgn::RxSequencer``) is written from the Sequencer section and the Output
+order, Loss of lock and holdover and Resets sections of the interface. It
+holds the configuration in use, the detection queue as the sequencer sees
+it, the acquisition steps, the frame context with its parity, the frame
+timeline with the window shift and the frame's end by its count, the four
+slots, the pass queue and the closing requests. It runs in every top-level
+test on the stage probe callbacks and on the register writes at the APB port
+(in their first access clock).
+
+Each decision of the design is compared with the model's next one when the
+design makes it, and the first difference raises an error at the end of the
+test. The model gives the content of each decision. Its clock is the
+design's where the specification leaves it to timing, and the model then
+checks that the decision was allowed in that clock.
+
+.. list-table:: Sequencer decisions compared
    :header-rows: 1
 
-   * - input
-     - taken from
-   * - resets, ITERATIONS (FRAME register writes), CNT_CLEAR
-     - the ports
-   * - output beats, header registers, counters, event log
-     - the ports, for comparison only
-   * - FFT input windows (derotated samples and gain tags)
-     - the front end model, which runs from the input ports, for each FFT
-       job the design accepts (stage probe job)
-   * - symbol-buffer contents and block exponents
-     - the FFT model (see FFT and pilot estimator model), run on those
-       windows
-   * - noise variances, quality marks and pass 0's estimate stream
-     - the pilot estimator model, chained on the FFT model's output
-   * - slot allocations (symbol kind, FFT size, guard, window shift)
-     - stage probe slot
-   * - clock of each symbol's first pass and of its estimate request
-     - stage probes pass and chest_req
+   * - decision (probe)
+     - model value
+     - checked in the design's clock
+   * - detection taken (detect, op 2)
+     - position and ``frac_cfo`` of the head of the queue; stale or taken as
+       the candidate by the rules of each state
+     - a detection that is not stale is taken only when the timeline is idle,
+       or in holdover when it can end the frame
+   * - FFT job (job)
+     - kind, symbol, window start, cumulative window shift, frame context
+       (log2 N, guard, constellation, L, parity)
+     - the pair after its last sample has been presented, the slot is free
+       and no lower slot is, a preamble job has no job outstanding and no
+       queued symbol of its parity, a data job in a holdover ending ends
+       before the detection
+   * - slot descriptor (slot)
+     - every field, written with the job
+     -
+   * - pass request (pass)
+     - slot, pass, final, erase, kind, symbol, frame start and end (final
+       passes), log2 N, constellation, and the ITERATIONS in force at the
+       first pass
+     - the symbol is at the head of the pass queue, transformed and
+       reported, and with TIME_INTERP the report of symbol min(s + 3, L) is
+       in (the last transformed symbol for a cut frame)
+   * - estimate request (chest_req)
+     - slot, symbol, L or the last transformed symbol of a cut frame, window
+       shift, TIME_INTERP in that clock
+     -
+   * - window move (window)
+     - direction, from the chained pilot estimator's request, six clocks after
+       the report
+     - the clock itself
+   * - search size (search)
+     - log2 N in use
+     - clock A + 2 of a FRAME write while idle, else the clock after the
+       first idle clock
+   * - gain update (gain)
+     - the model's AGC gate
+     - the gate of the decision clock allows a step
+   * - closing beat (output port)
+     - end status 1 or 3 of the model's cut
+     -
 
-With ``+model_probe_estimates`` the pilot reports and pass 0's estimate
-stream are taken from the stage probes pilot and chest instead, which checks
-the back end on the design's own channel estimates. Where a front end or FFT
-model has no window for a job, the FFT model runs on stage probe fft_in. The
-chest stream of the later passes is compared with the model's re-estimates.
+The model predicts these counters and events, each with the clock of its
+cause: DETECT (every detection taken, stale ones included), FALSE_ALARM
+(counter and event, at the rejecting result), the DETECT event (the accepted
+cross-correlation), OVERRUN (an overrun cut), the FRAME_CUT event with the
+cut's end status, FRAME_CUT (a closing request while the frame is open at the
+output), ERASED (a final pass sent as erasures), FRAME_END (the last data
+job) and CFG_ERROR (an invalid FRAME write). It tells the lock supervisor
+model, through ``lgn::LockInputs``, of each accepted candidate, header
+result, data job, frame end by count (again after every window move), normal
+timeline end, cut and datapath clear.
+
+The AGC gate of a clock is given by ``RxSequencer::agc_gate()`` for the
+front end model. It freezes the AGC while a detection that is not stale
+waits, from taking a candidate up to the signaling job, and while the header
+is pending up to the signaling symbol's last sample. It enables a step
+freely while the timeline is idle and nothing waits, and in data symbols
+only for the pair u(s) - G (moved by the window shift), with s = 1 before the
+header result.
 
 Values taken from the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The specification leaves these decisions to timing, so the model takes them
-from the ports:
+The specification leaves these decisions to timing, so the model takes their
+clocks from the design. What is decided in them is the model's.
 
-* The carrier at which a datapath reset or a skew flush cuts a frame (end
-  status 2). Where the prefix ends depends on when the request meets the
-  pass in progress. The model drops the rest of the frame's beats.
-* The hardware reset, which empties the model.
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - taken from
+     - reason
+   * - clock in which a detection is taken
+     - stage probe detect, op 2
+     - the queue is read once the sequencer returns to it, which depends on
+       the processing of the previous frame
+   * - clock in which a job is accepted
+     - stage probe job
+     - a job waits for a free slot and for the FFT
+   * - clock in which a slot frees
+     - the final pass's last estimate beat (stage probe chest)
+     - a slot frees when the final pass reports done; until then it may be
+       allocated or not
+   * - clock in which a pass and an estimate request are accepted
+     - stage probes pass and chest_req
+     - passes wait for the pass pipeline, and through it for the output
+   * - clock of the cross-correlation request, which frees the preamble slot
+     - stage probe xcorr, op 0
+     - the request waits for the cross-correlator
+   * - clock of a pilot report
+     - stage probe pilot (the chained report is delivered in it)
+     - the report follows the pass pipeline's reads
+   * - clock of the datapath clear
+     - stage probe detect, op 3
+     - the clear follows the closing beat's transfer at the output
+   * - carrier at which a datapath reset or a skew flush cuts a frame
+     - the output port
+     - where the prefix ends depends on when the request meets the pass in
+       progress; the model drops the rest of the frame's beats
+   * - hardware reset
+     - ``rst_n``
+     - it empties the model
 
 Known issues of the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The frame timeline and the sequencer are not modelled. Which symbols are
-  transformed and passed, the FFT jobs, the FFT size and guard of a frame,
-  and the AGC hold come from the probes or, for the gain updates, from the
-  ports. The symbol index, constellation and L are the model's own.
-* The cause of an early end with status 1 (overrun) or 3 (lost lock) is
-  taken from the port. The model checks the closing beat's position and
-  fields, and that the frame had no modelled beat left.
-* The lock supervisor is not modelled. The counters DETECT, FALSE_ALARM,
-  LOCK_LOSS, OVERRUN, SKEW, FFT_SAT and FRAME_OUT, the event log's entries
-  other than the header results, their time stamps and STATUS.LOCK_STATE
-  are not compared with the model.
-* The gain codes are compared by the front end model, but the sequencer's
-  AGC hold, which decides in which clock a step may be taken, is taken from
-  the gain update ports.
-* The pass count is ITERATIONS as the model saw it written at the APB port
-  when the pass pipeline accepted the symbol's first pass (stage probe
-  pass). A write in the clock of the issue itself may be taken one way in
-  the model and the other in the design.
+* Detections enter the model's queue from the stage probe detect (op 0),
+  and the integer search and cross-correlation outcomes (accept or reject,
+  refined position) come from the probes int_cfo and xcorr. The front end
+  model computes the same values and compares them with these probes, but
+  the sequencer model does not yet take them from it.
+* The holdover state is read from the stage probe lock unless the lock
+  supervisor model is connected with ``+lock_model``.
+* The front end model does not yet take its AGC gate from the sequencer
+  model. Every gain update is checked against the model's gate instead, which
+  finds an update the gate forbids but not a step the gate would allow and
+  the design does not take.
+* The specification does not yet give the clock of each event strobe
+  relative to its cause. FRAME_END is placed at the last data job, a cut at
+  the model's decision, CFG_ERROR at the write, and the header events carry
+  no clock, because the model decodes the header when the design's pass 0 of
+  the signaling symbol runs, some 60 to 80 clocks before the header
+  decoder's result.
+* The frame start and frame end flags of passes other than the final one
+  are not specified, and are compared on final passes only.
+* The sample buffer's overrun report is not probed, so only the overrun
+  cut of a data job that is due with its window about to be overwritten is
+  modelled. A skew error is seen only through its datapath clear.
+* Quality marks and window moves come from the chained pilot estimator of
+  the stage comparison, so a run with ``+no_stage_check`` fails the
+  sequencer comparison.
+* The pass count is ITERATIONS as written at the APB port, read in the clock
+  of the symbol's first pass. TIME_INTERP for the readiness rule is read one
+  clock earlier.
 
 Results of the receiver model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
