@@ -22,6 +22,7 @@ void Predictions::hardware_reset(long long cycle) {
   lock_state_ = LOCK_SEARCHING;
   lock_changes_.clear();
   lock_changes_.emplace_back(cycle, LOCK_SEARCHING);
+  cfg_error_changes_.clear();
 }
 
 void Predictions::clear_counters(long long cycle) { clears_.push_back(cycle); }
@@ -52,12 +53,33 @@ void Predictions::count(int counter, long long cause, long long amount) {
   counts_.push_back(entry);
 }
 
+namespace {
+
+void insert_change(std::deque<std::pair<long long, int>> &changes, long long cycle, int value) {
+  auto place = changes.end();
+  while (place != changes.begin() && std::prev(place)->first > cycle) --place;
+  changes.insert(place, std::make_pair(cycle, value));
+}
+
+int value_at(const std::deque<std::pair<long long, int>> &changes, long long cycle) {
+  int value = 0;
+  for (const auto &change : changes) {
+    if (change.first > cycle) break;
+    value = change.second;
+  }
+  return value;
+}
+
+}  // namespace
+
 void Predictions::lock_state(int state, long long cycle) {
   if (cycle <= reset_cycle_) return;
-  auto place = lock_changes_.end();
-  while (place != lock_changes_.begin() && std::prev(place)->first > cycle) --place;
-  lock_changes_.insert(place, std::make_pair(cycle, state));
+  insert_change(lock_changes_, cycle, state);
   lock_state_ = lock_changes_.back().second;
+}
+
+void Predictions::cfg_error(bool on, long long cycle) {
+  if (cycle > reset_cycle_) insert_change(cfg_error_changes_, cycle, on);
 }
 
 // the lock supervisor's own counters and LLR_SAT take a clock more
@@ -90,13 +112,10 @@ long long Predictions::counter_at(int index, long long cycle) const {
   return std::min(total, kCounterLimit);
 }
 
-int Predictions::lock_state_at(long long cycle) const {
-  int state = LOCK_SEARCHING;
-  for (const auto &change : lock_changes_) {
-    if (change.first > cycle) break;
-    state = change.second;
-  }
-  return state;
+int Predictions::lock_state_at(long long cycle) const { return value_at(lock_changes_, cycle); }
+
+bool Predictions::cfg_error_at(long long cycle) const {
+  return value_at(cfg_error_changes_, cycle) != 0;
 }
 
 Predictions &predictions() {

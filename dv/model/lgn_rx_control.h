@@ -78,6 +78,8 @@ class Predictions {
   void count(int counter, long long cause, long long amount = 1);
   // cycle is the first clock that shows the new state, as in the lock probe
   void lock_state(int state, long long cycle);
+  // STATUS.CFG_ERROR from the first clock that shows it
+  void cfg_error(bool on, long long cycle);
 
   // all increments since the last clear, whatever their clocks
   long long counter(int index) const;
@@ -90,8 +92,9 @@ class Predictions {
   long long reset_cycle() const { return reset_cycle_; }
   int lock_state() const { return lock_state_; }
 
-  // lock state in force at a clock, from the recorded changes
+  // lock state and STATUS.CFG_ERROR in force at a clock, from the recorded changes
   int lock_state_at(long long cycle) const;
+  bool cfg_error_at(long long cycle) const;
 
   // clocks from a strobe to the first read that shows its count
   static int count_delay(int counter);
@@ -104,6 +107,7 @@ class Predictions {
   long long reset_cycle_ = -1;
   int lock_state_ = LOCK_SEARCHING;
   std::deque<std::pair<long long, int>> lock_changes_;
+  std::deque<std::pair<long long, int>> cfg_error_changes_;
 };
 
 Predictions &predictions();

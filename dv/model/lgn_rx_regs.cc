@@ -141,9 +141,9 @@ class RegisterCheck {
     in_reset_ = true;
     std::printf(
         "registers: %lld counter reads compared, %lld mismatches; %lld event log reads with %lld "
-        "time stamps compared, %lld mismatches; %lld event status reads, %lld mismatches; %lld "
-        "STATUS.LOCK_STATE reads, %lld mismatches; %lld IRQ_STATUS reads, %lld mismatches; irq "
-        "over %lld clocks, %lld mismatches\n",
+        "time stamps compared, %lld mismatches; %lld EVENT_STATUS and STATUS.CFG_ERROR reads, %lld "
+        "mismatches; %lld STATUS.LOCK_STATE reads, %lld mismatches; %lld IRQ_STATUS reads, %lld "
+        "mismatches; irq over %lld clocks, %lld mismatches\n",
         counters_.compared, counters_.mismatches, entries_.compared, times_.compared,
         entries_.mismatches + times_.mismatches, status_.compared, status_.mismatches,
         lock_.compared, lock_.mismatches, irq_status_.compared, irq_status_.mismatches,
@@ -346,6 +346,10 @@ void RegisterCheck::compare(long long until) {
         std::snprintf(text, sizeof text, "clock %lld: STATUS.LOCK_STATE reads %u, model %d", cycle,
                       t.data & 3, state);
         lock_.check(static_cast<int>(t.data & 3) == state, text);
+        const bool cfg_error = predictions().cfg_error_at(cycle);
+        std::snprintf(text, sizeof text, "clock %lld: STATUS.CFG_ERROR reads %u, model %d", cycle,
+                      (t.data >> 4) & 1, cfg_error);
+        status_.check(((t.data >> 4) & 1) == static_cast<uint32_t>(cfg_error), text);
       } else if (t.addr == kRegIrqStatus) {
         std::snprintf(text, sizeof text, "clock %lld: IRQ_STATUS reads 0x%03x, model 0x%03x", cycle,
                       t.data & 0x3ff, irq_status);
