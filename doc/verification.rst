@@ -1290,9 +1290,8 @@ receiving side, so FRAME_OUT is counted from the port, and the beat itself is
 compared with the model's beat by the scoreboard. The resets, CNT_CLEAR,
 IRQ_ENABLE and the W1C writes are taken from the port as well.
 
-Until every part predicts its events, a difference fails the test only with
-``+model_registers_strict``. The five counters and the header results of the
-log are compared strictly in every test as in Receiver model and scoreboard.
+A difference fails the test. The check replaces the earlier end-of-test
+comparison of five counters and of the header results in the log.
 
 Stage probes
 ------------

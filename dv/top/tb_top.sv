@@ -89,11 +89,6 @@ module tb_top;
     else if (dut.det_valid === 1'b1 && dut.det_ready === 1'b1) detections_taken++;
   end
 
-  // every event log entry read at the APB port since the last hardware reset
-  int log_codes[$];
-  int log_details[$];
-  longint first_model_header = 0;
-
   int model_headers = 0;
   int model_header_mismatches = 0;
 
@@ -154,94 +149,26 @@ module tb_top;
     end
   endfunction
 
-  // counters the model predicts, read at the end of the test
-  task automatic check_model_counters();
-    counter_e names[5] = '{CNT_HDR_OK, CNT_HDR_FAIL, CNT_LLR_SAT, CNT_ERASED, CNT_FRAME_CUT};
-    string line = "model: counters";
-    for (int i = 0; i < 5; i++) begin
-      int value;
-      bit ok;
-      longint expected = lgn_rx_model_count(11 + i);
-      env.regs.read_counter(names[i], value, ok);
-      line = {line, $sformatf(" %s %0d/%0d", names[i].name(), value, expected)};
-      if (!ok) fail($sformatf("counter %s not read", names[i].name()));
-      else if (longint'(unsigned'(value)) != expected)
-        fail($sformatf("counter %s reads %0d, model %0d", names[i].name(), value, expected));
-    end
-    $display("%s", line);
-  endtask
-
-  // Header events of the log against the model's header results since the
-  // hardware reset, in order. With an overflow the log may have lost some, so
-  // the events read need only appear in the model's order.
-  task automatic check_model_events();
-    logic [APB_DATA_W-1:0] word;
-    bit ok, overflow;
-    int code, detail, read_codes[$], read_details[$];
-    int next = 0, compared = 0, differ = 0;
-    longint last = lgn_rx_model_count(7);
-    env.apb.read(lgn_cofdm_regs_pkg::LGN_REG_EVENT_STATUS, word, ok);
-    overflow = word[lgn_cofdm_regs_pkg::LGN_EVENT_STATUS_OVERFLOW_LSB];
-    for (int i = 0; i < 20; i++) begin
-      env.regs.read_event(code, detail, ok);
-      if (!ok || code == 15) break;
-    end
-    foreach (log_codes[i])
-      if (log_codes[i] == int'(EV_HDR_OK) || log_codes[i] == int'(EV_HDR_FAIL)) begin
-        read_codes.push_back(log_codes[i]);
-        read_details.push_back(log_details[i]);
-      end
-    foreach (read_codes[i]) begin
-      bit found = 0;
-      longint h = first_model_header + next;
-      while (h < last) begin
-        int status = lgn_rx_model_header_field(int'(h), 0);
-        int expected_code = status == 0 ? int'(EV_HDR_OK) : int'(EV_HDR_FAIL);
-        int expected_detail = (status << 4) | lgn_rx_model_header_field(int'(h), 1);
-        found = read_codes[i] == expected_code && read_details[i] == expected_detail;
-        h++;
-        if (found || !overflow) break;
-      end
-      next = int'(h - first_model_header);
-      compared++;
-      if (!found) begin
-        differ++;
-        fail($sformatf(
-             "event log: header event %0d (code %0d detail 0x%03h) is not the model's next header result",
-             i,
-             read_codes[i],
-             read_details[i]
-             ));
-        break;
-      end
-    end
-    if (!overflow && differ == 0 && compared != last - first_model_header)
-      fail($sformatf(
-           "event log: %0d header events, the model decoded %0d headers",
-           compared,
-           last - first_model_header
-           ));
-    $display(
-        "model: %0d header events of the log compared%s, %0d of %0d headers decoded by the model",
-        compared, overflow ? " (log overflowed)" : "", compared, last - first_model_header);
-  endtask
-
   // The register check of the model compares every counter, event log,
   // STATUS and IRQ_STATUS read at the port, and the irq pin. At the end of a
   // test every counter is read and the log is read empty.
-  task automatic read_model_registers();
-    logic [APB_DATA_W-1:0] word;
+  task automatic check_model_counters();
     string line = "model: counters";
-    bit ok;
-    int code, detail;
     for (int i = 0; i < 12; i++) begin
       counter_e index = counter_e'(i);
       int value;
+      bit ok;
       env.regs.read_counter(index, value, ok);
       if (!ok) fail($sformatf("counter %s not read", index.name()));
       line = {line, $sformatf(" %s %0d", index.name(), value)};
     end
     $display("%s", line);
+  endtask
+
+  task automatic check_model_events();
+    logic [APB_DATA_W-1:0] word;
+    bit ok;
+    int code, detail;
     env.apb.read(TB_REG_STATUS, word, ok);
     env.apb.read(TB_REG_IRQ_STATUS, word, ok);
     env.apb.read(TB_REG_EVENT_STATUS, word, ok);
@@ -252,12 +179,14 @@ module tb_top;
     env.apb.read(TB_REG_EVENT_STATUS, word, ok);
   endtask
 
-  // reported only, unless +model_registers_strict, until every part predicts its events
   function automatic void check_model_registers();
     int mismatches = lgn_regs_finish(port_cycle);
-    if (mismatches > 0 && $test$plusargs("model_registers_strict"))
-      fail($sformatf("%0d register reads differ from the model, first %s", mismatches,
-                     lgn_regs_first_mismatch()));
+    if (mismatches > 0)
+      fail($sformatf(
+           "%0d register reads differ from the model, first %s",
+           mismatches,
+           lgn_regs_first_mismatch()
+           ));
   endfunction
 
   function automatic void check_model();
@@ -1282,7 +1211,6 @@ module tb_top;
     if (ctl.rst_n === 1'b1) begin
       check_model_counters();
       check_model_events();
-      read_model_registers();
     end
     report_stats();
     report_error_spread();
@@ -1332,16 +1260,8 @@ module tb_top;
       if (out_if.tvalid === 1'b1 && out_if.tready === 1'b1 && out_if.tlast === 1'b1)
         lgn_regs_frame_out(port_cycle);
     end
-    if (ctl.rst_n !== 1'b1) begin
-      lgn_rx_model_hardware_reset();
-      log_codes.delete();
-      log_details.delete();
-      first_model_header = lgn_rx_model_count(7);
-    end else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && !apb_if.pwrite &&
-                 apb_if.paddr == TB_REG_EVENT && apb_if.prdata[3:0] != 4'hf) begin
-      log_codes.push_back(int'(apb_if.prdata[3:0]));
-      log_details.push_back(int'(apb_if.prdata[15:4]));
-    end else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
+    if (ctl.rst_n !== 1'b1) lgn_rx_model_hardware_reset();
+    else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
              apb_if.paddr == TB_REG_CFG)
       lgn_rx_model_iterations(int'(apb_if.pwdata[TB_CFG_ITER_LSB+:PASS_W]));
     else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
