@@ -19,6 +19,8 @@ package lgn_tb_regs;
 
   localparam int TB_CTRL_ENABLE_BIT = LGN_CONTROL_ENABLE_LSB;
   localparam int TB_CTRL_DP_RESET_BIT = LGN_CONTROL_DP_RESET_LSB;
+  localparam int TB_CTRL_CNT_CLEAR_BIT = LGN_CONTROL_CNT_CLEAR_LSB;
+  localparam int TB_EVENT_OVERFLOW_BIT = LGN_EVENT_STATUS_OVERFLOW_LSB;
 
   localparam int TB_CFG_LOG2N_LSB = LGN_FRAME_LOG2N_LSB;
   localparam int TB_CFG_GUARD_LSB = LGN_FRAME_GUARD_LSB;

@@ -1125,6 +1125,7 @@ module tb_top;
   `include "tb_tests_acq.svh"
   `include "tb_tests_random.svh"
   `include "tb_tests_sync.svh"
+  `include "tb_tests_regs.svh"
 
   initial begin
     int seed;
@@ -1204,6 +1205,7 @@ module tb_top;
       if (!handled) run_acq_test(handled);
       if (!handled) run_random_test(handled);
       if (!handled) run_sync_test(handled);
+      if (!handled) run_regs_test(handled);
       if (!handled) fail($sformatf("unknown test %s", test_name));
     end
 
