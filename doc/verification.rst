@@ -1293,6 +1293,12 @@ IRQ_ENABLE and the W1C writes are taken from the port as well.
 A difference fails the test. The check replaces the earlier end-of-test
 comparison of five counters and of the header results in the log.
 
+The runs regs_traffic (N = 256, two antennas) and regs_traffic_1024 (one
+antenna) of ``dv/top/tests_regs.list`` send frames with every interrupt
+enabled, while a process writes CONTROL.CNT_CLEAR, reads counters, STATUS,
+IRQ_STATUS and EVENT_STATUS, and clears IRQ_STATUS bits and OVERFLOW at
+random clocks. EVENT is read only at the end, so the log overflows.
+
 Stage probes
 ------------
 
