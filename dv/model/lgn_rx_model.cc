@@ -423,22 +423,12 @@ void RxModel::run_symbol(int slot) {
       outcome.bits = r.header;
     }
     headers_.push_back(outcome);
-    rx_sequencer().header_result(0, r.status == HDR_OK, outcome.ctx.constellation,
-                                 outcome.ctx.num_data);
-
-    // The design's result comes 15 + 2n/8 clocks after its last soft value,
-    // which the model does not place, so the events carry no clock.
-    const long long now = rx_sequencer().now();
-    const int detail = (r.status << 4) | r.corrected;
-    if (r.status == HDR_OK) {
+    rx_sequencer().header_decoded(r.status, r.corrected, outcome.ctx.constellation,
+                                  outcome.ctx.num_data);
+    if (r.status == HDR_OK)
       counts_.header_ok++;
-      predictions().count(COUNT_HDR_OK, now);
-      predictions().event(EVENT_HDR_OK, detail, -1, "header");
-    } else {
+    else
       counts_.header_fail++;
-      predictions().count(COUNT_HDR_FAIL, now);
-      predictions().event(EVENT_HDR_FAIL, detail, -1, "header");
-    }
     frame_++;
     frame_open_ = r.status == HDR_OK;
     frame_ctx_ = outcome.ctx;

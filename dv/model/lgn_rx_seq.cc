@@ -64,12 +64,11 @@ bool same_descriptor(const SlotDescriptor &a, const SlotDescriptor &b) {
          a.ctx.parity == b.ctx.parity;
 }
 
-// The frame flags are specified for the final pass only.
 bool same_pass(const SeqPass &a, const SeqPass &b) {
-  const bool flags = !b.final_pass || (a.frame_start == b.frame_start && a.frame_end == b.frame_end);
   return a.slot == b.slot && a.pass == b.pass && a.final_pass == b.final_pass &&
-         a.erase == b.erase && a.kind == b.kind && a.sym == b.sym && flags &&
-         a.log2n == b.log2n && a.constellation == b.constellation;
+         a.erase == b.erase && a.kind == b.kind && a.sym == b.sym &&
+         a.frame_start == b.frame_start && a.frame_end == b.frame_end && a.log2n == b.log2n &&
+         a.constellation == b.constellation;
 }
 
 }  // namespace
@@ -97,6 +96,10 @@ void RxSequencer::build(int num_ant, int n_max) {
     // the design's report
     listen_reports([this](const ChainedReport &r) {
       if (armed_) pilot_report(r.cycle, r.report.slot, r.report.sym, r.report.bad);
+    });
+    listen_jobs([](long long cycle, const FftJob &job) { chained_job(cycle, job); });
+    listen_descriptors([](long long cycle, int slot, const SlotDescriptor &desc) {
+      chained_descriptor(cycle, slot, desc);
     });
     listen_window_moves([this](const ChainedWindowMove &m) {
       if (!armed_) return;
@@ -141,6 +144,14 @@ void RxSequencer::hardware_reset(long long cycle) {
   close_pending_ = false;
   flushing_ = false;
   probe_lock_state_ = LOCK_SEARCHING;
+  good_end_valid_ = false;
+  step_armed_ = false;
+  step_cycle_ = -1;
+  track_changes_.clear();
+  strobes_model_.clear();
+  strobes_shown_.clear();
+  close_strobes_.clear();
+  decoded_.clear();
 }
 
 // FRAME as it reads in a clock: a write changes it at the end of its clock
@@ -176,19 +187,10 @@ void RxSequencer::register_write(long long cycle, int address, uint32_t data, in
   if ((address & 0xffc) == 0x010) {
     const uint32_t value = merge(frame_value(cycle + 1));
     frame_writes_.push_back({cycle, value});
-    const int log2n = value & 15;
-    const int guard = (value >> 4) & 3;
-    const bool valid = guard != 3 && log2n >= 8 && log2n <= log2_n_max_;
-    if (!valid) {
-      cfg_error_ = true;
-      predictions().event(EVENT_CFG_ERROR, 0, cycle, "sequencer");
-      return;
-    }
-    cfg_error_ = false;
     config_pending_ = true;
     config_write_ = cycle;
-    pending_log2n_ = log2n;
-    pending_guard_ = guard;
+    pending_log2n_ = value & 15;
+    pending_guard_ = (value >> 4) & 3;
     idle_check(cycle + 1);
     return;
   }
@@ -204,10 +206,22 @@ void RxSequencer::register_write(long long cycle, int address, uint32_t data, in
 void RxSequencer::idle_check(long long cycle) {
   if (!config_pending_ || !idle()) return;
   config_pending_ = false;
+  const long long decided = std::max(cycle, config_write_ + 1);
+  const bool valid = pending_guard_ != 3 && pending_log2n_ >= 8 && pending_log2n_ <= log2_n_max_;
+  if (!valid) {
+    if (!cfg_error_) {
+      predictions().event(EVENT_CFG_ERROR, 0, decided, "sequencer");
+      predictions().cfg_error(true, decided + 1);
+    }
+    cfg_error_ = true;
+    return;
+  }
+  if (cfg_error_) predictions().cfg_error(false, decided + 1);
+  cfg_error_ = false;
   search_guard_ = pending_guard_;
   if (pending_log2n_ == search_log2n_) return;
   search_log2n_ = pending_log2n_;
-  searches_expected_.push_back({std::max(cycle, config_write_ + 1) + 1, search_log2n_});
+  searches_expected_.push_back({decided + 1, search_log2n_});
 }
 
 void RxSequencer::search_shown(long long cycle, int log2n) {
@@ -229,7 +243,23 @@ void RxSequencer::pair(long long cycle, uint32_t sidx) {
   last_pair_ = sidx;
   last_pair_cycle_ = cycle;
   pairs_seen_ = true;
-  check_cut_due(cycle);
+
+  // an armed step point is taken by its own pair and passed by a later one
+  step_cycle_ = -1;
+  if (step_armed_ && cycle > step_armed_cycle_ && distance(sidx, step_point_) >= 0) {
+    if (sidx == step_point_) step_cycle_ = cycle;
+    step_point_ += static_cast<uint32_t>(frame_.n + frame_.g);
+    if (++step_sym_ > frame_.ctx.num_data) step_armed_ = false;
+  }
+
+  // a candidate whose window is about to be overwritten before its job
+  FftJob next;
+  if ((state_ == PREAMBLE_JOB || state_ == SIGNALING_JOB) && expected_job(next) &&
+      distance(sidx, next.start + depth_ - kMargin) >= 0) {
+    state_ = IDLE;
+    idle_check(cycle + 1);
+  }
+  check_cut_due(cycle + 1);
 }
 
 void RxSequencer::detection(long long cycle, uint32_t position, int frac_cfo) {
@@ -296,7 +326,14 @@ void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_c
     holdover_pending_ = true;
     holdover_detection_ = head;
     holdover_endings++;
-    check_cut_due(cycle);
+    Strobe take;
+    take.op = 12;
+    take.cycle = cycle;
+    take.position = head.position;
+    take.sym = frame_.next_sym;
+    strobe(take);
+    step_armed_ = false;
+    check_cut_due(cycle + 1);
     return;
   }
   detections.check(false, cycle,
@@ -316,6 +353,7 @@ void RxSequencer::capture(long long cycle, const Queued &detection) {
   frame_.g = guard_len(frame_.n, search_guard_);
   frame_.coarse = detection.position;
   state_ = PREAMBLE_JOB;
+  step_armed_ = false;
   (void)cycle;
 }
 
@@ -331,6 +369,7 @@ void RxSequencer::apply_moves(long long cycle) {
     if (state_ != DATA_JOBS || frame_.cut) continue;
     frame_.shift += step;
     frame_.end_by_count += static_cast<uint32_t>(step);
+    good_end_ = frame_.end_by_count;
     window_moves++;
     if (lock_inputs_) lock_inputs_->frame_end_by_count(cycle, frame_.end_by_count, frame_.ctx.log2n);
   }
@@ -453,7 +492,7 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
       if (expected.sym == frame_.ctx.num_data)
         end_timeline(cycle);
       else
-        check_cut_due(cycle);
+        check_cut_due(cycle + 2);
       break;
     }
   }
@@ -478,7 +517,15 @@ void RxSequencer::end_timeline(long long cycle) {
   frame_.timeline_done = true;
   frame_.ended_in_holdover = holdover();
   moves_.clear();
+  track_off(cycle);
   predictions().event(EVENT_FRAME_END, 0, cycle, "sequencer");
+  Strobe end;
+  end.op = 3;
+  end.cycle = cycle;
+  end.position = frame_.end_by_count;
+  end.period = frame_.n + frame_.g;
+  end.sym = frame_.ctx.num_data;
+  strobe(end);
   if (lock_inputs_) lock_inputs_->timeline_end(cycle, frame_.end_by_count);
   state_ = IDLE;
   if (holdover_pending_) {
@@ -489,7 +536,9 @@ void RxSequencer::end_timeline(long long cycle) {
 }
 
 // A data job due with its window about to be overwritten cuts the frame, as
-// does a detection in holdover once the next window reaches it.
+// does a detection in holdover once the next window reaches it. The cycle is
+// the wait state's decision clock: the clock after the pair or the detection,
+// and the second clock after a job or the header.
 void RxSequencer::check_cut_due(long long cycle) {
   if (state_ != DATA_JOBS || frame_.cut || frame_.next_sym > frame_.ctx.num_data) return;
   FftJob next;
@@ -500,7 +549,7 @@ void RxSequencer::check_cut_due(long long cycle) {
     return;
   }
   const bool due = pairs_seen_ && distance(last_pair_, next.start + n) >= 0;
-  if (due && distance(last_pair_ + 1, next.start + depth_ - kMargin) >= 0)
+  if (due && distance(last_pair_, next.start + depth_ - kMargin) >= 0)
     cut_frame(cycle, next.sym, END_CUT_OVERRUN);
 }
 
@@ -516,8 +565,16 @@ void RxSequencer::cut_frame(long long cycle, int sym, int end_status) {
   frame_.end_status = end_status;
   frame_.last_transformed = sym - 1;
   moves_.clear();
+  track_off(cycle);
   if (end_status == END_CUT_OVERRUN) predictions().count(COUNT_OVERRUN, cycle);
   predictions().event(EVENT_FRAME_CUT, end_status, cycle, "sequencer");
+  Strobe cut;
+  cut.op = end_status == END_CUT_OVERRUN ? 4 : 5;
+  cut.cycle = cycle;
+  cut.status = end_status;
+  cut.sym = sym;
+  if (end_status == END_LOST_LOCK) cut.position = holdover_detection_.position;
+  strobe(cut);
   if (lock_inputs_) lock_inputs_->frame_cut(cycle, end_status);
 
   // symbols at or past the cut leave the pass queue and free once transformed
@@ -551,10 +608,13 @@ void RxSequencer::try_close(long long cycle) {
     if (s.frame == close_frame_) return;
   close_pending_ = false;
   const Frame *f = frame_.index == close_frame_ ? &frame_ : &previous_;
-  if (f->handed > 0) {
-    predictions().count(COUNT_FRAME_CUT, cycle);
-    closes_expected_.push_back(close_status_);
-  }
+  if (f->handed > 0) closes_expected_.push_back(close_status_);
+  Strobe close;
+  close.op = 8;
+  close.cycle = cycle;
+  close.status = close_status_;
+  close.open = f->handed > 0;
+  close_strobes_.push_back(close);
 }
 
 void RxSequencer::closing_beat(long long cycle, int end_status) {
@@ -582,6 +642,7 @@ void RxSequencer::integer_result(long long cycle, bool ok) {
   false_alarms++;
   predictions().count(COUNT_FALSE_ALARM, cycle);
   predictions().event(EVENT_FALSE_ALARM, 0, cycle, "sequencer");
+  strobe(Strobe{1, cycle});
   if (preamble_slot_ >= 0) free_slot(preamble_slot_);
   preamble_slot_ = -1;
   state_ = IDLE;
@@ -601,6 +662,7 @@ void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
     false_alarms++;
     predictions().count(COUNT_FALSE_ALARM, cycle);
     predictions().event(EVENT_FALSE_ALARM, 0, cycle, "sequencer");
+    strobe(Strobe{1, cycle});
     state_ = IDLE;
     idle_check(cycle + 1);
     return;
@@ -609,13 +671,53 @@ void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
   frame_.refined = position;
   parity_ = frame_.ctx.parity;
   predictions().event(EVENT_DETECT, 0, cycle, "sequencer");
+  Strobe passed;
+  passed.op = 0;
+  passed.cycle = cycle;
+  passed.position = frame_.coarse;
+  passed.period = frame_.n + frame_.g;
+  passed.early = good_end_valid_ &&
+                 distance(frame_.coarse + static_cast<uint32_t>(frame_.n / 8), good_end_) < 0;
+  strobe(passed);
   if (lock_inputs_)
     lock_inputs_->candidate_passed(cycle, frame_.coarse, frame_.n + frame_.g);
   state_ = SIGNALING_JOB;
 }
 
+void RxSequencer::header_decoded(int status, int corrected, int constellation, int num_data) {
+  Decoded d;
+  d.status = status;
+  d.corrected = corrected;
+  d.constellation = constellation;
+  d.num_data = num_data;
+  decoded_.push_back(d);
+}
+
+// the header decoder's result reaches the sequencer in the design's clock
+void RxSequencer::header_shown(long long cycle, bool good, int status, int constellation,
+                               int num_data) {
+  now_ = cycle;
+  if (decoded_.empty()) {
+    headers.check(false, cycle, "header result with no header decoded by the model");
+    return;
+  }
+  const Decoded d = decoded_.front();
+  decoded_.pop_front();
+  const bool model_good = d.status == 0;
+  char text[160];
+  std::snprintf(text, sizeof(text),
+                "header result good %d status %d const %d L %d, model %d %d %d %d", good, status,
+                constellation, num_data, model_good, d.status, d.constellation, d.num_data);
+  headers.check(good == model_good && status == d.status &&
+                    (!good || (constellation == d.constellation && num_data == d.num_data)),
+                cycle, text);
+  const int detail = (d.status << 4) | d.corrected;
+  predictions().count(model_good ? COUNT_HDR_OK : COUNT_HDR_FAIL, cycle);
+  predictions().event(model_good ? EVENT_HDR_OK : EVENT_HDR_FAIL, detail, cycle, "header");
+  header_result(cycle, model_good, d.constellation, d.num_data);
+}
+
 void RxSequencer::header_result(long long cycle, bool good, int constellation, int num_data) {
-  cycle = std::max(cycle, now_);
   if (state_ != HEADER) return;
   if (lock_inputs_) lock_inputs_->header_result(cycle, good);
   if (!good || num_data < 1) {
@@ -631,8 +733,15 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   frame_.end_by_count = frame_.refined +
                         static_cast<uint32_t>((num_data + 1) * (frame_.n + frame_.g) + frame_.n);
   state_ = DATA_JOBS;
+  good_end_valid_ = true;
+  good_end_ = frame_.end_by_count;
+  track_on(cycle + 1);
+  step_armed_ = true;
+  step_armed_cycle_ = cycle;
+  step_sym_ = 1;
+  step_point_ = useful_start(1) - static_cast<uint32_t>(frame_.g);
   if (lock_inputs_) lock_inputs_->frame_end_by_count(cycle, frame_.end_by_count, frame_.ctx.log2n);
-  check_cut_due(cycle);
+  check_cut_due(cycle + 2);
 }
 
 void RxSequencer::fft_done(long long cycle, int slot) {
@@ -673,7 +782,7 @@ void RxSequencer::pass_accepted(long long cycle, const SeqPass &pass) {
   const bool data = head.kind == KIND_DATA;
 
   if (head.passes_issued == 0) {
-    head.iterations = (frame_value(cycle) >> 8) & 3;
+    head.iterations = (frame_value(cycle - 1) >> 8) & 3;
     head.passes = !data || d.bad ? 1 : head.iterations + 1;
   }
   SeqPass expected;
@@ -683,8 +792,8 @@ void RxSequencer::pass_accepted(long long cycle, const SeqPass &pass) {
   expected.erase = data && d.bad;
   expected.kind = head.kind;
   expected.sym = head.sym;
-  expected.frame_start = data && expected.final_pass && head.sym == 1;
-  expected.frame_end = data && expected.final_pass && f && !f->cut && head.sym == f->ctx.num_data;
+  expected.frame_start = data && head.sym == 1;
+  expected.frame_end = data && f && !f->cut && head.sym == f->ctx.num_data;
   expected.log2n = d.ctx.log2n;
   expected.constellation = d.ctx.constellation;
   expected.iterations = head.iterations;
@@ -775,6 +884,11 @@ void RxSequencer::skew_error(long long cycle) {
 // the datapath clear empties every unit; registers and counters are kept
 void RxSequencer::clear(long long cycle) {
   now_ = cycle;
+  predictions().datapath_clear(cycle);
+  track_off(cycle);
+  step_armed_ = false;
+  good_end_valid_ = false;
+  decoded_.clear();
   flushing_ = false;
   state_ = IDLE;
   queue_.clear();
@@ -824,24 +938,92 @@ SeqAgcGate RxSequencer::agc_gate(long long cycle, bool pair_valid, uint32_t sidx
       break;
   }
 
-  // header pending up to the signaling symbol's last sample, then the first
-  // pair of each guard interval
-  const uint32_t signaling_end = useful_start(0) + static_cast<uint32_t>(frame_.n);
-  if (state_ == HEADER && pairs_seen_ && distance(last_pair_ + 1, signaling_end) < 0) {
+  // header pending up to and including pair u(1) - G, then the armed points
+  const uint32_t first_point = useful_start(1) - static_cast<uint32_t>(frame_.g);
+  const uint32_t presented = pair_valid ? sidx : last_pair_;
+  if (state_ == HEADER && (!pairs_seen_ || distance(presented, first_point) <= 0)) {
     gate.freeze = true;
     gate.step_enable = false;
     return gate;
   }
-  gate.freeze = waiting;
-  gate.step_enable = false;
-  if (!pair_valid) return gate;
-  const int last = state_ == HEADER ? 1 : frame_.ctx.num_data;
-  for (int s = std::max(1, frame_.next_sym - 1); s <= last; s++) {
-    const uint32_t point = useful_start(s) - static_cast<uint32_t>(frame_.g) +
-                           static_cast<uint32_t>(frame_.shift);
-    if (point == sidx) gate.step_enable = true;
-  }
+  gate.freeze = waiting || holdover_pending_;
+  gate.step_enable = !gate.freeze && pair_valid && step_cycle_ == cycle;
   return gate;
+}
+
+void RxSequencer::track_on(long long cycle) { track_changes_.push_back({cycle, true}); }
+
+void RxSequencer::track_off(long long cycle) {
+  if (!track_changes_.empty() && track_changes_.back().second)
+    track_changes_.push_back({cycle + 1, false});
+}
+
+bool RxSequencer::track_enable(long long cycle) const {
+  bool on = false;
+  for (auto it = track_changes_.rbegin(); it != track_changes_.rend(); ++it)
+    if (it->first <= cycle) {
+      on = it->second;
+      break;
+    }
+  return on;
+}
+
+std::string RxSequencer::strobe_text(const Strobe &s) {
+  char text[160];
+  std::snprintf(text, sizeof(text),
+                "op %d clock %lld position %u period %d early %d status %d sym %d open %d", s.op,
+                s.cycle, s.position, s.period, s.early, s.status, s.sym, s.open);
+  return text;
+}
+
+bool RxSequencer::same_strobe(const Strobe &a, const Strobe &b) {
+  return a.op == b.op && a.cycle == b.cycle && a.position == b.position &&
+         a.period == b.period && a.early == b.early && a.status == b.status && a.sym == b.sym &&
+         a.open == b.open;
+}
+
+// the model's strobes and the design's are matched in order, whichever comes first
+void RxSequencer::strobe(const Strobe &model) {
+  auto &shown = strobes_shown_[model.op];
+  if (shown.empty()) {
+    strobes_model_[model.op].push_back(model);
+    return;
+  }
+  const Strobe design = shown.front();
+  shown.pop_front();
+  strobes.check(same_strobe(design, model), design.cycle,
+                "sequencer strobe " + strobe_text(design) + ", model " + strobe_text(model));
+}
+
+void RxSequencer::strobe_shown(const Strobe &design) {
+  auto &model = strobes_model_[design.op];
+  if (model.empty()) {
+    strobes_shown_[design.op].push_back(design);
+    return;
+  }
+  const Strobe expected = model.front();
+  model.pop_front();
+  strobes.check(same_strobe(design, expected), design.cycle,
+                "sequencer strobe " + strobe_text(design) + ", model " + strobe_text(expected));
+}
+
+// A close request is the model's when it cuts a frame. One of a flush comes
+// from the design, whose output says whether a frame is open.
+void RxSequencer::close_shown(const Strobe &design) {
+  if (design.status == END_CUT_FLUSH) {
+    if (design.open) predictions().count(COUNT_FRAME_CUT, design.cycle);
+    return;
+  }
+  if (close_strobes_.empty()) {
+    strobes.check(false, design.cycle, "close request " + strobe_text(design) + " not predicted");
+    return;
+  }
+  Strobe expected = close_strobes_.front();
+  close_strobes_.pop_front();
+  expected.cycle = design.cycle;
+  strobes.check(same_strobe(design, expected), design.cycle,
+                "close request " + strobe_text(design) + ", model " + strobe_text(expected));
+  if (expected.open) predictions().count(COUNT_FRAME_CUT, design.cycle);
 }
 
 // An update leaves in the clock after its decision, which the gate of the
@@ -870,6 +1052,20 @@ void RxSequencer::finish() {
   if (!searches_expected_.empty())
     searches.check(false, now_, "predicted search size change never shown");
   searches_expected_.clear();
+  for (auto &entry : strobes_model_)
+    for (const Strobe &left : entry.second)
+      strobes.check(false, left.cycle, "predicted strobe never shown: " + strobe_text(left));
+  for (auto &entry : strobes_shown_)
+    for (const Strobe &left : entry.second)
+      strobes.check(false, left.cycle, "strobe the model did not predict: " + strobe_text(left));
+  strobes_model_.clear();
+  strobes_shown_.clear();
+  for (const Strobe &left : close_strobes_)
+    strobes.check(false, now_, "predicted close request never made: " + strobe_text(left));
+  close_strobes_.clear();
+  if (!decoded_.empty())
+    headers.check(false, now_, "header decoded by the model with no result in the design");
+  decoded_.clear();
   if (!moves_expected_.empty()) moves.check(false, now_, "predicted window move never made");
   moves_expected_.clear();
   if (!closes_expected_.empty())
@@ -879,7 +1075,7 @@ void RxSequencer::finish() {
 
 long long RxSequencer::mismatches() const {
   return searches.mismatches + detections.mismatches + moves.mismatches + gains.mismatches +
-         jobs.mismatches +
+         strobes.mismatches + headers.mismatches + jobs.mismatches +
          descriptors.mismatches + passes.mismatches + estimates.mismatches + closes.mismatches;
 }
 
@@ -887,6 +1083,7 @@ void RxSequencer::summary(FILE *file) const {
   const std::pair<const char *, const SeqCount *> lines[] = {
       {"search sizes", &searches},  {"detections taken", &detections},
       {"window moves", &moves},     {"gain updates against the AGC gate", &gains},
+      {"strobes", &strobes},        {"header results", &headers},
       {"jobs", &jobs},              {"slot descriptors", &descriptors},
       {"pass requests", &passes},   {"estimate requests", &estimates},
       {"closing statuses", &closes}};
@@ -923,7 +1120,6 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
       if (op == 0) detection(cycle, position, frac);
       if (op == 1) detection_dropped(cycle);
       if (op == 2) detection_taken(cycle, position, frac);
-      if (op == 3) clear(cycle);
       break;
     }
     case INT_CFO:
@@ -993,10 +1189,44 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
       pass_accepted(cycle, p);
       break;
     }
-    case CHEST: {
-      const int slot = static_cast<int>(field("slot"));
-      const int k = num_active(1 << slots_[slot & 3].desc.ctx.log2n);
-      if (field("final") != 0 && field("carrier") == k - 1) pass_done(cycle, slot);
+    case SEQ: {
+      Strobe shown;
+      shown.op = static_cast<int>(field("op"));
+      shown.cycle = cycle;
+      shown.position = static_cast<uint32_t>(field("position"));
+      shown.period = static_cast<int>(field("period"));
+      shown.early = field("early") != 0;
+      shown.status = static_cast<int>(field("status"));
+      shown.sym = static_cast<int>(field("sym"));
+      shown.open = field("open") != 0;
+      switch (shown.op) {
+        case 2:
+          header_shown(cycle, field("good") != 0, shown.status, static_cast<int>(field("const")),
+                       static_cast<int>(field("num_data")));
+          break;
+        case 6:
+          overrun(cycle);
+          break;
+        case 7:
+          pass_done(cycle, static_cast<int>(field("slot")));
+          break;
+        case 8:
+          close_shown(shown);
+          break;
+        case 11:
+          clear(cycle);
+          break;
+        case 0:
+        case 1:
+        case 3:
+        case 4:
+        case 5:
+        case 12:
+          strobe_shown(shown);
+          break;
+        default:
+          break;
+      }
       break;
     }
     case CHEST_REQ: {

@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <map>
 #include <string>
 #include <utility>
 #include <vector>
@@ -88,7 +89,9 @@ class RxSequencer {
   void window_move(long long cycle, bool later);
   void window_shown(long long cycle, bool later);
   void gain_shown(long long cycle, int ant);
-  void header_result(long long cycle, bool good, int constellation, int num_data);
+  // the model's header, then the design's result clock
+  void header_decoded(int status, int corrected, int constellation, int num_data);
+  void header_shown(long long cycle, bool good, int status, int constellation, int num_data);
   void pass_done(long long cycle, int slot);
 
   // the closing beat seen at the output, against the cut the model made
@@ -124,6 +127,9 @@ class RxSequencer {
   int search_guard() const { return search_guard_; }
   bool detector_enabled() const;
   bool cfg_error() const { return cfg_error_; }
+
+  // the frequency recovery's tracking enable in a clock
+  bool track_enable(long long cycle) const;
   long long now() const { return now_; }
 
   // descriptor of a slot as the model allocated it
@@ -142,6 +148,8 @@ class RxSequencer {
   SeqCount detections;
   SeqCount moves;
   SeqCount gains;
+  SeqCount strobes;
+  SeqCount headers;
   SeqCount jobs;
   SeqCount descriptors;
   SeqCount passes;
@@ -220,7 +228,34 @@ class RxSequencer {
     int step = 0;
   };
 
+  // one strobe of the sequencer as the seq probe shows it
+  struct Strobe {
+    int op = 0;
+    long long cycle = 0;
+    uint32_t position = 0;
+    int period = 0;
+    bool early = false;
+    int status = 0;
+    int sym = 0;
+    bool open = false;
+  };
+
+  struct Decoded {
+    int status = 0;
+    int corrected = 0;
+    int constellation = 0;
+    int num_data = 0;
+  };
+
   void probe(const lgn_stage::Event &event);
+  void header_result(long long cycle, bool good, int constellation, int num_data);
+  void strobe(const Strobe &model);
+  void strobe_shown(const Strobe &design);
+  void close_shown(const Strobe &design);
+  static std::string strobe_text(const Strobe &s);
+  static bool same_strobe(const Strobe &a, const Strobe &b);
+  void track_on(long long cycle);
+  void track_off(long long cycle);
   uint32_t frame_value(long long cycle) const;
   bool holdover() const;
   bool stale(const Queued &detection) const;
@@ -274,6 +309,18 @@ class RxSequencer {
   bool parity_ = false;
   long long frames_ = 0;
   uint32_t last_pair_ = 0;
+  bool good_end_valid_ = false;
+  uint32_t good_end_ = 0;
+  bool step_armed_ = false;
+  long long step_armed_cycle_ = -1;
+  uint32_t step_point_ = 0;
+  int step_sym_ = 0;
+  long long step_cycle_ = -1;
+  std::vector<std::pair<long long, bool>> track_changes_;
+  std::map<int, std::deque<Strobe>> strobes_model_;
+  std::map<int, std::deque<Strobe>> strobes_shown_;
+  std::deque<Strobe> close_strobes_;
+  std::deque<Decoded> decoded_;
   long long last_pair_cycle_ = -1;
   bool pairs_seen_ = false;
   std::deque<Move> moves_;
