@@ -256,8 +256,12 @@ class RxFront {
   bool agc_level_valid(int ant) const { return agc_[ant].level_valid(); }
   const std::vector<GainUpdate> &gain_updates() const { return gain_updates_; }
 
-  // pairs
+  // pairs, and the pair the next clock presents
   bool pair_valid() const { return pair_valid_; }
+  bool presenting(uint32_t &sidx) const {
+    sidx = delayed_pair_.sidx;
+    return delayed_valid_;
+  }
   const StoredPair &pair() const { return pair_; }
   uint32_t pairs_taken() const { return next_sidx_; }
   bool stored(uint32_t sidx, StoredPair &out) const;

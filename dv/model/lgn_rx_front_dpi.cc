@@ -6,6 +6,7 @@
 #include "lgn_rx_control.h"
 #include "lgn_rx_front.h"
 #include "lgn_rx_front_stage.h"
+#include "lgn_rx_seq.h"
 #include "lgn_rx_stage_check.h"
 #include "lgn_stage_sink.h"
 
@@ -144,6 +145,11 @@ extern "C" void lgn_front_open(int num_ant, int n_max, int in_w, int forced_dete
   lgn_stage::subscribe([](const lgn_stage::Event &event) {
     if (check().stage) check().stage->event(event);
   });
+  rx_sequencer().listen_jobs([](long long cycle, const FftJob &job) {
+    if (check().stage)
+      check().stage->sequencer_job(cycle, job.kind, job.sym, job.ctx.num_data, job.start,
+                                   job.ctx.log2n);
+  });
   listen_reports([](const ChainedReport &chained) {
     if (check().stage)
       check().stage->chained_report(chained.cycle, chained.report.cpe, chained.report.bad);
@@ -173,7 +179,6 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
   now.data = pwdata;
   now.strobe = pstrb;
 
-  // each clock runs with the decision the gain port shows in the clock after it
   if (state.have_previous) {
     RxFront &front = *state.front;
     for (int64_t clock = state.cycle; clock < cycle; clock++) {
@@ -181,11 +186,14 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
       bool last = clock == cycle - 1;
       FrontPorts ports = state.previous.ports;
       if (!first) ports.tvalid[0] = ports.tvalid[1] = false;
-      for (int ant = 0; ant < state.num_ant; ant++) {
-        AgcGate gate;
-        gate.freeze = !(last && ((gain_update >> ant) & 1));
-        front.set_agc_gate(ant, gate);
-      }
+      // the AGC of this clock meets the pair the design presents in the next one
+      uint32_t sidx = 0;
+      bool presenting = front.presenting(sidx);
+      SeqAgcGate gate = rx_sequencer().agc_gate(clock + 1, presenting, sidx);
+      front.set_sequencer_hold(gate.freeze, gate.step_enable);
+      if (state.trace && presenting && gate.step_enable && !gate.freeze)
+        std::printf("front: clock %lld step enabled for pair %u, detector busy %d\n",
+                    static_cast<long long>(clock + 1), sidx, front.detector_busy());
       bool was_clear = front.clearing();
       front.clock(ports);
       bool busy = front.detector_busy();

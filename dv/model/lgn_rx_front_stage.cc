@@ -52,6 +52,7 @@ void FrontStageCheck::reset(bool hardware, int64_t cycle) {
   taken_valid_ = false;
   track_enable_ = false;
   reports_.clear();
+  jobs_.clear();
   burst_law_.clear();
   block_law_valid_[0] = block_law_valid_[1] = false;
 }
@@ -65,6 +66,7 @@ void FrontStageCheck::event(const Event &event) {
 void FrontStageCheck::run_until(int64_t cycle) {
   while (!queue_.empty() && queue_.front().cycle <= cycle) {
     int64_t now = queue_.front().cycle;
+    sequencer_jobs_until(now);
     std::vector<Event> group;
     while (!queue_.empty() && queue_.front().cycle == now) {
       group.push_back(queue_.front());
@@ -80,6 +82,38 @@ void FrontStageCheck::run_until(int64_t cycle) {
     for (const Event &event : group) handle(event);
     expire_changes(now);
   }
+  sequencer_jobs_until(cycle);
+}
+
+// The NCO is set from the detection taken in the clock before the preamble
+// job is accepted, at the job's start and with its size. Tracking is enabled
+// from the first data job up to and including the clock of job L.
+void FrontStageCheck::sequencer_jobs_until(int64_t cycle) {
+  while (!jobs_.empty() && jobs_.front().cycle <= cycle) {
+    const Job job = jobs_.front();
+    jobs_.pop_front();
+    if (job.kind == 0) {
+      track_enable_ = false;
+      if (taken_valid_)
+        front_.nco_set(job.cycle, job.start, taken_.frac_cfo, job.log2n);
+      else
+        frequency.check(false, "freq", job.cycle, "preamble job with no detection taken");
+    }
+    if (job.kind == 2 && job.sym == 1) track_enable_ = true;
+    if (job.kind == 2 && job.sym >= job.num_data) track_enable_ = false;
+  }
+}
+
+void FrontStageCheck::sequencer_job(int64_t cycle, int kind, int sym, int num_data,
+                                    uint32_t start, int log2n) {
+  Job job;
+  job.cycle = kind == 0 ? cycle - 1 : cycle;
+  job.kind = kind;
+  job.sym = sym;
+  job.num_data = num_data;
+  job.start = start;
+  job.log2n = log2n;
+  jobs_.push_back(job);
 }
 
 // A change the model made that the design has not shown within a few clocks is
@@ -222,10 +256,6 @@ void FrontStageCheck::handle(const Event &event) {
     }
     case lgn_stage::JOB: {
       job_log2n_[static_cast<int>(event[0])] = static_cast<int>(event[5]);
-      int kind = static_cast<int>(event[1]);
-      int sym = static_cast<int>(event[2]);
-      if (kind == 2 && sym == 1) track_enable_ = true;
-      if (kind != 2 || sym >= static_cast<int>(event[8])) track_enable_ = false;
       break;
     }
     case lgn_stage::FFT_IN: {
@@ -354,17 +384,9 @@ void FrontStageCheck::handle(const Event &event) {
       }
       break;
     }
-    case lgn_stage::FREQ: {
-      int op = static_cast<int>(event[0]);
-      if (op == FREQ_OP_SET) {
-        if (taken_valid_)
-          front_.nco_set(event.cycle - 1, taken_.position, taken_.frac_cfo, taken_log2n_);
-        else
-          frequency.check(false, "freq", event.cycle, "NCO set with no detection taken");
-      }
+    case lgn_stage::FREQ:
       freq_event(event);
       break;
-    }
     case lgn_stage::NCO: {
       uint32_t sidx = static_cast<uint32_t>(event[0]);
       uint32_t phase = front_.phase_of(sidx);
@@ -408,7 +430,6 @@ void FrontStageCheck::take_detection(const Event &event) {
   }
   taken_ = model;
   taken_valid_ = found || forced_;
-  taken_log2n_ = front_.search_log2n(event.cycle);
 }
 
 void FrontStageCheck::report(int64_t cycle, int16_t cpe, bool bad) {

@@ -62,6 +62,9 @@ class FrontStageCheck {
 
   // a pilot report of the model, in the clock of the design's report of the same symbol
   void chained_report(int64_t cycle, int cpe, bool bad);
+
+  // an FFT job of the sequencer model, in the clock the design accepts it
+  void sequencer_job(int64_t cycle, int kind, int sym, int num_data, uint32_t start, int log2n);
   void print() const;
   long long mismatches() const;
   long long compared() const;
@@ -107,11 +110,20 @@ class FrontStageCheck {
   bool forced_ = false;
   bool taken_valid_ = false;
   Detection taken_;
-  int taken_log2n_ = 8;
   std::map<int, std::vector<std::vector<Sample>>> preamble_bins_;
   bool track_enable_ = false;
   bool report_source_ = false;
   std::deque<std::pair<int64_t, Report>> reports_;
+  struct Job {
+    int64_t cycle = 0;
+    int kind = 0;
+    int sym = 0;
+    int num_data = 0;
+    uint32_t start = 0;
+    int log2n = 8;
+  };
+  std::deque<Job> jobs_;
+  void sequencer_jobs_until(int64_t cycle);
   bool xcorr_pending_ = false;
   uint32_t xcorr_request_ = 0;
   int xcorr_log2n_ = 8;
