@@ -4,6 +4,8 @@
 #include <cstdio>
 #include <cstdlib>
 
+#include "lgn_header_model.h"
+#include "lgn_rx_model.h"
 #include "lgn_rx_stage_check.h"
 #include "lgn_stage_sink.h"
 
@@ -144,7 +146,6 @@ void LockSupervisor::run_until(long long cycle) {
     inputs_.pop_front();
     apply(input);
   }
-  compare();
 }
 
 // state machine
@@ -171,6 +172,8 @@ void LockSupervisor::apply(const Input &input) {
       missed_running_ = false;
       break;
     case INPUT_WRITE:
+      if (trace_)
+        std::printf("lock: clock %lld write 0x%03x 0x%08x\n", cycle, input.a, input.index);
       write(input.a, input.index, input.b);
       break;
     case INPUT_PAIR: {
@@ -441,29 +444,48 @@ void LockSupervisor::probe_change(long long cycle, int state, int previous) {
   change.state = state;
   change.previous = previous;
   observed_.push_back(change);
-  if (!paced_) compare();
 }
 
+// After a difference the two lists are aligned again on the next change
+// that both show, so that one missed cause costs one mismatch.
 void LockSupervisor::compare() {
-  while (compared_ < changes_.size() && compared_ < observed_.size()) {
-    const LockChange &expected = changes_[compared_];
-    const LockChange &seen = observed_[compared_];
+  auto same = [](const LockChange &x, const LockChange &y) {
+    return x.state == y.state && x.previous == y.previous;
+  };
+  size_t &model = compared_;
+  size_t &design = observed_compared_;
+  while (model < changes_.size() && design < observed_.size()) {
+    const LockChange &expected = changes_[model];
+    const LockChange &seen = observed_[design];
     counts_.changes_compared++;
-    if (expected.state != seen.state || expected.previous != seen.previous) {
-      char text[200];
-      std::snprintf(text, sizeof text,
-                    "change %zu: model %s -> %s (clock %lld, %s), design %s -> %s at clock %lld",
-                    compared_, state_name(expected.previous), state_name(expected.state),
-                    expected.cycle, lock_cause_name(expected.cause), state_name(seen.previous),
-                    state_name(seen.state), seen.cycle);
-      mismatch(text);
-    } else if (expected.cycle != seen.cycle) {
-      counts_.clock_mismatches++;
-      if (clock_reported_++ < 10)
-        std::printf("lock: change %zu %s -> %s: model clock %lld, design clock %lld\n", compared_,
-                    state_name(seen.previous), state_name(seen.state), expected.cycle, seen.cycle);
+    if (same(expected, seen)) {
+      if (expected.cycle != seen.cycle) {
+        counts_.clock_mismatches++;
+        if (clock_reported_++ < 10)
+          std::printf("lock: %s -> %s at design clock %lld, model clock %lld (%s)\n",
+                      state_name(seen.previous), state_name(seen.state), seen.cycle,
+                      expected.cycle, lock_cause_name(expected.cause));
+      }
+      model++;
+      design++;
+      continue;
     }
-    compared_++;
+    char text[240];
+    std::snprintf(text, sizeof text, "model %s -> %s at clock %lld (%s), design %s -> %s at clock %lld",
+                  state_name(expected.previous), state_name(expected.state), expected.cycle,
+                  lock_cause_name(expected.cause), state_name(seen.previous),
+                  state_name(seen.state), seen.cycle);
+    mismatch(text);
+    if (design + 1 < observed_.size() && same(expected, observed_[design + 1])) {
+      counts_.unpredicted++;
+      design++;
+    } else if (model + 1 < changes_.size() && same(changes_[model + 1], seen)) {
+      counts_.missing++;
+      model++;
+    } else {
+      model++;
+      design++;
+    }
   }
 }
 
@@ -474,22 +496,22 @@ void LockSupervisor::mismatch(const std::string &text) {
 }
 
 bool LockSupervisor::finish() {
-  run_until(reached_ > 0 && !inputs_.empty() ? inputs_.back().cycle : reached_);
+  if (!inputs_.empty()) run_until(inputs_.back().cycle);
   compare();
-  if (observed_.size() > changes_.size()) {
-    counts_.unpredicted += observed_.size() - changes_.size();
-    const LockChange &seen = observed_[changes_.size()];
+  for (size_t i = observed_compared_; i < observed_.size(); i++) {
+    counts_.unpredicted++;
     char text[160];
     std::snprintf(text, sizeof text, "design changes %s -> %s at clock %lld, not predicted",
-                  state_name(seen.previous), state_name(seen.state), seen.cycle);
+                  state_name(observed_[i].previous), state_name(observed_[i].state),
+                  observed_[i].cycle);
     mismatch(text);
-  } else if (changes_.size() > observed_.size()) {
-    counts_.missing += changes_.size() - observed_.size();
-    const LockChange &expected = changes_[observed_.size()];
+  }
+  for (size_t i = compared_; i < changes_.size(); i++) {
+    counts_.missing++;
     char text[160];
     std::snprintf(text, sizeof text, "model changes %s -> %s at clock %lld (%s), design does not",
-                  state_name(expected.previous), state_name(expected.state), expected.cycle,
-                  lock_cause_name(expected.cause));
+                  state_name(changes_[i].previous), state_name(changes_[i].state),
+                  changes_[i].cycle, lock_cause_name(changes_[i].cause));
     mismatch(text);
   }
   std::printf("lock: %lld state changes compared, %lld mismatches, %lld at another clock, %lld "
@@ -511,12 +533,25 @@ void LockSupervisor::probe_event(const lgn_stage::Event &event) {
     return index < 0 ? 0LL : static_cast<long long>(event[index]);
   };
   const long long cycle = event.cycle;
+
+  // Until the sequencer model runs, a header result is placed in the clock in
+  // which the receiver model decodes the signaling symbol, which is earlier
+  // than the design's decoder result.
+  if (probe_driven_) {
+    const std::vector<HeaderOutcome> &headers = rx_model().headers();
+    probe_.headers = std::min(probe_.headers, headers.size());
+    while (probe_.headers < headers.size())
+      header_result(cycle, headers[probe_.headers++].status == HDR_OK);
+  }
+
   switch (event.stream) {
     case lgn_stage::LOCK:
       probe_change(cycle, static_cast<int>(field("state")), static_cast<int>(field("previous")));
       break;
     case lgn_stage::DETECT:
-      if (field("op") == 3 && probe_driven_) datapath_reset(cycle);
+      if (!probe_driven_) break;
+      if (field("op") == 3) datapath_reset(cycle);
+      if (field("op") == 2 && state_ == LOCK_HOLDOVER) frame_cut(cycle + 2, 3);
       break;
     case lgn_stage::XCORR:
       if (field("op") == 0) {
@@ -550,7 +585,7 @@ void LockSupervisor::probe_event(const lgn_stage::Event &event) {
     }
     case lgn_stage::PILOT:
       if (probe_reports_)
-        pilot_report(cycle, static_cast<int>(field("sym")), field("bad") != 0,
+        pilot_report(cycle + 1, static_cast<int>(field("sym")), field("bad") != 0,
                      field("jump") != 0);
       break;
     default:
@@ -579,7 +614,7 @@ void lgn_lock_open(int num_ant, int probe_driven, int probe_reports) {
   lgn_stage::subscribe([](const lgn_stage::Event &event) { lock_supervisor().probe_event(event); });
   if (probe_reports == 0)
     lgn::listen_reports([](const lgn::ChainedReport &chained) {
-      lock_supervisor().chained_report(chained.cycle, chained.report.sym, chained.report.bad,
+      lock_supervisor().chained_report(chained.cycle + 1, chained.report.sym, chained.report.bad,
                                        chained.report.jump, chained.equal);
     });
 }

@@ -160,6 +160,7 @@ class LockSupervisor : public LockInputs, public LockView {
     int log2n = 8;
     int guard_length = 0;
     int last_symbol = -1;
+    size_t headers = 0;
   };
 
   LockConfig cfg_;
@@ -215,6 +216,7 @@ class LockSupervisor : public LockInputs, public LockView {
   std::vector<LockChange> changes_;
   std::vector<LockChange> observed_;
   size_t compared_ = 0;
+  size_t observed_compared_ = 0;
   int latency_ = 1;
   LockCounts counts_;
   int reported_ = 0;
