@@ -5,6 +5,7 @@
 
 #include "lgn_header_model.h"
 #include "lgn_rx_front_stage.h"
+#include "lgn_rx_seq.h"
 #include "lgn_rx_stage_check.h"
 #include "lgn_stage_sink.h"
 #include "lgn_waveform.h"
@@ -44,7 +45,20 @@ void RxModel::build(int num_ant, int n_max) {
   n_max_ = n_max;
   buffer_re_.assign(4 * 2, std::vector<int>(n_max, 0));
   buffer_im_.assign(4 * 2, std::vector<int>(n_max, 0));
+  rx_sequencer().build(num_ant, n_max);
   hardware_reset();
+
+  // slots and pass counts from the sequencer model
+  if (!listening_) {
+    listening_ = true;
+    rx_sequencer().listen_descriptors(
+        [this](long long cycle, int slot, const SlotDescriptor &desc) {
+          descriptor_write(slot, desc, cycle);
+        });
+    rx_sequencer().listen_passes([this](long long, const SeqPass &pass) {
+      if (pass.pass == 0) pass_iterations_[pass.slot & 3] = pass.iterations;
+    });
+  }
   if (probe_handle_ < 0)
     probe_handle_ = lgn_stage::subscribe([this](const lgn_stage::Event &e) { probe_event(e); });
 
@@ -132,6 +146,7 @@ void RxModel::probe_event(const lgn_stage::Event &e) {
       exponent_update(field("slot"), field("exp0"), field("exp1"), e.cycle);
       break;
     case SLOT: {
+      if (chained_) break;
       SlotDescriptor d;
       d.kind = field("kind");
       d.sym = field("sym");
@@ -151,6 +166,7 @@ void RxModel::probe_event(const lgn_stage::Event &e) {
       break;
     }
     case PASS:
+      if (chained_) break;
       if (field("pass") == 0) pass_iterations_[field("slot") & 3] = iterations_;
       break;
     case PILOT:
@@ -407,10 +423,22 @@ void RxModel::run_symbol(int slot) {
       outcome.bits = r.header;
     }
     headers_.push_back(outcome);
-    if (r.status == HDR_OK)
+    rx_sequencer().header_result(0, r.status == HDR_OK, outcome.ctx.constellation,
+                                 outcome.ctx.num_data);
+
+    // The design's result comes 15 + 2n/8 clocks after its last soft value,
+    // which the model does not place, so the events carry no clock.
+    const long long now = rx_sequencer().now();
+    const int detail = (r.status << 4) | r.corrected;
+    if (r.status == HDR_OK) {
       counts_.header_ok++;
-    else
+      predictions().count(COUNT_HDR_OK, now);
+      predictions().event(EVENT_HDR_OK, detail, -1, "header");
+    } else {
       counts_.header_fail++;
+      predictions().count(COUNT_HDR_FAIL, now);
+      predictions().event(EVENT_HDR_FAIL, detail, -1, "header");
+    }
     frame_++;
     frame_open_ = r.status == HDR_OK;
     frame_ctx_ = outcome.ctx;
@@ -495,6 +523,7 @@ void RxModel::drain() {
         continue;
       }
       const OutBeat expected = closing_beat(port.end_status);
+      rx_sequencer().closing_beat(cycle, port.end_status);
       if (port.end_status != END_CUT_FLUSH) counts_.status_from_port++;
       bool whole = last_sent_.carrier == num_active(1 << frame_ctx_.log2n) - 2;
       if (port.end_status != END_CUT_FLUSH && !whole)
@@ -548,7 +577,10 @@ void RxModel::drain() {
                describe(e.beat));
     current_frame_ = e.frame;
     last_sent_ = e.beat;
-    if (e.saturated) counts_.llr_saturated++;
+    if (e.saturated) {
+      counts_.llr_saturated++;
+      predictions().count(COUNT_LLR_SAT, cycle);
+    }
     if (e.beat.erasure && e.beat.carrier == 1) counts_.erased++;
     sent_in_frame_ = !port.last;
   }
@@ -560,6 +592,10 @@ void RxModel::finish() {
   if (!port_.empty()) note("beat the model did not predict: " + describe(port_.front().beat));
   port_.clear();
   counts_.expected_left = static_cast<long long>(expected_.size());
+  if (!expected_.empty()) note("modelled beat never sent: " + describe(expected_.front().beat));
+  counts_.mismatches += counts_.expected_left + counts_.descriptor_mismatches;
+  rx_sequencer().finish();
+  rx_sequencer().summary(stdout);
 }
 
 RxModel &rx_model() {
@@ -573,7 +609,10 @@ extern "C" {
 
 void lgn_rx_model_build(int num_ant, int n_max) { lgn::rx_model().build(num_ant, n_max); }
 
-void lgn_rx_model_hardware_reset() { lgn::rx_model().hardware_reset(); }
+void lgn_rx_model_hardware_reset() {
+  lgn::rx_model().hardware_reset();
+  lgn::rx_sequencer().hardware_reset(0);
+}
 
 void lgn_rx_model_iterations(int iterations) { lgn::rx_model().set_iterations(iterations); }
 
@@ -581,6 +620,11 @@ void lgn_rx_model_iterations(int iterations) { lgn::rx_model().set_iterations(it
 void lgn_rx_model_probe_estimates(int on) { lgn::rx_model().set_probe_estimates(on != 0); }
 
 void lgn_rx_model_clear_counters() { lgn::rx_model().clear_counters(); }
+
+// an APB write in its first access clock, the clock count of the stage probes
+void lgn_rx_model_register_write(long long cycle, int address, unsigned data, int strobe) {
+  lgn::rx_sequencer().register_write(cycle, address, data, strobe);
+}
 
 void lgn_rx_model_port_beat(int llr0, int llr1, int llr2, int llr3, int llr4, int llr5, int sym,
                             int carrier, int csi, int constellation, int frame_start, int erasure,
@@ -653,6 +697,7 @@ long long lgn_rx_model_count(int which) {
     case 16: return c.descriptors;
     case 17: return c.descriptor_mismatches;
     case 18: return c.front_blocks;
+    case 19: return lgn::rx_sequencer().mismatches();
     default: return -1;
   }
 }

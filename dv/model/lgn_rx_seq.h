@@ -1,0 +1,293 @@
+#ifndef LGN_RX_SEQ_H
+#define LGN_RX_SEQ_H
+
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "lgn_rx_control.h"
+#include "lgn_rx_fft.h"
+
+namespace lgn_stage {
+struct Event;
+}
+
+namespace lgn {
+
+// one pass request as the sequencer issues it
+struct SeqPass {
+  int slot = 0;
+  int pass = 0;
+  bool final_pass = false;
+  bool erase = false;
+  int kind = KIND_DATA;
+  int sym = 0;
+  bool frame_start = false;
+  bool frame_end = false;
+  int log2n = 0;
+  int constellation = 0;
+  int iterations = 0;
+};
+
+// one estimate request, pass 0 of a signaling or data symbol
+struct SeqEstimate {
+  int slot = 0;
+  int sym = 0;
+  int num_data = 0;
+  int shift = 0;
+  bool time_interp = true;
+};
+
+// what the sequencer tells the AGC for one clock
+struct SeqAgcGate {
+  bool freeze = false;
+  bool step_enable = true;
+};
+
+struct SeqCount {
+  long long compared = 0;
+  long long mismatches = 0;
+  std::string first;
+
+  void check(bool equal, long long cycle, const std::string &what);
+};
+
+// The sequencer of the receiver: configuration in use, detection queue,
+// acquisition, frame timeline, slots, pass queue, closing requests and AGC
+// gate, with the counters and events it causes. Inputs come in clock order.
+// Where the specification leaves the clock of a decision to timing (a job
+// accepted once a slot frees, a pass started, a detection taken), the
+// design's clock is taken and every value of the decision is compared.
+class RxSequencer {
+ public:
+  void build(int num_ant, int n_max);
+  void hardware_reset(long long cycle);
+  void set_lock(LockInputs *inputs, const LockView *view);
+
+  // register port, a write acting in its first access clock
+  void register_write(long long cycle, int address, uint32_t data, int strobe);
+
+  // front end
+  void pair(long long cycle, uint32_t sidx);
+  void detection(long long cycle, uint32_t position, int frac_cfo);
+  void detection_dropped(long long cycle);
+  void integer_result(long long cycle, bool ok);
+  void xcorr_request(long long cycle);
+  void xcorr_result(long long cycle, bool ok, uint32_t position);
+  void skew_error(long long cycle);
+  void overrun(long long cycle);
+  void clear(long long cycle);
+
+  // back end
+  void fft_done(long long cycle, int slot);
+  void pilot_report(long long cycle, int slot, int sym, bool bad);
+  void window_move(long long cycle, bool later);
+  void header_result(long long cycle, bool good, int constellation, int num_data);
+  void pass_done(long long cycle, int slot);
+
+  // the closing beat seen at the output, against the cut the model made
+  void closing_beat(long long cycle, int end_status);
+
+  // the design's decisions, each compared with the model's next one
+  void detection_taken(long long cycle, uint32_t position, int frac_cfo);
+  void job_accepted(long long cycle, const FftJob &job);
+  void descriptor_written(long long cycle, int slot, const SlotDescriptor &desc);
+  void pass_accepted(long long cycle, const SeqPass &pass);
+  void estimate_requested(long long cycle, const SeqEstimate &request);
+  void search_shown(long long cycle, int log2n);
+
+  // The model's own results for the parts of the chain behind it, each
+  // called in the clock in which the design makes the same decision. A job
+  // and its slot descriptor come together; listeners stay across resets.
+  using JobListener = std::function<void(long long cycle, const FftJob &job)>;
+  using DescriptorListener =
+      std::function<void(long long cycle, int slot, const SlotDescriptor &desc)>;
+  using PassListener = std::function<void(long long cycle, const SeqPass &pass)>;
+  using EstimateListener = std::function<void(long long cycle, const SeqEstimate &request)>;
+  void listen_jobs(const JobListener &listener) { job_listeners_.push_back(listener); }
+  void listen_descriptors(const DescriptorListener &listener) {
+    descriptor_listeners_.push_back(listener);
+  }
+  void listen_passes(const PassListener &listener) { pass_listeners_.push_back(listener); }
+  void listen_estimates(const EstimateListener &listener) {
+    estimate_listeners_.push_back(listener);
+  }
+
+  // configuration in use and the search size the detector runs at
+  int search_log2n() const { return search_log2n_; }
+  int search_guard() const { return search_guard_; }
+  bool detector_enabled() const;
+  bool cfg_error() const { return cfg_error_; }
+  long long now() const { return now_; }
+
+  // descriptor of a slot as the model allocated it
+  const SlotDescriptor &descriptor(int slot) const { return slots_[slot & 3].desc; }
+
+  // AGC gate in a clock, for the front end model, with the sample pair
+  // presented in that clock if there is one
+  SeqAgcGate agc_gate(long long cycle, bool pair_valid, uint32_t sidx) const;
+
+  // end of the run: predicted decisions left over count as mismatches
+  void finish();
+  long long mismatches() const;
+  void summary(FILE *file) const;
+
+  SeqCount searches;
+  SeqCount detections;
+  SeqCount jobs;
+  SeqCount descriptors;
+  SeqCount passes;
+  SeqCount estimates;
+  SeqCount closes;
+
+  // what the runs exercised
+  long long stale_dropped = 0;
+  long long false_alarms = 0;
+  long long cuts = 0;
+  long long window_moves = 0;
+  long long holdover_endings = 0;
+
+ private:
+  enum State {
+    IDLE,
+    PREAMBLE_JOB,
+    INTEGER_SEARCH,
+    CROSS_CORRELATION,
+    SIGNALING_JOB,
+    HEADER,
+    DATA_JOBS,
+    FLUSH
+  };
+
+  struct Queued {
+    uint32_t position = 0;
+    int frac_cfo = 0;
+    long long cycle = 0;
+  };
+
+  enum SlotState { SLOT_FREE, SLOT_BUSY, SLOT_FREEING };
+
+  struct Slot {
+    SlotState state = SLOT_FREE;
+    bool fft_done = false;
+    long long report_cycle = -1;
+    long long frame = -1;
+    bool cut = false;
+    SlotDescriptor desc;
+  };
+
+  struct Symbol {
+    int slot = 0;
+    int sym = 0;
+    int kind = KIND_DATA;
+    int passes_issued = 0;
+    int passes = 1;
+    int iterations = 0;
+    long long frame = 0;
+  };
+
+  struct Frame {
+    long long index = -1;
+    FrameContext ctx;
+    int n = 256;
+    int g = 16;
+    uint32_t coarse = 0;
+    uint32_t refined = 0;
+    int shift = 0;
+    int next_sym = 1;
+    int last_transformed = 0;
+    bool header_good = false;
+    bool cut = false;
+    int end_status = 0;
+    bool timeline_done = false;
+    bool ended_in_holdover = false;
+    bool latest_mark_bad = false;
+    int handed = 0;
+    uint32_t end_by_count = 0;
+    std::vector<long long> report_cycle;
+  };
+
+  struct Move {
+    long long cycle = 0;
+    int step = 0;
+  };
+
+  void probe(const lgn_stage::Event &event);
+  uint32_t frame_value(long long cycle) const;
+  bool holdover() const;
+  bool stale(const Queued &detection) const;
+  bool holdover_candidate(const Queued &detection) const;
+  void capture(long long cycle, const Queued &detection);
+  void apply_moves(long long cycle);
+  uint32_t useful_start(int sym) const;
+  bool expected_job(FftJob &job) const;
+  void end_timeline(long long cycle);
+  void cut_frame(long long cycle, int sym, int end_status);
+  void check_cut_due(long long cycle);
+  void try_close(long long cycle);
+  void free_slot(int slot);
+  void idle_check(long long cycle);
+  bool idle() const;
+  Frame *frame_of(long long index);
+
+  int num_ant_ = 2;
+  int n_max_ = 1024;
+  int log2_n_max_ = 10;
+  uint32_t depth_ = 4096;
+  std::vector<JobListener> job_listeners_;
+  std::vector<DescriptorListener> descriptor_listeners_;
+  std::vector<PassListener> pass_listeners_;
+  std::vector<EstimateListener> estimate_listeners_;
+  int probe_handle_ = -1;
+  bool armed_ = false;
+  LockInputs *lock_inputs_ = nullptr;
+  const LockView *lock_view_ = nullptr;
+  int probe_lock_state_ = LOCK_SEARCHING;
+  long long now_ = 0;
+
+  std::vector<std::pair<long long, uint32_t>> frame_writes_;
+  bool enable_ = true;
+  bool cfg_error_ = false;
+  int search_log2n_ = 8;
+  int search_guard_ = 2;
+  bool config_pending_ = false;
+  long long config_write_ = 0;
+  int pending_log2n_ = 8;
+  int pending_guard_ = 2;
+  std::deque<std::pair<long long, int>> searches_expected_;
+
+  State state_ = IDLE;
+  std::deque<Queued> queue_;
+  Queued candidate_;
+  bool holdover_pending_ = false;
+  Queued holdover_detection_;
+  Frame frame_;
+  Frame previous_;
+  bool parity_ = false;
+  long long frames_ = 0;
+  uint32_t last_pair_ = 0;
+  bool pairs_seen_ = false;
+  std::deque<Move> moves_;
+  int outstanding_ = 0;
+  int preamble_slot_ = -1;
+
+  Slot slots_[4];
+  std::deque<Symbol> pass_queue_;
+  std::deque<std::pair<int, SlotDescriptor>> descriptors_expected_;
+  std::deque<SeqEstimate> estimates_expected_;
+  std::deque<int> closes_expected_;
+  bool close_pending_ = false;
+  int close_status_ = 0;
+  long long close_frame_ = -1;
+  bool flushing_ = false;
+};
+
+RxSequencer &rx_sequencer();
+
+}  // namespace lgn
+
+#endif
