@@ -80,6 +80,7 @@ struct LogEntry {
 struct Tally {
   long long compared = 0;
   long long mismatches = 0;
+  bool quiet = false;
   std::string first;
 
   void check(bool equal, const std::string &text) {
@@ -87,7 +88,7 @@ struct Tally {
     if (equal) return;
     mismatches++;
     if (first.empty()) first = text;
-    if (mismatches <= 10) std::printf("registers: %s\n", text.c_str());
+    if (mismatches <= 10 && !quiet) std::printf("registers: %s\n", text.c_str());
   }
 };
 
@@ -102,6 +103,12 @@ uint32_t merge_bytes(uint32_t old, uint32_t data, int strobe) {
 // model parts predicted, because they may predict a cause some clocks late.
 class RegisterCheck {
  public:
+  explicit RegisterCheck(Predictions &model, bool quiet = false) : model_(model), quiet_(quiet) {
+    for (Tally *tally : {&counters_, &entries_, &times_, &status_, &lock_, &irq_status_, &irq_pin_,
+                         &unplaced_})
+      tally->quiet = quiet;
+  }
+
   void reset(long long cycle) {
     if (!in_reset_) compare(cycle);
     in_reset_ = true;
@@ -109,7 +116,7 @@ class RegisterCheck {
     transfers_.clear();
     irq_changes_.clear();
     irq_level_ = 0;
-    predictions().hardware_reset(cycle);
+    model_.hardware_reset(cycle);
   }
 
   // clocks before the first reset show the start state and are not compared
@@ -119,7 +126,7 @@ class RegisterCheck {
     transfers_.push_back(transfer);
     if (transfer.write && transfer.addr == kRegControl && (transfer.strobe & 1) &&
         (transfer.data & kControlCountClear))
-      predictions().clear_counters(transfer.cycle);
+      model_.clear_counters(transfer.cycle);
   }
 
   void irq(long long cycle, int level) {
@@ -133,12 +140,13 @@ class RegisterCheck {
   void frame_out(long long cycle) {
     if (reset_cycle_ < 0) return;
     in_reset_ = false;
-    predictions().count(COUNT_FRAME_OUT, cycle);
+    model_.count(COUNT_FRAME_OUT, cycle);
   }
 
   int finish(long long cycle) {
     if (!in_reset_) compare(cycle);
     in_reset_ = true;
+    if (quiet_) return static_cast<int>(mismatches());
     std::printf(
         "registers: %lld counter reads compared, %lld mismatches; %lld event log reads with %lld "
         "time stamps compared, %lld mismatches; %lld EVENT_STATUS and STATUS.CFG_ERROR reads, %lld "
@@ -172,6 +180,8 @@ class RegisterCheck {
   void compare_counter(const Transfer &read);
   std::vector<LogEntry> schedule(long long until);
 
+  Predictions &model_;
+  bool quiet_;
   bool in_reset_ = true;
   long long reset_cycle_ = -1;
   std::vector<Transfer> transfers_;
@@ -189,7 +199,7 @@ class RegisterCheck {
 
 void RegisterCheck::compare_counter(const Transfer &read) {
   const int index = (read.addr - kRegCounter) / 4;
-  const long long expected = predictions().counter_at(index, read.cycle);
+  const long long expected = model_.counter_at(index, read.cycle);
   char text[200];
   std::snprintf(text, sizeof text, "clock %lld: counter %s reads %u, model %lld", read.cycle,
                 counter_name(index), read.data, expected);
@@ -202,7 +212,7 @@ void RegisterCheck::compare_counter(const Transfer &read) {
 // next clock. A datapath reset's two clear clocks drop what is pending.
 std::vector<LogEntry> RegisterCheck::schedule(long long until) {
   std::vector<PredictedEvent> events;
-  for (const PredictedEvent &event : predictions().events()) {
+  for (const PredictedEvent &event : model_.events()) {
     if (event.cause >= 0) {
       events.push_back(event);
       continue;
@@ -212,7 +222,7 @@ std::vector<LogEntry> RegisterCheck::schedule(long long until) {
                   event_name(event.code), event.detail, event.source.c_str());
     unplaced_.check(false, text);
   }
-  for (const PredictedCount &count : predictions().counts()) {
+  for (const PredictedCount &count : model_.counts()) {
     if (count.cause >= 0) continue;
     char text[160];
     std::snprintf(text, sizeof text, "a %s count has no clock", counter_name(count.counter));
@@ -220,7 +230,7 @@ std::vector<LogEntry> RegisterCheck::schedule(long long until) {
   }
   std::stable_sort(events.begin(), events.end(),
                    [](const PredictedEvent &a, const PredictedEvent &b) { return a.cause < b.cause; });
-  std::vector<long long> clears = predictions().datapath_clears();
+  std::vector<long long> clears = model_.datapath_clears();
   std::sort(clears.begin(), clears.end());
   predicted_ += static_cast<long long>(events.size());
 
@@ -342,11 +352,11 @@ void RegisterCheck::compare(long long until) {
                       cycle, t.data, expected);
         status_.check((t.data & 0x11f) == expected, text);
       } else if (t.addr == kRegStatus) {
-        const int state = predictions().lock_state_at(cycle);
+        const int state = model_.lock_state_at(cycle);
         std::snprintf(text, sizeof text, "clock %lld: STATUS.LOCK_STATE reads %u, model %d", cycle,
                       t.data & 3, state);
         lock_.check(static_cast<int>(t.data & 3) == state, text);
-        const bool cfg_error = predictions().cfg_error_at(cycle);
+        const bool cfg_error = model_.cfg_error_at(cycle);
         std::snprintf(text, sizeof text, "clock %lld: STATUS.CFG_ERROR reads %u, model %d", cycle,
                       (t.data >> 4) & 1, cfg_error);
         status_.check(((t.data >> 4) & 1) == static_cast<uint32_t>(cfg_error), text);
@@ -389,8 +399,100 @@ void RegisterCheck::compare(long long until) {
 }
 
 RegisterCheck &register_check() {
-  static RegisterCheck instance;
+  static RegisterCheck instance(predictions());
   return instance;
+}
+
+// A run with known answers for the corners that tests reach rarely: events
+// raised together, merged and dropped by a datapath reset, a full log, the
+// counter latencies around CNT_CLEAR, and irq. Returns the mismatches found.
+long long selftest_run(bool spoil) {
+  Predictions model;
+  RegisterCheck check(model, true);
+  auto access = [&](long long cycle, bool write, int addr, uint32_t data) {
+    Transfer transfer;
+    transfer.cycle = cycle;
+    transfer.write = write;
+    transfer.addr = addr;
+    transfer.data = data;
+    transfer.strobe = 15;
+    check.transfer(transfer);
+  };
+  auto read = [&](long long cycle, int addr, uint32_t data) { access(cycle, false, addr, data); };
+  auto entry = [](int code, int detail) { return static_cast<uint32_t>(code | (detail << 4)); };
+
+  // TIME reads 0 in clock 13
+  check.reset(10);
+  model.event(EVENT_HDR_OK, 0x12, 100, "test");
+  model.event(EVENT_DETECT, 0, 100, "test");
+  model.event(EVENT_HDR_FAIL, 0x40, 200, "test");
+  model.event(EVENT_FALSE_ALARM, 0, 200, "test");
+  model.event(EVENT_FALSE_ALARM, 0, 201, "test");
+  model.event(EVENT_DETECT, 0, 300, "test");
+  model.event(EVENT_HDR_OK, 0, 300, "test");
+  model.event(EVENT_FRAME_END, 0, 301, "test");
+  model.datapath_clear(401);
+  model.event(EVENT_SKEW, 0, 400, "test");
+  model.event(EVENT_LOCK_LOSS, 0, 401, "test");
+  model.event(EVENT_RELOCK, 0, 402, "test");
+  for (int i = 0; i < 17; i++) model.event(EVENT_SKEW, i, 600 + 2 * i, "test");
+  model.event(EVENT_HDR_OK, 0, 1200, "test");
+  model.count(COUNT_DETECT, 1000);
+  model.count(COUNT_HDR_OK, 1000);
+  model.count(COUNT_FALSE_ALARM, 1008);
+  model.count(COUNT_FALSE_ALARM, 1009);
+  model.lock_state(LOCK_HEADER, 1500);
+
+  // raised together, the header result first; an entry is not seen in its log clock
+  read(103, kRegEvent, entry(EVENT_HDR_OK, 0x12));
+  read(104, kRegEventTime, 89);
+  read(105, kRegEvent, entry(EVENT_DETECT, 0));
+  read(106, kRegEvent, entry(EVENT_EMPTY, 0));
+  read(107, kRegEventTime, spoil ? 91 : 90);
+
+  // the second false alarm merges into the waiting one
+  read(250, kRegEvent, entry(EVENT_HDR_FAIL, 0x40));
+  read(251, kRegEvent, entry(EVENT_FALSE_ALARM, 0));
+  read(252, kRegEvent, entry(EVENT_EMPTY, 0));
+
+  // frame end overtakes the waiting detect
+  read(310, kRegEvent, entry(EVENT_HDR_OK, 0));
+  read(311, kRegEvent, entry(EVENT_FRAME_END, 0));
+  read(312, kRegEvent, entry(EVENT_DETECT, 0));
+
+  // the datapath reset's clear drops skew and lock loss
+  read(500, kRegEvent, entry(EVENT_RELOCK, 0));
+  read(501, kRegEvent, entry(EVENT_EMPTY, 0));
+
+  // seventeen entries into the log of sixteen
+  read(640, kRegEventStatus, 0x110);
+  read(641, kRegEvent, entry(EVENT_SKEW, 1));
+  read(642, kRegEventTime, 591);
+  access(643, true, kRegEventStatus, kEventStatusOverflow);
+  read(644, kRegEventStatus, 15);
+
+  // latencies of 3 and 4, and a clear written in clock 1010
+  read(1002, kRegCounter + 4 * COUNT_DETECT, 0);
+  read(1003, kRegCounter + 4 * COUNT_DETECT, 1);
+  read(1003, kRegCounter + 4 * COUNT_HDR_OK, 0);
+  read(1004, kRegCounter + 4 * COUNT_HDR_OK, 1);
+  access(1010, true, kRegControl, 1 | kControlCountClear);
+  read(1011, kRegCounter + 4 * COUNT_FALSE_ALARM, 1);
+  read(1012, kRegCounter + 4 * COUNT_FALSE_ALARM, 1);
+  read(1013, kRegCounter + 4 * COUNT_DETECT, 0);
+
+  // irq from IRQ_STATUS and IRQ_ENABLE, a clock behind them
+  access(1050, true, kRegIrqStatus, 0x3ff);
+  access(1100, true, kRegIrqEnable, 1 << EVENT_HDR_OK);
+  read(1202, kRegIrqStatus, 0);
+  read(1203, kRegIrqStatus, 1 << EVENT_HDR_OK);
+  check.irq(1204, 1);
+  access(1300, true, kRegIrqStatus, 1 << EVENT_HDR_OK);
+  check.irq(1302, 0);
+  read(1499, kRegStatus, LOCK_SEARCHING);
+  read(1500, kRegStatus, LOCK_HEADER);
+  check.finish(2000);
+  return check.mismatches();
 }
 
 }  // namespace
@@ -420,4 +522,15 @@ void lgn_regs_frame_out(long long cycle) { register_check().frame_out(cycle); }
 int lgn_regs_finish(long long cycle) { return register_check().finish(cycle); }
 
 const char *lgn_regs_first_mismatch() { return register_check().first().c_str(); }
+
+// 0 when the check finds exactly the one spoiled value of its own test run
+int lgn_regs_selftest() {
+  const long long clean = selftest_run(false);
+  const long long spoiled = selftest_run(true);
+  if (clean != 0 || spoiled != 1)
+    std::printf("registers: self-test found %lld mismatches in a clean run and %lld in a run "
+                "with one wrong value\n",
+                clean, spoiled);
+  return static_cast<int>(clean + (spoiled != 1));
+}
 }

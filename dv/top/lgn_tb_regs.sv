@@ -56,5 +56,6 @@ package lgn_tb_regs;
   import "DPI-C" function void lgn_regs_frame_out(longint cycle);
   import "DPI-C" function int lgn_regs_finish(longint cycle);
   import "DPI-C" function string lgn_regs_first_mismatch();
+  import "DPI-C" function int lgn_regs_selftest();
 
 endpackage

@@ -1157,6 +1157,8 @@ module tb_top;
     if (errors != 0) fail($sformatf("pass model self-test: %0d errors", errors));
     errors = lgn_header_model_selftest();
     if (errors != 0) fail($sformatf("header model self-test: %0d errors", errors));
+    errors = lgn_regs_selftest();
+    if (errors != 0) fail($sformatf("register check self-test: %0d errors", errors));
 
     lgn_rx_model_build(NUM_ANT, N_MAX);
     // +model_probe_estimates feeds the back end the design's own pilot reports and estimates
