@@ -1291,7 +1291,12 @@ compared with the model's beat by the scoreboard. The resets, CNT_CLEAR,
 IRQ_ENABLE and the W1C writes are taken from the port as well.
 
 A difference fails the test. The check replaces the earlier end-of-test
-comparison of five counters and of the header results in the log.
+comparison of five counters and of the header results in the log. Its
+self-test runs at the start of every test on a made-up run with known
+answers: events raised in one clock, merged, overtaken in the specified order
+and dropped by a datapath reset, seventeen entries into the log, the counter
+latencies of 3 and 4 clocks around a CNT_CLEAR write, and ``irq``. It must
+find no mismatch there, and exactly one when one read value is spoiled.
 
 The runs regs_traffic (N = 256, two antennas) and regs_traffic_1024 (one
 antenna) of ``dv/top/tests_regs.list`` send frames with every interrupt
