@@ -1226,9 +1226,9 @@ access clock, the clock before the one that completes it.
    * - read or pin
      - expected value
    * - COUNTER, each of the twelve
-     - the increments whose strobe lies at least the counter's latency
-       (3 clocks, 4 for HDR_OK, HDR_FAIL, LOCK_LOSS and LLR_SAT) before the
-       read, less those that a CONTROL.CNT_CLEAR write replaced
+     - the increments whose strobe lies at least the counter's latency of
+       the Counter strobes table before the read, less those that a
+       CONTROL.CNT_CLEAR write replaced
    * - EVENT
      - the next entry of the modelled log, or code 15 and detail 0 when it is
        empty
@@ -1236,8 +1236,9 @@ access clock, the clock before the one that completes it.
      - the time stamp of the entry last read from EVENT
    * - EVENT_STATUS
      - the modelled log's fill level and OVERFLOW
-   * - STATUS.LOCK_STATE
-     - the predicted lock state in the read's first access clock
+   * - STATUS.LOCK_STATE, STATUS.CFG_ERROR
+     - the predicted lock state and configuration error in the read's first
+       access clock
    * - IRQ_STATUS
      - the modelled status bits, bits 9:0
    * - ``irq``
@@ -1271,8 +1272,8 @@ predicted, merged, dropped by a datapath reset and dropped by the full log.
    * - prediction
      - model part
    * - DETECT, FALSE_ALARM, OVERRUN, FRAME_CUT and ERASED counters; DETECT,
-       FALSE_ALARM, FRAME_END, FRAME_CUT and CFG_ERROR events; datapath
-       reset clear clocks
+       FALSE_ALARM, FRAME_END, FRAME_CUT and CFG_ERROR events;
+       STATUS.CFG_ERROR; datapath reset clear clocks
      - sequencer model
    * - HDR_OK, HDR_FAIL and LLR_SAT counters, header result events
      - back end model (header decoder and output beats)
