@@ -146,7 +146,7 @@ void RxSequencer::hardware_reset(long long cycle) {
   probe_lock_state_ = LOCK_SEARCHING;
   good_end_valid_ = false;
   step_armed_ = false;
-  step_cycle_ = -1;
+  step_cycles_.clear();
   track_changes_.clear();
   strobes_model_.clear();
   strobes_shown_.clear();
@@ -245,9 +245,11 @@ void RxSequencer::pair(long long cycle, uint32_t sidx) {
   pairs_seen_ = true;
 
   // an armed step point is taken by its own pair and passed by a later one
-  step_cycle_ = -1;
   if (step_armed_ && cycle > step_armed_cycle_ && distance(sidx, step_point_) >= 0) {
-    if (sidx == step_point_) step_cycle_ = cycle;
+    if (sidx == step_point_) {
+      step_cycles_.push_back(cycle);
+      if (step_cycles_.size() > 16) step_cycles_.pop_front();
+    }
     step_point_ += static_cast<uint32_t>(frame_.n + frame_.g);
     if (++step_sym_ > frame_.ctx.num_data) step_armed_ = false;
   }
@@ -428,7 +430,7 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
 
   // the samples and a free slot, lowest first; the clock is the design's
   const int n = 1 << expected.ctx.log2n;
-  if (!pairs_seen_ || distance(last_pair_, expected.start + static_cast<uint32_t>(n)) < 0)
+  if (!pairs_seen_ || distance(last_pair_, expected.start + static_cast<uint32_t>(n) + 1) < 0)
     fault = "job " + job_text(job) + " accepted before its samples were presented";
   int lowest = -1;
   for (int slot = 0; slot < 4 && lowest < 0; slot++)
@@ -548,7 +550,7 @@ void RxSequencer::check_cut_due(long long cycle) {
     cut_frame(cycle, next.sym, END_LOST_LOCK);
     return;
   }
-  const bool due = pairs_seen_ && distance(last_pair_, next.start + n) >= 0;
+  const bool due = pairs_seen_ && distance(last_pair_, next.start + n + 1) >= 0;
   if (due && distance(last_pair_, next.start + depth_ - kMargin) >= 0)
     cut_frame(cycle, next.sym, END_CUT_OVERRUN);
 }
@@ -947,7 +949,8 @@ SeqAgcGate RxSequencer::agc_gate(long long cycle, bool pair_valid, uint32_t sidx
     return gate;
   }
   gate.freeze = waiting || holdover_pending_;
-  gate.step_enable = !gate.freeze && pair_valid && step_cycle_ == cycle;
+  gate.step_enable = !gate.freeze && pair_valid &&
+                     std::find(step_cycles_.begin(), step_cycles_.end(), cycle) != step_cycles_.end();
   return gate;
 }
 

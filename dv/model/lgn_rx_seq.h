@@ -315,7 +315,7 @@ class RxSequencer {
   long long step_armed_cycle_ = -1;
   uint32_t step_point_ = 0;
   int step_sym_ = 0;
-  long long step_cycle_ = -1;
+  std::deque<long long> step_cycles_;
   std::vector<std::pair<long long, bool>> track_changes_;
   std::map<int, std::deque<Strobe>> strobes_model_;
   std::map<int, std::deque<Strobe>> strobes_shown_;
