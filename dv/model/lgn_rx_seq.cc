@@ -125,7 +125,8 @@ void RxSequencer::hardware_reset(long long cycle) {
   search_guard_ = 2;
   config_pending_ = false;
   searches_expected_.clear();
-  state_ = IDLE;
+  search_changes_.clear();
+  set_state(IDLE, cycle);
   queue_.clear();
   holdover_pending_ = false;
   frame_ = Frame();
@@ -147,6 +148,8 @@ void RxSequencer::hardware_reset(long long cycle) {
   good_end_valid_ = false;
   step_armed_ = false;
   step_cycles_.clear();
+  gate_modes_.clear();
+  waiting_log_.clear();
   track_changes_.clear();
   strobes_model_.clear();
   strobes_shown_.clear();
@@ -162,6 +165,21 @@ uint32_t RxSequencer::frame_value(long long cycle) const {
     value = write.second;
   }
   return value;
+}
+
+// The gate follows the state from the clock after each change.
+void RxSequencer::set_state(State state, long long cycle) {
+  state_ = state;
+  int mode = GATE_FROZEN;
+  if (state == IDLE) mode = GATE_FREE;
+  if (state == DATA_JOBS) mode = GATE_POINTS;
+  gate_mode(cycle + 1, mode);
+}
+
+void RxSequencer::gate_mode(long long from, int mode) {
+  while (!gate_modes_.empty() && gate_modes_.back().first >= from) gate_modes_.pop_back();
+  gate_modes_.push_back({from, mode});
+  while (gate_modes_.size() > 64) gate_modes_.pop_front();
 }
 
 bool RxSequencer::holdover() const {
@@ -222,6 +240,16 @@ void RxSequencer::idle_check(long long cycle) {
   if (pending_log2n_ == search_log2n_) return;
   search_log2n_ = pending_log2n_;
   searches_expected_.push_back({decided + 1, search_log2n_});
+  search_changes_.push_back({decided + 1, search_log2n_});
+}
+
+int RxSequencer::search_log2n(long long cycle) const {
+  int log2n = 8;
+  for (const auto &change : search_changes_) {
+    if (change.first > cycle) break;
+    log2n = change.second;
+  }
+  return log2n;
 }
 
 void RxSequencer::search_shown(long long cycle, int log2n) {
@@ -244,6 +272,9 @@ void RxSequencer::pair(long long cycle, uint32_t sidx) {
   last_pair_cycle_ = cycle;
   pairs_seen_ = true;
 
+  if (state_ == HEADER && sidx == useful_start(1) - static_cast<uint32_t>(frame_.g))
+    gate_mode(cycle + 1, GATE_POINTS);
+
   // an armed step point is taken by its own pair and passed by a later one
   if (step_armed_ && cycle > step_armed_cycle_ && distance(sidx, step_point_) >= 0) {
     if (sidx == step_point_) {
@@ -258,7 +289,7 @@ void RxSequencer::pair(long long cycle, uint32_t sidx) {
   FftJob next;
   if ((state_ == PREAMBLE_JOB || state_ == SIGNALING_JOB) && expected_job(next) &&
       distance(sidx, next.start + depth_ - kMargin) >= 0) {
-    state_ = IDLE;
+    set_state(IDLE, cycle);
     idle_check(cycle + 1);
   }
   check_cut_due(cycle + 1);
@@ -271,6 +302,8 @@ void RxSequencer::detection(long long cycle, uint32_t position, int frac_cfo) {
   entry.frac_cfo = frac_cfo;
   entry.cycle = cycle;
   queue_.push_back(entry);
+  waiting_log_.push_back({cycle, -1, position});
+  while (waiting_log_.size() > 32) waiting_log_.pop_front();
 }
 
 void RxSequencer::detection_dropped(long long cycle) { now_ = cycle; }
@@ -311,6 +344,11 @@ void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_c
   }
   const Queued head = queue_.front();
   queue_.pop_front();
+  for (auto &entry : waiting_log_)
+    if (entry.pop < 0 && entry.position == head.position) {
+      entry.pop = cycle;
+      break;
+    }
   detections.check(head.position == position && head.frac_cfo == frac_cfo, cycle,
                    "detection " + std::to_string(position) + " taken, model " +
                        std::to_string(head.position));
@@ -335,6 +373,7 @@ void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_c
     take.sym = frame_.next_sym;
     strobe(take);
     step_armed_ = false;
+    gate_mode(cycle + 1, GATE_FROZEN);
     check_cut_due(cycle + 1);
     return;
   }
@@ -354,7 +393,7 @@ void RxSequencer::capture(long long cycle, const Queued &detection) {
   frame_.n = 1 << search_log2n_;
   frame_.g = guard_len(frame_.n, search_guard_);
   frame_.coarse = detection.position;
-  state_ = PREAMBLE_JOB;
+  set_state(PREAMBLE_JOB, cycle);
   step_armed_ = false;
   (void)cycle;
 }
@@ -471,7 +510,7 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
   switch (expected.kind) {
     case KIND_PREAMBLE:
       preamble_slot_ = slot;
-      state_ = INTEGER_SEARCH;
+      set_state(INTEGER_SEARCH, cycle);
       break;
     case KIND_SIGNALING: {
       Symbol symbol;
@@ -479,7 +518,7 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
       symbol.kind = KIND_SIGNALING;
       symbol.frame = frame_.index;
       pass_queue_.push_back(symbol);
-      state_ = HEADER;
+      set_state(HEADER, cycle);
       break;
     }
     default: {
@@ -529,7 +568,7 @@ void RxSequencer::end_timeline(long long cycle) {
   end.sym = frame_.ctx.num_data;
   strobe(end);
   if (lock_inputs_) lock_inputs_->timeline_end(cycle, frame_.end_by_count);
-  state_ = IDLE;
+  set_state(IDLE, cycle);
   if (holdover_pending_) {
     holdover_pending_ = false;
     capture(cycle, holdover_detection_);
@@ -593,7 +632,7 @@ void RxSequencer::cut_frame(long long cycle, int sym, int end_status) {
   close_status_ = end_status;
   close_frame_ = frame_.index;
   frame_.ended_in_holdover = end_status == END_LOST_LOCK;
-  state_ = IDLE;
+  set_state(IDLE, cycle);
   if (holdover_pending_) {
     holdover_pending_ = false;
     capture(cycle, holdover_detection_);
@@ -638,7 +677,7 @@ void RxSequencer::integer_result(long long cycle, bool ok) {
   now_ = cycle;
   if (state_ != INTEGER_SEARCH) return;
   if (ok) {
-    state_ = CROSS_CORRELATION;
+    set_state(CROSS_CORRELATION, cycle);
     return;
   }
   false_alarms++;
@@ -647,7 +686,7 @@ void RxSequencer::integer_result(long long cycle, bool ok) {
   strobe(Strobe{1, cycle});
   if (preamble_slot_ >= 0) free_slot(preamble_slot_);
   preamble_slot_ = -1;
-  state_ = IDLE;
+  set_state(IDLE, cycle);
   idle_check(cycle + 1);
 }
 
@@ -665,7 +704,7 @@ void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
     predictions().count(COUNT_FALSE_ALARM, cycle);
     predictions().event(EVENT_FALSE_ALARM, 0, cycle, "sequencer");
     strobe(Strobe{1, cycle});
-    state_ = IDLE;
+    set_state(IDLE, cycle);
     idle_check(cycle + 1);
     return;
   }
@@ -683,7 +722,7 @@ void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
   strobe(passed);
   if (lock_inputs_)
     lock_inputs_->candidate_passed(cycle, frame_.coarse, frame_.n + frame_.g);
-  state_ = SIGNALING_JOB;
+  set_state(SIGNALING_JOB, cycle);
 }
 
 void RxSequencer::header_decoded(int status, int corrected, int constellation, int num_data) {
@@ -723,7 +762,7 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   if (state_ != HEADER) return;
   if (lock_inputs_) lock_inputs_->header_result(cycle, good);
   if (!good || num_data < 1) {
-    state_ = IDLE;
+    set_state(IDLE, cycle);
     idle_check(cycle + 1);
     return;
   }
@@ -734,7 +773,7 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   frame_.report_cycle.assign(num_data + 1, -1);
   frame_.end_by_count = frame_.refined +
                         static_cast<uint32_t>((num_data + 1) * (frame_.n + frame_.g) + frame_.n);
-  state_ = DATA_JOBS;
+  set_state(DATA_JOBS, cycle);
   good_end_valid_ = true;
   good_end_ = frame_.end_by_count;
   track_on(cycle + 1);
@@ -892,7 +931,7 @@ void RxSequencer::clear(long long cycle) {
   good_end_valid_ = false;
   decoded_.clear();
   flushing_ = false;
-  state_ = IDLE;
+  set_state(IDLE, cycle);
   queue_.clear();
   holdover_pending_ = false;
   moves_.clear();
@@ -919,38 +958,28 @@ void RxSequencer::clear(long long cycle) {
 }
 
 SeqAgcGate RxSequencer::agc_gate(long long cycle, bool pair_valid, uint32_t sidx) const {
-  (void)cycle;
-  SeqAgcGate gate;
+  (void)sidx;
+  int mode = GATE_FREE;
+  for (const auto &change : gate_modes_)
+    if (change.first <= cycle) mode = change.second;
+
+  // a detection that is not stale waits in the queue
   bool waiting = false;
-  for (const Queued &d : queue_)
+  for (const auto &entry : waiting_log_) {
+    if (entry.push >= cycle || (entry.pop >= 0 && entry.pop < cycle)) continue;
+    Queued d;
+    d.position = entry.position;
     if (!stale(d)) waiting = true;
-  switch (state_) {
-    case IDLE:
-      gate.freeze = waiting;
-      gate.step_enable = !waiting;
-      return gate;
-    case PREAMBLE_JOB:
-    case INTEGER_SEARCH:
-    case CROSS_CORRELATION:
-    case SIGNALING_JOB:
-      gate.freeze = true;
-      gate.step_enable = false;
-      return gate;
-    default:
-      break;
   }
 
-  // header pending up to and including pair u(1) - G, then the armed points
-  const uint32_t first_point = useful_start(1) - static_cast<uint32_t>(frame_.g);
-  const uint32_t presented = pair_valid ? sidx : last_pair_;
-  if (state_ == HEADER && (!pairs_seen_ || distance(presented, first_point) <= 0)) {
-    gate.freeze = true;
-    gate.step_enable = false;
-    return gate;
-  }
-  gate.freeze = waiting || holdover_pending_;
-  gate.step_enable = !gate.freeze && pair_valid &&
-                     std::find(step_cycles_.begin(), step_cycles_.end(), cycle) != step_cycles_.end();
+  SeqAgcGate gate;
+  gate.freeze = mode == GATE_FROZEN || waiting;
+  if (mode == GATE_FREE)
+    gate.step_enable = !gate.freeze;
+  else
+    gate.step_enable = !gate.freeze && pair_valid &&
+                       std::find(step_cycles_.begin(), step_cycles_.end(), cycle) !=
+                           step_cycles_.end();
   return gate;
 }
 

@@ -124,6 +124,7 @@ class RxSequencer {
 
   // configuration in use and the search size the detector runs at
   int search_log2n() const { return search_log2n_; }
+  int search_log2n(long long cycle) const;
   int search_guard() const { return search_guard_; }
   bool detector_enabled() const;
   bool cfg_error() const { return cfg_error_; }
@@ -254,6 +255,14 @@ class RxSequencer {
   void close_shown(const Strobe &design);
   static std::string strobe_text(const Strobe &s);
   static bool same_strobe(const Strobe &a, const Strobe &b);
+  enum GateMode { GATE_FREE, GATE_FROZEN, GATE_POINTS };
+  struct Waiting {
+    long long push = 0;
+    long long pop = -1;
+    uint32_t position = 0;
+  };
+  void set_state(State state, long long cycle);
+  void gate_mode(long long from, int mode);
   void track_on(long long cycle);
   void track_off(long long cycle);
   uint32_t frame_value(long long cycle) const;
@@ -298,6 +307,7 @@ class RxSequencer {
   int pending_log2n_ = 8;
   int pending_guard_ = 2;
   std::deque<std::pair<long long, int>> searches_expected_;
+  std::vector<std::pair<long long, int>> search_changes_;
 
   State state_ = IDLE;
   std::deque<Queued> queue_;
@@ -316,6 +326,8 @@ class RxSequencer {
   uint32_t step_point_ = 0;
   int step_sym_ = 0;
   std::deque<long long> step_cycles_;
+  std::deque<std::pair<long long, int>> gate_modes_;
+  std::deque<Waiting> waiting_log_;
   std::vector<std::pair<long long, bool>> track_changes_;
   std::map<int, std::deque<Strobe>> strobes_model_;
   std::map<int, std::deque<Strobe>> strobes_shown_;
