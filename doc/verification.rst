@@ -1721,6 +1721,137 @@ one cross-correlation result. All three pass with the models' later fixes
 merged, together with top.e2e_256_g16, with every output beat equal to the
 model's.
 
+Front end model
+---------------
+
+The front end model (class ``lgn::RxFront``) is written from the Input
+interface section of the interface document and from the AGC, Preamble
+detector, Frequency recovery and Sample buffer documents. It runs from the
+input ports in every clock and holds the input pairing with its skew queues,
+the AGC of each antenna with its windows, decisions, gain tags, settle time,
+blanking and level output, the sample buffer, the detector's running sums,
+metric, plateau rule and detection queue, the integer CFO search, the
+cross-correlation, and the frequency recovery: the frequency word and
+anchor, the tracking loop, the phase of every burst and the CORDIC rotator.
+It hands the derotated and gain-tagged FFT input window of every job to the
+FFT model. The files are ``dv/model/lgn_rx_front.cc`` (pairing and buffer),
+``lgn_rx_front_agc.cc``, ``lgn_rx_front_det.cc``, ``lgn_rx_front_xcorr.cc``
+and ``lgn_rx_front_freq.cc``. ``lgn_rx_front_stage.cc`` compares the model
+with the stage probes, and ``lgn_rx_front_dpi.cc`` runs it from
+``dv/top/lgn_front_monitor.sv``, which is bound into ``tb_top`` in every
+top-level test.
+
+The monitor samples the input ports, the gain ports and the APB port at the
+rising edge of every clock and calls the model at the falling edge, once
+every stage probe event of that clock has been delivered. The register
+fields that the front end reads are kept from the APB writes at the port,
+each acting in its first access clock. A hardware reset comes from
+``rst_n`` and a datapath clear from ``s_axis_tready`` falling while
+``rst_n`` is high.
+
+Its inputs from the other parts of the model are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - taken from
+   * - AGC freeze and step enable of every clock
+     - the sequencer model (``RxSequencer::agc_gate``), ORed with the
+       model's own detector busy
+   * - NCO set (coarse position, size) and its clock
+     - the sequencer model's preamble job, with the fractional CFO of the
+       model's detection that the design took from the queue. The set acts
+       in the clock before the job is accepted
+   * - tracking enable
+     - the sequencer model's data jobs, from the job of symbol 1 up to and
+       including the clock of the job of symbol L
+   * - pilot reports (``cpe`` and the bad mark)
+     - the pilot estimator model chained on the FFT model
+       (``lgn::listen_reports``), in the clock of the design's report
+   * - preamble spectrum for the integer CFO search
+     - the FFT model's preamble blocks (``lgn::listen_blocks``)
+   * - cross-correlation request (position, size and guard)
+     - the sequencer model's preamble job
+
+Every value of the model is compared with the design's in the same run,
+and the first difference raises ``$error``. At the end of every test the
+monitor prints one line per comparison and a summary line,
+``front model: C values compared, M mismatches``, with the first mismatch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - comparison
+     - compared with
+   * - gain code of each antenna in every clock, and every update
+     - ``gain_code`` and ``gain_update`` at the port
+   * - sample pairs and their gain tags
+     - stage probe pair
+   * - detector metric of every sample
+     - stage probe metric
+   * - plateaus and detections entering the queue
+     - stage probes plateau and detect (operation 0 and 1)
+   * - detection taken from the queue
+     - stage probe detect (operation 2)
+   * - integer CFO result
+     - stage probe int_cfo
+   * - cross-correlation request and result
+     - stage probe xcorr
+   * - every change of the frequency word and every report taken by the
+       tracking loop (operation, F, anchor, delta, error)
+     - stage probe freq, each matched with the model's oldest change of the
+       same operation, and a model change not shown within 4 clocks counts
+       as a mismatch
+   * - phase of the first beat of every burst
+     - stage probe nco
+   * - rotator output and compensated FFT input of every sample
+     - stage probe fft_in
+   * - FALSE_ALARM counter reads
+     - the model's rejections by the integer search and the
+       cross-correlation
+   * - DETECT and FALSE_ALARM entries of the event log, in order
+     - EVENT reads at the port. Once a read of EVENT_STATUS has shown
+       OVERFLOW, entries the log dropped are skipped
+   * - SKEW counter and event
+     - put into ``lgn::predictions()`` for the register comparison
+
+The model's frequency word follows the Tracking section exactly. A report is
+taken when tracking is enabled in its clock and its mark is good, and its
+correction is applied at the first beat of an FFT burst of antenna 0 whose
+``nco`` event comes two clocks or more after the report. A set drops the
+reports of the clocks before it, a clear those up to its own clock. The
+freq stream shows one clear for each of the two clear clocks, and the
+model makes both.
+
+The front end provides ``lgn::front_model()`` and ``lgn::observe_front()``,
+an observer called after every clock of the model with the stage-probe
+clock count. The lock supervisor model reads the AGC level of each antenna
+and the pair presented from it.
+
+Values taken from the design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These values are taken from the stage probes because the specification
+leaves them to timing or because the part of the model that would give them
+does not yet exist:
+
+* The clock in which the sequencer takes a detection from the queue (stage
+  probe detect, operation 2). The sequencer model takes the same decision
+  from the same probe. In the reach and random acquisition tests the
+  detection at the queue's output is injected by the test, so the
+  position and fractional CFO taken are the injected ones and the detection
+  is not compared.
+* The clock of the integer CFO result and of the cross-correlation response
+  (stage probes int_cfo and xcorr). The search's answer time depends on the
+  symbol buffer's read port.
+* The clock in which each burst's first beat leaves the phase stage (stage
+  probe nco), which depends on the FFT's and the cross-correlator's
+  backpressure.
+* The search size in use at the detector (stage probe search). The
+  sequencer model predicts it and compares it with the same probe.
+* The preamble slot of the integer search (stage probe int_cfo).
+
 FFT and pilot estimator model
 -----------------------------
 

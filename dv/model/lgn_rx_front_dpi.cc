@@ -147,8 +147,13 @@ extern "C" void lgn_front_open(int num_ant, int n_max, int in_w, int forced_dete
   });
   rx_sequencer().listen_jobs([](long long cycle, const FftJob &job) {
     if (check().stage)
-      check().stage->sequencer_job(cycle, job.kind, job.sym, job.ctx.num_data, job.start,
-                                   job.ctx.log2n);
+      check().stage->sequencer_job(cycle, job.kind, job.sym, job.ctx.num_data, job.ctx.log2n,
+                                   job.ctx.guard);
+  });
+  listen_blocks([](const ChainedBlock &chained) {
+    if (check().stage && chained.kind == KIND_PREAMBLE)
+      check().stage->chained_preamble(chained.slot, chained.block.ant, chained.block.bin,
+                                      chained.block.re, chained.block.im);
   });
   listen_reports([](const ChainedReport &chained) {
     if (check().stage)

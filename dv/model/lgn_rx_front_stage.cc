@@ -86,7 +86,7 @@ void FrontStageCheck::run_until(int64_t cycle) {
 }
 
 // The NCO is set from the detection taken in the clock before the preamble
-// job is accepted, at the job's start and with its size. Tracking is enabled
+// job is accepted, with the job's size. Tracking is enabled
 // from the first data job up to and including the clock of job L.
 void FrontStageCheck::sequencer_jobs_until(int64_t cycle) {
   while (!jobs_.empty() && jobs_.front().cycle <= cycle) {
@@ -94,8 +94,11 @@ void FrontStageCheck::sequencer_jobs_until(int64_t cycle) {
     jobs_.pop_front();
     if (job.kind == 0) {
       track_enable_ = false;
+      candidate_start_ = taken_.position;
+      candidate_log2n_ = job.log2n;
+      candidate_guard_ = job.guard;
       if (taken_valid_)
-        front_.nco_set(job.cycle, job.start, taken_.frac_cfo, job.log2n);
+        front_.nco_set(job.cycle, taken_.position, taken_.frac_cfo, job.log2n);
       else
         frequency.check(false, "freq", job.cycle, "preamble job with no detection taken");
     }
@@ -104,15 +107,15 @@ void FrontStageCheck::sequencer_jobs_until(int64_t cycle) {
   }
 }
 
-void FrontStageCheck::sequencer_job(int64_t cycle, int kind, int sym, int num_data,
-                                    uint32_t start, int log2n) {
+void FrontStageCheck::sequencer_job(int64_t cycle, int kind, int sym, int num_data, int log2n,
+                                    int guard) {
   Job job;
   job.cycle = kind == 0 ? cycle - 1 : cycle;
   job.kind = kind;
   job.sym = sym;
   job.num_data = num_data;
-  job.start = start;
   job.log2n = log2n;
+  job.guard = guard;
   jobs_.push_back(job);
 }
 
@@ -235,19 +238,8 @@ void FrontStageCheck::handle(const Event &event) {
         take_detection(event);
       } else if (op == DETECT_FLUSH) {
         detections_seen_ = front_.detection_log().size();
-  plateaus_seen_ = detections_seen_;
+        plateaus_seen_ = detections_seen_;
       }
-      break;
-    }
-    case lgn_stage::FFT_OUT: {
-      if (event[2] != 0) break;
-      int slot = static_cast<int>(event[0]);
-      int ant = static_cast<int>(event[3]);
-      int bin = static_cast<int>(event[4]);
-      std::vector<std::vector<Sample>> &bins = preamble_bins_[slot];
-      if (bins.size() != 2) bins.assign(2, std::vector<Sample>(front_.n_max()));
-      bins[ant][bin].re = static_cast<int>(event[5]);
-      bins[ant][bin].im = static_cast<int>(event[6]);
       break;
     }
     case lgn_stage::SEARCH: {
@@ -350,10 +342,16 @@ void FrontStageCheck::handle(const Event &event) {
     }
     case lgn_stage::XCORR: {
       if (event[0] == 0) {
-        xcorr_request_ = static_cast<uint32_t>(event[1]);
-        xcorr_log2n_ = static_cast<int>(event[2]);
-        xcorr_model_ = front_.xcorr(xcorr_request_, xcorr_log2n_, front_.config().guard);
+        xcorr_request_ = candidate_start_;
+        xcorr_model_ = front_.xcorr(candidate_start_, candidate_log2n_, candidate_guard_);
         xcorr_pending_ = true;
+        std::snprintf(text, sizeof text,
+                      "xcorr request: model position %u log2n %d, design position %lld log2n %lld",
+                      candidate_start_, candidate_log2n_, static_cast<long long>(event[1]),
+                      static_cast<long long>(event[2]));
+        xcorr.check(candidate_start_ == static_cast<uint32_t>(event[1]) &&
+                        candidate_log2n_ == event[2],
+                    "xcorr", event.cycle, text);
       } else if (xcorr_pending_) {
         xcorr_pending_ = false;
         std::snprintf(text, sizeof text,
@@ -370,9 +368,7 @@ void FrontStageCheck::handle(const Event &event) {
       break;
     }
     case lgn_stage::PILOT: {
-      if (!report_source_) {
-        report(event.cycle, static_cast<int16_t>(event[4]), event[2] != 0);
-      } else if (reports_.empty() || reports_.front().first != event.cycle) {
+      if (reports_.empty() || reports_.front().first != event.cycle) {
         std::snprintf(text, sizeof text, "report of slot %lld sym %lld: the model formed none",
                       static_cast<long long>(event[0]), static_cast<long long>(event[1]));
         frequency.check(false, "pilot", event.cycle, text);
@@ -416,17 +412,16 @@ void FrontStageCheck::take_detection(const Event &event) {
   }
   uint32_t position = static_cast<uint32_t>(event[1]);
   int16_t frac_cfo = static_cast<int16_t>(event[2]);
-  if (!forced_) {
+  if (forced_) {
+    model.position = position;
+    model.frac_cfo = frac_cfo;
+  } else {
     char text[200];
     std::snprintf(text, sizeof text,
                   "detection taken: model %s position %u frac_cfo %d, design position %u frac_cfo %d",
                   found ? "" : "(none)", model.position, model.frac_cfo, position, frac_cfo);
     taken.check(found && model.position == position && model.frac_cfo == frac_cfo, "taken",
                 event.cycle, text);
-  }
-  if (forced_) {
-    model.position = position;
-    model.frac_cfo = frac_cfo;
   }
   taken_ = model;
   taken_valid_ = found || forced_;
@@ -436,8 +431,17 @@ void FrontStageCheck::report(int64_t cycle, int16_t cpe, bool bad) {
   front_.nco_report(cycle, cpe, bad, track_enable_);
 }
 
+void FrontStageCheck::chained_preamble(int slot, int ant, const std::vector<int> &bin,
+                                       const std::vector<int> &re, const std::vector<int> &im) {
+  std::vector<std::vector<Sample>> &bins = preamble_bins_[slot];
+  if (bins.size() != 2) bins.assign(2, std::vector<Sample>(front_.n_max()));
+  for (size_t t = 0; t < bin.size(); t++) {
+    bins[ant][bin[t]].re = re[t];
+    bins[ant][bin[t]].im = im[t];
+  }
+}
+
 void FrontStageCheck::chained_report(int64_t cycle, int cpe, bool bad) {
-  report_source_ = true;
   Report entry;
   entry.cpe = cpe;
   entry.bad = bad;

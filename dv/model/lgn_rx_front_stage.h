@@ -60,11 +60,15 @@ class FrontStageCheck {
   // the detection at the queue's output is injected by the test
   void set_forced_detection(bool forced) { forced_ = forced; }
 
+  // a preamble block of the model's FFT, bins by output position
+  void chained_preamble(int slot, int ant, const std::vector<int> &bin, const std::vector<int> &re,
+                        const std::vector<int> &im);
+
   // a pilot report of the model, in the clock of the design's report of the same symbol
   void chained_report(int64_t cycle, int cpe, bool bad);
 
   // an FFT job of the sequencer model, in the clock the design accepts it
-  void sequencer_job(int64_t cycle, int kind, int sym, int num_data, uint32_t start, int log2n);
+  void sequencer_job(int64_t cycle, int kind, int sym, int num_data, int log2n, int guard);
   void print() const;
   long long mismatches() const;
   long long compared() const;
@@ -112,21 +116,22 @@ class FrontStageCheck {
   Detection taken_;
   std::map<int, std::vector<std::vector<Sample>>> preamble_bins_;
   bool track_enable_ = false;
-  bool report_source_ = false;
   std::deque<std::pair<int64_t, Report>> reports_;
   struct Job {
     int64_t cycle = 0;
     int kind = 0;
     int sym = 0;
     int num_data = 0;
-    uint32_t start = 0;
     int log2n = 8;
+    int guard = 2;
   };
   std::deque<Job> jobs_;
+  uint32_t candidate_start_ = 0;
+  int candidate_log2n_ = 8;
+  int candidate_guard_ = 2;
   void sequencer_jobs_until(int64_t cycle);
   bool xcorr_pending_ = false;
   uint32_t xcorr_request_ = 0;
-  int xcorr_log2n_ = 8;
   XcorrResult xcorr_model_;
   std::map<std::pair<int, uint32_t>, std::pair<uint32_t, int32_t>> burst_law_;
   bool block_law_valid_[2] = {false, false};
