@@ -146,9 +146,8 @@ extern "C" void lgn_front_open(int num_ant, int n_max, int in_w, int forced_dete
     if (check().stage) check().stage->event(event);
   });
   rx_sequencer().listen_jobs([](long long cycle, const FftJob &job) {
-    if (check().stage)
-      check().stage->sequencer_job(cycle, job.kind, job.sym, job.ctx.num_data, job.ctx.log2n,
-                                   job.ctx.guard);
+    if (check().stage && job.kind == KIND_PREAMBLE)
+      check().stage->preamble_job(cycle, job.ctx.log2n, job.ctx.guard);
   });
   listen_blocks([](const ChainedBlock &chained) {
     if (check().stage && chained.kind == KIND_PREAMBLE)

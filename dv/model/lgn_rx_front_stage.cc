@@ -1,6 +1,7 @@
 #include "lgn_rx_front_stage.h"
 
 #include "lgn_rx_fft.h"
+#include "lgn_rx_seq.h"
 
 #include <algorithm>
 #include <cstdio>
@@ -50,7 +51,6 @@ void FrontStageCheck::reset(bool hardware, int64_t cycle) {
   plateaus_seen_ = detections_seen_;
   preamble_bins_.clear();
   taken_valid_ = false;
-  track_enable_ = false;
   reports_.clear();
   jobs_.clear();
   burst_law_.clear();
@@ -66,7 +66,7 @@ void FrontStageCheck::event(const Event &event) {
 void FrontStageCheck::run_until(int64_t cycle) {
   while (!queue_.empty() && queue_.front().cycle <= cycle) {
     int64_t now = queue_.front().cycle;
-    sequencer_jobs_until(now);
+    preamble_jobs_until(now - 1);
     std::vector<Event> group;
     while (!queue_.empty() && queue_.front().cycle == now) {
       group.push_back(queue_.front());
@@ -82,38 +82,28 @@ void FrontStageCheck::run_until(int64_t cycle) {
     for (const Event &event : group) handle(event);
     expire_changes(now);
   }
-  sequencer_jobs_until(cycle);
+  preamble_jobs_until(cycle);
 }
 
 // The NCO is set from the detection taken in the clock before the preamble
-// job is accepted, with the job's size. Tracking is enabled
-// from the first data job up to and including the clock of job L.
-void FrontStageCheck::sequencer_jobs_until(int64_t cycle) {
+// job is accepted, with the job's size, and acts from the clock after.
+void FrontStageCheck::preamble_jobs_until(int64_t cycle) {
   while (!jobs_.empty() && jobs_.front().cycle <= cycle) {
     const Job job = jobs_.front();
     jobs_.pop_front();
-    if (job.kind == 0) {
-      track_enable_ = false;
-      candidate_start_ = taken_.position;
-      candidate_log2n_ = job.log2n;
-      candidate_guard_ = job.guard;
-      if (taken_valid_)
-        front_.nco_set(job.cycle, taken_.position, taken_.frac_cfo, job.log2n);
-      else
-        frequency.check(false, "freq", job.cycle, "preamble job with no detection taken");
-    }
-    if (job.kind == 2 && job.sym == 1) track_enable_ = true;
-    if (job.kind == 2 && job.sym >= job.num_data) track_enable_ = false;
+    candidate_start_ = taken_.position;
+    candidate_log2n_ = job.log2n;
+    candidate_guard_ = job.guard;
+    if (taken_valid_)
+      front_.nco_set(job.cycle, taken_.position, taken_.frac_cfo, job.log2n);
+    else
+      frequency.check(false, "freq", job.cycle, "preamble job with no detection taken");
   }
 }
 
-void FrontStageCheck::sequencer_job(int64_t cycle, int kind, int sym, int num_data, int log2n,
-                                    int guard) {
+void FrontStageCheck::preamble_job(int64_t cycle, int log2n, int guard) {
   Job job;
-  job.cycle = kind == 0 ? cycle - 1 : cycle;
-  job.kind = kind;
-  job.sym = sym;
-  job.num_data = num_data;
+  job.cycle = cycle - 1;
   job.log2n = log2n;
   job.guard = guard;
   jobs_.push_back(job);
@@ -428,7 +418,7 @@ void FrontStageCheck::take_detection(const Event &event) {
 }
 
 void FrontStageCheck::report(int64_t cycle, int16_t cpe, bool bad) {
-  front_.nco_report(cycle, cpe, bad, track_enable_);
+  front_.nco_report(cycle, cpe, bad, rx_sequencer().track_enable(cycle));
 }
 
 void FrontStageCheck::chained_preamble(int slot, int ant, const std::vector<int> &bin,

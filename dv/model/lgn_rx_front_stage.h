@@ -67,8 +67,8 @@ class FrontStageCheck {
   // a pilot report of the model, in the clock of the design's report of the same symbol
   void chained_report(int64_t cycle, int cpe, bool bad);
 
-  // an FFT job of the sequencer model, in the clock the design accepts it
-  void sequencer_job(int64_t cycle, int kind, int sym, int num_data, int log2n, int guard);
+  // a preamble job of the sequencer model, in the clock the design accepts it
+  void preamble_job(int64_t cycle, int log2n, int guard);
   void print() const;
   long long mismatches() const;
   long long compared() const;
@@ -115,13 +115,9 @@ class FrontStageCheck {
   bool taken_valid_ = false;
   Detection taken_;
   std::map<int, std::vector<std::vector<Sample>>> preamble_bins_;
-  bool track_enable_ = false;
   std::deque<std::pair<int64_t, Report>> reports_;
   struct Job {
     int64_t cycle = 0;
-    int kind = 0;
-    int sym = 0;
-    int num_data = 0;
     int log2n = 8;
     int guard = 2;
   };
@@ -129,7 +125,7 @@ class FrontStageCheck {
   uint32_t candidate_start_ = 0;
   int candidate_log2n_ = 8;
   int candidate_guard_ = 2;
-  void sequencer_jobs_until(int64_t cycle);
+  void preamble_jobs_until(int64_t cycle);
   bool xcorr_pending_ = false;
   uint32_t xcorr_request_ = 0;
   XcorrResult xcorr_model_;
