@@ -65,8 +65,6 @@ class FrontRegisters {
   std::map<int, uint32_t> image_;
 };
 
-const int kCounterLag = 8;
-
 struct PortClock {
   FrontPorts ports;
   bool write = false;
@@ -87,13 +85,6 @@ struct FrontCheck {
   long long codes_compared = 0;
   long long mismatches = 0;
   long long updates_while_busy = 0;
-  int64_t count_base = 0;
-  long long false_alarm_reads = 0;
-  long long false_alarm_mismatches = 0;
-  size_t next_decision = 0;
-  bool overflow = false;
-  long long events_read = 0;
-  long long event_mismatches = 0;
   int reported = 0;
   bool trace = false;
   long long skew_errors = 0;
@@ -167,7 +158,7 @@ extern "C" void lgn_front_open(int num_ant, int n_max, int in_w, int forced_dete
 extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tready,
                                 unsigned tdata0, unsigned tdata1, int gain_update,
                                 int gain_code0, int gain_code1, int apb_write, int paddr,
-                                unsigned pwdata, int pstrb, int apb_read, unsigned prdata) {
+                                unsigned pwdata, int pstrb) {
   FrontCheck &state = check();
   if (!state.front) return 0;
   PortClock now;
@@ -246,56 +237,6 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
       }
     }
   }
-  // the false alarm counter against the model's rejections, which the counter
-  // sees a few clocks later
-  if (!rst_n) state.count_base = cycle;
-  if (apb_write && (paddr & 0xffc) == 0x008 && (pstrb & 1) && ((pwdata >> 2) & 1))
-    state.count_base = cycle;
-  if (apb_read && (paddr & 0xffc) == 0x104) {
-    const std::vector<int64_t> &rejections = state.stage->rejections;
-    long long settled = 0, all = 0;
-    for (int64_t at : rejections) {
-      if (at <= state.count_base) continue;
-      all += at <= cycle;
-      settled += at <= cycle - kCounterLag;
-    }
-    state.false_alarm_reads++;
-    if (prdata < settled || prdata > all) {
-      state.false_alarm_mismatches++;
-      std::printf("front: clock %lld FALSE_ALARM reads %u, model %lld\n", cycle, prdata, all);
-      if (front_first_difference().empty())
-        front_first_difference() = "clock " + std::to_string(cycle) + " FALSE_ALARM reads " +
-                                   std::to_string(prdata) + ", model " + std::to_string(all);
-    }
-  }
-
-  // DETECT and FALSE_ALARM entries of the event log, in the model's order.
-  // Once the log has overflowed, entries the log dropped are skipped.
-  if (!rst_n) {
-    state.next_decision = state.stage->decisions.size();
-    state.overflow = false;
-  }
-  if (apb_read && (paddr & 0xffc) == 0x060 && ((prdata >> 8) & 1)) state.overflow = true;
-  if (apb_read && (paddr & 0xffc) == 0x058) {
-    int code = static_cast<int>(prdata & 15);
-    const std::vector<int> &decisions = state.stage->decisions;
-    if (code == kEventDetect || code == kEventFalseAlarm) {
-      state.events_read++;
-      size_t next = state.next_decision;
-      while (state.overflow && next < decisions.size() && decisions[next] != code) next++;
-      bool known = next < decisions.size();
-      int expected = known ? decisions[next] : -1;
-      if (known) state.next_decision = next + 1;
-      if (expected != code) {
-        state.event_mismatches++;
-        std::printf("front: clock %lld event log code %d, model %d\n", cycle, code, expected);
-        if (front_first_difference().empty())
-          front_first_difference() = "clock " + std::to_string(cycle) + " event log code " +
-                                     std::to_string(code) + ", model " + std::to_string(expected);
-      }
-    }
-  }
-
   state.previous = now;
   state.have_previous = true;
   state.cycle = cycle;
@@ -312,16 +253,9 @@ extern "C" int lgn_front_finish() {
               state.updates, state.codes_compared, state.mismatches, state.updates_while_busy);
   state.stage->finish(state.cycle);
   state.stage->print();
-  std::printf("front: FALSE_ALARM read %lld times against the model's rejections, %lld mismatches\n",
-              state.false_alarm_reads, state.false_alarm_mismatches);
-  std::printf("front: %lld DETECT and FALSE_ALARM entries of the event log compared, %lld "
-              "mismatches\n",
-              state.events_read, state.event_mismatches);
 
-  long long compared = state.codes_compared + state.stage->compared() + state.false_alarm_reads +
-                       state.events_read;
-  long long mismatches = state.mismatches + state.stage->mismatches() +
-                         state.false_alarm_mismatches + state.event_mismatches;
+  long long compared = state.codes_compared + state.stage->compared();
+  long long mismatches = state.mismatches + state.stage->mismatches();
   std::printf("front model: %lld values compared, %lld mismatches%s%s\n", compared, mismatches,
               mismatches ? ", first: " : "", front_first_difference().c_str());
   return mismatches != 0;

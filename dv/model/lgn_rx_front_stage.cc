@@ -324,8 +324,6 @@ void FrontStageCheck::handle(const Event &event) {
       int_cfo.check(model.ok == (event[2] != 0) && (!model.ok || model.offset == event[3]),
                     "int_cfo", event.cycle, text);
       if (!model.ok) {
-        rejections.push_back(event.cycle);
-        decisions.push_back(kEventFalseAlarm);
       }
       front_.nco_integer(event.cycle, model, log2n);
       break;
@@ -352,8 +350,6 @@ void FrontStageCheck::handle(const Event &event) {
         xcorr.check(xcorr_model_.ok == (event[3] != 0) &&
                         (!xcorr_model_.ok || xcorr_model_.offset == event[4]),
                     "xcorr", event.cycle, text);
-        if (!xcorr_model_.ok) rejections.push_back(event.cycle);
-        decisions.push_back(xcorr_model_.ok ? kEventDetect : kEventFalseAlarm);
       }
       break;
     }

@@ -30,8 +30,6 @@ struct FrontBlock {
 // entered the FFT, when the model's NCO has taken every change before it.
 void set_front_block_hook(std::function<void(const FrontBlock &)> hook);
 
-enum { kEventDetect = 0, kEventFalseAlarm = 1 };
-
 struct FrontStageCount {
   long long compared = 0;
   long long mismatches = 0;
@@ -84,12 +82,6 @@ class FrontStageCheck {
   FrontStageCount nco;
   FrontStageCount rotator;
   FrontStageCount derotated;
-
-  // clocks of the model's rejections by the integer search or the refinement
-  std::vector<int64_t> rejections;
-
-  // event codes of the model's acquisition decisions, in order
-  std::vector<int> decisions;
 
  private:
   struct Report {

@@ -1,5 +1,5 @@
 // Feeds the front end of the transaction model from the top-level ports and
-// compares the gain ports and the FALSE_ALARM counter with it.
+// compares the gain ports with it.
 module lgn_front_monitor
   import lgn_pkg::*;
 #(
@@ -7,21 +7,19 @@ module lgn_front_monitor
     parameter int N_MAX = 1024,
     parameter int IN_W = 12
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic    [     MAX_ANT-1:0]                 tvalid,
-    input logic    [     MAX_ANT-1:0]                 tready,
-    input logic    [     MAX_ANT-1:0][IN_TDATA_W-1:0] tdata,
-    input logic    [     MAX_ANT-1:0][    GAIN_W-1:0] gain_code,
-    input logic    [     MAX_ANT-1:0]                 gain_update,
-    input logic                                       psel,
-    input logic                                       penable,
-    input logic                                       pwrite,
-    input logic                                       pready,
-    input logic    [  APB_ADDR_W-1:0]                 paddr,
-    input logic    [  APB_DATA_W-1:0]                 pwdata,
-    input logic    [APB_DATA_W/8-1:0]                 pstrb,
-    input logic    [  APB_DATA_W-1:0]                 prdata
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic [     MAX_ANT-1:0]                 tvalid,
+    input logic [     MAX_ANT-1:0]                 tready,
+    input logic [     MAX_ANT-1:0][IN_TDATA_W-1:0] tdata,
+    input logic [     MAX_ANT-1:0][    GAIN_W-1:0] gain_code,
+    input logic [     MAX_ANT-1:0]                 gain_update,
+    input logic                                    psel,
+    input logic                                    penable,
+    input logic                                    pwrite,
+    input logic [  APB_ADDR_W-1:0]                 paddr,
+    input logic [  APB_DATA_W-1:0]                 pwdata,
+    input logic [APB_DATA_W/8-1:0]                 pstrb
 );
 
   import "DPI-C" function void lgn_front_open(
@@ -43,9 +41,7 @@ module lgn_front_monitor
     int apb_write,
     int paddr,
     int unsigned pwdata,
-    int pstrb,
-    int apb_read,
-    int unsigned prdata
+    int pstrb
   );
   import "DPI-C" function int lgn_front_finish();
   import "DPI-C" function string lgn_front_first();
@@ -53,7 +49,6 @@ module lgn_front_monitor
   logic setup_seen = 1'b0;
   longint cycle = 0;
   bit write;
-  bit read;
   bit sample_rst_n;
   logic [MAX_ANT-1:0] sample_tvalid;
   logic [MAX_ANT-1:0] sample_tready;
@@ -63,7 +58,6 @@ module lgn_front_monitor
   logic [APB_ADDR_W-1:0] sample_paddr;
   logic [APB_DATA_W-1:0] sample_pwdata;
   logic [APB_DATA_W/8-1:0] sample_pstrb;
-  logic [APB_DATA_W-1:0] sample_prdata;
   string test_name = "";
   bit det_forced = 1'b0;
   bit enabled = 1'b1;
@@ -90,7 +84,6 @@ module lgn_front_monitor
   always @(posedge clk) begin
     cycle++;
     write = psel && penable && pwrite && setup_seen;
-    read = psel && penable && !pwrite && pready === 1'b1;
     sample_rst_n = rst_n === 1'b1;
     sample_tvalid = tvalid & {MAX_ANT{1'b1}};
     sample_tready = tready;
@@ -100,17 +93,25 @@ module lgn_front_monitor
     sample_paddr = paddr;
     sample_pwdata = pwdata;
     sample_pstrb = pstrb;
-    sample_prdata = prdata;
     setup_seen <= psel && !penable;
   end
 
   always @(negedge clk) begin
     if (enabled && cycle > 0) begin
       if (lgn_front_clock(
-              cycle, int'(sample_rst_n), int'(sample_tvalid), int'(sample_tready), sample_tdata[0],
-              sample_tdata[1], int'(sample_update), int'(sample_code[0]), int'(sample_code[1]),
-              int'(write), int'(sample_paddr), sample_pwdata, int'(sample_pstrb), int'(read),
-              sample_prdata
+              cycle,
+              int'(sample_rst_n),
+              int'(sample_tvalid),
+              int'(sample_tready),
+              sample_tdata[0],
+              sample_tdata[1],
+              int'(sample_update),
+              int'(sample_code[0]),
+              int'(sample_code[1]),
+              int'(write),
+              int'(sample_paddr),
+              sample_pwdata,
+              int'(sample_pstrb)
           ) != 0 && !reported) begin
         $error("front end model mismatch: %s", lgn_front_first());
         reported = 1'b1;

@@ -1301,11 +1301,9 @@ module tb_top;
       .psel       (apb_if.psel),
       .penable    (apb_if.penable),
       .pwrite     (apb_if.pwrite),
-      .pready     (apb_if.pready),
       .paddr      (apb_if.paddr),
       .pwdata     (apb_if.pwdata),
-      .pstrb      (apb_if.pstrb),
-      .prdata     (apb_if.prdata)
+      .pstrb      (apb_if.pstrb)
   );
 
 endmodule
