@@ -1636,15 +1636,17 @@ order, Loss of lock and holdover and Resets sections of the interface. It
 holds the configuration in use, the detection queue as the sequencer sees
 it, the acquisition steps, the frame context with its parity, the frame
 timeline with the window shift and the frame's end by its count, the four
-slots, the pass queue and the closing requests. It runs in every top-level
-test on the stage probe callbacks and on the register writes at the APB port
-(in their first access clock).
+slots, the pass queue, the closing requests, the tracking enable and the AGC
+gate. It runs in every top-level test on the stage probe callbacks and on the
+register writes at the APB port (in their first access clock). The quality
+marks and window moves come from the chained pilot estimator of the stage
+comparison, and the header from the receiver model's header decoder.
 
 Each decision of the design is compared with the model's next one when the
-design makes it, and the first difference raises an error at the end of the
-test. The model gives the content of each decision. Its clock is the
-design's where the specification leaves it to timing, and the model then
-checks that the decision was allowed in that clock.
+design makes it, and a difference fails the test. The model gives the
+content of each decision. Its clock is the design's where the specification
+leaves it to timing, and the model then checks that the decision was allowed
+in that clock.
 
 .. list-table:: Sequencer decisions compared
    :header-rows: 1
@@ -1653,24 +1655,23 @@ checks that the decision was allowed in that clock.
      - model value
      - checked in the design's clock
    * - detection taken (detect, op 2)
-     - position and ``frac_cfo`` of the head of the queue; stale or taken as
-       the candidate by the rules of each state
+     - position and ``frac_cfo`` of the head of the queue, then stale or
+       taken as the candidate by the rules of each state
      - a detection that is not stale is taken only when the timeline is idle,
        or in holdover when it can end the frame
    * - FFT job (job)
      - kind, symbol, window start, cumulative window shift, frame context
        (log2 N, guard, constellation, L, parity)
-     - the pair after its last sample has been presented, the slot is free
-       and no lower slot is, a preamble job has no job outstanding and no
-       queued symbol of its parity, a data job in a holdover ending ends
-       before the detection
+     - pair start + N + 1 has been presented, the slot is free and no lower
+       slot is, a preamble job has no job outstanding and no queued symbol of
+       its parity, a data job in a holdover ending ends before the detection
    * - slot descriptor (slot)
      - every field, written with the job
      -
    * - pass request (pass)
-     - slot, pass, final, erase, kind, symbol, frame start and end (final
-       passes), log2 N, constellation, and the ITERATIONS in force at the
-       first pass
+     - slot, pass, final, erase, kind, symbol, frame start and end, log2 N,
+       constellation, and the ITERATIONS read in the clock before the first
+       pass
      - the symbol is at the head of the pass queue, transformed and
        reported, and with TIME_INTERP the report of symbol min(s + 3, L) is
        in (the last transformed symbol for a cut frame)
@@ -1678,14 +1679,26 @@ checks that the decision was allowed in that clock.
      - slot, symbol, L or the last transformed symbol of a cut frame, window
        shift, TIME_INTERP in that clock
      -
+   * - header result (seq, op 2)
+     - good, status, constellation and L of the model's header
+     -
+   * - strobes (seq, ops 0, 1, 3, 4, 5 and 12)
+     - candidate passed with its coarse position, N + G and the early flag,
+       false alarm, frame end with the end by count and L, overrun cut and
+       holdover ending with the symbol cut at (and the detection's position),
+       detection taken in holdover
+     - the clock itself
+   * - close request (seq, op 8)
+     - end status 1 or 3, and whether the frame is open at the output
+     -
    * - window move (window)
      - direction, from the chained pilot estimator's request, six clocks after
        the report
      - the clock itself
    * - search size (search)
      - log2 N in use
-     - clock A + 2 of a FRAME write while idle, else the clock after the
-       first idle clock
+     - the clock after the idle clock that takes it (A + 2 for a write in
+       clock A while idle)
    * - gain update (gain)
      - the model's AGC gate
      - the gate of the decision clock allows a step
@@ -1694,23 +1707,26 @@ checks that the decision was allowed in that clock.
      -
 
 The model predicts these counters and events, each with the clock of its
-cause: DETECT (every detection taken, stale ones included), FALSE_ALARM
-(counter and event, at the rejecting result), the DETECT event (the accepted
-cross-correlation), OVERRUN (an overrun cut), the FRAME_CUT event with the
-cut's end status, FRAME_CUT (a closing request while the frame is open at the
-output), ERASED (a final pass sent as erasures), FRAME_END (the last data
-job) and CFG_ERROR (an invalid FRAME write). It tells the lock supervisor
-model, through ``lgn::LockInputs``, of each accepted candidate, header
-result, data job, frame end by count (again after every window move), normal
-timeline end, cut and datapath clear.
+strobe as the Counters and events section of the Sequencer document gives
+it: DETECT (every detection taken, stale ones included), FALSE_ALARM (counter
+and event), the DETECT event, OVERRUN and the FRAME_CUT event with the cut's
+end status, FRAME_CUT (a close request with the frame open), ERASED,
+FRAME_END, CFG_ERROR with STATUS.CFG_ERROR, and HDR_OK or HDR_FAIL with the
+model's status and corrected bits. It tells the lock supervisor model,
+through ``lgn::LockInputs``, of each accepted candidate, header result, data
+job, frame end by count (again after every window move), normal timeline
+end, cut and datapath clear.
 
-The AGC gate of a clock is given by ``RxSequencer::agc_gate()`` for the
-front end model. It freezes the AGC while a detection that is not stale
-waits, from taking a candidate up to the signaling job, and while the header
-is pending up to the signaling symbol's last sample. It enables a step
-freely while the timeline is idle and nothing waits, and in data symbols
-only for the pair u(s) - G (moved by the window shift), with s = 1 before the
-header result.
+``RxSequencer::agc_gate()`` gives the front end model the gate of any clock
+from a record kept by clock. A state change acts on the gate from the clock
+after it. The AGC is frozen while a detection that is not stale waits, from
+taking a candidate up to the signaling job, and while the header is pending
+up to and including the clock that presents pair u(1) - G. A step is free
+while the timeline is idle and nothing waits. In data symbols it is enabled
+only in the clock that presents an armed step point: the points u(s) - G are
+armed at the header result, are not moved by the window moves, and a point
+whose pair came before the header is passed over. ``track_enable()`` gives
+the frequency recovery's tracking enable by clock.
 
 Values taken from the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1731,21 +1747,32 @@ clocks from the design. What is decided in them is the model's.
    * - clock in which a job is accepted
      - stage probe job
      - a job waits for a free slot and for the FFT
-   * - clock in which a slot frees
-     - the final pass's last estimate beat (stage probe chest)
-     - a slot frees when the final pass reports done; until then it may be
-       allocated or not
+   * - clock in which a pass reports done, which frees its slot
+     - stage probe seq, op 7
+     - the pass pipeline's progress depends on the output's backpressure
    * - clock in which a pass and an estimate request are accepted
      - stage probes pass and chest_req
      - passes wait for the pass pipeline, and through it for the output
+   * - clock of the header decoder's result
+     - stage probe seq, op 2
+     - it follows the signaling symbol's pass, which waits for the pass
+       pipeline
    * - clock of the cross-correlation request, which frees the preamble slot
      - stage probe xcorr, op 0
      - the request waits for the cross-correlator
    * - clock of a pilot report
      - stage probe pilot (the chained report is delivered in it)
      - the report follows the pass pipeline's reads
+   * - clock of a close request, and for a flush whether a frame is open at
+       the output
+     - stage probe seq, op 8
+     - a cut frame closes once its last beats have reached the output, and a
+       flush meets the output in any state
+   * - clock of the sample buffer's overrun report
+     - stage probe seq, op 6
+     - a burst overruns when the FFT's reads are late
    * - clock of the datapath clear
-     - stage probe detect, op 3
+     - stage probe seq, op 11
      - the clear follows the closing beat's transfer at the output
    * - carrier at which a datapath reset or a skew flush cuts a frame
      - the output port
@@ -1764,28 +1791,16 @@ Known issues of the model
   model computes the same values and compares them with these probes, but
   the sequencer model does not yet take them from it.
 * The holdover state is read from the stage probe lock unless the lock
-  supervisor model is connected with ``+lock_model``.
-* The front end model does not yet take its AGC gate from the sequencer
-  model. Every gain update is checked against the model's gate instead, which
-  finds an update the gate forbids but not a step the gate would allow and
-  the design does not take.
-* The specification does not yet give the clock of each event strobe
-  relative to its cause. FRAME_END is placed at the last data job, a cut at
-  the model's decision, CFG_ERROR at the write, and the header events carry
-  no clock, because the model decodes the header when the design's pass 0 of
-  the signaling symbol runs, some 60 to 80 clocks before the header
-  decoder's result.
-* The frame start and frame end flags of passes other than the final one
-  are not specified, and are compared on final passes only.
-* The sample buffer's overrun report is not probed, so only the overrun
-  cut of a data job that is due with its window about to be overwritten is
-  modelled. A skew error is seen only through its datapath clear.
+  supervisor model is connected to the sequencer model.
+* LLR_SAT is counted in the clock in which the beat is transferred at the
+  output port, not in the clock in which it enters the output FIFO.
+* A skew error is seen only through its datapath clear.
 * Quality marks and window moves come from the chained pilot estimator of
   the stage comparison, so a run with ``+no_stage_check`` fails the
   sequencer comparison.
 * The pass count is ITERATIONS as written at the APB port, read in the clock
-  of the symbol's first pass. TIME_INTERP for the readiness rule is read one
-  clock earlier.
+  before the first pass is accepted, which is the clock of its decision only
+  when the pass pipeline takes the request at once.
 
 Results of the receiver model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
