@@ -4,8 +4,8 @@
 #include <cstdio>
 #include <cstdlib>
 
-#include "lgn_header_model.h"
-#include "lgn_rx_model.h"
+#include "lgn_rx_front.h"
+#include "lgn_rx_seq.h"
 #include "lgn_rx_stage_check.h"
 #include "lgn_stage_sink.h"
 
@@ -20,236 +20,418 @@ const char *state_name(int state) {
   return state >= 0 && state < 4 ? names[state] : "?";
 }
 
+const char *op_name(int op) {
+  static const char *names[] = {"loss of lock", "relock", "end of transmission"};
+  return op >= 0 && op < 3 ? names[op] : "?";
+}
+
+// the seq probe's operations that the supervisor takes
+enum SeqOp {
+  SEQ_CANDIDATE = 0,
+  SEQ_HEADER = 2,
+  SEQ_FRAME_END = 3,
+  SEQ_OVERRUN_CUT = 4,
+  SEQ_HOLDOVER_CUT = 5,
+  SEQ_CLEAR = 11
+};
+
 }  // namespace
 
-const char *lock_cause_name(int cause) {
-  static const char *names[] = {"none",         "bad run",  "phase jump",    "failed header",
-                                "power drop",   "slip",     "missed frame", "late bad mark"};
-  return cause >= 0 && cause <= CAUSE_LATE_BAD_MARK ? names[cause] : "?";
+std::string lock_cause_text(int causes) {
+  static const char *names[] = {"bad run", "phase jump",   "failed header", "power drop",
+                                "slip",    "missed frame", "late bad mark"};
+  std::string text;
+  for (int bit = 0; bit < 7; bit++) {
+    if (!((causes >> bit) & 1)) continue;
+    if (!text.empty()) text += " and ";
+    text += names[bit];
+  }
+  return text.empty() ? "none" : text;
+}
+
+void LockSupervisor::open(int num_ant, bool probe_timeline, bool probe_reports) {
+  num_ant_ = std::max(1, std::min(num_ant, 2));
+  probe_timeline_ = probe_timeline;
+  lgn_stage::subscribe([](const lgn_stage::Event &event) { lock_supervisor().probe_event(event); });
+  if (!probe_reports) {
+    listen_reports([](const ChainedReport &chained) {
+      LockSupervisor &lock = lock_supervisor();
+      if (!chained.equal) lock.counts_.reports_differ++;
+      lock.pilot_report(chained.cycle, chained.report.sym, chained.report.bad,
+                        chained.report.jump);
+    });
+  }
+  probe_reports_ = probe_reports;
+  if (!probe_timeline) rx_sequencer().set_lock(this, this);
 }
 
 // inputs
 
+LockSupervisor::Strobes &LockSupervisor::at(long long cycle) {
+  if (cycle <= done_ - 1) {
+    counts_.late_inputs++;
+    if (trace_) std::printf("lock: strobe of clock %lld after clock %lld was run\n", cycle, done_);
+    cycle = done_;
+  }
+  return strobes_[cycle];
+}
+
+// the front end model is opened by its own monitor, so it is looked for at
+// the first reset
 void LockSupervisor::hardware_reset(long long cycle) {
-  inputs_.clear();
-  Input input;
-  input.cycle = cycle;
-  input.kind = INPUT_RESET;
-  queue(input);
+  if (!front_driven_ && front_model()) {
+    front_driven_ = true;
+    observe_front([](const RxFront &front, int64_t clock) {
+      lock_supervisor().front_clock(front, clock);
+    });
+  }
+
+  reset_cycle_ = cycle;
+  strobes_.erase(strobes_.begin(), strobes_.upper_bound(cycle));
+  writes_.erase(writes_.begin(), writes_.upper_bound(cycle));
+  if (!front_driven_) run_until(cycle - 1);
 }
 
 void LockSupervisor::register_write(long long cycle, int addr, uint32_t data, int strobe) {
-  Input input;
-  input.cycle = cycle;
-  input.kind = INPUT_WRITE;
-  input.a = addr;
-  input.b = strobe;
-  input.index = data;
-  queue(input);
+  writes_[cycle].push_back({addr, {data, strobe}});
 }
 
 void LockSupervisor::pilot_report(long long cycle, int symbol, bool bad, bool jump) {
-  Input input;
-  input.cycle = cycle;
-  input.kind = INPUT_REPORT;
-  input.a = symbol;
-  input.b = bad;
-  input.c = jump;
-  queue(input);
-}
-
-void LockSupervisor::input_pair(long long cycle, uint32_t sidx, const int level[2]) {
-  Input input;
-  input.cycle = cycle;
-  input.kind = INPUT_PAIR;
-  input.a = level[0];
-  input.b = num_ant_ > 1 ? level[1] : level[0];
-  input.index = sidx;
-  queue(input);
+  counts_.reports++;
+  if (symbol == 0) return;
+  Strobes &strobes = at(cycle);
+  strobes.report = true;
+  strobes.mark.symbol = symbol;
+  strobes.mark.bad = bad;
+  strobes.mark.jump = jump;
+  if (!front_driven_) run_until(cycle - 1);
 }
 
 void LockSupervisor::candidate_passed(long long cycle, uint32_t coarse_position,
                                       int symbol_period) {
-  Input input;
-  input.cycle = cycle;
-  input.kind = INPUT_CANDIDATE;
-  input.a = symbol_period;
-  input.index = coarse_position;
-  queue(input);
+  Strobes &strobes = at(cycle);
+  strobes.candidate = true;
+  strobes.coarse = coarse_position;
+  strobes.period = symbol_period;
+  if (!front_driven_) run_until(cycle - 1);
 }
 
 void LockSupervisor::header_result(long long cycle, bool good) {
-  Input input;
-  input.cycle = cycle;
-  input.kind = INPUT_HEADER;
-  input.a = good;
-  queue(input);
+  Strobes &strobes = at(cycle);
+  strobes.header = true;
+  strobes.good = good;
+  if (!front_driven_) run_until(cycle - 1);
 }
 
 void LockSupervisor::data_job(long long cycle, int symbol) {
-  Input input;
-  input.cycle = cycle;
-  input.kind = INPUT_JOB;
-  input.a = symbol;
-  queue(input);
+  Strobes &strobes = at(cycle);
+  strobes.next_symbol = symbol + 1;
+  if (!front_driven_) run_until(cycle - 1);
 }
 
 void LockSupervisor::frame_end_by_count(long long cycle, uint32_t end_by_count, int log2n) {
-  Input input;
-  input.cycle = cycle;
-  input.kind = INPUT_END_BY_COUNT;
-  input.a = log2n;
-  input.index = end_by_count;
-  queue(input);
+  Strobes &strobes = at(cycle);
+  strobes.end_known = true;
+  strobes.end = end_by_count;
+  strobes.end_log2n = log2n;
+  if (!front_driven_) run_until(cycle - 1);
 }
 
 void LockSupervisor::timeline_end(long long cycle, uint32_t end_by_count) {
-  Input input;
-  input.cycle = cycle;
-  input.kind = INPUT_TIMELINE_END;
-  input.index = end_by_count;
-  queue(input);
+  Strobes &strobes = at(cycle);
+  strobes.frame_end = true;
+  strobes.end_by_count = end_by_count;
+  if (!front_driven_) run_until(cycle - 1);
 }
 
 void LockSupervisor::frame_cut(long long cycle, int end_status) {
-  Input input;
-  input.cycle = cycle;
-  input.kind = INPUT_CUT;
-  input.a = end_status;
-  queue(input);
+  (void)end_status;
+  Strobes &strobes = at(cycle);
+  strobes.cut = true;
+  if (!front_driven_) run_until(cycle - 1);
 }
 
 void LockSupervisor::datapath_reset(long long cycle) {
-  Input input;
-  input.cycle = cycle;
-  input.kind = INPUT_DATAPATH_RESET;
-  queue(input);
+  at(cycle).clear = true;
+  if (!front_driven_) run_until(cycle - 1);
 }
 
-// inputs of one clock run in the order of their kind
-void LockSupervisor::queue(const Input &input) {
-  Input entry = input;
-  entry.order = next_order_++;
-  auto later = [](const Input &x, const Input &y) {
-    if (x.cycle != y.cycle) return x.cycle < y.cycle;
-    if (x.kind != y.kind) return x.kind < y.kind;
-    return x.order < y.order;
-  };
-  inputs_.insert(std::upper_bound(inputs_.begin(), inputs_.end(), entry, later), entry);
-  if (!paced_) run_until(input.cycle);
+// clocks
+
+void LockSupervisor::front_clock(const RxFront &front, long long clock) {
+  if (clock <= done_) return;
+  run_until(clock - 1);
+  step(clock, &front);
 }
 
-void LockSupervisor::run_until(long long cycle) {
-  reached_ = std::max(reached_, cycle);
-  while (!inputs_.empty() && inputs_.front().cycle <= reached_) {
-    Input input = inputs_.front();
-    inputs_.pop_front();
-    apply(input);
+void LockSupervisor::run_until(long long clock) {
+  while (done_ < clock) step(done_ + 1, nullptr);
+}
+
+// One clock: the decision of the strobes raised in the clock before, then
+// the pair and the level strobes of this clock, then the register writes
+// acting in it.
+void LockSupervisor::step(long long clock, const RxFront *front) {
+  done_ = clock;
+  if (clock <= reset_cycle_ || (front && front->in_reset())) {
+    reset_all();
+    strobes_.erase(strobes_.begin(), strobes_.upper_bound(clock));
+    writes_.erase(writes_.begin(), writes_.upper_bound(clock));
+    return;
+  }
+
+  // the drop and the pause of this clock
+  bool all_below = true, all_paused = true;
+  for (int ant = 0; ant < num_ant_; ant++) {
+    all_below = all_below && level_known_[ant] && below_[ant];
+    all_paused = all_paused && level_known_[ant] && paused_[ant];
+  }
+  const bool drop_before = drop_, pause_before = pause_;
+  drop_ = all_below && cfg_.run > 0 && drop_run_ >= cfg_.run;
+  pause_ = all_paused && (cfg_.run == 0 || pause_run_ >= cfg_.run);
+
+  // decision of the strobes of the clock before, unless a clear takes it
+  auto raised = strobes_.find(clock - 1);
+  auto now = strobes_.find(clock);
+  if (now != strobes_.end() && now->second.clear) clear_cycle_ = clock;
+  const bool discarded = clock - 1 == clear_cycle_ || clock - 1 == clear_cycle_ + 1;
+  if (clock == clear_cycle_) {
+    clear_frame();
+    if (state_ != LOCK_SEARCHING) change(clock, LOCK_SEARCHING);
+  } else if (!discarded) {
+    decide(clock, raised == strobes_.end() ? Strobes() : raised->second, drop_before);
+  }
+  if (raised != strobes_.end()) strobes_.erase(raised);
+
+  // pair of this clock
+  const bool pair = front && front->pair_valid();
+  const uint32_t sidx = pair ? front->pair().sidx : 0;
+  if (pair && all_below) {
+    if (drop_run_ == 0) drop_start_ = sidx;
+    if (drop_run_ + 1 == cfg_.run) {
+      hit_valid_ = true;
+      hit_index_ = sidx;
+    }
+  }
+  if (pair) {
+    pair_seen_ = true;
+    last_pair_ = sidx;
+  }
+  drop_run_ = all_below ? std::min(4095, drop_run_ + (pair ? 1 : 0)) : 0;
+  pause_run_ = all_paused ? std::min(4095, pause_run_ + (pair ? 1 : 0)) : 0;
+
+  // a drop shorter than a symbol period sets the quiet limit when it ends
+  if (drop_ && period_ > 0 && drop_run_ >= period_) drop_long_ = true;
+  if (!drop_ && drop_before) {
+    if (!drop_long_ && pair_seen_) {
+      quiet_limit_valid_ = true;
+      quiet_limit_ = last_pair_ + static_cast<uint32_t>(3 * period_ / 2);
+    }
+    drop_long_ = false;
+  }
+
+  // gap and quiet counts of the watch
+  if (watch_ && clock > watch_start_) {
+    if (pause_ && !pause_before)
+      gap_ = cfg_.run;
+    else if (pair)
+      gap_++;
+    if (pause_ && pair) quiet_++;
+  }
+
+  // AGC levels, in force from the clock after their strobe
+  if (front) {
+    const int pause_level = cfg_.floor > 36 ? cfg_.floor - 36 : 0;
+    for (int ant = 0; ant < num_ant_; ant++) {
+      if (!front->agc_level_valid(ant)) continue;
+      const int level = front->agc_level(ant);
+      level_known_[ant] = true;
+      below_[ant] = level > cfg_.floor;
+      paused_[ant] = level > pause_level;
+    }
+  }
+
+  // register writes acting in this clock
+  auto written = writes_.find(clock);
+  if (written != writes_.end()) {
+    for (const auto &entry : written->second)
+      write(entry.first, entry.second.first, entry.second.second);
+    writes_.erase(written);
   }
 }
 
-// state machine
+void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_before) {
+  const int state = state_;
+  const bool held = held_;
+  const bool candidate = strobes.candidate;
+  const bool header = strobes.header;
+  const bool ends = strobes.frame_end || strobes.cut;
+  const bool report = strobes.report;
+  const Report &mark = strobes.mark;
 
-void LockSupervisor::apply(const Input &input) {
-  const long long cycle = input.cycle;
-  switch (input.kind) {
-    case INPUT_RESET:
-      cfg_ = LockConfig();
-      image_[0] = 0x20000600;
-      image_[1] = 0x24;
-      image_[2] = 0x600078;
-      state_ = LOCK_SEARCHING;
-      held_ = false;
-      clear_frame();
-      last_good_valid_ = false;
-      timeline_ended_ = false;
-      ended_locked_ = false;
-      symbol_period_ = 0;
-      drop_length_ = 0;
-      pause_length_ = 0;
-      drop_complete_valid_ = false;
-      short_drop_valid_ = false;
-      missed_running_ = false;
-      break;
-    case INPUT_WRITE:
-      if (trace_)
-        std::printf("lock: clock %lld write 0x%03x 0x%08x\n", cycle, input.a, input.index);
-      write(input.a, input.index, input.b);
-      break;
-    case INPUT_PAIR: {
-      const int level[2] = {input.a, input.b};
-      sample(cycle, input.index, level);
-      break;
-    }
-    case INPUT_REPORT:
-      mark(cycle, input.a, input.b != 0, input.c != 0);
-      break;
-    case INPUT_CANDIDATE: {
-      const uint32_t position = input.index;
-      symbol_period_ = input.a;
-      candidate_position_ = position;
-      missed_running_ = false;
-      drop_since_candidate_ =
-          drop_complete_valid_ && ahead(drop_complete_index_, position) >= 0;
-      if (held_ && last_good_valid_ &&
-          ahead(last_good_end_, position) > (1 << last_good_log2n_) / 8)
-        lose(cycle, CAUSE_SLIP);
-      if (held_ && drop_since_candidate_) lose(cycle, CAUSE_POWER_DROP);
-      timeline_ended_ = false;
-      ended_locked_ = false;
-      enter(cycle, LOCK_HEADER, CAUSE_NONE);
-      break;
-    }
-    case INPUT_HEADER:
+  // the frame's end by its count, and that of the last frame with a good header
+  if (strobes.end_known) {
+    end_known_ = true;
+    end_by_count_ = strobes.end;
+    last_good_valid_ = true;
+    last_good_end_ = strobes.end;
+    last_good_log2n_ = strobes.end_log2n;
+  }
+  if (strobes.frame_end) {
+    last_good_valid_ = true;
+    last_good_end_ = strobes.end_by_count;
+  }
+
+  // input power loss
+  bool power = false;
+  if (drop_ && !drop_before) {
+    const bool before_end = !end_known_ || ahead(end_by_count_, drop_start_) > 0;
+    power = state == LOCK_HEADER || (state == LOCK_LOCKED && before_end);
+  }
+  if (candidate && (drop_before || (hit_valid_ && ahead(hit_index_, strobes.coarse) >= 0)))
+    power = true;
+
+  // causes of a loss of lock
+  int cause = power ? CAUSE_POWER_DROP : 0;
+  if (candidate && last_good_valid_ &&
+      ahead(last_good_end_, strobes.coarse) > (1 << last_good_log2n_) / 8)
+    cause |= CAUSE_SLIP;
+  if (header && !strobes.good) cause |= CAUSE_HEADER_FAIL;
+  if (report && mark.jump) cause |= CAUSE_PHASE_JUMP;
+  if (report && mark.bad && bad_run_ + 1 >= std::max(1, cfg_.bad_run)) cause |= CAUSE_BAD_RUN;
+  if (report && mark.bad && watch_) cause |= CAUSE_LATE_BAD_MARK;
+  if (watch_ && 2 * gap_ >= 7LL * watch_period_ && !pause_) cause |= CAUSE_MISSED_FRAME;
+  if (candidate) slip_decisions_.push_back((cause & CAUSE_SLIP) != 0);
+  const bool loss = held && cause != 0;
+
+  // relock
+  const bool good_mark = report && !mark.bad && !mark.jump;
+  const bool counts = good_mark && mark.symbol >= recovery_start_;
+  const bool relock = state == LOCK_HOLDOVER && counts &&
+                      good_run_ + 1 >= std::max(1, cfg_.recover_run) && !ends && !candidate;
+
+  // quality mark runs
+  if (header) {
+    bad_run_ = good_run_ = 0;
+    recovery_start_ = 0;
+  } else if (loss) {
+    good_run_ = 0;
+  } else if (report) {
+    if (!good_mark) {
+      bad_run_ = std::min(15, bad_run_ + 1);
+      good_run_ = 0;
+    } else {
       bad_run_ = 0;
-      latest_bad_ = false;
-      frame_good_ = input.a != 0;
-      if (!frame_good_) {
-        lose(cycle, CAUSE_HEADER_FAIL);
-        enter(cycle, LOCK_SEARCHING, CAUSE_NONE);
-      } else if (drop_since_candidate_) {
-        after_power_loss_ = true;
-        loss_job_ = jobs_issued_;
-        good_run_ = 0;
-        enter(cycle, LOCK_HOLDOVER, CAUSE_POWER_DROP);
-      } else {
-        held_ = true;
-        enter(cycle, LOCK_LOCKED, CAUSE_NONE);
+      if (counts) good_run_ = std::min(15, good_run_ + 1);
+    }
+  }
+  if (loss && power) recovery_start_ = next_symbol_;
+  if (header)
+    latest_bad_ = false;
+  else if (report)
+    latest_bad_ = mark.bad;
+
+  // next state
+  int next = state;
+  bool take_hold = false;
+  if (candidate) power_since_candidate_ = false;
+  if (loss && power && (state == LOCK_HEADER || candidate)) power_since_candidate_ = true;
+  switch (state) {
+    case LOCK_SEARCHING:
+      if (candidate) next = LOCK_HEADER;
+      break;
+    case LOCK_HEADER:
+      if (header && !strobes.good) {
+        next = LOCK_SEARCHING;
+      } else if (header) {
+        next = power_since_candidate_ ? LOCK_HOLDOVER : LOCK_LOCKED;
+        take_hold = next == LOCK_LOCKED;
+      } else if (ends) {
+        next = LOCK_SEARCHING;
       }
-      frame_end_known_ = false;
-      break;
-    case INPUT_JOB:
-      job_number_[input.a & 0xfff] = ++jobs_issued_;
-      break;
-    case INPUT_END_BY_COUNT:
-      last_good_valid_ = true;
-      last_good_end_ = input.index;
-      last_good_log2n_ = input.a;
-      frame_end_known_ = true;
-      break;
-    case INPUT_TIMELINE_END:
-      last_good_valid_ = true;
-      last_good_end_ = input.index;
-      end_timeline(cycle);
-      break;
-    case INPUT_CUT:
-      end_timeline(cycle);
-      break;
-    case INPUT_DATAPATH_RESET:
-      release(cycle);
-      clear_frame();
-      timeline_ended_ = false;
-      ended_locked_ = false;
-      missed_running_ = false;
-      drop_length_ = 0;
-      pause_length_ = 0;
-      drop_complete_valid_ = false;
-      short_drop_valid_ = false;
-      enter(cycle, LOCK_SEARCHING, CAUSE_NONE);
       break;
     default:
+      if (ends)
+        next = LOCK_SEARCHING;
+      else if (candidate)
+        next = LOCK_HEADER;
+      else if (state == LOCK_LOCKED && loss)
+        next = LOCK_HOLDOVER;
+      else if (relock) {
+        next = LOCK_LOCKED;
+        take_hold = true;
+      }
       break;
   }
+  if (header) next_symbol_ = 1;
+  if (strobes.next_symbol > 0) next_symbol_ = strobes.next_symbol;
+  if (strobes.frame_end) next_symbol_ = std::max(1, next_symbol_ - 1);
+
+  // missed-frame watch
+  bool release = false;
+  if (watch_ && period_ > 0 && quiet_ >= watch_period_) release = true;
+  if (watch_ && (candidate || loss || release)) watch_ = false;
+  if (strobes.frame_end && state == LOCK_LOCKED) {
+    watch_ = true;
+    watch_start_ = clock;
+    watch_period_ = period_;
+    gap_ = quiet_ = 0;
+  }
+  if (candidate) {
+    period_ = strobes.period;
+    end_known_ = false;
+  }
+
+  // decisions and events, with the strobe clock as their cause
+  if (loss) {
+    counts_.losses++;
+    decision(clock, SUPERVISOR_LOSS, cause);
+    predictions().event(EVENT_LOCK_LOSS, 0, clock - 1, "lock");
+    predictions().count(COUNT_LOCK_LOSS, clock - 1);
+  }
+  if (relock && next == LOCK_LOCKED) {
+    counts_.relocks++;
+    decision(clock, SUPERVISOR_RELOCK, 0);
+    predictions().event(EVENT_RELOCK, 0, clock - 1, "lock");
+  }
+  if (release && held && !loss) {
+    counts_.releases++;
+    decision(clock, SUPERVISOR_RELEASE, 0);
+  }
+  if (loss || release) held_ = false;
+  if (take_hold) held_ = true;
+  if (next != state) change(clock, next);
+}
+
+// a hardware reset, and the parts of it that a datapath reset's clear does
+void LockSupervisor::reset_all() {
+  cfg_ = LockConfig();
+  image_[0] = 0x20000600;
+  image_[1] = 0x24;
+  image_[2] = 0x600078;
+  state_ = LOCK_SEARCHING;
+  clear_frame();
+  last_good_valid_ = false;
+  end_known_ = false;
+  period_ = 0;
+  pair_seen_ = false;
+  drop_long_ = false;
+  clear_cycle_ = -10;
+}
+
+void LockSupervisor::clear_frame() {
+  held_ = false;
+  watch_ = false;
+  bad_run_ = good_run_ = 0;
+  recovery_start_ = 0;
+  next_symbol_ = 1;
+  latest_bad_ = false;
+  power_since_candidate_ = false;
+  hit_valid_ = false;
+  quiet_limit_valid_ = false;
+  drop_run_ = pause_run_ = 0;
+  drop_ = pause_ = false;
+  for (int ant = 0; ant < 2; ant++) level_known_[ant] = below_[ant] = paused_[ant] = false;
 }
 
 void LockSupervisor::write(int addr, uint32_t data, int strobe) {
@@ -265,332 +447,211 @@ void LockSupervisor::write(int addr, uint32_t data, int strobe) {
     const uint32_t mask = 0xffu << (8 * byte);
     *field = (*field & ~mask) | (data & mask);
   }
-  cfg_.snr_low = image_[0] & 0xffff;
-  cfg_.phase_jump = image_[0] >> 16;
   cfg_.recover_run = image_[1] & 15;
   cfg_.bad_run = (image_[1] >> 4) & 15;
   cfg_.floor = image_[2] & 0xff;
   cfg_.run = (image_[2] >> 16) & 0xfff;
 }
 
-// a frame's timeline ends normally or by a cut, and lock, if held, stays held
-void LockSupervisor::end_timeline(long long cycle) {
-  ended_locked_ = state_ == LOCK_LOCKED && held_;
-  timeline_ended_ = true;
-  if (ended_locked_) {
-    missed_running_ = true;
-    missed_count_ = 0;
-    paused_total_ = 0;
-    missed_period_ = symbol_period_;
-  }
-  enter(cycle, LOCK_SEARCHING, CAUSE_NONE);
-}
-
-void LockSupervisor::mark(long long cycle, int symbol, bool bad, bool jump) {
-  counts_.reports++;
-  if (symbol == 0) return;
-  latest_bad_ = bad;
-
-  if (held_) {
-    if (jump) {
-      lose(cycle, CAUSE_PHASE_JUMP);
-    } else if (bad && timeline_ended_ && ended_locked_) {
-      lose(cycle, CAUSE_LATE_BAD_MARK);
-    } else if (bad) {
-      if (++bad_run_ >= std::max(1, cfg_.bad_run)) lose(cycle, CAUSE_BAD_RUN);
-    } else {
-      bad_run_ = 0;
-    }
-  } else {
-    bad_run_ = bad ? bad_run_ + 1 : 0;
-  }
-
-  if (state_ != LOCK_HOLDOVER) return;
-  auto job = job_number_.find(symbol & 0xfff);
-  const bool counts = !after_power_loss_ || (job != job_number_.end() && job->second > loss_job_);
-  if (!counts) return;
-  good_run_ = bad ? 0 : good_run_ + 1;
-  if (good_run_ >= std::max(1, cfg_.recover_run)) {
-    held_ = true;
-    after_power_loss_ = false;
-    counts_.relocks++;
-    predictions().event(EVENT_RELOCK, 0, cycle, "lock");
-    enter(cycle, LOCK_LOCKED, CAUSE_NONE);
-  }
-}
-
-// reports of the pilot estimator model, which the stage check compares with
-// the design's
-void LockSupervisor::chained_report(long long cycle, int symbol, bool bad, bool jump, bool equal) {
-  if (!equal) counts_.reports_differ++;
-  pilot_report(cycle, symbol, bad, jump);
-}
-
-// one input sample pair with the AGC level of each antenna in force
-void LockSupervisor::sample(long long cycle, uint32_t sidx, const int level[2]) {
-  counts_.samples++;
-  const int antennas = std::max(1, std::min(num_ant_, 2));
-  bool below = true, paused = true;
-  const int pause_limit = cfg_.floor > 36 ? cfg_.floor - 36 : 0;
-  for (int ant = 0; ant < antennas; ant++) {
-    below = below && level[ant] > cfg_.floor;
-    paused = paused && level[ant] < pause_limit;
-  }
-  const int run = std::max(1, cfg_.run);
-
-  // power drop
-  if (below) {
-    if (drop_length_ == 0) drop_start_index_ = sidx;
-    drop_length_++;
-    if (drop_length_ == run) {
-      drop_complete_valid_ = true;
-      drop_complete_index_ = sidx;
-      if (state_ == LOCK_HEADER) drop_since_candidate_ = true;
-      const bool before_end =
-          !frame_end_known_ || ahead(last_good_end_, drop_start_index_) > 0;
-      if (state_ == LOCK_HEADER || (state_ == LOCK_LOCKED && before_end))
-        lose(cycle, CAUSE_POWER_DROP);
-    }
-  } else {
-    if (drop_length_ >= run && symbol_period_ > 0 && drop_length_ < symbol_period_) {
-      short_drop_valid_ = true;
-      short_drop_end_ = sidx;
-      short_drop_period_ = symbol_period_;
-    }
-    drop_length_ = 0;
-  }
-
-  // pause and missed frame
-  pause_length_ = paused ? pause_length_ + 1 : 0;
-  if (!missed_running_) return;
-  missed_count_++;
-  if (pause_length_ >= run) {
-    if (pause_length_ == run) missed_count_ = run;
-    paused_total_ += pause_length_ == run ? run : 1;
-  }
-  if (paused_total_ >= missed_period_) {
-    missed_running_ = false;
-    release(cycle);
-  } else if (2 * missed_count_ >= 7LL * missed_period_) {
-    missed_running_ = false;
-    lose(cycle, CAUSE_MISSED_FRAME);
-  }
-}
-
-void LockSupervisor::lose(long long cycle, int cause) {
-  if (!held_) return;
-  held_ = false;
-  counts_.losses++;
-  predictions().event(EVENT_LOCK_LOSS, 0, cycle, "lock");
-  predictions().count(COUNT_LOCK_LOSS, cycle);
+// a new state shows in the lock probe in the clock after its decision
+void LockSupervisor::change(long long clock, int state) {
+  LockRecord record;
+  record.cycle = clock + 1;
+  record.state = state;
+  record.previous = state_;
+  changes_.push_back(record);
   if (trace_)
-    std::printf("lock: clock %lld loss of lock (%s) in %s\n", cycle, lock_cause_name(cause),
-                state_name(state_));
-  if (state_ != LOCK_LOCKED) return;
-  after_power_loss_ = cause == CAUSE_POWER_DROP;
-  loss_job_ = jobs_issued_;
-  good_run_ = 0;
-  enter(cycle, LOCK_HOLDOVER, cause);
-}
-
-void LockSupervisor::release(long long cycle) {
-  if (held_) {
-    counts_.releases++;
-    if (trace_) std::printf("lock: clock %lld lock released\n", cycle);
-  }
-  held_ = false;
-}
-
-void LockSupervisor::clear_frame() {
-  bad_run_ = 0;
-  good_run_ = 0;
-  latest_bad_ = false;
-  after_power_loss_ = false;
-  drop_since_candidate_ = false;
-  frame_end_known_ = false;
-  job_number_.clear();
-}
-
-void LockSupervisor::enter(long long cycle, int state, int cause) {
-  if (state == state_) return;
-  LockChange change;
-  change.cycle = cycle + latency_;
-  change.state = state;
-  change.previous = state_;
-  change.cause = cause;
-  changes_.push_back(change);
+    std::printf("lock: clock %lld %s -> %s\n", clock, state_name(state_), state_name(state));
   state_ = state;
-  predictions().lock_state(state, change.cycle);
-  if (trace_)
-    std::printf("lock: clock %lld %s -> %s\n", cycle, state_name(change.previous),
-                state_name(state));
+  predictions().lock_state(state, clock + 1);
 }
 
-bool LockSupervisor::dropout_edge(uint32_t position) const {
-  if (!short_drop_valid_) return false;
-  const int32_t after = ahead(position, short_drop_end_);
-  return after >= 0 && 2LL * after < 3LL * short_drop_period_;
+void LockSupervisor::decision(long long clock, int op, int cause) {
+  LockRecord record;
+  record.cycle = clock;
+  record.op = op;
+  record.state = state_;
+  record.cause = cause;
+  decisions_.push_back(record);
+  if (trace_)
+    std::printf("lock: clock %lld %s (%s) in %s\n", clock, op_name(op),
+                lock_cause_text(cause).c_str(), state_name(state_));
+}
+
+bool LockSupervisor::before_quiet_limit(uint32_t position) const {
+  return quiet_limit_valid_ && ahead(quiet_limit_, position) > 0;
 }
 
 bool LockSupervisor::detection_ends_frame(uint32_t position) const {
-  return state_ == LOCK_HOLDOVER && latest_bad_ && !dropout_edge(position);
+  return state_ == LOCK_HOLDOVER && latest_bad_ && !before_quiet_limit(position);
 }
 
-// comparison with the lock probe
+// design's probes
 
-void LockSupervisor::probe_change(long long cycle, int state, int previous) {
-  LockChange change;
-  change.cycle = cycle;
-  change.state = state;
-  change.previous = previous;
-  observed_.push_back(change);
-}
-
-// After a difference the two lists are aligned again on the next change
-// that both show, so that one missed cause costs one mismatch.
-void LockSupervisor::compare() {
-  auto same = [](const LockChange &x, const LockChange &y) {
-    return x.state == y.state && x.previous == y.previous;
-  };
-  size_t &model = compared_;
-  size_t &design = observed_compared_;
-  while (model < changes_.size() && design < observed_.size()) {
-    const LockChange &expected = changes_[model];
-    const LockChange &seen = observed_[design];
-    counts_.changes_compared++;
-    if (same(expected, seen)) {
-      if (expected.cycle != seen.cycle) {
-        counts_.clock_mismatches++;
-        if (clock_reported_++ < 10)
-          std::printf("lock: %s -> %s at design clock %lld, model clock %lld (%s)\n",
-                      state_name(seen.previous), state_name(seen.state), seen.cycle,
-                      expected.cycle, lock_cause_name(expected.cause));
-      }
-      model++;
-      design++;
-      continue;
-    }
-    char text[240];
-    std::snprintf(text, sizeof text, "model %s -> %s at clock %lld (%s), design %s -> %s at clock %lld",
-                  state_name(expected.previous), state_name(expected.state), expected.cycle,
-                  lock_cause_name(expected.cause), state_name(seen.previous),
-                  state_name(seen.state), seen.cycle);
-    mismatch(text);
-    if (design + 1 < observed_.size() && same(expected, observed_[design + 1])) {
-      counts_.unpredicted++;
-      design++;
-    } else if (model + 1 < changes_.size() && same(changes_[model + 1], seen)) {
-      counts_.missing++;
-      model++;
-    } else {
-      model++;
-      design++;
-    }
-  }
-}
-
-void LockSupervisor::mismatch(const std::string &text) {
-  counts_.mismatches++;
-  if (first_mismatch_.empty()) first_mismatch_ = text;
-  if (reported_++ < 20) std::printf("lock: %s\n", text.c_str());
-}
-
-bool LockSupervisor::finish() {
-  if (!inputs_.empty()) run_until(inputs_.back().cycle);
-  compare();
-  for (size_t i = observed_compared_; i < observed_.size(); i++) {
-    counts_.unpredicted++;
-    char text[160];
-    std::snprintf(text, sizeof text, "design changes %s -> %s at clock %lld, not predicted",
-                  state_name(observed_[i].previous), state_name(observed_[i].state),
-                  observed_[i].cycle);
-    mismatch(text);
-  }
-  for (size_t i = compared_; i < changes_.size(); i++) {
-    counts_.missing++;
-    char text[160];
-    std::snprintf(text, sizeof text, "model changes %s -> %s at clock %lld (%s), design does not",
-                  state_name(changes_[i].previous), state_name(changes_[i].state),
-                  changes_[i].cycle, lock_cause_name(changes_[i].cause));
-    mismatch(text);
-  }
-  std::printf("lock: %lld state changes compared, %lld mismatches, %lld at another clock, %lld "
-              "losses, %lld relocks, %lld releases, %lld reports (%lld differ from the design's), %lld "
-              "samples%s%s\n",
-              counts_.changes_compared, counts_.mismatches, counts_.clock_mismatches,
-              counts_.losses, counts_.relocks, counts_.releases, counts_.reports, counts_.reports_differ,
-              counts_.samples,
-              first_mismatch_.empty() ? "" : ", first: ", first_mismatch_.c_str());
-  return counts_.mismatches == 0;
-}
-
-// The design's own acquisition and timeline, from the probes, drive the
-// supervisor until the sequencer model does. Each strobe is placed one clock
-// after the probed handshake, the sequencer's registered decision.
 void LockSupervisor::probe_event(const lgn_stage::Event &event) {
   auto field = [&event](const char *name) {
     const int index = lgn_stage::field_index(event.stream, name);
     return index < 0 ? 0LL : static_cast<long long>(event[index]);
   };
   const long long cycle = event.cycle;
-
-  // Until the sequencer model runs, a header result is placed in the clock in
-  // which the receiver model decodes the signaling symbol, which is earlier
-  // than the design's decoder result.
-  if (probe_driven_) {
-    const std::vector<HeaderOutcome> &headers = rx_model().headers();
-    probe_.headers = std::min(probe_.headers, headers.size());
-    while (probe_.headers < headers.size())
-      header_result(cycle, headers[probe_.headers++].status == HDR_OK);
-  }
-
   switch (event.stream) {
-    case lgn_stage::LOCK:
-      probe_change(cycle, static_cast<int>(field("state")), static_cast<int>(field("previous")));
+    case lgn_stage::LOCK: {
+      LockRecord record;
+      record.cycle = cycle;
+      record.state = static_cast<int>(field("state"));
+      record.previous = static_cast<int>(field("previous"));
+      design_changes_.push_back(record);
       break;
-    case lgn_stage::DETECT:
-      if (!probe_driven_) break;
-      if (field("op") == 3) datapath_reset(cycle);
-      if (field("op") == 2 && state_ == LOCK_HOLDOVER) frame_cut(cycle + 2, 3);
-      break;
-    case lgn_stage::XCORR:
-      if (field("op") == 0) {
-        probe_.coarse = static_cast<uint32_t>(field("position"));
-      } else if (field("ok") != 0) {
-        probe_.refined = static_cast<uint32_t>(field("position"));
-        probe_.last_symbol = -1;
-        if (probe_driven_)
-          candidate_passed(cycle + 1, probe_.coarse, (1 << probe_.log2n) + probe_.guard_length);
-      }
-      break;
-    case lgn_stage::JOB: {
-      const int kind = static_cast<int>(field("kind"));
-      const int log2n = static_cast<int>(field("log2n"));
-      const int guard_length = (1 << log2n) >> (2 + static_cast<int>(field("guard")));
-      if (kind == 0) {
-        probe_.log2n = log2n;
-        probe_.guard_length = guard_length;
-      }
-      if (kind != 2 || !probe_driven_) break;
-      const int symbol = static_cast<int>(field("sym"));
-      const int num_data = static_cast<int>(field("num_data"));
-      const int period = (1 << log2n) + guard_length;
-      const uint32_t end = probe_.refined + static_cast<uint32_t>((num_data + 1) * period) +
-                           (1u << log2n) + static_cast<uint32_t>(field("shift"));
-      data_job(cycle + 1, symbol);
-      if (symbol != probe_.last_symbol) frame_end_by_count(cycle + 1, end, log2n);
-      probe_.last_symbol = symbol;
-      if (symbol == num_data) timeline_end(cycle + 1, end);
+    }
+    case lgn_stage::SUPERVISOR: {
+      const int op = static_cast<int>(field("op"));
+      if (op > SUPERVISOR_RELEASE) break;
+      LockRecord record;
+      record.cycle = cycle;
+      record.op = op;
+      record.state = static_cast<int>(field("state"));
+      record.cause = static_cast<int>(field("cause"));
+      design_decisions_.push_back(record);
       break;
     }
     case lgn_stage::PILOT:
       if (probe_reports_)
-        pilot_report(cycle + 1, static_cast<int>(field("sym")), field("bad") != 0,
+        pilot_report(cycle, static_cast<int>(field("sym")), field("bad") != 0,
                      field("jump") != 0);
       break;
+    case lgn_stage::XCORR:
+      if (field("op") == 1 && field("ok") != 0)
+        probe_refined_ = static_cast<uint32_t>(field("position"));
+      break;
+    case lgn_stage::JOB: {
+      if (!probe_timeline_ || field("kind") != 2) break;
+      probe_shift_ = static_cast<int>(field("shift"));
+      data_job(cycle, static_cast<int>(field("sym")));
+      break;
+    }
+    case lgn_stage::SEQ: {
+      if (!probe_timeline_) break;
+      const int op = static_cast<int>(field("op"));
+      const uint32_t position = static_cast<uint32_t>(field("position"));
+      switch (op) {
+        case SEQ_CANDIDATE:
+          probe_period_ = static_cast<int>(field("period"));
+          for (probe_log2n_ = 8; (1 << probe_log2n_) < probe_period_ * 4 / 5; probe_log2n_++) {
+          }
+          early_flags_.push_back(field("early") != 0);
+          candidate_passed(cycle, position, probe_period_);
+          break;
+        case SEQ_HEADER: {
+          const bool good = field("good") != 0;
+          header_result(cycle, good);
+          if (!good) break;
+          const int n = 1 << probe_log2n_;
+          const uint32_t end = probe_refined_ +
+                               static_cast<uint32_t>((field("num_data") + 1) * probe_period_ + n);
+          frame_end_by_count(cycle, end, probe_log2n_);
+          break;
+        }
+        case SEQ_FRAME_END:
+          timeline_end(cycle, position);
+          break;
+        case SEQ_OVERRUN_CUT:
+          frame_cut(cycle, 1);
+          break;
+        case SEQ_HOLDOVER_CUT:
+          frame_cut(cycle, 3);
+          break;
+        case SEQ_CLEAR:
+          datapath_reset(cycle);
+          break;
+        default:
+          break;
+      }
+      break;
+    }
     default:
       break;
   }
+}
+
+// comparison
+
+void LockSupervisor::mismatch(const std::string &text) {
+  if (first_mismatch_.empty()) first_mismatch_ = text;
+  if (reported_++ < 20) std::printf("lock: %s\n", text.c_str());
+}
+
+// Both lists are compared in order. After a difference they are aligned
+// again on the next record that both show, so one missed cause costs one
+// mismatch.
+void LockSupervisor::compare(const char *what, const std::vector<LockRecord> &model,
+                             const std::vector<LockRecord> &design, long long &compared,
+                             long long &mismatches, bool with_cause) {
+  auto text = [with_cause](const LockRecord &record) {
+    char buffer[160];
+    if (with_cause)
+      std::snprintf(buffer, sizeof buffer, "%s (%s) in %s at clock %lld", op_name(record.op),
+                    lock_cause_text(record.cause).c_str(), state_name(record.state),
+                    record.cycle);
+    else
+      std::snprintf(buffer, sizeof buffer, "%s -> %s at clock %lld", state_name(record.previous),
+                    state_name(record.state), record.cycle);
+    return std::string(buffer);
+  };
+  auto same = [with_cause](const LockRecord &x, const LockRecord &y) {
+    if (with_cause) return x.op == y.op && x.cause == y.cause && x.state == y.state;
+    return x.state == y.state && x.previous == y.previous;
+  };
+  size_t m = 0, d = 0;
+  while (m < model.size() || d < design.size()) {
+    compared++;
+    if (m < model.size() && d < design.size() && same(model[m], design[d]) &&
+        model[m].cycle == design[d].cycle) {
+      m++;
+      d++;
+      continue;
+    }
+    mismatches++;
+    if (m >= model.size()) {
+      mismatch(std::string(what) + ": design " + text(design[d]) + ", not predicted");
+      d++;
+    } else if (d >= design.size()) {
+      mismatch(std::string(what) + ": model " + text(model[m]) + ", design none");
+      m++;
+    } else {
+      mismatch(std::string(what) + ": model " + text(model[m]) + ", design " + text(design[d]));
+      if (same(model[m], design[d])) {
+        m++;
+        d++;
+      } else if (d + 1 < design.size() && same(model[m], design[d + 1])) {
+        d++;
+      } else if (m + 1 < model.size() && same(model[m + 1], design[d])) {
+        m++;
+      } else {
+        m++;
+        d++;
+      }
+    }
+  }
+}
+
+bool LockSupervisor::finish() {
+  run_until(done_ + 2);
+  compare("lock", changes_, design_changes_, counts_.changes, counts_.change_mismatches, false);
+  compare("supervisor", decisions_, design_decisions_, counts_.decisions,
+          counts_.decision_mismatches, true);
+  if (probe_timeline_) {
+    for (size_t i = 0; i < early_flags_.size() && i < slip_decisions_.size(); i++)
+      if (early_flags_[i] != slip_decisions_[i]) counts_.slip_flag_differs++;
+  }
+  const bool ok = counts_.change_mismatches == 0 && counts_.decision_mismatches == 0;
+  std::printf("lock: %lld state changes compared, %lld mismatches; %lld losses, relocks and "
+              "releases compared, %lld mismatches; %lld losses, %lld relocks, %lld releases, "
+              "%lld reports (%lld differ from the design's), %lld strobes after their clock%s%s\n",
+              counts_.changes, counts_.change_mismatches, counts_.decisions,
+              counts_.decision_mismatches, counts_.losses, counts_.relocks, counts_.releases,
+              counts_.reports, counts_.reports_differ, counts_.late_inputs,
+              ok ? "" : ", first: ", first_mismatch_.c_str());
+  return ok;
 }
 
 LockSupervisor &lock_supervisor() {
@@ -602,30 +663,21 @@ LockSupervisor &lock_supervisor() {
 
 // testbench side
 
-using lgn::lock_supervisor;
-
 extern "C" {
 
-void lgn_lock_open(int num_ant, int probe_driven, int probe_reports) {
-  lgn::LockSupervisor &lock = lock_supervisor();
-  lock.set_num_ant(num_ant);
-  lock.set_probe_driven(probe_driven != 0, probe_reports != 0);
+void lgn_lock_open(int num_ant, int probe_timeline, int probe_reports) {
+  lgn::LockSupervisor &lock = lgn::lock_supervisor();
   lock.set_trace(std::getenv("LGN_LOCK_TRACE") != nullptr);
-  lgn_stage::subscribe([](const lgn_stage::Event &event) { lock_supervisor().probe_event(event); });
-  if (probe_reports == 0)
-    lgn::listen_reports([](const lgn::ChainedReport &chained) {
-      lock_supervisor().chained_report(chained.cycle + 1, chained.report.sym, chained.report.bad,
-                                       chained.report.jump, chained.equal);
-    });
+  lock.open(num_ant, probe_timeline != 0, probe_reports != 0);
 }
 
-void lgn_lock_reset(long long cycle) { lock_supervisor().hardware_reset(cycle); }
+void lgn_lock_reset(long long cycle) { lgn::lock_supervisor().hardware_reset(cycle); }
 
 void lgn_lock_write(long long cycle, int addr, unsigned data, int strobe) {
-  lock_supervisor().register_write(cycle, addr, data, strobe);
+  lgn::lock_supervisor().register_write(cycle, addr, data, strobe);
 }
 
-// 0 when every state change agreed
-int lgn_lock_finish() { return lock_supervisor().finish() ? 0 : 1; }
+// 0 when every state change and decision agreed
+int lgn_lock_finish() { return lgn::lock_supervisor().finish() ? 0 : 1; }
 
 }  // extern "C"
