@@ -184,7 +184,7 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
       // the AGC of this clock meets the pair the design presents in the next one
       uint32_t sidx = 0;
       bool presenting = front.presenting(sidx);
-      SeqAgcGate gate = rx_sequencer().agc_gate(clock + 1, presenting, sidx);
+      SeqAgcGate gate = rx_sequencer().agc_gate(clock, presenting, sidx);
       front.set_sequencer_hold(gate.freeze, gate.step_enable);
       if (state.trace && presenting && gate.step_enable && !gate.freeze)
         std::printf("front: clock %lld step enabled for pair %u, detector busy %d\n",

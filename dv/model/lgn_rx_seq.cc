@@ -958,6 +958,7 @@ void RxSequencer::clear(long long cycle) {
 }
 
 SeqAgcGate RxSequencer::agc_gate(long long cycle, bool pair_valid, uint32_t sidx) const {
+  (void)pair_valid;
   (void)sidx;
   int mode = GATE_FREE;
   for (const auto &change : gate_modes_)
@@ -977,9 +978,8 @@ SeqAgcGate RxSequencer::agc_gate(long long cycle, bool pair_valid, uint32_t sidx
   if (mode == GATE_FREE)
     gate.step_enable = !gate.freeze;
   else
-    gate.step_enable = !gate.freeze && pair_valid &&
-                       std::find(step_cycles_.begin(), step_cycles_.end(), cycle) !=
-                           step_cycles_.end();
+    gate.step_enable = !gate.freeze && std::find(step_cycles_.begin(), step_cycles_.end(),
+                                                 cycle) != step_cycles_.end();
   return gate;
 }
 
