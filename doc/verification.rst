@@ -1866,20 +1866,19 @@ Its inputs from the other parts of the model are these:
    * - AGC freeze and step enable of every clock
      - the sequencer model (``RxSequencer::agc_gate``), ORed with the
        model's own detector busy
-   * - NCO set (coarse position, size) and its clock
-     - the sequencer model's preamble job, with the fractional CFO of the
-       model's detection that the design took from the queue. The set acts
-       in the clock before the job is accepted
-   * - tracking enable
-     - the sequencer model's data jobs, from the job of symbol 1 up to and
-       including the clock of the job of symbol L
+   * - NCO set and its clock
+     - the model's detection taken from the queue (coarse position and
+       fractional CFO) and the size of the sequencer model's preamble job.
+       The set is made in the clock before that job is accepted
+   * - tracking enable in the clock of each report
+     - the sequencer model (``RxSequencer::track_enable``)
    * - pilot reports (``cpe`` and the bad mark)
      - the pilot estimator model chained on the FFT model
        (``lgn::listen_reports``), in the clock of the design's report
    * - preamble spectrum for the integer CFO search
      - the FFT model's preamble blocks (``lgn::listen_blocks``)
    * - cross-correlation request (position, size and guard)
-     - the sequencer model's preamble job
+     - the detection taken and the sequencer model's preamble job
 
 Every value of the model is compared with the design's in the same run,
 and the first difference raises ``$error``. At the end of every test the
@@ -1914,14 +1913,9 @@ monitor prints one line per comparison and a summary line,
      - stage probe nco
    * - rotator output and compensated FFT input of every sample
      - stage probe fft_in
-   * - FALSE_ALARM counter reads
-     - the model's rejections by the integer search and the
-       cross-correlation
-   * - DETECT and FALSE_ALARM entries of the event log, in order
-     - EVENT reads at the port. Once a read of EVENT_STATUS has shown
-       OVERFLOW, entries the log dropped are skipped
    * - SKEW counter and event
-     - put into ``lgn::predictions()`` for the register comparison
+     - put into ``lgn::predictions()``, which the register check compares
+       with the port
 
 The model's frequency word follows the Tracking section exactly. A report is
 taken when tracking is enabled in its clock and its mark is good, and its
