@@ -36,9 +36,7 @@ void RxFront::reset() {
   in_reset_ = true;
   clear_ = false;
   delayed_valid_ = false;
-  frame_log2n_ = FrontConfig().log2n;
-  sizes_from_probe_ = false;
-  sizes_.assign(1, {clock_, frame_log2n_});
+  sizes_.assign(1, {clock_, FrontConfig().log2n});
   last_pair_clock_ = -100;
   next_sidx_ = 0;
   pair_valid_ = false;
@@ -74,13 +72,6 @@ void RxFront::clock(const FrontPorts &ports) {
   } else if (in_reset_ && reset_seen_ && ports.tready[0]) {
     in_reset_ = false;
   }
-  // a FRAME.LOG2N write made while idle reaches the detector and the buffer two
-  // clocks after its first access clock
-  if (cfg_.log2n != frame_log2n_) {
-    frame_log2n_ = cfg_.log2n;
-    if (!sizes_from_probe_) sizes_.push_back({clock_ + 1, cfg_.log2n});
-  }
-
   bool was_clear = clear_;
   clear_ = !in_reset_ && !ports.tready[0];
   pair_valid_ = false;

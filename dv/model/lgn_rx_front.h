@@ -269,8 +269,7 @@ class RxFront {
   // detector
   bool detector_busy() const { return busy_; }
 
-  // the search size in use at the detector from the given clock on, when
-  // the sequencer's own timing is known
+  // the search size in use at the detector and the buffer from the given clock on
   void search_size(int64_t clock, int log2n);
   int search_log2n(int64_t clock) const { return size_at(clock); }
   const std::deque<Detection> &detections() const { return fifo_; }
@@ -368,8 +367,6 @@ class RxFront {
   bool blank_seen_ = false;
   DetectorState det_;
   std::deque<std::pair<int64_t, int>> sizes_;
-  int frame_log2n_ = 8;
-  bool sizes_from_probe_ = false;
   bool busy_ = false;
   std::deque<std::pair<Detection, int64_t>> in_flight_;
   std::deque<Detection> fifo_;

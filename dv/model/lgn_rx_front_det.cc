@@ -60,8 +60,6 @@ void RxFront::detector_pair(const StoredPair &pair) {
 }
 
 void RxFront::search_size(int64_t clock, int log2n) {
-  if (!sizes_from_probe_) sizes_.clear();
-  sizes_from_probe_ = true;
   sizes_.push_back({clock, log2n});
 }
 

@@ -88,6 +88,7 @@ struct FrontCheck {
   int reported = 0;
   bool trace = false;
   long long skew_errors = 0;
+  int search_log2n = -1;
   std::vector<FrontObserver> observers;
 };
 
@@ -181,14 +182,19 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
       bool last = clock == cycle - 1;
       FrontPorts ports = state.previous.ports;
       if (!first) ports.tvalid[0] = ports.tvalid[1] = false;
-      // the AGC of this clock meets the pair the design presents in the next one
+      // gate and search size of the clock whose decision the gain port shows next
       uint32_t sidx = 0;
       bool presenting = front.presenting(sidx);
-      SeqAgcGate gate = rx_sequencer().agc_gate(clock + 1, presenting, sidx);
+      SeqAgcGate gate = rx_sequencer().agc_gate(clock, presenting, sidx);
       front.set_sequencer_hold(gate.freeze, gate.step_enable);
+      int log2n = rx_sequencer().search_log2n(clock);
+      if (log2n != state.search_log2n) {
+        state.search_log2n = log2n;
+        front.search_size(clock - 1, log2n);
+      }
       if (state.trace && presenting && gate.step_enable && !gate.freeze)
         std::printf("front: clock %lld step enabled for pair %u, detector busy %d\n",
-                    static_cast<long long>(clock + 1), sidx, front.detector_busy());
+                    static_cast<long long>(clock), sidx, front.detector_busy());
       bool was_clear = front.clearing();
       front.clock(ports);
       bool busy = front.detector_busy();
@@ -201,10 +207,12 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
         predictions().count(COUNT_SKEW, clock + 1);
         predictions().event(EVENT_SKEW, 0, clock + 1, "front");
       }
-      if (!ports.rst_n)
+      if (!ports.rst_n) {
         state.stage->reset(true, clock);
-      else if (front.clearing() && !was_clear)
+        state.search_log2n = -1;
+      } else if (front.clearing() && !was_clear) {
         state.stage->reset(false, clock);
+      }
       state.stage->run_until(clock);
       if (state.trace && front.pair_valid() && front.pair().sidx < 4)
         std::printf("front: clock %lld pair %u taken\n", static_cast<long long>(clock),

@@ -232,10 +232,6 @@ void FrontStageCheck::handle(const Event &event) {
       }
       break;
     }
-    case lgn_stage::SEARCH: {
-      front_.search_size(event.cycle - 1, static_cast<int>(event[0]));
-      break;
-    }
     case lgn_stage::JOB: {
       job_log2n_[static_cast<int>(event[0])] = static_cast<int>(event[5]);
       break;
