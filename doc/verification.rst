@@ -1881,6 +1881,8 @@ Its inputs from the other parts of the model are these:
    * - AGC freeze and step enable of every clock
      - the sequencer model (``RxSequencer::agc_gate``), ORed with the
        model's own detector busy
+   * - search size at the detector and the sample buffer
+     - the sequencer model (``RxSequencer::search_log2n``)
    * - NCO set and its clock
      - the model's detection taken from the queue (coarse position and
        fractional CFO) and the size of the sequencer model's preamble job.
@@ -1963,9 +1965,8 @@ does not yet exist:
   symbol buffer's read port.
 * The clock in which each burst's first beat leaves the phase stage (stage
   probe nco), which depends on the FFT's and the cross-correlator's
-  backpressure.
-* The search size in use at the detector (stage probe search). The
-  sequencer model predicts it and compares it with the same probe.
+  backpressure, and the clock of each pilot report (stage probe pilot, with
+  the model's report of the same symbol).
 * The preamble slot of the integer search (stage probe int_cfo).
 
 FFT and pilot estimator model
