@@ -87,6 +87,8 @@ void LockSupervisor::hardware_reset(long long cycle) {
   }
 
   reset_cycle_ = cycle;
+  model_headers_.clear();
+  design_headers_.clear();
   strobes_.erase(strobes_.begin(), strobes_.upper_bound(cycle));
   writes_.erase(writes_.begin(), writes_.upper_bound(cycle));
   if (!front_driven_) run_until(cycle - 1);
@@ -116,7 +118,36 @@ void LockSupervisor::candidate_passed(long long cycle, uint32_t coarse_position,
   if (!front_driven_) run_until(cycle - 1);
 }
 
+// The clock of a header result is the design's (seq probe), because the
+// pass pipeline's timing up to the header decoder's last soft value is left
+// to timing. The result itself is the model's.
 void LockSupervisor::header_result(long long cycle, bool good) {
+  if (!probe_timeline_) {
+    model_headers_.push_back(good);
+    pair_headers();
+    return;
+  }
+  header_strobe(cycle, good);
+}
+
+void LockSupervisor::pair_headers() {
+  while (!model_headers_.empty() && !design_headers_.empty()) {
+    const bool good = model_headers_.front();
+    const std::pair<long long, bool> design = design_headers_.front();
+    model_headers_.pop_front();
+    design_headers_.pop_front();
+    counts_.headers++;
+    if (good != design.second) {
+      counts_.header_mismatches++;
+      mismatch(std::string("header result at clock ") + std::to_string(design.first) +
+               ": model " + (good ? "good" : "failed") + ", design " +
+               (design.second ? "good" : "failed"));
+    }
+    header_strobe(design.first, good);
+  }
+}
+
+void LockSupervisor::header_strobe(long long cycle, bool good) {
   Strobes &strobes = at(cycle);
   strobes.header = true;
   strobes.good = good;
@@ -530,8 +561,14 @@ void LockSupervisor::probe_event(const lgn_stage::Event &event) {
       break;
     }
     case lgn_stage::SEQ: {
-      if (!probe_timeline_) break;
       const int op = static_cast<int>(field("op"));
+      if (!probe_timeline_) {
+        if (op == SEQ_HEADER) {
+          design_headers_.push_back({cycle, field("good") != 0});
+          pair_headers();
+        }
+        break;
+      }
       const uint32_t position = static_cast<uint32_t>(field("position"));
       switch (op) {
         case SEQ_CANDIDATE:
@@ -643,13 +680,20 @@ bool LockSupervisor::finish() {
     for (size_t i = 0; i < early_flags_.size() && i < slip_decisions_.size(); i++)
       if (early_flags_[i] != slip_decisions_[i]) counts_.slip_flag_differs++;
   }
-  const bool ok = counts_.change_mismatches == 0 && counts_.decision_mismatches == 0;
+  if (!model_headers_.empty() || !design_headers_.empty()) {
+    counts_.header_mismatches += model_headers_.size() + design_headers_.size();
+    mismatch(std::to_string(model_headers_.size()) + " header results of the model and " +
+             std::to_string(design_headers_.size()) + " of the design left unpaired");
+  }
+  const bool ok = counts_.change_mismatches == 0 && counts_.decision_mismatches == 0 &&
+                  counts_.header_mismatches == 0;
   std::printf("lock: %lld state changes compared, %lld mismatches; %lld losses, relocks and "
               "releases compared, %lld mismatches; %lld losses, %lld relocks, %lld releases, "
-              "%lld reports (%lld differ from the design's), %lld strobes after their clock%s%s\n",
+              "%lld header results, %lld differ from the design's; %lld reports (%lld differ from the "
+              "design's), %lld strobes after their clock%s%s\n",
               counts_.changes, counts_.change_mismatches, counts_.decisions,
               counts_.decision_mismatches, counts_.losses, counts_.relocks, counts_.releases,
-              counts_.reports, counts_.reports_differ, counts_.late_inputs,
+              counts_.headers, counts_.header_mismatches, counts_.reports, counts_.reports_differ, counts_.late_inputs,
               ok ? "" : ", first: ", first_mismatch_.c_str());
   return ok;
 }

@@ -2,6 +2,7 @@
 #define LGN_RX_LOCK_H
 
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <string>
 #include <vector>
@@ -58,6 +59,8 @@ struct LockCounts {
   long long losses = 0;
   long long relocks = 0;
   long long releases = 0;
+  long long headers = 0;
+  long long header_mismatches = 0;
   long long reports = 0;
   long long reports_differ = 0;
   long long late_inputs = 0;
@@ -132,6 +135,8 @@ class LockSupervisor : public LockInputs, public LockView {
   };
 
   Strobes &at(long long cycle);
+  void header_strobe(long long cycle, bool good);
+  void pair_headers();
   void run_until(long long clock);
   void step(long long clock, const RxFront *front);
   void decide(long long clock, const Strobes &strobes, bool drop_before);
@@ -211,6 +216,10 @@ class LockSupervisor : public LockInputs, public LockView {
   int probe_shift_ = 0;
   std::vector<int> early_flags_;
   std::vector<int> slip_decisions_;
+
+  // header results of the model, and the clocks of the design's
+  std::deque<bool> model_headers_;
+  std::deque<std::pair<long long, bool>> design_headers_;
 
   // comparison
   std::vector<LockRecord> changes_;

@@ -34,7 +34,7 @@ module lgn_lock_check
   // +lock_probe_timeline drives the supervisor from the design's acquisition
   // and timeline, +lock_probe_reports from the design's pilot reports
   initial begin
-    enabled = $test$plusargs("lock_model");
+    enabled = !$test$plusargs("no_lock_model");
     if (enabled)
       lgn_lock_open(NUM_ANT, int'($test$plusargs("lock_probe_timeline")), int'($test$plusargs(
                     "lock_probe_reports")));
