@@ -1226,9 +1226,9 @@ access clock, the clock before the one that completes it.
    * - read or pin
      - expected value
    * - COUNTER, each of the twelve
-     - the increments whose strobe lies at least the counter's latency
-       (3 clocks, 4 for HDR_OK, HDR_FAIL, LOCK_LOSS and LLR_SAT) before the
-       read, less those that a CONTROL.CNT_CLEAR write replaced
+     - the increments whose strobe lies at least the counter's latency of
+       the Counter strobes table before the read, less those that a
+       CONTROL.CNT_CLEAR write replaced
    * - EVENT
      - the next entry of the modelled log, or code 15 and detail 0 when it is
        empty
@@ -1236,8 +1236,9 @@ access clock, the clock before the one that completes it.
      - the time stamp of the entry last read from EVENT
    * - EVENT_STATUS
      - the modelled log's fill level and OVERFLOW
-   * - STATUS.LOCK_STATE
-     - the predicted lock state in the read's first access clock
+   * - STATUS.LOCK_STATE, STATUS.CFG_ERROR
+     - the predicted lock state and configuration error in the read's first
+       access clock
    * - IRQ_STATUS
      - the modelled status bits, bits 9:0
    * - ``irq``
@@ -1271,8 +1272,8 @@ predicted, merged, dropped by a datapath reset and dropped by the full log.
    * - prediction
      - model part
    * - DETECT, FALSE_ALARM, OVERRUN, FRAME_CUT and ERASED counters; DETECT,
-       FALSE_ALARM, FRAME_END, FRAME_CUT and CFG_ERROR events; datapath
-       reset clear clocks
+       FALSE_ALARM, FRAME_END, FRAME_CUT and CFG_ERROR events;
+       STATUS.CFG_ERROR; datapath reset clear clocks
      - sequencer model
    * - HDR_OK, HDR_FAIL and LLR_SAT counters, header result events
      - back end model (header decoder and output beats)
@@ -1291,7 +1292,18 @@ compared with the model's beat by the scoreboard. The resets, CNT_CLEAR,
 IRQ_ENABLE and the W1C writes are taken from the port as well.
 
 A difference fails the test. The check replaces the earlier end-of-test
-comparison of five counters and of the header results in the log.
+comparison of five counters and of the header results in the log. Its
+self-test runs at the start of every test on a made-up run with known
+answers: events raised in one clock, merged, overtaken in the specified order
+and dropped by a datapath reset, seventeen entries into the log, the counter
+latencies of 3 and 4 clocks around a CNT_CLEAR write, and ``irq``. It must
+find no mismatch there, and exactly one when one read value is spoiled.
+
+The runs regs_traffic (N = 256, two antennas) and regs_traffic_1024 (one
+antenna) of ``dv/top/tests_regs.list`` send frames with every interrupt
+enabled, while a process writes CONTROL.CNT_CLEAR, reads counters, STATUS,
+IRQ_STATUS and EVENT_STATUS, and clears IRQ_STATUS bits and OVERFLOW at
+random clocks. EVENT is read only at the end, so the log overflows.
 
 Stage probes
 ------------
@@ -1584,100 +1596,211 @@ erasure flag from the symbol's quality mark, and ``m_axis_tlast`` on carrier
 K - 2 of symbol L. A frame whose header the model fails sends no beat. The
 data symbols after a good header are counted 1, 2 and on by the model, and
 each is demapped with the model's symbol index (for its pilot phase) and the
-model's constellation. The symbol index and frame context of the probed
-descriptor are compared with these, and the count of differences is printed
-without failing the test, because any difference that matters reaches the
-beats.
+model's constellation. The slot descriptors and the pass count of each
+symbol come from the sequencer model below. The symbol index and frame
+context of each data symbol's descriptor are compared with the model's own
+count and header, and a difference fails the test.
 
 The scoreboard hands every transferred output beat to the model, which
 compares each field exactly with the next beat it predicts. A beat that
 leaves before the model has computed it waits until it has, so the order of
 the probes and the port within a clock does not matter. A beat that the
-model did not predict, and a predicted beat that the receiver skipped, each
-count as one mismatch, and the comparison goes on from the next beat that
-both agree on. A closing beat must be the next data carrier after the last
-beat of its frame, with ``m_axis_tlast``, the erasure flag, LLRs 0, CSI 0
-and the frame's constellation. For end status 1 and 3 the last beat before
-it must end a symbol, and the model must have no beat of the frame left.
-Every test prints one line with the beats compared and the mismatches, and
-a mismatch fails the test. The beat-sequence, header, hard-decision and MER
-checks of the testbench run beside it.
+model did not predict, a predicted beat that the receiver skipped, and a
+predicted beat still waiting at the end of the test each count as one
+mismatch, and the comparison goes on from the next beat that both agree on.
+A closing beat must be the next data carrier after the last beat of its
+frame, with ``m_axis_tlast``, the erasure flag, LLRs 0, CSI 0 and the
+frame's constellation. For end status 1 and 3 the last beat before it must
+end a symbol, the model must have no beat of the frame left, and the status
+must be the one of the sequencer model's cut. Every test prints one line
+with the beats compared and the mismatches, and a mismatch fails the test.
+The beat-sequence, header, hard-decision and MER checks of the testbench run
+beside it.
 
 The header checker compares the header registers that it reads after each
 frame start with the header the model decoded with the same frame count:
 status, corrected bits, constellation, L, FFT code, guard and every
-information bit. At the end of every test five counters are read and
-compared with the model's count since the last hardware reset or CNT_CLEAR:
-HDR_OK and HDR_FAIL (the model's header results), LLR_SAT (beats of its
-final passes with a saturated LLR lane), ERASED (symbols sent as erasures)
-and FRAME_CUT (closing beats). Every event log entry read at the APB port is
-recorded, the log is read empty at the end, and its HDR_OK and HDR_FAIL
-entries with their detail must be the model's header results since the
-hardware reset, in order and all of them. When EVENT_STATUS.OVERFLOW is set
-they need only appear in the model's order. The re-estimate that each later pass takes is compared
-carrier by carrier with the model's, which places a departure in the pass
-pipeline before it reaches the output.
+information bit. The model puts its header results (HDR_OK and HDR_FAIL,
+counters and events), LLR_SAT and everything the sequencer model predicts
+into the collector ``lgn::predictions()``, from which the register checks
+compare the counters and the event log. The re-estimate that each later
+pass takes is compared carrier by carrier with the model's, which places a
+departure in the pass pipeline before it reaches the output.
 
-.. list-table:: Inputs of the receiver model
+Sequencer model
+~~~~~~~~~~~~~~~
+
+The sequencer model (``dv/model/lgn_rx_seq.cc``, class
+``lgn::RxSequencer``) is written from the Sequencer section and the Output
+order, Loss of lock and holdover and Resets sections of the interface. It
+holds the configuration in use, the detection queue as the sequencer sees
+it, the acquisition steps, the frame context with its parity, the frame
+timeline with the window shift and the frame's end by its count, the four
+slots, the pass queue, the closing requests, the tracking enable and the AGC
+gate. It runs in every top-level test on the stage probe callbacks and on the
+register writes at the APB port (in their first access clock). The quality
+marks and window moves come from the chained pilot estimator of the stage
+comparison, and the header from the receiver model's header decoder.
+
+Each decision of the design is compared with the model's next one when the
+design makes it, and a difference fails the test. The model gives the
+content of each decision. Its clock is the design's where the specification
+leaves it to timing, and the model then checks that the decision was allowed
+in that clock.
+
+.. list-table:: Sequencer decisions compared
    :header-rows: 1
 
-   * - input
-     - taken from
-   * - resets, ITERATIONS (FRAME register writes), CNT_CLEAR
-     - the ports
-   * - output beats, header registers, counters, event log
-     - the ports, for comparison only
-   * - FFT input windows (derotated samples and gain tags)
-     - the front end model, which runs from the input ports, for each FFT
-       job the design accepts (stage probe job)
-   * - symbol-buffer contents and block exponents
-     - the FFT model (see FFT and pilot estimator model), run on those
-       windows
-   * - noise variances, quality marks and pass 0's estimate stream
-     - the pilot estimator model, chained on the FFT model's output
-   * - slot allocations (symbol kind, FFT size, guard, window shift)
-     - stage probe slot
-   * - clock of each symbol's first pass and of its estimate request
-     - stage probes pass and chest_req
+   * - decision (probe)
+     - model value
+     - checked in the design's clock
+   * - detection taken (detect, op 2)
+     - position and ``frac_cfo`` of the head of the queue, then stale or
+       taken as the candidate by the rules of each state
+     - a detection that is not stale is taken only when the timeline is idle,
+       or in holdover when it can end the frame
+   * - FFT job (job)
+     - kind, symbol, window start, cumulative window shift, frame context
+       (log2 N, guard, constellation, L, parity)
+     - pair start + N + 1 has been presented, the slot is free and no lower
+       slot is, a preamble job has no job outstanding and no queued symbol of
+       its parity, a data job in a holdover ending ends before the detection
+   * - slot descriptor (slot)
+     - every field, written with the job
+     -
+   * - pass request (pass)
+     - slot, pass, final, erase, kind, symbol, frame start and end, log2 N,
+       constellation, and the ITERATIONS read in the clock before the first
+       pass
+     - the symbol is at the head of the pass queue, transformed and
+       reported, and with TIME_INTERP the report of symbol min(s + 3, L) is
+       in (the last transformed symbol for a cut frame)
+   * - estimate request (chest_req)
+     - slot, symbol, L or the last transformed symbol of a cut frame, window
+       shift, TIME_INTERP in that clock
+     -
+   * - header result (seq, op 2)
+     - good, status, constellation and L of the model's header
+     -
+   * - strobes (seq, ops 0, 1, 3, 4, 5 and 12)
+     - candidate passed with its coarse position, N + G and the early flag,
+       false alarm, frame end with the end by count and L, overrun cut and
+       holdover ending with the symbol cut at (and the detection's position),
+       detection taken in holdover
+     - the clock itself
+   * - close request (seq, op 8)
+     - end status 1 or 3, and whether the frame is open at the output
+     -
+   * - window move (window)
+     - direction, from the chained pilot estimator's request, six clocks after
+       the report
+     - the clock itself
+   * - search size (search)
+     - log2 N in use
+     - the clock after the idle clock that takes it (A + 2 for a write in
+       clock A while idle)
+   * - gain update (gain)
+     - the model's AGC gate
+     - the gate of the decision clock allows a step
+   * - closing beat (output port)
+     - end status 1 or 3 of the model's cut
+     -
 
-With ``+model_probe_estimates`` the pilot reports and pass 0's estimate
-stream are taken from the stage probes pilot and chest instead, which checks
-the back end on the design's own channel estimates. Where a front end or FFT
-model has no window for a job, the FFT model runs on stage probe fft_in. The
-chest stream of the later passes is compared with the model's re-estimates.
+The model predicts these counters and events, each with the clock of its
+strobe as the Counters and events section of the Sequencer document gives
+it: DETECT (every detection taken, stale ones included), FALSE_ALARM (counter
+and event), the DETECT event, OVERRUN and the FRAME_CUT event with the cut's
+end status, FRAME_CUT (a close request with the frame open), ERASED,
+FRAME_END, CFG_ERROR with STATUS.CFG_ERROR, and HDR_OK or HDR_FAIL with the
+model's status and corrected bits. It tells the lock supervisor model,
+through ``lgn::LockInputs``, of each accepted candidate, header result, data
+job, frame end by count (again after every window move), normal timeline
+end, cut and datapath clear.
+
+``RxSequencer::agc_gate()`` gives the front end model the gate of any clock
+from a record kept by clock. A state change acts on the gate from the clock
+after it. The AGC is frozen while a detection that is not stale waits, from
+taking a candidate up to the signaling job, and while the header is pending
+up to and including the clock that presents pair u(1) - G. A step is free
+while the timeline is idle and nothing waits. In data symbols it is enabled
+only in the clock that presents an armed step point: the points u(s) - G are
+armed at the header result, are not moved by the window moves, and a point
+whose pair came before the header is passed over. ``track_enable()`` gives
+the frequency recovery's tracking enable by clock.
 
 Values taken from the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The specification leaves these decisions to timing, so the model takes them
-from the ports:
+The specification leaves these decisions to timing, so the model takes their
+clocks from the design. What is decided in them is the model's.
 
-* The carrier at which a datapath reset or a skew flush cuts a frame (end
-  status 2). Where the prefix ends depends on when the request meets the
-  pass in progress. The model drops the rest of the frame's beats.
-* The hardware reset, which empties the model.
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - taken from
+     - reason
+   * - clock in which a detection is taken
+     - stage probe detect, op 2
+     - the queue is read once the sequencer returns to it, which depends on
+       the processing of the previous frame
+   * - clock in which a job is accepted
+     - stage probe job
+     - a job waits for a free slot and for the FFT
+   * - clock in which a pass reports done, which frees its slot
+     - stage probe seq, op 7
+     - the pass pipeline's progress depends on the output's backpressure
+   * - clock in which a pass and an estimate request are accepted
+     - stage probes pass and chest_req
+     - passes wait for the pass pipeline, and through it for the output
+   * - clock of the header decoder's result
+     - stage probe seq, op 2
+     - it follows the signaling symbol's pass, which waits for the pass
+       pipeline
+   * - clock of the cross-correlation request, which frees the preamble slot
+     - stage probe xcorr, op 0
+     - the request waits for the cross-correlator
+   * - clock of a pilot report
+     - stage probe pilot (the chained report is delivered in it)
+     - the report follows the pass pipeline's reads
+   * - clock of a close request, and for a flush whether a frame is open at
+       the output
+     - stage probe seq, op 8
+     - a cut frame closes once its last beats have reached the output, and a
+       flush meets the output in any state
+   * - clock of the sample buffer's overrun report
+     - stage probe seq, op 6
+     - a burst overruns when the FFT's reads are late
+   * - clock of the datapath clear
+     - stage probe seq, op 11
+     - the clear follows the closing beat's transfer at the output
+   * - carrier at which a datapath reset or a skew flush cuts a frame
+     - the output port
+     - where the prefix ends depends on when the request meets the pass in
+       progress; the model drops the rest of the frame's beats
+   * - hardware reset
+     - ``rst_n``
+     - it empties the model
 
 Known issues of the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The frame timeline and the sequencer are not modelled. Which symbols are
-  transformed and passed, the FFT jobs, the FFT size and guard of a frame,
-  and the AGC hold come from the probes or, for the gain updates, from the
-  ports. The symbol index, constellation and L are the model's own.
-* The cause of an early end with status 1 (overrun) or 3 (lost lock) is
-  taken from the port. The model checks the closing beat's position and
-  fields, and that the frame had no modelled beat left.
-* The lock supervisor is not modelled. The counters DETECT, FALSE_ALARM,
-  LOCK_LOSS, OVERRUN, SKEW, FFT_SAT and FRAME_OUT, the event log's entries
-  other than the header results, their time stamps and STATUS.LOCK_STATE
-  are not compared with the model.
-* The gain codes are compared by the front end model, but the sequencer's
-  AGC hold, which decides in which clock a step may be taken, is taken from
-  the gain update ports.
-* The pass count is ITERATIONS as the model saw it written at the APB port
-  when the pass pipeline accepted the symbol's first pass (stage probe
-  pass). A write in the clock of the issue itself may be taken one way in
-  the model and the other in the design.
+* Detections enter the model's queue from the stage probe detect (op 0),
+  and the integer search and cross-correlation outcomes (accept or reject,
+  refined position) come from the probes int_cfo and xcorr. The front end
+  model computes the same values and compares them with these probes, but
+  the sequencer model does not yet take them from it.
+* The holdover state is read from the stage probe lock unless the lock
+  supervisor model is connected to the sequencer model.
+* LLR_SAT is counted in the clock in which the beat is transferred at the
+  output port, not in the clock in which it enters the output FIFO.
+* A skew error is seen only through its datapath clear.
+* Quality marks and window moves come from the chained pilot estimator of
+  the stage comparison, so a run with ``+no_stage_check`` fails the
+  sequencer comparison.
+* The pass count is ITERATIONS as written at the APB port, read in the clock
+  before the first pass is accepted, which is the clock of its decision only
+  when the pass pipeline takes the request at once.
 
 Results of the receiver model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1719,6 +1842,137 @@ top.dropout_256_slip_data and top.random_4 on the front end model's check of
 one cross-correlation result. All three pass with the models' later fixes
 merged, together with top.e2e_256_g16, with every output beat equal to the
 model's.
+
+Front end model
+---------------
+
+The front end model (class ``lgn::RxFront``) is written from the Input
+interface section of the interface document and from the AGC, Preamble
+detector, Frequency recovery and Sample buffer documents. It runs from the
+input ports in every clock and holds the input pairing with its skew queues,
+the AGC of each antenna with its windows, decisions, gain tags, settle time,
+blanking and level output, the sample buffer, the detector's running sums,
+metric, plateau rule and detection queue, the integer CFO search, the
+cross-correlation, and the frequency recovery: the frequency word and
+anchor, the tracking loop, the phase of every burst and the CORDIC rotator.
+It hands the derotated and gain-tagged FFT input window of every job to the
+FFT model. The files are ``dv/model/lgn_rx_front.cc`` (pairing and buffer),
+``lgn_rx_front_agc.cc``, ``lgn_rx_front_det.cc``, ``lgn_rx_front_xcorr.cc``
+and ``lgn_rx_front_freq.cc``. ``lgn_rx_front_stage.cc`` compares the model
+with the stage probes, and ``lgn_rx_front_dpi.cc`` runs it from
+``dv/top/lgn_front_monitor.sv``, which is bound into ``tb_top`` in every
+top-level test.
+
+The monitor samples the input ports, the gain ports and the APB port at the
+rising edge of every clock and calls the model at the falling edge, once
+every stage probe event of that clock has been delivered. The register
+fields that the front end reads are kept from the APB writes at the port,
+each acting in its first access clock. A hardware reset comes from
+``rst_n`` and a datapath clear from ``s_axis_tready`` falling while
+``rst_n`` is high.
+
+Its inputs from the other parts of the model are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - taken from
+   * - AGC freeze and step enable of every clock
+     - the sequencer model (``RxSequencer::agc_gate``), ORed with the
+       model's own detector busy
+   * - NCO set (coarse position, size) and its clock
+     - the sequencer model's preamble job, with the fractional CFO of the
+       model's detection that the design took from the queue. The set acts
+       in the clock before the job is accepted
+   * - tracking enable
+     - the sequencer model's data jobs, from the job of symbol 1 up to and
+       including the clock of the job of symbol L
+   * - pilot reports (``cpe`` and the bad mark)
+     - the pilot estimator model chained on the FFT model
+       (``lgn::listen_reports``), in the clock of the design's report
+   * - preamble spectrum for the integer CFO search
+     - the FFT model's preamble blocks (``lgn::listen_blocks``)
+   * - cross-correlation request (position, size and guard)
+     - the sequencer model's preamble job
+
+Every value of the model is compared with the design's in the same run,
+and the first difference raises ``$error``. At the end of every test the
+monitor prints one line per comparison and a summary line,
+``front model: C values compared, M mismatches``, with the first mismatch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - comparison
+     - compared with
+   * - gain code of each antenna in every clock, and every update
+     - ``gain_code`` and ``gain_update`` at the port
+   * - sample pairs and their gain tags
+     - stage probe pair
+   * - detector metric of every sample
+     - stage probe metric
+   * - plateaus and detections entering the queue
+     - stage probes plateau and detect (operation 0 and 1)
+   * - detection taken from the queue
+     - stage probe detect (operation 2)
+   * - integer CFO result
+     - stage probe int_cfo
+   * - cross-correlation request and result
+     - stage probe xcorr
+   * - every change of the frequency word and every report taken by the
+       tracking loop (operation, F, anchor, delta, error)
+     - stage probe freq, each matched with the model's oldest change of the
+       same operation, and a model change not shown within 4 clocks counts
+       as a mismatch
+   * - phase of the first beat of every burst
+     - stage probe nco
+   * - rotator output and compensated FFT input of every sample
+     - stage probe fft_in
+   * - FALSE_ALARM counter reads
+     - the model's rejections by the integer search and the
+       cross-correlation
+   * - DETECT and FALSE_ALARM entries of the event log, in order
+     - EVENT reads at the port. Once a read of EVENT_STATUS has shown
+       OVERFLOW, entries the log dropped are skipped
+   * - SKEW counter and event
+     - put into ``lgn::predictions()`` for the register comparison
+
+The model's frequency word follows the Tracking section exactly. A report is
+taken when tracking is enabled in its clock and its mark is good, and its
+correction is applied at the first beat of an FFT burst of antenna 0 whose
+``nco`` event comes two clocks or more after the report. A set drops the
+reports of the clocks before it, a clear those up to its own clock. The
+freq stream shows one clear for each of the two clear clocks, and the
+model makes both.
+
+The front end provides ``lgn::front_model()`` and ``lgn::observe_front()``,
+an observer called after every clock of the model with the stage-probe
+clock count. The lock supervisor model reads the AGC level of each antenna
+and the pair presented from it.
+
+Values taken from the design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These values are taken from the stage probes because the specification
+leaves them to timing or because the part of the model that would give them
+does not yet exist:
+
+* The clock in which the sequencer takes a detection from the queue (stage
+  probe detect, operation 2). The sequencer model takes the same decision
+  from the same probe. In the reach and random acquisition tests the
+  detection at the queue's output is injected by the test, so the
+  position and fractional CFO taken are the injected ones and the detection
+  is not compared.
+* The clock of the integer CFO result and of the cross-correlation response
+  (stage probes int_cfo and xcorr). The search's answer time depends on the
+  symbol buffer's read port.
+* The clock in which each burst's first beat leaves the phase stage (stage
+  probe nco), which depends on the FFT's and the cross-correlator's
+  backpressure.
+* The search size in use at the detector (stage probe search). The
+  sequencer model predicts it and compares it with the same probe.
+* The preamble slot of the integer search (stage probe int_cfo).
 
 FFT and pilot estimator model
 -----------------------------

@@ -1,6 +1,7 @@
 #include "lgn_rx_front_stage.h"
 
 #include "lgn_rx_fft.h"
+#include "lgn_rx_seq.h"
 
 #include <algorithm>
 #include <cstdio>
@@ -50,8 +51,8 @@ void FrontStageCheck::reset(bool hardware, int64_t cycle) {
   plateaus_seen_ = detections_seen_;
   preamble_bins_.clear();
   taken_valid_ = false;
-  track_enable_ = false;
   reports_.clear();
+  jobs_.clear();
   burst_law_.clear();
   block_law_valid_[0] = block_law_valid_[1] = false;
 }
@@ -65,6 +66,7 @@ void FrontStageCheck::event(const Event &event) {
 void FrontStageCheck::run_until(int64_t cycle) {
   while (!queue_.empty() && queue_.front().cycle <= cycle) {
     int64_t now = queue_.front().cycle;
+    preamble_jobs_until(now - 1);
     std::vector<Event> group;
     while (!queue_.empty() && queue_.front().cycle == now) {
       group.push_back(queue_.front());
@@ -80,6 +82,31 @@ void FrontStageCheck::run_until(int64_t cycle) {
     for (const Event &event : group) handle(event);
     expire_changes(now);
   }
+  preamble_jobs_until(cycle);
+}
+
+// The NCO is set from the detection taken in the clock before the preamble
+// job is accepted, with the job's size, and acts from the clock after.
+void FrontStageCheck::preamble_jobs_until(int64_t cycle) {
+  while (!jobs_.empty() && jobs_.front().cycle <= cycle) {
+    const Job job = jobs_.front();
+    jobs_.pop_front();
+    candidate_start_ = taken_.position;
+    candidate_log2n_ = job.log2n;
+    candidate_guard_ = job.guard;
+    if (taken_valid_)
+      front_.nco_set(job.cycle, taken_.position, taken_.frac_cfo, job.log2n);
+    else
+      frequency.check(false, "freq", job.cycle, "preamble job with no detection taken");
+  }
+}
+
+void FrontStageCheck::preamble_job(int64_t cycle, int log2n, int guard) {
+  Job job;
+  job.cycle = cycle - 1;
+  job.log2n = log2n;
+  job.guard = guard;
+  jobs_.push_back(job);
 }
 
 // A change the model made that the design has not shown within a few clocks is
@@ -201,19 +228,8 @@ void FrontStageCheck::handle(const Event &event) {
         take_detection(event);
       } else if (op == DETECT_FLUSH) {
         detections_seen_ = front_.detection_log().size();
-  plateaus_seen_ = detections_seen_;
+        plateaus_seen_ = detections_seen_;
       }
-      break;
-    }
-    case lgn_stage::FFT_OUT: {
-      if (event[2] != 0) break;
-      int slot = static_cast<int>(event[0]);
-      int ant = static_cast<int>(event[3]);
-      int bin = static_cast<int>(event[4]);
-      std::vector<std::vector<Sample>> &bins = preamble_bins_[slot];
-      if (bins.size() != 2) bins.assign(2, std::vector<Sample>(front_.n_max()));
-      bins[ant][bin].re = static_cast<int>(event[5]);
-      bins[ant][bin].im = static_cast<int>(event[6]);
       break;
     }
     case lgn_stage::SEARCH: {
@@ -222,10 +238,6 @@ void FrontStageCheck::handle(const Event &event) {
     }
     case lgn_stage::JOB: {
       job_log2n_[static_cast<int>(event[0])] = static_cast<int>(event[5]);
-      int kind = static_cast<int>(event[1]);
-      int sym = static_cast<int>(event[2]);
-      if (kind == 2 && sym == 1) track_enable_ = true;
-      if (kind != 2 || sym >= static_cast<int>(event[8])) track_enable_ = false;
       break;
     }
     case lgn_stage::FFT_IN: {
@@ -312,18 +324,22 @@ void FrontStageCheck::handle(const Event &event) {
       int_cfo.check(model.ok == (event[2] != 0) && (!model.ok || model.offset == event[3]),
                     "int_cfo", event.cycle, text);
       if (!model.ok) {
-        rejections.push_back(event.cycle);
-        decisions.push_back(kEventFalseAlarm);
       }
       front_.nco_integer(event.cycle, model, log2n);
       break;
     }
     case lgn_stage::XCORR: {
       if (event[0] == 0) {
-        xcorr_request_ = static_cast<uint32_t>(event[1]);
-        xcorr_log2n_ = static_cast<int>(event[2]);
-        xcorr_model_ = front_.xcorr(xcorr_request_, xcorr_log2n_, front_.config().guard);
+        xcorr_request_ = candidate_start_;
+        xcorr_model_ = front_.xcorr(candidate_start_, candidate_log2n_, candidate_guard_);
         xcorr_pending_ = true;
+        std::snprintf(text, sizeof text,
+                      "xcorr request: model position %u log2n %d, design position %lld log2n %lld",
+                      candidate_start_, candidate_log2n_, static_cast<long long>(event[1]),
+                      static_cast<long long>(event[2]));
+        xcorr.check(candidate_start_ == static_cast<uint32_t>(event[1]) &&
+                        candidate_log2n_ == event[2],
+                    "xcorr", event.cycle, text);
       } else if (xcorr_pending_) {
         xcorr_pending_ = false;
         std::snprintf(text, sizeof text,
@@ -334,15 +350,11 @@ void FrontStageCheck::handle(const Event &event) {
         xcorr.check(xcorr_model_.ok == (event[3] != 0) &&
                         (!xcorr_model_.ok || xcorr_model_.offset == event[4]),
                     "xcorr", event.cycle, text);
-        if (!xcorr_model_.ok) rejections.push_back(event.cycle);
-        decisions.push_back(xcorr_model_.ok ? kEventDetect : kEventFalseAlarm);
       }
       break;
     }
     case lgn_stage::PILOT: {
-      if (!report_source_) {
-        report(event.cycle, static_cast<int16_t>(event[4]), event[2] != 0);
-      } else if (reports_.empty() || reports_.front().first != event.cycle) {
+      if (reports_.empty() || reports_.front().first != event.cycle) {
         std::snprintf(text, sizeof text, "report of slot %lld sym %lld: the model formed none",
                       static_cast<long long>(event[0]), static_cast<long long>(event[1]));
         frequency.check(false, "pilot", event.cycle, text);
@@ -354,17 +366,9 @@ void FrontStageCheck::handle(const Event &event) {
       }
       break;
     }
-    case lgn_stage::FREQ: {
-      int op = static_cast<int>(event[0]);
-      if (op == FREQ_OP_SET) {
-        if (taken_valid_)
-          front_.nco_set(event.cycle - 1, taken_.position, taken_.frac_cfo, taken_log2n_);
-        else
-          frequency.check(false, "freq", event.cycle, "NCO set with no detection taken");
-      }
+    case lgn_stage::FREQ:
       freq_event(event);
       break;
-    }
     case lgn_stage::NCO: {
       uint32_t sidx = static_cast<uint32_t>(event[0]);
       uint32_t phase = front_.phase_of(sidx);
@@ -394,7 +398,10 @@ void FrontStageCheck::take_detection(const Event &event) {
   }
   uint32_t position = static_cast<uint32_t>(event[1]);
   int16_t frac_cfo = static_cast<int16_t>(event[2]);
-  if (!forced_) {
+  if (forced_) {
+    model.position = position;
+    model.frac_cfo = frac_cfo;
+  } else {
     char text[200];
     std::snprintf(text, sizeof text,
                   "detection taken: model %s position %u frac_cfo %d, design position %u frac_cfo %d",
@@ -402,21 +409,25 @@ void FrontStageCheck::take_detection(const Event &event) {
     taken.check(found && model.position == position && model.frac_cfo == frac_cfo, "taken",
                 event.cycle, text);
   }
-  if (forced_) {
-    model.position = position;
-    model.frac_cfo = frac_cfo;
-  }
   taken_ = model;
   taken_valid_ = found || forced_;
-  taken_log2n_ = front_.search_log2n(event.cycle);
 }
 
 void FrontStageCheck::report(int64_t cycle, int16_t cpe, bool bad) {
-  front_.nco_report(cycle, cpe, bad, track_enable_);
+  front_.nco_report(cycle, cpe, bad, rx_sequencer().track_enable(cycle));
+}
+
+void FrontStageCheck::chained_preamble(int slot, int ant, const std::vector<int> &bin,
+                                       const std::vector<int> &re, const std::vector<int> &im) {
+  std::vector<std::vector<Sample>> &bins = preamble_bins_[slot];
+  if (bins.size() != 2) bins.assign(2, std::vector<Sample>(front_.n_max()));
+  for (size_t t = 0; t < bin.size(); t++) {
+    bins[ant][bin[t]].re = re[t];
+    bins[ant][bin[t]].im = im[t];
+  }
 }
 
 void FrontStageCheck::chained_report(int64_t cycle, int cpe, bool bad) {
-  report_source_ = true;
   Report entry;
   entry.cpe = cpe;
   entry.bad = bad;

@@ -1127,6 +1127,7 @@ module tb_top;
   `include "tb_tests_acq.svh"
   `include "tb_tests_random.svh"
   `include "tb_tests_sync.svh"
+  `include "tb_tests_regs.svh"
 
   initial begin
     int seed;
@@ -1158,6 +1159,8 @@ module tb_top;
     if (errors != 0) fail($sformatf("pass model self-test: %0d errors", errors));
     errors = lgn_header_model_selftest();
     if (errors != 0) fail($sformatf("header model self-test: %0d errors", errors));
+    errors = lgn_regs_selftest();
+    if (errors != 0) fail($sformatf("register check self-test: %0d errors", errors));
 
     lgn_rx_model_build(NUM_ANT, N_MAX);
     // +model_probe_estimates feeds the back end the design's own pilot reports and estimates
@@ -1206,6 +1209,7 @@ module tb_top;
       if (!handled) run_acq_test(handled);
       if (!handled) run_random_test(handled);
       if (!handled) run_sync_test(handled);
+      if (!handled) run_regs_test(handled);
       if (!handled) fail($sformatf("unknown test %s", test_name));
     end
 
@@ -1297,11 +1301,9 @@ module tb_top;
       .psel       (apb_if.psel),
       .penable    (apb_if.penable),
       .pwrite     (apb_if.pwrite),
-      .pready     (apb_if.pready),
       .paddr      (apb_if.paddr),
       .pwdata     (apb_if.pwdata),
-      .pstrb      (apb_if.pstrb),
-      .prdata     (apb_if.prdata)
+      .pstrb      (apb_if.pstrb)
   );
 
 endmodule
