@@ -134,6 +134,7 @@ extern "C" void lgn_front_open(int num_ant, int n_max, int in_w, int forced_dete
   state.front->set_config(state.registers->config());
   state.stage.reset(new FrontStageCheck(*state.front, num_ant));
   state.stage->set_forced_detection(forced_detection != 0);
+  rx_sequencer().set_forced_detection(forced_detection != 0);
   lgn_stage::subscribe([](const lgn_stage::Event &event) {
     if (check().stage) check().stage->event(event);
   });

@@ -338,6 +338,17 @@ bool RxSequencer::holdover_candidate(const Queued &) const {
 void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_cfo) {
   now_ = cycle;
   predictions().count(COUNT_DETECT, cycle);
+  // A test that forces the queue's output gives the detection itself, which
+  // is then stimulus rather than a value to compare.
+  if (forced_) {
+    Queued forced;
+    forced.position = position;
+    forced.frac_cfo = frac_cfo;
+    forced.cycle = cycle;
+    if (!queue_.empty()) queue_.pop_front();
+    queue_.push_front(forced);
+    forced_taken++;
+  }
   if (queue_.empty()) {
     detections.check(false, cycle, "detection " + std::to_string(position) + " taken, none queued");
     return;
@@ -349,7 +360,8 @@ void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_c
       entry.pop = cycle;
       break;
     }
-  detections.check(head.position == position && head.frac_cfo == frac_cfo, cycle,
+  if (!forced_)
+    detections.check(head.position == position && head.frac_cfo == frac_cfo, cycle,
                    "detection " + std::to_string(position) + " taken, model " +
                        std::to_string(head.position));
 
@@ -1126,8 +1138,8 @@ void RxSequencer::summary(FILE *file) const {
   }
   std::fprintf(file,
                "model sequencer: %lld stale detections, %lld false alarms, %lld cuts, %lld "
-               "window moves, %lld holdover endings\n",
-               stale_dropped, false_alarms, cuts, window_moves, holdover_endings);
+               "window moves, %lld holdover endings, %lld forced detections\n",
+               stale_dropped, false_alarms, cuts, window_moves, holdover_endings, forced_taken);
 }
 
 void RxSequencer::probe(const lgn_stage::Event &e) {

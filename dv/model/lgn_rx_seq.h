@@ -68,6 +68,8 @@ class RxSequencer {
   void build(int num_ant, int n_max);
   void hardware_reset(long long cycle);
   void set_lock(LockInputs *inputs, const LockView *view);
+  // the testbench forces the detection at the queue's output
+  void set_forced_detection(bool forced) { forced_ = forced; }
 
   // register port, a write acting in its first access clock
   void register_write(long long cycle, int address, uint32_t data, int strobe);
@@ -163,6 +165,7 @@ class RxSequencer {
   long long cuts = 0;
   long long window_moves = 0;
   long long holdover_endings = 0;
+  long long forced_taken = 0;
 
  private:
   enum State {
@@ -292,6 +295,7 @@ class RxSequencer {
   std::vector<EstimateListener> estimate_listeners_;
   int probe_handle_ = -1;
   bool armed_ = false;
+  bool forced_ = false;
   LockInputs *lock_inputs_ = nullptr;
   const LockView *lock_view_ = nullptr;
   int probe_lock_state_ = LOCK_SEARCHING;
