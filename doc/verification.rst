@@ -1805,43 +1805,68 @@ Known issues of the model
 Results of the receiver model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every top-level test of the test lists was run with ``make test`` (all
-``top.`` names, two at a time) with the back end fed from the FFT and pilot
-estimator models on the design's FFT input, before the front end model was
-chained in and before the latest pilot estimator and quality mark changes.
+Every top-level test of the test lists (139 runs, the ``top.`` names of
+``make test``) was run two at a time with the sequencer model, the front end
+model, the lock supervisor model and the register checks merged. The 13
+runs whose testbench forces the detection at the queue's output (the
+xcorr_reach and acq_random tests) were run again with ``make test
+ONLY=top.xcorr_reach_,top.acq_random_`` once the model took that detection
+as stimulus. The figures below are the sums over the 139 runs.
 
 .. list-table::
    :header-rows: 1
 
-   * - check
-     - result
-   * - top-level tests
-     - 134 run, 131 pass, 3 fail on their own checks and are listed known
-       failures (acq_detect_1024, acq_random_256, dropout_1024_slip_data),
-       with no model mismatch in any
-   * - output beats compared field by field
-     - 2,238,544, no mismatch, 9 of them closing beats
-   * - re-estimates of the later passes, carrier by carrier
-     - 4,915,534, no mismatch
-   * - header register reads
-     - 534, no mismatch
-   * - header results in the event log
-     - 690, no mismatch
-   * - counters HDR_OK, HDR_FAIL, LLR_SAT, ERASED, FRAME_CUT
-     - no difference in any test
-   * - data symbol descriptors against the model's count and header
-     - 5,071, no difference
+   * - comparison
+     - values compared
+     - mismatches
+   * - search sizes
+     - 201
+     - 0
+   * - detections taken
+     - 851
+     - 0
+   * - FFT jobs
+     - 6,746
+     - 2
+   * - slot descriptors
+     - 6,746
+     - 2
+   * - pass requests
+     - 14,005
+     - 2
+   * - estimate requests
+     - 5,955
+     - 2
+   * - header results
+     - 764
+     - 2
+   * - sequencer strobes
+     - 1,401
+     - 1
+   * - window moves
+     - 16
+     - 0
+   * - gain updates against the model's AGC gate
+     - 13,386
+     - 0
+   * - closing statuses
+     - 5
+     - 0
+   * - output beats
+     - 2,290,538
+     - 2,829
 
-With the front end model chained in and the later pilot estimator and
-quality mark changes merged with the models that follow them, 39 top-level
-tests were run again (the lock, reset, dropout, slip, holdover, overrun,
-header, build, random, sampling-clock, combining and deep-null tests among
-them). 36 passed. top.output_overrun failed on the pilot estimator model's
-stream near the overrun cut (6 beats one CSI step off), and
-top.dropout_256_slip_data and top.random_4 on the front end model's check of
-one cross-correlation result. All three pass with the models' later fixes
-merged, together with top.e2e_256_g16, with every output beat equal to the
-model's.
+The runs met 147 stale detections, 9 false alarms, 6 cuts, 5 holdover
+endings, 16 window moves and 69 forced detections. Every sequencer mismatch
+is in top.acq_detect_1024, a listed failure, where the front end model's
+gain codes depart from the design's first and the model's header of one frame
+then fails where the design's is good. The output beat mismatches are in
+runs where the front end model's gain codes depart from the design's before
+the beats (cfg_midframe, cfo_256_edge_neg, deep_null_off, detect_rate,
+acq_detect_256, acq_detect_1024 and sco_256_m50 among them). In
+cfo_256_edge_neg the model steps at the AGC step point u(3) - G of a frame
+whose header came after u(2) - G, and the design holds the same pending step
+until the timeline ends. The case is with the sequencer's designer.
 
 Front end model
 ---------------
