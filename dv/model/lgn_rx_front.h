@@ -232,7 +232,8 @@ class RxFront {
 
   // the sequencer's hold of the next clock, ORed with the detector's busy
   void set_sequencer_hold(bool freeze, bool step_enable) {
-    for (int ant = 0; ant < 2; ant++) gate_[ant] = AgcGate{freeze || busy_, step_enable};
+    bool busy = detector_busy();
+    for (int ant = 0; ant < 2; ant++) gate_[ant] = AgcGate{freeze || busy, step_enable};
   }
 
   // advance one clock on the port values sampled at its rising edge
@@ -267,7 +268,10 @@ class RxFront {
   bool stored(uint32_t sidx, StoredPair &out) const;
 
   // detector
-  bool detector_busy() const { return busy_; }
+  // busy of the detector in the clock the next call runs, whose stage-probe
+  // clock is clock_ + 1
+  bool detector_busy() const { return busy_at(clock_); }
+  bool busy_at(int64_t clock) const;
 
   // the search size in use at the detector and the buffer from the given clock on
   void search_size(int64_t clock, int log2n);
@@ -322,7 +326,6 @@ class RxFront {
     int64_t r1 = 0;
     int64_t r2 = 0;
     bool run = false;
-    int64_t run_since = 0;
     uint32_t first = 0;
     uint32_t length = 0;
     unsigned __int128 peak = 0;
@@ -367,7 +370,8 @@ class RxFront {
   bool blank_seen_ = false;
   DetectorState det_;
   std::deque<std::pair<int64_t, int>> sizes_;
-  bool busy_ = false;
+  std::deque<std::pair<int64_t, bool>> busy_changes_;
+  void busy_from(int64_t clock, bool busy);
   std::deque<std::pair<Detection, int64_t>> in_flight_;
   std::deque<Detection> fifo_;
   std::vector<Detection> detection_log_;

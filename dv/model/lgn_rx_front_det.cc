@@ -40,7 +40,7 @@ void RxFront::detector_reset() {
   taken_since_clear_ = 0;
   det_restart(size_at(clock_));
   blank_seen_ = false;
-  busy_ = false;
+  busy_changes_.clear();
 }
 
 void RxFront::det_restart(int log2n) {
@@ -95,9 +95,27 @@ void RxFront::detector_clock(bool blank_now) {
     in_flight_.pop_front();
   }
 
-  int n = 1 << det_.log2n;
-  bool run_busy = det_.run && det_.run_since < clock_ && det_.length < static_cast<uint32_t>(2 * n);
-  busy_ = run_busy || !in_flight_.empty();
+  while (busy_changes_.size() > 1 && busy_changes_[1].first <= clock_) busy_changes_.pop_front();
+}
+
+// Busy follows the metric stage: it rises in the clock after the metric of a
+// run's first sample, falls after the metric that ends the run or makes it 2N
+// long, and with a detection holds until the detection enters the FIFO. The
+// metric clocks here are one less than the stage-probe clocks, while a
+// detection's clock is the probe clock of its FIFO entry.
+void RxFront::busy_from(int64_t clock, bool busy) {
+  while (!busy_changes_.empty() && busy_changes_.back().first >= clock) busy_changes_.pop_back();
+  if (busy_changes_.empty() || busy_changes_.back().second != busy)
+    busy_changes_.push_back({clock, busy});
+}
+
+bool RxFront::busy_at(int64_t clock) const {
+  bool busy = false;
+  for (const auto &change : busy_changes_) {
+    if (change.first > clock) break;
+    busy = change.second;
+  }
+  return busy;
 }
 
 // The buffer places the taps with the size it sampled in the clock after the
@@ -105,10 +123,13 @@ void RxFront::detector_clock(bool blank_now) {
 void RxFront::detector_sample(const PendingTap &tap) {
   bool blanked = tap.blanked;
   int detector_log2n = size_at(tap.tap_clock - 1);
-  if (detector_log2n != det_.log2n) det_restart(detector_log2n);
+  int64_t metric_clock = tap.tap_clock + kMetricLatency;
+  if (detector_log2n != det_.log2n) {
+    if (det_.run) busy_from(metric_clock + 1, false);
+    det_restart(detector_log2n);
+  }
   int n = 1 << det_.log2n;
   int tap_n = 1 << size_at(tap.pair.clock + 1);
-  int64_t metric_clock = tap.tap_clock + kMetricLatency;
 
   // taps n, n - N/2 and n - N, zero before the buffer's first pair
   Sample cur[2], half[2], full[2];
@@ -168,6 +189,7 @@ void RxFront::detector_sample(const PendingTap &tap) {
 
   // plateau rule
   if (blanked || !cfg_.enable) {
+    if (det_.run) busy_from(metric_clock + 1, false);
     det_.run = false;
     return;
   }
@@ -180,7 +202,7 @@ void RxFront::detector_sample(const PendingTap &tap) {
                  << (2 * shift);
     if (!det_.run) {
       det_.run = true;
-      det_.run_since = metric_clock;
+      busy_from(metric_clock + 1, true);
       det_.first = tap.pair.sidx;
       det_.length = 0;
       det_.peak = power;
@@ -193,12 +215,16 @@ void RxFront::detector_sample(const PendingTap &tap) {
     }
     uint32_t saturate = (1u << (bit_length(build_.n_max) - 1 + 2)) - 1;
     if (det_.length < saturate) det_.length++;
+    if (det_.length == static_cast<uint32_t>(2 * n)) busy_from(metric_clock + 1, false);
     return;
   }
   if (!det_.run) return;
   det_.run = false;
   uint32_t minimum = cfg_.det.plateau_min == 0 ? 1 : cfg_.det.plateau_min;
-  if (det_.length < minimum) return;
+  if (det_.length < minimum) {
+    busy_from(metric_clock + 1, false);
+    return;
+  }
 
   Detection detection;
   uint32_t used = std::min<uint32_t>(det_.length, 5 * n / 4);
@@ -211,6 +237,8 @@ void RxFront::detector_sample(const PendingTap &tap) {
   detection.position = det_.first + (det_.length - used) + ((used - 1) >> 1) - (n - 1) + n / 64;
   detection.frac_cfo = vector_angle(det_.peak_re, det_.peak_im);
   detection.clock = metric_clock + kFifoLatency;
+  busy_from(metric_clock, true);
+  busy_from(detection.clock, false);
   in_flight_.push_back({detection, detection.clock});
   detection_log_.push_back(detection);
 }

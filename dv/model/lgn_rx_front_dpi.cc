@@ -84,7 +84,6 @@ struct FrontCheck {
   long long updates = 0;
   long long codes_compared = 0;
   long long mismatches = 0;
-  long long updates_while_busy = 0;
   int reported = 0;
   bool trace = false;
   long long skew_errors = 0;
@@ -197,7 +196,6 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
                     static_cast<long long>(clock), sidx, front.detector_busy());
       bool was_clear = front.clearing();
       front.clock(ports);
-      bool busy = front.detector_busy();
       for (const FrontObserver &observer : state.observers) observer(front, clock);
 
       // skew errors of the input pairing
@@ -235,7 +233,6 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
                    port_update);
         if (!last) continue;
         if (port_update) state.updates++;
-        if (port_update && busy) state.updates_while_busy++;
         if (port_update && state.trace)
           std::printf("front: clock %lld antenna %d port update code %d\n",
                       static_cast<long long>(front.clock_count()), ant, codes[ant]);
@@ -256,9 +253,8 @@ extern "C" const char *lgn_front_first() { return front_first_difference().c_str
 extern "C" int lgn_front_finish() {
   FrontCheck &state = check();
   if (!state.front) return 0;
-  std::printf("front: %lld gain updates, %lld gain codes compared, %lld mismatches, %lld updates "
-              "while the model's detector was busy\n",
-              state.updates, state.codes_compared, state.mismatches, state.updates_while_busy);
+  std::printf("front: %lld gain updates, %lld gain codes compared, %lld mismatches\n",
+              state.updates, state.codes_compared, state.mismatches);
   state.stage->finish(state.cycle);
   state.stage->print();
 
