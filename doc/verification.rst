@@ -2149,6 +2149,111 @@ CFO search. Each FFT job that the FFT model finds saturated adds one to the
 predicted FFT_SAT counter, in the clock of the design's completion of that
 job.
 
+Lock supervisor model
+---------------------
+
+The lock supervisor model (``dv/model/lgn_rx_lock.cc``, class
+``lgn::LockSupervisor``) is written from the Loss of lock and holdover,
+Event log and interrupt and Resets sections of the interface document and
+from the Counters and events and Lock supervisor sections of the Sequencer
+document. It runs clock by clock. Every strobe is given with the clock in
+which it is raised, the model decides in the clock after it as the design
+does, and a new state shows in the clock after the decision. The clocks are
+run from the front end model's observer (``lgn::observe_front()``), which
+gives the pair presented and the AGC's ``level_valid`` and ``level`` of each
+antenna in every clock, so the drop, pause, gap and quiet counts see the
+same pairs and levels as the design. ``dv/top/lgn_lock_check.sv`` is bound
+into ``tb_top`` and gives the model the hardware reset and the APB writes of
+LOCK_RUN and LOCK_POWER, which act from the clock after their first access
+clock.
+
+.. list-table:: Inputs of the lock supervisor model
+   :header-rows: 1
+
+   * - input
+     - taken from
+   * - candidate passed with its coarse position and N + G, data jobs,
+       the frame's end by its count, frame end, overrun cut, holdover ending,
+       datapath clear
+     - the sequencer model, through ``lgn::LockInputs``
+   * - header result, good or failed
+     - the receiver model's header decoder, through the sequencer model
+   * - quality mark and jump flag of each data symbol
+     - the chained pilot estimator of the stage comparison
+       (``lgn::listen_reports()``)
+   * - pairs presented and AGC levels
+     - the front end model
+   * - LOCK_RUN, LOCK_POWER, hardware reset
+     - the ports
+
+The model holds the four states with the decision table of the Sequencer
+document, whether lock is held, the bad and good runs with the recovery
+start, the latest mark, the drop and pause runs with the drop's start and
+hit index, the quiet limit, and the missed-frame watch with its gap and
+quiet counts. A loss of lock is declared only while lock is held, from the
+union of its causes in the decision clock (bad run, phase jump, failed
+header, input power drop, slipped timeline, missed frame and a bad mark
+while the watch runs). The sequencer model reads ``holdover()``,
+``latest_mark_bad()`` and ``detection_ends_frame()`` through
+``lgn::LockView``. They give the state after the last clock that the front
+end model has run, which lags the port by up to one input sample period.
+
+The model puts into ``lgn::predictions()`` every state change (with the
+clock that the lock probe writes), the LOCK_LOSS counter and the LOCK_LOSS
+and RELOCK events, each with the strobe clock that caused it, and the
+register check compares them with STATUS.LOCK_STATE, COUNTER and EVENT reads
+(see Registers against the model).
+
+.. list-table:: Lock supervisor comparisons
+   :header-rows: 1
+
+   * - probe
+     - compared
+   * - lock
+     - every state change, with its previous state and its clock
+   * - supervisor, ops 0 to 2
+     - every loss of lock with its cause bits, relock and end of
+       transmission, with the state and the clock
+   * - seq, op 2
+     - good or failed of each header result against the model's, in order
+
+The comparisons are made at the end of the run. After a difference the
+lists are aligned again on the next record that both show. Each test prints
+one line, ``lock: C state changes compared, M mismatches`` with the counts of
+the other comparisons and the first mismatch, and a mismatch ends the run
+with a failing result line. Nothing is compared before the first hardware
+reset, because the probes then show a random start state.
+
+``+no_lock_model`` turns the model off. ``+lock_probe_timeline`` drives it
+from the design's own strobes (stage probe seq, ops 0, 2, 3, 4, 5 and 11,
+data jobs from the job probe, and the end by count from the refined position
+of the xcorr probe) in place of the sequencer model, and
+``+lock_probe_reports`` takes the marks from the pilot probe in place of the
+chained pilot estimator. The environment variable ``LGN_LOCK_TRACE`` prints
+each decision.
+
+Values taken from the design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - taken from
+     - reason
+   * - clock of the header result
+     - stage probe seq, op 2, paired in order with the model's result
+     - the signaling symbol's pass waits for the pass pipeline and the
+       output, so the header decoder's last soft value is left to timing
+   * - clock of each pilot report
+     - stage probe pilot, through the chained report
+     - the report follows the pass pipeline's reads
+   * - clocks of the data jobs, the overrun cut and the datapath clear
+     - the sequencer model, which takes them from the stage probes job and
+       seq (see Values taken from the ports)
+     - a job waits for a free slot and the FFT, an overrun for the FFT's
+       reads and the clear for the closing beat's transfer
+
 Floating-point receiver
 -----------------------
 

@@ -525,6 +525,10 @@ void LockSupervisor::probe_event(const lgn_stage::Event &event) {
     return index < 0 ? 0LL : static_cast<long long>(event[index]);
   };
   const long long cycle = event.cycle;
+
+  // events before the first reset show a random start state
+  if (reset_cycle_ < 0) return;
+
   switch (event.stream) {
     case lgn_stage::LOCK: {
       LockRecord record;
