@@ -262,6 +262,9 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   }
 
   // gap and quiet counts of the watch
+  if (trace_ && watch_ && pause_ != pause_before)
+    std::printf("lock: clock %lld pause %s, gap %lld quiet %lld\n", clock, pause_ ? "on" : "off",
+                gap_, quiet_);
   if (watch_ && clock > watch_start_) {
     if (pause_ && !pause_before)
       gap_ = cfg_.run;
