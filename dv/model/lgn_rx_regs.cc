@@ -151,7 +151,7 @@ class RegisterCheck {
         "registers: %lld counter reads compared, %lld mismatches; %lld event log reads with %lld "
         "time stamps compared, %lld mismatches; %lld EVENT_STATUS and STATUS.CFG_ERROR reads, %lld "
         "mismatches; %lld STATUS.LOCK_STATE reads, %lld mismatches; %lld IRQ_STATUS reads, %lld "
-        "mismatches; irq over %lld clocks, %lld mismatches\n",
+        "mismatches; irq over %lld clocks, %lld stretches differ\n",
         counters_.compared, counters_.mismatches, entries_.compared, times_.compared,
         entries_.mismatches + times_.mismatches, status_.compared, status_.mismatches,
         lock_.compared, lock_.mismatches, irq_status_.compared, irq_status_.mismatches,
