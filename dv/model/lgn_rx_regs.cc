@@ -296,6 +296,7 @@ void RegisterCheck::compare(long long until) {
     while (next_irq < irq_changes_.size() && irq_changes_[next_irq].first <= cycle)
       irq_port = irq_changes_[next_irq++].second;
     if (irq_port != irq_model) {
+      if (irq_mismatch_run > 0) irq_pin_.compared++;
       if (irq_mismatch_run++ == 0) {
         std::snprintf(text, sizeof text,
                       "clock %lld: irq %d, model %d (IRQ_STATUS 0x%03x, IRQ_ENABLE 0x%03x)", cycle,
