@@ -151,7 +151,7 @@ class RegisterCheck {
         "registers: %lld counter reads compared, %lld mismatches; %lld event log reads with %lld "
         "time stamps compared, %lld mismatches; %lld EVENT_STATUS and STATUS.CFG_ERROR reads, %lld "
         "mismatches; %lld STATUS.LOCK_STATE reads, %lld mismatches; %lld IRQ_STATUS reads, %lld "
-        "mismatches; irq over %lld clocks, %lld mismatches\n",
+        "mismatches; irq over %lld clocks, %lld stretches differ\n",
         counters_.compared, counters_.mismatches, entries_.compared, times_.compared,
         entries_.mismatches + times_.mismatches, status_.compared, status_.mismatches,
         lock_.compared, lock_.mismatches, irq_status_.compared, irq_status_.mismatches,
@@ -296,6 +296,7 @@ void RegisterCheck::compare(long long until) {
     while (next_irq < irq_changes_.size() && irq_changes_[next_irq].first <= cycle)
       irq_port = irq_changes_[next_irq++].second;
     if (irq_port != irq_model) {
+      if (irq_mismatch_run > 0) irq_pin_.compared++;
       if (irq_mismatch_run++ == 0) {
         std::snprintf(text, sizeof text,
                       "clock %lld: irq %d, model %d (IRQ_STATUS 0x%03x, IRQ_ENABLE 0x%03x)", cycle,
