@@ -1969,6 +1969,71 @@ does not yet exist:
   the model's report of the same symbol).
 * The preamble slot of the integer search (stage probe int_cfo).
 
+Results of the front end model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every top-level test of the test lists (139 runs) was run once with
+``python3 scripts/run_tests.py --jobs 2 --only top.`` (the runs of
+``make test``, two at a time) with the AGC gate, the search size and the
+tracking enable from the sequencer model. 128 runs had no difference in
+any front end comparison. The 11 others (acq_detect_256, acq_detect_1024,
+acq_random_512, detect_rate, cfg_midframe, dp_reset_midsymbol,
+dropout_256_slip_data, hdr_fail_run, holdover_false_alarm, random_1 and
+random_4) each first differ in a gain update that the model takes one
+clock before the design, where the sequencer releases the AGC after a
+decision (a rejected integer search, a failed header). The sequencer
+model's gate releases it one clock early, and everything after the first
+step differs. The figures below are those of the 128 runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - comparison
+     - values compared
+     - mismatches
+   * - gain codes in every clock, with every update
+     - 92,292,589 (12,069 updates)
+     - 0
+   * - sample pairs and tags
+     - 5,979,495
+     - 0
+   * - detector metrics
+     - 5,979,154
+     - 0
+   * - plateaus and detections entering the queue
+     - 679 each
+     - 0
+   * - detections taken
+     - 615
+     - 0
+   * - integer CFO results
+     - 539
+     - 0
+   * - cross-correlation requests and results
+     - 1,076
+     - 0
+   * - frequency word changes and reports taken by the tracking loop
+     - 9,767
+     - 0
+   * - burst phases
+     - 13,064
+     - 0
+   * - rotator output and compensated FFT input samples
+     - 7,318,704 each
+     - 0
+
+Before the tracking latency of the Tracking section was written, the run
+top.dropout_256_slip_last showed 2 frequency words and 4 burst phases
+different from the model. The report of data symbol 1 arrived one clock
+before the first beat of the next FFT burst of antenna 0, the model applied
+it to that burst and the design to the next one. The specification now
+gives the latency (reports up to two clocks before the burst), the model
+follows it and the run's every word, phase and output beat agree. Under
+the coverage simulator, top.cfg_midframe read an event log that had
+overflowed, and the front end's own comparison of DETECT and FALSE_ALARM
+entries did not allow for the dropped ones. That comparison is now the
+register check's, which follows the overflow rule.
+
 FFT and pilot estimator model
 -----------------------------
 
