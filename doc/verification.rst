@@ -1980,10 +1980,11 @@ any front end comparison. The 11 others (acq_detect_256, acq_detect_1024,
 acq_random_512, detect_rate, cfg_midframe, dp_reset_midsymbol,
 dropout_256_slip_data, hdr_fail_run, holdover_false_alarm, random_1 and
 random_4) each first differ in a gain update that the model takes one
-clock before the design, where the sequencer releases the AGC after a
-decision (a rejected integer search, a failed header). The sequencer
-model's gate releases it one clock early, and everything after the first
-step differs. The figures below are those of the 128 runs.
+clock before the design, and everything after that step differs. Two were
+traced: in cfg_midframe after a rejected integer search and in
+acq_detect_256 after a failed header, the sequencer model's gate releases
+the AGC one clock before the design does. The other nine were not traced
+and show the same pattern. The figures below are those of the 128 runs.
 
 .. list-table::
    :header-rows: 1
