@@ -153,8 +153,9 @@ extern "C" void lgn_front_open(int num_ant, int n_max, int in_w, int forced_dete
   state.front->set_trace(state.trace);
 }
 
-// Called only in clocks where a port of interest is active or changes. The
-// clocks in between are run here with the same levels and no transfer.
+// Called in every clock with the ports of its rising edge. The model runs the
+// clocks from the previous call up to this one, with the previous call's
+// ports, and compares the gain port of this call with the last of them.
 extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tready,
                                 unsigned tdata0, unsigned tdata1, int gain_update,
                                 int gain_code0, int gain_code1, int apb_write, int paddr,
