@@ -84,7 +84,6 @@ struct FrontCheck {
   long long updates = 0;
   long long codes_compared = 0;
   long long mismatches = 0;
-  long long updates_while_busy = 0;
   int reported = 0;
   bool trace = false;
   long long skew_errors = 0;
@@ -155,8 +154,9 @@ extern "C" void lgn_front_open(int num_ant, int n_max, int in_w, int forced_dete
   state.front->set_trace(state.trace);
 }
 
-// Called only in clocks where a port of interest is active or changes. The
-// clocks in between are run here with the same levels and no transfer.
+// Called in every clock with the ports of its rising edge. The model runs the
+// clocks from the previous call up to this one, with the previous call's
+// ports, and compares the gain port of this call with the last of them.
 extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tready,
                                 unsigned tdata0, unsigned tdata1, int gain_update,
                                 int gain_code0, int gain_code1, int apb_write, int paddr,
@@ -198,7 +198,6 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
                     static_cast<long long>(clock), sidx, front.detector_busy());
       bool was_clear = front.clearing();
       front.clock(ports);
-      bool busy = front.detector_busy();
       for (const FrontObserver &observer : state.observers) observer(front, clock);
 
       // skew errors of the input pairing
@@ -236,7 +235,6 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
                    port_update);
         if (!last) continue;
         if (port_update) state.updates++;
-        if (port_update && busy) state.updates_while_busy++;
         if (port_update && state.trace)
           std::printf("front: clock %lld antenna %d port update code %d\n",
                       static_cast<long long>(front.clock_count()), ant, codes[ant]);
@@ -257,9 +255,8 @@ extern "C" const char *lgn_front_first() { return front_first_difference().c_str
 extern "C" int lgn_front_finish() {
   FrontCheck &state = check();
   if (!state.front) return 0;
-  std::printf("front: %lld gain updates, %lld gain codes compared, %lld mismatches, %lld updates "
-              "while the model's detector was busy\n",
-              state.updates, state.codes_compared, state.mismatches, state.updates_while_busy);
+  std::printf("front: %lld gain updates, %lld gain codes compared, %lld mismatches\n",
+              state.updates, state.codes_compared, state.mismatches);
   state.stage->finish(state.cycle);
   state.stage->print();
 

@@ -262,6 +262,9 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   }
 
   // gap and quiet counts of the watch
+  if (trace_ && watch_ && pause_ != pause_before)
+    std::printf("lock: clock %lld pause %s, gap %lld quiet %lld\n", clock, pause_ ? "on" : "off",
+                gap_, quiet_);
   if (watch_ && clock > watch_start_) {
     if (pause_ && !pause_before)
       gap_ = cfg_.run;
@@ -525,6 +528,10 @@ void LockSupervisor::probe_event(const lgn_stage::Event &event) {
     return index < 0 ? 0LL : static_cast<long long>(event[index]);
   };
   const long long cycle = event.cycle;
+
+  // events before the first reset show a random start state
+  if (reset_cycle_ < 0) return;
+
   switch (event.stream) {
     case lgn_stage::LOCK: {
       LockRecord record;
