@@ -2260,6 +2260,59 @@ Values taken from the design
      - a job waits for a free slot and the FFT, an overrun for the FFT's
        reads and the clear for the closing beat's transfer
 
+Known issues of the lock supervisor model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The drop, pause, gap and quiet counts follow the front end model's AGC
+  levels, which are not probed. Where the front end model's AGC leaves the
+  design, the counts can differ by a window. In top.sco_256_m50 the AGC's
+  gain code differs from clock 597902 on, and the end of the transmission
+  that follows comes one pair (8 clocks) before the design's.
+* A header result that the chained path decodes otherwise than the design
+  changes the lock states from there on. In top.acq_detect_1024 the receiver
+  model fails a header that the design decodes as good, after 33 of its 75
+  chained pilot reports differ from the design's.
+* ``holdover()``, ``latest_mark_bad()`` and ``detection_ends_frame()`` lag
+  the port by up to one input sample period, because the model runs behind
+  the front end model.
+* The N + G of the quiet limit and the missed-frame watch is that of the
+  last candidate that passed the cross-correlation, not of the last one
+  taken. The two differ only when a rejected candidate was taken at another
+  search size.
+
+Results of the lock supervisor model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every top-level test of the test lists was run once with
+``python3 scripts/run_tests.py --jobs 2 --only top.`` (the ``make test``
+runner) on the models and design as merged at the time, and the two runs
+with a random start state again after the probes before the first reset
+were left out of the comparison (``make test
+ONLY=top.e2e_256_random_init,top.hw_reset_traffic``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - comparison
+     - compared
+     - mismatches
+   * - lock state changes (lock probe), with their clocks
+     - 2,192 in 139 runs
+     - 2, in top.acq_detect_1024
+   * - losses of lock with their causes, relocks and ends of transmission
+       (supervisor probe), with their clocks
+     - 321 (73 losses, 10 relocks, 237 ends of transmission and one
+       unpredicted loss)
+     - 2, in top.acq_detect_1024 and top.sco_256_m50
+   * - header results, good or failed
+     - 763
+     - 1, in top.acq_detect_1024
+
+Both differences are those of the known issues above, and both tests fail
+first on the comparisons of the model parts before the lock supervisor. The
+24 runs of ``dv/top/tests_lock.list``, run again on the later models
+(``make test ONLY=`` with their names), showed no lock mismatch.
+
 Floating-point receiver
 -----------------------
 
