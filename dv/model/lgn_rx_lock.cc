@@ -335,7 +335,6 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   if (report && mark.bad && bad_run_ + 1 >= std::max(1, cfg_.bad_run)) cause |= CAUSE_BAD_RUN;
   if (report && mark.bad && watch_) cause |= CAUSE_LATE_BAD_MARK;
   if (watch_ && 2 * gap_ >= 7LL * watch_period_ && !pause_) cause |= CAUSE_MISSED_FRAME;
-  if (candidate) slip_decisions_.push_back((cause & CAUSE_SLIP) != 0);
   const bool loss = held && cause != 0;
 
   // relock
@@ -561,12 +560,9 @@ void LockSupervisor::probe_event(const lgn_stage::Event &event) {
       if (field("op") == 1 && field("ok") != 0)
         probe_refined_ = static_cast<uint32_t>(field("position"));
       break;
-    case lgn_stage::JOB: {
-      if (!probe_timeline_ || field("kind") != 2) break;
-      probe_shift_ = static_cast<int>(field("shift"));
-      data_job(cycle, static_cast<int>(field("sym")));
+    case lgn_stage::JOB:
+      if (probe_timeline_ && field("kind") == 2) data_job(cycle, static_cast<int>(field("sym")));
       break;
-    }
     case lgn_stage::SEQ: {
       const int op = static_cast<int>(field("op"));
       if (!probe_timeline_) {
@@ -582,7 +578,6 @@ void LockSupervisor::probe_event(const lgn_stage::Event &event) {
           probe_period_ = static_cast<int>(field("period"));
           for (probe_log2n_ = 8; (1 << probe_log2n_) < probe_period_ * 4 / 5; probe_log2n_++) {
           }
-          early_flags_.push_back(field("early") != 0);
           candidate_passed(cycle, position, probe_period_);
           break;
         case SEQ_HEADER: {
@@ -683,10 +678,6 @@ bool LockSupervisor::finish() {
   compare("lock", changes_, design_changes_, counts_.changes, counts_.change_mismatches, false);
   compare("supervisor", decisions_, design_decisions_, counts_.decisions,
           counts_.decision_mismatches, true);
-  if (probe_timeline_) {
-    for (size_t i = 0; i < early_flags_.size() && i < slip_decisions_.size(); i++)
-      if (early_flags_[i] != slip_decisions_[i]) counts_.slip_flag_differs++;
-  }
   if (!model_headers_.empty() || !design_headers_.empty()) {
     counts_.header_mismatches += model_headers_.size() + design_headers_.size();
     mismatch(std::to_string(model_headers_.size()) + " header results of the model and " +

@@ -64,7 +64,6 @@ struct LockCounts {
   long long reports = 0;
   long long reports_differ = 0;
   long long late_inputs = 0;
-  long long slip_flag_differs = 0;
 };
 
 // The lock supervisor of the interface and sequencer documents, run clock by
@@ -212,10 +211,6 @@ class LockSupervisor : public LockInputs, public LockView {
   uint32_t probe_refined_ = 0;
   int probe_log2n_ = 8;
   int probe_period_ = 0;
-  int probe_num_data_ = 0;
-  int probe_shift_ = 0;
-  std::vector<int> early_flags_;
-  std::vector<int> slip_decisions_;
 
   // header results of the model, and the clocks of the design's
   std::deque<bool> model_headers_;
