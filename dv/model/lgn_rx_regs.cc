@@ -228,8 +228,9 @@ std::vector<LogEntry> RegisterCheck::schedule(long long until) {
     std::snprintf(text, sizeof text, "a %s count has no clock", counter_name(count.counter));
     unplaced_.check(false, text);
   }
-  std::stable_sort(events.begin(), events.end(),
-                   [](const PredictedEvent &a, const PredictedEvent &b) { return a.cause < b.cause; });
+  std::stable_sort(
+      events.begin(), events.end(),
+      [](const PredictedEvent &a, const PredictedEvent &b) { return a.cause < b.cause; });
   std::vector<long long> clears = model_.datapath_clears();
   std::sort(clears.begin(), clears.end());
   predicted_ += static_cast<long long>(events.size());
@@ -329,8 +330,9 @@ void RegisterCheck::compare(long long until) {
         const int detail = static_cast<int>((t.data >> 4) & 0xfff);
         last_read = cycle;
         if (log.empty()) {
-          std::snprintf(text, sizeof text, "clock %lld: event log read %s detail 0x%03x, model empty",
-                        cycle, event_name(code), detail);
+          std::snprintf(text, sizeof text,
+                        "clock %lld: event log read %s detail 0x%03x, model empty", cycle,
+                        event_name(code), detail);
           entries_.check(code == EVENT_EMPTY && detail == 0, text);
         } else {
           const LogEntry entry = log.front();
@@ -348,7 +350,8 @@ void RegisterCheck::compare(long long until) {
                       t.data, event_time);
         times_.check(t.data == static_cast<uint32_t>(event_time), text);
       } else if (t.addr == kRegEventStatus) {
-        const uint32_t expected = static_cast<uint32_t>(log.size()) | (overflow ? kEventStatusOverflow : 0);
+        const uint32_t expected =
+            static_cast<uint32_t>(log.size()) | (overflow ? kEventStatusOverflow : 0);
         std::snprintf(text, sizeof text, "clock %lld: EVENT_STATUS reads 0x%03x, model 0x%03x",
                       cycle, t.data, expected);
         status_.check((t.data & 0x11f) == expected, text);
