@@ -167,7 +167,9 @@ uint32_t RxSequencer::frame_value(long long cycle) const {
   return value;
 }
 
-// The gate follows the state from the clock after each change.
+// The gate follows the state from the clock after each change. A rejected
+// candidate or a failed header passes through a reject state of one clock,
+// so its callers give the clock after the result.
 void RxSequencer::set_state(State state, long long cycle) {
   state_ = state;
   int mode = GATE_FROZEN;
@@ -289,7 +291,7 @@ void RxSequencer::pair(long long cycle, uint32_t sidx) {
   FftJob next;
   if ((state_ == PREAMBLE_JOB || state_ == SIGNALING_JOB) && expected_job(next) &&
       distance(sidx, next.start + depth_ - kMargin) >= 0) {
-    set_state(IDLE, cycle);
+    set_state(IDLE, cycle + 1);
     idle_check(cycle + 1);
   }
   check_cut_due(cycle + 1);
@@ -698,7 +700,7 @@ void RxSequencer::integer_result(long long cycle, bool ok) {
   strobe(Strobe{1, cycle});
   if (preamble_slot_ >= 0) free_slot(preamble_slot_);
   preamble_slot_ = -1;
-  set_state(IDLE, cycle);
+  set_state(IDLE, cycle + 1);
   idle_check(cycle + 1);
 }
 
@@ -716,7 +718,7 @@ void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
     predictions().count(COUNT_FALSE_ALARM, cycle);
     predictions().event(EVENT_FALSE_ALARM, 0, cycle, "sequencer");
     strobe(Strobe{1, cycle});
-    set_state(IDLE, cycle);
+    set_state(IDLE, cycle + 1);
     idle_check(cycle + 1);
     return;
   }
@@ -774,7 +776,7 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   if (state_ != HEADER) return;
   if (lock_inputs_) lock_inputs_->header_result(cycle, good);
   if (!good || num_data < 1) {
-    set_state(IDLE, cycle);
+    set_state(IDLE, cycle + 1);
     idle_check(cycle + 1);
     return;
   }
