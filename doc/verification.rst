@@ -1790,8 +1790,13 @@ Known issues of the model
   refined position) come from the probes int_cfo and xcorr. The front end
   model computes the same values and compares them with these probes, but
   the sequencer model does not yet take them from it.
-* The holdover state is read from the stage probe lock unless the lock
-  supervisor model is connected to the sequencer model.
+* The holdover state, the latest quality mark and the holdover ending's
+  conditions are read from the lock supervisor model, which connects itself
+  in every top-level test. With ``+no_lock_model`` or ``+lock_probe_timeline``
+  the holdover state is read from the stage probe lock instead.
+* Where the testbench forces the detection at the queue's output (the
+  xcorr_reach and acq_random tests), the forced detection is taken as
+  stimulus and not compared.
 * LLR_SAT is counted in the clock in which the beat is transferred at the
   output port, not in the clock in which it enters the output FIFO.
 * A skew error is seen only through its datapath clear.
@@ -1811,7 +1816,10 @@ model, the lock supervisor model and the register checks merged. The 13
 runs whose testbench forces the detection at the queue's output (the
 xcorr_reach and acq_random tests) were run again with ``make test
 ONLY=top.xcorr_reach_,top.acq_random_`` once the model took that detection
-as stimulus. The figures below are the sums over the 139 runs.
+as stimulus. The figures below are the sums over the 139 runs. After the
+AGC gate took the one-clock reject state, the 14 runs that had failed on the
+front end model's gain comparison were run again (``make test ONLY=`` with
+their names, two at a time), and 11 of them pass.
 
 .. list-table::
    :header-rows: 1
@@ -1862,11 +1870,13 @@ is in top.acq_detect_1024, a listed failure, where the front end model's
 gain codes depart from the design's first and the model's header of one frame
 then fails where the design's is good. The output beat mismatches are in
 runs where the front end model's gain codes depart from the design's before
-the beats (cfg_midframe, cfo_256_edge_neg, deep_null_off, detect_rate,
-acq_detect_256, acq_detect_1024 and sco_256_m50 among them). In
-cfo_256_edge_neg the model steps at the AGC step point u(3) - G of a frame
-whose header came after u(2) - G, and the design holds the same pending step
-until the timeline ends. The case is with the sequencer's designer.
+the beats. In the full run these were released from the freeze one clock
+early after a rejected candidate or a failed header, which the model has
+since corrected. The runs still failing on the gain comparison
+(acq_detect_256, acq_detect_1024, detect_rate and random_1) step some five
+clocks before a detection enters the queue, while the sequencer's gate is
+free, which places the difference at the detector's busy of the front end
+model.
 
 Front end model
 ---------------
