@@ -195,7 +195,7 @@ module tb_top;
     compared   = lgn_rx_model_count(0);
     mismatches = lgn_rx_model_count(1);
     $display(
-        "model: %0d beats compared, %0d mismatches (%0d not predicted, %0d modelled and not sent, %0d closing beats, %0d cut causes from the port), %0d modelled beats left at the end, %0d symbols and %0d headers modelled, %0d re-estimates compared with %0d mismatches",
+        "model: %0d beats compared, %0d mismatches (%0d not predicted, %0d modelled and not sent, %0d closing beats, %0d of them with the sequencer model's cut status), %0d modelled beats left at the end, %0d symbols and %0d headers modelled, %0d re-estimates compared with %0d mismatches",
         compared, mismatches, lgn_rx_model_count(2), lgn_rx_model_count(10), lgn_rx_model_count(3),
         lgn_rx_model_count(4), lgn_rx_model_count(5), lgn_rx_model_count(6), lgn_rx_model_count(7),
         lgn_rx_model_count(8), lgn_rx_model_count(9));
@@ -207,7 +207,8 @@ module tb_top;
     if (mismatches > 0)
       fail($sformatf("%0d output beats differ from the receiver model", mismatches));
     if (lgn_rx_model_count(19) > 0)
-      fail($sformatf("%0d sequencer decisions differ from the sequencer model", lgn_rx_model_count(19)));
+      fail($sformatf(
+           "%0d sequencer decisions differ from the sequencer model", lgn_rx_model_count(19)));
   endfunction
 
   function automatic void fail(string reason);
