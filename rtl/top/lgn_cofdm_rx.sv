@@ -589,6 +589,7 @@ module lgn_cofdm_rx
   // lock supervisor
   lock_state_e                    lock_state;
   logic                           last_bad;
+  logic                           lock_released;
   logic                           quiet_valid;
   logic        [      SIDX_W-1:0] quiet_until;
   logic                           sym_out;
@@ -598,6 +599,7 @@ module lgn_cofdm_rx
   logic                           seq_frame_end;
   logic                           seq_frame_lost;
   logic                           seq_frame_early;
+  logic                           seq_frame_slipped;
   logic        [      SIDX_W-1:0] seq_frame_end_sidx;
   logic        [       SYM_W-1:0] seq_timeline_sym;
   logic                           seq_false_alarm;
@@ -628,6 +630,7 @@ module lgn_cofdm_rx
       .frame_start   (seq_frame_start),
       .frame_position(seq_frame_position),
       .frame_early   (seq_frame_early),
+      .frame_slipped (seq_frame_slipped),
       .frame_end_sidx(seq_frame_end_sidx),
       .frame_end     (seq_frame_end),
       .frame_lost    (seq_frame_lost),
@@ -644,6 +647,7 @@ module lgn_cofdm_rx
       .mark_jump     (report.jump),
       .lock_state    (lock_state),
       .last_bad      (last_bad),
+      .released      (lock_released),
       .quiet_valid   (quiet_valid),
       .quiet_until   (quiet_until),
       .cnt_inc       (sup_cnt_inc),
@@ -718,6 +722,7 @@ module lgn_cofdm_rx
       .hdr_valid        (hdr_valid),
       .hdr              (hdr_result),
       .holdover         (lock_state == LOCK_HOLDOVER),
+      .released         (lock_released),
       .last_bad         (last_bad),
       .quiet_valid      (quiet_valid),
       .quiet_until      (quiet_until),
@@ -734,6 +739,7 @@ module lgn_cofdm_rx
       .frame_start      (seq_frame_start),
       .frame_position   (seq_frame_position),
       .frame_early      (seq_frame_early),
+      .frame_slipped    (seq_frame_slipped),
       .frame_end_sidx   (seq_frame_end_sidx),
       .frame_period     (seq_frame_period),
       .frame_end        (seq_frame_end),
