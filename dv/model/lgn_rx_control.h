@@ -128,6 +128,8 @@ class LockInputs {
   // the last data symbol's samples have arrived, a normal end only
   virtual void timeline_end(long long cycle, uint32_t end_by_count) = 0;
   virtual void frame_cut(long long cycle, int end_status) = 0;
+  // a candidate rejected as early by the boundary rule
+  virtual void candidate_early(long long cycle) { (void)cycle; }
   virtual void datapath_reset(long long cycle) = 0;
 };
 

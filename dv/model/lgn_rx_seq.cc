@@ -146,6 +146,12 @@ void RxSequencer::hardware_reset(long long cycle) {
   flushing_ = false;
   probe_lock_state_ = LOCK_SEARCHING;
   good_end_valid_ = false;
+  boundary_off_ = false;
+  last_good_index_ = -1;
+  last_good_holdover_ = false;
+  last_good_mark_bad_ = false;
+  mark_wait_ = false;
+  held_ = false;
   step_armed_ = false;
   step_cycles_.clear();
   gate_modes_.clear();
@@ -328,7 +334,7 @@ bool RxSequencer::stale(const Queued &d) const {
     last = &frame_;
   else if (previous_.header_good && !previous_.cut)
     last = &previous_;
-  if (!last || last->ended_in_holdover) return false;
+  if (!last || last->ended_in_holdover || boundary_off_) return false;
   if (last->timeline_done && last->latest_mark_bad) return false;
   return distance(d.position, last->end_by_count) < -(n / 8);
 }
@@ -543,6 +549,7 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
       pass_queue_.push_back(symbol);
       frame_.last_transformed = expected.sym;
       frame_.next_sym++;
+      last_job_slot_ = slot;
       if (lock_inputs_) lock_inputs_->data_job(cycle, expected.sym);
       if (expected.sym == frame_.ctx.num_data)
         end_timeline(cycle);
@@ -571,6 +578,9 @@ void RxSequencer::descriptor_written(long long cycle, int slot, const SlotDescri
 void RxSequencer::end_timeline(long long cycle) {
   frame_.timeline_done = true;
   frame_.ended_in_holdover = holdover();
+  if (frame_.index == last_good_index_) last_good_holdover_ = frame_.ended_in_holdover;
+  mark_wait_ = true;
+  mark_wait_slot_ = last_job_slot_;
   moves_.clear();
   track_off(cycle);
   predictions().event(EVENT_FRAME_END, 0, cycle, "sequencer");
@@ -646,6 +656,7 @@ void RxSequencer::cut_frame(long long cycle, int sym, int end_status) {
   close_status_ = end_status;
   close_frame_ = frame_.index;
   frame_.ended_in_holdover = end_status == END_LOST_LOCK;
+  if (frame_.index == last_good_index_) last_good_holdover_ = frame_.ended_in_holdover;
   set_state(IDLE, cycle);
   if (holdover_pending_) {
     holdover_pending_ = false;
@@ -722,8 +733,38 @@ void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
     idle_check(cycle + 1);
     return;
   }
-  // a rejected candidate leaves the parity of the last frame as it was
   frame_.refined = position;
+  const bool early = good_end_valid_ && distance(position + 16, good_end_) < 0;
+
+  // an early candidate waits for the last frame's last mark
+  if (early && mark_wait_) {
+    held_ = true;
+    return;
+  }
+  judge(early && cycle <= mark_wait_end_ ? mark_wait_end_ + 1 : cycle, early);
+}
+
+// A candidate whose refined position lies before the last good frame's end
+// is rejected while that frame's boundary holds. A rejected candidate leaves
+// the parity of the last frame as it was.
+void RxSequencer::judge(long long cycle, bool early) {
+  const bool boundary = good_end_valid_ && !boundary_off_ && !last_good_holdover_ &&
+                        !last_good_mark_bad_;
+  if (early && boundary) {
+    false_alarms++;
+    early_rejected++;
+    predictions().count(COUNT_FALSE_ALARM, cycle);
+    predictions().event(EVENT_FALSE_ALARM, 1, cycle, "sequencer");
+    Strobe rejected;
+    rejected.op = 1;
+    rejected.cycle = cycle;
+    rejected.early = true;
+    strobe(rejected);
+    if (lock_inputs_) lock_inputs_->candidate_early(cycle);
+    set_state(IDLE, cycle + 1);
+    idle_check(cycle + 1);
+    return;
+  }
   parity_ = frame_.ctx.parity;
   predictions().event(EVENT_DETECT, 0, cycle, "sequencer");
   Strobe passed;
@@ -731,12 +772,18 @@ void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
   passed.cycle = cycle;
   passed.position = frame_.coarse;
   passed.period = frame_.n + frame_.g;
-  passed.early = good_end_valid_ &&
-                 distance(frame_.coarse + static_cast<uint32_t>(frame_.n / 8), good_end_) < 0;
+  passed.early = early;
   strobe(passed);
   if (lock_inputs_)
     lock_inputs_->candidate_passed(cycle, frame_.coarse, frame_.n + frame_.g);
   set_state(SIGNALING_JOB, cycle);
+}
+
+// the lock supervisor's release at the end of a transmission
+void RxSequencer::transmission_end(long long cycle) {
+  (void)cycle;
+  good_end_valid_ = false;
+  boundary_off_ = true;
 }
 
 void RxSequencer::header_decoded(int status, int corrected, int constellation, int num_data) {
@@ -790,6 +837,10 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   set_state(DATA_JOBS, cycle);
   good_end_valid_ = true;
   good_end_ = frame_.end_by_count;
+  boundary_off_ = false;
+  last_good_index_ = frame_.index;
+  last_good_holdover_ = false;
+  last_good_mark_bad_ = false;
   track_on(cycle + 1);
   step_armed_ = true;
   step_armed_cycle_ = cycle;
@@ -818,6 +869,18 @@ void RxSequencer::pilot_report(long long cycle, int slot, int sym, bool bad) {
   Slot &s = slots_[slot & 3];
   s.report_cycle = cycle;
   s.desc.bad = bad;
+  if (s.desc.kind == KIND_DATA && s.frame == last_good_index_) last_good_mark_bad_ = bad;
+
+  // the wait for the last frame's last mark ends in the second clock after
+  // its report, and a held candidate is judged in the clock after
+  if (mark_wait_ && (slot & 3) == mark_wait_slot_) {
+    mark_wait_ = false;
+    mark_wait_end_ = cycle + 2;
+    if (held_) {
+      held_ = false;
+      judge(cycle + 3, true);
+    }
+  }
   Frame *f = frame_of(s.frame);
   if (!f || s.desc.kind != KIND_DATA) return;
   f->latest_mark_bad = bad;
@@ -943,6 +1006,9 @@ void RxSequencer::clear(long long cycle) {
   track_off(cycle);
   step_armed_ = false;
   good_end_valid_ = false;
+  boundary_off_ = false;
+  mark_wait_ = false;
+  held_ = false;
   decoded_.clear();
   flushing_ = false;
   set_state(IDLE, cycle);
@@ -1140,8 +1206,10 @@ void RxSequencer::summary(FILE *file) const {
   }
   std::fprintf(file,
                "model sequencer: %lld stale detections, %lld false alarms, %lld cuts, %lld "
-               "window moves, %lld holdover endings, %lld forced detections\n",
-               stale_dropped, false_alarms, cuts, window_moves, holdover_endings, forced_taken);
+               "window moves, %lld holdover endings, %lld forced detections, %lld early "
+               "candidates rejected\n",
+               stale_dropped, false_alarms, cuts, window_moves, holdover_endings, forced_taken,
+               early_rejected);
 }
 
 void RxSequencer::probe(const lgn_stage::Event &e) {

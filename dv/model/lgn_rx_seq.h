@@ -84,6 +84,7 @@ class RxSequencer {
   void skew_error(long long cycle);
   void overrun(long long cycle);
   void clear(long long cycle);
+  void transmission_end(long long cycle);
 
   // back end
   void fft_done(long long cycle, int slot);
@@ -166,6 +167,7 @@ class RxSequencer {
   long long window_moves = 0;
   long long holdover_endings = 0;
   long long forced_taken = 0;
+  long long early_rejected = 0;
 
  private:
   enum State {
@@ -253,6 +255,7 @@ class RxSequencer {
 
   void probe(const lgn_stage::Event &event);
   void header_result(long long cycle, bool good, int constellation, int num_data);
+  void judge(long long cycle, bool early);
   void strobe(const Strobe &model);
   void strobe_shown(const Strobe &design);
   void close_shown(const Strobe &design);
@@ -325,6 +328,15 @@ class RxSequencer {
   uint32_t last_pair_ = 0;
   bool good_end_valid_ = false;
   uint32_t good_end_ = 0;
+  bool boundary_off_ = false;
+  long long last_good_index_ = -1;
+  bool last_good_holdover_ = false;
+  bool last_good_mark_bad_ = false;
+  bool mark_wait_ = false;
+  long long mark_wait_end_ = -1;
+  int mark_wait_slot_ = -1;
+  int last_job_slot_ = -1;
+  bool held_ = false;
   bool step_armed_ = false;
   long long step_armed_cycle_ = -1;
   uint32_t step_point_ = 0;
