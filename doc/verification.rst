@@ -1684,7 +1684,8 @@ in that clock.
      -
    * - strobes (seq, ops 0, 1, 3, 4, 5 and 12)
      - candidate passed with its coarse position, N + G and the early flag,
-       false alarm, frame end with the end by count and L, overrun cut and
+       false alarm (with the early flag of a candidate rejected as early),
+       frame end with the end by count and L, overrun cut and
        holdover ending with the symbol cut at (and the detection's position),
        detection taken in holdover
      - the clock itself
@@ -1705,6 +1706,16 @@ in that clock.
    * - closing beat (output port)
      - end status 1 or 3 of the model's cut
      -
+
+A candidate whose refined position lies more than 16 samples before the end
+by count of the last frame with a good header is judged early. While that
+frame's boundary holds (it did not end in holdover and its latest mark is
+good) such a candidate is rejected as a false alarm with detail 1, and the
+lock supervisor model is told through ``candidate_early()``. When the last
+frame's timeline ended with its last data job, an early candidate is judged
+in the first clock after the wait for that job's report. The record of that
+end is cleared by the resets and by ``transmission_end()``, which the lock
+supervisor model calls at the end of a transmission.
 
 The model predicts these counters and events, each with the clock of its
 strobe as the Counters and events section of the Sequencer document gives
