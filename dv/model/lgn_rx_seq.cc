@@ -739,6 +739,11 @@ void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
   // an early candidate waits for the last frame's last mark
   if (early && mark_wait_) {
     held_ = true;
+    Strobe held;
+    held.op = 13;
+    held.cycle = cycle;
+    held.early = true;
+    strobe(held);
     return;
   }
   judge(early && cycle <= mark_wait_end_ ? mark_wait_end_ + 1 : cycle, early);
@@ -774,8 +779,10 @@ void RxSequencer::judge(long long cycle, bool early) {
   passed.period = frame_.n + frame_.g;
   passed.early = early;
   strobe(passed);
-  if (lock_inputs_)
+  if (lock_inputs_) {
     lock_inputs_->candidate_passed(cycle, frame_.coarse, frame_.n + frame_.g);
+    if (early) lock_inputs_->candidate_early(cycle);
+  }
   set_state(SIGNALING_JOB, cycle);
 }
 
@@ -1336,6 +1343,7 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
         case 4:
         case 5:
         case 12:
+        case 13:
           strobe_shown(shown);
           break;
         default:
