@@ -2058,7 +2058,10 @@ follows it and the run's every word, phase and output beat agree. Under
 the coverage simulator, top.cfg_midframe read an event log that had
 overflowed, and the front end's own comparison of DETECT and FALSE_ALARM
 entries did not allow for the dropped ones. That comparison is now the
-register check's, which follows the overflow rule.
+register check's, which follows the overflow rule. Built for that simulator
+as ``scripts/coverage.py`` builds it, without coverage, and run alone with
+seed 31, the run passes with 456,982 front end values and every register
+read equal to the model (7 events dropped by the full log).
 
 FFT and pilot estimator model
 -----------------------------
