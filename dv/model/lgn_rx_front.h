@@ -371,6 +371,7 @@ class RxFront {
   DetectorState det_;
   std::deque<std::pair<int64_t, int>> sizes_;
   std::deque<std::pair<int64_t, bool>> busy_changes_;
+  std::deque<std::pair<int64_t, int64_t>> busy_holds_;
   void busy_from(int64_t clock, bool busy);
   std::deque<std::pair<Detection, int64_t>> in_flight_;
   std::deque<Detection> fifo_;

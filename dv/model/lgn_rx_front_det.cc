@@ -41,6 +41,7 @@ void RxFront::detector_reset() {
   det_restart(size_at(clock_));
   blank_seen_ = false;
   busy_changes_.clear();
+  busy_holds_.clear();
 }
 
 void RxFront::det_restart(int log2n) {
@@ -96,13 +97,15 @@ void RxFront::detector_clock(bool blank_now) {
   }
 
   while (busy_changes_.size() > 1 && busy_changes_[1].first <= clock_) busy_changes_.pop_front();
+  while (!busy_holds_.empty() && busy_holds_.front().second < clock_) busy_holds_.pop_front();
 }
 
 // Busy follows the metric stage: it rises in the clock after the metric of a
 // run's first sample, falls after the metric that ends the run or makes it 2N
-// long, and with a detection holds until the detection enters the FIFO. The
-// metric clocks here are one less than the stage-probe clocks, while a
-// detection's clock is the probe clock of its FIFO entry.
+// long. A detection holds it from its ending sample's metric until it enters
+// the FIFO, whatever the runs after it do. The metric clocks here are one
+// less than the stage-probe clocks, while a detection's clock is the probe
+// clock of its FIFO entry.
 void RxFront::busy_from(int64_t clock, bool busy) {
   while (!busy_changes_.empty() && busy_changes_.back().first >= clock) busy_changes_.pop_back();
   if (busy_changes_.empty() || busy_changes_.back().second != busy)
@@ -110,6 +113,8 @@ void RxFront::busy_from(int64_t clock, bool busy) {
 }
 
 bool RxFront::busy_at(int64_t clock) const {
+  for (const auto &hold : busy_holds_)
+    if (hold.first <= clock && clock <= hold.second) return true;
   bool busy = false;
   for (const auto &change : busy_changes_) {
     if (change.first > clock) break;
@@ -221,10 +226,8 @@ void RxFront::detector_sample(const PendingTap &tap) {
   if (!det_.run) return;
   det_.run = false;
   uint32_t minimum = cfg_.det.plateau_min == 0 ? 1 : cfg_.det.plateau_min;
-  if (det_.length < minimum) {
-    busy_from(metric_clock + 1, false);
-    return;
-  }
+  busy_from(metric_clock + 1, false);
+  if (det_.length < minimum) return;
 
   Detection detection;
   uint32_t used = std::min<uint32_t>(det_.length, 5 * n / 4);
@@ -237,8 +240,7 @@ void RxFront::detector_sample(const PendingTap &tap) {
   detection.position = det_.first + (det_.length - used) + ((used - 1) >> 1) - (n - 1) + n / 64;
   detection.frac_cfo = vector_angle(det_.peak_re, det_.peak_im);
   detection.clock = metric_clock + kFifoLatency;
-  busy_from(metric_clock, true);
-  busy_from(detection.clock, false);
+  busy_holds_.push_back({metric_clock, detection.clock - 1});
   in_flight_.push_back({detection, detection.clock});
   detection_log_.push_back(detection);
 }
