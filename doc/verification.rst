@@ -2235,8 +2235,9 @@ from the design's own strobes (stage probe seq, ops 0, 2, 3, 4, 5 and 11,
 data jobs from the job probe, and the end by count from the refined position
 of the xcorr probe) in place of the sequencer model, and
 ``+lock_probe_reports`` takes the marks from the pilot probe in place of the
-chained pilot estimator. The environment variable ``LGN_LOCK_TRACE`` prints
-each decision.
+chained pilot estimator. A run with ``+no_stage_check`` has no chained
+reports and needs ``+lock_probe_reports``. The environment variable
+``LGN_LOCK_TRACE`` prints each decision.
 
 Values taken from the design
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
