@@ -1825,16 +1825,14 @@ Known issues of the model
 Results of the receiver model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every top-level test of the test lists (139 runs, the ``top.`` names of
-``make test``) was run two at a time with the sequencer model, the front end
-model, the lock supervisor model and the register checks merged. The 13
-runs whose testbench forces the detection at the queue's output (the
-xcorr_reach and acq_random tests) were run again with ``make test
-ONLY=top.xcorr_reach_,top.acq_random_`` once the model took that detection
-as stimulus. The figures below are the sums over the 139 runs. After the
-AGC gate took the one-clock reject state, the 14 runs that had failed on the
-front end model's gain comparison were run again (``make test ONLY=`` with
-their names, two at a time), and 11 of them pass.
+Every top-level test of the test lists (140 runs, the ``top.`` names of
+``make test``, two at a time) was run with the sequencer model, the front
+end model, the lock supervisor model, the stage comparison and the register
+checks merged. 136 runs pass. The four that fail are listed known failures
+(acq_detect_1024, acq_random_256, dropout_1024_slip_tail_1ant_stall and
+dropout_1024_slip_end_1ant_stall), and none of them fails on a comparison
+of the receiver model or the sequencer model. The figures are the sums over
+the 140 runs.
 
 .. list-table::
    :header-rows: 1
@@ -1842,56 +1840,46 @@ their names, two at a time), and 11 of them pass.
    * - comparison
      - values compared
      - mismatches
+   * - output beats, field by field
+     - 2,302,491
+     - 0
    * - search sizes
-     - 201
+     - 203
      - 0
    * - detections taken
-     - 851
+     - 856
      - 0
    * - FFT jobs
-     - 6,746
-     - 2
+     - 6,769
+     - 0
    * - slot descriptors
-     - 6,746
-     - 2
+     - 6,769
+     - 0
    * - pass requests
-     - 14,005
-     - 2
+     - 14,023
+     - 0
    * - estimate requests
-     - 5,955
-     - 2
+     - 5,973
+     - 0
    * - header results
-     - 764
-     - 2
+     - 766
+     - 0
    * - sequencer strobes
-     - 1,401
-     - 1
+     - 1,409
+     - 0
    * - window moves
      - 16
      - 0
    * - gain updates against the model's AGC gate
-     - 13,386
+     - 13,422
      - 0
    * - closing statuses
      - 5
      - 0
-   * - output beats
-     - 2,290,538
-     - 2,829
 
-The runs met 147 stale detections, 9 false alarms, 6 cuts, 5 holdover
-endings, 16 window moves and 69 forced detections. Every sequencer mismatch
-is in top.acq_detect_1024, a listed failure, where the front end model's
-gain codes depart from the design's first and the model's header of one frame
-then fails where the design's is good. The output beat mismatches are in
-runs where the front end model's gain codes depart from the design's before
-the beats. In the full run these were released from the freeze one clock
-early after a rejected candidate or a failed header, which the model has
-since corrected. The runs still failing on the gain comparison
-(acq_detect_256, acq_detect_1024, detect_rate and random_1) step some five
-clocks before a detection enters the queue, while the sequencer's gate is
-free, which places the difference at the detector's busy of the front end
-model.
+The runs met 147 stale detections, 11 false alarms (2 of them early
+candidates rejected against the last frame's end), 6 cuts, 5 holdover
+endings, 16 window moves and 69 detections forced by the testbench.
 
 Front end model
 ---------------
