@@ -2007,19 +2007,13 @@ does not yet exist:
 Results of the front end model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every top-level test of the test lists (139 runs) was run once with
+Every top-level test of the test lists (140 runs) was run once with
 ``python3 scripts/run_tests.py --jobs 2 --only top.`` (the runs of
 ``make test``, two at a time) with the AGC gate, the search size and the
-tracking enable from the sequencer model. 128 runs had no difference in
-any front end comparison. The 11 others (acq_detect_256, acq_detect_1024,
-acq_random_512, detect_rate, cfg_midframe, dp_reset_midsymbol,
-dropout_256_slip_data, hdr_fail_run, holdover_false_alarm, random_1 and
-random_4) each first differ in a gain update that the model takes one
-clock before the design, and everything after that step differs. Two were
-traced: in cfg_midframe after a rejected integer search and in
-acq_detect_256 after a failed header, the sequencer model's gate releases
-the AGC one clock before the design does. The other nine were not traced
-and show the same pattern. The figures below are those of the 128 runs.
+tracking enable from the sequencer model. No front end comparison differed
+in any run. 136 runs passed, and the 4 others fail on their own checks and
+are listed known failures (acq_detect_1024, acq_random_256,
+dropout_1024_slip_tail_1ant_stall and dropout_1024_slip_end_1ant_stall).
 
 .. list-table::
    :header-rows: 1
@@ -2028,35 +2022,46 @@ and show the same pattern. The figures below are those of the 128 runs.
      - values compared
      - mismatches
    * - gain codes in every clock, with every update
-     - 92,292,589 (12,069 updates)
+     - 100,802,204 (13,431 updates)
      - 0
    * - sample pairs and tags
-     - 5,979,495
+     - 6,533,387
      - 0
    * - detector metrics
-     - 5,979,154
+     - 6,533,010
      - 0
    * - plateaus and detections entering the queue
-     - 679 each
+     - 925 each
      - 0
    * - detections taken
-     - 615
+     - 856
      - 0
    * - integer CFO results
-     - 539
+     - 777
      - 0
    * - cross-correlation requests and results
-     - 1,076
+     - 1,542
      - 0
    * - frequency word changes and reports taken by the tracking loop
-     - 9,767
+     - 10,459
      - 0
    * - burst phases
-     - 13,064
+     - 15,273
      - 0
    * - rotator output and compensated FFT input samples
-     - 7,318,704 each
+     - 7,960,752 each
      - 0
+   * - all front end values
+     - 129,820,862
+     - 0
+
+An earlier run of the same tests, with the sequencer model's gate of that
+time, failed 11 runs on a gain update that the model took one clock before
+the design. In two of them the design released the AGC in the second clock
+after a rejected integer search or a failed header, and the sequencer model
+in the first. In the others the detector's busy fell early in the model when
+a short run followed a detection still on its way to the queue. Both models
+were corrected, and the runs above include them.
 
 Before the tracking latency of the Tracking section was written, the run
 top.dropout_256_slip_last showed 2 frequency words and 4 burst phases
