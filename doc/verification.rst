@@ -2059,9 +2059,10 @@ An earlier run of the same tests, with the sequencer model's gate of that
 time, failed 11 runs on a gain update that the model took one clock before
 the design. In two of them the design released the AGC in the second clock
 after a rejected integer search or a failed header, and the sequencer model
-in the first. In the others the detector's busy fell early in the model when
-a short run followed a detection still on its way to the queue. Both models
-were corrected, and the runs above include them.
+in the first. After that was corrected, acq_detect_256 showed the model's
+detector busy falling early when a short run followed a detection still on
+its way to the queue. Both models were corrected. The other nine runs were
+not traced one by one, and they pass with both corrections.
 
 Before the tracking latency of the Tracking section was written, the run
 top.dropout_256_slip_last showed 2 frequency words and 4 burst phases
