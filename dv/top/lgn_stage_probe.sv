@@ -57,7 +57,8 @@ package lgn_stage_pkg;
     SEQ_CLOSE_DONE   = 9,
     SEQ_SYM_OUT      = 10,
     SEQ_CLEAR        = 11,
-    SEQ_HOLD_TAKE    = 12
+    SEQ_HOLD_TAKE    = 12,
+    SEQ_EARLY_HELD   = 13
   } seq_op_e;
 
   typedef enum int {
@@ -598,6 +599,7 @@ module lgn_stage_seq_probe
     input logic        [  SIDX_W-1:0] coarse,
     input logic        [PERIOD_W-1:0] period,
     input logic                       frame_early,
+    input logic                       frame_slipped,
     input logic                       false_alarm,
     input logic                       hdr_valid,
     input hdr_result_t                hdr,
@@ -617,23 +619,29 @@ module lgn_stage_seq_probe
     input end_status_e                close_status,
     input logic                       close_done,
     input logic                       frame_open,
-    input logic                       sym_out
+    input logic                       sym_out,
+    input logic                       early_held
 );
 
   longint cycle = 0;
   longint last_sidx = -1;
   bit clear_q = 1'b0;
+  bit held_q = 1'b0;
 
   always @(posedge clk) begin
     cycle++;
     if (rst_n === 1'b1 && pair_valid) last_sidx = longint'(pair_sidx);
     if (active && rst_n === 1'b1) begin
+      if (early_held && !held_q) begin
+        put(STAGE_SEQ, cycle, SEQ_EARLY_HELD, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, last_sidx);
+      end
       if (frame_start) begin
         put(STAGE_SEQ, cycle, SEQ_CANDIDATE, coarse, period, frame_early, 0, 0, 0, 0, 0, 0, 0,
             last_sidx);
       end
-      if (false_alarm)
-        put(STAGE_SEQ, cycle, SEQ_FALSE_ALARM, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, last_sidx);
+      if (false_alarm) begin
+        put(STAGE_SEQ, cycle, SEQ_FALSE_ALARM, 0, 0, frame_slipped, 0, 0, 0, 0, 0, 0, 0, last_sidx);
+      end
       if (hdr_valid) begin
         put(STAGE_SEQ, cycle, SEQ_HEADER, 0, 0, 0, hdr.status, 0, 0, hdr.status == HDR_OK,
             hdr.constellation, hdr.num_data, 0, last_sidx);
@@ -668,6 +676,7 @@ module lgn_stage_seq_probe
       end
     end
     clear_q = clear === 1'b1;
+    held_q  = early_held === 1'b1;
     if (rst_n !== 1'b1) last_sidx = -1;
   end
 
@@ -881,35 +890,37 @@ bind lgn_reestimator lgn_stage_pass_probe #(
 bind lgn_sequencer lgn_stage_seq_probe #(
     .PERIOD_W(PERIOD_W)
 ) u_stage_probe (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .clear       (clear),
-    .pair_valid  (pair_valid),
-    .pair_sidx   (pair_sidx),
-    .frame_start (frame_start),
-    .coarse      (coarse),
-    .period      (period),
-    .frame_early (frame_early),
-    .false_alarm (false_alarm),
-    .hdr_valid   (hdr_valid),
-    .hdr         (hdr),
-    .frame_end   (frame_end),
-    .frame_stop  (frame_stop),
-    .sym         (sym),
-    .overrun_cut (overrun_cut),
-    .frame_lost  (frame_lost),
-    .cut_sym     (cut_sym),
-    .end_limit   (end_limit),
-    .hold_take   (hold_take),
-    .det_position(det.position),
-    .overrun     (overrun),
-    .pass_done   (pass_done),
-    .pass_slot   (pass.slot),
-    .close_req   (close_req),
-    .close_status(close_status),
-    .close_done  (close_done),
-    .frame_open  (frame_open),
-    .sym_out     (sym_out)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .clear        (clear),
+    .pair_valid   (pair_valid),
+    .pair_sidx    (pair_sidx),
+    .frame_start  (frame_start),
+    .coarse       (coarse),
+    .period       (period),
+    .frame_early  (frame_early),
+    .frame_slipped(frame_slipped),
+    .false_alarm  (false_alarm),
+    .hdr_valid    (hdr_valid),
+    .hdr          (hdr),
+    .frame_end    (frame_end),
+    .frame_stop   (frame_stop),
+    .sym          (sym),
+    .overrun_cut  (overrun_cut),
+    .frame_lost   (frame_lost),
+    .cut_sym      (cut_sym),
+    .end_limit    (end_limit),
+    .hold_take    (hold_take),
+    .det_position (det.position),
+    .overrun      (overrun),
+    .pass_done    (pass_done),
+    .pass_slot    (pass.slot),
+    .close_req    (close_req),
+    .close_status (close_status),
+    .close_done   (close_done),
+    .frame_open   (frame_open),
+    .sym_out      (sym_out),
+    .early_held   (state == S_XC_HOLD)
 );
 
 bind lgn_lock_supervisor lgn_stage_lock_probe #(
