@@ -1688,7 +1688,8 @@ in that clock.
      -
    * - strobes (seq, ops 0, 1, 3, 4, 5 and 12)
      - candidate passed with its coarse position, N + G and the early flag,
-       false alarm, frame end with the end by count and L, overrun cut and
+       false alarm (with the early flag of a candidate rejected as early),
+       frame end with the end by count and L, overrun cut and
        holdover ending with the symbol cut at (and the detection's position),
        detection taken in holdover
      - the clock itself
@@ -1709,6 +1710,16 @@ in that clock.
    * - closing beat (output port)
      - end status 1 or 3 of the model's cut
      -
+
+A candidate whose refined position lies more than 16 samples before the end
+by count of the last frame with a good header is judged early. While that
+frame's boundary holds (it did not end in holdover and its latest mark is
+good) such a candidate is rejected as a false alarm with detail 1, and the
+lock supervisor model is told through ``candidate_early()``. When the last
+frame's timeline ended with its last data job, an early candidate is judged
+in the first clock after the wait for that job's report. The record of that
+end is cleared by the resets and by ``transmission_end()``, which the lock
+supervisor model calls at the end of a transmission.
 
 The model predicts these counters and events, each with the clock of its
 strobe as the Counters and events section of the Sequencer document gives
@@ -1794,8 +1805,13 @@ Known issues of the model
   refined position) come from the probes int_cfo and xcorr. The front end
   model computes the same values and compares them with these probes, but
   the sequencer model does not yet take them from it.
-* The holdover state is read from the stage probe lock unless the lock
-  supervisor model is connected to the sequencer model.
+* The holdover state, the latest quality mark and the holdover ending's
+  conditions are read from the lock supervisor model, which connects itself
+  in every top-level test. With ``+no_lock_model`` or ``+lock_probe_timeline``
+  the holdover state is read from the stage probe lock instead.
+* Where the testbench forces the detection at the queue's output (the
+  xcorr_reach and acq_random tests), the forced detection is taken as
+  stimulus and not compared.
 * LLR_SAT is counted in the clock in which the beat is transferred at the
   output port, not in the clock in which it enters the output FIFO.
 * A skew error is seen only through its datapath clear.
@@ -1809,43 +1825,73 @@ Known issues of the model
 Results of the receiver model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every top-level test of the test lists was run with ``make test`` (all
-``top.`` names, two at a time) with the back end fed from the FFT and pilot
-estimator models on the design's FFT input, before the front end model was
-chained in and before the latest pilot estimator and quality mark changes.
+Every top-level test of the test lists (139 runs, the ``top.`` names of
+``make test``) was run two at a time with the sequencer model, the front end
+model, the lock supervisor model and the register checks merged. The 13
+runs whose testbench forces the detection at the queue's output (the
+xcorr_reach and acq_random tests) were run again with ``make test
+ONLY=top.xcorr_reach_,top.acq_random_`` once the model took that detection
+as stimulus. The figures below are the sums over the 139 runs. After the
+AGC gate took the one-clock reject state, the 14 runs that had failed on the
+front end model's gain comparison were run again (``make test ONLY=`` with
+their names, two at a time), and 11 of them pass.
 
 .. list-table::
    :header-rows: 1
 
-   * - check
-     - result
-   * - top-level tests
-     - 134 run, 131 pass, 3 fail on their own checks and are listed known
-       failures (acq_detect_1024, acq_random_256, dropout_1024_slip_data),
-       with no model mismatch in any
-   * - output beats compared field by field
-     - 2,238,544, no mismatch, 9 of them closing beats
-   * - re-estimates of the later passes, carrier by carrier
-     - 4,915,534, no mismatch
-   * - header register reads
-     - 534, no mismatch
-   * - header results in the event log
-     - 690, no mismatch
-   * - counters HDR_OK, HDR_FAIL, LLR_SAT, ERASED, FRAME_CUT
-     - no difference in any test
-   * - data symbol descriptors against the model's count and header
-     - 5,071, no difference
+   * - comparison
+     - values compared
+     - mismatches
+   * - search sizes
+     - 201
+     - 0
+   * - detections taken
+     - 851
+     - 0
+   * - FFT jobs
+     - 6,746
+     - 2
+   * - slot descriptors
+     - 6,746
+     - 2
+   * - pass requests
+     - 14,005
+     - 2
+   * - estimate requests
+     - 5,955
+     - 2
+   * - header results
+     - 764
+     - 2
+   * - sequencer strobes
+     - 1,401
+     - 1
+   * - window moves
+     - 16
+     - 0
+   * - gain updates against the model's AGC gate
+     - 13,386
+     - 0
+   * - closing statuses
+     - 5
+     - 0
+   * - output beats
+     - 2,290,538
+     - 2,829
 
-With the front end model chained in and the later pilot estimator and
-quality mark changes merged with the models that follow them, 39 top-level
-tests were run again (the lock, reset, dropout, slip, holdover, overrun,
-header, build, random, sampling-clock, combining and deep-null tests among
-them). 36 passed. top.output_overrun failed on the pilot estimator model's
-stream near the overrun cut (6 beats one CSI step off), and
-top.dropout_256_slip_data and top.random_4 on the front end model's check of
-one cross-correlation result. All three pass with the models' later fixes
-merged, together with top.e2e_256_g16, with every output beat equal to the
-model's.
+The runs met 147 stale detections, 9 false alarms, 6 cuts, 5 holdover
+endings, 16 window moves and 69 forced detections. Every sequencer mismatch
+is in top.acq_detect_1024, a listed failure, where the front end model's
+gain codes depart from the design's first and the model's header of one frame
+then fails where the design's is good. The output beat mismatches are in
+runs where the front end model's gain codes depart from the design's before
+the beats. In the full run these were released from the freeze one clock
+early after a rejected candidate or a failed header, which the model has
+since corrected. The runs still failing on the gain comparison
+(acq_detect_256, acq_detect_1024, detect_rate and random_1) step some five
+clocks before a detection enters the queue, while the sequencer's gate is
+free, which places the difference at the detector's busy of the front end
+model.
 
 Front end model
 ---------------
@@ -1973,6 +2019,75 @@ does not yet exist:
   the model's report of the same symbol).
 * The preamble slot of the integer search (stage probe int_cfo).
 
+Results of the front end model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every top-level test of the test lists (139 runs) was run once with
+``python3 scripts/run_tests.py --jobs 2 --only top.`` (the runs of
+``make test``, two at a time) with the AGC gate, the search size and the
+tracking enable from the sequencer model. 128 runs had no difference in
+any front end comparison. The 11 others (acq_detect_256, acq_detect_1024,
+acq_random_512, detect_rate, cfg_midframe, dp_reset_midsymbol,
+dropout_256_slip_data, hdr_fail_run, holdover_false_alarm, random_1 and
+random_4) each first differ in a gain update that the model takes one
+clock before the design, and everything after that step differs. Two were
+traced: in cfg_midframe after a rejected integer search and in
+acq_detect_256 after a failed header, the sequencer model's gate releases
+the AGC one clock before the design does. The other nine were not traced
+and show the same pattern. The figures below are those of the 128 runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - comparison
+     - values compared
+     - mismatches
+   * - gain codes in every clock, with every update
+     - 92,292,589 (12,069 updates)
+     - 0
+   * - sample pairs and tags
+     - 5,979,495
+     - 0
+   * - detector metrics
+     - 5,979,154
+     - 0
+   * - plateaus and detections entering the queue
+     - 679 each
+     - 0
+   * - detections taken
+     - 615
+     - 0
+   * - integer CFO results
+     - 539
+     - 0
+   * - cross-correlation requests and results
+     - 1,076
+     - 0
+   * - frequency word changes and reports taken by the tracking loop
+     - 9,767
+     - 0
+   * - burst phases
+     - 13,064
+     - 0
+   * - rotator output and compensated FFT input samples
+     - 7,318,704 each
+     - 0
+
+Before the tracking latency of the Tracking section was written, the run
+top.dropout_256_slip_last showed 2 frequency words and 4 burst phases
+different from the model. The report of data symbol 1 arrived one clock
+before the first beat of the next FFT burst of antenna 0, the model applied
+it to that burst and the design to the next one. The specification now
+gives the latency (reports up to two clocks before the burst), the model
+follows it and the run's every word, phase and output beat agree. Under
+the coverage simulator, top.cfg_midframe read an event log that had
+overflowed, and the front end's own comparison of DETECT and FALSE_ALARM
+entries did not allow for the dropped ones. That comparison is now the
+register check's, which follows the overflow rule. Built for that simulator
+as ``scripts/coverage.py`` builds it, without coverage, and run alone with
+seed 31, the run passes with 456,982 front end values and every register
+read equal to the model (7 events dropped by the full log).
+
 FFT and pilot estimator model
 -----------------------------
 
@@ -2060,65 +2175,94 @@ fault placed in the model (the halving's rounding, or the scale of the
 least-squares pilots) ``e2e_256_ti0`` fails, and the counts show the fault
 in the first stage that it reaches.
 
-The figures below are the sums over 26 top-level tests, one run each, of
-``make test ONLY=`` with these tests: e2e_256_g16, e2e_256_one_ant_64qam,
-e2e_256_ti0, e2e_1024, e2e_1024_one_ant, builds_2_512_12,
-build_traffic_1_256_10, build_traffic_2_512_16, build_traffic_2_1024_16,
-preamble_seed_m4, sco_256_p50, bad_symbol_pair, bad_symbol_ti0,
-phase_jump_90, phase_jump_180_ti0, dropout_1024_slip_data,
-dp_reset_midsymbol, hw_reset_traffic, output_overrun, deep_null_atten,
-random_1, random_2, random_3, random_5, random_7 and random_10. Every test
-passed. The runs held 112 preamble seeds, 55 bad and 4 jump reports, 73 data
-streams with time interpolation off, 125 pilot phases extrapolated at a
-frame's end, 1,033 held phases turned with a bias, 71 reports that took the
-residual across time and 4 FFT jobs that saturated.
+Every comparison runs in every top-level test. The figures below are the
+sums over one run of each of the 136 top-level tests of the test lists
+(``make test ONLY=top.``, two at a time), which printed the totals. 133
+passed. acq_detect_1024 and acq_random_256 fail on their own checks and
+are listed known failures, with no stage mismatch. dropout_256_slip_last,
+a known failure of the front-end model, fails on the stage comparison as
+well. The FFT, the pilot reports, the window moves and the estimates on the
+design's own FFT input agree, and the chained path differs through its
+input, because 188 FFT input samples of the front-end model differ from the
+design's after the slip. acq_noise_256, acq_noise_512, acq_noise_1024 and
+fading_stats receive no frame and compare no value. Window moves occur only in the four
+sampling-clock runs (sco_256_p50, sco_256_m50, sco_1024_p50 and
+sco_1024_m50). The runs held 742 preamble seeds, 346 bad and 9 jump
+reports, 89 data streams with time interpolation off, 542 pilot phases
+extrapolated at a frame's end, 5,162 held phases turned with a bias, 348
+reports that took the residual across time and 20 FFT jobs that
+saturated.
 
 .. list-table::
    :header-rows: 1
 
    * - comparison
      - values compared
+     - runs that compared values
      - mismatches
    * - FFT input windows (samples)
-     - 950,528
+     - 7,845,040
+     - 132
      - 0
+   * - FFT input from the front-end model (samples)
+     - 7,844,096
+     - 132
+     - 188, in dropout_256_slip_last
    * - compensation (samples)
-     - 950,272
+     - 7,844,608
+     - 132
      - 0
    * - block exponents and clamps of the compensation (blocks)
-     - 2,045
+     - 12,874
+     - 132
      - 0
    * - FFT output beats
-     - 950,272
+     - 7,844,258
+     - 132
      - 0
    * - FFT completions
-     - 1,068
+     - 6,643
+     - 132
      - 0
-   * - pilot reports, on the design's FFT output and chained
-     - 955 each
+   * - pilot reports on the design's FFT output
+     - 5,891
+     - 132
      - 0
-   * - window moves
-     - 3
+   * - pilot report clocks
+     - 5,891
+     - 132
      - 0
-   * - estimate beats, on the design's FFT output and chained
-     - 326,967 each
-     - 75 each
+   * - window moves, on the design's FFT output and chained
+     - 16 each
+     - 4
+     - 0
+   * - estimate beats on the design's FFT output
+     - 2,745,141
+     - 132
+     - 0
+   * - pilot reports on the model's FFT output
+     - 5,891
+     - 132
+     - 3, in dropout_256_slip_last
+   * - estimate beats on the model's FFT output
+     - 2,745,141
+     - 132
+     - 684, in dropout_256_slip_last
    * - symbol buffer reads of the passes
-     - 564,891
-     - 0
+     - 7,670,695
+     - 132
+     - 577, in dropout_256_slip_last
    * - TIME_INTERP at estimate requests
-     - 951
+     - 5,877
+     - 132
      - 0
 
-The 75 estimate beats are all in output_overrun, in the stream of the last
-symbol of a frame that was cut after its symbol 5. The request of a cut
-frame carries the last transformed symbol in place of L, and the pilot
-estimator extrapolates towards it, but the chest_req record did not yet
-carry the request's L, so the model planned with the L of the slot
-allocation. The record now carries ``num_data`` and ``shift``, which the
-comparison takes, and output_overrun run again (``make test
-ONLY=top.output_overrun``) compared its 2,509 estimate beats with no
-mismatch.
+Before the fix of the second report pass, acq_step_window_1024 differed
+in the SNR of 2 of its 18 pilot reports, the two symbols after a preamble
+that saturated. Their pilots were near full scale, and the design formed
+the residuals and the sum of the turned neighbours in 17 bits, where the
+Per-symbol report section asks for exact values. With the fix every report
+of the run is equal to the model.
 
 The chained path starts from the front-end model where it has the window.
 The front-end model hands the FFT input of each job to it with
