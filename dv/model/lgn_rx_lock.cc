@@ -28,6 +28,7 @@ const char *op_name(int op) {
 // the seq probe's operations that the supervisor takes
 enum SeqOp {
   SEQ_CANDIDATE = 0,
+  SEQ_FALSE_ALARM = 1,
   SEQ_HEADER = 2,
   SEQ_FRAME_END = 3,
   SEQ_OVERRUN_CUT = 4,
@@ -115,6 +116,13 @@ void LockSupervisor::candidate_passed(long long cycle, uint32_t coarse_position,
   strobes.candidate = true;
   strobes.coarse = coarse_position;
   strobes.period = symbol_period;
+  if (!front_driven_) run_until(cycle - 1);
+}
+
+// a candidate placed more than 16 samples before the last good frame's end,
+// rejected alone or with the candidate passed
+void LockSupervisor::candidate_early(long long cycle) {
+  at(cycle).early = true;
   if (!front_driven_) run_until(cycle - 1);
 }
 
@@ -303,17 +311,9 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   const bool report = strobes.report;
   const Report &mark = strobes.mark;
 
-  // the frame's end by its count, and that of the last frame with a good header
   if (strobes.end_known) {
     end_known_ = true;
     end_by_count_ = strobes.end;
-    last_good_valid_ = true;
-    last_good_end_ = strobes.end;
-    last_good_log2n_ = strobes.end_log2n;
-  }
-  if (strobes.frame_end) {
-    last_good_valid_ = true;
-    last_good_end_ = strobes.end_by_count;
   }
 
   // input power loss
@@ -327,9 +327,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
 
   // causes of a loss of lock
   int cause = power ? CAUSE_POWER_DROP : 0;
-  if (candidate && last_good_valid_ &&
-      ahead(last_good_end_, strobes.coarse) > (1 << last_good_log2n_) / 8)
-    cause |= CAUSE_SLIP;
+  if (strobes.early) cause |= CAUSE_SLIP;
   if (header && !strobes.good) cause |= CAUSE_HEADER_FAIL;
   if (report && mark.jump) cause |= CAUSE_PHASE_JUMP;
   if (report && mark.bad && bad_run_ + 1 >= std::max(1, cfg_.bad_run)) cause |= CAUSE_BAD_RUN;
@@ -430,6 +428,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   if (release && held && !loss) {
     counts_.releases++;
     decision(clock, SUPERVISOR_RELEASE, 0);
+    if (!probe_timeline_) rx_sequencer().transmission_end(clock);
   }
   if (loss || release) held_ = false;
   if (take_hold) held_ = true;
@@ -444,7 +443,6 @@ void LockSupervisor::reset_all() {
   image_[2] = 0x600078;
   state_ = LOCK_SEARCHING;
   clear_frame();
-  last_good_valid_ = false;
   end_known_ = false;
   period_ = 0;
   pair_seen_ = false;
@@ -574,7 +572,11 @@ void LockSupervisor::probe_event(const lgn_stage::Event &event) {
       }
       const uint32_t position = static_cast<uint32_t>(field("position"));
       switch (op) {
+        case SEQ_FALSE_ALARM:
+          if (field("early") != 0) candidate_early(cycle);
+          break;
         case SEQ_CANDIDATE:
+          if (field("early") != 0) candidate_early(cycle);
           probe_period_ = static_cast<int>(field("period"));
           for (probe_log2n_ = 8; (1 << probe_log2n_) < probe_period_ * 4 / 5; probe_log2n_++) {
           }

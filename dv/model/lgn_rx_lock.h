@@ -83,6 +83,7 @@ class LockSupervisor : public LockInputs, public LockView {
 
   // sequencer strobes
   void candidate_passed(long long cycle, uint32_t coarse_position, int symbol_period) override;
+  void candidate_early(long long cycle) override;
   void header_result(long long cycle, bool good) override;
   void data_job(long long cycle, int symbol) override;
   void frame_end_by_count(long long cycle, uint32_t end_by_count, int log2n) override;
@@ -117,6 +118,7 @@ class LockSupervisor : public LockInputs, public LockView {
   // everything raised in one clock
   struct Strobes {
     bool candidate = false;
+    bool early = false;
     uint32_t coarse = 0;
     int period = 0;
     bool header = false;
@@ -176,12 +178,9 @@ class LockSupervisor : public LockInputs, public LockView {
   bool power_since_candidate_ = false;
   int period_ = 0;
 
-  // frames with a good header
+  // the frame in flight
   bool end_known_ = false;
   uint32_t end_by_count_ = 0;
-  bool last_good_valid_ = false;
-  uint32_t last_good_end_ = 0;
-  int last_good_log2n_ = 8;
 
   // input power
   bool level_known_[2] = {false, false};
