@@ -2326,9 +2326,9 @@ clock.
 
    * - input
      - taken from
-   * - candidate passed with its coarse position and N + G, data jobs,
-       the frame's end by its count, frame end, overrun cut, holdover ending,
-       datapath clear
+   * - candidate passed with its coarse position and N + G, early flag of
+       a candidate (rejected or passed), data jobs, the frame's end by its
+       count, frame end, overrun cut, holdover ending, datapath clear
      - the sequencer model, through ``lgn::LockInputs``
    * - header result, good or failed
      - the receiver model's header decoder, through the sequencer model
@@ -2347,9 +2347,13 @@ hit index, the quiet limit, and the missed-frame watch with its gap and
 quiet counts. A loss of lock is declared only while lock is held, from the
 union of its causes in the decision clock (bad run, phase jump, failed
 header, input power drop, slipped timeline, missed frame and a bad mark
-while the watch runs). The sequencer model reads ``holdover()``,
-``latest_mark_bad()`` and ``detection_ends_frame()`` through
-``lgn::LockView``. They give the state after the last clock that the front
+while the watch runs). The slipped timeline is the early flag of the
+sequencer, which places the candidate's refined position more than 16
+samples before the end by count of the last frame with a good header. The
+sequencer model reads ``holdover()``, ``latest_mark_bad()`` and
+``detection_ends_frame()`` through ``lgn::LockView``, and the model tells it
+of every release at the end of a transmission
+(``RxSequencer::transmission_end()``). They give the state after the last clock that the front
 end model has run, which lags the port by up to one input sample period.
 
 The model puts into ``lgn::predictions()`` every state change (with the
@@ -2380,8 +2384,8 @@ reset, because the probes then show a random start state.
 
 ``+no_lock_model`` turns the model off. ``+lock_probe_timeline`` drives it
 from the design's own strobes (stage probe seq, ops 0, 2, 3, 4, 5 and 11,
-data jobs from the job probe, and the end by count from the refined position
-of the xcorr probe) in place of the sequencer model, and
+with the early flag of ops 0 and 1, data jobs from the job probe, and the
+end by count from the refined position of the xcorr probe) in place of the sequencer model, and
 ``+lock_probe_reports`` takes the marks from the pilot probe in place of the
 chained pilot estimator. A run with ``+no_stage_check`` has no chained
 reports and needs ``+lock_probe_reports``. The environment variable
@@ -2413,14 +2417,12 @@ Known issues of the lock supervisor model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The drop, pause, gap and quiet counts follow the front end model's AGC
-  levels, which are not probed. Where the front end model's AGC leaves the
-  design, the counts can differ by a window. In top.sco_256_m50 the AGC's
-  gain code differs from clock 597902 on, and the end of the transmission
-  that follows comes one pair (8 clocks) before the design's.
+  levels, which are not probed, so a departure of the front end model's AGC
+  from the design can move a power decision by a level window. Such a run
+  fails first on the front end model's gain code comparison.
 * A header result that the chained path decodes otherwise than the design
-  changes the lock states from there on. In top.acq_detect_1024 the receiver
-  model fails a header that the design decodes as good, after 33 of its 75
-  chained pilot reports differ from the design's.
+  changes the lock states from there on, and the comparison then reports a
+  lock difference after the header difference.
 * ``holdover()``, ``latest_mark_bad()`` and ``detection_ends_frame()`` lag
   the port by up to one input sample period, because the model runs behind
   the front end model.
