@@ -263,9 +263,9 @@ about 800 clocks at N = 1024 with two antennas. It injects a value only in
 a clock with no FFT beat and none in the next, so the odd-column write can
 follow in a free clock. The FFT output of the seeded bank's signaling block
 must not start before the walk has ended. An assertion checks this. The
-FFT latency from the first input beat to the first output beat
-(N + 3 + log2 N_MAX + 3 floor((log2 N_MAX - 1)/2) clocks) is longer than
-the walk, so the order holds whenever the signaling job starts at or after
+FFT latency from the first input beat to the first output beat (L of
+the FFT's Timing section, 287 clocks at N = 256 and 1,055 at N = 1024 in
+the default build) is longer than the walk, so the order holds whenever the signaling job starts at or after
 the cross-correlation result.
 
 Estimate stream
@@ -517,14 +517,8 @@ part are added over two clocks (low half, then high half with the carry),
 and the result is accumulated in two halves in the same way. Per walk
 position the second pass forms d, u and o of each antenna, then the terms
 of T and Q, then after max(0, 5 - 3 NA) idle clocks the terms of R, because
-a turned value is ready six clocks after its product is started. The walk
-takes N/16 (4 + 3 NA) clocks for the first pass, about 80 between the
-passes and N/16 (2 + 6 NA + max(0, 5 - 3 NA)) for the second, and the
-report follows about 35 clocks later. The unit testbench prints the longest
-time from the last beat of a block to its report, which was 533, 907 and
-1,702 clocks at N = 256, 512 and 1024 with two antennas
-(``make test ONLY=unit.pilot_estimator``). A symbol that ends while the
-previous walk runs waits in a one-entry queue.
+a turned value is ready six clocks after its product is started. The
+clock of the report is given under Report timing below.
 
 S and C are normalized and their angles taken between the passes, and D
 after the second pass, by ``lgn_pilot_vector``, which runs the vectoring of
@@ -717,6 +711,46 @@ The bookkeeping and the delay tracking take a moved symbol as a bad one
 that did not jump: its pilots do not become the newest entry, ``rate`` is
 not updated, and the delay tracking skips it.
 
+Report timing
+~~~~~~~~~~~~~
+
+The clock of every report follows from the FFT output. Each beat of a
+signaling or data block that is a pilot of columns 1 to N/4 - 1 (the
+pilots kept in the pilot memory, not the edges) is written to its bank 26
+clocks after the clock in which it is presented. The block's mark leaves
+the write pipeline 25 clocks after the block's last beat (the last beat of
+the last antenna). The walk of the symbol starts in that clock g when no
+walk is running. Otherwise the symbol waits in a one-entry queue, and its
+walk starts in the clock in which the running walk's ``report_valid`` is
+high.
+
+The walk presents one read at a time and presents it again in every
+following clock until it is granted. A read is refused in exactly the
+clocks in which a pilot of the same bank is written, and granted in every
+other clock, because the estimate stream gives way to it. With n_c walk
+positions (N/16 - 1 when q = 0, else N/16) and
+X = 2 + 6 NA + max(0, 5 - 3 NA):
+
+#. First pass. The column read of position 0 is presented from clock
+   g + 1. When the column read of a position is granted in clock a, the
+   read of column j - 1 is presented from clock a + 2. When that read is
+   granted in clock b, the next position's column read is presented from
+   clock b + 2 + 3 NA.
+#. Second pass. Its first column read is presented 81 clocks after the
+   clock b + 2 + 3 NA of the last position. When a column read is granted
+   in clock a, the next position's is presented from clock a + X.
+#. ``report_valid`` is high 32 clocks after the clock a + X of the last
+   position.
+
+Without a refused read the report is therefore high in clock
+g + 114 + n_c (4 + 3 NA + X), and every refused read delays it by one
+clock. The seed walk writes only the bank of a frame whose own walks have
+not started, so it never meets a report walk. A clear ends the walk and
+empties the queue. The unit testbench prints the longest time from the last
+beat of a block to its report, which was 534, 924 and 1,703 clocks at
+N = 256, 512 and 1024 with two antennas (``make test
+ONLY=unit.pilot_estimator``).
+
 Window moves
 ------------
 
@@ -728,15 +762,21 @@ gives the delay in 1/256 sample,
 
   delay = -((slope - S0) x 5461) >> (24 - log2n),
 
-5461 being 2^16 / 12 rounded, and the estimate follows it as
-estimate += (delay - estimate) >> 3. With M the number of requests made in
-the frame (later counted +1, earlier -1), a report of a data symbol s with
-s + 4 <= L requests a move later when estimate - 256 M > 128 and earlier
-when it is below -128, and counts it. The stored pilots carry no window
-shift, so the slope and the estimate do not see the moves and a request
-that takes effect some symbols later does not disturb the loop. Bad symbols
-are skipped. The sequencer applies a request from its next FFT job of the
-frame on. A request comes at most once per report, about 7 clocks after it.
+5461 being 2^16 / 12 rounded and slope - S0 wrapped to 16 bits, and the
+estimate follows it as estimate += (delay - estimate) >> 3. The delay, the
+estimate and their difference are 16-bit signed values. With M the number
+of requests made in the frame (later counted +1, earlier -1), a report of a
+data symbol s with s + 4 <= L requests a move later when estimate - 256 M >
+128 and earlier when it is below -128, and counts it. The value estimate - 256 M is
+formed in 16 bits, with 256 M wrapped to 16 bits. The stored pilots carry
+no window shift, so the slope and the estimate do not see the moves and a
+request that takes effect some symbols later does not disturb the loop.
+Bad symbols are skipped.
+
+A request comes at most once per report. ``window_move_valid`` is high in
+the sixth clock after ``report_valid`` (report in clock t, request in clock
+t + 6) at every size, and a clear in clocks t to t + 5 drops it. The
+sequencer applies a request from its next FFT job of the frame on.
 
 Clear and reset
 ---------------
@@ -811,11 +851,13 @@ pipeline stages that keep every step within one clock.
      - the fields of Window moves and E of both banks
 
 These counts were taken before the frame-end extrapolation, the bias of
-the advances and the residual across time were added. Counted from the
-RTL, these add about 430 registers to the report (the turned older pilots,
-the phasors v and c, two accumulators, the log and choice stages) and about
-160 to the plan and the anchor path (the bias sum, its product and the
-wider time weights), and no synthesis has counted them yet.
+the advances and the residual across time were added, and before the
+report's operands were widened to 18 bits. Counted from the RTL, these add
+about 490 registers to the report (the turned older pilots, the phasors v
+and c, two accumulators, the log and choice stages, and about 60 for the
+wider operands, products and sums) and about 160 to the plan and the
+anchor path (the bias sum, its product and the wider time weights), and no
+synthesis has counted them yet.
 
 The angles of the report, three per symbol, go through one iterative
 vectoring stage in place of an 18-stage pipeline, which saves about 640
@@ -837,7 +879,8 @@ shifted by m bins and ramped by the timing offset d, and the symbols ramped
 by their back-off and window shift. A reference model written from this
 document follows the same beats and predicts every stream, every report
 with its marks, the bookkeeping and every window move request bit-exactly.
-Every beat is also compared with the true channel, and the reports with the
+It also predicts the clock of every report from the FFT beats as Report
+timing gives it, and fails when a report comes in another clock. Every beat is also compared with the true channel, and the reports with the
 true phase advance, the flat channel's zero slope, and the injected noise
 variance and SNR averaged over a frame.
 
@@ -890,6 +933,11 @@ variance and SNR averaged over a frame.
        against the channel; no mark
    * - antenna 1 30 dB down, then switched off, noise at 30 dB
      - no mark
+   * - noisy pilots at full scale (data exponents one above the
+       preamble's, noise at 4 dB), two paths, Doppler 0.3 rad per symbol,
+       ``snr_low`` 0 and ``phase_jump`` at its largest
+     - reports against the model where residual terms exceed 17 bits (the
+       run fails when none does)
    * - a delay drifting by +0.05 and by -0.05 sample per symbol over 44
        symbols, each window following the unit's own requests
      - the requests (two, with the drift) against the model, the

@@ -60,7 +60,7 @@ Acquisition
      - capture the frame context with the opposite parity of the last frame,
        and the frame's lengths (N, G, G/8, N + G) from it
    * - preamble job
-     - the preamble's N samples and one more buffered, a free slot, no FFT
+     - pair c + N + 1 presented (c the coarse position), a free slot, no FFT
        job outstanding, and no queued symbol of a frame with the same parity
      - set the NCO from the detection (anchor at the coarse position), then
        issue the FFT job with its window starting at the coarse position
@@ -98,8 +98,9 @@ and are taken in order once the timeline is idle, so a preamble that follows
 a rejected candidate, a failed header or a short frame is still found while
 it is buffered.
 
-A rejected integer search or cross-correlation counts a false alarm. A
-failed header sends nothing for the frame. Either way the sequencer spends
+A rejected integer search or cross-correlation counts a false alarm, and
+so does a candidate rejected as early (see Counters and events). A failed
+header sends nothing for the frame. Either way the sequencer spends
 one clock in a reject state and takes the next detection from the second
 clock after the result (the int_cfo or xcorr response, or the header
 result). A candidate whose preamble or signaling window comes within 64
@@ -148,7 +149,9 @@ job's kind, symbol, pilot phase (s mod 4), cumulative window shift and frame
 context. Its exponents, noise variances and bad flag are written as 0, and
 the FFT's completion and the pilot report fill them later.
 
-A job is issued once the pair after its last sample has been presented. If
+A job is issued once the second pair after its window's last sample (window
+start + N + 1) has been presented, so a wait decides at the earliest in the
+clock after the clock that presents it. If
 the write index has come within 64 samples of overwriting the window's
 first sample (at the buffer depth) when a data job is due, the frame is cut
 at that symbol. An overrun reported by the sample buffer during a data job
@@ -317,11 +320,14 @@ Each strobe is high for one clock, the clock in which its cause is decided:
      - a detection leaves the queue (``det_valid`` and ``det_ready``), stale
        or taken as a candidate
    * - candidate passed (DETECT event)
-     - the cross-correlation's response with ``ok`` set, with the coarse
-       position, N + G and the early flag below
+     - the judgment of a candidate that the cross-correlation accepted (its
+       response, or the end of the wait for the last mark below) when it is
+       not rejected as early, with the coarse position, N + G and the early
+       flag below
    * - false alarm
      - the integer search's or the cross-correlation's response with ``ok``
-       clear
+       clear, or the judgment of a candidate rejected as early (with the
+       early flag)
    * - frame end (FRAME_END event)
      - the FFT accepts the job of data symbol L, whether or not the frame
        runs in holdover
@@ -344,10 +350,36 @@ Each strobe is high for one clock, the clock in which its cause is decided:
        guard while ``cfg_error`` is low; ``cfg_error`` and
        STATUS.CFG_ERROR are high from the next clock
 
-The early flag is set when a frame with a good header has been received
-since the hardware reset or the last datapath reset, and the candidate's
-coarse position plus N/8 lies before that frame's end by its count. It marks
-a slipped timeline for the lock supervisor.
+The end by count E of the last frame with a good header is recorded from
+its header on and moves with the frame's window moves. The record is cleared
+by the hardware reset, by a datapath reset and by the lock supervisor's
+release at the end of a transmission, which also turns off the boundary rule
+of the stale test until the next good header. The early flag is set when E
+is recorded and the refined position p of the cross-correlation's response
+lies more than 16 samples before E (p + 16 < E, with E - 16 registered from
+the timeline in every clock). A following preamble's useful part starts at
+E + G or later, so the flag marks a timeline that lost samples. A change of
+the first path within the guard between two frames never sets it, and a
+slip of up to G + 16 samples is not seen by this rule.
+
+While the boundary rule applies (E is recorded, the last frame did not end
+in holdover, and its latest quality mark is good), a candidate with the
+early flag is rejected: it is not acquired, no DETECT event is raised, the
+lock state stays searching, a false alarm is counted and FALSE_ALARM is
+logged with detail 1, and the lock supervisor declares a loss of lock if
+lock is held (FALSE_ALARM is logged before LOCK_LOSS). The lost samples may
+include the start of its own preamble, which would place the frame late by
+more than the guard with no quality mark to show it. Otherwise the candidate
+is taken and the flag goes with the candidate passed.
+
+The judgment waits for the last mark. When the last frame's timeline ended
+with its last data job, the sequencer waits from that job's acceptance until
+the pilot report of the job's slot has arrived, and the wait ends in the
+second clock after the report, when the supervisor's latest mark shows it.
+An early candidate whose response comes during the wait is held, with its
+refined position, and judged in the first clock after the wait. A candidate
+that is not early is judged at its response. The candidate passed or the
+false alarm is strobed in the clock of the judgment.
 
 Probe-visible strobes are listed in the Stage probes section of the
 verification document.
@@ -358,9 +390,9 @@ Lock supervisor
 The lock supervisor's states, the causes of loss of lock and the rules of
 holdover are specified in the interface document (Loss of lock and
 holdover). The sequencer reads only whether the supervisor is in holdover,
-for the stale rule and the holdover ending, and whether the latest quality
-mark of the frame is bad. This section gives the supervisor's clock-level
-behaviour.
+for the stale rule and the holdover ending, whether the latest quality mark
+of the frame is bad, and the release at the end of a transmission. This
+section gives the supervisor's clock-level behaviour.
 
 Inputs
 ~~~~~~
@@ -372,7 +404,8 @@ signaling symbols are ignored), and the skew error. It decides in the clock
 after the strobe, here called the decision clock. A new lock state, a loss
 of lock or a relock therefore shows in the second clock after the strobe,
 which is the clock that the lock stage stream writes. Strobes raised in the
-clear clocks of a datapath reset are discarded.
+clear clocks of a datapath reset are discarded, except skew errors, whose
+events are dropped only when raised in a clear clock.
 
 In the decision clock the state moves as follows, with a datapath reset's
 first clear clock moving every state to searching:
@@ -386,6 +419,9 @@ first clear clock moving every state to searching:
    * - searching
      - candidate passed
      - header
+   * - searching
+     - candidate rejected as early (loss of lock if lock is held)
+     - searching
    * - header
      - failed header
      - searching

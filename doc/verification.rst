@@ -1515,8 +1515,8 @@ one-antenna build the fields of antenna 1 are 0.
        counts of the Quality mark runs section of the sequencer document, as
        they stand in that clock), ``sidx`` as in gain
    * - event
-     - in the clock in which the lock supervisor hands an entry to the event
-       log, which logs it with the TIME of that clock
+     - in the clock in which an entry is logged (two clocks after its strobe
+       when no other event waits), whose TIME is the entry's time stamp
      - ``code``, ``detail``
    * - count
      - in the clock in which the register block takes a counter increment,
@@ -1535,7 +1535,7 @@ one-antenna build the fields of antenna 1 are 0.
        ``early`` (the slipped-timeline flag)
    * - 1
      - false alarm
-     -
+     - ``early`` (1 for a candidate rejected as early)
    * - 2
      - header result at the sequencer and the lock supervisor
      - ``good``, ``status`` (header status), ``const``, ``num_data`` (L)
@@ -1571,6 +1571,10 @@ one-antenna build the fields of antenna 1 are 0.
    * - 12
      - a detection taken in holdover as the next candidate
      - ``position``, ``sym`` (the sequencer's next data symbol)
+   * - 13
+     - first clock in which an early candidate is held for the last frame's
+       last mark
+     - ``early`` (1)
 
 The ``cause`` bits of a loss of lock are 1 for a bad run, 2 for a phase
 jump, 4 for a failed header, 8 for an input power drop, 16 for a slipped

@@ -81,6 +81,7 @@ module lgn_sequencer
     input  hdr_result_t                    hdr,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                           holdover,
+    input  logic                           released,
     input  logic                           last_bad,
     input  logic                           quiet_valid,
     input  logic        [      SIDX_W-1:0] quiet_until,
@@ -97,6 +98,7 @@ module lgn_sequencer
     output logic                           frame_start,
     output logic        [      SIDX_W-1:0] frame_position,
     output logic                           frame_early,
+    output logic                           frame_slipped,
     output logic        [      SIDX_W-1:0] frame_end_sidx,
     output logic        [    PERIOD_W-1:0] frame_period,
     output logic                           frame_end,
@@ -117,6 +119,9 @@ module lgn_sequencer
   // samples kept clear of the write pointer when a job is issued
   localparam int unsigned OVERRUN_MARGIN = 64;
 
+  // refinement error and window-move lag allowed before a candidate counts as early
+  localparam int unsigned SLIP_MARGIN = 16;
+
   typedef enum logic [3:0] {
     S_SEARCH,
     S_TAKE,
@@ -127,6 +132,7 @@ module lgn_sequencer
     S_CFO_WAIT,
     S_XC_REQ,
     S_XC_WAIT,
+    S_XC_HOLD,
     S_SIG_WAIT,
     S_SIG_JOB,
     S_HDR_WAIT,
@@ -192,6 +198,13 @@ module lgn_sequencer
   logic                            stop_known;
   logic                            after_header;
   logic                            hold_rule;
+  logic         [      SIDX_W-1:0] slip_limit;
+  logic         [      SIDX_W-1:0] held_position;
+  logic         [      SIDX_W-1:0] xc_position;
+  logic                            xc_judge;
+  logic         [      SLOT_W-1:0] mark_slot;
+  logic                            mark_hit;
+  logic                            mark_wait;
 
   // window of the next job, registered from the timeline
   logic         [      SIDX_W-1:0] win_start;
@@ -569,16 +582,20 @@ module lgn_sequencer
           end
         end
 
-        S_XC_WAIT: begin
-          if (xcorr_rsp_valid) begin
-            if (xcorr_rsp.ok) begin
-              parity    <= ctx.parity;
-              sym_start <= xcorr_rsp.position + SIDX_W'(period);
-              sym       <= '0;
-              state     <= S_SIG_WAIT;
-            end else begin
-              state <= S_REJECT;
-            end
+        // an early candidate waits for the last frame's last mark before it is judged
+        S_XC_WAIT, S_XC_HOLD: begin
+          if (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok) begin
+            state <= S_REJECT;
+          end else if (state == S_XC_WAIT && xcorr_rsp_valid && !xc_judge) begin
+            held_position <= xcorr_rsp.position;
+            state         <= S_XC_HOLD;
+          end else if (frame_new) begin
+            parity    <= ctx.parity;
+            sym_start <= xc_position + SIDX_W'(period);
+            sym       <= '0;
+            state     <= S_SIG_WAIT;
+          end else if (frame_slipped) begin
+            state <= S_REJECT;
           end
         end
 
@@ -692,8 +709,12 @@ module lgn_sequencer
         stop_known <= 1'b1;
       end
 
-      // detections after a frame that ended in holdover are all judged
-      if (holdover) begin
+      if (released) begin
+        stop_known <= 1'b0;
+      end
+
+      // detections after a frame that ended in holdover or a transmission are all judged
+      if (holdover || released) begin
         stop_rule <= 1'b0;
       end else if (stop_stage[1] || (stop_known && in_data)) begin
         stop_rule <= 1'b1;
@@ -773,7 +794,7 @@ module lgn_sequencer
   assign xcorr_req_valid = (state == S_XC_REQ);
 
   // frame bookkeeping toward the scheduler
-  assign frame_new = (state == S_XC_WAIT) && xcorr_rsp_valid && xcorr_rsp.ok;
+  assign frame_new = xc_judge && !frame_slipped;
   assign len_valid = (state == S_HDR_WAIT) && hdr_valid && (hdr.status == HDR_OK);
   assign overrun_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost);
   assign wait_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost || end_cut);
@@ -787,7 +808,7 @@ module lgn_sequencer
   always_comb begin
     agc_freeze = det_valid && !det_stale;
     case (state)
-      S_TAKE, S_PRE_WAIT, S_PRE_JOB, S_PRE_FFT, S_CFO_REQ, S_CFO_WAIT, S_XC_REQ, S_XC_WAIT,
+      S_TAKE, S_PRE_WAIT, S_PRE_JOB, S_PRE_FFT, S_CFO_REQ, S_CFO_WAIT, S_XC_REQ, S_XC_WAIT, S_XC_HOLD,
       S_SIG_WAIT, S_SIG_JOB:
       agc_freeze = 1'b1;
       S_HDR_WAIT: agc_freeze = agc_freeze || !after_or_at(last_sidx, sig_end);
@@ -929,14 +950,54 @@ module lgn_sequencer
   assign frame_position = coarse;
   assign frame_end_sidx = frame_stop;
 
-  // a candidate well before the end of the last locked frame means that frame's timeline slipped
-  assign frame_early = stop_known && !after_or_at(coarse + stale_margin, frame_stop);
+  // A following preamble's useful part cannot start before the last frame's end by its count
+  // unless samples were lost. The limit is registered from the timeline to keep the response's
+  // compare to one subtraction.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_limit <= '0;
+    end else begin
+      slip_limit <= frame_stop - SIDX_W'(SLIP_MARGIN);
+    end
+  end
+
+  assign xc_position = (state == S_XC_HOLD) ? held_position : xcorr_rsp.position;
+  assign frame_early = stop_known && !after_or_at(xc_position, slip_limit);
+
+  // The last data job's mark reaches the supervisor's latest mark two clocks after its report,
+  // and the wait ends in the same clock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_slot <= '0;
+      mark_hit  <= 1'b0;
+      mark_wait <= 1'b0;
+    end else if (clear) begin
+      mark_hit  <= 1'b0;
+      mark_wait <= 1'b0;
+    end else begin
+      mark_hit <= report_valid && (report_slot == mark_slot) && mark_wait;
+      if (frame_end) begin
+        mark_slot <= job_slot;
+        mark_wait <= 1'b1;
+      end else if (mark_hit) begin
+        mark_wait <= 1'b0;
+      end
+    end
+  end
+
+  // a passed candidate is judged at once unless it is early and the last mark is still due
+  assign xc_judge = ((state == S_XC_WAIT) && xcorr_rsp_valid && xcorr_rsp.ok &&
+                     !(frame_early && mark_wait)) || ((state == S_XC_HOLD) && !mark_wait);
+
+  // while the boundary rule holds, an early candidate is not acquired, because the lost samples
+  // may include the start of its own preamble
+  assign frame_slipped = xc_judge && after_header && frame_early;
   assign timeline_sym = sym;
   assign frame_period = period;
   assign frame_end = (state == S_DATA_JOB) && job_ready && (sym == ctx.num_data);
   assign frame_lost = (state == S_DATA_WAIT) && end_cut && !overrun_cut;
   assign false_alarm = (state == S_CFO_WAIT && search_done_valid && !search_done.ok) ||
-                       (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok);
+                       (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok) || frame_slipped;
   assign cut = overrun_cut;
 
   always_comb begin
@@ -991,6 +1052,10 @@ module lgn_sequencer
   // a holdover ending is used up by the candidate it took
   a_one_context :
   assert property (@(posedge clk) disable iff (!rst_n || clear) state == S_TAKE |-> !ending);
+
+  a_slipped_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) frame_slipped |-> !frame_new &&
+      false_alarm);
 
   a_job_window_fresh :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
