@@ -1305,6 +1305,45 @@ enabled, while a process writes CONTROL.CNT_CLEAR, reads counters, STATUS,
 IRQ_STATUS and EVENT_STATUS, and clears IRQ_STATUS bits and OVERFLOW at
 random clocks. EVENT is read only at the end, so the log overflows.
 
+Every top-level test was run with ``make test`` (two at a time) on the model
+branches merged together, with every part predicting its counters and
+events, before they entered the main line. The figures below are the sums of
+the register check's summary lines over the 140 runs.
+
+.. list-table:: Results of the register check
+   :header-rows: 1
+
+   * - values
+     - compared
+     - differ
+   * - counter reads
+     - 3,869
+     - 25
+   * - EVENT reads, with EVENT_TIME after each entry
+     - 16,397 and 2,133
+     - 71
+   * - EVENT_STATUS and STATUS.CFG_ERROR reads
+     - 636
+     - 0
+   * - STATUS.LOCK_STATE reads
+     - 341
+     - 0
+   * - IRQ_STATUS reads
+     - 326
+     - 0
+   * - clocks of ``irq``
+     - 52.3 million
+     - 0
+
+Of 2,237 predicted events, 108 were dropped by a full log and none lacked a
+clock. The differences lie in five runs, and each follows from a difference
+that the run reports upstream. In acq_detect_256, acq_detect_1024 and
+detect_rate the model decodes some headers with another result than the
+design, so the header counters and entries differ, and in random_1 and
+acq_random_512 LLR_SAT differs where the output beats differ. The coverage
+run of cfg_midframe, which overflows the log under Verilator, agrees on all
+23 counter reads and 17 EVENT reads.
+
 Stage probes
 ------------
 
