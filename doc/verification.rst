@@ -1305,6 +1305,45 @@ enabled, while a process writes CONTROL.CNT_CLEAR, reads counters, STATUS,
 IRQ_STATUS and EVENT_STATUS, and clears IRQ_STATUS bits and OVERFLOW at
 random clocks. EVENT is read only at the end, so the log overflows.
 
+Every top-level test was run with ``make test`` (two at a time) on the model
+branches merged together, with every part predicting its counters and
+events, before they entered the main line. The figures below are the sums of
+the register check's summary lines over the 140 runs.
+
+.. list-table:: Results of the register check
+   :header-rows: 1
+
+   * - values
+     - compared
+     - differ
+   * - counter reads
+     - 3,869
+     - 25
+   * - EVENT reads, with EVENT_TIME after each entry
+     - 16,397 and 2,133
+     - 71
+   * - EVENT_STATUS and STATUS.CFG_ERROR reads
+     - 636
+     - 0
+   * - STATUS.LOCK_STATE reads
+     - 341
+     - 0
+   * - IRQ_STATUS reads
+     - 326
+     - 0
+   * - clocks of ``irq``
+     - 52.3 million
+     - 0
+
+Of 2,237 predicted events, 108 were dropped by a full log and none lacked a
+clock. The differences lie in five runs, and each follows from a difference
+that the run reports upstream. In acq_detect_256, acq_detect_1024 and
+detect_rate the model decodes some headers with another result than the
+design, so the header counters and entries differ, and in random_1 and
+acq_random_512 LLR_SAT differs where the output beats differ. The coverage
+run of cfg_midframe, which overflows the log under Verilator, agrees on all
+23 counter reads and 17 EVENT reads.
+
 Stage probes
 ------------
 
@@ -2010,19 +2049,13 @@ does not yet exist:
 Results of the front end model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every top-level test of the test lists (139 runs) was run once with
+Every top-level test of the test lists (140 runs) was run once with
 ``python3 scripts/run_tests.py --jobs 2 --only top.`` (the runs of
 ``make test``, two at a time) with the AGC gate, the search size and the
-tracking enable from the sequencer model. 128 runs had no difference in
-any front end comparison. The 11 others (acq_detect_256, acq_detect_1024,
-acq_random_512, detect_rate, cfg_midframe, dp_reset_midsymbol,
-dropout_256_slip_data, hdr_fail_run, holdover_false_alarm, random_1 and
-random_4) each first differ in a gain update that the model takes one
-clock before the design, and everything after that step differs. Two were
-traced: in cfg_midframe after a rejected integer search and in
-acq_detect_256 after a failed header, the sequencer model's gate releases
-the AGC one clock before the design does. The other nine were not traced
-and show the same pattern. The figures below are those of the 128 runs.
+tracking enable from the sequencer model. No front end comparison differed
+in any run. 136 runs passed, and the 4 others fail on their own checks and
+are listed known failures (acq_detect_1024, acq_random_256,
+dropout_1024_slip_tail_1ant_stall and dropout_1024_slip_end_1ant_stall).
 
 .. list-table::
    :header-rows: 1
@@ -2031,35 +2064,47 @@ and show the same pattern. The figures below are those of the 128 runs.
      - values compared
      - mismatches
    * - gain codes in every clock, with every update
-     - 92,292,589 (12,069 updates)
+     - 100,802,204 (13,431 updates)
      - 0
    * - sample pairs and tags
-     - 5,979,495
+     - 6,533,387
      - 0
    * - detector metrics
-     - 5,979,154
+     - 6,533,010
      - 0
    * - plateaus and detections entering the queue
-     - 679 each
+     - 925 each
      - 0
    * - detections taken
-     - 615
+     - 856
      - 0
    * - integer CFO results
-     - 539
+     - 777
      - 0
    * - cross-correlation requests and results
-     - 1,076
+     - 1,542
      - 0
    * - frequency word changes and reports taken by the tracking loop
-     - 9,767
+     - 10,459
      - 0
    * - burst phases
-     - 13,064
+     - 15,273
      - 0
    * - rotator output and compensated FFT input samples
-     - 7,318,704 each
+     - 7,960,752 each
      - 0
+   * - all front end values
+     - 129,820,862
+     - 0
+
+An earlier run of the same tests, with the sequencer model's gate of that
+time, failed 11 runs on a gain update that the model took one clock before
+the design. In two of them the design released the AGC in the second clock
+after a rejected integer search or a failed header, and the sequencer model
+in the first. After that was corrected, acq_detect_256 showed the model's
+detector busy falling early when a short run followed a detection still on
+its way to the queue. Both models were corrected. The other nine runs were
+not traced one by one, and they pass with both corrections.
 
 Before the tracking latency of the Tracking section was written, the run
 top.dropout_256_slip_last showed 2 frequency words and 4 burst phases
@@ -2314,9 +2359,9 @@ clock.
 
    * - input
      - taken from
-   * - candidate passed with its coarse position and N + G, data jobs,
-       the frame's end by its count, frame end, overrun cut, holdover ending,
-       datapath clear
+   * - candidate passed with its coarse position and N + G, early flag of
+       a candidate (rejected or passed), data jobs, the frame's end by its
+       count, frame end, overrun cut, holdover ending, datapath clear
      - the sequencer model, through ``lgn::LockInputs``
    * - header result, good or failed
      - the receiver model's header decoder, through the sequencer model
@@ -2335,9 +2380,13 @@ hit index, the quiet limit, and the missed-frame watch with its gap and
 quiet counts. A loss of lock is declared only while lock is held, from the
 union of its causes in the decision clock (bad run, phase jump, failed
 header, input power drop, slipped timeline, missed frame and a bad mark
-while the watch runs). The sequencer model reads ``holdover()``,
-``latest_mark_bad()`` and ``detection_ends_frame()`` through
-``lgn::LockView``. They give the state after the last clock that the front
+while the watch runs). The slipped timeline is the early flag of the
+sequencer, which places the candidate's refined position more than 16
+samples before the end by count of the last frame with a good header. The
+sequencer model reads ``holdover()``, ``latest_mark_bad()`` and
+``detection_ends_frame()`` through ``lgn::LockView``, and the model tells it
+of every release at the end of a transmission
+(``RxSequencer::transmission_end()``). They give the state after the last clock that the front
 end model has run, which lags the port by up to one input sample period.
 
 The model puts into ``lgn::predictions()`` every state change (with the
@@ -2368,8 +2417,8 @@ reset, because the probes then show a random start state.
 
 ``+no_lock_model`` turns the model off. ``+lock_probe_timeline`` drives it
 from the design's own strobes (stage probe seq, ops 0, 2, 3, 4, 5 and 11,
-data jobs from the job probe, and the end by count from the refined position
-of the xcorr probe) in place of the sequencer model, and
+with the early flag of ops 0 and 1, data jobs from the job probe, and the
+end by count from the refined position of the xcorr probe) in place of the sequencer model, and
 ``+lock_probe_reports`` takes the marks from the pilot probe in place of the
 chained pilot estimator. A run with ``+no_stage_check`` has no chained
 reports and needs ``+lock_probe_reports``. The environment variable
@@ -2401,14 +2450,12 @@ Known issues of the lock supervisor model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The drop, pause, gap and quiet counts follow the front end model's AGC
-  levels, which are not probed. Where the front end model's AGC leaves the
-  design, the counts can differ by a window. In top.sco_256_m50 the AGC's
-  gain code differs from clock 597902 on, and the end of the transmission
-  that follows comes one pair (8 clocks) before the design's.
+  levels, which are not probed, so a departure of the front end model's AGC
+  from the design can move a power decision by a level window. Such a run
+  fails first on the front end model's gain code comparison.
 * A header result that the chained path decodes otherwise than the design
-  changes the lock states from there on. In top.acq_detect_1024 the receiver
-  model fails a header that the design decodes as good, after 33 of its 75
-  chained pilot reports differ from the design's.
+  changes the lock states from there on, and the comparison then reports a
+  lock difference after the header difference.
 * ``holdover()``, ``latest_mark_bad()`` and ``detection_ends_frame()`` lag
   the port by up to one input sample period, because the model runs behind
   the front end model.
