@@ -1870,8 +1870,10 @@ end model, the lock supervisor model, the stage comparison and the register
 checks merged. 136 runs pass. The four that fail are listed known failures
 (acq_detect_1024, acq_random_256, dropout_1024_slip_tail_1ant_stall and
 dropout_1024_slip_end_1ant_stall), and none of them fails on a comparison
-of the receiver model or the sequencer model. The figures are the sums over
-the 140 runs.
+of the receiver model or the sequencer model. With the lock supervisor
+model's early-candidate rule merged afterwards, both slip runs pass (``make
+test ONLY=top.dropout_1024_slip_tail_1ant_stall,top.dropout_1024_slip_end_1ant_stall``).
+The figures are the sums over the 140 runs.
 
 .. list-table::
    :header-rows: 1
