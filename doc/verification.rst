@@ -2108,6 +2108,13 @@ detector busy falling early when a short run followed a detection still on
 its way to the queue. Both models were corrected. The other nine runs were
 not traced one by one, and they pass with both corrections.
 
+After the last merge of the sequencer model, which brought its rule for
+early candidates, six runs with a detection forced at the queue's output
+(xcorr_reach_256_g4, xcorr_reach_256_g8, xcorr_reach_256_g16,
+xcorr_reach_512_g16, acq_random_512 and acq_random_256_one_ant) fail on a
+gain update that the design makes and the model does not. They are listed
+known failures and were not traced.
+
 Before the tracking latency of the Tracking section was written, the run
 top.dropout_256_slip_last showed 2 frequency words and 4 burst phases
 different from the model. The report of data symbol 1 arrived one clock
