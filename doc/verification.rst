@@ -1206,6 +1206,144 @@ test compares its outcome for each sent codeword with the header events of
 the receiver. Both are now parts of the receiver model below, which compares
 them with the receiver's output in every top-level test.
 
+Registers against the model
+---------------------------
+
+Every part of the receiver model puts the counter increments, event log
+entries and lock state changes it predicts into one collector
+(``lgn::predictions()`` in ``dv/model/lgn_rx_control.h``), each with the
+clock of its strobe in the clock count of the stage probes. The register
+check (``dv/model/lgn_rx_regs.cc``) records every transfer at the APB port,
+every change of ``irq`` and every transferred beat with ``m_axis_tlast``,
+and compares them with the collector at the end of each run, that is at the
+next hardware reset and at the end of the test. The parts may therefore
+predict a cause some clocks after it happened. A transfer acts in its first
+access clock, the clock before the one that completes it.
+
+.. list-table:: Register values compared with the model
+   :header-rows: 1
+
+   * - read or pin
+     - expected value
+   * - COUNTER, each of the twelve
+     - the increments whose strobe lies at least the counter's latency of
+       the Counter strobes table before the read, less those that a
+       CONTROL.CNT_CLEAR write replaced
+   * - EVENT
+     - the next entry of the modelled log, or code 15 and detail 0 when it is
+       empty
+   * - EVENT_TIME
+     - the time stamp of the entry last read from EVENT
+   * - EVENT_STATUS
+     - the modelled log's fill level and OVERFLOW
+   * - STATUS.LOCK_STATE, STATUS.CFG_ERROR
+     - the predicted lock state and configuration error in the read's first
+       access clock
+   * - IRQ_STATUS
+     - the modelled status bits, bits 9:0
+   * - ``irq``
+     - every clock from the end of the hardware reset
+
+The modelled log follows the Event log and interrupt section of the
+interface document. An event is raised in the clock after its strobe into
+the pending flag of its source, and an event raised while one of the same
+source waits is merged into it. In every clock the first waiting source in
+the specified order is handed over and logged in the next clock, stamped
+with TIME, which reads 0 three clocks after the last clock that samples
+``rst_n`` low. A datapath reset's two clear clocks drop what waits. An entry
+logged into a full log drops the oldest entry and sets OVERFLOW, so an entry
+that the model predicts and the log dropped is never read. A read in the
+clock in which an entry is logged does not see it. IRQ_STATUS takes the bit
+of each logged entry in the next clock and loses the bits written 1 at the
+end of the write's first access clock, and ``irq`` follows IRQ_STATUS and
+IRQ_ENABLE one clock later.
+
+At the end of every test the testbench reads the twelve counters, STATUS,
+IRQ_STATUS and EVENT_STATUS, then EVENT until it returns code 15, and
+EVENT_TIME after every EVENT read that returns an entry (the register access
+class does this for every test). Counter and event reads made by a test in
+mid-run are compared in the same way. Each test prints one line with the
+reads compared and the mismatches of each kind, and one with the events
+predicted, merged, dropped by a datapath reset and dropped by the full log.
+
+.. list-table:: Sources of the predictions
+   :header-rows: 1
+
+   * - prediction
+     - model part
+   * - DETECT, FALSE_ALARM, OVERRUN, FRAME_CUT and ERASED counters; DETECT,
+       FALSE_ALARM, FRAME_END, FRAME_CUT and CFG_ERROR events;
+       STATUS.CFG_ERROR; datapath reset clear clocks
+     - sequencer model
+   * - HDR_OK, HDR_FAIL and LLR_SAT counters, header result events
+     - back end model (header decoder and output beats)
+   * - LOCK_LOSS counter, LOCK_LOSS and RELOCK events, lock state
+     - lock supervisor model
+   * - SKEW counter and event
+     - front end model (input pairing)
+   * - FFT_SAT counter
+     - FFT model
+   * - FRAME_OUT counter
+     - the port, one count per transferred beat with ``m_axis_tlast``
+
+The clock of each output transfer depends on the backpressure of the
+receiving side, so FRAME_OUT is counted from the port, and the beat itself is
+compared with the model's beat by the scoreboard. The resets, CNT_CLEAR,
+IRQ_ENABLE and the W1C writes are taken from the port as well.
+
+A difference fails the test. The check replaces the earlier end-of-test
+comparison of five counters and of the header results in the log. Its
+self-test runs at the start of every test on a made-up run with known
+answers: events raised in one clock, merged, overtaken in the specified order
+and dropped by a datapath reset, seventeen entries into the log, the counter
+latencies of 3 and 4 clocks around a CNT_CLEAR write, and ``irq``. It must
+find no mismatch there, and exactly one when one read value is spoiled.
+
+The runs regs_traffic (N = 256, two antennas) and regs_traffic_1024 (one
+antenna) of ``dv/top/tests_regs.list`` send frames with every interrupt
+enabled, while a process writes CONTROL.CNT_CLEAR, reads counters, STATUS,
+IRQ_STATUS and EVENT_STATUS, and clears IRQ_STATUS bits and OVERFLOW at
+random clocks. EVENT is read only at the end, so the log overflows.
+
+Every top-level test was run with ``make test`` (two at a time) on the model
+branches merged together, with every part predicting its counters and
+events, before they entered the main line. The figures below are the sums of
+the register check's summary lines over the 140 runs.
+
+.. list-table:: Results of the register check
+   :header-rows: 1
+
+   * - values
+     - compared
+     - differ
+   * - counter reads
+     - 3,869
+     - 25
+   * - EVENT reads, with EVENT_TIME after each entry
+     - 16,397 and 2,133
+     - 71
+   * - EVENT_STATUS and STATUS.CFG_ERROR reads
+     - 636
+     - 0
+   * - STATUS.LOCK_STATE reads
+     - 341
+     - 0
+   * - IRQ_STATUS reads
+     - 326
+     - 0
+   * - clocks of ``irq``
+     - 52.3 million
+     - 0
+
+Of 2,237 predicted events, 108 were dropped by a full log and none lacked a
+clock. The differences lie in five runs, and each follows from a difference
+that the run reports upstream. In acq_detect_256, acq_detect_1024 and
+detect_rate the model decodes some headers with another result than the
+design, so the header counters and entries differ, and in random_1 and
+acq_random_512 LLR_SAT differs where the output beats differ. The coverage
+run of cfg_midframe, which overflows the log under Verilator, agrees on all
+23 counter reads and 17 EVENT reads.
+
 Stage probes
 ------------
 
@@ -1501,141 +1639,496 @@ erasure flag from the symbol's quality mark, and ``m_axis_tlast`` on carrier
 K - 2 of symbol L. A frame whose header the model fails sends no beat. The
 data symbols after a good header are counted 1, 2 and on by the model, and
 each is demapped with the model's symbol index (for its pilot phase) and the
-model's constellation. The symbol index and frame context of the probed
-descriptor are compared with these, and the count of differences is printed
-without failing the test, because any difference that matters reaches the
-beats.
+model's constellation. The slot descriptors and the pass count of each
+symbol come from the sequencer model below. The symbol index and frame
+context of each data symbol's descriptor are compared with the model's own
+count and header, and a difference fails the test.
 
 The scoreboard hands every transferred output beat to the model, which
 compares each field exactly with the next beat it predicts. A beat that
 leaves before the model has computed it waits until it has, so the order of
 the probes and the port within a clock does not matter. A beat that the
-model did not predict, and a predicted beat that the receiver skipped, each
-count as one mismatch, and the comparison goes on from the next beat that
-both agree on. A closing beat must be the next data carrier after the last
-beat of its frame, with ``m_axis_tlast``, the erasure flag, LLRs 0, CSI 0
-and the frame's constellation. For end status 1 and 3 the last beat before
-it must end a symbol, and the model must have no beat of the frame left.
-Every test prints one line with the beats compared and the mismatches, and
-a mismatch fails the test. The beat-sequence, header, hard-decision and MER
-checks of the testbench run beside it.
+model did not predict, a predicted beat that the receiver skipped, and a
+predicted beat still waiting at the end of the test each count as one
+mismatch, and the comparison goes on from the next beat that both agree on.
+A closing beat must be the next data carrier after the last beat of its
+frame, with ``m_axis_tlast``, the erasure flag, LLRs 0, CSI 0 and the
+frame's constellation. For end status 1 and 3 the last beat before it must
+end a symbol, the model must have no beat of the frame left, and the status
+must be the one of the sequencer model's cut. Every test prints one line
+with the beats compared and the mismatches, and a mismatch fails the test.
+The beat-sequence, header, hard-decision and MER checks of the testbench run
+beside it.
 
 The header checker compares the header registers that it reads after each
 frame start with the header the model decoded with the same frame count:
 status, corrected bits, constellation, L, FFT code, guard and every
-information bit. At the end of every test five counters are read and
-compared with the model's count since the last hardware reset or CNT_CLEAR:
-HDR_OK and HDR_FAIL (the model's header results), LLR_SAT (beats of its
-final passes with a saturated LLR lane), ERASED (symbols sent as erasures)
-and FRAME_CUT (closing beats). Every event log entry read at the APB port is
-recorded, the log is read empty at the end, and its HDR_OK and HDR_FAIL
-entries with their detail must be the model's header results since the
-hardware reset, in order and all of them. When EVENT_STATUS.OVERFLOW is set
-they need only appear in the model's order. The re-estimate that each later pass takes is compared
-carrier by carrier with the model's, which places a departure in the pass
-pipeline before it reaches the output.
+information bit. The model puts its header results (HDR_OK and HDR_FAIL,
+counters and events), LLR_SAT and everything the sequencer model predicts
+into the collector ``lgn::predictions()``, from which the register checks
+compare the counters and the event log. The re-estimate that each later
+pass takes is compared carrier by carrier with the model's, which places a
+departure in the pass pipeline before it reaches the output.
 
-.. list-table:: Inputs of the receiver model
+Sequencer model
+~~~~~~~~~~~~~~~
+
+The sequencer model (``dv/model/lgn_rx_seq.cc``, class
+``lgn::RxSequencer``) is written from the Sequencer section and the Output
+order, Loss of lock and holdover and Resets sections of the interface. It
+holds the configuration in use, the detection queue as the sequencer sees
+it, the acquisition steps, the frame context with its parity, the frame
+timeline with the window shift and the frame's end by its count, the four
+slots, the pass queue, the closing requests, the tracking enable and the AGC
+gate. It runs in every top-level test on the stage probe callbacks and on the
+register writes at the APB port (in their first access clock). The quality
+marks and window moves come from the chained pilot estimator of the stage
+comparison, and the header from the receiver model's header decoder.
+
+Each decision of the design is compared with the model's next one when the
+design makes it, and a difference fails the test. The model gives the
+content of each decision. Its clock is the design's where the specification
+leaves it to timing, and the model then checks that the decision was allowed
+in that clock.
+
+.. list-table:: Sequencer decisions compared
    :header-rows: 1
 
-   * - input
-     - taken from
-   * - resets, ITERATIONS (FRAME register writes), CNT_CLEAR
-     - the ports
-   * - output beats, header registers, counters, event log
-     - the ports, for comparison only
-   * - FFT input windows (derotated samples and gain tags)
-     - the front end model, which runs from the input ports, for each FFT
-       job the design accepts (stage probe job)
-   * - symbol-buffer contents and block exponents
-     - the FFT model (see FFT and pilot estimator model), run on those
-       windows
-   * - noise variances, quality marks and pass 0's estimate stream
-     - the pilot estimator model, chained on the FFT model's output
-   * - slot allocations (symbol kind, FFT size, guard, window shift)
-     - stage probe slot
-   * - clock of each symbol's first pass and of its estimate request
-     - stage probes pass and chest_req
+   * - decision (probe)
+     - model value
+     - checked in the design's clock
+   * - detection taken (detect, op 2)
+     - position and ``frac_cfo`` of the head of the queue, then stale or
+       taken as the candidate by the rules of each state
+     - a detection that is not stale is taken only when the timeline is idle,
+       or in holdover when it can end the frame
+   * - FFT job (job)
+     - kind, symbol, window start, cumulative window shift, frame context
+       (log2 N, guard, constellation, L, parity)
+     - pair start + N + 1 has been presented, the slot is free and no lower
+       slot is, a preamble job has no job outstanding and no queued symbol of
+       its parity, a data job in a holdover ending ends before the detection
+   * - slot descriptor (slot)
+     - every field, written with the job
+     -
+   * - pass request (pass)
+     - slot, pass, final, erase, kind, symbol, frame start and end, log2 N,
+       constellation, and the ITERATIONS read in the clock before the first
+       pass
+     - the symbol is at the head of the pass queue, transformed and
+       reported, and with TIME_INTERP the report of symbol min(s + 3, L) is
+       in (the last transformed symbol for a cut frame)
+   * - estimate request (chest_req)
+     - slot, symbol, L or the last transformed symbol of a cut frame, window
+       shift, TIME_INTERP in that clock
+     -
+   * - header result (seq, op 2)
+     - good, status, constellation and L of the model's header
+     -
+   * - strobes (seq, ops 0, 1, 3, 4, 5 and 12)
+     - candidate passed with its coarse position, N + G and the early flag,
+       false alarm (with the early flag of a candidate rejected as early),
+       frame end with the end by count and L, overrun cut and
+       holdover ending with the symbol cut at (and the detection's position),
+       detection taken in holdover
+     - the clock itself
+   * - close request (seq, op 8)
+     - end status 1 or 3, and whether the frame is open at the output
+     -
+   * - window move (window)
+     - direction, from the chained pilot estimator's request, six clocks after
+       the report
+     - the clock itself
+   * - search size (search)
+     - log2 N in use
+     - the clock after the idle clock that takes it (A + 2 for a write in
+       clock A while idle)
+   * - gain update (gain)
+     - the model's AGC gate
+     - the gate of the decision clock allows a step
+   * - closing beat (output port)
+     - end status 1 or 3 of the model's cut
+     -
 
-With ``+model_probe_estimates`` the pilot reports and pass 0's estimate
-stream are taken from the stage probes pilot and chest instead, which checks
-the back end on the design's own channel estimates. Where a front end or FFT
-model has no window for a job, the FFT model runs on stage probe fft_in. The
-chest stream of the later passes is compared with the model's re-estimates.
+A candidate whose refined position lies more than 16 samples before the end
+by count of the last frame with a good header is judged early. While that
+frame's boundary holds (it did not end in holdover and its latest mark is
+good) such a candidate is rejected as a false alarm with detail 1, and the
+lock supervisor model is told through ``candidate_early()``. When the last
+frame's timeline ended with its last data job, an early candidate is judged
+in the first clock after the wait for that job's report. The record of that
+end is cleared by the resets and by ``transmission_end()``, which the lock
+supervisor model calls at the end of a transmission.
+
+The model predicts these counters and events, each with the clock of its
+strobe as the Counters and events section of the Sequencer document gives
+it: DETECT (every detection taken, stale ones included), FALSE_ALARM (counter
+and event), the DETECT event, OVERRUN and the FRAME_CUT event with the cut's
+end status, FRAME_CUT (a close request with the frame open), ERASED,
+FRAME_END, CFG_ERROR with STATUS.CFG_ERROR, and HDR_OK or HDR_FAIL with the
+model's status and corrected bits. It tells the lock supervisor model,
+through ``lgn::LockInputs``, of each accepted candidate, header result, data
+job, frame end by count (again after every window move), normal timeline
+end, cut and datapath clear.
+
+``RxSequencer::agc_gate()`` gives the front end model the gate of any clock
+from a record kept by clock. A state change acts on the gate from the clock
+after it. The AGC is frozen while a detection that is not stale waits, from
+taking a candidate up to the signaling job, and while the header is pending
+up to and including the clock that presents pair u(1) - G. A step is free
+while the timeline is idle and nothing waits. In data symbols it is enabled
+only in the clock that presents an armed step point: the points u(s) - G are
+armed at the header result, are not moved by the window moves, and a point
+whose pair came before the header is passed over. ``track_enable()`` gives
+the frequency recovery's tracking enable by clock.
 
 Values taken from the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The specification leaves these decisions to timing, so the model takes them
-from the ports:
-
-* The carrier at which a datapath reset or a skew flush cuts a frame (end
-  status 2). Where the prefix ends depends on when the request meets the
-  pass in progress. The model drops the rest of the frame's beats.
-* The hardware reset, which empties the model.
-
-Known issues of the model
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-* The frame timeline and the sequencer are not modelled. Which symbols are
-  transformed and passed, the FFT jobs, the FFT size and guard of a frame,
-  and the AGC hold come from the probes or, for the gain updates, from the
-  ports. The symbol index, constellation and L are the model's own.
-* The cause of an early end with status 1 (overrun) or 3 (lost lock) is
-  taken from the port. The model checks the closing beat's position and
-  fields, and that the frame had no modelled beat left.
-* The lock supervisor is not modelled. The counters DETECT, FALSE_ALARM,
-  LOCK_LOSS, OVERRUN, SKEW, FFT_SAT and FRAME_OUT, the event log's entries
-  other than the header results, their time stamps and STATUS.LOCK_STATE
-  are not compared with the model.
-* The gain codes are compared by the front end model, but the sequencer's
-  AGC hold, which decides in which clock a step may be taken, is taken from
-  the gain update ports.
-* The pass count is ITERATIONS as the model saw it written at the APB port
-  when the pass pipeline accepted the symbol's first pass (stage probe
-  pass). A write in the clock of the issue itself may be taken one way in
-  the model and the other in the design.
-
-Results of the receiver model
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Every top-level test of the test lists was run with ``make test`` (all
-``top.`` names, two at a time) with the back end fed from the FFT and pilot
-estimator models on the design's FFT input, before the front end model was
-chained in and before the latest pilot estimator and quality mark changes.
+The specification leaves these decisions to timing, so the model takes their
+clocks from the design. What is decided in them is the model's.
 
 .. list-table::
    :header-rows: 1
 
-   * - check
-     - result
-   * - top-level tests
-     - 134 run, 131 pass, 3 fail on their own checks and are listed known
-       failures (acq_detect_1024, acq_random_256, dropout_1024_slip_data),
-       with no model mismatch in any
-   * - output beats compared field by field
-     - 2,238,544, no mismatch, 9 of them closing beats
-   * - re-estimates of the later passes, carrier by carrier
-     - 4,915,534, no mismatch
-   * - header register reads
-     - 534, no mismatch
-   * - header results in the event log
-     - 690, no mismatch
-   * - counters HDR_OK, HDR_FAIL, LLR_SAT, ERASED, FRAME_CUT
-     - no difference in any test
-   * - data symbol descriptors against the model's count and header
-     - 5,071, no difference
+   * - value
+     - taken from
+     - reason
+   * - clock in which a detection is taken
+     - stage probe detect, op 2
+     - the queue is read once the sequencer returns to it, which depends on
+       the processing of the previous frame
+   * - clock in which a job is accepted
+     - stage probe job
+     - a job waits for a free slot and for the FFT
+   * - clock in which a pass reports done, which frees its slot
+     - stage probe seq, op 7
+     - the pass pipeline's progress depends on the output's backpressure
+   * - clock in which a pass and an estimate request are accepted
+     - stage probes pass and chest_req
+     - passes wait for the pass pipeline, and through it for the output
+   * - clock of the header decoder's result
+     - stage probe seq, op 2
+     - it follows the signaling symbol's pass, which waits for the pass
+       pipeline
+   * - clock of the cross-correlation request, which frees the preamble slot
+     - stage probe xcorr, op 0
+     - the request waits for the cross-correlator
+   * - clock of a pilot report
+     - stage probe pilot (the chained report is delivered in it)
+     - the report follows the pass pipeline's reads
+   * - clock of a close request, and for a flush whether a frame is open at
+       the output
+     - stage probe seq, op 8
+     - a cut frame closes once its last beats have reached the output, and a
+       flush meets the output in any state
+   * - clock of the sample buffer's overrun report
+     - stage probe seq, op 6
+     - a burst overruns when the FFT's reads are late
+   * - clock of the datapath clear
+     - stage probe seq, op 11
+     - the clear follows the closing beat's transfer at the output
+   * - carrier at which a datapath reset or a skew flush cuts a frame
+     - the output port
+     - where the prefix ends depends on when the request meets the pass in
+       progress; the model drops the rest of the frame's beats
+   * - hardware reset
+     - ``rst_n``
+     - it empties the model
 
-With the front end model chained in and the later pilot estimator and
-quality mark changes merged with the models that follow them, 39 top-level
-tests were run again (the lock, reset, dropout, slip, holdover, overrun,
-header, build, random, sampling-clock, combining and deep-null tests among
-them). 36 passed. top.output_overrun failed on the pilot estimator model's
-stream near the overrun cut (6 beats one CSI step off), and
-top.dropout_256_slip_data and top.random_4 on the front end model's check of
-one cross-correlation result. All three pass with the models' later fixes
-merged, together with top.e2e_256_g16, with every output beat equal to the
-model's.
+Known issues of the model
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Detections enter the model's queue from the stage probe detect (op 0),
+  and the integer search and cross-correlation outcomes (accept or reject,
+  refined position) come from the probes int_cfo and xcorr. The front end
+  model computes the same values and compares them with these probes, but
+  the sequencer model does not yet take them from it.
+* The holdover state, the latest quality mark and the holdover ending's
+  conditions are read from the lock supervisor model, which connects itself
+  in every top-level test. With ``+no_lock_model`` or ``+lock_probe_timeline``
+  the holdover state is read from the stage probe lock instead.
+* Where the testbench forces the detection at the queue's output (the
+  xcorr_reach and acq_random tests), the forced detection is taken as
+  stimulus and not compared.
+* LLR_SAT is counted in the clock in which the beat is transferred at the
+  output port, not in the clock in which it enters the output FIFO.
+* A skew error is seen only through its datapath clear.
+* Quality marks and window moves come from the chained pilot estimator of
+  the stage comparison, so a run with ``+no_stage_check`` fails the
+  sequencer comparison.
+* The pass count is ITERATIONS as written at the APB port, read in the clock
+  before the first pass is accepted, which is the clock of its decision only
+  when the pass pipeline takes the request at once.
+
+Results of the receiver model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every top-level test of the test lists (140 runs, the ``top.`` names of
+``make test``, two at a time) was run with the sequencer model, the front
+end model, the lock supervisor model, the stage comparison and the register
+checks merged. 136 runs pass. The four that fail are listed known failures
+(acq_detect_1024, acq_random_256, dropout_1024_slip_tail_1ant_stall and
+dropout_1024_slip_end_1ant_stall), and none of them fails on a comparison
+of the receiver model or the sequencer model. With the lock supervisor
+model's early-candidate rule merged afterwards, both slip runs pass (``make
+test ONLY=top.dropout_1024_slip_tail_1ant_stall,top.dropout_1024_slip_end_1ant_stall``).
+The figures are the sums over the 140 runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - comparison
+     - values compared
+     - mismatches
+   * - output beats, field by field
+     - 2,302,491
+     - 0
+   * - search sizes
+     - 203
+     - 0
+   * - detections taken
+     - 856
+     - 0
+   * - FFT jobs
+     - 6,769
+     - 0
+   * - slot descriptors
+     - 6,769
+     - 0
+   * - pass requests
+     - 14,023
+     - 0
+   * - estimate requests
+     - 5,973
+     - 0
+   * - header results
+     - 766
+     - 0
+   * - sequencer strobes
+     - 1,409
+     - 0
+   * - window moves
+     - 16
+     - 0
+   * - gain updates against the model's AGC gate
+     - 13,422
+     - 0
+   * - closing statuses
+     - 5
+     - 0
+
+The runs met 147 stale detections, 11 false alarms (2 of them early
+candidates rejected against the last frame's end), 6 cuts, 5 holdover
+endings, 16 window moves and 69 detections forced by the testbench.
+
+Front end model
+---------------
+
+The front end model (class ``lgn::RxFront``) is written from the Input
+interface section of the interface document and from the AGC, Preamble
+detector, Frequency recovery and Sample buffer documents. It runs from the
+input ports in every clock and holds the input pairing with its skew queues,
+the AGC of each antenna with its windows, decisions, gain tags, settle time,
+blanking and level output, the sample buffer, the detector's running sums,
+metric, plateau rule and detection queue, the integer CFO search, the
+cross-correlation, and the frequency recovery: the frequency word and
+anchor, the tracking loop, the phase of every burst and the CORDIC rotator.
+It hands the derotated and gain-tagged FFT input window of every job to the
+FFT model. The files are ``dv/model/lgn_rx_front.cc`` (pairing and buffer),
+``lgn_rx_front_agc.cc``, ``lgn_rx_front_det.cc``, ``lgn_rx_front_xcorr.cc``
+and ``lgn_rx_front_freq.cc``. ``lgn_rx_front_stage.cc`` compares the model
+with the stage probes, and ``lgn_rx_front_dpi.cc`` runs it from
+``dv/top/lgn_front_monitor.sv``, which is bound into ``tb_top`` in every
+top-level test.
+
+The monitor samples the input ports, the gain ports and the APB port at the
+rising edge of every clock and calls the model at the falling edge, once
+every stage probe event of that clock has been delivered. The register
+fields that the front end reads are kept from the APB writes at the port,
+each acting in its first access clock. A hardware reset comes from
+``rst_n`` and a datapath clear from ``s_axis_tready`` falling while
+``rst_n`` is high.
+
+Its inputs from the other parts of the model are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - taken from
+   * - AGC freeze and step enable of every clock
+     - the sequencer model (``RxSequencer::agc_gate``), ORed with the
+       model's own detector busy
+   * - search size at the detector and the sample buffer
+     - the sequencer model (``RxSequencer::search_log2n``)
+   * - NCO set and its clock
+     - the model's detection taken from the queue (coarse position and
+       fractional CFO) and the size of the sequencer model's preamble job.
+       The set is made in the clock before that job is accepted
+   * - tracking enable in the clock of each report
+     - the sequencer model (``RxSequencer::track_enable``)
+   * - pilot reports (``cpe`` and the bad mark)
+     - the pilot estimator model chained on the FFT model
+       (``lgn::listen_reports``), in the clock of the design's report
+   * - preamble spectrum for the integer CFO search
+     - the FFT model's preamble blocks (``lgn::listen_blocks``)
+   * - cross-correlation request (position, size and guard)
+     - the detection taken and the sequencer model's preamble job
+
+Every value of the model is compared with the design's in the same run,
+and the first difference raises ``$error``. At the end of every test the
+monitor prints one line per comparison and a summary line,
+``front model: C values compared, M mismatches``, with the first mismatch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - comparison
+     - compared with
+   * - gain code of each antenna in every clock, and every update
+     - ``gain_code`` and ``gain_update`` at the port
+   * - sample pairs and their gain tags
+     - stage probe pair
+   * - detector metric of every sample
+     - stage probe metric
+   * - plateaus and detections entering the queue
+     - stage probes plateau and detect (operation 0 and 1)
+   * - detection taken from the queue
+     - stage probe detect (operation 2)
+   * - integer CFO result
+     - stage probe int_cfo
+   * - cross-correlation request and result
+     - stage probe xcorr
+   * - every change of the frequency word and every report taken by the
+       tracking loop (operation, F, anchor, delta, error)
+     - stage probe freq, each matched with the model's oldest change of the
+       same operation, and a model change not shown within 4 clocks counts
+       as a mismatch
+   * - phase of the first beat of every burst
+     - stage probe nco
+   * - rotator output and compensated FFT input of every sample
+     - stage probe fft_in
+   * - SKEW counter and event
+     - put into ``lgn::predictions()``, which the register check compares
+       with the port
+
+The model's frequency word follows the Tracking section exactly. A report is
+taken when tracking is enabled in its clock and its mark is good, and its
+correction is applied at the first beat of an FFT burst of antenna 0 whose
+``nco`` event comes two clocks or more after the report. A set drops the
+reports of the clocks before it, a clear those up to its own clock. The
+freq stream shows one clear for each of the two clear clocks, and the
+model makes both.
+
+The front end provides ``lgn::front_model()`` and ``lgn::observe_front()``,
+an observer called after every clock of the model with the stage-probe
+clock count. The lock supervisor model reads the AGC level of each antenna
+and the pair presented from it.
+
+Values taken from the design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These values are taken from the stage probes because the specification
+leaves them to timing or because the part of the model that would give them
+does not yet exist:
+
+* The clock in which the sequencer takes a detection from the queue (stage
+  probe detect, operation 2). The sequencer model takes the same decision
+  from the same probe. In the reach and random acquisition tests the
+  detection at the queue's output is injected by the test, so the
+  position and fractional CFO taken are the injected ones and the detection
+  is not compared.
+* The clock of the integer CFO result and of the cross-correlation response
+  (stage probes int_cfo and xcorr). The search's answer time depends on the
+  symbol buffer's read port.
+* The clock in which each burst's first beat leaves the phase stage (stage
+  probe nco), which depends on the FFT's and the cross-correlator's
+  backpressure, and the clock of each pilot report (stage probe pilot, with
+  the model's report of the same symbol).
+* The preamble slot of the integer search (stage probe int_cfo).
+
+Results of the front end model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every top-level test of the test lists (140 runs) was run once with
+``python3 scripts/run_tests.py --jobs 2 --only top.`` (the runs of
+``make test``, two at a time) with the AGC gate, the search size and the
+tracking enable from the sequencer model. No front end comparison differed
+in any run. 136 runs passed, and the 4 others fail on their own checks and
+are listed known failures (acq_detect_1024, acq_random_256,
+dropout_1024_slip_tail_1ant_stall and dropout_1024_slip_end_1ant_stall).
+
+.. list-table::
+   :header-rows: 1
+
+   * - comparison
+     - values compared
+     - mismatches
+   * - gain codes in every clock, with every update
+     - 100,802,204 (13,431 updates)
+     - 0
+   * - sample pairs and tags
+     - 6,533,387
+     - 0
+   * - detector metrics
+     - 6,533,010
+     - 0
+   * - plateaus and detections entering the queue
+     - 925 each
+     - 0
+   * - detections taken
+     - 856
+     - 0
+   * - integer CFO results
+     - 777
+     - 0
+   * - cross-correlation requests and results
+     - 1,542
+     - 0
+   * - frequency word changes and reports taken by the tracking loop
+     - 10,459
+     - 0
+   * - burst phases
+     - 15,273
+     - 0
+   * - rotator output and compensated FFT input samples
+     - 7,960,752 each
+     - 0
+   * - all front end values
+     - 129,820,862
+     - 0
+
+An earlier run of the same tests, with the sequencer model's gate of that
+time, failed 11 runs on a gain update that the model took one clock before
+the design. In two of them the design released the AGC in the second clock
+after a rejected integer search or a failed header, and the sequencer model
+in the first. After that was corrected, acq_detect_256 showed the model's
+detector busy falling early when a short run followed a detection still on
+its way to the queue. Both models were corrected. The other nine runs were
+not traced one by one, and they pass with both corrections.
+
+After the last merge of the sequencer model, which brought its rule for
+early candidates, six runs with a detection forced at the queue's output
+(xcorr_reach_256_g4, xcorr_reach_256_g8, xcorr_reach_256_g16,
+xcorr_reach_512_g16, acq_random_512 and acq_random_256_one_ant) fail on a
+gain update that the design makes and the model does not. They are listed
+known failures and were not traced.
+
+Before the tracking latency of the Tracking section was written, the run
+top.dropout_256_slip_last showed 2 frequency words and 4 burst phases
+different from the model. The report of data symbol 1 arrived one clock
+before the first beat of the next FFT burst of antenna 0, the model applied
+it to that burst and the design to the next one. The specification now
+gives the latency (reports up to two clocks before the burst), the model
+follows it and the run's every word, phase and output beat agree. Under
+the coverage simulator, top.cfg_midframe read an event log that had
+overflowed, and the front end's own comparison of DETECT and FALSE_ALARM
+entries did not allow for the dropped ones. That comparison is now the
+register check's, which follows the overflow rule. Built for that simulator
+as ``scripts/coverage.py`` builds it, without coverage, and run alone with
+seed 31, the run passes with 456,982 front end values and every register
+read equal to the model (7 events dropped by the full log).
 
 FFT and pilot estimator model
 -----------------------------
@@ -1852,6 +2345,167 @@ of the design's last output beat of the block, to the front end's integer
 CFO search. Each FFT job that the FFT model finds saturated adds one to the
 predicted FFT_SAT counter, in the clock of the design's completion of that
 job.
+
+Lock supervisor model
+---------------------
+
+The lock supervisor model (``dv/model/lgn_rx_lock.cc``, class
+``lgn::LockSupervisor``) is written from the Loss of lock and holdover,
+Event log and interrupt and Resets sections of the interface document and
+from the Counters and events and Lock supervisor sections of the Sequencer
+document. It runs clock by clock. Every strobe is given with the clock in
+which it is raised, the model decides in the clock after it as the design
+does, and a new state shows in the clock after the decision. The clocks are
+run from the front end model's observer (``lgn::observe_front()``), which
+gives the pair presented and the AGC's ``level_valid`` and ``level`` of each
+antenna in every clock, so the drop, pause, gap and quiet counts see the
+same pairs and levels as the design. ``dv/top/lgn_lock_check.sv`` is bound
+into ``tb_top`` and gives the model the hardware reset and the APB writes of
+LOCK_RUN and LOCK_POWER, which act from the clock after their first access
+clock.
+
+.. list-table:: Inputs of the lock supervisor model
+   :header-rows: 1
+
+   * - input
+     - taken from
+   * - candidate passed with its coarse position and N + G, early flag of
+       a candidate (rejected or passed), data jobs, the frame's end by its
+       count, frame end, overrun cut, holdover ending, datapath clear
+     - the sequencer model, through ``lgn::LockInputs``
+   * - header result, good or failed
+     - the receiver model's header decoder, through the sequencer model
+   * - quality mark and jump flag of each data symbol
+     - the chained pilot estimator of the stage comparison
+       (``lgn::listen_reports()``)
+   * - pairs presented and AGC levels
+     - the front end model
+   * - LOCK_RUN, LOCK_POWER, hardware reset
+     - the ports
+
+The model holds the four states with the decision table of the Sequencer
+document, whether lock is held, the bad and good runs with the recovery
+start, the latest mark, the drop and pause runs with the drop's start and
+hit index, the quiet limit, and the missed-frame watch with its gap and
+quiet counts. A loss of lock is declared only while lock is held, from the
+union of its causes in the decision clock (bad run, phase jump, failed
+header, input power drop, slipped timeline, missed frame and a bad mark
+while the watch runs). The slipped timeline is the early flag of the
+sequencer, which places the candidate's refined position more than 16
+samples before the end by count of the last frame with a good header. The
+sequencer model reads ``holdover()``, ``latest_mark_bad()`` and
+``detection_ends_frame()`` through ``lgn::LockView``, and the model tells it
+of every release at the end of a transmission
+(``RxSequencer::transmission_end()``). They give the state after the last clock that the front
+end model has run, which lags the port by up to one input sample period.
+
+The model puts into ``lgn::predictions()`` every state change (with the
+clock that the lock probe writes), the LOCK_LOSS counter and the LOCK_LOSS
+and RELOCK events, each with the strobe clock that caused it, and the
+register check compares them with STATUS.LOCK_STATE, COUNTER and EVENT reads
+(see Registers against the model).
+
+.. list-table:: Lock supervisor comparisons
+   :header-rows: 1
+
+   * - probe
+     - compared
+   * - lock
+     - every state change, with its previous state and its clock
+   * - supervisor, ops 0 to 2
+     - every loss of lock with its cause bits, relock and end of
+       transmission, with the state and the clock
+   * - seq, op 2
+     - good or failed of each header result against the model's, in order
+
+The comparisons are made at the end of the run. After a difference the
+lists are aligned again on the next record that both show. Each test prints
+one line, ``lock: C state changes compared, M mismatches`` with the counts of
+the other comparisons and the first mismatch, and a mismatch ends the run
+with a failing result line. Nothing is compared before the first hardware
+reset, because the probes then show a random start state.
+
+``+no_lock_model`` turns the model off. ``+lock_probe_timeline`` drives it
+from the design's own strobes (stage probe seq, ops 0, 2, 3, 4, 5 and 11,
+with the early flag of ops 0 and 1, data jobs from the job probe, and the
+end by count from the refined position of the xcorr probe) in place of the sequencer model, and
+``+lock_probe_reports`` takes the marks from the pilot probe in place of the
+chained pilot estimator. A run with ``+no_stage_check`` has no chained
+reports and needs ``+lock_probe_reports``. The environment variable
+``LGN_LOCK_TRACE`` prints each decision.
+
+Values taken from the design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - taken from
+     - reason
+   * - clock of the header result
+     - stage probe seq, op 2, paired in order with the model's result
+     - the signaling symbol's pass waits for the pass pipeline and the
+       output, so the header decoder's last soft value is left to timing
+   * - clock of each pilot report
+     - stage probe pilot, through the chained report
+     - the report follows the pass pipeline's reads
+   * - clocks of the data jobs, the overrun cut and the datapath clear
+     - the sequencer model, which takes them from the stage probes job and
+       seq (see Values taken from the ports)
+     - a job waits for a free slot and the FFT, an overrun for the FFT's
+       reads and the clear for the closing beat's transfer
+
+Known issues of the lock supervisor model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The drop, pause, gap and quiet counts follow the front end model's AGC
+  levels, which are not probed, so a departure of the front end model's AGC
+  from the design can move a power decision by a level window. Such a run
+  fails first on the front end model's gain code comparison.
+* A header result that the chained path decodes otherwise than the design
+  changes the lock states from there on, and the comparison then reports a
+  lock difference after the header difference.
+* ``holdover()``, ``latest_mark_bad()`` and ``detection_ends_frame()`` lag
+  the port by up to one input sample period, because the model runs behind
+  the front end model.
+* The N + G of the quiet limit and the missed-frame watch is that of the
+  last candidate that passed the cross-correlation, not of the last one
+  taken. The two differ only when a rejected candidate was taken at another
+  search size.
+
+Results of the lock supervisor model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every top-level test of the test lists was run once with
+``python3 scripts/run_tests.py --jobs 2 --only top.`` (the ``make test``
+runner) on the models and design as merged at the time, and the two runs
+with a random start state again after the probes before the first reset
+were left out of the comparison (``make test
+ONLY=top.e2e_256_random_init,top.hw_reset_traffic``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - comparison
+     - compared
+     - mismatches
+   * - lock state changes (lock probe), with their clocks
+     - 2,192 in 139 runs
+     - 2, in top.acq_detect_1024
+   * - losses of lock with their causes, relocks and ends of transmission
+       (supervisor probe), with their clocks
+     - 321 (73 losses, 10 relocks, 237 ends of transmission and one
+       unpredicted loss)
+     - 2, in top.acq_detect_1024 and top.sco_256_m50
+   * - header results, good or failed
+     - 763
+     - 1, in top.acq_detect_1024
+
+Both differences are those of the known issues above, and both tests fail
+first on the comparisons of the model parts before the lock supervisor. The
+24 runs of ``dv/top/tests_lock.list``, run again on the later models
+(``make test ONLY=`` with their names), showed no lock mismatch.
 
 Floating-point receiver
 -----------------------

@@ -36,9 +36,7 @@ void RxFront::reset() {
   in_reset_ = true;
   clear_ = false;
   delayed_valid_ = false;
-  frame_log2n_ = FrontConfig().log2n;
-  sizes_from_probe_ = false;
-  sizes_.assign(1, {clock_, frame_log2n_});
+  sizes_.assign(1, {clock_, FrontConfig().log2n});
   last_pair_clock_ = -100;
   next_sidx_ = 0;
   pair_valid_ = false;
@@ -47,8 +45,10 @@ void RxFront::reset() {
   freq_ = 0;
   anchor_index_ = 0;
   anchor_phase_ = 0;
-  pending_track_ = 0;
-  track_pending_ = false;
+  pending_track_.clear();
+  held_clock_ = -1;
+  clear_clock_ = -1;
+  freq_changes_.clear();
 }
 
 void RxFront::flush() {
@@ -57,7 +57,9 @@ void RxFront::flush() {
   next_sidx_ = std::max(accepted_[0], build_.num_ant > 1 ? accepted_[1] : accepted_[0]);
   std::fill(ring_valid_.begin(), ring_valid_.end(), 0);
   detector_reset();
-  nco_clear();
+
+  // clock_ + 1 is the stage-probe clock of the ports of this call
+  nco_clear(clock_ + 1);
 }
 
 void RxFront::clock(const FrontPorts &ports) {
@@ -70,13 +72,6 @@ void RxFront::clock(const FrontPorts &ports) {
   } else if (in_reset_ && reset_seen_ && ports.tready[0]) {
     in_reset_ = false;
   }
-  // a FRAME.LOG2N write made while idle reaches the detector and the buffer two
-  // clocks after its first access clock
-  if (cfg_.log2n != frame_log2n_) {
-    frame_log2n_ = cfg_.log2n;
-    if (!sizes_from_probe_) sizes_.push_back({clock_ + 1, cfg_.log2n});
-  }
-
   bool was_clear = clear_;
   clear_ = !in_reset_ && !ports.tready[0];
   pair_valid_ = false;
@@ -86,6 +81,7 @@ void RxFront::clock(const FrontPorts &ports) {
     return;
   }
   if (clear_ && !was_clear) flush();
+  if (clear_ && was_clear) nco_clear(clock_ + 1);
 
   // the pairing presents a pair, which reaches the AGC and the buffer in the next clock
   bool present = delayed_valid_ && !clear_;

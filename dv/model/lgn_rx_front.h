@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <string>
 #include <utility>
 #include <vector>
@@ -115,6 +116,20 @@ struct BurstBeat {
   bool present = false;
 };
 
+// one change of the frequency word, or a report taken by the tracking loop,
+// with the fields of the freq stream
+struct FreqChange {
+  int op = 0;
+  int32_t freq = 0;
+  uint32_t anchor_index = 0;
+  uint32_t anchor_phase = 0;
+  int32_t delta = 0;
+  int error = 0;
+  int64_t clock = 0;
+};
+
+enum FreqOp { FREQ_OP_CLEAR = 0, FREQ_OP_SET = 1, FREQ_OP_SHIFT = 2, FREQ_OP_TRACK = 3, FREQ_OP_ERROR = 4 };
+
 // per-antenna control of the AGC in one clock, from the sequencer and the
 // detector, or from the gain ports while the sequencer is not modelled
 struct AgcGate {
@@ -217,7 +232,8 @@ class RxFront {
 
   // the sequencer's hold of the next clock, ORed with the detector's busy
   void set_sequencer_hold(bool freeze, bool step_enable) {
-    for (int ant = 0; ant < 2; ant++) gate_[ant] = AgcGate{freeze || busy_, step_enable};
+    bool busy = detector_busy();
+    for (int ant = 0; ant < 2; ant++) gate_[ant] = AgcGate{freeze || busy, step_enable};
   }
 
   // advance one clock on the port values sampled at its rising edge
@@ -241,18 +257,25 @@ class RxFront {
   bool agc_level_valid(int ant) const { return agc_[ant].level_valid(); }
   const std::vector<GainUpdate> &gain_updates() const { return gain_updates_; }
 
-  // pairs
+  // pairs, and the pair the next clock presents
   bool pair_valid() const { return pair_valid_; }
+  bool presenting(uint32_t &sidx) const {
+    sidx = delayed_pair_.sidx;
+    return delayed_valid_;
+  }
   const StoredPair &pair() const { return pair_; }
   uint32_t pairs_taken() const { return next_sidx_; }
   bool stored(uint32_t sidx, StoredPair &out) const;
 
   // detector
-  bool detector_busy() const { return busy_; }
+  // busy of the detector in the clock the next call runs, whose stage-probe
+  // clock is clock_ + 1
+  bool detector_busy() const { return busy_at(clock_); }
+  bool busy_at(int64_t clock) const;
 
-  // the search size in use at the detector from the given clock on, when
-  // the sequencer's own timing is known
+  // the search size in use at the detector and the buffer from the given clock on
   void search_size(int64_t clock, int log2n);
+  int search_log2n(int64_t clock) const { return size_at(clock); }
   const std::deque<Detection> &detections() const { return fifo_; }
   void take_detection() { fifo_.pop_front(); }
   const std::vector<Detection> &detection_log() const { return detection_log_; }
@@ -266,12 +289,13 @@ class RxFront {
   static int16_t vector_angle(int64_t re, int64_t im);
   long long skew_errors() const { return skew_errors_; }
 
-  // frequency recovery
-  void nco_clear();
-  void nco_set(uint32_t position, int16_t frac_cfo, int log2n);
-  void nco_burst_start(uint32_t start, int ant, bool fft);
-  void nco_integer(const IntCfoResult &result, int log2n);
-  void nco_report(int16_t cpe, bool bad, bool track_enable);
+  // frequency recovery, each call at the clock of its event
+  void nco_clear(int64_t clock);
+  void nco_set(int64_t clock, uint32_t position, int16_t frac_cfo, int log2n);
+  void nco_burst_start(int64_t clock, uint32_t start, int ant, bool fft);
+  void nco_integer(int64_t clock, const IntCfoResult &result, int log2n);
+  void nco_report(int64_t clock, int16_t cpe, bool bad, bool track_enable);
+  std::deque<FreqChange> &freq_changes() { return freq_changes_; }
   int32_t nco_frequency() const { return freq_; }
   uint32_t nco_anchor_index() const { return anchor_index_; }
   uint32_t nco_anchor_phase() const { return anchor_phase_; }
@@ -302,7 +326,6 @@ class RxFront {
     int64_t r1 = 0;
     int64_t r2 = 0;
     bool run = false;
-    int64_t run_since = 0;
     uint32_t first = 0;
     uint32_t length = 0;
     unsigned __int128 peak = 0;
@@ -347,9 +370,9 @@ class RxFront {
   bool blank_seen_ = false;
   DetectorState det_;
   std::deque<std::pair<int64_t, int>> sizes_;
-  int frame_log2n_ = 8;
-  bool sizes_from_probe_ = false;
-  bool busy_ = false;
+  std::deque<std::pair<int64_t, bool>> busy_changes_;
+  std::deque<std::pair<int64_t, int64_t>> busy_holds_;
+  void busy_from(int64_t clock, bool busy);
   std::deque<std::pair<Detection, int64_t>> in_flight_;
   std::deque<Detection> fifo_;
   std::vector<Detection> detection_log_;
@@ -358,9 +381,23 @@ class RxFront {
   int32_t freq_ = 0;
   uint32_t anchor_index_ = 0;
   uint32_t anchor_phase_ = 0;
-  int64_t pending_track_ = 0;
-  bool track_pending_ = false;
+  std::deque<std::pair<int64_t, int64_t>> pending_track_;
+  int64_t held_clock_ = -1;
+  int64_t clear_clock_ = -1;
+  std::deque<FreqChange> freq_changes_;
+
+  void freq_change(int op, int64_t clock, int32_t before, int error = 0);
 };
+
+// the running front end model, nullptr until the testbench opens it
+RxFront *front_model();
+
+// Observers are called after every clock of the front end model, in clock
+// order and with the stage-probe clock count, reset and clear clocks
+// included. The pair presented, the AGC levels and the clear are read from
+// the model.
+using FrontObserver = std::function<void(const RxFront &front, int64_t clock)>;
+int observe_front(const FrontObserver &observer);
 
 }  // namespace lgn
 

@@ -1,5 +1,5 @@
 // Feeds the front end of the transaction model from the top-level ports and
-// compares the gain ports and the FALSE_ALARM counter with it.
+// compares the gain ports with it.
 module lgn_front_monitor
   import lgn_pkg::*;
 #(
@@ -7,32 +7,28 @@ module lgn_front_monitor
     parameter int N_MAX = 1024,
     parameter int IN_W = 12
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic    [     MAX_ANT-1:0]                 tvalid,
-    input logic    [     MAX_ANT-1:0]                 tready,
-    input logic    [     MAX_ANT-1:0][IN_TDATA_W-1:0] tdata,
-    input logic    [     MAX_ANT-1:0][    GAIN_W-1:0] gain_code,
-    input logic    [     MAX_ANT-1:0]                 gain_update,
-    input logic                                       psel,
-    input logic                                       penable,
-    input logic                                       pwrite,
-    input logic                                       pready,
-    input logic    [  APB_ADDR_W-1:0]                 paddr,
-    input logic    [  APB_DATA_W-1:0]                 pwdata,
-    input logic    [APB_DATA_W/8-1:0]                 pstrb,
-    input logic    [  APB_DATA_W-1:0]                 prdata,
-    input logic                                       det_valid,
-    input logic                                       det_ready,
-    input detect_t                                    det
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic [     MAX_ANT-1:0]                 tvalid,
+    input logic [     MAX_ANT-1:0]                 tready,
+    input logic [     MAX_ANT-1:0][IN_TDATA_W-1:0] tdata,
+    input logic [     MAX_ANT-1:0][    GAIN_W-1:0] gain_code,
+    input logic [     MAX_ANT-1:0]                 gain_update,
+    input logic                                    psel,
+    input logic                                    penable,
+    input logic                                    pwrite,
+    input logic [  APB_ADDR_W-1:0]                 paddr,
+    input logic [  APB_DATA_W-1:0]                 pwdata,
+    input logic [APB_DATA_W/8-1:0]                 pstrb
 );
 
   import "DPI-C" function void lgn_front_open(
     int num_ant,
     int n_max,
-    int in_w
+    int in_w,
+    int forced_detection
   );
-  import "DPI-C" function void lgn_front_clock(
+  import "DPI-C" function int lgn_front_clock(
     longint cycle,
     int rst_n,
     int tvalid,
@@ -45,27 +41,27 @@ module lgn_front_monitor
     int apb_write,
     int paddr,
     int unsigned pwdata,
-    int pstrb,
-    int det_taken,
-    int unsigned det_position,
-    int det_frac_cfo,
-    int apb_read,
-    int unsigned prdata
+    int pstrb
   );
   import "DPI-C" function int lgn_front_finish();
+  import "DPI-C" function string lgn_front_first();
 
   logic setup_seen = 1'b0;
   longint cycle = 0;
-  bit active;
   bit write;
-  bit read;
-  bit taken;
-  logic last_rst_n = 1'b0;
-  logic [MAX_ANT-1:0] last_tready = '0;
-  logic [MAX_ANT-1:0][GAIN_W-1:0] last_code = '0;
+  bit sample_rst_n;
+  logic [MAX_ANT-1:0] sample_tvalid;
+  logic [MAX_ANT-1:0] sample_tready;
+  logic [MAX_ANT-1:0][IN_TDATA_W-1:0] sample_tdata;
+  logic [MAX_ANT-1:0] sample_update;
+  logic [MAX_ANT-1:0][GAIN_W-1:0] sample_code;
+  logic [APB_ADDR_W-1:0] sample_paddr;
+  logic [APB_DATA_W-1:0] sample_pwdata;
+  logic [APB_DATA_W/8-1:0] sample_pstrb;
   string test_name = "";
   bit det_forced = 1'b0;
   bit enabled = 1'b1;
+  bit reported = 1'b0;
 
   // the reach and random acquisition tests force the detection at the queue's output
   function automatic bit forces_detection(string name);
@@ -77,29 +73,50 @@ module lgn_front_monitor
   // +no_front_model leaves the model out, to measure its cost
   initial begin
     enabled = !$test$plusargs("no_front_model");
-    if (enabled) lgn_front_open(NUM_ANT, N_MAX, IN_W);
     if ($value$plusargs("test=%s", test_name)) det_forced = forces_detection(test_name);
+    if (enabled) lgn_front_open(NUM_ANT, N_MAX, IN_W, int'(det_forced));
   end
 
-  // The model is called only in the clocks that carry something, because a
-  // call in every clock doubles the cost of the model. A write acts in its
-  // first access clock.
+  // The ports are sampled at the rising edge and handed to the model at the
+  // falling edge, once every stage probe event of the clock has been
+  // delivered, because the model reads the sequencer model's AGC gate of that
+  // clock. A write acts in its first access clock.
   always @(posedge clk) begin
     cycle++;
     write = psel && penable && pwrite && setup_seen;
-    read = psel && penable && !pwrite && pready === 1'b1;
-    taken = det_valid === 1'b1 && det_ready === 1'b1 && !det_forced;
-    active = rst_n !== 1'b1 || rst_n !== last_rst_n || tvalid != '0 || tready !== last_tready ||
-        gain_update != '0 || gain_code !== last_code || write || read || taken;
-    if (enabled && active)
-      lgn_front_clock(cycle, int'(rst_n === 1'b1), int'(tvalid & {MAX_ANT{1'b1}}), int'(tready),
-                      tdata[0], tdata[1], int'(gain_update), int'(gain_code[0]), int'(gain_code[1]),
-                      int'(write), int'(paddr), pwdata, int'(pstrb), int'(taken), det.position,
-                      int'($signed(det.frac_cfo)), int'(read), prdata);
-    setup_seen  <= psel && !penable;
-    last_rst_n  <= rst_n;
-    last_tready <= tready;
-    last_code   <= gain_code;
+    sample_rst_n = rst_n === 1'b1;
+    sample_tvalid = tvalid & {MAX_ANT{1'b1}};
+    sample_tready = tready;
+    sample_tdata = tdata;
+    sample_update = gain_update;
+    sample_code = gain_code;
+    sample_paddr = paddr;
+    sample_pwdata = pwdata;
+    sample_pstrb = pstrb;
+    setup_seen <= psel && !penable;
+  end
+
+  always @(negedge clk) begin
+    if (enabled && cycle > 0) begin
+      if (lgn_front_clock(
+              cycle,
+              int'(sample_rst_n),
+              int'(sample_tvalid),
+              int'(sample_tready),
+              sample_tdata[0],
+              sample_tdata[1],
+              int'(sample_update),
+              int'(sample_code[0]),
+              int'(sample_code[1]),
+              int'(write),
+              int'(sample_paddr),
+              sample_pwdata,
+              int'(sample_pstrb)
+          ) != 0 && !reported) begin
+        $error("front end model mismatch: %s", lgn_front_first());
+        reported = 1'b1;
+      end
+    end
   end
 
   final begin

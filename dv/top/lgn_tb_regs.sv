@@ -8,6 +8,8 @@ package lgn_tb_regs;
   localparam logic [11:0] TB_REG_IRQ_STATUS = LGN_REG_IRQ_STATUS;
   localparam logic [11:0] TB_REG_IRQ_ENABLE = LGN_REG_IRQ_ENABLE;
   localparam logic [11:0] TB_REG_EVENT = LGN_REG_EVENT;
+  localparam logic [11:0] TB_REG_EVENT_TIME = LGN_REG_EVENT_TIME;
+  localparam logic [11:0] TB_REG_EVENT_STATUS = LGN_REG_EVENT_STATUS;
   localparam logic [11:0] TB_REG_HDR_STATUS = LGN_REG_HDR_STATUS;
   localparam logic [11:0] TB_REG_HDR_FRAME = LGN_REG_HDR_FRAME;
   localparam logic [11:0] TB_REG_HDR_INFO0 = LGN_REG_HDR_INFO_0;
@@ -17,6 +19,8 @@ package lgn_tb_regs;
 
   localparam int TB_CTRL_ENABLE_BIT = LGN_CONTROL_ENABLE_LSB;
   localparam int TB_CTRL_DP_RESET_BIT = LGN_CONTROL_DP_RESET_LSB;
+  localparam int TB_CTRL_CNT_CLEAR_BIT = LGN_CONTROL_CNT_CLEAR_LSB;
+  localparam int TB_EVENT_OVERFLOW_BIT = LGN_EVENT_STATUS_OVERFLOW_LSB;
 
   localparam int TB_CFG_LOG2N_LSB = LGN_FRAME_LOG2N_LSB;
   localparam int TB_CFG_GUARD_LSB = LGN_FRAME_GUARD_LSB;
@@ -35,5 +39,23 @@ package lgn_tb_regs;
   localparam int TB_HDR_INFO_WORDS = 5;
 
   localparam bit TB_REGS_BOUND = 1'b1;
+
+  // register checks against the model's predictions
+  import "DPI-C" function void lgn_regs_reset(longint cycle);
+  import "DPI-C" function void lgn_regs_transfer(
+    longint cycle,
+    int write,
+    int addr,
+    int unsigned data,
+    int strobe
+  );
+  import "DPI-C" function void lgn_regs_irq(
+    longint cycle,
+    int level
+  );
+  import "DPI-C" function void lgn_regs_frame_out(longint cycle);
+  import "DPI-C" function int lgn_regs_finish(longint cycle);
+  import "DPI-C" function string lgn_regs_first_mismatch();
+  import "DPI-C" function int lgn_regs_selftest();
 
 endpackage

@@ -78,17 +78,16 @@ module tb_top;
 
   always @(posedge clk) clock_count <= clock_count + 1;
 
+  // clock count of the stage probes, kept by the port monitor at the end
+  longint port_cycle = 0;
+  logic port_irq = 1'b0;
+
   // detections taken by the sequencer, the count the DETECT counter must match
   int detections_taken = 0;
   always @(negedge clk) begin
     if (ctl.rst_n !== 1'b1) detections_taken = 0;
     else if (dut.det_valid === 1'b1 && dut.det_ready === 1'b1) detections_taken++;
   end
-
-  // every event log entry read at the APB port since the last hardware reset
-  int log_codes[$];
-  int log_details[$];
-  longint first_model_header = 0;
 
   int model_headers = 0;
   int model_header_mismatches = 0;
@@ -150,77 +149,45 @@ module tb_top;
     end
   endfunction
 
-  // counters the model predicts, read at the end of the test
+  // The register check of the model compares every counter, event log,
+  // STATUS and IRQ_STATUS read at the port, and the irq pin. At the end of a
+  // test every counter is read and the log is read empty.
   task automatic check_model_counters();
-    counter_e names[5] = '{CNT_HDR_OK, CNT_HDR_FAIL, CNT_LLR_SAT, CNT_ERASED, CNT_FRAME_CUT};
     string line = "model: counters";
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < 12; i++) begin
+      counter_e index = counter_e'(i);
       int value;
       bit ok;
-      longint expected = lgn_rx_model_count(11 + i);
-      env.regs.read_counter(names[i], value, ok);
-      line = {line, $sformatf(" %s %0d/%0d", names[i].name(), value, expected)};
-      if (!ok) fail($sformatf("counter %s not read", names[i].name()));
-      else if (longint'(unsigned'(value)) != expected)
-        fail($sformatf("counter %s reads %0d, model %0d", names[i].name(), value, expected));
+      env.regs.read_counter(index, value, ok);
+      if (!ok) fail($sformatf("counter %s not read", index.name()));
+      line = {line, $sformatf(" %s %0d", index.name(), value)};
     end
     $display("%s", line);
   endtask
 
-  // Header events of the log against the model's header results since the
-  // hardware reset, in order. With an overflow the log may have lost some, so
-  // the events read need only appear in the model's order.
   task automatic check_model_events();
     logic [APB_DATA_W-1:0] word;
-    bit ok, overflow;
-    int code, detail, read_codes[$], read_details[$];
-    int next = 0, compared = 0, differ = 0;
-    longint last = lgn_rx_model_count(7);
-    env.apb.read(lgn_cofdm_regs_pkg::LGN_REG_EVENT_STATUS, word, ok);
-    overflow = word[lgn_cofdm_regs_pkg::LGN_EVENT_STATUS_OVERFLOW_LSB];
+    bit ok;
+    int code, detail;
+    env.apb.read(TB_REG_STATUS, word, ok);
+    env.apb.read(TB_REG_IRQ_STATUS, word, ok);
+    env.apb.read(TB_REG_EVENT_STATUS, word, ok);
     for (int i = 0; i < 20; i++) begin
       env.regs.read_event(code, detail, ok);
       if (!ok || code == 15) break;
     end
-    foreach (log_codes[i])
-      if (log_codes[i] == int'(EV_HDR_OK) || log_codes[i] == int'(EV_HDR_FAIL)) begin
-        read_codes.push_back(log_codes[i]);
-        read_details.push_back(log_details[i]);
-      end
-    foreach (read_codes[i]) begin
-      bit found = 0;
-      longint h = first_model_header + next;
-      while (h < last) begin
-        int status = lgn_rx_model_header_field(int'(h), 0);
-        int expected_code = status == 0 ? int'(EV_HDR_OK) : int'(EV_HDR_FAIL);
-        int expected_detail = (status << 4) | lgn_rx_model_header_field(int'(h), 1);
-        found = read_codes[i] == expected_code && read_details[i] == expected_detail;
-        h++;
-        if (found || !overflow) break;
-      end
-      next = int'(h - first_model_header);
-      compared++;
-      if (!found) begin
-        differ++;
-        fail($sformatf(
-             "event log: header event %0d (code %0d detail 0x%03h) is not the model's next header result",
-             i,
-             read_codes[i],
-             read_details[i]
-             ));
-        break;
-      end
-    end
-    if (!overflow && differ == 0 && compared != last - first_model_header)
-      fail($sformatf(
-           "event log: %0d header events, the model decoded %0d headers",
-           compared,
-           last - first_model_header
-           ));
-    $display(
-        "model: %0d header events of the log compared%s, %0d of %0d headers decoded by the model",
-        compared, overflow ? " (log overflowed)" : "", compared, last - first_model_header);
+    env.apb.read(TB_REG_EVENT_STATUS, word, ok);
   endtask
+
+  function automatic void check_model_registers();
+    int mismatches = lgn_regs_finish(port_cycle);
+    if (mismatches > 0)
+      fail($sformatf(
+           "%0d register reads differ from the model, first %s",
+           mismatches,
+           lgn_regs_first_mismatch()
+           ));
+  endfunction
 
   function automatic void check_model();
     longint compared, mismatches;
@@ -228,7 +195,7 @@ module tb_top;
     compared   = lgn_rx_model_count(0);
     mismatches = lgn_rx_model_count(1);
     $display(
-        "model: %0d beats compared, %0d mismatches (%0d not predicted, %0d modelled and not sent, %0d closing beats, %0d cut causes from the port), %0d modelled beats left at the end, %0d symbols and %0d headers modelled, %0d re-estimates compared with %0d mismatches",
+        "model: %0d beats compared, %0d mismatches (%0d not predicted, %0d modelled and not sent, %0d closing beats, %0d of them with the sequencer model's cut status), %0d modelled beats left at the end, %0d symbols and %0d headers modelled, %0d re-estimates compared with %0d mismatches",
         compared, mismatches, lgn_rx_model_count(2), lgn_rx_model_count(10), lgn_rx_model_count(3),
         lgn_rx_model_count(4), lgn_rx_model_count(5), lgn_rx_model_count(6), lgn_rx_model_count(7),
         lgn_rx_model_count(8), lgn_rx_model_count(9));
@@ -239,6 +206,9 @@ module tb_top;
         lgn_rx_model_count(16), lgn_rx_model_count(17), lgn_rx_model_count(18));
     if (mismatches > 0)
       fail($sformatf("%0d output beats differ from the receiver model", mismatches));
+    if (lgn_rx_model_count(19) > 0)
+      fail($sformatf(
+           "%0d sequencer decisions differ from the sequencer model", lgn_rx_model_count(19)));
   endfunction
 
   function automatic void fail(string reason);
@@ -1158,6 +1128,7 @@ module tb_top;
   `include "tb_tests_acq.svh"
   `include "tb_tests_random.svh"
   `include "tb_tests_sync.svh"
+  `include "tb_tests_regs.svh"
 
   initial begin
     int seed;
@@ -1189,6 +1160,8 @@ module tb_top;
     if (errors != 0) fail($sformatf("pass model self-test: %0d errors", errors));
     errors = lgn_header_model_selftest();
     if (errors != 0) fail($sformatf("header model self-test: %0d errors", errors));
+    errors = lgn_regs_selftest();
+    if (errors != 0) fail($sformatf("register check self-test: %0d errors", errors));
 
     lgn_rx_model_build(NUM_ANT, N_MAX);
     // +model_probe_estimates feeds the back end the design's own pilot reports and estimates
@@ -1237,6 +1210,7 @@ module tb_top;
       if (!handled) run_acq_test(handled);
       if (!handled) run_random_test(handled);
       if (!handled) run_sync_test(handled);
+      if (!handled) run_regs_test(handled);
       if (!handled) fail($sformatf("unknown test %s", test_name));
     end
 
@@ -1248,6 +1222,7 @@ module tb_top;
     report_stats();
     report_error_spread();
     report_registers();
+    check_model_registers();
     if ($test$plusargs("show_gain")) report_gain_events();
     begin
       string record_path;
@@ -1273,23 +1248,42 @@ module tb_top;
 
   // The receiver model sees the resets and the register writes as the ports
   // do. This block stays after the other processes of the module, so that
-  // their random seeds are those they had before it was added.
+  // their random seeds are those they had before it was added. Its clock
+  // count is that of the stage probes, and a transfer acts in the clock
+  // before the one that completes it.
   always @(posedge clk) begin
+    port_cycle++;
     if (ctl.rst_n !== 1'b1) begin
-      lgn_rx_model_hardware_reset();
-      log_codes.delete();
-      log_details.delete();
-      first_model_header = lgn_rx_model_count(7);
-    end else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && !apb_if.pwrite &&
-                 apb_if.paddr == TB_REG_EVENT && apb_if.prdata[3:0] != 4'hf) begin
-      log_codes.push_back(int'(apb_if.prdata[3:0]));
-      log_details.push_back(int'(apb_if.prdata[15:4]));
-    end else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
+      lgn_regs_reset(port_cycle);
+      port_irq = 1'b0;
+    end else begin
+      if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1)
+        lgn_regs_transfer(port_cycle - 1, int'(apb_if.pwrite), int'(apb_if.paddr),
+                          apb_if.pwrite ? apb_if.pwdata : apb_if.prdata, int'(apb_if.pstrb));
+      if (ctl.irq !== port_irq) begin
+        port_irq = ctl.irq;
+        lgn_regs_irq(port_cycle, int'(port_irq === 1'b1));
+      end
+      if (out_if.tvalid === 1'b1 && out_if.tready === 1'b1 && out_if.tlast === 1'b1)
+        lgn_regs_frame_out(port_cycle);
+    end
+    if (ctl.rst_n !== 1'b1) lgn_rx_model_hardware_reset();
+    else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
              apb_if.paddr == TB_REG_CFG)
       lgn_rx_model_iterations(int'(apb_if.pwdata[TB_CFG_ITER_LSB+:PASS_W]));
     else if (apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
              apb_if.paddr == TB_REG_CTRL && apb_if.pwdata[lgn_cofdm_regs_pkg::LGN_CONTROL_CNT_CLEAR_LSB])
       lgn_rx_model_clear_counters();
+  end
+
+  // register writes reach the sequencer model in their first access clock, counted as the stage
+  // probes count clocks
+  logic apb_setup_seen = 1'b0;
+  always @(posedge clk) begin
+    if (ctl.rst_n === 1'b1 && apb_if.psel && apb_if.penable && apb_if.pwrite && apb_setup_seen)
+      lgn_rx_model_register_write(clock_count + 1, int'(apb_if.paddr), apb_if.pwdata,
+                                  int'(apb_if.pstrb));
+    apb_setup_seen <= apb_if.psel && !apb_if.penable;
   end
 
   // after every other process, so that the tests' random stimulus is unchanged
@@ -1308,14 +1302,9 @@ module tb_top;
       .psel       (apb_if.psel),
       .penable    (apb_if.penable),
       .pwrite     (apb_if.pwrite),
-      .pready     (apb_if.pready),
       .paddr      (apb_if.paddr),
       .pwdata     (apb_if.pwdata),
-      .pstrb      (apb_if.pstrb),
-      .prdata     (apb_if.prdata),
-      .det_valid  (dut.det_valid),
-      .det_ready  (dut.det_ready),
-      .det        (dut.det)
+      .pstrb      (apb_if.pstrb)
   );
 
 endmodule

@@ -1,0 +1,727 @@
+#include "lgn_rx_lock.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+
+#include "lgn_rx_front.h"
+#include "lgn_rx_seq.h"
+#include "lgn_rx_stage_check.h"
+#include "lgn_stage_sink.h"
+
+namespace lgn {
+
+namespace {
+
+int32_t ahead(uint32_t later, uint32_t earlier) { return static_cast<int32_t>(later - earlier); }
+
+const char *state_name(int state) {
+  static const char *names[] = {"searching", "header", "locked", "holdover"};
+  return state >= 0 && state < 4 ? names[state] : "?";
+}
+
+const char *op_name(int op) {
+  static const char *names[] = {"loss of lock", "relock", "end of transmission"};
+  return op >= 0 && op < 3 ? names[op] : "?";
+}
+
+// the seq probe's operations that the supervisor takes
+enum SeqOp {
+  SEQ_CANDIDATE = 0,
+  SEQ_FALSE_ALARM = 1,
+  SEQ_HEADER = 2,
+  SEQ_FRAME_END = 3,
+  SEQ_OVERRUN_CUT = 4,
+  SEQ_HOLDOVER_CUT = 5,
+  SEQ_CLEAR = 11
+};
+
+}  // namespace
+
+std::string lock_cause_text(int causes) {
+  static const char *names[] = {"bad run", "phase jump",   "failed header", "power drop",
+                                "slip",    "missed frame", "late bad mark"};
+  std::string text;
+  for (int bit = 0; bit < 7; bit++) {
+    if (!((causes >> bit) & 1)) continue;
+    if (!text.empty()) text += " and ";
+    text += names[bit];
+  }
+  return text.empty() ? "none" : text;
+}
+
+void LockSupervisor::open(int num_ant, bool probe_timeline, bool probe_reports) {
+  num_ant_ = std::max(1, std::min(num_ant, 2));
+  probe_timeline_ = probe_timeline;
+  lgn_stage::subscribe([](const lgn_stage::Event &event) { lock_supervisor().probe_event(event); });
+  if (!probe_reports) {
+    listen_reports([](const ChainedReport &chained) {
+      LockSupervisor &lock = lock_supervisor();
+      if (!chained.equal) lock.counts_.reports_differ++;
+      lock.pilot_report(chained.cycle, chained.report.sym, chained.report.bad,
+                        chained.report.jump);
+    });
+  }
+  probe_reports_ = probe_reports;
+  if (!probe_timeline) rx_sequencer().set_lock(this, this);
+}
+
+// inputs
+
+LockSupervisor::Strobes &LockSupervisor::at(long long cycle) {
+  if (cycle <= done_ - 1) {
+    counts_.late_inputs++;
+    if (trace_) std::printf("lock: strobe of clock %lld after clock %lld was run\n", cycle, done_);
+    cycle = done_;
+  }
+  return strobes_[cycle];
+}
+
+// the front end model is opened by its own monitor, so it is looked for at
+// the first reset
+void LockSupervisor::hardware_reset(long long cycle) {
+  if (!front_driven_ && front_model()) {
+    front_driven_ = true;
+    observe_front([](const RxFront &front, int64_t clock) {
+      lock_supervisor().front_clock(front, clock);
+    });
+  }
+
+  reset_cycle_ = cycle;
+  model_headers_.clear();
+  design_headers_.clear();
+  strobes_.erase(strobes_.begin(), strobes_.upper_bound(cycle));
+  writes_.erase(writes_.begin(), writes_.upper_bound(cycle));
+  if (!front_driven_) run_until(cycle - 1);
+}
+
+void LockSupervisor::register_write(long long cycle, int addr, uint32_t data, int strobe) {
+  writes_[cycle].push_back({addr, {data, strobe}});
+}
+
+void LockSupervisor::pilot_report(long long cycle, int symbol, bool bad, bool jump) {
+  counts_.reports++;
+  if (symbol == 0) return;
+  Strobes &strobes = at(cycle);
+  strobes.report = true;
+  strobes.mark.symbol = symbol;
+  strobes.mark.bad = bad;
+  strobes.mark.jump = jump;
+  if (!front_driven_) run_until(cycle - 1);
+}
+
+void LockSupervisor::candidate_passed(long long cycle, uint32_t coarse_position,
+                                      int symbol_period) {
+  Strobes &strobes = at(cycle);
+  strobes.candidate = true;
+  strobes.coarse = coarse_position;
+  strobes.period = symbol_period;
+  if (!front_driven_) run_until(cycle - 1);
+}
+
+// a candidate placed more than 16 samples before the last good frame's end,
+// rejected alone or with the candidate passed
+void LockSupervisor::candidate_early(long long cycle) {
+  at(cycle).early = true;
+  if (!front_driven_) run_until(cycle - 1);
+}
+
+// The clock of a header result is the design's (seq probe), because the
+// pass pipeline's timing up to the header decoder's last soft value is left
+// to timing. The result itself is the model's.
+void LockSupervisor::header_result(long long cycle, bool good) {
+  if (!probe_timeline_) {
+    model_headers_.push_back(good);
+    pair_headers();
+    return;
+  }
+  header_strobe(cycle, good);
+}
+
+void LockSupervisor::pair_headers() {
+  while (!model_headers_.empty() && !design_headers_.empty()) {
+    const bool good = model_headers_.front();
+    const std::pair<long long, bool> design = design_headers_.front();
+    model_headers_.pop_front();
+    design_headers_.pop_front();
+    counts_.headers++;
+    if (good != design.second) {
+      counts_.header_mismatches++;
+      mismatch(std::string("header result at clock ") + std::to_string(design.first) +
+               ": model " + (good ? "good" : "failed") + ", design " +
+               (design.second ? "good" : "failed"));
+    }
+    header_strobe(design.first, good);
+  }
+}
+
+void LockSupervisor::header_strobe(long long cycle, bool good) {
+  Strobes &strobes = at(cycle);
+  strobes.header = true;
+  strobes.good = good;
+  if (!front_driven_) run_until(cycle - 1);
+}
+
+void LockSupervisor::data_job(long long cycle, int symbol) {
+  Strobes &strobes = at(cycle);
+  strobes.next_symbol = symbol + 1;
+  if (!front_driven_) run_until(cycle - 1);
+}
+
+void LockSupervisor::frame_end_by_count(long long cycle, uint32_t end_by_count, int log2n) {
+  Strobes &strobes = at(cycle);
+  strobes.end_known = true;
+  strobes.end = end_by_count;
+  strobes.end_log2n = log2n;
+  if (!front_driven_) run_until(cycle - 1);
+}
+
+void LockSupervisor::timeline_end(long long cycle, uint32_t end_by_count) {
+  Strobes &strobes = at(cycle);
+  strobes.frame_end = true;
+  strobes.end_by_count = end_by_count;
+  if (!front_driven_) run_until(cycle - 1);
+}
+
+void LockSupervisor::frame_cut(long long cycle, int end_status) {
+  (void)end_status;
+  Strobes &strobes = at(cycle);
+  strobes.cut = true;
+  if (!front_driven_) run_until(cycle - 1);
+}
+
+void LockSupervisor::datapath_reset(long long cycle) {
+  at(cycle).clear = true;
+  if (!front_driven_) run_until(cycle - 1);
+}
+
+// clocks
+
+void LockSupervisor::front_clock(const RxFront &front, long long clock) {
+  if (clock <= done_) return;
+  run_until(clock - 1);
+  step(clock, &front);
+}
+
+void LockSupervisor::run_until(long long clock) {
+  while (done_ < clock) step(done_ + 1, nullptr);
+}
+
+// One clock: the decision of the strobes raised in the clock before, then
+// the pair and the level strobes of this clock, then the register writes
+// acting in it.
+void LockSupervisor::step(long long clock, const RxFront *front) {
+  done_ = clock;
+  if (clock <= reset_cycle_ || (front && front->in_reset())) {
+    reset_all();
+    strobes_.erase(strobes_.begin(), strobes_.upper_bound(clock));
+    writes_.erase(writes_.begin(), writes_.upper_bound(clock));
+    return;
+  }
+
+  // the drop and the pause of this clock
+  bool all_below = true, all_paused = true;
+  for (int ant = 0; ant < num_ant_; ant++) {
+    all_below = all_below && level_known_[ant] && below_[ant];
+    all_paused = all_paused && level_known_[ant] && paused_[ant];
+  }
+  const bool drop_before = drop_, pause_before = pause_;
+  drop_ = all_below && cfg_.run > 0 && drop_run_ >= cfg_.run;
+  pause_ = all_paused && (cfg_.run == 0 || pause_run_ >= cfg_.run);
+
+  // decision of the strobes of the clock before, unless a clear takes it
+  auto raised = strobes_.find(clock - 1);
+  auto now = strobes_.find(clock);
+  if (now != strobes_.end() && now->second.clear) clear_cycle_ = clock;
+  const bool discarded = clock - 1 == clear_cycle_ || clock - 1 == clear_cycle_ + 1;
+  if (clock == clear_cycle_) {
+    clear_frame();
+    if (state_ != LOCK_SEARCHING) change(clock, LOCK_SEARCHING);
+  } else if (!discarded) {
+    decide(clock, raised == strobes_.end() ? Strobes() : raised->second, drop_before);
+  }
+  if (raised != strobes_.end()) strobes_.erase(raised);
+
+  // pair of this clock
+  const bool pair = front && front->pair_valid();
+  const uint32_t sidx = pair ? front->pair().sidx : 0;
+  if (pair && all_below) {
+    if (drop_run_ == 0) drop_start_ = sidx;
+    if (drop_run_ + 1 == cfg_.run) {
+      hit_valid_ = true;
+      hit_index_ = sidx;
+    }
+  }
+  if (pair) {
+    pair_seen_ = true;
+    last_pair_ = sidx;
+  }
+  drop_run_ = all_below ? std::min(4095, drop_run_ + (pair ? 1 : 0)) : 0;
+  pause_run_ = all_paused ? std::min(4095, pause_run_ + (pair ? 1 : 0)) : 0;
+
+  // a drop shorter than a symbol period sets the quiet limit when it ends
+  if (drop_ && period_ > 0 && drop_run_ >= period_) drop_long_ = true;
+  if (!drop_ && drop_before) {
+    if (!drop_long_ && pair_seen_) {
+      quiet_limit_valid_ = true;
+      quiet_limit_ = last_pair_ + static_cast<uint32_t>(3 * period_ / 2);
+    }
+    drop_long_ = false;
+  }
+
+  // gap and quiet counts of the watch
+  if (trace_ && watch_ && pause_ != pause_before)
+    std::printf("lock: clock %lld pause %s, gap %lld quiet %lld\n", clock, pause_ ? "on" : "off",
+                gap_, quiet_);
+  if (watch_ && clock > watch_start_) {
+    if (pause_ && !pause_before)
+      gap_ = cfg_.run;
+    else if (pair)
+      gap_++;
+    if (pause_ && pair) quiet_++;
+  }
+
+  // AGC levels, in force from the clock after their strobe
+  if (front) {
+    const int pause_level = cfg_.floor > 36 ? cfg_.floor - 36 : 0;
+    for (int ant = 0; ant < num_ant_; ant++) {
+      if (!front->agc_level_valid(ant)) continue;
+      const int level = front->agc_level(ant);
+      level_known_[ant] = true;
+      below_[ant] = level > cfg_.floor;
+      paused_[ant] = level > pause_level;
+    }
+  }
+
+  // register writes acting in this clock
+  auto written = writes_.find(clock);
+  if (written != writes_.end()) {
+    for (const auto &entry : written->second)
+      write(entry.first, entry.second.first, entry.second.second);
+    writes_.erase(written);
+  }
+}
+
+void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_before) {
+  const int state = state_;
+  const bool held = held_;
+  const bool candidate = strobes.candidate;
+  const bool header = strobes.header;
+  const bool ends = strobes.frame_end || strobes.cut;
+  const bool report = strobes.report;
+  const Report &mark = strobes.mark;
+
+  if (strobes.end_known) {
+    end_known_ = true;
+    end_by_count_ = strobes.end;
+  }
+
+  // input power loss
+  bool power = false;
+  if (drop_ && !drop_before) {
+    const bool before_end = !end_known_ || ahead(end_by_count_, drop_start_) > 0;
+    power = state == LOCK_HEADER || (state == LOCK_LOCKED && before_end);
+  }
+  if (candidate && (drop_before || (hit_valid_ && ahead(hit_index_, strobes.coarse) >= 0)))
+    power = true;
+
+  // causes of a loss of lock
+  int cause = power ? CAUSE_POWER_DROP : 0;
+  if (strobes.early) cause |= CAUSE_SLIP;
+  if (header && !strobes.good) cause |= CAUSE_HEADER_FAIL;
+  if (report && mark.jump) cause |= CAUSE_PHASE_JUMP;
+  if (report && mark.bad && bad_run_ + 1 >= std::max(1, cfg_.bad_run)) cause |= CAUSE_BAD_RUN;
+  if (report && mark.bad && watch_) cause |= CAUSE_LATE_BAD_MARK;
+  if (watch_ && 2 * gap_ >= 7LL * watch_period_ && !pause_) cause |= CAUSE_MISSED_FRAME;
+  const bool loss = held && cause != 0;
+
+  // relock
+  const bool good_mark = report && !mark.bad && !mark.jump;
+  const bool counts = good_mark && mark.symbol >= recovery_start_;
+  const bool relock = state == LOCK_HOLDOVER && counts &&
+                      good_run_ + 1 >= std::max(1, cfg_.recover_run) && !ends && !candidate;
+
+  // quality mark runs
+  if (header) {
+    bad_run_ = good_run_ = 0;
+    recovery_start_ = 0;
+  } else if (loss) {
+    good_run_ = 0;
+  } else if (report) {
+    if (!good_mark) {
+      bad_run_ = std::min(15, bad_run_ + 1);
+      good_run_ = 0;
+    } else {
+      bad_run_ = 0;
+      if (counts) good_run_ = std::min(15, good_run_ + 1);
+    }
+  }
+  if (loss && power) recovery_start_ = next_symbol_;
+  if (header)
+    latest_bad_ = false;
+  else if (report)
+    latest_bad_ = mark.bad;
+
+  // next state
+  int next = state;
+  bool take_hold = false;
+  if (candidate) power_since_candidate_ = false;
+  if (loss && power && (state == LOCK_HEADER || candidate)) power_since_candidate_ = true;
+  switch (state) {
+    case LOCK_SEARCHING:
+      if (candidate) next = LOCK_HEADER;
+      break;
+    case LOCK_HEADER:
+      if (header && !strobes.good) {
+        next = LOCK_SEARCHING;
+      } else if (header) {
+        next = power_since_candidate_ ? LOCK_HOLDOVER : LOCK_LOCKED;
+        take_hold = next == LOCK_LOCKED;
+      } else if (ends) {
+        next = LOCK_SEARCHING;
+      }
+      break;
+    default:
+      if (ends)
+        next = LOCK_SEARCHING;
+      else if (candidate)
+        next = LOCK_HEADER;
+      else if (state == LOCK_LOCKED && loss)
+        next = LOCK_HOLDOVER;
+      else if (relock) {
+        next = LOCK_LOCKED;
+        take_hold = true;
+      }
+      break;
+  }
+  if (header) next_symbol_ = 1;
+  if (strobes.next_symbol > 0) next_symbol_ = strobes.next_symbol;
+  if (strobes.frame_end) next_symbol_ = std::max(1, next_symbol_ - 1);
+
+  // missed-frame watch
+  bool release = false;
+  if (watch_ && period_ > 0 && quiet_ >= watch_period_) release = true;
+  if (watch_ && (candidate || loss || release)) watch_ = false;
+  if (strobes.frame_end && state == LOCK_LOCKED) {
+    watch_ = true;
+    watch_start_ = clock;
+    watch_period_ = period_;
+    gap_ = quiet_ = 0;
+  }
+  if (candidate) {
+    period_ = strobes.period;
+    end_known_ = false;
+  }
+
+  // decisions and events, with the strobe clock as their cause
+  if (loss) {
+    counts_.losses++;
+    decision(clock, SUPERVISOR_LOSS, cause);
+    predictions().event(EVENT_LOCK_LOSS, 0, clock - 1, "lock");
+    predictions().count(COUNT_LOCK_LOSS, clock - 1);
+  }
+  if (relock && next == LOCK_LOCKED) {
+    counts_.relocks++;
+    decision(clock, SUPERVISOR_RELOCK, 0);
+    predictions().event(EVENT_RELOCK, 0, clock - 1, "lock");
+  }
+  if (release && held && !loss) {
+    counts_.releases++;
+    decision(clock, SUPERVISOR_RELEASE, 0);
+    if (!probe_timeline_) rx_sequencer().transmission_end(clock);
+  }
+  if (loss || release) held_ = false;
+  if (take_hold) held_ = true;
+  if (next != state) change(clock, next);
+}
+
+// a hardware reset, and the parts of it that a datapath reset's clear does
+void LockSupervisor::reset_all() {
+  cfg_ = LockConfig();
+  image_[0] = 0x20000600;
+  image_[1] = 0x24;
+  image_[2] = 0x600078;
+  state_ = LOCK_SEARCHING;
+  clear_frame();
+  end_known_ = false;
+  period_ = 0;
+  pair_seen_ = false;
+  drop_long_ = false;
+  clear_cycle_ = -10;
+}
+
+void LockSupervisor::clear_frame() {
+  held_ = false;
+  watch_ = false;
+  bad_run_ = good_run_ = 0;
+  recovery_start_ = 0;
+  next_symbol_ = 1;
+  latest_bad_ = false;
+  power_since_candidate_ = false;
+  hit_valid_ = false;
+  quiet_limit_valid_ = false;
+  drop_run_ = pause_run_ = 0;
+  drop_ = pause_ = false;
+  for (int ant = 0; ant < 2; ant++) level_known_[ant] = below_[ant] = paused_[ant] = false;
+}
+
+void LockSupervisor::write(int addr, uint32_t data, int strobe) {
+  uint32_t *field = nullptr;
+  switch (addr & 0xffc) {
+    case 0x030: field = &image_[0]; break;
+    case 0x034: field = &image_[1]; break;
+    case 0x038: field = &image_[2]; break;
+    default: return;
+  }
+  for (int byte = 0; byte < 4; byte++) {
+    if (!((strobe >> byte) & 1)) continue;
+    const uint32_t mask = 0xffu << (8 * byte);
+    *field = (*field & ~mask) | (data & mask);
+  }
+  cfg_.recover_run = image_[1] & 15;
+  cfg_.bad_run = (image_[1] >> 4) & 15;
+  cfg_.floor = image_[2] & 0xff;
+  cfg_.run = (image_[2] >> 16) & 0xfff;
+}
+
+// a new state shows in the lock probe in the clock after its decision
+void LockSupervisor::change(long long clock, int state) {
+  LockRecord record;
+  record.cycle = clock + 1;
+  record.state = state;
+  record.previous = state_;
+  changes_.push_back(record);
+  if (trace_)
+    std::printf("lock: clock %lld %s -> %s\n", clock, state_name(state_), state_name(state));
+  state_ = state;
+  predictions().lock_state(state, clock + 1);
+}
+
+void LockSupervisor::decision(long long clock, int op, int cause) {
+  LockRecord record;
+  record.cycle = clock;
+  record.op = op;
+  record.state = state_;
+  record.cause = cause;
+  decisions_.push_back(record);
+  if (trace_)
+    std::printf("lock: clock %lld %s (%s) in %s\n", clock, op_name(op),
+                lock_cause_text(cause).c_str(), state_name(state_));
+}
+
+bool LockSupervisor::before_quiet_limit(uint32_t position) const {
+  return quiet_limit_valid_ && ahead(quiet_limit_, position) > 0;
+}
+
+bool LockSupervisor::detection_ends_frame(uint32_t position) const {
+  return state_ == LOCK_HOLDOVER && latest_bad_ && !before_quiet_limit(position);
+}
+
+// design's probes
+
+void LockSupervisor::probe_event(const lgn_stage::Event &event) {
+  auto field = [&event](const char *name) {
+    const int index = lgn_stage::field_index(event.stream, name);
+    return index < 0 ? 0LL : static_cast<long long>(event[index]);
+  };
+  const long long cycle = event.cycle;
+
+  // events before the first reset show a random start state
+  if (reset_cycle_ < 0) return;
+
+  switch (event.stream) {
+    case lgn_stage::LOCK: {
+      LockRecord record;
+      record.cycle = cycle;
+      record.state = static_cast<int>(field("state"));
+      record.previous = static_cast<int>(field("previous"));
+      design_changes_.push_back(record);
+      break;
+    }
+    case lgn_stage::SUPERVISOR: {
+      const int op = static_cast<int>(field("op"));
+      if (op > SUPERVISOR_RELEASE) break;
+      LockRecord record;
+      record.cycle = cycle;
+      record.op = op;
+      record.state = static_cast<int>(field("state"));
+      record.cause = static_cast<int>(field("cause"));
+      design_decisions_.push_back(record);
+      break;
+    }
+    case lgn_stage::PILOT:
+      if (probe_reports_)
+        pilot_report(cycle, static_cast<int>(field("sym")), field("bad") != 0,
+                     field("jump") != 0);
+      break;
+    case lgn_stage::XCORR:
+      if (field("op") == 1 && field("ok") != 0)
+        probe_refined_ = static_cast<uint32_t>(field("position"));
+      break;
+    case lgn_stage::JOB:
+      if (probe_timeline_ && field("kind") == 2) data_job(cycle, static_cast<int>(field("sym")));
+      break;
+    case lgn_stage::SEQ: {
+      const int op = static_cast<int>(field("op"));
+      if (!probe_timeline_) {
+        if (op == SEQ_HEADER) {
+          design_headers_.push_back({cycle, field("good") != 0});
+          pair_headers();
+        }
+        break;
+      }
+      const uint32_t position = static_cast<uint32_t>(field("position"));
+      switch (op) {
+        case SEQ_FALSE_ALARM:
+          if (field("early") != 0) candidate_early(cycle);
+          break;
+        case SEQ_CANDIDATE:
+          if (field("early") != 0) candidate_early(cycle);
+          probe_period_ = static_cast<int>(field("period"));
+          for (probe_log2n_ = 8; (1 << probe_log2n_) < probe_period_ * 4 / 5; probe_log2n_++) {
+          }
+          candidate_passed(cycle, position, probe_period_);
+          break;
+        case SEQ_HEADER: {
+          const bool good = field("good") != 0;
+          header_result(cycle, good);
+          if (!good) break;
+          const int n = 1 << probe_log2n_;
+          const uint32_t end = probe_refined_ +
+                               static_cast<uint32_t>((field("num_data") + 1) * probe_period_ + n);
+          frame_end_by_count(cycle, end, probe_log2n_);
+          break;
+        }
+        case SEQ_FRAME_END:
+          timeline_end(cycle, position);
+          break;
+        case SEQ_OVERRUN_CUT:
+          frame_cut(cycle, 1);
+          break;
+        case SEQ_HOLDOVER_CUT:
+          frame_cut(cycle, 3);
+          break;
+        case SEQ_CLEAR:
+          datapath_reset(cycle);
+          break;
+        default:
+          break;
+      }
+      break;
+    }
+    default:
+      break;
+  }
+}
+
+// comparison
+
+void LockSupervisor::mismatch(const std::string &text) {
+  if (first_mismatch_.empty()) first_mismatch_ = text;
+  if (reported_++ < 20) std::printf("lock: %s\n", text.c_str());
+}
+
+// Both lists are compared in order. After a difference they are aligned
+// again on the next record that both show, so one missed cause costs one
+// mismatch.
+void LockSupervisor::compare(const char *what, const std::vector<LockRecord> &model,
+                             const std::vector<LockRecord> &design, long long &compared,
+                             long long &mismatches, bool with_cause) {
+  auto text = [with_cause](const LockRecord &record) {
+    char buffer[160];
+    if (with_cause)
+      std::snprintf(buffer, sizeof buffer, "%s (%s) in %s at clock %lld", op_name(record.op),
+                    lock_cause_text(record.cause).c_str(), state_name(record.state),
+                    record.cycle);
+    else
+      std::snprintf(buffer, sizeof buffer, "%s -> %s at clock %lld", state_name(record.previous),
+                    state_name(record.state), record.cycle);
+    return std::string(buffer);
+  };
+  auto same = [with_cause](const LockRecord &x, const LockRecord &y) {
+    if (with_cause) return x.op == y.op && x.cause == y.cause && x.state == y.state;
+    return x.state == y.state && x.previous == y.previous;
+  };
+  size_t m = 0, d = 0;
+  while (m < model.size() || d < design.size()) {
+    compared++;
+    if (m < model.size() && d < design.size() && same(model[m], design[d]) &&
+        model[m].cycle == design[d].cycle) {
+      m++;
+      d++;
+      continue;
+    }
+    mismatches++;
+    if (m >= model.size()) {
+      mismatch(std::string(what) + ": design " + text(design[d]) + ", not predicted");
+      d++;
+    } else if (d >= design.size()) {
+      mismatch(std::string(what) + ": model " + text(model[m]) + ", design none");
+      m++;
+    } else {
+      mismatch(std::string(what) + ": model " + text(model[m]) + ", design " + text(design[d]));
+      if (same(model[m], design[d])) {
+        m++;
+        d++;
+      } else if (d + 1 < design.size() && same(model[m], design[d + 1])) {
+        d++;
+      } else if (m + 1 < model.size() && same(model[m + 1], design[d])) {
+        m++;
+      } else {
+        m++;
+        d++;
+      }
+    }
+  }
+}
+
+bool LockSupervisor::finish() {
+  run_until(done_ + 2);
+  compare("lock", changes_, design_changes_, counts_.changes, counts_.change_mismatches, false);
+  compare("supervisor", decisions_, design_decisions_, counts_.decisions,
+          counts_.decision_mismatches, true);
+  if (!model_headers_.empty() || !design_headers_.empty()) {
+    counts_.header_mismatches += model_headers_.size() + design_headers_.size();
+    mismatch(std::to_string(model_headers_.size()) + " header results of the model and " +
+             std::to_string(design_headers_.size()) + " of the design left unpaired");
+  }
+  const bool ok = counts_.change_mismatches == 0 && counts_.decision_mismatches == 0 &&
+                  counts_.header_mismatches == 0;
+  std::printf("lock: %lld state changes compared, %lld mismatches; %lld losses, relocks and "
+              "releases compared, %lld mismatches; %lld losses, %lld relocks, %lld releases, "
+              "%lld header results, %lld differ from the design's; %lld reports (%lld differ from the "
+              "design's), %lld strobes after their clock%s%s\n",
+              counts_.changes, counts_.change_mismatches, counts_.decisions,
+              counts_.decision_mismatches, counts_.losses, counts_.relocks, counts_.releases,
+              counts_.headers, counts_.header_mismatches, counts_.reports, counts_.reports_differ, counts_.late_inputs,
+              ok ? "" : ", first: ", first_mismatch_.c_str());
+  return ok;
+}
+
+LockSupervisor &lock_supervisor() {
+  static LockSupervisor instance;
+  return instance;
+}
+
+}  // namespace lgn
+
+// testbench side
+
+extern "C" {
+
+void lgn_lock_open(int num_ant, int probe_timeline, int probe_reports) {
+  lgn::LockSupervisor &lock = lgn::lock_supervisor();
+  lock.set_trace(std::getenv("LGN_LOCK_TRACE") != nullptr);
+  lock.open(num_ant, probe_timeline != 0, probe_reports != 0);
+}
+
+void lgn_lock_reset(long long cycle) { lgn::lock_supervisor().hardware_reset(cycle); }
+
+void lgn_lock_write(long long cycle, int addr, unsigned data, int strobe) {
+  lgn::lock_supervisor().register_write(cycle, addr, data, strobe);
+}
+
+// 0 when every state change and decision agreed
+int lgn_lock_finish() { return lgn::lock_supervisor().finish() ? 0 : 1; }
+
+}  // extern "C"
