@@ -2436,10 +2436,7 @@ Results of the lock supervisor model
 
 Every top-level test of the test lists was run once with
 ``python3 scripts/run_tests.py --jobs 2 --only top.`` (the ``make test``
-runner) on the models and design as merged at the time, and the two runs
-with a random start state again after the probes before the first reset
-were left out of the comparison (``make test
-ONLY=top.e2e_256_random_init,top.hw_reset_traffic``).
+runner) on the models and design as merged at the time, 140 runs.
 
 .. list-table::
    :header-rows: 1
@@ -2448,21 +2445,23 @@ ONLY=top.e2e_256_random_init,top.hw_reset_traffic``).
      - compared
      - mismatches
    * - lock state changes (lock probe), with their clocks
-     - 2,192 in 139 runs
-     - 2, in top.acq_detect_1024
+     - 2,201
+     - 0
    * - losses of lock with their causes, relocks and ends of transmission
        (supervisor probe), with their clocks
-     - 321 (73 losses, 10 relocks, 237 ends of transmission and one
-       unpredicted loss)
-     - 2, in top.acq_detect_1024 and top.sco_256_m50
+     - 324 (76 losses, 10 relocks, 238 ends of transmission)
+     - 20, in 7 runs
    * - header results, good or failed
-     - 763
-     - 1, in top.acq_detect_1024
+     - 766
+     - 0
 
-Both differences are those of the known issues above, and both tests fail
-first on the comparisons of the model parts before the lock supervisor. The
-24 runs of ``dv/top/tests_lock.list``, run again on the later models
-(``make test ONLY=`` with their names), showed no lock mismatch.
+The 20 differences are all ends of a transmission, 8 to 48 clocks (one to
+six pairs) apart, in top.acq_random_256, acq_random_256_one_ant,
+acq_random_512, xcorr_reach_256_g4, xcorr_reach_256_g8, xcorr_reach_256_g16
+and xcorr_reach_512_g16. In each of these runs the front end model's AGC
+first gives a gain update that the design does not (or the reverse) before
+the first difference, so the levels that the quiet count sees differ from
+there on. The 26 runs of ``dv/top/tests_lock.list`` show no difference.
 
 Floating-point receiver
 -----------------------
