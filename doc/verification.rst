@@ -2455,8 +2455,8 @@ runner) on the models and design as merged at the time, 140 runs.
      - 766
      - 0
 
-The 20 differences are all ends of a transmission, 8 to 48 clocks (one to
-six pairs) apart, in top.acq_random_256, acq_random_256_one_ant,
+The 20 differences are all ends of a transmission, 8 to 56 clocks (one to
+seven pairs) apart, in top.acq_random_256, acq_random_256_one_ant,
 acq_random_512, xcorr_reach_256_g4, xcorr_reach_256_g8, xcorr_reach_256_g16
 and xcorr_reach_512_g16. In each of these runs the front end model's AGC
 first gives a gain update that the design does not (or the reverse) before
