@@ -339,6 +339,14 @@ bool RxSequencer::stale(const Queued &d) const {
   return distance(d.position, last->end_by_count) < -(n / 8);
 }
 
+void RxSequencer::leave_queue(const Queued &entry, long long cycle) {
+  for (auto &waiting : waiting_log_)
+    if (waiting.pop < 0 && waiting.position == entry.position) {
+      waiting.pop = cycle;
+      return;
+    }
+}
+
 bool RxSequencer::holdover_candidate(const Queued &) const {
   return state_ == DATA_JOBS && holdover() && frame_.latest_mark_bad;
 }
@@ -347,31 +355,31 @@ void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_c
   now_ = cycle;
   predictions().count(COUNT_DETECT, cycle);
   // A test that forces the queue's output gives the detection itself, which
-  // is then stimulus rather than a value to compare.
+  // is then stimulus rather than a value to compare. The queue's own head
+  // still leaves, so it no longer holds the AGC.
+  Queued head;
   if (forced_) {
-    Queued forced;
-    forced.position = position;
-    forced.frac_cfo = frac_cfo;
-    forced.cycle = cycle;
-    if (!queue_.empty()) queue_.pop_front();
-    queue_.push_front(forced);
-    forced_taken++;
-  }
-  if (queue_.empty()) {
-    detections.check(false, cycle, "detection " + std::to_string(position) + " taken, none queued");
-    return;
-  }
-  const Queued head = queue_.front();
-  queue_.pop_front();
-  for (auto &entry : waiting_log_)
-    if (entry.pop < 0 && entry.position == head.position) {
-      entry.pop = cycle;
-      break;
+    head.position = position;
+    head.frac_cfo = frac_cfo;
+    head.cycle = cycle;
+    if (!queue_.empty()) {
+      leave_queue(queue_.front(), cycle);
+      queue_.pop_front();
     }
-  if (!forced_)
+    forced_taken++;
+  } else {
+    if (queue_.empty()) {
+      detections.check(false, cycle,
+                       "detection " + std::to_string(position) + " taken, none queued");
+      return;
+    }
+    head = queue_.front();
+    queue_.pop_front();
+    leave_queue(head, cycle);
     detections.check(head.position == position && head.frac_cfo == frac_cfo, cycle,
-                   "detection " + std::to_string(position) + " taken, model " +
-                       std::to_string(head.position));
+                     "detection " + std::to_string(position) + " taken, model " +
+                         std::to_string(head.position));
+  }
 
   if (stale(head)) {
     stale_dropped++;

@@ -274,6 +274,7 @@ class RxSequencer {
   uint32_t frame_value(long long cycle) const;
   bool holdover() const;
   bool stale(const Queued &detection) const;
+  void leave_queue(const Queued &entry, long long cycle);
   bool holdover_candidate(const Queued &detection) const;
   void capture(long long cycle, const Queued &detection);
   void apply_moves(long long cycle);
