@@ -1850,7 +1850,8 @@ Known issues of the model
   the holdover state is read from the stage probe lock instead.
 * Where the testbench forces the detection at the queue's output (the
   xcorr_reach and acq_random tests), the forced detection is taken as
-  stimulus and not compared.
+  stimulus and not compared. The model's own head of the queue leaves it in
+  the same clock.
 * LLR_SAT is counted in the clock in which the beat is transferred at the
   output port, not in the clock in which it enters the output FIFO.
 * A skew error is seen only through its datapath clear.
@@ -1873,7 +1874,11 @@ dropout_1024_slip_end_1ant_stall), and none of them fails on a comparison
 of the receiver model or the sequencer model. With the lock supervisor
 model's early-candidate rule merged afterwards, both slip runs pass (``make
 test ONLY=top.dropout_1024_slip_tail_1ant_stall,top.dropout_1024_slip_end_1ant_stall``).
-The figures are the sums over the 140 runs.
+The figures are the sums over the 140 runs. The six runs with a forced
+detection that failed on the AGC gate after the early-candidate rule was
+merged (see Results of the front end model) pass again, and so do
+e2e_256_g16, holdover_false_alarm, acq_detect_256, b2b_frames_iter3 and
+both slip runs (``make test ONLY=`` with their names).
 
 .. list-table::
    :header-rows: 1
@@ -2112,8 +2117,12 @@ After the last merge of the sequencer model, which brought its rule for
 early candidates, six runs with a detection forced at the queue's output
 (xcorr_reach_256_g4, xcorr_reach_256_g8, xcorr_reach_256_g16,
 xcorr_reach_512_g16, acq_random_512 and acq_random_256_one_ant) fail on a
-gain update that the design makes and the model does not. They are listed
-known failures and were not traced.
+gain update that the design makes and the model does not. The sequencer
+model left its own queue head waiting when the forced detection replaced it.
+Such a detection was stale by the boundary rule until the release at the end
+of the transmission turned that rule off, and it then froze the model's AGC
+while the timeline was idle. With the head taken out of the queue at the pop
+the six runs pass with no front end difference.
 
 Before the tracking latency of the Tracking section was written, the run
 top.dropout_256_slip_last showed 2 frequency words and 4 burst phases
