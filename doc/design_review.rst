@@ -320,3 +320,88 @@ and stays (Preamble detector, Cross-correlation).
        metric falls, as before.
      - unit detector testbench (largest angle error 0.060 spacing at
        N = 256 with 12 gain steps), passes
+
+Early candidates after a slip
+-----------------------------
+
+A slip of 200 samples that starts within about 150 samples of a frame's end
+was never flagged at N = 1024 with one antenna and the absorbed stall, and
+in one placement the next frame was acquired late from its cut preamble and
+delivered with bit errors. The proposed fix judged a slipped timeline on the
+cross-correlation's refined position p against E + G (E the end by count of
+the last frame with a good header, G the guard) and rejected such an early
+candidate while the frame-boundary rule applies. A fresh review of that
+change, given the requirements and the changed plan alone, found the cases
+below. The change was amended before its RTL was merged: a candidate is
+early when p + 16 < E, and it is rejected with FALSE_ALARM (detail 1) and a
+loss of lock if lock is held (Loss of lock and holdover in the interface
+document, Counters and events in the sequencer document).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Back-to-back frames on two paths with a delay d inside the guard and
+       more than 16 samples: the cross-correlation takes the later path in
+       frame F and the earlier one in frame B, so B's p + 16 falls before
+       E + G and a good frame would be rejected with a false loss of lock.
+     - high
+     - Amended: early only when p + 16 < E, which a path change within the
+       guard cannot reach. A slip of up to G + 16 samples is therefore not
+       seen by this rule, as the interface document states.
+     - not yet covered by a directed run (no back-to-back run whose
+       strongest path changes between frames); b2b_frames, b2b_frames_iter3,
+       b2b_boundary_stall and random_1 to random_10 pass with the rule
+   * - F's last data symbol, whose window holds up to about 150 samples of
+       the next preamble after the slip, keeps a good mark and is sent as
+       data.
+     - high
+     - Not fixed. Holding the last symbol's final pass until the next
+       detection is judged was too large a change for this work. Written in
+       the interface document as a limit, and listed in the README.
+     - not covered: top.dropout_1024_slip_tail_1ant_stall passes (slip
+       flagged, the next frame rejected and the one after it delivered),
+       but its bit check leaves out every symbol that the slip touched
+   * - Clock drift of +-50 ppm over a frame of 255 symbols moves the next
+       frame by up to 16.4 samples if E does not follow the window moves.
+     - medium
+     - E moves with every window move of its frame, as the sequencer keeps
+       it, and the documents say so.
+     - sco_1024_p50 and sco_1024_m50 (guard 1/16) pass; guard 1/4 at
+       -50 ppm was not run
+   * - A dropout of zeros (not a slip) over B's guard and preamble start, or
+       a slip while F's last mark is bad from a fade, lets a damaged B be
+       acquired late, with good marks.
+     - medium
+     - Not fixed. The proposed check of B's own preamble halves was not
+       built. Listed in the README.
+     - not yet covered
+   * - A slip of 200 samples starting 140 samples before E: B's coarse
+       position lies more than N/8 before E, so B is dropped as stale and
+       the loss of lock comes only from the missed-frame rule, at about
+       3.6 symbol periods.
+     - low
+     - Specified as the path of such slips, with the missed-frame rule's
+       worst case (4.34 periods at N = 256, a known miss).
+     - make dropout on the amended design (144 placements, worst flag 4.34
+       periods, every run flagged, a correct header within 2 frames)
+   * - The record of the last good frame's end is kept across a datapath
+       reset or a long pause, so the first frame after it could be judged
+       early.
+     - low
+     - The record is cleared by both resets and by the lock supervisor's
+       release at the end of a transmission.
+     - not yet covered by a directed run; dp_reset_holdover and
+       hw_reset_traffic pass
+   * - The events and lock states of an early rejection were not given.
+     - low
+     - No DETECT event, the state stays searching, FALSE_ALARM with detail
+       1, then LOCK_LOSS if lock is held; the judgment waits for the last
+       frame's last mark. Added to the lock-state table.
+     - top.dropout_1024_slip_tail_1ant_stall and
+       top.dropout_1024_slip_end_1ant_stall, whose event logs, counters and
+       lock states are compared with the model, pass
