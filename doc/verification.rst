@@ -1856,8 +1856,7 @@ Known issues of the model
   output port, not in the clock in which it enters the output FIFO.
 * A skew error is seen only through its datapath clear.
 * Quality marks and window moves come from the chained pilot estimator of
-  the stage comparison, so a run with ``+no_stage_check`` fails the
-  sequencer comparison.
+  the stage comparison, which runs in every top-level test.
 * The pass count is ITERATIONS as written at the APB port, read in the clock
   before the first pass is accepted, which is the clock of its decision only
   when the pass pipeline takes the request at once.
@@ -2439,8 +2438,8 @@ from the design's own strobes (stage probe seq, ops 0, 2, 3, 4, 5 and 11,
 with the early flag of ops 0 and 1, data jobs from the job probe, and the
 end by count from the refined position of the xcorr probe) in place of the sequencer model, and
 ``+lock_probe_reports`` takes the marks from the pilot probe in place of the
-chained pilot estimator. A run with ``+no_stage_check`` has no chained
-reports and needs ``+lock_probe_reports``. The environment variable
+chained pilot estimator. No test list uses these three switches, which
+are for tracing a difference. The environment variable
 ``LGN_LOCK_TRACE`` prints each decision.
 
 Values taken from the design
