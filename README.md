@@ -114,7 +114,7 @@ known issues below and in `doc/verification.rst`.
 
 The commands of the simulator, the elaboration check and synthesis, and the
 versions seen, are kept in `tools/` (see `tools/README.rst`). The whole test
-command took 18.4 minutes through `.ci/run` on a clean clone on an 8-core
+command took 21.2 minutes through `.ci/run` on a clean clone on an 8-core
 machine.
 
 ## Measured results
