@@ -44,7 +44,8 @@ def model_library(build):
     """
     sources = sorted(MODEL_DIR.glob("*.cc"))
     digest = hashlib.sha256()
-    for path in sources + sorted(MODEL_DIR.glob("*.h")):
+    # the models also include the register header for software
+    for path in sources + sorted(MODEL_DIR.glob("*.h")) + [ROOT / "sw" / "lgn_cofdm_regs.h"]:
         digest.update(path.name.encode() + b"\0" + path.read_bytes())
     folder = pathlib.Path(build).resolve().parent / "model"
     library = folder / f"liblgn_model_{digest.hexdigest()[:16]}.so"

@@ -6,7 +6,19 @@
 #include <string>
 #include <vector>
 
+#include "../../sw/lgn_cofdm_regs.h"
+
 namespace lgn {
+
+// an APB write's data merged into a register under its byte strobes
+inline uint32_t apb_merge(uint32_t old, uint32_t data, int strobe) {
+  for (int byte = 0; byte < 4; byte++) {
+    if (!((strobe >> byte) & 1)) continue;
+    const uint32_t mask = 0xffu << (8 * byte);
+    old = (old & ~mask) | (data & mask);
+  }
+  return old;
+}
 
 // event codes and counter indices of the register map
 enum EventCode {

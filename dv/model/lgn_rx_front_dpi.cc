@@ -20,31 +20,32 @@ class FrontRegisters {
   explicit FrontRegisters(int num_ant) : num_ant_(num_ant) { reset(); }
 
   void reset() {
-    image_ = {{0x008, 0x1},       {0x010, 0x1328},   {0x014, 0x0},
-              {0x018, 0x140},     {0x020, 0x84167840}, {0x024, 0x204010},
-              {0x028, (0x20u << 16) | (num_ant_ == 1 ? 77u : 51u)}, {0x02c, 0x7980}};
+    image_ = {{LGN_COFDM_CONTROL_OFFSET, LGN_COFDM_CONTROL_RESET},
+              {LGN_COFDM_FRAME_OFFSET, LGN_COFDM_FRAME_RESET},
+              {LGN_COFDM_CFO_INIT_OFFSET, LGN_COFDM_CFO_INIT_RESET},
+              {LGN_COFDM_TRACK_OFFSET, LGN_COFDM_TRACK_RESET},
+              {LGN_COFDM_AGC_LEVEL_OFFSET, LGN_COFDM_AGC_LEVEL_RESET},
+              {LGN_COFDM_AGC_TIMING_OFFSET, LGN_COFDM_AGC_TIMING_RESET},
+              {LGN_COFDM_DET_OFFSET, (0x20u << 16) | (num_ant_ == 1 ? 77u : 51u)},
+              {LGN_COFDM_XCORR_OFFSET, LGN_COFDM_XCORR_RESET}};
   }
 
   void write(int addr, uint32_t data, int strobe) {
     auto it = image_.find(addr & 0xffc);
     if (it == image_.end()) return;
-    for (int byte = 0; byte < 4; byte++) {
-      if (!((strobe >> byte) & 1)) continue;
-      uint32_t mask = 0xffu << (8 * byte);
-      it->second = (it->second & ~mask) | (data & mask);
-    }
+    it->second = apb_merge(it->second, data, strobe);
   }
 
   FrontConfig config() const {
     FrontConfig cfg;
-    uint32_t control = image_.at(0x008), frame = image_.at(0x010);
-    uint32_t level = image_.at(0x020), timing = image_.at(0x024);
-    uint32_t det = image_.at(0x028), xcorr = image_.at(0x02c);
+    uint32_t control = image_.at(LGN_COFDM_CONTROL_OFFSET), frame = image_.at(LGN_COFDM_FRAME_OFFSET);
+    uint32_t level = image_.at(LGN_COFDM_AGC_LEVEL_OFFSET), timing = image_.at(LGN_COFDM_AGC_TIMING_OFFSET);
+    uint32_t det = image_.at(LGN_COFDM_DET_OFFSET), xcorr = image_.at(LGN_COFDM_XCORR_OFFSET);
     cfg.enable = control & 1;
     cfg.log2n = frame & 15;
     cfg.guard = (frame >> 4) & 3;
-    cfg.cfo_init = static_cast<int32_t>(image_.at(0x014));
-    cfg.track_gain = static_cast<uint16_t>(image_.at(0x018) & 0xffff);
+    cfg.cfo_init = static_cast<int32_t>(image_.at(LGN_COFDM_CFO_INIT_OFFSET));
+    cfg.track_gain = static_cast<uint16_t>(image_.at(LGN_COFDM_TRACK_OFFSET) & 0xffff);
     cfg.agc.target = level & 0xff;
     cfg.agc.clip_level = (level >> 8) & 0xff;
     cfg.agc.attack_step = (level >> 16) & 15;

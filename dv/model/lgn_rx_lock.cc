@@ -438,9 +438,9 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
 // a hardware reset, and the parts of it that a datapath reset's clear does
 void LockSupervisor::reset_all() {
   cfg_ = LockConfig();
-  image_[0] = 0x20000600;
-  image_[1] = 0x24;
-  image_[2] = 0x600078;
+  image_[0] = LGN_COFDM_LOCK_LEVEL_RESET;
+  image_[1] = LGN_COFDM_LOCK_RUN_RESET;
+  image_[2] = LGN_COFDM_LOCK_POWER_RESET;
   state_ = LOCK_SEARCHING;
   clear_frame();
   end_known_ = false;
@@ -468,16 +468,12 @@ void LockSupervisor::clear_frame() {
 void LockSupervisor::write(int addr, uint32_t data, int strobe) {
   uint32_t *field = nullptr;
   switch (addr & 0xffc) {
-    case 0x030: field = &image_[0]; break;
-    case 0x034: field = &image_[1]; break;
-    case 0x038: field = &image_[2]; break;
+    case LGN_COFDM_LOCK_LEVEL_OFFSET: field = &image_[0]; break;
+    case LGN_COFDM_LOCK_RUN_OFFSET: field = &image_[1]; break;
+    case LGN_COFDM_LOCK_POWER_OFFSET: field = &image_[2]; break;
     default: return;
   }
-  for (int byte = 0; byte < 4; byte++) {
-    if (!((strobe >> byte) & 1)) continue;
-    const uint32_t mask = 0xffu << (8 * byte);
-    *field = (*field & ~mask) | (data & mask);
-  }
+  *field = apb_merge(*field, data, strobe);
   cfg_.recover_run = image_[1] & 15;
   cfg_.bad_run = (image_[1] >> 4) & 15;
   cfg_.floor = image_[2] & 0xff;

@@ -12,17 +12,17 @@ namespace lgn {
 namespace {
 
 // register map
-const int kRegControl = 0x008;
-const int kRegStatus = 0x040;
-const int kRegIrqStatus = 0x050;
-const int kRegIrqEnable = 0x054;
-const int kRegEvent = 0x058;
-const int kRegEventTime = 0x05c;
-const int kRegEventStatus = 0x060;
-const int kRegCounter = 0x100;
+const int kRegControl = LGN_COFDM_CONTROL_OFFSET;
+const int kRegStatus = LGN_COFDM_STATUS_OFFSET;
+const int kRegIrqStatus = LGN_COFDM_IRQ_STATUS_OFFSET;
+const int kRegIrqEnable = LGN_COFDM_IRQ_ENABLE_OFFSET;
+const int kRegEvent = LGN_COFDM_EVENT_OFFSET;
+const int kRegEventTime = LGN_COFDM_EVENT_TIME_OFFSET;
+const int kRegEventStatus = LGN_COFDM_EVENT_STATUS_OFFSET;
+const int kRegCounter = LGN_COFDM_COUNTER_BASE;
 
-const int kControlCountClear = 1 << 2;
-const int kEventStatusOverflow = 1 << 8;
+const int kControlCountClear = LGN_COFDM_CONTROL_CNT_CLEAR_MASK;
+const int kEventStatusOverflow = LGN_COFDM_EVENT_STATUS_OVERFLOW_MASK;
 const int kIrqBits = 10;
 const size_t kLogDepth = 16;
 
@@ -91,12 +91,6 @@ struct Tally {
     if (mismatches <= 10 && !quiet) std::printf("registers: %s\n", text.c_str());
   }
 };
-
-uint32_t merge_bytes(uint32_t old, uint32_t data, int strobe) {
-  for (int byte = 0; byte < 4; byte++)
-    if ((strobe >> byte) & 1) old = (old & ~(0xffu << (8 * byte))) | (data & (0xffu << (8 * byte)));
-  return old;
-}
 
 // Every transfer at the APB port and every change of irq, compared at the end
 // of a run (the next hardware reset or the end of the test) with what the
@@ -318,9 +312,9 @@ void RegisterCheck::compare(long long until) {
     while (next_transfer < transfers_.size() && transfers_[next_transfer].cycle <= cycle) {
       const Transfer &t = transfers_[next_transfer++];
       if (t.write) {
-        if (t.addr == kRegIrqStatus) irq_clear |= merge_bytes(0, t.data, t.strobe);
+        if (t.addr == kRegIrqStatus) irq_clear |= apb_merge(0, t.data, t.strobe);
         if (t.addr == kRegIrqEnable)
-          irq_enable = merge_bytes(irq_enable, t.data, t.strobe) & ((1u << kIrqBits) - 1);
+          irq_enable = apb_merge(irq_enable, t.data, t.strobe) & ((1u << kIrqBits) - 1);
         if (t.addr == kRegEventStatus && (t.strobe & 2) && (t.data & kEventStatusOverflow))
           overflow_clear = true;
         continue;

@@ -14,7 +14,9 @@ namespace {
 
 const int kMargin = 64;
 const int kMoveDelay = 6;
-const uint32_t kFrameReset = 0x1328;
+const uint32_t kFrameReset = LGN_COFDM_FRAME_RESET;
+const int kRegControl = LGN_COFDM_CONTROL_OFFSET;
+const int kRegFrame = LGN_COFDM_FRAME_OFFSET;
 
 // signed distance a - b of two sample indices
 int32_t distance(uint32_t a, uint32_t b) { return static_cast<int32_t>(a - b); }
@@ -201,17 +203,8 @@ bool RxSequencer::idle() const { return state_ == IDLE && queue_.empty() && !flu
 
 void RxSequencer::register_write(long long cycle, int address, uint32_t data, int strobe) {
   now_ = cycle;
-  auto merge = [&](uint32_t old) {
-    for (int byte = 0; byte < 4; byte++) {
-      if (!((strobe >> byte) & 1)) continue;
-      const uint32_t mask = 0xffu << (8 * byte);
-      old = (old & ~mask) | (data & mask);
-    }
-    return old;
-  };
-
-  if ((address & 0xffc) == 0x010) {
-    const uint32_t value = merge(frame_value(cycle + 1));
+  if ((address & 0xffc) == kRegFrame) {
+    const uint32_t value = apb_merge(frame_value(cycle + 1), data, strobe);
     frame_writes_.push_back({cycle, value});
     config_pending_ = true;
     config_write_ = cycle;
@@ -221,7 +214,7 @@ void RxSequencer::register_write(long long cycle, int address, uint32_t data, in
     return;
   }
 
-  if ((address & 0xffc) == 0x008 && (strobe & 1)) {
+  if ((address & 0xffc) == kRegControl && (strobe & 1)) {
     enable_ = data & 1;
     if (((data >> 1) & 1) && !flushing_) flushing_ = true;
   }
