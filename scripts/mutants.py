@@ -194,7 +194,7 @@ def run_one(row, args):
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    for item in ["rtl", "dv", "scripts", "syn"]:
+    for item in ["rtl", "dv", "scripts", "syn", "sw"]:
         shutil.copytree(ROOT / item, work / item)
     target = work / row["file"]
     mutated = apply_mutant(row, target.read_text())
