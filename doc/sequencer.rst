@@ -384,6 +384,36 @@ false alarm is strobed in the clock of the judgment.
 Probe-visible strobes are listed in the Stage probes section of the
 verification document.
 
+Implementation
+--------------
+
+The sequencer (``lgn_sequencer``) holds the acquisition and timeline state
+machine, the frame context and the counter strobes, and instantiates the
+pass scheduler and the following parts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contains
+   * - ``lgn_seq_config``
+     - configuration check, size and guard in use, next frame's context and
+       lengths
+   * - ``lgn_seq_window``
+     - newest sample, window limits of the next job, sample arrival and loss
+       tests, holdover ending test, window moves
+   * - ``lgn_seq_boundary``
+     - end by count, stale test, early flag, wait for the last mark and the
+       judgment of a candidate
+   * - ``lgn_seq_slots``
+     - slot allocation and outstanding FFT jobs
+   * - ``lgn_seq_jobs``
+     - FFT job and slot descriptor
+   * - ``lgn_seq_agc``
+     - AGC freeze and step points
+   * - ``lgn_seq_flush``
+     - datapath reset and flush steps
+
 Lock supervisor
 ---------------
 

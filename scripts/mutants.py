@@ -18,6 +18,13 @@ FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
 # files whose lines count as control logic
 CONTROL_FILES = {
     "rtl/control/lgn_sequencer.sv",
+    "rtl/control/lgn_seq_config.sv",
+    "rtl/control/lgn_seq_flush.sv",
+    "rtl/control/lgn_seq_slots.sv",
+    "rtl/control/lgn_seq_window.sv",
+    "rtl/control/lgn_seq_boundary.sv",
+    "rtl/control/lgn_seq_agc.sv",
+    "rtl/control/lgn_seq_jobs.sv",
     "rtl/control/lgn_pass_scheduler.sv",
     "rtl/control/lgn_lock_supervisor.sv",
     "rtl/control/lgn_output.sv",

@@ -109,18 +109,11 @@ module lgn_sequencer
     output logic        [NUM_COUNTERS-1:0] counter_inc
 );
 
-  localparam int unsigned LOG2_NMAX = $clog2(CFG.n_max);
   localparam int unsigned DEPTH = sample_depth(CFG);
-  localparam int unsigned MIN_LOG2N = (CFG.n_max < 256) ? 5 : 8;
-  localparam int unsigned CLEAR_CYCLES = 2;
-  localparam int unsigned LEN_W = LOG2_NMAX + 2;
-  localparam int unsigned STOP_W = PERIOD_W + SYM_W;
+  localparam int unsigned LEN_W = $clog2(CFG.n_max) + 2;
 
   // samples kept clear of the write pointer when a job is issued
   localparam int unsigned OVERRUN_MARGIN = 64;
-
-  // refinement error and window-move lag allowed before a candidate counts as early
-  localparam int unsigned SLIP_MARGIN = 16;
 
   typedef enum logic [3:0] {
     S_SEARCH,
@@ -141,346 +134,248 @@ module lgn_sequencer
     S_REJECT
   } acq_state_e;
 
-  typedef enum logic [2:0] {
-    F_RUN,
-    F_DRAIN,
-    F_CLOSE,
-    F_CLOSE_WAIT,
-    F_CLEAR
-  } flush_state_e;
-
-  acq_state_e                      state;
-  acq_state_e                      state_q;
-  flush_state_e                    flush_state;
+  acq_state_e                     state;
+  acq_state_e                     state_q;
 
   // configuration in use
-  logic         [     LOG2N_W-1:0] active_log2n;
-  guard_e                          active_guard;
-  logic                            cfg_valid;
-  logic                            acquiring;
+  logic        [     LOG2N_W-1:0] active_log2n;
+  logic                           acquiring;
 
   // frame being acquired or received
-  frame_ctx_t                      ctx;
-  logic                            parity;
-  logic         [      SIDX_W-1:0] coarse;
-  logic         [      SIDX_W-1:0] sym_start;
-  logic         [      SIDX_W-1:0] sig_end;
-  logic         [       SYM_W-1:0] sym;
-  logic signed  [     SHIFT_W-1:0] shift;
-  logic         [      SIDX_W-1:0] step_point;
-  logic         [       SYM_W-1:0] step_sym;
-  logic         [      SLOT_W-1:0] pre_slot;
-  logic         [      SLOT_W-1:0] job_slot;
-  detect_t                         cand;
-  logic         [             2:0] fft_pending;
-  logic                            fft_idle;
-  logic         [             1:0] parity_busy;
+  frame_ctx_t                     ctx;
+  logic                           parity;
+  logic        [      SIDX_W-1:0] coarse;
+  logic        [      SIDX_W-1:0] sym_start;
+  logic        [      SIDX_W-1:0] sig_end;
+  logic        [       SYM_W-1:0] sym;
+  logic signed [     SHIFT_W-1:0] shift;
+  logic        [      SLOT_W-1:0] pre_slot;
+  logic        [      SLOT_W-1:0] job_slot;
+  detect_t                        cand;
+  logic        [      SIDX_W-1:0] held_position;
+  logic        [      SIDX_W-1:0] xc_position;
+  logic                           xc_judge;
+  logic                           det_stale;
+  logic        [      SIDX_W-1:0] frame_stop;
+  logic                           stop_idle;
 
   // lengths of the frame in flight, set when its candidate is taken
-  logic         [       LEN_W-1:0] n_len;
-  logic         [       LEN_W-1:0] g_len;
-  logic         [       LEN_W-1:0] backoff;
-  logic         [    PERIOD_W-1:0] period;
-  logic         [       LEN_W-1:0] data_after;
-  frame_ctx_t                      next_ctx;
-  logic         [       LEN_W-1:0] take_n;
-  logic         [       LEN_W-1:0] take_g;
-  logic         [       LEN_W-1:0] take_backoff;
-  logic         [      SIDX_W-1:0] data_lost_after;
+  logic        [       LEN_W-1:0] n_len;
+  logic        [       LEN_W-1:0] g_len;
+  logic        [       LEN_W-1:0] backoff;
+  logic        [    PERIOD_W-1:0] period;
+  logic        [       LEN_W-1:0] data_after;
+  frame_ctx_t                     next_ctx;
+  logic        [       LEN_W-1:0] take_n;
+  logic        [       LEN_W-1:0] take_g;
+  logic        [       LEN_W-1:0] take_backoff;
+  logic        [      SIDX_W-1:0] data_lost_after;
 
-  // end of the frame by its count, one product stage behind the header
-  logic         [             1:0] stop_stage;
-  logic         [      SIDX_W-1:0] stop_base;
-  logic         [       SYM_W-1:0] stop_count;
-  logic         [      STOP_W-1:0] stop_product;
-  logic         [      SIDX_W-1:0] frame_stop;
-  logic                            stop_rule;
-  logic                            stop_known;
-  logic                            after_header;
-  logic                            hold_rule;
-  logic         [      SIDX_W-1:0] slip_limit;
-  logic         [      SIDX_W-1:0] held_position;
-  logic         [      SIDX_W-1:0] xc_position;
-  logic                            xc_judge;
-  logic         [      SLOT_W-1:0] mark_slot;
-  logic                            mark_hit;
-  logic                            mark_wait;
-
-  // window of the next job, registered from the timeline
-  logic         [      SIDX_W-1:0] win_start;
-  logic         [      SIDX_W-1:0] in_limit;
-  logic         [      SIDX_W-1:0] lost_limit;
-  logic         [      SIDX_W-1:0] sig_next;
-  logic         [      SIDX_W-1:0] stop_next;
-  logic                            moved_q;
-  logic                            moved_q2;
-  logic signed  [     SHIFT_W-1:0] move_step_q;
-  logic                            fresh;
+  // window of the next job
+  logic        [      SIDX_W-1:0] last_sidx;
+  logic                           any_sample;
+  logic        [      SIDX_W-1:0] win_start;
+  logic        [      SIDX_W-1:0] sig_next;
+  logic        [      SIDX_W-1:0] stop_next;
+  logic                           job_samples_in;
+  logic                           job_samples_lost;
+  logic                           moved;
+  logic signed [     SHIFT_W-1:0] moved_step;
+  logic                           move_apply;
 
   // slots
-  logic         [   NUM_SLOTS-1:0] busy;
-  logic                            slot_free_any;
-  logic         [      SLOT_W-1:0] slot_pick;
-  logic                            alloc;
-  logic                            acq_free;
-  logic         [      SLOT_W-1:0] acq_free_slot;
-  logic                            sched_free;
-  logic         [      SLOT_W-1:0] sched_free_slot;
+  logic        [   NUM_SLOTS-1:0] busy;
+  logic                           slot_free_any;
+  logic        [      SLOT_W-1:0] slot_pick;
+  logic                           alloc;
+  logic                           fft_idle;
+  logic                           acq_free;
+  logic                           sched_free;
+  logic        [      SLOT_W-1:0] sched_free_slot;
+  logic        [             1:0] parity_busy;
 
-  // samples
-  logic         [      SIDX_W-1:0] last_sidx;
-  logic                            any_sample;
-  logic                            job_samples_in;
-  logic                            job_samples_lost;
-  logic         [      SIDX_W-1:0] old_offset;
-  logic         [      SIDX_W-1:0] stale_margin;
-  logic                            det_stale;
-  logic                            det_too_old;
-
-  // holdover ending and window moves
-  logic                            in_data;
-  logic                            hold_take;
-  logic                            ending;
-  logic         [      SIDX_W-1:0] end_limit;
-  logic                            end_cut;
-  logic                            move_pending;
-  logic                            move_dir;
-  logic                            move_apply;
-  logic signed  [     SHIFT_W-1:0] move_step;
+  // holdover ending
+  logic                           in_data;
+  logic                           hold_take;
+  logic                           ending;
+  logic        [      SIDX_W-1:0] end_limit;
+  logic                           end_cut;
 
   // scheduler hand-over
-  logic                            push_ready;
-  logic                            sched_drained;
-  logic                            sched_close_req;
-  end_status_e                     sched_close_status;
-  logic                            sched_erased;
-  logic                            hold_passes;
-  logic                            sched_push;
-  logic                            frame_new;
-  logic                            len_valid;
-  logic                            cut_valid;
-  logic                            overrun_cut;
-  logic                            overrun_seen;
-  logic                            wait_cut;
-  logic         [       SYM_W-1:0] cut_sym;
-  end_status_e                     cut_status;
-
-  logic         [NUM_COUNTERS-1:0] cnt_inc;
+  logic                           push_ready;
+  logic                           sched_drained;
+  logic                           sched_close_req;
+  end_status_e                    sched_close_status;
+  logic                           sched_erased;
+  logic                           sched_push;
+  logic                           frame_new;
+  logic                           len_valid;
+  logic                           cut_valid;
+  logic                           overrun_cut;
+  logic                           overrun_seen;
+  logic                           wait_cut;
+  logic        [       SYM_W-1:0] cut_sym;
+  end_status_e                    cut_status;
 
   // flush
-  logic         [             1:0] clear_count;
-  logic                            flush_close;
+  logic                           flush_run;
+  logic                           flush_close;
 
-  function automatic logic after_or_at(logic [SIDX_W-1:0] a, logic [SIDX_W-1:0] b);
-    logic [SIDX_W-1:0] diff;
-    diff = a - b;
-    return !diff[SIDX_W-1];
-  endfunction
+  // agc
+  logic                           acquire_steps;
 
-  // configuration check, and its use while searching
-  always_comb begin
-    cfg_valid = (cfg.guard != GUARD_RSVD) &&
-        (cfg.log2n >= LOG2N_W'(MIN_LOG2N)) && (cfg.log2n <= LOG2N_W'(LOG2_NMAX));
-  end
+  logic        [NUM_COUNTERS-1:0] cnt_inc;
 
+  // configuration in use
   assign acquiring = (state != S_SEARCH) || det_valid;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_log2n <= LOG2N_W'(MIN_LOG2N);
-      active_guard <= GUARD_1_16;
-      cfg_error    <= 1'b0;
-    end else begin
-      // a valid write while idle applies at once, so a changed link is found again
-      if (!acquiring) begin
-        cfg_error <= !cfg_valid;
-        if (cfg_valid) begin
-          active_log2n <= cfg.log2n;
-          active_guard <= cfg.guard;
-        end
-      end
-    end
-  end
+  lgn_seq_config #(
+      .CFG        (CFG),
+      .rx_cfg_t   (rx_cfg_t),
+      .frame_ctx_t(frame_ctx_t),
+      .LEN_W      (LEN_W)
+  ) u_config (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .acquiring   (acquiring),
+      .parity      (parity),
+      .cfg_error   (cfg_error),
+      .active_log2n(active_log2n),
+      .next_ctx    (next_ctx),
+      .take_n      (take_n),
+      .take_g      (take_g),
+      .take_backoff(take_backoff)
+  );
 
   assign search_log2n = active_log2n;
 
-
-  // detection limits at the search size
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      old_offset   <= '0;
-      stale_margin <= '0;
-    end else begin
-      old_offset   <= SIDX_W'(DEPTH - OVERRUN_MARGIN) - (SIDX_W'(1) << active_log2n);
-      stale_margin <= (SIDX_W'(1) << active_log2n) >> 3;
-    end
-  end
-
   // the detector stops for a datapath reset
-  assign det_enable = cfg.enable && !cfg_error && (flush_state == F_RUN);
+  assign det_enable   = cfg.enable && !cfg_error && flush_run;
 
-  // newest sample written
+  // window limits and moves
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_sidx  <= '0;
-      any_sample <= 1'b0;
-    end else if (pair_valid) begin
-      last_sidx  <= pair_sidx;
-      any_sample <= 1'b1;
-    end
-  end
-
-  // The window limits are one clock behind the timeline, so a wait state decides only in its
-  // second clock and after a window move.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      win_start  <= '0;
-      in_limit   <= '0;
-      lost_limit <= '0;
-      sig_next   <= '0;
-      stop_next  <= '0;
-      state_q    <= S_SEARCH;
+      state_q <= S_SEARCH;
     end else begin
-      state_q   <= state;
-      sig_next  <= sym_start + SIDX_W'(n_len);
-      stop_next <= sym_start - SIDX_W'(g_len);
-      case (state)
-        S_PRE_WAIT, S_PRE_JOB: begin
-          win_start  <= coarse;
-          in_limit   <= coarse + SIDX_W'(n_len) + SIDX_W'(1);
-          lost_limit <= coarse + SIDX_W'(DEPTH - OVERRUN_MARGIN);
-        end
-        default: begin
-          win_start  <= sym_start - SIDX_W'(backoff);
-          in_limit   <= sym_start + SIDX_W'(data_after);
-          lost_limit <= sym_start + data_lost_after;
-        end
-      endcase
+      state_q <= state;
     end
   end
 
-  assign fresh = (state == state_q) && !moved_q && !moved_q2;
+  lgn_seq_window #(
+      .CFG  (CFG),
+      .LEN_W(LEN_W)
+  ) u_window (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .pair_valid     (pair_valid),
+      .pair_sidx      (pair_sidx),
+      .state_held     (state == state_q),
+      .preamble       ((state == S_PRE_WAIT) || (state == S_PRE_JOB)),
+      .in_data        (in_data),
+      .data_wait      (state == S_DATA_WAIT),
+      .coarse         (coarse),
+      .sym_start      (sym_start),
+      .n_len          (n_len),
+      .g_len          (g_len),
+      .backoff        (backoff),
+      .data_after     (data_after),
+      .data_lost_after(data_lost_after),
+      .ending         (ending),
+      .end_limit      (end_limit),
+      .stop_idle      (stop_idle),
+      .overrun_seen   (overrun_seen),
+      .move_valid     (move_valid),
+      .move_late      (move_late),
+      .last_sidx      (last_sidx),
+      .any_sample     (any_sample),
+      .win_start      (win_start),
+      .sig_next       (sig_next),
+      .stop_next      (stop_next),
+      .samples_in     (job_samples_in),
+      .samples_lost   (job_samples_lost),
+      .end_cut        (end_cut),
+      .move_apply     (move_apply),
+      .moved          (moved),
+      .moved_step     (moved_step)
+  );
 
-  // the pair after a block's last sample must have arrived
-  assign job_samples_in = fresh && any_sample && after_or_at(last_sidx, in_limit);
-  assign job_samples_lost = fresh && any_sample && after_or_at(last_sidx, lost_limit);
-
-  // detections no longer buffered, or before the end of the last frame received locked
-  assign det_too_old = any_sample && after_or_at(last_sidx, det.position + old_offset);
   assign in_data = (state == S_DATA_WAIT) || (state == S_DATA_JOB);
 
-  // The boundary rule holds during a locked frame and after one whose latest mark is good, and
-  // the holdover rule while a frame runs in holdover. In
-  // holdover a detection is taken only while the frame's latest mark is bad, because detections
-  // on data symbols would otherwise end frames that are about to relock.
-  assign after_header = stop_rule && !holdover && !(last_bad && !in_data);
-  assign hold_rule = holdover && in_data;
+  // frame end by count, detection rules and early candidates
+  assign xc_position = (state == S_XC_HOLD) ? held_position : xcorr_rsp.position;
 
-  assign det_stale = det_too_old || (after_header && !after_or_at(
-      det.position + stale_margin, frame_stop
-  )) || (hold_rule && !after_or_at(
-      det.position, sig_end
-  )) || (hold_rule && quiet_valid && !after_or_at(
-      det.position, quiet_until
-  )) || (hold_rule && !last_bad);
+  lgn_seq_boundary #(
+      .CFG     (CFG),
+      .PERIOD_W(PERIOD_W)
+  ) u_boundary (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .active_log2n (active_log2n),
+      .last_sidx    (last_sidx),
+      .any_sample   (any_sample),
+      .det_position (det.position),
+      .in_data      (in_data),
+      .sig_end      (sig_end),
+      .holdover     (holdover),
+      .released     (released),
+      .last_bad     (last_bad),
+      .quiet_valid  (quiet_valid),
+      .quiet_until  (quiet_until),
+      .len_valid    (len_valid),
+      .stop_next    (stop_next),
+      .num_data     (hdr.num_data),
+      .period       (period),
+      .moved        (moved),
+      .moved_step   (moved_step),
+      .frame_end    (frame_end),
+      .end_slot     (job_slot),
+      .report_valid (report_valid),
+      .report_slot  (report_slot),
+      .xc_wait      (state == S_XC_WAIT),
+      .xc_hold      (state == S_XC_HOLD),
+      .xc_valid     (xcorr_rsp_valid),
+      .xc_ok        (xcorr_rsp.ok),
+      .xc_position  (xc_position),
+      .det_stale    (det_stale),
+      .stop_idle    (stop_idle),
+      .frame_stop   (frame_stop),
+      .frame_early  (frame_early),
+      .xc_judge     (xc_judge),
+      .frame_slipped(frame_slipped)
+  );
 
-  // slot allocation, lowest free first
-  always_comb begin
-    slot_free_any = 1'b0;
-    slot_pick     = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (!busy[s]) begin
-        slot_free_any = 1'b1;
-        slot_pick     = SLOT_W'(s);
-      end
-    end
-  end
+  // slot allocation
+  assign alloc = job_valid && job_ready;
+
+  // The preamble slot is released once its spectrum has been searched. A flush leaves it to the
+  // clear, because the transform may still be writing it.
+  assign acq_free = (state == S_CFO_WAIT) && search_done_valid;
+
+  lgn_seq_slots u_slots (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .alloc          (alloc),
+      .alloc_slot     (job_slot),
+      .acq_free       (acq_free),
+      .acq_free_slot  (pre_slot),
+      .sched_free     (sched_free),
+      .sched_free_slot(sched_free_slot),
+      .fft_done_valid (fft_done_valid),
+      .busy           (busy),
+      .free_any       (slot_free_any),
+      .pick           (slot_pick),
+      .fft_idle       (fft_idle)
+  );
 
   assign slot_busy = busy;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy <= '0;
-    end else if (clear) begin
-      busy <= '0;
-    end else begin
-      if (alloc) begin
-        busy[job_slot] <= 1'b1;
-      end
-      if (acq_free) begin
-        busy[acq_free_slot] <= 1'b0;
-      end
-      if (sched_free) begin
-        busy[sched_free_slot] <= 1'b0;
-      end
-    end
-  end
-
-  assign alloc = job_valid && job_ready;
-
-  // jobs issued and not yet transformed
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fft_pending <= '0;
-    end else if (clear) begin
-      fft_pending <= '0;
-    end else begin
-      fft_pending <= fft_pending + 3'(alloc) - 3'(fft_done_valid && fft_pending != '0);
-    end
-  end
-
-  assign fft_idle = (fft_pending == '0) && !alloc;
-
   // a detection in holdover ends the frame at the first symbol whose window ends after it
-  assign hold_take = holdover && in_data && det_valid && !det_stale && !ending &&
-      (flush_state == F_RUN);
-  assign end_cut = ending && fresh && !after_or_at(end_limit, in_limit);
+  assign hold_take = holdover && in_data && det_valid && !det_stale && !ending && flush_run;
 
-  // A window move is decided between data jobs and applied in the next clock, and the window
-  // limits follow one clock after that.
-  assign move_apply = move_pending && (state == S_DATA_WAIT) && fresh && (stop_stage == '0) &&
-      !overrun_seen && !job_samples_lost && !end_cut && !job_samples_in;
-  assign move_step = move_dir ? SHIFT_W'(1) : -SHIFT_W'(1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      move_pending <= 1'b0;
-      move_dir     <= 1'b0;
-      moved_q      <= 1'b0;
-      moved_q2     <= 1'b0;
-      move_step_q  <= '0;
-    end else if (clear || !in_data) begin
-      move_pending <= 1'b0;
-      moved_q      <= 1'b0;
-      moved_q2     <= 1'b0;
-    end else begin
-      moved_q  <= move_apply;
-      moved_q2 <= moved_q;
-      if (move_apply) begin
-        move_step_q <= move_step;
-      end
-      if (move_valid && move_pending && !move_apply && (move_late != move_dir)) begin
-        move_pending <= 1'b0;
-      end else if (move_valid && !move_pending) begin
-        move_pending <= 1'b1;
-        move_dir     <= move_late;
-      end else if (move_apply) begin
-        move_pending <= 1'b0;
-      end
-    end
-  end
-
-  // context and lengths of the next candidate
-  always_comb begin
-    next_ctx        = '0;
-    next_ctx.log2n  = active_log2n;
-    next_ctx.guard  = active_guard;
-    next_ctx.parity = parity ? 1'b0 : 1'b1;
-  end
-
-  assign take_n = LEN_W'(1) << active_log2n;
-  assign take_g = take_n >> (2 + active_guard);
-  assign take_backoff = take_n >> (5 + active_guard);
 
   // acquisition and frame timeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -514,14 +409,14 @@ module lgn_sequencer
         end_limit <= det.position + SIDX_W'(1);
       end
 
-      if (moved_q) begin
-        sym_start <= sym_start + SIDX_W'(move_step_q);
-        shift     <= shift + move_step_q;
+      if (moved) begin
+        sym_start <= sym_start + SIDX_W'(moved_step);
+        shift     <= shift + moved_step;
       end
 
       case (state)
         S_SEARCH: begin
-          if (det_valid && !det_stale && flush_state == F_RUN) begin
+          if (det_valid && !det_stale && flush_run) begin
             cand  <= det;
             state <= S_TAKE;
           end
@@ -675,104 +570,35 @@ module lgn_sequencer
     end
   end
 
-  // end of the frame by its count, in three stages
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stop_stage   <= '0;
-      stop_base    <= '0;
-      stop_count   <= '0;
-      stop_product <= '0;
-      frame_stop   <= '0;
-      stop_rule    <= 1'b0;
-      stop_known   <= 1'b0;
-    end else if (clear) begin
-      stop_stage <= '0;
-      stop_rule  <= 1'b0;
-      stop_known <= 1'b0;
-    end else begin
-      stop_stage <= {stop_stage[0], len_valid};
-      if (len_valid) begin
-        stop_base  <= stop_next;
-        stop_count <= hdr.num_data;
-      end
-      if (stop_stage[0]) begin
-        stop_product <= STOP_W'(period) * STOP_W'(stop_count);
-      end
-
-      if (stop_stage[1]) begin
-        frame_stop <= stop_base + SIDX_W'(stop_product);
-      end else if (moved_q) begin
-        frame_stop <= frame_stop + SIDX_W'(move_step_q);
-      end
-
-      if (stop_stage[1]) begin
-        stop_known <= 1'b1;
-      end
-
-      if (released) begin
-        stop_known <= 1'b0;
-      end
-
-      // detections after a frame that ended in holdover or a transmission are all judged
-      if (holdover || released) begin
-        stop_rule <= 1'b0;
-      end else if (stop_stage[1] || (stop_known && in_data)) begin
-        stop_rule <= 1'b1;
-      end
-    end
-  end
-
   // detections are taken in order, stale ones dropped
-  assign det_ready = det_valid &&
-      (det_stale || (state == S_SEARCH && flush_state == F_RUN) || hold_take);
+  assign det_ready = det_valid && (det_stale || (state == S_SEARCH && flush_run) || hold_take);
 
   assign cfo_set_valid = (state == S_PRE_WAIT) && !job_samples_lost && job_samples_in &&
       slot_free_any && fft_idle && !parity_busy[ctx.parity];
   assign cfo_set = cand;
 
-  // The preamble slot is released once its spectrum has been searched. A flush leaves it to the
-  // clear, because the transform may still be writing it.
-  assign acq_free = (state == S_CFO_WAIT) && search_done_valid;
-  assign acq_free_slot = pre_slot;
-
-  // fft jobs
-  always_comb begin
-    job_valid = 1'b0;
-    job       = '0;
-    job.slot  = job_slot;
-    job.ctx   = ctx;
-    job.shift = shift;
-    job.start = win_start;
-    job.sym   = sym;
-    case (state)
-      S_PRE_JOB: begin
-        job_valid = 1'b1;
-        job.kind  = SYM_PREAMBLE;
-        job.sym   = '0;
-        job.shift = '0;
-      end
-      S_SIG_JOB: begin
-        job_valid = 1'b1;
-        job.kind  = SYM_SIGNALING;
-        job.sym   = '0;
-      end
-      S_DATA_JOB: begin
-        job_valid = 1'b1;
-        job.kind  = SYM_DATA;
-      end
-      default: ;
-    endcase
-  end
-
-  // descriptor written with the allocation
-  always_comb begin
-    desc_wr             = '0;
-    desc_wr.kind        = job.kind;
-    desc_wr.sym         = job.sym;
-    desc_wr.pilot_phase = job.sym[1:0];
-    desc_wr.shift       = job.shift;
-    desc_wr.ctx         = job.ctx;
-  end
+  // fft jobs and their descriptors
+  lgn_seq_jobs #(
+      .fft_job_t  (fft_job_t),
+      .slot_desc_t(slot_desc_t),
+      .frame_ctx_t(frame_ctx_t)
+  ) u_jobs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .preamble_job (state == S_PRE_JOB),
+      .signaling_job(state == S_SIG_JOB),
+      .data_job     (state == S_DATA_JOB),
+      .slot         (job_slot),
+      .ctx          (ctx),
+      .shift        (shift),
+      .start        (win_start),
+      .sym          (sym),
+      .job_valid    (job_valid),
+      .job_ready    (job_ready),
+      .job          (job),
+      .desc_wr      (desc_wr)
+  );
 
   assign desc_wr_valid    = alloc;
   assign desc_wr_slot     = job_slot;
@@ -804,47 +630,33 @@ module lgn_sequencer
 
   assign track_enable = in_data;
 
-  // agc: frozen from detection to the end of the signaling symbol
-  always_comb begin
-    agc_freeze = det_valid && !det_stale;
-    case (state)
-      S_TAKE, S_PRE_WAIT, S_PRE_JOB, S_PRE_FFT, S_CFO_REQ, S_CFO_WAIT, S_XC_REQ, S_XC_WAIT, S_XC_HOLD,
-      S_SIG_WAIT, S_SIG_JOB:
-      agc_freeze = 1'b1;
-      S_HDR_WAIT: agc_freeze = agc_freeze || !after_or_at(last_sidx, sig_end);
-      default: ;
-    endcase
-  end
+  // agc frozen from detection to the end of the signaling symbol
+  assign acquire_steps = state inside {S_TAKE, S_PRE_WAIT, S_PRE_JOB, S_PRE_FFT, S_CFO_REQ,
+      S_CFO_WAIT, S_XC_REQ, S_XC_WAIT, S_XC_HOLD, S_SIG_WAIT, S_SIG_JOB};
 
-  // gain steps in data symbols only at the start of a guard interval
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_point <= '0;
-      step_sym   <= '0;
-    end else if (clear || state == S_TAKE) begin
-      step_sym <= '0;
-    end else if (len_valid) begin
-      step_point <= sig_end;
-      step_sym   <= SYM_W'(1);
-    end else if (pair_valid && step_sym != '0 && after_or_at(pair_sidx, step_point)) begin
-      step_point <= step_point + SIDX_W'(period);
-      step_sym   <= (step_sym == ctx.num_data) ? '0 : step_sym + 1'b1;
-    end
-  end
-
-  always_comb begin
-    agc_step_enable = 1'b0;
-    if (!agc_freeze) begin
-      if (state == S_SEARCH) begin
-        agc_step_enable = 1'b1;
-      end else if (step_sym != '0 && pair_valid && pair_sidx == step_point) begin
-        agc_step_enable = 1'b1;
-      end
-    end
-  end
+  lgn_seq_agc #(
+      .PERIOD_W(PERIOD_W)
+  ) u_agc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .pair_valid     (pair_valid),
+      .pair_sidx      (pair_sidx),
+      .last_sidx      (last_sidx),
+      .det_live       (det_valid && !det_stale),
+      .searching      (state == S_SEARCH),
+      .take           (state == S_TAKE),
+      .acquire_steps  (acquire_steps),
+      .hdr_wait       (state == S_HDR_WAIT),
+      .len_valid      (len_valid),
+      .sig_end        (sig_end),
+      .period         (period),
+      .num_data       (ctx.num_data),
+      .agc_freeze     (agc_freeze),
+      .agc_step_enable(agc_step_enable)
+  );
 
   // pass scheduling
-  assign hold_passes = (flush_state != F_RUN);
 
   lgn_pass_scheduler #(
       .slot_desc_t(slot_desc_t),
@@ -873,7 +685,7 @@ module lgn_sequencer
       .report_valid    (report_valid),
       .report_slot     (report_slot),
       .desc            (desc),
-      .hold            (hold_passes),
+      .hold            (!flush_run),
       .sym_out         (sym_out),
       .pass_valid      (pass_valid),
       .pass_ready      (pass_ready),
@@ -892,55 +704,19 @@ module lgn_sequencer
       .parity_busy     (parity_busy)
   );
 
-  // datapath reset and skew flush: close the open frame, then clear everything
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_state <= F_RUN;
-      clear_count <= '0;
-    end else begin
-      case (flush_state)
-        F_RUN: begin
-          if (clear_req || skew_error) begin
-            flush_state <= F_DRAIN;
-          end
-        end
-
-        F_DRAIN: begin
-          if (sched_drained) begin
-            flush_state <= F_CLOSE;
-          end
-        end
-
-        F_CLOSE: begin
-          flush_state <= F_CLOSE_WAIT;
-        end
-
-        F_CLOSE_WAIT: begin
-          if (close_done) begin
-            flush_state <= F_CLEAR;
-            clear_count <= 2'(CLEAR_CYCLES - 1);
-          end
-        end
-
-        F_CLEAR: begin
-          if (clear_count == '0) begin
-            flush_state <= F_RUN;
-          end else begin
-            clear_count <= clear_count - 1'b1;
-          end
-        end
-
-        default: flush_state <= F_RUN;
-      endcase
-    end
-  end
-
-  assign clear = (flush_state == F_CLEAR);
-  assign flush_close = (flush_state == F_CLOSE);
-
-  // clear of the next clock, for the registered readies
-  assign clear_next = (flush_state == F_CLOSE_WAIT && close_done) ||
-      (flush_state == F_CLEAR && clear_count != '0);
+  // datapath reset and skew flush
+  lgn_seq_flush u_flush (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear_req    (clear_req),
+      .skew_error   (skew_error),
+      .sched_drained(sched_drained),
+      .close_done   (close_done),
+      .flush_run    (flush_run),
+      .flush_close  (flush_close),
+      .clear        (clear),
+      .clear_next   (clear_next)
+  );
 
   assign close_req = sched_close_req || flush_close;
   assign close_status = flush_close ? END_CUT_FLUSH : sched_close_status;
@@ -949,49 +725,6 @@ module lgn_sequencer
   assign frame_start = frame_new;
   assign frame_position = coarse;
   assign frame_end_sidx = frame_stop;
-
-  // A following preamble's useful part cannot start before the last frame's end by its count
-  // unless samples were lost. The limit is registered from the timeline to keep the response's
-  // compare to one subtraction.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slip_limit <= '0;
-    end else begin
-      slip_limit <= frame_stop - SIDX_W'(SLIP_MARGIN);
-    end
-  end
-
-  assign xc_position = (state == S_XC_HOLD) ? held_position : xcorr_rsp.position;
-  assign frame_early = stop_known && !after_or_at(xc_position, slip_limit);
-
-  // The last data job's mark reaches the supervisor's latest mark two clocks after its report,
-  // and the wait ends in the same clock.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_slot <= '0;
-      mark_hit  <= 1'b0;
-      mark_wait <= 1'b0;
-    end else if (clear) begin
-      mark_hit  <= 1'b0;
-      mark_wait <= 1'b0;
-    end else begin
-      mark_hit <= report_valid && (report_slot == mark_slot) && mark_wait;
-      if (frame_end) begin
-        mark_slot <= job_slot;
-        mark_wait <= 1'b1;
-      end else if (mark_hit) begin
-        mark_wait <= 1'b0;
-      end
-    end
-  end
-
-  // a passed candidate is judged at once unless it is early and the last mark is still due
-  assign xc_judge = ((state == S_XC_WAIT) && xcorr_rsp_valid && xcorr_rsp.ok &&
-                     !(frame_early && mark_wait)) || ((state == S_XC_HOLD) && !mark_wait);
-
-  // while the boundary rule holds, an early candidate is not acquired, because the lost samples
-  // may include the start of its own preamble
-  assign frame_slipped = xc_judge && after_header && frame_early;
   assign timeline_sym = sym;
   assign frame_period = period;
   assign frame_end = (state == S_DATA_JOB) && job_ready && (sym == ctx.num_data);
@@ -1017,25 +750,8 @@ module lgn_sequencer
     end
   end
 
+
 `ifndef SYNTHESIS
-  a_clear_next :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_next |=> clear);
-  a_clear_announced :
-  assert property (@(posedge clk) disable iff (!rst_n) clear |-> $past(clear_next));
-
-  a_job_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      job_valid && !job_ready |=> job_valid && $stable(
-      job
-  ));
-
-  a_alloc_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) alloc |-> !busy[job_slot]);
-
-  a_free_busy_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      sched_free |-> busy[sched_free_slot]);
-
   a_search_stable :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       search_req_valid && !search_req_ready |=> search_req_valid);
@@ -1045,9 +761,6 @@ module lgn_sequencer
       xcorr_req_valid && !xcorr_req_ready |=> xcorr_req_valid && $stable(
       xcorr_req
   ));
-
-  a_no_step_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) agc_freeze |-> !agc_step_enable);
 
   // a holdover ending is used up by the candidate it took
   a_one_context :

@@ -1,0 +1,205 @@
+module lgn_seq_boundary
+  import lgn_pkg::*;
+#(
+    parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
+    parameter int unsigned PERIOD_W = 12
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       clear,
+    input  logic        [ LOG2N_W-1:0] active_log2n,
+    input  logic        [  SIDX_W-1:0] last_sidx,
+    input  logic                       any_sample,
+    input  logic        [  SIDX_W-1:0] det_position,
+    input  logic                       in_data,
+    input  logic        [  SIDX_W-1:0] sig_end,
+    input  logic                       holdover,
+    input  logic                       released,
+    input  logic                       last_bad,
+    input  logic                       quiet_valid,
+    input  logic        [  SIDX_W-1:0] quiet_until,
+    input  logic                       len_valid,
+    input  logic        [  SIDX_W-1:0] stop_next,
+    input  logic        [   SYM_W-1:0] num_data,
+    input  logic        [PERIOD_W-1:0] period,
+    input  logic                       moved,
+    input  logic signed [ SHIFT_W-1:0] moved_step,
+    input  logic                       frame_end,
+    input  logic        [  SLOT_W-1:0] end_slot,
+    input  logic                       report_valid,
+    input  logic        [  SLOT_W-1:0] report_slot,
+    input  logic                       xc_wait,
+    input  logic                       xc_hold,
+    input  logic                       xc_valid,
+    input  logic                       xc_ok,
+    input  logic        [  SIDX_W-1:0] xc_position,
+    output logic                       det_stale,
+    output logic                       stop_idle,
+    output logic        [  SIDX_W-1:0] frame_stop,
+    output logic                       frame_early,
+    output logic                       xc_judge,
+    output logic                       frame_slipped
+);
+
+  localparam int unsigned DEPTH = sample_depth(CFG);
+  localparam int unsigned STOP_W = PERIOD_W + SYM_W;
+  localparam int unsigned STOP_STAGES = 2;
+
+  // samples kept clear of the write pointer when a job is issued
+  localparam int unsigned OVERRUN_MARGIN = 64;
+
+  // refinement error and window-move lag allowed before a candidate counts as early
+  localparam int unsigned SLIP_MARGIN = 16;
+
+  logic [     SIDX_W-1:0] old_offset;
+  logic [     SIDX_W-1:0] stale_margin;
+  logic                   det_too_old;
+  logic                   hold_rule;
+  logic [STOP_STAGES-1:0] stop_stage;
+  logic [     SIDX_W-1:0] stop_base;
+  logic [      SYM_W-1:0] stop_count;
+  logic [     STOP_W-1:0] stop_product;
+  logic                   stop_rule;
+  logic                   stop_known;
+  logic [     SIDX_W-1:0] slip_limit;
+  logic [     SLOT_W-1:0] mark_slot;
+  logic                   mark_hit;
+  logic                   mark_wait;
+  logic                   after_header;
+
+  function automatic logic after_or_at(logic [SIDX_W-1:0] a, logic [SIDX_W-1:0] b);
+    logic [SIDX_W-1:0] diff;
+    diff = a - b;
+    return !diff[SIDX_W-1];
+  endfunction
+
+  // detection limits at the search size
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_offset   <= '0;
+      stale_margin <= '0;
+    end else begin
+      old_offset   <= SIDX_W'(DEPTH - OVERRUN_MARGIN) - (SIDX_W'(1) << active_log2n);
+      stale_margin <= (SIDX_W'(1) << active_log2n) >> 3;
+    end
+  end
+
+  // detections no longer buffered, or before the end of the last frame received locked
+  assign det_too_old = any_sample && after_or_at(last_sidx, det_position + old_offset);
+
+  // The boundary rule holds during a locked frame and after one whose latest mark is good, and
+  // the holdover rule while a frame runs in holdover. In
+  // holdover a detection is taken only while the frame's latest mark is bad, because detections
+  // on data symbols would otherwise end frames that are about to relock.
+  assign after_header = stop_rule && !holdover && !(last_bad && !in_data);
+  assign hold_rule = holdover && in_data;
+
+  assign det_stale = det_too_old || (after_header && !after_or_at(
+      det_position + stale_margin, frame_stop
+  )) || (hold_rule && !after_or_at(
+      det_position, sig_end
+  )) || (hold_rule && quiet_valid && !after_or_at(
+      det_position, quiet_until
+  )) || (hold_rule && !last_bad);
+
+  // end of the frame by its count, one product stage behind the header
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_stage   <= '0;
+      stop_base    <= '0;
+      stop_count   <= '0;
+      stop_product <= '0;
+      frame_stop   <= '0;
+      stop_rule    <= 1'b0;
+      stop_known   <= 1'b0;
+    end else if (clear) begin
+      stop_stage <= '0;
+      stop_rule  <= 1'b0;
+      stop_known <= 1'b0;
+    end else begin
+      stop_stage <= {stop_stage[0], len_valid};
+      if (len_valid) begin
+        stop_base  <= stop_next;
+        stop_count <= num_data;
+      end
+      if (stop_stage[0]) begin
+        stop_product <= STOP_W'(period) * STOP_W'(stop_count);
+      end
+
+      if (stop_stage[1]) begin
+        frame_stop <= stop_base + SIDX_W'(stop_product);
+      end else if (moved) begin
+        frame_stop <= frame_stop + SIDX_W'(moved_step);
+      end
+
+      if (stop_stage[1]) begin
+        stop_known <= 1'b1;
+      end
+
+      if (released) begin
+        stop_known <= 1'b0;
+      end
+
+      // detections after a frame that ended in holdover or a transmission are all judged
+      if (holdover || released) begin
+        stop_rule <= 1'b0;
+      end else if (stop_stage[1] || (stop_known && in_data)) begin
+        stop_rule <= 1'b1;
+      end
+    end
+  end
+
+  assign stop_idle = (stop_stage == '0);
+
+  // A following preamble's useful part cannot start before the last frame's end by its count
+  // unless samples were lost. The limit is registered from the timeline to keep the response's
+  // compare to one subtraction.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_limit <= '0;
+    end else begin
+      slip_limit <= frame_stop - SIDX_W'(SLIP_MARGIN);
+    end
+  end
+
+  assign frame_early = stop_known && !after_or_at(xc_position, slip_limit);
+
+  // The last data job's mark reaches the supervisor's latest mark two clocks after its report,
+  // and the wait ends in the same clock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_slot <= '0;
+      mark_hit  <= 1'b0;
+      mark_wait <= 1'b0;
+    end else if (clear) begin
+      mark_hit  <= 1'b0;
+      mark_wait <= 1'b0;
+    end else begin
+      mark_hit <= report_valid && (report_slot == mark_slot) && mark_wait;
+      if (frame_end) begin
+        mark_slot <= end_slot;
+        mark_wait <= 1'b1;
+      end else if (mark_hit) begin
+        mark_wait <= 1'b0;
+      end
+    end
+  end
+
+  // a passed candidate is judged at once unless it is early and the last mark is still due
+  assign xc_judge = (xc_wait && xc_valid && xc_ok && !(frame_early && mark_wait)) ||
+      (xc_hold && !mark_wait);
+
+  // while the boundary rule holds, an early candidate is not acquired, because the lost samples
+  // may include the start of its own preamble
+  assign frame_slipped = xc_judge && after_header && frame_early;
+
+`ifndef SYNTHESIS
+  a_slipped_judged :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      frame_slipped |-> xc_judge && frame_early);
+
+  a_stop_one_header :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) len_valid |-> stop_idle);
+`endif
+
+endmodule
