@@ -654,7 +654,7 @@ and reads from A + 2 on show it.
      - 3
    * - FRAME_CUT
      - a close request in a clock in which the output has a frame open,
-       from the clock after its first beat was taken to the clock in which
+       from the clock in which its first beat is taken to the clock in which
        its ``m_axis_tlast`` beat is transferred
      - 3
    * - ERASED

@@ -302,12 +302,14 @@ Counters and events
    * - erased
      - final passes sent as erasures
 
-The counter strobes are registered before they leave the sequencer. The
-lock supervisor registers the sequencer's event strobes, counts good and
-failed headers and losses of lock, and logs the events (detect, header
-result, false alarm, frame end, frame cut with its status, configuration
-error, skew, lock loss, relock). Events that meet in one clock are queued and
-logged one per clock in a fixed order.
+The counter strobes are registered before they leave the sequencer. A
+strobe in one of the two clear clocks of a datapath reset is not counted,
+because it comes from a unit being cleared. The lock supervisor registers
+the sequencer's event strobes, counts good and failed headers and losses of
+lock, and logs the events (detect, header result, false alarm, frame end,
+frame cut with its status, configuration error, skew, lock loss, relock).
+Events that meet in one clock are queued and logged one per clock in a fixed
+order.
 
 Each strobe is high for one clock, the clock in which its cause is decided:
 
@@ -341,7 +343,8 @@ Each strobe is high for one clock, the clock in which its cause is decided:
    * - close request (FRAME_CUT counter)
      - the pass scheduler asks the output to close a cut frame, or the first
        clock of a flush's closing step, counted when the output reports a
-       frame open in that clock
+       frame open in that clock (a frame is open from the clock in which its
+       first beat is taken)
    * - erased symbol (ERASED counter)
      - the pass pipeline accepts the final pass of a data symbol with a bad
        mark
@@ -433,9 +436,11 @@ symbols (the bad and jump flags and the symbol index, the reports of
 signaling symbols are ignored), and the skew error. It decides in the clock
 after the strobe, here called the decision clock. A new lock state, a loss
 of lock or a relock therefore shows in the second clock after the strobe,
-which is the clock that the lock stage stream writes. Strobes raised in the
-clear clocks of a datapath reset are discarded, except skew errors, whose
-events are dropped only when raised in a clear clock.
+which is the clock that the lock stage stream writes. The strobes of the
+sequencer, the header decoder and the pilot reports in the two clear clocks
+of a datapath reset are discarded, because they come from units being
+cleared. Skew errors and the configuration error are taken in every
+clock.
 
 In the decision clock the state moves as follows, with a datapath reset's
 first clear clock moving every state to searching:
@@ -596,8 +601,9 @@ and in every clock the first pending source in that order is handed to the
 register block, which logs it in the next clock. The order therefore holds
 among every event still waiting, not only among those raised together. An
 event raised while one of the same source still waits is merged into it, and
-the waiting one's detail is logged. The clear of a datapath reset drops the
-pending events and every event raised in its two clocks.
+the waiting one's detail is logged. A datapath reset drops no event: the
+events still pending and those raised in its two clear clocks are logged in
+the same order.
 
 The counts of good and failed headers and of losses of lock are strobed in
 the clock after the decision clock.

@@ -1597,7 +1597,8 @@ one-antenna build the fields of antenna 1 are 0.
    * - 8
      - close request to the output
      - ``status`` (end status), ``open`` (the output reports a frame open,
-       so FRAME_CUT counts it)
+       a first beat taken in the same clock included, so FRAME_CUT counts
+       it)
    * - 9
      - close done from the output
      -

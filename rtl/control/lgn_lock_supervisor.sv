@@ -581,10 +581,10 @@ module lgn_lock_supervisor
   end
 
   // events that meet in one cycle wait their turn
+  // A datapath reset drops no event, so the waiting ones and those raised in its clear clocks
+  // are logged.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending <= '0;
-    end else if (clear) begin
       pending <= '0;
     end else begin
       pending <= (pending | raise) & ~({NUM_SOURCES{push}} & pick_mask(pending | raise));
@@ -623,7 +623,7 @@ module lgn_lock_supervisor
   ) u_event_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (clear),
+      .clear    (1'b0),
       .in_valid (pick_any),
       .in_ready (queue_ready),
       .in       (push_entry),

@@ -186,7 +186,8 @@ module lgn_output
   assign m_axis_tuser  = out_beat.tuser;
   assign m_axis_tlast  = out_beat.tlast;
   assign frame_sent    = out_take && out_beat.tlast;
-  assign frame_open    = (open_count != '0);
+  // a first beat taken in this clock opens its frame for a close request of the same clock
+  assign frame_open    = (open_count != '0) || (push && in.frame_start);
 
   // open frames between input acceptance and the tlast handshake
   always_ff @(posedge clk or negedge rst_n) begin
@@ -229,7 +230,7 @@ module lgn_output
       close_done <= 1'b0;
       case (state)
         ST_RUN: begin
-          if (close_req && (frame_open || (push && in.frame_start))) begin
+          if (close_req && frame_open) begin
             closing_status <= close_status;
             state          <= ST_DRAIN;
           end else if (close_req) begin

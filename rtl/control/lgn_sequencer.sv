@@ -742,8 +742,11 @@ module lgn_sequencer
     cnt_inc[CNT_ERASED]      = sched_erased;
   end
 
+  // strobes of the clear clocks come from units being cleared and count nothing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      counter_inc <= '0;
+    end else if (clear) begin
       counter_inc <= '0;
     end else begin
       counter_inc <= cnt_inc;

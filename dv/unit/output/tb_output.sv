@@ -281,6 +281,43 @@ module tb_output;
     release_count = pushed;
   endtask
 
+  // close requested in the clock in which a frame's first beat is taken
+  task automatic close_at_first_beat(int unsigned log2n);
+    int unsigned dones;
+    int unsigned wait_clocks;
+    bit seen_open;
+    queue_frame(log2n, 2, CONST_QPSK);
+    release_count = pushed + 1;
+    dones = close_dones;
+    close_status = END_CUT_FLUSH;
+    wait_clocks = 0;
+    @(negedge clk);
+    while (!(in_valid && in_ready && in_beat.frame_start) && wait_clocks < 100) begin
+      @(negedge clk);
+      wait_clocks++;
+    end
+    if (wait_clocks >= 100) fail("first beat not offered");
+    close_req = 1'b1;
+    seen_open = frame_open;
+    @(negedge clk);
+    close_req = 1'b0;
+    if (!seen_open) fail("frame not open in the clock of its first beat");
+    expected.push_back(closing_beat(last_pushed, log2n, close_status));
+    wait_clocks = 0;
+    while (close_dones == dones && wait_clocks < 5000) begin
+      @(posedge clk);
+      wait_clocks++;
+    end
+    if (close_dones != dones + 1) fail("no close_done after a close at the first beat");
+    if (expected.size() != 0) fail("first beat or closing beat not sent");
+    @(negedge clk);
+    clear = 1'b1;
+    pending.delete();
+    @(negedge clk);
+    clear = 1'b0;
+    release_count = pushed;
+  endtask
+
   initial begin
     int unsigned dones;
     int unsigned log2n;
@@ -326,6 +363,8 @@ module tb_output;
     for (int i = 0; i < 8; i++) begin
       close_mid_frame(8, 3, $urandom_range(1, 3 * 175 - 1), $urandom_range(0, 300));
     end
+    close_at_first_beat(8);
+    close_at_first_beat(5);
 
     // clear while a mid-frame beat is stalled on the port
     ready_duty = 100;
