@@ -1305,6 +1305,13 @@ enabled, while a process writes CONTROL.CNT_CLEAR, reads counters, STATUS,
 IRQ_STATUS and EVENT_STATUS, and clears IRQ_STATUS bits and OVERFLOW at
 random clocks. EVENT is read only at the end, so the log overflows.
 
+The run skew_clear of the same list stops antenna 1 while antenna 0 runs
+on, so a skew error and its flush follow every ninth sample of antenna 0.
+After each clear a datapath reset is written at an offset that grows by one
+clock per round over 96 rounds, which places some skew errors in the clear
+clocks of a datapath reset. The run requires every skew error counted by
+SKEW to be logged as a SKEW event.
+
 Every top-level test was run with ``make test`` (two at a time) on the model
 branches merged together, with every part predicting its counters and
 events, before they entered the main line. The figures below are the sums of

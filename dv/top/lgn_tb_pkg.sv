@@ -299,6 +299,8 @@ package lgn_tb_pkg;
     int num_ant;
     int max_skew = 3;
     int skew_fixed = -1;
+    // a muted antenna offers none of its samples
+    bit mute[MAX_ANT];
     bit running = 1'b1;
     bit resume_now = 1'b0;
     longint accepted[MAX_ANT];
@@ -314,6 +316,7 @@ package lgn_tb_pkg;
       for (int ant = 0; ant < MAX_ANT; ant++) begin
         accepted[ant] = 0;
         dropped[ant]  = 0;
+        mute[ant]     = 0;
       end
       vif.tvalid = '0;
       vif.tdata  = '0;
@@ -368,6 +371,7 @@ package lgn_tb_pkg;
         if (running && phase == 0 && lgn_model_pair_lost() != 0) slipped++;
         else if (running && phase == 0) begin
           for (int ant = 0; ant < num_ant; ant++) begin
+            if (mute[ant]) continue;
             if (presented[ant] || queued[ant]) dropped[ant]++;
             else begin
               queued[ant] = 1;

@@ -42,8 +42,58 @@ task automatic test_regs_traffic();
   check_bit_errors();
 endtask
 
+// Antenna 1 stops while antenna 0 runs on, so its skew queue overflows every
+// ninth sample and each skew error flushes the datapath. Datapath resets
+// written at every offset from the last clear put some skew errors into their
+// clear clocks, and every skew error counted must be logged.
+task automatic test_skew_clear();
+  int skew_events = 0;
+  int skew_count;
+  int code;
+  int detail;
+  int offsets = 96;
+  bit ok;
+  add_lead_in();
+  lgn_model_add_gap(offsets * 400);
+  env.wait_samples(lgn_model_queued_end() - offsets * 300);
+  env.radio.mute[1] = 1;
+
+  for (int offset = 0; offset < offsets; offset++) begin
+    int waited = 0;
+    while (in_if.tready[0] === 1'b1 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 2000) fail("no skew flush with antenna 1 stopped");
+    while (in_if.tready[0] !== 1'b1) @(posedge clk);
+    repeat (offset) @(posedge clk);
+    env.regs.datapath_reset(ok);
+    if (!ok) fail($sformatf("datapath reset write failed (%s)", env.apb.last_error));
+    repeat (20) @(posedge clk);
+    do begin
+      env.regs.read_event(code, detail, ok);
+      if (!ok) fail("EVENT read failed");
+      if (code == int'(EV_SKEW)) skew_events++;
+    end while (ok && code != 15);
+  end
+
+  env.radio.mute[1] = 0;
+  repeat (400) @(posedge clk);
+  do begin
+    env.regs.read_event(code, detail, ok);
+    if (code == int'(EV_SKEW)) skew_events++;
+  end while (ok && code != 15);
+  env.regs.read_counter(CNT_SKEW, skew_count, ok);
+  if (!ok) fail("SKEW counter read failed");
+  $display("skew_clear: %0d skew errors counted, %0d SKEW events logged", skew_count, skew_events);
+  if (skew_count < offsets) fail($sformatf("only %0d skew errors", skew_count));
+  if (skew_events != skew_count)
+    fail($sformatf("%0d SKEW events logged for %0d skew errors", skew_events, skew_count));
+endtask
+
 task automatic run_regs_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 11) == "regs_traffic") test_regs_traffic();
+  else if (test_name == "skew_clear") test_skew_clear();
   else handled = 1'b0;
 endtask
