@@ -60,8 +60,9 @@ Acquisition
      - capture the frame context with the opposite parity of the last frame,
        and the frame's lengths (N, G, G/8, N + G) from it
    * - preamble job
-     - pair c + N + 1 presented (c the coarse position), a free slot, no FFT
-       job outstanding, and no queued symbol of a frame with the same parity
+     - pair c + N + 1 presented (c the coarse position), its slot free (see
+       Frame timeline), no FFT job outstanding, and no queued symbol of a
+       frame with the same parity
      - set the NCO from the detection (anchor at the coarse position), then
        issue the FFT job with its window starting at the coarse position
    * - integer CFO search
@@ -71,13 +72,15 @@ Acquisition
      - an accepted search
      - request around the coarse position, the preamble slot is freed
    * - signaling job
-     - an accepted cross-correlation, the signaling symbol's samples
+     - an accepted cross-correlation, the signaling symbol's samples, its
+       slot free and room in the pass queue
      - FFT job and pass queue entry for symbol 0
    * - header
      - the header decoder's result
      - on a good header, L and the constellation enter the context
    * - data jobs
-     - a good header, then each symbol's samples and a free slot
+     - a good header, then each symbol's samples, its slot free and room in
+       the pass queue
      - FFT job and pass queue entry for symbols 1 to L in order
 
 A detection is stale when its samples are no longer buffered (its position
@@ -143,11 +146,21 @@ before the first is applied cancels it if it goes the other way and is
 dropped otherwise, and requests outside a frame's data symbols are dropped.
 The shift starts at 0 for every frame.
 
-A slot is allocated, lowest free first, in the clock in which the FFT
-accepts the job, and its descriptor is written in the same clock with the
-job's kind, symbol, pilot phase (s mod 4), cumulative window shift and frame
-context. Its exponents, noise variances and bad flag are written as 0, and
-the FFT's completion and the pilot report fill them later.
+Slots are allocated in turn, in job order. Every FFT job takes the slot
+after the one that the previous job took (slot 0 after slot 3), and the
+first job after the hardware reset or a datapath reset takes slot 0. A job
+whose slot is still held waits for it, even while another slot is free. The
+slot is chosen in the clock in which the wait decides to issue the job, and
+it must count as free in that clock. A slot counts as free from the clock
+after the one in which it is freed: the preamble slot is freed in the clock
+of the integer search's response, and a symbol's slot in the clock after
+its final pass reports done (or, for a symbol at or past a cut, in the
+clock in which the pass scheduler frees it). The slot is marked held in the
+clock in which the FFT accepts the job, and its descriptor is written in
+the same clock with the job's kind, symbol, pilot phase (s mod 4),
+cumulative window shift and frame context. Its exponents, noise variances
+and bad flag are written as 0, and the FFT's completion and the pilot
+report fill them later.
 
 A job is issued once the second pair after its window's last sample (window
 start + N + 1) has been presented, so a wait decides at the earliest in the
@@ -213,8 +226,9 @@ the queue.
 Pass scheduling
 ---------------
 
-Slots are allocated lowest free first. The signaling and data symbols enter
-a queue of four in job order, and are processed from its head in that order.
+The signaling and data symbols enter a queue of four in job order, and are
+processed from its head in that order, so their slots are freed in the
+order in which they were allocated.
 Whether the head symbol is ready is registered, so a symbol that reaches the
 head is judged from its second clock there.
 

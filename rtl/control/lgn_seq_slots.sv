@@ -21,17 +21,18 @@ module lgn_seq_slots
 
   logic [PENDING_W-1:0] fft_pending;
 
-  // lowest free slot first
-  always_comb begin
-    free_any = 1'b0;
-    pick     = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (!busy[s]) begin
-        free_any = 1'b1;
-        pick     = SLOT_W'(s);
-      end
+  // slots taken in turn, each job the one after the last job's
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick <= '0;
+    end else if (clear) begin
+      pick <= '0;
+    end else if (alloc) begin
+      pick <= alloc_slot + 1'b1;
     end
   end
+
+  assign free_any = !busy[pick];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -66,6 +67,9 @@ module lgn_seq_slots
   assign fft_idle = (fft_pending == '0) && !alloc;
 
 `ifndef SYNTHESIS
+  a_alloc_in_turn :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) alloc |-> alloc_slot == pick);
+
   a_alloc_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n || clear) alloc |-> !busy[alloc_slot]);
 
