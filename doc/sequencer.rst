@@ -146,6 +146,16 @@ before the first is applied cancels it if it goes the other way and is
 dropped otherwise, and requests outside a frame's data symbols are dropped.
 The shift starts at 0 for every frame.
 
+A pending move is decided in a clock in which the sequencer waits for a
+data job, the window limits are current (from the wait's second clock, and
+not in the two clocks after a move is applied), the frame's end by its count
+is not being computed (the two clocks after the good header), and the job is
+neither due (the pair after its window's last sample presented) nor cut. A
+move requested while the next job is due, for example while that job waits
+for its slot or for the FFT, is therefore applied after that job has been
+accepted, from the following job on. The move is applied in the clock after
+it is decided.
+
 Slots are allocated in turn, in job order. Every FFT job takes the slot
 after the one that the previous job took (slot 0 after slot 3), and the
 first job after the hardware reset or a datapath reset takes slot 0. A job
