@@ -264,7 +264,9 @@ head is judged from its second clock there.
   with a bad mark runs its single pass as pass 0, which carries the erase
   flag, so the symbol leaves as erasures.
 * The slot is freed when the final pass reports done. Symbols at or past a
-  cut are freed without a pass once their FFT is done.
+  cut are freed without a pass once their FFT is done and their pilot
+  report is in, so that no report arrives for a slot that holds another
+  symbol.
 * The descriptor sent with a pass of a cut frame carries the last
   transformed symbol in place of L, so the pilot estimator does not
   interpolate towards symbols that were never transformed.
@@ -280,7 +282,8 @@ clock. After the final pass reports done, the slot is freed and the queue
 pops in the following clock, so the next head can be decided two clocks
 after the pop at the earliest. A head symbol at or past a cut is decided
 for freeing, without the settling rule, in an idle clock from the clock
-after its FFT's completion, and is freed and popped in the next clock. The
+after the later of its FFT's completion and its pilot report, and is freed
+and popped in the next clock. The
 header decoder is started in the clock in which the signaling symbol's pass
 is accepted.
 

@@ -268,7 +268,8 @@ module lgn_pass_scheduler
             state <= P_CLOSE;
           end else if (count != '0 && !hold) begin
             if (head_dropped) begin
-              if (slot_done[head_slot]) begin
+              // a late pilot report must not land in the slot's next symbol
+              if (slot_done[head_slot] && slot_reported[head_slot]) begin
                 state <= P_FREE;
               end
             end else if (head_ready_q && head_settled) begin
