@@ -647,7 +647,8 @@ and reads from A + 2 on show it.
      - 3
    * - LLR_SAT
      - a final-pass beat with a saturated LLR lane enters the pass
-       pipeline's output FIFO (the strobe follows one clock later)
+       pipeline's own two-entry output FIFO, ahead of the output unit's
+       FIFO (the strobe follows one clock later)
      - 4
    * - FRAME_OUT
      - a beat with ``m_axis_tlast`` is transferred

@@ -1539,6 +1539,11 @@ one-antenna build the fields of antenna 1 are 0.
      - each window move request of the pilot estimator
      - ``later`` (1 later, 0 earlier), ``slot`` and ``sym`` of the last
        pilot report before it
+   * - pass_out
+     - when a beat of a data symbol's final pass enters the pass pipeline's
+       two-entry output FIFO (the clock of the LLR_SAT strobe's cause)
+     - ``slot``, ``sym``, ``carrier``, ``saturated`` (an LLR lane was
+       clipped in the demapper)
 
 .. list-table:: Sequencer, lock supervisor and register block
    :header-rows: 1

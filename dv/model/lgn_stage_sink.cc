@@ -58,6 +58,7 @@ const StreamInfo kStreams[NUM_STREAMS] = {
     {"supervisor", {"op", "cause", "state", "bad_run", "good_run", "sidx"}},
     {"event", {"code", "detail"}},
     {"count", {"index"}},
+    {"pass_out", {"slot", "sym", "carrier", "saturated"}},
 };
 
 using CallbackList = std::vector<Callback>;

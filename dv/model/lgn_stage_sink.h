@@ -32,6 +32,7 @@ enum Stream {
   SUPERVISOR,
   EVENT,
   COUNT,
+  PASS_OUT,
   NUM_STREAMS
 };
 

@@ -26,7 +26,8 @@ package lgn_stage_pkg;
     STAGE_SEQ,
     STAGE_SUPERVISOR,
     STAGE_EVENT,
-    STAGE_COUNT
+    STAGE_COUNT,
+    STAGE_PASS_OUT
   } stage_stream_e;
 
   typedef enum int {
@@ -537,7 +538,14 @@ module lgn_stage_pass_probe
     input logic                                 pilot,
     input logic      [NUM_ANT*2*CH_W+EXP_W-1:0] estimate,
     input logic      [    NUM_ANT*2*DATA_W-1:0] y,
-    input logic      [       NUM_ANT*EXP_W-1:0] y_exponent
+    input logic      [       NUM_ANT*EXP_W-1:0] y_exponent,
+    input logic                                 demap_fire,
+    input logic                                 demap_final,
+    input logic                                 demap_last,
+    input logic                                 out_enter,
+    input logic      [               SYM_W-1:0] out_sym,
+    input logic      [           CARRIER_W-1:0] out_carrier,
+    input logic                                 out_saturated
 );
 
   typedef struct {
@@ -550,6 +558,9 @@ module lgn_stage_pass_probe
   longint cycle = 0;
   pass_entry_t passes[$];
 
+  // slots of the final data passes whose beats have not all left the demapper
+  int out_slots[$];
+
   function automatic longint field(logic [127:0] word, int index, int width);
     logic [63:0] bits;
     bits = 64'(word >> (index * width));
@@ -560,7 +571,16 @@ module lgn_stage_pass_probe
     cycle++;
     if (rst_n !== 1'b1 || clear === 1'b1) begin
       passes.delete();
+      out_slots.delete();
     end else begin
+      if (out_enter && active) begin
+        put(STAGE_PASS_OUT, cycle, out_slots.size() > 0 ? out_slots[0] : -1, out_sym, out_carrier,
+            out_saturated);
+      end
+      if (demap_fire && demap_final && demap_last && out_slots.size() > 0) begin
+        void'(out_slots.pop_front());
+      end
+
       // joins of one pass can trail the acceptance of the next, so passes are queued
       if (join_fire && passes.size() > 0) begin
         if (active) begin
@@ -578,6 +598,7 @@ module lgn_stage_pass_probe
       if (pass_valid && pass_ready) begin
         passes.push_back('{int'(pass.slot), int'(pass.pass), int'(pass.final_pass),
                          int'(num_active(1 << pass.desc.ctx.log2n))});
+        if (pass.final_pass && pass.kind == SYM_DATA) out_slots.push_back(int'(pass.slot));
       end
     end
   end
@@ -872,19 +893,26 @@ bind lgn_fft lgn_stage_fft_probe u_stage_probe (
 bind lgn_reestimator lgn_stage_pass_probe #(
     .NUM_ANT(NA)
 ) u_stage_probe (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (clear),
-    .pass_valid(pass_valid),
-    .pass_ready(pass_ready),
-    .pass      (pass),
-    .join_fire (join_fire),
-    .sym       (head_info.beat.sym),
-    .carrier   (head_info.beat.carrier),
-    .pilot     (head_info.beat.pilot),
-    .estimate  (chest_head),
-    .y         (join_y),
-    .y_exponent(head_info.exponent)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .clear        (clear),
+    .pass_valid   (pass_valid),
+    .pass_ready   (pass_ready),
+    .pass         (pass),
+    .join_fire    (join_fire),
+    .sym          (head_info.beat.sym),
+    .carrier      (head_info.beat.carrier),
+    .pilot        (head_info.beat.pilot),
+    .estimate     (chest_head),
+    .y            (join_y),
+    .y_exponent   (head_info.exponent),
+    .demap_fire   (demap_valid && demap_ready),
+    .demap_final  (demap_tag.beat.final_pass && !demap_tag.beat.signaling),
+    .demap_last   (demap_tag.beat.last_carrier),
+    .out_enter    (demap_valid && to_output && out_fifo_ready),
+    .out_sym      (demap_tag.beat.sym),
+    .out_carrier  (demap_tag.beat.carrier),
+    .out_saturated(demap_saturated)
 );
 
 bind lgn_sequencer lgn_stage_seq_probe #(
