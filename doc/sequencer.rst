@@ -149,12 +149,12 @@ The shift starts at 0 for every frame.
 A pending move is decided in a clock in which the sequencer waits for a
 data job, the window limits are current (from the wait's second clock, and
 not in the two clocks after a move is applied), the frame's end by its count
-is not being computed (the two clocks after the good header), and the job is
-neither due (the pair after its window's last sample presented) nor cut. A
-move requested while the next job is due, for example while that job waits
-for its slot or for the FFT, is therefore applied after that job has been
-accepted, from the following job on. The move is applied in the clock after
-it is decided.
+is not being computed (the two clocks after the good header), the job is not
+cut, and the job is not issued in that clock. The job is issued when it is
+due (the pair after its window's last sample presented) and its slot is free
+with room in the pass queue, so a due job that waits for its slot or for
+room takes the move. The move is applied in the clock after it is decided,
+from the next data job on.
 
 Slots are allocated in turn, in job order. Every FFT job takes the slot
 after the one that the previous job took (slot 0 after slot 3), and the
@@ -165,7 +165,9 @@ it must count as free in that clock. A slot counts as free from the clock
 after the one in which it is freed: the preamble slot is freed in the clock
 of the integer search's response, and a symbol's slot in the clock after
 its final pass reports done (or, for a symbol at or past a cut, in the
-clock in which the pass scheduler frees it). The slot is marked held in the
+clock in which the pass scheduler frees it). A slot whose final pass
+reports done in clock f therefore counts as free from f + 2, and a job
+decided in f or f + 1 waits if that slot is its turn. The slot is marked held in the
 clock in which the FFT accepts the job, and its descriptor is written in
 the same clock with the job's kind, symbol, pilot phase (s mod 4),
 cumulative window shift and frame context. Its exponents, noise variances
@@ -275,8 +277,17 @@ The scheduler takes one step per clock. While it is idle, a due close (see
 below) comes first. Otherwise, with the queue not empty and no flush
 holding the passes, the head symbol's first pass is decided in a clock in
 which the registered readiness is set and the head has not changed in the
-previous clock (no pop, and no push into an empty queue). Its request is
-presented from the next clock until the pass pipeline accepts it. After a
+previous clock (no pop, and no push into an empty queue). Each condition of
+the readiness holds from the clock after its strobe, and the registered
+readiness shows it one clock later. With d the clock of the FFT's
+completion strobe for the head's slot, r the clock of its pilot report, a
+the clock of the pilot report of symbol min(s + 3, L) when time
+interpolation is on, h the clock of its frame's good header and j the clock
+of a push into an empty queue, the first pass is therefore decided at the
+earliest in clock max(d, r, a, h, j) + 2, and after a pop in clock p not
+before p + 2 (f + 3 when the previous head's final pass reports done in
+clock f). Its request is presented from the next clock until the pass
+pipeline accepts it. After a
 non-final pass reports done, the next pass is presented from the following
 clock. After the final pass reports done, the slot is freed and the queue
 pops in the following clock, so the next head can be decided two clocks

@@ -23,6 +23,7 @@ module lgn_seq_window
     input  logic                      ending,
     input  logic        [ SIDX_W-1:0] end_limit,
     input  logic                      stop_idle,
+    input  logic                      issue_ready,
     input  logic                      overrun_seen,
     input  logic                      move_valid,
     input  logic                      move_late,
@@ -103,9 +104,10 @@ module lgn_seq_window
   assign end_cut = ending && fresh && !after_or_at(end_limit, in_limit);
 
   // A window move is decided between data jobs and applied in the next clock, and the window
-  // limits follow one clock after that.
+  // limits follow one clock after that. A due job that waits for its slot or the pass queue
+  // takes the move, because a slot-bound frame may otherwise never apply one.
   assign move_apply = move_pending && data_wait && fresh && stop_idle && !overrun_seen &&
-      !samples_lost && !end_cut && !samples_in;
+      !samples_lost && !end_cut && !(samples_in && issue_ready);
   assign move_step = move_dir ? SHIFT_W'(1) : -SHIFT_W'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -285,6 +285,7 @@ module lgn_sequencer
       .ending         (ending),
       .end_limit      (end_limit),
       .stop_idle      (stop_idle),
+      .issue_ready    (slot_free_any && push_ready),
       .overrun_seen   (overrun_seen),
       .move_valid     (move_valid),
       .move_late      (move_late),
