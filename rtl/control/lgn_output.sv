@@ -31,6 +31,7 @@ module lgn_output
   localparam int unsigned CountW = PtrW + 1;
   localparam int unsigned OpenW = 6;
   localparam int unsigned PilotSpacing = 12;
+  localparam int unsigned ModW = $clog2(PilotSpacing);
 
   typedef struct packed {
     logic [OUT_TDATA_W-1:0] tdata;
@@ -72,16 +73,16 @@ module lgn_output
     formatted.tuser[TUSER_SYM_LSB+:SYM_W] = beat.sym;
     formatted.tuser[TUSER_CARRIER_LSB+:CARRIER_W] = beat.carrier;
     formatted.tuser[TUSER_CSI_LSB+:CSI_W] = beat.csi;
-    formatted.tuser[TUSER_CONST_LSB+:2] = beat.constellation;
+    formatted.tuser[TUSER_CONST_LSB+:$bits(const_e)] = beat.constellation;
     formatted.tuser[TUSER_FSTART_BIT] = beat.frame_start;
     formatted.tuser[TUSER_ERASE_BIT] = beat.erasure;
-    formatted.tuser[TUSER_END_LSB+:2] = beat.last ? beat.end_status : END_NORMAL;
+    formatted.tuser[TUSER_END_LSB+:$bits(end_status_e)] = beat.last ? beat.end_status : END_NORMAL;
     formatted.tlast = beat.last;
     return formatted;
   endfunction
 
   // constant-modulus reduction by conditional subtraction, no divider
-  function automatic logic [3:0] mod_twelve(logic [CARRIER_W:0] value);
+  function automatic logic [ModW-1:0] mod_twelve(logic [CARRIER_W:0] value);
     logic [CARRIER_W:0] rest;
     rest = value;
     for (int shift = CARRIER_W - 3; shift >= 0; shift--) begin
@@ -89,7 +90,7 @@ module lgn_output
         rest = rest - ((CARRIER_W + 1)'(PilotSpacing) << shift);
       end
     end
-    return rest[3:0];
+    return rest[ModW-1:0];
   endfunction
 
   // fifo
@@ -118,9 +119,9 @@ module lgn_output
 
   // closing beat
   logic        [  CARRIER_W:0] next_carrier;
-  logic        [          3:0] next_mod;
+  logic        [     ModW-1:0] next_mod;
   logic        [  CARRIER_W:0] edge_carrier;
-  logic        [          3:0] pilot_offset;
+  logic        [     ModW-1:0] pilot_offset;
   logic        [    SYM_W-1:0] closing_sym;
   logic        [CARRIER_W-1:0] closing_carrier;
   axis_beat_t                  closing_beat;
@@ -274,7 +275,7 @@ module lgn_output
   end
 
   assign edge_carrier = (CARRIER_W + 1)'(3) << (frame_log2n - 2);
-  assign pilot_offset = 4'(3 * last_sym[1:0]);
+  assign pilot_offset = ModW'(3 * last_sym[1:0]);
 
   always_comb begin
     closing_sym     = last_sym;

@@ -57,6 +57,7 @@ module lgn_pass_scheduler
 
   localparam int unsigned QUEUE_DEPTH = NUM_SLOTS;
   localparam int unsigned QPTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned IN_FLIGHT_W = 3;
 
   typedef enum logic [2:0] {
     P_IDLE,
@@ -105,7 +106,7 @@ module lgn_pass_scheduler
   logic                                      close_wait;
   logic                                      close_parity;
   logic                                      close_now;
-  logic        [            2:0]             in_flight;
+  logic        [IN_FLIGHT_W-1:0]             in_flight;
   logic                                      data_issue;
 
   assign push_ready = (count < (QPTR_W + 1)'(QUEUE_DEPTH));
@@ -325,7 +326,7 @@ module lgn_pass_scheduler
     end else if (clear) begin
       in_flight <= '0;
     end else begin
-      in_flight <= in_flight + 3'(data_issue) - 3'(sym_out && in_flight != '0);
+      in_flight <= in_flight + IN_FLIGHT_W'(data_issue) - IN_FLIGHT_W'(sym_out && in_flight != '0);
     end
   end
 
@@ -368,6 +369,7 @@ module lgn_pass_scheduler
   end
   assign drained = (state == P_IDLE) && (in_flight == '0);
 
+`ifndef SYNTHESIS
   // assertions
   a_pass_stable :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
@@ -383,5 +385,6 @@ module lgn_pass_scheduler
 
   a_done_in_run :
   assert property (@(posedge clk) disable iff (!rst_n || clear) pass_done |-> state == P_RUN);
+`endif
 
 endmodule

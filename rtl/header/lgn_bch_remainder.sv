@@ -22,8 +22,10 @@ module lgn_bch_remainder
     end
   end
 
+`ifndef SYNTHESIS
   // assertions
   a_init_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(init && data_valid));
+`endif
 
 endmodule

@@ -110,6 +110,7 @@ module lgn_hdr_combiner
     for (int i = 0; i < CODE_LONG; i++) word[i] = sum[i][ACC_W-1];
   end
 
+`ifndef SYNTHESIS
   // assertions
   a_soft_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,5 +126,6 @@ module lgn_hdr_combiner
 
   a_word_once :
   assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> !accepting);
+`endif
 
 endmodule
