@@ -146,15 +146,15 @@ before the first is applied cancels it if it goes the other way and is
 dropped otherwise, and requests outside a frame's data symbols are dropped.
 The shift starts at 0 for every frame.
 
-A pending move is decided in a clock in which the sequencer waits for a
-data job, the window limits are current (from the wait's second clock, and
-not in the two clocks after a move is applied), the frame's end by its count
-is not being computed (the two clocks after the good header), the job is not
-cut, and the job is not issued in that clock. The job is issued when it is
-due (the pair after its window's last sample presented) and its slot is free
-with room in the pass queue, so a due job that waits for its slot or for
-room takes the move. The move is applied in the clock after it is decided,
-from the next data job on.
+A move requested in clock R is pending from clock R + 1. A pending move is
+decided in a clock in which the sequencer waits for a data job, the window
+limits are current (from the wait's second clock, and not in the two clocks
+after a move is applied), the frame's end by its count is not being computed
+(the two clocks after the good header), the job is not cut, and the job is
+not issued in that clock. The job is issued when it is due (see below) and
+its slot is free with room in the pass queue, so a due job that waits for
+its slot or for room takes the move. The move is applied in the clock after
+it is decided, from the next data job on.
 
 Slots are allocated in turn, in job order. Every FFT job takes the slot
 after the one that the previous job took (slot 0 after slot 3), and the
