@@ -392,6 +392,12 @@ class RxFront {
 // the running front end model, nullptr until the testbench opens it
 RxFront *front_model();
 
+// The front end model's integer search on the chained preamble block of a
+// slot, and its cross-correlation of the request in flight, formed at the
+// design's request. Each is false when the model has none.
+bool front_integer_result(int slot, int log2n, IntCfoResult &result);
+bool front_xcorr_result(XcorrResult &result);
+
 // Observers are called after every clock of the front end model, in clock
 // order and with the stage-probe clock count, reset and clear clocks
 // included. The pair presented, the AGC levels and the clear are read from

@@ -113,6 +113,14 @@ void mismatch(FrontCheck &state, const char *what, int ant, int expected, int ob
 
 RxFront *front_model() { return check().front.get(); }
 
+bool front_integer_result(int slot, int log2n, IntCfoResult &result) {
+  return check().stage && check().stage->integer_result(slot, log2n, result);
+}
+
+bool front_xcorr_result(XcorrResult &result) {
+  return check().stage && check().stage->xcorr_result(result);
+}
+
 int observe_front(const FrontObserver &observer) {
   check().observers.push_back(observer);
   return static_cast<int>(check().observers.size()) - 1;

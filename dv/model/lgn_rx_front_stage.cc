@@ -423,6 +423,19 @@ void FrontStageCheck::chained_preamble(int slot, int ant, const std::vector<int>
   }
 }
 
+bool FrontStageCheck::integer_result(int slot, int log2n, IntCfoResult &result) const {
+  auto bins = preamble_bins_.find(slot);
+  if (bins == preamble_bins_.end()) return false;
+  result = front_.integer_search(bins->second, log2n);
+  return true;
+}
+
+bool FrontStageCheck::xcorr_result(XcorrResult &result) const {
+  if (!xcorr_pending_) return false;
+  result = xcorr_model_;
+  return true;
+}
+
 void FrontStageCheck::chained_report(int64_t cycle, int cpe, bool bad) {
   Report entry;
   entry.cpe = cpe;

@@ -65,6 +65,10 @@ class FrontStageCheck {
   // a pilot report of the model, in the clock of the design's report of the same symbol
   void chained_report(int64_t cycle, int cpe, bool bad);
 
+  // the model's results for the sequencer model
+  bool integer_result(int slot, int log2n, IntCfoResult &result) const;
+  bool xcorr_result(XcorrResult &result) const;
+
   // a preamble job of the sequencer model, in the clock the design accepts it
   void preamble_job(int64_t cycle, int log2n, int guard);
   void print() const;

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 
+#include "lgn_rx_front.h"
 #include "lgn_rx_model.h"
 #include "lgn_rx_stage_check.h"
 #include "lgn_stage_sink.h"
@@ -14,6 +15,7 @@ namespace {
 
 const int kMargin = 64;
 const int kMoveDelay = 6;
+const size_t kQueueDepth = 4;
 const uint32_t kFrameReset = LGN_COFDM_FRAME_RESET;
 const int kRegControl = LGN_COFDM_CONTROL_OFFSET;
 const int kRegFrame = LGN_COFDM_FRAME_OFFSET;
@@ -119,6 +121,11 @@ void RxSequencer::set_lock(LockInputs *inputs, const LockView *view) {
 void RxSequencer::hardware_reset(long long cycle) {
   armed_ = true;
   now_ = cycle;
+  connect_front();
+  if (front_model()) front_seen_ = front_model()->detection_log().size();
+  forming_.clear();
+  arrivals_model_.clear();
+  arrivals_shown_.clear();
   frame_writes_.clear();
   frame_writes_.push_back({-1, kFrameReset});
   enable_ = true;
@@ -203,6 +210,7 @@ bool RxSequencer::idle() const { return state_ == IDLE && queue_.empty() && !flu
 
 void RxSequencer::register_write(long long cycle, int address, uint32_t data, int strobe) {
   now_ = cycle;
+  admit(cycle);
   if ((address & 0xffc) == kRegFrame) {
     const uint32_t value = apb_merge(frame_value(cycle + 1), data, strobe);
     frame_writes_.push_back({cycle, value});
@@ -297,7 +305,7 @@ void RxSequencer::pair(long long cycle, uint32_t sidx) {
 }
 
 void RxSequencer::detection(long long cycle, uint32_t position, int frac_cfo) {
-  now_ = cycle;
+  now_ = std::max(now_, cycle);
   Queued entry;
   entry.position = position;
   entry.frac_cfo = frac_cfo;
@@ -307,7 +315,73 @@ void RxSequencer::detection(long long cycle, uint32_t position, int frac_cfo) {
   while (waiting_log_.size() > 32) waiting_log_.pop_front();
 }
 
-void RxSequencer::detection_dropped(long long cycle) { now_ = cycle; }
+// The front end model is opened by its own monitor, so it is looked for at
+// every hardware reset. Without it the probes feed the queue and the searches.
+void RxSequencer::connect_front() {
+  if (front_driven_ || !front_model()) return;
+  front_driven_ = true;
+  observe_front([this](const RxFront &front, int64_t clock) { front_clock(front, clock); });
+}
+
+// A detection is formed well before it reaches the queue. A reset or clear
+// of the front end drops those still on their way.
+void RxSequencer::front_clock(const RxFront &front, long long clock) {
+  const std::vector<Detection> &log = front.detection_log();
+  if (front.in_reset() || front.clearing()) {
+    forming_.clear();
+    front_seen_ = log.size();
+    return;
+  }
+  for (; front_seen_ < log.size(); front_seen_++) {
+    Queued formed;
+    formed.position = log[front_seen_].position;
+    formed.frac_cfo = log[front_seen_].frac_cfo;
+    formed.cycle = log[front_seen_].clock;
+    forming_.push_back(formed);
+  }
+  if (armed_) admit(clock + 1);
+}
+
+// detections arriving before the given clock, dropped at a full queue
+void RxSequencer::admit(long long cycle) {
+  while (!forming_.empty() && forming_.front().cycle < cycle) {
+    const Queued formed = forming_.front();
+    forming_.pop_front();
+    Arrival arrival;
+    arrival.cycle = formed.cycle;
+    arrival.position = formed.position;
+    arrival.frac_cfo = formed.frac_cfo;
+    arrival.dropped = queue_.size() >= kQueueDepth;
+    if (!arrival.dropped) detection(formed.cycle, formed.position, formed.frac_cfo);
+    arrivals_model_.push_back(arrival);
+  }
+  match_arrivals();
+}
+
+std::string RxSequencer::arrival_text(const Arrival &a) {
+  char text[120];
+  std::snprintf(text, sizeof(text), "clock %lld position %u frac_cfo %d %s", a.cycle, a.position,
+                a.frac_cfo, a.dropped ? "dropped" : "entered");
+  return text;
+}
+
+void RxSequencer::arrival_shown(const Arrival &design) {
+  arrivals_shown_.push_back(design);
+  match_arrivals();
+}
+
+void RxSequencer::match_arrivals() {
+  while (!arrivals_model_.empty() && !arrivals_shown_.empty()) {
+    const Arrival model = arrivals_model_.front();
+    const Arrival design = arrivals_shown_.front();
+    arrivals_model_.pop_front();
+    arrivals_shown_.pop_front();
+    entries.check(model.cycle == design.cycle && model.position == design.position &&
+                      model.frac_cfo == design.frac_cfo && model.dropped == design.dropped,
+                  design.cycle,
+                  "detection arriving " + arrival_text(design) + ", model " + arrival_text(model));
+  }
+}
 
 // samples no longer buffered, or a detection before the end of the last
 // good frame, or in holdover one that cannot end the frame
@@ -1011,6 +1085,14 @@ void RxSequencer::skew_error(long long cycle) {
 void RxSequencer::clear(long long cycle) {
   now_ = cycle;
   predictions().datapath_clear(cycle);
+  match_arrivals();
+  for (const Arrival &left : arrivals_model_)
+    entries.check(false, cycle, "detection arriving " + arrival_text(left) + " not shown");
+  for (const Arrival &left : arrivals_shown_)
+    entries.check(false, cycle, "detection arriving " + arrival_text(left) + " not modelled");
+  arrivals_model_.clear();
+  arrivals_shown_.clear();
+  while (!forming_.empty() && forming_.back().cycle >= cycle) forming_.pop_back();
   track_off(cycle);
   step_armed_ = false;
   good_end_valid_ = false;
@@ -1186,6 +1268,13 @@ void RxSequencer::finish() {
   if (!decoded_.empty())
     headers.check(false, now_, "header decoded by the model with no result in the design");
   decoded_.clear();
+  match_arrivals();
+  for (const Arrival &left : arrivals_model_)
+    entries.check(false, now_, "detection arriving " + arrival_text(left) + " not shown");
+  for (const Arrival &left : arrivals_shown_)
+    entries.check(false, now_, "detection arriving " + arrival_text(left) + " not modelled");
+  arrivals_model_.clear();
+  arrivals_shown_.clear();
   if (!moves_expected_.empty()) moves.check(false, now_, "predicted window move never made");
   moves_expected_.clear();
   if (!closes_expected_.empty())
@@ -1194,14 +1283,19 @@ void RxSequencer::finish() {
 }
 
 long long RxSequencer::mismatches() const {
-  return searches.mismatches + detections.mismatches + moves.mismatches + gains.mismatches +
+  return searches.mismatches + entries.mismatches + integers.mismatches + xcorrs.mismatches +
+         detections.mismatches + moves.mismatches + gains.mismatches +
          strobes.mismatches + headers.mismatches + jobs.mismatches +
          descriptors.mismatches + passes.mismatches + estimates.mismatches + closes.mismatches;
 }
 
 void RxSequencer::summary(FILE *file) const {
   const std::pair<const char *, const SeqCount *> lines[] = {
-      {"search sizes", &searches},  {"detections taken", &detections},
+      {"search sizes", &searches},
+      {"detections entering the queue", &entries},
+      {"integer CFO results", &integers},
+      {"cross-correlation results", &xcorrs},
+      {"detections taken", &detections},
       {"window moves", &moves},     {"gain updates against the AGC gate", &gains},
       {"strobes", &strobes},        {"header results", &headers},
       {"jobs", &jobs},              {"slot descriptors", &descriptors},
@@ -1228,6 +1322,7 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
   };
   const long long cycle = e.cycle;
   if (!armed_) return;
+  admit(cycle);
   switch (e.stream) {
     case PAIR:
       pair(cycle, static_cast<uint32_t>(field("sidx")));
@@ -1239,20 +1334,66 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
       const int op = static_cast<int>(field("op"));
       const uint32_t position = static_cast<uint32_t>(field("position"));
       const int frac = static_cast<int>(field("frac_cfo"));
-      if (op == 0) detection(cycle, position, frac);
-      if (op == 1) detection_dropped(cycle);
+      if ((op == 0 || op == 1) && front_driven_) {
+        Arrival shown;
+        shown.cycle = cycle;
+        shown.position = position;
+        shown.frac_cfo = frac;
+        shown.dropped = op == 1;
+        arrival_shown(shown);
+      } else if (op == 0) {
+        detection(cycle, position, frac);
+      }
       if (op == 2) detection_taken(cycle, position, frac);
       break;
     }
-    case INT_CFO:
-      integer_result(cycle, field("ok") != 0);
+    case INT_CFO: {
+      const bool ok = field("ok") != 0;
+      if (!front_driven_) {
+        integer_result(cycle, ok);
+        break;
+      }
+      const int slot = static_cast<int>(field("slot"));
+      const int log2n = static_cast<int>(field("log2n"));
+      const int offset = static_cast<int>(field("offset"));
+      IntCfoResult model;
+      const bool searching = state_ == INTEGER_SEARCH;
+      const bool formed = searching && front_integer_result(preamble_slot_, frame_.ctx.log2n, model);
+      char text[200];
+      std::snprintf(text, sizeof(text),
+                    "integer result slot %d log2n %d ok %d offset %d, model %s slot %d log2n %d "
+                    "ok %d offset %d",
+                    slot, log2n, ok, offset, formed ? "" : "(none)", preamble_slot_,
+                    frame_.ctx.log2n, model.ok, model.offset);
+      integers.check(formed && slot == preamble_slot_ && log2n == frame_.ctx.log2n &&
+                         model.ok == ok && (!ok || model.offset == offset),
+                     cycle, text);
+      integer_result(cycle, formed ? model.ok : ok);
       break;
-    case XCORR:
-      if (field("op") == 0)
+    }
+    case XCORR: {
+      if (field("op") == 0) {
         xcorr_request(cycle);
-      else
-        xcorr_result(cycle, field("ok") != 0, static_cast<uint32_t>(field("position")));
+        break;
+      }
+      const bool ok = field("ok") != 0;
+      const uint32_t position = static_cast<uint32_t>(field("position"));
+      if (!front_driven_) {
+        xcorr_result(cycle, ok, position);
+        break;
+      }
+      XcorrResult model;
+      const bool correlating = state_ == CROSS_CORRELATION;
+      const bool formed = correlating && front_xcorr_result(model);
+      char text[200];
+      std::snprintf(text, sizeof(text),
+                    "cross-correlation result ok %d position %u, model %s ok %d position %u", ok,
+                    position, formed ? "" : "(none)", model.ok, model.position);
+      // the position of a rejected candidate is not specified
+      xcorrs.check(formed && model.ok == ok && (!ok || model.position == position), cycle, text);
+      xcorr_result(cycle, formed ? model.ok : ok, formed ? model.position : position);
       break;
+    }
     case JOB: {
       FftJob job;
       job.slot = static_cast<int>(field("slot"));

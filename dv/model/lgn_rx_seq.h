@@ -19,6 +19,8 @@ struct Event;
 
 namespace lgn {
 
+class RxFront;
+
 // one pass request as the sequencer issues it
 struct SeqPass {
   int slot = 0;
@@ -77,10 +79,14 @@ class RxSequencer {
   // front end
   void pair(long long cycle, uint32_t sidx);
   void detection(long long cycle, uint32_t position, int frac_cfo);
-  void detection_dropped(long long cycle);
   void integer_result(long long cycle, bool ok);
   void xcorr_request(long long cycle);
   void xcorr_result(long long cycle, bool ok, uint32_t position);
+
+  // Detections formed by the front end model, after each of its clocks. They
+  // enter the queue in the clock the detector document gives, and the
+  // design's detect, int_cfo and xcorr probes are only compared.
+  void front_clock(const RxFront &front, long long clock);
   void skew_error(long long cycle);
   void overrun(long long cycle);
   void clear(long long cycle);
@@ -149,6 +155,9 @@ class RxSequencer {
   void summary(FILE *file) const;
 
   SeqCount searches;
+  SeqCount entries;
+  SeqCount integers;
+  SeqCount xcorrs;
   SeqCount detections;
   SeqCount moves;
   SeqCount gains;
@@ -185,6 +194,14 @@ class RxSequencer {
     uint32_t position = 0;
     int frac_cfo = 0;
     long long cycle = 0;
+  };
+
+  // a detection arriving at the queue, entered or dropped at a full queue
+  struct Arrival {
+    long long cycle = 0;
+    uint32_t position = 0;
+    int frac_cfo = 0;
+    bool dropped = false;
   };
 
   enum SlotState { SLOT_FREE, SLOT_BUSY, SLOT_FREEING };
@@ -254,6 +271,11 @@ class RxSequencer {
   };
 
   void probe(const lgn_stage::Event &event);
+  void connect_front();
+  void admit(long long cycle);
+  void arrival_shown(const Arrival &design);
+  void match_arrivals();
+  static std::string arrival_text(const Arrival &a);
   void header_result(long long cycle, bool good, int constellation, int num_data);
   void judge(long long cycle, bool early);
   void strobe(const Strobe &model);
@@ -299,6 +321,11 @@ class RxSequencer {
   std::vector<EstimateListener> estimate_listeners_;
   int probe_handle_ = -1;
   bool armed_ = false;
+  bool front_driven_ = false;
+  size_t front_seen_ = 0;
+  std::deque<Queued> forming_;
+  std::deque<Arrival> arrivals_model_;
+  std::deque<Arrival> arrivals_shown_;
   bool forced_ = false;
   LockInputs *lock_inputs_ = nullptr;
   const LockView *lock_view_ = nullptr;
