@@ -609,21 +609,22 @@ void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, Stag
                            std::to_string(r.sym));
     chain.moves.clear();
   }
-  if (move.valid) chain.moves.push_back(Chain::Move{move.later, event.cycle + kMoveDelay});
+  const long long cycle = &chain == &chained_ ? report_cycle_ : event.cycle;
+  if (move.valid) chain.moves.push_back(Chain::Move{move.later, cycle + kMoveDelay});
 
   // the chained results go on to the back end and the other models
   if (&chain != &chained_) return;
   buffer_.report(r.slot, r.noise_var.data(), r.bad);
   if (hooks().report) hooks().report(r);
   ChainedReport chained;
-  chained.cycle = event.cycle;
+  chained.cycle = cycle;
   chained.report = r;
   chained.equal = equal;
   for (const auto &listener : report_listeners()) listener.second(chained);
   if (!move.valid) return;
   ChainedWindowMove request;
-  request.report_cycle = event.cycle;
-  request.cycle = event.cycle + kMoveDelay;
+  request.report_cycle = cycle;
+  request.cycle = cycle + kMoveDelay;
   request.sym = r.sym;
   request.slot = r.slot;
   request.later = move.later;
@@ -655,7 +656,10 @@ long long StageCheck::walk_end(const Walk &walk, long long start) const {
   return presented + kReportDelay;
 }
 
+// The chained report carries the model's clock, and is handed on when the
+// design's report of the same symbol arrives.
 void StageCheck::report_time(const Event &event) {
+  report_cycle_ = event.cycle;
   if (walks_.empty()) {
     report_clock.check(false, "report with no symbol marked: " + text(event));
   } else {
@@ -669,11 +673,13 @@ void StageCheck::report_time(const Event &event) {
     what << "report clock: " << text(event) << ", model cycle " << expected << " (mark "
          << walk.mark << ", walk from " << start << ")";
     report_clock.check(expected == event.cycle, what.str());
+    report_cycle_ = expected;
   }
-  last_report_ = event.cycle;
+  last_report_ = report_cycle_;
 
   // no later walk starts before this report
-  for (auto &writes : pilot_writes_) writes.erase(writes.begin(), writes.lower_bound(event.cycle));
+  for (auto &writes : pilot_writes_)
+    writes.erase(writes.begin(), writes.lower_bound(report_cycle_));
 }
 
 void StageCheck::request(const Event &event) {

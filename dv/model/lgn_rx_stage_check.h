@@ -39,9 +39,11 @@ struct StageHooks {
 void set_stage_hooks(const StageHooks &hooks);
 
 // One report of the chained pilot estimator (model FFT on the front-end
-// model's input where there is one), given in the clock of the design's
-// report of the same symbol. report.bad is the quality mark. equal tells
-// whether the design's report had the same fields.
+// model's input where there is one). cycle is the model's report clock from
+// the walk's read schedule, and the report is given when the design's report
+// of the same symbol arrives, which a passing run has in that same clock.
+// report.bad is the quality mark. equal tells whether the design's report had
+// the same fields.
 struct ChainedReport {
   long long cycle = -1;
   PilotReport report;
@@ -222,6 +224,7 @@ class StageCheck {
   std::deque<Walk> walks_;
   std::set<long long> pilot_writes_[2];
   long long last_report_ = -1;
+  long long report_cycle_ = -1;
 };
 
 }  // namespace lgn
