@@ -5,6 +5,7 @@
 #include <unordered_map>
 
 #include "lgn_rx_control.h"
+#include "lgn_rx_front.h"
 
 namespace lgn {
 
@@ -275,12 +276,21 @@ void StageCheck::event(const Event &event) {
       const bool ok = field(event, "ok") != 0;
       const int offset = static_cast<int>(field(event, "offset"));
       const bool waiting = own_.estimator.seed_pending();
-      for (Chain *chain : {&own_, &chained_}) {
-        if (event.stream == lgn_stage::INT_CFO) {
-          chain->estimator.int_cfo(ok, offset);
-        } else {
-          chain->estimator.xcorr(ok, offset);
-        }
+
+      // the chained path takes the front end model's results where there is one
+      IntCfoResult integer{ok, offset};
+      XcorrResult correlation;
+      correlation.ok = ok;
+      correlation.offset = offset;
+      if (event.stream == lgn_stage::INT_CFO) {
+        front_integer_result(static_cast<int>(field(event, "slot")),
+                             static_cast<int>(field(event, "log2n")), integer);
+        own_.estimator.int_cfo(ok, offset);
+        chained_.estimator.int_cfo(integer.ok, integer.offset);
+      } else {
+        front_xcorr_result(correlation);
+        own_.estimator.xcorr(ok, offset);
+        chained_.estimator.xcorr(correlation.ok, correlation.offset);
       }
       if (waiting && !own_.estimator.seed_pending()) seeds++;
       break;
