@@ -1681,9 +1681,19 @@ it, the acquisition steps, the frame context with its parity, the frame
 timeline with the window shift and the frame's end by its count, the four
 slots, the pass queue, the closing requests, the tracking enable and the AGC
 gate. It runs in every top-level test on the stage probe callbacks and on the
-register writes at the APB port (in their first access clock). The quality
-marks and window moves come from the chained pilot estimator of the stage
-comparison, and the header from the receiver model's header decoder.
+register writes at the APB port (in their first access clock). Its
+detections come from the front end model, which forms each one some 35
+clocks before it reaches the queue. A detection enters the queue in the
+clock in which the Preamble detector document places its FIFO entry (23
+clocks after the ending sample's metric) and is dropped when the queue
+already holds four. The outcome of the integer search is the front end
+model's search over the chained FFT model's preamble block, and the outcome
+and refined position of the cross-correlation are the front end model's
+correlation of the request. With ``+no_front_model``, which leaves the front
+end model out, the three come from the probes detect, int_cfo and xcorr
+instead. The quality marks and window moves come from the chained pilot
+estimator of the stage comparison, and the header from the
+receiver model's header decoder.
 
 Each decision of the design is compared with the model's next one when the
 design makes it, and a difference fails the test. The model gives the
@@ -1697,6 +1707,16 @@ in that clock.
    * - decision (probe)
      - model value
      - checked in the design's clock
+   * - detection entering the queue (detect, op 0 and 1)
+     - clock, position and ``frac_cfo`` of the front end model's detection,
+       and whether the queue was full
+     -
+   * - integer search result (int_cfo)
+     - the preamble slot, log2 N, ``ok`` and, when accepted, the offset
+     -
+   * - cross-correlation result (xcorr, op 1)
+     - ``ok`` and, when accepted, the refined position
+     -
    * - detection taken (detect, op 2)
      - position and ``frac_cfo`` of the head of the queue, then stale or
        taken as the candidate by the rules of each state
@@ -1814,9 +1834,13 @@ clocks from the design. What is decided in them is the model's.
    * - clock of the cross-correlation request, which frees the preamble slot
      - stage probe xcorr, op 0
      - the request waits for the cross-correlator
-   * - clock of a pilot report
-     - stage probe pilot (the chained report is delivered in it)
-     - the report follows the pass pipeline's reads
+   * - clock of each FFT output beat, from which the model's pilot report
+       clock follows by the Report timing rule of the pilot estimator
+     - stage probe fft_out
+     - the FFT's input bursts wait for the sample buffer's read port. The
+       model's report is handed to the other parts of the model when the
+       design's report of the same symbol arrives, and a report clock that
+       differs from the model's fails the test
    * - clock of a close request, and for a flush whether a frame is open at
        the output
      - stage probe seq, op 8
@@ -1839,11 +1863,6 @@ clocks from the design. What is decided in them is the model's.
 Known issues of the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Detections enter the model's queue from the stage probe detect (op 0),
-  and the integer search and cross-correlation outcomes (accept or reject,
-  refined position) come from the probes int_cfo and xcorr. The front end
-  model computes the same values and compares them with these probes, but
-  the sequencer model does not yet take them from it.
 * The holdover state, the latest quality mark and the holdover ending's
   conditions are read from the lock supervisor model, which connects itself
   in every top-level test. With ``+no_lock_model`` or ``+lock_probe_timeline``
@@ -2048,9 +2067,11 @@ does not yet exist:
   symbol buffer's read port.
 * The clock in which each burst's first beat leaves the phase stage (stage
   probe nco), which depends on the FFT's and the cross-correlator's
-  backpressure, and the clock of each pilot report (stage probe pilot, with
-  the model's report of the same symbol).
-* The preamble slot of the integer search (stage probe int_cfo).
+  backpressure. The pilot reports enter the tracking loop in the model's
+  own report clock, handed over when the design's report of the same symbol
+  arrives.
+* The preamble slot of the integer search (stage probe int_cfo), which the
+  sequencer model compares with its own preamble slot.
 
 Results of the front end model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2331,23 +2352,23 @@ These values are still taken from the probes:
 
 * the jobs and slot descriptors of the chained path, until the sequencer
   model gives them,
-* the integer CFO and cross-correlation results that release the preamble
-  seed, which the front-end model compares with its own results in every
-  run,
-* the clock of each pilot report, because the model forms a symbol's
-  report and updates its bookkeeping when the design's report appears, so
-  that a stream planned in between sees the bookkeeping as the design does
-  (a report and a request in the same clock are taken in that order). The
-  clock itself is compared with the model's prediction,
-* the clocks of the FFT output beats, from which that prediction is made,
+* the moment at which the model forms a symbol's report and updates its
+  bookkeeping, which is the arrival of the design's report of the same
+  symbol, so that a stream planned in between sees the bookkeeping as the
+  design does (a report and a request in the same clock are taken in that
+  order). The chained report carries the model's own report clock, and a
+  design clock that differs from it fails the test,
+* the clocks of the FFT output beats, from which that clock is predicted,
 * the clock, L and window shift of each accepted estimate request.
 
 The chained results feed the rest of the model. ``lgn::listen_reports()``
-gives every report of the chained pilot estimator, with the clock of the
-design's report of the same symbol, to the lock supervisor and frequency
-tracking models. ``lgn::listen_window_moves()`` gives every window move
-request of the chained delay tracking to the sequencer model, with the
-clock in which the design raises it, six clocks after the report.
+gives every report of the chained pilot estimator, with the model's report
+clock, to the lock supervisor and frequency tracking models.
+``lgn::listen_window_moves()`` gives every window move request of the
+chained delay tracking to the sequencer model, six clocks after the model's
+report clock. The chained path's preamble seed is released by the front end
+model's integer search and cross-correlation, and the path on the design's
+FFT input by the probes int_cfo and xcorr.
 ``lgn::listen_blocks()`` gives every block of the chained FFT, in the clock
 of the design's last output beat of the block, to the front end's integer
 CFO search. Each FFT job that the FFT model finds saturated adds one to the
@@ -2455,9 +2476,11 @@ Values taken from the design
      - stage probe seq, op 2, paired in order with the model's result
      - the signaling symbol's pass waits for the pass pipeline and the
        output, so the header decoder's last soft value is left to timing
-   * - clock of each pilot report
-     - stage probe pilot, through the chained report
-     - the report follows the pass pipeline's reads
+   * - moment at which each pilot report is handed over
+     - stage probe pilot, through the chained report, which carries the
+       model's report clock
+     - the model forms the report when the design's report of the same
+       symbol arrives, and a report clock that differs fails the test
    * - clocks of the data jobs, the overrun cut and the datapath clear
      - the sequencer model, which takes them from the stage probes job and
        seq (see Values taken from the ports)
