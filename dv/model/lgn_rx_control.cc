@@ -93,6 +93,37 @@ int Predictions::count_delay(int counter) {
   }
 }
 
+bool Predictions::in_clear(long long cycle) const {
+  for (long long clear : datapath_clears_)
+    if (cycle == clear || cycle == clear + 1) return true;
+  return false;
+}
+
+bool Predictions::counted_from_cleared_unit(int counter) {
+  switch (counter) {
+    case COUNT_DETECT:
+    case COUNT_FALSE_ALARM:
+    case COUNT_HDR_OK:
+    case COUNT_HDR_FAIL:
+    case COUNT_OVERRUN:
+    case COUNT_FRAME_CUT:
+    case COUNT_ERASED: return true;
+    default: return false;
+  }
+}
+
+bool Predictions::logged_from_cleared_unit(int code) {
+  switch (code) {
+    case EVENT_DETECT:
+    case EVENT_FALSE_ALARM:
+    case EVENT_HDR_OK:
+    case EVENT_HDR_FAIL:
+    case EVENT_FRAME_END:
+    case EVENT_FRAME_CUT: return true;
+    default: return false;
+  }
+}
+
 long long Predictions::counter(int index) const { return counter_at(index, INT64_MAX / 2); }
 
 // A read in clock A shows a count whose strobe s has s + delay <= A. A clear
@@ -106,6 +137,7 @@ long long Predictions::counter_at(int index, long long cycle) const {
   long long total = 0;
   for (const PredictedCount &entry : counts_) {
     if (entry.counter != index || entry.cause < 0) continue;
+    if (counted_from_cleared_unit(index) && in_clear(entry.cause)) continue;
     const long long shown = entry.cause + count_delay(index);
     if (shown <= cycle && shown >= cleared) total += entry.amount;
   }

@@ -111,6 +111,12 @@ class Predictions {
   // clocks from a strobe to the first read that shows its count
   static int count_delay(int counter);
 
+  // A strobe of the sequencer, the header decoder or a pilot report in one
+  // of the two clear clocks of a datapath reset is neither counted nor logged.
+  bool in_clear(long long cycle) const;
+  static bool counted_from_cleared_unit(int counter);
+  static bool logged_from_cleared_unit(int code);
+
  private:
   std::vector<PredictedEvent> events_;
   std::vector<PredictedCount> counts_;

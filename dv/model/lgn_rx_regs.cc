@@ -150,10 +150,10 @@ class RegisterCheck {
         entries_.mismatches + times_.mismatches, status_.compared, status_.mismatches,
         lock_.compared, lock_.mismatches, irq_status_.compared, irq_status_.mismatches,
         irq_pin_.compared, irq_pin_.mismatches);
-    std::printf("registers: %lld events predicted, %lld merged while waiting, %lld dropped by a "
-                "datapath reset, %lld logged before the last read, %lld dropped by the full log, "
-                "%lld events and counts without a clock\n",
-                predicted_, merged_, cleared_, logged_, dropped_, unplaced_.mismatches);
+    std::printf("registers: %lld events predicted, %lld merged while waiting, %lld raised in a "
+                "datapath reset's clear by a unit it clears, %lld logged before the last read, "
+                "%lld dropped by the full log, %lld events and counts without a clock\n",
+                predicted_, merged_, discarded_, logged_, dropped_, unplaced_.mismatches);
     if (!first_.empty()) std::printf("registers: first mismatch: %s\n", first_.c_str());
     return static_cast<int>(std::min<long long>(mismatches(), 1 << 30));
   }
@@ -187,7 +187,7 @@ class RegisterCheck {
   long long logged_ = 0;
   long long dropped_ = 0;
   long long merged_ = 0;
-  long long cleared_ = 0;
+  long long discarded_ = 0;
   std::string first_;
 };
 
@@ -203,10 +203,16 @@ void RegisterCheck::compare_counter(const Transfer &read) {
 // The supervisor raises an event in the clock after its strobe into the
 // pending flag of its source, merging it into one that still waits, and in
 // every clock hands the first pending source to the log, which logs it in the
-// next clock. A datapath reset's two clear clocks drop what is pending.
+// next clock. A datapath reset drops nothing that is pending, but the
+// strobes of the units it clears are not taken in its two clear clocks.
 std::vector<LogEntry> RegisterCheck::schedule(long long until) {
   std::vector<PredictedEvent> events;
   for (const PredictedEvent &event : model_.events()) {
+    if (event.cause >= 0 && Predictions::logged_from_cleared_unit(event.code) &&
+        model_.in_clear(event.cause)) {
+      discarded_++;
+      continue;
+    }
     if (event.cause >= 0) {
       events.push_back(event);
       continue;
@@ -225,14 +231,12 @@ std::vector<LogEntry> RegisterCheck::schedule(long long until) {
   std::stable_sort(
       events.begin(), events.end(),
       [](const PredictedEvent &a, const PredictedEvent &b) { return a.cause < b.cause; });
-  std::vector<long long> clears = model_.datapath_clears();
-  std::sort(clears.begin(), clears.end());
   predicted_ += static_cast<long long>(events.size());
 
   std::vector<LogEntry> logged;
   bool waiting[kSources] = {};
   LogEntry pending[kSources];
-  size_t next = 0, next_clear = 0;
+  size_t next = 0;
   int count = 0;
   long long cycle = 0;
   while (next < events.size() || count > 0) {
@@ -250,14 +254,6 @@ std::vector<LogEntry> RegisterCheck::schedule(long long until) {
       pending[source].code = events[next].code;
       pending[source].detail = events[next].detail;
       pending[source].source = events[next].source;
-    }
-    while (next_clear < clears.size() && clears[next_clear] + 1 < cycle) next_clear++;
-    if (next_clear < clears.size() && clears[next_clear] <= cycle) {
-      for (int source = 0; source < kSources; source++) {
-        if (waiting[source]) cleared_++;
-        waiting[source] = false;
-      }
-      count = 0;
     }
     for (int source = 0; source < kSources && count > 0; source++) {
       if (!waiting[source]) continue;
@@ -458,9 +454,11 @@ long long selftest_run(bool spoil) {
   read(311, kRegEvent, entry(EVENT_FRAME_END, 0));
   read(312, kRegEvent, entry(EVENT_DETECT, 0));
 
-  // the datapath reset's clear drops skew and lock loss
-  read(500, kRegEvent, entry(EVENT_RELOCK, 0));
-  read(501, kRegEvent, entry(EVENT_EMPTY, 0));
+  // the datapath reset's clear keeps skew, lock loss and relock
+  read(500, kRegEvent, entry(EVENT_SKEW, 0));
+  read(501, kRegEvent, entry(EVENT_LOCK_LOSS, 0));
+  read(502, kRegEvent, entry(EVENT_RELOCK, 0));
+  read(503, kRegEvent, entry(EVENT_EMPTY, 0));
 
   // seventeen entries into the log of sixteen
   read(640, kRegEventStatus, 0x110);
