@@ -3,7 +3,9 @@
 
 Runs every combining and deep-null line of dv/top/tests_random.list, and a
 one-antenna run of each size for the single-branch figure, with more frames
-and several seeds, and prints the figures each run reports.
+and several seeds, and prints the figures each run reports. A run fails on
+any failed check of the testbench, and a failed comparison with the model is
+named as such.
 """
 import argparse
 import concurrent.futures
@@ -13,6 +15,7 @@ import shlex
 import sys
 
 import run_tests
+import sim_checks
 
 SUMMARY = re.compile(r"^(combining|null): (.*)$")
 
@@ -69,6 +72,12 @@ def main():
             print(f"{'pass' if ok else 'FAIL'}  {test['name']} seed {test['seed']}: "
                   + ("; ".join(figures) if figures else "no figure"), flush=True)
             if not ok:
+                model, channel, other = sim_checks.classify(log.read_text(errors="replace")) \
+                    if log.exists() else ([], [], [])
+                if model:
+                    why = f"{len(model)} model comparisons failed: {sim_checks.first(model)}"
+                elif channel or other:
+                    why = sim_checks.first(other + channel)
                 print(f"      {why}", flush=True)
                 failed += 1
     print(f"{len(tests) - failed} of {len(tests)} runs within 0.5 dB")

@@ -5,7 +5,9 @@ Runs the acquisition tests of dv/top/tb_tests_acq.svh at full length: frames at
 0 dB SNR per antenna on a two-path channel with a 20 dB level step placed at
 random in each frame, and noise alone with level steps at every FFT size. The
 required figures are at least 99% of the frames detected and no detection,
-false alarm or header in the noise.
+false alarm or header in the noise. A run also fails on every failed
+comparison with the model, which is reported on its own line and can be
+listed in the known failures as detect.NAME.model.
 """
 import argparse
 import concurrent.futures
@@ -19,6 +21,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "scripts"))
 
 import run_tests  # noqa: E402
+import sim_checks  # noqa: E402
 
 COMMON = ["-GNUM_ANT=2", "+guard=2", "+snr=0", "+watchdog=400000000"]
 RUNS = [
@@ -60,14 +63,24 @@ def main():
     args = parser.parse_args()
     build = pathlib.Path(args.build).resolve()
 
+    known = run_tests.known_failures()
     failed = False
-    rows = []
+    rows, notes = [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [pool.submit(run, name, seed, extra, args.sim, build, args.frames)
                 for name, seed, extra in RUNS]
         for job in concurrent.futures.as_completed(jobs):
             name, code, text = job.result()
-            passed = f"PASS acq_{name}" in text
+            verdicts = re.findall(rf"^(PASS|FAIL) acq_{name}\b", text, re.M)
+            model, _, other = sim_checks.classify(text)
+            # the closing lines of the model comparisons follow the testbench's verdict
+            passed = verdicts == ["PASS"] and not other
+            if model:
+                reason = known.get(f"detect.{name}.model")
+                notes.append(f"{'known' if reason else 'FAIL '} {name}: {len(model)} model "
+                             f"comparisons failed: {sim_checks.first(model, 4)}"
+                             + (f" ({reason})" if reason else ""))
+                failed |= not reason
             found = re.search(r"^detect: (\d+) of (\d+) frames detected at N = (\d+)", text, re.M)
             noise = re.search(r"^noise: (\d+) samples at N = (\d+) with (\d+) level steps", text,
                               re.M)
@@ -87,11 +100,13 @@ def main():
                              f"steps: {'no detection' if passed else 'detections, see log'}"))
             else:
                 rows.append((name, "-", "no result line"))
-            if code != 0 or not passed:
+            if not passed or (code != 0 and not model):
                 failed = True
                 rows[-1] = rows[-1] + (f"FAIL, log {build / name / 'sim.log'}",)
     for row in sorted(rows):
         print("  ".join(row))
+    for note in notes:
+        print(note)
     return 1 if failed else 0
 
 

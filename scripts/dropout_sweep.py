@@ -8,7 +8,10 @@ flag and the worst frames to the next correct header are printed per
 configuration and overall, against the limits of 4 periods and 2 frames,
 with the count of frames that a detection in holdover ended early. Slips are
 also placed in the frame's last data symbol alone, where the next preamble
-arrives early.
+arrives early. A run fails on any failed check of the testbench, and a
+failed comparison with the model is named as such. A run listed in the known
+failures by its name here (dropout.LABEL.SEED) is reported with its reason
+and not counted.
 """
 import argparse
 import concurrent.futures
@@ -19,6 +22,7 @@ import sys
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import run_tests  # noqa: E402
+import sim_checks  # noqa: E402
 
 ROOT = run_tests.ROOT
 LINE = re.compile(r"^dropout: .* flag (-?[\d.]+) periods, header (-?\d+) frames, "
@@ -87,6 +91,7 @@ def main():
         for run in range(args.runs):
             tests.append(make_test(*config, args.seed + 100 * seed_block(*config) + run))
 
+    known = run_tests.known_failures()
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = {pool.submit(run_tests.run_one, test, args.sim, "", build, args.timeout): label
@@ -94,12 +99,22 @@ def main():
         for job in concurrent.futures.as_completed(jobs):
             label = jobs[job]
             test, ok, why, seconds = job.result()
-            found = figures(build / test["name"] / "sim.log")
-            results.setdefault(label, []).append((test, ok, why, found))
+            log = build / test["name"] / "sim.log"
+            found = figures(log)
             state = "pass" if ok else "FAIL"
+            if not ok and log.exists():
+                model, channel, other = sim_checks.classify(log.read_text(errors="replace"))
+                if model:
+                    why = f"{len(model)} model comparisons failed: {sim_checks.first(model)}"
+                elif channel or other:
+                    why = sim_checks.first(other + channel)
+            if not ok and test["name"] in known:
+                state, ok = "known", True
+                why += f"; {known[test['name']]}"
+            results.setdefault(label, []).append((test, ok, why, found))
             detail = found[2] if found else "no dropout line"
-            print(f"{state}  {test['name']} ({seconds:.0f} s): {detail}"
-                  + ("" if ok else f" [{why}]"), flush=True)
+            print(f"{state:5} {test['name']} ({seconds:.0f} s): {detail}"
+                  + (f" [{why}]" if why else ""), flush=True)
 
     print()
     print(f"{'configuration':28} {'runs':>4} {'failed':>6} {'worst flag':>11} {'worst header':>13} "

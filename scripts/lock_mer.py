@@ -7,7 +7,9 @@ seed and no offset, and its long frame must keep its MER within 1.0 dB of that
 run. The long frame has 255 symbols, or with --ci the run's own length from
 its list line, which CI shortens at N = 1024. A bad-symbol run (bad_symbol_*)
 must give the three symbols on each side of the bad ones a MER within 1.0 dB of
-the frame's symbols further away.
+the frame's symbols further away. Every run, the one without the offset
+included, also fails on a failed comparison with the model or any other
+failed check of the testbench but its header, bit error and erasure checks.
 """
 import argparse
 import concurrent.futures
@@ -25,6 +27,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "dv" / "model"))
 
 import run_tests  # noqa: E402
+import sim_checks  # noqa: E402
 from float_rx import map_points  # noqa: E402
 
 ROOT = run_tests.ROOT
@@ -157,6 +160,26 @@ def main():
     # a listed run is reported with its reason and does not fail the target
     known = run_tests.known_failures()
     failed = 0
+    for test in runs:
+        name = test["name"]
+        short = name.removeprefix("top.")
+        log = build / name / "sim.log"
+        text = log.read_text(errors="replace") if log.exists() else ""
+        model, channel, other = sim_checks.classify(text)
+        if not re.search(rf"^(PASS|FAIL) {re.escape(test['pass_name'])}\b", text, re.M):
+            other.append("no result line")
+        if channel:
+            print(f"note  {short}: {len(channel)} channel checks failed: "
+                  f"{sim_checks.first(channel)}")
+        if model or other:
+            print(f"FAIL  {short}: {len(model)} model comparisons and {len(other)} other "
+                  f"testbench checks failed: {sim_checks.first(model + other, 4)}")
+            reason = known.get(f"lockmer.{short}.model")
+            if reason:
+                print(f"known {short}.model: {reason}")
+            else:
+                failed += 1
+
     for test in tests:
         name = test["name"]
         result, why = results[name]

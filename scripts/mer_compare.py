@@ -7,8 +7,10 @@ record. The floating-point receiver then runs on the same samples with the
 run's iterations and time interpolation. A frame fails when its MER is more
 than the margin below the floating-point receiver's, and a run fails when a
 frame after the warm-up frame is not measured by both (a gain run needs
-20 of its frames). The testbench's own
-verdict is printed but is not part of the result. Runs named
+20 of its frames). A run also fails on every failed comparison with the
+model and every other failed check of the testbench, except its header, bit
+error and erasure checks, which count channel errors under fading and are
+printed as notes. Runs named
 mer_gain_<group>_it<I>_ti<T> form a group whose iteration gain, the better
 iterated MER over the better pilot-only MER, must reach the required gain.
 """
@@ -29,6 +31,7 @@ sys.path.insert(0, str(ROOT / "scripts"))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import run_tests  # noqa: E402
+import sim_checks  # noqa: E402
 from float_rx import map_points  # noqa: E402
 
 RUNS = ROOT / "dv" / "top" / "mer_runs.list"
@@ -127,7 +130,8 @@ def run_one(run, sim, build, timeout):
     command += ["--top", "tb_top", "--top", "lgn_mer_bind", "--seed", str(run["seed"])]
     command += run["args"] + [f"+sample_log={samples}", f"+record={record}",
                               f"+mer_log={probe}"]
-    result = {"run": run, "rows": [], "missing": [], "why": "", "sim": ""}
+    result = {"run": run, "rows": [], "missing": [], "why": "", "sim": "",
+              "checks": ([], [], [])}
     with (out / "sim.log").open("w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
@@ -137,9 +141,13 @@ def run_one(run, sim, build, timeout):
         except subprocess.TimeoutExpired:
             result["why"] = f"wall-clock time-out after {timeout} s"
             return result
-    verdicts = [line for line in (out / "sim.log").read_text(errors="replace").splitlines()
+    text = (out / "sim.log").read_text(errors="replace")
+    verdicts = [line for line in text.splitlines()
                 if line.startswith("PASS ") or line.startswith("FAIL ")]
     result["sim"] = verdicts[-1] if verdicts else "no result line"
+    result["checks"] = sim_checks.classify(text)
+    if not verdicts:
+        result["checks"][2].append("no result line")
     if not record.exists() or not probe.exists():
         result["why"] = "no record or probe output"
         return result
@@ -274,10 +282,15 @@ def main():
                            f"worst frame {worst:+.2f} dB, ")
             print(f"{verdict}  {name}: {summary}{result.get('seconds', 0):.0f} s"
                   f"{'; ' + '; '.join(problems) if problems else ''}", flush=True)
-            # the testbench's own checks are not part of the MER verdict, because
-            # its header check counts channel errors at 20 dB under fading
-            if not result["sim"].startswith("PASS"):
-                print(f"note  {name}: testbench {result['sim']}", flush=True)
+            model, channel, other = result["checks"]
+            if channel:
+                print(f"note  {name}: {len(channel)} channel checks failed: "
+                      f"{sim_checks.first(channel)}", flush=True)
+            if model or other:
+                print(f"FAIL  {name}: {len(model)} model comparisons and {len(other)} other "
+                      f"testbench checks failed: {sim_checks.first(model + other, 4)}",
+                      flush=True)
+                count_failure(f"{name}.model")
 
     # iteration gain per group: the better iterated run over the better pilot-only run
     measured = gain_groups(results)
