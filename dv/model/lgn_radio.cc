@@ -145,6 +145,7 @@ struct Radio {
 
   std::vector<PhaseJump> jumps;
   std::vector<Dropout> slips;
+  std::vector<Dropout> zeros;
   bool last_lost = false;
 
   std::vector<FrameRecord> frames;
@@ -528,6 +529,10 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
     }
   }
 
+  for (const Dropout &d : r.zeros)
+    if (n >= d.start && n < d.start + d.length)
+      for (int ant = 0; ant < r.num_ant; ant++) out[ant][0] = out[ant][1] = 0;
+
   // gain in 1/16 dB at the converter, so that a receiver model can undo it
   if (r.log) {
     int16_t words[6] = {static_cast<int16_t>(out[0][0]), static_cast<int16_t>(out[0][1]),
@@ -572,6 +577,11 @@ void lgn_model_burst(int ant, long long start, long long length, double level_db
 // samples of the span are made but never reach the input
 void lgn_model_slip(long long start, long long length) {
   state().slips.push_back(Dropout{start, length});
+}
+
+// every converter output of the span is zero, noise included, and still reaches the input
+void lgn_model_zeros(long long start, long long length) {
+  state().zeros.push_back(Dropout{start, length});
 }
 
 int lgn_model_pair_lost() { return state().last_lost ? 1 : 0; }

@@ -70,6 +70,10 @@ package lgn_tb_pkg;
     longint start,
     longint length
   );
+  import "DPI-C" function void lgn_model_zeros(
+    longint start,
+    longint length
+  );
   import "DPI-C" function int lgn_model_pair_lost();
   import "DPI-C" function void lgn_model_truncate_last_frame(int sent_data);
   import "DPI-C" function void lgn_model_log(string path);
@@ -303,6 +307,9 @@ package lgn_tb_pkg;
     bit resume_now = 1'b0;
     longint accepted[MAX_ANT];
     longint dropped[MAX_ANT];
+    // samples that the source of one antenna loses, counted down per sample
+    int withhold[MAX_ANT];
+    longint withheld[MAX_ANT];
     longint slipped = 0;
     longint cycle;
     gain_event_t gain_events[$];
@@ -314,6 +321,8 @@ package lgn_tb_pkg;
       for (int ant = 0; ant < MAX_ANT; ant++) begin
         accepted[ant] = 0;
         dropped[ant]  = 0;
+        withhold[ant] = 0;
+        withheld[ant] = 0;
       end
       vif.tvalid = '0;
       vif.tdata  = '0;
@@ -368,7 +377,10 @@ package lgn_tb_pkg;
         if (running && phase == 0 && lgn_model_pair_lost() != 0) slipped++;
         else if (running && phase == 0) begin
           for (int ant = 0; ant < num_ant; ant++) begin
-            if (presented[ant] || queued[ant]) dropped[ant]++;
+            if (withhold[ant] > 0) begin
+              withhold[ant]--;
+              withheld[ant]++;
+            end else if (presented[ant] || queued[ant]) dropped[ant]++;
             else begin
               queued[ant] = 1;
               data[ant]   = ant == 0 ? pack_sample(re0, im0) : pack_sample(re1, im1);

@@ -184,10 +184,231 @@ task automatic test_acq_random();
     fail($sformatf("HDR_OK counter %0d for %0d frames and the warm-up frame", value, num_frames));
 endtask
 
+// Antenna 1's source loses 12 samples while a frame is being delivered, and
+// antenna 0's source the next 12, so antenna 0 runs more than 8 samples ahead
+// of the pairing for a while and the counts agree again afterwards. One skew
+// error flushes the receiver as a datapath reset does.
+task automatic test_skew_flush();
+  int lost = 12;
+  int frame_a, frame_b, frame_c;
+  int skew_before, cut_before, closing_before, value;
+  int low_clocks = 0;
+  longint clear_cycle = -1;
+  bit watch_done = 0;
+  bit ok;
+  int required[$];
+
+  if (NUM_ANT < 2) fail("the skew test needs two antennas");
+  env.monitor.stall_per_mille = 0;
+  env.board.allow_cut = 1;
+  add_lead_in();
+  frame_a = lgn_model_add_frame(log2n, guard, pick_const(), 8, 0);
+  lgn_model_add_gap(2000);
+  frame_b = lgn_model_add_frame(log2n, guard, pick_const(), 3, 0);
+  lgn_model_add_gap(500);
+  frame_c = lgn_model_add_frame(log2n, guard, pick_const(), 2, 0);
+  fork
+    poll_lock_events();
+  join_none
+
+  while (!(env.board.current == frame_a && env.board.sym == 2) &&
+         lgn_model_now() < lgn_model_frame_end(
+      frame_a
+  ) + 20_000)
+    @(posedge clk);
+  if (env.board.current != frame_a) fail("frame for the skew not reached");
+  env.regs.read_counter(CNT_SKEW, skew_before, ok);
+  env.regs.read_counter(CNT_FRAME_CUT, cut_before, ok);
+  closing_before = env.board.closing_frame.size();
+
+  // the clear holds input ready low, seen at falling edges
+  fork
+    begin
+      int waited = 0;
+      while (in_if.tready[0] === 1'b1 && waited < 200_000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited < 200_000) begin
+        clear_cycle = env.radio.cycle;
+        while (in_if.tready[0] !== 1'b1 && low_clocks < 100) begin
+          low_clocks++;
+          @(negedge clk);
+        end
+      end
+      watch_done = 1;
+    end
+  join_none
+
+  $display("skew: antenna 1 loses %0d samples from sample %0d, then antenna 0 %0d", lost,
+           lgn_model_now(), lost);
+  env.radio.withhold[1] = lost;
+  while (env.radio.withhold[1] > 0) @(posedge clk);
+  env.radio.withhold[0] = lost;
+  while (env.radio.withhold[0] > 0) @(posedge clk);
+  while (!watch_done) @(posedge clk);
+
+  run_traffic();
+  stop_lock_watch();
+  $display("skew: clear at radio clock %0d, input ready low for %0d clocks, events%s", clear_cycle,
+           low_clocks, event_codes());
+
+  if (clear_cycle < 0) fail("no clear seen after the skew");
+  else if (low_clocks != 2)
+    fail($sformatf("input ready low for %0d clocks in the clear", low_clocks));
+  env.regs.read_counter(CNT_SKEW, value, ok);
+  if (!ok || value != skew_before + 1)
+    fail($sformatf("SKEW counter %0d after one skew error, %0d before", value, skew_before));
+  if (count_events(EV_SKEW) != 1)
+    fail($sformatf("%0d SKEW events for one skew error:%s", count_events(EV_SKEW), event_codes()));
+  env.regs.read_counter(CNT_FRAME_CUT, value, ok);
+  if (!ok || value != cut_before + 1)
+    fail($sformatf("FRAME_CUT counter %0d after the flush, %0d before", value, cut_before));
+  if (env.board.closing_frame.size() != closing_before + 1)
+    fail($sformatf(
+         "%0d closing beats after the flush", env.board.closing_frame.size() - closing_before));
+  else if (env.board.closing_frame[closing_before] != frame_a ||
+           env.board.closing_status[closing_before] != int'(END_CUT_FLUSH))
+    fail($sformatf(
+         "closing beat of frame %0d with status %0d, expected frame %0d with status %0d",
+         env.board.closing_frame[closing_before],
+         env.board.closing_status[closing_before],
+         frame_a,
+         int'(END_CUT_FLUSH)
+         ));
+  for (int ant = 0; ant < NUM_ANT; ant++)
+    if (env.radio.withheld[ant] != lost)
+      fail($sformatf(
+           "antenna %0d lost %0d samples at the source, %0d meant",
+           ant,
+           env.radio.withheld[ant],
+           lost
+           ));
+  required = '{frame_b, frame_c};
+  check_frames_whole(required);
+  check_output_clean();
+  check_bit_errors();
+  check_counters();
+  if (clear_cycle >= 0) check_init_gain(clear_cycle, "skew flush");
+endtask
+
+// Frames F and B back to back and frame C after a gap. The converter gives
+// zeros, noise included, over B's cyclic prefix and the first half of its
+// preamble's useful part, and no sample is lost. F and C must be delivered
+// whole. B may be rejected, or delivered with its data right wherever its
+// marks do not erase it.
+task automatic test_zeros_preamble();
+  int size = 1 << log2n;
+  int prefix = guard_len(size, guard_e'(guard));
+  int frame_f, frame_b, frame_c;
+  int num_b = 6;
+  longint start, length;
+  longint bits = 0;
+  longint errors = 0;
+  bit delivered_b = 0;
+  int required[$];
+
+  env.monitor.stall_per_mille = 0;
+  add_lead_in();
+  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 4, 0);
+  frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), num_b, 0);
+  lgn_model_add_gap(3 * (size + prefix));
+  frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0);
+  start   = lgn_model_frame_start(frame_b);
+  length  = prefix + size / 2;
+  lgn_model_zeros(start, length);
+  for (int s = 1; s <= num_b; s++) env.board.may_erase[frame_b][s] = 1'b1;
+  header_corrected_free[frame_b] = 1'b1;
+  fork
+    poll_lock_events();
+  join_none
+
+  run_traffic();
+  stop_lock_watch();
+
+  foreach (env.board.delivered[d]) delivered_b |= env.board.delivered[d] == frame_b;
+  for (int s = 1; s <= num_b; s++)
+    if (env.board.frame_symbol_bits.exists(
+            frame_b
+        ) && env.board.frame_symbol_bits[frame_b].exists(
+            s
+        )) begin
+      bits += env.board.frame_symbol_bits[frame_b][s];
+      errors += env.board.frame_symbol_errors[frame_b][s];
+    end
+  $display(
+      "zeros: N %0d, samples %0d to %0d of frame %0d zero, frame %0d %s, %0d bit errors in %0d bits, erased symbols%s, events%s",
+      size, start, start + length - 1, frame_b, frame_b,
+      delivered_b ? "delivered" : "not delivered", errors, bits, erased_list(frame_b),
+      event_codes());
+
+  if (errors > 0)
+    fail($sformatf(
+         "frame %0d delivered after the zeros with %0d wrong bits in %0d bits of symbols marked good",
+         frame_b,
+         errors,
+         bits
+         ));
+  required = '{frame_f, frame_c};
+  check_frames_whole(required);
+  check_output_clean();
+  check_counters();
+endtask
+
+// Frames A (QPSK, L = 12), B (16QAM, L = 1) and C (QPSK, L = 3) back to back,
+// three iterations, 50% ready duty, and the output held for one symbol period,
+// either from A's last two beats (_output) or from half a symbol period before
+// B's preamble arrives (_preamble). Nothing may be lost.
+task automatic test_boundary_stall();
+  int frame_a;
+  int last_a = 12;
+  int symbol_clocks = symbol_clocks_of(log2n, guard);
+  bit at_preamble = test_name.substr(test_name.len() - 9, test_name.len() - 1) == "_preamble";
+
+  if (iterations != 3) fail($sformatf("run with %0d iterations, the stall needs 3", iterations));
+  env.monitor.stall_per_mille = 0;
+  env.monitor.ready_duty = 50;
+  add_lead_in();
+  frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), last_a, 0);
+  void'(lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 1, 0));
+  void'(lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0));
+  fork
+    begin
+      longint preamble = lgn_model_frame_start(frame_a + 1);
+      bit boundary = 0;
+      while (!boundary && lgn_model_now() < lgn_model_queued_end()) begin
+        @(posedge clk);
+        if (at_preamble)
+          boundary = lgn_model_now() >= preamble - symbol_clocks / CLOCKS_PER_SAMPLE / 2;
+        else begin
+          boundary = env.board.current == frame_a && env.board.sym == last_a &&
+              env.board.index >= env.board.count - 2;
+          foreach (env.board.delivered[i]) boundary |= env.board.delivered[i] == frame_a;
+        end
+      end
+      env.monitor.hold = 1;
+      $display(
+          "stall: output held at clock %0d, sample %0d, for %0d clocks (next preamble from sample %0d)",
+          clock_count, lgn_model_now(), symbol_clocks, preamble);
+      repeat (symbol_clocks) @(posedge clk);
+      env.monitor.hold = 0;
+    end
+  join_none
+  run_traffic();
+  check_delivery(1'b1);
+  check_no_loss();
+  check_bit_errors();
+  check_gain_freeze();
+  check_counters();
+endtask
+
 task automatic run_sync_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 3) == "sco_") test_sco();
   else if (test_name.substr(0, 11) == "xcorr_reach_") test_xcorr_reach();
   else if (test_name.substr(0, 10) == "acq_random_") test_acq_random();
+  else if (test_name.substr(0, 9) == "skew_flush") test_skew_flush();
+  else if (test_name.substr(0, 13) == "zeros_preamble") test_zeros_preamble();
+  else if (test_name.substr(0, 13) == "boundary_stall") test_boundary_stall();
   else handled = 1'b0;
 endtask
