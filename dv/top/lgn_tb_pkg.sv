@@ -303,13 +303,12 @@ package lgn_tb_pkg;
     int num_ant;
     int max_skew = 3;
     int skew_fixed = -1;
+    // a muted antenna offers none of its samples
+    bit mute[MAX_ANT];
     bit running = 1'b1;
     bit resume_now = 1'b0;
     longint accepted[MAX_ANT];
     longint dropped[MAX_ANT];
-    // samples that the source of one antenna loses, counted down per sample
-    int withhold[MAX_ANT];
-    longint withheld[MAX_ANT];
     longint slipped = 0;
     longint cycle;
     gain_event_t gain_events[$];
@@ -321,8 +320,7 @@ package lgn_tb_pkg;
       for (int ant = 0; ant < MAX_ANT; ant++) begin
         accepted[ant] = 0;
         dropped[ant]  = 0;
-        withhold[ant] = 0;
-        withheld[ant] = 0;
+        mute[ant]     = 0;
       end
       vif.tvalid = '0;
       vif.tdata  = '0;
@@ -377,10 +375,8 @@ package lgn_tb_pkg;
         if (running && phase == 0 && lgn_model_pair_lost() != 0) slipped++;
         else if (running && phase == 0) begin
           for (int ant = 0; ant < num_ant; ant++) begin
-            if (withhold[ant] > 0) begin
-              withhold[ant]--;
-              withheld[ant]++;
-            end else if (presented[ant] || queued[ant]) dropped[ant]++;
+            if (mute[ant]) continue;
+            if (presented[ant] || queued[ant]) dropped[ant]++;
             else begin
               queued[ant] = 1;
               data[ant]   = ant == 0 ? pack_sample(re0, im0) : pack_sample(re1, im1);

@@ -194,6 +194,7 @@ task automatic test_skew_flush();
   int skew_before, cut_before, closing_before, value;
   int low_clocks = 0;
   longint clear_cycle = -1;
+  longint first;
   bit watch_done = 0;
   bit ok;
   int required[$];
@@ -240,12 +241,16 @@ task automatic test_skew_flush();
     end
   join_none
 
-  $display("skew: antenna 1 loses %0d samples from sample %0d, then antenna 0 %0d", lost,
-           lgn_model_now(), lost);
-  env.radio.withhold[1] = lost;
-  while (env.radio.withhold[1] > 0) @(posedge clk);
-  env.radio.withhold[0] = lost;
-  while (env.radio.withhold[0] > 0) @(posedge clk);
+  // the radio's sample index counts the sources' sample slots
+  first = lgn_model_now();
+  $display("skew: antenna 1 loses %0d samples from sample %0d, then antenna 0 %0d", lost, first,
+           lost);
+  env.radio.mute[1] = 1;
+  while (lgn_model_now() < first + lost) @(posedge clk);
+  env.radio.mute[1] = 0;
+  env.radio.mute[0] = 1;
+  while (lgn_model_now() < first + 2 * lost) @(posedge clk);
+  env.radio.mute[0] = 0;
   while (!watch_done) @(posedge clk);
 
   run_traffic();
@@ -276,14 +281,11 @@ task automatic test_skew_flush();
          frame_a,
          int'(END_CUT_FLUSH)
          ));
-  for (int ant = 0; ant < NUM_ANT; ant++)
-    if (env.radio.withheld[ant] != lost)
-      fail($sformatf(
-           "antenna %0d lost %0d samples at the source, %0d meant",
-           ant,
-           env.radio.withheld[ant],
-           lost
-           ));
+  // the sources' counts may end a sample apart, which the pairing absorbs
+  if (env.radio.accepted[0] - env.radio.accepted[1] > 1 ||
+      env.radio.accepted[1] - env.radio.accepted[0] > 1)
+    fail($sformatf(
+         "antennas accepted %0d and %0d samples", env.radio.accepted[0], env.radio.accepted[1]));
   required = '{frame_b, frame_c};
   check_frames_whole(required);
   check_output_clean();
