@@ -167,6 +167,9 @@ meet an AGC that has settled on the signal.
    * - signal steps and dropouts
      - a step in dB from a given sample on, or no signal over a given span,
        per antenna
+   * - zeros
+     - every converter output of a span is 0 on every antenna, noise
+       included, and still reaches the input
    * - noise
      - complex Gaussian per antenna, independent, with variance
        (4/3) 10^(-SNR/10) times the sum of the path powers, so that SNR is
@@ -635,6 +638,33 @@ lies where the receiver places it.
      - every frame delivered whole, bit errors within the limits, DETECT
        equal to the detections taken, no FALSE_ALARM and no HDR_FAIL, and
        HDR_OK equal to the frames sent and the warm-up frame
+   * - skew_flush_256
+     - N = 256, two antennas. Frame A (L = 8), a gap of 2,000 samples,
+       B (L = 3), 500 samples and C (L = 2). Once the output is in A's data
+       symbol 2, antenna 1 offers none of its next 12 samples, then
+       antenna 0 none of its next 12, so antenna 0 runs more than 8 samples
+       ahead of the pairing and the counts agree again afterwards
+     - one skew error: SKEW and FRAME_CUT rise by one, one SKEW event, A
+       closed by one closing beat of end status 2, input ready low for
+       exactly two clocks, the first gain update of each antenna after the
+       clear carries INIT_GAIN, B and C delivered whole, bit errors within
+       the limits
+   * - zeros_preamble_256, zeros_preamble_1024
+     - F (16QAM, L = 4) and B (QPSK, L = 6) back to back, then three symbol
+       periods of silence and C (16QAM, L = 3). The converter gives zeros,
+       noise included, on every antenna from B's start over its cyclic
+       prefix and the first half of its preamble's useful part, and no
+       sample is lost
+     - F and C delivered whole, and B either not delivered or delivered with
+       no bit error in the symbols it does not erase
+   * - boundary_stall_512_output, boundary_stall_512_preamble
+     - N = 512, guard 1/16, three iterations. A (QPSK, L = 12), B (16QAM,
+       L = 1) and C (QPSK, L = 3) back to back, 50% random ready duty, and
+       the output held for one symbol period, from A's last two beats
+       (``_output``) or from half a symbol period before B's preamble
+       arrives (``_preamble``)
+     - every frame delivered, no sample lost, no overrun and no cut, bit
+       errors, gain freeze and counters right
 
 The coarse error is placed by injection. While the detector presents a
 detection (``det_valid``) whose position lies within N/2 of a frame's cyclic
@@ -712,6 +742,17 @@ when this table was written. Failing runs stay in the lists and are named in
      - fail
      - 73 bit errors in 3,150 64QAM bits (limit 2e-3) in a frame of
        L = 3 on an 8-sample echo at -10 dB, also with no CFO
+   * - skew_flush_256
+     - fail
+     - every check of the test passes (one skew error, closing beat of
+       status 2, clear of two clocks). The register check fails because the
+       input pairing model counts a second skew error (SKEW 1, model 2)
+   * - zeros_preamble_256, zeros_preamble_1024
+     - pass
+     - B is rejected in both, and F and C are delivered whole
+   * - boundary_stall_512_output, boundary_stall_512_preamble
+     - pass
+     -
 
 ``make dropout`` with ``RUNS=3`` (48 runs, random placement) flagged loss of
 lock in every run. The worst delays were 0.47 symbol periods for a signal
@@ -2573,15 +2614,28 @@ samples with the run's iterations and time interpolation. The warm-up frame
 is left out. A run's MER is that of the mean error-to-signal ratio of its
 frames.
 
-The testbench's own verdict is printed but does not decide the result,
-because at 20 dB under fading its header check counts the bits that the
-BCH code corrected in the channel. A run fails when:
+A run fails when:
 
 * a frame is more than 1.0 dB below the floating-point receiver on the same
-  samples, or
+  samples,
 * a frame after the warm-up frame is not measured by both receivers (a
   gain run sends 22 frames and needs 20, because a header can fail in a
-  deep fade on both antennas, and a short version needs all six).
+  deep fade on both antennas, and a short version needs all six), or
+* a comparison with the model differs (output beats, stages, front end,
+  sequencer, lock supervisor, header or register reads), or any other check
+  of the testbench fails, except those below.
+
+At 20 dB under fading the testbench's header check counts the bits that the
+BCH code corrected in the channel, its bit error check counts channel
+errors, and a symbol whose pilot SNR is under the threshold is erased, so
+these checks are printed as notes. An erasure counts as such only when every
+scoreboard error of the run is an erased beat. ``scripts/sim_checks.py``
+sorts the failed checks of a log by their text, and the other measurement
+scripts (``make lock-mer``, ``make dropout``, ``make combining`` and
+``make detect``) use it in the same way. A model comparison that stays
+failing in a measurement run is listed in ``dv/known_failures.txt`` under
+its own name (``mer.RUN.model``, ``lockmer.RUN.model``,
+``detect.RUN.model``), apart from the line of the run's figure.
 
 .. list-table:: Runs of ``make mer``
    :header-rows: 1
