@@ -125,8 +125,11 @@ void RxFront::clock(const FrontPorts &ports) {
     if (!(ports.tvalid[ant] && ports.tready[ant])) continue;
     uint32_t index = accepted_[ant]++;
     if (index < next_sidx_ + queue_[ant].size()) continue;
+    // the sample that finds its queue full is lost with both queues
     if (static_cast<int>(queue_[ant].size()) >= kSkewDepth) {
       skew_errors_++;
+      for (int other = 0; other < build_.num_ant; other++) queue_[other].clear();
+      next_sidx_ = index + 1;
       continue;
     }
     Sample sample;
