@@ -1291,7 +1291,10 @@ the pending flag of its source, and an event raised while one of the same
 source waits is merged into it. In every clock the first waiting source in
 the specified order is handed over and logged in the next clock, stamped
 with TIME, which reads 0 three clocks after the last clock that samples
-``rst_n`` low. A datapath reset's two clear clocks drop what waits. An entry
+``rst_n`` low. A datapath reset drops no waiting event, but the strobes of
+the sequencer, the header decoder and the pilot reports in its two clear
+clocks are neither logged nor counted, and skew errors and the
+configuration error are taken in every clock. An entry
 logged into a full log drops the oldest entry and sets OVERFLOW, so an entry
 that the model predicts and the log dropped is never read. A read in the
 clock in which an entry is logged does not see it. IRQ_STATUS takes the bit
@@ -1305,7 +1308,8 @@ EVENT_TIME after every EVENT read that returns an entry (the register access
 class does this for every test). Counter and event reads made by a test in
 mid-run are compared in the same way. Each test prints one line with the
 reads compared and the mismatches of each kind, and one with the events
-predicted, merged, dropped by a datapath reset and dropped by the full log.
+predicted, merged, raised in a datapath reset's clear by a unit it clears and
+dropped by the full log.
 
 .. list-table:: Sources of the predictions
    :header-rows: 1
@@ -1336,7 +1340,7 @@ A difference fails the test. The check replaces the earlier end-of-test
 comparison of five counters and of the header results in the log. Its
 self-test runs at the start of every test on a made-up run with known
 answers: events raised in one clock, merged, overtaken in the specified order
-and dropped by a datapath reset, seventeen entries into the log, the counter
+and kept across a datapath reset, seventeen entries into the log, the counter
 latencies of 3 and 4 clocks around a CNT_CLEAR write, and ``irq``. It must
 find no mismatch there, and exactly one when one read value is spoiled.
 
