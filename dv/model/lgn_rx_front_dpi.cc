@@ -215,6 +215,7 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
         state.skew_errors = front.skew_errors();
         predictions().count(COUNT_SKEW, clock + 1);
         predictions().event(EVENT_SKEW, 0, clock + 1, "front");
+        rx_sequencer().skew_error(clock + 1);
       }
       if (!ports.rst_n) {
         state.stage->reset(true, clock);

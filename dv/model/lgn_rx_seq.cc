@@ -1077,7 +1077,8 @@ void RxSequencer::pass_done(long long cycle, int slot) {
 void RxSequencer::free_slot(int slot) { slots_[slot & 3].state = SLOT_FREE; }
 
 void RxSequencer::skew_error(long long cycle) {
-  now_ = cycle;
+  if (!armed_) return;
+  now_ = std::max(now_, cycle);
   flushing_ = true;
 }
 
