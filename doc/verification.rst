@@ -1744,9 +1744,10 @@ model's search over the chained FFT model's preamble block, and the outcome
 and refined position of the cross-correlation are the front end model's
 correlation of the request. With ``+no_front_model``, which leaves the front
 end model out, the three come from the probes detect, int_cfo and xcorr
-instead. The quality marks and window moves come from the chained pilot
-estimator of the stage comparison, and the header from the
-receiver model's header decoder.
+instead. A flush starts with a CONTROL.DP_RESET write at the port or with a
+skew error of the front end model, in the clock the error is reported. The
+quality marks and window moves come from the chained pilot estimator of the
+stage comparison, and the header from the receiver model's header decoder.
 
 Each decision of the design is compared with the model's next one when the
 design makes it, and a difference fails the test. The model gives the
@@ -1926,7 +1927,6 @@ Known issues of the model
   the same clock.
 * LLR_SAT is counted in the clock in which the beat is transferred at the
   output port, not in the clock in which it enters the output FIFO.
-* A skew error is seen only through its datapath clear.
 * Quality marks and window moves come from the chained pilot estimator of
   the stage comparison, which runs in every top-level test.
 * The pass count is ITERATIONS as written at the APB port, read in the clock
