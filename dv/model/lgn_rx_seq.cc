@@ -1,6 +1,7 @@
 #include "lgn_rx_seq.h"
 
 #include <algorithm>
+#include <climits>
 #include <cstdio>
 
 #include "lgn_rx_front.h"
@@ -143,9 +144,12 @@ void RxSequencer::hardware_reset(long long cycle) {
   parity_ = false;
   pairs_seen_ = false;
   moves_.clear();
+  requests_.clear();
+  move_applied_ = -10;
   moves_expected_.clear();
   outstanding_ = 0;
   preamble_slot_ = -1;
+  next_slot_ = 0;
   for (Slot &slot : slots_) slot = Slot();
   pass_queue_.clear();
   descriptors_expected_.clear();
@@ -277,6 +281,7 @@ void RxSequencer::search_shown(long long cycle, int log2n) {
 
 void RxSequencer::pair(long long cycle, uint32_t sidx) {
   now_ = cycle;
+  settle_moves(cycle);
   last_pair_ = sidx;
   last_pair_cycle_ = cycle;
   pairs_seen_ = true;
@@ -497,28 +502,53 @@ uint32_t RxSequencer::useful_start(int sym) const {
   return frame_.refined + static_cast<uint32_t>((sym + 1) * (frame_.n + frame_.g));
 }
 
-// window moves take effect in the clock after their decision
-void RxSequencer::apply_moves(long long cycle) {
-  while (!moves_.empty() && moves_.front().cycle + 1 < cycle) {
+// A pending move is decided in the first clock of the wait for a data job
+// in which the window limits are current and the job is not yet due, and is
+// applied in the next clock. Requests reach the model six clocks ahead, so
+// they and the decisions are taken in clock order up to the clock before now.
+void RxSequencer::settle_moves(long long now) {
+  while (true) {
+    long long decide = LLONG_MAX;
+    if (!moves_.empty())
+      decide = std::max(std::max(moves_.front().cycle, move_earliest_), move_applied_ + 3);
+    const long long request = requests_.empty() ? LLONG_MAX : requests_.front().cycle;
+
+    // a second request before the first is applied cancels it or is dropped
+    if (request < now && request <= decide) {
+      const Move move = requests_.front();
+      requests_.pop_front();
+      if (state_ != DATA_JOBS || frame_.cut) continue;
+      if (moves_.empty())
+        moves_.push_back(move);
+      else if (moves_.front().step != move.step)
+        moves_.clear();
+      continue;
+    }
+    if (decide >= now) return;
+    if (state_ != DATA_JOBS || frame_.cut) {
+      moves_.clear();
+      continue;
+    }
+
+    // a due job is issued first, and the move waits for the next wait
+    FftJob next;
+    if (!expected_job(next)) return;
+    if (pairs_seen_ && distance(last_pair_, next.start + static_cast<uint32_t>(frame_.n)) >= 0)
+      return;
     const int step = moves_.front().step;
-    moves_.pop_front();
-    if (state_ != DATA_JOBS || frame_.cut) continue;
+    moves_.clear();
+    move_applied_ = decide + 1;
     frame_.shift += step;
     frame_.end_by_count += static_cast<uint32_t>(step);
     good_end_ = frame_.end_by_count;
     window_moves++;
-    if (lock_inputs_) lock_inputs_->frame_end_by_count(cycle, frame_.end_by_count, frame_.ctx.log2n);
+    if (lock_inputs_)
+      lock_inputs_->frame_end_by_count(move_applied_, frame_.end_by_count, frame_.ctx.log2n);
   }
 }
 
 void RxSequencer::window_move(long long cycle, bool later) {
-  if (state_ != DATA_JOBS || frame_.cut) return;
-  const int step = later ? 1 : -1;
-  if (!moves_.empty() && moves_.back().cycle + 1 >= cycle) {
-    if (moves_.back().step != step) moves_.pop_back();
-    return;
-  }
-  moves_.push_back({cycle, step});
+  requests_.push_back({cycle, later ? 1 : -1});
 }
 
 bool RxSequencer::expected_job(FftJob &job) const {
@@ -552,7 +582,7 @@ bool RxSequencer::expected_job(FftJob &job) const {
 
 void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
   now_ = cycle;
-  apply_moves(cycle);
+  settle_moves(cycle);
   FftJob expected;
   if (!expected_job(expected)) {
     jobs.check(false, cycle, "job " + job_text(job) + " accepted, none due in the model");
@@ -562,17 +592,21 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
   std::string fault;
   if (!same_job(job, expected)) fault = "job " + job_text(job) + ", model " + job_text(expected);
 
-  // the samples and a free slot, lowest first; the clock is the design's
+  // The samples and the slot in turn, which must count as free in the wait's
+  // deciding clock, at the latest the clock before the FFT takes the job.
+  // The clock is the design's.
   const int n = 1 << expected.ctx.log2n;
   if (!pairs_seen_ || distance(last_pair_, expected.start + static_cast<uint32_t>(n) + 1) < 0)
     fault = "job " + job_text(job) + " accepted before its samples were presented";
-  int lowest = -1;
-  for (int slot = 0; slot < 4 && lowest < 0; slot++)
-    if (slots_[slot].state == SLOT_FREE) lowest = slot;
-  const int slot = job.slot & 3;
-  if (slots_[slot].state == SLOT_BUSY || (lowest >= 0 && lowest < slot))
-    fault = "job in slot " + std::to_string(slot) + ", model's lowest free slot " +
-            std::to_string(lowest);
+  const int slot = next_slot_;
+  if ((job.slot & 3) != slot)
+    fault = "job in slot " + std::to_string(job.slot) + ", model's slot in turn " +
+            std::to_string(slot);
+  else if (slots_[slot].state != SLOT_FREE || slots_[slot].free_from > cycle - 1)
+    fault = "job in slot " + std::to_string(slot) + " before the slot counts as free" +
+            (slots_[slot].state == SLOT_FREE
+                 ? " (from clock " + std::to_string(slots_[slot].free_from) + ")"
+                 : "");
   if (expected.kind == KIND_PREAMBLE) {
     bool same_parity = false;
     for (const Symbol &s : pass_queue_)
@@ -587,6 +621,7 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
 
   // allocation and descriptor
   expected.slot = slot;
+  next_slot_ = (slot + 1) & 3;
   Slot &s = slots_[slot];
   s = Slot();
   s.state = SLOT_BUSY;
@@ -624,6 +659,7 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
       pass_queue_.push_back(symbol);
       frame_.last_transformed = expected.sym;
       frame_.next_sym++;
+      move_earliest_ = cycle + 2;
       last_job_slot_ = slot;
       if (lock_inputs_) lock_inputs_->data_job(cycle, expected.sym);
       if (expected.sym == frame_.ctx.num_data)
@@ -695,6 +731,7 @@ void RxSequencer::check_cut_due(long long cycle) {
 
 void RxSequencer::overrun(long long cycle) {
   now_ = cycle;
+  settle_moves(cycle);
   if (state_ != DATA_JOBS || frame_.cut || frame_.last_transformed < 1) return;
   cut_frame(cycle, frame_.last_transformed, END_CUT_OVERRUN);
 }
@@ -721,7 +758,8 @@ void RxSequencer::cut_frame(long long cycle, int sym, int end_status) {
   for (auto it = pass_queue_.begin(); it != pass_queue_.end();) {
     if (it->frame == frame_.index && it->kind == KIND_DATA && it->sym >= sym) {
       slots_[it->slot].cut = true;
-      if (slots_[it->slot].fft_done) free_slot(it->slot);
+      if (slots_[it->slot].fft_done)
+        free_slot(it->slot, std::max(slots_[it->slot].fft_done_cycle + 1, cycle) + 2);
       it = pass_queue_.erase(it);
     } else {
       ++it;
@@ -773,9 +811,12 @@ void RxSequencer::closing_beat(long long cycle, int end_status) {
                    std::to_string(expected));
 }
 
+// the preamble slot is freed by the search's response, accepted or not
 void RxSequencer::integer_result(long long cycle, bool ok) {
   now_ = cycle;
   if (state_ != INTEGER_SEARCH) return;
+  if (preamble_slot_ >= 0) free_slot(preamble_slot_, cycle + 1);
+  preamble_slot_ = -1;
   if (ok) {
     set_state(CROSS_CORRELATION, cycle);
     return;
@@ -784,17 +825,11 @@ void RxSequencer::integer_result(long long cycle, bool ok) {
   predictions().count(COUNT_FALSE_ALARM, cycle);
   predictions().event(EVENT_FALSE_ALARM, 0, cycle, "sequencer");
   strobe(Strobe{1, cycle});
-  if (preamble_slot_ >= 0) free_slot(preamble_slot_);
-  preamble_slot_ = -1;
   set_state(IDLE, cycle + 1);
   idle_check(cycle + 1);
 }
 
-void RxSequencer::xcorr_request(long long cycle) {
-  now_ = cycle;
-  if (preamble_slot_ >= 0) free_slot(preamble_slot_);
-  preamble_slot_ = -1;
-}
+void RxSequencer::xcorr_request(long long cycle) { now_ = cycle; }
 
 void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
   now_ = cycle;
@@ -917,6 +952,7 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   frame_.end_by_count = frame_.refined +
                         static_cast<uint32_t>((num_data + 1) * (frame_.n + frame_.g) + frame_.n);
   set_state(DATA_JOBS, cycle);
+  move_earliest_ = cycle + 3;
   good_end_valid_ = true;
   good_end_ = frame_.end_by_count;
   boundary_off_ = false;
@@ -936,8 +972,9 @@ void RxSequencer::fft_done(long long cycle, int slot) {
   now_ = cycle;
   Slot &s = slots_[slot & 3];
   s.fft_done = true;
+  s.fft_done_cycle = cycle;
   if (outstanding_ > 0) outstanding_--;
-  if (s.cut && s.state != SLOT_FREE) free_slot(slot & 3);
+  if (s.cut && s.state != SLOT_FREE) free_slot(slot & 3, cycle + 3);
 }
 
 RxSequencer::Frame *RxSequencer::frame_of(long long index) {
@@ -1071,10 +1108,15 @@ void RxSequencer::window_shown(long long cycle, bool later) {
 
 void RxSequencer::pass_done(long long cycle, int slot) {
   now_ = cycle;
-  if (slots_[slot & 3].state == SLOT_FREEING) free_slot(slot & 3);
+  if (slots_[slot & 3].state == SLOT_FREEING) free_slot(slot & 3, cycle + 2);
 }
 
-void RxSequencer::free_slot(int slot) { slots_[slot & 3].state = SLOT_FREE; }
+// A symbol at or past a cut is freed by the pass scheduler once it reaches
+// the head, so its clock is given as the earliest one it can take.
+void RxSequencer::free_slot(int slot, long long from) {
+  slots_[slot & 3].state = SLOT_FREE;
+  slots_[slot & 3].free_from = from;
+}
 
 void RxSequencer::skew_error(long long cycle) {
   if (!armed_) return;
@@ -1106,8 +1148,10 @@ void RxSequencer::clear(long long cycle) {
   queue_.clear();
   holdover_pending_ = false;
   moves_.clear();
+  requests_.clear();
   outstanding_ = 0;
   preamble_slot_ = -1;
+  next_slot_ = 0;
   for (Slot &slot : slots_) slot = Slot();
   pass_queue_.clear();
   close_pending_ = false;

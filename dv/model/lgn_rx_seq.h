@@ -208,7 +208,9 @@ class RxSequencer {
 
   struct Slot {
     SlotState state = SLOT_FREE;
+    long long free_from = -1;
     bool fft_done = false;
+    long long fft_done_cycle = -1;
     long long report_cycle = -1;
     long long frame = -1;
     bool cut = false;
@@ -299,14 +301,14 @@ class RxSequencer {
   void leave_queue(const Queued &entry, long long cycle);
   bool holdover_candidate(const Queued &detection) const;
   void capture(long long cycle, const Queued &detection);
-  void apply_moves(long long cycle);
+  void settle_moves(long long now);
   uint32_t useful_start(int sym) const;
   bool expected_job(FftJob &job) const;
   void end_timeline(long long cycle);
   void cut_frame(long long cycle, int sym, int end_status);
   void check_cut_due(long long cycle);
   void try_close(long long cycle);
-  void free_slot(int slot);
+  void free_slot(int slot, long long from);
   void idle_check(long long cycle);
   bool idle() const;
   Frame *frame_of(long long index);
@@ -380,9 +382,13 @@ class RxSequencer {
   long long last_pair_cycle_ = -1;
   bool pairs_seen_ = false;
   std::deque<Move> moves_;
+  std::deque<Move> requests_;
+  long long move_earliest_ = 0;
+  long long move_applied_ = -10;
   std::deque<Move> moves_expected_;
   int outstanding_ = 0;
   int preamble_slot_ = -1;
+  int next_slot_ = 0;
 
   Slot slots_[4];
   std::deque<Symbol> pass_queue_;
