@@ -758,8 +758,7 @@ void RxSequencer::cut_frame(long long cycle, int sym, int end_status) {
   for (auto it = pass_queue_.begin(); it != pass_queue_.end();) {
     if (it->frame == frame_.index && it->kind == KIND_DATA && it->sym >= sym) {
       slots_[it->slot].cut = true;
-      if (slots_[it->slot].fft_done)
-        free_slot(it->slot, std::max(slots_[it->slot].fft_done_cycle + 1, cycle) + 2);
+      free_cut(it->slot, cycle);
       it = pass_queue_.erase(it);
     } else {
       ++it;
@@ -974,7 +973,7 @@ void RxSequencer::fft_done(long long cycle, int slot) {
   s.fft_done = true;
   s.fft_done_cycle = cycle;
   if (outstanding_ > 0) outstanding_--;
-  if (s.cut && s.state != SLOT_FREE) free_slot(slot & 3, cycle + 3);
+  if (s.cut) free_cut(slot & 3, cycle);
 }
 
 RxSequencer::Frame *RxSequencer::frame_of(long long index) {
@@ -988,6 +987,7 @@ void RxSequencer::pilot_report(long long cycle, int slot, int sym, bool bad) {
   Slot &s = slots_[slot & 3];
   s.report_cycle = cycle;
   s.desc.bad = bad;
+  if (s.cut) free_cut(slot & 3, cycle);
   if (s.desc.kind == KIND_DATA && s.frame == last_good_index_) last_good_mark_bad_ = bad;
 
   // the wait for the last frame's last mark ends in the second clock after
@@ -1111,11 +1111,18 @@ void RxSequencer::pass_done(long long cycle, int slot) {
   if (slots_[slot & 3].state == SLOT_FREEING) free_slot(slot & 3, cycle + 2);
 }
 
-// A symbol at or past a cut is freed by the pass scheduler once it reaches
-// the head, so its clock is given as the earliest one it can take.
 void RxSequencer::free_slot(int slot, long long from) {
   slots_[slot & 3].state = SLOT_FREE;
   slots_[slot & 3].free_from = from;
+}
+
+// A symbol at or past a cut is freed once its FFT is done and its report is
+// in, by the pass scheduler when it reaches the head, so the clock it counts
+// as free from is given as the earliest it can be.
+void RxSequencer::free_cut(int slot, long long cycle) {
+  Slot &s = slots_[slot & 3];
+  if (s.state == SLOT_FREE || !s.fft_done || s.report_cycle < 0) return;
+  free_slot(slot, std::max(std::max(s.fft_done_cycle, s.report_cycle) + 1, cycle) + 2);
 }
 
 void RxSequencer::skew_error(long long cycle) {

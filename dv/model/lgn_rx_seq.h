@@ -309,6 +309,7 @@ class RxSequencer {
   void check_cut_due(long long cycle);
   void try_close(long long cycle);
   void free_slot(int slot, long long from);
+  void free_cut(int slot, long long cycle);
   void idle_check(long long cycle);
   bool idle() const;
   Frame *frame_of(long long index);
