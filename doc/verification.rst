@@ -1777,11 +1777,12 @@ in that clock.
      - a detection that is not stale is taken only when the timeline is idle,
        or in holdover when it can end the frame
    * - FFT job (job)
-     - kind, symbol, window start, cumulative window shift, frame context
-       (log2 N, guard, constellation, L, parity)
-     - pair start + N + 1 has been presented, the slot is free and no lower
-       slot is, a preamble job has no job outstanding and no queued symbol of
-       its parity, a data job in a holdover ending ends before the detection
+     - slot in turn, kind, symbol, window start, cumulative window shift,
+       frame context (log2 N, guard, constellation, L, parity)
+     - pair start + N + 1 has been presented, the slot counts as free in the
+       clock before, a preamble job has no job outstanding and no queued
+       symbol of its parity, a data job in a holdover ending ends before the
+       detection
    * - slot descriptor (slot)
      - every field, written with the job
      -
@@ -1823,6 +1824,23 @@ in that clock.
    * - closing beat (output port)
      - end status 1 or 3 of the model's cut
      -
+
+Slots are taken in turn, slot 0 first after each reset. A slot counts as
+free from the clock after it is freed: the preamble slot is freed by the
+integer search's response and a symbol's slot in the clock after its final
+pass is done. A symbol at or past a cut is freed by the pass scheduler once
+it reaches the head of the queue with its FFT done and its report in, which
+the model, having no clock for that, takes as the earliest clock it can be.
+The check of a job's slot is therefore exact in its number and a lower bound
+in its clock.
+
+A window move request is pending from its clock and is decided in the first
+clock of the wait for a data job that comes from the wait's second clock on,
+not within two clocks of the last move applied or of the good header, while
+the job is not yet due (pair start + N not yet presented) and the frame is
+not cut. It is applied in the next clock, so a move requested while the job
+is due moves the following job. A second request before the first is
+applied cancels it when it goes the other way and is dropped otherwise.
 
 A candidate whose refined position lies more than 16 samples before the end
 by count of the last frame with a good header is judged early. While that
