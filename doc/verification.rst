@@ -1950,6 +1950,9 @@ Known issues of the model
 * The pass count is ITERATIONS as written at the APB port, read in the clock
   before the first pass is accepted, which is the clock of its decision only
   when the pass pipeline takes the request at once.
+* A slot freed for a symbol at or past a cut is taken as free from the
+  earliest clock the pass scheduler can free it, because the probes do not
+  show when that symbol reaches the head of the queue.
 
 Results of the receiver model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
