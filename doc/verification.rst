@@ -1722,8 +1722,10 @@ The header checker compares the header registers that it reads after each
 frame start with the header the model decoded with the same frame count:
 status, corrected bits, constellation, L, FFT code, guard and every
 information bit. The model puts its header results (HDR_OK and HDR_FAIL,
-counters and events), LLR_SAT and everything the sequencer model predicts
-into the collector ``lgn::predictions()``, from which the register checks
+counters and events), LLR_SAT (in the clock in which the stage probe
+pass_out shows the beat entering the pass pipeline's output FIFO) and
+everything the sequencer model predicts into the collector
+``lgn::predictions()``, from which the register checks
 compare the counters and the event log. The re-estimate that each later
 pass takes is compared carrier by carrier with the model's, which places a
 departure in the pass pipeline before it reaches the output.
@@ -1926,6 +1928,12 @@ clocks from the design. What is decided in them is the model's.
    * - clock of the sample buffer's overrun report
      - stage probe seq, op 6
      - a burst overruns when the FFT's reads are late
+   * - clock in which a final-pass beat enters the pass pipeline's output
+       FIFO, where LLR_SAT is counted
+     - stage probe pass_out, each entry matched with the model's beat of the
+       same symbol and carrier, whose saturation is the model's and is
+       compared with the probe's
+     - the pipeline holds its stages while the output is stalled
    * - clock of the datapath clear
      - stage probe seq, op 11
      - the clear follows the closing beat's transfer at the output
@@ -1948,8 +1956,6 @@ Known issues of the model
   xcorr_reach and acq_random tests), the forced detection is taken as
   stimulus and not compared. The model's own head of the queue leaves it in
   the same clock.
-* LLR_SAT is counted in the clock in which the beat is transferred at the
-  output port, not in the clock in which it enters the output FIFO.
 * Quality marks and window moves come from the chained pilot estimator of
   the stage comparison, which runs in every top-level test.
 * The pass count is ITERATIONS as written at the APB port, read in the clock

@@ -165,6 +165,16 @@ void RxModel::probe_event(const lgn_stage::Event &e) {
       descriptor_write(field("slot"), d, e.cycle);
       break;
     }
+    case PASS_OUT: {
+      FifoEntry entry;
+      entry.sym = field("sym");
+      entry.carrier = field("carrier");
+      entry.saturated = field("saturated") != 0;
+      entry.cycle = e.cycle;
+      fifo_design_.push_back(entry);
+      match_fifo();
+      break;
+    }
     case PASS:
       if (chained_) break;
       if (field("pass") == 0) pass_iterations_[field("slot") & 3] = iterations_;
@@ -238,6 +248,8 @@ void RxModel::hardware_reset() {
   front_blocks_.clear();
   expected_.clear();
   port_.clear();
+  fifo_model_.clear();
+  fifo_design_.clear();
   sent_in_frame_ = false;
   clear_counters();
 }
@@ -453,8 +465,49 @@ void RxModel::run_symbol(int slot) {
     b.last = d.sym == frame_ctx_.num_data && c == k - 2;
     b.end_status = END_NORMAL;
     expected_.push_back(e);
+    FifoEntry entry;
+    entry.sym = d.sym;
+    entry.carrier = c;
+    entry.saturated = e.saturated;
+    fifo_model_.push_back(entry);
   }
+  match_fifo();
   drain();
+}
+
+// LLR_SAT is counted where a final-pass beat enters the pass pipeline's
+// output FIFO, a clock the stage probe pass_out gives. The design's entries
+// arrive before the model has run the symbol and wait for it, and an entry
+// the model never makes is counted at the end. Modelled symbols that a cut
+// or flush kept from running are passed over.
+void RxModel::match_fifo() {
+  while (!fifo_design_.empty() && !fifo_model_.empty()) {
+    const FifoEntry design = fifo_design_.front();
+    size_t skip = 0;
+    while (skip < fifo_model_.size() && (fifo_model_[skip].sym != design.sym ||
+                                        fifo_model_[skip].carrier != design.carrier))
+      skip++;
+    if (skip == fifo_model_.size()) return;
+    counts_.fifo_skipped += static_cast<long long>(skip);
+    fifo_model_.erase(fifo_model_.begin(), fifo_model_.begin() + static_cast<long>(skip));
+    const FifoEntry model = fifo_model_.front();
+    fifo_model_.pop_front();
+    fifo_design_.pop_front();
+    counts_.fifo_compared++;
+    if (model.saturated) {
+      counts_.llr_saturated++;
+      predictions().count(COUNT_LLR_SAT, design.cycle);
+    }
+    if (model.saturated != design.saturated) {
+      counts_.fifo_mismatches++;
+      counts_.mismatches++;
+      char text[120];
+      std::snprintf(text, sizeof(text),
+                    "clock %lld: output FIFO entry sym %d carrier %d saturated %d, model %d",
+                    design.cycle, design.sym, design.carrier, design.saturated, model.saturated);
+      note(text);
+    }
+  }
 }
 
 void RxModel::note(const std::string &text) {
@@ -567,16 +620,23 @@ void RxModel::drain() {
                describe(e.beat));
     current_frame_ = e.frame;
     last_sent_ = e.beat;
-    if (e.saturated) {
-      counts_.llr_saturated++;
-      predictions().count(COUNT_LLR_SAT, cycle);
-    }
     if (e.beat.erasure && e.beat.carrier == 1) counts_.erased++;
     sent_in_frame_ = !port.last;
   }
 }
 
 void RxModel::finish() {
+  match_fifo();
+  const long long fifo_left = static_cast<long long>(fifo_design_.size() + fifo_model_.size());
+  counts_.fifo_mismatches += fifo_left;
+  counts_.mismatches += fifo_left;
+  if (!fifo_design_.empty()) note("output FIFO entry the model did not predict at the end");
+  if (!fifo_model_.empty()) note("modelled output FIFO entry never made");
+  std::printf("model: %lld final-pass beats at the pass pipeline's output FIFO compared for "
+              "LLR_SAT, %lld mismatches, %lld modelled beats of symbols not run\n",
+              counts_.fifo_compared, counts_.fifo_mismatches, counts_.fifo_skipped);
+  fifo_design_.clear();
+  fifo_model_.clear();
   counts_.unpredicted += static_cast<long long>(port_.size());
   counts_.mismatches += static_cast<long long>(port_.size());
   if (!port_.empty()) note("beat the model did not predict: " + describe(port_.front().beat));

@@ -69,6 +69,9 @@ struct ScoreCounts {
   long long descriptor_mismatches = 0;
   long long front_blocks = 0;
   long long estimate_mismatches = 0;
+  long long fifo_compared = 0;
+  long long fifo_mismatches = 0;
+  long long fifo_skipped = 0;
 };
 
 class RxModel {
@@ -108,7 +111,16 @@ private:
     long long cycle;
   };
 
+  // a final-pass beat entering the pass pipeline's output FIFO
+  struct FifoEntry {
+    int sym = 0;
+    int carrier = 0;
+    bool saturated = false;
+    long long cycle = -1;
+  };
+
   void probe_event(const lgn_stage::Event &e);
+  void match_fifo();
   void probe_estimate(int slot, int pass, const EstimateBeat &beat);
   void run_symbol(int slot);
   std::vector<PassResult> final_pass(int slot, const SlotDescriptor &desc,
@@ -146,6 +158,8 @@ private:
   std::vector<HeaderOutcome> headers_;
   std::deque<Expected> expected_;
   std::deque<PortBeat> port_;
+  std::deque<FifoEntry> fifo_model_;
+  std::deque<FifoEntry> fifo_design_;
   long long current_frame_ = -1;
   OutBeat last_sent_;
   bool sent_in_frame_ = false;
