@@ -127,54 +127,58 @@ module lgn_pilot_report
   assign op_last = second ? (op == OP_NOISE && 32'(op_ant) == NA - 1) :
       (op == OP_STEP && 32'(op_ant) == NA - 1);
 
-  // a start that meets a walk in progress waits in one entry
-  logic pending;
-  logic pending_bank;
-  logic pending_entry;
-  logic [SYM_W-1:0] pending_sym;
-  logic [SLOT_W-1:0] pending_slot;
-  logic [LOG2N_W-1:0] pending_log2n;
-  logic pending_final;
+  // A start that meets a walk in progress waits in the queue. A queued mark belongs to a symbol
+  // that holds its slot until its report is in, or to a cut frame, after which only the next
+  // frame's signaling symbol can be marked before its header, so one entry per slot suffices.
+  localparam int unsigned QUEUE_DEPTH = NUM_SLOTS;
+
+  typedef struct packed {
+    logic bank;
+    logic entry;
+    logic [SYM_W-1:0] sym;
+    logic [SLOT_W-1:0] slot;
+    logic [LOG2N_W-1:0] log2n;
+    logic final_window;
+  } mark_t;
+
+  mark_t start_mark;
+  mark_t queued;
+  mark_t go_mark;
+  logic queued_valid;
+  logic queue_ready;
+  logic queue_push;
+  logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
   logic go;
-  logic go_bank;
-  logic go_entry;
-  logic [SYM_W-1:0] go_sym;
-  logic [SLOT_W-1:0] go_slot;
-  logic [LOG2N_W-1:0] go_log2n;
-  logic go_final;
 
   always_comb begin
-    go = state == WALK_IDLE && (pending || start);
-    go_bank = pending ? pending_bank : start_bank;
-    go_entry = pending ? pending_entry : start_entry;
-    go_sym = pending ? pending_sym : start_sym;
-    go_slot = pending ? pending_slot : start_slot;
-    go_log2n = pending ? pending_log2n : start_log2n;
-    go_final = pending ? pending_final : start_final;
+    start_mark = '{
+        bank: start_bank,
+        entry: start_entry,
+        sym: start_sym,
+        slot: start_slot,
+        log2n: start_log2n,
+        final_window: start_final
+    };
+    go = state == WALK_IDLE && (queued_valid || start);
+    go_mark = queued_valid ? queued : start_mark;
+    queue_push = start && !(go && !queued_valid);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending <= 1'b0;
-    end else if (clear) begin
-      pending <= 1'b0;
-    end else if (start && !(go && !pending)) begin
-      pending <= 1'b1;
-    end else if (go) begin
-      pending <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start && !(go && !pending)) begin
-      pending_bank  <= start_bank;
-      pending_entry <= start_entry;
-      pending_sym   <= start_sym;
-      pending_slot  <= start_slot;
-      pending_log2n <= start_log2n;
-      pending_final <= start_final;
-    end
-  end
+  lgn_fifo #(
+      .T    (mark_t),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (queue_push),
+      .in_ready (queue_ready),
+      .in       (start_mark),
+      .out_valid(queued_valid),
+      .out_ready(go),
+      .out      (queued),
+      .count    (queue_count)
+  );
 
   // column values
   chan_t [MAX_ANT-1:0] fresh;
@@ -227,13 +231,13 @@ module lgn_pilot_report
         WALK_IDLE: begin
           if (go) begin
             state <= WALK_READ;
-            bank <= go_bank;
-            entry <= go_entry;
-            sym <= go_sym;
-            slot <= go_slot;
-            log2n <= go_log2n;
-            final_window <= go_final;
-            column <= first_column(go_sym[1:0]);
+            bank <= go_mark.bank;
+            entry <= go_mark.entry;
+            sym <= go_mark.sym;
+            slot <= go_mark.slot;
+            log2n <= go_mark.log2n;
+            final_window <= go_mark.final_window;
+            column <= first_column(go_mark.sym[1:0]);
             seen <= '0;
             second <= 1'b0;
           end
@@ -1155,8 +1159,14 @@ module lgn_pilot_report
     end
   end
 
-  // checks
-  assert property (@(posedge clk) disable iff (!rst_n) start && pending |-> go);
+`ifndef SYNTHESIS
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_ready);
+  a_queue_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state == WALK_IDLE && queue_count != '0 && !clear |=> state == WALK_READ);
+  a_report_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) report_valid |=> !report_valid);
+`endif
 
 endmodule

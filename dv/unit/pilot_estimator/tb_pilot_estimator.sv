@@ -994,7 +994,10 @@ module tb_pilot_estimator #(
     return (1 << frame.log2n) >> (5 + int'(frame.guard));
   endfunction
 
-  // one FFT output block per antenna, in bit-reversed order, with random idle cycles
+  // one FFT output block per antenna, in bit-reversed order, with random idle cycles unless
+  // the blocks run back to back
+  bit back_to_back = 1'b0;
+
   task automatic send_symbol(frame_t frame, sym_kind_e kind, int sym);
     int n, half, k, carrier_k, c, exponent, shift;
     real hr, hi, xr, xi, yr, yi, phase, scale;
@@ -1040,7 +1043,7 @@ module tb_pilot_estimator #(
         y.im = to_word((yi + noise_sigma * gauss()) * scale);
         model_beat(kind, sym, frame.parity, frame.log2n, int'(frame.guard), shift, a, bin, y,
                    exponent);
-        while ($urandom % 16 == 0) begin
+        while (!back_to_back && $urandom % 16 == 0) begin
           @(posedge clk);
           fft_valid <= 1'b0;
         end
@@ -1060,13 +1063,15 @@ module tb_pilot_estimator #(
         fft_job.ctx <= context_of(frame);
       end
     end
-    @(posedge clk);
-    fft_valid <= 1'b0;
+    if (!back_to_back) begin
+      @(posedge clk);
+      fft_valid <= 1'b0;
+    end
     if (kind != SYM_PREAMBLE) begin
       expect_reports.push_back(model_report(frame.parity, sym, sym % 4, frame.log2n));
       model_timing(expect_reports[$], frame.log2n, frame.num_data);
     end
-    repeat (60) @(posedge clk);
+    if (!back_to_back) repeat (60) @(posedge clk);
   endtask
 
   task automatic seed_frame(frame_t frame);
@@ -1110,6 +1115,7 @@ module tb_pilot_estimator #(
   bit pilot_write[longint];
   longint walk_free = 0;
   int report_clocks_checked = 0;
+  int marks_outstanding = 0;
 
   initial foreach (report_latency[i]) report_latency[i] = 0;
 
@@ -1163,6 +1169,7 @@ module tb_pilot_estimator #(
         block_log2n.push_back(int'(fft_job.ctx.log2n));
         block_sym.push_back(int'(fft_job.sym));
         block_bank.push_back(fft_job.ctx.parity);
+        if (block_end.size() > marks_outstanding) marks_outstanding = block_end.size();
       end
       if (report_valid && block_end.size() > 0) begin
         longint latency, start, expected;
@@ -1736,6 +1743,28 @@ module tb_pilot_estimator #(
       truth_first = 0;
       truth_tail = 0;
     end
+
+    // Data blocks back to back at N = 256, as many as the four slots of the symbol buffer let
+    // through once the signaling symbol's pass has freed its slot, then one block per stream.
+    $display("back-to-back blocks, N = 256");
+    flat_channel();
+    frame = new_frame(8, GUARD_1_16, 1'b1, 9, 2, 3);
+    seed_frame(frame);
+    send_symbol(frame, SYM_SIGNALING, 0);
+    check_stream(frame, 0, 1'b1);
+    marks_outstanding = 0;
+    back_to_back = 1'b1;
+    for (int s = 1; s <= 4; s++) send_symbol(frame, SYM_DATA, s);
+    back_to_back = 1'b0;
+    @(posedge clk);
+    fft_valid <= 1'b0;
+    $display("%0d marks outstanding at most", marks_outstanding);
+    if (marks_outstanding < 2) fail("back-to-back blocks queued no mark");
+    for (int s = 1; s <= frame.num_data; s++) begin
+      check_stream(frame, s, 1'b1);
+      if (s + 4 <= frame.num_data) send_symbol(frame, SYM_DATA, s + 4);
+    end
+    check_reports(frame, 0, frame.num_data, 0.0, 1'b0);
 
     repeat (100) @(posedge clk);
     foreach (report_latency[i])
