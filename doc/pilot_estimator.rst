@@ -35,7 +35,20 @@ The unit is made of these modules in ``rtl/chest``:
    * - ``lgn_pilot_plan``
      - per-phase plan of a stream: entries, weights and phase corrections
    * - ``lgn_pilot_report``
-     - per-symbol report and quality mark
+     - per-symbol report: mark queue, report walk, phase advance and step,
+       report register
+   * - ``lgn_pilot_operands``
+     - column values of the walk, turned pilots and phasors, operand choice
+   * - ``lgn_pilot_product``
+     - complex product of the walk, one per clock
+   * - ``lgn_pilot_sums``
+     - the ten sums of the report
+   * - ``lgn_pilot_angles``
+     - normalization of a sum and its angle
+   * - ``lgn_pilot_level``
+     - logarithms, SNR and noise variance
+   * - ``lgn_pilot_mark``
+     - quality mark and its registers
    * - ``lgn_pilot_acc``
      - accumulator added in two halves
    * - ``lgn_pilot_vector``

@@ -47,6 +47,12 @@ rtl/chest/lgn_pilot_plan.sv
 rtl/chest/lgn_pilot_interp.sv
 rtl/chest/lgn_pilot_acc.sv
 rtl/chest/lgn_pilot_vector.sv
+rtl/chest/lgn_pilot_operands.sv
+rtl/chest/lgn_pilot_product.sv
+rtl/chest/lgn_pilot_sums.sv
+rtl/chest/lgn_pilot_angles.sv
+rtl/chest/lgn_pilot_level.sv
+rtl/chest/lgn_pilot_mark.sv
 rtl/chest/lgn_pilot_report.sv
 rtl/chest/lgn_pilot_timing.sv
 rtl/chest/lgn_pilot_estimator.sv

@@ -383,4 +383,36 @@ package lgn_pilot_pkg;
     return value[CH_W-1:0];
   endfunction
 
+  // per-symbol report datapath
+  localparam int unsigned REPORT_ACC_W = 44;
+  localparam int unsigned REPORT_POS_W = $clog2(REPORT_ACC_W);
+  // the residuals of near full-scale pilots turned by up to 45 degrees reach
+  // about +-79,000, so operands carry two bits above the pilot width
+  localparam int unsigned REPORT_OPERAND_W = CH_W + 2;
+  localparam int unsigned REPORT_PROD_W = 2 * REPORT_OPERAND_W + 1;
+  localparam int unsigned REPORT_SUM_W = REPORT_PROD_W + 1;
+
+  typedef logic signed [REPORT_OPERAND_W-1:0] report_operand_t;
+  typedef logic signed [REPORT_SUM_W-1:0] report_sum_t;
+  typedef logic signed [REPORT_ACC_W-1:0] report_acc_t;
+
+  typedef enum logic [3:0] {
+    OP_CPE,
+    OP_SLOPE,
+    OP_STEP,
+    OP_DOWN,
+    OP_UP,
+    OP_OLD,
+    OP_TIME,
+    OP_SIGNAL,
+    OP_NOISE
+  } report_op_e;
+
+  function automatic logic [REPORT_POS_W-1:0] top_bit(logic [REPORT_ACC_W-1:0] value);
+    logic [REPORT_POS_W-1:0] position;
+    position = '0;
+    for (int i = 0; i < REPORT_ACC_W; i++) if (value[i]) position = REPORT_POS_W'(i);
+    return position;
+  endfunction
+
 endpackage
