@@ -30,8 +30,11 @@ The unit is made of these modules in ``rtl/chest``:
    * - ``lgn_pilot_book``
      - bookkeeping of the pilot memory per bank
    * - ``lgn_pilot_interp``
-     - estimate stream (time interpolation, frequency interpolation, output
-       ramp, output queue)
+     - estimate stream: request, stream context and anchor walk
+   * - ``lgn_pilot_anchor``
+     - time interpolation of the anchor columns and the anchor queue
+   * - ``lgn_pilot_freq``
+     - frequency interpolation, output ramp and output queue
    * - ``lgn_pilot_plan``
      - per-phase plan of a stream: entries, weights and phase corrections
    * - ``lgn_pilot_report``

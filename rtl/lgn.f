@@ -44,6 +44,8 @@ rtl/chest/lgn_pilot_write.sv
 rtl/chest/lgn_pilot_book.sv
 rtl/chest/lgn_pilot_phasor.sv
 rtl/chest/lgn_pilot_plan.sv
+rtl/chest/lgn_pilot_anchor.sv
+rtl/chest/lgn_pilot_freq.sv
 rtl/chest/lgn_pilot_interp.sv
 rtl/chest/lgn_pilot_acc.sv
 rtl/chest/lgn_pilot_vector.sv
