@@ -10,7 +10,7 @@ final pass of the signaling symbol sends one soft value per data carrier to
 the header decoder. Every other pass writes the channel estimate for the
 next pass into the channel-estimate memory.
 
-The pipeline is built from six modules.
+The pipeline is built from these modules, with the constants of the demapper in the package ``lgn_demap_pkg``.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +25,13 @@ The pipeline is built from six modules.
    * - ``lgn_recip``
      - pipelined reciprocal (table seed and one Newton step)
    * - ``lgn_demapper``
-     - LLRs, header soft values, expected symbol and reliability
+     - demapper pipeline and handshake, normalized axes and their products
+       with the LLR scale
+   * - ``lgn_demap_metric``
+     - piecewise max-log metrics, their scale, rounding and saturation into
+       LLRs and header soft values
+   * - ``lgn_demap_expected``
+     - expected symbol, reliability and the output register
    * - ``lgn_reest_update``
      - re-estimation of a non-final pass and its writes to the other bank
    * - ``lgn_fifo``

@@ -60,6 +60,9 @@ rtl/chest/lgn_pilot_timing.sv
 rtl/chest/lgn_pilot_estimator.sv
 rtl/pass/lgn_recip.sv
 rtl/pass/lgn_combiner.sv
+rtl/pass/lgn_demap_pkg.sv
+rtl/pass/lgn_demap_metric.sv
+rtl/pass/lgn_demap_expected.sv
 rtl/pass/lgn_demapper.sv
 rtl/pass/lgn_reest_update.sv
 rtl/pass/lgn_reestimator.sv
