@@ -3,7 +3,8 @@ module lgn_pilot_anchor
   import lgn_pilot_pkg::*;
 #(
     parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
-    parameter type anchor_t = logic
+    parameter type anchor_t = logic,
+    parameter int unsigned ANCHOR_DEPTH = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,11 +26,9 @@ module lgn_pilot_anchor
 
   localparam int unsigned NA = CFG.num_ant;
   localparam int unsigned COL_W = $clog2(CFG.n_max) - 1;
-  localparam int unsigned ANCHOR_DEPTH = 4;
   localparam int unsigned DIFF_W = CH_W + 1;
 
   typedef logic signed [DIFF_W-1:0] diff_t;
-
 
   // time interpolation
   localparam int unsigned ROT_W = 2 * CH_W + 1;

@@ -42,7 +42,6 @@ module lgn_pilot_freq
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [TURN_W-1:0] turn_t;
 
-
   // frequency interpolation
   anchor_t left;
   anchor_t right;

@@ -202,8 +202,9 @@ module lgn_pilot_interp
   logic [2:0] anchor_count;
 
   lgn_pilot_anchor #(
-      .CFG     (CFG),
-      .anchor_t(anchor_t)
+      .CFG         (CFG),
+      .anchor_t    (anchor_t),
+      .ANCHOR_DEPTH(ANCHOR_DEPTH)
   ) u_anchor (
       .clk         (clk),
       .rst_n       (rst_n),

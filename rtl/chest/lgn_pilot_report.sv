@@ -285,7 +285,6 @@ module lgn_pilot_report
     end
   end
 
-
   // operands and their complex product
   logic op_valid;
   report_op_e op_kind;
@@ -481,7 +480,6 @@ module lgn_pilot_report
   end
 
   assign cpe_value = ANGLE_W'(rate_product >>> 16);
-
 
   // noise and snr
   logic [NVAR_W-1:0] snr_value;

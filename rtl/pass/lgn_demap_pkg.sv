@@ -118,5 +118,4 @@ package lgn_demap_pkg;
     return q[LLR_W-1] ? -$signed({1'b0, TANH_Q[magnitude]}) : $signed({1'b0, TANH_Q[magnitude]});
   endfunction
 
-
 endpackage
