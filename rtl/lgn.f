@@ -24,6 +24,8 @@ rtl/frontend/lgn_autocorr.sv
 rtl/frontend/lgn_cordic_vector.sv
 rtl/frontend/lgn_det_fifo.sv
 rtl/frontend/lgn_sign_correlator.sv
+rtl/frontend/lgn_xcorr_energy.sv
+rtl/frontend/lgn_xcorr_score.sv
 rtl/frontend/lgn_xcorr.sv
 rtl/frontend/lgn_preamble_detector.sv
 rtl/frontend/lgn_cordic_rotate.sv

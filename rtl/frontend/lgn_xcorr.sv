@@ -50,15 +50,11 @@ module lgn_xcorr
   localparam int unsigned SGN_CORR_W = REF_LOG2 + 3;
   localparam int unsigned SGN_POW_W = 2 * REF_LOG2 + 3;
   localparam int unsigned SGN_COMB_W = SGN_POW_W + 1;
-  localparam int unsigned SGN_MSB_W = $clog2(SGN_COMB_W);
   localparam int unsigned STORE_W = SGN_POW_W + POW_W + ENERGY_W;
   localparam int unsigned CAND_W = 8;
   localparam int unsigned BEAT_W = 10;
-  localparam int unsigned FILL_W = $clog2(REF_LEN) + 1;
   localparam int unsigned DRAIN_CLOCKS = 14;
   localparam int unsigned LOG_W = 16;
-  localparam int unsigned COMB_MSB_W = $clog2(COMB_W);
-  localparam int unsigned ENERGY_MSB_W = $clog2(SUM_ENERGY_W);
   localparam int signed OFFSET_MIN = -(1 <<< (XCORR_OFFSET_W - 1));
   localparam int signed OFFSET_MAX = (1 <<< (XCORR_OFFSET_W - 1)) - 1;
 
@@ -478,11 +474,7 @@ module lgn_xcorr
   logic [SGN_POW_W-1:0] sgn_square_re;
   logic [SGN_POW_W-1:0] sgn_square_im;
   logic [TERM_W-1:0] energy_term;
-  logic [TERM_W-1:0] energy_line[REF_LEN];
-  logic [FILL_W-1:0] energy_fill;
   logic [RUN_W-1:0] energy_run;
-  logic energy_step;
-  logic signed [TERM_W:0] energy_delta;
 
   assign trunc_re = TR_W'(corr_c1.re >>> TRUNC);
   assign trunc_im = TR_W'(corr_c1.im >>> TRUNC);
@@ -506,42 +498,19 @@ module lgn_xcorr
 
   assign power_c2 = square_re + square_im;
 
-  // Running sum over the last REF_LEN beats of the pass, each beat's term kept for its
-  // removal. The change of a beat is formed first and added in the next clock.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      energy_fill  <= '0;
-      energy_run   <= '0;
-      energy_step  <= 1'b0;
-      energy_delta <= '0;
-    end else if (clear || (state == S_REQ)) begin
-      energy_fill <= '0;
-      energy_run  <= '0;
-      energy_step <= 1'b0;
-    end else begin
-      energy_step <= energy_c1;
-      if (energy_c1) begin
-        if (energy_fill == FILL_W'(REF_LEN)) begin
-          energy_delta <= $signed({1'b0, energy_term}) - $signed({1'b0, energy_line[REF_LEN-1]});
-        end else begin
-          energy_delta <= $signed({1'b0, energy_term});
-          energy_fill  <= energy_fill + 1'b1;
-        end
-      end
-      if (energy_step) begin
-        energy_run <= energy_run + RUN_W'(energy_delta);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (energy_c1) begin
-      energy_line[0] <= energy_term;
-      for (int k = 1; k < REF_LEN; k++) begin
-        energy_line[k] <= energy_line[k-1];
-      end
-    end
-  end
+  // running energy of the reference span
+  lgn_xcorr_energy #(
+      .SPAN  (REF_LEN),
+      .TERM_W(TERM_W),
+      .RUN_W (RUN_W)
+  ) u_energy (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .restart(clear || (state == S_REQ)),
+      .take   (energy_c1),
+      .term   (energy_term),
+      .run    (energy_run)
+  );
 
   // c2b: power held while the energy of the same span is summed
   logic valid_c2b;
@@ -629,166 +598,38 @@ module lgn_xcorr
     assign stored_sgn_power = '0;
   end
 
-  // c4: combined power and energy
-  logic valid_c4;
-  logic [CAND_W-1:0] index_c4;
-  logic [COMB_W-1:0] comb_c4;
-  logic [SUM_ENERGY_W-1:0] energy_c4;
-  logic [SGN_COMB_W-1:0] sgn_comb_c4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_c4 <= 1'b0;
-    end else begin
-      valid_c4 <= !clear && valid_c3 && (pass != PASS_STORE);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    index_c4 <= index_c3;
-    comb_c4 <= COMB_W'(power_c3) + COMB_W'(stored_power);
-    energy_c4 <= SUM_ENERGY_W'(energy_c3) + SUM_ENERGY_W'(stored_energy);
-    sgn_comb_c4 <= SGN_COMB_W'(sgn_power_c3) + SGN_COMB_W'(stored_sgn_power);
-  end
-
-  // c5: leading ones
-  logic valid_c5;
-  logic [CAND_W-1:0] index_c5;
-  logic [COMB_W-1:0] comb_c5;
-  logic [SUM_ENERGY_W-1:0] energy_c5;
-  logic [COMB_MSB_W-1:0] comb_msb;
-  logic [ENERGY_MSB_W-1:0] energy_msb;
-  logic [COMB_MSB_W-1:0] comb_msb_c5;
-  logic [ENERGY_MSB_W-1:0] energy_msb_c5;
-  logic zero_c5;
-  logic [SGN_COMB_W-1:0] sgn_comb_c5;
-  logic [SGN_MSB_W-1:0] sgn_msb;
-  logic [SGN_MSB_W-1:0] sgn_msb_c5;
-  logic sgn_zero_c5;
-
-  always_comb begin
-    comb_msb = '0;
-    for (int b = 1; b < COMB_W; b++) begin
-      if (comb_c4[b]) comb_msb = COMB_MSB_W'(b);
-    end
-    energy_msb = '0;
-    for (int b = 1; b < SUM_ENERGY_W; b++) begin
-      if (energy_c4[b]) energy_msb = ENERGY_MSB_W'(b);
-    end
-    sgn_msb = '0;
-    for (int b = 1; b < SGN_COMB_W; b++) begin
-      if (sgn_comb_c4[b]) sgn_msb = SGN_MSB_W'(b);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_c5 <= 1'b0;
-    end else begin
-      valid_c5 <= !clear && valid_c4;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    index_c5      <= index_c4;
-    comb_c5       <= comb_c4;
-    energy_c5     <= energy_c4;
-    comb_msb_c5   <= comb_msb;
-    energy_msb_c5 <= energy_msb;
-    zero_c5       <= (comb_c4 == '0) || (energy_c4 == '0);
-    sgn_comb_c5   <= sgn_comb_c4;
-    sgn_msb_c5    <= sgn_msb;
-    sgn_zero_c5   <= sgn_comb_c4 == '0;
-  end
-
-  // c6: mantissas, the bits just below each leading one
-  logic valid_c6;
-  logic [CAND_W-1:0] index_c6;
-  // only the bits just below each leading one are kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [COMB_W-1:0] comb_normalized;
-  logic [SUM_ENERGY_W-1:0] energy_normalized;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [LOG_MANT_W-1:0] comb_mant_c6;
-  logic [LOG_MANT_W-1:0] energy_mant_c6;
-  logic [COMB_MSB_W-1:0] comb_msb_c6;
-  logic [ENERGY_MSB_W-1:0] energy_msb_c6;
-  logic zero_c6;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SGN_COMB_W-1:0] sgn_normalized;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [LOG_MANT_W-1:0] sgn_mant_c6;
-  logic [SGN_MSB_W-1:0] sgn_msb_c6;
-  logic sgn_zero_c6;
-
-  assign comb_normalized = comb_c5 << (COMB_MSB_W'(COMB_W - 1) - comb_msb_c5);
-  assign energy_normalized = energy_c5 << (ENERGY_MSB_W'(SUM_ENERGY_W - 1) - energy_msb_c5);
-  assign sgn_normalized = sgn_comb_c5 << (SGN_MSB_W'(SGN_COMB_W - 1) - sgn_msb_c5);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_c6 <= 1'b0;
-    end else begin
-      valid_c6 <= !clear && valid_c5;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    index_c6       <= index_c5;
-    comb_mant_c6   <= comb_normalized[COMB_W-2-:LOG_MANT_W];
-    energy_mant_c6 <= energy_normalized[SUM_ENERGY_W-2-:LOG_MANT_W];
-    comb_msb_c6    <= comb_msb_c5;
-    energy_msb_c6  <= energy_msb_c5;
-    zero_c6        <= zero_c5;
-    sgn_mant_c6    <= sgn_normalized[SGN_COMB_W-2-:LOG_MANT_W];
-    sgn_msb_c6     <= sgn_msb_c5;
-    sgn_zero_c6    <= sgn_zero_c5;
-  end
-
-  // c7: log2 of power over energy, 8 fraction bits
-  logic valid_c7;
-  logic [CAND_W-1:0] index_c7;
-  logic signed [LOG_W-1:0] ratio_c7;
-  logic signed [LOG_W-1:0] comb_log;
-  logic signed [LOG_W-1:0] energy_log;
-  logic signed [LOG_W-1:0] sgn_log;
-  logic signed [LOG_W-1:0] sgn_ratio_c7;
-
-  assign comb_log   = LOG_W'({comb_msb_c6, LOG_FRAC_W'(0)}) + LOG_W'(log2_frac(comb_mant_c6));
-  assign energy_log = LOG_W'({energy_msb_c6, LOG_FRAC_W'(0)}) + LOG_W'(log2_frac(energy_mant_c6));
-  assign sgn_log    = LOG_W'({sgn_msb_c6, LOG_FRAC_W'(0)}) + LOG_W'(log2_frac(sgn_mant_c6));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_c7 <= 1'b0;
-    end else begin
-      valid_c7 <= !clear && valid_c6;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    index_c7 <= index_c6;
-    ratio_c7 <= zero_c6 ? NoLog : comb_log - energy_log;
-    sgn_ratio_c7 <= sgn_zero_c6 ? NoLog : sgn_log - SignBias;
-  end
-
-  // c8: score, the larger of the two ratios
+  // c4 to c8: combination with antenna 0, logarithms of the ratios and the score
   logic valid_c8;
   logic [CAND_W-1:0] index_c8;
   logic signed [LOG_W-1:0] score_c8;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_c8 <= 1'b0;
-    end else begin
-      valid_c8 <= !clear && valid_c7;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    index_c8 <= index_c7;
-    score_c8 <= (sgn_ratio_c7 > ratio_c7) ? sgn_ratio_c7 : ratio_c7;
-  end
+  lgn_xcorr_score #(
+      .POW_W       (POW_W),
+      .ENERGY_W    (ENERGY_W),
+      .SGN_POW_W   (SGN_POW_W),
+      .COMB_W      (COMB_W),
+      .SUM_ENERGY_W(SUM_ENERGY_W),
+      .SGN_COMB_W  (SGN_COMB_W),
+      .CAND_W      (CAND_W),
+      .LOG_W       (LOG_W),
+      .SignBias    (SignBias)
+  ) u_score (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .valid_c3        (valid_c3),
+      .combine         (pass != PASS_STORE),
+      .index_c3        (index_c3),
+      .power_c3        (power_c3),
+      .energy_c3       (energy_c3),
+      .sgn_power_c3    (sgn_power_c3),
+      .stored_power    (stored_power),
+      .stored_energy   (stored_energy),
+      .stored_sgn_power(stored_sgn_power),
+      .valid_c8        (valid_c8),
+      .index_c8        (index_c8),
+      .score_c8        (score_c8)
+  );
 
   // c9: peak, then the earliest candidate above the fraction of it and at most G before it.
   // A first path must also pass the acceptance level on its own, because with a weak peak
