@@ -743,10 +743,9 @@ when this table was written. Failing runs stay in the lists and are named in
      - 73 bit errors in 3,150 64QAM bits (limit 2e-3) in a frame of
        L = 3 on an 8-sample echo at -10 dB, also with no CFO
    * - skew_flush_256
-     - fail
-     - every check of the test passes (one skew error, closing beat of
-       status 2, clear of two clocks). The register check fails because the
-       input pairing model counts a second skew error (SKEW 1, model 2)
+     - pass
+     - one skew error, the frame in flight closed with status 2, input
+       ready low for two clocks, SKEW and its event equal to the model's
    * - zeros_preamble_256, zeros_preamble_1024
      - pass
      - B is rejected in both, and F and C are delivered whole
