@@ -354,6 +354,7 @@ task automatic test_zeros_preamble();
   required = '{frame_f, frame_c};
   check_frames_whole(required);
   check_output_clean();
+  check_bit_errors();
   check_counters();
 endtask
 
