@@ -1909,9 +1909,12 @@ clocks from the design. What is decided in them is the model's.
      - stage probe seq, op 2
      - it follows the signaling symbol's pass, which waits for the pass
        pipeline
-   * - clock of the cross-correlation request, which frees the preamble slot
-     - stage probe xcorr, op 0
-     - the request waits for the cross-correlator
+   * - clocks of the integer search's response, which frees the preamble
+       slot, and of the cross-correlation's request and response
+     - stage probes int_cfo and xcorr
+     - the search waits for the symbol buffer's read port and the
+       correlation for the sample buffer's, and the front end model
+       correlates the request in its clock
    * - clock of each FFT output beat, from which the model's pilot report
        clock follows by the Report timing rule of the pilot estimator
      - stage probe fft_out

@@ -936,6 +936,7 @@ void RxSequencer::header_shown(long long cycle, bool good, int status, int const
 }
 
 void RxSequencer::header_result(long long cycle, bool good, int constellation, int num_data) {
+  settle_moves(cycle);
   if (state_ != HEADER) return;
   if (lock_inputs_) lock_inputs_->header_result(cycle, good);
   if (!good || num_data < 1) {
