@@ -167,6 +167,9 @@ meet an AGC that has settled on the signal.
    * - signal steps and dropouts
      - a step in dB from a given sample on, or no signal over a given span,
        per antenna
+   * - zeros
+     - every converter output of a span is 0 on every antenna, noise
+       included, and still reaches the input
    * - noise
      - complex Gaussian per antenna, independent, with variance
        (4/3) 10^(-SNR/10) times the sum of the path powers, so that SNR is
@@ -635,6 +638,33 @@ lies where the receiver places it.
      - every frame delivered whole, bit errors within the limits, DETECT
        equal to the detections taken, no FALSE_ALARM and no HDR_FAIL, and
        HDR_OK equal to the frames sent and the warm-up frame
+   * - skew_flush_256
+     - N = 256, two antennas. Frame A (L = 8), a gap of 2,000 samples,
+       B (L = 3), 500 samples and C (L = 2). Once the output is in A's data
+       symbol 2, antenna 1 offers none of its next 12 samples, then
+       antenna 0 none of its next 12, so antenna 0 runs more than 8 samples
+       ahead of the pairing and the counts agree again afterwards
+     - one skew error: SKEW and FRAME_CUT rise by one, one SKEW event, A
+       closed by one closing beat of end status 2, input ready low for
+       exactly two clocks, the first gain update of each antenna after the
+       clear carries INIT_GAIN, B and C delivered whole, bit errors within
+       the limits
+   * - zeros_preamble_256, zeros_preamble_1024
+     - F (16QAM, L = 4) and B (QPSK, L = 6) back to back, then three symbol
+       periods of silence and C (16QAM, L = 3). The converter gives zeros,
+       noise included, on every antenna from B's start over its cyclic
+       prefix and the first half of its preamble's useful part, and no
+       sample is lost
+     - F and C delivered whole, and B either not delivered or delivered with
+       no bit error in the symbols it does not erase
+   * - boundary_stall_512_output, boundary_stall_512_preamble
+     - N = 512, guard 1/16, three iterations. A (QPSK, L = 12), B (16QAM,
+       L = 1) and C (QPSK, L = 3) back to back, 50% random ready duty, and
+       the output held for one symbol period, from A's last two beats
+       (``_output``) or from half a symbol period before B's preamble
+       arrives (``_preamble``)
+     - every frame delivered, no sample lost, no overrun and no cut, bit
+       errors, gain freeze and counters right
 
 The coarse error is placed by injection. While the detector presents a
 detection (``det_valid``) whose position lies within N/2 of a frame's cyclic
@@ -712,6 +742,16 @@ when this table was written. Failing runs stay in the lists and are named in
      - fail
      - 73 bit errors in 3,150 64QAM bits (limit 2e-3) in a frame of
        L = 3 on an 8-sample echo at -10 dB, also with no CFO
+   * - skew_flush_256
+     - pass
+     - one skew error, the frame in flight closed with status 2, input
+       ready low for two clocks, SKEW and its event equal to the model's
+   * - zeros_preamble_256, zeros_preamble_1024
+     - pass
+     - B is rejected in both, and F and C are delivered whole
+   * - boundary_stall_512_output, boundary_stall_512_preamble
+     - pass
+     -
 
 ``make dropout`` with ``RUNS=3`` (48 runs, random placement) flagged loss of
 lock in every run. The worst delays were 0.47 symbol periods for a signal
@@ -1250,7 +1290,10 @@ the pending flag of its source, and an event raised while one of the same
 source waits is merged into it. In every clock the first waiting source in
 the specified order is handed over and logged in the next clock, stamped
 with TIME, which reads 0 three clocks after the last clock that samples
-``rst_n`` low. A datapath reset's two clear clocks drop what waits. An entry
+``rst_n`` low. A datapath reset drops no waiting event, but the strobes of
+the sequencer, the header decoder and the pilot reports in its two clear
+clocks are neither logged nor counted, and skew errors and the
+configuration error are taken in every clock. An entry
 logged into a full log drops the oldest entry and sets OVERFLOW, so an entry
 that the model predicts and the log dropped is never read. A read in the
 clock in which an entry is logged does not see it. IRQ_STATUS takes the bit
@@ -1264,7 +1307,8 @@ EVENT_TIME after every EVENT read that returns an entry (the register access
 class does this for every test). Counter and event reads made by a test in
 mid-run are compared in the same way. Each test prints one line with the
 reads compared and the mismatches of each kind, and one with the events
-predicted, merged, dropped by a datapath reset and dropped by the full log.
+predicted, merged, raised in a datapath reset's clear by a unit it clears and
+dropped by the full log.
 
 .. list-table:: Sources of the predictions
    :header-rows: 1
@@ -1295,7 +1339,7 @@ A difference fails the test. The check replaces the earlier end-of-test
 comparison of five counters and of the header results in the log. Its
 self-test runs at the start of every test on a made-up run with known
 answers: events raised in one clock, merged, overtaken in the specified order
-and dropped by a datapath reset, seventeen entries into the log, the counter
+and kept across a datapath reset, seventeen entries into the log, the counter
 latencies of 3 and 4 clocks around a CNT_CLEAR write, and ``irq``. It must
 find no mismatch there, and exactly one when one read value is spoiled.
 
@@ -1677,8 +1721,10 @@ The header checker compares the header registers that it reads after each
 frame start with the header the model decoded with the same frame count:
 status, corrected bits, constellation, L, FFT code, guard and every
 information bit. The model puts its header results (HDR_OK and HDR_FAIL,
-counters and events), LLR_SAT and everything the sequencer model predicts
-into the collector ``lgn::predictions()``, from which the register checks
+counters and events), LLR_SAT (in the clock in which the stage probe
+pass_out shows the beat entering the pass pipeline's output FIFO) and
+everything the sequencer model predicts into the collector
+``lgn::predictions()``, from which the register checks
 compare the counters and the event log. The re-estimate that each later
 pass takes is compared carrier by carrier with the model's, which places a
 departure in the pass pipeline before it reaches the output.
@@ -1694,9 +1740,20 @@ it, the acquisition steps, the frame context with its parity, the frame
 timeline with the window shift and the frame's end by its count, the four
 slots, the pass queue, the closing requests, the tracking enable and the AGC
 gate. It runs in every top-level test on the stage probe callbacks and on the
-register writes at the APB port (in their first access clock). The quality
-marks and window moves come from the chained pilot estimator of the stage
-comparison, and the header from the receiver model's header decoder.
+register writes at the APB port (in their first access clock). Its
+detections come from the front end model, which forms each one some 35
+clocks before it reaches the queue. A detection enters the queue in the
+clock in which the Preamble detector document places its FIFO entry (23
+clocks after the ending sample's metric) and is dropped when the queue
+already holds four. The outcome of the integer search is the front end
+model's search over the chained FFT model's preamble block, and the outcome
+and refined position of the cross-correlation are the front end model's
+correlation of the request. With ``+no_front_model``, which leaves the front
+end model out, the three come from the probes detect, int_cfo and xcorr
+instead. A flush starts with a CONTROL.DP_RESET write at the port or with a
+skew error of the front end model, in the clock the error is reported. The
+quality marks and window moves come from the chained pilot estimator of the
+stage comparison, and the header from the receiver model's header decoder.
 
 Each decision of the design is compared with the model's next one when the
 design makes it, and a difference fails the test. The model gives the
@@ -1710,17 +1767,28 @@ in that clock.
    * - decision (probe)
      - model value
      - checked in the design's clock
+   * - detection entering the queue (detect, op 0 and 1)
+     - clock, position and ``frac_cfo`` of the front end model's detection,
+       and whether the queue was full
+     -
+   * - integer search result (int_cfo)
+     - the preamble slot, log2 N, ``ok`` and, when accepted, the offset
+     -
+   * - cross-correlation result (xcorr, op 1)
+     - ``ok`` and, when accepted, the refined position
+     -
    * - detection taken (detect, op 2)
      - position and ``frac_cfo`` of the head of the queue, then stale or
        taken as the candidate by the rules of each state
      - a detection that is not stale is taken only when the timeline is idle,
        or in holdover when it can end the frame
    * - FFT job (job)
-     - kind, symbol, window start, cumulative window shift, frame context
-       (log2 N, guard, constellation, L, parity)
-     - pair start + N + 1 has been presented, the slot is free and no lower
-       slot is, a preamble job has no job outstanding and no queued symbol of
-       its parity, a data job in a holdover ending ends before the detection
+     - slot in turn, kind, symbol, window start, cumulative window shift,
+       frame context (log2 N, guard, constellation, L, parity)
+     - pair start + N + 1 has been presented, the slot counts as free in the
+       clock before, a preamble job has no job outstanding and no queued
+       symbol of its parity, a data job in a holdover ending ends before the
+       detection
    * - slot descriptor (slot)
      - every field, written with the job
      -
@@ -1762,6 +1830,23 @@ in that clock.
    * - closing beat (output port)
      - end status 1 or 3 of the model's cut
      -
+
+Slots are taken in turn, slot 0 first after each reset. A slot counts as
+free from the clock after it is freed: the preamble slot is freed by the
+integer search's response and a symbol's slot in the clock after its final
+pass is done. A symbol at or past a cut is freed by the pass scheduler once
+it reaches the head of the queue with its FFT done and its report in, which
+the model, having no clock for that, takes as the earliest clock it can be.
+The check of a job's slot is therefore exact in its number and a lower bound
+in its clock.
+
+A window move request is pending from its clock and is decided in the first
+clock of the wait for a data job that comes from the wait's second clock on,
+not within two clocks of the last move applied or of the good header, while
+the job is not yet due (pair start + N not yet presented) and the frame is
+not cut. It is applied in the next clock, so a move requested while the job
+is due moves the following job. A second request before the first is
+applied cancels it when it goes the other way and is dropped otherwise.
 
 A candidate whose refined position lies more than 16 samples before the end
 by count of the last frame with a good header is judged early. While that
@@ -1824,12 +1909,19 @@ clocks from the design. What is decided in them is the model's.
      - stage probe seq, op 2
      - it follows the signaling symbol's pass, which waits for the pass
        pipeline
-   * - clock of the cross-correlation request, which frees the preamble slot
-     - stage probe xcorr, op 0
-     - the request waits for the cross-correlator
-   * - clock of a pilot report
-     - stage probe pilot (the chained report is delivered in it)
-     - the report follows the pass pipeline's reads
+   * - clocks of the integer search's response, which frees the preamble
+       slot, and of the cross-correlation's request and response
+     - stage probes int_cfo and xcorr
+     - the search waits for the symbol buffer's read port and the
+       correlation for the sample buffer's, and the front end model
+       correlates the request in its clock
+   * - clock of each FFT output beat, from which the model's pilot report
+       clock follows by the Report timing rule of the pilot estimator
+     - stage probe fft_out
+     - the FFT's input bursts wait for the sample buffer's read port. The
+       model's report is handed to the other parts of the model when the
+       design's report of the same symbol arrives, and a report clock that
+       differs from the model's fails the test
    * - clock of a close request, and for a flush whether a frame is open at
        the output
      - stage probe seq, op 8
@@ -1838,6 +1930,12 @@ clocks from the design. What is decided in them is the model's.
    * - clock of the sample buffer's overrun report
      - stage probe seq, op 6
      - a burst overruns when the FFT's reads are late
+   * - clock in which a final-pass beat enters the pass pipeline's output
+       FIFO, where LLR_SAT is counted
+     - stage probe pass_out, each entry matched with the model's beat of the
+       same symbol and carrier, whose saturation is the model's and is
+       compared with the probe's
+     - the pipeline holds its stages while the output is stalled
    * - clock of the datapath clear
      - stage probe seq, op 11
      - the clear follows the closing beat's transfer at the output
@@ -1852,11 +1950,6 @@ clocks from the design. What is decided in them is the model's.
 Known issues of the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Detections enter the model's queue from the stage probe detect (op 0),
-  and the integer search and cross-correlation outcomes (accept or reject,
-  refined position) come from the probes int_cfo and xcorr. The front end
-  model computes the same values and compares them with these probes, but
-  the sequencer model does not yet take them from it.
 * The holdover state, the latest quality mark and the holdover ending's
   conditions are read from the lock supervisor model, which connects itself
   in every top-level test. With ``+no_lock_model`` or ``+lock_probe_timeline``
@@ -1865,14 +1958,14 @@ Known issues of the model
   xcorr_reach and acq_random tests), the forced detection is taken as
   stimulus and not compared. The model's own head of the queue leaves it in
   the same clock.
-* LLR_SAT is counted in the clock in which the beat is transferred at the
-  output port, not in the clock in which it enters the output FIFO.
-* A skew error is seen only through its datapath clear.
 * Quality marks and window moves come from the chained pilot estimator of
   the stage comparison, which runs in every top-level test.
 * The pass count is ITERATIONS as written at the APB port, read in the clock
   before the first pass is accepted, which is the clock of its decision only
   when the pass pipeline takes the request at once.
+* A slot freed for a symbol at or past a cut is taken as free from the
+  earliest clock the pass scheduler can free it, because the probes do not
+  show when that symbol reaches the head of the queue.
 
 Results of the receiver model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2061,9 +2154,11 @@ does not yet exist:
   symbol buffer's read port.
 * The clock in which each burst's first beat leaves the phase stage (stage
   probe nco), which depends on the FFT's and the cross-correlator's
-  backpressure, and the clock of each pilot report (stage probe pilot, with
-  the model's report of the same symbol).
-* The preamble slot of the integer search (stage probe int_cfo).
+  backpressure. The pilot reports enter the tracking loop in the model's
+  own report clock, handed over when the design's report of the same symbol
+  arrives.
+* The preamble slot of the integer search (stage probe int_cfo), which the
+  sequencer model compares with its own preamble slot.
 
 Results of the front end model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2344,23 +2439,23 @@ These values are still taken from the probes:
 
 * the jobs and slot descriptors of the chained path, until the sequencer
   model gives them,
-* the integer CFO and cross-correlation results that release the preamble
-  seed, which the front-end model compares with its own results in every
-  run,
-* the clock of each pilot report, because the model forms a symbol's
-  report and updates its bookkeeping when the design's report appears, so
-  that a stream planned in between sees the bookkeeping as the design does
-  (a report and a request in the same clock are taken in that order). The
-  clock itself is compared with the model's prediction,
-* the clocks of the FFT output beats, from which that prediction is made,
+* the moment at which the model forms a symbol's report and updates its
+  bookkeeping, which is the arrival of the design's report of the same
+  symbol, so that a stream planned in between sees the bookkeeping as the
+  design does (a report and a request in the same clock are taken in that
+  order). The chained report carries the model's own report clock, and a
+  design clock that differs from it fails the test,
+* the clocks of the FFT output beats, from which that clock is predicted,
 * the clock, L and window shift of each accepted estimate request.
 
 The chained results feed the rest of the model. ``lgn::listen_reports()``
-gives every report of the chained pilot estimator, with the clock of the
-design's report of the same symbol, to the lock supervisor and frequency
-tracking models. ``lgn::listen_window_moves()`` gives every window move
-request of the chained delay tracking to the sequencer model, with the
-clock in which the design raises it, six clocks after the report.
+gives every report of the chained pilot estimator, with the model's report
+clock, to the lock supervisor and frequency tracking models.
+``lgn::listen_window_moves()`` gives every window move request of the
+chained delay tracking to the sequencer model, six clocks after the model's
+report clock. The chained path's preamble seed is released by the front end
+model's integer search and cross-correlation, and the path on the design's
+FFT input by the probes int_cfo and xcorr.
 ``lgn::listen_blocks()`` gives every block of the chained FFT, in the clock
 of the design's last output beat of the block, to the front end's integer
 CFO search. Each FFT job that the FFT model finds saturated adds one to the
@@ -2468,9 +2563,11 @@ Values taken from the design
      - stage probe seq, op 2, paired in order with the model's result
      - the signaling symbol's pass waits for the pass pipeline and the
        output, so the header decoder's last soft value is left to timing
-   * - clock of each pilot report
-     - stage probe pilot, through the chained report
-     - the report follows the pass pipeline's reads
+   * - moment at which each pilot report is handed over
+     - stage probe pilot, through the chained report, which carries the
+       model's report clock
+     - the model forms the report when the design's report of the same
+       symbol arrives, and a report clock that differs fails the test
    * - clocks of the data jobs, the overrun cut and the datapath clear
      - the sequencer model, which takes them from the stage probes job and
        seq (see Values taken from the ports)
@@ -2578,15 +2675,28 @@ samples with the run's iterations and time interpolation. The warm-up frame
 is left out. A run's MER is that of the mean error-to-signal ratio of its
 frames.
 
-The testbench's own verdict is printed but does not decide the result,
-because at 20 dB under fading its header check counts the bits that the
-BCH code corrected in the channel. A run fails when:
+A run fails when:
 
 * a frame is more than 1.0 dB below the floating-point receiver on the same
-  samples, or
+  samples,
 * a frame after the warm-up frame is not measured by both receivers (a
   gain run sends 22 frames and needs 20, because a header can fail in a
-  deep fade on both antennas, and a short version needs all six).
+  deep fade on both antennas, and a short version needs all six), or
+* a comparison with the model differs (output beats, stages, front end,
+  sequencer, lock supervisor, header or register reads), or any other check
+  of the testbench fails, except those below.
+
+At 20 dB under fading the testbench's header check counts the bits that the
+BCH code corrected in the channel, its bit error check counts channel
+errors, and a symbol whose pilot SNR is under the threshold is erased, so
+these checks are printed as notes. An erasure counts as such only when every
+scoreboard error of the run is an erased beat. ``scripts/sim_checks.py``
+sorts the failed checks of a log by their text, and the other measurement
+scripts (``make lock-mer``, ``make dropout``, ``make combining`` and
+``make detect``) use it in the same way. A model comparison that stays
+failing in a measurement run is listed in ``dv/known_failures.txt`` under
+its own name (``mer.RUN.model``, ``lockmer.RUN.model``,
+``detect.RUN.model``), apart from the line of the run's figure.
 
 .. list-table:: Runs of ``make mer``
    :header-rows: 1

@@ -19,6 +19,8 @@ struct Event;
 
 namespace lgn {
 
+class RxFront;
+
 // one pass request as the sequencer issues it
 struct SeqPass {
   int slot = 0;
@@ -77,10 +79,14 @@ class RxSequencer {
   // front end
   void pair(long long cycle, uint32_t sidx);
   void detection(long long cycle, uint32_t position, int frac_cfo);
-  void detection_dropped(long long cycle);
   void integer_result(long long cycle, bool ok);
   void xcorr_request(long long cycle);
   void xcorr_result(long long cycle, bool ok, uint32_t position);
+
+  // Detections formed by the front end model, after each of its clocks. They
+  // enter the queue in the clock the detector document gives, and the
+  // design's detect, int_cfo and xcorr probes are only compared.
+  void front_clock(const RxFront &front, long long clock);
   void skew_error(long long cycle);
   void overrun(long long cycle);
   void clear(long long cycle);
@@ -149,6 +155,9 @@ class RxSequencer {
   void summary(FILE *file) const;
 
   SeqCount searches;
+  SeqCount entries;
+  SeqCount integers;
+  SeqCount xcorrs;
   SeqCount detections;
   SeqCount moves;
   SeqCount gains;
@@ -187,11 +196,21 @@ class RxSequencer {
     long long cycle = 0;
   };
 
+  // a detection arriving at the queue, entered or dropped at a full queue
+  struct Arrival {
+    long long cycle = 0;
+    uint32_t position = 0;
+    int frac_cfo = 0;
+    bool dropped = false;
+  };
+
   enum SlotState { SLOT_FREE, SLOT_BUSY, SLOT_FREEING };
 
   struct Slot {
     SlotState state = SLOT_FREE;
+    long long free_from = -1;
     bool fft_done = false;
+    long long fft_done_cycle = -1;
     long long report_cycle = -1;
     long long frame = -1;
     bool cut = false;
@@ -254,6 +273,11 @@ class RxSequencer {
   };
 
   void probe(const lgn_stage::Event &event);
+  void connect_front();
+  void admit(long long cycle);
+  void arrival_shown(const Arrival &design);
+  void match_arrivals();
+  static std::string arrival_text(const Arrival &a);
   void header_result(long long cycle, bool good, int constellation, int num_data);
   void judge(long long cycle, bool early);
   void strobe(const Strobe &model);
@@ -277,14 +301,15 @@ class RxSequencer {
   void leave_queue(const Queued &entry, long long cycle);
   bool holdover_candidate(const Queued &detection) const;
   void capture(long long cycle, const Queued &detection);
-  void apply_moves(long long cycle);
+  void settle_moves(long long now);
   uint32_t useful_start(int sym) const;
   bool expected_job(FftJob &job) const;
   void end_timeline(long long cycle);
   void cut_frame(long long cycle, int sym, int end_status);
   void check_cut_due(long long cycle);
   void try_close(long long cycle);
-  void free_slot(int slot);
+  void free_slot(int slot, long long from);
+  void free_cut(int slot, long long cycle);
   void idle_check(long long cycle);
   bool idle() const;
   Frame *frame_of(long long index);
@@ -299,6 +324,11 @@ class RxSequencer {
   std::vector<EstimateListener> estimate_listeners_;
   int probe_handle_ = -1;
   bool armed_ = false;
+  bool front_driven_ = false;
+  size_t front_seen_ = 0;
+  std::deque<Queued> forming_;
+  std::deque<Arrival> arrivals_model_;
+  std::deque<Arrival> arrivals_shown_;
   bool forced_ = false;
   LockInputs *lock_inputs_ = nullptr;
   const LockView *lock_view_ = nullptr;
@@ -353,9 +383,13 @@ class RxSequencer {
   long long last_pair_cycle_ = -1;
   bool pairs_seen_ = false;
   std::deque<Move> moves_;
+  std::deque<Move> requests_;
+  long long move_earliest_ = 0;
+  long long move_applied_ = -10;
   std::deque<Move> moves_expected_;
   int outstanding_ = 0;
   int preamble_slot_ = -1;
+  int next_slot_ = 0;
 
   Slot slots_[4];
   std::deque<Symbol> pass_queue_;
