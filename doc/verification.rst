@@ -1798,7 +1798,10 @@ in that clock.
        pass
      - the symbol is at the head of the pass queue, transformed and
        reported, and with TIME_INTERP the report of symbol min(s + 3, L) is
-       in (the last transformed symbol for a cut frame)
+       in (the last transformed symbol for a cut frame). A first pass is
+       accepted no earlier than the clock after max(d, r, a, h) + 2 and
+       f + 3 (FFT done, own report, report ahead, good header, previous
+       head's final pass done)
    * - estimate request (chest_req)
      - slot, symbol, L or the last transformed symbol of a cut frame, window
        shift, TIME_INTERP in that clock
@@ -1840,13 +1843,16 @@ the model, having no clock for that, takes as the earliest clock it can be.
 The check of a job's slot is therefore exact in its number and a lower bound
 in its clock.
 
-A window move request is pending from its clock and is decided in the first
-clock of the wait for a data job that comes from the wait's second clock on,
-not within two clocks of the last move applied or of the good header, while
-the job is not yet due (pair start + N not yet presented) and the frame is
-not cut. It is applied in the next clock, so a move requested while the job
-is due moves the following job. A second request before the first is
-applied cancels it when it goes the other way and is dropped otherwise.
+A window move request is pending from the clock after it and is decided in
+the first clock of the wait for a data job that comes from the wait's second
+clock on, not within two clocks of the last move applied or of the good
+header, in which the frame is not cut and the job is not issued. The job is
+issued from the clock after the one that presents pair start + N + 1 once
+its slot counts as free, so a due job that waits for its slot takes the
+move, and a move that meets an issued job moves the following job. The move
+is applied in the clock after its decision. A second request before the
+first is applied cancels it when it goes the other way and is dropped
+otherwise.
 
 A candidate whose refined position lies more than 16 samples before the end
 by count of the last frame with a good header is judged early. While that
@@ -1962,7 +1968,10 @@ Known issues of the model
   the stage comparison, which runs in every top-level test.
 * The pass count is ITERATIONS as written at the APB port, read in the clock
   before the first pass is accepted, which is the clock of its decision only
-  when the pass pipeline takes the request at once.
+  when the pass pipeline takes the request at once. The model checks only
+  that this clock is not before the earliest decision clock of the Pass
+  scheduling section, because the clock of a push into an empty queue and of
+  the pop after a cut symbol are not seen.
 * A slot freed for a symbol at or past a cut is taken as free from the
   earliest clock the pass scheduler can free it, because the probes do not
   show when that symbol reaches the head of the queue.

@@ -150,6 +150,7 @@ void RxSequencer::hardware_reset(long long cycle) {
   outstanding_ = 0;
   preamble_slot_ = -1;
   next_slot_ = 0;
+  final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
   pass_queue_.clear();
   descriptors_expected_.clear();
@@ -502,15 +503,16 @@ uint32_t RxSequencer::useful_start(int sym) const {
   return frame_.refined + static_cast<uint32_t>((sym + 1) * (frame_.n + frame_.g));
 }
 
-// A pending move is decided in the first clock of the wait for a data job
-// in which the window limits are current and the job is not yet due, and is
-// applied in the next clock. Requests reach the model six clocks ahead, so
-// they and the decisions are taken in clock order up to the clock before now.
+// A move is pending from the clock after its request, and is decided in the
+// first clock of the wait for a data job in which the window limits are
+// current and the job is not issued, and applied in the next clock. Requests
+// reach the model six clocks ahead, so they and the decisions are taken in
+// clock order up to the clock before now.
 void RxSequencer::settle_moves(long long now) {
   while (true) {
     long long decide = LLONG_MAX;
     if (!moves_.empty())
-      decide = std::max(std::max(moves_.front().cycle, move_earliest_), move_applied_ + 3);
+      decide = std::max(std::max(moves_.front().cycle + 1, move_earliest_), move_applied_ + 3);
     const long long request = requests_.empty() ? LLONG_MAX : requests_.front().cycle;
 
     // a second request before the first is applied cancels it or is dropped
@@ -530,11 +532,16 @@ void RxSequencer::settle_moves(long long now) {
       continue;
     }
 
-    // a due job is issued first, and the move waits for the next wait
+    // A job issued by then, due from the clock after the one presenting pair
+    // start + N + 1 and with its slot free, leaves the move to the next job.
     FftJob next;
     if (!expected_job(next)) return;
-    if (pairs_seen_ && distance(last_pair_, next.start + static_cast<uint32_t>(frame_.n)) >= 0)
-      return;
+    const uint32_t issue_pair = next.start + static_cast<uint32_t>(frame_.n) + 1;
+    bool due = false;
+    if (pairs_seen_ && distance(last_pair_, issue_pair) >= 0)
+      due = last_pair_ != issue_pair || last_pair_cycle_ + 1 <= decide;
+    const Slot &turn = slots_[next_slot_];
+    if (due && turn.state == SLOT_FREE && turn.free_from <= decide) return;
     const int step = moves_.front().step;
     moves_.clear();
     move_applied_ = decide + 1;
@@ -952,6 +959,7 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   frame_.end_by_count = frame_.refined +
                         static_cast<uint32_t>((num_data + 1) * (frame_.n + frame_.g) + frame_.n);
   set_state(DATA_JOBS, cycle);
+  frame_.header_cycle = cycle;
   move_earliest_ = cycle + 3;
   good_end_valid_ = true;
   good_end_ = frame_.end_by_count;
@@ -1038,17 +1046,28 @@ void RxSequencer::pass_accepted(long long cycle, const SeqPass &pass) {
   std::string fault;
   if (!same_pass(pass, expected)) fault = "pass " + pass_text(pass) + ", model " + pass_text(expected);
 
-  // ready: transformed, reported, and with time interpolation the report
-  // of the symbol three ahead (or the frame's last) is in
+  // Ready: transformed, reported, and with time interpolation the report of
+  // the symbol three ahead (or the frame's last) is in. Each condition holds
+  // from the clock after its strobe and the registered readiness shows it a
+  // clock later, so a first pass is decided two clocks after the last of
+  // them at the earliest, and three after the previous head's final pass.
+  const bool first = head.passes_issued == 0;
   bool ready = slot.fft_done && slot.report_cycle >= 0 && slot.report_cycle < cycle;
+  long long earliest = std::max(slot.fft_done_cycle, slot.report_cycle);
   const bool time_interp = (frame_value(cycle - 1) >> 12) & 1;
-  if (data && time_interp && f && head.passes_issued == 0) {
+  if (data && time_interp && f && first) {
     const int last = f->cut ? f->last_transformed : f->ctx.num_data;
     const int ahead = std::min(head.sym + 3, last);
     ready = ready && ahead < static_cast<int>(f->report_cycle.size()) &&
             f->report_cycle[ahead] >= 0 && f->report_cycle[ahead] < cycle;
+    if (ready) earliest = std::max(earliest, f->report_cycle[ahead]);
   }
+  if (data && f) earliest = std::max(earliest, f->header_cycle);
+  earliest = std::max(earliest + 2, final_done_ + 3);
   if (!ready) fault = "pass " + pass_text(pass) + " before the symbol is ready";
+  else if (first && cycle - 1 < earliest)
+    fault = "pass " + pass_text(pass) + " decided before clock " + std::to_string(earliest) +
+            ", the earliest its readiness allows";
   passes.check(fault.empty(), cycle, fault);
 
   if (head.passes_issued == 0) {
@@ -1109,7 +1128,9 @@ void RxSequencer::window_shown(long long cycle, bool later) {
 
 void RxSequencer::pass_done(long long cycle, int slot) {
   now_ = cycle;
-  if (slots_[slot & 3].state == SLOT_FREEING) free_slot(slot & 3, cycle + 2);
+  if (slots_[slot & 3].state != SLOT_FREEING) return;
+  free_slot(slot & 3, cycle + 2);
+  final_done_ = cycle;
 }
 
 void RxSequencer::free_slot(int slot, long long from) {
@@ -1160,6 +1181,7 @@ void RxSequencer::clear(long long cycle) {
   outstanding_ = 0;
   preamble_slot_ = -1;
   next_slot_ = 0;
+  final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
   pass_queue_.clear();
   close_pending_ = false;

@@ -245,6 +245,7 @@ class RxSequencer {
     bool latest_mark_bad = false;
     int handed = 0;
     uint32_t end_by_count = 0;
+    long long header_cycle = -1;
     std::vector<long long> report_cycle;
   };
 
@@ -390,6 +391,7 @@ class RxSequencer {
   int outstanding_ = 0;
   int preamble_slot_ = -1;
   int next_slot_ = 0;
+  long long final_done_ = -10;
 
   Slot slots_[4];
   std::deque<Symbol> pass_queue_;
