@@ -317,7 +317,12 @@ task automatic test_dropout();
   int period_clocks = symbol_clocks_of(log2n, guard);
   int data_f = log2n >= 10 ? 10 : 16;
   bit stall = $test$plusargs("absorbed_stall");
-  longint start, dropout_clock;
+  bit require_erased = $test$plusargs("require_erased");
+  bit jump_last = $test$plusargs("jump_last");
+  // a slip within the guard's reach may be a change of path and need not be flagged
+  bit flag_free = $test$plusargs("flag_free");
+  longint start, dropout_clock, first_clock;
+  longint jump_at = -1;
   int touched[$];
   int optional_frames[$];
   int required[$];
@@ -336,7 +341,9 @@ task automatic test_dropout();
   // spoilt is still matched to its frame
   frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 4, 0);
   frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), data_f, 0);
-  frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 4, 0);
+  // B is QPSK where it must be delivered error free or not at all
+  frame_b = lgn_model_add_frame(
+      log2n, guard, $test$plusargs("next_qpsk") ? int'(CONST_QPSK) : int'(CONST_16QAM), 4, 0);
   frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0);
 
   case (place)
@@ -364,6 +371,14 @@ task automatic test_dropout();
   if (form == "slip") lgn_model_slip(start, length);
   else for (int a = 0; a < NUM_ANT; a++) lgn_model_dropout(a, start, length);
 
+  // a phase jump at the last data symbol's start sets its mark bad before the dropout
+  if (jump_last) begin
+    int last[$] = '{data_f};
+    jump_at = lgn_model_symbol_start(frame_f, data_f);
+    lgn_model_phase_jump(jump_at, 180.0);
+    mark_optional(frame_f, last);
+  end
+
   // what the dropout may spoil
   symbols_touched(frame_f, start, length, form == "slip", touched);
   mark_optional(frame_f, touched);
@@ -385,11 +400,19 @@ task automatic test_dropout();
 
   start_lock_watch();
   if (stall) absorbed_stall_at(start, period_clocks);
-  clock_of_sample(start, dropout_clock);
+  if (jump_last) begin
+    fork
+      clock_of_sample(start, dropout_clock);
+    join_none
+    clock_of_sample(jump_at, first_clock);
+  end else begin
+    clock_of_sample(start, dropout_clock);
+    first_clock = dropout_clock;
+  end
   run_traffic();
   stop_lock_watch();
 
-  periods = flag_periods_after(dropout_clock, period_clocks);
+  periods = flag_periods_after(first_clock, period_clocks);
   header_frames = frames_to_header(start, frame_a, frame_c);
   foreach (env.board.closing_frame[i]) if (env.board.closing_frame[i] == frame_f) ended_early = 1;
   $display(
@@ -399,11 +422,24 @@ task automatic test_dropout();
       erased_list(frame_f));
 
   foreach (lock_flag_clocks[i])
-    if (lock_flag_clocks[i] < dropout_clock)
+    if (lock_flag_clocks[i] < first_clock)
       fail($sformatf("loss of lock flagged at clock %0d, before the dropout", lock_flag_clocks[i]));
-  if (periods < 0.0) fail("loss of lock not flagged after the dropout");
+  if (flag_free) begin
+  end else if (periods < 0.0) fail("loss of lock not flagged after the dropout");
   else if (periods > 4.0)
     fail($sformatf("loss of lock flagged %.2f symbol periods after the dropout", periods));
+
+  // A symbol whose window holds samples from after the slip must not leave as data.
+  if (require_erased)
+    foreach (touched[i]) begin
+      int sent = 0;
+      foreach (env.board.delivered[d]) if (env.board.delivered[d] == frame_f) sent = 1;
+      foreach (env.board.closing_frame[c])
+        if (env.board.closing_frame[c] == frame_f && touched[i] < env.board.closing_sym[c]) sent = 1;
+      if (sent && !was_erased(frame_f, touched[i]))
+        fail($sformatf("frame %0d symbol %0d holds samples from after the slip and was sent as data",
+                       frame_f, touched[i]));
+    end
   if (header_frames < 0) fail("no correct header after the dropout");
   else if (header_frames > 2)
     fail($sformatf("first correct header %0d frames after the dropout", header_frames));
@@ -417,7 +453,7 @@ task automatic test_dropout();
   end
   check_output_clean();
   check_bit_errors();
-  check_lock_counters(0, 1);
+  check_lock_counters(0, flag_free ? -1 : 1);
   check_searching_at_end();
 endtask
 
@@ -798,6 +834,51 @@ task automatic test_dp_reset_lock();
   check_searching_at_end();
 endtask
 
+// A gap after a locked frame that is not seen as a pause (6 dB SNR) ends the
+// frame's watch with a missed-frame loss and no release. The record of the
+// frame's end must still lapse once no buffered detection can lie before it,
+// because its modular comparison would judge every detection stale 2^31
+// samples later, and the frame after the gap must be delivered.
+task automatic test_record_expiry();
+  int size = 1 << log2n;
+  int prefix = guard_len(size, guard_e'(guard));
+  int period = size + prefix;
+  int depth = lgn_pkg::sample_depth(CFG);
+  int frame_f, frame_b;
+  int required[$];
+  longint check_at;
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 4, 0);
+  lgn_model_add_gap(depth + 4 * period);
+  frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
+  check_at = lgn_model_frame_end(frame_f) + depth + 2 * period;
+  env.board.may_lose_lock[frame_f] = 1'b1;
+  // headers and bits at this SNR are not error free, and they are not the subject here
+  header_corrected_free[frame_f] = 1'b1;
+  header_corrected_free[frame_b] = 1'b1;
+
+  start_lock_watch();
+  fork
+    begin
+      env.wait_samples(check_at);
+      if (dut.u_sequencer.stop_known !== 1'b0 || dut.u_sequencer.stop_rule !== 1'b0)
+        fail($sformatf(
+             "the end of frame %0d is still recorded %0d samples after it, past the buffer depth",
+             frame_f, depth + 2 * period));
+    end
+  join_none
+  run_traffic();
+  stop_lock_watch();
+
+  $display("record: events%s", event_codes());
+  required = '{frame_f, frame_b};
+  check_frames_whole(required);
+  check_output_clean();
+  check_lock_counters(0, -1);
+endtask
+
 task automatic run_lock_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 7) == "dropout_") test_dropout();
@@ -806,6 +887,7 @@ task automatic run_lock_test(output bit handled);
   else if (test_name.substr(0, 10) == "bad_symbol_") test_bad_symbol();
   else if (test_name.substr(0, 10) == "phase_jump_") test_phase_jump();
   else if (test_name == "hdr_fail_run") test_hdr_fail_run();
+  else if (test_name == "record_expiry") test_record_expiry();
   else if (test_name.substr(0, 8) == "dp_reset_" && test_name != "dp_reset_stall")
     test_dp_reset_lock();
   else handled = 1'b0;
