@@ -321,6 +321,8 @@ task automatic test_dropout();
   bit jump_last = $test$plusargs("jump_last");
   // a slip within the guard's reach may be a change of path and need not be flagged
   bit flag_free = $test$plusargs("flag_free");
+  // the slip cuts the next preamble, so the next frame must not be acquired
+  bit reject_next = $test$plusargs("reject_next");
   longint start, dropout_clock, first_clock;
   longint jump_at = -1;
   int touched[$];
@@ -370,6 +372,11 @@ task automatic test_dropout();
 
   if (form == "slip") lgn_model_slip(start, length);
   else for (int a = 0; a < NUM_ANT; a++) lgn_model_dropout(a, start, length);
+
+  if (reject_next) begin
+    int all_b[$] = '{1, 2, 3, 4};
+    mark_optional(frame_b, all_b);
+  end
 
   // a phase jump at the last data symbol's start sets its mark bad before the dropout
   if (jump_last) begin
@@ -428,6 +435,13 @@ task automatic test_dropout();
   end else if (periods < 0.0) fail("loss of lock not flagged after the dropout");
   else if (periods > 4.0)
     fail($sformatf("loss of lock flagged %.2f symbol periods after the dropout", periods));
+
+  if (reject_next) begin
+    bit acquired = 0;
+    foreach (env.board.delivered[d]) acquired |= env.board.delivered[d] == frame_b;
+    foreach (env.board.closing_frame[c]) acquired |= env.board.closing_frame[c] == frame_b;
+    if (acquired) fail($sformatf("frame %0d acquired from a preamble that the slip cut", frame_b));
+  end
 
   // A symbol whose window holds samples from after the slip must not leave as data.
   if (require_erased)
