@@ -877,7 +877,7 @@ task automatic test_record_expiry();
   fork
     begin
       env.wait_samples(check_at);
-      if (dut.u_sequencer.stop_known !== 1'b0 || dut.u_sequencer.stop_rule !== 1'b0)
+      if (dut.u_sequencer.u_boundary.stop_known !== 1'b0 || dut.u_sequencer.u_boundary.stop_rule !== 1'b0)
         fail($sformatf(
              "the end of frame %0d is still recorded %0d samples after it, past the buffer depth",
              frame_f, depth + 2 * period));
