@@ -60,8 +60,9 @@ Acquisition
      - capture the frame context with the opposite parity of the last frame,
        and the frame's lengths (N, G, G/8, N + G) from it
    * - preamble job
-     - pair c + N + 1 presented (c the coarse position), a free slot, no FFT
-       job outstanding, and no queued symbol of a frame with the same parity
+     - pair c + N + 1 presented (c the coarse position), its slot free (see
+       Frame timeline), no FFT job outstanding, and no queued symbol of a
+       frame with the same parity
      - set the NCO from the detection (anchor at the coarse position), then
        issue the FFT job with its window starting at the coarse position
    * - integer CFO search
@@ -71,13 +72,15 @@ Acquisition
      - an accepted search
      - request around the coarse position, the preamble slot is freed
    * - signaling job
-     - an accepted cross-correlation, the signaling symbol's samples
+     - an accepted cross-correlation, the signaling symbol's samples, its
+       slot free and room in the pass queue
      - FFT job and pass queue entry for symbol 0
    * - header
      - the header decoder's result
      - on a good header, L and the constellation enter the context
    * - data jobs
-     - a good header, then each symbol's samples and a free slot
+     - a good header, then each symbol's samples, its slot free and room in
+       the pass queue
      - FFT job and pass queue entry for symbols 1 to L in order
 
 A detection is stale when its samples are no longer buffered (its position
@@ -143,11 +146,33 @@ before the first is applied cancels it if it goes the other way and is
 dropped otherwise, and requests outside a frame's data symbols are dropped.
 The shift starts at 0 for every frame.
 
-A slot is allocated, lowest free first, in the clock in which the FFT
-accepts the job, and its descriptor is written in the same clock with the
-job's kind, symbol, pilot phase (s mod 4), cumulative window shift and frame
-context. Its exponents, noise variances and bad flag are written as 0, and
-the FFT's completion and the pilot report fill them later.
+A pending move is decided in a clock in which the sequencer waits for a
+data job, the window limits are current (from the wait's second clock, and
+not in the two clocks after a move is applied), the frame's end by its count
+is not being computed (the two clocks after the good header), the job is not
+cut, and the job is not issued in that clock. The job is issued when it is
+due (the pair after its window's last sample presented) and its slot is free
+with room in the pass queue, so a due job that waits for its slot or for
+room takes the move. The move is applied in the clock after it is decided,
+from the next data job on.
+
+Slots are allocated in turn, in job order. Every FFT job takes the slot
+after the one that the previous job took (slot 0 after slot 3), and the
+first job after the hardware reset or a datapath reset takes slot 0. A job
+whose slot is still held waits for it, even while another slot is free. The
+slot is chosen in the clock in which the wait decides to issue the job, and
+it must count as free in that clock. A slot counts as free from the clock
+after the one in which it is freed: the preamble slot is freed in the clock
+of the integer search's response, and a symbol's slot in the clock after
+its final pass reports done (or, for a symbol at or past a cut, in the
+clock in which the pass scheduler frees it). A slot whose final pass
+reports done in clock f therefore counts as free from f + 2, and a job
+decided in f or f + 1 waits if that slot is its turn. The slot is marked held in the
+clock in which the FFT accepts the job, and its descriptor is written in
+the same clock with the job's kind, symbol, pilot phase (s mod 4),
+cumulative window shift and frame context. Its exponents, noise variances
+and bad flag are written as 0, and the FFT's completion and the pilot
+report fill them later.
 
 A job is issued once the second pair after its window's last sample (window
 start + N + 1) has been presented, so a wait decides at the earliest in the
@@ -213,8 +238,9 @@ the queue.
 Pass scheduling
 ---------------
 
-Slots are allocated lowest free first. The signaling and data symbols enter
-a queue of four in job order, and are processed from its head in that order.
+The signaling and data symbols enter a queue of four in job order, and are
+processed from its head in that order, so their slots are freed in the
+order in which they were allocated.
 Whether the head symbol is ready is registered, so a symbol that reaches the
 head is judged from its second clock there.
 
@@ -240,7 +266,9 @@ head is judged from its second clock there.
   with a bad mark runs its single pass as pass 0, which carries the erase
   flag, so the symbol leaves as erasures.
 * The slot is freed when the final pass reports done. Symbols at or past a
-  cut are freed without a pass once their FFT is done.
+  cut are freed without a pass once their FFT is done and their pilot
+  report is in, so that no report arrives for a slot that holds another
+  symbol.
 * The descriptor sent with a pass of a cut frame carries the last
   transformed symbol in place of L, so the pilot estimator does not
   interpolate towards symbols that were never transformed.
@@ -249,14 +277,24 @@ The scheduler takes one step per clock. While it is idle, a due close (see
 below) comes first. Otherwise, with the queue not empty and no flush
 holding the passes, the head symbol's first pass is decided in a clock in
 which the registered readiness is set and the head has not changed in the
-previous clock (no pop, and no push into an empty queue). Its request is
-presented from the next clock until the pass pipeline accepts it. After a
+previous clock (no pop, and no push into an empty queue). Each condition of
+the readiness holds from the clock after its strobe, and the registered
+readiness shows it one clock later. With d the clock of the FFT's
+completion strobe for the head's slot, r the clock of its pilot report, a
+the clock of the pilot report of symbol min(s + 3, L) when time
+interpolation is on, h the clock of its frame's good header and j the clock
+of a push into an empty queue, the first pass is therefore decided at the
+earliest in clock max(d, r, a, h, j) + 2, and after a pop in clock p not
+before p + 2 (f + 3 when the previous head's final pass reports done in
+clock f). Its request is presented from the next clock until the pass
+pipeline accepts it. After a
 non-final pass reports done, the next pass is presented from the following
 clock. After the final pass reports done, the slot is freed and the queue
 pops in the following clock, so the next head can be decided two clocks
 after the pop at the earliest. A head symbol at or past a cut is decided
 for freeing, without the settling rule, in an idle clock from the clock
-after its FFT's completion, and is freed and popped in the next clock. The
+after the later of its FFT's completion and its pilot report, and is freed
+and popped in the next clock. The
 header decoder is started in the clock in which the signaling symbol's pass
 is accepted.
 
