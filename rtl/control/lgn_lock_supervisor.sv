@@ -25,6 +25,9 @@ module lgn_lock_supervisor
     input  logic                                        frame_start,
     input  logic        [      SIDX_W-1:0]              frame_position,
     input  logic                                        frame_early,
+    input  logic                                        frame_intrude,
+    input  logic                                        frame_moved,
+    input  logic                                        candidate_taken,
     input  logic                                        frame_slipped,
     input  logic        [      SIDX_W-1:0]              frame_end_sidx,
     input  logic                                        frame_end,
@@ -46,6 +49,8 @@ module lgn_lock_supervisor
     output lock_state_e                                 lock_state,
     output logic                                        last_bad,
     output logic                                        released,
+    output logic                                        tail_wait,
+    output logic                                        tail_erase,
     output logic                                        quiet_valid,
     output logic        [      SIDX_W-1:0]              quiet_until,
     output logic        [NUM_COUNTERS-1:0]              cnt_inc,
@@ -77,6 +82,9 @@ module lgn_lock_supervisor
   // strobes of the other units, one clock late
   logic                          frame_start_q;
   logic                          frame_early_q;
+  logic                          frame_intrude_q;
+  logic                          frame_moved_q;
+  logic                          candidate_taken_q;
   logic                          frame_slipped_q;
   logic        [     SIDX_W-1:0] frame_position_q;
   logic                          frame_end_q;
@@ -102,6 +110,12 @@ module lgn_lock_supervisor
   logic                          watch;
   logic        [POWER_RUN_W+1:0] watch_count;
   logic        [POWER_RUN_W+1:0] watch_limit;
+  logic        [     SIDX_W-1:0] silent_limit;
+  logic                          taken_seen;
+  logic        [     SIDX_W-1:0] hold_limit;
+  logic        [POWER_RUN_W+3:0] idle_clocks;
+  logic                          hold_done;
+  logic                          frame_silent;
   logic        [  POWER_RUN_W:0] quiet_count;
   logic                          transmission_end;
   logic                          frame_missing;
@@ -187,43 +201,49 @@ module lgn_lock_supervisor
   // input strobes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_start_q    <= 1'b0;
-      frame_early_q    <= 1'b0;
-      frame_slipped_q  <= 1'b0;
-      frame_position_q <= '0;
-      frame_end_q      <= 1'b0;
-      frame_lost_q     <= 1'b0;
-      false_alarm_q    <= 1'b0;
-      cut_q            <= 1'b0;
-      cfg_error_q      <= 1'b0;
-      skew_error_q     <= 1'b0;
-      hdr_valid_q      <= 1'b0;
-      hdr_ok_q         <= 1'b0;
-      hdr_status_q     <= '0;
-      hdr_corrected_q  <= '0;
-      mark_valid_q     <= 1'b0;
-      mark_bad_q       <= 1'b0;
-      mark_jump_q      <= 1'b0;
-      mark_sym_q       <= '0;
+      frame_start_q     <= 1'b0;
+      frame_early_q     <= 1'b0;
+      frame_intrude_q   <= 1'b0;
+      frame_moved_q     <= 1'b0;
+      candidate_taken_q <= 1'b0;
+      frame_slipped_q   <= 1'b0;
+      frame_position_q  <= '0;
+      frame_end_q       <= 1'b0;
+      frame_lost_q      <= 1'b0;
+      false_alarm_q     <= 1'b0;
+      cut_q             <= 1'b0;
+      cfg_error_q       <= 1'b0;
+      skew_error_q      <= 1'b0;
+      hdr_valid_q       <= 1'b0;
+      hdr_ok_q          <= 1'b0;
+      hdr_status_q      <= '0;
+      hdr_corrected_q   <= '0;
+      mark_valid_q      <= 1'b0;
+      mark_bad_q        <= 1'b0;
+      mark_jump_q       <= 1'b0;
+      mark_sym_q        <= '0;
     end else begin
-      frame_start_q    <= frame_start && !clear;
-      frame_early_q    <= frame_early;
-      frame_slipped_q  <= frame_slipped && !clear;
-      frame_position_q <= frame_position;
-      frame_end_q      <= frame_end && !clear;
-      frame_lost_q     <= frame_lost && !clear;
-      false_alarm_q    <= false_alarm && !clear;
-      cut_q            <= cut && !clear;
-      cfg_error_q      <= cfg_error;
-      skew_error_q     <= skew_error;
-      hdr_valid_q      <= hdr_valid && !clear;
-      hdr_ok_q         <= hdr.status == HDR_OK;
-      hdr_status_q     <= hdr.status;
-      hdr_corrected_q  <= hdr.corrected;
-      mark_valid_q     <= mark_valid && !clear;
-      mark_bad_q       <= mark_bad;
-      mark_jump_q      <= mark_jump;
-      mark_sym_q       <= mark_sym;
+      frame_start_q     <= frame_start && !clear;
+      frame_early_q     <= frame_early;
+      frame_intrude_q   <= frame_intrude;
+      frame_moved_q     <= frame_moved;
+      candidate_taken_q <= candidate_taken && !clear;
+      frame_slipped_q   <= frame_slipped && !clear;
+      frame_position_q  <= frame_position;
+      frame_end_q       <= frame_end && !clear;
+      frame_lost_q      <= frame_lost && !clear;
+      false_alarm_q     <= false_alarm && !clear;
+      cut_q             <= cut && !clear;
+      cfg_error_q       <= cfg_error;
+      skew_error_q      <= skew_error;
+      hdr_valid_q       <= hdr_valid && !clear;
+      hdr_ok_q          <= hdr.status == HDR_OK;
+      hdr_status_q      <= hdr.status;
+      hdr_corrected_q   <= hdr.corrected;
+      mark_valid_q      <= mark_valid && !clear;
+      mark_bad_q        <= mark_bad;
+      mark_jump_q       <= mark_jump;
+      mark_sym_q        <= mark_sym;
     end
   end
 
@@ -423,7 +443,27 @@ module lgn_lock_supervisor
     end
   end
 
-  assign frame_missing = watch && !pause && (watch_count >= watch_limit);
+  // Without any candidate taken, the next preamble is missing once the input has run two and a
+  // half periods past the last frame's end. This count starts at the end itself, because the
+  // last data job can wait for a slot after its samples have arrived.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      silent_limit <= '0;
+      taken_seen   <= 1'b0;
+    end else begin
+      silent_limit <= frame_end_sidx + SIDX_W'(period << 1) + SIDX_W'(period >> 1);
+      if (!watch || clear) begin
+        taken_seen <= 1'b0;
+      end else if (candidate_taken_q) begin
+        taken_seen <= 1'b1;
+      end
+    end
+  end
+
+  assign frame_silent = watch && !taken_seen && (quiet_count == '0) && !pause && after_or_at(
+      pair_sidx, silent_limit
+  );
+  assign frame_missing = (watch && !pause && (watch_count >= watch_limit)) || frame_silent;
   assign transmission_end = watch && (quiet_count >= (POWER_RUN_W + 1)'(period));
   assign released = transmission_end;
 
@@ -437,7 +477,9 @@ module lgn_lock_supervisor
     end
   end
 
-  assign slipped = (frame_start_q && frame_early_q) || frame_slipped_q;
+  // A candidate that passes more than the path margin before the last frame's timing puts it
+  // lost samples even when it is not early, which a slip within a long guard does.
+  assign slipped = (frame_start_q && (frame_early_q || frame_moved_q)) || frame_slipped_q;
   assign header_failed = hdr_valid_q && !hdr_ok_q && (state == LOCK_HEADER);
   // No later symbol can complete a run once the timeline has ended, and the next preamble is
   // judged before the last symbol reports, so a bad mark reported then is declared at once.
@@ -480,6 +522,44 @@ module lgn_lock_supervisor
       end
     end
   end
+
+  // The last data symbol of a frame that ended locked waits for the watch, and is erased when
+  // the watch ends with a loss of lock or with a candidate whose guard reaches into its window.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_erase <= 1'b0;
+    end else if (clear || frame_end_q) begin
+      tail_erase <= 1'b0;
+    end else if (watch && linked && (loss || (frame_start_q && frame_intrude_q))) begin
+      tail_erase <= 1'b1;
+    end
+  end
+
+  // The hold has its own bound, which no pause can restart and which also ends when the input
+  // stops: four and a half periods past the end, or one period at the top rate with no pair.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_limit  <= '0;
+      idle_clocks <= '0;
+      hold_done   <= 1'b0;
+    end else begin
+      hold_limit <= frame_end_sidx + SIDX_W'(period << 2) + SIDX_W'(period >> 1);
+      if (pair_valid || !watch) begin
+        idle_clocks <= '0;
+      end else if (idle_clocks != '1) begin
+        idle_clocks <= idle_clocks + 1'b1;
+      end
+      if (clear || !watch) begin
+        hold_done <= 1'b0;
+      end else if (after_or_at(
+              pair_sidx, hold_limit
+          ) || (idle_clocks >= ((POWER_RUN_W + 4)'(period) << 3))) begin
+        hold_done <= 1'b1;
+      end
+    end
+  end
+
+  assign tail_wait = watch && linked && !hold_done;
 
   // lock state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -636,6 +716,9 @@ module lgn_lock_supervisor
   assign push = pick_any && queue_ready;
 
 `ifndef SYNTHESIS
+  a_tail_verdict_at_stop :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(tail_erase) |-> $fell(watch));
+
   a_lock_after_header :
   assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(
       state == LOCK_LOCKED

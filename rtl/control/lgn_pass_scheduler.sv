@@ -30,9 +30,16 @@ module lgn_pass_scheduler
     input logic       [   SLOT_W-1:0] fft_done_slot,
     input logic                       report_valid,
     input logic       [   SLOT_W-1:0] report_slot,
+    input logic                       report_bad,
+    input logic       [  ANGLE_W-1:0] report_slope,
+    input logic       [   NVAR_W-1:0] report_snr,
+    input logic       [   NVAR_W-1:0] snr_low,
+    input logic       [  ANGLE_W-1:0] phase_jump,
     input slot_desc_t [NUM_SLOTS-1:0] desc,
 
     input logic hold,
+    input logic tail_wait,
+    input logic tail_erase,
     input logic sym_out,
 
     output logic      pass_valid,
@@ -67,47 +74,62 @@ module lgn_pass_scheduler
     P_CLOSE
   } pass_state_e;
 
-  pass_state_e                               state;
+  pass_state_e                                state;
 
   // symbol queue in processing order
-  logic        [QUEUE_DEPTH-1:0][SLOT_W-1:0] queue;
-  logic        [     QPTR_W-1:0]             head;
-  logic        [     QPTR_W-1:0]             tail;
-  logic        [       QPTR_W:0]             count;
-  logic                                      pop;
+  logic        [QUEUE_DEPTH-1:0][ SLOT_W-1:0] queue;
+  logic        [     QPTR_W-1:0]              head;
+  logic        [     QPTR_W-1:0]              tail;
+  logic        [       QPTR_W:0]              count;
+  logic                                       pop;
 
   // per-frame progress, indexed by frame parity
-  logic        [            1:0]             reported_any;
-  logic        [            1:0][ SYM_W-1:0] reported_sym;
-  logic        [            1:0]             len_known;
-  logic        [            1:0][ SYM_W-1:0] len;
-  logic        [            1:0]             cut_known;
-  logic        [            1:0][ SYM_W-1:0] cut_at;
-  logic        [  NUM_SLOTS-1:0]             slot_done;
-  logic        [  NUM_SLOTS-1:0]             slot_reported;
+  logic        [            1:0]              reported_any;
+  logic        [            1:0][  SYM_W-1:0] reported_sym;
+  logic        [            1:0]              len_known;
+  logic        [            1:0][  SYM_W-1:0] len;
+  logic        [            1:0]              cut_known;
+  logic        [            1:0][  SYM_W-1:0] cut_at;
+  logic        [  NUM_SLOTS-1:0]              slot_done;
+  logic        [  NUM_SLOTS-1:0]              slot_reported;
 
   // head symbol
-  logic        [     SLOT_W-1:0]             head_slot;
-  slot_desc_t                                head_desc;
-  logic                                      head_parity;
-  logic        [      SYM_W-1:0]             head_sym;
-  logic                                      head_is_data;
-  logic                                      head_dropped;
-  logic        [      SYM_W-1:0]             head_last;
-  logic        [        SYM_W:0]             head_need;
-  logic                                      head_ready;
-  logic                                      head_ready_q;
-  logic                                      head_settled;
-  logic                                      head_final_sym;
+  logic        [     SLOT_W-1:0]              head_slot;
+  slot_desc_t                                 head_desc;
+  logic                                       head_parity;
+  logic        [      SYM_W-1:0]              head_sym;
+  logic                                       head_is_data;
+  logic                                       head_dropped;
+  logic        [      SYM_W-1:0]              head_last;
+  logic        [        SYM_W:0]              head_need;
+  logic                                       head_ready;
+  logic                                       head_ready_q;
+  logic                                       head_settled;
+  logic                                       head_final_sym;
 
-  logic        [     PASS_W-1:0]             pass_index;
-  logic        [     PASS_W-1:0]             pass_last;
-  logic        [     PASS_W-1:0]             symbol_iterations;
-  logic                                      close_wait;
-  logic                                      close_parity;
-  logic                                      close_now;
-  logic        [IN_FLIGHT_W-1:0]             in_flight;
-  logic                                      data_issue;
+  logic        [     PASS_W-1:0]              pass_index;
+  logic        [     PASS_W-1:0]              pass_last;
+  logic        [     PASS_W-1:0]              symbol_iterations;
+  logic                                       head_tail;
+  logic                                       symbol_erase;
+
+  // the previous data report of each frame, for the successor rule
+  logic                                       report_data;
+  logic                                       report_parity;
+  logic        [            1:0]              prev_valid;
+  logic        [            1:0][  SYM_W-1:0] prev_sym;
+  logic        [            1:0][ SLOT_W-1:0] prev_slot;
+  logic        [            1:0][ANGLE_W-1:0] prev_slope;
+  logic                                       step_valid;
+  logic        [     SLOT_W-1:0]              step_slot;
+  logic        [    ANGLE_W-1:0]              step;
+  logic        [      ANGLE_W:0]              step_size;
+  logic        [  NUM_SLOTS-1:0]              moved_after;
+  logic                                       close_wait;
+  logic                                       close_parity;
+  logic                                       close_now;
+  logic        [IN_FLIGHT_W-1:0]              in_flight;
+  logic                                       data_issue;
 
   assign push_ready = (count < (QPTR_W + 1)'(QUEUE_DEPTH));
 
@@ -128,29 +150,35 @@ module lgn_pass_scheduler
     end
   end
 
-  // time interpolation needs pilots up to three symbols ahead
+  // Time interpolation needs pilots up to three symbols ahead, and every symbol waits for the
+  // next one's report, which shows whether the window moved at its end.
   always_comb begin
-    head_need = {1'b0, head_sym};
-    if (time_interp) begin
-      head_need = {1'b0, head_sym} + (SYM_W + 1)'(3);
-      if (head_need > {1'b0, head_last}) begin
-        head_need = {1'b0, head_last};
-      end
+    head_need = {1'b0, head_sym} + (time_interp ? (SYM_W + 1)'(3) : (SYM_W + 1)'(1));
+    if (head_need > {1'b0, head_last}) begin
+      head_need = {1'b0, head_last};
+    end
+    if (head_need < {1'b0, head_sym}) begin
+      head_need = {1'b0, head_sym};
     end
   end
 
   // The pilot report fills the descriptor's mark and noise variance, and the pilot estimator
   // needs the marks of the lookahead symbols, so progress is counted in reports.
+  // A good last data symbol of a frame that ended locked waits until the next frame's preamble,
+  // or its absence, shows whether a slip put samples of it into the symbol's window.
   assign head_ready = slot_done[head_slot] && slot_reported[head_slot] &&
       (!head_is_data ||
        (len_known[head_parity] && reported_any[head_parity] &&
-        ({1'b0, reported_sym[head_parity]} >= head_need)));
+        ({1'b0, reported_sym[head_parity]} >= head_need))) &&
+      !(head_tail && !head_desc.bad && tail_wait);
 
   assign head_final_sym = head_is_data && len_known[head_parity] && (head_sym == head_last);
+  assign head_tail = head_final_sym && !cut_known[head_parity];
 
-  // An erased symbol needs no re-estimation. The count is taken when the symbol's first pass
-  // is issued, so a register write cannot change a request that is waiting or skip the final pass.
-  assign pass_last = (head_is_data && !head_desc.bad) ? symbol_iterations : '0;
+  // An erased symbol needs no re-estimation. The count and the erasure are taken when the
+  // symbol's first pass is issued, so a register write cannot change a request that is waiting
+  // or skip the final pass.
+  assign pass_last = (head_is_data && !symbol_erase) ? symbol_iterations : '0;
 
   // queue
   always_ff @(posedge clk or negedge rst_n) begin
@@ -242,12 +270,61 @@ module lgn_pass_scheduler
   assign close_now = close_wait && (in_flight == '0) &&
       ((count == '0) || (head_parity != close_parity) || !head_is_data);
 
+  // A report whose mark is bad with a pilot slope turned from its predecessor's by more than the
+  // jump limit shows a window that moved between the two, which a slip near the predecessor's end
+  // does without spoiling its mark. The predecessor is then erased too. The compare takes a
+  // second clock, which the registered readiness covers.
+  assign report_data = desc[report_slot].kind == SYM_DATA;
+  assign report_parity = desc[report_slot].ctx.parity;
+  assign step_size = step[ANGLE_W-1] ? -{1'b1, step} : {1'b0, step};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid  <= '0;
+      prev_sym    <= '0;
+      prev_slot   <= '0;
+      prev_slope  <= '0;
+      step_valid  <= 1'b0;
+      step_slot   <= '0;
+      step        <= '0;
+      moved_after <= '0;
+    end else if (clear) begin
+      prev_valid  <= '0;
+      step_valid  <= 1'b0;
+      moved_after <= '0;
+    end else begin
+      step_valid <= report_valid && report_data && prev_valid[report_parity] &&
+          (prev_sym[report_parity] + 1'b1 == desc[report_slot].sym) && report_bad &&
+          (report_snr >= snr_low);
+      step_slot <= prev_slot[report_parity];
+      step <= report_slope - prev_slope[report_parity];
+
+      if (frame_new) begin
+        prev_valid[frame_new_parity] <= 1'b0;
+      end
+      if (report_valid && report_data) begin
+        prev_valid[report_parity] <= 1'b1;
+        prev_sym[report_parity]   <= desc[report_slot].sym;
+        prev_slot[report_parity]  <= report_slot;
+        prev_slope[report_parity] <= report_slope;
+      end
+
+      if (free_valid) begin
+        moved_after[free_slot] <= 1'b0;
+      end
+      if (step_valid && (step_size > {1'b0, phase_jump})) begin
+        moved_after[step_slot] <= 1'b1;
+      end
+    end
+  end
+
   // pass issue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state             <= P_IDLE;
       pass_index        <= '0;
       symbol_iterations <= '0;
+      symbol_erase      <= 1'b0;
       close_wait        <= 1'b0;
       close_parity      <= 1'b0;
       close_status      <= END_CUT_OVERRUN;
@@ -274,9 +351,11 @@ module lgn_pass_scheduler
                 state <= P_FREE;
               end
             end else if (head_ready_q && head_settled) begin
-              pass_index        <= '0;
+              pass_index <= '0;
               symbol_iterations <= iterations;
-              state             <= P_ISSUE;
+              symbol_erase      <= head_is_data && (head_desc.bad || moved_after[head_slot] ||
+                                                    (head_tail && tail_erase));
+              state <= P_ISSUE;
             end
           end
         end
@@ -339,7 +418,7 @@ module lgn_pass_scheduler
     pass.slot        = head_slot;
     pass.pass        = pass_index;
     pass.final_pass  = (pass_index == pass_last);
-    pass.erase       = head_desc.bad && head_is_data;
+    pass.erase       = symbol_erase;
     pass.kind        = head_desc.kind;
     pass.frame_start = head_is_data && (head_sym == SYM_W'(1));
     pass.frame_end   = head_final_sym && !cut_known[head_parity];
@@ -382,6 +461,10 @@ module lgn_pass_scheduler
 
   a_no_push_full :
   assert property (@(posedge clk) disable iff (!rst_n || clear) push_valid |-> push_ready);
+
+  a_tail_not_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      state == P_ISSUE && head_tail && !head_desc.bad |-> !tail_wait);
 
   a_done_in_run :
   assert property (@(posedge clk) disable iff (!rst_n || clear) pass_done |-> state == P_RUN);

@@ -22,6 +22,8 @@ module lgn_seq_boundary
     input  logic        [  SIDX_W-1:0] stop_next,
     input  logic        [   SYM_W-1:0] num_data,
     input  logic        [PERIOD_W-1:0] period,
+    input  logic        [  SIDX_W-1:0] guard,
+    input  logic        [  SIDX_W-1:0] backoff,
     input  logic                       moved,
     input  logic signed [ SHIFT_W-1:0] moved_step,
     input  logic                       frame_end,
@@ -37,6 +39,8 @@ module lgn_seq_boundary
     output logic                       stop_idle,
     output logic        [  SIDX_W-1:0] frame_stop,
     output logic                       frame_early,
+    output logic                       frame_intrude,
+    output logic                       frame_moved,
     output logic                       xc_judge,
     output logic                       frame_slipped
 );
@@ -51,8 +55,18 @@ module lgn_seq_boundary
   // refinement error and window-move lag allowed before a candidate counts as early
   localparam int unsigned SLIP_MARGIN = 16;
 
+  // change of the first path between frames allowed before a candidate counts as moved
+  localparam int unsigned PATH_MARGIN = 64;
+
   logic [     SIDX_W-1:0] old_offset;
   logic [     SIDX_W-1:0] stale_margin;
+  logic                   early_rule;
+  logic [     SIDX_W-1:0] lapse_limit;
+  logic                   limits_valid;
+  logic                   lapsed;
+  logic [     SIDX_W-1:0] intrude_limit;
+  logic [     SIDX_W-1:0] moved_limit;
+  logic [     SIDX_W-1:0] stop_backoff;
   logic                   det_too_old;
   logic                   hold_rule;
   logic [STOP_STAGES-1:0] stop_stage;
@@ -92,6 +106,7 @@ module lgn_seq_boundary
   // holdover a detection is taken only while the frame's latest mark is bad, because detections
   // on data symbols would otherwise end frames that are about to relock.
   assign after_header = stop_rule && !holdover && !(last_bad && !in_data);
+  assign early_rule = stop_rule && !holdover;
   assign hold_rule = holdover && in_data;
 
   assign det_stale = det_too_old || (after_header && !after_or_at(
@@ -106,6 +121,7 @@ module lgn_seq_boundary
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stop_stage   <= '0;
+      stop_backoff <= '0;
       stop_base    <= '0;
       stop_count   <= '0;
       stop_product <= '0;
@@ -119,7 +135,8 @@ module lgn_seq_boundary
     end else begin
       stop_stage <= {stop_stage[0], len_valid};
       if (len_valid) begin
-        stop_base  <= stop_next;
+        stop_backoff <= backoff;
+        stop_base <= stop_next;
         stop_count <= num_data;
       end
       if (stop_stage[0]) begin
@@ -136,12 +153,12 @@ module lgn_seq_boundary
         stop_known <= 1'b1;
       end
 
-      if (released) begin
+      if (released || lapsed) begin
         stop_known <= 1'b0;
       end
 
       // detections after a frame that ended in holdover or a transmission are all judged
-      if (holdover || released) begin
+      if (holdover || released || lapsed) begin
         stop_rule <= 1'b0;
       end else if (stop_stage[1] || (stop_known && in_data)) begin
         stop_rule <= 1'b1;
@@ -152,17 +169,32 @@ module lgn_seq_boundary
   assign stop_idle = (stop_stage == '0);
 
   // A following preamble's useful part cannot start before the last frame's end by its count
-  // unless samples were lost. The limit is registered from the timeline to keep the response's
-  // compare to one subtraction.
+  // unless samples were lost, and its guard must not reach into the last symbol's window. The
+  // limits are registered from the timeline to keep each compare to one subtraction, and they
+  // are not used in the clock in which the end is first known.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slip_limit <= '0;
+      slip_limit    <= '0;
+      intrude_limit <= '0;
+      moved_limit   <= '0;
+      lapse_limit   <= '0;
+      limits_valid  <= 1'b0;
     end else begin
-      slip_limit <= frame_stop - SIDX_W'(SLIP_MARGIN);
+      slip_limit    <= frame_stop - SIDX_W'(SLIP_MARGIN);
+      intrude_limit <= frame_stop - stop_backoff + guard - SIDX_W'(SLIP_MARGIN);
+      moved_limit   <= frame_stop + guard - SIDX_W'(PATH_MARGIN);
+      lapse_limit   <= frame_stop + SIDX_W'(DEPTH);
+      limits_valid  <= !stop_stage[1];
     end
   end
 
   assign frame_early = stop_known && !after_or_at(xc_position, slip_limit);
+  assign frame_intrude = stop_known && !after_or_at(xc_position, intrude_limit);
+  assign frame_moved = stop_known && !after_or_at(xc_position, moved_limit);
+
+  // No buffered detection can lie before the end once the write index is a buffer depth past
+  // it, and a record kept longer would wrap the modular compare.
+  assign lapsed = stop_known && limits_valid && any_sample && after_or_at(last_sidx, lapse_limit);
 
   // The last data job's mark reaches the supervisor's latest mark two clocks after its report,
   // and the wait ends in the same clock.
@@ -189,14 +221,18 @@ module lgn_seq_boundary
   assign xc_judge = (xc_wait && xc_valid && xc_ok && !(frame_early && mark_wait)) ||
       (xc_hold && !mark_wait);
 
-  // while the boundary rule holds, an early candidate is not acquired, because the lost samples
-  // may include the start of its own preamble
-  assign frame_slipped = xc_judge && after_header && frame_early;
+  // After a locked frame an early candidate is not acquired, whatever that frame's last mark,
+  // because the lost samples may include the start of its own preamble.
+  assign frame_slipped = xc_judge && early_rule && frame_early;
 
 `ifndef SYNTHESIS
   a_slipped_judged :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       frame_slipped |-> xc_judge && frame_early);
+
+  a_lapse_clears :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      lapsed && !stop_stage[1] |=> !stop_known);
 
   a_stop_one_header :
   assert property (@(posedge clk) disable iff (!rst_n || clear) len_valid |-> stop_idle);

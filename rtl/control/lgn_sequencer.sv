@@ -58,6 +58,9 @@ module lgn_sequencer
     input  logic                           fft_done_valid,
     input  logic                           report_valid,
     input  logic        [      SLOT_W-1:0] report_slot,
+    input  logic                           report_bad,
+    input  logic        [     ANGLE_W-1:0] report_slope,
+    input  logic        [      NVAR_W-1:0] report_snr,
     // shared struct, the other fields serve other units
     // verilator lint_off UNUSEDSIGNAL
     input  fft_done_t                      fft_done,
@@ -82,6 +85,8 @@ module lgn_sequencer
     // verilator lint_on UNUSEDSIGNAL
     input  logic                           holdover,
     input  logic                           released,
+    input  logic                           tail_wait,
+    input  logic                           tail_erase,
     input  logic                           last_bad,
     input  logic                           quiet_valid,
     input  logic        [      SIDX_W-1:0] quiet_until,
@@ -98,6 +103,9 @@ module lgn_sequencer
     output logic                           frame_start,
     output logic        [      SIDX_W-1:0] frame_position,
     output logic                           frame_early,
+    output logic                           frame_intrude,
+    output logic                           frame_moved,
+    output logic                           candidate_taken,
     output logic                           frame_slipped,
     output logic        [      SIDX_W-1:0] frame_end_sidx,
     output logic        [    PERIOD_W-1:0] frame_period,
@@ -329,6 +337,8 @@ module lgn_sequencer
       .stop_next    (stop_next),
       .num_data     (hdr.num_data),
       .period       (period),
+      .guard        (SIDX_W'(g_len)),
+      .backoff      (SIDX_W'(backoff)),
       .moved        (moved),
       .moved_step   (moved_step),
       .frame_end    (frame_end),
@@ -344,6 +354,8 @@ module lgn_sequencer
       .stop_idle    (stop_idle),
       .frame_stop   (frame_stop),
       .frame_early  (frame_early),
+      .frame_intrude(frame_intrude),
+      .frame_moved  (frame_moved),
       .xc_judge     (xc_judge),
       .frame_slipped(frame_slipped)
   );
@@ -685,8 +697,15 @@ module lgn_sequencer
       .fft_done_slot   (fft_done.slot),
       .report_valid    (report_valid),
       .report_slot     (report_slot),
+      .report_bad      (report_bad),
+      .report_slope    (report_slope),
+      .report_snr      (report_snr),
+      .snr_low         (cfg.lock.snr_low),
+      .phase_jump      (cfg.lock.phase_jump),
       .desc            (desc),
       .hold            (!flush_run),
+      .tail_wait       (tail_wait),
+      .tail_erase      (tail_erase),
       .sym_out         (sym_out),
       .pass_valid      (pass_valid),
       .pass_ready      (pass_ready),
@@ -733,6 +752,7 @@ module lgn_sequencer
   assign false_alarm = (state == S_CFO_WAIT && search_done_valid && !search_done.ok) ||
                        (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok) || frame_slipped;
   assign cut = overrun_cut;
+  assign candidate_taken = (state == S_TAKE);
 
   always_comb begin
     cnt_inc                  = '0;
