@@ -405,3 +405,117 @@ document, Counters and events in the sequencer document).
      - top.dropout_1024_slip_tail_1ant_stall and
        top.dropout_1024_slip_end_1ant_stall, whose event logs, counters and
        lock states are compared with the model, pass
+
+Tail check and end record
+-------------------------
+
+The early-candidate rules left the last data symbol of a frame as data after
+a slip near its end, a slip that hides the next preamble was declared late
+at N = 256, and the record of the last frame's end was never dropped after a
+loss of lock with no release. The change that replaced them holds the last
+data symbol until the next candidate, or the lack of one, shows whether a
+slip put samples of the next frame into its window. It was reviewed, with
+the requirements alone, before its RTL. A trial build run on the directed
+tests before the review came back showed that judging detections inside
+the last data symbol (instead of dropping those more than N/8 before the
+end) turns detections on data into losses of lock on clean frames, so that
+part was withdrawn with the rule that made such a rejection a loss of lock.
+The rules are in the interface document (Loss of lock and holdover) and the
+sequencer document (Counters and events, Pass scheduling, Tail check).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A slip at the end of symbol s < L (N = 1024, guard 1/16, 200 samples
+       from 150 samples before the end of L - 1) leaves s with a good mark
+       while s + 1 is marked bad by its moved window, so s is sent as
+       corrupt data.
+     - high
+     - Every data symbol waits for the report of the next one. When that
+       report is bad, with an SNR at or above SNR_LOW and a pilot slope
+       turned from s's by more than PHASE_JUMP, s is erased as well.
+     - top-level test dropout_1024_slip_prev_erase
+   * - The hold of the last symbol has no bound when the input stream stops,
+       or when the level dips into pauses shorter than the quiet count, so L
+       never leaves.
+     - high
+     - The hold ends, as data unless lock was lost, once the input reaches
+       E + 9P/2 or after 8P clocks with no pair, whichever comes first, and
+       no pause restarts it.
+     - not covered by a directed run (no test stops the input stream in
+       the hold)
+   * - At N = 1024, guard 1/4, a 200-sample slip in L's tail is not early
+       (d <= G + 16): L is erased by the intrude flag, B is acquired and no
+       loss of lock is declared.
+     - high
+     - A candidate that passes more than 64 samples before where the last
+       frame's timing puts it (p + 64 < E + G) is a loss of lock, and the
+       candidate is still taken. 64 samples is the allowance for a change
+       of the first path between frames.
+     - top-level test dropout_1024_g4_slip_tail
+   * - The intrude limit used the last frame's guard for the next frame's,
+       so a change of guard between frames could hide a slip or erase a good
+       symbol.
+     - high
+     - The limit is p - G + 16 < W, with G the candidate's own guard (the
+       search configuration, known before its header) and W from the back-off
+       of the frame that recorded E, kept with E.
+     - not covered by a directed run (no test changes the guard between
+       frames)
+   * - A loss of lock of any cause during the watch erases a good L: the end
+       of a transmission at an SNR where no pause is seen, a next preamble
+       rejected at 0 dB, a slip after L's window.
+     - medium
+     - Not fixed. Erasing on every loss is the conservative choice: L is
+       never sent as wrong data, and the cost is one erased symbol at such an
+       end. Tying the verdict to evidence in L's window alone needs the
+       input level against the last frame's, which was not built.
+     - record_expiry (6 dB, the last symbols of both frames may be erased)
+   * - The 5P/2 missed-frame limit declares a loss of lock for a gap between
+       frames of 1.2 to 2.2 periods that is not seen as a pause (6 dB SNR).
+     - medium
+     - Not fixed. Such a gap now costs a loss of lock and an erased symbol.
+       The level condition that would tell a gap from a hidden preamble was
+       not built.
+     - not covered
+   * - The early rule rejects a next frame whose preamble arrived whole
+       (slip ending before its useful part), so a frame is lost.
+     - medium
+     - Not fixed. A check of the preamble's two halves at the refined
+       position would take such frames, and was not built. The first good
+       header comes two frames after the slip, which the requirements allow.
+     - dropout_1024_slip_tail_erase (B rejected, C delivered)
+   * - A configuration write during the hold was unspecified.
+     - medium
+     - Every limit of the watch and the hold is computed from E and the
+       period of the context in use, never from the registers. That is the
+       last frame's context until a candidate is taken, and the candidate's
+       from then on. L runs with the context in its slot descriptor. A write
+       therefore applies from the next acquisition. Stated in the sequencer
+       document.
+     - not covered by a directed run
+   * - A datapath reset during the hold was described as both releasing and
+       flushing L.
+     - low
+     - The clear drops the watch, the hold's bound, the verdict and the
+       taken flag, and the flush empties the pass queue, so nothing is
+       released.
+     - not covered by a directed run; dp_reset_holdover passes
+   * - Figures of the change were wrong in four places (the tail's contents
+       in case 1, 2P + G/8 for the next signaling symbol, path changes at
+       guard 1/4, hidden preambles at N = 512).
+     - low
+     - Corrected in the documents.
+     - none needed
+   * - Judging detections inside the last data symbol makes detections on
+       data symbols (a repeating pilot comb) cost losses of lock.
+     - low
+     - Withdrawn before the review came back: the stale rule stays at N/8
+       before E, and a rejected candidate is not a loss of lock.
+     - dropout_256_slip_small_erase (clean frames before the slip, no loss
+       of lock)

@@ -234,9 +234,10 @@ in order, each with its data carriers in increasing c, each exactly once. The
 first beat has the frame start flag and the last has ``m_axis_tlast`` with
 end status 0. A frame whose header fails sends no beat.
 
-A data symbol whose quality mark is bad is sent in its place as erasures.
-Every beat of the symbol has the erasure flag set, LLRs 0 and CSI 0, and no
-other beat of the frame is erased. The mark is the symbol's own (see Loss of
+A data symbol whose quality mark is bad, and the last data symbol when the
+tail check below erases it, is sent in its place as erasures. Every beat of
+the symbol has the erasure flag set, LLRs 0 and CSI 0, and no other beat of
+the frame is erased. The mark is the symbol's own (see Loss of
 lock and holdover below), so whether a symbol is erased does not depend on
 the lock state at the time it is processed, and the good symbols around a
 short fade are sent normally.
@@ -363,10 +364,14 @@ causes:
 * A slipped timeline: the cross-correlation places a candidate's preamble
   more than 16 samples before the end by count of the last frame that had a
   good header, which can only happen when input samples were lost. A slip of
-  up to G + 16 samples is not seen this way. While that frame's latest mark
-  is good and it did not end in holdover, the candidate is rejected
-  (FALSE_ALARM with detail 1), because the lost samples may include the
-  start of its own preamble. The judgment waits for that frame's last mark.
+  up to G + 16 samples is not seen this way. Unless that frame ended in
+  holdover, the candidate is rejected (FALSE_ALARM with detail 1), whatever
+  the frame's latest mark, because the lost samples may include the start
+  of its own preamble. The judgment waits for that frame's last mark.
+* A moved timeline: the cross-correlation places a candidate's preamble more
+  than 64 samples before where the last locked frame's timing puts it
+  (p + 64 < E + G). This catches a slip within a long guard, which is not
+  early. The candidate is still taken.
 * A missed frame: after a locked frame's timeline ends, no candidate passes
   the cross-correlation within 3.5 symbol periods of that frame while the
   input is not paused. The input is paused once the AGC level of every
@@ -376,8 +381,10 @@ causes:
   the AGC target, so at the reset values a pause is seen on an antenna at
   10 dB SNR or more. The count is in input samples from the end of the timeline
   and starts again from the first sample of every pause, so a shorter pause
-  of the transmitter between frames keeps lock, while a dropout that hides
-  the next preamble is declared 3.5 periods after it starts. One symbol
+  of the transmitter between frames keeps lock. A frame is also missed when
+  no detection has been taken as a candidate, and no pause seen, by 2.5
+  periods after the frame's end by count, which is where a slip that hides
+  the next preamble is declared. One symbol
   period of that frame (N + G samples) in all paused is taken as the end of
   the transmission, and lock is released without an event. A gap between
   frames that is not seen as a pause costs a loss of lock.
@@ -390,15 +397,32 @@ Loss of lock is declared within four symbol periods of its cause, including
 the specification's absorbed output stall. A dropout of 200 samples at the
 reset configuration is declared by the power drop, about RUN + 32 samples
 after it starts. The marks depend on the FFT and the pilot report, and a run
-of two bad marks at most keeps them within the bound.
+of two bad marks at most keeps them within the bound. A slip that hides the
+next preamble is declared by the missed-frame rule 2.5 periods after the
+end by count, and its lost samples add to that.
 
-Two cases fall outside this. A slip that removes most of the next preamble,
-so that it is never detected, is declared only by the missed-frame rule,
-whose count runs in input pairs, so the slip's own lost samples add to the
-3.5 periods (4.34 periods at N = 256 for a 200-sample slip). A slip that
-starts within about 150 samples of a frame's end leaves the last data
-symbol's mark good although its window holds samples of the next preamble,
-so that symbol is sent as data and not erased.
+Tail check. A slip that starts within about 150 samples of a frame's end can
+leave the last data symbol's mark good although its window holds samples of
+the next frame. The last data symbol of a frame whose timeline ends while
+lock is held, if its mark is good, is therefore processed only once the
+missed-frame watch has stopped. It is erased when the watch stops with a
+loss of lock, or with a candidate whose preamble passes the
+cross-correlation at a refined position p with p + 16 < E + G - G/8, that
+is with its guard, less 16 samples of refinement error, inside the symbol's
+FFT window. Otherwise it is sent as data. The wait ends at the latest 4.5 symbol periods
+of input after the frame's end by count, or one symbol period at the top
+rate after the input stops, and the symbol is then sent as data unless lock
+was lost. The symbol leaves about two symbol periods later than the frame's
+other symbols would suggest, in its place in the output order. A slip near
+the end of an earlier data symbol s moves the window of s + 1 as a whole,
+which turns the slope of its pilots and marks it bad. When the report of
+s + 1 is bad with an SNR at or above SNR_LOW and a slope that differs from
+that of s by more than PHASE_JUMP, symbol s is erased as well. Every data
+symbol waits for the report of the next one for this. A slip of at most 16 + G/8 samples at a frame's end (18
+samples at N = 256 and 24 at N = 1024, guard 1/16) is not seen, and leaves
+at most 16 samples of the next frame's guard in the window. A change of the
+first path between frames by more than 16 + G/8 samples erases the last
+symbol although no sample was lost.
 
 In holdover the frame's timeline, the NCO and the tracking loops carry on.
 Symbols are transformed, processed and sent in order, the bad ones as

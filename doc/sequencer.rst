@@ -265,6 +265,21 @@ head is judged from its second clock there.
   pass is presented. Only the final pass's flags reach the output. A symbol
   with a bad mark runs its single pass as pass 0, which carries the erase
   flag, so the symbol leaves as erasures.
+* The last data symbol L of a frame that was not cut, with a good mark,
+  also waits while the lock supervisor's tail wait is high (see Tail check
+  below).
+* Every data symbol s below the last one that will be transformed also
+  waits for the pilot report of symbol s + 1, with time interpolation off
+  as well. When that report has its mark bad, its SNR at or above
+  LOCK_LEVEL.SNR_LOW, and a pilot slope that differs from the slope of
+  symbol s's report by more than LOCK_LEVEL.PHASE_JUMP (16-bit wrapped
+  difference), the window moved between the two symbols, and symbol s is
+  erased as well: it runs as a symbol with a bad mark. The comparison is
+  registered and sets the slot's flag in the second clock after the report,
+  which the registered readiness covers. Its first pass is decided once the wait has fallen, and if the
+  tail verdict is then set it runs as a symbol with a bad mark: one pass,
+  pass 0, with the erase flag. The erasure and the pass count are taken in
+  the clock in which the first pass is decided.
 * The slot is freed when the final pass reports done. Symbols at or past a
   cut are freed without a pass once their FFT is done and their pilot
   report is in, so that no report arrives for a slot that holds another
@@ -385,7 +400,7 @@ Each strobe is high for one clock, the clock in which its cause is decided:
        first beat is taken)
    * - erased symbol (ERASED counter)
      - the pass pipeline accepts the final pass of a data symbol with a bad
-       mark
+       mark or erased by the tail check
    * - configuration error (CFG_ERROR event)
      - an idle clock in which the FRAME register holds an invalid size or
        guard while ``cfg_error`` is low; ``cfg_error`` and
@@ -395,23 +410,43 @@ The end by count E of the last frame with a good header is recorded from
 its header on and moves with the frame's window moves. The record is cleared
 by the hardware reset, by a datapath reset and by the lock supervisor's
 release at the end of a transmission, which also turns off the boundary rule
-of the stale test until the next good header. The early flag is set when E
-is recorded and the refined position p of the cross-correlation's response
-lies more than 16 samples before E (p + 16 < E, with E - 16 registered from
-the timeline in every clock). A following preamble's useful part starts at
-E + G or later, so the flag marks a timeline that lost samples. A change of
-the first path within the guard between two frames never sets it, and a
-slip of up to G + 16 samples is not seen by this rule.
+of the stale test until the next good header. It also lapses once the write
+index has reached E + D, with D the sample buffer's depth in pairs
+(4 N_MAX, at least 2,048): a detection is too old once the write index is
+D - N - 64 past its position, so after that no buffered detection can lie
+before E, and every modular comparison with E stays within D of it. E + D is
+registered from the timeline and is not used in the clock after a new E is
+recorded.
 
-While the boundary rule applies (E is recorded, the last frame did not end
-in holdover, and its latest quality mark is good), a candidate with the
-early flag is rejected: it is not acquired, no DETECT event is raised, the
-lock state stays searching, a false alarm is counted and FALSE_ALARM is
-logged with detail 1, and the lock supervisor declares a loss of lock if
-lock is held (FALSE_ALARM is logged before LOCK_LOSS). The lost samples may
-include the start of its own preamble, which would place the frame late by
-more than the guard with no quality mark to show it. Otherwise the candidate
-is taken and the flag goes with the candidate passed.
+The early flag is set when E is recorded and the refined position p of the
+cross-correlation's response lies more than 16 samples before E (p + 16 < E,
+with E - 16 registered from the timeline in every clock). A following
+preamble's useful part starts at E + G or later, so the flag marks a
+timeline that lost samples. A change of the first path within the guard
+between two frames never sets it. The intrude flag is set when E is
+recorded and p - G + 16 < W, with W = E - G_E/8 the end of the last data
+symbol's FFT window (G_E/8 the back-off of the frame that recorded E, kept
+with E) and G the guard of the candidate's own context: the candidate's
+guard, less 16 samples of refinement error, begins inside that window. The
+moved flag is set when E is recorded and p + 64 < E + G: the candidate lies
+more than 64 samples, the allowance for a change of the first path between
+frames, before where the last frame's timing puts it. Both limits are
+registered from the timeline like E - 16. Every early candidate also
+intrudes. With equal guards, a slip of d samples at the end of a frame sets
+the intrude flag when d > 16 + G/8, the moved flag when d > 64, and the
+early flag when d > G + 16.
+
+While E is recorded and the last frame did not end in holdover, a candidate
+with the early flag is rejected, whatever the latest quality mark of that
+frame: it is not acquired, no DETECT event is raised, the lock state stays
+searching, a false alarm is counted and FALSE_ALARM is logged with detail 1,
+and the lock supervisor declares a loss of lock if lock is held
+(FALSE_ALARM is logged before LOCK_LOSS). The lost samples may include the
+start of its own preamble, which would place the frame late by more than
+the guard with no quality mark to show it. Otherwise the candidate is taken,
+and the early, intrude and moved flags go with the candidate passed. The
+lock supervisor declares a loss of lock for a candidate passed with the
+early or the moved flag, if lock is held.
 
 The judgment waits for the last mark. When the last frame's timeline ended
 with its last data job, the sequencer waits from that job's acceptance until
@@ -462,8 +497,9 @@ The lock supervisor's states, the causes of loss of lock and the rules of
 holdover are specified in the interface document (Loss of lock and
 holdover). The sequencer reads only whether the supervisor is in holdover,
 for the stale rule and the holdover ending, whether the latest quality mark
-of the frame is bad, and the release at the end of a transmission. This
-section gives the supervisor's clock-level behaviour.
+of the frame is bad, the release at the end of a transmission, and the tail
+wait and verdict for the pass scheduler. This section gives the
+supervisor's clock-level behaviour.
 
 Inputs
 ~~~~~~
@@ -619,10 +655,48 @@ does not run:
 
 A missed frame is decided in a clock in which the gap count is at least
 7 (N + G) / 2 and there is no pause, so in the clock after the pair that
-completes the count or in the first clock after a pause. A bad mark whose
+completes the count or in the first clock after a pause. It is also decided
+in a clock in which the watch runs, no candidate has been taken since it
+started (the sequencer's take strobe, registered), the quiet count is 0,
+there is no pause, and the pair presented lies at or after
+E + 5 (N + G) / 2, with E the sequencer's end by count of the frame (the
+limit registered from E in every clock). This second limit counts from E
+itself, because the last data job can wait for a slot after its samples
+have arrived, and a slip that hides the next preamble must be declared
+without that wait. The next preamble's detection is taken at most about
+1.44 (N + G) after E in the back-to-back runs with the absorbed stall. A bad mark whose
 decision clock falls while the watch runs is a loss of lock at once. The transmission ends, and
 lock is released without an event, in the clock in which the quiet count
 reaches N + G.
+
+Tail check
+~~~~~~~~~~
+
+A slip near the end of a frame can leave the last data symbol's mark good
+although its FFT window holds samples of the next frame, which the next
+preamble's position shows. The tail wait is high while the missed-frame
+watch runs, lock is held and the hold's own bound has not been reached. The
+bound is reached, and stays reached until the next watch starts, when the
+pair presented lies at or after E + 9 (N + G) / 2, or after 8 (N + G)
+clocks in which no pair has been presented (the input has stopped). No
+pause restarts it. The tail verdict is cleared in the
+decision clock of every frame end and set in the decision clock in which the
+watch stops, while lock is held, with one of these:
+
+* a loss of lock, of any cause;
+* a candidate passed with the intrude flag.
+
+It stays clear when the watch stops with a candidate passed without the
+flag or with the end of the transmission. The limits of the watch and of the
+hold are computed from E and from N + G of the context in use, which is the
+last frame's until the next candidate is taken, so a register write made
+during the hold applies from the next acquisition. A datapath reset's clear
+drops the watch, the bound, the verdict and the taken flag, and the flush
+empties the pass queue, so it releases nothing. The wait and the verdict change
+in the same clock, so the pass scheduler sees the verdict with the wait's
+fall. A frame cut by an overrun or ended by a detection in holdover has no
+frame end, and a frame whose end is decided in holdover starts no watch, so
+neither waits.
 
 Events and counters
 ~~~~~~~~~~~~~~~~~~~

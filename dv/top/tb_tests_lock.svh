@@ -393,6 +393,8 @@ task automatic test_dropout();
   // holdover costs the rest of the frame, as the Loss of lock and holdover
   // section states, and the run reports when that happened.
   env.board.may_lose_lock[frame_f] = 1'b1;
+  // a loss of lock before the next frame passes erases F's last symbol by the tail check
+  env.board.may_erase[frame_f][data_f] = 1'b1;
   if (header_touched(frame_f, start, length)) optional_frames.push_back(frame_f);
   if (header_touched(frame_b, start, length)) optional_frames.push_back(frame_b);
   // A slip in F's last three symbols is flagged after B's preamble has been
@@ -872,6 +874,9 @@ task automatic test_record_expiry();
   // headers and bits at this SNR are not error free, and they are not the subject here
   header_corrected_free[frame_f] = 1'b1;
   header_corrected_free[frame_b] = 1'b1;
+  // the missed frame that ends the watch erases the last symbol, which may hold a cut preamble
+  env.board.may_erase[frame_f][4] = 1'b1;
+  env.board.may_erase[frame_b][3] = 1'b1;
 
   start_lock_watch();
   fork
