@@ -148,6 +148,17 @@ class LockInputs {
   virtual void frame_cut(long long cycle, int end_status) = 0;
   // a candidate rejected as early by the boundary rule
   virtual void candidate_early(long long cycle) { (void)cycle; }
+  // the candidate passed lies in the last frame's last window (intrude) or
+  // more than 64 samples before the next preamble's place (moved)
+  virtual void candidate_flags(long long cycle, bool intrude, bool moved) {
+    (void)cycle;
+    (void)intrude;
+    (void)moved;
+  }
+  // a detection taken from the queue as the next candidate
+  virtual void candidate_taken(long long cycle) { (void)cycle; }
+  // the end record lapsed at the write index E + D
+  virtual void record_lapse(long long cycle) { (void)cycle; }
   virtual void datapath_reset(long long cycle) = 0;
 };
 
@@ -163,6 +174,15 @@ class LockView {
   // in holdover, the latest mark bad and not the edge of a short power drop;
   // the sequencer checks the signaling end and the buffering itself
   virtual bool detection_ends_frame(uint32_t position) const = 0;
+  // the tail check of a frame's last data symbol in a clock
+  virtual bool tail_wait(long long cycle) const {
+    (void)cycle;
+    return false;
+  }
+  virtual bool tail_verdict(long long cycle) const {
+    (void)cycle;
+    return false;
+  }
 };
 
 }  // namespace lgn

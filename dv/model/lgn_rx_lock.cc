@@ -119,6 +119,52 @@ void LockSupervisor::candidate_passed(long long cycle, uint32_t coarse_position,
   if (!front_driven_) run_until(cycle - 1);
 }
 
+void LockSupervisor::candidate_flags(long long cycle, bool intrude, bool moved) {
+  Strobes &strobes = at(cycle);
+  strobes.intrude = intrude;
+  strobes.moved = moved;
+  if (!front_driven_) run_until(cycle - 1);
+}
+
+void LockSupervisor::candidate_taken(long long cycle) {
+  at(cycle).taken = true;
+  if (!front_driven_) run_until(cycle - 1);
+}
+
+void LockSupervisor::record_lapse(long long cycle) {
+  at(cycle).lapse = true;
+  if (!front_driven_) run_until(cycle - 1);
+}
+
+// The tail wait and verdict of a clock are those recorded up to the clock
+// before, because both are registered in their decision clock.
+bool LockSupervisor::tail_wait(long long cycle) const {
+  bool wait = false;
+  for (const auto &change : tail_changes_) {
+    if (change.first > cycle) break;
+    wait = change.second.first;
+  }
+  return wait;
+}
+
+bool LockSupervisor::tail_verdict(long long cycle) const {
+  bool verdict = false;
+  for (const auto &change : tail_changes_) {
+    if (change.first > cycle) break;
+    verdict = change.second.second;
+  }
+  return verdict;
+}
+
+void LockSupervisor::tail_record(long long clock) {
+  const bool wait = watch_ && held_ && !tail_bounded_;
+  if (!tail_changes_.empty() && tail_changes_.back().second.first == wait &&
+      tail_changes_.back().second.second == verdict_)
+    return;
+  tail_changes_.push_back({clock + 1, {wait, verdict_}});
+  if (tail_changes_.size() > 64) tail_changes_.erase(tail_changes_.begin());
+}
+
 // a candidate placed more than 16 samples before the last good frame's end,
 // rejected alone or with the candidate passed
 void LockSupervisor::candidate_early(long long cycle) {
@@ -229,6 +275,14 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   drop_ = all_below && cfg_.run > 0 && drop_run_ >= cfg_.run;
   pause_ = all_paused && (cfg_.run == 0 || pause_run_ >= cfg_.run);
 
+  // the pair presented in this clock, which the second missed-frame limit reads
+  newest_valid_ = pair_seen_;
+  newest_pair_ = last_pair_;
+  if (front && front->pair_valid()) {
+    newest_valid_ = true;
+    newest_pair_ = front->pair().sidx;
+  }
+
   // decision of the strobes of the clock before, unless a clear takes it
   auto raised = strobes_.find(clock - 1);
   auto now = strobes_.find(clock);
@@ -256,6 +310,15 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
     pair_seen_ = true;
     last_pair_ = sidx;
   }
+
+  // the tail hold ends at pair E + 9P/2, or after 8P clocks without a pair
+  if (watch_ && !tail_bounded_) {
+    idle_clocks_ = pair ? 0 : idle_clocks_ + 1;
+    const uint32_t bound = end_by_count_ + static_cast<uint32_t>(9 * watch_period_ / 2);
+    if ((pair && end_known_ && ahead(sidx, bound) >= 0) || idle_clocks_ >= 8LL * watch_period_)
+      tail_bounded_ = true;
+  }
+  tail_record(clock);
   drop_run_ = all_below ? std::min(4095, drop_run_ + (pair ? 1 : 0)) : 0;
   pause_run_ = all_paused ? std::min(4095, pause_run_ + (pair ? 1 : 0)) : 0;
 
@@ -315,6 +378,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
     end_known_ = true;
     end_by_count_ = strobes.end;
   }
+  if (strobes.lapse && !strobes.end_known) end_known_ = false;
 
   // input power loss
   bool power = false;
@@ -327,12 +391,17 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
 
   // causes of a loss of lock
   int cause = power ? CAUSE_POWER_DROP : 0;
-  if (strobes.early) cause |= CAUSE_SLIP;
+  if (strobes.early || (candidate && strobes.moved)) cause |= CAUSE_SLIP;
   if (header && !strobes.good) cause |= CAUSE_HEADER_FAIL;
   if (report && mark.jump) cause |= CAUSE_PHASE_JUMP;
   if (report && mark.bad && bad_run_ + 1 >= std::max(1, cfg_.bad_run)) cause |= CAUSE_BAD_RUN;
   if (report && mark.bad && watch_) cause |= CAUSE_LATE_BAD_MARK;
   if (watch_ && 2 * gap_ >= 7LL * watch_period_ && !pause_) cause |= CAUSE_MISSED_FRAME;
+
+  // the second limit, counted from the frame's end itself
+  if (watch_ && !taken_in_watch_ && quiet_ == 0 && !pause_ && end_known_ && newest_valid_ &&
+      ahead(newest_pair_, end_by_count_ + static_cast<uint32_t>(5 * watch_period_ / 2)) >= 0)
+    cause |= CAUSE_MISSED_FRAME;
   const bool loss = held && cause != 0;
 
   // relock
@@ -398,15 +467,23 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   if (strobes.next_symbol > 0) next_symbol_ = strobes.next_symbol;
   if (strobes.frame_end) next_symbol_ = std::max(1, next_symbol_ - 1);
 
-  // missed-frame watch
+  // missed-frame watch and the tail verdict of the last data symbol
   bool release = false;
   if (watch_ && period_ > 0 && quiet_ >= watch_period_) release = true;
-  if (watch_ && (candidate || loss || release)) watch_ = false;
+  if (strobes.taken) taken_in_watch_ = true;
+  if (strobes.frame_end) verdict_ = false;
+  if (watch_ && (candidate || loss || release)) {
+    if (held && !tail_bounded_ && (loss || (candidate && strobes.intrude))) verdict_ = true;
+    watch_ = false;
+  }
   if (strobes.frame_end && state == LOCK_LOCKED) {
     watch_ = true;
     watch_start_ = clock;
     watch_period_ = period_;
     gap_ = quiet_ = 0;
+    taken_in_watch_ = false;
+    tail_bounded_ = false;
+    idle_clocks_ = 0;
   }
   if (candidate) {
     period_ = strobes.period;
@@ -443,6 +520,7 @@ void LockSupervisor::reset_all() {
   image_[2] = LGN_COFDM_LOCK_POWER_RESET;
   state_ = LOCK_SEARCHING;
   clear_frame();
+  tail_changes_.clear();
   end_known_ = false;
   period_ = 0;
   pair_seen_ = false;
@@ -453,6 +531,8 @@ void LockSupervisor::reset_all() {
 void LockSupervisor::clear_frame() {
   held_ = false;
   watch_ = false;
+  verdict_ = false;
+  tail_bounded_ = false;
   bad_run_ = good_run_ = 0;
   recovery_start_ = 0;
   next_symbol_ = 1;

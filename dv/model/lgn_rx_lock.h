@@ -84,6 +84,9 @@ class LockSupervisor : public LockInputs, public LockView {
   // sequencer strobes
   void candidate_passed(long long cycle, uint32_t coarse_position, int symbol_period) override;
   void candidate_early(long long cycle) override;
+  void candidate_flags(long long cycle, bool intrude, bool moved) override;
+  void candidate_taken(long long cycle) override;
+  void record_lapse(long long cycle) override;
   void header_result(long long cycle, bool good) override;
   void data_job(long long cycle, int symbol) override;
   void frame_end_by_count(long long cycle, uint32_t end_by_count, int log2n) override;
@@ -99,6 +102,8 @@ class LockSupervisor : public LockInputs, public LockView {
   int state() const override { return state_; }
   bool latest_mark_bad() const override { return latest_bad_; }
   bool detection_ends_frame(uint32_t position) const override;
+  bool tail_wait(long long cycle) const override;
+  bool tail_verdict(long long cycle) const override;
   bool before_quiet_limit(uint32_t position) const;
   bool lock_held() const { return held_; }
 
@@ -119,6 +124,10 @@ class LockSupervisor : public LockInputs, public LockView {
   struct Strobes {
     bool candidate = false;
     bool early = false;
+    bool intrude = false;
+    bool moved = false;
+    bool taken = false;
+    bool lapse = false;
     uint32_t coarse = 0;
     int period = 0;
     bool header = false;
@@ -205,6 +214,16 @@ class LockSupervisor : public LockInputs, public LockView {
   long long gap_ = 0;
   long long quiet_ = 0;
   int watch_period_ = 0;
+  bool taken_in_watch_ = false;
+  bool newest_valid_ = false;
+  uint32_t newest_pair_ = 0;
+
+  // tail check of the last data symbol, with the clock each value holds from
+  bool tail_bounded_ = false;
+  bool verdict_ = false;
+  long long idle_clocks_ = 0;
+  std::vector<std::pair<long long, std::pair<bool, bool>>> tail_changes_;
+  void tail_record(long long clock);
 
   // probe-driven timeline
   uint32_t probe_refined_ = 0;

@@ -56,7 +56,9 @@ void RxModel::build(int num_ant, int n_max) {
           descriptor_write(slot, desc, cycle);
         });
     rx_sequencer().listen_passes([this](long long, const SeqPass &pass) {
-      if (pass.pass == 0) pass_iterations_[pass.slot & 3] = pass.iterations;
+      if (pass.pass != 0) return;
+      pass_iterations_[pass.slot & 3] = pass.iterations;
+      pass_erase_[pass.slot & 3] = pass.erase;
     });
   }
   if (probe_handle_ < 0)
@@ -238,6 +240,7 @@ void RxModel::hardware_reset() {
   for (int slot = 0; slot < 4; slot++) {
     exponent_cycle_[slot] = report_cycle_[slot] = -1;
     pass_iterations_[slot] = -1;
+    pass_erase_[slot] = false;
   }
   reestimates_.clear();
   iterations_ = 3;
@@ -304,7 +307,9 @@ void RxModel::estimate_request(int slot, int sym) {
   stream_sym_ = sym;
   stream_desc_ = desc_[slot & 3];
   stream_iterations_ = pass_iterations_[slot & 3] >= 0 ? pass_iterations_[slot & 3] : iterations_;
+  stream_erase_ = pass_erase_[slot & 3];
   pass_iterations_[slot & 3] = -1;
+  pass_erase_[slot & 3] = false;
   stream_.clear();
 }
 
@@ -324,7 +329,7 @@ std::vector<PassResult> RxModel::final_pass(int slot, const SlotDescriptor &d,
   const int n = 1 << d.ctx.log2n;
   const int k = num_active(n);
   const bool signaling = d.kind == KIND_SIGNALING;
-  const bool erase = !signaling && d.bad;
+  const bool erase = !signaling && (d.bad || stream_erase_);
   const int passes = signaling || erase ? 1 : stream_iterations_ + 1;
   const std::vector<uint8_t> w = pilot_sequence(k);
 
@@ -453,7 +458,8 @@ void RxModel::run_symbol(int slot) {
     if (pilot(c)) continue;
     Expected e;
     e.frame = frame_;
-    e.saturated = results[c].saturated && !d.bad;
+    const bool erase = d.bad || stream_erase_;
+    e.saturated = results[c].saturated && !erase;
     OutBeat &b = e.beat;
     for (int lane = 0; lane < 6; lane++) b.llr[lane] = results[c].llr[lane];
     b.sym = d.sym;
@@ -461,7 +467,7 @@ void RxModel::run_symbol(int slot) {
     b.csi = results[c].csi;
     b.constellation = frame_ctx_.constellation;
     b.frame_start = d.sym == 1 && c == 1;
-    b.erasure = d.bad;
+    b.erasure = erase;
     b.last = d.sym == frame_ctx_.num_data && c == k - 2;
     b.end_status = END_NORMAL;
     expected_.push_back(e);

@@ -149,6 +149,8 @@ private:
   SlotDescriptor stream_desc_;
   int stream_iterations_ = 0;
   int pass_iterations_[4] = {-1, -1, -1, -1};
+  bool pass_erase_[4] = {false, false, false, false};
+  bool stream_erase_ = false;
   std::vector<EstimateBeat> stream_;
 
   long long frame_ = -1;

@@ -100,7 +100,9 @@ void RxSequencer::build(int num_ant, int n_max) {
     // marks and window moves of the chained pilot estimator, in the clock of
     // the design's report
     listen_reports([this](const ChainedReport &r) {
-      if (armed_) pilot_report(r.cycle, r.report.slot, r.report.sym, r.report.bad);
+      if (armed_)
+        pilot_report(r.cycle, r.report.slot, r.report.sym, r.report.bad, r.report.snr,
+                     r.report.slope);
     });
     listen_jobs([](long long cycle, const FftJob &job) { chained_job(cycle, job); });
     listen_descriptors([](long long cycle, int slot, const SlotDescriptor &desc) {
@@ -129,6 +131,7 @@ void RxSequencer::hardware_reset(long long cycle) {
   arrivals_shown_.clear();
   frame_writes_.clear();
   frame_writes_.push_back({-1, kFrameReset});
+  level_writes_.clear();
   enable_ = true;
   cfg_error_ = false;
   search_log2n_ = 8;
@@ -227,6 +230,11 @@ void RxSequencer::register_write(long long cycle, int address, uint32_t data, in
     return;
   }
 
+  if ((address & 0xffc) == LGN_COFDM_LOCK_LEVEL_OFFSET) {
+    level_writes_.push_back({cycle, apb_merge(level_value(cycle + 1), data, strobe)});
+    return;
+  }
+
   if ((address & 0xffc) == kRegControl && (strobe & 1)) {
     enable_ = data & 1;
     if (((data >> 1) & 1) && !flushing_) flushing_ = true;
@@ -283,6 +291,12 @@ void RxSequencer::search_shown(long long cycle, int log2n) {
 void RxSequencer::pair(long long cycle, uint32_t sidx) {
   now_ = cycle;
   settle_moves(cycle);
+  if (good_end_valid_ && !boundary_off_ && distance(sidx, good_end_ + depth_) >= 0) {
+    good_end_valid_ = false;
+    boundary_off_ = true;
+    record_lapses++;
+    if (lock_inputs_) lock_inputs_->record_lapse(cycle);
+  }
   last_pair_ = sidx;
   last_pair_cycle_ = cycle;
   pairs_seen_ = true;
@@ -485,6 +499,7 @@ void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_c
 // the frame context is captured in the clock after the candidate is taken
 void RxSequencer::capture(long long cycle, const Queued &detection) {
   candidate_ = detection;
+  if (lock_inputs_) lock_inputs_->candidate_taken(cycle);
   if (frame_.index >= 0) previous_ = frame_;
   frame_ = Frame();
   frame_.index = frames_++;
@@ -869,8 +884,7 @@ void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
 // is rejected while that frame's boundary holds. A rejected candidate leaves
 // the parity of the last frame as it was.
 void RxSequencer::judge(long long cycle, bool early) {
-  const bool boundary = good_end_valid_ && !boundary_off_ && !last_good_holdover_ &&
-                        !last_good_mark_bad_;
+  const bool boundary = good_end_valid_ && !boundary_off_ && !last_good_holdover_;
   if (early && boundary) {
     false_alarms++;
     early_rejected++;
@@ -895,9 +909,19 @@ void RxSequencer::judge(long long cycle, bool early) {
   passed.period = frame_.n + frame_.g;
   passed.early = early;
   strobe(passed);
+  // against the last frame's timeline: the candidate's preamble intrudes
+  // into that frame's last window, or lies more than 64 samples before the
+  // place that timeline gives it
+  const bool recorded = good_end_valid_ && !boundary_off_;
+  const uint32_t last_window_end = good_end_ - static_cast<uint32_t>(good_backoff_);
+  const bool intrude =
+      recorded && distance(frame_.refined + 16, last_window_end + static_cast<uint32_t>(frame_.g)) < 0;
+  const bool moved =
+      recorded && distance(frame_.refined + 64, good_end_ + static_cast<uint32_t>(frame_.g)) < 0;
   if (lock_inputs_) {
     lock_inputs_->candidate_passed(cycle, frame_.coarse, frame_.n + frame_.g);
     if (early) lock_inputs_->candidate_early(cycle);
+    lock_inputs_->candidate_flags(cycle, intrude, moved);
   }
   set_state(SIGNALING_JOB, cycle);
 }
@@ -956,6 +980,10 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   frame_.ctx.num_data = num_data;
   frame_.next_sym = 1;
   frame_.report_cycle.assign(num_data + 1, -1);
+  frame_.report_bad.assign(num_data + 1, false);
+  frame_.report_snr.assign(num_data + 1, 0);
+  frame_.report_slope.assign(num_data + 1, 0);
+  good_backoff_ = frame_.g / 8;
   frame_.end_by_count = frame_.refined +
                         static_cast<uint32_t>((num_data + 1) * (frame_.n + frame_.g) + frame_.n);
   set_state(DATA_JOBS, cycle);
@@ -991,7 +1019,8 @@ RxSequencer::Frame *RxSequencer::frame_of(long long index) {
   return nullptr;
 }
 
-void RxSequencer::pilot_report(long long cycle, int slot, int sym, bool bad) {
+void RxSequencer::pilot_report(long long cycle, int slot, int sym, bool bad, unsigned snr,
+                               int slope) {
   now_ = cycle;
   Slot &s = slots_[slot & 3];
   s.report_cycle = cycle;
@@ -1012,7 +1041,12 @@ void RxSequencer::pilot_report(long long cycle, int slot, int sym, bool bad) {
   Frame *f = frame_of(s.frame);
   if (!f || s.desc.kind != KIND_DATA) return;
   f->latest_mark_bad = bad;
-  if (sym >= 0 && sym < static_cast<int>(f->report_cycle.size())) f->report_cycle[sym] = cycle;
+  if (sym >= 0 && sym < static_cast<int>(f->report_cycle.size())) {
+    f->report_cycle[sym] = cycle;
+    f->report_bad[sym] = bad;
+    f->report_snr[sym] = snr;
+    f->report_slope[sym] = slope;
+  }
 }
 
 void RxSequencer::pass_accepted(long long cycle, const SeqPass &pass) {
@@ -1029,13 +1063,17 @@ void RxSequencer::pass_accepted(long long cycle, const SeqPass &pass) {
 
   if (head.passes_issued == 0) {
     head.iterations = (frame_value(cycle - 1) >> 8) & 3;
-    head.passes = !data || d.bad ? 1 : head.iterations + 1;
+    head.erase = data && (d.bad || successor_erased(head, cycle - 1) ||
+                          (last_symbol_held(head) && lock_view_ &&
+                           lock_view_->tail_verdict(cycle - 1)));
+    if (head.erase && !d.bad) extra_erasures++;
+    head.passes = head.erase || !data ? 1 : head.iterations + 1;
   }
   SeqPass expected;
   expected.slot = head.slot;
   expected.pass = head.passes_issued;
   expected.final_pass = head.passes_issued + 1 == head.passes;
-  expected.erase = data && d.bad;
+  expected.erase = head.erase;
   expected.kind = head.kind;
   expected.sym = head.sym;
   expected.frame_start = data && head.sym == 1;
@@ -1055,15 +1093,17 @@ void RxSequencer::pass_accepted(long long cycle, const SeqPass &pass) {
   bool ready = slot.fft_done && slot.report_cycle >= 0 && slot.report_cycle < cycle;
   long long earliest = std::max(slot.fft_done_cycle, slot.report_cycle);
   const bool time_interp = (frame_value(cycle - 1) >> 12) & 1;
-  if (data && time_interp && f && first) {
+  if (data && f && first) {
     const int last = f->cut ? f->last_transformed : f->ctx.num_data;
-    const int ahead = std::min(head.sym + 3, last);
+    const int ahead = std::min(head.sym + (time_interp ? 3 : 1), last);
     ready = ready && ahead < static_cast<int>(f->report_cycle.size()) &&
             f->report_cycle[ahead] >= 0 && f->report_cycle[ahead] < cycle;
     if (ready) earliest = std::max(earliest, f->report_cycle[ahead]);
   }
   if (data && f) earliest = std::max(earliest, f->header_cycle);
   earliest = std::max(earliest + 2, final_done_ + 3);
+  if (first && last_symbol_held(head) && lock_view_ && lock_view_->tail_wait(cycle - 1))
+    ready = false;
   if (!ready) fault = "pass " + pass_text(pass) + " before the symbol is ready";
   else if (first && cycle - 1 < earliest)
     fault = "pass " + pass_text(pass) + " decided before clock " + std::to_string(earliest) +
@@ -1087,6 +1127,46 @@ void RxSequencer::pass_accepted(long long cycle, const SeqPass &pass) {
   slot.state = SLOT_FREEING;
   pass_queue_.pop_front();
   try_close(cycle);
+}
+
+// A data symbol before the last is erased when the next symbol's report is
+// bad with its SNR at or above SNR_LOW and its slope moved by more than
+// PHASE_JUMP from this symbol's: the window moved between the two.
+bool RxSequencer::successor_erased(const Symbol &head, long long cycle) const {
+  const Frame *f = frame_by(head.frame);
+  if (!f || head.kind != KIND_DATA || head.sym >= f->ctx.num_data) return false;
+  const int next = head.sym + 1;
+  if (next >= static_cast<int>(f->report_cycle.size()) || f->report_cycle[next] < 0) return false;
+  const uint32_t level = level_value(cycle);
+  const unsigned snr_low = level & 0xffff;
+  const unsigned phase_jump = level >> 16;
+  const int moved = static_cast<int16_t>(
+      static_cast<uint16_t>(f->report_slope[next] - f->report_slope[head.sym]));
+  return f->report_bad[next] && f->report_snr[next] >= snr_low &&
+         static_cast<unsigned>(moved < 0 ? -moved : moved) > phase_jump;
+}
+
+// the last data symbol of a frame that was not cut, with a good mark, is
+// held for the tail check
+bool RxSequencer::last_symbol_held(const Symbol &head) const {
+  const Frame *f = frame_by(head.frame);
+  return f && head.kind == KIND_DATA && !f->cut && head.sym == f->ctx.num_data &&
+         !slots_[head.slot].desc.bad;
+}
+
+const RxSequencer::Frame *RxSequencer::frame_by(long long index) const {
+  if (frame_.index == index) return &frame_;
+  if (previous_.index == index) return &previous_;
+  return nullptr;
+}
+
+uint32_t RxSequencer::level_value(long long cycle) const {
+  uint32_t value = LGN_COFDM_LOCK_LEVEL_RESET;
+  for (const auto &write : level_writes_) {
+    if (write.first >= cycle) break;
+    value = write.second;
+  }
+  return value;
 }
 
 void RxSequencer::estimate_requested(long long cycle, const SeqEstimate &request) {
@@ -1384,9 +1464,10 @@ void RxSequencer::summary(FILE *file) const {
   std::fprintf(file,
                "model sequencer: %lld stale detections, %lld false alarms, %lld cuts, %lld "
                "window moves, %lld holdover endings, %lld forced detections, %lld early "
-               "candidates rejected\n",
+               "candidates rejected, %lld symbols erased by the successor or tail check, %lld "
+               "end records lapsed\n",
                stale_dropped, false_alarms, cuts, window_moves, holdover_endings, forced_taken,
-               early_rejected);
+               early_rejected, extra_erasures, record_lapses);
 }
 
 void RxSequencer::probe(const lgn_stage::Event &e) {

@@ -94,7 +94,7 @@ class RxSequencer {
 
   // back end
   void fft_done(long long cycle, int slot);
-  void pilot_report(long long cycle, int slot, int sym, bool bad);
+  void pilot_report(long long cycle, int slot, int sym, bool bad, unsigned snr, int slope);
   void window_move(long long cycle, bool later);
   void window_shown(long long cycle, bool later);
   void gain_shown(long long cycle, int ant);
@@ -177,6 +177,8 @@ class RxSequencer {
   long long holdover_endings = 0;
   long long forced_taken = 0;
   long long early_rejected = 0;
+  long long extra_erasures = 0;
+  long long record_lapses = 0;
 
  private:
   enum State {
@@ -223,6 +225,7 @@ class RxSequencer {
     int kind = KIND_DATA;
     int passes_issued = 0;
     int passes = 1;
+    bool erase = false;
     int iterations = 0;
     long long frame = 0;
   };
@@ -247,6 +250,9 @@ class RxSequencer {
     uint32_t end_by_count = 0;
     long long header_cycle = -1;
     std::vector<long long> report_cycle;
+    std::vector<bool> report_bad;
+    std::vector<unsigned> report_snr;
+    std::vector<int> report_slope;
   };
 
   struct Move {
@@ -314,6 +320,10 @@ class RxSequencer {
   void idle_check(long long cycle);
   bool idle() const;
   Frame *frame_of(long long index);
+  const Frame *frame_by(long long index) const;
+  bool successor_erased(const Symbol &head, long long cycle) const;
+  bool last_symbol_held(const Symbol &head) const;
+  uint32_t level_value(long long cycle) const;
 
   int num_ant_ = 2;
   int n_max_ = 1024;
@@ -337,6 +347,8 @@ class RxSequencer {
   long long now_ = 0;
 
   std::vector<std::pair<long long, uint32_t>> frame_writes_;
+  std::vector<std::pair<long long, uint32_t>> level_writes_;
+  int good_backoff_ = 0;
   bool enable_ = true;
   bool cfg_error_ = false;
   int search_log2n_ = 8;
