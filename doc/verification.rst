@@ -1795,10 +1795,16 @@ in that clock.
    * - pass request (pass)
      - slot, pass, final, erase, kind, symbol, frame start and end, log2 N,
        constellation, and the ITERATIONS read in the clock before the first
-       pass
+       pass. A symbol runs as erased for its own bad mark, for a bad report
+       of s + 1 with SNR at or above SNR_LOW whose slope differs from that
+       of s by more than PHASE_JUMP, or, the last data symbol, for the tail
+       verdict
      - the symbol is at the head of the pass queue, transformed and
-       reported, and with TIME_INTERP the report of symbol min(s + 3, L) is
-       in (the last transformed symbol for a cut frame). A first pass is
+       reported, the report of symbol min(s + 1, L) is in, and with
+       TIME_INTERP that of min(s + 3, L) (the last transformed symbol for a
+       cut frame). The last data symbol of a frame that was not cut, with a
+       good mark, is not decided while the lock supervisor model's tail wait
+       is high. A first pass is
        accepted no earlier than the clock after max(d, r, a, h) + 2 and
        f + 3 (FFT done, own report, report ahead, good header, previous
        head's final pass done)
@@ -1856,9 +1862,14 @@ otherwise.
 
 A candidate whose refined position lies more than 16 samples before the end
 by count of the last frame with a good header is judged early. While that
-frame's boundary holds (it did not end in holdover and its latest mark is
-good) such a candidate is rejected as a false alarm with detail 1, and the
-lock supervisor model is told through ``candidate_early()``. When the last
+frame's boundary holds (its end is recorded and it did not end in holdover,
+whatever its latest mark) such a candidate is rejected as a false alarm with
+detail 1, and the lock supervisor model is told through
+``candidate_early()``. A candidate passed carries the intrude flag
+(p + 16 < W + G, with W = E - G/8 of the recording frame) and the moved
+flag (p + 64 < E + G) to the lock supervisor model. The end record lapses,
+as at the end of a transmission, when the pair presented reaches E + D, D
+the sample buffer's depth. When the last
 frame's timeline ended with its last data job, an early candidate is judged
 in the first clock after the wait for that job's report. The record of that
 end is cleared by the resets and by ``transmission_end()``, which the lock
@@ -2494,9 +2505,11 @@ clock.
 
    * - input
      - taken from
-   * - candidate passed with its coarse position and N + G, early flag of
-       a candidate (rejected or passed), data jobs, the frame's end by its
-       count, frame end, overrun cut, holdover ending, datapath clear
+   * - candidate passed with its coarse position, N + G and its intrude and
+       moved flags, early flag of a candidate (rejected or passed),
+       detection taken as a candidate, data jobs, the frame's end by its
+       count, frame end, overrun cut, holdover ending, lapse of the end
+       record, datapath clear
      - the sequencer model, through ``lgn::LockInputs``
    * - header result, good or failed
      - the receiver model's header decoder, through the sequencer model
@@ -2517,10 +2530,19 @@ union of its causes in the decision clock (bad run, phase jump, failed
 header, input power drop, slipped timeline, missed frame and a bad mark
 while the watch runs). The slipped timeline is the early flag of the
 sequencer, which places the candidate's refined position more than 16
-samples before the end by count of the last frame with a good header. The
-sequencer model reads ``holdover()``, ``latest_mark_bad()`` and
-``detection_ends_frame()`` through ``lgn::LockView``, and the model tells it
-of every release at the end of a transmission
+samples before the end by count of the last frame with a good header, or
+the moved flag of a candidate passed (p + 64 < E + G). A missed frame is
+declared by the gap count of 7P/2 or, while no candidate has been taken
+since the watch started, the quiet count is 0 and no pause holds, when the
+pair presented in the decision clock lies at or after E + 5P/2. The model
+also keeps the tail check of the Sequencer document: the tail wait (watch
+running, lock held, bound of E + 9P/2 or 8P clocks without a pair not yet
+reached) and the verdict set when the watch stops with a loss of lock or an
+intruding candidate, each recorded with the clock it holds from. The
+sequencer model reads ``holdover()``, ``latest_mark_bad()``,
+``detection_ends_frame()``, ``tail_wait()`` and ``tail_verdict()`` through
+``lgn::LockView``, and the model tells it of every release at the end of a
+transmission
 (``RxSequencer::transmission_end()``). They give the state after the last clock that the front
 end model has run, which lags the port by up to one input sample period.
 
