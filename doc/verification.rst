@@ -1687,12 +1687,14 @@ The receiver model (``dv/model/lgn_rx_model.cc``, class ``lgn::RxModel``) is
 compiled into every top-level simulation and predicts every beat of the
 output stream. It holds the four symbol-buffer slots and their descriptors,
 runs every pass of each symbol through the pass model (combiner, equalizer,
-demapper and re-estimation, ``iterations`` + 1 passes, one final pass for a
-symbol with a bad mark), decodes the signaling symbol's soft values with the
+demapper and re-estimation, ``iterations`` + 1 passes, one final pass for an
+erased symbol), decodes the signaling symbol's soft values with the
 header model, and builds the beats of each data symbol from the decoded
 header: the LLRs and CSI of the final pass, the symbol and carrier, the
 header's constellation, the frame start on carrier 1 of symbol 1, the
-erasure flag from the symbol's quality mark, and ``m_axis_tlast`` on carrier
+erasure flag from the erase flag of the symbol's first pass in the
+sequencer model (its own bad mark, the successor check or the tail check),
+and ``m_axis_tlast`` on carrier
 K - 2 of symbol L. A frame whose header the model fails sends no beat. The
 data symbols after a good header are counted 1, 2 and on by the model, and
 each is demapped with the model's symbol index (for its pilot phase) and the
