@@ -1917,7 +1917,7 @@ clocks from the design. What is decided in them is the model's.
        the processing of the previous frame
    * - clock in which a job is accepted
      - stage probe job
-     - a job waits for a free slot and for the FFT
+     - a job waits for its slot in turn and for the FFT
    * - clock in which a pass reports done, which frees its slot
      - stage probe seq, op 7
      - the pass pipeline's progress depends on the output's backpressure
@@ -1988,6 +1988,10 @@ Known issues of the model
 * A slot freed for a symbol at or past a cut is taken as free from the
   earliest clock the pass scheduler can free it, because the probes do not
   show when that symbol reaches the head of the queue.
+* The successor check reads LOCK_LEVEL in the clock before the symbol's
+  first pass is accepted, while the design compares in the second clock
+  after the report of s + 1, so a LOCK_LEVEL write between the two would
+  be taken differently. No test names LOCK_LEVEL in its writes.
 
 Results of the receiver model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
