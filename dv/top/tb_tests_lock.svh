@@ -393,8 +393,10 @@ task automatic test_dropout();
   // holdover costs the rest of the frame, as the Loss of lock and holdover
   // section states, and the run reports when that happened.
   env.board.may_lose_lock[frame_f] = 1'b1;
-  // a loss of lock before the next frame passes erases F's last symbol by the tail check
+  // A slip puts the next preamble early whether it starts before or after the last data
+  // symbol's window, so the tail check may erase the last symbol of A or of F.
   env.board.may_erase[frame_f][data_f] = 1'b1;
+  if (form == "slip" && start < lgn_model_symbol_start(frame_f, 1)) env.board.may_erase[frame_a][4] = 1'b1;
   if (header_touched(frame_f, start, length)) optional_frames.push_back(frame_f);
   if (header_touched(frame_b, start, length)) optional_frames.push_back(frame_b);
   // A slip in F's last three symbols is flagged after B's preamble has been

@@ -28,6 +28,7 @@ module lgn_lock_supervisor
     input  logic                                        frame_intrude,
     input  logic                                        frame_moved,
     input  logic                                        candidate_taken,
+    input  logic                                        candidate_before_end,
     input  logic                                        frame_slipped,
     input  logic        [      SIDX_W-1:0]              frame_end_sidx,
     input  logic                                        frame_end,
@@ -85,6 +86,7 @@ module lgn_lock_supervisor
   logic                          frame_intrude_q;
   logic                          frame_moved_q;
   logic                          candidate_taken_q;
+  logic                          candidate_before_end_q;
   logic                          frame_slipped_q;
   logic        [     SIDX_W-1:0] frame_position_q;
   logic                          frame_end_q;
@@ -112,6 +114,8 @@ module lgn_lock_supervisor
   logic        [POWER_RUN_W+1:0] watch_limit;
   logic        [     SIDX_W-1:0] silent_limit;
   logic                          taken_seen;
+  logic                          taken_early_seen;
+  logic                          tail_spoilt;
   logic        [     SIDX_W-1:0] hold_limit;
   logic        [POWER_RUN_W+3:0] idle_clocks;
   logic                          hold_done;
@@ -201,49 +205,51 @@ module lgn_lock_supervisor
   // input strobes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_start_q     <= 1'b0;
-      frame_early_q     <= 1'b0;
-      frame_intrude_q   <= 1'b0;
-      frame_moved_q     <= 1'b0;
-      candidate_taken_q <= 1'b0;
-      frame_slipped_q   <= 1'b0;
-      frame_position_q  <= '0;
-      frame_end_q       <= 1'b0;
-      frame_lost_q      <= 1'b0;
-      false_alarm_q     <= 1'b0;
-      cut_q             <= 1'b0;
-      cfg_error_q       <= 1'b0;
-      skew_error_q      <= 1'b0;
-      hdr_valid_q       <= 1'b0;
-      hdr_ok_q          <= 1'b0;
-      hdr_status_q      <= '0;
-      hdr_corrected_q   <= '0;
-      mark_valid_q      <= 1'b0;
-      mark_bad_q        <= 1'b0;
-      mark_jump_q       <= 1'b0;
-      mark_sym_q        <= '0;
+      frame_start_q          <= 1'b0;
+      frame_early_q          <= 1'b0;
+      frame_intrude_q        <= 1'b0;
+      frame_moved_q          <= 1'b0;
+      candidate_taken_q      <= 1'b0;
+      candidate_before_end_q <= 1'b0;
+      frame_slipped_q        <= 1'b0;
+      frame_position_q       <= '0;
+      frame_end_q            <= 1'b0;
+      frame_lost_q           <= 1'b0;
+      false_alarm_q          <= 1'b0;
+      cut_q                  <= 1'b0;
+      cfg_error_q            <= 1'b0;
+      skew_error_q           <= 1'b0;
+      hdr_valid_q            <= 1'b0;
+      hdr_ok_q               <= 1'b0;
+      hdr_status_q           <= '0;
+      hdr_corrected_q        <= '0;
+      mark_valid_q           <= 1'b0;
+      mark_bad_q             <= 1'b0;
+      mark_jump_q            <= 1'b0;
+      mark_sym_q             <= '0;
     end else begin
-      frame_start_q     <= frame_start && !clear;
-      frame_early_q     <= frame_early;
-      frame_intrude_q   <= frame_intrude;
-      frame_moved_q     <= frame_moved;
-      candidate_taken_q <= candidate_taken && !clear;
-      frame_slipped_q   <= frame_slipped && !clear;
-      frame_position_q  <= frame_position;
-      frame_end_q       <= frame_end && !clear;
-      frame_lost_q      <= frame_lost && !clear;
-      false_alarm_q     <= false_alarm && !clear;
-      cut_q             <= cut && !clear;
-      cfg_error_q       <= cfg_error;
-      skew_error_q      <= skew_error;
-      hdr_valid_q       <= hdr_valid && !clear;
-      hdr_ok_q          <= hdr.status == HDR_OK;
-      hdr_status_q      <= hdr.status;
-      hdr_corrected_q   <= hdr.corrected;
-      mark_valid_q      <= mark_valid && !clear;
-      mark_bad_q        <= mark_bad;
-      mark_jump_q       <= mark_jump;
-      mark_sym_q        <= mark_sym;
+      frame_start_q          <= frame_start && !clear;
+      frame_early_q          <= frame_early;
+      frame_intrude_q        <= frame_intrude;
+      frame_moved_q          <= frame_moved;
+      candidate_taken_q      <= candidate_taken && !clear;
+      candidate_before_end_q <= candidate_before_end;
+      frame_slipped_q        <= frame_slipped && !clear;
+      frame_position_q       <= frame_position;
+      frame_end_q            <= frame_end && !clear;
+      frame_lost_q           <= frame_lost && !clear;
+      false_alarm_q          <= false_alarm && !clear;
+      cut_q                  <= cut && !clear;
+      cfg_error_q            <= cfg_error;
+      skew_error_q           <= skew_error;
+      hdr_valid_q            <= hdr_valid && !clear;
+      hdr_ok_q               <= hdr.status == HDR_OK;
+      hdr_status_q           <= hdr.status;
+      hdr_corrected_q        <= hdr.corrected;
+      mark_valid_q           <= mark_valid && !clear;
+      mark_bad_q             <= mark_bad;
+      mark_jump_q            <= mark_jump;
+      mark_sym_q             <= mark_sym;
     end
   end
 
@@ -449,13 +455,16 @@ module lgn_lock_supervisor
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       silent_limit <= '0;
-      taken_seen   <= 1'b0;
+      taken_seen <= 1'b0;
+      taken_early_seen <= 1'b0;
     end else begin
       silent_limit <= frame_end_sidx + SIDX_W'(period << 1) + SIDX_W'(period >> 1);
       if (!watch || clear) begin
-        taken_seen <= 1'b0;
+        taken_seen       <= 1'b0;
+        taken_early_seen <= 1'b0;
       end else if (candidate_taken_q) begin
-        taken_seen <= 1'b1;
+        taken_seen       <= 1'b1;
+        taken_early_seen <= taken_early_seen || candidate_before_end_q;
       end
     end
   end
@@ -523,6 +532,12 @@ module lgn_lock_supervisor
     end
   end
 
+  // Only evidence of lost samples spoils the last symbol: a candidate placed inside its window, or
+  // no next preamble at all while the input runs, or only ones that lay before the end. A power
+  // drop or a bad mark after the end leaves it to its own mark.
+  assign tail_spoilt = (frame_start_q && frame_intrude_q) ||
+      (loss && (slipped || frame_silent || (frame_missing && taken_early_seen)));
+
   // The last data symbol of a frame that ended locked waits for the watch, and is erased when
   // the watch ends with a loss of lock or with a candidate whose guard reaches into its window.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -530,7 +545,7 @@ module lgn_lock_supervisor
       tail_erase <= 1'b0;
     end else if (clear || frame_end_q) begin
       tail_erase <= 1'b0;
-    end else if (watch && linked && (loss || (frame_start_q && frame_intrude_q))) begin
+    end else if (watch && linked && tail_spoilt) begin
       tail_erase <= 1'b1;
     end
   end

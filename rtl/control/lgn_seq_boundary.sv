@@ -41,6 +41,7 @@ module lgn_seq_boundary
     output logic                       frame_early,
     output logic                       frame_intrude,
     output logic                       frame_moved,
+    output logic                       det_before_end,
     output logic                       xc_judge,
     output logic                       frame_slipped
 );
@@ -191,6 +192,7 @@ module lgn_seq_boundary
   assign frame_early = stop_known && !after_or_at(xc_position, slip_limit);
   assign frame_intrude = stop_known && !after_or_at(xc_position, intrude_limit);
   assign frame_moved = stop_known && !after_or_at(xc_position, moved_limit);
+  assign det_before_end = stop_known && !after_or_at(det_position, frame_stop);
 
   // No buffered detection can lie before the end once the write index is a buffer depth past
   // it, and a record kept longer would wrap the modular compare.

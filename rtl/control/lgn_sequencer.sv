@@ -106,6 +106,7 @@ module lgn_sequencer
     output logic                           frame_intrude,
     output logic                           frame_moved,
     output logic                           candidate_taken,
+    output logic                           candidate_before_end,
     output logic                           frame_slipped,
     output logic        [      SIDX_W-1:0] frame_end_sidx,
     output logic        [    PERIOD_W-1:0] frame_period,
@@ -163,6 +164,7 @@ module lgn_sequencer
   logic        [      SIDX_W-1:0] held_position;
   logic        [      SIDX_W-1:0] xc_position;
   logic                           xc_judge;
+  logic                           det_before_end;
   logic                           det_stale;
   logic        [      SIDX_W-1:0] frame_stop;
   logic                           stop_idle;
@@ -319,45 +321,46 @@ module lgn_sequencer
       .CFG     (CFG),
       .PERIOD_W(PERIOD_W)
   ) u_boundary (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (clear),
-      .active_log2n (active_log2n),
-      .last_sidx    (last_sidx),
-      .any_sample   (any_sample),
-      .det_position (det.position),
-      .in_data      (in_data),
-      .sig_end      (sig_end),
-      .holdover     (holdover),
-      .released     (released),
-      .last_bad     (last_bad),
-      .quiet_valid  (quiet_valid),
-      .quiet_until  (quiet_until),
-      .len_valid    (len_valid),
-      .stop_next    (stop_next),
-      .num_data     (hdr.num_data),
-      .period       (period),
-      .guard        (SIDX_W'(g_len)),
-      .backoff      (SIDX_W'(backoff)),
-      .moved        (moved),
-      .moved_step   (moved_step),
-      .frame_end    (frame_end),
-      .end_slot     (job_slot),
-      .report_valid (report_valid),
-      .report_slot  (report_slot),
-      .xc_wait      (state == S_XC_WAIT),
-      .xc_hold      (state == S_XC_HOLD),
-      .xc_valid     (xcorr_rsp_valid),
-      .xc_ok        (xcorr_rsp.ok),
-      .xc_position  (xc_position),
-      .det_stale    (det_stale),
-      .stop_idle    (stop_idle),
-      .frame_stop   (frame_stop),
-      .frame_early  (frame_early),
-      .frame_intrude(frame_intrude),
-      .frame_moved  (frame_moved),
-      .xc_judge     (xc_judge),
-      .frame_slipped(frame_slipped)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .active_log2n  (active_log2n),
+      .last_sidx     (last_sidx),
+      .any_sample    (any_sample),
+      .det_position  (det.position),
+      .in_data       (in_data),
+      .sig_end       (sig_end),
+      .holdover      (holdover),
+      .released      (released),
+      .last_bad      (last_bad),
+      .quiet_valid   (quiet_valid),
+      .quiet_until   (quiet_until),
+      .len_valid     (len_valid),
+      .stop_next     (stop_next),
+      .num_data      (hdr.num_data),
+      .period        (period),
+      .guard         (SIDX_W'(g_len)),
+      .backoff       (SIDX_W'(backoff)),
+      .moved         (moved),
+      .moved_step    (moved_step),
+      .frame_end     (frame_end),
+      .end_slot      (job_slot),
+      .report_valid  (report_valid),
+      .report_slot   (report_slot),
+      .xc_wait       (state == S_XC_WAIT),
+      .xc_hold       (state == S_XC_HOLD),
+      .xc_valid      (xcorr_rsp_valid),
+      .xc_ok         (xcorr_rsp.ok),
+      .xc_position   (xc_position),
+      .det_stale     (det_stale),
+      .stop_idle     (stop_idle),
+      .frame_stop    (frame_stop),
+      .frame_early   (frame_early),
+      .frame_intrude (frame_intrude),
+      .frame_moved   (frame_moved),
+      .det_before_end(det_before_end),
+      .xc_judge      (xc_judge),
+      .frame_slipped (frame_slipped)
   );
 
   // slot allocation
@@ -753,6 +756,15 @@ module lgn_sequencer
                        (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok) || frame_slipped;
   assign cut = overrun_cut;
   assign candidate_taken = (state == S_TAKE);
+
+  // whether the candidate's coarse position lies before the last frame's end, sent with the take
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_before_end <= 1'b0;
+    end else if (det_valid && det_ready) begin
+      candidate_before_end <= det_before_end;
+    end
+  end
 
   always_comb begin
     cnt_inc                  = '0;
