@@ -471,11 +471,17 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
        of a transmission at an SNR where no pause is seen, a next preamble
        rejected at 0 dB, a slip after L's window.
      - medium
-     - Not fixed. Erasing on every loss is the conservative choice: L is
-       never sent as wrong data, and the cost is one erased symbol at such an
-       end. Tying the verdict to evidence in L's window alone needs the
-       input level against the last frame's, which was not built.
-     - record_expiry (6 dB, the last symbols of both frames may be erased)
+     - Partly fixed. Only evidence of lost samples sets the verdict: a
+       candidate inside L's window, a slipped or moved candidate, a missed
+       frame with no candidate taken, or one whose candidates all lay before
+       E. A power drop or a bad mark after the end no longer erases L. The
+       end of a transmission at an SNR where no pause is seen still erases
+       it (no candidate is taken), because the input level against the last
+       frame's, which would tell that end from a hidden preamble, was not
+       built.
+     - dropout_1024_zeros_next_preamble and dropout_256_zeros_next_preamble
+       (no symbol of F erased); record_expiry (6 dB, the last symbols of
+       both frames erased)
    * - The 5P/2 missed-frame limit declares a loss of lock for a gap between
        frames of 1.2 to 2.2 periods that is not seen as a pause (6 dB SNR).
      - medium

@@ -234,8 +234,8 @@ in order, each with its data carriers in increasing c, each exactly once. The
 first beat has the frame start flag and the last has ``m_axis_tlast`` with
 end status 0. A frame whose header fails sends no beat.
 
-A data symbol whose quality mark is bad, and the last data symbol when the
-tail check below erases it, is sent in its place as erasures. Every beat of
+A data symbol whose quality mark is bad, or which the slip rules of Loss of
+lock and holdover erase, is sent in its place as erasures. Every beat of
 the symbol has the erasure flag set, LLRs 0 and CSI 0, and no other beat of
 the frame is erased. The mark is the symbol's own (see Loss of
 lock and holdover below), so whether a symbol is erased does not depend on
@@ -401,28 +401,33 @@ of two bad marks at most keeps them within the bound. A slip that hides the
 next preamble is declared by the missed-frame rule 2.5 periods after the
 end by count, and its lost samples add to that.
 
-Tail check. A slip that starts within about 150 samples of a frame's end can
-leave the last data symbol's mark good although its window holds samples of
-the next frame. The last data symbol of a frame whose timeline ends while
-lock is held, if its mark is good, is therefore processed only once the
-missed-frame watch has stopped. It is erased when the watch stops with a
-loss of lock, or with a candidate whose preamble passes the
-cross-correlation at a refined position p with p + 16 < E + G - G/8, that
-is with its guard, less 16 samples of refinement error, inside the symbol's
-FFT window. Otherwise it is sent as data. The wait ends at the latest 4.5 symbol periods
+A slip that starts within about 150 samples of a frame's end can leave the
+last data symbol's mark good although its window holds samples of the next
+frame. The last data symbol of a frame whose timeline ends while lock is
+held, if its mark is good, is therefore processed only once the
+missed-frame watch has stopped (the tail check). It is erased when the watch
+stops with evidence of lost samples: a candidate that passes the
+cross-correlation at a refined position p with p - G + 16 < W, where W is
+the end of that symbol's FFT window and G the candidate's own guard (the
+candidate's guard, less 16 samples of refinement error, lies inside the
+window); a loss of lock from a slipped or moved timeline; or a loss of lock
+from a missed frame when no candidate was taken, or when every candidate
+taken lay before the frame's end by count. Otherwise it is sent as data. The wait also ends 4.5 symbol periods
 of input after the frame's end by count, or one symbol period at the top
 rate after the input stops, and the symbol is then sent as data unless lock
-was lost. The symbol leaves about two symbol periods later than the frame's
-other symbols would suggest, in its place in the output order. A slip near
-the end of an earlier data symbol s moves the window of s + 1 as a whole,
-which turns the slope of its pilots and marks it bad. When the report of
-s + 1 is bad with an SNR at or above SNR_LOW and a slope that differs from
-that of s by more than PHASE_JUMP, symbol s is erased as well. Every data
-symbol waits for the report of the next one for this. A slip of at most 16 + G/8 samples at a frame's end (18
-samples at N = 256 and 24 at N = 1024, guard 1/16) is not seen, and leaves
-at most 16 samples of the next frame's guard in the window. A change of the
-first path between frames by more than 16 + G/8 samples erases the last
-symbol although no sample was lost.
+was lost. The symbol keeps its place in the output order and leaves about
+two symbol periods later than it would without the check.
+
+A slip near the end of an earlier data symbol s moves the window of s + 1 as
+a whole, which turns the slope of its pilots and marks it bad. When the
+report of s + 1 is bad, with an SNR at or above SNR_LOW and a pilot slope
+that differs from the slope of s by more than PHASE_JUMP, symbol s is erased
+as well, and every data symbol waits for the report of the next one for
+this. A slip of at most 16 + G/8 samples at a frame's end (18 samples at
+N = 256 and 24 at N = 1024, guard 1/16) is not seen, and leaves at most 16
+samples of the next frame's guard in the window. A change of the first path
+between frames by more than 16 + G/8 samples erases the last symbol although
+no sample was lost.
 
 In holdover the frame's timeline, the NCO and the tracking loops carry on.
 Symbols are transformed, processed and sent in order, the bad ones as

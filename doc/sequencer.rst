@@ -681,13 +681,20 @@ pair presented lies at or after E + 9 (N + G) / 2, or after 8 (N + G)
 clocks in which no pair has been presented (the input has stopped). No
 pause restarts it. The tail verdict is cleared in the
 decision clock of every frame end and set in the decision clock in which the
-watch stops, while lock is held, with one of these:
+watch stops, while lock is held, with evidence of lost samples:
 
-* a loss of lock, of any cause;
-* a candidate passed with the intrude flag.
+* a candidate passed with the intrude flag;
+* a loss of lock from a slipped or moved candidate;
+* a loss of lock from a missed frame at E + 5 (N + G) / 2, with no
+  candidate taken;
+* a loss of lock from a missed frame at 7 (N + G) / 2, when a candidate
+  taken during the watch had its coarse position before E (the sequencer
+  sends this with its take strobe).
 
-It stays clear when the watch stops with a candidate passed without the
-flag or with the end of the transmission. The limits of the watch and of the
+It stays clear when the watch stops otherwise: a candidate passed without
+the flag, the end of the transmission, or a loss of lock from an input power
+drop, a bad mark or a missed frame whose candidates all lay at or after E.
+The last symbol then leaves as its own mark says. The limits of the watch and of the
 hold are computed from E and from N + G of the context in use, which is the
 last frame's until the next candidate is taken, so a register write made
 during the hold applies from the next acquisition. A datapath reset's clear
