@@ -382,8 +382,8 @@ causes:
   10 dB SNR or more. The count is in input samples from the end of the timeline
   and starts again from the first sample of every pause, so a shorter pause
   of the transmitter between frames keeps lock. A frame is also missed when
-  no detection has been taken as a candidate, and no pause seen, by 2.5
-  periods after the frame's end by count, which is where a slip that hides
+  no detection has been taken as a candidate or waits in the queue, and no
+  pause has been seen, by 2.5 periods after the frame's end by count, which is where a slip that hides
   the next preamble is declared. One symbol
   period of that frame (N + G samples) in all paused is taken as the end of
   the transmission, and lock is released without an event. A gap between
@@ -413,7 +413,7 @@ candidate's guard, less 16 samples of refinement error, lies inside the
 window); a loss of lock from a slipped or moved timeline; or a loss of lock
 from a missed frame when no candidate was taken, or when every candidate
 taken lay before the frame's end by count. Otherwise it is sent as data. The wait also ends 4.5 symbol periods
-of input after the frame's end by count, or one symbol period at the top
+of input after the timeline's end, or one symbol period at the top
 rate after the input stops, and the symbol is then sent as data unless lock
 was lost. The symbol keeps its place in the output order and leaves about
 two symbol periods later than it would without the check.

@@ -657,9 +657,9 @@ A missed frame is decided in a clock in which the gap count is at least
 7 (N + G) / 2 and there is no pause, so in the clock after the pair that
 completes the count or in the first clock after a pause. It is also decided
 in a clock in which the watch runs, no candidate has been taken since it
-started (the sequencer's take strobe, registered), the quiet count is 0,
-there is no pause, and the pair presented lies at or after
-E + 5 (N + G) / 2, with E the sequencer's end by count of the frame (the
+started (the sequencer's take strobe, registered), no detection waits at
+the head of the detector's queue, the quiet count is 0, there is no pause,
+and the pair presented lies at or after E + 5 (N + G) / 2, with E the sequencer's end by count of the frame (the
 limit registered from E in every clock). This second limit counts from E
 itself, because the last data job can wait for a slot after its samples
 have arrived, and a slip that hides the next preamble must be declared
@@ -677,8 +677,9 @@ although its FFT window holds samples of the next frame, which the next
 preamble's position shows. The tail wait is high while the missed-frame
 watch runs, lock is held and the hold's own bound has not been reached. The
 bound is reached, and stays reached until the next watch starts, when the
-pair presented lies at or after E + 9 (N + G) / 2, or after 8 (N + G)
-clocks in which no pair has been presented (the input has stopped). No
+pair presented lies 9 (N + G) / 2 or more after the pair presented when the
+watch started, or after 8 (N + G) clocks in which no pair has been presented
+(the input has stopped). No
 pause restarts it. The tail verdict is cleared in the
 decision clock of every frame end and set in the decision clock in which the
 watch stops, while lock is held, with evidence of lost samples:

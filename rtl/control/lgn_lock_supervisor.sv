@@ -29,6 +29,7 @@ module lgn_lock_supervisor
     input  logic                                        frame_moved,
     input  logic                                        candidate_taken,
     input  logic                                        candidate_before_end,
+    input  logic                                        detection_waiting,
     input  logic                                        frame_slipped,
     input  logic        [      SIDX_W-1:0]              frame_end_sidx,
     input  logic                                        frame_end,
@@ -469,7 +470,10 @@ module lgn_lock_supervisor
     end
   end
 
-  assign frame_silent = watch && !taken_seen && (quiet_count == '0) && !pause && after_or_at(
+  // A detection still waiting in the queue counts as taken, because the last data job can be
+  // accepted long after the end when the passes run late.
+  assign frame_silent = watch && !taken_seen && !detection_waiting && (quiet_count == '0) &&
+      !pause && after_or_at(
       pair_sidx, silent_limit
   );
   assign frame_missing = (watch && !pause && (watch_count >= watch_limit)) || frame_silent;
@@ -551,14 +555,17 @@ module lgn_lock_supervisor
   end
 
   // The hold has its own bound, which no pause can restart and which also ends when the input
-  // stops: four and a half periods past the end, or one period at the top rate with no pair.
+  // stops: four and a half periods of input after the watch starts, or one period at the top
+  // rate with no pair.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_limit  <= '0;
       idle_clocks <= '0;
       hold_done   <= 1'b0;
     end else begin
-      hold_limit <= frame_end_sidx + SIDX_W'(period << 2) + SIDX_W'(period >> 1);
+      if (!watch) begin
+        hold_limit <= pair_sidx + SIDX_W'(period << 2) + SIDX_W'(period >> 1);
+      end
       if (pair_valid || !watch) begin
         idle_clocks <= '0;
       end else if (idle_clocks != '1) begin

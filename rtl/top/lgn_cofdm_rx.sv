@@ -640,6 +640,7 @@ module lgn_cofdm_rx
       .frame_moved         (seq_frame_moved),
       .candidate_taken     (seq_candidate_taken),
       .candidate_before_end(seq_candidate_before_end),
+      .detection_waiting   (det_valid),
       .frame_slipped       (seq_frame_slipped),
       .frame_end_sidx      (seq_frame_end_sidx),
       .frame_end           (seq_frame_end),
