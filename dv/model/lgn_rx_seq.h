@@ -19,6 +19,8 @@ struct Event;
 
 namespace lgn {
 
+class RxFront;
+
 // one pass request as the sequencer issues it
 struct SeqPass {
   int slot = 0;
@@ -77,10 +79,14 @@ class RxSequencer {
   // front end
   void pair(long long cycle, uint32_t sidx);
   void detection(long long cycle, uint32_t position, int frac_cfo);
-  void detection_dropped(long long cycle);
   void integer_result(long long cycle, bool ok);
   void xcorr_request(long long cycle);
   void xcorr_result(long long cycle, bool ok, uint32_t position);
+
+  // Detections formed by the front end model, after each of its clocks. They
+  // enter the queue in the clock the detector document gives, and the
+  // design's detect, int_cfo and xcorr probes are only compared.
+  void front_clock(const RxFront &front, long long clock);
   void skew_error(long long cycle);
   void overrun(long long cycle);
   void clear(long long cycle);
@@ -88,7 +94,7 @@ class RxSequencer {
 
   // back end
   void fft_done(long long cycle, int slot);
-  void pilot_report(long long cycle, int slot, int sym, bool bad);
+  void pilot_report(long long cycle, int slot, int sym, bool bad, unsigned snr, int slope);
   void window_move(long long cycle, bool later);
   void window_shown(long long cycle, bool later);
   void gain_shown(long long cycle, int ant);
@@ -149,6 +155,9 @@ class RxSequencer {
   void summary(FILE *file) const;
 
   SeqCount searches;
+  SeqCount entries;
+  SeqCount integers;
+  SeqCount xcorrs;
   SeqCount detections;
   SeqCount moves;
   SeqCount gains;
@@ -168,6 +177,8 @@ class RxSequencer {
   long long holdover_endings = 0;
   long long forced_taken = 0;
   long long early_rejected = 0;
+  long long extra_erasures = 0;
+  long long record_lapses = 0;
 
  private:
   enum State {
@@ -187,11 +198,21 @@ class RxSequencer {
     long long cycle = 0;
   };
 
+  // a detection arriving at the queue, entered or dropped at a full queue
+  struct Arrival {
+    long long cycle = 0;
+    uint32_t position = 0;
+    int frac_cfo = 0;
+    bool dropped = false;
+  };
+
   enum SlotState { SLOT_FREE, SLOT_BUSY, SLOT_FREEING };
 
   struct Slot {
     SlotState state = SLOT_FREE;
+    long long free_from = -1;
     bool fft_done = false;
+    long long fft_done_cycle = -1;
     long long report_cycle = -1;
     long long frame = -1;
     bool cut = false;
@@ -204,6 +225,7 @@ class RxSequencer {
     int kind = KIND_DATA;
     int passes_issued = 0;
     int passes = 1;
+    bool erase = false;
     int iterations = 0;
     long long frame = 0;
   };
@@ -226,7 +248,11 @@ class RxSequencer {
     bool latest_mark_bad = false;
     int handed = 0;
     uint32_t end_by_count = 0;
+    long long header_cycle = -1;
     std::vector<long long> report_cycle;
+    std::vector<bool> report_bad;
+    std::vector<unsigned> report_snr;
+    std::vector<int> report_slope;
   };
 
   struct Move {
@@ -254,6 +280,11 @@ class RxSequencer {
   };
 
   void probe(const lgn_stage::Event &event);
+  void connect_front();
+  void admit(long long cycle);
+  void arrival_shown(const Arrival &design);
+  void match_arrivals();
+  static std::string arrival_text(const Arrival &a);
   void header_result(long long cycle, bool good, int constellation, int num_data);
   void judge(long long cycle, bool early);
   void strobe(const Strobe &model);
@@ -277,17 +308,22 @@ class RxSequencer {
   void leave_queue(const Queued &entry, long long cycle);
   bool holdover_candidate(const Queued &detection) const;
   void capture(long long cycle, const Queued &detection);
-  void apply_moves(long long cycle);
+  void settle_moves(long long now);
   uint32_t useful_start(int sym) const;
   bool expected_job(FftJob &job) const;
   void end_timeline(long long cycle);
   void cut_frame(long long cycle, int sym, int end_status);
   void check_cut_due(long long cycle);
   void try_close(long long cycle);
-  void free_slot(int slot);
+  void free_slot(int slot, long long from);
+  void free_cut(int slot, long long cycle);
   void idle_check(long long cycle);
   bool idle() const;
   Frame *frame_of(long long index);
+  const Frame *frame_by(long long index) const;
+  bool successor_erased(const Symbol &head, long long cycle) const;
+  bool last_symbol_held(const Symbol &head) const;
+  uint32_t level_value(long long cycle) const;
 
   int num_ant_ = 2;
   int n_max_ = 1024;
@@ -299,6 +335,11 @@ class RxSequencer {
   std::vector<EstimateListener> estimate_listeners_;
   int probe_handle_ = -1;
   bool armed_ = false;
+  bool front_driven_ = false;
+  size_t front_seen_ = 0;
+  std::deque<Queued> forming_;
+  std::deque<Arrival> arrivals_model_;
+  std::deque<Arrival> arrivals_shown_;
   bool forced_ = false;
   LockInputs *lock_inputs_ = nullptr;
   const LockView *lock_view_ = nullptr;
@@ -306,6 +347,8 @@ class RxSequencer {
   long long now_ = 0;
 
   std::vector<std::pair<long long, uint32_t>> frame_writes_;
+  std::vector<std::pair<long long, uint32_t>> level_writes_;
+  int good_backoff_ = 0;
   bool enable_ = true;
   bool cfg_error_ = false;
   int search_log2n_ = 8;
@@ -353,9 +396,14 @@ class RxSequencer {
   long long last_pair_cycle_ = -1;
   bool pairs_seen_ = false;
   std::deque<Move> moves_;
+  std::deque<Move> requests_;
+  long long move_earliest_ = 0;
+  long long move_applied_ = -10;
   std::deque<Move> moves_expected_;
   int outstanding_ = 0;
   int preamble_slot_ = -1;
+  int next_slot_ = 0;
+  long long final_done_ = -10;
 
   Slot slots_[4];
   std::deque<Symbol> pass_queue_;
