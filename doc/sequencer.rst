@@ -657,9 +657,9 @@ A missed frame is decided in a clock in which the gap count is at least
 7 (N + G) / 2 and there is no pause, so in the clock after the pair that
 completes the count or in the first clock after a pause. It is also decided
 in a clock in which the watch runs, no candidate has been taken since it
-started (the sequencer's take strobe, registered), the quiet count is 0,
-there is no pause, and the pair presented lies at or after
-E + 5 (N + G) / 2, with E the sequencer's end by count of the frame (the
+started (the sequencer's take strobe, registered), no detection waits at
+the head of the detector's queue, the quiet count is 0, there is no pause,
+and the pair presented lies at or after E + 5 (N + G) / 2, with E the sequencer's end by count of the frame (the
 limit registered from E in every clock). This second limit counts from E
 itself, because the last data job can wait for a slot after its samples
 have arrived, and a slip that hides the next preamble must be declared
@@ -677,17 +677,25 @@ although its FFT window holds samples of the next frame, which the next
 preamble's position shows. The tail wait is high while the missed-frame
 watch runs, lock is held and the hold's own bound has not been reached. The
 bound is reached, and stays reached until the next watch starts, when the
-pair presented lies at or after E + 9 (N + G) / 2, or after 8 (N + G)
-clocks in which no pair has been presented (the input has stopped). No
+pair presented lies 9 (N + G) / 2 or more after the pair presented when the
+watch started, or after 8 (N + G) clocks in which no pair has been presented
+(the input has stopped). No
 pause restarts it. The tail verdict is cleared in the
 decision clock of every frame end and set in the decision clock in which the
-watch stops, while lock is held, with one of these:
+watch stops, while lock is held, with evidence of lost samples:
 
-* a loss of lock, of any cause;
-* a candidate passed with the intrude flag.
+* a candidate passed with the intrude flag;
+* a loss of lock from a slipped or moved candidate;
+* a loss of lock from a missed frame at E + 5 (N + G) / 2, with no
+  candidate taken;
+* a loss of lock from a missed frame at 7 (N + G) / 2, when a candidate
+  taken during the watch had its coarse position before E (the sequencer
+  sends this with its take strobe).
 
-It stays clear when the watch stops with a candidate passed without the
-flag or with the end of the transmission. The limits of the watch and of the
+It stays clear when the watch stops otherwise: a candidate passed without
+the flag, the end of the transmission, or a loss of lock from an input power
+drop, a bad mark or a missed frame whose candidates all lay at or after E.
+The last symbol then leaves as its own mark says. The limits of the watch and of the
 hold are computed from E and from N + G of the context in use, which is the
 last frame's until the next candidate is taken, so a register write made
 during the hold applies from the next acquisition. A datapath reset's clear
