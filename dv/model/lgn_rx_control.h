@@ -155,8 +155,12 @@ class LockInputs {
     (void)intrude;
     (void)moved;
   }
-  // a detection taken from the queue as the next candidate
-  virtual void candidate_taken(long long cycle) { (void)cycle; }
+  // a detection taken from the queue as the next candidate, and whether its
+  // coarse position lies before the recorded end by count
+  virtual void candidate_taken(long long cycle, bool before_end) {
+    (void)cycle;
+    (void)before_end;
+  }
   // the end record lapsed at the write index E + D
   virtual void record_lapse(long long cycle) { (void)cycle; }
   virtual void datapath_reset(long long cycle) = 0;

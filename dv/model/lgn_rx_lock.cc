@@ -126,8 +126,10 @@ void LockSupervisor::candidate_flags(long long cycle, bool intrude, bool moved) 
   if (!front_driven_) run_until(cycle - 1);
 }
 
-void LockSupervisor::candidate_taken(long long cycle) {
-  at(cycle).taken = true;
+void LockSupervisor::candidate_taken(long long cycle, bool before_end) {
+  Strobes &strobes = at(cycle);
+  strobes.taken = true;
+  strobes.taken_before_end = before_end;
   if (!front_driven_) run_until(cycle - 1);
 }
 
@@ -311,11 +313,12 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
     last_pair_ = sidx;
   }
 
-  // the tail hold ends at pair E + 9P/2, or after 8P clocks without a pair
+  // the tail hold ends 9P/2 pairs after the pair of the watch's start, or
+  // after 8P clocks without a pair
   if (watch_ && !tail_bounded_) {
     idle_clocks_ = pair ? 0 : idle_clocks_ + 1;
-    const uint32_t bound = end_by_count_ + static_cast<uint32_t>(9 * watch_period_ / 2);
-    if ((pair && end_known_ && ahead(sidx, bound) >= 0) || idle_clocks_ >= 8LL * watch_period_)
+    const uint32_t bound = watch_pair_ + static_cast<uint32_t>(9 * watch_period_ / 2);
+    if ((pair && ahead(sidx, bound) >= 0) || idle_clocks_ >= 8LL * watch_period_)
       tail_bounded_ = true;
   }
   tail_record(clock);
@@ -396,12 +399,16 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   if (report && mark.jump) cause |= CAUSE_PHASE_JUMP;
   if (report && mark.bad && bad_run_ + 1 >= std::max(1, cfg_.bad_run)) cause |= CAUSE_BAD_RUN;
   if (report && mark.bad && watch_) cause |= CAUSE_LATE_BAD_MARK;
-  if (watch_ && 2 * gap_ >= 7LL * watch_period_ && !pause_) cause |= CAUSE_MISSED_FRAME;
+  const bool missed_gap = watch_ && 2 * gap_ >= 7LL * watch_period_ && !pause_;
+  if (missed_gap) cause |= CAUSE_MISSED_FRAME;
 
-  // the second limit, counted from the frame's end itself
-  if (watch_ && !taken_in_watch_ && quiet_ == 0 && !pause_ && end_known_ && newest_valid_ &&
-      ahead(newest_pair_, end_by_count_ + static_cast<uint32_t>(5 * watch_period_ / 2)) >= 0)
-    cause |= CAUSE_MISSED_FRAME;
+  // the second limit, counted from the frame's end itself while no candidate
+  // was taken and no detection waits
+  const bool missed_end =
+      watch_ && !taken_in_watch_ && quiet_ == 0 && !pause_ && end_known_ && newest_valid_ &&
+      ahead(newest_pair_, end_by_count_ + static_cast<uint32_t>(5 * watch_period_ / 2)) >= 0 &&
+      !rx_sequencer().detection_waiting(clock);
+  if (missed_end) cause |= CAUSE_MISSED_FRAME;
   const bool loss = held && cause != 0;
 
   // relock
@@ -470,10 +477,16 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   // missed-frame watch and the tail verdict of the last data symbol
   bool release = false;
   if (watch_ && period_ > 0 && quiet_ >= watch_period_) release = true;
-  if (strobes.taken) taken_in_watch_ = true;
+  // the verdict takes only evidence of lost samples
+  if (strobes.taken) {
+    taken_in_watch_ = true;
+    if (strobes.taken_before_end) taken_before_end_ = true;
+  }
   if (strobes.frame_end) verdict_ = false;
   if (watch_ && (candidate || loss || release)) {
-    if (held && !tail_bounded_ && (loss || (candidate && strobes.intrude))) verdict_ = true;
+    const bool lost = (candidate && strobes.intrude) || (loss && (cause & CAUSE_SLIP)) ||
+                      (loss && missed_end) || (loss && missed_gap && taken_before_end_);
+    if (held && !tail_bounded_ && lost) verdict_ = true;
     watch_ = false;
   }
   if (strobes.frame_end && state == LOCK_LOCKED) {
@@ -482,8 +495,10 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
     watch_period_ = period_;
     gap_ = quiet_ = 0;
     taken_in_watch_ = false;
+    taken_before_end_ = false;
     tail_bounded_ = false;
     idle_clocks_ = 0;
+    watch_pair_ = newest_pair_;
   }
   if (candidate) {
     period_ = strobes.period;

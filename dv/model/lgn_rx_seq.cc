@@ -426,6 +426,15 @@ bool RxSequencer::stale(const Queued &d) const {
   return distance(d.position, last->end_by_count) < -(n / 8);
 }
 
+// a detection at the head of the queue in a clock, from its entry clock up
+// to and including the clock that takes it
+bool RxSequencer::detection_waiting(long long cycle) {
+  admit(cycle + 1);
+  for (const auto &entry : waiting_log_)
+    if (entry.push <= cycle && (entry.pop < 0 || entry.pop >= cycle)) return true;
+  return false;
+}
+
 void RxSequencer::leave_queue(const Queued &entry, long long cycle) {
   for (auto &waiting : waiting_log_)
     if (waiting.pop < 0 && waiting.position == entry.position) {
@@ -499,7 +508,9 @@ void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_c
 // the frame context is captured in the clock after the candidate is taken
 void RxSequencer::capture(long long cycle, const Queued &detection) {
   candidate_ = detection;
-  if (lock_inputs_) lock_inputs_->candidate_taken(cycle);
+  if (lock_inputs_)
+    lock_inputs_->candidate_taken(
+        cycle, good_end_valid_ && !boundary_off_ && distance(detection.position, good_end_) < 0);
   if (frame_.index >= 0) previous_ = frame_;
   frame_ = Frame();
   frame_.index = frames_++;

@@ -138,6 +138,9 @@ class RxSequencer {
   bool detector_enabled() const;
   bool cfg_error() const { return cfg_error_; }
 
+  // a detection waits at the head of the queue in a clock
+  bool detection_waiting(long long cycle);
+
   // the frequency recovery's tracking enable in a clock
   bool track_enable(long long cycle) const;
   long long now() const { return now_; }
