@@ -2513,7 +2513,9 @@ clock.
      - taken from
    * - candidate passed with its coarse position, N + G and its intrude and
        moved flags, early flag of a candidate (rejected or passed),
-       detection taken as a candidate, data jobs, the frame's end by its
+       detection taken as a candidate (with whether its coarse position
+       lies before E), detections waiting at the head of the queue, data
+       jobs, the frame's end by its
        count, frame end, overrun cut, holdover ending, lapse of the end
        record, datapath clear
      - the sequencer model, through ``lgn::LockInputs``
@@ -2539,12 +2541,16 @@ sequencer, which places the candidate's refined position more than 16
 samples before the end by count of the last frame with a good header, or
 the moved flag of a candidate passed (p + 64 < E + G). A missed frame is
 declared by the gap count of 7P/2 or, while no candidate has been taken
-since the watch started, the quiet count is 0 and no pause holds, when the
-pair presented in the decision clock lies at or after E + 5P/2. The model
-also keeps the tail check of the Sequencer document: the tail wait (watch
-running, lock held, bound of E + 9P/2 or 8P clocks without a pair not yet
-reached) and the verdict set when the watch stops with a loss of lock or an
-intruding candidate, each recorded with the clock it holds from. The
+since the watch started, no detection waits at the head of the sequencer
+model's queue, the quiet count is 0 and no pause holds, when the pair
+presented in the decision clock lies at or after E + 5P/2. The model also
+keeps the tail check of the Sequencer document: the tail wait (watch
+running, lock held, and neither 9P/2 pairs after the pair of the watch's
+start nor 8P clocks without a pair reached) and the verdict, set when the
+watch stops with evidence of lost samples (an intruding candidate, a loss
+with the slipped-timeline cause, the missed frame at E + 5P/2, or the one of
+the gap count after a candidate taken with its coarse position before E),
+each recorded with the clock it holds from. The
 sequencer model reads ``holdover()``, ``latest_mark_bad()``,
 ``detection_ends_frame()``, ``tail_wait()`` and ``tail_verdict()`` through
 ``lgn::LockView``, and the model tells it of every release at the end of a
