@@ -439,7 +439,7 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
      - Every data symbol waits for the report of the next one. When that
        report is bad, with an SNR at or above SNR_LOW and a pilot slope
        turned from s's by more than PHASE_JUMP, s is erased as well.
-     - top-level test dropout_1024_slip_prev_erase
+     - top-level test dropout_1024_slip_prev_erase, passes
    * - The hold of the last symbol has no bound when the input stream stops,
        or when the level dips into pauses shorter than the quiet count, so L
        never leaves.
@@ -457,7 +457,9 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
        frame's timing puts it (p + 64 < E + G) is a loss of lock, and the
        candidate is still taken. 64 samples is the allowance for a change
        of the first path between frames.
-     - top-level test dropout_1024_g4_slip_tail
+     - top-level test dropout_1024_g4_slip_tail passes, but in its run the
+       last symbol's own mark was bad and lock was lost at its report, so
+       the moved rule was not reached
    * - The intrude limit used the last frame's guard for the next frame's,
        so a change of guard between frames could hide a slip or erase a good
        symbol.
@@ -518,6 +520,15 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
      - low
      - Corrected in the documents.
      - none needed
+   * - Back-to-back frames whose passes run late (N = 256, three iterations,
+       1.6 kHz fading): the last data job was accepted 3.57 periods after E,
+       so the missed frame at E + 5P/2 fired at once with the next preamble
+       waiting in the queue, and the last symbol was erased. Found by a
+       verification run after the RTL, not by the review.
+     - high
+     - The missed frame at E + 5P/2 also needs the detector's queue to be
+       empty, and the hold's bound counts from the watch's start.
+     - mer_gain_ci_256_it3_ti1 (not rerun on the fix)
    * - Judging detections inside the last data symbol makes detections on
        data symbols (a repeating pilot comb) cost losses of lock.
      - low
