@@ -1996,20 +1996,20 @@ Known issues of the model
 Results of the receiver model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every top-level test of the test lists (140 runs, the ``top.`` names of
-``make test``, two at a time) was run with the sequencer model, the front
-end model, the lock supervisor model, the stage comparison and the register
-checks merged. 136 runs pass. The four that fail are listed known failures
-(acq_detect_1024, acq_random_256, dropout_1024_slip_tail_1ant_stall and
-dropout_1024_slip_end_1ant_stall), and none of them fails on a comparison
-of the receiver model or the sequencer model. With the lock supervisor
-model's early-candidate rule merged afterwards, both slip runs pass (``make
-test ONLY=top.dropout_1024_slip_tail_1ant_stall,top.dropout_1024_slip_end_1ant_stall``).
-The figures are the sums over the 140 runs. The six runs with a forced
-detection that failed on the AGC gate after the early-candidate rule was
-merged (see Results of the front end model) pass again, and so do
-e2e_256_g16, holdover_false_alarm, acq_detect_256, b2b_frames_iter3 and
-both slip runs (``make test ONLY=`` with their names).
+Every top-level test of the test lists (156 runs, the ``top.`` names of
+``make test``, run with ``make test ONLY=...`` two at a time) was run on the
+receiver model with the detections, searches and report clocks from the
+model, LLR_SAT at the pass pipeline's output FIFO, the slots in turn, the
+window move and first-pass rules, and the tail check, successor erasure,
+moved candidate, second missed-frame limit and end record lapse, against
+the design with the same rules. No model comparison differed in any run.
+152 runs pass. acq_detect_1024 and acq_random_256 fail on their own checks
+and are listed known failures. deep_null_off and deep_null_atten fail on
+their own scoreboard: the gap between their frames 2 and 3 reaches the
+missed-frame limit at E + 5P/2, so the design and the model both declare a
+loss of lock and erase the last data symbol of frame 2, which these runs,
+with no sample lost, do not expect. The figures are the sums over the 156
+runs.
 
 .. list-table::
    :header-rows: 1
@@ -2018,45 +2018,79 @@ both slip runs (``make test ONLY=`` with their names).
      - values compared
      - mismatches
    * - output beats, field by field
-     - 2,302,491
+     - 2,419,664
+     - 0
+   * - final-pass beats at the pass pipeline's output FIFO (LLR_SAT)
+     - 2,419,654
+     - 0
+   * - re-estimates of the later passes
+     - 4,965,976
      - 0
    * - search sizes
-     - 203
+     - 228
+     - 0
+   * - detections entering the queue
+     - 1,003
+     - 0
+   * - integer CFO results
+     - 845
+     - 0
+   * - cross-correlation results
+     - 837
      - 0
    * - detections taken
-     - 856
+     - 934
      - 0
    * - FFT jobs
-     - 6,769
+     - 7,161
      - 0
    * - slot descriptors
-     - 6,769
+     - 7,161
      - 0
    * - pass requests
-     - 14,023
+     - 14,446
      - 0
    * - estimate requests
-     - 5,973
+     - 6,294
      - 0
    * - header results
-     - 766
+     - 825
      - 0
    * - sequencer strobes
-     - 1,409
+     - 1,535
      - 0
    * - window moves
      - 16
      - 0
    * - gain updates against the model's AGC gate
-     - 13,422
+     - 14,663
      - 0
    * - closing statuses
      - 5
      - 0
+   * - counter reads
+     - 4,351
+     - 0
+   * - event log reads
+     - 20,304
+     - 0
+   * - lock state changes
+     - 2,377
+     - 0
+   * - losses of lock, relocks and releases
+     - 356
+     - 0
+   * - front end values
+     - 138,727,858
+     - 0
+   * - stage comparison values
+     - 47,381,362
+     - 0
 
-The runs met 147 stale detections, 11 false alarms (2 of them early
-candidates rejected against the last frame's end), 6 cuts, 5 holdover
-endings, 16 window moves and 69 detections forced by the testbench.
+The runs met 157 stale detections, 20 false alarms (8 of them early
+candidates rejected), 6 cuts, 5 holdover endings, 16 window moves, 69
+detections forced by the testbench, 10 symbols erased by the successor or
+tail check and 32 lapses of the end record.
 
 Front end model
 ---------------
@@ -2189,13 +2223,11 @@ does not yet exist:
 Results of the front end model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every top-level test of the test lists (140 runs) was run once with
-``python3 scripts/run_tests.py --jobs 2 --only top.`` (the runs of
-``make test``, two at a time) with the AGC gate, the search size and the
-tracking enable from the sequencer model. No front end comparison differed
-in any run. 136 runs passed, and the 4 others fail on their own checks and
-are listed known failures (acq_detect_1024, acq_random_256,
-dropout_1024_slip_tail_1ant_stall and dropout_1024_slip_end_1ant_stall).
+The 156 runs of Results of the receiver model (``make test ONLY=...``, two at
+a time) ran the front end model with the AGC gate, the search size and the
+tracking enable from the sequencer model, and its detections, integer
+searches and cross-correlations fed the sequencer model. No front end
+comparison differed in any run.
 
 .. list-table::
    :header-rows: 1
@@ -2204,37 +2236,37 @@ dropout_1024_slip_tail_1ant_stall and dropout_1024_slip_end_1ant_stall).
      - values compared
      - mismatches
    * - gain codes in every clock, with every update
-     - 100,802,204 (13,431 updates)
+     - 107,864,567 (14,680 updates)
      - 0
    * - sample pairs and tags
-     - 6,533,387
+     - 7,041,899
      - 0
    * - detector metrics
-     - 6,533,010
+     - 7,041,480
      - 0
    * - plateaus and detections entering the queue
-     - 925 each
+     - 1,003 each
      - 0
    * - detections taken
-     - 856
+     - 934
      - 0
    * - integer CFO results
-     - 777
+     - 845
      - 0
    * - cross-correlation requests and results
-     - 1,542
+     - 1,674
      - 0
    * - frequency word changes and reports taken by the tracking loop
-     - 10,459
+     - 11,459
      - 0
    * - burst phases
-     - 15,273
+     - 16,146
      - 0
    * - rotator output and compensated FFT input samples
-     - 7,960,752 each
+     - 8,373,424 each
      - 0
    * - all front end values
-     - 129,820,862
+     - 138,727,858
      - 0
 
 An earlier run of the same tests, with the sequencer model's gate of that
@@ -2638,9 +2670,10 @@ Known issues of the lock supervisor model
 Results of the lock supervisor model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every top-level test of the test lists was run once with
-``python3 scripts/run_tests.py --jobs 2 --only top.`` (the ``make test``
-runner) on the models and design as merged at the time, 140 runs.
+The 156 runs of Results of the receiver model (``make test ONLY=...``, two at
+a time) ran the lock supervisor model with the tail check, the moved
+candidate, the second missed-frame limit and the end record lapse. No
+comparison differed.
 
 .. list-table::
    :header-rows: 1
@@ -2649,23 +2682,20 @@ runner) on the models and design as merged at the time, 140 runs.
      - compared
      - mismatches
    * - lock state changes (lock probe), with their clocks
-     - 2,201
+     - 2,377
      - 0
    * - losses of lock with their causes, relocks and ends of transmission
        (supervisor probe), with their clocks
-     - 324 (76 losses, 10 relocks, 238 ends of transmission)
-     - 20, in 7 runs
+     - 356 (92 losses, 10 relocks, 254 ends of transmission)
+     - 0
    * - header results, good or failed
-     - 766
+     - 825
      - 0
 
-The 20 differences are all ends of a transmission, 8 to 56 clocks (one to
-seven pairs) apart, in top.acq_random_256, acq_random_256_one_ant,
-acq_random_512, xcorr_reach_256_g4, xcorr_reach_256_g8, xcorr_reach_256_g16
-and xcorr_reach_512_g16. In each of these runs the front end model's AGC
-first gives a gain update that the design does not (or the reverse) before
-the first difference, so the levels that the quiet count sees differ from
-there on. The 26 runs of ``dv/top/tests_lock.list`` show no difference.
+In an earlier run of 140 tests, 20 ends of a transmission differed by 8 to
+56 clocks in the acq_random and xcorr_reach runs, after the front end
+model's AGC had given a gain update that the design did not. The front end
+model's AGC agrees with the design in every run since, and so do these ends.
 
 Floating-point receiver
 -----------------------
