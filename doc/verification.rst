@@ -2695,7 +2695,7 @@ comparison differed.
 In an earlier run of 140 tests, 20 ends of a transmission differed by 8 to
 56 clocks in the acq_random and xcorr_reach runs, after the front end
 model's AGC had given a gain update that the design did not. The front end
-model's AGC agrees with the design in every run since, and so do these ends.
+model's AGC agrees with the design in the 156 runs above, and so do these ends.
 
 Floating-point receiver
 -----------------------
