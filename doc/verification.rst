@@ -1687,12 +1687,14 @@ The receiver model (``dv/model/lgn_rx_model.cc``, class ``lgn::RxModel``) is
 compiled into every top-level simulation and predicts every beat of the
 output stream. It holds the four symbol-buffer slots and their descriptors,
 runs every pass of each symbol through the pass model (combiner, equalizer,
-demapper and re-estimation, ``iterations`` + 1 passes, one final pass for a
-symbol with a bad mark), decodes the signaling symbol's soft values with the
+demapper and re-estimation, ``iterations`` + 1 passes, one final pass for an
+erased symbol), decodes the signaling symbol's soft values with the
 header model, and builds the beats of each data symbol from the decoded
 header: the LLRs and CSI of the final pass, the symbol and carrier, the
 header's constellation, the frame start on carrier 1 of symbol 1, the
-erasure flag from the symbol's quality mark, and ``m_axis_tlast`` on carrier
+erasure flag from the erase flag of the symbol's first pass in the
+sequencer model (its own bad mark, the successor check or the tail check),
+and ``m_axis_tlast`` on carrier
 K - 2 of symbol L. A frame whose header the model fails sends no beat. The
 data symbols after a good header are counted 1, 2 and on by the model, and
 each is demapped with the model's symbol index (for its pilot phase) and the
@@ -1795,10 +1797,16 @@ in that clock.
    * - pass request (pass)
      - slot, pass, final, erase, kind, symbol, frame start and end, log2 N,
        constellation, and the ITERATIONS read in the clock before the first
-       pass
+       pass. A symbol runs as erased for its own bad mark, for a bad report
+       of s + 1 with SNR at or above SNR_LOW whose slope differs from that
+       of s by more than PHASE_JUMP, or, the last data symbol, for the tail
+       verdict
      - the symbol is at the head of the pass queue, transformed and
-       reported, and with TIME_INTERP the report of symbol min(s + 3, L) is
-       in (the last transformed symbol for a cut frame). A first pass is
+       reported, the report of symbol min(s + 1, L) is in, and with
+       TIME_INTERP that of min(s + 3, L) (the last transformed symbol for a
+       cut frame). The last data symbol of a frame that was not cut, with a
+       good mark, is not decided while the lock supervisor model's tail wait
+       is high. A first pass is
        accepted no earlier than the clock after max(d, r, a, h) + 2 and
        f + 3 (FFT done, own report, report ahead, good header, previous
        head's final pass done)
@@ -1856,9 +1864,14 @@ otherwise.
 
 A candidate whose refined position lies more than 16 samples before the end
 by count of the last frame with a good header is judged early. While that
-frame's boundary holds (it did not end in holdover and its latest mark is
-good) such a candidate is rejected as a false alarm with detail 1, and the
-lock supervisor model is told through ``candidate_early()``. When the last
+frame's boundary holds (its end is recorded and it did not end in holdover,
+whatever its latest mark) such a candidate is rejected as a false alarm with
+detail 1, and the lock supervisor model is told through
+``candidate_early()``. A candidate passed carries the intrude flag
+(p + 16 < W + G, with W = E - G/8 of the recording frame) and the moved
+flag (p + 64 < E + G) to the lock supervisor model. The end record lapses,
+as at the end of a transmission, when the pair presented reaches E + D, D
+the sample buffer's depth. When the last
 frame's timeline ended with its last data job, an early candidate is judged
 in the first clock after the wait for that job's report. The record of that
 end is cleared by the resets and by ``transmission_end()``, which the lock
@@ -1904,7 +1917,7 @@ clocks from the design. What is decided in them is the model's.
        the processing of the previous frame
    * - clock in which a job is accepted
      - stage probe job
-     - a job waits for a free slot and for the FFT
+     - a job waits for its slot in turn and for the FFT
    * - clock in which a pass reports done, which frees its slot
      - stage probe seq, op 7
      - the pass pipeline's progress depends on the output's backpressure
@@ -1975,6 +1988,10 @@ Known issues of the model
 * A slot freed for a symbol at or past a cut is taken as free from the
   earliest clock the pass scheduler can free it, because the probes do not
   show when that symbol reaches the head of the queue.
+* The successor check reads LOCK_LEVEL in the clock before the symbol's
+  first pass is accepted, while the design compares in the second clock
+  after the report of s + 1, so a LOCK_LEVEL write between the two would
+  be taken differently. No test names LOCK_LEVEL in its writes.
 
 Results of the receiver model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2494,9 +2511,11 @@ clock.
 
    * - input
      - taken from
-   * - candidate passed with its coarse position and N + G, early flag of
-       a candidate (rejected or passed), data jobs, the frame's end by its
-       count, frame end, overrun cut, holdover ending, datapath clear
+   * - candidate passed with its coarse position, N + G and its intrude and
+       moved flags, early flag of a candidate (rejected or passed),
+       detection taken as a candidate, data jobs, the frame's end by its
+       count, frame end, overrun cut, holdover ending, lapse of the end
+       record, datapath clear
      - the sequencer model, through ``lgn::LockInputs``
    * - header result, good or failed
      - the receiver model's header decoder, through the sequencer model
@@ -2517,10 +2536,19 @@ union of its causes in the decision clock (bad run, phase jump, failed
 header, input power drop, slipped timeline, missed frame and a bad mark
 while the watch runs). The slipped timeline is the early flag of the
 sequencer, which places the candidate's refined position more than 16
-samples before the end by count of the last frame with a good header. The
-sequencer model reads ``holdover()``, ``latest_mark_bad()`` and
-``detection_ends_frame()`` through ``lgn::LockView``, and the model tells it
-of every release at the end of a transmission
+samples before the end by count of the last frame with a good header, or
+the moved flag of a candidate passed (p + 64 < E + G). A missed frame is
+declared by the gap count of 7P/2 or, while no candidate has been taken
+since the watch started, the quiet count is 0 and no pause holds, when the
+pair presented in the decision clock lies at or after E + 5P/2. The model
+also keeps the tail check of the Sequencer document: the tail wait (watch
+running, lock held, bound of E + 9P/2 or 8P clocks without a pair not yet
+reached) and the verdict set when the watch stops with a loss of lock or an
+intruding candidate, each recorded with the clock it holds from. The
+sequencer model reads ``holdover()``, ``latest_mark_bad()``,
+``detection_ends_frame()``, ``tail_wait()`` and ``tail_verdict()`` through
+``lgn::LockView``, and the model tells it of every release at the end of a
+transmission
 (``RxSequencer::transmission_end()``). They give the state after the last clock that the front
 end model has run, which lags the port by up to one input sample period.
 
