@@ -553,6 +553,31 @@ lies where the receiver places it.
        in holdover, false or not, ends it, as the Loss of lock and holdover
        section states), and the counters, events and lock state are right.
        The run prints whether F ended early
+   * - dropout runs of the tail check
+     - the dropout run with its options: ``+place=last`` and
+       ``+place_offset`` place the slip at a fixed offset into F's last data
+       symbol (negative into the one before), ``+dropout_len`` sets its
+       length, ``+next_qpsk`` sends B in QPSK, ``+jump_last`` turns the
+       phase by 180 degrees at F's last data symbol. The runs are
+       dropout_1024_slip_tail_erase (200 samples from 150 before F's end,
+       one antenna, stall), dropout_256_slip_tail_erase (from 60 before),
+       dropout_256_slip_small_erase (32 samples from 20 before),
+       dropout_1024_slip_prev_erase (from 150 before the end of L - 1),
+       dropout_1024_g4_slip_tail (guard 1/4, from 132 before),
+       dropout_1024_slip_tail_jump (jump, then a slip from 20 before), and
+       dropout_1024_zeros_next_preamble and dropout_256_zeros_next_preamble
+       (a signal dropout from B's guard start)
+     - as the dropout run, and with ``+require_erased`` every data symbol of F
+       whose window holds samples from after the slip leaves as erasures or
+       not at all, with ``+reject_next`` B is not acquired, and with
+       ``+flag_free`` no loss of lock is required (a slip within the guard's
+       reach). B, when delivered, has no bit error in QPSK
+   * - record_expiry
+     - N = 256, 6 dB SNR, so that no pause is seen. F (L = 4), then a gap of
+       the sample buffer's depth plus 4 (N + G), then B (L = 3)
+     - the record of F's end has lapsed D + 2 (N + G) after it (a
+       hierarchical check of the sequencer's boundary part), F and B
+       delivered, the counters, events and lock state right
    * - slip_long_holdover
      - N = 256, guard 1/16. Frames A (L = 3), F (L = 24), B (L = 3) and C
        (L = 2) back to back, and a slip of 2 (N + G) + 50 samples starting
