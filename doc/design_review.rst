@@ -457,9 +457,10 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
        frame's timing puts it (p + 64 < E + G) is a loss of lock, and the
        candidate is still taken. 64 samples is the allowance for a change
        of the first path between frames.
-     - top-level test dropout_1024_g4_slip_tail passes, but in its run the
-       last symbol's own mark was bad and lock was lost at its report, so
-       the moved rule was not reached
+     - top-level test dropout_1024_g4_slip_end (slip from 60 samples before
+       the end: LOCK_LOSS from the moved candidate at 1.82 periods, L
+       erased), passes; in dropout_1024_g4_slip_tail (from 132 before) L's
+       own mark was bad and lock was lost at its report
    * - The intrude limit used the last frame's guard for the next frame's,
        so a change of guard between frames could hide a slip or erase a good
        symbol.

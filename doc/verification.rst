@@ -563,7 +563,8 @@ lies where the receiver places it.
        one antenna, stall), dropout_256_slip_tail_erase (from 60 before),
        dropout_256_slip_small_erase (32 samples from 20 before),
        dropout_1024_slip_prev_erase (from 150 before the end of L - 1),
-       dropout_1024_g4_slip_tail (guard 1/4, from 132 before),
+       dropout_1024_g4_slip_tail and dropout_1024_g4_slip_end (guard 1/4,
+       from 132 and 60 before),
        dropout_1024_slip_tail_jump (jump, then a slip from 20 before), and
        dropout_1024_zeros_next_preamble and dropout_256_zeros_next_preamble
        (a signal dropout from B's guard start)
