@@ -389,6 +389,10 @@ task automatic test_dropout();
   // what the dropout may spoil
   symbols_touched(frame_f, start, length, form == "slip", touched);
   mark_optional(frame_f, touched);
+  // A slip in a guard moves the next window as a whole, like one at the end of the symbol
+  // before, so the successor rule may erase that symbol too.
+  if (form == "slip" && touched.size() > 0 && touched[0] > 1)
+    env.board.may_erase[frame_f][touched[0] - 1] = 1'b1;
   // A detection in holdover may end F in either form. A false alarm in
   // holdover costs the rest of the frame, as the Loss of lock and holdover
   // section states, and the run reports when that happened.

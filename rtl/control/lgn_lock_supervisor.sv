@@ -30,6 +30,7 @@ module lgn_lock_supervisor
     input  logic                                        candidate_taken,
     input  logic                                        candidate_before_end,
     input  logic                                        detection_waiting,
+    input  logic                                        candidate_busy,
     input  logic                                        frame_slipped,
     input  logic        [      SIDX_W-1:0]              frame_end_sidx,
     input  logic                                        frame_end,
@@ -470,10 +471,11 @@ module lgn_lock_supervisor
     end
   end
 
-  // A detection still waiting in the queue counts as taken, because the last data job can be
-  // accepted long after the end when the passes run late.
-  assign frame_silent = watch && !taken_seen && !detection_waiting && (quiet_count == '0) &&
-      !pause && after_or_at(
+  // A detection still waiting in the queue, or a candidate in flight, counts as taken, because
+  // the last data job can be accepted long after the end when the passes run late, and the
+  // next detection is then taken in the clock before the watch starts.
+  assign frame_silent = watch && !taken_seen && !detection_waiting && !candidate_busy &&
+      (quiet_count == '0) && !pause && after_or_at(
       pair_sidx, silent_limit
   );
   assign frame_missing = (watch && !pause && (watch_count >= watch_limit)) || frame_silent;
