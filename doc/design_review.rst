@@ -438,7 +438,8 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
      - high
      - Every data symbol waits for the report of the next one. When that
        report is bad, with an SNR at or above SNR_LOW and a pilot slope
-       turned from s's by more than PHASE_JUMP, s is erased as well.
+       turned from s's by more than PHASE_JUMP, s is erased as well. A slip
+       in the guard of s + 1 then erases s too, which costs one symbol.
      - top-level test dropout_1024_slip_prev_erase, passes
    * - The hold of the last symbol has no bound when the input stream stops,
        or when the level dips into pauses shorter than the quiet count, so L
@@ -528,8 +529,11 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
        verification run after the RTL, not by the review.
      - high
      - The missed frame at E + 5P/2 also needs the detector's queue to be
-       empty, and the hold's bound counts from the watch's start.
-     - mer_gain_ci_256_it3_ti1 (not rerun on the fix)
+       empty and the sequencer searching with no candidate in flight (the
+       next detection was taken in the clock before the watch started), and
+       the hold's bound counts from the watch's start.
+     - mer_gain_ci_256_it3_ti1: no LOCK_LOSS in the design after the fix
+       (the receiver model had not yet followed it)
    * - Judging detections inside the last data symbol makes detections on
        data symbols (a repeating pilot comb) cost losses of lock.
      - low

@@ -382,8 +382,8 @@ causes:
   10 dB SNR or more. The count is in input samples from the end of the timeline
   and starts again from the first sample of every pause, so a shorter pause
   of the transmitter between frames keeps lock. A frame is also missed when
-  no detection has been taken as a candidate or waits in the queue, and no
-  pause has been seen, by 2.5 periods after the frame's end by count, which is where a slip that hides
+  no detection has been taken as a candidate, is being judged or waits in
+  the queue, and no pause has been seen, by 2.5 periods after the frame's end by count, which is where a slip that hides
   the next preamble is declared. One symbol
   period of that frame (N + G samples) in all paused is taken as the end of
   the transmission, and lock is released without an event. A gap between
@@ -423,7 +423,7 @@ a whole, which turns the slope of its pilots and marks it bad. When the
 report of s + 1 is bad, with an SNR at or above SNR_LOW and a pilot slope
 that differs from the slope of s by more than PHASE_JUMP, symbol s is erased
 as well, and every data symbol waits for the report of the next one for
-this. A slip of at most 16 + G/8 samples at a frame's end (18 samples at
+this. A slip in the guard of s + 1 erases s the same way. A slip of at most 16 + G/8 samples at a frame's end (18 samples at
 N = 256 and 24 at N = 1024, guard 1/16) is not seen, and leaves at most 16
 samples of the next frame's guard in the window. A change of the first path
 between frames by more than 16 + G/8 samples erases the last symbol although

@@ -276,7 +276,9 @@ head is judged from its second clock there.
   difference), the window moved between the two symbols, and symbol s is
   erased as well: it runs as a symbol with a bad mark. The comparison is
   registered and sets the slot's flag in the second clock after the report,
-  which the registered readiness covers. Its first pass is decided once the wait has fallen, and if the
+  which the registered readiness covers. A slip that starts in the guard of
+  s + 1 moves that window as a whole too, so it also erases s, although s
+  holds none of the lost samples' effects. Its first pass is decided once the wait has fallen, and if the
   tail verdict is then set it runs as a symbol with a bad mark: one pass,
   pass 0, with the erase flag. The erasure and the pass count are taken in
   the clock in which the first pass is decided.
@@ -658,7 +660,8 @@ A missed frame is decided in a clock in which the gap count is at least
 completes the count or in the first clock after a pause. It is also decided
 in a clock in which the watch runs, no candidate has been taken since it
 started (the sequencer's take strobe, registered), no detection waits at
-the head of the detector's queue, the quiet count is 0, there is no pause,
+the head of the detector's queue, the sequencer is in its searching state
+with no candidate in flight, the quiet count is 0, there is no pause,
 and the pair presented lies at or after E + 5 (N + G) / 2, with E the sequencer's end by count of the frame (the
 limit registered from E in every clock). This second limit counts from E
 itself, because the last data job can wait for a slot after its samples
