@@ -740,18 +740,15 @@ walk is running. Otherwise the symbol waits in a queue of four marks, and
 the walk of the oldest waiting mark starts in the clock in which the running
 walk's ``report_valid`` is high.
 
-A walk can take longer than an FFT block (about 530 clocks against 512 at
+A walk can take longer than an FFT block (up to about 530 clocks against 512 at
 N = 256 with two antennas, and about 390 against 256 with one), so marks
 pile up when blocks arrive back to back. The queue depth therefore follows
 from the symbol buffer and not from the walk time. A signaling or data
-symbol holds its slot until its final pass, and that pass waits for the
-symbol's report, so the marks of a frame that runs to its end never number
-more than the four slots. A symbol at or past a cut is freed once its FFT is
-done, before its report, but the next frame then adds only its signaling
-mark before its header, because its data jobs wait for the header and the
-header waits for the signaling report, which comes after every earlier one.
-At most five marks are therefore outstanding, one of them in the walk, and
-an assertion checks that a mark never meets a full queue.
+symbol keeps its slot until its final pass or, at or past a cut, until its
+FFT is done and its report is in (see the sequencer document, Pass
+scheduling), and a pass waits for the symbol's report, so at most four marks
+are outstanding and one of them is in the walk. The fourth entry is spare.
+An assertion checks that a mark never meets a full queue.
 
 The walk presents one read at a time and presents it again in every
 following clock until it is granted. A read is refused in exactly the

@@ -95,8 +95,7 @@ module lgn_pilot_report
       (op == OP_STEP && 32'(op_ant) == NA - 1);
 
   // A start that meets a walk in progress waits in the queue. A queued mark belongs to a symbol
-  // that holds its slot until its report is in, or to a cut frame, after which only the next
-  // frame's signaling symbol can be marked before its header, so one entry per slot suffices.
+  // that holds its slot until its report is in, so one entry per slot leaves one to spare.
   localparam int unsigned QUEUE_DEPTH = NUM_SLOTS;
 
   typedef struct packed {
