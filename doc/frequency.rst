@@ -113,12 +113,21 @@ N = 1024 and 3855 at N = 256, both with a 1/16 guard. The pilot report
 averages the advance over the four-symbol pilot cycle and arrives a symbol
 after it, so the loop sees a delay of about three symbol periods, and a
 first-order loop with that delay needs a gain below about 0.45. The reset
-value of ``track_gain``, 320, is a loop gain of 0.08 at N = 256 with a 1/16
-guard, 0.33 at N = 1024 with a 1/16 guard and 0.39 at N = 1024 with a 1/4
-guard, so the loop is stable at every size and guard without a write. The
+value of ``track_gain``, 80, is a loop gain of 0.02 at N = 256 with a 1/16
+guard, 0.08 at N = 1024 with a 1/16 guard and 0.10 at N = 1024 with a 1/4
+guard, so the loop is stable at every size and guard without a write. An
 earlier reset value of 1440 (a loop gain of 1.5 at N = 1024) diverged within
-about 35 symbols. Software that changes N or G may set
-0.4 x 2^20 / (N + G) for a loop gain of 0.4.
+about 35 symbols.
+
+The loop is kept slow because it takes the common phase of a fading channel
+into the NCO as well as a frequency offset. With the delay above it follows
+that phase late, so the phase of the stored pilots bends across the four
+symbols that time interpolation takes as a straight line. The reset value of
+320 used before left the design 2.44 dB below the floating-point receiver at
+N = 512 with time interpolation and three iterations under two paths faded
+at 1.6 kHz (``make mer-ci``, run ``mer_gain_ci_512_it3_ti1``), against
+0.14 dB with 80. Software that changes N or G on a static channel may set
+up to 0.4 x 2^20 / (N + G) for a loop gain of 0.4.
 
 CORDIC rotator
 --------------
