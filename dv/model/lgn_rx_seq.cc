@@ -1,8 +1,10 @@
 #include "lgn_rx_seq.h"
 
 #include <algorithm>
+#include <climits>
 #include <cstdio>
 
+#include "lgn_rx_front.h"
 #include "lgn_rx_model.h"
 #include "lgn_rx_stage_check.h"
 #include "lgn_stage_sink.h"
@@ -14,6 +16,7 @@ namespace {
 
 const int kMargin = 64;
 const int kMoveDelay = 6;
+const size_t kQueueDepth = 4;
 const uint32_t kFrameReset = LGN_COFDM_FRAME_RESET;
 const int kRegControl = LGN_COFDM_CONTROL_OFFSET;
 const int kRegFrame = LGN_COFDM_FRAME_OFFSET;
@@ -119,6 +122,11 @@ void RxSequencer::set_lock(LockInputs *inputs, const LockView *view) {
 void RxSequencer::hardware_reset(long long cycle) {
   armed_ = true;
   now_ = cycle;
+  connect_front();
+  if (front_model()) front_seen_ = front_model()->detection_log().size();
+  forming_.clear();
+  arrivals_model_.clear();
+  arrivals_shown_.clear();
   frame_writes_.clear();
   frame_writes_.push_back({-1, kFrameReset});
   enable_ = true;
@@ -136,9 +144,13 @@ void RxSequencer::hardware_reset(long long cycle) {
   parity_ = false;
   pairs_seen_ = false;
   moves_.clear();
+  requests_.clear();
+  move_applied_ = -10;
   moves_expected_.clear();
   outstanding_ = 0;
   preamble_slot_ = -1;
+  next_slot_ = 0;
+  final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
   pass_queue_.clear();
   descriptors_expected_.clear();
@@ -203,6 +215,7 @@ bool RxSequencer::idle() const { return state_ == IDLE && queue_.empty() && !flu
 
 void RxSequencer::register_write(long long cycle, int address, uint32_t data, int strobe) {
   now_ = cycle;
+  admit(cycle);
   if ((address & 0xffc) == kRegFrame) {
     const uint32_t value = apb_merge(frame_value(cycle + 1), data, strobe);
     frame_writes_.push_back({cycle, value});
@@ -269,6 +282,7 @@ void RxSequencer::search_shown(long long cycle, int log2n) {
 
 void RxSequencer::pair(long long cycle, uint32_t sidx) {
   now_ = cycle;
+  settle_moves(cycle);
   last_pair_ = sidx;
   last_pair_cycle_ = cycle;
   pairs_seen_ = true;
@@ -297,7 +311,7 @@ void RxSequencer::pair(long long cycle, uint32_t sidx) {
 }
 
 void RxSequencer::detection(long long cycle, uint32_t position, int frac_cfo) {
-  now_ = cycle;
+  now_ = std::max(now_, cycle);
   Queued entry;
   entry.position = position;
   entry.frac_cfo = frac_cfo;
@@ -307,7 +321,73 @@ void RxSequencer::detection(long long cycle, uint32_t position, int frac_cfo) {
   while (waiting_log_.size() > 32) waiting_log_.pop_front();
 }
 
-void RxSequencer::detection_dropped(long long cycle) { now_ = cycle; }
+// The front end model is opened by its own monitor, so it is looked for at
+// every hardware reset. Without it the probes feed the queue and the searches.
+void RxSequencer::connect_front() {
+  if (front_driven_ || !front_model()) return;
+  front_driven_ = true;
+  observe_front([this](const RxFront &front, int64_t clock) { front_clock(front, clock); });
+}
+
+// A detection is formed well before it reaches the queue. A reset or clear
+// of the front end drops those still on their way.
+void RxSequencer::front_clock(const RxFront &front, long long clock) {
+  const std::vector<Detection> &log = front.detection_log();
+  if (front.in_reset() || front.clearing()) {
+    forming_.clear();
+    front_seen_ = log.size();
+    return;
+  }
+  for (; front_seen_ < log.size(); front_seen_++) {
+    Queued formed;
+    formed.position = log[front_seen_].position;
+    formed.frac_cfo = log[front_seen_].frac_cfo;
+    formed.cycle = log[front_seen_].clock;
+    forming_.push_back(formed);
+  }
+  if (armed_) admit(clock + 1);
+}
+
+// detections arriving before the given clock, dropped at a full queue
+void RxSequencer::admit(long long cycle) {
+  while (!forming_.empty() && forming_.front().cycle < cycle) {
+    const Queued formed = forming_.front();
+    forming_.pop_front();
+    Arrival arrival;
+    arrival.cycle = formed.cycle;
+    arrival.position = formed.position;
+    arrival.frac_cfo = formed.frac_cfo;
+    arrival.dropped = queue_.size() >= kQueueDepth;
+    if (!arrival.dropped) detection(formed.cycle, formed.position, formed.frac_cfo);
+    arrivals_model_.push_back(arrival);
+  }
+  match_arrivals();
+}
+
+std::string RxSequencer::arrival_text(const Arrival &a) {
+  char text[120];
+  std::snprintf(text, sizeof(text), "clock %lld position %u frac_cfo %d %s", a.cycle, a.position,
+                a.frac_cfo, a.dropped ? "dropped" : "entered");
+  return text;
+}
+
+void RxSequencer::arrival_shown(const Arrival &design) {
+  arrivals_shown_.push_back(design);
+  match_arrivals();
+}
+
+void RxSequencer::match_arrivals() {
+  while (!arrivals_model_.empty() && !arrivals_shown_.empty()) {
+    const Arrival model = arrivals_model_.front();
+    const Arrival design = arrivals_shown_.front();
+    arrivals_model_.pop_front();
+    arrivals_shown_.pop_front();
+    entries.check(model.cycle == design.cycle && model.position == design.position &&
+                      model.frac_cfo == design.frac_cfo && model.dropped == design.dropped,
+                  design.cycle,
+                  "detection arriving " + arrival_text(design) + ", model " + arrival_text(model));
+  }
+}
 
 // samples no longer buffered, or a detection before the end of the last
 // good frame, or in holdover one that cannot end the frame
@@ -423,28 +503,59 @@ uint32_t RxSequencer::useful_start(int sym) const {
   return frame_.refined + static_cast<uint32_t>((sym + 1) * (frame_.n + frame_.g));
 }
 
-// window moves take effect in the clock after their decision
-void RxSequencer::apply_moves(long long cycle) {
-  while (!moves_.empty() && moves_.front().cycle + 1 < cycle) {
+// A move is pending from the clock after its request, and is decided in the
+// first clock of the wait for a data job in which the window limits are
+// current and the job is not issued, and applied in the next clock. Requests
+// reach the model six clocks ahead, so they and the decisions are taken in
+// clock order up to the clock before now.
+void RxSequencer::settle_moves(long long now) {
+  while (true) {
+    long long decide = LLONG_MAX;
+    if (!moves_.empty())
+      decide = std::max(std::max(moves_.front().cycle + 1, move_earliest_), move_applied_ + 3);
+    const long long request = requests_.empty() ? LLONG_MAX : requests_.front().cycle;
+
+    // a second request before the first is applied cancels it or is dropped
+    if (request < now && request <= decide) {
+      const Move move = requests_.front();
+      requests_.pop_front();
+      if (state_ != DATA_JOBS || frame_.cut) continue;
+      if (moves_.empty())
+        moves_.push_back(move);
+      else if (moves_.front().step != move.step)
+        moves_.clear();
+      continue;
+    }
+    if (decide >= now) return;
+    if (state_ != DATA_JOBS || frame_.cut) {
+      moves_.clear();
+      continue;
+    }
+
+    // A job issued by then, due from the clock after the one presenting pair
+    // start + N + 1 and with its slot free, leaves the move to the next job.
+    FftJob next;
+    if (!expected_job(next)) return;
+    const uint32_t issue_pair = next.start + static_cast<uint32_t>(frame_.n) + 1;
+    bool due = false;
+    if (pairs_seen_ && distance(last_pair_, issue_pair) >= 0)
+      due = last_pair_ != issue_pair || last_pair_cycle_ + 1 <= decide;
+    const Slot &turn = slots_[next_slot_];
+    if (due && turn.state == SLOT_FREE && turn.free_from <= decide) return;
     const int step = moves_.front().step;
-    moves_.pop_front();
-    if (state_ != DATA_JOBS || frame_.cut) continue;
+    moves_.clear();
+    move_applied_ = decide + 1;
     frame_.shift += step;
     frame_.end_by_count += static_cast<uint32_t>(step);
     good_end_ = frame_.end_by_count;
     window_moves++;
-    if (lock_inputs_) lock_inputs_->frame_end_by_count(cycle, frame_.end_by_count, frame_.ctx.log2n);
+    if (lock_inputs_)
+      lock_inputs_->frame_end_by_count(move_applied_, frame_.end_by_count, frame_.ctx.log2n);
   }
 }
 
 void RxSequencer::window_move(long long cycle, bool later) {
-  if (state_ != DATA_JOBS || frame_.cut) return;
-  const int step = later ? 1 : -1;
-  if (!moves_.empty() && moves_.back().cycle + 1 >= cycle) {
-    if (moves_.back().step != step) moves_.pop_back();
-    return;
-  }
-  moves_.push_back({cycle, step});
+  requests_.push_back({cycle, later ? 1 : -1});
 }
 
 bool RxSequencer::expected_job(FftJob &job) const {
@@ -478,7 +589,7 @@ bool RxSequencer::expected_job(FftJob &job) const {
 
 void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
   now_ = cycle;
-  apply_moves(cycle);
+  settle_moves(cycle);
   FftJob expected;
   if (!expected_job(expected)) {
     jobs.check(false, cycle, "job " + job_text(job) + " accepted, none due in the model");
@@ -488,17 +599,21 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
   std::string fault;
   if (!same_job(job, expected)) fault = "job " + job_text(job) + ", model " + job_text(expected);
 
-  // the samples and a free slot, lowest first; the clock is the design's
+  // The samples and the slot in turn, which must count as free in the wait's
+  // deciding clock, at the latest the clock before the FFT takes the job.
+  // The clock is the design's.
   const int n = 1 << expected.ctx.log2n;
   if (!pairs_seen_ || distance(last_pair_, expected.start + static_cast<uint32_t>(n) + 1) < 0)
     fault = "job " + job_text(job) + " accepted before its samples were presented";
-  int lowest = -1;
-  for (int slot = 0; slot < 4 && lowest < 0; slot++)
-    if (slots_[slot].state == SLOT_FREE) lowest = slot;
-  const int slot = job.slot & 3;
-  if (slots_[slot].state == SLOT_BUSY || (lowest >= 0 && lowest < slot))
-    fault = "job in slot " + std::to_string(slot) + ", model's lowest free slot " +
-            std::to_string(lowest);
+  const int slot = next_slot_;
+  if ((job.slot & 3) != slot)
+    fault = "job in slot " + std::to_string(job.slot) + ", model's slot in turn " +
+            std::to_string(slot);
+  else if (slots_[slot].state != SLOT_FREE || slots_[slot].free_from > cycle - 1)
+    fault = "job in slot " + std::to_string(slot) + " before the slot counts as free" +
+            (slots_[slot].state == SLOT_FREE
+                 ? " (from clock " + std::to_string(slots_[slot].free_from) + ")"
+                 : "");
   if (expected.kind == KIND_PREAMBLE) {
     bool same_parity = false;
     for (const Symbol &s : pass_queue_)
@@ -513,6 +628,7 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
 
   // allocation and descriptor
   expected.slot = slot;
+  next_slot_ = (slot + 1) & 3;
   Slot &s = slots_[slot];
   s = Slot();
   s.state = SLOT_BUSY;
@@ -550,6 +666,7 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
       pass_queue_.push_back(symbol);
       frame_.last_transformed = expected.sym;
       frame_.next_sym++;
+      move_earliest_ = cycle + 2;
       last_job_slot_ = slot;
       if (lock_inputs_) lock_inputs_->data_job(cycle, expected.sym);
       if (expected.sym == frame_.ctx.num_data)
@@ -621,6 +738,7 @@ void RxSequencer::check_cut_due(long long cycle) {
 
 void RxSequencer::overrun(long long cycle) {
   now_ = cycle;
+  settle_moves(cycle);
   if (state_ != DATA_JOBS || frame_.cut || frame_.last_transformed < 1) return;
   cut_frame(cycle, frame_.last_transformed, END_CUT_OVERRUN);
 }
@@ -647,7 +765,7 @@ void RxSequencer::cut_frame(long long cycle, int sym, int end_status) {
   for (auto it = pass_queue_.begin(); it != pass_queue_.end();) {
     if (it->frame == frame_.index && it->kind == KIND_DATA && it->sym >= sym) {
       slots_[it->slot].cut = true;
-      if (slots_[it->slot].fft_done) free_slot(it->slot);
+      free_cut(it->slot, cycle);
       it = pass_queue_.erase(it);
     } else {
       ++it;
@@ -699,9 +817,12 @@ void RxSequencer::closing_beat(long long cycle, int end_status) {
                    std::to_string(expected));
 }
 
+// the preamble slot is freed by the search's response, accepted or not
 void RxSequencer::integer_result(long long cycle, bool ok) {
   now_ = cycle;
   if (state_ != INTEGER_SEARCH) return;
+  if (preamble_slot_ >= 0) free_slot(preamble_slot_, cycle + 1);
+  preamble_slot_ = -1;
   if (ok) {
     set_state(CROSS_CORRELATION, cycle);
     return;
@@ -710,17 +831,11 @@ void RxSequencer::integer_result(long long cycle, bool ok) {
   predictions().count(COUNT_FALSE_ALARM, cycle);
   predictions().event(EVENT_FALSE_ALARM, 0, cycle, "sequencer");
   strobe(Strobe{1, cycle});
-  if (preamble_slot_ >= 0) free_slot(preamble_slot_);
-  preamble_slot_ = -1;
   set_state(IDLE, cycle + 1);
   idle_check(cycle + 1);
 }
 
-void RxSequencer::xcorr_request(long long cycle) {
-  now_ = cycle;
-  if (preamble_slot_ >= 0) free_slot(preamble_slot_);
-  preamble_slot_ = -1;
-}
+void RxSequencer::xcorr_request(long long cycle) { now_ = cycle; }
 
 void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
   now_ = cycle;
@@ -828,6 +943,7 @@ void RxSequencer::header_shown(long long cycle, bool good, int status, int const
 }
 
 void RxSequencer::header_result(long long cycle, bool good, int constellation, int num_data) {
+  settle_moves(cycle);
   if (state_ != HEADER) return;
   if (lock_inputs_) lock_inputs_->header_result(cycle, good);
   if (!good || num_data < 1) {
@@ -843,6 +959,8 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   frame_.end_by_count = frame_.refined +
                         static_cast<uint32_t>((num_data + 1) * (frame_.n + frame_.g) + frame_.n);
   set_state(DATA_JOBS, cycle);
+  frame_.header_cycle = cycle;
+  move_earliest_ = cycle + 3;
   good_end_valid_ = true;
   good_end_ = frame_.end_by_count;
   boundary_off_ = false;
@@ -862,8 +980,9 @@ void RxSequencer::fft_done(long long cycle, int slot) {
   now_ = cycle;
   Slot &s = slots_[slot & 3];
   s.fft_done = true;
+  s.fft_done_cycle = cycle;
   if (outstanding_ > 0) outstanding_--;
-  if (s.cut && s.state != SLOT_FREE) free_slot(slot & 3);
+  if (s.cut) free_cut(slot & 3, cycle);
 }
 
 RxSequencer::Frame *RxSequencer::frame_of(long long index) {
@@ -877,6 +996,7 @@ void RxSequencer::pilot_report(long long cycle, int slot, int sym, bool bad) {
   Slot &s = slots_[slot & 3];
   s.report_cycle = cycle;
   s.desc.bad = bad;
+  if (s.cut) free_cut(slot & 3, cycle);
   if (s.desc.kind == KIND_DATA && s.frame == last_good_index_) last_good_mark_bad_ = bad;
 
   // the wait for the last frame's last mark ends in the second clock after
@@ -926,17 +1046,28 @@ void RxSequencer::pass_accepted(long long cycle, const SeqPass &pass) {
   std::string fault;
   if (!same_pass(pass, expected)) fault = "pass " + pass_text(pass) + ", model " + pass_text(expected);
 
-  // ready: transformed, reported, and with time interpolation the report
-  // of the symbol three ahead (or the frame's last) is in
+  // Ready: transformed, reported, and with time interpolation the report of
+  // the symbol three ahead (or the frame's last) is in. Each condition holds
+  // from the clock after its strobe and the registered readiness shows it a
+  // clock later, so a first pass is decided two clocks after the last of
+  // them at the earliest, and three after the previous head's final pass.
+  const bool first = head.passes_issued == 0;
   bool ready = slot.fft_done && slot.report_cycle >= 0 && slot.report_cycle < cycle;
+  long long earliest = std::max(slot.fft_done_cycle, slot.report_cycle);
   const bool time_interp = (frame_value(cycle - 1) >> 12) & 1;
-  if (data && time_interp && f && head.passes_issued == 0) {
+  if (data && time_interp && f && first) {
     const int last = f->cut ? f->last_transformed : f->ctx.num_data;
     const int ahead = std::min(head.sym + 3, last);
     ready = ready && ahead < static_cast<int>(f->report_cycle.size()) &&
             f->report_cycle[ahead] >= 0 && f->report_cycle[ahead] < cycle;
+    if (ready) earliest = std::max(earliest, f->report_cycle[ahead]);
   }
+  if (data && f) earliest = std::max(earliest, f->header_cycle);
+  earliest = std::max(earliest + 2, final_done_ + 3);
   if (!ready) fault = "pass " + pass_text(pass) + " before the symbol is ready";
+  else if (first && cycle - 1 < earliest)
+    fault = "pass " + pass_text(pass) + " decided before clock " + std::to_string(earliest) +
+            ", the earliest its readiness allows";
   passes.check(fault.empty(), cycle, fault);
 
   if (head.passes_issued == 0) {
@@ -997,13 +1128,28 @@ void RxSequencer::window_shown(long long cycle, bool later) {
 
 void RxSequencer::pass_done(long long cycle, int slot) {
   now_ = cycle;
-  if (slots_[slot & 3].state == SLOT_FREEING) free_slot(slot & 3);
+  if (slots_[slot & 3].state != SLOT_FREEING) return;
+  free_slot(slot & 3, cycle + 2);
+  final_done_ = cycle;
 }
 
-void RxSequencer::free_slot(int slot) { slots_[slot & 3].state = SLOT_FREE; }
+void RxSequencer::free_slot(int slot, long long from) {
+  slots_[slot & 3].state = SLOT_FREE;
+  slots_[slot & 3].free_from = from;
+}
+
+// A symbol at or past a cut is freed once its FFT is done and its report is
+// in, by the pass scheduler when it reaches the head, so the clock it counts
+// as free from is given as the earliest it can be.
+void RxSequencer::free_cut(int slot, long long cycle) {
+  Slot &s = slots_[slot & 3];
+  if (s.state == SLOT_FREE || !s.fft_done || s.report_cycle < 0) return;
+  free_slot(slot, std::max(std::max(s.fft_done_cycle, s.report_cycle) + 1, cycle) + 2);
+}
 
 void RxSequencer::skew_error(long long cycle) {
-  now_ = cycle;
+  if (!armed_) return;
+  now_ = std::max(now_, cycle);
   flushing_ = true;
 }
 
@@ -1011,6 +1157,14 @@ void RxSequencer::skew_error(long long cycle) {
 void RxSequencer::clear(long long cycle) {
   now_ = cycle;
   predictions().datapath_clear(cycle);
+  match_arrivals();
+  for (const Arrival &left : arrivals_model_)
+    entries.check(false, cycle, "detection arriving " + arrival_text(left) + " not shown");
+  for (const Arrival &left : arrivals_shown_)
+    entries.check(false, cycle, "detection arriving " + arrival_text(left) + " not modelled");
+  arrivals_model_.clear();
+  arrivals_shown_.clear();
+  while (!forming_.empty() && forming_.back().cycle >= cycle) forming_.pop_back();
   track_off(cycle);
   step_armed_ = false;
   good_end_valid_ = false;
@@ -1023,8 +1177,11 @@ void RxSequencer::clear(long long cycle) {
   queue_.clear();
   holdover_pending_ = false;
   moves_.clear();
+  requests_.clear();
   outstanding_ = 0;
   preamble_slot_ = -1;
+  next_slot_ = 0;
+  final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
   pass_queue_.clear();
   close_pending_ = false;
@@ -1186,6 +1343,13 @@ void RxSequencer::finish() {
   if (!decoded_.empty())
     headers.check(false, now_, "header decoded by the model with no result in the design");
   decoded_.clear();
+  match_arrivals();
+  for (const Arrival &left : arrivals_model_)
+    entries.check(false, now_, "detection arriving " + arrival_text(left) + " not shown");
+  for (const Arrival &left : arrivals_shown_)
+    entries.check(false, now_, "detection arriving " + arrival_text(left) + " not modelled");
+  arrivals_model_.clear();
+  arrivals_shown_.clear();
   if (!moves_expected_.empty()) moves.check(false, now_, "predicted window move never made");
   moves_expected_.clear();
   if (!closes_expected_.empty())
@@ -1194,14 +1358,19 @@ void RxSequencer::finish() {
 }
 
 long long RxSequencer::mismatches() const {
-  return searches.mismatches + detections.mismatches + moves.mismatches + gains.mismatches +
+  return searches.mismatches + entries.mismatches + integers.mismatches + xcorrs.mismatches +
+         detections.mismatches + moves.mismatches + gains.mismatches +
          strobes.mismatches + headers.mismatches + jobs.mismatches +
          descriptors.mismatches + passes.mismatches + estimates.mismatches + closes.mismatches;
 }
 
 void RxSequencer::summary(FILE *file) const {
   const std::pair<const char *, const SeqCount *> lines[] = {
-      {"search sizes", &searches},  {"detections taken", &detections},
+      {"search sizes", &searches},
+      {"detections entering the queue", &entries},
+      {"integer CFO results", &integers},
+      {"cross-correlation results", &xcorrs},
+      {"detections taken", &detections},
       {"window moves", &moves},     {"gain updates against the AGC gate", &gains},
       {"strobes", &strobes},        {"header results", &headers},
       {"jobs", &jobs},              {"slot descriptors", &descriptors},
@@ -1228,6 +1397,7 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
   };
   const long long cycle = e.cycle;
   if (!armed_) return;
+  admit(cycle);
   switch (e.stream) {
     case PAIR:
       pair(cycle, static_cast<uint32_t>(field("sidx")));
@@ -1239,20 +1409,66 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
       const int op = static_cast<int>(field("op"));
       const uint32_t position = static_cast<uint32_t>(field("position"));
       const int frac = static_cast<int>(field("frac_cfo"));
-      if (op == 0) detection(cycle, position, frac);
-      if (op == 1) detection_dropped(cycle);
+      if ((op == 0 || op == 1) && front_driven_) {
+        Arrival shown;
+        shown.cycle = cycle;
+        shown.position = position;
+        shown.frac_cfo = frac;
+        shown.dropped = op == 1;
+        arrival_shown(shown);
+      } else if (op == 0) {
+        detection(cycle, position, frac);
+      }
       if (op == 2) detection_taken(cycle, position, frac);
       break;
     }
-    case INT_CFO:
-      integer_result(cycle, field("ok") != 0);
+    case INT_CFO: {
+      const bool ok = field("ok") != 0;
+      if (!front_driven_) {
+        integer_result(cycle, ok);
+        break;
+      }
+      const int slot = static_cast<int>(field("slot"));
+      const int log2n = static_cast<int>(field("log2n"));
+      const int offset = static_cast<int>(field("offset"));
+      IntCfoResult model;
+      const bool searching = state_ == INTEGER_SEARCH;
+      const bool formed = searching && front_integer_result(preamble_slot_, frame_.ctx.log2n, model);
+      char text[200];
+      std::snprintf(text, sizeof(text),
+                    "integer result slot %d log2n %d ok %d offset %d, model %s slot %d log2n %d "
+                    "ok %d offset %d",
+                    slot, log2n, ok, offset, formed ? "" : "(none)", preamble_slot_,
+                    frame_.ctx.log2n, model.ok, model.offset);
+      integers.check(formed && slot == preamble_slot_ && log2n == frame_.ctx.log2n &&
+                         model.ok == ok && (!ok || model.offset == offset),
+                     cycle, text);
+      integer_result(cycle, formed ? model.ok : ok);
       break;
-    case XCORR:
-      if (field("op") == 0)
+    }
+    case XCORR: {
+      if (field("op") == 0) {
         xcorr_request(cycle);
-      else
-        xcorr_result(cycle, field("ok") != 0, static_cast<uint32_t>(field("position")));
+        break;
+      }
+      const bool ok = field("ok") != 0;
+      const uint32_t position = static_cast<uint32_t>(field("position"));
+      if (!front_driven_) {
+        xcorr_result(cycle, ok, position);
+        break;
+      }
+      XcorrResult model;
+      const bool correlating = state_ == CROSS_CORRELATION;
+      const bool formed = correlating && front_xcorr_result(model);
+      char text[200];
+      std::snprintf(text, sizeof(text),
+                    "cross-correlation result ok %d position %u, model %s ok %d position %u", ok,
+                    position, formed ? "" : "(none)", model.ok, model.position);
+      // the position of a rejected candidate is not specified
+      xcorrs.check(formed && model.ok == ok && (!ok || model.position == position), cycle, text);
+      xcorr_result(cycle, formed ? model.ok : ok, formed ? model.position : position);
       break;
+    }
     case JOB: {
       FftJob job;
       job.slot = static_cast<int>(field("slot"));

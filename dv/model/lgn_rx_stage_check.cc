@@ -5,6 +5,7 @@
 #include <unordered_map>
 
 #include "lgn_rx_control.h"
+#include "lgn_rx_front.h"
 
 namespace lgn {
 
@@ -275,12 +276,21 @@ void StageCheck::event(const Event &event) {
       const bool ok = field(event, "ok") != 0;
       const int offset = static_cast<int>(field(event, "offset"));
       const bool waiting = own_.estimator.seed_pending();
-      for (Chain *chain : {&own_, &chained_}) {
-        if (event.stream == lgn_stage::INT_CFO) {
-          chain->estimator.int_cfo(ok, offset);
-        } else {
-          chain->estimator.xcorr(ok, offset);
-        }
+
+      // the chained path takes the front end model's results where there is one
+      IntCfoResult integer{ok, offset};
+      XcorrResult correlation;
+      correlation.ok = ok;
+      correlation.offset = offset;
+      if (event.stream == lgn_stage::INT_CFO) {
+        front_integer_result(static_cast<int>(field(event, "slot")),
+                             static_cast<int>(field(event, "log2n")), integer);
+        own_.estimator.int_cfo(ok, offset);
+        chained_.estimator.int_cfo(integer.ok, integer.offset);
+      } else {
+        front_xcorr_result(correlation);
+        own_.estimator.xcorr(ok, offset);
+        chained_.estimator.xcorr(correlation.ok, correlation.offset);
       }
       if (waiting && !own_.estimator.seed_pending()) seeds++;
       break;
@@ -609,21 +619,22 @@ void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, Stag
                            std::to_string(r.sym));
     chain.moves.clear();
   }
-  if (move.valid) chain.moves.push_back(Chain::Move{move.later, event.cycle + kMoveDelay});
+  const long long cycle = &chain == &chained_ ? report_cycle_ : event.cycle;
+  if (move.valid) chain.moves.push_back(Chain::Move{move.later, cycle + kMoveDelay});
 
   // the chained results go on to the back end and the other models
   if (&chain != &chained_) return;
   buffer_.report(r.slot, r.noise_var.data(), r.bad);
   if (hooks().report) hooks().report(r);
   ChainedReport chained;
-  chained.cycle = event.cycle;
+  chained.cycle = cycle;
   chained.report = r;
   chained.equal = equal;
   for (const auto &listener : report_listeners()) listener.second(chained);
   if (!move.valid) return;
   ChainedWindowMove request;
-  request.report_cycle = event.cycle;
-  request.cycle = event.cycle + kMoveDelay;
+  request.report_cycle = cycle;
+  request.cycle = cycle + kMoveDelay;
   request.sym = r.sym;
   request.slot = r.slot;
   request.later = move.later;
@@ -655,7 +666,10 @@ long long StageCheck::walk_end(const Walk &walk, long long start) const {
   return presented + kReportDelay;
 }
 
+// The chained report carries the model's clock, and is handed on when the
+// design's report of the same symbol arrives.
 void StageCheck::report_time(const Event &event) {
+  report_cycle_ = event.cycle;
   if (walks_.empty()) {
     report_clock.check(false, "report with no symbol marked: " + text(event));
   } else {
@@ -669,11 +683,13 @@ void StageCheck::report_time(const Event &event) {
     what << "report clock: " << text(event) << ", model cycle " << expected << " (mark "
          << walk.mark << ", walk from " << start << ")";
     report_clock.check(expected == event.cycle, what.str());
+    report_cycle_ = expected;
   }
-  last_report_ = event.cycle;
+  last_report_ = report_cycle_;
 
   // no later walk starts before this report
-  for (auto &writes : pilot_writes_) writes.erase(writes.begin(), writes.lower_bound(event.cycle));
+  for (auto &writes : pilot_writes_)
+    writes.erase(writes.begin(), writes.lower_bound(report_cycle_));
 }
 
 void StageCheck::request(const Event &event) {
