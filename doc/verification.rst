@@ -2572,7 +2572,8 @@ clock.
    * - candidate passed with its coarse position, N + G and its intrude and
        moved flags, early flag of a candidate (rejected or passed),
        detection taken as a candidate (with whether its coarse position
-       lies before E), detections waiting at the head of the queue, data
+       lies before E), detections waiting at the head of the queue, the
+       searching state, data
        jobs, the frame's end by its
        count, frame end, overrun cut, holdover ending, lapse of the end
        record, datapath clear
@@ -2598,9 +2599,10 @@ while the watch runs). The slipped timeline is the early flag of the
 sequencer, which places the candidate's refined position more than 16
 samples before the end by count of the last frame with a good header, or
 the moved flag of a candidate passed (p + 64 < E + G). A missed frame is
-declared by the gap count of 7P/2 or, while no candidate has been taken
-since the watch started, no detection waits at the head of the sequencer
-model's queue, the quiet count is 0 and no pause holds, when the pair
+declared by the gap count of 7P/2 or, while the sequencer model searches,
+no candidate has been taken since the watch started, no detection waits at
+the head of the sequencer model's queue, the quiet count is 0 and no pause
+holds, when the pair
 presented in the decision clock lies at or after E + 5P/2. The model also
 keeps the tail check of the Sequencer document: the tail wait (watch
 running, lock held, and neither 9P/2 pairs after the pair of the watch's
