@@ -2029,6 +2029,11 @@ model, LLR_SAT at the pass pipeline's output FIFO, the slots in turn, the
 window move and first-pass rules, and the tail check, successor erasure,
 moved candidate, second missed-frame limit and end record lapse, against
 the design with the same rules. No model comparison differed in any run.
+The searching condition of the second missed-frame limit came after this
+run. With it, the 35 runs of ``dv/top/tests_lock.list``, zeros_preamble_256,
+zeros_preamble_1024, b2b_boundary_stall and skew_flush_256 (41 runs with the
+names they match) pass with no model comparison differing, and so does the
+short MER run mer_gain_ci_256_it3_ti1.
 152 runs pass. acq_detect_1024 and acq_random_256 fail on their own checks
 and are listed known failures. deep_null_off and deep_null_atten fail on
 their own scoreboard: the gap between their frames 2 and 3 reaches the
