@@ -29,8 +29,6 @@ module lgn_lock_supervisor
     input  logic                                        frame_moved,
     input  logic                                        candidate_taken,
     input  logic                                        candidate_before_end,
-    input  logic                                        detection_waiting,
-    input  logic                                        candidate_busy,
     input  logic                                        frame_slipped,
     input  logic        [      SIDX_W-1:0]              frame_end_sidx,
     input  logic                                        frame_end,
@@ -114,14 +112,12 @@ module lgn_lock_supervisor
   logic                          watch;
   logic        [POWER_RUN_W+1:0] watch_count;
   logic        [POWER_RUN_W+1:0] watch_limit;
-  logic        [     SIDX_W-1:0] silent_limit;
   logic                          taken_seen;
   logic                          taken_early_seen;
   logic                          tail_spoilt;
   logic        [     SIDX_W-1:0] hold_limit;
   logic        [POWER_RUN_W+3:0] idle_clocks;
   logic                          hold_done;
-  logic                          frame_silent;
   logic        [  POWER_RUN_W:0] quiet_count;
   logic                          transmission_end;
   logic                          frame_missing;
@@ -451,34 +447,21 @@ module lgn_lock_supervisor
     end
   end
 
-  // Without any candidate taken, the next preamble is missing once the input has run two and a
-  // half periods past the last frame's end. This count starts at the end itself, because the
-  // last data job can wait for a slot after its samples have arrived.
+  // candidates taken during the watch, and whether any lay before the last frame's end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      silent_limit <= '0;
-      taken_seen <= 1'b0;
+      taken_seen       <= 1'b0;
       taken_early_seen <= 1'b0;
-    end else begin
-      silent_limit <= frame_end_sidx + SIDX_W'(period << 1) + SIDX_W'(period >> 1);
-      if (!watch || clear) begin
-        taken_seen       <= 1'b0;
-        taken_early_seen <= 1'b0;
-      end else if (candidate_taken_q) begin
-        taken_seen       <= 1'b1;
-        taken_early_seen <= taken_early_seen || candidate_before_end_q;
-      end
+    end else if (!watch || clear) begin
+      taken_seen       <= 1'b0;
+      taken_early_seen <= 1'b0;
+    end else if (candidate_taken_q) begin
+      taken_seen       <= 1'b1;
+      taken_early_seen <= taken_early_seen || candidate_before_end_q;
     end
   end
 
-  // A detection still waiting in the queue, or a candidate in flight, counts as taken, because
-  // the last data job can be accepted long after the end when the passes run late, and the
-  // next detection is then taken in the clock before the watch starts.
-  assign frame_silent = watch && !taken_seen && !detection_waiting && !candidate_busy &&
-      (quiet_count == '0) && !pause && after_or_at(
-      pair_sidx, silent_limit
-  );
-  assign frame_missing = (watch && !pause && (watch_count >= watch_limit)) || frame_silent;
+  assign frame_missing = watch && !pause && (watch_count >= watch_limit);
   assign transmission_end = watch && (quiet_count >= (POWER_RUN_W + 1)'(period));
   assign released = transmission_end;
 
@@ -542,7 +525,7 @@ module lgn_lock_supervisor
   // no next preamble at all while the input runs, or only ones that lay before the end. A power
   // drop or a bad mark after the end leaves it to its own mark.
   assign tail_spoilt = (frame_start_q && frame_intrude_q) ||
-      (loss && (slipped || frame_silent || (frame_missing && taken_early_seen)));
+      (loss && (slipped || (frame_missing && (!taken_seen || taken_early_seen))));
 
   // The last data symbol of a frame that ended locked waits for the watch, and is erased when
   // the watch ends with a loss of lock or with a candidate whose guard reaches into its window.

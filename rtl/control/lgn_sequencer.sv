@@ -107,7 +107,6 @@ module lgn_sequencer
     output logic                           frame_moved,
     output logic                           candidate_taken,
     output logic                           candidate_before_end,
-    output logic                           candidate_busy,
     output logic                           frame_slipped,
     output logic        [      SIDX_W-1:0] frame_end_sidx,
     output logic        [    PERIOD_W-1:0] frame_period,
@@ -757,7 +756,6 @@ module lgn_sequencer
                        (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok) || frame_slipped;
   assign cut = overrun_cut;
   assign candidate_taken = (state == S_TAKE);
-  assign candidate_busy = (state != S_SEARCH);
 
   // whether the candidate's coarse position lies before the last frame's end, sent with the take
   always_ff @(posedge clk or negedge rst_n) begin

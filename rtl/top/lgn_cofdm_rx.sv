@@ -603,7 +603,6 @@ module lgn_cofdm_rx
   logic                           seq_frame_moved;
   logic                           seq_candidate_taken;
   logic                           seq_candidate_before_end;
-  logic                           seq_candidate_busy;
   logic                           tail_wait;
   logic                           tail_erase;
   logic                           seq_frame_slipped;
@@ -641,8 +640,6 @@ module lgn_cofdm_rx
       .frame_moved         (seq_frame_moved),
       .candidate_taken     (seq_candidate_taken),
       .candidate_before_end(seq_candidate_before_end),
-      .detection_waiting   (det_valid),
-      .candidate_busy      (seq_candidate_busy),
       .frame_slipped       (seq_frame_slipped),
       .frame_end_sidx      (seq_frame_end_sidx),
       .frame_end           (seq_frame_end),
@@ -763,7 +760,6 @@ module lgn_cofdm_rx
       .frame_moved         (seq_frame_moved),
       .candidate_taken     (seq_candidate_taken),
       .candidate_before_end(seq_candidate_before_end),
-      .candidate_busy      (seq_candidate_busy),
       .frame_slipped       (seq_frame_slipped),
       .frame_end_sidx      (seq_frame_end_sidx),
       .frame_period        (seq_frame_period),
