@@ -489,10 +489,14 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
    * - The 5P/2 missed-frame limit declares a loss of lock for a gap between
        frames of 1.2 to 2.2 periods that is not seen as a pause (6 dB SNR).
      - medium
-     - Not fixed. Such a gap now costs a loss of lock and an erased symbol.
-       The level condition that would tell a gap from a hidden preamble was
-       not built.
-     - not covered
+     - The 5P/2 limit was withdrawn after the RTL, when the deep-null runs
+       showed this false loss of lock for their gap between frames. Only the
+       7P/2 count decides a missed frame, as before the change, so a slip
+       that hides the next preamble at N = 256 is again flagged late (4.46
+       periods against 4). The level condition that would tell a gap from a
+       hidden preamble was not built.
+     - deep_null_off and deep_null_atten (no loss of lock in the design);
+       dropout_256_slip_tail_erase fails on the late flag, a known failure
    * - The early rule rejects a next frame whose preamble arrived whole
        (slip ending before its useful part), so a frame is lost.
      - medium
@@ -528,12 +532,10 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
        waiting in the queue, and the last symbol was erased. Found by a
        verification run after the RTL, not by the review.
      - high
-     - The missed frame at E + 5P/2 also needs the detector's queue to be
-       empty and the sequencer searching with no candidate in flight (the
-       next detection was taken in the clock before the watch started), and
-       the hold's bound counts from the watch's start.
-     - mer_gain_ci_256_it3_ti1: no LOCK_LOSS in the design after the fix
-       (the receiver model had not yet followed it)
+     - The E + 5P/2 limit was first held off while a detection waited or a
+       candidate was in flight, then withdrawn with the row above. The
+       hold's bound counts from the watch's start.
+     - mer_gain_ci_256_it3_ti1: no LOCK_LOSS in the design
    * - Judging detections inside the last data symbol makes detections on
        data symbols (a repeating pilot comb) cost losses of lock.
      - low

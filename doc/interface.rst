@@ -381,10 +381,9 @@ causes:
   the AGC target, so at the reset values a pause is seen on an antenna at
   10 dB SNR or more. The count is in input samples from the end of the timeline
   and starts again from the first sample of every pause, so a shorter pause
-  of the transmitter between frames keeps lock. A frame is also missed when
-  no detection has been taken as a candidate, is being judged or waits in
-  the queue, and no pause has been seen, by 2.5 periods after the frame's end by count, which is where a slip that hides
-  the next preamble is declared. One symbol
+  of the transmitter between frames keeps lock, while a slip that hides the
+  next preamble is declared 3.5 periods after the end of the timeline, and
+  its lost samples add to that. One symbol
   period of that frame (N + G samples) in all paused is taken as the end of
   the transmission, and lock is released without an event. A gap between
   frames that is not seen as a pause costs a loss of lock.
@@ -397,9 +396,11 @@ Loss of lock is declared within four symbol periods of its cause, including
 the specification's absorbed output stall. A dropout of 200 samples at the
 reset configuration is declared by the power drop, about RUN + 32 samples
 after it starts. The marks depend on the FFT and the pilot report, and a run
-of two bad marks at most keeps them within the bound. A slip that hides the
-next preamble is declared by the missed-frame rule 2.5 periods after the
-end by count, and its lost samples add to that.
+of two bad marks at most keeps them within the bound. One case falls outside
+it: a slip at N = 256 that removes most of the next preamble, so that it is
+never detected, is declared only by the missed-frame rule, and the slip's
+own lost samples add to its 3.5 periods (4.46 periods for a 200-sample slip
+from 60 samples before the end).
 
 A slip that starts within about 150 samples of a frame's end can leave the
 last data symbol's mark good although its window holds samples of the next
@@ -411,8 +412,8 @@ cross-correlation at a refined position p with p - G + 16 < W, where W is
 the end of that symbol's FFT window and G the candidate's own guard (the
 candidate's guard, less 16 samples of refinement error, lies inside the
 window); a loss of lock from a slipped or moved timeline; or a loss of lock
-from a missed frame when no candidate was taken, or when every candidate
-taken lay before the frame's end by count. Otherwise it is sent as data. The wait also ends 4.5 symbol periods
+from a missed frame when no candidate was taken, or when one that was taken
+lay before the frame's end by count. Otherwise it is sent as data. The wait also ends 4.5 symbol periods
 of input after the timeline's end, or one symbol period at the top
 rate after the input stops, and the symbol is then sent as data unless lock
 was lost. The symbol keeps its place in the output order and leaves about

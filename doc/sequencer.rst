@@ -657,17 +657,7 @@ does not run:
 
 A missed frame is decided in a clock in which the gap count is at least
 7 (N + G) / 2 and there is no pause, so in the clock after the pair that
-completes the count or in the first clock after a pause. It is also decided
-in a clock in which the watch runs, no candidate has been taken since it
-started (the sequencer's take strobe, registered), no detection waits at
-the head of the detector's queue, the sequencer is in its searching state
-with no candidate in flight, the quiet count is 0, there is no pause,
-and the pair presented lies at or after E + 5 (N + G) / 2, with E the sequencer's end by count of the frame (the
-limit registered from E in every clock). This second limit counts from E
-itself, because the last data job can wait for a slot after its samples
-have arrived, and a slip that hides the next preamble must be declared
-without that wait. The next preamble's detection is taken at most about
-1.44 (N + G) after E in the back-to-back runs with the absorbed stall. A bad mark whose
+completes the count or in the first clock after a pause. A bad mark whose
 decision clock falls while the watch runs is a loss of lock at once. The transmission ends, and
 lock is released without an event, in the clock in which the quiet count
 reaches N + G.
@@ -689,15 +679,13 @@ watch stops, while lock is held, with evidence of lost samples:
 
 * a candidate passed with the intrude flag;
 * a loss of lock from a slipped or moved candidate;
-* a loss of lock from a missed frame at E + 5 (N + G) / 2, with no
-  candidate taken;
-* a loss of lock from a missed frame at 7 (N + G) / 2, when a candidate
-  taken during the watch had its coarse position before E (the sequencer
-  sends this with its take strobe).
+* a loss of lock from a missed frame, when no candidate was taken during
+  the watch (the sequencer's take strobe, registered), or when one that was
+  taken had its coarse position before E (sent with the take strobe).
 
 It stays clear when the watch stops otherwise: a candidate passed without
 the flag, the end of the transmission, or a loss of lock from an input power
-drop, a bad mark or a missed frame whose candidates all lay at or after E.
+drop, a bad mark, or a missed frame whose candidates all lay at or after E.
 The last symbol then leaves as its own mark says. The limits of the watch and of the
 hold are computed from E and from N + G of the context in use, which is the
 last frame's until the next candidate is taken, so a register write made
