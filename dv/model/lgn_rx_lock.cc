@@ -402,13 +402,6 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   const bool missed_gap = watch_ && 2 * gap_ >= 7LL * watch_period_ && !pause_;
   if (missed_gap) cause |= CAUSE_MISSED_FRAME;
 
-  // the second limit, counted from the frame's end itself while the
-  // sequencer searches, no candidate was taken and no detection waits
-  const bool missed_end =
-      watch_ && !taken_in_watch_ && quiet_ == 0 && !pause_ && end_known_ && newest_valid_ &&
-      ahead(newest_pair_, end_by_count_ + static_cast<uint32_t>(5 * watch_period_ / 2)) >= 0 &&
-      !rx_sequencer().detection_waiting(clock) && rx_sequencer().searching(clock);
-  if (missed_end) cause |= CAUSE_MISSED_FRAME;
   const bool loss = held && cause != 0;
 
   // relock
@@ -485,7 +478,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   if (strobes.frame_end) verdict_ = false;
   if (watch_ && (candidate || loss || release)) {
     const bool lost = (candidate && strobes.intrude) || (loss && (cause & CAUSE_SLIP)) ||
-                      (loss && missed_end) || (loss && missed_gap && taken_before_end_);
+                      (loss && missed_gap && (!taken_in_watch_ || taken_before_end_));
     if (held && !tail_bounded_ && lost) verdict_ = true;
     watch_ = false;
   }

@@ -195,10 +195,6 @@ uint32_t RxSequencer::frame_value(long long cycle) const {
 // so its callers give the clock after the result.
 void RxSequencer::set_state(State state, long long cycle) {
   state_ = state;
-  while (!state_changes_.empty() && state_changes_.back().first >= cycle + 1)
-    state_changes_.pop_back();
-  state_changes_.push_back({cycle + 1, state});
-  while (state_changes_.size() > 64) state_changes_.pop_front();
   int mode = GATE_FROZEN;
   if (state == IDLE) mode = GATE_FREE;
   if (state == DATA_JOBS) mode = GATE_POINTS;
@@ -428,23 +424,6 @@ bool RxSequencer::stale(const Queued &d) const {
   if (!last || last->ended_in_holdover || boundary_off_) return false;
   if (last->timeline_done && last->latest_mark_bad) return false;
   return distance(d.position, last->end_by_count) < -(n / 8);
-}
-
-// searching in a clock: no candidate taken or acquired and no frame in flight
-bool RxSequencer::searching(long long cycle) const {
-  int state = IDLE;
-  for (const auto &change : state_changes_)
-    if (change.first <= cycle) state = change.second;
-  return state == IDLE;
-}
-
-// a detection at the head of the queue in a clock, from its entry clock up
-// to and including the clock that takes it
-bool RxSequencer::detection_waiting(long long cycle) {
-  admit(cycle + 1);
-  for (const auto &entry : waiting_log_)
-    if (entry.push <= cycle && (entry.pop < 0 || entry.pop >= cycle)) return true;
-  return false;
 }
 
 void RxSequencer::leave_queue(const Queued &entry, long long cycle) {

@@ -138,10 +138,6 @@ class RxSequencer {
   bool detector_enabled() const;
   bool cfg_error() const { return cfg_error_; }
 
-  // a detection waits at the head of the queue in a clock
-  bool detection_waiting(long long cycle);
-  bool searching(long long cycle) const;
-
   // the frequency recovery's tracking enable in a clock
   bool track_enable(long long cycle) const;
   long long now() const { return now_; }
@@ -391,7 +387,6 @@ class RxSequencer {
   int step_sym_ = 0;
   std::deque<long long> step_cycles_;
   std::deque<std::pair<long long, int>> gate_modes_;
-  std::deque<std::pair<long long, int>> state_changes_;
   std::deque<Waiting> waiting_log_;
   std::vector<std::pair<long long, bool>> track_changes_;
   std::map<int, std::deque<Strobe>> strobes_model_;
