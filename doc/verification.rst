@@ -2027,20 +2027,16 @@ Every top-level test of the test lists (156 runs, the ``top.`` names of
 receiver model with the detections, searches and report clocks from the
 model, LLR_SAT at the pass pipeline's output FIFO, the slots in turn, the
 window move and first-pass rules, and the tail check, successor erasure,
-moved candidate, second missed-frame limit and end record lapse, against
-the design with the same rules. No model comparison differed in any run.
-The searching condition of the second missed-frame limit came after this
-run. With it, the 35 runs of ``dv/top/tests_lock.list``, zeros_preamble_256,
-zeros_preamble_1024, b2b_boundary_stall and skew_flush_256 (41 runs with the
-names they match) pass with no model comparison differing, and so does the
-short MER run mer_gain_ci_256_it3_ti1.
-152 runs pass. acq_detect_1024 and acq_random_256 fail on their own checks
-and are listed known failures. deep_null_off and deep_null_atten fail on
-their own scoreboard: the gap between their frames 2 and 3 reaches the
-missed-frame limit at E + 5P/2, so the design and the model both declare a
-loss of lock and erase the last data symbol of frame 2, which these runs,
-with no sample lost, do not expect. The figures are the sums over the 156
-runs.
+moved candidate, a missed frame at E + 5P/2 and end record lapse, against
+the design with the same rules and with TRACK.GAIN's earlier reset value of
+320. No model comparison differed in any run. 152 runs passed.
+acq_detect_1024 and acq_random_256 fail on their own checks and are listed
+known failures. deep_null_off and deep_null_atten failed on their own
+scoreboard: the gap between their frames 2 and 3 reached the missed frame
+at E + 5P/2, so the design and the model both declared a loss of lock and
+erased the last data symbol of frame 2, which these runs, with no sample
+lost, do not expect. That limit has been withdrawn since (see below). The
+figures are the sums over the 156 runs.
 
 .. list-table::
    :header-rows: 1
@@ -2122,6 +2118,19 @@ The runs met 157 stale detections, 20 false alarms (8 of them early
 candidates rejected), 6 cuts, 5 holdover endings, 16 window moves, 69
 detections forced by the testbench, 10 symbols erased by the successor or
 tail check and 32 lapses of the end record.
+
+With the missed frame at E + 5P/2 withdrawn and TRACK.GAIN's reset value of
+80, 44 runs were made again (``make test ONLY=...``, two at a time): the 35
+runs of ``dv/top/tests_lock.list``, zeros_preamble_256, zeros_preamble_1024,
+b2b_boundary_stall, deep_null_off, deep_null_atten and random_1 with the
+names they match. No model comparison differed in any of them.
+deep_null_off and deep_null_atten pass again. dropout_256_slip_tail_erase
+fails on its own check (loss of lock 4.46 periods after the slip, against
+4) and is a listed known failure. zeros_preamble_256 and zeros_preamble_1024
+fail on their own scoreboard, which does not expect the erasure of the last
+data symbol that the tail verdict now gives after the missed frame, and are
+listed known failures. The other 112 runs were not made again on these
+rules.
 
 Front end model
 ---------------
@@ -2577,8 +2586,7 @@ clock.
    * - candidate passed with its coarse position, N + G and its intrude and
        moved flags, early flag of a candidate (rejected or passed),
        detection taken as a candidate (with whether its coarse position
-       lies before E), detections waiting at the head of the queue, the
-       searching state, data
+       lies before E), data
        jobs, the frame's end by its
        count, frame end, overrun cut, holdover ending, lapse of the end
        record, datapath clear
@@ -2604,17 +2612,13 @@ while the watch runs). The slipped timeline is the early flag of the
 sequencer, which places the candidate's refined position more than 16
 samples before the end by count of the last frame with a good header, or
 the moved flag of a candidate passed (p + 64 < E + G). A missed frame is
-declared by the gap count of 7P/2 or, while the sequencer model searches,
-no candidate has been taken since the watch started, no detection waits at
-the head of the sequencer model's queue, the quiet count is 0 and no pause
-holds, when the pair
-presented in the decision clock lies at or after E + 5P/2. The model also
-keeps the tail check of the Sequencer document: the tail wait (watch
-running, lock held, and neither 9P/2 pairs after the pair of the watch's
-start nor 8P clocks without a pair reached) and the verdict, set when the
-watch stops with evidence of lost samples (an intruding candidate, a loss
-with the slipped-timeline cause, the missed frame at E + 5P/2, or the one of
-the gap count after a candidate taken with its coarse position before E),
+declared by the gap count of 7P/2. The model also keeps the tail check of
+the Sequencer document: the tail wait (watch running, lock held, and
+neither 9P/2 pairs after the pair of the watch's start nor 8P clocks
+without a pair reached) and the verdict, set when the watch stops with
+evidence of lost samples (an intruding candidate, a loss with the
+slipped-timeline cause, or a missed frame when no candidate was taken
+during the watch or one was taken with its coarse position before E),
 each recorded with the clock it holds from. The
 sequencer model reads ``holdover()``, ``latest_mark_bad()``,
 ``detection_ends_frame()``, ``tail_wait()`` and ``tail_verdict()`` through
@@ -2705,8 +2709,8 @@ Results of the lock supervisor model
 
 The 156 runs of Results of the receiver model (``make test ONLY=...``, two at
 a time) ran the lock supervisor model with the tail check, the moved
-candidate, the second missed-frame limit and the end record lapse. No
-comparison differed.
+candidate, the withdrawn missed frame at E + 5P/2 and the end record lapse.
+No comparison differed.
 
 .. list-table::
    :header-rows: 1
