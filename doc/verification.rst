@@ -2120,17 +2120,17 @@ detections forced by the testbench, 10 symbols erased by the successor or
 tail check and 32 lapses of the end record.
 
 With the missed frame at E + 5P/2 withdrawn and TRACK.GAIN's reset value of
-80, 44 runs were made again (``make test ONLY=...``, two at a time): the 35
-runs of ``dv/top/tests_lock.list``, zeros_preamble_256, zeros_preamble_1024,
-b2b_boundary_stall, deep_null_off, deep_null_atten and random_1 with the
-names they match. No model comparison differed in any of them.
-deep_null_off and deep_null_atten pass again. dropout_256_slip_tail_erase
-fails on its own check (loss of lock 4.46 periods after the slip, against
-4) and is a listed known failure. zeros_preamble_256 and zeros_preamble_1024
-fail on their own scoreboard, which does not expect the erasure of the last
-data symbol that the tail verdict now gives after the missed frame, and are
-listed known failures. The other 112 runs were not made again on these
-rules.
+80, 78 of the 156 runs were made again (``make test ONLY=...``, two at a
+time): the 35 runs of ``dv/top/tests_lock.list`` and 43 others from every
+list (e2e, reset, configuration, skew, register, budget, random, reach,
+sampling-clock, zeros and deep null runs). No model comparison differed in
+any of them. deep_null_off and deep_null_atten pass again.
+dropout_256_slip_tail_erase fails on its own check (loss of lock 4.46
+periods after the slip, against 4) and is a listed known failure.
+zeros_preamble_256 and zeros_preamble_1024 fail on their own scoreboard,
+which does not expect the erasure of the last data symbol that the tail
+verdict now gives after the missed frame, and are listed known failures.
+The other 78 runs were not made again on these rules.
 
 Front end model
 ---------------
