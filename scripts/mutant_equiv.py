@@ -3,12 +3,16 @@
 import argparse
 import csv
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+
+sys.path.insert(0, str(ROOT / "scripts"))
+from mutants import apply_mutant  # noqa: E402
 
 # unit top and the files it needs besides its own, for each mutant with a proof
 UNITS = {
@@ -21,6 +25,19 @@ UNITS = {
 
 # the solver takes no memory cells, so the table ROMs of these units become logic
 MAP_ROMS = {"35", "36", "37"}
+
+# mutants of a reset value, proved by induction on a miter of the unit and its
+# mutant in formal/: the miter, the files it needs besides the unit, the
+# parameters, the engine and the depth
+MITERS = {
+    "28": ("lgn_agc_mutant_miter", ["rtl/lgn_pkg.sv", "rtl/frontend/lgn_agc_level.sv"],
+           "-G IN_W=12", "smtbmc yices", 2),
+    "41": ("lgn_hdr_combiner_mutant_miter",
+           ["rtl/lgn_pkg.sv", "rtl/header/lgn_bch_tables_pkg.sv", "rtl/header/lgn_bch_pkg.sv"],
+           "", "smtbmc bitwuzla", 1),
+}
+
+PROVED = set(UNITS) | set(MITERS)
 
 EQY_TEMPLATE = """[gold]
 plugin -i slang
@@ -39,8 +56,39 @@ engine smtbmc bitwuzla
 """
 
 
+MITER_TEMPLATE = """[options]
+mode prove
+depth {depth}
+
+[engines]
+{engine}
+
+[script]
+read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL {params} {names} --top {top}
+prep -top {top}
+memory_map
+opt_clean
+
+[files]
+{files}
+"""
+
+
+def guard_assertions(text):
+    # the formal front end takes no concurrent assertions, so a unit that keeps
+    # them outside a SYNTHESIS guard gets one in its copy
+    lines = text.splitlines(keepends=True)
+    if any(line.strip().startswith("`ifndef SYNTHESIS") for line in lines):
+        return text
+    marks = [i for i, line in enumerate(lines) if line.strip() == "// assertions"]
+    if not marks:
+        return text
+    end = max(i for i, line in enumerate(lines) if line.strip() == "endmodule")
+    return "".join(lines[:marks[0] + 1] + ["`ifndef SYNTHESIS\n"] + lines[marks[0] + 1:end] +
+                   ["`endif\n\n"] + lines[end:])
+
+
 def mutate(row, source, target):
-    from mutants import apply_mutant
     mutated = apply_mutant(row, source.read_text())
     if mutated is None:
         return False
@@ -48,8 +96,43 @@ def mutate(row, source, target):
     return True
 
 
+def prove_miter(ident, row, work, timeout):
+    top, needs, params, engine, depth = MITERS[ident]
+    source = ROOT / row["file"]
+    unit = source.stem
+    design = guard_assertions(source.read_text())
+    mutated = apply_mutant(row, design)
+    if mutated is None:
+        return "line gone"
+    mutated = re.sub(rf"^module {unit}$", f"module {unit}_mutant", mutated, count=1,
+                     flags=re.MULTILINE)
+    (work / f"{unit}.sv").write_text(design)
+    (work / f"{unit}_mutant.sv").write_text(mutated)
+    files = [str(ROOT / f) for f in needs] + [f"{unit}.sv", f"{unit}_mutant.sv",
+                                              str(ROOT / "formal" / f"{top}.sv")]
+    (work / "miter.sby").write_text(MITER_TEMPLATE.format(
+        depth=depth, engine=engine, params=params, top=top,
+        names=" ".join(pathlib.Path(f).name for f in files), files="\n".join(files)))
+    try:
+        result = subprocess.run(["sby", "-f", "miter.sby"], cwd=work, capture_output=True,
+                                text=True, timeout=timeout)
+        log = result.stdout
+    except subprocess.TimeoutExpired:
+        return "not proved (time-out)"
+    (work / "run.log").write_text(log)
+    if result.returncode == 0 and "DONE (PASS, rc=0)" in log:
+        return "equivalent"
+    return "not proved"
+
+
 def prove(ident, rows, timeout):
     row = rows[ident]
+    if ident in MITERS:
+        work = ROOT / "build" / "mutants" / "equiv" / f"m{ident}"
+        if work.exists():
+            shutil.rmtree(work)
+        work.mkdir(parents=True)
+        return prove_miter(ident, row, work, timeout)
     top, needs = UNITS[ident]
     work = ROOT / "build" / "mutants" / "equiv" / f"m{ident}"
     if work.exists():
@@ -76,14 +159,14 @@ def prove(ident, rows, timeout):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--only", default=",".join(UNITS))
+    parser.add_argument("--only", default=",".join(sorted(PROVED, key=int)))
     parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
     with TABLE.open(newline="") as handle:
         rows = {r["id"]: r for r in csv.DictReader(handle)}
     failed = 0
     for ident in args.only.split(","):
-        if ident not in UNITS:
+        if ident not in PROVED:
             sys.exit(f"mutant {ident}: no equivalence set-up")
         verdict = prove(ident, rows, args.timeout)
         print(f"mutant {ident} {rows[ident]['file']}:{rows[ident]['line']}: {verdict}", flush=True)

@@ -249,15 +249,15 @@ def run(args):
             todo.append(row)
     # the long runs start first
     slow = {"unit.header_decoder", "unit.detector"}
-    todo.sort(key=lambda r: 0 if r["id"] in mutant_equiv.UNITS or r["test"] in slow else 1)
+    todo.sort(key=lambda r: 0 if r["id"] in mutant_equiv.PROVED or r["test"] in slow else 1)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(prove_one if row["id"] in mutant_equiv.UNITS else run_one,
+        futures = {pool.submit(prove_one if row["id"] in mutant_equiv.PROVED else run_one,
                                row, args): row for row in todo}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             verdict = future.result()
             results[row["id"]] = verdict
-            test = "equivalence proof" if row["id"] in mutant_equiv.UNITS else row["test"]
+            test = "equivalence proof" if row["id"] in mutant_equiv.PROVED else row["test"]
             print(f"mutant {row['id']} {row['file']}:{row['line']} {test}: {verdict}",
                   flush=True)
     counts = {}
