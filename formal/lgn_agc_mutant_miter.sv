@@ -86,13 +86,14 @@ module lgn_agc_mutant_miter
 
   // pending may differ only while the first update is due and no attack is pending
   always_comb begin
-    a_pending : assert (u_design.pending == u_mutant.pending ||
+    a_pending :
+    assert (u_design.pending == u_mutant.pending ||
         (u_design.init_pending && u_mutant.init_pending &&
          !u_design.pending_attack && !u_mutant.pending_attack));
   end
 
   // registers with a reset stay equal
-`define SAME(name) assert (u_design.name == u_mutant.name);
+  `define SAME(name) assert (u_design.name == u_mutant.name);
 
   always_comb begin
     `SAME(attack_count)
@@ -137,7 +138,7 @@ module lgn_agc_mutant_miter
   end
 
   // registers without a reset start equal, which is assumed, and stay equal
-`define HELD(name) \
+  `define HELD(name) \
     if (!started) assume (u_design.name == u_mutant.name); \
     else assert (u_design.name == u_mutant.name);
 
@@ -176,7 +177,7 @@ module lgn_agc_mutant_miter
     `HELD(u_decay_level.sum_q)
   end
 
-`undef SAME
-`undef HELD
+  `undef SAME
+  `undef HELD
 
 endmodule

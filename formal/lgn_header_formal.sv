@@ -45,4 +45,9 @@ module lgn_header_formal
   // the locator and root search are cut to free values in the proof
   always_comb assume (u_decoder.degree <= lgn_bch_pkg::DEGREE_W'(lgn_bch_pkg::BCH_T));
 
+  // fails at the first clock in which a result can come
+`ifdef HEADER_FIRST
+  always_comb if (rst_n) a_no_result : assert (!result_valid);
+`endif
+
 endmodule

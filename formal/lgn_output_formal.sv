@@ -243,7 +243,6 @@ module lgn_output_formal
     end
   end
 
-`ifndef OUTPUT_CLOSE
   // inductive strengthening, the tracked beat inside the unit
   logic out_data;
   logic [CountW-1:0] pending_beats;
@@ -280,9 +279,7 @@ module lgn_output_formal
     end
   end
 
-`endif
-
-  // frame flags and the closing beat, bounded only
+  // frame flags and the closing beat
 `ifdef OUTPUT_CLOSE
   always_comb begin
     if (rst_n && out_take) begin
@@ -297,6 +294,114 @@ module lgn_output_formal
     end
     if (rst_n && close_done && source_state == SRC_CLOSE) begin
       a_closed : assert (!out_in_frame && closing_seen == cut_open && out_count == in_count);
+    end
+  end
+
+  // strengthening for the close, the unit's view of the frame against the source's
+  function automatic logic valid_position(position_t at);
+    return at.carrier >= CARRIER_W'(1) && at.carrier <= LastCarrier &&
+        32'(at.carrier_mod) == 32'(at.carrier) % PilotSpacing &&
+        at.carrier_mod != 4'(3 * at.sym[1:0]) && at.sym >= SYM_W'(1);
+  endfunction
+
+  position_t last_at;
+  logic closing_held;
+  logic chain_open;
+  logic [CountW-1:0] chain_starts;
+  logic expected_open;
+  logic fresh_open;
+  logic unit_empty;
+
+  assign last_at = '{
+          sym: u_output.last_sym,
+          carrier: u_output.last_carrier,
+          carrier_mod: 4'(32'(u_output.last_carrier) % PilotSpacing)
+      };
+  assign closing_held = 3'(u_output.state) == 3'd4;
+
+  // after a cut the unit's open flag stays set, with the unit empty, until the next beat
+  assign unit_empty = u_output.open_count == '0 && u_output.count == '0 && !u_output.out_valid &&
+      3'(u_output.state) == 3'd0;
+
+  always_comb begin
+    case (source_state)
+      SRC_SEND:  fresh_open = !source_first;
+      SRC_CLOSE: fresh_open = cut_open;
+      default:   fresh_open = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    case (source_state)
+      SRC_SEND:  expected_open = !source_first;
+      SRC_CLOSE: expected_open = cut_open && !closing_held && 3'(u_output.state) != 3'd0;
+      default:   expected_open = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_state_legal : assert (3'(u_output.state) <= 3'd5);
+      a_run_outside_close :
+      assert (source_state == SRC_CLOSE || (3'(u_output.state) == 3'd0 && !close_done));
+      a_done_in_run :
+      assert (source_state != SRC_CLOSE || ((3'(u_output.state) == 3'd0) == close_done));
+      a_open : assert (u_output.open_in == fresh_open || (u_output.open_in && unit_empty));
+      a_source_valid :
+      assert (source_state != SRC_SEND || (valid_position(
+          source_at
+      ) && source_at.sym <= SYM_W'(source_length) && source_length != 2'd0));
+      if (fresh_open) begin
+        a_last_valid :
+        assert (valid_position(last_at) && u_output.last_constellation == source_constellation);
+        a_last_send : assert (source_state != SRC_SEND || source_at == next_position(last_at));
+        a_last_close : assert (source_state != SRC_CLOSE || cut_at == next_position(last_at));
+      end
+      if (3'(u_output.state) >= 3'd2) begin
+        a_closing_empty : assert (u_output.count == '0);
+        a_closing_next :
+        assert (u_output.next_carrier == {1'b0, u_output.last_carrier} + 1'b1 &&
+            32'(u_output.next_mod) == (32'(u_output.last_carrier) + 1) % PilotSpacing);
+        a_closing_open : assert (u_output.open_in == (3'(u_output.state) != 3'd5));
+        a_closing_held : assert (u_output.out_valid == closing_held);
+      end
+      if (closing_held) begin
+        a_closing_beat_held :
+        assert (u_output.out_beat.tuser == u_output.closing_beat.tuser && u_output.out_beat.tlast);
+      end
+      a_closing_only_held : assert (!(u_output.out_valid && out_closing) || closing_held);
+      if (3'(u_output.state) != 3'd0 && cut_open) begin
+        a_cut_status : assert (u_output.closing_status == cut_status);
+      end
+      a_cut_count : assert (source_state != SRC_CLOSE || !cut_open || cut_count == in_count);
+      a_closing_seen :
+      assert (source_state != SRC_CLOSE ||
+          closing_seen == (3'(u_output.state) == 3'd0 && cut_open));
+      a_chain_open : assert (chain_open == expected_open);
+      a_chain_starts :
+      assert (CountW'(u_output.open_count) == CountW'(out_in_frame) + chain_starts);
+    end
+  end
+
+  // frame start and tlast along the beats in the unit, in order
+  always_comb begin
+    chain_open   = out_in_frame;
+    chain_starts = '0;
+    if (u_output.out_valid) begin
+      if (rst_n) assert (u_output.out_beat.tuser[TUSER_FSTART_BIT] == !chain_open);
+      chain_starts += CountW'(u_output.out_beat.tuser[TUSER_FSTART_BIT]);
+      chain_open = !u_output.out_beat.tlast;
+    end
+    for (int slot = 0; slot < 32; slot++) begin
+      if (6'(slot) < u_output.count) begin
+        if (rst_n) begin
+          assert (u_output.fifo[5'(u_output.rd_ptr+5'(slot))].tuser[TUSER_FSTART_BIT] ==
+              !chain_open);
+        end
+        chain_starts +=
+            CountW'(u_output.fifo[5'(u_output.rd_ptr+5'(slot))].tuser[TUSER_FSTART_BIT]);
+        chain_open = !u_output.fifo[5'(u_output.rd_ptr+5'(slot))].tlast;
+      end
     end
   end
 `endif

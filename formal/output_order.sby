@@ -1,25 +1,30 @@
 [tasks]
 order_32
-order_64
-close_32
+order_64 : default
+close_32 : default
+close_64
 
 [options]
 order_32: mode prove
 order_64: mode prove
 order_32: depth 3
 order_64: depth 3
-close_32: mode bmc
-close_32: depth 12
+close_32: mode prove
+close_64: mode prove
+close_32: depth 1
+close_64: depth 1
 
 [engines]
 order_32: smtbmc yices
 order_64: smtbmc yices
-close_32: abc bmc3
+close_32: smtbmc bitwuzla
+close_64: smtbmc bitwuzla
 
 [script]
 order_32: read_slang -D SYNTHESIS -D FORMAL -G LOG2N=5 lgn_pkg.sv lgn_output.sv lgn_output_formal.sv --top lgn_output_formal
 order_64: read_slang -D SYNTHESIS -D FORMAL -G LOG2N=6 lgn_pkg.sv lgn_output.sv lgn_output_formal.sv --top lgn_output_formal
 close_32: read_slang -D SYNTHESIS -D FORMAL -D OUTPUT_CLOSE -G LOG2N=5 lgn_pkg.sv lgn_output.sv lgn_output_formal.sv --top lgn_output_formal
+close_64: read_slang -D SYNTHESIS -D FORMAL -D OUTPUT_CLOSE -G LOG2N=6 lgn_pkg.sv lgn_output.sv lgn_output_formal.sv --top lgn_output_formal
 prep -top lgn_output_formal
 
 [files]
