@@ -24,6 +24,8 @@ rtl/frontend/lgn_autocorr.sv
 rtl/frontend/lgn_cordic_vector.sv
 rtl/frontend/lgn_det_fifo.sv
 rtl/frontend/lgn_sign_correlator.sv
+rtl/frontend/lgn_xcorr_energy.sv
+rtl/frontend/lgn_xcorr_score.sv
 rtl/frontend/lgn_xcorr.sv
 rtl/frontend/lgn_preamble_detector.sv
 rtl/frontend/lgn_cordic_rotate.sv
@@ -44,14 +46,25 @@ rtl/chest/lgn_pilot_write.sv
 rtl/chest/lgn_pilot_book.sv
 rtl/chest/lgn_pilot_phasor.sv
 rtl/chest/lgn_pilot_plan.sv
+rtl/chest/lgn_pilot_anchor.sv
+rtl/chest/lgn_pilot_freq.sv
 rtl/chest/lgn_pilot_interp.sv
 rtl/chest/lgn_pilot_acc.sv
 rtl/chest/lgn_pilot_vector.sv
+rtl/chest/lgn_pilot_operands.sv
+rtl/chest/lgn_pilot_product.sv
+rtl/chest/lgn_pilot_sums.sv
+rtl/chest/lgn_pilot_angles.sv
+rtl/chest/lgn_pilot_level.sv
+rtl/chest/lgn_pilot_mark.sv
 rtl/chest/lgn_pilot_report.sv
 rtl/chest/lgn_pilot_timing.sv
 rtl/chest/lgn_pilot_estimator.sv
 rtl/pass/lgn_recip.sv
 rtl/pass/lgn_combiner.sv
+rtl/pass/lgn_demap_pkg.sv
+rtl/pass/lgn_demap_metric.sv
+rtl/pass/lgn_demap_expected.sv
 rtl/pass/lgn_demapper.sv
 rtl/pass/lgn_reest_update.sv
 rtl/pass/lgn_reestimator.sv
