@@ -9,6 +9,9 @@ EQUIV_REFACTOR := lgn_sequencer:dc1160c:c754c12 lgn_pilot_report:eca96c8:8a4eadb
                   lgn_pilot_interp:8a4eadb:e270d43 lgn_demapper:e270d43:50026dd \
                   lgn_xcorr:0866e0a:53b966f
 
+# the reference of the cross-correlation holds an x constant, which may take any value
+EQUIV_X_lgn_xcorr := dont_care
+
 equiv_modules = $(foreach entry,$(EQUIV_REFACTOR),$(word 1,$(subst :, ,$(entry))))
 equiv_old = $(word 2,$(subst :, ,$(filter $(1):%,$(EQUIV_REFACTOR))))
 equiv_new = $(word 3,$(subst :, ,$(filter $(1):%,$(EQUIV_REFACTOR))))
@@ -41,7 +44,7 @@ $(addprefix equiv-refactor-,$(equiv_modules)): equiv-refactor-%:
 	  "verilog_design2_top: '$*'" \
 	  "liberty_files: ['$(EQUIV_LIB)']" \
 	  "mode: replace" \
-	  "golden_x: free" \
+	  "golden_x: $(or $(EQUIV_X_$*),free)" \
 	  "coarse_cells: true" \
 	  "clock: ['clk']" \
 	  "reset: {rst_n: 0}" \
