@@ -20,11 +20,18 @@ unchanged and has no formal mode.
 Running
 -------
 
-``make formal`` runs the default tasks of every proof file, which are all
-tasks except ``distance_32`` and ``reach_32`` of ``header.sby``, and fails on
-any failed, undecided or timed-out task (600 s per proof file). ``make formal-twins``
-runs the concurrent twins in the simulator. Results go to ``build/formal/``.
-The whole ``make formal`` takes about two minutes.
+``make formal`` runs the default tasks of every proof file and fails on any
+failed, undecided or timed-out task (600 s per proof file). Tasks not run by
+default are ``order_32`` and ``close_64`` of ``output_order.sby`` and
+``distance_32``, ``reach_32``, ``first_32`` and ``first_512`` of
+``header.sby``. ``order_32`` is left out because ``close_32`` asserts the
+same order checks with the same strengthening at the same size. ``make
+formal-twins`` runs the concurrent twins in the simulator, and ``make
+formal-first`` runs the two ``first`` tasks. Results go to ``build/formal/``.
+The table gives the wall-clock time of each task in one run of ``make
+formal``, where the tasks of one proof file run side by side. That run took
+3 min 0 s in all, with 90 s of processor time, on a machine that other jobs
+loaded about three times over.
 
 .. list-table::
    :header-rows: 1
@@ -42,28 +49,32 @@ The whole ``make formal`` takes about two minutes.
      - IN_W 10 and 16
      - abc pdr
      - full proof
-     - 13 s, 21 s
+     - 9 s, 13 s
    * - ``output_order.sby``
-     - ``order_32``, ``order_64``
+     - ``order_64``
      - ``lgn_output``
-     - N 32 and 64
-     - smtbmc yices, k-induction
+     - N 64
+     - smtbmc yices
      - full proof, induction depth 3
-     - 53 s, 50 s
+     - 63 s
    * - ``output_order.sby``
      - ``close_32``
      - ``lgn_output``
      - N 32
-     - abc bmc3
-     - bounded, 12 clocks
-     - 41 s
+     - smtbmc bitwuzla
+     - full proof, induction depth 1
+     - 80 s
    * - ``header.sby``
-     - ``good_32``
+     - ``good_32``, ``good_512``
      - ``lgn_header_decoder``
-     - N 32, short code
+     - N 32 (short code) and 512 (long code)
      - abc bmc3
-     - bounded, 90 clocks
-     - 26 s
+     - bounded, 90 and 110 clocks
+     - 51 s, 83 s
+
+Outside ``make formal``, ``order_32`` passes by induction of depth 3 with
+smtbmc yices, and ``close_64`` passes by induction of depth 1 with smtbmc
+bitwuzla (82 s).
 
 Output order
 ------------
@@ -98,18 +109,37 @@ by k-induction with these strengthening assertions:
 * the tracked beat, while inside the unit, sits in the output register or in
   the FIFO slot its number gives, with the recorded ``tuser`` and ``tlast``.
 
-The closing beat is checked only to a depth of 12 clocks (``close_32``), so
-it covers cuts after the first few beats of symbol 1. Its checks are that a
-beat with a nonzero end status is the closing beat of a cut frame that had
-beats, is sent after every data beat of the frame, carries ``tlast``, the
-erasure flag, the requested status, the constellation of the frame and the
-position the source would have sent next, and that ``close_done`` comes
-after it. The frame start flag is checked against the frame state in the
-same task. Deeper runs did not finish within five minutes, and no inductive
-form of these checks was written.
+The closing beat and the frame start flag are proved in task ``close_32``,
+which adds these checks to the order proof at N = 32. A beat with a nonzero
+end status must be the closing beat of a cut frame that had beats, be sent
+after every data beat of the frame, and carry ``tlast``, the erasure flag,
+the requested status, the constellation of the frame and the position the
+source would have sent next. ``close_done`` must come after it, with no frame
+left open at the output. The frame start flag is checked against the frame
+state at the output. The proof closes by induction of depth 1 with these
+further strengthening assertions:
+
+* the unit leaves ``ST_RUN`` only while the source waits for a close, and
+  while it waits the unit is in ``ST_RUN`` exactly when ``close_done`` is
+  high,
+* the unit's open flag of the input side equals the source's view of the
+  frame, except after a cut, when it stays set with the unit empty until the
+  next beat,
+* while a frame is open, the last position taken in is a data carrier, the
+  source's next position (or the cut position) follows it, and its
+  constellation is the frame's,
+* from ``ST_NEXT`` on the FIFO is empty, the next carrier and its residue
+  modulo 12 follow the last carrier, and the output register holds the
+  closing beat exactly in ``ST_SEND``,
+* the closing status, the beat count at the cut and the closing flag seen at
+  the output agree with the source,
+* along the output register and the FIFO in order, every beat's frame start
+  flag is set exactly when the beat before it ended a frame, the frame state
+  after the last beat equals the source's, and ``open_count`` equals the
+  frames begun in the unit plus the one open at the output.
 
 Not covered: the pass scheduler itself, whole-symbol cuts (the source can cut
-anywhere, which is more general), ``clear``, and frames longer than three
+anywhere, which is more general), ``clear``, frames longer than three
 symbols.
 
 AGC frozen window
@@ -127,9 +157,10 @@ Good header
 -----------
 
 The wrapper drives ``start``, ``clear`` and the guard of the frame context
-freely, at N = 32, which selects the short code (176 bits). The soft
-combiner is replaced by a free word: after each ``start`` it delivers any
-176-bit hard decision once, at any later time, and holds it. The syndrome
+freely, at N = 32, which selects the short code (176 bits), and at N = 512,
+which selects the long code (248 bits). The soft combiner is replaced by a
+free word: after each ``start`` it delivers any hard decision once, at any
+later time, and holds it. The syndrome
 stage, the control of the locator and Chien search, the correction and the
 checks run on that word as built. The locator's degree and overflow flag and
 the root bytes of the Chien search are cut to free values, with the degree
@@ -149,35 +180,38 @@ signals:
      - a result with status ``HDR_OK`` has a zero remainder of the corrected
        word by every minimal polynomial and a CRC equal to the received CRC
        field
-     - ``good_32``
+     - ``good_32``, ``good_512``
    * - ``a_good_all_bytes``
      - a result with status ``HDR_OK`` follows the correction of every byte
        of the code word since the Chien search was loaded
-     - ``good_32``
+     - ``good_32``, ``good_512``
    * - ``a_byte_order``
      - corrected bytes come with indices 0 to the last byte in order, and the
        last flag marks exactly the last byte
-     - ``good_32``
+     - ``good_32``, ``good_512``
    * - ``a_good_distance``
      - a result with status ``HDR_OK`` differs from the received word in at
        most eight positions, and in exactly as many as its correction count
      - not proved, simulation only
 
-The check is bounded at 90 clocks. A decode takes about 60 clocks from
-``start`` to the result, so the bound covers the first header after reset and
-a second one started during or after it. That a good result is reachable
-within the bound has not been shown formally: the cover task ``reach_32``
-did not finish within five minutes, so ``make formal`` runs only
-``good_32``. The same checks pass in simulation on the 424 good headers of
-the unit testbench. An unbounded proof with abc pdr did not close within ten
-minutes and is not run.
+The checks are bounded, at 90 clocks for the short code and 110 for the
+long one. With the reset in the first clock, the earliest result of any
+status comes at clock 61 on the short code and at clock 79 on the long one,
+as found by ``make formal-first``, whose bounded runs assert that no result
+comes and must fail. Each bound
+therefore covers the first header after reset and a second one started
+during or after it. That a good result is
+reachable within the bound has not been shown formally: the cover task
+``reach_32`` did not finish within five minutes, so ``make formal`` runs
+only ``good_32`` and ``good_512``. The same checks pass in simulation on the
+good headers of the unit testbench. An unbounded proof with abc pdr did not
+close within ten minutes and is not run.
 
 ``a_good_distance`` is in the checker (task ``distance_32``, macro
 ``HEADER_DISTANCE``) but is not run by ``make formal``: the bounded check
 stopped at 61 clocks, before the first possible result, because the solver
 does not finish the population count over the symbolic word. It is checked
-in simulation only. The long code (N of 512 and above) is not proved, and the
-field and echo checks are not part of the property.
+in simulation only. The field and echo checks are not part of the property.
 
 Checks in simulation
 --------------------
@@ -226,3 +260,73 @@ testbench changes ``frame_log2n`` as soon as it queues the next frame, so
 ``make formal-twins`` runs the order checks in the top-level tests
 ``e2e_256_g16``, ``b2b_frames``, ``dp_reset_stall`` and ``hdr_errors``, and
 the AGC and header checks also in their unit testbenches.
+
+The strengthening assertions of the order and close proofs refer to the
+wrapper's source, so they have no twins. ``a_closed`` has none either: its
+part that the output alone decides, no open frame at ``close_done``, is not
+yet checked in simulation.
+
+Mutant miters
+-------------
+
+``formal/lgn_agc_mutant_miter.sv`` and ``formal/lgn_hdr_combiner_mutant_miter.sv``
+prove mutants 28 and 41 of the mutant table equivalent to the design. Each
+holds the unit and a copy with the mutated reset value side by side.
+``scripts/mutant_equiv.py`` writes the copy and runs the proof, and the
+mutants document gives the lemmas and figures.
+
+Equivalence of split modules
+----------------------------
+
+A module that is split into several files without a change of behaviour is
+proved equal to the module before the split. ``make equiv-refactor`` takes
+the RTL of the commit before the split and of the split itself from the
+repository, synthesizes the old module, and proves the netlist against the
+new RTL as reference. The claim is that every power-up state of the old
+netlist, after one clock of reset, behaves at the ports as some power-up
+state of the new RTL. Registers are matched freely, not one to one. A check passes only with exit code 0, and a
+difference leaves its trace in ``build/equiv_refactor/<module>/out/``. The
+modules are taken at their default parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - before the split
+     - split
+     - result
+     - time
+   * - ``lgn_sequencer``
+     - dc1160c
+     - c754c12
+     - equivalent
+     - 149 s
+   * - ``lgn_pilot_report``
+     - eca96c8
+     - 8a4eadb
+     - undecided, budget spent
+     - 900 s
+   * - ``lgn_pilot_interp``
+     - 8a4eadb
+     - e270d43
+     - undecided, budget spent
+     - 900 s
+   * - ``lgn_demapper``
+     - e270d43
+     - 50026dd
+     - equivalent
+     - 511 s
+   * - ``lgn_xcorr``
+     - 0866e0a
+     - 53b966f
+     - undecided, budget spent
+     - 900 s
+
+Times are wall-clock times of ``make equiv-refactor-<module>`` with two
+threads on a loaded machine. An undecided check is not a pass: the checker
+found no relation between the registers of the two designs within its
+budget, and found no difference either. The pilot report is compared with
+eca96c8 rather than with the commit before it, because eca96c8 deepened the
+queue of quality marks from one entry to four, which is a change of
+behaviour. The reference of the cross-correlation holds an x constant, so
+its check lets an x of the reference take any value.
