@@ -305,12 +305,12 @@ modules are taken at their default parameters.
      - eca96c8
      - 8a4eadb
      - undecided, budget spent
-     - 900 s
+     - 900 s, 1500 s
    * - ``lgn_pilot_interp``
      - 8a4eadb
      - e270d43
      - undecided, budget spent
-     - 900 s
+     - 900 s, 1500 s
    * - ``lgn_demapper``
      - e270d43
      - 50026dd
@@ -320,13 +320,16 @@ modules are taken at their default parameters.
      - 0866e0a
      - 53b966f
      - undecided, budget spent
-     - 900 s
+     - 900 s, 900 s
 
 Times are wall-clock times of ``make equiv-refactor-<module>`` with two
 threads on a loaded machine. An undecided check is not a pass: the checker
 found no relation between the registers of the two designs within its
-budget, and found no difference either. The pilot report is compared with
+budget, and found no difference either. The undecided modules were run twice,
+the second time with the budget given in the table (``EQUIV_WALL_S``). One
+more run of the pilot interpolation that let registers without a reset be
+chosen after the reset was also undecided after 900 s. The pilot report is compared with
 eca96c8 rather than with the commit before it, because eca96c8 deepened the
 queue of quality marks from one entry to four, which is a change of
 behaviour. The reference of the cross-correlation holds an x constant, so
-its check lets an x of the reference take any value.
+its second run let an x of the reference take any value.
