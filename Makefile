@@ -13,6 +13,7 @@ build_params = -GNUM_ANT=$(word 1,$(subst _, ,$(1))) -GN_MAX=$(word 2,$(subst _,
                -GIN_W=$(word 3,$(subst _, ,$(1)))
 
 include tools/synth.mk
+include tools/pnr.mk
 include formal/formal.mk
 include coverage/coverage.mk
 

@@ -1,0 +1,124 @@
+#!/usr/bin/env python3
+"""Judges the results of the pnr target and prints them as tables for the
+synthesis notes. Exits 1 if any figure is missing or missed."""
+
+import pathlib
+import sys
+
+CORNERS = ("slow", "fast")
+
+
+def read_result(path):
+    values = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            key, _, value = line.partition(" ")
+            values[key] = value.strip()
+    return values
+
+
+def number(values, key):
+    try:
+        return float(values[key])
+    except (KeyError, ValueError):
+        return None
+
+
+def table(header, rows):
+    lines = [".. list-table::", "   :header-rows: 1", ""]
+    for row in [header] + rows:
+        lines.append(f"   * - {row[0]}")
+        lines += [f"     - {cell}" for cell in row[1:]]
+    return "\n".join(lines)
+
+
+def judge_block(values):
+    faults = []
+    if "layout" in values or "signoff" in values:
+        return ["layout did not complete"]
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            slack = number(values, f"{check}_{corner}")
+            if slack is None:
+                faults.append(f"no {check} slack at the {corner} corner")
+            elif slack < 0:
+                faults.append(f"{check} slack {slack:+.3f} ns at the {corner} corner")
+    for key, what in (("unrouted_nets", "unrouted nets"), ("route_drc", "router violations")):
+        count = number(values, key)
+        if count is None:
+            faults.append(f"no count of {what}")
+        elif count != 0:
+            faults.append(f"{int(count)} {what}")
+    for net in ("VDD", "VSS"):
+        if values.get(f"power_grid_{net}") != "connected":
+            faults.append(f"power grid {net} {values.get(f'power_grid_{net}', 'not checked')}")
+    if values.get("equivalence_exit") != "0":
+        faults.append(f"equivalence exit {values.get('equivalence_exit', 'missing')}")
+    return faults
+
+
+def slack_cell(values, key):
+    slack = number(values, key)
+    return "not run" if slack is None else f"{slack:+.2f}"
+
+
+def main():
+    pnr_dir = pathlib.Path(sys.argv[1])
+    blocks = sys.argv[2:]
+    failures = []
+    rows = []
+    for block in blocks:
+        values = read_result(pnr_dir / block / "result.txt")
+        faults = judge_block(values)
+        if faults:
+            failures.append(f"{block}: {', '.join(faults)}")
+        rows.append([
+            f"``{block}``",
+            values.get("cells", "not run"),
+            values.get("macros", "not run"),
+            slack_cell(values, "setup_slow"),
+            slack_cell(values, "hold_slow"),
+            slack_cell(values, "setup_fast"),
+            slack_cell(values, "hold_fast"),
+            values.get("unrouted_nets", "not run"),
+            values.get("route_drc", "not run"),
+            "equal" if values.get("equivalence_exit") == "0" else values.get("equivalence_exit", "not run"),
+            "met" if not faults else "missed",
+        ])
+    header = ["block", "cells", "macros", "setup slow (ns)", "hold slow (ns)", "setup fast (ns)",
+              "hold fast (ns)", "unrouted nets", "router violations", "routed = synthesized",
+              "result"]
+    text = [table(header, rows), ""]
+
+    equiv_exit = (pnr_dir / "equiv" / "exit.txt")
+    equiv = equiv_exit.read_text().strip() if equiv_exit.exists() else "not run"
+    if equiv != "0":
+        failures.append(f"synthesized netlist against the RTL: exit {equiv}")
+    gate_exit = (pnr_dir / "gate" / "exit.txt")
+    gate = gate_exit.read_text().strip() if gate_exit.exists() else "not run"
+    if gate != "0":
+        failures.append(f"gate-level run: exit {gate}")
+    gate_lines = []
+    gate_log = pnr_dir / "gate" / "run" / "gate.log"
+    if gate_log.exists():
+        gate_lines = [line for line in gate_log.read_text(errors="replace").splitlines()
+                      if line.startswith("gate run:")]
+    text.append(table(["check", "result"], [
+        ["synthesized netlist of the whole build equal to the RTL", "equal" if equiv == "0" else f"exit {equiv}"],
+        ["gate-level run", "; ".join(gate_lines) if gate_lines else "not run"],
+    ]))
+
+    report = "\n".join(text) + "\n"
+    (pnr_dir / "results.rst").write_text(report)
+    print(report)
+    for failure in failures:
+        print(f"pnr: {failure}")
+    if failures:
+        print(f"pnr: {len(failures)} checks missed")
+        return 1
+    print("pnr: every check met")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
