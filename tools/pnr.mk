@@ -85,7 +85,7 @@ pnr-gate: tools-check
 	  --netlist $(PNR_DIR)/gate/synth/lgn_build.v --cells $(PNR_CELL_MODELS) \
 	  --test $(PNR_GATE_TEST) --build $(PNR_DIR)/gate/run; echo "$$?" > $(PNR_DIR)/gate/exit.txt
 
-pnr-report: pnr-blocks pnr-equiv-synth pnr-gate
+pnr-report: pnr-equiv-synth pnr-gate pnr-blocks
 	python3 scripts/pnr_report.py $(PNR_DIR) $(PNR_BLOCKS)
 
 .DEFAULT_GOAL := $(pnr_default_goal)
