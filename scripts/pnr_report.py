@@ -3,9 +3,12 @@
 synthesis notes. Exits 1 if any figure is missing or missed."""
 
 import pathlib
+import re
 import sys
 
 CORNERS = ("slow", "fast")
+GATE_LINE = re.compile(r"^gate run: (\d+) clocks compared, (\d+) mismatches, reset released at"
+                       r" clock (-?\d+), (\d+) clocks")
 
 
 def read_result(path):
@@ -62,6 +65,20 @@ def slack_cell(values, key):
     return "not run" if slack is None else f"{slack:+.2f}"
 
 
+def delay_cells(pnr_dir, block):
+    netlist = pnr_dir / block / "results" / "ihp-sg13g2" / block / "base" / "6_final.v"
+    if not netlist.exists():
+        return "not run"
+    count = sum(1 for line in netlist.read_text().splitlines()
+                if line.lstrip().startswith("sg13g2_dlygate"))
+    return f"{count:,}"
+
+
+def count_cell(values, key):
+    count = number(values, key)
+    return values.get(key, "not run") if count is None else f"{int(count):,}"
+
+
 def main():
     pnr_dir = pathlib.Path(sys.argv[1])
     blocks = sys.argv[2:]
@@ -74,19 +91,21 @@ def main():
             failures.append(f"{block}: {', '.join(faults)}")
         rows.append([
             f"``{block}``",
-            values.get("cells", "not run"),
-            values.get("macros", "not run"),
+            count_cell(values, "cells"),
+            count_cell(values, "macros"),
             slack_cell(values, "setup_slow"),
             slack_cell(values, "hold_slow"),
             slack_cell(values, "setup_fast"),
             slack_cell(values, "hold_fast"),
-            values.get("unrouted_nets", "not run"),
-            values.get("route_drc", "not run"),
+            count_cell(values, "unrouted_nets"),
+            count_cell(values, "route_drc"),
+            delay_cells(pnr_dir, block),
             "equal" if values.get("equivalence_exit") == "0" else values.get("equivalence_exit", "not run"),
             "met" if not faults else "missed",
         ])
     header = ["block", "cells", "macros", "setup slow (ns)", "hold slow (ns)", "setup fast (ns)",
-              "hold fast (ns)", "unrouted nets", "router violations", "routed = synthesized",
+              "hold fast (ns)", "unrouted nets", "router violations", "delay cells after layout",
+              "routed = synthesized",
               "result"]
     text = [table(header, rows), ""]
 
@@ -103,9 +122,18 @@ def main():
     if gate_log.exists():
         gate_lines = [line for line in gate_log.read_text(errors="replace").splitlines()
                       if line.startswith("gate run:")]
+    gate_result = "not run"
+    for line in gate_lines:
+        match = GATE_LINE.match(line)
+        if match:
+            clocks, mismatches, released, unknown = (int(group) for group in match.groups())
+            gate_result = (f"{clocks:,} clocks compared, {mismatches:,} mismatches; reset released"
+                           f" at clock {released}, control outputs unknown in {unknown:,}"
+                           " clocks after it")
     text.append(table(["check", "result"], [
-        ["synthesized netlist of the whole build equal to the RTL", "equal" if equiv == "0" else f"exit {equiv}"],
-        ["gate-level run", "; ".join(gate_lines) if gate_lines else "not run"],
+        ["synthesized netlist of the whole build equal to the RTL",
+         "equal" if equiv == "0" else f"exit {equiv}"],
+        ["gate-level run", gate_result + ("" if gate == "0" else f" (exit {gate})")],
     ]))
 
     report = "\n".join(text) + "\n"
