@@ -113,6 +113,14 @@ void mismatch(FrontCheck &state, const char *what, int ant, int expected, int ob
 
 RxFront *front_model() { return check().front.get(); }
 
+bool front_integer_result(int slot, int log2n, IntCfoResult &result) {
+  return check().stage && check().stage->integer_result(slot, log2n, result);
+}
+
+bool front_xcorr_result(XcorrResult &result) {
+  return check().stage && check().stage->xcorr_result(result);
+}
+
 int observe_front(const FrontObserver &observer) {
   check().observers.push_back(observer);
   return static_cast<int>(check().observers.size()) - 1;
@@ -207,6 +215,7 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
         state.skew_errors = front.skew_errors();
         predictions().count(COUNT_SKEW, clock + 1);
         predictions().event(EVENT_SKEW, 0, clock + 1, "front");
+        rx_sequencer().skew_error(clock + 1);
       }
       if (!ports.rst_n) {
         state.stage->reset(true, clock);
