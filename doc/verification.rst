@@ -553,6 +553,32 @@ lies where the receiver places it.
        in holdover, false or not, ends it, as the Loss of lock and holdover
        section states), and the counters, events and lock state are right.
        The run prints whether F ended early
+   * - dropout runs of the tail check
+     - the dropout run with its options: ``+place=last`` and
+       ``+place_offset`` place the slip at a fixed offset into F's last data
+       symbol (negative into the one before), ``+dropout_len`` sets its
+       length, ``+next_qpsk`` sends B in QPSK, ``+jump_last`` turns the
+       phase by 180 degrees at F's last data symbol. The runs are
+       dropout_1024_slip_tail_erase (200 samples from 150 before F's end,
+       one antenna, stall), dropout_256_slip_tail_erase (from 60 before),
+       dropout_256_slip_small_erase (32 samples from 20 before),
+       dropout_1024_slip_prev_erase (from 150 before the end of L - 1),
+       dropout_1024_g4_slip_tail and dropout_1024_g4_slip_end (guard 1/4,
+       from 132 and 60 before),
+       dropout_1024_slip_tail_jump (jump, then a slip from 20 before), and
+       dropout_1024_zeros_next_preamble and dropout_256_zeros_next_preamble
+       (a signal dropout from B's guard start)
+     - as the dropout run, and with ``+require_erased`` every data symbol of F
+       whose window holds samples from after the slip leaves as erasures or
+       not at all, with ``+reject_next`` B is not acquired, and with
+       ``+flag_free`` no loss of lock is required (a slip within the guard's
+       reach). B, when delivered, has no bit error in QPSK
+   * - record_expiry
+     - N = 256, 6 dB SNR, so that no pause is seen. F (L = 4), then a gap of
+       the sample buffer's depth plus 4 (N + G), then B (L = 3)
+     - the record of F's end has lapsed D + 2 (N + G) after it (a
+       hierarchical check of the sequencer's boundary part), F and B
+       delivered, the counters, events and lock state right
    * - slip_long_holdover
      - N = 256, guard 1/16. Frames A (L = 3), F (L = 24), B (L = 3) and C
        (L = 2) back to back, and a slip of 2 (N + G) + 50 samples starting
@@ -1687,12 +1713,14 @@ The receiver model (``dv/model/lgn_rx_model.cc``, class ``lgn::RxModel``) is
 compiled into every top-level simulation and predicts every beat of the
 output stream. It holds the four symbol-buffer slots and their descriptors,
 runs every pass of each symbol through the pass model (combiner, equalizer,
-demapper and re-estimation, ``iterations`` + 1 passes, one final pass for a
-symbol with a bad mark), decodes the signaling symbol's soft values with the
+demapper and re-estimation, ``iterations`` + 1 passes, one final pass for an
+erased symbol), decodes the signaling symbol's soft values with the
 header model, and builds the beats of each data symbol from the decoded
 header: the LLRs and CSI of the final pass, the symbol and carrier, the
 header's constellation, the frame start on carrier 1 of symbol 1, the
-erasure flag from the symbol's quality mark, and ``m_axis_tlast`` on carrier
+erasure flag from the erase flag of the symbol's first pass in the
+sequencer model (its own bad mark, the successor check or the tail check),
+and ``m_axis_tlast`` on carrier
 K - 2 of symbol L. A frame whose header the model fails sends no beat. The
 data symbols after a good header are counted 1, 2 and on by the model, and
 each is demapped with the model's symbol index (for its pilot phase) and the
@@ -1795,10 +1823,16 @@ in that clock.
    * - pass request (pass)
      - slot, pass, final, erase, kind, symbol, frame start and end, log2 N,
        constellation, and the ITERATIONS read in the clock before the first
-       pass
+       pass. A symbol runs as erased for its own bad mark, for a bad report
+       of s + 1 with SNR at or above SNR_LOW whose slope differs from that
+       of s by more than PHASE_JUMP, or, the last data symbol, for the tail
+       verdict
      - the symbol is at the head of the pass queue, transformed and
-       reported, and with TIME_INTERP the report of symbol min(s + 3, L) is
-       in (the last transformed symbol for a cut frame). A first pass is
+       reported, the report of symbol min(s + 1, L) is in, and with
+       TIME_INTERP that of min(s + 3, L) (the last transformed symbol for a
+       cut frame). The last data symbol of a frame that was not cut, with a
+       good mark, is not decided while the lock supervisor model's tail wait
+       is high. A first pass is
        accepted no earlier than the clock after max(d, r, a, h) + 2 and
        f + 3 (FFT done, own report, report ahead, good header, previous
        head's final pass done)
@@ -1856,9 +1890,14 @@ otherwise.
 
 A candidate whose refined position lies more than 16 samples before the end
 by count of the last frame with a good header is judged early. While that
-frame's boundary holds (it did not end in holdover and its latest mark is
-good) such a candidate is rejected as a false alarm with detail 1, and the
-lock supervisor model is told through ``candidate_early()``. When the last
+frame's boundary holds (its end is recorded and it did not end in holdover,
+whatever its latest mark) such a candidate is rejected as a false alarm with
+detail 1, and the lock supervisor model is told through
+``candidate_early()``. A candidate passed carries the intrude flag
+(p + 16 < W + G, with W = E - G/8 of the recording frame) and the moved
+flag (p + 64 < E + G) to the lock supervisor model. The end record lapses,
+as at the end of a transmission, when the pair presented reaches E + D, D
+the sample buffer's depth. When the last
 frame's timeline ended with its last data job, an early candidate is judged
 in the first clock after the wait for that job's report. The record of that
 end is cleared by the resets and by ``transmission_end()``, which the lock
@@ -1904,7 +1943,7 @@ clocks from the design. What is decided in them is the model's.
        the processing of the previous frame
    * - clock in which a job is accepted
      - stage probe job
-     - a job waits for a free slot and for the FFT
+     - a job waits for its slot in turn and for the FFT
    * - clock in which a pass reports done, which frees its slot
      - stage probe seq, op 7
      - the pass pipeline's progress depends on the output's backpressure
@@ -1975,24 +2014,29 @@ Known issues of the model
 * A slot freed for a symbol at or past a cut is taken as free from the
   earliest clock the pass scheduler can free it, because the probes do not
   show when that symbol reaches the head of the queue.
+* The successor check reads LOCK_LEVEL in the clock before the symbol's
+  first pass is accepted, while the design compares in the second clock
+  after the report of s + 1, so a LOCK_LEVEL write between the two would
+  be taken differently. No test names LOCK_LEVEL in its writes.
 
 Results of the receiver model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every top-level test of the test lists (140 runs, the ``top.`` names of
-``make test``, two at a time) was run with the sequencer model, the front
-end model, the lock supervisor model, the stage comparison and the register
-checks merged. 136 runs pass. The four that fail are listed known failures
-(acq_detect_1024, acq_random_256, dropout_1024_slip_tail_1ant_stall and
-dropout_1024_slip_end_1ant_stall), and none of them fails on a comparison
-of the receiver model or the sequencer model. With the lock supervisor
-model's early-candidate rule merged afterwards, both slip runs pass (``make
-test ONLY=top.dropout_1024_slip_tail_1ant_stall,top.dropout_1024_slip_end_1ant_stall``).
-The figures are the sums over the 140 runs. The six runs with a forced
-detection that failed on the AGC gate after the early-candidate rule was
-merged (see Results of the front end model) pass again, and so do
-e2e_256_g16, holdover_false_alarm, acq_detect_256, b2b_frames_iter3 and
-both slip runs (``make test ONLY=`` with their names).
+Every top-level test of the test lists (156 runs, the ``top.`` names of
+``make test``, run with ``make test ONLY=...`` two at a time) was run on the
+receiver model with the detections, searches and report clocks from the
+model, LLR_SAT at the pass pipeline's output FIFO, the slots in turn, the
+window move and first-pass rules, and the tail check, successor erasure,
+moved candidate, a missed frame at E + 5P/2 and end record lapse, against
+the design with the same rules and with TRACK.GAIN's earlier reset value of
+320. No model comparison differed in any run. 152 runs passed.
+acq_detect_1024 and acq_random_256 fail on their own checks and are listed
+known failures. deep_null_off and deep_null_atten failed on their own
+scoreboard: the gap between their frames 2 and 3 reached the missed frame
+at E + 5P/2, so the design and the model both declared a loss of lock and
+erased the last data symbol of frame 2, which these runs, with no sample
+lost, do not expect. That limit has been withdrawn since (see below). The
+figures are the sums over the 156 runs.
 
 .. list-table::
    :header-rows: 1
@@ -2001,45 +2045,92 @@ both slip runs (``make test ONLY=`` with their names).
      - values compared
      - mismatches
    * - output beats, field by field
-     - 2,302,491
+     - 2,419,664
+     - 0
+   * - final-pass beats at the pass pipeline's output FIFO (LLR_SAT)
+     - 2,419,654
+     - 0
+   * - re-estimates of the later passes
+     - 4,965,976
      - 0
    * - search sizes
-     - 203
+     - 228
+     - 0
+   * - detections entering the queue
+     - 1,003
+     - 0
+   * - integer CFO results
+     - 845
+     - 0
+   * - cross-correlation results
+     - 837
      - 0
    * - detections taken
-     - 856
+     - 934
      - 0
    * - FFT jobs
-     - 6,769
+     - 7,161
      - 0
    * - slot descriptors
-     - 6,769
+     - 7,161
      - 0
    * - pass requests
-     - 14,023
+     - 14,446
      - 0
    * - estimate requests
-     - 5,973
+     - 6,294
      - 0
    * - header results
-     - 766
+     - 825
      - 0
    * - sequencer strobes
-     - 1,409
+     - 1,535
      - 0
    * - window moves
      - 16
      - 0
    * - gain updates against the model's AGC gate
-     - 13,422
+     - 14,663
      - 0
    * - closing statuses
      - 5
      - 0
+   * - counter reads
+     - 4,351
+     - 0
+   * - event log reads
+     - 20,304
+     - 0
+   * - lock state changes
+     - 2,377
+     - 0
+   * - losses of lock, relocks and releases
+     - 356
+     - 0
+   * - front end values
+     - 138,727,858
+     - 0
+   * - stage comparison values
+     - 47,381,362
+     - 0
 
-The runs met 147 stale detections, 11 false alarms (2 of them early
-candidates rejected against the last frame's end), 6 cuts, 5 holdover
-endings, 16 window moves and 69 detections forced by the testbench.
+The runs met 157 stale detections, 20 false alarms (8 of them early
+candidates rejected), 6 cuts, 5 holdover endings, 16 window moves, 69
+detections forced by the testbench, 10 symbols erased by the successor or
+tail check and 32 lapses of the end record.
+
+With the missed frame at E + 5P/2 withdrawn and TRACK.GAIN's reset value of
+80, 44 runs were made again (``make test ONLY=...``, two at a time): the 35
+runs of ``dv/top/tests_lock.list``, zeros_preamble_256, zeros_preamble_1024,
+b2b_boundary_stall, deep_null_off, deep_null_atten and random_1 with the
+names they match. No model comparison differed in any of them.
+deep_null_off and deep_null_atten pass again. dropout_256_slip_tail_erase
+fails on its own check (loss of lock 4.46 periods after the slip, against
+4) and is a listed known failure. zeros_preamble_256 and zeros_preamble_1024
+fail on their own scoreboard, which does not expect the erasure of the last
+data symbol that the tail verdict now gives after the missed frame, and are
+listed known failures. The other 112 runs were not made again on these
+rules.
 
 Front end model
 ---------------
@@ -2172,13 +2263,11 @@ does not yet exist:
 Results of the front end model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every top-level test of the test lists (140 runs) was run once with
-``python3 scripts/run_tests.py --jobs 2 --only top.`` (the runs of
-``make test``, two at a time) with the AGC gate, the search size and the
-tracking enable from the sequencer model. No front end comparison differed
-in any run. 136 runs passed, and the 4 others fail on their own checks and
-are listed known failures (acq_detect_1024, acq_random_256,
-dropout_1024_slip_tail_1ant_stall and dropout_1024_slip_end_1ant_stall).
+The 156 runs of Results of the receiver model (``make test ONLY=...``, two at
+a time) ran the front end model with the AGC gate, the search size and the
+tracking enable from the sequencer model, and its detections, integer
+searches and cross-correlations fed the sequencer model. No front end
+comparison differed in any run.
 
 .. list-table::
    :header-rows: 1
@@ -2187,37 +2276,37 @@ dropout_1024_slip_tail_1ant_stall and dropout_1024_slip_end_1ant_stall).
      - values compared
      - mismatches
    * - gain codes in every clock, with every update
-     - 100,802,204 (13,431 updates)
+     - 107,864,567 (14,680 updates)
      - 0
    * - sample pairs and tags
-     - 6,533,387
+     - 7,041,899
      - 0
    * - detector metrics
-     - 6,533,010
+     - 7,041,480
      - 0
    * - plateaus and detections entering the queue
-     - 925 each
+     - 1,003 each
      - 0
    * - detections taken
-     - 856
+     - 934
      - 0
    * - integer CFO results
-     - 777
+     - 845
      - 0
    * - cross-correlation requests and results
-     - 1,542
+     - 1,674
      - 0
    * - frequency word changes and reports taken by the tracking loop
-     - 10,459
+     - 11,459
      - 0
    * - burst phases
-     - 15,273
+     - 16,146
      - 0
    * - rotator output and compensated FFT input samples
-     - 7,960,752 each
+     - 8,373,424 each
      - 0
    * - all front end values
-     - 129,820,862
+     - 138,727,858
      - 0
 
 An earlier run of the same tests, with the sequencer model's gate of that
@@ -2494,9 +2583,13 @@ clock.
 
    * - input
      - taken from
-   * - candidate passed with its coarse position and N + G, early flag of
-       a candidate (rejected or passed), data jobs, the frame's end by its
-       count, frame end, overrun cut, holdover ending, datapath clear
+   * - candidate passed with its coarse position, N + G and its intrude and
+       moved flags, early flag of a candidate (rejected or passed),
+       detection taken as a candidate (with whether its coarse position
+       lies before E), data
+       jobs, the frame's end by its
+       count, frame end, overrun cut, holdover ending, lapse of the end
+       record, datapath clear
      - the sequencer model, through ``lgn::LockInputs``
    * - header result, good or failed
      - the receiver model's header decoder, through the sequencer model
@@ -2517,10 +2610,20 @@ union of its causes in the decision clock (bad run, phase jump, failed
 header, input power drop, slipped timeline, missed frame and a bad mark
 while the watch runs). The slipped timeline is the early flag of the
 sequencer, which places the candidate's refined position more than 16
-samples before the end by count of the last frame with a good header. The
-sequencer model reads ``holdover()``, ``latest_mark_bad()`` and
-``detection_ends_frame()`` through ``lgn::LockView``, and the model tells it
-of every release at the end of a transmission
+samples before the end by count of the last frame with a good header, or
+the moved flag of a candidate passed (p + 64 < E + G). A missed frame is
+declared by the gap count of 7P/2. The model also keeps the tail check of
+the Sequencer document: the tail wait (watch running, lock held, and
+neither 9P/2 pairs after the pair of the watch's start nor 8P clocks
+without a pair reached) and the verdict, set when the watch stops with
+evidence of lost samples (an intruding candidate, a loss with the
+slipped-timeline cause, or a missed frame when no candidate was taken
+during the watch or one was taken with its coarse position before E),
+each recorded with the clock it holds from. The
+sequencer model reads ``holdover()``, ``latest_mark_bad()``,
+``detection_ends_frame()``, ``tail_wait()`` and ``tail_verdict()`` through
+``lgn::LockView``, and the model tells it of every release at the end of a
+transmission
 (``RxSequencer::transmission_end()``). They give the state after the last clock that the front
 end model has run, which lags the port by up to one input sample period.
 
@@ -2604,9 +2707,10 @@ Known issues of the lock supervisor model
 Results of the lock supervisor model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every top-level test of the test lists was run once with
-``python3 scripts/run_tests.py --jobs 2 --only top.`` (the ``make test``
-runner) on the models and design as merged at the time, 140 runs.
+The 156 runs of Results of the receiver model (``make test ONLY=...``, two at
+a time) ran the lock supervisor model with the tail check, the moved
+candidate, the withdrawn missed frame at E + 5P/2 and the end record lapse.
+No comparison differed.
 
 .. list-table::
    :header-rows: 1
@@ -2615,23 +2719,20 @@ runner) on the models and design as merged at the time, 140 runs.
      - compared
      - mismatches
    * - lock state changes (lock probe), with their clocks
-     - 2,201
+     - 2,377
      - 0
    * - losses of lock with their causes, relocks and ends of transmission
        (supervisor probe), with their clocks
-     - 324 (76 losses, 10 relocks, 238 ends of transmission)
-     - 20, in 7 runs
+     - 356 (92 losses, 10 relocks, 254 ends of transmission)
+     - 0
    * - header results, good or failed
-     - 766
+     - 825
      - 0
 
-The 20 differences are all ends of a transmission, 8 to 56 clocks (one to
-seven pairs) apart, in top.acq_random_256, acq_random_256_one_ant,
-acq_random_512, xcorr_reach_256_g4, xcorr_reach_256_g8, xcorr_reach_256_g16
-and xcorr_reach_512_g16. In each of these runs the front end model's AGC
-first gives a gain update that the design does not (or the reverse) before
-the first difference, so the levels that the quiet count sees differ from
-there on. The 26 runs of ``dv/top/tests_lock.list`` show no difference.
+In an earlier run of 140 tests, 20 ends of a transmission differed by 8 to
+56 clocks in the acq_random and xcorr_reach runs, after the front end
+model's AGC had given a gain update that the design did not. The front end
+model's AGC agrees with the design in the 156 runs above, and so do these ends.
 
 Floating-point receiver
 -----------------------
