@@ -426,15 +426,6 @@ bool RxSequencer::stale(const Queued &d) const {
   return distance(d.position, last->end_by_count) < -(n / 8);
 }
 
-// a detection at the head of the queue in a clock, from its entry clock up
-// to and including the clock that takes it
-bool RxSequencer::detection_waiting(long long cycle) {
-  admit(cycle + 1);
-  for (const auto &entry : waiting_log_)
-    if (entry.push <= cycle && (entry.pop < 0 || entry.pop >= cycle)) return true;
-  return false;
-}
-
 void RxSequencer::leave_queue(const Queued &entry, long long cycle) {
   for (auto &waiting : waiting_log_)
     if (waiting.pop < 0 && waiting.position == entry.position) {
