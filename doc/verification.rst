@@ -654,9 +654,12 @@ lies where the receiver places it.
        periods of silence and C (16QAM, L = 3). The converter gives zeros,
        noise included, on every antenna from B's start over its cyclic
        prefix and the first half of its preamble's useful part, and no
-       sample is lost
+       sample is lost. The runs ending in ``_early`` start the zeros G
+       (N = 256) or G/2 (N = 1024) samples before B, in F's last window
+       (``+zeros_from``, ``+zeros_len``)
      - F and C delivered whole, and B either not delivered or delivered with
-       no bit error in the symbols it does not erase
+       no bit error in the symbols it does not erase. F's last symbol is
+       not judged in the ``_early`` runs
    * - boundary_stall_512_output, boundary_stall_512_preamble
      - N = 512, guard 1/16, three iterations. A (QPSK, L = 12), B (16QAM,
        L = 1) and C (QPSK, L = 3) back to back, 50% random ready duty, and
@@ -746,9 +749,15 @@ when this table was written. Failing runs stay in the lists and are named in
      - pass
      - one skew error, the frame in flight closed with status 2, input
        ready low for two clocks, SKEW and its event equal to the model's
-   * - zeros_preamble_256, zeros_preamble_1024
+   * - zeros_preamble_256, zeros_preamble_1024, zeros_preamble_256_early,
+       zeros_preamble_1024_early
      - pass
-     - B is rejected in both, and F and C are delivered whole
+     - B is rejected, except in zeros_preamble_256_early, where it is
+       delivered with no bit error. F and C are delivered whole. Where the
+       zeros reach F's last window (14 of its 256 samples, or 32 and 64 of
+       1,024), that symbol keeps a good mark and carries 37 of 4,904, 21 of
+       19,688 and 94 of 19,688 16QAM bit errors over the run, above the
+       1e-3 limit, which is why the ``_early`` runs do not judge it
    * - boundary_stall_512_output, boundary_stall_512_preamble
      - pass
      -

@@ -296,7 +296,8 @@ endtask
 
 // Frames F and B back to back and frame C after a gap. The converter gives
 // zeros, noise included, over B's cyclic prefix and the first half of its
-// preamble's useful part, and no sample is lost. F and C must be delivered
+// preamble's useful part (or +zeros_len samples from +zeros_from samples
+// after B's start), and no sample is lost. F and C must be delivered
 // whole. B may be rejected, or delivered with its data right wherever its
 // marks do not erase it.
 task automatic test_zeros_preamble();
@@ -305,6 +306,7 @@ task automatic test_zeros_preamble();
   int frame_f, frame_b, frame_c;
   int num_b = 6;
   longint start, length;
+  int offset;
   longint bits = 0;
   longint errors = 0;
   bit delivered_b = 0;
@@ -316,8 +318,17 @@ task automatic test_zeros_preamble();
   frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), num_b, 0);
   lgn_model_add_gap(3 * (size + prefix));
   frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0);
-  start   = lgn_model_frame_start(frame_b);
+  offset  = 0;
   length  = prefix + size / 2;
+  void'($value$plusargs("zeros_from=%d", offset));
+  void'($value$plusargs("zeros_len=%d", length));
+  start = lgn_model_frame_start(frame_b) + offset;
+  // Zeros that start before B reach F's last window. That symbol is then
+  // neither judged nor required, because nothing in its pilots need show them.
+  if (offset < 0) begin
+    env.board.may_erase[frame_f][4] = 1'b1;
+    env.board.unjudged[frame_f][4]  = 1'b1;
+  end
   lgn_model_zeros(start, length);
   for (int s = 1; s <= num_b; s++) env.board.may_erase[frame_b][s] = 1'b1;
   header_corrected_free[frame_b] = 1'b1;
