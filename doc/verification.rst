@@ -658,8 +658,9 @@ lies where the receiver places it.
        (N = 256) or G/2 (N = 1024) samples before B, in F's last window
        (``+zeros_from``, ``+zeros_len``)
      - F and C delivered whole, and B either not delivered or delivered with
-       no bit error in the symbols it does not erase. F's last symbol is
-       not judged in the ``_early`` runs
+       no bit error in the symbols it does not erase. F's last symbol may be
+       erased, as it is when lock is lost before the next candidate passes,
+       and it is not judged in the ``_early`` runs
    * - boundary_stall_512_output, boundary_stall_512_preamble
      - N = 512, guard 1/16, three iterations. A (QPSK, L = 12), B (16QAM,
        L = 1) and C (QPSK, L = 3) back to back, 50% random ready duty, and

@@ -323,12 +323,11 @@ task automatic test_zeros_preamble();
   void'($value$plusargs("zeros_from=%d", offset));
   void'($value$plusargs("zeros_len=%d", length));
   start = lgn_model_frame_start(frame_b) + offset;
-  // Zeros that start before B reach F's last window. That symbol is then
-  // neither judged nor required, because nothing in its pilots need show them.
-  if (offset < 0) begin
-    env.board.may_erase[frame_f][4] = 1'b1;
-    env.board.unjudged[frame_f][4]  = 1'b1;
-  end
+  // F's last symbol is erased when lock is lost before the next candidate
+  // passes. Zeros that start before B also reach its window, and it is then
+  // not judged, because nothing in its pilots need show them.
+  env.board.may_erase[frame_f][4] = 1'b1;
+  if (offset < 0) env.board.unjudged[frame_f][4] = 1'b1;
   lgn_model_zeros(start, length);
   for (int s = 1; s <= num_b; s++) env.board.may_erase[frame_b][s] = 1'b1;
   header_corrected_free[frame_b] = 1'b1;
