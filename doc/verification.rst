@@ -752,12 +752,11 @@ when this table was written. Failing runs stay in the lists and are named in
        ready low for two clocks, SKEW and its event equal to the model's
    * - zeros_preamble_256, zeros_preamble_1024, zeros_preamble_256_early,
        zeros_preamble_1024_early
-     - pass, with the slip rules three fail on the model
+     - pass
      - B is rejected, except in zeros_preamble_256_early, where it is
        delivered with no bit error. F and C are delivered whole. With the
        slip rules of the sequencer document, F's last symbol is erased after
-       the loss of lock that follows B's rejection, which the receiver model
-       does not yet do. Where the
+       the loss of lock that follows B's rejection, and the model agrees. Where the
        zeros reach F's last window (14 of its 256 samples, or 32 and 64 of
        1,024), that symbol keeps a good mark and carries 37 of 4,904, 21 of
        19,688 and 94 of 19,688 16QAM bit errors over the run, above the
@@ -2753,6 +2752,8 @@ scripts (``make lock-mer``, ``make dropout``, ``make combining`` and
 failing in a measurement run is listed in ``dv/known_failures.txt`` under
 its own name (``mer.RUN.model``, ``lockmer.RUN.model``,
 ``detect.RUN.model``), apart from the line of the run's figure.
+``make mer`` also prints LOCK_LOSS as read at the end of a run when it is
+not 0, because a loss of lock erases symbols as a fade does.
 
 .. list-table:: Runs of ``make mer``
    :header-rows: 1

@@ -146,6 +146,7 @@ def run_one(run, sim, build, timeout):
                 if line.startswith("PASS ") or line.startswith("FAIL ")]
     result["sim"] = verdicts[-1] if verdicts else "no result line"
     result["checks"] = sim_checks.classify(text)
+    result["losses"] = sim_checks.lock_losses(text)
     if not verdicts:
         result["checks"][2].append("no result line")
     if not record.exists() or not probe.exists():
@@ -283,6 +284,9 @@ def main():
             print(f"{verdict}  {name}: {summary}{result.get('seconds', 0):.0f} s"
                   f"{'; ' + '; '.join(problems) if problems else ''}", flush=True)
             model, channel, other = result["checks"]
+            # a loss of lock erases symbols too, so it is named beside the channel notes
+            if result.get("losses"):
+                print(f"note  {name}: LOCK_LOSS reads {result['losses']}", flush=True)
             if channel:
                 print(f"note  {name}: {len(channel)} channel checks failed: "
                       f"{sim_checks.first(channel)}", flush=True)

@@ -78,6 +78,12 @@ def only_erasures(reason, text):
     return bool(match and erased and match.group(1) == erased.group(1))
 
 
+def lock_losses(text):
+    """LOCK_LOSS as the testbench read it at the end, or None."""
+    match = re.search(r"^model: counters .*\bCNT_LOCK_LOSS (\d+)", text, re.M)
+    return int(match.group(1)) if match else None
+
+
 def first(reasons, count=2):
     """A short text of the first reasons of a list."""
     text = "; ".join(reasons[:count])
