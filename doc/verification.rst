@@ -685,8 +685,7 @@ lies where the receiver places it.
        (``+zeros_from``, ``+zeros_len``)
      - F and C delivered whole, and B either not delivered or delivered with
        no bit error in the symbols it does not erase. F's last symbol may be
-       erased, as it is when lock is lost before the next candidate passes,
-       and it is not judged in the ``_early`` runs
+       erased by the tail check, and it is not judged in the ``_early`` runs
    * - boundary_stall_512_output, boundary_stall_512_preamble
      - N = 512, guard 1/16, three iterations. A (QPSK, L = 12), B (16QAM,
        L = 1) and C (QPSK, L = 3) back to back, 50% random ready duty, and
@@ -780,9 +779,9 @@ when this table was written. Failing runs stay in the lists and are named in
        zeros_preamble_1024_early
      - pass
      - B is rejected, except in zeros_preamble_256_early, where it is
-       delivered with no bit error. F and C are delivered whole. With the
-       slip rules of the sequencer document, F's last symbol is erased after
-       the loss of lock that follows B's rejection, and the model agrees. Where the
+       delivered with no bit error. F and C are delivered whole, with no
+       erasure: the tail check erases F's last symbol only on evidence of
+       lost samples, which zeros do not give. Where the
        zeros reach F's last window (14 of its 256 samples, or 32 and 64 of
        1,024), that symbol keeps a good mark and carries 37 of 4,904, 21 of
        19,688 and 94 of 19,688 16QAM bit errors over the run, above the

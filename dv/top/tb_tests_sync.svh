@@ -323,9 +323,9 @@ task automatic test_zeros_preamble();
   void'($value$plusargs("zeros_from=%d", offset));
   void'($value$plusargs("zeros_len=%d", length));
   start = lgn_model_frame_start(frame_b) + offset;
-  // F's last symbol is erased when lock is lost before the next candidate
-  // passes. Zeros that start before B also reach its window, and it is then
-  // not judged, because nothing in its pilots need show them.
+  // The tail check may erase F's last symbol. Zeros that start before B also
+  // reach its window, and it is then not judged, because nothing in its
+  // pilots need show them.
   env.board.may_erase[frame_f][4] = 1'b1;
   if (offset < 0) env.board.unjudged[frame_f][4] = 1'b1;
   lgn_model_zeros(start, length);
