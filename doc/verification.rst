@@ -680,9 +680,12 @@ lies where the receiver places it.
        periods of silence and C (16QAM, L = 3). The converter gives zeros,
        noise included, on every antenna from B's start over its cyclic
        prefix and the first half of its preamble's useful part, and no
-       sample is lost
+       sample is lost. The runs ending in ``_early`` start the zeros G
+       (N = 256) or G/2 (N = 1024) samples before B, in F's last window
+       (``+zeros_from``, ``+zeros_len``)
      - F and C delivered whole, and B either not delivered or delivered with
-       no bit error in the symbols it does not erase
+       no bit error in the symbols it does not erase. F's last symbol may be
+       erased by the tail check, and it is not judged in the ``_early`` runs
    * - boundary_stall_512_output, boundary_stall_512_preamble
      - N = 512, guard 1/16, three iterations. A (QPSK, L = 12), B (16QAM,
        L = 1) and C (QPSK, L = 3) back to back, 50% random ready duty, and
@@ -772,9 +775,17 @@ when this table was written. Failing runs stay in the lists and are named in
      - pass
      - one skew error, the frame in flight closed with status 2, input
        ready low for two clocks, SKEW and its event equal to the model's
-   * - zeros_preamble_256, zeros_preamble_1024
+   * - zeros_preamble_256, zeros_preamble_1024, zeros_preamble_256_early,
+       zeros_preamble_1024_early
      - pass
-     - B is rejected in both, and F and C are delivered whole
+     - B is rejected, except in zeros_preamble_256_early, where it is
+       delivered with no bit error. F and C are delivered whole, with no
+       erasure: the tail check erases F's last symbol only on evidence of
+       lost samples, which zeros do not give. Where the
+       zeros reach F's last window (14 of its 256 samples, or 32 and 64 of
+       1,024), that symbol keeps a good mark and carries 37 of 4,904, 21 of
+       19,688 and 94 of 19,688 16QAM bit errors over the run, above the
+       1e-3 limit, which is why the ``_early`` runs do not judge it
    * - boundary_stall_512_output, boundary_stall_512_preamble
      - pass
      -
@@ -2807,6 +2818,8 @@ scripts (``make lock-mer``, ``make dropout``, ``make combining`` and
 failing in a measurement run is listed in ``dv/known_failures.txt`` under
 its own name (``mer.RUN.model``, ``lockmer.RUN.model``,
 ``detect.RUN.model``), apart from the line of the run's figure.
+``make mer`` also prints LOCK_LOSS as read at the end of a run when it is
+not 0, because a loss of lock erases symbols as a fade does.
 
 .. list-table:: Runs of ``make mer``
    :header-rows: 1
