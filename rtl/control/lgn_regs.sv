@@ -38,9 +38,9 @@ module lgn_regs
   localparam int unsigned LogDepth = 16;
   localparam int unsigned LogPtrW = $clog2(LogDepth);
   localparam int unsigned LogCountW = LogPtrW + 1;
-  localparam int unsigned InfoWords = (HDR_INFO_LONG + 31) / 32;
+  localparam int unsigned InfoWords = (HDR_INFO_LONG + APB_DATA_W - 1) / APB_DATA_W;
   localparam logic [3:0] EventEmpty = 4'hF;
-  localparam logic [31:0] IdValue = 32'h4C47_0100;
+  localparam logic [APB_DATA_W-1:0] IdValue = 32'h4C47_0100;
 
   // word addresses
   localparam logic [WordW-1:0] AddrId = WordW'('h000 >> 2);
@@ -71,25 +71,25 @@ module lgn_regs
   localparam logic [WordW-1:0] AddrCounter = WordW'('h100 >> 2);
 
   // configuration reset values
-  localparam logic [31:0] FrameReset = 32'h0000_1328;
-  localparam logic [31:0] TrackReset = 32'h0000_0140;
-  localparam logic [31:0] AgcLevelReset = 32'h8416_7840;
-  localparam logic [31:0] AgcTimingReset = 32'h0020_4010;
+  localparam logic [APB_DATA_W-1:0] FrameReset = 32'h0000_1328;
+  localparam logic [APB_DATA_W-1:0] TrackReset = 32'h0000_0140;
+  localparam logic [APB_DATA_W-1:0] AgcLevelReset = 32'h8416_7840;
+  localparam logic [APB_DATA_W-1:0] AgcTimingReset = 32'h0020_4010;
   // one antenna needs a higher threshold for the same false-alarm rate
-  localparam logic [31:0] DetReset = (CFG.num_ant == 1) ? 32'h0020_004D : 32'h0020_0033;
-  localparam logic [31:0] XcorrReset = 32'h0000_7980;
-  localparam logic [31:0] LockLevelReset = 32'h2000_0600;
-  localparam logic [31:0] LockRunReset = 32'h0000_0024;
-  localparam logic [31:0] LockPowerReset = 32'h0060_0078;
+  localparam logic [APB_DATA_W-1:0] DetReset = (CFG.num_ant == 1) ? 32'h0020_004D : 32'h0020_0033;
+  localparam logic [APB_DATA_W-1:0] XcorrReset = 32'h0000_7980;
+  localparam logic [APB_DATA_W-1:0] LockLevelReset = 32'h2000_0600;
+  localparam logic [APB_DATA_W-1:0] LockRunReset = 32'h0000_0024;
+  localparam logic [APB_DATA_W-1:0] LockPowerReset = 32'h0060_0078;
 
   // writable bits of each configuration word
-  localparam logic [31:0] FrameMask = 32'h0000_133F;
-  localparam logic [31:0] TrackMask = 32'h0000_FFFF;
-  localparam logic [31:0] AgcTimingMask = 32'h003F_FFFF;
-  localparam logic [31:0] DetMask = 32'h03FF_00FF;
-  localparam logic [31:0] XcorrMask = 32'h0000_FFFF;
-  localparam logic [31:0] LockRunMask = 32'h0000_00FF;
-  localparam logic [31:0] LockPowerMask = 32'h0FFF_00FF;
+  localparam logic [APB_DATA_W-1:0] FrameMask = 32'h0000_133F;
+  localparam logic [APB_DATA_W-1:0] TrackMask = 32'h0000_FFFF;
+  localparam logic [APB_DATA_W-1:0] AgcTimingMask = 32'h003F_FFFF;
+  localparam logic [APB_DATA_W-1:0] DetMask = 32'h03FF_00FF;
+  localparam logic [APB_DATA_W-1:0] XcorrMask = 32'h0000_FFFF;
+  localparam logic [APB_DATA_W-1:0] LockRunMask = 32'h0000_00FF;
+  localparam logic [APB_DATA_W-1:0] LockPowerMask = 32'h0FFF_00FF;
 
   // APB request, captured in its first clock and decoded in the next
   logic idle;
@@ -97,13 +97,13 @@ module lgn_regs
   logic decode;
   logic req_write;
   logic [WordW-1:0] word;
-  logic [31:0] req_wdata;
+  logic [APB_DATA_W-1:0] req_wdata;
   logic [APB_DATA_W/8-1:0] req_strb;
   logic req_read;
   logic req_writes;
   logic mapped;
-  logic [31:0] read_data;
-  logic [31:0] byte_mask;
+  logic [APB_DATA_W-1:0] read_data;
+  logic [APB_DATA_W-1:0] byte_mask;
 
   // registers are whole words, so the byte offset is ignored
   /* verilator lint_off UNUSEDSIGNAL */
@@ -159,7 +159,8 @@ module lgn_regs
     end
   end
 
-  function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] mask);
+  function automatic logic [APB_DATA_W-1:0] merge(logic [APB_DATA_W-1:0] old_value,
+                                                  logic [APB_DATA_W-1:0] mask);
     return (old_value & ~(byte_mask & mask)) | (req_wdata & byte_mask & mask);
   endfunction
 
@@ -168,18 +169,18 @@ module lgn_regs
   endfunction
 
   // configuration words
-  logic                 enable;
-  logic [         31:0] frame_word;
-  logic [         31:0] cfo_init_word;
-  logic [         31:0] track_word;
-  logic [         31:0] agc_level_word;
-  logic [         31:0] agc_timing_word;
-  logic [         31:0] det_word;
-  logic [         31:0] xcorr_word;
-  logic [         31:0] lock_level_word;
-  logic [         31:0] lock_run_word;
-  logic [         31:0] lock_power_word;
-  logic [NumEvents-1:0] irq_enable;
+  logic                  enable;
+  logic [APB_DATA_W-1:0] frame_word;
+  logic [APB_DATA_W-1:0] cfo_init_word;
+  logic [APB_DATA_W-1:0] track_word;
+  logic [APB_DATA_W-1:0] agc_level_word;
+  logic [APB_DATA_W-1:0] agc_timing_word;
+  logic [APB_DATA_W-1:0] det_word;
+  logic [APB_DATA_W-1:0] xcorr_word;
+  logic [APB_DATA_W-1:0] lock_level_word;
+  logic [APB_DATA_W-1:0] lock_run_word;
+  logic [APB_DATA_W-1:0] lock_power_word;
+  logic [ NumEvents-1:0] irq_enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,7 +209,7 @@ module lgn_regs
       if (written(AddrLockRun)) lock_run_word <= merge(lock_run_word, LockRunMask);
       if (written(AddrLockPower)) lock_power_word <= merge(lock_power_word, LockPowerMask);
       if (written(AddrIrqEnable)) begin
-        irq_enable <= NumEvents'(merge(32'(irq_enable), (32'(1) << NumEvents) - 1));
+        irq_enable <= NumEvents'(merge(APB_DATA_W'(irq_enable), (APB_DATA_W'(1) << NumEvents) - 1));
       end
     end
   end
@@ -256,7 +257,7 @@ module lgn_regs
   end
 
   // free-running time stamp
-  logic [31:0] time_count;
+  logic [APB_DATA_W-1:0] time_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,8 +270,8 @@ module lgn_regs
   // Saturating counters, where an increment in the clock of a clear leaves 1.
   // The increments are registered first, because the event strobes are
   // decoded late in the clock by the units that raise them.
-  logic [NUM_COUNTERS-1:0][31:0] counter;
-  logic [NUM_COUNTERS-1:0]       counted;
+  logic [NUM_COUNTERS-1:0][APB_DATA_W-1:0] counter;
+  logic [NUM_COUNTERS-1:0]                 counted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,7 +281,7 @@ module lgn_regs
       counted <= cnt_inc;
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         if (counter_clear) begin
-          counter[i] <= 32'(counted[i]);
+          counter[i] <= APB_DATA_W'(counted[i]);
         end else if (counted[i] && counter[i] != '1) begin
           counter[i] <= counter[i] + 1'b1;
         end
@@ -303,16 +304,16 @@ module lgn_regs
   end
 
   // event log
-  event_t [ LogDepth-1:0]       log_entry;
-  logic   [ LogDepth-1:0][31:0] log_time;
-  logic   [  LogPtrW-1:0]       log_wr;
-  logic   [  LogPtrW-1:0]       log_rd;
-  logic   [LogCountW-1:0]       log_count;
-  logic                         log_full;
-  logic                         log_empty;
-  logic                         log_pop;
-  logic                         log_overflow;
-  logic   [         31:0]       popped_time;
+  event_t [  LogDepth-1:0]                 log_entry;
+  logic   [  LogDepth-1:0][APB_DATA_W-1:0] log_time;
+  logic   [   LogPtrW-1:0]                 log_wr;
+  logic   [   LogPtrW-1:0]                 log_rd;
+  logic   [ LogCountW-1:0]                 log_count;
+  logic                                    log_full;
+  logic                                    log_empty;
+  logic                                    log_pop;
+  logic                                    log_overflow;
+  logic   [APB_DATA_W-1:0]                 popped_time;
 
   assign log_full  = (log_count == LogCountW'(LogDepth));
   assign log_empty = (log_count == '0);
@@ -364,7 +365,7 @@ module lgn_regs
 
   always_comb begin
     irq_set = '0;
-    if (event_valid && (32'(event_entry.code) < NumEvents)) begin
+    if (event_valid && (APB_DATA_W'(event_entry.code) < NumEvents)) begin
       irq_set[event_entry.code] = 1'b1;
     end
     irq_clear = '0;
@@ -417,11 +418,11 @@ module lgn_regs
         read_data[13:8]  = status.gain[0];
         read_data[21:16] = (CFG.num_ant > 1) ? status.gain[1] : '0;
       end
-      AddrCfo:       read_data = 32'(status.cfo);
-      AddrSnr:       read_data = 32'(status.snr);
+      AddrCfo:       read_data = APB_DATA_W'(status.cfo);
+      AddrSnr:       read_data = APB_DATA_W'(status.snr);
       AddrTime:      read_data = time_count;
-      AddrIrqStatus: read_data = 32'(irq_status);
-      AddrIrqEnable: read_data = 32'(irq_enable);
+      AddrIrqStatus: read_data = APB_DATA_W'(irq_status);
+      AddrIrqEnable: read_data = APB_DATA_W'(irq_enable);
       AddrEvent: begin
         if (log_empty) begin
           read_data[3:0] = EventEmpty;
@@ -444,13 +445,13 @@ module lgn_regs
         read_data[19:16] = hdr_q.corrected;
         read_data[31:24] = hdr_q.num_data;
       end
-      AddrHdrFrame:  read_data = 32'(hdr_q.frame_count);
+      AddrHdrFrame:  read_data = APB_DATA_W'(hdr_q.frame_count);
       default: begin
         mapped = 1'b0;
         for (int i = 0; i < InfoWords; i++) begin
           if (word == AddrHdrInfo + WordW'(i)) begin
             mapped    = 1'b1;
-            read_data = 32'(hdr_q.info >> (32 * i));
+            read_data = APB_DATA_W'(hdr_q.info >> (APB_DATA_W * i));
           end
         end
         for (int i = 0; i < NUM_COUNTERS; i++) begin
