@@ -862,6 +862,11 @@ module lgn_cofdm_rx
   assert property (@(posedge clk) disable iff (!rst_sync_n) out_take && out_in_frame &&
       !out_closing && out_carrier != CARRIER_W'(1) |->
       m_axis_tuser[TUSER_ERASE_BIT] == out_symbol_erased);
+
+  // a close waits until no data symbol is on its way to the output
+  a_close_not_at_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) close_req |->
+      !(llr_valid && llr_ready && llr.frame_start));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
