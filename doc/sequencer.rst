@@ -162,7 +162,7 @@ first job after the hardware reset or a datapath reset takes slot 0. A job
 whose slot is still held waits for it, even while another slot is free. The
 slot is chosen in the clock in which the wait decides to issue the job, and
 it must count as free in that clock. A slot counts as free from the clock
-after the one in which it is freed: the preamble slot is freed in the clock
+after the one in which it is freed. The preamble slot is freed in the clock
 of the integer search's response, and a symbol's slot in the clock after
 its final pass reports done (or, for a symbol at or past a cut, in the
 clock in which the pass scheduler frees it). A slot whose final pass
@@ -639,7 +639,7 @@ and in every clock the first pending source in that order is handed to the
 register block, which logs it in the next clock. The order therefore holds
 among every event still waiting, not only among those raised together. An
 event raised while one of the same source still waits is merged into it, and
-the waiting one's detail is logged. A datapath reset drops no event: the
+the waiting one's detail is logged. A datapath reset drops no event. The
 events still pending and those raised in its two clear clocks are logged in
 the same order.
 
