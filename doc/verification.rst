@@ -2138,10 +2138,11 @@ sampling-clock, zeros and deep null runs). No model comparison differed in
 any of them. deep_null_off and deep_null_atten pass again.
 dropout_256_slip_tail_erase fails on its own check (loss of lock 4.46
 periods after the slip, against 4) and is a listed known failure.
-zeros_preamble_256 and zeros_preamble_1024 fail on their own scoreboard,
-which does not expect the erasure of the last data symbol that the tail
-verdict now gives after the missed frame, and are listed known failures.
-The other 78 runs were not made again on these rules.
+zeros_preamble_256 and zeros_preamble_1024 failed on their own scoreboard,
+which did not expect the erasure of the last data symbol that the tail
+verdict gives after the missed frame. With the runs' checks changed to allow
+it, both pass, and so do their _early variants. The other 78 runs were not
+made again on these rules.
 
 Front end model
 ---------------
