@@ -445,4 +445,11 @@ package lgn_pkg;
     return n >> (2 + guard);
   endfunction
 
+  // sample indices wrap, so order is the sign of their difference
+  function automatic logic after_or_at(logic [SIDX_W-1:0] a, logic [SIDX_W-1:0] b);
+    logic [SIDX_W-1:0] diff;
+    diff = a - b;
+    return !diff[SIDX_W-1];
+  endfunction
+
 endpackage

@@ -194,12 +194,6 @@ module lgn_lock_supervisor
     return mask;
   endfunction
 
-  function automatic logic after_or_at(logic [SIDX_W-1:0] a, logic [SIDX_W-1:0] b);
-    logic [SIDX_W-1:0] diff;
-    diff = a - b;
-    return !diff[SIDX_W-1];
-  endfunction
-
   // input strobes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

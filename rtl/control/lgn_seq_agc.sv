@@ -25,12 +25,6 @@ module lgn_seq_agc
   logic [SIDX_W-1:0] step_point;
   logic [ SYM_W-1:0] step_sym;
 
-  function automatic logic after_or_at(logic [SIDX_W-1:0] a, logic [SIDX_W-1:0] b);
-    logic [SIDX_W-1:0] diff;
-    diff = a - b;
-    return !diff[SIDX_W-1];
-  endfunction
-
   // frozen from detection to the end of the signaling symbol
   assign agc_freeze = det_live || acquire_steps || (hdr_wait && !after_or_at(last_sidx, sig_end));
 

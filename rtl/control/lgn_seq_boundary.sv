@@ -82,12 +82,6 @@ module lgn_seq_boundary
   logic                   mark_wait;
   logic                   after_header;
 
-  function automatic logic after_or_at(logic [SIDX_W-1:0] a, logic [SIDX_W-1:0] b);
-    logic [SIDX_W-1:0] diff;
-    diff = a - b;
-    return !diff[SIDX_W-1];
-  endfunction
-
   // detection limits at the search size
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -53,12 +53,6 @@ module lgn_seq_window
   logic                      move_dir;
   logic signed [SHIFT_W-1:0] move_step;
 
-  function automatic logic after_or_at(logic [SIDX_W-1:0] a, logic [SIDX_W-1:0] b);
-    logic [SIDX_W-1:0] diff;
-    diff = a - b;
-    return !diff[SIDX_W-1];
-  endfunction
-
   // newest sample written
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
