@@ -55,9 +55,10 @@ registers, and `sw/lgn_cofdm_regs.h` is the register header for software.
 - BCH (t = 8, GF(2^10)) and CRC-16 header decoder: syndromes by minimal
   polynomials at 8 bits per clock, simplified inversionless Berlekamp-Massey,
   Chien search shared by both header lengths.
-- Sequencer with frame contexts carried by every job, latched detections,
-  cut frames closed by a closing beat, and a datapath reset that closes an
-  open frame before it clears.
+- Sequencer with frame contexts carried by every job, symbol-buffer slots
+  taken in turn, latched detections, cut frames closed by a closing beat, and
+  a datapath reset that closes an open frame before it clears and loses no
+  event.
 - Quality mark per symbol from its own pilot report: low combined pilot SNR,
   an SNR drop below the frame's recent SNR, a common-phase step against the
   tracking loop's prediction, or a phase-slope move that shows a slipped
@@ -67,7 +68,10 @@ registers, and `sw/lgn_cofdm_regs.h` is the register header for software.
   that keeps the timeline, erasure of bad symbols by their own mark, relock,
   counters, a time-stamped event log and interrupt. A candidate whose refined
   position lies before the end of the last good frame is rejected, so a frame
-  whose preamble a slip has cut is not delivered.
+  whose preamble a slip has cut is not delivered. The last data symbol of a
+  locked frame is held until the next candidate is judged or the missed-frame
+  watch ends, and is erased when the next preamble reaches into its window; a
+  symbol whose successor's report shows a slipped window is erased too.
 
 ## Building and testing
 
@@ -94,6 +98,8 @@ make -j$(nproc) lint elab && make -j3 test formal mutants-ci coverage mer-ci loc
 | `make combining` | combined MER against the sum of branch SNRs on static channels, and the deep-null runs |
 | `make random` | the constrained-random top-level test on more seeds (`SEEDS`, `FIRST_SEED`) |
 | `make synth`, `make synth-small`, `make synth-speed` | synthesis of the full-size and a reduced build at the slow corner, and a depth ranking (see `syn/README.rst`) |
+| `make pnr` | synthesis of the reduced build (one antenna, `N_MAX` 256) with its units kept apart, layout of each unit at the slow and fast corners, equivalence of every routed netlist with its RTL, and a top-level test replayed on the synthesized netlist from unknown values (`syn/README.rst`, Layout) |
+| `make equiv-refactor` | equivalence of each module split for size with the module before the split (`doc/formal.rst`) |
 
 Every top-level test runs the whole-receiver transaction model of
 `dv/model/` (C++, written from the specification, loaded through DPI-C) on
@@ -107,10 +113,14 @@ counters, every event log entry with its time stamp, EVENT_STATUS, STATUS,
 IRQ_STATUS and the `irq` pin, and, through the stage probes of
 `dv/top/lgn_stage_probe.sv`, every FFT job, slot descriptor, pass and
 estimate request, frequency word, burst phase, FFT beat, pilot report,
-channel estimate and lock state change. A difference fails the test. What
-the model still takes from the design (clocks of decisions that depend on
-stalls, and a few values it compares rather than chains) is listed in the
-known issues below and in `doc/verification.rst`.
+channel estimate and lock state change. A difference fails the test, and
+the measurement targets (`make mer`, `make lock-mer`, `make detect`,
+`make dropout`, `make combining`) fail a run on any model difference too.
+The detections, integer CFO and cross-correlation results reach the
+sequencer model from the front-end model. What the model still takes from
+the design (the clocks of decisions that depend on stalls or on the order of
+internal requests) is listed in the known issues below and in
+`doc/verification.rst`.
 
 The commands of the simulator, the elaboration check and synthesis, and the
 versions seen, are kept in `tools/` (see `tools/README.rst`). The whole test
@@ -124,26 +134,27 @@ design unless a line says otherwise. Each names the make target that measured it
 
 | figure | result | requirement | measured by |
 | --- | --- | --- | --- |
-| unit and top-level tests | 153 passed, 0 failed, 3 known failures (`acq_detect_1024`, `acq_random_256`, `dropout_1024_slip_last_slot_1ant_stall`) | | `make test` |
-| whole-receiver model against the design, 140 top-level runs | none differing among 2,302,491 output beats compared field by field, 4,925,554 re-estimates, 100.8 million gain codes (13,430 updates, each also against the model's AGC gate), 129.8 million front-end values (samples, detector metrics, detections, integer CFO and cross-correlation results, 10,459 frequency-word changes, 15,273 burst phases, derotated samples), 45.2 million FFT and pilot-estimator values, 6,769 FFT jobs and slot descriptors, 14,023 pass requests, 5,973 estimate requests, 1,409 sequencer strobes, 766 header results, 2,201 lock-state changes, 324 losses, relocks and releases, 3,869 counter reads, 16,395 event-log reads with 2,131 time stamps, 341 LOCK_STATE, 636 EVENT_STATUS and 326 IRQ_STATUS reads, 570 header-register reads, and `irq` in every clock | every value equal to the model | `make test` |
-| preamble detection, 0 dB SNR per antenna, two-path channel, a 20 dB level step at a random sample of each frame | 497 of 500 frames (99.4%) at N = 256 and 469 of 500 (93.8%) at N = 1024, with 10 and 31 false alarms and every model comparison equal; the short CI runs give 100 of 100 (N = 256) and 39 of 40 (N = 1024) | at least 99% of 500 frames | `make detect`, `make test ONLY=top.acq_detect_` |
-| detections in 200,000 samples of noise with level steps | none at N = 256, 512 and 1024 (DETECT and FALSE_ALARM read 0, no header event) | none | `make detect` |
+| unit and top-level tests | 171 passed, 0 failed, 3 known failures (`acq_detect_1024`, `acq_random_256`, `dropout_256_slip_tail_erase`) | | `make test` |
+| whole-receiver model against the design, 159 top-level runs | none differing among 2,441,979 output beats compared field by field and as many output-FIFO entries for LLR_SAT, 4,967,134 re-estimates, 109.5 million gain codes (14,948 updates, each also against the model's AGC gate), 140.8 million front-end values (samples, detector metrics, detections, integer CFO and cross-correlation results, frequency words, burst phases, derotated samples), 47.9 million FFT and pilot-estimator values, 7,229 FFT jobs and slot descriptors, 14,507 pass requests, 6,349 estimate requests, 1,020 detections entering the sequencer's queue, 1,559 sequencer strobes, 837 header results, 2,412 lock-state changes, 360 losses, relocks and releases, 4,435 counter reads, 21,183 event-log reads with 2,510 time stamps, 389 LOCK_STATE, 722 EVENT_STATUS and 364 IRQ_STATUS reads, 639 header-register reads, and `irq` in every clock | every value equal to the model | `make test` |
+| preamble detection, 0 dB SNR per antenna, two-path channel, a 20 dB level step at a random sample of each frame | 497 of 500 frames (99.4%) at N = 256 and 469 of 500 (93.8%) at N = 1024, with 10 and 31 false alarms and every model comparison equal, on the design before this work's slip, slot and tracking-gain changes (the detector is unchanged since); on the final design the short CI runs give 100 of 100 (N = 256) and 39 of 40 (N = 1024), and a 20-frame run on a merge made before the last changes gave 20 of 20 and 17 of 20 | at least 99% of 500 frames | `make detect`, `make test ONLY=top.acq_detect_` |
+| detections in 200,000 samples of noise with level steps | none at N = 256, 512 and 1024 (DETECT and FALSE_ALARM read 0, no header event), also in that 20-frame run | none | `make detect` |
 | post-equalizer MER against the floating-point receiver, static channels, every constellation, 1 and 2 antennas, 0 and 3 iterations, N = 256, 512 and 1024, frames of 1 to 255 symbols | all 12 sweep runs within the margin, worst frame 0.38 dB below, on the design at the start of this work; the 18 short-frame runs (1 to 8 data symbols, flat and echo channels) worst 0.89 dB below; the short CI runs within 0.24 dB on the final design | within 1.0 dB | `make mer`, `make mer-ci` |
-| iteration gain over pilot-only estimation, 16QAM, 20 dB, two paths faded at 1.6 kHz | +1.35 dB at N = 256 and +0.99 dB at N = 512 (floating point +1.36 and +1.00 dB) on the design at the start of this work, N = 1024 not checked (18 of 22 frames measured); short CI runs on the final design +1.21, +1.20 and +0.64 dB at N = 256, 512 and 1024 (floating point +1.27, +1.23 and +0.80 dB); the bound of perfect decisions in the floating-point receiver is +0.83, +0.70 and +0.73 dB | at least 1.5 dB | `make mer`, `make mer-ci`, `make reest-study` |
+| iteration gain over pilot-only estimation, 16QAM, 20 dB, two paths faded at 1.6 kHz | +1.35 dB at N = 256 and +0.99 dB at N = 512 (floating point +1.36 and +1.00 dB) on the design of 2026-12-20, N = 1024 not checked (18 of 22 frames measured); short CI runs on the final design, with the tracking gain's reset value of 80: +1.21, +1.21 and +0.61 dB at N = 256, 512 and 1024 (floating point +1.27, +1.23 and +0.80 dB); the bound of perfect decisions in the floating-point receiver is +0.83, +0.70 and +0.73 dB | at least 1.5 dB | `make mer`, `make mer-ci`, `make reest-study` |
 | combined MER on static channels, branch SNRs 20/20 and 20/10 dB | flat: 22.96 to 23.19 dB against 23.01 dB, 20.46 to 20.67 dB against 20.41 dB; two-path at N = 1024: 21.73 to 21.88 against 21.66 dB, 18.07 to 18.14 against 18.04 dB; two-path at N = 256 and 20/20 dB: 20.51 to 20.85 against 21.67 dB in the longer run, 0.42 dB below in the CI run | within 0.5 dB of the sum of branch SNRs | `make combining` |
 | one antenna 30 dB down or off while the other holds at 20 dB | 20.14 dB against 20.00 dB for the good antenna alone, every carrier delivered, no erasure, no loss of lock | within 0.5 dB of the good antenna | `make test ONLY=top.deep_null_` |
-| loss of lock after a 200-sample dropout, 144 random placements (signal lost and slip, N = 256 and 1024, 1 and 2 antennas, with and without the absorbed stall) | worst 4.34 symbol periods (N = 256, a slip in the last data symbol that removes the next preamble, flagged by the missed-frame rule), every run flagged, a correct header within 2 frames in every run; 3 runs fail: the late flags of 4.34 and 4.25 periods and one sequencer-model difference in slot reuse (`top.dropout_1024_slip_last_slot_1ant_stall`) | within 4 symbol periods, a correct header within 2 frames | `make dropout` |
+| loss of lock after a 200-sample dropout, 144 random placements (signal lost and slip, N = 256 and 1024, 1 and 2 antennas, with and without the absorbed stall) | worst 4.34 symbol periods (N = 256, a slip in the last data symbol that removes the next preamble, flagged by the missed-frame rule), every run flagged, a correct header within 2 frames in every run; 4 runs fail: the late flags of 4.34 and 4.25 periods, and two runs (256_signal_1ant_stall seed 7304, 1024_signal_2ant_stall seed 7902) in which a signal dropout over the next preamble ends the missed-frame watch with no candidate, so the tail check erases the good last symbol of the frame before it (the scoreboard expects it as data; every model comparison agrees) | within 4 symbol periods, a correct header within 2 frames | `make dropout` |
 | MER with a 50 ppm sampling-clock offset, 255 symbols | N = 256: 0.17 and 0.13 dB below the run without the offset; N = 1024: 1.60 and 1.56 dB below; measured on the front end's and the lock supervisor's branches before the merge | within 1.0 dB | `make lock-mer` |
-| worst share of the symbol period taken by a data symbol's FFT and four passes, 10 Msps, output always ready | N = 256: 79.3, 88.1, 93.3% at guard 1/4, 1/8, 1/16; N = 512: 74.6, 82.9, 87.8%; N = 1024: 71.7, 80.3, 85.1% | no overrun | `make test ONLY=top.budget_` |
+| worst share of the symbol period taken by a data symbol's FFT and four passes, 10 Msps, output always ready | N = 256: 80.1, 89.0, 94.3% at guard 1/4, 1/8, 1/16; N = 512: 75.5, 84.2, 89.2%; N = 1024: 72.9, 81.0, 85.8% | no overrun | `make test ONLY=top.budget_` |
 | back-to-back frames of 255 symbols, N = 1024, guard 1/16, three iterations, with and without the absorbed stall across a frame boundary | every carrier delivered, nothing cut | nothing cut | `make test ONLY=top.b2b_max` |
 | four passes of one symbol with nothing stalled | 916 clocks at N = 256, 3,220 at N = 1024 | within the symbol period | `make test ONLY=unit.pass_pipeline` |
 | header decoder: 0 to 8 bit errors corrected, 9 or more flagged, miscorrections passing the CRC | all corrected, all flagged, 0 miscorrections in 918 words | | `make test ONLY=unit.header_decoder` |
 | FFT SQNR against a double-precision FFT, default build | 63.2 dB (N = 256), 58.4 dB (512), 59.7 dB (1024) | | `make test ONLY=unit.fft` |
-| synthesis, default build, slow corner, 80 MHz | 468,381 cells, 10.85 mm2 (3.91 mm2 of SRAM macros), slack +0.51 ns by the layout estimate, -3.12 ns on the netlist before buffering with 816 failing endpoints | 80 MHz | `make synth` |
+| synthesis, default build, slow corner, 80 MHz (on d4776e0, before this work's changes, not rerun) | 468,381 cells, 10.85 mm2 (3.91 mm2 of SRAM macros), slack +0.51 ns by the layout estimate, -3.12 ns on the netlist before buffering with 816 failing endpoints | 80 MHz | `make synth` |
 | synthesis, one antenna, N_MAX 256 (on a merge of 2026-12-20 before the last changes, not rerun) | 354,041 cells, 6.08 mm2, slack +0.06 ns by the estimate, -3.83 ns on the netlist | 80 MHz | `make synth-small` |
-| formal proofs at N = 32 and 64 | AGC frozen window and output beat order proved in full, closing beat bounded to 12 clocks, good header bounded to 90 clocks | | `make formal` |
-| mutants | 35 rows: 26 killed, 5 proved equivalent, 2 waived, 2 open (28 and 41, argued equivalent, not proved) | | `make mutants` |
-| line and branch coverage of `rtl/` | 95.1% of lines (6,639 of 6,982), 96.8% of branches (1,504 of 1,553), over the unit testbenches and 23 top-level tests, every run passing | 90% | `make coverage` |
+| layout of the reduced build (one antenna, N_MAX 256, 377,401 cells) unit by unit, slow and fast corners, 80 MHz (on db0d714) | 16 units laid out one at a time, every net routed, no router violation, no negative setup or hold slack (worst setup +0.32 ns in the sequencer at the slow corner, worst hold +0.16 ns in the pilot estimator at the fast corner), every routed netlist proved equal to its synthesized module and the synthesized build to its RTL; the synthesized 1_256_10 netlist replays `builds_1_256_10` from unknown values with 83,320 clocks compared and none differing, every control output known from the release of reset | no negative slack at either corner | `make pnr` |
+| formal proofs at N = 32 and 64 | AGC frozen window, output beat order and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512), against a first result at clock 61 and 79 | | `make formal`, `make formal-first` |
+| mutants | 34 rows (row 4 left the table with its line): 25 killed, 7 proved equivalent (28 and 41 among them), 2 waived, none open | | `make mutants` |
+| line and branch coverage of `rtl/` | 95.2% of lines (6,691 of 7,031), 97.1% of branches (1,515 of 1,561), over the unit testbenches and 23 top-level tests, every run passing | 90% | `make coverage` |
 
 ## Known issues
 
@@ -162,39 +173,59 @@ tests are listed with their reasons in `dv/known_failures.txt`.
   69% and an antenna in a deep null halving the metric
   (`doc/design_review.rst`), so it was withdrawn.
 - The iteration gain target is missed: +1.35 dB at N = 256 and +0.99 dB at
-  N = 512 in `make mer`, and +1.21, +1.20 and +0.64 dB in the short runs of
-  `make mer-ci`, against 1.5 dB. This was the second attempt. In the
-  floating-point receiver an estimate from perfect decisions gains only
-  +0.83, +0.70 and +0.73 dB over pilot-only estimation on the same frames
-  (`make reest-study`), because noise and intercarrier interference at
-  1.6 kHz bound a one-tap equalizer, so no re-estimation of this
-  architecture reaches the figure. At N = 1024 `make mer` measured 18 of the
-  22 frames it needs and gave no checked figure.
-- Under 1.6 kHz fading the design is up to 5 dB below the floating-point
-  receiver in single frames (`mer.mer_gain_ci_*` lines). The frequency
-  tracking loop follows the fading's common phase, which bends the phase that
-  time interpolation takes as linear, and at a frame's start the design holds
-  the first pilot of each phase where the floating-point receiver
-  extrapolates from pilots up to six symbols ahead. At N = 1024 two symbols a
-  run are erased with a pilot SNR under the 6 dB threshold.
-- After a 200-sample slip in a frame's last data symbol that removes most
-  of the next preamble, loss of lock is flagged only by the missed-frame
-  rule, at up to 4.34 symbol periods against the limit of 4 (N = 256,
-  `make dropout`), because that rule counts input pairs and the lost samples
-  add to its 3.5 periods.
-- Known data corruption after a slip near a frame's end. A slip that starts
-  within about 150 samples of the end leaves the last data symbol's mark
-  good although its window holds samples of the next preamble, so that
-  symbol is sent as data. The slip is flagged and the next frame, whose
-  preamble the slip may have cut, is rejected, but the spoilt symbol is
-  not erased (`top.dropout_1024_slip_tail_1ant_stall` leaves the symbols
-  the slip touched out of its bit check). A dropout of zeros, which loses no
-  samples, over the start of the next preamble can let that frame be
-  acquired late with good marks; no run covers it. A slip of up to G + 16
-  samples is not seen by the slipped-timeline rule. The fixes proposed by
-  the review (holding the last symbol's final pass until the next detection
-  is judged, and a check of the preamble's two halves) are not built
-  (`doc/design_review.rst`, Early candidates after a slip).
+  N = 512 in `make mer` (design of 2026-12-20), and +1.21, +1.21 and +0.61 dB
+  in the short runs of `make mer-ci` on the final design, against 1.5 dB.
+  This was the second attempt. In the floating-point receiver an estimate
+  from perfect decisions gains only +0.83, +0.70 and +0.73 dB over
+  pilot-only estimation on the same frames (`make reest-study`), because
+  noise and intercarrier interference at 1.6 kHz bound a one-tap equalizer,
+  so no re-estimation of this architecture reaches the figure. At N = 1024
+  `make mer` measured 18 of the 22 frames it needs and gave no checked
+  figure.
+- Under 1.6 kHz fading single frames are up to 2.61 dB below the
+  floating-point receiver (`mer.mer_gain_ci_*` lines: frame 5 of the N = 512
+  run with three iterations and time interpolation; 1.0 to 1.5 dB in four
+  more runs), against 1.0 dB. The tracking loop's reset gain was lowered from
+  320 to 80, which took the worst frame from 5.03 dB below to 2.61 dB and
+  four runs within the margin; the loop still follows part of the fading's
+  common phase, which bends the phase that time interpolation takes as
+  linear, and the N = 512 frame stays 2.6 dB below with the loop off, for a
+  cause not traced. At a frame's start the design holds the first pilot of
+  each phase where the floating-point receiver extrapolates (0 to 0.5 dB a
+  frame). At N = 1024 two symbols a run are erased with a pilot SNR under the
+  6 dB threshold. No test has a carrier offset that drifts, so the slower
+  loop is not tested against drift.
+- After a 200-sample slip from 60 samples before the end of the last data
+  symbol at N = 256, which removes most of the next preamble, loss of lock is
+  flagged only by the missed-frame rule, at 4.46 symbol periods against the
+  limit of 4 (`top.dropout_256_slip_tail_erase`, known failure), because that
+  rule counts input pairs and the lost samples add to its 3.5 periods. A
+  shorter limit of 2.5 periods was built and withdrawn, because it declared
+  false losses of lock for ordinary gaps between frames under fading and in
+  the deep-null runs. The random placements of `make dropout` do not reach
+  this case.
+- Slips near a frame's end. The last data symbol of a locked frame is held
+  and erased when the next preamble reaches into its window, and a symbol
+  whose successor's report shows a slipped window is erased (sequencer
+  document, Tail check). What is left: a slip of at most 16 + G/8 samples at
+  a frame's end is not seen (18 samples at N = 256, 24 at N = 1024, guard
+  1/16), so the last symbol can carry that many samples of the next guard
+  with a good mark; an early next frame whose preamble arrived whole is
+  rejected, since the check of the preamble's two halves was not built (the
+  next good header still comes within two frames); a first-path change of
+  more than 16 + G/8 samples between frames, a slip inside a guard and an end
+  of transmission whose pause the input level does not show each erase one
+  good symbol, and so does a signal dropout over the next preamble (two runs
+  of `make dropout` fail on it); the last symbol of a locked frame leaves about two symbol
+  periods later, and every data symbol now waits for the next symbol's
+  report, which raised the worst budget share at N = 256 and guard 1/16 from
+  93.3 to 94.3%. The hold's bound with the input stopped, a guard change
+  between frames, a register write and a datapath reset during the hold
+  have no directed run. The review's findings and their state are in
+  `doc/design_review.rst`, Tail check and end record. Zeros over 14 of the
+  256 samples of a frame's last window (32 to 64 of 1,024) leave that
+  symbol's mark good and it carries bit errors above the test's limit
+  (`zeros_preamble_*_early` runs, which do not judge that symbol).
 - With a sampling-clock offset of 50 ppm at N = 1024 the MER of a
   255-symbol frame is 1.60 and 1.56 dB below the run without the offset,
   against 1.0 dB (`make lock-mer`, and `lockmer.sco_1024_*` in
@@ -209,31 +240,22 @@ tests are listed with their reasons in `dv/known_failures.txt`.
 - The transaction model takes from the design the clocks of decisions that
   depend on stalls or on the order of internal requests: when a detection
   is taken, a job accepted, a pass or estimate request accepted, a pass
-  done, a header result, a pilot report (also predicted and compared), an
-  overrun report, a close request and a datapath clear, and the carrier at
-  which a flush cuts a frame. These clocks come from the stage probes, not
-  from the ports. The detections entering the queue and the integer CFO
-  and cross-correlation results reach the sequencer model from the probes;
-  the front-end model computes the same values and a difference fails the
-  test, but the sequencer model is not fed from it. A detection that a test
-  forces at the queue's output is taken as stimulus. LLR_SAT is predicted at
-  the port transfer, not at the output FIFO's entry, so a read under
-  backpressure could differ. SKEW is predicted but no test makes a skew
-  error (`doc/verification.rst`, Values taken from the ports and Known
-  issues of the model).
-- `top.dropout_1024_slip_last_slot_1ant_stall` (a run of `make dropout`)
-  fails on the sequencer model: a job accepted two clocks after a final
-  pass freed slot 0 takes slot 2 in the design and slot 0 in the model. The
-  sequencer document does not state how soon a freed slot can be taken
-  again. Every output beat, lock state and register value agrees.
+  done, a header result, the integer CFO and cross-correlation results, an
+  overrun report, a close request and the flush's open flag, a datapath
+  clear, the FFT output beats and the output-FIFO entry, and the carrier at
+  which a flush cuts a frame. These come from the stage probes, not from the
+  ports. The values themselves (detections, integer CFO and
+  cross-correlation outcomes, pilot reports, the saturation of each beat)
+  are the model's own. ITERATIONS is checked only against the earliest clock
+  at which it may be read, and the successor check reads LOCK_LEVEL at the
+  pass where the design reads it two clocks after the next report, which no
+  test exercises because none writes LOCK_LEVEL (`doc/verification.rst`,
+  Values taken from the ports and Known issues of the model).
 - The quality mark's SNR drop of 15 dB, its cap at SNR_LOW + 12 dB and the
   factor of 8 on the mean phase step are constants, not registers. Under
   fast fading at N = 1024 (median step 41 degrees a symbol) a 90 degree jump
   may go unflagged. The pilot estimator's unit testbench does not reach the
   slope-move and SNR-drop rules.
-- A pilot report can take longer than a 256-point FFT block (533 clocks
-  against 512). Its one-entry queue covered this in every test run, but a
-  longer run of back-to-back blocks than any tested could overrun it.
 - A bad symbol within the last three of a frame leaves the symbols after it
   holding the pilots of b-4 over five to seven symbols with a common-phase
   correction only, and they carry a few bit errors. At N = 1024 a fast fade
@@ -250,34 +272,46 @@ tests are listed with their reasons in `dv/known_failures.txt`.
   neighbours from the second pass on, which puts the measured MER up to
   0.5 dB above the bound of perfect decisions and makes the final LLRs
   overconfident. The noise variances are not re-estimated.
-- The netlist as written misses 80 MHz by up to 3.12 ns before buffering
-  (816 endpoints, worst in the preamble detector's autocorrelation), although
-  the layout estimate meets it with 0.51 ns (`make synth`). This was the
-  second attempt at the clock; the units still failing are listed in
-  `syn/README.rst`. The reduced build was not synthesized again. Hold, the
-  fast corner, place and route, equivalence of the netlist and gate-level
-  simulation were not run.
+- The netlist of the full-size build as written misses 80 MHz by up to
+  3.12 ns before buffering (816 endpoints, worst in the preamble detector's
+  autocorrelation), although the layout estimate meets it with 0.51 ns
+  (`make synth` on d4776e0, not rerun). This was the second attempt at the
+  clock; the units still failing are listed in `syn/README.rst`. The
+  reduced build was laid out unit by unit (`make pnr`): every unit meets
+  80 MHz at both corners with no negative setup or hold slack, every net
+  routed and no router violation, on db0d714. The full-size build was not
+  laid out, the units were never joined into one layout, paths between units
+  are timed only against the constraints' port budgets, KLayout's DRC and LVS
+  were not run, and the RTL changed after db0d714 (the tail check, the
+  shared index-order function) was not laid out again. Hold repair adds
+  11,640 delay cells to the pilot estimator (about 15% of its cells),
+  because the clock uncertainty and the minimum port delays of 0 ns also
+  apply to hold. Gate-level simulation replays one top-level test on the
+  synthesized netlist of the 1_256_10 build from unknown values against the
+  RTL's port trace; routed netlists and delays from layout were not
+  simulated.
 - The pilot estimator has about 14,400 registers and no array of it fits a
-  macro. The demapper has 626 lines of logic, past the 600-line split
-  guideline.
-- After a loss of lock that ends in no release at the end of a
-  transmission, the record of the last frame's end is kept, and after 2^31
-  input samples (about 3.6 minutes at 10 Msps) its modular comparison
-  would judge every new detection stale. This was found by reading the RTL;
-  no test covers it.
-- The FRAME_CUT counter misses a close request made in the same clock as a
-  frame's first beat, and events raised during a datapath reset's two clear
-  clocks (a skew error among them) are not logged. Both are written in the
-  interface document.
+  macro. `lgn_sequencer.sv` keeps 640 lines of logic after its split (about
+  130 of them connections to its parts) and the top level 717, past the
+  600-line guideline. The register block types the register addresses and
+  reset values again instead of taking them from the generated register
+  package.
+- Slots are taken in turn, so after a candidate's preamble slot is freed
+  early a job can wait for a busy slot while another is free. No run showed
+  it, and the budget and back-to-back runs pass.
 - Formal proofs are partial: the output order is proved on the output unit
-  with an abstract source, not on the pass scheduler; the closing beat is
-  bounded to 12 clocks; the good-header check is bounded to 90 clocks on the
-  short code only (`doc/formal.rst`). The output-order rule with erasures,
-  holdover and resets runs as a concurrent assertion in every top-level
-  simulation and is not proved.
-- Mutants 28 and 41 (reset values argued unobservable) are not proved, and
-  are left out of the CI run (`dv/mutants/open.txt`).
+  with an abstract source, not on the pass scheduler; the good-header check
+  is bounded (90 clocks on the short code, 110 on the long code), and that a
+  good result is reachable within the bound is not shown formally
+  (`doc/formal.rst`). The output-order rule with erasures, holdover and
+  resets runs as a concurrent assertion in every top-level simulation and is
+  not proved. Of the modules split for size this time, the sequencer and the
+  demapper are proved equal to the modules before the split; for the pilot
+  report, the pilot interpolation and the cross-correlation the equivalence
+  check ran out of time and is undecided (`make equiv-refactor`); their unit
+  and top-level tests compare every value with the model.
 - The specification gives the CFO range and the delay spread that the
   receiver must take only through its waveform parameters; the tests use
   +-15.75 carrier spacings and echoes up to N/32 in the random acquisition
   runs.
+
