@@ -85,14 +85,11 @@ that no build elaborates has no points and is not counted.
 Results
 -------
 
-The figures below were measured by ``make coverage`` on 2026-12-20, with
-the RTL at commit 5fa1628. Every run passed. The totals are 94.2% of lines
-(4,908 of 5,211) and 96.8% of branches (1,104 of 1,141), above the required
-90%. The target took 13 min 48 s on 8 cores that other jobs shared (load
-average about 20) and used 52 min of CPU time. Compiling the six top-level
-builds takes most of it. Every run takes under 20 s except the detector unit
-test (40 s) and the header decoder unit test (112 s, most of it in its
-prepare step).
+The figures below were measured by ``make coverage`` on 2026-12-21, with
+the RTL at commit 4085935 and the walk's default arm excluded as listed below. Every run
+passed. The totals are 95.2% of lines (6,691 of 7,031) and 97.1% of branches
+(1,515 of 1,561), above the required 90%. The target took 14 min 14 s on 8
+cores that other jobs shared.
 
 .. list-table:: Line and branch coverage of rtl/
    :header-rows: 1
@@ -103,30 +100,95 @@ prepare step).
      - branches
      - branch %
    * - ``chest/lgn_cordic.sv``
-     - 69/69
+     - 58/69
+     - 84.1
+     - 6/8
+     - 75.0
+   * - ``chest/lgn_pilot_acc.sv``
+     - 14/14
      - 100.0
-     - 8/8
+     - 2/2
+     - 100.0
+   * - ``chest/lgn_pilot_anchor.sv``
+     - 125/125
+     - 100.0
+     - 10/10
+     - 100.0
+   * - ``chest/lgn_pilot_angles.sv``
+     - 51/51
+     - 100.0
+     - 10/10
+     - 100.0
+   * - ``chest/lgn_pilot_book.sv``
+     - 38/38
+     - 100.0
+     - 12/12
      - 100.0
    * - ``chest/lgn_pilot_estimator.sv``
      - 17/17
      - 100.0
      - 4/4
      - 100.0
-   * - ``chest/lgn_pilot_interp.sv``
-     - 259/259
+   * - ``chest/lgn_pilot_freq.sv``
+     - 131/131
      - 100.0
-     - 56/56
+     - 42/42
+     - 100.0
+   * - ``chest/lgn_pilot_interp.sv``
+     - 91/91
+     - 100.0
+     - 9/10
+     - 90.0
+   * - ``chest/lgn_pilot_level.sv``
+     - 75/76
+     - 98.7
+     - 16/16
+     - 100.0
+   * - ``chest/lgn_pilot_mark.sv``
+     - 45/46
+     - 97.8
+     - 18/18
+     - 100.0
+   * - ``chest/lgn_pilot_operands.sv``
+     - 99/99
+     - 100.0
+     - 14/14
+     - 100.0
+   * - ``chest/lgn_pilot_phasor.sv``
+     - 59/61
+     - 96.7
+     - 6/6
+     - 100.0
+   * - ``chest/lgn_pilot_plan.sv``
+     - 154/155
+     - 99.4
+     - 42/42
+     - 100.0
+   * - ``chest/lgn_pilot_product.sv``
+     - 54/54
+     - 100.0
+     - 0/0
      - 100.0
    * - ``chest/lgn_pilot_report.sv``
-     - 260/267
-     - 97.4
-     - 50/56
-     - 89.3
+     - 166/166
+     - 100.0
+     - 44/44
+     - 100.0
+   * - ``chest/lgn_pilot_timing.sv``
+     - 48/48
+     - 100.0
+     - 12/12
+     - 100.0
+   * - ``chest/lgn_pilot_vector.sv``
+     - 41/41
+     - 100.0
+     - 8/8
+     - 100.0
    * - ``chest/lgn_pilot_write.sv``
-     - 221/225
-     - 98.2
-     - 34/40
-     - 85.0
+     - 282/284
+     - 99.3
+     - 38/44
+     - 86.4
    * - ``common/lgn_burst_arbiter.sv``
      - 19/19
      - 100.0
@@ -138,9 +200,9 @@ prepare step).
      - 10/10
      - 100.0
    * - ``common/lgn_ram_sp.sv``
-     - 11/11
+     - 16/16
      - 100.0
-     - 8/8
+     - 10/10
      - 100.0
    * - ``common/lgn_reset_sync.sv``
      - 5/5
@@ -148,30 +210,65 @@ prepare step).
      - 2/2
      - 100.0
    * - ``control/lgn_lock_supervisor.sv``
-     - 72/74
-     - 97.3
-     - 19/22
-     - 86.4
+     - 303/316
+     - 95.9
+     - 78/86
+     - 90.7
    * - ``control/lgn_output.sv``
-     - 131/138
-     - 94.9
+     - 134/138
+     - 97.1
      - 29/32
      - 90.6
    * - ``control/lgn_pass_scheduler.sv``
-     - 130/133
-     - 97.7
-     - 45/48
-     - 93.8
-   * - ``control/lgn_regs.sv``
-     - 184/184
-     - 100.0
-     - 60/60
-     - 100.0
-   * - ``control/lgn_sequencer.sv``
-     - 239/246
+     - 175/180
      - 97.2
-     - 63/72
-     - 87.5
+     - 53/58
+     - 91.4
+   * - ``control/lgn_regs.sv``
+     - 213/213
+     - 100.0
+     - 72/72
+     - 100.0
+   * - ``control/lgn_seq_agc.sv``
+     - 19/19
+     - 100.0
+     - 8/8
+     - 100.0
+   * - ``control/lgn_seq_boundary.sv``
+     - 68/69
+     - 98.6
+     - 17/18
+     - 94.4
+   * - ``control/lgn_seq_config.sv``
+     - 15/15
+     - 100.0
+     - 5/6
+     - 83.3
+   * - ``control/lgn_seq_flush.sv``
+     - 23/23
+     - 100.0
+     - 10/10
+     - 100.0
+   * - ``control/lgn_seq_jobs.sv``
+     - 24/24
+     - 100.0
+     - 2/2
+     - 100.0
+   * - ``control/lgn_seq_slots.sv``
+     - 27/27
+     - 100.0
+     - 8/8
+     - 100.0
+   * - ``control/lgn_seq_window.sv``
+     - 42/49
+     - 85.7
+     - 10/12
+     - 83.3
+   * - ``control/lgn_sequencer.sv``
+     - 149/163
+     - 91.4
+     - 43/54
+     - 79.6
    * - ``fft/lgn_fft.sv``
      - 85/85
      - 100.0
@@ -183,24 +280,24 @@ prepare step).
      - 18/18
      - 100.0
    * - ``fft/lgn_fft_gain_rom.sv``
-     - 191/194
-     - 98.5
+     - 194/194
+     - 100.0
      - 0/0
      - 100.0
    * - ``fft/lgn_fft_input.sv``
-     - 64/64
+     - 68/68
      - 100.0
-     - 25/25
+     - 24/24
      - 100.0
    * - ``fft/lgn_fft_rotator.sv``
-     - 48/48
+     - 60/60
      - 100.0
      - 11/11
      - 100.0
    * - ``fft/lgn_fft_stage.sv``
-     - 54/54
+     - 66/66
      - 100.0
-     - 22/22
+     - 24/24
      - 100.0
    * - ``fft/lgn_fft_twiddle_rom.sv``
      - 513/771
@@ -213,9 +310,9 @@ prepare step).
      - 10/10
      - 100.0
    * - ``frontend/lgn_agc.sv``
-     - 131/131
+     - 143/143
      - 100.0
-     - 54/54
+     - 56/56
      - 100.0
    * - ``frontend/lgn_agc_level.sv``
      - 68/68
@@ -223,10 +320,10 @@ prepare step).
      - 22/22
      - 100.0
    * - ``frontend/lgn_autocorr.sv``
-     - 177/177
+     - 186/186
      - 100.0
-     - 36/36
-     - 100.0
+     - 41/42
+     - 97.6
    * - ``frontend/lgn_cfo_search.sv``
      - 179/179
      - 100.0
@@ -238,7 +335,7 @@ prepare step).
      - 16/16
      - 100.0
    * - ``frontend/lgn_cordic_vector.sv``
-     - 32/32
+     - 28/28
      - 100.0
      - 4/4
      - 100.0
@@ -253,9 +350,9 @@ prepare step).
      - 2/2
      - 100.0
    * - ``frontend/lgn_input_pair.sv``
-     - 78/78
+     - 83/83
      - 100.0
-     - 22/22
+     - 24/24
      - 100.0
    * - ``frontend/lgn_nco.sv``
      - 86/86
@@ -263,25 +360,40 @@ prepare step).
      - 19/20
      - 95.0
    * - ``frontend/lgn_preamble_detector.sv``
-     - 130/130
+     - 158/158
      - 100.0
-     - 35/36
-     - 97.2
+     - 40/42
+     - 95.2
    * - ``frontend/lgn_preamble_ref_rom.sv``
-     - 14/23
-     - 60.9
+     - 17/23
+     - 73.9
      - 0/0
      - 100.0
    * - ``frontend/lgn_sample_buffer.sv``
-     - 242/242
+     - 255/255
      - 100.0
-     - 56/56
+     - 60/60
+     - 100.0
+   * - ``frontend/lgn_sign_correlator.sv``
+     - 23/23
+     - 100.0
+     - 2/2
      - 100.0
    * - ``frontend/lgn_xcorr.sv``
-     - 212/212
+     - 236/236
      - 100.0
-     - 49/50
-     - 98.0
+     - 51/52
+     - 98.1
+   * - ``frontend/lgn_xcorr_energy.sv``
+     - 25/25
+     - 100.0
+     - 8/8
+     - 100.0
+   * - ``frontend/lgn_xcorr_score.sv``
+     - 67/67
+     - 100.0
+     - 22/22
+     - 100.0
    * - ``header/lgn_bch_chien.sv``
      - 40/40
      - 100.0
@@ -308,75 +420,95 @@ prepare step).
      - 32/32
      - 100.0
    * - ``pass/lgn_combiner.sv``
-     - 204/206
-     - 99.0
-     - 63/64
-     - 98.4
+     - 226/227
+     - 99.6
+     - 68/68
+     - 100.0
+   * - ``pass/lgn_demap_expected.sv``
+     - 65/65
+     - 100.0
+     - 22/22
+     - 100.0
+   * - ``pass/lgn_demap_metric.sv``
+     - 140/140
+     - 100.0
+     - 43/43
+     - 100.0
+   * - ``pass/lgn_demap_pkg.sv``
+     - 20/20
+     - 100.0
+     - 0/0
+     - 100.0
    * - ``pass/lgn_demapper.sv``
-     - 196/196
+     - 59/59
      - 100.0
-     - 57/59
-     - 96.6
+     - 16/16
+     - 100.0
    * - ``pass/lgn_recip.sv``
-     - 19/19
+     - 26/26
      - 100.0
-     - 7/8
-     - 87.5
+     - 9/10
+     - 90.0
+   * - ``pass/lgn_reest_update.sv``
+     - 242/254
+     - 95.3
+     - 55/55
+     - 100.0
    * - ``pass/lgn_reestimator.sv``
-     - 133/133
+     - 136/136
      - 100.0
      - 34/34
      - 100.0
    * - ``top/lgn_cofdm_rx.sv``
-     - 19/19
+     - 41/41
      - 100.0
-     - 0/0
+     - 10/10
      - 100.0
-   * - chest/ (all)
-     - 826/837
-     - 98.7
-     - 152/164
-     - 92.7
-   * - common/ (all)
-     - 53/53
+   * - ``chest/``
+     - 1548/1566
+     - 98.9
+     - 293/302
+     - 97.0
+   * - ``common/``
+     - 58/58
      - 100.0
-     - 26/26
+     - 28/28
      - 100.0
-   * - control/ (all)
-     - 756/775
-     - 97.5
-     - 216/234
-     - 92.3
-   * - fft/ (all)
-     - 1017/1278
-     - 79.6
-     - 112/112
+   * - ``control/``
+     - 1192/1236
+     - 96.4
+     - 335/366
+     - 91.5
+   * - ``fft/``
+     - 1048/1306
+     - 80.2
+     - 113/113
      - 100.0
-   * - frontend/ (all)
-     - 1427/1436
-     - 99.4
-     - 365/368
-     - 99.2
-   * - header/ (all)
+   * - ``frontend/``
+     - 1632/1638
+     - 99.6
+     - 417/422
+     - 98.8
+   * - ``header/``
      - 258/259
      - 99.6
      - 72/72
      - 100.0
-   * - pass/ (all)
-     - 552/554
+   * - ``pass/``
+     - 914/927
+     - 98.6
+     - 247/248
      - 99.6
-     - 161/165
-     - 97.6
-   * - top/ (all)
-     - 19/19
+   * - ``top/``
+     - 41/41
      - 100.0
-     - 0/0
+     - 10/10
      - 100.0
    * - total
-     - 4908/5211
-     - 94.2
-     - 1104/1141
-     - 96.8
+     - 6691/7031
+     - 95.2
+     - 1515/1561
+     - 97.1
 
 Cover points
 ------------
