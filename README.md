@@ -124,7 +124,7 @@ internal requests) is listed in the known issues below and in
 
 The commands of the simulator, the elaboration check and synthesis, and the
 versions seen, are kept in `tools/` (see `tools/README.rst`). The whole test
-command took 21.2 minutes through `.ci/run` on a clean clone on an 8-core
+command took 21.1 minutes through `.ci/run` on a clean clone on an 8-core
 machine.
 
 ## Measured results
@@ -138,7 +138,7 @@ design unless a line says otherwise. Each names the make target that measured it
 | whole-receiver model against the design, 159 top-level runs | none differing among 2,441,979 output beats compared field by field and as many output-FIFO entries for LLR_SAT, 4,967,134 re-estimates, 109.5 million gain codes (14,948 updates, each also against the model's AGC gate), 140.8 million front-end values (samples, detector metrics, detections, integer CFO and cross-correlation results, frequency words, burst phases, derotated samples), 47.9 million FFT and pilot-estimator values, 7,229 FFT jobs and slot descriptors, 14,507 pass requests, 6,349 estimate requests, 1,020 detections entering the sequencer's queue, 1,559 sequencer strobes, 837 header results, 2,412 lock-state changes, 360 losses, relocks and releases, 4,435 counter reads, 21,183 event-log reads with 2,510 time stamps, 389 LOCK_STATE, 722 EVENT_STATUS and 364 IRQ_STATUS reads, 639 header-register reads, and `irq` in every clock | every value equal to the model | `make test` |
 | preamble detection, 0 dB SNR per antenna, two-path channel, a 20 dB level step at a random sample of each frame | 497 of 500 frames (99.4%) at N = 256 and 469 of 500 (93.8%) at N = 1024, with 10 and 31 false alarms and every model comparison equal, on the design before this work's slip, slot and tracking-gain changes (the detector is unchanged since); on the final design the short CI runs give 100 of 100 (N = 256) and 39 of 40 (N = 1024), and a 20-frame run on a merge made before the last changes gave 20 of 20 and 17 of 20 | at least 99% of 500 frames | `make detect`, `make test ONLY=top.acq_detect_` |
 | detections in 200,000 samples of noise with level steps | none at N = 256, 512 and 1024 (DETECT and FALSE_ALARM read 0, no header event), also in that 20-frame run | none | `make detect` |
-| post-equalizer MER against the floating-point receiver, static channels, every constellation, 1 and 2 antennas, 0 and 3 iterations, N = 256, 512 and 1024, frames of 1 to 255 symbols | all 12 sweep runs within the margin, worst frame 0.38 dB below, on the design at the start of this work; the 18 short-frame runs (1 to 8 data symbols, flat and echo channels) worst 0.89 dB below; the short CI runs within 0.24 dB on the final design | within 1.0 dB | `make mer`, `make mer-ci` |
+| post-equalizer MER against the floating-point receiver, static channels, every constellation, 1 and 2 antennas, 0 and 3 iterations, N = 256, 512 and 1024, frames of 1 to 255 symbols | all 12 sweep runs within the margin, worst frame 0.38 dB below, on the design at the start of this work; the 18 short-frame runs (1 to 8 data symbols, flat and echo channels) worst 0.89 dB below; the short CI runs within 0.25 dB (worst frame) on the final design | within 1.0 dB | `make mer`, `make mer-ci` |
 | iteration gain over pilot-only estimation, 16QAM, 20 dB, two paths faded at 1.6 kHz | +1.35 dB at N = 256 and +0.99 dB at N = 512 (floating point +1.36 and +1.00 dB) on the design of 2026-12-20, N = 1024 not checked (18 of 22 frames measured); short CI runs on the final design, with the tracking gain's reset value of 80: +1.21, +1.21 and +0.61 dB at N = 256, 512 and 1024 (floating point +1.27, +1.23 and +0.80 dB); the bound of perfect decisions in the floating-point receiver is +0.83, +0.70 and +0.73 dB | at least 1.5 dB | `make mer`, `make mer-ci`, `make reest-study` |
 | combined MER on static channels, branch SNRs 20/20 and 20/10 dB | flat: 22.96 to 23.19 dB against 23.01 dB, 20.46 to 20.67 dB against 20.41 dB; two-path at N = 1024: 21.73 to 21.88 against 21.66 dB, 18.07 to 18.14 against 18.04 dB; two-path at N = 256 and 20/20 dB: 20.51 to 20.85 against 21.67 dB in the longer run, 0.42 dB below in the CI run | within 0.5 dB of the sum of branch SNRs | `make combining` |
 | one antenna 30 dB down or off while the other holds at 20 dB | 20.14 dB against 20.00 dB for the good antenna alone, every carrier delivered, no erasure, no loss of lock | within 0.5 dB of the good antenna | `make test ONLY=top.deep_null_` |
