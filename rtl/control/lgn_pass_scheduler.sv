@@ -421,7 +421,7 @@ module lgn_pass_scheduler
     pass.erase       = symbol_erase;
     pass.kind        = head_desc.kind;
     pass.frame_start = head_is_data && (head_sym == SYM_W'(1));
-    pass.frame_end   = head_final_sym && !cut_known[head_parity];
+    pass.frame_end   = head_tail;
     pass.desc        = head_desc;
     // a cut frame ends at its last transformed symbol for the estimator too
     if (head_is_data && len_known[head_parity]) begin
