@@ -150,7 +150,7 @@ design unless a line says otherwise. Each names the make target that measured it
 | header decoder: 0 to 8 bit errors corrected, 9 or more flagged, miscorrections passing the CRC | all corrected, all flagged, 0 miscorrections in 918 words | | `make test ONLY=unit.header_decoder` |
 | FFT SQNR against a double-precision FFT, default build | 63.2 dB (N = 256), 58.4 dB (512), 59.7 dB (1024) | | `make test ONLY=unit.fft` |
 | synthesis, default build, slow corner, 80 MHz (on d4776e0, before this work's changes, not rerun) | 468,381 cells, 10.85 mm2 (3.91 mm2 of SRAM macros), slack +0.51 ns by the layout estimate, -3.12 ns on the netlist before buffering with 816 failing endpoints | 80 MHz | `make synth` |
-| synthesis, one antenna, N_MAX 256 (on a merge of 2026-12-20 before the last changes, not rerun) | 354,041 cells, 6.08 mm2, slack +0.06 ns by the estimate, -3.83 ns on the netlist | 80 MHz | `make synth-small` |
+| synthesis, one antenna, N_MAX 256, final design | 373,687 cells, 6.37 mm2, slack +0.07 ns by the estimate, -3.94 ns on the netlist before buffering | 80 MHz | `make synth-small` |
 | layout of the reduced build (one antenna, N_MAX 256, 377,401 cells) unit by unit, slow and fast corners, 80 MHz (on db0d714) | 16 units laid out one at a time, every net routed, no router violation, no negative setup or hold slack (worst setup +0.32 ns in the sequencer at the slow corner, worst hold +0.16 ns in the pilot estimator at the fast corner), every routed netlist proved equal to its synthesized module and the synthesized build to its RTL; the synthesized 1_256_10 netlist replays `builds_1_256_10` from unknown values with 83,320 clocks compared and none differing, every control output known from the release of reset | no negative slack at either corner | `make pnr` |
 | formal proofs at N = 32 and 64 | AGC frozen window, output beat order and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512), against a first result at clock 61 and 79 | | `make formal`, `make formal-first` |
 | mutants | 34 rows (row 4 left the table with its line): 25 killed, 7 proved equivalent (28 and 41 among them), 2 waived, none open | | `make mutants` |
