@@ -465,15 +465,17 @@ verification document.
 Implementation
 --------------
 
-The sequencer (``lgn_sequencer``) holds the acquisition and timeline state
-machine, the frame context and the counter strobes, and instantiates the
-pass scheduler and the following parts:
+The sequencer (``lgn_sequencer``) decodes the acquisition and timeline state,
+hands frames to the pass scheduler, raises the supervisor events and counter
+strobes, and instantiates the pass scheduler and the following parts:
 
 .. list-table::
    :header-rows: 1
 
    * - module
      - contains
+   * - ``lgn_seq_pkg``
+     - state names of the acquisition and timeline state machine
    * - ``lgn_seq_config``
      - configuration check, size and guard in use, next frame's context and
        lengths
@@ -491,6 +493,9 @@ pass scheduler and the following parts:
      - AGC freeze and step points
    * - ``lgn_seq_flush``
      - datapath reset and flush steps
+   * - ``lgn_seq_timeline``
+     - acquisition and timeline state machine, frame context, candidate,
+       frame lengths, symbol count and window start, holdover ending
 
 Lock supervisor
 ---------------

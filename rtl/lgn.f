@@ -79,6 +79,7 @@ rtl/control/lgn_output.sv
 rtl/control/lgn_regs.sv
 rtl/control/lgn_lock_supervisor.sv
 rtl/control/lgn_pass_scheduler.sv
+rtl/control/lgn_seq_pkg.sv
 rtl/control/lgn_seq_config.sv
 rtl/control/lgn_seq_flush.sv
 rtl/control/lgn_seq_slots.sv
@@ -86,5 +87,6 @@ rtl/control/lgn_seq_window.sv
 rtl/control/lgn_seq_boundary.sv
 rtl/control/lgn_seq_agc.sv
 rtl/control/lgn_seq_jobs.sv
+rtl/control/lgn_seq_timeline.sv
 rtl/control/lgn_sequencer.sv
 rtl/top/lgn_cofdm_rx.sv

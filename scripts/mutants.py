@@ -25,6 +25,7 @@ CONTROL_FILES = {
     "rtl/control/lgn_seq_boundary.sv",
     "rtl/control/lgn_seq_agc.sv",
     "rtl/control/lgn_seq_jobs.sv",
+    "rtl/control/lgn_seq_timeline.sv",
     "rtl/control/lgn_pass_scheduler.sv",
     "rtl/control/lgn_lock_supervisor.sv",
     "rtl/control/lgn_output.sv",

@@ -1,5 +1,6 @@
 module lgn_sequencer
   import lgn_pkg::*;
+  import lgn_seq_pkg::*;
 #(
     parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
     parameter type rx_cfg_t = lgn_pkg::rx_cfg_t,
@@ -118,30 +119,7 @@ module lgn_sequencer
     output logic        [NUM_COUNTERS-1:0] counter_inc
 );
 
-  localparam int unsigned DEPTH = sample_depth(CFG);
   localparam int unsigned LEN_W = $clog2(CFG.n_max) + 2;
-
-  // samples kept clear of the write pointer when a job is issued
-  localparam int unsigned OVERRUN_MARGIN = 64;
-
-  typedef enum logic [3:0] {
-    S_SEARCH,
-    S_TAKE,
-    S_PRE_WAIT,
-    S_PRE_JOB,
-    S_PRE_FFT,
-    S_CFO_REQ,
-    S_CFO_WAIT,
-    S_XC_REQ,
-    S_XC_WAIT,
-    S_XC_HOLD,
-    S_SIG_WAIT,
-    S_SIG_JOB,
-    S_HDR_WAIT,
-    S_DATA_WAIT,
-    S_DATA_JOB,
-    S_REJECT
-  } acq_state_e;
 
   acq_state_e                     state;
   acq_state_e                     state_q;
@@ -161,7 +139,6 @@ module lgn_sequencer
   logic        [      SLOT_W-1:0] pre_slot;
   logic        [      SLOT_W-1:0] job_slot;
   detect_t                        cand;
-  logic        [      SIDX_W-1:0] held_position;
   logic        [      SIDX_W-1:0] xc_position;
   logic                           xc_judge;
   logic                           det_before_end;
@@ -315,8 +292,6 @@ module lgn_sequencer
   assign in_data = (state == S_DATA_WAIT) || (state == S_DATA_JOB);
 
   // frame end by count, detection rules and early candidates
-  assign xc_position = (state == S_XC_HOLD) ? held_position : xcorr_rsp.position;
-
   lgn_seq_boundary #(
       .CFG     (CFG),
       .PERIOD_W(PERIOD_W)
@@ -394,184 +369,76 @@ module lgn_sequencer
 
 
   // acquisition and frame timeline
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state           <= S_SEARCH;
-      ctx             <= '0;
-      parity          <= 1'b0;
-      coarse          <= '0;
-      sym_start       <= '0;
-      sig_end         <= '0;
-      sym             <= '0;
-      shift           <= '0;
-      pre_slot        <= '0;
-      job_slot        <= '0;
-      cand            <= '0;
-      n_len           <= '0;
-      g_len           <= '0;
-      backoff         <= '0;
-      period          <= '0;
-      data_after      <= '0;
-      data_lost_after <= '0;
-      ending          <= 1'b0;
-      end_limit       <= '0;
-    end else if (clear) begin
-      state  <= S_SEARCH;
-      ending <= 1'b0;
-    end else begin
-      if (hold_take) begin
-        ending    <= 1'b1;
-        cand      <= det;
-        end_limit <= det.position + SIDX_W'(1);
-      end
-
-      if (moved) begin
-        sym_start <= sym_start + SIDX_W'(moved_step);
-        shift     <= shift + moved_step;
-      end
-
-      case (state)
-        S_SEARCH: begin
-          if (det_valid && !det_stale && flush_run) begin
-            cand  <= det;
-            state <= S_TAKE;
-          end
-        end
-
-        S_TAKE: begin
-          ctx             <= next_ctx;
-          coarse          <= cand.position;
-          shift           <= '0;
-          n_len           <= take_n;
-          g_len           <= take_g;
-          backoff         <= take_backoff;
-          period          <= PERIOD_W'(take_n) + PERIOD_W'(take_g);
-          data_after      <= take_n + LEN_W'(1) - take_backoff;
-          data_lost_after <= SIDX_W'(DEPTH - OVERRUN_MARGIN) - SIDX_W'(take_backoff);
-          ending          <= 1'b0;
-          state           <= S_PRE_WAIT;
-        end
-
-        // the previous frame's transforms finish before the nco moves to this one
-        S_PRE_WAIT: begin
-          if (job_samples_lost) begin
-            state <= S_REJECT;
-          end else if (job_samples_in && slot_free_any && fft_idle && !parity_busy[ctx.parity]) begin
-            pre_slot <= slot_pick;
-            job_slot <= slot_pick;
-            state    <= S_PRE_JOB;
-          end
-        end
-
-        S_PRE_JOB: begin
-          if (job_ready) begin
-            state <= S_PRE_FFT;
-          end
-        end
-
-        S_PRE_FFT: begin
-          if (fft_done_valid && fft_done.slot == pre_slot) begin
-            state <= S_CFO_REQ;
-          end
-        end
-
-        S_CFO_REQ: begin
-          if (search_req_ready) begin
-            state <= S_CFO_WAIT;
-          end
-        end
-
-        S_CFO_WAIT: begin
-          if (search_done_valid) begin
-            state <= search_done.ok ? S_XC_REQ : S_REJECT;
-          end
-        end
-
-        S_XC_REQ: begin
-          if (xcorr_req_ready) begin
-            state <= S_XC_WAIT;
-          end
-        end
-
-        // an early candidate waits for the last frame's last mark before it is judged
-        S_XC_WAIT, S_XC_HOLD: begin
-          if (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok) begin
-            state <= S_REJECT;
-          end else if (state == S_XC_WAIT && xcorr_rsp_valid && !xc_judge) begin
-            held_position <= xcorr_rsp.position;
-            state         <= S_XC_HOLD;
-          end else if (frame_new) begin
-            parity    <= ctx.parity;
-            sym_start <= xc_position + SIDX_W'(period);
-            sym       <= '0;
-            state     <= S_SIG_WAIT;
-          end else if (frame_slipped) begin
-            state <= S_REJECT;
-          end
-        end
-
-        S_SIG_WAIT: begin
-          if (job_samples_lost) begin
-            state <= S_REJECT;
-          end else if (job_samples_in && slot_free_any && push_ready) begin
-            job_slot <= slot_pick;
-            sig_end  <= sig_next;
-            state    <= S_SIG_JOB;
-          end
-        end
-
-        S_SIG_JOB: begin
-          if (job_ready) begin
-            sym_start <= sym_start + SIDX_W'(period);
-            sym       <= SYM_W'(1);
-            state     <= S_HDR_WAIT;
-          end
-        end
-
-        S_HDR_WAIT: begin
-          if (hdr_valid) begin
-            if (hdr.status == HDR_OK) begin
-              ctx.constellation <= hdr.constellation;
-              ctx.num_data      <= hdr.num_data;
-              state             <= S_DATA_WAIT;
-            end else begin
-              state <= S_REJECT;
-            end
-          end
-        end
-
-        // a cut or a holdover ending that has already taken its candidate judges it next
-        S_DATA_WAIT: begin
-          if (overrun_seen || job_samples_lost || end_cut) begin
-            ending <= 1'b0;
-            state  <= (ending || hold_take) ? S_TAKE : S_SEARCH;
-          end else if (job_samples_in && slot_free_any && push_ready) begin
-            job_slot <= slot_pick;
-            state    <= S_DATA_JOB;
-          end
-        end
-
-        S_DATA_JOB: begin
-          if (job_ready) begin
-            sym_start <= sym_start + SIDX_W'(period);
-            if (sym == ctx.num_data) begin
-              ending <= 1'b0;
-              state  <= (ending || hold_take) ? S_TAKE : S_SEARCH;
-            end else begin
-              sym   <= sym + 1'b1;
-              state <= S_DATA_WAIT;
-            end
-          end
-        end
-
-        S_REJECT: begin
-          state <= S_SEARCH;
-        end
-
-        default: state <= S_SEARCH;
-      endcase
-    end
-  end
+  lgn_seq_timeline #(
+      .CFG         (CFG),
+      .detect_t    (detect_t),
+      .int_cfo_t   (int_cfo_t),
+      .xcorr_rsp_t (xcorr_rsp_t),
+      .fft_done_t  (fft_done_t),
+      .hdr_result_t(hdr_result_t),
+      .frame_ctx_t (frame_ctx_t),
+      .PERIOD_W    (PERIOD_W),
+      .LEN_W       (LEN_W)
+  ) u_timeline (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .flush_run        (flush_run),
+      .det_valid        (det_valid),
+      .det              (det),
+      .det_stale        (det_stale),
+      .hold_take        (hold_take),
+      .next_ctx         (next_ctx),
+      .take_n           (take_n),
+      .take_g           (take_g),
+      .take_backoff     (take_backoff),
+      .moved            (moved),
+      .moved_step       (moved_step),
+      .job_samples_in   (job_samples_in),
+      .job_samples_lost (job_samples_lost),
+      .sig_next         (sig_next),
+      .slot_free_any    (slot_free_any),
+      .slot_pick        (slot_pick),
+      .fft_idle         (fft_idle),
+      .parity_busy      (parity_busy),
+      .push_ready       (push_ready),
+      .job_ready        (job_ready),
+      .fft_done_valid   (fft_done_valid),
+      .fft_done         (fft_done),
+      .search_req_ready (search_req_ready),
+      .search_done_valid(search_done_valid),
+      .search_done      (search_done),
+      .xcorr_req_ready  (xcorr_req_ready),
+      .xcorr_rsp_valid  (xcorr_rsp_valid),
+      .xcorr_rsp        (xcorr_rsp),
+      .xc_judge         (xc_judge),
+      .frame_new        (frame_new),
+      .frame_slipped    (frame_slipped),
+      .hdr_valid        (hdr_valid),
+      .hdr              (hdr),
+      .overrun_seen     (overrun_seen),
+      .end_cut          (end_cut),
+      .state            (state),
+      .ctx              (ctx),
+      .parity           (parity),
+      .cand             (cand),
+      .coarse           (coarse),
+      .xc_position      (xc_position),
+      .sym_start        (sym_start),
+      .sig_end          (sig_end),
+      .sym              (sym),
+      .shift            (shift),
+      .pre_slot         (pre_slot),
+      .job_slot         (job_slot),
+      .n_len            (n_len),
+      .g_len            (g_len),
+      .backoff          (backoff),
+      .period           (period),
+      .data_after       (data_after),
+      .data_lost_after  (data_lost_after),
+      .ending           (ending),
+      .end_limit        (end_limit)
+  );
 
   // overrun during the data symbols, acted on in the next wait and dropped with its frame
   always_ff @(posedge clk or negedge rst_n) begin
@@ -797,10 +664,6 @@ module lgn_sequencer
       xcorr_req_valid && !xcorr_req_ready |=> xcorr_req_valid && $stable(
       xcorr_req
   ));
-
-  // a holdover ending is used up by the candidate it took
-  a_one_context :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) state == S_TAKE |-> !ending);
 
   a_slipped_not_taken :
   assert property (@(posedge clk) disable iff (!rst_n || clear) frame_slipped |-> !frame_new &&
