@@ -321,9 +321,15 @@ modules are taken at their default parameters.
      - 53b966f
      - undecided, budget spent
      - 900 s, 900 s
+   * - ``lgn_sequencer``, timeline part
+     - 0a183df
+     - 243e5b3
+     - equivalent
+     - 60 s
 
 Times are wall-clock times of ``make equiv-refactor-<module>`` with two
-threads on a loaded machine. An undecided check is not a pass: the checker
+threads on a loaded machine. The sequencer was split twice, and the second
+split is run as ``make equiv-refactor-lgn_sequencer.timeline``. An undecided check is not a pass: the checker
 found no relation between the registers of the two designs within its
 budget, and found no difference either. The undecided modules were run twice,
 the second time with the budget given in the table (``EQUIV_WALL_S``). One
