@@ -239,28 +239,29 @@ The preamble block is stored by bin in a further ``lgn_ram_sp`` of N_MAX/2
 words of NA x 32 bits: the raw data of every even bin b at address b/2. Its
 block exponents e_a and its bank are kept.
 
-The seed walk starts once the preamble block has ended and both an integer
-CFO result with ``ok`` set and a cross-correlation result with ``ok`` set
-have arrived since its first beat, in either order. The walk first sets the
-bank's reference exponent E = max over antennas of e_a. Then for every even
-column j = 0, 2, .., N/4 and every antenna:
+The FFT transforms every preamble twice: first at the
+coarse position, which the integer CFO search reads, and the seed job at the
+refined position with the total CFO removed (Sequencer, Acquisition). A
+preamble block whose first beat arrives while an integer CFO result with
+``ok`` set and a cross-correlation result with ``ok`` set are both held is
+the seed block. Any other preamble block drops the held results at its
+first beat. The seed walk starts once the seed block has ended. The
+walk first sets the bank's reference exponent E = max over antennas of e_a.
+Then for every even column j = 0, 2, .., N/4 and every antenna:
 
-#. k = 3j - C0 and the preamble is read at bin (k + m) mod N. Because the
-   preamble window starts exactly at the NCO anchor, the integer offset m
-   shifts the spectrum by m bins and adds no phase, so no rotation for m is
-   applied.
+#. k = 3j - C0 and the preamble is read at bin k mod N. The seed window
+   has the whole offset removed, so its spectrum is not shifted.
 #. S = (Y * 23170 + 2^14) >> 15 per component, negated when p[3j/2] = 1
    (Y sqrt(2) (1 - 2p) / 2, rounded half up before the sign).
 #. S is aligned with a = e_a - E as in the table above.
-#. S is rotated with t = k d.
+#. S is rotated with t = k B, B = G/8.
 #. S is written to entry 1 of column j when 0 < j < N/4, and for j >= 2 the
    odd column j - 1 gets ((S(j-2) + S(j)) >> 1) per component.
 
-The ramp follows from the timing. With the coarse position as the preamble
-window start, the preamble's useful part starts d samples later, so the
-preamble carrier k holds the channel times the preamble value times
-exp(-j 2 pi k d / N). Rotating by
-exp(j 2 pi k d / N) moves the seed to a window that starts at the useful
+The ramp follows from the timing. The seed window starts B samples before
+the preamble's useful part, so the preamble carrier k holds the channel
+times the preamble value times exp(-j 2 pi k B / N). Rotating by
+exp(j 2 pi k B / N) moves the seed to a window that starts at the useful
 part, which is the reference window of the pilot memory. Signaling and data
 windows start B samples before their useful part and are brought to the same
 reference by t = -k (sigma - B) above, so the seed and the pilots meet
@@ -281,8 +282,8 @@ follow in a free clock. The FFT output of the seeded bank's signaling block
 must not start before the walk has ended. An assertion checks this. The
 FFT latency from the first input beat to the first output beat (L of
 the FFT's Timing section, 287 clocks at N = 256 and 1,055 at N = 1024 in
-the default build) is longer than the walk, so the order holds whenever the signaling job starts at or after
-the cross-correlation result.
+the default build) is longer than the walk, so the order holds because the signaling job starts only after the seed block's
+completion (Sequencer, Acquisition).
 
 Estimate stream
 ---------------

@@ -71,9 +71,17 @@ Acquisition
    * - cross-correlation
      - an accepted search
      - request around the coarse position, the preamble slot is freed
+   * - seed job
+     - an accepted cross-correlation, the seed window's samples and its slot
+       free
+     - FFT job of the preamble kind with its window at p - G/8, p the
+       refined position
+   * - seed done
+     - the FFT's completion of the seed job
+     - the seed job's slot is freed
    * - signaling job
-     - an accepted cross-correlation, the signaling symbol's samples, its
-       slot free and room in the pass queue
+     - the seed done, the signaling symbol's samples, its slot free and room
+       in the pass queue
      - FFT job and pass queue entry for symbol 0
    * - header
      - the header decoder's result
@@ -110,6 +118,17 @@ result). A candidate whose preamble or signaling window comes within 64
 samples of being overwritten before its job is issued is dropped the same
 way, without a false alarm or an event.
 
+The preamble window starts at the coarse position, which can lie up to the
+allowed coarse error E past the middle of the cyclic prefix (Preamble
+detector, Cross-correlation). For an error above G/2 that window reaches
+into the signaling symbol. It serves the integer CFO search, which does not
+depend on the timing, but the pilot estimator seeds from the seed job, a
+second transform of the preamble at the refined position with the total CFO
+removed (Pilot estimator, Preamble seed). The seed job's descriptor carries
+symbol 0 and shift 0 like the first preamble job, and it takes no pass queue
+entry. The signaling job waits for its completion, so the seed walk ends
+before the signaling block leaves the FFT.
+
 No data job is issued before the header result, so a failed header leaves
 only the signaling symbol to finish its pass. The preamble and signaling jobs
 and their descriptors carry constellation 0 and L = 0.
@@ -125,7 +144,9 @@ cross-correlation), the useful part of symbol s (s = 0 for the signaling
 symbol) starts at u(s) = p + (s + 1)(N + G). The FFT window of the signaling
 and data symbols starts a back-off of G/8 samples earlier, at u(s) - G/8, so
 that a small late timing error stays inside the guard. The preamble window
-starts at the coarse position itself, which is the NCO anchor.
+starts at the coarse position itself, which is the NCO anchor. The seed
+window starts at u(-1) - G/8 = p - G/8, one symbol period before the
+signaling window.
 
 The frame's end by its count, p + (L + 1)(N + G) + N, is computed from the
 header in three clocks: a base, then the product of N + G and L in a stage of
@@ -163,7 +184,7 @@ whose slot is still held waits for it, even while another slot is free. The
 slot is chosen in the clock in which the wait decides to issue the job, and
 it must count as free in that clock. A slot counts as free from the clock
 after the one in which it is freed. The preamble slot is freed in the clock
-of the integer search's response, and a symbol's slot in the clock after
+of the integer search's response, the seed job's slot in the clock of its FFT completion, and a symbol's slot in the clock after
 its final pass reports done (or, for a symbol at or past a cut, in the
 clock in which the pass scheduler frees it). A slot whose final pass
 reports done in clock f therefore counts as free from f + 2, and a job
