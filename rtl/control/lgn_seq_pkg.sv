@@ -1,6 +1,6 @@
 package lgn_seq_pkg;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     S_SEARCH,
     S_TAKE,
     S_PRE_WAIT,
@@ -11,6 +11,9 @@ package lgn_seq_pkg;
     S_XC_REQ,
     S_XC_WAIT,
     S_XC_HOLD,
+    S_SEED_WAIT,
+    S_SEED_JOB,
+    S_SEED_FFT,
     S_SIG_WAIT,
     S_SIG_JOB,
     S_HDR_WAIT,

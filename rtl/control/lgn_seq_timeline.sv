@@ -203,11 +203,35 @@ module lgn_seq_timeline
             state         <= S_XC_HOLD;
           end else if (frame_new) begin
             parity    <= ctx.parity;
-            sym_start <= xc_position + SIDX_W'(period);
+            sym_start <= xc_position;
             sym       <= '0;
-            state     <= S_SIG_WAIT;
+            state     <= S_SEED_WAIT;
           end else if (frame_slipped) begin
             state <= S_REJECT;
+          end
+        end
+
+        // second preamble transform at the refined position, which the pilot estimator seeds from
+        S_SEED_WAIT: begin
+          if (job_samples_lost) begin
+            state <= S_REJECT;
+          end else if (job_samples_in && slot_free_any) begin
+            pre_slot <= slot_pick;
+            job_slot <= slot_pick;
+            state    <= S_SEED_JOB;
+          end
+        end
+
+        S_SEED_JOB: begin
+          if (job_ready) begin
+            sym_start <= sym_start + SIDX_W'(period);
+            state     <= S_SEED_FFT;
+          end
+        end
+
+        S_SEED_FFT: begin
+          if (fft_done_valid && fft_done.slot == pre_slot) begin
+            state <= S_SIG_WAIT;
           end
         end
 

@@ -343,7 +343,8 @@ module lgn_sequencer
 
   // The preamble slot is released once its spectrum has been searched. A flush leaves it to the
   // clear, because the transform may still be writing it.
-  assign acq_free = (state == S_CFO_WAIT) && search_done_valid;
+  assign acq_free = ((state == S_CFO_WAIT) && search_done_valid) ||
+      ((state == S_SEED_FFT) && fft_done_valid && (fft_done.slot == pre_slot));
 
   lgn_seq_slots u_slots (
       .clk            (clk),
@@ -469,7 +470,7 @@ module lgn_sequencer
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (clear),
-      .preamble_job (state == S_PRE_JOB),
+      .preamble_job ((state == S_PRE_JOB) || (state == S_SEED_JOB)),
       .signaling_job(state == S_SIG_JOB),
       .data_job     (state == S_DATA_JOB),
       .slot         (job_slot),
@@ -515,7 +516,8 @@ module lgn_sequencer
 
   // agc frozen from detection to the end of the signaling symbol
   assign acquire_steps = state inside {S_TAKE, S_PRE_WAIT, S_PRE_JOB, S_PRE_FFT, S_CFO_REQ,
-      S_CFO_WAIT, S_XC_REQ, S_XC_WAIT, S_XC_HOLD, S_SIG_WAIT, S_SIG_JOB};
+      S_CFO_WAIT, S_XC_REQ, S_XC_WAIT, S_XC_HOLD, S_SEED_WAIT, S_SEED_JOB, S_SEED_FFT, S_SIG_WAIT,
+      S_SIG_JOB};
 
   lgn_seq_agc #(
       .PERIOD_W(PERIOD_W)
@@ -671,8 +673,7 @@ module lgn_sequencer
 
   a_job_window_fresh :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      job_valid |-> job.start == ((job.kind == SYM_PREAMBLE) ? coarse :
-                                  sym_start - SIDX_W'(backoff)));
+      job_valid |-> job.start == ((state == S_PRE_JOB) ? coarse : sym_start - SIDX_W'(backoff)));
 
   a_shift_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
