@@ -225,6 +225,7 @@ module lgn_pilot_write
   logic signed [INT_CFO_W-1:0] cfo_offset;
   logic xcorr_seen;
   logic signed [XCORR_OFFSET_W-1:0] timing_offset;
+  logic seed_block;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,19 +237,28 @@ module lgn_pilot_write
       pre_log2n <= '0;
       cfo_offset <= '0;
       timing_offset <= '0;
+      seed_block <= 1'b0;
     end else if (clear) begin
       pre_complete <= 1'b0;
       cfo_seen <= 1'b0;
       xcorr_seen <= 1'b0;
+      seed_block <= 1'b0;
     end else begin
       if (snoop_valid && is_preamble) begin
         pre_exponent[snoop.ant] <= snoop.exponent;
         pre_bank <= snoop_job.ctx.parity;
         pre_log2n <= snoop_job.ctx.log2n;
+        // the second transform, at the refined position with the whole offset removed, seeds
         if (snoop.first && snoop.ant == 1'b0) begin
           pre_complete <= 1'b0;
-          cfo_seen <= 1'b0;
-          xcorr_seen <= 1'b0;
+          seed_block <= cfo_seen && xcorr_seen;
+          if (cfo_seen && xcorr_seen) begin
+            cfo_offset <= '0;
+            timing_offset <= XCORR_OFFSET_W'(back_off);
+          end else begin
+            cfo_seen <= 1'b0;
+            xcorr_seen <= 1'b0;
+          end
         end else if (last_block) begin
           pre_complete <= 1'b1;
         end
@@ -256,6 +266,7 @@ module lgn_pilot_write
         pre_complete <= 1'b0;
         cfo_seen <= 1'b0;
         xcorr_seen <= 1'b0;
+        seed_block <= 1'b0;
       end else begin
         if (int_cfo_valid && int_cfo.ok) begin
           cfo_seen   <= 1'b1;
@@ -298,7 +309,7 @@ module lgn_pilot_write
     seed_bin = (seed_k + bin_t'(cfo_offset)) & bin_t'(pre_size - (CARRIER_W + 1)'(1));
     seed_addr = PRE_ADDR_W'(seed_bin >>> 1);
     seed_read = seed_state == SEED_READ;
-    seed_start = seed_state == SEED_IDLE && pre_complete && cfo_seen && xcorr_seen;
+    seed_start = seed_state == SEED_IDLE && pre_complete && seed_block && cfo_seen && xcorr_seen;
     // a seed value also needs the next write slot for its odd neighbour, so it
     // waits for two clocks without FFT beats
     seed_inject = seed_state == SEED_EMIT && !decoded_beat && !snoop_valid;
