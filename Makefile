@@ -94,9 +94,9 @@ random: tools-check
 combining: tools-check
 	python3 scripts/combining.py --sim "$(SIM)" --build $(BUILD)/combining
 
-# preamble detection over 500 frames at N = 256 and 1024, and noise alone at every N
+# preamble detection over 500 frames at every N, one antenna and a deep null, and noise alone at every N
 detect: tools-check
-	python3 scripts/detect_rate.py --sim "$(SIM)" --build $(BUILD)/detect $(if $(FRAMES),--frames $(FRAMES))
+	python3 scripts/detect_rate.py --sim "$(SIM)" --build $(BUILD)/detect $(if $(FRAMES),--frames $(FRAMES)) $(if $(ONLY),--only $(ONLY))
 
 # one-line faults, each applied to a copy and run against its test
 mutants: tools-check

@@ -3,7 +3,9 @@
 
 Runs the acquisition tests of dv/top/tb_tests_acq.svh at full length: frames at
 0 dB SNR per antenna on a two-path channel with a 20 dB level step placed at
-random in each frame, and noise alone with level steps at every FFT size. The
+random in each frame at every FFT size, the one-antenna build at N = 256 and
+1024, antenna 1 in a 30 dB null at N = 1024, and noise alone with level steps
+at every FFT size. The
 required figures are at least 99% of the frames detected and no detection,
 false alarm or header in the noise. A run also fails on every failed
 comparison with the model, which is reported on its own line and can be
@@ -23,15 +25,21 @@ sys.path.insert(0, str(ROOT / "scripts"))
 import run_tests  # noqa: E402
 import sim_checks  # noqa: E402
 
-COMMON = ["-GNUM_ANT=2", "+guard=2", "+snr=0", "+watchdog=400000000"]
+COMMON = ["+guard=2", "+snr=0", "+watchdog=400000000"]
+CHANNEL = ["+no_header_check", "+echo=8", "+echo_db=-3"]
 RUNS = [
-    ("detect_256", 301, ["+test=acq_detect_256", "+no_header_check", "+log2n=8", "+echo=8",
-                         "+echo_db=-3"]),
-    ("detect_1024", 302, ["+test=acq_detect_1024", "+no_header_check", "+log2n=10", "+echo=8",
-                          "+echo_db=-3"]),
-    ("noise_256", 303, ["+test=acq_noise_256", "+log2n=8"]),
-    ("noise_512", 304, ["+test=acq_noise_512", "+log2n=9"]),
-    ("noise_1024", 305, ["+test=acq_noise_1024", "+log2n=10"]),
+    ("detect_256", 301, ["-GNUM_ANT=2", "+test=acq_detect_256", "+log2n=8"] + CHANNEL),
+    ("detect_512", 306, ["-GNUM_ANT=2", "+test=acq_detect_512", "+log2n=9"] + CHANNEL),
+    ("detect_1024", 302, ["-GNUM_ANT=2", "+test=acq_detect_1024", "+log2n=10"] + CHANNEL),
+    ("detect_one_ant_256", 307, ["-GNUM_ANT=1", "+test=acq_detect_one_ant_256", "+log2n=8"]
+     + CHANNEL),
+    ("detect_one_ant_1024", 308, ["-GNUM_ANT=1", "+test=acq_detect_one_ant_1024", "+log2n=10"]
+     + CHANNEL),
+    ("detect_null_1024", 309, ["-GNUM_ANT=2", "+test=acq_detect_null_1024", "+log2n=10",
+                               "+null_db=30"] + CHANNEL),
+    ("noise_256", 303, ["-GNUM_ANT=2", "+test=acq_noise_256", "+log2n=8"]),
+    ("noise_512", 304, ["-GNUM_ANT=2", "+test=acq_noise_512", "+log2n=9"]),
+    ("noise_1024", 305, ["-GNUM_ANT=2", "+test=acq_noise_1024", "+log2n=10"]),
 ]
 
 
@@ -60,6 +68,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "detect"))
     parser.add_argument("--frames", type=int, default=500)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--only", default="", help="comma-separated run names or prefixes")
     args = parser.parse_args()
     build = pathlib.Path(args.build).resolve()
 
@@ -67,8 +76,10 @@ def main():
     failed = False
     rows, notes = [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        wanted = [w for w in args.only.split(",") if w]
         jobs = [pool.submit(run, name, seed, extra, args.sim, build, args.frames)
-                for name, seed, extra in RUNS]
+                for name, seed, extra in RUNS
+                if not wanted or any(name.startswith(w) for w in wanted)]
         for job in concurrent.futures.as_completed(jobs):
             name, code, text = job.result()
             verdicts = re.findall(rf"^(PASS|FAIL) acq_{name}\b", text, re.M)

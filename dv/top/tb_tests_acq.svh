@@ -148,7 +148,16 @@ task automatic test_acq_detect();
   int echo = env.channel.second_delay;
   int found = 0;
   int value;
+  int null_db = 0;
   if (log2n != 8) acq_set_detector(log2n);
+
+  // antenna 1 in a deep null for the whole run, its noise unchanged
+  void'($value$plusargs("null_db=%d", null_db));
+  if (null_db != 0 && NUM_ANT > 1) begin
+    lgn_model_step(1, 0, -real'(null_db));
+    $display("detect: antenna 1 signal %0d dB down", null_db);
+  end
+
   add_lead_in();
   for (int f = 0; f < num_frames; f++) begin
     longint start = lgn_model_queued_end();
