@@ -114,7 +114,7 @@ so does a candidate rejected as early (see Counters and events). A failed
 header sends nothing for the frame. Either way the sequencer spends
 one clock in a reject state and takes the next detection from the second
 clock after the result (the int_cfo or xcorr response, or the header
-result). A candidate whose preamble or signaling window comes within 64
+result). A candidate whose preamble, seed or signaling window comes within 64
 samples of being overwritten before its job is issued is dropped the same
 way, without a false alarm or an event.
 
@@ -126,7 +126,9 @@ depend on the timing, but the pilot estimator seeds from the seed job, a
 second transform of the preamble at the refined position with the total CFO
 removed (Pilot estimator, Preamble seed). The seed job's descriptor carries
 symbol 0 and shift 0 like the first preamble job, and it takes no pass queue
-entry. The signaling job waits for its completion, so the seed walk ends
+entry. Its wait is decided like the other waits, from its second clock, on
+its samples and its slot alone. The seed states count as acquisition for the
+AGC freeze, and a clear returns them to searching like every other state. The signaling job waits for its completion, so the seed walk ends
 before the signaling block leaves the FFT.
 
 No data job is issued before the header result, so a failed header leaves
