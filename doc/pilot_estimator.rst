@@ -244,8 +244,9 @@ coarse position, which the integer CFO search reads, and the seed job at the
 refined position with the total CFO removed (Sequencer, Acquisition). A
 preamble block whose first beat arrives while an integer CFO result with
 ``ok`` set and a cross-correlation result with ``ok`` set are both held is
-the seed block. Any other preamble block drops the held results at its
-first beat. The seed walk starts once the seed block has ended. The
+the seed block, and the results stay held. Any other preamble block drops
+the held results at its first beat. The seed walk starts once the seed block
+has ended, and drops the held results in the clock in which it starts. The
 walk first sets the bank's reference exponent E = max over antennas of e_a.
 Then for every even column j = 0, 2, .., N/4 and every antenna:
 
