@@ -72,16 +72,17 @@ Acquisition
      - an accepted search
      - request around the coarse position, the preamble slot is freed
    * - seed job
-     - an accepted cross-correlation, the seed window's samples and its slot
-       free
+     - an accepted cross-correlation whose offset is below 0 or above G, the
+       seed window's samples and its slot free
      - FFT job of the preamble kind with its window at p - G/8, p the
        refined position
    * - seed done
      - the FFT's completion of the seed job
      - the seed job's slot is freed
    * - signaling job
-     - the seed done, the signaling symbol's samples, its slot free and room
-       in the pass queue
+     - an accepted cross-correlation whose offset lies in 0 to G, or the seed
+       done, then the signaling symbol's samples, its slot free and room in
+       the pass queue
      - FFT job and pass queue entry for symbol 0
    * - header
      - the header decoder's result
@@ -121,10 +122,17 @@ way, without a false alarm or an event.
 The preamble window starts at the coarse position, which can lie up to the
 allowed coarse error E past the middle of the cyclic prefix (Preamble
 detector, Cross-correlation). For an error above G/2 that window reaches
-into the signaling symbol. It serves the integer CFO search, which does not
-depend on the timing, but the pilot estimator seeds from the seed job, a
-second transform of the preamble at the refined position with the total CFO
-removed (Pilot estimator, Preamble seed). The seed job's descriptor carries
+into the signaling symbol, and for one below -G/2 it starts before the cyclic
+prefix. It still serves the integer CFO search, which does not depend on the
+timing. The cross-correlation's offset, the refined position less the coarse
+one (taken modulo 2^32 as a signed number), tells whether the window started
+inside the cyclic prefix. When the offset lies in 0 to G, the pilot
+estimator seeds from the first transform as it is. Otherwise the sequencer
+issues the seed job, a second transform of the preamble at the refined
+position with the total CFO removed, and the pilot estimator seeds from it
+(Pilot estimator, Preamble seed). The seed job costs 2N FFT clocks and the
+FFT latency before the signaling job, so it is issued only when it is
+needed. The seed job's descriptor carries
 symbol 0 and shift 0 like the first preamble job, and it takes no pass queue
 entry. Its wait is decided like the other waits, from its second clock, on
 its samples and its slot alone. The seed states count as acquisition for the
