@@ -239,31 +239,40 @@ The preamble block is stored by bin in a further ``lgn_ram_sp`` of N_MAX/2
 words of NA x 32 bits: the raw data of every even bin b at address b/2. Its
 block exponents e_a and its bank are kept.
 
-The FFT transforms every preamble twice: first at the
-coarse position, which the integer CFO search reads, and the seed job at the
-refined position with the total CFO removed (Sequencer, Acquisition). A
-preamble block whose first beat arrives while an integer CFO result with
-``ok`` set and a cross-correlation result with ``ok`` set are both held is
-the seed block, and the results stay held. Any other preamble block drops
-the held results at its first beat. The seed walk starts once the seed block
-has ended, and drops the held results in the clock in which it starts. The
+The FFT transforms every preamble at the coarse position, which the integer
+CFO search reads. When the cross-correlation's offset d (the refined position
+less the coarse one) lies outside 0 to G, that window left the preamble, and
+the sequencer transforms it again in the seed job, at the refined position
+with the total CFO removed (Sequencer, Acquisition). A preamble block whose
+first beat arrives while an integer CFO result with ``ok`` set and a
+cross-correlation result with ``ok`` set are both held is the seed block, and
+the results stay held. Any other preamble block drops the held results at
+its first beat. The seed walk starts once the preamble block has ended and
+both results are held, with d in 0 to G (G of the block's frame context), or
+once the seed block has ended. It drops the held results in the clock in
+which it starts. The
 walk first sets the bank's reference exponent E = max over antennas of e_a.
 Then for every even column j = 0, 2, .., N/4 and every antenna:
 
-#. k = 3j - C0 and the preamble is read at bin k mod N. The seed window
-   has the whole offset removed, so its spectrum is not shifted.
+#. k = 3j - C0 and the preamble is read at bin (k + m) mod N, with m the
+   integer offset for the first transform and m = 0 for the seed block.
+   Because the first window starts exactly at the NCO anchor, the integer
+   offset m shifts its spectrum by m bins and adds no phase, so no rotation
+   for m is applied. The seed block has the whole offset removed.
 #. S = (Y * 23170 + 2^14) >> 15 per component, negated when p[3j/2] = 1
    (Y sqrt(2) (1 - 2p) / 2, rounded half up before the sign).
 #. S is aligned with a = e_a - E as in the table above.
-#. S is rotated with t = k B, B = G/8.
+#. S is rotated with t = k d for the first transform, and with t = k B,
+   B = G/8, for the seed block.
 #. S is written to entry 1 of column j when 0 < j < N/4, and for j >= 2 the
    odd column j - 1 gets ((S(j-2) + S(j)) >> 1) per component.
 
-The ramp follows from the timing. The seed window starts B samples before
-the preamble's useful part, so the preamble carrier k holds the channel
-times the preamble value times exp(-j 2 pi k B / N). Rotating by
-exp(j 2 pi k B / N) moves the seed to a window that starts at the useful
-part, which is the reference window of the pilot memory. Signaling and data
+The ramp follows from the timing. The first window starts d samples before
+the preamble's useful part (the seed window B samples), so the preamble
+carrier k holds the channel times the preamble value times
+exp(-j 2 pi k d / N). Rotating by exp(j 2 pi k d / N) moves the seed to a
+window that starts at the useful part, which is the reference window of the
+pilot memory. Signaling and data
 windows start B samples before their useful part and are brought to the same
 reference by t = -k (sigma - B) above, so the seed and the pilots meet
 without a phase step. Keeping the memory in this reference rather than at
@@ -283,8 +292,9 @@ follow in a free clock. The FFT output of the seeded bank's signaling block
 must not start before the walk has ended. An assertion checks this. The
 FFT latency from the first input beat to the first output beat (L of
 the FFT's Timing section, 287 clocks at N = 256 and 1,055 at N = 1024 in
-the default build) is longer than the walk, so the order holds because the signaling job starts only after the seed block's
-completion (Sequencer, Acquisition).
+the default build) is longer than the walk, so the order holds because the
+signaling job starts at or after the cross-correlation result, or after the
+seed block's completion when there is one (Sequencer, Acquisition).
 
 Estimate stream
 ---------------
