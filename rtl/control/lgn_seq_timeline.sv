@@ -94,6 +94,13 @@ module lgn_seq_timeline
   // an early candidate judged from the hold takes the position it was held with
   assign xc_position = (state == S_XC_HOLD) ? held_position : xcorr_rsp.position;
 
+  // a first preamble window that started outside the cyclic prefix is transformed again
+  logic [SIDX_W-1:0] xc_offset;
+  logic seed_needed;
+
+  assign xc_offset   = xc_position - coarse;
+  assign seed_needed = xc_offset[SIDX_W-1] || (xc_offset > SIDX_W'(g_len));
+
   // acquisition and frame timeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,10 +209,15 @@ module lgn_seq_timeline
             held_position <= xcorr_rsp.position;
             state         <= S_XC_HOLD;
           end else if (frame_new) begin
-            parity    <= ctx.parity;
-            sym_start <= xc_position;
-            sym       <= '0;
-            state     <= S_SEED_WAIT;
+            parity <= ctx.parity;
+            sym    <= '0;
+            if (seed_needed) begin
+              sym_start <= xc_position;
+              state     <= S_SEED_WAIT;
+            end else begin
+              sym_start <= xc_position + SIDX_W'(period);
+              state     <= S_SIG_WAIT;
+            end
           end else if (frame_slipped) begin
             state <= S_REJECT;
           end
