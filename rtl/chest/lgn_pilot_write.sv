@@ -226,6 +226,8 @@ module lgn_pilot_write
   logic xcorr_seen;
   logic signed [XCORR_OFFSET_W-1:0] timing_offset;
   logic seed_block;
+  logic [1:0] pre_guard;
+  logic in_prefix;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -235,6 +237,7 @@ module lgn_pilot_write
       pre_exponent <= '0;
       pre_bank <= 1'b0;
       pre_log2n <= '0;
+      pre_guard <= '0;
       cfo_offset <= '0;
       timing_offset <= '0;
       seed_block <= 1'b0;
@@ -248,6 +251,7 @@ module lgn_pilot_write
         pre_exponent[snoop.ant] <= snoop.exponent;
         pre_bank <= snoop_job.ctx.parity;
         pre_log2n <= snoop_job.ctx.log2n;
+        pre_guard <= 2'(snoop_job.ctx.guard);
         // the second transform, at the refined position with the whole offset removed, seeds
         if (snoop.first && snoop.ant == 1'b0) begin
           pre_complete <= 1'b0;
@@ -304,12 +308,15 @@ module lgn_pilot_write
   always_comb begin
     pre_size = (CARRIER_W + 1)'(1) << pre_log2n;
     last_column = COL_W'(pre_size >> 2);
+    in_prefix = !timing_offset[XCORR_OFFSET_W-1] &&
+        (32'(timing_offset) <= 32'(pre_size >> (2 + 32'(pre_guard))));
     seed_k = bin_t'(seed_column) + (bin_t'(seed_column) <<< 1) -
              bin_t'((pre_size >> 2) + (pre_size >> 3));
     seed_bin = (seed_k + bin_t'(cfo_offset)) & bin_t'(pre_size - (CARRIER_W + 1)'(1));
     seed_addr = PRE_ADDR_W'(seed_bin >>> 1);
     seed_read = seed_state == SEED_READ;
-    seed_start = seed_state == SEED_IDLE && pre_complete && seed_block && cfo_seen && xcorr_seen;
+    seed_start = seed_state == SEED_IDLE && pre_complete && (seed_block || in_prefix) && cfo_seen &&
+                 xcorr_seen;
     // a seed value also needs the next write slot for its odd neighbour, so it
     // waits for two clocks without FFT beats
     seed_inject = seed_state == SEED_EMIT && !decoded_beat && !snoop_valid;
