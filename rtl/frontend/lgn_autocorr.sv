@@ -40,6 +40,17 @@ module lgn_autocorr
   localparam int unsigned EHALF_W = NORM_W - 1;
   localparam int unsigned CMP_W = SQ_W + 16 + 1;
   localparam int unsigned NUM_STEPS = 5;
+  localparam int unsigned BLOCK_W = 5;
+  localparam int unsigned LEVEL_INDEX_W = 6;
+  localparam int unsigned LEVEL_ENTRIES = 1 << LEVEL_INDEX_W;
+  localparam int unsigned INDEX_SPAN_W = BLOCK_W + LEVEL_INDEX_W;
+  localparam int unsigned POWER_W = 2 * IN_W + 1;
+  localparam int unsigned ENERGY_W = POWER_W + BLOCK_W;
+  localparam int unsigned EXCESS_W = 8;
+  localparam int unsigned WIDE_W = IN_W + 8;
+  localparam int LEVEL_BASE = 2 * (IN_W - 1) + BLOCK_W + $clog2(NA);
+  localparam int SHIFT_LOW = -8;
+  localparam int SHIFT_HIGH = 7;
 
   typedef enum logic [2:0] {
     OP_P_ADD,
@@ -62,11 +73,130 @@ module lgn_autocorr
   logic signed [IN_W-1:0] limit_high;
   logic signed [IN_W-1:0] limit_low;
 
-  function automatic logic signed [IN_W-1:0] limited(logic signed [IN_W-1:0] part);
-    if (part > limit_high) return limit_high;
-    if (part < limit_low) return limit_low;
-    return part;
+  typedef logic signed [3:0] level_shift_t;
+
+  // x 2^g, then limited to +-C
+  function automatic logic signed [IN_W-1:0] limited(logic signed [IN_W-1:0] part,
+                                                     level_shift_t shift);
+    logic signed [WIDE_W-1:0] wide;
+    logic signed [4:0] amount;
+    amount = 5'(shift);
+    wide   = WIDE_W'(part);
+    if (amount >= 0) wide = wide <<< amount;
+    else wide = wide >>> (-amount);
+    if (wide > WIDE_W'(limit_high)) return limit_high;
+    if (wide < WIDE_W'(limit_low)) return limit_low;
+    return IN_W'(wide);
   endfunction
+
+  // level table: one shift per block of 32 samples
+  level_shift_t level_table[LEVEL_ENTRIES];
+  level_shift_t last_shift;
+  logic [ENERGY_W-1:0] block_energy;
+  logic meas_raw_valid;
+  logic meas_power_valid;
+  logic meas_close;
+  logic [INDEX_SPAN_W-1:0] meas_raw_sidx;
+  logic [INDEX_SPAN_W-1:0] meas_power_sidx;
+  logic [LEVEL_INDEX_W-1:0] meas_close_entry;
+  logic [3:0] meas_raw_k;
+  logic [3:0] meas_power_k;
+  logic [3:0] meas_close_k;
+  small_t meas_raw[NA];
+  logic [POWER_W-1:0] meas_power;
+
+  always_ff @(posedge clk) begin
+    if (tap_valid) begin
+      for (int a = 0; a < NA; a++) begin
+        meas_raw[a].re <= IN_W'(tap_cur.sample[a].re);
+        meas_raw[a].im <= IN_W'(tap_cur.sample[a].im);
+      end
+      meas_raw_sidx <= tap_sidx[INDEX_SPAN_W-1:0];
+      meas_raw_k    <= shift_q;
+    end
+    if (meas_raw_valid) begin
+      logic [POWER_W-1:0] sum;
+      sum = '0;
+      for (int a = 0; a < NA; a++) begin
+        sum = sum + POWER_W'(meas_raw[a].re * meas_raw[a].re) +
+            POWER_W'(meas_raw[a].im * meas_raw[a].im);
+      end
+      meas_power      <= sum;
+      meas_power_sidx <= meas_raw_sidx;
+      meas_power_k    <= meas_raw_k;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_raw_valid   <= 1'b0;
+      meas_power_valid <= 1'b0;
+      meas_close       <= 1'b0;
+      meas_close_entry <= '0;
+      meas_close_k     <= '0;
+      block_energy     <= '0;
+    end else begin
+      meas_raw_valid   <= tap_valid;
+      meas_power_valid <= meas_raw_valid;
+      meas_close       <= meas_power_valid && (meas_power_sidx[BLOCK_W-1:0] == '1);
+      if (meas_power_valid) begin
+        block_energy <= (meas_power_sidx[BLOCK_W-1:0] == '0) ? ENERGY_W'(meas_power) :
+            block_energy + ENERGY_W'(meas_power);
+        meas_close_entry <= meas_power_sidx[INDEX_SPAN_W-1:BLOCK_W];
+        meas_close_k <= meas_power_k;
+      end
+    end
+  end
+
+  // The previous shift is kept while the excess stays within its band, so a level near the
+  // boundary of two shifts does not flip the weight of alternate blocks.
+  logic [5:0] energy_bits;
+  logic signed [EXCESS_W-1:0] excess;
+  logic signed [EXCESS_W-1:0] kept_low;
+  logic keep_shift;
+  level_shift_t block_shift;
+
+  always_comb begin
+    energy_bits = '0;
+    for (int b = 0; b < ENERGY_W; b++) begin
+      if (block_energy[b]) energy_bits = 6'(b + 1);
+    end
+    excess = EXCESS_W'(LEVEL_BASE) - EXCESS_W'(2 * meas_close_k) - EXCESS_W'(energy_bits);
+    kept_low = EXCESS_W'(last_shift) <<< 1;
+    keep_shift = (excess >= kept_low) && (excess <= kept_low + EXCESS_W'(2));
+    if (keep_shift) block_shift = last_shift;
+    else if ((excess >>> 1) > EXCESS_W'(SHIFT_HIGH)) block_shift = level_shift_t'(SHIFT_HIGH);
+    else if ((excess >>> 1) < EXCESS_W'(SHIFT_LOW)) block_shift = level_shift_t'(SHIFT_LOW);
+    else block_shift = level_shift_t'(excess >>> 1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_shift <= '0;
+      for (int e = 0; e < LEVEL_ENTRIES; e++) level_table[e] <= '0;
+    end else if (meas_close) begin
+      last_shift <= block_shift;
+      level_table[meas_close_entry] <= block_shift;
+    end
+  end
+
+  // each tap takes the shift of the block before its own
+  // only the block bits of the tap indices are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [INDEX_SPAN_W-1:0] half_sidx;
+  logic [INDEX_SPAN_W-1:0] full_sidx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  level_shift_t cur_shift;
+  level_shift_t half_shift;
+  level_shift_t full_shift;
+
+  always_comb begin
+    half_sidx  = tap_sidx[INDEX_SPAN_W-1:0] - (INDEX_SPAN_W'(1) << (log2n - 1'b1));
+    full_sidx  = tap_sidx[INDEX_SPAN_W-1:0] - (INDEX_SPAN_W'(1) << log2n);
+    cur_shift  = level_table[tap_sidx[INDEX_SPAN_W-1:BLOCK_W]-1'b1];
+    half_shift = level_table[half_sidx[INDEX_SPAN_W-1:BLOCK_W]-1'b1];
+    full_shift = level_table[full_sidx[INDEX_SPAN_W-1:BLOCK_W]-1'b1];
+  end
 
   // tap capture and step sequence
   small_t cur_q[NA];
@@ -107,12 +237,12 @@ module lgn_autocorr
   always_ff @(posedge clk) begin
     if (tap_valid) begin
       for (int a = 0; a < NA; a++) begin
-        cur_q[a].re  <= limited(IN_W'(tap_cur.sample[a].re));
-        cur_q[a].im  <= limited(IN_W'(tap_cur.sample[a].im));
-        half_q[a].re <= limited(IN_W'(tap_half.sample[a].re));
-        half_q[a].im <= limited(IN_W'(tap_half.sample[a].im));
-        full_q[a].re <= limited(IN_W'(tap_full.sample[a].re));
-        full_q[a].im <= limited(IN_W'(tap_full.sample[a].im));
+        cur_q[a].re  <= limited(IN_W'(tap_cur.sample[a].re), cur_shift);
+        cur_q[a].im  <= limited(IN_W'(tap_cur.sample[a].im), cur_shift);
+        half_q[a].re <= limited(IN_W'(tap_half.sample[a].re), half_shift);
+        half_q[a].im <= limited(IN_W'(tap_half.sample[a].im), half_shift);
+        full_q[a].re <= limited(IN_W'(tap_full.sample[a].re), full_shift);
+        full_q[a].im <= limited(IN_W'(tap_full.sample[a].im), full_shift);
       end
       sidx_q <= tap_sidx;
     end

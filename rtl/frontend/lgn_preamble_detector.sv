@@ -107,10 +107,9 @@ module lgn_preamble_detector
   logic        [  RUN_W-1:0] hold_limit;
   logic                      det_pending;
 
-  assign active = metric_above && metric_full && enable;
+  assign active      = metric_above && metric_full && enable;
   assign plateau_min = (cfg.plateau_min == '0) ? RUN_W'(1) : RUN_W'(cfg.plateau_min);
-  assign run_end     = metric_valid && !active && !metric_blank && in_run && enable &&
-      (run_len >= plateau_min);
+  assign run_end     = metric_valid && !active && in_run && enable && (run_len >= plateau_min);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,8 +128,8 @@ module lgn_preamble_detector
       in_run  <= 1'b0;
       run_len <= '0;
     end else if (metric_valid) begin
-      // a blanked sample drops the run, and the next clean one above the threshold starts anew
-      if (active && !metric_blank) begin
+      // a blanked sample starts no run but carries one on
+      if (active && (in_run || !metric_blank)) begin
         if (!in_run) begin
           in_run    <= 1'b1;
           run_start <= metric_sidx;
@@ -238,7 +237,7 @@ module lgn_preamble_detector
       run_re       <= '0;
       run_im       <= '0;
     end else begin
-      abs_valid <= metric_valid && active && !metric_blank;
+      abs_valid <= metric_valid && active && (in_run || !metric_blank);
       if (metric_valid) begin
         abs_cand.first <= !in_run;
         abs_cand.re    <= metric_re;
@@ -494,7 +493,7 @@ module lgn_preamble_detector
   // the reset in disable iff is not a synchronous use of rst_n
   /* verilator lint_off SYNCASYNCNET */
   a_no_detect_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) run_end |-> enable && !metric_blank);
+  assert property (@(posedge clk) disable iff (!rst_n) run_end |-> enable);
   a_peak_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
       run_end |-> !abs_valid && !mant_valid && !square_valid && !power_valid);
