@@ -159,14 +159,42 @@ def peak_power(re, im):
     return ((a >> shift) ** 2 + (b >> shift) ** 2) << (2 * shift)
 
 
+def level_shifts(streams, base, antennas):
+    """Shift of every sample from the level table as it stands at the sample's own tap set."""
+    total = len(streams[0][1])
+    power = np.zeros(total, dtype=np.int64)
+    for a in range(antennas):
+        power += streams[a][1] * streams[a][1] + streams[a][2] * streams[a][2]
+    reference = 2 * (SAMPLE_LIMIT.bit_length() - 1) + 5 + (antennas - 1)
+    table = [0] * 64
+    energy = 0
+    last = 0
+    shifts = np.zeros(total, dtype=np.int64)
+    for i in range(total):
+        index = (base + i) % (1 << 32)
+        shifts[i] = table[((index >> 5) - 1) % 64]
+        energy = int(power[i]) if index % 32 == 0 else energy + int(power[i])
+        if index % 32 == 31:
+            excess = reference - bitlen(energy)
+            if not 2 * last <= excess <= 2 * last + 2:
+                last = min(7, max(-8, excess >> 1))
+            table[(index >> 5) % 64] = last
+    return shifts
+
+
+def normalized(parts, shifts):
+    out = np.where(shifts >= 0, parts << np.maximum(shifts, 0), parts >> np.maximum(-shifts, 0))
+    return np.clip(out, -SAMPLE_LIMIT, SAMPLE_LIMIT - 1)
+
+
 def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas=NUM_ANT):
     n = 1 << log2n
     half = n // 2
     total = len(blank)
-    s = [st[0] for st in streams]
     # the testbench sets the AGC target so that samples are limited to +-512
-    re = [np.clip(st[1], -SAMPLE_LIMIT, SAMPLE_LIMIT - 1) for st in streams]
-    im = [np.clip(st[2], -SAMPLE_LIMIT, SAMPLE_LIMIT - 1) for st in streams]
+    shifts = level_shifts(streams, base, antennas)
+    re = [normalized(st[1], shifts) for st in streams]
+    im = [normalized(st[2], shifts) for st in streams]
 
     def delayed(arr, lag):
         out = np.zeros(total, dtype=np.int64)
@@ -210,9 +238,7 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
             e1, e2 = int(r1[i]) >> shift, int(r2[i]) >> shift
             power = pr * pr + pi * pi
             above = e1 != 0 and e2 != 0 and (power << 16) >= thr_sq * e1 * e2
-        if mark[i]:
-            in_run = False
-        elif above:
+        if above and not (mark[i] and not in_run):
             if not in_run:
                 in_run, run_start, run_len = True, base + i, 1
                 run_re, run_im = int(p_re[i]), int(p_im[i])
