@@ -543,3 +543,57 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
        before E, and a rejected candidate is not a loss of lock.
      - dropout_256_slip_small_erase (clean frames before the slip, no loss
        of lock)
+
+Detector level table
+--------------------
+
+The per-block level table in front of the running sums (Preamble detector,
+Running sums) and the run that goes on across blanked samples (Preamble
+detector, Plateau rule) were given, with the requirements, to one reviewer
+who had no part in them. The reviewer built a floating-point model of the
+text, which reproduced the skew of the former limit-only taps (24 to 33
+misses in 150 placements of a 20 dB step across the preamble at N = 1024)
+and found no miss with the level table at N = 256, 512 and 1024, with two
+antennas, one antenna and one antenna 30 dB down. The reviewer found the
+scale consistent between the addition and the subtraction of a sample, the
+table wide and deep enough, and the new plateau rule sound against the AGC
+hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Steady noise at 181 rms per part (N = 256, two antennas, T = 51):
+       the block energy's bit length alternates between 22 and 23, so the
+       shift flips by 6 dB from block to block, with four blocks in each
+       half-window. The metric passed the threshold on 387 samples in 40
+       runs of 200,000 (162 with the former taps), and 5 of 100 noise runs
+       with level steps gave a detection (1 of 100 before).
+     - medium
+     - A block keeps the previous block's shift while the excess D lies in
+       2h to 2h + 2, so C lies 3 to 12 dB above the rms of one part. In the
+       reviewer's model this gave the former figures on steady noise, and
+       3 of 100 noise runs with steps gave a detection, from the samples
+       that keep the old scale for 32 to 63 samples after a step.
+     - unit detector testbench (noise at N = 256 and 1024); top-level
+       tests acq_noise_256, acq_noise_512, acq_noise_1024 and the noise
+       runs of make detect
+   * - "C lies 3 to 9 dB above the rms of one part whatever the input
+       level" is false when the antennas differ in level: with antenna 1
+       in a null and antenna 0 at 500 rms, the shift is 0 and 31% of
+       antenna 0's parts are limited (the mean peak metric fell from 0.50
+       to 0.48 on a 0 dB frame, with no miss).
+     - low
+     - The text gives 3 to 12 dB for equal levels and 0 to 9 dB for the
+       live antenna when the other is in a null.
+     - top-level test acq_detect_null_256; the detect_null_1024 run of
+       make detect
+   * - The flip-flop total of the detector was not updated for the level
+       table.
+     - low
+     - Total restated with the table counted by hand.
+     - none needed
