@@ -61,6 +61,7 @@ module lgn_xcorr
   // log2(12 x 2) in 1/256: six times the mean power of an uncorrelated input
   // of the same energy, with the energy kept 2 TRUNC + 1 bits short
   localparam logic signed [LOG_W-1:0] OkLog = 16'sd1174;
+  localparam logic signed [LOG_W-1:0] FirstLog = 16'sd1430;
   localparam logic signed [LOG_W-1:0] NoLog = {1'b1, {(LOG_W - 1) {1'b0}}};
 
   // An uncorrelated sign input gives a mean power of 4 REF_LEN per antenna. The bias moves
@@ -632,8 +633,8 @@ module lgn_xcorr
   );
 
   // c9: peak, then the earliest candidate above the fraction of it and at most G before it.
-  // A first path must also pass the acceptance level on its own, because with a weak peak
-  // the fraction lets noise candidates at the start of the search qualify.
+  // A path ahead of the peak must also reach twice the acceptance margin, because at 0 dB
+  // noise and sidelobe candidates reach the acceptance level itself.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peak        <= NoLog;
@@ -654,8 +655,8 @@ module lgn_xcorr
           peak       <= score_c8;
           peak_index <= index_c8;
         end
-      end else if (!first_found && (index_c8 >= first_from) && (score_c8 >= first_level) &&
-                   (score_c8 >= OkLog)) begin
+      end else if (!first_found && (index_c8 >= first_from) && ((index_c8 == peak_index) ||
+                   ((score_c8 >= first_level) && (score_c8 >= FirstLog)))) begin
         first_found <= 1'b1;
         first_index <= index_c8;
       end
