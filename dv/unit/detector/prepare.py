@@ -276,6 +276,7 @@ def reference_signs(log2n):
 LOG_TABLE = [round(256 * math.log2(1 + i / 32)) for i in range(32)]
 NO_LOG = -(1 << 15)
 OK_LOG = 1174
+FIRST_LOG = 1430
 
 
 def log2_fixed(value):
@@ -336,10 +337,11 @@ def xcorr_model(streams, index_base, position, log2n, guard_code, window, thresh
     level = peak + 256 * tmsb + LOG_TABLE[(normalized >> 2) & 31] - 2048
     # the first path lies at most one guard before the peak
     start = max(0, ratio.index(peak) - guard)
-    # a first path must also pass the acceptance level on its own
-    first = next((j for j in range(start, cand) if ratio[j] >= level and ratio[j] >= OK_LOG),
-                 None)
-    ok = first is not None
+    # a path ahead of the peak must also reach twice the acceptance margin
+    j_peak = ratio.index(peak)
+    first = next((j for j in range(start, cand)
+                  if j == j_peak or (ratio[j] >= level and ratio[j] >= FIRST_LOG)), None)
+    ok = first is not None and peak >= OK_LOG
     offset = d0 + (first if first is not None else 0)
     return int(ok), offset, (position + offset) % (1 << 32)
 

@@ -111,6 +111,7 @@ def rotate_corners(samples, indices):
 LOG_TABLE = [round(256 * math.log2(1 + i / 32)) for i in range(32)]
 NO_LOG = -(1 << 15)
 OK_LOG = 1174
+FIRST_LOG = 1430
 
 
 def log2_fixed(value):
@@ -178,8 +179,10 @@ def xcorr_model(samples, position, n, guard, window, threshold):
         level = wrap16(peak + 256 * tmsb + LOG_TABLE[(normalized >> 2) & 31] - 2048)
     # the first path lies at most one guard before the peak
     start = max(0, ratio.index(peak) - guard)
-    # a first path must also pass the acceptance level on its own
-    found = [j for j in range(start, cand) if ratio[j] >= level and ratio[j] >= OK_LOG]
+    # a path ahead of the peak must also reach twice the acceptance margin
+    j_peak = ratio.index(peak)
+    found = [j for j in range(start, cand)
+             if j == j_peak or (ratio[j] >= level and ratio[j] >= FIRST_LOG)]
     j = found[0] if found else 0
     ok = int(bool(found) and peak >= OK_LOG)
     return ok, d0 + j, (position + d0 + j) % (1 << 32)
