@@ -9,7 +9,8 @@ at every FFT size. The
 required figures are at least 99% of the frames detected and no detection,
 false alarm or header in the noise. A run also fails on every failed
 comparison with the model, which is reported on its own line and can be
-listed in the known failures as detect.NAME.model.
+listed in the known failures as detect.NAME.model. A run that misses its own
+figure can be listed as detect.NAME.
 """
 import argparse
 import concurrent.futures
@@ -112,8 +113,12 @@ def main():
             else:
                 rows.append((name, "-", "no result line"))
             if not passed or (code != 0 and not model):
-                failed = True
-                rows[-1] = rows[-1] + (f"FAIL, log {build / name / 'sim.log'}",)
+                reason = known.get(f"detect.{name}")
+                if reason:
+                    rows[-1] = rows[-1] + (f"known failure ({reason})",)
+                else:
+                    failed = True
+                    rows[-1] = rows[-1] + (f"FAIL, log {build / name / 'sim.log'}",)
     for row in sorted(rows):
         print("  ".join(row))
     for note in notes:
