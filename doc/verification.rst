@@ -579,6 +579,36 @@ lies where the receiver places it.
      - the record of F's end has lapsed D + 2 (N + G) after it (a
        hierarchical check of the sequencer's boundary part), F and B
        delivered, the counters, events and lock state right
+   * - hold_input_stop_256
+     - N = 256, guard 1/16, QPSK. A (L = 3) and F (L = 4) back to back, the
+       input stopped from 8 samples after F's end for four symbol periods,
+       then 3,000 samples of silence and C (L = 3)
+     - F's last symbol leaves as data within two symbol periods of the
+       input's stop and before it resumes (the hold ends after 8 (N + G)
+       clocks without a pair), A, F and C delivered whole, no loss of lock
+   * - hold_guard_change_256
+     - N = 256. F (QPSK, L = 5, guard 1/16), B (16QAM, L = 4, guard 1/4) and
+       C (QPSK, L = 3, guard 1/16) back to back, FRAME written with the next
+       frame's guard at the start of F's and B's data symbol 2
+     - every frame delivered whole with no erasure, no loss of lock and no
+       false alarm
+   * - hold_frame_write_1024
+     - A (L = 3) and F (L = 4) at N = 1024, 600 samples of silence, B
+       (L = 4) and, after 3,000 samples, C (L = 2) at N = 256, guard 1/16.
+       FRAME is written for N = 256 100 samples after F's end, while F's
+       last symbol is held
+     - every frame delivered whole with no erasure, no loss of lock and no
+       false alarm. The hold and the watch keep F's N + G until B is taken,
+       so the pause does not end the transmission (compared with the lock
+       supervisor model)
+   * - hold_dp_reset_256
+     - N = 256, QPSK. A (L = 3), F (L = 4), then noise at the signal's power
+       for four symbol periods, so that no pause is seen, silence, B
+       (L = 3) and C (L = 2). A datapath reset is written once F's symbol 3
+       has left and symbol 4 is held
+     - F closed at symbol 4 with the flush status and its last symbol
+       neither delivered nor erased, no loss of lock, A, B and C delivered
+       whole
    * - slip_long_holdover
      - N = 256, guard 1/16. Frames A (L = 3), F (L = 24), B (L = 3) and C
        (L = 2) back to back, and a slip of 2 (N + G) + 50 samples starting
@@ -684,8 +714,19 @@ lies where the receiver places it.
        (N = 256) or G/2 (N = 1024) samples before B, in F's last window
        (``+zeros_from``, ``+zeros_len``)
      - F and C delivered whole, and B either not delivered or delivered with
-       no bit error in the symbols it does not erase. F's last symbol may be
-       erased by the tail check, and it is not judged in the ``_early`` runs
+       no bit error in the symbols it does not erase. F's last symbol leaves
+       erased by the tail check, or as data within the 16QAM bit error
+       limit, in every run
+   * - acq_edge_256, acq_edge_1024
+     - guard 1/16, DET and XCORR as the Preamble detector section gives for
+       N, an echo of up to 8 (N = 256) or 32 samples (N = 1024) at -6 to
+       -10 dB. Six 64QAM frames of L = 4 after 3,000 samples of silence
+       each, whose detections are taken at 0, -E, +E, 0, -E and +E samples
+       from the middle of the cyclic prefix, as in the reach test
+     - every frame delivered whole with no erasure and its bit errors within
+       the 64QAM limit, and the mean pilot SNR of the data symbols of each
+       frame taken at -E or +E no more than 1.5 dB below the mean over the
+       frames taken with no error
    * - boundary_stall_512_output, boundary_stall_512_preamble
      - N = 512, guard 1/16, three iterations. A (QPSK, L = 12), B (16QAM,
        L = 1) and C (QPSK, L = 3) back to back, 50% random ready duty, and

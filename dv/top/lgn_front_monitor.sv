@@ -63,11 +63,12 @@ module lgn_front_monitor
   bit enabled = 1'b1;
   bit reported = 1'b0;
 
-  // the reach and random acquisition tests force the detection at the queue's output
+  // the reach, edge and random acquisition tests force the detection at the queue's output
   function automatic bit forces_detection(string name);
     string reach = name.substr(0, 11);
     string random = name.substr(0, 10);
-    return reach == "xcorr_reach_" || random == "acq_random_";
+    string edge_run = name.substr(0, 8);
+    return reach == "xcorr_reach_" || random == "acq_random_" || edge_run == "acq_edge_";
   endfunction
 
   // +no_front_model leaves the model out, to measure its cost

@@ -904,6 +904,201 @@ task automatic test_record_expiry();
   check_lock_counters(0, -1);
 endtask
 
+function automatic bit delivered_whole(int frame);
+  foreach (env.board.delivered[d]) if (env.board.delivered[d] == frame) return 1'b1;
+  return 1'b0;
+endfunction
+
+// clock at which a frame has been delivered whole, -1 if not by the limit
+task automatic clock_of_delivery(int frame, longint limit_clock, output longint clock);
+  clock = -1;
+  while (!delivered_whole(frame) && clock_count < limit_clock) @(posedge clk);
+  if (delivered_whole(frame)) clock = clock_count;
+endtask
+
+// The input stops just after the end of a locked frame F and stays stopped
+// for four symbol periods, so no pair reaches the bound of the last symbol's
+// hold. The hold must end 8 (N + G) clocks after the last pair, and F's last
+// symbol leave as data within one more symbol period, before the input
+// resumes. C follows a gap of silence.
+task automatic test_hold_input_stop();
+  int period_clocks = symbol_clocks_of(log2n, guard);
+  int frame_a, frame_f, frame_c;
+  int required[$];
+  longint stop_clock, done_clock;
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
+  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 4, 0);
+  lgn_model_add_gap(3000);
+  frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
+
+  start_lock_watch();
+  env.wait_samples(lgn_model_frame_end(frame_f) + 8);
+  env.radio.running = 0;
+  stop_clock = clock_count;
+  clock_of_delivery(frame_f, stop_clock + 4 * period_clocks, done_clock);
+  while (clock_count < stop_clock + 4 * period_clocks) @(posedge clk);
+  env.radio.running = 1;
+  env.radio.resume_now = 1;
+  run_traffic();
+  stop_lock_watch();
+
+  $display("hold: input stopped at clock %0d after sample %0d, frame %0d delivered %0d clocks later (symbol period %0d clocks), events%s",
+           stop_clock, lgn_model_frame_end(frame_f) + 8, frame_f,
+           done_clock < 0 ? -1 : done_clock - stop_clock, period_clocks, event_codes());
+  if (done_clock < 0)
+    fail($sformatf("frame %0d not delivered while the input was stopped for four symbol periods",
+                   frame_f));
+  else if (done_clock - stop_clock > 2 * period_clocks)
+    fail($sformatf("frame %0d delivered %0d clocks after the input stopped, past two symbol periods",
+                   frame_f, done_clock - stop_clock));
+  required = '{frame_a, frame_f, frame_c};
+  check_frames_whole(required);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0, 0);
+  check_searching_at_end();
+endtask
+
+// F (N = 256, guard 1/16), B (guard 1/4) and C (guard 1/16) back to back,
+// with FRAME written for the next frame's guard during F's and B's data. A
+// change of guard between frames is not a slip: every frame is delivered
+// whole with no erasure and no loss of lock.
+task automatic test_hold_guard_change();
+  int frame_f, frame_b, frame_c;
+  int required[$];
+  int value;
+  bit ok;
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  frame_f = lgn_model_add_frame(log2n, int'(GUARD_1_16), int'(CONST_QPSK), 5, 0);
+  frame_b = lgn_model_add_frame(log2n, int'(GUARD_1_4), int'(CONST_16QAM), 4, 0);
+  frame_c = lgn_model_add_frame(log2n, int'(GUARD_1_16), int'(CONST_QPSK), 3, 0);
+  lgn_model_add_gap(2000);
+
+  start_lock_watch();
+  env.wait_samples(lgn_model_symbol_start(frame_f, 2));
+  configure(log2n, int'(GUARD_1_4));
+  env.wait_samples(lgn_model_symbol_start(frame_b, 2));
+  configure(log2n, int'(GUARD_1_16));
+  run_traffic();
+  stop_lock_watch();
+
+  $display("hold: guards 1/16, 1/4 and 1/16 back to back, erased %0d, events%s",
+           env.board.erased_frame.size(), event_codes());
+  required = '{frame_f, frame_b, frame_c};
+  check_frames_whole(required);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0, 0);
+  env.regs.read_counter(CNT_FALSE_ALARM, value, ok);
+  if (!ok || value != 0) fail($sformatf("FALSE_ALARM counter %0d", value));
+endtask
+
+// F at N = 1024, then 600 samples of silence and B at N = 256. FRAME is
+// written for N = 256 while F's last symbol is held. The hold and the watch
+// keep F's symbol period until B is taken, so the short pause does not end
+// the transmission, and F, B and C are delivered whole with no loss of lock.
+task automatic test_hold_frame_write();
+  int frame_a, frame_f, frame_b, frame_c;
+  int required[$];
+  int value;
+  bit ok;
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  frame_a = lgn_model_add_frame(10, guard, int'(CONST_QPSK), 3, 0);
+  frame_f = lgn_model_add_frame(10, guard, int'(CONST_QPSK), 4, 0);
+  lgn_model_add_gap(600);
+  frame_b = lgn_model_add_frame(8, guard, int'(CONST_QPSK), 4, 0);
+  lgn_model_add_gap(3000);
+  frame_c = lgn_model_add_frame(8, guard, int'(CONST_16QAM), 2, 0);
+
+  start_lock_watch();
+  env.wait_samples(lgn_model_frame_end(frame_f) + 100);
+  configure(8, guard);
+  run_traffic();
+  stop_lock_watch();
+
+  $display("hold: FRAME written for N = 256 at sample %0d, erased %0d, events%s",
+           lgn_model_frame_end(frame_f) + 100, env.board.erased_frame.size(), event_codes());
+  required = '{frame_a, frame_f, frame_b, frame_c};
+  check_frames_whole(required);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0, 0);
+  env.regs.read_counter(CNT_FALSE_ALARM, value, ok);
+  if (!ok || value != 0) fail($sformatf("FALSE_ALARM counter %0d", value));
+endtask
+
+// After a locked frame F, noise at the signal's power for four symbol
+// periods keeps the gap from counting as a pause, so F's last symbol is
+// still held once the symbol before it has left. A datapath reset then
+// releases nothing: F is closed with the flush status before its last
+// symbol, no loss of lock is declared, and B and C are delivered whole.
+task automatic test_hold_dp_reset();
+  int size = 1 << log2n;
+  int prefix = guard_len(size, guard_e'(guard));
+  int period = size + prefix;
+  int last_f = 4;
+  int frame_a, frame_f, frame_b, frame_c;
+  int required[$];
+  longint limit;
+  bit ok;
+  bit closed = 0;
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
+  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), last_f, 0);
+  lgn_model_add_gap(7 * period);
+  for (int a = 0; a < NUM_ANT; a++)
+    lgn_model_burst(a, lgn_model_frame_end(frame_f), 4 * period, 0.0, 0);
+  frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
+  frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 2, 0);
+  env.board.allow_cut = 1;
+  limit = lgn_model_frame_end(frame_f) + 5 * period / 2;
+
+  start_lock_watch();
+  while (!(env.board.current == frame_f && env.board.sym == last_f) && lgn_model_now() < limit)
+    @(posedge clk);
+  if (lgn_model_now() >= limit)
+    fail($sformatf("frame %0d symbol %0d not reached within 2.5 symbol periods of its end",
+                   frame_f, last_f - 1));
+  else if (env.board.index != 0)
+    fail($sformatf("frame %0d symbol %0d already leaving (carrier index %0d) before the reset",
+                   frame_f, last_f, env.board.index));
+  $display("hold: datapath reset at sample %0d, %0d samples after the end of frame %0d",
+           lgn_model_now(), lgn_model_now() - lgn_model_frame_end(frame_f), frame_f);
+  env.regs.datapath_reset(ok);
+  if (!ok) fail($sformatf("datapath reset write failed (%s)", env.apb.last_error));
+  run_traffic();
+  stop_lock_watch();
+
+  $display("hold: closing beats %0d, events%s", env.board.closing_frame.size(), event_codes());
+  foreach (env.board.closing_frame[i])
+    if (env.board.closing_frame[i] == frame_f) begin
+      closed = 1;
+      if (env.board.closing_status[i] != int'(END_CUT_FLUSH))
+        fail($sformatf("frame %0d closed with status %0d", frame_f, env.board.closing_status[i]));
+      if (env.board.closing_sym[i] != last_f)
+        fail($sformatf("frame %0d closed at symbol %0d, expected %0d", frame_f,
+                       env.board.closing_sym[i], last_f));
+    end
+  if (!closed) fail($sformatf("frame %0d not closed by the datapath reset", frame_f));
+  if (was_erased(frame_f, last_f))
+    fail($sformatf("frame %0d symbol %0d released as an erasure by the reset", frame_f, last_f));
+  required = '{frame_a, frame_b, frame_c};
+  check_frames_whole(required);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0, 0);
+  check_searching_at_end();
+endtask
+
 task automatic run_lock_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 7) == "dropout_") test_dropout();
@@ -913,6 +1108,10 @@ task automatic run_lock_test(output bit handled);
   else if (test_name.substr(0, 10) == "phase_jump_") test_phase_jump();
   else if (test_name == "hdr_fail_run") test_hdr_fail_run();
   else if (test_name == "record_expiry") test_record_expiry();
+  else if (test_name == "hold_input_stop_256") test_hold_input_stop();
+  else if (test_name == "hold_guard_change_256") test_hold_guard_change();
+  else if (test_name == "hold_frame_write_1024") test_hold_frame_write();
+  else if (test_name == "hold_dp_reset_256") test_hold_dp_reset();
   else if (test_name.substr(0, 8) == "dp_reset_" && test_name != "dp_reset_stall")
     test_dp_reset_lock();
   else handled = 1'b0;

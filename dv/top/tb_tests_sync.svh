@@ -132,6 +132,95 @@ task automatic test_xcorr_reach();
   if (!ok || value != 0) fail($sformatf("FALSE_ALARM counter %0d", value));
 endtask
 
+// pilot SNR of every data symbol's report, by the frame of the last
+// accepted refinement
+real edge_snr[int][$];
+int edge_frame = -1;
+int edge_frames[$];
+
+always @(posedge clk) begin
+  if (ctl.rst_n === 1'b1 && dut.xcorr_rsp_valid === 1'b1 && dut.xcorr_rsp.ok === 1'b1) begin
+    longint position;
+    position = longint'(dut.xcorr_rsp.position);
+    edge_frame = -1;
+    foreach (edge_frames[i])
+      if (position > prefix_middle(edge_frames[i]) - (1 << log2n) / 2 &&
+          position < prefix_middle(edge_frames[i]) + (1 << log2n) / 2)
+        edge_frame = edge_frames[i];
+  end
+  if (ctl.rst_n === 1'b1 && dut.report_valid === 1'b1 && dut.report.sym != 0 && edge_frame >= 0)
+    edge_snr[edge_frame].push_back(real'(dut.report.snr) / 256.0);
+end
+
+function automatic real mean_snr(int frame);
+  real sum = 0.0;
+  if (!edge_snr.exists(frame) || edge_snr[frame].size() == 0) return -1.0e9;
+  foreach (edge_snr[frame][i]) sum += edge_snr[frame][i];
+  return sum / real'(edge_snr[frame].size());
+endfunction
+
+// 64QAM frames of four data symbols on a short echo, taken in turn at no
+// coarse error, at -E and at +E from the middle of the cyclic prefix. A frame
+// at either end of the allowed error must decode like one with none: delivered
+// whole with no erasure, its bit errors within the limit, and the mean pilot
+// SNR of its data symbols no more than 1.5 dB below the mean over the frames
+// taken with no error.
+task automatic test_acq_edge();
+  int allowed = allowed_coarse_error(log2n);
+  int errors_by_frame[int];
+  real reference = 0.0;
+  int references = 0;
+  int value;
+  bit ok;
+  acq_set_detector(log2n);
+  reach_errors = '{0, -allowed, allowed, 0, -allowed, allowed};
+  add_lead_in();
+  foreach (reach_errors[f]) begin
+    lgn_model_add_gap(3000);
+    edge_frames.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_64QAM), 4, 0));
+    errors_by_frame[edge_frames[f]] = reach_errors[f];
+  end
+  fork
+    inject_coarse_errors(edge_frames);
+  join_none
+  run_traffic();
+
+  foreach (edge_frames[i])
+    if (errors_by_frame[edge_frames[i]] == 0) begin
+      reference += mean_snr(edge_frames[i]);
+      references++;
+    end
+  reference /= real'(references);
+  foreach (edge_frames[i]) begin
+    int frame = edge_frames[i];
+    longint bits = 0;
+    longint errors = 0;
+    string line = "";
+    if (edge_snr.exists(frame))
+      foreach (edge_snr[frame][r]) line = {line, $sformatf(" %.1f", edge_snr[frame][r])};
+    if (env.board.frame_symbol_bits.exists(frame))
+      foreach (env.board.frame_symbol_bits[frame][s]) begin
+        bits += env.board.frame_symbol_bits[frame][s];
+        errors += env.board.frame_symbol_errors[frame][s];
+      end
+    $display("edge: frame %0d at coarse error %0d, %0d bit errors in %0d bits, pilot SNR%s dB",
+             frame, errors_by_frame[frame], errors, bits, line);
+    if (!reach_placed.exists(frame)) fail($sformatf("frame %0d never detected", frame));
+    if (real'(errors) > bit_error_limit(int'(CONST_64QAM)) * real'(bits))
+      fail($sformatf("frame %0d at coarse error %0d: %0d bit errors in %0d bits", frame,
+                     errors_by_frame[frame], errors, bits));
+    if (errors_by_frame[frame] != 0 && mean_snr(frame) < reference - 1.5)
+      fail($sformatf("frame %0d at coarse error %0d: mean pilot SNR %.1f dB against %.1f dB with no error",
+                     frame, errors_by_frame[frame], mean_snr(frame), reference));
+  end
+  check_frames_whole(edge_frames);
+  check_output_clean();
+  check_bit_errors();
+  check_counters();
+  env.regs.read_counter(CNT_FALSE_ALARM, value, ok);
+  if (!ok || value != 0) fail($sformatf("FALSE_ALARM counter %0d", value));
+endtask
+
 // Constrained-random acquisition: CFO over the full range, a random delay
 // profile and a coarse timing error drawn per frame within the allowed range
 // and injected as in the reach test, on the run's seed
@@ -324,10 +413,8 @@ task automatic test_zeros_preamble();
   void'($value$plusargs("zeros_len=%d", length));
   start = lgn_model_frame_start(frame_b) + offset;
   // The tail check may erase F's last symbol. Zeros that start before B also
-  // reach its window, and it is then not judged, because nothing in its
-  // pilots need show them.
+  // reach its window, and it must then leave erased or within the limit.
   env.board.may_erase[frame_f][4] = 1'b1;
-  if (offset < 0) env.board.unjudged[frame_f][4] = 1'b1;
   lgn_model_zeros(start, length);
   for (int s = 1; s <= num_b; s++) env.board.may_erase[frame_b][s] = 1'b1;
   header_corrected_free[frame_b] = 1'b1;
@@ -361,6 +448,22 @@ task automatic test_zeros_preamble();
          errors,
          bits
          ));
+
+  // F's last symbol leaves correct or erased
+  if (!was_erased(frame_f, 4) && env.board.frame_symbol_bits.exists(frame_f) &&
+      env.board.frame_symbol_bits[frame_f].exists(4)) begin
+    longint last_bits = env.board.frame_symbol_bits[frame_f][4];
+    longint last_errors = env.board.frame_symbol_errors[frame_f][4];
+    $display("zeros: frame %0d symbol 4 delivered with %0d bit errors in %0d bits", frame_f,
+             last_errors, last_bits);
+    if (real'(last_errors) > bit_error_limit(int'(CONST_16QAM)) * real'(last_bits))
+      fail($sformatf(
+           "frame %0d symbol 4 holds zeros and left with a good mark and %0d bit errors in %0d bits",
+           frame_f,
+           last_errors,
+           last_bits
+           ));
+  end
   required = '{frame_f, frame_c};
   check_frames_whole(required);
   check_output_clean();
@@ -420,6 +523,7 @@ task automatic run_sync_test(output bit handled);
   if (test_name.substr(0, 3) == "sco_") test_sco();
   else if (test_name.substr(0, 11) == "xcorr_reach_") test_xcorr_reach();
   else if (test_name.substr(0, 10) == "acq_random_") test_acq_random();
+  else if (test_name.substr(0, 8) == "acq_edge_") test_acq_edge();
   else if (test_name.substr(0, 9) == "skew_flush") test_skew_flush();
   else if (test_name.substr(0, 13) == "zeros_preamble") test_zeros_preamble();
   else if (test_name.substr(0, 13) == "boundary_stall") test_boundary_stall();
