@@ -1094,7 +1094,7 @@ void RxSequencer::pass_accepted(long long cycle, const SeqPass &pass) {
   const bool first = head.passes_issued == 0;
   bool ready = slot.fft_done && slot.report_cycle >= 0 && slot.report_cycle < cycle;
   long long earliest = std::max(slot.fft_done_cycle, slot.report_cycle);
-  const bool time_interp = (frame_value(cycle - 1) >> 12) & 1;
+  const bool time_interp = ((frame_value(cycle - 1) >> 12) & 3) != 0;
   if (data && f && first) {
     const int last = f->cut ? f->last_transformed : f->ctx.num_data;
     const int ahead = std::min(head.sym + (time_interp ? 3 : 1), last);
@@ -1181,7 +1181,7 @@ void RxSequencer::estimate_requested(long long cycle, const SeqEstimate &request
   }
   SeqEstimate expected = estimates_expected_.front();
   estimates_expected_.pop_front();
-  expected.time_interp = (frame_value(cycle) >> 12) & 1;
+  expected.time_interp = (frame_value(cycle) >> 12) & 3;
   char text[200];
   std::snprintf(text, sizeof(text),
                 "estimate request slot %d sym %d L %d shift %d interp %d, model %d %d %d %d %d",
@@ -1655,7 +1655,7 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
       SeqEstimate r;
       r.slot = static_cast<int>(field("slot"));
       r.sym = static_cast<int>(field("sym"));
-      r.time_interp = field("time_interp") != 0;
+      r.time_interp = static_cast<int>(field("time_interp"));
       r.num_data = static_cast<int>(field("num_data"));
       r.shift = static_cast<int>(field("shift"));
       estimate_requested(cycle, r);

@@ -42,7 +42,7 @@ struct SeqEstimate {
   int sym = 0;
   int num_data = 0;
   int shift = 0;
-  bool time_interp = true;
+  int time_interp = 2;
 };
 
 // what the sequencer tells the AGC for one clock
