@@ -2052,7 +2052,7 @@ Known issues of the model
   in every top-level test. With ``+no_lock_model`` or ``+lock_probe_timeline``
   the holdover state is read from the stage probe lock instead.
 * Where the testbench forces the detection at the queue's output (the
-  xcorr_reach and acq_random tests), the forced detection is taken as
+  xcorr_reach, acq_edge and acq_random tests), the forced detection is taken as
   stimulus and not compared. The model's own head of the queue leaves it in
   the same clock.
 * Quality marks and window moves come from the chained pilot estimator of
