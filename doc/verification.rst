@@ -598,9 +598,9 @@ lies where the receiver places it.
        FRAME is written for N = 256 100 samples after F's end, while F's
        last symbol is held
      - every frame delivered whole with no erasure, no loss of lock and no
-       false alarm. The hold and the watch keep F's N + G until B is taken,
-       so the pause does not end the transmission (compared with the lock
-       supervisor model)
+       false alarm. The watch keeps F's N + G until B is taken and B's from
+       then on, so the pause ends the transmission at B's take and F's last
+       symbol leaves as data (compared with the lock supervisor model)
    * - hold_dp_reset_256
      - N = 256, QPSK. A (L = 3), F (L = 4), then noise at the signal's power
        for four symbol periods, so that no pause is seen, silence, B

@@ -157,9 +157,10 @@ class LockInputs {
   }
   // a detection taken from the queue as the next candidate, and whether its
   // coarse position lies before the recorded end by count
-  virtual void candidate_taken(long long cycle, bool before_end) {
+  virtual void candidate_taken(long long cycle, bool before_end, int symbol_period) {
     (void)cycle;
     (void)before_end;
+    (void)symbol_period;
   }
   // the end record lapsed at the write index E + D
   virtual void record_lapse(long long cycle) { (void)cycle; }

@@ -126,10 +126,11 @@ void LockSupervisor::candidate_flags(long long cycle, bool intrude, bool moved) 
   if (!front_driven_) run_until(cycle - 1);
 }
 
-void LockSupervisor::candidate_taken(long long cycle, bool before_end) {
+void LockSupervisor::candidate_taken(long long cycle, bool before_end, int symbol_period) {
   Strobes &strobes = at(cycle);
   strobes.taken = true;
   strobes.taken_before_end = before_end;
+  strobes.taken_period = symbol_period;
   if (!front_driven_) run_until(cycle - 1);
 }
 
@@ -317,8 +318,8 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   // after 8P clocks without a pair
   if (watch_ && !tail_bounded_) {
     idle_clocks_ = pair ? 0 : idle_clocks_ + 1;
-    const uint32_t bound = watch_pair_ + static_cast<uint32_t>(9 * watch_period_ / 2);
-    if ((pair && ahead(sidx, bound) >= 0) || idle_clocks_ >= 8LL * watch_period_)
+    const uint32_t bound = watch_pair_ + static_cast<uint32_t>(9 * period_ / 2);
+    if ((pair && ahead(sidx, bound) >= 0) || idle_clocks_ >= 8LL * period_)
       tail_bounded_ = true;
   }
   tail_record(clock);
@@ -399,7 +400,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   if (report && mark.jump) cause |= CAUSE_PHASE_JUMP;
   if (report && mark.bad && bad_run_ + 1 >= std::max(1, cfg_.bad_run)) cause |= CAUSE_BAD_RUN;
   if (report && mark.bad && watch_) cause |= CAUSE_LATE_BAD_MARK;
-  const bool missed_gap = watch_ && 2 * gap_ >= 7LL * watch_period_ && !pause_;
+  const bool missed_gap = watch_ && 2 * gap_ >= 7LL * period_ && !pause_;
   if (missed_gap) cause |= CAUSE_MISSED_FRAME;
 
   const bool loss = held && cause != 0;
@@ -469,7 +470,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
 
   // missed-frame watch and the tail verdict of the last data symbol
   bool release = false;
-  if (watch_ && period_ > 0 && quiet_ >= watch_period_) release = true;
+  if (watch_ && period_ > 0 && quiet_ >= period_) release = true;
   // the verdict takes only evidence of lost samples
   if (strobes.taken) {
     taken_in_watch_ = true;
@@ -485,7 +486,6 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   if (strobes.frame_end && state == LOCK_LOCKED) {
     watch_ = true;
     watch_start_ = clock;
-    watch_period_ = period_;
     gap_ = quiet_ = 0;
     taken_in_watch_ = false;
     taken_before_end_ = false;
@@ -493,6 +493,8 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
     idle_clocks_ = 0;
     watch_pair_ = newest_pair_;
   }
+  // N + G of the last candidate taken sets the limits from the next clock
+  if (strobes.taken && strobes.taken_period > 0) period_ = strobes.taken_period;
   if (candidate) {
     period_ = strobes.period;
     end_known_ = false;

@@ -85,7 +85,7 @@ class LockSupervisor : public LockInputs, public LockView {
   void candidate_passed(long long cycle, uint32_t coarse_position, int symbol_period) override;
   void candidate_early(long long cycle) override;
   void candidate_flags(long long cycle, bool intrude, bool moved) override;
-  void candidate_taken(long long cycle, bool before_end) override;
+  void candidate_taken(long long cycle, bool before_end, int symbol_period) override;
   void record_lapse(long long cycle) override;
   void header_result(long long cycle, bool good) override;
   void data_job(long long cycle, int symbol) override;
@@ -128,6 +128,7 @@ class LockSupervisor : public LockInputs, public LockView {
     bool moved = false;
     bool taken = false;
     bool taken_before_end = false;
+    int taken_period = 0;
     bool lapse = false;
     uint32_t coarse = 0;
     int period = 0;
@@ -214,7 +215,6 @@ class LockSupervisor : public LockInputs, public LockView {
   long long watch_start_ = 0;
   long long gap_ = 0;
   long long quiet_ = 0;
-  int watch_period_ = 0;
   bool taken_in_watch_ = false;
   bool taken_before_end_ = false;
   uint32_t watch_pair_ = 0;

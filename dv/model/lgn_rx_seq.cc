@@ -501,7 +501,8 @@ void RxSequencer::capture(long long cycle, const Queued &detection) {
   candidate_ = detection;
   if (lock_inputs_)
     lock_inputs_->candidate_taken(
-        cycle, good_end_valid_ && !boundary_off_ && distance(detection.position, good_end_) < 0);
+        cycle, good_end_valid_ && !boundary_off_ && distance(detection.position, good_end_) < 0,
+        (1 << search_log2n_) + guard_len(1 << search_log2n_, search_guard_));
   if (frame_.index >= 0) previous_ = frame_;
   frame_ = Frame();
   frame_.index = frames_++;

@@ -999,9 +999,10 @@ task automatic test_hold_guard_change();
 endtask
 
 // F at N = 1024, then 600 samples of silence and B at N = 256. FRAME is
-// written for N = 256 while F's last symbol is held. The hold and the watch
-// keep F's symbol period until B is taken, so the short pause does not end
-// the transmission, and F, B and C are delivered whole with no loss of lock.
+// written for N = 256 while F's last symbol is held. The watch keeps F's
+// symbol period until B is taken and B's from then on, so the pause ends the
+// transmission once B is taken. F, B and C are delivered whole with no loss
+// of lock.
 task automatic test_hold_frame_write();
   int frame_a, frame_f, frame_b, frame_c;
   int required[$];
