@@ -400,7 +400,9 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   if (report && mark.jump) cause |= CAUSE_PHASE_JUMP;
   if (report && mark.bad && bad_run_ + 1 >= std::max(1, cfg_.bad_run)) cause |= CAUSE_BAD_RUN;
   if (report && mark.bad && watch_) cause |= CAUSE_LATE_BAD_MARK;
-  const bool missed_gap = watch_ && 2 * gap_ >= 7LL * period_ && !pause_;
+  // the end of the transmission goes before a missed frame in one clock
+  const bool ending = watch_ && period_ > 0 && quiet_ >= period_;
+  const bool missed_gap = watch_ && 2 * gap_ >= 7LL * period_ && !pause_ && !ending;
   if (missed_gap) cause |= CAUSE_MISSED_FRAME;
 
   const bool loss = held && cause != 0;
@@ -469,8 +471,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   if (strobes.frame_end) next_symbol_ = std::max(1, next_symbol_ - 1);
 
   // missed-frame watch and the tail verdict of the last data symbol
-  bool release = false;
-  if (watch_ && period_ > 0 && quiet_ >= period_) release = true;
+  const bool release = ending;
   // the verdict takes only evidence of lost samples
   if (strobes.taken) {
     taken_in_watch_ = true;
