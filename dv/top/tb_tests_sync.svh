@@ -138,19 +138,23 @@ real edge_snr[int][$];
 int edge_frame = -1;
 int edge_frames[$];
 
-always @(posedge clk) begin
-  if (ctl.rst_n === 1'b1 && dut.xcorr_rsp_valid === 1'b1 && dut.xcorr_rsp.ok === 1'b1) begin
-    longint position;
-    position = longint'(dut.xcorr_rsp.position);
-    edge_frame = -1;
-    foreach (edge_frames[i])
-      if (position > prefix_middle(edge_frames[i]) - (1 << log2n) / 2 &&
-          position < prefix_middle(edge_frames[i]) + (1 << log2n) / 2)
-        edge_frame = edge_frames[i];
+// forked by the edge test alone, so that no other test's random draws move
+task automatic edge_watch();
+  forever begin
+    @(posedge clk);
+    if (ctl.rst_n === 1'b1 && dut.xcorr_rsp_valid === 1'b1 && dut.xcorr_rsp.ok === 1'b1) begin
+      longint position;
+      position   = longint'(dut.xcorr_rsp.position);
+      edge_frame = -1;
+      foreach (edge_frames[i])
+        if (position > prefix_middle(edge_frames[i]) - (1 << log2n) / 2 &&
+            position < prefix_middle(edge_frames[i]) + (1 << log2n) / 2)
+          edge_frame = edge_frames[i];
+    end
+    if (ctl.rst_n === 1'b1 && dut.report_valid === 1'b1 && dut.report.sym != 0 && edge_frame >= 0)
+      edge_snr[edge_frame].push_back(real'(dut.report.snr) / 256.0);
   end
-  if (ctl.rst_n === 1'b1 && dut.report_valid === 1'b1 && dut.report.sym != 0 && edge_frame >= 0)
-    edge_snr[edge_frame].push_back(real'(dut.report.snr) / 256.0);
-end
+endtask
 
 function automatic real mean_snr(int frame);
   real sum = 0.0;
@@ -182,6 +186,7 @@ task automatic test_acq_edge();
   end
   fork
     inject_coarse_errors(edge_frames);
+    edge_watch();
   join_none
   run_traffic();
 
