@@ -5,6 +5,7 @@
 #include <deque>
 #include <memory>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "lgn_waveform.h"
@@ -16,6 +17,7 @@ namespace {
 constexpr int MAX_ANT = 2;
 constexpr int HISTORY = 4096;
 constexpr double SAMPLE_RATE = 10.0e6;
+constexpr size_t LOGGED_PATHS = 8;
 
 struct SymbolRecord {
   int64_t start;  // first cyclic prefix sample
@@ -37,6 +39,10 @@ struct FrameRecord {
   std::vector<uint8_t> codeword;
   std::vector<uint8_t> sent;  // codeword with the flipped bits
   std::vector<SymbolRecord> symbols;  // preamble, signaling, data 1 to L
+  // true channel of the signaling and data symbols: per symbol the first
+  // converter sample of its window (-1 when not logged), then per antenna
+  // every active carrier as re, im
+  std::vector<double> channel;
 };
 
 // Classical (Jakes) fading by a sum of sinusoids: arrival angles equally
@@ -151,6 +157,16 @@ struct Radio {
   std::vector<FrameRecord> frames;
   std::vector<Antenna> antennas = std::vector<Antenna>(MAX_ANT);
   FILE *log = nullptr;
+
+  // true channel log: the window being summed and its path taps
+  std::string channel_path;
+  size_t channel_frame = 0;
+  int channel_symbol = 1;
+  int64_t window_first = -1;
+  double window_offset = 0.0;
+  int window_count = 0;
+  std::vector<std::vector<cplx>> window_sum =
+      std::vector<std::vector<cplx>>(MAX_ANT);
 };
 
 std::unique_ptr<Radio> radio;
@@ -230,6 +246,75 @@ void advance_transmitter(Radio &r) {
   }
   r.history[r.sent % HISTORY] = tx;
   r.sent++;
+}
+
+
+// The window of a logged symbol is the receiver's nominal FFT window: the
+// useful part backed off by G/8, on the direct path's time.
+double window_start(const FrameRecord &f, int symbol) {
+  const int n = 1 << f.log2n;
+  const int g = lgn::guard_len(n, f.guard);
+  return static_cast<double>(f.symbols[symbol].start + g - g / 8);
+}
+
+// One-tap channel of the window: the mean of each path's tap, turned by the
+// path's delay at every active carrier. Under a clock offset the delay is
+// taken at the window's middle, against the window's fractional start.
+void close_window(Radio &r) {
+  FrameRecord &f = r.frames[r.channel_frame];
+  const int n = 1 << f.log2n;
+  const int active = lgn::num_active(n);
+  const size_t stride = 1 + static_cast<size_t>(r.num_ant) * active * 2;
+  if (f.channel.empty()) {
+    f.channel.assign(stride * (f.symbols.size() - 1), 0.0);
+    for (size_t s = 0; s + 1 < f.symbols.size(); s++) f.channel[s * stride] = -1.0;
+  }
+  if (r.window_count > 0) {
+    double *out = &f.channel[(r.channel_symbol - 1) * stride];
+    out[0] = static_cast<double>(r.window_first);
+    const double drift = r.resampling ? r.clock_offset * (r.window_count - 1) / 2.0 : 0.0;
+    for (int ant = 0; ant < r.num_ant; ant++) {
+      const Antenna &a = r.antennas[ant];
+      const double level = std::pow(10.0, a.level_db / 20.0);
+      for (int c = 0; c < active; c++) {
+        const int k = c - (active - 1) / 2;
+        cplx h(0.0, 0.0);
+        for (size_t p = 0; p < a.paths.size() && p < r.window_sum[ant].size(); p++) {
+          const double delay = a.paths[p].delay - r.window_offset - drift;
+          h += r.window_sum[ant][p] * std::polar(1.0, -2.0 * M_PI * k * delay / n);
+        }
+        h *= level / r.window_count;
+        out[1 + (ant * active + c) * 2] = h.real();
+        out[2 + (ant * active + c) * 2] = h.imag();
+      }
+    }
+  }
+  r.window_first = -1;
+  r.window_count = 0;
+  for (auto &sums : r.window_sum) sums.assign(sums.size(), cplx(0.0, 0.0));
+}
+
+// Moves the log past windows that have ended, and answers whether the
+// direct path's time t lies in the window now open. A symbol cut from its
+// frame keeps no window, since a later frame's samples take its place.
+bool channel_window(Radio &r, double t) {
+  while (r.channel_frame < r.frames.size()) {
+    FrameRecord &f = r.frames[r.channel_frame];
+    const int n = 1 << f.log2n;
+    if (r.channel_symbol >= static_cast<int>(f.symbols.size())) {
+      r.channel_frame++;
+      r.channel_symbol = 1;
+      continue;
+    }
+    const double first = window_start(f, r.channel_symbol);
+    if (first + n > static_cast<double>(f.end) || t >= first + n) {
+      close_window(r);
+      r.channel_symbol++;
+      continue;
+    }
+    return t >= first;
+  }
+  return false;
 }
 
 }  // namespace
@@ -475,26 +560,40 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
   int out[MAX_ANT][2] = {{0, 0}, {0, 0}};
   double gain_used[MAX_ANT] = {0.0, 0.0};
 
+  const double transmit_time = r.resampling ? r.tau : static_cast<double>(n);
+  const bool logging = !r.channel_path.empty() && channel_window(r, transmit_time);
+  if (logging && r.window_count == 0) {
+    r.window_first = n;
+    r.window_offset = transmit_time - window_start(r.frames[r.channel_frame], r.channel_symbol);
+  }
+
   for (int ant = 0; ant < r.num_ant; ant++) {
     Antenna &a = r.antennas[ant];
     cplx y(0.0, 0.0);
     double path_power = 0.0;
-    for (const Path &p : a.paths) {
+    cplx taps[LOGGED_PATHS];
+    const size_t logged_paths = std::min<size_t>(a.paths.size(), LOGGED_PATHS);
+    for (size_t i = 0; i < a.paths.size(); i++) {
+      const Path &p = a.paths[i];
       path_power += p.amplitude * p.amplitude;
-      if (p.delay > n) continue;
       double turn = std::fmod(p.doppler * n, 1.0);
-      cplx x = r.resampling ? interpolate(r, r.tau - p.delay) : r.history[(n - p.delay) % HISTORY];
       cplx tap = std::polar(p.amplitude, p.phase + 2.0 * M_PI * turn);
       if (!p.fading.frequency.empty()) tap *= p.fading.at(n);
+      if (i < logged_paths) taps[i] = tap;
+      if (p.delay > n) continue;
+      cplx x = r.resampling ? interpolate(r, r.tau - p.delay) : r.history[(n - p.delay) % HISTORY];
       y += x * tap;
     }
-    y *= rotation;
+
+    // gains after the paths, common to every path
+    cplx common(1.0, 0.0);
     for (const PhaseJump &j : r.jumps)
-      if (n >= j.start) y *= std::polar(1.0, j.radians);
+      if (n >= j.start) common *= std::polar(1.0, j.radians);
     for (const Step &s : a.steps)
-      if (n >= s.start) y *= std::pow(10.0, s.step_db / 20.0);
+      if (n >= s.start) common *= std::pow(10.0, s.step_db / 20.0);
     for (const Dropout &d : a.dropouts)
-      if (n >= d.start && n < d.start + d.length) y = cplx(0.0, 0.0);
+      if (n >= d.start && n < d.start + d.length) common = cplx(0.0, 0.0);
+    y *= rotation * common;
 
     // snr is per carrier, and only 3/4 of the bins carry signal
     double noise_var = path_power * (4.0 / 3.0) * std::pow(10.0, -a.snr_db / 10.0);
@@ -505,13 +604,24 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
     // bursts draw their own noise only inside their span, so other runs keep their samples
     for (const Burst &b : a.bursts) {
       if (n < b.start || n >= b.start + b.length) continue;
-      if (!b.keep_signal) y = noise;
+      if (!b.keep_signal) {
+        y = noise;
+        common = cplx(0.0, 0.0);
+      }
       double burst_sigma = std::sqrt(path_power * std::pow(10.0, b.level_db / 10.0) / 2.0);
       y += cplx(burst_sigma * r.normal(r.rng), burst_sigma * r.normal(r.rng));
     }
     while (a.level_next < a.level_steps.size() && a.level_steps[a.level_next].start <= n)
       a.level_scale *= std::pow(10.0, a.level_steps[a.level_next++].step_db / 20.0);
     y *= a.level_scale;
+    common *= a.level_scale;
+    for (const Dropout &d : r.zeros)
+      if (n >= d.start && n < d.start + d.length) common = cplx(0.0, 0.0);
+
+    if (logging) {
+      if (r.window_sum[ant].size() < logged_paths) r.window_sum[ant].resize(logged_paths);
+      for (size_t i = 0; i < logged_paths; i++) r.window_sum[ant][i] += taps[i] * common;
+    }
 
     gain_used[ant] = gain_at(a, n, r.gain_settle);
     double amplitude = full_scale * std::pow(10.0, (a.level_db + gain_used[ant]) / 20.0);
@@ -541,6 +651,8 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
                         static_cast<int16_t>(std::lround(16.0 * gain_used[1]))};
     fwrite(words, sizeof(words), 1, r.log);
   }
+
+  if (logging) r.window_count++;
 
   *re0 = out[0][0];
   *im0 = out[0][1];
@@ -601,12 +713,35 @@ void lgn_model_truncate_last_frame(int sent_data) {
   f.end = cut;
 }
 
+// Logs the true channel of every signaling and data symbol, written beside
+// the record. Set it before the first sample.
+void lgn_model_channel_log(const char *path) { state().channel_path = path; }
+
+static void write_channel(Radio &r) {
+  if (r.channel_path.empty()) return;
+  channel_window(r, r.resampling ? r.tau : static_cast<double>(r.now));
+  FILE *file = fopen(r.channel_path.c_str(), "wb");
+  if (!file) return;
+  for (const FrameRecord &f : r.frames) {
+    const size_t stride = 1 + static_cast<size_t>(r.num_ant) * lgn::num_active(1 << f.log2n) * 2;
+    std::vector<double> values = f.channel;
+    if (values.empty()) {
+      values.assign(stride * (f.symbols.size() - 1), 0.0);
+      for (size_t s = 0; s + 1 < f.symbols.size(); s++) values[s * stride] = -1.0;
+    }
+    fwrite(values.data(), sizeof(double), values.size(), file);
+  }
+  fclose(file);
+}
+
 void lgn_model_write_record(const char *path) {
   Radio &r = state();
+  write_channel(r);
   FILE *file = fopen(path, "w");
   if (!file) return;
-  fprintf(file, "{\"num_ant\": %d, \"in_w\": %d, \"samples\": %lld, \"frames\": [\n", r.num_ant,
-          r.in_w, static_cast<long long>(r.now));
+  fprintf(file, "{\"num_ant\": %d, \"in_w\": %d, \"samples\": %lld, \"cfo\": %.17g, ",
+          r.num_ant, r.in_w, static_cast<long long>(r.now), r.cfo);
+  fprintf(file, "\"clock_offset\": %.17g, \"frames\": [\n", r.resampling ? r.clock_offset : 0.0);
   for (size_t i = 0; i < r.frames.size(); i++) {
     const FrameRecord &f = r.frames[i];
     fprintf(file, "{\"log2n\": %d, \"guard\": %d, \"constellation\": %d, \"num_data\": %d, ",

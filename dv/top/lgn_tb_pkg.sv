@@ -78,6 +78,7 @@ package lgn_tb_pkg;
   import "DPI-C" function void lgn_model_truncate_last_frame(int sent_data);
   import "DPI-C" function void lgn_model_log(string path);
   import "DPI-C" function void lgn_model_write_record(string path);
+  import "DPI-C" function void lgn_model_channel_log(string path);
   import "DPI-C" function void lgn_model_add_gap(int samples);
   import "DPI-C" function void lgn_model_add_partial_preamble(
     int log2n,

@@ -1170,6 +1170,7 @@ module tb_top;
     begin
       string log_path;
       if ($value$plusargs("sample_log=%s", log_path)) lgn_model_log(log_path);
+      if ($value$plusargs("channel_log=%s", log_path)) lgn_model_channel_log(log_path);
     end
     env.monitor.ready_duty = 70;
     if (test_name.substr(0, 9) == "b2b_frames") env.monitor.stall_per_mille = 0;
