@@ -98,16 +98,23 @@ def frame_mer(frame, sent):
     return 10 * np.log10(power / max(error, 1e-30))
 
 
-def float_mer(samples, record, iterations, time_interp):
+def float_mer(samples, record, iterations, time_interp, channel):
+    """The floating-point receiver's MER per frame, and with ideal channel
+    knowledge where the radio logged the true channel."""
     command = [sys.executable, str(ROOT / "dv" / "model" / "float_rx.py"), str(samples),
                str(record), "--iterations", str(iterations), "--time-interp", str(time_interp)]
+    if channel.exists():
+        command += ["--channel", str(channel)]
     result = subprocess.run(command, capture_output=True, text=True)
-    mers = {}
+    mers, ideals = {}, {}
     for line in result.stdout.splitlines():
         match = re.match(r"frame (\d+): .* mer ([-\d.]+) dB", line)
         if match:
             mers[int(match.group(1))] = float(match.group(2))
-    return mers, result.returncode
+        match = re.match(r"frame (\d+): .* ideal ([-\d.]+) dB", line)
+        if match:
+            ideals[int(match.group(1))] = float(match.group(2))
+    return mers, ideals, result.returncode
 
 
 def mean_mer(values):
@@ -123,13 +130,14 @@ def run_one(run, sim, build, timeout):
     run_tests.absolute_list(ROOT / "rtl" / "lgn.f", rtl)
     run_tests.absolute_list(run["filelist"], tbf)
     samples, record, probe = out / "samples.bin", out / "record.json", out / "equalized.txt"
-    for path in (samples, record, probe):
+    channel = out / "channel.bin"
+    for path in (samples, record, probe, channel):
         path.unlink(missing_ok=True)
     command = shlex.split(sim) + ["-f", str(rtl), "-f", str(tbf), str(PROBE)]
     command += run_tests.dpi_arguments(run["dpi"], build)
     command += ["--top", "tb_top", "--top", "lgn_mer_bind", "--seed", str(run["seed"])]
     command += run["args"] + [f"+sample_log={samples}", f"+record={record}",
-                              f"+mer_log={probe}"]
+                              f"+mer_log={probe}", f"+channel_log={channel}"]
     result = {"run": run, "rows": [], "missing": [], "why": "", "sim": "",
               "checks": ([], [], [])}
     with (out / "sim.log").open("w") as handle:
@@ -156,7 +164,7 @@ def run_one(run, sim, build, timeout):
     sent = json.loads(record.read_text())
     iterations = plusarg(run["args"], "iterations", 0)
     time_interp = plusarg(run["args"], "time_interp", 1)
-    reference, code = float_mer(samples, record, iterations, time_interp)
+    reference, ideal, code = float_mer(samples, record, iterations, time_interp, channel)
     if code != 0:
         result["why"] = f"floating-point receiver exit code {code}"
         return result
@@ -182,7 +190,7 @@ def run_one(run, sim, build, timeout):
         if i < WARM_UP_FRAMES:
             continue
         if i in measured and i in reference:
-            result["rows"].append((i, frame, measured[i], reference[i]))
+            result["rows"].append((i, frame, measured[i], reference[i], ideal.get(i)))
         else:
             result["missing"].append(i)
     result["seconds"] = time.time() - start_time
@@ -198,7 +206,7 @@ def gain_groups(results):
         if match and not result["why"] and len(result["rows"]) >= min(GAIN_FRAMES, sent) > 0:
             key = (int(match.group(2)), int(match.group(3)))
             groups.setdefault(match.group(1), {})[key] = {
-                row[0]: (row[2], row[3]) for row in result["rows"]}
+                row[0]: (row[2], row[3], row[4]) for row in result["rows"]}
     return groups
 
 
@@ -249,7 +257,7 @@ def main():
                 count_failure(name)
                 continue
             worst = None
-            for index, sent, mer, reference in result["rows"]:
+            for index, sent, mer, reference, _ in result["rows"]:
                 difference = mer - reference
                 mark = "  below margin" if difference < -args.margin else ""
                 print(f"{name} frame {index}: constellation {sent['constellation']} "
@@ -327,6 +335,18 @@ def main():
         print(f"{verdict}  {group}: iteration gain {gains[0]:+.2f} dB, floating point "
               f"{gains[1]:+.2f} dB over {len(common)} frames (design/float dB: {line})",
               flush=True)
+        # ideal channel knowledge in the floating-point receiver, on the same frames
+        ideals = [runs_of_group[(0, 0)][f][2] for f in sorted(common)]
+        if all(value is not None for value in ideals):
+            ideal = mean_mer(ideals)
+            pilot_only = max(figures[(0, 1)][1], figures[(0, 0)][1])
+            print(f"note  {group}: ideal channel knowledge {ideal:.2f} dB, "
+                  f"{ideal - pilot_only:+.2f} dB over the better pilot-only floating-point "
+                  f"figure; the design's iteration gain is {gains[0] / max(ideal - pilot_only, 1e-9):.0%} "
+                  f"of it", flush=True)
+        else:
+            print(f"note  {group}: no true channel logged for every frame, so no ideal figure",
+                  flush=True)
         if verdict == "FAIL":
             count_failure(group)
     return 1 if failed else 0

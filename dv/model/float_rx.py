@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Floating-point receiver of the Lagoon-COFDM algorithm, for MER references.
 
-Usage: float_rx.py SAMPLES RECORD [--iterations I] [--time-interp T]
+Usage: float_rx.py SAMPLES RECORD [--iterations I] [--time-interp T] [--channel LOG]
 
 SAMPLES is the ADC log written by the testbench with +sample_log (six
 16-bit words per sample pair: I0, Q0, I1, Q1 and the two gains in 1/16 dB),
@@ -251,6 +251,75 @@ def reestimate(y, h, noise, constellation, n, symbol, iterations):
     return h
 
 
+def load_channel(path, record):
+    """The radio's log of the true channel: per frame, the first converter
+    sample of each signaling and data symbol's window (-1 where none was
+    logged) and the one-tap channel over it, per antenna and active carrier."""
+    values = np.fromfile(path, dtype=np.float64)
+    num_ant, at, frames = record["num_ant"], 0, []
+    for frame in record["frames"]:
+        k = active_carriers(1 << frame["log2n"])
+        count = frame["num_data"] + 1
+        block = values[at : at + count * (1 + 2 * num_ant * k)].reshape(count, -1)
+        at += block.size
+        pairs = block[:, 1:].reshape(count, num_ant, k, 2)
+        frames.append((block[:, 0].astype(np.int64), pairs[..., 0] + 1j * pairs[..., 1]))
+    return frames
+
+
+def ideal_channel(logged, record, n, g, start, cfo):
+    """The logged channel as this receiver's own FFT sees it: its window
+    (the phase slope of the distance from the logged window), the CFO left
+    after its derotation, taken at the window's middle, and the transmitter's
+    scale of a carrier through the unnormalized transforms."""
+    first, channel = logged
+    k = active_carriers(n)
+    frequency = np.arange(k) - (k - 1) // 2
+    residual = record["cfo"] - cfo / n
+    ideal = np.zeros_like(channel)
+    for s in range(channel.shape[0]):
+        if first[s] < 0:
+            ideal[s] = np.nan
+            continue
+        window = start + (s + 1) * (n + g) - g // 8
+        turn = np.exp(2j * np.pi * (frequency * (window - first[s]) / n
+                                    + residual * (window + (n - 1) / 2)))
+        ideal[s] = channel[s] * turn[None, :] * np.sqrt(n / 0.75)
+    return ideal
+
+
+def pilot_error(symbols, ideal, n):
+    """Least-squares pilots against the ideal channel, in dB of its power."""
+    pilots = pilot_values(ideal.shape[2])
+    error, power = 0.0, 0.0
+    for s in range(1, ideal.shape[0]):
+        if np.isnan(ideal[s]).any():
+            continue
+        mask = pilot_mask(n, s)
+        error += np.sum(np.abs(symbols[s][:, mask] / pilots[mask] - ideal[s][:, mask]) ** 2)
+        power += np.sum(np.abs(ideal[s][:, mask]) ** 2)
+    return 10 * np.log10(max(error, 1e-30) / max(power, 1e-30))
+
+
+def frame_mer(symbols, channel, noise, frame):
+    """MER of the equalized data carriers and their bit errors."""
+    constellation = frame["constellation"]
+    points = map_points(constellation, np.arange(1 << (2 * (constellation + 1))))
+    error_power, signal_power, bit_errors, bits = 0.0, 0.0, 0, 0
+    for s in range(1, frame["num_data"] + 1):
+        carriers = np.array(frame["symbols"][s + 1]["carriers"])
+        words = np.array(frame["symbols"][s + 1]["bits"])
+        sent = map_points(constellation, words)
+        x, rho = combine(symbols[s][:, carriers], channel[s][:, carriers], noise)
+        x = np.where(rho >= RHO_FLOOR, x, 0.0)
+        error_power += np.sum(np.abs(x - sent) ** 2)
+        signal_power += np.sum(np.abs(sent) ** 2)
+        decided = np.argmin(np.abs(x[:, None] - points[None, :]), axis=1)
+        bit_errors += int(sum(bin(v).count("1") for v in decided ^ words))
+        bits += len(words) * 2 * (constellation + 1)
+    return 10 * np.log10(signal_power / error_power), bit_errors, bits
+
+
 def noise_variance(derotated, start, n, g):
     """Noise per bin from the preamble's odd carriers."""
     carrier_bins = bins(n)
@@ -265,9 +334,12 @@ def main():
     parser.add_argument("record")
     parser.add_argument("--iterations", type=int, default=0)
     parser.add_argument("--time-interp", type=int, default=1)
+    parser.add_argument("--channel", help="the radio's true channel log, for the MER with "
+                        "ideal channel knowledge")
     args = parser.parse_args()
     record = json.load(open(args.record))
     rx = load_samples(args.samples, record["num_ant"], record["in_w"])
+    logged = load_channel(args.channel, record) if args.channel else None
     results = []
     for index, frame in enumerate(record["frames"]):
         n = 1 << frame["log2n"]
@@ -284,26 +356,19 @@ def main():
             channel[s] = reestimate(symbols[s], channel[s], noise, frame["constellation"], n, s,
                                     args.iterations)
 
-        error_power, signal_power, bit_errors, bits = 0.0, 0.0, 0, 0
-        for s in range(1, num_data + 1):
-            carriers = np.array(frame["symbols"][s + 1]["carriers"])
-            words = np.array(frame["symbols"][s + 1]["bits"])
-            sent = map_points(frame["constellation"], words)
-            x, rho = combine(symbols[s][:, carriers], channel[s][:, carriers], noise)
-            x = np.where(rho >= RHO_FLOOR, x, 0.0)
-            error_power += np.sum(np.abs(x - sent) ** 2)
-            signal_power += np.sum(np.abs(sent) ** 2)
-            nearest = map_points(frame["constellation"],
-                                 np.arange(1 << (2 * (frame["constellation"] + 1))))
-            decided = np.argmin(np.abs(x[:, None] - nearest[None, :]), axis=1)
-            diff = decided ^ words
-            bit_errors += int(sum(bin(v).count("1") for v in diff))
-            bits += len(words) * 2 * (frame["constellation"] + 1)
-        mer = 10 * np.log10(signal_power / error_power)
+        mer, bit_errors, bits = frame_mer(symbols, channel, noise, frame)
         offset = start - (frame["start"] + g)
         results.append(mer)
+        ideal_text = ""
+        if logged is not None:
+            ideal = ideal_channel(logged[index], record, n, g, start, cfo)
+            if not np.isnan(ideal[1:]).any():
+                ideal_mer = frame_mer(symbols, ideal, noise, frame)[0]
+                ideal_text = (f" ideal {ideal_mer:.2f} dB pilot error "
+                              f"{pilot_error(symbols, ideal, n):.2f} dB")
         print(f"frame {index}: N {n} G {g} constellation {frame['constellation']} L {num_data} "
-              f"timing {offset:+d} cfo {cfo:+.3f} mer {mer:.2f} dB bit errors {bit_errors}/{bits}")
+              f"timing {offset:+d} cfo {cfo:+.3f} mer {mer:.2f} dB bit errors {bit_errors}/{bits}"
+              f"{ideal_text}")
     if results:
         print(f"mean mer {np.mean(results):.2f} dB over {len(results)} frames")
     return 0
