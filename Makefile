@@ -63,10 +63,10 @@ mer: tools-check
 mer-ci: tools-check
 	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer-ci --only mer_sweep_ci_,mer_gain_ci_ --jobs $(shell nproc)
 
-# re-estimation candidates in the floating-point receiver, on the samples of the
-# gain runs at 0 iterations and on static channels
+# the gain runs beside ideal channel knowledge, then re-estimation candidates in
+# the floating-point receiver on their samples and on static channels
 reest-study: tools-check
-	-python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/reest_study --only mer_gain_256_it0_ti0,mer_gain_512_it0_ti0,mer_gain_1024_it0_ti0
+	-python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/reest_study --only mer_gain_256_,mer_gain_512_,mer_gain_1024_ --jobs 2
 	python3 scripts/reest_study.py faded $(foreach n,256 512 1024,$(BUILD)/reest_study/mer_gain_$(n)_it0_ti0)
 	python3 scripts/reest_study.py static
 

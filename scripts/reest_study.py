@@ -5,11 +5,12 @@ Usage:
   reest_study.py faded RUN_DIR...
   reest_study.py static
 
-faded takes the folders of gain runs written by make mer (samples.bin and
-record.json of a run with fading) and prints, per run, the MER and the
-uncoded bit error rate of the final pass for pilot-only estimation and each
-candidate, over the same frames. static builds frequency-domain frames of a
-static two-path channel and prints the same for the smoothing windows.
+faded takes the folders of gain runs written by make mer (samples.bin,
+record.json and the radio's channel.bin of a run with fading) and prints,
+per run, the MER and the uncoded bit error rate of the final pass with ideal
+channel knowledge, for pilot-only estimation and for each candidate, over the
+same frames. static builds frequency-domain frames of a static two-path
+channel and prints the same for the smoothing windows.
 """
 import argparse
 import json
@@ -109,13 +110,17 @@ def faded_frames(run):
     run = pathlib.Path(run)
     record = json.loads((run / "record.json").read_text())
     rx = fr.load_samples(run / "samples.bin", record["num_ant"], record["in_w"])
+    logged = fr.load_channel(run / "channel.bin", record)
     frames = []
     for index, frame in enumerate(record["frames"]):
         n = 1 << frame["log2n"]
         g = fr.guard_length(n, frame["guard"])
         if index < WARM_UP_FRAMES or frame["symbols"][-1]["start"] + 2 * n + g > rx.shape[1]:
             continue
-        start, _, derotated = fr.acquire(rx, n, g, frame["start"])
+        start, cfo, derotated = fr.acquire(rx, n, g, frame["start"])
+        ideal = fr.ideal_channel(logged[index], record, n, g, start, cfo)
+        if np.isnan(ideal[1:]).any():
+            continue
         symbols = fr.demodulate(derotated, start, n, g, frame["num_data"])
         sent = []
         for s in range(1, frame["num_data"] + 1):
@@ -124,7 +129,8 @@ def faded_frames(run):
                          fr.map_points(frame["constellation"], np.array(record_symbol["bits"]))))
         frames.append({"n": n, "constellation": frame["constellation"], "symbols": symbols,
                        "pilot": {t: fr.estimate(symbols, n, t == 1) for t in (0, 1)},
-                       "noise": fr.noise_variance(derotated, start, n, g), "sent": sent})
+                       "noise": fr.noise_variance(derotated, start, n, g), "sent": sent,
+                       "ideal": ideal})
     return frames
 
 
@@ -205,7 +211,7 @@ def with_previous(share):
     return channel_of
 
 
-def perfect_decisions(half_width, degree):
+def transmitted_fit(half_width, degree):
     def channel_of(frame, s):
         y = frame["symbols"][s]
         return local_fit(y / transmitted(frame, frame["n"], s)[None, :], half_width, degree)
@@ -235,8 +241,14 @@ def study_faded(runs):
             return 1
         check_baseline(frames[0])
         print(f"{run}: N {frames[0]['n']}, {len(frames)} frames")
+        ideal = measure(frames, lambda f, s: f["ideal"][s])
+        report("ideal channel knowledge", ideal)
+        pilot_only = []
         for t in (0, 1):
-            report(f"pilots only, time interpolation {t}", measure(frames, lambda f, s, t=t: f["pilot"][t][s]))
+            pilot_only.append(measure(frames, lambda f, s, t=t: f["pilot"][t][s]))
+            report(f"pilots only, time interpolation {t}", pilot_only[-1])
+        print(f"  ideal channel knowledge over the better pilot-only estimate: "
+              f"{ideal[0] - max(m[0] for m in pilot_only):+.2f} dB", flush=True)
         candidates = [
             ("chosen (1 each side, own left out)", {}),
             ("2 each side", {"half_width": 2}),
@@ -252,7 +264,8 @@ def study_faded(runs):
                 report(f"{name}, time interpolation {t}", measure(frames, iterated(t, **options)))
         for share in (0.25, 0.5):
             report(f"previous symbol averaged in, share {share}", measure(frames, with_previous(share)))
-        report("perfect decisions, cubic fit 16 each side", measure(frames, perfect_decisions(16, 3)))
+        report("transmitted points as decisions, cubic fit 16 each side",
+               measure(frames, transmitted_fit(16, 3)))
     return 0
 
 
