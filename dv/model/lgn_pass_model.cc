@@ -231,116 +231,163 @@ PassResult pass_carrier(const PassCarrier &in) {
 
 namespace {
 
-// level scale a of the constellation
-double level_scale(int constellation) {
-  switch (constellation) {
-    case 0:
-      return 1.0 / std::sqrt(2.0);
-    case 1:
-      return 1.0 / std::sqrt(10.0);
-    case 2:
-      return 1.0 / std::sqrt(42.0);
-    default:
-      return 1.0;
-  }
+int64_t floor_div(int64_t value, int64_t divisor) {
+  int64_t q = value / divisor;
+  if ((value % divisor != 0) && ((value < 0) != (divisor < 0))) q--;
+  return q;
 }
 
-// decided level per axis, an odd integer, from the signs of the llr lanes
-int decided_level(int constellation, const int *lanes) {
-  int magnitude = 1;
-  if (constellation == 1) magnitude = lanes[1] >= 0 ? 3 : 1;
+// reciprocal of a mantissa in [2^15, 2^16), about 2^31 / m
+int64_t reciprocal(int64_t m) {
+  const int index = static_cast<int>((m >> 9) & 63);
+  const int64_t seed = std::lround(65536.0 / (1.0 + (index + 0.5) / 64.0));
+  const int64_t correction = floor_shift((int64_t(1) << 32) - m * seed, 16);
+  return std::min<int64_t>(65535, floor_shift(seed * correction, 15));
+}
+
+// expected energy in Q.10 from the lane values of both axes
+int64_t expected_energy(int constellation, const int *llr) {
+  if (constellation == 1) {
+    const int64_t f_i = 1280 + 4 * signed_theta(llr[1]);
+    const int64_t f_q = 1280 + 4 * signed_theta(llr[3]);
+    return floor_shift((f_i + f_q) * 26215, 16);
+  }
   if (constellation == 2) {
-    if (lanes[1] >= 0)
-      magnitude = lanes[2] >= 0 ? 7 : 5;
-    else
-      magnitude = lanes[2] >= 0 ? 1 : 3;
+    auto level = [](const int *lanes) {
+      const int64_t t1 = signed_theta(lanes[1]);
+      const int64_t t2 = signed_theta(lanes[2]);
+      return 5376 + 16 * t1 + 4 * t2 + floor_div(t1 * t2, 32);
+    };
+    return floor_shift((level(&llr[0]) + level(&llr[3])) * 6242, 16);
   }
-  return lanes[0] >= 0 ? magnitude : -magnitude;
+  return 1024;
 }
 
-struct Merged {
+struct Term {
   int64_t re[2];
   int64_t im[2];
+  int64_t u_re[2];
+  int64_t u_im[2];
+  int64_t weight;
 };
 
-int64_t virtual_pilot(int64_t u, int shift) {
-  int64_t v;
-  if (shift < 14) {
-    const int d = std::min(14 - shift, 40);
-    v = floor_shift(u + (int64_t(1) << (d - 1)), d);
-  } else {
-    v = u * (int64_t(1) << std::min(shift - 14, 18));
-  }
-  return clamp64(v, -(int64_t(1) << 17), (int64_t(1) << 17) - 1);
-}
+constexpr int PILOT_SOFT = 10923;
 
 }  // namespace
 
-std::vector<Estimate> reestimate(const std::vector<ReestCarrier> &carriers) {
+unsigned first_pass_variance(unsigned noise_var) {
+  return std::min<unsigned>(65535, noise_var + noise_var * 9 / 16);
+}
+
+unsigned later_pass_variance(unsigned noise_var, unsigned error) {
+  const int64_t pilot_part = int64_t(noise_var) * 9 / 16;
+  return static_cast<unsigned>(
+      std::min<int64_t>(65535, noise_var + std::max<int64_t>(0, int64_t(error) - pilot_part)));
+}
+
+Reestimate reestimate(const std::vector<ReestCarrier> &carriers, const unsigned pass_var[2]) {
   const int count = static_cast<int>(carriers.size());
-  std::vector<Merged> merged(count);
+  std::vector<Term> terms(count);
   for (int c = 0; c < count; c++) {
-    const PassCarrier &in = carriers[c].in;
-    int level_i, level_q, weight;
-    int64_t recip;
-    double energy;
+    PassCarrier in = carriers[c].in;
+    int64_t xi_re, xi_im, energy;
     if (carriers[c].pilot) {
-      level_i = carriers[c].pilot_bit ? -1 : 1;
-      level_q = 0;
-      recip = 12288;
-      weight = 256;
-      energy = 16.0 / 9.0;
+      xi_re = carriers[c].pilot_bit ? -PILOT_SOFT : PILOT_SOFT;
+      xi_im = 0;
+      energy = -1;
     } else {
+      for (int a = 0; a < 2; a++) in.noise_var[a] = pass_var[a];
       const PassResult r = pass_carrier(in);
-      const int per_axis = in.constellation == PASS_BPSK ? 1 : in.constellation + 1;
-      level_i = decided_level(in.constellation == PASS_BPSK ? 0 : in.constellation, &r.llr[0]);
-      level_q = in.constellation == PASS_BPSK ? 0 : decided_level(in.constellation, &r.llr[per_axis]);
-      const int sum = level_i * level_i + level_q * level_q;
-      const double scale = level_scale(in.constellation);
-      recip = std::lround(16384.0 / (scale * sum));
-      weight = r.reliability;
-      energy = scale * scale * sum;
+      xi_re = r.expected_re;
+      xi_im = r.expected_im;
+      energy = expected_energy(in.constellation, r.llr);
     }
-    const int64_t share = std::lround(512.0 * energy / (1.0 + energy));
-    const int64_t combined = (weight * share) >> 8;
+
+    // soft symbol's power, expected energy and prior weight
+    const int64_t power = floor_shift(xi_re * xi_re + xi_im * xi_im, 16);
+    if (energy < 0) energy = power;
+    const int64_t prior = 1024 + std::max<int64_t>(0, energy - power);
+    terms[c].weight = prior + power;
+
     for (int a = 0; a < in.num_ant; a++) {
-      const int64_t t_re = int64_t(in.y_re[a]) * level_i + int64_t(in.y_im[a]) * level_q;
-      const int64_t t_im = int64_t(in.y_im[a]) * level_i - int64_t(in.y_re[a]) * level_q;
+      const int64_t t_re = int64_t(in.y_re[a]) * xi_re + int64_t(in.y_im[a]) * xi_im;
+      const int64_t t_im = int64_t(in.y_im[a]) * xi_re - int64_t(in.y_re[a]) * xi_im;
       const int shift = in.y_exp[a] - in.h_exp;
-      const int64_t g_re = virtual_pilot(t_re * recip, shift);
-      const int64_t g_im = virtual_pilot(t_im * recip, shift);
-      merged[c].re[a] = in.h_re[a] + floor_shift(combined * (g_re - in.h_re[a]) + 256, 9);
-      merged[c].im[a] = in.h_im[a] + floor_shift(combined * (g_im - in.h_im[a]) + 256, 9);
+      int64_t u_re, u_im;
+      if (shift >= 3) {
+        u_re = t_re * (int64_t(1) << std::min(shift - 3, 16));
+        u_im = t_im * (int64_t(1) << std::min(shift - 3, 16));
+      } else {
+        const int d = std::min(3 - shift, 40);
+        u_re = floor_shift(t_re + (int64_t(1) << (d - 1)), d);
+        u_im = floor_shift(t_im + (int64_t(1) << (d - 1)), d);
+      }
+      const int64_t limit = int64_t(1) << 29;
+      u_re = clamp64(u_re, -limit, limit - 1);
+      u_im = clamp64(u_im, -limit, limit - 1);
+      terms[c].u_re[a] = u_re;
+      terms[c].u_im[a] = u_im;
+      terms[c].re[a] = u_re + prior * in.h_re[a];
+      terms[c].im[a] = u_im + prior * in.h_im[a];
     }
   }
 
-  // mean of the two neighbours, each turned by the window's phase step to the
-  // carrier between them; the edge carriers keep their own merged value
-  std::vector<Estimate> out(count);
+  // Window of the two neighbours, each turned by the window's phase step to
+  // the carrier between them; the edge carriers take their own terms.
+  Reestimate out{};
+  out.estimates.resize(count);
+  uint64_t error_sum[2] = {0, 0};
+  int interior_pilots = 0;
   for (int c = 0; c < count; c++) {
     const ReestCarrier &rc = carriers[c];
     const double turn = M_PI / (16.0 * (1 << std::min(rc.guard, 2)));
     const int64_t cosine = std::lround(32768.0 * std::cos(turn));
     const int64_t sine = std::lround(32768.0 * std::sin(turn));
-    Estimate &e = out[c];
+    const bool edge = c == 0 || c == count - 1;
+    const int64_t weight_sum = edge ? terms[c].weight : terms[c - 1].weight + terms[c + 1].weight;
+    const int log_sum = floor_log2(weight_sum);
+    const int64_t r1 = reciprocal(weight_sum << (15 - log_sum));
+    const bool interior_pilot = rc.pilot && !edge;
+    interior_pilots += interior_pilot;
+
+    Estimate &e = out.estimates[c];
     e = Estimate{};
     e.h_exp = rc.in.h_exp;
     for (int a = 0; a < rc.in.num_ant; a++) {
-      int64_t re, im;
-      if (c == 0 || c == count - 1) {
-        re = merged[c].re[a];
-        im = merged[c].im[a];
+      int64_t sum_re, sum_im;
+      if (edge) {
+        sum_re = terms[c].re[a];
+        sum_im = terms[c].im[a];
       } else {
-        const int64_t sum_re = merged[c - 1].re[a] + merged[c + 1].re[a];
-        const int64_t sum_im = merged[c - 1].im[a] + merged[c + 1].im[a];
-        const int64_t diff_re = merged[c + 1].re[a] - merged[c - 1].re[a];
-        const int64_t diff_im = merged[c + 1].im[a] - merged[c - 1].im[a];
-        re = floor_shift(sum_re * cosine - diff_im * sine + 32768, 16);
-        im = floor_shift(sum_im * cosine + diff_re * sine + 32768, 16);
+        const int64_t a_re = terms[c - 1].re[a] + terms[c + 1].re[a];
+        const int64_t a_im = terms[c - 1].im[a] + terms[c + 1].im[a];
+        const int64_t b_re = terms[c + 1].re[a] - terms[c - 1].re[a];
+        const int64_t b_im = terms[c + 1].im[a] - terms[c - 1].im[a];
+        sum_re = floor_shift(a_re * cosine - b_im * sine + 16384, 15);
+        sum_im = floor_shift(a_im * cosine + b_re * sine + 16384, 15);
       }
-      e.h_re[a] = static_cast<int>(clamp64(re, -32768, 32767));
-      e.h_im[a] = static_cast<int>(clamp64(im, -32768, 32767));
+      const int64_t round = int64_t(1) << (15 + log_sum);
+      e.h_re[a] = static_cast<int>(clamp64(floor_shift(sum_re * r1 + round, 16 + log_sum), -32768, 32767));
+      e.h_im[a] = static_cast<int>(clamp64(floor_shift(sum_im * r1 + round, 16 + log_sum), -32768, 32767));
+
+      // error against the pilot's own least-squares value
+      if (interior_pilot) {
+        const int64_t g_re = floor_shift(9 * terms[c].u_re[a] + 8192, 14);
+        const int64_t g_im = floor_shift(9 * terms[c].u_im[a] + 8192, 14);
+        const int64_t d_re = clamp64(e.h_re[a] - g_re, -32768, 32767);
+        const int64_t d_im = clamp64(e.h_im[a] - g_im, -32768, 32767);
+        error_sum[a] += static_cast<uint64_t>(d_re * d_re + d_im * d_im);
+      }
     }
+  }
+
+  // mean squared error per antenna and the next pass's variance
+  const int64_t z = interior_pilots > 0 ? std::lround(65536.0 / interior_pilots) : 0;
+  const int num_ant = count > 0 ? carriers[0].in.num_ant : 0;
+  for (int a = 0; a < num_ant; a++) {
+    const int64_t mean = std::min<int64_t>(static_cast<int64_t>(error_sum[a] >> 8), (int64_t(1) << 24) - 1);
+    out.error[a] = static_cast<unsigned>(std::min<int64_t>(65535, floor_shift(mean * z, 16)));
+    out.noise_var_next[a] = later_pass_variance(carriers[0].in.noise_var[a] & 0xFFFF, out.error[a]);
   }
   return out;
 }
@@ -354,9 +401,20 @@ std::vector<lgn::ReestCarrier> &reest_carriers() {
   return carriers;
 }
 
-std::vector<lgn::Estimate> &reest_results() {
-  static std::vector<lgn::Estimate> results;
+lgn::Reestimate &reest_results() {
+  static lgn::Reestimate results;
   return results;
+}
+
+// the variance of the pass to run, or the first pass's rule when none is given
+struct PassVariance {
+  bool given = false;
+  unsigned value[2] = {0, 0};
+};
+
+PassVariance &reest_variance() {
+  static PassVariance variance;
+  return variance;
 }
 
 // noise variance field: sigma^2 = 256 v 2^(2 e_h) in the units of abs(Y)^2
@@ -375,7 +433,19 @@ extern "C" {
 // a non-final pass, given carrier by carrier in the units of the pass pipeline
 void lgn_reest_begin() {
   reest_carriers().clear();
-  reest_results().clear();
+  reest_results() = lgn::Reestimate{};
+  reest_variance() = PassVariance{};
+}
+
+// the combiner variance v' of the pass, as the previous pass returned it
+void lgn_reest_pass_variance(int variance0, int variance1) {
+  reest_variance().given = true;
+  reest_variance().value[0] = static_cast<unsigned>(variance0) & 0xFFFF;
+  reest_variance().value[1] = static_cast<unsigned>(variance1) & 0xFFFF;
+}
+
+int lgn_pass_first_variance(int noise_var) {
+  return static_cast<int>(lgn::first_pass_variance(static_cast<unsigned>(noise_var) & 0xFFFF));
 }
 
 void lgn_reest_carrier(int num_ant, int constellation, int guard, int erase, int pilot,
@@ -405,12 +475,29 @@ void lgn_reest_carrier(int num_ant, int constellation, int guard, int erase, int
   reest_carriers().push_back(c);
 }
 
-void lgn_reest_run() { reest_results() = lgn::reestimate(reest_carriers()); }
+void lgn_reest_run() {
+  unsigned variance[2] = {0, 0};
+  const std::vector<lgn::ReestCarrier> &carriers = reest_carriers();
+  for (int a = 0; a < 2; a++) {
+    if (reest_variance().given)
+      variance[a] = reest_variance().value[a];
+    else if (!carriers.empty())
+      variance[a] = lgn::first_pass_variance(carriers[0].in.noise_var[a] & 0xFFFF);
+  }
+  reest_results() = lgn::reestimate(carriers, variance);
+}
 
 // part 0 is the real and 1 the imaginary component
 int lgn_reest_result(int carrier, int ant, int part) {
-  const lgn::Estimate &e = reest_results().at(carrier);
+  const lgn::Estimate &e = reest_results().estimates.at(carrier);
   return part ? e.h_im[ant] : e.h_re[ant];
+}
+
+// the mean squared error M of the pass and the next pass's variance v'
+int lgn_reest_error(int ant) { return static_cast<int>(reest_results().error[ant & 1]); }
+
+int lgn_reest_next_variance(int ant) {
+  return static_cast<int>(reest_results().noise_var_next[ant & 1]);
 }
 
 // Runs the combiner and demapper model on flat channels with independent

@@ -40,7 +40,8 @@ struct PassResult {
 
 PassResult pass_carrier(const PassCarrier &in);
 
-// one carrier of a non-final pass, with the pilot sequence bit at pilots
+// one carrier of a non-final pass, with the pilot sequence bit at pilots;
+// in.noise_var holds the descriptor's noise variance
 struct ReestCarrier {
   PassCarrier in;
   bool pilot;
@@ -54,8 +55,21 @@ struct Estimate {
   int h_exp;
 };
 
-// the estimate a non-final pass writes for the next one, carrier by carrier
-std::vector<Estimate> reestimate(const std::vector<ReestCarrier> &carriers);
+// the estimate a non-final pass writes for the next one, carrier by carrier,
+// the mean squared error at the interior pilots and the next pass's variance
+struct Reestimate {
+  std::vector<Estimate> estimates;
+  unsigned error[2];
+  unsigned noise_var_next[2];
+};
+
+// variance of the first pass from the descriptor's noise variance
+unsigned first_pass_variance(unsigned noise_var);
+
+// variance of a later pass from the error measured by the pass before
+unsigned later_pass_variance(unsigned noise_var, unsigned error);
+
+Reestimate reestimate(const std::vector<ReestCarrier> &carriers, const unsigned pass_var[2]);
 
 }  // namespace lgn
 

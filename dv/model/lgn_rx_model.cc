@@ -352,6 +352,9 @@ std::vector<PassResult> RxModel::final_pass(int slot, const SlotDescriptor &d,
     in.h_exp = estimate[c].exponent;
   }
 
+  // every pass's combiner takes the variance v', the final pass's included
+  unsigned variance[2] = {0, 0};
+  for (int a = 0; a < num_ant_; a++) variance[a] = first_pass_variance(d.noise_var[a] & 0xFFFF);
   for (int pass = 1; pass < 4; pass++) reestimates_.erase(slot * 4 + pass);
   for (int pass = 0; pass + 1 < passes; pass++) {
     std::vector<ReestCarrier> reest(k);
@@ -361,19 +364,24 @@ std::vector<PassResult> RxModel::final_pass(int slot, const SlotDescriptor &d,
       reest[c].pilot_bit = w[c] != 0;
       reest[c].guard = d.ctx.guard;
     }
-    const std::vector<Estimate> next = reestimate(reest);
-    reestimates_[slot * 4 + pass + 1] = next;
+    const Reestimate next = reestimate(reest, variance);
+    reestimates_[slot * 4 + pass + 1] = next.estimates;
     for (int c = 0; c < k; c++) {
       for (int a = 0; a < num_ant_; a++) {
-        carriers[c].h_re[a] = next[c].h_re[a];
-        carriers[c].h_im[a] = next[c].h_im[a];
+        carriers[c].h_re[a] = next.estimates[c].h_re[a];
+        carriers[c].h_im[a] = next.estimates[c].h_im[a];
       }
-      carriers[c].h_exp = next[c].h_exp;
+      carriers[c].h_exp = next.estimates[c].h_exp;
     }
+    for (int a = 0; a < num_ant_; a++) variance[a] = next.noise_var_next[a];
   }
 
   std::vector<PassResult> results(k);
-  for (int c = 0; c < k; c++) results[c] = pass_carrier(carriers[c]);
+  for (int c = 0; c < k; c++) {
+    PassCarrier in = carriers[c];
+    for (int a = 0; a < num_ant_; a++) in.noise_var[a] = variance[a];
+    results[c] = pass_carrier(in);
+  }
   return results;
 }
 
