@@ -272,6 +272,9 @@ void PilotEstimator::book_reset(int bank) {
   b.jump_valid = false;
   b.jump_sym = 0;
   b.jump_angle = 0;
+  b.freq_level = 0;
+  b.time_level = 0;
+  b.time_valid = false;
 }
 
 void PilotEstimator::book_seed(int bank) {
@@ -390,6 +393,7 @@ void PilotEstimator::seed() {
   book_seed(bank);
 
   Cplx16 previous[2];
+  std::vector<std::array<Cplx16, 2>> walked(n / 4 + 1);
   for (int j = 0; j <= n / 4; j += 2) {
     const int k = 3 * j - half;
     const int bin = ((k + m) % n + n) % n;
@@ -398,6 +402,7 @@ void PilotEstimator::seed() {
                                23170);
       v = align(v, pre_exp_[a] - reference);
       v = rotate(v, ramp_angle(int64_t(k) * d, log2n));
+      walked[j][a] = v;
       if (j != 0 && j != n / 4) column(bank, j, 1, a) = v;
       if (j != 0) {
         Cplx16 &odd = column(bank, j - 1, 1, a);
@@ -407,6 +412,19 @@ void PilotEstimator::seed() {
       previous[a] = v;
     }
   }
+
+  // frequency level: deviation from a straight line over 12 carriers
+  int64_t deviation = 0, level = 0;
+  for (int j = 2; j <= n / 4 - 2; j += 2) {
+    for (int a = 0; a < num_ant_; a++) {
+      const Cplx16 &v = walked[j][a];
+      const int64_t r_re = v.re - ((int64_t(walked[j - 2][a].re) + walked[j + 2][a].re) >> 1);
+      const int64_t r_im = v.im - ((int64_t(walked[j - 2][a].im) + walked[j + 2][a].im) >> 1);
+      deviation += (r_re < 0 ? -r_re : r_re) + (r_im < 0 ? -r_im : r_im);
+      level += (v.re < 0 ? -int64_t(v.re) : v.re) + (v.im < 0 ? -int64_t(v.im) : v.im);
+    }
+  }
+  book_[bank].freq_level = level == 0 ? 32767 : 2 * (log2_q8(deviation) - log2_q8(level));
 }
 
 PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) {
@@ -581,6 +599,15 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
     ref_slope_ = r.slope;
   }
 
+  // time level from the stronger antenna's residual across four periods
+  const int strong = num_ant_ > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0]) ? 1 : 0;
+  if (good && old_time == sym - 4 && !b.seed[q][1 - entry] &&
+      !behind_jump(bank, old_time, sym) && q_sum[strong] > 0) {
+    const int x = log2_q8(t_sum[strong]) - log2_q8(q_sum[strong]);
+    b.time_level = b.time_valid ? b.time_level + ((x - b.time_level) >> 1) : x;
+    b.time_valid = true;
+  }
+
   // bookkeeping, where a moved symbol counts as a low one
   const bool held = low || moved;
   b.tag[q][entry] = sym;
@@ -647,8 +674,67 @@ bool PilotEstimator::report(PilotReport &out, WindowMove *move) {
   return true;
 }
 
+namespace {
+
+// error terms of the choice of time interpolation, round(256 log2 v)
+const int kInterp4[3] = {-1748, -1536, -1748};
+const int kInterp8[7] = {-1123, -724, -560, -512, -560, -724, -1123};
+const int kExtrap3[3] = {-1371, -724, -311};
+const int kHold[8] = {-1024, -512, -212, 0, 165, 300, 413, 512};
+
+}  // namespace
+
+bool PilotEstimator::choose_linear(int bank, int s, int num_data) const {
+  const Book &b = book_[bank];
+  const int x = b.time_level;
+  const int own = b.newest[s % 4];
+  const bool own_bridged = b.seed[s % 4][own];
+  bool any = false;
+  int64_t largest = 0;
+  for (int phase = 0; phase < 4; phase++) {
+    const int newer = b.newest[phase];
+    const int older = 1 - newer;
+    const int newer_tag = b.tag[phase][newer];
+    const int older_tag = b.tag[phase][older];
+    const bool ahead = newer_tag > s;
+    const bool across = b.jump_valid && s < b.jump_sym && b.jump_sym <= newer_tag;
+    bool has = false;
+    int64_t term = 0;
+    if (ahead && b.seed[phase][older] && !across) {
+      has = true;
+      term = x + kHold[std::min(newer_tag - s, 8) - 1];
+    } else if (ahead && newer_tag - older_tag <= 8 && !across) {
+      const int d = s - older_tag;
+      if (newer_tag - older_tag == 4 && d >= 1 && d <= 3) {
+        has = true;
+        term = 2 * int64_t(x) + kInterp4[d - 1];
+      } else if (newer_tag - older_tag == 8 && d >= 1 && d <= 7) {
+        has = true;
+        term = 2 * int64_t(x) + kInterp8[d - 1];
+      }
+    } else if (!ahead && newer_tag < s && s - newer_tag <= 3 && newer_tag + 4 > num_data &&
+               !b.seed[phase][newer] && !b.seed[phase][older] && newer_tag - older_tag == 4 &&
+               !behind_jump(bank, older_tag, s)) {
+      has = true;
+      term = 2 * int64_t(x) + kExtrap3[s - newer_tag - 1];
+    } else {
+      const int held_entry = ahead ? older : newer;
+      const int hold = s - entry_time(bank, phase, held_entry);
+      const bool bridged = !own_bridged && b.seed[phase][held_entry];
+      if (hold >= 1 && !bridged) {
+        has = true;
+        term = x + kHold[std::min(hold, 8) - 1];
+      }
+    }
+    if (has) largest = any ? std::max(largest, term) : term;
+    any = any || has;
+  }
+  const bool none = b.time_valid && any && b.freq_level < -1024 && b.freq_level + 256 < largest;
+  return !none;
+}
+
 std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &desc,
-                                              bool time_interp) {
+                                              int time_interp) {
   const int log2n = desc.ctx.log2n;
   const int n = 1 << log2n;
   const int half = 3 * n / 8;
@@ -657,9 +743,14 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
   const int p = desc.pilot_phase;
   const int bank = desc.ctx.parity ? 1 : 0;
   const bool data = desc.kind == KIND_DATA;
-  const bool interp_on = time_interp && data;
   const Book &b = book_[bank];
   const int s = sym;
+  bool linear = time_interp == 1;
+  if (data && time_interp >= 2) {
+    linear = choose_linear(bank, s, desc.ctx.num_data);
+    (linear ? seen_.chosen_linear : seen_.chosen_none)++;
+  }
+  const bool interp_on = linear && data;
 
   // plan per pilot phase
   const int own = b.newest[s % 4];

@@ -68,8 +68,9 @@ class PilotEstimator {
   bool report(PilotReport &out, WindowMove *move = nullptr);
   int waiting_reports() const { return static_cast<int>(marks_.size()); }
 
-  // estimate stream of a request, planned from the bookkeeping as it stands
-  std::vector<ChestBeat> stream(int sym, const SlotDescriptor &desc, bool time_interp);
+  // estimate stream of a request, planned from the bookkeeping as it stands;
+  // time_interp is the register field (0 none, 1 linear, 2 or 3 chosen)
+  std::vector<ChestBeat> stream(int sym, const SlotDescriptor &desc, int time_interp);
 
   int reference_exponent(int bank) const { return ref_exp_[bank]; }
 
@@ -78,6 +79,8 @@ class PilotEstimator {
     long long extrapolated = 0;
     long long biased = 0;
     long long by_time = 0;
+    long long chosen_none = 0;
+    long long chosen_linear = 0;
   };
   const Seen &seen() const { return seen_; }
 
@@ -94,6 +97,9 @@ class PilotEstimator {
     bool jump_valid;
     int jump_sym;
     int jump_angle;
+    int freq_level;
+    int time_level;
+    bool time_valid;
   };
 
   struct Mark {
@@ -109,6 +115,7 @@ class PilotEstimator {
   int entry_time(int bank, int phase, int entry) const;
   bool behind_jump(int bank, int when, int now) const;
   void seed();
+  bool choose_linear(int bank, int s, int num_data) const;
   WindowMove track(const PilotReport &report, int log2n, int num_data);
   PilotReport make_report(int bank, int sym, int slot, int log2n);
 

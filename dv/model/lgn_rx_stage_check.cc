@@ -696,7 +696,7 @@ void StageCheck::request(const Event &event) {
   const int slot = static_cast<int>(field(event, "slot"));
   const int sym = static_cast<int>(field(event, "sym"));
   requests_seen_ = true;
-  time_interp.check((field(event, "time_interp") != 0) == time_interp_,
+  time_interp.check(field(event, "time_interp") == time_interp_,
                     "TIME_INTERP from the register writes differs: " + text(event));
   // a cut frame's requests carry the last transformed symbol in place of L
   for (Chain *chain : {&own_, &chained_}) {
@@ -707,7 +707,7 @@ void StageCheck::request(const Event &event) {
   }
   const SlotDescriptor &desc = desc_[slot & 3];
   if (hooks().stream) hooks().stream(slot, sym, chained_.streams[std::make_pair(slot, sym)]);
-  if (!time_interp_ && desc.kind == KIND_DATA) streams_without_interp++;
+  if (time_interp_ == 0 && desc.kind == KIND_DATA) streams_without_interp++;
 }
 
 void StageCheck::chest(const Event &event, Chain &chain, StageCount &count) {
@@ -718,7 +718,7 @@ void StageCheck::chest(const Event &event, Chain &chain, StageCount &count) {
   if (carrier == 0 && !requests_seen_) {
     chain.streams[key] = chain.estimator.stream(sym, descriptor(slot, &chain == &chained_),
                                                 time_interp_);
-    if (&chain == &own_ && !time_interp_ && desc_[slot & 3].kind == KIND_DATA)
+    if (&chain == &own_ && time_interp_ == 0 && desc_[slot & 3].kind == KIND_DATA)
       streams_without_interp++;
   }
   const auto found = chain.streams.find(key);
@@ -774,8 +774,9 @@ long long StageCheck::summary(FILE *file) const {
   const PilotEstimator::Seen &seen = own_.estimator.seen();
   fprintf(file,
           "model stage runs saw %lld extrapolated phases, %lld holds turned with a bias, %lld "
-          "reports with the residual across time\n",
-          seen.extrapolated, seen.biased, seen.by_time);
+          "reports with the residual across time, %lld data streams chosen linear and %lld "
+          "chosen without time interpolation\n",
+          seen.extrapolated, seen.biased, seen.by_time, seen.chosen_linear, seen.chosen_none);
   return total;
 }
 
@@ -812,7 +813,7 @@ void lgn_rx_stage_check_start(int num_ant, int n_max, int in_w, int time_interp,
                               int phase_jump) {
   if (stage_handle) lgn_stage::unsubscribe(stage_handle);
   stage_check().reset(new lgn::StageCheck(num_ant, n_max, in_w));
-  stage_check()->set_time_interp(time_interp != 0);
+  stage_check()->set_time_interp(time_interp);
   stage_check()->set_levels(static_cast<unsigned>(snr_low), static_cast<unsigned>(phase_jump));
   stage_handle = lgn_stage::subscribe([](const lgn_stage::Event &event) {
     if (stage_check()) stage_check()->event(event);
@@ -821,7 +822,7 @@ void lgn_rx_stage_check_start(int num_ant, int n_max, int in_w, int time_interp,
 
 void lgn_rx_stage_check_config(int time_interp, int snr_low, int phase_jump) {
   if (!stage_check()) return;
-  stage_check()->set_time_interp(time_interp != 0);
+  stage_check()->set_time_interp(time_interp);
   stage_check()->set_levels(static_cast<unsigned>(snr_low), static_cast<unsigned>(phase_jump));
 }
 

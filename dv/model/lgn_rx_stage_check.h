@@ -106,7 +106,7 @@ class StageCheck {
  public:
   StageCheck(int num_ant, int n_max, int in_w);
 
-  void set_time_interp(bool on) { time_interp_ = on; }
+  void set_time_interp(int setting) { time_interp_ = setting; }
   void model_job(const FftJob &job);
   void model_descriptor(int slot, const SlotDescriptor &desc);
   void set_levels(unsigned snr_low, unsigned phase_jump);
@@ -204,7 +204,7 @@ class StageCheck {
   bool armed_ = false;
   RxFft model_;
   SymbolBuffer buffer_;
-  bool time_interp_ = true;
+  int time_interp_ = 1;
   std::array<SlotDescriptor, 4> desc_;
   std::array<bool, 4> desc_valid_{{false, false, false, false}};
   int pass_exponent_[4][2] = {};

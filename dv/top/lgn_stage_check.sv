@@ -55,13 +55,13 @@ module lgn_stage_check
   endfunction
 
   function automatic void configure();
-    lgn_rx_stage_check_config(int'(frame[LGN_FRAME_TIME_INTERP_LSB]), int'(lock_level[15:0]),
+    lgn_rx_stage_check_config(int'(frame[LGN_FRAME_TIME_INTERP_LSB+:LGN_FRAME_TIME_INTERP_WIDTH]), int'(lock_level[15:0]),
                               int'(lock_level[31:16]));
   endfunction
 
   initial begin
     if (lgn_rx_mid_selftest(NUM_ANT, N_MAX, IN_W) != 0) $error("model self-test failed");
-    lgn_rx_stage_check_start(NUM_ANT, N_MAX, IN_W, int'(frame[LGN_FRAME_TIME_INTERP_LSB]),
+    lgn_rx_stage_check_start(NUM_ANT, N_MAX, IN_W, int'(frame[LGN_FRAME_TIME_INTERP_LSB+:LGN_FRAME_TIME_INTERP_WIDTH]),
                              int'(lock_level[15:0]), int'(lock_level[31:16]));
     lgn_stage_pkg::refresh();
   end

@@ -193,7 +193,7 @@ module lgn_stage_probe
     input logic                               chest_req_valid,
     input logic                               chest_req_ready,
     input chest_req_t                         chest_req,
-    input logic                               time_interp,
+    input logic [1:0]                         time_interp,
     input logic                               window_move_valid,
     input logic                               window_move_later,
     input lock_state_e                        lock_state,
