@@ -314,12 +314,14 @@ void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int i
   const int bank = job.ctx.parity ? 1 : 0;
   const Cplx16 y{re, im};
 
-  // preamble store
+  // Preamble store. The block that starts while both acquisition results
+  // are held is the seed block and takes them; any other drops them.
   if (job.kind == KIND_PREAMBLE) {
     if (!preamble_open_) {
       preamble_open_ = true;
       preamble_stored_ = false;
       seeded_ = false;
+      seed_block_ = cfo_ok_ && xcorr_ok_;
       cfo_ok_ = false;
       xcorr_ok_ = false;
     }
@@ -327,10 +329,11 @@ void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int i
     pre_exp_[ant] = exponent;
     pre_bank_ = bank;
     pre_log2n_ = log2n;
+    pre_guard_ = job.ctx.guard;
     if (last && ant == num_ant_ - 1) {
       preamble_open_ = false;
       preamble_stored_ = true;
-      if (cfo_ok_ && xcorr_ok_) seed();
+      if (seed_block_) seed();
     }
     return;
   }
@@ -368,14 +371,12 @@ void PilotEstimator::int_cfo(bool ok, int offset) {
   if (!ok) return;
   cfo_ok_ = true;
   cfo_offset_ = offset;
-  if (preamble_stored_ && !seeded_ && xcorr_ok_) seed();
 }
 
 void PilotEstimator::xcorr(bool ok, int offset) {
   if (!ok) return;
   xcorr_ok_ = true;
   xcorr_offset_ = offset;
-  if (preamble_stored_ && !seeded_ && cfo_ok_) seed();
 }
 
 void PilotEstimator::seed() {
@@ -383,9 +384,9 @@ void PilotEstimator::seed() {
   const int log2n = pre_log2n_;
   const int n = 1 << log2n;
   const int half = 3 * n / 8;
-  const int m = cfo_offset_;
-  const int d = xcorr_offset_;
+  const int back = n >> (5 + pre_guard_);
   seeded_ = true;
+  seen_.seeds++;
 
   int reference = pre_exp_[0];
   if (num_ant_ > 1 && pre_exp_[1] > reference) reference = pre_exp_[1];
@@ -396,12 +397,12 @@ void PilotEstimator::seed() {
   std::vector<std::array<Cplx16, 2>> walked(n / 4 + 1);
   for (int j = 0; j <= n / 4; j += 2) {
     const int k = 3 * j - half;
-    const int bin = ((k + m) % n + n) % n;
+    const int bin = (k % n + n) % n;
     for (int a = 0; a < num_ant_; a++) {
       Cplx16 v = least_squares(preamble_[size_t(bin / 2) * 2 + a], preamble_bits()[3 * j / 2] != 0,
                                23170);
       v = align(v, pre_exp_[a] - reference);
-      v = rotate(v, ramp_angle(int64_t(k) * d, log2n));
+      v = rotate(v, ramp_angle(int64_t(k) * back, log2n));
       walked[j][a] = v;
       if (j != 0 && j != n / 4) column(bank, j, 1, a) = v;
       if (j != 0) {

@@ -60,7 +60,6 @@ class PilotEstimator {
   // results that release the seed walk of the stored preamble
   void int_cfo(bool ok, int offset);
   void xcorr(bool ok, int offset);
-  bool seed_pending() const { return preamble_stored_ && !seeded_; }
 
   // Report of the oldest symbol whose blocks are all in, with the window move
   // that follows. Call it when the design reports, because a stream planned
@@ -80,6 +79,7 @@ class PilotEstimator {
     long long biased = 0;
     long long by_time = 0;
     long long chosen_none = 0;
+    long long seeds = 0;
     long long chosen_linear = 0;
   };
   const Seen &seen() const { return seen_; }
@@ -133,6 +133,8 @@ class PilotEstimator {
   std::array<int, 2> pre_exp_{{0, 0}};
   int pre_bank_ = 0;
   int pre_log2n_ = 0;
+  int pre_guard_ = 0;
+  bool seed_block_ = false;
   std::array<int, 2> ref_exp_{{0, 0}};
   std::array<Book, 2> book_;
 

@@ -86,6 +86,12 @@ int chest_selftest(int num_ant, int n_max, std::mt19937 &rng) {
     job.ctx.guard = guard;
     job.ctx.num_data = num_data;
     job.ctx.parity = true;
+
+    // the seed block is the preamble transform that follows both results
+    if (s < 0) {
+      estimator.int_cfo(true, 0);
+      estimator.xcorr(true, 0);
+    }
     for (int a = 0; a < num_ant; a++) {
       FftBlock block;
       block.ant = a;
@@ -104,17 +110,13 @@ int chest_selftest(int num_ant, int n_max, std::mt19937 &rng) {
             x = cplx(rng() & 1 ? 0.7071 : -0.7071, rng() & 1 ? 0.7071 : -0.7071);
           }
         }
-        const double phase = s < 0 ? -advance : advance * s - 2.0 * kPi * k * back / n;
+        const double phase = (s < 0 ? -advance : advance * s) - 2.0 * kPi * k * back / n;
         const cplx y = channel[a] * x * std::polar(amplitude, phase) + cplx(noise(rng), noise(rng));
         block.re.push_back(static_cast<int>(std::lround(y.real())));
         block.im.push_back(static_cast<int>(std::lround(y.imag())));
         block.bin.push_back(bin);
       }
       estimator.fft_block(job, block);
-    }
-    if (s < 0) {
-      estimator.int_cfo(true, 0);
-      estimator.xcorr(true, 0);
     }
 
     PilotReport report;

@@ -275,7 +275,6 @@ void StageCheck::event(const Event &event) {
       if (event.stream == lgn_stage::XCORR && field(event, "op") != 1) break;
       const bool ok = field(event, "ok") != 0;
       const int offset = static_cast<int>(field(event, "offset"));
-      const bool waiting = own_.estimator.seed_pending();
 
       // the chained path takes the front end model's results where there is one
       IntCfoResult integer{ok, offset};
@@ -292,7 +291,6 @@ void StageCheck::event(const Event &event) {
         own_.estimator.xcorr(ok, offset);
         chained_.estimator.xcorr(correlation.ok, correlation.offset);
       }
-      if (waiting && !own_.estimator.seed_pending()) seeds++;
       break;
     }
     case lgn_stage::PILOT:
@@ -770,7 +768,8 @@ long long StageCheck::summary(FILE *file) const {
   fprintf(file,
           "model stage runs saw %lld saturated jobs, %lld preamble seeds, %lld bad and %lld jump "
           "reports, %lld data streams without time interpolation\n",
-          saturated_jobs, seeds, bad_reports, jump_reports, streams_without_interp);
+          saturated_jobs, own_.estimator.seen().seeds, bad_reports, jump_reports,
+          streams_without_interp);
   const PilotEstimator::Seen &seen = own_.estimator.seen();
   fprintf(file,
           "model stage runs saw %lld extrapolated phases, %lld holds turned with a bias, %lld "

@@ -141,7 +141,6 @@ class StageCheck {
   long long saturated_jobs = 0;
   long long bad_reports = 0;
   long long jump_reports = 0;
-  long long seeds = 0;
   long long streams_without_interp = 0;
 
  private:
