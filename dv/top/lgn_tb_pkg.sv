@@ -485,7 +485,7 @@ package lgn_tb_pkg;
       word[TB_CFG_LOG2N_LSB+:LOG2N_W] = LOG2N_W'(log2n);
       word[TB_CFG_GUARD_LSB+:2] = 2'(guard);
       word[TB_CFG_ITER_LSB+:PASS_W] = PASS_W'(iterations);
-      word[TB_CFG_TIME_INTERP_BIT+:LGN_FRAME_TIME_INTERP_WIDTH] = LGN_FRAME_TIME_INTERP_WIDTH'(time_interp);
+      word[TB_CFG_TIME_INTERP_BIT+:TB_CFG_TIME_INTERP_WIDTH] = TB_CFG_TIME_INTERP_WIDTH'(time_interp);
       return word;
     endfunction
 
