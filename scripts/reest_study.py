@@ -44,8 +44,10 @@ def window_mean(values, half_width, own):
 
 def reestimate(y, h, noise, constellation, n, symbol, half_width=1, own=False,
                reliability_power=1.0, merge_into="current"):
-    """float_rx.reestimate with the candidates as options; the defaults are
-    the receiver's own algorithm."""
+    """Re-estimation from hard decisions, which the receiver used before its
+    soft symbols, with the candidates as options: each carrier's decided
+    point merged into the estimate with a weight from its reliability and
+    energy, then a mean over its neighbours."""
     k = y.shape[1]
     pilots = fr.pilot_mask(n, symbol)
     known = fr.pilot_values(k)
@@ -172,7 +174,10 @@ def measure(frames, channel_of):
         error, power = 0.0, 0.0
         for s, (carriers, sent) in enumerate(frame["sent"], start=1):
             h = channel_of(frame, s)
-            x, rho = fr.combine(frame["symbols"][s][:, carriers], h[:, carriers], frame["noise"])
+            noise = frame["noise"]
+            if isinstance(h, tuple):
+                h, noise = h
+            x, rho = fr.combine(frame["symbols"][s][:, carriers], h[:, carriers], noise)
             x = np.where(rho >= fr.RHO_FLOOR, x, 0.0)
             error += np.sum(np.abs(x - sent) ** 2)
             power += np.sum(np.abs(sent) ** 2)
@@ -218,15 +223,12 @@ def transmitted_fit(half_width, degree):
     return channel_of
 
 
-def check_baseline(frame):
-    """The study's baseline must be the receiver's own re-estimation."""
-    s = 1
-    args = (frame["symbols"][s], frame["pilot"][0][s], frame["noise"], frame["constellation"],
-            frame["n"], s)
-    ours = reestimate(*args)
-    theirs = fr.reestimate(*args, ITERATIONS)
-    if not np.allclose(ours, theirs):
-        raise SystemExit("study baseline differs from float_rx.reestimate")
+def soft(time_interp):
+    """The receiver's own soft-symbol re-estimation, with its pass noise."""
+    def channel_of(frame, s):
+        return fr.reestimate(frame["symbols"][s], frame["pilot"][time_interp][s], frame["noise"],
+                             frame["constellation"], frame["n"], s, ITERATIONS)
+    return channel_of
 
 
 def report(name, result):
@@ -239,7 +241,6 @@ def study_faded(runs):
         if not frames:
             print(f"{run}: no frame")
             return 1
-        check_baseline(frames[0])
         print(f"{run}: N {frames[0]['n']}, {len(frames)} frames")
         ideal = measure(frames, lambda f, s: f["ideal"][s])
         report("ideal channel knowledge", ideal)
@@ -249,8 +250,11 @@ def study_faded(runs):
             report(f"pilots only, time interpolation {t}", pilot_only[-1])
         print(f"  ideal channel knowledge over the better pilot-only estimate: "
               f"{ideal[0] - max(m[0] for m in pilot_only):+.2f} dB", flush=True)
+        for t in (0, 1):
+            report(f"soft symbols (the receiver's), time interpolation {t}",
+                   measure(frames, soft(t)))
         candidates = [
-            ("chosen (1 each side, own left out)", {}),
+            ("decisions, 1 each side, own left out", {}),
             ("2 each side", {"half_width": 2}),
             ("4 each side", {"half_width": 4}),
             ("8 each side", {"half_width": 8}),

@@ -198,6 +198,115 @@ def estimate(symbols, n, time_interp=True):
     return channel
 
 
+# error terms of the choice of time interpolation, log2 of the squared error
+# of each case relative to the time level, by its distance in symbols
+INTERP4 = np.log2(np.array([d * d * (4 - d) ** 2 / 1024 for d in range(1, 4)]))
+INTERP8 = np.log2(np.array([d * d * (8 - d) ** 2 / 1024 for d in range(1, 8)]))
+EXTRAP3 = np.log2(np.array([d * d * (d + 4) ** 2 / 1024 for d in range(1, 4)]))
+HOLD = np.log2(np.array([h * h / 16 for h in range(1, 9)]))
+
+
+def frequency_level(derotated, start, n):
+    """Deviation of the preamble estimate from a straight line over 12
+    carriers against its own level, in log2, with sums of magnitudes."""
+    k = active_carriers(n)
+    spectrum = np.fft.fft(derotated[:, start : start + n], axis=1)[:, bins(n)]
+    columns = np.arange(0, n // 4 + 1, 2)
+    values = spectrum[:, 3 * columns] / preamble_values(n)[3 * columns]
+    inner = values[:, 1:-1]
+    deviation = inner - (values[:, :-2] + values[:, 2:]) / 2.0
+
+    def magnitude(v):
+        return np.sum(np.abs(v.real) + np.abs(v.imag))
+
+    if magnitude(inner) == 0 or k < 3:
+        return np.inf
+    return 2.0 * np.log2(max(magnitude(deviation), 1e-30) / magnitude(inner))
+
+
+def time_levels(symbols, n):
+    """The time level after the report of each symbol: the change of the
+    stronger antenna's pilots over four symbols, the common phase taken out,
+    against their power, in log2, averaged by halves from report to report."""
+    count = symbols.shape[0]
+    pilots = pilot_values(active_carriers(n))
+    level, levels = None, []
+    for s in range(count):
+        if s >= 4:
+            q = s % 4
+            columns = np.arange(4 if q == 0 else q, n // 4 - 4 + q + 1, 4)
+            carriers = 3 * columns
+            new = symbols[s][:, carriers] / pilots[carriers]
+            old = symbols[s - 4][:, carriers] / pilots[carriers]
+            turn = np.exp(1j * np.angle(np.sum(new * np.conj(old))))
+            residual = np.sum(np.abs(new - old * turn)[:, 1:-1] ** 2, axis=1)
+            power = np.sum(np.abs(new)[:, 1:-1] ** 2, axis=1)
+            strong = int(np.argmax(power))
+            if power[strong] > 0:
+                x = np.log2(max(residual[strong], 1e-30) / power[strong])
+                level = x if level is None else level + (x - level) / 2.0
+        levels.append(level)
+    return levels
+
+
+def linear_term(s, phase, reported, last):
+    """The error term of one pilot phase in linear mode, or None, with every
+    symbol good: the pilot times of the phase up to the last report, the
+    preamble's seed before them."""
+    times = [t for t in range(reported + 1) if t % 4 == phase]
+    seed = -1
+    if len(times) >= 2:
+        newer, older, older_seed = times[-1], times[-2], False
+    elif len(times) == 1:
+        newer, older, older_seed = times[0], seed, True
+    else:
+        return None
+    if newer > s and older_seed:
+        return ("hold", newer - s)
+    if newer > s:
+        d = s - older
+        if newer - older == 4 and 1 <= d <= 3:
+            return ("interp4", d)
+        if newer - older == 8 and 1 <= d <= 7:
+            return ("interp8", d)
+        return None
+    if newer < s <= newer + 3 and newer + 4 > last and not older_seed and newer - older == 4:
+        return ("extrap", s - newer)
+    hold = s - newer
+    return ("hold", hold) if hold >= 1 else None
+
+
+def choose_linear(symbols, derotated, start, n, g, noise):
+    """Per symbol, whether linear time interpolation is taken: frequency-only
+    interpolation needs a time level, a frequency level 12 dB below the
+    estimate and 3 dB under the largest error that linear mode would make."""
+    last = symbols.shape[0] - 1
+    frequency = frequency_level(derotated, start, n)
+    levels = time_levels(symbols, n)
+    linear = np.ones(symbols.shape[0], dtype=bool)
+    for s in range(1, last + 1):
+        x = levels[min(s + 3, last)]
+        if x is None:
+            continue
+        terms = []
+        for phase in range(4):
+            case = linear_term(s, phase, min(s + 3, last), last)
+            if case is None:
+                continue
+            kind, d = case
+            if kind == "hold":
+                terms.append(x + HOLD[min(d, 8) - 1])
+            elif kind == "interp4":
+                terms.append(2 * x + INTERP4[d - 1])
+            elif kind == "interp8":
+                terms.append(2 * x + INTERP8[d - 1])
+            else:
+                terms.append(2 * x + EXTRAP3[d - 1])
+        if terms and frequency < -4.0 and frequency + 1.0 < max(terms):
+            linear[s] = False
+    return linear
+
+
 def combine(y, h, noise):
     """Noise-weighted MRC: the equalized point and the combined SNR rho per carrier."""
     rho = np.sum(np.abs(h) ** 2 / noise[:, None], axis=0)
@@ -222,33 +331,71 @@ def max_log(x, rho, constellation):
 RHO_FLOOR = 2.0 ** -6
 
 
+def soft_symbols(llr, constellation):
+    """Expected symbol and expected energy from max-log LLRs in nats, taking
+    the bits as independent, as the demapper's expected symbol does."""
+    m = 2 * (constellation + 1)
+    half = m // 2
+    t = np.tanh(llr / 2.0)
+    scale = [1 / np.sqrt(2), 1 / np.sqrt(10), 1 / np.sqrt(42)][constellation]
+
+    def axis(offset):
+        sign = t[:, offset]
+        if constellation == 0:
+            return sign, np.ones(len(t))
+        if constellation == 1:
+            t1 = t[:, offset + 1]
+            return sign * (2.0 + t1), 5.0 + 4.0 * t1
+        t1, t2 = t[:, offset + 1], t[:, offset + 2]
+        return sign * (4.0 + t1 * (2.0 + t2)), 21.0 + 16.0 * t1 + 4.0 * t2 + 8.0 * t1 * t2
+
+    level_i, energy_i = axis(0)
+    level_q, energy_q = axis(half)
+    return (level_i + 1j * level_q) * scale, (energy_i + energy_q) * scale ** 2
+
+
+def first_pass_noise(noise):
+    """A pass's noise variance is the noise plus the estimate's mean squared
+    error, taken for the first pass as that of one least-squares pilot."""
+    return noise * (1.0 + 9.0 / 16.0)
+
+
 def reestimate(y, h, noise, constellation, n, symbol, iterations):
-    """Decision-directed passes: every data carrier is a virtual pilot, decided
-    from its LLRs and merged with a weight from its reliability and the
-    decided point's energy, then each inner carrier takes the mean of its two
-    neighbours' merged values. The FFT windows here carry no back-off ramp,
-    so the neighbours need no turn."""
+    """Soft-symbol passes: every carrier is a virtual pilot at its expected
+    symbol xs (the pilots at their known value), and the new estimate of a
+    carrier is sum(Y conj(xs) + W h) / sum(W + abs(xs)^2) over its two
+    neighbours, with the prior weight W = 1 + var X. Each pass measures the
+    estimate's error at the interior pilots and raises the next pass's noise
+    variance by it. The FFT windows here carry no back-off ramp, so the
+    neighbours need no turn. Returns the estimate and the final pass's noise
+    variances."""
     k = y.shape[1]
     pilots = pilot_mask(n, symbol)
     known = pilot_values(k)
     data = ~pilots
+    interior = pilots.copy()
+    interior[0] = interior[-1] = False
+    variance = first_pass_noise(noise)
     for _ in range(iterations):
-        x, rho = combine(y, h, noise)
-        llr, nearest = max_log(x[data], rho[data], constellation)
-        decided = np.zeros(k, dtype=complex)
-        reliability = np.zeros(k)
-        decided[pilots] = known[pilots]
-        reliability[pilots] = 1.0
-        decided[data] = map_points(constellation, nearest)
-        reliability[data] = np.min(np.tanh(np.abs(llr) / 2.0), axis=1)
-        reliability[data] *= rho[data] >= RHO_FLOOR
-        energy = np.abs(decided) ** 2
-        weight = reliability * energy / (1.0 + energy)
-        virtual = y / decided[None, :]
-        merged = h + weight[None, :] * (virtual - h)
-        h = merged.copy()
-        h[:, 1:-1] = (merged[:, :-2] + merged[:, 2:]) / 2.0
-    return h
+        x, rho = combine(y, h, variance)
+        llr, _ = max_log(x[data], rho[data], constellation)
+        soft = np.zeros(k, dtype=complex)
+        energy = np.zeros(k)
+        soft[pilots] = known[pilots]
+        energy[pilots] = np.abs(known[pilots]) ** 2
+        soft[data], energy[data] = soft_symbols(llr, constellation)
+        reliable = rho[data] >= RHO_FLOOR
+        soft[data] = np.where(reliable, soft[data], 0.0)
+        energy[data] = np.where(reliable, energy[data], 1.0)
+        power = np.abs(soft) ** 2
+        prior = 1.0 + np.maximum(0.0, energy - power)
+        terms = y * np.conj(soft)[None, :] + prior[None, :] * h
+        weights = prior + power
+        h = terms / weights[None, :]
+        h[:, 1:-1] = (terms[:, :-2] + terms[:, 2:]) / (weights[:-2] + weights[2:])[None, :]
+        error = np.mean(np.abs(h[:, interior] - y[:, interior] / known[interior]) ** 2, axis=1)
+        variance = noise + np.maximum(0.0, error - 9.0 / 16.0 * noise)
+    return h, variance
 
 
 def load_channel(path, record):
@@ -302,7 +449,8 @@ def pilot_error(symbols, ideal, n):
 
 
 def frame_mer(symbols, channel, noise, frame):
-    """MER of the equalized data carriers and their bit errors."""
+    """MER of the equalized data carriers and their bit errors, with one
+    noise variance per antenna or one per symbol and antenna."""
     constellation = frame["constellation"]
     points = map_points(constellation, np.arange(1 << (2 * (constellation + 1))))
     error_power, signal_power, bit_errors, bits = 0.0, 0.0, 0, 0
@@ -310,7 +458,8 @@ def frame_mer(symbols, channel, noise, frame):
         carriers = np.array(frame["symbols"][s + 1]["carriers"])
         words = np.array(frame["symbols"][s + 1]["bits"])
         sent = map_points(constellation, words)
-        x, rho = combine(symbols[s][:, carriers], channel[s][:, carriers], noise)
+        variance = noise[s] if np.ndim(noise) == 2 else noise
+        x, rho = combine(symbols[s][:, carriers], channel[s][:, carriers], variance)
         x = np.where(rho >= RHO_FLOOR, x, 0.0)
         error_power += np.sum(np.abs(x - sent) ** 2)
         signal_power += np.sum(np.abs(sent) ** 2)
@@ -333,7 +482,8 @@ def main():
     parser.add_argument("samples")
     parser.add_argument("record")
     parser.add_argument("--iterations", type=int, default=0)
-    parser.add_argument("--time-interp", type=int, default=1)
+    parser.add_argument("--time-interp", type=int, default=1,
+                        help="0 frequency only, 1 linear, 2 chosen per symbol")
     parser.add_argument("--channel", help="the radio's true channel log, for the MER with "
                         "ideal channel knowledge")
     args = parser.parse_args()
@@ -350,13 +500,18 @@ def main():
             continue
         start, cfo, derotated = acquire(rx, n, g, frame["start"])
         symbols = demodulate(derotated, start, n, g, num_data)
-        channel = estimate(symbols, n, args.time_interp != 0)
         noise = noise_variance(derotated, start, n, g)
+        channel = estimate(symbols, n, args.time_interp != 0)
+        if args.time_interp >= 2:
+            linear = choose_linear(symbols, derotated, start, n, g, noise)
+            none = estimate(symbols, n, False)
+            channel[~linear] = none[~linear]
+        variances = np.zeros((num_data + 1, len(noise)))
         for s in range(1, num_data + 1):
-            channel[s] = reestimate(symbols[s], channel[s], noise, frame["constellation"], n, s,
-                                    args.iterations)
+            channel[s], variances[s] = reestimate(symbols[s], channel[s], noise,
+                                                  frame["constellation"], n, s, args.iterations)
 
-        mer, bit_errors, bits = frame_mer(symbols, channel, noise, frame)
+        mer, bit_errors, bits = frame_mer(symbols, channel, variances, frame)
         offset = start - (frame["start"] + g)
         results.append(mer)
         ideal_text = ""
