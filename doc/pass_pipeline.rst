@@ -209,7 +209,9 @@ symbol, and it drives both the CSI and the LLR scale.
 
 The steps below are exact. Antennas run a = 0 to A - 1 (A = 1 or 2).
 
-#. Noise scale. A noise variance of 0 is taken as 1. With
+#. Noise scale. The variance of the pass v'\ :sub:`a` (see Noise
+   variance of a pass under Re-estimation) stands for v\ :sub:`a` in this
+   step. A noise variance of 0 is taken as 1. With
    b = floor(log2 v\ :sub:`a`) and M the ten bits below the leading one
    (M = floor(v\ :sub:`a` 2^(15 - b) / 2^5) mod 1024), the variance is
    sigma\ :sub:`a`\ ^2 = (1 + M/1024) 2^(b + 8 + 2 e\ :sub:`h`) to within
@@ -363,9 +365,9 @@ to a 16-bit mantissa. C\ :sub:`x` is round(2^13 a).
 Expected symbol and reliability
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The reliability weights the virtual pilots of re-estimation. The expected
-symbol is not used there (the decision is), and is kept for the model's
-checks. They are computed from the 6-bit LLRs q of the used lanes, with
+The expected symbol is the soft symbol of re-estimation, and the lane
+values T below also give its expected energy there. The reliability is kept
+for the model's checks. They are computed from the 6-bit LLRs q of the used lanes, with
 T(q) = sign(q) Theta[abs(q)] and
 Theta[n] = min(255, round(256 tanh(n/4))) for n = 0 to 31, which is the
 expected value of 1 - 2b in Q0.8 for an LLR of q/2 nats.
@@ -390,97 +392,73 @@ smallest Theta[abs(q)] over the used lanes (0 to 255).
 Re-estimation
 -------------
 
-Every pass before the final one turns the demapper's decisions into a new
-channel estimate for the next pass. Each data carrier acts as a virtual
-pilot: the received value divided by the decided constellation point gives a
-least-squares estimate per antenna. It is merged into the current estimate
-with a weight from the carrier's reliability and the decided point's energy.
-The new estimate of a carrier is the mean of the merged values of its two
-neighbours, each turned by the phase step that the FFT window's early start
-puts between carriers, leaving out the carrier itself. Pilots take part at
-their known value with full reliability. The divide is a multiply by the
-conjugate of the decided point and by a table entry for the reciprocal of its
-energy.
+Every pass before the final one turns the demapper's soft symbols into a
+new channel estimate for the next pass. Each data carrier acts as a virtual
+pilot at its expected symbol, and each pilot at its known value. The new
+estimate of a carrier is a weighted mean over its two neighbours, each
+turned by the phase step that the FFT window's early start puts between
+carriers, of the virtual pilots and of the current estimate, in the soft
+least-squares form
 
-The carrier's own value is left out because a decision made from the
-carrier would otherwise be fed back into its own equalization, and the
-final pass would return the decisions of the previous pass with
-overconfident LLRs. It still comes back at about an eighth of the weight or
-less through its neighbours in later passes. The merge weight e/(1 + e) for a
-point of energy e (0.5 for a unit-energy point) treats the current estimate
-as about as good as a virtual pilot of unit energy, so that on a static
-channel, where the pilot estimate is already good, the iterations average
-two estimates instead of replacing one by the other, and inner points of
-16QAM and 64QAM, whose virtual pilots are noisier, count for less.
+  H\ :sub:`new` = sum (Y conj(X\ :sub:`s`) + W H) / sum (W + abs(X\ :sub:`s`)^2),
 
-Decisions
-~~~~~~~~~
+where X\ :sub:`s` is the expected symbol and W = 1 + var X is the prior
+weight of the current estimate, var X being the symbol's variance. A
+confident carrier (var X near 0) counts with its full energy against a
+prior of one unit-energy virtual pilot. An uncertain carrier has a small
+abs(X\ :sub:`s`) and a large variance, so it adds little to the numerator
+and mostly returns the current estimate. An erased or unreliable carrier
+has X\ :sub:`s` = 0 and returns the current estimate alone. The sums run
+over the antennas' common weights, so one reciprocal per carrier serves
+every antenna. The carrier's own value is left out of its window, so that
+its soft symbol is not fed back into its own equalization.
 
-The decision is taken from the signs of the pass's 6-bit LLR lanes
-(q >= 0 is bit 0), per axis, as an odd integer level l:
+Each pass also measures the mean squared error of the estimate it writes,
+at the pilot carriers, and sets the noise variance of the next pass from
+it (see Noise variance of a pass). A poor estimate therefore raises the
+variance that the demapper of the next pass uses, which lowers the LLRs
+and widens the variance of the soft symbols, so wrong decisions of a poor
+first estimate do not pull with full weight in later passes.
 
-.. list-table::
-   :header-rows: 1
+Soft symbol and weights
+~~~~~~~~~~~~~~~~~~~~~~~
 
-   * - constellation
-     - abs(l)
-   * - BPSK, QPSK
-     - 1
-   * - 16QAM
-     - 3 if the first Gray bit lane is >= 0, else 1
-   * - 64QAM
-     - first Gray bit >= 0: 7 if the second Gray bit lane is >= 0, else 5.
-       First Gray bit < 0: 1 if the second is >= 0, else 3
+Energies are unsigned integers in Q.10 (1024 is 1.0 on the waveform's
+unit-power scale). At a data carrier the soft symbol xi is the demapper's
+expected symbol (Q2.13, see Expected symbol and reliability), which is 0 on
+an erased or unreliable carrier. At a pilot carrier it is
+xi = (10923 (1 - 2 w[c]), 0), that is the pilot value 4/3 (1 - 2 w[c]), w
+being the pilot sequence bit used for the header soft values.
 
-l is negative when the axis's sign lane is negative. BPSK (the signaling
-symbol) has l\ :sub:`Q` = 0. The decided point is a (l\ :sub:`I` + j
-l\ :sub:`Q`) with the level scale a of the constellation. At a pilot
-carrier, l\ :sub:`I` = 1 - 2 w[c] (w being the pilot sequence bit used
-for the header soft values) and l\ :sub:`Q` = 0, whatever the LLRs.
+#. Power, P = floor((xi\ :sub:`re`\ ^2 + xi\ :sub:`im`\ ^2) / 2^16). At a
+   pilot P = 1820.
+#. Expected energy E. At a pilot E = 1820. At a data carrier, with the
+   lane values T(q) of the expected symbol (T0, T1 and T2 the sign, first
+   and second Gray bit lanes of an axis):
 
-With E = l\ :sub:`I`\ ^2 + l\ :sub:`Q`\ ^2, the factor
-R = round(2^14 / (a E)) (unsigned 16 bits) comes from the table below. At a
-pilot carrier R = 12288, which is 3/4 for the 4/3 boost.
+   .. list-table::
+      :header-rows: 1
 
-.. list-table:: Reciprocal table R
-   :header-rows: 1
+      * - constellation
+        - F per axis (Q.8 level energy)
+        - E
+      * - BPSK, QPSK
+        -
+        - 1024
+      * - 16QAM
+        - 1280 + 4 T1
+        - floor((F\ :sub:`I` + F\ :sub:`Q`) 26215 / 2^16)
+      * - 64QAM
+        - 5376 + 16 T1 + 4 T2 + floor(T1 T2 / 32)
+        - floor((F\ :sub:`I` + F\ :sub:`Q`) 6242 / 2^16)
 
-   * - constellation
-     - E: R
-   * - BPSK
-     - 1: 16384
-   * - QPSK
-     - 2: 11585
-   * - 16QAM
-     - 2: 25905, 10: 5181, 18: 2878
-   * - 64QAM
-     - 2: 53090, 10: 10618, 18: 5899, 26: 4084, 34: 3123, 50: 2124,
-       58: 1831, 74: 1435, 98: 1083
-
-Weight
-~~~~~~
-
-The reliability W (0 to 256) is the demapper's reliability (0 to 255) at a
-data carrier and 256 at a pilot. An unreliable carrier (the combiner's floor)
-and every data carrier of an erase request therefore have W = 0 and keep
-their current estimate as the merged value. The energy share
-Q = round(512 e / (1 + e)) of the point's energy e = a^2 E comes from the
-table below, and the merge weight is V = floor(W Q / 256) (0 to 358).
-
-.. list-table:: Energy share Q
-   :header-rows: 1
-
-   * - carrier
-     - E: Q
-   * - pilot (e = 16/9)
-     - 328
-   * - BPSK, QPSK
-     - 1 or 2: 256
-   * - 16QAM
-     - 2: 85, 10: 256, 18: 329
-   * - 64QAM
-     - 2: 23, 10: 98, 18: 154, 26: 196, 34: 229, 50: 278, 58: 297,
-       74: 327, 98: 358
+   F is 256 times the expected squared level of the axis, 5 + 4 T1 and
+   21 + 16 T1 + 4 T2 + 8 T1 T2 with T in units of 1.0, taking the bits as
+   independent. An axis without information (T = 0) gives E = 1024, the
+   mean energy of the constellation.
+#. Prior weight W = 1024 + max(0, E - P), the weight of the current
+   estimate (1 + var X), and the carrier's denominator D = W + P. W lies
+   between 1024 and 3413 and D between 1024 and 3413 (2844 at a pilot).
 
 Arithmetic per antenna
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -488,41 +466,118 @@ Arithmetic per antenna
 For carrier c and antenna a, with y and h as under Number formats and the
 estimate exponent e\ :sub:`h` of the same carrier:
 
-#. Conjugate product, t = y (l\ :sub:`I` - j l\ :sub:`Q`), integer
-   complex (20 bits per component).
-#. Scale, u = t R (36 bits per component).
-#. Alignment to the estimate's exponent, with s = e\ :sub:`y,a` -
-   e\ :sub:`h`. For s < 14, d = min(14 - s, 40) and
-   v = floor((u + 2^(d-1)) / 2^d). For s >= 14, v = u 2^min(s - 14, 18).
-   Then g = clamp(v, -2^17, 2^17 - 1) per component. g is the virtual-pilot
-   estimate in LSB of h at exponent e\ :sub:`h`.
-#. Merge, per component, m = h + floor((V (g - h) + 2^8) / 2^9), a
-   19-bit value (no clamp is needed).
-#. Smoothing over frequency. The FFT window starts G/8 samples early (see
-   the sequencer), which turns the estimate by -theta from one carrier to
-   the next, with theta = 2 pi (G/8) / N = pi / 16, pi / 32 and pi / 64 for
-   guard 1/4, 1/8 and 1/16 (the reserved guard code is taken as 1/16). With
-   C = round(2^15 cos theta) and S = round(2^15 sin theta) (32138 and 6393,
-   32610 and 3212, 32729 and 1608), A = m(c-1) + m(c+1) and
-   D = m(c+1) - m(c-1), for 0 < c < K - 1
+#. Conjugate product with the soft symbol, integer complex,
+   t\ :sub:`re` = y\ :sub:`re` xi\ :sub:`re` + y\ :sub:`im` xi\ :sub:`im`
+   and t\ :sub:`im` = y\ :sub:`im` xi\ :sub:`re` - y\ :sub:`re` xi\ :sub:`im`.
+#. Alignment to the estimate's exponent and to Q.10, with s = e\ :sub:`y,a`
+   - e\ :sub:`h`. For s >= 3, u = t 2^min(s - 3, 16). For s < 3,
+   d = min(3 - s, 40) and u = floor((t + 2^(d-1)) / 2^d). Then
+   u = clamp(u, -2^29, 2^29 - 1) per component. u is Y conj(xi) in LSB of
+   h at exponent e\ :sub:`h`, times 1024.
+#. Numerator term, n = u + W h per component (31 bits signed, no clamp
+   is needed).
+#. Window. The FFT window starts G/8 samples early (see the sequencer),
+   which turns the estimate by -theta from one carrier to the next, with
+   theta = 2 pi (G/8) / N = pi / 16, pi / 32 and pi / 64 for guard 1/4,
+   1/8 and 1/16 (the reserved guard code is taken as 1/16). With
+   C = round(2^15 cos theta) and S = round(2^15 sin theta) (32138 and
+   6393, 32610 and 3212, 32729 and 1608), A = n(c-1) + n(c+1) and
+   B = n(c+1) - n(c-1), for 0 < c < K - 1
 
-   h\ :sub:`new,re` = clamp(floor((A\ :sub:`re` C - D\ :sub:`im` S + 2^15) / 2^16), -32768, 32767),
+   N\ :sub:`re` = floor((A\ :sub:`re` C - B\ :sub:`im` S + 2^14) / 2^15),
 
-   h\ :sub:`new,im` = clamp(floor((A\ :sub:`im` C + D\ :sub:`re` S + 2^15) / 2^16), -32768, 32767),
+   N\ :sub:`im` = floor((A\ :sub:`im` C + B\ :sub:`re` S + 2^14) / 2^15),
 
-   which is the mean of m(c-1) e^(-j theta) and m(c+1) e^(j theta). The edge
-   carriers 0 and K - 1 are pilots and keep their own merged value,
-   h\ :sub:`new` = clamp(m, -32768, 32767), which feeds back no decision.
+   and Q = D(c-1) + D(c+1). N is the sum of n(c-1) e^(-j theta) and
+   n(c+1) e^(j theta). The edge carriers 0 and K - 1 are pilots and take
+   their own terms, N = n(c) and Q = D(c), which feed back no decision.
+#. Reciprocal of Q. With L = floor(log2 Q) and the mantissa
+   m = Q 2^(15 - L) (2^15 <= m < 2^16), r1 is formed from m as in step 11
+   of Combiner and equalizer, so r1 approximates 2^31 / m.
+#. New estimate, per component,
+   h\ :sub:`new` = clamp(floor((N r1 + 2^(15 + L)) / 2^(16 + L)), -32768, 32767),
+   which is N / Q.
 #. The word written to the other bank at address c holds
    h\ :sub:`new` of every antenna and the exponent e\ :sub:`h` of carrier
    c, unchanged.
 
-The noise variances of the descriptor stay valid for the new estimate
-because its exponent is unchanged. The pilot estimator gives one exponent
-per frame bank, so e\ :sub:`h` is the same on every carrier of a pass. An
-estimate stream whose exponent changed within a pass would have merged
-values of different exponents averaged without alignment (assertion
-``a_exponent_steady``).
+The pilot estimator gives one exponent per frame bank, so e\ :sub:`h` is
+the same on every carrier of a pass. An estimate stream whose exponent
+changed within a pass would have terms of different exponents summed
+without alignment (assertion ``a_exponent_steady``).
+
+Estimate error at the pilots
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interior pilots are the pilot carriers with 0 < c < K - 1. Their new
+estimate comes from the neighbours alone, so its difference to the pilot's
+own least-squares value measures the estimate's error plus the noise of one
+pilot. At each interior pilot and for each antenna:
+
+#. Pilot value, g = floor((9 u + 2^13) / 2^14) per component, with u from
+   step 2 above. This is Y / (4/3 (1 - 2 w[c])) in LSB of h.
+#. e = clamp(h\ :sub:`new` - g, -32768, 32767) per component.
+#. S\ :sub:`a` is the sum of e\ :sub:`re`\ ^2 + e\ :sub:`im`\ ^2 over the
+   interior pilots of the pass (unsigned, 40 bits).
+
+At the end of the pass, with n\ :sub:`p` = N/16 - 1 interior pilots for
+pilot phase 0 and N/16 otherwise, Z = round(2^16 / n\ :sub:`p`) and
+
+  M\ :sub:`a` = min(65535, floor(min(floor(S\ :sub:`a` / 2^8), 2^24 - 1) Z / 2^16)),
+
+M\ :sub:`a` is the mean squared difference in the unit of the noise
+variance (256 LSB^2 of h).
+
+.. list-table:: Z
+   :header-rows: 1
+
+   * - N
+     - pilot phase 0
+     - pilot phase 1, 2, 3
+   * - 32
+     - 65536
+     - 32768
+   * - 64
+     - 21845
+     - 16384
+   * - 128
+     - 9362
+     - 8192
+   * - 256
+     - 4369
+     - 4096
+   * - 512
+     - 2114
+     - 2048
+   * - 1024
+     - 1040
+     - 1024
+
+Noise variance of a pass
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The combiner of every pass, the final one included, uses the variance
+v'\ :sub:`a` in place of the descriptor's v\ :sub:`a` (step 1 of Combiner
+and equalizer). It is the noise variance plus the mean squared error of the
+pass's channel estimate, in the same unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pass number p
+     - v'\ :sub:`a`
+   * - 0
+     - min(65535, v\ :sub:`a` + floor(9 v\ :sub:`a` / 16))
+   * - 1 to 3
+     - min(65535, v\ :sub:`a` + max(0, M\ :sub:`a` - floor(9 v\ :sub:`a` / 16))),
+       with M\ :sub:`a` from pass p - 1
+
+For the first pass the estimate's error is taken as that of one
+least-squares pilot, 9/16 of the pilot report's noise variance. For a later
+pass M\ :sub:`a` holds the error of the smoothed estimate plus the noise of
+one pilot (9/16 of the noise variance), which is removed again. The CSI and
+the LLRs of every pass follow from v'. The quality mark stays on the pilot
+report's SNR.
 
 Choice of the algorithm
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -708,9 +763,13 @@ Without the turn, the mean of two neighbours shrinks the estimate by
 cos theta in every pass, which at guard 1/4 leaves the iterations no better
 than the pilots. A merge that smooths only the difference to the current
 estimate diverges over the passes, because a window without its centre has
-a negative response at some spacings. A soft expected symbol in place of the
-decision would need a reciprocal of its own energy, where the decision
-needs only a 16-entry table.
+a negative response at some spacings.
+
+The study above was made with decisions from the LLR signs and the merge
+weight of the reliability. The soft form that replaced it uses the same
+window and turn, with the expected symbol and its variance in place of the
+decision and its reliability, and one reciprocal per carrier that all
+antennas share. Its measured gain is given under Verification.
 
 Timing
 ------
@@ -879,16 +938,22 @@ Known limitations
 * A carrier's own observation returns into its estimate through its
   neighbours from the second non-final pass on, with about an eighth of
   the weight or less, so the final LLRs of a wrong decision are somewhat
-  overconfident. On the faded gain runs this lifts the final MER by 0.5 dB
-  at N = 256 and 0.3 dB at N = 512 above the bound of an estimate from
-  perfect decisions (see Choice of the algorithm).
+  overconfident. With decisions in place of soft symbols this lifted the
+  final MER of the faded gain runs by 0.5 dB at N = 256 and 0.3 dB at
+  N = 512 above the bound of an estimate from perfect decisions (see Choice
+  of the algorithm).
 * The iteration gain of 1.5 dB that the requirements set for 16QAM at
   1.6 kHz is not reached at N = 256, 512 or 1024. Perfect decisions would
   gain 0.83, 0.70 and 0.73 dB over the pilots on the same frames, because
   noise and intercarrier interference bound the MER of a one-tap
   equalizer.
-* The noise variances stay those of the pilot report in every pass, also
-  where re-estimation has made the estimate better than the pilots.
+* The first pass takes the estimate's error as that of one least-squares
+  pilot, whatever the pilot estimator did. A symbol whose pilots were held
+  or extrapolated is demapped in its first pass with a variance that is too
+  low, and only the later passes see its error.
+* The error of a pass's estimate is measured on N/16 pilots or fewer per
+  antenna, 15 or 16 at N = 256, so the variance of a later pass scatters by
+  about a quarter of its value from symbol to symbol.
 * An antenna in a deep null gets an estimate of a few LSB from
   re-estimation, which the combiner equalizes with the relative rounding
   error of its small scaled mantissa (see Combiner and equalizer).
