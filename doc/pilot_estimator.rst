@@ -90,8 +90,10 @@ Ports
      - clock, asynchronous active-low reset, synchronous datapath clear
    * - ``time_interp``
      - in
-     - register field, 1 for linear time interpolation and 0 for none,
-       read while a request is presented and sampled when it is accepted
+     - register field FRAME.TIME_INTERP: 0 for frequency interpolation
+       only, 1 for linear time interpolation, 2 or 3 for the unit's own
+       choice (see Choice of time interpolation), read while a request is
+       presented and sampled when it is accepted
    * - ``snr_low``, ``phase_jump``
      - in
      - LOCK_LEVEL.SNR_LOW (dB in Q8.8) and LOCK_LEVEL.PHASE_JUMP (angle),
@@ -212,6 +214,11 @@ Bookkeeping
      - ``cpe`` of the last good report
    * - ``jump_valid``, ``jump_sym``, ``jump_angle``
      - last phase jump of the frame: its symbol and its step
+   * - ``freq_level``
+     - F of Choice of time interpolation, 16 bits signed
+   * - ``time_level``, ``time_valid``
+     - X of Choice of time interpolation, 16 bits signed, and whether a
+       report has set it
 
 The time of an entry is its tag, or -1 for the seed, the preamble's place
 one symbol period before the signaling symbol. A pilot whose time is before
@@ -219,8 +226,8 @@ one symbol period before the signaling symbol. A pilot whose time is before
 symbol at or after ``jump_sym``.
 
 The seed walk resets the bank: tag[p][1] = p - 4 with the seed flag,
-tag[p][0] = p - 8, newest[p] = 1, ``reported`` = -1, and every other field
-0. Each report of symbol s with pilot phase q, written into entry e, sets
+tag[p][0] = p - 8, newest[p] = 1, ``reported`` = -1, ``freq_level`` to
+the F of its seed, and every other field 0. Each report of symbol s with pilot phase q, written into entry e, sets
 tag[q][e] = s, clears seed[q][e], sets ``reported`` = s and
 ``advance[s mod 8]``, and when the symbol is good also newest[q] = e,
 newest_cpe[q] and ``rate`` to its ``cpe``. A jump sets the jump fields,
@@ -228,7 +235,10 @@ and because the pilots of a jump symbol are sound (its SNR is not low), it
 also sets newest[q] = e with newest_cpe[q] = 0 and ``rate`` = 0, so the
 prediction starts again after the jump. A symbol marked for its SNR leaves
 newest[q] on the previous good pilot, which the next pilot of phase q does
-not overwrite. A hardware reset sets
+not overwrite. A report that qualifies for the time level (see Per-symbol report)
+with level x sets ``time_level`` to x when ``time_valid`` is 0, and
+otherwise to ``time_level`` + ((x - ``time_level``) >> 1), the difference
+taken in 17 bits, and sets ``time_valid``. A hardware reset sets
 ``reported`` to 255 and every other field to 0, so a request made before any
 seed is taken at once. ``clear`` leaves the bookkeeping as it is.
 
@@ -255,6 +265,19 @@ column j = 0, 2, .., N/4 and every antenna:
 #. S is rotated with t = k d.
 #. S is written to entry 1 of column j when 0 < j < N/4, and for j >= 2 the
    odd column j - 1 gets ((S(j-2) + S(j)) >> 1) per component.
+
+The walk also forms the frequency level F from the rotated values S(j)
+(16 bits per component, the values above). For every even j from 2 to
+N/4 - 2, every antenna and both components, with
+r = S(j) - ((S(j-2) + S(j+2)) >> 1) taken in 18 bits and abs() as
+magnitude, it sums A_r = sum of abs(r) and A_s = sum of abs(S(j)), and
+then sets
+
+  F = 2 (L(A_r) - L(A_s)),
+
+with L() of Per-symbol report and L(0) = 0, or F = 32767 when A_s = 0.
+The sums of magnitudes stand in for the sums of squares, so F needs no
+multiplier. F is in the bookkeeping when the walk ends.
 
 The ramp follows from the timing. With the coarse position as the preamble
 window start, the preamble's useful part starts d samples later, so the
@@ -291,13 +314,92 @@ Request
 ~~~~~~~
 
 A request is taken when the previous stream has left completely and the
-reports it depends on are in: for a data symbol with ``time_interp`` = 1 the
-reports up to min(s + 3, L), and otherwise the report of s. The sequencer
+reports it depends on are in: for a data symbol with ``time_interp`` other
+than 0 the reports up to min(s + 3, L), and otherwise the report of s. The sequencer
 asks for a stream only after the FFT of those symbols, so the wait is the
 report latency. ``chest_req_ready`` is a flip-flop that rises in the clock
 after such a request is presented. The request captures bank, log2n, guard,
 s, q, kind, sigma, the bank's E and ``time_interp``, and the plan below is
 formed from the bookkeeping at that moment.
+
+Choice of time interpolation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A data symbol's stream is formed in one of two modes: linear, which
+interpolates the pilots in time as the plan below gives, and none, which
+takes the columns of the symbol's own phase and the edges and leaves the
+rest to frequency interpolation. ``time_interp`` = 1 forces linear and 0
+forces none. With 2 or 3 the unit chooses for every data symbol, once for
+both antennas, by comparing the error that linear mode would make on the
+span that this symbol actually uses with the error of frequency
+interpolation over 12 carriers. The signaling symbol is always formed as
+described under Plan.
+
+Two levels in the bookkeeping of the bank feed the choice. Both are
+base-2 logarithms in 1/256 (Q8), formed with L() of Per-symbol report.
+
+* The frequency level F is set by the seed walk (see Preamble seed). It is
+  the power of the preamble estimate's deviation from a straight line over
+  12 carriers, relative to the estimate's own power. An echo of relative
+  power p at a delay of tau samples gives F of about
+  log2(p (1 - cos(12 pi tau / N))^2), so F measures the aliasing and the
+  curvature that frequency interpolation over the pilots of one symbol
+  would suffer, together with the preamble's noise.
+* The time level X is kept from the reports (see Per-symbol report). It is
+  the power of a carrier's change over four symbol periods, after the
+  common phase is taken out, relative to the power of its pilots.
+
+With x = X, the plan takes, for every pilot phase p, the case that linear
+mode gives (table under Plan) and from it the term e_p:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case of phase p in linear mode
+     - e_p
+   * - interpolation with T_n - T_o = 4, d = s - T_o
+     - 2 x + I4[d], I4 = -1748, -1536, -1748 for d = 1, 2, 3
+   * - interpolation with T_n - T_o = 8, d = s - T_o
+     - 2 x + I8[d], I8 = -1123, -724, -560, -512, -560, -724, -1123 for
+       d = 1 .. 7
+   * - extrapolation, d = s - T_n
+     - 2 x + X3[d], X3 = -1371, -724, -311 for d = 1, 2, 3
+   * - backward hold, h = T_n - s
+     - x + H[h]
+   * - forward hold, h = s - t_h >= 1, not bridged
+     - x + H[min(h, 8)], H = -1024, -512, -212, 0, 165, 300, 413, 512
+       for h = 1 .. 8
+   * - forward hold with h = 0, or bridged
+     - no term
+
+The tables are round(256 log2(v)) of the squared error of each case on a
+channel that turns by a constant rate, relative to the error that the level
+X measures: d^2 (D - d)^2 / 1024 for an interpolation over D symbols,
+d^2 (d + 4)^2 / 1024 for an extrapolation and h^2 / 16 for a hold. A
+linear error term (holds) grows with x and a quadratic one with 2 x, so a
+channel that changes slowly favours interpolation and penalizes holds far
+less than fast fading does.
+
+E_t is the largest e_p, 18 bits signed. The symbol takes mode none when
+all of these hold, and linear otherwise:
+
+* the time level is valid (``time_valid``),
+* at least one phase has a term,
+* F < -1024 (the frequency gate, a deviation 12 dB below the estimate),
+* F + 256 < E_t.
+
+The gate keeps mode none from a channel whose echoes the pilots of one
+symbol cannot resolve. Two equal paths 50 samples apart at N = 512 give
+F near +0.8 (in log2), and an echo 6 dB down at N/12 gives about -0.3, so
+both stay linear at any Doppler. The margin of 256 (a factor of 2) keeps
+linear mode where the two errors are close, because linear interpolation
+averages two pilots and so carries less noise. The preamble's noise enters
+F, so at a preamble SNR below about 12 dB the gate holds every symbol in
+linear mode. An echo near N/6 or N/3 samples, which only the 1/4 guard
+allows, turns by a whole cycle over 6 carriers and is not seen by F.
+
+The mode is fixed in the plan's first two clocks, before the cases of the
+table under Plan are formed, whatever ``time_interp`` is.
 
 Plan
 ~~~~
@@ -312,16 +414,16 @@ For each pilot phase p, with n = newest[p] (tag T_n), o the other entry
      - condition
      - value of a column
    * - backward hold
-     - data symbol, ``time_interp`` = 1, T_n > s, entry o is the seed, no
+     - data symbol, linear mode, T_n > s, entry o is the seed, no
        jump with s < J <= T_n
      - entry n turned by -A(s, T_n)
    * - interpolation
-     - ``time_interp`` = 1, T_n > s, T_n - T_o <= 8, no jump with
+     - linear mode, T_n > s, T_n - T_o <= 8, no jump with
        s < J <= T_n
      - o + ((w (n - o) + 4) >> 3), o turned by the jump angle when its time
        is before J and J <= s
    * - extrapolation
-     - data symbol, ``time_interp`` = 1, T_n < s <= T_n + 3,
+     - data symbol, linear mode, T_n < s <= T_n + 3,
        T_n + 4 > L, neither entry is the seed, T_n - T_o = 4, no jump with
        T_o < J <= s
      - o + ((w (n - o) + 4) >> 3), saturated
@@ -351,7 +453,7 @@ floating-point receiver does, and holds the last pilot forward when the two
 are not four symbols apart (a bad symbol between them, or the seed). A data
 symbol before the first pilot of a phase holds that pilot backward, because
 the pilot after it is still to come when the stream starts. A data symbol
-with ``time_interp`` = 0 uses only the columns of its own phase and the
+in the mode none uses only the columns of its own phase and the
 edges, and the signaling symbol uses every column, its own pilots and the
 seed held forward.
 
@@ -427,7 +529,7 @@ that drives the port).
      - 1 for c = K - 1
 
 The stream runs at one carrier per clock while ``chest_ready`` is high and
-stalls with it. The first beat is presented 56 to 59 clocks after the
+stalls with it. The first beat is presented 58 to 61 clocks after the
 request is taken (the bias sum takes one clock per advance), and about 20
 clocks later for each phase that the plan turns. Pilot writes of a later
 FFT block can take a memory clock, which delays the stream by at most that
@@ -678,6 +780,21 @@ first symbols of a frame the older pilot is the seed, whose odd columns are
 interpolated between even ones and which a coarse timing error beyond the
 guard spoils, so on a long echo at N = 256 the level of those symbols can
 still be several dB too high.
+
+Time level
+~~~~~~~~~~
+
+Each report also gives a level for the choice of time interpolation. With
+a* = 1 when the build has two antennas and L(Q_1) > L(Q_0), else 0 (the
+stronger antenna), the level is x = L(T_a*) - L(Q_a*), 16 bits signed,
+with L(0) = 0. The report qualifies for the time level of its bank when the
+symbol is good (see Quality mark), its older pilot is four periods back
+(t_old = s - 4) and is not the seed, no jump lies in t_old < J <= s, and
+Q_a* > 0. The bookkeeping then takes x as given under Bookkeeping. The
+residual t of T holds the change of the channel over the four periods
+after the measured advance is taken out, together with the noise of two
+pilots. On a static channel x therefore sits near the pilots' noise level,
+and under fading it rises with the Doppler.
 
 Quality mark
 ~~~~~~~~~~~~

@@ -248,8 +248,8 @@ head is judged from its second clock there.
   quality mark and the noise variance into its slot descriptor.
 * The signaling symbol runs one final pass as soon as it is ready. The
   header decoder is started with the frame context when the pass is issued.
-* Data symbol s runs once it is ready and, with time interpolation on,
-  once the pilot report of symbol min(s + 3, L) of its frame is in (with the
+* Data symbol s runs once it is ready and, with TIME_INTERP other than 0
+  (linear or the pilot estimator's own choice), once the pilot report of symbol min(s + 3, L) of its frame is in (with the
   last transformed symbol in place of L when the frame was cut), because the
   pilot estimator needs the marks of the symbols ahead. It runs
   ``iterations`` + 1 passes, the last one final. A symbol with a bad mark

@@ -35,8 +35,8 @@ package lgn_cofdm_regs_pkg;
   localparam int unsigned LGN_FRAME_ITERATIONS_LSB = 8;
   localparam int unsigned LGN_FRAME_ITERATIONS_WIDTH = 2;
   localparam int unsigned LGN_FRAME_TIME_INTERP_LSB = 12;
-  localparam int unsigned LGN_FRAME_TIME_INTERP_WIDTH = 1;
-  localparam logic [31:0] LGN_FRAME_RESET = 32'h00001328;
+  localparam int unsigned LGN_FRAME_TIME_INTERP_WIDTH = 2;
+  localparam logic [31:0] LGN_FRAME_RESET = 32'h00002328;
 
   localparam logic [11:0] LGN_REG_CFO_INIT = 12'h014;
   localparam int unsigned LGN_CFO_INIT_VALUE_LSB = 0;
@@ -273,7 +273,7 @@ package lgn_cofdm_regs_pkg;
       32'h4C470100,
       32'h00000CA2,
       32'h00000001,
-      32'h00001328,
+      32'h00002328,
       32'h00000000,
       32'h00000050,
       32'h84167840,
@@ -316,7 +316,7 @@ package lgn_cofdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000001,
-      32'h0000133F,
+      32'h0000333F,
       32'hFFFFFFFF,
       32'h0000FFFF,
       32'hFFFFFFFF,
