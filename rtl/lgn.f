@@ -43,6 +43,7 @@ rtl/fft/lgn_symbol_buffer.sv
 rtl/chest/lgn_pilot_pkg.sv
 rtl/chest/lgn_cordic.sv
 rtl/chest/lgn_pilot_write.sv
+rtl/chest/lgn_pilot_flatness.sv
 rtl/chest/lgn_pilot_book.sv
 rtl/chest/lgn_pilot_phasor.sv
 rtl/chest/lgn_pilot_plan.sv

@@ -46,6 +46,9 @@ package lgn_pkg;
   localparam int unsigned SHIFT_W = 8;
   localparam int unsigned XCORR_OFFSET_W = 10;
   localparam int unsigned PASS_W = 2;
+  // FRAME.TIME_INTERP: 0 frequency only, 1 linear, 2 and 3 chosen by the pilot estimator
+  localparam int unsigned TIME_INTERP_W = 2;
+  localparam logic [TIME_INTERP_W-1:0] TIME_INTERP_NONE = 2'd0;
   localparam int unsigned FRAME_CNT_W = 16;
 
   // external widths
@@ -333,7 +336,7 @@ package lgn_pkg;
     logic [LOG2N_W-1:0] log2n;
     guard_e guard;
     logic [PASS_W-1:0] iterations;
-    logic time_interp;
+    logic [TIME_INTERP_W-1:0] time_interp;
     logic signed [PHASE_W-1:0] cfo_init;
     logic [15:0] track_gain;
     agc_cfg_t agc;

@@ -8,6 +8,10 @@ module lgn_pilot_book
     input logic seed_valid,
     input logic seed_bank,
 
+    input logic   level_valid,
+    input logic   level_bank,
+    input level_t level_value,
+
     input logic                      mark_valid,
     input logic                      mark_bank,
     input logic        [  SYM_W-1:0] mark_sym,
@@ -18,6 +22,8 @@ module lgn_pilot_book
     input logic signed [ANGLE_W-1:0] mark_step,
     input logic signed [ANGLE_W-1:0] mark_advance,
     input logic                      mark_advance_ok,
+    input logic                      mark_level_ok,
+    input level_t                    mark_level,
 
     output book_t [1:0] book
 );
@@ -71,7 +77,14 @@ module lgn_pilot_book
             book[b].jump_sym   <= tag_t'({1'b0, mark_sym});
             book[b].jump_angle <= mark_step;
           end
+          if (mark_level_ok) begin
+            book[b].time_level <= book[b].time_valid ? level_t'(book[b].time_level + level_t'(
+                ((LEVEL_W + 1)'(mark_level) - (LEVEL_W + 1)'(book[b].time_level)) >>> 1)) : mark_level;
+            book[b].time_valid <= 1'b1;
+          end
         end
+        // the level comes some clocks after the seed walk has reset the book
+        if (level_valid && level_bank == 1'(b)) book[b].freq_level <= level_value;
       end
     end
   end

@@ -12,31 +12,31 @@ module lgn_pilot_estimator
     parameter type int_cfo_t = lgn_pkg::int_cfo_t,
     parameter type xcorr_rsp_t = lgn_pkg::xcorr_rsp_t
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        clear,
-    input  logic                        time_interp,
-    input  logic          [ NVAR_W-1:0] snr_low,
-    input  logic          [ANGLE_W-1:0] phase_jump,
-    input  logic                        fft_valid,
-    input  fft_beat_t                   fft,
-    input  fft_job_t                    fft_job,
-    input  logic                        fft_done_valid,
-    input  fft_done_t                   fft_done,
-    input  logic                        int_cfo_valid,
-    input  int_cfo_t                    int_cfo,
-    input  logic                        xcorr_valid,
-    input  xcorr_rsp_t                  xcorr,
-    input  logic                        chest_req_valid,
-    output logic                        chest_req_ready,
-    input  chest_req_t                  chest_req,
-    output logic                        chest_valid,
-    input  logic                        chest_ready,
-    output chest_beat_t                 chest,
-    output logic                        report_valid,
-    output pilot_report_t               report,
-    output logic                        window_move_valid,
-    output logic                        window_move_later
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              clear,
+    input  logic          [TIME_INTERP_W-1:0] time_interp,
+    input  logic          [       NVAR_W-1:0] snr_low,
+    input  logic          [      ANGLE_W-1:0] phase_jump,
+    input  logic                              fft_valid,
+    input  fft_beat_t                         fft,
+    input  fft_job_t                          fft_job,
+    input  logic                              fft_done_valid,
+    input  fft_done_t                         fft_done,
+    input  logic                              int_cfo_valid,
+    input  int_cfo_t                          int_cfo,
+    input  logic                              xcorr_valid,
+    input  xcorr_rsp_t                        xcorr,
+    input  logic                              chest_req_valid,
+    output logic                              chest_req_ready,
+    input  chest_req_t                        chest_req,
+    output logic                              chest_valid,
+    input  logic                              chest_ready,
+    output chest_beat_t                       chest,
+    output logic                              report_valid,
+    output pilot_report_t                     report,
+    output logic                              window_move_valid,
+    output logic                              window_move_later
 );
 
   localparam int unsigned NA = CFG.num_ant;
@@ -70,6 +70,12 @@ module lgn_pilot_estimator
   logic [SLOT_W-1:0] report_slot;
   logic [LOG2N_W-1:0] report_log2n;
   logic seed_busy;
+  logic seed_out_valid;
+  logic seed_out_bank;
+  logic [ADDR_W:0] seed_out_column;
+  logic [$clog2(MAX_ANT)-1:0] seed_out_ant;
+  logic [ADDR_W:0] seed_last_column;
+  chan_t seed_out_value;
 
   lgn_pilot_write #(
       .CFG        (CFG),
@@ -112,7 +118,35 @@ module lgn_pilot_estimator
       .report_log2n      (report_log2n),
       .report_final      (report_final),
       .seed_busy         (seed_busy),
-      .seed_start        (seed_start)
+      .seed_start        (seed_start),
+      .seed_out_valid    (seed_out_valid),
+      .seed_out_bank     (seed_out_bank),
+      .seed_out_column   (seed_out_column),
+      .seed_out_ant      (seed_out_ant),
+      .seed_last_column  (seed_last_column),
+      .seed_out_value    (seed_out_value)
+  );
+
+  // flatness of the preamble estimate for the choice of time interpolation
+  logic   level_valid;
+  logic   level_bank;
+  level_t level_value;
+
+  lgn_pilot_flatness #(
+      .CFG(CFG)
+  ) u_flatness (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .seed_valid (seed_out_valid),
+      .seed_bank  (seed_out_bank),
+      .seed_column(seed_out_column),
+      .seed_ant   (seed_out_ant),
+      .last_column(seed_last_column),
+      .seed_value (seed_out_value),
+      .level_valid(level_valid),
+      .level_bank (level_bank),
+      .level_value(level_value)
   );
 
   // reference exponent per bank
@@ -183,6 +217,8 @@ module lgn_pilot_estimator
   logic signed [ANGLE_W-1:0] report_out_step;
   logic signed [ANGLE_W-1:0] report_out_advance;
   logic report_out_advance_ok;
+  logic report_out_level_ok;
+  level_t report_out_level;
   logic [LOG2N_W-1:0] report_out_log2n;
   logic report_out_final;
 
@@ -215,6 +251,8 @@ module lgn_pilot_estimator
       .report_step      (report_out_step),
       .report_advance   (report_out_advance),
       .report_advance_ok(report_out_advance_ok),
+      .report_level_ok  (report_out_level_ok),
+      .report_level     (report_out_level),
       .report_log2n     (report_out_log2n),
       .report_final     (report_out_final)
   );
@@ -225,6 +263,9 @@ module lgn_pilot_estimator
       .rst_n          (rst_n),
       .seed_valid     (seed_start),
       .seed_bank      (exponent_ref_bank),
+      .level_valid    (level_valid),
+      .level_bank     (level_bank),
+      .level_value    (level_value),
       .mark_valid     (report_valid),
       .mark_bank      (report_out_bank),
       .mark_sym       (report.sym),
@@ -235,6 +276,8 @@ module lgn_pilot_estimator
       .mark_step      (report_out_step),
       .mark_advance   (report_out_advance),
       .mark_advance_ok(report_out_advance_ok),
+      .mark_level_ok  (report_valid && report_out_level_ok),
+      .mark_level     (report_out_level),
       .book           (book)
   );
 

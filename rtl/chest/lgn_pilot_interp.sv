@@ -9,7 +9,7 @@ module lgn_pilot_interp
     input logic clk,
     input logic rst_n,
     input logic clear,
-    input logic time_interp,
+    input logic [TIME_INTERP_W-1:0] time_interp,
 
     input  logic       req_valid,
     output logic       req_ready,
@@ -61,7 +61,7 @@ module lgn_pilot_interp
 
   // a data symbol waits for the marks of the symbols it interpolates towards
   always_comb begin
-    req_interp = time_interp && req.desc.kind == SYM_DATA;
+    req_interp = time_interp != TIME_INTERP_NONE && req.desc.kind == SYM_DATA;
     if (req_interp && req.desc.sym + SYM_W'(3) <= req.desc.ctx.num_data &&
         req.desc.sym <= SYM_W'(2 ** SYM_W - 4)) begin
       req_needed = lgn_pilot_pkg::tag_t'({1'b0, req.desc.sym}) + lgn_pilot_pkg::tag_t'(3);
@@ -96,7 +96,6 @@ module lgn_pilot_interp
       phase <= '0;
       sym <= '0;
       data_symbol <= 1'b0;
-      interpolate <= 1'b0;
       shift <= '0;
       back_off <= '0;
       exponent <= '0;
@@ -109,7 +108,6 @@ module lgn_pilot_interp
       phase <= req.desc.pilot_phase;
       sym <= req.desc.sym;
       data_symbol <= req.desc.kind == SYM_DATA;
-      interpolate <= time_interp && req.desc.kind == SYM_DATA;
       shift <= req.desc.shift;
       back_off <= CARRIER_W'(((CARRIER_W + 1)'(1) << req.desc.ctx.log2n) >> (5 + 32'(req.desc.ctx.guard)));
       exponent <= exponent_ref[req.desc.ctx.parity];
@@ -127,12 +125,13 @@ module lgn_pilot_interp
       .rst_n         (rst_n),
       .clear         (clear),
       .start         (accept),
-      .start_interp  (time_interp && req.desc.kind == SYM_DATA),
+      .start_mode    (time_interp),
       .start_data    (req.desc.kind == SYM_DATA),
       .start_sym     (req.desc.sym),
       .start_num_data(req.desc.ctx.num_data),
       .book          (book[bank]),
       .done          (plan_done),
+      .linear        (interpolate),
       .plan          (plan)
   );
 

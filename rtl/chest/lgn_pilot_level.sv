@@ -14,8 +14,10 @@ module lgn_pilot_level
     input report_acc_t [MAX_ANT-1:0] time_sum,
     input report_acc_t [MAX_ANT-1:0] signal_sum,
 
-    output logic [ NVAR_W-1:0]             snr_value,
-    output logic [MAX_ANT-1:0][NVAR_W-1:0] noise_value
+    output logic   [ NVAR_W-1:0]             snr_value,
+    output logic   [MAX_ANT-1:0][NVAR_W-1:0] noise_value,
+    output logic                             time_level_ok,
+    output level_t                           time_level
 );
 
   localparam int unsigned NA = CFG.num_ant;
@@ -82,6 +84,15 @@ module lgn_pilot_level
       signal_log[a]  <= log2_q8(signal_sum[a], signal_top[a]);
       noise_log[a]   <= log2_q8(noise_sum[a], noise_top[a]);
       time_log[a]    <= log2_q8(time_sum[a], time_top[a]) - log_t'(TIME_RESIDUAL_LOG2);
+    end
+
+    // change across time of the stronger antenna, for the choice of time interpolation
+    if (NA > 1 && signal_log[MAX_ANT-1] > signal_log[0]) begin
+      time_level_ok <= !signal_zero[MAX_ANT-1];
+      time_level <= level_t'(time_log[MAX_ANT-1] + log_t'(TIME_RESIDUAL_LOG2) - signal_log[MAX_ANT-1]);
+    end else begin
+      time_level_ok <= !signal_zero[0];
+      time_level <= level_t'(time_log[0] + log_t'(TIME_RESIDUAL_LOG2) - signal_log[0]);
     end
 
     // The residual across time only where it is less than half the one across the

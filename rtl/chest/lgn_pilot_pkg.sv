@@ -192,6 +192,49 @@ package lgn_pilot_pkg;
   localparam int unsigned HISTORY_SPAN = 4;
 
   typedef logic signed [TAG_W-1:0] tag_t;
+
+  // levels of the choice of time interpolation, log2 in 1/256
+  localparam int unsigned LEVEL_W = 16;
+  localparam int unsigned TERM_W = LEVEL_W + 2;
+  typedef logic signed [LEVEL_W-1:0] level_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+
+  // round(256 log2(v)) of the squared error of each linear-mode case
+  function automatic term_t hold_term(logic [3:0] span);
+    unique case (span)
+      4'd1: return -term_t'(1024);
+      4'd2: return -term_t'(512);
+      4'd3: return -term_t'(212);
+      4'd4: return term_t'(0);
+      4'd5: return term_t'(165);
+      4'd6: return term_t'(300);
+      4'd7: return term_t'(413);
+      default: return term_t'(512);
+    endcase
+  endfunction
+
+  function automatic term_t interp_term(logic wide, logic [2:0] offset);
+    if (!wide) return offset == 3'd2 ? -term_t'(1536) : -term_t'(1748);
+    unique case (offset)
+      3'd1, 3'd7: return -term_t'(1123);
+      3'd2, 3'd6: return -term_t'(724);
+      3'd3, 3'd5: return -term_t'(560);
+      default: return -term_t'(512);
+    endcase
+  endfunction
+
+  function automatic term_t extrap_term(logic [1:0] offset);
+    unique case (offset)
+      2'd1: return -term_t'(1371);
+      2'd2: return -term_t'(724);
+      default: return -term_t'(311);
+    endcase
+  endfunction
+
+  // frequency only needs a flat preamble estimate and a clear lead over linear
+  localparam int signed FREQ_GATE = -1024;
+  localparam int signed FREQ_MARGIN = 256;
+
   typedef logic [SPAN_W-1:0] span_t;
 
   typedef struct packed {
@@ -206,6 +249,9 @@ package lgn_pilot_pkg;
     logic jump_valid;
     tag_t jump_sym;
     logic signed [ANGLE_W-1:0] jump_angle;
+    level_t freq_level;
+    level_t time_level;
+    logic time_valid;
   } book_t;
 
   // the book is passed whole, and these read a few fields of it

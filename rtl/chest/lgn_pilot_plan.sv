@@ -6,14 +6,15 @@ module lgn_pilot_plan
     input logic rst_n,
     input logic clear,
 
-    input logic              start,
-    input logic              start_interp,
-    input logic              start_data,
-    input logic  [SYM_W-1:0] start_sym,
-    input logic  [SYM_W-1:0] start_num_data,
-    input book_t             book,
+    input logic                      start,
+    input logic  [TIME_INTERP_W-1:0] start_mode,
+    input logic                      start_data,
+    input logic  [        SYM_W-1:0] start_sym,
+    input logic  [        SYM_W-1:0] start_num_data,
+    input book_t                     book,
 
     output logic                         done,
+    output logic                         linear,
     output phase_plan_t [NUM_PHASES-1:0] plan
 );
 
@@ -22,6 +23,8 @@ module lgn_pilot_plan
 
   typedef enum logic [3:0] {
     PLAN_IDLE,
+    PLAN_COST,
+    PLAN_DECIDE,
     PLAN_CHOOSE,
     PLAN_BIAS,
     PLAN_BIAS_SCALE,
@@ -40,7 +43,13 @@ module lgn_pilot_plan
   tag_t now;
   tag_t num_data;
   logic interp;
+  logic automatic_mode;
   logic data;
+  term_t [NUM_PHASES-1:0] cost;
+  logic [NUM_PHASES-1:0] cost_valid;
+  term_t time_error;
+  logic time_error_valid;
+  logic frequency_only;
   logic signed [SPAN_W:0] hold_span[NUM_PHASES];
   logic signed [ANGLE_W-1:0] hold_rate[NUM_PHASES];
   logic own_reported;
@@ -92,6 +101,22 @@ module lgn_pilot_plan
   // columns apart; a bad symbol before its phase's first good pilot keeps the seed
   assign own_bridged = book.seed[now[1:0]][book.newest[now[1:0]]];
 
+  always_comb begin
+    time_error = '0;
+    time_error_valid = 1'b0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (cost_valid[p] && (!time_error_valid || cost[p] > time_error)) begin
+        time_error = cost[p];
+        time_error_valid = 1'b1;
+      end
+    end
+    frequency_only = book.time_valid && time_error_valid &&
+        book.freq_level < level_t'(FREQ_GATE) &&
+        term_t'(book.freq_level) + term_t'(FREQ_MARGIN) < time_error;
+  end
+
+  assign linear = interp;
+
   // control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,7 +126,9 @@ module lgn_pilot_plan
       state <= PLAN_IDLE;
     end else begin
       unique case (state)
-        PLAN_IDLE: if (start) state <= PLAN_CHOOSE;
+        PLAN_IDLE: if (start) state <= PLAN_COST;
+        PLAN_COST: state <= PLAN_DECIDE;
+        PLAN_DECIDE: state <= PLAN_CHOOSE;
         PLAN_CHOOSE: begin
           state <= PLAN_BIAS;
           phase <= '0;
@@ -144,9 +171,57 @@ module lgn_pilot_plan
     if (start) begin
       now <= tag_t'({1'b0, start_sym});
       num_data <= tag_t'({1'b0, start_num_data});
-      interp <= start_interp;
+      interp <= start_data && start_mode != TIME_INTERP_NONE;
+      automatic_mode <= start_data && start_mode[1];
       data <= start_data;
     end
+
+    // error of each phase in linear mode, from the case that linear mode would take
+    if (state == PLAN_COST) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        logic  newer;
+        logic  older;
+        tag_t  newer_tag;
+        tag_t  older_tag;
+        tag_t  held_time;
+        span_t held_span;
+        logic  ahead;
+        logic  across_jump;
+        logic  past_last;
+        logic  held_seed;
+        newer = book.newest[p];
+        older = !newer;
+        newer_tag = book.tag[p][newer];
+        older_tag = book.tag[p][older];
+        ahead = newer_tag > now;
+        across_jump = book.jump_valid && now < book.jump_sym && book.jump_sym <= newer_tag;
+        past_last = newer_tag < now && now - newer_tag <= tag_t'(3) &&
+            newer_tag + tag_t'(4) > num_data;
+        held_time = ahead ? entry_time(book, 2'(p), older) : entry_time(book, 2'(p), newer);
+        held_span = span_of(now, held_time);
+        held_seed = ahead ? book.seed[p][older] : book.seed[p][newer];
+        cost_valid[p] <= 1'b1;
+        if (ahead && book.seed[p][older] && !across_jump) begin
+          cost[p] <= term_t'(book.time_level) + hold_term(4'(newer_tag - now));
+        end else if (ahead && newer_tag - older_tag <= tag_t'(8) && !across_jump) begin
+          cost[p] <= (term_t'(book.time_level) <<< 1) +
+              interp_term(newer_tag - older_tag != tag_t'(4), 3'(now - older_tag));
+        end else if (past_last && !book.seed[p][newer] && !book.seed[p][older] &&
+                     newer_tag - older_tag == tag_t'(4) && !behind_jump(
+                book, older_tag, now
+            )) begin
+          cost[p] <= (term_t'(book.time_level) <<< 1) + extrap_term(2'(now - newer_tag));
+        end else begin
+          cost_valid[p] <= held_span != '0 && !(!own_bridged && held_seed);
+          cost[p] <= term_t'(book.time_level) + hold_term(
+              held_span > span_t'(8) ? 4'd8 : 4'(held_span)
+          );
+        end
+      end
+    end
+
+    // frequency only where the preamble estimate is flat and linear would err more
+    if (state == PLAN_DECIDE && automatic_mode) interp <= !frequency_only;
     // the book of the bank is read live, as no report of a symbol that a plan
     // reads can arrive while it runs, but the jump angle is held with the choice
     if (state == PLAN_CHOOSE) begin

@@ -34,6 +34,8 @@ module lgn_pilot_report
     output logic signed   [ANGLE_W-1:0] report_step,
     output logic signed   [ANGLE_W-1:0] report_advance,
     output logic                        report_advance_ok,
+    output logic                        report_level_ok,
+    output level_t                      report_level,
     output logic          [LOG2N_W-1:0] report_log2n,
     output logic                        report_final
 );
@@ -419,6 +421,7 @@ module lgn_pilot_report
   span_t old_span;
   span_t ref_span;
   logic old_turned;
+  logic old_seed;
   logic ref_turned;
   logic signed [ANGLE_W-1:0] advance;
   logic signed [ANGLE_W-1:0] predicted;
@@ -464,6 +467,7 @@ module lgn_pilot_report
     old_span <= span_of(now, old_time);
     ref_span <= span_of(now, ref_time);
     old_turned <= behind_jump(book[bank], old_time, now);
+    old_seed <= book[bank].seed[sym[1:0]][!entry];
     ref_turned <= behind_jump(book[bank], ref_time, now);
 
     advance <= cpe_angle - (old_turned ? book[bank].jump_angle : '0);
@@ -483,19 +487,23 @@ module lgn_pilot_report
   // noise and snr
   logic [NVAR_W-1:0] snr_value;
   logic [MAX_ANT-1:0][NVAR_W-1:0] noise_value;
+  logic time_level_ok;
+  level_t time_level;
 
   lgn_pilot_level #(
       .CFG(CFG)
   ) u_level (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .log2n      (log2n),
-      .phase_zero (sym[1:0] == '0),
-      .noise_sum  (noise_sum),
-      .time_sum   (time_sum),
-      .signal_sum (signal_sum),
-      .snr_value  (snr_value),
-      .noise_value(noise_value)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .log2n        (log2n),
+      .phase_zero   (sym[1:0] == '0),
+      .noise_sum    (noise_sum),
+      .time_sum     (time_sum),
+      .signal_sum   (signal_sum),
+      .snr_value    (snr_value),
+      .noise_value  (noise_value),
+      .time_level_ok(time_level_ok),
+      .time_level   (time_level)
   );
 
   // quality mark
@@ -533,6 +541,8 @@ module lgn_pilot_report
       report_advance_ok <= 1'b0;
       report_log2n <= '0;
       report_final <= 1'b0;
+      report_level_ok <= 1'b0;
+      report_level <= '0;
     end else if (clear) begin
       report_valid <= 1'b0;
     end else begin
@@ -555,6 +565,9 @@ module lgn_pilot_report
         report_advance_ok <= ref_span == span_t'(1) && !low && !misplaced;
         report_log2n <= log2n;
         report_final <= final_window;
+        // a good symbol four periods after a pilot of its own, with no jump between
+        report_level_ok <= good && time_level_ok && old_span == span_t'(4) && !old_seed && !old_turned;
+        report_level <= time_level;
       end
     end
   end

@@ -49,7 +49,14 @@ module lgn_pilot_write
     output logic               report_final,
 
     output logic seed_busy,
-    output logic seed_start
+    output logic seed_start,
+
+    output logic                          seed_out_valid,
+    output logic                          seed_out_bank,
+    output logic  [$clog2(CFG.n_max)-2:0] seed_out_column,
+    output logic  [  $clog2(MAX_ANT)-1:0] seed_out_ant,
+    output logic  [$clog2(CFG.n_max)-2:0] seed_last_column,
+    output chan_t                         seed_out_value
 );
 
   localparam int unsigned NA = CFG.num_ant;
@@ -628,6 +635,13 @@ module lgn_pilot_write
   always_comb begin
     for (int e = 0; e < 2 * NA; e++) bank_wr_data[e*ENTRY_W+:ENTRY_W] = write_data;
   end
+
+  assign seed_out_valid = rotated_valid && rotated_job.seed;
+  assign seed_out_bank = rotated_job.bank;
+  assign seed_out_column = rotated_job.column;
+  assign seed_out_ant = rotated_job.ant;
+  assign seed_last_column = last_column;
+  assign seed_out_value = rotated;
 
   assign edge_wr_valid = rotated_valid && rotated_job.write && rotated_job.at_edge && !rotated_job.seed;
   assign edge_wr_bank = rotated_job.bank;

@@ -71,7 +71,7 @@ module lgn_regs
   localparam logic [WordW-1:0] AddrCounter = WordW'('h100 >> 2);
 
   // configuration reset values
-  localparam logic [APB_DATA_W-1:0] FrameReset = 32'h0000_1328;
+  localparam logic [APB_DATA_W-1:0] FrameReset = 32'h0000_2328;
   localparam logic [APB_DATA_W-1:0] TrackReset = 32'h0000_0050;
   localparam logic [APB_DATA_W-1:0] AgcLevelReset = 32'h8416_7840;
   localparam logic [APB_DATA_W-1:0] AgcTimingReset = 32'h0020_4010;
@@ -83,7 +83,7 @@ module lgn_regs
   localparam logic [APB_DATA_W-1:0] LockPowerReset = 32'h0060_0078;
 
   // writable bits of each configuration word
-  localparam logic [APB_DATA_W-1:0] FrameMask = 32'h0000_133F;
+  localparam logic [APB_DATA_W-1:0] FrameMask = 32'h0000_333F;
   localparam logic [APB_DATA_W-1:0] TrackMask = 32'h0000_FFFF;
   localparam logic [APB_DATA_W-1:0] AgcTimingMask = 32'h003F_FFFF;
   localparam logic [APB_DATA_W-1:0] DetMask = 32'h03FF_00FF;
@@ -220,7 +220,7 @@ module lgn_regs
     cfg.log2n               = frame_word[3:0];
     cfg.guard               = guard_e'(frame_word[5:4]);
     cfg.iterations          = frame_word[9:8];
-    cfg.time_interp         = frame_word[12];
+    cfg.time_interp         = frame_word[13:12];
     cfg.cfo_init            = cfo_init_word;
     cfg.track_gain          = track_word[15:0];
     cfg.agc.target          = agc_level_word[7:0];

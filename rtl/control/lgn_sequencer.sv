@@ -683,7 +683,7 @@ module lgn_sequencer
       .rst_n           (rst_n),
       .clear           (clear),
       .iterations      (cfg.iterations),
-      .time_interp     (cfg.time_interp),
+      .time_interp     (cfg.time_interp != TIME_INTERP_NONE),
       .push_valid      (sched_push),
       .push_ready      (push_ready),
       .push_slot       (job_slot),
