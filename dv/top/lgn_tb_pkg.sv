@@ -479,16 +479,16 @@ package lgn_tb_pkg;
       this.apb = apb;
     endfunction
 
-    function logic [APB_DATA_W-1:0] cfg_word(int log2n, int guard, int iterations, bit time_interp);
+    function logic [APB_DATA_W-1:0] cfg_word(int log2n, int guard, int iterations, int time_interp);
       logic [APB_DATA_W-1:0] word = '0;
       word[TB_CFG_LOG2N_LSB+:LOG2N_W] = LOG2N_W'(log2n);
       word[TB_CFG_GUARD_LSB+:2] = 2'(guard);
       word[TB_CFG_ITER_LSB+:PASS_W] = PASS_W'(iterations);
-      word[TB_CFG_TIME_INTERP_BIT] = time_interp;
+      word[TB_CFG_TIME_INTERP_BIT+:TIME_INTERP_W] = TIME_INTERP_W'(time_interp);
       return word;
     endfunction
 
-    task configure(int log2n, int guard, int iterations, bit time_interp, output bit ok);
+    task configure(int log2n, int guard, int iterations, int time_interp, output bit ok);
       bit write_ok;
       bit enable_ok;
       apb.write(TB_REG_CFG, cfg_word(log2n, guard, iterations, time_interp), write_ok);

@@ -578,7 +578,7 @@ task automatic test_reset_hardware();
       end
     join_none
     if (round == 0) begin
-      expected = env.regs.cfg_word(log2n, guard, iterations, time_interp[0]);
+      expected = env.regs.cfg_word(log2n, guard, iterations, time_interp);
       env.apb.write(TB_REG_CFG, expected, ok);
       if (!ok || clock_count - start_clock != APB_CALL_CLOCKS)
         fail($sformatf(
@@ -717,7 +717,7 @@ task automatic test_reset_datapath();
     fail("frame not closed by one closing beat after the datapath reset");
 
   // registers and counters are kept
-  expected = env.regs.cfg_word(log2n, guard, iterations, time_interp[0]);
+  expected = env.regs.cfg_word(log2n, guard, iterations, time_interp);
   env.regs.read_cfg(value, ok);
   if (!ok || value != expected)
     fail($sformatf("FRAME reads 0x%08h after the datapath reset", value));

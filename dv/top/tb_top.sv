@@ -258,7 +258,7 @@ module tb_top;
     logic [APB_DATA_W-1:0] id;
     env.apb.read(TB_REG_ID, id, ok);
     if (!ok || id != TB_ID_VALUE) fail($sformatf("identification register reads 0x%08h", id));
-    env.regs.configure(frame_log2n, frame_guard, iterations, time_interp[0], ok);
+    env.regs.configure(frame_log2n, frame_guard, iterations, time_interp, ok);
     if (!ok) fail($sformatf("configuration write failed (%s)", env.apb.last_error));
   endtask
 
@@ -608,7 +608,7 @@ module tb_top;
     lgn_model_add_gap(1000);
     void'(lgn_model_add_frame(9, guard, pick_const(), 2, 0));
     env.wait_samples(lgn_model_symbol_start(first, 3));
-    env.regs.configure(9, guard, iterations, time_interp[0], ok);
+    env.regs.configure(9, guard, iterations, time_interp, ok);
     if (!ok) fail($sformatf("mid-frame configuration write failed (%s)", env.apb.last_error));
     env.regs.read_cfg(value, ok);
     if (!ok) fail("configuration read back failed");
@@ -733,7 +733,7 @@ module tb_top;
     env.board.hardware_reset();
     ctl.rst_n <= 1'b1;
     env.last_reset_sample = lgn_model_now();
-    expected = env.regs.cfg_word(log2n, guard, iterations, time_interp[0]);
+    expected = env.regs.cfg_word(log2n, guard, iterations, time_interp);
     begin
       longint start_clock = clock_count;
       env.apb.access(1'b1, TB_REG_CFG, expected, value, ok);
@@ -917,10 +917,10 @@ module tb_top;
     foreach (env.board.delivered[i]) delivered |= env.board.delivered[i] == last_small;
     env.wait_samples(lgn_model_frame_end(last_small) + 300);
     if (!delivered) $display("note: frame %0d not out before the size write", last_small);
-    env.regs.configure(9, guard, iterations, time_interp[0], ok);
+    env.regs.configure(9, guard, iterations, time_interp, ok);
     if (!ok) fail($sformatf("configuration write failed (%s)", env.apb.last_error));
     env.regs.read_cfg(value, ok);
-    if (!ok || value != env.regs.cfg_word(9, guard, iterations, time_interp[0]))
+    if (!ok || value != env.regs.cfg_word(9, guard, iterations, time_interp))
       fail($sformatf("configuration read back 0x%08h", value));
     if (lgn_model_now() >= lgn_model_frame_start(first_large))
       fail("size write came after the first N = 512 frame had started");

@@ -25,7 +25,7 @@ module tb_pilot_estimator #(
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic clear = 1'b0;
-  logic time_interp = 1'b1;
+  logic [TIME_INTERP_W-1:0] time_interp = TIME_INTERP_W'(1);
   logic [NVAR_W-1:0] snr_low = 16'h0600;
   logic [ANGLE_W-1:0] phase_jump = 16'h2000;
   logic window_move_valid;
@@ -148,6 +148,7 @@ module tb_pilot_estimator #(
   real path_re[MAX_ANT][3];
   real path_im[MAX_ANT][3];
   real doppler;
+  real path_doppler[3] = '{0.0, 0.0, 0.0};
   real amplitude;
   real noise_sigma;
   real antenna_gain[MAX_ANT] = '{1.0, 1.0};
@@ -161,7 +162,7 @@ module tb_pilot_estimator #(
     hr = 0.0;
     hi = 0.0;
     for (int p = 0; p < num_paths; p++) begin
-      phase = -2.0 * PI * k * path_delay[p] / n;
+      phase = -2.0 * PI * k * path_delay[p] / n + path_doppler[p] * sym;
       hr += path_re[ant][p] * $cos(phase) - path_im[ant][p] * $sin(phase);
       hi += path_re[ant][p] * $sin(phase) + path_im[ant][p] * $cos(phase);
     end
@@ -224,6 +225,9 @@ module tb_pilot_estimator #(
     bit jump_valid;
     int jump_sym;
     int jump_angle;
+    int freq_level;
+    int time_level;
+    bit time_valid;
   } book_model_t;
 
   book_model_t model_book[2];
@@ -246,6 +250,9 @@ module tb_pilot_estimator #(
     model_book[bank].jump_valid = 1'b0;
     model_book[bank].jump_sym = 0;
     model_book[bank].jump_angle = 0;
+    model_book[bank].freq_level = 0;
+    model_book[bank].time_level = 0;
+    model_book[bank].time_valid = 1'b0;
   endfunction
 
   function automatic void book_seed(bit bank);
@@ -371,6 +378,8 @@ module tb_pilot_estimator #(
   function automatic void model_seed(bit bank, int log2n, int guard, int m, int d);
     int n, half, k, bin;
     icplx_t v, previous[MAX_ANT];
+    icplx_t even[MAX_N/8+1][MAX_ANT];
+    longint residual_sum, value_sum;
     n = 1 << log2n;
     half = 3 * n / 8;
     model_ref[bank] = model_pre_exp[0];
@@ -390,8 +399,77 @@ module tb_pilot_estimator #(
           model_column[bank][j-1][1][a].im = (previous[a].im + v.im) >>> 1;
         end
         previous[a] = v;
+        even[j/2][a] = v;
       end
     end
+
+    // flatness of the seed over 12 carriers for the choice of time interpolation
+    residual_sum = 0;
+    value_sum = 0;
+    for (int j = 2; j <= n / 4 - 2; j += 2) begin
+      for (int a = 0; a < NA; a++) begin
+        int r_re, r_im;
+        r_re = even[j/2][a].re - ((even[j/2-1][a].re + even[j/2+1][a].re) >>> 1);
+        r_im = even[j/2][a].im - ((even[j/2-1][a].im + even[j/2+1][a].im) >>> 1);
+        residual_sum += (r_re < 0 ? -r_re : r_re) + (r_im < 0 ? -r_im : r_im);
+        value_sum += (even[j/2][a].re < 0 ? -even[j/2][a].re : even[j/2][a].re) +
+            (even[j/2][a].im < 0 ? -even[j/2][a].im : even[j/2][a].im);
+      end
+    end
+    model_book[bank].freq_level = value_sum == 0 ? 32767 :
+        2 * (log2_q8(residual_sum) - log2_q8(value_sum));
+  endfunction
+
+  // choice of time interpolation: the largest error term of linear mode against the flatness
+  int chosen_linear = 0;
+  int chosen_none = 0;
+
+  function automatic int hold_term(int span);
+    int table_value[8] = '{-1024, -512, -212, 0, 165, 300, 413, 512};
+    return table_value[(span > 8 ? 8 : span)-1];
+  endfunction
+
+  function automatic bit frequency_only(bit bank, int sym, int num_data, bit own_bridged);
+    int span4[3] = '{-1748, -1536, -1748};
+    int span8[7] = '{-1123, -724, -560, -512, -560, -724, -1123};
+    int extrap[3] = '{-1371, -724, -311};
+    int x, worst;
+    bit any;
+    x = model_book[bank].time_level;
+    any = 1'b0;
+    worst = 0;
+    for (int phase = 0; phase < 4; phase++) begin
+      bit newer, older, ahead, across, has;
+      int newer_tag, older_tag, held, span, term;
+      newer = model_book[bank].newest[phase];
+      older = !newer;
+      newer_tag = model_book[bank].tag[phase][newer];
+      older_tag = model_book[bank].tag[phase][older];
+      ahead = newer_tag > sym;
+      across = model_book[bank].jump_valid && sym < model_book[bank].jump_sym &&
+          model_book[bank].jump_sym <= newer_tag;
+      has = 1'b1;
+      if (ahead && model_book[bank].seed[phase][older] && !across) begin
+        term = x + hold_term(newer_tag - sym);
+      end else if (ahead && newer_tag - older_tag <= 8 && !across) begin
+        term = 2 * x + (newer_tag - older_tag == 4 ? span4[sym-older_tag-1] : span8[sym-older_tag-1]);
+      end else if (newer_tag < sym && sym - newer_tag <= 3 && newer_tag + 4 > num_data &&
+                   !model_book[bank].seed[phase][newer] && !model_book[bank].seed[phase][older] &&
+                   newer_tag - older_tag == 4 && !behind_jump(bank, older_tag, sym)) begin
+        term = 2 * x + extrap[sym-newer_tag-1];
+      end else begin
+        held = ahead ? entry_time(bank, phase, older) : entry_time(bank, phase, newer);
+        span = span_of(sym, held);
+        has = span != 0 && !(!own_bridged && model_book[bank].seed[phase][ahead ? older : newer]);
+        term = x + hold_term(span == 0 ? 1 : span);
+      end
+      if (has && (!any || term > worst)) begin
+        worst = term;
+        any   = 1'b1;
+      end
+    end
+    return model_book[bank].time_valid && any && model_book[bank].freq_level < -1024 &&
+        model_book[bank].freq_level + 256 < worst;
   endfunction
 
   // expected estimate stream
@@ -405,7 +483,8 @@ module tb_pilot_estimator #(
     return r;
   endfunction
 
-  function automatic void model_stream(slot_desc_t desc, bit interp_on);
+  function automatic void model_stream(slot_desc_t desc, int mode);
+    bit interp_on;
     int n, half, last, p, sym, weight, back;
     int anchors[$];
     icplx_t anchor_h[MAX_N/4+1][MAX_ANT];
@@ -425,9 +504,14 @@ module tb_pilot_estimator #(
     p = desc.pilot_phase;
     sym = desc.sym;
     bank = desc.ctx.parity;
-    interp_on = interp_on && desc.kind == SYM_DATA;
+    interp_on = mode != 0 && desc.kind == SYM_DATA;
     own = model_book[bank].newest[sym%4];
     own_bridged = model_book[bank].seed[sym%4][own];
+    if (mode >= 2 && desc.kind == SYM_DATA) begin
+      interp_on = !frequency_only(bank, sym, int'(desc.ctx.num_data), own_bridged);
+      if (interp_on) chosen_linear++;
+      else chosen_none++;
+    end
     own_rate = (!model_book[bank].seed[sym%4][own] && model_book[bank].tag[sym%4][own] == sym) ?
         model_book[bank].newest_cpe[sym%4] : model_book[bank].rate;
     // bias of the advances over the last report's span against its rate
@@ -894,6 +978,22 @@ module tb_pilot_estimator #(
     r.bad = low || jump;
     r.jump = jump;
     model_step.push_back(step);
+
+    // change across time of the stronger antenna, from a good symbol four periods
+    // after a pilot of its own
+    begin
+      int stronger, level;
+      bit qualifies;
+      stronger = (NA > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0])) ? 1 : 0;
+      level = log2_q8(d_sum[stronger]) - log2_q8(q_sum[stronger]);
+      qualifies = !r.bad && q_sum[stronger] != 0 && span_of(sym, old_time) == 4 &&
+          !model_book[bank].seed[q][!entry] && !behind_jump(bank, old_time, sym);
+      if (qualifies) begin
+        model_book[bank].time_level = model_book[bank].time_valid ?
+            model_book[bank].time_level + ((level - model_book[bank].time_level) >>> 1) : level;
+        model_book[bank].time_valid = 1'b1;
+      end
+    end
     model_book[bank].tag[q][entry] = sym;
     model_book[bank].seed[q][entry] = 1'b0;
     model_book[bank].reported = sym;
@@ -1195,7 +1295,7 @@ module tb_pilot_estimator #(
   int  truth_tail = 0;
   real truth_limit = 0.03;
 
-  task automatic check_stream(frame_t frame, int sym, bit interp_on, int abort_after = -1,
+  task automatic check_stream(frame_t frame, int sym, int interp_on, int abort_after = -1,
                               bit present_now = 1'b0);
     slot_desc_t desc;
     int n, half, count, reference, waits, bubbles;
@@ -1211,7 +1311,7 @@ module tb_pilot_estimator #(
     model_stream(desc, interp_on);
     reference = model_ref[frame.parity];
     scale = amplitude / (2.0 ** reference);
-    time_interp <= interp_on;
+    time_interp <= TIME_INTERP_W'(interp_on);
     if (!present_now) @(posedge clk);
     chest_req_valid <= 1'b1;
     chest_req.sym   <= SYM_W'(sym);
@@ -1388,7 +1488,7 @@ module tb_pilot_estimator #(
 
   // whole frame in the order the sequencer runs it
   // whole frame in the order the sequencer runs it, streams overlapping the FFTs they may overlap
-  task automatic run_frame(frame_t frame, bit interp_on, int hold_tail = 0);
+  task automatic run_frame(frame_t frame, int interp_on, int hold_tail = 0);
     send_symbol(frame, SYM_SIGNALING, 0);
     fork
       check_stream(frame, 0, interp_on);
@@ -1543,7 +1643,7 @@ module tb_pilot_estimator #(
     // random frames
     for (int f = 0; f < 6; f++) begin
       int log2n, shift;
-      bit interp_on;
+      int interp_on;
       log2n = 8 + int'($urandom % ($clog2(N_MAX) - 7));
       frame = new_frame(
           log2n,
@@ -1569,18 +1669,66 @@ module tb_pilot_estimator #(
         end
       end
       doppler   = real'($urandom % 30) / 1000.0;
-      interp_on = 1'($urandom % 2);
+      interp_on = int'($urandom % 3);
       $display(
-          "random frame %0d: N = %0d, guard %0d, L = %0d, m = %0d, d = %0d, %0d paths, time interpolation %0b",
+          "random frame %0d: N = %0d, guard %0d, L = %0d, m = %0d, d = %0d, %0d paths, time interpolation %0d",
           f, 1 << log2n, frame.guard, frame.num_data, frame.cfo, frame.timing, num_paths,
           interp_on);
-      truth_limit = interp_on ? 0.04 : 0.0;
+      truth_limit = interp_on == 1 ? 0.04 : 0.0;
       seed_frame(frame);
       run_frame(frame, interp_on);
       forget_reports();
     end
     doppler = 0.0;
     truth_limit = 0.03;
+
+    // automatic choice of time interpolation
+    begin
+      int linear_before, none_before;
+      $display("automatic time interpolation, static two paths, N = %0d", N_MAX);
+      two_path_channel();
+      path_delay[1] = 1.0;
+      noise_sigma = 0.01;
+      truth_limit = 0.0;
+      forget_reports();
+      linear_before = chosen_linear;
+      none_before = chosen_none;
+      frame = new_frame($clog2(N_MAX), GUARD_1_16, 1'b0, 14, 2, 3);
+      seed_frame(frame);
+      run_frame(frame, 2);
+      if (chosen_none != none_before || chosen_linear == linear_before)
+        fail($sformatf("static channel: %0d symbols without time interpolation",
+                       chosen_none - none_before));
+
+      $display("automatic time interpolation, two paths fading apart, N = %0d", N_MAX);
+      path_doppler[0] = 0.35;
+      path_doppler[1] = -0.35;
+      forget_reports();
+      none_before = chosen_none;
+      frame = new_frame($clog2(N_MAX), GUARD_1_16, 1'b1, 14, 2, 3);
+      seed_frame(frame);
+      run_frame(frame, 2);
+      if (chosen_none == none_before) fail("fading channel: no symbol without time interpolation");
+
+      // two equal paths N/8 apart alias over the pilots of one symbol
+      $display("automatic time interpolation, two equal paths N/8 apart, fading, N = %0d", N_MAX);
+      path_delay[1] = real'(N_MAX / 8);
+      for (int a = 0; a < MAX_ANT; a++) begin
+        path_re[a][1] = path_re[a][0];
+        path_im[a][1] = -path_im[a][0];
+      end
+      forget_reports();
+      none_before = chosen_none;
+      frame = new_frame($clog2(N_MAX), GUARD_1_8, 1'b0, 14, 2, 3);
+      seed_frame(frame);
+      run_frame(frame, 2);
+      if (chosen_none != none_before) fail("long echo: frequency only chosen");
+      path_doppler[0] = 0.0;
+      path_doppler[1] = 0.0;
+      noise_sigma = 0.0;
+      $display("automatic choice: %0d data streams linear, %0d frequency only", chosen_linear,
+               chosen_none);
+    end
 
     // noise
     $display("noise, N = %0d", N_MAX);
