@@ -285,7 +285,7 @@ unsigned later_pass_variance(unsigned noise_var, unsigned error) {
       std::min<int64_t>(65535, noise_var + std::max<int64_t>(0, int64_t(error) - pilot_part)));
 }
 
-Reestimate reestimate(const std::vector<ReestCarrier> &carriers, const unsigned pass_var[2]) {
+Reestimate reestimate(const std::vector<ReestCarrier> &carriers, const ReestPass &pass) {
   const int count = static_cast<int>(carriers.size());
   std::vector<Term> terms(count);
   for (int c = 0; c < count; c++) {
@@ -296,7 +296,6 @@ Reestimate reestimate(const std::vector<ReestCarrier> &carriers, const unsigned 
       xi_im = 0;
       energy = -1;
     } else {
-      for (int a = 0; a < 2; a++) in.noise_var[a] = pass_var[a];
       const PassResult r = pass_carrier(in);
       xi_re = r.expected_re;
       xi_im = r.expected_im;
@@ -337,7 +336,6 @@ Reestimate reestimate(const std::vector<ReestCarrier> &carriers, const unsigned 
   Reestimate out{};
   out.estimates.resize(count);
   uint64_t error_sum[2] = {0, 0};
-  int interior_pilots = 0;
   for (int c = 0; c < count; c++) {
     const ReestCarrier &rc = carriers[c];
     const double turn = M_PI / (16.0 * (1 << std::min(rc.guard, 2)));
@@ -348,7 +346,6 @@ Reestimate reestimate(const std::vector<ReestCarrier> &carriers, const unsigned 
     const int log_sum = floor_log2(weight_sum);
     const int64_t r1 = reciprocal(weight_sum << (15 - log_sum));
     const bool interior_pilot = rc.pilot && !edge;
-    interior_pilots += interior_pilot;
 
     Estimate &e = out.estimates[c];
     e = Estimate{};
@@ -381,13 +378,17 @@ Reestimate reestimate(const std::vector<ReestCarrier> &carriers, const unsigned 
     }
   }
 
-  // mean squared error per antenna and the next pass's variance
-  const int64_t z = interior_pilots > 0 ? std::lround(65536.0 / interior_pilots) : 0;
+  // mean squared error per antenna over the interior pilots of the phase,
+  // and the next pass's variance
+  const int n = 1 << pass.log2n;
+  const int interior_pilots = pass.pilot_phase == 0 ? n / 16 - 1 : n / 16;
+  const int64_t z = std::lround(65536.0 / interior_pilots);
   const int num_ant = count > 0 ? carriers[0].in.num_ant : 0;
   for (int a = 0; a < num_ant; a++) {
-    const int64_t mean = std::min<int64_t>(static_cast<int64_t>(error_sum[a] >> 8), (int64_t(1) << 24) - 1);
+    const int64_t mean =
+        std::min<int64_t>(static_cast<int64_t>(error_sum[a] >> 8), (int64_t(1) << 24) - 1);
     out.error[a] = static_cast<unsigned>(std::min<int64_t>(65535, floor_shift(mean * z, 16)));
-    out.noise_var_next[a] = later_pass_variance(carriers[0].in.noise_var[a] & 0xFFFF, out.error[a]);
+    out.noise_var_next[a] = later_pass_variance(pass.noise_var[a] & 0xFFFF, out.error[a]);
   }
   return out;
 }
@@ -406,15 +407,9 @@ lgn::Reestimate &reest_results() {
   return results;
 }
 
-// the variance of the pass to run, or the first pass's rule when none is given
-struct PassVariance {
-  bool given = false;
-  unsigned value[2] = {0, 0};
-};
-
-PassVariance &reest_variance() {
-  static PassVariance variance;
-  return variance;
+lgn::ReestPass &reest_pass() {
+  static lgn::ReestPass pass{};
+  return pass;
 }
 
 // noise variance field: sigma^2 = 256 v 2^(2 e_h) in the units of abs(Y)^2
@@ -434,20 +429,21 @@ extern "C" {
 void lgn_reest_begin() {
   reest_carriers().clear();
   reest_results() = lgn::Reestimate{};
-  reest_variance() = PassVariance{};
 }
 
-// the combiner variance v' of the pass, as the previous pass returned it
-void lgn_reest_pass_variance(int variance0, int variance1) {
-  reest_variance().given = true;
-  reest_variance().value[0] = static_cast<unsigned>(variance0) & 0xFFFF;
-  reest_variance().value[1] = static_cast<unsigned>(variance1) & 0xFFFF;
+// the descriptor's noise variances v, N and the pilot phase of the pass
+void lgn_reest_pass(int noise_var0, int noise_var1, int log2n, int pilot_phase) {
+  reest_pass().noise_var[0] = static_cast<unsigned>(noise_var0) & 0xFFFF;
+  reest_pass().noise_var[1] = static_cast<unsigned>(noise_var1) & 0xFFFF;
+  reest_pass().log2n = log2n;
+  reest_pass().pilot_phase = pilot_phase & 3;
 }
 
 int lgn_pass_first_variance(int noise_var) {
   return static_cast<int>(lgn::first_pass_variance(static_cast<unsigned>(noise_var) & 0xFFFF));
 }
 
+// here noise_var is the pass's variance v', which the combiner uses
 void lgn_reest_carrier(int num_ant, int constellation, int guard, int erase, int pilot,
                        int pilot_bit, int y_re0, int y_im0, int y_re1, int y_im1, int y_exp0, int y_exp1,
                        int h_re0, int h_im0, int h_re1, int h_im1, int h_exp, int noise_var0,
@@ -475,17 +471,7 @@ void lgn_reest_carrier(int num_ant, int constellation, int guard, int erase, int
   reest_carriers().push_back(c);
 }
 
-void lgn_reest_run() {
-  unsigned variance[2] = {0, 0};
-  const std::vector<lgn::ReestCarrier> &carriers = reest_carriers();
-  for (int a = 0; a < 2; a++) {
-    if (reest_variance().given)
-      variance[a] = reest_variance().value[a];
-    else if (!carriers.empty())
-      variance[a] = lgn::first_pass_variance(carriers[0].in.noise_var[a] & 0xFFFF);
-  }
-  reest_results() = lgn::reestimate(carriers, variance);
-}
+void lgn_reest_run() { reest_results() = lgn::reestimate(reest_carriers(), reest_pass()); }
 
 // part 0 is the real and 1 the imaginary component
 int lgn_reest_result(int carrier, int ant, int part) {
@@ -496,7 +482,7 @@ int lgn_reest_result(int carrier, int ant, int part) {
 // the mean squared error M of the pass and the next pass's variance v'
 int lgn_reest_error(int ant) { return static_cast<int>(reest_results().error[ant & 1]); }
 
-int lgn_reest_next_variance(int ant) {
+int lgn_reest_next_noise(int ant) {
   return static_cast<int>(reest_results().noise_var_next[ant & 1]);
 }
 

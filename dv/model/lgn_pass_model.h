@@ -41,7 +41,7 @@ struct PassResult {
 PassResult pass_carrier(const PassCarrier &in);
 
 // one carrier of a non-final pass, with the pilot sequence bit at pilots;
-// in.noise_var holds the descriptor's noise variance
+// in.noise_var holds the pass's variance v'
 struct ReestCarrier {
   PassCarrier in;
   bool pilot;
@@ -69,7 +69,14 @@ unsigned first_pass_variance(unsigned noise_var);
 // variance of a later pass from the error measured by the pass before
 unsigned later_pass_variance(unsigned noise_var, unsigned error);
 
-Reestimate reestimate(const std::vector<ReestCarrier> &carriers, const unsigned pass_var[2]);
+// the symbol's descriptor as the pass sees it
+struct ReestPass {
+  unsigned noise_var[2];
+  int log2n;
+  int pilot_phase;
+};
+
+Reestimate reestimate(const std::vector<ReestCarrier> &carriers, const ReestPass &pass);
 
 }  // namespace lgn
 

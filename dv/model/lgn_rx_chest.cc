@@ -315,15 +315,18 @@ void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int i
   const Cplx16 y{re, im};
 
   // Preamble store. The block that starts while both acquisition results
-  // are held is the seed block and takes them; any other drops them.
+  // are held is the seed block, and the walk drops them when it starts; any
+  // other block drops them at its first beat.
   if (job.kind == KIND_PREAMBLE) {
     if (!preamble_open_) {
       preamble_open_ = true;
       preamble_stored_ = false;
       seeded_ = false;
       seed_block_ = cfo_ok_ && xcorr_ok_;
-      cfo_ok_ = false;
-      xcorr_ok_ = false;
+      if (!seed_block_) {
+        cfo_ok_ = false;
+        xcorr_ok_ = false;
+      }
     }
     if (bin % 2 == 0) preamble_[size_t(bin / 2) * 2 + ant] = y;
     pre_exp_[ant] = exponent;
@@ -387,6 +390,8 @@ void PilotEstimator::seed() {
   const int back = n >> (5 + pre_guard_);
   seeded_ = true;
   seen_.seeds++;
+  cfo_ok_ = false;
+  xcorr_ok_ = false;
 
   int reference = pre_exp_[0];
   if (num_ant_ > 1 && pre_exp_[1] > reference) reference = pre_exp_[1];

@@ -364,7 +364,13 @@ std::vector<PassResult> RxModel::final_pass(int slot, const SlotDescriptor &d,
       reest[c].pilot_bit = w[c] != 0;
       reest[c].guard = d.ctx.guard;
     }
-    const Reestimate next = reestimate(reest, variance);
+    for (int c = 0; c < k; c++)
+      for (int a = 0; a < num_ant_; a++) reest[c].in.noise_var[a] = variance[a];
+    ReestPass descriptor{};
+    descriptor.log2n = d.ctx.log2n;
+    descriptor.pilot_phase = d.sym % 4;
+    for (int a = 0; a < num_ant_; a++) descriptor.noise_var[a] = d.noise_var[a] & 0xFFFF;
+    const Reestimate next = reestimate(reest, descriptor);
     reestimates_[slot * 4 + pass + 1] = next.estimates;
     for (int c = 0; c < k; c++) {
       for (int a = 0; a < num_ant_; a++) {

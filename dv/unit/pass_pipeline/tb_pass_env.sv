@@ -69,12 +69,6 @@ module tb_pass_env
     int ant,
     int part
   );
-  import "DPI-C" function void lgn_reest_pass_variance(
-    int variance0,
-    int variance1
-  );
-  import "DPI-C" function int lgn_reest_next_variance(int ant);
-  import "DPI-C" function int lgn_pass_first_variance(int noise_var);
 
   // dut
   logic        clear;
@@ -412,7 +406,7 @@ module tb_pass_env
   task automatic make_symbol(int index, scene_e scene, int log2n, int constellation, bit signaling,
                              int iterations, bit erase);
     int n, k, half, slot, sym, phase, h_exp, delay, guard;
-    int y_exp[2], noise_var[2], pass_var[2];
+    int y_exp[2], noise_var[2];
     real variance[2];
     real gain[2];
     real path_re[2][2], path_im[2][2];
@@ -539,14 +533,10 @@ module tb_pass_env
 
     // every pass in order: its combiner and demapper results, and the
     // estimate a non-final pass writes for the next one
-    for (int a = 0; a < 2; a++) pass_var[a] = lgn_pass_first_variance(noise_var[a]);
     for (int p = 0; p <= iterations; p++) begin
       bit final_pass;
       final_pass = (p == iterations);
-      if (!final_pass) begin
-        lgn_reest_begin();
-        lgn_reest_pass_variance(pass_var[0], pass_var[1]);
-      end
+      if (!final_pass) lgn_reest_begin();
       for (int c = 0; c < k; c++) begin
         int yr[2], yi[2], hr[2], hi[2];
         comb_result_t  comb;
@@ -557,10 +547,10 @@ module tb_pass_env
           hr[a] = h_re[c][a];
           hi[a] = h_im[c][a];
         end
-        comb = combine(NA, yr, yi, y_exp, hr, hi, h_exp, pass_var);
+        comb = combine(NA, yr, yi, y_exp, hr, hi, h_exp, noise_var);
         dm   = demap(comb, constellation, erase);
         if (comb.reliable && !erase)
-          check_float(yr, yi, y_exp, hr, hi, h_exp, pass_var, constellation, comb, dm);
+          check_float(yr, yi, y_exp, hr, hi, h_exp, noise_var, constellation, comb, dm);
         comb_expect.push_back('{carrier: c, result: comb});
         demap_expect.push_back('{carrier: c, result: dm});
         if (!final_pass) begin
@@ -596,7 +586,6 @@ module tb_pass_env
         key = 4 * log2n + constellation;
         reest_symbols[key] = reest_symbols.exists(key) ? reest_symbols[key] + 1 : 1;
         lgn_reest_run();
-        for (int a = 0; a < 2; a++) pass_var[a] = lgn_reest_next_variance(a);
         for (int c = 0; c < k; c++) begin
           write_expect_t expected;
           expected.bank    = p % 2;
