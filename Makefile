@@ -61,7 +61,7 @@ mer: tools-check
 
 # the same targets on the short runs of fixed seeds that CI runs
 mer-ci: tools-check
-	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer-ci --only mer_sweep_ci_,mer_gain_ci_ --jobs $(shell nproc)
+	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer-ci --only mer_sweep_ci_,mer_gain_ci_,mer_ti_ci_,mer_dr1 --jobs $(shell nproc)
 
 # the gain runs beside ideal channel knowledge, then re-estimation candidates in
 # the floating-point receiver on their samples and on static channels

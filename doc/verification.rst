@@ -2765,20 +2765,71 @@ prints the timing error, CFO, MER and bit errors of each frame.
 
 ``--iterations I`` adds I passes of the re-estimation of the Pass pipeline
 section on every data symbol, in floating point. A pass combines the
-antennas with the current estimate, takes max-log LLRs in nats with the
-combined SNR rho, and decides each data carrier to its nearest point. The
-received value divided by that point is the carrier's virtual pilot on each
-antenna, weighted by the smallest tanh(abs(LLR)/2) over the carrier's bits,
-or 0 where rho is below the combiner's floor of 2^-6. Pilots take part at
-their known value with reliability 1. The virtual pilot is merged into the
-current estimate with the weight e / (1 + e) times that reliability, e
-being the energy of the decided point (16/9 at a pilot). Each carrier's new
-estimate is the mean of the merged values of its two neighbours, and the
-edge carriers keep their own merged value. The FFT windows of this receiver
-are referred to the useful part, so the neighbours need none of the turn by
-the back-off's phase step that the pass pipeline applies. The final pass
-equalizes with the last estimate. ``--time-interp 0`` estimates a data
-symbol from its own pilots alone, as TIME_INTERP = 0 does.
+antennas with the current estimate and the pass's noise variance, takes
+max-log LLRs in nats with the combined SNR rho, and forms each data
+carrier's soft symbol from them with the bits taken as independent: the
+expected level of each axis from tanh(LLR/2) of its bits, and the expected
+energy. A carrier whose rho is below the combiner's floor of 2^-6 has the
+soft symbol 0 and the constellation's mean energy. Pilots take part at their
+known value. With the soft symbol X, the prior weight W = 1 + max(0, E - abs(X)^2)
+and the current estimate H, each carrier's new estimate is
+sum (Y conj(X) + W H) / sum (W + abs(X)^2) over its two neighbours, and the
+edge carriers take their own terms. The noise variance of the first pass
+is the measured noise times 25/16, and that of each later pass is the noise
+plus the mean squared difference between the new estimate and the least
+squares value of the interior pilots, less 9/16 of the noise and not below
+0, per antenna. The final pass equalizes with the last estimate and its own
+noise variance. The FFT windows of this receiver are referred to the useful
+part, so the neighbours need none of the turn by the back-off's phase step
+that the pass pipeline applies.
+
+``--time-interp 0`` estimates a data symbol from its own pilots alone, as
+TIME_INTERP = 0 does, and ``--time-interp 2`` chooses per data symbol as the
+pilot estimator does with TIME_INTERP = 2 (Pilot estimator, Choice of time
+interpolation), in floating point and with every symbol taken as good. The
+frequency level is formed on the preamble's own spectrum at the even
+columns, the time level from the pilots of each symbol four symbols apart
+after their common phase, on the antenna with the larger pilot power, and
+the error terms are the base-2 logarithms of the ratios of the table there.
+A symbol that takes frequency interpolation only gets the estimate of
+``--time-interp 0``.
+
+Ideal channel knowledge
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``+channel_log=FILE`` the radio model writes the true channel of every
+signaling and data symbol: per antenna and active carrier, the mean of each
+path's tap over the symbol's nominal FFT window (the useful part backed off
+by G/8, on the direct path's time), turned by the path's delay at the
+carrier. This is the one-tap channel that a receiver without intercarrier
+interference cancellation can at best estimate. The taps include the fading,
+the path's Doppler and phase, and every gain of the radio after the paths
+(steps, phase jumps, dropouts, the level of the antenna), but not the CFO.
+Each symbol's record starts with the converter sample of its window's first
+sample. With a sampling-clock offset the delay is taken at the window's
+middle against its fractional start.
+
+``float_rx.py --channel FILE`` puts the logged channel into its own frame of
+reference and prints each frame's MER with it beside its own: a phase slope
+for the distance between its FFT window and the logged one, the CFO left
+after its own derotation taken at the window's middle, and the scale of the
+transmitter's carriers through its unnormalized transforms
+(sqrt(N / 0.75)). The combining uses the noise measured on the preamble. On
+the gain runs its least-squares pilots lie about 21 dB below that channel
+(the pilots' noise and the intercarrier interference) with a mean phase
+difference near 0.01 rad, which checks the frame of reference.
+
+The MER with ideal channel knowledge is the reference for re-estimation.
+It is the MER of this receiver's own one-tap equalizer with no estimation
+error, so it keeps the noise and the intercarrier interference of the
+Doppler spread. It is not a strict bound on MER: MER also rewards a bias
+that draws the equalized point towards a decision, so an estimate that
+feeds a carrier's own observation back into its equalization, or one that
+shrinks the equalized point in a deep fade, can exceed it without fewer bit
+errors. ``make reest-study`` therefore prints the uncoded bit error rate
+beside each MER. The cubic fit of the transmitted points over 32 carriers
+that it also prints is one more estimator, below the ideal figure, and not
+a bound.
 
 Post-equalizer MER
 ------------------

@@ -7,9 +7,13 @@ seed and no offset, and its long frame must keep its MER within 1.0 dB of that
 run. The long frame has 255 symbols, or with --ci the run's own length from
 its list line, which CI shortens at N = 1024. A bad-symbol run (bad_symbol_*)
 must give the three symbols on each side of the bad ones a MER within 1.0 dB of
-the frame's symbols further away. Every run, the one without the offset
-included, also fails on a failed comparison with the model or any other
-failed check of the testbench but its header, bit error and erasure checks.
+the frame's symbols further away. The held-symbol runs (bad_symbol_held_*)
+are bad-symbol runs under fading whose neighbours hold pilots over the bad
+symbol, one with three iterations and one without on the same seed: the
+neighbours' MER with the iterations must not be below that without them.
+Every run, the one without the offset included, also fails on a failed
+comparison with the model or any other failed check of the testbench but
+its header, bit error and erasure checks.
 """
 import argparse
 import concurrent.futures
@@ -33,7 +37,8 @@ from float_rx import map_points  # noqa: E402
 ROOT = run_tests.ROOT
 PROBE = ROOT / "dv" / "top" / "lgn_mer_probe.sv"
 EQ_SCALE = 2048.0
-DEFAULT_RUNS = "sco_256_p50,sco_256_m50,sco_1024_p50,sco_1024_m50,bad_symbol_single,bad_symbol_pair"
+DEFAULT_RUNS = ("sco_256_p50,sco_256_m50,sco_1024_p50,sco_1024_m50,bad_symbol_single,"
+                "bad_symbol_pair,bad_symbol_held_1024_it0,bad_symbol_held_1024_it3")
 MARGIN = 1.0
 BAD_SYMBOL = 10
 
@@ -150,7 +155,7 @@ def main():
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
-    results = {}
+    results, neighbours = {}, {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [pool.submit(simulate, t, args.sim, build, args.timeout) for t in runs]
         for job in concurrent.futures.as_completed(jobs):
@@ -218,6 +223,7 @@ def main():
                 continue
             near_mer = mean_mer([mers[s] for s in near])
             far_mer = mean_mer([mers[s] for s in far])
+            neighbours[test["pass_name"]] = near_mer
             verdict = "pass" if near_mer >= far_mer - MARGIN else "FAIL"
             print(f"{verdict}  {name}: neighbours of the bad symbols {near_mer:.2f} dB, "
                   f"other symbols {far_mer:.2f} dB, difference {near_mer - far_mer:+.2f} dB")
@@ -225,6 +231,25 @@ def main():
             reason = known.get(f"lockmer.{test['pass_name']}")
             if reason:
                 print(f"known {name}: {reason}")
+            else:
+                failed += 1
+
+    # iterations must not make the held neighbours worse
+    for name, mer in sorted(neighbours.items()):
+        if not name.startswith("bad_symbol_held_") or not name.endswith("_it3"):
+            continue
+        without = neighbours.get(name.removesuffix("_it3") + "_it0")
+        if without is None:
+            print(f"FAIL  {name}: the run without iterations gave no figure")
+            failed += 1
+            continue
+        verdict = "pass" if mer >= without else "FAIL"
+        print(f"{verdict}  {name}: neighbours of the bad symbol {mer:.2f} dB with three "
+              f"iterations, {without:.2f} dB without, difference {mer - without:+.2f} dB")
+        if verdict == "FAIL":
+            reason = known.get(f"lockmer.{name}.iterations")
+            if reason:
+                print(f"known {name}.iterations: {reason}")
             else:
                 failed += 1
     return 1 if failed or not tests else 0

@@ -85,10 +85,11 @@ def arrived(sent, sample):
     return sent["symbols"][2]["start"] <= sample
 
 
-def frame_mer(frame, sent):
-    """MER of a delivered frame against the transmitted points."""
+def frame_mer(frame, sent, symbols=None):
+    """MER of a delivered frame against the transmitted points, over all its
+    data symbols or the ones given."""
     error, power = 0.0, 0.0
-    for s in range(1, sent["num_data"] + 1):
+    for s in symbols or range(1, sent["num_data"] + 1):
         record = sent["symbols"][s + 1]
         points = map_points(sent["constellation"], np.array(record["bits"]))
         got = frame["symbols"].get(s, {})
@@ -155,6 +156,8 @@ def run_one(run, sim, build, timeout):
     result["sim"] = verdicts[-1] if verdicts else "no result line"
     result["checks"] = sim_checks.classify(text)
     result["losses"] = sim_checks.lock_losses(text)
+    choice = re.search(r"(\d+) data streams chosen linear and (\d+) chosen without", text)
+    result["choice"] = (int(choice.group(1)), int(choice.group(2))) if choice else None
     if not verdicts:
         result["checks"][2].append("no result line")
     if not record.exists() or not probe.exists():
@@ -173,7 +176,7 @@ def run_one(run, sim, build, timeout):
     # among the next four that had arrived when it left, whose points it fits
     # best. A frame lost before it then cannot shift the rest, even at a MER
     # too low to tell frames apart by their points alone.
-    measured, index = {}, 0
+    measured, tails, index = {}, {}, 0
     for frame in read_probe(probe):
         if not frame["symbols"]:
             continue
@@ -185,12 +188,16 @@ def run_one(run, sim, build, timeout):
             continue
         best = max(candidates, key=lambda i: frame_mer(frame, sent["frames"][i]))
         measured[best] = frame_mer(frame, sent["frames"][best])
+        if length > 1:
+            tails[best] = (frame_mer(frame, sent["frames"][best], [length]),
+                           frame_mer(frame, sent["frames"][best], range(1, length)))
         index = best + 1
     for i, frame in enumerate(sent["frames"]):
         if i < WARM_UP_FRAMES:
             continue
         if i in measured and i in reference:
-            result["rows"].append((i, frame, measured[i], reference[i], ideal.get(i)))
+            result["rows"].append((i, frame, measured[i], reference[i], ideal.get(i),
+                                   tails.get(i)))
         else:
             result["missing"].append(i)
     result["seconds"] = time.time() - start_time
@@ -257,7 +264,7 @@ def main():
                 count_failure(name)
                 continue
             worst = None
-            for index, sent, mer, reference, _ in result["rows"]:
+            for index, sent, mer, reference, _, _ in result["rows"]:
                 difference = mer - reference
                 mark = "  below margin" if difference < -args.margin else ""
                 print(f"{name} frame {index}: constellation {sent['constellation']} "
@@ -303,6 +310,50 @@ def main():
                       f"testbench checks failed: {sim_checks.first(model + other, 4)}",
                       flush=True)
                 count_failure(f"{name}.model")
+
+    # automatic time interpolation against both forced settings on the same seed
+    settings = {}
+    for result in results:
+        match = re.match(r"(mer_(?:ti|dr1\d)_.*)_ti(\d)$", result["run"]["name"])
+        if match and result["rows"] and not result["why"]:
+            settings.setdefault(match.group(1), {})[int(match.group(2))] = result
+    for group in sorted(settings):
+        runs_of_group = settings[group]
+        auto = runs_of_group.get(2)
+        if auto is None:
+            continue
+        common = set.intersection(*({row[0] for row in r["rows"]} for r in runs_of_group.values()))
+        figures = {t: mean_mer([row[2] for row in r["rows"] if row[0] in common])
+                   for t, r in runs_of_group.items()}
+        choice = auto.get("choice")
+        chosen = f", {choice[1]} of {sum(choice)} data symbols without time interpolation" \
+            if choice else ""
+        forced = [figures[t] for t in (0, 1) if t in figures]
+        problems = []
+        if forced and figures[2] < max(forced) - args.margin:
+            problems.append(f"automatic choice {max(forced) - figures[2]:.2f} dB below the "
+                            f"better forced setting")
+        # two equal paths beyond N/12 samples must keep linear interpolation
+        if group.startswith("mer_dr17_") and (choice is None or choice[1] != 0):
+            problems.append("frequency-only interpolation was chosen" if choice
+                            else "no count of the choice in the log")
+        # the last data symbol against the frame's others, where its pilots are held
+        tails = {}
+        for t, r in runs_of_group.items():
+            pairs = [row[5] for row in r["rows"] if row[0] in common and row[5]]
+            if pairs:
+                tails[t] = (mean_mer([p[0] for p in pairs]), mean_mer([p[1] for p in pairs]))
+        if group.startswith("mer_dr18_") and 2 in tails and tails[2][0] < tails[2][1] - args.margin:
+            problems.append(f"last symbol {tails[2][1] - tails[2][0]:.2f} dB below the others "
+                            f"with the automatic choice")
+        line = ", ".join(f"ti{t} {figures[t]:.2f}" for t in sorted(figures))
+        tail_line = "; last symbol/others " + ", ".join(
+            f"ti{t} {tails[t][0]:.2f}/{tails[t][1]:.2f}" for t in sorted(tails)) if tails else ""
+        verdict = "FAIL" if problems else "pass"
+        print(f"{verdict}  {group}: design MER {line} dB over {len(common)} frames{chosen}"
+              f"{tail_line}{'; ' + '; '.join(problems) if problems else ''}", flush=True)
+        if problems:
+            count_failure(group)
 
     # iteration gain per group: the better iterated run over the better pilot-only run
     measured = gain_groups(results)
