@@ -382,7 +382,7 @@ Reestimate reestimate(const std::vector<ReestCarrier> &carriers, const ReestPass
   // and the next pass's variance
   const int n = 1 << pass.log2n;
   const int interior_pilots = pass.pilot_phase == 0 ? n / 16 - 1 : n / 16;
-  const int64_t z = std::lround(65536.0 / interior_pilots);
+  const int64_t z = interior_pilots > 0 ? std::lround(65536.0 / interior_pilots) : 0;
   const int num_ant = count > 0 ? carriers[0].in.num_ant : 0;
   for (int a = 0; a < num_ant; a++) {
     const int64_t mean =
