@@ -1,75 +1,92 @@
 module lgn_reest_update
   import lgn_pkg::*;
+  import lgn_demap_pkg::TANH_W;
+  import lgn_demap_pkg::soft_level;
 #(
     parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
     localparam int unsigned NA = CFG.num_ant,
-    localparam int unsigned ADDR_W = $clog2(CFG.n_max),
-    localparam int unsigned REL_W = 8
+    localparam int unsigned ADDR_W = $clog2(CFG.n_max)
 ) (
-    input  logic                                   clk,
+    input  logic                                    clk,
     // the assertions sample rst_n in disable iff
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                   rst_n,
+    input  logic                                    rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                   clear,
-    input  logic                                   in_valid,
-    input  logic        [CARRIER_W-1:0]            in_carrier,
-    input  logic                                   in_last,
-    input  logic                                   in_bank,
-    input  logic                                   in_pilot,
-    input  logic                                   in_pilot_bit,
-    input  const_e                                 in_constellation,
-    input  guard_e                                 in_guard,
-    input  logic        [LLR_LANES-1:0][LLR_W-1:0] in_llr,
-    input  logic        [    REL_W-1:0]            in_reliability,
-    input  cplx_t       [       NA-1:0]            in_y,
-    input  logic signed [       NA-1:0][EXP_W-1:0] in_y_exponent,
-    input  chan_t       [       NA-1:0]            in_h,
-    input  logic signed [    EXP_W-1:0]            in_h_exponent,
-    output logic                                   wr_valid,
-    output logic                                   wr_bank,
-    output logic        [   ADDR_W-1:0]            wr_addr,
-    output chan_t       [       NA-1:0]            wr_h,
-    output logic signed [    EXP_W-1:0]            wr_exponent,
-    output logic                                   wr_last
+    input  logic                                    clear,
+    input  logic                                    in_valid,
+    input  logic        [CARRIER_W-1:0]             in_carrier,
+    input  logic                                    in_last,
+    input  logic                                    in_bank,
+    input  logic                                    in_pilot,
+    input  logic                                    in_pilot_bit,
+    input  const_e                                  in_constellation,
+    input  guard_e                                  in_guard,
+    input  logic        [LLR_LANES-1:0][ LLR_W-1:0] in_llr,
+    input  cplx_t                                   in_expected,
+    input  cplx_t       [       NA-1:0]             in_y,
+    input  logic signed [       NA-1:0][ EXP_W-1:0] in_y_exponent,
+    input  chan_t       [       NA-1:0]             in_h,
+    input  logic signed [    EXP_W-1:0]             in_h_exponent,
+    input  logic        [       NA-1:0][NVAR_W-1:0] pass_noise_var,
+    input  logic        [  LOG2N_W-1:0]             pass_log2n,
+    input  logic                                    pass_phase_zero,
+    output logic                                    wr_valid,
+    output logic                                    wr_bank,
+    output logic        [   ADDR_W-1:0]             wr_addr,
+    output chan_t       [       NA-1:0]             wr_h,
+    output logic signed [    EXP_W-1:0]             wr_exponent,
+    output logic        [       NA-1:0][NVAR_W-1:0] next_noise_var,
+    output logic                                    next_valid
 );
 
-  localparam int unsigned LEVEL_W = 4;
-  localparam int unsigned RECIP_W = 16;
-  localparam int unsigned WEIGHT_W = 9;
   localparam int unsigned ALIGN_W = EXP_W + 1;
-  localparam int unsigned PROD_W = DATA_W + LEVEL_W;
-  localparam int unsigned SCALED_W = PROD_W + RECIP_W;
-  localparam int unsigned MAX_LEFT = 18;
+  localparam int unsigned SQUARE_W = 2 * DATA_W;
+  localparam int unsigned PROD_W = 2 * DATA_W;
+  localparam int unsigned LEVEL_E_W = 16;
+  localparam int unsigned SUM_E_W = LEVEL_E_W + 1;
+  localparam int unsigned ENERGY_W = 14;
+  localparam int unsigned WEIGHT_W = 14;
+  localparam int unsigned MAX_LEFT = 16;
   localparam int unsigned MAX_RIGHT = 40;
-  localparam int unsigned ALIGN_POINT = 14;
-  localparam int unsigned WIDE_W = SCALED_W + MAX_LEFT + 1;
-  localparam int unsigned VP_W = 18;
-  localparam int unsigned DIFF_W = VP_W + 1;
-  localparam int unsigned WPROD_W = DIFF_W + WEIGHT_W;
-  localparam int unsigned MERGE_W = 19;
-  localparam int unsigned MERGE_SHIFT = 9;
-  localparam int unsigned STAGES = 9;
-  localparam int unsigned SHARE_W = 9;
-  localparam int unsigned SUM_W = MERGE_W + 1;
+  localparam int unsigned ALIGN_POINT = 3;
+  localparam int unsigned WIDE_W = PROD_W + MAX_LEFT + 2;
+  localparam int unsigned U_W = 30;
+  localparam int unsigned WH_W = WEIGHT_W + CH_W + 1;
+  localparam int unsigned TERM_W = 31;
+  localparam int unsigned PILOT_W = 21;
+  localparam int unsigned STAGES = 7;
+  localparam int unsigned PAIR_W = TERM_W + 1;
+  localparam int unsigned POWER_W = SQUARE_W - 15;
+  localparam int unsigned DEN_W = POWER_W + 2;
   localparam int unsigned TRIG_W = 16;
-  localparam int unsigned TURN_W = SUM_W + TRIG_W + 1;
+  localparam int unsigned TRIG_HALF = TRIG_W / 2;
+  localparam int unsigned PART_W = PAIR_W + TRIG_HALF + 1;
+  localparam int unsigned TURN_W = PAIR_W + TRIG_W + 1;
+  localparam int unsigned NUM_W = 34;
+  localparam int unsigned RECIP_W = 16;
+  localparam int unsigned RECIP_HALF = RECIP_W / 2;
+  localparam int unsigned QPART_W = NUM_W + RECIP_HALF + 1;
+  localparam int unsigned QUOT_W = NUM_W + RECIP_W + 1;
+  localparam int unsigned LEAD_W = 5;
 
-  localparam logic [RECIP_W-1:0] PILOT_RECIP = RECIP_W'(12288);
-  localparam logic [WEIGHT_W-1:0] FULL_WEIGHT = WEIGHT_W'(256);
-  localparam logic [SHARE_W-1:0] PILOT_SHARE = SHARE_W'(328);
-  localparam logic signed [WIDE_W-1:0] VP_MAX = WIDE_W'((1 << (VP_W - 1)) - 1);
-  localparam logic signed [WIDE_W-1:0] VP_MIN = -WIDE_W'(1 << (VP_W - 1));
-  localparam logic signed [TURN_W-1:0] H_MAX = TURN_W'(32767);
-  localparam logic signed [TURN_W-1:0] H_MIN = -TURN_W'(32768);
+  localparam logic signed [DATA_W-1:0] PILOT_LEVEL = DATA_W'(10923);
+  localparam logic [ENERGY_W-1:0] PILOT_ENERGY = ENERGY_W'(1820);
+  localparam logic [ENERGY_W-1:0] UNIT_ENERGY = ENERGY_W'(1024);
+  localparam logic [15:0] ENERGY_16QAM = 16'd26215;
+  localparam logic [15:0] ENERGY_64QAM = 16'd6242;
+  localparam logic signed [WIDE_W-1:0] U_MAX = WIDE_W'((1 << (U_W - 1)) - 1);
+  localparam logic signed [WIDE_W-1:0] U_MIN = -WIDE_W'(1 << (U_W - 1));
+  localparam logic signed [QUOT_W-1:0] H_MAX = QUOT_W'(32767);
+  localparam logic signed [QUOT_W-1:0] H_MIN = -QUOT_W'(32768);
 
-  typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic signed [ALIGN_W-1:0] align_t;
+  typedef logic signed [TANH_W-1:0] tanh_t;
 
   typedef struct packed {
     logic [CARRIER_W-1:0]    carrier;
     logic                    last;
     logic                    bank;
+    logic                    pilot;
     logic signed [EXP_W-1:0] exponent;
     guard_e                  guard;
   } meta_t;
@@ -78,99 +95,25 @@ module lgn_reest_update
     logic [CARRIER_W-1:0]    carrier;
     logic                    last;
     logic                    bank;
+    logic                    interior;
     logic signed [EXP_W-1:0] exponent;
   } write_meta_t;
 
   typedef struct packed {
-    logic signed [MERGE_W-1:0] im;
-    logic signed [MERGE_W-1:0] re;
-  } merged_t;
+    logic signed [TERM_W-1:0] im;
+    logic signed [TERM_W-1:0] re;
+  } term_t;
 
-  // level index 0 to 3 for abs(l) = 1, 3, 5, 7
-  function automatic logic [1:0] level_index(const_e c, logic first_neg, logic second_neg);
-    case (c)
-      CONST_16QAM: return first_neg ? 2'd0 : 2'd1;
-      CONST_64QAM: return first_neg ? (second_neg ? 2'd1 : 2'd0) : (second_neg ? 2'd2 : 2'd3);
-      default:     return 2'd0;
-    endcase
-  endfunction
+  typedef struct packed {
+    logic signed [PILOT_W-1:0] im;
+    logic signed [PILOT_W-1:0] re;
+  } pilot_t;
 
-  // round(2^14 / (a E)), E = l_i^2 + l_q^2
-  function automatic logic [RECIP_W-1:0] recip(const_e c, logic [1:0] index_i, logic [1:0] index_q);
-    logic [1:0] low;
-    logic [1:0] high;
-    low  = (index_i < index_q) ? index_i : index_q;
-    high = (index_i < index_q) ? index_q : index_i;
-    case (c)
-      CONST_QPSK: return RECIP_W'(11585);
-      CONST_16QAM: begin
-        case ({
-          low, high
-        })
-          4'b00_00: return RECIP_W'(25905);
-          4'b00_01: return RECIP_W'(5181);
-          default:  return RECIP_W'(2878);
-        endcase
-      end
-      CONST_64QAM: begin
-        case ({
-          low, high
-        })
-          4'b00_00: return RECIP_W'(53090);
-          4'b00_01: return RECIP_W'(10618);
-          4'b01_01: return RECIP_W'(5899);
-          4'b00_10: return RECIP_W'(4084);
-          4'b01_10: return RECIP_W'(3123);
-          4'b00_11, 4'b10_10: return RECIP_W'(2124);
-          4'b01_11: return RECIP_W'(1831);
-          4'b10_11: return RECIP_W'(1435);
-          default: return RECIP_W'(1083);
-        endcase
-      end
-      default: return RECIP_W'(16384);
-    endcase
-  endfunction
-
-  // round(512 e / (1 + e)) for the point's energy e = a^2 E, 256 at e = 1
-  function automatic logic [SHARE_W-1:0] share(const_e c, logic [1:0] index_i, logic [1:0] index_q);
-    logic [1:0] low;
-    logic [1:0] high;
-    low  = (index_i < index_q) ? index_i : index_q;
-    high = (index_i < index_q) ? index_q : index_i;
-    case (c)
-      CONST_16QAM: begin
-        case ({
-          low, high
-        })
-          4'b00_00: return SHARE_W'(85);
-          4'b00_01: return SHARE_W'(256);
-          default:  return SHARE_W'(329);
-        endcase
-      end
-      CONST_64QAM: begin
-        case ({
-          low, high
-        })
-          4'b00_00: return SHARE_W'(23);
-          4'b00_01: return SHARE_W'(98);
-          4'b01_01: return SHARE_W'(154);
-          4'b00_10: return SHARE_W'(196);
-          4'b01_10: return SHARE_W'(229);
-          4'b00_11, 4'b10_10: return SHARE_W'(278);
-          4'b01_11: return SHARE_W'(297);
-          4'b10_11: return SHARE_W'(327);
-          default: return SHARE_W'(358);
-        endcase
-      end
-      default: return SHARE_W'(256);
-    endcase
-  endfunction
-
-  function automatic level_t signed_level(logic negative, logic [1:0] index);
-    level_t magnitude;
-    magnitude = level_t'({index, 1'b1});
-    return negative ? -magnitude : magnitude;
-  endfunction
+  typedef struct packed {
+    term_t [NA-1:0]   n;
+    pilot_t [NA-1:0]  g;
+    logic [POWER_W:0] d;
+  } tap_t;
 
   logic  [STAGES:1] valid;
   meta_t            meta  [1:STAGES];
@@ -189,59 +132,40 @@ module lgn_reest_update
     meta[1].carrier  <= in_carrier;
     meta[1].last     <= in_last;
     meta[1].bank     <= in_bank;
+    meta[1].pilot    <= in_pilot;
     meta[1].exponent <= in_h_exponent;
     meta[1].guard    <= in_guard;
     for (int s = 2; s <= STAGES; s++) meta[s] <= meta[s-1];
   end
 
-  // decision, reciprocal and weight
-  logic                  sign_i;
-  logic                  sign_q;
-  logic   [         1:0] index_i;
-  logic   [         1:0] index_q;
-  level_t                s1_level_i;
-  level_t                s1_level_q;
-  logic   [ RECIP_W-1:0] s1_recip;
-  logic   [WEIGHT_W-1:0] s1_weight;
-  logic   [ SHARE_W-1:0] s1_share;
-  cplx_t  [      NA-1:0] s1_y;
-  chan_t  [      NA-1:0] s1_h;
-  align_t [      NA-1:0] s1_align;
+  // soft symbol and lane values
+  cplx_t           s1_xi;
+  tanh_t           s1_first         [        2];
+  tanh_t           s1_second        [        2];
+  const_e          s1_constellation;
+  cplx_t  [NA-1:0] s1_y;
+  chan_t  [NA-1:0] s1_h;
+  align_t [NA-1:0] s1_align;
+  tanh_t           lane             [LLR_LANES];
 
   always_comb begin
-    sign_i  = in_llr[0][LLR_W-1];
-    sign_q  = 1'b0;
-    index_i = 2'd0;
-    index_q = 2'd0;
-    case (in_constellation)
-      CONST_QPSK: sign_q = in_llr[1][LLR_W-1];
-      CONST_16QAM: begin
-        sign_q  = in_llr[2][LLR_W-1];
-        index_i = level_index(CONST_16QAM, in_llr[1][LLR_W-1], 1'b0);
-        index_q = level_index(CONST_16QAM, in_llr[3][LLR_W-1], 1'b0);
-      end
-      CONST_64QAM: begin
-        sign_q  = in_llr[3][LLR_W-1];
-        index_i = level_index(CONST_64QAM, in_llr[1][LLR_W-1], in_llr[2][LLR_W-1]);
-        index_q = level_index(CONST_64QAM, in_llr[4][LLR_W-1], in_llr[5][LLR_W-1]);
-      end
-      default: ;
-    endcase
+    for (int l = 0; l < LLR_LANES; l++) lane[l] = soft_level(in_llr[l]);
   end
 
   always_ff @(posedge clk) begin
     if (in_pilot) begin
-      s1_level_i <= in_pilot_bit ? -level_t'(1) : level_t'(1);
-      s1_level_q <= '0;
-      s1_recip   <= PILOT_RECIP;
-      s1_weight  <= FULL_WEIGHT;
-      s1_share   <= PILOT_SHARE;
+      s1_xi.re <= in_pilot_bit ? -PILOT_LEVEL : PILOT_LEVEL;
+      s1_xi.im <= '0;
     end else begin
-      s1_level_i <= signed_level(sign_i, index_i);
-      s1_level_q <= (in_constellation == CONST_BPSK) ? '0 : signed_level(sign_q, index_q);
-      s1_recip   <= recip(in_constellation, index_i, index_q);
-      s1_weight  <= WEIGHT_W'(in_reliability);
-      s1_share   <= share(in_constellation, index_i, index_q);
+      s1_xi <= in_expected;
+    end
+    s1_constellation <= in_constellation;
+    if (in_constellation == CONST_64QAM) begin
+      s1_first  <= '{lane[1], lane[4]};
+      s1_second <= '{lane[2], lane[5]};
+    end else begin
+      s1_first  <= '{lane[1], lane[3]};
+      s1_second <= '{tanh_t'(0), tanh_t'(0)};
     end
     for (int a = 0; a < NA; a++) begin
       s1_y[a]     <= in_y[a];
@@ -250,76 +174,69 @@ module lgn_reest_update
     end
   end
 
-  // conjugate product with the decided levels
-  logic signed [  PROD_W-1:0] s2_t_re   [NA];
-  logic signed [  PROD_W-1:0] s2_t_im   [NA];
-  logic        [ RECIP_W-1:0] s2_recip;
-  logic        [WEIGHT_W-1:0] s2_weight;
-  chan_t       [      NA-1:0] s2_h;
-  align_t      [      NA-1:0] s2_align;
+  // squares, level energies and conjugate products
+  function automatic logic signed [LEVEL_E_W-1:0] level_energy(const_e c, tanh_t first,
+                                                               tanh_t second);
+    logic signed [2*TANH_W-1:0] product;
+    product = (2 * TANH_W)'(first) * (2 * TANH_W)'(second);
+    if (c == CONST_64QAM) begin
+      return LEVEL_E_W'(5376) + (LEVEL_E_W'(first) <<< 4) + (LEVEL_E_W'(second) <<< 2)
+             + LEVEL_E_W'(product >>> 5);
+    end
+    return LEVEL_E_W'(1280) + (LEVEL_E_W'(first) <<< 2);
+  endfunction
+
+  logic        [ SQUARE_W-1:0] s2_square_re;
+  logic        [ SQUARE_W-1:0] s2_square_im;
+  logic signed [LEVEL_E_W-1:0] s2_level_re;
+  logic signed [LEVEL_E_W-1:0] s2_level_im;
+  const_e                      s2_constellation;
+  logic signed [   PROD_W-1:0] s2_rr            [NA];
+  logic signed [   PROD_W-1:0] s2_ii            [NA];
+  logic signed [   PROD_W-1:0] s2_ir            [NA];
+  logic signed [   PROD_W-1:0] s2_ri            [NA];
+  chan_t       [       NA-1:0] s2_h;
+  align_t      [       NA-1:0] s2_align;
 
   always_ff @(posedge clk) begin
+    s2_square_re     <= SQUARE_W'(s1_xi.re * s1_xi.re);
+    s2_square_im     <= SQUARE_W'(s1_xi.im * s1_xi.im);
+    s2_level_re      <= level_energy(s1_constellation, s1_first[0], s1_second[0]);
+    s2_level_im      <= level_energy(s1_constellation, s1_first[1], s1_second[1]);
+    s2_constellation <= s1_constellation;
     for (int a = 0; a < NA; a++) begin
-      s2_t_re[a] <= PROD_W'(s1_y[a].re) * PROD_W'(s1_level_i)
-                    + PROD_W'(s1_y[a].im) * PROD_W'(s1_level_q);
-      s2_t_im[a] <= PROD_W'(s1_y[a].im) * PROD_W'(s1_level_i)
-                    - PROD_W'(s1_y[a].re) * PROD_W'(s1_level_q);
+      s2_rr[a] <= PROD_W'(s1_y[a].re) * PROD_W'(s1_xi.re);
+      s2_ii[a] <= PROD_W'(s1_y[a].im) * PROD_W'(s1_xi.im);
+      s2_ir[a] <= PROD_W'(s1_y[a].im) * PROD_W'(s1_xi.re);
+      s2_ri[a] <= PROD_W'(s1_y[a].re) * PROD_W'(s1_xi.im);
     end
-    s2_recip  <= s1_recip;
-    s2_weight <= WEIGHT_W'((18'(s1_weight) * 18'(s1_share)) >> 8);
-    s2_h      <= s1_h;
-    s2_align  <= s1_align;
+    s2_h     <= s1_h;
+    s2_align <= s1_align;
   end
 
-  // reciprocal of the point's energy, as two partial products of its bytes
-  localparam int unsigned HALF_W = RECIP_W / 2;
-
-  logic signed [PROD_W+HALF_W:0] s3p_high_re[NA];
-  logic signed [PROD_W+HALF_W:0] s3p_high_im[NA];
-  logic signed [PROD_W+HALF_W:0] s3p_low_re [NA];
-  logic signed [PROD_W+HALF_W:0] s3p_low_im [NA];
-  logic        [   WEIGHT_W-1:0] s3p_weight;
-  chan_t       [         NA-1:0] s3p_h;
-  align_t      [         NA-1:0] s3p_align;
+  // power and conjugate product sums
+  logic        [POWER_W-1:0] s3_power;
+  logic        [SUM_E_W-1:0] s3_level_sum;
+  const_e                    s3_constellation;
+  logic signed [   PROD_W:0] s3_t_re          [NA];
+  logic signed [   PROD_W:0] s3_t_im          [NA];
+  chan_t       [     NA-1:0] s3_h;
+  align_t      [     NA-1:0] s3_align;
 
   always_ff @(posedge clk) begin
+    s3_power <= POWER_W'(((SQUARE_W + 1)'(s2_square_re) + (SQUARE_W + 1)'(s2_square_im)) >> 16);
+    s3_level_sum <= SUM_E_W'(s2_level_re) + SUM_E_W'(s2_level_im);
+    s3_constellation <= s2_constellation;
     for (int a = 0; a < NA; a++) begin
-      s3p_high_re[a] <= (PROD_W + HALF_W + 1)'(s2_t_re[a]) * $signed(
-          (PROD_W + HALF_W + 1)'({1'b0, s2_recip[RECIP_W-1:HALF_W]})
-      );
-      s3p_high_im[a] <= (PROD_W + HALF_W + 1)'(s2_t_im[a]) * $signed(
-          (PROD_W + HALF_W + 1)'({1'b0, s2_recip[RECIP_W-1:HALF_W]})
-      );
-      s3p_low_re[a] <= (PROD_W + HALF_W + 1)'(s2_t_re[a]) * $signed(
-          (PROD_W + HALF_W + 1)'({1'b0, s2_recip[HALF_W-1:0]})
-      );
-      s3p_low_im[a] <= (PROD_W + HALF_W + 1)'(s2_t_im[a]) * $signed(
-          (PROD_W + HALF_W + 1)'({1'b0, s2_recip[HALF_W-1:0]})
-      );
+      s3_t_re[a] <= (PROD_W + 1)'(s2_rr[a]) + (PROD_W + 1)'(s2_ii[a]);
+      s3_t_im[a] <= (PROD_W + 1)'(s2_ir[a]) - (PROD_W + 1)'(s2_ri[a]);
     end
-    s3p_weight <= s2_weight;
-    s3p_h      <= s2_h;
-    s3p_align  <= s2_align;
+    s3_h     <= s2_h;
+    s3_align <= s2_align;
   end
 
-  logic signed [SCALED_W-1:0] s3_u_re   [NA];
-  logic signed [SCALED_W-1:0] s3_u_im   [NA];
-  logic        [WEIGHT_W-1:0] s3_weight;
-  chan_t       [      NA-1:0] s3_h;
-  align_t      [      NA-1:0] s3_align;
-
-  always_ff @(posedge clk) begin
-    for (int a = 0; a < NA; a++) begin
-      s3_u_re[a] <= (SCALED_W'(s3p_high_re[a]) <<< HALF_W) + SCALED_W'(s3p_low_re[a]);
-      s3_u_im[a] <= (SCALED_W'(s3p_high_im[a]) <<< HALF_W) + SCALED_W'(s3p_low_im[a]);
-    end
-    s3_weight <= s3p_weight;
-    s3_h      <= s3p_h;
-    s3_align  <= s3p_align;
-  end
-
-  // alignment to the estimate's exponent, all but the rounding bit
-  function automatic logic signed [WIDE_W-1:0] align_value(logic signed [SCALED_W-1:0] value,
+  // expected energy, and alignment to the estimate's exponent without the rounding bit
+  function automatic logic signed [WIDE_W-1:0] align_value(logic signed [PROD_W:0] value,
                                                            align_t shift);
     logic signed [WIDE_W-1:0] wide;
     int                       amount;
@@ -334,92 +251,106 @@ module lgn_reest_update
     return wide >>> (amount - 1);
   endfunction
 
-  logic signed [  WIDE_W-1:0] s4_v_re   [NA];
-  logic signed [  WIDE_W-1:0] s4_v_im   [NA];
-  logic        [WEIGHT_W-1:0] s4_weight;
+  logic        [ENERGY_W-1:0] s4_energy;
+  logic        [ POWER_W-1:0] s4_power;
+  logic signed [  WIDE_W-1:0] s4_v_re        [NA];
+  logic signed [  WIDE_W-1:0] s4_v_im        [NA];
   chan_t       [      NA-1:0] s4_h;
+  logic        [SUM_E_W+15:0] energy_product;
+
+  assign energy_product = s3_level_sum * (SUM_E_W + 16)'((s3_constellation == CONST_64QAM) ? ENERGY_64QAM
+                                                                                       : ENERGY_16QAM);
 
   always_ff @(posedge clk) begin
+    if (meta[3].pilot) s4_energy <= PILOT_ENERGY;
+    else if ((s3_constellation == CONST_16QAM) || (s3_constellation == CONST_64QAM))
+      s4_energy <= ENERGY_W'(energy_product >> 16);
+    else s4_energy <= UNIT_ENERGY;
+    s4_power <= s3_power;
     for (int a = 0; a < NA; a++) begin
-      s4_v_re[a] <= align_value(s3_u_re[a], s3_align[a]);
-      s4_v_im[a] <= align_value(s3_u_im[a], s3_align[a]);
+      s4_v_re[a] <= align_value(s3_t_re[a], s3_align[a]);
+      s4_v_im[a] <= align_value(s3_t_im[a], s3_align[a]);
     end
-    s4_weight <= s3_weight;
-    s4_h      <= s3_h;
+    s4_h <= s3_h;
   end
 
-  // rounding and saturation of the virtual pilot
-  // the range test looks at the top bits alone, so the rounding add stays
-  // as narrow as the result
-  function automatic logic signed [VP_W-1:0] round_clamp(logic signed [WIDE_W-1:0] value);
-    logic                   fits;
-    logic signed [VP_W+1:0] rounded;
-    fits    = (&value[WIDE_W-1:VP_W]) || !(|value[WIDE_W-1:VP_W]);
-    rounded = ((VP_W + 2)'($signed(value[VP_W:0])) + (VP_W + 2)'(1)) >>> 1;
-    if (!fits) return value[WIDE_W-1] ? VP_W'(VP_MIN) : VP_W'(VP_MAX);
-    if (rounded > (VP_W + 2)'(VP_MAX)) return VP_W'(VP_MAX);
-    return VP_W'(rounded);
+  // weights, rounding and saturation of the aligned product
+  function automatic logic signed [U_W-1:0] round_clamp(logic signed [WIDE_W-1:0] value);
+    logic signed [WIDE_W-1:0] rounded;
+    rounded = (value + WIDE_W'(1)) >>> 1;
+    if (rounded > U_MAX) return U_W'(U_MAX);
+    if (rounded < U_MIN) return U_W'(U_MIN);
+    return U_W'(rounded);
   endfunction
 
-  logic signed [    VP_W-1:0] s5_g_re   [NA];
-  logic signed [    VP_W-1:0] s5_g_im   [NA];
   logic        [WEIGHT_W-1:0] s5_weight;
+  logic        [   POWER_W:0] s5_den;
+  logic signed [     U_W-1:0] s5_u_re   [NA];
+  logic signed [     U_W-1:0] s5_u_im   [NA];
   chan_t       [      NA-1:0] s5_h;
+  logic        [WEIGHT_W-1:0] weight;
+
+  assign weight = (POWER_W'(s4_energy) > s4_power) ? WEIGHT_W'(UNIT_ENERGY + s4_energy - ENERGY_W'(s4_power))
+                                                 : WEIGHT_W'(UNIT_ENERGY);
 
   always_ff @(posedge clk) begin
+    s5_weight <= weight;
+    s5_den    <= (POWER_W + 1)'(weight) + (POWER_W + 1)'(s4_power);
     for (int a = 0; a < NA; a++) begin
-      s5_g_re[a] <= round_clamp(s4_v_re[a]);
-      s5_g_im[a] <= round_clamp(s4_v_im[a]);
+      s5_u_re[a] <= round_clamp(s4_v_re[a]);
+      s5_u_im[a] <= round_clamp(s4_v_im[a]);
     end
-    s5_weight <= s4_weight;
-    s5_h      <= s4_h;
+    s5_h <= s4_h;
   end
 
-  // difference to the current estimate
-  logic signed [  DIFF_W-1:0] s6_d_re   [NA];
-  logic signed [  DIFF_W-1:0] s6_d_im   [NA];
-  logic        [WEIGHT_W-1:0] s6_weight;
-  chan_t       [      NA-1:0] s6_h;
+  // prior products and the pilot's own value
+  function automatic logic signed [PILOT_W-1:0] pilot_value(logic signed [U_W-1:0] u);
+    logic signed [U_W+4:0] scaled;
+    scaled = ((U_W + 5)'(u) <<< 3) + (U_W + 5)'(u) + (U_W + 5)'(1 << 13);
+    return PILOT_W'(scaled >>> 14);
+  endfunction
+
+  logic        [POWER_W:0] s6_den;
+  logic signed [  U_W-1:0] s6_u_re [NA];
+  logic signed [  U_W-1:0] s6_u_im [NA];
+  logic signed [ WH_W-1:0] s6_wh_re[NA];
+  logic signed [ WH_W-1:0] s6_wh_im[NA];
+  pilot_t      [   NA-1:0] s6_g;
 
   always_ff @(posedge clk) begin
+    s6_den <= s5_den;
     for (int a = 0; a < NA; a++) begin
-      s6_d_re[a] <= DIFF_W'(s5_g_re[a]) - DIFF_W'(s5_h[a].re);
-      s6_d_im[a] <= DIFF_W'(s5_g_im[a]) - DIFF_W'(s5_h[a].im);
-    end
-    s6_weight <= s5_weight;
-    s6_h      <= s5_h;
-  end
-
-  // weighted difference
-  logic signed [WPROD_W-1:0] s7_p_re[NA];
-  logic signed [WPROD_W-1:0] s7_p_im[NA];
-  chan_t       [     NA-1:0] s7_h;
-
-  always_ff @(posedge clk) begin
-    for (int a = 0; a < NA; a++) begin
-      s7_p_re[a] <= WPROD_W'(s6_d_re[a]) * $signed(WPROD_W'({1'b0, s6_weight}));
-      s7_p_im[a] <= WPROD_W'(s6_d_im[a]) * $signed(WPROD_W'({1'b0, s6_weight}));
-    end
-    s7_h <= s6_h;
-  end
-
-  // merge with half the weight
-  merged_t [NA-1:0] s8_m;
-
-  always_ff @(posedge clk) begin
-    for (int a = 0; a < NA; a++) begin
-      s8_m[a].re <= MERGE_W'(s7_h[a].re) + MERGE_W'((s7_p_re[a] + WPROD_W'(256)) >>> MERGE_SHIFT);
-      s8_m[a].im <= MERGE_W'(s7_h[a].im) + MERGE_W'((s7_p_im[a] + WPROD_W'(256)) >>> MERGE_SHIFT);
+      s6_u_re[a]  <= s5_u_re[a];
+      s6_u_im[a]  <= s5_u_im[a];
+      s6_wh_re[a] <= WH_W'(s5_h[a].re) * $signed(WH_W'({1'b0, s5_weight}));
+      s6_wh_im[a] <= WH_W'(s5_h[a].im) * $signed(WH_W'({1'b0, s5_weight}));
+      s6_g[a].re  <= pilot_value(s5_u_re[a]);
+      s6_g[a].im  <= pilot_value(s5_u_im[a]);
     end
   end
 
-  // window over carriers: newest, centre and oldest merged values
-  logic             flush;
-  merged_t [NA-1:0] tap_new;
-  merged_t [NA-1:0] tap_centre;
-  merged_t [NA-1:0] tap_old;
-  meta_t            meta_new;
-  meta_t            meta_centre;
+  // numerator term
+  tap_t s7_tap;
+
+  always_ff @(posedge clk) begin
+    s7_tap.d <= s6_den;
+    s7_tap.g <= s6_g;
+    for (int a = 0; a < NA; a++) begin
+      s7_tap.n[a].re <= TERM_W'(s6_u_re[a]) + TERM_W'(s6_wh_re[a]);
+      s7_tap.n[a].im <= TERM_W'(s6_u_im[a]) + TERM_W'(s6_wh_im[a]);
+    end
+  end
+
+  // window over carriers: newest, centre and oldest terms
+  logic  flush;
+  tap_t  tap_new;
+  tap_t  tap_centre;
+  // the pilot value is taken from the centre only
+  /* verilator lint_off UNUSEDSIGNAL */
+  tap_t  tap_old;
+  /* verilator lint_on UNUSEDSIGNAL */
+  meta_t meta_new;
+  meta_t meta_centre;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -434,11 +365,11 @@ module lgn_reest_update
   // the first carrier fills the whole window, the flush repeats the last one
   always_ff @(posedge clk) begin
     if (valid[STAGES]) begin
-      tap_new  <= s8_m;
+      tap_new  <= s7_tap;
       meta_new <= meta[STAGES];
       if (meta[STAGES].carrier == '0) begin
-        tap_centre  <= s8_m;
-        tap_old     <= s8_m;
+        tap_centre  <= s7_tap;
+        tap_old     <= s7_tap;
         meta_centre <= meta[STAGES];
       end else begin
         tap_centre  <= tap_new;
@@ -453,8 +384,10 @@ module lgn_reest_update
   end
 
   // output valid through the stages behind the window
-  logic       window_out;
-  logic [5:1] out_valid;
+  localparam int unsigned OUT_STAGES = 9;
+
+  logic                window_out;
+  logic [OUT_STAGES:1] out_valid;
 
   assign window_out = flush || (valid[STAGES] && (meta[STAGES].carrier != '0));
 
@@ -464,11 +397,11 @@ module lgn_reest_update
     end else if (clear) begin
       out_valid <= '0;
     end else begin
-      out_valid <= {out_valid[4:1], window_out};
+      out_valid <= {out_valid[OUT_STAGES-1:1], window_out};
     end
   end
 
-  assign wr_valid = out_valid[5];
+  assign wr_valid = out_valid[OUT_STAGES];
 
   // turn of the neighbours by the window's phase step, round(2^15 cos) and round(2^15 sin)
   function automatic logic [TRIG_W-1:0] turn_cos(guard_e guard);
@@ -487,54 +420,80 @@ module lgn_reest_update
     endcase
   endfunction
 
-  // sum and difference of the neighbours
   typedef struct packed {
-    logic signed [SUM_W-1:0] im;
-    logic signed [SUM_W-1:0] re;
+    logic signed [PAIR_W-1:0] im;
+    logic signed [PAIR_W-1:0] re;
   } pair_t;
 
-  logic                     s10_edge;
-  pair_t       [    NA-1:0] s10_sum;
-  pair_t       [    NA-1:0] s10_diff;
-  merged_t     [    NA-1:0] s10_centre;
-  write_meta_t              s10_meta;
-  logic        [TRIG_W-1:0] s10_cos;
-  logic        [TRIG_W-1:0] s10_sin;
+  // sum and difference of the neighbours, and the denominator
+  logic                     w1_edge;
+  pair_t       [    NA-1:0] w1_sum;
+  pair_t       [    NA-1:0] w1_diff;
+  term_t       [    NA-1:0] w1_centre;
+  pilot_t      [    NA-1:0] w1_g;
+  logic        [ DEN_W-1:0] w1_den;
+  write_meta_t              w1_meta;
+  logic        [TRIG_W-1:0] w1_cos;
+  logic        [TRIG_W-1:0] w1_sin;
+  logic                     centre_edge;
+
+  assign centre_edge = (meta_centre.carrier == '0) || meta_centre.last;
 
   always_ff @(posedge clk) begin
     if (out_valid[1]) begin
       for (int a = 0; a < NA; a++) begin
-        s10_sum[a].re  <= SUM_W'(tap_old[a].re) + SUM_W'(tap_new[a].re);
-        s10_sum[a].im  <= SUM_W'(tap_old[a].im) + SUM_W'(tap_new[a].im);
-        s10_diff[a].re <= SUM_W'(tap_new[a].re) - SUM_W'(tap_old[a].re);
-        s10_diff[a].im <= SUM_W'(tap_new[a].im) - SUM_W'(tap_old[a].im);
+        w1_sum[a].re  <= PAIR_W'(tap_old.n[a].re) + PAIR_W'(tap_new.n[a].re);
+        w1_sum[a].im  <= PAIR_W'(tap_old.n[a].im) + PAIR_W'(tap_new.n[a].im);
+        w1_diff[a].re <= PAIR_W'(tap_new.n[a].re) - PAIR_W'(tap_old.n[a].re);
+        w1_diff[a].im <= PAIR_W'(tap_new.n[a].im) - PAIR_W'(tap_old.n[a].im);
       end
-      s10_edge <= (meta_centre.carrier == '0) || meta_centre.last;
-      s10_centre <= tap_centre;
-      s10_meta <= '{
+      w1_edge <= centre_edge;
+      w1_centre <= tap_centre.n;
+      w1_g <= tap_centre.g;
+      w1_den <= centre_edge ? DEN_W'(tap_centre.d) : DEN_W'(tap_old.d) + DEN_W'(tap_new.d);
+      w1_meta <= '{
           carrier: meta_centre.carrier,
           last: meta_centre.last,
           bank: meta_centre.bank,
+          interior: meta_centre.pilot && !centre_edge,
           exponent: meta_centre.exponent
       };
-      s10_cos <= turn_cos(meta_centre.guard);
-      s10_sin <= turn_sin(meta_centre.guard);
+      w1_cos <= turn_cos(meta_centre.guard);
+      w1_sin <= turn_sin(meta_centre.guard);
     end
   end
 
+  // normalized denominator into the reciprocal
+  logic [ LEAD_W-1:0] den_lead;
+  logic [RECIP_W-1:0] den_mant;
+  logic [RECIP_W-1:0] recip;
+
+  always_comb begin
+    den_lead = '0;
+    for (int b = 0; b < DEN_W; b++) if (w1_den[b]) den_lead = LEAD_W'(b);
+    den_mant = RECIP_W'({w1_den, 15'b0} >> den_lead);
+  end
+
+  lgn_recip u_recip (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .mant  (den_mant),
+      .recip (recip)
+  );
+
   // turn products, as two partial products of the bytes of the sine and cosine
-  localparam int unsigned TRIG_HALF = TRIG_W / 2;
-  localparam int unsigned PART_W = SUM_W + TRIG_HALF + 1;
+  logic signed [PART_W-1:0] w2_sum_cos_re [NA][2];
+  logic signed [PART_W-1:0] w2_sum_cos_im [NA][2];
+  logic signed [PART_W-1:0] w2_diff_sin_re[NA][2];
+  logic signed [PART_W-1:0] w2_diff_sin_im[NA][2];
+  logic                     w2_edge;
+  term_t       [    NA-1:0] w2_centre;
+  pilot_t      [    NA-1:0] w2_g;
+  logic        [LEAD_W-1:0] w2_lead;
+  write_meta_t              w2_meta;
 
-  logic signed [PART_W-1:0] s11p_sum_cos_re [NA][2];
-  logic signed [PART_W-1:0] s11p_sum_cos_im [NA][2];
-  logic signed [PART_W-1:0] s11p_diff_sin_re[NA][2];
-  logic signed [PART_W-1:0] s11p_diff_sin_im[NA][2];
-  logic                     s11p_edge;
-  merged_t     [    NA-1:0] s11p_centre;
-  write_meta_t              s11p_meta;
-
-  function automatic logic signed [PART_W-1:0] part(logic signed [SUM_W-1:0] value,
+  function automatic logic signed [PART_W-1:0] part(logic signed [PAIR_W-1:0] value,
                                                     logic [TRIG_HALF-1:0] factor);
     return PART_W'(value) * $signed(PART_W'({1'b0, factor}));
   endfunction
@@ -542,28 +501,32 @@ module lgn_reest_update
   always_ff @(posedge clk) begin
     if (out_valid[2]) begin
       for (int a = 0; a < NA; a++) begin
-        s11p_sum_cos_re[a][1]  <= part(s10_sum[a].re, s10_cos[TRIG_W-1:TRIG_HALF]);
-        s11p_sum_cos_re[a][0]  <= part(s10_sum[a].re, s10_cos[TRIG_HALF-1:0]);
-        s11p_sum_cos_im[a][1]  <= part(s10_sum[a].im, s10_cos[TRIG_W-1:TRIG_HALF]);
-        s11p_sum_cos_im[a][0]  <= part(s10_sum[a].im, s10_cos[TRIG_HALF-1:0]);
-        s11p_diff_sin_re[a][1] <= part(s10_diff[a].re, s10_sin[TRIG_W-1:TRIG_HALF]);
-        s11p_diff_sin_re[a][0] <= part(s10_diff[a].re, s10_sin[TRIG_HALF-1:0]);
-        s11p_diff_sin_im[a][1] <= part(s10_diff[a].im, s10_sin[TRIG_W-1:TRIG_HALF]);
-        s11p_diff_sin_im[a][0] <= part(s10_diff[a].im, s10_sin[TRIG_HALF-1:0]);
+        w2_sum_cos_re[a][1]  <= part(w1_sum[a].re, w1_cos[TRIG_W-1:TRIG_HALF]);
+        w2_sum_cos_re[a][0]  <= part(w1_sum[a].re, w1_cos[TRIG_HALF-1:0]);
+        w2_sum_cos_im[a][1]  <= part(w1_sum[a].im, w1_cos[TRIG_W-1:TRIG_HALF]);
+        w2_sum_cos_im[a][0]  <= part(w1_sum[a].im, w1_cos[TRIG_HALF-1:0]);
+        w2_diff_sin_re[a][1] <= part(w1_diff[a].re, w1_sin[TRIG_W-1:TRIG_HALF]);
+        w2_diff_sin_re[a][0] <= part(w1_diff[a].re, w1_sin[TRIG_HALF-1:0]);
+        w2_diff_sin_im[a][1] <= part(w1_diff[a].im, w1_sin[TRIG_W-1:TRIG_HALF]);
+        w2_diff_sin_im[a][0] <= part(w1_diff[a].im, w1_sin[TRIG_HALF-1:0]);
       end
-      s11p_edge   <= s10_edge;
-      s11p_centre <= s10_centre;
-      s11p_meta   <= s10_meta;
+      w2_edge   <= w1_edge;
+      w2_centre <= w1_centre;
+      w2_g      <= w1_g;
+      w2_lead   <= den_lead;
+      w2_meta   <= w1_meta;
     end
   end
 
-  logic signed [TURN_W-1:0] s11_sum_cos_re [NA];
-  logic signed [TURN_W-1:0] s11_sum_cos_im [NA];
-  logic signed [TURN_W-1:0] s11_diff_sin_re[NA];
-  logic signed [TURN_W-1:0] s11_diff_sin_im[NA];
-  logic                     s11_edge;
-  merged_t     [    NA-1:0] s11_centre;
-  write_meta_t              s11_meta;
+  logic signed [TURN_W-1:0] w3_sum_cos_re [NA];
+  logic signed [TURN_W-1:0] w3_sum_cos_im [NA];
+  logic signed [TURN_W-1:0] w3_diff_sin_re[NA];
+  logic signed [TURN_W-1:0] w3_diff_sin_im[NA];
+  logic                     w3_edge;
+  term_t       [    NA-1:0] w3_centre;
+  pilot_t      [    NA-1:0] w3_g;
+  logic        [LEAD_W-1:0] w3_lead;
+  write_meta_t              w3_meta;
 
   function automatic logic signed [TURN_W-1:0] join_parts(logic signed [PART_W-1:0] high,
                                                           logic signed [PART_W-1:0] low);
@@ -573,46 +536,165 @@ module lgn_reest_update
   always_ff @(posedge clk) begin
     if (out_valid[3]) begin
       for (int a = 0; a < NA; a++) begin
-        s11_sum_cos_re[a]  <= join_parts(s11p_sum_cos_re[a][1], s11p_sum_cos_re[a][0]);
-        s11_sum_cos_im[a]  <= join_parts(s11p_sum_cos_im[a][1], s11p_sum_cos_im[a][0]);
-        s11_diff_sin_re[a] <= join_parts(s11p_diff_sin_re[a][1], s11p_diff_sin_re[a][0]);
-        s11_diff_sin_im[a] <= join_parts(s11p_diff_sin_im[a][1], s11p_diff_sin_im[a][0]);
+        w3_sum_cos_re[a]  <= join_parts(w2_sum_cos_re[a][1], w2_sum_cos_re[a][0]);
+        w3_sum_cos_im[a]  <= join_parts(w2_sum_cos_im[a][1], w2_sum_cos_im[a][0]);
+        w3_diff_sin_re[a] <= join_parts(w2_diff_sin_re[a][1], w2_diff_sin_re[a][0]);
+        w3_diff_sin_im[a] <= join_parts(w2_diff_sin_im[a][1], w2_diff_sin_im[a][0]);
       end
-      s11_edge   <= s11p_edge;
-      s11_centre <= s11p_centre;
-      s11_meta   <= s11p_meta;
+      w3_edge   <= w2_edge;
+      w3_centre <= w2_centre;
+      w3_g      <= w2_g;
+      w3_lead   <= w2_lead;
+      w3_meta   <= w2_meta;
     end
   end
 
-  // half the turned sum, or the edge carrier's own value
-  function automatic logic signed [CH_W-1:0] clamp_h(logic signed [TURN_W-1:0] value);
-    if (value > H_MAX) return CH_W'(H_MAX);
-    if (value < H_MIN) return CH_W'(H_MIN);
-    return CH_W'(value);
-  endfunction
+  // numerator, the turned sum or the edge carrier's own term
+  typedef struct packed {
+    logic signed [NUM_W-1:0] im;
+    logic signed [NUM_W-1:0] re;
+  } num_t;
 
-  logic signed [TURN_W-1:0] mean_re[NA];
-  logic signed [TURN_W-1:0] mean_im[NA];
+  logic signed [TURN_W-1:0] turned_re[NA];
+  logic signed [TURN_W-1:0] turned_im[NA];
+  num_t        [    NA-1:0] w4_num;
+  pilot_t      [    NA-1:0] w4_g;
+  logic        [LEAD_W-1:0] w4_lead;
+  write_meta_t              w4_meta;
 
   always_comb begin
     for (int a = 0; a < NA; a++) begin
-      mean_re[a] = (s11_sum_cos_re[a] - s11_diff_sin_im[a] + TURN_W'(1 << 15)) >>> 16;
-      mean_im[a] = (s11_sum_cos_im[a] + s11_diff_sin_re[a] + TURN_W'(1 << 15)) >>> 16;
+      turned_re[a] = (w3_sum_cos_re[a] - w3_diff_sin_im[a] + TURN_W'(1 << 14)) >>> 15;
+      turned_im[a] = (w3_sum_cos_im[a] + w3_diff_sin_re[a] + TURN_W'(1 << 14)) >>> 15;
     end
   end
 
   always_ff @(posedge clk) begin
     if (out_valid[4]) begin
       for (int a = 0; a < NA; a++) begin
-        wr_h[a].re <= s11_edge ? clamp_h(TURN_W'(s11_centre[a].re)) : clamp_h(mean_re[a]);
-        wr_h[a].im <= s11_edge ? clamp_h(TURN_W'(s11_centre[a].im)) : clamp_h(mean_im[a]);
+        w4_num[a].re <= w3_edge ? NUM_W'(w3_centre[a].re) : NUM_W'(turned_re[a]);
+        w4_num[a].im <= w3_edge ? NUM_W'(w3_centre[a].im) : NUM_W'(turned_im[a]);
       end
-      wr_bank     <= s11_meta.bank;
-      wr_addr     <= ADDR_W'(s11_meta.carrier);
-      wr_exponent <= s11_meta.exponent;
-      wr_last     <= s11_meta.last;
+      w4_g    <= w3_g;
+      w4_lead <= w3_lead;
+      w4_meta <= w3_meta;
     end
   end
+
+  // wait for the reciprocal
+  num_t        [    NA-1:0] w5_num;
+  pilot_t      [    NA-1:0] w5_g;
+  logic        [LEAD_W-1:0] w5_lead;
+  write_meta_t              w5_meta;
+
+  always_ff @(posedge clk) begin
+    if (out_valid[5]) begin
+      w5_num  <= w4_num;
+      w5_g    <= w4_g;
+      w5_lead <= w4_lead;
+      w5_meta <= w4_meta;
+    end
+  end
+
+  // quotient, as two partial products of the bytes of the reciprocal
+  logic signed [QPART_W-1:0] w6_part_re[NA][2];
+  logic signed [QPART_W-1:0] w6_part_im[NA][2];
+  pilot_t      [     NA-1:0] w6_g;
+  logic        [ LEAD_W-1:0] w6_lead;
+  write_meta_t               w6_meta;
+
+  function automatic logic signed [QPART_W-1:0] quotient_part(logic signed [NUM_W-1:0] value,
+                                                              logic [RECIP_HALF-1:0] factor);
+    return QPART_W'(value) * $signed(QPART_W'({1'b0, factor}));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (out_valid[6]) begin
+      for (int a = 0; a < NA; a++) begin
+        w6_part_re[a][1] <= quotient_part(w5_num[a].re, recip[RECIP_W-1:RECIP_HALF]);
+        w6_part_re[a][0] <= quotient_part(w5_num[a].re, recip[RECIP_HALF-1:0]);
+        w6_part_im[a][1] <= quotient_part(w5_num[a].im, recip[RECIP_W-1:RECIP_HALF]);
+        w6_part_im[a][0] <= quotient_part(w5_num[a].im, recip[RECIP_HALF-1:0]);
+      end
+      w6_g    <= w5_g;
+      w6_lead <= w5_lead;
+      w6_meta <= w5_meta;
+    end
+  end
+
+  logic signed [QUOT_W-1:0] w7_quot_re[NA];
+  logic signed [QUOT_W-1:0] w7_quot_im[NA];
+  pilot_t      [    NA-1:0] w7_g;
+  logic        [LEAD_W-1:0] w7_lead;
+  write_meta_t              w7_meta;
+
+  function automatic logic signed [QUOT_W-1:0] join_quotient(logic signed [QPART_W-1:0] high,
+                                                             logic signed [QPART_W-1:0] low);
+    return (QUOT_W'(high) <<< RECIP_HALF) + QUOT_W'(low);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (out_valid[7]) begin
+      for (int a = 0; a < NA; a++) begin
+        w7_quot_re[a] <= join_quotient(w6_part_re[a][1], w6_part_re[a][0]);
+        w7_quot_im[a] <= join_quotient(w6_part_im[a][1], w6_part_im[a][0]);
+      end
+      w7_g    <= w6_g;
+      w7_lead <= w6_lead;
+      w7_meta <= w6_meta;
+    end
+  end
+
+  // rounding by 2^(16 + L) and saturation
+  function automatic logic signed [CH_W-1:0] scale_clamp(logic signed [QUOT_W-1:0] value,
+                                                         logic [LEAD_W-1:0] lead);
+    logic signed [QUOT_W-1:0] rounded;
+    int                       amount;
+    amount  = 16 + int'(lead);
+    rounded = (value + (QUOT_W'(1) <<< (amount - 1))) >>> amount;
+    if (rounded > H_MAX) return CH_W'(H_MAX);
+    if (rounded < H_MIN) return CH_W'(H_MIN);
+    return CH_W'(rounded);
+  endfunction
+
+  pilot_t [NA-1:0] wr_g;
+  logic            wr_interior;
+  logic            wr_last;
+
+  always_ff @(posedge clk) begin
+    if (out_valid[8]) begin
+      for (int a = 0; a < NA; a++) begin
+        wr_h[a].re <= scale_clamp(w7_quot_re[a], w7_lead);
+        wr_h[a].im <= scale_clamp(w7_quot_im[a], w7_lead);
+      end
+      wr_g        <= w7_g;
+      wr_interior <= w7_meta.interior;
+      wr_bank     <= w7_meta.bank;
+      wr_addr     <= ADDR_W'(w7_meta.carrier);
+      wr_exponent <= w7_meta.exponent;
+      wr_last     <= w7_meta.last;
+    end
+  end
+
+  // error of the new estimate at the interior pilots
+  lgn_reest_error #(
+      .CFG(CFG)
+  ) u_error (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .in_valid       (wr_valid),
+      .in_first       (wr_addr == '0),
+      .in_interior    (wr_interior),
+      .in_last        (wr_last),
+      .in_h           (wr_h),
+      .in_g           (wr_g),
+      .pass_noise_var (pass_noise_var),
+      .pass_log2n     (pass_log2n),
+      .pass_phase_zero(pass_phase_zero),
+      .next_noise_var (next_noise_var),
+      .next_valid     (next_valid)
+  );
 
 `ifndef SYNTHESIS
   // assertions
@@ -641,8 +723,11 @@ module lgn_reest_update
   a_single_carrier_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
     valid[STAGES] && !clear |-> !(meta[STAGES].last && (meta[STAGES].carrier == '0)));
-  a_weight_range :
-  assert property (@(posedge clk) disable iff (!rst_n) valid[1] |-> s1_weight <= FULL_WEIGHT);
+  a_soft_power_range :
+  assert property (@(posedge clk) disable iff (!rst_n) valid[4] |-> s4_power < POWER_W'(4096));
+  a_denominator_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid[2] |-> (w1_den >= DEN_W'(1024)) && (w1_den < DEN_W'(1 << 13)));
 `endif
 
 endmodule

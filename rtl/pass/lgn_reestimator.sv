@@ -84,6 +84,7 @@ module lgn_reestimator
 
   typedef struct packed {
     beat_t                     beat;
+    logic                      first_pass;
     logic [NA-1:0][EXP_W-1:0]  exponent;
     logic [NA-1:0][NVAR_W-1:0] noise_var;
   } request_info_t;
@@ -149,6 +150,7 @@ module lgn_reestimator
         state     <= PASS_IDLE;
         pass_done <= 1'b1;
       end
+      // a non-final pass counts as written when the next pass's noise variance is taken
       writes_pending <= writes_pending + 3'(pass_complete && !current.final_pass) - 3'(last_write);
     end
   end
@@ -183,6 +185,15 @@ module lgn_reestimator
   assign rd.slot = current.slot;
   assign rd.bin = bin;
 
+  // the first pass adds the error of one least-squares pilot, 9/16 of the noise variance
+  function automatic logic [NVAR_W-1:0] first_pass_noise(logic [NVAR_W-1:0] noise);
+    logic [NVAR_W+4:0] nine;
+    logic [  NVAR_W:0] total;
+    nine  = ((NVAR_W + 5)'(noise) << 3) + (NVAR_W + 5)'(noise);
+    total = (NVAR_W + 1)'(noise) + (NVAR_W + 1)'(nine >> 4);
+    return total[NVAR_W] ? '1 : total[NVAR_W-1:0];
+  endfunction
+
   assign pilot = (sym_count == '0) || (sym_count == num_carriers - 1'b1)
                  || (pilot_phase_count == {current.desc.pilot_phase, 1'b0} + 4'(current.desc.pilot_phase));
 
@@ -204,9 +215,10 @@ module lgn_reestimator
     request_info.beat.write_back = !current.final_pass;
     request_info.beat.bank = current.pass[0];
     request_info.beat.scramble = scramble[SCRAMBLE_W-1];
+    request_info.first_pass = stream_mode;
     for (int a = 0; a < NA; a++) begin
       request_info.exponent[a]  = current.desc.exponent[a];
-      request_info.noise_var[a] = current.desc.noise_var[a];
+      request_info.noise_var[a] = first_pass_noise(current.desc.noise_var[a]);
     end
   end
 
@@ -350,18 +362,23 @@ module lgn_reestimator
   end
 
   // join and combiner
-  logic                   comb_in_ready;
-  logic                   join_valid;
-  request_info_t          head_info;
-  symbuf_rsp_t            head_data;
-  cplx_t         [NA-1:0] join_y;
-  chan_t         [NA-1:0] join_h;
-  tag_t                   join_tag;
+  logic                               comb_in_ready;
+  logic                               join_valid;
+  request_info_t                      head_info;
+  symbuf_rsp_t                        head_data;
+  cplx_t         [NA-1:0]             join_y;
+  chan_t         [NA-1:0]             join_h;
+  tag_t                               join_tag;
+
+  logic          [NA-1:0][NVAR_W-1:0] pass_noise_var;
+  logic          [NA-1:0][NVAR_W-1:0] next_noise_var;
+  logic          [NA-1:0][NVAR_W-1:0] join_noise_var;
 
   assign join_valid = (arrived != '0) && chest_head_valid;
-  assign join_fire  = join_valid && comb_in_ready;
-  assign head_info  = info_store[take_ptr];
-  assign head_data  = data_store[take_ptr];
+  assign join_noise_var = head_info.first_pass ? head_info.noise_var : next_noise_var;
+  assign join_fire = join_valid && comb_in_ready;
+  assign head_info = info_store[take_ptr];
+  assign head_data = data_store[take_ptr];
 
   always_comb begin
     for (int a = 0; a < NA; a++) begin
@@ -396,7 +413,7 @@ module lgn_reestimator
       .y_exponent(head_info.exponent),
       .h         (join_h),
       .h_exponent(chest_head.exponent),
-      .noise_var (head_info.noise_var),
+      .noise_var (join_noise_var),
       .in_tag    (join_tag),
       .out_valid (comb_valid),
       .out_ready (comb_ready),
@@ -416,10 +433,10 @@ module lgn_reestimator
   logic        [    CSI_W-1:0]            demap_csi;
   logic                                   demap_saturated;
   tag_t                                   demap_tag;
-  logic        [          7:0]            demap_reliability;
-  // the decision comes from the llr signs, so the expected symbol is left to the checks
-  /* verilator lint_off UNUSEDSIGNAL */
   cplx_t                                  demap_expected;
+  // re-estimation weighs by the soft symbol, so the reliability is left to the checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [          7:0]            demap_reliability;
   /* verilator lint_on UNUSEDSIGNAL */
 
   lgn_demapper #(
@@ -465,9 +482,12 @@ module lgn_reestimator
 
   // re-estimation and write-back of the next pass's estimate
   logic update_valid;
-  logic update_last;
 
   assign update_valid = demap_valid && demap_tag.beat.write_back;
+
+  always_comb begin
+    for (int a = 0; a < NA; a++) pass_noise_var[a] = current.desc.noise_var[a];
+  end
 
   lgn_reest_update #(
       .CFG(CFG)
@@ -484,7 +504,7 @@ module lgn_reestimator
       .in_constellation(demap_tag.beat.constellation),
       .in_guard        (demap_tag.beat.guard),
       .in_llr          (demap_llr),
-      .in_reliability  (demap_reliability),
+      .in_expected     (demap_expected),
       .in_y            (demap_tag.y),
       .in_y_exponent   (demap_tag.y_exponent),
       .in_h            (demap_tag.estimate.h),
@@ -494,10 +514,15 @@ module lgn_reestimator
       .wr_addr         (bank_write_addr),
       .wr_h            (bank_write_data.h),
       .wr_exponent     (bank_write_data.exponent),
-      .wr_last         (update_last)
+      .pass_noise_var  (pass_noise_var),
+      .pass_log2n      (current.desc.ctx.log2n),
+      .pass_phase_zero (current.desc.pilot_phase == '0),
+      .next_noise_var  (next_noise_var),
+      .next_valid      (last_write)
   );
 
-  assign last_write = bank_write && update_last;
+
+
 
   always_comb begin
     llr_beat               = '0;
