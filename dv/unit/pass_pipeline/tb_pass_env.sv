@@ -63,7 +63,14 @@ module tb_pass_env
     int noise_var0,
     int noise_var1
   );
+  import "DPI-C" function void lgn_reest_pass(
+    int noise_var0,
+    int noise_var1,
+    int log2n,
+    int pilot_phase
+  );
   import "DPI-C" function void lgn_reest_run();
+  import "DPI-C" function int lgn_reest_next_noise(int ant);
   import "DPI-C" function int lgn_reest_result(
     int carrier,
     int ant,
@@ -179,6 +186,11 @@ module tb_pass_env
   // noise variance in units of 256 LSB^2 of the estimate at its exponent
   function automatic int encode_noise(real variance, int h_exp);
     return int'(clamp(round_real(variance * (2.0 ** (-2 * h_exp - 8))), 0, 65535));
+  endfunction
+
+  // first pass: the noise variance and the error of one least-squares pilot
+  function automatic int first_pass_noise(int noise);
+    return (noise + (9 * noise) / 16 > 65535) ? 65535 : noise + (9 * noise) / 16;
   endfunction
 
   function automatic bit is_pilot(int c, int k, int phase);
@@ -406,7 +418,7 @@ module tb_pass_env
   task automatic make_symbol(int index, scene_e scene, int log2n, int constellation, bit signaling,
                              int iterations, bit erase);
     int n, k, half, slot, sym, phase, h_exp, delay, guard;
-    int y_exp[2], noise_var[2];
+    int y_exp[2], noise_var[2], pass_noise[2];
     real variance[2];
     real gain[2];
     real path_re[2][2], path_im[2][2];
@@ -533,10 +545,14 @@ module tb_pass_env
 
     // every pass in order: its combiner and demapper results, and the
     // estimate a non-final pass writes for the next one
+    for (int a = 0; a < 2; a++) pass_noise[a] = first_pass_noise(noise_var[a]);
     for (int p = 0; p <= iterations; p++) begin
       bit final_pass;
       final_pass = (p == iterations);
-      if (!final_pass) lgn_reest_begin();
+      if (!final_pass) begin
+        lgn_reest_begin();
+        lgn_reest_pass(noise_var[0], noise_var[1], log2n, phase);
+      end
       for (int c = 0; c < k; c++) begin
         int yr[2], yi[2], hr[2], hi[2];
         comb_result_t  comb;
@@ -547,16 +563,16 @@ module tb_pass_env
           hr[a] = h_re[c][a];
           hi[a] = h_im[c][a];
         end
-        comb = combine(NA, yr, yi, y_exp, hr, hi, h_exp, noise_var);
+        comb = combine(NA, yr, yi, y_exp, hr, hi, h_exp, pass_noise);
         dm   = demap(comb, constellation, erase);
         if (comb.reliable && !erase)
-          check_float(yr, yi, y_exp, hr, hi, h_exp, noise_var, constellation, comb, dm);
+          check_float(yr, yi, y_exp, hr, hi, h_exp, pass_noise, constellation, comb, dm);
         comb_expect.push_back('{carrier: c, result: comb});
         demap_expect.push_back('{carrier: c, result: dm});
         if (!final_pass) begin
           lgn_reest_carrier(NA, constellation, guard, erase, pilot[c], pilot_sign[c], yr[0], yi[0],
                             yr[1], yi[1], y_exp[0], y_exp[1], hr[0], hi[0], hr[1], hi[1], h_exp,
-                            noise_var[0], noise_var[1]);
+                            pass_noise[0], pass_noise[1]);
         end else if (!pilot[c] && !signaling) begin
           llr_beat_t expected;
           expected = '0;
@@ -599,6 +615,7 @@ module tb_pass_env
           end
           write_expect.push_back(expected);
         end
+        for (int a = 0; a < 2; a++) pass_noise[a] = (a < NA) ? lgn_reest_next_noise(a) : 0;
       end
     end
 
