@@ -588,12 +588,14 @@ on the sample logs of the ``make mer`` gain runs at 0 iterations, simulated
 again on their seeds, (16QAM, 20 dB per
 antenna, two antennas, two paths per antenna fading independently at
 1.6 kHz, the second path 1 to 8 samples late and 6 to 10 dB down, guard
-1/16, 22 measured frames of 32 data symbols). Its baseline is checked
-against the receiver's own re-estimation. The table gives the MER after the
-final pass of three iterations (the mean error power over the frames) and
-the uncoded bit error rate in units of 10^-3, each with the time
-interpolation setting that gives the higher MER, which was the setting
-without time interpolation for every row.
+1/16, 22 measured frames of 32 data symbols). The candidates were studied
+with hard decisions, which the soft symbols have since replaced. The table
+gives the MER after the final pass of three iterations (the mean error
+power over the frames) and the uncoded bit error rate in units of 10^-3,
+each with the time interpolation setting that gives the higher MER, which
+was the setting without time interpolation for every row. The first row
+equalizes with the true channel of each symbol, which the radio model logs
+(Verification document, Ideal channel knowledge).
 
 .. list-table:: Faded channel, ``make reest-study``
    :header-rows: 1
@@ -602,11 +604,20 @@ without time interpolation for every row.
      - N = 256
      - N = 512
      - N = 1024
+   * - ideal channel knowledge
+     - 19.36 dB, 1.19
+     - 15.91 dB, 6.64
+     - 10.83 dB, 37.1
    * - pilots only (0 iterations)
      - 17.95 dB, 2.25
      - 14.69 dB, 10.2
      - 9.43 dB, 47.9
-   * - one neighbour each side, own carrier left out (chosen)
+   * - soft symbols, one neighbour each side, own carrier left out (the
+       receiver's)
+     - 19.35 dB, 1.90
+     - 15.99 dB, 9.46
+     - 10.72 dB, 47.2
+   * - decisions, one neighbour each side, own carrier left out
      - 19.30 dB, 1.97
      - 15.69 dB, 9.75
      - 10.25 dB, 48.3
@@ -647,19 +658,19 @@ without time interpolation for every row.
      - 15.39 dB, 8.00
      - 10.16 dB, 40.9
 
-The last row is a bound for any estimator that leaves the carrier's own
-observation out. The sample log does not hold the faded channel itself, so
-the MER with ideal channel knowledge was not measured on these frames. It uses the transmitted points at every carrier and a
-least-squares cubic over 32 neighbours, and gains only 0.83, 0.70 and
-0.73 dB over the pilots. The remaining error is the noise and the
-intercarrier interference of the Doppler spread (0.04, 0.08 and 0.16
-carrier spacings), which a one-tap equalizer keeps with any channel
-estimate, so no re-estimation of this kind can reach the iteration gain of
-1.5 dB that the requirements set for this channel. The chosen algorithm and
-the window with the carrier itself lie above the bound at N = 256 and 512
-because the carrier's own decision returns into its estimate (see below).
-Their bit error rates, which that feedback does not improve, are above the
-bound.
+With ideal channel knowledge the one-tap equalizer gains 1.41, 1.22 and
+1.40 dB over the better pilot-only estimate, less than the iteration gain
+of 1.5 dB that the requirements set for this channel. The remaining error
+is the noise and the intercarrier interference of the Doppler spread (0.04,
+0.08 and 0.16 carrier spacings), which a one-tap equalizer keeps with any
+channel estimate. The soft symbols reach the ideal MER at N = 256 and pass
+it by 0.08 dB at N = 512, with bit error rates well above the ideal ones,
+so that excess is a bias of the estimate towards the decisions and not a
+better estimate. The window with the carrier itself passes the ideal MER
+further for the same reason, because the carrier's own decision returns
+into its estimate (see below). The last row fits a cubic over 32
+neighbours to the received values divided by the transmitted points, and
+lies below the ideal figure.
 
 Wider windows lower the bit error rate of these channels by up to a fifth,
 because their delay spread is at most N/32 samples. On a static channel with
@@ -938,14 +949,13 @@ Known limitations
 * A carrier's own observation returns into its estimate through its
   neighbours from the second non-final pass on, with about an eighth of
   the weight or less, so the final LLRs of a wrong decision are somewhat
-  overconfident. With decisions in place of soft symbols this lifted the
-  final MER of the faded gain runs by 0.5 dB at N = 256 and 0.3 dB at
-  N = 512 above the bound of an estimate from perfect decisions (see Choice
-  of the algorithm).
+  overconfident, and the MER can pass that of ideal channel knowledge
+  (see Choice of the algorithm).
 * The iteration gain of 1.5 dB that the requirements set for 16QAM at
-  1.6 kHz is not reached at N = 256, 512 or 1024. Perfect decisions would
-  gain 0.83, 0.70 and 0.73 dB over the pilots on the same frames, because
-  noise and intercarrier interference bound the MER of a one-tap
+  1.6 kHz is not reached at N = 256, 512 or 1024. With ideal channel
+  knowledge the floating-point receiver gains 1.41, 1.22 and 1.40 dB over
+  the pilots on the same frames (``make reest-study``), because the noise
+  and the intercarrier interference stay in the MER of a one-tap
   equalizer.
 * The first pass takes the estimate's error as that of one least-squares
   pilot, whatever the pilot estimator did. A symbol whose pilots were held
