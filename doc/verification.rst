@@ -2860,6 +2860,38 @@ the gain runs its least-squares pilots lie about 21 dB below that channel
 (the pilots' noise and the intercarrier interference) with a mean phase
 difference near 0.01 rad, which checks the frame of reference.
 
+.. list-table:: Floating-point MER in dB and uncoded bit error rate in 10^-3 on the samples of the gain runs (22 frames each, three iterations), ``make reest-study`` on the design of the main line before the soft symbols
+   :header-rows: 1
+
+   * - estimate
+     - N = 256
+     - N = 512
+     - N = 1024
+   * - ideal channel knowledge
+     - 19.36, 1.19
+     - 15.91, 6.64
+     - 10.83, 37.1
+   * - pilots only, frequency interpolation only
+     - 17.95, 2.25
+     - 14.69, 10.2
+     - 9.43, 47.9
+   * - pilots only, linear time interpolation
+     - 16.27, 4.37
+     - 7.11, 49.6
+     - -2.28, 260
+   * - soft symbols, frequency interpolation only
+     - 19.35, 1.90
+     - 15.99, 9.46
+     - 10.72, 47.2
+   * - hard decisions, frequency interpolation only
+     - 19.30, 1.97
+     - 15.69, 9.75
+     - 10.25, 48.3
+
+Ideal channel knowledge gains 1.41, 1.22 and 1.40 dB over the better
+pilot-only estimate, against the 1.5 dB that the requirements ask of
+re-estimation.
+
 The MER with ideal channel knowledge is the reference for re-estimation.
 It is the MER of this receiver's own one-tap equalizer with no estimation
 error, so it keeps the noise and the intercarrier interference of the
