@@ -200,34 +200,38 @@ def estimate(symbols, n, time_interp=True):
 
 # error terms of the choice of time interpolation, log2 of the squared error
 # of each case relative to the time level, by its distance in symbols
-INTERP4 = np.log2(np.array([d * d * (4 - d) ** 2 / 1024 for d in range(1, 4)]))
-INTERP8 = np.log2(np.array([d * d * (8 - d) ** 2 / 1024 for d in range(1, 8)]))
-EXTRAP3 = np.log2(np.array([d * d * (d + 4) ** 2 / 1024 for d in range(1, 4)]))
+INTERP4 = np.log2(np.array([d * d * (4 - d) ** 2 / 64 for d in range(1, 4)]))
+INTERP8 = np.log2(np.array([d * d * (8 - d) ** 2 / 64 for d in range(1, 8)]))
+EXTRAP3 = np.log2(np.array([d * d * (d + 4) ** 2 / 64 for d in range(1, 4)]))
 HOLD = np.log2(np.array([h * h / 16 for h in range(1, 9)]))
 
 
-def frequency_level(derotated, start, n):
-    """Deviation of the preamble estimate from a straight line over 12
-    carriers against its own level, in log2, with sums of magnitudes."""
-    k = active_carriers(n)
+def frequency_levels(derotated, start, n):
+    """Deviation of the preamble estimate from a straight line over 12 and
+    over 24 carriers against its own level, in log2, with sums of
+    magnitudes: whether it is flat over 12, and the level over 24 divided
+    by 16."""
     spectrum = np.fft.fft(derotated[:, start : start + n], axis=1)[:, bins(n)]
     columns = np.arange(0, n // 4 + 1, 2)
     values = spectrum[:, 3 * columns] / preamble_values(n)[3 * columns]
-    inner = values[:, 1:-1]
-    deviation = inner - (values[:, :-2] + values[:, 2:]) / 2.0
 
     def magnitude(v):
         return np.sum(np.abs(v.real) + np.abs(v.imag))
 
-    if magnitude(inner) == 0 or k < 3:
-        return np.inf
-    return 2.0 * np.log2(max(magnitude(deviation), 1e-30) / magnitude(inner))
+    levels = []
+    for w in (1, 2):
+        inner = values[:, w:-w]
+        deviation = inner - (values[:, : -2 * w] + values[:, 2 * w :]) / 2.0
+        levels.append(2.0 * np.log2(max(magnitude(deviation), 1e-30) / magnitude(inner))
+                      if magnitude(inner) > 0 else np.inf)
+    return levels[0] < -4.0, levels[1] - 4.0
 
 
 def time_levels(symbols, n):
     """The time level after the report of each symbol: the change of the
     stronger antenna's pilots over four symbols, the common phase taken out,
-    against their power, in log2, averaged by halves from report to report."""
+    against their power, or the square of that common phase advance where
+    it is larger, in log2, averaged by halves from report to report."""
     count = symbols.shape[0]
     pilots = pilot_values(active_carriers(n))
     level, levels = None, []
@@ -238,12 +242,13 @@ def time_levels(symbols, n):
             carriers = 3 * columns
             new = symbols[s][:, carriers] / pilots[carriers]
             old = symbols[s - 4][:, carriers] / pilots[carriers]
-            turn = np.exp(1j * np.angle(np.sum(new * np.conj(old))))
-            residual = np.sum(np.abs(new - old * turn)[:, 1:-1] ** 2, axis=1)
+            advance = np.angle(np.sum(new * np.conj(old)))
+            residual = np.sum(np.abs(new - old * np.exp(1j * advance))[:, 1:-1] ** 2, axis=1)
             power = np.sum(np.abs(new)[:, 1:-1] ** 2, axis=1)
             strong = int(np.argmax(power))
             if power[strong] > 0:
-                x = np.log2(max(residual[strong], 1e-30) / power[strong])
+                x = max(np.log2(max(residual[strong], 1e-30) / power[strong]),
+                        np.log2(max(advance * advance, 1e-30)))
                 level = x if level is None else level + (x - level) / 2.0
         levels.append(level)
     return levels
@@ -278,10 +283,11 @@ def linear_term(s, phase, reported, last):
 
 def choose_linear(symbols, derotated, start, n, g, noise):
     """Per symbol, whether linear time interpolation is taken: frequency-only
-    interpolation needs a time level, a frequency level 12 dB below the
-    estimate and 3 dB under the largest error that linear mode would make."""
+    interpolation needs a time level, a preamble estimate flat over 12
+    carriers and a frequency level 3 dB under the largest error that linear
+    mode would make."""
     last = symbols.shape[0] - 1
-    frequency = frequency_level(derotated, start, n)
+    flat, frequency = frequency_levels(derotated, start, n)
     levels = time_levels(symbols, n)
     linear = np.ones(symbols.shape[0], dtype=bool)
     for s in range(1, last + 1):
@@ -302,7 +308,7 @@ def choose_linear(symbols, derotated, start, n, g, noise):
                 terms.append(2 * x + INTERP8[d - 1])
             else:
                 terms.append(2 * x + EXTRAP3[d - 1])
-        if terms and frequency < -4.0 and frequency + 1.0 < max(terms):
+        if terms and flat and frequency + 1.0 < max(terms):
             linear[s] = False
     return linear
 
@@ -389,11 +395,21 @@ def reestimate(y, h, noise, constellation, n, symbol, iterations):
         energy[data] = np.where(reliable, energy[data], 1.0)
         power = np.abs(soft) ** 2
         prior = 1.0 + np.maximum(0.0, energy - power)
-        terms = y * np.conj(soft)[None, :] + prior[None, :] * h
+        virtual = y * np.conj(soft)[None, :]
+        terms = virtual + prior[None, :] * h
         weights = prior + power
         h = terms / weights[None, :]
         h[:, 1:-1] = (terms[:, :-2] + terms[:, 2:]) / (weights[:-2] + weights[2:])[None, :]
-        error = np.mean(np.abs(h[:, interior] - y[:, interior] / known[interior]) ** 2, axis=1)
+
+        # the neighbours' virtual pilots alone against each interior pilot,
+        # weighted by their power, since the current estimate holds the
+        # pilot's own observation
+        index = np.nonzero(interior)[0]
+        neighbours = power[index - 1] + power[index + 1]
+        own = y[:, index] / known[index]
+        difference = virtual[:, index - 1] + virtual[:, index + 1] - neighbours[None, :] * own
+        total = np.sum(neighbours ** 2)
+        error = np.sum(np.abs(difference) ** 2, axis=1) / total if total > 0 else 0.0 * noise
         variance = noise + np.maximum(0.0, error - 9.0 / 16.0 * noise)
     return h, variance
 

@@ -268,6 +268,7 @@ struct Term {
   int64_t im[2];
   int64_t u_re[2];
   int64_t u_im[2];
+  int64_t power;
   int64_t weight;
 };
 
@@ -306,6 +307,7 @@ Reestimate reestimate(const std::vector<ReestCarrier> &carriers, const ReestPass
     const int64_t power = floor_shift(xi_re * xi_re + xi_im * xi_im, 16);
     if (energy < 0) energy = power;
     const int64_t prior = 1024 + std::max<int64_t>(0, energy - power);
+    terms[c].power = power;
     terms[c].weight = prior + power;
 
     for (int a = 0; a < in.num_ant; a++) {
@@ -336,6 +338,7 @@ Reestimate reestimate(const std::vector<ReestCarrier> &carriers, const ReestPass
   Reestimate out{};
   out.estimates.resize(count);
   uint64_t error_sum[2] = {0, 0};
+  uint64_t weight_square_sum = 0;
   for (int c = 0; c < count; c++) {
     const ReestCarrier &rc = carriers[c];
     const double turn = M_PI / (16.0 * (1 << std::min(rc.guard, 2)));
@@ -346,6 +349,9 @@ Reestimate reestimate(const std::vector<ReestCarrier> &carriers, const ReestPass
     const int log_sum = floor_log2(weight_sum);
     const int64_t r1 = reciprocal(weight_sum << (15 - log_sum));
     const bool interior_pilot = rc.pilot && !edge;
+    const int64_t neighbour_power =
+        interior_pilot ? terms[c - 1].power + terms[c + 1].power : 0;
+    if (interior_pilot) weight_square_sum += static_cast<uint64_t>(neighbour_power * neighbour_power);
 
     Estimate &e = out.estimates[c];
     e = Estimate{};
@@ -367,27 +373,36 @@ Reestimate reestimate(const std::vector<ReestCarrier> &carriers, const ReestPass
       e.h_re[a] = static_cast<int>(clamp64(floor_shift(sum_re * r1 + round, 16 + log_sum), -32768, 32767));
       e.h_im[a] = static_cast<int>(clamp64(floor_shift(sum_im * r1 + round, 16 + log_sum), -32768, 32767));
 
-      // error against the pilot's own least-squares value
+      // the neighbours' virtual pilots alone against the pilot's own value
       if (interior_pilot) {
         const int64_t g_re = floor_shift(9 * terms[c].u_re[a] + 8192, 14);
         const int64_t g_im = floor_shift(9 * terms[c].u_im[a] + 8192, 14);
-        const int64_t d_re = clamp64(e.h_re[a] - g_re, -32768, 32767);
-        const int64_t d_im = clamp64(e.h_im[a] - g_im, -32768, 32767);
+        const int64_t sum_re = terms[c - 1].u_re[a] + terms[c + 1].u_re[a];
+        const int64_t sum_im = terms[c - 1].u_im[a] + terms[c + 1].u_im[a];
+        const int64_t d_re = clamp64(floor_shift(sum_re - neighbour_power * g_re, 10), -32768, 32767);
+        const int64_t d_im = clamp64(floor_shift(sum_im - neighbour_power * g_im, 10), -32768, 32767);
         error_sum[a] += static_cast<uint64_t>(d_re * d_re + d_im * d_im);
       }
     }
   }
 
-  // mean squared error per antenna over the interior pilots of the phase,
-  // and the next pass's variance
-  const int n = 1 << pass.log2n;
-  const int interior_pilots = pass.pilot_phase == 0 ? n / 16 - 1 : n / 16;
-  const int64_t z = interior_pilots > 0 ? std::lround(65536.0 / interior_pilots) : 0;
+  // weighted mean squared error per antenna, 2^12 S / R, and the next
+  // pass's variance
   const int num_ant = count > 0 ? carriers[0].in.num_ant : 0;
+  int64_t r1 = 0;
+  int log_sum = 0;
+  if (weight_square_sum > 0) {
+    log_sum = floor_log2(static_cast<int64_t>(weight_square_sum));
+    const int64_t mantissa = floor_shift(static_cast<int64_t>(weight_square_sum), log_sum - 15);
+    r1 = reciprocal(mantissa);
+  }
   for (int a = 0; a < num_ant; a++) {
-    const int64_t mean =
-        std::min<int64_t>(static_cast<int64_t>(error_sum[a] >> 8), (int64_t(1) << 24) - 1);
-    out.error[a] = static_cast<unsigned>(std::min<int64_t>(65535, floor_shift(mean * z, 16)));
+    int64_t mean = 0;
+    if (weight_square_sum > 0) {
+      const unsigned __int128 product = static_cast<unsigned __int128>(error_sum[a]) * r1;
+      mean = static_cast<int64_t>(std::min<unsigned __int128>(65535, product >> (log_sum + 4)));
+    }
+    out.error[a] = static_cast<unsigned>(mean);
     out.noise_var_next[a] = later_pass_variance(pass.noise_var[a] & 0xFFFF, out.error[a]);
   }
   return out;

@@ -272,6 +272,7 @@ void PilotEstimator::book_reset(int bank) {
   b.jump_valid = false;
   b.jump_sym = 0;
   b.jump_angle = 0;
+  b.freq_flat = false;
   b.freq_level = 0;
   b.time_level = 0;
   b.time_valid = false;
@@ -336,7 +337,7 @@ void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int i
     if (last && ant == num_ant_ - 1) {
       preamble_open_ = false;
       preamble_stored_ = true;
-      if (seed_block_) seed();
+      if (seed_block_ || first_transform_seeds()) seed();
     }
     return;
   }
@@ -370,16 +371,27 @@ void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int i
   }
 }
 
+// The first transform seeds when both results are held and the
+// cross-correlation's offset keeps its window inside the guard; otherwise
+// the sequencer's seed job brings the seed block.
+bool PilotEstimator::first_transform_seeds() const {
+  const int guard = lgn::guard_len(1 << pre_log2n_, pre_guard_);
+  return preamble_stored_ && !seeded_ && !seed_block_ && cfo_ok_ && xcorr_ok_ &&
+         xcorr_offset_ >= 0 && xcorr_offset_ <= guard;
+}
+
 void PilotEstimator::int_cfo(bool ok, int offset) {
   if (!ok) return;
   cfo_ok_ = true;
   cfo_offset_ = offset;
+  if (first_transform_seeds()) seed();
 }
 
 void PilotEstimator::xcorr(bool ok, int offset) {
   if (!ok) return;
   xcorr_ok_ = true;
   xcorr_offset_ = offset;
+  if (first_transform_seeds()) seed();
 }
 
 void PilotEstimator::seed() {
@@ -388,6 +400,9 @@ void PilotEstimator::seed() {
   const int n = 1 << log2n;
   const int half = 3 * n / 8;
   const int back = n >> (5 + pre_guard_);
+  const bool from_seed_block = seed_block_;
+  const int m = from_seed_block ? 0 : cfo_offset_;
+  const int delay = from_seed_block ? back : xcorr_offset_;
   seeded_ = true;
   seen_.seeds++;
   cfo_ok_ = false;
@@ -402,12 +417,12 @@ void PilotEstimator::seed() {
   std::vector<std::array<Cplx16, 2>> walked(n / 4 + 1);
   for (int j = 0; j <= n / 4; j += 2) {
     const int k = 3 * j - half;
-    const int bin = (k % n + n) % n;
+    const int bin = ((k + m) % n + n) % n;
     for (int a = 0; a < num_ant_; a++) {
       Cplx16 v = least_squares(preamble_[size_t(bin / 2) * 2 + a], preamble_bits()[3 * j / 2] != 0,
                                23170);
       v = align(v, pre_exp_[a] - reference);
-      v = rotate(v, ramp_angle(int64_t(k) * back, log2n));
+      v = rotate(v, ramp_angle(int64_t(k) * delay, log2n));
       walked[j][a] = v;
       if (j != 0 && j != n / 4) column(bank, j, 1, a) = v;
       if (j != 0) {
@@ -419,18 +434,24 @@ void PilotEstimator::seed() {
     }
   }
 
-  // frequency level: deviation from a straight line over 12 carriers
-  int64_t deviation = 0, level = 0;
-  for (int j = 2; j <= n / 4 - 2; j += 2) {
-    for (int a = 0; a < num_ant_; a++) {
-      const Cplx16 &v = walked[j][a];
-      const int64_t r_re = v.re - ((int64_t(walked[j - 2][a].re) + walked[j + 2][a].re) >> 1);
-      const int64_t r_im = v.im - ((int64_t(walked[j - 2][a].im) + walked[j + 2][a].im) >> 1);
-      deviation += (r_re < 0 ? -r_re : r_re) + (r_im < 0 ? -r_im : r_im);
-      level += (v.re < 0 ? -int64_t(v.re) : v.re) + (v.im < 0 ? -int64_t(v.im) : v.im);
+  // deviation from a straight line over 12 and over 24 carriers
+  int64_t deviation[3] = {0, 0, 0}, level[3] = {0, 0, 0};
+  for (int w = 1; w <= 2; w++) {
+    for (int j = 2 * w; j <= n / 4 - 2 * w; j += 2) {
+      for (int a = 0; a < num_ant_; a++) {
+        const Cplx16 &v = walked[j][a];
+        const Cplx16 &low = walked[j - 2 * w][a];
+        const Cplx16 &high = walked[j + 2 * w][a];
+        const int64_t r_re = v.re - ((int64_t(low.re) + high.re) >> 1);
+        const int64_t r_im = v.im - ((int64_t(low.im) + high.im) >> 1);
+        deviation[w] += (r_re < 0 ? -r_re : r_re) + (r_im < 0 ? -r_im : r_im);
+        level[w] += (v.re < 0 ? -int64_t(v.re) : v.re) + (v.im < 0 ? -int64_t(v.im) : v.im);
+      }
     }
   }
-  book_[bank].freq_level = level == 0 ? 32767 : 2 * (log2_q8(deviation) - log2_q8(level));
+  Book &b = book_[bank];
+  b.freq_flat = level[1] > 0 && 2 * (log2_q8(deviation[1]) - log2_q8(level[1])) < -1024;
+  b.freq_level = level[2] == 0 ? 32767 : 2 * (log2_q8(deviation[2]) - log2_q8(level[2])) - 1024;
 }
 
 PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) {
@@ -609,7 +630,9 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
   const int strong = num_ant_ > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0]) ? 1 : 0;
   if (good && old_time == sym - 4 && !b.seed[q][1 - entry] &&
       !behind_jump(bank, old_time, sym) && q_sum[strong] > 0) {
-    const int x = log2_q8(t_sum[strong]) - log2_q8(q_sum[strong]);
+    const int64_t advance_size = r.cpe < 0 ? -int64_t(r.cpe) : r.cpe;
+    const int x = std::max(log2_q8(t_sum[strong]) - log2_q8(q_sum[strong]),
+                           2 * log2_q8(advance_size) - 5810);
     b.time_level = b.time_valid ? b.time_level + ((x - b.time_level) >> 1) : x;
     b.time_valid = true;
   }
@@ -683,9 +706,9 @@ bool PilotEstimator::report(PilotReport &out, WindowMove *move) {
 namespace {
 
 // error terms of the choice of time interpolation, round(256 log2 v)
-const int kInterp4[3] = {-1748, -1536, -1748};
-const int kInterp8[7] = {-1123, -724, -560, -512, -560, -724, -1123};
-const int kExtrap3[3] = {-1371, -724, -311};
+const int kInterp4[3] = {-724, -512, -724};
+const int kInterp8[7] = {-99, 300, 464, 512, 464, 300, -99};
+const int kExtrap3[3] = {-347, 300, 713};
 const int kHold[8] = {-1024, -512, -212, 0, 165, 300, 413, 512};
 
 }  // namespace
@@ -735,7 +758,7 @@ bool PilotEstimator::choose_linear(int bank, int s, int num_data) const {
     if (has) largest = any ? std::max(largest, term) : term;
     any = any || has;
   }
-  const bool none = b.time_valid && any && b.freq_level < -1024 && b.freq_level + 256 < largest;
+  const bool none = b.time_valid && any && b.freq_flat && b.freq_level + 256 < largest;
   return !none;
 }
 

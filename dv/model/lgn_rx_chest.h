@@ -97,6 +97,7 @@ class PilotEstimator {
     bool jump_valid;
     int jump_sym;
     int jump_angle;
+    bool freq_flat;
     int freq_level;
     int time_level;
     bool time_valid;
@@ -116,6 +117,7 @@ class PilotEstimator {
   bool behind_jump(int bank, int when, int now) const;
   void seed();
   bool choose_linear(int bank, int s, int num_data) const;
+  bool first_transform_seeds() const;
   WindowMove track(const PilotReport &report, int log2n, int num_data);
   PilotReport make_report(int bank, int sym, int slot, int log2n);
 
