@@ -2817,9 +2817,11 @@ and the current estimate H, each carrier's new estimate is
 sum (Y conj(X) + W H) / sum (W + abs(X)^2) over its two neighbours, and the
 edge carriers take their own terms. The noise variance of the first pass
 is the measured noise times 25/16, and that of each later pass is the noise
-plus the mean squared difference between the new estimate and the least
-squares value of the interior pilots, less 9/16 of the noise and not below
-0, per antenna. The final pass equalizes with the last estimate and its own
+plus the estimate's error less 9/16 of the noise, not below 0, per antenna.
+The error is measured at the interior pilots, as the sum over them of
+abs(V(c-1) + V(c+1) - (P(c-1) + P(c+1)) Y(c)/p(c))^2 over the sum of
+(P(c-1) + P(c+1))^2, with V = Y conj(X) the neighbours' virtual pilots and
+P = abs(X)^2 their power. The final pass equalizes with the last estimate and its own
 noise variance. The FFT windows of this receiver are referred to the useful
 part, so the neighbours need none of the turn by the back-off's phase step
 that the pass pipeline applies.
@@ -2828,10 +2830,12 @@ that the pass pipeline applies.
 TIME_INTERP = 0 does, and ``--time-interp 2`` chooses per data symbol as the
 pilot estimator does with TIME_INTERP = 2 (Pilot estimator, Choice of time
 interpolation), in floating point and with every symbol taken as good. The
-frequency level is formed on the preamble's own spectrum at the even
-columns, the time level from the pilots of each symbol four symbols apart
-after their common phase, on the antenna with the larger pilot power, and
-the error terms are the base-2 logarithms of the ratios of the table there.
+flatness and the frequency level are formed on the preamble's own spectrum
+at the even columns, over 12 and over 24 carriers, the time level from the
+pilots of each symbol four symbols apart, as the larger of their change
+after the common phase and the square of that phase advance, on the
+antenna with the larger pilot power, and the error terms are the base-2
+logarithms of the ratios of the table there.
 A symbol that takes frequency interpolation only gets the estimate of
 ``--time-interp 0``.
 

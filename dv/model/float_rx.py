@@ -371,8 +371,8 @@ def reestimate(y, h, noise, constellation, n, symbol, iterations):
     symbol xs (the pilots at their known value), and the new estimate of a
     carrier is sum(Y conj(xs) + W h) / sum(W + abs(xs)^2) over its two
     neighbours, with the prior weight W = 1 + var X. Each pass measures the
-    estimate's error at the interior pilots and raises the next pass's noise
-    variance by it. The FFT windows here carry no back-off ramp, so the
+    error of the neighbours' virtual pilots at the interior pilots and
+    raises the next pass's noise variance by it. The FFT windows here carry no back-off ramp, so the
     neighbours need no turn. Returns the estimate and the final pass's noise
     variances."""
     k = y.shape[1]
