@@ -543,3 +543,47 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
        before E, and a rejected candidate is not a loss of lock.
      - dropout_256_slip_small_erase (clean frames before the slip, no loss
        of lock)
+
+Automatic time interpolation
+----------------------------
+
+The pilot estimator's own choice between linear time interpolation and
+frequency interpolation alone (Pilot estimator, Choice of time
+interpolation) was reviewed with the requirements before it was built. The
+findings are numbered after the earlier reviews.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - 17: frequency interpolation alone aliases echoes that the guard
+       allows. N = 512, guard 1/8, two equal paths 50 samples apart,
+       1.6 kHz: the pilots of one symbol, 12 carriers apart, resolve only
+       N/12 = 43 samples, so the second path folds and no pass recovers.
+     - high
+     - Frequency only is allowed only when the frequency level F of the
+       preamble estimate, its deviation from a straight line over 12
+       carriers, is below -1024 (12 dB under the estimate). This case gives
+       F near +0.8 in log2, so every symbol stays linear at any Doppler.
+     - unit.pilot_estimator (two equal paths N/8 apart at N = 1024 under
+       fading, no symbol in frequency-only mode); mer_dr17_512_ti1 and
+       mer_dr17_512_ti2 (the automatic run must equal the forced linear
+       one)
+   * - 18: a choice judged on the four-symbol interpolation does not fit
+       the holds at a frame's end and beside a bad symbol. N = 1024, guard
+       1/16, 276 Hz: linear interpolation errs by about -27 dB, but symbol L
+       holds three pilot phases one-sided for 1 to 3 symbols (-17.5, -11.5
+       and -8 dB), so its SINR falls to about 11.5 dB.
+     - high
+     - The choice is made per data symbol on the case that each pilot
+       phase of that symbol takes (interpolation over 4 or 8 symbols,
+       extrapolation, backward or forward hold), each with its own error
+       term, and the largest term is compared with F.
+     - unit.pilot_estimator (fading and static frames, both modes chosen
+       where expected); mer_dr18_1024_ti0, mer_dr18_1024_ti1 and
+       mer_dr18_1024_ti2 (frames of 5 data symbols, where the tail
+       dominates)

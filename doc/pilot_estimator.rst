@@ -346,8 +346,9 @@ base-2 logarithms in 1/256 (Q8), formed with L() of Per-symbol report.
   curvature that frequency interpolation over the pilots of one symbol
   would suffer, together with the preamble's noise.
 * The time level X is kept from the reports (see Per-symbol report). It is
-  the power of a carrier's change over four symbol periods, after the
-  common phase is taken out, relative to the power of its pilots.
+  the power of a carrier's change over four symbol periods relative to the
+  power of its pilots, taken as the larger of the change after the common
+  phase is taken out and the common phase advance itself.
 
 With x = X, the plan takes, for every pilot phase p, the case that linear
 mode gives (table under Plan) and from it the term e_p:
@@ -365,11 +366,11 @@ mode gives (table under Plan) and from it the term e_p:
    * - extrapolation, d = s - T_n
      - 2 x + X3[d], X3 = -1371, -724, -311 for d = 1, 2, 3
    * - backward hold, h = T_n - s
-     - x + H[h]
+     - x + H[min(h, 8)]
    * - forward hold, h = s - t_h >= 1, not bridged
      - x + H[min(h, 8)], H = -1024, -512, -212, 0, 165, 300, 413, 512
        for h = 1 .. 8
-   * - forward hold with h = 0, or bridged
+   * - interpolation with d = 0, forward hold with h = 0, or bridged
      - no term
 
 The tables are round(256 log2(v)) of the squared error of each case on a
@@ -786,8 +787,16 @@ Time level
 
 Each report also gives a level for the choice of time interpolation. With
 a* = 1 when the build has two antennas and L(Q_1) > L(Q_0), else 0 (the
-stronger antenna), the level is x = L(T_a*) - L(Q_a*), 16 bits signed,
-with L(0) = 0. The report qualifies for the time level of its bank when the
+stronger antenna), the level is
+
+  x = max(L(T_a*) - L(Q_a*), 2 L(abs(``cpe``)) - 5810),
+
+16 bits signed, with L(0) = 0 and abs() of ``cpe`` sign-extended to 17
+bits. The second term is 256 log2(phi^2) for the common phase advance phi
+over four symbol periods, in radians (5810 is 512 (14 - log2(2 pi)),
+rounded), because interpolated columns are not turned for the common
+phase and a fast-fading channel turns them by a large angle that the
+residual across time, taken after the advance, does not see. The report qualifies for the time level of its bank when the
 symbol is good (see Quality mark), its older pilot is four periods back
 (t_old = s - 4) and is not the seed, no jump lies in t_old < J <= s, and
 Q_a* > 0. The bookkeeping then takes x as given under Bookkeeping. The

@@ -202,10 +202,14 @@ module lgn_pilot_plan
         held_seed = ahead ? book.seed[p][older] : book.seed[p][newer];
         cost_valid[p] <= 1'b1;
         if (ahead && book.seed[p][older] && !across_jump) begin
-          cost[p] <= term_t'(book.time_level) + hold_term(4'(newer_tag - now));
+          cost[p] <= term_t'(book.time_level) +
+              hold_term(span_of(newer_tag, now) > span_t'(8) ? 4'd8 : 4'(span_of(newer_tag, now)));
         end else if (ahead && newer_tag - older_tag <= tag_t'(8) && !across_jump) begin
-          cost[p] <= (term_t'(book.time_level) <<< 1) +
-              interp_term(newer_tag - older_tag != tag_t'(4), 3'(now - older_tag));
+          // the symbol's own pilot as the older entry takes no error
+          cost_valid[p] <= now != older_tag;
+          cost[p] <= (term_t'(book.time_level) <<< 1) + interp_term(
+              newer_tag - older_tag != tag_t'(4), 3'(now - older_tag)
+          );
         end else if (past_last && !book.seed[p][newer] && !book.seed[p][older] &&
                      newer_tag - older_tag == tag_t'(4) && !behind_jump(
                 book, older_tag, now

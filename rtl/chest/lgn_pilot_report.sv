@@ -484,6 +484,31 @@ module lgn_pilot_report
 
   assign cpe_value = ANGLE_W'(rate_product >>> 16);
 
+  // common phase advance over four periods as a level, 2 L(abs(cpe)) - 5810; it
+  // settles while the second pass runs
+  localparam int unsigned CPE_MAG_W = ANGLE_W + 1;
+  localparam int unsigned CPE_TOP_W = $clog2(CPE_MAG_W);
+  localparam int signed ROTATION_OFFSET = 5810;
+
+  function automatic logic [CPE_TOP_W-1:0] leading_one(logic [CPE_MAG_W-1:0] value);
+    logic [CPE_TOP_W-1:0] position;
+    position = '0;
+    for (int i = 0; i < CPE_MAG_W; i++) if (value[i]) position = CPE_TOP_W'(i);
+    return position;
+  endfunction
+
+  logic [CPE_MAG_W-1:0] cpe_magnitude;
+  logic [CPE_TOP_W-1:0] cpe_top;
+  level_t cpe_log;
+  level_t rotation_level;
+
+  always_ff @(posedge clk) begin
+    cpe_magnitude <= cpe_value < 0 ? CPE_MAG_W'(-CPE_MAG_W'(cpe_value)) : CPE_MAG_W'(cpe_value);
+    cpe_top <= leading_one(cpe_magnitude);
+    cpe_log <= level_t'({cpe_top, 8'd0}) + level_t'(LOG2_TABLE[4'({cpe_magnitude, 4'd0}>>cpe_top)]);
+    rotation_level <= (cpe_log <<< 1) - level_t'(ROTATION_OFFSET);
+  end
+
   // noise and snr
   logic [NVAR_W-1:0] snr_value;
   logic [MAX_ANT-1:0][NVAR_W-1:0] noise_value;
@@ -567,7 +592,7 @@ module lgn_pilot_report
         report_final <= final_window;
         // a good symbol four periods after a pilot of its own, with no jump between
         report_level_ok <= good && time_level_ok && old_span == span_t'(4) && !old_seed && !old_turned;
-        report_level <= time_level;
+        report_level <= rotation_level > time_level ? rotation_level : time_level;
       end
     end
   end

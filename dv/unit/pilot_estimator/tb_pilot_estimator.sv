@@ -450,9 +450,11 @@ module tb_pilot_estimator #(
           model_book[bank].jump_sym <= newer_tag;
       has = 1'b1;
       if (ahead && model_book[bank].seed[phase][older] && !across) begin
-        term = x + hold_term(newer_tag - sym);
+        term = x + hold_term(span_of(newer_tag, sym));
       end else if (ahead && newer_tag - older_tag <= 8 && !across) begin
-        term = 2 * x + (newer_tag - older_tag == 4 ? span4[sym-older_tag-1] : span8[sym-older_tag-1]);
+        has = sym != older_tag;
+        if (has) term = 2 * x + (newer_tag - older_tag == 4 ? span4[sym-older_tag-1] :
+                                 span8[sym-older_tag-1]);
       end else if (newer_tag < sym && sym - newer_tag <= 3 && newer_tag + 4 > num_data &&
                    !model_book[bank].seed[phase][newer] && !model_book[bank].seed[phase][older] &&
                    newer_tag - older_tag == 4 && !behind_jump(bank, older_tag, sym)) begin
@@ -986,6 +988,12 @@ module tb_pilot_estimator #(
       bit qualifies;
       stronger = (NA > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0])) ? 1 : 0;
       level = log2_q8(d_sum[stronger]) - log2_q8(q_sum[stronger]);
+      begin
+        int cpe_magnitude, rotation;
+        cpe_magnitude = $signed(r.cpe) < 0 ? -$signed(r.cpe) : $signed(r.cpe);
+        rotation = 2 * log2_q8(cpe_magnitude) - 5810;
+        if (rotation > level) level = rotation;
+      end
       qualifies = !r.bad && q_sum[stronger] != 0 && span_of(sym, old_time) == 4 &&
           !model_book[bank].seed[q][!entry] && !behind_jump(bank, old_time, sym);
       if (qualifies) begin
@@ -1710,8 +1718,11 @@ module tb_pilot_estimator #(
       run_frame(frame, 2);
       if (chosen_none == none_before) fail("fading channel: no symbol without time interpolation");
 
-      // two equal paths N/8 apart alias over the pilots of one symbol
+      // two equal paths N/8 apart alias over the pilots of one symbol; no symbol is
+      // marked, so the time level is measured and only the gate holds linear mode
       $display("automatic time interpolation, two equal paths N/8 apart, fading, N = %0d", N_MAX);
+      snr_low = '0;
+      phase_jump = '1;
       path_delay[1] = real'(N_MAX / 8);
       for (int a = 0; a < MAX_ANT; a++) begin
         path_re[a][1] = path_re[a][0];
@@ -1723,6 +1734,8 @@ module tb_pilot_estimator #(
       seed_frame(frame);
       run_frame(frame, 2);
       if (chosen_none != none_before) fail("long echo: frequency only chosen");
+      snr_low = 16'h0600;
+      phase_jump = 16'h2000;
       path_doppler[0] = 0.0;
       path_doppler[1] = 0.0;
       noise_sigma = 0.0;
