@@ -430,9 +430,9 @@ module tb_pilot_estimator #(
   endfunction
 
   function automatic bit frequency_only(bit bank, int sym, int num_data, bit own_bridged);
-    int span4[3] = '{-1748, -1536, -1748};
-    int span8[7] = '{-1123, -724, -560, -512, -560, -724, -1123};
-    int extrap[3] = '{-1371, -724, -311};
+    int span4[3] = '{-724, -512, -724};
+    int span8[7] = '{-99, 300, 464, 512, 464, 300, -99};
+    int extrap[3] = '{-347, 300, 713};
     int x, worst;
     bit any;
     x = model_book[bank].time_level;
