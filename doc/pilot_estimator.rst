@@ -1080,9 +1080,18 @@ variance and SNR averaged over a frame.
      - outputs quiet in reset, a request taken in the second clock after
        it, a whole frame after it
    * - six random frames (size, guard, L, m, d, window shifts, block
-       exponents from -1 to 1, one to three paths, Doppler, time
-       interpolation on or off)
+       exponents from -1 to 1, one to three paths, Doppler, TIME_INTERP 0,
+       1 or 2)
      - streams
+   * - TIME_INTERP 2, N = N_MAX, two static paths 1 sample apart, noise
+       at 40 dB
+     - every data symbol linear
+   * - the same with the two paths turning by +0.35 and -0.35 rad per
+       symbol
+     - frequency only chosen, streams against the model
+   * - the same with two equal paths N/8 apart, guard 1/8, ``snr_low`` 0
+       and ``phase_jump`` at its largest
+     - no symbol chooses frequency only
    * - noise at 26 dB, 15 data symbols, N = N_MAX
      - mean noise variance within 30%, mean SNR of the combination within
        1.5 dB
@@ -1112,8 +1121,10 @@ variance and SNR averaged over a frame.
      - the requests (two, with the drift) against the model, the
        interpolated symbols against the channel across the moves
 
-The testbench counts the pilot phases that its model extrapolates at a
-frame's end and the holds whose turn takes out a bias of the advances, and
+When the first preamble window starts outside 0 .. G samples before the
+useful part, the testbench sends the seed block after both results, with no
+integer shift and the back-off as its ramp. The testbench counts the pilot
+phases that its model extrapolates at a frame's end and the holds whose turn takes out a bias of the advances, and
 fails when either count is 0. Against the true channel it
 allows 1.9 times the usual error in the last three symbols of a frame with
 time interpolation, the noise gain of the extrapolation. The stream is taken with 70%
