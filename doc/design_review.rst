@@ -565,10 +565,10 @@ findings are numbered after the earlier reviews.
        1.6 kHz: the pilots of one symbol, 12 carriers apart, resolve only
        N/12 = 43 samples, so the second path folds and no pass recovers.
      - high
-     - Frequency only is allowed only when the frequency level F of the
-       preamble estimate, its deviation from a straight line over 12
-       carriers, is below -1024 (12 dB under the estimate). This case gives
-       F near +0.8 in log2, so every symbol stays linear at any Doppler.
+     - Frequency only is allowed only when the preamble estimate is flat,
+       its deviation from a straight line over 12 carriers more than 12 dB
+       below the estimate. This case gives a deviation near +0.8 in log2,
+       so every symbol stays linear at any Doppler.
      - unit.pilot_estimator (two equal paths N/8 apart at N = 1024 under
        fading, no symbol in frequency-only mode); mer_dr17_512_ti1 and
        mer_dr17_512_ti2 (the automatic run must equal the forced linear

@@ -214,8 +214,9 @@ Bookkeeping
      - ``cpe`` of the last good report
    * - ``jump_valid``, ``jump_sym``, ``jump_angle``
      - last phase jump of the frame: its symbol and its step
-   * - ``freq_level``
-     - F of Choice of time interpolation, 16 bits signed
+   * - ``freq_flat``, ``freq_level``
+     - the flatness bit and F of Choice of time interpolation, F 16 bits
+       signed
    * - ``time_level``, ``time_valid``
      - X of Choice of time interpolation, 16 bits signed, and whether a
        report has set it
@@ -226,8 +227,9 @@ one symbol period before the signaling symbol. A pilot whose time is before
 symbol at or after ``jump_sym``.
 
 The seed walk resets the bank: tag[p][1] = p - 4 with the seed flag,
-tag[p][0] = p - 8, newest[p] = 1, ``reported`` = -1, ``freq_level`` to
-the F of its seed, and every other field 0. Each report of symbol s with pilot phase q, written into entry e, sets
+tag[p][0] = p - 8, newest[p] = 1, ``reported`` = -1 and every other
+field 0. ``freq_flat`` and ``freq_level`` take the values of its seed when
+the walk ends. Each report of symbol s with pilot phase q, written into entry e, sets
 tag[q][e] = s, clears seed[q][e], sets ``reported`` = s and
 ``advance[s mod 8]``, and when the symbol is good also newest[q] = e,
 newest_cpe[q] and ``rate`` to its ``cpe``. A jump sets the jump fields,
@@ -277,18 +279,19 @@ Then for every even column j = 0, 2, .., N/4 and every antenna:
 #. S is written to entry 1 of column j when 0 < j < N/4, and for j >= 2 the
    odd column j - 1 gets ((S(j-2) + S(j)) >> 1) per component.
 
-The walk also forms the frequency level F from the rotated values S(j)
-(16 bits per component, the values above). For every even j from 2 to
-N/4 - 2, every antenna and both components, with
-r = S(j) - ((S(j-2) + S(j+2)) >> 1) taken in 18 bits and abs() as
-magnitude, it sums A_r = sum of abs(r) and A_s = sum of abs(S(j)), and
-then sets
+The walk also forms the flatness bit and the frequency level F from the
+rotated values S(j) (16 bits per component, the values above). With
+w = 1 and w = 2, for every even j from 2w to N/4 - 2w, every antenna and
+both components, with r_w = S(j) - ((S(j-2w) + S(j+2w)) >> 1) taken in 18
+bits and abs() as magnitude, it sums A_w = sum of abs(r_w) and
+B_w = sum of abs(S(j)). Then
 
-  F = 2 (L(A_r) - L(A_s)),
+  flat = (B_1 > 0 and 2 (L(A_1) - L(B_1)) < -1024),
+  F = 2 (L(A_2) - L(B_2)) - 1024, or 32767 when B_2 = 0,
 
-with L() of Per-symbol report and L(0) = 0, or F = 32767 when A_s = 0.
-The sums of magnitudes stand in for the sums of squares, so F needs no
-multiplier. F is in the bookkeeping when the walk ends.
+with L() of Per-symbol report and L(0) = 0. The sums of magnitudes stand
+in for the sums of squares, so neither needs a multiplier. Both are in the
+bookkeeping when the walk ends.
 
 The ramp follows from the timing. The first window starts d samples before
 the preamble's useful part (the seed window B samples), so the preamble
@@ -350,13 +353,18 @@ described under Plan.
 Two levels in the bookkeeping of the bank feed the choice. Both are
 base-2 logarithms in 1/256 (Q8), formed with L() of Per-symbol report.
 
-* The frequency level F is set by the seed walk (see Preamble seed). It is
-  the power of the preamble estimate's deviation from a straight line over
-  12 carriers, relative to the estimate's own power. An echo of relative
-  power p at a delay of tau samples gives F of about
-  log2(p (1 - cos(12 pi tau / N))^2), so F measures the aliasing and the
-  curvature that frequency interpolation over the pilots of one symbol
-  would suffer, together with the preamble's noise.
+* The flatness bit and the frequency level F are set by the seed walk
+  (see Preamble seed). The deviation of the preamble estimate from a
+  straight line over 12 carriers, relative to the estimate's own power, is
+  the error that frequency interpolation over the pilots of one symbol
+  makes at its worst carrier. An echo of relative power p at a delay of tau
+  samples gives about p (1 - cos(12 pi tau / N))^2. The bit ``flat`` says
+  that it is more than 12 dB (1024) below the estimate, which an echo that
+  the pilots of one symbol alias does not allow. Measured over 12 carriers
+  the deviation holds the preamble's noise in full, so F is measured over
+  24 carriers, where a short echo deviates 16 times as much and the noise
+  no more, and divided by 16 (less 1024), which leaves the noise 12 dB
+  down.
 * The time level X is kept from the reports (see Per-symbol report). It is
   the power of a carrier's change over four symbol periods relative to the
   power of its pilots, taken as the larger of the change after the common
@@ -403,18 +411,21 @@ all of these hold, and linear otherwise:
 
 * the time level is valid (``time_valid``),
 * at least one phase has a term,
-* F < -1024 (the frequency gate, a deviation 12 dB below the estimate),
+* the preamble estimate is flat (``freq_flat``),
 * F + 256 < E_t.
 
-The gate keeps mode none from a channel whose echoes the pilots of one
-symbol cannot resolve. Two equal paths 50 samples apart at N = 512 give
-F near +0.8 (in log2), and an echo 6 dB down at N/12 gives about -0.3, so
-both stay linear at any Doppler. The margin of 256 (a factor of 2) keeps
-linear mode where the two errors are close, because linear interpolation
-averages two pilots and so carries less noise. The preamble's noise enters
-F, so at a preamble SNR below about 12 dB the gate holds every symbol in
-linear mode. An echo near N/6 or N/3 samples, which only the 1/4 guard
-allows, turns by a whole cycle over 6 carriers and is not seen by F.
+The flatness bit keeps mode none from a channel whose echoes the pilots of
+one symbol cannot resolve. Two equal paths 50 samples apart at N = 512
+give a deviation near +0.8 (in log2) over 12 carriers, and an echo 6 dB
+down at N/12 about -0.3, so both stay linear at any Doppler. The margin of
+256 (a factor of 2) keeps linear mode where the two errors are close,
+because linear interpolation averages two pilots and so carries less
+noise. The preamble's noise enters the flatness bit, so at a preamble SNR
+below about 12 dB every symbol stays in linear mode. An echo near N/6 or
+N/3 samples, which only the 1/4 guard allows, turns by a whole cycle over 6
+carriers and is not seen, and one near N/24 turns by a whole cycle over 24
+carriers, so F misses it and only the flatness bit, which sees it, guards
+against it.
 
 The mode is fixed in the plan's first two clocks, before the cases of the
 table under Plan are formed, whatever ``time_interp`` is.
@@ -1085,7 +1096,8 @@ variance and SNR averaged over a frame.
      - streams
    * - TIME_INTERP 2, N = N_MAX, two static paths 1 sample apart, noise
        at 40 dB
-     - every data symbol linear
+     - every data symbol from 4 to L - 3 linear (the others may hold or
+       extrapolate and choose either mode)
    * - the same with the two paths turning by +0.35 and -0.35 rad per
        symbol
      - frequency only chosen, streams against the model

@@ -10,6 +10,7 @@ module lgn_pilot_book
 
     input logic   level_valid,
     input logic   level_bank,
+    input logic   level_flat,
     input level_t level_value,
 
     input logic                      mark_valid,
@@ -84,7 +85,10 @@ module lgn_pilot_book
           end
         end
         // the level comes some clocks after the seed walk has reset the book
-        if (level_valid && level_bank == 1'(b)) book[b].freq_level <= level_value;
+        if (level_valid && level_bank == 1'(b)) begin
+          book[b].freq_flat  <= level_flat;
+          book[b].freq_level <= level_value;
+        end
       end
     end
   end

@@ -130,6 +130,7 @@ module lgn_pilot_estimator
   // flatness of the preamble estimate for the choice of time interpolation
   logic   level_valid;
   logic   level_bank;
+  logic   level_flat;
   level_t level_value;
 
   lgn_pilot_flatness #(
@@ -146,6 +147,7 @@ module lgn_pilot_estimator
       .seed_value (seed_out_value),
       .level_valid(level_valid),
       .level_bank (level_bank),
+      .level_flat (level_flat),
       .level_value(level_value)
   );
 
@@ -265,6 +267,7 @@ module lgn_pilot_estimator
       .seed_bank      (exponent_ref_bank),
       .level_valid    (level_valid),
       .level_bank     (level_bank),
+      .level_flat     (level_flat),
       .level_value    (level_value),
       .mark_valid     (report_valid),
       .mark_bank      (report_out_bank),

@@ -17,6 +17,7 @@ module lgn_pilot_flatness
 
     output logic   level_valid,
     output logic   level_bank,
+    output logic   level_flat,
     output level_t level_value
 );
 
@@ -26,10 +27,18 @@ module lgn_pilot_flatness
   localparam int unsigned SUM_W = 32;
   localparam int unsigned POS_W = $clog2(SUM_W);
   localparam int unsigned LOG_W = 16;
+  localparam int unsigned HISTORY_W = 4;
 
   typedef logic signed [RESIDUAL_W-1:0] residual_t;
   typedef logic [SUM_W-1:0] sum_t;
   typedef logic signed [LOG_W-1:0] log_t;
+
+  typedef enum logic [1:0] {
+    NEAR_RESIDUAL,
+    NEAR_VALUE,
+    WIDE_RESIDUAL,
+    WIDE_VALUE
+  } sum_e;
 
   function automatic logic [RESIDUAL_W-1:0] magnitude(residual_t value);
     return value < 0 ? RESIDUAL_W'(-value) : RESIDUAL_W'(value);
@@ -42,13 +51,26 @@ module lgn_pilot_flatness
     return position;
   endfunction
 
-  // deviation of the middle value from the line through its neighbours 12 carriers apart
-  chan_t [MAX_ANT-1:0] middle;
-  chan_t [MAX_ANT-1:0] outer;
-  logic term_valid;
-  residual_t term_re;
-  residual_t term_im;
-  chan_t term_middle;
+  function automatic log_t log_of(sum_t value, logic [POS_W-1:0] position);
+    return log_t'({position, 8'd0}) + log_t'(LOG2_TABLE[4'({value, 4'd0}>>position)]);
+  endfunction
+
+  function automatic residual_t deviation(chan_t centre, chan_t left, chan_t right,
+                                          logic imaginary);
+    if (imaginary) begin
+      return RESIDUAL_W'(centre.im) - ((RESIDUAL_W'(left.im) + RESIDUAL_W'(right.im)) >>> 1);
+    end
+    return RESIDUAL_W'(centre.re) - ((RESIDUAL_W'(left.re) + RESIDUAL_W'(right.re)) >>> 1);
+  endfunction
+
+  // deviation of a value from the line through its neighbours 12 and 24 carriers apart
+  chan_t [MAX_ANT-1:0][HISTORY_W-1:0] history;
+  logic near_valid;
+  logic wide_valid;
+  residual_t [1:0] near_term;
+  residual_t [1:0] wide_term;
+  chan_t near_centre;
+  chan_t wide_centre;
   logic walk_first;
   logic walk_last;
   logic sum_last;
@@ -56,15 +78,18 @@ module lgn_pilot_flatness
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      term_valid <= 1'b0;
+      near_valid <= 1'b0;
+      wide_valid <= 1'b0;
       walk_first <= 1'b0;
       walk_last  <= 1'b0;
     end else if (clear) begin
-      term_valid <= 1'b0;
+      near_valid <= 1'b0;
+      wide_valid <= 1'b0;
       walk_first <= 1'b0;
       walk_last  <= 1'b0;
     end else begin
-      term_valid <= seed_valid && seed_column >= COL_W'(4);
+      near_valid <= seed_valid && seed_column >= COL_W'(4);
+      wide_valid <= seed_valid && seed_column >= COL_W'(8);
       walk_first <= seed_valid && seed_column == '0 && seed_ant == '0;
       walk_last  <= seed_valid && seed_column == last_column && 32'(seed_ant) == NA - 1;
     end
@@ -72,20 +97,23 @@ module lgn_pilot_flatness
 
   always_ff @(posedge clk) begin
     if (seed_valid) begin
-      outer[seed_ant] <= middle[seed_ant];
-      middle[seed_ant] <= seed_value;
-      term_re <= RESIDUAL_W'(middle[seed_ant].re) -
-          ((RESIDUAL_W'(outer[seed_ant].re) + RESIDUAL_W'(seed_value.re)) >>> 1);
-      term_im <= RESIDUAL_W'(middle[seed_ant].im) -
-          ((RESIDUAL_W'(outer[seed_ant].im) + RESIDUAL_W'(seed_value.im)) >>> 1);
-      term_middle <= middle[seed_ant];
+      history[seed_ant] <= {history[seed_ant][HISTORY_W-2:0], seed_value};
+      for (int part = 0; part < 2; part++) begin
+        near_term[part] <= deviation(
+            history[seed_ant][0], history[seed_ant][1], seed_value, 1'(part)
+        );
+        wide_term[part] <= deviation(
+            history[seed_ant][1], history[seed_ant][3], seed_value, 1'(part)
+        );
+      end
+      near_centre <= history[seed_ant][0];
+      wide_centre <= history[seed_ant][1];
       sum_bank <= seed_bank;
     end
   end
 
   // sums of magnitudes
-  sum_t residual_sum;
-  sum_t value_sum;
+  sum_t [3:0] sums;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,25 +127,43 @@ module lgn_pilot_flatness
 
   always_ff @(posedge clk) begin
     if (walk_first) begin
-      residual_sum <= '0;
-      value_sum <= '0;
-    end else if (term_valid) begin
-      residual_sum <= residual_sum + sum_t'(magnitude(term_re)) + sum_t'(magnitude(term_im));
-      value_sum <= value_sum + sum_t'(magnitude(
-          RESIDUAL_W'(term_middle.re)
-      )) + sum_t'(magnitude(
-          RESIDUAL_W'(term_middle.im)
-      ));
+      sums <= '0;
+    end else begin
+      if (near_valid) begin
+        sums[NEAR_RESIDUAL] <= sums[NEAR_RESIDUAL] + sum_t'(magnitude(
+            near_term[0]
+        )) + sum_t'(magnitude(
+            near_term[1]
+        ));
+        sums[NEAR_VALUE] <= sums[NEAR_VALUE] + sum_t'(magnitude(
+            RESIDUAL_W'(near_centre.re)
+        )) + sum_t'(magnitude(
+            RESIDUAL_W'(near_centre.im)
+        ));
+      end
+      if (wide_valid) begin
+        sums[WIDE_RESIDUAL] <= sums[WIDE_RESIDUAL] + sum_t'(magnitude(
+            wide_term[0]
+        )) + sum_t'(magnitude(
+            wide_term[1]
+        ));
+        sums[WIDE_VALUE] <= sums[WIDE_VALUE] + sum_t'(magnitude(
+            RESIDUAL_W'(wide_centre.re)
+        )) + sum_t'(magnitude(
+            RESIDUAL_W'(wide_centre.im)
+        ));
+      end
     end
   end
 
-  // twice the difference of the logarithms, leading one first and table next
+  // logarithms, leading one first and table next
   logic [2:0] finish;
-  logic [POS_W-1:0] residual_top;
-  logic [POS_W-1:0] value_top;
-  log_t residual_log;
-  log_t value_log;
-  logic value_zero;
+  logic [3:0][POS_W-1:0] tops;
+  log_t [3:0] logs;
+  logic near_zero;
+  logic wide_zero;
+  log_t near_level;
+  log_t wide_level;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,27 +176,30 @@ module lgn_pilot_flatness
   end
 
   always_ff @(posedge clk) begin
-    residual_top <= leading(residual_sum);
-    value_top <= leading(value_sum);
-    value_zero <= value_sum == '0;
-    residual_log <= log_t'({residual_top, 8'd0}) +
-        log_t'(LOG2_TABLE[4'({residual_sum, 4'd0} >> residual_top)]);
-    value_log <= log_t'({value_top, 8'd0}) + log_t'(LOG2_TABLE[4'({value_sum, 4'd0}>>value_top)]);
+    for (int i = 0; i < 4; i++) begin
+      tops[i] <= leading(sums[i]);
+      logs[i] <= log_of(sums[i], tops[i]);
+    end
+    near_zero  <= sums[NEAR_VALUE] == '0;
+    wide_zero  <= sums[WIDE_VALUE] == '0;
+    near_level <= (logs[NEAR_RESIDUAL] - logs[NEAR_VALUE]) <<< 1;
+    wide_level <= ((logs[WIDE_RESIDUAL] - logs[WIDE_VALUE]) <<< 1) - log_t'(WIDE_TO_NEAR);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_valid <= 1'b0;
       level_bank  <= 1'b0;
+      level_flat  <= 1'b0;
       level_value <= '0;
     end else if (clear) begin
       level_valid <= 1'b0;
     end else begin
       level_valid <= finish[2];
       if (finish[2]) begin
-        level_bank <= sum_bank;
-        level_value <= value_zero ? level_t'(2 ** (LEVEL_W - 1) - 1) :
-            level_t'((residual_log - value_log) <<< 1);
+        level_bank  <= sum_bank;
+        level_flat  <= !near_zero && near_level < log_t'(FREQ_GATE);
+        level_value <= wide_zero ? level_t'(2 ** (LEVEL_W - 1) - 1) : level_t'(wide_level);
       end
     end
   end

@@ -232,9 +232,11 @@ package lgn_pilot_pkg;
     endcase
   endfunction
 
-  // frequency only needs a flat preamble estimate and a clear lead over linear
+  // frequency only needs a flat preamble estimate and a clear lead over linear; the
+  // deviation over 24 carriers is 16 times the one over 12 on a short echo
   localparam int signed FREQ_GATE = -1024;
   localparam int signed FREQ_MARGIN = 256;
+  localparam int signed WIDE_TO_NEAR = 1024;
 
   typedef logic [SPAN_W-1:0] span_t;
 
@@ -250,6 +252,7 @@ package lgn_pilot_pkg;
     logic jump_valid;
     tag_t jump_sym;
     logic signed [ANGLE_W-1:0] jump_angle;
+    logic freq_flat;
     level_t freq_level;
     level_t time_level;
     logic time_valid;

@@ -111,7 +111,7 @@ module lgn_pilot_plan
       end
     end
     frequency_only = book.time_valid && time_error_valid &&
-        book.freq_level < level_t'(FREQ_GATE) &&
+        book.freq_flat &&
         term_t'(book.freq_level) + term_t'(FREQ_MARGIN) < time_error;
   end
 

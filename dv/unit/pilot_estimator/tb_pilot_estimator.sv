@@ -225,6 +225,7 @@ module tb_pilot_estimator #(
     bit jump_valid;
     int jump_sym;
     int jump_angle;
+    bit freq_flat;
     int freq_level;
     int time_level;
     bit time_valid;
@@ -250,6 +251,7 @@ module tb_pilot_estimator #(
     model_book[bank].jump_valid = 1'b0;
     model_book[bank].jump_sym = 0;
     model_book[bank].jump_angle = 0;
+    model_book[bank].freq_flat = 1'b0;
     model_book[bank].freq_level = 0;
     model_book[bank].time_level = 0;
     model_book[bank].time_valid = 1'b0;
@@ -379,7 +381,6 @@ module tb_pilot_estimator #(
     int n, half, k, bin;
     icplx_t v, previous[MAX_ANT];
     icplx_t even[MAX_N/8+1][MAX_ANT];
-    longint residual_sum, value_sum;
     n = 1 << log2n;
     half = 3 * n / 8;
     model_ref[bank] = model_pre_exp[0];
@@ -403,26 +404,38 @@ module tb_pilot_estimator #(
       end
     end
 
-    // flatness of the seed over 12 carriers for the choice of time interpolation
-    residual_sum = 0;
-    value_sum = 0;
-    for (int j = 2; j <= n / 4 - 2; j += 2) begin
-      for (int a = 0; a < NA; a++) begin
-        int r_re, r_im;
-        r_re = even[j/2][a].re - ((even[j/2-1][a].re + even[j/2+1][a].re) >>> 1);
-        r_im = even[j/2][a].im - ((even[j/2-1][a].im + even[j/2+1][a].im) >>> 1);
-        residual_sum += (r_re < 0 ? -r_re : r_re) + (r_im < 0 ? -r_im : r_im);
-        value_sum += (even[j/2][a].re < 0 ? -even[j/2][a].re : even[j/2][a].re) +
-            (even[j/2][a].im < 0 ? -even[j/2][a].im : even[j/2][a].im);
+    // flatness of the seed over 12 and 24 carriers for the choice of time interpolation
+    begin
+      longint sums[2][2];
+      for (int w = 0; w < 2; w++) begin
+        sums[w][0] = 0;
+        sums[w][1] = 0;
+        for (int j = 2 * (w + 1); j <= n / 4 - 2 * (w + 1); j += 2) begin
+          for (int a = 0; a < NA; a++) begin
+            int r_re, r_im;
+            icplx_t centre, left, right;
+            centre = even[j/2][a];
+            left = even[j/2-w-1][a];
+            right = even[j/2+w+1][a];
+            r_re = centre.re - ((left.re + right.re) >>> 1);
+            r_im = centre.im - ((left.im + right.im) >>> 1);
+            sums[w][0] += (r_re < 0 ? -r_re : r_re) + (r_im < 0 ? -r_im : r_im);
+            sums[w][1] += (centre.re < 0 ? -centre.re : centre.re) +
+                (centre.im < 0 ? -centre.im : centre.im);
+          end
+        end
       end
+      model_book[bank].freq_flat = sums[0][1] != 0 &&
+          2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) < -1024;
+      model_book[bank].freq_level = sums[1][1] == 0 ? 32767 :
+          2 * (log2_q8(sums[1][0]) - log2_q8(sums[1][1])) - 1024;
     end
-    model_book[bank].freq_level = value_sum == 0 ? 32767 :
-        2 * (log2_q8(residual_sum) - log2_q8(value_sum));
   endfunction
 
   // choice of time interpolation: the largest error term of linear mode against the flatness
   int chosen_linear = 0;
   int chosen_none = 0;
+  bit chose_none[MAX_SYM];
 
   function automatic int hold_term(int span);
     int table_value[8] = '{-1024, -512, -212, 0, 165, 300, 413, 512};
@@ -470,7 +483,7 @@ module tb_pilot_estimator #(
         any   = 1'b1;
       end
     end
-    return model_book[bank].time_valid && any && model_book[bank].freq_level < -1024 &&
+    return model_book[bank].time_valid && any && model_book[bank].freq_flat &&
         model_book[bank].freq_level + 256 < worst;
   endfunction
 
@@ -513,6 +526,7 @@ module tb_pilot_estimator #(
       interp_on = !frequency_only(bank, sym, int'(desc.ctx.num_data), own_bridged);
       if (interp_on) chosen_linear++;
       else chosen_none++;
+      chose_none[sym] = !interp_on;
     end
     own_rate = (!model_book[bank].seed[sym%4][own] && model_book[bank].tag[sym%4][own] == sym) ?
         model_book[bank].newest_cpe[sym%4] : model_book[bank].rate;
@@ -1714,11 +1728,15 @@ module tb_pilot_estimator #(
       linear_before = chosen_linear;
       none_before = chosen_none;
       frame = new_frame($clog2(N_MAX), GUARD_1_16, 1'b0, 14, 2, 3);
+      for (int s = 0; s < MAX_SYM; s++) chose_none[s] = 1'b0;
       seed_frame(frame);
       run_frame(frame, 2);
-      if (chosen_none != none_before || chosen_linear == linear_before)
-        fail($sformatf("static channel: %0d symbols without time interpolation",
-                       chosen_none - none_before));
+      // only a symbol that holds or extrapolates may leave linear mode on a static channel
+      for (int s = 4; s <= frame.num_data - 3; s++)
+        if (chose_none[s]) fail($sformatf("static channel: symbol %0d without time interpolation", s));
+      if (chosen_linear == linear_before) fail("static channel: no symbol in linear mode");
+      $display("static channel: %0d of %0d data symbols without time interpolation",
+               chosen_none - none_before, frame.num_data);
 
       $display("automatic time interpolation, two paths fading apart, N = %0d", N_MAX);
       path_doppler[0] = 0.35;
