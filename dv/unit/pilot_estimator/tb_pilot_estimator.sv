@@ -225,6 +225,7 @@ module tb_pilot_estimator #(
     bit jump_valid;
     int jump_sym;
     int jump_angle;
+    bit freq_flat;
     int freq_level;
     int time_level;
     bit time_valid;
@@ -250,6 +251,7 @@ module tb_pilot_estimator #(
     model_book[bank].jump_valid = 1'b0;
     model_book[bank].jump_sym = 0;
     model_book[bank].jump_angle = 0;
+    model_book[bank].freq_flat = 1'b0;
     model_book[bank].freq_level = 0;
     model_book[bank].time_level = 0;
     model_book[bank].time_valid = 1'b0;
@@ -379,7 +381,6 @@ module tb_pilot_estimator #(
     int n, half, k, bin;
     icplx_t v, previous[MAX_ANT];
     icplx_t even[MAX_N/8+1][MAX_ANT];
-    longint residual_sum, value_sum;
     n = 1 << log2n;
     half = 3 * n / 8;
     model_ref[bank] = model_pre_exp[0];
@@ -403,26 +404,38 @@ module tb_pilot_estimator #(
       end
     end
 
-    // flatness of the seed over 12 carriers for the choice of time interpolation
-    residual_sum = 0;
-    value_sum = 0;
-    for (int j = 2; j <= n / 4 - 2; j += 2) begin
-      for (int a = 0; a < NA; a++) begin
-        int r_re, r_im;
-        r_re = even[j/2][a].re - ((even[j/2-1][a].re + even[j/2+1][a].re) >>> 1);
-        r_im = even[j/2][a].im - ((even[j/2-1][a].im + even[j/2+1][a].im) >>> 1);
-        residual_sum += (r_re < 0 ? -r_re : r_re) + (r_im < 0 ? -r_im : r_im);
-        value_sum += (even[j/2][a].re < 0 ? -even[j/2][a].re : even[j/2][a].re) +
-            (even[j/2][a].im < 0 ? -even[j/2][a].im : even[j/2][a].im);
+    // flatness of the seed over 12 and 24 carriers for the choice of time interpolation
+    begin
+      longint sums[2][2];
+      for (int w = 0; w < 2; w++) begin
+        sums[w][0] = 0;
+        sums[w][1] = 0;
+        for (int j = 2 * (w + 1); j <= n / 4 - 2 * (w + 1); j += 2) begin
+          for (int a = 0; a < NA; a++) begin
+            int r_re, r_im;
+            icplx_t centre, left, right;
+            centre = even[j/2][a];
+            left = even[j/2-w-1][a];
+            right = even[j/2+w+1][a];
+            r_re = centre.re - ((left.re + right.re) >>> 1);
+            r_im = centre.im - ((left.im + right.im) >>> 1);
+            sums[w][0] += (r_re < 0 ? -r_re : r_re) + (r_im < 0 ? -r_im : r_im);
+            sums[w][1] += (centre.re < 0 ? -centre.re : centre.re) +
+                (centre.im < 0 ? -centre.im : centre.im);
+          end
+        end
       end
+      model_book[bank].freq_flat = sums[0][1] != 0 &&
+          2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) < -1024;
+      model_book[bank].freq_level = sums[1][1] == 0 ? 32767 :
+          2 * (log2_q8(sums[1][0]) - log2_q8(sums[1][1])) - 1024;
     end
-    model_book[bank].freq_level = value_sum == 0 ? 32767 :
-        2 * (log2_q8(residual_sum) - log2_q8(value_sum));
   endfunction
 
   // choice of time interpolation: the largest error term of linear mode against the flatness
   int chosen_linear = 0;
   int chosen_none = 0;
+  bit chose_none[MAX_SYM];
 
   function automatic int hold_term(int span);
     int table_value[8] = '{-1024, -512, -212, 0, 165, 300, 413, 512};
@@ -430,9 +443,9 @@ module tb_pilot_estimator #(
   endfunction
 
   function automatic bit frequency_only(bit bank, int sym, int num_data, bit own_bridged);
-    int span4[3] = '{-1748, -1536, -1748};
-    int span8[7] = '{-1123, -724, -560, -512, -560, -724, -1123};
-    int extrap[3] = '{-1371, -724, -311};
+    int span4[3] = '{-724, -512, -724};
+    int span8[7] = '{-99, 300, 464, 512, 464, 300, -99};
+    int extrap[3] = '{-347, 300, 713};
     int x, worst;
     bit any;
     x = model_book[bank].time_level;
@@ -450,9 +463,11 @@ module tb_pilot_estimator #(
           model_book[bank].jump_sym <= newer_tag;
       has = 1'b1;
       if (ahead && model_book[bank].seed[phase][older] && !across) begin
-        term = x + hold_term(newer_tag - sym);
+        term = x + hold_term(span_of(newer_tag, sym));
       end else if (ahead && newer_tag - older_tag <= 8 && !across) begin
-        term = 2 * x + (newer_tag - older_tag == 4 ? span4[sym-older_tag-1] : span8[sym-older_tag-1]);
+        has = sym != older_tag;
+        if (has) term = 2 * x + (newer_tag - older_tag == 4 ? span4[sym-older_tag-1] :
+                                 span8[sym-older_tag-1]);
       end else if (newer_tag < sym && sym - newer_tag <= 3 && newer_tag + 4 > num_data &&
                    !model_book[bank].seed[phase][newer] && !model_book[bank].seed[phase][older] &&
                    newer_tag - older_tag == 4 && !behind_jump(bank, older_tag, sym)) begin
@@ -468,7 +483,7 @@ module tb_pilot_estimator #(
         any   = 1'b1;
       end
     end
-    return model_book[bank].time_valid && any && model_book[bank].freq_level < -1024 &&
+    return model_book[bank].time_valid && any && model_book[bank].freq_flat &&
         model_book[bank].freq_level + 256 < worst;
   endfunction
 
@@ -511,6 +526,7 @@ module tb_pilot_estimator #(
       interp_on = !frequency_only(bank, sym, int'(desc.ctx.num_data), own_bridged);
       if (interp_on) chosen_linear++;
       else chosen_none++;
+      chose_none[sym] = !interp_on;
     end
     own_rate = (!model_book[bank].seed[sym%4][own] && model_book[bank].tag[sym%4][own] == sym) ?
         model_book[bank].newest_cpe[sym%4] : model_book[bank].rate;
@@ -986,6 +1002,12 @@ module tb_pilot_estimator #(
       bit qualifies;
       stronger = (NA > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0])) ? 1 : 0;
       level = log2_q8(d_sum[stronger]) - log2_q8(q_sum[stronger]);
+      begin
+        int cpe_magnitude, rotation;
+        cpe_magnitude = $signed(r.cpe) < 0 ? -$signed(r.cpe) : $signed(r.cpe);
+        rotation = 2 * log2_q8(cpe_magnitude) - 5810;
+        if (rotation > level) level = rotation;
+      end
       qualifies = !r.bad && q_sum[stronger] != 0 && span_of(sym, old_time) == 4 &&
           !model_book[bank].seed[q][!entry] && !behind_jump(bank, old_time, sym);
       if (qualifies) begin
@@ -1188,7 +1210,19 @@ module tb_pilot_estimator #(
     xcorr.offset <= SHIFT_W'(frame.timing);
     @(posedge clk);
     xcorr_valid <= 1'b0;
-    model_seed(frame.parity, frame.log2n, int'(frame.guard), frame.cfo, frame.timing);
+    if (frame.timing >= 0 && frame.timing <= ((1 << frame.log2n) >> (2 + int'(frame.guard)))) begin
+      model_seed(frame.parity, frame.log2n, int'(frame.guard), frame.cfo, frame.timing);
+    end else begin
+      // a first window outside the cyclic prefix seeds from the seed block, transformed
+      // again with the whole offset removed and the back-off before the useful part
+      frame_t again;
+      again = frame;
+      again.cfo = 0;
+      again.timing = back_off(frame);
+      repeat (20) @(posedge clk);
+      send_symbol(again, SYM_PREAMBLE, 0);
+      model_seed(frame.parity, frame.log2n, int'(frame.guard), 0, back_off(frame));
+    end
     repeat (6 * ((1 << frame.log2n) / 8 + 2) + 60) @(posedge clk);
   endtask
 
@@ -1694,11 +1728,15 @@ module tb_pilot_estimator #(
       linear_before = chosen_linear;
       none_before = chosen_none;
       frame = new_frame($clog2(N_MAX), GUARD_1_16, 1'b0, 14, 2, 3);
+      for (int s = 0; s < MAX_SYM; s++) chose_none[s] = 1'b0;
       seed_frame(frame);
       run_frame(frame, 2);
-      if (chosen_none != none_before || chosen_linear == linear_before)
-        fail($sformatf("static channel: %0d symbols without time interpolation",
-                       chosen_none - none_before));
+      // only a symbol that holds or extrapolates may leave linear mode on a static channel
+      for (int s = 4; s <= frame.num_data - 3; s++)
+        if (chose_none[s]) fail($sformatf("static channel: symbol %0d without time interpolation", s));
+      if (chosen_linear == linear_before) fail("static channel: no symbol in linear mode");
+      $display("static channel: %0d of %0d data symbols without time interpolation",
+               chosen_none - none_before, frame.num_data);
 
       $display("automatic time interpolation, two paths fading apart, N = %0d", N_MAX);
       path_doppler[0] = 0.35;
@@ -1710,8 +1748,11 @@ module tb_pilot_estimator #(
       run_frame(frame, 2);
       if (chosen_none == none_before) fail("fading channel: no symbol without time interpolation");
 
-      // two equal paths N/8 apart alias over the pilots of one symbol
+      // two equal paths N/8 apart alias over the pilots of one symbol; no symbol is
+      // marked, so the time level is measured and only the gate holds linear mode
       $display("automatic time interpolation, two equal paths N/8 apart, fading, N = %0d", N_MAX);
+      snr_low = '0;
+      phase_jump = '1;
       path_delay[1] = real'(N_MAX / 8);
       for (int a = 0; a < MAX_ANT; a++) begin
         path_re[a][1] = path_re[a][0];
@@ -1723,6 +1764,8 @@ module tb_pilot_estimator #(
       seed_frame(frame);
       run_frame(frame, 2);
       if (chosen_none != none_before) fail("long echo: frequency only chosen");
+      snr_low = 16'h0600;
+      phase_jump = 16'h2000;
       path_doppler[0] = 0.0;
       path_doppler[1] = 0.0;
       noise_sigma = 0.0;
