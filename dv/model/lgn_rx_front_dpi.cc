@@ -147,7 +147,8 @@ extern "C" void lgn_front_open(int num_ant, int n_max, int in_w, int forced_dete
     if (check().stage) check().stage->event(event);
   });
   rx_sequencer().listen_jobs([](long long cycle, const FftJob &job) {
-    if (check().stage && job.kind == KIND_PREAMBLE)
+    // the seed job transforms the preamble again with the NCO already set
+    if (check().stage && job.kind == KIND_PREAMBLE && !rx_sequencer().seeding())
       check().stage->preamble_job(cycle, job.ctx.log2n, job.ctx.guard);
   });
   listen_blocks([](const ChainedBlock &chained) {

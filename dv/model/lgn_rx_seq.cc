@@ -152,6 +152,8 @@ void RxSequencer::hardware_reset(long long cycle) {
   moves_expected_.clear();
   outstanding_ = 0;
   preamble_slot_ = -1;
+  seed_slot_ = -1;
+  seed_done_ = -10;
   next_slot_ = 0;
   final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
@@ -316,7 +318,8 @@ void RxSequencer::pair(long long cycle, uint32_t sidx) {
 
   // a candidate whose window is about to be overwritten before its job
   FftJob next;
-  if ((state_ == PREAMBLE_JOB || state_ == SIGNALING_JOB) && expected_job(next) &&
+  if ((state_ == PREAMBLE_JOB || state_ == SEED_JOB || state_ == SIGNALING_JOB) &&
+      expected_job(next) &&
       distance(sidx, next.start + depth_ - kMargin) >= 0) {
     set_state(IDLE, cycle + 1);
     idle_check(cycle + 1);
@@ -585,6 +588,12 @@ bool RxSequencer::expected_job(FftJob &job) const {
       job.ctx.constellation = 0;
       job.ctx.num_data = 0;
       return true;
+    case SEED_JOB:
+      job.kind = KIND_PREAMBLE;
+      job.start = frame_.refined - static_cast<uint32_t>(frame_.g / 8);
+      job.ctx.constellation = 0;
+      job.ctx.num_data = 0;
+      return true;
     case SIGNALING_JOB:
       job.kind = KIND_SIGNALING;
       job.start = useful_start(0) - static_cast<uint32_t>(frame_.g / 8);
@@ -631,7 +640,9 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
             (slots_[slot].state == SLOT_FREE
                  ? " (from clock " + std::to_string(slots_[slot].free_from) + ")"
                  : "");
-  if (expected.kind == KIND_PREAMBLE) {
+  if (expected.kind == KIND_SIGNALING && cycle < seed_done_ + 3)
+    fault = "signaling job accepted before its wait could decide after the seed job's completion";
+  if (expected.kind == KIND_PREAMBLE && state_ == PREAMBLE_JOB) {
     bool same_parity = false;
     for (const Symbol &s : pass_queue_)
       if (slots_[s.slot].desc.ctx.parity == expected.ctx.parity) same_parity = true;
@@ -663,6 +674,11 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
 
   switch (expected.kind) {
     case KIND_PREAMBLE:
+      if (state_ == SEED_JOB) {
+        seed_slot_ = slot;
+        set_state(SEED_FFT, cycle);
+        break;
+      }
       preamble_slot_ = slot;
       set_state(INTEGER_SEARCH, cycle);
       break;
@@ -925,7 +941,7 @@ void RxSequencer::judge(long long cycle, bool early) {
     if (early) lock_inputs_->candidate_early(cycle);
     lock_inputs_->candidate_flags(cycle, intrude, moved);
   }
-  set_state(SIGNALING_JOB, cycle);
+  set_state(SEED_JOB, cycle);
 }
 
 // the lock supervisor's release at the end of a transmission
@@ -1013,6 +1029,14 @@ void RxSequencer::fft_done(long long cycle, int slot) {
   s.fft_done_cycle = cycle;
   if (outstanding_ > 0) outstanding_--;
   if (s.cut) free_cut(slot & 3, cycle);
+
+  // the seed job's slot is freed at its completion, and the signaling wait follows
+  if (state_ == SEED_FFT && (slot & 3) == seed_slot_) {
+    free_slot(seed_slot_, cycle + 1);
+    seed_slot_ = -1;
+    seed_done_ = cycle;
+    set_state(SIGNALING_JOB, cycle + 1);
+  }
 }
 
 RxSequencer::Frame *RxSequencer::frame_of(long long index) {
@@ -1262,6 +1286,8 @@ void RxSequencer::clear(long long cycle) {
   requests_.clear();
   outstanding_ = 0;
   preamble_slot_ = -1;
+  seed_slot_ = -1;
+  seed_done_ = -10;
   next_slot_ = 0;
   final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();

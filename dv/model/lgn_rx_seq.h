@@ -142,6 +142,9 @@ class RxSequencer {
   bool track_enable(long long cycle) const;
   long long now() const { return now_; }
 
+  // the job in the wait is the seed job, a second transform of the preamble
+  bool seeding() const { return state_ == SEED_JOB; }
+
   // descriptor of a slot as the model allocated it
   const SlotDescriptor &descriptor(int slot) const { return slots_[slot & 3].desc; }
 
@@ -186,6 +189,8 @@ class RxSequencer {
     PREAMBLE_JOB,
     INTEGER_SEARCH,
     CROSS_CORRELATION,
+    SEED_JOB,
+    SEED_FFT,
     SIGNALING_JOB,
     HEADER,
     DATA_JOBS,
@@ -402,6 +407,8 @@ class RxSequencer {
   std::deque<Move> moves_expected_;
   int outstanding_ = 0;
   int preamble_slot_ = -1;
+  int seed_slot_ = -1;
+  long long seed_done_ = -10;
   int next_slot_ = 0;
   long long final_done_ = -10;
 
