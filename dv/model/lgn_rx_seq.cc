@@ -941,7 +941,10 @@ void RxSequencer::judge(long long cycle, bool early) {
     if (early) lock_inputs_->candidate_early(cycle);
     lock_inputs_->candidate_flags(cycle, intrude, moved);
   }
-  set_state(SEED_JOB, cycle);
+
+  // a preamble window that started outside the cyclic prefix is transformed again to seed
+  const int32_t offset = static_cast<int32_t>(frame_.refined - frame_.coarse);
+  set_state(offset >= 0 && offset <= frame_.g ? SIGNALING_JOB : SEED_JOB, cycle);
 }
 
 // the lock supervisor's release at the end of a transmission
