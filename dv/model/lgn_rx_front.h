@@ -1,6 +1,7 @@
 #ifndef LGN_RX_FRONT_H
 #define LGN_RX_FRONT_H
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -319,6 +320,7 @@ class RxFront {
   };
   struct DetectorState {
     int log2n = 8;
+    int steps = 2;
     int64_t bound = 512;
     uint32_t count = 0;
     int64_t p_re = 0;
@@ -369,6 +371,11 @@ class RxFront {
   uint32_t taken_since_clear_ = 0;
   bool blank_seen_ = false;
   DetectorState det_;
+  uint64_t block_energy_ = 0;
+  std::array<int, 64> level_table_{};
+  void measure_level(const StoredPair &pair);
+  int level_shift(uint32_t sidx) const;
+  int64_t scaled(int value, int shift) const;
   std::deque<std::pair<int64_t, int>> sizes_;
   std::deque<std::pair<int64_t, bool>> busy_changes_;
   std::deque<std::pair<int64_t, int64_t>> busy_holds_;

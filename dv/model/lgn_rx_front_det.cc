@@ -48,7 +48,34 @@ void RxFront::det_restart(int log2n) {
   det_ = DetectorState();
   det_.log2n = log2n;
   int steps = std::min(std::min(cfg_.agc.target / 24, 10), build_.in_w - 2);
+  det_.steps = steps;
   det_.bound = int64_t{1} << (build_.in_w - 1 - steps);
+}
+
+// block energy of every tap set, closed into the level table every 32 samples
+void RxFront::measure_level(const StoredPair &pair) {
+  uint64_t power = 0;
+  for (int ant = 0; ant < build_.num_ant; ant++) {
+    const int64_t re = pair.sample[ant].re, im = pair.sample[ant].im;
+    power += static_cast<uint64_t>(re * re + im * im);
+  }
+  if ((pair.sidx & 31) == 0) block_energy_ = 0;
+  block_energy_ += power;
+  if ((pair.sidx & 31) == 31) level_table_[(pair.sidx >> 5) & 63] = bit_length(block_energy_);
+}
+
+// shift of a sample from the level of the block before its own
+int RxFront::level_shift(uint32_t sidx) const {
+  const int level = level_table_[((sidx >> 5) - 1) & 63];
+  const int log2_ant = build_.num_ant > 1 ? 1 : 0;
+  const int twice = 2 * (build_.in_w - 1 - det_.steps) + 5 + log2_ant - level;
+  const int shift = twice >= 0 ? twice / 2 : -((1 - twice) / 2);
+  return std::min(std::max(shift, -8), 7);
+}
+
+int64_t RxFront::scaled(int value, int shift) const {
+  const int64_t x = value;
+  return limit(shift >= 0 ? x * (int64_t{1} << shift) : x >> -shift, det_.bound);
 }
 
 void RxFront::detector_pair(const StoredPair &pair) {
@@ -136,25 +163,32 @@ void RxFront::detector_sample(const PendingTap &tap) {
   int n = 1 << det_.log2n;
   int tap_n = 1 << size_at(tap.pair.clock + 1);
 
-  // taps n, n - N/2 and n - N, zero before the buffer's first pair
+  // taps n, n - N/2 and n - N, zero before the buffer's first pair, each
+  // scaled by the level of the block before its own
   Sample cur[2], half[2], full[2];
+  const uint32_t half_sidx = tap.pair.sidx - static_cast<uint32_t>(tap_n / 2);
+  const uint32_t full_sidx = tap.pair.sidx - static_cast<uint32_t>(tap_n);
   for (int ant = 0; ant < build_.num_ant; ant++) {
     StoredPair pair;
     cur[ant] = tap.pair.sample[ant];
-    if (static_cast<uint32_t>(tap_n / 2) < tap.taken && stored(tap.pair.sidx - tap_n / 2, pair))
+    if (static_cast<uint32_t>(tap_n / 2) < tap.taken && stored(half_sidx, pair))
       half[ant] = pair.sample[ant];
-    if (static_cast<uint32_t>(tap_n) < tap.taken && stored(tap.pair.sidx - tap_n, pair))
+    if (static_cast<uint32_t>(tap_n) < tap.taken && stored(full_sidx, pair))
       full[ant] = pair.sample[ant];
   }
+  const int cur_shift = level_shift(tap.pair.sidx);
+  const int half_shift = level_shift(half_sidx);
+  const int full_shift = level_shift(full_sidx);
+  measure_level(tap.pair);
 
   // running sums
   bool subtract = det_.count >= static_cast<uint32_t>(n / 2);
   bool valid = det_.count >= static_cast<uint32_t>(n - 1);
   det_.count++;
   for (int ant = 0; ant < build_.num_ant; ant++) {
-    int64_t cr = limit(cur[ant].re, det_.bound), ci = limit(cur[ant].im, det_.bound);
-    int64_t hr = limit(half[ant].re, det_.bound), hi = limit(half[ant].im, det_.bound);
-    int64_t fr = limit(full[ant].re, det_.bound), fi = limit(full[ant].im, det_.bound);
+    int64_t cr = scaled(cur[ant].re, cur_shift), ci = scaled(cur[ant].im, cur_shift);
+    int64_t hr = scaled(half[ant].re, half_shift), hi = scaled(half[ant].im, half_shift);
+    int64_t fr = scaled(full[ant].re, full_shift), fi = scaled(full[ant].im, full_shift);
     det_.p_re += cr * hr + ci * hi;
     det_.p_im += ci * hr - cr * hi;
     det_.r1 += cr * cr + ci * ci;
@@ -192,12 +226,13 @@ void RxFront::detector_sample(const PendingTap &tap) {
   metric_log_.push_back(record);
   if (metric_log_.size() > kMetricHistory) metric_log_.pop_front();
 
-  // plateau rule
-  if (blanked || !cfg_.enable) {
+  // plateau rule, where a blanked sample starts no run but does not end one
+  if (!cfg_.enable) {
     if (det_.run) busy_from(metric_clock + 1, false);
     det_.run = false;
     return;
   }
+  if (above && valid && !det_.run && blanked) return;
   if (above && valid) {
     uint64_t a = static_cast<uint64_t>(det_.p_re < 0 ? -det_.p_re : det_.p_re);
     uint64_t b = static_cast<uint64_t>(det_.p_im < 0 ? -det_.p_im : det_.p_im);
