@@ -43,6 +43,7 @@ void RxFront::reset() {
   std::fill(ring_valid_.begin(), ring_valid_.end(), 0);
   detector_reset();
   block_energy_ = 0;
+  last_shift_ = 0;
   level_table_.fill(0);
   freq_ = 0;
   anchor_index_ = 0;

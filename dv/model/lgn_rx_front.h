@@ -372,6 +372,7 @@ class RxFront {
   bool blank_seen_ = false;
   DetectorState det_;
   uint64_t block_energy_ = 0;
+  int last_shift_ = 0;
   std::array<int, 64> level_table_{};
   void measure_level(const StoredPair &pair);
   int level_shift(uint32_t sidx) const;

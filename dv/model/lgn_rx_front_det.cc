@@ -52,7 +52,9 @@ void RxFront::det_restart(int log2n) {
   det_.bound = int64_t{1} << (build_.in_w - 1 - steps);
 }
 
-// block energy of every tap set, closed into the level table every 32 samples
+// Block energy of every tap set, closed every 32 samples into the shift of
+// the block. A level inside the band of the last shift keeps it, so a level
+// near a boundary does not flip the weight of alternate blocks.
 void RxFront::measure_level(const StoredPair &pair) {
   uint64_t power = 0;
   for (int ant = 0; ant < build_.num_ant; ant++) {
@@ -61,17 +63,20 @@ void RxFront::measure_level(const StoredPair &pair) {
   }
   if ((pair.sidx & 31) == 0) block_energy_ = 0;
   block_energy_ += power;
-  if ((pair.sidx & 31) == 31) level_table_[(pair.sidx >> 5) & 63] = bit_length(block_energy_);
+  if ((pair.sidx & 31) != 31) return;
+  const int log2_ant = build_.num_ant > 1 ? 1 : 0;
+  const int twice = 2 * (build_.in_w - 1 - det_.steps) + 5 + log2_ant - bit_length(block_energy_);
+  int shift = last_shift_;
+  if (twice < 2 * last_shift_ || twice > 2 * last_shift_ + 2) {
+    shift = twice >= 0 ? twice / 2 : -((1 - twice) / 2);
+    shift = std::min(std::max(shift, -8), 7);
+  }
+  level_table_[(pair.sidx >> 5) & 63] = shift;
+  last_shift_ = shift;
 }
 
-// shift of a sample from the level of the block before its own
-int RxFront::level_shift(uint32_t sidx) const {
-  const int level = level_table_[((sidx >> 5) - 1) & 63];
-  const int log2_ant = build_.num_ant > 1 ? 1 : 0;
-  const int twice = 2 * (build_.in_w - 1 - det_.steps) + 5 + log2_ant - level;
-  const int shift = twice >= 0 ? twice / 2 : -((1 - twice) / 2);
-  return std::min(std::max(shift, -8), 7);
-}
+// shift of a sample, that of the block before its own
+int RxFront::level_shift(uint32_t sidx) const { return level_table_[((sidx >> 5) - 1) & 63]; }
 
 int64_t RxFront::scaled(int value, int shift) const {
   const int64_t x = value;
