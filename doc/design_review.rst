@@ -543,3 +543,38 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
        before E, and a rejected candidate is not a loss of lock.
      - dropout_256_slip_small_erase (clean frames before the slip, no loss
        of lock)
+
+Soft symbols after a poor estimate
+----------------------------------
+
+Findings 17 and 18 of the plan's review concern the pilot estimator's
+choice of time interpolation. Finding 19, below, concerns re-estimation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Soft symbols are as hard as sign decisions after a poor first
+       estimate. The last symbol of a frame at N = 1024, guard 1/16 and
+       276 Hz holds pilots one-sided, so its estimate is off by 0.06 at a
+       noise variance of 0.01. A wrong 16QAM decision 0.1 past a boundary
+       gets an LLR of about 13, a tanh near 1 and a variance near 0, so it
+       pulls its neighbours' estimate with full weight.
+     - medium
+     - The noise variance of every pass is the pilot report's plus the
+       mean squared error of the pass's estimate, taken as that of one
+       least-squares pilot for the first pass and measured at the interior
+       pilots for every later pass, where the re-estimate leaves the pilot's
+       own value out (Pass pipeline, Noise variance of a pass). The soft
+       symbols of the later passes are then as uncertain as their
+       estimate. The first pass still sees only the pilot report's noise.
+       The quality mark stays on the pilot SNR.
+     - unit.pass_pipeline, held estimate (estimate error 0.06, noise 0.01,
+       16QAM, three iterations): the variance of every later pass holds at
+       least half the estimate's true error, and the second pass's wrong
+       decisions carry at least 1.25 times the variance that the pilot
+       report's noise alone gives them

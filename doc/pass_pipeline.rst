@@ -34,6 +34,9 @@ The pipeline is built from these modules, with the constants of the demapper in 
      - expected symbol, reliability and the output register
    * - ``lgn_reest_update``
      - re-estimation of a non-final pass and its writes to the other bank
+   * - ``lgn_reest_error``
+     - estimate error at the interior pilots and the next pass's noise
+       variance
    * - ``lgn_fifo``
      - small flop FIFO used for the estimate and the two outputs
 
@@ -99,8 +102,8 @@ With ``iterations`` = 0 the single pass is final and takes the pilot
 estimator's stream directly.
 
 A pass that reads a bank does not issue its first bank read until every
-earlier non-final pass has written its last carrier, because it reads what
-that pass writes. Reads and writes never meet on one bank in one clock
+earlier non-final pass has written its last carrier and set the noise
+variance of the next pass, because it reads what that pass writes. Reads and writes never meet on one bank in one clock
 (assertion ``a_one_access``). The number of passes comes from the
 sequencer, which sets ``pass`` and ``final_pass`` from the ``iterations``
 register. The ``iterations`` port itself is not used by the pipeline.
@@ -784,21 +787,29 @@ soft stream each leave through a two-entry FIFO, so ``out_ready`` and
 
 A non-final pass never waits for ``out_ready`` or ``soft_ready``. The
 demapper's output is always taken for it, and ``lgn_reest_update`` has no
-stall: nine stages up to the merged value (decision and tables, conjugate
-product, the two partial products of the reciprocal and their sum, alignment
-shift, rounding, difference, weight product, merge), the window register,
-and four stages to the bank write (neighbour sum and difference, the partial
-turn products, their sums, rounding and clamp). The bank write of a carrier
-follows it out of the demapper by 15 clocks. A stall of the output holds
-the final pass, and a pass queued behind it in the pipeline waits with it.
+stall: seven stages up to the carrier's terms (soft symbol and lane values,
+squares and conjugate products, their sums, expected energy and alignment
+shift, weights with rounding and clamp, prior products with the pilot
+value, numerator), the window register, and nine stages to the bank write
+(neighbour sums and the denominator, the partial turn products, their sums,
+the rounded numerator, a wait for the reciprocal, the partial products of
+the quotient, their sums, rounding and clamp). The reciprocal
+(``lgn_recip``) runs beside the turn from the denominator's register. The
+bank write of a carrier follows it out of the demapper by 16 clocks.
+``lgn_reest_error`` sums the pilots' errors two clocks behind the writes
+and takes the next pass's noise variance four clocks after the last write,
+because the last interior pilot can be as close as three carriers to the
+last carrier. Only then does the next pass count the bank as written. A
+stall of the output holds the final pass, and a pass queued behind it in
+the pipeline waits with it.
 
 With the symbol buffer, the estimate stream and the output always ready,
-the four passes of a symbol (``iterations`` = 3) take 3,220 clocks at
-N = 1024 and 916 clocks at N = 256 from the first request to the last
+the four passes of a symbol (``iterations`` = 3) take 3,238 clocks at
+N = 1024 and 934 clocks at N = 256 from the first request to the last
 ``pass_done``, against 4K = 3,076 and 772 carrier clocks, within the
-architecture plan's budget of 3,316 and 1,012 clocks for four passes. The
-last output beat of the symbol (carrier K - 2) is taken 29 clocks after the
-last ``pass_done``.
+budget of 3,316 and 1,012 clocks for four passes. The last output beat of
+the symbol (carrier K - 2) is taken 29 clocks after the last
+``pass_done`` (``make test ONLY=unit.pass_pipeline``).
 
 Clear and reset
 ---------------
@@ -871,8 +882,9 @@ latency of three clocks and random ready, and a stand-in estimate stream
 with random gaps. A reference model written from this document in
 SystemVerilog computes every combiner and demapper result, and the C++ pass
 model (dv/model/lgn_pass_model.cc, with its own combiner and demapper)
-computes the estimate that every non-final pass writes. The next pass's
-expected results are computed from that estimate. The testbench checks:
+computes the estimate that every non-final pass writes and the noise
+variance of the next pass. The next pass's expected results are computed
+from that estimate and that variance. The testbench checks:
 
 * every combiner result (x, rho, CSI, floor) and every demapper result
   (LLRs, CSI, expected symbol, reliability) of every pass, bit for bit;
@@ -896,7 +908,13 @@ expected results are computed from that estimate. The testbench checks:
 * that every size from 256 to N_MAX had non-final passes of every
   constellation and of the signaling symbol;
 * the combined MER with abs(H) = 1 on both antennas and noise variances
-  0.01 and 0.1, which must be within 0.5 dB of 20.41 dB.
+  0.01 and 0.1, which must be within 0.5 dB of 20.41 dB;
+* on a held estimate (below), that the noise variance of every later pass
+  exceeds the descriptor's by at least half the mean squared error of the
+  estimate that pass uses, measured against the true channel over all
+  carriers, and that the soft symbols of the second pass's wrong decisions
+  have on average at least 1.25 times the variance that the descriptor's
+  noise variance alone would give them.
 
 The channel has two paths per antenna, the second up to N/128 samples late,
 and the phase step of the window's early start for a random guard, so that
@@ -906,7 +924,11 @@ every size from 256 to N_MAX for every constellation and the signaling
 symbol, one antenna in a deep null, both antennas in a deep fade on a
 quarter of the carriers, unequal noise, random output backpressure between
 30 and 100 percent with stalls of 500 to 3,000 clocks, erase requests, and
-``clear`` in mid-pass followed by new traffic.
+``clear`` in mid-pass followed by new traffic. Four symbols of 16QAM at
+N = N_MAX with three iterations stand for the held symbol of the design
+review (Soft symbols after a poor estimate): the noise variance is 0.01 on each antenna and the
+estimate stream is the channel plus a complex Gaussian error of variance
+0.06, so the first pass's soft symbols are overconfident.
 
 .. list-table:: Results (seeds 1 to 13)
    :header-rows: 1
