@@ -512,49 +512,37 @@ without alignment (assertion ``a_exponent_steady``).
 Estimate error at the pilots
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The interior pilots are the pilot carriers with 0 < c < K - 1. Their new
-estimate comes from the neighbours alone, so its difference to the pilot's
-own least-squares value measures the estimate's error plus the noise of one
-pilot. At each interior pilot and for each antenna:
+The interior pilots are the pilot carriers with 0 < c < K - 1. At each of
+them the virtual pilots of its two neighbours alone, without the current
+estimate, are compared with the pilot's own least-squares value. The
+current estimate is left out because it holds the pilot's own observation
+(the pilot estimator interpolates through it), which would hide the error.
+The difference measures the error of an estimate from the soft symbols plus
+the noise of one pilot. Each pilot is weighted by the power of its
+neighbours' soft symbols, so no divide is needed per pilot. At each
+interior pilot c and for each antenna:
 
-#. Pilot value, g = floor((9 u + 2^13) / 2^14) per component, with u from
-   step 2 above. This is Y / (4/3 (1 - 2 w[c])) in LSB of h.
-#. e = clamp(h\ :sub:`new` - g, -32768, 32767) per component.
+#. Pilot value, g = floor((9 u(c) + 2^13) / 2^14) per component, with u
+   from step 2 above. This is Y / (4/3 (1 - 2 w[c])) in LSB of h.
+#. Neighbours' power, Q\ :sub:`v` = P(c-1) + P(c+1), and their sum,
+   A = u(c-1) + u(c+1) per component. The neighbours are not turned, which
+   raises the measured error by at most (1 - cos theta)^2 abs(H)^2, below
+   4 percent of the noise variance at 20 dB and guard 1/4.
+#. e = clamp(floor((A - Q\ :sub:`v` g) / 2^10), -32768, 32767) per
+   component.
 #. S\ :sub:`a` is the sum of e\ :sub:`re`\ ^2 + e\ :sub:`im`\ ^2 over the
-   interior pilots of the pass (unsigned, 40 bits).
+   interior pilots of the pass (unsigned, 40 bits), and R, common to the
+   antennas, the sum of Q\ :sub:`v`\ ^2 (unsigned, 34 bits).
 
-At the end of the pass, with n\ :sub:`p` = N/16 - 1 interior pilots for
-pilot phase 0 and N/16 otherwise, Z = round(2^16 / n\ :sub:`p`) and
+At the end of the pass M\ :sub:`a` = 0 when R = 0. Otherwise, with
+L = floor(log2 R), the mantissa m = floor(R 2^15 / 2^L) (2^15 <= m < 2^16)
+and r1 formed from m as in step 11 of Combiner and equalizer,
 
-  M\ :sub:`a` = min(65535, floor(min(floor(S\ :sub:`a` / 2^8), 2^24 - 1) Z / 2^16)),
+  M\ :sub:`a` = min(65535, floor(S\ :sub:`a` r1 / 2^(L + 4))),
 
-M\ :sub:`a` is the mean squared difference in the unit of the noise
-variance (256 LSB^2 of h).
-
-.. list-table:: Z
-   :header-rows: 1
-
-   * - N
-     - pilot phase 0
-     - pilot phase 1, 2, 3
-   * - 32
-     - 65536
-     - 32768
-   * - 64
-     - 21845
-     - 16384
-   * - 128
-     - 9362
-     - 8192
-   * - 256
-     - 4369
-     - 4096
-   * - 512
-     - 2114
-     - 2048
-   * - 1024
-     - 1040
-     - 1024
+which is 2^12 S\ :sub:`a` / R. The weighted mean squared difference is
+2^20 S\ :sub:`a` / R in LSB^2 of h, and M\ :sub:`a` gives it in the unit
+of the noise variance (256 LSB^2 of h).
 
 Noise variance of a pass
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -577,8 +565,11 @@ pass's channel estimate, in the same unit.
 
 For the first pass the estimate's error is taken as that of one
 least-squares pilot, 9/16 of the pilot report's noise variance. For a later
-pass M\ :sub:`a` holds the error of the smoothed estimate plus the noise of
-one pilot (9/16 of the noise variance), which is removed again. The CSI and
+pass M\ :sub:`a` holds the error of an estimate from the soft symbols alone
+plus the noise of one pilot (9/16 of the noise variance), which is removed
+again. The estimate that the pass uses also holds the previous estimate, so
+its error is somewhat smaller than M\ :sub:`a` shows, and the variance errs
+on the high side. The CSI and
 the LLRs of every pass follow from v'. The quality mark stays on the pilot
 report's SNR.
 
