@@ -640,6 +640,13 @@ lies where the receiver places it.
        when the good symbols come back (unless a detection in holdover ends
        F first), no overrun, B delivered whole and F ended by its count or
        by a detection in holdover
+   * - bad_symbol_held_1024_it0, bad_symbol_held_1024_it3
+     - as bad_symbol_single, on two paths (the second 8 samples late, 6 dB
+       down) fading at 276 Hz, 30 dB per antenna, TIME_INTERP = 2, with no
+       and with three iterations on one seed, so that the neighbours of the
+       bad symbol hold pilots over it
+     - as bad_symbol_single; ``make lock-mer`` also requires the
+       neighbours' MER with three iterations to be no lower than without
    * - phase_jump_90, phase_jump_180
      - N = 256, QPSK. F (L = 16) and B (L = 3). Every antenna turned by 90
        or 180 degrees from the start of data symbol s, drawn from 5 to 12
@@ -762,7 +769,8 @@ of ``make mer``. It runs each sco test again on its seed without the offset
 and fails when the long frame's MER falls more than 1.0 dB below that run's.
 For the bad-symbol runs it compares the MER of the three symbols on each
 side of the bad ones with that of the frame's other symbols, with the same
-margin. The output carries soft bits only, which saturate at the SNRs
+margin, and for the held-symbol pair it compares the neighbours' MER with
+three iterations against that without, which must not be lower. The output carries soft bits only, which saturate at the SNRs
 where a 1 dB loss shows, so the MER is not measured in ``make test``.
 
 Lock and acquisition results
@@ -2982,6 +2990,20 @@ formed the same way from its own four figures.
 ``make mer-ci`` runs the short versions with the same checks:
 mer_sweep_ci_256_1ant_it0 and mer_sweep_ci_1024_2ant_it3 without the frame
 of 255, and the three gain groups with six frames each on other seeds.
+
+It also runs the automatic time interpolation against both forced
+settings: mer_ti_ci_N_Dhz_tiT at N = 256, 512 and 1024 and D = 0, 500 and
+1600 Hz maximum Doppler, 16QAM, 20 dB, two paths (8 samples, -6 dB), no
+iterations, with T = 0, 1 and 2 on one seed per case, and the design
+review's runs mer_dr17_512_ti1 and _ti2 (two equal paths 50 samples apart,
+guard 1/8, 1.6 kHz) and mer_dr18_1024_ti0 to _ti2 (276 Hz, frames of 5 data
+symbols). Each run is compared with the floating-point receiver at its own
+setting as above. A case fails when its automatic run is more than 1.0 dB
+below the better of its forced runs. The dr17 case also fails when the
+model's count of data symbols in frequency-only mode, which equals the
+design's stream by stream, is not 0, and the dr18 case when the last data
+symbol's MER with the automatic choice is more than 1.0 dB below the
+frame's other symbols.
 
 .. list-table:: Post-equalizer MER in dB, static channels, ``make mer``
    :header-rows: 1
