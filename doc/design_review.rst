@@ -543,3 +543,82 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
        before E, and a rejected candidate is not a loss of lock.
      - dropout_256_slip_small_erase (clean frames before the slip, no loss
        of lock)
+
+Automatic time interpolation
+----------------------------
+
+The pilot estimator's own choice between linear time interpolation and
+frequency interpolation alone (Pilot estimator, Choice of time
+interpolation) was reviewed with the requirements before it was built. The
+findings are numbered after the earlier reviews.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - 17: frequency interpolation alone aliases echoes that the guard
+       allows. N = 512, guard 1/8, two equal paths 50 samples apart,
+       1.6 kHz: the pilots of one symbol, 12 carriers apart, resolve only
+       N/12 = 43 samples, so the second path folds and no pass recovers.
+     - high
+     - Frequency only is allowed only when the preamble estimate is flat,
+       its deviation from a straight line over 12 carriers more than 12 dB
+       below the estimate. This case gives a deviation near +0.8 in log2,
+       so every symbol stays linear at any Doppler.
+     - unit.pilot_estimator (two equal paths N/8 apart at N = 1024 under
+       fading, no symbol in frequency-only mode); mer_dr17_512_ti1 and
+       mer_dr17_512_ti2 (the automatic run must equal the forced linear
+       one)
+   * - 18: a choice judged on the four-symbol interpolation does not fit
+       the holds at a frame's end and beside a bad symbol. N = 1024, guard
+       1/16, 276 Hz: linear interpolation errs by about -27 dB, but symbol L
+       holds three pilot phases one-sided for 1 to 3 symbols (-17.5, -11.5
+       and -8 dB), so its SINR falls to about 11.5 dB.
+     - high
+     - The choice is made per data symbol on the case that each pilot
+       phase of that symbol takes (interpolation over 4 or 8 symbols,
+       extrapolation, backward or forward hold), each with its own error
+       term, and the largest term is compared with F.
+     - unit.pilot_estimator (fading and static frames, both modes chosen
+       where expected); mer_dr18_1024_ti0, mer_dr18_1024_ti1 and
+       mer_dr18_1024_ti2 (frames of 5 data symbols, where the tail
+       dominates)
+
+Soft symbols after a poor estimate
+----------------------------------
+
+Findings 17 and 18 of the plan's review concern the pilot estimator's
+choice of time interpolation. Finding 19, below, concerns re-estimation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Soft symbols are as hard as sign decisions after a poor first
+       estimate. The last symbol of a frame at N = 1024, guard 1/16 and
+       276 Hz holds pilots one-sided, so its estimate is off by 0.06 at a
+       noise variance of 0.01. A wrong 16QAM decision 0.1 past a boundary
+       gets an LLR of about 13, a tanh near 1 and a variance near 0, so it
+       pulls its neighbours' estimate with full weight.
+     - medium
+     - The noise variance of every pass is the pilot report's plus the
+       mean squared error of the pass's estimate, taken as that of one
+       least-squares pilot for the first pass and measured at the interior
+       pilots for every later pass, where the re-estimate leaves the pilot's
+       own value out (Pass pipeline, Noise variance of a pass). The soft
+       symbols of the later passes are then as uncertain as their
+       estimate. The first pass still sees only the pilot report's noise.
+       The quality mark stays on the pilot SNR.
+     - unit.pass_pipeline, held estimate (estimate error 0.06, noise 0.01,
+       16QAM, three iterations): the variance of every later pass holds at
+       least half the estimate's true error, and the second pass's wrong
+       decisions carry at least 1.25 times the variance that the pilot
+       report's noise alone gives them

@@ -90,8 +90,10 @@ Ports
      - clock, asynchronous active-low reset, synchronous datapath clear
    * - ``time_interp``
      - in
-     - register field, 1 for linear time interpolation and 0 for none,
-       read while a request is presented and sampled when it is accepted
+     - register field FRAME.TIME_INTERP: 0 for frequency interpolation
+       only, 1 for linear time interpolation, 2 or 3 for the unit's own
+       choice (see Choice of time interpolation), read while a request is
+       presented and sampled when it is accepted
    * - ``snr_low``, ``phase_jump``
      - in
      - LOCK_LEVEL.SNR_LOW (dB in Q8.8) and LOCK_LEVEL.PHASE_JUMP (angle),
@@ -212,6 +214,12 @@ Bookkeeping
      - ``cpe`` of the last good report
    * - ``jump_valid``, ``jump_sym``, ``jump_angle``
      - last phase jump of the frame: its symbol and its step
+   * - ``freq_flat``, ``freq_level``
+     - the flatness bit and F of Choice of time interpolation, F 16 bits
+       signed
+   * - ``time_level``, ``time_valid``
+     - X of Choice of time interpolation, 16 bits signed, and whether a
+       report has set it
 
 The time of an entry is its tag, or -1 for the seed, the preamble's place
 one symbol period before the signaling symbol. A pilot whose time is before
@@ -219,8 +227,9 @@ one symbol period before the signaling symbol. A pilot whose time is before
 symbol at or after ``jump_sym``.
 
 The seed walk resets the bank: tag[p][1] = p - 4 with the seed flag,
-tag[p][0] = p - 8, newest[p] = 1, ``reported`` = -1, and every other field
-0. Each report of symbol s with pilot phase q, written into entry e, sets
+tag[p][0] = p - 8, newest[p] = 1, ``reported`` = -1 and every other
+field 0. ``freq_flat`` and ``freq_level`` take the values of its seed when
+the walk ends. Each report of symbol s with pilot phase q, written into entry e, sets
 tag[q][e] = s, clears seed[q][e], sets ``reported`` = s and
 ``advance[s mod 8]``, and when the symbol is good also newest[q] = e,
 newest_cpe[q] and ``rate`` to its ``cpe``. A jump sets the jump fields,
@@ -228,7 +237,10 @@ and because the pilots of a jump symbol are sound (its SNR is not low), it
 also sets newest[q] = e with newest_cpe[q] = 0 and ``rate`` = 0, so the
 prediction starts again after the jump. A symbol marked for its SNR leaves
 newest[q] on the previous good pilot, which the next pilot of phase q does
-not overwrite. A hardware reset sets
+not overwrite. A report that qualifies for the time level (see Per-symbol report)
+with level x sets ``time_level`` to x when ``time_valid`` is 0, and
+otherwise to ``time_level`` + ((x - ``time_level``) >> 1), the difference
+taken in 17 bits, and sets ``time_valid``. A hardware reset sets
 ``reported`` to 255 and every other field to 0, so a request made before any
 seed is taken at once. ``clear`` leaves the bookkeeping as it is.
 
@@ -239,29 +251,54 @@ The preamble block is stored by bin in a further ``lgn_ram_sp`` of N_MAX/2
 words of NA x 32 bits: the raw data of every even bin b at address b/2. Its
 block exponents e_a and its bank are kept.
 
-The seed walk starts once the preamble block has ended and both an integer
-CFO result with ``ok`` set and a cross-correlation result with ``ok`` set
-have arrived since its first beat, in either order. The walk first sets the
-bank's reference exponent E = max over antennas of e_a. Then for every even
-column j = 0, 2, .., N/4 and every antenna:
+The FFT transforms every preamble at the coarse position, which the integer
+CFO search reads. When the cross-correlation's offset d (the refined position
+less the coarse one) lies outside 0 to G, that window left the preamble, and
+the sequencer transforms it again in the seed job, at the refined position
+with the total CFO removed (Sequencer, Acquisition). A preamble block whose
+first beat arrives while an integer CFO result with ``ok`` set and a
+cross-correlation result with ``ok`` set are both held is the seed block, and
+the results stay held. Any other preamble block drops the held results at
+its first beat. The seed walk starts once the preamble block has ended and
+both results are held, with d in 0 to G (G of the block's frame context), or
+once the seed block has ended. It drops the held results in the clock in
+which it starts. The
+walk first sets the bank's reference exponent E = max over antennas of e_a.
+Then for every even column j = 0, 2, .., N/4 and every antenna:
 
-#. k = 3j - C0 and the preamble is read at bin (k + m) mod N. Because the
-   preamble window starts exactly at the NCO anchor, the integer offset m
-   shifts the spectrum by m bins and adds no phase, so no rotation for m is
-   applied.
+#. k = 3j - C0 and the preamble is read at bin (k + m) mod N, with m the
+   integer offset for the first transform and m = 0 for the seed block.
+   Because the first window starts exactly at the NCO anchor, the integer
+   offset m shifts its spectrum by m bins and adds no phase, so no rotation
+   for m is applied. The seed block has the whole offset removed.
 #. S = (Y * 23170 + 2^14) >> 15 per component, negated when p[3j/2] = 1
    (Y sqrt(2) (1 - 2p) / 2, rounded half up before the sign).
 #. S is aligned with a = e_a - E as in the table above.
-#. S is rotated with t = k d.
+#. S is rotated with t = k d for the first transform, and with t = k B,
+   B = G/8, for the seed block.
 #. S is written to entry 1 of column j when 0 < j < N/4, and for j >= 2 the
    odd column j - 1 gets ((S(j-2) + S(j)) >> 1) per component.
 
-The ramp follows from the timing. With the coarse position as the preamble
-window start, the preamble's useful part starts d samples later, so the
-preamble carrier k holds the channel times the preamble value times
-exp(-j 2 pi k d / N). Rotating by
-exp(j 2 pi k d / N) moves the seed to a window that starts at the useful
-part, which is the reference window of the pilot memory. Signaling and data
+The walk also forms the flatness bit and the frequency level F from the
+rotated values S(j) (16 bits per component, the values above). With
+w = 1 and w = 2, for every even j from 2w to N/4 - 2w, every antenna and
+both components, with r_w = S(j) - ((S(j-2w) + S(j+2w)) >> 1) taken in 18
+bits and abs() as magnitude, it sums A_w = sum of abs(r_w) and
+B_w = sum of abs(S(j)). Then
+
+  flat = (B_1 > 0 and 2 (L(A_1) - L(B_1)) < -1024),
+  F = 2 (L(A_2) - L(B_2)) - 1024, or 32767 when B_2 = 0,
+
+with L() of Per-symbol report and L(0) = 0. The sums of magnitudes stand
+in for the sums of squares, so neither needs a multiplier. Both are in the
+bookkeeping when the walk ends.
+
+The ramp follows from the timing. The first window starts d samples before
+the preamble's useful part (the seed window B samples), so the preamble
+carrier k holds the channel times the preamble value times
+exp(-j 2 pi k d / N). Rotating by exp(j 2 pi k d / N) moves the seed to a
+window that starts at the useful part, which is the reference window of the
+pilot memory. Signaling and data
 windows start B samples before their useful part and are brought to the same
 reference by t = -k (sigma - B) above, so the seed and the pilots meet
 without a phase step. Keeping the memory in this reference rather than at
@@ -281,8 +318,9 @@ follow in a free clock. The FFT output of the seeded bank's signaling block
 must not start before the walk has ended. An assertion checks this. The
 FFT latency from the first input beat to the first output beat (L of
 the FFT's Timing section, 287 clocks at N = 256 and 1,055 at N = 1024 in
-the default build) is longer than the walk, so the order holds whenever the signaling job starts at or after
-the cross-correlation result.
+the default build) is longer than the walk, so the order holds because the
+signaling job starts at or after the cross-correlation result, or after the
+seed block's completion when there is one (Sequencer, Acquisition).
 
 Estimate stream
 ---------------
@@ -291,13 +329,106 @@ Request
 ~~~~~~~
 
 A request is taken when the previous stream has left completely and the
-reports it depends on are in: for a data symbol with ``time_interp`` = 1 the
-reports up to min(s + 3, L), and otherwise the report of s. The sequencer
+reports it depends on are in: for a data symbol with ``time_interp`` other
+than 0 the reports up to min(s + 3, L), and otherwise the report of s. The sequencer
 asks for a stream only after the FFT of those symbols, so the wait is the
 report latency. ``chest_req_ready`` is a flip-flop that rises in the clock
 after such a request is presented. The request captures bank, log2n, guard,
 s, q, kind, sigma, the bank's E and ``time_interp``, and the plan below is
 formed from the bookkeeping at that moment.
+
+Choice of time interpolation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A data symbol's stream is formed in one of two modes: linear, which
+interpolates the pilots in time as the plan below gives, and none, which
+takes the columns of the symbol's own phase and the edges and leaves the
+rest to frequency interpolation. ``time_interp`` = 1 forces linear and 0
+forces none. With 2 or 3 the unit chooses for every data symbol, once for
+both antennas, by comparing the error that linear mode would make on the
+span that this symbol actually uses with the error of frequency
+interpolation over 12 carriers. The signaling symbol is always formed as
+described under Plan.
+
+Two levels in the bookkeeping of the bank feed the choice. Both are
+base-2 logarithms in 1/256 (Q8), formed with L() of Per-symbol report.
+
+* The flatness bit and the frequency level F are set by the seed walk
+  (see Preamble seed). The deviation of the preamble estimate from a
+  straight line over 12 carriers, relative to the estimate's own power, is
+  the error that frequency interpolation over the pilots of one symbol
+  makes at its worst carrier. An echo of relative power p at a delay of tau
+  samples gives about p (1 - cos(12 pi tau / N))^2. The bit ``flat`` says
+  that it is more than 12 dB (1024) below the estimate, which an echo that
+  the pilots of one symbol alias does not allow. Measured over 12 carriers
+  the deviation holds the preamble's noise in full, so F is measured over
+  24 carriers, where a short echo deviates 16 times as much and the noise
+  no more, and divided by 16 (less 1024), which leaves the noise 12 dB
+  down.
+* The time level X is kept from the reports (see Per-symbol report). It is
+  the power of a carrier's change over four symbol periods relative to the
+  power of its pilots, taken as the larger of the change after the common
+  phase is taken out and the common phase advance itself.
+
+With x = X, the plan takes, for every pilot phase p, the case that linear
+mode gives (table under Plan) and from it the term e_p:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case of phase p in linear mode
+     - e_p
+   * - interpolation with T_n - T_o = 4, d = s - T_o
+     - 2 x + I4[d], I4 = -724, -512, -724 for d = 1, 2, 3
+   * - interpolation with T_n - T_o = 8, d = s - T_o
+     - 2 x + I8[d], I8 = -99, 300, 464, 512, 464, 300, -99 for
+       d = 1 .. 7
+   * - extrapolation, d = s - T_n
+     - 2 x + X3[d], X3 = -347, 300, 713 for d = 1, 2, 3
+   * - backward hold, h = T_n - s
+     - x + H[min(h, 8)]
+   * - forward hold, h = s - t_h >= 1, not bridged
+     - x + H[min(h, 8)], H = -1024, -512, -212, 0, 165, 300, 413, 512
+       for h = 1 .. 8
+   * - interpolation with d = 0, forward hold with h = 0, or bridged
+     - no term
+
+The tables are round(256 log2(v)) of the squared error of each case
+relative to the change that the level X measures. For a hold, v = h^2 / 16,
+the error of a channel that turns at a constant rate. For an interpolation
+over D symbols, v = d^2 (D - d)^2 / 64, and for an extrapolation
+v = d^2 (d + 4)^2 / 64, which is 16 times the constant-rate value
+(d^2 (D - d)^2 / 1024). The factor was set from the runs of ``make
+mer-ci`` (mer_ti_ci_*), because under Rayleigh fading, and once the
+advance over four periods nears half a turn and X stops growing, the
+constant-rate value underrates the interpolation error by 10 dB and more.
+A linear error term (holds) grows with x and a quadratic one with 2 x, so
+a channel that changes slowly favours interpolation and penalizes holds
+far less than fast fading does.
+
+E_t is the largest e_p, 18 bits signed. The symbol takes mode none when
+all of these hold, and linear otherwise:
+
+* the time level is valid (``time_valid``),
+* at least one phase has a term,
+* the preamble estimate is flat (``freq_flat``),
+* F + 256 < E_t.
+
+The flatness bit keeps mode none from a channel whose echoes the pilots of
+one symbol cannot resolve. Two equal paths 50 samples apart at N = 512
+give a deviation near +0.8 (in log2) over 12 carriers, and an echo 6 dB
+down at N/12 about -0.3, so both stay linear at any Doppler. The margin of
+256 (a factor of 2) keeps linear mode where the two errors are close,
+because linear interpolation averages two pilots and so carries less
+noise. The preamble's noise enters the flatness bit, so at a preamble SNR
+below about 12 dB every symbol stays in linear mode. An echo near N/6 or
+N/3 samples, which only the 1/4 guard allows, turns by a whole cycle over 6
+carriers and is not seen, and one near N/24 turns by a whole cycle over 24
+carriers, so F misses it and only the flatness bit, which sees it, guards
+against it.
+
+The mode is fixed in the plan's first two clocks, before the cases of the
+table under Plan are formed, whatever ``time_interp`` is.
 
 Plan
 ~~~~
@@ -312,16 +443,16 @@ For each pilot phase p, with n = newest[p] (tag T_n), o the other entry
      - condition
      - value of a column
    * - backward hold
-     - data symbol, ``time_interp`` = 1, T_n > s, entry o is the seed, no
+     - data symbol, linear mode, T_n > s, entry o is the seed, no
        jump with s < J <= T_n
      - entry n turned by -A(s, T_n)
    * - interpolation
-     - ``time_interp`` = 1, T_n > s, T_n - T_o <= 8, no jump with
+     - linear mode, T_n > s, T_n - T_o <= 8, no jump with
        s < J <= T_n
      - o + ((w (n - o) + 4) >> 3), o turned by the jump angle when its time
        is before J and J <= s
    * - extrapolation
-     - data symbol, ``time_interp`` = 1, T_n < s <= T_n + 3,
+     - data symbol, linear mode, T_n < s <= T_n + 3,
        T_n + 4 > L, neither entry is the seed, T_n - T_o = 4, no jump with
        T_o < J <= s
      - o + ((w (n - o) + 4) >> 3), saturated
@@ -351,7 +482,7 @@ floating-point receiver does, and holds the last pilot forward when the two
 are not four symbols apart (a bad symbol between them, or the seed). A data
 symbol before the first pilot of a phase holds that pilot backward, because
 the pilot after it is still to come when the stream starts. A data symbol
-with ``time_interp`` = 0 uses only the columns of its own phase and the
+in the mode none uses only the columns of its own phase and the
 edges, and the signaling symbol uses every column, its own pilots and the
 seed held forward.
 
@@ -427,7 +558,7 @@ that drives the port).
      - 1 for c = K - 1
 
 The stream runs at one carrier per clock while ``chest_ready`` is high and
-stalls with it. The first beat is presented 56 to 59 clocks after the
+stalls with it. The first beat is presented 58 to 61 clocks after the
 request is taken (the bias sum takes one clock per advance), and about 20
 clocks later for each phase that the plan turns. Pilot writes of a later
 FFT block can take a memory clock, which delays the stream by at most that
@@ -678,6 +809,29 @@ first symbols of a frame the older pilot is the seed, whose odd columns are
 interpolated between even ones and which a coarse timing error beyond the
 guard spoils, so on a long echo at N = 256 the level of those symbols can
 still be several dB too high.
+
+Time level
+~~~~~~~~~~
+
+Each report also gives a level for the choice of time interpolation. With
+a* = 1 when the build has two antennas and L(Q_1) > L(Q_0), else 0 (the
+stronger antenna), the level is
+
+  x = max(L(T_a*) - L(Q_a*), 2 L(abs(``cpe``)) - 5810),
+
+16 bits signed, with L(0) = 0 and abs() of ``cpe`` sign-extended to 17
+bits. The second term is 256 log2(phi^2) for the common phase advance phi
+over four symbol periods, in radians (5810 is 512 (14 - log2(2 pi)),
+rounded), because interpolated columns are not turned for the common
+phase and a fast-fading channel turns them by a large angle that the
+residual across time, taken after the advance, does not see. The report qualifies for the time level of its bank when the
+symbol is good (see Quality mark), its older pilot is four periods back
+(t_old = s - 4) and is not the seed, no jump lies in t_old < J <= s, and
+Q_a* > 0. The bookkeeping then takes x as given under Bookkeeping. The
+residual t of T holds the change of the channel over the four periods
+after the measured advance is taken out, together with the noise of two
+pilots. On a static channel x therefore sits near the pilots' noise level,
+and under fading it rises with the Doppler.
 
 Quality mark
 ~~~~~~~~~~~~
@@ -937,9 +1091,19 @@ variance and SNR averaged over a frame.
      - outputs quiet in reset, a request taken in the second clock after
        it, a whole frame after it
    * - six random frames (size, guard, L, m, d, window shifts, block
-       exponents from -1 to 1, one to three paths, Doppler, time
-       interpolation on or off)
+       exponents from -1 to 1, one to three paths, Doppler, TIME_INTERP 0,
+       1 or 2)
      - streams
+   * - TIME_INTERP 2, N = N_MAX, two static paths 1 sample apart, noise
+       at 40 dB
+     - every data symbol from 4 to L - 3 linear (the others may hold or
+       extrapolate and choose either mode)
+   * - the same with the two paths turning by +0.35 and -0.35 rad per
+       symbol
+     - frequency only chosen, streams against the model
+   * - the same with two equal paths N/8 apart, guard 1/8, ``snr_low`` 0
+       and ``phase_jump`` at its largest
+     - no symbol chooses frequency only
    * - noise at 26 dB, 15 data symbols, N = N_MAX
      - mean noise variance within 30%, mean SNR of the combination within
        1.5 dB
@@ -969,8 +1133,10 @@ variance and SNR averaged over a frame.
      - the requests (two, with the drift) against the model, the
        interpolated symbols against the channel across the moves
 
-The testbench counts the pilot phases that its model extrapolates at a
-frame's end and the holds whose turn takes out a bias of the advances, and
+When the first preamble window starts outside 0 .. G samples before the
+useful part, the testbench sends the seed block after both results, with no
+integer shift and the back-off as its ramp. The testbench counts the pilot
+phases that its model extrapolates at a frame's end and the holds whose turn takes out a bias of the advances, and
 fails when either count is 0. Against the true channel it
 allows 1.9 times the usual error in the last three symbols of a frame with
 time interpolation, the noise gain of the extrapolation. The stream is taken with 70%
