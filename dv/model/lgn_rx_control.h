@@ -164,6 +164,8 @@ class LockInputs {
   }
   // the end record lapsed at the write index E + D
   virtual void record_lapse(long long cycle) { (void)cycle; }
+  // a rejected integer search or cross-correlation, or an early candidate
+  virtual void false_alarm(long long cycle) { (void)cycle; }
   virtual void datapath_reset(long long cycle) = 0;
 };
 

@@ -12,6 +12,7 @@ namespace {
 
 const int kReferenceLength = 64;
 const int kAcceptLevel = 1174;
+const int kEarlyPathLevel = 1430;
 
 int log2_of(uint64_t value) {
   static const int kFraction[32] = {0,   11,  22,  33,  44,  54,  63,  73,  82,  92,  100,
@@ -133,12 +134,12 @@ XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard) {
     if (ratio[j] > ratio[peak]) peak = j;
   }
 
-  // the first path must also pass the acceptance level on its own
+  // a path ahead of the peak needs twice the peak's margin over an uncorrelated input
   int threshold = cfg_.det.xcorr_threshold;
   int first_path = peak;
-  for (int j = std::max(0, peak - guard_samples); j <= peak; j++) {
+  for (int j = std::max(0, peak - guard_samples); j < peak; j++) {
     bool near_peak = threshold == 0 || ratio[j] >= ratio[peak] + log2_of(threshold) - 2048;
-    if (near_peak && ratio[j] >= kAcceptLevel) {
+    if (near_peak && ratio[j] >= kEarlyPathLevel) {
       first_path = j;
       break;
     }

@@ -134,6 +134,11 @@ void LockSupervisor::candidate_taken(long long cycle, bool before_end, int symbo
   if (!front_driven_) run_until(cycle - 1);
 }
 
+void LockSupervisor::false_alarm(long long cycle) {
+  at(cycle).false_alarm = true;
+  if (!front_driven_) run_until(cycle - 1);
+}
+
 void LockSupervisor::record_lapse(long long cycle) {
   at(cycle).lapse = true;
   if (!front_driven_) run_until(cycle - 1);
@@ -268,15 +273,17 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
     return;
   }
 
-  // the drop and the pause of this clock
-  bool all_below = true, all_paused = true;
+  // the drop, the pause and the dip of this clock, where a dip needs one antenna only
+  bool all_below = true, all_paused = true, some_dipped = false;
   for (int ant = 0; ant < num_ant_; ant++) {
     all_below = all_below && level_known_[ant] && below_[ant];
     all_paused = all_paused && level_known_[ant] && paused_[ant];
+    some_dipped = some_dipped || (level_known_[ant] && dipped_[ant]);
   }
   const bool drop_before = drop_, pause_before = pause_;
   drop_ = all_below && cfg_.run > 0 && drop_run_ >= cfg_.run;
   pause_ = all_paused && (cfg_.run == 0 || pause_run_ >= cfg_.run);
+  dip_ = some_dipped && (cfg_.run == 0 || dip_run_ >= cfg_.run);
 
   // the pair presented in this clock, which the second missed-frame limit reads
   newest_valid_ = pair_seen_;
@@ -289,15 +296,41 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   // decision of the strobes of the clock before, unless a clear takes it
   auto raised = strobes_.find(clock - 1);
   auto now = strobes_.find(clock);
+  const bool raised_header = raised != strobes_.end() && raised->second.header;
   if (now != strobes_.end() && now->second.clear) clear_cycle_ = clock;
   const bool discarded = clock - 1 == clear_cycle_ || clock - 1 == clear_cycle_ + 1;
   if (clock == clear_cycle_) {
     clear_frame();
     if (state_ != LOCK_SEARCHING) change(clock, LOCK_SEARCHING);
   } else if (!discarded) {
-    decide(clock, raised == strobes_.end() ? Strobes() : raised->second, drop_before);
+    const Strobes strobes = raised == strobes_.end() ? Strobes() : raised->second;
+    const bool watched = watch_;
+    decide(clock, strobes, drop_before);
+
+    // Flags of the watch, in force from the next clock. The watch runs from
+    // the clock after the decision that starts it up to and including the
+    // decision that stops it.
+    if (watched) {
+      if (dip_) dip_flag_ = true;
+      if (strobes.taken)
+        candidate_flag_ = true;
+      else if (strobes.false_alarm)
+        candidate_flag_ = false;
+    }
+    if (!watch_) dip_flag_ = candidate_flag_ = false;
   }
   if (raised != strobes_.end()) strobes_.erase(raised);
+
+  // Zeros from the last data symbol's period on: every antenna falls below
+  // the floor in this clock with the newest pair near the end by count. A
+  // header result in this clock clears the flag first.
+  const bool header_now = !discarded && clock != clear_cycle_ && raised_header;
+  if (all_below && !below_before_ && !header_now && end_known_ && newest_valid_ &&
+      period_ > 0 &&
+      ahead(newest_pair_, end_by_count_ - static_cast<uint32_t>(period_)) >= 0 &&
+      ahead(end_by_count_ + 14, newest_pair_) >= 0)
+    tail_zero_ = true;
+  below_before_ = all_below;
 
   // pair of this clock
   const bool pair = front && front->pair_valid();
@@ -314,6 +347,13 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
     last_pair_ = sidx;
   }
 
+  // the first pair after a run of 512 clocks or more with none is the stop record
+  if (pair && idle_run_ >= 512) {
+    stop_valid_ = true;
+    stop_pair_ = sidx;
+  }
+  idle_run_ = pair ? 0 : idle_run_ + 1;
+
   // the tail hold ends 9P/2 pairs after the pair of the watch's start, or
   // after 8P clocks without a pair
   if (watch_ && !tail_bounded_) {
@@ -325,6 +365,7 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   tail_record(clock);
   drop_run_ = all_below ? std::min(4095, drop_run_ + (pair ? 1 : 0)) : 0;
   pause_run_ = all_paused ? std::min(4095, pause_run_ + (pair ? 1 : 0)) : 0;
+  dip_run_ = some_dipped ? std::min(4095, dip_run_ + (pair ? 1 : 0)) : 0;
 
   // a drop shorter than a symbol period sets the quiet limit when it ends
   if (drop_ && period_ > 0 && drop_run_ >= period_) drop_long_ = true;
@@ -351,12 +392,14 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   // AGC levels, in force from the clock after their strobe
   if (front) {
     const int pause_level = cfg_.floor > 36 ? cfg_.floor - 36 : 0;
+    const int dip_level = cfg_.floor > 44 ? cfg_.floor - 44 : 0;
     for (int ant = 0; ant < num_ant_; ant++) {
       if (!front->agc_level_valid(ant)) continue;
       const int level = front->agc_level(ant);
       level_known_[ant] = true;
       below_[ant] = level > cfg_.floor;
       paused_[ant] = level > pause_level;
+      dipped_[ant] = level > dip_level;
     }
   }
 
@@ -400,9 +443,12 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   if (report && mark.jump) cause |= CAUSE_PHASE_JUMP;
   if (report && mark.bad && bad_run_ + 1 >= std::max(1, cfg_.bad_run)) cause |= CAUSE_BAD_RUN;
   if (report && mark.bad && watch_) cause |= CAUSE_LATE_BAD_MARK;
-  // the end of the transmission goes before a missed frame in one clock
+  // the end of the transmission goes before a missed frame in one clock, and
+  // the shorter count holds once the input has stopped and no candidate is judged
   const bool ending = watch_ && period_ > 0 && quiet_ >= period_;
-  const bool missed_gap = watch_ && 2 * gap_ >= 7LL * period_ && !pause_ && !ending;
+  const bool stopped = stop_counts() && !candidate_flag_ && !strobes.taken;
+  const bool missed_gap = watch_ && !pause_ && !ending &&
+                          (2 * gap_ >= 7LL * period_ || (stopped && 2 * gap_ >= 5LL * period_));
   if (missed_gap) cause |= CAUSE_MISSED_FRAME;
 
   const bool loss = held && cause != 0;
@@ -429,6 +475,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
     }
   }
   if (loss && power) recovery_start_ = next_symbol_;
+  if (header) tail_zero_ = false;
   if (header)
     latest_bad_ = false;
   else if (report)
@@ -481,7 +528,8 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   if (watch_ && (candidate || loss || release)) {
     const bool lost = (candidate && strobes.intrude) || (loss && (cause & CAUSE_SLIP)) ||
                       (loss && missed_gap && (!taken_in_watch_ || taken_before_end_));
-    if (held && !tail_bounded_ && lost) verdict_ = true;
+    if (held && !tail_bounded_ && lost && (!dip_flag_ || stop_counts())) verdict_ = true;
+    if (held && !tail_bounded_ && tail_zero_) verdict_ = true;
     watch_ = false;
   }
   if (strobes.frame_end && state == LOCK_LOCKED) {
@@ -551,9 +599,14 @@ void LockSupervisor::clear_frame() {
   power_since_candidate_ = false;
   hit_valid_ = false;
   quiet_limit_valid_ = false;
-  drop_run_ = pause_run_ = 0;
-  drop_ = pause_ = false;
-  for (int ant = 0; ant < 2; ant++) level_known_[ant] = below_[ant] = paused_[ant] = false;
+  drop_run_ = pause_run_ = dip_run_ = 0;
+  drop_ = pause_ = dip_ = false;
+  dip_flag_ = candidate_flag_ = false;
+  stop_valid_ = false;
+  tail_zero_ = false;
+  below_before_ = false;
+  for (int ant = 0; ant < 2; ant++)
+    level_known_[ant] = below_[ant] = paused_[ant] = dipped_[ant] = false;
 }
 
 void LockSupervisor::write(int addr, uint32_t data, int strobe) {
@@ -594,6 +647,12 @@ void LockSupervisor::decision(long long clock, int op, int cause) {
   if (trace_)
     std::printf("lock: clock %lld %s (%s) in %s\n", clock, op_name(op),
                 lock_cause_text(cause).c_str(), state_name(state_));
+}
+
+// the stop ended in the last data symbol's period or later
+bool LockSupervisor::stop_counts() const {
+  return stop_valid_ && end_known_ && period_ > 0 &&
+         ahead(stop_pair_, end_by_count_ - static_cast<uint32_t>(period_)) >= 0;
 }
 
 bool LockSupervisor::before_quiet_limit(uint32_t position) const {
@@ -661,6 +720,7 @@ void LockSupervisor::probe_event(const lgn_stage::Event &event) {
       switch (op) {
         case SEQ_FALSE_ALARM:
           if (field("early") != 0) candidate_early(cycle);
+          false_alarm(cycle);
           break;
         case SEQ_CANDIDATE:
           if (field("early") != 0) candidate_early(cycle);

@@ -87,6 +87,7 @@ class LockSupervisor : public LockInputs, public LockView {
   void candidate_flags(long long cycle, bool intrude, bool moved) override;
   void candidate_taken(long long cycle, bool before_end, int symbol_period) override;
   void record_lapse(long long cycle) override;
+  void false_alarm(long long cycle) override;
   void header_result(long long cycle, bool good) override;
   void data_job(long long cycle, int symbol) override;
   void frame_end_by_count(long long cycle, uint32_t end_by_count, int log2n) override;
@@ -130,6 +131,7 @@ class LockSupervisor : public LockInputs, public LockView {
     bool taken_before_end = false;
     int taken_period = 0;
     bool lapse = false;
+    bool false_alarm = false;
     uint32_t coarse = 0;
     int period = 0;
     bool header = false;
@@ -201,6 +203,9 @@ class LockSupervisor : public LockInputs, public LockView {
   int pause_run_ = 0;
   bool drop_ = false;
   bool pause_ = false;
+  bool dipped_[2] = {false, false};
+  int dip_run_ = 0;
+  bool dip_ = false;
   uint32_t drop_start_ = 0;
   bool hit_valid_ = false;
   uint32_t hit_index_ = 0;
@@ -218,6 +223,16 @@ class LockSupervisor : public LockInputs, public LockView {
   bool taken_in_watch_ = false;
   bool taken_before_end_ = false;
   uint32_t watch_pair_ = 0;
+  bool dip_flag_ = false;
+  bool candidate_flag_ = false;
+
+  // input stops and zeros at a frame's end
+  long long idle_run_ = 0;
+  bool stop_valid_ = false;
+  uint32_t stop_pair_ = 0;
+  bool below_before_ = false;
+  bool tail_zero_ = false;
+  bool stop_counts() const;
   bool newest_valid_ = false;
   uint32_t newest_pair_ = 0;
 

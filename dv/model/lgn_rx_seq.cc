@@ -865,6 +865,7 @@ void RxSequencer::integer_result(long long cycle, bool ok) {
   predictions().count(COUNT_FALSE_ALARM, cycle);
   predictions().event(EVENT_FALSE_ALARM, 0, cycle, "sequencer");
   strobe(Strobe{1, cycle});
+  if (lock_inputs_) lock_inputs_->false_alarm(cycle);
   set_state(IDLE, cycle + 1);
   idle_check(cycle + 1);
 }
@@ -879,6 +880,7 @@ void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
     predictions().count(COUNT_FALSE_ALARM, cycle);
     predictions().event(EVENT_FALSE_ALARM, 0, cycle, "sequencer");
     strobe(Strobe{1, cycle});
+    if (lock_inputs_) lock_inputs_->false_alarm(cycle);
     set_state(IDLE, cycle + 1);
     idle_check(cycle + 1);
     return;
@@ -914,7 +916,10 @@ void RxSequencer::judge(long long cycle, bool early) {
     rejected.cycle = cycle;
     rejected.early = true;
     strobe(rejected);
-    if (lock_inputs_) lock_inputs_->candidate_early(cycle);
+    if (lock_inputs_) {
+      lock_inputs_->candidate_early(cycle);
+      lock_inputs_->false_alarm(cycle);
+    }
     set_state(IDLE, cycle + 1);
     idle_check(cycle + 1);
     return;
