@@ -381,25 +381,32 @@ causes:
   the AGC target, so at the reset values a pause is seen on an antenna at
   10 dB SNR or more. The count is in input samples from the end of the timeline
   and starts again from the first sample of every pause, so a shorter pause
-  of the transmitter between frames keeps lock, while a slip that hides the
-  next preamble is declared 3.5 periods after the end of the timeline, and
-  its lost samples add to that. One symbol
+  of the transmitter between frames keeps lock. The limit is 2.5 periods
+  instead while the input holds the level of a frame and no detection has
+  been taken since the end of the timeline. The input holds that level
+  until the AGC level of every antenna has been above LOCK_POWER.FLOOR
+  minus 44 (3 dB below the AGC's target at the reset values) for
+  LOCK_POWER.RUN input samples in a row, a dip, which the noise between two
+  frames shows down to about 3 dB SNR. A slip that hides the next preamble
+  leaves the level unchanged, so it is declared 2.5 periods after the end
+  of the timeline, and its lost samples add to that. One symbol
   period of that frame (N + G samples) in all paused is taken as the end of
   the transmission, and lock is released without an event. A gap between
-  frames that is not seen as a pause costs a loss of lock.
+  frames that is not seen as a pause costs a loss of lock, and so does a gap
+  longer than about one period that is not seen as a dip.
 * A bad mark reported after a locked frame's timeline has ended. No later
   symbol can complete a run then, and samples lost in the last data symbol
-  would otherwise be declared only by the missed-frame rule, 3.5 periods
-  after the frame.
+  would otherwise be declared only by the missed-frame rule, 2.5 or 3.5
+  periods after the frame.
 
 Loss of lock is declared within four symbol periods of its cause, including
 the specification's absorbed output stall. A dropout of 200 samples at the
 reset configuration is declared by the power drop, about RUN + 32 samples
 after it starts. The marks depend on the FFT and the pilot report, and a run
-of two bad marks at most keeps them within the bound. One case falls outside
-it: a slip at N = 256 that removes most of the next preamble, so that it is
-never detected, is declared only by the missed-frame rule, and the slip's
-own lost samples add to its 3.5 periods (4.46 periods for a 200-sample slip
+of two bad marks at most keeps them within the bound. The slowest case is
+a slip at N = 256 that removes most of the next preamble, so that it is
+never detected. It is declared only by the missed-frame rule, and the slip's
+own lost samples add to its 2.5 periods (3.46 periods for a 200-sample slip
 from 60 samples before the end).
 
 A slip that starts within about 150 samples of a frame's end can leave the
@@ -412,8 +419,15 @@ cross-correlation at a refined position p with p - G + 16 < W, where W is
 the end of that symbol's FFT window and G the candidate's own guard (the
 candidate's guard, less 16 samples of refinement error, lies inside the
 window); a loss of lock from a slipped or moved timeline; or a loss of lock
-from a missed frame when no candidate was taken, or when one that was taken
-lay before the frame's end by count. Otherwise it is sent as data. The wait also ends 4.5 symbol periods
+from a missed frame when no candidate was taken and no dip was seen, or when
+one that was taken lay before the frame's end by count. Otherwise it is sent
+as data, so a signal dropout over the next preamble, which is a dip, leaves a
+complete last symbol with a good mark as data. Independently of the wait,
+the last data symbol of a frame of three or more data symbols is erased when
+its pilot SNR lies more than 6 dB below the lower pilot SNR of the two data
+symbols before it. This catches zeros over the end of its window, which
+leave its mark good, and can catch a slip at its end too small for the
+candidate to show. The wait also ends 4.5 symbol periods
 of input after the timeline's end, or one symbol period at the top
 rate after the input stops, and the symbol is then sent as data unless lock
 was lost. The symbol keeps its place in the output order and leaves about

@@ -282,6 +282,17 @@ head is judged from its second clock there.
   tail verdict is then set it runs as a symbol with a bad mark: one pass,
   pass 0, with the erase flag. The erasure and the pass count are taken in
   the clock in which the first pass is decided.
+* The last data symbol L of a frame that was not cut, with a good mark and
+  L >= 3, is erased when the SNR of its report lies more than 6 dB (1536 in
+  Q8.8) below the smaller SNR of the reports of symbols L - 1 and L - 2.
+  Zeros over the last few percent of its window, or samples of the next
+  frame in it, spoil it without setting its mark, but lower its pilot SNR
+  well below that of the symbols before it. The pilot SNR of single symbols
+  scatters by a few dB, and that of symbol 2 against symbol 1 by more, so
+  two predecessors are needed. The comparison is registered like the
+  successor's and sets the slot's drop flag in the second clock after the
+  report. The symbol then runs as a symbol with a bad mark, whatever the
+  tail verdict. The drop flag is cleared when the slot is freed.
 * The slot is freed when the final pass reports done. Symbols at or past a
   cut are freed without a pass once their FFT is done and their pilot
   report is in, so that no report arrives for a slot that holds another
@@ -634,6 +645,16 @@ drop that begins in another state, or in the locked state at or after the
 frame's end by its count, is declared only at the next candidate passed as
 above. Between frames it also counts as a pause for the watch below.
 
+Each antenna is dipped likewise with the dip level, FLOOR - 44 for a FLOOR
+above 44 and 0 otherwise, in place of FLOOR, and the dip run counts the pairs
+presented while every antenna is dipped, as the drop run does. A dip holds in
+every clock in which every antenna is dipped and the dip run is at least RUN
+(with a RUN of 0, in every clock in which every antenna is dipped). At the
+reset values of FLOOR and of the AGC's TARGET the dip level lies 3 dB below
+the target, so the noise between two frames is a dip on an antenna at about
+3 dB SNR or more. The pause level lies below the dip level, so a pause is
+always a dip.
+
 A drop is long while its run reaches N + G. When a drop ends (the first
 clock without it after a clock with it) and it was not long, the quiet limit
 is set to the latest pair presented plus 3 (N + G) / 2, and it holds until
@@ -655,9 +676,33 @@ does not run:
 * The quiet count adds one for every pair presented in a clock with a pause,
   across every pause of the watch.
 
-A missed frame is decided in a clock in which the gap count is at least
-7 (N + G) / 2 and there is no pause, so in the clock after the pair that
-completes the count or in the first clock after a pause. A bad mark whose
+Two flags are kept as well, both cleared while the watch does not run:
+
+* The dip flag is set from the clock after a clock in which the watch runs
+  and a dip holds.
+* The candidate flag is set from the clock after a clock in which the watch
+  runs and the registered take strobe is high, and cleared from the clock
+  after a clock with the registered false alarm strobe and no registered
+  take strobe. It shows a candidate in flight.
+
+A missed frame is decided in a clock in which there is no pause and one of
+these holds:
+
+* The gap count is at least 7 (N + G) / 2.
+* The gap count is at least 5 (N + G) / 2, neither the dip flag nor the
+  candidate flag is set, and there is no dip and no registered take strobe
+  in this clock.
+
+It is therefore decided in the clock after the pair that completes a count,
+in the first clock after a pause, or, once the shorter count is complete, in
+the second clock after a false alarm strobe that clears the candidate flag.
+The shorter count applies while the input has held the level of a frame and
+no candidate is being judged. A slip that hides the next preamble leaves the
+input so, while a gap between frames shows a dip unless the SNR is below
+about 3 dB, and a following preamble is taken about 1.4 (N + G) after its
+first sample. A 200-sample slip from 60 samples before the end at N = 256
+and guard 1/16 is then declared 60 + 200 + 680 samples, or 3.46 periods,
+after it began, where the longer count alone gives 4.46. A bad mark whose
 decision clock falls while the watch runs is a loss of lock at once. The transmission ends, and
 lock is released without an event, in the clock in which the quiet count
 reaches N + G.
@@ -680,13 +725,18 @@ watch stops, while lock is held, with evidence of lost samples:
 * a candidate passed with the intrude flag;
 * a loss of lock from a slipped or moved candidate;
 * a loss of lock from a missed frame, when no candidate was taken during
-  the watch (the sequencer's take strobe, registered), or when one that was
-  taken had its coarse position before E (sent with the take strobe).
+  the watch (the sequencer's take strobe, registered) and the dip flag is
+  clear, or when one that was taken had its coarse position before E (sent
+  with the take strobe).
 
 It stays clear when the watch stops otherwise: a candidate passed without
 the flag, the end of the transmission, or a loss of lock from an input power
-drop, a bad mark, or a missed frame whose candidates all lay at or after E.
-The last symbol then leaves as its own mark says. The limits of the watch and of the
+drop, a bad mark, a missed frame whose candidates all lay at or after E, or a
+missed frame with no candidate after a dip. A signal dropout over the next
+preamble is such a dip, so a complete last symbol with a good mark before it
+leaves as data.
+The last symbol then leaves as its own mark and the SNR rule of Pass
+scheduling say. The limits of the watch and of the
 hold are computed from E and from N + G of the context in use, which is the
 last frame's until the next candidate is taken, so a register write made
 during the hold applies from the next acquisition. A datapath reset's clear
