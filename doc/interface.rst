@@ -419,10 +419,12 @@ cross-correlation at a refined position p with p - G + 16 < W, where W is
 the end of that symbol's FFT window and G the candidate's own guard (the
 candidate's guard, less 16 samples of refinement error, lies inside the
 window); a loss of lock from a slipped or moved timeline; or a loss of lock
-from a missed frame when no candidate was taken and no dip was seen, or when
-one that was taken lay before the frame's end by count. Otherwise it is sent
-as data, so a signal dropout over the next preamble, which is a dip, leaves a
-complete last symbol with a good mark as data. Independently of the wait,
+from a missed frame when no candidate was taken, or when one that was taken
+lay before the frame's end by count. None of these erases it when a dip was
+seen after the end of the timeline, because only a slip puts samples of the
+next frame into the window, and a slip leaves the input level as it was.
+Otherwise it is sent as data, so a signal dropout over the next preamble
+leaves a complete last symbol with a good mark as data. Independently of the wait,
 the last data symbol of a frame of three or more data symbols is erased when
 its pilot SNR lies more than 6 dB below the lower pilot SNR of the two data
 symbols before it. This catches zeros over the end of its window, which

@@ -720,21 +720,25 @@ watch started, or after 8 (N + G) clocks in which no pair has been presented
 (the input has stopped). No
 pause restarts it. The tail verdict is cleared in the
 decision clock of every frame end and set in the decision clock in which the
-watch stops, while lock is held, with evidence of lost samples:
+watch stops, while lock is held and the dip flag is clear, with evidence of
+lost samples:
 
 * a candidate passed with the intrude flag;
 * a loss of lock from a slipped or moved candidate;
 * a loss of lock from a missed frame, when no candidate was taken during
-  the watch (the sequencer's take strobe, registered) and the dip flag is
-  clear, or when one that was taken had its coarse position before E (sent
-  with the take strobe).
+  the watch (the sequencer's take strobe, registered), or when one that was
+  taken had its coarse position before E (sent with the take strobe).
 
 It stays clear when the watch stops otherwise: a candidate passed without
 the flag, the end of the transmission, or a loss of lock from an input power
-drop, a bad mark, a missed frame whose candidates all lay at or after E, or a
-missed frame with no candidate after a dip. A signal dropout over the next
-preamble is such a dip, so a complete last symbol with a good mark before it
-leaves as data.
+drop, a bad mark, or a missed frame whose candidates all lay at or after E.
+It also stays clear after a dip in the watch, whatever the evidence. Only a
+slip loses samples, and a slip holds the input level. A signal dropout over
+the next preamble is a dip, and it can leave no candidate or one refined
+early from the part of the preamble that remains, but it cannot put samples
+of the next frame into the last symbol's window. A complete last symbol with
+a good mark before it therefore leaves as data, and zeros over the end of its
+window are left to the SNR rule.
 The last symbol then leaves as its own mark and the SNR rule of Pass
 scheduling say. The limits of the watch and of the
 hold are computed from E and from N + G of the context in use, which is the
