@@ -1,17 +1,17 @@
 #!/usr/bin/env python3
 """Worst loss-of-lock and reacquisition figures over many dropout placements.
 
-Each configuration (FFT size, dropout form, antenna count, absorbed stall) runs
-the top-level dropout test on several seeds, each placing the 200-sample
-dropout at random in the frame. The worst symbol periods to the loss-of-lock
-flag and the worst frames to the next correct header are printed per
-configuration and overall, against the limits of 4 periods and 2 frames,
-with the count of frames that a detection in holdover ended early. Slips are
-also placed in the frame's last data symbol alone, where the next preamble
-arrives early. A run fails on any failed check of the testbench, and a
-failed comparison with the model is named as such. A run listed in the known
-failures by its name here (dropout.LABEL.SEED) is reported with its reason
-and not counted.
+Each configuration (FFT size, dropout form, placement, antenna count,
+absorbed stall) runs the top-level dropout test on several seeds. The
+200-sample dropout is placed at random in the frame, or at random over its
+last data symbol and the next frame's preamble, where a slip can hide that
+preamble. The worst symbol periods to the loss-of-lock flag and the worst
+frames to the next correct header are printed per configuration and
+overall, against the limits of 4 periods and 2 frames, with the count of
+frames that a detection in holdover ended early. A run fails on any failed
+check of the testbench, and a failed comparison with the model is named as
+such. A run listed in the known failures by its name here
+(dropout.LABEL.SEED) is reported with its reason and not counted.
 """
 import argparse
 import concurrent.futures
@@ -32,22 +32,21 @@ HEADER_LIMIT = 2
 
 
 def configurations():
-    for log2n in (8, 10):
-        for form, place in (("signal", "random"), ("slip", "random"), ("slip", "last")):
-            for antennas in (2, 1):
-                for stall in (False, True):
-                    yield log2n, form, place, antennas, stall
+    for log2n in (8, 9, 10):
+        for form in ("signal", "slip"):
+            for place in ("random", "end"):
+                for antennas in (2, 1):
+                    for stall in (False, True):
+                        yield log2n, form, place, antennas, stall
 
 
-# the random placements keep the seeds they had before the last-symbol slips were added
 def seed_block(log2n, form, place, antennas, stall):
-    if place == "last":
-        return 16 + 4 * (log2n == 10) + 2 * (antennas == 1) + stall
-    return 8 * (log2n == 10) + 4 * (form == "slip") + 2 * (antennas == 1) + stall
+    return (16 * (log2n - 8) + 8 * (form == "slip") + 4 * (place == "end") + 2 * (antennas == 1)
+            + stall)
 
 
 def make_test(log2n, form, place, antennas, stall, seed):
-    label = (f"{1 << log2n}_{form}{'_last' if place == 'last' else ''}_{antennas}ant"
+    label = (f"{1 << log2n}_{form}{'_end' if place == 'end' else ''}_{antennas}ant"
              f"{'_stall' if stall else ''}")
     name = f"dropout_{label}"
     args = [f"-GNUM_ANT={antennas}", f"+test={name}", f"+log2n={log2n}", "+guard=2",
@@ -78,7 +77,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
     parser.add_argument("--build", default=str(ROOT / "build" / "dropout"))
-    parser.add_argument("--runs", type=int, default=6)
+    parser.add_argument("--runs", type=int, default=3)
     parser.add_argument("--seed", type=int, default=7000)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1200)

@@ -305,7 +305,7 @@ endfunction
 // A 200-sample dropout in frame F of A, F, B, C sent back to back: the signal
 // is lost with the noise still arriving (+dropout=signal) or the samples never
 // reach the input (+dropout=slip). +place chooses where it starts, and
-// +place_offset fixes its offset into the last data symbol.
+// +place_offset fixes its offset into the last data symbol (+place=last).
 task automatic test_dropout();
   string form = "signal";
   string place = "random";
@@ -365,6 +365,8 @@ task automatic test_dropout();
       if (!$value$plusargs("place_offset=%d", offset)) offset = $urandom_range(0, period - 1);
       start = lgn_model_symbol_start(frame_f, data_f) + offset;
     end
+    // the last data symbol and the next frame's preamble
+    "end": start = lgn_model_symbol_start(frame_f, data_f) + $urandom_range(0, 2 * period - 1);
     default:
     start = lgn_model_frame_start(frame_f) +
         $urandom_range(0, int'(lgn_model_frame_end(frame_f) - lgn_model_frame_start(frame_f)) - 1);
