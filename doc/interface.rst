@@ -706,7 +706,8 @@ and reads from A + 2 on show it.
      - 3
    * - ERASED
      - the pass pipeline accepts the final pass of a data symbol with a bad
-       mark
+       mark, or one erased by the rules of Loss of lock and holdover (a
+       moved successor, the tail check, the last symbol's SNR drop)
      - 3
 
 Bit k of IRQ_STATUS is set in the clock after an event of code k is logged,

@@ -413,7 +413,8 @@ Each strobe is high for one clock, the clock in which its cause is decided:
        first beat is taken)
    * - erased symbol (ERASED counter)
      - the pass pipeline accepts the final pass of a data symbol with a bad
-       mark or erased by the tail check
+       mark, or erased by the successor rule, the tail check or the last
+       symbol's SNR drop
    * - configuration error (CFG_ERROR event)
      - an idle clock in which the FRAME register holds an invalid size or
        guard while ``cfg_error`` is low; ``cfg_error`` and
