@@ -291,8 +291,9 @@ head is judged from its second clock there.
   scatters by a few dB, and that of symbol 2 against symbol 1 by more, so
   two predecessors are needed. The comparison is registered like the
   successor's and sets the slot's drop flag in the second clock after the
-  report. The symbol then runs as a symbol with a bad mark, whatever the
-  tail verdict. The drop flag is cleared when the slot is freed.
+  report. The symbol still waits while the tail wait is high, as its mark
+  is good, and then runs as a symbol with a bad mark, whatever the tail
+  verdict. The drop flag is cleared when the slot is freed.
 * The slot is freed when the final pass reports done. Symbols at or past a
   cut are freed without a pass once their FFT is done and their pilot
   report is in, so that no report arrives for a slot that holds another
@@ -682,7 +683,10 @@ does not run:
 * The quiet count adds one for every pair presented in a clock with a pause,
   across every pause of the watch.
 
-Two flags are kept as well, both cleared while the watch does not run:
+Here a clock in which the watch runs is one from the clock after the
+decision clock in which it starts up to and including the decision clock in
+which it stops. Two flags are kept as well, both cleared while the watch
+does not run:
 
 * The dip flag is set from the clock after a clock in which the watch runs
   and a dip holds.
