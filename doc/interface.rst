@@ -384,10 +384,10 @@ causes:
   of the transmitter between frames keeps lock. The limit is 2.5 periods
   instead while the input holds the level of a frame and no detection has
   been taken since the end of the timeline. The input holds that level
-  until the AGC level of every antenna has been above LOCK_POWER.FLOOR
+  until the AGC level of some antenna has been above LOCK_POWER.FLOOR
   minus 44 (3 dB below the AGC's target at the reset values) for
   LOCK_POWER.RUN input samples in a row, a dip, which the noise between two
-  frames shows down to about 3 dB SNR. A slip that hides the next preamble
+  frames shows down to about 3 dB SNR on one antenna. A slip that hides the next preamble
   leaves the level unchanged, so it is declared 2.5 periods after the end
   of the timeline, and its lost samples add to that. One symbol
   period of that frame (N + G samples) in all paused is taken as the end of

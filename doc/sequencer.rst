@@ -653,14 +653,17 @@ frame's end by its count, is declared only at the next candidate passed as
 above. Between frames it also counts as a pause for the watch below.
 
 Each antenna is dipped likewise with the dip level, FLOOR - 44 for a FLOOR
-above 44 and 0 otherwise, in place of FLOOR, and the dip run counts the pairs
-presented while every antenna is dipped, as the drop run does. A dip holds in
-every clock in which every antenna is dipped and the dip run is at least RUN
-(with a RUN of 0, in every clock in which every antenna is dipped). At the
-reset values of FLOOR and of the AGC's TARGET the dip level lies 3 dB below
-the target, so the noise between two frames is a dip on an antenna at about
-3 dB SNR or more. The pause level lies below the dip level, so a pause is
-always a dip.
+above 44 and 0 otherwise, in place of FLOOR. Unlike the drop and the pause,
+a dip needs one antenna only: the dip run counts the pairs presented while
+some antenna is dipped, saturates at 4095 and is set to 0 in every clock in
+which none is, and a dip holds in every clock in which some antenna is
+dipped and the dip run is at least RUN (with a RUN of 0, in every clock in
+which some antenna is dipped). At the reset values of FLOOR and of the
+AGC's TARGET the dip level lies 3 dB below the target, so the noise between
+two frames is a dip on an antenna at about 3 dB SNR or more, also while the
+other antenna lies in a deep null, where its AGC holds the level of its own
+noise. The pause level lies below the dip level, so a pause is always a
+dip.
 
 A drop is long while its run reaches N + G. When a drop ends (the first
 clock without it after a clock with it) and it was not long, the quiet limit
