@@ -698,8 +698,9 @@ does not run:
   after a clock with the registered false alarm strobe and no registered
   take strobe. It shows a candidate in flight.
 
-A missed frame is decided in a clock in which there is no pause and one of
-these holds:
+A missed frame is decided in a clock in which there is no pause, the
+transmission does not end (see below, so the release comes first when both
+fall in one clock) and one of these holds:
 
 * The gap count is at least 7 (N + G) / 2.
 * The gap count is at least 5 (N + G) / 2, neither the dip flag nor the
@@ -718,7 +719,9 @@ and guard 1/16 is then declared 60 + 200 + 680 samples, or 3.46 periods,
 after it began, where the longer count alone gives 4.46. A bad mark whose
 decision clock falls while the watch runs is a loss of lock at once. The transmission ends, and
 lock is released without an event, in the clock in which the quiet count
-reaches N + G.
+reaches N + G. Every limit of the watch uses the N + G of the clock in which
+it is compared, and a take changes N + G from the clock after its decision
+clock.
 
 Tail check
 ~~~~~~~~~~
