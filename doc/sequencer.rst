@@ -720,8 +720,9 @@ after it began, where the longer count alone gives 4.46. A bad mark whose
 decision clock falls while the watch runs is a loss of lock at once. The transmission ends, and
 lock is released without an event, in the clock in which the quiet count
 reaches N + G. Every limit of the watch uses the N + G of the clock in which
-it is compared, and a take changes N + G from the clock after its decision
-clock.
+it is compared, and a take changes N + G from the clock after the
+sequencer's take strobe, which is the supervisor's decision clock of the
+take.
 
 Tail check
 ~~~~~~~~~~
