@@ -412,6 +412,12 @@ task automatic test_dropout();
   if (form == "slip" && start >= lgn_model_symbol_start(frame_f, data_f - 2))
     optional_frames.push_back(frame_b);
   foreach (optional_frames[i]) header_corrected_free[optional_frames[i]] = 1'b1;
+  // a frame taken from a spoilt preamble may mark its symbols bad, which erases them
+  foreach (optional_frames[i]) begin
+    int log2n_o, guard_o, cons_o, data_o, count_o, errors_o;
+    lgn_model_frame_info(optional_frames[i], log2n_o, guard_o, cons_o, data_o, count_o, errors_o);
+    for (int s = 1; s <= data_o; s++) env.board.may_erase[optional_frames[i]][s] = 1'b1;
+  end
   for (int f = frame_a; f <= frame_c; f++)
     if (!in_list(f, optional_frames) && f != frame_f) required.push_back(f);
 
