@@ -543,3 +543,69 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
        before E, and a rejected candidate is not a loss of lock.
      - dropout_256_slip_small_erase (clean frames before the slip, no loss
        of lock)
+
+Missed frames after a slip and the dip
+--------------------------------------
+
+A slip that hid the next preamble at N = 256 was declared by the missed-frame
+count of 3.5 periods at 4.46 periods, a signal dropout over the next preamble
+erased the good last symbol of the frame before it, and zeros over the end of
+a last window left that symbol with bit errors under a good mark. The
+proposed change chose a shorter count of 2.5 periods while the input level
+held (no dip of 3 dB below the AGC's target), kept the tail verdict clear
+after a dip, and erased a last symbol whose pilot SNR fell 6 dB below that of
+the two before it. A fresh review, given the requirements and the changed
+rules alone, found the cases below, and the rules were amended before their
+RTL (sequencer document, Input power, Missed frames and pauses and Tail
+check).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - N = 256, guard 1/16, 1.6 kHz fading on both antennas, a 200-sample
+       slip from 60 samples before the end that hides the next preamble: a
+       fade inside the watch is a dip, so the 3.5-period count applies and
+       the slip is declared at 4.46 periods.
+     - high
+     - The shorter count is chosen by an input stop (512 clocks or more
+       with no pair, ending in the last data symbol's period or later),
+       which a slip makes and a fade does not. A dip no longer chooses a
+       count.
+     - make dropout (slip placements); the fading runs have no slip
+   * - N = 1024, guard 1/4, L = 2, fading, a slip from 100 samples before E:
+       the intrude flag is set, but a fade in the watch keeps the verdict
+       clear, and the last symbol with 68 foreign samples leaves as data.
+     - high
+     - A dip keeps the verdict clear only when no input stop counts for
+       the frame.
+     - dropout_1024_g4_slip_tail and dropout_1024_g4_slip_end (static);
+       not covered under fading
+   * - The 6 dB SNR rule erases good last symbols under 1.6 kHz fading,
+       about 3% of frames with one live antenna; the mer_gain_ci runs at
+       N = 1024 showed good symbols 9.4 dB below the lower of their two
+       predecessors.
+     - high
+     - The SNR rule is withdrawn. Zeros over the end of the last window
+       are caught by the tail zero flag instead: every antenna falls below
+       the floor within the last data symbol's period, shown before
+       E + 16.
+     - zeros_preamble_256_early and zeros_preamble_1024_early judge the
+       last symbol
+   * - Antenna 1 in a 30 dB null: its AGC holds its own noise at the
+       target, so no gap or dropout is ever a dip of every antenna, and a
+       gap of more than 299 samples at N = 256 meets the shorter count.
+     - medium
+     - A dip needs one antenna only, and the shorter count no longer
+       depends on dips.
+     - deep_null_off and deep_null_atten (no loss of lock)
+   * - The pause was said to be seen at 10 dB SNR and the dip at 3 dB,
+       although the two levels lie 2 dB apart.
+     - low
+     - The dip's SNR figure is withdrawn. The dip is stated against the
+       pause level, and it no longer decides any count.
+     - none needed

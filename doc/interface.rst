@@ -382,18 +382,17 @@ causes:
   10 dB SNR or more. The count is in input samples from the end of the timeline
   and starts again from the first sample of every pause, so a shorter pause
   of the transmitter between frames keeps lock. The limit is 2.5 periods
-  instead while the input holds the level of a frame and no detection has
-  been taken since the end of the timeline. The input holds that level
-  until the AGC level of some antenna has been above LOCK_POWER.FLOOR
-  minus 44 (3 dB below the AGC's target at the reset values) for
-  LOCK_POWER.RUN input samples in a row, a dip, which the noise between two
-  frames shows down to about 3 dB SNR on one antenna. A slip that hides the next preamble
-  leaves the level unchanged, so it is declared 2.5 periods after the end
-  of the timeline, and its lost samples add to that. One symbol
+  instead after an input stop, no candidate being judged: 512 clocks or
+  more with no input sample, ending in the frame's last data symbol or
+  later. A slip stops the input, because its lost samples take their time,
+  so a slip that hides the next preamble is declared 2.5 periods after the
+  end of the timeline, and its lost samples add to that. The input streams
+  must therefore carry samples at the converter's rate. A source that
+  stops for 512 clocks or more without losing samples is taken as one that
+  slipped. One symbol
   period of that frame (N + G samples) in all paused is taken as the end of
   the transmission, and lock is released without an event. A gap between
-  frames that is not seen as a pause costs a loss of lock, and so does a gap
-  longer than about one period that is not seen as a dip.
+  frames that is not seen as a pause costs a loss of lock.
 * A bad mark reported after a locked frame's timeline has ended. No later
   symbol can complete a run then, and samples lost in the last data symbol
   would otherwise be declared only by the missed-frame rule, 2.5 or 3.5
@@ -420,16 +419,17 @@ the end of that symbol's FFT window and G the candidate's own guard (the
 candidate's guard, less 16 samples of refinement error, lies inside the
 window); a loss of lock from a slipped or moved timeline; or a loss of lock
 from a missed frame when no candidate was taken, or when one that was taken
-lay before the frame's end by count. None of these erases it when a dip was
-seen after the end of the timeline, because only a slip puts samples of the
-next frame into the window, and a slip leaves the input level as it was.
-Otherwise it is sent as data, so a signal dropout over the next preamble
-leaves a complete last symbol with a good mark as data. Independently of the wait,
-the last data symbol of a frame of three or more data symbols is erased when
-its pilot SNR lies more than 6 dB below the lower pilot SNR of the two data
-symbols before it. This catches zeros over the end of its window, which
-leave its mark good, and can catch a slip at its end too small for the
-candidate to show. The wait also ends 4.5 symbol periods
+lay before the frame's end by count. None of these erases it when the AGC
+level of some antenna was more than 3 dB below the target (above
+LOCK_POWER.FLOOR minus 44, at the reset values) for LOCK_POWER.RUN samples
+in a row after the end of the timeline, a dip, unless the input also
+stopped. Only a slip puts samples of the next frame into the window, and a
+slip stops the input. A signal dropout over the next preamble is a dip, so
+it leaves a complete last symbol with a good mark as data. The symbol is
+also erased when every antenna fell below LOCK_POWER.FLOOR within the last
+data symbol's period, as the first 15 samples after it show, which zeros
+over the end of its window do without setting its mark. Otherwise it is
+sent as data. The wait also ends 4.5 symbol periods
 of input after the timeline's end, or one symbol period at the top
 rate after the input stops, and the symbol is then sent as data unless lock
 was lost. The symbol keeps its place in the output order and leaves about
@@ -707,7 +707,7 @@ and reads from A + 2 on show it.
    * - ERASED
      - the pass pipeline accepts the final pass of a data symbol with a bad
        mark, or one erased by the rules of Loss of lock and holdover (a
-       moved successor, the tail check, the last symbol's SNR drop)
+       moved successor, the tail check)
      - 3
 
 Bit k of IRQ_STATUS is set in the clock after an event of code k is logged,

@@ -282,18 +282,6 @@ head is judged from its second clock there.
   tail verdict is then set it runs as a symbol with a bad mark: one pass,
   pass 0, with the erase flag. The erasure and the pass count are taken in
   the clock in which the first pass is decided.
-* The last data symbol L of a frame that was not cut, with a good mark and
-  L >= 3, is erased when the SNR of its report lies more than 6 dB (1536 in
-  Q8.8) below the smaller SNR of the reports of symbols L - 1 and L - 2.
-  Zeros over the last few percent of its window, or samples of the next
-  frame in it, spoil it without setting its mark, but lower its pilot SNR
-  well below that of the symbols before it. The pilot SNR of single symbols
-  scatters by a few dB, and that of symbol 2 against symbol 1 by more, so
-  two predecessors are needed. The comparison is registered like the
-  successor's and sets the slot's drop flag in the second clock after the
-  report. The symbol still waits while the tail wait is high, as its mark
-  is good, and then runs as a symbol with a bad mark, whatever the tail
-  verdict. The drop flag is cleared when the slot is freed.
 * The slot is freed when the final pass reports done. Symbols at or past a
   cut are freed without a pass once their FFT is done and their pilot
   report is in, so that no report arrives for a slot that holds another
@@ -414,8 +402,7 @@ Each strobe is high for one clock, the clock in which its cause is decided:
        first beat is taken)
    * - erased symbol (ERASED counter)
      - the pass pipeline accepts the final pass of a data symbol with a bad
-       mark, or erased by the successor rule, the tail check or the last
-       symbol's SNR drop
+       mark, or erased by the successor rule or the tail check
    * - configuration error (CFG_ERROR event)
      - an idle clock in which the FRAME register holds an invalid size or
        guard while ``cfg_error`` is low; ``cfg_error`` and
@@ -659,11 +646,31 @@ some antenna is dipped, saturates at 4095 and is set to 0 in every clock in
 which none is, and a dip holds in every clock in which some antenna is
 dipped and the dip run is at least RUN (with a RUN of 0, in every clock in
 which some antenna is dipped). At the reset values of FLOOR and of the
-AGC's TARGET the dip level lies 3 dB below the target, so the noise between
-two frames is a dip on an antenna at about 3 dB SNR or more, also while the
-other antenna lies in a deep null, where its AGC holds the level of its own
-noise. The pause level lies below the dip level, so a pause is always a
-dip.
+AGC's TARGET the dip level lies 3 dB below the target and 2 dB above the
+pause level, so a gap between frames that is a pause on the antennas that
+carry the signal is also a dip, and it stays a dip while another antenna
+lies in a deep null, where its AGC holds the level of its own noise. A pause
+is always a dip. A fade of one antenna can be a dip too, which is why a dip
+only keeps the tail verdict clear and never chooses a count.
+
+An input stop is a run of 512 clocks or more in which no pair is presented
+(64 pair periods at the top rate), which a slip makes, because the lost
+samples take their time at the input. The stop record holds the first pair
+presented after the latest stop, from the clock after that pair, and is
+cleared by the hardware reset and every datapath reset. A stop counts for a
+frame when the record lies at or after E - (N + G), with E the frame's end
+by its count: the stop ended in the last data symbol's period or later. A
+source that stops its stream for 512 clocks or more without losing samples
+is taken as one that slipped.
+
+The tail zero flag is set in a clock in which every antenna is below the
+floor while in the previous clock some antenna was not, when the newest pair
+presented in that clock lies within E - (N + G) to E + 15. The first level
+window in which an antenna reads below the floor is one that holds only
+zeros, and its level arrives one or two pairs after its last sample, so a
+flag set before E + 16 shows zeros that began before E, in the last data
+symbol's period. The flag is cleared in the decision clock of every header
+result and by a datapath reset.
 
 A drop is long while its run reaches N + G. When a drop ends (the first
 clock without it after a clock with it) and it was not long, the quiet limit
@@ -703,18 +710,17 @@ transmission does not end (see below, so the release comes first when both
 fall in one clock) and one of these holds:
 
 * The gap count is at least 7 (N + G) / 2.
-* The gap count is at least 5 (N + G) / 2, neither the dip flag nor the
-  candidate flag is set, and there is no dip and no registered take strobe
-  in this clock.
+* The gap count is at least 5 (N + G) / 2, a stop counts for the last
+  frame, the candidate flag is clear and there is no registered take
+  strobe in this clock.
 
 It is therefore decided in the clock after the pair that completes a count,
 in the first clock after a pause, or, once the shorter count is complete, in
 the second clock after a false alarm strobe that clears the candidate flag.
-The shorter count applies while the input has held the level of a frame and
-no candidate is being judged. A slip that hides the next preamble leaves the
-input so, while a gap between frames shows a dip unless the SNR is below
-about 3 dB, and a following preamble is taken about 1.4 (N + G) after its
-first sample. A 200-sample slip from 60 samples before the end at N = 256
+The shorter count applies once the input has stopped and no candidate is
+being judged. A slip that hides the next preamble stops the input, while a
+gap between frames does not, and a following preamble is taken about
+1.4 (N + G) after its first sample. A 200-sample slip from 60 samples before the end at N = 256
 and guard 1/16 is then declared 60 + 200 + 680 samples, or 3.46 periods,
 after it began, where the longer count alone gives 4.46. A bad mark whose
 decision clock falls while the watch runs is a loss of lock at once. The transmission ends, and
@@ -737,8 +743,8 @@ watch started, or after 8 (N + G) clocks in which no pair has been presented
 (the input has stopped). No
 pause restarts it. The tail verdict is cleared in the
 decision clock of every frame end and set in the decision clock in which the
-watch stops, while lock is held and the dip flag is clear, with evidence of
-lost samples:
+watch stops, while lock is held, with evidence of lost samples, either while
+the dip flag is clear or a stop counts for the last frame:
 
 * a candidate passed with the intrude flag;
 * a loss of lock from a slipped or moved candidate;
@@ -749,15 +755,18 @@ lost samples:
 It stays clear when the watch stops otherwise: a candidate passed without
 the flag, the end of the transmission, or a loss of lock from an input power
 drop, a bad mark, or a missed frame whose candidates all lay at or after E.
-It also stays clear after a dip in the watch, whatever the evidence. Only a
-slip loses samples, and a slip holds the input level. A signal dropout over
-the next preamble is a dip, and it can leave no candidate or one refined
-early from the part of the preamble that remains, but it cannot put samples
-of the next frame into the last symbol's window. A complete last symbol with
-a good mark before it therefore leaves as data, and zeros over the end of its
-window are left to the SNR rule.
-The last symbol then leaves as its own mark and the SNR rule of Pass
-scheduling say. The limits of the watch and of the
+It also stays clear after a dip in the watch with no stop that counts,
+whatever the evidence. Only a slip loses samples, and a slip stops the
+input. A signal dropout over the next preamble is a dip, and it can leave no
+candidate or one refined early from the part of the preamble that remains,
+but it cannot put samples of the next frame into the last symbol's window.
+A complete last symbol with a good mark before it therefore leaves as data.
+The last symbol then leaves as its own mark says.
+
+The verdict is also set in the decision clock in which the watch stops,
+while lock is held, when the tail zero flag is set, whatever the dip flag.
+Zeros over the end of the last window then erase the symbol, which their
+few samples leave with a good mark. The limits of the watch and of the
 hold are computed from E and from N + G of the context in use, which is the
 last frame's until the next candidate is taken, so a register write made
 during the hold applies from the next acquisition. A datapath reset's clear
