@@ -665,12 +665,15 @@ is taken as one that slipped.
 
 The tail zero flag is set in a clock in which every antenna is below the
 floor while in the previous clock some antenna was not, when the newest pair
-presented in that clock lies within E - (N + G) to E + 15. The first level
-window in which an antenna reads below the floor is one that holds only
-zeros, and its level arrives one or two pairs after its last sample, so a
-flag set before E + 16 shows zeros that began before E, in the last data
-symbol's period. The flag is cleared in the decision clock of every header
-result and by a datapath reset.
+presented in that clock lies within E - (N + G) to E + 14. A level window
+that reads below the floor holds only zeros, or noise only, and every
+antenna is below the floor from the eleventh clock after the window's last
+sample, when the newest pair is that sample or, at the top rate, the next
+one. A flag set with the newest pair before E + 15 therefore shows a level
+window of zeros (16 samples at the AGC's reset configuration) that began
+before E, in the last data symbol's period. The flag is cleared in the decision clock of every header
+result, which comes first when both fall in one clock, and by a datapath
+reset.
 
 A drop is long while its run reaches N + G. When a drop ends (the first
 clock without it after a clock with it) and it was not long, the quiet limit

@@ -65,6 +65,10 @@ module lgn_lock_supervisor
   localparam int unsigned NUM_SOURCES = 9;
   localparam int unsigned RUN_COUNT_W = 4;
   localparam logic [LEVEL_W-1:0] PAUSE_MARGIN = LEVEL_W'(36);
+  localparam logic [LEVEL_W-1:0] DIP_MARGIN = LEVEL_W'(44);
+  localparam int unsigned STOP_CLOCKS = 512;
+  localparam int unsigned STOP_W = $clog2(STOP_CLOCKS) + 1;
+  localparam int unsigned ZERO_REACH = 15;
 
   typedef enum int unsigned {
     SRC_HDR = 0,
@@ -112,6 +116,8 @@ module lgn_lock_supervisor
   logic                          watch;
   logic        [POWER_RUN_W+1:0] watch_count;
   logic        [POWER_RUN_W+1:0] watch_limit;
+  logic        [POWER_RUN_W+1:0] short_limit;
+  logic                          watch_stop;
   logic                          taken_seen;
   logic                          taken_early_seen;
   logic                          tail_spoilt;
@@ -121,6 +127,7 @@ module lgn_lock_supervisor
   logic        [  POWER_RUN_W:0] quiet_count;
   logic                          transmission_end;
   logic                          frame_missing;
+  logic                          in_flight;
 
   // quality mark runs
   logic        [RUN_COUNT_W-1:0] bad_count;
@@ -154,6 +161,25 @@ module lgn_lock_supervisor
   logic        [POWER_RUN_W-1:0] pause_run;
   logic                          pause;
   logic                          pause_q;
+
+  // dips of one antenna, which a gap or a signal dropout shows
+  logic        [    LEVEL_W-1:0] dip_level;
+  logic        [         NA-1:0] dipped;
+  logic                          any_dipped;
+  logic        [POWER_RUN_W-1:0] dip_run;
+  logic                          dip;
+  logic                          dip_seen;
+
+  // input stops, which a slip shows
+  logic        [     STOP_W-1:0] idle_run;
+  logic                          stop_seen;
+  logic        [     SIDX_W-1:0] stop_sidx;
+  logic        [     SIDX_W-1:0] tail_from;
+  logic                          stop_counts;
+
+  // zeros over the end of the last data symbol
+  logic                          all_below_q;
+  logic                          tail_zero;
 
   logic                          in_frame;
   logic                          loss;
@@ -327,15 +353,20 @@ module lgn_lock_supervisor
       paused    <= '0;
       pause_run <= '0;
       pause_q   <= 1'b0;
+      dipped    <= '0;
+      dip_run   <= '0;
     end else if (clear) begin
       paused    <= '0;
       pause_run <= '0;
       pause_q   <= 1'b0;
+      dipped    <= '0;
+      dip_run   <= '0;
     end else begin
       pause_q <= pause;
       for (int a = 0; a < NA; a++) begin
         if (level_valid[a]) begin
           paused[a] <= level[a] > pause_level;
+          dipped[a] <= level[a] > dip_level;
         end
       end
 
@@ -344,12 +375,68 @@ module lgn_lock_supervisor
       end else if (pair_valid && pause_run != '1) begin
         pause_run <= pause_run + 1'b1;
       end
+
+      if (!any_dipped) begin
+        dip_run <= '0;
+      end else if (pair_valid && dip_run != '1) begin
+        dip_run <= dip_run + 1'b1;
+      end
     end
   end
 
   assign pause_level = (cfg.power_floor > PAUSE_MARGIN) ? cfg.power_floor - PAUSE_MARGIN : '0;
   assign all_paused  = &paused;
   assign pause       = all_paused && (pause_run >= cfg.power_run);
+
+  assign dip_level   = (cfg.power_floor > DIP_MARGIN) ? cfg.power_floor - DIP_MARGIN : '0;
+  assign any_dipped  = |dipped;
+  assign dip         = any_dipped && (dip_run >= cfg.power_run);
+
+  // A slip stops the input for as long as its lost samples last, which no steady stream does.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_run  <= '0;
+      stop_seen <= 1'b0;
+      stop_sidx <= '0;
+    end else if (clear) begin
+      idle_run  <= '0;
+      stop_seen <= 1'b0;
+    end else if (pair_valid) begin
+      idle_run <= '0;
+      if (idle_run >= STOP_W'(STOP_CLOCKS)) begin
+        stop_seen <= 1'b1;
+        stop_sidx <= pair_sidx;
+      end
+    end else if (idle_run < STOP_W'(STOP_CLOCKS)) begin
+      idle_run <= idle_run + 1'b1;
+    end
+  end
+
+  assign tail_from   = frame_end_sidx - SIDX_W'(period);
+  assign stop_counts = stop_seen && after_or_at(stop_sidx, tail_from);
+
+  // Only a window of zeros reads below the floor, and its level follows its last sample within
+  // two pairs, so a fall seen before the end plus the reach began in the last symbol's period.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      all_below_q <= 1'b0;
+      tail_zero   <= 1'b0;
+    end else if (clear) begin
+      all_below_q <= 1'b0;
+      tail_zero   <= 1'b0;
+    end else begin
+      all_below_q <= all_below;
+      if (hdr_valid_q) begin
+        tail_zero <= 1'b0;
+      end else if (all_below && !all_below_q && after_or_at(
+              pair_sidx, tail_from
+          ) && !after_or_at(
+              pair_sidx, frame_end_sidx + SIDX_W'(ZERO_REACH)
+          )) begin
+        tail_zero <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,12 +505,9 @@ module lgn_lock_supervisor
   // transmission.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      watch_limit <= '0;
       watch_count <= '0;
       quiet_count <= '0;
     end else begin
-      watch_limit <= (POWER_RUN_W + 2)'(period) + ((POWER_RUN_W + 2)'(period) << 1) +
-          (POWER_RUN_W + 2)'(period >> 1);
       if (!watch) begin
         watch_count <= '0;
       end else if (pause && !pause_q) begin
@@ -437,6 +521,30 @@ module lgn_lock_supervisor
         quiet_count <= '0;
       end else if (pair_valid && pause && quiet_count != '1) begin
         quiet_count <= quiet_count + 1'b1;
+      end
+    end
+  end
+
+  assign watch_limit = (POWER_RUN_W + 2)'(period) + ((POWER_RUN_W + 2)'(period) << 1) +
+      (POWER_RUN_W + 2)'(period >> 1);
+  assign short_limit = ((POWER_RUN_W + 2)'(period) << 1) + (POWER_RUN_W + 2)'(period >> 1);
+
+  // a dip seen and a candidate in flight during the watch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dip_seen  <= 1'b0;
+      in_flight <= 1'b0;
+    end else if (!watch || clear) begin
+      dip_seen  <= 1'b0;
+      in_flight <= 1'b0;
+    end else begin
+      if (dip) begin
+        dip_seen <= 1'b1;
+      end
+      if (candidate_taken_q) begin
+        in_flight <= 1'b1;
+      end else if (false_alarm_q) begin
+        in_flight <= 1'b0;
       end
     end
   end
@@ -455,7 +563,10 @@ module lgn_lock_supervisor
     end
   end
 
-  assign frame_missing = watch && !pause && (watch_count >= watch_limit);
+  // After a stop the next preamble was either seen within the shorter count or hidden by the slip.
+  assign frame_missing = watch && !pause && !transmission_end &&
+      ((watch_count >= watch_limit) ||
+       ((watch_count >= short_limit) && stop_counts && !in_flight && !candidate_taken_q));
   assign transmission_end = watch && (quiet_count >= (POWER_RUN_W + 1)'(period));
   assign released = transmission_end;
 
@@ -523,12 +634,17 @@ module lgn_lock_supervisor
 
   // The last data symbol of a frame that ended locked waits for the watch, and is erased when
   // the watch ends with a loss of lock or with a candidate whose guard reaches into its window.
+  // A signal dropout dips the level and can refine the next candidate early without a sample
+  // lost, so after a dip only a stop lets the slip evidence count.
+  assign watch_stop = frame_start_q || loss || transmission_end;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tail_erase <= 1'b0;
     end else if (clear || frame_end_q) begin
       tail_erase <= 1'b0;
-    end else if (watch && linked && tail_spoilt) begin
+    end else if (watch && linked && ((tail_spoilt && (!dip_seen || stop_counts)) ||
+                                     (watch_stop && tail_zero))) begin
       tail_erase <= 1'b1;
     end
   end
@@ -745,6 +861,13 @@ module lgn_lock_supervisor
 
   a_pause_run :
   assert property (@(posedge clk) disable iff (!rst_n) pause |-> all_paused);
+
+  a_pause_is_dip :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) pause |-> dip);
+
+  a_short_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      frame_missing && (watch_count < watch_limit) |-> stop_counts && !in_flight);
 `endif
 
 endmodule
