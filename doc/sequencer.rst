@@ -433,7 +433,7 @@ Each strobe is high for one clock, the clock in which its cause is decided:
        first beat is taken)
    * - erased symbol (ERASED counter)
      - the pass pipeline accepts the final pass of a data symbol with a bad
-       mark or erased by the tail check
+       mark, or erased by the successor rule or the tail check
    * - configuration error (CFG_ERROR event)
      - an idle clock in which the FRAME register holds an invalid size or
        guard while ``cfg_error`` is low; ``cfg_error`` and
@@ -670,6 +670,42 @@ drop that begins in another state, or in the locked state at or after the
 frame's end by its count, is declared only at the next candidate passed as
 above. Between frames it also counts as a pause for the watch below.
 
+Each antenna is dipped likewise with the dip level, FLOOR - 44 for a FLOOR
+above 44 and 0 otherwise, in place of FLOOR. Unlike the drop and the pause,
+a dip needs one antenna only: the dip run counts the pairs presented while
+some antenna is dipped, saturates at 4095 and is set to 0 in every clock in
+which none is, and a dip holds in every clock in which some antenna is
+dipped and the dip run is at least RUN (with a RUN of 0, in every clock in
+which some antenna is dipped). At the reset values of FLOOR and of the
+AGC's TARGET the dip level lies 3 dB below the target and 2 dB above the
+pause level, so a gap between frames that is a pause on the antennas that
+carry the signal is also a dip, and it stays a dip while another antenna
+lies in a deep null, where its AGC holds the level of its own noise. A pause
+is always a dip. A fade of one antenna can be a dip too, which is why a dip
+only keeps the tail verdict clear and never chooses a count.
+
+An input stop is a run of 512 clocks or more in which no pair is presented
+(64 pair periods at the top rate), which a slip makes, because the lost
+samples take their time at the input. The stop record holds the first pair
+presented after the latest stop, from the clock after that pair, and is
+cleared by the hardware reset and every datapath reset. A stop counts for a
+frame when the record lies at or after E - (N + G), with E the frame's end
+by its count: the stop ended in the last data symbol's period or later. A
+source that stops its stream for 512 clocks or more without losing samples
+is taken as one that slipped.
+
+The tail zero flag is set in a clock in which every antenna is below the
+floor while in the previous clock some antenna was not, when the newest pair
+presented in that clock lies within E - (N + G) to E + 14. A level window
+that reads below the floor holds only zeros, or noise only, and every
+antenna is below the floor from the eleventh clock after the window's last
+sample, when the newest pair is that sample or, at the top rate, the next
+one. A flag set with the newest pair before E + 15 therefore shows a level
+window of zeros (16 samples at the AGC's reset configuration) that began
+before E, in the last data symbol's period. The flag is cleared in the decision clock of every header
+result, which comes first when both fall in one clock, and by a datapath
+reset.
+
 A drop is long while its run reaches N + G. When a drop ends (the first
 clock without it after a clock with it) and it was not long, the quiet limit
 is set to the latest pair presented plus 3 (N + G) / 2, and it holds until
@@ -691,12 +727,42 @@ does not run:
 * The quiet count adds one for every pair presented in a clock with a pause,
   across every pause of the watch.
 
-A missed frame is decided in a clock in which the gap count is at least
-7 (N + G) / 2 and there is no pause, so in the clock after the pair that
-completes the count or in the first clock after a pause. A bad mark whose
+Here a clock in which the watch runs is one from the clock after the
+decision clock in which it starts up to and including the decision clock in
+which it stops. Two flags are kept as well, both cleared while the watch
+does not run:
+
+* The dip flag is set from the clock after a clock in which the watch runs
+  and a dip holds.
+* The candidate flag is set from the clock after a clock in which the watch
+  runs and the registered take strobe is high, and cleared from the clock
+  after a clock with the registered false alarm strobe and no registered
+  take strobe. It shows a candidate in flight.
+
+A missed frame is decided in a clock in which there is no pause, the
+transmission does not end (see below, so the release comes first when both
+fall in one clock) and one of these holds:
+
+* The gap count is at least 7 (N + G) / 2.
+* The gap count is at least 5 (N + G) / 2, a stop counts for the last
+  frame, the candidate flag is clear and there is no registered take
+  strobe in this clock.
+
+It is therefore decided in the clock after the pair that completes a count,
+in the first clock after a pause, or, once the shorter count is complete, in
+the second clock after a false alarm strobe that clears the candidate flag.
+The shorter count applies once the input has stopped and no candidate is
+being judged. A slip that hides the next preamble stops the input, while a
+gap between frames does not, and a following preamble is taken about
+1.4 (N + G) after its first sample. A 200-sample slip from 60 samples before the end at N = 256
+and guard 1/16 is then declared 60 + 200 + 680 samples, or 3.46 periods,
+after it began, where the longer count alone gives 4.46. A bad mark whose
 decision clock falls while the watch runs is a loss of lock at once. The transmission ends, and
 lock is released without an event, in the clock in which the quiet count
-reaches N + G.
+reaches N + G. Every limit of the watch uses the N + G of the clock in which
+it is compared, and a take changes N + G from the clock after the
+sequencer's take strobe, which is the supervisor's decision clock of the
+take.
 
 Tail check
 ~~~~~~~~~~
@@ -711,7 +777,8 @@ watch started, or after 8 (N + G) clocks in which no pair has been presented
 (the input has stopped). No
 pause restarts it. The tail verdict is cleared in the
 decision clock of every frame end and set in the decision clock in which the
-watch stops, while lock is held, with evidence of lost samples:
+watch stops, while lock is held, with evidence of lost samples, either while
+the dip flag is clear or a stop counts for the last frame:
 
 * a candidate passed with the intrude flag;
 * a loss of lock from a slipped or moved candidate;
@@ -722,7 +789,18 @@ watch stops, while lock is held, with evidence of lost samples:
 It stays clear when the watch stops otherwise: a candidate passed without
 the flag, the end of the transmission, or a loss of lock from an input power
 drop, a bad mark, or a missed frame whose candidates all lay at or after E.
-The last symbol then leaves as its own mark says. The limits of the watch and of the
+It also stays clear after a dip in the watch with no stop that counts,
+whatever the evidence. Only a slip loses samples, and a slip stops the
+input. A signal dropout over the next preamble is a dip, and it can leave no
+candidate or one refined early from the part of the preamble that remains,
+but it cannot put samples of the next frame into the last symbol's window.
+A complete last symbol with a good mark before it therefore leaves as data.
+The last symbol then leaves as its own mark says.
+
+The verdict is also set in the decision clock in which the watch stops,
+while lock is held, when the tail zero flag is set, whatever the dip flag.
+Zeros over the end of the last window then erase the symbol, which their
+few samples leave with a good mark. The limits of the watch and of the
 hold are computed from E and from N + G of the context in use, which is the
 last frame's until the next candidate is taken, so a register write made
 during the hold applies from the next acquisition. A datapath reset's clear
