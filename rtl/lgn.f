@@ -43,6 +43,7 @@ rtl/fft/lgn_symbol_buffer.sv
 rtl/chest/lgn_pilot_pkg.sv
 rtl/chest/lgn_cordic.sv
 rtl/chest/lgn_pilot_write.sv
+rtl/chest/lgn_pilot_flatness.sv
 rtl/chest/lgn_pilot_book.sv
 rtl/chest/lgn_pilot_phasor.sv
 rtl/chest/lgn_pilot_plan.sv
@@ -66,6 +67,7 @@ rtl/pass/lgn_demap_pkg.sv
 rtl/pass/lgn_demap_metric.sv
 rtl/pass/lgn_demap_expected.sv
 rtl/pass/lgn_demapper.sv
+rtl/pass/lgn_reest_error.sv
 rtl/pass/lgn_reest_update.sv
 rtl/pass/lgn_reestimator.sv
 rtl/header/lgn_bch_tables_pkg.sv

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Floating-point receiver of the Lagoon-COFDM algorithm, for MER references.
 
-Usage: float_rx.py SAMPLES RECORD [--iterations I] [--time-interp T]
+Usage: float_rx.py SAMPLES RECORD [--iterations I] [--time-interp T] [--channel LOG]
 
 SAMPLES is the ADC log written by the testbench with +sample_log (six
 16-bit words per sample pair: I0, Q0, I1, Q1 and the two gains in 1/16 dB),
@@ -198,6 +198,121 @@ def estimate(symbols, n, time_interp=True):
     return channel
 
 
+# error terms of the choice of time interpolation, log2 of the squared error
+# of each case relative to the time level, by its distance in symbols
+INTERP4 = np.log2(np.array([d * d * (4 - d) ** 2 / 64 for d in range(1, 4)]))
+INTERP8 = np.log2(np.array([d * d * (8 - d) ** 2 / 64 for d in range(1, 8)]))
+EXTRAP3 = np.log2(np.array([d * d * (d + 4) ** 2 / 64 for d in range(1, 4)]))
+HOLD = np.log2(np.array([h * h / 16 for h in range(1, 9)]))
+
+
+def frequency_levels(derotated, start, n):
+    """Deviation of the preamble estimate from a straight line over 12 and
+    over 24 carriers against its own level, in log2, with sums of
+    magnitudes: whether it is flat over 12, and the level over 24 divided
+    by 16."""
+    spectrum = np.fft.fft(derotated[:, start : start + n], axis=1)[:, bins(n)]
+    columns = np.arange(0, n // 4 + 1, 2)
+    values = spectrum[:, 3 * columns] / preamble_values(n)[3 * columns]
+
+    def magnitude(v):
+        return np.sum(np.abs(v.real) + np.abs(v.imag))
+
+    levels = []
+    for w in (1, 2):
+        inner = values[:, w:-w]
+        deviation = inner - (values[:, : -2 * w] + values[:, 2 * w :]) / 2.0
+        levels.append(2.0 * np.log2(max(magnitude(deviation), 1e-30) / magnitude(inner))
+                      if magnitude(inner) > 0 else np.inf)
+    return levels[0] < -4.0, levels[1] - 4.0
+
+
+def time_levels(symbols, n):
+    """The time level after the report of each symbol: the change of the
+    stronger antenna's pilots over four symbols, the common phase taken out,
+    against their power, or the square of that common phase advance where
+    it is larger, in log2, averaged by halves from report to report."""
+    count = symbols.shape[0]
+    pilots = pilot_values(active_carriers(n))
+    level, levels = None, []
+    for s in range(count):
+        if s >= 4:
+            q = s % 4
+            columns = np.arange(4 if q == 0 else q, n // 4 - 4 + q + 1, 4)
+            carriers = 3 * columns
+            new = symbols[s][:, carriers] / pilots[carriers]
+            old = symbols[s - 4][:, carriers] / pilots[carriers]
+            advance = np.angle(np.sum(new * np.conj(old)))
+            residual = np.sum(np.abs(new - old * np.exp(1j * advance))[:, 1:-1] ** 2, axis=1)
+            power = np.sum(np.abs(new)[:, 1:-1] ** 2, axis=1)
+            strong = int(np.argmax(power))
+            if power[strong] > 0:
+                x = max(np.log2(max(residual[strong], 1e-30) / power[strong]),
+                        np.log2(max(advance * advance, 1e-30)))
+                level = x if level is None else level + (x - level) / 2.0
+        levels.append(level)
+    return levels
+
+
+def linear_term(s, phase, reported, last):
+    """The error term of one pilot phase in linear mode, or None, with every
+    symbol good: the pilot times of the phase up to the last report, the
+    preamble's seed before them."""
+    times = [t for t in range(reported + 1) if t % 4 == phase]
+    seed = -1
+    if len(times) >= 2:
+        newer, older, older_seed = times[-1], times[-2], False
+    elif len(times) == 1:
+        newer, older, older_seed = times[0], seed, True
+    else:
+        return None
+    if newer > s and older_seed:
+        return ("hold", newer - s)
+    if newer > s:
+        d = s - older
+        if newer - older == 4 and 1 <= d <= 3:
+            return ("interp4", d)
+        if newer - older == 8 and 1 <= d <= 7:
+            return ("interp8", d)
+        return None
+    if newer < s <= newer + 3 and newer + 4 > last and not older_seed and newer - older == 4:
+        return ("extrap", s - newer)
+    hold = s - newer
+    return ("hold", hold) if hold >= 1 else None
+
+
+def choose_linear(symbols, derotated, start, n, g, noise):
+    """Per symbol, whether linear time interpolation is taken: frequency-only
+    interpolation needs a time level, a preamble estimate flat over 12
+    carriers and a frequency level 3 dB under the largest error that linear
+    mode would make."""
+    last = symbols.shape[0] - 1
+    flat, frequency = frequency_levels(derotated, start, n)
+    levels = time_levels(symbols, n)
+    linear = np.ones(symbols.shape[0], dtype=bool)
+    for s in range(1, last + 1):
+        x = levels[min(s + 3, last)]
+        if x is None:
+            continue
+        terms = []
+        for phase in range(4):
+            case = linear_term(s, phase, min(s + 3, last), last)
+            if case is None:
+                continue
+            kind, d = case
+            if kind == "hold":
+                terms.append(x + HOLD[min(d, 8) - 1])
+            elif kind == "interp4":
+                terms.append(2 * x + INTERP4[d - 1])
+            elif kind == "interp8":
+                terms.append(2 * x + INTERP8[d - 1])
+            else:
+                terms.append(2 * x + EXTRAP3[d - 1])
+        if terms and flat and frequency + 1.0 < max(terms):
+            linear[s] = False
+    return linear
+
+
 def combine(y, h, noise):
     """Noise-weighted MRC: the equalized point and the combined SNR rho per carrier."""
     rho = np.sum(np.abs(h) ** 2 / noise[:, None], axis=0)
@@ -222,33 +337,152 @@ def max_log(x, rho, constellation):
 RHO_FLOOR = 2.0 ** -6
 
 
+def soft_symbols(llr, constellation):
+    """Expected symbol and expected energy from max-log LLRs in nats, taking
+    the bits as independent, as the demapper's expected symbol does."""
+    m = 2 * (constellation + 1)
+    half = m // 2
+    t = np.tanh(llr / 2.0)
+    scale = [1 / np.sqrt(2), 1 / np.sqrt(10), 1 / np.sqrt(42)][constellation]
+
+    def axis(offset):
+        sign = t[:, offset]
+        if constellation == 0:
+            return sign, np.ones(len(t))
+        if constellation == 1:
+            t1 = t[:, offset + 1]
+            return sign * (2.0 + t1), 5.0 + 4.0 * t1
+        t1, t2 = t[:, offset + 1], t[:, offset + 2]
+        return sign * (4.0 + t1 * (2.0 + t2)), 21.0 + 16.0 * t1 + 4.0 * t2 + 8.0 * t1 * t2
+
+    level_i, energy_i = axis(0)
+    level_q, energy_q = axis(half)
+    return (level_i + 1j * level_q) * scale, (energy_i + energy_q) * scale ** 2
+
+
+def first_pass_noise(noise):
+    """A pass's noise variance is the noise plus the estimate's mean squared
+    error, taken for the first pass as that of one least-squares pilot."""
+    return noise * (1.0 + 9.0 / 16.0)
+
+
 def reestimate(y, h, noise, constellation, n, symbol, iterations):
-    """Decision-directed passes: every data carrier is a virtual pilot, decided
-    from its LLRs and merged with a weight from its reliability and the
-    decided point's energy, then each inner carrier takes the mean of its two
-    neighbours' merged values. The FFT windows here carry no back-off ramp,
-    so the neighbours need no turn."""
+    """Soft-symbol passes: every carrier is a virtual pilot at its expected
+    symbol xs (the pilots at their known value), and the new estimate of a
+    carrier is sum(Y conj(xs) + W h) / sum(W + abs(xs)^2) over its two
+    neighbours, with the prior weight W = 1 + var X. Each pass measures the
+    error of the neighbours' virtual pilots at the interior pilots and
+    raises the next pass's noise variance by it. The FFT windows here carry no back-off ramp, so the
+    neighbours need no turn. Returns the estimate and the final pass's noise
+    variances."""
     k = y.shape[1]
     pilots = pilot_mask(n, symbol)
     known = pilot_values(k)
     data = ~pilots
+    interior = pilots.copy()
+    interior[0] = interior[-1] = False
+    variance = first_pass_noise(noise)
     for _ in range(iterations):
-        x, rho = combine(y, h, noise)
-        llr, nearest = max_log(x[data], rho[data], constellation)
-        decided = np.zeros(k, dtype=complex)
-        reliability = np.zeros(k)
-        decided[pilots] = known[pilots]
-        reliability[pilots] = 1.0
-        decided[data] = map_points(constellation, nearest)
-        reliability[data] = np.min(np.tanh(np.abs(llr) / 2.0), axis=1)
-        reliability[data] *= rho[data] >= RHO_FLOOR
-        energy = np.abs(decided) ** 2
-        weight = reliability * energy / (1.0 + energy)
-        virtual = y / decided[None, :]
-        merged = h + weight[None, :] * (virtual - h)
-        h = merged.copy()
-        h[:, 1:-1] = (merged[:, :-2] + merged[:, 2:]) / 2.0
-    return h
+        x, rho = combine(y, h, variance)
+        llr, _ = max_log(x[data], rho[data], constellation)
+        soft = np.zeros(k, dtype=complex)
+        energy = np.zeros(k)
+        soft[pilots] = known[pilots]
+        energy[pilots] = np.abs(known[pilots]) ** 2
+        soft[data], energy[data] = soft_symbols(llr, constellation)
+        reliable = rho[data] >= RHO_FLOOR
+        soft[data] = np.where(reliable, soft[data], 0.0)
+        energy[data] = np.where(reliable, energy[data], 1.0)
+        power = np.abs(soft) ** 2
+        prior = 1.0 + np.maximum(0.0, energy - power)
+        virtual = y * np.conj(soft)[None, :]
+        terms = virtual + prior[None, :] * h
+        weights = prior + power
+        h = terms / weights[None, :]
+        h[:, 1:-1] = (terms[:, :-2] + terms[:, 2:]) / (weights[:-2] + weights[2:])[None, :]
+
+        # the neighbours' virtual pilots alone against each interior pilot,
+        # weighted by their power, since the current estimate holds the
+        # pilot's own observation
+        index = np.nonzero(interior)[0]
+        neighbours = power[index - 1] + power[index + 1]
+        own = y[:, index] / known[index]
+        difference = virtual[:, index - 1] + virtual[:, index + 1] - neighbours[None, :] * own
+        total = np.sum(neighbours ** 2)
+        error = np.sum(np.abs(difference) ** 2, axis=1) / total if total > 0 else 0.0 * noise
+        variance = noise + np.maximum(0.0, error - 9.0 / 16.0 * noise)
+    return h, variance
+
+
+def load_channel(path, record):
+    """The radio's log of the true channel: per frame, the first converter
+    sample of each signaling and data symbol's window (-1 where none was
+    logged) and the one-tap channel over it, per antenna and active carrier."""
+    values = np.fromfile(path, dtype=np.float64)
+    num_ant, at, frames = record["num_ant"], 0, []
+    for frame in record["frames"]:
+        k = active_carriers(1 << frame["log2n"])
+        count = frame["num_data"] + 1
+        block = values[at : at + count * (1 + 2 * num_ant * k)].reshape(count, -1)
+        at += block.size
+        pairs = block[:, 1:].reshape(count, num_ant, k, 2)
+        frames.append((block[:, 0].astype(np.int64), pairs[..., 0] + 1j * pairs[..., 1]))
+    return frames
+
+
+def ideal_channel(logged, record, n, g, start, cfo):
+    """The logged channel as this receiver's own FFT sees it: its window
+    (the phase slope of the distance from the logged window), the CFO left
+    after its derotation, taken at the window's middle, and the transmitter's
+    scale of a carrier through the unnormalized transforms."""
+    first, channel = logged
+    k = active_carriers(n)
+    frequency = np.arange(k) - (k - 1) // 2
+    residual = record["cfo"] - cfo / n
+    ideal = np.zeros_like(channel)
+    for s in range(channel.shape[0]):
+        if first[s] < 0:
+            ideal[s] = np.nan
+            continue
+        window = start + (s + 1) * (n + g) - g // 8
+        turn = np.exp(2j * np.pi * (frequency * (window - first[s]) / n
+                                    + residual * (window + (n - 1) / 2)))
+        ideal[s] = channel[s] * turn[None, :] * np.sqrt(n / 0.75)
+    return ideal
+
+
+def pilot_error(symbols, ideal, n):
+    """Least-squares pilots against the ideal channel, in dB of its power."""
+    pilots = pilot_values(ideal.shape[2])
+    error, power = 0.0, 0.0
+    for s in range(1, ideal.shape[0]):
+        if np.isnan(ideal[s]).any():
+            continue
+        mask = pilot_mask(n, s)
+        error += np.sum(np.abs(symbols[s][:, mask] / pilots[mask] - ideal[s][:, mask]) ** 2)
+        power += np.sum(np.abs(ideal[s][:, mask]) ** 2)
+    return 10 * np.log10(max(error, 1e-30) / max(power, 1e-30))
+
+
+def frame_mer(symbols, channel, noise, frame):
+    """MER of the equalized data carriers and their bit errors, with one
+    noise variance per antenna or one per symbol and antenna."""
+    constellation = frame["constellation"]
+    points = map_points(constellation, np.arange(1 << (2 * (constellation + 1))))
+    error_power, signal_power, bit_errors, bits = 0.0, 0.0, 0, 0
+    for s in range(1, frame["num_data"] + 1):
+        carriers = np.array(frame["symbols"][s + 1]["carriers"])
+        words = np.array(frame["symbols"][s + 1]["bits"])
+        sent = map_points(constellation, words)
+        variance = noise[s] if np.ndim(noise) == 2 else noise
+        x, rho = combine(symbols[s][:, carriers], channel[s][:, carriers], variance)
+        x = np.where(rho >= RHO_FLOOR, x, 0.0)
+        error_power += np.sum(np.abs(x - sent) ** 2)
+        signal_power += np.sum(np.abs(sent) ** 2)
+        decided = np.argmin(np.abs(x[:, None] - points[None, :]), axis=1)
+        bit_errors += int(sum(bin(v).count("1") for v in decided ^ words))
+        bits += len(words) * 2 * (constellation + 1)
+    return 10 * np.log10(signal_power / error_power), bit_errors, bits
 
 
 def noise_variance(derotated, start, n, g):
@@ -264,10 +498,14 @@ def main():
     parser.add_argument("samples")
     parser.add_argument("record")
     parser.add_argument("--iterations", type=int, default=0)
-    parser.add_argument("--time-interp", type=int, default=1)
+    parser.add_argument("--time-interp", type=int, default=1,
+                        help="0 frequency only, 1 linear, 2 chosen per symbol")
+    parser.add_argument("--channel", help="the radio's true channel log, for the MER with "
+                        "ideal channel knowledge")
     args = parser.parse_args()
     record = json.load(open(args.record))
     rx = load_samples(args.samples, record["num_ant"], record["in_w"])
+    logged = load_channel(args.channel, record) if args.channel else None
     results = []
     for index, frame in enumerate(record["frames"]):
         n = 1 << frame["log2n"]
@@ -278,32 +516,30 @@ def main():
             continue
         start, cfo, derotated = acquire(rx, n, g, frame["start"])
         symbols = demodulate(derotated, start, n, g, num_data)
-        channel = estimate(symbols, n, args.time_interp != 0)
         noise = noise_variance(derotated, start, n, g)
+        channel = estimate(symbols, n, args.time_interp != 0)
+        if args.time_interp >= 2:
+            linear = choose_linear(symbols, derotated, start, n, g, noise)
+            none = estimate(symbols, n, False)
+            channel[~linear] = none[~linear]
+        variances = np.zeros((num_data + 1, len(noise)))
         for s in range(1, num_data + 1):
-            channel[s] = reestimate(symbols[s], channel[s], noise, frame["constellation"], n, s,
-                                    args.iterations)
+            channel[s], variances[s] = reestimate(symbols[s], channel[s], noise,
+                                                  frame["constellation"], n, s, args.iterations)
 
-        error_power, signal_power, bit_errors, bits = 0.0, 0.0, 0, 0
-        for s in range(1, num_data + 1):
-            carriers = np.array(frame["symbols"][s + 1]["carriers"])
-            words = np.array(frame["symbols"][s + 1]["bits"])
-            sent = map_points(frame["constellation"], words)
-            x, rho = combine(symbols[s][:, carriers], channel[s][:, carriers], noise)
-            x = np.where(rho >= RHO_FLOOR, x, 0.0)
-            error_power += np.sum(np.abs(x - sent) ** 2)
-            signal_power += np.sum(np.abs(sent) ** 2)
-            nearest = map_points(frame["constellation"],
-                                 np.arange(1 << (2 * (frame["constellation"] + 1))))
-            decided = np.argmin(np.abs(x[:, None] - nearest[None, :]), axis=1)
-            diff = decided ^ words
-            bit_errors += int(sum(bin(v).count("1") for v in diff))
-            bits += len(words) * 2 * (frame["constellation"] + 1)
-        mer = 10 * np.log10(signal_power / error_power)
+        mer, bit_errors, bits = frame_mer(symbols, channel, variances, frame)
         offset = start - (frame["start"] + g)
         results.append(mer)
+        ideal_text = ""
+        if logged is not None:
+            ideal = ideal_channel(logged[index], record, n, g, start, cfo)
+            if not np.isnan(ideal[1:]).any():
+                ideal_mer = frame_mer(symbols, ideal, noise, frame)[0]
+                ideal_text = (f" ideal {ideal_mer:.2f} dB pilot error "
+                              f"{pilot_error(symbols, ideal, n):.2f} dB")
         print(f"frame {index}: N {n} G {g} constellation {frame['constellation']} L {num_data} "
-              f"timing {offset:+d} cfo {cfo:+.3f} mer {mer:.2f} dB bit errors {bit_errors}/{bits}")
+              f"timing {offset:+d} cfo {cfo:+.3f} mer {mer:.2f} dB bit errors {bit_errors}/{bits}"
+              f"{ideal_text}")
     if results:
         print(f"mean mer {np.mean(results):.2f} dB over {len(results)} frames")
     return 0
