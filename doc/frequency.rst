@@ -221,9 +221,12 @@ Clear
 
 ``clear`` empties the rotator pipeline, stops the search (its result is not
 sent), drops any pending tracking correction, loads ``cfo_init`` into F and
-puts the anchor at index 0 with phase 0. Reads that a cleared search left in
-flight are still counted, and ``search_req_ready`` stays low until their
-responses have come back, so they never mix with the next search.
+puts the anchor at index 0 with phase 0. The symbol buffer drops every read
+that is in flight at a clear (Symbol buffer, Clear and reset), so the search
+zeroes its count of reads in flight in every clock in which ``clear`` is
+high, and ``search_req_ready`` is high again from the clock after the clear.
+Counting those reads kept ``search_req_ready`` low for good after a datapath
+reset in the middle of a search.
 
 Ports
 -----
