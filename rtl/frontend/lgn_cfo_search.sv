@@ -81,7 +81,6 @@ module lgn_cfo_search
   acc_t acc[NUM_HYP];
 
   assign n_bins = BIN_W'(1) << log2n;
-  // reads still in flight after a clear must drain before the next search
   assign req_ready = (state == S_IDLE) && (in_flight == '0);
 
   // request and read issue
@@ -166,8 +165,11 @@ module lgn_cfo_search
     end
   end
 
+  // the symbol buffer drops every read in flight at a clear
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      in_flight <= '0;
+    end else if (clear) begin
       in_flight <= '0;
     end else begin
       in_flight <= in_flight + BIN_W'(rd_valid && rd_ready) - BIN_W'(rsp_valid);
