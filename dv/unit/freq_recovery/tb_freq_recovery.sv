@@ -344,13 +344,18 @@ module tb_freq_recovery;
     if (worst > 1.5) fail($sformatf("rotator error %0.3f LSB", worst));
   endtask
 
-  // symbol buffer model
+  // symbol buffer model: no read is taken during a clear, and a read answered in a clear is
+  // dropped
   cplx_t spectrum[NUM_SLOTS][1024][MAX_ANT];
-  logic rd_ready_next;
+  logic ready_draw;
+  logic answer;
+
+  assign rd_ready  = ready_draw && !clear;
+  assign rsp_valid = answer && !clear;
 
   always @(posedge clk) begin
-    rd_ready  <= ($urandom_range(99) < 70);
-    rsp_valid <= rd_valid && rd_ready;
+    ready_draw <= ($urandom_range(99) < 70);
+    answer     <= rd_valid && rd_ready;
     if (rd_valid && rd_ready) begin
       for (int a = 0; a < MAX_ANT; a++) rsp.data[a] <= spectrum[rd.slot][rd.bin][a];
     end
