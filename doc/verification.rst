@@ -773,6 +773,33 @@ margin, and for the held-symbol pair it compares the neighbours' MER with
 three iterations against that without, which must not be lower. The output carries soft bits only, which saturate at the SNRs
 where a 1 dB loss shows, so the MER is not measured in ``make test``.
 
+Detection runs
+~~~~~~~~~~~~~~
+
+The detection runs of ``dv/top/tests_acq.list`` take every frame at 0 dB SNR
+per antenna on the two-path channel with a 20 dB level step at a random
+sample of the frame, and require 99% of the frames found with their timing
+(Preamble detector, Verification). The short runs cover every size, the
+one-antenna build and a null antenna. ``make detect`` runs the same tests
+with 500 frames and the noise runs with 200,000 samples.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - build and channel
+     - frames in the short run
+   * - acq_detect_256, acq_detect_512, acq_detect_1024
+     - two antennas
+     - 100, 60 and 40
+   * - acq_detect_one_ant_256, acq_detect_one_ant_1024
+     - one antenna, threshold 77
+     - 60 and 20
+   * - acq_detect_null_256
+     - two antennas, the signal of antenna 1 30 dB down from the start
+       (``+null_db=30``), its noise unchanged
+     - 60
+
 Lock and acquisition results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
