@@ -255,11 +255,13 @@ The FFT transforms every preamble at the coarse position, which the integer
 CFO search reads. When the cross-correlation's offset d (the refined position
 less the coarse one) lies outside 0 to G, that window left the preamble, and
 the sequencer transforms it again in the seed job, at the refined position
-with the total CFO removed (Sequencer, Acquisition). A preamble block whose
+with the total CFO removed (Sequencer, Acquisition). The seed job is the
+preamble job with symbol 1 in its job. A preamble block of symbol 1 whose
 first beat arrives while an integer CFO result with ``ok`` set and a
 cross-correlation result with ``ok`` set are both held is the seed block, and
 the results stay held. Any other preamble block drops the held results at
-its first beat. The seed walk starts once the preamble block has ended and
+its first beat, so the results of a candidate that the sequencer rejected
+after its cross-correlation never reach the next candidate's block. The seed walk starts once the preamble block has ended and
 both results are held, with d in 0 to G (G of the block's frame context), or
 once the seed block has ended. It drops the held results in the clock in
 which it starts. The

@@ -132,9 +132,9 @@ issues the seed job, a second transform of the preamble at the refined
 position with the total CFO removed, and the pilot estimator seeds from it
 (Pilot estimator, Preamble seed). The seed job costs 2N FFT clocks and the
 FFT latency before the signaling job, so it is issued only when it is
-needed. The seed job's descriptor carries
-symbol 0 and shift 0 like the first preamble job, and it takes no pass queue
-entry. Its wait is decided like the other waits, from its second clock, on
+needed. The seed job and its descriptor carry
+symbol 1 and shift 0 (the first preamble job symbol 0), which marks the seed
+block for the pilot estimator, and it takes no pass queue entry. Its wait is decided like the other waits, from its second clock, on
 its samples and its slot alone. The seed states count as acquisition for the
 AGC freeze, and a clear returns them to searching like every other state. The signaling job waits for its completion, so the seed walk ends
 before the signaling block leaves the FFT.
