@@ -9,6 +9,7 @@ module lgn_seq_jobs
     input  logic                      rst_n,
     input  logic                      clear,
     input  logic                      preamble_job,
+    input  logic                      seed_job,
     input  logic                      signaling_job,
     input  logic                      data_job,
     input  logic        [ SLOT_W-1:0] slot,
@@ -31,9 +32,10 @@ module lgn_seq_jobs
     job.shift = shift;
     job.start = start;
     job.sym   = sym;
+    // the seed job's symbol 1 marks its block for the pilot estimator
     if (preamble_job) begin
       job.kind  = SYM_PREAMBLE;
-      job.sym   = '0;
+      job.sym   = seed_job ? SYM_W'(1) : '0;
       job.shift = '0;
     end else if (signaling_job) begin
       job.kind = SYM_SIGNALING;

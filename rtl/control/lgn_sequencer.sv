@@ -471,6 +471,7 @@ module lgn_sequencer
       .rst_n        (rst_n),
       .clear        (clear),
       .preamble_job ((state == S_PRE_JOB) || (state == S_SEED_JOB)),
+      .seed_job     (state == S_SEED_JOB),
       .signaling_job(state == S_SIG_JOB),
       .data_job     (state == S_DATA_JOB),
       .slot         (job_slot),
