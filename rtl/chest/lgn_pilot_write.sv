@@ -262,8 +262,8 @@ module lgn_pilot_write
         // the second transform, at the refined position with the whole offset removed, seeds
         if (snoop.first && snoop.ant == 1'b0) begin
           pre_complete <= 1'b0;
-          seed_block <= cfo_seen && xcorr_seen;
-          if (cfo_seen && xcorr_seen) begin
+          seed_block <= snoop_job.sym == SYM_W'(1) && cfo_seen && xcorr_seen;
+          if (snoop_job.sym == SYM_W'(1) && cfo_seen && xcorr_seen) begin
             cfo_offset <= '0;
             timing_offset <= XCORR_OFFSET_W'(back_off);
           end else begin
