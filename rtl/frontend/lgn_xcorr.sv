@@ -146,6 +146,7 @@ module lgn_xcorr
   logic signed [LOG_W-1:0] first_level;
   logic [CAND_W-1:0] peak_index;
   logic [CAND_W-1:0] first_from;
+  logic [CAND_W-1:0] near_from;
   logic signed [LOG_W-1:0] threshold_log;
   logic first_found;
   logic [CAND_W-1:0] first_index;
@@ -184,6 +185,7 @@ module lgn_xcorr
       threshold_q   <= '0;
       first_level   <= '0;
       first_from    <= '0;
+      near_from     <= '0;
       guard_q       <= '0;
       ok_q          <= 1'b0;
     end else if (clear) begin
@@ -231,6 +233,8 @@ module lgn_xcorr
         S_THRESH: begin
           first_level <= (threshold_q == '0) ? NoLog : peak + threshold_log;
           first_from  <= ({2'b00, peak_index} > guard_q) ? CAND_W'({2'b00, peak_index} - guard_q) : '0;
+          near_from   <= ({2'b00, peak_index} > (guard_q >> 1)) ?
+              CAND_W'({2'b00, peak_index} - (guard_q >> 1)) : '0;
           pass <= PASS_FIRST;
           state <= S_REQ;
         end
@@ -633,8 +637,8 @@ module lgn_xcorr
   );
 
   // c9: peak, then the earliest candidate above the fraction of it and at most G before it.
-  // A path ahead of the peak must also reach twice the acceptance margin, because at 0 dB
-  // noise and sidelobe candidates reach the acceptance level itself.
+  // A path more than G/2 ahead of the peak must also reach twice the acceptance margin,
+  // because at 0 dB noise and sidelobe candidates reach the acceptance level itself.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peak        <= NoLog;
@@ -656,7 +660,8 @@ module lgn_xcorr
           peak_index <= index_c8;
         end
       end else if (!first_found && (index_c8 >= first_from) && ((index_c8 == peak_index) ||
-                   ((score_c8 >= first_level) && (score_c8 >= FirstLog)))) begin
+                   ((score_c8 >= first_level) &&
+                    (score_c8 >= ((index_c8 >= near_from) ? OkLog : FirstLog))))) begin
         first_found <= 1'b1;
         first_index <= index_c8;
       end
