@@ -337,10 +337,12 @@ def xcorr_model(streams, index_base, position, log2n, guard_code, window, thresh
     level = peak + 256 * tmsb + LOG_TABLE[(normalized >> 2) & 31] - 2048
     # the first path lies at most one guard before the peak
     start = max(0, ratio.index(peak) - guard)
-    # a path ahead of the peak must also reach twice the acceptance margin
+    # a path more than G/2 ahead of the peak must also reach twice the acceptance margin
     j_peak = ratio.index(peak)
     first = next((j for j in range(start, cand)
-                  if j == j_peak or (ratio[j] >= level and ratio[j] >= FIRST_LOG)), None)
+                  if j == j_peak or (ratio[j] >= level and
+                                     ratio[j] >= (OK_LOG if j >= j_peak - guard // 2 else FIRST_LOG))),
+                 None)
     ok = first is not None and peak >= OK_LOG
     offset = d0 + (first if first is not None else 0)
     return int(ok), offset, (position + offset) % (1 << 32)

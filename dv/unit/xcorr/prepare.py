@@ -179,10 +179,11 @@ def xcorr_model(samples, position, n, guard, window, threshold):
         level = wrap16(peak + 256 * tmsb + LOG_TABLE[(normalized >> 2) & 31] - 2048)
     # the first path lies at most one guard before the peak
     start = max(0, ratio.index(peak) - guard)
-    # a path ahead of the peak must also reach twice the acceptance margin
+    # a path more than G/2 ahead of the peak must also reach twice the acceptance margin
     j_peak = ratio.index(peak)
     found = [j for j in range(start, cand)
-             if j == j_peak or (ratio[j] >= level and ratio[j] >= FIRST_LOG)]
+             if j == j_peak or (ratio[j] >= level and
+                                ratio[j] >= (OK_LOG if j >= j_peak - guard // 2 else FIRST_LOG))]
     j = found[0] if found else 0
     ok = int(bool(found) and peak >= OK_LOG)
     return ok, d0 + j, (position + d0 + j) % (1 << 32)
