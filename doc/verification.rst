@@ -1876,7 +1876,10 @@ in that clock.
      - pair start + N + 1 has been presented, the slot counts as free in the
        clock before, a preamble job has no job outstanding and no queued
        symbol of its parity, a data job in a holdover ending ends before the
-       detection
+       detection. After a cross-correlation whose offset lies outside 0 to
+       G the next job is the seed job (preamble kind, window at p - G/8),
+       and the signaling job is accepted no earlier than three clocks after
+       the seed job's completion
    * - slot descriptor (slot)
      - every field, written with the job
      -
@@ -1889,7 +1892,7 @@ in that clock.
        verdict
      - the symbol is at the head of the pass queue, transformed and
        reported, the report of symbol min(s + 1, L) is in, and with
-       TIME_INTERP that of min(s + 3, L) (the last transformed symbol for a
+       TIME_INTERP not 0 that of min(s + 3, L) (the last transformed symbol for a
        cut frame). The last data symbol of a frame that was not cut, with a
        good mark, is not decided while the lock supervisor model's tail wait
        is high. A first pass is
@@ -2664,22 +2667,27 @@ clock.
 
 The model holds the four states with the decision table of the Sequencer
 document, whether lock is held, the bad and good runs with the recovery
-start, the latest mark, the drop and pause runs with the drop's start and
-hit index, the quiet limit, and the missed-frame watch with its gap and
-quiet counts. A loss of lock is declared only while lock is held, from the
+start, the latest mark, the drop, pause and dip runs with the drop's start
+and hit index, the quiet limit, the stop record (the first pair after 512
+clocks or more with none), the tail zero flag, and the missed-frame watch
+with its gap and quiet counts and its dip and candidate flags. A loss of lock is declared only while lock is held, from the
 union of its causes in the decision clock (bad run, phase jump, failed
 header, input power drop, slipped timeline, missed frame and a bad mark
 while the watch runs). The slipped timeline is the early flag of the
 sequencer, which places the candidate's refined position more than 16
 samples before the end by count of the last frame with a good header, or
 the moved flag of a candidate passed (p + 64 < E + G). A missed frame is
-declared by the gap count of 7P/2. The model also keeps the tail check of
-the Sequencer document: the tail wait (watch running, lock held, and
-neither 9P/2 pairs after the pair of the watch's start nor 8P clocks
-without a pair reached) and the verdict, set when the watch stops with
-evidence of lost samples (an intruding candidate, a loss with the
+declared by the gap count of 7P/2, or of 5P/2 once a stop counts for the
+last frame and no candidate is in flight, and never in a clock in which the
+transmission ends. P is N + G of the last candidate taken, from the
+supervisor's decision clock of its take strobe. The model also keeps the
+tail check of the Sequencer document: the tail wait (watch running, lock
+held, and neither 9P/2 pairs after the pair of the watch's start nor 8P
+clocks without a pair reached) and the verdict, set when the watch stops
+with evidence of lost samples (an intruding candidate, a loss with the
 slipped-timeline cause, or a missed frame when no candidate was taken
-during the watch or one was taken with its coarse position before E),
+during the watch or one was taken with its coarse position before E) while
+the dip flag is clear or a stop counts, or with the tail zero flag set,
 each recorded with the clock it holds from. The
 sequencer model reads ``holdover()``, ``latest_mark_bad()``,
 ``detection_ends_frame()``, ``tail_wait()`` and ``tail_verdict()`` through
@@ -2760,10 +2768,9 @@ Known issues of the lock supervisor model
 * ``holdover()``, ``latest_mark_bad()`` and ``detection_ends_frame()`` lag
   the port by up to one input sample period, because the model runs behind
   the front end model.
-* The N + G of the quiet limit and the missed-frame watch is that of the
-  last candidate that passed the cross-correlation, not of the last one
-  taken. The two differ only when a rejected candidate was taken at another
-  search size.
+* The take strobe is the model's clock of the detection leaving the queue,
+  and the supervisor decides on it in the next clock. The candidate flag and
+  N + G of the watch follow it from there.
 
 Results of the lock supervisor model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

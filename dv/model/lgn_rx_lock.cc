@@ -347,10 +347,20 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
     last_pair_ = sidx;
   }
 
-  // the first pair after a run of 512 clocks or more with none is the stop record
+  // The first pair after a run of 512 clocks or more with none is the stop
+  // record. One that lies before the end of the last window from the last
+  // data symbol's period on sets the tail stop flag, unless a header result
+  // clears it in this clock.
   if (pair && idle_run_ >= 512) {
     stop_valid_ = true;
     stop_pair_ = sidx;
+    if (!header_now && end_known_ && period_ > 0) {
+      const int size = 1 << (31 - __builtin_clz(static_cast<unsigned>(period_)));
+      const uint32_t window_end = end_by_count_ - static_cast<uint32_t>((period_ - size) / 8);
+      if (ahead(sidx, end_by_count_ - static_cast<uint32_t>(period_)) >= 0 &&
+          ahead(window_end - 1, sidx) >= 0)
+        tail_stop_ = true;
+    }
   }
   idle_run_ = pair ? 0 : idle_run_ + 1;
 
@@ -475,7 +485,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
     }
   }
   if (loss && power) recovery_start_ = next_symbol_;
-  if (header) tail_zero_ = false;
+  if (header) tail_zero_ = tail_stop_ = false;
   if (header)
     latest_bad_ = false;
   else if (report)
@@ -529,7 +539,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
     const bool lost = (candidate && strobes.intrude) || (loss && (cause & CAUSE_SLIP)) ||
                       (loss && missed_gap && (!taken_in_watch_ || taken_before_end_));
     if (held && !tail_bounded_ && lost && (!dip_flag_ || stop_counts())) verdict_ = true;
-    if (held && !tail_bounded_ && tail_zero_) verdict_ = true;
+    if (held && !tail_bounded_ && (tail_zero_ || tail_stop_)) verdict_ = true;
     watch_ = false;
   }
   if (strobes.frame_end && state == LOCK_LOCKED) {
@@ -603,7 +613,7 @@ void LockSupervisor::clear_frame() {
   drop_ = pause_ = dip_ = false;
   dip_flag_ = candidate_flag_ = false;
   stop_valid_ = false;
-  tail_zero_ = false;
+  tail_zero_ = tail_stop_ = false;
   below_before_ = false;
   for (int ant = 0; ant < 2; ant++)
     level_known_[ant] = below_[ant] = paused_[ant] = dipped_[ant] = false;

@@ -232,6 +232,7 @@ class LockSupervisor : public LockInputs, public LockView {
   uint32_t stop_pair_ = 0;
   bool below_before_ = false;
   bool tail_zero_ = false;
+  bool tail_stop_ = false;
   bool stop_counts() const;
   bool newest_valid_ = false;
   uint32_t newest_pair_ = 0;
