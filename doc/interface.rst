@@ -428,7 +428,8 @@ slip stops the input. A signal dropout over the next preamble is a dip, so
 it leaves a complete last symbol with a good mark as data. The symbol is
 also erased when every antenna fell below LOCK_POWER.FLOOR within the last
 data symbol's period, as the first 14 samples after it show, which zeros
-over the end of its window do without setting its mark. Otherwise it is
+over the end of its window do without setting its mark, and when the input
+stopped and resumed before the end of its window. Otherwise it is
 sent as data. The wait also ends 4.5 symbol periods
 of input after the timeline's end, or one symbol period at the top
 rate after the input stops, and the symbol is then sent as data unless lock

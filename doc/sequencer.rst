@@ -663,6 +663,12 @@ by its count: the stop ended in the last data symbol's period or later. A
 source that stops its stream for 512 clocks or more without losing samples
 is taken as one that slipped.
 
+The tail stop flag is set in a clock that presents the first pair after a
+stop, when that pair lies within E - (N + G) to W - 1, with W = E - G/8 the
+end of the last data symbol's FFT window and G taken from N + G as N + G
+less its highest power of two. The last window then holds samples from
+after the stop. The flag is cleared like the tail zero flag below.
+
 The tail zero flag is set in a clock in which every antenna is below the
 floor while in the previous clock some antenna was not, when the newest pair
 presented in that clock lies within E - (N + G) to E + 14. A level window
@@ -767,9 +773,12 @@ A complete last symbol with a good mark before it therefore leaves as data.
 The last symbol then leaves as its own mark says.
 
 The verdict is also set in the decision clock in which the watch stops,
-while lock is held, when the tail zero flag is set, whatever the dip flag.
-Zeros over the end of the last window then erase the symbol, which their
-few samples leave with a good mark. The limits of the watch and of the
+while lock is held, when the tail zero flag or the tail stop flag is set,
+whatever the dip flag and the candidates. Zeros over the end of the last
+window, or a slip that ends inside it, then erase the symbol, which a few
+such samples leave with a good mark. A slip into a long guard can leave the
+next preamble whole enough to be taken and rejected, which the missed-frame
+evidence does not count. The limits of the watch and of the
 hold are computed from E and from N + G of the context in use, which is the
 last frame's until the next candidate is taken, so a register write made
 during the hold applies from the next acquisition. A datapath reset's clear

@@ -176,6 +176,9 @@ module lgn_lock_supervisor
   logic        [     SIDX_W-1:0] stop_sidx;
   logic        [     SIDX_W-1:0] tail_from;
   logic                          stop_counts;
+  logic        [POWER_RUN_W-1:0] guard_size;
+  logic        [     SIDX_W-1:0] window_end;
+  logic                          tail_slip;
 
   // zeros over the end of the last data symbol
   logic                          all_below_q;
@@ -415,17 +418,40 @@ module lgn_lock_supervisor
   assign tail_from   = frame_end_sidx - SIDX_W'(period);
   assign stop_counts = stop_seen && after_or_at(stop_sidx, tail_from);
 
+  // G is N + G less its highest power of two, since G < N
+  always_comb begin
+    guard_size = '0;
+    for (int b = 0; b < POWER_RUN_W; b++) begin
+      if (period[b]) begin
+        guard_size = period & ((POWER_RUN_W'(1) << b) - 1'b1);
+      end
+    end
+  end
+
+  assign window_end = frame_end_sidx - SIDX_W'(guard_size >> 3);
+
   // Only a window of zeros reads below the floor, and its level follows its last sample within
   // two pairs, so a fall seen before the end plus the reach began in the last symbol's period.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       all_below_q <= 1'b0;
       tail_zero   <= 1'b0;
+      tail_slip   <= 1'b0;
     end else if (clear) begin
       all_below_q <= 1'b0;
       tail_zero   <= 1'b0;
+      tail_slip   <= 1'b0;
     end else begin
       all_below_q <= all_below;
+      if (hdr_valid_q) begin
+        tail_slip <= 1'b0;
+      end else if (pair_valid && (idle_run >= STOP_W'(STOP_CLOCKS)) && after_or_at(
+              pair_sidx, tail_from
+          ) && !after_or_at(
+              pair_sidx, window_end
+          )) begin
+        tail_slip <= 1'b1;
+      end
       if (hdr_valid_q) begin
         tail_zero <= 1'b0;
       end else if (all_below && !all_below_q && after_or_at(
@@ -644,7 +670,7 @@ module lgn_lock_supervisor
     end else if (clear || frame_end_q) begin
       tail_erase <= 1'b0;
     end else if (watch && linked && ((tail_spoilt && (!dip_seen || stop_counts)) ||
-                                     (watch_stop && tail_zero))) begin
+                                     (watch_stop && (tail_zero || tail_slip)))) begin
       tail_erase <= 1'b1;
     end
   end
