@@ -609,3 +609,14 @@ check).
      - The dip's SNR figure is withdrawn. The dip is stated against the
        pause level, and it no longer decides any count.
      - none needed
+   * - N = 1024, guard 1/4, a slip from 60 samples before E: what is left
+       of the next preamble is taken and rejected, so the missed frame after
+       the stop has a candidate at or after E and sets no verdict, and the
+       last symbol with samples from after the slip leaves as data. Found
+       by a directed run after the RTL, not by the review.
+     - high
+     - The tail stop flag: a stop that ends between E - (N + G) and the end
+       of the last window sets the verdict at the watch's stop, whatever the
+       dip and the candidates.
+     - dropout_1024_g4_slip_end; dropout_256_slip_hidden (N = 256, the
+       preamble hidden, the last mark good)
