@@ -2669,7 +2669,7 @@ The model holds the four states with the decision table of the Sequencer
 document, whether lock is held, the bad and good runs with the recovery
 start, the latest mark, the drop, pause and dip runs with the drop's start
 and hit index, the quiet limit, the stop record (the first pair after 512
-clocks or more with none), the tail zero flag, and the missed-frame watch
+clocks or more with none), the tail zero and tail stop flags, and the missed-frame watch
 with its gap and quiet counts and its dip and candidate flags. A loss of lock is declared only while lock is held, from the
 union of its causes in the decision clock (bad run, phase jump, failed
 header, input power drop, slipped timeline, missed frame and a bad mark
@@ -2687,7 +2687,7 @@ clocks without a pair reached) and the verdict, set when the watch stops
 with evidence of lost samples (an intruding candidate, a loss with the
 slipped-timeline cause, or a missed frame when no candidate was taken
 during the watch or one was taken with its coarse position before E) while
-the dip flag is clear or a stop counts, or with the tail zero flag set,
+the dip flag is clear or a stop counts, or with the tail zero or tail stop flag set,
 each recorded with the clock it holds from. The
 sequencer model reads ``holdover()``, ``latest_mark_bad()``,
 ``detection_ends_frame()``, ``tail_wait()`` and ``tail_verdict()`` through
