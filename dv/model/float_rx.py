@@ -224,17 +224,18 @@ def frequency_levels(derotated, start, n):
         deviation = inner - (values[:, : -2 * w] + values[:, 2 * w :]) / 2.0
         levels.append(2.0 * np.log2(max(magnitude(deviation), 1e-30) / magnitude(inner))
                       if magnitude(inner) > 0 else np.inf)
-    return levels[0] < -4.0, levels[1] - 4.0
+    return levels[0] < -2.0, levels[1] - 4.0
 
 
-def time_levels(symbols, n):
+def time_levels(symbols, n, level=None):
     """The time level after the report of each symbol: the change of the
     stronger antenna's pilots over four symbols, the common phase taken out,
     against their power, or the square of that common phase advance where
-    it is larger, in log2, averaged by halves from report to report."""
+    it is larger, in log2, averaged by halves from report to report and
+    carried over from the frame before."""
     count = symbols.shape[0]
     pilots = pilot_values(active_carriers(n))
-    level, levels = None, []
+    levels = []
     for s in range(count):
         if s >= 4:
             q = s % 4
@@ -281,14 +282,15 @@ def linear_term(s, phase, reported, last):
     return ("hold", hold) if hold >= 1 else None
 
 
-def choose_linear(symbols, derotated, start, n, g, noise):
+def choose_linear(symbols, derotated, start, n, level=None):
     """Per symbol, whether linear time interpolation is taken: frequency-only
     interpolation needs a time level, a preamble estimate flat over 12
     carriers and a frequency level 3 dB under the largest error that linear
-    mode would make."""
+    mode would make. Returns the choice per symbol and the frame's last
+    time level."""
     last = symbols.shape[0] - 1
     flat, frequency = frequency_levels(derotated, start, n)
-    levels = time_levels(symbols, n)
+    levels = time_levels(symbols, n, level)
     linear = np.ones(symbols.shape[0], dtype=bool)
     for s in range(1, last + 1):
         x = levels[min(s + 3, last)]
@@ -310,7 +312,7 @@ def choose_linear(symbols, derotated, start, n, g, noise):
                 terms.append(2 * x + EXTRAP3[d - 1])
         if terms and flat and frequency + 1.0 < max(terms):
             linear[s] = False
-    return linear
+    return linear, levels[-1]
 
 
 def combine(y, h, noise):
@@ -506,7 +508,7 @@ def main():
     record = json.load(open(args.record))
     rx = load_samples(args.samples, record["num_ant"], record["in_w"])
     logged = load_channel(args.channel, record) if args.channel else None
-    results = []
+    results, level = [], None
     for index, frame in enumerate(record["frames"]):
         n = 1 << frame["log2n"]
         g = guard_length(n, frame["guard"])
@@ -519,7 +521,7 @@ def main():
         noise = noise_variance(derotated, start, n, g)
         channel = estimate(symbols, n, args.time_interp != 0)
         if args.time_interp >= 2:
-            linear = choose_linear(symbols, derotated, start, n, g, noise)
+            linear, level = choose_linear(symbols, derotated, start, n, level)
             none = estimate(symbols, n, False)
             channel[~linear] = none[~linear]
         variances = np.zeros((num_data + 1, len(noise)))

@@ -377,8 +377,12 @@ Reestimate reestimate(const std::vector<ReestCarrier> &carriers, const ReestPass
       if (interior_pilot) {
         const int64_t g_re = floor_shift(9 * terms[c].u_re[a] + 8192, 14);
         const int64_t g_im = floor_shift(9 * terms[c].u_im[a] + 8192, 14);
-        const int64_t sum_re = terms[c - 1].u_re[a] + terms[c + 1].u_re[a];
-        const int64_t sum_im = terms[c - 1].u_im[a] + terms[c + 1].u_im[a];
+        const int64_t b_re = terms[c - 1].u_re[a] + terms[c + 1].u_re[a];
+        const int64_t b_im = terms[c - 1].u_im[a] + terms[c + 1].u_im[a];
+        const int64_t step_re = terms[c + 1].u_re[a] - terms[c - 1].u_re[a];
+        const int64_t step_im = terms[c + 1].u_im[a] - terms[c - 1].u_im[a];
+        const int64_t sum_re = floor_shift(b_re * cosine - step_im * sine + 16384, 15);
+        const int64_t sum_im = floor_shift(b_im * cosine + step_re * sine + 16384, 15);
         const int64_t d_re = clamp64(floor_shift(sum_re - neighbour_power * g_re, 10), -32768, 32767);
         const int64_t d_im = clamp64(floor_shift(sum_im - neighbour_power * g_im, 10), -32768, 32767);
         error_sum[a] += static_cast<uint64_t>(d_re * d_re + d_im * d_im);

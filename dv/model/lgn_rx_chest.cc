@@ -232,6 +232,8 @@ Cplx16 &PilotEstimator::edge(int bank, int sym4, int side, int ant) {
 void PilotEstimator::reset() {
   book_reset(0);
   book_reset(1);
+  time_level_ = 0;
+  time_valid_ = false;
   ref_exp_ = {{0, 0}};
   ref_slope_ = 0;
   clear();
@@ -274,8 +276,6 @@ void PilotEstimator::book_reset(int bank) {
   b.jump_angle = 0;
   b.freq_flat = false;
   b.freq_level = 0;
-  b.time_level = 0;
-  b.time_valid = false;
 }
 
 void PilotEstimator::book_seed(int bank) {
@@ -450,7 +450,7 @@ void PilotEstimator::seed() {
     }
   }
   Book &b = book_[bank];
-  b.freq_flat = level[1] > 0 && 2 * (log2_q8(deviation[1]) - log2_q8(level[1])) < -1024;
+  b.freq_flat = level[1] > 0 && 2 * (log2_q8(deviation[1]) - log2_q8(level[1])) < -512;
   b.freq_level = level[2] == 0 ? 32767 : 2 * (log2_q8(deviation[2]) - log2_q8(level[2])) - 1024;
 }
 
@@ -633,8 +633,8 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
     const int64_t advance_size = r.cpe < 0 ? -int64_t(r.cpe) : r.cpe;
     const int x = std::max(log2_q8(t_sum[strong]) - log2_q8(q_sum[strong]),
                            2 * log2_q8(advance_size) - 5810);
-    b.time_level = b.time_valid ? b.time_level + ((x - b.time_level) >> 1) : x;
-    b.time_valid = true;
+    time_level_ = time_valid_ ? time_level_ + ((x - time_level_) >> 1) : x;
+    time_valid_ = true;
   }
 
   // bookkeeping, where a moved symbol counts as a low one
@@ -715,7 +715,7 @@ const int kHold[8] = {-1024, -512, -212, 0, 165, 300, 413, 512};
 
 bool PilotEstimator::choose_linear(int bank, int s, int num_data) const {
   const Book &b = book_[bank];
-  const int x = b.time_level;
+  const int x = time_level_;
   const int own = b.newest[s % 4];
   const bool own_bridged = b.seed[s % 4][own];
   bool any = false;
@@ -758,7 +758,7 @@ bool PilotEstimator::choose_linear(int bank, int s, int num_data) const {
     if (has) largest = any ? std::max(largest, term) : term;
     any = any || has;
   }
-  const bool none = b.time_valid && any && b.freq_flat && b.freq_level + 256 < largest;
+  const bool none = time_valid_ && any && b.freq_flat && b.freq_level + 256 < largest;
   return !none;
 }
 

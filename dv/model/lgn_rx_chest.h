@@ -99,8 +99,6 @@ class PilotEstimator {
     int jump_angle;
     bool freq_flat;
     int freq_level;
-    int time_level;
-    bool time_valid;
   };
 
   struct Mark {
@@ -139,6 +137,10 @@ class PilotEstimator {
   bool seed_block_ = false;
   std::array<int, 2> ref_exp_{{0, 0}};
   std::array<Book, 2> book_;
+
+  // time level of the choice, one value for both banks and kept by the seed
+  int time_level_ = 0;
+  bool time_valid_ = false;
 
   bool preamble_open_ = false;
   bool preamble_stored_ = false;
