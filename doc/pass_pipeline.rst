@@ -524,10 +524,12 @@ interior pilot c and for each antenna:
 
 #. Pilot value, g = floor((9 u(c) + 2^13) / 2^14) per component, with u
    from step 2 above. This is Y / (4/3 (1 - 2 w[c])) in LSB of h.
-#. Neighbours' power, Q\ :sub:`v` = P(c-1) + P(c+1), and their sum,
-   A = u(c-1) + u(c+1) per component. The neighbours are not turned, which
-   raises the measured error by at most (1 - cos theta)^2 abs(H)^2, below
-   4 percent of the noise variance at 20 dB and guard 1/4.
+#. Neighbours' power, Q\ :sub:`v` = P(c-1) + P(c+1), and their turned
+   sum A, formed from u as N is formed from n in step 4 above: with
+   B\ :sub:`u` = u(c-1) + u(c+1) and D\ :sub:`u` = u(c+1) - u(c-1),
+   A\ :sub:`re` = floor((B\ :sub:`u,re` C - D\ :sub:`u,im` S + 2^14) / 2^15)
+   and A\ :sub:`im` = floor((B\ :sub:`u,im` C + D\ :sub:`u,re` S + 2^14) / 2^15).
+   The turn matters here because the two neighbours' powers differ.
 #. e = clamp(floor((A - Q\ :sub:`v` g) / 2^10), -32768, 32767) per
    component.
 #. S\ :sub:`a` is the sum of e\ :sub:`re`\ ^2 + e\ :sub:`im`\ ^2 over the
