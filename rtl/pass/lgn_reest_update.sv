@@ -28,8 +28,6 @@ module lgn_reest_update
     input  chan_t       [       NA-1:0]             in_h,
     input  logic signed [    EXP_W-1:0]             in_h_exponent,
     input  logic        [       NA-1:0][NVAR_W-1:0] pass_noise_var,
-    input  logic        [  LOG2N_W-1:0]             pass_log2n,
-    input  logic                                    pass_phase_zero,
     output logic                                    wr_valid,
     output logic                                    wr_bank,
     output logic        [   ADDR_W-1:0]             wr_addr,
@@ -95,7 +93,6 @@ module lgn_reest_update
     logic [CARRIER_W-1:0]    carrier;
     logic                    last;
     logic                    bank;
-    logic                    interior;
     logic signed [EXP_W-1:0] exponent;
   } write_meta_t;
 
@@ -110,9 +107,16 @@ module lgn_reest_update
   } pilot_t;
 
   typedef struct packed {
-    term_t [NA-1:0]   n;
-    pilot_t [NA-1:0]  g;
-    logic [POWER_W:0] d;
+    logic signed [U_W-1:0] im;
+    logic signed [U_W-1:0] re;
+  } virtual_t;
+
+  typedef struct packed {
+    term_t [NA-1:0]     n;
+    virtual_t [NA-1:0]  u;
+    pilot_t [NA-1:0]    g;
+    logic [POWER_W-1:0] p;
+    logic [POWER_W:0]   d;
   } tap_t;
 
   logic  [STAGES:1] valid;
@@ -285,6 +289,7 @@ module lgn_reest_update
 
   logic        [WEIGHT_W-1:0] s5_weight;
   logic        [   POWER_W:0] s5_den;
+  logic        [ POWER_W-1:0] s5_power;
   logic signed [     U_W-1:0] s5_u_re   [NA];
   logic signed [     U_W-1:0] s5_u_im   [NA];
   chan_t       [      NA-1:0] s5_h;
@@ -296,6 +301,7 @@ module lgn_reest_update
   always_ff @(posedge clk) begin
     s5_weight <= weight;
     s5_den    <= (POWER_W + 1)'(weight) + (POWER_W + 1)'(s4_power);
+    s5_power  <= s4_power;
     for (int a = 0; a < NA; a++) begin
       s5_u_re[a] <= round_clamp(s4_v_re[a]);
       s5_u_im[a] <= round_clamp(s4_v_im[a]);
@@ -310,15 +316,17 @@ module lgn_reest_update
     return PILOT_W'(scaled >>> 14);
   endfunction
 
-  logic        [POWER_W:0] s6_den;
-  logic signed [  U_W-1:0] s6_u_re [NA];
-  logic signed [  U_W-1:0] s6_u_im [NA];
-  logic signed [ WH_W-1:0] s6_wh_re[NA];
-  logic signed [ WH_W-1:0] s6_wh_im[NA];
-  pilot_t      [   NA-1:0] s6_g;
+  logic        [  POWER_W:0] s6_den;
+  logic        [POWER_W-1:0] s6_power;
+  logic signed [    U_W-1:0] s6_u_re  [NA];
+  logic signed [    U_W-1:0] s6_u_im  [NA];
+  logic signed [   WH_W-1:0] s6_wh_re [NA];
+  logic signed [   WH_W-1:0] s6_wh_im [NA];
+  pilot_t      [     NA-1:0] s6_g;
 
   always_ff @(posedge clk) begin
-    s6_den <= s5_den;
+    s6_den   <= s5_den;
+    s6_power <= s5_power;
     for (int a = 0; a < NA; a++) begin
       s6_u_re[a]  <= s5_u_re[a];
       s6_u_im[a]  <= s5_u_im[a];
@@ -334,10 +342,13 @@ module lgn_reest_update
 
   always_ff @(posedge clk) begin
     s7_tap.d <= s6_den;
+    s7_tap.p <= s6_power;
     s7_tap.g <= s6_g;
     for (int a = 0; a < NA; a++) begin
       s7_tap.n[a].re <= TERM_W'(s6_u_re[a]) + TERM_W'(s6_wh_re[a]);
       s7_tap.n[a].im <= TERM_W'(s6_u_im[a]) + TERM_W'(s6_wh_im[a]);
+      s7_tap.u[a].re <= s6_u_re[a];
+      s7_tap.u[a].im <= s6_u_im[a];
     end
   end
 
@@ -430,7 +441,6 @@ module lgn_reest_update
   pair_t       [    NA-1:0] w1_sum;
   pair_t       [    NA-1:0] w1_diff;
   term_t       [    NA-1:0] w1_centre;
-  pilot_t      [    NA-1:0] w1_g;
   logic        [ DEN_W-1:0] w1_den;
   write_meta_t              w1_meta;
   logic        [TRIG_W-1:0] w1_cos;
@@ -449,13 +459,11 @@ module lgn_reest_update
       end
       w1_edge <= centre_edge;
       w1_centre <= tap_centre.n;
-      w1_g <= tap_centre.g;
       w1_den <= centre_edge ? DEN_W'(tap_centre.d) : DEN_W'(tap_old.d) + DEN_W'(tap_new.d);
       w1_meta <= '{
           carrier: meta_centre.carrier,
           last: meta_centre.last,
           bank: meta_centre.bank,
-          interior: meta_centre.pilot && !centre_edge,
           exponent: meta_centre.exponent
       };
       w1_cos <= turn_cos(meta_centre.guard);
@@ -489,7 +497,6 @@ module lgn_reest_update
   logic signed [PART_W-1:0] w2_diff_sin_im[NA][2];
   logic                     w2_edge;
   term_t       [    NA-1:0] w2_centre;
-  pilot_t      [    NA-1:0] w2_g;
   logic        [LEAD_W-1:0] w2_lead;
   write_meta_t              w2_meta;
 
@@ -512,7 +519,6 @@ module lgn_reest_update
       end
       w2_edge   <= w1_edge;
       w2_centre <= w1_centre;
-      w2_g      <= w1_g;
       w2_lead   <= den_lead;
       w2_meta   <= w1_meta;
     end
@@ -524,7 +530,6 @@ module lgn_reest_update
   logic signed [TURN_W-1:0] w3_diff_sin_im[NA];
   logic                     w3_edge;
   term_t       [    NA-1:0] w3_centre;
-  pilot_t      [    NA-1:0] w3_g;
   logic        [LEAD_W-1:0] w3_lead;
   write_meta_t              w3_meta;
 
@@ -543,7 +548,6 @@ module lgn_reest_update
       end
       w3_edge   <= w2_edge;
       w3_centre <= w2_centre;
-      w3_g      <= w2_g;
       w3_lead   <= w2_lead;
       w3_meta   <= w2_meta;
     end
@@ -558,7 +562,6 @@ module lgn_reest_update
   logic signed [TURN_W-1:0] turned_re[NA];
   logic signed [TURN_W-1:0] turned_im[NA];
   num_t        [    NA-1:0] w4_num;
-  pilot_t      [    NA-1:0] w4_g;
   logic        [LEAD_W-1:0] w4_lead;
   write_meta_t              w4_meta;
 
@@ -575,7 +578,6 @@ module lgn_reest_update
         w4_num[a].re <= w3_edge ? NUM_W'(w3_centre[a].re) : NUM_W'(turned_re[a]);
         w4_num[a].im <= w3_edge ? NUM_W'(w3_centre[a].im) : NUM_W'(turned_im[a]);
       end
-      w4_g    <= w3_g;
       w4_lead <= w3_lead;
       w4_meta <= w3_meta;
     end
@@ -583,14 +585,12 @@ module lgn_reest_update
 
   // wait for the reciprocal
   num_t        [    NA-1:0] w5_num;
-  pilot_t      [    NA-1:0] w5_g;
   logic        [LEAD_W-1:0] w5_lead;
   write_meta_t              w5_meta;
 
   always_ff @(posedge clk) begin
     if (out_valid[5]) begin
       w5_num  <= w4_num;
-      w5_g    <= w4_g;
       w5_lead <= w4_lead;
       w5_meta <= w4_meta;
     end
@@ -599,7 +599,6 @@ module lgn_reest_update
   // quotient, as two partial products of the bytes of the reciprocal
   logic signed [QPART_W-1:0] w6_part_re[NA][2];
   logic signed [QPART_W-1:0] w6_part_im[NA][2];
-  pilot_t      [     NA-1:0] w6_g;
   logic        [ LEAD_W-1:0] w6_lead;
   write_meta_t               w6_meta;
 
@@ -616,7 +615,6 @@ module lgn_reest_update
         w6_part_im[a][1] <= quotient_part(w5_num[a].im, recip[RECIP_W-1:RECIP_HALF]);
         w6_part_im[a][0] <= quotient_part(w5_num[a].im, recip[RECIP_HALF-1:0]);
       end
-      w6_g    <= w5_g;
       w6_lead <= w5_lead;
       w6_meta <= w5_meta;
     end
@@ -624,7 +622,6 @@ module lgn_reest_update
 
   logic signed [QUOT_W-1:0] w7_quot_re[NA];
   logic signed [QUOT_W-1:0] w7_quot_im[NA];
-  pilot_t      [    NA-1:0] w7_g;
   logic        [LEAD_W-1:0] w7_lead;
   write_meta_t              w7_meta;
 
@@ -639,7 +636,6 @@ module lgn_reest_update
         w7_quot_re[a] <= join_quotient(w6_part_re[a][1], w6_part_re[a][0]);
         w7_quot_im[a] <= join_quotient(w6_part_im[a][1], w6_part_im[a][0]);
       end
-      w7_g    <= w6_g;
       w7_lead <= w6_lead;
       w7_meta <= w6_meta;
     end
@@ -657,9 +653,7 @@ module lgn_reest_update
     return CH_W'(rounded);
   endfunction
 
-  pilot_t [NA-1:0] wr_g;
-  logic            wr_interior;
-  logic            wr_last;
+  logic wr_last;
 
   always_ff @(posedge clk) begin
     if (out_valid[8]) begin
@@ -667,8 +661,6 @@ module lgn_reest_update
         wr_h[a].re <= scale_clamp(w7_quot_re[a], w7_lead);
         wr_h[a].im <= scale_clamp(w7_quot_im[a], w7_lead);
       end
-      wr_g        <= w7_g;
-      wr_interior <= w7_meta.interior;
       wr_bank     <= w7_meta.bank;
       wr_addr     <= ADDR_W'(w7_meta.carrier);
       wr_exponent <= w7_meta.exponent;
@@ -676,24 +668,39 @@ module lgn_reest_update
     end
   end
 
-  // error of the new estimate at the interior pilots
+  // the neighbours' virtual pilots alone against the pilot's own value, and
+  // the next pass's noise variance
+  virtual_t [NA-1:0] error_old;
+  virtual_t [NA-1:0] error_new;
+  pilot_t   [NA-1:0] error_pilot;
+
+  assign error_old   = tap_old.u;
+  assign error_new   = tap_new.u;
+  assign error_pilot = tap_centre.g;
+
   lgn_reest_error #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .U_W    (U_W),
+      .POWER_W(POWER_W),
+      .G_W    (PILOT_W)
   ) u_error (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .clear          (clear),
-      .in_valid       (wr_valid),
-      .in_first       (wr_addr == '0),
-      .in_interior    (wr_interior),
-      .in_last        (wr_last),
-      .in_h           (wr_h),
-      .in_g           (wr_g),
-      .pass_noise_var (pass_noise_var),
-      .pass_log2n     (pass_log2n),
-      .pass_phase_zero(pass_phase_zero),
-      .next_noise_var (next_noise_var),
-      .next_valid     (next_valid)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .in_valid      (out_valid[1]),
+      .in_first      (meta_centre.carrier == '0),
+      .in_interior   (meta_centre.pilot && !centre_edge),
+      .in_old        (error_old),
+      .in_new        (error_new),
+      .in_power_old  (tap_old.p),
+      .in_power_new  (tap_new.p),
+      .in_pilot      (error_pilot),
+      .in_cos        (turn_cos(meta_centre.guard)),
+      .in_sin        (turn_sin(meta_centre.guard)),
+      .write_last    (wr_valid && wr_last),
+      .pass_noise_var(pass_noise_var),
+      .next_noise_var(next_noise_var),
+      .next_valid    (next_valid)
   );
 
 `ifndef SYNTHESIS

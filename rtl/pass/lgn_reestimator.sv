@@ -515,8 +515,6 @@ module lgn_reestimator
       .wr_h            (bank_write_data.h),
       .wr_exponent     (bank_write_data.exponent),
       .pass_noise_var  (pass_noise_var),
-      .pass_log2n      (current.desc.ctx.log2n),
-      .pass_phase_zero (current.desc.pilot_phase == '0),
       .next_noise_var  (next_noise_var),
       .next_valid      (last_write)
   );
