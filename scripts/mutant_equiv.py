@@ -18,13 +18,12 @@ from mutants import apply_mutant  # noqa: E402
 UNITS = {
     "13": ("lgn_lock_supervisor", ["rtl/lgn_pkg.sv", "rtl/common/lgn_fifo.sv"]),
     "14": ("lgn_output", ["rtl/lgn_pkg.sv"]),
-    "35": ("lgn_reest_update", ["rtl/lgn_pkg.sv"]),
-    "36": ("lgn_reest_update", ["rtl/lgn_pkg.sv"]),
-    "37": ("lgn_reest_update", ["rtl/lgn_pkg.sv"]),
+    "35": ("lgn_reest_update", ["rtl/lgn_pkg.sv", "rtl/pass/lgn_demap_pkg.sv", "rtl/pass/lgn_recip.sv",
+                                "rtl/pass/lgn_reest_error.sv"]),
 }
 
 # the solver takes no memory cells, so the table ROMs of these units become logic
-MAP_ROMS = {"35", "36", "37"}
+MAP_ROMS = {"35"}
 
 # mutants of a reset value, proved by induction on a miter of the unit and its
 # mutant in formal/: the miter, the files it needs besides the unit, the
