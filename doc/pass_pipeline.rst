@@ -789,16 +789,18 @@ the rounded numerator, a wait for the reciprocal, the partial products of
 the quotient, their sums, rounding and clamp). The reciprocal
 (``lgn_recip``) runs beside the turn from the denominator's register. The
 bank write of a carrier follows it out of the demapper by 16 clocks.
-``lgn_reest_error`` sums the pilots' errors two clocks behind the writes
-and takes the next pass's noise variance four clocks after the last write,
-because the last interior pilot can be as close as three carriers to the
-last carrier. Only then does the next pass count the bank as written. A
+``lgn_reest_error`` takes the neighbours' virtual pilots from the window
+register, turns them and adds the pilot's error to its sums in seven
+stages, and forms M\ :sub:`a` through a reciprocal of its own. It takes the
+next pass's noise variance six clocks after the last write, because the
+last interior pilot can be as close as three carriers to the last carrier.
+Only then does the next pass count the bank as written. A
 stall of the output holds the final pass, and a pass queued behind it in
 the pipeline waits with it.
 
 With the symbol buffer, the estimate stream and the output always ready,
-the four passes of a symbol (``iterations`` = 3) take 3,238 clocks at
-N = 1024 and 934 clocks at N = 256 from the first request to the last
+the four passes of a symbol (``iterations`` = 3) take 3,244 clocks at
+N = 1024 and 940 clocks at N = 256 from the first request to the last
 ``pass_done``, against 4K = 3,076 and 772 carrier clocks, within the
 budget of 3,316 and 1,012 clocks for four passes. The last output beat of
 the symbol (carrier K - 2) is taken 29 clocks after the last
@@ -902,12 +904,17 @@ from that estimate and that variance. The testbench checks:
   constellation and of the signaling symbol;
 * the combined MER with abs(H) = 1 on both antennas and noise variances
   0.01 and 0.1, which must be within 0.5 dB of 20.41 dB;
-* on a held estimate (below), that the noise variance of every later pass
-  exceeds the descriptor's by at least half the mean squared error of the
-  estimate that pass uses, measured against the true channel over all
-  carriers, and that the soft symbols of the second pass's wrong decisions
-  have on average at least 1.25 times the variance that the descriptor's
-  noise variance alone would give them.
+* on a held estimate (below), that the soft symbols of the second pass's
+  wrong decisions have on average at least 1.25 times the variance that
+  the descriptor's noise variance alone would give them.
+
+A second test, ``unit.pass_held``, runs the same testbench on held
+estimates alone (16 symbols on the two-antenna build with N_MAX = 1024 and
+on the one-antenna build with N_MAX = 256) and also checks that the noise
+variance of every later pass exceeds the descriptor's by at least half the
+mean squared error of the estimate that pass uses, measured against the
+true channel over all carriers. The main test prints these comparisons
+without judging them.
 
 The channel has two paths per antenna, the second up to N/128 samples late,
 and the phase step of the window's early start for a random guard, so that
