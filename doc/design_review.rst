@@ -574,7 +574,11 @@ choice of time interpolation. Finding 19, below, concerns re-estimation.
        estimate. The first pass still sees only the pilot report's noise.
        The quality mark stays on the pilot SNR.
      - unit.pass_pipeline, held estimate (estimate error 0.06, noise 0.01,
-       16QAM, three iterations): the variance of every later pass holds at
-       least half the estimate's true error, and the second pass's wrong
-       decisions carry at least 1.25 times the variance that the pilot
-       report's noise alone gives them
+       16QAM, three iterations): the second pass's wrong decisions carry at
+       least 1.25 times the variance that the pilot report's noise alone
+       gives them, passes. unit.pass_held, the same estimates: the variance
+       of every later pass must hold at least half the true error of the
+       estimate it follows, which fails in 20 of 144 passes (a known
+       failure). Top-level tests bad_symbol_held_1024_it0 and
+       bad_symbol_held_1024_it3 (held neighbours of a bad symbol at 276 Hz,
+       with and without iterations)
