@@ -566,7 +566,7 @@ findings are numbered after the earlier reviews.
        N/12 = 43 samples, so the second path folds and no pass recovers.
      - high
      - Frequency only is allowed only when the preamble estimate is flat,
-       its deviation from a straight line over 12 carriers more than 12 dB
+       its deviation from a straight line over 12 carriers more than 6 dB
        below the estimate. This case gives a deviation near +0.8 in log2,
        so every symbol stays linear at any Doppler.
      - unit.pilot_estimator (two equal paths N/8 apart at N = 1024 under

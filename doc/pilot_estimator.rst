@@ -219,7 +219,7 @@ Bookkeeping
        signed
    * - ``time_level``, ``time_valid``
      - X of Choice of time interpolation, 16 bits signed, and whether a
-       report has set it
+       report has set it, one value for both banks
 
 The time of an entry is its tag, or -1 for the seed, the preamble's place
 one symbol period before the signaling symbol. A pilot whose time is before
@@ -228,8 +228,9 @@ symbol at or after ``jump_sym``.
 
 The seed walk resets the bank: tag[p][1] = p - 4 with the seed flag,
 tag[p][0] = p - 8, newest[p] = 1, ``reported`` = -1 and every other
-field 0. ``freq_flat`` and ``freq_level`` take the values of its seed when
-the walk ends. Each report of symbol s with pilot phase q, written into entry e, sets
+field 0 but ``time_level`` and ``time_valid``, which it keeps.
+``freq_flat`` and ``freq_level`` take the values of its seed when the walk
+ends. Each report of symbol s with pilot phase q, written into entry e, sets
 tag[q][e] = s, clears seed[q][e], sets ``reported`` = s and
 ``advance[s mod 8]``, and when the symbol is good also newest[q] = e,
 newest_cpe[q] and ``rate`` to its ``cpe``. A jump sets the jump fields,
@@ -238,9 +239,11 @@ also sets newest[q] = e with newest_cpe[q] = 0 and ``rate`` = 0, so the
 prediction starts again after the jump. A symbol marked for its SNR leaves
 newest[q] on the previous good pilot, which the next pilot of phase q does
 not overwrite. A report that qualifies for the time level (see Per-symbol report)
-with level x sets ``time_level`` to x when ``time_valid`` is 0, and
-otherwise to ``time_level`` + ((x - ``time_level``) >> 1), the difference
-taken in 17 bits, and sets ``time_valid``. A hardware reset sets
+with level x sets ``time_level`` of both banks to x when ``time_valid`` is
+0, and otherwise to ``time_level`` + ((x - ``time_level``) >> 1), the
+difference taken in 17 bits, and sets ``time_valid`` of both banks. The
+level describes the channel rather than the frame, so it carries over from
+one frame to the next and serves a frame's first symbols. A hardware reset sets
 ``reported`` to 255 and every other field to 0, so a request made before any
 seed is taken at once. ``clear`` leaves the bookkeeping as it is.
 
@@ -286,7 +289,7 @@ both components, with r_w = S(j) - ((S(j-2w) + S(j+2w)) >> 1) taken in 18
 bits and abs() as magnitude, it sums A_w = sum of abs(r_w) and
 B_w = sum of abs(S(j)). Then
 
-  flat = (B_1 > 0 and 2 (L(A_1) - L(B_1)) < -1024),
+  flat = (B_1 > 0 and 2 (L(A_1) - L(B_1)) < -512),
   F = 2 (L(A_2) - L(B_2)) - 1024, or 32767 when B_2 = 0,
 
 with L() of Per-symbol report and L(0) = 0. The sums of magnitudes stand
@@ -359,8 +362,8 @@ base-2 logarithms in 1/256 (Q8), formed with L() of Per-symbol report.
   the error that frequency interpolation over the pilots of one symbol
   makes at its worst carrier. An echo of relative power p at a delay of tau
   samples gives about p (1 - cos(12 pi tau / N))^2. The bit ``flat`` says
-  that it is more than 12 dB (1024) below the estimate, which an echo that
-  the pilots of one symbol alias does not allow. Measured over 12 carriers
+  that it is more than 6 dB (512) below the estimate, which an echo that
+  the pilots of one symbol alias does not allow unless it is weak. Measured over 12 carriers
   the deviation holds the preamble's noise in full, so F is measured over
   24 carriers, where a short echo deviates 16 times as much and the noise
   no more, and divided by 16 (less 1024), which leaves the noise 12 dB
@@ -417,11 +420,15 @@ all of these hold, and linear otherwise:
 The flatness bit keeps mode none from a channel whose echoes the pilots of
 one symbol cannot resolve. Two equal paths 50 samples apart at N = 512
 give a deviation near +0.8 (in log2) over 12 carriers, and an echo 6 dB
-down at N/12 about -0.3, so both stay linear at any Doppler. The margin of
+down at N/12 about -0.3, so both stay linear at any Doppler. An echo at
+N/12 passes the bit from about 12 dB down, and its error in frequency-only
+mode (about 4 p) is then near -6 dB. The bit is not set tighter because
+intercarrier interference at 1.6 kHz and N = 1024 alone puts the
+deviation near -1000. The margin of
 256 (a factor of 2) keeps linear mode where the two errors are close,
 because linear interpolation averages two pilots and so carries less
 noise. The preamble's noise enters the flatness bit, so at a preamble SNR
-below about 12 dB every symbol stays in linear mode. An echo near N/6 or
+below about 6 dB every symbol stays in linear mode. An echo near N/6 or
 N/3 samples, which only the 1/4 guard allows, turns by a whole cycle over 6
 carriers and is not seen, and one near N/24 turns by a whole cycle over 24
 carriers, so F misses it and only the flatness bit, which sees it, guards

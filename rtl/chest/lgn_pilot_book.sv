@@ -59,6 +59,8 @@ module lgn_pilot_book
       for (int b = 0; b < 2; b++) begin
         if (seed_valid && seed_bank == 1'(b)) begin
           book[b] <= book_at_seed();
+          book[b].time_level <= book[b].time_level;
+          book[b].time_valid <= book[b].time_valid;
         end else if (mark_valid && mark_bank == 1'(b)) begin
           book[b].tag[mark_sym[1:0]][mark_entry] <= tag_t'({1'b0, mark_sym});
           book[b].seed[mark_sym[1:0]][mark_entry] <= 1'b0;
@@ -78,11 +80,13 @@ module lgn_pilot_book
             book[b].jump_sym   <= tag_t'({1'b0, mark_sym});
             book[b].jump_angle <= mark_step;
           end
-          if (mark_level_ok) begin
-            book[b].time_level <= book[b].time_valid ? level_t'(book[b].time_level + level_t'(
-                ((LEVEL_W + 1)'(mark_level) - (LEVEL_W + 1)'(book[b].time_level)) >>> 1)) : mark_level;
-            book[b].time_valid <= 1'b1;
-          end
+        end
+        // the time level is the channel's, so both banks keep one value across frames
+        if (mark_valid && mark_level_ok) begin
+          book[b].time_level <= book[mark_bank].time_valid ? level_t'(book[mark_bank].time_level +
+              level_t'(((LEVEL_W + 1)'(mark_level) - (LEVEL_W + 1)'(book[mark_bank].time_level))
+              >>> 1)) : mark_level;
+          book[b].time_valid <= 1'b1;
         end
         // the level comes some clocks after the seed walk has reset the book
         if (level_valid && level_bank == 1'(b)) begin

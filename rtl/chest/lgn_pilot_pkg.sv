@@ -234,7 +234,7 @@ package lgn_pilot_pkg;
 
   // frequency only needs a flat preamble estimate and a clear lead over linear; the
   // deviation over 24 carriers is 16 times the one over 12 on a short echo
-  localparam int signed FREQ_GATE = -1024;
+  localparam int signed FREQ_GATE = -512;
   localparam int signed FREQ_MARGIN = 256;
   localparam int signed WIDE_TO_NEAR = 1024;
 

@@ -258,7 +258,13 @@ module tb_pilot_estimator #(
   endfunction
 
   function automatic void book_seed(bit bank);
+    int time_level;
+    bit time_valid;
+    time_level = model_book[bank].time_level;
+    time_valid = model_book[bank].time_valid;
     book_reset(bank);
+    model_book[bank].time_level = time_level;
+    model_book[bank].time_valid = time_valid;
     for (int p = 0; p < 4; p++) begin
       model_book[bank].tag[p][0]  = p - 8;
       model_book[bank].tag[p][1]  = p - 4;
@@ -426,7 +432,7 @@ module tb_pilot_estimator #(
         end
       end
       model_book[bank].freq_flat = sums[0][1] != 0 &&
-          2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) < -1024;
+          2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) < -512;
       model_book[bank].freq_level = sums[1][1] == 0 ? 32767 :
           2 * (log2_q8(sums[1][0]) - log2_q8(sums[1][1])) - 1024;
     end
@@ -1011,9 +1017,13 @@ module tb_pilot_estimator #(
       qualifies = !r.bad && q_sum[stronger] != 0 && span_of(sym, old_time) == 4 &&
           !model_book[bank].seed[q][!entry] && !behind_jump(bank, old_time, sym);
       if (qualifies) begin
-        model_book[bank].time_level = model_book[bank].time_valid ?
+        int updated;
+        updated = model_book[bank].time_valid ?
             model_book[bank].time_level + ((level - model_book[bank].time_level) >>> 1) : level;
-        model_book[bank].time_valid = 1'b1;
+        for (int b = 0; b < 2; b++) begin
+          model_book[b].time_level = updated;
+          model_book[b].time_valid = 1'b1;
+        end
       end
     end
     model_book[bank].tag[q][entry] = sym;
