@@ -27,6 +27,9 @@ The unit is made of these modules in ``rtl/chest``:
    * - ``lgn_pilot_write``
      - FFT snoop, preamble store, seed walk, scale, alignment and ramp of
        every stored value, registered memory write
+   * - ``lgn_pilot_flatness``
+     - flatness bit and frequency level of the seed for the choice of time
+       interpolation
    * - ``lgn_pilot_book``
      - bookkeeping of the pilot memory per bank
    * - ``lgn_pilot_interp``
@@ -36,7 +39,8 @@ The unit is made of these modules in ``rtl/chest``:
    * - ``lgn_pilot_freq``
      - frequency interpolation, output ramp and output queue
    * - ``lgn_pilot_plan``
-     - per-phase plan of a stream: entries, weights and phase corrections
+     - choice of time interpolation and per-phase plan of a stream:
+       entries, weights and phase corrections
    * - ``lgn_pilot_report``
      - per-symbol report: mark queue, report walk, phase advance and step,
        report register
@@ -1045,6 +1049,12 @@ and c, two accumulators, the log and choice stages, and about 60 for the
 wider operands, products and sums) and about 160 to the plan and the
 anchor path (the bias sum, its product and the wider time weights), and no
 synthesis has counted them yet.
+
+The choice of time interpolation adds about 900 registers, counted from
+the RTL: the flatness walk's four previous values per antenna, its terms
+and four sums (about 650), the plan's four error terms, the levels of both
+banks' bookkeeping and the report's rotation level. No synthesis has
+counted them yet.
 
 The angles of the report, three per symbol, go through one iterative
 vectoring stage in place of an 18-stage pipeline, which saves about 640
