@@ -294,7 +294,9 @@ bits and abs() as magnitude, it sums A_w = sum of abs(r_w) and
 B_w = sum of abs(S(j)). Then
 
   flat = (B_1 > 0 and 2 (L(A_1) - L(B_1)) < -512),
-  F = 2 (L(A_2) - L(B_2)) - 1024, or 32767 when B_2 = 0,
+  F = max(2 (L(A_2) - L(B_2)) - 1024, 2 (L(A_1) - L(B_1)) - 768),
+
+the second term taken only when B_1 > 0, and F = 32767 when B_2 = 0,
 
 with L() of Per-symbol report and L(0) = 0. The sums of magnitudes stand
 in for the sums of squares, so neither needs a multiplier. Both are in the
@@ -371,7 +373,10 @@ base-2 logarithms in 1/256 (Q8), formed with L() of Per-symbol report.
   the deviation holds the preamble's noise in full, so F is measured over
   24 carriers, where a short echo deviates 16 times as much and the noise
   no more, and divided by 16 (less 1024), which leaves the noise 12 dB
-  down.
+  down. An echo longer than about N/48 samples turns too far over 24
+  carriers for that scale, so F is at least the 12-carrier deviation
+  divided by 8 (less 768). At N = 256 an echo of 8 samples would otherwise
+  be underrated by about 17 dB.
 * The time level X is kept from the reports (see Per-symbol report). It is
   the power of a carrier's change over four symbol periods relative to the
   power of its pilots, taken as the larger of the change after the common

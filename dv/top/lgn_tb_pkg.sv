@@ -252,10 +252,12 @@ package lgn_tb_pkg;
 
     constraint c_snr {snr_db inside {[min_snr_db : max_snr_db]};}
     constraint c_level {level_db inside {[-60 : -40]};}
+    int min_echo = 1;
     int max_echo = 2;
     int max_echo_db = -6;
-    constraint c_delay {second_delay inside {[1 : max_echo]};}
-    constraint c_gain {second_gain_db inside {[max_echo_db - 4 : max_echo_db]};}
+    int echo_db_span = 4;
+    constraint c_delay {second_delay inside {[min_echo : max_echo]};}
+    constraint c_gain {second_gain_db inside {[max_echo_db - echo_db_span : max_echo_db]};}
     int max_doppler_hz = 0;
     constraint c_doppler {doppler_hz inside {[0 : max_doppler_hz]};}
     constraint c_cfo {cfo_milli inside {[-max_cfo_milli : max_cfo_milli]};}

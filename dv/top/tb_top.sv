@@ -239,6 +239,8 @@ module tb_top;
   task automatic setup_channel(int frame_log2n, int frame_guard);
     void'($value$plusargs("echo=%d", env.channel.max_echo));
     void'($value$plusargs("echo_db=%d", env.channel.max_echo_db));
+    void'($value$plusargs("echo_min=%d", env.channel.min_echo));
+    void'($value$plusargs("echo_db_span=%d", env.channel.echo_db_span));
     void'($value$plusargs("snr=%d", env.channel.min_snr_db));
     void'($value$plusargs("doppler=%d", env.channel.max_doppler_hz));
     env.channel.max_snr_db = env.channel.min_snr_db;

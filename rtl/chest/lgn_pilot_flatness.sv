@@ -164,6 +164,7 @@ module lgn_pilot_flatness
   logic wide_zero;
   log_t near_level;
   log_t wide_level;
+  log_t near_floor;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,6 +185,7 @@ module lgn_pilot_flatness
     wide_zero  <= sums[WIDE_VALUE] == '0;
     near_level <= (logs[NEAR_RESIDUAL] - logs[NEAR_VALUE]) <<< 1;
     wide_level <= ((logs[WIDE_RESIDUAL] - logs[WIDE_VALUE]) <<< 1) - log_t'(WIDE_TO_NEAR);
+    near_floor <= ((logs[NEAR_RESIDUAL] - logs[NEAR_VALUE]) <<< 1) - log_t'(NEAR_TO_ERROR);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -197,9 +199,12 @@ module lgn_pilot_flatness
     end else begin
       level_valid <= finish[2];
       if (finish[2]) begin
-        level_bank  <= sum_bank;
-        level_flat  <= !near_zero && near_level < log_t'(FREQ_GATE);
-        level_value <= wide_zero ? level_t'(2 ** (LEVEL_W - 1) - 1) : level_t'(wide_level);
+        level_bank <= sum_bank;
+        level_flat <= !near_zero && near_level < log_t'(FREQ_GATE);
+        // a longer echo turns too far over 24 carriers for the scale of 16
+        if (wide_zero) level_value <= level_t'(2 ** (LEVEL_W - 1) - 1);
+        else if (!near_zero && near_floor > wide_level) level_value <= level_t'(near_floor);
+        else level_value <= level_t'(wide_level);
       end
     end
   end

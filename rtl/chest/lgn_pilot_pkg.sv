@@ -237,6 +237,7 @@ package lgn_pilot_pkg;
   localparam int signed FREQ_GATE = -512;
   localparam int signed FREQ_MARGIN = 256;
   localparam int signed WIDE_TO_NEAR = 1024;
+  localparam int signed NEAR_TO_ERROR = 768;
 
   typedef logic [SPAN_W-1:0] span_t;
 

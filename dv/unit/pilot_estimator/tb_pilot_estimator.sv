@@ -435,6 +435,9 @@ module tb_pilot_estimator #(
           2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) < -512;
       model_book[bank].freq_level = sums[1][1] == 0 ? 32767 :
           2 * (log2_q8(sums[1][0]) - log2_q8(sums[1][1])) - 1024;
+      if (sums[1][1] != 0 && sums[0][1] != 0 &&
+          2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) - 768 > model_book[bank].freq_level)
+        model_book[bank].freq_level = 2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) - 768;
     end
   endfunction
 
