@@ -391,12 +391,12 @@ mode gives (table under Plan) and from it the term e_p:
    * - case of phase p in linear mode
      - e_p
    * - interpolation with T_n - T_o = 4, d = s - T_o
-     - 2 x + I4[d], I4 = -724, -512, -724 for d = 1, 2, 3
+     - 2 x + I4[d], I4 = -1748, -1536, -1748 for d = 1, 2, 3
    * - interpolation with T_n - T_o = 8, d = s - T_o
-     - 2 x + I8[d], I8 = -99, 300, 464, 512, 464, 300, -99 for
+     - 2 x + I8[d], I8 = -1123, -724, -560, -512, -560, -724, -1123 for
        d = 1 .. 7
    * - extrapolation, d = s - T_n
-     - 2 x + X3[d], X3 = -347, 300, 713 for d = 1, 2, 3
+     - 2 x + X3[d], X3 = -1371, -724, -311 for d = 1, 2, 3
    * - backward hold, h = T_n - s
      - x + H[min(h, 8)]
    * - forward hold, h = s - t_h >= 1, not bridged
@@ -405,20 +405,29 @@ mode gives (table under Plan) and from it the term e_p:
    * - interpolation with d = 0, forward hold with h = 0, or bridged
      - no term
 
-The tables are round(256 log2(v)) of the squared error of each case
-relative to the change that the level X measures. For a hold, v = h^2 / 16,
-the error of a channel that turns at a constant rate. For an interpolation
-over D symbols, v = d^2 (D - d)^2 / 64, and for an extrapolation
-v = d^2 (d + 4)^2 / 64, which is 16 times the constant-rate value
-(d^2 (D - d)^2 / 1024). The factor was set from the runs of ``make
-mer-ci`` (mer_ti_ci_*), because under Rayleigh fading, and once the
-advance over four periods nears half a turn and X stops growing, the
-constant-rate value underrates the interpolation error by 10 dB and more.
-A linear error term (holds) grows with x and a quadratic one with 2 x, so
-a channel that changes slowly favours interpolation and penalizes holds
-far less than fast fading does.
+The tables are round(256 log2(v)) of the squared error of each case on a
+channel that turns at a constant rate, relative to the change that the
+level X measures: d^2 (D - d)^2 / 1024 for an interpolation over D
+symbols, d^2 (d + 4)^2 / 1024 for an extrapolation and h^2 / 16 for a
+hold. A linear error term (holds) grows with x and a quadratic one with
+2 x, so a channel that changes slowly favours interpolation and penalizes
+holds far less than fast fading does.
 
-E_t is the largest e_p, 18 bits signed. The symbol takes mode none when
+A further term covers the common phase of single symbols, which holds
+correct symbol by symbol but interpolated columns do not. With m the
+largest abs(wrap16(``advance[k]`` - ``rate``)) over the k = 0 .. 7 whose
+``advance_ok[k]`` is set (0 when none is), sign-extended to 17 bits, the
+term is
+
+  e_J = 2 L(m) - 6834,
+
+256 log2(eps^2) for a step of eps radians (6834 is 512 (16 - log2(2 pi)),
+rounded). It counts only when some phase has a term. Intercarrier
+interference from Doppler turns each symbol by its own small angle, which
+grows with the Doppler and with N, and a linear interpolation over four
+symbols leaves it in full.
+
+E_t is the largest e_p, or e_J when that is larger, 18 bits signed. The symbol takes mode none when
 all of these hold, and linear otherwise:
 
 * the time level is valid (``time_valid``),
@@ -443,8 +452,8 @@ carriers and is not seen, and one near N/24 turns by a whole cycle over 24
 carriers, so F misses it and only the flatness bit, which sees it, guards
 against it.
 
-The mode is fixed in the plan's first two clocks, before the cases of the
-table under Plan are formed, whatever ``time_interp`` is.
+The mode is fixed in the plan's first three clocks, before the cases of
+the table under Plan are formed, whatever ``time_interp`` is.
 
 Plan
 ~~~~
@@ -574,7 +583,7 @@ that drives the port).
      - 1 for c = K - 1
 
 The stream runs at one carrier per clock while ``chest_ready`` is high and
-stalls with it. The first beat is presented 58 to 61 clocks after the
+stalls with it. The first beat is presented 59 to 62 clocks after the
 request is taken (the bias sum takes one clock per advance), and about 20
 clocks later for each phase that the plan turns. Pilot writes of a later
 FFT block can take a memory clock, which delays the stream by at most that

@@ -199,8 +199,7 @@ package lgn_pilot_pkg;
   typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic signed [TERM_W-1:0] term_t;
 
-  // round(256 log2(v)) of the squared error of each linear-mode case, interpolation and
-  // extrapolation 16 times the constant-rate value
+  // round(256 log2(v)) of the squared error of each linear-mode case
   function automatic term_t hold_term(logic [3:0] span);
     unique case (span)
       4'd1: return -term_t'(1024);
@@ -215,20 +214,20 @@ package lgn_pilot_pkg;
   endfunction
 
   function automatic term_t interp_term(logic wide, logic [2:0] offset);
-    if (!wide) return offset == 3'd2 ? -term_t'(512) : -term_t'(724);
+    if (!wide) return offset == 3'd2 ? -term_t'(1536) : -term_t'(1748);
     unique case (offset)
-      3'd1, 3'd7: return -term_t'(99);
-      3'd2, 3'd6: return term_t'(300);
-      3'd3, 3'd5: return term_t'(464);
-      default: return term_t'(512);
+      3'd1, 3'd7: return -term_t'(1123);
+      3'd2, 3'd6: return -term_t'(724);
+      3'd3, 3'd5: return -term_t'(560);
+      default: return -term_t'(512);
     endcase
   endfunction
 
   function automatic term_t extrap_term(logic [1:0] offset);
     unique case (offset)
-      2'd1: return -term_t'(347);
-      2'd2: return term_t'(300);
-      default: return term_t'(713);
+      2'd1: return -term_t'(1371);
+      2'd2: return -term_t'(724);
+      default: return -term_t'(311);
     endcase
   endfunction
 
@@ -238,6 +237,7 @@ package lgn_pilot_pkg;
   localparam int signed FREQ_MARGIN = 256;
   localparam int signed WIDE_TO_NEAR = 1024;
   localparam int signed NEAR_TO_ERROR = 768;
+  localparam int signed JITTER_OFFSET = 6834;
 
   typedef logic [SPAN_W-1:0] span_t;
 

@@ -23,6 +23,7 @@ module lgn_pilot_plan
 
   typedef enum logic [3:0] {
     PLAN_IDLE,
+    PLAN_JITTER,
     PLAN_COST,
     PLAN_DECIDE,
     PLAN_CHOOSE,
@@ -49,6 +50,9 @@ module lgn_pilot_plan
   logic [NUM_PHASES-1:0] cost_valid;
   term_t time_error;
   logic time_error_valid;
+  logic [ANGLE_W:0] jitter_max;
+  logic [$clog2(ANGLE_W+1)-1:0] jitter_top;
+  term_t jitter_term;
   logic frequency_only;
   logic signed [SPAN_W:0] hold_span[NUM_PHASES];
   logic signed [ANGLE_W-1:0] hold_rate[NUM_PHASES];
@@ -110,6 +114,7 @@ module lgn_pilot_plan
         time_error_valid = 1'b1;
       end
     end
+    if (time_error_valid && jitter_term > time_error) time_error = jitter_term;
     frequency_only = book.time_valid && time_error_valid &&
         book.freq_flat &&
         term_t'(book.freq_level) + term_t'(FREQ_MARGIN) < time_error;
@@ -126,7 +131,8 @@ module lgn_pilot_plan
       state <= PLAN_IDLE;
     end else begin
       unique case (state)
-        PLAN_IDLE: if (start) state <= PLAN_COST;
+        PLAN_IDLE: if (start) state <= PLAN_JITTER;
+        PLAN_JITTER: state <= PLAN_COST;
         PLAN_COST: state <= PLAN_DECIDE;
         PLAN_DECIDE: state <= PLAN_CHOOSE;
         PLAN_CHOOSE: begin
@@ -174,6 +180,27 @@ module lgn_pilot_plan
       interp <= start_data && start_mode != TIME_INTERP_NONE;
       automatic_mode <= start_data && start_mode[1];
       data <= start_data;
+    end
+
+    // largest step of the recent advances from the rate, which interpolated columns
+    // are not turned for
+    if (state == PLAN_JITTER) begin
+      logic [ANGLE_W:0] largest;
+      largest = '0;
+      for (int k = 0; k < HISTORY; k++) begin
+        logic signed [ANGLE_W-1:0] deviation;
+        logic [ANGLE_W:0] size;
+        deviation = book.advance[k] - book.rate;
+        size = deviation < 0 ? (ANGLE_W + 1)'(-(ANGLE_W + 1)'(deviation)) : (ANGLE_W + 1)'(deviation);
+        if (book.advance_ok[k] && size > largest) largest = size;
+      end
+      jitter_max <= largest;
+      jitter_top <= '0;
+      for (int i = 0; i <= ANGLE_W; i++) if (largest[i]) jitter_top <= ($clog2(ANGLE_W + 1))'(i);
+    end
+    if (state == PLAN_COST) begin
+      jitter_term <= ((term_t'({jitter_top, 8'd0}) + term_t'(LOG2_TABLE[4'({jitter_max, 4'd0} >>
+          jitter_top)])) <<< 1) - term_t'(JITTER_OFFSET);
     end
 
     // error of each phase in linear mode, from the case that linear mode would take

@@ -452,9 +452,9 @@ module tb_pilot_estimator #(
   endfunction
 
   function automatic bit frequency_only(bit bank, int sym, int num_data, bit own_bridged);
-    int span4[3] = '{-724, -512, -724};
-    int span8[7] = '{-99, 300, 464, 512, 464, 300, -99};
-    int extrap[3] = '{-347, 300, 713};
+    int span4[3] = '{-1748, -1536, -1748};
+    int span8[7] = '{-1123, -724, -560, -512, -560, -724, -1123};
+    int extrap[3] = '{-1371, -724, -311};
     int x, worst;
     bit any;
     x = model_book[bank].time_level;
@@ -491,6 +491,19 @@ module tb_pilot_estimator #(
         worst = term;
         any   = 1'b1;
       end
+    end
+    // the largest step of the recent advances from the rate
+    begin
+      int largest, jitter;
+      largest = 0;
+      for (int k = 0; k < 8; k++) begin
+        int deviation;
+        deviation = wrap16(model_book[bank].advance[k] - model_book[bank].rate);
+        if (deviation < 0) deviation = -deviation;
+        if (model_book[bank].advance_ok[k] && deviation > largest) largest = deviation;
+      end
+      jitter = 2 * log2_q8(largest) - 6834;
+      if (any && jitter > worst) worst = jitter;
     end
     return model_book[bank].time_valid && any && model_book[bank].freq_flat &&
         model_book[bank].freq_level + 256 < worst;
