@@ -455,6 +455,84 @@ against it.
 The mode is fixed in the plan's first three clocks, before the cases of
 the table under Plan are formed, whatever ``time_interp`` is.
 
+The choice was measured against both forced settings on the runs
+mer_ti_ci_* of ``make mer-ci`` (16QAM at 20 dB, two antennas, two paths
+with an echo of up to 8 samples at -6 to -10 dB, each path Rayleigh-faded
+at the given Doppler, pilot-only estimation, 6 frames of 32 data symbols,
+one seed per row). The figures are the design's post-equalizer MER over the
+measured frames.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - Doppler
+     - frequency only
+     - linear
+     - automatic
+   * - 256
+     - 0
+     - 21.40 dB
+     - 21.85 dB
+     - 21.85 dB
+   * - 256
+     - 500 Hz
+     - 17.44 dB
+     - 19.24 dB
+     - 18.83 dB
+   * - 256
+     - 1.6 kHz
+     - 10.31 dB
+     - 10.23 dB
+     - 10.06 dB
+   * - 512
+     - 0
+     - 21.48 dB
+     - 21.75 dB
+     - 21.75 dB
+   * - 512
+     - 500 Hz
+     - 17.93 dB
+     - 17.66 dB
+     - 17.84 dB
+   * - 512
+     - 1.6 kHz
+     - 15.03 dB
+     - 7.46 dB
+     - 15.05 dB
+   * - 1024
+     - 0
+     - 20.87 dB
+     - 21.10 dB
+     - 21.09 dB
+   * - 1024
+     - 500 Hz
+     - 17.82 dB
+     - 14.11 dB
+     - 17.76 dB
+   * - 1024
+     - 1.6 kHz
+     - 9.85 dB
+     - -0.41 dB
+     - 9.85 dB
+
+The automatic choice is within 0.3 dB of the better forced setting in
+every row but N = 256 at 500 Hz, where it is 0.41 dB short. There, on runs
+of 7 and 8 symbols of two frames, the frequency level passes an echo whose
+frequency-only error is 2 to 5 dB above linear interpolation's, because the
+12-carrier deviation is discounted by 8 for the preamble's noise. At
+1.6 kHz and N = 256 the rows hold 3 frames, as the others lost their
+headers. On the design review's run mer_dr17_512 (two equal paths 50
+samples apart, N = 512, guard 1/8, 1.6 kHz) the automatic output equals the
+linear one beat for beat, and on mer_dr18_1024 (frames of 5 data symbols at
+N = 1024 and 276 Hz) the automatic choice gives 17.87 dB against 17.87 dB
+for frequency only and 15.69 dB for linear. The automatic column was run on
+cb83806 of the pilot estimator's branch. The forced columns were run
+earlier on the same branch, the N = 512 rows and N = 1024 at 1.6 kHz before
+the seed block of the Preamble seed section was merged, so those rows may
+differ in frames whose first preamble window lay outside the cyclic
+prefix.
+
 Plan
 ~~~~
 
