@@ -294,7 +294,9 @@ bits and abs() as magnitude, it sums A_w = sum of abs(r_w) and
 B_w = sum of abs(S(j)). Then
 
   flat = (B_1 > 0 and 2 (L(A_1) - L(B_1)) < -512),
-  F = 2 (L(A_2) - L(B_2)) - 1024, or 32767 when B_2 = 0,
+  F = max(2 (L(A_2) - L(B_2)) - 1024, 2 (L(A_1) - L(B_1)) - 768),
+
+the second term taken only when B_1 > 0, and F = 32767 when B_2 = 0,
 
 with L() of Per-symbol report and L(0) = 0. The sums of magnitudes stand
 in for the sums of squares, so neither needs a multiplier. Both are in the
@@ -371,7 +373,10 @@ base-2 logarithms in 1/256 (Q8), formed with L() of Per-symbol report.
   the deviation holds the preamble's noise in full, so F is measured over
   24 carriers, where a short echo deviates 16 times as much and the noise
   no more, and divided by 16 (less 1024), which leaves the noise 12 dB
-  down.
+  down. An echo longer than about N/48 samples turns too far over 24
+  carriers for that scale, so F is at least the 12-carrier deviation
+  divided by 8 (less 768). At N = 256 an echo of 8 samples would otherwise
+  be underrated by about 17 dB.
 * The time level X is kept from the reports (see Per-symbol report). It is
   the power of a carrier's change over four symbol periods relative to the
   power of its pilots, taken as the larger of the change after the common
@@ -386,12 +391,12 @@ mode gives (table under Plan) and from it the term e_p:
    * - case of phase p in linear mode
      - e_p
    * - interpolation with T_n - T_o = 4, d = s - T_o
-     - 2 x + I4[d], I4 = -724, -512, -724 for d = 1, 2, 3
+     - 2 x + I4[d], I4 = -1748, -1536, -1748 for d = 1, 2, 3
    * - interpolation with T_n - T_o = 8, d = s - T_o
-     - 2 x + I8[d], I8 = -99, 300, 464, 512, 464, 300, -99 for
+     - 2 x + I8[d], I8 = -1123, -724, -560, -512, -560, -724, -1123 for
        d = 1 .. 7
    * - extrapolation, d = s - T_n
-     - 2 x + X3[d], X3 = -347, 300, 713 for d = 1, 2, 3
+     - 2 x + X3[d], X3 = -1371, -724, -311 for d = 1, 2, 3
    * - backward hold, h = T_n - s
      - x + H[min(h, 8)]
    * - forward hold, h = s - t_h >= 1, not bridged
@@ -400,20 +405,29 @@ mode gives (table under Plan) and from it the term e_p:
    * - interpolation with d = 0, forward hold with h = 0, or bridged
      - no term
 
-The tables are round(256 log2(v)) of the squared error of each case
-relative to the change that the level X measures. For a hold, v = h^2 / 16,
-the error of a channel that turns at a constant rate. For an interpolation
-over D symbols, v = d^2 (D - d)^2 / 64, and for an extrapolation
-v = d^2 (d + 4)^2 / 64, which is 16 times the constant-rate value
-(d^2 (D - d)^2 / 1024). The factor was set from the runs of ``make
-mer-ci`` (mer_ti_ci_*), because under Rayleigh fading, and once the
-advance over four periods nears half a turn and X stops growing, the
-constant-rate value underrates the interpolation error by 10 dB and more.
-A linear error term (holds) grows with x and a quadratic one with 2 x, so
-a channel that changes slowly favours interpolation and penalizes holds
-far less than fast fading does.
+The tables are round(256 log2(v)) of the squared error of each case on a
+channel that turns at a constant rate, relative to the change that the
+level X measures: d^2 (D - d)^2 / 1024 for an interpolation over D
+symbols, d^2 (d + 4)^2 / 1024 for an extrapolation and h^2 / 16 for a
+hold. A linear error term (holds) grows with x and a quadratic one with
+2 x, so a channel that changes slowly favours interpolation and penalizes
+holds far less than fast fading does.
 
-E_t is the largest e_p, 18 bits signed. The symbol takes mode none when
+A further term covers the common phase of single symbols, which holds
+correct symbol by symbol but interpolated columns do not. With m the
+largest abs(wrap16(``advance[k]`` - ``rate``)) over the k = 0 .. 7 whose
+``advance_ok[k]`` is set (0 when none is), sign-extended to 17 bits, the
+term is
+
+  e_J = 2 L(m) - 6834,
+
+256 log2(eps^2) for a step of eps radians (6834 is 512 (16 - log2(2 pi)),
+rounded). It counts only when some phase has a term. Intercarrier
+interference from Doppler turns each symbol by its own small angle, which
+grows with the Doppler and with N, and a linear interpolation over four
+symbols leaves it in full.
+
+E_t is the largest e_p, or e_J when that is larger, 18 bits signed. The symbol takes mode none when
 all of these hold, and linear otherwise:
 
 * the time level is valid (``time_valid``),
@@ -438,8 +452,86 @@ carriers and is not seen, and one near N/24 turns by a whole cycle over 24
 carriers, so F misses it and only the flatness bit, which sees it, guards
 against it.
 
-The mode is fixed in the plan's first two clocks, before the cases of the
-table under Plan are formed, whatever ``time_interp`` is.
+The mode is fixed in the plan's first three clocks, before the cases of
+the table under Plan are formed, whatever ``time_interp`` is.
+
+The choice was measured against both forced settings on the runs
+mer_ti_ci_* of ``make mer-ci`` (16QAM at 20 dB, two antennas, two paths
+with an echo of up to 8 samples at -6 to -10 dB, each path Rayleigh-faded
+at the given Doppler, pilot-only estimation, 6 frames of 32 data symbols,
+one seed per row). The figures are the design's post-equalizer MER over the
+measured frames.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - Doppler
+     - frequency only
+     - linear
+     - automatic
+   * - 256
+     - 0
+     - 21.40 dB
+     - 21.85 dB
+     - 21.85 dB
+   * - 256
+     - 500 Hz
+     - 17.44 dB
+     - 19.24 dB
+     - 18.83 dB
+   * - 256
+     - 1.6 kHz
+     - 10.31 dB
+     - 10.23 dB
+     - 10.06 dB
+   * - 512
+     - 0
+     - 21.48 dB
+     - 21.75 dB
+     - 21.75 dB
+   * - 512
+     - 500 Hz
+     - 17.93 dB
+     - 17.66 dB
+     - 17.84 dB
+   * - 512
+     - 1.6 kHz
+     - 15.03 dB
+     - 7.46 dB
+     - 15.05 dB
+   * - 1024
+     - 0
+     - 20.87 dB
+     - 21.10 dB
+     - 21.09 dB
+   * - 1024
+     - 500 Hz
+     - 17.82 dB
+     - 14.11 dB
+     - 17.76 dB
+   * - 1024
+     - 1.6 kHz
+     - 9.85 dB
+     - -0.41 dB
+     - 9.85 dB
+
+The automatic choice is within 0.3 dB of the better forced setting in
+every row but N = 256 at 500 Hz, where it is 0.41 dB short. There, on runs
+of 7 and 8 symbols of two frames, the frequency level passes an echo whose
+frequency-only error is 2 to 5 dB above linear interpolation's, because the
+12-carrier deviation is discounted by 8 for the preamble's noise. At
+1.6 kHz and N = 256 the rows hold 3 frames, as the others lost their
+headers. On the design review's run mer_dr17_512 (two equal paths 50
+samples apart, N = 512, guard 1/8, 1.6 kHz) the automatic output equals the
+linear one beat for beat, and on mer_dr18_1024 (frames of 5 data symbols at
+N = 1024 and 276 Hz) the automatic choice gives 17.87 dB against 17.87 dB
+for frequency only and 15.69 dB for linear. The automatic column was run on
+cb83806 of the pilot estimator's branch. The forced columns were run
+earlier on the same branch, the N = 512 rows and N = 1024 at 1.6 kHz before
+the seed block of the Preamble seed section was merged, so those rows may
+differ in frames whose first preamble window lay outside the cyclic
+prefix.
 
 Plan
 ~~~~
@@ -569,7 +661,7 @@ that drives the port).
      - 1 for c = K - 1
 
 The stream runs at one carrier per clock while ``chest_ready`` is high and
-stalls with it. The first beat is presented 58 to 61 clocks after the
+stalls with it. The first beat is presented 59 to 62 clocks after the
 request is taken (the bias sum takes one clock per advance), and about 20
 clocks later for each phase that the plan turns. Pilot writes of a later
 FFT block can take a memory clock, which delays the stream by at most that
