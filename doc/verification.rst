@@ -2843,8 +2843,10 @@ at the even columns, over 12 and over 24 carriers, the time level from the
 pilots of each symbol four symbols apart, as the larger of their change
 after the common phase and the square of that phase advance, on the
 antenna with the larger pilot power, carried over from one frame to the
-next, and the error terms are the base-2 logarithms of the ratios of the
-table there.
+next, the largest single-symbol step of the common phase from the advance
+from the previous symbol's own-pilot estimate less a quarter of the
+advance over four symbols, and the error terms are the base-2 logarithms
+of the ratios of the table there.
 A symbol that takes frequency interpolation only gets the estimate of
 ``--time-interp 0``.
 

@@ -200,9 +200,9 @@ def estimate(symbols, n, time_interp=True):
 
 # error terms of the choice of time interpolation, log2 of the squared error
 # of each case relative to the time level, by its distance in symbols
-INTERP4 = np.log2(np.array([d * d * (4 - d) ** 2 / 64 for d in range(1, 4)]))
-INTERP8 = np.log2(np.array([d * d * (8 - d) ** 2 / 64 for d in range(1, 8)]))
-EXTRAP3 = np.log2(np.array([d * d * (d + 4) ** 2 / 64 for d in range(1, 4)]))
+INTERP4 = np.log2(np.array([d * d * (4 - d) ** 2 / 1024 for d in range(1, 4)]))
+INTERP8 = np.log2(np.array([d * d * (8 - d) ** 2 / 1024 for d in range(1, 8)]))
+EXTRAP3 = np.log2(np.array([d * d * (d + 4) ** 2 / 1024 for d in range(1, 4)]))
 HOLD = np.log2(np.array([h * h / 16 for h in range(1, 9)]))
 
 
@@ -210,7 +210,7 @@ def frequency_levels(derotated, start, n):
     """Deviation of the preamble estimate from a straight line over 12 and
     over 24 carriers against its own level, in log2, with sums of
     magnitudes: whether it is flat over 12, and the level over 24 divided
-    by 16."""
+    by 16 but at least the one over 12 divided by 8."""
     spectrum = np.fft.fft(derotated[:, start : start + n], axis=1)[:, bins(n)]
     columns = np.arange(0, n // 4 + 1, 2)
     values = spectrum[:, 3 * columns] / preamble_values(n)[3 * columns]
@@ -224,7 +224,7 @@ def frequency_levels(derotated, start, n):
         deviation = inner - (values[:, : -2 * w] + values[:, 2 * w :]) / 2.0
         levels.append(2.0 * np.log2(max(magnitude(deviation), 1e-30) / magnitude(inner))
                       if magnitude(inner) > 0 else np.inf)
-    return levels[0] < -2.0, levels[1] - 4.0
+    return levels[0] < -2.0, max(levels[1] - 4.0, levels[0] - 3.0)
 
 
 def time_levels(symbols, n, level=None):
@@ -253,6 +253,31 @@ def time_levels(symbols, n, level=None):
                 level = x if level is None else level + (x - level) / 2.0
         levels.append(level)
     return levels
+
+
+def phase_steps(symbols, n):
+    """Each symbol's common phase advance from the symbol before, on the
+    previous symbol's own-pilot estimate at this symbol's pilots, less the
+    advance per symbol measured over four symbols, in radians."""
+    count = symbols.shape[0]
+    k = active_carriers(n)
+    pilots = pilot_values(k)
+    steps = [None] * count
+    for s in range(5, count):
+        q = s % 4
+        carriers = 3 * np.arange(4 if q == 0 else q, n // 4 - 4 + q + 1, 4)
+        new = symbols[s][:, carriers] / pilots[carriers]
+        previous = symbols[s - 1]
+        mask = pilot_mask(n, s - 1)
+        have = np.nonzero(mask)[0]
+        before = np.array([np.interp(carriers, have, (previous[a, have] / pilots[have]).real)
+                           + 1j * np.interp(carriers, have, (previous[a, have] / pilots[have]).imag)
+                           for a in range(previous.shape[0])])
+        advance = np.angle(np.sum(new * np.conj(before)))
+        old = symbols[s - 4][:, carriers] / pilots[carriers]
+        rate = np.angle(np.sum(new * np.conj(old))) / 4.0
+        steps[s] = abs(np.angle(np.exp(1j * (advance - rate))))
+    return steps
 
 
 def linear_term(s, phase, reported, last):
@@ -291,6 +316,7 @@ def choose_linear(symbols, derotated, start, n, level=None):
     last = symbols.shape[0] - 1
     flat, frequency = frequency_levels(derotated, start, n)
     levels = time_levels(symbols, n, level)
+    steps = phase_steps(symbols, n)
     linear = np.ones(symbols.shape[0], dtype=bool)
     for s in range(1, last + 1):
         x = levels[min(s + 3, last)]
@@ -310,6 +336,11 @@ def choose_linear(symbols, derotated, start, n, level=None):
                 terms.append(2 * x + INTERP8[d - 1])
             else:
                 terms.append(2 * x + EXTRAP3[d - 1])
+        # the largest step of a single symbol's common phase over the last eight
+        reported = min(s + 3, last)
+        recent = [steps[t] for t in range(max(0, reported - 7), reported + 1) if steps[t] is not None]
+        if terms and recent:
+            terms.append(np.log2(max(max(recent) ** 2, 1e-30)))
         if terms and flat and frequency + 1.0 < max(terms):
             linear[s] = False
     return linear, levels[-1]

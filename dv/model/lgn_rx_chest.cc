@@ -451,7 +451,10 @@ void PilotEstimator::seed() {
   }
   Book &b = book_[bank];
   b.freq_flat = level[1] > 0 && 2 * (log2_q8(deviation[1]) - log2_q8(level[1])) < -512;
-  b.freq_level = level[2] == 0 ? 32767 : 2 * (log2_q8(deviation[2]) - log2_q8(level[2])) - 1024;
+  int frequency = 2 * (log2_q8(deviation[2]) - log2_q8(level[2])) - 1024;
+  if (level[1] > 0)
+    frequency = std::max(frequency, 2 * (log2_q8(deviation[1]) - log2_q8(level[1])) - 768);
+  b.freq_level = level[2] == 0 ? 32767 : frequency;
 }
 
 PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) {
@@ -706,9 +709,9 @@ bool PilotEstimator::report(PilotReport &out, WindowMove *move) {
 namespace {
 
 // error terms of the choice of time interpolation, round(256 log2 v)
-const int kInterp4[3] = {-724, -512, -724};
-const int kInterp8[7] = {-99, 300, 464, 512, 464, 300, -99};
-const int kExtrap3[3] = {-347, 300, 713};
+const int kInterp4[3] = {-1748, -1536, -1748};
+const int kInterp8[7] = {-1123, -724, -560, -512, -560, -724, -1123};
+const int kExtrap3[3] = {-1371, -724, -311};
 const int kHold[8] = {-1024, -512, -212, 0, 165, 300, 413, 512};
 
 }  // namespace
@@ -758,6 +761,15 @@ bool PilotEstimator::choose_linear(int bank, int s, int num_data) const {
     if (has) largest = any ? std::max(largest, term) : term;
     any = any || has;
   }
+
+  // the largest step of a symbol's common phase against the rate
+  int64_t step = 0;
+  for (int k = 0; k < 8; k++) {
+    if (!b.advance_ok[k]) continue;
+    const int64_t difference = wrap16(int64_t(b.advance[k]) - b.rate);
+    step = std::max(step, difference < 0 ? -difference : difference);
+  }
+  if (any) largest = std::max<int64_t>(largest, 2 * log2_q8(step) - 6834);
   const bool none = time_valid_ && any && b.freq_flat && b.freq_level + 256 < largest;
   return !none;
 }
