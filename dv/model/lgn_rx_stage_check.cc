@@ -303,11 +303,22 @@ void StageCheck::event(const Event &event) {
       window_move(event, chained_, chained_window);
       break;
     case lgn_stage::PASS: {
-      // the slot can be allocated again while the pass's last beats are in flight
+      // The slot can be allocated again, and a new block written into the
+      // model's buffer, while the pass's last beats wait for their estimates,
+      // so the data are taken when the pass is issued.
       const int slot = static_cast<int>(field(event, "slot")) & 3;
       pass_exponent_[slot][0] = buffer_.desc(slot).exponent[0];
       pass_exponent_[slot][1] = buffer_.desc(slot).exponent[1];
       pass_log2n_[slot] = static_cast<int>(field(event, "log2n"));
+      const int n = 1 << pass_log2n_[slot];
+      for (int a = 0; a < num_ant_; a++) {
+        pass_data_[slot][a][0].resize(n);
+        pass_data_[slot][a][1].resize(n);
+        for (int bin = 0; bin < n; bin++) {
+          pass_data_[slot][a][0][bin] = buffer_.re(slot, a, bin);
+          pass_data_[slot][a][1][bin] = buffer_.im(slot, a, bin);
+        }
+      }
       break;
     }
     case lgn_stage::CHEST:
@@ -560,18 +571,21 @@ void StageCheck::symbol(const Event &event) {
   const int carrier = static_cast<int>(field(event, "carrier"));
   const int bin = ((carrier - 3 * n / 8) % n + n) % n;
   const int *exponent = pass_exponent_[slot];
-  bool equal = field(event, "y0_re") == buffer_.re(slot, 0, bin) &&
-               field(event, "y0_im") == buffer_.im(slot, 0, bin) &&
+  auto value = [&](int ant, int part) {
+    const std::vector<int> &data = pass_data_[slot][ant][part];
+    if (bin < static_cast<int>(data.size())) return data[bin];
+    return part ? buffer_.im(slot, ant, bin) : buffer_.re(slot, ant, bin);
+  };
+  bool equal = field(event, "y0_re") == value(0, 0) && field(event, "y0_im") == value(0, 1) &&
                field(event, "y_exp0") == exponent[0];
   if (num_ant_ > 1) {
-    equal = equal && field(event, "y1_re") == buffer_.re(slot, 1, bin) &&
-            field(event, "y1_im") == buffer_.im(slot, 1, bin) &&
-            field(event, "y_exp1") == exponent[1];
+    equal = equal && field(event, "y1_re") == value(1, 0) &&
+            field(event, "y1_im") == value(1, 1) && field(event, "y_exp1") == exponent[1];
   }
   std::ostringstream what;
-  what << "symbol buffer: " << text(event) << ", model " << buffer_.re(slot, 0, bin) << ','
-       << buffer_.im(slot, 0, bin) << ' ' << buffer_.re(slot, 1, bin) << ','
-       << buffer_.im(slot, 1, bin) << " exp " << exponent[0] << ' ' << exponent[1];
+  what << "symbol buffer: " << text(event) << ", model " << value(0, 0) << ',' << value(0, 1);
+  if (num_ant_ > 1) what << ' ' << value(1, 0) << ',' << value(1, 1);
+  what << " exp " << exponent[0] << ' ' << exponent[1];
   symbols.check(equal, what.str());
 }
 

@@ -208,6 +208,8 @@ class StageCheck {
   std::array<bool, 4> desc_valid_{{false, false, false, false}};
   int pass_exponent_[4][2] = {};
   int pass_log2n_[4] = {};
+  // the slot's data as the pass reads it, per antenna: re and im by bin
+  std::vector<int> pass_data_[4][2][2];
   std::deque<InBlock> in_blocks_;
   std::unique_ptr<OutBlock> out_;
   std::deque<FftDone> done_expected_;
