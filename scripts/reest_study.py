@@ -283,8 +283,9 @@ def study_static():
                 report(f"pilots only, time interpolation {t}", measure(frames, lambda f, s, t=t: f["pilot"][t][s]))
             report("ideal channel knowledge", measure(frames, lambda f, s: f["channel"]))
             for half_width in (1, 2, 4, 8, (1, 2, 4, 8)):
-                report(f"{half_width} each side, time interpolation 1",
+                report(f"decisions, {half_width} each side, time interpolation 1",
                        measure(frames, iterated(1, half_width=half_width)))
+            report("soft symbols (the receiver's), time interpolation 1", measure(frames, soft(1)))
     return 0
 
 
