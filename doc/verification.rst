@@ -3001,7 +3001,7 @@ iterations, with T = 0, 1 and 2 on one seed per case, and the design
 review's runs mer_dr17_512_ti1 and _ti2 (two equal paths 50 samples apart,
 guard 1/8, 1.6 kHz) and mer_dr18_1024_ti0 to _ti2 (276 Hz, frames of 5 data
 symbols). Each run is compared with the floating-point receiver at its own
-setting as above. A case fails when its automatic run is more than 1.0 dB
+setting as above. A case fails when its automatic run is more than 0.3 dB
 below the better of its forced runs. The dr17 case also fails when the
 model's count of data symbols in frequency-only mode, which equals the
 design's stream by stream, is not 0, and the dr18 case when the last data

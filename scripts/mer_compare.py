@@ -39,6 +39,8 @@ PROBE = ROOT / "dv" / "top" / "lgn_mer_probe.sv"
 EQ_SCALE = 2048.0
 WARM_UP_FRAMES = 1
 GAIN_FRAMES = 20
+# the automatic time interpolation against the better forced setting
+CHOICE_MARGIN = 0.3
 
 
 def mer_runs():
@@ -330,7 +332,7 @@ def main():
             if choice else ""
         forced = [figures[t] for t in (0, 1) if t in figures]
         problems = []
-        if forced and figures[2] < max(forced) - args.margin:
+        if forced and figures[2] < max(forced) - CHOICE_MARGIN:
             problems.append(f"automatic choice {max(forced) - figures[2]:.2f} dB below the "
                             f"better forced setting")
         # two equal paths beyond N/12 samples must keep linear interpolation
