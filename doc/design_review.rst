@@ -566,7 +566,7 @@ findings are numbered after the earlier reviews.
        N/12 = 43 samples, so the second path folds and no pass recovers.
      - high
      - Frequency only is allowed only when the preamble estimate is flat,
-       its deviation from a straight line over 12 carriers more than 12 dB
+       its deviation from a straight line over 12 carriers more than 6 dB
        below the estimate. This case gives a deviation near +0.8 in log2,
        so every symbol stays linear at any Doppler.
      - unit.pilot_estimator (two equal paths N/8 apart at N = 1024 under
@@ -618,10 +618,14 @@ choice of time interpolation. Finding 19, below, concerns re-estimation.
        estimate. The first pass still sees only the pilot report's noise.
        The quality mark stays on the pilot SNR.
      - unit.pass_pipeline, held estimate (estimate error 0.06, noise 0.01,
-       16QAM, three iterations): the variance of every later pass holds at
-       least half the estimate's true error, and the second pass's wrong
-       decisions carry at least 1.25 times the variance that the pilot
-       report's noise alone gives them
+       16QAM, three iterations): the second pass's wrong decisions carry at
+       least 1.25 times the variance that the pilot report's noise alone
+       gives them, passes. unit.pass_held, the same estimates: the variance
+       of every later pass must hold at least half the true error of the
+       estimate it follows, which fails in 20 of 144 passes (a known
+       failure). Top-level tests bad_symbol_held_1024_it0 and
+       bad_symbol_held_1024_it3 (held neighbours of a bad symbol at 276 Hz,
+       with and without iterations)
 
 Detector level table
 --------------------
@@ -675,6 +679,7 @@ hold.
        table.
      - low
      - Total restated with the table counted by hand.
+     - none needed
 
 Missed frames after a slip and the dip
 --------------------------------------

@@ -258,7 +258,13 @@ module tb_pilot_estimator #(
   endfunction
 
   function automatic void book_seed(bit bank);
+    int time_level;
+    bit time_valid;
+    time_level = model_book[bank].time_level;
+    time_valid = model_book[bank].time_valid;
     book_reset(bank);
+    model_book[bank].time_level = time_level;
+    model_book[bank].time_valid = time_valid;
     for (int p = 0; p < 4; p++) begin
       model_book[bank].tag[p][0]  = p - 8;
       model_book[bank].tag[p][1]  = p - 4;
@@ -426,9 +432,12 @@ module tb_pilot_estimator #(
         end
       end
       model_book[bank].freq_flat = sums[0][1] != 0 &&
-          2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) < -1024;
+          2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) < -512;
       model_book[bank].freq_level = sums[1][1] == 0 ? 32767 :
           2 * (log2_q8(sums[1][0]) - log2_q8(sums[1][1])) - 1024;
+      if (sums[1][1] != 0 && sums[0][1] != 0 &&
+          2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) - 768 > model_book[bank].freq_level)
+        model_book[bank].freq_level = 2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) - 768;
     end
   endfunction
 
@@ -443,9 +452,9 @@ module tb_pilot_estimator #(
   endfunction
 
   function automatic bit frequency_only(bit bank, int sym, int num_data, bit own_bridged);
-    int span4[3] = '{-724, -512, -724};
-    int span8[7] = '{-99, 300, 464, 512, 464, 300, -99};
-    int extrap[3] = '{-347, 300, 713};
+    int span4[3] = '{-1748, -1536, -1748};
+    int span8[7] = '{-1123, -724, -560, -512, -560, -724, -1123};
+    int extrap[3] = '{-1371, -724, -311};
     int x, worst;
     bit any;
     x = model_book[bank].time_level;
@@ -482,6 +491,19 @@ module tb_pilot_estimator #(
         worst = term;
         any   = 1'b1;
       end
+    end
+    // the largest step of the recent advances from the rate
+    begin
+      int largest, jitter;
+      largest = 0;
+      for (int k = 0; k < 8; k++) begin
+        int deviation;
+        deviation = wrap16(model_book[bank].advance[k] - model_book[bank].rate);
+        if (deviation < 0) deviation = -deviation;
+        if (model_book[bank].advance_ok[k] && deviation > largest) largest = deviation;
+      end
+      jitter = 2 * log2_q8(largest) - 6834;
+      if (any && jitter > worst) worst = jitter;
     end
     return model_book[bank].time_valid && any && model_book[bank].freq_flat &&
         model_book[bank].freq_level + 256 < worst;
@@ -1011,9 +1033,13 @@ module tb_pilot_estimator #(
       qualifies = !r.bad && q_sum[stronger] != 0 && span_of(sym, old_time) == 4 &&
           !model_book[bank].seed[q][!entry] && !behind_jump(bank, old_time, sym);
       if (qualifies) begin
-        model_book[bank].time_level = model_book[bank].time_valid ?
+        int updated;
+        updated = model_book[bank].time_valid ?
             model_book[bank].time_level + ((level - model_book[bank].time_level) >>> 1) : level;
-        model_book[bank].time_valid = 1'b1;
+        for (int b = 0; b < 2; b++) begin
+          model_book[b].time_level = updated;
+          model_book[b].time_valid = 1'b1;
+        end
       end
     end
     model_book[bank].tag[q][entry] = sym;
