@@ -567,7 +567,9 @@ lies where the receiver places it.
        from 132 and 60 before),
        dropout_1024_slip_tail_jump (jump, then a slip from 20 before), and
        dropout_1024_zeros_next_preamble and dropout_256_zeros_next_preamble
-       (a signal dropout from B's guard start)
+       (a signal dropout from B's guard start), and dropout_256_slip_hidden
+       (from 55 before F's end, so that B's preamble is hidden while F's
+       last mark stays good)
      - as the dropout run, and with ``+require_erased`` every data symbol of F
        whose window holds samples from after the slip leaves as erasures or
        not at all, with ``+reject_next`` B is not acquired, and with
@@ -749,12 +751,15 @@ most G/2, and a periodic part reaching N/2 ahead of the useful part adds a
 second copy of the cross-correlation's reference. The detector's own
 placement is covered by the e2e, cfo and detection runs.
 
-``make dropout`` runs the dropout test with random placement on six seeds
-(``RUNS=n`` changes it) for every combination of N = 256 and 1024 (guard
-1/16), both forms, one and two antennas, and with and without the absorbed
-stall, and prints the worst delay to the flag, the worst frames to a correct
-header and the number of frames that a detection in holdover ended early, for
-each combination and overall. It fails when a run fails,
+``make dropout`` runs the dropout test on three seeds (``RUNS=n`` changes
+it) for every combination of N = 256, 512 and 1024 (guard 1/16), both forms,
+two placements, one and two antennas, and with and without the absorbed
+stall, 144 runs in all. The placement is random over frame F
+(``+place=random``) or random over F's last data symbol and B's preamble
+(``+place=end``), where a slip can hide B's preamble and a signal dropout can
+spoil it. The script prints the worst delay to the flag, the worst frames to
+a correct header and the number of frames that a detection in holdover ended
+early, for each combination and overall. It fails when a run fails,
 when a run gives no figure, or when a worst figure is past its limit.
 
 ``make lock-mer`` runs the sco and bad_symbol tests with the equalizer probe
