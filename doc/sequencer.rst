@@ -71,9 +71,18 @@ Acquisition
    * - cross-correlation
      - an accepted search
      - request around the coarse position, the preamble slot is freed
+   * - seed job
+     - an accepted cross-correlation whose offset is below 0 or above G, the
+       seed window's samples and its slot free
+     - FFT job of the preamble kind with its window at p - G/8, p the
+       refined position
+   * - seed done
+     - the FFT's completion of the seed job
+     - the seed job's slot is freed
    * - signaling job
-     - an accepted cross-correlation, the signaling symbol's samples, its
-       slot free and room in the pass queue
+     - an accepted cross-correlation whose offset lies in 0 to G, or the seed
+       done, then the signaling symbol's samples, its slot free and room in
+       the pass queue
      - FFT job and pass queue entry for symbol 0
    * - header
      - the header decoder's result
@@ -106,9 +115,29 @@ so does a candidate rejected as early (see Counters and events). A failed
 header sends nothing for the frame. Either way the sequencer spends
 one clock in a reject state and takes the next detection from the second
 clock after the result (the int_cfo or xcorr response, or the header
-result). A candidate whose preamble or signaling window comes within 64
+result). A candidate whose preamble, seed or signaling window comes within 64
 samples of being overwritten before its job is issued is dropped the same
 way, without a false alarm or an event.
+
+The preamble window starts at the coarse position, which can lie up to the
+allowed coarse error E past the middle of the cyclic prefix (Preamble
+detector, Cross-correlation). For an error above G/2 that window reaches
+into the signaling symbol, and for one below -G/2 it starts before the cyclic
+prefix. It still serves the integer CFO search, which does not depend on the
+timing. The cross-correlation's offset, the refined position less the coarse
+one (taken modulo 2^32 as a signed number), tells whether the window started
+inside the cyclic prefix. When the offset lies in 0 to G, the pilot
+estimator seeds from the first transform as it is. Otherwise the sequencer
+issues the seed job, a second transform of the preamble at the refined
+position with the total CFO removed, and the pilot estimator seeds from it
+(Pilot estimator, Preamble seed). The seed job costs 2N FFT clocks and the
+FFT latency before the signaling job, so it is issued only when it is
+needed. The seed job's descriptor carries
+symbol 0 and shift 0 like the first preamble job, and it takes no pass queue
+entry. Its wait is decided like the other waits, from its second clock, on
+its samples and its slot alone. The seed states count as acquisition for the
+AGC freeze, and a clear returns them to searching like every other state. The signaling job waits for its completion, so the seed walk ends
+before the signaling block leaves the FFT.
 
 No data job is issued before the header result, so a failed header leaves
 only the signaling symbol to finish its pass. The preamble and signaling jobs
@@ -125,7 +154,9 @@ cross-correlation), the useful part of symbol s (s = 0 for the signaling
 symbol) starts at u(s) = p + (s + 1)(N + G). The FFT window of the signaling
 and data symbols starts a back-off of G/8 samples earlier, at u(s) - G/8, so
 that a small late timing error stays inside the guard. The preamble window
-starts at the coarse position itself, which is the NCO anchor.
+starts at the coarse position itself, which is the NCO anchor. The seed
+window starts at u(-1) - G/8 = p - G/8, one symbol period before the
+signaling window.
 
 The frame's end by its count, p + (L + 1)(N + G) + N, is computed from the
 header in three clocks: a base, then the product of N + G and L in a stage of
@@ -163,7 +194,7 @@ whose slot is still held waits for it, even while another slot is free. The
 slot is chosen in the clock in which the wait decides to issue the job, and
 it must count as free in that clock. A slot counts as free from the clock
 after the one in which it is freed. The preamble slot is freed in the clock
-of the integer search's response, and a symbol's slot in the clock after
+of the integer search's response, the seed job's slot in the clock of its FFT completion, and a symbol's slot in the clock after
 its final pass reports done (or, for a symbol at or past a cut, in the
 clock in which the pass scheduler frees it). A slot whose final pass
 reports done in clock f therefore counts as free from f + 2, and a job
@@ -248,8 +279,8 @@ head is judged from its second clock there.
   quality mark and the noise variance into its slot descriptor.
 * The signaling symbol runs one final pass as soon as it is ready. The
   header decoder is started with the frame context when the pass is issued.
-* Data symbol s runs once it is ready and, with time interpolation on,
-  once the pilot report of symbol min(s + 3, L) of its frame is in (with the
+* Data symbol s runs once it is ready and, with TIME_INTERP other than 0
+  (linear or the pilot estimator's own choice), once the pilot report of symbol min(s + 3, L) of its frame is in (with the
   last transformed symbol in place of L when the frame was cut), because the
   pilot estimator needs the marks of the symbols ahead. It runs
   ``iterations`` + 1 passes, the last one final. A symbol with a bad mark

@@ -94,6 +94,13 @@ module lgn_seq_timeline
   // an early candidate judged from the hold takes the position it was held with
   assign xc_position = (state == S_XC_HOLD) ? held_position : xcorr_rsp.position;
 
+  // a first preamble window that started outside the cyclic prefix is transformed again
+  logic [SIDX_W-1:0] xc_offset;
+  logic seed_needed;
+
+  assign xc_offset   = xc_position - coarse;
+  assign seed_needed = xc_offset[SIDX_W-1] || (xc_offset > SIDX_W'(g_len));
+
   // acquisition and frame timeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,12 +209,41 @@ module lgn_seq_timeline
             held_position <= xcorr_rsp.position;
             state         <= S_XC_HOLD;
           end else if (frame_new) begin
-            parity    <= ctx.parity;
-            sym_start <= xc_position + SIDX_W'(period);
-            sym       <= '0;
-            state     <= S_SIG_WAIT;
+            parity <= ctx.parity;
+            sym    <= '0;
+            if (seed_needed) begin
+              sym_start <= xc_position;
+              state     <= S_SEED_WAIT;
+            end else begin
+              sym_start <= xc_position + SIDX_W'(period);
+              state     <= S_SIG_WAIT;
+            end
           end else if (frame_slipped) begin
             state <= S_REJECT;
+          end
+        end
+
+        // second preamble transform at the refined position, which the pilot estimator seeds from
+        S_SEED_WAIT: begin
+          if (job_samples_lost) begin
+            state <= S_REJECT;
+          end else if (job_samples_in && slot_free_any) begin
+            pre_slot <= slot_pick;
+            job_slot <= slot_pick;
+            state    <= S_SEED_JOB;
+          end
+        end
+
+        S_SEED_JOB: begin
+          if (job_ready) begin
+            sym_start <= sym_start + SIDX_W'(period);
+            state     <= S_SEED_FFT;
+          end
+        end
+
+        S_SEED_FFT: begin
+          if (fft_done_valid && fft_done.slot == pre_slot) begin
+            state <= S_SIG_WAIT;
           end
         end
 

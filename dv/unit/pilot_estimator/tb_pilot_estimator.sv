@@ -25,7 +25,7 @@ module tb_pilot_estimator #(
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic clear = 1'b0;
-  logic time_interp = 1'b1;
+  logic [TIME_INTERP_W-1:0] time_interp = TIME_INTERP_W'(1);
   logic [NVAR_W-1:0] snr_low = 16'h0600;
   logic [ANGLE_W-1:0] phase_jump = 16'h2000;
   logic window_move_valid;
@@ -148,6 +148,7 @@ module tb_pilot_estimator #(
   real path_re[MAX_ANT][3];
   real path_im[MAX_ANT][3];
   real doppler;
+  real path_doppler[3] = '{0.0, 0.0, 0.0};
   real amplitude;
   real noise_sigma;
   real antenna_gain[MAX_ANT] = '{1.0, 1.0};
@@ -161,7 +162,7 @@ module tb_pilot_estimator #(
     hr = 0.0;
     hi = 0.0;
     for (int p = 0; p < num_paths; p++) begin
-      phase = -2.0 * PI * k * path_delay[p] / n;
+      phase = -2.0 * PI * k * path_delay[p] / n + path_doppler[p] * sym;
       hr += path_re[ant][p] * $cos(phase) - path_im[ant][p] * $sin(phase);
       hi += path_re[ant][p] * $sin(phase) + path_im[ant][p] * $cos(phase);
     end
@@ -224,6 +225,10 @@ module tb_pilot_estimator #(
     bit jump_valid;
     int jump_sym;
     int jump_angle;
+    bit freq_flat;
+    int freq_level;
+    int time_level;
+    bit time_valid;
   } book_model_t;
 
   book_model_t model_book[2];
@@ -246,6 +251,10 @@ module tb_pilot_estimator #(
     model_book[bank].jump_valid = 1'b0;
     model_book[bank].jump_sym = 0;
     model_book[bank].jump_angle = 0;
+    model_book[bank].freq_flat = 1'b0;
+    model_book[bank].freq_level = 0;
+    model_book[bank].time_level = 0;
+    model_book[bank].time_valid = 1'b0;
   endfunction
 
   function automatic void book_seed(bit bank);
@@ -371,6 +380,7 @@ module tb_pilot_estimator #(
   function automatic void model_seed(bit bank, int log2n, int guard, int m, int d);
     int n, half, k, bin;
     icplx_t v, previous[MAX_ANT];
+    icplx_t even[MAX_N/8+1][MAX_ANT];
     n = 1 << log2n;
     half = 3 * n / 8;
     model_ref[bank] = model_pre_exp[0];
@@ -390,8 +400,91 @@ module tb_pilot_estimator #(
           model_column[bank][j-1][1][a].im = (previous[a].im + v.im) >>> 1;
         end
         previous[a] = v;
+        even[j/2][a] = v;
       end
     end
+
+    // flatness of the seed over 12 and 24 carriers for the choice of time interpolation
+    begin
+      longint sums[2][2];
+      for (int w = 0; w < 2; w++) begin
+        sums[w][0] = 0;
+        sums[w][1] = 0;
+        for (int j = 2 * (w + 1); j <= n / 4 - 2 * (w + 1); j += 2) begin
+          for (int a = 0; a < NA; a++) begin
+            int r_re, r_im;
+            icplx_t centre, left, right;
+            centre = even[j/2][a];
+            left = even[j/2-w-1][a];
+            right = even[j/2+w+1][a];
+            r_re = centre.re - ((left.re + right.re) >>> 1);
+            r_im = centre.im - ((left.im + right.im) >>> 1);
+            sums[w][0] += (r_re < 0 ? -r_re : r_re) + (r_im < 0 ? -r_im : r_im);
+            sums[w][1] += (centre.re < 0 ? -centre.re : centre.re) +
+                (centre.im < 0 ? -centre.im : centre.im);
+          end
+        end
+      end
+      model_book[bank].freq_flat = sums[0][1] != 0 &&
+          2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) < -1024;
+      model_book[bank].freq_level = sums[1][1] == 0 ? 32767 :
+          2 * (log2_q8(sums[1][0]) - log2_q8(sums[1][1])) - 1024;
+    end
+  endfunction
+
+  // choice of time interpolation: the largest error term of linear mode against the flatness
+  int chosen_linear = 0;
+  int chosen_none = 0;
+  bit chose_none[MAX_SYM];
+
+  function automatic int hold_term(int span);
+    int table_value[8] = '{-1024, -512, -212, 0, 165, 300, 413, 512};
+    return table_value[(span > 8 ? 8 : span)-1];
+  endfunction
+
+  function automatic bit frequency_only(bit bank, int sym, int num_data, bit own_bridged);
+    int span4[3] = '{-724, -512, -724};
+    int span8[7] = '{-99, 300, 464, 512, 464, 300, -99};
+    int extrap[3] = '{-347, 300, 713};
+    int x, worst;
+    bit any;
+    x = model_book[bank].time_level;
+    any = 1'b0;
+    worst = 0;
+    for (int phase = 0; phase < 4; phase++) begin
+      bit newer, older, ahead, across, has;
+      int newer_tag, older_tag, held, span, term;
+      newer = model_book[bank].newest[phase];
+      older = !newer;
+      newer_tag = model_book[bank].tag[phase][newer];
+      older_tag = model_book[bank].tag[phase][older];
+      ahead = newer_tag > sym;
+      across = model_book[bank].jump_valid && sym < model_book[bank].jump_sym &&
+          model_book[bank].jump_sym <= newer_tag;
+      has = 1'b1;
+      if (ahead && model_book[bank].seed[phase][older] && !across) begin
+        term = x + hold_term(span_of(newer_tag, sym));
+      end else if (ahead && newer_tag - older_tag <= 8 && !across) begin
+        has = sym != older_tag;
+        if (has) term = 2 * x + (newer_tag - older_tag == 4 ? span4[sym-older_tag-1] :
+                                 span8[sym-older_tag-1]);
+      end else if (newer_tag < sym && sym - newer_tag <= 3 && newer_tag + 4 > num_data &&
+                   !model_book[bank].seed[phase][newer] && !model_book[bank].seed[phase][older] &&
+                   newer_tag - older_tag == 4 && !behind_jump(bank, older_tag, sym)) begin
+        term = 2 * x + extrap[sym-newer_tag-1];
+      end else begin
+        held = ahead ? entry_time(bank, phase, older) : entry_time(bank, phase, newer);
+        span = span_of(sym, held);
+        has = span != 0 && !(!own_bridged && model_book[bank].seed[phase][ahead ? older : newer]);
+        term = x + hold_term(span == 0 ? 1 : span);
+      end
+      if (has && (!any || term > worst)) begin
+        worst = term;
+        any   = 1'b1;
+      end
+    end
+    return model_book[bank].time_valid && any && model_book[bank].freq_flat &&
+        model_book[bank].freq_level + 256 < worst;
   endfunction
 
   // expected estimate stream
@@ -405,7 +498,8 @@ module tb_pilot_estimator #(
     return r;
   endfunction
 
-  function automatic void model_stream(slot_desc_t desc, bit interp_on);
+  function automatic void model_stream(slot_desc_t desc, int mode);
+    bit interp_on;
     int n, half, last, p, sym, weight, back;
     int anchors[$];
     icplx_t anchor_h[MAX_N/4+1][MAX_ANT];
@@ -425,9 +519,15 @@ module tb_pilot_estimator #(
     p = desc.pilot_phase;
     sym = desc.sym;
     bank = desc.ctx.parity;
-    interp_on = interp_on && desc.kind == SYM_DATA;
+    interp_on = mode != 0 && desc.kind == SYM_DATA;
     own = model_book[bank].newest[sym%4];
     own_bridged = model_book[bank].seed[sym%4][own];
+    if (mode >= 2 && desc.kind == SYM_DATA) begin
+      interp_on = !frequency_only(bank, sym, int'(desc.ctx.num_data), own_bridged);
+      if (interp_on) chosen_linear++;
+      else chosen_none++;
+      chose_none[sym] = !interp_on;
+    end
     own_rate = (!model_book[bank].seed[sym%4][own] && model_book[bank].tag[sym%4][own] == sym) ?
         model_book[bank].newest_cpe[sym%4] : model_book[bank].rate;
     // bias of the advances over the last report's span against its rate
@@ -894,6 +994,28 @@ module tb_pilot_estimator #(
     r.bad = low || jump;
     r.jump = jump;
     model_step.push_back(step);
+
+    // change across time of the stronger antenna, from a good symbol four periods
+    // after a pilot of its own
+    begin
+      int stronger, level;
+      bit qualifies;
+      stronger = (NA > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0])) ? 1 : 0;
+      level = log2_q8(d_sum[stronger]) - log2_q8(q_sum[stronger]);
+      begin
+        int cpe_magnitude, rotation;
+        cpe_magnitude = $signed(r.cpe) < 0 ? -$signed(r.cpe) : $signed(r.cpe);
+        rotation = 2 * log2_q8(cpe_magnitude) - 5810;
+        if (rotation > level) level = rotation;
+      end
+      qualifies = !r.bad && q_sum[stronger] != 0 && span_of(sym, old_time) == 4 &&
+          !model_book[bank].seed[q][!entry] && !behind_jump(bank, old_time, sym);
+      if (qualifies) begin
+        model_book[bank].time_level = model_book[bank].time_valid ?
+            model_book[bank].time_level + ((level - model_book[bank].time_level) >>> 1) : level;
+        model_book[bank].time_valid = 1'b1;
+      end
+    end
     model_book[bank].tag[q][entry] = sym;
     model_book[bank].seed[q][entry] = 1'b0;
     model_book[bank].reported = sym;
@@ -1088,7 +1210,19 @@ module tb_pilot_estimator #(
     xcorr.offset <= SHIFT_W'(frame.timing);
     @(posedge clk);
     xcorr_valid <= 1'b0;
-    model_seed(frame.parity, frame.log2n, int'(frame.guard), frame.cfo, frame.timing);
+    if (frame.timing >= 0 && frame.timing <= ((1 << frame.log2n) >> (2 + int'(frame.guard)))) begin
+      model_seed(frame.parity, frame.log2n, int'(frame.guard), frame.cfo, frame.timing);
+    end else begin
+      // a first window outside the cyclic prefix seeds from the seed block, transformed
+      // again with the whole offset removed and the back-off before the useful part
+      frame_t again;
+      again = frame;
+      again.cfo = 0;
+      again.timing = back_off(frame);
+      repeat (20) @(posedge clk);
+      send_symbol(again, SYM_PREAMBLE, 0);
+      model_seed(frame.parity, frame.log2n, int'(frame.guard), 0, back_off(frame));
+    end
     repeat (6 * ((1 << frame.log2n) / 8 + 2) + 60) @(posedge clk);
   endtask
 
@@ -1195,7 +1329,7 @@ module tb_pilot_estimator #(
   int  truth_tail = 0;
   real truth_limit = 0.03;
 
-  task automatic check_stream(frame_t frame, int sym, bit interp_on, int abort_after = -1,
+  task automatic check_stream(frame_t frame, int sym, int interp_on, int abort_after = -1,
                               bit present_now = 1'b0);
     slot_desc_t desc;
     int n, half, count, reference, waits, bubbles;
@@ -1211,7 +1345,7 @@ module tb_pilot_estimator #(
     model_stream(desc, interp_on);
     reference = model_ref[frame.parity];
     scale = amplitude / (2.0 ** reference);
-    time_interp <= interp_on;
+    time_interp <= TIME_INTERP_W'(interp_on);
     if (!present_now) @(posedge clk);
     chest_req_valid <= 1'b1;
     chest_req.sym   <= SYM_W'(sym);
@@ -1388,7 +1522,7 @@ module tb_pilot_estimator #(
 
   // whole frame in the order the sequencer runs it
   // whole frame in the order the sequencer runs it, streams overlapping the FFTs they may overlap
-  task automatic run_frame(frame_t frame, bit interp_on, int hold_tail = 0);
+  task automatic run_frame(frame_t frame, int interp_on, int hold_tail = 0);
     send_symbol(frame, SYM_SIGNALING, 0);
     fork
       check_stream(frame, 0, interp_on);
@@ -1543,7 +1677,7 @@ module tb_pilot_estimator #(
     // random frames
     for (int f = 0; f < 6; f++) begin
       int log2n, shift;
-      bit interp_on;
+      int interp_on;
       log2n = 8 + int'($urandom % ($clog2(N_MAX) - 7));
       frame = new_frame(
           log2n,
@@ -1569,18 +1703,75 @@ module tb_pilot_estimator #(
         end
       end
       doppler   = real'($urandom % 30) / 1000.0;
-      interp_on = 1'($urandom % 2);
+      interp_on = int'($urandom % 3);
       $display(
-          "random frame %0d: N = %0d, guard %0d, L = %0d, m = %0d, d = %0d, %0d paths, time interpolation %0b",
+          "random frame %0d: N = %0d, guard %0d, L = %0d, m = %0d, d = %0d, %0d paths, time interpolation %0d",
           f, 1 << log2n, frame.guard, frame.num_data, frame.cfo, frame.timing, num_paths,
           interp_on);
-      truth_limit = interp_on ? 0.04 : 0.0;
+      truth_limit = interp_on == 1 ? 0.04 : 0.0;
       seed_frame(frame);
       run_frame(frame, interp_on);
       forget_reports();
     end
     doppler = 0.0;
     truth_limit = 0.03;
+
+    // automatic choice of time interpolation
+    begin
+      int linear_before, none_before;
+      $display("automatic time interpolation, static two paths, N = %0d", N_MAX);
+      two_path_channel();
+      path_delay[1] = 1.0;
+      noise_sigma = 0.01;
+      truth_limit = 0.0;
+      forget_reports();
+      linear_before = chosen_linear;
+      none_before = chosen_none;
+      frame = new_frame($clog2(N_MAX), GUARD_1_16, 1'b0, 14, 2, 3);
+      for (int s = 0; s < MAX_SYM; s++) chose_none[s] = 1'b0;
+      seed_frame(frame);
+      run_frame(frame, 2);
+      // only a symbol that holds or extrapolates may leave linear mode on a static channel
+      for (int s = 4; s <= frame.num_data - 3; s++)
+        if (chose_none[s]) fail($sformatf("static channel: symbol %0d without time interpolation", s));
+      if (chosen_linear == linear_before) fail("static channel: no symbol in linear mode");
+      $display("static channel: %0d of %0d data symbols without time interpolation",
+               chosen_none - none_before, frame.num_data);
+
+      $display("automatic time interpolation, two paths fading apart, N = %0d", N_MAX);
+      path_doppler[0] = 0.35;
+      path_doppler[1] = -0.35;
+      forget_reports();
+      none_before = chosen_none;
+      frame = new_frame($clog2(N_MAX), GUARD_1_16, 1'b1, 14, 2, 3);
+      seed_frame(frame);
+      run_frame(frame, 2);
+      if (chosen_none == none_before) fail("fading channel: no symbol without time interpolation");
+
+      // two equal paths N/8 apart alias over the pilots of one symbol; no symbol is
+      // marked, so the time level is measured and only the gate holds linear mode
+      $display("automatic time interpolation, two equal paths N/8 apart, fading, N = %0d", N_MAX);
+      snr_low = '0;
+      phase_jump = '1;
+      path_delay[1] = real'(N_MAX / 8);
+      for (int a = 0; a < MAX_ANT; a++) begin
+        path_re[a][1] = path_re[a][0];
+        path_im[a][1] = -path_im[a][0];
+      end
+      forget_reports();
+      none_before = chosen_none;
+      frame = new_frame($clog2(N_MAX), GUARD_1_8, 1'b0, 14, 2, 3);
+      seed_frame(frame);
+      run_frame(frame, 2);
+      if (chosen_none != none_before) fail("long echo: frequency only chosen");
+      snr_low = 16'h0600;
+      phase_jump = 16'h2000;
+      path_doppler[0] = 0.0;
+      path_doppler[1] = 0.0;
+      noise_sigma = 0.0;
+      $display("automatic choice: %0d data streams linear, %0d frequency only", chosen_linear,
+               chosen_none);
+    end
 
     // noise
     $display("noise, N = %0d", N_MAX);
