@@ -568,7 +568,7 @@ lies where the receiver places it.
        dropout_1024_slip_tail_jump (jump, then a slip from 20 before), and
        dropout_1024_zeros_next_preamble and dropout_256_zeros_next_preamble
        (a signal dropout from B's guard start), and dropout_256_slip_hidden
-       (from 55 before F's end, so that B's preamble is hidden while F's
+       (from 10 before F's end, so that B's preamble is hidden while F's
        last mark stays good)
      - as the dropout run, and with ``+require_erased`` every data symbol of F
        whose window holds samples from after the slip leaves as erasures or
