@@ -860,13 +860,27 @@ when this table was written. Failing runs stay in the lists and are named in
        zeros_preamble_1024_early
      - pass
      - B is rejected, except in zeros_preamble_256_early, where it is
-       delivered with no bit error. F and C are delivered whole, with no
-       erasure: the tail check erases F's last symbol only on evidence of
-       lost samples, which zeros do not give. Where the
-       zeros reach F's last window (14 of its 256 samples, or 32 and 64 of
-       1,024), that symbol keeps a good mark and carries 37 of 4,904, 21 of
-       19,688 and 94 of 19,688 16QAM bit errors over the run, above the
-       1e-3 limit, which is why the ``_early`` runs do not judge it
+       delivered with no bit error. F and C are delivered whole. Where the
+       zeros reach F's last window (14 of its 256 samples, or 32 of 1,024),
+       the tail zero flag erases that symbol. Before the flag, the
+       zeros_preamble_256_early run judged it and failed with 16 bit errors
+       in its 704 16QAM bits under a good mark
+   * - acq_edge_256, acq_edge_1024
+     - pass
+     - the frames taken at -E and +E show the pilot SNR of those taken with
+       no error (per symbol, N = 256: 25.7 to 30.9 dB against 24.9 to
+       29.7 dB, N = 1024: 26.3 to 28.7 dB against 26.4 to 28.4 dB), with no
+       erasure and no bit error. Before the seed job they
+       failed with a mean pilot SNR of 13.7 to 18.6 dB (N = 256) and 18.9 to
+       20.4 dB (N = 1024) against 27.6 and 27.2 dB
+   * - hold_input_stop_256, hold_guard_change_256, hold_frame_write_1024,
+       hold_dp_reset_256
+     - pass
+     - with the input stopped, F's last symbol leaves 2,612 clocks after the
+       stop (symbol period 2,176 clocks). hold_frame_write_1024 failed on a
+       model difference until the text fixed that a take changes N + G for
+       the watch and that the end of a transmission comes before a missed
+       frame in one clock
    * - boundary_stall_512_output, boundary_stall_512_preamble
      - pass
      -
