@@ -590,7 +590,9 @@ bool RxSequencer::expected_job(FftJob &job) const {
       job.ctx.num_data = 0;
       return true;
     case SEED_JOB:
+      // symbol 1 marks the seed block for the pilot estimator
       job.kind = KIND_PREAMBLE;
+      job.sym = 1;
       job.start = frame_.refined - static_cast<uint32_t>(frame_.g / 8);
       job.ctx.constellation = 0;
       job.ctx.num_data = 0;
