@@ -27,6 +27,9 @@ The unit is made of these modules in ``rtl/chest``:
    * - ``lgn_pilot_write``
      - FFT snoop, preamble store, seed walk, scale, alignment and ramp of
        every stored value, registered memory write
+   * - ``lgn_pilot_flatness``
+     - flatness bit and frequency level of the seed for the choice of time
+       interpolation
    * - ``lgn_pilot_book``
      - bookkeeping of the pilot memory per bank
    * - ``lgn_pilot_interp``
@@ -36,7 +39,8 @@ The unit is made of these modules in ``rtl/chest``:
    * - ``lgn_pilot_freq``
      - frequency interpolation, output ramp and output queue
    * - ``lgn_pilot_plan``
-     - per-phase plan of a stream: entries, weights and phase corrections
+     - choice of time interpolation and per-phase plan of a stream:
+       entries, weights and phase corrections
    * - ``lgn_pilot_report``
      - per-symbol report: mark queue, report walk, phase advance and step,
        report register
@@ -219,7 +223,7 @@ Bookkeeping
        signed
    * - ``time_level``, ``time_valid``
      - X of Choice of time interpolation, 16 bits signed, and whether a
-       report has set it
+       report has set it, one value for both banks
 
 The time of an entry is its tag, or -1 for the seed, the preamble's place
 one symbol period before the signaling symbol. A pilot whose time is before
@@ -228,8 +232,9 @@ symbol at or after ``jump_sym``.
 
 The seed walk resets the bank: tag[p][1] = p - 4 with the seed flag,
 tag[p][0] = p - 8, newest[p] = 1, ``reported`` = -1 and every other
-field 0. ``freq_flat`` and ``freq_level`` take the values of its seed when
-the walk ends. Each report of symbol s with pilot phase q, written into entry e, sets
+field 0 but ``time_level`` and ``time_valid``, which it keeps.
+``freq_flat`` and ``freq_level`` take the values of its seed when the walk
+ends. Each report of symbol s with pilot phase q, written into entry e, sets
 tag[q][e] = s, clears seed[q][e], sets ``reported`` = s and
 ``advance[s mod 8]``, and when the symbol is good also newest[q] = e,
 newest_cpe[q] and ``rate`` to its ``cpe``. A jump sets the jump fields,
@@ -238,9 +243,11 @@ also sets newest[q] = e with newest_cpe[q] = 0 and ``rate`` = 0, so the
 prediction starts again after the jump. A symbol marked for its SNR leaves
 newest[q] on the previous good pilot, which the next pilot of phase q does
 not overwrite. A report that qualifies for the time level (see Per-symbol report)
-with level x sets ``time_level`` to x when ``time_valid`` is 0, and
-otherwise to ``time_level`` + ((x - ``time_level``) >> 1), the difference
-taken in 17 bits, and sets ``time_valid``. A hardware reset sets
+with level x sets ``time_level`` of both banks to x when ``time_valid`` is
+0, and otherwise to ``time_level`` + ((x - ``time_level``) >> 1), the
+difference taken in 17 bits, and sets ``time_valid`` of both banks. The
+level describes the channel rather than the frame, so it carries over from
+one frame to the next and serves a frame's first symbols. A hardware reset sets
 ``reported`` to 255 and every other field to 0, so a request made before any
 seed is taken at once. ``clear`` leaves the bookkeeping as it is.
 
@@ -288,8 +295,10 @@ both components, with r_w = S(j) - ((S(j-2w) + S(j+2w)) >> 1) taken in 18
 bits and abs() as magnitude, it sums A_w = sum of abs(r_w) and
 B_w = sum of abs(S(j)). Then
 
-  flat = (B_1 > 0 and 2 (L(A_1) - L(B_1)) < -1024),
-  F = 2 (L(A_2) - L(B_2)) - 1024, or 32767 when B_2 = 0,
+  flat = (B_1 > 0 and 2 (L(A_1) - L(B_1)) < -512),
+  F = max(2 (L(A_2) - L(B_2)) - 1024, 2 (L(A_1) - L(B_1)) - 768),
+
+the second term taken only when B_1 > 0, and F = 32767 when B_2 = 0,
 
 with L() of Per-symbol report and L(0) = 0. The sums of magnitudes stand
 in for the sums of squares, so neither needs a multiplier. Both are in the
@@ -361,12 +370,15 @@ base-2 logarithms in 1/256 (Q8), formed with L() of Per-symbol report.
   the error that frequency interpolation over the pilots of one symbol
   makes at its worst carrier. An echo of relative power p at a delay of tau
   samples gives about p (1 - cos(12 pi tau / N))^2. The bit ``flat`` says
-  that it is more than 12 dB (1024) below the estimate, which an echo that
-  the pilots of one symbol alias does not allow. Measured over 12 carriers
+  that it is more than 6 dB (512) below the estimate, which an echo that
+  the pilots of one symbol alias does not allow unless it is weak. Measured over 12 carriers
   the deviation holds the preamble's noise in full, so F is measured over
   24 carriers, where a short echo deviates 16 times as much and the noise
   no more, and divided by 16 (less 1024), which leaves the noise 12 dB
-  down.
+  down. An echo longer than about N/48 samples turns too far over 24
+  carriers for that scale, so F is at least the 12-carrier deviation
+  divided by 8 (less 768). At N = 256 an echo of 8 samples would otherwise
+  be underrated by about 17 dB.
 * The time level X is kept from the reports (see Per-symbol report). It is
   the power of a carrier's change over four symbol periods relative to the
   power of its pilots, taken as the larger of the change after the common
@@ -381,12 +393,12 @@ mode gives (table under Plan) and from it the term e_p:
    * - case of phase p in linear mode
      - e_p
    * - interpolation with T_n - T_o = 4, d = s - T_o
-     - 2 x + I4[d], I4 = -724, -512, -724 for d = 1, 2, 3
+     - 2 x + I4[d], I4 = -1748, -1536, -1748 for d = 1, 2, 3
    * - interpolation with T_n - T_o = 8, d = s - T_o
-     - 2 x + I8[d], I8 = -99, 300, 464, 512, 464, 300, -99 for
+     - 2 x + I8[d], I8 = -1123, -724, -560, -512, -560, -724, -1123 for
        d = 1 .. 7
    * - extrapolation, d = s - T_n
-     - 2 x + X3[d], X3 = -347, 300, 713 for d = 1, 2, 3
+     - 2 x + X3[d], X3 = -1371, -724, -311 for d = 1, 2, 3
    * - backward hold, h = T_n - s
      - x + H[min(h, 8)]
    * - forward hold, h = s - t_h >= 1, not bridged
@@ -395,20 +407,29 @@ mode gives (table under Plan) and from it the term e_p:
    * - interpolation with d = 0, forward hold with h = 0, or bridged
      - no term
 
-The tables are round(256 log2(v)) of the squared error of each case
-relative to the change that the level X measures. For a hold, v = h^2 / 16,
-the error of a channel that turns at a constant rate. For an interpolation
-over D symbols, v = d^2 (D - d)^2 / 64, and for an extrapolation
-v = d^2 (d + 4)^2 / 64, which is 16 times the constant-rate value
-(d^2 (D - d)^2 / 1024). The factor was set from the runs of ``make
-mer-ci`` (mer_ti_ci_*), because under Rayleigh fading, and once the
-advance over four periods nears half a turn and X stops growing, the
-constant-rate value underrates the interpolation error by 10 dB and more.
-A linear error term (holds) grows with x and a quadratic one with 2 x, so
-a channel that changes slowly favours interpolation and penalizes holds
-far less than fast fading does.
+The tables are round(256 log2(v)) of the squared error of each case on a
+channel that turns at a constant rate, relative to the change that the
+level X measures: d^2 (D - d)^2 / 1024 for an interpolation over D
+symbols, d^2 (d + 4)^2 / 1024 for an extrapolation and h^2 / 16 for a
+hold. A linear error term (holds) grows with x and a quadratic one with
+2 x, so a channel that changes slowly favours interpolation and penalizes
+holds far less than fast fading does.
 
-E_t is the largest e_p, 18 bits signed. The symbol takes mode none when
+A further term covers the common phase of single symbols, which holds
+correct symbol by symbol but interpolated columns do not. With m the
+largest abs(wrap16(``advance[k]`` - ``rate``)) over the k = 0 .. 7 whose
+``advance_ok[k]`` is set (0 when none is), sign-extended to 17 bits, the
+term is
+
+  e_J = 2 L(m) - 6834,
+
+256 log2(eps^2) for a step of eps radians (6834 is 512 (16 - log2(2 pi)),
+rounded). It counts only when some phase has a term. Intercarrier
+interference from Doppler turns each symbol by its own small angle, which
+grows with the Doppler and with N, and a linear interpolation over four
+symbols leaves it in full.
+
+E_t is the largest e_p, or e_J when that is larger, 18 bits signed. The symbol takes mode none when
 all of these hold, and linear otherwise:
 
 * the time level is valid (``time_valid``),
@@ -419,18 +440,100 @@ all of these hold, and linear otherwise:
 The flatness bit keeps mode none from a channel whose echoes the pilots of
 one symbol cannot resolve. Two equal paths 50 samples apart at N = 512
 give a deviation near +0.8 (in log2) over 12 carriers, and an echo 6 dB
-down at N/12 about -0.3, so both stay linear at any Doppler. The margin of
+down at N/12 about -0.3, so both stay linear at any Doppler. An echo at
+N/12 passes the bit from about 12 dB down, and its error in frequency-only
+mode (about 4 p) is then near -6 dB. The bit is not set tighter because
+intercarrier interference at 1.6 kHz and N = 1024 alone puts the
+deviation near -1000. The margin of
 256 (a factor of 2) keeps linear mode where the two errors are close,
 because linear interpolation averages two pilots and so carries less
 noise. The preamble's noise enters the flatness bit, so at a preamble SNR
-below about 12 dB every symbol stays in linear mode. An echo near N/6 or
+below about 6 dB every symbol stays in linear mode. An echo near N/6 or
 N/3 samples, which only the 1/4 guard allows, turns by a whole cycle over 6
 carriers and is not seen, and one near N/24 turns by a whole cycle over 24
 carriers, so F misses it and only the flatness bit, which sees it, guards
 against it.
 
-The mode is fixed in the plan's first two clocks, before the cases of the
-table under Plan are formed, whatever ``time_interp`` is.
+The mode is fixed in the plan's first three clocks, before the cases of
+the table under Plan are formed, whatever ``time_interp`` is.
+
+The choice was measured against both forced settings on the runs
+mer_ti_ci_* of ``make mer-ci`` (16QAM at 20 dB, two antennas, two paths
+with an echo of up to 8 samples at -6 to -10 dB, each path Rayleigh-faded
+at the given Doppler, pilot-only estimation, 6 frames of 32 data symbols,
+one seed per row). The figures are the design's post-equalizer MER over the
+measured frames.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - Doppler
+     - frequency only
+     - linear
+     - automatic
+   * - 256
+     - 0
+     - 21.40 dB
+     - 21.85 dB
+     - 21.85 dB
+   * - 256
+     - 500 Hz
+     - 17.44 dB
+     - 19.24 dB
+     - 18.83 dB
+   * - 256
+     - 1.6 kHz
+     - 10.31 dB
+     - 10.23 dB
+     - 10.06 dB
+   * - 512
+     - 0
+     - 21.48 dB
+     - 21.75 dB
+     - 21.75 dB
+   * - 512
+     - 500 Hz
+     - 17.93 dB
+     - 17.66 dB
+     - 17.84 dB
+   * - 512
+     - 1.6 kHz
+     - 15.03 dB
+     - 7.46 dB
+     - 15.05 dB
+   * - 1024
+     - 0
+     - 20.87 dB
+     - 21.10 dB
+     - 21.09 dB
+   * - 1024
+     - 500 Hz
+     - 17.82 dB
+     - 14.11 dB
+     - 17.76 dB
+   * - 1024
+     - 1.6 kHz
+     - 9.85 dB
+     - -0.41 dB
+     - 9.85 dB
+
+The automatic choice is within 0.3 dB of the better forced setting in
+every row but N = 256 at 500 Hz, where it is 0.41 dB short. There, on runs
+of 7 and 8 symbols of two frames, the frequency level passes an echo whose
+frequency-only error is 2 to 5 dB above linear interpolation's, because the
+12-carrier deviation is discounted by 8 for the preamble's noise. At
+1.6 kHz and N = 256 the rows hold 3 frames, as the others lost their
+headers. On the design review's run mer_dr17_512 (two equal paths 50
+samples apart, N = 512, guard 1/8, 1.6 kHz) the automatic output equals the
+linear one beat for beat, and on mer_dr18_1024 (frames of 5 data symbols at
+N = 1024 and 276 Hz) the automatic choice gives 17.87 dB against 17.87 dB
+for frequency only and 15.69 dB for linear. The automatic column was run on
+cb83806 of the pilot estimator's branch. The forced columns were run
+earlier on the same branch, the N = 512 rows and N = 1024 at 1.6 kHz before
+the seed block of the Preamble seed section was merged, so those rows may
+differ in frames whose first preamble window lay outside the cyclic
+prefix.
 
 Plan
 ~~~~
@@ -560,7 +663,7 @@ that drives the port).
      - 1 for c = K - 1
 
 The stream runs at one carrier per clock while ``chest_ready`` is high and
-stalls with it. The first beat is presented 58 to 61 clocks after the
+stalls with it. The first beat is presented 59 to 62 clocks after the
 request is taken (the bias sum takes one clock per advance), and about 20
 clocks later for each phase that the plan turns. Pilot writes of a later
 FFT block can take a memory clock, which delays the stream by at most that
@@ -1040,6 +1143,12 @@ and c, two accumulators, the log and choice stages, and about 60 for the
 wider operands, products and sums) and about 160 to the plan and the
 anchor path (the bias sum, its product and the wider time weights), and no
 synthesis has counted them yet.
+
+The choice of time interpolation adds about 900 registers, counted from
+the RTL: the flatness walk's four previous values per antenna, its terms
+and four sums (about 650), the plan's four error terms, the levels of both
+banks' bookkeeping and the report's rotation level. No synthesis has
+counted them yet.
 
 The angles of the report, three per symbol, go through one iterative
 vectoring stage in place of an 18-stage pipeline, which saves about 640

@@ -567,7 +567,9 @@ lies where the receiver places it.
        from 132 and 60 before),
        dropout_1024_slip_tail_jump (jump, then a slip from 20 before), and
        dropout_1024_zeros_next_preamble and dropout_256_zeros_next_preamble
-       (a signal dropout from B's guard start)
+       (a signal dropout from B's guard start), and dropout_256_slip_hidden
+       (from 10 before F's end, so that B's preamble is hidden while F's
+       last mark stays good)
      - as the dropout run, and with ``+require_erased`` every data symbol of F
        whose window holds samples from after the slip leaves as erasures or
        not at all, with ``+reject_next`` B is not acquired, and with
@@ -756,12 +758,15 @@ most G/2, and a periodic part reaching N/2 ahead of the useful part adds a
 second copy of the cross-correlation's reference. The detector's own
 placement is covered by the e2e, cfo and detection runs.
 
-``make dropout`` runs the dropout test with random placement on six seeds
-(``RUNS=n`` changes it) for every combination of N = 256 and 1024 (guard
-1/16), both forms, one and two antennas, and with and without the absorbed
-stall, and prints the worst delay to the flag, the worst frames to a correct
-header and the number of frames that a detection in holdover ended early, for
-each combination and overall. It fails when a run fails,
+``make dropout`` runs the dropout test on three seeds (``RUNS=n`` changes
+it) for every combination of N = 256, 512 and 1024 (guard 1/16), both forms,
+two placements, one and two antennas, and with and without the absorbed
+stall, 144 runs in all. The placement is random over frame F
+(``+place=random``) or random over F's last data symbol and B's preamble
+(``+place=end``), where a slip can hide B's preamble and a signal dropout can
+spoil it. The script prints the worst delay to the flag, the worst frames to
+a correct header and the number of frames that a detection in holdover ended
+early, for each combination and overall. It fails when a run fails,
 when a run gives no figure, or when a worst figure is past its limit.
 
 ``make lock-mer`` runs the sco and bad_symbol tests with the equalizer probe
@@ -855,13 +860,27 @@ when this table was written. Failing runs stay in the lists and are named in
        zeros_preamble_1024_early
      - pass
      - B is rejected, except in zeros_preamble_256_early, where it is
-       delivered with no bit error. F and C are delivered whole, with no
-       erasure: the tail check erases F's last symbol only on evidence of
-       lost samples, which zeros do not give. Where the
-       zeros reach F's last window (14 of its 256 samples, or 32 and 64 of
-       1,024), that symbol keeps a good mark and carries 37 of 4,904, 21 of
-       19,688 and 94 of 19,688 16QAM bit errors over the run, above the
-       1e-3 limit, which is why the ``_early`` runs do not judge it
+       delivered with no bit error. F and C are delivered whole. Where the
+       zeros reach F's last window (14 of its 256 samples, or 32 of 1,024),
+       the tail zero flag erases that symbol. Before the flag, the
+       zeros_preamble_256_early run judged it and failed with 16 bit errors
+       in its 704 16QAM bits under a good mark
+   * - acq_edge_256, acq_edge_1024
+     - pass
+     - the frames taken at -E and +E show the pilot SNR of those taken with
+       no error (per symbol, N = 256: 25.7 to 30.9 dB against 24.9 to
+       29.7 dB, N = 1024: 26.3 to 28.7 dB against 26.4 to 28.4 dB), with no
+       erasure and no bit error. Before the seed job they
+       failed with a mean pilot SNR of 13.7 to 18.6 dB (N = 256) and 18.9 to
+       20.4 dB (N = 1024) against 27.6 and 27.2 dB
+   * - hold_input_stop_256, hold_guard_change_256, hold_frame_write_1024,
+       hold_dp_reset_256
+     - pass
+     - with the input stopped, F's last symbol leaves 2,612 clocks after the
+       stop (symbol period 2,176 clocks). hold_frame_write_1024 failed on a
+       model difference until the text fixed that a take changes N + G for
+       the watch and that the end of a transmission comes before a missed
+       frame in one clock
    * - boundary_stall_512_output, boundary_stall_512_preamble
      - pass
      -
@@ -1903,7 +1922,10 @@ in that clock.
      - pair start + N + 1 has been presented, the slot counts as free in the
        clock before, a preamble job has no job outstanding and no queued
        symbol of its parity, a data job in a holdover ending ends before the
-       detection
+       detection. After a cross-correlation whose offset lies outside 0 to
+       G the next job is the seed job (preamble kind, window at p - G/8),
+       and the signaling job is accepted no earlier than three clocks after
+       the seed job's completion
    * - slot descriptor (slot)
      - every field, written with the job
      -
@@ -1916,7 +1938,7 @@ in that clock.
        verdict
      - the symbol is at the head of the pass queue, transformed and
        reported, the report of symbol min(s + 1, L) is in, and with
-       TIME_INTERP that of min(s + 3, L) (the last transformed symbol for a
+       TIME_INTERP not 0 that of min(s + 3, L) (the last transformed symbol for a
        cut frame). The last data symbol of a frame that was not cut, with a
        good mark, is not decided while the lock supervisor model's tail wait
        is high. A first pass is
@@ -2691,22 +2713,27 @@ clock.
 
 The model holds the four states with the decision table of the Sequencer
 document, whether lock is held, the bad and good runs with the recovery
-start, the latest mark, the drop and pause runs with the drop's start and
-hit index, the quiet limit, and the missed-frame watch with its gap and
-quiet counts. A loss of lock is declared only while lock is held, from the
+start, the latest mark, the drop, pause and dip runs with the drop's start
+and hit index, the quiet limit, the stop record (the first pair after 512
+clocks or more with none), the tail zero and tail stop flags, and the missed-frame watch
+with its gap and quiet counts and its dip and candidate flags. A loss of lock is declared only while lock is held, from the
 union of its causes in the decision clock (bad run, phase jump, failed
 header, input power drop, slipped timeline, missed frame and a bad mark
 while the watch runs). The slipped timeline is the early flag of the
 sequencer, which places the candidate's refined position more than 16
 samples before the end by count of the last frame with a good header, or
 the moved flag of a candidate passed (p + 64 < E + G). A missed frame is
-declared by the gap count of 7P/2. The model also keeps the tail check of
-the Sequencer document: the tail wait (watch running, lock held, and
-neither 9P/2 pairs after the pair of the watch's start nor 8P clocks
-without a pair reached) and the verdict, set when the watch stops with
-evidence of lost samples (an intruding candidate, a loss with the
+declared by the gap count of 7P/2, or of 5P/2 once a stop counts for the
+last frame and no candidate is in flight, and never in a clock in which the
+transmission ends. P is N + G of the last candidate taken, from the
+supervisor's decision clock of its take strobe. The model also keeps the
+tail check of the Sequencer document: the tail wait (watch running, lock
+held, and neither 9P/2 pairs after the pair of the watch's start nor 8P
+clocks without a pair reached) and the verdict, set when the watch stops
+with evidence of lost samples (an intruding candidate, a loss with the
 slipped-timeline cause, or a missed frame when no candidate was taken
-during the watch or one was taken with its coarse position before E),
+during the watch or one was taken with its coarse position before E) while
+the dip flag is clear or a stop counts, or with the tail zero or tail stop flag set,
 each recorded with the clock it holds from. The
 sequencer model reads ``holdover()``, ``latest_mark_bad()``,
 ``detection_ends_frame()``, ``tail_wait()`` and ``tail_verdict()`` through
@@ -2787,10 +2814,9 @@ Known issues of the lock supervisor model
 * ``holdover()``, ``latest_mark_bad()`` and ``detection_ends_frame()`` lag
   the port by up to one input sample period, because the model runs behind
   the front end model.
-* The N + G of the quiet limit and the missed-frame watch is that of the
-  last candidate that passed the cross-correlation, not of the last one
-  taken. The two differ only when a rejected candidate was taken at another
-  search size.
+* The take strobe is the model's clock of the detection leaving the queue,
+  and the supervisor decides on it in the next clock. The candidate flag and
+  N + G of the watch follow it from there.
 
 Results of the lock supervisor model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2869,8 +2895,11 @@ flatness and the frequency level are formed on the preamble's own spectrum
 at the even columns, over 12 and over 24 carriers, the time level from the
 pilots of each symbol four symbols apart, as the larger of their change
 after the common phase and the square of that phase advance, on the
-antenna with the larger pilot power, and the error terms are the base-2
-logarithms of the ratios of the table there.
+antenna with the larger pilot power, carried over from one frame to the
+next, the largest single-symbol step of the common phase from the advance
+from the previous symbol's own-pilot estimate less a quarter of the
+advance over four symbols, and the error terms are the base-2 logarithms
+of the ratios of the table there.
 A symbol that takes frequency interpolation only gets the estimate of
 ``--time-interp 0``.
 
@@ -3025,7 +3054,7 @@ iterations, with T = 0, 1 and 2 on one seed per case, and the design
 review's runs mer_dr17_512_ti1 and _ti2 (two equal paths 50 samples apart,
 guard 1/8, 1.6 kHz) and mer_dr18_1024_ti0 to _ti2 (276 Hz, frames of 5 data
 symbols). Each run is compared with the floating-point receiver at its own
-setting as above. A case fails when its automatic run is more than 1.0 dB
+setting as above. A case fails when its automatic run is more than 0.3 dB
 below the better of its forced runs. The dr17 case also fails when the
 model's count of data symbols in frequency-only mode, which equals the
 design's stream by stream, is not 0, and the dr18 case when the last data
