@@ -134,12 +134,13 @@ XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard) {
     if (ratio[j] > ratio[peak]) peak = j;
   }
 
-  // a path ahead of the peak needs twice the peak's margin over an uncorrelated input
+  // a path more than G/2 ahead of the peak needs twice the peak's margin over an uncorrelated input
   int threshold = cfg_.det.xcorr_threshold;
   int first_path = peak;
   for (int j = std::max(0, peak - guard_samples); j < peak; j++) {
     bool near_peak = threshold == 0 || ratio[j] >= ratio[peak] + log2_of(threshold) - 2048;
-    if (near_peak && ratio[j] >= kEarlyPathLevel) {
+    int floor = j >= peak - guard_samples / 2 ? kAcceptLevel : kEarlyPathLevel;
+    if (near_peak && ratio[j] >= floor) {
       first_path = j;
       break;
     }
