@@ -2905,7 +2905,11 @@ difference near 0.01 rad, which checks the frame of reference.
 
 Ideal channel knowledge gains 1.41, 1.22 and 1.40 dB over the better
 pilot-only estimate, against the 1.5 dB that the requirements ask of
-re-estimation.
+re-estimation. On the six frames of each short gain run of ``make mer-ci``
+(merged design) it gains 1.42, 1.55 and 1.33 dB, where the design gains
+1.44, 1.45 and 0.92 dB and the floating-point receiver 1.39, 1.48 and
+1.87 dB. At N = 1024 the floating-point receiver's soft symbols pass the
+ideal MER there (11.33 against 10.79 dB).
 
 The MER with ideal channel knowledge is the reference for re-estimation.
 It is the MER of this receiver's own one-tap equalizer with no estimation
@@ -3007,6 +3011,35 @@ model's count of data symbols in frequency-only mode, which equals the
 design's stream by stream, is not 0, and the dr18 case when the last data
 symbol's MER with the automatic choice is more than 1.0 dB below the
 frame's other symbols.
+
+.. list-table:: Design MER in dB with TIME_INTERP = 0, 1 and 2, pilot-only estimation, ``make mer-ci`` on the merged design
+   :header-rows: 1
+
+   * - N
+     - 0 Hz
+     - 500 Hz
+     - 1.6 kHz
+   * - 256
+     - 21.40, 21.85, 21.85
+     - 17.43, 19.24, 18.83
+     - 10.31, 10.22, 10.06 (3 frames)
+   * - 512
+     - 21.48, 21.75, 21.75
+     - 17.93, 17.65, 17.84
+     - 15.08, 7.54, 15.08 (5 frames)
+   * - 1024
+     - 20.87, 21.10, 21.09
+     - 17.82, 14.11, 17.76
+     - 9.83, -0.41, 9.83
+
+The automatic choice is within 0.3 dB of the better forced setting in
+every case but N = 256 at 500 Hz (0.41 dB). In the dr17 runs no data symbol
+took frequency interpolation only, and in the dr18 runs the last data
+symbol's MER with the automatic choice is 17.88 dB against 17.86 dB for the
+frames' other symbols (13.22 against 16.61 dB with linear interpolation
+forced). Every model comparison of these runs is equal. The runs at
+1.6 kHz with N = 256 and 512 and the dr17 runs lose frames after losses of
+lock, and are listed in ``dv/known_failures.txt``.
 
 .. list-table:: Post-equalizer MER in dB, static channels, ``make mer``
    :header-rows: 1
