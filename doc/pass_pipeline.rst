@@ -941,21 +941,80 @@ review (Soft symbols after a poor estimate): the noise variance is 0.01 on each 
 estimate stream is the channel plus a complex Gaussian error of variance
 0.06, so the first pass's soft symbols are overconfident.
 
-.. list-table:: Results (seeds 1 to 13)
+.. list-table:: Results (seeds 1 to 13, ``make test ONLY=unit.pass_pipeline`` and the same testbench on seeds 2 to 13)
    :header-rows: 1
 
    * - check
      - result
    * - bit-exact combiner, demapper, output and soft values
      - no mismatch
-   * - bit-exact estimate writes, 88,000 to 102,000 per seed
+   * - bit-exact estimate writes and next-pass noise variances, 109,000 to 123,000 writes per seed
      - no mismatch
-   * - floating-point checks, 133,000 to 156,000 carriers per seed
+   * - floating-point checks, 161,000 to 184,000 carriers per seed
      - no mismatch
    * - combined MER, noise variances 0.01 and 0.1
      - 20.28 to 20.50 dB (limit 19.91 dB)
-   * - random start state of the pipeline
-     - passes (seed 13)
+   * - held estimate, wrong decisions' soft-symbol variance against the
+       descriptor's noise variance alone
+     - 1.74 times or more (limit 1.25)
+   * - ``unit.pass_held``, variance of a later pass against half the true
+       error (seed 1)
+     - below it in 20 of 144 passes (known failure)
+
+The random start state of the pipeline, checked on the design with
+decisions, was not run again on the soft re-estimation.
+
+Iteration gain
+~~~~~~~~~~~~~~
+
+The gain runs of ``make mer-ci`` (``mer_gain_ci_*``: 16QAM, 20 dB per
+antenna, two paths fading independently at 1.6 kHz, guard 1/16, six frames
+of 32 data symbols) were run on this pipeline with the rest of the receiver
+as on the main line. The gain is taken against the better pilot-only
+setting, which is the one without time interpolation at every N. MER is in
+dB, design against the floating-point receiver on the same samples.
+
+.. list-table:: Gain runs, ``make mer ONLY=mer_gain_ci_``
+   :header-rows: 1
+
+   * - run
+     - N = 256
+     - N = 512
+     - N = 1024
+   * - three iterations, no time interpolation
+     - 18.38 / 18.42
+     - 16.84 / 16.80
+     - 10.42 / 11.33
+   * - three iterations, time interpolation
+     - 17.80 / 17.48
+     - 13.23 / 13.38
+     - 1.04 / 0.91
+   * - pilots only, no time interpolation
+     - 16.93 / 17.03
+     - 15.39 / 15.32
+     - 9.50 / 9.46
+   * - pilots only, time interpolation
+     - 14.69 / 14.77
+     - 8.56 / 9.00
+     - -0.38 / -1.52
+   * - iteration gain over the better pilot-only setting
+     - +1.44 / +1.39
+     - +1.45 / +1.48
+     - +0.92 / +1.87
+   * - iteration gain over the other pilot-only setting
+     - +3.69 / +3.65
+     - +8.28 / +7.80
+     - +10.80 / +12.85
+
+With decisions in place of soft symbols the same runs gained +1.21, +1.21
+and +0.61 dB. No setting reaches 1.5 dB, and ideal channel knowledge stays
+below it on the longer frames of ``make reest-study`` (see Choice of the
+algorithm). At N = 1024 the design gains about 1 dB less than the
+floating-point receiver. Their pilot-only estimates differ per symbol by up
+to 6 dB either way there, and the design's passes recover less of its
+weak symbols. A per-symbol noise variance from the pilots in place of the
+preamble's in the floating-point receiver raises its MER (11.69 dB), so the
+noise source is not the cause. The cause was not found.
 
 Known limitations
 -----------------
