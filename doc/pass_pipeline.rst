@@ -416,12 +416,12 @@ over the antennas' common weights, so one reciprocal per carrier serves
 every antenna. The carrier's own value is left out of its window, so that
 its soft symbol is not fed back into its own equalization.
 
-Each pass also measures the mean squared error of the estimate it writes,
-at the pilot carriers, and sets the noise variance of the next pass from
-it (see Noise variance of a pass). A poor estimate therefore raises the
-variance that the demapper of the next pass uses, which lowers the LLRs
-and widens the variance of the soft symbols, so wrong decisions of a poor
-first estimate do not pull with full weight in later passes.
+Each pass also measures, at the pilot carriers, the mean squared error of
+an estimate from its soft symbols alone, and sets the noise variance of the
+next pass from it (see Noise variance of a pass). Wrong decisions made on a
+poor estimate therefore raise the variance that the demapper of the next
+pass uses, which lowers the LLRs and widens the variance of the soft
+symbols, so they do not pull with full weight in later passes.
 
 Soft symbol and weights
 ~~~~~~~~~~~~~~~~~~~~~~~
