@@ -625,7 +625,9 @@ choice of time interpolation. Finding 19, below, concerns re-estimation.
        estimate it follows, which fails in 20 of 144 passes (a known
        failure). Top-level tests bad_symbol_held_1024_it0 and
        bad_symbol_held_1024_it3 (held neighbours of a bad symbol at 276 Hz,
-       with and without iterations)
+       with and without iterations) pass, and in ``make lock-mer-ci`` the
+       held neighbours measure 28.06 dB with three iterations against
+       26.71 dB without
 
 Detector level table
 --------------------
