@@ -528,10 +528,9 @@ linear one beat for beat, and on mer_dr18_1024 (frames of 5 data symbols at
 N = 1024 and 276 Hz) the automatic choice gives 17.87 dB against 17.87 dB
 for frequency only and 15.69 dB for linear. The automatic column was run on
 cb83806 of the pilot estimator's branch. The forced columns were run
-earlier on the same branch, the N = 512 rows and N = 1024 at 1.6 kHz before
-the seed block of the Preamble seed section was merged, so those rows may
-differ in frames whose first preamble window lay outside the cyclic
-prefix.
+earlier on the same branch, partly before the seed block of Preamble seed
+was merged, and the N = 512 rows and N = 1024 at 1.6 kHz run again on
+24ed0d2 gave the same MER to within 0.03 dB.
 
 Plan
 ~~~~
