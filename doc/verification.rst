@@ -579,6 +579,36 @@ lies where the receiver places it.
      - the record of F's end has lapsed D + 2 (N + G) after it (a
        hierarchical check of the sequencer's boundary part), F and B
        delivered, the counters, events and lock state right
+   * - hold_input_stop_256
+     - N = 256, guard 1/16, QPSK. A (L = 3) and F (L = 4) back to back, the
+       input stopped from 8 samples after F's end for four symbol periods,
+       then 3,000 samples of silence and C (L = 3)
+     - F's last symbol leaves as data within two symbol periods of the
+       input's stop and before it resumes (the hold ends after 8 (N + G)
+       clocks without a pair), A, F and C delivered whole, no loss of lock
+   * - hold_guard_change_256
+     - N = 256. F (QPSK, L = 5, guard 1/16), B (16QAM, L = 4, guard 1/4) and
+       C (QPSK, L = 3, guard 1/16) back to back, FRAME written with the next
+       frame's guard at the start of F's and B's data symbol 2
+     - every frame delivered whole with no erasure, no loss of lock and no
+       false alarm
+   * - hold_frame_write_1024
+     - A (L = 3) and F (L = 4) at N = 1024, 600 samples of silence, B
+       (L = 4) and, after 3,000 samples, C (L = 2) at N = 256, guard 1/16.
+       FRAME is written for N = 256 100 samples after F's end, while F's
+       last symbol is held
+     - every frame delivered whole with no erasure, no loss of lock and no
+       false alarm. The watch keeps F's N + G until B is taken and B's from
+       then on, so the pause ends the transmission at B's take and F's last
+       symbol leaves as data (compared with the lock supervisor model)
+   * - hold_dp_reset_256
+     - N = 256, QPSK. A (L = 3), F (L = 4), then noise at the signal's power
+       for four symbol periods, so that no pause is seen, silence, B
+       (L = 3) and C (L = 2). A datapath reset is written once F's symbol 3
+       has left and symbol 4 is held
+     - F closed at symbol 4 with the flush status and its last symbol
+       neither delivered nor erased, no loss of lock, A, B and C delivered
+       whole
    * - slip_long_holdover
      - N = 256, guard 1/16. Frames A (L = 3), F (L = 24), B (L = 3) and C
        (L = 2) back to back, and a slip of 2 (N + G) + 50 samples starting
@@ -610,6 +640,13 @@ lies where the receiver places it.
        when the good symbols come back (unless a detection in holdover ends
        F first), no overrun, B delivered whole and F ended by its count or
        by a detection in holdover
+   * - bad_symbol_held_1024_it0, bad_symbol_held_1024_it3
+     - as bad_symbol_single, on two paths (the second 8 samples late, 6 dB
+       down) fading at 276 Hz, 30 dB per antenna, TIME_INTERP = 2, with no
+       and with three iterations on one seed, so that the neighbours of the
+       bad symbol hold pilots over it
+     - as bad_symbol_single; ``make lock-mer`` also requires the
+       neighbours' MER with three iterations to be no lower than without
    * - phase_jump_90, phase_jump_180
      - N = 256, QPSK. F (L = 16) and B (L = 3). Every antenna turned by 90
        or 180 degrees from the start of data symbol s, drawn from 5 to 12
@@ -684,8 +721,19 @@ lies where the receiver places it.
        (N = 256) or G/2 (N = 1024) samples before B, in F's last window
        (``+zeros_from``, ``+zeros_len``)
      - F and C delivered whole, and B either not delivered or delivered with
-       no bit error in the symbols it does not erase. F's last symbol may be
-       erased by the tail check, and it is not judged in the ``_early`` runs
+       no bit error in the symbols it does not erase. F's last symbol leaves
+       erased by the tail check, or as data within the 16QAM bit error
+       limit, in every run
+   * - acq_edge_256, acq_edge_1024
+     - guard 1/16, DET and XCORR as the Preamble detector section gives for
+       N, an echo of up to 8 (N = 256) or 32 samples (N = 1024) at -6 to
+       -10 dB. Six 64QAM frames of L = 4 after 3,000 samples of silence
+       each, whose detections are taken at 0, -E, +E, 0, -E and +E samples
+       from the middle of the cyclic prefix, as in the reach test
+     - every frame delivered whole with no erasure and its bit errors within
+       the 64QAM limit, and the mean pilot SNR of the data symbols of each
+       frame taken at -E or +E no more than 1.5 dB below the mean over the
+       frames taken with no error
    * - boundary_stall_512_output, boundary_stall_512_preamble
      - N = 512, guard 1/16, three iterations. A (QPSK, L = 12), B (16QAM,
        L = 1) and C (QPSK, L = 3) back to back, 50% random ready duty, and
@@ -721,7 +769,8 @@ of ``make mer``. It runs each sco test again on its seed without the offset
 and fails when the long frame's MER falls more than 1.0 dB below that run's.
 For the bad-symbol runs it compares the MER of the three symbols on each
 side of the bad ones with that of the frame's other symbols, with the same
-margin. The output carries soft bits only, which saturate at the SNRs
+margin, and for the held-symbol pair it compares the neighbours' MER with
+three iterations against that without, which must not be lower. The output carries soft bits only, which saturate at the SNRs
 where a 1 dB loss shows, so the MER is not measured in ``make test``.
 
 Lock and acquisition results
@@ -2011,7 +2060,7 @@ Known issues of the model
   in every top-level test. With ``+no_lock_model`` or ``+lock_probe_timeline``
   the holdover state is read from the stage probe lock instead.
 * Where the testbench forces the detection at the queue's output (the
-  xcorr_reach and acq_random tests), the forced detection is taken as
+  xcorr_reach, acq_edge and acq_random tests), the forced detection is taken as
   stimulus and not compared. The model's own head of the queue leaves it in
   the same clock.
 * Quality marks and window moves come from the chained pilot estimator of
@@ -2765,20 +2814,110 @@ prints the timing error, CFO, MER and bit errors of each frame.
 
 ``--iterations I`` adds I passes of the re-estimation of the Pass pipeline
 section on every data symbol, in floating point. A pass combines the
-antennas with the current estimate, takes max-log LLRs in nats with the
-combined SNR rho, and decides each data carrier to its nearest point. The
-received value divided by that point is the carrier's virtual pilot on each
-antenna, weighted by the smallest tanh(abs(LLR)/2) over the carrier's bits,
-or 0 where rho is below the combiner's floor of 2^-6. Pilots take part at
-their known value with reliability 1. The virtual pilot is merged into the
-current estimate with the weight e / (1 + e) times that reliability, e
-being the energy of the decided point (16/9 at a pilot). Each carrier's new
-estimate is the mean of the merged values of its two neighbours, and the
-edge carriers keep their own merged value. The FFT windows of this receiver
-are referred to the useful part, so the neighbours need none of the turn by
-the back-off's phase step that the pass pipeline applies. The final pass
-equalizes with the last estimate. ``--time-interp 0`` estimates a data
-symbol from its own pilots alone, as TIME_INTERP = 0 does.
+antennas with the current estimate and the pass's noise variance, takes
+max-log LLRs in nats with the combined SNR rho, and forms each data
+carrier's soft symbol from them with the bits taken as independent: the
+expected level of each axis from tanh(LLR/2) of its bits, and the expected
+energy. A carrier whose rho is below the combiner's floor of 2^-6 has the
+soft symbol 0 and the constellation's mean energy. Pilots take part at their
+known value. With the soft symbol X, the prior weight W = 1 + max(0, E - abs(X)^2)
+and the current estimate H, each carrier's new estimate is
+sum (Y conj(X) + W H) / sum (W + abs(X)^2) over its two neighbours, and the
+edge carriers take their own terms. The noise variance of the first pass
+is the measured noise times 25/16, and that of each later pass is the noise
+plus the estimate's error less 9/16 of the noise, not below 0, per antenna.
+The error is measured at the interior pilots, as the sum over them of
+abs(V(c-1) + V(c+1) - (P(c-1) + P(c+1)) Y(c)/p(c))^2 over the sum of
+(P(c-1) + P(c+1))^2, with V = Y conj(X) the neighbours' virtual pilots and
+P = abs(X)^2 their power. The final pass equalizes with the last estimate and its own
+noise variance. The FFT windows of this receiver are referred to the useful
+part, so the neighbours need none of the turn by the back-off's phase step
+that the pass pipeline applies.
+
+``--time-interp 0`` estimates a data symbol from its own pilots alone, as
+TIME_INTERP = 0 does, and ``--time-interp 2`` chooses per data symbol as the
+pilot estimator does with TIME_INTERP = 2 (Pilot estimator, Choice of time
+interpolation), in floating point and with every symbol taken as good. The
+flatness and the frequency level are formed on the preamble's own spectrum
+at the even columns, over 12 and over 24 carriers, the time level from the
+pilots of each symbol four symbols apart, as the larger of their change
+after the common phase and the square of that phase advance, on the
+antenna with the larger pilot power, carried over from one frame to the
+next, the largest single-symbol step of the common phase from the advance
+from the previous symbol's own-pilot estimate less a quarter of the
+advance over four symbols, and the error terms are the base-2 logarithms
+of the ratios of the table there.
+A symbol that takes frequency interpolation only gets the estimate of
+``--time-interp 0``.
+
+Ideal channel knowledge
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``+channel_log=FILE`` the radio model writes the true channel of every
+signaling and data symbol: per antenna and active carrier, the mean of each
+path's tap over the symbol's nominal FFT window (the useful part backed off
+by G/8, on the direct path's time), turned by the path's delay at the
+carrier. This is the one-tap channel that a receiver without intercarrier
+interference cancellation can at best estimate. The taps include the fading,
+the path's Doppler and phase, and every gain of the radio after the paths
+(steps, phase jumps, dropouts, the level of the antenna), but not the CFO.
+Each symbol's record starts with the converter sample of its window's first
+sample. With a sampling-clock offset the delay is taken at the window's
+middle against its fractional start.
+
+``float_rx.py --channel FILE`` puts the logged channel into its own frame of
+reference and prints each frame's MER with it beside its own: a phase slope
+for the distance between its FFT window and the logged one, the CFO left
+after its own derotation taken at the window's middle, and the scale of the
+transmitter's carriers through its unnormalized transforms
+(sqrt(N / 0.75)). The combining uses the noise measured on the preamble. On
+the gain runs its least-squares pilots lie about 21 dB below that channel
+(the pilots' noise and the intercarrier interference) with a mean phase
+difference near 0.01 rad, which checks the frame of reference.
+
+.. list-table:: Floating-point MER in dB and uncoded bit error rate in 10^-3 on the samples of the gain runs (22 frames each, three iterations), ``make reest-study`` on the design of the main line before the soft symbols
+   :header-rows: 1
+
+   * - estimate
+     - N = 256
+     - N = 512
+     - N = 1024
+   * - ideal channel knowledge
+     - 19.36, 1.19
+     - 15.91, 6.64
+     - 10.83, 37.1
+   * - pilots only, frequency interpolation only
+     - 17.95, 2.25
+     - 14.69, 10.2
+     - 9.43, 47.9
+   * - pilots only, linear time interpolation
+     - 16.27, 4.37
+     - 7.11, 49.6
+     - -2.28, 260
+   * - soft symbols, frequency interpolation only
+     - 19.35, 1.90
+     - 15.99, 9.46
+     - 10.72, 47.2
+   * - hard decisions, frequency interpolation only
+     - 19.30, 1.97
+     - 15.69, 9.75
+     - 10.25, 48.3
+
+Ideal channel knowledge gains 1.41, 1.22 and 1.40 dB over the better
+pilot-only estimate, against the 1.5 dB that the requirements ask of
+re-estimation.
+
+The MER with ideal channel knowledge is the reference for re-estimation.
+It is the MER of this receiver's own one-tap equalizer with no estimation
+error, so it keeps the noise and the intercarrier interference of the
+Doppler spread. It is not a strict bound on MER: MER also rewards a bias
+that draws the equalized point towards a decision, so an estimate that
+feeds a carrier's own observation back into its equalization, or one that
+shrinks the equalized point in a deep fade, can exceed it without fewer bit
+errors. ``make reest-study`` therefore prints the uncoded bit error rate
+beside each MER. The cubic fit of the transmitted points over 32 carriers
+that it also prints is one more estimator, below the ideal figure, and not
+a bound.
 
 Post-equalizer MER
 ------------------
@@ -2854,6 +2993,20 @@ formed the same way from its own four figures.
 ``make mer-ci`` runs the short versions with the same checks:
 mer_sweep_ci_256_1ant_it0 and mer_sweep_ci_1024_2ant_it3 without the frame
 of 255, and the three gain groups with six frames each on other seeds.
+
+It also runs the automatic time interpolation against both forced
+settings: mer_ti_ci_N_Dhz_tiT at N = 256, 512 and 1024 and D = 0, 500 and
+1600 Hz maximum Doppler, 16QAM, 20 dB, two paths (8 samples, -6 dB), no
+iterations, with T = 0, 1 and 2 on one seed per case, and the design
+review's runs mer_dr17_512_ti1 and _ti2 (two equal paths 50 samples apart,
+guard 1/8, 1.6 kHz) and mer_dr18_1024_ti0 to _ti2 (276 Hz, frames of 5 data
+symbols). Each run is compared with the floating-point receiver at its own
+setting as above. A case fails when its automatic run is more than 0.3 dB
+below the better of its forced runs. The dr17 case also fails when the
+model's count of data symbols in frequency-only mode, which equals the
+design's stream by stream, is not 0, and the dr18 case when the last data
+symbol's MER with the automatic choice is more than 1.0 dB below the
+frame's other symbols.
 
 .. list-table:: Post-equalizer MER in dB, static channels, ``make mer``
    :header-rows: 1

@@ -39,6 +39,8 @@ PROBE = ROOT / "dv" / "top" / "lgn_mer_probe.sv"
 EQ_SCALE = 2048.0
 WARM_UP_FRAMES = 1
 GAIN_FRAMES = 20
+# the automatic time interpolation against the better forced setting
+CHOICE_MARGIN = 0.3
 
 
 def mer_runs():
@@ -85,10 +87,11 @@ def arrived(sent, sample):
     return sent["symbols"][2]["start"] <= sample
 
 
-def frame_mer(frame, sent):
-    """MER of a delivered frame against the transmitted points."""
+def frame_mer(frame, sent, symbols=None):
+    """MER of a delivered frame against the transmitted points, over all its
+    data symbols or the ones given."""
     error, power = 0.0, 0.0
-    for s in range(1, sent["num_data"] + 1):
+    for s in symbols or range(1, sent["num_data"] + 1):
         record = sent["symbols"][s + 1]
         points = map_points(sent["constellation"], np.array(record["bits"]))
         got = frame["symbols"].get(s, {})
@@ -98,16 +101,23 @@ def frame_mer(frame, sent):
     return 10 * np.log10(power / max(error, 1e-30))
 
 
-def float_mer(samples, record, iterations, time_interp):
+def float_mer(samples, record, iterations, time_interp, channel):
+    """The floating-point receiver's MER per frame, and with ideal channel
+    knowledge where the radio logged the true channel."""
     command = [sys.executable, str(ROOT / "dv" / "model" / "float_rx.py"), str(samples),
                str(record), "--iterations", str(iterations), "--time-interp", str(time_interp)]
+    if channel.exists():
+        command += ["--channel", str(channel)]
     result = subprocess.run(command, capture_output=True, text=True)
-    mers = {}
+    mers, ideals = {}, {}
     for line in result.stdout.splitlines():
         match = re.match(r"frame (\d+): .* mer ([-\d.]+) dB", line)
         if match:
             mers[int(match.group(1))] = float(match.group(2))
-    return mers, result.returncode
+        match = re.match(r"frame (\d+): .* ideal ([-\d.]+) dB", line)
+        if match:
+            ideals[int(match.group(1))] = float(match.group(2))
+    return mers, ideals, result.returncode
 
 
 def mean_mer(values):
@@ -123,13 +133,14 @@ def run_one(run, sim, build, timeout):
     run_tests.absolute_list(ROOT / "rtl" / "lgn.f", rtl)
     run_tests.absolute_list(run["filelist"], tbf)
     samples, record, probe = out / "samples.bin", out / "record.json", out / "equalized.txt"
-    for path in (samples, record, probe):
+    channel = out / "channel.bin"
+    for path in (samples, record, probe, channel):
         path.unlink(missing_ok=True)
     command = shlex.split(sim) + ["-f", str(rtl), "-f", str(tbf), str(PROBE)]
     command += run_tests.dpi_arguments(run["dpi"], build)
     command += ["--top", "tb_top", "--top", "lgn_mer_bind", "--seed", str(run["seed"])]
     command += run["args"] + [f"+sample_log={samples}", f"+record={record}",
-                              f"+mer_log={probe}"]
+                              f"+mer_log={probe}", f"+channel_log={channel}"]
     result = {"run": run, "rows": [], "missing": [], "why": "", "sim": "",
               "checks": ([], [], [])}
     with (out / "sim.log").open("w") as handle:
@@ -147,6 +158,8 @@ def run_one(run, sim, build, timeout):
     result["sim"] = verdicts[-1] if verdicts else "no result line"
     result["checks"] = sim_checks.classify(text)
     result["losses"] = sim_checks.lock_losses(text)
+    choice = re.search(r"(\d+) data streams chosen linear and (\d+) chosen without", text)
+    result["choice"] = (int(choice.group(1)), int(choice.group(2))) if choice else None
     if not verdicts:
         result["checks"][2].append("no result line")
     if not record.exists() or not probe.exists():
@@ -156,7 +169,7 @@ def run_one(run, sim, build, timeout):
     sent = json.loads(record.read_text())
     iterations = plusarg(run["args"], "iterations", 0)
     time_interp = plusarg(run["args"], "time_interp", 1)
-    reference, code = float_mer(samples, record, iterations, time_interp)
+    reference, ideal, code = float_mer(samples, record, iterations, time_interp, channel)
     if code != 0:
         result["why"] = f"floating-point receiver exit code {code}"
         return result
@@ -165,7 +178,7 @@ def run_one(run, sim, build, timeout):
     # among the next four that had arrived when it left, whose points it fits
     # best. A frame lost before it then cannot shift the rest, even at a MER
     # too low to tell frames apart by their points alone.
-    measured, index = {}, 0
+    measured, tails, index = {}, {}, 0
     for frame in read_probe(probe):
         if not frame["symbols"]:
             continue
@@ -177,12 +190,16 @@ def run_one(run, sim, build, timeout):
             continue
         best = max(candidates, key=lambda i: frame_mer(frame, sent["frames"][i]))
         measured[best] = frame_mer(frame, sent["frames"][best])
+        if length > 1:
+            tails[best] = (frame_mer(frame, sent["frames"][best], [length]),
+                           frame_mer(frame, sent["frames"][best], range(1, length)))
         index = best + 1
     for i, frame in enumerate(sent["frames"]):
         if i < WARM_UP_FRAMES:
             continue
         if i in measured and i in reference:
-            result["rows"].append((i, frame, measured[i], reference[i]))
+            result["rows"].append((i, frame, measured[i], reference[i], ideal.get(i),
+                                   tails.get(i)))
         else:
             result["missing"].append(i)
     result["seconds"] = time.time() - start_time
@@ -198,7 +215,7 @@ def gain_groups(results):
         if match and not result["why"] and len(result["rows"]) >= min(GAIN_FRAMES, sent) > 0:
             key = (int(match.group(2)), int(match.group(3)))
             groups.setdefault(match.group(1), {})[key] = {
-                row[0]: (row[2], row[3]) for row in result["rows"]}
+                row[0]: (row[2], row[3], row[4]) for row in result["rows"]}
     return groups
 
 
@@ -249,7 +266,7 @@ def main():
                 count_failure(name)
                 continue
             worst = None
-            for index, sent, mer, reference in result["rows"]:
+            for index, sent, mer, reference, _, _ in result["rows"]:
                 difference = mer - reference
                 mark = "  below margin" if difference < -args.margin else ""
                 print(f"{name} frame {index}: constellation {sent['constellation']} "
@@ -296,6 +313,50 @@ def main():
                       flush=True)
                 count_failure(f"{name}.model")
 
+    # automatic time interpolation against both forced settings on the same seed
+    settings = {}
+    for result in results:
+        match = re.match(r"(mer_(?:ti|dr1\d)_.*)_ti(\d)$", result["run"]["name"])
+        if match and result["rows"] and not result["why"]:
+            settings.setdefault(match.group(1), {})[int(match.group(2))] = result
+    for group in sorted(settings):
+        runs_of_group = settings[group]
+        auto = runs_of_group.get(2)
+        if auto is None:
+            continue
+        common = set.intersection(*({row[0] for row in r["rows"]} for r in runs_of_group.values()))
+        figures = {t: mean_mer([row[2] for row in r["rows"] if row[0] in common])
+                   for t, r in runs_of_group.items()}
+        choice = auto.get("choice")
+        chosen = f", {choice[1]} of {sum(choice)} data symbols without time interpolation" \
+            if choice else ""
+        forced = [figures[t] for t in (0, 1) if t in figures]
+        problems = []
+        if forced and figures[2] < max(forced) - CHOICE_MARGIN:
+            problems.append(f"automatic choice {max(forced) - figures[2]:.2f} dB below the "
+                            f"better forced setting")
+        # two equal paths beyond N/12 samples must keep linear interpolation
+        if group.startswith("mer_dr17_") and (choice is None or choice[1] != 0):
+            problems.append("frequency-only interpolation was chosen" if choice
+                            else "no count of the choice in the log")
+        # the last data symbol against the frame's others, where its pilots are held
+        tails = {}
+        for t, r in runs_of_group.items():
+            pairs = [row[5] for row in r["rows"] if row[0] in common and row[5]]
+            if pairs:
+                tails[t] = (mean_mer([p[0] for p in pairs]), mean_mer([p[1] for p in pairs]))
+        if group.startswith("mer_dr18_") and 2 in tails and tails[2][0] < tails[2][1] - args.margin:
+            problems.append(f"last symbol {tails[2][1] - tails[2][0]:.2f} dB below the others "
+                            f"with the automatic choice")
+        line = ", ".join(f"ti{t} {figures[t]:.2f}" for t in sorted(figures))
+        tail_line = "; last symbol/others " + ", ".join(
+            f"ti{t} {tails[t][0]:.2f}/{tails[t][1]:.2f}" for t in sorted(tails)) if tails else ""
+        verdict = "FAIL" if problems else "pass"
+        print(f"{verdict}  {group}: design MER {line} dB over {len(common)} frames{chosen}"
+              f"{tail_line}{'; ' + '; '.join(problems) if problems else ''}", flush=True)
+        if problems:
+            count_failure(group)
+
     # iteration gain per group: the better iterated run over the better pilot-only run
     measured = gain_groups(results)
     groups = sorted({m.group(1) for m in (re.match(r"(mer_gain_.*)_it\d_ti\d$", r["name"])
@@ -327,6 +388,18 @@ def main():
         print(f"{verdict}  {group}: iteration gain {gains[0]:+.2f} dB, floating point "
               f"{gains[1]:+.2f} dB over {len(common)} frames (design/float dB: {line})",
               flush=True)
+        # ideal channel knowledge in the floating-point receiver, on the same frames
+        ideals = [runs_of_group[(0, 0)][f][2] for f in sorted(common)]
+        if all(value is not None for value in ideals):
+            ideal = mean_mer(ideals)
+            pilot_only = max(figures[(0, 1)][1], figures[(0, 0)][1])
+            print(f"note  {group}: ideal channel knowledge {ideal:.2f} dB, "
+                  f"{ideal - pilot_only:+.2f} dB over the better pilot-only floating-point "
+                  f"figure; the design's iteration gain is {gains[0] / max(ideal - pilot_only, 1e-9):.0%} "
+                  f"of it", flush=True)
+        else:
+            print(f"note  {group}: no true channel logged for every frame, so no ideal figure",
+                  flush=True)
         if verdict == "FAIL":
             count_failure(group)
     return 1 if failed else 0

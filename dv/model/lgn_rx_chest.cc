@@ -232,6 +232,8 @@ Cplx16 &PilotEstimator::edge(int bank, int sym4, int side, int ant) {
 void PilotEstimator::reset() {
   book_reset(0);
   book_reset(1);
+  time_level_ = 0;
+  time_valid_ = false;
   ref_exp_ = {{0, 0}};
   ref_slope_ = 0;
   clear();
@@ -272,6 +274,8 @@ void PilotEstimator::book_reset(int bank) {
   b.jump_valid = false;
   b.jump_sym = 0;
   b.jump_angle = 0;
+  b.freq_flat = false;
+  b.freq_level = 0;
 }
 
 void PilotEstimator::book_seed(int bank) {
@@ -311,23 +315,29 @@ void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int i
   const int bank = job.ctx.parity ? 1 : 0;
   const Cplx16 y{re, im};
 
-  // preamble store
+  // Preamble store. The block that starts while both acquisition results
+  // are held is the seed block, and the walk drops them when it starts; any
+  // other block drops them at its first beat.
   if (job.kind == KIND_PREAMBLE) {
     if (!preamble_open_) {
       preamble_open_ = true;
       preamble_stored_ = false;
       seeded_ = false;
-      cfo_ok_ = false;
-      xcorr_ok_ = false;
+      seed_block_ = cfo_ok_ && xcorr_ok_;
+      if (!seed_block_) {
+        cfo_ok_ = false;
+        xcorr_ok_ = false;
+      }
     }
     if (bin % 2 == 0) preamble_[size_t(bin / 2) * 2 + ant] = y;
     pre_exp_[ant] = exponent;
     pre_bank_ = bank;
     pre_log2n_ = log2n;
+    pre_guard_ = job.ctx.guard;
     if (last && ant == num_ant_ - 1) {
       preamble_open_ = false;
       preamble_stored_ = true;
-      if (cfo_ok_ && xcorr_ok_) seed();
+      if (seed_block_ || first_transform_seeds()) seed();
     }
     return;
   }
@@ -361,18 +371,27 @@ void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int i
   }
 }
 
+// The first transform seeds when both results are held and the
+// cross-correlation's offset keeps its window inside the guard; otherwise
+// the sequencer's seed job brings the seed block.
+bool PilotEstimator::first_transform_seeds() const {
+  const int guard = lgn::guard_len(1 << pre_log2n_, pre_guard_);
+  return preamble_stored_ && !seeded_ && !seed_block_ && cfo_ok_ && xcorr_ok_ &&
+         xcorr_offset_ >= 0 && xcorr_offset_ <= guard;
+}
+
 void PilotEstimator::int_cfo(bool ok, int offset) {
   if (!ok) return;
   cfo_ok_ = true;
   cfo_offset_ = offset;
-  if (preamble_stored_ && !seeded_ && xcorr_ok_) seed();
+  if (first_transform_seeds()) seed();
 }
 
 void PilotEstimator::xcorr(bool ok, int offset) {
   if (!ok) return;
   xcorr_ok_ = true;
   xcorr_offset_ = offset;
-  if (preamble_stored_ && !seeded_ && cfo_ok_) seed();
+  if (first_transform_seeds()) seed();
 }
 
 void PilotEstimator::seed() {
@@ -380,9 +399,14 @@ void PilotEstimator::seed() {
   const int log2n = pre_log2n_;
   const int n = 1 << log2n;
   const int half = 3 * n / 8;
-  const int m = cfo_offset_;
-  const int d = xcorr_offset_;
+  const int back = n >> (5 + pre_guard_);
+  const bool from_seed_block = seed_block_;
+  const int m = from_seed_block ? 0 : cfo_offset_;
+  const int delay = from_seed_block ? back : xcorr_offset_;
   seeded_ = true;
+  seen_.seeds++;
+  cfo_ok_ = false;
+  xcorr_ok_ = false;
 
   int reference = pre_exp_[0];
   if (num_ant_ > 1 && pre_exp_[1] > reference) reference = pre_exp_[1];
@@ -390,6 +414,7 @@ void PilotEstimator::seed() {
   book_seed(bank);
 
   Cplx16 previous[2];
+  std::vector<std::array<Cplx16, 2>> walked(n / 4 + 1);
   for (int j = 0; j <= n / 4; j += 2) {
     const int k = 3 * j - half;
     const int bin = ((k + m) % n + n) % n;
@@ -397,7 +422,8 @@ void PilotEstimator::seed() {
       Cplx16 v = least_squares(preamble_[size_t(bin / 2) * 2 + a], preamble_bits()[3 * j / 2] != 0,
                                23170);
       v = align(v, pre_exp_[a] - reference);
-      v = rotate(v, ramp_angle(int64_t(k) * d, log2n));
+      v = rotate(v, ramp_angle(int64_t(k) * delay, log2n));
+      walked[j][a] = v;
       if (j != 0 && j != n / 4) column(bank, j, 1, a) = v;
       if (j != 0) {
         Cplx16 &odd = column(bank, j - 1, 1, a);
@@ -407,6 +433,28 @@ void PilotEstimator::seed() {
       previous[a] = v;
     }
   }
+
+  // deviation from a straight line over 12 and over 24 carriers
+  int64_t deviation[3] = {0, 0, 0}, level[3] = {0, 0, 0};
+  for (int w = 1; w <= 2; w++) {
+    for (int j = 2 * w; j <= n / 4 - 2 * w; j += 2) {
+      for (int a = 0; a < num_ant_; a++) {
+        const Cplx16 &v = walked[j][a];
+        const Cplx16 &low = walked[j - 2 * w][a];
+        const Cplx16 &high = walked[j + 2 * w][a];
+        const int64_t r_re = v.re - ((int64_t(low.re) + high.re) >> 1);
+        const int64_t r_im = v.im - ((int64_t(low.im) + high.im) >> 1);
+        deviation[w] += (r_re < 0 ? -r_re : r_re) + (r_im < 0 ? -r_im : r_im);
+        level[w] += (v.re < 0 ? -int64_t(v.re) : v.re) + (v.im < 0 ? -int64_t(v.im) : v.im);
+      }
+    }
+  }
+  Book &b = book_[bank];
+  b.freq_flat = level[1] > 0 && 2 * (log2_q8(deviation[1]) - log2_q8(level[1])) < -512;
+  int frequency = 2 * (log2_q8(deviation[2]) - log2_q8(level[2])) - 1024;
+  if (level[1] > 0)
+    frequency = std::max(frequency, 2 * (log2_q8(deviation[1]) - log2_q8(level[1])) - 768);
+  b.freq_level = level[2] == 0 ? 32767 : frequency;
 }
 
 PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) {
@@ -581,6 +629,17 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
     ref_slope_ = r.slope;
   }
 
+  // time level from the stronger antenna's residual across four periods
+  const int strong = num_ant_ > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0]) ? 1 : 0;
+  if (good && old_time == sym - 4 && !b.seed[q][1 - entry] &&
+      !behind_jump(bank, old_time, sym) && q_sum[strong] > 0) {
+    const int64_t advance_size = r.cpe < 0 ? -int64_t(r.cpe) : r.cpe;
+    const int x = std::max(log2_q8(t_sum[strong]) - log2_q8(q_sum[strong]),
+                           2 * log2_q8(advance_size) - 5810);
+    time_level_ = time_valid_ ? time_level_ + ((x - time_level_) >> 1) : x;
+    time_valid_ = true;
+  }
+
   // bookkeeping, where a moved symbol counts as a low one
   const bool held = low || moved;
   b.tag[q][entry] = sym;
@@ -647,8 +706,76 @@ bool PilotEstimator::report(PilotReport &out, WindowMove *move) {
   return true;
 }
 
+namespace {
+
+// error terms of the choice of time interpolation, round(256 log2 v)
+const int kInterp4[3] = {-1748, -1536, -1748};
+const int kInterp8[7] = {-1123, -724, -560, -512, -560, -724, -1123};
+const int kExtrap3[3] = {-1371, -724, -311};
+const int kHold[8] = {-1024, -512, -212, 0, 165, 300, 413, 512};
+
+}  // namespace
+
+bool PilotEstimator::choose_linear(int bank, int s, int num_data) const {
+  const Book &b = book_[bank];
+  const int x = time_level_;
+  const int own = b.newest[s % 4];
+  const bool own_bridged = b.seed[s % 4][own];
+  bool any = false;
+  int64_t largest = 0;
+  for (int phase = 0; phase < 4; phase++) {
+    const int newer = b.newest[phase];
+    const int older = 1 - newer;
+    const int newer_tag = b.tag[phase][newer];
+    const int older_tag = b.tag[phase][older];
+    const bool ahead = newer_tag > s;
+    const bool across = b.jump_valid && s < b.jump_sym && b.jump_sym <= newer_tag;
+    bool has = false;
+    int64_t term = 0;
+    if (ahead && b.seed[phase][older] && !across) {
+      has = true;
+      term = x + kHold[std::min(newer_tag - s, 8) - 1];
+    } else if (ahead && newer_tag - older_tag <= 8 && !across) {
+      const int d = s - older_tag;
+      if (newer_tag - older_tag == 4 && d >= 1 && d <= 3) {
+        has = true;
+        term = 2 * int64_t(x) + kInterp4[d - 1];
+      } else if (newer_tag - older_tag == 8 && d >= 1 && d <= 7) {
+        has = true;
+        term = 2 * int64_t(x) + kInterp8[d - 1];
+      }
+    } else if (!ahead && newer_tag < s && s - newer_tag <= 3 && newer_tag + 4 > num_data &&
+               !b.seed[phase][newer] && !b.seed[phase][older] && newer_tag - older_tag == 4 &&
+               !behind_jump(bank, older_tag, s)) {
+      has = true;
+      term = 2 * int64_t(x) + kExtrap3[s - newer_tag - 1];
+    } else {
+      const int held_entry = ahead ? older : newer;
+      const int hold = s - entry_time(bank, phase, held_entry);
+      const bool bridged = !own_bridged && b.seed[phase][held_entry];
+      if (hold >= 1 && !bridged) {
+        has = true;
+        term = x + kHold[std::min(hold, 8) - 1];
+      }
+    }
+    if (has) largest = any ? std::max(largest, term) : term;
+    any = any || has;
+  }
+
+  // the largest step of a symbol's common phase against the rate
+  int64_t step = 0;
+  for (int k = 0; k < 8; k++) {
+    if (!b.advance_ok[k]) continue;
+    const int64_t difference = wrap16(int64_t(b.advance[k]) - b.rate);
+    step = std::max(step, difference < 0 ? -difference : difference);
+  }
+  if (any) largest = std::max<int64_t>(largest, 2 * log2_q8(step) - 6834);
+  const bool none = time_valid_ && any && b.freq_flat && b.freq_level + 256 < largest;
+  return !none;
+}
+
 std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &desc,
-                                              bool time_interp) {
+                                              int time_interp) {
   const int log2n = desc.ctx.log2n;
   const int n = 1 << log2n;
   const int half = 3 * n / 8;
@@ -657,9 +784,14 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
   const int p = desc.pilot_phase;
   const int bank = desc.ctx.parity ? 1 : 0;
   const bool data = desc.kind == KIND_DATA;
-  const bool interp_on = time_interp && data;
   const Book &b = book_[bank];
   const int s = sym;
+  bool linear = time_interp == 1;
+  if (data && time_interp >= 2) {
+    linear = choose_linear(bank, s, desc.ctx.num_data);
+    (linear ? seen_.chosen_linear : seen_.chosen_none)++;
+  }
+  const bool interp_on = linear && data;
 
   // plan per pilot phase
   const int own = b.newest[s % 4];

@@ -60,7 +60,6 @@ class PilotEstimator {
   // results that release the seed walk of the stored preamble
   void int_cfo(bool ok, int offset);
   void xcorr(bool ok, int offset);
-  bool seed_pending() const { return preamble_stored_ && !seeded_; }
 
   // Report of the oldest symbol whose blocks are all in, with the window move
   // that follows. Call it when the design reports, because a stream planned
@@ -68,8 +67,9 @@ class PilotEstimator {
   bool report(PilotReport &out, WindowMove *move = nullptr);
   int waiting_reports() const { return static_cast<int>(marks_.size()); }
 
-  // estimate stream of a request, planned from the bookkeeping as it stands
-  std::vector<ChestBeat> stream(int sym, const SlotDescriptor &desc, bool time_interp);
+  // estimate stream of a request, planned from the bookkeeping as it stands;
+  // time_interp is the register field (0 none, 1 linear, 2 or 3 chosen)
+  std::vector<ChestBeat> stream(int sym, const SlotDescriptor &desc, int time_interp);
 
   int reference_exponent(int bank) const { return ref_exp_[bank]; }
 
@@ -78,6 +78,9 @@ class PilotEstimator {
     long long extrapolated = 0;
     long long biased = 0;
     long long by_time = 0;
+    long long chosen_none = 0;
+    long long seeds = 0;
+    long long chosen_linear = 0;
   };
   const Seen &seen() const { return seen_; }
 
@@ -94,6 +97,8 @@ class PilotEstimator {
     bool jump_valid;
     int jump_sym;
     int jump_angle;
+    bool freq_flat;
+    int freq_level;
   };
 
   struct Mark {
@@ -109,6 +114,8 @@ class PilotEstimator {
   int entry_time(int bank, int phase, int entry) const;
   bool behind_jump(int bank, int when, int now) const;
   void seed();
+  bool choose_linear(int bank, int s, int num_data) const;
+  bool first_transform_seeds() const;
   WindowMove track(const PilotReport &report, int log2n, int num_data);
   PilotReport make_report(int bank, int sym, int slot, int log2n);
 
@@ -126,8 +133,14 @@ class PilotEstimator {
   std::array<int, 2> pre_exp_{{0, 0}};
   int pre_bank_ = 0;
   int pre_log2n_ = 0;
+  int pre_guard_ = 0;
+  bool seed_block_ = false;
   std::array<int, 2> ref_exp_{{0, 0}};
   std::array<Book, 2> book_;
+
+  // time level of the choice, one value for both banks and kept by the seed
+  int time_level_ = 0;
+  bool time_valid_ = false;
 
   bool preamble_open_ = false;
   bool preamble_stored_ = false;

@@ -275,7 +275,6 @@ void StageCheck::event(const Event &event) {
       if (event.stream == lgn_stage::XCORR && field(event, "op") != 1) break;
       const bool ok = field(event, "ok") != 0;
       const int offset = static_cast<int>(field(event, "offset"));
-      const bool waiting = own_.estimator.seed_pending();
 
       // the chained path takes the front end model's results where there is one
       IntCfoResult integer{ok, offset};
@@ -292,7 +291,6 @@ void StageCheck::event(const Event &event) {
         own_.estimator.xcorr(ok, offset);
         chained_.estimator.xcorr(correlation.ok, correlation.offset);
       }
-      if (waiting && !own_.estimator.seed_pending()) seeds++;
       break;
     }
     case lgn_stage::PILOT:
@@ -305,11 +303,22 @@ void StageCheck::event(const Event &event) {
       window_move(event, chained_, chained_window);
       break;
     case lgn_stage::PASS: {
-      // the slot can be allocated again while the pass's last beats are in flight
+      // The slot can be allocated again, and a new block written into the
+      // model's buffer, while the pass's last beats wait for their estimates,
+      // so the data are taken when the pass is issued.
       const int slot = static_cast<int>(field(event, "slot")) & 3;
       pass_exponent_[slot][0] = buffer_.desc(slot).exponent[0];
       pass_exponent_[slot][1] = buffer_.desc(slot).exponent[1];
       pass_log2n_[slot] = static_cast<int>(field(event, "log2n"));
+      const int n = 1 << pass_log2n_[slot];
+      for (int a = 0; a < num_ant_; a++) {
+        pass_data_[slot][a][0].resize(n);
+        pass_data_[slot][a][1].resize(n);
+        for (int bin = 0; bin < n; bin++) {
+          pass_data_[slot][a][0][bin] = buffer_.re(slot, a, bin);
+          pass_data_[slot][a][1][bin] = buffer_.im(slot, a, bin);
+        }
+      }
       break;
     }
     case lgn_stage::CHEST:
@@ -562,18 +571,21 @@ void StageCheck::symbol(const Event &event) {
   const int carrier = static_cast<int>(field(event, "carrier"));
   const int bin = ((carrier - 3 * n / 8) % n + n) % n;
   const int *exponent = pass_exponent_[slot];
-  bool equal = field(event, "y0_re") == buffer_.re(slot, 0, bin) &&
-               field(event, "y0_im") == buffer_.im(slot, 0, bin) &&
+  auto value = [&](int ant, int part) {
+    const std::vector<int> &data = pass_data_[slot][ant][part];
+    if (bin < static_cast<int>(data.size())) return data[bin];
+    return part ? buffer_.im(slot, ant, bin) : buffer_.re(slot, ant, bin);
+  };
+  bool equal = field(event, "y0_re") == value(0, 0) && field(event, "y0_im") == value(0, 1) &&
                field(event, "y_exp0") == exponent[0];
   if (num_ant_ > 1) {
-    equal = equal && field(event, "y1_re") == buffer_.re(slot, 1, bin) &&
-            field(event, "y1_im") == buffer_.im(slot, 1, bin) &&
-            field(event, "y_exp1") == exponent[1];
+    equal = equal && field(event, "y1_re") == value(1, 0) &&
+            field(event, "y1_im") == value(1, 1) && field(event, "y_exp1") == exponent[1];
   }
   std::ostringstream what;
-  what << "symbol buffer: " << text(event) << ", model " << buffer_.re(slot, 0, bin) << ','
-       << buffer_.im(slot, 0, bin) << ' ' << buffer_.re(slot, 1, bin) << ','
-       << buffer_.im(slot, 1, bin) << " exp " << exponent[0] << ' ' << exponent[1];
+  what << "symbol buffer: " << text(event) << ", model " << value(0, 0) << ',' << value(0, 1);
+  if (num_ant_ > 1) what << ' ' << value(1, 0) << ',' << value(1, 1);
+  what << " exp " << exponent[0] << ' ' << exponent[1];
   symbols.check(equal, what.str());
 }
 
@@ -696,7 +708,7 @@ void StageCheck::request(const Event &event) {
   const int slot = static_cast<int>(field(event, "slot"));
   const int sym = static_cast<int>(field(event, "sym"));
   requests_seen_ = true;
-  time_interp.check((field(event, "time_interp") != 0) == time_interp_,
+  time_interp.check(field(event, "time_interp") == time_interp_,
                     "TIME_INTERP from the register writes differs: " + text(event));
   // a cut frame's requests carry the last transformed symbol in place of L
   for (Chain *chain : {&own_, &chained_}) {
@@ -707,7 +719,7 @@ void StageCheck::request(const Event &event) {
   }
   const SlotDescriptor &desc = desc_[slot & 3];
   if (hooks().stream) hooks().stream(slot, sym, chained_.streams[std::make_pair(slot, sym)]);
-  if (!time_interp_ && desc.kind == KIND_DATA) streams_without_interp++;
+  if (time_interp_ == 0 && desc.kind == KIND_DATA) streams_without_interp++;
 }
 
 void StageCheck::chest(const Event &event, Chain &chain, StageCount &count) {
@@ -718,7 +730,7 @@ void StageCheck::chest(const Event &event, Chain &chain, StageCount &count) {
   if (carrier == 0 && !requests_seen_) {
     chain.streams[key] = chain.estimator.stream(sym, descriptor(slot, &chain == &chained_),
                                                 time_interp_);
-    if (&chain == &own_ && !time_interp_ && desc_[slot & 3].kind == KIND_DATA)
+    if (&chain == &own_ && time_interp_ == 0 && desc_[slot & 3].kind == KIND_DATA)
       streams_without_interp++;
   }
   const auto found = chain.streams.find(key);
@@ -770,12 +782,14 @@ long long StageCheck::summary(FILE *file) const {
   fprintf(file,
           "model stage runs saw %lld saturated jobs, %lld preamble seeds, %lld bad and %lld jump "
           "reports, %lld data streams without time interpolation\n",
-          saturated_jobs, seeds, bad_reports, jump_reports, streams_without_interp);
+          saturated_jobs, own_.estimator.seen().seeds, bad_reports, jump_reports,
+          streams_without_interp);
   const PilotEstimator::Seen &seen = own_.estimator.seen();
   fprintf(file,
           "model stage runs saw %lld extrapolated phases, %lld holds turned with a bias, %lld "
-          "reports with the residual across time\n",
-          seen.extrapolated, seen.biased, seen.by_time);
+          "reports with the residual across time, %lld data streams chosen linear and %lld "
+          "chosen without time interpolation\n",
+          seen.extrapolated, seen.biased, seen.by_time, seen.chosen_linear, seen.chosen_none);
   return total;
 }
 
@@ -812,7 +826,7 @@ void lgn_rx_stage_check_start(int num_ant, int n_max, int in_w, int time_interp,
                               int phase_jump) {
   if (stage_handle) lgn_stage::unsubscribe(stage_handle);
   stage_check().reset(new lgn::StageCheck(num_ant, n_max, in_w));
-  stage_check()->set_time_interp(time_interp != 0);
+  stage_check()->set_time_interp(time_interp);
   stage_check()->set_levels(static_cast<unsigned>(snr_low), static_cast<unsigned>(phase_jump));
   stage_handle = lgn_stage::subscribe([](const lgn_stage::Event &event) {
     if (stage_check()) stage_check()->event(event);
@@ -821,7 +835,7 @@ void lgn_rx_stage_check_start(int num_ant, int n_max, int in_w, int time_interp,
 
 void lgn_rx_stage_check_config(int time_interp, int snr_low, int phase_jump) {
   if (!stage_check()) return;
-  stage_check()->set_time_interp(time_interp != 0);
+  stage_check()->set_time_interp(time_interp);
   stage_check()->set_levels(static_cast<unsigned>(snr_low), static_cast<unsigned>(phase_jump));
 }
 
