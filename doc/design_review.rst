@@ -571,8 +571,8 @@ findings are numbered after the earlier reviews.
        so every symbol stays linear at any Doppler.
      - unit.pilot_estimator (two equal paths N/8 apart at N = 1024 under
        fading, no symbol in frequency-only mode); mer_dr17_512_ti1 and
-       mer_dr17_512_ti2 (the automatic run must equal the forced linear
-       one)
+       mer_dr17_512_ti2 of ``make mer-ci`` (the automatic run must equal
+       the forced linear one), equal beat for beat on cb83806
    * - 18: a choice judged on the four-symbol interpolation does not fit
        the holds at a frame's end and beside a bad symbol. N = 1024, guard
        1/16, 276 Hz: linear interpolation errs by about -27 dB, but symbol L
@@ -582,11 +582,13 @@ findings are numbered after the earlier reviews.
      - The choice is made per data symbol on the case that each pilot
        phase of that symbol takes (interpolation over 4 or 8 symbols,
        extrapolation, backward or forward hold), each with its own error
-       term, and the largest term is compared with F.
+       term, and the largest term is compared with the frequency level.
      - unit.pilot_estimator (fading and static frames, both modes chosen
        where expected); mer_dr18_1024_ti0, mer_dr18_1024_ti1 and
-       mer_dr18_1024_ti2 (frames of 5 data symbols, where the tail
-       dominates)
+       mer_dr18_1024_ti2 of ``make mer-ci`` (frames of 5 data symbols,
+       where the tail dominates: 17.87 dB automatic, 17.87 dB frequency
+       only, 15.69 dB linear on cb83806); bad_symbol_held_1024_it0 of
+       ``make lock-mer`` (the neighbours of a bad symbol)
 
 Soft symbols after a poor estimate
 ----------------------------------
