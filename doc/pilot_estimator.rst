@@ -359,8 +359,9 @@ span that this symbol actually uses with the error of frequency
 interpolation over 12 carriers. The signaling symbol is always formed as
 described under Plan.
 
-Two levels in the bookkeeping of the bank feed the choice. Both are
-base-2 logarithms in 1/256 (Q8), formed with L() of Per-symbol report.
+The bookkeeping of the bank feeds the choice with a flatness bit and two
+levels, base-2 logarithms in 1/256 (Q8) formed with L() of Per-symbol
+report.
 
 * The flatness bit and the frequency level F are set by the seed walk
   (see Preamble seed). The deviation of the preamble estimate from a
@@ -369,11 +370,11 @@ base-2 logarithms in 1/256 (Q8), formed with L() of Per-symbol report.
   makes at its worst carrier. An echo of relative power p at a delay of tau
   samples gives about p (1 - cos(12 pi tau / N))^2. The bit ``flat`` says
   that it is more than 6 dB (512) below the estimate, which an echo that
-  the pilots of one symbol alias does not allow unless it is weak. Measured over 12 carriers
-  the deviation holds the preamble's noise in full, so F is measured over
-  24 carriers, where a short echo deviates 16 times as much and the noise
-  no more, and divided by 16 (less 1024), which leaves the noise 12 dB
-  down. An echo longer than about N/48 samples turns too far over 24
+  the pilots of one symbol alias does not allow unless it is weak.
+  Measured over 12 carriers the deviation holds the preamble's noise in
+  full, so F is measured over 24 carriers, where a short echo deviates 16
+  times as much and the noise no more, and divided by 16 (less 1024),
+  which leaves the noise 12 dB down. An echo longer than about N/48 samples turns too far over 24
   carriers for that scale, so F is at least the 12-carrier deviation
   divided by 8 (less 768). At N = 256 an echo of 8 samples would otherwise
   be underrated by about 17 dB.
@@ -427,8 +428,8 @@ interference from Doppler turns each symbol by its own small angle, which
 grows with the Doppler and with N, and a linear interpolation over four
 symbols leaves it in full.
 
-E_t is the largest e_p, or e_J when that is larger, 18 bits signed. The symbol takes mode none when
-all of these hold, and linear otherwise:
+E_t is the largest e_p, or e_J when that is larger, 18 bits signed. The
+symbol takes mode none when all of these hold, and linear otherwise:
 
 * the time level is valid (``time_valid``),
 * at least one phase has a term,
@@ -442,10 +443,9 @@ down at N/12 about -0.3, so both stay linear at any Doppler. An echo at
 N/12 passes the bit from about 12 dB down, and its error in frequency-only
 mode (about 4 p) is then near -6 dB. The bit is not set tighter because
 intercarrier interference at 1.6 kHz and N = 1024 alone puts the
-deviation near -1000. The margin of
-256 (a factor of 2) keeps linear mode where the two errors are close,
-because linear interpolation averages two pilots and so carries less
-noise. The preamble's noise enters the flatness bit, so at a preamble SNR
+deviation near -1000. The margin of 256 (a factor of 2) keeps linear mode
+where the two errors are close, because linear interpolation averages two
+pilots and so carries less noise. The preamble's noise enters the flatness bit, so at a preamble SNR
 below about 6 dB every symbol stays in linear mode. An echo near N/6 or
 N/3 samples, which only the 1/4 guard allows, turns by a whole cycle over 6
 carriers and is not seen, and one near N/24 turns by a whole cycle over 24
@@ -459,8 +459,8 @@ The choice was measured against both forced settings on the runs
 mer_ti_ci_* of ``make mer-ci`` (16QAM at 20 dB, two antennas, two paths
 with an echo of up to 8 samples at -6 to -10 dB, each path Rayleigh-faded
 at the given Doppler, pilot-only estimation, 6 frames of 32 data symbols,
-one seed per row). The figures are the design's post-equalizer MER over the
-measured frames.
+one seed per row), on 4684c94 of the pilot estimator's branch. The figures
+are the design's post-equalizer MER over the measured frames.
 
 .. list-table::
    :header-rows: 1
@@ -477,13 +477,13 @@ measured frames.
      - 21.85 dB
    * - 256
      - 500 Hz
-     - 17.44 dB
+     - 17.43 dB
      - 19.24 dB
      - 18.83 dB
    * - 256
      - 1.6 kHz
      - 10.31 dB
-     - 10.23 dB
+     - 10.22 dB
      - 10.06 dB
    * - 512
      - 0
@@ -493,13 +493,13 @@ measured frames.
    * - 512
      - 500 Hz
      - 17.93 dB
-     - 17.66 dB
+     - 17.65 dB
      - 17.84 dB
    * - 512
      - 1.6 kHz
-     - 15.03 dB
-     - 7.46 dB
-     - 15.05 dB
+     - 15.08 dB
+     - 7.54 dB
+     - 15.08 dB
    * - 1024
      - 0
      - 20.87 dB
@@ -512,25 +512,22 @@ measured frames.
      - 17.76 dB
    * - 1024
      - 1.6 kHz
-     - 9.85 dB
+     - 9.83 dB
      - -0.41 dB
-     - 9.85 dB
+     - 9.83 dB
 
 The automatic choice is within 0.3 dB of the better forced setting in
 every row but N = 256 at 500 Hz, where it is 0.41 dB short. There, on runs
 of 7 and 8 symbols of two frames, the frequency level passes an echo whose
 frequency-only error is 2 to 5 dB above linear interpolation's, because the
 12-carrier deviation is discounted by 8 for the preamble's noise. At
-1.6 kHz and N = 256 the rows hold 3 frames, as the others lost their
-headers. On the design review's run mer_dr17_512 (two equal paths 50
-samples apart, N = 512, guard 1/8, 1.6 kHz) the automatic output equals the
-linear one beat for beat, and on mer_dr18_1024 (frames of 5 data symbols at
-N = 1024 and 276 Hz) the automatic choice gives 17.87 dB against 17.87 dB
-for frequency only and 15.69 dB for linear. The automatic column was run on
-cb83806 of the pilot estimator's branch. The forced columns were run
-earlier on the same branch, partly before the seed block of Preamble seed
-was merged, and the N = 512 rows and N = 1024 at 1.6 kHz run again on
-24ed0d2 gave the same MER to within 0.03 dB.
+1.6 kHz the N = 256 rows hold 3 frames and the N = 512 rows 5, as the
+others lost their headers or most of their symbols with every setting. On
+the design review's run mer_dr17_512 (two equal paths 50 samples apart,
+N = 512, guard 1/8, 1.6 kHz) the automatic output equals the linear one
+beat for beat, and on mer_dr18_1024 (frames of 5 data symbols at N = 1024
+and 276 Hz) the automatic choice gives 17.87 dB against 17.87 dB for
+frequency only and 15.69 dB for linear.
 
 Plan
 ~~~~
