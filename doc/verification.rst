@@ -923,6 +923,28 @@ delivered.
 The N = 1024 sampling-clock runs were not measured, because they lose lock
 with and without the offset.
 
+.. list-table:: Post-equalizer MER of the short lock runs, ``make lock-mer-ci`` on the merged design
+   :header-rows: 1
+
+   * - run
+     - measured
+     - against
+     - difference
+   * - sco_1024_p50, sco_1024_m50
+     - 25.31 and 25.36 dB over 96 symbols
+     - 26.85 and 26.78 dB, same runs without the offset
+     - -1.54 and -1.42 dB, known failures
+   * - bad_symbol_held_1024_it0
+     - 29.90 dB, three symbols each side of the bad one
+     - 28.87 dB, the other symbols
+     - +1.03 dB
+   * - bad_symbol_held_1024_it3
+     - 31.26 dB, three symbols each side of the bad one
+     - 29.90 dB, the same neighbours without iterations
+     - +1.36 dB
+
+Every model comparison of these runs is equal.
+
 Results
 -------
 
