@@ -896,6 +896,22 @@ after 11 erased beats of the frame's first data symbol, with assertions of
 the pilot interpolator and the re-estimator failing, so no later frame was
 delivered.
 
+On the design with the stop record, the tail zero and tail stop flags and
+the seed job (before the seed job took symbol 1), ``make dropout`` ran 144
+placements (N = 256, 512 and 1024, both forms, random and end placements,
+one and two antennas, with and without the absorbed stall) with no model
+difference in any run. Loss of lock was flagged within 3.60 symbol periods
+(a signal dropout over the next preamble at N = 256) and after a slip
+within 3.34, in every run, and a correct header came within 2 frames in
+every run but the three below. Five runs failed
+on the testbench's own checks. In three slips the candidate rejected as
+early left its acquisition results for the next one's seed, so that frame's
+header failed. The seed job's symbol 1 has since removed this, and the four
+tail runs of the lock list that showed it pass. In two signal dropouts
+over B's preamble (256_signal_end_1ant seed 7600, 512_signal_end_2ant_stall
+seed 9102) B was delivered with 9 of 7,708 and 21 of 15,452 16QAM bit
+errors in its first data symbol under good marks.
+
 .. list-table:: Post-equalizer MER of the lock runs, ``make lock-mer``
    :header-rows: 1
 
