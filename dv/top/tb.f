@@ -9,5 +9,7 @@ dv/top/lgn_budget_probe.sv
 dv/top/lgn_stage_probe.sv
 dv/top/lgn_stage_check.sv
 dv/top/lgn_lock_check.sv
+formal/lgn_frame_order_check.sv
+formal/lgn_frame_order_bind.sv
 dv/top/lgn_front_monitor.sv
 dv/top/tb_top.sv

@@ -1,0 +1,20 @@
+bind lgn_cofdm_rx lgn_frame_order_check u_frame_order_check (
+    .clk          (clk),
+    .rst_n        (rst_sync_n),
+    .clear        (clear),
+    .pass_valid   (pass_valid),
+    .pass_ready   (pass_ready),
+    .pass         (pass),
+    .len_valid    (u_sequencer.len_valid),
+    .len_parity   (u_sequencer.ctx.parity),
+    .len          (hdr_result.num_data),
+    .cut_valid    (u_sequencer.cut_valid),
+    .cut_parity   (u_sequencer.ctx.parity),
+    .cut_status   (u_sequencer.cut_status),
+    .flushing     (!u_sequencer.flush_run),
+    .frame_log2n  (out_log2n),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tuser (m_axis_tuser),
+    .m_axis_tlast (m_axis_tlast)
+);
