@@ -543,3 +543,24 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
        before E, and a rejected candidate is not a loss of lock.
      - dropout_256_slip_small_erase (clean frames before the slip, no loss
        of lock)
+
+Formal verification
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Frame A is cut and its closing beat is requested while the output is
+       stalled. Frame B's header arrives and B is cut before A's closing
+       beat has been sent. The end of A's close clears the pending close,
+       so B's symbols before its cut leave without a closing beat and the
+       next frame starts inside B.
+     - high
+     - None yet. The pass scheduler must keep a close pending when a cut
+       arrives after the request it is serving.
+     - not yet covered; the formal task lost_close_32 fails
