@@ -22,16 +22,18 @@ Running
 
 ``make formal`` runs the default tasks of every proof file and fails on any
 failed, undecided or timed-out task (600 s per proof file). Tasks not run by
-default are ``order_32`` and ``close_64`` of ``output_order.sby`` and
+default are ``order_32`` and ``close_64`` of ``output_order.sby``,
 ``distance_32``, ``reach_32``, ``first_32`` and ``first_512`` of
-``header.sby``. ``order_32`` is left out because ``close_32`` asserts the
+``header.sby``, and ``symbols_cover_32``, ``joint_cover_32`` and
+``lost_close_32`` of ``sched_order.sby``. ``lost_close_32`` fails and is a
+known failure (``make formal-lost-close``). ``order_32`` is left out because ``close_32`` asserts the
 same order checks with the same strengthening at the same size. ``make
 formal-twins`` runs the concurrent twins in the simulator, and ``make
 formal-first`` runs the two ``first`` tasks. Results go to ``build/formal/``.
 The table gives the wall-clock time of each task in one run of ``make
 formal``, where the tasks of one proof file run side by side. That run took
-3 min 0 s in all, with 90 s of processor time, on a machine that other jobs
-loaded about three times over.
+3 min 16 s in all, with 181 s of processor time, on a machine that other
+jobs loaded about four times over.
 
 .. list-table::
    :header-rows: 1
@@ -49,28 +51,42 @@ loaded about three times over.
      - IN_W 10 and 16
      - abc pdr
      - full proof
-     - 9 s, 13 s
+     - 8 s, 10 s
    * - ``output_order.sby``
      - ``order_64``
      - ``lgn_output``
      - N 64
      - smtbmc yices
      - full proof, induction depth 3
-     - 63 s
+     - 43 s
    * - ``output_order.sby``
      - ``close_32``
      - ``lgn_output``
      - N 32
      - smtbmc bitwuzla
      - full proof, induction depth 1
-     - 80 s
+     - 52 s
    * - ``header.sby``
      - ``good_32``, ``good_512``
      - ``lgn_header_decoder``
      - N 32 (short code) and 512 (long code)
      - abc bmc3
      - bounded, 90 and 110 clocks
-     - 51 s, 83 s
+     - 40 s, 51 s
+   * - ``sched_order.sby``
+     - ``symbols_32``
+     - ``lgn_pass_scheduler``, ``lgn_seq_flush``, ``lgn_seq_slots``
+     - N 32
+     - abc bmc3
+     - bounded, 26 clocks
+     - 77 s
+   * - ``sched_order.sby``
+     - ``joint_32``
+     - as ``symbols_32`` with ``lgn_output``
+     - N 32
+     - abc bmc3
+     - bounded, 26 clocks
+     - 79 s
 
 Outside ``make formal``, ``order_32`` passes by induction of depth 3 with
 smtbmc yices, and ``close_64`` passes by induction of depth 1 with smtbmc
@@ -138,9 +154,150 @@ further strengthening assertions:
   after the last beat equals the source's, and ``open_count`` equals the
   frames begun in the unit plus the one open at the output.
 
-Not covered: the pass scheduler itself, whole-symbol cuts (the source can cut
-anywhere, which is more general), ``clear``, frames longer than three
-symbols.
+Not covered: the pass scheduler itself (see Output order at the pass
+scheduler below), whole-symbol cuts (the source can cut anywhere, which is
+more general), ``clear``, frames longer than three symbols.
+
+Output order at the pass scheduler
+----------------------------------
+
+The order of the symbols within a frame, the erasures, the end of a frame
+and the request for a closing beat are decided by the pass scheduler. This
+check takes ``lgn_pass_scheduler``, the flush steps (``lgn_seq_flush``) and
+the slot allocation (``lgn_seq_slots``) as built, at N = 32, in two
+wrappers. ``lgn_sched_order_formal`` adds the output unit as built and
+checks the stream at the output port. ``lgn_sched_symbol_formal`` replaces
+the output unit by a model of the behaviour that its own proofs establish,
+takes each symbol in one transfer and checks the stream at the output
+unit's input. The second wrapper reaches the same events in fewer clocks,
+because a symbol of 21 or 22 data carriers counts as one step.
+
+Both wrappers share ``lgn_sched_env``, which stands for the rest of the
+receiver:
+
+* Sequencer. A candidate is taken only while no flush is under way. Its
+  preamble job takes the next slot in turn once the slot is free, every
+  earlier transform is done and no symbol of the other frame of the same
+  parity is queued. The preamble slot is freed after its transform. The
+  candidate is then judged (``frame_new``) or rejected. The signaling job
+  follows, and the header result comes at any time after the signaling
+  pass has reported done, good with L from 1 to 3 and any constellation, or
+  failed. After a good header the data jobs 1 to L are pushed in order,
+  each when its slot is free and the queue has room. At any point of the
+  data phase the frame can be cut instead, at the next symbol or the one
+  before, with END_CUT_OVERRUN or END_LOST_LOCK. A datapath reset or skew
+  flush can be requested in any clock.
+* Transforms and pilot reports. Transforms complete in job order, and
+  pilot reports follow in transform order for every job but a preamble,
+  each with a free quality mark. The slot descriptors are written as the
+  sequencer and the pilot report write them.
+* Lock supervisor and registers. ``tail_wait`` and ``tail_erase`` are free
+  in every clock, so the held last symbol is covered with any hold time.
+  ITERATIONS and TIME_INTERP are free in every clock. The pilot slope and
+  SNR of a report take one of two values each, and SNR_LOW and PHASE_JUMP
+  are fixed, because they only decide the window-move erasure, which can
+  add erasures but never remove one.
+* Pass pipeline. A pass is accepted while the pipeline is idle and holds
+  fewer than two symbols. A final pass of a data symbol leaves that symbol
+  in the pipeline, and its beats reach the output unit in order at free
+  times with the pass's erase flag, frame start flag on carrier 1 and
+  ``last`` on carrier K - 2 of a symbol with ``frame_end``. A pass reports
+  done at a free time, but only once every symbol handed over before it has
+  left the pipeline. The pipeline holds fewer beats than a symbol has data
+  carriers at every supported size (about 60 against 193 at N = 256), so
+  the reads of a pass cannot all return while an earlier symbol still waits
+  for the output. At N = 32 this is an assumption of the model.
+
+Each data beat carries its frame's number in the CSI field, which the
+output unit passes through unchanged, so the checks know the frame of every
+beat. The checks, as immediate assertions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - wrapper
+     - statement
+   * - ``a_start``, ``a_next``
+     - both
+     - a frame starts with symbol 1, carrier 1 and the frame start flag, and
+       every later beat (closing beat included) is the next data carrier of
+       the frame
+   * - ``a_frame_good``
+     - both
+     - every data beat belongs to a frame with a good header, the one open
+       at the output, with its constellation
+   * - ``a_length``
+     - both
+     - no symbol past L, and ``tlast`` with end status 0 exactly on carrier
+       K - 2 of symbol L
+   * - ``a_erased_by_mark``
+     - both
+     - every beat of a symbol whose mark is bad is an erasure
+   * - ``a_erased_whole``
+     - port
+     - the erasure flag is the same on every beat of a symbol
+   * - ``a_closing``, ``a_closing_cut``, ``a_closing_flush``
+     - port
+     - a closing beat has ``tlast``, the erasure flag and the frame's
+       constellation. With END_CUT_OVERRUN or END_LOST_LOCK it is carrier 1
+       of the next symbol of a frame cut with that status, and with
+       END_CUT_FLUSH it comes while a flush waits for it
+   * - ``a_close_drained``, ``a_close_cut``
+     - input
+     - a close is taken only when no symbol is left in the pipeline, and a
+       close of an open frame with a cut status carries the status of that
+       frame's cut
+   * - ``a_cut_closing``
+     - input
+     - a cut frame whose last symbol before the cut has been taken in has a
+       close pending until the close is taken
+   * - ``a_flushed``
+     - both
+     - when ``clear`` is asserted no frame is open, and the pipeline and the
+       output unit are empty
+   * - ``a_tag_free``
+     - port
+     - a frame number is given again only when no beat of its last frame
+       remains, so the records stay valid
+
+A failed header sends nothing because its frame pushes no data job and the
+pipeline sends no beat of a signaling pass.
+
+Both checks are bounded, with abc bmc3: ``joint_32`` and ``symbols_32``
+hold for every run of up to 26 clocks from reset. The cover tasks
+``joint_cover_32`` and ``symbols_cover_32`` show what the bounds contain.
+At the input of the output unit the first symbol is taken in at clock 21
+(also as an erasure, and as the last symbol of a frame with L = 1), a close
+of a cut frame with a frame open at clock 24, and a flush close and a held
+last symbol at clock 25. No second frame reaches the output unit within 26
+clocks. At the output port the first beat is sent at clock 23, and no
+frame end or closing beat comes within 28 clocks, so ``joint_32`` checks
+only the first beats of a frame and their agreement with the scheduler's
+flags. The solver's time doubles with every further clock, so the bounds
+cannot be raised much.
+
+The bounded checks miss a fault that ``lost_close_32`` finds in 38 clocks.
+That task steers the model (no reject, good headers, transforms, reports and
+passes without delay, no flush) and fails ``a_cut_closing``: frame A is cut
+while its last symbol waits for the output, and the signaling pass of frame
+B runs. The scheduler then requests A's closing beat and waits in
+``P_CLOSE`` until the output has sent it. B's header arrives, its data jobs
+are pushed and B is cut during that wait. The cut sets ``close_wait`` again,
+and the end of A's close clears it, so B's close is lost. B's symbols before
+its cut then leave without a closing beat, and the next frame starts inside
+B's open frame. In the receiver this needs A's close to outlast B's header
+and cut, as a long output stall does when it cuts both frames by overrun.
+``make formal-lost-close`` runs the task. It is a known failure and is not
+part of ``make formal``.
+
+An unbounded run with abc pdr on the input-level wrapper, before the pipeline
+model waited for earlier symbols and the header for the signaling pass, did
+not converge within 9 minutes, and an induction was not closed. Not covered:
+frames longer than three symbols, more than one FFT size, a hardware reset
+after the first clock, the sequencer's own timing, which the wrapper
+replaces, and the pipeline's beat order within a symbol, which its own
+testbench covers.
 
 AGC frozen window
 -----------------
@@ -260,6 +417,45 @@ testbench changes ``frame_log2n`` as soon as it queues the next frame, so
 ``make formal-twins`` runs the order checks in the top-level tests
 ``e2e_256_g16``, ``b2b_frames``, ``dp_reset_stall`` and ``hdr_errors``, and
 the AGC and header checks also in their unit testbenches.
+
+The frame sequence checked at the pass scheduler has a twin of its own,
+``formal/lgn_frame_order_check.sv``, bound into ``lgn_cofdm_rx`` by
+``formal/lgn_frame_order_bind.sv``. Both files are in the top-level
+testbench's file list, so the twin runs in every top-level test. It records
+each data symbol handed to the pass pipeline for its final pass (symbol,
+erase flag, mark, ``frame_end`` and the L of its frame's header) and
+compares every beat at the output port with the oldest symbol not yet
+sent:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - statement
+   * - ``a_frame_first``, ``a_frame_next``
+     - a frame starts with symbol 1, carrier 1 and the frame start flag, and
+       every later beat is the next data carrier
+   * - ``a_frame_handed``
+     - every data beat belongs to the oldest symbol handed over and not yet
+       sent, with its erase flag and in the frame open at the port
+   * - ``a_frame_length``
+     - no symbol past L, and ``tlast`` with end status 0 exactly on carrier
+       K - 2 of symbol L
+   * - ``a_frame_erased_mark``, ``a_frame_erased_whole``
+     - a symbol with a bad mark is sent as erasures, and the erasure flag is
+       the same on every beat of a symbol
+   * - ``a_frame_closing``, ``a_frame_closing_cut``, ``a_frame_closing_flush``
+     - a closing beat ends an open frame with ``tlast`` and the erasure flag,
+       at carrier 1 of the next symbol with the status of the frame's cut,
+       or with END_CUT_FLUSH during a flush
+   * - ``a_frame_closed_at_clear``
+     - when ``clear`` is asserted no frame is open at the port and no handed
+       symbol is left
+
+The twin ran in the 73 tests of the main and lock lists of the top-level
+tests on cce7375 (``make test ONLY=...`` with their names) and failed in
+none. With the erasure check inverted in a copy it failed in
+``dp_reset_stall``.
 
 The strengthening assertions of the order and close proofs refer to the
 wrapper's source, so they have no twins. ``a_closed`` has none either: its

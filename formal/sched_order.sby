@@ -7,7 +7,7 @@ lost_close_32 symbols
 
 [options]
 symbols_32: mode bmc
-symbols_32: depth 25
+symbols_32: depth 26
 joint_32: mode bmc
 joint_32: depth 26
 symbols_cover_32: mode cover
