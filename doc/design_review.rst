@@ -544,6 +544,215 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
      - dropout_256_slip_small_erase (clean frames before the slip, no loss
        of lock)
 
+Automatic time interpolation
+----------------------------
+
+The pilot estimator's own choice between linear time interpolation and
+frequency interpolation alone (Pilot estimator, Choice of time
+interpolation) was reviewed with the requirements before it was built. The
+findings are numbered after the earlier reviews.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - 17: frequency interpolation alone aliases echoes that the guard
+       allows. N = 512, guard 1/8, two equal paths 50 samples apart,
+       1.6 kHz: the pilots of one symbol, 12 carriers apart, resolve only
+       N/12 = 43 samples, so the second path folds and no pass recovers.
+     - high
+     - Frequency only is allowed only when the preamble estimate is flat,
+       its deviation from a straight line over 12 carriers more than 12 dB
+       below the estimate. This case gives a deviation near +0.8 in log2,
+       so every symbol stays linear at any Doppler.
+     - unit.pilot_estimator (two equal paths N/8 apart at N = 1024 under
+       fading, no symbol in frequency-only mode); mer_dr17_512_ti1 and
+       mer_dr17_512_ti2 (the automatic run must equal the forced linear
+       one)
+   * - 18: a choice judged on the four-symbol interpolation does not fit
+       the holds at a frame's end and beside a bad symbol. N = 1024, guard
+       1/16, 276 Hz: linear interpolation errs by about -27 dB, but symbol L
+       holds three pilot phases one-sided for 1 to 3 symbols (-17.5, -11.5
+       and -8 dB), so its SINR falls to about 11.5 dB.
+     - high
+     - The choice is made per data symbol on the case that each pilot
+       phase of that symbol takes (interpolation over 4 or 8 symbols,
+       extrapolation, backward or forward hold), each with its own error
+       term, and the largest term is compared with F.
+     - unit.pilot_estimator (fading and static frames, both modes chosen
+       where expected); mer_dr18_1024_ti0, mer_dr18_1024_ti1 and
+       mer_dr18_1024_ti2 (frames of 5 data symbols, where the tail
+       dominates)
+
+Soft symbols after a poor estimate
+----------------------------------
+
+Findings 17 and 18 of the plan's review concern the pilot estimator's
+choice of time interpolation. Finding 19, below, concerns re-estimation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Soft symbols are as hard as sign decisions after a poor first
+       estimate. The last symbol of a frame at N = 1024, guard 1/16 and
+       276 Hz holds pilots one-sided, so its estimate is off by 0.06 at a
+       noise variance of 0.01. A wrong 16QAM decision 0.1 past a boundary
+       gets an LLR of about 13, a tanh near 1 and a variance near 0, so it
+       pulls its neighbours' estimate with full weight.
+     - medium
+     - The noise variance of every pass is the pilot report's plus the
+       mean squared error of the pass's estimate, taken as that of one
+       least-squares pilot for the first pass and measured at the interior
+       pilots for every later pass, where the re-estimate leaves the pilot's
+       own value out (Pass pipeline, Noise variance of a pass). The soft
+       symbols of the later passes are then as uncertain as their
+       estimate. The first pass still sees only the pilot report's noise.
+       The quality mark stays on the pilot SNR.
+     - unit.pass_pipeline, held estimate (estimate error 0.06, noise 0.01,
+       16QAM, three iterations): the variance of every later pass holds at
+       least half the estimate's true error, and the second pass's wrong
+       decisions carry at least 1.25 times the variance that the pilot
+       report's noise alone gives them
+
+Detector level table
+--------------------
+
+The per-block level table in front of the running sums (Preamble detector,
+Running sums) and the run that goes on across blanked samples (Preamble
+detector, Plateau rule) were given, with the requirements, to one reviewer
+who had no part in them. The reviewer built a floating-point model of the
+text, which reproduced the skew of the former limit-only taps (24 to 33
+misses in 150 placements of a 20 dB step across the preamble at N = 1024)
+and found no miss with the level table at N = 256, 512 and 1024, with two
+antennas, one antenna and one antenna 30 dB down. The reviewer found the
+scale consistent between the addition and the subtraction of a sample, the
+table wide and deep enough, and the new plateau rule sound against the AGC
+hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Steady noise at 181 rms per part (N = 256, two antennas, T = 51):
+       the block energy's bit length alternates between 22 and 23, so the
+       shift flips by 6 dB from block to block, with four blocks in each
+       half-window. The metric passed the threshold on 387 samples in 40
+       runs of 200,000 (162 with the former taps), and 5 of 100 noise runs
+       with level steps gave a detection (1 of 100 before).
+     - medium
+     - A block keeps the previous block's shift while the excess D lies in
+       2h to 2h + 2, so C lies 3 to 12 dB above the rms of one part. In the
+       reviewer's model this gave the former figures on steady noise, and
+       3 of 100 noise runs with steps gave a detection, from the samples
+       that keep the old scale for 32 to 63 samples after a step.
+     - unit detector testbench (noise at N = 256 and 1024); top-level
+       tests acq_noise_256, acq_noise_512, acq_noise_1024 and the noise
+       runs of make detect
+   * - "C lies 3 to 9 dB above the rms of one part whatever the input
+       level" is false when the antennas differ in level: with antenna 1
+       in a null and antenna 0 at 500 rms, the shift is 0 and 31% of
+       antenna 0's parts are limited (the mean peak metric fell from 0.50
+       to 0.48 on a 0 dB frame, with no miss).
+     - low
+     - The text gives 3 to 12 dB for equal levels and 0 to 9 dB for the
+       live antenna when the other is in a null.
+     - top-level test acq_detect_null_256; the detect_null_1024 run of
+       make detect
+   * - The flip-flop total of the detector was not updated for the level
+       table.
+     - low
+     - Total restated with the table counted by hand.
+
+Missed frames after a slip and the dip
+--------------------------------------
+
+A slip that hid the next preamble at N = 256 was declared by the missed-frame
+count of 3.5 periods at 4.46 periods, a signal dropout over the next preamble
+erased the good last symbol of the frame before it, and zeros over the end of
+a last window left that symbol with bit errors under a good mark. The
+proposed change chose a shorter count of 2.5 periods while the input level
+held (no dip of 3 dB below the AGC's target), kept the tail verdict clear
+after a dip, and erased a last symbol whose pilot SNR fell 6 dB below that of
+the two before it. A fresh review, given the requirements and the changed
+rules alone, found the cases below, and the rules were amended before their
+RTL (sequencer document, Input power, Missed frames and pauses and Tail
+check).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - N = 256, guard 1/16, 1.6 kHz fading on both antennas, a 200-sample
+       slip from 60 samples before the end that hides the next preamble: a
+       fade inside the watch is a dip, so the 3.5-period count applies and
+       the slip is declared at 4.46 periods.
+     - high
+     - The shorter count is chosen by an input stop (512 clocks or more
+       with no pair, ending in the last data symbol's period or later),
+       which a slip makes and a fade does not. A dip no longer chooses a
+       count.
+     - make dropout (slip placements); the fading runs have no slip
+   * - N = 1024, guard 1/4, L = 2, fading, a slip from 100 samples before E:
+       the intrude flag is set, but a fade in the watch keeps the verdict
+       clear, and the last symbol with 68 foreign samples leaves as data.
+     - high
+     - A dip keeps the verdict clear only when no input stop counts for
+       the frame.
+     - dropout_1024_g4_slip_tail and dropout_1024_g4_slip_end (static);
+       not covered under fading
+   * - The 6 dB SNR rule erases good last symbols under 1.6 kHz fading,
+       about 3% of frames with one live antenna; the mer_gain_ci runs at
+       N = 1024 showed good symbols 9.4 dB below the lower of their two
+       predecessors.
+     - high
+     - The SNR rule is withdrawn. Zeros over the end of the last window
+       are caught by the tail zero flag instead: every antenna falls below
+       the floor within the last data symbol's period, shown before
+       E + 16.
+     - zeros_preamble_256_early and zeros_preamble_1024_early judge the
+       last symbol
+   * - Antenna 1 in a 30 dB null: its AGC holds its own noise at the
+       target, so no gap or dropout is ever a dip of every antenna, and a
+       gap of more than 299 samples at N = 256 meets the shorter count.
+     - medium
+     - A dip needs one antenna only, and the shorter count no longer
+       depends on dips.
+     - deep_null_off and deep_null_atten (no loss of lock)
+   * - The pause was said to be seen at 10 dB SNR and the dip at 3 dB,
+       although the two levels lie 2 dB apart.
+     - low
+     - The dip's SNR figure is withdrawn. The dip is stated against the
+       pause level, and it no longer decides any count.
+     - none needed
+   * - N = 1024, guard 1/4, a slip from 60 samples before E: what is left
+       of the next preamble is taken and rejected, so the missed frame after
+       the stop has a candidate at or after E and sets no verdict, and the
+       last symbol with samples from after the slip leaves as data. Found
+       by a directed run after the RTL, not by the review.
+     - high
+     - The tail stop flag: a stop that ends between E - (N + G) and the end
+       of the last window sets the verdict at the watch's stop, whatever the
+       dip and the candidates.
+     - dropout_1024_g4_slip_end; dropout_256_slip_hidden (N = 256, the
+       preamble hidden, the last mark good)
+
 Formal verification
 -------------------
 

@@ -381,25 +381,31 @@ causes:
   the AGC target, so at the reset values a pause is seen on an antenna at
   10 dB SNR or more. The count is in input samples from the end of the timeline
   and starts again from the first sample of every pause, so a shorter pause
-  of the transmitter between frames keeps lock, while a slip that hides the
-  next preamble is declared 3.5 periods after the end of the timeline, and
-  its lost samples add to that. One symbol
+  of the transmitter between frames keeps lock. The limit is 2.5 periods
+  instead after an input stop, no candidate being judged: 512 clocks or
+  more with no input sample, ending in the frame's last data symbol or
+  later. A slip stops the input, because its lost samples take their time,
+  so a slip that hides the next preamble is declared 2.5 periods after the
+  end of the timeline, and its lost samples add to that. The input streams
+  must therefore carry samples at the converter's rate. A source that
+  stops for 512 clocks or more without losing samples is taken as one that
+  slipped. One symbol
   period of that frame (N + G samples) in all paused is taken as the end of
   the transmission, and lock is released without an event. A gap between
   frames that is not seen as a pause costs a loss of lock.
 * A bad mark reported after a locked frame's timeline has ended. No later
   symbol can complete a run then, and samples lost in the last data symbol
-  would otherwise be declared only by the missed-frame rule, 3.5 periods
-  after the frame.
+  would otherwise be declared only by the missed-frame rule, 2.5 or 3.5
+  periods after the frame.
 
 Loss of lock is declared within four symbol periods of its cause, including
 the specification's absorbed output stall. A dropout of 200 samples at the
 reset configuration is declared by the power drop, about RUN + 32 samples
 after it starts. The marks depend on the FFT and the pilot report, and a run
-of two bad marks at most keeps them within the bound. One case falls outside
-it: a slip at N = 256 that removes most of the next preamble, so that it is
-never detected, is declared only by the missed-frame rule, and the slip's
-own lost samples add to its 3.5 periods (4.46 periods for a 200-sample slip
+of two bad marks at most keeps them within the bound. The slowest case is
+a slip at N = 256 that removes most of the next preamble, so that it is
+never detected. It is declared only by the missed-frame rule, and the slip's
+own lost samples add to its 2.5 periods (3.46 periods for a 200-sample slip
 from 60 samples before the end).
 
 A slip that starts within about 150 samples of a frame's end can leave the
@@ -413,7 +419,18 @@ the end of that symbol's FFT window and G the candidate's own guard (the
 candidate's guard, less 16 samples of refinement error, lies inside the
 window); a loss of lock from a slipped or moved timeline; or a loss of lock
 from a missed frame when no candidate was taken, or when one that was taken
-lay before the frame's end by count. Otherwise it is sent as data. The wait also ends 4.5 symbol periods
+lay before the frame's end by count. None of these erases it when the AGC
+level of some antenna was more than 3 dB below the target (above
+LOCK_POWER.FLOOR minus 44, at the reset values) for LOCK_POWER.RUN samples
+in a row after the end of the timeline, a dip, unless the input also
+stopped. Only a slip puts samples of the next frame into the window, and a
+slip stops the input. A signal dropout over the next preamble is a dip, so
+it leaves a complete last symbol with a good mark as data. The symbol is
+also erased when every antenna fell below LOCK_POWER.FLOOR within the last
+data symbol's period, as the first 14 samples after it show, which zeros
+over the end of its window do without setting its mark, and when the input
+stopped and resumed before the end of its window. Otherwise it is
+sent as data. The wait also ends 4.5 symbol periods
 of input after the timeline's end, or one symbol period at the top
 rate after the input stops, and the symbol is then sent as data unless lock
 was lost. The symbol keeps its place in the output order and leaves about
@@ -690,7 +707,8 @@ and reads from A + 2 on show it.
      - 3
    * - ERASED
      - the pass pipeline accepts the final pass of a data symbol with a bad
-       mark
+       mark, or one erased by the rules of Loss of lock and holdover (a
+       moved successor, the tail check)
      - 3
 
 Bit k of IRQ_STATUS is set in the clock after an event of code k is logged,

@@ -71,9 +71,18 @@ Acquisition
    * - cross-correlation
      - an accepted search
      - request around the coarse position, the preamble slot is freed
+   * - seed job
+     - an accepted cross-correlation whose offset is below 0 or above G, the
+       seed window's samples and its slot free
+     - FFT job of the preamble kind with its window at p - G/8, p the
+       refined position
+   * - seed done
+     - the FFT's completion of the seed job
+     - the seed job's slot is freed
    * - signaling job
-     - an accepted cross-correlation, the signaling symbol's samples, its
-       slot free and room in the pass queue
+     - an accepted cross-correlation whose offset lies in 0 to G, or the seed
+       done, then the signaling symbol's samples, its slot free and room in
+       the pass queue
      - FFT job and pass queue entry for symbol 0
    * - header
      - the header decoder's result
@@ -106,9 +115,29 @@ so does a candidate rejected as early (see Counters and events). A failed
 header sends nothing for the frame. Either way the sequencer spends
 one clock in a reject state and takes the next detection from the second
 clock after the result (the int_cfo or xcorr response, or the header
-result). A candidate whose preamble or signaling window comes within 64
+result). A candidate whose preamble, seed or signaling window comes within 64
 samples of being overwritten before its job is issued is dropped the same
 way, without a false alarm or an event.
+
+The preamble window starts at the coarse position, which can lie up to the
+allowed coarse error E past the middle of the cyclic prefix (Preamble
+detector, Cross-correlation). For an error above G/2 that window reaches
+into the signaling symbol, and for one below -G/2 it starts before the cyclic
+prefix. It still serves the integer CFO search, which does not depend on the
+timing. The cross-correlation's offset, the refined position less the coarse
+one (taken modulo 2^32 as a signed number), tells whether the window started
+inside the cyclic prefix. When the offset lies in 0 to G, the pilot
+estimator seeds from the first transform as it is. Otherwise the sequencer
+issues the seed job, a second transform of the preamble at the refined
+position with the total CFO removed, and the pilot estimator seeds from it
+(Pilot estimator, Preamble seed). The seed job costs 2N FFT clocks and the
+FFT latency before the signaling job, so it is issued only when it is
+needed. The seed job's descriptor carries
+symbol 0 and shift 0 like the first preamble job, and it takes no pass queue
+entry. Its wait is decided like the other waits, from its second clock, on
+its samples and its slot alone. The seed states count as acquisition for the
+AGC freeze, and a clear returns them to searching like every other state. The signaling job waits for its completion, so the seed walk ends
+before the signaling block leaves the FFT.
 
 No data job is issued before the header result, so a failed header leaves
 only the signaling symbol to finish its pass. The preamble and signaling jobs
@@ -125,7 +154,9 @@ cross-correlation), the useful part of symbol s (s = 0 for the signaling
 symbol) starts at u(s) = p + (s + 1)(N + G). The FFT window of the signaling
 and data symbols starts a back-off of G/8 samples earlier, at u(s) - G/8, so
 that a small late timing error stays inside the guard. The preamble window
-starts at the coarse position itself, which is the NCO anchor.
+starts at the coarse position itself, which is the NCO anchor. The seed
+window starts at u(-1) - G/8 = p - G/8, one symbol period before the
+signaling window.
 
 The frame's end by its count, p + (L + 1)(N + G) + N, is computed from the
 header in three clocks: a base, then the product of N + G and L in a stage of
@@ -163,7 +194,7 @@ whose slot is still held waits for it, even while another slot is free. The
 slot is chosen in the clock in which the wait decides to issue the job, and
 it must count as free in that clock. A slot counts as free from the clock
 after the one in which it is freed. The preamble slot is freed in the clock
-of the integer search's response, and a symbol's slot in the clock after
+of the integer search's response, the seed job's slot in the clock of its FFT completion, and a symbol's slot in the clock after
 its final pass reports done (or, for a symbol at or past a cut, in the
 clock in which the pass scheduler frees it). A slot whose final pass
 reports done in clock f therefore counts as free from f + 2, and a job
@@ -248,8 +279,8 @@ head is judged from its second clock there.
   quality mark and the noise variance into its slot descriptor.
 * The signaling symbol runs one final pass as soon as it is ready. The
   header decoder is started with the frame context when the pass is issued.
-* Data symbol s runs once it is ready and, with time interpolation on,
-  once the pilot report of symbol min(s + 3, L) of its frame is in (with the
+* Data symbol s runs once it is ready and, with TIME_INTERP other than 0
+  (linear or the pilot estimator's own choice), once the pilot report of symbol min(s + 3, L) of its frame is in (with the
   last transformed symbol in place of L when the frame was cut), because the
   pilot estimator needs the marks of the symbols ahead. It runs
   ``iterations`` + 1 passes, the last one final. A symbol with a bad mark
@@ -402,7 +433,7 @@ Each strobe is high for one clock, the clock in which its cause is decided:
        first beat is taken)
    * - erased symbol (ERASED counter)
      - the pass pipeline accepts the final pass of a data symbol with a bad
-       mark or erased by the tail check
+       mark, or erased by the successor rule or the tail check
    * - configuration error (CFG_ERROR event)
      - an idle clock in which the FRAME register holds an invalid size or
        guard while ``cfg_error`` is low; ``cfg_error`` and
@@ -639,6 +670,48 @@ drop that begins in another state, or in the locked state at or after the
 frame's end by its count, is declared only at the next candidate passed as
 above. Between frames it also counts as a pause for the watch below.
 
+Each antenna is dipped likewise with the dip level, FLOOR - 44 for a FLOOR
+above 44 and 0 otherwise, in place of FLOOR. Unlike the drop and the pause,
+a dip needs one antenna only: the dip run counts the pairs presented while
+some antenna is dipped, saturates at 4095 and is set to 0 in every clock in
+which none is, and a dip holds in every clock in which some antenna is
+dipped and the dip run is at least RUN (with a RUN of 0, in every clock in
+which some antenna is dipped). At the reset values of FLOOR and of the
+AGC's TARGET the dip level lies 3 dB below the target and 2 dB above the
+pause level, so a gap between frames that is a pause on the antennas that
+carry the signal is also a dip, and it stays a dip while another antenna
+lies in a deep null, where its AGC holds the level of its own noise. A pause
+is always a dip. A fade of one antenna can be a dip too, which is why a dip
+only keeps the tail verdict clear and never chooses a count.
+
+An input stop is a run of 512 clocks or more in which no pair is presented
+(64 pair periods at the top rate), which a slip makes, because the lost
+samples take their time at the input. The stop record holds the first pair
+presented after the latest stop, from the clock after that pair, and is
+cleared by the hardware reset and every datapath reset. A stop counts for a
+frame when the record lies at or after E - (N + G), with E the frame's end
+by its count: the stop ended in the last data symbol's period or later. A
+source that stops its stream for 512 clocks or more without losing samples
+is taken as one that slipped.
+
+The tail stop flag is set in a clock that presents the first pair after a
+stop, when that pair lies within E - (N + G) to W - 1, with W = E - G/8 the
+end of the last data symbol's FFT window and G taken from N + G as N + G
+less its highest power of two. The last window then holds samples from
+after the stop. The flag is cleared like the tail zero flag below.
+
+The tail zero flag is set in a clock in which every antenna is below the
+floor while in the previous clock some antenna was not, when the newest pair
+presented in that clock lies within E - (N + G) to E + 14. A level window
+that reads below the floor holds only zeros, or noise only, and every
+antenna is below the floor from the eleventh clock after the window's last
+sample, when the newest pair is that sample or, at the top rate, the next
+one. A flag set with the newest pair before E + 15 therefore shows a level
+window of zeros (16 samples at the AGC's reset configuration) that began
+before E, in the last data symbol's period. The flag is cleared in the decision clock of every header
+result, which comes first when both fall in one clock, and by a datapath
+reset.
+
 A drop is long while its run reaches N + G. When a drop ends (the first
 clock without it after a clock with it) and it was not long, the quiet limit
 is set to the latest pair presented plus 3 (N + G) / 2, and it holds until
@@ -660,12 +733,42 @@ does not run:
 * The quiet count adds one for every pair presented in a clock with a pause,
   across every pause of the watch.
 
-A missed frame is decided in a clock in which the gap count is at least
-7 (N + G) / 2 and there is no pause, so in the clock after the pair that
-completes the count or in the first clock after a pause. A bad mark whose
+Here a clock in which the watch runs is one from the clock after the
+decision clock in which it starts up to and including the decision clock in
+which it stops. Two flags are kept as well, both cleared while the watch
+does not run:
+
+* The dip flag is set from the clock after a clock in which the watch runs
+  and a dip holds.
+* The candidate flag is set from the clock after a clock in which the watch
+  runs and the registered take strobe is high, and cleared from the clock
+  after a clock with the registered false alarm strobe and no registered
+  take strobe. It shows a candidate in flight.
+
+A missed frame is decided in a clock in which there is no pause, the
+transmission does not end (see below, so the release comes first when both
+fall in one clock) and one of these holds:
+
+* The gap count is at least 7 (N + G) / 2.
+* The gap count is at least 5 (N + G) / 2, a stop counts for the last
+  frame, the candidate flag is clear and there is no registered take
+  strobe in this clock.
+
+It is therefore decided in the clock after the pair that completes a count,
+in the first clock after a pause, or, once the shorter count is complete, in
+the second clock after a false alarm strobe that clears the candidate flag.
+The shorter count applies once the input has stopped and no candidate is
+being judged. A slip that hides the next preamble stops the input, while a
+gap between frames does not, and a following preamble is taken about
+1.4 (N + G) after its first sample. A 200-sample slip from 60 samples before the end at N = 256
+and guard 1/16 is then declared 60 + 200 + 680 samples, or 3.46 periods,
+after it began, where the longer count alone gives 4.46. A bad mark whose
 decision clock falls while the watch runs is a loss of lock at once. The transmission ends, and
 lock is released without an event, in the clock in which the quiet count
-reaches N + G.
+reaches N + G. Every limit of the watch uses the N + G of the clock in which
+it is compared, and a take changes N + G from the clock after the
+sequencer's take strobe, which is the supervisor's decision clock of the
+take.
 
 Tail check
 ~~~~~~~~~~
@@ -680,7 +783,8 @@ watch started, or after 8 (N + G) clocks in which no pair has been presented
 (the input has stopped). No
 pause restarts it. The tail verdict is cleared in the
 decision clock of every frame end and set in the decision clock in which the
-watch stops, while lock is held, with evidence of lost samples:
+watch stops, while lock is held, with evidence of lost samples, either while
+the dip flag is clear or a stop counts for the last frame:
 
 * a candidate passed with the intrude flag;
 * a loss of lock from a slipped or moved candidate;
@@ -691,7 +795,21 @@ watch stops, while lock is held, with evidence of lost samples:
 It stays clear when the watch stops otherwise: a candidate passed without
 the flag, the end of the transmission, or a loss of lock from an input power
 drop, a bad mark, or a missed frame whose candidates all lay at or after E.
-The last symbol then leaves as its own mark says. The limits of the watch and of the
+It also stays clear after a dip in the watch with no stop that counts,
+whatever the evidence. Only a slip loses samples, and a slip stops the
+input. A signal dropout over the next preamble is a dip, and it can leave no
+candidate or one refined early from the part of the preamble that remains,
+but it cannot put samples of the next frame into the last symbol's window.
+A complete last symbol with a good mark before it therefore leaves as data.
+The last symbol then leaves as its own mark says.
+
+The verdict is also set in the decision clock in which the watch stops,
+while lock is held, when the tail zero flag or the tail stop flag is set,
+whatever the dip flag and the candidates. Zeros over the end of the last
+window, or a slip that ends inside it, then erase the symbol, which a few
+such samples leave with a good mark. A slip into a long guard can leave the
+next preamble whole enough to be taken and rejected, which the missed-frame
+evidence does not count. The limits of the watch and of the
 hold are computed from E and from N + G of the context in use, which is the
 last frame's until the next candidate is taken, so a register write made
 during the hold applies from the next acquisition. A datapath reset's clear

@@ -157,12 +157,15 @@ class LockInputs {
   }
   // a detection taken from the queue as the next candidate, and whether its
   // coarse position lies before the recorded end by count
-  virtual void candidate_taken(long long cycle, bool before_end) {
+  virtual void candidate_taken(long long cycle, bool before_end, int symbol_period) {
     (void)cycle;
     (void)before_end;
+    (void)symbol_period;
   }
   // the end record lapsed at the write index E + D
   virtual void record_lapse(long long cycle) { (void)cycle; }
+  // a rejected integer search or cross-correlation, or an early candidate
+  virtual void false_alarm(long long cycle) { (void)cycle; }
   virtual void datapath_reset(long long cycle) = 0;
 };
 

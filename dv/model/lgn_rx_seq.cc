@@ -152,6 +152,8 @@ void RxSequencer::hardware_reset(long long cycle) {
   moves_expected_.clear();
   outstanding_ = 0;
   preamble_slot_ = -1;
+  seed_slot_ = -1;
+  seed_done_ = -10;
   next_slot_ = 0;
   final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
@@ -316,7 +318,8 @@ void RxSequencer::pair(long long cycle, uint32_t sidx) {
 
   // a candidate whose window is about to be overwritten before its job
   FftJob next;
-  if ((state_ == PREAMBLE_JOB || state_ == SIGNALING_JOB) && expected_job(next) &&
+  if ((state_ == PREAMBLE_JOB || state_ == SEED_JOB || state_ == SIGNALING_JOB) &&
+      expected_job(next) &&
       distance(sidx, next.start + depth_ - kMargin) >= 0) {
     set_state(IDLE, cycle + 1);
     idle_check(cycle + 1);
@@ -501,7 +504,8 @@ void RxSequencer::capture(long long cycle, const Queued &detection) {
   candidate_ = detection;
   if (lock_inputs_)
     lock_inputs_->candidate_taken(
-        cycle, good_end_valid_ && !boundary_off_ && distance(detection.position, good_end_) < 0);
+        cycle, good_end_valid_ && !boundary_off_ && distance(detection.position, good_end_) < 0,
+        (1 << search_log2n_) + guard_len(1 << search_log2n_, search_guard_));
   if (frame_.index >= 0) previous_ = frame_;
   frame_ = Frame();
   frame_.index = frames_++;
@@ -585,6 +589,12 @@ bool RxSequencer::expected_job(FftJob &job) const {
       job.ctx.constellation = 0;
       job.ctx.num_data = 0;
       return true;
+    case SEED_JOB:
+      job.kind = KIND_PREAMBLE;
+      job.start = frame_.refined - static_cast<uint32_t>(frame_.g / 8);
+      job.ctx.constellation = 0;
+      job.ctx.num_data = 0;
+      return true;
     case SIGNALING_JOB:
       job.kind = KIND_SIGNALING;
       job.start = useful_start(0) - static_cast<uint32_t>(frame_.g / 8);
@@ -631,7 +641,9 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
             (slots_[slot].state == SLOT_FREE
                  ? " (from clock " + std::to_string(slots_[slot].free_from) + ")"
                  : "");
-  if (expected.kind == KIND_PREAMBLE) {
+  if (expected.kind == KIND_SIGNALING && cycle < seed_done_ + 3)
+    fault = "signaling job accepted before its wait could decide after the seed job's completion";
+  if (expected.kind == KIND_PREAMBLE && state_ == PREAMBLE_JOB) {
     bool same_parity = false;
     for (const Symbol &s : pass_queue_)
       if (slots_[s.slot].desc.ctx.parity == expected.ctx.parity) same_parity = true;
@@ -663,6 +675,11 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
 
   switch (expected.kind) {
     case KIND_PREAMBLE:
+      if (state_ == SEED_JOB) {
+        seed_slot_ = slot;
+        set_state(SEED_FFT, cycle);
+        break;
+      }
       preamble_slot_ = slot;
       set_state(INTEGER_SEARCH, cycle);
       break;
@@ -848,6 +865,7 @@ void RxSequencer::integer_result(long long cycle, bool ok) {
   predictions().count(COUNT_FALSE_ALARM, cycle);
   predictions().event(EVENT_FALSE_ALARM, 0, cycle, "sequencer");
   strobe(Strobe{1, cycle});
+  if (lock_inputs_) lock_inputs_->false_alarm(cycle);
   set_state(IDLE, cycle + 1);
   idle_check(cycle + 1);
 }
@@ -862,6 +880,7 @@ void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
     predictions().count(COUNT_FALSE_ALARM, cycle);
     predictions().event(EVENT_FALSE_ALARM, 0, cycle, "sequencer");
     strobe(Strobe{1, cycle});
+    if (lock_inputs_) lock_inputs_->false_alarm(cycle);
     set_state(IDLE, cycle + 1);
     idle_check(cycle + 1);
     return;
@@ -897,7 +916,10 @@ void RxSequencer::judge(long long cycle, bool early) {
     rejected.cycle = cycle;
     rejected.early = true;
     strobe(rejected);
-    if (lock_inputs_) lock_inputs_->candidate_early(cycle);
+    if (lock_inputs_) {
+      lock_inputs_->candidate_early(cycle);
+      lock_inputs_->false_alarm(cycle);
+    }
     set_state(IDLE, cycle + 1);
     idle_check(cycle + 1);
     return;
@@ -925,7 +947,10 @@ void RxSequencer::judge(long long cycle, bool early) {
     if (early) lock_inputs_->candidate_early(cycle);
     lock_inputs_->candidate_flags(cycle, intrude, moved);
   }
-  set_state(SIGNALING_JOB, cycle);
+
+  // a preamble window that started outside the cyclic prefix is transformed again to seed
+  const int32_t offset = static_cast<int32_t>(frame_.refined - frame_.coarse);
+  set_state(offset >= 0 && offset <= frame_.g ? SIGNALING_JOB : SEED_JOB, cycle);
 }
 
 // the lock supervisor's release at the end of a transmission
@@ -1013,6 +1038,14 @@ void RxSequencer::fft_done(long long cycle, int slot) {
   s.fft_done_cycle = cycle;
   if (outstanding_ > 0) outstanding_--;
   if (s.cut) free_cut(slot & 3, cycle);
+
+  // the seed job's slot is freed at its completion, and the signaling wait follows
+  if (state_ == SEED_FFT && (slot & 3) == seed_slot_) {
+    free_slot(seed_slot_, cycle + 1);
+    seed_slot_ = -1;
+    seed_done_ = cycle;
+    set_state(SIGNALING_JOB, cycle + 1);
+  }
 }
 
 RxSequencer::Frame *RxSequencer::frame_of(long long index) {
@@ -1094,7 +1127,7 @@ void RxSequencer::pass_accepted(long long cycle, const SeqPass &pass) {
   const bool first = head.passes_issued == 0;
   bool ready = slot.fft_done && slot.report_cycle >= 0 && slot.report_cycle < cycle;
   long long earliest = std::max(slot.fft_done_cycle, slot.report_cycle);
-  const bool time_interp = (frame_value(cycle - 1) >> 12) & 1;
+  const bool time_interp = ((frame_value(cycle - 1) >> 12) & 3) != 0;
   if (data && f && first) {
     const int last = f->cut ? f->last_transformed : f->ctx.num_data;
     const int ahead = std::min(head.sym + (time_interp ? 3 : 1), last);
@@ -1181,7 +1214,7 @@ void RxSequencer::estimate_requested(long long cycle, const SeqEstimate &request
   }
   SeqEstimate expected = estimates_expected_.front();
   estimates_expected_.pop_front();
-  expected.time_interp = (frame_value(cycle) >> 12) & 1;
+  expected.time_interp = (frame_value(cycle) >> 12) & 3;
   char text[200];
   std::snprintf(text, sizeof(text),
                 "estimate request slot %d sym %d L %d shift %d interp %d, model %d %d %d %d %d",
@@ -1262,6 +1295,8 @@ void RxSequencer::clear(long long cycle) {
   requests_.clear();
   outstanding_ = 0;
   preamble_slot_ = -1;
+  seed_slot_ = -1;
+  seed_done_ = -10;
   next_slot_ = 0;
   final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
@@ -1655,7 +1690,7 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
       SeqEstimate r;
       r.slot = static_cast<int>(field("slot"));
       r.sym = static_cast<int>(field("sym"));
-      r.time_interp = field("time_interp") != 0;
+      r.time_interp = static_cast<int>(field("time_interp"));
       r.num_data = static_cast<int>(field("num_data"));
       r.shift = static_cast<int>(field("shift"));
       estimate_requested(cycle, r);

@@ -34,6 +34,8 @@ module lgn_pilot_report
     output logic signed   [ANGLE_W-1:0] report_step,
     output logic signed   [ANGLE_W-1:0] report_advance,
     output logic                        report_advance_ok,
+    output logic                        report_level_ok,
+    output level_t                      report_level,
     output logic          [LOG2N_W-1:0] report_log2n,
     output logic                        report_final
 );
@@ -419,6 +421,7 @@ module lgn_pilot_report
   span_t old_span;
   span_t ref_span;
   logic old_turned;
+  logic old_seed;
   logic ref_turned;
   logic signed [ANGLE_W-1:0] advance;
   logic signed [ANGLE_W-1:0] predicted;
@@ -464,6 +467,7 @@ module lgn_pilot_report
     old_span <= span_of(now, old_time);
     ref_span <= span_of(now, ref_time);
     old_turned <= behind_jump(book[bank], old_time, now);
+    old_seed <= book[bank].seed[sym[1:0]][!entry];
     ref_turned <= behind_jump(book[bank], ref_time, now);
 
     advance <= cpe_angle - (old_turned ? book[bank].jump_angle : '0);
@@ -480,22 +484,51 @@ module lgn_pilot_report
 
   assign cpe_value = ANGLE_W'(rate_product >>> 16);
 
+  // common phase advance over four periods as a level, 2 L(abs(cpe)) - 5810; it
+  // settles while the second pass runs
+  localparam int unsigned CPE_MAG_W = ANGLE_W + 1;
+  localparam int unsigned CPE_TOP_W = $clog2(CPE_MAG_W);
+  localparam int signed ROTATION_OFFSET = 5810;
+
+  function automatic logic [CPE_TOP_W-1:0] leading_one(logic [CPE_MAG_W-1:0] value);
+    logic [CPE_TOP_W-1:0] position;
+    position = '0;
+    for (int i = 0; i < CPE_MAG_W; i++) if (value[i]) position = CPE_TOP_W'(i);
+    return position;
+  endfunction
+
+  logic [CPE_MAG_W-1:0] cpe_magnitude;
+  logic [CPE_TOP_W-1:0] cpe_top;
+  level_t cpe_log;
+  level_t rotation_level;
+
+  always_ff @(posedge clk) begin
+    cpe_magnitude <= cpe_value < 0 ? CPE_MAG_W'(-CPE_MAG_W'(cpe_value)) : CPE_MAG_W'(cpe_value);
+    cpe_top <= leading_one(cpe_magnitude);
+    cpe_log <= level_t'({cpe_top, 8'd0}) + level_t'(LOG2_TABLE[4'({cpe_magnitude, 4'd0}>>cpe_top)]);
+    rotation_level <= (cpe_log <<< 1) - level_t'(ROTATION_OFFSET);
+  end
+
   // noise and snr
   logic [NVAR_W-1:0] snr_value;
   logic [MAX_ANT-1:0][NVAR_W-1:0] noise_value;
+  logic time_level_ok;
+  level_t time_level;
 
   lgn_pilot_level #(
       .CFG(CFG)
   ) u_level (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .log2n      (log2n),
-      .phase_zero (sym[1:0] == '0),
-      .noise_sum  (noise_sum),
-      .time_sum   (time_sum),
-      .signal_sum (signal_sum),
-      .snr_value  (snr_value),
-      .noise_value(noise_value)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .log2n        (log2n),
+      .phase_zero   (sym[1:0] == '0),
+      .noise_sum    (noise_sum),
+      .time_sum     (time_sum),
+      .signal_sum   (signal_sum),
+      .snr_value    (snr_value),
+      .noise_value  (noise_value),
+      .time_level_ok(time_level_ok),
+      .time_level   (time_level)
   );
 
   // quality mark
@@ -533,6 +566,8 @@ module lgn_pilot_report
       report_advance_ok <= 1'b0;
       report_log2n <= '0;
       report_final <= 1'b0;
+      report_level_ok <= 1'b0;
+      report_level <= '0;
     end else if (clear) begin
       report_valid <= 1'b0;
     end else begin
@@ -555,6 +590,9 @@ module lgn_pilot_report
         report_advance_ok <= ref_span == span_t'(1) && !low && !misplaced;
         report_log2n <= log2n;
         report_final <= final_window;
+        // a good symbol four periods after a pilot of its own, with no jump between
+        report_level_ok <= good && time_level_ok && old_span == span_t'(4) && !old_seed && !old_turned;
+        report_level <= rotation_level > time_level ? rotation_level : time_level;
       end
     end
   end

@@ -49,7 +49,14 @@ module lgn_pilot_write
     output logic               report_final,
 
     output logic seed_busy,
-    output logic seed_start
+    output logic seed_start,
+
+    output logic                          seed_out_valid,
+    output logic                          seed_out_bank,
+    output logic  [$clog2(CFG.n_max)-2:0] seed_out_column,
+    output logic  [  $clog2(MAX_ANT)-1:0] seed_out_ant,
+    output logic  [$clog2(CFG.n_max)-2:0] seed_last_column,
+    output chan_t                         seed_out_value
 );
 
   localparam int unsigned NA = CFG.num_ant;
@@ -225,6 +232,9 @@ module lgn_pilot_write
   logic signed [INT_CFO_W-1:0] cfo_offset;
   logic xcorr_seen;
   logic signed [XCORR_OFFSET_W-1:0] timing_offset;
+  logic seed_block;
+  logic [1:0] pre_guard;
+  logic in_prefix;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -234,21 +244,32 @@ module lgn_pilot_write
       pre_exponent <= '0;
       pre_bank <= 1'b0;
       pre_log2n <= '0;
+      pre_guard <= '0;
       cfo_offset <= '0;
       timing_offset <= '0;
+      seed_block <= 1'b0;
     end else if (clear) begin
       pre_complete <= 1'b0;
       cfo_seen <= 1'b0;
       xcorr_seen <= 1'b0;
+      seed_block <= 1'b0;
     end else begin
       if (snoop_valid && is_preamble) begin
         pre_exponent[snoop.ant] <= snoop.exponent;
         pre_bank <= snoop_job.ctx.parity;
         pre_log2n <= snoop_job.ctx.log2n;
+        pre_guard <= 2'(snoop_job.ctx.guard);
+        // the second transform, at the refined position with the whole offset removed, seeds
         if (snoop.first && snoop.ant == 1'b0) begin
           pre_complete <= 1'b0;
-          cfo_seen <= 1'b0;
-          xcorr_seen <= 1'b0;
+          seed_block <= cfo_seen && xcorr_seen;
+          if (cfo_seen && xcorr_seen) begin
+            cfo_offset <= '0;
+            timing_offset <= XCORR_OFFSET_W'(back_off);
+          end else begin
+            cfo_seen <= 1'b0;
+            xcorr_seen <= 1'b0;
+          end
         end else if (last_block) begin
           pre_complete <= 1'b1;
         end
@@ -256,6 +277,7 @@ module lgn_pilot_write
         pre_complete <= 1'b0;
         cfo_seen <= 1'b0;
         xcorr_seen <= 1'b0;
+        seed_block <= 1'b0;
       end else begin
         if (int_cfo_valid && int_cfo.ok) begin
           cfo_seen   <= 1'b1;
@@ -293,12 +315,15 @@ module lgn_pilot_write
   always_comb begin
     pre_size = (CARRIER_W + 1)'(1) << pre_log2n;
     last_column = COL_W'(pre_size >> 2);
+    in_prefix = !timing_offset[XCORR_OFFSET_W-1] &&
+        (32'(timing_offset) <= 32'(pre_size >> (2 + 32'(pre_guard))));
     seed_k = bin_t'(seed_column) + (bin_t'(seed_column) <<< 1) -
              bin_t'((pre_size >> 2) + (pre_size >> 3));
     seed_bin = (seed_k + bin_t'(cfo_offset)) & bin_t'(pre_size - (CARRIER_W + 1)'(1));
     seed_addr = PRE_ADDR_W'(seed_bin >>> 1);
     seed_read = seed_state == SEED_READ;
-    seed_start = seed_state == SEED_IDLE && pre_complete && cfo_seen && xcorr_seen;
+    seed_start = seed_state == SEED_IDLE && pre_complete && (seed_block || in_prefix) && cfo_seen &&
+                 xcorr_seen;
     // a seed value also needs the next write slot for its odd neighbour, so it
     // waits for two clocks without FFT beats
     seed_inject = seed_state == SEED_EMIT && !decoded_beat && !snoop_valid;
@@ -628,6 +653,13 @@ module lgn_pilot_write
   always_comb begin
     for (int e = 0; e < 2 * NA; e++) bank_wr_data[e*ENTRY_W+:ENTRY_W] = write_data;
   end
+
+  assign seed_out_valid = rotated_valid && rotated_job.seed;
+  assign seed_out_bank = rotated_job.bank;
+  assign seed_out_column = rotated_job.column;
+  assign seed_out_ant = rotated_job.ant;
+  assign seed_last_column = last_column;
+  assign seed_out_value = rotated;
 
   assign edge_wr_valid = rotated_valid && rotated_job.write && rotated_job.at_edge && !rotated_job.seed;
   assign edge_wr_bank = rotated_job.bank;
