@@ -208,6 +208,14 @@ receiver:
   the reads of a pass cannot all return while an earlier symbol still waits
   for the output. At N = 32 this is an assumption of the model.
 
+The free pipe leaves out what the pass pipeline computes: the LLRs and CSI
+of the beats, the signaling symbol's soft bits, and the estimate that the
+re-estimation passes write back. It also leaves out the pipeline's real
+latency and depth (it holds at most two symbols and takes no pass while it
+holds two), and the order of the beats within a symbol, which the pass
+pipeline's own testbench checks. A clear never meets a pass in the
+pipeline, because the flush waits until the scheduler has drained.
+
 Each data beat carries its frame's number in the CSI field, which the
 output unit passes through unchanged, so the checks know the frame of every
 beat. The checks, as immediate assertions:
