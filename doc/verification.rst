@@ -297,6 +297,11 @@ Checks
        hold no unknown bits, nothing is accepted or presented during the
        hardware reset, APB accesses follow the protocol, and APB read data
        holds no unknown bits
+   * - frame order check
+     - a concurrent check bound into the receiver compares every output beat
+       with the data symbols handed to the pass pipeline for their final
+       pass, the frame's L, the marks and the cut (Formal verification,
+       Checks in simulation). It does not depend on the test
 
 Zero bit errors at 25 dB is reachable by a pilot-only receiver for QPSK
 alone. The floating-point receiver, on the e2e channels below, gives a post-
