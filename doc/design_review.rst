@@ -770,6 +770,7 @@ Formal verification
        so B's symbols before its cut leave without a closing beat and the
        next frame starts inside B.
      - high
-     - None yet. The pass scheduler must keep a close pending when a cut
-       arrives after the request it is serving.
-     - not yet covered; the formal task lost_close_32 fails
+     - The pass scheduler keeps the close pending when a cut arrives while
+       it waits for the output to finish the earlier close (Sequencer, Pass
+       scheduling).
+     - formal task lost_close_32 (make formal)

@@ -350,7 +350,9 @@ A frame that was cut is closed once none of its symbols is left to run and
 every data symbol already handed to the pass pipeline has reached the
 output (the output unit reports the last data carrier, carrier K - 2, of
 every symbol it takes). The sequencer then requests the closing beat with
-the status of the cut, END_CUT_OVERRUN or END_LOST_LOCK.
+the status of the cut, END_CUT_OVERRUN or END_LOST_LOCK, and starts no pass
+until the output reports the close done. A cut of the next frame that
+arrives during that wait is kept and closed in turn once the wait ends.
 
 Datapath reset and flush
 ------------------------

@@ -126,6 +126,7 @@ module lgn_pass_scheduler
   logic        [      ANGLE_W:0]              step_size;
   logic        [  NUM_SLOTS-1:0]              moved_after;
   logic                                       close_wait;
+  logic                                       close_again;
   logic                                       close_parity;
   logic                                       close_now;
   logic        [IN_FLIGHT_W-1:0]              in_flight;
@@ -386,13 +387,25 @@ module lgn_pass_scheduler
 
         P_CLOSE: begin
           if (close_done) begin
-            close_wait <= 1'b0;
+            close_wait <= close_again || (cut_valid && !cut_known[cut_parity]);
             state      <= P_IDLE;
           end
         end
 
         default: state <= P_IDLE;
       endcase
+    end
+  end
+
+  // A cut that arrives while the output sends the closing beat of the frame before needs a close
+  // of its own, so it keeps the wait set when the earlier close is done.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_again <= 1'b0;
+    end else if (clear || state != P_CLOSE) begin
+      close_again <= 1'b0;
+    end else if (cut_valid && !cut_known[cut_parity]) begin
+      close_again <= 1'b1;
     end
   end
 
