@@ -24,16 +24,15 @@ Running
 failed, undecided or timed-out task (600 s per proof file). Tasks not run by
 default are ``order_32`` and ``close_64`` of ``output_order.sby``,
 ``distance_32``, ``reach_32``, ``first_32`` and ``first_512`` of
-``header.sby``, and ``symbols_cover_32``, ``joint_cover_32`` and
-``lost_close_32`` of ``sched_order.sby``. ``lost_close_32`` fails and is a
-known failure (``make formal-lost-close``). ``order_32`` is left out because ``close_32`` asserts the
+``header.sby``, and ``symbols_cover_32`` and ``joint_cover_32`` of
+``sched_order.sby``. ``order_32`` is left out because ``close_32`` asserts the
 same order checks with the same strengthening at the same size. ``make
 formal-twins`` runs the concurrent twins in the simulator, and ``make
 formal-first`` runs the two ``first`` tasks. Results go to ``build/formal/``.
 The table gives the wall-clock time of each task in one run of ``make
 formal``, where the tasks of one proof file run side by side. That run took
-3 min 16 s in all, with 181 s of processor time, on a machine that other
-jobs loaded about four times over.
+2 min 5 s in all, with 188 s of processor time, on a machine that other
+jobs loaded about three times over.
 
 .. list-table::
    :header-rows: 1
@@ -51,42 +50,49 @@ jobs loaded about four times over.
      - IN_W 10 and 16
      - abc pdr
      - full proof
-     - 8 s, 10 s
+     - 3 s, 4 s
    * - ``output_order.sby``
      - ``order_64``
      - ``lgn_output``
      - N 64
      - smtbmc yices
      - full proof, induction depth 3
-     - 43 s
+     - 14 s
    * - ``output_order.sby``
      - ``close_32``
      - ``lgn_output``
      - N 32
      - smtbmc bitwuzla
      - full proof, induction depth 1
-     - 52 s
+     - 23 s
    * - ``header.sby``
      - ``good_32``, ``good_512``
      - ``lgn_header_decoder``
      - N 32 (short code) and 512 (long code)
      - abc bmc3
      - bounded, 90 and 110 clocks
-     - 40 s, 51 s
+     - 18 s, 28 s
    * - ``sched_order.sby``
      - ``symbols_32``
      - ``lgn_pass_scheduler``, ``lgn_seq_flush``, ``lgn_seq_slots``
      - N 32
      - abc bmc3
      - bounded, 26 clocks
-     - 77 s
+     - 57 s
    * - ``sched_order.sby``
      - ``joint_32``
      - as ``symbols_32`` with ``lgn_output``
      - N 32
      - abc bmc3
      - bounded, 26 clocks
-     - 79 s
+     - 66 s
+   * - ``sched_order.sby``
+     - ``lost_close_32``
+     - as ``symbols_32``, steered
+     - N 32
+     - smtbmc yices
+     - bounded, 40 clocks
+     - 63 s
 
 Outside ``make formal``, ``order_32`` passes by induction of depth 3 with
 smtbmc yices, and ``close_64`` passes by induction of depth 1 with smtbmc
@@ -285,19 +291,21 @@ only the first beats of a frame and their agreement with the scheduler's
 flags. The solver's time doubles with every further clock, so the bounds
 cannot be raised much.
 
-The bounded checks miss a fault that ``lost_close_32`` finds in 38 clocks.
-That task steers the model (no reject, good headers, transforms, reports and
-passes without delay, no flush) and fails ``a_cut_closing``: frame A is cut
-while its last symbol waits for the output, and the signaling pass of frame
-B runs. The scheduler then requests A's closing beat and waits in
-``P_CLOSE`` until the output has sent it. B's header arrives, its data jobs
-are pushed and B is cut during that wait. The cut sets ``close_wait`` again,
-and the end of A's close clears it, so B's close is lost. B's symbols before
-its cut then leave without a closing beat, and the next frame starts inside
-B's open frame. In the receiver this needs A's close to outlast B's header
-and cut, as a long output stall does when it cuts both frames by overrun.
-``make formal-lost-close`` runs the task. It is a known failure and is not
-part of ``make formal``.
+The bounds of these two checks are too short for a fault that a steered
+run found in 38 clocks. Task ``lost_close_32`` steers the model (no reject,
+good headers, transforms, reports, passes and beats without delay, no
+flush) and checks it to 40 clocks. Before the fix it failed
+``a_cut_closing``: frame A was cut while its last symbol waited for the
+output, and the signaling pass of frame B ran. The scheduler then requested
+A's closing beat and waited in ``P_CLOSE`` until the output had sent it. B's
+header arrived, its data jobs were pushed and B was cut during that wait.
+The cut set ``close_wait`` again, and the end of A's close cleared it, so
+B's close was lost, B's symbols before its cut left without a closing beat,
+and the next frame started inside B's open frame. In the receiver this
+needs A's close to outlast B's header and cut, as a long output stall does
+when it cuts both frames by overrun. The scheduler now keeps the close
+pending when a cut arrives during ``P_CLOSE``, and ``lost_close_32`` passes
+as part of ``make formal``.
 
 An unbounded run with abc pdr on the input-level wrapper, before the pipeline
 model waited for earlier symbols and the header for the signaling pass, did

@@ -4,7 +4,7 @@ FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_PROOFS  := agc output_order header sched_order
 FORMAL_TIMEOUT := 600
 
-.PHONY: formal formal-twins formal-first formal-lost-close $(addprefix formal-,$(FORMAL_PROOFS))
+.PHONY: formal formal-twins formal-first $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 	@echo "formal: $(words $(FORMAL_PROOFS)) proof files passed"
@@ -22,8 +22,3 @@ formal-first:
 	@mkdir -p $(FORMAL_BUILD)
 	cd formal && timeout $(FORMAL_TIMEOUT) sby -f --prefix $(abspath $(FORMAL_BUILD))/header header.sby first_32 first_512
 	@grep -h "failed assertion" $(FORMAL_BUILD)/header_first_*/logfile.txt
-
-# a cut lost while the close of the frame before is pending, a known failure
-formal-lost-close:
-	@mkdir -p $(FORMAL_BUILD)
-	cd formal && timeout $(FORMAL_TIMEOUT) sby -f --prefix $(abspath $(FORMAL_BUILD))/sched_order sched_order.sby lost_close_32

@@ -3,7 +3,7 @@ symbols_32 symbols default
 joint_32 joint default
 symbols_cover_32 symbols
 joint_cover_32 joint
-lost_close_32 symbols
+lost_close_32 symbols default
 
 [options]
 symbols_32: mode bmc
