@@ -293,8 +293,10 @@ cannot be raised much.
 
 The bounds of these two checks are too short for a fault that a steered
 run found in 38 clocks. Task ``lost_close_32`` steers the model (no reject,
-good headers, transforms, reports, passes and beats without delay, no
-flush) and checks it to 40 clocks. Before the fix it failed
+good headers and marks, transforms, reports, passes and beats without
+delay, ITERATIONS 0, TIME_INTERP off, no tail wait and no flush) and checks
+it to 40 clocks. The cuts, the frame lengths, the output's readiness and the
+length of its closes stay free. Before the fix it failed
 ``a_cut_closing``: frame A was cut while its last symbol waited for the
 output, and the signaling pass of frame B ran. The scheduler then requested
 A's closing beat and waited in ``P_CLOSE`` until the output had sent it. B's
