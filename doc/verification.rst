@@ -844,16 +844,23 @@ when this table was written. Failing runs stay in the lists and are named in
      - pass
      -
 
-``make dropout`` with ``RUNS=3`` (48 runs, random placement) flagged loss of
-lock in every run. The worst delays were 0.47 symbol periods for a signal
-dropout (0.19 at N = 1024) and 4.73 for a slip, against the limit of 4, and
-the first correct header came within 2 frames in all runs but one. Three runs
-failed. Two slips in the last data symbol of a frame with the absorbed stall
-were flagged after 4.66 and 4.73 periods, by the missed-frame rule. A slip
-inside the signaling symbol at N = 1024 (seed 8202) left the output stopped
-after 11 erased beats of the frame's first data symbol, with assertions of
-the pilot interpolator and the re-estimator failing, so no later frame was
-delivered.
+``make dropout`` (144 runs, the default of three seeds per combination) on
+the merged design with the shorter missed-frame count and the tail flags
+flagged loss of lock in every run, never before the dropout. The worst delay
+was 3.60 symbol periods (N = 256, a signal dropout over B's preamble, by the
+3.5-period count from the pause), against the limit of 4, and the worst for a
+slip 3.34 periods (N = 256, two antennas, with the stall). Every model
+comparison was equal. The first correct header came within 2 frames in 141
+runs. Five runs failed on the testbench's own checks and are listed as known
+failures: in three (dropout.256_slip_end_2ant.8202,
+dropout.256_slip_end_1ant.8400, dropout.1024_slip_1ant.11200) the slip is
+flagged at 2.08, 1.67 and 1.88 periods, B is rejected as early, and C's header
+fails with a common phase of about -156 degrees on its signaling symbol, so
+no correct header follows; the same happens with the lock supervisor of
+before the change. In two (dropout.256_signal_end_1ant.7600 and
+dropout.512_signal_end_2ant_stall.9102) a signal dropout spoils the end of
+B's preamble, and B is taken with a good header and delivered with 9 and 21
+bit errors under good marks.
 
 .. list-table:: Post-equalizer MER of the lock runs, ``make lock-mer``
    :header-rows: 1
