@@ -402,11 +402,15 @@ Loss of lock is declared within four symbol periods of its cause, including
 the specification's absorbed output stall. A dropout of 200 samples at the
 reset configuration is declared by the power drop, about RUN + 32 samples
 after it starts. The marks depend on the FFT and the pilot report, and a run
-of two bad marks at most keeps them within the bound. The slowest case is
-a slip at N = 256 that removes most of the next preamble, so that it is
-never detected. It is declared only by the missed-frame rule, and the slip's
-own lost samples add to its 2.5 periods (3.46 periods for a 200-sample slip
-from 60 samples before the end).
+of two bad marks at most keeps them within the bound. The slowest cases
+are those in which the next preamble is lost. A signal dropout over it is a
+pause, and the missed-frame rule declares it 3.5 periods after the pause
+begins. A slip that hides it stops the input, so the rule declares it 2.5
+periods after the end of the timeline, and the slip's own lost samples add
+to that (3.28 periods for a 200-sample slip from 10 samples before the end
+at N = 256). A signal dropout from the start of the next guard can also leave
+a candidate on what remains of the preamble, whose failed header then
+declares the loss about four periods after the dropout.
 
 A slip that starts within about 150 samples of a frame's end can leave the
 last data symbol's mark good although its window holds samples of the next
