@@ -430,8 +430,8 @@ module lgn_lock_supervisor
 
   assign window_end = frame_end_sidx - SIDX_W'(guard_size >> 3);
 
-  // Only a window of zeros reads below the floor, and its level follows its last sample within
-  // two pairs, so a fall seen before the end plus the reach began in the last symbol's period.
+  // Only a window of zeros reads below the floor, and the newest pair is its last sample or the
+  // next one when every antenna shows it, so a fall seen before the reach began before the end.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       all_below_q <= 1'b0;
