@@ -708,9 +708,9 @@ antenna is below the floor from the eleventh clock after the window's last
 sample, when the newest pair is that sample or, at the top rate, the next
 one. A flag set with the newest pair before E + 15 therefore shows a level
 window of zeros (16 samples at the AGC's reset configuration) that began
-before E, in the last data symbol's period. The flag is cleared in the decision clock of every header
-result, which comes first when both fall in one clock, and by a datapath
-reset.
+before E, in the last data symbol's period. The flag is cleared in the
+decision clock of every header result, which comes first when both fall in
+one clock, and by a datapath reset.
 
 A drop is long while its run reaches N + G. When a drop ends (the first
 clock without it after a clock with it) and it was not long, the quiet limit
@@ -760,12 +760,12 @@ the second clock after a false alarm strobe that clears the candidate flag.
 The shorter count applies once the input has stopped and no candidate is
 being judged. A slip that hides the next preamble stops the input, while a
 gap between frames does not, and a following preamble is taken about
-1.4 (N + G) after its first sample. A 200-sample slip from 60 samples before the end at N = 256
-and guard 1/16 is then declared 60 + 200 + 680 samples, or 3.46 periods,
-after it began, where the longer count alone gives 4.46. A bad mark whose
-decision clock falls while the watch runs is a loss of lock at once. The transmission ends, and
-lock is released without an event, in the clock in which the quiet count
-reaches N + G. Every limit of the watch uses the N + G of the clock in which
+1.4 (N + G) after its first sample. A 200-sample slip from 60 samples
+before the end at N = 256 and guard 1/16 is then declared 60 + 200 + 680
+samples, or 3.46 periods, after it began, where the longer count alone
+gives 4.46. A bad mark whose decision clock falls while the watch runs is a
+loss of lock at once. The transmission ends, and lock is released without an
+event, in the clock in which the quiet count reaches N + G. Every limit of the watch uses the N + G of the clock in which
 it is compared, and a take changes N + G from the clock after the
 sequencer's take strobe, which is the supervisor's decision clock of the
 take.
