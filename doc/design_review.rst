@@ -760,3 +760,25 @@ check).
        dip and the candidates.
      - dropout_1024_g4_slip_end; dropout_256_slip_hidden (N = 256, the
        preamble hidden, the last mark good)
+
+Formal verification
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Frame A is cut and its closing beat is requested while the output is
+       stalled. Frame B's header arrives and B is cut before A's closing
+       beat has been sent. The end of A's close clears the pending close,
+       so B's symbols before its cut leave without a closing beat and the
+       next frame starts inside B.
+     - high
+     - The pass scheduler keeps the close pending when a cut arrives while
+       it waits for the output to finish the earlier close (Sequencer, Pass
+       scheduling).
+     - formal task lost_close_32 (make formal)

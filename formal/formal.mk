@@ -1,7 +1,7 @@
 # proofs at formal build sizes and their checks in simulation
 
 FORMAL_BUILD   := $(BUILD)/formal
-FORMAL_PROOFS  := agc output_order header
+FORMAL_PROOFS  := agc output_order header sched_order
 FORMAL_TIMEOUT := 600
 
 .PHONY: formal formal-twins formal-first $(addprefix formal-,$(FORMAL_PROOFS))
