@@ -673,8 +673,9 @@ hold.
      - low
      - The text gives 3 to 12 dB for equal levels and 0 to 9 dB for the
        live antenna when the other is in a null.
-     - top-level test acq_detect_null_256; the detect_null_1024 run of
-       make detect
+     - top-level test acq_detect_null_256 and the detect_null_1024 run of
+       make detect, which miss 99% for another cause (the null antenna's
+       AGC raises its noise to the target) and are known failures
    * - The flip-flop total of the detector was not updated for the level
        table.
      - low
