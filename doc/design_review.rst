@@ -664,7 +664,8 @@ hold.
        that keep the old scale for 32 to 63 samples after a step.
      - unit detector testbench (noise at N = 256 and 1024); top-level
        tests acq_noise_256, acq_noise_512, acq_noise_1024 and the noise
-       runs of make detect
+       runs of make detect, pass (no detection at any N). The noise runs
+       were not repeated at other levels across the band
    * - "C lies 3 to 9 dB above the rms of one part whatever the input
        level" is false when the antennas differ in level: with antenna 1
        in a null and antenna 0 at 500 rms, the shift is 0 and 31% of
