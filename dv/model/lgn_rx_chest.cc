@@ -315,15 +315,15 @@ void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int i
   const int bank = job.ctx.parity ? 1 : 0;
   const Cplx16 y{re, im};
 
-  // Preamble store. The block that starts while both acquisition results
-  // are held is the seed block, and the walk drops them when it starts; any
-  // other block drops them at its first beat.
+  // Preamble store. The seed job's block (symbol 1) that starts while both
+  // acquisition results are held is the seed block, and the walk drops them
+  // when it starts; any other block drops them at its first beat.
   if (job.kind == KIND_PREAMBLE) {
     if (!preamble_open_) {
       preamble_open_ = true;
       preamble_stored_ = false;
       seeded_ = false;
-      seed_block_ = cfo_ok_ && xcorr_ok_;
+      seed_block_ = job.sym == 1 && cfo_ok_ && xcorr_ok_;
       if (!seed_block_) {
         cfo_ok_ = false;
         xcorr_ok_ = false;

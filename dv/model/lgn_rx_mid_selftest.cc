@@ -80,7 +80,7 @@ int chest_selftest(int num_ant, int n_max, std::mt19937 &rng) {
   for (int s = -1; s <= num_data; s++) {
     FftJob job;
     job.kind = s < 0 ? KIND_PREAMBLE : (s == 0 ? KIND_SIGNALING : KIND_DATA);
-    job.sym = s < 0 ? 0 : s;
+    job.sym = s < 0 ? 1 : s;
     job.slot = job.sym % 4;
     job.ctx.log2n = log2n;
     job.ctx.guard = guard;
