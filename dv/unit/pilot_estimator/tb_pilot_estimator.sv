@@ -1239,14 +1239,14 @@ module tb_pilot_estimator #(
     if (frame.timing >= 0 && frame.timing <= ((1 << frame.log2n) >> (2 + int'(frame.guard)))) begin
       model_seed(frame.parity, frame.log2n, int'(frame.guard), frame.cfo, frame.timing);
     end else begin
-      // a first window outside the cyclic prefix seeds from the seed block, transformed
+      // a first window outside the cyclic prefix seeds from the seed block (symbol 1), transformed
       // again with the whole offset removed and the back-off before the useful part
       frame_t again;
       again = frame;
       again.cfo = 0;
       again.timing = back_off(frame);
       repeat (20) @(posedge clk);
-      send_symbol(again, SYM_PREAMBLE, 0);
+      send_symbol(again, SYM_PREAMBLE, 1);
       model_seed(frame.parity, frame.log2n, int'(frame.guard), 0, back_off(frame));
     end
     repeat (6 * ((1 << frame.log2n) / 8 + 2) + 60) @(posedge clk);
