@@ -686,6 +686,64 @@ hold.
      - low
      - Total restated with the table counted by hand.
 
+Seed job
+--------
+
+The seed job (Sequencer, Acquisition, and Pilot estimator, Preamble seed)
+was built before it was reviewed. It was then given, with the requirements,
+to one reviewer who had no part in it. The reviewer found the seed ramp and
+bin choice, the order of the seed walk before the signaling block, the held
+results across a rejected candidate, a datapath reset and a configuration
+write during the seed states, and frames of one data symbol at N = 256 sound.
+None of the faults below is fixed yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - The seed job takes the slot after the preamble job, so at a frame
+       boundary it waits for the slot of symbol L-2 of the frame before and
+       reads a window N + G samples older than the signaling window. N =
+       256, guard 1/16, three iterations, L = 8, next frame's coarse offset
+       20 samples outside 0 to G, the output stalled in the final pass of
+       symbol 6: the seed window is overwritten before the slot frees, and
+       the candidate is dropped with no event or counter, where without
+       the seed job the frame decodes.
+     - medium
+     - Proposed: keep the preamble slot until the cross-correlation
+       decides and hand it to the seed job, so the seed job never waits
+       behind passes, and count a dropped candidate.
+     - not yet covered
+   * - The first transform is kept for offsets of 0 to G, so a window that
+       starts G samples before the useful part takes intersymbol
+       interference from an echo longer than G minus the offset (N = 256,
+       G = 16, an 8-sample echo at -6 dB, coarse error -8: about -19 dB on
+       every seeded carrier), while an offset just past G gets a clean seed.
+     - low
+     - Proposed: use the first transform only for offsets of G/8 to G/2.
+     - not yet covered
+   * - A seed job issued with its window 65 to about 130 samples from being
+       overwritten can lose the first samples of antenna 1 at N = 1024
+       while antenna 0 is read, with no cut and no event. The same gap
+       exists for preamble and signaling jobs.
+     - low
+     - Proposed: a margin of 64 + N/8 plus the burst latency for jobs that
+       are not data jobs, or a counted candidate drop.
+     - not yet covered
+   * - Not in the change: the slot loop at N = 256, guard 1/16, three
+       iterations and time interpolation on, by the lower bounds of the
+       documents, takes at least 2,338 clocks against a symbol period of
+       2,176, so a 255-symbol frame would fall behind and be cut.
+     - high
+     - None yet. The measured budget runs disagree with the bound (95.0% of
+       the period at N = 256 and guard 1/16 over 24 symbols); see the
+       covering run.
+     - COVERAGE_PLACEHOLDER
+
 Missed frames after a slip and the dip
 --------------------------------------
 

@@ -33,25 +33,38 @@ registers, and `sw/lgn_cofdm_regs.h` is the register header for software.
   that the FFT compensates sample by sample, and a level output for the lock
   supervisor.
 - Preamble detection by power-normalized delayed autocorrelation over both
-  antennas, detection queue for frame boundaries, integer CFO search on the
+  antennas, with every tap first brought to a common level by a per-block
+  level table (one shift for all antennas, with hysteresis), so a 20 dB level
+  step inside the window neither skews the plateau nor ends its run;
+  detection queue for frame boundaries, integer CFO search on the
   preamble spectrum, and first-path cross-correlation that scores each
   candidate by the larger of its linear ratio (against the energy of its own
   reference span) and its sign ratio, and takes a first path only where it
-  passes the acceptance level itself.
+  passes the acceptance level itself (twice the margin for a path more than
+  G/2 ahead of the peak). After a coarse position outside the cyclic prefix
+  the preamble is transformed a second time at the refined position, and the
+  pilot memory is seeded from that transform.
 - NCO with a phase anchor and a CORDIC derotator, CPE tracking loop, and FFT
   window moves from the pilots' phase slope for sampling-clock offsets.
 - One radix-2^2 single-delay-feedback FFT for 256 to 1024 points with block
   floating point, shared by both antennas, with guard removal and gain-tag
   compensation.
 - Pilot estimator with least-squares pilots, two frame banks, preamble
-  seeding, time and frequency interpolation, straight-line extrapolation of
+  seeding, time and frequency interpolation chosen per data symbol (linear
+  time interpolation or frequency only, from a time level of its reports,
+  each symbol's common-phase step and the flatness of the preamble estimate,
+  with frequency only refused for echoes that a symbol's own pilots alias;
+  `TIME_INTERP` forces either setting), straight-line extrapolation of
   the last pilots at a frame's end, held pilots with phase correction around
   bad symbols, and per-symbol reports whose noise comes from the residual
   across carriers or, where it is smaller, across time.
 - Pass pipeline with noise-weighted MRC, a divide-free reciprocal, a
   deep-fade floor, max-log demapping for BPSK to 64QAM, and up to three
-  decision-directed re-estimation passes per symbol (virtual pilots weighted
-  by reliability, smoothed over frequency) at one carrier per clock.
+  re-estimation passes per symbol at one carrier per clock, with the
+  demapper's soft symbols as virtual pilots (each weighted by its own
+  variance, merged over the neighbouring carriers) and each pass's noise
+  variance raised by the error of the estimate it uses, measured at the
+  pilots.
 - BCH (t = 8, GF(2^10)) and CRC-16 header decoder: syndromes by minimal
   polynomials at 8 bits per clock, simplified inversionless Berlekamp-Massey,
   Chien search shared by both header lengths.
@@ -70,8 +83,12 @@ registers, and `sw/lgn_cofdm_regs.h` is the register header for software.
   position lies before the end of the last good frame is rejected, so a frame
   whose preamble a slip has cut is not delivered. The last data symbol of a
   locked frame is held until the next candidate is judged or the missed-frame
-  watch ends, and is erased when the next preamble reaches into its window; a
-  symbol whose successor's report shows a slipped window is erased too.
+  watch ends, and is erased when the next preamble reaches into its window,
+  when every antenna's level falls below the floor within it, or when the
+  input resumes inside its window after a stop; a symbol whose successor's
+  report shows a slipped window is erased too. After an input stop near a
+  frame's end a shorter missed-frame count applies, and a level dip during
+  the watch keeps a complete good last symbol as data.
 
 ## Building and testing
 
@@ -162,81 +179,75 @@ Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by a test, a probe or a review, with its reason. The failing
 tests are listed with their reasons in `dv/known_failures.txt`.
 
-- Preamble detection misses the 99% target at N = 1024: 469 of 500 frames
-  (93.8%) against 497 of 500 (99.4%) at N = 256 (`make detect`). This was the
-  second attempt. Most misses at N = 1024 have a 20 dB level step near the
-  middle of the preamble's useful part, which keeps the energy-normalized
-  metric below the threshold on one side of the plateau and moves the coarse
-  position beyond the allowed error of 127 samples (`top.acq_detect_1024`,
-  39 of 40). A metric on the samples' signs reached 497 of 500 at N = 1024,
-  but its review found noise detections at N = 256, a one-antenna build at
-  69% and an antenna in a deep null halving the metric
-  (`doc/design_review.rst`), so it was withdrawn.
-- The iteration gain target is missed: +1.35 dB at N = 256 and +0.99 dB at
-  N = 512 in `make mer` (design of 2026-12-20), and +1.21, +1.21 and +0.61 dB
-  in the short runs of `make mer-ci` on the final design, against 1.5 dB.
-  This was the second attempt. In the floating-point receiver an estimate
-  from perfect decisions gains only +0.83, +0.70 and +0.73 dB over
-  pilot-only estimation on the same frames (`make reest-study`), because
-  noise and intercarrier interference at 1.6 kHz bound a one-tap equalizer,
-  so no re-estimation of this architecture reaches the figure. At N = 1024
-  `make mer` measured 18 of the 22 frames it needs and gave no checked
-  figure.
-- Under 1.6 kHz fading single frames are up to 2.61 dB below the
+- Preamble detection meets the 99% target with two antennas at every N
+  (`make detect`), but not in the corners that the target does not name: the
+  one-antenna build detects 364 of 500 frames (72.8%) at N = 256 and 491 of
+  500 (98.2%) at N = 1024, and with antenna 1 in a 30 dB null 178 of 500
+  (35.6%) at N = 1024 (`detect.*` and `top.acq_detect_one_ant_256`,
+  `top.acq_detect_null_256` in the known failures). Each antenna's AGC
+  raises a null antenna's noise to its target, so the plateau of the
+  combined metric falls from about 0.5 to 0.25 against the two-antenna
+  threshold of 0.2. The one-antenna misses at N = 256 lie mostly in the
+  detector and were not traced. The noise runs were made at one noise level
+  only, while the review of the level table asked for several across its
+  shift band.
+- The iteration gain target is missed: with soft symbols the short runs
+  of `make mer-ci` gain +1.44, +1.45 and +0.92 dB at N = 256, 512 and 1024
+  over the better pilot-only setting (floating point +1.39, +1.48 and
+  +1.87 dB), against 1.5 dB. This was the first design with soft symbols
+  and its first attempt, after two attempts with sign decisions. Ideal
+  channel knowledge, the radio's true channel averaged over each FFT window,
+  gains only +1.41, +1.22 and +1.40 dB over the better pilot-only estimate
+  on the 22-frame gain runs (`make reest-study`, floating point, on samples
+  of the design before this change) and +1.42, +1.55 and +1.33 dB on the
+  six frames of the short runs, so at every N the target lies above what a
+  one-tap equalizer gains even with a perfect estimate on the long runs. MER
+  is not strictly bounded by that figure: an estimate that leans towards
+  its own decisions can pass it (floating point at N = 1024, 11.33 against
+  10.79 dB). `make mer` was not run on the merged design. At N = 1024 the
+  design's three passes recover less than the floating-point receiver
+  (10.42 against 11.33 dB) while every bit-exact comparison with the model
+  is equal, for a cause not traced.
+- Under 1.6 kHz fading single frames are up to 2.44 dB below the
   floating-point receiver (`mer.mer_gain_ci_*` lines: frame 5 of the N = 512
-  run with three iterations and time interpolation; 1.0 to 1.5 dB in four
-  more runs), against 1.0 dB. The tracking loop's reset gain was lowered from
-  320 to 80, which took the worst frame from 5.03 dB below to 2.61 dB and
-  four runs within the margin; the loop still follows part of the fading's
-  common phase, which bends the phase that time interpolation takes as
-  linear, and the N = 512 frame stays 2.6 dB below with the loop off, for a
-  cause not traced. At a frame's start the design holds the first pilot of
-  each phase where the floating-point receiver extrapolates (0 to 0.5 dB a
-  frame). At N = 1024 two symbols a run are erased with a pilot SNR under the
-  6 dB threshold. No test has a carrier offset that drifts, so the slower
-  loop is not tested against drift.
-- After a 200-sample slip from 60 samples before the end of the last data
-  symbol at N = 256, which removes most of the next preamble, loss of lock is
-  flagged only by the missed-frame rule, at 4.46 symbol periods against the
-  limit of 4 (`top.dropout_256_slip_tail_erase`, known failure), because that
-  rule counts input pairs and the lost samples add to its 3.5 periods. A
-  shorter limit of 2.5 periods was built and withdrawn, because it declared
-  false losses of lock for ordinary gaps between frames under fading and in
-  the deep-null runs. The random placements of `make dropout` do not reach
-  this case.
-- Slips near a frame's end. The last data symbol of a locked frame is held
-  and erased when the next preamble reaches into its window, and a symbol
-  whose successor's report shows a slipped window is erased (sequencer
-  document, Tail check). What is left: a slip of at most 16 + G/8 samples at
-  a frame's end is not seen (18 samples at N = 256, 24 at N = 1024, guard
-  1/16), so the last symbol can carry that many samples of the next guard
-  with a good mark; an early next frame whose preamble arrived whole is
-  rejected, since the check of the preamble's two halves was not built (the
-  next good header still comes within two frames); a first-path change of
-  more than 16 + G/8 samples between frames, a slip inside a guard and an end
-  of transmission whose pause the input level does not show each erase one
-  good symbol, and so does a signal dropout over the next preamble (two runs
-  of `make dropout` fail on it); the last symbol of a locked frame leaves about two symbol
-  periods later, and every data symbol now waits for the next symbol's
-  report, which raised the worst budget share at N = 256 and guard 1/16 from
-  93.3 to 94.3%. The hold's bound with the input stopped, a guard change
-  between frames, a register write and a datapath reset during the hold
-  have no directed run. The review's findings and their state are in
-  `doc/design_review.rst`, Tail check and end record. Zeros over 14 of the
-  256 samples of a frame's last window (32 to 64 of 1,024) leave that
-  symbol's mark good and it carries bit errors above the test's limit
-  (`zeros_preamble_*_early` runs, which do not judge that symbol).
+  run with three iterations and linear time interpolation forced, which
+  starts from a pilot-only estimate already 6 dB below; 1.0 to 1.6 dB in four
+  more runs), against 1.0 dB. The automatic choice of time interpolation,
+  the default, avoids the forced linear setting, but the gain runs force
+  each setting. The tracking loop still follows part of the fading's common
+  phase. No test has a carrier offset that drifts, so the tracking loop's
+  reset gain of 80 is not tested against drift.
+- A slip that hides the next preamble is flagged by the missed-frame count
+  of 2.5 periods only after an input stop of 512 clocks or more; a source
+  that stops that long without losing samples is taken as slipped, and a
+  slip that leaves no gap in the stream is declared only by the 3.5-period
+  count (4.46 periods in the N = 256 case of `top.dropout_256_slip_hidden`,
+  which is flagged at 3.28 periods through its stop). A signal dropout from
+  the start of the next guard can leave a candidate on what remains of the
+  preamble, and loss of lock then comes with its failed header about four
+  periods after the dropout (4.05 periods on one channel draw of
+  `top.dropout_256_zeros_next_preamble`, 3.57 on the draw it runs today).
+- Frame ends and dropouts over the next preamble. A frame taken from a
+  preamble that a signal dropout spoilt can be delivered with bit errors
+  under good marks (9 and 21 bit errors in two `make dropout` runs). An early
+  next frame whose preamble arrived whole is still rejected, because the
+  check of the preamble's two halves was not built, so a slip can cost the
+  frame after the one it hits (the next good header still comes within two
+  frames). A first-path change of more than 16 + G/8 samples between frames,
+  a slip inside a guard and an end of transmission whose pause the input
+  level does not show each erase one good symbol. The last symbol of a
+  locked frame leaves about two symbol periods after its window (2,612 clocks
+  after an input stop at N = 256, against a period of 2,176), and every data
+  symbol waits for the next symbol's report. The review's findings and their
+  state are in `doc/design_review.rst`, Tail check and end record, and
+  Missed frames after a slip and the dip.
 - With a sampling-clock offset of 50 ppm at N = 1024 the MER of a
   255-symbol frame is 1.60 and 1.56 dB below the run without the offset,
   against 1.0 dB (`make lock-mer`, and `lockmer.sco_1024_*` in
   `make lock-mer-ci`). About 0.8 dB is the offset's own intercarrier
   interference; the rest sits in the first two symbols and the last quarter,
   where held pilots are turned for the common phase and not for the delay
-  drift.
-- A 64QAM frame of four data symbols after an injected coarse timing error
-  of 53 samples, beyond the guard, on a 7-sample echo leaves 93 bit errors in
-  7,356 (`top.acq_random_256`): its preamble seed is spoiled, so the first
-  symbols' noise is overestimated and weak carriers' LLRs round to 0.
+  drift. Turning them for the drift too was not built.
 - The transaction model takes from the design the clocks of decisions that
   depend on stalls or on the order of internal requests: when a detection
   is taken, a job accepted, a pass or estimate request accepted, a pass
@@ -268,10 +279,13 @@ tests are listed with their reasons in `dv/known_failures.txt`.
 - Detections inside a failed frame can fail further headers, and in holdover
   a detection on a data symbol ends the frame early, as the specification
   allows.
-- Re-estimation lets a carrier's own observation return through its
-  neighbours from the second pass on, which puts the measured MER up to
-  0.5 dB above the bound of perfect decisions and makes the final LLRs
-  overconfident. The noise variances are not re-estimated.
+- Re-estimation measures each later pass's estimate error on the
+  neighbours' soft virtual pilots alone, which leaves out the error that a
+  poor previous estimate still carries, so on held estimates the noise
+  variance of a later pass covers less than half the true error in 20 of 144
+  passes (`unit.pass_held`, known failure). The first pass sees only the
+  pilot report's noise. The noise variances themselves are not
+  re-estimated.
 - The netlist of the full-size build as written misses 80 MHz by up to
   3.12 ns before buffering (816 endpoints, worst in the preamble detector's
   autocorrelation), although the layout estimate meets it with 0.51 ns
@@ -290,28 +304,52 @@ tests are listed with their reasons in `dv/known_failures.txt`.
   synthesized netlist of the 1_256_10 build from unknown values against the
   RTL's port trace; routed netlists and delays from layout were not
   simulated.
-- The pilot estimator has about 14,400 registers and no array of it fits a
-  macro. `lgn_sequencer.sv` keeps 640 lines of logic after its split (about
-  130 of them connections to its parts) and the top level 717, past the
+- The pilot estimator had about 14,400 registers before the automatic
+  choice of time interpolation, which adds about 900 more (estimated from
+  the RTL, not synthesized), and no array of it fits a macro. The top level keeps 717 lines of logic and
+  `lgn_reest_update.sv` about 640 lines with its declarations, past the
   600-line guideline. The register block types the register addresses and
   reset values again instead of taking them from the generated register
   package.
 - Slots are taken in turn, so after a candidate's preamble slot is freed
   early a job can wait for a busy slot while another is free. No run showed
   it, and the budget and back-to-back runs pass.
-- Formal proofs are partial: the output order is proved on the output unit
-  with an abstract source, not on the pass scheduler; the good-header check
-  is bounded (90 clocks on the short code, 110 on the long code), and that a
-  good result is reachable within the bound is not shown formally
-  (`doc/formal.rst`). The output-order rule with erasures, holdover and
-  resets runs as a concurrent assertion in every top-level simulation and is
-  not proved. Of the modules split for size this time, the sequencer and the
-  demapper are proved equal to the modules before the split; for the pilot
-  report, the pilot interpolation and the cross-correlation the equivalence
-  check ran out of time and is undecided (`make equiv-refactor`); their unit
-  and top-level tests compare every value with the model.
+- Formal proofs are partial: the output order is proved in full on the
+  output unit with an abstract source; at the pass scheduler together with
+  the output unit it is checked only to 26 clocks at N = 32 (`make formal`,
+  `sched_order.sby`), which reaches one frame's first symbols and closes but
+  no second frame, with the pass pipeline replaced by a pipe that finishes a
+  pass only after every earlier symbol has left it, frames of at most three
+  symbols and one FFT size; no induction was closed. A steered run of 40
+  clocks found a lost closing beat in the scheduler, now fixed and kept in
+  `make formal`. The good-header check is bounded (90 clocks on the short
+  code, 110 on the long code), and that a good result is reachable within
+  the bound is not shown formally (`doc/formal.rst`). The frame order rule
+  with erasures, holdover and resets runs as a concurrent check in every
+  top-level simulation. For the pilot report, the pilot interpolation and the
+  cross-correlation splits the equivalence check ran out of time and is
+  undecided (`make equiv-refactor`). Mutant row 35 is open: its equivalence
+  proof passed before the soft symbols and did not finish within 2,400 s on
+  the larger re-estimation unit.
+- The automatic choice of time interpolation is within 0.3 dB of the better
+  forced setting in 8 of 9 cases but 0.41 dB below forced linear
+  interpolation at N = 256 and 500 Hz (18.83 against 19.24 dB,
+  `mer.mer_ti_ci_256_500hz`). Its frequency level still lets through some
+  echoes whose frequency-only error is 2 to 5 dB above linear's, misses
+  echoes near N/6 and N/3 samples (possible only with the 1/4 guard), and its
+  constants were set on one seed per case.
+- Under 1.6 kHz fading with a long echo the quality marks collapse: on a
+  20 dB channel at N = 256 with an 8-sample echo at -8 dB the pilot reports
+  mark 69 symbols bad and 14 as phase jumps and the lock is lost 8 times
+  (`mer.mer_gain_diag_256_it0_ti0_echo8`, which collapses the design before
+  this work's changes too), and the automatic-interpolation runs at N = 256
+  and 512 under 1.6 kHz and the two equal paths 50 samples apart at N = 512
+  lose frames after losses of lock (`mer.mer_ti_ci_*_1600hz_*`,
+  `mer.mer_dr17_512_*`). Design and model agree in every one of them.
+- The seed job (the second preamble transform at the refined position) was
+  written and built before a fresh review of it; its review was made after
+  the RTL, and its findings are in `doc/design_review.rst`.
 - The specification gives the CFO range and the delay spread that the
   receiver must take only through its waveform parameters; the tests use
   +-15.75 carrier spacings and echoes up to N/32 in the random acquisition
   runs.
-
