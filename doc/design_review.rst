@@ -739,10 +739,12 @@ None of the faults below is fixed yet.
        documents, takes at least 2,338 clocks against a symbol period of
        2,176, so a 255-symbol frame would fall behind and be cut.
      - high
-     - None yet. The measured budget runs disagree with the bound (95.0% of
-       the period at N = 256 and guard 1/16 over 24 symbols); see the
-       covering run.
-     - COVERAGE_PLACEHOLDER
+     - None yet. The budget runs measure only a symbol's own transform and
+       passes (95.1% of the period at N = 256 and guard 1/16) and miss the
+       loop through the slot and the report of s+4.
+     - top-level test b2b_max_256 (two 255-symbol frames at N = 256, guard
+       1/16, three iterations): both frames are cut by overrun, on the
+       design before this work too; known failure
 
 Missed frames after a slip and the dip
 --------------------------------------
