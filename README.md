@@ -151,25 +151,26 @@ design unless a line says otherwise. Each names the make target that measured it
 
 | figure | result | requirement | measured by |
 | --- | --- | --- | --- |
-| unit and top-level tests | 171 passed, 0 failed, 3 known failures (`acq_detect_1024`, `acq_random_256`, `dropout_256_slip_tail_erase`) | | `make test` |
-| whole-receiver model against the design, 159 top-level runs | none differing among 2,441,979 output beats compared field by field and as many output-FIFO entries for LLR_SAT, 4,967,134 re-estimates, 109.5 million gain codes (14,948 updates, each also against the model's AGC gate), 140.8 million front-end values (samples, detector metrics, detections, integer CFO and cross-correlation results, frequency words, burst phases, derotated samples), 47.9 million FFT and pilot-estimator values, 7,229 FFT jobs and slot descriptors, 14,507 pass requests, 6,349 estimate requests, 1,020 detections entering the sequencer's queue, 1,559 sequencer strobes, 837 header results, 2,412 lock-state changes, 360 losses, relocks and releases, 4,435 counter reads, 21,183 event-log reads with 2,510 time stamps, 389 LOCK_STATE, 722 EVENT_STATUS and 364 IRQ_STATUS reads, 639 header-register reads, and `irq` in every clock | every value equal to the model | `make test` |
-| preamble detection, 0 dB SNR per antenna, two-path channel, a 20 dB level step at a random sample of each frame | 497 of 500 frames (99.4%) at N = 256 and 469 of 500 (93.8%) at N = 1024, with 10 and 31 false alarms and every model comparison equal, on the design before this work's slip, slot and tracking-gain changes (the detector is unchanged since); on the final design the short CI runs give 100 of 100 (N = 256) and 39 of 40 (N = 1024), and a 20-frame run on a merge made before the last changes gave 20 of 20 and 17 of 20 | at least 99% of 500 frames | `make detect`, `make test ONLY=top.acq_detect_` |
-| detections in 200,000 samples of noise with level steps | none at N = 256, 512 and 1024 (DETECT and FALSE_ALARM read 0, no header event), also in that 20-frame run | none | `make detect` |
+| unit and top-level tests | 184 passed, 0 failed, 5 known failures (`unit.pass_held`, `top.acq_detect_one_ant_256`, `top.acq_detect_null_256`, `top.build_traffic_1_512_12`, `top.b2b_max_256`), on the merged design before `top.b2b_max_256` was added (which was run alone); `unit.header_decoder` was rerun alone after its Python package was installed | | `make test` |
+| whole-receiver model against the design, 168 top-level runs | every port-level comparison equal in every run that passed and in `top.build_traffic_1_512_12` (output beats field by field, gain codes in every clock, front end, sequencer, lock supervisor, counters, event log, registers and `irq`); stage comparisons with none differing: 9,218,483 FFT input values, 9,217,903 FFT output beats, 8,086 FFT completions, 6,769 pilot reports and their clocks, 16 window moves, 3,158,623 estimate beats, 8,190,353 symbol-buffer reads of the passes and 6,751 TIME_INTERP values at estimate requests; `top.b2b_max_256` differs from the model after its first overrun (known issues) | every value equal to the model | `make test` |
+| preamble detection, 0 dB SNR per antenna, two-path channel, a 20 dB level step at a random sample of each frame | 498 of 500 frames (99.6%) at N = 256, 500 of 500 at N = 512 and 500 of 500 at N = 1024, every model comparison equal (on 8b5a9d7; the full run with the one-antenna and null runs on 3081bbf, the same RTL); one-antenna build 364 of 500 (72.8%) at N = 256 and 491 of 500 (98.2%) at N = 1024; antenna 1 30 dB down 178 of 500 (35.6%) at N = 1024 | at least 99% of 500 frames (two antennas) | `make detect` |
+| detections in 200,000 samples of noise with level steps | none at N = 256, 512 and 1024 (on 8b5a9d7) | none | `make detect` |
 | post-equalizer MER against the floating-point receiver, static channels, every constellation, 1 and 2 antennas, 0 and 3 iterations, N = 256, 512 and 1024, frames of 1 to 255 symbols | all 12 sweep runs within the margin, worst frame 0.38 dB below, on the design at the start of this work; the 18 short-frame runs (1 to 8 data symbols, flat and echo channels) worst 0.89 dB below; the short CI runs within 0.25 dB (worst frame) on the final design | within 1.0 dB | `make mer`, `make mer-ci` |
-| iteration gain over pilot-only estimation, 16QAM, 20 dB, two paths faded at 1.6 kHz | +1.35 dB at N = 256 and +0.99 dB at N = 512 (floating point +1.36 and +1.00 dB) on the design of 2026-12-20, N = 1024 not checked (18 of 22 frames measured); short CI runs on the final design, with the tracking gain's reset value of 80: +1.21, +1.21 and +0.61 dB at N = 256, 512 and 1024 (floating point +1.27, +1.23 and +0.80 dB); the bound of perfect decisions in the floating-point receiver is +0.83, +0.70 and +0.73 dB | at least 1.5 dB | `make mer`, `make mer-ci`, `make reest-study` |
+| iteration gain over the better pilot-only setting, 16QAM, 20 dB, two paths faded at 1.6 kHz, soft symbols | short runs: +1.44, +1.45 and +0.92 dB at N = 256, 512 and 1024 (floating point +1.39, +1.48, +1.87 dB), and +3.69, +8.28, +10.80 dB over the other pilot-only setting; ideal channel knowledge gains +1.42, +1.55 and +1.33 dB on the same frames, and +1.41, +1.22 and +1.40 dB on the 22-frame gain runs (floating point, on samples of the design before this work's changes) | at least 1.5 dB | `make mer-ci`, `make reest-study` |
+| automatic time interpolation against the better forced setting, pilots only, 16QAM, 20 dB, 0, 0.5 and 1.6 kHz | within 0.3 dB in 8 of 9 cases (N = 256, 512, 1024); N = 256 at 500 Hz 18.83 against 19.24 dB for forced linear; at 1.6 kHz 9.83 dB at N = 1024 and 15.08 dB at N = 512 where forced linear gives -0.41 and 7.54 dB; two equal paths 50 samples apart never choose frequency only; the last symbol of 5-symbol frames at N = 1024 and 276 Hz 17.88 dB against 17.86 dB for the others | within 0.3 dB | `make mer-ci` |
 | combined MER on static channels, branch SNRs 20/20 and 20/10 dB | flat: 22.96 to 23.19 dB against 23.01 dB, 20.46 to 20.67 dB against 20.41 dB; two-path at N = 1024: 21.73 to 21.88 against 21.66 dB, 18.07 to 18.14 against 18.04 dB; two-path at N = 256 and 20/20 dB: 20.51 to 20.85 against 21.67 dB in the longer run, 0.42 dB below in the CI run | within 0.5 dB of the sum of branch SNRs | `make combining` |
 | one antenna 30 dB down or off while the other holds at 20 dB | 20.14 dB against 20.00 dB for the good antenna alone, every carrier delivered, no erasure, no loss of lock | within 0.5 dB of the good antenna | `make test ONLY=top.deep_null_` |
-| loss of lock after a 200-sample dropout, 144 random placements (signal lost and slip, N = 256 and 1024, 1 and 2 antennas, with and without the absorbed stall) | worst 4.34 symbol periods (N = 256, a slip in the last data symbol that removes the next preamble, flagged by the missed-frame rule), every run flagged, a correct header within 2 frames in every run; 4 runs fail: the late flags of 4.34 and 4.25 periods, and two runs (256_signal_1ant_stall seed 7304, 1024_signal_2ant_stall seed 7902) in which a signal dropout over the next preamble ends the missed-frame watch with no candidate, so the tail check erases the good last symbol of the frame before it (the scoreboard expects it as data; every model comparison agrees) | within 4 symbol periods, a correct header within 2 frames | `make dropout` |
+| loss of lock after a 200-sample dropout, 144 placements (signal lost and slip; random in a frame, over its last data symbol and over the next preamble; N = 256, 512 and 1024; 1 and 2 antennas; with and without the absorbed stall) | every run flagged, worst 3.60 symbol periods (N = 256, a signal dropout over the next preamble), a correct header within 2 frames in every run, no model difference in any run; 2 runs fail on bit errors: a signal dropout that spoils the end of the next preamble leaves that frame with 9 and 21 bit errors under good marks (`dropout.256_signal_end_1ant.7600`, `dropout.512_signal_end_2ant_stall.9102`) | within 4 symbol periods, a correct header within 2 frames | `make dropout` |
 | MER with a 50 ppm sampling-clock offset, 255 symbols | N = 256: 0.17 and 0.13 dB below the run without the offset; N = 1024: 1.60 and 1.56 dB below; measured on the front end's and the lock supervisor's branches before the merge | within 1.0 dB | `make lock-mer` |
-| worst share of the symbol period taken by a data symbol's FFT and four passes, 10 Msps, output always ready | N = 256: 80.1, 89.0, 94.3% at guard 1/4, 1/8, 1/16; N = 512: 75.5, 84.2, 89.2%; N = 1024: 72.9, 81.0, 85.8% | no overrun | `make test ONLY=top.budget_` |
+| worst share of the symbol period taken by a data symbol's FFT and four passes, 10 Msps, output always ready | N = 256: 80.7, 89.7, 95.1% at guard 1/4, 1/8, 1/16; N = 512: 75.6, 84.8, 89.8%; N = 1024: 73.2, 81.3, 86.1% (the loop through a symbol's slot and the report three symbols ahead is not measured here, and it does not fit at N = 256 and guard 1/16, see the known issues) | no overrun | `make test ONLY=top.budget_` |
 | back-to-back frames of 255 symbols, N = 1024, guard 1/16, three iterations, with and without the absorbed stall across a frame boundary | every carrier delivered, nothing cut | nothing cut | `make test ONLY=top.b2b_max` |
-| four passes of one symbol with nothing stalled | 916 clocks at N = 256, 3,220 at N = 1024 | within the symbol period | `make test ONLY=unit.pass_pipeline` |
+| four passes of one symbol with nothing stalled | 940 clocks at N = 256, 3,244 at N = 1024 | within the symbol period | `make test ONLY=unit.pass_pipeline` |
 | header decoder: 0 to 8 bit errors corrected, 9 or more flagged, miscorrections passing the CRC | all corrected, all flagged, 0 miscorrections in 918 words | | `make test ONLY=unit.header_decoder` |
 | FFT SQNR against a double-precision FFT, default build | 63.2 dB (N = 256), 58.4 dB (512), 59.7 dB (1024) | | `make test ONLY=unit.fft` |
 | synthesis, default build, slow corner, 80 MHz (on d4776e0, before this work's changes, not rerun) | 468,381 cells, 10.85 mm2 (3.91 mm2 of SRAM macros), slack +0.51 ns by the layout estimate, -3.12 ns on the netlist before buffering with 816 failing endpoints | 80 MHz | `make synth` |
 | synthesis, one antenna, N_MAX 256, final design | 373,687 cells, 6.37 mm2, slack +0.07 ns by the estimate, -3.94 ns on the netlist before buffering | 80 MHz | `make synth-small` |
 | layout of the reduced build (one antenna, N_MAX 256, 377,401 cells) unit by unit, slow and fast corners, 80 MHz (on db0d714) | 16 units laid out one at a time, every net routed, no router violation, no negative setup or hold slack (worst setup +0.32 ns in the sequencer at the slow corner, worst hold +0.16 ns in the pilot estimator at the fast corner), every routed netlist proved equal to its synthesized module and the synthesized build to its RTL; the synthesized 1_256_10 netlist replays `builds_1_256_10` from unknown values with 83,320 clocks compared and none differing, every control output known from the release of reset | no negative slack at either corner | `make pnr` |
-| formal proofs at N = 32 and 64 | AGC frozen window, output beat order and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512), against a first result at clock 61 and 79 | | `make formal`, `make formal-first` |
+| formal proofs at N = 32 and 64 | AGC frozen window, output beat order and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512), against a first result at clock 61 and 79 | ; the output order at the pass scheduler with the output unit, the pass pipeline replaced by a pipe of free latency, checked to 26 clocks at N = 32 (one frame, no induction), and a steered run of 40 clocks that found a lost closing beat, fixed and kept as a check | | `make formal`, `make formal-first` |
 | mutants | 34 rows (row 4 left the table with its line): 25 killed, 7 proved equivalent (28 and 41 among them), 2 waived, none open | | `make mutants` |
 | line and branch coverage of `rtl/` | 95.2% of lines (6,691 of 7,031), 97.1% of branches (1,515 of 1,561), over the unit testbenches and 23 top-level tests, every run passing | 90% | `make coverage` |
 
@@ -349,6 +350,30 @@ tests are listed with their reasons in `dv/known_failures.txt`.
 - The seed job (the second preamble transform at the refined position) was
   written and built before a fresh review of it; its review was made after
   the RTL, and its findings are in `doc/design_review.rst`.
+- Long frames at N = 256 and guard 1/16 with three iterations do not fit
+  the symbol period at the top rate: two back-to-back frames of 255 data
+  symbols are both cut by overrun (`top.b2b_max_256`, known failure, also
+  on the design before this work). Symbol s+1's passes wait for the report
+  of s+4, whose transform waits for the slot that s frees after its final
+  pass, and that loop is longer than the 2,176-clock period, so the jobs fall
+  behind until a window is overwritten. The budget runs measure only a
+  symbol's own transform and passes and do not see it. After the first cut
+  the run also differs from the receiver model, which was not traced.
+- The seed job was reviewed after it was built, and the review's findings
+  are not fixed (`doc/design_review.rst`, Seed job): at a frame boundary the
+  seed job waits for the slot of symbol L-2 of the frame before and reads a
+  window N + G samples older than the signaling window, so an output stall
+  there can drop a candidate that would decode without the seed job, with no
+  event or counter; the first transform is still used for offsets of 0 to G,
+  where an echo longer than G minus the offset reaches the seed; and a seed
+  job issued close to the overwrite margin can lose the first samples of
+  antenna 1 at N = 1024.
+- The model's own self-test of the pilot estimator, run at the start of
+  every top-level test, fails on the one-antenna 512-point build's noise
+  draw (`top.build_traffic_1_512_12`): the signaling symbol's common phase
+  is 197 against 209 within 8, while every later symbol stays within 3. The
+  design takes no part in it and every model comparison of that run is
+  equal; the cause in the model was not traced.
 - The specification gives the CFO range and the delay spread that the
   receiver must take only through its waveform parameters; the tests use
   +-15.75 carrier spacings and echoes up to N/32 in the random acquisition
