@@ -24,6 +24,13 @@ VERILATE = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
 # the slowest builds, started first
 SLOW_BUILDS = ("unit.pilot_estimator",)
 
+# The pilot estimator's testbench, with its reference model of the automatic time
+# interpolation, verilates to about 1.5 GB of C++, whose compile at the default
+# optimization took over 40 minutes. It is compiled without optimization instead.
+UNOPTIMIZED_BUILDS = ("unit.pilot_estimator",)
+UNOPTIMIZED_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0",
+                     "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
+
 TOP_DEFAULTS = {"NUM_ANT": "2", "N_MAX": "1024", "IN_W": "12"}
 
 
@@ -51,6 +58,8 @@ def build_one(name, test, key, build, jobs):
     absolute_list(test["filelist"], out / "tb.f")
     command = VERILATE + ["-j", str(jobs), "--Mdir", str(out / "model"), "-o", "sim",
                           "-f", str(out / "rtl.f"), "-f", str(out / "tb.f")]
+    if name in UNOPTIMIZED_BUILDS:
+        command += UNOPTIMIZED_FLAGS
     command += [str(p) for p in test["dpi"]] + ["--top-module", test["top"]] + list(key)
     with (out / "build.log").open("w") as log:
         log.write(" ".join(command) + "\n")
