@@ -141,8 +141,12 @@ internal requests) is listed in the known issues below and in
 
 The commands of the simulator, the elaboration check and synthesis, and the
 versions seen, are kept in `tools/` (see `tools/README.rst`). The whole test
-command took 21.1 minutes through `.ci/run` on a clean clone on an 8-core
-machine.
+command was last run through `.ci/run` on a clean clone on an 8-core machine
+before the coverage build of the pilot estimator's testbench was changed:
+every target but coverage had passed when the run was stopped after 35
+minutes, with that one build still compiling. `make coverage` then passed
+alone on a clean clone in 12.4 minutes; the whole command was not timed
+again.
 
 ## Measured results
 
@@ -171,8 +175,8 @@ design unless a line says otherwise. Each names the make target that measured it
 | synthesis, one antenna, N_MAX 256, final design | 373,687 cells, 6.37 mm2, slack +0.07 ns by the estimate, -3.94 ns on the netlist before buffering | 80 MHz | `make synth-small` |
 | layout of the reduced build (one antenna, N_MAX 256, 377,401 cells) unit by unit, slow and fast corners, 80 MHz (on db0d714) | 16 units laid out one at a time, every net routed, no router violation, no negative setup or hold slack (worst setup +0.32 ns in the sequencer at the slow corner, worst hold +0.16 ns in the pilot estimator at the fast corner), every routed netlist proved equal to its synthesized module and the synthesized build to its RTL; the synthesized 1_256_10 netlist replays `builds_1_256_10` from unknown values with 83,320 clocks compared and none differing, every control output known from the release of reset | no negative slack at either corner | `make pnr` |
 | formal proofs at N = 32 and 64 | AGC frozen window, output beat order and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512), against a first result at clock 61 and 79 | ; the output order at the pass scheduler with the output unit, the pass pipeline replaced by a pipe of free latency, checked to 26 clocks at N = 32 (one frame, no induction), and a steered run of 40 clocks that found a lost closing beat, fixed and kept as a check | | `make formal`, `make formal-first` |
-| mutants | 34 rows (row 4 left the table with its line): 25 killed, 7 proved equivalent (28 and 41 among them), 2 waived, none open | | `make mutants` |
-| line and branch coverage of `rtl/` | 95.2% of lines (6,691 of 7,031), 97.1% of branches (1,515 of 1,561), over the unit testbenches and 23 top-level tests, every run passing | 90% | `make coverage` |
+| mutants | 31 rows (rows 31, 36 and 37 left the table with their lines): 24 killed, 4 proved equivalent, 2 waived, 1 open (row 35, whose equivalence proof passed before the soft symbols and did not finish within 2,400 s on the larger re-estimation unit) | | `make mutants-ci` |
+| line and branch coverage of `rtl/` | 95.5% of lines (7,201 of 7,541), 97.0% of branches (1,629 of 1,679), over the unit testbenches and the top-level tests of the coverage list, on a clean clone of 1ca81ab (12.4 minutes alone) | 90% | `make coverage` |
 
 ## Known issues
 
