@@ -171,7 +171,7 @@ design unless a line says otherwise. Each names the make target that measured it
 | four passes of one symbol with nothing stalled | 940 clocks at N = 256, 3,244 at N = 1024 | within the symbol period | `make test ONLY=unit.pass_pipeline` |
 | header decoder: 0 to 8 bit errors corrected, 9 or more flagged, miscorrections passing the CRC | all corrected, all flagged, 0 miscorrections in 918 words | | `make test ONLY=unit.header_decoder` |
 | FFT SQNR against a double-precision FFT, default build | 63.2 dB (N = 256), 58.4 dB (512), 59.7 dB (1024) | | `make test ONLY=unit.fft` |
-| synthesis, default build, slow corner, 80 MHz (on d4776e0, before this work's changes, not rerun) | 468,381 cells, 10.85 mm2 (3.91 mm2 of SRAM macros), slack +0.51 ns by the layout estimate, -3.12 ns on the netlist before buffering with 816 failing endpoints | 80 MHz | `make synth` |
+| synthesis, default build, slow corner, 80 MHz, merged design (6175576) | 560,931 cells (70,089 registers), slack +0.53 ns by the layout estimate, -3.61 ns on the netlist before buffering with 2,211 failing endpoints, 1,178 of them in the re-estimator's soft update; the run was stopped during its report of failing path groups, after the cell count, the estimate and the slack of every unit were written (on 0a183df, before this work: 472,577 cells, +0.53 ns and -2.89 ns) | 80 MHz | `make synth` |
 | synthesis, one antenna, N_MAX 256, final design | 373,687 cells, 6.37 mm2, slack +0.07 ns by the estimate, -3.94 ns on the netlist before buffering | 80 MHz | `make synth-small` |
 | layout of the reduced build (one antenna, N_MAX 256, 377,401 cells) unit by unit, slow and fast corners, 80 MHz (on db0d714) | 16 units laid out one at a time, every net routed, no router violation, no negative setup or hold slack (worst setup +0.32 ns in the sequencer at the slow corner, worst hold +0.16 ns in the pilot estimator at the fast corner), every routed netlist proved equal to its synthesized module and the synthesized build to its RTL; the synthesized 1_256_10 netlist replays `builds_1_256_10` from unknown values with 83,320 clocks compared and none differing, every control output known from the release of reset | no negative slack at either corner | `make pnr` |
 | formal proofs at N = 32 and 64 | AGC frozen window, output beat order and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512), against a first result at clock 61 and 79 | ; the output order at the pass scheduler with the output unit, the pass pipeline replaced by a pipe of free latency, checked to 26 clocks at N = 32 (one frame, no induction), and a steered run of 40 clocks that found a lost closing beat, fixed and kept as a check | | `make formal`, `make formal-first` |
@@ -292,9 +292,9 @@ tests are listed with their reasons in `dv/known_failures.txt`.
   pilot report's noise. The noise variances themselves are not
   re-estimated.
 - The netlist of the full-size build as written misses 80 MHz by up to
-  3.12 ns before buffering (816 endpoints, worst in the preamble detector's
-  autocorrelation), although the layout estimate meets it with 0.51 ns
-  (`make synth` on d4776e0, not rerun). This was the second attempt at the
+  3.61 ns before buffering (2,211 endpoints, worst in the re-estimator's
+  soft update, which this work added), although the layout estimate meets
+  it with 0.53 ns (`make synth` on the merged design). This was the second attempt at the
   clock; the units still failing are listed in `syn/README.rst`. The
   reduced build was laid out unit by unit (`make pnr`): every unit meets
   80 MHz at both corners with no negative setup or hold slack, every net
