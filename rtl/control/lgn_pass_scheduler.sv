@@ -127,12 +127,14 @@ module lgn_pass_scheduler
   logic        [  NUM_SLOTS-1:0]              moved_after;
   logic                                       close_wait;
   logic                                       close_again;
+  logic                                       cut_new;
   logic                                       close_parity;
   logic                                       close_now;
   logic        [IN_FLIGHT_W-1:0]              in_flight;
   logic                                       data_issue;
 
   assign push_ready = (count < (QPTR_W + 1)'(QUEUE_DEPTH));
+  assign cut_new = cut_valid && !cut_known[cut_parity];
 
   assign head_slot = queue[head];
   assign head_desc = desc[head_slot];
@@ -231,7 +233,7 @@ module lgn_pass_scheduler
         len_known[frame_len_parity] <= 1'b1;
         len[frame_len_parity]       <= frame_len;
       end
-      if (cut_valid && !cut_known[cut_parity]) begin
+      if (cut_new) begin
         cut_known[cut_parity] <= 1'b1;
         cut_at[cut_parity]    <= cut_sym;
       end
@@ -335,7 +337,7 @@ module lgn_pass_scheduler
       pass_index <= '0;
       close_wait <= 1'b0;
     end else begin
-      if (cut_valid && !cut_known[cut_parity]) begin
+      if (cut_new) begin
         close_wait   <= 1'b1;
         close_parity <= cut_parity;
         close_status <= cut_status;
@@ -387,7 +389,7 @@ module lgn_pass_scheduler
 
         P_CLOSE: begin
           if (close_done) begin
-            close_wait <= close_again || (cut_valid && !cut_known[cut_parity]);
+            close_wait <= close_again || cut_new;
             state      <= P_IDLE;
           end
         end
@@ -404,7 +406,7 @@ module lgn_pass_scheduler
       close_again <= 1'b0;
     end else if (clear || state != P_CLOSE) begin
       close_again <= 1'b0;
-    end else if (cut_valid && !cut_known[cut_parity]) begin
+    end else if (cut_new) begin
       close_again <= 1'b1;
     end
   end
