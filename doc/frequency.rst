@@ -113,21 +113,95 @@ N = 1024 and 3855 at N = 256, both with a 1/16 guard. The pilot report
 averages the advance over the four-symbol pilot cycle and arrives a symbol
 after it, so the loop sees a delay of about three symbol periods, and a
 first-order loop with that delay needs a gain below about 0.45. The reset
-value of ``track_gain``, 80, is a loop gain of 0.02 at N = 256 with a 1/16
-guard, 0.08 at N = 1024 with a 1/16 guard and 0.10 at N = 1024 with a 1/4
+value of ``track_gain``, 20, is a loop gain of 0.005 at N = 256 with a 1/16
+guard, 0.021 at N = 1024 with a 1/16 guard and 0.024 at N = 1024 with a 1/4
 guard, so the loop is stable at every size and guard without a write. An
 earlier reset value of 1440 (a loop gain of 1.5 at N = 1024) diverged within
 about 35 symbols.
 
 The loop is kept slow because it takes the common phase of a fading channel
-into the NCO as well as a frequency offset. With the delay above it follows
-that phase late, so the phase of the stored pilots bends across the four
-symbols that time interpolation takes as a straight line. The reset value of
-320 used before left the design 2.44 dB below the floating-point receiver at
-N = 512 with time interpolation and three iterations under two paths faded
-at 1.6 kHz (``make mer-ci``, run ``mer_gain_ci_512_it3_ti1``), against
-0.14 dB with 80. Software that changes N or G on a static channel may set
-up to 0.4 x 2^20 / (N + G) for a loop gain of 0.4.
+into the NCO as well as a frequency offset. Under two paths faded at 1.6 kHz
+at N = 1024 a gain of 80 moved the NCO by up to about 0.08 carrier spacings
+within a frame, and the intercarrier interference of that offset limits what
+re-estimation recovers. With the delay above the loop also follows that phase
+late, so the phase of the stored pilots bends across the four symbols that
+time interpolation takes as a straight line. The table gives the MER of
+the design minus that of the floating-point receiver, over the frames and
+on the worst frame, for the reset values 80 and 20 on the same seeds.
+
+.. list-table:: Design against the floating-point receiver, 1.6 kHz fading, ``make mer-ci``
+   :header-rows: 1
+
+   * - run
+     - mean, 80
+     - worst frame, 80
+     - mean, 20
+     - worst frame, 20
+   * - ``mer_gain_ci_256_it3_ti1``
+     - +0.33 dB
+     - -0.17 dB
+     - +0.17 dB
+     - -0.13 dB
+   * - ``mer_gain_ci_256_it3_ti0``
+     - -0.05 dB
+     - -0.19 dB
+     - -0.09 dB
+     - -0.28 dB
+   * - ``mer_gain_ci_256_it0_ti1``
+     - -0.08 dB
+     - -0.97 dB
+     - -0.33 dB
+     - -0.90 dB
+   * - ``mer_gain_ci_256_it0_ti0``
+     - -0.10 dB
+     - -0.30 dB
+     - -0.15 dB
+     - -0.27 dB
+   * - ``mer_gain_ci_512_it3_ti1``
+     - -0.14 dB
+     - -2.44 dB
+     - -0.22 dB
+     - -2.18 dB
+   * - ``mer_gain_ci_512_it3_ti0``
+     - +0.04 dB
+     - -0.29 dB
+     - +0.06 dB
+     - -0.10 dB
+   * - ``mer_gain_ci_512_it0_ti1``
+     - -0.44 dB
+     - -1.51 dB
+     - -0.17 dB
+     - -0.81 dB
+   * - ``mer_gain_ci_512_it0_ti0``
+     - +0.08 dB
+     - -0.25 dB
+     - +0.08 dB
+     - -0.09 dB
+   * - ``mer_gain_ci_1024_it3_ti1``
+     - +0.12 dB
+     - -1.17 dB
+     - +0.46 dB
+     - -0.19 dB
+   * - ``mer_gain_ci_1024_it3_ti0``
+     - -0.91 dB
+     - -1.58 dB
+     - -0.16 dB
+     - -0.71 dB
+   * - ``mer_gain_ci_1024_it0_ti1``
+     - +1.13 dB
+     - -0.43 dB
+     - +0.93 dB
+     - -0.05 dB
+   * - ``mer_gain_ci_1024_it0_ti0``
+     - +0.04 dB
+     - -1.00 dB
+     - +0.85 dB
+     - -0.19 dB
+
+Every frame starts from its own preamble estimate, so the residual offset
+that the loop must take out is small, and the static runs of ``make mer-ci``
+are within 0.01 dB of their figures with 80. Software that changes N or G on a static channel may set up to
+0.4 x 2^20 / (N + G) for a loop gain of 0.4.
 
 CORDIC rotator
 --------------

@@ -44,7 +44,7 @@ localparam logic [31:0] LGN_CFO_INIT_RESET = 32'h00000000;
 localparam logic [11:0] LGN_REG_TRACK = 12'h018;
 localparam int unsigned LGN_TRACK_GAIN_LSB = 0;
 localparam int unsigned LGN_TRACK_GAIN_WIDTH = 16;
-localparam logic [31:0] LGN_TRACK_RESET = 32'h00000050;
+localparam logic [31:0] LGN_TRACK_RESET = 32'h00000014;
 
 localparam logic [11:0] LGN_REG_AGC_LEVEL = 12'h020;
 localparam int unsigned LGN_AGC_LEVEL_TARGET_LSB = 0;
@@ -273,7 +273,7 @@ localparam logic [31:0] LGN_REG_TABLE_RESET[LGN_REG_NUM] = '{
     32'h00000001,
     32'h00002328,
     32'h00000000,
-    32'h00000050,
+    32'h00000014,
     32'h84167840,
     32'h00204010,
     32'h00200033,

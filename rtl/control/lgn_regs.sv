@@ -72,7 +72,7 @@ module lgn_regs
 
   // configuration reset values
   localparam logic [APB_DATA_W-1:0] FrameReset = 32'h0000_2328;
-  localparam logic [APB_DATA_W-1:0] TrackReset = 32'h0000_0050;
+  localparam logic [APB_DATA_W-1:0] TrackReset = 32'h0000_0014;
   localparam logic [APB_DATA_W-1:0] AgcLevelReset = 32'h8416_7840;
   localparam logic [APB_DATA_W-1:0] AgcTimingReset = 32'h0020_4010;
   // one antenna needs a higher threshold for the same false-alarm rate
