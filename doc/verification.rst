@@ -1137,8 +1137,8 @@ symbol period, and no run loses an input sample, cuts a frame or misses a
 carrier. The budget runs took 11 to 48 seconds each and the three b2b_max
 runs 62 to 115 seconds each, two at a time on a shared 8-core machine.
 
-Every run passes with the TRACK.GAIN reset value of 80, and passed with the
-earlier value of 320. With a reset value of 1440, a loop gain of 1.5 at N = 1024 with guard 1/16 and more
+Every run passes with the TRACK.GAIN reset value of 20, and passed with the
+earlier values of 80 and 320. With a reset value of 1440, a loop gain of 1.5 at N = 1024 with guard 1/16 and more
 with the longer guards, the frequency tracking loop oscillated and grew
 with its report late, and budget_1024_g4, budget_1024_g8 and the three
 b2b_max runs failed on bit errors and erasures from data symbols 17 to 40
