@@ -100,14 +100,16 @@ detect: tools-check
 
 # one-line faults, each applied to a copy and run against its test
 mutants: tools-check
-	python3 scripts/mutants.py run --sim "$(SIM)"
+	python3 scripts/mutants.py run --sim "$(SIM)" $(if $(ONLY),--only $(ONLY))
 
 # the same, without the mutants left open in dv/mutants/open.txt
 mutants-ci: tools-check
 	python3 scripts/mutants.py run --sim "$(SIM)" --skip-open
 
+# a later draw names its files, count and seed (FILES comma-separated)
 mutants-draw:
-	python3 scripts/mutants.py draw
+	python3 scripts/mutants.py draw $(if $(FILES),--files $(FILES)) $(if $(COUNT),--count $(COUNT)) \
+	  $(if $(SEED),--seed $(SEED))
 
 clean:
 	rm -rf $(BUILD)

@@ -41,6 +41,8 @@ TEST_BY_FILE = {
     "rtl/frontend/lgn_agc_level.sv": "unit.agc",
     "rtl/frontend/lgn_sample_buffer.sv": "unit.sample_buffer",
     "rtl/frontend/lgn_xcorr.sv": "unit.xcorr",
+    "rtl/frontend/lgn_xcorr_energy.sv": "unit.xcorr",
+    "rtl/frontend/lgn_xcorr_score.sv": "unit.xcorr",
     "rtl/frontend/lgn_nco.sv": "unit.freq_recovery",
     "rtl/frontend/lgn_cordic_rotate.sv": "unit.freq_recovery",
     "rtl/frontend/lgn_cfo_search.sv": "unit.freq_recovery",
