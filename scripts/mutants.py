@@ -199,12 +199,16 @@ def listed(path):
     return entries
 
 
+COMPILE_ERROR = re.compile(r"^\S+:\d+: error: ", re.MULTILINE)
+
+
 def run_one(row, args):
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    for item in ["rtl", "dv", "scripts", "syn", "sw"]:
+    # the top-level testbench also reads the frame order check from formal/
+    for item in ["rtl", "dv", "scripts", "syn", "sw", "formal"]:
         shutil.copytree(ROOT / item, work / item)
     target = work / row["file"]
     mutated = apply_mutant(row, target.read_text())
@@ -224,6 +228,11 @@ def run_one(row, args):
     if f"pass  {row['test']}" in log:
         return "survived"
     if f"FAIL  {row['test']}" in log and "time-out" not in log:
+        # a testbench that does not compile in the copy has not run, so it kills nothing
+        sim_log = work / "build" / row["test"] / "sim.log"
+        text = sim_log.read_text(errors="replace") if sim_log.exists() else ""
+        if not text or COMPILE_ERROR.search(text):
+            return "test not built"
         return "killed"
     return "not judged"
 
