@@ -20,7 +20,8 @@ coverage:
 coverage-report:
 	python3 scripts/coverage.py report --data $(COVER_BUILD)/merged.dat \
 	  --exclusions coverage/exclusions.txt --summary $(COVER_BUILD)/summary.txt \
-	  --kept $(COVER_BUILD)/rtl.dat --minimum $(COVER_MINIMUM)
+	  --kept $(COVER_BUILD)/rtl.dat --minimum $(COVER_MINIMUM) \
+	  --plan doc/verification.rst --unreached doc/coverage.rst
 	rm -rf $(COVER_BUILD)/annotated
 	verilator_coverage --annotate $(COVER_BUILD)/annotated --annotate-min 1 \
 	  $(COVER_BUILD)/rtl.dat > $(COVER_BUILD)/annotate.log

@@ -1394,7 +1394,7 @@ Cover points
    * - a closing beat
      - ``c_closing_beat``
    * - a gain update on each antenna
-     - ``c_gain_update``
+     - ``c_gain_update_0``, ``c_gain_update_1``
    * - each size, guard, iteration count, path count, Doppler band,
        fading or shifts, clock offset sign, CFO band, SNR band, step,
        dropout and slip count, ready duty band, stall kind and spacing of a

@@ -61,11 +61,12 @@ def build_one(name, test, key, build, jobs):
     if name in UNOPTIMIZED_BUILDS:
         command += UNOPTIMIZED_FLAGS
     command += [str(p) for p in test["dpi"]] + ["--top-module", test["top"]] + list(key)
+    start = time.time()
     with (out / "build.log").open("w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
         result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, cwd=out)
-    return name, result.returncode == 0
+    return name, result.returncode == 0, time.time() - start
 
 
 def run_one(test, binary, build, timeout):
@@ -135,8 +136,9 @@ def run(args):
                 pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for job in done:
                 if job in compiles:
-                    name, ok = job.result()
-                    print(f"{'built' if ok else 'BUILD FAILED'} {name}", flush=True)
+                    name, ok, seconds = job.result()
+                    print(f"{'built' if ok else 'BUILD FAILED'} {name} ({seconds:.0f} s)",
+                          flush=True)
                     if not ok:
                         failed.append(name)
                         continue
@@ -238,6 +240,96 @@ def line_span(text):
     return lines
 
 
+# cover points and covergroups of the test plan, named in its table
+PLAN_NAME = re.compile(r"``((?:c|cg)_\w+)``")
+LISTED_NAME = re.compile(r"``([^`]+)``")
+
+
+def rst_table(path, section, caption=None):
+    """Rows of the first list-table under a section heading, as lists of cell texts."""
+    lines = pathlib.Path(path).read_text().splitlines()
+    rows, inside, in_table = [], False, False
+    for number, line in enumerate(lines):
+        underline = number + 1 < len(lines) and set(lines[number + 1]) == {"-"}
+        if underline:
+            if inside and in_table:
+                break
+            inside = line.strip() == section
+            continue
+        if not inside:
+            continue
+        if line.startswith(".. list-table::"):
+            if in_table:
+                break
+            in_table = caption is None or line.partition("::")[2].strip() == caption
+            continue
+        if not in_table:
+            continue
+        if line.startswith("   * - "):
+            rows.append([line[7:]])
+        elif line.startswith("     - ") and rows:
+            rows[-1].append(line[7:])
+        elif line.startswith("       ") and rows:
+            rows[-1][-1] += " " + line.strip()
+        elif line.strip() and not line.startswith(" "):
+            break
+    return rows[1:]
+
+
+def plan_points(covers, plan_names):
+    """The plan's points found in the data, and the plan names with none."""
+    points, missing = {}, []
+    for name in plan_names:
+        found = {key: count for key, count in covers.items()
+                 if key == name or key.startswith(name + ".")}
+        if not found:
+            missing.append(name)
+        points.update(found)
+    return points, missing
+
+
+def check_plan(covers, args):
+    plan_names = []
+    for row in rst_table(args.plan, "Cover points"):
+        for name in PLAN_NAME.findall(row[-1]):
+            if name not in plan_names:
+                plan_names.append(name)
+    listed = {}
+    for row in rst_table(args.unreached, "Cover points", "Cover points not reached"):
+        for name in LISTED_NAME.findall(row[0]):
+            listed[name] = row[-1]
+    if not plan_names:
+        print(f"no cover points of the test plan found in {args.plan}")
+        return 1
+    points, missing = plan_points(covers, plan_names)
+    for name in missing:
+        print(f"cover point of the plan not collected: {name}")
+    hit, excused, neither = 0, 0, 0
+    for key, count in sorted(points.items()):
+        if count:
+            hit += 1
+            if key in listed:
+                print(f"note: cover point {key} is listed as not reached but was reached "
+                      f"{count} times")
+        elif key in listed:
+            excused += 1
+        else:
+            neither += 1
+            print(f"cover point of the plan not reached and not listed: {key}")
+    for name in sorted(set(listed) - set(points)):
+        print(f"note: listed cover point {name} is not in the data")
+    print(f"cover points of the plan: {hit} of {len(points)} reached, {excused} listed with "
+          f"their reason, {neither} neither")
+    return 1 if neither or missing else 0
+
+
+def cover_key(point):
+    # a covergroup bin is named by its group, point and bin, a cover property by its label
+    if point.get("t") == "covergroup":
+        return point.get("h", "")
+    return point.get("o") or point.get("h", "")
+
+
 def report(args):
     rules = read_exclusions(args.exclusions)
     used = collections.Counter()
@@ -247,8 +339,7 @@ def report(args):
         source = os.path.relpath(point.get("f", ""), ROOT)
         kind = point.get("page", "").split("/")[0]
         if kind not in ("v_line", "v_branch"):
-            name = point.get("o") or point.get("h", "")
-            covers[(source, int(point.get("l", 0)), name)] += point["count"]
+            covers[cover_key(point)] += point["count"]
             continue
         if not source.startswith("rtl/"):
             continue
@@ -297,8 +388,8 @@ def report(args):
                       f"{percent(*figures[:2]):6.1f} {figures[2]:>6}/{figures[3]:<6} "
                       f"{percent(*figures[2:]):6.1f}\n")
         out.write("\ncover points\n")
-        for (source, line, name), count in sorted(covers.items()):
-            out.write(f"{source}:{line} {name} {count}\n")
+        for name, count in sorted(covers.items()):
+            out.write(f"{name} {count}\n")
         for rule in rules:
             if not used[rule[:2]]:
                 out.write(f"note: exclusion {rule[0]} {rule[1] or ''} matched no point\n")
@@ -308,13 +399,14 @@ def report(args):
         out.write("# SystemC::Coverage-3\n")
         out.writelines(p["text"] + "\n" for p in kept)
 
+    status = check_plan(covers, args)
     line_figure = percent(*total[:2])
     branch_figure = percent(*total[2:])
     if min(line_figure, branch_figure) < args.minimum:
         print(f"coverage below {args.minimum}%: lines {line_figure:.1f}%, "
               f"branches {branch_figure:.1f}%")
         return 1
-    return 0
+    return status
 
 
 def main():
@@ -331,6 +423,9 @@ def main():
     figures.add_argument("--summary", required=True)
     figures.add_argument("--kept", required=True)
     figures.add_argument("--minimum", type=float, default=90.0)
+    figures.add_argument("--plan", required=True, help="document with the plan's cover points")
+    figures.add_argument("--unreached", required=True,
+                         help="document that lists the cover points not reached")
     args = parser.parse_args()
     return run(args) if args.command == "run" else report(args)
 

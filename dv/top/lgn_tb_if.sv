@@ -23,15 +23,21 @@ interface lgn_in_if
     assert property (@(posedge clk) !rst_n |-> !tready[ant])
     else $error("input %0d ready during hardware reset", ant);
 
-    c_gain_update :
-    cover property (@(posedge clk) disable iff (!rst_n) gain_update[ant]);
-
     a_valid_held :
     assert property (@(posedge clk) disable iff (!rst_n)
       tvalid[ant] && !tready[ant] |=> tvalid[ant] && $stable(
         tdata[ant]
     ))
     else $error("input %0d driver withdrew a beat", ant);
+  end
+
+  // one line per antenna, because the coverage simulator merges the points of a generate loop
+  c_gain_update_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) gain_update[0]);
+
+  if (MAX_ANT > 1) begin : g_second
+    c_gain_update_1 :
+    cover property (@(posedge clk) disable iff (!rst_n) gain_update[1]);
   end
 endinterface
 
