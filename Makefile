@@ -81,7 +81,7 @@ lock-mer: tools-check
 
 # the same checks on the runs' own frame lengths, shorter at N = 1024
 lock-mer-ci: tools-check
-	python3 scripts/lock_mer.py --sim "$(SIM)" --build $(BUILD)/lock_mer_ci --ci --jobs 3 $(if $(ONLY),--only $(ONLY))
+	python3 scripts/lock_mer.py --sim "$(SIM)" --build $(BUILD)/lock_mer_ci --ci --jobs $(shell nproc) $(if $(ONLY),--only $(ONLY))
 
 # the constrained-random test on more seeds (SEEDS from FIRST_SEED, LONG=1 for long frames)
 SEEDS      ?= 40

@@ -13,6 +13,7 @@ import subprocess
 import sys
 import time
 
+from job_slots import SLOTS
 from run_tests import ROOT, absolute_list, known_failures, top_tests, unit_tests
 
 # large generated files are split so that the C++ compile runs in parallel
@@ -128,7 +129,7 @@ def run(args):
         # each build start as soon as it is ready
         order = sorted(builds, key=lambda name: (name not in SLOW_BUILDS,
                                                  not name.startswith("top")))
-        compiles = {pool.submit(build_one, name, *builds[name], build,
+        compiles = {pool.submit(SLOTS.call, build_one, name, *builds[name], build,
                                 4 if name in SLOW_BUILDS else 2) for name in order}
         pending = set(compiles)
         while pending:
@@ -142,7 +143,8 @@ def run(args):
                     if not ok:
                         failed.append(name)
                         continue
-                    pending |= {pool.submit(run_one, t, t["binary"], build, args.timeout)
+                    pending |= {pool.submit(SLOTS.call, run_one, t, t["binary"], build,
+                                            args.timeout)
                                 for t in tests if t["build"] == name}
                     continue
                 test, why, seconds = job.result()

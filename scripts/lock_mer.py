@@ -157,9 +157,8 @@ def main():
 
     results, neighbours = {}, {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(simulate, t, args.sim, build, args.timeout) for t in runs]
-        for job in concurrent.futures.as_completed(jobs):
-            test, result, why = job.result()
+        for test, result, why in run_tests.run_by_build(pool, runs, simulate, args.sim, build,
+                                                        args.timeout):
             results[test["name"]] = (result, why)
 
     # a listed run is reported with its reason and does not fail the target

@@ -256,9 +256,7 @@ def main():
         else:
             failed += 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, r, args.sim, build, args.timeout) for r in runs]
-        for job in concurrent.futures.as_completed(jobs):
-            result = job.result()
+        for result in run_tests.run_by_build(pool, runs, run_one, args.sim, build, args.timeout):
             results.append(result)
             name = result["run"]["name"]
             if result["why"]:

@@ -11,6 +11,9 @@ import shutil
 import subprocess
 import sys
 
+import run_tests
+from job_slots import SLOTS
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
@@ -210,6 +213,8 @@ def run_one(row, args):
     # the top-level testbench also reads the frame order check from formal/
     for item in ["rtl", "dv", "scripts", "syn", "sw", "formal"]:
         shutil.copytree(ROOT / item, work / item)
+    (work / "model").mkdir()
+    shutil.copy2(args.model_library, work / "model" / args.model_library.name)
     target = work / row["file"]
     mutated = apply_mutant(row, target.read_text())
     if mutated is None:
@@ -269,9 +274,11 @@ def run(args):
     # the long runs start first
     slow = {"unit.header_decoder", "unit.detector"}
     todo.sort(key=lambda r: 0 if r["id"] in mutant_equiv.PROVED or r["test"] in slow else 1)
+    # every copy leaves the models untouched, so they share one build of the model library
+    args.model_library = run_tests.model_library(ROOT / "build" / "mutants" / "test")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(prove_one if row["id"] in mutant_equiv.PROVED else run_one,
-                               row, args): row for row in todo}
+        futures = {pool.submit(SLOTS.call, prove_one if row["id"] in mutant_equiv.PROVED
+                               else run_one, row, args): row for row in todo}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             verdict = future.result()

@@ -12,6 +12,8 @@ import sys
 import threading
 import time
 
+from job_slots import SLOTS
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 MODEL_DIR = ROOT / "dv" / "model"
 CXX_FLAGS = ["-std=c++17", "-O2", "-fPIC"]
@@ -180,6 +182,32 @@ def print_stage_totals(tests, build):
         print(f"  no stage comparison counts in {len(missing)} runs: {', '.join(missing)}")
 
 
+def compile_key(test):
+    """Runs with the same key compile the same design, and only their plusargs differ."""
+    return (test.get("top"), str(test["filelist"]), "+random_init" in test["args"],
+            tuple(a for a in test["args"] if a.startswith("-")))
+
+
+def run_by_build(pool, tests, function, *args):
+    """Results of function(test, *args) for every test, as they finish.
+
+    The first run of each build goes alone, and the others of that build
+    start when it ends, so that they find the simulator's compile cache
+    filled instead of all compiling the same design at once.
+    """
+    groups = {}
+    for test in tests:
+        groups.setdefault(compile_key(test), []).append(test)
+    pending = {pool.submit(SLOTS.call, function, group[0], *args): group[1:]
+               for group in groups.values()}
+    while pending:
+        done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+        for job in done:
+            for test in pending.pop(job):
+                pending[pool.submit(SLOTS.call, function, test, *args)] = []
+            yield job.result()
+
+
 def run_one(test, sim, random_flags, build, timeout):
     out = build / test["name"]
     out.mkdir(parents=True, exist_ok=True)
@@ -240,10 +268,8 @@ def main():
 
     passed, failed, known_failed, fixed = [], [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, t, args.sim, args.sim_random, build, args.timeout)
-                for t in tests]
-        for job in concurrent.futures.as_completed(jobs):
-            test, ok, why, seconds = job.result()
+        for test, ok, why, seconds in run_by_build(pool, tests, run_one, args.sim,
+                                                   args.sim_random, build, args.timeout):
             name = test["name"]
             if ok:
                 passed.append(name)
