@@ -1,6 +1,8 @@
 # tool commands for the flow; every other file names the step, not the tool
 
-SIM            := poppy sim --stop-after-errors 200
+# the compile cache is shared by every run of one make call, the mutant copies included;
+# deferred, because the Makefile sets BUILD after this include
+SIM             = poppy sim --stop-after-errors 200 --cache $(abspath $(BUILD))/sim-cache
 SIM_VERSION    := poppy --version
 SIM_RANDOM     := --two-state=random:1 --two-state-module lgn_cofdm_rx
 
