@@ -6,7 +6,7 @@ COVER_MINIMUM   ?= 90
 COVER_TOP_TESTS ?= e2e_256_g16 e2e_256_64qam e2e_256_one_ant_64qam b2b_frames_iter3 \
                    cfg_midframe dp_reset_stall hdr_errors false_alarm cfg_idle \
                    e2e_1024 b2b_boundary_stall hw_reset_traffic cfo_256_edge_pos preamble_seed \
-                   output_overrun random_2 random_3 random_5 random_7 \
+                   output_overrun frame_end_stall random_2 random_3 random_5 random_7 \
                    builds_1_1024_12 builds_2_512_12 builds_2_1024_10 builds_1_256_16
 
 .PHONY: coverage coverage-report

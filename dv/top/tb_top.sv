@@ -1061,6 +1061,49 @@ module tb_top;
     check_counters();
   endtask
 
+  // frames A (L = 4) and B, the output held for 256 clocks with A's last beat presented
+  task automatic test_frame_end_stall();
+    int frame_a;
+    int last_a = 4;
+    int held = 0;
+    env.monitor.stall_per_mille = 0;
+    add_lead_in();
+    frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), last_a, 0);
+    void'(lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 2, 0));
+    fork
+      begin
+        while (!(env.board.current == frame_a && env.board.sym == last_a) &&
+               lgn_model_now() < lgn_model_queued_end())
+          @(posedge clk);
+
+        // The hold changes at falling edges, so the monitor reads it at the next rising edge.
+        // It is let go for a single rising edge, and only while a beat other than the last is
+        // presented with tready low, so at most that beat is taken and the last one is first
+        // presented with tready low.
+        @(negedge clk);
+        env.monitor.hold = 1;
+        while (held == 0 && lgn_model_now() < lgn_model_queued_end()) begin
+          @(negedge clk);
+          if (!env.monitor.hold) env.monitor.hold = 1;
+          else if (out_if.tvalid === 1'b1 && out_if.tready === 1'b0) begin
+            if (out_if.tlast === 1'b1) begin
+              $display("stall: last beat of frame %0d held at clock %0d", frame_a, clock_count);
+              repeat (256) @(negedge clk);
+              held = 1;
+            end else env.monitor.hold = 0;
+          end
+        end
+        env.monitor.hold = 0;
+      end
+    join_none
+    run_traffic();
+    if (held == 0) fail($sformatf("the last beat of frame %0d was never held", frame_a));
+    check_delivery(1'b1);
+    check_bit_errors();
+    check_gain_freeze();
+    check_counters();
+  endtask
+
   // output stall long enough to overrun the sample buffer in the middle of a frame
   task automatic test_output_overrun();
     int frame_a, frame_b;
@@ -1202,6 +1245,7 @@ module tb_top;
     else if (test_name == "cfg_idle") test_cfg_idle();
     else if (test_name == "false_alarm") test_false_alarm();
     else if (test_name == "b2b_boundary_stall") test_b2b_boundary_stall();
+    else if (test_name == "frame_end_stall") test_frame_end_stall();
     else if (test_name == "detect_rate") test_detect_rate();
     else if (test_name == "output_overrun") test_output_overrun();
     else if (test_name.substr(0, 10) == "hdr_errors_") test_hdr_errors();
