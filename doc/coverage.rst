@@ -63,7 +63,7 @@ every other run from zeros.
      - e2e_256_g16, e2e_256_64qam, b2b_frames_iter3, cfg_midframe,
        dp_reset_stall, hdr_errors, false_alarm, cfg_idle, e2e_1024,
        b2b_boundary_stall, hw_reset_traffic, cfo_256_edge_pos, preamble_seed,
-       random_2, random_3, random_5, random_7
+       frame_end_stall, random_2, random_3, random_5, random_7
    * - top level, one antenna, N_MAX 1024, IN_W 12
      - e2e_256_one_ant_64qam, builds_1_1024_12
    * - top level, two antennas, N_MAX 256, IN_W 12

@@ -434,6 +434,14 @@ long run.
        output is held for one symbol period from A's last two beats
      - no frame lost, every beat in its place, bit errors, gain freeze and
        counters right
+   * - frame_end_stall
+     - frames A (QPSK, L = 4) and B (16QAM, L = 2) at N = 256, guard 1/16,
+       no random stalls. During A's last symbol the output is let go for
+       one clock at a time, and only while a beat other than the last is
+       presented, so that A's last beat is presented with ``tready`` low.
+       It is then held for 256 clocks (``c_frame_end_stalled``)
+     - the last beat was held, no frame lost, bit errors, gain freeze and
+       counters right
    * - output_overrun
      - build N_MAX = 256, so the sample buffer holds 1,024 pairs. A frame
        at N = 256 with L = 12, 4,000 samples of noise and a frame with
