@@ -185,7 +185,7 @@ def print_stage_totals(tests, build):
 def compile_key(test):
     """Runs with the same key compile the same design, and only their plusargs differ."""
     return (test.get("top"), str(test["filelist"]), "+random_init" in test["args"],
-            tuple(a for a in test["args"] if a.startswith("-")))
+            tuple(a for a in test["args"] if not a.startswith("+")))
 
 
 def run_by_build(pool, tests, function, *args):
