@@ -125,14 +125,20 @@ def run(args):
     start = time.time()
     failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # the top-level builds take longest, so they start first, and the tests of
-        # each build start as soon as it is ready
+        # The top-level builds take longest, so they start first. A build is
+        # handed to the pool only while a worker is free, so the tests of a
+        # finished build never queue behind builds not yet started.
         order = sorted(builds, key=lambda name: (name not in SLOW_BUILDS,
                                                  not name.startswith("top")))
-        compiles = {pool.submit(SLOTS.call, build_one, name, *builds[name], build,
-                                4 if name in SLOW_BUILDS else 2) for name in order}
-        pending = set(compiles)
-        while pending:
+        compiles = set()
+        pending = set()
+        while pending or order:
+            while order and len(pending) < args.jobs:
+                name = order.pop(0)
+                job = pool.submit(SLOTS.call, build_one, name, *builds[name], build,
+                                  4 if name in SLOW_BUILDS else 2)
+                compiles.add(job)
+                pending.add(job)
             done, pending = concurrent.futures.wait(
                 pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for job in done:
