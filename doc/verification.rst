@@ -3332,3 +3332,55 @@ and the logical carrier index c in tuser. Every test first reads the ID
 register and then writes FRAME (the test's N and guard, ITERATIONS 0 unless
 ``+iterations`` is given, TIME_INTERP 1 unless ``+time_interp=0`` is given)
 and CONTROL.
+
+Run time of the test command
+----------------------------
+
+The test command (``.ci/run``) runs ``make lint elab`` and then the long
+targets in one make call, ``make -j$(nproc) coverage test mutants-ci mer-ci
+lock-mer-ci formal``. Every runner takes a job slot of make's jobserver for
+each simulation, build or proof (``scripts/job_slots.py``), so the targets
+share the cores instead of each starting one job per core. Coverage is
+named first because its builds are the longest. The simulator keeps its
+compiled design in ``build/sim-cache``, the runners start the first run of
+each build alone and the others of that build after it, and the mutant
+copies share one build of the C++ model library.
+
+Before these changes the command took 1,973 s on 8 cores. It ran the long
+targets with ``make -j3``, so coverage, ``mer-ci`` and ``lock-mer-ci``
+waited for a free slot while each running target started one job per core,
+and every simulation compiled the whole design again. The table gives what
+was measured on the shared machine of this work, at a load of 16 to 50.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - measured
+   * - lint of one build (Verilator and slang)
+     - 14 s, 5.8 s of processor time
+   * - elaboration check of one build
+     - 2.6 s
+   * - top.e2e_256_qpsk without the compile cache
+     - 44.5 s, 51.5 s of processor time
+   * - the same with the cache filled
+     - 6.9 s, 7.9 s of processor time
+   * - the same in a mutant copy with one RTL line changed
+     - 19.8 s
+   * - C++ model library, built once for each mutant copy before
+     - 49.8 s, 52 s of processor time
+   * - coverage build of the pilot estimator's testbench, four coverage jobs
+       at a load of about 45
+     - 1,693 s
+
+About 37 s of the 44.5 s of a short top-level test is the compile. The
+command compiled the design about 300 times (190 tests, 48 ``mer-ci`` runs,
+12 ``lock-mer-ci`` runs and two compiles in each of about 27 mutant
+copies), that is about 11,000 s of processor time or 23 minutes of all 8
+cores. With the cache the 190 tests fall into 34 builds and the 60 MER runs
+into 3, and a mutant copy compiles only the changed unit, so about 1,800 s
+of processor time remain. Sharing the model library saves about 1,400 s of
+processor time in ``mutants-ci``. The command is therefore estimated at 14
+to 16 minutes on 8 cores, bounded by coverage, which took 12.4 minutes alone
+on a clean clone. These figures are estimates from the measurements above.
+The whole command was not run again.
