@@ -514,7 +514,15 @@ Cover points
 ------------
 
 The cover points of the test plan are read from the merged data, since
-``get_coverage()`` returns 0 under Verilator.
+``get_coverage()`` returns 0 under Verilator. ``make coverage-report`` takes
+the plan's cover points and covergroups from the Cover points table of the
+verification document. Every cover property of the plan and every bin of its
+covergroups must be reached or listed below with its reason, and a point of
+the plan missing from the data fails the report as well. A covergroup
+listed by its name stands for each of its bins not reached, and the report
+names each such bin. Verilator keeps a single point for a cover property in
+a generate loop, whatever the instance, so the gain update of each antenna
+is a cover property of its own (``c_gain_update_0``, ``c_gain_update_1``).
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -580,12 +588,29 @@ The cover points of the test plan are read from the merged data, since
    * - ``c_detection_dropped``
      - 4
 
-Every bin of the test plan was reached except two. ``c_frame_end_stalled``
-(the last beat of a frame stalled for 200 clocks) was not reached by any run
-of the set, and needs a test that holds ``tready`` low while ``tlast`` is
-presented, such as b2b_boundary_stall with the stall placed on the last beat.
-``c_detection_dropped`` in ``lgn_preamble_detector`` was reached by its unit
-testbench only.
+Every bin of the table was reached except ``c_frame_end_stalled`` (the
+last beat of a frame stalled for 200 clocks), which no run of the set
+reached. The test frame_end_stall was added to the set for it afterwards,
+and holds the output for 256 clocks with a frame's last beat presented. The
+table gives no bin of ``cg_random_run`` or ``cg_random_frame``, although the
+random runs were in the set. ``c_detection_dropped`` in
+``lgn_preamble_detector`` is not a point of the plan, and was reached by its
+unit testbench only.
+
+.. list-table:: Cover points not reached
+   :header-rows: 1
+
+   * - cover point
+     - reason
+   * - ``cg_random_run``, ``cg_random_frame``
+     - The set holds four random runs (random_2, random_3, random_5 and
+       random_7). ``cg_random_run`` is sampled once in each, so at most
+       four bins of each of its coverpoints and crosses can be reached, and
+       ``cg_random_frame`` is sampled once per frame of those runs. Verilator
+       draws scenarios of its own from the same seeds, so which bins are
+       reached is known only from the run, and the report names every bin
+       not reached. More random runs in the set would reach more bins at
+       the cost of the coverage run's time.
 
 Exclusions
 ----------

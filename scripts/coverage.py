@@ -314,6 +314,8 @@ def check_plan(covers, args):
         print(f"cover point of the plan not collected: {name}")
     hit, excused, neither = 0, 0, 0
     for key, count in sorted(points.items()):
+        # a covergroup listed by its name stands for each of its bins not reached
+        group = key.split(".")[0] if "." in key else None
         if count:
             hit += 1
             if key in listed:
@@ -321,10 +323,14 @@ def check_plan(covers, args):
                       f"{count} times")
         elif key in listed:
             excused += 1
+        elif group in listed:
+            excused += 1
+            print(f"not reached, listed with {group}: {key}")
         else:
             neither += 1
             print(f"cover point of the plan not reached and not listed: {key}")
-    for name in sorted(set(listed) - set(points)):
+    groups = {key.split(".")[0] for key in points if "." in key}
+    for name in sorted(set(listed) - set(points) - groups):
         print(f"note: listed cover point {name} is not in the data")
     print(f"cover points of the plan: {hit} of {len(points)} reached, {excused} listed with "
           f"their reason, {neither} neither")
