@@ -1074,7 +1074,7 @@ module tb_top;
       begin
         while (!(env.board.current == frame_a && env.board.sym == last_a) &&
                lgn_model_now() < lgn_model_queued_end())
-          @(posedge clk);
+        @(posedge clk);
 
         // The hold changes at falling edges, so the monitor reads it at the next rising edge.
         // It is let go for a single rising edge, and only while a beat other than the last is
