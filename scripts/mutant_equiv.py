@@ -36,7 +36,60 @@ MITERS = {
            "", "smtbmc bitwuzla", 1),
 }
 
-PROVED = set(UNITS) | set(MITERS)
+# Mutants of a register's next value whose new expression gives the same value
+# as the old for every value of what it reads. The rest of the two designs is
+# the same text, so the old and new expressions of the table are compared in a
+# miter for every size listed: the ports of what the expression reads, with W
+# the width of the register.
+STATEMENTS = {
+    # valid is declared [STAGES:1], as the lint's message about the mutant shows
+    "50": ("input logic [W:1] valid, input logic in_valid", "localparam int STAGES = W;",
+           range(2, 17)),
+}
+
+STATEMENT_TEMPLATE = """module size_{width} (
+    {ports},
+    output logic same
+);
+  {setup}
+  logic [W:1] gold_value, gate_value;
+  assign gold_value = {old};
+  assign gate_value = {new};
+  assign same = gold_value == gate_value;
+endmodule
+"""
+
+
+def next_value(text):
+    return text.partition("<=")[2].strip().rstrip(";")
+
+
+def prove_statement(ident, row, work, timeout):
+    ports, setup, widths = STATEMENTS[ident]
+    modules, script = [], ["plugin -i slang"]
+    for width in widths:
+        text = STATEMENT_TEMPLATE.format(width=width, ports=ports, setup=setup,
+                                         old=next_value(row["old"]), new=next_value(row["new"]))
+        modules.append(text.replace("W", str(width)))
+        # the new expression selects past the declared range, which the front end takes
+        # only as a warning with this option
+        script += [f"read_slang -Wno-range-oob --top size_{width} sizes.sv",
+                   f"prep -top size_{width}", "sat -prove same 1 -verify", "design -reset"]
+    (work / "sizes.sv").write_text("\n".join(modules))
+    (work / "sizes.ys").write_text("\n".join(script) + "\n")
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", "run.log", "sizes.ys"], cwd=work,
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "not proved (time-out)"
+    log = (work / "run.log").read_text(errors="replace") if (work / "run.log").exists() else ""
+    proved = log.count("SAT proof finished - no model found: SUCCESS!")
+    if result.returncode == 0 and proved == len(widths):
+        return "equivalent"
+    return "not proved"
+
+
+PROVED = set(UNITS) | set(MITERS) | set(STATEMENTS)
 
 EQY_TEMPLATE = """[gold]
 plugin -i slang
@@ -126,6 +179,12 @@ def prove_miter(ident, row, work, timeout):
 
 def prove(ident, rows, timeout):
     row = rows[ident]
+    if ident in STATEMENTS:
+        work = ROOT / "build" / "mutants" / "equiv" / f"m{ident}"
+        if work.exists():
+            shutil.rmtree(work)
+        work.mkdir(parents=True)
+        return prove_statement(ident, row, work, timeout)
     if ident in MITERS:
         work = ROOT / "build" / "mutants" / "equiv" / f"m{ident}"
         if work.exists():
