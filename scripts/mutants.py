@@ -275,7 +275,8 @@ def run(args):
     slow = {"unit.header_decoder", "unit.detector"}
     todo.sort(key=lambda r: 0 if r["id"] in mutant_equiv.PROVED or r["test"] in slow else 1)
     # every copy leaves the models untouched, so they share one build of the model library
-    args.model_library = run_tests.model_library(ROOT / "build" / "mutants" / "test")
+    if any(row["id"] not in mutant_equiv.PROVED for row in todo):
+        args.model_library = run_tests.model_library(ROOT / "build" / "mutants" / "test")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(SLOTS.call, prove_one if row["id"] in mutant_equiv.PROVED
                                else run_one, row, args): row for row in todo}
