@@ -81,7 +81,7 @@ lock-mer: tools-check
 
 # the same checks on the runs' own frame lengths, shorter at N = 1024
 lock-mer-ci: tools-check
-	python3 scripts/lock_mer.py --sim "$(SIM)" --build $(BUILD)/lock_mer_ci --ci --jobs 3 $(if $(ONLY),--only $(ONLY))
+	python3 scripts/lock_mer.py --sim "$(SIM)" --build $(BUILD)/lock_mer_ci --ci --jobs $(shell nproc) $(if $(ONLY),--only $(ONLY))
 
 # the constrained-random test on more seeds (SEEDS from FIRST_SEED, LONG=1 for long frames)
 SEEDS      ?= 40
@@ -100,14 +100,16 @@ detect: tools-check
 
 # one-line faults, each applied to a copy and run against its test
 mutants: tools-check
-	python3 scripts/mutants.py run --sim "$(SIM)"
+	python3 scripts/mutants.py run --sim "$(SIM)" $(if $(ONLY),--only $(ONLY))
 
 # the same, without the mutants left open in dv/mutants/open.txt
 mutants-ci: tools-check
 	python3 scripts/mutants.py run --sim "$(SIM)" --skip-open
 
+# a later draw names its files, count and seed (FILES comma-separated)
 mutants-draw:
-	python3 scripts/mutants.py draw
+	python3 scripts/mutants.py draw $(if $(FILES),--files $(FILES)) $(if $(COUNT),--count $(COUNT)) \
+	  $(if $(SEED),--seed $(SEED))
 
 clean:
 	rm -rf $(BUILD)

@@ -11,6 +11,9 @@ import shutil
 import subprocess
 import sys
 
+import run_tests
+from job_slots import SLOTS
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
@@ -41,6 +44,8 @@ TEST_BY_FILE = {
     "rtl/frontend/lgn_agc_level.sv": "unit.agc",
     "rtl/frontend/lgn_sample_buffer.sv": "unit.sample_buffer",
     "rtl/frontend/lgn_xcorr.sv": "unit.xcorr",
+    "rtl/frontend/lgn_xcorr_energy.sv": "unit.xcorr",
+    "rtl/frontend/lgn_xcorr_score.sv": "unit.xcorr",
     "rtl/frontend/lgn_nco.sv": "unit.freq_recovery",
     "rtl/frontend/lgn_cordic_rotate.sv": "unit.freq_recovery",
     "rtl/frontend/lgn_cfo_search.sv": "unit.freq_recovery",
@@ -197,13 +202,19 @@ def listed(path):
     return entries
 
 
+COMPILE_ERROR = re.compile(r"^\S+:\d+: error: ", re.MULTILINE)
+
+
 def run_one(row, args):
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    for item in ["rtl", "dv", "scripts", "syn", "sw"]:
+    # the top-level testbench also reads the frame order check from formal/
+    for item in ["rtl", "dv", "scripts", "syn", "sw", "formal"]:
         shutil.copytree(ROOT / item, work / item)
+    (work / "model").mkdir()
+    shutil.copy2(args.model_library, work / "model" / args.model_library.name)
     target = work / row["file"]
     mutated = apply_mutant(row, target.read_text())
     if mutated is None:
@@ -222,6 +233,11 @@ def run_one(row, args):
     if f"pass  {row['test']}" in log:
         return "survived"
     if f"FAIL  {row['test']}" in log and "time-out" not in log:
+        # a testbench that does not compile in the copy has not run, so it kills nothing
+        sim_log = work / "build" / row["test"] / "sim.log"
+        text = sim_log.read_text(errors="replace") if sim_log.exists() else ""
+        if not text or COMPILE_ERROR.search(text):
+            return "test not built"
         return "killed"
     return "not judged"
 
@@ -258,9 +274,12 @@ def run(args):
     # the long runs start first
     slow = {"unit.header_decoder", "unit.detector"}
     todo.sort(key=lambda r: 0 if r["id"] in mutant_equiv.PROVED or r["test"] in slow else 1)
+    # every copy leaves the models untouched, so they share one build of the model library
+    if any(row["id"] not in mutant_equiv.PROVED for row in todo):
+        args.model_library = run_tests.model_library(ROOT / "build" / "mutants" / "test")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(prove_one if row["id"] in mutant_equiv.PROVED else run_one,
-                               row, args): row for row in todo}
+        futures = {pool.submit(SLOTS.call, prove_one if row["id"] in mutant_equiv.PROVED
+                               else run_one, row, args): row for row in todo}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             verdict = future.result()
