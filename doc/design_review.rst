@@ -746,6 +746,75 @@ None of the faults below is fixed yet.
        1/16, three iterations): both frames are cut by overrun, on the
        design before this work too; known failure
 
+Early data jobs
+---------------
+
+At N = 256 and guard 1/16 the loop from the passes of symbol s through the
+release of its slot, the transform and pilot report of symbol s + 4 and the
+first pass of s + 1 took 2,339 to 2,364 clocks against a symbol period of
+2,176, so back-to-back 255-symbol frames were cut by overrun. The proposed
+change let a data job be accepted by the FFT before its slot was free, with
+the last beat of its antenna-0 block held until the slot was taken, and
+counted on an output that was always ready. A fresh reviewer, given the
+requirements, the plan and the changed rules alone, found the cases below,
+and the rules were amended before their RTL (Sequencer, Frame timeline).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - N = 256, guard 1/16, back-to-back 255-symbol frames with 50% random
+       output ready: the 32-beat output FIFO fills about 78 clocks into a
+       final pass, which then runs about 95 to 112 clocks longer, so the
+       loop of 2,076 to 2,115 clocks reaches 2,171 to 2,227 and a one-symbol
+       stall is never recovered.
+     - high
+     - The output FIFO holds 128 beats, so a final pass at 50% ready never
+       fills it. Adding slots was not taken, because the symbol buffer holds
+       four symbols per antenna by requirement.
+     - b2b_max_stall_output_256, b2b_max_stall_preamble_256
+   * - The budget runs measure a symbol's FFT input time plus its passes
+       (about 69% at N = 256), which stays low while the loop through the
+       slot exceeds the period, so they passed on the design that was cut.
+     - medium
+     - The budget probe also records how late every data job is accepted
+       after its samples are in, and how long its input waits for the slot.
+       The last eight data symbols of every frame must be within 16 clocks.
+     - every budget and b2b_max run
+   * - A job held for thousands of clocks with its antenna-1 block still to
+       be read can have its window overwritten. If nothing cuts, the symbol
+       and the three before it, which interpolate from its pilots, leave as
+       data from wrong samples.
+     - medium
+     - The sample buffer checks every read of a burst, including the
+       antenna-1 burst after the hold, against the burst's first sample.
+       The last data job of a frame is never issued early, so an early job
+       is always followed by a data wait in which the overrun cuts the frame.
+     - output_overrun (an output hold until the frame is cut); no directed
+       run holds an early job until its own window is overwritten
+   * - A datapath reset during pass 1 of the head with a claim pending
+       leaves the slot held at clear. If the FFT were not cleared in the same
+       clock, the held beat would be taken and a stale job would complete
+       into a free slot.
+     - medium
+     - clear returns the FFT, the burst path, the frequency recovery and the
+       claim to idle in the same clocks, and the FFT takes no beat while
+       clear is high. Stated in the sequencer document.
+     - dp_reset_stall, dp_reset_midsymbol (no run is known to reset with a
+       claim pending)
+   * - The proposed margin of 64 + N/8 + 8 samples for preamble, seed and
+       signaling jobs covers the FFT's reads but not the cross-correlation's,
+       which reads the same samples after the integer search.
+     - medium
+     - None. The seed-job fixes (slot hand-over, counted drop and the margin)
+       were withdrawn from this change, so the findings of the seed-job
+       review above stay open with this one.
+     - not covered
+
 Missed frames after a slip and the dip
 --------------------------------------
 
