@@ -59,7 +59,9 @@ module lgn_pass_scheduler
     output logic        [LOG2N_W-1:0] out_log2n,
     output logic                      erased,
     output logic                      drained,
-    output logic        [        1:0] parity_busy
+    output logic        [        1:0] parity_busy,
+    output logic                      run_valid,
+    output logic        [ SLOT_W-1:0] run_slot
 );
 
   localparam int unsigned QUEUE_DEPTH = NUM_SLOTS;
@@ -461,7 +463,12 @@ module lgn_pass_scheduler
       end
     end
   end
-  assign drained = (state == P_IDLE) && (in_flight == '0);
+  assign drained   = (state == P_IDLE) && (in_flight == '0);
+
+  // Once the head's first pass is decided, every pass runs and its slot is freed without another
+  // decision, also during a flush.
+  assign run_valid = (state == P_ISSUE) || (state == P_RUN) || (state == P_FREE);
+  assign run_slot  = head_slot;
 
 `ifndef SYNTHESIS
   // assertions

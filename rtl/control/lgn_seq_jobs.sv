@@ -20,8 +20,13 @@ module lgn_seq_jobs
     output logic                      job_valid,
     input  logic                      job_ready,
     output fft_job_t                  job,
+    input  logic                      claim_capture,
+    input  logic                      claim_take,
     output slot_desc_t                desc_wr
 );
+
+  slot_desc_t desc_job;
+  slot_desc_t desc_claim;
 
   // fft jobs
   always_comb begin
@@ -47,19 +52,33 @@ module lgn_seq_jobs
 
   // descriptor written with the allocation
   always_comb begin
-    desc_wr             = '0;
-    desc_wr.kind        = job.kind;
-    desc_wr.sym         = job.sym;
-    desc_wr.pilot_phase = job.sym[1:0];
-    desc_wr.shift       = job.shift;
-    desc_wr.ctx         = job.ctx;
+    desc_job             = '0;
+    desc_job.kind        = job.kind;
+    desc_job.sym         = job.sym;
+    desc_job.pilot_phase = job.sym[1:0];
+    desc_job.shift       = job.shift;
+    desc_job.ctx         = job.ctx;
   end
+
+  // an early job's descriptor waits for its slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_claim <= '0;
+    end else if (claim_capture) begin
+      desc_claim <= desc_job;
+    end
+  end
+
+  assign desc_wr = claim_take ? desc_claim : desc_job;
 
 `ifndef SYNTHESIS
   a_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n || clear) $onehot0(
       {preamble_job, signaling_job, data_job}
   ));
+
+  a_claim_data :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) claim_capture |-> data_job);
 
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n || clear)

@@ -34,6 +34,7 @@ module lgn_seq_timeline
     input  logic                       fft_idle,
     input  logic        [         1:0] parity_busy,
     input  logic                       push_ready,
+    input  logic                       job_early,
     input  logic                       job_ready,
     input  logic                       fft_done_valid,
     // shared struct, the other fields serve other units
@@ -282,7 +283,7 @@ module lgn_seq_timeline
           if (overrun_seen || job_samples_lost || end_cut) begin
             ending <= 1'b0;
             state  <= (ending || hold_take) ? S_TAKE : S_SEARCH;
-          end else if (job_samples_in && slot_free_any && push_ready) begin
+          end else if (job_samples_in && ((slot_free_any && push_ready) || job_early)) begin
             job_slot <= slot_pick;
             state    <= S_DATA_JOB;
           end

@@ -72,6 +72,7 @@ module lgn_sequencer
     output slot_desc_t                     desc_wr,
     input  slot_desc_t  [   NUM_SLOTS-1:0] desc,
     output logic        [   NUM_SLOTS-1:0] slot_busy,
+    output logic                           fft_hold,
     output logic                           pass_valid,
     input  logic                           pass_ready,
     output pass_req_t                      pass,
@@ -175,6 +176,13 @@ module lgn_sequencer
   logic                           slot_free_any;
   logic        [      SLOT_W-1:0] slot_pick;
   logic                           alloc;
+  logic                           job_early;
+  logic                           claim_valid;
+  logic                           claim_take;
+  logic                           slot_hold;
+  logic        [      SLOT_W-1:0] slot_hold_slot;
+  logic                           sched_run_valid;
+  logic        [      SLOT_W-1:0] sched_run_slot;
   logic                           fft_idle;
   logic                           acq_free;
   logic                           sched_free;
@@ -272,7 +280,7 @@ module lgn_sequencer
       .ending         (ending),
       .end_limit      (end_limit),
       .stop_idle      (stop_idle),
-      .issue_ready    (slot_free_any && push_ready),
+      .issue_ready    ((slot_free_any && push_ready) || job_early),
       .overrun_seen   (overrun_seen),
       .move_valid     (move_valid),
       .move_late      (move_late),
@@ -341,6 +349,11 @@ module lgn_sequencer
   // slot allocation
   assign alloc = job_valid && job_ready;
 
+  // A data job other than the last may be issued while its slot holds the head symbol, once that
+  // symbol's passes have started and the FFT has nothing else in flight.
+  assign job_early = sched_run_valid && (sched_run_slot == slot_pick) && fft_idle &&
+      (sym != ctx.num_data);
+
   // The preamble slot is released once its spectrum has been searched. A flush leaves it to the
   // clear, because the transform may still be writing it.
   assign acq_free = ((state == S_CFO_WAIT) && search_done_valid) ||
@@ -350,8 +363,8 @@ module lgn_sequencer
       .clk            (clk),
       .rst_n          (rst_n),
       .clear          (clear),
-      .alloc          (alloc),
-      .alloc_slot     (job_slot),
+      .accept         (alloc),
+      .accept_slot    (job_slot),
       .acq_free       (acq_free),
       .acq_free_slot  (pre_slot),
       .sched_free     (sched_free),
@@ -360,7 +373,11 @@ module lgn_sequencer
       .busy           (busy),
       .free_any       (slot_free_any),
       .pick           (slot_pick),
-      .fft_idle       (fft_idle)
+      .fft_idle       (fft_idle),
+      .claim_valid    (claim_valid),
+      .claim_take     (claim_take),
+      .hold           (slot_hold),
+      .hold_slot      (slot_hold_slot)
   );
 
   assign slot_busy = busy;
@@ -403,6 +420,7 @@ module lgn_sequencer
       .fft_idle         (fft_idle),
       .parity_busy      (parity_busy),
       .push_ready       (push_ready),
+      .job_early        (job_early),
       .job_ready        (job_ready),
       .fft_done_valid   (fft_done_valid),
       .fft_done         (fft_done),
@@ -482,14 +500,17 @@ module lgn_sequencer
       .job_valid    (job_valid),
       .job_ready    (job_ready),
       .job          (job),
+      .claim_capture(alloc && busy[job_slot]),
+      .claim_take   (claim_take),
       .desc_wr      (desc_wr)
   );
 
-  assign desc_wr_valid    = alloc;
-  assign desc_wr_slot     = job_slot;
+  assign desc_wr_valid    = slot_hold;
+  assign desc_wr_slot     = slot_hold_slot;
+  assign fft_hold         = claim_valid;
 
   // signaling and data symbols queue for passes
-  assign sched_push       = alloc && (job.kind != SYM_PREAMBLE);
+  assign sched_push       = slot_hold && (claim_take || (job.kind != SYM_PREAMBLE));
 
   // search and cross-correlation requests
   assign search_req_valid = (state == S_CFO_REQ);
@@ -510,7 +531,10 @@ module lgn_sequencer
   assign overrun_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost);
   assign wait_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost || end_cut);
   assign cut_valid = overrun_cut || ((state == S_DATA_WAIT) && end_cut);
-  assign cut_sym = overrun_seen ? sym - 1'b1 : sym;
+
+  // A lost window found while the last job's FFT is still running also cuts that job, whose
+  // samples are older and may not all have been read (an early job waits with its antenna-1 block).
+  assign cut_sym = (overrun_seen || (job_samples_lost && !fft_idle)) ? sym - 1'b1 : sym;
   assign cut_status = overrun_cut ? END_CUT_OVERRUN : END_LOST_LOCK;
 
   assign track_enable = in_data;
@@ -556,7 +580,7 @@ module lgn_sequencer
       .time_interp     (cfg.time_interp != TIME_INTERP_NONE),
       .push_valid      (sched_push),
       .push_ready      (push_ready),
-      .push_slot       (job_slot),
+      .push_slot       (slot_hold_slot),
       .frame_new       (frame_new),
       .frame_new_parity(ctx.parity),
       .frame_len_valid (len_valid),
@@ -594,7 +618,9 @@ module lgn_sequencer
       .out_log2n       (out_log2n),
       .erased          (sched_erased),
       .drained         (sched_drained),
-      .parity_busy     (parity_busy)
+      .parity_busy     (parity_busy),
+      .run_valid       (sched_run_valid),
+      .run_slot        (sched_run_slot)
   );
 
   // datapath reset and skew flush

@@ -293,6 +293,8 @@ module lgn_cofdm_rx
   int_cfo_t                    search_done;
   logic                        fft_beat_in_valid;
   logic                        fft_beat_in_ready;
+  logic                        fft_in_held;
+  logic                        fft_hold;
   burst_beat_t                 fft_beat_in;
   logic                        rd_b_valid;
   logic                        rd_b_ready;
@@ -325,7 +327,7 @@ module lgn_cofdm_rx
       .in_ready         (buf_beat_ready),
       .in               (buf_beat),
       .fft_valid        (fft_beat_in_valid),
-      .fft_ready        (fft_beat_in_ready),
+      .fft_ready        (fft_beat_in_ready && !fft_in_held),
       .fft              (fft_beat_in),
       .xcorr_valid      (xc_beat_valid),
       .xcorr_ready      (xc_beat_ready),
@@ -346,6 +348,10 @@ module lgn_cofdm_rx
       .report           (report),
       .cfo              (cfo_word)
   );
+
+  // An early data job stops before the last beat of its antenna-0 block until its slot is taken.
+  // The pipeline then holds no output of the job, because its latency exceeds N - 1 beats.
+  assign fft_in_held = fft_hold && fft_beat_in.last && !fft_beat_in.ant;
 
   // fft
   logic      job_valid;
@@ -375,7 +381,7 @@ module lgn_cofdm_rx
       .burst_req_valid(fft_req_valid),
       .burst_req_ready(fft_req_ready),
       .burst_req      (fft_req),
-      .in_valid       (fft_beat_in_valid),
+      .in_valid       (fft_beat_in_valid && !fft_in_held),
       .in_ready       (fft_beat_in_ready),
       .in             (fft_beat_in),
       .out_valid      (fft_out_valid),
@@ -727,6 +733,7 @@ module lgn_cofdm_rx
       .desc_wr             (desc_wr),
       .desc                (desc),
       .slot_busy           (slot_busy),
+      .fft_hold            (fft_hold),
       .pass_valid          (pass_valid),
       .pass_ready          (pass_ready),
       .pass                (pass),
@@ -883,6 +890,10 @@ module lgn_cofdm_rx
   assert property (@(posedge clk) disable iff (!rst_sync_n) out_take && out_in_frame &&
       !out_closing && out_carrier != CARRIER_W'(1) |->
       m_axis_tuser[TUSER_ERASE_BIT] == out_symbol_erased);
+
+  a_fft_writes_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_sync_n || clear)
+      fft_out_valid |-> slot_busy[fft_out_job.slot]);
 
   // a close waits until no data symbol is on its way to the output
   a_close_not_at_first_beat :
