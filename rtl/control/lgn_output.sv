@@ -26,10 +26,10 @@ module lgn_output
     output logic                          m_axis_tlast
 );
 
-  localparam int unsigned Depth = 32;
+  localparam int unsigned Depth = 128;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CountW = PtrW + 1;
-  localparam int unsigned OpenW = 6;
+  localparam int unsigned OpenW = $clog2(Depth + 2);
   localparam int unsigned PilotSpacing = 12;
   localparam int unsigned ModW = $clog2(PilotSpacing);
 
