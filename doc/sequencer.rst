@@ -190,7 +190,8 @@ it is decided, from the next data job on.
 Slots are allocated in turn, in job order. Every FFT job takes the slot
 after the one that the previous job took (slot 0 after slot 3), and the
 first job after the hardware reset or a datapath reset takes slot 0. A job
-whose slot is still held waits for it, even while another slot is free. The
+whose slot is still held waits for it, even while another slot is free,
+unless it is a data job taken early (see Early data jobs below). The
 slot is chosen in the clock in which the wait decides to issue the job, and
 it must count as free in that clock. A slot counts as free from the clock
 after the one in which it is freed. The preamble slot is freed in the clock
@@ -198,19 +199,125 @@ of the integer search's response, the seed job's slot in the clock of its FFT co
 its final pass reports done (or, for a symbol at or past a cut, in the
 clock in which the pass scheduler frees it). A slot whose final pass
 reports done in clock f therefore counts as free from f + 2, and a job
-decided in f or f + 1 waits if that slot is its turn. The slot is marked held in the
-clock in which the FFT accepts the job, and its descriptor is written in
-the same clock with the job's kind, symbol, pilot phase (s mod 4),
+decided in f or f + 1 waits if that slot is its turn, unless it is taken
+early. The slot is marked held in the clock in which the FFT accepts the
+job (for an early data job, in the clock of its claim), and its descriptor
+is written in the same clock with the job's kind, symbol, pilot phase (s mod 4),
 cumulative window shift and frame context. Its exponents, noise variances
 and bad flag are written as 0, and the FFT's completion and the pilot
 report fill them later.
+
+Early data jobs
+~~~~~~~~~~~~~~~
+
+With time interpolation on, data symbol s + 1 runs only after the pilot
+report of s + 4, which takes the slot of s. If the transform of s + 4 waited
+for that slot, the passes of s, the transform and the report walk of s + 4
+would run one after the other in every symbol period, which at N = 256 and
+guard 1/16 takes longer than the period. A data job is therefore accepted by
+the FFT before its slot is free, and only its output waits for the slot.
+
+A data job other than the last one of its frame (s < L) is taken early when
+it is due, is not cut, and all of these hold in the wait's deciding clock:
+
+* the slot in turn is the slot of the pass queue's head,
+* the head's first pass has been decided (the scheduler is in its issue, run
+  or free state, from which every pass of the head runs and its slot is
+  freed without another decision),
+* no FFT job is outstanding and none is accepted in that clock.
+
+An early job needs no room in the pass queue. Its acceptance moves the slot
+in turn on and counts the job as outstanding, but the slot is not marked
+held, the descriptor is not written and nothing is pushed into the pass
+queue. The slot and the descriptor are kept as a claim, and the claim is
+taken in the first clock in which the slot counts as free, that is in the
+clock after the scheduler frees it: the slot is marked held, the descriptor
+is written and the symbol is pushed, all in that clock. The queue then has
+room, because the freed symbol left it in the clock of its free. A job
+decided early whose slot is freed before the FFT accepts it is allocated at
+its acceptance like any other job. At most one claim is pending, and no
+other job is accepted while it is.
+
+While the claim is pending, the top level withholds from the FFT the last
+beat of the job's antenna-0 block (valid towards the FFT and ready towards
+the frequency recovery are both held low for that beat). A stall inside a
+block stops the FFT pipeline, and N - 1 beats are fewer than its latency, so
+no output beat of the job appears and nothing is written into the slot while
+the previous symbol's passes still read it. The withheld beat is taken at
+the earliest in the clock after the claim, and the first output beat
+follows after L - N + 1 more beats (32 at every N in the default build).
+With the slot freed in clock f, the job's first output beat therefore comes
+about f + 34, against f + 2 + 31 + L when the job waited for the slot.
+
+Every early job is followed by a data job of its frame, so the timeline is
+in a data wait while the job is held and while its antenna-1 block is read.
+The sample buffer checks every read of a burst against the burst's first
+sample, so an overrun of the held window is reported and cuts the frame at
+the symbol of the last job issued, as for any data job. The last data job
+of a frame waits for its slot as before, because the timeline ends with it.
+A datapath reset's flush waits until the scheduler is idle, and ``clear``
+returns the FFT, the burst path, the frequency recovery and the claim to
+idle in the same clocks. The FFT takes no beat while ``clear`` is high.
+
+The loop, measured with the output always ready (three iterations, two
+antennas), is given in the table below in clocks.
+
+.. list-table:: Loop from the passes of s to the first pass of s + 1
+   :header-rows: 1
+
+   * - part
+     - N = 256
+     - N = 512
+     - N = 1024
+   * - passes of s, pass 0 accepted to final pass done
+     - 998 to 1,037
+     - 1,766
+     - 3,302
+   * - final pass done to claim and withheld beat
+     - 3
+     - 3
+     - 3
+   * - withheld beat to first output beat
+     - 32
+     - 32
+     - 32
+   * - first output beat to FFT done
+     - 518
+     - 1,031
+     - 2,055
+   * - FFT done to pilot report
+     - 498 to 522
+     - 882 to 906
+     - 1,650 to 1,674
+   * - report of s + 4 to pass 0 of s + 1
+     - 3
+     - 3
+     - 3
+   * - loop
+     - 2,076 to 2,115
+     - 3,741
+     - 7,069
+   * - symbol period at guard 1/16
+     - 2,176
+     - 4,352
+     - 8,704
+
+When the jobs wait for the slot, as before this rule, the loop was 2,339 to
+2,364 clocks at N = 256. With the rule the frames run sample-bound at every
+size and guard, and the slot of s is normally freed before the job of s + 4
+reaches its withheld beat.
+
+Issue rule
+~~~~~~~~~~
 
 A job is issued once the second pair after its window's last sample (window
 start + N + 1) has been presented, so a wait decides at the earliest in the
 clock after the clock that presents it. If
 the write index has come within 64 samples of overwriting the window's
 first sample (at the buffer depth) when a data job is due, the frame is cut
-at that symbol. An overrun reported by the sample buffer during a data job
+at that symbol, or at the symbol before it when an FFT job is still
+outstanding, because the older window of that job may not have been read
+in full (an early job waits with its antenna-1 block unread). An overrun reported by the sample buffer during a data job
 cuts the frame at the symbol of the last job issued.
 
 The last data symbol's job ends the timeline: searching resumes as soon as

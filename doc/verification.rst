@@ -1055,15 +1055,22 @@ The budget tests check that a data symbol's FFT of both antennas and its
 four passes (three iterations and the final pass) fit the symbol period of
 8 (N + G) clocks at 10 Msps. Their runs are listed in
 ``dv/top/tests_budget.list``. The measurement uses the specified ports of
-two units and no other internal signal. ``dv/top/lgn_budget_probe.sv``
-holds two probes, which ``tb_tests_budget.svh`` binds to ``lgn_fft``
+three units and no other internal signal. ``dv/top/lgn_budget_probe.sv``
+holds three probes, which ``tb_tests_budget.svh`` binds to ``lgn_sequencer``
+(``pair_valid``, ``pair_sidx``, ``job_valid``, ``job_ready`` and ``job``), to ``lgn_fft``
 (``job_valid``, ``job_ready``, ``job``, ``in_valid``, ``in_ready`` and
 ``in``, as in the FFT section) and to ``lgn_reestimator`` (``pass_valid``,
 ``pass_ready``, ``pass`` and ``pass_done``, as in the Pass pipeline
 section). For every data symbol they record:
 
 * the FFT input time, from the clock its job is accepted to the clock the
-  last input beat of its last antenna block is taken,
+  last input beat of its last antenna block is taken, less the clocks in
+  which an early data job's withheld beat waits for its slot (the FFT's
+  ``in_ready`` high and ``in_valid`` low after N - 1 beats of the first
+  block), because that wait belongs to the previous symbol's passes,
+* the lateness of its job, from the clock that presents the pair at window
+  start + N + 1 (when the job is due) to the clock the FFT accepts it, plus
+  the withheld clocks above,
 * the pass time, from the clock its pass 0 is accepted to the clock of the
   ``pass_done`` of its final pass, which includes every wait of a pass on
   the symbol buffer, the estimate stream or the output.
@@ -1075,6 +1082,17 @@ so it is an upper bound. The FFT pipeline's latency is not counted, because
 it overlaps the previous symbol's passes. The FFT job and the passes of a
 symbol are matched by slot and symbol index, and a final pass without a
 matching job fails the test.
+
+Occupancy does not show the loop through the slot: symbol s + 1 runs after
+the pilot report of s + 4, whose transform writes into the slot of s, so the
+passes of s, the transform and the report walk of s + 4 must fit one symbol
+period together (Sequencer, Early data jobs). Jobs that fall behind the
+input show as lateness instead. Every budget run therefore also requires
+that the seven data symbols before the last of every frame are at most 16
+clocks late (symbol 1, which waits for the header, and symbol L, which
+waits for its slot by rule, are reported and not judged), and the report
+gives the largest lateness and the mean and largest time from one data
+symbol's pass 0 to the next one's.
 
 .. list-table::
    :header-rows: 1
@@ -1097,6 +1115,13 @@ matching job fails the test.
        255 data symbols back to back after the warm-up frame, the output
        always ready
      - as budget_N_gG
+   * - b2b_max_256, b2b_max_256_one_ant
+     - as b2b_max at N = 256, with two antennas and with one
+     - as budget_N_gG
+   * - b2b_max_stall_output_256, b2b_max_stall_preamble_256
+     - as b2b_max_stall_output and b2b_max_stall_preamble at N = 256 (hold
+       of 2,176 clocks)
+     - as b2b_max_stall_output
    * - b2b_max_stall_output, b2b_max_stall_preamble
      - as b2b_max with 50% random ready duty and one hold of one symbol
        period (8,704 clocks), from the last two beats of the first frame,
