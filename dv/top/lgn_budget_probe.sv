@@ -10,6 +10,9 @@ package lgn_budget_pkg;
     longint period;
     longint fft_clocks;
     longint pass_clocks;
+    longint first_pass;
+    longint lag;
+    longint held;
   } symbol_budget_t;
 
   int num_ant = 2;
@@ -22,6 +25,10 @@ package lgn_budget_pkg;
   int fft_sym[NUM_SLOTS];
   bit fft_data[NUM_SLOTS];
 
+  // clocks from a data job's due clock to its acceptance, and clocks its input waited for the slot
+  longint job_lag[NUM_SLOTS];
+  longint fft_held[NUM_SLOTS];
+
   function automatic longint symbol_period(int log2n, int guard);
     int size = 1 << log2n;
     return 64'(8 * (size + (size >> (2 + guard))));
@@ -33,6 +40,8 @@ package lgn_budget_pkg;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       fft_clocks[slot] = -1;
       fft_data[slot]   = 1'b0;
+      job_lag[slot]    = 0;
+      fft_held[slot]   = 0;
     end
   endfunction
 endpackage
@@ -53,7 +62,12 @@ module lgn_budget_fft_probe
   longint cycle = 0;
   int blocks_left = 0;
   int slot = 0;
+  int size = 0;
+  int beats = 0;
+  longint held = 0;
 
+  // A data job taken before its slot is free waits with the last beat of its first block until
+  // the slot is taken. That wait belongs to the previous symbol's passes, so it is not counted.
   always @(posedge clk) begin
     cycle++;
     if (job_valid === 1'b1 && job_ready === 1'b1) begin
@@ -63,10 +77,19 @@ module lgn_budget_fft_probe
       fft_sym[slot] = int'(job.sym);
       fft_data[slot] = job.kind == SYM_DATA;
       blocks_left = num_ant;
+      size = 1 << int'(job.ctx.log2n);
+      beats = 0;
+      held = 0;
     end
+    if (blocks_left == num_ant && beats == size - 1 && in_ready === 1'b1 && in_valid !== 1'b1)
+      held++;
+    if (in_valid === 1'b1 && in_ready === 1'b1 && blocks_left > 0) beats++;
     if (in_valid === 1'b1 && in_ready === 1'b1 && in_beat.last === 1'b1 && blocks_left > 0) begin
       blocks_left--;
-      if (blocks_left == 0) fft_clocks[slot] = cycle - fft_accept[slot] + 1;
+      if (blocks_left == 0) begin
+        fft_clocks[slot] = cycle - fft_accept[slot] + 1 - held;
+        fft_held[slot]   = held;
+      end
     end
   end
 
@@ -86,6 +109,8 @@ module lgn_budget_pass_probe
   longint cycle = 0;
   longint first_pass[NUM_SLOTS];
   longint symbol_fft[NUM_SLOTS];
+  longint symbol_lag[NUM_SLOTS];
+  longint symbol_held[NUM_SLOTS];
   pass_req_t current;
   bit busy = 1'b0;
 
@@ -109,6 +134,9 @@ module lgn_budget_pass_probe
           record.period = symbol_period(record.log2n, record.guard);
           record.fft_clocks = symbol_fft[slot];
           record.pass_clocks = cycle - first_pass[slot] + 1;
+          record.first_pass = first_pass[slot];
+          record.lag = symbol_lag[slot];
+          record.held = symbol_held[slot];
           symbols.push_back(record);
         end
       end
@@ -122,6 +150,8 @@ module lgn_budget_pass_probe
         first_pass[slot] = cycle;
         symbol_fft[slot] = (fft_data[slot] && fft_sym[slot] == int'(pass.desc.sym)) ?
             fft_clocks[slot] : -1;
+        symbol_lag[slot] = job_lag[slot];
+        symbol_held[slot] = fft_held[slot];
         if (symbol_fft[slot] < 0 && pass.kind == SYM_DATA)
           $display(
               "budget probe: pass 0 of symbol %0d in slot %0d: FFT job of symbol %0d kind %0d, %0d clocks",
@@ -132,6 +162,41 @@ module lgn_budget_pass_probe
               fft_clocks[slot]
           );
       end
+    end
+  end
+
+endmodule
+
+module lgn_budget_job_probe
+  import lgn_pkg::*;
+  import lgn_budget_pkg::*;
+(
+    input logic              clk,
+    input logic              pair_valid,
+    input logic [SIDX_W-1:0] pair_sidx,
+    input logic              job_valid,
+    input logic              job_ready,
+    input fft_job_t          job
+);
+
+  localparam int unsigned RING = 1 << 16;
+
+  longint cycle = 0;
+  longint pair_clock[RING];
+  logic [SIDX_W-1:0] pair_index[RING];
+
+  // A data job is due in the clock that presents the pair after its window's last sample plus
+  // one (window start + N + 1).
+  always @(posedge clk) begin
+    cycle++;
+    if (pair_valid === 1'b1) begin
+      pair_clock[int'(pair_sidx % RING)] = cycle;
+      pair_index[int'(pair_sidx % RING)] = pair_sidx;
+    end
+    if (job_valid === 1'b1 && job_ready === 1'b1 && job.kind == SYM_DATA) begin
+      automatic logic [SIDX_W-1:0] due = job.start + SIDX_W'(1 << int'(job.ctx.log2n)) + 1'b1;
+      automatic int entry = int'(due % RING);
+      job_lag[int'(job.slot)] = (pair_index[entry] === due) ? cycle - pair_clock[entry] : -1;
     end
   end
 

@@ -10,6 +10,15 @@ bind lgn_fft lgn_budget_fft_probe u_budget_fft_probe (
     .in_beat  (in)
 );
 
+bind lgn_sequencer lgn_budget_job_probe u_budget_job_probe (
+    .clk       (clk),
+    .pair_valid(pair_valid),
+    .pair_sidx (pair_sidx),
+    .job_valid (job_valid),
+    .job_ready (job_ready),
+    .job       (job)
+);
+
 bind lgn_reestimator lgn_budget_pass_probe u_budget_pass_probe (
     .clk       (clk),
     .pass_valid(pass_valid),
@@ -64,6 +73,49 @@ task automatic report_budget(bit check, output real worst);
     fail($sformatf("%0d final passes without a matching FFT job", lgn_budget_pkg::unmatched));
   if (check && worst > 1.0)
     fail($sformatf("symbol %0d takes %.1f%% of its period", worst_record.sym, 100.0 * worst));
+  report_lag();
+endtask
+
+// Lateness of the data jobs: the clocks from each job's due clock to its acceptance, plus the
+// clocks its input waited for its slot. Jobs that fall behind the input show here, and the seven
+// data symbols before the last of every frame must be back within 16 clocks. Symbol L waits for
+// its slot by rule, and symbol 1 for the header.
+task automatic report_lag();
+  longint worst_lag = 0;
+  longint worst_loop = 0;
+  longint loop_sum = 0;
+  int loops = 0;
+  int frame_start = 0;
+  int late = 0;
+  int count = lgn_budget_pkg::symbols.size();
+  for (int i = 0; i < count; i++) begin
+    lgn_budget_pkg::symbol_budget_t record = lgn_budget_pkg::symbols[i];
+    longint late_clocks = record.lag + record.held;
+    bit frame_last = (i == count - 1) || (lgn_budget_pkg::symbols[i+1].sym <= record.sym);
+    if (record.lag < 0) fail($sformatf("data symbol %0d: no due clock found", record.sym));
+    if (late_clocks > worst_lag) worst_lag = late_clocks;
+    if (i > frame_start) begin
+      longint loop = record.first_pass - lgn_budget_pkg::symbols[i-1].first_pass;
+      loop_sum += loop;
+      loops++;
+      if (loop > worst_loop) worst_loop = loop;
+    end
+    if (frame_last) begin
+      for (int j = (i - 7 > frame_start) ? i - 7 : frame_start; j < i; j++) begin
+        lgn_budget_pkg::symbol_budget_t tail = lgn_budget_pkg::symbols[j];
+        if (tail.sym > 1 && tail.lag + tail.held > 16) begin
+          late++;
+          $display("budget: data symbol %0d near its frame's end accepted %0d clocks late, held %0d",
+                   tail.sym, tail.lag, tail.held);
+        end
+      end
+      frame_start = i + 1;
+    end
+  end
+  $display(
+      "budget: jobs at most %0d clocks late (acceptance and slot wait), pass 0 to pass 0 of successive data symbols mean %.1f, largest %0d clocks",
+      worst_lag, loops > 0 ? real'(loop_sum) / loops : 0.0, worst_loop);
+  if (late > 0) fail($sformatf("%0d data symbols before a frame's last more than 16 clocks late", late));
 endtask
 
 // no overrun, no cut, no lost input sample
@@ -214,9 +266,9 @@ endtask
 task automatic run_budget_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 6) == "budget_") test_budget(2, 24, STALL_NONE);
-  else if (test_name == "b2b_max") test_budget(2, 255, STALL_NONE);
-  else if (test_name == "b2b_max_stall_output") test_budget(2, 255, STALL_OUTPUT);
-  else if (test_name == "b2b_max_stall_preamble") test_budget(2, 255, STALL_PREAMBLE);
+  else if (test_name.substr(0, 19) == "b2b_max_stall_output") test_budget(2, 255, STALL_OUTPUT);
+  else if (test_name.substr(0, 21) == "b2b_max_stall_preamble") test_budget(2, 255, STALL_PREAMBLE);
+  else if (test_name.substr(0, 6) == "b2b_max") test_budget(2, 255, STALL_NONE);
   else if (test_name == "fading_stats") test_fading_stats();
   else if (test_name.substr(0, 9) == "mer_sweep_") test_mer_sweep();
   else if (test_name.substr(0, 8) == "mer_gain_") test_mer_gain();
