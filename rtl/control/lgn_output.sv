@@ -26,7 +26,7 @@ module lgn_output
     output logic                          m_axis_tlast
 );
 
-  localparam int unsigned Depth = 128;
+  localparam int unsigned Depth = 48;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CountW = PtrW + 1;
   localparam int unsigned OpenW = $clog2(Depth + 2);
@@ -146,10 +146,10 @@ module lgn_output
       count  <= '0;
     end else begin
       if (push) begin
-        wr_ptr <= wr_ptr + 1'b1;
+        wr_ptr <= (wr_ptr == PtrW'(Depth - 1)) ? '0 : wr_ptr + 1'b1;
       end
       if (pop) begin
-        rd_ptr <= rd_ptr + 1'b1;
+        rd_ptr <= (rd_ptr == PtrW'(Depth - 1)) ? '0 : rd_ptr + 1'b1;
       end
       count <= count + CountW'(push) - CountW'(pop);
     end
