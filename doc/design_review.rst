@@ -773,9 +773,13 @@ and the rules were amended before their RTL (Sequencer, Frame timeline).
        loop of 2,076 to 2,115 clocks reaches 2,171 to 2,227 and a one-symbol
        stall is never recovered.
      - high
-     - The output FIFO holds 128 beats, so a final pass at 50% ready never
-       fills it. Adding slots was not taken, because the symbol buffer holds
-       four symbols per antenna by requirement.
+     - The output FIFO grows from 32 to 48 beats, the most that stays in
+       flops under the memory rule. A final pass at 50% ready then fills it
+       about 117 clocks in and runs about 63 clocks longer, which leaves a
+       margin of about 37 clocks a symbol (the slowest pass sets break even).
+       The 128 beats that the review proposed need SRAM macros behind the RAM
+       wrapper, which was not done. Adding slots was not taken, because the
+       symbol buffer holds four symbols per antenna by requirement.
      - b2b_max_stall_output_256, b2b_max_stall_preamble_256
    * - The budget runs measure a symbol's FFT input time plus its passes
        (about 69% at N = 256), which stays low while the loop through the

@@ -281,11 +281,15 @@ least 50% ready duty between stalls, at every FFT size and guard. Within this
 figure no sample and no beat is lost. A longer stall can overrun the sample
 buffer, and the frame in progress is then cut with end status 1.
 
-The output unit holds 128 beats in its FIFO and one in the output register.
-The FIFO is sized so that a final pass at N = 256 with 50% random ready does
-not fill it (about 80 beats accumulate), because a final pass held by the
-output delays the release of its slot and, through the transform and pilot
-report of the symbol that takes the slot, the passes of the next symbol.
+The output unit holds 48 beats in its FIFO and one in the output register,
+3,888 bits of flops, the most that stays below the 4,096 bits at which the
+memory rule moves an array onto SRAM macros. A final pass held by the output
+delays the release of its slot and, through the transform and pilot report
+of the symbol that takes the slot, the passes of the next symbol. At N = 256
+with 50% random ready per clock the FIFO fills about 117 clocks into a final
+pass, which then runs about 63 clocks longer, and the slot loop keeps a
+margin of about 37 clocks a symbol at guard 1/16 (Sequencer, Early data
+jobs).
 ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tuser`` and ``m_axis_tlast``
 come from that register. A beat taken from the pass pipeline reaches
 ``m_axis_tvalid`` two clocks later when the FIFO is empty. When the sequencer asks to close a frame that
