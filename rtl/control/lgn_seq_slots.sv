@@ -104,6 +104,10 @@ module lgn_seq_slots
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       accept_early |-> !claim_valid && fft_pending == '0);
 
+  // a flush waits for the idle scheduler, which has freed the claimed slot
+  a_no_claim_at_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !claim_valid);
+
   a_no_accept_while_claimed :
   assert property (@(posedge clk) disable iff (!rst_n || clear) claim_valid |-> !accept);
 
