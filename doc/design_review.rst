@@ -798,18 +798,22 @@ and the rules were amended before their RTL (Sequencer, Frame timeline).
        antenna-1 burst after the hold, against the burst's first sample.
        The last data job of a frame is never issued early, so an early job
        is always followed by a data wait in which the overrun cuts the frame.
-     - output_overrun (an output hold until the frame is cut); no directed
-       run holds an early job until its own window is overwritten
+     - output_overrun (N_MAX = 256 build, an output hold until the frame is
+       cut): one early job is held 27,689 clocks while its window is
+       overwritten, and the frame is cut at that job with no bit error
    * - A datapath reset during pass 1 of the head with a claim pending
        leaves the slot held at clear. If the FFT were not cleared in the same
        clock, the held beat would be taken and a stale job would complete
        into a free slot.
      - medium
-     - clear returns the FFT, the burst path, the frequency recovery and the
-       claim to idle in the same clocks, and the FFT takes no beat while
-       clear is high. Stated in the sequencer document.
-     - dp_reset_stall, dp_reset_midsymbol (no run is known to reset with a
-       claim pending)
+     - The case cannot arise. An early job needs the head's first pass to
+       be decided, and every later pass of the head is presented without a
+       decision that the flush could stop, so the flush's wait for an idle
+       scheduler frees the slot and the claim is taken before clear. clear
+       also returns the FFT, the burst path, the frequency recovery and the
+       claim to idle in the same clocks.
+     - assertion a_no_claim_at_clear (lgn_seq_slots) in every run;
+       dp_reset_stall resets after two early jobs
    * - The proposed margin of 64 + N/8 + 8 samples for preamble, seed and
        signaling jobs covers the FFT's reads but not the cross-correlation's,
        which reads the same samples after the integer search.
