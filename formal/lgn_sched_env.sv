@@ -66,8 +66,8 @@ module lgn_sched_env
       .clk            (clk),
       .rst_n          (rst_n),
       .clear          (clear),
-      .alloc          (alloc),
-      .alloc_slot     (pick),
+      .accept         (alloc),
+      .accept_slot    (pick),
       .acq_free       (acq_free),
       .acq_free_slot  (pre_slot),
       .sched_free     (free_valid),
@@ -76,7 +76,11 @@ module lgn_sched_env
       .busy           (busy),
       .free_any       (free_any),
       .pick           (pick),
-      .fft_idle       (fft_idle)
+      .fft_idle       (fft_idle),
+      .claim_valid    (),
+      .claim_take     (),
+      .hold           (),
+      .hold_slot      ()
   );
 
   // sequencer: candidate, preamble, judgment, signaling, header, data symbols, cut

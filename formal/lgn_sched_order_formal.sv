@@ -186,7 +186,9 @@ module lgn_sched_order_formal
       .out_log2n       (out_log2n),
       .erased          (erased),
       .drained         (sched_drained),
-      .parity_busy     (parity_busy)
+      .parity_busy     (parity_busy),
+      .run_valid       (),
+      .run_slot        ()
   );
 
   // output unit
