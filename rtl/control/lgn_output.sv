@@ -5,7 +5,9 @@ module lgn_output
     /* verilator lint_off UNUSEDPARAM */
     parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
     /* verilator lint_on UNUSEDPARAM */
-    parameter type llr_beat_t = lgn_pkg::llr_beat_t
+    parameter type llr_beat_t = lgn_pkg::llr_beat_t,
+    // 48 beats of 81 bits stay in flops, below the size that goes onto SRAM macros
+    parameter int unsigned FIFO_DEPTH = 48
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -26,7 +28,7 @@ module lgn_output
     output logic                          m_axis_tlast
 );
 
-  localparam int unsigned Depth = 48;
+  localparam int unsigned Depth = FIFO_DEPTH;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CountW = PtrW + 1;
   localparam int unsigned OpenW = $clog2(Depth + 2);
