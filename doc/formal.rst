@@ -124,12 +124,18 @@ by k-induction with these strengthening assertions:
 
 * beats taken in minus beats sent equals the FIFO count plus one when the
   output register holds a data beat,
-* the write pointer equals the read pointer plus the count, and the count is
-  at most 32,
+* the write pointer equals the read pointer plus the count, wrapped at the
+  FIFO depth, the count is at most the depth, and the read pointer lies below
+  it,
 * every FIFO entry between the pointers has end status 0, and the closing
   status is not 0 outside ``ST_RUN``,
 * the tracked beat, while inside the unit, sits in the output register or in
   the FIFO slot its number gives, with the recorded ``tuser`` and ``tlast``.
+
+The unit's FIFO depth is a parameter (48 beats in the product). Both tasks
+instantiate the unit with a FIFO of 12 beats, which, like 48, is not a power of
+two, so the pointers' wrap is proved, and the proof stays small. With 48
+beats the induction did not end within the 600 s limit.
 
 The closing beat and the frame start flag are proved in task ``close_32``,
 which adds these checks to the order proof at N = 32. A beat with a nonzero

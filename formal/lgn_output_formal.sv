@@ -20,6 +20,19 @@ module lgn_output_formal
   localparam lgn_cfg_t Cfg = '{num_ant: 1, n_max: 1 << LOG2N, in_w: 12};
   localparam logic [CARRIER_W-1:0] LastCarrier = CARRIER_W'((3 << (LOG2N - 2)) - 1);
   localparam int unsigned PilotSpacing = 12;
+  // A short FIFO whose depth is not a power of two, as the product's 48, keeps the proof small.
+  localparam int unsigned FifoDepth = 12;
+  localparam int unsigned FifoPtrW = $clog2(FifoDepth);
+  localparam int unsigned WrapW = FifoPtrW + 3;
+
+  // Index wrap by repeated subtraction, which the solver takes far faster than a remainder.
+  function automatic logic [FifoPtrW-1:0] fifo_index(logic [WrapW-1:0] position);
+    logic [WrapW-1:0] wrapped = position;
+    for (int turn = 0; turn < 3; turn++) begin
+      if (wrapped >= WrapW'(FifoDepth)) wrapped = wrapped - WrapW'(FifoDepth);
+    end
+    return FifoPtrW'(wrapped);
+  endfunction
 
   typedef struct packed {
     logic [SYM_W-1:0] sym;
@@ -67,7 +80,8 @@ module lgn_output_formal
   assign clear = 1'b0;
 
   lgn_output #(
-      .CFG(Cfg)
+      .CFG       (Cfg),
+      .FIFO_DEPTH(FifoDepth)
   ) u_output (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -247,18 +261,24 @@ module lgn_output_formal
   logic out_data;
   logic [CountW-1:0] pending_beats;
   logic [CountW-1:0] tracked_ahead;
-  logic [4:0] tracked_slot;
+  logic [FifoPtrW-1:0] tracked_slot;
 
   assign out_data = u_output.out_valid && !out_closing;
   assign pending_beats = in_count - out_count;
   assign tracked_ahead = tracked - out_count;
-  assign tracked_slot = u_output.rd_ptr + tracked_ahead[4:0] - 5'(out_data);
+  assign tracked_slot = fifo_index(
+      WrapW'(u_output.rd_ptr) + WrapW'(tracked_ahead) + WrapW'(FifoDepth) - WrapW'(out_data)
+  );
 
   always_comb begin
     if (rst_n) begin
       a_counts : assert (pending_beats == CountW'(u_output.count) + CountW'(out_data));
-      a_pointers : assert (u_output.wr_ptr == u_output.rd_ptr + u_output.count[4:0]);
-      a_fill : assert (u_output.count <= 6'd32);
+      a_pointers :
+      assert (32'(u_output.wr_ptr) == 32'(fifo_index(
+          WrapW'(u_output.rd_ptr) + WrapW'(u_output.count)
+      )));
+      a_fill : assert (32'(u_output.count) <= FifoDepth);
+      a_read_pointer : assert (32'(u_output.rd_ptr) < FifoDepth);
       a_closing_status :
       assert (3'(u_output.state) == 3'd0 || u_output.closing_status != END_NORMAL);
       if (tracked_ahead < pending_beats) begin
@@ -272,9 +292,10 @@ module lgn_output_formal
         end
       end
     end
-    for (int slot = 0; slot < 32; slot++) begin
-      if (rst_n && 6'(slot) < u_output.count) begin
-        assert (u_output.fifo[5'(u_output.rd_ptr+5'(slot))].tuser[TUSER_END_LSB+:2] == END_NORMAL);
+    for (int slot = 0; slot < FifoDepth; slot++) begin
+      if (rst_n && 32'(slot) < 32'(u_output.count)) begin
+        assert (u_output.fifo[fifo_index(WrapW'(u_output.rd_ptr)+WrapW'(slot))].tuser[
+                TUSER_END_LSB+:2] == END_NORMAL);
       end
     end
   end
@@ -392,15 +413,16 @@ module lgn_output_formal
       chain_starts += CountW'(u_output.out_beat.tuser[TUSER_FSTART_BIT]);
       chain_open = !u_output.out_beat.tlast;
     end
-    for (int slot = 0; slot < 32; slot++) begin
-      if (6'(slot) < u_output.count) begin
+    for (int slot = 0; slot < FifoDepth; slot++) begin
+      if (32'(slot) < 32'(u_output.count)) begin
         if (rst_n) begin
-          assert (u_output.fifo[5'(u_output.rd_ptr+5'(slot))].tuser[TUSER_FSTART_BIT] ==
-              !chain_open);
+          assert (u_output.fifo[fifo_index(WrapW'(u_output.rd_ptr)+WrapW'(slot))].tuser[
+                  TUSER_FSTART_BIT] == !chain_open);
         end
-        chain_starts +=
-            CountW'(u_output.fifo[5'(u_output.rd_ptr+5'(slot))].tuser[TUSER_FSTART_BIT]);
-        chain_open = !u_output.fifo[5'(u_output.rd_ptr+5'(slot))].tlast;
+        chain_starts += CountW'(u_output.fifo[fifo_index(
+            WrapW'(u_output.rd_ptr)+WrapW'(slot)
+        )].tuser[TUSER_FSTART_BIT]);
+        chain_open = !u_output.fifo[FifoPtrW'((32'(u_output.rd_ptr)+slot)%FifoDepth)].tlast;
       end
     end
   end
