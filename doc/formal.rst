@@ -57,7 +57,7 @@ jobs loaded about three times over.
      - N 64
      - smtbmc yices
      - full proof, induction depth 3
-     - 14 s
+     - 18 s
    * - ``output_order.sby``
      - ``close_32``
      - ``lgn_output``
