@@ -198,7 +198,11 @@ receiver:
   each when its slot is free and the queue has room. At any point of the
   data phase the frame can be cut instead, at the next symbol or the one
   before, with END_CUT_OVERRUN or END_LOST_LOCK. A datapath reset or skew
-  flush can be requested in any clock.
+  flush can be requested in any clock. The environment issues no early data
+  job (Sequencer, Early data jobs): every job waits for its slot, so the
+  slot unit's claim is never used and the proofs say nothing about it. The
+  claim is checked by the assertions of ``lgn_seq_slots`` and of the top
+  level in simulation.
 * Transforms and pilot reports. Transforms complete in job order, and
   pilot reports follow in transform order for every job but a preamble,
   each with a free quality mark. The slot descriptors are written as the
