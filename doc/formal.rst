@@ -57,7 +57,7 @@ jobs loaded about three times over.
      - N 64
      - smtbmc yices
      - full proof, induction depth 3
-     - 14 s
+     - 18 s
    * - ``output_order.sby``
      - ``close_32``
      - ``lgn_output``
@@ -124,12 +124,18 @@ by k-induction with these strengthening assertions:
 
 * beats taken in minus beats sent equals the FIFO count plus one when the
   output register holds a data beat,
-* the write pointer equals the read pointer plus the count, and the count is
-  at most 32,
+* the write pointer equals the read pointer plus the count, wrapped at the
+  FIFO depth, the count is at most the depth, and the read pointer lies below
+  it,
 * every FIFO entry between the pointers has end status 0, and the closing
   status is not 0 outside ``ST_RUN``,
 * the tracked beat, while inside the unit, sits in the output register or in
   the FIFO slot its number gives, with the recorded ``tuser`` and ``tlast``.
+
+The unit's FIFO depth is a parameter (48 beats in the product). Both tasks
+instantiate the unit with a FIFO of 12 beats, which, like 48, is not a power of
+two, so the pointers' wrap is proved, and the proof stays small. With 48
+beats the induction did not end within the 600 s limit.
 
 The closing beat and the frame start flag are proved in task ``close_32``,
 which adds these checks to the order proof at N = 32. A beat with a nonzero
@@ -192,7 +198,11 @@ receiver:
   each when its slot is free and the queue has room. At any point of the
   data phase the frame can be cut instead, at the next symbol or the one
   before, with END_CUT_OVERRUN or END_LOST_LOCK. A datapath reset or skew
-  flush can be requested in any clock.
+  flush can be requested in any clock. The environment issues no early data
+  job (Sequencer, Early data jobs): every job waits for its slot, so the
+  slot unit's claim is never used and the proofs say nothing about it. The
+  claim is checked by the assertions of ``lgn_seq_slots`` and of the top
+  level in simulation.
 * Transforms and pilot reports. Transforms complete in job order, and
   pilot reports follow in transform order for every job but a preamble,
   each with a free quality mark. The slot descriptors are written as the

@@ -5,7 +5,9 @@ module lgn_output
     /* verilator lint_off UNUSEDPARAM */
     parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
     /* verilator lint_on UNUSEDPARAM */
-    parameter type llr_beat_t = lgn_pkg::llr_beat_t
+    parameter type llr_beat_t = lgn_pkg::llr_beat_t,
+    // 48 beats of 81 bits stay in flops, below the size that goes onto SRAM macros
+    parameter int unsigned FIFO_DEPTH = 48
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -26,10 +28,10 @@ module lgn_output
     output logic                          m_axis_tlast
 );
 
-  localparam int unsigned Depth = 32;
+  localparam int unsigned Depth = FIFO_DEPTH;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CountW = PtrW + 1;
-  localparam int unsigned OpenW = 6;
+  localparam int unsigned OpenW = $clog2(Depth + 2);
   localparam int unsigned PilotSpacing = 12;
   localparam int unsigned ModW = $clog2(PilotSpacing);
 
@@ -146,10 +148,10 @@ module lgn_output
       count  <= '0;
     end else begin
       if (push) begin
-        wr_ptr <= wr_ptr + 1'b1;
+        wr_ptr <= (wr_ptr == PtrW'(Depth - 1)) ? '0 : wr_ptr + 1'b1;
       end
       if (pop) begin
-        rd_ptr <= rd_ptr + 1'b1;
+        rd_ptr <= (rd_ptr == PtrW'(Depth - 1)) ? '0 : rd_ptr + 1'b1;
       end
       count <= count + CountW'(push) - CountW'(pop);
     end
