@@ -21,6 +21,7 @@ rtl/frontend/lgn_agc.sv
 rtl/frontend/lgn_sample_buffer.sv
 rtl/frontend/lgn_preamble_ref_rom.sv
 rtl/frontend/lgn_autocorr.sv
+rtl/frontend/lgn_halves.sv
 rtl/frontend/lgn_cordic_vector.sv
 rtl/frontend/lgn_det_fifo.sv
 rtl/frontend/lgn_sign_correlator.sv

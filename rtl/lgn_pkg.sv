@@ -45,6 +45,8 @@ package lgn_pkg;
   localparam int unsigned NVAR_W = 16;
   localparam int unsigned SHIFT_W = 8;
   localparam int unsigned XCORR_OFFSET_W = 10;
+  // halves of the preamble, -log2 of the normalized autocorrelation in 1/16
+  localparam int unsigned HALVES_W = 8;
   localparam int unsigned PASS_W = 2;
   // FRAME.TIME_INTERP: 0 frequency only, 1 linear, 2 and 3 chosen by the pilot estimator
   localparam int unsigned TIME_INTERP_W = 2;
@@ -197,9 +199,7 @@ package lgn_pkg;
     logic [CARRIER_W-1:0] bin;
   } symbuf_req_t;
 
-  typedef struct packed {
-    cplx_t [MAX_ANT-1:0] data;
-  } symbuf_rsp_t;
+  typedef struct packed {cplx_t [MAX_ANT-1:0] data;} symbuf_rsp_t;
 
   // pass request from the sequencer
   typedef struct packed {
@@ -289,18 +289,22 @@ package lgn_pkg;
   typedef struct packed {
     logic [SIDX_W-1:0] position;
     frame_ctx_t ctx;
+    logic [HALVES_W-1:0] halves_best;
   } xcorr_req_t;
 
   typedef struct packed {
     logic ok;
     logic signed [XCORR_OFFSET_W-1:0] offset;
     logic [SIDX_W-1:0] position;
+    logic halves_known;
+    logic halves_whole;
   } xcorr_rsp_t;
 
   // detection from the preamble detector
   typedef struct packed {
     logic [SIDX_W-1:0] position;
     logic signed [ANGLE_W-1:0] frac_cfo;
+    logic [HALVES_W-1:0] halves_best;
   } detect_t;
 
   // register configuration, as software sees it

@@ -19,7 +19,10 @@ module lgn_pilot_write
     input logic       int_cfo_valid,
     input int_cfo_t   int_cfo,
     input logic       xcorr_valid,
+    // the halves check of the response is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input xcorr_rsp_t xcorr,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  exponent_t   [      1:0] exponent_ref,
     input  book_t       [      1:0] book,
@@ -262,12 +265,12 @@ module lgn_pilot_write
         // the second transform, at the refined position with the whole offset removed, seeds
         if (snoop.first && snoop.ant == 1'b0) begin
           pre_complete <= 1'b0;
-          seed_block <= snoop_job.sym == SYM_W'(1) && cfo_seen && xcorr_seen;
+          seed_block   <= snoop_job.sym == SYM_W'(1) && cfo_seen && xcorr_seen;
           if (snoop_job.sym == SYM_W'(1) && cfo_seen && xcorr_seen) begin
             cfo_offset <= '0;
             timing_offset <= XCORR_OFFSET_W'(back_off);
           end else begin
-            cfo_seen <= 1'b0;
+            cfo_seen   <= 1'b0;
             xcorr_seen <= 1'b0;
           end
         end else if (last_block) begin

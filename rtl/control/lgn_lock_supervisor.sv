@@ -30,6 +30,10 @@ module lgn_lock_supervisor
     input  logic                                        candidate_taken,
     input  logic                                        candidate_before_end,
     input  logic                                        frame_slipped,
+    input  logic                                        frame_refused,
+    input  logic        [      SIDX_W-1:0]              acq_start,
+    input  logic        [      SIDX_W-1:0]              acq_end,
+    input  logic        [      SIDX_W-1:0]              acq_late,
     input  logic        [      SIDX_W-1:0]              frame_end_sidx,
     input  logic                                        frame_end,
     input  logic                                        frame_lost,
@@ -52,6 +56,7 @@ module lgn_lock_supervisor
     output logic                                        released,
     output logic                                        tail_wait,
     output logic                                        tail_erase,
+    output logic                                        acq_spoilt,
     output logic                                        quiet_valid,
     output logic        [      SIDX_W-1:0]              quiet_until,
     output logic        [NUM_COUNTERS-1:0]              cnt_inc,
@@ -92,6 +97,13 @@ module lgn_lock_supervisor
   logic                          candidate_taken_q;
   logic                          candidate_before_end_q;
   logic                          frame_slipped_q;
+  logic                          frame_refused_q;
+  logic                          hdr_refused_q;
+  logic                          span_valid;
+  logic        [     SIDX_W-1:0] span_first;
+  logic        [     SIDX_W-1:0] span_last;
+  logic                          drop_in_acq;
+  logic                          span_in_acq;
   logic        [     SIDX_W-1:0] frame_position_q;
   logic                          frame_end_q;
   logic                          frame_lost_q;
@@ -233,6 +245,8 @@ module lgn_lock_supervisor
       candidate_taken_q      <= 1'b0;
       candidate_before_end_q <= 1'b0;
       frame_slipped_q        <= 1'b0;
+      frame_refused_q        <= 1'b0;
+      hdr_refused_q          <= 1'b0;
       frame_position_q       <= '0;
       frame_end_q            <= 1'b0;
       frame_lost_q           <= 1'b0;
@@ -256,6 +270,8 @@ module lgn_lock_supervisor
       candidate_taken_q      <= candidate_taken && !clear;
       candidate_before_end_q <= candidate_before_end;
       frame_slipped_q        <= frame_slipped && !clear;
+      frame_refused_q        <= frame_refused && !clear;
+      hdr_refused_q          <= hdr_valid && !clear && (hdr.status == HDR_OK) && acq_spoilt;
       frame_position_q       <= frame_position;
       frame_end_q            <= frame_end && !clear;
       frame_lost_q           <= frame_lost && !clear;
@@ -511,6 +527,52 @@ module lgn_lock_supervisor
   assign drop_in_frame = (state == LOCK_HEADER) || !after_or_at(drop_start, frame_end_sidx);
   assign power_loss = (in_frame && drop_hit && drop_in_frame) || (frame_start_q && drop_recent);
 
+  // first and latest pairs of the last input power drop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_valid <= 1'b0;
+      span_first <= '0;
+      span_last  <= '0;
+    end else if (clear) begin
+      span_valid <= 1'b0;
+    end else if (drop) begin
+      span_valid <= 1'b1;
+      span_last  <= pair_sidx;
+      if (drop_hit) span_first <= drop_start;
+    end
+  end
+
+  // A drop that starts between the guard of a candidate's preamble and the end of its signaling
+  // window spoils the estimate that its data start from, so its header is refused. A drop that
+  // started earlier counts only when it lasts past the start of the useful part by more than the
+  // level's lag, because the level of a window reads the silence before it for a few samples.
+  assign drop_in_acq = drop && !after_or_at(
+      drop_start, acq_end
+  ) && (after_or_at(
+      drop_start, acq_start
+  ) || after_or_at(
+      pair_sidx, acq_late
+  ));
+  assign span_in_acq = span_valid && !after_or_at(
+      span_first, acq_end
+  ) && (after_or_at(
+      span_first, acq_start
+  ) || after_or_at(
+      span_last, acq_late
+  ));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_spoilt <= 1'b0;
+    end else if (clear) begin
+      acq_spoilt <= 1'b0;
+    end else if (frame_start_q) begin
+      acq_spoilt <= drop_in_acq || span_in_acq;
+    end else if (state == LOCK_HEADER && drop_in_acq) begin
+      acq_spoilt <= 1'b1;
+    end
+  end
+
   // The detector's windows can rise where the signal returns after a dropout, so detections up
   // to one and a half symbol periods after a short drop are not taken in holdover.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -613,8 +675,9 @@ module lgn_lock_supervisor
   // No later symbol can complete a run once the timeline has ended, and the next preamble is
   // judged before the last symbol reports, so a bad mark reported then is declared at once.
   assign late_bad = watch && mark_valid_q && mark_bad_q;
+  // a refused header while lock is still held, after a drop that declared nothing
   assign loss = linked && (mark_loss || power_loss || frame_missing || slipped || header_failed ||
-                           late_bad);
+                           late_bad || hdr_refused_q);
 
   // a frame event in the same clock takes precedence over recovery
   assign relock = (state == LOCK_HOLDOVER) && recovered && !frame_end_q && !cut_q &&
@@ -645,8 +708,8 @@ module lgn_lock_supervisor
 
       if (loss || transmission_end) begin
         linked <= 1'b0;
-      end else if ((state == LOCK_HEADER && hdr_valid_q && hdr_ok_q && !lost_in_frame) ||
-                   relock) begin
+      end else if ((state == LOCK_HEADER && hdr_valid_q && hdr_ok_q && !hdr_refused_q &&
+                    !lost_in_frame) || relock) begin
         linked <= 1'b1;
       end
     end
@@ -719,7 +782,7 @@ module lgn_lock_supervisor
         end
         LOCK_HEADER: begin
           if (hdr_valid_q) begin
-            if (!hdr_ok_q) begin
+            if (!hdr_ok_q || hdr_refused_q) begin
               state <= LOCK_SEARCHING;
             end else if (lost_in_frame || (loss && power_loss)) begin
               state <= LOCK_HOLDOVER;
@@ -769,38 +832,39 @@ module lgn_lock_supervisor
 
   // events raised this cycle
   always_comb begin
-    raise                          = '0;
-    raised                         = '0;
+    raise = '0;
+    raised = '0;
 
-    raise[SRC_HDR]                 = hdr_valid_q;
-    raised[SRC_HDR].code           = hdr_ok_q ? EV_HDR_OK : EV_HDR_FAIL;
-    raised[SRC_HDR].detail         = {5'd0, hdr_status_q, hdr_corrected_q};
+    raise[SRC_HDR] = hdr_valid_q;
+    raised[SRC_HDR].code = hdr_ok_q ? EV_HDR_OK : EV_HDR_FAIL;
+    raised[SRC_HDR].detail = {5'd0, hdr_status_q, hdr_corrected_q};
 
-    raise[SRC_FALSE_ALARM]         = false_alarm_q;
-    raised[SRC_FALSE_ALARM].code   = EV_FALSE_ALARM;
-    raised[SRC_FALSE_ALARM].detail = 12'(frame_slipped_q);
+    raise[SRC_FALSE_ALARM] = false_alarm_q;
+    raised[SRC_FALSE_ALARM].code = EV_FALSE_ALARM;
+    raised[SRC_FALSE_ALARM].detail = frame_slipped_q ? 12'd1 : frame_refused_q ? 12'd2 :
+        hdr_refused_q ? 12'd3 : 12'd0;
 
-    raise[SRC_FRAME_END]           = frame_end_q;
-    raised[SRC_FRAME_END].code     = EV_FRAME_END;
+    raise[SRC_FRAME_END] = frame_end_q;
+    raised[SRC_FRAME_END].code = EV_FRAME_END;
 
-    raise[SRC_CUT]                 = cut_q || frame_lost_q;
-    raised[SRC_CUT].code           = EV_FRAME_CUT;
-    raised[SRC_CUT].detail         = 12'(cut_q ? END_CUT_OVERRUN : END_LOST_LOCK);
+    raise[SRC_CUT] = cut_q || frame_lost_q;
+    raised[SRC_CUT].code = EV_FRAME_CUT;
+    raised[SRC_CUT].detail = 12'(cut_q ? END_CUT_OVERRUN : END_LOST_LOCK);
 
-    raise[SRC_CFG]                 = cfg_error && !cfg_error_q;
-    raised[SRC_CFG].code           = EV_CFG_ERROR;
+    raise[SRC_CFG] = cfg_error && !cfg_error_q;
+    raised[SRC_CFG].code = EV_CFG_ERROR;
 
-    raise[SRC_SKEW]                = skew_error_q;
-    raised[SRC_SKEW].code          = EV_SKEW;
+    raise[SRC_SKEW] = skew_error_q;
+    raised[SRC_SKEW].code = EV_SKEW;
 
-    raise[SRC_DETECT]              = frame_start_q;
-    raised[SRC_DETECT].code        = EV_DETECT;
+    raise[SRC_DETECT] = frame_start_q;
+    raised[SRC_DETECT].code = EV_DETECT;
 
-    raise[SRC_LOSS]                = loss;
-    raised[SRC_LOSS].code          = EV_LOCK_LOSS;
+    raise[SRC_LOSS] = loss;
+    raised[SRC_LOSS].code = EV_LOCK_LOSS;
 
-    raise[SRC_RELOCK]              = relock;
-    raised[SRC_RELOCK].code        = EV_RELOCK;
+    raise[SRC_RELOCK] = relock;
+    raised[SRC_RELOCK].code = EV_RELOCK;
   end
 
   // events that meet in one cycle wait their turn
@@ -866,8 +930,12 @@ module lgn_lock_supervisor
   assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(
       state == LOCK_LOCKED
   ) |-> $past(
-      (hdr_valid_q && hdr_ok_q) || relock
+      (hdr_valid_q && hdr_ok_q && !hdr_refused_q) || relock
   ));
+
+  a_refused_alarm :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      hdr_refused_q || frame_refused_q |-> false_alarm_q);
 
   a_holdover_after_loss :
   assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(

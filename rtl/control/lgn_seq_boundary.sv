@@ -35,6 +35,9 @@ module lgn_seq_boundary
     input  logic                       xc_valid,
     input  logic                       xc_ok,
     input  logic        [  SIDX_W-1:0] xc_position,
+    input  logic        [  SIDX_W-1:0] coarse,
+    input  logic                       xc_known,
+    input  logic                       xc_whole,
     output logic                       det_stale,
     output logic                       stop_idle,
     output logic        [  SIDX_W-1:0] frame_stop,
@@ -43,7 +46,11 @@ module lgn_seq_boundary
     output logic                       frame_moved,
     output logic                       det_before_end,
     output logic                       xc_judge,
-    output logic                       frame_slipped
+    output logic                       frame_slipped,
+    output logic                       frame_refused,
+    output logic        [  SIDX_W-1:0] acq_start,
+    output logic        [  SIDX_W-1:0] acq_end,
+    output logic        [  SIDX_W-1:0] acq_late
 );
 
   localparam int unsigned DEPTH = sample_depth(CFG);
@@ -58,6 +65,9 @@ module lgn_seq_boundary
 
   // change of the first path between frames allowed before a candidate counts as moved
   localparam int unsigned PATH_MARGIN = 64;
+
+  // samples by which the input level can show a drop after the signal has returned
+  localparam int unsigned LEVEL_LAG = 64;
 
   logic [     SIDX_W-1:0] old_offset;
   logic [     SIDX_W-1:0] stale_margin;
@@ -81,6 +91,12 @@ module lgn_seq_boundary
   logic                   mark_hit;
   logic                   mark_wait;
   logic                   after_header;
+  logic                   held_known;
+  logic                   held_whole;
+  logic                   judged_known;
+  logic                   judged_whole;
+  logic [     SIDX_W-1:0] seed_offset;
+  logic [     SIDX_W-1:0] seed_first;
 
   // detection limits at the search size
   always_ff @(posedge clk or negedge rst_n) begin
@@ -217,14 +233,56 @@ module lgn_seq_boundary
   assign xc_judge = (xc_wait && xc_valid && xc_ok && !(frame_early && mark_wait)) ||
       (xc_hold && !mark_wait);
 
-  // After a locked frame an early candidate is not acquired, whatever that frame's last mark,
-  // because the lost samples may include the start of its own preamble.
-  assign frame_slipped = xc_judge && early_rule && frame_early;
+  // halves of a held candidate
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_known <= 1'b0;
+      held_whole <= 1'b0;
+    end else if (xc_wait && xc_valid) begin
+      held_known <= xc_known;
+      held_whole <= xc_whole;
+    end
+  end
+
+  assign judged_known = xc_hold ? held_known : xc_known;
+  assign judged_whole = xc_hold ? held_whole : xc_whole;
+
+  // After a locked frame an early candidate is acquired only when its preamble arrived whole,
+  // because the lost samples may include part of it.
+  assign frame_slipped = xc_judge && early_rule && frame_early && !judged_whole;
+
+  // While the last frame's end is recorded, a preamble that a dropout or slip cut is refused.
+  assign frame_refused = xc_judge && stop_known && judged_known && !judged_whole && !frame_slipped;
+
+  // Samples of the window that seeds the estimate (the first preamble window when it started in
+  // the cyclic prefix, else the seed window) through the end of the signaling window.
+  assign seed_offset = xc_position - coarse;
+  assign seed_first = (!seed_offset[SIDX_W-1] && (seed_offset <= guard)) ? coarse :
+      xc_position - backoff;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_start <= '0;
+      acq_end   <= '0;
+      acq_late  <= '0;
+    end else if (xc_judge) begin
+      acq_start <= seed_first;
+      acq_end   <= xc_position + SIDX_W'({period, 1'b0}) - guard - backoff;
+      acq_late  <= seed_first + SIDX_W'(LEVEL_LAG);
+    end
+  end
 
 `ifndef SYNTHESIS
   a_slipped_judged :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       frame_slipped |-> xc_judge && frame_early);
+
+  a_refused_once :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) !(frame_refused && frame_slipped));
+
+  a_whole_known :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      xc_judge && judged_whole |-> judged_known);
 
   a_lapse_clears :
   assert property (@(posedge clk) disable iff (!rst_n || clear)

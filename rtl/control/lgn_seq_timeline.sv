@@ -56,6 +56,7 @@ module lgn_seq_timeline
     input  logic                       frame_new,
     input  logic                       frame_slipped,
     input  logic                       hdr_valid,
+    input  logic                       hdr_refuse,
     // shared struct, the other fields serve other units
     // verilator lint_off UNUSEDSIGNAL
     input  hdr_result_t                hdr,
@@ -267,7 +268,7 @@ module lgn_seq_timeline
 
         S_HDR_WAIT: begin
           if (hdr_valid) begin
-            if (hdr.status == HDR_OK) begin
+            if (hdr.status == HDR_OK && !hdr_refuse) begin
               ctx.constellation <= hdr.constellation;
               ctx.num_data      <= hdr.num_data;
               state             <= S_DATA_WAIT;

@@ -109,6 +109,11 @@ module lgn_sequencer
     output logic                           candidate_taken,
     output logic                           candidate_before_end,
     output logic                           frame_slipped,
+    output logic                           frame_refused,
+    output logic        [      SIDX_W-1:0] acq_start,
+    output logic        [      SIDX_W-1:0] acq_end,
+    output logic        [      SIDX_W-1:0] acq_late,
+    input  logic                           acq_spoilt,
     output logic        [      SIDX_W-1:0] frame_end_sidx,
     output logic        [    PERIOD_W-1:0] frame_period,
     output logic                           frame_end,
@@ -143,6 +148,8 @@ module lgn_sequencer
   logic                           xc_judge;
   logic                           det_before_end;
   logic                           det_stale;
+  logic                           judge_reject;
+  logic                           hdr_refused;
   logic        [      SIDX_W-1:0] frame_stop;
   logic                           stop_idle;
 
@@ -327,6 +334,9 @@ module lgn_sequencer
       .xc_valid      (xcorr_rsp_valid),
       .xc_ok         (xcorr_rsp.ok),
       .xc_position   (xc_position),
+      .coarse        (coarse),
+      .xc_known      (xcorr_rsp.halves_known),
+      .xc_whole      (xcorr_rsp.halves_whole),
       .det_stale     (det_stale),
       .stop_idle     (stop_idle),
       .frame_stop    (frame_stop),
@@ -335,8 +345,16 @@ module lgn_sequencer
       .frame_moved   (frame_moved),
       .det_before_end(det_before_end),
       .xc_judge      (xc_judge),
-      .frame_slipped (frame_slipped)
+      .frame_slipped (frame_slipped),
+      .frame_refused (frame_refused),
+      .acq_start     (acq_start),
+      .acq_end       (acq_end),
+      .acq_late      (acq_late)
   );
+
+  // a judged candidate that is not taken, and a good header that an input power drop spoilt
+  assign judge_reject = frame_slipped || frame_refused;
+  assign hdr_refused = (state == S_HDR_WAIT) && hdr_valid && (hdr.status == HDR_OK) && acq_spoilt;
 
   // slot allocation
   assign alloc = job_valid && job_ready;
@@ -414,8 +432,9 @@ module lgn_sequencer
       .xcorr_rsp        (xcorr_rsp),
       .xc_judge         (xc_judge),
       .frame_new        (frame_new),
-      .frame_slipped    (frame_slipped),
+      .frame_slipped    (judge_reject),
       .hdr_valid        (hdr_valid),
+      .hdr_refuse       (acq_spoilt),
       .hdr              (hdr),
       .overrun_seen     (overrun_seen),
       .end_cut          (end_cut),
@@ -497,16 +516,17 @@ module lgn_sequencer
   assign search_ctx       = ctx;
 
   always_comb begin
-    xcorr_req          = '0;
-    xcorr_req.position = coarse;
-    xcorr_req.ctx      = ctx;
+    xcorr_req             = '0;
+    xcorr_req.position    = coarse;
+    xcorr_req.ctx         = ctx;
+    xcorr_req.halves_best = cand.halves_best;
   end
 
   assign xcorr_req_valid = (state == S_XC_REQ);
 
   // frame bookkeeping toward the scheduler
-  assign frame_new = xc_judge && !frame_slipped;
-  assign len_valid = (state == S_HDR_WAIT) && hdr_valid && (hdr.status == HDR_OK);
+  assign frame_new = xc_judge && !judge_reject;
+  assign len_valid = (state == S_HDR_WAIT) && hdr_valid && (hdr.status == HDR_OK) && !acq_spoilt;
   assign overrun_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost);
   assign wait_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost || end_cut);
   assign cut_valid = overrun_cut || ((state == S_DATA_WAIT) && end_cut);
@@ -623,7 +643,8 @@ module lgn_sequencer
   assign frame_end = (state == S_DATA_JOB) && job_ready && (sym == ctx.num_data);
   assign frame_lost = (state == S_DATA_WAIT) && end_cut && !overrun_cut;
   assign false_alarm = (state == S_CFO_WAIT && search_done_valid && !search_done.ok) ||
-                       (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok) || frame_slipped;
+                       (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok) || judge_reject ||
+                       hdr_refused;
   assign cut = overrun_cut;
   assign candidate_taken = (state == S_TAKE);
 
@@ -669,8 +690,11 @@ module lgn_sequencer
   ));
 
   a_slipped_not_taken :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) frame_slipped |-> !frame_new &&
+  assert property (@(posedge clk) disable iff (!rst_n || clear) judge_reject |-> !frame_new &&
       false_alarm);
+
+  a_refused_no_length :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) hdr_refused |-> !len_valid);
 
   a_job_window_fresh :
   assert property (@(posedge clk) disable iff (!rst_n || clear)

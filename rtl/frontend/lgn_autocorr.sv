@@ -3,7 +3,10 @@ module lgn_autocorr
 #(
     parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
     parameter type pair_t = lgn_pkg::pair_t,
-    localparam int unsigned ACC_W = 2 * CFG.in_w + log2_n_max(CFG) + 1
+    localparam int unsigned ACC_W = 2 * CFG.in_w + log2_n_max(CFG) + 1,
+    localparam int unsigned NORM_W = 18,
+    localparam int unsigned SQ_W = 2 * NORM_W,
+    localparam int unsigned EHALF_W = NORM_W - 1
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -26,7 +29,12 @@ module lgn_autocorr
     output logic                      metric_blank,
     output logic signed [  ACC_W-1:0] metric_re,
     output logic signed [  ACC_W-1:0] metric_im,
-    output logic        [ SIDX_W-1:0] metric_sidx
+    output logic        [ SIDX_W-1:0] metric_sidx,
+    output logic                      halves_valid,
+    output logic        [   SQ_W-1:0] halves_power,
+    output logic        [EHALF_W-1:0] halves_r1,
+    output logic        [EHALF_W-1:0] halves_r2,
+    output logic        [ SIDX_W-1:0] halves_sidx
 );
 
   localparam int unsigned NA = CFG.num_ant;
@@ -34,10 +42,7 @@ module lgn_autocorr
   localparam int unsigned PROD_W = 2 * IN_W + 1;
   localparam int unsigned TERM_W = PROD_W + 1;
   localparam int unsigned FILL_W = log2_n_max(CFG) + 2;
-  localparam int unsigned NORM_W = 18;
-  localparam int unsigned SQ_W = 2 * NORM_W;
   localparam int unsigned SHIFT_BITS = $clog2(ACC_W);
-  localparam int unsigned EHALF_W = NORM_W - 1;
   localparam int unsigned CMP_W = SQ_W + 16 + 1;
   localparam int unsigned NUM_STEPS = 5;
   localparam int unsigned BLOCK_W = 5;
@@ -525,6 +530,13 @@ module lgn_autocorr
     metric_im    <= p_im_m[4];
     metric_sidx  <= sidx_m[4];
   end
+
+  // the energies hold from m2 until the next sample, so they meet the power of m3
+  assign halves_valid = valid_m[3];
+  assign halves_power = power;
+  assign halves_r1    = r1_n;
+  assign halves_r2    = r2_n;
+  assign halves_sidx  = sidx_m[3];
 
 `ifndef SYNTHESIS
   a_tap_rate :

@@ -10,7 +10,10 @@ module lgn_nco
     input  logic signed [  PHASE_W-1:0] cfo_init,
     input  logic        [         15:0] track_gain,
     input  logic                        set_valid,
+    // the run's halves level is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  detect_t                     set,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [  LOG2N_W-1:0] set_log2n,
     input  logic                        shift_valid,
     input  logic signed [INT_CFO_W-1:0] shift_bins,

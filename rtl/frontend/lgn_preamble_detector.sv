@@ -47,7 +47,9 @@ module lgn_preamble_detector
   localparam int unsigned VEC_SHIFT_W = $clog2(SUM_W);
   localparam int unsigned OFFSET_W = RUN_W + 2;
   localparam int unsigned HALF_W = SIDX_W / 2;
-  localparam int unsigned SIDE_W = SIDX_W + OFFSET_W;
+  localparam int unsigned SIDE_W = SIDX_W + OFFSET_W + HALVES_W;
+  localparam int unsigned HALVES_POWER_W = 36;
+  localparam int unsigned HALVES_ENERGY_W = 17;
 
   // sample limit about 3 to 9 dB above the rms of one part at the AGC target, one
   // halving of the full scale per 6 dB of target
@@ -61,13 +63,18 @@ module lgn_preamble_detector
   end
 
   // autocorrelation metric
-  logic                     metric_valid;
-  logic                     metric_above;
-  logic                     metric_full;
-  logic                     metric_blank;
-  logic signed [ ACC_W-1:0] metric_re;
-  logic signed [ ACC_W-1:0] metric_im;
-  logic        [SIDX_W-1:0] metric_sidx;
+  logic                              metric_valid;
+  logic                              metric_above;
+  logic                              metric_full;
+  logic                              metric_blank;
+  logic signed [          ACC_W-1:0] metric_re;
+  logic signed [          ACC_W-1:0] metric_im;
+  logic        [         SIDX_W-1:0] metric_sidx;
+  logic                              halves_valid;
+  logic        [ HALVES_POWER_W-1:0] halves_power;
+  logic        [HALVES_ENERGY_W-1:0] halves_r1;
+  logic        [HALVES_ENERGY_W-1:0] halves_r2;
+  logic        [         SIDX_W-1:0] halves_sidx;
 
   lgn_autocorr #(
       .CFG   (CFG),
@@ -91,21 +98,85 @@ module lgn_preamble_detector
       .metric_blank(metric_blank),
       .metric_re   (metric_re),
       .metric_im   (metric_im),
-      .metric_sidx (metric_sidx)
+      .metric_sidx (metric_sidx),
+      .halves_valid(halves_valid),
+      .halves_power(halves_power),
+      .halves_r1   (halves_r1),
+      .halves_r2   (halves_r2),
+      .halves_sidx (halves_sidx)
   );
 
+  // halves of every window and the check of a refined position
+  logic                      level_valid;
+  logic       [HALVES_W-1:0] level;
+  logic                      xc_raw_valid;
+  xcorr_rsp_t                xc_raw;
+  xcorr_rsp_t                xc_held;
+  logic       [ LOG2N_W-1:0] check_log2n;
+  logic       [  SIDX_W-1:0] check_shift;
+  logic       [HALVES_W-1:0] check_best;
+  logic                      halves_done;
+  logic                      halves_known;
+  logic                      halves_whole;
+
+  lgn_halves #(
+      .POWER_W (HALVES_POWER_W),
+      .ENERGY_W(HALVES_ENERGY_W)
+  ) u_halves (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .log2n         (log2n),
+      .in_valid      (halves_valid),
+      .in_power      (halves_power),
+      .in_r1         (halves_r1),
+      .in_r2         (halves_r2),
+      .in_sidx       (halves_sidx),
+      .level_valid   (level_valid),
+      .level         (level),
+      .check_valid   (xc_raw_valid),
+      .check_position(xc_raw.position),
+      .check_log2n   (check_log2n),
+      .check_shift   (check_shift),
+      .check_best    (check_best),
+      .result_valid  (halves_done),
+      .result_known  (halves_known),
+      .result_whole  (halves_whole)
+  );
+
+  // One request is in flight at a time, so its size and run best wait here for the response.
+  always_ff @(posedge clk) begin
+    if (xcorr_req_valid && xcorr_req_ready) begin
+      check_log2n <= xcorr_req.ctx.log2n;
+      check_shift <= (SIDX_W'(1) << xcorr_req.ctx.log2n) >> (3 + int'(xcorr_req.ctx.guard));
+      check_best  <= xcorr_req.halves_best;
+    end
+    if (xc_raw_valid) begin
+      xc_held <= xc_raw;
+    end
+  end
+
+  always_comb begin
+    xcorr_rsp              = xc_held;
+    xcorr_rsp.halves_known = xc_held.ok && halves_known;
+    xcorr_rsp.halves_whole = xc_held.ok && halves_whole;
+  end
+
+  assign xcorr_rsp_valid = halves_done;
+
   // plateau: a run of samples above the threshold
-  logic                      in_run;
-  logic        [ SIDX_W-1:0] run_start;
-  logic        [  RUN_W-1:0] run_len;
-  logic signed [  SUM_W-1:0] run_re;
-  logic signed [  SUM_W-1:0] run_im;
-  logic        [LOG2N_W-1:0] log2n_q;
-  logic                      active;
-  logic                      run_end;
-  logic        [  RUN_W-1:0] plateau_min;
-  logic        [  RUN_W-1:0] hold_limit;
-  logic                      det_pending;
+  logic                       in_run;
+  logic        [  SIDX_W-1:0] run_start;
+  logic        [   RUN_W-1:0] run_len;
+  logic        [HALVES_W-1:0] run_best;
+  logic signed [   SUM_W-1:0] run_re;
+  logic signed [   SUM_W-1:0] run_im;
+  logic        [ LOG2N_W-1:0] log2n_q;
+  logic                       active;
+  logic                       run_end;
+  logic        [   RUN_W-1:0] plateau_min;
+  logic        [   RUN_W-1:0] hold_limit;
+  logic                       det_pending;
 
   assign active      = metric_above && metric_full && enable;
   assign plateau_min = (cfg.plateau_min == '0) ? RUN_W'(1) : RUN_W'(cfg.plateau_min);
@@ -124,6 +195,7 @@ module lgn_preamble_detector
       in_run    <= 1'b0;
       run_start <= '0;
       run_len   <= '0;
+      run_best  <= '0;
     end else if (clear || !enable || (log2n != log2n_q)) begin
       in_run  <= 1'b0;
       run_len <= '0;
@@ -134,8 +206,10 @@ module lgn_preamble_detector
           in_run    <= 1'b1;
           run_start <= metric_sidx;
           run_len   <= RUN_W'(1);
+          run_best  <= level;
         end else begin
           if (run_len != '1) run_len <= run_len + 1'b1;
+          if (level < run_best) run_best <= level;
         end
       end else begin
         in_run <= 1'b0;
@@ -304,6 +378,7 @@ module lgn_preamble_detector
   logic        [     SIDX_W-1:0] norm_start;
   logic        [      RUN_W-1:0] norm_excess;
   logic        [      RUN_W-1:0] norm_half;
+  logic        [   HALVES_W-1:0] norm_best;
   logic signed [      SUM_W-1:0] norm_re;
   logic signed [      SUM_W-1:0] norm_im;
   logic        [VEC_SHIFT_W-1:0] norm_shift;
@@ -339,12 +414,15 @@ module lgn_preamble_detector
       norm_start  <= run_start;
       norm_excess <= run_long ? run_len - run_cap : '0;
       norm_half   <= (used_len - 1'b1) >> 1;
+      norm_best   <= run_best;
       norm_re     <= run_re;
       norm_im     <= run_im;
     end
-    vec_in_re   <= VEC_W'(norm_re >>> norm_shift);
-    vec_in_im   <= VEC_W'(norm_im >>> norm_shift);
-    vec_in_side <= {norm_start, OFFSET_W'(norm_excess) + OFFSET_W'(norm_half) + position_adjust};
+    vec_in_re <= VEC_W'(norm_re >>> norm_shift);
+    vec_in_im <= VEC_W'(norm_im >>> norm_shift);
+    vec_in_side <= {
+      norm_start, OFFSET_W'(norm_excess) + OFFSET_W'(norm_half) + position_adjust, norm_best
+    };
   end
 
   // fractional cfo from the angle of the run peak
@@ -401,9 +479,11 @@ module lgn_preamble_detector
   detect_t                    found;
   logic        [  SIDX_W-1:0] side_start;
   logic signed [OFFSET_W-1:0] side_offset;
+  logic        [HALVES_W-1:0] side_best;
+  logic        [HALVES_W-1:0] low_best;
   logic        [  HALF_W-1:0] offset_low;
 
-  assign {side_start, side_offset} = vec_out_side;
+  assign {side_start, side_offset, side_best} = vec_out_side;
   assign offset_low = HALF_W'(side_offset);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -424,8 +504,10 @@ module lgn_preamble_detector
     low_high             <= side_start[SIDX_W-1:HALF_W];
     low_negative         <= side_offset < 0;
     low_angle            <= vec_out_angle;
+    low_best             <= side_best;
     found.position       <= {low_high + (low_negative ? '1 : '0) + HALF_W'(low_carry), low_sum};
     found.frac_cfo       <= low_angle;
+    found.halves_best    <= low_best;
   end
 
   // agc hold: a run shorter than 2N, then its detection until it reaches the fifo
@@ -479,8 +561,8 @@ module lgn_preamble_detector
       .req_valid      (xcorr_req_valid),
       .req_ready      (xcorr_req_ready),
       .req            (xcorr_req),
-      .rsp_valid      (xcorr_rsp_valid),
-      .rsp            (xcorr_rsp),
+      .rsp_valid      (xc_raw_valid),
+      .rsp            (xc_raw),
       .burst_req_valid(burst_req_valid),
       .burst_req_ready(burst_req_ready),
       .burst_req      (burst_req),
@@ -503,6 +585,8 @@ module lgn_preamble_detector
   assert property (@(posedge clk) disable iff (!rst_n) vec_in_valid |-> side_ready);
   a_side_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) vec_out_valid |-> side_valid);
+  a_level_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) metric_valid |-> level_valid);
   a_run_counted :
   assert property (@(posedge clk) disable iff (!rst_n) in_run |-> run_len != '0);
   /* verilator lint_on SYNCASYNCNET */

@@ -97,7 +97,10 @@ module lgn_xcorr
   state_e state;
   pass_e pass;
   logic [3:0] drain_count;
+  // the run's best level serves the halves check beside this unit
+  /* verilator lint_off UNUSEDSIGNAL */
   xcorr_req_t req_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [CAND_W-1:0] cand_count;
   logic signed [XCORR_OFFSET_W-1:0] first_offset;
   logic [LOG2N_W-1:0] burst_log2len;

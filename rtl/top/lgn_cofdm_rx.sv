@@ -606,6 +606,11 @@ module lgn_cofdm_rx
   logic                           tail_wait;
   logic                           tail_erase;
   logic                           seq_frame_slipped;
+  logic                           seq_frame_refused;
+  logic        [      SIDX_W-1:0] seq_acq_start;
+  logic        [      SIDX_W-1:0] seq_acq_end;
+  logic        [      SIDX_W-1:0] seq_acq_late;
+  logic                           acq_spoilt;
   logic        [      SIDX_W-1:0] seq_frame_end_sidx;
   logic        [       SYM_W-1:0] seq_timeline_sym;
   logic                           seq_false_alarm;
@@ -641,6 +646,10 @@ module lgn_cofdm_rx
       .candidate_taken     (seq_candidate_taken),
       .candidate_before_end(seq_candidate_before_end),
       .frame_slipped       (seq_frame_slipped),
+      .frame_refused       (seq_frame_refused),
+      .acq_start           (seq_acq_start),
+      .acq_end             (seq_acq_end),
+      .acq_late            (seq_acq_late),
       .frame_end_sidx      (seq_frame_end_sidx),
       .frame_end           (seq_frame_end),
       .frame_lost          (seq_frame_lost),
@@ -660,6 +669,7 @@ module lgn_cofdm_rx
       .released            (lock_released),
       .tail_wait           (tail_wait),
       .tail_erase          (tail_erase),
+      .acq_spoilt          (acq_spoilt),
       .quiet_valid         (quiet_valid),
       .quiet_until         (quiet_until),
       .cnt_inc             (sup_cnt_inc),
@@ -761,6 +771,11 @@ module lgn_cofdm_rx
       .candidate_taken     (seq_candidate_taken),
       .candidate_before_end(seq_candidate_before_end),
       .frame_slipped       (seq_frame_slipped),
+      .frame_refused       (seq_frame_refused),
+      .acq_start           (seq_acq_start),
+      .acq_end             (seq_acq_end),
+      .acq_late            (seq_acq_late),
+      .acq_spoilt          (acq_spoilt),
       .frame_end_sidx      (seq_frame_end_sidx),
       .frame_period        (seq_frame_period),
       .frame_end           (seq_frame_end),
