@@ -544,6 +544,100 @@ sequencer document (Counters and events, Pass scheduling, Tail check).
      - dropout_256_slip_small_erase (clean frames before the slip, no loss
        of lock)
 
+Halves check and spoilt acquisitions
+------------------------------------
+
+The early rule rejected a next frame whose preamble had arrived whole, and
+a frame taken from a preamble or signaling symbol that a signal dropout had
+spoilt was delivered with bit errors under good marks (rows of Early
+candidates after a slip and of Tail check and end record above). The change
+judges the two halves of the preamble from the detector's own sums and
+refuses the good header of a frame whose seed or signaling window an input
+power drop covered (Preamble detector, Halves check, and Loss of lock and
+holdover, Spoilt acquisitions, in the interface document). A probe of the
+design's sums showed before the RTL that the halves alone cannot refuse the
+two failing runs of make dropout, so the power rule was added to the plan.
+The changed plan was given, with the requirements, to a reviewer who had
+no part in it, and was amended as below before the RTL was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A level rise of 30 dB at the 125th sample of the second half of the
+       next preamble (N = 256, guard 1/16, 20 dB): the window at p gives
+       q = 3.07 in log2, while windows up to G earlier hold no step and set
+       the run's best near 0, so a whole preamble is refused.
+     - high
+     - The better of the windows that end at p + N - 1 and half a guard
+       earlier is judged. A rise in the last G/2 samples of either half
+       then lies outside the earlier window, or at the start of its other
+       half, where it costs little. A step earlier in a half is in every
+       window of the run.
+     - not covered by a directed run (no test steps the level inside the
+       next preamble while lock is held)
+   * - The ring covered 2N samples, and at N = 256 an early candidate behind
+       the last frame's passes with an output stall of one symbol period is
+       answered about 7,000 clocks after its window, later than the ring's
+       4,032 clocks, so a whole preamble is rejected.
+     - medium
+     - Groups of N/32 samples, so the ring covers 4N (8,064 clocks at
+       N = 256). The reach is stated, and a check that is not known judges
+       the candidate as before the change.
+     - not covered by a directed run
+   * - A validity flag was stored with Q but not used, and a blanked sample
+       could leave a stale entry.
+     - medium
+     - The flag was withdrawn before the RTL. Q is formed for every sample
+       from N - 1 after a restart, blanked or not, so no entry is stale.
+     - none needed
+   * - Only the latest drop was compared with the span, so an earlier drop
+       over the preamble followed by a second one in data symbol 1 before
+       the header left a spoilt acquisition taken.
+     - medium
+     - The spoilt flag is set when the candidate passes and by every drop
+       that counts while the header is awaited, and stays set until the
+       next candidate. Two drops that both complete before the candidate
+       passes remain a stated limit.
+     - not covered by a directed run (no test makes two drops)
+   * - A drop confined to the cyclic prefix (N = 1024, guard 1/4, a drop
+       from p - 256 to p - 57) refused a whole frame, and such a refusal
+       could end lock with no LOCK_LOSS, because a drop before the
+       candidate's coarse position declares nothing.
+     - medium
+     - The span starts at the window that seeds the estimate (the coarse
+       position or p - G/8), an earlier drop counts only when it lasts 64
+       samples into the span, drops are kept outside frames, and a refusal
+       while lock is still held declares a loss of lock.
+     - not covered by a directed run
+   * - LOCK_POWER writes during an acquisition were not covered by the
+       register rules.
+     - low
+     - FLOOR and RUN are read in every clock, as by the other power rules,
+       and the documents say so.
+     - none needed
+   * - The span first started at p - G: the AGC level of the first frame
+       after the lead-in still read the silence 33 samples into the guard,
+       which refused that frame. Found by a run of the trial RTL before the
+       review came back.
+     - high
+     - An earlier drop counts only 64 samples into the span.
+     - the first frame of every top-level run; top.dropout_1024_slip_early_whole
+   * - An early candidate whose slip left 12 samples of its guard was
+       refined 66 samples early, into the samples before the slip, and
+       taken as whole; its data windows reached 10 samples into the
+       previous symbol, every data symbol was erased, and a second loss of
+       lock was declared. Found by a directed run after the RTL.
+     - medium
+     - Not fixed. The halves of the window at the early position still
+       match within the margin (54 of 512 pairs cut). The frame's data are
+       erased, not delivered wrong, and the next header is good.
+     - top.dropout_1024_slip_guard_whole, a known failure
+
 Automatic time interpolation
 ----------------------------
 

@@ -302,9 +302,9 @@ STATUS.LOCK_STATE shows the lock supervisor's state.
    * - state
      - entered when
    * - 0 searching
-     - reset, a datapath reset, a failed header, the end of a frame's
-       timeline (its last data symbol's samples have arrived), an overrun
-       cut, a detection that ends a frame in holdover
+     - reset, a datapath reset, a failed or refused header, the end of a
+       frame's timeline (its last data symbol's samples have arrived), an
+       overrun cut, a detection that ends a frame in holdover
    * - 1 header
      - a candidate passes the cross-correlation (DETECT event)
    * - 2 locked
@@ -364,10 +364,14 @@ causes:
 * A slipped timeline: the cross-correlation places a candidate's preamble
   more than 16 samples before the end by count of the last frame that had a
   good header, which can only happen when input samples were lost. A slip of
-  up to G + 16 samples is not seen this way. Unless that frame ended in
-  holdover, the candidate is rejected (FALSE_ALARM with detail 1), whatever
-  the frame's latest mark, because the lost samples may include the start
-  of its own preamble. The judgment waits for that frame's last mark.
+  up to G + 16 samples is not seen this way. The judgment waits for that
+  frame's last mark. Unless that frame ended in holdover, the candidate is
+  taken only when the detector's halves check found its preamble whole, and
+  is otherwise rejected (FALSE_ALARM with detail 1), whatever the frame's
+  latest mark, because the lost samples may include part of its own
+  preamble. A slip therefore costs the frame it hits and not the one after,
+  unless it also cuts that frame's preamble or puts it more than N/8 before
+  the end while the last mark is good (see Spoilt acquisitions).
 * A moved timeline: the cross-correlation places a candidate's preamble more
   than 64 samples before where the last locked frame's timing puts it
   (p + 64 < E + G). This catches a slip within a long guard, which is not
@@ -481,6 +485,37 @@ false alarm is counted and the receiver searches. No candidate is judged
 while a frame's timeline is running, so a false alarm in holdover costs the
 rest of that frame. After a frame that ended in holdover, the stale-detection
 rule of a frame boundary does not apply.
+
+Spoilt acquisitions
+~~~~~~~~~~~~~~~~~~~
+
+A frame is acquired only from a preamble, seed and signaling symbol that
+arrived whole, as far as two rules can tell:
+
+* Halves: while the end by count of the last frame with a good header is
+  recorded, the detector compares the two halves of the N samples from the
+  refined position, and of the window half a guard earlier, with the best
+  window of the detection's run (Preamble detector, Halves check). A
+  candidate whose halves do not match within that margin is refused at its
+  judgment (FALSE_ALARM with detail 2). The refusal is no loss of lock by
+  itself, does not stop the missed-frame watch, and is no evidence of lost
+  samples for the tail check.
+* Input power: an input power drop over the samples from the start of the
+  window that seeds the frame's estimate to the end of the signaling
+  symbol's window refuses the frame's good header (HDR_OK, then FALSE_ALARM
+  with detail 3). A drop that started earlier counts when it lasts 64
+  samples into that span, the lag of the input level. The drop has declared
+  the loss of lock if it began in a frame or after the candidate's coarse
+  position; otherwise the refusal declares it while lock is held.
+
+A refused frame sends nothing, and the next frame is acquired as usual, so
+after a dropout the next correct header comes within two frames. Not
+refused are a cut of the last eighth of the useful part or of its last G/2
+samples, a cut that also spoils every window of the detection's run, a
+signal dropout that the input level does not show as a drop (shorter than
+LOCK_POWER.RUN samples), a drop whose run completes after the header
+result, and an earlier drop followed by another before the candidate
+passes.
 
 None of this stalls the output. A datapath reset returns the supervisor to
 searching and releases lock without an event. The clock of every decision,
@@ -615,7 +650,9 @@ is set.
      - 0
    * - 1
      - FALSE_ALARM, a detection is rejected
-     - 1 for a candidate rejected as early (slipped timeline), else 0
+     - 1 for a candidate rejected as early (slipped timeline), 2 for a
+       candidate refused by the halves check, 3 for a good header refused
+       after an input power drop over its acquisition, else 0
    * - 2
      - HDR_OK, a good header
      - bits 6:4 header status, bits 3:0 corrected bits
@@ -678,8 +715,8 @@ and reads from A + 2 on show it.
      - a detection leaves the detector's queue
      - 3
    * - FALSE_ALARM
-     - a rejecting response of the integer search or cross-correlation, or
-       a candidate rejected as early
+     - a rejecting response of the integer search or cross-correlation, a
+       candidate rejected as early or refused, or a refused header
      - 3
    * - HDR_OK, HDR_FAIL
      - the header decoder's result

@@ -382,7 +382,8 @@ Counters and events
    * - detections
      - detections taken from the queue, stale ones included
    * - false alarms
-     - rejected integer searches and cross-correlations
+     - rejected integer searches and cross-correlations, candidates
+       rejected as early or refused, and refused headers
    * - overruns
      - frames cut for lost samples
    * - frames cut
@@ -412,12 +413,12 @@ Each strobe is high for one clock, the clock in which its cause is decided:
    * - candidate passed (DETECT event)
      - the judgment of a candidate that the cross-correlation accepted (its
        response, or the end of the wait for the last mark below) when it is
-       not rejected as early, with the coarse position, N + G and the early
-       flag below
+       neither rejected as early nor refused, with the coarse position,
+       N + G and the early flag below
    * - false alarm
      - the integer search's or the cross-correlation's response with ``ok``
-       clear, or the judgment of a candidate rejected as early (with the
-       early flag)
+       clear, the judgment of a candidate rejected as early or refused, or
+       a good header refused for a spoilt acquisition
    * - frame end (FRAME_END event)
      - the FFT accepts the job of data symbol L, whether or not the frame
        runs in holdover
@@ -472,16 +473,38 @@ the intrude flag when d > 16 + G/8, the moved flag when d > 64, and the
 early flag when d > G + 16.
 
 While E is recorded and the last frame did not end in holdover, a candidate
-with the early flag is rejected, whatever the latest quality mark of that
-frame: it is not acquired, no DETECT event is raised, the lock state stays
+with the early flag is taken only when the detector's halves check found
+its preamble whole (``halves_whole``, Preamble detector, Halves check).
+Otherwise it is rejected, whatever the latest quality mark of that frame:
+it is not acquired, no DETECT event is raised, the lock state stays
 searching, a false alarm is counted and FALSE_ALARM is logged with detail 1,
 and the lock supervisor declares a loss of lock if lock is held
-(FALSE_ALARM is logged before LOCK_LOSS). The lost samples may include the
-start of its own preamble, which would place the frame late by more than
-the guard with no quality mark to show it. Otherwise the candidate is taken,
-and the early, intrude and moved flags go with the candidate passed. The
-lock supervisor declares a loss of lock for a candidate passed with the
-early or the moved flag, if lock is held.
+(FALSE_ALARM is logged before LOCK_LOSS). The lost samples may include part
+of its own preamble, which would spoil the frame's first estimate with no
+quality mark to show it.
+
+While E is recorded (whether or not the last frame ended in holdover), a
+candidate whose halves check is known and not whole, and which is not
+rejected as early, is refused the same way, with detail 2 and no loss of
+lock. A candidate whose check is not known is judged as if whole, except
+that an early one is rejected. Otherwise the candidate is taken, and the
+early, intrude and moved flags go with the candidate passed. The lock
+supervisor declares a loss of lock for a candidate passed with the early or
+the moved flag, if lock is held. An early candidate is judged only after
+the last frame's timeline has ended, so no job of that frame is cut. Its
+last data symbol is left to the tail check, which erases it for the intrude
+flag or the loss of lock, and its other symbols to their marks.
+
+When a candidate is judged and taken, its acquisition span is recorded:
+from the first sample of the window that seeds the pilot estimator (the
+coarse position c when the offset p - c lies in 0 to G, else the seed
+window's start p - G/8) to the end of the signaling window,
+p + 2(N + G) - G - G/8, with N and G of its own context. A good header is refused when the lock
+supervisor saw an input power drop over that span (Lock supervisor, Input
+power). The sequencer then treats the header as failed: no data job, no
+frame length for the pass scheduler, and one clock in the reject state. The
+header is logged and counted as the decoder gives it (HDR_OK), and a false
+alarm is counted and FALSE_ALARM logged with detail 3 after it.
 
 The judgment waits for the last mark. When the last frame's timeline ended
 with its last data job, the sequencer waits from that job's acceptance until
@@ -516,8 +539,9 @@ strobes, and instantiates the pass scheduler and the following parts:
      - newest sample, window limits of the next job, sample arrival and loss
        tests, holdover ending test, window moves
    * - ``lgn_seq_boundary``
-     - end by count, stale test, early flag, wait for the last mark and the
-       judgment of a candidate
+     - end by count, stale test, early flag, wait for the last mark, the
+       judgment of a candidate with its halves check, and the acquisition
+       span
    * - ``lgn_seq_slots``
      - slot allocation and outstanding FFT jobs
    * - ``lgn_seq_jobs``
@@ -671,6 +695,32 @@ a candidate passed, it also makes the frame's good header enter holdover. A
 drop that begins in another state, or in the locked state at or after the
 frame's end by its count, is declared only at the next candidate passed as
 above. Between frames it also counts as a pause for the watch below.
+
+The supervisor also keeps the first pair (the drop's start) and the latest
+pair of the latest drop, in every state, from the clock after its drop
+clocks. A drop counts for a candidate's acquisition span when it starts
+before the span's end and either starts at or after the span's start or
+has its latest pair (the pair of the current clock for a drop that holds)
+at or after the span's start + 64. A drop that started before the span
+counts only from 64 samples into it, because the level of an attack window
+reads the silence before the signal for up to a window and a settle time
+after the signal returns (33 samples into the guard after the lead-in of a
+top-level run). In the clock after a candidate passed, the spoilt flag is
+set when the drop that holds in that clock, or the kept one, counts, and
+cleared otherwise. While the state is header it is also set by a drop that
+holds and counts. The flag stays set until the next candidate passed, so a
+later drop cannot clear it, and the sequencer and the supervisor both read
+it in the clock of the header result. Only the latest drop before the
+candidate passed is compared, and a drop whose run completes after the
+header result is not seen.
+
+A good header of a spoilt acquisition is refused: the state returns to
+searching, lock is not taken, and FALSE_ALARM is logged with detail 3 after
+HDR_OK. A drop over the span has declared a loss of lock when it began in a
+frame or at or after the candidate's coarse position. Otherwise, if lock is
+still held, the refusal declares it (LOCK_LOSS after FALSE_ALARM). FLOOR and
+RUN are read in every clock, so a write applies from the next clock. Both
+resets clear the flag and the kept drop.
 
 Each antenna is dipped likewise with the dip level, FLOOR - 44 for a FLOOR
 above 44 and 0 otherwise, in place of FLOOR. Unlike the drop and the pause,
