@@ -323,6 +323,8 @@ task automatic test_dropout();
   bit flag_free = $test$plusargs("flag_free");
   // the slip cuts the next preamble, so the next frame must not be acquired
   bit reject_next = $test$plusargs("reject_next");
+  // B's useful part lies wholly after the slip, so B must be acquired and delivered
+  bit accept_next = $test$plusargs("accept_next");
   longint start, dropout_clock, first_clock;
   longint jump_at = -1;
   int touched[$];
@@ -457,6 +459,13 @@ task automatic test_dropout();
     foreach (env.board.delivered[d]) acquired |= env.board.delivered[d] == frame_b;
     foreach (env.board.closing_frame[c]) acquired |= env.board.closing_frame[c] == frame_b;
     if (acquired) fail($sformatf("frame %0d acquired from a preamble that the slip cut", frame_b));
+  end
+
+  if (accept_next) begin
+    bit delivered = 0;
+    foreach (env.board.delivered[d]) delivered |= env.board.delivered[d] == frame_b;
+    if (!delivered) fail($sformatf("frame %0d not delivered although its preamble arrived whole",
+                                   frame_b));
   end
 
   // A symbol whose window holds samples from after the slip must not leave as data.
