@@ -298,6 +298,7 @@ package lgn_pkg;
     logic [SIDX_W-1:0] position;
     logic halves_known;
     logic halves_whole;
+    logic [HALVES_W-1:0] halves_level;
   } xcorr_rsp_t;
 
   // detection from the preamble detector

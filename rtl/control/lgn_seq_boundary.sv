@@ -38,6 +38,7 @@ module lgn_seq_boundary
     input  logic        [  SIDX_W-1:0] coarse,
     input  logic                       xc_known,
     input  logic                       xc_whole,
+    input  logic        [HALVES_W-1:0] xc_level,
     output logic                       det_stale,
     output logic                       stop_idle,
     output logic        [  SIDX_W-1:0] frame_stop,
@@ -65,6 +66,9 @@ module lgn_seq_boundary
 
   // change of the first path between frames allowed before a candidate counts as moved
   localparam int unsigned PATH_MARGIN = 64;
+
+  // an early candidate's halves may be this much worse than the last frame's, 0.25 in log2
+  localparam int unsigned EARLY_MARGIN = 4;
 
   // samples by which the input level can show a drop after the signal has returned
   localparam int unsigned LEVEL_LAG = 64;
@@ -95,6 +99,13 @@ module lgn_seq_boundary
   logic                   held_whole;
   logic                   judged_known;
   logic                   judged_whole;
+  logic [   HALVES_W-1:0] held_level;
+  logic [   HALVES_W-1:0] judged_level;
+  logic [   HALVES_W-1:0] taken_level;
+  logic                   taken_known;
+  logic [   HALVES_W-1:0] stop_level;
+  logic                   stop_level_known;
+  logic                   early_whole;
   logic [     SIDX_W-1:0] seed_offset;
   logic [     SIDX_W-1:0] seed_first;
 
@@ -238,18 +249,49 @@ module lgn_seq_boundary
     if (!rst_n) begin
       held_known <= 1'b0;
       held_whole <= 1'b0;
+      held_level <= '0;
     end else if (xc_wait && xc_valid) begin
       held_known <= xc_known;
       held_whole <= xc_whole;
+      held_level <= xc_level;
     end
   end
+
+  assign judged_level = xc_hold ? held_level : xc_level;
+
+  // The halves of the frame that records E are the measure of a whole preamble for the next
+  // one. An early candidate's run can be cut as a whole, when the slip took the start of its
+  // useful part, so only this stricter test lets it be taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_level      <= '0;
+      taken_known      <= 1'b0;
+      stop_level       <= '0;
+      stop_level_known <= 1'b0;
+    end else if (clear) begin
+      taken_known      <= 1'b0;
+      stop_level_known <= 1'b0;
+    end else begin
+      if (xc_judge) begin
+        taken_level <= judged_level;
+        taken_known <= judged_known;
+      end
+      if (len_valid) begin
+        stop_level       <= taken_level;
+        stop_level_known <= taken_known;
+      end
+    end
+  end
+
+  assign early_whole = judged_whole && stop_level_known &&
+      ((HALVES_W + 1)'(judged_level) <= (HALVES_W + 1)'(stop_level) + (HALVES_W + 1)'(EARLY_MARGIN));
 
   assign judged_known = xc_hold ? held_known : xc_known;
   assign judged_whole = xc_hold ? held_whole : xc_whole;
 
   // After a locked frame an early candidate is acquired only when its preamble arrived whole,
   // because the lost samples may include part of it.
-  assign frame_slipped = xc_judge && early_rule && frame_early && !judged_whole;
+  assign frame_slipped = xc_judge && early_rule && frame_early && !early_whole;
 
   // While the last frame's end is recorded, a preamble that a dropout or slip cut is refused.
   assign frame_refused = xc_judge && stop_known && judged_known && !judged_whole && !frame_slipped;

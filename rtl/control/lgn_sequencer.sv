@@ -337,6 +337,7 @@ module lgn_sequencer
       .coarse        (coarse),
       .xc_known      (xcorr_rsp.halves_known),
       .xc_whole      (xcorr_rsp.halves_whole),
+      .xc_level      (xcorr_rsp.halves_level),
       .det_stale     (det_stale),
       .stop_idle     (stop_idle),
       .frame_stop    (frame_stop),

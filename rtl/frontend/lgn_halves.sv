@@ -22,7 +22,8 @@ module lgn_halves
     input  logic [HALVES_W-1:0] check_best,
     output logic                result_valid,
     output logic                result_known,
-    output logic                result_whole
+    output logic                result_whole,
+    output logic [HALVES_W-1:0] result_level
 );
 
   localparam int unsigned LOG_W = $clog2(POWER_W) + LOG_FRAC_W + 1;
@@ -217,6 +218,7 @@ module lgn_halves
 
     if (d_valid) begin
       result_known <= known;
+      result_level <= better;
       result_whole <= known && ((HALVES_W + 1)'(better) <=
                                 (HALVES_W + 1)'(best_d) + (HALVES_W + 1)'(MARGIN));
     end

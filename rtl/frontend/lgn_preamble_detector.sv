@@ -118,6 +118,7 @@ module lgn_preamble_detector
   logic                      halves_done;
   logic                      halves_known;
   logic                      halves_whole;
+  logic       [HALVES_W-1:0] halves_level;
 
   lgn_halves #(
       .POWER_W (HALVES_POWER_W),
@@ -141,7 +142,8 @@ module lgn_preamble_detector
       .check_best    (check_best),
       .result_valid  (halves_done),
       .result_known  (halves_known),
-      .result_whole  (halves_whole)
+      .result_whole  (halves_whole),
+      .result_level  (halves_level)
   );
 
   // One request is in flight at a time, so its size and run best wait here for the response.
@@ -160,6 +162,7 @@ module lgn_preamble_detector
     xcorr_rsp              = xc_held;
     xcorr_rsp.halves_known = xc_held.ok && halves_known;
     xcorr_rsp.halves_whole = xc_held.ok && halves_whole;
+    xcorr_rsp.halves_level = xc_held.ok ? halves_level : '1;
   end
 
   assign xcorr_rsp_valid = halves_done;
