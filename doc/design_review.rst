@@ -627,16 +627,28 @@ no part in it, and was amended as below before the RTL was merged.
      - high
      - An earlier drop counts only 64 samples into the span.
      - the first frame of every top-level run; top.dropout_1024_slip_early_whole
+   * - An early candidate whose slip ended 95 samples into its useful
+       part (N = 1024, one antenna, slip from 41 samples before E) was
+       taken as whole, because every window of its run held the same cut
+       (Q 8 to 9 against a best of 8). It was refined 42 samples late and
+       delivered with 640 bit errors in 28,124 under good marks. Found by a
+       directed run after the RTL.
+     - high
+     - An early candidate must also match within 0.25 in log2 the level of
+       the frame that recorded E (0 on that channel), so it is rejected as
+       before the change.
+     - top.dropout_1024_slip_end_1ant_stall, passes
    * - An early candidate whose slip left 12 samples of its guard was
        refined 66 samples early, into the samples before the slip, and
-       taken as whole; its data windows reached 10 samples into the
-       previous symbol, every data symbol was erased, and a second loss of
-       lock was declared. Found by a directed run after the RTL.
+       taken as whole (level 10 against a best of 9); its data windows
+       reached 10 samples into the previous symbol, every data symbol was
+       erased, and a second loss of lock was declared. Found by a directed
+       run after the RTL.
      - medium
-     - Not fixed. The halves of the window at the early position still
-       match within the margin (54 of 512 pairs cut). The frame's data are
-       erased, not delivered wrong, and the next header is good.
-     - top.dropout_1024_slip_guard_whole, a known failure
+     - The same level test against the last frame (0) rejects it, as
+       before the change.
+     - top.dropout_1024_slip_tail_jump and top.dropout_1024_slip_guard_whole,
+       pass
 
 Automatic time interpolation
 ----------------------------

@@ -366,8 +366,9 @@ causes:
   good header, which can only happen when input samples were lost. A slip of
   up to G + 16 samples is not seen this way. The judgment waits for that
   frame's last mark. Unless that frame ended in holdover, the candidate is
-  taken only when the detector's halves check found its preamble whole, and
-  is otherwise rejected (FALSE_ALARM with detail 1), whatever the frame's
+  taken only when the detector's halves check found its preamble whole and
+  its halves are at most 0.25 in log2 worse than that frame's were, and is
+  otherwise rejected (FALSE_ALARM with detail 1), whatever the frame's
   latest mark, because the lost samples may include part of its own
   preamble. A slip therefore costs the frame it hits and not the one after,
   unless it also cuts that frame's preamble or puts it more than N/8 before

@@ -474,8 +474,15 @@ early flag when d > G + 16.
 
 While E is recorded and the last frame did not end in holdover, a candidate
 with the early flag is taken only when the detector's halves check found
-its preamble whole (``halves_whole``, Preamble detector, Halves check).
-Otherwise it is rejected, whatever the latest quality mark of that frame:
+its preamble whole (``halves_whole``, Preamble detector, Halves check) and
+its ``halves_level`` lies at most 4 (0.25 in log2) above that of the frame
+that recorded E, kept with E from that frame's judgment (and known then).
+A slip that takes the start of the useful part cuts every window of the
+detection's run alike, so the run's own best does not show it, while the
+last frame shows what a whole preamble gives on this channel (at N = 1024
+a slip that ended 95 samples into the useful part gave 9 against 0, and
+the frame was refined 42 samples late and delivered with bit errors when
+it was taken). Otherwise it is rejected, whatever the latest quality mark of that frame:
 it is not acquired, no DETECT event is raised, the lock state stays
 searching, a false alarm is counted and FALSE_ALARM is logged with detail 1,
 and the lock supervisor declares a loss of lock if lock is held
