@@ -580,6 +580,20 @@ lies where the receiver places it.
        not at all, with ``+reject_next`` B is not acquired, and with
        ``+flag_free`` no loss of lock is required (a slip within the guard's
        reach). B, when delivered, has no bit error in QPSK
+   * - dropout runs of the halves check (``dv/top/tests_halves.list``)
+     - the dropout run with the options above. dropout_256_signal_spoilt
+       and dropout_512_signal_spoilt_stall place a signal dropout from 171
+       and 537 samples after F's end, over the end of B's preamble and its
+       signaling symbol (the geometry of the two make dropout runs that
+       delivered B with bit errors). dropout_1024_slip_early_whole slips
+       200 samples from 150 before F's end, so that B arrives early and
+       whole. dropout_1024_slip_guard_whole is dropout_1024_slip_tail_jump
+       without ``+reject_next``. dropout_256_slip_next_half,
+       dropout_1024_slip_next_half, dropout_256_slip_next_tail and
+       dropout_1024_slip_next_tail slip from the middle or three quarters
+       of B's useful part, and dropout_256_signal_next_start drops the
+       signal from 32 samples before F's end
+     - as the dropout run, and with ``+accept_next`` B is delivered
    * - record_expiry
      - N = 256, 6 dB SNR, so that no pause is seen. F (L = 4), then a gap of
        the sample buffer's depth plus 4 (N + G), then B (L = 3)
