@@ -558,7 +558,9 @@ holdover, Spoilt acquisitions, in the interface document). A probe of the
 design's sums showed before the RTL that the halves alone cannot refuse the
 two failing runs of make dropout, so the power rule was added to the plan.
 The changed plan was given, with the requirements, to a reviewer who had
-no part in it, and was amended as below before the RTL was merged.
+no part in it. A trial RTL was run on the directed tests while the review
+was out. The plan was amended as below, and the RTL was committed with the
+amendments.
 
 .. list-table::
    :header-rows: 1
