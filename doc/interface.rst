@@ -353,7 +353,8 @@ causes:
   header, so the last symbols of a frame whose timeline has ended still
   count.
 * One data symbol with a phase jump.
-* A failed header.
+* A failed header, or a good header refused for a spoilt acquisition (see
+  Spoilt acquisitions).
 * An input power drop: the AGC's level of every antenna below
   LOCK_POWER.FLOOR (a level above FLOOR, both in 0.25 dB below full scale)
   for LOCK_POWER.RUN input samples in a row. In the header state, and in the
