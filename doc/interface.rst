@@ -373,7 +373,11 @@ causes:
   latest mark, because the lost samples may include part of its own
   preamble. A slip therefore costs the frame it hits and not the one after,
   unless it also cuts that frame's preamble or puts it more than N/8 before
-  the end while the last mark is good (see Spoilt acquisitions).
+  the end while the last mark is good (see Spoilt acquisitions). A slip of k samples into the next frame's cyclic prefix leaves its
+  preamble whole but moves its coarse position about k/2 samples later, so
+  the cross-correlation still reaches it while k/2 and the detector's own
+  coarse error together stay within the allowed error E of the window that
+  the detector settings give for N (127 samples at N = 1024).
 * A moved timeline: the cross-correlation places a candidate's preamble more
   than 64 samples before where the last locked frame's timing puts it
   (p + 64 < E + G). This catches a slip within a long guard, which is not
