@@ -580,8 +580,11 @@ amendments.
        then lies outside the earlier window, or at the start of its other
        half, where it costs little. A step earlier in a half is in every
        window of the run.
-     - not covered by a directed run (no test steps the level inside the
-       next preamble while lock is held)
+     - dropout_256_step_next_half, dropout_256_step_next_end and
+       dropout_1024_g4_step_next_half: B is judged whole in all three (the
+       level table's limit keeps the step small in the sums). The last two
+       deliver B with bit errors under good marks, as the design before the
+       change does, and are known failures
    * - The ring covered 2N samples, and at N = 256 an early candidate behind
        the last frame's passes with an output stall of one symbol period is
        answered about 7,000 clocks after its window, later than the ring's

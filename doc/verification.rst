@@ -592,7 +592,13 @@ lies where the receiver places it.
        dropout_1024_slip_next_half, dropout_256_slip_next_tail and
        dropout_1024_slip_next_tail slip from the middle or three quarters
        of B's useful part, and dropout_256_signal_next_start drops the
-       signal from 32 samples before F's end
+       signal from 32 samples before F's end. ``+step_next`` and
+       ``+step_db`` step the received level of every antenna at an offset
+       from B's start, with a dropout of one sample and ``+flag_free``:
+       dropout_256_step_next_half (20 dB, 4 samples before the end of the
+       first half), dropout_256_step_next_end (30 dB, 4 before the end of
+       the useful part) and dropout_1024_g4_step_next_half (guard 1/4,
+       20 dB, 60 before the end of the first half)
      - as the dropout run, and with ``+accept_next`` B is delivered
    * - record_expiry
      - N = 256, 6 dB SNR, so that no pause is seen. F (L = 4), then a gap of

@@ -325,6 +325,8 @@ task automatic test_dropout();
   bit reject_next = $test$plusargs("reject_next");
   // B's useful part lies wholly after the slip, so B must be acquired and delivered
   bit accept_next = $test$plusargs("accept_next");
+  int step_next;
+  real step_db = 20.0;
   longint start, dropout_clock, first_clock;
   longint jump_at = -1;
   int touched[$];
@@ -376,6 +378,13 @@ task automatic test_dropout();
 
   if (form == "slip") lgn_model_slip(start, length);
   else for (int a = 0; a < NUM_ANT; a++) lgn_model_dropout(a, start, length);
+
+  // a level step on every antenna at a fixed offset from B's start
+  if ($value$plusargs("step_next=%d", step_next)) begin
+    void'($value$plusargs("step_db=%f", step_db));
+    for (int a = 0; a < NUM_ANT; a++)
+      lgn_model_level_step(a, lgn_model_frame_start(frame_b) + step_next, step_db);
+  end
 
   if (reject_next) begin
     int all_b[$] = '{1, 2, 3, 4};
