@@ -323,6 +323,10 @@ task automatic test_dropout();
   bit flag_free = $test$plusargs("flag_free");
   // the slip cuts the next preamble, so the next frame must not be acquired
   bit reject_next = $test$plusargs("reject_next");
+  // B's useful part lies wholly after the slip, so B must be acquired and delivered
+  bit accept_next = $test$plusargs("accept_next");
+  int step_next;
+  real step_db = 20.0;
   longint start, dropout_clock, first_clock;
   longint jump_at = -1;
   int touched[$];
@@ -374,6 +378,13 @@ task automatic test_dropout();
 
   if (form == "slip") lgn_model_slip(start, length);
   else for (int a = 0; a < NUM_ANT; a++) lgn_model_dropout(a, start, length);
+
+  // a level step on every antenna at a fixed offset from B's start
+  if ($value$plusargs("step_next=%d", step_next)) begin
+    void'($value$plusargs("step_db=%f", step_db));
+    for (int a = 0; a < NUM_ANT; a++)
+      lgn_model_level_step(a, lgn_model_frame_start(frame_b) + step_next, step_db);
+  end
 
   if (reject_next) begin
     int all_b[$] = '{1, 2, 3, 4};
@@ -457,6 +468,13 @@ task automatic test_dropout();
     foreach (env.board.delivered[d]) acquired |= env.board.delivered[d] == frame_b;
     foreach (env.board.closing_frame[c]) acquired |= env.board.closing_frame[c] == frame_b;
     if (acquired) fail($sformatf("frame %0d acquired from a preamble that the slip cut", frame_b));
+  end
+
+  if (accept_next) begin
+    bit delivered = 0;
+    foreach (env.board.delivered[d]) delivered |= env.board.delivered[d] == frame_b;
+    if (!delivered) fail($sformatf("frame %0d not delivered although its preamble arrived whole",
+                                   frame_b));
   end
 
   // A symbol whose window holds samples from after the slip must not leave as data.
