@@ -419,10 +419,12 @@ bool RxSequencer::stale(const Queued &d) const {
     return !frame_.latest_mark_bad;
   }
 
+  // A frame cut by an overrun keeps its end by count. A flush or a detection
+  // in holdover marks the frame as ended in holdover, which turns the rule off.
   const Frame *last = nullptr;
-  if (frame_.header_good && !frame_.cut)
+  if (frame_.header_good)
     last = &frame_;
-  else if (previous_.header_good && !previous_.cut)
+  else if (previous_.header_good)
     last = &previous_;
   if (!last || last->ended_in_holdover || boundary_off_) return false;
   if (last->timeline_done && last->latest_mark_bad) return false;
