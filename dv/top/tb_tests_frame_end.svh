@@ -1,0 +1,120 @@
+// frame ends, the next preamble and long frames back to back, included in tb_top
+
+// A slip of +slip_len samples (200) starts +slip_before samples before the
+// end of F (A, F, B and C, with +gap samples of noise between F and B). The
+// slip ends before B's preamble, so B's preamble arrives whole, but early
+// against F's end by count. B and C must be delivered whole, and B's header
+// must be the first correct one after the slip.
+task automatic test_frame_end_slip_whole();
+  int size = 1 << log2n;
+  int prefix = guard_len(size, guard_e'(guard));
+  int period = size + prefix;
+  int period_clocks = symbol_clocks_of(log2n, guard);
+  int data_f = log2n >= 10 ? 10 : 16;
+  int lead = 120;
+  int length = 200;
+  int gap = 0;
+  int frame_a, frame_f, frame_b, frame_c;
+  int touched[$];
+  int required[$];
+  longint start, slip_clock;
+  real periods;
+  int header_frames;
+
+  void'($value$plusargs("slip_before=%d", lead));
+  void'($value$plusargs("slip_len=%d", length));
+  void'($value$plusargs("gap=%d", gap));
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
+  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), data_f, 0);
+  if (gap > 0) lgn_model_add_gap(gap);
+  frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 4, 0);
+  frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0);
+  start = lgn_model_frame_end(frame_f) - lead;
+  if (start + length > lgn_model_frame_start(frame_b) + prefix)
+    fail($sformatf("slip from %0d for %0d samples reaches the useful part of the preamble at %0d",
+                   start, length, lgn_model_frame_start(frame_b) + prefix));
+  lgn_model_slip(start, length);
+
+  // F's symbols with samples from after the slip may be erased, and F may lose lock
+  symbols_touched(frame_f, start, length, 1'b1, touched);
+  mark_optional(frame_f, touched);
+  if (touched.size() > 0 && touched[0] > 1) env.board.may_erase[frame_f][touched[0] - 1] = 1'b1;
+  env.board.may_lose_lock[frame_f] = 1'b1;
+
+  start_lock_watch();
+  clock_of_sample(start + length, slip_clock);
+  run_traffic();
+  stop_lock_watch();
+
+  periods = flag_periods_after(slip_clock, period_clocks);
+  header_frames = frames_to_header(start, frame_a, frame_c);
+  $display(
+      "frame end: slip of %0d samples from %0d, %0d before the end of frame %0d, gap %0d, next preamble at %0d, flag %.2f periods after the slip, header %0d frames, events%s, erased symbols%s",
+      length, start, lead, frame_f, gap, lgn_model_frame_start(frame_b), periods, header_frames,
+      event_codes(), erased_list(frame_f));
+
+  foreach (touched[i]) begin
+    bit sent = 0;
+    foreach (env.board.delivered[d]) if (env.board.delivered[d] == frame_f) sent = 1;
+    foreach (env.board.closing_frame[c])
+      if (env.board.closing_frame[c] == frame_f && touched[i] < env.board.closing_sym[c]) sent = 1;
+    if (sent && !was_erased(frame_f, touched[i]))
+      fail($sformatf("frame %0d symbol %0d holds samples from after the slip and was sent as data",
+                     frame_f, touched[i]));
+  end
+  if (periods > 4.0)
+    fail($sformatf("loss of lock flagged %.2f symbol periods after the slip's end", periods));
+  if (header_frames != 1)
+    fail($sformatf("first correct header %0d frames after the slip, expected frame %0d's",
+                   header_frames, frame_b));
+  required = '{frame_a, frame_b, frame_c};
+  check_frames_whole(required);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0, -1);
+endtask
+
+// The dropout run of test_dropout with the signal lost over the end of the
+// next frame's preamble (+place=last with an offset past the last data
+// symbol). Frame B, whose preamble was spoilt, may be refused or erased, but
+// no symbol of it may leave with a good mark and bit errors.
+task automatic test_frame_end_spoilt();
+  int frame_b;
+  int log2n_b, guard_b, cons_b, data_b, count_b, errors_b;
+  bit sent = 0;
+  string line = "";
+  test_dropout();
+  frame_b = env.first_required_frame + 2;
+  foreach (env.board.delivered[d]) sent |= env.board.delivered[d] == frame_b;
+  foreach (env.board.cut_frames[d]) sent |= env.board.cut_frames[d] == frame_b;
+  lgn_model_frame_info(frame_b, log2n_b, guard_b, cons_b, data_b, count_b, errors_b);
+  for (int s = 1; s <= data_b; s++) begin
+    longint bits = 0;
+    longint errors = 0;
+    if (env.board.frame_symbol_bits.exists(frame_b) &&
+        env.board.frame_symbol_bits[frame_b].exists(s))
+      bits = env.board.frame_symbol_bits[frame_b][s];
+    if (env.board.frame_symbol_errors.exists(frame_b) &&
+        env.board.frame_symbol_errors[frame_b].exists(s))
+      errors = env.board.frame_symbol_errors[frame_b][s];
+    line = {line, $sformatf(" %0d:%0d/%0d%s", s, errors, bits, was_erased(frame_b, s) ? "e" : "")};
+    if (errors > 0 && !was_erased(frame_b, s))
+      fail($sformatf("frame %0d symbol %0d left with a good mark and %0d bit errors in %0d bits",
+                     frame_b, s, errors, bits));
+  end
+  $display("frame end: frame %0d with the spoilt preamble %s, bit errors by symbol%s", frame_b,
+           sent ? "delivered" : "not delivered", line);
+endtask
+
+task automatic run_frame_end_test(output bit handled);
+  handled = 1'b1;
+  if (test_name.substr(0, 14) == "frame_end_slip_") test_frame_end_slip_whole();
+  else if (test_name.substr(0, 15) == "frame_end_spoilt") test_frame_end_spoilt();
+  else if (test_name == "b2b_max_256" || test_name == "b2b_max_512" ||
+           test_name == "b2b_max_1024")
+    test_budget(2, 255, STALL_NONE);
+  else handled = 1'b0;
+endtask
