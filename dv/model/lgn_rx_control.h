@@ -164,8 +164,14 @@ class LockInputs {
   }
   // the end record lapsed at the write index E + D
   virtual void record_lapse(long long cycle) { (void)cycle; }
-  // a rejected integer search or cross-correlation, or an early candidate
+  // a rejected integer search or cross-correlation, an early or refused candidate
   virtual void false_alarm(long long cycle) { (void)cycle; }
+  // the acquisition span of a candidate taken, registered in its judgment clock
+  virtual void acquisition_span(long long cycle, uint32_t start, uint32_t end) {
+    (void)cycle;
+    (void)start;
+    (void)end;
+  }
   virtual void datapath_reset(long long cycle) = 0;
 };
 
@@ -187,6 +193,11 @@ class LockView {
     return false;
   }
   virtual bool tail_verdict(long long cycle) const {
+    (void)cycle;
+    return false;
+  }
+  // an input power drop over the candidate's acquisition span, as registered in a clock
+  virtual bool acquisition_spoilt(long long cycle) const {
     (void)cycle;
     return false;
   }

@@ -84,6 +84,14 @@ struct Detection {
   int64_t peak_re = 0;
   int64_t peak_im = 0;
   int64_t clock = 0;
+  // smallest halves level Q of the run's samples
+  int halves_best = 255;
+};
+
+// the halves check of a refined position
+struct HalvesResult {
+  bool known = false;
+  bool whole = false;
 };
 
 // the detector's metric of one sample
@@ -310,6 +318,10 @@ class RxFront {
   // timing refinement around a coarse position
   XcorrResult xcorr(uint32_t position, int log2n, int guard);
 
+  // the halves check of a refined position against the run's best level,
+  // with the ring as it stands
+  HalvesResult halves_check(uint32_t position, int log2n, int guard, int best) const;
+
  private:
   struct PendingTap {
     StoredPair pair;
@@ -333,6 +345,12 @@ class RxFront {
     unsigned __int128 peak = 0;
     int64_t peak_re = 0;
     int64_t peak_im = 0;
+    int run_best = 255;
+    // halves ring of one level per group, and the groups written since the restart
+    std::array<int, 128> ring{};
+    bool ring_written = false;
+    uint32_t ring_first = 0;
+    uint32_t ring_last = 0;
   };
 
   void flush();
@@ -405,6 +423,9 @@ RxFront *front_model();
 // design's request. Each is false when the model has none.
 bool front_integer_result(int slot, int log2n, IntCfoResult &result);
 bool front_xcorr_result(XcorrResult &result);
+
+// the cross-correlation's logarithm, 8 fraction bits
+int log2_level(uint64_t value);
 
 // Observers are called after every clock of the front end model, in clock
 // order and with the stage-probe clock count, reset and clear clocks

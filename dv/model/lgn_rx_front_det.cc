@@ -2,6 +2,8 @@
 
 #include <algorithm>
 
+#include "lgn_waveform.h"
+
 namespace lgn {
 
 namespace {
@@ -208,6 +210,7 @@ void RxFront::detector_sample(const PendingTap &tap) {
 
   // metric after a common scale, counted only once the window is full
   bool above = false;
+  int level = 255;
   {
     int length = bit_length(static_cast<uint64_t>(det_.r1 | det_.r2));
     int shift = length > 17 ? length - 17 : 0;
@@ -219,6 +222,24 @@ void RxFront::detector_sample(const PendingTap &tap) {
     above = e1 != 0 && e2 != 0 &&
             (static_cast<u128>(pr * pr + pi * pi) << 16) >=
                 static_cast<u128>(threshold * threshold) * e1 * e2;
+
+    // halves level, -log2 of |P|^2 / (R1 R2) in steps of 1/16
+    const uint64_t power = static_cast<uint64_t>(pr * pr + pi * pi);
+    if (e1 != 0 && e2 != 0 && power != 0) {
+      const int q = log2_level(e1) + log2_level(e2) - log2_level(power);
+      level = q < 0 ? 0 : std::min(255, q >> 4);
+    }
+  }
+
+  // one level per group of S samples into the ring
+  if (valid) {
+    const uint32_t group_size = static_cast<uint32_t>(std::max(1, n / 32));
+    if (tap.pair.sidx % group_size == 0) {
+      det_.ring[(tap.pair.sidx / group_size) & 127] = level;
+      if (!det_.ring_written) det_.ring_first = tap.pair.sidx;
+      det_.ring_written = true;
+      det_.ring_last = tap.pair.sidx;
+    }
   }
 
   MetricRecord record;
@@ -245,6 +266,7 @@ void RxFront::detector_sample(const PendingTap &tap) {
     int shift = length > 17 ? length - 17 : 0;
     u128 power = (static_cast<u128>((a >> shift) * (a >> shift) + (b >> shift) * (b >> shift)))
                  << (2 * shift);
+    det_.run_best = det_.run ? std::min(det_.run_best, level) : level;
     if (!det_.run) {
       det_.run = true;
       busy_from(metric_clock + 1, true);
@@ -279,10 +301,36 @@ void RxFront::detector_sample(const PendingTap &tap) {
   detection.peak_im = det_.peak_im;
   detection.position = det_.first + (det_.length - used) + ((used - 1) >> 1) - (n - 1) + n / 64;
   detection.frac_cfo = vector_angle(det_.peak_re, det_.peak_im);
+  detection.halves_best = det_.run_best;
   detection.clock = metric_clock + kFifoLatency;
   busy_holds_.push_back({metric_clock, detection.clock - 1});
   in_flight_.push_back({detection, detection.clock});
   detection_log_.push_back(detection);
+}
+
+// The windows ending at e = p + N - 1 and half a guard earlier are read from
+// the ring at their groups. Group starts are compared as sample indices, so
+// the modular difference holds across the wrap.
+HalvesResult RxFront::halves_check(uint32_t position, int log2n, int guard, int best) const {
+  HalvesResult result;
+  const int n = 1 << log2n;
+  const uint32_t group_size = static_cast<uint32_t>(std::max(1, n / 32));
+  const uint32_t end = position + static_cast<uint32_t>(n - 1);
+  const uint32_t early_end = end - static_cast<uint32_t>(guard_len(n, guard) / 2);
+  const uint32_t group = end - end % group_size;
+  const uint32_t early_group = early_end - early_end % group_size;
+  if (log2n != det_.log2n || !det_.ring_written) return result;
+  const int32_t after_first = static_cast<int32_t>(early_group - det_.ring_first);
+  const int32_t before_last = static_cast<int32_t>(det_.ring_last - group);
+  const int32_t behind = static_cast<int32_t>(det_.ring_last - early_group);
+  if (after_first < 0 || before_last < 0 ||
+      behind > static_cast<int32_t>(126 * group_size))
+    return result;
+  result.known = true;
+  const int level = std::min(det_.ring[(group / group_size) & 127],
+                             det_.ring[(early_group / group_size) & 127]);
+  result.whole = level <= best + 24;
+  return result;
 }
 
 bool RxFront::metric_of(uint32_t sidx, MetricRecord &out) const {

@@ -14,16 +14,6 @@ const int kReferenceLength = 64;
 const int kAcceptLevel = 1174;
 const int kEarlyPathLevel = 1430;
 
-int log2_of(uint64_t value) {
-  static const int kFraction[32] = {0,   11,  22,  33,  44,  54,  63,  73,  82,  92,  100,
-                                    109, 118, 126, 134, 142, 150, 157, 165, 172, 179, 186,
-                                    193, 200, 207, 213, 220, 226, 232, 238, 244, 250};
-  int top = 63;
-  while (top > 0 && !((value >> top) & 1)) top--;
-  int mantissa = top >= 5 ? static_cast<int>((value >> (top - 5)) & 31)
-                          : static_cast<int>((value << (5 - top)) & 31);
-  return 256 * top + kFraction[mantissa];
-}
 
 // signs of the first samples of the ideal preamble's useful part
 const std::vector<Sample> &reference(int log2n) {
@@ -58,6 +48,17 @@ const std::vector<Sample> &reference(int log2n) {
 }
 
 }  // namespace
+
+int log2_level(uint64_t value) {
+  static const int kFraction[32] = {0,   11,  22,  33,  44,  54,  63,  73,  82,  92,  100,
+                                    109, 118, 126, 134, 142, 150, 157, 165, 172, 179, 186,
+                                    193, 200, 207, 213, 220, 226, 232, 238, 244, 250};
+  int top = 63;
+  while (top > 0 && !((value >> top) & 1)) top--;
+  int mantissa = top >= 5 ? static_cast<int>((value >> (top - 5)) & 31)
+                          : static_cast<int>((value << (5 - top)) & 31);
+  return 256 * top + kFraction[mantissa];
+}
 
 XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard) {
   int n = 1 << log2n;
@@ -120,16 +121,16 @@ XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard) {
   }
 
   // each candidate scored by the larger of its linear and its sign ratio
-  int sign_offset = 256 * (log2_of(256 * static_cast<uint64_t>(build_.num_ant)) / 256 - 2);
+  int sign_offset = 256 * (log2_level(256 * static_cast<uint64_t>(build_.num_ant)) / 256 - 2);
   std::vector<int> ratio(window);
   int peak = 0;
   for (int j = 0; j < window; j++) {
     int linear = (power[j] == 0 || energy[j] == 0)
                      ? -32768
-                     : log2_of(static_cast<uint64_t>(power[j])) -
-                           log2_of(static_cast<uint64_t>(energy[j]));
+                     : log2_level(static_cast<uint64_t>(power[j])) -
+                           log2_level(static_cast<uint64_t>(energy[j]));
     int by_sign =
-        sign_power[j] == 0 ? -32768 : log2_of(static_cast<uint64_t>(sign_power[j])) - sign_offset;
+        sign_power[j] == 0 ? -32768 : log2_level(static_cast<uint64_t>(sign_power[j])) - sign_offset;
     ratio[j] = std::max(linear, by_sign);
     if (ratio[j] > ratio[peak]) peak = j;
   }
@@ -138,7 +139,7 @@ XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard) {
   int threshold = cfg_.det.xcorr_threshold;
   int first_path = peak;
   for (int j = std::max(0, peak - guard_samples); j < peak; j++) {
-    bool near_peak = threshold == 0 || ratio[j] >= ratio[peak] + log2_of(threshold) - 2048;
+    bool near_peak = threshold == 0 || ratio[j] >= ratio[peak] + log2_level(threshold) - 2048;
     int floor = j >= peak - guard_samples / 2 ? kAcceptLevel : kEarlyPathLevel;
     if (near_peak && ratio[j] >= floor) {
       first_path = j;

@@ -139,6 +139,31 @@ void LockSupervisor::false_alarm(long long cycle) {
   if (!front_driven_) run_until(cycle - 1);
 }
 
+void LockSupervisor::acquisition_span(long long cycle, uint32_t start, uint32_t end) {
+  Strobes &strobes = at(cycle);
+  strobes.span = true;
+  strobes.span_start = start;
+  strobes.span_end = end;
+  if (!front_driven_) run_until(cycle - 1);
+}
+
+// A drop counts for the span when it starts before the span's end, and at or
+// after its start or with its latest pair 64 samples or more into it.
+bool LockSupervisor::spoilt_counts(uint32_t first, uint32_t last) const {
+  return ahead(span_end_, first) > 0 &&
+         (ahead(first, span_start_) >= 0 || ahead(last, span_start_ + 64) >= 0);
+}
+
+// the spoilt flag as registered in a clock
+bool LockSupervisor::acquisition_spoilt(long long cycle) const {
+  bool spoilt = false;
+  for (const auto &change : spoilt_changes_) {
+    if (change.first > cycle) break;
+    spoilt = change.second;
+  }
+  return spoilt;
+}
+
 void LockSupervisor::record_lapse(long long cycle) {
   at(cycle).lapse = true;
   if (!front_driven_) run_until(cycle - 1);
@@ -296,11 +321,31 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   // decision of the strobes of the clock before, unless a clear takes it
   auto raised = strobes_.find(clock - 1);
   auto now = strobes_.find(clock);
+
+  // The span registered at a judgment shows from the next clock, in which
+  // the flag is taken afresh after a candidate passed. In the header state a
+  // drop that holds and counts sets it too.
+  bool spoilt_next = spoilt_;
+  if (raised != strobes_.end() && raised->second.span) {
+    span_start_ = raised->second.span_start;
+    span_end_ = raised->second.span_end;
+  }
+  if (raised != strobes_.end() && raised->second.candidate)
+    spoilt_next = (drop_ && spoilt_counts(drop_start_, newest_pair_)) ||
+                  (kept_valid_ && spoilt_counts(kept_first_, kept_last_));
+  else if (state_ == LOCK_HEADER && drop_ && spoilt_counts(drop_start_, newest_pair_))
+    spoilt_next = true;
+  if (drop_) {
+    if (!drop_before) kept_first_ = drop_start_;
+    kept_valid_ = true;
+    kept_last_ = newest_pair_;
+  }
   const bool raised_header = raised != strobes_.end() && raised->second.header;
   if (now != strobes_.end() && now->second.clear) clear_cycle_ = clock;
   const bool discarded = clock - 1 == clear_cycle_ || clock - 1 == clear_cycle_ + 1;
   if (clock == clear_cycle_) {
     clear_frame();
+    spoilt_next = false;
     if (state_ != LOCK_SEARCHING) change(clock, LOCK_SEARCHING);
   } else if (!discarded) {
     const Strobes strobes = raised == strobes_.end() ? Strobes() : raised->second;
@@ -320,6 +365,11 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
     if (!watch_) dip_flag_ = candidate_flag_ = false;
   }
   if (raised != strobes_.end()) strobes_.erase(raised);
+  if (spoilt_next != spoilt_) {
+    spoilt_changes_.push_back({clock + 1, spoilt_next});
+    while (spoilt_changes_.size() > 16) spoilt_changes_.pop_front();
+  }
+  spoilt_ = spoilt_next;
 
   // Zeros from the last data symbol's period on: every antenna falls below
   // the floor in this clock with the newest pair near the end by count. A
@@ -446,6 +496,10 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   if (candidate && (drop_before || (hit_valid_ && ahead(hit_index_, strobes.coarse) >= 0)))
     power = true;
 
+  // a good header of a spoilt acquisition is refused, with a loss of lock if lock is held
+  const bool refused = header && strobes.good && state == LOCK_HEADER &&
+                       acquisition_spoilt(clock - 1);
+
   // causes of a loss of lock
   int cause = power ? CAUSE_POWER_DROP : 0;
   if (strobes.early || (candidate && strobes.moved)) cause |= CAUSE_SLIP;
@@ -461,7 +515,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
                           (2 * gap_ >= 7LL * period_ || (stopped && 2 * gap_ >= 5LL * period_));
   if (missed_gap) cause |= CAUSE_MISSED_FRAME;
 
-  const bool loss = held && cause != 0;
+  const bool loss = held && (cause != 0 || refused);
 
   // relock
   const bool good_mark = report && !mark.bad && !mark.jump;
@@ -501,7 +555,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
       if (candidate) next = LOCK_HEADER;
       break;
     case LOCK_HEADER:
-      if (header && !strobes.good) {
+      if (header && (!strobes.good || refused)) {
         next = LOCK_SEARCHING;
       } else if (header) {
         next = power_since_candidate_ ? LOCK_HOLDOVER : LOCK_LOCKED;
@@ -595,10 +649,13 @@ void LockSupervisor::reset_all() {
   pair_seen_ = false;
   drop_long_ = false;
   clear_cycle_ = -10;
+  spoilt_ = false;
+  spoilt_changes_.clear();
 }
 
 void LockSupervisor::clear_frame() {
   held_ = false;
+  kept_valid_ = false;
   watch_ = false;
   verdict_ = false;
   tail_bounded_ = false;

@@ -88,6 +88,7 @@ class LockSupervisor : public LockInputs, public LockView {
   void candidate_taken(long long cycle, bool before_end, int symbol_period) override;
   void record_lapse(long long cycle) override;
   void false_alarm(long long cycle) override;
+  void acquisition_span(long long cycle, uint32_t start, uint32_t end) override;
   void header_result(long long cycle, bool good) override;
   void data_job(long long cycle, int symbol) override;
   void frame_end_by_count(long long cycle, uint32_t end_by_count, int log2n) override;
@@ -105,6 +106,7 @@ class LockSupervisor : public LockInputs, public LockView {
   bool detection_ends_frame(uint32_t position) const override;
   bool tail_wait(long long cycle) const override;
   bool tail_verdict(long long cycle) const override;
+  bool acquisition_spoilt(long long cycle) const override;
   bool before_quiet_limit(uint32_t position) const;
   bool lock_held() const { return held_; }
 
@@ -146,6 +148,9 @@ class LockSupervisor : public LockInputs, public LockView {
     bool end_known = false;
     uint32_t end = 0;
     int end_log2n = 8;
+    bool span = false;
+    uint32_t span_start = 0;
+    uint32_t span_end = 0;
   };
 
   Strobes &at(long long cycle);
@@ -214,6 +219,16 @@ class LockSupervisor : public LockInputs, public LockView {
   uint32_t quiet_limit_ = 0;
   bool pair_seen_ = false;
   uint32_t last_pair_ = 0;
+
+  // the latest drop kept, the candidate's acquisition span and the spoilt flag
+  bool kept_valid_ = false;
+  uint32_t kept_first_ = 0;
+  uint32_t kept_last_ = 0;
+  uint32_t span_start_ = 0;
+  uint32_t span_end_ = 0;
+  bool spoilt_ = false;
+  std::deque<std::pair<long long, bool>> spoilt_changes_;
+  bool spoilt_counts(uint32_t first, uint32_t last) const;
 
   // missed-frame watch
   bool watch_ = false;

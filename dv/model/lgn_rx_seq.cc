@@ -360,6 +360,7 @@ void RxSequencer::front_clock(const RxFront &front, long long clock) {
     formed.position = log[front_seen_].position;
     formed.frac_cfo = log[front_seen_].frac_cfo;
     formed.cycle = log[front_seen_].clock;
+    formed.halves_best = log[front_seen_].halves_best;
     forming_.push_back(formed);
   }
   if (armed_) admit(clock + 1);
@@ -375,7 +376,10 @@ void RxSequencer::admit(long long cycle) {
     arrival.position = formed.position;
     arrival.frac_cfo = formed.frac_cfo;
     arrival.dropped = queue_.size() >= kQueueDepth;
-    if (!arrival.dropped) detection(formed.cycle, formed.position, formed.frac_cfo);
+    if (!arrival.dropped) {
+      detection(formed.cycle, formed.position, formed.frac_cfo);
+      queue_.back().halves_best = formed.halves_best;
+    }
     arrivals_model_.push_back(arrival);
   }
   match_arrivals();
@@ -876,9 +880,12 @@ void RxSequencer::integer_result(long long cycle, bool ok) {
 
 void RxSequencer::xcorr_request(long long cycle) { now_ = cycle; }
 
-void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
+void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position, bool halves_known,
+                               bool halves_whole) {
   now_ = cycle;
   if (state_ != CROSS_CORRELATION) return;
+  frame_.halves_known = ok && halves_known;
+  frame_.halves_whole = ok && halves_whole;
   if (!ok) {
     false_alarms++;
     predictions().count(COUNT_FALSE_ALARM, cycle);
@@ -910,7 +917,26 @@ void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
 // the parity of the last frame as it was.
 void RxSequencer::judge(long long cycle, bool early) {
   const bool boundary = good_end_valid_ && !boundary_off_ && !last_good_holdover_;
-  if (early && boundary) {
+  const bool recorded_end = good_end_valid_ && !boundary_off_;
+  const bool slipped = early && boundary && !frame_.halves_whole;
+  const bool refused =
+      recorded_end && frame_.halves_known && !frame_.halves_whole && !slipped;
+  if (refused) {
+    false_alarms++;
+    halves_refused++;
+    predictions().count(COUNT_FALSE_ALARM, cycle);
+    predictions().event(EVENT_FALSE_ALARM, 2, cycle, "sequencer");
+    Strobe rejected;
+    rejected.op = 1;
+    rejected.cycle = cycle;
+    rejected.early = early;
+    strobe(rejected);
+    if (lock_inputs_) lock_inputs_->false_alarm(cycle);
+    set_state(IDLE, cycle + 1);
+    idle_check(cycle + 1);
+    return;
+  }
+  if (slipped) {
     false_alarms++;
     early_rejected++;
     predictions().count(COUNT_FALSE_ALARM, cycle);
@@ -954,6 +980,14 @@ void RxSequencer::judge(long long cycle, bool early) {
 
   // a preamble window that started outside the cyclic prefix is transformed again to seed
   const int32_t offset = static_cast<int32_t>(frame_.refined - frame_.coarse);
+  if (lock_inputs_) {
+    const uint32_t backoff = static_cast<uint32_t>(frame_.g / 8);
+    const uint32_t start =
+        offset >= 0 && offset <= frame_.g ? frame_.coarse : frame_.refined - backoff;
+    const uint32_t end = frame_.refined + static_cast<uint32_t>(2 * (frame_.n + frame_.g)) -
+                         static_cast<uint32_t>(frame_.g) - backoff;
+    lock_inputs_->acquisition_span(cycle, start, end);
+  }
   set_state(offset >= 0 && offset <= frame_.g ? SIGNALING_JOB : SEED_JOB, cycle);
 }
 
@@ -1001,6 +1035,19 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   settle_moves(cycle);
   if (state_ != HEADER) return;
   if (lock_inputs_) lock_inputs_->header_result(cycle, good);
+
+  // a good header of an acquisition that an input power drop spoilt is refused
+  if (good && lock_view_ && lock_view_->acquisition_spoilt(cycle)) {
+    false_alarms++;
+    headers_refused++;
+    predictions().count(COUNT_FALSE_ALARM, cycle);
+    predictions().event(EVENT_FALSE_ALARM, 3, cycle, "sequencer");
+    strobe(Strobe{1, cycle});
+    if (lock_inputs_) lock_inputs_->false_alarm(cycle);
+    set_state(IDLE, cycle + 1);
+    idle_check(cycle + 1);
+    return;
+  }
   if (!good || num_data < 1) {
     set_state(IDLE, cycle + 1);
     idle_check(cycle + 1);
@@ -1480,6 +1527,7 @@ void RxSequencer::finish() {
 
 long long RxSequencer::mismatches() const {
   return searches.mismatches + entries.mismatches + integers.mismatches + xcorrs.mismatches +
+         halves_checks.mismatches +
          detections.mismatches + moves.mismatches + gains.mismatches +
          strobes.mismatches + headers.mismatches + jobs.mismatches +
          descriptors.mismatches + passes.mismatches + estimates.mismatches + closes.mismatches;
@@ -1491,6 +1539,7 @@ void RxSequencer::summary(FILE *file) const {
       {"detections entering the queue", &entries},
       {"integer CFO results", &integers},
       {"cross-correlation results", &xcorrs},
+      {"halves checks", &halves_checks},
       {"detections taken", &detections},
       {"window moves", &moves},     {"gain updates against the AGC gate", &gains},
       {"strobes", &strobes},        {"header results", &headers},
@@ -1506,9 +1555,10 @@ void RxSequencer::summary(FILE *file) const {
                "model sequencer: %lld stale detections, %lld false alarms, %lld cuts, %lld "
                "window moves, %lld holdover endings, %lld forced detections, %lld early "
                "candidates rejected, %lld symbols erased by the successor or tail check, %lld "
-               "end records lapsed\n",
+               "end records lapsed, %lld candidates refused by the halves check, %lld good "
+               "headers refused after a drop\n",
                stale_dropped, false_alarms, cuts, window_moves, holdover_endings, forced_taken,
-               early_rejected, extra_erasures, record_lapses);
+               early_rejected, extra_erasures, record_lapses, halves_refused, headers_refused);
 }
 
 void RxSequencer::probe(const lgn_stage::Event &e) {
@@ -1570,6 +1620,12 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
     }
     case XCORR: {
       if (field("op") == 0) {
+        if (front_driven_ && state_ == CROSS_CORRELATION) {
+          char best[120];
+          std::snprintf(best, sizeof(best), "cross-correlation request halves_best %lld, model %d",
+                        static_cast<long long>(field("halves_best")), candidate_.halves_best);
+          halves_checks.check(field("halves_best") == candidate_.halves_best, cycle, best);
+        }
         xcorr_request(cycle);
         break;
       }
@@ -1588,7 +1644,21 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
                     position, formed ? "" : "(none)", model.ok, model.position);
       // the position of a rejected candidate is not specified
       xcorrs.check(formed && model.ok == ok && (!ok || model.position == position), cycle, text);
-      xcorr_result(cycle, formed ? model.ok : ok, formed ? model.position : position);
+
+      // halves check of the model's refined position against the candidate's run
+      HalvesResult halves;
+      if (formed && model.ok && front_model())
+        halves = front_model()->halves_check(model.position, frame_.ctx.log2n, frame_.ctx.guard,
+                                             candidate_.halves_best);
+      const bool known = field("halves_known") != 0;
+      const bool whole = field("halves_whole") != 0;
+      std::snprintf(text, sizeof(text),
+                    "halves check at %u (best %d): known %d whole %d, model %d %d", position,
+                    candidate_.halves_best, known, whole, halves.known, halves.whole);
+      halves_checks.check(!formed || (halves.known == known && halves.whole == whole), cycle,
+                          text);
+      xcorr_result(cycle, formed ? model.ok : ok, formed ? model.position : position,
+                   formed ? halves.known : known, formed ? halves.whole : whole);
       break;
     }
     case JOB: {

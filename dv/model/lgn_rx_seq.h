@@ -81,7 +81,8 @@ class RxSequencer {
   void detection(long long cycle, uint32_t position, int frac_cfo);
   void integer_result(long long cycle, bool ok);
   void xcorr_request(long long cycle);
-  void xcorr_result(long long cycle, bool ok, uint32_t position);
+  void xcorr_result(long long cycle, bool ok, uint32_t position, bool halves_known = false,
+                    bool halves_whole = false);
 
   // Detections formed by the front end model, after each of its clocks. They
   // enter the queue in the clock the detector document gives, and the
@@ -161,6 +162,7 @@ class RxSequencer {
   SeqCount entries;
   SeqCount integers;
   SeqCount xcorrs;
+  SeqCount halves_checks;
   SeqCount detections;
   SeqCount moves;
   SeqCount gains;
@@ -180,6 +182,8 @@ class RxSequencer {
   long long holdover_endings = 0;
   long long forced_taken = 0;
   long long early_rejected = 0;
+  long long halves_refused = 0;
+  long long headers_refused = 0;
   long long extra_erasures = 0;
   long long record_lapses = 0;
 
@@ -201,6 +205,7 @@ class RxSequencer {
     uint32_t position = 0;
     int frac_cfo = 0;
     long long cycle = 0;
+    int halves_best = 255;
   };
 
   // a detection arriving at the queue, entered or dropped at a full queue
@@ -246,6 +251,8 @@ class RxSequencer {
     int next_sym = 1;
     int last_transformed = 0;
     bool header_good = false;
+    bool halves_known = false;
+    bool halves_whole = false;
     bool cut = false;
     int end_status = 0;
     bool timeline_done = false;

@@ -255,11 +255,12 @@ module lgn_stage_probe
       end
       if (xcorr_req_valid && xcorr_req_ready) begin
         xcorr_log2n_q = int'(xcorr_req.ctx.log2n);
-        put(STAGE_XCORR, cycle, 0, xcorr_req.position, xcorr_req.ctx.log2n);
+        put(STAGE_XCORR, cycle, 0, xcorr_req.position, xcorr_req.ctx.log2n, 0, 0, 0, 0,
+            xcorr_req.halves_best);
       end
       if (xcorr_rsp_valid) begin
         put(STAGE_XCORR, cycle, 1, xcorr_rsp.position, xcorr_log2n_q, xcorr_rsp.ok, $signed(
-            xcorr_rsp.offset));
+            xcorr_rsp.offset), xcorr_rsp.halves_known, xcorr_rsp.halves_whole);
       end
 
       // fft and symbol buffer
