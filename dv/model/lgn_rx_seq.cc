@@ -447,7 +447,8 @@ bool RxSequencer::holdover_candidate(const Queued &) const {
   return state_ == DATA_JOBS && holdover() && frame_.latest_mark_bad;
 }
 
-void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_cfo) {
+void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_cfo,
+                                  int halves_best) {
   now_ = cycle;
   predictions().count(COUNT_DETECT, cycle);
   // A test that forces the queue's output gives the detection itself, which
@@ -458,6 +459,7 @@ void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_c
     head.position = position;
     head.frac_cfo = frac_cfo;
     head.cycle = cycle;
+    head.halves_best = halves_best;
     if (!queue_.empty()) {
       leave_queue(queue_.front(), cycle);
       queue_.pop_front();
@@ -472,9 +474,13 @@ void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_c
     head = queue_.front();
     queue_.pop_front();
     leave_queue(head, cycle);
-    detections.check(head.position == position && head.frac_cfo == frac_cfo, cycle,
-                     "detection " + std::to_string(position) + " taken, model " +
-                         std::to_string(head.position));
+    detections.check(head.position == position && head.frac_cfo == frac_cfo &&
+                         (!front_driven_ || head.halves_best == halves_best),
+                     cycle,
+                     "detection " + std::to_string(position) + " halves_best " +
+                         std::to_string(halves_best) + " taken, model " +
+                         std::to_string(head.position) + " halves_best " +
+                         std::to_string(head.halves_best));
   }
 
   if (stale(head)) {
@@ -1591,7 +1597,7 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
       } else if (op == 0) {
         detection(cycle, position, frac);
       }
-      if (op == 2) detection_taken(cycle, position, frac);
+      if (op == 2) detection_taken(cycle, position, frac, static_cast<int>(field("halves_best")));
       break;
     }
     case INT_CFO: {

@@ -108,7 +108,7 @@ class RxSequencer {
   void closing_beat(long long cycle, int end_status);
 
   // the design's decisions, each compared with the model's next one
-  void detection_taken(long long cycle, uint32_t position, int frac_cfo);
+  void detection_taken(long long cycle, uint32_t position, int frac_cfo, int halves_best = 255);
   void job_accepted(long long cycle, const FftJob &job);
   void descriptor_written(long long cycle, int slot, const SlotDescriptor &desc);
   void pass_accepted(long long cycle, const SeqPass &pass);

@@ -23,7 +23,7 @@ const StreamInfo kStreams[NUM_STREAMS] = {
     {"gain", {"ant", "code", "sidx"}},
     {"pair", {"sidx", "re0", "im0", "tag0", "re1", "im1", "tag1"}},
     {"plateau", {"start", "length", "used", "peak_re", "peak_im"}},
-    {"detect", {"op", "position", "frac_cfo"}},
+    {"detect", {"op", "position", "frac_cfo", "halves_best"}},
     {"int_cfo", {"slot", "log2n", "ok", "offset"}},
     {"xcorr", {"op", "position", "log2n", "ok", "offset", "halves_known", "halves_whole",
                "halves_best"}},

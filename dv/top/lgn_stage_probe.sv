@@ -243,7 +243,7 @@ module lgn_stage_probe
       // acquisition
       if (int'(search_log2n) != last_search) put(STAGE_SEARCH, cycle, search_log2n, last_sidx);
       if (det_valid && det_ready) begin
-        put(STAGE_DETECT, cycle, DETECT_POP, det.position, $signed(det.frac_cfo));
+        put(STAGE_DETECT, cycle, DETECT_POP, det.position, $signed(det.frac_cfo), det.halves_best);
       end
       if (search_req_valid && search_req_ready) begin
         search_slot_q  = int'(search_slot);
