@@ -157,6 +157,7 @@ void RxSequencer::hardware_reset(long long cycle) {
   next_slot_ = 0;
   final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
+  claim_ = Claim();
   pass_queue_.clear();
   descriptors_expected_.clear();
   estimates_expected_.clear();
@@ -575,6 +576,7 @@ void RxSequencer::settle_moves(long long now) {
       due = last_pair_ != issue_pair || last_pair_cycle_ + 1 <= decide;
     const Slot &turn = slots_[next_slot_];
     if (due && turn.state == SLOT_FREE && turn.free_from <= decide) return;
+    if (due && early_allowed(next_slot_, next.sym)) return;
     const int step = moves_.front().step;
     moves_.clear();
     move_applied_ = decide + 1;
@@ -647,14 +649,24 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
   if (!pairs_seen_ || distance(last_pair_, expected.start + static_cast<uint32_t>(n) + 1) < 0)
     fault = "job " + job_text(job) + " accepted before its samples were presented";
   const int slot = next_slot_;
-  if ((job.slot & 3) != slot)
+  const bool slot_free = slots_[slot].state == SLOT_FREE && slots_[slot].free_from <= cycle;
+  const bool early = !slot_free && expected.kind == KIND_DATA && early_allowed(slot, expected.sym);
+  if (claim_.valid)
+    fault = "job " + job_text(job) + " accepted while the claim of slot " +
+            std::to_string(claim_.slot) + " is pending";
+  else if ((job.slot & 3) != slot)
     fault = "job in slot " + std::to_string(job.slot) + ", model's slot in turn " +
             std::to_string(slot);
-  else if (slots_[slot].state != SLOT_FREE || slots_[slot].free_from > cycle - 1)
+  else if (!slot_free && !early)
     fault = "job in slot " + std::to_string(slot) + " before the slot counts as free" +
             (slots_[slot].state == SLOT_FREE
                  ? " (from clock " + std::to_string(slots_[slot].free_from) + ")"
-                 : "");
+                 : "") +
+            ", and not allowed early";
+  else if (slot_free && !early && slots_[slot].free_from > cycle - 1 &&
+           !(expected.kind == KIND_DATA && expected.sym < frame_.ctx.num_data))
+    fault = "job in slot " + std::to_string(slot) + " before the slot counts as free (from clock " +
+            std::to_string(slots_[slot].free_from) + ")";
   if (expected.kind == KIND_SIGNALING && cycle < seed_done_ + 3)
     fault = "signaling job accepted before its wait could decide after the seed job's completion";
   if (expected.kind == KIND_PREAMBLE && state_ == PREAMBLE_JOB) {
@@ -669,23 +681,33 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
     fault = "data job whose window ends after the detection that ends the frame";
   jobs.check(fault.empty(), cycle, fault);
 
-  // allocation and descriptor
+  // allocation and descriptor, or a claim on the slot for an early job
   expected.slot = slot;
   next_slot_ = (slot + 1) & 3;
-  Slot &s = slots_[slot];
-  s = Slot();
-  s.state = SLOT_BUSY;
-  s.frame = frame_.index;
-  SlotDescriptor &d = s.desc;
+  SlotDescriptor d;
   d.kind = expected.kind;
   d.sym = expected.sym;
   d.pilot_phase = expected.sym % 4;
   d.shift = expected.shift;
   d.ctx = expected.ctx;
-  descriptors_expected_.push_back({slot, d});
   outstanding_++;
   for (const auto &listener : job_listeners_) listener(cycle, expected);
-  for (const auto &listener : descriptor_listeners_) listener(cycle, slot, d);
+  if (early) {
+    early_jobs++;
+    claim_.valid = true;
+    claim_.slot = slot;
+    claim_.sym = expected.sym;
+    claim_.frame = frame_.index;
+    claim_.desc = d;
+  } else {
+    Slot &s = slots_[slot];
+    s = Slot();
+    s.state = SLOT_BUSY;
+    s.frame = frame_.index;
+    s.desc = d;
+    descriptors_expected_.push_back({slot, d});
+    for (const auto &listener : descriptor_listeners_) listener(cycle, slot, d);
+  }
 
   switch (expected.kind) {
     case KIND_PREAMBLE:
@@ -711,7 +733,7 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
       symbol.slot = slot;
       symbol.sym = expected.sym;
       symbol.frame = frame_.index;
-      pass_queue_.push_back(symbol);
+      if (!early) pass_queue_.push_back(symbol);
       frame_.last_transformed = expected.sym;
       frame_.next_sym++;
       move_earliest_ = cycle + 2;
@@ -724,6 +746,10 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
       break;
     }
   }
+
+  // a slot freed in this clock is claimed in the next, when it counts as free
+  if (claim_.valid && slots_[claim_.slot].state == SLOT_FREE)
+    take_claim(slots_[claim_.slot].free_from);
 }
 
 void RxSequencer::descriptor_written(long long cycle, int slot, const SlotDescriptor &desc) {
@@ -779,9 +805,10 @@ void RxSequencer::check_cut_due(long long cycle) {
     cut_frame(cycle, next.sym, END_LOST_LOCK);
     return;
   }
+  // with an FFT job still outstanding the frame is cut at the last job issued
   const bool due = pairs_seen_ && distance(last_pair_, next.start + n + 1) >= 0;
   if (due && distance(last_pair_, next.start + depth_ - kMargin) >= 0)
-    cut_frame(cycle, next.sym, END_CUT_OVERRUN);
+    cut_frame(cycle, outstanding_ > 0 && next.sym > 1 ? next.sym - 1 : next.sym, END_CUT_OVERRUN);
 }
 
 void RxSequencer::overrun(long long cycle) {
@@ -839,6 +866,10 @@ void RxSequencer::try_close(long long cycle) {
   if (!close_pending_) return;
   for (const Symbol &s : pass_queue_)
     if (s.frame == close_frame_) return;
+  if (claim_.valid && claim_.frame == close_frame_) {
+    const Frame *f = frame_by(claim_.frame);
+    if (!f || claim_.sym <= f->last_transformed) return;
+  }
   close_pending_ = false;
   const Frame *f = frame_.index == close_frame_ ? &frame_ : &previous_;
   if (f->handed > 0) closes_expected_.push_back(close_status_);
@@ -1308,6 +1339,47 @@ void RxSequencer::pass_done(long long cycle, int slot) {
 void RxSequencer::free_slot(int slot, long long from) {
   slots_[slot & 3].state = SLOT_FREE;
   slots_[slot & 3].free_from = from;
+  if (claim_.valid && claim_.slot == (slot & 3)) take_claim(from);
+}
+
+// A data job other than the frame's last may be accepted before its slot is
+// free when that slot belongs to the head of the pass queue, whose first pass
+// has been decided, and no FFT job is outstanding. The model sees a pass when
+// the pipeline accepts it, so a head whose first pass was decided and not yet
+// accepted is not recognised here.
+bool RxSequencer::early_allowed(int slot, int sym) const {
+  if (claim_.valid || outstanding_ != 0 || state_ != DATA_JOBS || sym >= frame_.ctx.num_data)
+    return false;
+  // a slot freed by its final pass counts as free only from the clock after
+  const Slot &s = slots_[slot & 3];
+  if (s.state == SLOT_FREEING || (s.state == SLOT_FREE && s.free_from > now_)) return true;
+  return s.state == SLOT_BUSY && !pass_queue_.empty() && pass_queue_.front().slot == (slot & 3) &&
+         pass_queue_.front().passes_issued > 0;
+}
+
+// The claim is taken in the first clock in which the slot counts as free:
+// the slot is held, the descriptor written and the symbol queued. A symbol
+// at or past a cut is freed without a pass once transformed and reported.
+void RxSequencer::take_claim(long long cycle) {
+  const Claim claim = claim_;
+  claim_ = Claim();
+  Slot &s = slots_[claim.slot];
+  s = Slot();
+  s.state = SLOT_BUSY;
+  s.frame = claim.frame;
+  s.desc = claim.desc;
+  descriptors_expected_.push_back({claim.slot, claim.desc});
+  for (const auto &listener : descriptor_listeners_) listener(cycle, claim.slot, claim.desc);
+  const Frame *f = frame_by(claim.frame);
+  if (f && f->cut && claim.sym > f->last_transformed) {
+    s.cut = true;
+    return;
+  }
+  Symbol symbol;
+  symbol.slot = claim.slot;
+  symbol.sym = claim.sym;
+  symbol.frame = claim.frame;
+  pass_queue_.push_back(symbol);
 }
 
 // A symbol at or past a cut is freed once its FFT is done and its report is
@@ -1357,6 +1429,7 @@ void RxSequencer::clear(long long cycle) {
   next_slot_ = 0;
   final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
+  claim_ = Claim();
   pass_queue_.clear();
   close_pending_ = false;
   if (frame_.index >= 0) {
@@ -1562,9 +1635,10 @@ void RxSequencer::summary(FILE *file) const {
                "window moves, %lld holdover endings, %lld forced detections, %lld early "
                "candidates rejected, %lld symbols erased by the successor or tail check, %lld "
                "end records lapsed, %lld candidates refused by the halves check, %lld good "
-               "headers refused after a drop\n",
+               "headers refused after a drop, %lld data jobs taken early\n",
                stale_dropped, false_alarms, cuts, window_moves, holdover_endings, forced_taken,
-               early_rejected, extra_erasures, record_lapses, halves_refused, headers_refused);
+               early_rejected, extra_erasures, record_lapses, halves_refused, headers_refused,
+               early_jobs);
 }
 
 void RxSequencer::probe(const lgn_stage::Event &e) {

@@ -186,6 +186,7 @@ class RxSequencer {
   long long headers_refused = 0;
   long long extra_erasures = 0;
   long long record_lapses = 0;
+  long long early_jobs = 0;
 
  private:
   enum State {
@@ -328,6 +329,8 @@ class RxSequencer {
   void check_cut_due(long long cycle);
   void try_close(long long cycle);
   void free_slot(int slot, long long from);
+  bool early_allowed(int slot, int sym) const;
+  void take_claim(long long cycle);
   void free_cut(int slot, long long cycle);
   void idle_check(long long cycle);
   bool idle() const;
@@ -420,6 +423,16 @@ class RxSequencer {
   long long final_done_ = -10;
 
   Slot slots_[4];
+
+  // an early data job waiting for its slot
+  struct Claim {
+    bool valid = false;
+    int slot = 0;
+    int sym = 0;
+    long long frame = -1;
+    SlotDescriptor desc;
+  };
+  Claim claim_;
   std::deque<Symbol> pass_queue_;
   std::deque<std::pair<int, SlotDescriptor>> descriptors_expected_;
   std::deque<SeqEstimate> estimates_expected_;
