@@ -152,6 +152,11 @@ void RxFront::take_pair(const StoredPair &pair) {
   detector_pair(pair);
 }
 
+bool RxFront::overwritten(uint32_t sidx) const {
+  size_t slot = sidx % ring_.size();
+  return ring_valid_[slot] && static_cast<int32_t>(ring_[slot].sidx - sidx) > 0;
+}
+
 bool RxFront::stored(uint32_t sidx, StoredPair &out) const {
   size_t slot = sidx % ring_.size();
   if (!ring_valid_[slot] || ring_[slot].sidx != sidx) return false;

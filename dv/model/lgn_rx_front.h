@@ -92,6 +92,7 @@ struct Detection {
 struct HalvesResult {
   bool known = false;
   bool whole = false;
+  int level = 255;
 };
 
 // the detector's metric of one sample
@@ -275,6 +276,8 @@ class RxFront {
   const StoredPair &pair() const { return pair_; }
   uint32_t pairs_taken() const { return next_sidx_; }
   bool stored(uint32_t sidx, StoredPair &out) const;
+  // a later pair has taken the buffer place of this one
+  bool overwritten(uint32_t sidx) const;
 
   // detector
   // busy of the detector in the clock the next call runs, whose stage-probe

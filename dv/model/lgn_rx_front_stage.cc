@@ -306,6 +306,12 @@ void FrontStageCheck::handle(const Event &event) {
                     "fft input antenna %d sample %u: model %s %d %d, design %lld %lld", ant, sidx,
                     found && block_law_valid_[ant] ? "" : "(none)", model_re, model_im,
                     static_cast<long long>(event[6]), static_cast<long long>(event[7]));
+      // A held early job can read a window that was overwritten meanwhile; the
+      // sample buffer reports the overrun and the frame is cut at that job.
+      if (!found && front_.overwritten(sidx)) {
+        overwritten_reads++;
+        break;
+      }
       derotated.check(found && block_law_valid_[ant] && model_re == event[6] && model_im == event[7],
                       "fft_in", event.cycle, text);
       break;
@@ -342,6 +348,7 @@ void FrontStageCheck::handle(const Event &event) {
                       "xcorr at %u: model ok %d offset %d peak %d, design ok %lld offset %lld",
                       xcorr_request_, xcorr_model_.ok, xcorr_model_.offset, xcorr_model_.peak,
                       static_cast<long long>(event[3]), static_cast<long long>(event[4]));
+        std::printf("front stage: cycle %lld %s\n", static_cast<long long>(event.cycle), text);
         // the offset of a rejected candidate is not specified
         xcorr.check(xcorr_model_.ok == (event[3] != 0) &&
                         (!xcorr_model_.ok || xcorr_model_.offset == event[4]),
@@ -457,6 +464,8 @@ void FrontStageCheck::print() const {
   for (const auto &row : rows)
     std::printf("front stage: %s %lld compared, %lld mismatches\n", row.name, row.count->compared,
                 row.count->mismatches);
+  std::printf("front stage: %lld burst reads of overwritten pairs not compared\n",
+              overwritten_reads);
   std::printf("front stage: pairs reach the buffer %lld clocks after the model's pairing, "
               "detections reach the FIFO %lld clocks after the model's\n",
               static_cast<long long>(pair_delay_), static_cast<long long>(detect_delay_));

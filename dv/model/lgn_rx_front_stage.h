@@ -86,6 +86,8 @@ class FrontStageCheck {
   FrontStageCount nco;
   FrontStageCount rotator;
   FrontStageCount derotated;
+  // burst reads of pairs already overwritten, whose values the specification leaves open
+  long long overwritten_reads = 0;
 
  private:
   struct Report {
