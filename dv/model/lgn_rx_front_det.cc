@@ -319,6 +319,8 @@ HalvesResult RxFront::halves_check(uint32_t position, int log2n, int guard, int 
   const uint32_t early_end = end - static_cast<uint32_t>(guard_len(n, guard) / 2);
   const uint32_t group = end - end % group_size;
   const uint32_t early_group = early_end - early_end % group_size;
+  result.level = std::min(det_.ring[(group / group_size) & 127],
+                          det_.ring[(early_group / group_size) & 127]);
   if (log2n != det_.log2n || !det_.ring_written) return result;
   const int32_t after_first = static_cast<int32_t>(early_group - det_.ring_first);
   const int32_t before_last = static_cast<int32_t>(det_.ring_last - group);
@@ -327,9 +329,7 @@ HalvesResult RxFront::halves_check(uint32_t position, int log2n, int guard, int 
       behind > static_cast<int32_t>(126 * group_size))
     return result;
   result.known = true;
-  const int level = std::min(det_.ring[(group / group_size) & 127],
-                             det_.ring[(early_group / group_size) & 127]);
-  result.whole = level <= best + 24;
+  result.whole = result.level <= best + 24;
   return result;
 }
 

@@ -167,6 +167,7 @@ void RxSequencer::hardware_reset(long long cycle) {
   probe_lock_state_ = LOCK_SEARCHING;
   good_end_valid_ = false;
   boundary_off_ = false;
+  recorded_known_ = false;
   last_good_index_ = -1;
   last_good_holdover_ = false;
   last_good_mark_bad_ = false;
@@ -918,11 +919,12 @@ void RxSequencer::integer_result(long long cycle, bool ok) {
 void RxSequencer::xcorr_request(long long cycle) { now_ = cycle; }
 
 void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position, bool halves_known,
-                               bool halves_whole) {
+                               bool halves_whole, int halves_level) {
   now_ = cycle;
   if (state_ != CROSS_CORRELATION) return;
   frame_.halves_known = ok && halves_known;
   frame_.halves_whole = ok && halves_whole;
+  frame_.halves_level = ok ? halves_level : 255;
   if (!ok) {
     false_alarms++;
     predictions().count(COUNT_FALSE_ALARM, cycle);
@@ -955,7 +957,10 @@ void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position, bool
 void RxSequencer::judge(long long cycle, bool early) {
   const bool boundary = good_end_valid_ && !boundary_off_ && !last_good_holdover_;
   const bool recorded_end = good_end_valid_ && !boundary_off_;
-  const bool slipped = early && boundary && !frame_.halves_whole;
+  // an early candidate's halves must match as well as those of the frame that recorded the end
+  const bool early_whole = frame_.halves_whole && recorded_known_ &&
+                           frame_.halves_level <= recorded_level_ + 4;
+  const bool slipped = early && boundary && !early_whole;
   const bool refused =
       recorded_end && frame_.halves_known && !frame_.halves_whole && !slipped;
   if (refused) {
@@ -1091,6 +1096,8 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
     return;
   }
   frame_.header_good = true;
+  recorded_known_ = frame_.halves_known;
+  recorded_level_ = frame_.halves_level;
   frame_.ctx.constellation = constellation;
   frame_.ctx.num_data = num_data;
   frame_.next_sym = 1;
@@ -1413,6 +1420,7 @@ void RxSequencer::clear(long long cycle) {
   step_armed_ = false;
   good_end_valid_ = false;
   boundary_off_ = false;
+  recorded_known_ = false;
   mark_wait_ = false;
   held_ = false;
   decoded_.clear();
@@ -1732,13 +1740,17 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
                                              candidate_.halves_best);
       const bool known = field("halves_known") != 0;
       const bool whole = field("halves_whole") != 0;
+      const int level = static_cast<int>(field("halves_level"));
       std::snprintf(text, sizeof(text),
-                    "halves check at %u (best %d): known %d whole %d, model %d %d", position,
-                    candidate_.halves_best, known, whole, halves.known, halves.whole);
-      halves_checks.check(!formed || (halves.known == known && halves.whole == whole), cycle,
-                          text);
+                    "halves check at %u (best %d): known %d whole %d level %d, model %d %d %d",
+                    position, candidate_.halves_best, known, whole, level, halves.known,
+                    halves.whole, halves.level);
+      halves_checks.check(!formed || (halves.known == known && halves.whole == whole &&
+                                      (!known || halves.level == level)),
+                          cycle, text);
       xcorr_result(cycle, formed ? model.ok : ok, formed ? model.position : position,
-                   formed ? halves.known : known, formed ? halves.whole : whole);
+                   formed ? halves.known : known, formed ? halves.whole : whole,
+                   formed ? halves.level : level);
       break;
     }
     case JOB: {

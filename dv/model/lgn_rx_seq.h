@@ -82,7 +82,7 @@ class RxSequencer {
   void integer_result(long long cycle, bool ok);
   void xcorr_request(long long cycle);
   void xcorr_result(long long cycle, bool ok, uint32_t position, bool halves_known = false,
-                    bool halves_whole = false);
+                    bool halves_whole = false, int halves_level = 255);
 
   // Detections formed by the front end model, after each of its clocks. They
   // enter the queue in the clock the detector document gives, and the
@@ -254,6 +254,7 @@ class RxSequencer {
     bool header_good = false;
     bool halves_known = false;
     bool halves_whole = false;
+    int halves_level = 255;
     bool cut = false;
     int end_status = 0;
     bool timeline_done = false;
@@ -385,6 +386,9 @@ class RxSequencer {
   bool parity_ = false;
   long long frames_ = 0;
   uint32_t last_pair_ = 0;
+  // halves level of the frame that recorded the end, for early candidates
+  bool recorded_known_ = false;
+  int recorded_level_ = 255;
   bool good_end_valid_ = false;
   uint32_t good_end_ = 0;
   bool boundary_off_ = false;

@@ -26,7 +26,7 @@ const StreamInfo kStreams[NUM_STREAMS] = {
     {"detect", {"op", "position", "frac_cfo", "halves_best"}},
     {"int_cfo", {"slot", "log2n", "ok", "offset"}},
     {"xcorr", {"op", "position", "log2n", "ok", "offset", "halves_known", "halves_whole",
-               "halves_best"}},
+               "halves_best", "halves_level"}},
     {"nco", {"sidx", "ant", "dest", "phase", "freq", "anchor_sidx", "anchor_phase"}},
     {"freq", {"op", "freq", "anchor_sidx", "anchor_phase", "delta", "error"}},
     {"fft_in",

@@ -260,7 +260,8 @@ module lgn_stage_probe
       end
       if (xcorr_rsp_valid) begin
         put(STAGE_XCORR, cycle, 1, xcorr_rsp.position, xcorr_log2n_q, xcorr_rsp.ok, $signed(
-            xcorr_rsp.offset), xcorr_rsp.halves_known, xcorr_rsp.halves_whole);
+            xcorr_rsp.offset), xcorr_rsp.halves_known, xcorr_rsp.halves_whole, 0,
+            xcorr_rsp.halves_level);
       end
 
       // fft and symbol buffer
