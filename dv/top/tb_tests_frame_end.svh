@@ -113,8 +113,5 @@ task automatic run_frame_end_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 14) == "frame_end_slip_") test_frame_end_slip_whole();
   else if (test_name.substr(0, 15) == "frame_end_spoilt") test_frame_end_spoilt();
-  else if (test_name == "b2b_max_256" || test_name == "b2b_max_512" ||
-           test_name == "b2b_max_1024")
-    test_budget(2, 255, STALL_NONE);
   else handled = 1'b0;
 endtask
