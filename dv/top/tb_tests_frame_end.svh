@@ -25,6 +25,7 @@ task automatic test_frame_end_slip_whole();
   void'($value$plusargs("slip_len=%d", length));
   void'($value$plusargs("gap=%d", gap));
   env.monitor.stall_per_mille = 0;
+  if (log2n != 8) acq_set_detector(log2n);
 
   add_lead_in();
   frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
