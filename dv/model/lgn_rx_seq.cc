@@ -157,6 +157,7 @@ void RxSequencer::hardware_reset(long long cycle) {
   next_slot_ = 0;
   final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
+  claim_ = Claim();
   pass_queue_.clear();
   descriptors_expected_.clear();
   estimates_expected_.clear();
@@ -166,6 +167,7 @@ void RxSequencer::hardware_reset(long long cycle) {
   probe_lock_state_ = LOCK_SEARCHING;
   good_end_valid_ = false;
   boundary_off_ = false;
+  recorded_known_ = false;
   last_good_index_ = -1;
   last_good_holdover_ = false;
   last_good_mark_bad_ = false;
@@ -360,6 +362,7 @@ void RxSequencer::front_clock(const RxFront &front, long long clock) {
     formed.position = log[front_seen_].position;
     formed.frac_cfo = log[front_seen_].frac_cfo;
     formed.cycle = log[front_seen_].clock;
+    formed.halves_best = log[front_seen_].halves_best;
     forming_.push_back(formed);
   }
   if (armed_) admit(clock + 1);
@@ -375,7 +378,10 @@ void RxSequencer::admit(long long cycle) {
     arrival.position = formed.position;
     arrival.frac_cfo = formed.frac_cfo;
     arrival.dropped = queue_.size() >= kQueueDepth;
-    if (!arrival.dropped) detection(formed.cycle, formed.position, formed.frac_cfo);
+    if (!arrival.dropped) {
+      detection(formed.cycle, formed.position, formed.frac_cfo);
+      queue_.back().halves_best = formed.halves_best;
+    }
     arrivals_model_.push_back(arrival);
   }
   match_arrivals();
@@ -419,10 +425,12 @@ bool RxSequencer::stale(const Queued &d) const {
     return !frame_.latest_mark_bad;
   }
 
+  // A frame cut by an overrun keeps its end by count. A flush or a detection
+  // in holdover marks the frame as ended in holdover, which turns the rule off.
   const Frame *last = nullptr;
-  if (frame_.header_good && !frame_.cut)
+  if (frame_.header_good)
     last = &frame_;
-  else if (previous_.header_good && !previous_.cut)
+  else if (previous_.header_good)
     last = &previous_;
   if (!last || last->ended_in_holdover || boundary_off_) return false;
   if (last->timeline_done && last->latest_mark_bad) return false;
@@ -441,7 +449,8 @@ bool RxSequencer::holdover_candidate(const Queued &) const {
   return state_ == DATA_JOBS && holdover() && frame_.latest_mark_bad;
 }
 
-void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_cfo) {
+void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_cfo,
+                                  int halves_best) {
   now_ = cycle;
   predictions().count(COUNT_DETECT, cycle);
   // A test that forces the queue's output gives the detection itself, which
@@ -452,6 +461,7 @@ void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_c
     head.position = position;
     head.frac_cfo = frac_cfo;
     head.cycle = cycle;
+    head.halves_best = halves_best;
     if (!queue_.empty()) {
       leave_queue(queue_.front(), cycle);
       queue_.pop_front();
@@ -466,9 +476,13 @@ void RxSequencer::detection_taken(long long cycle, uint32_t position, int frac_c
     head = queue_.front();
     queue_.pop_front();
     leave_queue(head, cycle);
-    detections.check(head.position == position && head.frac_cfo == frac_cfo, cycle,
-                     "detection " + std::to_string(position) + " taken, model " +
-                         std::to_string(head.position));
+    detections.check(head.position == position && head.frac_cfo == frac_cfo &&
+                         (!front_driven_ || head.halves_best == halves_best),
+                     cycle,
+                     "detection " + std::to_string(position) + " halves_best " +
+                         std::to_string(halves_best) + " taken, model " +
+                         std::to_string(head.position) + " halves_best " +
+                         std::to_string(head.halves_best));
   }
 
   if (stale(head)) {
@@ -563,6 +577,7 @@ void RxSequencer::settle_moves(long long now) {
       due = last_pair_ != issue_pair || last_pair_cycle_ + 1 <= decide;
     const Slot &turn = slots_[next_slot_];
     if (due && turn.state == SLOT_FREE && turn.free_from <= decide) return;
+    if (due && early_allowed(next_slot_, next.sym)) return;
     const int step = moves_.front().step;
     moves_.clear();
     move_applied_ = decide + 1;
@@ -635,14 +650,24 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
   if (!pairs_seen_ || distance(last_pair_, expected.start + static_cast<uint32_t>(n) + 1) < 0)
     fault = "job " + job_text(job) + " accepted before its samples were presented";
   const int slot = next_slot_;
-  if ((job.slot & 3) != slot)
+  const bool slot_free = slots_[slot].state == SLOT_FREE && slots_[slot].free_from <= cycle;
+  const bool early = !slot_free && expected.kind == KIND_DATA && early_allowed(slot, expected.sym);
+  if (claim_.valid)
+    fault = "job " + job_text(job) + " accepted while the claim of slot " +
+            std::to_string(claim_.slot) + " is pending";
+  else if ((job.slot & 3) != slot)
     fault = "job in slot " + std::to_string(job.slot) + ", model's slot in turn " +
             std::to_string(slot);
-  else if (slots_[slot].state != SLOT_FREE || slots_[slot].free_from > cycle - 1)
+  else if (!slot_free && !early)
     fault = "job in slot " + std::to_string(slot) + " before the slot counts as free" +
             (slots_[slot].state == SLOT_FREE
                  ? " (from clock " + std::to_string(slots_[slot].free_from) + ")"
-                 : "");
+                 : "") +
+            ", and not allowed early";
+  else if (slot_free && !early && slots_[slot].free_from > cycle - 1 &&
+           !(expected.kind == KIND_DATA && expected.sym < frame_.ctx.num_data))
+    fault = "job in slot " + std::to_string(slot) + " before the slot counts as free (from clock " +
+            std::to_string(slots_[slot].free_from) + ")";
   if (expected.kind == KIND_SIGNALING && cycle < seed_done_ + 3)
     fault = "signaling job accepted before its wait could decide after the seed job's completion";
   if (expected.kind == KIND_PREAMBLE && state_ == PREAMBLE_JOB) {
@@ -657,23 +682,33 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
     fault = "data job whose window ends after the detection that ends the frame";
   jobs.check(fault.empty(), cycle, fault);
 
-  // allocation and descriptor
+  // allocation and descriptor, or a claim on the slot for an early job
   expected.slot = slot;
   next_slot_ = (slot + 1) & 3;
-  Slot &s = slots_[slot];
-  s = Slot();
-  s.state = SLOT_BUSY;
-  s.frame = frame_.index;
-  SlotDescriptor &d = s.desc;
+  SlotDescriptor d;
   d.kind = expected.kind;
   d.sym = expected.sym;
   d.pilot_phase = expected.sym % 4;
   d.shift = expected.shift;
   d.ctx = expected.ctx;
-  descriptors_expected_.push_back({slot, d});
   outstanding_++;
   for (const auto &listener : job_listeners_) listener(cycle, expected);
-  for (const auto &listener : descriptor_listeners_) listener(cycle, slot, d);
+  if (early) {
+    early_jobs++;
+    claim_.valid = true;
+    claim_.slot = slot;
+    claim_.sym = expected.sym;
+    claim_.frame = frame_.index;
+    claim_.desc = d;
+  } else {
+    Slot &s = slots_[slot];
+    s = Slot();
+    s.state = SLOT_BUSY;
+    s.frame = frame_.index;
+    s.desc = d;
+    descriptors_expected_.push_back({slot, d});
+    for (const auto &listener : descriptor_listeners_) listener(cycle, slot, d);
+  }
 
   switch (expected.kind) {
     case KIND_PREAMBLE:
@@ -699,7 +734,7 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
       symbol.slot = slot;
       symbol.sym = expected.sym;
       symbol.frame = frame_.index;
-      pass_queue_.push_back(symbol);
+      if (!early) pass_queue_.push_back(symbol);
       frame_.last_transformed = expected.sym;
       frame_.next_sym++;
       move_earliest_ = cycle + 2;
@@ -712,6 +747,10 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
       break;
     }
   }
+
+  // a slot freed in this clock is claimed in the next, when it counts as free
+  if (claim_.valid && slots_[claim_.slot].state == SLOT_FREE)
+    take_claim(slots_[claim_.slot].free_from);
 }
 
 void RxSequencer::descriptor_written(long long cycle, int slot, const SlotDescriptor &desc) {
@@ -767,9 +806,10 @@ void RxSequencer::check_cut_due(long long cycle) {
     cut_frame(cycle, next.sym, END_LOST_LOCK);
     return;
   }
+  // with an FFT job still outstanding the frame is cut at the last job issued
   const bool due = pairs_seen_ && distance(last_pair_, next.start + n + 1) >= 0;
   if (due && distance(last_pair_, next.start + depth_ - kMargin) >= 0)
-    cut_frame(cycle, next.sym, END_CUT_OVERRUN);
+    cut_frame(cycle, outstanding_ > 0 && next.sym > 1 ? next.sym - 1 : next.sym, END_CUT_OVERRUN);
 }
 
 void RxSequencer::overrun(long long cycle) {
@@ -827,6 +867,10 @@ void RxSequencer::try_close(long long cycle) {
   if (!close_pending_) return;
   for (const Symbol &s : pass_queue_)
     if (s.frame == close_frame_) return;
+  if (claim_.valid && claim_.frame == close_frame_) {
+    const Frame *f = frame_by(claim_.frame);
+    if (!f || claim_.sym <= f->last_transformed) return;
+  }
   close_pending_ = false;
   const Frame *f = frame_.index == close_frame_ ? &frame_ : &previous_;
   if (f->handed > 0) closes_expected_.push_back(close_status_);
@@ -874,9 +918,13 @@ void RxSequencer::integer_result(long long cycle, bool ok) {
 
 void RxSequencer::xcorr_request(long long cycle) { now_ = cycle; }
 
-void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
+void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position, bool halves_known,
+                               bool halves_whole, int halves_level) {
   now_ = cycle;
   if (state_ != CROSS_CORRELATION) return;
+  frame_.halves_known = ok && halves_known;
+  frame_.halves_whole = ok && halves_whole;
+  frame_.halves_level = ok ? halves_level : 255;
   if (!ok) {
     false_alarms++;
     predictions().count(COUNT_FALSE_ALARM, cycle);
@@ -908,7 +956,29 @@ void RxSequencer::xcorr_result(long long cycle, bool ok, uint32_t position) {
 // the parity of the last frame as it was.
 void RxSequencer::judge(long long cycle, bool early) {
   const bool boundary = good_end_valid_ && !boundary_off_ && !last_good_holdover_;
-  if (early && boundary) {
+  const bool recorded_end = good_end_valid_ && !boundary_off_;
+  // an early candidate's halves must match as well as those of the frame that recorded the end
+  const bool early_whole = frame_.halves_whole && recorded_known_ &&
+                           frame_.halves_level <= recorded_level_ + 4;
+  const bool slipped = early && boundary && !early_whole;
+  const bool refused =
+      recorded_end && frame_.halves_known && !frame_.halves_whole && !slipped;
+  if (refused) {
+    false_alarms++;
+    halves_refused++;
+    predictions().count(COUNT_FALSE_ALARM, cycle);
+    predictions().event(EVENT_FALSE_ALARM, 2, cycle, "sequencer");
+    Strobe rejected;
+    rejected.op = 1;
+    rejected.cycle = cycle;
+    rejected.early = early;
+    strobe(rejected);
+    if (lock_inputs_) lock_inputs_->false_alarm(cycle);
+    set_state(IDLE, cycle + 1);
+    idle_check(cycle + 1);
+    return;
+  }
+  if (slipped) {
     false_alarms++;
     early_rejected++;
     predictions().count(COUNT_FALSE_ALARM, cycle);
@@ -952,6 +1022,14 @@ void RxSequencer::judge(long long cycle, bool early) {
 
   // a preamble window that started outside the cyclic prefix is transformed again to seed
   const int32_t offset = static_cast<int32_t>(frame_.refined - frame_.coarse);
+  if (lock_inputs_) {
+    const uint32_t backoff = static_cast<uint32_t>(frame_.g / 8);
+    const uint32_t start =
+        offset >= 0 && offset <= frame_.g ? frame_.coarse : frame_.refined - backoff;
+    const uint32_t end = frame_.refined + static_cast<uint32_t>(2 * (frame_.n + frame_.g)) -
+                         static_cast<uint32_t>(frame_.g) - backoff;
+    lock_inputs_->acquisition_span(cycle, start, end);
+  }
   set_state(offset >= 0 && offset <= frame_.g ? SIGNALING_JOB : SEED_JOB, cycle);
 }
 
@@ -999,12 +1077,27 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   settle_moves(cycle);
   if (state_ != HEADER) return;
   if (lock_inputs_) lock_inputs_->header_result(cycle, good);
+
+  // a good header of an acquisition that an input power drop spoilt is refused
+  if (good && lock_view_ && lock_view_->acquisition_spoilt(cycle)) {
+    false_alarms++;
+    headers_refused++;
+    predictions().count(COUNT_FALSE_ALARM, cycle);
+    predictions().event(EVENT_FALSE_ALARM, 3, cycle, "sequencer");
+    strobe(Strobe{1, cycle});
+    if (lock_inputs_) lock_inputs_->false_alarm(cycle);
+    set_state(IDLE, cycle + 1);
+    idle_check(cycle + 1);
+    return;
+  }
   if (!good || num_data < 1) {
     set_state(IDLE, cycle + 1);
     idle_check(cycle + 1);
     return;
   }
   frame_.header_good = true;
+  recorded_known_ = frame_.halves_known;
+  recorded_level_ = frame_.halves_level;
   frame_.ctx.constellation = constellation;
   frame_.ctx.num_data = num_data;
   frame_.next_sym = 1;
@@ -1253,6 +1346,47 @@ void RxSequencer::pass_done(long long cycle, int slot) {
 void RxSequencer::free_slot(int slot, long long from) {
   slots_[slot & 3].state = SLOT_FREE;
   slots_[slot & 3].free_from = from;
+  if (claim_.valid && claim_.slot == (slot & 3)) take_claim(from);
+}
+
+// A data job other than the frame's last may be accepted before its slot is
+// free when that slot belongs to the head of the pass queue, whose first pass
+// has been decided, and no FFT job is outstanding. The model sees a pass when
+// the pipeline accepts it, so a head whose first pass was decided and not yet
+// accepted is not recognised here.
+bool RxSequencer::early_allowed(int slot, int sym) const {
+  if (claim_.valid || outstanding_ != 0 || state_ != DATA_JOBS || sym >= frame_.ctx.num_data)
+    return false;
+  // a slot freed by its final pass counts as free only from the clock after
+  const Slot &s = slots_[slot & 3];
+  if (s.state == SLOT_FREEING || (s.state == SLOT_FREE && s.free_from > now_)) return true;
+  return s.state == SLOT_BUSY && !pass_queue_.empty() && pass_queue_.front().slot == (slot & 3) &&
+         pass_queue_.front().passes_issued > 0;
+}
+
+// The claim is taken in the first clock in which the slot counts as free:
+// the slot is held, the descriptor written and the symbol queued. A symbol
+// at or past a cut is freed without a pass once transformed and reported.
+void RxSequencer::take_claim(long long cycle) {
+  const Claim claim = claim_;
+  claim_ = Claim();
+  Slot &s = slots_[claim.slot];
+  s = Slot();
+  s.state = SLOT_BUSY;
+  s.frame = claim.frame;
+  s.desc = claim.desc;
+  descriptors_expected_.push_back({claim.slot, claim.desc});
+  for (const auto &listener : descriptor_listeners_) listener(cycle, claim.slot, claim.desc);
+  const Frame *f = frame_by(claim.frame);
+  if (f && f->cut && claim.sym > f->last_transformed) {
+    s.cut = true;
+    return;
+  }
+  Symbol symbol;
+  symbol.slot = claim.slot;
+  symbol.sym = claim.sym;
+  symbol.frame = claim.frame;
+  pass_queue_.push_back(symbol);
 }
 
 // A symbol at or past a cut is freed once its FFT is done and its report is
@@ -1286,6 +1420,7 @@ void RxSequencer::clear(long long cycle) {
   step_armed_ = false;
   good_end_valid_ = false;
   boundary_off_ = false;
+  recorded_known_ = false;
   mark_wait_ = false;
   held_ = false;
   decoded_.clear();
@@ -1302,6 +1437,7 @@ void RxSequencer::clear(long long cycle) {
   next_slot_ = 0;
   final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
+  claim_ = Claim();
   pass_queue_.clear();
   close_pending_ = false;
   if (frame_.index >= 0) {
@@ -1478,6 +1614,7 @@ void RxSequencer::finish() {
 
 long long RxSequencer::mismatches() const {
   return searches.mismatches + entries.mismatches + integers.mismatches + xcorrs.mismatches +
+         halves_checks.mismatches +
          detections.mismatches + moves.mismatches + gains.mismatches +
          strobes.mismatches + headers.mismatches + jobs.mismatches +
          descriptors.mismatches + passes.mismatches + estimates.mismatches + closes.mismatches;
@@ -1489,6 +1626,7 @@ void RxSequencer::summary(FILE *file) const {
       {"detections entering the queue", &entries},
       {"integer CFO results", &integers},
       {"cross-correlation results", &xcorrs},
+      {"halves checks", &halves_checks},
       {"detections taken", &detections},
       {"window moves", &moves},     {"gain updates against the AGC gate", &gains},
       {"strobes", &strobes},        {"header results", &headers},
@@ -1504,9 +1642,11 @@ void RxSequencer::summary(FILE *file) const {
                "model sequencer: %lld stale detections, %lld false alarms, %lld cuts, %lld "
                "window moves, %lld holdover endings, %lld forced detections, %lld early "
                "candidates rejected, %lld symbols erased by the successor or tail check, %lld "
-               "end records lapsed\n",
+               "end records lapsed, %lld candidates refused by the halves check, %lld good "
+               "headers refused after a drop, %lld data jobs taken early\n",
                stale_dropped, false_alarms, cuts, window_moves, holdover_endings, forced_taken,
-               early_rejected, extra_erasures, record_lapses);
+               early_rejected, extra_erasures, record_lapses, halves_refused, headers_refused,
+               early_jobs);
 }
 
 void RxSequencer::probe(const lgn_stage::Event &e) {
@@ -1539,7 +1679,7 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
       } else if (op == 0) {
         detection(cycle, position, frac);
       }
-      if (op == 2) detection_taken(cycle, position, frac);
+      if (op == 2) detection_taken(cycle, position, frac, static_cast<int>(field("halves_best")));
       break;
     }
     case INT_CFO: {
@@ -1568,6 +1708,12 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
     }
     case XCORR: {
       if (field("op") == 0) {
+        if (front_driven_ && state_ == CROSS_CORRELATION) {
+          char best[120];
+          std::snprintf(best, sizeof(best), "cross-correlation request halves_best %lld, model %d",
+                        static_cast<long long>(field("halves_best")), candidate_.halves_best);
+          halves_checks.check(field("halves_best") == candidate_.halves_best, cycle, best);
+        }
         xcorr_request(cycle);
         break;
       }
@@ -1586,7 +1732,25 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
                     position, formed ? "" : "(none)", model.ok, model.position);
       // the position of a rejected candidate is not specified
       xcorrs.check(formed && model.ok == ok && (!ok || model.position == position), cycle, text);
-      xcorr_result(cycle, formed ? model.ok : ok, formed ? model.position : position);
+
+      // halves check of the model's refined position against the candidate's run
+      HalvesResult halves;
+      if (formed && model.ok && front_model())
+        halves = front_model()->halves_check(model.position, frame_.ctx.log2n, frame_.ctx.guard,
+                                             candidate_.halves_best);
+      const bool known = field("halves_known") != 0;
+      const bool whole = field("halves_whole") != 0;
+      const int level = static_cast<int>(field("halves_level"));
+      std::snprintf(text, sizeof(text),
+                    "halves check at %u (best %d): known %d whole %d level %d, model %d %d %d",
+                    position, candidate_.halves_best, known, whole, level, halves.known,
+                    halves.whole, halves.level);
+      halves_checks.check(!formed || (halves.known == known && halves.whole == whole &&
+                                      (!known || halves.level == level)),
+                          cycle, text);
+      xcorr_result(cycle, formed ? model.ok : ok, formed ? model.position : position,
+                   formed ? halves.known : known, formed ? halves.whole : whole,
+                   formed ? halves.level : level);
       break;
     }
     case JOB: {

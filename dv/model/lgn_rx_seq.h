@@ -81,7 +81,8 @@ class RxSequencer {
   void detection(long long cycle, uint32_t position, int frac_cfo);
   void integer_result(long long cycle, bool ok);
   void xcorr_request(long long cycle);
-  void xcorr_result(long long cycle, bool ok, uint32_t position);
+  void xcorr_result(long long cycle, bool ok, uint32_t position, bool halves_known = false,
+                    bool halves_whole = false, int halves_level = 255);
 
   // Detections formed by the front end model, after each of its clocks. They
   // enter the queue in the clock the detector document gives, and the
@@ -107,7 +108,7 @@ class RxSequencer {
   void closing_beat(long long cycle, int end_status);
 
   // the design's decisions, each compared with the model's next one
-  void detection_taken(long long cycle, uint32_t position, int frac_cfo);
+  void detection_taken(long long cycle, uint32_t position, int frac_cfo, int halves_best = 255);
   void job_accepted(long long cycle, const FftJob &job);
   void descriptor_written(long long cycle, int slot, const SlotDescriptor &desc);
   void pass_accepted(long long cycle, const SeqPass &pass);
@@ -161,6 +162,7 @@ class RxSequencer {
   SeqCount entries;
   SeqCount integers;
   SeqCount xcorrs;
+  SeqCount halves_checks;
   SeqCount detections;
   SeqCount moves;
   SeqCount gains;
@@ -180,8 +182,11 @@ class RxSequencer {
   long long holdover_endings = 0;
   long long forced_taken = 0;
   long long early_rejected = 0;
+  long long halves_refused = 0;
+  long long headers_refused = 0;
   long long extra_erasures = 0;
   long long record_lapses = 0;
+  long long early_jobs = 0;
 
  private:
   enum State {
@@ -201,6 +206,7 @@ class RxSequencer {
     uint32_t position = 0;
     int frac_cfo = 0;
     long long cycle = 0;
+    int halves_best = 255;
   };
 
   // a detection arriving at the queue, entered or dropped at a full queue
@@ -246,6 +252,9 @@ class RxSequencer {
     int next_sym = 1;
     int last_transformed = 0;
     bool header_good = false;
+    bool halves_known = false;
+    bool halves_whole = false;
+    int halves_level = 255;
     bool cut = false;
     int end_status = 0;
     bool timeline_done = false;
@@ -321,6 +330,8 @@ class RxSequencer {
   void check_cut_due(long long cycle);
   void try_close(long long cycle);
   void free_slot(int slot, long long from);
+  bool early_allowed(int slot, int sym) const;
+  void take_claim(long long cycle);
   void free_cut(int slot, long long cycle);
   void idle_check(long long cycle);
   bool idle() const;
@@ -375,6 +386,9 @@ class RxSequencer {
   bool parity_ = false;
   long long frames_ = 0;
   uint32_t last_pair_ = 0;
+  // halves level of the frame that recorded the end, for early candidates
+  bool recorded_known_ = false;
+  int recorded_level_ = 255;
   bool good_end_valid_ = false;
   uint32_t good_end_ = 0;
   bool boundary_off_ = false;
@@ -413,6 +427,16 @@ class RxSequencer {
   long long final_done_ = -10;
 
   Slot slots_[4];
+
+  // an early data job waiting for its slot
+  struct Claim {
+    bool valid = false;
+    int slot = 0;
+    int sym = 0;
+    long long frame = -1;
+    SlotDescriptor desc;
+  };
+  Claim claim_;
   std::deque<Symbol> pass_queue_;
   std::deque<std::pair<int, SlotDescriptor>> descriptors_expected_;
   std::deque<SeqEstimate> estimates_expected_;

@@ -243,7 +243,7 @@ module lgn_stage_probe
       // acquisition
       if (int'(search_log2n) != last_search) put(STAGE_SEARCH, cycle, search_log2n, last_sidx);
       if (det_valid && det_ready) begin
-        put(STAGE_DETECT, cycle, DETECT_POP, det.position, $signed(det.frac_cfo));
+        put(STAGE_DETECT, cycle, DETECT_POP, det.position, $signed(det.frac_cfo), det.halves_best);
       end
       if (search_req_valid && search_req_ready) begin
         search_slot_q  = int'(search_slot);
@@ -255,11 +255,13 @@ module lgn_stage_probe
       end
       if (xcorr_req_valid && xcorr_req_ready) begin
         xcorr_log2n_q = int'(xcorr_req.ctx.log2n);
-        put(STAGE_XCORR, cycle, 0, xcorr_req.position, xcorr_req.ctx.log2n);
+        put(STAGE_XCORR, cycle, 0, xcorr_req.position, xcorr_req.ctx.log2n, 0, 0, 0, 0,
+            xcorr_req.halves_best);
       end
       if (xcorr_rsp_valid) begin
         put(STAGE_XCORR, cycle, 1, xcorr_rsp.position, xcorr_log2n_q, xcorr_rsp.ok, $signed(
-            xcorr_rsp.offset));
+            xcorr_rsp.offset), xcorr_rsp.halves_known, xcorr_rsp.halves_whole, 0,
+            xcorr_rsp.halves_level);
       end
 
       // fft and symbol buffer
