@@ -68,6 +68,7 @@ rtl/pass/lgn_demap_metric.sv
 rtl/pass/lgn_demap_expected.sv
 rtl/pass/lgn_demapper.sv
 rtl/pass/lgn_reest_error.sv
+rtl/pass/lgn_reest_solve.sv
 rtl/pass/lgn_reest_update.sv
 rtl/pass/lgn_reestimator.sv
 rtl/header/lgn_bch_tables_pkg.sv

@@ -19,7 +19,7 @@ UNITS = {
     "13": ("lgn_lock_supervisor", ["rtl/lgn_pkg.sv", "rtl/common/lgn_fifo.sv"]),
     "14": ("lgn_output", ["rtl/lgn_pkg.sv"]),
     "35": ("lgn_reest_update", ["rtl/lgn_pkg.sv", "rtl/pass/lgn_demap_pkg.sv", "rtl/pass/lgn_recip.sv",
-                                "rtl/pass/lgn_reest_error.sv"]),
+                                "rtl/pass/lgn_reest_error.sv", "rtl/pass/lgn_reest_solve.sv"]),
 }
 
 # the solver takes no memory cells, so the table ROMs of these units become logic

@@ -1,0 +1,308 @@
+module lgn_reest_solve
+  import lgn_pkg::*;
+#(
+    parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
+    parameter int unsigned TERM_W = 31,
+    parameter int unsigned POWER_W = 17,
+    localparam int unsigned NA = CFG.num_ant,
+    localparam int unsigned ADDR_W = $clog2(CFG.n_max),
+    localparam int unsigned TRIG_W = 16,
+    localparam int unsigned STEPS = 8
+) (
+    input  logic                                      clk,
+    // the assertions sample rst_n in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                      rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic        [      STEPS:1]               step,
+    input  logic        [       NA-1:0][2*TERM_W-1:0] in_old,
+    input  logic        [       NA-1:0][2*TERM_W-1:0] in_new,
+    input  logic        [       NA-1:0][2*TERM_W-1:0] in_centre,
+    input  logic        [    POWER_W:0]               in_den_old,
+    input  logic        [    POWER_W:0]               in_den_new,
+    input  logic        [    POWER_W:0]               in_den_centre,
+    input  logic                                      in_edge,
+    input  logic        [CARRIER_W-1:0]               in_carrier,
+    input  logic                                      in_last,
+    input  logic                                      in_bank,
+    input  logic signed [    EXP_W-1:0]               in_exponent,
+    input  logic        [   TRIG_W-1:0]               in_cos,
+    input  logic        [   TRIG_W-1:0]               in_sin,
+    output chan_t       [       NA-1:0]               wr_h,
+    output logic                                      wr_bank,
+    output logic        [   ADDR_W-1:0]               wr_addr,
+    output logic signed [    EXP_W-1:0]               wr_exponent,
+    output logic                                      wr_last
+);
+
+  localparam int unsigned DEN_W = POWER_W + 2;
+  localparam int unsigned TRIG_HALF = TRIG_W / 2;
+  localparam int unsigned PAIR_W = TERM_W + 1;
+  localparam int unsigned PART_W = PAIR_W + TRIG_HALF + 1;
+  localparam int unsigned TURN_W = PAIR_W + TRIG_W + 1;
+  localparam int unsigned NUM_W = 34;
+  localparam int unsigned RECIP_W = 16;
+  localparam int unsigned RECIP_HALF = RECIP_W / 2;
+  localparam int unsigned QPART_W = NUM_W + RECIP_HALF + 1;
+  localparam int unsigned QUOT_W = NUM_W + RECIP_W + 1;
+  localparam int unsigned LEAD_W = 5;
+
+  localparam logic signed [QUOT_W-1:0] H_MAX = QUOT_W'(32767);
+  localparam logic signed [QUOT_W-1:0] H_MIN = -QUOT_W'(32768);
+
+  typedef struct packed {
+    logic signed [TERM_W-1:0] im;
+    logic signed [TERM_W-1:0] re;
+  } term_t;
+
+  typedef struct packed {
+    logic [CARRIER_W-1:0]    carrier;
+    logic                    last;
+    logic                    bank;
+    logic signed [EXP_W-1:0] exponent;
+  } write_meta_t;
+
+  term_t [NA-1:0] old_term;
+  term_t [NA-1:0] new_term;
+  term_t [NA-1:0] centre_term;
+
+  assign old_term    = in_old;
+  assign new_term    = in_new;
+  assign centre_term = in_centre;
+
+  typedef struct packed {
+    logic signed [PAIR_W-1:0] im;
+    logic signed [PAIR_W-1:0] re;
+  } pair_t;
+
+  // sum and difference of the neighbours, and the denominator
+  logic                     w1_edge;
+  pair_t       [    NA-1:0] w1_sum;
+  pair_t       [    NA-1:0] w1_diff;
+  term_t       [    NA-1:0] w1_centre;
+  logic        [ DEN_W-1:0] w1_den;
+  write_meta_t              w1_meta;
+  logic        [TRIG_W-1:0] w1_cos;
+  logic        [TRIG_W-1:0] w1_sin;
+
+
+  always_ff @(posedge clk) begin
+    if (step[1]) begin
+      for (int a = 0; a < NA; a++) begin
+        w1_sum[a].re  <= PAIR_W'(old_term[a].re) + PAIR_W'(new_term[a].re);
+        w1_sum[a].im  <= PAIR_W'(old_term[a].im) + PAIR_W'(new_term[a].im);
+        w1_diff[a].re <= PAIR_W'(new_term[a].re) - PAIR_W'(old_term[a].re);
+        w1_diff[a].im <= PAIR_W'(new_term[a].im) - PAIR_W'(old_term[a].im);
+      end
+      w1_edge <= in_edge;
+      w1_centre <= centre_term;
+      w1_den <= in_edge ? DEN_W'(in_den_centre) : DEN_W'(in_den_old) + DEN_W'(in_den_new);
+      w1_meta <= '{carrier: in_carrier, last: in_last, bank: in_bank, exponent: in_exponent};
+      w1_cos <= in_cos;
+      w1_sin <= in_sin;
+    end
+  end
+
+  // normalized denominator into the reciprocal
+  logic [ LEAD_W-1:0] den_lead;
+  logic [RECIP_W-1:0] den_mant;
+  logic [RECIP_W-1:0] recip;
+
+  always_comb begin
+    den_lead = '0;
+    for (int b = 0; b < DEN_W; b++) if (w1_den[b]) den_lead = LEAD_W'(b);
+    den_mant = RECIP_W'({w1_den, 15'b0} >> den_lead);
+  end
+
+  lgn_recip u_recip (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .mant  (den_mant),
+      .recip (recip)
+  );
+
+  // turn products, as two partial products of the bytes of the sine and cosine
+  logic signed [PART_W-1:0] w2_sum_cos_re [NA][2];
+  logic signed [PART_W-1:0] w2_sum_cos_im [NA][2];
+  logic signed [PART_W-1:0] w2_diff_sin_re[NA][2];
+  logic signed [PART_W-1:0] w2_diff_sin_im[NA][2];
+  logic                     w2_edge;
+  term_t       [    NA-1:0] w2_centre;
+  logic        [LEAD_W-1:0] w2_lead;
+  write_meta_t              w2_meta;
+
+  function automatic logic signed [PART_W-1:0] part(logic signed [PAIR_W-1:0] value,
+                                                    logic [TRIG_HALF-1:0] factor);
+    return PART_W'(value) * $signed(PART_W'({1'b0, factor}));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (step[2]) begin
+      for (int a = 0; a < NA; a++) begin
+        w2_sum_cos_re[a][1]  <= part(w1_sum[a].re, w1_cos[TRIG_W-1:TRIG_HALF]);
+        w2_sum_cos_re[a][0]  <= part(w1_sum[a].re, w1_cos[TRIG_HALF-1:0]);
+        w2_sum_cos_im[a][1]  <= part(w1_sum[a].im, w1_cos[TRIG_W-1:TRIG_HALF]);
+        w2_sum_cos_im[a][0]  <= part(w1_sum[a].im, w1_cos[TRIG_HALF-1:0]);
+        w2_diff_sin_re[a][1] <= part(w1_diff[a].re, w1_sin[TRIG_W-1:TRIG_HALF]);
+        w2_diff_sin_re[a][0] <= part(w1_diff[a].re, w1_sin[TRIG_HALF-1:0]);
+        w2_diff_sin_im[a][1] <= part(w1_diff[a].im, w1_sin[TRIG_W-1:TRIG_HALF]);
+        w2_diff_sin_im[a][0] <= part(w1_diff[a].im, w1_sin[TRIG_HALF-1:0]);
+      end
+      w2_edge   <= w1_edge;
+      w2_centre <= w1_centre;
+      w2_lead   <= den_lead;
+      w2_meta   <= w1_meta;
+    end
+  end
+
+  logic signed [TURN_W-1:0] w3_sum_cos_re [NA];
+  logic signed [TURN_W-1:0] w3_sum_cos_im [NA];
+  logic signed [TURN_W-1:0] w3_diff_sin_re[NA];
+  logic signed [TURN_W-1:0] w3_diff_sin_im[NA];
+  logic                     w3_edge;
+  term_t       [    NA-1:0] w3_centre;
+  logic        [LEAD_W-1:0] w3_lead;
+  write_meta_t              w3_meta;
+
+  function automatic logic signed [TURN_W-1:0] join_parts(logic signed [PART_W-1:0] high,
+                                                          logic signed [PART_W-1:0] low);
+    return (TURN_W'(high) <<< TRIG_HALF) + TURN_W'(low);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (step[3]) begin
+      for (int a = 0; a < NA; a++) begin
+        w3_sum_cos_re[a]  <= join_parts(w2_sum_cos_re[a][1], w2_sum_cos_re[a][0]);
+        w3_sum_cos_im[a]  <= join_parts(w2_sum_cos_im[a][1], w2_sum_cos_im[a][0]);
+        w3_diff_sin_re[a] <= join_parts(w2_diff_sin_re[a][1], w2_diff_sin_re[a][0]);
+        w3_diff_sin_im[a] <= join_parts(w2_diff_sin_im[a][1], w2_diff_sin_im[a][0]);
+      end
+      w3_edge   <= w2_edge;
+      w3_centre <= w2_centre;
+      w3_lead   <= w2_lead;
+      w3_meta   <= w2_meta;
+    end
+  end
+
+  // numerator, the turned sum or the edge carrier's own term
+  typedef struct packed {
+    logic signed [NUM_W-1:0] im;
+    logic signed [NUM_W-1:0] re;
+  } num_t;
+
+  logic signed [TURN_W-1:0] turned_re[NA];
+  logic signed [TURN_W-1:0] turned_im[NA];
+  num_t        [    NA-1:0] w4_num;
+  logic        [LEAD_W-1:0] w4_lead;
+  write_meta_t              w4_meta;
+
+  always_comb begin
+    for (int a = 0; a < NA; a++) begin
+      turned_re[a] = (w3_sum_cos_re[a] - w3_diff_sin_im[a] + TURN_W'(1 << 14)) >>> 15;
+      turned_im[a] = (w3_sum_cos_im[a] + w3_diff_sin_re[a] + TURN_W'(1 << 14)) >>> 15;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step[4]) begin
+      for (int a = 0; a < NA; a++) begin
+        w4_num[a].re <= w3_edge ? NUM_W'(w3_centre[a].re) : NUM_W'(turned_re[a]);
+        w4_num[a].im <= w3_edge ? NUM_W'(w3_centre[a].im) : NUM_W'(turned_im[a]);
+      end
+      w4_lead <= w3_lead;
+      w4_meta <= w3_meta;
+    end
+  end
+
+  // wait for the reciprocal
+  num_t        [    NA-1:0] w5_num;
+  logic        [LEAD_W-1:0] w5_lead;
+  write_meta_t              w5_meta;
+
+  always_ff @(posedge clk) begin
+    if (step[5]) begin
+      w5_num  <= w4_num;
+      w5_lead <= w4_lead;
+      w5_meta <= w4_meta;
+    end
+  end
+
+  // quotient, as two partial products of the bytes of the reciprocal
+  logic signed [QPART_W-1:0] w6_part_re[NA][2];
+  logic signed [QPART_W-1:0] w6_part_im[NA][2];
+  logic        [ LEAD_W-1:0] w6_lead;
+  write_meta_t               w6_meta;
+
+  function automatic logic signed [QPART_W-1:0] quotient_part(logic signed [NUM_W-1:0] value,
+                                                              logic [RECIP_HALF-1:0] factor);
+    return QPART_W'(value) * $signed(QPART_W'({1'b0, factor}));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (step[6]) begin
+      for (int a = 0; a < NA; a++) begin
+        w6_part_re[a][1] <= quotient_part(w5_num[a].re, recip[RECIP_W-1:RECIP_HALF]);
+        w6_part_re[a][0] <= quotient_part(w5_num[a].re, recip[RECIP_HALF-1:0]);
+        w6_part_im[a][1] <= quotient_part(w5_num[a].im, recip[RECIP_W-1:RECIP_HALF]);
+        w6_part_im[a][0] <= quotient_part(w5_num[a].im, recip[RECIP_HALF-1:0]);
+      end
+      w6_lead <= w5_lead;
+      w6_meta <= w5_meta;
+    end
+  end
+
+  logic signed [QUOT_W-1:0] w7_quot_re[NA];
+  logic signed [QUOT_W-1:0] w7_quot_im[NA];
+  logic        [LEAD_W-1:0] w7_lead;
+  write_meta_t              w7_meta;
+
+  function automatic logic signed [QUOT_W-1:0] join_quotient(logic signed [QPART_W-1:0] high,
+                                                             logic signed [QPART_W-1:0] low);
+    return (QUOT_W'(high) <<< RECIP_HALF) + QUOT_W'(low);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (step[7]) begin
+      for (int a = 0; a < NA; a++) begin
+        w7_quot_re[a] <= join_quotient(w6_part_re[a][1], w6_part_re[a][0]);
+        w7_quot_im[a] <= join_quotient(w6_part_im[a][1], w6_part_im[a][0]);
+      end
+      w7_lead <= w6_lead;
+      w7_meta <= w6_meta;
+    end
+  end
+
+  // rounding by 2^(16 + L) and saturation
+  function automatic logic signed [CH_W-1:0] scale_clamp(logic signed [QUOT_W-1:0] value,
+                                                         logic [LEAD_W-1:0] lead);
+    logic signed [QUOT_W-1:0] rounded;
+    int                       amount;
+    amount  = 16 + int'(lead);
+    rounded = (value + (QUOT_W'(1) <<< (amount - 1))) >>> amount;
+    if (rounded > H_MAX) return CH_W'(H_MAX);
+    if (rounded < H_MIN) return CH_W'(H_MIN);
+    return CH_W'(rounded);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (step[8]) begin
+      for (int a = 0; a < NA; a++) begin
+        wr_h[a].re <= scale_clamp(w7_quot_re[a], w7_lead);
+        wr_h[a].im <= scale_clamp(w7_quot_im[a], w7_lead);
+      end
+      wr_bank     <= w7_meta.bank;
+      wr_addr     <= ADDR_W'(w7_meta.carrier);
+      wr_exponent <= w7_meta.exponent;
+      wr_last     <= w7_meta.last;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // assertions
+  a_denominator_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step[2] |-> (w1_den >= DEN_W'(1024)) && (w1_den < DEN_W'(1 << 13)));
+`endif
+
+endmodule
