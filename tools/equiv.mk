@@ -8,7 +8,8 @@ EQUIV_WALL_S := 900
 # again takes a suffix after a dot
 EQUIV_REFACTOR := lgn_sequencer:dc1160c:c754c12 lgn_pilot_report:eca96c8:8a4eadb \
                   lgn_pilot_interp:8a4eadb:e270d43 lgn_demapper:e270d43:50026dd \
-                  lgn_xcorr:0866e0a:53b966f lgn_sequencer.timeline:0a183df:243e5b3
+                  lgn_xcorr:0866e0a:53b966f lgn_sequencer.timeline:0a183df:243e5b3 \
+                  lgn_reest_update:0a2786c:a79a39b
 
 # the reference of the cross-correlation holds an x constant, which may take any value
 EQUIV_X_lgn_xcorr := dont_care
