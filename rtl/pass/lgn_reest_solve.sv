@@ -38,8 +38,12 @@ module lgn_reest_solve
   localparam int unsigned DEN_W = POWER_W + 2;
   localparam int unsigned TRIG_HALF = TRIG_W / 2;
   localparam int unsigned PAIR_W = TERM_W + 1;
-  localparam int unsigned PART_W = PAIR_W + TRIG_HALF + 1;
-  localparam int unsigned TURN_W = PAIR_W + TRIG_W + 1;
+  localparam int unsigned PAIR_HALF = PAIR_W / 2;
+  localparam int unsigned HIGH_W = PAIR_HALF + TRIG_HALF + 1;
+  localparam int unsigned LOW_W = PAIR_HALF + TRIG_HALF;
+  localparam int unsigned UPPER_W = HIGH_W + TRIG_HALF + 1;
+  localparam int unsigned LOWER_W = PAIR_HALF + TRIG_W + 1;
+  localparam int unsigned SPLIT_W = LOWER_W + 1;
   localparam int unsigned NUM_W = 34;
   localparam int unsigned RECIP_W = 16;
   localparam int unsigned RECIP_HALF = RECIP_W / 2;
@@ -122,32 +126,53 @@ module lgn_reest_solve
       .recip (recip)
   );
 
-  // turn products, as two partial products of the bytes of the sine and cosine
-  logic signed [PART_W-1:0] w2_sum_cos_re [NA][2];
-  logic signed [PART_W-1:0] w2_sum_cos_im [NA][2];
-  logic signed [PART_W-1:0] w2_diff_sin_re[NA][2];
-  logic signed [PART_W-1:0] w2_diff_sin_im[NA][2];
+  // turn products, as partial products of the halves of each value and the
+  // bytes of the sine and cosine
+  typedef struct packed {
+    logic signed [HIGH_W-1:0] high_high;
+    logic signed [HIGH_W-1:0] high_low;
+    logic [LOW_W-1:0]         low_high;
+    logic [LOW_W-1:0]         low_low;
+  } parts_t;
+
+  typedef struct packed {
+    parts_t sum_cos_re;
+    parts_t sum_cos_im;
+    parts_t diff_sin_re;
+    parts_t diff_sin_im;
+  } turn_parts_t;
+
+  function automatic parts_t split_product(logic signed [PAIR_W-1:0] value,
+                                           logic [TRIG_W-1:0] factor);
+    logic signed [PAIR_HALF:0] upper;
+    logic        [PAIR_HALF:0] lower;
+    logic signed [TRIG_HALF:0] factor_high;
+    logic signed [TRIG_HALF:0] factor_low;
+    parts_t                    parts;
+    upper           = $signed({value[PAIR_W-1], value[PAIR_W-1:PAIR_HALF]});
+    lower           = {1'b0, value[PAIR_HALF-1:0]};
+    factor_high     = $signed({1'b0, factor[TRIG_W-1:TRIG_HALF]});
+    factor_low      = $signed({1'b0, factor[TRIG_HALF-1:0]});
+    parts.high_high = HIGH_W'(upper) * HIGH_W'(factor_high);
+    parts.high_low  = HIGH_W'(upper) * HIGH_W'(factor_low);
+    parts.low_high  = LOW_W'(lower) * LOW_W'(factor_high);
+    parts.low_low   = LOW_W'(lower) * LOW_W'(factor_low);
+    return parts;
+  endfunction
+
+  turn_parts_t [    NA-1:0] w2_parts;
   logic                     w2_edge;
   term_t       [    NA-1:0] w2_centre;
   logic        [LEAD_W-1:0] w2_lead;
   write_meta_t              w2_meta;
 
-  function automatic logic signed [PART_W-1:0] part(logic signed [PAIR_W-1:0] value,
-                                                    logic [TRIG_HALF-1:0] factor);
-    return PART_W'(value) * $signed(PART_W'({1'b0, factor}));
-  endfunction
-
   always_ff @(posedge clk) begin
     if (step[2]) begin
       for (int a = 0; a < NA; a++) begin
-        w2_sum_cos_re[a][1]  <= part(w1_sum[a].re, w1_cos[TRIG_W-1:TRIG_HALF]);
-        w2_sum_cos_re[a][0]  <= part(w1_sum[a].re, w1_cos[TRIG_HALF-1:0]);
-        w2_sum_cos_im[a][1]  <= part(w1_sum[a].im, w1_cos[TRIG_W-1:TRIG_HALF]);
-        w2_sum_cos_im[a][0]  <= part(w1_sum[a].im, w1_cos[TRIG_HALF-1:0]);
-        w2_diff_sin_re[a][1] <= part(w1_diff[a].re, w1_sin[TRIG_W-1:TRIG_HALF]);
-        w2_diff_sin_re[a][0] <= part(w1_diff[a].re, w1_sin[TRIG_HALF-1:0]);
-        w2_diff_sin_im[a][1] <= part(w1_diff[a].im, w1_sin[TRIG_W-1:TRIG_HALF]);
-        w2_diff_sin_im[a][0] <= part(w1_diff[a].im, w1_sin[TRIG_HALF-1:0]);
+        w2_parts[a].sum_cos_re  <= split_product(w1_sum[a].re, w1_cos);
+        w2_parts[a].sum_cos_im  <= split_product(w1_sum[a].im, w1_cos);
+        w2_parts[a].diff_sin_re <= split_product(w1_diff[a].re, w1_sin);
+        w2_parts[a].diff_sin_im <= split_product(w1_diff[a].im, w1_sin);
       end
       w2_edge   <= w1_edge;
       w2_centre <= w1_centre;
@@ -156,32 +181,77 @@ module lgn_reest_solve
     end
   end
 
-  logic signed [TURN_W-1:0] w3_sum_cos_re [NA];
-  logic signed [TURN_W-1:0] w3_sum_cos_im [NA];
-  logic signed [TURN_W-1:0] w3_diff_sin_re[NA];
-  logic signed [TURN_W-1:0] w3_diff_sin_im[NA];
-  logic                     w3_edge;
-  term_t       [    NA-1:0] w3_centre;
-  logic        [LEAD_W-1:0] w3_lead;
-  write_meta_t              w3_meta;
+  // each product as an upper part in units of 2^PAIR_HALF and a lower part
+  typedef struct packed {
+    logic signed [UPPER_W-1:0] upper;
+    logic [LOWER_W-1:0]        lower;
+  } product_t;
 
-  function automatic logic signed [TURN_W-1:0] join_parts(logic signed [PART_W-1:0] high,
-                                                          logic signed [PART_W-1:0] low);
-    return (TURN_W'(high) <<< TRIG_HALF) + TURN_W'(low);
+  typedef struct packed {
+    product_t sum_cos_re;
+    product_t sum_cos_im;
+    product_t diff_sin_re;
+    product_t diff_sin_im;
+  } turn_products_t;
+
+  function automatic product_t join_parts(parts_t parts, logic [LOWER_W-1:0] offset);
+    product_t product;
+    product.upper = (UPPER_W'(parts.high_high) <<< TRIG_HALF) + UPPER_W'(parts.high_low);
+    product.lower = (LOWER_W'(parts.low_high) << TRIG_HALF) + LOWER_W'(parts.low_low) + offset;
+    return product;
   endfunction
 
+  turn_products_t [    NA-1:0] w3_products;
+  logic                        w3_edge;
+  term_t          [    NA-1:0] w3_centre;
+  logic           [LEAD_W-1:0] w3_lead;
+  write_meta_t                 w3_meta;
+
+  // the rounding constant of the turn rides on the lower part of the cosine product
   always_ff @(posedge clk) begin
     if (step[3]) begin
       for (int a = 0; a < NA; a++) begin
-        w3_sum_cos_re[a]  <= join_parts(w2_sum_cos_re[a][1], w2_sum_cos_re[a][0]);
-        w3_sum_cos_im[a]  <= join_parts(w2_sum_cos_im[a][1], w2_sum_cos_im[a][0]);
-        w3_diff_sin_re[a] <= join_parts(w2_diff_sin_re[a][1], w2_diff_sin_re[a][0]);
-        w3_diff_sin_im[a] <= join_parts(w2_diff_sin_im[a][1], w2_diff_sin_im[a][0]);
+        w3_products[a].sum_cos_re  <= join_parts(w2_parts[a].sum_cos_re, LOWER_W'(1 << 14));
+        w3_products[a].sum_cos_im  <= join_parts(w2_parts[a].sum_cos_im, LOWER_W'(1 << 14));
+        w3_products[a].diff_sin_re <= join_parts(w2_parts[a].diff_sin_re, '0);
+        w3_products[a].diff_sin_im <= join_parts(w2_parts[a].diff_sin_im, '0);
       end
       w3_edge   <= w2_edge;
       w3_centre <= w2_centre;
       w3_lead   <= w2_lead;
       w3_meta   <= w2_meta;
+    end
+  end
+
+  // turned sum, as upper and lower parts
+  typedef struct packed {
+    logic signed [NUM_W-1:0]   upper;
+    logic signed [SPLIT_W-1:0] lower;
+  } turned_t;
+
+  turned_t     [    NA-1:0] w4_re;
+  turned_t     [    NA-1:0] w4_im;
+  logic                     w4_edge;
+  term_t       [    NA-1:0] w4_centre;
+  logic        [LEAD_W-1:0] w4_lead;
+  write_meta_t              w4_meta;
+
+  always_ff @(posedge clk) begin
+    if (step[4]) begin
+      for (int a = 0; a < NA; a++) begin
+        w4_re[a].upper <= NUM_W'(w3_products[a].sum_cos_re.upper)
+                          - NUM_W'(w3_products[a].diff_sin_im.upper);
+        w4_re[a].lower <= SPLIT_W'(w3_products[a].sum_cos_re.lower)
+                          - SPLIT_W'(w3_products[a].diff_sin_im.lower);
+        w4_im[a].upper <= NUM_W'(w3_products[a].sum_cos_im.upper)
+                          + NUM_W'(w3_products[a].diff_sin_re.upper);
+        w4_im[a].lower <= SPLIT_W'(w3_products[a].sum_cos_im.lower)
+                          + SPLIT_W'(w3_products[a].diff_sin_re.lower);
+      end
+      w4_edge   <= w3_edge;
+      w4_centre <= w3_centre;
+      w4_lead   <= w3_lead;
+      w4_meta   <= w3_meta;
     end
   end
 
@@ -191,38 +261,20 @@ module lgn_reest_solve
     logic signed [NUM_W-1:0] re;
   } num_t;
 
-  logic signed [TURN_W-1:0] turned_re[NA];
-  logic signed [TURN_W-1:0] turned_im[NA];
-  num_t        [    NA-1:0] w4_num;
-  logic        [LEAD_W-1:0] w4_lead;
-  write_meta_t              w4_meta;
+  function automatic logic signed [NUM_W-1:0] turned(turned_t value);
+    return (value.upper <<< (PAIR_HALF - 15)) + NUM_W'(value.lower >>> 15);
+  endfunction
 
-  always_comb begin
-    for (int a = 0; a < NA; a++) begin
-      turned_re[a] = (w3_sum_cos_re[a] - w3_diff_sin_im[a] + TURN_W'(1 << 14)) >>> 15;
-      turned_im[a] = (w3_sum_cos_im[a] + w3_diff_sin_re[a] + TURN_W'(1 << 14)) >>> 15;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (step[4]) begin
-      for (int a = 0; a < NA; a++) begin
-        w4_num[a].re <= w3_edge ? NUM_W'(w3_centre[a].re) : NUM_W'(turned_re[a]);
-        w4_num[a].im <= w3_edge ? NUM_W'(w3_centre[a].im) : NUM_W'(turned_im[a]);
-      end
-      w4_lead <= w3_lead;
-      w4_meta <= w3_meta;
-    end
-  end
-
-  // wait for the reciprocal
   num_t        [    NA-1:0] w5_num;
   logic        [LEAD_W-1:0] w5_lead;
   write_meta_t              w5_meta;
 
   always_ff @(posedge clk) begin
     if (step[5]) begin
-      w5_num  <= w4_num;
+      for (int a = 0; a < NA; a++) begin
+        w5_num[a].re <= w4_edge ? NUM_W'(w4_centre[a].re) : turned(w4_re[a]);
+        w5_num[a].im <= w4_edge ? NUM_W'(w4_centre[a].im) : turned(w4_im[a]);
+      end
       w5_lead <= w4_lead;
       w5_meta <= w4_meta;
     end

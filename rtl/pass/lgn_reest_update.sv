@@ -259,12 +259,22 @@ module lgn_reest_update
   end
 
   // weights, rounding and saturation of the aligned product
+  // the limits are read from the value before rounding to keep the increment
+  // short, and the largest value wraps to the lower limit as the wide sum did
   function automatic logic signed [U_W-1:0] round_clamp(logic signed [WIDE_W-1:0] value);
-    logic signed [WIDE_W-1:0] rounded;
-    rounded = (value + WIDE_W'(1)) >>> 1;
-    if (rounded > U_MAX) return U_W'(U_MAX);
-    if (rounded < U_MIN) return U_W'(U_MIN);
-    return U_W'(rounded);
+    logic                  negative;
+    logic [WIDE_W-U_W-2:0] upper;
+    logic [       U_W-1:0] lower;
+    logic                  top;
+    logic                  next_to_top;
+    negative    = value[WIDE_W-1];
+    upper       = value[WIDE_W-2:U_W];
+    lower       = value[U_W-1:0];
+    top         = (&upper) && (&lower);
+    next_to_top = (&upper[WIDE_W-U_W-2:1]) && !upper[0] && (&lower);
+    if (!negative && ((|upper) || (&lower)) && !top) return U_W'(U_MAX);
+    if ((negative && !(&upper) && !next_to_top) || (!negative && top)) return U_W'(U_MIN);
+    return value[U_W:1] + U_W'(value[0]);
   endfunction
 
   logic        [WEIGHT_W-1:0] s5_weight;
