@@ -7,7 +7,7 @@ module lgn_reest_solve
     localparam int unsigned NA = CFG.num_ant,
     localparam int unsigned ADDR_W = $clog2(CFG.n_max),
     localparam int unsigned TRIG_W = 16,
-    localparam int unsigned STEPS = 8
+    localparam int unsigned STEPS = 9
 ) (
     input  logic                                      clk,
     // the assertions sample rst_n in disable iff
@@ -47,12 +47,16 @@ module lgn_reest_solve
   localparam int unsigned NUM_W = 34;
   localparam int unsigned RECIP_W = 16;
   localparam int unsigned RECIP_HALF = RECIP_W / 2;
-  localparam int unsigned QPART_W = NUM_W + RECIP_HALF + 1;
-  localparam int unsigned QUOT_W = NUM_W + RECIP_W + 1;
+  localparam int unsigned NUM_HALF = NUM_W / 2;
+  localparam int unsigned QHIGH_W = NUM_HALF + RECIP_HALF + 2;
+  localparam int unsigned QLOW_W = NUM_HALF + RECIP_HALF + 1;
+  localparam int unsigned QUPPER_W = NUM_HALF + RECIP_W + 1;
+  localparam int unsigned QLOWER_W = NUM_HALF + RECIP_W;
+  localparam int unsigned SCALED_W = QUPPER_W + NUM_HALF - 15 + 1;
   localparam int unsigned LEAD_W = 5;
 
-  localparam logic signed [QUOT_W-1:0] H_MAX = QUOT_W'(32767);
-  localparam logic signed [QUOT_W-1:0] H_MIN = -QUOT_W'(32768);
+  localparam logic signed [CH_W-1:0] H_MAX = CH_W'(32767);
+  localparam logic signed [CH_W-1:0] H_MIN = -CH_W'(32768);
 
   typedef struct packed {
     logic signed [TERM_W-1:0] im;
@@ -280,73 +284,127 @@ module lgn_reest_solve
     end
   end
 
-  // quotient, as two partial products of the bytes of the reciprocal
-  logic signed [QPART_W-1:0] w6_part_re[NA][2];
-  logic signed [QPART_W-1:0] w6_part_im[NA][2];
-  logic        [ LEAD_W-1:0] w6_lead;
-  write_meta_t               w6_meta;
+  // quotient, as partial products of the halves of the numerator and the bytes
+  // of the reciprocal
+  typedef struct packed {
+    logic signed [QHIGH_W-1:0] high_high;
+    logic signed [QHIGH_W-1:0] high_low;
+    logic [QLOW_W-1:0]         low_high;
+    logic [QLOW_W-1:0]         low_low;
+  } quotient_parts_t;
 
-  function automatic logic signed [QPART_W-1:0] quotient_part(logic signed [NUM_W-1:0] value,
-                                                              logic [RECIP_HALF-1:0] factor);
-    return QPART_W'(value) * $signed(QPART_W'({1'b0, factor}));
+  function automatic quotient_parts_t quotient_split(logic signed [NUM_W-1:0] value,
+                                                     logic [RECIP_W-1:0] factor);
+    logic signed     [NUM_HALF-1:0] upper;
+    logic            [  NUM_HALF:0] lower;
+    logic signed     [RECIP_HALF:0] factor_high;
+    logic signed     [RECIP_HALF:0] factor_low;
+    quotient_parts_t                parts;
+    upper           = $signed(value[NUM_W-1:NUM_HALF]);
+    lower           = {1'b0, value[NUM_HALF-1:0]};
+    factor_high     = $signed({1'b0, factor[RECIP_W-1:RECIP_HALF]});
+    factor_low      = $signed({1'b0, factor[RECIP_HALF-1:0]});
+    parts.high_high = QHIGH_W'(upper) * QHIGH_W'(factor_high);
+    parts.high_low  = QHIGH_W'(upper) * QHIGH_W'(factor_low);
+    parts.low_high  = QLOW_W'(lower) * QLOW_W'(factor_high);
+    parts.low_low   = QLOW_W'(lower) * QLOW_W'(factor_low);
+    return parts;
   endfunction
+
+  quotient_parts_t [    NA-1:0] w6_re;
+  quotient_parts_t [    NA-1:0] w6_im;
+  logic            [LEAD_W-1:0] w6_lead;
+  write_meta_t                  w6_meta;
 
   always_ff @(posedge clk) begin
     if (step[6]) begin
       for (int a = 0; a < NA; a++) begin
-        w6_part_re[a][1] <= quotient_part(w5_num[a].re, recip[RECIP_W-1:RECIP_HALF]);
-        w6_part_re[a][0] <= quotient_part(w5_num[a].re, recip[RECIP_HALF-1:0]);
-        w6_part_im[a][1] <= quotient_part(w5_num[a].im, recip[RECIP_W-1:RECIP_HALF]);
-        w6_part_im[a][0] <= quotient_part(w5_num[a].im, recip[RECIP_HALF-1:0]);
+        w6_re[a] <= quotient_split(w5_num[a].re, recip);
+        w6_im[a] <= quotient_split(w5_num[a].im, recip);
       end
       w6_lead <= w5_lead;
       w6_meta <= w5_meta;
     end
   end
 
-  logic signed [QUOT_W-1:0] w7_quot_re[NA];
-  logic signed [QUOT_W-1:0] w7_quot_im[NA];
+  // upper part in units of 2^NUM_HALF and lower part of each quotient
+  typedef struct packed {
+    logic signed [QUPPER_W-1:0] upper;
+    logic [QLOWER_W-1:0]        lower;
+  } quotient_t;
+
+  function automatic quotient_t quotient_join(quotient_parts_t parts);
+    quotient_t quotient;
+    quotient.upper = (QUPPER_W'(parts.high_high) <<< RECIP_HALF) + QUPPER_W'(parts.high_low);
+    quotient.lower = (QLOWER_W'(parts.low_high) << RECIP_HALF) + QLOWER_W'(parts.low_low);
+    return quotient;
+  endfunction
+
+  quotient_t   [    NA-1:0] w7_re;
+  quotient_t   [    NA-1:0] w7_im;
   logic        [LEAD_W-1:0] w7_lead;
   write_meta_t              w7_meta;
-
-  function automatic logic signed [QUOT_W-1:0] join_quotient(logic signed [QPART_W-1:0] high,
-                                                             logic signed [QPART_W-1:0] low);
-    return (QUOT_W'(high) <<< RECIP_HALF) + QUOT_W'(low);
-  endfunction
 
   always_ff @(posedge clk) begin
     if (step[7]) begin
       for (int a = 0; a < NA; a++) begin
-        w7_quot_re[a] <= join_quotient(w6_part_re[a][1], w6_part_re[a][0]);
-        w7_quot_im[a] <= join_quotient(w6_part_im[a][1], w6_part_im[a][0]);
+        w7_re[a] <= quotient_join(w6_re[a]);
+        w7_im[a] <= quotient_join(w6_im[a]);
       end
       w7_lead <= w6_lead;
       w7_meta <= w6_meta;
     end
   end
 
-  // rounding by 2^(16 + L) and saturation
-  function automatic logic signed [CH_W-1:0] scale_clamp(logic signed [QUOT_W-1:0] value,
-                                                         logic [LEAD_W-1:0] lead);
-    logic signed [QUOT_W-1:0] rounded;
-    int                       amount;
-    amount  = 16 + int'(lead);
-    rounded = (value + (QUOT_W'(1) <<< (amount - 1))) >>> amount;
-    if (rounded > H_MAX) return CH_W'(H_MAX);
-    if (rounded < H_MIN) return CH_W'(H_MIN);
-    return CH_W'(rounded);
+  // quotient over 2^15, exact as the rounding shift is 16 or more
+  function automatic logic signed [SCALED_W-1:0] quotient_scaled(quotient_t quotient);
+    return (SCALED_W'(quotient.upper) <<< (NUM_HALF - 15)) + SCALED_W'(quotient.lower >> 15);
   endfunction
+
+  logic signed [SCALED_W-1:0] w8_re   [NA];
+  logic signed [SCALED_W-1:0] w8_im   [NA];
+  logic        [  LEAD_W-1:0] w8_lead;
+  write_meta_t                w8_meta;
 
   always_ff @(posedge clk) begin
     if (step[8]) begin
       for (int a = 0; a < NA; a++) begin
-        wr_h[a].re <= scale_clamp(w7_quot_re[a], w7_lead);
-        wr_h[a].im <= scale_clamp(w7_quot_im[a], w7_lead);
+        w8_re[a] <= quotient_scaled(w7_re[a]);
+        w8_im[a] <= quotient_scaled(w7_im[a]);
       end
-      wr_bank     <= w7_meta.bank;
-      wr_addr     <= ADDR_W'(w7_meta.carrier);
-      wr_exponent <= w7_meta.exponent;
-      wr_last     <= w7_meta.last;
+      w8_lead <= w7_lead;
+      w8_meta <= w7_meta;
+    end
+  end
+
+  // rounding by 2^(1 + L) and saturation, with the limits read from the value
+  // before rounding
+  function automatic logic signed [CH_W-1:0] scale_clamp(logic signed [SCALED_W-1:0] value,
+                                                         logic [LEAD_W-1:0] lead);
+    logic signed [     SCALED_W-1:0] shifted;
+    logic                            negative;
+    logic        [SCALED_W-CH_W-2:0] upper;
+    logic        [         CH_W-1:0] lower;
+    shifted  = value >>> lead;
+    negative = shifted[SCALED_W-1];
+    upper    = shifted[SCALED_W-2:CH_W];
+    lower    = shifted[CH_W-1:0];
+    if (!negative && ((|upper) || (&lower))) return CH_W'(H_MAX);
+    if (negative && !(&upper) && !((&upper[SCALED_W-CH_W-2:1]) && !upper[0] && (&lower)))
+      return CH_W'(H_MIN);
+    return shifted[CH_W:1] + CH_W'(shifted[0]);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (step[9]) begin
+      for (int a = 0; a < NA; a++) begin
+        wr_h[a].re <= scale_clamp(w8_re[a], w8_lead);
+        wr_h[a].im <= scale_clamp(w8_im[a], w8_lead);
+      end
+      wr_bank     <= w8_meta.bank;
+      wr_addr     <= ADDR_W'(w8_meta.carrier);
+      wr_exponent <= w8_meta.exponent;
+      wr_last     <= w8_meta.last;
     end
   end
 

@@ -385,7 +385,7 @@ module lgn_reest_update
   end
 
   // output valid through the stages behind the window
-  localparam int unsigned OUT_STAGES = 9;
+  localparam int unsigned OUT_STAGES = 10;
 
   logic                window_out;
   logic [OUT_STAGES:1] out_valid;
