@@ -367,55 +367,127 @@ module lgn_autocorr
   end
 
   // running sums
-  logic signed [ACC_W-1:0] acc_p_re;
-  logic signed [ACC_W-1:0] acc_p_im;
-  logic signed [ACC_W-1:0] acc_r1;
-  logic signed [ACC_W-1:0] acc_r2;
-  logic signed [ACC_W-1:0] term_re_ext;
-  logic signed [ACC_W-1:0] term_im_ext;
-  logic sums_ready;
+  // Each sum adds its low half in the clock of its step and its high half, with
+  // the carry, one clock later. The whole sum is formed only where it is read, so
+  // every reader sees the value that one full adder would have given.
+  typedef enum int unsigned {
+    SUM_P_RE,
+    SUM_P_IM,
+    SUM_R1,
+    SUM_R2
+  } sum_e;
+
+  localparam int unsigned NUM_SUMS = 4;
+  localparam int unsigned LOW_W = ACC_W / 2;
+  localparam int unsigned HIGH_W = ACC_W - LOW_W;
+
+  logic        [NUM_SUMS-1:0] add_t;
+  logic        [NUM_SUMS-1:0] negate_t;
+  logic        [   LOW_W-1:0] sum_low     [NUM_SUMS];
+  logic        [  HIGH_W-1:0] sum_high    [NUM_SUMS];
+  logic        [  HIGH_W-1:0] pend_high   [NUM_SUMS];
+  logic        [NUM_SUMS-1:0] pend_carry;
+  logic signed [   ACC_W-1:0] sum_value   [NUM_SUMS];
+  logic signed [   ACC_W-1:0] acc_p_re;
+  logic signed [   ACC_W-1:0] acc_p_im;
+  logic signed [   ACC_W-1:0] acc_r1;
+  logic signed [   ACC_W-1:0] acc_r2;
+  logic signed [   ACC_W-1:0] term_re_ext;
+  logic signed [   ACC_W-1:0] term_im_ext;
+  logic                       sums_ready;
 
   assign term_re_ext = ACC_W'(term_re);
   assign term_im_ext = ACC_W'(term_im);
 
+  // which sums take the term in the next clock, and with which sign; a
+  // subtraction still waits for sub_enable in that clock
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_p_re   <= '0;
-      acc_p_im   <= '0;
-      acc_r1     <= '0;
-      acc_r2     <= '0;
-      sums_ready <= 1'b0;
+      add_t    <= '0;
+      negate_t <= '0;
     end else if (restart) begin
-      acc_p_re   <= '0;
-      acc_p_im   <= '0;
-      acc_r1     <= '0;
-      acc_r2     <= '0;
-      sums_ready <= 1'b0;
+      add_t    <= '0;
+      negate_t <= '0;
     end else begin
-      sums_ready <= (op_t == OP_R2_SUB);
-      unique case (op_t)
+      add_t    <= '0;
+      negate_t <= '0;
+      unique case (op_p)
         OP_P_ADD: begin
-          acc_p_re <= acc_p_re + term_re_ext;
-          acc_p_im <= acc_p_im + term_im_ext;
+          add_t[SUM_P_RE] <= 1'b1;
+          add_t[SUM_P_IM] <= 1'b1;
         end
         OP_P_SUB: begin
-          if (sub_enable) begin
-            acc_p_re <= acc_p_re - term_re_ext;
-            acc_p_im <= acc_p_im - term_im_ext;
-          end
+          add_t[SUM_P_RE]    <= 1'b1;
+          add_t[SUM_P_IM]    <= 1'b1;
+          negate_t[SUM_P_RE] <= 1'b1;
+          negate_t[SUM_P_IM] <= 1'b1;
         end
-        OP_R1_ADD: acc_r1 <= acc_r1 + term_re_ext;
+        OP_R1_ADD: add_t[SUM_R1] <= 1'b1;
         OP_R1R2: begin
-          if (sub_enable) acc_r1 <= acc_r1 - term_re_ext;
-          acc_r2 <= acc_r2 + term_re_ext;
+          add_t[SUM_R1]    <= 1'b1;
+          negate_t[SUM_R1] <= 1'b1;
+          add_t[SUM_R2]    <= 1'b1;
         end
         OP_R2_SUB: begin
-          if (sub_enable) acc_r2 <= acc_r2 - term_re_ext;
+          add_t[SUM_R2]    <= 1'b1;
+          negate_t[SUM_R2] <= 1'b1;
         end
         default:   ;
       endcase
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sums_ready <= 1'b0;
+    end else if (restart) begin
+      sums_ready <= 1'b0;
+    end else begin
+      sums_ready <= (op_t == OP_R2_SUB);
+    end
+  end
+
+  // a subtraction adds the complement of the term and a carry into the low half
+  for (genvar s = 0; s < NUM_SUMS; s++) begin : g_sum
+    logic [ACC_W-1:0] addend;
+    logic [  LOW_W:0] low_next;
+    logic             take;
+
+    assign addend = ((s == SUM_P_IM) ? term_im_ext : term_re_ext) ^ {ACC_W{negate_t[s]}};
+    assign low_next = (LOW_W + 1)'(sum_low[s]) + (LOW_W + 1)'(addend[LOW_W-1:0])
+                      + (LOW_W + 1)'(negate_t[s]);
+    assign take = add_t[s] && (!negate_t[s] || sub_enable);
+    assign sum_value[s] = {sum_high[s] + pend_high[s] + HIGH_W'(pend_carry[s]), sum_low[s]};
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sum_low[s]    <= '0;
+        sum_high[s]   <= '0;
+        pend_high[s]  <= '0;
+        pend_carry[s] <= 1'b0;
+      end else if (restart) begin
+        sum_low[s]    <= '0;
+        sum_high[s]   <= '0;
+        pend_high[s]  <= '0;
+        pend_carry[s] <= 1'b0;
+      end else begin
+        sum_high[s] <= sum_high[s] + pend_high[s] + HIGH_W'(pend_carry[s]);
+        if (take) begin
+          sum_low[s]    <= low_next[LOW_W-1:0];
+          pend_high[s]  <= addend[ACC_W-1:LOW_W];
+          pend_carry[s] <= low_next[LOW_W];
+        end else begin
+          pend_high[s]  <= '0;
+          pend_carry[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign acc_p_re = sum_value[SUM_P_RE];
+  assign acc_p_im = sum_value[SUM_P_IM];
+  assign acc_r1   = sum_value[SUM_R1];
+  assign acc_r2   = sum_value[SUM_R2];
 
   // metric: |P|^2 x 2^16 >= threshold^2 x R1 x R2, after a common scale
   logic [4:0] valid_m;
