@@ -267,19 +267,63 @@ module lgn_cfo_search
   end
 
   // one accumulator per offset
+  // Each accumulator adds its low half in the clock of valid_b and its high half,
+  // with the carry, one clock later. diff_b and the coefficients hold through that
+  // clock because valid_b never comes in two clocks in a row, and the drain ends
+  // before the sums are read.
+  localparam int unsigned LOW_W = ACC_W / 2;
+  localparam int unsigned HIGH_W = ACC_W - LOW_W;
+
+  logic [ACC_W-1:0] diff_re_ext;
+  logic [ACC_W-1:0] diff_im_ext;
+
+  assign diff_re_ext = ACC_W'(diff_b.re);
+  assign diff_im_ext = ACC_W'(diff_b.im);
+
   for (genvar t = 0; t < NUM_HYP; t++) begin : g_hyp
+    logic [LOW_W-1:0] addend_re;
+    logic [LOW_W-1:0] addend_im;
+    logic [  LOW_W:0] low_re;
+    logic [  LOW_W:0] low_im;
+    logic             high_pending;
+    logic             high_negate;
+    logic             carry_re;
+    logic             carry_im;
+
+    assign addend_re = diff_re_ext[LOW_W-1:0] ^ {LOW_W{coef_neg[t]}};
+    assign addend_im = diff_im_ext[LOW_W-1:0] ^ {LOW_W{coef_neg[t]}};
+    assign low_re = (LOW_W + 1)'(acc[t].re[LOW_W-1:0]) + (LOW_W + 1)'(addend_re)
+                    + (LOW_W + 1)'(coef_neg[t]);
+    assign low_im = (LOW_W + 1)'(acc[t].im[LOW_W-1:0]) + (LOW_W + 1)'(addend_im)
+                    + (LOW_W + 1)'(coef_neg[t]);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        acc[t] <= '0;
+        acc[t]       <= '0;
+        high_pending <= 1'b0;
+        high_negate  <= 1'b0;
+        carry_re     <= 1'b0;
+        carry_im     <= 1'b0;
       end else if (clear || (state == S_IDLE)) begin
-        acc[t] <= '0;
-      end else if (valid_b && coef_valid[t]) begin
-        if (coef_neg[t]) begin
-          acc[t].re <= acc[t].re - ACC_W'(diff_b.re);
-          acc[t].im <= acc[t].im - ACC_W'(diff_b.im);
-        end else begin
-          acc[t].re <= acc[t].re + ACC_W'(diff_b.re);
-          acc[t].im <= acc[t].im + ACC_W'(diff_b.im);
+        acc[t]       <= '0;
+        high_pending <= 1'b0;
+        high_negate  <= 1'b0;
+        carry_re     <= 1'b0;
+        carry_im     <= 1'b0;
+      end else begin
+        high_pending <= valid_b && coef_valid[t];
+        if (valid_b && coef_valid[t]) begin
+          acc[t].re[LOW_W-1:0] <= low_re[LOW_W-1:0];
+          acc[t].im[LOW_W-1:0] <= low_im[LOW_W-1:0];
+          high_negate          <= coef_neg[t];
+          carry_re             <= low_re[LOW_W];
+          carry_im             <= low_im[LOW_W];
+        end
+        if (high_pending) begin
+          acc[t].re[ACC_W-1:LOW_W] <= acc[t].re[ACC_W-1:LOW_W]
+              + (diff_re_ext[ACC_W-1:LOW_W] ^ {HIGH_W{high_negate}}) + HIGH_W'(carry_re);
+          acc[t].im[ACC_W-1:LOW_W] <= acc[t].im[ACC_W-1:LOW_W]
+              + (diff_im_ext[ACC_W-1:LOW_W] ^ {HIGH_W{high_negate}}) + HIGH_W'(carry_im);
         end
       end
     end
@@ -373,6 +417,8 @@ module lgn_cfo_search
   end
 
 `ifndef SYNTHESIS
+  a_valid_b_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_b |=> !valid_b);
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> (in_flight != '0));
   a_req_stable :
