@@ -42,6 +42,7 @@ module lgn_reest_update
   localparam int unsigned PROD_W = 2 * DATA_W;
   localparam int unsigned LEVEL_E_W = 16;
   localparam int unsigned SUM_E_W = LEVEL_E_W + 1;
+  localparam int unsigned LEVEL_P_W = SUM_E_W + 8;
   localparam int unsigned ENERGY_W = 14;
   localparam int unsigned WEIGHT_W = 14;
   localparam int unsigned MAX_LEFT = 16;
@@ -172,8 +173,9 @@ module lgn_reest_update
 
   logic        [ SQUARE_W-1:0] s2_square_re;
   logic        [ SQUARE_W-1:0] s2_square_im;
-  logic signed [LEVEL_E_W-1:0] s2_level_re;
-  logic signed [LEVEL_E_W-1:0] s2_level_im;
+  logic        [  SUM_E_W-1:0] s2_level_sum;
+  logic signed [LEVEL_E_W-1:0] level_re;
+  logic signed [LEVEL_E_W-1:0] level_im;
   const_e                      s2_constellation;
   logic signed [   PROD_W-1:0] s2_rr            [NA];
   logic signed [   PROD_W-1:0] s2_ii            [NA];
@@ -182,11 +184,13 @@ module lgn_reest_update
   chan_t       [       NA-1:0] s2_h;
   align_t      [       NA-1:0] s2_align;
 
+  assign level_re = level_energy(s1_constellation, s1_first[0], s1_second[0]);
+  assign level_im = level_energy(s1_constellation, s1_first[1], s1_second[1]);
+
   always_ff @(posedge clk) begin
-    s2_square_re     <= SQUARE_W'(s1_xi.re * s1_xi.re);
-    s2_square_im     <= SQUARE_W'(s1_xi.im * s1_xi.im);
-    s2_level_re      <= level_energy(s1_constellation, s1_first[0], s1_second[0]);
-    s2_level_im      <= level_energy(s1_constellation, s1_first[1], s1_second[1]);
+    s2_square_re <= SQUARE_W'(s1_xi.re * s1_xi.re);
+    s2_square_im <= SQUARE_W'(s1_xi.im * s1_xi.im);
+    s2_level_sum <= SUM_E_W'(level_re) + SUM_E_W'(level_im);
     s2_constellation <= s1_constellation;
     for (int a = 0; a < NA; a++) begin
       s2_rr[a] <= PROD_W'(s1_y[a].re) * PROD_W'(s1_xi.re);
@@ -198,18 +202,24 @@ module lgn_reest_update
     s2_align <= s1_align;
   end
 
-  // power and conjugate product sums
-  logic        [POWER_W-1:0] s3_power;
-  logic        [SUM_E_W-1:0] s3_level_sum;
-  const_e                    s3_constellation;
-  logic signed [   PROD_W:0] s3_t_re          [NA];
-  logic signed [   PROD_W:0] s3_t_im          [NA];
-  chan_t       [     NA-1:0] s3_h;
-  align_t      [     NA-1:0] s3_align;
+  // power and conjugate product sums, and the level sum by the bytes of its scale
+  function automatic logic [15:0] level_scale(const_e c);
+    return (c == CONST_64QAM) ? ENERGY_64QAM : ENERGY_16QAM;
+  endfunction
+
+  logic        [  POWER_W-1:0] s3_power;
+  logic        [LEVEL_P_W-1:0] s3_level_high;
+  logic        [LEVEL_P_W-1:0] s3_level_low;
+  const_e                      s3_constellation;
+  logic signed [     PROD_W:0] s3_t_re          [NA];
+  logic signed [     PROD_W:0] s3_t_im          [NA];
+  chan_t       [       NA-1:0] s3_h;
+  align_t      [       NA-1:0] s3_align;
 
   always_ff @(posedge clk) begin
     s3_power <= POWER_W'(((SQUARE_W + 1)'(s2_square_re) + (SQUARE_W + 1)'(s2_square_im)) >> 16);
-    s3_level_sum <= SUM_E_W'(s2_level_re) + SUM_E_W'(s2_level_im);
+    s3_level_high <= LEVEL_P_W'(s2_level_sum) * LEVEL_P_W'(level_scale(s2_constellation) >> 8);
+    s3_level_low <= LEVEL_P_W'(s2_level_sum) * LEVEL_P_W'(level_scale(s2_constellation) & 16'hff);
     s3_constellation <= s2_constellation;
     for (int a = 0; a < NA; a++) begin
       s3_t_re[a] <= (PROD_W + 1)'(s2_rr[a]) + (PROD_W + 1)'(s2_ii[a]);
@@ -242,8 +252,7 @@ module lgn_reest_update
   chan_t       [      NA-1:0] s4_h;
   logic        [SUM_E_W+15:0] energy_product;
 
-  assign energy_product = s3_level_sum * (SUM_E_W + 16)'((s3_constellation == CONST_64QAM) ? ENERGY_64QAM
-                                                                                       : ENERGY_16QAM);
+  assign energy_product = ((SUM_E_W + 16)'(s3_level_high) << 8) + (SUM_E_W + 16)'(s3_level_low);
 
   always_ff @(posedge clk) begin
     if (meta[3].pilot) s4_energy <= PILOT_ENERGY;
