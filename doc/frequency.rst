@@ -189,6 +189,11 @@ accumulator sums
 over the terms whose D was formed. The sign for all 17 offsets comes from one
 sliding window on the preamble generator, so no table is stored.
 
+Each accumulator adds the low 16 bits of a term in the clock of the term and
+the upper 16 bits with the carry in the next clock. Terms come at most every
+second clock, and the drain after the last response lasts three clocks, so
+the scaling always reads complete sums.
+
 After the last response the accumulators are scaled by a common shift: with
 B the highest set bit over all 34 magnitudes (ones' complement for negative
 values), the shift is B - 14 when B >= 15, else 0, and each part is shifted

@@ -34,6 +34,9 @@ The pipeline is built from these modules, with the constants of the demapper in 
      - expected symbol, reliability and the output register
    * - ``lgn_reest_update``
      - re-estimation of a non-final pass and its writes to the other bank
+   * - ``lgn_reest_solve``
+     - the smoothed numerator over the denominator, rounded and written
+       back
    * - ``lgn_reest_error``
      - estimate error at the interior pilots and the next pass's noise
        variance
@@ -783,9 +786,9 @@ Timing
 
 The combiner is a 17-stage pipeline and the demapper a 12-stage pipeline,
 each holding its stages while its output is not taken. The largest steps
-per stage are the 16 x 16-bit products of the combiner and the reciprocal,
-the 18 x 9-bit partial products of the quotient and the 54-bit saturating
-shift of the numerator. The output and the
+per stage are the 16 x 16-bit products of the combiner and the reciprocal
+and the 54-bit saturating shift of the numerator. The re-estimation's turn
+and quotient multiply halves of their operands by bytes of the factor. The output and the
 soft stream each leave through a two-entry FIFO, so ``out_ready`` and
 ``soft_ready`` do not reach back into the pipeline in the same clock.
 
@@ -794,12 +797,14 @@ demapper's output is always taken for it, and ``lgn_reest_update`` has no
 stall: seven stages up to the carrier's terms (soft symbol and lane values,
 squares and conjugate products, their sums, expected energy and alignment
 shift, weights with rounding and clamp, prior products with the pilot
-value, numerator), the window register, and nine stages to the bank write
-(neighbour sums and the denominator, the partial turn products, their sums,
-the rounded numerator, a wait for the reciprocal, the partial products of
-the quotient, their sums, rounding and clamp). The reciprocal
-(``lgn_recip``) runs beside the turn from the denominator's register. The
-bank write of a carrier follows it out of the demapper by 16 clocks.
+value, numerator), the window register, and ten stages to the bank write
+in ``lgn_reest_solve`` (neighbour sums and the denominator, the partial
+turn products, the upper and lower sums of each product, the upper and
+lower parts of the turned sum, the rounded numerator, the partial products
+of the quotient, its upper and lower sums, the quotient over 2^15, rounding
+and clamp). The reciprocal (``lgn_recip``) runs beside the turn from the
+denominator's register. The bank write of a carrier follows it out of the
+demapper by 17 clocks.
 ``lgn_reest_error`` takes the neighbours' virtual pilots from the window
 register, turns them and adds the pilot's error to its sums in seven
 stages, and forms M\ :sub:`a` through a reciprocal of its own. It takes the
@@ -810,8 +815,8 @@ stall of the output holds the final pass, and a pass queued behind it in
 the pipeline waits with it.
 
 With the symbol buffer, the estimate stream and the output always ready,
-the four passes of a symbol (``iterations`` = 3) take 3,244 clocks at
-N = 1024 and 940 clocks at N = 256 from the first request to the last
+the four passes of a symbol (``iterations`` = 3) take 3,247 clocks at
+N = 1024 and 943 clocks at N = 256 from the first request to the last
 ``pass_done``, against 4K = 3,076 and 772 carrier clocks, within the
 budget of 3,316 and 1,012 clocks for four passes. The last output beat of
 the symbol (carrier K - 2) is taken 29 clocks after the last
