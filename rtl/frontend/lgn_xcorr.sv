@@ -298,6 +298,10 @@ module lgn_xcorr
   logic signed [PROD_W-1:0] comp2_re;
   logic signed [PROD_W-1:0] comp2_im;
   logic [4:0] comp2_shift;
+  logic [PROD_W:0] comp2_round;
+  logic [4:0] comp1_total;
+
+  assign comp1_total = 5'd15 + 5'(comp1_shift) - 5'(comp1_ref);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -310,10 +314,12 @@ module lgn_xcorr
   always_ff @(posedge clk) begin
     comp2_re    <= PROD_W'(comp1_re * $signed({1'b0, comp1_mantissa}));
     comp2_im    <= PROD_W'(comp1_im * $signed({1'b0, comp1_mantissa}));
-    comp2_shift <= 5'd15 + 5'(comp1_shift) - 5'(comp1_ref);
+    comp2_shift <= comp1_total;
+    comp2_round <= (PROD_W + 1)'(1) << (comp1_total - 5'd1);
   end
 
-  // rounding add, then the shift and saturation in the next clock
+  // rounding add, with its one-hot term decoded a clock earlier, then the shift
+  // and saturation in the next clock
   logic comp3_valid;
   logic signed [PROD_W:0] comp3_re;
   logic signed [PROD_W:0] comp3_im;
@@ -328,8 +334,8 @@ module lgn_xcorr
   end
 
   always_ff @(posedge clk) begin
-    comp3_re    <= (PROD_W + 1)'(comp2_re) + ((PROD_W + 1)'(1) <<< (comp2_shift - 1'b1));
-    comp3_im    <= (PROD_W + 1)'(comp2_im) + ((PROD_W + 1)'(1) <<< (comp2_shift - 1'b1));
+    comp3_re    <= (PROD_W + 1)'(comp2_re) + comp2_round;
+    comp3_im    <= (PROD_W + 1)'(comp2_im) + comp2_round;
     comp3_shift <= comp2_shift;
   end
 
