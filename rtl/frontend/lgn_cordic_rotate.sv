@@ -22,7 +22,6 @@ module lgn_cordic_rotate
   localparam int unsigned Z_W = 25;
   localparam int unsigned GAIN_W_C = 19;
   localparam int unsigned GAIN_FRAC = 18;
-  localparam int unsigned PROD_W = XY_W + GAIN_W_C;
   localparam int unsigned LATENCY = ITER + 3;
 
   // 1/K for 18 iterations, 0.607253 x 2^18
@@ -116,30 +115,45 @@ module lgn_cordic_rotate
   end
 
   // gain compensation, rounding and saturation
-  logic signed [PROD_W-1:0] x_prod;
-  logic signed [PROD_W-1:0] y_prod;
+  // The gain is applied as a product by its upper bits and one by its low
+  // GAIN_SPLIT bits with the rounding constant, joined in the output clock. Only
+  // the low product's bits above GAIN_SPLIT reach the join, which gives the
+  // same floor as the whole product.
+  localparam int unsigned GAIN_SPLIT = 9;
+  localparam int unsigned PART_W = XY_W + GAIN_W_C - GAIN_SPLIT + 1;
+  localparam int unsigned SUM_W = PART_W + 1;
+  localparam int unsigned ROUND_SHIFT = FRAC_W + GAIN_FRAC;
+  localparam logic signed [PART_W-1:0] GAIN_HIGH = PART_W'(GAIN_COMP >>> GAIN_SPLIT);
+  localparam logic signed [PART_W-1:0] GAIN_LOW = PART_W'(GAIN_COMP & ((1 << GAIN_SPLIT) - 1));
+  localparam logic signed [PART_W-1:0] ROUND_HALF = PART_W'(1) <<< (ROUND_SHIFT - 1);
+
+  logic signed [PART_W-1:0] x_high;
+  logic signed [PART_W-1:0] x_low;
+  logic signed [PART_W-1:0] y_high;
+  logic signed [PART_W-1:0] y_low;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      x_prod <= x_stage[ITER] * GAIN_COMP;
-      y_prod <= y_stage[ITER] * GAIN_COMP;
+      x_high <= PART_W'(x_stage[ITER]) * GAIN_HIGH;
+      x_low  <= PART_W'(x_stage[ITER]) * GAIN_LOW + ROUND_HALF;
+      y_high <= PART_W'(y_stage[ITER]) * GAIN_HIGH;
+      y_low  <= PART_W'(y_stage[ITER]) * GAIN_LOW + ROUND_HALF;
     end
   end
 
-  localparam int unsigned ROUND_SHIFT = FRAC_W + GAIN_FRAC;
-
-  function automatic logic signed [DATA_W-1:0] round_sat(logic signed [PROD_W-1:0] value);
-    logic signed [PROD_W-1:0] rounded;
-    rounded = (value + (PROD_W'(1) <<< (ROUND_SHIFT - 1))) >>> ROUND_SHIFT;
-    if (rounded > PROD_W'(OUT_MAX)) return OUT_MAX[DATA_W-1:0];
-    if (rounded < PROD_W'(OUT_MIN)) return OUT_MIN[DATA_W-1:0];
+  function automatic logic signed [DATA_W-1:0] round_sat(logic signed [PART_W-1:0] high,
+                                                         logic signed [PART_W-1:0] low);
+    logic signed [SUM_W-1:0] rounded;
+    rounded = (SUM_W'(high) + SUM_W'(low >>> GAIN_SPLIT)) >>> (ROUND_SHIFT - GAIN_SPLIT);
+    if (rounded > SUM_W'(OUT_MAX)) return OUT_MAX[DATA_W-1:0];
+    if (rounded < SUM_W'(OUT_MIN)) return OUT_MIN[DATA_W-1:0];
     return rounded[DATA_W-1:0];
   endfunction
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      out_sample.re <= round_sat(x_prod);
-      out_sample.im <= round_sat(y_prod);
+      out_sample.re <= round_sat(x_high, x_low);
+      out_sample.im <= round_sat(y_high, y_low);
     end
   end
 
