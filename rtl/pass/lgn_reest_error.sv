@@ -33,8 +33,12 @@ module lgn_reest_error
   localparam int unsigned SUM_W = U_W + 1;
   localparam int unsigned Q_W = POWER_W + 1;
   localparam int unsigned TRIG_HALF = TRIG_W / 2;
-  localparam int unsigned PART_W = SUM_W + TRIG_HALF + 1;
-  localparam int unsigned TURN_W = SUM_W + TRIG_W + 1;
+  localparam int unsigned HALF_W = 16;
+  localparam int unsigned HIGH_W = SUM_W - HALF_W + TRIG_HALF + 1;
+  localparam int unsigned LOW_W = HALF_W + TRIG_HALF;
+  localparam int unsigned UPPER_W = HIGH_W + TRIG_HALF + 1;
+  localparam int unsigned LOWER_W = HALF_W + TRIG_W + 1;
+  localparam int unsigned SPLIT_W = LOWER_W + 1;
   localparam int unsigned A_W = SUM_W + 1;
   localparam int unsigned PROD_W = Q_W + G_W + 1;
   localparam int unsigned DIFF_W = PROD_W + 1;
@@ -99,57 +103,94 @@ module lgn_reest_error
     end
   end
 
-  // turn products, as two partial products of the bytes of the sine and cosine
-  function automatic logic signed [PART_W-1:0] part(logic signed [SUM_W-1:0] value,
-                                                    logic [TRIG_HALF-1:0] factor);
-    return PART_W'(value) * $signed(PART_W'({1'b0, factor}));
+  // turn products, as partial products of the halves of each value and the
+  // bytes of the sine and cosine
+  typedef struct packed {
+    logic signed [HIGH_W-1:0] high_high;
+    logic signed [HIGH_W-1:0] high_low;
+    logic [LOW_W-1:0]         low_high;
+    logic [LOW_W-1:0]         low_low;
+  } parts_t;
+
+  function automatic parts_t split_product(logic signed [SUM_W-1:0] value,
+                                           logic [TRIG_W-1:0] factor);
+    logic signed [SUM_W-HALF_W-1:0] upper;
+    logic        [        HALF_W:0] lower;
+    logic signed [     TRIG_HALF:0] factor_high;
+    logic signed [     TRIG_HALF:0] factor_low;
+    parts_t                         parts;
+    upper           = $signed(value[SUM_W-1:HALF_W]);
+    lower           = {1'b0, value[HALF_W-1:0]};
+    factor_high     = $signed({1'b0, factor[TRIG_W-1:TRIG_HALF]});
+    factor_low      = $signed({1'b0, factor[TRIG_HALF-1:0]});
+    parts.high_high = HIGH_W'(upper) * HIGH_W'(factor_high);
+    parts.high_low  = HIGH_W'(upper) * HIGH_W'(factor_low);
+    parts.low_high  = LOW_W'(lower) * LOW_W'(factor_high);
+    parts.low_low   = LOW_W'(lower) * LOW_W'(factor_low);
+    return parts;
   endfunction
 
-  logic signed [PART_W-1:0] v2_bc_re[NA][2];
-  logic signed [PART_W-1:0] v2_bc_im[NA][2];
-  logic signed [PART_W-1:0] v2_ds_re[NA][2];
-  logic signed [PART_W-1:0] v2_ds_im[NA][2];
+  parts_t v2_bc_re[NA];
+  parts_t v2_bc_im[NA];
+  parts_t v2_ds_re[NA];
+  parts_t v2_ds_im[NA];
 
   always_ff @(posedge clk) begin
     for (int a = 0; a < NA; a++) begin
-      v2_bc_re[a][1] <= part(b_re[a], v1_cos[TRIG_W-1:TRIG_HALF]);
-      v2_bc_re[a][0] <= part(b_re[a], v1_cos[TRIG_HALF-1:0]);
-      v2_bc_im[a][1] <= part(b_im[a], v1_cos[TRIG_W-1:TRIG_HALF]);
-      v2_bc_im[a][0] <= part(b_im[a], v1_cos[TRIG_HALF-1:0]);
-      v2_ds_re[a][1] <= part(d_re[a], v1_sin[TRIG_W-1:TRIG_HALF]);
-      v2_ds_re[a][0] <= part(d_re[a], v1_sin[TRIG_HALF-1:0]);
-      v2_ds_im[a][1] <= part(d_im[a], v1_sin[TRIG_W-1:TRIG_HALF]);
-      v2_ds_im[a][0] <= part(d_im[a], v1_sin[TRIG_HALF-1:0]);
+      v2_bc_re[a] <= split_product(b_re[a], v1_cos);
+      v2_bc_im[a] <= split_product(b_im[a], v1_cos);
+      v2_ds_re[a] <= split_product(d_re[a], v1_sin);
+      v2_ds_im[a] <= split_product(d_im[a], v1_sin);
     end
   end
 
-  function automatic logic signed [TURN_W-1:0] join_parts(logic signed [PART_W-1:0] high,
-                                                          logic signed [PART_W-1:0] low);
-    return (TURN_W'(high) <<< TRIG_HALF) + TURN_W'(low);
+  // each product as an upper part in units of 2^HALF_W and a lower part
+  typedef struct packed {
+    logic signed [UPPER_W-1:0] upper;
+    logic [LOWER_W-1:0]        lower;
+  } product_t;
+
+  function automatic product_t join_parts(parts_t parts, logic [LOWER_W-1:0] offset);
+    product_t product;
+    product.upper = (UPPER_W'(parts.high_high) <<< TRIG_HALF) + UPPER_W'(parts.high_low);
+    product.lower = (LOWER_W'(parts.low_high) << TRIG_HALF) + LOWER_W'(parts.low_low) + offset;
+    return product;
   endfunction
 
-  logic signed [TURN_W-1:0] v3_bc_re[NA];
-  logic signed [TURN_W-1:0] v3_bc_im[NA];
-  logic signed [TURN_W-1:0] v3_ds_re[NA];
-  logic signed [TURN_W-1:0] v3_ds_im[NA];
+  product_t v3_bc_re[NA];
+  product_t v3_bc_im[NA];
+  product_t v3_ds_re[NA];
+  product_t v3_ds_im[NA];
 
+  // the rounding constant of the turn rides on the lower part of the cosine product
   always_ff @(posedge clk) begin
     for (int a = 0; a < NA; a++) begin
-      v3_bc_re[a] <= join_parts(v2_bc_re[a][1], v2_bc_re[a][0]);
-      v3_bc_im[a] <= join_parts(v2_bc_im[a][1], v2_bc_im[a][0]);
-      v3_ds_re[a] <= join_parts(v2_ds_re[a][1], v2_ds_re[a][0]);
-      v3_ds_im[a] <= join_parts(v2_ds_im[a][1], v2_ds_im[a][0]);
+      v3_bc_re[a] <= join_parts(v2_bc_re[a], LOWER_W'(1 << 14));
+      v3_bc_im[a] <= join_parts(v2_bc_im[a], LOWER_W'(1 << 14));
+      v3_ds_re[a] <= join_parts(v2_ds_re[a], '0);
+      v3_ds_im[a] <= join_parts(v2_ds_im[a], '0);
     end
   end
 
-  // rounded turned sum
-  logic signed [A_W-1:0] v4_a_re[NA];
-  logic signed [A_W-1:0] v4_a_im[NA];
+  // turned sum as upper and lower parts, joined and rounded with the pilot's product
+  typedef struct packed {
+    logic signed [A_W:0]       upper;
+    logic signed [SPLIT_W-1:0] lower;
+  } turned_t;
+
+  function automatic logic signed [A_W-1:0] turned(turned_t value);
+    return A_W'(value.upper <<< (HALF_W - 15)) + A_W'(value.lower >>> 15);
+  endfunction
+
+  turned_t v4_a_re[NA];
+  turned_t v4_a_im[NA];
 
   always_ff @(posedge clk) begin
     for (int a = 0; a < NA; a++) begin
-      v4_a_re[a] <= A_W'((v3_bc_re[a] - v3_ds_im[a] + TURN_W'(1 << 14)) >>> 15);
-      v4_a_im[a] <= A_W'((v3_bc_im[a] + v3_ds_re[a] + TURN_W'(1 << 14)) >>> 15);
+      v4_a_re[a].upper <= (A_W + 1)'(v3_bc_re[a].upper) - (A_W + 1)'(v3_ds_im[a].upper);
+      v4_a_re[a].lower <= SPLIT_W'(v3_bc_re[a].lower) - SPLIT_W'(v3_ds_im[a].lower);
+      v4_a_im[a].upper <= (A_W + 1)'(v3_bc_im[a].upper) + (A_W + 1)'(v3_ds_re[a].upper);
+      v4_a_im[a].lower <= SPLIT_W'(v3_bc_im[a].lower) + SPLIT_W'(v3_ds_re[a].lower);
     end
   end
 
@@ -163,8 +204,8 @@ module lgn_reest_error
   always_ff @(posedge clk) begin
     e1_weight <= WEIGHT_SUM_W'((2 * Q_W)'(meta[4].power) * (2 * Q_W)'(meta[4].power));
     for (int a = 0; a < NA; a++) begin
-      e1_sum_re[a] <= v4_a_re[a];
-      e1_sum_im[a] <= v4_a_im[a];
+      e1_sum_re[a] <= turned(v4_a_re[a]);
+      e1_sum_im[a] <= turned(v4_a_im[a]);
       e1_scaled_re[a] <= PROD_W'($signed(
           meta[4].pilot[a][G_W-1:0]
       )) * $signed(
