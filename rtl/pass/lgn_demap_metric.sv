@@ -45,27 +45,37 @@ module lgn_demap_metric
     OFFSET_48 = 3'd5
   } offset_e;
 
-  // the slope and offset multiples, formed a stage ahead of the choice
-  metric_t             s2m_slope  [2] [4];
-  metric_t             s2m_offset [6];
-  logic    [  U_W-2:0] s2m_v_re;
-  logic    [  U_W-2:0] s2m_v_im;
-  logic                s2m_neg_re;
-  logic                s2m_neg_im;
-  shift_t              s2m_shift;
-  const_e              s2m_const;
-  logic                s2m_zero;
-  logic    [CSI_W-1:0] s2m_csi;
+  // the slope and offset multiples, formed a stage ahead of the choice. Three
+  // times t is added in halves, and the carry of the low half is added to the
+  // high half where the slopes are chosen.
+  localparam int unsigned TRIPLE_W = AXIS_W + 2;
+  localparam int unsigned TRIPLE_LOW_W = TRIPLE_W / 2;
+  localparam int unsigned TRIPLE_HIGH_W = TRIPLE_W - TRIPLE_LOW_W;
+
+  logic    [       AXIS_W-1:0] s2m_t          [2];
+  logic    [   TRIPLE_LOW_W:0] s2m_triple_low [2];
+  logic    [TRIPLE_HIGH_W-1:0] s2m_triple_high[2];
+  metric_t                     s2m_offset     [6];
+  logic    [          U_W-2:0] s2m_v_re;
+  logic    [          U_W-2:0] s2m_v_im;
+  logic                        s2m_neg_re;
+  logic                        s2m_neg_im;
+  shift_t                      s2m_shift;
+  const_e                      s2m_const;
+  logic                        s2m_zero;
+  logic    [        CSI_W-1:0] s2m_csi;
 
   always_ff @(posedge clk) begin
     if (enable) begin
       for (int axis = 0; axis < 2; axis++) begin
-        metric_t t;
-        t = metric_t'({1'b0, (axis == 0) ? s2_t_re : s2_t_im});
-        s2m_slope[axis][SLOPE_4]  <= t <<< 2;
-        s2m_slope[axis][SLOPE_8]  <= t <<< 3;
-        s2m_slope[axis][SLOPE_12] <= (t <<< 3) + (t <<< 2);
-        s2m_slope[axis][SLOPE_16] <= t <<< 4;
+        logic [TRIPLE_W-1:0] t;
+        logic [TRIPLE_W-1:0] t2;
+        t  = TRIPLE_W'((axis == 0) ? s2_t_re : s2_t_im);
+        t2 = t << 1;
+        s2m_t[axis] <= AXIS_W'(t);
+        s2m_triple_low[axis] <= (TRIPLE_LOW_W + 1)'(t[TRIPLE_LOW_W-1:0])
+                                + (TRIPLE_LOW_W + 1)'(t2[TRIPLE_LOW_W-1:0]);
+        s2m_triple_high[axis] <= t[TRIPLE_W-1:TRIPLE_LOW_W] + t2[TRIPLE_W-1:TRIPLE_LOW_W];
       end
       s2m_offset[OFFSET_0] <= '0;
       s2m_offset[OFFSET_8] <= metric_t'({1'b0, s2_p_scaled}) <<< 3;
@@ -163,6 +173,22 @@ module lgn_demap_metric
       default:   return '0;
     endcase
   endfunction
+
+  metric_t s2m_slope[2][4];
+
+  always_comb begin
+    for (int axis = 0; axis < 2; axis++) begin
+      logic [TRIPLE_W-1:0] triple;
+      triple = {
+        s2m_triple_high[axis] + TRIPLE_HIGH_W'(s2m_triple_low[axis][TRIPLE_LOW_W]),
+        s2m_triple_low[axis][TRIPLE_LOW_W-1:0]
+      };
+      s2m_slope[axis][SLOPE_4] = metric_t'(s2m_t[axis]) <<< 2;
+      s2m_slope[axis][SLOPE_8] = metric_t'(s2m_t[axis]) <<< 3;
+      s2m_slope[axis][SLOPE_12] = metric_t'(triple) <<< 2;
+      s2m_slope[axis][SLOPE_16] = metric_t'(s2m_t[axis]) <<< 4;
+    end
+  end
 
   function automatic metric_t axis_slope_term(logic axis, logic [1:0] m);
     return s2m_slope[axis][axis_slope[axis][m]];
