@@ -334,20 +334,27 @@ module lgn_combiner
     end
   end
 
-  // products and exponent alignment
-  logic signed [2*DATA_W-1:0] s3_rr        [NA];
-  logic signed [2*DATA_W-1:0] s3_ii        [NA];
-  logic signed [2*DATA_W-1:0] s3_ri        [NA];
-  logic signed [2*DATA_W-1:0] s3_ir        [NA];
-  logic signed [2*DATA_W-1:0] s3_hr2       [NA];
-  logic signed [2*DATA_W-1:0] s3_hi2       [NA];
-  align_t                     s3_q_shift   [NA];
-  align_t                     s3_p_shift   [NA];
-  align_t                     s3_power_exp;
-  align_t                     s3_quot_exp;
-  align_t                     power_max;
-  align_t                     prod_max;
-  logic                       any_antenna;
+  // products and exponent alignment. The products with y are taken by its upper
+  // and low byte and summed in the next stage.
+  localparam int unsigned BYTE_PROD_W = DATA_W + 8;
+
+  logic signed [BYTE_PROD_W-1:0] s3_rr_high   [NA];
+  logic signed [BYTE_PROD_W-1:0] s3_rr_low    [NA];
+  logic signed [BYTE_PROD_W-1:0] s3_ii_high   [NA];
+  logic signed [BYTE_PROD_W-1:0] s3_ii_low    [NA];
+  logic signed [BYTE_PROD_W-1:0] s3_ri_high   [NA];
+  logic signed [BYTE_PROD_W-1:0] s3_ri_low    [NA];
+  logic signed [BYTE_PROD_W-1:0] s3_ir_high   [NA];
+  logic signed [BYTE_PROD_W-1:0] s3_ir_low    [NA];
+  logic signed [   2*DATA_W-1:0] s3_hr2       [NA];
+  logic signed [   2*DATA_W-1:0] s3_hi2       [NA];
+  align_t                        s3_q_shift   [NA];
+  align_t                        s3_p_shift   [NA];
+  align_t                        s3_power_exp;
+  align_t                        s3_quot_exp;
+  align_t                        power_max;
+  align_t                        prod_max;
+  logic                          any_antenna;
 
   always_comb begin
     power_max   = '0;
@@ -365,10 +372,14 @@ module lgn_combiner
   always_ff @(posedge clk) begin
     if (enable) begin
       for (int a = 0; a < NA; a++) begin
-        s3_rr[a]      <= norm_h[a].re * norm_y[a].re;
-        s3_ii[a]      <= norm_h[a].im * norm_y[a].im;
-        s3_ri[a]      <= norm_h[a].re * norm_y[a].im;
-        s3_ir[a]      <= norm_h[a].im * norm_y[a].re;
+        s3_rr_high[a] <= norm_h[a].re * $signed(norm_y[a].re[DATA_W-1:8]);
+        s3_rr_low[a]  <= norm_h[a].re * $signed({1'b0, norm_y[a].re[7:0]});
+        s3_ii_high[a] <= norm_h[a].im * $signed(norm_y[a].im[DATA_W-1:8]);
+        s3_ii_low[a]  <= norm_h[a].im * $signed({1'b0, norm_y[a].im[7:0]});
+        s3_ri_high[a] <= norm_h[a].re * $signed(norm_y[a].im[DATA_W-1:8]);
+        s3_ri_low[a]  <= norm_h[a].re * $signed({1'b0, norm_y[a].im[7:0]});
+        s3_ir_high[a] <= norm_h[a].im * $signed(norm_y[a].re[DATA_W-1:8]);
+        s3_ir_low[a]  <= norm_h[a].im * $signed({1'b0, norm_y[a].re[7:0]});
         s3_hr2[a]     <= norm_h[a].re * norm_h[a].re;
         s3_hi2[a]     <= norm_h[a].im * norm_h[a].im;
         s3_q_shift[a] <= norm_zero[a] ? '0 : power_max - norm_power_exp[a];
@@ -391,9 +402,11 @@ module lgn_combiner
   always_ff @(posedge clk) begin
     if (enable) begin
       for (int a = 0; a < NA; a++) begin
-        s4_p_re[a]    <= PROD_W'(s3_rr[a]) + PROD_W'(s3_ii[a]);
-        s4_p_im[a]    <= PROD_W'(s3_ri[a]) - PROD_W'(s3_ir[a]);
-        s4_q[a]       <= POWER_W'(s3_hr2[a]) + POWER_W'(s3_hi2[a]);
+        s4_p_re[a] <= (PROD_W'(s3_rr_high[a]) <<< 8) + PROD_W'(s3_rr_low[a])
+                      + (PROD_W'(s3_ii_high[a]) <<< 8) + PROD_W'(s3_ii_low[a]);
+        s4_p_im[a] <= (PROD_W'(s3_ri_high[a]) <<< 8) + PROD_W'(s3_ri_low[a])
+                      - (PROD_W'(s3_ir_high[a]) <<< 8) - PROD_W'(s3_ir_low[a]);
+        s4_q[a] <= POWER_W'(s3_hr2[a]) + POWER_W'(s3_hi2[a]);
         s4_q_shift[a] <= s3_q_shift[a];
         s4_p_shift[a] <= s3_p_shift[a];
       end
