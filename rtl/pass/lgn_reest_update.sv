@@ -40,6 +40,7 @@ module lgn_reest_update
   localparam int unsigned ALIGN_W = EXP_W + 1;
   localparam int unsigned SQUARE_W = 2 * DATA_W;
   localparam int unsigned PROD_W = 2 * DATA_W;
+  localparam int unsigned BYTE_PROD_W = DATA_W + 8;
   localparam int unsigned LEVEL_E_W = 16;
   localparam int unsigned SUM_E_W = LEVEL_E_W + 1;
   localparam int unsigned LEVEL_P_W = SUM_E_W + 8;
@@ -159,7 +160,7 @@ module lgn_reest_update
     end
   end
 
-  // squares, level energies and conjugate products
+  // squares, level energies, and conjugate products by the bytes of xi
   function automatic logic signed [LEVEL_E_W-1:0] level_energy(const_e c, tanh_t first,
                                                                tanh_t second);
     logic signed [2*TANH_W-1:0] product;
@@ -171,18 +172,22 @@ module lgn_reest_update
     return LEVEL_E_W'(1280) + (LEVEL_E_W'(first) <<< 2);
   endfunction
 
-  logic        [ SQUARE_W-1:0] s2_square_re;
-  logic        [ SQUARE_W-1:0] s2_square_im;
-  logic        [  SUM_E_W-1:0] s2_level_sum;
-  logic signed [LEVEL_E_W-1:0] level_re;
-  logic signed [LEVEL_E_W-1:0] level_im;
-  const_e                      s2_constellation;
-  logic signed [   PROD_W-1:0] s2_rr            [NA];
-  logic signed [   PROD_W-1:0] s2_ii            [NA];
-  logic signed [   PROD_W-1:0] s2_ir            [NA];
-  logic signed [   PROD_W-1:0] s2_ri            [NA];
-  chan_t       [       NA-1:0] s2_h;
-  align_t      [       NA-1:0] s2_align;
+  logic        [   SQUARE_W-1:0] s2_square_re;
+  logic        [   SQUARE_W-1:0] s2_square_im;
+  logic        [    SUM_E_W-1:0] s2_level_sum;
+  logic signed [  LEVEL_E_W-1:0] level_re;
+  logic signed [  LEVEL_E_W-1:0] level_im;
+  const_e                        s2_constellation;
+  logic signed [BYTE_PROD_W-1:0] s2_rr_high       [NA];
+  logic signed [BYTE_PROD_W-1:0] s2_rr_low        [NA];
+  logic signed [BYTE_PROD_W-1:0] s2_ii_high       [NA];
+  logic signed [BYTE_PROD_W-1:0] s2_ii_low        [NA];
+  logic signed [BYTE_PROD_W-1:0] s2_ir_high       [NA];
+  logic signed [BYTE_PROD_W-1:0] s2_ir_low        [NA];
+  logic signed [BYTE_PROD_W-1:0] s2_ri_high       [NA];
+  logic signed [BYTE_PROD_W-1:0] s2_ri_low        [NA];
+  chan_t       [         NA-1:0] s2_h;
+  align_t      [         NA-1:0] s2_align;
 
   assign level_re = level_energy(s1_constellation, s1_first[0], s1_second[0]);
   assign level_im = level_energy(s1_constellation, s1_first[1], s1_second[1]);
@@ -193,10 +198,14 @@ module lgn_reest_update
     s2_level_sum <= SUM_E_W'(level_re) + SUM_E_W'(level_im);
     s2_constellation <= s1_constellation;
     for (int a = 0; a < NA; a++) begin
-      s2_rr[a] <= PROD_W'(s1_y[a].re) * PROD_W'(s1_xi.re);
-      s2_ii[a] <= PROD_W'(s1_y[a].im) * PROD_W'(s1_xi.im);
-      s2_ir[a] <= PROD_W'(s1_y[a].im) * PROD_W'(s1_xi.re);
-      s2_ri[a] <= PROD_W'(s1_y[a].re) * PROD_W'(s1_xi.im);
+      s2_rr_high[a] <= s1_y[a].re * $signed(s1_xi.re[DATA_W-1:8]);
+      s2_rr_low[a]  <= s1_y[a].re * $signed({1'b0, s1_xi.re[7:0]});
+      s2_ii_high[a] <= s1_y[a].im * $signed(s1_xi.im[DATA_W-1:8]);
+      s2_ii_low[a]  <= s1_y[a].im * $signed({1'b0, s1_xi.im[7:0]});
+      s2_ir_high[a] <= s1_y[a].im * $signed(s1_xi.re[DATA_W-1:8]);
+      s2_ir_low[a]  <= s1_y[a].im * $signed({1'b0, s1_xi.re[7:0]});
+      s2_ri_high[a] <= s1_y[a].re * $signed(s1_xi.im[DATA_W-1:8]);
+      s2_ri_low[a]  <= s1_y[a].re * $signed({1'b0, s1_xi.im[7:0]});
     end
     s2_h     <= s1_h;
     s2_align <= s1_align;
@@ -222,8 +231,10 @@ module lgn_reest_update
     s3_level_low <= LEVEL_P_W'(s2_level_sum) * LEVEL_P_W'(level_scale(s2_constellation) & 16'hff);
     s3_constellation <= s2_constellation;
     for (int a = 0; a < NA; a++) begin
-      s3_t_re[a] <= (PROD_W + 1)'(s2_rr[a]) + (PROD_W + 1)'(s2_ii[a]);
-      s3_t_im[a] <= (PROD_W + 1)'(s2_ir[a]) - (PROD_W + 1)'(s2_ri[a]);
+      s3_t_re[a] <= ((PROD_W + 1)'(s2_rr_high[a]) <<< 8) + (PROD_W + 1)'(s2_rr_low[a])
+                    + ((PROD_W + 1)'(s2_ii_high[a]) <<< 8) + (PROD_W + 1)'(s2_ii_low[a]);
+      s3_t_im[a] <= ((PROD_W + 1)'(s2_ir_high[a]) <<< 8) + (PROD_W + 1)'(s2_ir_low[a])
+                    - ((PROD_W + 1)'(s2_ri_high[a]) <<< 8) - (PROD_W + 1)'(s2_ri_low[a]);
     end
     s3_h     <= s2_h;
     s3_align <= s2_align;
