@@ -786,9 +786,14 @@ Timing
 
 The combiner is a 17-stage pipeline and the demapper a 12-stage pipeline,
 each holding its stages while its output is not taken. The largest steps
-per stage are the 16 x 16-bit products of the combiner and the reciprocal
-and the 54-bit saturating shift of the numerator. The re-estimation's turn
-and quotient multiply halves of their operands by bytes of the factor. The output and the
+per stage are the 16 x 16-bit squares of the combiner, the reciprocal and
+the 54-bit saturating shift of the numerator. The conjugate products of the
+combiner and of the re-estimation multiply by the upper and the low byte of
+the sample or of the soft symbol, and the next stage adds the four parts of
+each sum. The demapper adds three times the axis product in two halves and
+adds the carry of the low half where it picks the slopes. The
+re-estimation's turn and quotient multiply halves of their operands by bytes
+of the factor. None of these splits adds a clock. The output and the
 soft stream each leave through a two-entry FIFO, so ``out_ready`` and
 ``soft_ready`` do not reach back into the pipeline in the same clock.
 
