@@ -40,8 +40,10 @@ module lgn_reest_update
   localparam int unsigned ALIGN_W = EXP_W + 1;
   localparam int unsigned SQUARE_W = 2 * DATA_W;
   localparam int unsigned PROD_W = 2 * DATA_W;
+  localparam int unsigned BYTE_PROD_W = DATA_W + 8;
   localparam int unsigned LEVEL_E_W = 16;
   localparam int unsigned SUM_E_W = LEVEL_E_W + 1;
+  localparam int unsigned LEVEL_P_W = SUM_E_W + 8;
   localparam int unsigned ENERGY_W = 14;
   localparam int unsigned WEIGHT_W = 14;
   localparam int unsigned MAX_LEFT = 16;
@@ -53,19 +55,8 @@ module lgn_reest_update
   localparam int unsigned TERM_W = 31;
   localparam int unsigned PILOT_W = 21;
   localparam int unsigned STAGES = 7;
-  localparam int unsigned PAIR_W = TERM_W + 1;
   localparam int unsigned POWER_W = SQUARE_W - 15;
-  localparam int unsigned DEN_W = POWER_W + 2;
   localparam int unsigned TRIG_W = 16;
-  localparam int unsigned TRIG_HALF = TRIG_W / 2;
-  localparam int unsigned PART_W = PAIR_W + TRIG_HALF + 1;
-  localparam int unsigned TURN_W = PAIR_W + TRIG_W + 1;
-  localparam int unsigned NUM_W = 34;
-  localparam int unsigned RECIP_W = 16;
-  localparam int unsigned RECIP_HALF = RECIP_W / 2;
-  localparam int unsigned QPART_W = NUM_W + RECIP_HALF + 1;
-  localparam int unsigned QUOT_W = NUM_W + RECIP_W + 1;
-  localparam int unsigned LEAD_W = 5;
 
   localparam logic signed [DATA_W-1:0] PILOT_LEVEL = DATA_W'(10923);
   localparam logic [ENERGY_W-1:0] PILOT_ENERGY = ENERGY_W'(1820);
@@ -74,8 +65,6 @@ module lgn_reest_update
   localparam logic [15:0] ENERGY_64QAM = 16'd6242;
   localparam logic signed [WIDE_W-1:0] U_MAX = WIDE_W'((1 << (U_W - 1)) - 1);
   localparam logic signed [WIDE_W-1:0] U_MIN = -WIDE_W'(1 << (U_W - 1));
-  localparam logic signed [QUOT_W-1:0] H_MAX = QUOT_W'(32767);
-  localparam logic signed [QUOT_W-1:0] H_MIN = -QUOT_W'(32768);
 
   typedef logic signed [ALIGN_W-1:0] align_t;
   typedef logic signed [TANH_W-1:0] tanh_t;
@@ -88,13 +77,6 @@ module lgn_reest_update
     logic signed [EXP_W-1:0] exponent;
     guard_e                  guard;
   } meta_t;
-
-  typedef struct packed {
-    logic [CARRIER_W-1:0]    carrier;
-    logic                    last;
-    logic                    bank;
-    logic signed [EXP_W-1:0] exponent;
-  } write_meta_t;
 
   typedef struct packed {
     logic signed [TERM_W-1:0] im;
@@ -178,7 +160,7 @@ module lgn_reest_update
     end
   end
 
-  // squares, level energies and conjugate products
+  // squares, level energies, and conjugate products by the bytes of xi
   function automatic logic signed [LEVEL_E_W-1:0] level_energy(const_e c, tanh_t first,
                                                                tanh_t second);
     logic signed [2*TANH_W-1:0] product;
@@ -190,50 +172,69 @@ module lgn_reest_update
     return LEVEL_E_W'(1280) + (LEVEL_E_W'(first) <<< 2);
   endfunction
 
-  logic        [ SQUARE_W-1:0] s2_square_re;
-  logic        [ SQUARE_W-1:0] s2_square_im;
-  logic signed [LEVEL_E_W-1:0] s2_level_re;
-  logic signed [LEVEL_E_W-1:0] s2_level_im;
-  const_e                      s2_constellation;
-  logic signed [   PROD_W-1:0] s2_rr            [NA];
-  logic signed [   PROD_W-1:0] s2_ii            [NA];
-  logic signed [   PROD_W-1:0] s2_ir            [NA];
-  logic signed [   PROD_W-1:0] s2_ri            [NA];
-  chan_t       [       NA-1:0] s2_h;
-  align_t      [       NA-1:0] s2_align;
+  logic        [   SQUARE_W-1:0] s2_square_re;
+  logic        [   SQUARE_W-1:0] s2_square_im;
+  logic        [    SUM_E_W-1:0] s2_level_sum;
+  logic signed [  LEVEL_E_W-1:0] level_re;
+  logic signed [  LEVEL_E_W-1:0] level_im;
+  const_e                        s2_constellation;
+  logic signed [BYTE_PROD_W-1:0] s2_rr_high       [NA];
+  logic signed [BYTE_PROD_W-1:0] s2_rr_low        [NA];
+  logic signed [BYTE_PROD_W-1:0] s2_ii_high       [NA];
+  logic signed [BYTE_PROD_W-1:0] s2_ii_low        [NA];
+  logic signed [BYTE_PROD_W-1:0] s2_ir_high       [NA];
+  logic signed [BYTE_PROD_W-1:0] s2_ir_low        [NA];
+  logic signed [BYTE_PROD_W-1:0] s2_ri_high       [NA];
+  logic signed [BYTE_PROD_W-1:0] s2_ri_low        [NA];
+  chan_t       [         NA-1:0] s2_h;
+  align_t      [         NA-1:0] s2_align;
+
+  assign level_re = level_energy(s1_constellation, s1_first[0], s1_second[0]);
+  assign level_im = level_energy(s1_constellation, s1_first[1], s1_second[1]);
 
   always_ff @(posedge clk) begin
-    s2_square_re     <= SQUARE_W'(s1_xi.re * s1_xi.re);
-    s2_square_im     <= SQUARE_W'(s1_xi.im * s1_xi.im);
-    s2_level_re      <= level_energy(s1_constellation, s1_first[0], s1_second[0]);
-    s2_level_im      <= level_energy(s1_constellation, s1_first[1], s1_second[1]);
+    s2_square_re <= SQUARE_W'(s1_xi.re * s1_xi.re);
+    s2_square_im <= SQUARE_W'(s1_xi.im * s1_xi.im);
+    s2_level_sum <= SUM_E_W'(level_re) + SUM_E_W'(level_im);
     s2_constellation <= s1_constellation;
     for (int a = 0; a < NA; a++) begin
-      s2_rr[a] <= PROD_W'(s1_y[a].re) * PROD_W'(s1_xi.re);
-      s2_ii[a] <= PROD_W'(s1_y[a].im) * PROD_W'(s1_xi.im);
-      s2_ir[a] <= PROD_W'(s1_y[a].im) * PROD_W'(s1_xi.re);
-      s2_ri[a] <= PROD_W'(s1_y[a].re) * PROD_W'(s1_xi.im);
+      s2_rr_high[a] <= s1_y[a].re * $signed(s1_xi.re[DATA_W-1:8]);
+      s2_rr_low[a]  <= s1_y[a].re * $signed({1'b0, s1_xi.re[7:0]});
+      s2_ii_high[a] <= s1_y[a].im * $signed(s1_xi.im[DATA_W-1:8]);
+      s2_ii_low[a]  <= s1_y[a].im * $signed({1'b0, s1_xi.im[7:0]});
+      s2_ir_high[a] <= s1_y[a].im * $signed(s1_xi.re[DATA_W-1:8]);
+      s2_ir_low[a]  <= s1_y[a].im * $signed({1'b0, s1_xi.re[7:0]});
+      s2_ri_high[a] <= s1_y[a].re * $signed(s1_xi.im[DATA_W-1:8]);
+      s2_ri_low[a]  <= s1_y[a].re * $signed({1'b0, s1_xi.im[7:0]});
     end
     s2_h     <= s1_h;
     s2_align <= s1_align;
   end
 
-  // power and conjugate product sums
-  logic        [POWER_W-1:0] s3_power;
-  logic        [SUM_E_W-1:0] s3_level_sum;
-  const_e                    s3_constellation;
-  logic signed [   PROD_W:0] s3_t_re          [NA];
-  logic signed [   PROD_W:0] s3_t_im          [NA];
-  chan_t       [     NA-1:0] s3_h;
-  align_t      [     NA-1:0] s3_align;
+  // power and conjugate product sums, and the level sum by the bytes of its scale
+  function automatic logic [15:0] level_scale(const_e c);
+    return (c == CONST_64QAM) ? ENERGY_64QAM : ENERGY_16QAM;
+  endfunction
+
+  logic        [  POWER_W-1:0] s3_power;
+  logic        [LEVEL_P_W-1:0] s3_level_high;
+  logic        [LEVEL_P_W-1:0] s3_level_low;
+  const_e                      s3_constellation;
+  logic signed [     PROD_W:0] s3_t_re          [NA];
+  logic signed [     PROD_W:0] s3_t_im          [NA];
+  chan_t       [       NA-1:0] s3_h;
+  align_t      [       NA-1:0] s3_align;
 
   always_ff @(posedge clk) begin
     s3_power <= POWER_W'(((SQUARE_W + 1)'(s2_square_re) + (SQUARE_W + 1)'(s2_square_im)) >> 16);
-    s3_level_sum <= SUM_E_W'(s2_level_re) + SUM_E_W'(s2_level_im);
+    s3_level_high <= LEVEL_P_W'(s2_level_sum) * LEVEL_P_W'(level_scale(s2_constellation) >> 8);
+    s3_level_low <= LEVEL_P_W'(s2_level_sum) * LEVEL_P_W'(level_scale(s2_constellation) & 16'hff);
     s3_constellation <= s2_constellation;
     for (int a = 0; a < NA; a++) begin
-      s3_t_re[a] <= (PROD_W + 1)'(s2_rr[a]) + (PROD_W + 1)'(s2_ii[a]);
-      s3_t_im[a] <= (PROD_W + 1)'(s2_ir[a]) - (PROD_W + 1)'(s2_ri[a]);
+      s3_t_re[a] <= ((PROD_W + 1)'(s2_rr_high[a]) <<< 8) + (PROD_W + 1)'(s2_rr_low[a])
+                    + ((PROD_W + 1)'(s2_ii_high[a]) <<< 8) + (PROD_W + 1)'(s2_ii_low[a]);
+      s3_t_im[a] <= ((PROD_W + 1)'(s2_ir_high[a]) <<< 8) + (PROD_W + 1)'(s2_ir_low[a])
+                    - ((PROD_W + 1)'(s2_ri_high[a]) <<< 8) - (PROD_W + 1)'(s2_ri_low[a]);
     end
     s3_h     <= s2_h;
     s3_align <= s2_align;
@@ -262,8 +263,7 @@ module lgn_reest_update
   chan_t       [      NA-1:0] s4_h;
   logic        [SUM_E_W+15:0] energy_product;
 
-  assign energy_product = s3_level_sum * (SUM_E_W + 16)'((s3_constellation == CONST_64QAM) ? ENERGY_64QAM
-                                                                                       : ENERGY_16QAM);
+  assign energy_product = ((SUM_E_W + 16)'(s3_level_high) << 8) + (SUM_E_W + 16)'(s3_level_low);
 
   always_ff @(posedge clk) begin
     if (meta[3].pilot) s4_energy <= PILOT_ENERGY;
@@ -279,12 +279,22 @@ module lgn_reest_update
   end
 
   // weights, rounding and saturation of the aligned product
+  // the limits are read from the value before rounding to keep the increment
+  // short, and the largest value wraps to the lower limit as the wide sum did
   function automatic logic signed [U_W-1:0] round_clamp(logic signed [WIDE_W-1:0] value);
-    logic signed [WIDE_W-1:0] rounded;
-    rounded = (value + WIDE_W'(1)) >>> 1;
-    if (rounded > U_MAX) return U_W'(U_MAX);
-    if (rounded < U_MIN) return U_W'(U_MIN);
-    return U_W'(rounded);
+    logic                  negative;
+    logic [WIDE_W-U_W-2:0] upper;
+    logic [       U_W-1:0] lower;
+    logic                  top;
+    logic                  next_to_top;
+    negative    = value[WIDE_W-1];
+    upper       = value[WIDE_W-2:U_W];
+    lower       = value[U_W-1:0];
+    top         = (&upper) && (&lower);
+    next_to_top = (&upper[WIDE_W-U_W-2:1]) && !upper[0] && (&lower);
+    if (!negative && ((|upper) || (&lower)) && !top) return U_W'(U_MAX);
+    if ((negative && !(&upper) && !next_to_top) || (!negative && top)) return U_W'(U_MIN);
+    return value[U_W:1] + U_W'(value[0]);
   endfunction
 
   logic        [WEIGHT_W-1:0] s5_weight;
@@ -395,7 +405,7 @@ module lgn_reest_update
   end
 
   // output valid through the stages behind the window
-  localparam int unsigned OUT_STAGES = 9;
+  localparam int unsigned OUT_STAGES = 10;
 
   logic                window_out;
   logic [OUT_STAGES:1] out_valid;
@@ -431,242 +441,40 @@ module lgn_reest_update
     endcase
   endfunction
 
-  typedef struct packed {
-    logic signed [PAIR_W-1:0] im;
-    logic signed [PAIR_W-1:0] re;
-  } pair_t;
-
-  // sum and difference of the neighbours, and the denominator
-  logic                     w1_edge;
-  pair_t       [    NA-1:0] w1_sum;
-  pair_t       [    NA-1:0] w1_diff;
-  term_t       [    NA-1:0] w1_centre;
-  logic        [ DEN_W-1:0] w1_den;
-  write_meta_t              w1_meta;
-  logic        [TRIG_W-1:0] w1_cos;
-  logic        [TRIG_W-1:0] w1_sin;
-  logic                     centre_edge;
+  logic centre_edge;
 
   assign centre_edge = (meta_centre.carrier == '0) || meta_centre.last;
 
-  always_ff @(posedge clk) begin
-    if (out_valid[1]) begin
-      for (int a = 0; a < NA; a++) begin
-        w1_sum[a].re  <= PAIR_W'(tap_old.n[a].re) + PAIR_W'(tap_new.n[a].re);
-        w1_sum[a].im  <= PAIR_W'(tap_old.n[a].im) + PAIR_W'(tap_new.n[a].im);
-        w1_diff[a].re <= PAIR_W'(tap_new.n[a].re) - PAIR_W'(tap_old.n[a].re);
-        w1_diff[a].im <= PAIR_W'(tap_new.n[a].im) - PAIR_W'(tap_old.n[a].im);
-      end
-      w1_edge <= centre_edge;
-      w1_centre <= tap_centre.n;
-      w1_den <= centre_edge ? DEN_W'(tap_centre.d) : DEN_W'(tap_old.d) + DEN_W'(tap_new.d);
-      w1_meta <= '{
-          carrier: meta_centre.carrier,
-          last: meta_centre.last,
-          bank: meta_centre.bank,
-          exponent: meta_centre.exponent
-      };
-      w1_cos <= turn_cos(meta_centre.guard);
-      w1_sin <= turn_sin(meta_centre.guard);
-    end
-  end
-
-  // normalized denominator into the reciprocal
-  logic [ LEAD_W-1:0] den_lead;
-  logic [RECIP_W-1:0] den_mant;
-  logic [RECIP_W-1:0] recip;
-
-  always_comb begin
-    den_lead = '0;
-    for (int b = 0; b < DEN_W; b++) if (w1_den[b]) den_lead = LEAD_W'(b);
-    den_mant = RECIP_W'({w1_den, 15'b0} >> den_lead);
-  end
-
-  lgn_recip u_recip (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .enable(1'b1),
-      .mant  (den_mant),
-      .recip (recip)
-  );
-
-  // turn products, as two partial products of the bytes of the sine and cosine
-  logic signed [PART_W-1:0] w2_sum_cos_re [NA][2];
-  logic signed [PART_W-1:0] w2_sum_cos_im [NA][2];
-  logic signed [PART_W-1:0] w2_diff_sin_re[NA][2];
-  logic signed [PART_W-1:0] w2_diff_sin_im[NA][2];
-  logic                     w2_edge;
-  term_t       [    NA-1:0] w2_centre;
-  logic        [LEAD_W-1:0] w2_lead;
-  write_meta_t              w2_meta;
-
-  function automatic logic signed [PART_W-1:0] part(logic signed [PAIR_W-1:0] value,
-                                                    logic [TRIG_HALF-1:0] factor);
-    return PART_W'(value) * $signed(PART_W'({1'b0, factor}));
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (out_valid[2]) begin
-      for (int a = 0; a < NA; a++) begin
-        w2_sum_cos_re[a][1]  <= part(w1_sum[a].re, w1_cos[TRIG_W-1:TRIG_HALF]);
-        w2_sum_cos_re[a][0]  <= part(w1_sum[a].re, w1_cos[TRIG_HALF-1:0]);
-        w2_sum_cos_im[a][1]  <= part(w1_sum[a].im, w1_cos[TRIG_W-1:TRIG_HALF]);
-        w2_sum_cos_im[a][0]  <= part(w1_sum[a].im, w1_cos[TRIG_HALF-1:0]);
-        w2_diff_sin_re[a][1] <= part(w1_diff[a].re, w1_sin[TRIG_W-1:TRIG_HALF]);
-        w2_diff_sin_re[a][0] <= part(w1_diff[a].re, w1_sin[TRIG_HALF-1:0]);
-        w2_diff_sin_im[a][1] <= part(w1_diff[a].im, w1_sin[TRIG_W-1:TRIG_HALF]);
-        w2_diff_sin_im[a][0] <= part(w1_diff[a].im, w1_sin[TRIG_HALF-1:0]);
-      end
-      w2_edge   <= w1_edge;
-      w2_centre <= w1_centre;
-      w2_lead   <= den_lead;
-      w2_meta   <= w1_meta;
-    end
-  end
-
-  logic signed [TURN_W-1:0] w3_sum_cos_re [NA];
-  logic signed [TURN_W-1:0] w3_sum_cos_im [NA];
-  logic signed [TURN_W-1:0] w3_diff_sin_re[NA];
-  logic signed [TURN_W-1:0] w3_diff_sin_im[NA];
-  logic                     w3_edge;
-  term_t       [    NA-1:0] w3_centre;
-  logic        [LEAD_W-1:0] w3_lead;
-  write_meta_t              w3_meta;
-
-  function automatic logic signed [TURN_W-1:0] join_parts(logic signed [PART_W-1:0] high,
-                                                          logic signed [PART_W-1:0] low);
-    return (TURN_W'(high) <<< TRIG_HALF) + TURN_W'(low);
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (out_valid[3]) begin
-      for (int a = 0; a < NA; a++) begin
-        w3_sum_cos_re[a]  <= join_parts(w2_sum_cos_re[a][1], w2_sum_cos_re[a][0]);
-        w3_sum_cos_im[a]  <= join_parts(w2_sum_cos_im[a][1], w2_sum_cos_im[a][0]);
-        w3_diff_sin_re[a] <= join_parts(w2_diff_sin_re[a][1], w2_diff_sin_re[a][0]);
-        w3_diff_sin_im[a] <= join_parts(w2_diff_sin_im[a][1], w2_diff_sin_im[a][0]);
-      end
-      w3_edge   <= w2_edge;
-      w3_centre <= w2_centre;
-      w3_lead   <= w2_lead;
-      w3_meta   <= w2_meta;
-    end
-  end
-
-  // numerator, the turned sum or the edge carrier's own term
-  typedef struct packed {
-    logic signed [NUM_W-1:0] im;
-    logic signed [NUM_W-1:0] re;
-  } num_t;
-
-  logic signed [TURN_W-1:0] turned_re[NA];
-  logic signed [TURN_W-1:0] turned_im[NA];
-  num_t        [    NA-1:0] w4_num;
-  logic        [LEAD_W-1:0] w4_lead;
-  write_meta_t              w4_meta;
-
-  always_comb begin
-    for (int a = 0; a < NA; a++) begin
-      turned_re[a] = (w3_sum_cos_re[a] - w3_diff_sin_im[a] + TURN_W'(1 << 14)) >>> 15;
-      turned_im[a] = (w3_sum_cos_im[a] + w3_diff_sin_re[a] + TURN_W'(1 << 14)) >>> 15;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_valid[4]) begin
-      for (int a = 0; a < NA; a++) begin
-        w4_num[a].re <= w3_edge ? NUM_W'(w3_centre[a].re) : NUM_W'(turned_re[a]);
-        w4_num[a].im <= w3_edge ? NUM_W'(w3_centre[a].im) : NUM_W'(turned_im[a]);
-      end
-      w4_lead <= w3_lead;
-      w4_meta <= w3_meta;
-    end
-  end
-
-  // wait for the reciprocal
-  num_t        [    NA-1:0] w5_num;
-  logic        [LEAD_W-1:0] w5_lead;
-  write_meta_t              w5_meta;
-
-  always_ff @(posedge clk) begin
-    if (out_valid[5]) begin
-      w5_num  <= w4_num;
-      w5_lead <= w4_lead;
-      w5_meta <= w4_meta;
-    end
-  end
-
-  // quotient, as two partial products of the bytes of the reciprocal
-  logic signed [QPART_W-1:0] w6_part_re[NA][2];
-  logic signed [QPART_W-1:0] w6_part_im[NA][2];
-  logic        [ LEAD_W-1:0] w6_lead;
-  write_meta_t               w6_meta;
-
-  function automatic logic signed [QPART_W-1:0] quotient_part(logic signed [NUM_W-1:0] value,
-                                                              logic [RECIP_HALF-1:0] factor);
-    return QPART_W'(value) * $signed(QPART_W'({1'b0, factor}));
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (out_valid[6]) begin
-      for (int a = 0; a < NA; a++) begin
-        w6_part_re[a][1] <= quotient_part(w5_num[a].re, recip[RECIP_W-1:RECIP_HALF]);
-        w6_part_re[a][0] <= quotient_part(w5_num[a].re, recip[RECIP_HALF-1:0]);
-        w6_part_im[a][1] <= quotient_part(w5_num[a].im, recip[RECIP_W-1:RECIP_HALF]);
-        w6_part_im[a][0] <= quotient_part(w5_num[a].im, recip[RECIP_HALF-1:0]);
-      end
-      w6_lead <= w5_lead;
-      w6_meta <= w5_meta;
-    end
-  end
-
-  logic signed [QUOT_W-1:0] w7_quot_re[NA];
-  logic signed [QUOT_W-1:0] w7_quot_im[NA];
-  logic        [LEAD_W-1:0] w7_lead;
-  write_meta_t              w7_meta;
-
-  function automatic logic signed [QUOT_W-1:0] join_quotient(logic signed [QPART_W-1:0] high,
-                                                             logic signed [QPART_W-1:0] low);
-    return (QUOT_W'(high) <<< RECIP_HALF) + QUOT_W'(low);
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (out_valid[7]) begin
-      for (int a = 0; a < NA; a++) begin
-        w7_quot_re[a] <= join_quotient(w6_part_re[a][1], w6_part_re[a][0]);
-        w7_quot_im[a] <= join_quotient(w6_part_im[a][1], w6_part_im[a][0]);
-      end
-      w7_lead <= w6_lead;
-      w7_meta <= w6_meta;
-    end
-  end
-
-  // rounding by 2^(16 + L) and saturation
-  function automatic logic signed [CH_W-1:0] scale_clamp(logic signed [QUOT_W-1:0] value,
-                                                         logic [LEAD_W-1:0] lead);
-    logic signed [QUOT_W-1:0] rounded;
-    int                       amount;
-    amount  = 16 + int'(lead);
-    rounded = (value + (QUOT_W'(1) <<< (amount - 1))) >>> amount;
-    if (rounded > H_MAX) return CH_W'(H_MAX);
-    if (rounded < H_MIN) return CH_W'(H_MIN);
-    return CH_W'(rounded);
-  endfunction
-
+  // smoothed numerator over the denominator, written back to the bank
   logic wr_last;
 
-  always_ff @(posedge clk) begin
-    if (out_valid[8]) begin
-      for (int a = 0; a < NA; a++) begin
-        wr_h[a].re <= scale_clamp(w7_quot_re[a], w7_lead);
-        wr_h[a].im <= scale_clamp(w7_quot_im[a], w7_lead);
-      end
-      wr_bank     <= w7_meta.bank;
-      wr_addr     <= ADDR_W'(w7_meta.carrier);
-      wr_exponent <= w7_meta.exponent;
-      wr_last     <= w7_meta.last;
-    end
-  end
+  lgn_reest_solve #(
+      .CFG    (CFG),
+      .TERM_W (TERM_W),
+      .POWER_W(POWER_W)
+  ) u_solve (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .step         (out_valid[OUT_STAGES-1:1]),
+      .in_old       (tap_old.n),
+      .in_new       (tap_new.n),
+      .in_centre    (tap_centre.n),
+      .in_den_old   (tap_old.d),
+      .in_den_new   (tap_new.d),
+      .in_den_centre(tap_centre.d),
+      .in_edge      (centre_edge),
+      .in_carrier   (meta_centre.carrier),
+      .in_last      (meta_centre.last),
+      .in_bank      (meta_centre.bank),
+      .in_exponent  (meta_centre.exponent),
+      .in_cos       (turn_cos(meta_centre.guard)),
+      .in_sin       (turn_sin(meta_centre.guard)),
+      .wr_h         (wr_h),
+      .wr_bank      (wr_bank),
+      .wr_addr      (wr_addr),
+      .wr_exponent  (wr_exponent),
+      .wr_last      (wr_last)
+  );
 
   // the neighbours' virtual pilots alone against the pilot's own value, and
   // the next pass's noise variance
@@ -732,9 +540,6 @@ module lgn_reest_update
     valid[STAGES] && !clear |-> !(meta[STAGES].last && (meta[STAGES].carrier == '0)));
   a_soft_power_range :
   assert property (@(posedge clk) disable iff (!rst_n) valid[4] |-> s4_power < POWER_W'(4096));
-  a_denominator_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid[2] |-> (w1_den >= DEN_W'(1024)) && (w1_den < DEN_W'(1 << 13)));
 `endif
 
 endmodule
