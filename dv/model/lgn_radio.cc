@@ -132,6 +132,8 @@ struct Radio {
   int num_ant = 2;
   int in_w = 12;
   double cfo = 0.0;  // cycles per sample
+  double cfo_drift = 0.0;  // cycles per sample, per sample
+  int64_t drift_from = 0;
   int gain_delay = 4;
   int gain_settle = 16;
 
@@ -359,6 +361,14 @@ void lgn_model_path_fading(int ant, int path, double max_doppler_hz) {
 
 void lgn_model_cfo(double cycles_per_sample) { state().cfo = cycles_per_sample; }
 
+// From sample `from` on, the carrier offset grows by `hz_per_second` on top of
+// the fixed offset, so its phase is quadratic in the sample index.
+void lgn_model_cfo_drift(double hz_per_second, long long from) {
+  Radio &r = state();
+  r.cfo_drift = hz_per_second / (SAMPLE_RATE * SAMPLE_RATE);
+  r.drift_from = from;
+}
+
 void lgn_model_gain_stage(int delay, int settle) {
   state().gain_delay = delay;
   state().gain_settle = settle;
@@ -556,7 +566,12 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
   const double full_scale = std::ldexp(1.0, r.in_w - 1);
   const int high = (1 << (r.in_w - 1)) - 1;
   const int low = -(1 << (r.in_w - 1));
-  const cplx rotation = std::polar(1.0, 2.0 * M_PI * std::fmod(r.cfo * n, 1.0));
+  double turns = std::fmod(r.cfo * n, 1.0);
+  if (r.cfo_drift != 0.0 && n > r.drift_from) {
+    const double elapsed = static_cast<double>(n - r.drift_from);
+    turns += std::fmod(0.5 * r.cfo_drift * elapsed * elapsed, 1.0);
+  }
+  const cplx rotation = std::polar(1.0, 2.0 * M_PI * turns);
   int out[MAX_ANT][2] = {{0, 0}, {0, 0}};
   double gain_used[MAX_ANT] = {0.0, 0.0};
 
@@ -741,7 +756,9 @@ void lgn_model_write_record(const char *path) {
   if (!file) return;
   fprintf(file, "{\"num_ant\": %d, \"in_w\": %d, \"samples\": %lld, \"cfo\": %.17g, ",
           r.num_ant, r.in_w, static_cast<long long>(r.now), r.cfo);
-  fprintf(file, "\"clock_offset\": %.17g, \"frames\": [\n", r.resampling ? r.clock_offset : 0.0);
+  fprintf(file, "\"clock_offset\": %.17g, ", r.resampling ? r.clock_offset : 0.0);
+  fprintf(file, "\"cfo_drift\": %.17g, \"drift_from\": %lld, \"frames\": [\n", r.cfo_drift,
+          static_cast<long long>(r.drift_from));
   for (size_t i = 0; i < r.frames.size(); i++) {
     const FrameRecord &f = r.frames[i];
     fprintf(file, "{\"log2n\": %d, \"guard\": %d, \"constellation\": %d, \"num_data\": %d, ",
