@@ -5,6 +5,7 @@ dv/top/lgn_tb_regs.sv
 dv/top/lgn_tb_pkg.sv
 dv/top/lgn_tb_random_pkg.sv
 dv/top/lgn_mer_probe.sv
+dv/top/lgn_drift_probe.sv
 dv/top/lgn_budget_probe.sv
 dv/top/lgn_stage_probe.sv
 dv/top/lgn_stage_check.sv

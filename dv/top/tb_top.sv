@@ -1131,6 +1131,7 @@ module tb_top;
   `include "tb_tests_random.svh"
   `include "tb_tests_sync.svh"
   `include "tb_tests_regs.svh"
+  `include "tb_tests_drift.svh"
 
   initial begin
     int seed;
@@ -1214,6 +1215,7 @@ module tb_top;
       if (!handled) run_random_test(handled);
       if (!handled) run_sync_test(handled);
       if (!handled) run_regs_test(handled);
+      if (!handled) run_drift_test(handled);
       if (!handled) fail($sformatf("unknown test %s", test_name));
     end
 
