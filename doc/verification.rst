@@ -164,6 +164,10 @@ meet an AGC that has settled on the signal.
    * - carrier offset
      - x[n] exp(j 2 pi f n), common to both antennas, with f in cycles per
        sample (e / N for e carrier spacings)
+   * - carrier drift
+     - from a given sample n0 on, the phase of the carrier offset gains
+       pi r (n - n0)^2, where r is the drift in Hz per second divided by the
+       square of the 10 Msps rate, on top of the fixed offset
    * - signal steps and dropouts
      - a step in dB from a given sample on, or no signal over a given span,
        per antenna
@@ -972,6 +976,88 @@ with and without the offset.
      - +1.36 dB
 
 Every model comparison of these runs is equal.
+
+Carrier drift tests
+-------------------
+
+The runs of ``dv/top/tests_drift.list`` test the common-phase tracking loop
+against a carrier offset that changes linearly with time, as a residual
+offset after acquisition and a local-oscillator or Doppler change in a turn
+would give it. The drift starts at the beginning of the run, on top of the
+random fixed offset of the channel, and each run has two antennas, 20 dB,
+the static two-path channel, 16QAM and three iterations unless its name
+ends in it0. A long frame
+(255 data symbols at N = 256, 64 at N = 1024) is followed after a 600-sample
+gap by a frame of 3 data symbols. A run passes when both frames are
+delivered whole, no header fails, the lock is never lost and every model
+comparison is equal, and when the post-equalizer MER of the last quarter of
+the long frame is at most 1.0 dB below that of its first quarter. The
+margin is the 1.0 dB of the MER target against floating point, with the
+first quarter, soon after acquisition, standing for the receiver without
+drift. The MER is taken from a probe on the equalized data carriers of the
+final pass, against the sent points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - N
+     - drift
+     - output ready duty
+   * - drift_256_1600, drift_256_1600_ready100
+     - 256
+     - 1.6 kHz/s
+     - 70% and 100%
+   * - drift_256_20000, drift_256_20000_ready100
+     - 256
+     - 20 kHz/s
+     - 70% and 100%
+   * - drift_1024_1600
+     - 1024
+     - 1.6 kHz/s
+     - 70%
+   * - drift_1024_20000
+     - 1024
+     - 20 kHz/s
+     - 70%
+   * - drift_256_1600_it0, drift_256_20000_it0
+     - 256
+     - 1.6 and 20 kHz/s, no iterations
+     - 70%
+
+``+track_gain=G`` writes TRACK.GAIN before the frames, for diagnosis only.
+The N = 256 runs with three iterations lose their long frame to an overrun
+cut that has nothing to do with the drift (it is the same with no drift and
+with TRACK.GAIN at 80), so drift_256_1600_it0 and drift_256_20000_it0 repeat
+them with no iterations to measure the loop at that size.
+
+.. list-table:: Carrier drift runs, MER of the long frame's last quarter against its first
+   :header-rows: 1
+
+   * - test
+     - TRACK.GAIN 20 (reset)
+     - TRACK.GAIN 80
+     - result
+   * - drift_1024_1600
+     - 22.76 to 22.86 dB, +0.10 dB
+     - 22.76 to 22.86 dB, +0.10 dB
+     - pass
+   * - drift_1024_20000
+     - 22.45 to 22.33 dB, -0.12 dB
+     - 22.46 to 22.45 dB, -0.00 dB
+     - pass
+   * - drift_256_1600_it0
+     - 19.52 to 19.40 dB, -0.12 dB
+     - 19.52 to 19.40 dB, -0.12 dB
+     - pass
+   * - drift_256_20000_it0
+     - 21.94 to 21.92 dB, -0.02 dB
+     - 21.94 to 21.93 dB, -0.01 dB
+     - pass
+   * - drift_256_1600, drift_256_20000 and their ready100 runs
+     - not measured
+     - not measured
+     - fail, frame cut by overrun after about 164 to 170 of 255 symbols
 
 Results
 -------
