@@ -1175,6 +1175,7 @@ module tb_top;
   `include "tb_tests_sync.svh"
   `include "tb_tests_regs.svh"
   `include "tb_tests_frame_end.svh"
+  `include "tb_tests_drift.svh"
 
   initial begin
     int seed;
@@ -1260,6 +1261,7 @@ module tb_top;
       if (!handled) run_sync_test(handled);
       if (!handled) run_regs_test(handled);
       if (!handled) run_frame_end_test(handled);
+      if (!handled) run_drift_test(handled);
       if (!handled) fail($sformatf("unknown test %s", test_name));
     end
 
