@@ -323,6 +323,7 @@ task automatic test_dropout();
   bit flag_free = $test$plusargs("flag_free");
   // the slip cuts the next preamble, so the next frame must not be acquired
   bit reject_next = $test$plusargs("reject_next");
+  bit first_frame = $test$plusargs("first_frame");
   longint start, dropout_clock, first_clock;
   longint jump_at = -1;
   int touched[$];
@@ -338,11 +339,17 @@ task automatic test_dropout();
   env.monitor.stall_per_mille = 0;
   if (stall) env.monitor.ready_duty = 50;
 
-  add_lead_in();
+  if (first_frame) lgn_model_add_gap(lead_in);
+  else add_lead_in();
   // F alone is QPSK, so that a frame start whose first symbol the dropout
-  // spoilt is still matched to its frame
-  frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 4, 0);
+  // spoilt is still matched to its frame. With first_frame, A is left out so
+  // that F is the first frame after the hardware reset, with no datapath reset.
+  if (!first_frame) frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 4, 0);
   frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), data_f, 0);
+  if (first_frame) begin
+    frame_a = frame_f;
+    env.first_required_frame = frame_f;
+  end
   // B is QPSK where it must be delivered error free or not at all
   frame_b = lgn_model_add_frame(
       log2n, guard, $test$plusargs("next_qpsk") ? int'(CONST_QPSK) : int'(CONST_16QAM), 4, 0);
@@ -402,7 +409,8 @@ task automatic test_dropout();
   // A slip puts the next preamble early whether it starts before or after the last data
   // symbol's window, so the tail check may erase the last symbol of A or of F.
   env.board.may_erase[frame_f][data_f] = 1'b1;
-  if (form == "slip" && start < lgn_model_symbol_start(frame_f, 1)) env.board.may_erase[frame_a][4] = 1'b1;
+  if (form == "slip" && start < lgn_model_symbol_start(frame_f, 1) && !first_frame)
+    env.board.may_erase[frame_a][4] = 1'b1;
   if (header_touched(frame_f, start, length)) optional_frames.push_back(frame_f);
   if (header_touched(frame_b, start, length)) optional_frames.push_back(frame_b);
   // A slip in F's last three symbols is flagged after B's preamble has been
