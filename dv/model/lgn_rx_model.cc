@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 
 #include "lgn_header_model.h"
 #include "lgn_rx_front_stage.h"
@@ -323,6 +324,30 @@ void RxModel::estimate_beat(const EstimateBeat &beat) {
   }
 }
 
+// The pass inputs of every symbol go to the file named by LGN_PASS_DUMP, one
+// line per carrier, so the passes can be replayed beside the floating-point
+// receiver.
+void RxModel::dump_pass_inputs(const SlotDescriptor &d, bool erase, int passes,
+                               const std::vector<PassCarrier> &carriers) {
+  static FILE *file = nullptr;
+  static bool opened = false;
+  if (!opened) {
+    opened = true;
+    const char *path = std::getenv("LGN_PASS_DUMP");
+    if (path != nullptr) file = std::fopen(path, "w");
+  }
+  if (file == nullptr) return;
+  std::fprintf(file, "symbol %d %d kind %d log2n %d guard %d constellation %d erase %d passes %d "
+               "noise %u %u exponent %d %d shift %d\n",
+               static_cast<int>(frame_), d.sym, d.kind, d.ctx.log2n, d.ctx.guard, d.ctx.constellation, erase ? 1 : 0,
+               passes, d.noise_var[0] & 0xFFFF, d.noise_var[1] & 0xFFFF, d.exponent[0],
+               d.exponent[1], d.shift);
+  for (const PassCarrier &in : carriers)
+    std::fprintf(file, "%d %d %d %d %d %d %d %d %d\n", in.y_re[0], in.y_im[0], in.y_re[1],
+                 in.y_im[1], in.h_re[0], in.h_im[0], in.h_re[1], in.h_im[1], in.h_exp);
+  std::fflush(file);
+}
+
 // every pass of one symbol, from the pilot estimator's stream to the final results
 std::vector<PassResult> RxModel::final_pass(int slot, const SlotDescriptor &d,
                                             const std::vector<EstimateBeat> &estimate) {
@@ -351,6 +376,8 @@ std::vector<PassResult> RxModel::final_pass(int slot, const SlotDescriptor &d,
     }
     in.h_exp = estimate[c].exponent;
   }
+
+  dump_pass_inputs(d, erase, passes, carriers);
 
   // every pass's combiner takes the variance v', the final pass's included
   unsigned variance[2] = {0, 0};

@@ -123,6 +123,8 @@ private:
   void match_fifo();
   void probe_estimate(int slot, int pass, const EstimateBeat &beat);
   void run_symbol(int slot);
+  void dump_pass_inputs(const SlotDescriptor &d, bool erase, int passes,
+                        const std::vector<PassCarrier> &carriers);
   std::vector<PassResult> final_pass(int slot, const SlotDescriptor &desc,
                                      const std::vector<EstimateBeat> &estimate);
   void drain();
