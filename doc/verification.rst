@@ -2909,8 +2909,10 @@ of the preamble halves for coarse timing and the fractional CFO, differential
 correlation of the even carriers for the integer CFO, cross-correlation with
 the preamble for the timing, earliest path within 6 dB of the strongest),
 takes each FFT window G/8 early, estimates the channel by least squares at
-the pilots, linear interpolation in time over each pilot column with linear
-extrapolation at the ends of the frame, linear interpolation in frequency,
+the pilots, linear interpolation in time over each pilot column, the
+column's first pilot held backward before it and its last two pilots
+extrapolated after them (so no symbol uses a pilot later than s + 3, as in
+the pilot estimator), linear interpolation in frequency,
 and a common phase per symbol from its own pilots, and combines the antennas
 by maximal ratio with the noise measured on the preamble's odd carriers. It
 prints the timing error, CFO, MER and bit errors of each frame.

@@ -161,9 +161,10 @@ def estimate(symbols, n, time_interp=True):
         mask = pilot_mask(n, s)
         raw[s][:, mask] = symbols[s][:, mask] / pilots[mask]
 
-    # time interpolation per carrier over the symbols that carry it, and
-    # linear extrapolation beyond the first and last of them; without it a
-    # data symbol has its own pilots alone
+    # time interpolation per carrier over the symbols that carry it, the
+    # first pilot held backward before it and the last two extrapolated after
+    # them, so a symbol never uses a pilot later than s + 3, as the pilot
+    # estimator's stream does; without it a data symbol has its own pilots alone
     timed = raw.copy()
     times = np.arange(count)
     for c in range(k if time_interp else 0):
@@ -174,9 +175,7 @@ def estimate(symbols, n, time_interp=True):
             values = raw[have, a, c]
             line = np.interp(times, have, values.real) + 1j * np.interp(times, have, values.imag)
             if len(have) >= 2:
-                head = times < have[0]
                 tail = times > have[-1]
-                line[head] = values[0] + (values[1] - values[0]) * (times[head] - have[0]) / (have[1] - have[0])
                 line[tail] = values[-1] + (values[-1] - values[-2]) * (times[tail] - have[-1]) / (have[-1] - have[-2])
             timed[:, a, c] = line
 
