@@ -24,6 +24,14 @@ int wrap16(int64_t value) {
   return v >= 32768 ? static_cast<int>(v - 65536) : static_cast<int>(v);
 }
 
+const int kSymbolBits = 8;
+
+int wrap_bits(int64_t value, int bits) {
+  const int64_t mask = (int64_t(1) << bits) - 1;
+  const int64_t v = value & mask;
+  return static_cast<int>(v >= (int64_t(1) << (bits - 1)) ? v - (mask + 1) : v);
+}
+
 int saturate(int64_t value) {
   if (value > 32767) return 32767;
   if (value < -32767) return -32767;
@@ -236,10 +244,15 @@ void PilotEstimator::reset() {
   time_valid_ = false;
   ref_exp_ = {{0, 0}};
   ref_slope_ = 0;
+  drift_rate_ = {{0, 0}};
+  drift_ref_sym_ = 0;
+  drift_last_ = 0;
   clear();
 }
 
 void PilotEstimator::clear() {
+  drift_rate_ = {{0, 0}};
+  drift_last_valid_ = false;
   recent_snr_ = 0;
   mean_step_ = 0;
   ref_valid_ = false;
@@ -412,6 +425,7 @@ void PilotEstimator::seed() {
   if (num_ant_ > 1 && pre_exp_[1] > reference) reference = pre_exp_[1];
   ref_exp_[bank] = reference;
   book_seed(bank);
+  drift_rate_[bank] = 0;
 
   Cplx16 previous[2];
   std::vector<std::array<Cplx16, 2>> walked(n / 4 + 1);
@@ -664,7 +678,7 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
   return r;
 }
 
-WindowMove PilotEstimator::track(const PilotReport &r, int log2n, int num_data) {
+WindowMove PilotEstimator::track(const PilotReport &r, int bank, int log2n, int num_data) {
   WindowMove move;
   const bool reference = r.sym == 0 || !timing_active_;
   if (r.sym == 0) {
@@ -677,9 +691,30 @@ WindowMove PilotEstimator::track(const PilotReport &r, int log2n, int num_data) 
     timing_ref_ = r.slope;
     timing_estimate_ = 0;
     timing_requested_ = 0;
+    drift_ref_sym_ = r.sym;
+    drift_last_valid_ = false;
     return move;
   }
   const int change = wrap16(int64_t(r.slope) - timing_ref_);
+
+  // Drift rate candidates at power-of-two spans since the reference. One is
+  // taken only when it is plausible for a clock and agrees with the one
+  // before, so a mean delay that wanders under fading turns no pilot.
+  const int span = (r.sym - drift_ref_sym_) & ((1 << kSymbolBits) - 1);
+  for (int l = 1; l <= 7; l++) {
+    if (span != (1 << l)) continue;
+    const int64_t product = int64_t(change) * 5461 + (int64_t(1) << (5 + l));
+    const int candidate = wrap_bits(product >> (6 + l), 24);
+    if (l >= 2) {
+      const int64_t size = candidate < 0 ? -int64_t(candidate) : candidate;
+      const int64_t step = int64_t(candidate) - drift_last_;
+      const bool agrees = (step < 0 ? -step : step) <= (size >> 2);
+      drift_rate_[bank] = drift_last_valid_ && size < 5120 && agrees ? candidate : 0;
+    }
+    drift_last_ = candidate;
+    drift_last_valid_ = true;
+  }
+
   const int delay = wrap16((-int64_t(change) * 5461) >> (24 - log2n));
   timing_estimate_ = wrap16(timing_estimate_ + (wrap16(delay - timing_estimate_) >> 3));
   const int error = wrap16(timing_estimate_ - int64_t(timing_requested_) * 256);
@@ -701,7 +736,7 @@ bool PilotEstimator::report(PilotReport &out, WindowMove *move) {
   const Mark mark = marks_.front();
   marks_.pop_front();
   out = make_report(mark.bank, mark.sym, mark.slot, mark.log2n);
-  const WindowMove next = track(out, mark.log2n, mark.num_data);
+  const WindowMove next = track(out, mark.bank, mark.log2n, mark.num_data);
   if (move) *move = next;
   return true;
 }
@@ -774,6 +809,15 @@ bool PilotEstimator::choose_linear(int bank, int s, int num_data) const {
   return !none;
 }
 
+namespace {
+
+int drift_angle(int64_t carrier, int drift) {
+  const int64_t product = wrap_bits(carrier * drift, 26);
+  return wrap16((product + 512) >> 10);
+}
+
+}  // namespace
+
 std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &desc,
                                               int time_interp) {
   const int log2n = desc.ctx.log2n;
@@ -819,6 +863,8 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
   int plan_prev[4], plan_weight[4];
   bool plan_next[4], plan_rotate[4], plan_skip[4];
   Cplx16 plan_phasor[4];
+  int plan_drift[4][2];
+  const int rate_of_drift = drift_rate_[bank];
   for (int phase = 0; phase < 4; phase++) {
     const int newer = b.newest[phase];
     const int older = 1 - newer;
@@ -890,7 +936,17 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
     }
     plan_rotate[phase] = angle != 0;
     plan_phasor[phase] = rotate(Cplx16{32767, 0}, angle);
+
+    // drift products of the entries the columns are formed from
+    const int prev_age = wrap_bits(s - entry_time(bank, phase, plan_prev[phase]), 10);
+    const int next_age = wrap_bits(s - entry_time(bank, phase, 1 - plan_prev[phase]), 10);
+    plan_drift[phase][0] = wrap_bits(int64_t(rate_of_drift) * prev_age, 26);
+    plan_drift[phase][1] = plan_next[phase] ? wrap_bits(int64_t(rate_of_drift) * next_age, 26) : 0;
   }
+
+  // only a data stream in linear mode with a rate is turned for the drift
+  const bool drifted = interp_on && rate_of_drift != 0;
+  if (drifted) seen_.drifted++;
 
   // anchors
   std::vector<int> anchors;
@@ -903,11 +959,19 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
     for (int a = 0; a < num_ant_; a++) {
       if (is_edge) {
         anchor_h[j][a] = edge(bank, s % 4, j != 0, a);
+        if (drifted) anchor_h[j][a] = rotate(anchor_h[j][a], 0);
       } else {
         const int phase = j % 4;
         Cplx16 prev = column(bank, j, plan_prev[phase], a);
-        const Cplx16 next = plan_next[phase] ? column(bank, j, 1 - plan_prev[phase], a) : prev;
+        Cplx16 next = plan_next[phase] ? column(bank, j, 1 - plan_prev[phase], a) : prev;
         if (plan_rotate[phase]) prev = turn_by(prev, plan_phasor[phase]);
+
+        // turn of each entry for the delay drift over its age
+        if (drifted) {
+          const int64_t k = 3 * j - half;
+          prev = rotate(prev, drift_angle(k, plan_drift[phase][0]));
+          next = plan_next[phase] ? rotate(next, drift_angle(k, plan_drift[phase][1])) : prev;
+        }
         Cplx16 h;
         h.re = saturate(prev.re + (((next.re - prev.re) * plan_weight[phase] + 4) >> 3));
         h.im = saturate(prev.im + (((next.im - prev.im) * plan_weight[phase] + 4) >> 3));

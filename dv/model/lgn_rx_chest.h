@@ -81,6 +81,7 @@ class PilotEstimator {
     long long chosen_none = 0;
     long long seeds = 0;
     long long chosen_linear = 0;
+    long long drifted = 0;
   };
   const Seen &seen() const { return seen_; }
 
@@ -116,7 +117,7 @@ class PilotEstimator {
   void seed();
   bool choose_linear(int bank, int s, int num_data) const;
   bool first_transform_seeds() const;
-  WindowMove track(const PilotReport &report, int log2n, int num_data);
+  WindowMove track(const PilotReport &report, int bank, int log2n, int num_data);
   PilotReport make_report(int bank, int sym, int slot, int log2n);
 
   Cplx16 &column(int bank, int col, int entry, int ant);
@@ -163,6 +164,13 @@ class PilotEstimator {
   int timing_ref_ = 0;
   int timing_estimate_ = 0;
   int timing_requested_ = 0;
+
+  // delay drift per carrier and symbol period of each bank, and the symbol of
+  // the frame's reference slope
+  std::array<int, 2> drift_rate_{{0, 0}};
+  int drift_ref_sym_ = 0;
+  int drift_last_ = 0;
+  bool drift_last_valid_ = false;
 };
 
 }  // namespace lgn

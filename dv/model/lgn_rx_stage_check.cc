@@ -790,6 +790,8 @@ long long StageCheck::summary(FILE *file) const {
           "reports with the residual across time, %lld data streams chosen linear and %lld "
           "chosen without time interpolation\n",
           seen.extrapolated, seen.biased, seen.by_time, seen.chosen_linear, seen.chosen_none);
+  fprintf(file, "model stage runs saw %lld streams with pilots turned for the delay drift\n",
+          seen.drifted);
   return total;
 }
 
