@@ -2912,7 +2912,10 @@ takes each FFT window G/8 early, estimates the channel by least squares at
 the pilots, linear interpolation in time over each pilot column, the
 column's first pilot held backward before it and its last two pilots
 extrapolated after them (so no symbol uses a pilot later than s + 3, as in
-the pilot estimator), linear interpolation in frequency,
+the pilot estimator), each pilot first turned for the delay drift over its
+age with the pilot estimator's rate and gate (Pilot estimator, Drift rate,
+with the bound of 5120 as 5 angle LSB and every symbol taken as good),
+linear interpolation in frequency,
 and a common phase per symbol from its own pilots, and combines the antennas
 by maximal ratio with the noise measured on the preamble's odd carriers. It
 prints the timing error, CFO, MER and bit errors of each frame.

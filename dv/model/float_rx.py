@@ -152,6 +152,47 @@ def pilot_values(k):
     return 4.0 / 3.0 * (1.0 - 2.0 * lfsr(11, 1, k))
 
 
+def pilot_slopes(symbols, n):
+    """Phase advance per 12 carriers across each symbol's scattered pilots,
+    the edges left out, in radians."""
+    count, _, k = symbols.shape
+    pilots = pilot_values(k)
+    slopes = np.zeros(count)
+    for s in range(count):
+        q = s % 4
+        carriers = 3 * np.arange(4 if q == 0 else q, n // 4 - 4 + q + 1, 4)
+        values = symbols[s][:, carriers] / pilots[carriers]
+        slopes[s] = np.angle(np.sum(values[:, 1:] * np.conj(values[:, :-1])))
+    return slopes
+
+
+# largest drift rate taken from the slopes, in radians per carrier and
+# symbol period (5 steps of 2^-16 turn, about 70 ppm at guard 1/16)
+DRIFT_LIMIT = 5 * 2 * np.pi / 65536
+
+
+def drift_rates(slopes, last):
+    """Delay drift per carrier and symbol period that the stream of each
+    symbol uses, in radians. Candidates are the change of the slope since the
+    signaling symbol over spans of 2, 4, .. 128 symbols. The one of the longest
+    span of 4 or more whose report precedes the stream (the reports up to
+    s + 3) is taken when it lies within DRIFT_LIMIT and within a quarter of
+    itself from the candidate before it, and 0 is taken otherwise."""
+    candidates = {}
+    for span in (1 << l for l in range(1, 8)):
+        if span <= last:
+            change = np.angle(np.exp(1j * (slopes[span] - slopes[0])))
+            candidates[span] = change / (12.0 * span)
+    rates = np.zeros(len(slopes))
+    for s in range(1, len(slopes)):
+        spans = [span for span in candidates if 4 <= span <= min(s + 3, last)]
+        if spans:
+            rate, before = candidates[spans[-1]], candidates[spans[-1] // 2]
+            if abs(rate) < DRIFT_LIMIT and abs(rate - before) <= abs(rate) / 4:
+                rates[s] = rate
+    return rates
+
+
 def estimate(symbols, n, time_interp=True):
     """Least squares at the pilots, linear in time over the pilot cycle, linear in frequency."""
     count, num_ant, k = symbols.shape
@@ -163,21 +204,27 @@ def estimate(symbols, n, time_interp=True):
 
     # time interpolation per carrier over the symbols that carry it, the
     # first pilot held backward before it and the last two extrapolated after
-    # them, so a symbol never uses a pilot later than s + 3, as the pilot
-    # estimator's stream does; without it a data symbol has its own pilots alone
+    # them; without it a data symbol has its own pilots alone. A symbol never
+    # uses a pilot later than s + 3, as the pilot estimator's stream does. Each
+    # pilot is first turned by the delay drift from its own symbol to the one
+    # it serves.
     timed = raw.copy()
     times = np.arange(count)
+    rates = drift_rates(pilot_slopes(symbols, n), count - 1)
+    frequency = np.arange(k) - (k - 1) // 2
     for c in range(k if time_interp else 0):
         have = np.nonzero(~np.isnan(raw[:, 0, c]))[0]
         if len(have) == 0:
             continue
-        for a in range(num_ant):
-            values = raw[have, a, c]
-            line = np.interp(times, have, values.real) + 1j * np.interp(times, have, values.imag)
-            if len(have) >= 2:
-                tail = times > have[-1]
-                line[tail] = values[-1] + (values[-1] - values[-2]) * (times[tail] - have[-1]) / (have[-1] - have[-2])
-            timed[:, a, c] = line
+        for s in range(count):
+            if len(have) == 1 or s <= have[0]:
+                pair, weight = (have[0], have[0]), 0.0
+            else:
+                right = int(np.clip(np.searchsorted(have, s), 1, len(have) - 1))
+                pair = (have[right - 1], have[right])
+                weight = (s - pair[0]) / (pair[1] - pair[0])
+            turned = [raw[t, :, c] * np.exp(1j * frequency[c] * rates[s] * (s - t)) for t in pair]
+            timed[s, :, c] = turned[0] + (turned[1] - turned[0]) * weight
 
     # frequency interpolation over the carriers with an estimate
     channel = np.zeros(symbols.shape, dtype=complex)
