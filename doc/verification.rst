@@ -2914,7 +2914,8 @@ column's first pilot held backward before it and its last two pilots
 extrapolated after them (so no symbol uses a pilot later than s + 3, as in
 the pilot estimator), each pilot first turned for the delay drift over its
 age with the pilot estimator's rate and gate (Pilot estimator, Drift rate,
-with the bound of 5120 as 5 angle LSB and every symbol taken as good),
+with its floor of 512 and bound of 5120 as 0.5 and 5 angle LSB and every
+symbol taken as good),
 linear interpolation in frequency,
 and a common phase per symbol from its own pilots, and combines the antennas
 by maximal ratio with the noise measured on the preamble's odd carriers. It

@@ -166,8 +166,10 @@ def pilot_slopes(symbols, n):
     return slopes
 
 
-# largest drift rate taken from the slopes, in radians per carrier and
-# symbol period (5 steps of 2^-16 turn, about 70 ppm at guard 1/16)
+# smallest and largest drift rate taken from the slopes, in radians per
+# carrier and symbol period (0.5 and 5 steps of 2^-16 turn, about 7 and
+# 70 ppm at guard 1/16)
+DRIFT_FLOOR = 0.5 * 2 * np.pi / 65536
 DRIFT_LIMIT = 5 * 2 * np.pi / 65536
 
 
@@ -176,8 +178,9 @@ def drift_rates(slopes, last):
     symbol uses, in radians. Candidates are the change of the slope since the
     signaling symbol over spans of 2, 4, .. 128 symbols. The one of the longest
     span of 4 or more whose report precedes the stream (the reports up to
-    s + 3) is taken when it lies within DRIFT_LIMIT and within a quarter of
-    itself from the candidate before it, and 0 is taken otherwise."""
+    s + 3) is taken when its size lies from DRIFT_FLOOR up to DRIFT_LIMIT and
+    it is within a quarter of itself from the candidate before it, and 0 is
+    taken otherwise."""
     candidates = {}
     for span in (1 << l for l in range(1, 8)):
         if span <= last:
@@ -188,7 +191,7 @@ def drift_rates(slopes, last):
         spans = [span for span in candidates if 4 <= span <= min(s + 3, last)]
         if spans:
             rate, before = candidates[spans[-1]], candidates[spans[-1] // 2]
-            if abs(rate) < DRIFT_LIMIT and abs(rate - before) <= abs(rate) / 4:
+            if DRIFT_FLOOR <= abs(rate) < DRIFT_LIMIT and abs(rate - before) <= abs(rate) / 4:
                 rates[s] = rate
     return rates
 

@@ -709,7 +709,7 @@ WindowMove PilotEstimator::track(const PilotReport &r, int bank, int log2n, int 
       const int64_t size = candidate < 0 ? -int64_t(candidate) : candidate;
       const int64_t step = int64_t(candidate) - drift_last_;
       const bool agrees = (step < 0 ? -step : step) <= (size >> 2);
-      drift_rate_[bank] = drift_last_valid_ && size < 5120 && agrees ? candidate : 0;
+      drift_rate_[bank] = drift_last_valid_ && size >= 512 && size < 5120 && agrees ? candidate : 0;
     }
     drift_last_ = candidate;
     drift_last_valid_ = true;
