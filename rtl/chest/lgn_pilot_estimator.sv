@@ -285,18 +285,26 @@ module lgn_pilot_estimator
   );
 
   // sampling-clock tracking
+  drift_t [1:0] drift_rate;
+  logic         drift_busy;
+
   lgn_pilot_timing u_timing (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (clear),
+      .seed_valid  (seed_start),
+      .seed_bank   (exponent_ref_bank),
       .report_valid(report_valid),
+      .report_bank (report_out_bank),
       .report_sym  (report.sym),
       .report_bad  (report.bad),
       .report_slope(report.slope),
       .report_log2n(report_out_log2n),
       .report_final(report_out_final),
       .move_valid  (window_move_valid),
-      .move_later  (window_move_later)
+      .move_later  (window_move_later),
+      .drift_rate  (drift_rate),
+      .drift_busy  (drift_busy)
   );
 
   // estimate stream
@@ -315,6 +323,8 @@ module lgn_pilot_estimator
       .exponent_ref(exponent_ref),
       .book        (book),
       .edge_value  (edge_value),
+      .drift_rate  (drift_rate),
+      .drift_busy  (drift_busy),
       .rd_valid    (int_rd_valid),
       .rd_bank     (int_rd_bank),
       .rd_addr     (int_rd_addr),

@@ -4,7 +4,8 @@ module lgn_pilot_freq
 #(
     parameter lgn_cfg_t CFG = LGN_CFG_DEFAULT,
     parameter type anchor_t = logic,
-    parameter type chest_beat_t = lgn_pkg::chest_beat_t
+    parameter type chest_beat_t = lgn_pkg::chest_beat_t,
+    parameter int unsigned ANCHOR_DEPTH = 12
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,9 +21,9 @@ module lgn_pilot_freq
     input logic        [$clog2(CFG.n_max)-2:0] last_column,
     input logic signed [            EXP_W-1:0] exponent,
 
-    input  anchor_t       anchor_head,
-    input  logic    [2:0] anchor_count,
-    output logic          anchor_pop,
+    input  anchor_t                              anchor_head,
+    input  logic    [$clog2(ANCHOR_DEPTH+1)-1:0] anchor_count,
+    output logic                                 anchor_pop,
 
     output logic        chest_valid,
     input  logic        chest_ready,

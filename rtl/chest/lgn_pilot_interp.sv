@@ -18,6 +18,8 @@ module lgn_pilot_interp
     input exponent_t [1:0]                        exponent_ref,
     input book_t     [1:0]                        book,
     input chan_t     [1:0][3:0][1:0][MAX_ANT-1:0] edge_value,
+    input drift_t    [1:0]                        drift_rate,
+    input logic                                   drift_busy,
 
     output logic                                                        rd_valid,
     output logic                                                        rd_bank,
@@ -33,7 +35,8 @@ module lgn_pilot_interp
   localparam int unsigned LOG2_NMAX = $clog2(CFG.n_max);
   localparam int unsigned COL_W = LOG2_NMAX - 1;
   localparam int unsigned ADDR_W = LOG2_NMAX - 2;
-  localparam int unsigned ANCHOR_DEPTH = 4;
+  localparam int unsigned ANCHOR_DEPTH = 12;
+  localparam int unsigned ANCHOR_COUNT_W = $clog2(ANCHOR_DEPTH + 1);
 
   typedef struct packed {
     logic [COL_W-1:0] column;
@@ -81,7 +84,7 @@ module lgn_pilot_interp
     end else if (clear) begin
       req_ready <= 1'b0;
     end else begin
-      req_ready <= req_valid && !req_ready && !busy && req_reported;
+      req_ready <= req_valid && !req_ready && !busy && req_reported && !drift_busy;
     end
   end
 
@@ -118,6 +121,7 @@ module lgn_pilot_interp
 
   // per-phase plan: entries, weights and phasors
   logic plan_done;
+  logic drift_on;
   phase_plan_t [NUM_PHASES-1:0] plan;
 
   lgn_pilot_plan u_plan (
@@ -129,9 +133,11 @@ module lgn_pilot_interp
       .start_data    (req.desc.kind == SYM_DATA),
       .start_sym     (req.desc.sym),
       .start_num_data(req.desc.ctx.num_data),
+      .start_drift   (drift_rate[req.desc.ctx.parity]),
       .book          (book[bank]),
       .done          (plan_done),
       .linear        (interpolate),
+      .drift_on      (drift_on),
       .plan          (plan)
   );
 
@@ -144,7 +150,8 @@ module lgn_pilot_interp
   logic issue_ok;
   logic issue_skip;
   logic issue;
-  logic [2:0] anchor_credit;
+  logic issued;
+  logic [ANCHOR_COUNT_W-1:0] anchor_credit;
   logic anchor_pop;
 
   always_comb begin
@@ -160,7 +167,9 @@ module lgn_pilot_interp
     end
     // a column with nothing but the seed is bridged by frequency interpolation
     issue_skip = issuing && !issue_done && !issue_edge && plan[issue_column[1:0]].skip;
-    issue_ok = issuing && !issue_done && !issue_skip && anchor_credit < 3'(ANCHOR_DEPTH);
+    // the anchor path's rotator takes the two entries of a column in two clocks
+    issue_ok = issuing && !issue_done && !issue_skip && !(issued && drift_on) &&
+        anchor_credit < ANCHOR_COUNT_W'(ANCHOR_DEPTH);
     rd_valid = issue_ok && !issue_edge;
     rd_bank = bank;
     rd_addr = ADDR_W'(issue_column);
@@ -172,13 +181,16 @@ module lgn_pilot_interp
       issuing <= 1'b0;
       issue_done <= 1'b0;
       issue_column <= '0;
+      issued <= 1'b0;
       anchor_credit <= '0;
     end else if (clear) begin
       issuing <= 1'b0;
       issue_done <= 1'b0;
       issue_column <= '0;
+      issued <= 1'b0;
       anchor_credit <= '0;
     end else begin
+      issued <= issue;
       if (accept) begin
         issuing <= 1'b0;
         issue_done <= 1'b0;
@@ -192,13 +204,13 @@ module lgn_pilot_interp
         end
         issue_column <= next_column;
       end
-      anchor_credit <= anchor_credit + 3'(issue) - 3'(anchor_pop);
+      anchor_credit <= anchor_credit + ANCHOR_COUNT_W'(issue) - ANCHOR_COUNT_W'(anchor_pop);
     end
   end
 
   // time interpolation into the anchor queue
   anchor_t anchor_head;
-  logic [2:0] anchor_count;
+  logic [ANCHOR_COUNT_W-1:0] anchor_count;
 
   lgn_pilot_anchor #(
       .CFG         (CFG),
@@ -211,6 +223,8 @@ module lgn_pilot_interp
       .issue       (issue),
       .issue_column(issue_column),
       .issue_edge  (issue_edge),
+      .half_span   (half_span),
+      .drift_on    (drift_on),
       .bank        (bank),
       .edge_phase  (sym[1:0]),
       .plan        (plan),
@@ -225,7 +239,8 @@ module lgn_pilot_interp
   lgn_pilot_freq #(
       .CFG         (CFG),
       .anchor_t    (anchor_t),
-      .chest_beat_t(chest_beat_t)
+      .chest_beat_t(chest_beat_t),
+      .ANCHOR_DEPTH(ANCHOR_DEPTH)
   ) u_freq (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -384,6 +384,15 @@ package lgn_pilot_pkg;
   // time weight in eighths, up to 14 for extrapolation past the newest pilot
   localparam int unsigned TIME_WEIGHT_W = 4;
 
+  // delay drift per carrier and symbol period in 1/1024 of an angle step, and the
+  // drift of an entry's age, kept modulo 2^26 as only theta = (k G) >> 10 is used
+  localparam int unsigned DRIFT_W = 24;
+  localparam int unsigned DRIFT_FRAC = 10;
+  localparam int unsigned DRIFT_TURN_W = ANGLE_W + DRIFT_FRAC;
+  localparam int unsigned DRIFT_LEVEL_W = 3;
+  typedef logic signed [DRIFT_W-1:0] drift_t;
+  typedef logic [DRIFT_TURN_W-1:0] drift_turn_t;
+
   typedef struct packed {
     logic prev_entry;
     logic use_next;
@@ -391,6 +400,8 @@ package lgn_pilot_pkg;
     logic rotate;
     logic skip;
     cplx_t phasor;
+    drift_turn_t drift_prev;
+    drift_turn_t drift_next;
   } phase_plan_t;
 
   // pilot sequence w[c], generator x^11 + x^2 + 1 from all ones

@@ -6,15 +6,17 @@ module lgn_pilot_plan
     input logic rst_n,
     input logic clear,
 
-    input logic                      start,
-    input logic  [TIME_INTERP_W-1:0] start_mode,
-    input logic                      start_data,
-    input logic  [        SYM_W-1:0] start_sym,
-    input logic  [        SYM_W-1:0] start_num_data,
-    input book_t                     book,
+    input logic                       start,
+    input logic   [TIME_INTERP_W-1:0] start_mode,
+    input logic                       start_data,
+    input logic   [        SYM_W-1:0] start_sym,
+    input logic   [        SYM_W-1:0] start_num_data,
+    input drift_t                     start_drift,
+    input book_t                      book,
 
     output logic                         done,
     output logic                         linear,
+    output logic                         drift_on,
     output phase_plan_t [NUM_PHASES-1:0] plan
 );
 
@@ -86,6 +88,9 @@ module lgn_pilot_plan
   logic phasor_start;
   logic phasor_done;
   cplx_t phasor;
+  drift_t drift;
+  tag_t age_prev[NUM_PHASES];
+  tag_t age_next[NUM_PHASES];
 
   // a held pilot is turned by the advance that the nearer report measured
   assign own_reported = !book.seed[now[1:0]][book.newest[now[1:0]]] &&
@@ -180,6 +185,7 @@ module lgn_pilot_plan
       interp <= start_data && start_mode != TIME_INTERP_NONE;
       automatic_mode <= start_data && start_mode[1];
       data <= start_data;
+      drift <= start_drift;
     end
 
     // largest step of the recent advances from the rate, which interpolated columns
@@ -285,6 +291,8 @@ module lgn_pilot_plan
           hold_span[p] <= -(SPAN_W + 1)'(span_of(newer_tag, now));
           hold_rate[p] <= book.newest_cpe[p];
           turned[p] <= 1'b0;
+          age_prev[p] <= now - newer_tag;
+          age_next[p] <= '0;
         end else if (interp && ahead && newer_tag - older_tag <= tag_t'(8) && !across_jump) begin
           plan[p].prev_entry <= older;
           plan[p].use_next <= 1'b1;
@@ -293,6 +301,8 @@ module lgn_pilot_plan
           hold_span[p] <= '0;
           hold_rate[p] <= '0;
           turned[p] <= behind_jump(book, entry_time(book, 2'(p), older), now);
+          age_prev[p] <= now - entry_time(book, 2'(p), older);
+          age_next[p] <= now - entry_time(book, 2'(p), newer);
         end else if (interp && past_last && !book.seed[p][newer] && !book.seed[p][older] &&
                      newer_tag - older_tag == tag_t'(4) &&
                      !behind_jump(
@@ -306,6 +316,8 @@ module lgn_pilot_plan
           hold_span[p] <= '0;
           hold_rate[p] <= '0;
           turned[p] <= 1'b0;
+          age_prev[p] <= now - older_tag;
+          age_next[p] <= now - newer_tag;
         end else begin
           held_time = ahead ? entry_time(book, 2'(p), older) : entry_time(book, 2'(p), newer);
           plan[p].prev_entry <= ahead ? older : newer;
@@ -316,6 +328,8 @@ module lgn_pilot_plan
           hold_span[p] <= (SPAN_W + 1)'(span_of(now, held_time));
           hold_rate[p] <= own_reported ? book.newest_cpe[now[1:0]] : book.rate;
           turned[p] <= behind_jump(book, held_time, now);
+          age_prev[p] <= now - held_time;
+          age_next[p] <= '0;
         end
       end
     end
@@ -392,9 +406,24 @@ module lgn_pilot_plan
       default:   ;
     endcase
 
+    // delay drift over each entry's age
+    if (state == PLAN_PICK) begin
+      plan[phase].drift_prev <= DRIFT_TURN_W'(drift) * DRIFT_TURN_W'(age_prev[phase]);
+      plan[phase].drift_next <= DRIFT_TURN_W'(drift) * DRIFT_TURN_W'(age_next[phase]);
+    end
+
     if (state == PLAN_WAIT && phasor_done) begin
       plan[phase].rotate <= 1'b1;
       plan[phase].phasor <= phasor;
+    end
+  end
+
+  // streams with a drift turn go through the anchor path's rotator
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drift_on <= 1'b0;
+    end else if (state == PLAN_CHOOSE) begin
+      drift_on <= interp && data && drift != '0;
     end
   end
 

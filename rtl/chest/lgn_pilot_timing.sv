@@ -6,7 +6,11 @@ module lgn_pilot_timing
     input logic rst_n,
     input logic clear,
 
+    input logic seed_valid,
+    input logic seed_bank,
+
     input logic                      report_valid,
+    input logic                      report_bank,
     input logic        [  SYM_W-1:0] report_sym,
     input logic                      report_bad,
     input logic signed [ANGLE_W-1:0] report_slope,
@@ -14,7 +18,10 @@ module lgn_pilot_timing
     input logic                      report_final,
 
     output logic move_valid,
-    output logic move_later
+    output logic move_later,
+
+    output drift_t [1:0] drift_rate,
+    output logic         drift_busy
 );
 
   // delay in 1/256 sample, from slope * N / (12 * 2^16), with 1/12 as 5461 / 2^16
@@ -105,6 +112,112 @@ module lgn_pilot_timing
       end
     end
   end
+
+  // Delay drift per carrier from the change of the slope since the frame's reference,
+  // one rate per bank so that a new frame's reports never reach the streams of the frame
+  // before. A rate is taken over spans of 4 to 128 symbols when it lies within the
+  // bound and within a quarter of the rate of the span before; a channel whose delay
+  // wanders under fading rarely passes, and then the rate is 0.
+  localparam int unsigned DRIFT_PRODUCT_W = ANGLE_W + 15;
+  localparam int unsigned DRIFT_CHECK_LEVEL = 1;
+  localparam int unsigned DRIFT_FIRST_LEVEL = 2;
+  localparam int unsigned DRIFT_LAST_LEVEL = 7;
+  localparam int signed DRIFT_BOUND = 5120;
+
+  typedef logic signed [DRIFT_W:0] drift_wide_t;
+
+  logic [SYM_W-1:0] sym_ref;
+  logic [SYM_W-1:0] span;
+  logic span_ok;
+  logic [DRIFT_LEVEL_W-1:0] span_level;
+  logic drift_take;
+  logic drift_pending;
+  logic drift_bank;
+  logic [1:0] report_seen;
+  logic signed [ANGLE_W-1:0] drift_change;
+  logic [DRIFT_LEVEL_W-1:0] drift_shift;
+  logic signed [DRIFT_PRODUCT_W-1:0] drift_product;
+  logic candidate_valid;
+  logic candidate_bank;
+  logic candidate_check;
+  drift_t candidate;
+  logic previous_valid;
+  drift_t previous;
+  drift_wide_t candidate_size;
+  drift_wide_t candidate_step;
+  logic candidate_ok;
+
+  always_comb begin
+    span = report_sym - sym_ref;
+    span_ok = 1'b0;
+    span_level = '0;
+    for (int l = DRIFT_CHECK_LEVEL; l <= DRIFT_LAST_LEVEL; l++) begin
+      if (span == SYM_W'(1 << l)) begin
+        span_ok = 1'b1;
+        span_level = DRIFT_LEVEL_W'(l);
+      end
+    end
+    drift_take = take && !reference && span_ok;
+  end
+
+  assign drift_product = DRIFT_PRODUCT_W'(drift_change) * DRIFT_PRODUCT_W'(TWELFTH) +
+      (DRIFT_PRODUCT_W'(1) <<< (5 + 32'(drift_shift)));
+
+  always_comb begin
+    drift_wide_t difference;
+    candidate_size = candidate < 0 ? -drift_wide_t'(candidate) : drift_wide_t'(candidate);
+    difference = drift_wide_t'(candidate) - drift_wide_t'(previous);
+    candidate_step = difference < 0 ? -difference : difference;
+    candidate_ok = previous_valid && candidate_size < drift_wide_t'(DRIFT_BOUND) &&
+        candidate_step <= (candidate_size >>> 2);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_ref <= '0;
+      drift_pending <= 1'b0;
+      candidate_valid <= 1'b0;
+      previous_valid <= 1'b0;
+      report_seen <= '0;
+      drift_rate <= '0;
+    end else if (clear) begin
+      drift_pending <= 1'b0;
+      candidate_valid <= 1'b0;
+      previous_valid <= 1'b0;
+      report_seen <= '0;
+      drift_rate <= '0;
+    end else begin
+      report_seen <= {report_seen[0], report_valid};
+      drift_pending <= drift_take;
+      candidate_valid <= drift_pending;
+      if (take && reference) begin
+        sym_ref <= report_sym;
+        previous_valid <= 1'b0;
+      end else if (candidate_valid) begin
+        previous_valid <= 1'b1;
+      end
+      if (candidate_valid && !candidate_check)
+        drift_rate[candidate_bank] <= candidate_ok ? candidate : '0;
+      if (seed_valid) drift_rate[seed_bank] <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drift_take) begin
+      drift_change <= report_slope - slope_ref;
+      drift_shift  <= span_level;
+      drift_bank   <= report_bank;
+    end
+    if (drift_pending) begin
+      candidate <= drift_t'(drift_product >>> (6 + 32'(drift_shift)));
+      candidate_bank <= drift_bank;
+      candidate_check <= drift_shift < DRIFT_LEVEL_W'(DRIFT_FIRST_LEVEL);
+    end
+    if (candidate_valid) previous <= candidate;
+  end
+
+  // a request waits until the rate holds every report before it
+  assign drift_busy = report_valid || report_seen != '0;
 
   // checks
   assert property (@(posedge clk) disable iff (!rst_n) move_valid |=> !move_valid);

@@ -392,6 +392,7 @@ module tb_pilot_estimator #(
     model_ref[bank] = model_pre_exp[0];
     if (NA > 1 && model_pre_exp[1] > model_ref[bank]) model_ref[bank] = model_pre_exp[1];
     book_seed(bank);
+    drift_rate[bank] = 0;
     for (int j = 0; j <= n / 4; j += 2) begin
       k   = 3 * j - half;
       bin = wrap(k + m, n);
@@ -520,6 +521,13 @@ module tb_pilot_estimator #(
     return r;
   endfunction
 
+  // the drift turn of carrier k, ((k G + 2^9) >> 10) in 16 bits
+  function automatic int drift_angle(int k, longint turn);
+    longint wrapped;
+    wrapped = ((longint'(k) * turn + 512) & 64'h3ff_ffff) >> 10;
+    return wrapped >= 32768 ? int'(wrapped - 65536) : int'(wrapped);
+  endfunction
+
   function automatic void model_stream(slot_desc_t desc, int mode);
     bit interp_on;
     int n, half, last, p, sym, weight, back;
@@ -534,6 +542,8 @@ module tb_pilot_estimator #(
     int plan_weight[4];
     int plan_bias;
     icplx_t plan_phasor[4];
+    longint plan_drift[4][2];
+    bit drift_on;
     n = 1 << desc.ctx.log2n;
     half = 3 * n / 8;
     last = n / 4;
@@ -550,6 +560,8 @@ module tb_pilot_estimator #(
       else chosen_none++;
       chose_none[sym] = !interp_on;
     end
+    // only a linear data stream with a rate goes through the drift rotator
+    drift_on = interp_on && desc.kind == SYM_DATA && drift_rate[bank] != 0;
     own_rate = (!model_book[bank].seed[sym%4][own] && model_book[bank].tag[sym%4][own] == sym) ?
         model_book[bank].newest_cpe[sym%4] : model_book[bank].rate;
     // bias of the advances over the last report's span against its rate
@@ -592,6 +604,8 @@ module tb_pilot_estimator #(
         span = -span_of(newer_tag, sym);
         rate = model_book[bank].newest_cpe[phase];
         turned = 1'b0;
+        plan_drift[phase][0] = sym - newer_tag;
+        plan_drift[phase][1] = 0;
       end else if (interp_on && ahead && newer_tag - older_tag <= 8 && !across) begin
         plan_prev[phase] = older;
         plan_skip[phase] = 1'b0;
@@ -600,6 +614,8 @@ module tb_pilot_estimator #(
         span = 0;
         rate = 0;
         turned = behind_jump(bank, entry_time(bank, phase, older), sym);
+        plan_drift[phase][0] = sym - entry_time(bank, phase, older);
+        plan_drift[phase][1] = sym - entry_time(bank, phase, newer);
       end else if (interp_on && !ahead && newer_tag < sym && sym - newer_tag <= 3 &&
                    newer_tag + 4 > int'(desc.ctx.num_data) &&
                    !model_book[bank].seed[phase][newer] && !model_book[bank].seed[phase][older] &&
@@ -616,6 +632,8 @@ module tb_pilot_estimator #(
         span   = 0;
         rate   = 0;
         turned = 1'b0;
+        plan_drift[phase][0] = sym - older_tag;
+        plan_drift[phase][1] = sym - newer_tag;
       end else begin
         held = ahead ? entry_time(bank, phase, older) : entry_time(bank, phase, newer);
         plan_prev[phase] = ahead ? older : newer;
@@ -626,6 +644,8 @@ module tb_pilot_estimator #(
         span = span_of(sym, held);
         rate = own_rate;
         turned = behind_jump(bank, held, sym);
+        plan_drift[phase][0] = sym - held;
+        plan_drift[phase][1] = 0;
       end
       angle = wrap16(longint'(span) * rate + (turned ? model_book[bank].jump_angle : 0));
       // short holds sum the advances measured symbol by symbol
@@ -645,6 +665,8 @@ module tb_pilot_estimator #(
       end
       plan_rotate[phase] = angle != 0;
       plan_phasor[phase] = rotate('{re: 32767, im: 0}, angle);
+      // drift over each entry's age, modulo 2^26
+      for (int e = 0; e < 2; e++) plan_drift[phase][e] = (plan_drift[phase][e] * drift_rate[bank]) & 64'h3ff_ffff;
     end
     for (int j = 0; j <= last; j++) begin
       if (desc.kind == SYM_DATA && !interp_on && !(j == 0 || j == last || j % 4 == p)) continue;
@@ -653,10 +675,15 @@ module tb_pilot_estimator #(
       for (int a = 0; a < NA; a++) begin
         if (j == 0 || j == last) begin
           anchor_h[j][a] = model_edge[bank][sym%4][j!=0][a];
+          if (drift_on) anchor_h[j][a] = rotate(anchor_h[j][a], 0);
         end else begin
           prev = model_column[bank][j][plan_prev[j%4]][a];
           next = plan_next[j%4] ? model_column[bank][j][!plan_prev[j%4]][a] : prev;
           if (plan_rotate[j%4]) prev = turn_by(prev, plan_phasor[j%4]);
+          if (drift_on) begin
+            prev = rotate(prev, drift_angle(3 * j - half, plan_drift[j%4][0]));
+            next = rotate(next, drift_angle(3 * j - half, plan_drift[j%4][1]));
+          end
           h.re = sat16(prev.re + ((((next.re - prev.re) * plan_weight[j%4]) + 4) >>> 3));
           h.im = sat16(prev.im + ((((next.im - prev.im) * plan_weight[j%4]) + 4) >>> 3));
           anchor_h[j][a] = h;
@@ -1094,13 +1121,18 @@ module tb_pilot_estimator #(
     end
   end
 
-  // reference model of the delay tracking
+  // reference model of the delay tracking and the drift rate
   bit timing_active = 1'b0;
   int timing_ref = 0;
   int timing_estimate = 0;
   int timing_requested = 0;
+  int drift_rate[2] = '{0, 0};
+  int drift_sym_ref = 0;
+  int drift_previous = 0;
+  bit drift_previous_valid = 1'b0;
+  int drift_updates = 0;
 
-  function automatic void model_timing(pilot_report_t r, int log2n, int num_data);
+  function automatic void model_timing(pilot_report_t r, bit bank, int log2n, int num_data);
     int change, delay, error;
     bit reference;
     reference = r.sym == 0 || !timing_active;
@@ -1111,9 +1143,31 @@ module tb_pilot_estimator #(
       timing_ref = $signed(r.slope);
       timing_estimate = 0;
       timing_requested = 0;
+      drift_sym_ref = r.sym;
+      drift_previous_valid = 1'b0;
       return;
     end
     change = wrap16($signed(r.slope) - timing_ref);
+    // a rate within the bound and a quarter of the one of the span before
+    for (int l = 1; l <= 7; l++) begin
+      if (((int'(r.sym) - drift_sym_ref) & 255) == (1 << l)) begin
+        int candidate, size, step;
+        candidate = int'((longint'(change) * 5461 + (longint'(1) << (5 + l))) >>> (6 + l));
+        size = candidate < 0 ? -candidate : candidate;
+        step = candidate - drift_previous;
+        if (step < 0) step = -step;
+        if (l >= 2) begin
+          if (drift_previous_valid && size < 5120 && step <= (size >>> 2)) begin
+            drift_rate[bank] = candidate;
+            drift_updates++;
+          end else begin
+            drift_rate[bank] = 0;
+          end
+        end
+        drift_previous = candidate;
+        drift_previous_valid = 1'b1;
+      end
+    end
     delay = wrap16((-longint'(change) * 5461) >>> (24 - log2n));
     timing_estimate = wrap16(timing_estimate + ((delay - timing_estimate) >>> 3));
     error = wrap16(timing_estimate - timing_requested * 256);
@@ -1217,7 +1271,7 @@ module tb_pilot_estimator #(
     end
     if (kind != SYM_PREAMBLE) begin
       expect_reports.push_back(model_report(frame.parity, sym, sym % 4, frame.log2n));
-      model_timing(expect_reports[$], frame.log2n, frame.num_data);
+      model_timing(expect_reports[$], frame.parity, frame.log2n, frame.num_data);
     end
     if (!back_to_back) repeat (60) @(posedge clk);
   endtask
@@ -1653,6 +1707,8 @@ module tb_pilot_estimator #(
     check_stream(next, 2, 1'b1, 40);
     @(posedge clk);
     clear <= 1'b1;
+    drift_rate = '{0, 0};
+    drift_previous_valid = 1'b0;
     repeat (2) @(posedge clk);
     if (chest_valid) fail("chest valid during clear");
     clear <= 1'b0;
@@ -1671,6 +1727,8 @@ module tb_pilot_estimator #(
     xcorr_valid   <= 1'b0;
     repeat (100) @(posedge clk);
     clear <= 1'b1;
+    drift_rate = '{0, 0};
+    drift_previous_valid = 1'b0;
     @(posedge clk);
     clear <= 1'b0;
     two_path_channel();
@@ -1691,6 +1749,7 @@ module tb_pilot_estimator #(
     model_ref[1] = 0;
     book_reset(0);
     book_reset(1);
+    drift_rate = '{0, 0};
     rst_n <= 1'b1;
     check_stream(frame, 1, 1'b1, -1, 1'b1);
     forget_reports();
@@ -1938,7 +1997,8 @@ module tb_pilot_estimator #(
       flat_channel();
       noise_sigma = 0.0;
       drift = sign * 0.05;
-      // held pilots do not follow the drift, so only interpolated symbols meet the channel
+      // 184 ppm lies beyond the bound of the drift rate, so held pilots are not turned
+      // and only interpolated symbols meet the channel
       truth_limit = 0.04;
       truth_first = 4;
       truth_tail = 3;
@@ -1959,6 +2019,35 @@ module tb_pilot_estimator #(
       drift = 0.0;
       truth_first = 0;
       truth_tail = 0;
+    end
+
+    // A clock offset of 50 ppm (0.0136 sample per symbol at N = 256 and guard 1/16). Held
+    // and extrapolated pilots are turned for the drift, so every data symbol meets the
+    // channel; the signaling symbol holds the seed before the frame has a rate.
+    for (int sign = 1; sign >= -1; sign -= 2) begin
+      $display("clock offset of %0d ppm, N = 256", sign * 50);
+      flat_channel();
+      noise_sigma = 0.0;
+      drift = sign * 0.0136;
+      truth_limit = 0.04;
+      truth_first = 1;
+      truth_tail = 0;
+      drift_updates = 0;
+      follow_moves = 1'b1;
+      move_total = 0;
+      moves_seen.delete();
+      expect_moves.delete();
+      frame = new_frame(8, GUARD_1_16, sign > 0, 44, 2, 0);
+      seed_frame(frame);
+      run_frame(frame, 1'b1);
+      check_reports(frame, 0, frame.num_data, 0.0, 1'b0);
+      if (moves_seen != expect_moves)
+        fail($sformatf("moves %p, model %p", moves_seen, expect_moves));
+      if (drift_updates == 0) fail("no drift rate taken");
+      $display("moves %p, %0d drift rates taken", moves_seen, drift_updates);
+      follow_moves = 1'b0;
+      drift = 0.0;
+      truth_first = 0;
     end
 
     // Data blocks back to back at N = 256, as many as the four slots of the symbol buffer let
