@@ -35,7 +35,8 @@ The unit is made of these modules in ``rtl/chest``:
    * - ``lgn_pilot_interp``
      - estimate stream: request, stream context and anchor walk
    * - ``lgn_pilot_anchor``
-     - time interpolation of the anchor columns and the anchor queue
+     - drift turn and time interpolation of the anchor columns, and the
+       anchor queue
    * - ``lgn_pilot_freq``
      - frequency interpolation, output ramp and output queue
    * - ``lgn_pilot_plan``
@@ -61,7 +62,7 @@ The unit is made of these modules in ``rtl/chest``:
    * - ``lgn_pilot_vector``
      - iterative CORDIC that takes the angle of a vector
    * - ``lgn_pilot_timing``
-     - delay tracking and window move requests
+     - delay tracking, window move requests and the drift rate
    * - ``lgn_cordic``
      - pipelined CORDIC, rotation or vectoring
    * - ``lgn_pilot_phasor``
@@ -344,9 +345,13 @@ reports it depends on are in: for a data symbol with ``time_interp`` other
 than 0 the reports up to min(s + 3, L), and otherwise the report of s. The sequencer
 asks for a stream only after the FFT of those symbols, so the wait is the
 report latency. ``chest_req_ready`` is a flip-flop that rises in the clock
-after such a request is presented. The request captures bank, log2n, guard,
-s, q, kind, sigma, the bank's E and ``time_interp``, and the plan below is
-formed from the bookkeeping at that moment.
+after such a request is presented, except that it stays low in the three
+clocks after any ``report_valid``, while the drift rate takes the report.
+The request captures bank, log2n, guard, s, q, kind, sigma, the bank's E,
+the bank's drift rate U (see Drift rate) and ``time_interp``, and the plan
+below is formed from the bookkeeping at that moment. A stream therefore
+sees U after every report whose ``report_valid`` came before the clock in
+which its request is taken.
 
 Choice of time interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -616,11 +621,52 @@ the result as the phasor (c_re, c_im). A turned value is
   re = saturate((v_re c_re - v_im c_im + 2^14) >> 15),
   im = saturate((v_re c_im + v_im c_re + 2^14) >> 15).
 
-A phase without a correction is not turned. The correction is common to
-all carriers, so a held pilot is not turned for a change of the symbols'
-delay over the hold. With a sampling-clock offset of 50 ppm at N = 1024 the
-last symbols of a long frame, held over up to 3 symbol periods, keep a
-phase error of up to about 0.4 rad at the outermost carriers.
+A phase without a correction is not turned.
+
+Drift turn
+~~~~~~~~~~
+
+The correction above is common to all carriers. A sampling-clock offset
+also moves every symbol against the one before, which in the reference
+window turns carrier k by an angle proportional to k from symbol to symbol
+(0.13 rad per symbol period at k = 384, 50 ppm, N = 1024 and guard 1/16).
+A value taken from another symbol's pilots is therefore turned by the ramp
+that this drift builds up over its age, before the time interpolation.
+
+A stream has a drift turn when it is a data symbol in linear mode and its
+captured U is not 0. For each phase p the plan forms, for the entry that
+the table above names first (n for a backward hold, the held entry h for a
+forward hold, o for interpolation and extrapolation) and for the entry n of
+an interpolation or extrapolation,
+
+  G = U (s - t), taken modulo 2^26,
+
+with t the entry's time (its tag, or -1 for the seed) and s - t as 10 bits
+signed. G is 0 for an entry that the case does not use. For an anchor
+column j with k = 3 j - C0 (11 bits signed), each of the two values is
+rotated by
+
+  theta = ((k G + 2^9) >> 10) taken to 16 bits,
+
+k G taken modulo 2^26, with the CORDIC below: the first entry after its
+common turn, the second as read. The edge columns take theta = 0. In a
+stream with a drift turn every anchor value goes through the CORDIC, also
+when theta = 0, where the result can differ from the input by a few LSB.
+The time interpolation then works on the two rotated values as the table
+gives. In a stream without a drift turn no value is rotated.
+
+A hold is then turned by the drift over its span, and for an interpolation
+or extrapolation the two entries are both brought to symbol s before the
+straight line, so a pure drift is interpolated and extrapolated without
+error. The signaling symbol is never turned, because its stream comes
+before the frame has a rate. At 50 ppm and N = 1024 this leaves 0.13 rad at
+the outermost carrier where the signaling symbol holds the seed.
+
+The anchor path has one pipelined CORDIC per antenna. The first value of a
+column enters it in the clock after the common turn and the second value in
+the next clock, so in a stream with a drift turn the anchor walk issues a
+column at most every second clock. Linear mode needs one column every three
+clocks at full rate, so the stream keeps its rate.
 
 Frequency interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -660,8 +706,9 @@ that drives the port).
 
 The stream runs at one carrier per clock while ``chest_ready`` is high and
 stalls with it. The first beat is presented 59 to 62 clocks after the
-request is taken (the bias sum takes one clock per advance), and about 20
-clocks later for each phase that the plan turns. Pilot writes of a later
+request is taken (the bias sum takes one clock per advance), about 20
+clocks later for each phase that the plan turns, and about 20 clocks later in a
+stream with a drift turn. Pilot writes of a later
 FFT block can take a memory clock, which delays the stream by at most that
 clock. An assertion flags a stream in progress that presents no beat for
 16 N_MAX clocks, so a stream that stops short of carrier K - 1 is caught in
@@ -1059,12 +1106,53 @@ the sixth clock after ``report_valid`` (report in clock t, request in clock
 t + 6) at every size, and a clear in clocks t to t + 5 drops it. The
 sequencer applies a request from its next FFT job of the frame on.
 
+Drift rate
+~~~~~~~~~~
+
+The same unit measures the drift rate U of the Drift turn, one value per
+bank, from the change of the slope since the frame's reference. U is 24
+bits signed, in 1/1024 of an angle LSB per carrier and symbol period. The
+reference report also sets the reference symbol s0 and forgets the
+previous candidate. A later good report of symbol s with n = s - s0 (8
+bits) a power of two 2^l, l = 1 .. 7, forms the candidate
+
+  R = (c x 5461 + 2^(5 + l)) >> (6 + l), taken to 24 bits,
+
+with c = wrap16(``slope`` - S0) and the product 31 bits signed, so R is
+c / (12 n) per carrier. A candidate of span 4 or more becomes U of the
+report's bank when a previous candidate of the frame exists, abs(R) < 5120
+and abs(R - R_prev) <= abs(R) >> 2 (abs() of 25-bit values), and sets U of
+the bank to 0 otherwise. Every candidate, that of span 2 included, then
+becomes R_prev. The seed walk of a bank sets U of the bank to 0 in the
+clock it starts, so a frame never uses the rate of an earlier one. U takes
+a report three clocks after its ``report_valid``.
+
+The bound of 5120 is 5 angle LSB per carrier and symbol period, about
+72 ppm at guard 1/16 and 61 ppm at 1/4, so a 50 ppm offset passes at every
+guard. The comparison with the span before keeps a channel whose mean delay
+wanders under fading from turning the pilots: a steady drift gives the same
+rate over every span, and a wander does not. On the reports of the run
+mer_gain_ci_512_it3_ti1 (two paths faded at 1.6 kHz, no clock offset) one
+candidate of 24 passed, while at 50 ppm every candidate of spans 4 to 64
+passed. Spans that are multiples of four compare reports of the same pilot
+phase, so a static echo, whose slope depends on the pilot offset, does not
+enter the rate.
+
+U is kept per bank and cleared by the seed walk, so the rate that a stream
+captures never depends on report timing. The reports of a new frame can
+come while the last streams of the frame before are still to be
+requested, and those read their own bank. A rate needs the report of
+s0 + 4, which cannot come before the stream of any symbol up to s0 because
+of the four slots of the symbol buffer, and a data stream in linear mode
+waits for the reports up to min(s + 3, L).
+
 Clear and reset
 ---------------
 
-``rst_n`` resets every control flop and the bookkeeping. ``clear`` returns
-the write pipeline, the seed walk, the stream and its plan, the report walk
-and the delay tracking to idle within one clock, drops ``chest_valid``, any
+``rst_n`` resets every control flop, the bookkeeping and the drift rates.
+``clear`` returns the write pipeline, the seed walk, the stream and its
+plan, the report walk and the delay tracking to idle within one clock,
+sets the drift rates to 0, forgets the previous candidate, drops ``chest_valid``, any
 report in progress and any window move request, and forgets the preamble
 and the CFO and timing results. The pilot memories, edge store, reference
 exponents and bookkeeping keep their contents, which the next frame's seed
@@ -1139,6 +1227,14 @@ and c, two accumulators, the log and choice stages, and about 60 for the
 wider operands, products and sums) and about 160 to the plan and the
 anchor path (the bias sum, its product and the wider time weights), and no
 synthesis has counted them yet.
+
+The drift turn adds about 3,600 registers at two antennas, counted from the
+RTL: the anchor path's two CORDICs (about 2,200), the anchor queue grown from
+4 to 12 entries (about 580, because the credit loop is 20 clocks longer),
+the angle products, the second value and the turned first value (about
+350), the plan's G of four phases and two entries with their ages and the
+captured U (about 320) and the drift rate with its candidates (about 140).
+No synthesis has counted them yet.
 
 The choice of time interpolation adds about 900 registers, counted from
 the RTL: the flatness walk's four previous values per antenna, its terms
@@ -1238,7 +1334,12 @@ variance and SNR averaged over a frame.
    * - a delay drifting by +0.05 and by -0.05 sample per symbol over 44
        symbols, each window following the unit's own requests
      - the requests (two, with the drift) against the model, the
-       interpolated symbols against the channel across the moves
+       interpolated symbols against the channel across the moves (the
+       drift lies beyond the rate's bound, so no pilot is turned)
+   * - a clock offset of +50 and -50 ppm (0.0136 sample per symbol) over
+       44 symbols at N = 256
+     - drift rates taken (the run fails when none is), every data symbol,
+       the held and extrapolated ones included, against the channel
 
 When the first preamble window starts outside 0 .. G samples before the
 useful part, the testbench sends the seed block after both results, with no
