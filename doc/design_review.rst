@@ -844,3 +844,71 @@ Formal verification
        it waits for the output to finish the earlier close (Sequencer, Pass
        scheduling).
      - formal task lost_close_32 (make formal)
+
+Drift turn of held pilots
+-------------------------
+
+With a sampling-clock offset the pilots of another symbol carry a phase
+ramp across the carriers that grows with their age, and held and
+extrapolated pilots were turned for the common phase only. The proposed
+turn rotates every entry that a column is built from by the drift over its
+age, at a rate measured from the slope of the reports (Pilot estimator,
+Drift turn and Drift rate). A fresh review of the plan, given the
+requirements and the changed plan alone, found the first four cases below.
+The fifth came from the floating-point receiver given the plan's rule
+before the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - No clock offset, N = 1024, two paths 20 samples apart fading at
+       1.6 kHz: the path powers move from 1:1 to 3:1 within four symbols,
+       the slope changes by 0.43 rad, and a rate of span 4 turns the held
+       columns of symbol 1 by up to 6.8 rad at the band edge. The same
+       wander over 16 or 128 symbols turns the tail's extrapolation by 5.6
+       and 0.7 rad.
+     - high
+     - A rate is taken only when it lies below a bound of about 70 ppm
+       (abs(R) < 5120) and within a quarter of the rate of the span before,
+       and U is 0 otherwise. A stream with U = 0 is not rotated at all.
+     - make mer-ci (mer_gain_ci and mer_ti_ci runs, two faded paths at
+       500 Hz and 1.6 kHz, no offset); no lock-mer-ci run compares a faded
+       channel with and without the turn
+   * - N = 256, guard 1/16, three iterations: a stream that starts about
+       20 clocks later takes that much out of the loop of passes, FFT and
+       report walk, whose margin was 100 clocks (61 with the slowest pass
+       set).
+     - medium
+     - Only streams with a drift turn take the longer way. The signaling
+       symbol, mode none and every stream with U = 0 keep their clocks and
+       values. With a clock offset the margin at N = 256 drops by about 20
+       clocks; not measured with the sequencer's change.
+     - not yet covered
+   * - The top-level transaction model and the floating-point receiver are
+       not named, so every beat of the turned symbols mismatches, and the
+       MER comparison would measure the turn against a receiver without it.
+     - medium
+     - The transaction model and the floating-point receiver take the same
+       rate, gate and turn.
+     - not yet covered (the model side follows the RTL)
+   * - Frame A at +50 ppm ends with U of span 128 in bank 0. Frame C two
+       frames later uses bank 0, its signaling report is bad, so it sets
+       no reference, and its signaling stream takes A's rate.
+     - low
+     - The seed walk of a bank sets its rate to 0, and a clear sets both to
+       0. Nothing is carried from one frame to the next, and the signaling
+       symbol is never turned.
+     - not yet covered by a directed run (a bad signaling symbol after a
+       frame with a rate on the same bank)
+   * - mer_gain_ci_512_it3_ti1 through the floating-point receiver with the
+       ungated rule: 14.32 dB without the turn, 12.28 dB with it over 7
+       frames, up to 4.6 dB down in a frame.
+     - high
+     - The gate of the first row. On the design's reports of that run one
+       candidate of 24 passes it.
+     - make mer-ci (mer_gain_ci_512_it3_ti1)
