@@ -91,6 +91,9 @@ module lgn_pilot_plan
   drift_t drift;
   tag_t age_prev[NUM_PHASES];
   tag_t age_next[NUM_PHASES];
+  tag_t age[2];
+  drift_turn_t [1:0] drift_low;
+  drift_turn_t [1:0] drift_high;
 
   // a held pilot is turned by the advance that the nearer report measured
   assign own_reported = !book.seed[now[1:0]][book.newest[now[1:0]]] &&
@@ -406,10 +409,22 @@ module lgn_pilot_plan
       default:   ;
     endcase
 
-    // delay drift over each entry's age
+    // delay drift over each entry's age, from two narrow products joined in PLAN_PICK
+    if (state == PLAN_ANGLE) begin
+      age[0] <= age_prev[phase];
+      age[1] <= age_next[phase];
+    end
+    if (state == PLAN_SUM) begin
+      for (int e = 0; e < 2; e++) begin
+        drift_low[e] <= DRIFT_TURN_W'($signed(
+            {1'b0, drift[DRIFT_W/2-1:0]}
+        )) * DRIFT_TURN_W'(age[e]);
+        drift_high[e] <= DRIFT_TURN_W'($signed(drift[DRIFT_W-1:DRIFT_W/2])) * DRIFT_TURN_W'(age[e]);
+      end
+    end
     if (state == PLAN_PICK) begin
-      plan[phase].drift_prev <= DRIFT_TURN_W'(drift) * DRIFT_TURN_W'(age_prev[phase]);
-      plan[phase].drift_next <= DRIFT_TURN_W'(drift) * DRIFT_TURN_W'(age_next[phase]);
+      plan[phase].drift_prev <= drift_low[0] + (drift_high[0] << (DRIFT_W / 2));
+      plan[phase].drift_next <= drift_low[1] + (drift_high[1] << (DRIFT_W / 2));
     end
 
     if (state == PLAN_WAIT && phasor_done) begin

@@ -116,12 +116,14 @@ module lgn_pilot_timing
   // Delay drift per carrier from the change of the slope since the frame's reference,
   // one rate per bank so that a new frame's reports never reach the streams of the frame
   // before. A rate is taken over spans of 4 to 128 symbols when it lies within the
-  // bound and within a quarter of the rate of the span before; a channel whose delay
-  // wanders under fading rarely passes, and then the rate is 0.
+  // bounds and within a quarter of the rate of the span before; a channel whose delay
+  // wanders under fading rarely passes, and then the rate is 0. A rate under the floor
+  // is too small to be worth the stream's longer path.
   localparam int unsigned DRIFT_PRODUCT_W = ANGLE_W + 15;
   localparam int unsigned DRIFT_CHECK_LEVEL = 1;
   localparam int unsigned DRIFT_FIRST_LEVEL = 2;
   localparam int unsigned DRIFT_LAST_LEVEL = 7;
+  localparam int signed DRIFT_FLOOR = 512;
   localparam int signed DRIFT_BOUND = 5120;
 
   typedef logic signed [DRIFT_W:0] drift_wide_t;
@@ -132,11 +134,15 @@ module lgn_pilot_timing
   logic [DRIFT_LEVEL_W-1:0] span_level;
   logic drift_take;
   logic drift_pending;
+  logic product_valid;
   logic drift_bank;
-  logic [1:0] report_seen;
+  logic [4:0] report_seen;
   logic signed [ANGLE_W-1:0] drift_change;
   logic [DRIFT_LEVEL_W-1:0] drift_shift;
   logic signed [DRIFT_PRODUCT_W-1:0] drift_product;
+  logic signed [DRIFT_PRODUCT_W-1:0] product_held;
+  logic [DRIFT_LEVEL_W-1:0] product_shift;
+  logic product_bank;
   logic candidate_valid;
   logic candidate_bank;
   logic candidate_check;
@@ -146,6 +152,16 @@ module lgn_pilot_timing
   drift_wide_t candidate_size;
   drift_wide_t candidate_step;
   logic candidate_ok;
+  logic size_valid;
+  logic size_first;
+  drift_wide_t size_held;
+  drift_wide_t step_held;
+  logic size_bank;
+  drift_t size_rate;
+  logic gate_valid;
+  logic gate_ok;
+  logic gate_bank;
+  drift_t gate_rate;
 
   always_comb begin
     span = report_sym - sym_ref;
@@ -168,36 +184,44 @@ module lgn_pilot_timing
     candidate_size = candidate < 0 ? -drift_wide_t'(candidate) : drift_wide_t'(candidate);
     difference = drift_wide_t'(candidate) - drift_wide_t'(previous);
     candidate_step = difference < 0 ? -difference : difference;
-    candidate_ok = previous_valid && candidate_size < drift_wide_t'(DRIFT_BOUND) &&
-        candidate_step <= (candidate_size >>> 2);
+    candidate_ok = size_first && size_held >= drift_wide_t'(DRIFT_FLOOR) &&
+        size_held < drift_wide_t'(DRIFT_BOUND) && step_held <= (size_held >>> 2);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sym_ref <= '0;
       drift_pending <= 1'b0;
+      product_valid <= 1'b0;
       candidate_valid <= 1'b0;
+      size_valid <= 1'b0;
+      gate_valid <= 1'b0;
       previous_valid <= 1'b0;
       report_seen <= '0;
       drift_rate <= '0;
     end else if (clear) begin
       drift_pending <= 1'b0;
+      product_valid <= 1'b0;
       candidate_valid <= 1'b0;
+      size_valid <= 1'b0;
+      gate_valid <= 1'b0;
       previous_valid <= 1'b0;
       report_seen <= '0;
       drift_rate <= '0;
     end else begin
-      report_seen <= {report_seen[0], report_valid};
+      report_seen <= {report_seen[3:0], report_valid};
       drift_pending <= drift_take;
-      candidate_valid <= drift_pending;
+      product_valid <= drift_pending;
+      candidate_valid <= product_valid;
+      size_valid <= candidate_valid && !candidate_check;
+      gate_valid <= size_valid;
       if (take && reference) begin
         sym_ref <= report_sym;
         previous_valid <= 1'b0;
       end else if (candidate_valid) begin
         previous_valid <= 1'b1;
       end
-      if (candidate_valid && !candidate_check)
-        drift_rate[candidate_bank] <= candidate_ok ? candidate : '0;
+      if (gate_valid) drift_rate[gate_bank] <= gate_ok ? gate_rate : '0;
       if (seed_valid) drift_rate[seed_bank] <= '0;
     end
   end
@@ -209,11 +233,28 @@ module lgn_pilot_timing
       drift_bank   <= report_bank;
     end
     if (drift_pending) begin
-      candidate <= drift_t'(drift_product >>> (6 + 32'(drift_shift)));
-      candidate_bank <= drift_bank;
-      candidate_check <= drift_shift < DRIFT_LEVEL_W'(DRIFT_FIRST_LEVEL);
+      product_held  <= drift_product;
+      product_shift <= drift_shift;
+      product_bank  <= drift_bank;
     end
-    if (candidate_valid) previous <= candidate;
+    if (product_valid) begin
+      candidate <= drift_t'(product_held >>> (6 + 32'(product_shift)));
+      candidate_bank <= product_bank;
+      candidate_check <= product_shift < DRIFT_LEVEL_W'(DRIFT_FIRST_LEVEL);
+    end
+    if (candidate_valid) begin
+      previous   <= candidate;
+      size_first <= previous_valid;
+      size_held  <= candidate_size;
+      step_held  <= candidate_step;
+      size_bank  <= candidate_bank;
+      size_rate  <= candidate;
+    end
+    if (size_valid) begin
+      gate_ok   <= candidate_ok;
+      gate_bank <= size_bank;
+      gate_rate <= size_rate;
+    end
   end
 
   // a request waits until the rate holds every report before it

@@ -1157,7 +1157,7 @@ module tb_pilot_estimator #(
         step = candidate - drift_previous;
         if (step < 0) step = -step;
         if (l >= 2) begin
-          if (drift_previous_valid && size < 5120 && step <= (size >>> 2)) begin
+          if (drift_previous_valid && size >= 512 && size < 5120 && step <= (size >>> 2)) begin
             drift_rate[bank] = candidate;
             drift_updates++;
           end else begin
