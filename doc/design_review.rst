@@ -873,9 +873,10 @@ before the RTL.
        wander over 16 or 128 symbols turns the tail's extrapolation by 5.6
        and 0.7 rad.
      - high
-     - A rate is taken only when it lies below a bound of about 70 ppm
-       (abs(R) < 5120) and within a quarter of the rate of the span before,
-       and U is 0 otherwise. A stream with U = 0 is not rotated at all.
+     - A rate is taken only when it lies between a floor of about 7 ppm and
+       a bound of about 70 ppm (512 <= abs(R) < 5120) and within a quarter
+       of the rate of the span before, and U is 0 otherwise. A stream with
+       U = 0 is not rotated at all.
      - make mer-ci (mer_gain_ci and mer_ti_ci runs, two faded paths at
        500 Hz and 1.6 kHz, no offset); no lock-mer-ci run compares a faded
        channel with and without the turn

@@ -345,7 +345,7 @@ reports it depends on are in: for a data symbol with ``time_interp`` other
 than 0 the reports up to min(s + 3, L), and otherwise the report of s. The sequencer
 asks for a stream only after the FFT of those symbols, so the wait is the
 report latency. ``chest_req_ready`` is a flip-flop that rises in the clock
-after such a request is presented, except that it stays low in the three
+after such a request is presented, except that it stays low in the six
 clocks after any ``report_valid``, while the drift rate takes the report.
 The request captures bank, log2n, guard, s, q, kind, sigma, the bank's E,
 the bank's drift rate U (see Drift rate) and ``time_interp``, and the plan
@@ -1120,16 +1120,19 @@ bits) a power of two 2^l, l = 1 .. 7, forms the candidate
 
 with c = wrap16(``slope`` - S0) and the product 31 bits signed, so R is
 c / (12 n) per carrier. A candidate of span 4 or more becomes U of the
-report's bank when a previous candidate of the frame exists, abs(R) < 5120
-and abs(R - R_prev) <= abs(R) >> 2 (abs() of 25-bit values), and sets U of
-the bank to 0 otherwise. Every candidate, that of span 2 included, then
+report's bank when a previous candidate of the frame exists,
+512 <= abs(R) < 5120 and abs(R - R_prev) <= abs(R) >> 2 (abs() of 25-bit
+values), and sets U of the bank to 0 otherwise. Every candidate, that of span 2 included, then
 becomes R_prev. The seed walk of a bank sets U of the bank to 0 in the
 clock it starts, so a frame never uses the rate of an earlier one. U takes
-a report three clocks after its ``report_valid``.
+a report six clocks after its ``report_valid``.
 
 The bound of 5120 is 5 angle LSB per carrier and symbol period, about
 72 ppm at guard 1/16 and 61 ppm at 1/4, so a 50 ppm offset passes at every
-guard. The comparison with the span before keeps a channel whose mean delay
+guard. The floor of 512 (about 7 ppm) keeps the slope's noise on a channel
+without an offset from sending streams the longer way for a turn of a few
+LSB. At 7 ppm and N = 1024 a hold of three symbols keeps 0.05 rad at the
+outermost carrier. The comparison with the span before keeps a channel whose mean delay
 wanders under fading from turning the pilots: a steady drift gives the same
 rate over every span, and a wander does not. On the reports of the run
 mer_gain_ci_512_it3_ti1 (two paths faded at 1.6 kHz, no clock offset) one
