@@ -6,7 +6,11 @@ module lgn_pilot_timing
     input logic rst_n,
     input logic clear,
 
+    input logic seed_valid,
+    input logic seed_bank,
+
     input logic                      report_valid,
+    input logic                      report_bank,
     input logic        [  SYM_W-1:0] report_sym,
     input logic                      report_bad,
     input logic signed [ANGLE_W-1:0] report_slope,
@@ -14,7 +18,10 @@ module lgn_pilot_timing
     input logic                      report_final,
 
     output logic move_valid,
-    output logic move_later
+    output logic move_later,
+
+    output drift_t [1:0] drift_rate,
+    output logic         drift_busy
 );
 
   // delay in 1/256 sample, from slope * N / (12 * 2^16), with 1/12 as 5461 / 2^16
@@ -105,6 +112,153 @@ module lgn_pilot_timing
       end
     end
   end
+
+  // Delay drift per carrier from the change of the slope since the frame's reference,
+  // one rate per bank so that a new frame's reports never reach the streams of the frame
+  // before. A rate is taken over spans of 4 to 128 symbols when it lies within the
+  // bounds and within a quarter of the rate of the span before; a channel whose delay
+  // wanders under fading rarely passes, and then the rate is 0. A rate under the floor
+  // is too small to be worth the stream's longer path.
+  localparam int unsigned DRIFT_PRODUCT_W = ANGLE_W + 15;
+  localparam int unsigned DRIFT_CHECK_LEVEL = 1;
+  localparam int unsigned DRIFT_FIRST_LEVEL = 2;
+  localparam int unsigned DRIFT_LAST_LEVEL = 7;
+  localparam int signed DRIFT_FLOOR = 512;
+  localparam int signed DRIFT_BOUND = 5120;
+
+  typedef logic signed [DRIFT_W:0] drift_wide_t;
+
+  logic [SYM_W-1:0] sym_ref;
+  logic [SYM_W-1:0] span;
+  logic span_ok;
+  logic [DRIFT_LEVEL_W-1:0] span_level;
+  logic drift_take;
+  logic drift_pending;
+  logic product_valid;
+  logic drift_bank;
+  logic [4:0] report_seen;
+  logic signed [ANGLE_W-1:0] drift_change;
+  logic [DRIFT_LEVEL_W-1:0] drift_shift;
+  logic signed [DRIFT_PRODUCT_W-1:0] drift_product;
+  logic signed [DRIFT_PRODUCT_W-1:0] product_held;
+  logic [DRIFT_LEVEL_W-1:0] product_shift;
+  logic product_bank;
+  logic candidate_valid;
+  logic candidate_bank;
+  logic candidate_check;
+  drift_t candidate;
+  logic previous_valid;
+  drift_t previous;
+  drift_wide_t candidate_size;
+  drift_wide_t candidate_step;
+  logic candidate_ok;
+  logic size_valid;
+  logic size_first;
+  drift_wide_t size_held;
+  drift_wide_t step_held;
+  logic size_bank;
+  drift_t size_rate;
+  logic gate_valid;
+  logic gate_ok;
+  logic gate_bank;
+  drift_t gate_rate;
+
+  always_comb begin
+    span = report_sym - sym_ref;
+    span_ok = 1'b0;
+    span_level = '0;
+    for (int l = DRIFT_CHECK_LEVEL; l <= DRIFT_LAST_LEVEL; l++) begin
+      if (span == SYM_W'(1 << l)) begin
+        span_ok = 1'b1;
+        span_level = DRIFT_LEVEL_W'(l);
+      end
+    end
+    drift_take = take && !reference && span_ok;
+  end
+
+  assign drift_product = DRIFT_PRODUCT_W'(drift_change) * DRIFT_PRODUCT_W'(TWELFTH) +
+      (DRIFT_PRODUCT_W'(1) <<< (5 + 32'(drift_shift)));
+
+  always_comb begin
+    drift_wide_t difference;
+    candidate_size = candidate < 0 ? -drift_wide_t'(candidate) : drift_wide_t'(candidate);
+    difference = drift_wide_t'(candidate) - drift_wide_t'(previous);
+    candidate_step = difference < 0 ? -difference : difference;
+    candidate_ok = size_first && size_held >= drift_wide_t'(DRIFT_FLOOR) &&
+        size_held < drift_wide_t'(DRIFT_BOUND) && step_held <= (size_held >>> 2);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_ref <= '0;
+      drift_pending <= 1'b0;
+      product_valid <= 1'b0;
+      candidate_valid <= 1'b0;
+      size_valid <= 1'b0;
+      gate_valid <= 1'b0;
+      previous_valid <= 1'b0;
+      report_seen <= '0;
+      drift_rate <= '0;
+    end else if (clear) begin
+      drift_pending <= 1'b0;
+      product_valid <= 1'b0;
+      candidate_valid <= 1'b0;
+      size_valid <= 1'b0;
+      gate_valid <= 1'b0;
+      previous_valid <= 1'b0;
+      report_seen <= '0;
+      drift_rate <= '0;
+    end else begin
+      report_seen <= {report_seen[3:0], report_valid};
+      drift_pending <= drift_take;
+      product_valid <= drift_pending;
+      candidate_valid <= product_valid;
+      size_valid <= candidate_valid && !candidate_check;
+      gate_valid <= size_valid;
+      if (take && reference) begin
+        sym_ref <= report_sym;
+        previous_valid <= 1'b0;
+      end else if (candidate_valid) begin
+        previous_valid <= 1'b1;
+      end
+      if (gate_valid) drift_rate[gate_bank] <= gate_ok ? gate_rate : '0;
+      if (seed_valid) drift_rate[seed_bank] <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drift_take) begin
+      drift_change <= report_slope - slope_ref;
+      drift_shift  <= span_level;
+      drift_bank   <= report_bank;
+    end
+    if (drift_pending) begin
+      product_held  <= drift_product;
+      product_shift <= drift_shift;
+      product_bank  <= drift_bank;
+    end
+    if (product_valid) begin
+      candidate <= drift_t'(product_held >>> (6 + 32'(product_shift)));
+      candidate_bank <= product_bank;
+      candidate_check <= product_shift < DRIFT_LEVEL_W'(DRIFT_FIRST_LEVEL);
+    end
+    if (candidate_valid) begin
+      previous   <= candidate;
+      size_first <= previous_valid;
+      size_held  <= candidate_size;
+      step_held  <= candidate_step;
+      size_bank  <= candidate_bank;
+      size_rate  <= candidate;
+    end
+    if (size_valid) begin
+      gate_ok   <= candidate_ok;
+      gate_bank <= size_bank;
+      gate_rate <= size_rate;
+    end
+  end
+
+  // a request waits until the rate holds every report before it
+  assign drift_busy = report_valid || report_seen != '0;
 
   // checks
   assert property (@(posedge clk) disable iff (!rst_n) move_valid |=> !move_valid);
