@@ -46,6 +46,42 @@ task automatic test_sco();
   check_lock_counters(0, 0);
 endtask
 
+// A frame with a drift rate at +sco_ppm, a short frame, then a frame on the
+// first one's bank whose signaling symbol lies under a noise burst, so its
+// report is low and the frame's reference comes from a later symbol. The
+// model's rate starts from 0 at the seed walk, so any rate carried over from
+// the first frame shows as a mismatch of the estimate beats.
+task automatic test_drift_bad_signaling();
+  int ppm = 50;
+  int frame_a, frame_b, frame_c;
+  int required[$];
+  longint from, till;
+  void'($value$plusargs("sco_ppm=%d", ppm));
+  lgn_model_clock_offset(real'(ppm), lgn_model_now());
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 40, 0);
+  frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0);
+  frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 12, 0);
+  from = lgn_model_symbol_start(frame_c, 0);
+  till = lgn_model_symbol_start(frame_c, 1);
+  for (int a = 0; a < NUM_ANT; a++) lgn_model_burst(a, from, till - from, 0.0, 1);
+  header_corrected_free[frame_c] = 1'b1;
+
+  start_lock_watch();
+  run_traffic();
+  stop_lock_watch();
+  $display("drift after a bad signaling symbol: %0d ppm at N = %0d, events%s", ppm, 1 << log2n,
+           event_codes());
+
+  if (lock_flag_clocks.size() != 0) fail("lock lost");
+  required = '{frame_a, frame_b, frame_c};
+  check_frames_whole(required);
+  check_output_clean();
+  check_bit_errors();
+endtask
+
 // allowed coarse timing error E of the Preamble detector section, from the
 // middle of the preamble's cyclic prefix
 function automatic int allowed_coarse_error(int size_log2);
@@ -526,6 +562,7 @@ endtask
 task automatic run_sync_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 3) == "sco_") test_sco();
+  else if (test_name.substr(0, 18) == "drift_bad_signaling") test_drift_bad_signaling();
   else if (test_name.substr(0, 11) == "xcorr_reach_") test_xcorr_reach();
   else if (test_name.substr(0, 10) == "acq_random_") test_acq_random();
   else if (test_name.substr(0, 8) == "acq_edge_") test_acq_edge();
