@@ -20,7 +20,7 @@ include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer mer-ci reest-study detect dropout lock-mer lock-mer-ci random combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer mer-ci pass-replay reest-study detect dropout lock-mer lock-mer-ci random combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -62,6 +62,13 @@ mer: tools-check
 # the same targets on the short runs of fixed seeds that CI runs
 mer-ci: tools-check
 	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer-ci --only mer_sweep_ci_,mer_gain_ci_,mer_ti_ci_,mer_dr1 --jobs $(shell nproc)
+
+# one mer run (PASS_RUN) with the pass inputs dumped, then its passes replayed
+# by the receiver model and in floating point on the design's own inputs
+PASS_RUN ?= mer_gain_ci_1024_it3_ti0
+pass-replay: tools-check
+	-LGN_PASS_DUMP=pass_dump.txt python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/pass_replay --only $(PASS_RUN) --jobs 1
+	python3 scripts/pass_replay.py $(BUILD)/pass_replay/$(PASS_RUN)
 
 # the gain runs beside ideal channel knowledge, then re-estimation candidates in
 # the floating-point receiver on their samples and on static channels

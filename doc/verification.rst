@@ -2959,6 +2959,24 @@ of the ratios of the table there.
 A symbol that takes frequency interpolation only gets the estimate of
 ``--time-interp 0``.
 
+Pass replay
+~~~~~~~~~~~
+
+With ``LGN_PASS_DUMP=FILE`` in its environment the receiver model writes the
+inputs of every symbol's passes (carrier values and exponents, the pilot
+estimate, the noise variances and the window shift). ``make pass-replay
+PASS_RUN=name`` runs one ``make mer`` run that way, then replays every data
+symbol's passes on those inputs twice, with the model's pass code
+(``dv/model/replay/lgn_pass_replay.cc``) and with ``float_rx.reestimate``,
+and prints the MER of each pass per frame for both. It separates a loss of
+the fixed-point passes from one in their inputs. On
+``mer_gain_ci_1024_it3_ti0`` every pass of every frame is within 0.05 dB of
+floating point, so the run's 0.91 dB against the floating-point receiver
+lies in the inputs: the carrier values, which the tracking loop's frequency
+drift under fading spoils (the run with ``+track_gain=0`` is 0.01 dB above
+floating point), and two symbols erased by their marks, which the MER
+counts as 0.
+
 Ideal channel knowledge
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -448,7 +448,7 @@ def first_pass_noise(noise):
     return noise * (1.0 + 9.0 / 16.0)
 
 
-def reestimate(y, h, noise, constellation, n, symbol, iterations):
+def reestimate(y, h, noise, constellation, n, symbol, iterations, passes=None):
     """Soft-symbol passes: every carrier is a virtual pilot at its expected
     symbol xs (the pilots at their known value), and the new estimate of a
     carrier is sum(Y conj(xs) + W h) / sum(W + abs(xs)^2) over its two
@@ -456,7 +456,8 @@ def reestimate(y, h, noise, constellation, n, symbol, iterations):
     error of the neighbours' virtual pilots at the interior pilots and
     raises the next pass's noise variance by it. The FFT windows here carry no back-off ramp, so the
     neighbours need no turn. Returns the estimate and the final pass's noise
-    variances."""
+    variances, and appends the estimate and variances of every pass to the
+    list passes when one is given."""
     k = y.shape[1]
     pilots = pilot_mask(n, symbol)
     known = pilot_values(k)
@@ -465,6 +466,8 @@ def reestimate(y, h, noise, constellation, n, symbol, iterations):
     interior[0] = interior[-1] = False
     variance = first_pass_noise(noise)
     for _ in range(iterations):
+        if passes is not None:
+            passes.append((h.copy(), variance.copy()))
         x, rho = combine(y, h, variance)
         llr, _ = max_log(x[data], rho[data], constellation)
         soft = np.zeros(k, dtype=complex)
@@ -493,6 +496,8 @@ def reestimate(y, h, noise, constellation, n, symbol, iterations):
         total = np.sum(neighbours ** 2)
         error = np.sum(np.abs(difference) ** 2, axis=1) / total if total > 0 else 0.0 * noise
         variance = noise + np.maximum(0.0, error - 9.0 / 16.0 * noise)
+    if passes is not None:
+        passes.append((h.copy(), variance.copy()))
     return h, variance
 
 

@@ -338,10 +338,10 @@ void RxModel::dump_pass_inputs(const SlotDescriptor &d, bool erase, int passes,
   }
   if (file == nullptr) return;
   std::fprintf(file, "symbol %d %d kind %d log2n %d guard %d constellation %d erase %d passes %d "
-               "noise %u %u exponent %d %d shift %d\n",
+               "noise %u %u exponent %d %d shift %d antennas %d\n",
                static_cast<int>(frame_), d.sym, d.kind, d.ctx.log2n, d.ctx.guard, d.ctx.constellation, erase ? 1 : 0,
                passes, d.noise_var[0] & 0xFFFF, d.noise_var[1] & 0xFFFF, d.exponent[0],
-               d.exponent[1], d.shift);
+               d.exponent[1], d.shift, num_ant_);
   for (const PassCarrier &in : carriers)
     std::fprintf(file, "%d %d %d %d %d %d %d %d %d\n", in.y_re[0], in.y_im[0], in.y_re[1],
                  in.y_im[1], in.h_re[0], in.h_im[0], in.h_re[1], in.h_im[1], in.h_exp);
