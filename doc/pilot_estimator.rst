@@ -459,7 +459,7 @@ carriers and is not seen, and one near N/24 turns by a whole cycle over 24
 carriers, so F misses it and only the flatness bit, which sees it, guards
 against it.
 
-The mode is fixed in the plan's first three clocks, before the cases of
+The mode is fixed in the plan's first five clocks, before the cases of
 the table under Plan are formed, whatever ``time_interp`` is.
 
 The choice was measured against both forced settings on the runs
@@ -705,7 +705,7 @@ that drives the port).
      - 1 for c = K - 1
 
 The stream runs at one carrier per clock while ``chest_ready`` is high and
-stalls with it. The first beat is presented 59 to 62 clocks after the
+stalls with it. The first beat is presented 61 to 64 clocks after the
 request is taken (the bias sum takes one clock per advance), about 20
 clocks later for each phase that the plan turns, and about 20 clocks later in a
 stream with a drift turn. Pilot writes of a later

@@ -112,46 +112,62 @@ module lgn_pilot_flatness
     end
   end
 
-  // sums of magnitudes
+  // sums of magnitudes, each pair of magnitudes added a clock before its sum
   sum_t [3:0] sums;
+  sum_t [3:0] pairs;
+  logic pair_first;
+  logic pair_near;
+  logic pair_wide;
+  logic pair_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_last <= 1'b0;
+      pair_first <= 1'b0;
+      pair_near  <= 1'b0;
+      pair_wide  <= 1'b0;
+      pair_last  <= 1'b0;
+      sum_last   <= 1'b0;
     end else if (clear) begin
-      sum_last <= 1'b0;
+      pair_first <= 1'b0;
+      pair_near  <= 1'b0;
+      pair_wide  <= 1'b0;
+      pair_last  <= 1'b0;
+      sum_last   <= 1'b0;
     end else begin
-      sum_last <= walk_last;
+      pair_first <= walk_first;
+      pair_near  <= near_valid;
+      pair_wide  <= wide_valid;
+      pair_last  <= walk_last;
+      sum_last   <= pair_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (walk_first) begin
+    pairs[NEAR_RESIDUAL] <= sum_t'(magnitude(near_term[0])) + sum_t'(magnitude(near_term[1]));
+    pairs[NEAR_VALUE] <= sum_t'(magnitude(
+        RESIDUAL_W'(near_centre.re)
+    )) + sum_t'(magnitude(
+        RESIDUAL_W'(near_centre.im)
+    ));
+    pairs[WIDE_RESIDUAL] <= sum_t'(magnitude(wide_term[0])) + sum_t'(magnitude(wide_term[1]));
+    pairs[WIDE_VALUE] <= sum_t'(magnitude(
+        RESIDUAL_W'(wide_centre.re)
+    )) + sum_t'(magnitude(
+        RESIDUAL_W'(wide_centre.im)
+    ));
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_first) begin
       sums <= '0;
     end else begin
-      if (near_valid) begin
-        sums[NEAR_RESIDUAL] <= sums[NEAR_RESIDUAL] + sum_t'(magnitude(
-            near_term[0]
-        )) + sum_t'(magnitude(
-            near_term[1]
-        ));
-        sums[NEAR_VALUE] <= sums[NEAR_VALUE] + sum_t'(magnitude(
-            RESIDUAL_W'(near_centre.re)
-        )) + sum_t'(magnitude(
-            RESIDUAL_W'(near_centre.im)
-        ));
+      if (pair_near) begin
+        sums[NEAR_RESIDUAL] <= sums[NEAR_RESIDUAL] + pairs[NEAR_RESIDUAL];
+        sums[NEAR_VALUE] <= sums[NEAR_VALUE] + pairs[NEAR_VALUE];
       end
-      if (wide_valid) begin
-        sums[WIDE_RESIDUAL] <= sums[WIDE_RESIDUAL] + sum_t'(magnitude(
-            wide_term[0]
-        )) + sum_t'(magnitude(
-            wide_term[1]
-        ));
-        sums[WIDE_VALUE] <= sums[WIDE_VALUE] + sum_t'(magnitude(
-            RESIDUAL_W'(wide_centre.re)
-        )) + sum_t'(magnitude(
-            RESIDUAL_W'(wide_centre.im)
-        ));
+      if (pair_wide) begin
+        sums[WIDE_RESIDUAL] <= sums[WIDE_RESIDUAL] + pairs[WIDE_RESIDUAL];
+        sums[WIDE_VALUE] <= sums[WIDE_VALUE] + pairs[WIDE_VALUE];
       end
     end
   end

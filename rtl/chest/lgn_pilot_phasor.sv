@@ -101,12 +101,6 @@ module lgn_pilot_phasor
           z <= z + ATAN_PADDED[step];
         end
       end
-      PHASOR_GAIN: begin
-        upper_x <= gain_product_t'(x) * GAIN_HIGH;
-        lower_x <= gain_product_t'(x) * GAIN_LOW;
-        upper_y <= gain_product_t'(y) * GAIN_HIGH;
-        lower_y <= gain_product_t'(y) * GAIN_LOW;
-      end
       PHASOR_SUM: begin
         product_x <= (upper_x <<< 8) + lower_x;
         product_y <= (upper_y <<< 8) + lower_y;
@@ -123,6 +117,15 @@ module lgn_pilot_phasor
       end
       default: ;
     endcase
+  end
+
+  // The gain products are formed in every clock, to keep the state out of their paths.
+  // x and y hold still from PHASOR_GAIN on, so PHASOR_SUM finds the right ones.
+  always_ff @(posedge clk) begin
+    upper_x <= gain_product_t'(x) * GAIN_HIGH;
+    lower_x <= gain_product_t'(x) * GAIN_LOW;
+    upper_y <= gain_product_t'(y) * GAIN_HIGH;
+    lower_y <= gain_product_t'(y) * GAIN_LOW;
   end
 
   // checks

@@ -26,7 +26,9 @@ module lgn_pilot_plan
   typedef enum logic [3:0] {
     PLAN_IDLE,
     PLAN_JITTER,
+    PLAN_SPREAD,
     PLAN_COST,
+    PLAN_TERM,
     PLAN_DECIDE,
     PLAN_CHOOSE,
     PLAN_BIAS,
@@ -41,6 +43,10 @@ module lgn_pilot_plan
   } plan_state_e;
 
   plan_state_e state;
+
+  localparam logic [1:0] COST_HOLD = 2'd0;
+  localparam logic [1:0] COST_INTERP = 2'd1;
+  localparam logic [1:0] COST_EXTRAP = 2'd2;
   logic [1:0] phase;
   logic signed [ANGLE_W-1:0] jump_angle;
   tag_t now;
@@ -49,10 +55,11 @@ module lgn_pilot_plan
   logic automatic_mode;
   logic data;
   term_t [NUM_PHASES-1:0] cost;
+  logic [1:0] cost_case[NUM_PHASES];
+  logic [3:0] cost_arg[NUM_PHASES];
   logic [NUM_PHASES-1:0] cost_valid;
-  term_t time_error;
-  logic time_error_valid;
   logic [ANGLE_W:0] jitter_max;
+  logic [ANGLE_W:0] jitter_size[HISTORY];
   logic [$clog2(ANGLE_W+1)-1:0] jitter_top;
   term_t jitter_term;
   logic frequency_only;
@@ -113,19 +120,17 @@ module lgn_pilot_plan
   // columns apart; a bad symbol before its phase's first good pilot keeps the seed
   assign own_bridged = book.seed[now[1:0]][book.newest[now[1:0]]];
 
+  // The largest error exceeds the frequency level when any one of them does, so the
+  // terms are compared side by side rather than reduced to their largest first.
   always_comb begin
-    time_error = '0;
-    time_error_valid = 1'b0;
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      if (cost_valid[p] && (!time_error_valid || cost[p] > time_error)) begin
-        time_error = cost[p];
-        time_error_valid = 1'b1;
-      end
-    end
-    if (time_error_valid && jitter_term > time_error) time_error = jitter_term;
-    frequency_only = book.time_valid && time_error_valid &&
-        book.freq_flat &&
-        term_t'(book.freq_level) + term_t'(FREQ_MARGIN) < time_error;
+    term_t threshold;
+    logic  any_valid;
+    logic  any_above;
+    threshold = term_t'(book.freq_level) + term_t'(FREQ_MARGIN);
+    any_valid = cost_valid != '0;
+    any_above = jitter_term > threshold;
+    for (int p = 0; p < NUM_PHASES; p++) if (cost_valid[p] && cost[p] > threshold) any_above = 1'b1;
+    frequency_only = book.time_valid && any_valid && book.freq_flat && any_above;
   end
 
   assign linear = interp;
@@ -140,8 +145,10 @@ module lgn_pilot_plan
     end else begin
       unique case (state)
         PLAN_IDLE: if (start) state <= PLAN_JITTER;
-        PLAN_JITTER: state <= PLAN_COST;
-        PLAN_COST: state <= PLAN_DECIDE;
+        PLAN_JITTER: state <= PLAN_SPREAD;
+        PLAN_SPREAD: state <= PLAN_COST;
+        PLAN_COST: state <= PLAN_TERM;
+        PLAN_TERM: state <= PLAN_DECIDE;
         PLAN_DECIDE: state <= PLAN_CHOOSE;
         PLAN_CHOOSE: begin
           state <= PLAN_BIAS;
@@ -194,25 +201,35 @@ module lgn_pilot_plan
     // largest step of the recent advances from the rate, which interpolated columns
     // are not turned for
     if (state == PLAN_JITTER) begin
-      logic [ANGLE_W:0] largest;
-      largest = '0;
       for (int k = 0; k < HISTORY; k++) begin
         logic signed [ANGLE_W-1:0] deviation;
-        logic [ANGLE_W:0] size;
         deviation = book.advance[k] - book.rate;
-        size = deviation < 0 ? (ANGLE_W + 1)'(-(ANGLE_W + 1)'(deviation)) : (ANGLE_W + 1)'(deviation);
-        if (book.advance_ok[k] && size > largest) largest = size;
+        jitter_size[k] <= !book.advance_ok[k] ? '0 : deviation < 0 ?
+            (ANGLE_W + 1)'(-(ANGLE_W + 1)'(deviation)) : (ANGLE_W + 1)'(deviation);
       end
-      jitter_max <= largest;
-      jitter_top <= '0;
-      for (int i = 0; i <= ANGLE_W; i++) if (largest[i]) jitter_top <= ($clog2(ANGLE_W + 1))'(i);
+    end
+    // the largest by a tree of compares rather than a chain of eight
+    if (state == PLAN_SPREAD) begin
+      logic [ANGLE_W:0] level[HISTORY];
+      for (int k = 0; k < HISTORY; k++) level[k] = jitter_size[k];
+      for (int width = HISTORY / 2; width >= 1; width /= 2) begin
+        for (int k = 0; k < width; k++) begin
+          level[k] = level[2*k] > level[2*k+1] ? level[2*k] : level[2*k+1];
+        end
+      end
+      jitter_max <= level[0];
     end
     if (state == PLAN_COST) begin
+      jitter_top <= '0;
+      for (int i = 0; i <= ANGLE_W; i++) if (jitter_max[i]) jitter_top <= ($clog2(ANGLE_W + 1))'(i);
+    end
+    if (state == PLAN_TERM) begin
       jitter_term <= ((term_t'({jitter_top, 8'd0}) + term_t'(LOG2_TABLE[4'({jitter_max, 4'd0} >>
           jitter_top)])) <<< 1) - term_t'(JITTER_OFFSET);
     end
 
-    // error of each phase in linear mode, from the case that linear mode would take
+    // error of each phase in linear mode, from the case that linear mode would take,
+    // found in PLAN_COST and looked up in PLAN_TERM
     if (state == PLAN_COST) begin
       for (int p = 0; p < NUM_PHASES; p++) begin
         logic  newer;
@@ -238,25 +255,36 @@ module lgn_pilot_plan
         held_seed = ahead ? book.seed[p][older] : book.seed[p][newer];
         cost_valid[p] <= 1'b1;
         if (ahead && book.seed[p][older] && !across_jump) begin
-          cost[p] <= term_t'(book.time_level) +
-              hold_term(span_of(newer_tag, now) > span_t'(8) ? 4'd8 : 4'(span_of(newer_tag, now)));
+          cost_case[p] <= COST_HOLD;
+          cost_arg[p]  <= span_of(newer_tag, now) > span_t'(8) ? 4'd8 : 4'(span_of(newer_tag, now));
         end else if (ahead && newer_tag - older_tag <= tag_t'(8) && !across_jump) begin
           // the symbol's own pilot as the older entry takes no error
           cost_valid[p] <= now != older_tag;
-          cost[p] <= (term_t'(book.time_level) <<< 1) + interp_term(
-              newer_tag - older_tag != tag_t'(4), 3'(now - older_tag)
-          );
+          cost_case[p]  <= COST_INTERP;
+          cost_arg[p]   <= {newer_tag - older_tag != tag_t'(4), 3'(now - older_tag)};
         end else if (past_last && !book.seed[p][newer] && !book.seed[p][older] &&
                      newer_tag - older_tag == tag_t'(4) && !behind_jump(
                 book, older_tag, now
             )) begin
-          cost[p] <= (term_t'(book.time_level) <<< 1) + extrap_term(2'(now - newer_tag));
+          cost_case[p] <= COST_EXTRAP;
+          cost_arg[p]  <= 4'(now - newer_tag);
         end else begin
           cost_valid[p] <= held_span != '0 && !(!own_bridged && held_seed);
-          cost[p] <= term_t'(book.time_level) + hold_term(
-              held_span > span_t'(8) ? 4'd8 : 4'(held_span)
-          );
+          cost_case[p]  <= COST_HOLD;
+          cost_arg[p]   <= held_span > span_t'(8) ? 4'd8 : 4'(held_span);
         end
+      end
+    end
+    if (state == PLAN_TERM) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        unique case (cost_case[p])
+          COST_INTERP:
+          cost[p] <= (term_t'(book.time_level) <<< 1) + interp_term(
+              cost_arg[p][3], cost_arg[p][2:0]
+          );
+          COST_EXTRAP: cost[p] <= (term_t'(book.time_level) <<< 1) + extrap_term(cost_arg[p][1:0]);
+          default: cost[p] <= term_t'(book.time_level) + hold_term(cost_arg[p]);
+        endcase
       end
     end
 
