@@ -1122,8 +1122,8 @@ with c = wrap16(``slope`` - S0) and the product 31 bits signed, so R is
 c / (12 n) per carrier. A candidate of span 4 or more becomes U of the
 report's bank when a previous candidate of the frame exists,
 512 <= abs(R) < 5120 and abs(R - R_prev) <= abs(R) >> 2 (abs() of 25-bit
-values), and sets U of the bank to 0 otherwise. Every candidate, that of span 2 included, then
-becomes R_prev. The seed walk of a bank sets U of the bank to 0 in the
+values), and sets U of the bank to 0 otherwise. Every candidate, that of
+span 2 included, then becomes R_prev. The seed walk of a bank sets U of the bank to 0 in the
 clock it starts, so a frame never uses the rate of an earlier one. U takes
 a report six clocks after its ``report_valid``.
 
@@ -1132,14 +1132,19 @@ The bound of 5120 is 5 angle LSB per carrier and symbol period, about
 guard. The floor of 512 (about 7 ppm) keeps the slope's noise on a channel
 without an offset from sending streams the longer way for a turn of a few
 LSB. At 7 ppm and N = 1024 a hold of three symbols keeps 0.05 rad at the
-outermost carrier. The comparison with the span before keeps a channel whose mean delay
-wanders under fading from turning the pilots: a steady drift gives the same
-rate over every span, and a wander does not. On the reports of the run
-mer_gain_ci_512_it3_ti1 (two paths faded at 1.6 kHz, no clock offset) one
-candidate of 24 passed, while at 50 ppm every candidate of spans 4 to 64
-passed. Spans that are multiples of four compare reports of the same pilot
-phase, so a static echo, whose slope depends on the pilot offset, does not
-enter the rate.
+outermost carrier.
+
+The comparison with the span before keeps a channel whose mean delay
+wanders under fading from turning the pilots, because a steady drift gives
+the same rate over every span and a wander does not. On the reports of the
+run mer_gain_ci_512_it3_ti1 (two paths faded at 1.6 kHz, no clock offset)
+one candidate of 24 passes (1819 at span 32 in its last frame), while on
+sco_1024_p50 every candidate of spans 4 to 64 passes (3669, 3541, 3562,
+3568, 3568). Spans that are multiples of four compare reports of the same
+pilot phase, so a static echo, whose slope depends on the pilot offset,
+does not enter the rate. The candidate of span 2 compares two phases, so on
+a long static echo it can keep the rate of span 4 out, and the rate then
+starts at span 8.
 
 U is kept per bank and cleared by the seed walk, so the rate that a stream
 captures never depends on report timing. The reports of a new frame can
