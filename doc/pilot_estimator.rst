@@ -345,8 +345,9 @@ reports it depends on are in: for a data symbol with ``time_interp`` other
 than 0 the reports up to min(s + 3, L), and otherwise the report of s. The sequencer
 asks for a stream only after the FFT of those symbols, so the wait is the
 report latency. ``chest_req_ready`` is a flip-flop that rises in the clock
-after such a request is presented, except that it stays low in the six
-clocks after any ``report_valid``, while the drift rate takes the report.
+after such a request is presented, except that it stays low from the clock
+of a report that forms a candidate of the drift rate (see Drift rate) to the
+clock in which the rate has taken it, six clocks in all.
 The request captures bank, log2n, guard, s, q, kind, sigma, the bank's E,
 the bank's drift rate U (see Drift rate) and ``time_interp``, and the plan
 below is formed from the bookkeeping at that moment. A stream therefore

@@ -136,7 +136,6 @@ module lgn_pilot_timing
   logic drift_pending;
   logic product_valid;
   logic drift_bank;
-  logic [4:0] report_seen;
   logic signed [ANGLE_W-1:0] drift_change;
   logic [DRIFT_LEVEL_W-1:0] drift_shift;
   logic signed [DRIFT_PRODUCT_W-1:0] drift_product;
@@ -197,7 +196,6 @@ module lgn_pilot_timing
       size_valid <= 1'b0;
       gate_valid <= 1'b0;
       previous_valid <= 1'b0;
-      report_seen <= '0;
       drift_rate <= '0;
     end else if (clear) begin
       drift_pending <= 1'b0;
@@ -206,10 +204,8 @@ module lgn_pilot_timing
       size_valid <= 1'b0;
       gate_valid <= 1'b0;
       previous_valid <= 1'b0;
-      report_seen <= '0;
       drift_rate <= '0;
     end else begin
-      report_seen <= {report_seen[3:0], report_valid};
       drift_pending <= drift_take;
       product_valid <= drift_pending;
       candidate_valid <= product_valid;
@@ -257,8 +253,9 @@ module lgn_pilot_timing
     end
   end
 
-  // a request waits until the rate holds every report before it
-  assign drift_busy = report_valid || report_seen != '0;
+  // a request waits while a report is on its way into the rate
+  assign drift_busy = drift_take || drift_pending || product_valid || candidate_valid ||
+      size_valid || gate_valid;
 
   // checks
   assert property (@(posedge clk) disable iff (!rst_n) move_valid |=> !move_valid);
