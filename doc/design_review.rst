@@ -886,9 +886,12 @@ before the RTL.
        set).
      - medium
      - Only streams with a drift turn take the longer way. The signaling
-       symbol, mode none and every stream with U = 0 keep their clocks and
-       values. With a clock offset the margin at N = 256 drops by about 20
-       clocks; not measured with the sequencer's change.
+       symbol, mode none and every stream with U = 0 keep their values, and
+       a request waits for the rate only after a report that forms one of
+       its candidates (seven reports of a frame at most). With a clock
+       offset the margin at N = 256 drops by about 20 clocks per stream.
+       The plan's pipelining for the clock adds two clocks to every stream.
+       Neither was measured with the sequencer's change.
      - not yet covered
    * - The top-level transaction model and the floating-point receiver are
        not named, so every beat of the turned symbols mismatches, and the
