@@ -119,6 +119,7 @@ module lgn_pilot_flatness
   logic pair_near;
   logic pair_wide;
   logic pair_last;
+  logic carry_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,19 +127,22 @@ module lgn_pilot_flatness
       pair_near  <= 1'b0;
       pair_wide  <= 1'b0;
       pair_last  <= 1'b0;
+      carry_last <= 1'b0;
       sum_last   <= 1'b0;
     end else if (clear) begin
       pair_first <= 1'b0;
       pair_near  <= 1'b0;
       pair_wide  <= 1'b0;
       pair_last  <= 1'b0;
+      carry_last <= 1'b0;
       sum_last   <= 1'b0;
     end else begin
       pair_first <= walk_first;
       pair_near  <= near_valid;
       pair_wide  <= wide_valid;
       pair_last  <= walk_last;
-      sum_last   <= pair_last;
+      carry_last <= pair_last;
+      sum_last   <= carry_last;
     end
   end
 
@@ -157,19 +161,27 @@ module lgn_pilot_flatness
     ));
   end
 
-  always_ff @(posedge clk) begin
-    if (pair_first) begin
-      sums <= '0;
-    end else begin
-      if (pair_near) begin
-        sums[NEAR_RESIDUAL] <= sums[NEAR_RESIDUAL] + pairs[NEAR_RESIDUAL];
-        sums[NEAR_VALUE] <= sums[NEAR_VALUE] + pairs[NEAR_VALUE];
-      end
-      if (pair_wide) begin
-        sums[WIDE_RESIDUAL] <= sums[WIDE_RESIDUAL] + pairs[WIDE_RESIDUAL];
-        sums[WIDE_VALUE] <= sums[WIDE_VALUE] + pairs[WIDE_VALUE];
-      end
-    end
+  // each sum in two halves, whole one clock after its last pair
+  localparam int unsigned PAIR_W = RESIDUAL_W + 2;
+
+  logic [3:0] pair_add;
+  logic signed [3:0][SUM_W-1:0] halves;
+
+  assign pair_add = {pair_wide, pair_wide, pair_near, pair_near};
+
+  for (genvar i = 0; i < 4; i++) begin : g_sum
+    lgn_pilot_acc #(
+        .IN_W (PAIR_W),
+        .ACC_W(SUM_W)
+    ) u_sum (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .clear (clear || pair_first),
+        .add   (pair_add[i]),
+        .addend($signed(pairs[i][PAIR_W-1:0])),
+        .sum   (halves[i])
+    );
+    assign sums[i] = sum_t'(halves[i]);
   end
 
   // logarithms, leading one first and table next
