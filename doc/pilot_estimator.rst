@@ -1243,7 +1243,9 @@ RTL: the anchor path's two CORDICs (about 2,200), the anchor queue grown from
 the angle products, the second value and the turned first value (about
 350), the plan's G of four phases and two entries with their ages and the
 captured U (about 320) and the drift rate with its candidates (about 140).
-No synthesis has counted them yet.
+A synthesis of the unit alone at the slow corner counted 20,264 registers
+for the whole unit with the drift turn and the pipeline stages that followed
+it, against 14,448 in the table above.
 
 The choice of time interpolation adds about 900 registers, counted from
 the RTL: the flatness walk's four previous values per antenna, its terms
