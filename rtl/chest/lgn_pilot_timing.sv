@@ -115,10 +115,10 @@ module lgn_pilot_timing
 
   // Delay drift per carrier from the change of the slope since the frame's reference,
   // one rate per bank so that a new frame's reports never reach the streams of the frame
-  // before. A rate is taken over spans of 4 to 128 symbols when it lies within the
-  // bounds and within a quarter of the rate of the span before; a channel whose delay
-  // wanders under fading rarely passes, and then the rate is 0. A rate under the floor
-  // is too small to be worth the stream's longer path.
+  // before. A rate of span 8 to 128 is taken when it lies between the bounds and it and
+  // the rate of the span before each lie within a quarter of the one before them. A
+  // delay that wanders under fading seldom passes over three spans, and then the rate
+  // is 0.
   localparam int unsigned DRIFT_PRODUCT_W = ANGLE_W + 15;
   localparam int unsigned DRIFT_CHECK_LEVEL = 1;
   localparam int unsigned DRIFT_FIRST_LEVEL = 2;
@@ -153,6 +153,9 @@ module lgn_pilot_timing
   logic candidate_ok;
   logic size_valid;
   logic size_first;
+  logic size_check;
+  logic candidate_agrees;
+  logic previous_agreed;
   drift_wide_t size_held;
   drift_wide_t step_held;
   logic size_bank;
@@ -183,8 +186,9 @@ module lgn_pilot_timing
     candidate_size = candidate < 0 ? -drift_wide_t'(candidate) : drift_wide_t'(candidate);
     difference = drift_wide_t'(candidate) - drift_wide_t'(previous);
     candidate_step = difference < 0 ? -difference : difference;
-    candidate_ok = size_first && size_held >= drift_wide_t'(DRIFT_FLOOR) &&
-        size_held < drift_wide_t'(DRIFT_BOUND) && step_held <= (size_held >>> 2);
+    candidate_agrees = size_first && step_held <= (size_held >>> 2);
+    candidate_ok = candidate_agrees && previous_agreed &&
+        size_held >= drift_wide_t'(DRIFT_FLOOR) && size_held < drift_wide_t'(DRIFT_BOUND);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -196,6 +200,7 @@ module lgn_pilot_timing
       size_valid <= 1'b0;
       gate_valid <= 1'b0;
       previous_valid <= 1'b0;
+      previous_agreed <= 1'b0;
       drift_rate <= '0;
     end else if (clear) begin
       drift_pending <= 1'b0;
@@ -204,18 +209,21 @@ module lgn_pilot_timing
       size_valid <= 1'b0;
       gate_valid <= 1'b0;
       previous_valid <= 1'b0;
+      previous_agreed <= 1'b0;
       drift_rate <= '0;
     end else begin
       drift_pending <= drift_take;
       product_valid <= drift_pending;
       candidate_valid <= product_valid;
-      size_valid <= candidate_valid && !candidate_check;
-      gate_valid <= size_valid;
+      size_valid <= candidate_valid;
+      gate_valid <= size_valid && !size_check;
       if (take && reference) begin
         sym_ref <= report_sym;
         previous_valid <= 1'b0;
-      end else if (candidate_valid) begin
-        previous_valid <= 1'b1;
+        previous_agreed <= 1'b0;
+      end else begin
+        if (candidate_valid) previous_valid <= 1'b1;
+        if (size_valid) previous_agreed <= candidate_agrees;
       end
       if (gate_valid) drift_rate[gate_bank] <= gate_ok ? gate_rate : '0;
       if (seed_valid) drift_rate[seed_bank] <= '0;
@@ -241,6 +249,7 @@ module lgn_pilot_timing
     if (candidate_valid) begin
       previous   <= candidate;
       size_first <= previous_valid;
+      size_check <= candidate_check;
       size_held  <= candidate_size;
       step_held  <= candidate_step;
       size_bank  <= candidate_bank;

@@ -406,7 +406,7 @@ module tb_pilot_estimator #(
           model_column[bank][j-1][1][a].re = (previous[a].re + v.re) >>> 1;
           model_column[bank][j-1][1][a].im = (previous[a].im + v.im) >>> 1;
         end
-        previous[a] = v;
+        previous[a]  = v;
         even[j/2][a] = v;
       end
     end
@@ -422,10 +422,10 @@ module tb_pilot_estimator #(
             int r_re, r_im;
             icplx_t centre, left, right;
             centre = even[j/2][a];
-            left = even[j/2-w-1][a];
-            right = even[j/2+w+1][a];
-            r_re = centre.re - ((left.re + right.re) >>> 1);
-            r_im = centre.im - ((left.im + right.im) >>> 1);
+            left   = even[j/2-w-1][a];
+            right  = even[j/2+w+1][a];
+            r_re   = centre.re - ((left.re + right.re) >>> 1);
+            r_im   = centre.im - ((left.im + right.im) >>> 1);
             sums[w][0] += (r_re < 0 ? -r_re : r_re) + (r_im < 0 ? -r_im : r_im);
             sums[w][1] += (centre.re < 0 ? -centre.re : centre.re) +
                 (centre.im < 0 ? -centre.im : centre.im);
@@ -436,8 +436,11 @@ module tb_pilot_estimator #(
           2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) < -512;
       model_book[bank].freq_level = sums[1][1] == 0 ? 32767 :
           2 * (log2_q8(sums[1][0]) - log2_q8(sums[1][1])) - 1024;
-      if (sums[1][1] != 0 && sums[0][1] != 0 &&
-          2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) - 768 > model_book[bank].freq_level)
+      if (sums[1][1] != 0 && sums[0][1] != 0 && 2 * (log2_q8(
+              sums[0][0]
+          ) - log2_q8(
+              sums[0][1]
+          )) - 768 > model_book[bank].freq_level)
         model_book[bank].freq_level = 2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) - 768;
     end
   endfunction
@@ -449,12 +452,12 @@ module tb_pilot_estimator #(
 
   function automatic int hold_term(int span);
     int table_value[8] = '{-1024, -512, -212, 0, 165, 300, 413, 512};
-    return table_value[(span > 8 ? 8 : span)-1];
+    return table_value[(span>8?8 : span)-1];
   endfunction
 
   function automatic bit frequency_only(bit bank, int sym, int num_data, bit own_bridged);
-    int span4[3] = '{-1748, -1536, -1748};
-    int span8[7] = '{-1123, -724, -560, -512, -560, -724, -1123};
+    int span4 [3] = '{-1748, -1536, -1748};
+    int span8 [7] = '{-1123, -724, -560, -512, -560, -724, -1123};
     int extrap[3] = '{-1371, -724, -311};
     int x, worst;
     bit any;
@@ -476,16 +479,19 @@ module tb_pilot_estimator #(
         term = x + hold_term(span_of(newer_tag, sym));
       end else if (ahead && newer_tag - older_tag <= 8 && !across) begin
         has = sym != older_tag;
-        if (has) term = 2 * x + (newer_tag - older_tag == 4 ? span4[sym-older_tag-1] :
+        if (has)
+          term = 2 * x + (newer_tag - older_tag == 4 ? span4[sym-older_tag-1] :
                                  span8[sym-older_tag-1]);
       end else if (newer_tag < sym && sym - newer_tag <= 3 && newer_tag + 4 > num_data &&
                    !model_book[bank].seed[phase][newer] && !model_book[bank].seed[phase][older] &&
-                   newer_tag - older_tag == 4 && !behind_jump(bank, older_tag, sym)) begin
+                   newer_tag - older_tag == 4 && !behind_jump(
+              bank, older_tag, sym
+          )) begin
         term = 2 * x + extrap[sym-newer_tag-1];
       end else begin
         held = ahead ? entry_time(bank, phase, older) : entry_time(bank, phase, newer);
         span = span_of(sym, held);
-        has = span != 0 && !(!own_bridged && model_book[bank].seed[phase][ahead ? older : newer]);
+        has  = span != 0 && !(!own_bridged && model_book[bank].seed[phase][ahead?older : newer]);
         term = x + hold_term(span == 0 ? 1 : span);
       end
       if (has && (!any || term > worst)) begin
@@ -629,8 +635,8 @@ module tb_pilot_estimator #(
         plan_next[phase]   = 1'b1;
         plan_weight[phase] = 2 * (sym - older_tag);
         phases_extrapolated++;
-        span   = 0;
-        rate   = 0;
+        span = 0;
+        rate = 0;
         turned = 1'b0;
         plan_drift[phase][0] = sym - older_tag;
         plan_drift[phase][1] = sym - newer_tag;
@@ -666,7 +672,8 @@ module tb_pilot_estimator #(
       plan_rotate[phase] = angle != 0;
       plan_phasor[phase] = rotate('{re: 32767, im: 0}, angle);
       // drift over each entry's age, modulo 2^26
-      for (int e = 0; e < 2; e++) plan_drift[phase][e] = (plan_drift[phase][e] * drift_rate[bank]) & 64'h3ff_ffff;
+      for (int e = 0; e < 2; e++)
+      plan_drift[phase][e] = (plan_drift[phase][e] * drift_rate[bank]) & 64'h3ff_ffff;
     end
     for (int j = 0; j <= last; j++) begin
       if (desc.kind == SYM_DATA && !interp_on && !(j == 0 || j == last || j % 4 == p)) continue;
@@ -1130,6 +1137,7 @@ module tb_pilot_estimator #(
   int drift_sym_ref = 0;
   int drift_previous = 0;
   bit drift_previous_valid = 1'b0;
+  bit drift_previous_agreed = 1'b0;
   int drift_updates = 0;
 
   function automatic void model_timing(pilot_report_t r, bit bank, int log2n, int num_data);
@@ -1145,19 +1153,23 @@ module tb_pilot_estimator #(
       timing_requested = 0;
       drift_sym_ref = r.sym;
       drift_previous_valid = 1'b0;
+      drift_previous_agreed = 1'b0;
       return;
     end
     change = wrap16($signed(r.slope) - timing_ref);
-    // a rate within the bound and a quarter of the one of the span before
+    // a rate within the bounds that agrees with the one of the span before, which
+    // agreed with its own predecessor
     for (int l = 1; l <= 7; l++) begin
       if (((int'(r.sym) - drift_sym_ref) & 255) == (1 << l)) begin
         int candidate, size, step;
+        bit agrees;
         candidate = int'((longint'(change) * 5461 + (longint'(1) << (5 + l))) >>> (6 + l));
         size = candidate < 0 ? -candidate : candidate;
         step = candidate - drift_previous;
         if (step < 0) step = -step;
+        agrees = drift_previous_valid && step <= (size >>> 2);
         if (l >= 2) begin
-          if (drift_previous_valid && size >= 512 && size < 5120 && step <= (size >>> 2)) begin
+          if (agrees && drift_previous_agreed && size >= 512 && size < 5120) begin
             drift_rate[bank] = candidate;
             drift_updates++;
           end else begin
@@ -1166,6 +1178,7 @@ module tb_pilot_estimator #(
         end
         drift_previous = candidate;
         drift_previous_valid = 1'b1;
+        drift_previous_agreed = agrees;
       end
     end
     delay = wrap16((-longint'(change) * 5461) >>> (24 - log2n));
@@ -1709,6 +1722,7 @@ module tb_pilot_estimator #(
     clear <= 1'b1;
     drift_rate = '{0, 0};
     drift_previous_valid = 1'b0;
+    drift_previous_agreed = 1'b0;
     repeat (2) @(posedge clk);
     if (chest_valid) fail("chest valid during clear");
     clear <= 1'b0;
@@ -1729,6 +1743,7 @@ module tb_pilot_estimator #(
     clear <= 1'b1;
     drift_rate = '{0, 0};
     drift_previous_valid = 1'b0;
+    drift_previous_agreed = 1'b0;
     @(posedge clk);
     clear <= 1'b0;
     two_path_channel();
@@ -1807,8 +1822,8 @@ module tb_pilot_estimator #(
       $display("automatic time interpolation, static two paths, N = %0d", N_MAX);
       two_path_channel();
       path_delay[1] = 1.0;
-      noise_sigma = 0.01;
-      truth_limit = 0.0;
+      noise_sigma   = 0.01;
+      truth_limit   = 0.0;
       forget_reports();
       linear_before = chosen_linear;
       none_before = chosen_none;
@@ -1818,7 +1833,8 @@ module tb_pilot_estimator #(
       run_frame(frame, 2);
       // only a symbol that holds or extrapolates may leave linear mode on a static channel
       for (int s = 4; s <= frame.num_data - 3; s++)
-        if (chose_none[s]) fail($sformatf("static channel: symbol %0d without time interpolation", s));
+      if (chose_none[s])
+        fail($sformatf("static channel: symbol %0d without time interpolation", s));
       if (chosen_linear == linear_before) fail("static channel: no symbol in linear mode");
       $display("static channel: %0d of %0d data symbols without time interpolation",
                chosen_none - none_before, frame.num_data);
@@ -2022,15 +2038,15 @@ module tb_pilot_estimator #(
     end
 
     // A clock offset of 50 ppm (0.0136 sample per symbol at N = 256 and guard 1/16). Held
-    // and extrapolated pilots are turned for the drift, so every data symbol meets the
-    // channel; the signaling symbol holds the seed before the frame has a rate.
+    // and extrapolated pilots are turned for the drift from the first rate, of span 8,
+    // which the streams of symbol 5 on wait for, so those meet the channel to the end.
     for (int sign = 1; sign >= -1; sign -= 2) begin
       $display("clock offset of %0d ppm, N = 256", sign * 50);
       flat_channel();
       noise_sigma = 0.0;
       drift = sign * 0.0136;
       truth_limit = 0.04;
-      truth_first = 1;
+      truth_first = 5;
       truth_tail = 0;
       drift_updates = 0;
       follow_moves = 1'b1;
