@@ -856,7 +856,7 @@ age, at a rate measured from the slope of the reports (Pilot estimator,
 Drift turn and Drift rate). A fresh review of the plan, given the
 requirements and the changed plan alone, found the first four cases below.
 The fifth came from the floating-point receiver given the plan's rule
-before the RTL.
+before the RTL, and the sixth from the merged design and model after it.
 
 .. list-table::
    :header-rows: 1
@@ -874,9 +874,10 @@ before the RTL.
        and 0.7 rad.
      - high
      - A rate is taken only when it lies between a floor of about 7 ppm and
-       a bound of about 70 ppm (512 <= abs(R) < 5120) and within a quarter
-       of the rate of the span before, and U is 0 otherwise. A stream with
-       U = 0 is not rotated at all.
+       a bound of about 70 ppm (512 <= abs(R) < 5120) and the rates of three
+       spans in a row agree within a quarter, so the first rate is that of
+       span 8, and U is 0 otherwise. A stream with U = 0 is not rotated at
+       all.
      - make mer-ci (mer_gain_ci and mer_ti_ci runs, two faded paths at
        500 Hz and 1.6 kHz, no offset); no lock-mer-ci run compares a faded
        channel with and without the turn
@@ -916,3 +917,12 @@ before the RTL.
      - The gate of the first row. On the design's reports of that run one
        candidate of 24 passes it.
      - make mer-ci (mer_gain_ci_512_it3_ti1)
+   * - mer_dr18_1024_ti1 (N = 1024, two paths faded at 276 Hz, no clock
+       offset, frames of 5 data symbols): with agreement over two spans the
+       rates of spans 2 and 4 agree in two frames, which lose 3.3 and
+       3.5 dB, and the run loses 0.24 dB.
+     - high
+     - The rates of three spans must agree (2, 4 and 8 for the first rate),
+       so frames of fewer than 8 data symbols are never turned, nor the
+       first four data symbols of any frame.
+     - not yet covered (make mer-ci with the model's rule, to be run)

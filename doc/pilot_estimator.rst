@@ -659,9 +659,11 @@ gives. In a stream without a drift turn no value is rotated.
 A hold is then turned by the drift over its span, and for an interpolation
 or extrapolation the two entries are both brought to symbol s before the
 straight line, so a pure drift is interpolated and extrapolated without
-error. The signaling symbol is never turned, because its stream comes
-before the frame has a rate. At 50 ppm and N = 1024 this leaves 0.13 rad at
-the outermost carrier where the signaling symbol holds the seed.
+error. The signaling symbol and the first four data symbols are never
+turned, because their streams come before the frame has a rate. At 50 ppm
+and N = 1024 this leaves 0.13 rad at the outermost carrier where the
+signaling symbol holds the seed, and up to 0.38 rad in the backward holds
+of data symbols 1 to 3.
 
 The anchor path has one pipelined CORDIC per antenna. The first value of a
 column enters it in the clock after the common turn and the second value in
@@ -1120,11 +1122,14 @@ bits) a power of two 2^l, l = 1 .. 7, forms the candidate
   R = (c x 5461 + 2^(5 + l)) >> (6 + l), taken to 24 bits,
 
 with c = wrap16(``slope`` - S0) and the product 31 bits signed, so R is
-c / (12 n) per carrier. A candidate of span 4 or more becomes U of the
-report's bank when a previous candidate of the frame exists,
-512 <= abs(R) < 5120 and abs(R - R_prev) <= abs(R) >> 2 (abs() of 25-bit
-values), and sets U of the bank to 0 otherwise. Every candidate, that of
-span 2 included, then becomes R_prev. The seed walk of a bank sets U of the bank to 0 in the
+c / (12 n) per carrier. A candidate agrees when a previous candidate of the
+frame exists and abs(R - R_prev) <= abs(R) >> 2 (abs() of 25-bit values).
+A candidate of span 4 or more becomes U of the report's bank when it
+agrees, the previous candidate agreed too and 512 <= abs(R) < 5120, and
+sets U of the bank to 0 otherwise. Every candidate, that of span 2
+included, then becomes R_prev. The candidate of span 2 never agrees, so the
+first rate is that of span 8, which needs the candidates of spans 2, 4 and
+8 in a line. The seed walk of a bank sets U of the bank to 0 in the
 clock it starts, so a frame never uses the rate of an earlier one. U takes
 a report six clocks after its ``report_valid``.
 
@@ -1135,25 +1140,26 @@ without an offset from sending streams the longer way for a turn of a few
 LSB. At 7 ppm and N = 1024 a hold of three symbols keeps 0.05 rad at the
 outermost carrier.
 
-The comparison with the span before keeps a channel whose mean delay
-wanders under fading from turning the pilots, because a steady drift gives
-the same rate over every span and a wander does not. On the reports of the
-run mer_gain_ci_512_it3_ti1 (two paths faded at 1.6 kHz, no clock offset)
-one candidate of 24 passes (1819 at span 32 in its last frame), while on
-sco_1024_p50 every candidate of spans 4 to 64 passes (3669, 3541, 3562,
-3568, 3568). Spans that are multiples of four compare reports of the same
-pilot phase, so a static echo, whose slope depends on the pilot offset,
-does not enter the rate. The candidate of span 2 compares two phases, so on
-a long static echo it can keep the rate of span 4 out, and the rate then
-starts at span 8.
+The agreement over three spans keeps a channel whose mean delay wanders
+under fading from turning the pilots, because a steady drift gives the same
+rate over every span and a wander seldom does over three. Over four symbols
+a slow wander can look like a drift: with agreement over two spans, two
+frames of 5 symbols in mer_dr18_1024_ti1 (276 Hz, no clock offset) took a
+rate and lost 3.5 dB. A frame of fewer than 8 data symbols is therefore
+never turned, and nor are the first four data symbols of any frame, whose
+streams come before the report of span 8. Spans that are multiples of four
+compare reports of the same pilot phase, so a static echo, whose slope
+depends on the pilot offset, does not enter the rate. The candidate of span
+2 compares two phases, so on a long static echo it can keep the rate of
+span 8 out, and the rate then starts at span 16.
 
 U is kept per bank and cleared by the seed walk, so the rate that a stream
 captures never depends on report timing. The reports of a new frame can
 come while the last streams of the frame before are still to be
 requested, and those read their own bank. A rate needs the report of
-s0 + 4, which cannot come before the stream of any symbol up to s0 because
-of the four slots of the symbol buffer, and a data stream in linear mode
-waits for the reports up to min(s + 3, L).
+s0 + 8, which cannot come before the stream of any symbol up to s0 + 4
+because of the four slots of the symbol buffer, and a data stream in linear
+mode waits for the reports up to min(s + 3, L).
 
 Clear and reset
 ---------------
@@ -1349,8 +1355,9 @@ variance and SNR averaged over a frame.
        drift lies beyond the rate's bound, so no pilot is turned)
    * - a clock offset of +50 and -50 ppm (0.0136 sample per symbol) over
        44 symbols at N = 256
-     - drift rates taken (the run fails when none is), every data symbol,
-       the held and extrapolated ones included, against the channel
+     - drift rates taken (the run fails when none is), every data symbol
+       from 5 on, the held and extrapolated ones included, against the
+       channel
 
 When the first preamble window starts outside 0 .. G samples before the
 useful part, the testbench sends the seed block after both results, with no
