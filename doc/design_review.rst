@@ -908,8 +908,9 @@ before the RTL, and the sixth from the merged design and model after it.
      - The seed walk of a bank sets its rate to 0, and a clear sets both to
        0. Nothing is carried from one frame to the next, and the signaling
        symbol is never turned.
-     - not yet covered by a directed run (a bad signaling symbol after a
-       frame with a rate on the same bank)
+     - top-level run drift_bad_signaling_256 (+50 ppm, a frame that takes a
+       rate, a short frame, then a frame on the same bank whose signaling
+       symbol lies under noise), from the verification branch
    * - mer_gain_ci_512_it3_ti1 through the floating-point receiver with the
        ungated rule: 14.32 dB without the turn, 12.28 dB with it over 7
        frames, up to 4.6 dB down in a frame.
