@@ -926,4 +926,5 @@ before the RTL, and the sixth from the merged design and model after it.
      - The rates of three spans must agree (2, 4 and 8 for the first rate),
        so frames of fewer than 8 data symbols are never turned, nor the
        first four data symbols of any frame.
-     - not yet covered (make mer-ci with the model's rule, to be run)
+     - make mer-ci (mer_dr18_1024_ti1, 15.69 dB as before the change, no
+       stream turned)
