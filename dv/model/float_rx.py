@@ -176,22 +176,30 @@ DRIFT_LIMIT = 5 * 2 * np.pi / 65536
 def drift_rates(slopes, last):
     """Delay drift per carrier and symbol period that the stream of each
     symbol uses, in radians. Candidates are the change of the slope since the
-    signaling symbol over spans of 2, 4, .. 128 symbols. The one of the longest
-    span of 4 or more whose report precedes the stream (the reports up to
-    s + 3) is taken when its size lies from DRIFT_FLOOR up to DRIFT_LIMIT and
-    it is within a quarter of itself from the candidate before it, and 0 is
-    taken otherwise."""
+    signaling symbol over spans of 2, 4, .. 128 symbols, and a candidate
+    agrees when it is within a quarter of itself from the one of half its
+    span. The candidate of the longest span of 4 or more whose report
+    precedes the stream (the reports up to s + 3) is taken when its size lies
+    from DRIFT_FLOOR up to DRIFT_LIMIT and both it and the one before agree,
+    and 0 is taken otherwise. Span 2 has none before it, so the first rate is
+    that of span 8."""
     candidates = {}
     for span in (1 << l for l in range(1, 8)):
         if span <= last:
             change = np.angle(np.exp(1j * (slopes[span] - slopes[0])))
             candidates[span] = change / (12.0 * span)
+
+    def agrees(span):
+        before = candidates.get(span // 2) if span > 2 else None
+        return before is not None and abs(candidates[span] - before) <= abs(candidates[span]) / 4
+
     rates = np.zeros(len(slopes))
     for s in range(1, len(slopes)):
         spans = [span for span in candidates if 4 <= span <= min(s + 3, last)]
         if spans:
-            rate, before = candidates[spans[-1]], candidates[spans[-1] // 2]
-            if DRIFT_FLOOR <= abs(rate) < DRIFT_LIMIT and abs(rate - before) <= abs(rate) / 4:
+            rate = candidates[spans[-1]]
+            if (DRIFT_FLOOR <= abs(rate) < DRIFT_LIMIT and agrees(spans[-1])
+                    and agrees(spans[-1] // 2)):
                 rates[s] = rate
     return rates
 

@@ -253,6 +253,7 @@ void PilotEstimator::reset() {
 void PilotEstimator::clear() {
   drift_rate_ = {{0, 0}};
   drift_last_valid_ = false;
+  drift_last_agreed_ = false;
   recent_snr_ = 0;
   mean_step_ = 0;
   ref_valid_ = false;
@@ -693,26 +694,29 @@ WindowMove PilotEstimator::track(const PilotReport &r, int bank, int log2n, int 
     timing_requested_ = 0;
     drift_ref_sym_ = r.sym;
     drift_last_valid_ = false;
+    drift_last_agreed_ = false;
     return move;
   }
   const int change = wrap16(int64_t(r.slope) - timing_ref_);
 
   // Drift rate candidates at power-of-two spans since the reference. One is
-  // taken only when it is plausible for a clock and agrees with the one
-  // before, so a mean delay that wanders under fading turns no pilot.
+  // taken only when it is plausible for a clock and three spans in a row
+  // agree, so a mean delay that wanders under fading turns no pilot.
   const int span = (r.sym - drift_ref_sym_) & ((1 << kSymbolBits) - 1);
   for (int l = 1; l <= 7; l++) {
     if (span != (1 << l)) continue;
     const int64_t product = int64_t(change) * 5461 + (int64_t(1) << (5 + l));
     const int candidate = wrap_bits(product >> (6 + l), 24);
+    const int64_t size = candidate < 0 ? -int64_t(candidate) : candidate;
+    const int64_t step = int64_t(candidate) - drift_last_;
+    const bool agrees = drift_last_valid_ && (step < 0 ? -step : step) <= (size >> 2);
     if (l >= 2) {
-      const int64_t size = candidate < 0 ? -int64_t(candidate) : candidate;
-      const int64_t step = int64_t(candidate) - drift_last_;
-      const bool agrees = (step < 0 ? -step : step) <= (size >> 2);
-      drift_rate_[bank] = drift_last_valid_ && size >= 512 && size < 5120 && agrees ? candidate : 0;
+      const bool steady = agrees && drift_last_agreed_;
+      drift_rate_[bank] = steady && size >= 512 && size < 5120 ? candidate : 0;
     }
     drift_last_ = candidate;
     drift_last_valid_ = true;
+    drift_last_agreed_ = agrees;
   }
 
   const int delay = wrap16((-int64_t(change) * 5461) >> (24 - log2n));

@@ -171,6 +171,7 @@ class PilotEstimator {
   int drift_ref_sym_ = 0;
   int drift_last_ = 0;
   bool drift_last_valid_ = false;
+  bool drift_last_agreed_ = false;
 };
 
 }  // namespace lgn
