@@ -3048,8 +3048,14 @@ of the preamble halves for coarse timing and the fractional CFO, differential
 correlation of the even carriers for the integer CFO, cross-correlation with
 the preamble for the timing, earliest path within 6 dB of the strongest),
 takes each FFT window G/8 early, estimates the channel by least squares at
-the pilots, linear interpolation in time over each pilot column with linear
-extrapolation at the ends of the frame, linear interpolation in frequency,
+the pilots, linear interpolation in time over each pilot column, the
+column's first pilot held backward before it and its last two pilots
+extrapolated after them (so no symbol uses a pilot later than s + 3, as in
+the pilot estimator), each pilot first turned for the delay drift over its
+age with the pilot estimator's rate and gate (Pilot estimator, Drift rate,
+with its floor of 512 and bound of 5120 as 0.5 and 5 angle LSB and every
+symbol taken as good),
+linear interpolation in frequency,
 and a common phase per symbol from its own pilots, and combines the antennas
 by maximal ratio with the noise measured on the preamble's odd carriers. It
 prints the timing error, CFO, MER and bit errors of each frame.
@@ -3091,6 +3097,24 @@ advance over four symbols, and the error terms are the base-2 logarithms
 of the ratios of the table there.
 A symbol that takes frequency interpolation only gets the estimate of
 ``--time-interp 0``.
+
+Pass replay
+~~~~~~~~~~~
+
+With ``LGN_PASS_DUMP=FILE`` in its environment the receiver model writes the
+inputs of every symbol's passes (carrier values and exponents, the pilot
+estimate, the noise variances and the window shift). ``make pass-replay
+PASS_RUN=name`` runs one ``make mer`` run that way, then replays every data
+symbol's passes on those inputs twice, with the model's pass code
+(``dv/model/replay/lgn_pass_replay.cc``) and with ``float_rx.reestimate``,
+and prints the MER of each pass per frame for both. It separates a loss of
+the fixed-point passes from one in their inputs. On
+``mer_gain_ci_1024_it3_ti0`` every pass of every frame is within 0.05 dB of
+floating point, so the run's 0.91 dB against the floating-point receiver
+lies in the inputs: the carrier values, which the tracking loop's frequency
+drift under fading spoils (the run with ``+track_gain=0`` is 0.01 dB above
+floating point), and two symbols erased by their marks, which the MER
+counts as 0.
 
 Ideal channel knowledge
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -152,6 +152,58 @@ def pilot_values(k):
     return 4.0 / 3.0 * (1.0 - 2.0 * lfsr(11, 1, k))
 
 
+def pilot_slopes(symbols, n):
+    """Phase advance per 12 carriers across each symbol's scattered pilots,
+    the edges left out, in radians."""
+    count, _, k = symbols.shape
+    pilots = pilot_values(k)
+    slopes = np.zeros(count)
+    for s in range(count):
+        q = s % 4
+        carriers = 3 * np.arange(4 if q == 0 else q, n // 4 - 4 + q + 1, 4)
+        values = symbols[s][:, carriers] / pilots[carriers]
+        slopes[s] = np.angle(np.sum(values[:, 1:] * np.conj(values[:, :-1])))
+    return slopes
+
+
+# smallest and largest drift rate taken from the slopes, in radians per
+# carrier and symbol period (0.5 and 5 steps of 2^-16 turn, about 7 and
+# 70 ppm at guard 1/16)
+DRIFT_FLOOR = 0.5 * 2 * np.pi / 65536
+DRIFT_LIMIT = 5 * 2 * np.pi / 65536
+
+
+def drift_rates(slopes, last):
+    """Delay drift per carrier and symbol period that the stream of each
+    symbol uses, in radians. Candidates are the change of the slope since the
+    signaling symbol over spans of 2, 4, .. 128 symbols, and a candidate
+    agrees when it is within a quarter of itself from the one of half its
+    span. The candidate of the longest span of 4 or more whose report
+    precedes the stream (the reports up to s + 3) is taken when its size lies
+    from DRIFT_FLOOR up to DRIFT_LIMIT and both it and the one before agree,
+    and 0 is taken otherwise. Span 2 has none before it, so the first rate is
+    that of span 8."""
+    candidates = {}
+    for span in (1 << l for l in range(1, 8)):
+        if span <= last:
+            change = np.angle(np.exp(1j * (slopes[span] - slopes[0])))
+            candidates[span] = change / (12.0 * span)
+
+    def agrees(span):
+        before = candidates.get(span // 2) if span > 2 else None
+        return before is not None and abs(candidates[span] - before) <= abs(candidates[span]) / 4
+
+    rates = np.zeros(len(slopes))
+    for s in range(1, len(slopes)):
+        spans = [span for span in candidates if 4 <= span <= min(s + 3, last)]
+        if spans:
+            rate = candidates[spans[-1]]
+            if (DRIFT_FLOOR <= abs(rate) < DRIFT_LIMIT and agrees(spans[-1])
+                    and agrees(spans[-1] // 2)):
+                rates[s] = rate
+    return rates
+
+
 def estimate(symbols, n, time_interp=True):
     """Least squares at the pilots, linear in time over the pilot cycle, linear in frequency."""
     count, num_ant, k = symbols.shape
@@ -161,24 +213,29 @@ def estimate(symbols, n, time_interp=True):
         mask = pilot_mask(n, s)
         raw[s][:, mask] = symbols[s][:, mask] / pilots[mask]
 
-    # time interpolation per carrier over the symbols that carry it, and
-    # linear extrapolation beyond the first and last of them; without it a
-    # data symbol has its own pilots alone
+    # time interpolation per carrier over the symbols that carry it, the
+    # first pilot held backward before it and the last two extrapolated after
+    # them; without it a data symbol has its own pilots alone. A symbol never
+    # uses a pilot later than s + 3, as the pilot estimator's stream does. Each
+    # pilot is first turned by the delay drift from its own symbol to the one
+    # it serves.
     timed = raw.copy()
     times = np.arange(count)
+    rates = drift_rates(pilot_slopes(symbols, n), count - 1)
+    frequency = np.arange(k) - (k - 1) // 2
     for c in range(k if time_interp else 0):
         have = np.nonzero(~np.isnan(raw[:, 0, c]))[0]
         if len(have) == 0:
             continue
-        for a in range(num_ant):
-            values = raw[have, a, c]
-            line = np.interp(times, have, values.real) + 1j * np.interp(times, have, values.imag)
-            if len(have) >= 2:
-                head = times < have[0]
-                tail = times > have[-1]
-                line[head] = values[0] + (values[1] - values[0]) * (times[head] - have[0]) / (have[1] - have[0])
-                line[tail] = values[-1] + (values[-1] - values[-2]) * (times[tail] - have[-1]) / (have[-1] - have[-2])
-            timed[:, a, c] = line
+        for s in range(count):
+            if len(have) == 1 or s <= have[0]:
+                pair, weight = (have[0], have[0]), 0.0
+            else:
+                right = int(np.clip(np.searchsorted(have, s), 1, len(have) - 1))
+                pair = (have[right - 1], have[right])
+                weight = (s - pair[0]) / (pair[1] - pair[0])
+            turned = [raw[t, :, c] * np.exp(1j * frequency[c] * rates[s] * (s - t)) for t in pair]
+            timed[s, :, c] = turned[0] + (turned[1] - turned[0]) * weight
 
     # frequency interpolation over the carriers with an estimate
     channel = np.zeros(symbols.shape, dtype=complex)
@@ -399,7 +456,7 @@ def first_pass_noise(noise):
     return noise * (1.0 + 9.0 / 16.0)
 
 
-def reestimate(y, h, noise, constellation, n, symbol, iterations):
+def reestimate(y, h, noise, constellation, n, symbol, iterations, passes=None):
     """Soft-symbol passes: every carrier is a virtual pilot at its expected
     symbol xs (the pilots at their known value), and the new estimate of a
     carrier is sum(Y conj(xs) + W h) / sum(W + abs(xs)^2) over its two
@@ -407,7 +464,8 @@ def reestimate(y, h, noise, constellation, n, symbol, iterations):
     error of the neighbours' virtual pilots at the interior pilots and
     raises the next pass's noise variance by it. The FFT windows here carry no back-off ramp, so the
     neighbours need no turn. Returns the estimate and the final pass's noise
-    variances."""
+    variances, and appends the estimate and variances of every pass to the
+    list passes when one is given."""
     k = y.shape[1]
     pilots = pilot_mask(n, symbol)
     known = pilot_values(k)
@@ -416,6 +474,8 @@ def reestimate(y, h, noise, constellation, n, symbol, iterations):
     interior[0] = interior[-1] = False
     variance = first_pass_noise(noise)
     for _ in range(iterations):
+        if passes is not None:
+            passes.append((h.copy(), variance.copy()))
         x, rho = combine(y, h, variance)
         llr, _ = max_log(x[data], rho[data], constellation)
         soft = np.zeros(k, dtype=complex)
@@ -444,6 +504,8 @@ def reestimate(y, h, noise, constellation, n, symbol, iterations):
         total = np.sum(neighbours ** 2)
         error = np.sum(np.abs(difference) ** 2, axis=1) / total if total > 0 else 0.0 * noise
         variance = noise + np.maximum(0.0, error - 9.0 / 16.0 * noise)
+    if passes is not None:
+        passes.append((h.copy(), variance.copy()))
     return h, variance
 
 
