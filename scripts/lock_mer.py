@@ -132,6 +132,9 @@ def main():
 
     wanted = args.only.split(",")
     tests = [t for t in run_tests.top_tests() if t["pass_name"] in wanted]
+    unmatched = set(wanted) - {t["pass_name"] for t in tests}
+    if unmatched:
+        sys.exit(f"no run matches {', '.join(sorted(unmatched))}")
     runs = []
     for test in tests:
         runs.append(test)

@@ -261,6 +261,9 @@ def main():
     tests = unit_tests() + top_tests()
     if args.only:
         wanted = args.only.split(",")
+        unmatched = [w for w in wanted if not any(t["name"].startswith(w) for t in tests)]
+        if unmatched:
+            sys.exit(f"no test matches {', '.join(unmatched)}")
         tests = [t for t in tests if any(t["name"].startswith(w) for w in wanted)]
     known = known_failures()
     build = pathlib.Path(args.build).resolve()
