@@ -796,6 +796,7 @@ hold.
        table.
      - low
      - Total restated with the table counted by hand.
+     - none, a document change
 
 Seed job
 --------
@@ -1088,7 +1089,8 @@ before the RTL, and the sixth from the merged design and model after it.
      - medium
      - The transaction model and the floating-point receiver take the same
        rate, gate and turn.
-     - not yet covered (the model side follows the RTL)
+     - top-level runs sco_256_p50, sco_256_m50, sco_1024_p50 and
+       sco_1024_m50 and the lock-MER runs, equal to the model
    * - Frame A at +50 ppm ends with U of span 128 in bank 0. Frame C two
        frames later uses bank 0, its signaling report is bad, so it sets
        no reference, and its signaling stream takes A's rate.
@@ -1098,7 +1100,7 @@ before the RTL, and the sixth from the merged design and model after it.
        symbol is never turned.
      - top-level run drift_bad_signaling_256 (+50 ppm, a frame that takes a
        rate, a short frame, then a frame on the same bank whose signaling
-       symbol lies under noise), from the verification branch
+       symbol lies under noise)
    * - mer_gain_ci_512_it3_ti1 through the floating-point receiver with the
        ungated rule: 14.32 dB without the turn, 12.28 dB with it over 7
        frames, up to 4.6 dB down in a frame.
@@ -1116,3 +1118,41 @@ before the RTL, and the sixth from the merged design and model after it.
        first four data symbols of any frame.
      - make mer-ci (mer_dr18_1024_ti1, 15.69 dB as before the change, no
        stream turned)
+
+Tracking loop and carrier drift
+-------------------------------
+
+These cases were found by the top-level measurements after the soft-symbol
+and early-job changes. Neither changes a rule of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - N = 1024, 16QAM, 20 dB, two paths faded at 1.6 kHz, three
+       iterations, frequency-only interpolation: the tracking loop at its
+       reset gain of 80 follows the fading's common phase and moves the
+       NCO by up to about 0.08 carrier spacings, and the intercarrier
+       interference that this adds leaves a frame 1.58 dB below the
+       floating-point receiver (the run 0.91 dB below).
+     - high
+     - TRACK.GAIN resets to 20. With gain 0 the same run is 0.01 dB above
+       floating point, so a lower gain is the whole cause. At 20 the N =
+       1024 fading runs mark one more symbol bad and lose lock once
+       (relocked, no frame lost), as at 0 and 10 and not at 40 or 80.
+     - make mer-ci (mer_gain_ci_1024_*), and the carrier drift runs
+       drift_1024_1600 and drift_1024_20000 for the loop's own job
+   * - N = 256, guard 1/16, 16QAM, three iterations, a 255-symbol frame
+       with a carrier drift of 1.6 or 20 kHz per second: the frame was cut
+       by an overrun after about 165 symbols, with the output always ready
+       and with no drift too.
+     - high
+     - The loop of the early data jobs (Early data jobs above). With it the
+       frame is delivered whole and its last quarter is within 0.2 dB of
+       its first.
+     - top-level runs drift_256_1600, drift_256_20000 and their
+       ready100 and it0 variants
