@@ -104,6 +104,7 @@ module lgn_lock_supervisor
   logic        [     SIDX_W-1:0] span_last;
   logic                          drop_in_acq;
   logic                          span_in_acq;
+  logic                          acq_drop;
   logic        [     SIDX_W-1:0] frame_position_q;
   logic                          frame_end_q;
   logic                          frame_lost_q;
@@ -543,9 +544,9 @@ module lgn_lock_supervisor
   end
 
   // A drop that starts between the guard of a candidate's preamble and the end of its signaling
-  // window spoils the estimate that its data start from, so its header is refused. A drop that
-  // started earlier counts only when it lasts past the start of the useful part by more than the
-  // level's lag, because the level of a window reads the silence before it for a few samples.
+  // window spoils the estimate that its data start from. A drop that started earlier counts only
+  // when it lasts past the start of the useful part by more than the level's lag, because the
+  // level of a window reads the silence before it for a few samples.
   assign drop_in_acq = drop && !after_or_at(
       drop_start, acq_end
   ) && (after_or_at(
@@ -561,15 +562,21 @@ module lgn_lock_supervisor
       span_last, acq_late
   ));
 
+  // A level step down holds its drop until the AGC follows, and the gain is frozen up to the first
+  // data guard, so only a drop over the span that has ended by the header result spoils it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      acq_drop   <= 1'b0;
       acq_spoilt <= 1'b0;
     end else if (clear) begin
+      acq_drop   <= 1'b0;
       acq_spoilt <= 1'b0;
     end else if (frame_start_q) begin
-      acq_spoilt <= drop_in_acq || span_in_acq;
-    end else if (state == LOCK_HEADER && drop_in_acq) begin
-      acq_spoilt <= 1'b1;
+      acq_drop   <= drop_in_acq || span_in_acq;
+      acq_spoilt <= span_in_acq && !(drop && drop_q);
+    end else if (state == LOCK_HEADER) begin
+      if (drop_in_acq) acq_drop <= 1'b1;
+      if (acq_drop && drop_end) acq_spoilt <= 1'b1;
     end
   end
 
@@ -946,6 +953,9 @@ module lgn_lock_supervisor
 
   a_loss_once :
   assert property (@(posedge clk) disable iff (!rst_n || clear) loss |=> !linked);
+
+  a_spoilt_after_drop :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) acq_spoilt |-> acq_drop);
 
   a_run_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) drop |-> all_below);
