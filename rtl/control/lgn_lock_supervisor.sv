@@ -74,6 +74,8 @@ module lgn_lock_supervisor
   localparam int unsigned STOP_CLOCKS = 512;
   localparam int unsigned STOP_W = $clog2(STOP_CLOCKS) + 1;
   localparam int unsigned ZERO_REACH = 15;
+  localparam logic [LEVEL_W:0] RETURN_RISE = (LEVEL_W + 1)'(40);
+  localparam int unsigned BLOCK_W = 8;
 
   typedef enum int unsigned {
     SRC_HDR = 0,
@@ -102,9 +104,9 @@ module lgn_lock_supervisor
   logic                          span_valid;
   logic        [     SIDX_W-1:0] span_first;
   logic        [     SIDX_W-1:0] span_last;
-  logic                          drop_in_acq;
   logic                          span_in_acq;
-  logic                          acq_drop;
+  logic        [         NA-1:0] risen;
+  logic                          drop_back;
   logic        [     SIDX_W-1:0] frame_position_q;
   logic                          frame_end_q;
   logic                          frame_lost_q;
@@ -160,6 +162,7 @@ module lgn_lock_supervisor
   logic                          drop_end;
   logic                          drop_long;
   logic        [     SIDX_W-1:0] drop_start;
+  logic        [    BLOCK_W-1:0] return_block;
   logic                          drop_in_frame;
   logic                          long_seen;
   logic                          hit_seen;
@@ -365,6 +368,58 @@ module lgn_lock_supervisor
 
   assign all_below = &below;
 
+  // The weakest level of each antenna over the last 256 to 512 pairs. A signal that comes back
+  // rises by 10 dB within that time, while the AGC's decay is far slower.
+  for (genvar a = 0; a < NA; a++) begin : g_return
+    logic [LEVEL_W-1:0] level_q;
+    logic [LEVEL_W-1:0] weakest_now;
+    logic [LEVEL_W-1:0] weakest_last;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        level_q      <= '0;
+        weakest_now  <= '0;
+        weakest_last <= '0;
+      end else if (clear) begin
+        level_q      <= '0;
+        weakest_now  <= '0;
+        weakest_last <= '0;
+      end else begin
+        if (level_valid[a]) level_q <= level[a];
+        if (pair_valid && return_block == '1) begin
+          weakest_last <= weakest_now;
+          weakest_now  <= level_q;
+        end else if (level_q > weakest_now) begin
+          weakest_now <= level_q;
+        end
+      end
+    end
+
+    assign risen[a] = ({1'b0, level_q} + RETURN_RISE <= {1'b0, weakest_now}) ||
+        ({1'b0, level_q} + RETURN_RISE <= {1'b0, weakest_last});
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_block <= '0;
+    end else if (clear) begin
+      return_block <= '0;
+    end else if (pair_valid) begin
+      return_block <= return_block + 1'b1;
+    end
+  end
+
+  // the latest drop came back on every antenna
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_back <= 1'b0;
+    end else if (clear || drop_hit) begin
+      drop_back <= 1'b0;
+    end else if (&risen) begin
+      drop_back <= 1'b1;
+    end
+  end
+
   // A pause between frames is judged 9 dB above the floor, because its noise lies only the
   // antenna's SNR below the AGC target and stays above the floor on an antenna under about 14 dB.
   // It must last a power run, because single windows of the signal dip that far.
@@ -547,13 +602,6 @@ module lgn_lock_supervisor
   // window spoils the estimate that its data start from. A drop that started earlier counts only
   // when it lasts past the start of the useful part by more than the level's lag, because the
   // level of a window reads the silence before it for a few samples.
-  assign drop_in_acq = drop && !after_or_at(
-      drop_start, acq_end
-  ) && (after_or_at(
-      drop_start, acq_start
-  ) || after_or_at(
-      pair_sidx, acq_late
-  ));
   assign span_in_acq = span_valid && !after_or_at(
       span_first, acq_end
   ) && (after_or_at(
@@ -562,21 +610,17 @@ module lgn_lock_supervisor
       span_last, acq_late
   ));
 
-  // A level step down holds its drop until the AGC follows, and the gain is frozen up to the first
-  // data guard, so only a drop over the span that has ended by the header result spoils it.
+  // A level step down holds its drop with no rise, because the gain is held from the detector's run
+  // to the header result, so only a drop over the span that came back spoils the acquisition.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acq_drop   <= 1'b0;
       acq_spoilt <= 1'b0;
     end else if (clear) begin
-      acq_drop   <= 1'b0;
       acq_spoilt <= 1'b0;
     end else if (frame_start_q) begin
-      acq_drop   <= drop_in_acq || span_in_acq;
-      acq_spoilt <= span_in_acq && !(drop && drop_q);
-    end else if (state == LOCK_HEADER) begin
-      if (drop_in_acq) acq_drop <= 1'b1;
-      if (acq_drop && drop_end) acq_spoilt <= 1'b1;
+      acq_spoilt <= span_in_acq && drop_back;
+    end else if (state == LOCK_HEADER && span_in_acq && drop_back) begin
+      acq_spoilt <= 1'b1;
     end
   end
 
@@ -954,8 +998,12 @@ module lgn_lock_supervisor
   a_loss_once :
   assert property (@(posedge clk) disable iff (!rst_n || clear) loss |=> !linked);
 
-  a_spoilt_after_drop :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) acq_spoilt |-> acq_drop);
+  a_spoilt_after_return :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(
+      acq_spoilt
+  ) |-> $past(
+      drop_back && span_valid
+  ));
 
   a_run_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) drop |-> all_below);
