@@ -560,7 +560,8 @@ two failing runs of make dropout, so the power rule was added to the plan.
 The changed plan was given, with the requirements, to a reviewer who had
 no part in it. A trial RTL was run on the directed tests while the review
 was out. The plan was amended as below, and the RTL was committed with the
-amendments.
+amendments. A later change, in the last rows, takes a step of the received
+level inside the span, and was reviewed in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -654,6 +655,73 @@ amendments.
        before the change.
      - top.dropout_1024_slip_tail_jump and top.dropout_1024_slip_guard_whole,
        pass
+   * - A step of the received level of -20 dB on both antennas in the
+       middle of a preamble's useful part (acq_step_window, N = 256 and
+       1024, frame 4) held the level 6 dB below LOCK_POWER.FLOOR while the
+       gain was frozen. The drop counted for the span, and the frame's good
+       header was refused (FALSE_ALARM detail 3), so a frame with no lost
+       sample was lost. The requirements name such a step as a corner case.
+     - high
+     - A drop over the span refuses the header only when the level of
+       every antenna came back by 10 dB before the header result. No gain
+       step is taken from the detector's run to the header result, so a
+       step down shows no rise, while a dropout in the span has come back.
+     - top.acq_step_window_256 and top.acq_step_window_1024 (the step is
+       taken); top.dropout_256_signal_spoilt and
+       top.dropout_512_signal_spoilt_stall (the dropout is still refused)
+   * - The plan held the gain only to pair u(1) - G, before every header
+       result, so a decay after it (or across an output stall or a frame
+       boundary) could end a step's drop before a late header result and
+       refuse the frame.
+     - high
+     - No fault in the design: after u(1) - G no gain step is enabled until
+       the good header result arms the step points. The rule now states
+       that the gain is held to the header result.
+     - top.acq_step_window_256 and top.acq_step_window_1024 (no stall)
+   * - A step down of 20 dB followed by a dropout over the seed window kept
+       the level below the floor, so the drop never ended and the spoilt
+       seed was taken under the first form of the amendment, which judged
+       the end of the drop.
+     - high
+     - The return of the level by 10 dB on every antenna replaces the end
+       of the drop. The dropout takes the level down by the stepped
+       signal's SNR and back, which is seen from 10 dB SNR.
+     - not covered by a directed run
+   * - A step that left the level within a decibel of the floor (after
+       part of the AGC's decay before the freeze) could end its drop on a
+       single level window, and an antenna coming out of a fade could end
+       a drop that a step on the other antenna held. Both refused a good
+       frame.
+     - medium
+     - The return needs a 10 dB rise on every antenna, which neither noise
+       around the floor nor one antenna gives.
+     - not covered by a directed run
+   * - A write of LOCK_POWER.RUN above the run, or of FLOOR, ended a drop
+       during an acquisition and refused its header with no change of the
+       input.
+     - medium
+     - A write makes no rise of the level, so it cannot spoil an
+       acquisition by itself.
+     - not covered by a directed run
+   * - A step down and back up by 10 dB or more inside the span is refused
+       as a dropout.
+     - medium
+     - None. The level cannot tell it from a signal dropout at that SNR,
+       and the case is stated as a limit.
+     - not covered by a directed run
+   * - The plan gave a 20 microsecond dropout that outlasts the header
+       result as a new case, but a dropout that counts for the span starts
+       before its end and the header result comes at least about 200
+       samples later, so it has always come back.
+     - low
+     - The case is stated for dropouts longer than the time from the span's
+       end to the header result.
+     - none needed
+   * - The plan's spoilt flag read "the drop does not hold in both that
+       clock and the one before", which has two readings.
+     - low
+     - The flag is defined anew from the kept drop and the back flag.
+     - none needed
 
 Automatic time interpolation
 ----------------------------

@@ -508,24 +508,27 @@ arrived whole, as far as two rules can tell:
   samples for the tail check.
 * Input power: an input power drop over the samples from the start of the
   window that seeds the frame's estimate to the end of the signaling
-  symbol's window, which has ended before the header result, refuses the
-  frame's good header (HDR_OK, then FALSE_ALARM with detail 3). A drop that
-  started earlier counts when it lasts 64 samples into that span, the lag of
-  the input level. A drop ends when the level of some antenna is no longer
-  below LOCK_POWER.FLOOR. The drop has declared the loss of lock if it began
-  in a frame or after the candidate's coarse position; otherwise the refusal
-  declares it while lock is held.
+  symbol's window, after which the level came back before the header
+  result, refuses the frame's good header (HDR_OK, then FALSE_ALARM with
+  detail 3). A drop that started earlier counts when it lasts 64 samples
+  into that span, the lag of the input level. The level has come back when
+  the level of every antenna has risen by 10 dB or more above its weakest
+  level of the last 256 to 512 input samples, after the drop began. The drop
+  has declared the loss of lock if it began in a frame or after the
+  candidate's coarse position; otherwise the refusal declares it while lock
+  is held.
 
 A signal dropout comes back, while a step down of the received level holds
-its drop until the AGC follows it. The gain is frozen from the detector's
-run until the first guard of data symbol 1, after the header result, so a
-step down inside the span still holds its drop when the header result
-arrives and the frame is taken. The drop has declared a loss of lock, so
-the frame starts in holdover and relocks on its marks. A 20 dB step at the
-reset values leaves the level 6 dB below the floor, and the AGC brings it
-back above the floor only at the guards of the frame's data symbols. A step up forms no
-drop. A step down and back up inside the span is a dip, and is refused like
-a dropout.
+its level until the AGC follows it. No gain step is taken from the
+detector's run to the header result, so a step down inside the span shows
+no rise by then and the frame is taken. The drop has declared a loss of
+lock, so the frame starts in holdover and relocks on its marks. A step up
+forms no drop. A signal dropout forms a drop only where the antenna's SNR
+exceeds the 14 dB between the AGC target and the floor at the reset values,
+and its level comes back by that SNR within about 64 samples of the
+signal's return. A 20 microsecond dropout that counts for the span has
+therefore come back by the header result. At the reset AGC settings the
+decay raises the level by at most 3 dB in 512 samples, far from a return.
 
 A refused frame sends nothing, and the next frame is acquired as usual, so
 after a dropout the next correct header comes within two frames. Not
@@ -533,14 +536,17 @@ refused are a cut of the last eighth of the useful part or of its last G/2
 samples, a cut that also spoils every window of the detection's run, a
 signal dropout that the input level does not show as a drop (shorter than
 LOCK_POWER.RUN samples), a drop whose run completes after the header
-result, a drop that still holds at the header result, a drop that ends
-less than the level's lag (about 33 samples) before the header result, and
-an earlier drop followed by another before the candidate passes. A drop
-that still holds is a step or a dropout that began in the signaling window
-and outlasts the header result. The latter leaves the seed whole and its
-data symbols are erased by their bad marks while it lasts. A step down that
-leaves the level within about a decibel of the floor can end its drop on a
-single level window, and its frame is then refused.
+result, a drop that has not come back by the header result, a dropout that
+rises by less than 10 dB on some antenna, and a dropout followed by another
+drop before the candidate passes. A drop that has not come back is a step
+down, or a dropout that began in the signaling window and lasts longer than
+the time from the span's end to the header result (about 200 samples at
+N = 256 and 500 at N = 1024). The latter leaves the seed whole, and its data
+symbols are erased by their bad marks while it lasts. A dropout rises by
+less than 10 dB where the signal before it had less than 10 dB SNR, as
+after a step down, or on an antenna in a fade that deep. A step down and
+back up by 10 dB or more inside the span cannot be told from a dropout by
+the level, and its frame is refused.
 
 None of this stalls the output. A datapath reset returns the supervisor to
 searching and releases lock without an event. The clock of every decision,

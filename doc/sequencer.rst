@@ -507,7 +507,7 @@ from the first sample of the window that seeds the pilot estimator (the
 coarse position c when the offset p - c lies in 0 to G, else the seed
 window's start p - G/8) to the end of the signaling window,
 p + 2(N + G) - G - G/8, with N and G of its own context. A good header is refused when the lock
-supervisor saw an input power drop over that span that ended before the
+supervisor saw an input power drop over that span come back before the
 header result (Lock supervisor, Input power). The sequencer then treats the header as failed: no data job, no
 frame length for the pass scheduler, and one clock in the reject state. The
 header is logged and counted as the decoder gives it (HDR_OK), and a false
@@ -712,27 +712,30 @@ at or after the span's start + 64. A drop that started before the span
 counts only from 64 samples into it, because the level of an attack window
 reads the silence before the signal for up to a window and a settle time
 after the signal returns (33 samples into the guard after the lead-in of a
-top-level run). The drop ends in the first clock in which it does not hold
-after one in which it held. A level of some antenna that is no longer below
-the floor ends it, and so does a write of RUN above the run.
+top-level run).
 
-Two flags are set or cleared in the clock after a candidate passed, and
-hold until the next candidate passed:
+Every antenna keeps its latest level, from the clock after its strobe, and
+its weakest level (the largest value) over blocks of 256 pairs. A pair
+counter runs modulo 256 from either reset. In a clock that presents a pair
+while the counter is 255, the weakest level of the previous block takes
+that of the current block, and the current block's restarts at the latest
+level. In every other clock the current block's weakest level becomes the
+larger of itself and the latest level. An antenna has risen in a clock when
+its latest level plus 40 (10 dB) is at most either weakest level. The back
+flag is cleared in the clock in which a drop begins and is set in the clock
+after one in which every antenna has risen, so it tells that the latest drop
+came back. The gain is held from the detector's run to the header result
+(see AGC freeze and step points), so until then the level moves only with
+the input.
 
-* The drop flag is set when the drop that holds in that clock, or the kept
-  one, counts, and cleared otherwise. While the state is header it is also
-  set by a drop that holds and counts.
-* The spoilt flag is set when the kept drop counts and the drop does not
-  hold in both that clock and the one before it, so the kept drop has ended,
-  and cleared otherwise. While the state is header it is also set in a clock
-  in which the drop ends while the drop flag is set.
-
-A later drop cannot clear either flag. The sequencer and the supervisor
-both read the spoilt flag in the clock of the header result. A drop that
-holds in that clock, or ends in it, does not spoil the acquisition, because
-a step down of the level holds its drop while the gain is frozen. Only the
-latest drop before the candidate passed is compared, and a drop whose run
-completes after the header result is not seen.
+In the clock after a candidate passed, the spoilt flag is set when the kept
+drop counts and the back flag is set, and cleared otherwise. While the state
+is header it is also set in every clock in which both hold. The flag stays
+set until the next candidate passed, so a later drop cannot clear it, and
+the sequencer and the supervisor both read it in the clock of the header
+result. Only the latest drop is compared, and a drop whose run completes
+after the header result is not seen. A write of FLOOR or RUN can begin or
+end a drop but makes no rise, so it cannot spoil an acquisition by itself.
 
 A good header of a spoilt acquisition is refused: the state returns to
 searching, lock is not taken, and FALSE_ALARM is logged with detail 3 after
@@ -740,7 +743,7 @@ HDR_OK. A drop over the span has declared a loss of lock when it began in a
 frame or at or after the candidate's coarse position. Otherwise, if lock is
 still held, the refusal declares it (LOCK_LOSS after FALSE_ALARM). FLOOR and
 RUN are read in every clock, so a write applies from the next clock. Both
-resets clear both flags and the kept drop.
+resets clear the flags, the levels and the kept drop.
 
 Each antenna is dipped likewise with the dip level, FLOOR - 44 for a FLOOR
 above 44 and 0 otherwise, in place of FLOOR. Unlike the drop and the pause,
