@@ -307,6 +307,7 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   }
   const bool drop_before = drop_, pause_before = pause_;
   drop_ = all_below && cfg_.run > 0 && drop_run_ >= cfg_.run;
+  const bool hit = drop_ && !drop_before;
   pause_ = all_paused && (cfg_.run == 0 || pause_run_ >= cfg_.run);
   dip_ = some_dipped && (cfg_.run == 0 || dip_run_ >= cfg_.run);
 
@@ -323,17 +324,18 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   auto now = strobes_.find(clock);
 
   // The span registered at a judgment shows from the next clock, in which
-  // the flag is taken afresh after a candidate passed. In the header state a
-  // drop that holds and counts sets it too.
+  // the flag is taken afresh after a candidate passed. Only a kept drop
+  // whose level has come back spoils, so a level step down that the frozen
+  // gain leaves below the floor refuses nothing.
   bool spoilt_next = spoilt_;
   if (raised != strobes_.end() && raised->second.span) {
     span_start_ = raised->second.span_start;
     span_end_ = raised->second.span_end;
   }
+  const bool kept_back = back_ && kept_valid_ && spoilt_counts(kept_first_, kept_last_);
   if (raised != strobes_.end() && raised->second.candidate)
-    spoilt_next = (drop_ && spoilt_counts(drop_start_, newest_pair_)) ||
-                  (kept_valid_ && spoilt_counts(kept_first_, kept_last_));
-  else if (state_ == LOCK_HEADER && drop_ && spoilt_counts(drop_start_, newest_pair_))
+    spoilt_next = kept_back;
+  else if (state_ == LOCK_HEADER && kept_back)
     spoilt_next = true;
   if (drop_) {
     if (!drop_before) kept_first_ = drop_start_;
@@ -384,6 +386,28 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
 
   // pair of this clock
   const bool pair = front && front->pair_valid();
+
+  // return of the level: every antenna 10 dB above its weakest level of the
+  // current or the previous block of 256 pairs
+  if (clock != clear_cycle_) {
+    bool all_risen = true;
+    for (int ant = 0; ant < num_ant_; ant++)
+      all_risen = all_risen && (level_[ant] + 40 <= weakest_[ant] ||
+                                level_[ant] + 40 <= weakest_before_[ant]);
+    if (hit)
+      back_ = false;
+    else if (all_risen)
+      back_ = true;
+    for (int ant = 0; ant < num_ant_; ant++) {
+      if (pair && block_pairs_ == 255) {
+        weakest_before_[ant] = weakest_[ant];
+        weakest_[ant] = level_[ant];
+      } else {
+        weakest_[ant] = std::max(weakest_[ant], level_[ant]);
+      }
+    }
+    if (pair) block_pairs_ = (block_pairs_ + 1) & 255;
+  }
   const uint32_t sidx = pair ? front->pair().sidx : 0;
   if (pair && all_below) {
     if (drop_run_ == 0) drop_start_ = sidx;
@@ -457,6 +481,7 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
       if (!front->agc_level_valid(ant)) continue;
       const int level = front->agc_level(ant);
       level_known_[ant] = true;
+      level_[ant] = level;
       below_[ant] = level > cfg_.floor;
       paused_[ant] = level > pause_level;
       dipped_[ant] = level > dip_level;
@@ -672,8 +697,12 @@ void LockSupervisor::clear_frame() {
   stop_valid_ = false;
   tail_zero_ = tail_stop_ = false;
   below_before_ = false;
-  for (int ant = 0; ant < 2; ant++)
+  for (int ant = 0; ant < 2; ant++) {
     level_known_[ant] = below_[ant] = paused_[ant] = dipped_[ant] = false;
+    level_[ant] = weakest_[ant] = weakest_before_[ant] = 0;
+  }
+  block_pairs_ = 0;
+  back_ = false;
 }
 
 void LockSupervisor::write(int addr, uint32_t data, int strobe) {

@@ -220,8 +220,14 @@ class LockSupervisor : public LockInputs, public LockView {
   bool pair_seen_ = false;
   uint32_t last_pair_ = 0;
 
-  // the latest drop kept, the candidate's acquisition span and the spoilt flag
+  // the latest drop kept, the return of the level after it, the candidate's
+  // acquisition span and the spoilt flag
   bool kept_valid_ = false;
+  int level_[2] = {0, 0};
+  int weakest_[2] = {0, 0};
+  int weakest_before_[2] = {0, 0};
+  int block_pairs_ = 0;
+  bool back_ = false;
   uint32_t kept_first_ = 0;
   uint32_t kept_last_ = 0;
   uint32_t span_start_ = 0;

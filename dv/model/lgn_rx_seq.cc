@@ -1078,7 +1078,7 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   if (state_ != HEADER) return;
   if (lock_inputs_) lock_inputs_->header_result(cycle, good);
 
-  // a good header of an acquisition that an input power drop spoilt is refused
+  // a good header is refused when a drop that counts for its span has come back before it
   if (good && lock_view_ && lock_view_->acquisition_spoilt(cycle)) {
     false_alarms++;
     headers_refused++;
