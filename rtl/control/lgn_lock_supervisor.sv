@@ -107,6 +107,9 @@ module lgn_lock_supervisor
   logic                          span_in_acq;
   logic        [         NA-1:0] risen;
   logic                          drop_back;
+  logic                          all_risen_q;
+  logic        [     SIDX_W-1:0] back_sidx;
+  logic                          back_in_acq;
   logic        [     SIDX_W-1:0] frame_position_q;
   logic                          frame_end_q;
   logic                          frame_lost_q;
@@ -409,14 +412,23 @@ module lgn_lock_supervisor
     end
   end
 
-  // the latest drop came back on every antenna
+  // the latest drop came back on every antenna, and the pair where it last began to
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_back <= 1'b0;
-    end else if (clear || drop_hit) begin
-      drop_back <= 1'b0;
-    end else if (&risen) begin
-      drop_back <= 1'b1;
+      all_risen_q <= 1'b0;
+      drop_back   <= 1'b0;
+      back_sidx   <= '0;
+    end else if (clear) begin
+      all_risen_q <= 1'b0;
+      drop_back   <= 1'b0;
+    end else begin
+      all_risen_q <= &risen;
+      if (drop_hit) begin
+        drop_back <= 1'b0;
+      end else if (&risen && !all_risen_q) begin
+        drop_back <= 1'b1;
+        back_sidx <= pair_sidx;
+      end
     end
   end
 
@@ -611,15 +623,18 @@ module lgn_lock_supervisor
   ));
 
   // A level step down holds its drop with no rise, because the gain is held from the detector's run
-  // to the header result, so only a drop over the span that came back spoils the acquisition.
+  // to the header result, so only a drop over the span that came back spoils the acquisition. A
+  // step's drop can outlast a frame, so a return before the span belongs to an earlier one.
+  assign back_in_acq = drop_back && after_or_at(back_sidx, acq_start);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acq_spoilt <= 1'b0;
     end else if (clear) begin
       acq_spoilt <= 1'b0;
     end else if (frame_start_q) begin
-      acq_spoilt <= span_in_acq && drop_back;
-    end else if (state == LOCK_HEADER && span_in_acq && drop_back) begin
+      acq_spoilt <= span_in_acq && back_in_acq;
+    end else if (state == LOCK_HEADER && span_in_acq && back_in_acq) begin
       acq_spoilt <= 1'b1;
     end
   end
