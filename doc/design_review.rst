@@ -717,6 +717,16 @@ level inside the span, and was reviewed in the same way.
      - The case is stated for dropouts longer than the time from the span's
        end to the header result.
      - none needed
+   * - With the return rule, a step down before a frame's preamble and a
+       dropout over it refused that frame, as it should, and also the next
+       frame, whose preamble lay under the same drop of the step, because
+       the dropout's return stayed recorded. Found by a probe of the trial
+       RTL (N = 256, step of -20 dB 100 samples before B, the dropout of
+       dropout_256_signal_spoilt).
+     - medium
+     - The return's pair is kept, and a return counts only at or after
+       the start of the span.
+     - the same probe, not a committed run (B refused, C delivered)
    * - The plan's spoilt flag read "the drop does not hold in both that
        clock and the one before", which has two readings.
      - low

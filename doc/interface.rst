@@ -513,7 +513,8 @@ arrived whole, as far as two rules can tell:
   detail 3). A drop that started earlier counts when it lasts 64 samples
   into that span, the lag of the input level. The level has come back when
   the level of every antenna has risen by 10 dB or more above its weakest
-  level of the last 256 to 512 input samples, after the drop began. The drop
+  level of the last 256 to 512 input samples, after the drop began and at
+  or after the start of the span. The drop
   has declared the loss of lock if it began in a frame or after the
   candidate's coarse position; otherwise the refusal declares it while lock
   is held.

@@ -722,15 +722,20 @@ that of the current block, and the current block's restarts at the latest
 level. In every other clock the current block's weakest level becomes the
 larger of itself and the latest level. An antenna has risen in a clock when
 its latest level plus 40 (10 dB) is at most either weakest level. The back
-flag is cleared in the clock in which a drop begins and is set in the clock
-after one in which every antenna has risen, so it tells that the latest drop
-came back. The gain is held from the detector's run to the header result
+flag is cleared in the clock in which a drop begins. In a clock in which
+every antenna has risen and one had not in the clock before, it is set and
+the latest pair is kept as the return's pair, so the flag tells that the
+latest drop came back and the pair where it last began to. The gain is held from the detector's run to the header result
 (see AGC freeze and step points), so until then the level moves only with
 the input.
 
-In the clock after a candidate passed, the spoilt flag is set when the kept
-drop counts and the back flag is set, and cleared otherwise. While the state
-is header it is also set in every clock in which both hold. The flag stays
+A return counts for a candidate's span when the back flag is set and the
+return's pair lies at or after the span's start. A step's drop can last
+beyond its own frame, and a dropout inside it would otherwise spoil the
+next frame too. In the clock after a candidate passed, the spoilt flag is
+set when the kept drop and the return both count, and cleared otherwise.
+While the state is header it is also set in every clock in which both
+count. The flag stays
 set until the next candidate passed, so a later drop cannot clear it, and
 the sequencer and the supervisor both read it in the clock of the header
 result. Only the latest drop is compared, and a drop whose run completes
