@@ -686,7 +686,9 @@ level inside the span, and was reviewed in the same way.
      - The return of the level by 10 dB on every antenna replaces the end
        of the drop. The dropout takes the level down by the stepped
        signal's SNR and back, which is seen from 10 dB SNR.
-     - not covered by a directed run
+     - not covered by a directed run. A probe with the step 100 samples
+       before B refused B, but its step also ends lock in F, which fails
+       the dropout run's own checks, so it is not a committed run
    * - A step that left the level within a decibel of the floor (after
        part of the AGC's decay before the freeze) could end its drop on a
        single level window, and an antenna coming out of a fade could end
