@@ -514,10 +514,9 @@ arrived whole, as far as two rules can tell:
   into that span, the lag of the input level. The level has come back when
   the level of every antenna has risen by 10 dB or more above its weakest
   level of the last 256 to 512 input samples, after the drop began and at
-  or after the start of the span. The drop
-  has declared the loss of lock if it began in a frame or after the
-  candidate's coarse position; otherwise the refusal declares it while lock
-  is held.
+  or after the start of the span. The drop has declared the loss of lock if
+  it began in a frame or after the candidate's coarse position; otherwise
+  the refusal declares it while lock is held.
 
 A signal dropout comes back, while a step down of the received level holds
 its level until the AGC follows it. No gain step is taken from the
