@@ -686,7 +686,9 @@ level inside the span, and was reviewed in the same way.
      - The return of the level by 10 dB on every antenna replaces the end
        of the drop. The dropout takes the level down by the stepped
        signal's SNR and back, which is seen from 10 dB SNR.
-     - not covered by a directed run
+     - not covered by a directed run. A probe with the step 100 samples
+       before B refused B, but its step also ends lock in F, which fails
+       the dropout run's own checks, so it is not a committed run
    * - A step that left the level within a decibel of the floor (after
        part of the AGC's decay before the freeze) could end its drop on a
        single level window, and an antenna coming out of a fade could end
@@ -717,6 +719,16 @@ level inside the span, and was reviewed in the same way.
      - The case is stated for dropouts longer than the time from the span's
        end to the header result.
      - none needed
+   * - With the return rule, a step down before a frame's preamble and a
+       dropout over it refused that frame, as it should, and also the next
+       frame, whose preamble lay under the same drop of the step, because
+       the dropout's return stayed recorded. Found by a probe of the trial
+       RTL (N = 256, step of -20 dB 100 samples before B, the dropout of
+       dropout_256_signal_spoilt).
+     - medium
+     - The return's pair is kept, and a return counts only at or after
+       the start of the span.
+     - the same probe, not a committed run (B refused, C delivered)
    * - The plan's spoilt flag read "the drop does not hold in both that
        clock and the one before", which has two readings.
      - low
