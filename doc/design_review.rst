@@ -1236,3 +1236,34 @@ and early-job changes. Neither changes a rule of the plan.
        its first.
      - top-level runs drift_256_1600, drift_256_20000 and their
        ready100 and it0 variants
+
+Tail zero flag and the level window
+-----------------------------------
+
+This case was found by ``make dropout`` on the merged design and traced
+from the stage and pair logs. The fix needs a rule change of the RTL and the
+model and is not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - N = 256, one antenna, 25 dB, the last frame of a transmission ends
+       into noise. The 16-sample level window that straddles the frame's
+       end E holds three weak signal samples and 13 of noise, reads about
+       14.5 dB below the signal mean, just under LOCK_POWER.FLOOR, at
+       E + 13, so the tail check's zero flag is set and the good last data
+       symbol leaves as 175 erasures. The window grid follows the clock of
+       the last gain update, which the 48-beat output FIFO moved by 4
+       samples; on the design before it the straddling window was mostly
+       signal.
+     - medium
+     - Proposed: set the zero flag only when every sample of the window
+       lies below the floor (the window's peak power per antenna, one
+       register and one comparator), so a run of zeros is still caught and
+       a window holding a signal sample is not. Not built.
+     - make dropout, dropout.256_signal_end_1ant_stall.7702 (known failure)
