@@ -137,8 +137,9 @@ task automatic test_drift();
   quarter_mers(frame_f, symbols, mer, measured);
   if (measured) begin
     $display(
-        "drift: MER by quarter of the frame %.2f %.2f %.2f %.2f dB, last against first %+.2f dB, events%s",
-        mer[0], mer[1], mer[2], mer[3], mer[3] - mer[0], event_codes());
+        "drift: MER by quarter of the frame %.2f %.2f %.2f %.2f dB, last against first %s%.2f dB, events%s",
+        mer[0], mer[1], mer[2], mer[3], (mer[3] >= mer[0]) ? "+" : "", mer[3] - mer[0],
+        event_codes());
     if (mer[3] < mer[0] - DRIFT_MER_MARGIN)
       fail($sformatf(
            "last quarter's MER %.2f dB is %.2f dB below the first quarter's %.2f dB",
