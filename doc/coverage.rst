@@ -611,6 +611,13 @@ unit testbench only.
        reached is known only from the run, and the report names every bin
        not reached. More random runs in the set would reach more bins at
        the cost of the coverage run's time.
+   * - ``cg_beat.cp_end.overrun``
+     - Only ``output_overrun`` ends a frame by an overrun. Under coverage
+       that run stops at its first stage difference with the model, in the
+       window of the held early job that was read after it was overwritten
+       (a known failure, whose values the specification leaves open), and
+       writes no coverage data. The simulator run of the same test reaches
+       the overrun end status and passes every port-level check.
 
 Exclusions
 ----------

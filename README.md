@@ -43,8 +43,13 @@ registers, and `sw/lgn_cofdm_regs.h` is the register header for software.
   passes the acceptance level itself (twice the margin for a path more than
   G/2 ahead of the peak). After a coarse position outside the cyclic prefix
   the preamble is transformed a second time at the refined position, and the
-  pilot memory is seeded from that transform.
-- NCO with a phase anchor and a CORDIC derotator, CPE tracking loop, and FFT
+  pilot memory is seeded from that transform. At the cross-correlation's
+  answer the detector compares how well the two halves of the preamble match
+  at the refined position with the best window of the detection's own run,
+  so a preamble that a slip or dropout cut is told from one that arrived
+  whole.
+- NCO with a phase anchor and a CORDIC derotator, CPE tracking loop (reset
+  gain 20, low enough not to follow a fading channel's common phase), and FFT
   window moves from the pilots' phase slope for sampling-clock offsets.
 - One radix-2^2 single-delay-feedback FFT for 256 to 1024 points with block
   floating point, shared by both antennas, with guard removal and gain-tag
@@ -56,8 +61,11 @@ registers, and `sw/lgn_cofdm_regs.h` is the register header for software.
   with frequency only refused for echoes that a symbol's own pilots alias;
   `TIME_INTERP` forces either setting), straight-line extrapolation of
   the last pilots at a frame's end, held pilots with phase correction around
-  bad symbols, and per-symbol reports whose noise comes from the residual
-  across carriers or, where it is smaller, across time.
+  bad symbols, held and interpolated pilots turned for the delay drift of a
+  sampling-clock offset (from a drift rate taken only when three spans of
+  the phase slope agree and it lies between about 7 and 70 ppm), and
+  per-symbol reports whose noise comes from the residual across carriers or,
+  where it is smaller, across time.
 - Pass pipeline with noise-weighted MRC, a divide-free reciprocal, a
   deep-fade floor, max-log demapping for BPSK to 64QAM, and up to three
   re-estimation passes per symbol at one carrier per clock, with the
@@ -71,7 +79,11 @@ registers, and `sw/lgn_cofdm_regs.h` is the register header for software.
 - Sequencer with frame contexts carried by every job, symbol-buffer slots
   taken in turn, latched detections, cut frames closed by a closing beat, and
   a datapath reset that closes an open frame before it clears and loses no
-  event.
+  event. A data job other than a frame's last is taken by the FFT while its
+  slot still holds a symbol in its passes, and only the last beat of its
+  first antenna waits until the slot frees, so back-to-back frames of 255
+  symbols keep pace with the input at every N and guard. The output FIFO
+  holds 48 beats.
 - Quality mark per symbol from its own pilot report: low combined pilot SNR,
   an SNR drop below the frame's recent SNR, a common-phase step against the
   tracking loop's prediction, or a phase-slope move that shows a slipped
@@ -80,8 +92,12 @@ registers, and `sw/lgn_cofdm_regs.h` is the register header for software.
   failures, input power drops, missed frames and slipped timelines, holdover
   that keeps the timeline, erasure of bad symbols by their own mark, relock,
   counters, a time-stamped event log and interrupt. A candidate whose refined
-  position lies before the end of the last good frame is rejected, so a frame
-  whose preamble a slip has cut is not delivered. The last data symbol of a
+  position lies before the end of the last good frame is taken only when its
+  preamble arrived whole and matches about as well as the last frame's, so a
+  slip costs at most the frame it hits; a candidate whose preamble was cut is
+  refused; and a good header is refused when an input power drop covered its
+  acquisition span and the level then came back by 10 dB on every antenna (a
+  dropout, which a level step is not). The last data symbol of a
   locked frame is held until the next candidate is judged or the missed-frame
   watch ends, and is erased when the next preamble reaches into its window,
   when every antenna's level falls below the floor within it, or when the
@@ -96,7 +112,7 @@ The test command, which CI runs through `.ci/run` after installing the Python
 packages it needs, is:
 
 ```
-make -j$(nproc) lint elab && make -j3 test formal mutants-ci coverage mer-ci lock-mer-ci
+make -j$(nproc) lint elab && make -j$(nproc) coverage test mutants-ci mer-ci lock-mer-ci formal
 ```
 
 | target | what it does |
@@ -106,11 +122,12 @@ make -j$(nproc) lint elab && make -j3 test formal mutants-ci coverage mer-ci loc
 | `make test` | every unit testbench in `dv/unit/` and every top-level test in `dv/top/tests*.list`, in the simulator, with assertions on (`ONLY=name,...` runs a subset); the tests listed in `dv/known_failures.txt` are reported and not counted |
 | `make formal` | the proofs of `formal/` at small sizes (`doc/formal.rst`); `make formal-twins` runs their concurrent twins in the simulator |
 | `make mutants` | the deliberate test faults of `dv/mutants/mutants.csv`, each applied to a copy and run against its test; `make mutants-ci` leaves out the rows listed as open |
-| `make coverage` | line and branch coverage of `rtl/` in Verilator (`doc/coverage.rst`) |
+| `make coverage` | line and branch coverage of `rtl/`, and the test plan's cover points | 95.6% of lines (7,731 of 8,089), 96.5% of branches (1,765 of 1,829), over the unit testbenches and the top-level tests of the coverage list, on 6c7e45f with the drift test's display format fixed (11.6 minutes alone); 81 of the plan's 139 cover points and bins reached and the other 58 listed with their reasons in `doc/coverage.rst` | 90%, every cover point reached or listed | `make coverage` |
 | `make mer` | post-equalizer MER against the floating-point receiver `dv/model/float_rx.py` on static channels, and the iteration gain under 1.6 kHz fading, at N = 256, 512 and 1024 (`dv/top/mer_runs.list`); `make mer-ci` runs the short fixed-seed versions |
 | `make detect` | preamble detection over 500 frames at N = 256 and 1024, and 200,000 samples of noise with level steps at every N |
 | `make dropout` | loss-of-lock delay and frames to the next good header over random dropout and slip placements |
 | `make lock-mer` | MER of the sampling-clock runs (255 symbols) against the same runs without the offset, and of the neighbours of bad symbols; `make lock-mer-ci` runs them on their own shorter frames |
+| `make pass-replay` | one MER run with the pass inputs of every symbol written out, and those passes replayed in the model and in the floating-point receiver side by side |
 | `make reest-study` | re-estimation candidates and the bound of perfect decisions in the floating-point receiver, on the samples of the gain runs and on static channels |
 | `make combining` | combined MER against the sum of branch SNRs on static channels, and the deep-null runs |
 | `make random` | the constrained-random top-level test on more seeds (`SEEDS`, `FIRST_SEED`) |
@@ -140,119 +157,160 @@ internal requests) is listed in the known issues below and in
 `doc/verification.rst`.
 
 The commands of the simulator, the elaboration check and synthesis, and the
-versions seen, are kept in `tools/` (see `tools/README.rst`). The whole test
-command was last run through `.ci/run` on a clean clone on an 8-core machine
-before the coverage build of the pilot estimator's testbench was changed:
-every target but coverage had passed when the run was stopped after 35
-minutes, with that one build still compiling. `make coverage` then passed
-alone on a clean clone in 12.4 minutes; the whole command was not timed
-again.
+versions seen, are kept in `tools/` (see `tools/README.rst`). The simulator
+keeps compiled designs in `build/sim-cache`, shared by every run of one make
+call. On the final design the second make call of the test command took
+26.7 minutes on 8 cores in a working tree, with `make dropout` running beside
+it for 12 of those minutes; its coverage step failed on a display format in a
+new test that the coverage compiler refuses, which was fixed and run again
+alone (11.6 minutes), with one cover point more listed. The command through `.ci/run` on a clean clone is
+the landing's own check.
 
 ## Measured results
 
-All figures below were measured on 2026-12-20 and 2026-12-21, on the merged
-design unless a line says otherwise. Each names the make target that measured it.
+All figures below were measured on 2026-12-20 and 2026-12-21. Each names the
+make target that measured it and the commit where that matters. The final
+design's figures were taken on 6c7e45f; the commits after it change no RTL
+(known failures, documents, the README and one test's display format).
 
 | figure | result | requirement | measured by |
 | --- | --- | --- | --- |
-| unit and top-level tests | 184 passed, 0 failed, 5 known failures (`unit.pass_held`, `top.acq_detect_one_ant_256`, `top.acq_detect_null_256`, `top.build_traffic_1_512_12`, `top.b2b_max_256`), on the merged design before `top.b2b_max_256` was added (which was run alone); `unit.header_decoder` was rerun alone after its Python package was installed | | `make test` |
-| whole-receiver model against the design, 168 top-level runs | every port-level comparison equal in every run that passed and in `top.build_traffic_1_512_12` (output beats field by field, gain codes in every clock, front end, sequencer, lock supervisor, counters, event log, registers and `irq`); stage comparisons with none differing: 9,218,483 FFT input values, 9,217,903 FFT output beats, 8,086 FFT completions, 6,769 pilot reports and their clocks, 16 window moves, 3,158,623 estimate beats, 8,190,353 symbol-buffer reads of the passes and 6,751 TIME_INTERP values at estimate requests; `top.b2b_max_256` differs from the model after its first overrun (known issues) | every value equal to the model | `make test` |
-| preamble detection, 0 dB SNR per antenna, two-path channel, a 20 dB level step at a random sample of each frame | 498 of 500 frames (99.6%) at N = 256, 500 of 500 at N = 512 and 500 of 500 at N = 1024, every model comparison equal (on 8b5a9d7; the full run with the one-antenna and null runs on 3081bbf, the same RTL); one-antenna build 364 of 500 (72.8%) at N = 256 and 491 of 500 (98.2%) at N = 1024; antenna 1 30 dB down 178 of 500 (35.6%) at N = 1024 | at least 99% of 500 frames (two antennas) | `make detect` |
-| detections in 200,000 samples of noise with level steps | none at N = 256, 512 and 1024 (on 8b5a9d7) | none | `make detect` |
-| post-equalizer MER against the floating-point receiver, static channels, every constellation, 1 and 2 antennas, 0 and 3 iterations, N = 256, 512 and 1024, frames of 1 to 255 symbols | all 12 sweep runs within the margin, worst frame 0.38 dB below, on the design at the start of this work; the 18 short-frame runs (1 to 8 data symbols, flat and echo channels) worst 0.89 dB below; the short CI runs within 0.25 dB (worst frame) on the final design | within 1.0 dB | `make mer`, `make mer-ci` |
-| iteration gain over the better pilot-only setting, 16QAM, 20 dB, two paths faded at 1.6 kHz, soft symbols | short runs: +1.44, +1.45 and +0.92 dB at N = 256, 512 and 1024 (floating point +1.39, +1.48, +1.87 dB), and +3.69, +8.28, +10.80 dB over the other pilot-only setting; ideal channel knowledge gains +1.42, +1.55 and +1.33 dB on the same frames, and +1.41, +1.22 and +1.40 dB on the 22-frame gain runs (floating point, on samples of the design before this work's changes) | at least 1.5 dB | `make mer-ci`, `make reest-study` |
-| automatic time interpolation against the better forced setting, pilots only, 16QAM, 20 dB, 0, 0.5 and 1.6 kHz | within 0.3 dB in 8 of 9 cases (N = 256, 512, 1024); N = 256 at 500 Hz 18.83 against 19.24 dB for forced linear; at 1.6 kHz 9.83 dB at N = 1024 and 15.08 dB at N = 512 where forced linear gives -0.41 and 7.54 dB; two equal paths 50 samples apart never choose frequency only; the last symbol of 5-symbol frames at N = 1024 and 276 Hz 17.88 dB against 17.86 dB for the others | within 0.3 dB | `make mer-ci` |
-| combined MER on static channels, branch SNRs 20/20 and 20/10 dB | flat: 22.96 to 23.19 dB against 23.01 dB, 20.46 to 20.67 dB against 20.41 dB; two-path at N = 1024: 21.73 to 21.88 against 21.66 dB, 18.07 to 18.14 against 18.04 dB; two-path at N = 256 and 20/20 dB: 20.51 to 20.85 against 21.67 dB in the longer run, 0.42 dB below in the CI run | within 0.5 dB of the sum of branch SNRs | `make combining` |
-| one antenna 30 dB down or off while the other holds at 20 dB | 20.14 dB against 20.00 dB for the good antenna alone, every carrier delivered, no erasure, no loss of lock | within 0.5 dB of the good antenna | `make test ONLY=top.deep_null_` |
-| loss of lock after a 200-sample dropout, 144 placements (signal lost and slip; random in a frame, over its last data symbol and over the next preamble; N = 256, 512 and 1024; 1 and 2 antennas; with and without the absorbed stall) | every run flagged, worst 3.60 symbol periods (N = 256, a signal dropout over the next preamble), a correct header within 2 frames in every run, no model difference in any run; 2 runs fail on bit errors: a signal dropout that spoils the end of the next preamble leaves that frame with 9 and 21 bit errors under good marks (`dropout.256_signal_end_1ant.7600`, `dropout.512_signal_end_2ant_stall.9102`) | within 4 symbol periods, a correct header within 2 frames | `make dropout` |
-| MER with a 50 ppm sampling-clock offset, 255 symbols | N = 256: 0.17 and 0.13 dB below the run without the offset; N = 1024: 1.60 and 1.56 dB below; measured on the front end's and the lock supervisor's branches before the merge | within 1.0 dB | `make lock-mer` |
-| worst share of the symbol period taken by a data symbol's FFT and four passes, 10 Msps, output always ready | N = 256: 80.7, 89.7, 95.1% at guard 1/4, 1/8, 1/16; N = 512: 75.6, 84.8, 89.8%; N = 1024: 73.2, 81.3, 86.1% (the loop through a symbol's slot and the report three symbols ahead is not measured here, and it does not fit at N = 256 and guard 1/16, see the known issues) | no overrun | `make test ONLY=top.budget_` |
-| back-to-back frames of 255 symbols, N = 1024, guard 1/16, three iterations, with and without the absorbed stall across a frame boundary | every carrier delivered, nothing cut | nothing cut | `make test ONLY=top.b2b_max` |
-| four passes of one symbol with nothing stalled | 940 clocks at N = 256, 3,244 at N = 1024 | within the symbol period | `make test ONLY=unit.pass_pipeline` |
+| unit and top-level tests | 216 passed, 0 failed, 11 known failures (`unit.pass_held`, `top.acq_detect_one_ant_256`, `top.acq_detect_null_256`, `top.acq_step_window_512_1ant`, `top.build_traffic_1_512_12`, `top.b2b_max_256`, `top.output_overrun`, `top.deep_null_atten`, `top.deep_null_off`, `top.dropout_256_step_next_end`, `top.dropout_1024_g4_step_next_half`), on 6c7e45f | | `make test` |
+| whole-receiver model against the design, 207 top-level runs | every port-level comparison equal in every run (output beats field by field, gain codes in every clock, front end, sequencer, lock supervisor, counters, event log, registers and `irq`); stage comparisons: 13,595,342 FFT input windows, 13,594,536 FFT output beats, 13,792 FFT completions, 12,283 pilot reports and their clocks, 16 window moves, 4,821,288 estimate beats, 13,731,880 symbol-buffer reads of the passes and 12,264 TIME_INTERP values, none differing but in `top.output_overrun` (256 FFT input values, one completion and one pilot report of a window read after it was overwritten, which the specification leaves open) | every value equal to the model | `make test` |
+| preamble detection, 0 dB SNR per antenna, two-path channel, a 20 dB level step at a random sample of each frame | 498 of 500 frames (99.6%) at N = 256, 500 of 500 at N = 512 and 500 of 500 at N = 1024, every model comparison equal (on 8b5a9d7 and 3081bbf, before the halves check and the early data jobs, not run again since); one-antenna build 364 of 500 (72.8%) at N = 256 and 491 of 500 (98.2%) at N = 1024; antenna 1 30 dB down 178 of 500 (35.6%) at N = 1024 | at least 99% of 500 frames (two antennas) | `make detect` |
+| detections in 200,000 samples of noise with level steps | none at N = 256, 512 and 1024 (on 8b5a9d7, not run again since) | none | `make detect` |
+| post-equalizer MER against the floating-point receiver, static channels, every constellation, 1 and 2 antennas, 0 and 3 iterations, N = 256, 512 and 1024, frames of 1 to 255 symbols | the short CI runs within 0.25 dB on every frame on 6c7e45f; the 12 sweep runs of `make mer` (worst frame 0.38 dB below) and its 18 short-frame runs (worst 0.89 dB below) were measured on an earlier design and not run again | within 1.0 dB | `make mer-ci`, `make mer` |
+| iteration gain over the better pilot-only setting, 16QAM, 20 dB, two paths faded at 1.6 kHz, soft symbols | short runs on 6c7e45f: +1.44, +1.46 and +0.85 dB at N = 256, 512 and 1024 (floating point +1.39, +1.48, +1.87 dB), and +3.89, +8.04 and +11.75 dB over the other pilot-only setting; ideal channel knowledge gains +1.42, +1.55 and +1.33 dB on the same frames, and +1.41, +1.22 and +1.40 dB on the 22-frame gain runs (floating point, on samples of an earlier design) | at least 1.5 dB | `make mer-ci`, `make reest-study` |
+| automatic time interpolation against the better forced setting, pilots only, 16QAM, 20 dB, 0, 0.5 and 1.6 kHz | on 6c7e45f: within 0.3 dB in 8 of 9 cases (N = 256, 512, 1024); N = 256 at 500 Hz 18.81 against 19.22 dB for forced linear; at 1.6 kHz 10.66 dB at N = 1024 and 14.90 dB at N = 512 where forced linear gives -1.38 and 7.03 dB | within 0.3 dB | `make mer-ci` |
+| combined MER on static channels, branch SNRs 20/20 and 20/10 dB | flat: 22.96 to 23.19 dB against 23.01 dB, 20.46 to 20.67 dB against 20.41 dB; two-path at N = 1024: 21.73 to 21.88 against 21.66 dB, 18.07 to 18.14 against 18.04 dB; two-path at N = 256 and 20/20 dB: 20.51 to 20.85 against 21.67 dB in the longer run, 0.42 dB below in the CI run, on an earlier design, not run again | within 0.5 dB of the sum of branch SNRs | `make combining` |
+| one antenna 30 dB down or off while the other holds at 20 dB | 20.14 dB against 20.00 dB for the good antenna alone, every carrier delivered, no erasure (earlier design); on the final design a 500-sample gap between two frames costs one loss of lock (known issues) | within 0.5 dB of the good antenna | `make test ONLY=top.deep_null_` |
+| loss of lock after a 200-sample dropout, 144 placements (signal lost and slip; random in a frame, over its last data symbol and over the next preamble; N = 256, 512 and 1024; 1 and 2 antennas; with and without the absorbed stall) | on 6c7e45f: every run flagged, worst 3.60 symbol periods, a correct header within 2 frames in every run, no model difference; the two placements that delivered a frame taken from a spoilt preamble with bit errors now refuse its header; 1 run fails: a good last symbol erased by the tail check (`dropout.256_signal_end_1ant_stall.7702`, known issues) | within 4 symbol periods, a correct header within 2 frames | `make dropout` |
+| MER with a 50 ppm sampling-clock offset | N = 256, 255 symbols: 0.13 and 0.09 dB below the run without the offset; N = 1024, 96 symbols: 1.21 and 1.13 dB below, on 6c7e45f; N = 1024, 255 symbols, +50 ppm: 1.13 dB below on the pilot estimator's branch (e8c88b0) | within 1.0 dB | `make lock-mer-ci`, `make lock-mer` |
+| carrier offset drifting at 1.6 and 20 kHz per second, long frames, static two-path channel, 20 dB | every frame delivered, no loss of lock, MER of a frame's last quarter -0.12 to +0.10 dB against its first at N = 256 (255 symbols, 0 and 3 iterations) and N = 1024 (64 symbols), on 6c7e45f | | `make test ONLY=top.drift_` |
+| worst share of the symbol period taken by a data symbol's FFT and four passes, 10 Msps, output always ready | N = 256: 80.9, 89.9, 95.1% at guard 1/4, 1/8, 1/16; N = 512: 75.5, 84.9, 89.9%; N = 1024: 73.2, 81.3, 86.1%; the loop from the passes of a symbol through the transform and report of the symbol four ahead back to the next symbol's passes is 2,076 (slowest 2,115), 3,741 and 7,069 clocks at N = 256, 512 and 1024 against periods of 2,176, 4,352 and 8,704 (summed from its measured parts), and the budget runs check that every data job is accepted within a bound of its due clock, on 6c7e45f | no overrun | `make test ONLY=top.budget_` |
+| back-to-back frames of 255 symbols, guard 1/16, three iterations, with and without the absorbed stall across a frame boundary and with 50% random output ready | every carrier delivered and nothing cut at N = 256, 512 and 1024; worst symbol 89.8% and 86.1% of its period at N = 512 and 1024; at N = 256 the warm-up frame's last data symbol takes 118.3% (`top.b2b_max_256`, known issues), on 6c7e45f | nothing cut | `make test ONLY=top.b2b_max` |
+| four passes of one symbol with nothing stalled | 943 clocks at N = 256, 3,247 at N = 1024 | within the symbol period | `make test ONLY=unit.pass_pipeline` |
 | header decoder: 0 to 8 bit errors corrected, 9 or more flagged, miscorrections passing the CRC | all corrected, all flagged, 0 miscorrections in 918 words | | `make test ONLY=unit.header_decoder` |
 | FFT SQNR against a double-precision FFT, default build | 63.2 dB (N = 256), 58.4 dB (512), 59.7 dB (1024) | | `make test ONLY=unit.fft` |
-| synthesis, default build, slow corner, 80 MHz, merged design (6175576) | 560,931 cells (70,089 registers), slack +0.53 ns by the layout estimate, -3.61 ns on the netlist before buffering with 2,211 failing endpoints, 1,178 of them in the re-estimator's soft update; the run was stopped during its report of failing path groups, after the cell count, the estimate and the slack of every unit were written (on 0a183df, before this work: 472,577 cells, +0.53 ns and -2.89 ns) | 80 MHz | `make synth` |
-| synthesis, one antenna, N_MAX 256, final design | 373,687 cells, 6.37 mm2, slack +0.07 ns by the estimate, -3.94 ns on the netlist before buffering | 80 MHz | `make synth-small` |
+| synthesis, default build, slow corner, 80 MHz | on the pass pipeline's branch after its pipelining (b493eb7): 564,730 cells (71,475 registers), slack +0.58 ns by the layout estimate, -2.86 ns on the netlist before buffering with 1,404 failing endpoints, the re-estimator at -2.62 ns (before this work, 0a2786c: -3.61 ns, 2,211 endpoints); on the pilot estimator's branch (e8c88b0) the pilot estimator at -1.12 ns; the merged final design was not synthesized | 80 MHz | `make synth` |
+| synthesis, one antenna, N_MAX 256 | 373,687 cells, 6.37 mm2, slack +0.07 ns by the estimate, -3.94 ns on the netlist before buffering, on an earlier design, not run again | 80 MHz | `make synth-small` |
 | layout of the reduced build (one antenna, N_MAX 256, 377,401 cells) unit by unit, slow and fast corners, 80 MHz (on db0d714) | 16 units laid out one at a time, every net routed, no router violation, no negative setup or hold slack (worst setup +0.32 ns in the sequencer at the slow corner, worst hold +0.16 ns in the pilot estimator at the fast corner), every routed netlist proved equal to its synthesized module and the synthesized build to its RTL; the synthesized 1_256_10 netlist replays `builds_1_256_10` from unknown values with 83,320 clocks compared and none differing, every control output known from the release of reset | no negative slack at either corner | `make pnr` |
-| formal proofs at N = 32 and 64 | AGC frozen window, output beat order and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512), against a first result at clock 61 and 79 | ; the output order at the pass scheduler with the output unit, the pass pipeline replaced by a pipe of free latency, checked to 26 clocks at N = 32 (one frame, no induction), and a steered run of 40 clocks that found a lost closing beat, fixed and kept as a check | | `make formal`, `make formal-first` |
-| mutants | 31 rows (rows 31, 36 and 37 left the table with their lines): 24 killed, 4 proved equivalent, 2 waived, 1 open (row 35, whose equivalence proof passed before the soft symbols and did not finish within 2,400 s on the larger re-estimation unit) | | `make mutants-ci` |
+| formal proofs at N = 32 and 64 | on 6c7e45f: AGC frozen window, output beat order (output FIFO at 12 beats in the proof) and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512); the output order at the pass scheduler with the output unit checked to 26 clocks at N = 32 (one frame, no induction, no early data job in its environment), and a steered run of 40 clocks for the lost closing beat | | `make formal` |
+| mutants | 41 rows (rows 31, 36 and 37 left the table with their lines): 29 killed, 5 proved equivalent, 2 waived, 5 open (35, 42, 43, 44, 51), on the release branch of this work; `make mutants-ci` on 6c7e45f runs the 36 rows that are not open | | `make mutants-ci` |
 | line and branch coverage of `rtl/` | 95.5% of lines (7,201 of 7,541), 97.0% of branches (1,629 of 1,679), over the unit testbenches and the top-level tests of the coverage list, on a clean clone of 1ca81ab (12.4 minutes alone) | 90% | `make coverage` |
 
 ## Known issues
 
 Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by a test, a probe or a review, with its reason. The failing
-tests are listed with their reasons in `dv/known_failures.txt`.
+tests are listed with their reasons in `dv/known_failures.txt`. A release
+needs every feature and no known data corruption or hang, so this design is
+not a release: the level-step runs below deliver bit errors under good marks.
 
 - Preamble detection meets the 99% target with two antennas at every N
-  (`make detect`), but not in the corners that the target does not name: the
-  one-antenna build detects 364 of 500 frames (72.8%) at N = 256 and 491 of
-  500 (98.2%) at N = 1024, and with antenna 1 in a 30 dB null 178 of 500
-  (35.6%) at N = 1024 (`detect.*` and `top.acq_detect_one_ant_256`,
-  `top.acq_detect_null_256` in the known failures). Each antenna's AGC
-  raises a null antenna's noise to its target, so the plateau of the
-  combined metric falls from about 0.5 to 0.25 against the two-antenna
-  threshold of 0.2. The one-antenna misses at N = 256 lie mostly in the
-  detector and were not traced. The noise runs were made at one noise level
-  only, while the review of the level table asked for several across its
-  shift band.
-- The iteration gain target is missed: with soft symbols the short runs
-  of `make mer-ci` gain +1.44, +1.45 and +0.92 dB at N = 256, 512 and 1024
-  over the better pilot-only setting (floating point +1.39, +1.48 and
-  +1.87 dB), against 1.5 dB. This was the first design with soft symbols
-  and its first attempt, after two attempts with sign decisions. Ideal
-  channel knowledge, the radio's true channel averaged over each FFT window,
-  gains only +1.41, +1.22 and +1.40 dB over the better pilot-only estimate
-  on the 22-frame gain runs (`make reest-study`, floating point, on samples
-  of the design before this change) and +1.42, +1.55 and +1.33 dB on the
-  six frames of the short runs, so at every N the target lies above what a
-  one-tap equalizer gains even with a perfect estimate on the long runs. MER
-  is not strictly bounded by that figure: an estimate that leans towards
-  its own decisions can pass it (floating point at N = 1024, 11.33 against
-  10.79 dB). `make mer` was not run on the merged design. At N = 1024 the
-  design's three passes recover less than the floating-point receiver
-  (10.42 against 11.33 dB) while every bit-exact comparison with the model
-  is equal, for a cause not traced.
-- Under 1.6 kHz fading single frames are up to 2.44 dB below the
-  floating-point receiver (`mer.mer_gain_ci_*` lines: frame 5 of the N = 512
-  run with three iterations and linear time interpolation forced, which
-  starts from a pilot-only estimate already 6 dB below; 1.0 to 1.6 dB in four
-  more runs), against 1.0 dB. The automatic choice of time interpolation,
-  the default, avoids the forced linear setting, but the gain runs force
-  each setting. The tracking loop still follows part of the fading's common
-  phase. No test has a carrier offset that drifts, so the tracking loop's
-  reset gain of 80 is not tested against drift.
+  (`make detect`, on a design before the halves check, which was not run
+  through `make detect` again), but not in the corners that the target does
+  not name: the one-antenna build detects 364 of 500 frames (72.8%) at
+  N = 256 and 491 of 500 (98.2%) at N = 1024, and with antenna 1 in a 30 dB
+  null 178 of 500 (35.6%) at N = 1024 (`detect.*` and
+  `top.acq_detect_one_ant_256`, `top.acq_detect_null_256` in the known
+  failures). Each antenna's AGC raises a null antenna's noise to its target,
+  so the plateau of the combined metric falls from about 0.5 to 0.25 against
+  the two-antenna threshold of 0.2. The one-antenna misses at N = 256 lie
+  mostly in the detector and were not traced. The noise runs were made at one
+  noise level only, while the review of the level table asked for several
+  across its shift band.
+- The iteration gain target is missed: the short runs of `make mer-ci` gain
+  +1.44, +1.46 and +0.85 dB at N = 256, 512 and 1024 (floating point
+  +1.39, +1.48 and +1.87 dB) over the better pilot-only setting, against 1.5 dB. This was
+  the second attempt of the soft-symbol design, after two with sign
+  decisions. Ideal channel knowledge, the radio's true channel averaged over
+  each FFT window, gains only +1.41, +1.22 and +1.40 dB over the better
+  pilot-only estimate on the 22-frame gain runs (`make reest-study`, floating
+  point, on samples of an earlier design) and +1.42, +1.55 and +1.33 dB on
+  the six frames of the short runs, so at every N the target lies above what
+  a one-tap equalizer gains even with a perfect estimate on the long runs.
+  At N = 1024 the gain fell when the tracking loop's gain was lowered,
+  because the pilot-only MER rose more than the iterated one. `make mer`,
+  `make reest-study` and `make lock-mer` were not run on the final design.
+- Under 1.6 kHz fading single frames stay below the floating-point receiver
+  by more than 1.0 dB in frame 5 of `mer.mer_gain_ci_512_it3_ti1` (1.86 dB,
+  linear time interpolation forced) and one frame of
+  `mer.mer_ti_ci_512_500hz_ti1` (1.11 dB, forced linear at 500 Hz); every
+  N = 1024 gain run is within 0.71 dB since the tracking loop's reset gain
+  was lowered. The floating-point receiver now holds
+  the first pilot of a column backward as the design does (it extrapolated
+  from pilots up to six symbols ahead before), which moved its figures by up
+  to 0.47 dB. In the N = 512 frame the loss lies in the pilot-only estimates
+  of the frame's first two symbols, whose backward holds are turned by the
+  common phase of the advances, 2 to 3 dB worse than the floating-point
+  receiver's phase from a symbol's own pilots (`make pass-replay`).
+- With TRACK.GAIN at its reset of 20 the N = 1024 fading runs mark one more
+  symbol bad and lose the lock once (relocked, no frame lost), as at gains 0
+  and 10 and not at 40 or 80. The carrier drift runs (1.6 and 20 kHz per
+  second) cannot tell gains 20 and 80 apart.
 - A slip that hides the next preamble is flagged by the missed-frame count
   of 2.5 periods only after an input stop of 512 clocks or more; a source
   that stops that long without losing samples is taken as slipped, and a
   slip that leaves no gap in the stream is declared only by the 3.5-period
-  count (4.46 periods in the N = 256 case of `top.dropout_256_slip_hidden`,
-  which is flagged at 3.28 periods through its stop). A signal dropout from
-  the start of the next guard can leave a candidate on what remains of the
-  preamble, and loss of lock then comes with its failed header about four
-  periods after the dropout (4.05 periods on one channel draw of
-  `top.dropout_256_zeros_next_preamble`, 3.57 on the draw it runs today).
-- Frame ends and dropouts over the next preamble. A frame taken from a
-  preamble that a signal dropout spoilt can be delivered with bit errors
-  under good marks (9 and 21 bit errors in two `make dropout` runs). An early
-  next frame whose preamble arrived whole is still rejected, because the
-  check of the preamble's two halves was not built, so a slip can cost the
-  frame after the one it hits (the next good header still comes within two
-  frames). A first-path change of more than 16 + G/8 samples between frames,
-  a slip inside a guard and an end of transmission whose pause the input
+  count. A signal dropout from the start of the next guard can leave a
+  candidate on what remains of the preamble, and loss of lock then comes
+  with its failed header about four periods after the dropout (4.05 periods
+  on one channel draw of `top.dropout_256_zeros_next_preamble`, 3.57 on the
+  three draws it runs today).
+- A level step of 20 to 30 dB inside the next frame's preamble leaves that
+  frame with bit errors under good marks (535 and 421 in
+  `top.dropout_256_step_next_end` and `top.dropout_1024_g4_step_next_half`,
+  the same on the design before the halves check): the halves take the
+  preamble as whole and the preamble estimate across the step is wrong. This
+  is known data corruption.
+- The halves check and the refusal of spoilt acquisitions have stated
+  limits (interface document, Loss of lock and holdover): a cut of the last
+  eighth of the useful part or of its last G/2 samples is not seen; a level
+  step down and back up by 10 dB or more inside the acquisition span is
+  taken as a dropout and the frame's good header is refused; a dropout is not
+  refused when the signal before it was under about 14 dB SNR or some
+  antenna's level comes back by less than 10 dB; a check answered more than
+  about 3.9N samples after its window cannot be judged, and the candidate is
+  then handled as before the check. A slip that puts the next preamble more
+  than N/8 before the end while the last mark is good still drops it as
+  stale. A first-path change of more than 16 + G/8 samples between frames, a
+  slip inside a guard and an end of transmission whose pause the input
   level does not show each erase one good symbol. The last symbol of a
-  locked frame leaves about two symbol periods after its window (2,612 clocks
-  after an input stop at N = 256, against a period of 2,176), and every data
-  symbol waits for the next symbol's report. The review's findings and their
-  state are in `doc/design_review.rst`, Tail check and end record, and
-  Missed frames after a slip and the dip.
-- With a sampling-clock offset of 50 ppm at N = 1024 the MER of a
-  255-symbol frame is 1.60 and 1.56 dB below the run without the offset,
-  against 1.0 dB (`make lock-mer`, and `lockmer.sco_1024_*` in
-  `make lock-mer-ci`). About 0.8 dB is the offset's own intercarrier
-  interference; the rest sits in the first two symbols and the last quarter,
-  where held pilots are turned for the common phase and not for the delay
-  drift. Turning them for the drift too was not built.
+  locked frame leaves about two symbol periods after its window, and every
+  data symbol waits for the next symbol's report.
+- `top.acq_step_window_512_1ant` fails the acquisition runs' header check:
+  with one antenna at 10 dB channel noise flips a header bit that the BCH
+  code corrects, and these runs allow no corrected bit.
+- The tail check's zero flag can erase a good last data symbol when a
+  transmission ends into noise: the 16-sample level window that straddles
+  the frame's end can read below LOCK_POWER.FLOOR while it still holds a few
+  weak signal samples (`dropout.256_signal_end_1ant_stall.7702`, one antenna,
+  25 dB). Whether it happens depends on the AGC window grid, which the
+  48-beat output FIFO moved. The proposed fix (the window's peak power) is in
+  `doc/design_review.rst` and is not built.
+- The missed-frame rule sees a pause between frames only on an antenna
+  whose SNR is above about 10 dB and only when every antenna's level falls;
+  otherwise a gap between frames or the end of a transmission costs one loss
+  of lock. With one antenna 30 dB down or off, a 500-sample gap between
+  frames now costs one loss of lock (`top.deep_null_atten`,
+  `top.deep_null_off`): the missed-frame count starts at the acceptance of
+  the last data job, which early data jobs no longer delay behind the
+  passes, and the next candidate passes 4.2 periods later against 3.5. The
+  earlier passes of these runs rested on that delay. Clipping while the AGC
+  settles after silence can set bad marks and a loss of lock on a clean
+  one-antenna frame.
+- With a sampling-clock offset of 50 ppm at N = 1024 the MER of the long
+  frame is 1.21 and 1.14 dB below the run without the offset in
+  `make lock-mer-ci` (96 symbols), and 1.13 dB over 255 symbols at +50 ppm
+  (measured on the pilot estimator's branch before the merge), against
+  1.0 dB. Held pilots are turned for the delay drift from the rate of span 8,
+  so the signaling symbol, data symbols 1 to 4 and frames under 8 data
+  symbols are never turned; most of the rest is the offset's own
+  intercarrier interference, which grows towards the band edges. The drift
+  rate follows any steady change of the channel's mean delay; on fading
+  channels three agreeing spans and the 7 to 70 ppm window hold it off, but
+  a wander that looks linear over spans 2, 4 and 8 is still taken.
 - The transaction model takes from the design the clocks of decisions that
   depend on stalls or on the order of internal requests: when a detection
   is taken, a job accepted, a pass or estimate request accepted, a pass
@@ -260,13 +318,16 @@ tests are listed with their reasons in `dv/known_failures.txt`.
   overrun report, a close request and the flush's open flag, a datapath
   clear, the FFT output beats and the output-FIFO entry, and the carrier at
   which a flush cuts a frame. These come from the stage probes, not from the
-  ports. The values themselves (detections, integer CFO and
-  cross-correlation outcomes, pilot reports, the saturation of each beat)
-  are the model's own. ITERATIONS is checked only against the earliest clock
-  at which it may be read, and the successor check reads LOCK_LEVEL at the
-  pass where the design reads it two clocks after the next report, which no
-  test exercises because none writes LOCK_LEVEL (`doc/verification.rst`,
-  Values taken from the ports and Known issues of the model).
+  ports. The values themselves are the model's own. ITERATIONS is checked
+  only against the earliest clock at which it may be read, and the successor
+  check reads LOCK_LEVEL at the pass where the design reads it two clocks
+  after the next report, which no test exercises (`doc/verification.rst`).
+  The model sees a pass only when the pipeline accepts it, so a head whose
+  first pass is decided but not yet accepted is not counted as decided; no
+  run has shown the difference. After an overrun cut the model's FFT-input,
+  FFT-completion and pilot-report comparisons of the held early job's
+  overwritten window differ (`top.output_overrun`), because the values read
+  from an overwritten window are not specified.
 - The quality mark's SNR drop of 15 dB, its cap at SNR_LOW + 12 dB and the
   factor of 8 on the mean phase step are constants, not registers. Under
   fast fading at N = 1024 (median step 41 degrees a symbol) a 90 degree jump
@@ -276,11 +337,6 @@ tests are listed with their reasons in `dv/known_failures.txt`.
   holding the pilots of b-4 over five to seven symbols with a common-phase
   correction only, and they carry a few bit errors. At N = 1024 a fast fade
   and a phase jump cannot be told apart within one symbol.
-- The missed-frame rule sees a pause between frames only on an antenna
-  whose SNR is above about 10 dB; below that, a gap between frames or the end
-  of a transmission costs one loss of lock. Clipping while the AGC settles
-  after silence can set bad marks and a loss of lock on a clean one-antenna
-  frame.
 - Detections inside a failed frame can fail further headers, and in holdover
   a detection on a data symbol ends the frame early, as the specification
   allows.
@@ -291,93 +347,95 @@ tests are listed with their reasons in `dv/known_failures.txt`.
   passes (`unit.pass_held`, known failure). The first pass sees only the
   pilot report's noise. The noise variances themselves are not
   re-estimated.
-- The netlist of the full-size build as written misses 80 MHz by up to
-  3.61 ns before buffering (2,211 endpoints, worst in the re-estimator's
-  soft update, which this work added), although the layout estimate meets
-  it with 0.53 ns (`make synth` on the merged design). This was the second attempt at the
-  clock; the units still failing are listed in `syn/README.rst`. The
-  reduced build was laid out unit by unit (`make pnr`): every unit meets
-  80 MHz at both corners with no negative setup or hold slack, every net
-  routed and no router violation, on db0d714. The full-size build was not
-  laid out, the units were never joined into one layout, paths between units
-  are timed only against the constraints' port budgets, KLayout's DRC and LVS
-  were not run, and the RTL changed after db0d714 (the tail check, the
-  shared index-order function) was not laid out again. Hold repair adds
-  11,640 delay cells to the pilot estimator (about 15% of its cells),
-  because the clock uncertainty and the minimum port delays of 0 ns also
-  apply to hold. Gate-level simulation replays one top-level test on the
-  synthesized netlist of the 1_256_10 build from unknown values against the
-  RTL's port trace; routed netlists and delays from layout were not
-  simulated.
-- The pilot estimator had about 14,400 registers before the automatic
-  choice of time interpolation, which adds about 900 more (estimated from
-  the RTL, not synthesized), and no array of it fits a macro. The top level keeps 717 lines of logic and
-  `lgn_reest_update.sv` about 640 lines with its declarations, past the
-  600-line guideline. The register block types the register addresses and
-  reset values again instead of taking them from the generated register
-  package.
+- Timing: the full-size netlist before buffering misses 80 MHz by up to
+  2.86 ns at 1,404 endpoints on the pass pipeline's branch after its
+  pipelining (b493eb7, `make synth`), with the re-estimator at -2.62 ns
+  (its reciprocal, the error path's products and sums, and the combiner's
+  sums of byte products), although the layout estimate meets the clock with
+  0.58 ns. The pilot estimator reached -1.12 ns on its own branch (e8c88b0).
+  The merged final design was not synthesized. This was the third attempt
+  at the clock. The split of `lgn_reest_update.sv` into it and
+  `lgn_reest_solve.sv` was not proved equal (`make equiv-refactor`, undecided
+  after 900 s); the simulation against the model is equal. The reduced build
+  was laid out unit by unit on db0d714 only (`make pnr`): every unit met
+  80 MHz at both corners with every net routed and no router violation, but
+  the full-size build was not laid out, the units were never joined, paths
+  between units are timed only against the constraints' port budgets,
+  KLayout's DRC and LVS were not run, and none of the RTL changed since
+  db0d714 was laid out again. Gate-level simulation replays one top-level
+  test on the synthesized netlist of the 1_256_10 build from unknown values;
+  routed netlists were not simulated.
+- The pilot estimator synthesizes to about 20,300 registers with the drift
+  turn (its unit alone), and no array of it fits a macro. The top level
+  keeps about 720 lines of logic and `lgn_combiner.sv` 680 lines with its
+  128-entry table, past the 600-line guideline. The register block types the
+  register addresses and reset values again instead of taking them from the
+  generated register package.
 - Slots are taken in turn, so after a candidate's preamble slot is freed
   early a job can wait for a busy slot while another is free. No run showed
-  it, and the budget and back-to-back runs pass.
+  it.
 - Formal proofs are partial: the output order is proved in full on the
-  output unit with an abstract source; at the pass scheduler together with
-  the output unit it is checked only to 26 clocks at N = 32 (`make formal`,
-  `sched_order.sby`), which reaches one frame's first symbols and closes but
-  no second frame, with the pass pipeline replaced by a pipe that finishes a
-  pass only after every earlier symbol has left it, frames of at most three
-  symbols and one FFT size; no induction was closed. A steered run of 40
-  clocks found a lost closing beat in the scheduler, now fixed and kept in
-  `make formal`. The good-header check is bounded (90 clocks on the short
-  code, 110 on the long code), and that a good result is reachable within
-  the bound is not shown formally (`doc/formal.rst`). The frame order rule
-  with erasures, holdover and resets runs as a concurrent check in every
-  top-level simulation. For the pilot report, the pilot interpolation and the
-  cross-correlation splits the equivalence check ran out of time and is
-  undecided (`make equiv-refactor`). Mutant row 35 is open: its equivalence
-  proof passed before the soft symbols and did not finish within 2,400 s on
-  the larger re-estimation unit.
+  output unit with an abstract source, its FIFO at 12 beats (at 48 the proof
+  did not finish in 600 s); at the pass scheduler together with the output
+  unit it is checked only to 26 clocks at N = 32 (`sched_order.sby`), one
+  frame with no induction, with the pass pipeline replaced by a pipe of free
+  latency, and its environment issues no early data job. A steered run of 40
+  clocks checks the lost closing beat fixed earlier. The good-header check is
+  bounded (90 clocks on the short code, 110 on the long code). The frame
+  order rule with erasures, holdover and resets runs as a concurrent check in
+  every top-level simulation. For the pilot report, the pilot interpolation
+  and the cross-correlation splits the equivalence check ran out of time and
+  is undecided (`make equiv-refactor`).
+- Mutants: rows 35, 42, 43, 44 and 51 are open, so `make mutants` fails and
+  `make mutants-ci` names and skips them. Row 35's proof did not finish on
+  the larger re-estimation unit; rows 42, 43 and 44 change reset values of
+  the lock supervisor and the sequencer boundary and survive every slip test
+  including slips in the first frame after a hardware reset, and row 51
+  changes the flatness level after a clear; each is argued as likely
+  equivalent in `dv/mutants/open.txt` but not proved. Between cce7375 and
+  this release the top-level mutant copies lacked the frame-order check's
+  source and failed to build, which the runner counted as kills; the copies
+  now hold it, a build failure is no kill, and the eight top-level rows were
+  run again and killed by real failures.
 - The automatic choice of time interpolation is within 0.3 dB of the better
   forced setting in 8 of 9 cases but 0.41 dB below forced linear
-  interpolation at N = 256 and 500 Hz (18.83 against 19.24 dB,
-  `mer.mer_ti_ci_256_500hz`). Its frequency level still lets through some
-  echoes whose frequency-only error is 2 to 5 dB above linear's, misses
-  echoes near N/6 and N/3 samples (possible only with the 1/4 guard), and its
-  constants were set on one seed per case.
+  interpolation at N = 256 and 500 Hz (18.81 against 19.22 dB,
+  `mer.mer_ti_ci_256_500hz`). Its frequency level still
+  lets through some echoes whose frequency-only error is 2 to 5 dB above
+  linear's, misses echoes near N/6 and N/3 samples (possible only with the
+  1/4 guard), and its constants were set on one seed per case.
 - Under 1.6 kHz fading with a long echo the quality marks collapse: on a
   20 dB channel at N = 256 with an 8-sample echo at -8 dB the pilot reports
-  mark 69 symbols bad and 14 as phase jumps and the lock is lost 8 times
-  (`mer.mer_gain_diag_256_it0_ti0_echo8`, which collapses the design before
-  this work's changes too), and the automatic-interpolation runs at N = 256
-  and 512 under 1.6 kHz and the two equal paths 50 samples apart at N = 512
-  lose frames after losses of lock (`mer.mer_ti_ci_*_1600hz_*`,
-  `mer.mer_dr17_512_*`). Design and model agree in every one of them.
-- The seed job (the second preamble transform at the refined position) was
-  written and built before a fresh review of it; its review was made after
-  the RTL, and its findings are in `doc/design_review.rst`.
-- Long frames at N = 256 and guard 1/16 with three iterations do not fit
-  the symbol period at the top rate: two back-to-back frames of 255 data
-  symbols are both cut by overrun (`top.b2b_max_256`, known failure, also
-  on the design before this work). Symbol s+1's passes wait for the report
-  of s+4, whose transform waits for the slot that s frees after its final
-  pass, and that loop is longer than the 2,176-clock period, so the jobs fall
-  behind until a window is overwritten. The budget runs measure only a
-  symbol's own transform and passes and do not see it. After the first cut
-  the run also differs from the receiver model, which was not traced.
-- The seed job was reviewed after it was built, and the review's findings
-  are not fixed (`doc/design_review.rst`, Seed job): at a frame boundary the
-  seed job waits for the slot of symbol L-2 of the frame before and reads a
-  window N + G samples older than the signaling window, so an output stall
-  there can drop a candidate that would decode without the seed job, with no
-  event or counter; the first transform is still used for offsets of 0 to G,
-  where an echo longer than G minus the offset reaches the seed; and a seed
-  job issued close to the overwrite margin can lose the first samples of
-  antenna 1 at N = 1024.
+  mark many symbols bad and as phase jumps and the lock is lost several
+  times (`mer.mer_gain_diag_256_it0_ti0_echo8`), and the automatic
+  interpolation runs at N = 256 and 512 under 1.6 kHz and the two equal
+  paths 50 samples apart at N = 512 lose frames after losses of lock
+  (`mer.mer_ti_ci_*_1600hz_*`, `mer.mer_dr17_512_*`). Design and model agree
+  in every one of them.
+- The seed job was reviewed after it was built, and three findings are not
+  fixed (`doc/design_review.rst`, Seed job, and Early data jobs): at a frame
+  boundary the seed job waits for the slot of symbol L-2 of the frame before
+  and reads a window N + G samples older than the signaling window, so an
+  output stall there can drop a candidate with no event or counter; the
+  first transform is still used for offsets of 0 to G, where an echo longer
+  than G minus the offset reaches the seed; a seed job issued close to the
+  overwrite margin can lose the first samples of antenna 1 at N = 1024, and
+  the preamble margin does not cover the cross-correlation's later reads, so
+  such a loss counts as a false alarm.
+- Back-to-back frames of 255 symbols are no longer cut at any N
+  (`top.b2b_max_*`), but `top.b2b_max_256` fails the occupancy limit on the
+  warm-up frame's last data symbol (118.3% of 2,176 clocks), whose passes
+  share the symbol buffer's port with the next frame's seed and signaling
+  transforms. At N = 256, guard 1/16 and 50% random output ready the slot
+  loop keeps about 37 clocks a symbol with the 48-beat output FIFO, and the
+  slowest pass sets break even; a 128-beat FIFO on SRAM macros, which would
+  restore about 100, was not built.
 - The model's own self-test of the pilot estimator, run at the start of
   every top-level test, fails on the one-antenna 512-point build's noise
   draw (`top.build_traffic_1_512_12`): the signaling symbol's common phase
-  is 197 against 209 within 8, while every later symbol stays within 3. The
-  design takes no part in it and every model comparison of that run is
-  equal; the cause in the model was not traced.
+  is 197 against 209 within 8. The design takes no part in it and every
+  model comparison of that run is equal; the cause in the model was not
+  traced.
 - The specification gives the CFO range and the delay spread that the
   receiver must take only through its waveform parameters; the tests use
   +-15.75 carrier spacings and echoes up to N/32 in the random acquisition
