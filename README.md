@@ -196,7 +196,7 @@ design's figures were taken on 6c7e45f; the commits after it change no RTL
 | synthesis, one antenna, N_MAX 256 | 373,687 cells, 6.37 mm2, slack +0.07 ns by the estimate, -3.94 ns on the netlist before buffering, on an earlier design, not run again | 80 MHz | `make synth-small` |
 | layout of the reduced build (one antenna, N_MAX 256, 377,401 cells) unit by unit, slow and fast corners, 80 MHz (on db0d714) | 16 units laid out one at a time, every net routed, no router violation, no negative setup or hold slack (worst setup +0.32 ns in the sequencer at the slow corner, worst hold +0.16 ns in the pilot estimator at the fast corner), every routed netlist proved equal to its synthesized module and the synthesized build to its RTL; the synthesized 1_256_10 netlist replays `builds_1_256_10` from unknown values with 83,320 clocks compared and none differing, every control output known from the release of reset | no negative slack at either corner | `make pnr` |
 | formal proofs at N = 32 and 64 | on 6c7e45f: AGC frozen window, output beat order (output FIFO at 12 beats in the proof) and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512); the output order at the pass scheduler with the output unit checked to 26 clocks at N = 32 (one frame, no induction, no early data job in its environment), and a steered run of 40 clocks for the lost closing beat | | `make formal` |
-| mutants | 41 rows (rows 31, 36 and 37 left the table with their lines): 29 killed, 5 proved equivalent, 2 waived, 5 open (35, 42, 43, 44, 51), on the release branch of this work; `make mutants-ci` on 6c7e45f runs the 36 rows that are not open | | `make mutants-ci` |
+| mutants | 40 rows (rows 31, 36, 37 and 49 left the table with their lines): 28 killed, 5 proved equivalent, 2 waived, 5 open (35, 42, 43, 44, 51); the rows of the new draw and rows 15, 18 and 45 after the merge were run on their own, and `make mutants-ci` takes the 35 rows that are not open (the two waived rows are reported, not run) | | `make mutants-ci` |
 | line and branch coverage of `rtl/` | 95.5% of lines (7,201 of 7,541), 97.0% of branches (1,629 of 1,679), over the unit testbenches and the top-level tests of the coverage list, on a clean clone of 1ca81ab (12.4 minutes alone) | 90% | `make coverage` |
 
 ## Known issues
