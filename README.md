@@ -163,8 +163,10 @@ call. On the final design the second make call of the test command took
 26.7 minutes on 8 cores in a working tree, with `make dropout` running beside
 it for 12 of those minutes; its coverage step failed on a display format in a
 new test that the coverage compiler refuses, which was fixed and run again
-alone (11.6 minutes), with one cover point more listed. The command through `.ci/run` on a clean clone is
-the landing's own check.
+alone (11.6 minutes), with one cover point more listed. The whole command
+then passed through `.ci/run` on a clean clone of 9b8a79f with an empty home
+folder in 35.7 minutes on 8 cores, over the half hour that the requirements
+aim at; only this paragraph changed after that run.
 
 ## Measured results
 
