@@ -78,9 +78,9 @@ def main():
     rows, notes = [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         wanted = [w for w in args.only.split(",") if w]
+        runs = run_tests.select(RUNS, wanted, lambda r: r[0]) if wanted else RUNS
         jobs = [pool.submit(run, name, seed, extra, args.sim, build, args.frames)
-                for name, seed, extra in RUNS
-                if not wanted or any(name.startswith(w) for w in wanted)]
+                for name, seed, extra in runs]
         for job in concurrent.futures.as_completed(jobs):
             name, code, text = job.result()
             verdicts = re.findall(rf"^(PASS|FAIL) acq_{name}\b", text, re.M)

@@ -131,10 +131,7 @@ def main():
     args = parser.parse_args()
 
     wanted = args.only.split(",")
-    tests = [t for t in run_tests.top_tests() if t["pass_name"] in wanted]
-    unmatched = set(wanted) - {t["pass_name"] for t in tests}
-    if unmatched:
-        sys.exit(f"no run matches {', '.join(sorted(unmatched))}")
+    tests = run_tests.select(run_tests.top_tests(), wanted, lambda t: t["pass_name"], prefix=False)
     runs = []
     for test in tests:
         runs.append(test)

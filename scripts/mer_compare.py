@@ -233,11 +233,7 @@ def main():
     args = parser.parse_args()
 
     if args.only:
-        prefixes = args.only.split(",")
-        unmatched = [p for p in prefixes if not any(r["name"].startswith(p) for r in mer_runs())]
-        if unmatched:
-            sys.exit(f"no run matches {', '.join(unmatched)}")
-        runs = [r for r in mer_runs() if any(r["name"].startswith(p) for p in prefixes)]
+        runs = run_tests.select(mer_runs(), args.only.split(","), lambda r: r["name"])
     else:
         runs = [r for r in mer_runs() if "_ci_" not in r["name"] and "_diag_" not in r["name"]]
     build = pathlib.Path(args.build).resolve()

@@ -132,6 +132,20 @@ def top_tests():
     return tests
 
 
+def select(items, wanted, name, prefix=True):
+    """The items whose name matches one of the wanted names, or starts with one.
+
+    A wanted name that matches nothing ends the run, so a mistyped name is
+    never taken for a selection that passed.
+    """
+    def hit(item, want):
+        return name(item).startswith(want) if prefix else name(item) == want
+    unmatched = [w for w in wanted if not any(hit(item, w) for item in items)]
+    if unmatched:
+        sys.exit(f"nothing matches {', '.join(unmatched)}")
+    return [item for item in items if any(hit(item, w) for w in wanted)]
+
+
 def known_failures():
     known = {}
     path = ROOT / "dv" / "known_failures.txt"
@@ -260,11 +274,7 @@ def main():
 
     tests = unit_tests() + top_tests()
     if args.only:
-        wanted = args.only.split(",")
-        unmatched = [w for w in wanted if not any(t["name"].startswith(w) for t in tests)]
-        if unmatched:
-            sys.exit(f"no test matches {', '.join(unmatched)}")
-        tests = [t for t in tests if any(t["name"].startswith(w) for w in wanted)]
+        tests = select(tests, args.only.split(","), lambda t: t["name"])
     known = known_failures()
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
