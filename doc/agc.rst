@@ -238,8 +238,9 @@ Tag and blanking
 
 A sample presented in the clock of an update was taken at the old code. Of
 the samples after the update, the first ``delay`` carry the old code in
-``tag`` and the following ones carry the new code. A new update waits until
-the new code has reached the tag, so at most one change is in flight.
+``tag`` and the following ones carry the new code. ``delay`` is taken in the
+update clock. A new update waits until the new code has reached the tag, so
+at most one change is in flight.
 
 ``blank`` rises in the clock after an update and falls in the clock after the
 (``settle`` + 1)-th sample that follows it. It is not raised when ``settle``

@@ -141,7 +141,10 @@ With two antennas, samples are paired by their count. The n-th sample
 accepted on antenna 0 and the n-th on antenna 1 form sample pair n, which is
 the sample index used throughout the block. Pair indices count from 0 at the
 hardware reset and wrap at 2^32. A skew between the streams of up to 8
-samples is absorbed. When one stream runs 9 or more samples ahead of the
+samples is absorbed. The skew is the difference between the numbers of
+samples accepted on the two streams at any clock, and a source that places
+its samples anywhere in their slots can make it one more than its offset in
+slots. When one stream runs 9 or more samples ahead of the
 pairing, the block reports a skew error (counter SKEW, event SKEW) and
 flushes as for a datapath reset. Pairing then resumes at the count of the
 stream that is ahead, and the samples of the other stream are discarded
@@ -589,6 +592,7 @@ map has 32-bit registers at word addresses.
 * An access to an address that holds no register completes with
   ``pslverr`` high. A read of it returns 0 and a write is ignored.
 * A write to a read-only field is ignored and raises no error.
+* Bits outside the fields read as 0 and ignore writes.
 * RW fields read back what was written. W1C fields are cleared by writing 1
   and keep their value where 0 is written. W1P fields start an action when 1
   is written and read as 0.
@@ -664,7 +668,9 @@ and no detection waiting), so a write while idle applies at once and the
 detector restarts at the new size, while a write during an acquisition or a
 frame applies from the next acquisition. A FRAME value that the build cannot
 run (guard code 3, or log2 N outside 8 to log2 N_MAX) sets STATUS.CFG_ERROR,
-logs a CFG_ERROR event and leaves the last valid size and guard in use.
+logs a CFG_ERROR event and leaves the last valid size and guard in use. The
+detector then stops until a valid value is written, and a frame in flight
+finishes with its own configuration.
 
 Event log and interrupt
 -----------------------
@@ -812,7 +818,9 @@ every buffer while the registers keep running:
 #. No new pass over a symbol is started, the pass in progress finishes and
    its beats enter the output, and the detector stops.
 #. If a frame is open at the output, every beat already in the output FIFO
-   is sent, followed by the closing beat with end status 2.
+   is sent, followed by the closing beat with end status 2. No closing beat
+   follows when the frame's ``m_axis_tlast`` beat is among the beats sent,
+   and FRAME_CUT counts the request all the same.
 #. The block is cleared for two clocks. ``s_axis_tready`` is low in these
    two clocks only, and the input streams are accepted up to that point.
 #. The receiver searches again with the configuration in the registers.

@@ -10,6 +10,7 @@ import yaml
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 SOURCE = "doc/registers.yaml"
 ACCESS_NAMES = {"rw": "RW", "ro": "RO", "w1c": "W1C", "w1p": "W1P"}
+FIELD_KEYS = {"name", "lsb", "width", "access", "reset", "description"}
 
 
 def load(path):
@@ -20,6 +21,10 @@ def load(path):
     for reg in spec["registers"]:
         used = 0
         for field in reg["fields"]:
+            # an unquoted comma in a flow mapping splits the description into keys
+            unknown = set(field) - FIELD_KEYS
+            if unknown:
+                sys.exit(f"{reg['name']}.{field['name']}: unknown keys {sorted(unknown)}")
             if field["access"] not in ACCESS_NAMES:
                 sys.exit(f"{reg['name']}.{field['name']}: unknown access {field['access']}")
             mask = ((1 << field["width"]) - 1) << field["lsb"]

@@ -225,7 +225,7 @@
 #define LGN_COFDM_HDR_FRAME_FRAME_COUNT_SHIFT 0u
 #define LGN_COFDM_HDR_FRAME_FRAME_COUNT_MASK 0x0000FFFFu
 
-/* Information bits of the last header, word i holding info bits 32 i to 32 i + 31. */
+/* Information bits of the last header. Bit j of word i holds header bit 151 - 32 i - j, so header bit 0 is word 4 bit 23, and a short header ends in word 2 bit 8 with the bits below it 0. */
 #define LGN_COFDM_HDR_INFO_BASE 0x088u
 #define LGN_COFDM_HDR_INFO_COUNT 5u
 #define LGN_COFDM_HDR_INFO_OFFSET(i) (LGN_COFDM_HDR_INFO_BASE + 4u * (i))
