@@ -3,9 +3,10 @@ set clock_period 12.5
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 0.25 [get_clocks clk]
 
-# port budgets as shares of the period
-set input_delay_max [expr {0.30 * $clock_period}]
-set output_delay_max [expr {0.30 * $clock_period}]
+# a path between two units is split at the port, half of the period on
+# each side, so that the two budgets add up to one period
+set input_delay_max [expr {0.50 * $clock_period}]
+set output_delay_max [expr {0.50 * $clock_period}]
 set input_delay_min 0.0
 set output_delay_min 0.0
 
