@@ -153,11 +153,15 @@ transfer that completes it (one clock in the skew queue and one in the pair
 register), with its index, but never less than eight clocks after the
 previous pair. A source that keeps the rate but places its samples anywhere
 within their eight-clock slots is therefore evened out, and its jitter waits
-in the skew queues. The skew queue of each antenna holds 8
-samples. A skew error is reported in the clock after the sample that finds
-its queue full, and that sample is lost with the queues' contents. Pairing
-restarts at the index after the lost sample. A datapath reset empties both
-queues and restarts pairing at the count of the stream that is ahead.
+in the skew queues. The skew queue of each antenna holds 9
+samples, which leaves room for the sample of a stream 8 samples ahead that
+arrives in the same clock as the partner of its oldest queued sample. A pair
+leaves the queues before the samples transferred in the same clock enter
+them. A skew error is reported in the clock after a sample that finds its
+queue holding 9 samples, and that sample is lost with the queues' contents.
+Pairing restarts at the index after the lost sample. A datapath reset
+empties both queues and restarts pairing at the count of the stream that is
+ahead.
 
 Gain port
 ---------
