@@ -30,7 +30,7 @@ NA is the antenna count of the build (1 or 2).
      - in
      - 1
      - hardware reset, active low, asserted asynchronously and released
-       through a two-flop synchronizer
+       through a three-flop synchronizer
    * - ``s_axis_tvalid``
      - in
      - NA
@@ -803,10 +803,13 @@ after none is.
 Resets
 ------
 
-The hardware reset (``rst_n`` low) acts asynchronously and is released two
-rising edges of ``clk`` after ``rst_n`` rises. In reset ``s_axis_tready``,
-``m_axis_tvalid``, ``gain_update``, ``pready`` and ``irq`` are low and
-``gain_code`` is 0. From the first clock after the reset ends, both input
+The hardware reset (``rst_n`` low) acts asynchronously and is released three
+rising edges of ``clk`` after ``rst_n`` rises. Every flop of the block,
+``s_axis_tready`` included, is released from a synchronized stage, so a rise
+of ``rst_n`` close to a clock edge can delay the release by one clock but
+never lets a port accept a transfer while the logic behind it is in reset. In
+reset ``s_axis_tready``, ``m_axis_tvalid``, ``gain_update``, ``pready`` and
+``irq`` are low and ``gain_code`` is 0. From the first clock after the reset ends, both input
 streams and the APB port accept transfers.
 
 The datapath reset is started by writing 1 to CONTROL.DP_RESET, and the same
