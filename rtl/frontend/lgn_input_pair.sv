@@ -20,9 +20,9 @@ module lgn_input_pair
 
   localparam int unsigned NumAnt = CFG.num_ant;
   localparam int unsigned InW = CFG.in_w;
-  localparam int unsigned Depth = 8;
+  localparam int unsigned Depth = 9;
   localparam int unsigned PtrW = $clog2(Depth);
-  localparam int unsigned CountW = PtrW + 1;
+  localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned PairSpacing = 8;
   localparam int unsigned SpacingW = $clog2(PairSpacing);
 
@@ -31,7 +31,8 @@ module lgn_input_pair
     logic signed [InW-1:0] re;
   } raw_t;
 
-  // per-antenna skew fifo
+  // per-antenna skew fifo, one deeper than the skew limit for the sample that arrives with
+  // the partner of the oldest one
   raw_t [  NumAnt-1:0][ Depth-1:0] fifo;
   logic [  NumAnt-1:0][  PtrW-1:0] wr_ptr;
   logic [  NumAnt-1:0][  PtrW-1:0] rd_ptr;
@@ -72,6 +73,10 @@ module lgn_input_pair
     assign in_raw[a].re = s_axis_tdata[a][InW-1:0];
     assign in_raw[a].im = s_axis_tdata[a][IN_LANE_W+InW-1:IN_LANE_W];
   end
+
+  function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] ptr);
+    return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
 
   // accept, discard and overflow
   always_comb begin
@@ -135,10 +140,10 @@ module lgn_input_pair
     end else begin
       for (int a = 0; a < NumAnt; a++) begin
         if (push[a]) begin
-          wr_ptr[a] <= wr_ptr[a] + 1'b1;
+          wr_ptr[a] <= next_ptr(wr_ptr[a]);
         end
         if (pop) begin
-          rd_ptr[a] <= rd_ptr[a] + 1'b1;
+          rd_ptr[a] <= next_ptr(rd_ptr[a]);
         end
         count[a] <= count[a] + CountW'(push[a]) - CountW'(pop);
       end

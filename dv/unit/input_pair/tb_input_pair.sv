@@ -60,6 +60,7 @@ module tb_input_pair #(
   int credit[NUM_ANT];
   int unsigned sent[NUM_ANT];
   int unsigned offset[NUM_ANT];
+  bit jitter = 1'b1;
   bit armed[NUM_ANT];
   int unsigned slot_clock;
   int pause_total[NUM_ANT];
@@ -107,7 +108,7 @@ module tb_input_pair #(
           pause_done[a] = pause_total[a];
           if (credit[a] > 0 && !armed[a]) begin
             armed[a]  = 1'b1;
-            offset[a] = $urandom_range(0, 3);
+            offset[a] = jitter ? $urandom_range(0, 3) : 0;
             credit[a] = credit[a] - 1;
           end
         end
@@ -290,6 +291,26 @@ module tb_input_pair #(
       $display("only %0d pairs after reset", pairs - pairs_before);
       errors++;
     end
+
+    // Without jitter, a skew of 8 brings each sample of the stream ahead in the clock of the
+    // partner of its oldest queued sample. The skew limit absorbs it, and one more sample is
+    // an error.
+    jitter = 1'b0;
+    run_samples(10);
+    events_before = skew_events;
+    pause(1, 8);
+    run_samples(20);
+    pairs_before = pairs;
+    run_samples(500);
+    expect_skew_events(events_before, 0, "skew 8 without jitter");
+    if (pairs - pairs_before < 495) begin
+      $display("only %0d pairs with skew 8", pairs - pairs_before);
+      errors++;
+    end
+    pause(1, 1);
+    run_samples(100);
+    expect_skew_events(events_before, NUM_ANT > 1, "skew 9 without jitter");
+    jitter = 1'b1;
 
     if (errors != 0) begin
       $display("FAIL input_pair %0d errors", errors);
