@@ -175,6 +175,18 @@ module lgn_input_pair
     end
   end
 
+  // The pointers never pass Depth - 1, and the read is held in range so that no netlist
+  // depends on a value the queue does not have.
+  logic [NumAnt-1:0][PtrW-1:0] head_ptr;
+  raw_t [NumAnt-1:0]           head;
+
+  always_comb begin
+    for (int a = 0; a < NumAnt; a++) begin
+      head_ptr[a] = (rd_ptr[a] < PtrW'(Depth)) ? rd_ptr[a] : '0;
+      head[a] = fifo[a][head_ptr[a]];
+    end
+  end
+
   // pair register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,8 +201,8 @@ module lgn_input_pair
         pair_sidx <= next_sidx;
         pair      <= '0;
         for (int a = 0; a < NumAnt; a++) begin
-          pair.sample[a].re <= DATA_W'(fifo[a][rd_ptr[a]].re);
-          pair.sample[a].im <= DATA_W'(fifo[a][rd_ptr[a]].im);
+          pair.sample[a].re <= DATA_W'(head[a].re);
+          pair.sample[a].im <= DATA_W'(head[a].im);
         end
       end
     end
