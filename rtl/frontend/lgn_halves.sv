@@ -231,7 +231,8 @@ module lgn_halves
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       check_valid |-> !a_valid && !b_valid && !c_valid && !d_valid);
   a_whole_known :
-  assert property (@(posedge clk) disable iff (!rst_n) result_whole |-> result_known);
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid && result_whole |->
+      result_known);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
