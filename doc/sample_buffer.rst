@@ -59,6 +59,10 @@ Ports
      - in
      - 1, ``pair_t``, 32
      - incoming pair with its gain tags and sample index
+   * - ``skew_error``
+     - in
+     - 1
+     - the input pairing's skew error, read by the assertions only
    * - ``log2n``
      - in
      - 4
@@ -89,7 +93,10 @@ Writes
 
 A pair is taken in a clock where ``wr_valid`` is high and ``clear`` is low.
 Pairs must be at least four clocks apart and their indices must be
-consecutive, except across a clear (assertions check both). The pair is
+consecutive, except across a clear and at the first pair after a skew error,
+which may jump ahead (assertions check both). A skew error restarts the
+pairing after the lost sample at once, while its flush can wait for a
+stalled output. The pair is
 registered, and in the next clock an even pair is held in a register while an
 odd pair is written together with the held even pair. When the even pair is
 missing (the first pair after reset or clear is odd), the lower half is
@@ -209,8 +216,9 @@ Assertions
 
    * - name
      - property
-   * - ``a_pair_spacing``, ``a_pair_order``
-     - pairs at least four clocks apart, with consecutive indices
+   * - ``a_pair_spacing``, ``a_pair_order``, ``a_pair_skew_ahead``
+     - pairs at least four clocks apart, with consecutive indices, or an
+       index ahead at the first pair after a skew error
    * - ``a_log2n_range``
      - ``log2n`` from 5 to log2(N_MAX) when a tap is formed
    * - ``a_req_written``, ``a_req_length``, ``a_req_ant``

@@ -14,6 +14,7 @@ module lgn_sample_buffer
     input logic wr_valid,
     input pair_t wr_pair,
     input logic [SIDX_W-1:0] wr_sidx,
+    input logic skew_error,
     input logic [LOG2N_W-1:0] log2n,
     output logic tap_valid,
     output pair_t tap_cur,
@@ -538,10 +539,31 @@ module lgn_sample_buffer
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> last_write_clock >= 3)
   else $error("pairs closer than four clocks");
 
+  // A skew error restarts the pairing after the lost sample without a clear, and its flush
+  // can wait for a stalled output, so the first pair after it may jump ahead.
+  logic skew_jump;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skew_jump <= 1'b0;
+    end else if (clear) begin
+      skew_jump <= 1'b0;
+    end else if (skew_error) begin
+      skew_jump <= 1'b1;
+    end else if (wr_valid) begin
+      skew_jump <= 1'b0;
+    end
+  end
+
   a_pair_order :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      wr_valid && (fill != '0) |-> wr_sidx == head_sidx + 1'b1)
+      wr_valid && (fill != '0) && !skew_jump |-> wr_sidx == head_sidx + 1'b1)
   else $error("pair index not consecutive");
+
+  a_pair_skew_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      wr_valid && (fill != '0) && skew_jump |-> !(wr_sidx - head_sidx - 1'b1 >= 32'h8000_0000))
+  else $error("pair index behind after a skew error");
 
   a_log2n_range :
   assert property (@(posedge clk) disable iff (!rst_n || clear)

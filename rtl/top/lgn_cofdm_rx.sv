@@ -186,6 +186,7 @@ module lgn_cofdm_rx
       .wr_valid       (pair_valid),
       .wr_pair        (pair_tagged),
       .wr_sidx        (pair_sidx),
+      .skew_error     (skew_error),
       .log2n          (search_log2n),
       .tap_valid      (tap_valid),
       .tap_cur        (tap_cur),

@@ -20,6 +20,7 @@ module tb_sample_buffer;
   logic wr_valid = 1'b0;
   pair_t wr_pair = '0;
   logic [SIDX_W-1:0] wr_sidx = '0;
+  logic skew_error = 1'b0;
   logic [LOG2N_W-1:0] log2n = LOG2N_W'(8);
   logic tap_valid;
   pair_t tap_cur;
@@ -62,6 +63,7 @@ module tb_sample_buffer;
       .wr_valid       (wr_valid),
       .wr_pair        (wr_pair),
       .wr_sidx        (wr_sidx),
+      .skew_error     (skew_error),
       .log2n          (log2n),
       .tap_valid      (tap_valid),
       .tap_cur        (tap_cur),
@@ -161,6 +163,7 @@ module tb_sample_buffer;
 
   tap_expect_t tap_queue[$];
   int unsigned taps_checked = 0;
+  bit check_taps = 1'b1;
 
   always @(posedge clk) begin
     if (rst_n && !clear && wr_valid) begin
@@ -181,10 +184,12 @@ module tb_sample_buffer;
         end else begin
           if (tap_sidx != e.sidx) fail($sformatf("tap index %0d, expected %0d", tap_sidx, e.sidx));
           if (tap_cur != e.cur) fail($sformatf("tap_cur of pair %0d", e.sidx));
-          if (tap_half != expected_tap(e.sidx, n / 2, e.written))
-            fail($sformatf("tap_half of pair %0d, N %0d", e.sidx, n));
-          if (tap_full != expected_tap(e.sidx, n, e.written))
-            fail($sformatf("tap_full of pair %0d, N %0d", e.sidx, n));
+          if (check_taps) begin
+            if (tap_half != expected_tap(e.sidx, n / 2, e.written))
+              fail($sformatf("tap_half of pair %0d, N %0d", e.sidx, n));
+            if (tap_full != expected_tap(e.sidx, n, e.written))
+              fail($sformatf("tap_full of pair %0d, N %0d", e.sidx, n));
+          end
           taps_checked++;
         end
       end else if (tap_valid) begin
@@ -528,6 +533,26 @@ module tb_sample_buffer;
       end
       wait_written(Depth / 2 + 64);
     end
+
+    $display("%0t phase: skew errors before their clear", $time);
+    // The pairing restarts after each lost sample while the flush waits, so the next pair
+    // jumps ahead. The taps across the jump are not specified, and the clear drops them.
+    stop_writes();
+    check_taps = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      @(negedge clk);
+      skew_error = 1'b1;
+      @(negedge clk);
+      skew_error = 1'b0;
+      next_sidx += 10;
+      start_writes(FullRateGap, FullRateGap);
+      wait_written(written + 20);
+      stop_writes();
+    end
+    pulse_clear(2);
+    check_taps = 1'b1;
+    start_writes(FullRateGap, FullRateGap);
+    wait_written(Depth / 2 + 64);
 
     $display("%0t phase: reset in mid-traffic", $time);
     // reset in mid-traffic, a pair in the first clock after it
