@@ -64,6 +64,7 @@ module tb_input_pair #(
   int unsigned slot_clock;
   int pause_total[NUM_ANT];
   int pause_done[NUM_ANT];
+  bit jitter = 1'b1;
   int errors = 0;
   int unsigned cycle = 0;
 
@@ -107,7 +108,7 @@ module tb_input_pair #(
           pause_done[a] = pause_total[a];
           if (credit[a] > 0 && !armed[a]) begin
             armed[a]  = 1'b1;
-            offset[a] = $urandom_range(0, 3);
+            offset[a] = jitter ? $urandom_range(0, 3) : 0;
             credit[a] = credit[a] - 1;
           end
         end
@@ -290,6 +291,36 @@ module tb_input_pair #(
       $display("only %0d pairs after reset", pairs - pairs_before);
       errors++;
     end
+
+    // Skew of exactly the queue depth, both antennas sending in the same clock of
+    // their slots, so the later antenna's sample m meets the earlier one's m + 8.
+    jitter = 1'b0;
+    run_samples(20);
+    events_before = skew_events;
+    pairs_before  = pairs;
+    pause(1, FifoDepth);
+    run_samples(200);
+    expect_skew_events(events_before, 0, "antenna 1 eight behind");
+    if (pairs - pairs_before < 190) begin
+      $display("only %0d pairs with antenna 1 eight behind", pairs - pairs_before);
+      errors++;
+    end
+    pairs_before = pairs;
+    pause(0, 2 * FifoDepth);
+    run_samples(200);
+    expect_skew_events(events_before, 0, "antenna 0 eight behind");
+    if (pairs - pairs_before < 180) begin
+      $display("only %0d pairs with antenna 0 eight behind", pairs - pairs_before);
+      errors++;
+    end
+
+    // one more sample of skew is an error
+    pause(1, FifoDepth);
+    run_samples(100);
+    events_before = skew_events;
+    pause(1, FifoDepth + 1);
+    run_samples(200);
+    expect_skew_events(events_before, NUM_ANT > 1, "skew 9");
 
     if (errors != 0) begin
       $display("FAIL input_pair %0d errors", errors);
