@@ -1,0 +1,1 @@
+dv/unit/reset_sync/tb_reset_sync.sv
