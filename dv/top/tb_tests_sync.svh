@@ -424,6 +424,156 @@ task automatic test_skew_flush();
   if (clear_cycle >= 0) check_init_gain(clear_cycle, "skew flush");
 endtask
 
+// A frame is open with its output stalled on a presented beat when antenna 1's
+// source loses 9 samples, so antenna 0's ninth queued sample overflows, and
+// antenna 0's source then loses 9 so that the counts agree again. With
+// +dp_reset, CONTROL.DP_RESET is written first, and the skew error comes while
+// that flush waits for the closing beat. Either way the error is counted and
+// logged once, and one clear follows the closing beat.
+task automatic test_skew_stall();
+  int lost = 9;
+  int frame_a, frame_b, frame_c;
+  int skew_before, cut_before, closing_before, value;
+  int clears = 0;
+  int low_clocks = 0;
+  int first_low = 0;
+  longint clear_clock = -1;
+  longint clear_radio = -1;
+  longint closing_clock = -1;
+  longint first;
+  bit watching = 1;
+  bit watch_done = 0;
+  bit beat_held;
+  bit ok;
+  out_beat_t held;
+  int required[$];
+
+  if (NUM_ANT < 2) fail("the skew test needs two antennas");
+  env.monitor.stall_per_mille = 0;
+  env.board.allow_cut = 1;
+  add_lead_in();
+  frame_a = lgn_model_add_frame(log2n, guard, pick_const(), 8, 0);
+  lgn_model_add_gap(2000);
+  frame_b = lgn_model_add_frame(log2n, guard, pick_const(), 3, 0);
+  lgn_model_add_gap(500);
+  frame_c = lgn_model_add_frame(log2n, guard, pick_const(), 2, 0);
+  fork
+    poll_lock_events();
+  join_none
+
+  while (!(env.board.current == frame_a && env.board.sym == 2 && env.board.index > 60) &&
+         lgn_model_now() < lgn_model_frame_end(
+      frame_a
+  ) + 20_000)
+    @(posedge clk);
+  // a beat counts as held only once ready is already low at the edge
+  env.monitor.hold = 1;
+  while (!(out_if.tvalid === 1'b1 && out_if.tready === 1'b0) &&
+         lgn_model_now() < lgn_model_frame_end(
+      frame_a
+  ) + 20_000)
+    @(posedge clk);
+  beat_held = out_if.tvalid === 1'b1 && out_if.tready === 1'b0;
+  if (!beat_held) fail("no beat presented to stall on");
+  held = decode_beat(out_if.tdata, out_if.tuser, out_if.tlast);
+  env.regs.read_counter(CNT_SKEW, skew_before, ok);
+  env.regs.read_counter(CNT_FRAME_CUT, cut_before, ok);
+  closing_before = env.board.closing_frame.size();
+
+  // every run of input ready low is a clear, seen at falling edges
+  fork
+    begin
+      int run = 0;
+      while (watching) begin
+        @(negedge clk);
+        if (out_if.tvalid === 1'b1 && out_if.tready === 1'b1 && out_if.tlast === 1'b1 &&
+            closing_clock < 0)
+          closing_clock = clock_count;
+        if (in_if.tready[0] !== 1'b1) run++;
+        else if (run > 0) begin
+          clears++;
+          if (clears == 1) begin
+            first_low = run;
+            clear_clock = clock_count - run;
+            clear_radio = env.radio.cycle - run;
+          end
+          run = 0;
+        end
+      end
+      watch_done = 1;
+    end
+  join_none
+
+  if ($test$plusargs("dp_reset")) begin
+    env.regs.datapath_reset(ok);
+    if (!ok) fail($sformatf("datapath reset write failed (%s)", env.apb.last_error));
+  end
+
+  first = lgn_model_now();
+  $display("skew stall: antenna 1 loses %0d samples from sample %0d, then antenna 0 %0d", lost,
+           first, lost);
+  env.radio.mute[1] = 1;
+  while (lgn_model_now() < first + lost) @(posedge clk);
+  env.radio.mute[1] = 0;
+  env.radio.mute[0] = 1;
+  while (lgn_model_now() < first + 2 * lost) @(posedge clk);
+  env.radio.mute[0] = 0;
+
+  // the output stays stalled well past the skew
+  repeat (600) @(posedge clk);
+  if (beat_held) begin
+    out_beat_t now_beat = decode_beat(out_if.tdata, out_if.tuser, out_if.tlast);
+    if (!env.monitor.presented_now) fail("presented beat withdrawn across the flush");
+    else if (now_beat.sym != held.sym || now_beat.carrier != held.carrier)
+      fail("presented beat changed across the flush");
+  end
+  if (clears != 0) fail("clear while the closing beat waits behind the stalled output");
+  env.monitor.hold = 0;
+
+  run_traffic();
+  watching = 0;
+  wait (watch_done);
+  stop_lock_watch();
+  $display("skew stall: %0d clears, the first %0d clocks from clock %0d, closing beat at %0d, events%s",
+           clears, first_low, clear_clock, closing_clock, event_codes());
+
+  if (clears != 1) fail($sformatf("%0d clears for one flush", clears));
+  else if (first_low != 2) fail($sformatf("input ready low for %0d clocks in the clear", first_low));
+  else if (closing_clock < 0 || clear_clock <= closing_clock)
+    fail($sformatf("clear at clock %0d, closing beat transferred at %0d", clear_clock,
+                   closing_clock));
+  env.regs.read_counter(CNT_SKEW, value, ok);
+  if (!ok || value != skew_before + 1)
+    fail($sformatf("SKEW counter %0d after one skew error, %0d before", value, skew_before));
+  if (count_events(EV_SKEW) != 1)
+    fail($sformatf("%0d SKEW events for one skew error:%s", count_events(EV_SKEW), event_codes()));
+  env.regs.read_counter(CNT_FRAME_CUT, value, ok);
+  if (!ok || value != cut_before + 1)
+    fail($sformatf("FRAME_CUT counter %0d after the flush, %0d before", value, cut_before));
+  if (env.board.closing_frame.size() != closing_before + 1)
+    fail($sformatf(
+         "%0d closing beats after the flush", env.board.closing_frame.size() - closing_before));
+  else if (env.board.closing_frame[closing_before] != frame_a ||
+           env.board.closing_status[closing_before] != int'(END_CUT_FLUSH))
+    fail($sformatf(
+         "closing beat of frame %0d with status %0d, expected frame %0d with status %0d",
+         env.board.closing_frame[closing_before],
+         env.board.closing_status[closing_before],
+         frame_a,
+         int'(END_CUT_FLUSH)
+         ));
+  if (env.radio.accepted[0] - env.radio.accepted[1] > 1 ||
+      env.radio.accepted[1] - env.radio.accepted[0] > 1)
+    fail($sformatf(
+         "antennas accepted %0d and %0d samples", env.radio.accepted[0], env.radio.accepted[1]));
+  required = '{frame_b, frame_c};
+  check_frames_whole(required);
+  check_output_clean();
+  check_bit_errors();
+  check_counters();
+  if (clear_radio >= 0) check_init_gain(clear_radio, "skew flush");
+endtask
+
 // Frames F and B back to back and frame C after a gap. The converter gives
 // zeros, noise included, over B's cyclic prefix and the first half of its
 // preamble's useful part (or +zeros_len samples from +zeros_from samples
@@ -567,6 +717,7 @@ task automatic run_sync_test(output bit handled);
   else if (test_name.substr(0, 10) == "acq_random_") test_acq_random();
   else if (test_name.substr(0, 8) == "acq_edge_") test_acq_edge();
   else if (test_name.substr(0, 9) == "skew_flush") test_skew_flush();
+  else if (test_name.substr(0, 9) == "skew_stall") test_skew_stall();
   else if (test_name.substr(0, 13) == "zeros_preamble") test_zeros_preamble();
   else if (test_name.substr(0, 13) == "boundary_stall") test_boundary_stall();
   else handled = 1'b0;
