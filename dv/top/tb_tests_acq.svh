@@ -328,11 +328,93 @@ task automatic test_acq_settings();
   if (stray != 0) fail($sformatf("%0d detections on data symbols of clean frames", stray));
 endtask
 
+// one static path on every antenna, from the channel drawn for the run
+function automatic void acq_single_path();
+  for (int a = 0; a < NUM_ANT; a++) begin
+    lgn_model_clear_paths(a);
+    lgn_model_add_path(a, 0, 0.0, real'($urandom_range(0, 6283)) / 1000.0, 0.0);
+  end
+endfunction
+
+// both frames acquired and delivered whole, with the detections and counts printed
+task automatic acq_check_pair(int first, int second, string what);
+  int frames[2] = '{first, second};
+  int value;
+  foreach (frames[i]) begin
+    longint seen;
+    if (!acq_frame_found(frames[i], i == 0 ? second : -1, 0, seen))
+      fail($sformatf("%s: frame %0d not acquired (refined offset %0d from its first useful sample)",
+                     what, frames[i], seen));
+  end
+  foreach (acq_detections[d]) $display("%s: detection taken at sample %0d", what, acq_detections[d]);
+  acq_read_counter(CNT_FALSE_ALARM, value);
+  $display("%s: preambles at %0d and %0d, %0d detections taken, FALSE_ALARM %0d", what,
+           lgn_model_symbol_start(first, -1), lgn_model_symbol_start(second, -1),
+           acq_detections.size(), value);
+  check_delivery(1'b1);
+  check_bit_errors();
+  check_counters();
+endtask
+
+// Noise from the first pair after the hardware reset and a frame whose first
+// sample is pair +lead (126 unless given), so that the detector's run on its
+// preamble starts before the running sums, restarted by the size write, give
+// a valid metric. A second frame follows after a gap.
+task automatic test_acq_restart_cut();
+  int lead = 126;
+  int first, second;
+  void'($value$plusargs("lead=%d", lead));
+  acq_set_detector(log2n);
+  acq_single_path();
+  lgn_model_add_gap(0);
+  if (lgn_model_queued_end() >= lead)
+    fail($sformatf("%0d samples sent before the frame of pair %0d was queued",
+                   lgn_model_queued_end(), lead));
+  else lgn_model_add_gap(lead - int'(lgn_model_queued_end()));
+  first = lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(4), 0);
+  lgn_model_add_gap(3000);
+  second = lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(4), 0);
+  $display("restart cut: frame %0d from sample %0d, first useful sample %0d", first,
+           lgn_model_symbol_start(first, -1), lgn_model_symbol_start(first, -1) + guard_len(
+           1 << log2n, guard_e'(guard)));
+  acq_watch_log();
+  run_traffic();
+  acq_stop_log();
+  acq_check_pair(first, second, "restart cut");
+endtask
+
+// A frame at the size of the run, during which FRAME, DET and XCORR are
+// written for +next_log2n and +next_guard, and 16 samples after its end a
+// frame at the new size.
+task automatic test_acq_size_change();
+  int next_log2n = 10;
+  int next_guard = int'(GUARD_1_16);
+  int first, second;
+  bit ok;
+  void'($value$plusargs("next_log2n=%d", next_log2n));
+  void'($value$plusargs("next_guard=%d", next_guard));
+  acq_single_path();
+  add_lead_in();
+  first = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 4, 0);
+  lgn_model_add_gap(16);
+  second = lgn_model_add_frame(next_log2n, next_guard, int'(CONST_QPSK), 2, 0);
+  env.wait_samples(lgn_model_symbol_start(first, 2));
+  env.regs.configure(next_log2n, next_guard, iterations, time_interp, ok);
+  if (!ok) fail($sformatf("size write during the frame failed (%s)", env.apb.last_error));
+  acq_set_detector(next_log2n);
+  acq_watch_log();
+  run_traffic();
+  acq_stop_log();
+  acq_check_pair(first, second, "size change");
+endtask
+
 task automatic run_acq_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 9) == "acq_detect") test_acq_detect();
   else if (test_name.substr(0, 8) == "acq_noise") test_acq_noise();
   else if (test_name.substr(0, 14) == "acq_step_window") test_acq_step_window();
   else if (test_name.substr(0, 11) == "acq_settings") test_acq_settings();
+  else if (test_name.substr(0, 14) == "acq_restart_cut") test_acq_restart_cut();
+  else if (test_name.substr(0, 14) == "acq_size_change") test_acq_size_change();
   else handled = 1'b0;
 endtask
