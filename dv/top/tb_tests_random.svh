@@ -741,6 +741,41 @@ task automatic test_reset_datapath();
          ));
 endtask
 
+// From the simulator's random start, a hardware reset with no input at all for
+// +idle_clocks clocks (4,000 unless given), then a frame. The receiver must sit
+// idle without a failed assertion and then deliver the frame. The first clock
+// edges after the random start overwrite the halves check's unreset result
+// with a consistent one, so with +halves_state a second reset leaves it at
+// whole and not known, a start state that no reset clears.
+task automatic test_idle_start();
+  int idle_clocks = 4000;
+  void'($value$plusargs("idle_clocks=%d", idle_clocks));
+  if (env.radio.accepted[0] != 0) fail("input accepted before the idle span");
+  if ($test$plusargs("halves_state")) begin
+    ctl.rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    force dut.u_preamble_detector.u_halves.result_whole = 1'b1;
+    force dut.u_preamble_detector.u_halves.result_known = 1'b0;
+    @(posedge clk);
+    release dut.u_preamble_detector.u_halves.result_whole;
+    release dut.u_preamble_detector.u_halves.result_known;
+    repeat (15) @(posedge clk);
+    env.board.hardware_reset();
+    ctl.rst_n <= 1'b1;
+    env.last_reset_sample = lgn_model_now();
+    configure(log2n, guard);
+  end
+  repeat (idle_clocks) @(posedge clk);
+  env.radio.running = 1;
+  env.radio.resume_now = 1;
+  add_lead_in();
+  queue_frames(1, 3);
+  run_traffic();
+  check_delivery(1'b1);
+  check_bit_errors();
+  check_counters();
+endtask
+
 task automatic run_random_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 6) == "random_") test_random();
@@ -749,5 +784,6 @@ task automatic run_random_test(output bit handled);
   else if (test_name.substr(0, 13) == "build_traffic_") test_build_traffic();
   else if (test_name == "reset_hardware") test_reset_hardware();
   else if (test_name == "reset_datapath") test_reset_datapath();
+  else if (test_name.substr(0, 9) == "idle_start") test_idle_start();
   else handled = 1'b0;
 endtask
