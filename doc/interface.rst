@@ -30,7 +30,7 @@ NA is the antenna count of the build (1 or 2).
      - in
      - 1
      - hardware reset, active low, asserted asynchronously and released
-       through a two-flop synchronizer
+       through a three-flop synchronizer
    * - ``s_axis_tvalid``
      - in
      - NA
@@ -153,11 +153,15 @@ transfer that completes it (one clock in the skew queue and one in the pair
 register), with its index, but never less than eight clocks after the
 previous pair. A source that keeps the rate but places its samples anywhere
 within their eight-clock slots is therefore evened out, and its jitter waits
-in the skew queues. The skew queue of each antenna holds 8
-samples. A skew error is reported in the clock after the sample that finds
-its queue full, and that sample is lost with the queues' contents. Pairing
-restarts at the index after the lost sample. A datapath reset empties both
-queues and restarts pairing at the count of the stream that is ahead.
+in the skew queues. The skew queue of each antenna holds 9
+samples, which leaves room for the sample of a stream 8 samples ahead that
+arrives in the same clock as the partner of its oldest queued sample. A pair
+leaves the queues before the samples transferred in the same clock enter
+them. A skew error is reported in the clock after a sample that finds its
+queue holding 9 samples, and that sample is lost with the queues' contents.
+Pairing restarts at the index after the lost sample. A datapath reset
+empties both queues and restarts pairing at the count of the stream that is
+ahead.
 
 Gain port
 ---------
@@ -799,10 +803,13 @@ after none is.
 Resets
 ------
 
-The hardware reset (``rst_n`` low) acts asynchronously and is released two
-rising edges of ``clk`` after ``rst_n`` rises. In reset ``s_axis_tready``,
-``m_axis_tvalid``, ``gain_update``, ``pready`` and ``irq`` are low and
-``gain_code`` is 0. From the first clock after the reset ends, both input
+The hardware reset (``rst_n`` low) acts asynchronously and is released three
+rising edges of ``clk`` after ``rst_n`` rises. Every flop of the block,
+``s_axis_tready`` included, is released from a synchronized stage, so a rise
+of ``rst_n`` close to a clock edge can delay the release by one clock but
+never lets a port accept a transfer while the logic behind it is in reset. In
+reset ``s_axis_tready``, ``m_axis_tvalid``, ``gain_update``, ``pready`` and
+``irq`` are low and ``gain_code`` is 0. From the first clock after the reset ends, both input
 streams and the APB port accept transfers.
 
 The datapath reset is started by writing 1 to CONTROL.DP_RESET, and the same
