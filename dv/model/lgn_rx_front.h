@@ -345,6 +345,7 @@ class RxFront {
     bool run = false;
     uint32_t first = 0;
     uint32_t length = 0;
+    bool cut = false;
     unsigned __int128 peak = 0;
     int64_t peak_re = 0;
     int64_t peak_im = 0;

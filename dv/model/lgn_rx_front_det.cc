@@ -272,6 +272,7 @@ void RxFront::detector_sample(const PendingTap &tap) {
       busy_from(metric_clock + 1, true);
       det_.first = tap.pair.sidx;
       det_.length = 0;
+      det_.cut = det_.count == static_cast<uint32_t>(n);
       det_.peak = power;
       det_.peak_re = det_.p_re;
       det_.peak_im = det_.p_im;
@@ -292,7 +293,10 @@ void RxFront::detector_sample(const PendingTap &tap) {
   if (det_.length < minimum) return;
 
   Detection detection;
-  uint32_t used = std::min<uint32_t>(det_.length, 5 * n / 4);
+  // A run from the first valid metric may have begun before the sums were valid, so it is
+  // placed by its last sample.
+  uint32_t used = det_.cut ? static_cast<uint32_t>(15 * n / 16)
+                           : std::min<uint32_t>(det_.length, 5 * n / 4);
   detection.first = det_.first;
   detection.length = det_.length;
   detection.ending = tap.pair.sidx;

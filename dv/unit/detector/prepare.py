@@ -226,7 +226,7 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
     run_max = (1 << (N_MAX_LOG2 + 2)) - 1
     plateau = max(1, plateau_min)
     detections = []
-    in_run = False
+    in_run = cut = False
     run_start = run_len = 0
     run_re = run_im = peak = 0
     for i in range(total):
@@ -241,6 +241,7 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
         if above and not (mark[i] and not in_run):
             if not in_run:
                 in_run, run_start, run_len = True, base + i, 1
+                cut = i == n - 1
                 run_re, run_im = int(p_re[i]), int(p_im[i])
                 peak = peak_power(run_re, run_im)
             else:
@@ -250,7 +251,8 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
                     peak, run_re, run_im = power, int(p_re[i]), int(p_im[i])
         else:
             if in_run and run_len >= plateau:
-                used = min(run_len, n + n // 4)
+                # a run from the first valid metric is placed by its end
+                used = 15 * n // 16 if cut else min(run_len, n + n // 4)
                 centre = run_start + (run_len - used) + ((used - 1) >> 1)
                 position = (centre - (n - 1) + (n >> 6)) % (1 << 32)
                 magnitude = (run_re if run_re >= 0 else ~run_re) | (run_im if run_im >= 0 else ~run_im)
