@@ -387,7 +387,7 @@ long run.
      - a hardware reset of 13 clocks in data symbol 3 of the first frame,
        then a register write in the first clock after the reset, a read
        back and reconfiguration, then two more frames
-     - the write completes within five clocks (the two-edge reset release
+     - the write completes within six clocks (the three-edge reset release
        included), the read returns it, and the frames after the reset are
        delivered
    * - hdr_errors
@@ -498,9 +498,10 @@ long run.
      - a hardware reset of 12 to 40 clocks in data symbol 3 of a frame,
        with the output always ready. After it, a FRAME write whose setup
        phase falls in the first clock after the reset ends (the clock
-       after the second rising edge after ``rst_n`` rises). A second reset
+       after the third rising edge after ``rst_n`` rises). A second reset
        in the next frame is followed in the same way by an ID read
-     - in reset the input ready, output valid, gain update, ``pready`` and
+     - in reset, up to the third rising edge after ``rst_n`` rises, the
+       input ready, output valid, gain update, ``pready`` and
        ``irq`` are low and the gain codes 0. In the first clock after it
        the sample presented on each stream is taken and the output is
        ready. Each access completes with its one wait state (four clocks

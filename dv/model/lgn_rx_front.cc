@@ -7,7 +7,7 @@ namespace lgn {
 namespace {
 
 const int kPairSpacing = 8;
-const int kSkewDepth = 8;
+const int kSkewDepth = 9;
 
 int sign_extend(uint32_t value, int width) {
   uint32_t mask = (width >= 32) ? 0xffffffffu : ((1u << width) - 1);

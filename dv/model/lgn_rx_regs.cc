@@ -26,9 +26,9 @@ const int kEventStatusOverflow = LGN_COFDM_EVENT_STATUS_OVERFLOW_MASK;
 const int kIrqBits = 10;
 const size_t kLogDepth = 16;
 
-// The synchronizer releases the reset two edges after the last clock that
+// The synchronizer releases the reset three edges after the last clock that
 // samples rst_n low, and TIME reads 0 in the clock after that.
-const int kTimeOrigin = 3;
+const int kTimeOrigin = 4;
 
 // pending source of an event, in the order the supervisor hands them over
 const int kSources = 9;

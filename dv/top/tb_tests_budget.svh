@@ -35,7 +35,7 @@ import "DPI-C" function int lgn_model_fading_selftest(
 
 // Clocks with an input stream not ready, counted from the first clock after
 // the hardware reset in which both are ready, because the reset is released
-// two clocks after rst_n rises.
+// three clocks after rst_n rises.
 longint input_stalls = 0;
 bit input_live = 1'b0;
 always @(posedge clk) begin

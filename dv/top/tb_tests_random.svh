@@ -510,6 +510,9 @@ endfunction
 // setup clock, the wait state and the completing clock.
 localparam int APB_CALL_CLOCKS = 4;
 
+// Interface, Resets: rising edges from the rise of rst_n to the end of the reset
+localparam int RESET_RELEASE_EDGES = 3;
+
 // Checks the first clock after a reset ends, at the falling edge before the
 // rising edge that samples it: every input stream that presents a sample
 // must have it taken, and the output must be taking beats.
@@ -562,13 +565,22 @@ task automatic test_reset_hardware();
       if (in_if.gain_code[ant] !== '0) fail("gain code not 0 during the hardware reset");
     end
 
-    // rst_n rises after edge 0, the reset ends at edge 2, and edge 3 samples the first clock
+    // Rst_n rises after edge 0 and the reset ends at edge 3, so edge 4 samples the first clock.
+    // Until then every output keeps its reset value.
     @(posedge clk);
     env.board.hardware_reset();
     ctl.rst_n <= 1'b1;
     env.last_reset_sample = lgn_model_now();
     release_cycles[round] = env.radio.cycle;
-    @(posedge clk);
+    fork
+      repeat (RESET_RELEASE_EDGES) begin
+        @(negedge clk);
+        if (in_if.tready[NUM_ANT-1:0] !== '0 || out_if.tvalid !== 1'b0 ||
+            in_if.gain_update[NUM_ANT-1:0] !== '0 || apb_if.pready !== 1'b0)
+          fail("an output left its reset value before the reset ended");
+      end
+    join_none
+    repeat (RESET_RELEASE_EDGES - 1) @(posedge clk);
     start_clock = clock_count;
     fork
       begin

@@ -741,7 +741,7 @@ module tb_top;
       env.apb.access(1'b1, TB_REG_CFG, expected, value, ok);
       if (!ok)
         fail($sformatf("write in the first cycle after reset failed (%s)", env.apb.last_error));
-      else if (clock_count - start_clock > 5)
+      else if (clock_count - start_clock > 6)
         fail($sformatf("write after reset took %0d clocks", clock_count - start_clock));
     end
     env.regs.read_cfg(value, ok);

@@ -117,7 +117,10 @@ module tb_burst_arbiter;
     if (rst_out_n !== 1'b0) fail("synchronized reset released after one edge");
     @(posedge clk);
     #1;
-    if (rst_out_n !== 1'b1) fail("synchronized reset not released after two edges");
+    if (rst_out_n !== 1'b0) fail("synchronized reset released after two edges");
+    @(posedge clk);
+    #1;
+    if (rst_out_n !== 1'b1) fail("synchronized reset not released after three edges");
 
     while (taken[0] < Requests || taken[1] < Requests) begin
       @(posedge clk);

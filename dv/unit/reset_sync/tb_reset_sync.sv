@@ -3,7 +3,7 @@
 module tb_reset_sync;
 
   // Interface, Resets: the reset ends this many rising edges after rst_n rises
-  localparam int unsigned ReleaseEdges = 2;
+  localparam int unsigned ReleaseEdges = 3;
   localparam realtime Period = 12.5ns;
 
   logic clk = 1'b0;
