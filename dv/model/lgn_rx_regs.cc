@@ -415,7 +415,7 @@ long long selftest_run(bool spoil) {
   auto read = [&](long long cycle, int addr, uint32_t data) { access(cycle, false, addr, data); };
   auto entry = [](int code, int detail) { return static_cast<uint32_t>(code | (detail << 4)); };
 
-  // TIME reads 0 in clock 13
+  // TIME reads 0 in clock 14
   check.reset(10);
   model.event(EVENT_HDR_OK, 0x12, 100, "test");
   model.event(EVENT_DETECT, 0, 100, "test");
@@ -439,10 +439,10 @@ long long selftest_run(bool spoil) {
 
   // raised together, the header result first; an entry is not seen in its log clock
   read(103, kRegEvent, entry(EVENT_HDR_OK, 0x12));
-  read(104, kRegEventTime, 89);
+  read(104, kRegEventTime, 88);
   read(105, kRegEvent, entry(EVENT_DETECT, 0));
   read(106, kRegEvent, entry(EVENT_EMPTY, 0));
-  read(107, kRegEventTime, spoil ? 91 : 90);
+  read(107, kRegEventTime, spoil ? 90 : 89);
 
   // the second false alarm merges into the waiting one
   read(250, kRegEvent, entry(EVENT_HDR_FAIL, 0x40));
@@ -463,7 +463,7 @@ long long selftest_run(bool spoil) {
   // seventeen entries into the log of sixteen
   read(640, kRegEventStatus, 0x110);
   read(641, kRegEvent, entry(EVENT_SKEW, 1));
-  read(642, kRegEventTime, 591);
+  read(642, kRegEventTime, 590);
   access(643, true, kRegEventStatus, kEventStatusOverflow);
   read(644, kRegEventStatus, 15);
 
