@@ -752,6 +752,36 @@ lies where the receiver places it.
        exactly two clocks, the first gain update of each antenna after the
        clear carries INIT_GAIN, B and C delivered whole, bit errors within
        the limits
+   * - skew_stall_256, skew_stall_dp_reset_256
+     - as skew_flush_256, but the output is held on a presented beat of A's
+       data symbol 2 before the skew, antenna 1 and then antenna 0 offer
+       none of 9 samples, and the hold lasts 600 clocks past them. In
+       skew_stall_dp_reset_256 CONTROL.DP_RESET is written first, so the
+       skew error comes while that flush waits for the closing beat
+     - the held beat stays presented, no clear while the closing beat
+       waits, then exactly one clear of two clocks after the closing beat,
+       SKEW, its event and FRAME_CUT up by one, A closed with end status
+       2, B and C delivered whole, and no failed assertion
+   * - acq_restart_cut_1024
+     - N = 1024, guard 1/8, the detector settings of the Detector section,
+       one static path at 35 dB. Noise from the first pair after the
+       hardware reset and a frame from pair 126, so that the detector's run
+       on its preamble starts at the first valid metric after the restart
+       that the size write causes. A second frame follows 3,000 samples
+       later
+     - both frames acquired (refinement inside the cyclic prefix and a
+       header result) and delivered whole
+   * - acq_size_change_256_1024
+     - a frame at N = 256, guard 1/4, QPSK, L = 4 on one static path at
+       35 dB. In its data symbol 2 FRAME, DET and XCORR are written for
+       N = 1024 and guard 1/16, and a frame at the new size starts 16
+       samples after the first one ends
+     - both frames acquired and delivered whole, with no erasure
+   * - idle_start_halves_state
+     - from the random start, a second hardware reset during which the
+       halves check's unreset result is forced to whole and not known,
+       then 4,000 clocks with no input and one QPSK frame
+     - no failed assertion, and the frame delivered
    * - zeros_preamble_256, zeros_preamble_1024
      - F (16QAM, L = 4) and B (QPSK, L = 6) back to back, then three symbol
        periods of silence and C (16QAM, L = 3). The converter gives zeros,
