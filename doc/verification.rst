@@ -755,7 +755,7 @@ lies where the receiver places it.
    * - skew_stall_256, skew_stall_dp_reset_256
      - as skew_flush_256, but the output is held on a presented beat of A's
        data symbol 2 before the skew, antenna 1 and then antenna 0 offer
-       none of 9 samples, and the hold lasts 600 clocks past them. In
+       none of 10 samples, and the hold lasts 600 clocks past them. In
        skew_stall_dp_reset_256 CONTROL.DP_RESET is written first, so the
        skew error comes while that flush waits for the closing beat
      - the held beat stays presented, no clear while the closing beat

@@ -425,13 +425,14 @@ task automatic test_skew_flush();
 endtask
 
 // A frame is open with its output stalled on a presented beat when antenna 1's
-// source loses 9 samples, so antenna 0's ninth queued sample overflows, and
-// antenna 0's source then loses 9 so that the counts agree again. With
+// source loses 10 samples, so that antenna 0's tenth sample finds its skew
+// queue full, and antenna 0's source then loses 10 so that the counts agree
+// again. With
 // +dp_reset, CONTROL.DP_RESET is written first, and the skew error comes while
 // that flush waits for the closing beat. Either way the error is counted and
 // logged once, and one clear follows the closing beat.
 task automatic test_skew_stall();
-  int lost = 9;
+  int lost = 10;
   int frame_a, frame_b, frame_c;
   int skew_before, cut_before, closing_before, value;
   int clears = 0;
