@@ -60,11 +60,11 @@ module tb_input_pair #(
   int credit[NUM_ANT];
   int unsigned sent[NUM_ANT];
   int unsigned offset[NUM_ANT];
-  bit jitter = 1'b1;
   bit armed[NUM_ANT];
   int unsigned slot_clock;
   int pause_total[NUM_ANT];
   int pause_done[NUM_ANT];
+  bit jitter = 1'b1;
   int errors = 0;
   int unsigned cycle = 0;
 
@@ -292,25 +292,35 @@ module tb_input_pair #(
       errors++;
     end
 
-    // Without jitter, a skew of 8 brings each sample of the stream ahead in the clock of the
-    // partner of its oldest queued sample. The skew limit absorbs it, and one more sample is
-    // an error.
+    // Skew of exactly the queue depth, both antennas sending in the same clock of
+    // their slots, so the later antenna's sample m meets the earlier one's m + 8.
     jitter = 1'b0;
-    run_samples(10);
-    events_before = skew_events;
-    pause(1, 8);
     run_samples(20);
-    pairs_before = pairs;
-    run_samples(500);
-    expect_skew_events(events_before, 0, "skew 8 without jitter");
-    if (pairs - pairs_before < 495) begin
-      $display("only %0d pairs with skew 8", pairs - pairs_before);
+    events_before = skew_events;
+    pairs_before  = pairs;
+    pause(1, FifoDepth);
+    run_samples(200);
+    expect_skew_events(events_before, 0, "antenna 1 eight behind");
+    if (pairs - pairs_before < 190) begin
+      $display("only %0d pairs with antenna 1 eight behind", pairs - pairs_before);
       errors++;
     end
-    pause(1, 1);
+    pairs_before = pairs;
+    pause(0, 2 * FifoDepth);
+    run_samples(200);
+    expect_skew_events(events_before, 0, "antenna 0 eight behind");
+    if (pairs - pairs_before < 180) begin
+      $display("only %0d pairs with antenna 0 eight behind", pairs - pairs_before);
+      errors++;
+    end
+
+    // one more sample of skew is an error
+    pause(1, FifoDepth);
     run_samples(100);
-    expect_skew_events(events_before, NUM_ANT > 1, "skew 9 without jitter");
-    jitter = 1'b1;
+    events_before = skew_events;
+    pause(1, FifoDepth + 1);
+    run_samples(200);
+    expect_skew_events(events_before, NUM_ANT > 1, "skew 9");
 
     if (errors != 0) begin
       $display("FAIL input_pair %0d errors", errors);
