@@ -180,6 +180,8 @@ module lgn_preamble_detector
   logic        [   RUN_W-1:0] plateau_min;
   logic        [   RUN_W-1:0] hold_limit;
   logic                       det_pending;
+  logic                       full_seen;
+  logic                       run_cut;
 
   assign active      = metric_above && metric_full && enable;
   assign plateau_min = (cfg.plateau_min == '0) ? RUN_W'(1) : RUN_W'(cfg.plateau_min);
@@ -193,12 +195,24 @@ module lgn_preamble_detector
     end
   end
 
+  // the first valid metric after a restart, where a run may have begun unseen
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_seen <= 1'b0;
+    end else if (clear || (log2n != log2n_q)) begin
+      full_seen <= 1'b0;
+    end else if (metric_valid && metric_full) begin
+      full_seen <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_run    <= 1'b0;
       run_start <= '0;
       run_len   <= '0;
       run_best  <= '0;
+      run_cut   <= 1'b0;
     end else if (clear || !enable || (log2n != log2n_q)) begin
       in_run  <= 1'b0;
       run_len <= '0;
@@ -210,6 +224,7 @@ module lgn_preamble_detector
           run_start <= metric_sidx;
           run_len   <= RUN_W'(1);
           run_best  <= level;
+          run_cut   <= !full_seen;
         end else begin
           if (run_len != '1) run_len <= run_len + 1'b1;
           if (level < run_best) run_best <= level;
@@ -359,14 +374,26 @@ module lgn_preamble_detector
   // and the 32-bit sum in two halves after the vectoring.
   logic [RUN_W-1:0] run_cap;
   logic run_long;
+  logic [RUN_W-1:0] cut_len;
   logic [RUN_W-1:0] used_len;
   logic signed [OFFSET_W-1:0] position_adjust;
 
-  // a run longer than 5N/4 has merged with correlated signal before the preamble, so only
-  // its last 5N/4 samples, next to the signaling symbol, place the centre
+  // A run longer than 5N/4 has merged with correlated signal before the preamble, and a cut
+  // run may have begun before the sums were valid. Both are placed by their last samples,
+  // next to the signaling symbol, so the excess over the used length may be negative.
   assign run_cap  = (RUN_W'(1) << log2n) + ((RUN_W'(1) << log2n) >> 2);
+  assign cut_len  = (RUN_W'(1) << log2n) - ((RUN_W'(1) << log2n) >> 4);
   assign run_long = run_len > run_cap;
-  assign used_len = run_long ? run_cap : run_len;
+
+  always_comb begin
+    if (run_cut) begin
+      used_len = cut_len;
+    end else if (run_long) begin
+      used_len = run_cap;
+    end else begin
+      used_len = run_len;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,7 +406,7 @@ module lgn_preamble_detector
   // run peak scaled to the vectoring width
   logic                          norm_valid;
   logic        [     SIDX_W-1:0] norm_start;
-  logic        [      RUN_W-1:0] norm_excess;
+  logic signed [   OFFSET_W-1:0] norm_excess;
   logic        [      RUN_W-1:0] norm_half;
   logic        [   HALVES_W-1:0] norm_best;
   logic signed [      SUM_W-1:0] norm_re;
@@ -415,17 +442,15 @@ module lgn_preamble_detector
   always_ff @(posedge clk) begin
     if (run_end) begin
       norm_start  <= run_start;
-      norm_excess <= run_long ? run_len - run_cap : '0;
+      norm_excess <= OFFSET_W'(run_len) - OFFSET_W'(used_len);
       norm_half   <= (used_len - 1'b1) >> 1;
       norm_best   <= run_best;
       norm_re     <= run_re;
       norm_im     <= run_im;
     end
-    vec_in_re <= VEC_W'(norm_re >>> norm_shift);
-    vec_in_im <= VEC_W'(norm_im >>> norm_shift);
-    vec_in_side <= {
-      norm_start, OFFSET_W'(norm_excess) + OFFSET_W'(norm_half) + position_adjust, norm_best
-    };
+    vec_in_re   <= VEC_W'(norm_re >>> norm_shift);
+    vec_in_im   <= VEC_W'(norm_im >>> norm_shift);
+    vec_in_side <= {norm_start, norm_excess + OFFSET_W'(norm_half) + position_adjust, norm_best};
   end
 
   // fractional cfo from the angle of the run peak
