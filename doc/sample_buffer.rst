@@ -102,6 +102,14 @@ odd pair is written together with the held even pair. When the even pair is
 missing (the first pair after reset or clear is odd), the lower half is
 written as zeros.
 
+After a skew error the next pair can skip the odd partner of a held even
+pair. That pair is then written alone, with zeros in the upper half of its
+word, one clock after the next pair is taken when that pair is even, and
+four clocks after it, once the taps of that pair have read the RAM, when it
+is odd. The write goes ahead of burst reads and takes one more clock of the
+port. Until then a burst read of its word takes it from the register, so
+every pair taken can be read back.
+
 Taps
 ----
 
@@ -174,8 +182,10 @@ At the top input rate of one pair per eight clocks, two pairs take five of
 every 16 port clocks. A burst at one beat per clock needs eight reads in the
 same 16 clocks, and nine when it starts on an odd index, so the port is busy
 for at most 14 of 16 clocks. The slots of one pair block the port for at most
-three clocks in a row, which the primed FIFO covers. The testbench checks the
-rate with bursts of 256 to 1024 beats at the top input rate.
+three clocks in a row, which the primed FIFO covers. The lone write of an
+even pair after a skew error (see Writes) takes one more clock, once per skew
+error. The testbench checks the rate with bursts of 256 to 1024 beats at the
+top input rate.
 
 Overrun
 -------
@@ -230,7 +240,7 @@ Assertions
    * - ``a_fifo_overflow``, ``a_fifo_underflow``, ``a_burst_drained``
      - FIFO bounds, and a burst ends with every word read and used
    * - ``a_port_one_op``
-     - the write and tap slots never overlap
+     - the write, lone write and tap slots never overlap
    * - ``a_tap_latency``
      - every pair taken gives a tap five clocks later unless cleared
    * - ``a_overrun_pulse``

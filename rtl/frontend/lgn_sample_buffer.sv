@@ -119,8 +119,13 @@ module lgn_sample_buffer
   logic head_valid;
   logic [FillW-1:0] fill;
   logic write_slot;
+  logic partner_held;
+  logic orphan_now;
+  logic orphan_pending;
+  logic orphan_write;
 
-  assign write_slot = in_valid && in_sidx[0];
+  assign write_slot   = in_valid && in_sidx[0];
+  assign partner_held = even_held && (even_word == in_sidx[SIDX_W-1:1]);
 
   // a pair taken just before clear still moves the head, but counts as older than the clear
   always_ff @(posedge clk or negedge rst_n) begin
@@ -187,6 +192,24 @@ module lgn_sample_buffer
     end
   end
 
+  // After a skew error the indices jump, and a held even pair whose odd partner never comes
+  // is written alone: at once when an even pair replaces it, or in the first clock after the
+  // taps of an odd pair, while the register still holds it.
+  assign orphan_now = in_valid && even_held && !in_sidx[0];
+  assign orphan_write = orphan_now || (orphan_pending && !write_slot && !tap_stage2 && !tap_stage3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      orphan_pending <= 1'b0;
+    end else if (clear) begin
+      orphan_pending <= 1'b0;
+    end else if (write_slot && even_held && !partner_held) begin
+      orphan_pending <= 1'b1;
+    end else if (orphan_write) begin
+      orphan_pending <= 1'b0;
+    end
+  end
+
   // inclusive compare because the fill count here excludes the pair in in_sidx
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -240,7 +263,7 @@ module lgn_sample_buffer
   logic read_bypass;
   logic burst_pending;
 
-  assign port_taken = write_slot || tap_stage2 || tap_stage3;
+  assign port_taken = write_slot || orphan_write || tap_stage2 || tap_stage3;
   assign burst_read = burst_busy && (words_left != '0) && !port_taken && !clear &&
       (fifo_count + FifoCountW'(burst_pending) < FifoCountW'(FifoWords));
 
@@ -248,11 +271,16 @@ module lgn_sample_buffer
     ram_ce = 1'b0;
     ram_we = 1'b0;
     ram_addr = read_word[AddrW-1:0];
-    ram_wdata = {in_pair, even_held ? even_pair : packed_pair_t'('0)};
+    ram_wdata = {in_pair, partner_held ? even_pair : packed_pair_t'('0)};
     if (write_slot) begin
       ram_ce   = 1'b1;
       ram_we   = 1'b1;
       ram_addr = in_sidx[DepthW-1:1];
+    end else if (orphan_write) begin
+      ram_ce    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = even_word[AddrW-1:0];
+      ram_wdata = {packed_pair_t'('0), even_pair};
     end else if (tap_stage2) begin
       ram_ce   = 1'b1;
       ram_addr = half_addr;
@@ -295,7 +323,7 @@ module lgn_sample_buffer
       end else begin
         read_op <= OP_NONE;
       end
-      read_bypass <= burst_read && even_held && (read_word == even_word);
+      read_bypass <= burst_read && (even_held || orphan_pending) && (read_word == even_word);
     end
   end
 
@@ -617,7 +645,7 @@ module lgn_sample_buffer
 
   a_port_one_op :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {write_slot, tap_stage2, tap_stage3}
+      {write_slot, orphan_write, tap_stage2, tap_stage3}
   ))
   else $error("port slots overlap");
 

@@ -537,17 +537,29 @@ module tb_sample_buffer;
     $display("%0t phase: skew errors before their clear", $time);
     // The pairing restarts after each lost sample while the flush waits, so the next pair
     // jumps ahead. The taps across the jump are not specified, and the clear drops them.
+    // Each jump leaves an even pair without its odd partner, and that pair must still be read
+    // back, after a jump to an odd index and after one to an even index.
     stop_writes();
     check_taps = 1'b0;
     for (int k = 0; k < 2; k++) begin
+      logic [SIDX_W-1:0] orphan;
+      if (head[0]) begin
+        start_writes(FullRateGap, FullRateGap);
+        wait_written(written + 1);
+        stop_writes();
+      end
+      orphan = head;
+      if (orphan[0]) fail("skew jump set up after an odd pair");
       @(negedge clk);
       skew_error = 1'b1;
       @(negedge clk);
       skew_error = 1'b0;
-      next_sidx += 10;
+      next_sidx += 10 + k;
       start_writes(FullRateGap, FullRateGap);
       wait_written(written + 20);
       stop_writes();
+      request_burst(orphan - 1, 1, k % NUM_ANT, DEST_FFT);
+      wait_burst_done(1000);
     end
     pulse_clear(2);
     check_taps = 1'b1;
