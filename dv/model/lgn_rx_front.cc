@@ -39,6 +39,7 @@ void RxFront::reset() {
   sizes_.assign(1, {clock_, FrontConfig().log2n});
   last_pair_clock_ = -100;
   next_sidx_ = 0;
+  skipped_.clear();
   pair_valid_ = false;
   std::fill(ring_valid_.begin(), ring_valid_.end(), 0);
   detector_reset();
@@ -57,7 +58,7 @@ void RxFront::reset() {
 void RxFront::flush() {
   for (int ant = 0; ant < 2; ant++) queue_[ant].clear();
   delayed_valid_ = false;
-  next_sidx_ = std::max(accepted_[0], build_.num_ant > 1 ? accepted_[1] : accepted_[0]);
+  skip_to(std::max(accepted_[0], build_.num_ant > 1 ? accepted_[1] : accepted_[0]));
   std::fill(ring_valid_.begin(), ring_valid_.end(), 0);
   detector_reset();
 
@@ -132,7 +133,7 @@ void RxFront::clock(const FrontPorts &ports) {
     if (static_cast<int>(queue_[ant].size()) >= kSkewDepth) {
       skew_errors_++;
       for (int other = 0; other < build_.num_ant; other++) queue_[other].clear();
-      next_sidx_ = index + 1;
+      skip_to(index + 1);
       continue;
     }
     Sample sample;
@@ -150,6 +151,18 @@ void RxFront::take_pair(const StoredPair &pair) {
   ring_[slot] = pair;
   ring_valid_[slot] = 1;
   detector_pair(pair);
+}
+
+void RxFront::skip_to(uint32_t sidx) {
+  if (sidx != next_sidx_) skipped_.push_back({next_sidx_, sidx});
+  if (skipped_.size() > 16) skipped_.pop_front();
+  next_sidx_ = sidx;
+}
+
+bool RxFront::skipped(uint32_t sidx) const {
+  for (const auto &range : skipped_)
+    if (sidx - range.first < range.second - range.first) return true;
+  return false;
 }
 
 bool RxFront::overwritten(uint32_t sidx) const {

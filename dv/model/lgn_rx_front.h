@@ -278,6 +278,8 @@ class RxFront {
   bool stored(uint32_t sidx, StoredPair &out) const;
   // a later pair has taken the buffer place of this one
   bool overwritten(uint32_t sidx) const;
+  // an index that the pairing passed over at a skew error or a flush
+  bool skipped(uint32_t sidx) const;
 
   // detector
   // busy of the detector in the clock the next call runs, whose stage-probe
@@ -358,6 +360,7 @@ class RxFront {
   };
 
   void flush();
+  void skip_to(uint32_t sidx);
   void take_pair(const StoredPair &pair);
   void detector_reset();
   void det_restart(int log2n);
@@ -383,6 +386,7 @@ class RxFront {
   bool delayed_valid_ = false;
   StoredPair delayed_pair_;
   uint32_t next_sidx_ = 0;
+  std::deque<std::pair<uint32_t, uint32_t>> skipped_;
   bool pair_valid_ = false;
   StoredPair pair_;
   std::vector<StoredPair> ring_;

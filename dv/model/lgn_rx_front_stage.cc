@@ -307,8 +307,10 @@ void FrontStageCheck::handle(const Event &event) {
                     found && block_law_valid_[ant] ? "" : "(none)", model_re, model_im,
                     static_cast<long long>(event[6]), static_cast<long long>(event[7]));
       // A held early job can read a window that was overwritten meanwhile; the
-      // sample buffer reports the overrun and the frame is cut at that job.
-      if (!found && front_.overwritten(sidx)) {
+      // sample buffer reports the overrun and the frame is cut at that job. A
+      // job of a frame that a skew error cuts can read indices that were never
+      // paired. Neither value is specified.
+      if (!found && (front_.overwritten(sidx) || front_.skipped(sidx))) {
         overwritten_reads++;
         break;
       }
@@ -464,7 +466,7 @@ void FrontStageCheck::print() const {
   for (const auto &row : rows)
     std::printf("front stage: %s %lld compared, %lld mismatches\n", row.name, row.count->compared,
                 row.count->mismatches);
-  std::printf("front stage: %lld burst reads of overwritten pairs not compared\n",
+  std::printf("front stage: %lld burst reads of overwritten or never paired pairs not compared\n",
               overwritten_reads);
   std::printf("front stage: pairs reach the buffer %lld clocks after the model's pairing, "
               "detections reach the FIFO %lld clocks after the model's\n",
