@@ -79,14 +79,16 @@ def noise(count):
 
 
 def received_stream(n, guard, num_frames, snr_db, gain_steps, blank_len, with_frames=True,
-                    total=None):
+                    total=None, first_gap=None):
     """Frames with gaps, two-path channel, CFO, noise and 20 dB gain steps."""
     clean = [np.zeros(0, dtype=complex) for _ in range(NUM_ANT)]
     truth = []
     position = 0
     if with_frames:
-        for _ in range(num_frames):
+        for index in range(num_frames):
             gap = int(rng.integers(2 * n, 4 * n))
+            if index == 0 and first_gap is not None:
+                gap = first_gap
             for a in range(NUM_ANT):
                 clean[a] = np.concatenate([clean[a], np.zeros(gap, dtype=complex)])
             position += gap
@@ -453,6 +455,17 @@ def main():
         cases.append(f"xc {name} {log2n} {guard_code} {window} 128 {coarse} {start} "
                      f"{ok} {offset} {refined} {ok1} {offset1} {refined1} "
                      f"{ok16} {offset16} {refined16}")
+
+    # A preamble from sample 126 at N = 1024 and guard 1/8, whose run starts at the first
+    # valid metric after the restart and is placed by its end.
+    streams, blank, truth = received_stream(1024, 128, 2, 35.0, 0, 0, first_gap=126)
+    detections = detector_model(streams, blank, 10, threshold, 128, 0)
+    write_stream(os.path.join(outdir, "cut10_in.txt"), streams, blank)
+    write_rows(os.path.join(outdir, "cut10_exp.txt"), detections)
+    write_rows(os.path.join(outdir, "cut10_exp1.txt"),
+               detector_model(streams, blank, 10, threshold_one, 128, 0, 1))
+    write_rows(os.path.join(outdir, "cut10_truth.txt"), truth_rows(truth, 0))
+    cases.append(f"ac cut10 10 {threshold} 128 0 0 {threshold_one}")
 
     with open(os.path.join(outdir, "cases.txt"), "w", encoding="ascii") as handle:
         handle.write(f"{len(cases)}\n")
