@@ -55,8 +55,8 @@ module tb_reset_sync;
     end
     trials++;
     if (out_edge != ReleaseEdges) begin
-      $display("%s: reset released at edge %0d after rst_in_n rose, expected %0d", label,
-               out_edge, ReleaseEdges);
+      $display("%s: reset released at edge %0d after rst_in_n rose, expected %0d", label, out_edge,
+               ReleaseEdges);
       errors++;
     end
     // The input ready flops take the early release and must be high in the first clock after
