@@ -365,11 +365,17 @@ causes:
   Spoilt acquisitions).
 * An input power drop: the AGC's level of every antenna below
   LOCK_POWER.FLOOR (a level above FLOOR, both in 0.25 dB below full scale)
-  for LOCK_POWER.RUN input samples in a row. In the header state, and in the
-  locked state for a drop that starts before the frame's end by its count,
-  the drop is declared when the run is complete. When a candidate passes
-  the cross-correlation, a run completed at or after its coarse position is
-  declared at once.
+  for LOCK_POWER.RUN input samples in a row. In the locked state, a drop
+  that starts before the frame's end by its count is declared when the run
+  is complete. In the header state that end is not yet known. A drop that
+  starts before the end of the frame's first data symbol is declared when
+  the run is complete, and one that starts later is judged against the
+  frame's end once a good header gives it, as in the locked state. When a
+  candidate passes the cross-correlation, a drop that reaches into its
+  frame is declared at once: one that still holds, or one that started at
+  or after the start of the candidate's acquisition span or lasted 64
+  samples into it (see Spoilt acquisitions). A drop that ended before that
+  is a pause of the transmitter between frames and declares nothing.
 * A slipped timeline: the cross-correlation places a candidate's preamble
   more than 16 samples before the end by count of the last frame that had a
   good header, which can only happen when input samples were lost. A slip of
@@ -391,15 +397,19 @@ causes:
   (p + 64 < E + G). This catches a slip within a long guard, which is not
   early. The candidate is still taken.
 * A missed frame: after a locked frame's timeline ends, no candidate passes
-  the cross-correlation within 3.5 symbol periods of that frame while the
-  input is not paused. The input is paused once the AGC level of every
-  antenna has been above LOCK_POWER.FLOOR minus 36 (9 dB nearer full scale
+  the cross-correlation within 3.5 symbol periods while the input is not
+  paused. The symbol period here is the larger of that frame's and the one
+  that the next acquisition will use (see Configuration), so a FRAME write
+  during the frame is allowed for. The input is paused once the AGC level
+  of every antenna has been above LOCK_POWER.FLOOR minus 36 (9 dB nearer full scale
   than the floor, and 0 for a FLOOR of 36 or less) for LOCK_POWER.RUN input
   samples in a row. The noise of a pause lies only the antenna's SNR below
   the AGC target, so at the reset values a pause is seen on an antenna at
-  10 dB SNR or more. The count is in input samples from the end of the timeline
-  and starts again from the first sample of every pause, so a shorter pause
-  of the transmitter between frames keeps lock. The limit is 2.5 periods
+  10 dB SNR or more. The count is in input samples from the end of the
+  timeline. It is 0 while the input is paused and starts again from the
+  first sample after every pause, and the limit is then 3 periods, so a
+  pause of the transmitter between frames keeps lock however long it is,
+  unless it ends the transmission (below). The limit is 2.5 periods
   instead after an input stop, no candidate being judged: 512 clocks or
   more with no input sample, ending in the frame's last data symbol or
   later. A slip stops the input, because its lost samples take their time,
@@ -422,8 +432,11 @@ reset configuration is declared by the power drop, about RUN + 32 samples
 after it starts. The marks depend on the FFT and the pilot report, and a run
 of two bad marks at most keeps them within the bound. The slowest cases
 are those in which the next preamble is lost. A signal dropout over it is a
-pause, and the missed-frame rule declares it 3.5 periods after the pause
-begins. A slip that hides it stops the input, so the rule declares it 2.5
+pause, and the missed-frame rule declares it 3 periods after the pause
+ends, which the level shows about 33 samples after the signal returns
+(about 3.9 periods after a 200-sample dropout begins at N = 256 and guard
+1/16).
+A slip that hides it stops the input, so the rule declares it 2.5
 periods after the end of the timeline, and the slip's own lost samples add
 to that (3.28 periods for a 200-sample slip from 10 samples before the end
 at N = 256). A signal dropout from the start of the next guard can also leave
@@ -452,8 +465,8 @@ also erased when every antenna fell below LOCK_POWER.FLOOR within the last
 data symbol's period, as the first 14 samples after it show, which zeros
 over the end of its window do without setting its mark, and when the input
 stopped and resumed before the end of its window. Otherwise it is
-sent as data. The wait also ends 4.5 symbol periods
-of input after the timeline's end, or one symbol period at the top
+sent as data. The wait also ends 4.5 symbol periods (as for the
+missed-frame count) of input after the timeline's end, or one symbol period at the top
 rate after the input stops, and the symbol is then sent as data unless lock
 was lost. The symbol keeps its place in the output order and leaves about
 two symbol periods later than it would without the check.
@@ -523,8 +536,8 @@ arrived whole, as far as two rules can tell:
   the level of every antenna has risen by 10 dB or more above its weakest
   level of the last 256 to 512 input samples, after the drop began and at
   or after the start of the span. The drop has declared the loss of lock if
-  it began in a frame or after the candidate's coarse position; otherwise
-  the refusal declares it while lock is held.
+  its run completed in the header state or before the candidate passed,
+  while lock was held. Otherwise the refusal declares it while lock is held.
 
 A signal dropout comes back, while a step down of the received level holds
 its level until the AGC follows it. No gain step is taken from the

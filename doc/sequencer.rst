@@ -795,20 +795,45 @@ its run are formed in the same way from the paused antennas, except that a
 RUN of 0 makes every clock in which all antennas are paused a pause. Because
 the pause level lies below the floor, a drop is always a pause.
 
-An input power loss is decided in a clock in which either of these holds:
+The frame's end is known from the second clock after the decision clock of
+a good header that the sequencer takes (the clock from which its end by
+count E reads the frame's value) up to and including the decision clock of
+the next candidate passed. A datapath reset makes it unknown. The first end is
+the end by count of a frame with one data symbol, p + 2(N + G) + N, which is
+the end of the candidate's acquisition span plus N + G + G/8. It is
+registered in every clock, so it holds the candidate's value from the
+clock after the decision clock of the candidate passed.
 
-* The drop begins in this clock, and the state is header, or the state is
-  locked and the drop's start lies before the frame's end by its count.
+An input power loss is decided in a clock in which one of these holds:
+
+* The drop begins in this clock, the state is header and the drop's start
+  lies before the first end.
+* The drop begins in this clock, the state is locked, the frame's end is
+  known and the drop's start lies before it.
+* The frame's end is known, the state is locked and a late drop is kept
+  whose start lies before that end.
 * A candidate passed is decided in this clock, and the drop held in the
-  previous clock, or the hit index of the latest drop since the hardware
-  reset or the last datapath reset lies at or after the candidate's coarse
-  position.
+  previous clock, or the latest drop since the hardware reset or the last
+  datapath reset started at or after the start of the candidate's
+  acquisition span, or has its latest pair at or after the span's start +
+  64 (see below).
 
-With lock held it is declared as a loss of lock. In the header state, and at
-a candidate passed, it also makes the frame's good header enter holdover. A
-drop that begins in another state, or in the locked state at or after the
-frame's end by its count, is declared only at the next candidate passed as
-above. Between frames it also counts as a pause for the watch below.
+A drop that begins in the header state with its start at or after the
+first end, or in the locked state while the frame's end is not known, is
+kept as the late drop with its start, unless one is kept already. The late
+drop is dropped in every clock in which the state is searching or the
+frame's end is known, in the decision clock of a candidate passed and by a
+datapath reset. It is therefore judged in the first clock in which the end
+is known, once, against the end that the good header gave.
+
+With lock held an input power loss is declared as a loss of lock. In the
+header state, and at a candidate passed, it also makes the frame's good
+header enter holdover. A drop that begins in another state, in the locked
+state at or after the frame's end by its count, or as a late drop that
+starts at or after that end, is declared only at the next candidate passed
+as above. Between frames it also counts as a pause for the watch below. A
+drop that ended before the next preamble, whose run the level's lag can
+complete after that candidate's coarse position, is such a pause.
 
 The supervisor also keeps the first pair (the drop's start) and the latest
 pair of the latest drop, in every state, from the clock after its drop
@@ -851,8 +876,9 @@ end a drop but makes no rise, so it cannot spoil an acquisition by itself.
 
 A good header of a spoilt acquisition is refused: the state returns to
 searching, lock is not taken, and FALSE_ALARM is logged with detail 3 after
-HDR_OK. A drop over the span has declared a loss of lock when it began in a
-frame or at or after the candidate's coarse position. Otherwise, if lock is
+HDR_OK. A drop over the span has declared a loss of lock, while lock was
+held, when its run completed before the decision clock of the candidate
+passed or in the header state. Otherwise, if lock is
 still held, the refusal declares it (LOCK_LOSS after FALSE_ALARM). FLOOR and
 RUN are read in every clock, so a write applies from the next clock. Both
 resets clear the flags, the levels and the kept drop.
@@ -915,8 +941,8 @@ or a datapath reset. While it runs, two counts are kept, both 0 while it
 does not run:
 
 * The gap count adds one for every pair presented from the clock after the
-  decision clock on. In the first clock of a pause it is set to the pause
-  run, which is RUN, so that it counts from the first pair of the pause.
+  decision clock on. It is set to 0 in every clock with a pause, so after a
+  pause it counts the pairs presented from the first clock without one.
 * The quiet count adds one for every pair presented in a clock with a pause,
   across every pause of the watch.
 
@@ -927,6 +953,8 @@ does not run:
 
 * The dip flag is set from the clock after a clock in which the watch runs
   and a dip holds.
+* The pause flag is set from the clock after a clock in which the watch
+  runs and a pause holds.
 * The candidate flag is set from the clock after a clock in which the watch
   runs and the registered take strobe is high, and cleared from the clock
   after a clock with the registered false alarm strobe and no registered
@@ -936,13 +964,22 @@ A missed frame is decided in a clock in which there is no pause, the
 transmission does not end (see below, so the release comes first when both
 fall in one clock) and one of these holds:
 
-* The gap count is at least 7 (N + G) / 2.
-* The gap count is at least 5 (N + G) / 2, a stop counts for the last
+* The gap count is at least 7P / 2 and the pause flag is clear.
+* The gap count is at least 3P and the pause flag is set.
+* The gap count is at least 5P / 2, a stop counts for the last
   frame, the candidate flag is clear and there is no registered take
   strobe in this clock.
 
+P is the watch period, the larger of N + G of the last candidate the
+sequencer has taken and N + G of the size and guard in use for searching
+(Configuration in use), which the next acquisition will use. A FRAME write
+made during the frame is registered as the size in use in the first idle
+clock after the timeline ends, and from the next clock P allows for a larger next frame,
+whose candidate passes about two of its own periods after its first
+sample because the detector restarts at the new size.
+
 It is therefore decided in the clock after the pair that completes a count,
-in the first clock after a pause, or, once the shorter count is complete, in
+or, once the shorter count is complete, in
 the second clock after a false alarm strobe that clears the candidate flag.
 The shorter count applies once the input has stopped and no candidate is
 being judged. A slip that hides the next preamble stops the input, while a
@@ -952,10 +989,12 @@ before the end at N = 256 and guard 1/16 is then declared 60 + 200 + 680
 samples, or 3.46 periods, after it began, where the longer count alone
 gives 4.46. A bad mark whose decision clock falls while the watch runs is a
 loss of lock at once. The transmission ends, and lock is released without an
-event, in the clock in which the quiet count reaches N + G. Every limit of the watch uses the N + G of the clock in which
-it is compared, and a take changes N + G from the clock after the
-sequencer's take strobe, which is the supervisor's decision clock of the
-take.
+event, in the clock in which the quiet count reaches N + G of the last
+candidate taken. Every other limit of the watch, and the hold's bound
+below, uses P of the clock in which it is compared. A take changes the last
+candidate's N + G from the clock after the sequencer's take strobe, which
+is the supervisor's decision clock of the take, and the size in use changes
+in the clock after an idle clock that registers a new valid size or guard.
 
 Tail check
 ~~~~~~~~~~
@@ -965,8 +1004,8 @@ although its FFT window holds samples of the next frame, which the next
 preamble's position shows. The tail wait is high while the missed-frame
 watch runs, lock is held and the hold's own bound has not been reached. The
 bound is reached, and stays reached until the next watch starts, when the
-pair presented lies 9 (N + G) / 2 or more after the pair presented when the
-watch started, or after 8 (N + G) clocks in which no pair has been presented
+pair presented lies 9P / 2 or more after the pair presented when the
+watch started, or after 8P clocks in which no pair has been presented
 (the input has stopped). No
 pause restarts it. The tail verdict is cleared in the
 decision clock of every frame end and set in the decision clock in which the
@@ -996,10 +1035,10 @@ whatever the dip flag and the candidates. Zeros over the end of the last
 window, or a slip that ends inside it, then erase the symbol, which a few
 such samples leave with a good mark. A slip into a long guard can leave the
 next preamble whole enough to be taken and rejected, which the missed-frame
-evidence does not count. The limits of the watch and of the
-hold are computed from E and from N + G of the context in use, which is the
-last frame's until the next candidate is taken, so a register write made
-during the hold applies from the next acquisition. A datapath reset's clear
+evidence does not count. The other limits of the check are computed from E
+and from N + G of the context in use, which is the last frame's until the
+next candidate is taken, so a register write made during the hold applies
+to them from the next acquisition. A datapath reset's clear
 drops the watch, the bound, the verdict and the taken flag, and the flush
 empties the pass queue, so it releases nothing. The wait and the verdict change
 in the same clock, so the pass scheduler sees the verdict with the wait's
@@ -1014,8 +1053,9 @@ The supervisor raises each event in its decision clock: the clock after the
 strobe of the sequencer, the header decoder or the input pairing, or, for
 LOCK_LOSS and RELOCK, the clock in which the loss or relock is decided. A
 loss from an input power drop is decided in the clock after the RUN-th pair of
-the drop, and a missed frame in the clock after the pair that completes the
-gap count (or the first clock after a pause). Raised events wait in one
+the drop (for a late drop, in the first clock in which the frame's end is
+known), and a missed frame in the clock after the pair that completes the
+gap count. Raised events wait in one
 pending flag per source (the header result, false alarm, frame end, frame
 cut, configuration error, skew, detect, lock loss and relock, in that order),
 and in every clock the first pending source in that order is handed to the
