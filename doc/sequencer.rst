@@ -520,8 +520,8 @@ Each strobe is high for one clock, the clock in which its cause is decided:
    * - candidate passed (DETECT event)
      - the judgment of a candidate that the cross-correlation accepted (its
        response, or the end of the wait for the last mark below) when it is
-       neither rejected as early nor refused, with the coarse position,
-       N + G and the early flag below
+       neither rejected as early nor refused, with N + G and the early flag
+       below
    * - false alarm
      - the integer search's or the cross-correlation's response with ``ok``
        clear, the judgment of a candidate rejected as early or refused, or

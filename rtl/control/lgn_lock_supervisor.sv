@@ -23,7 +23,6 @@ module lgn_lock_supervisor
     input  logic        [ CFG.num_ant-1:0]              level_valid,
     input  logic        [ CFG.num_ant-1:0][LEVEL_W-1:0] level,
     input  logic                                        frame_start,
-    input  logic        [      SIDX_W-1:0]              frame_position,
     input  logic                                        frame_early,
     input  logic                                        frame_intrude,
     input  logic                                        frame_moved,
@@ -35,6 +34,7 @@ module lgn_lock_supervisor
     input  logic        [      SIDX_W-1:0]              acq_end,
     input  logic        [      SIDX_W-1:0]              acq_late,
     input  logic        [      SIDX_W-1:0]              frame_end_sidx,
+    input  logic                                        frame_end_update,
     input  logic                                        frame_end,
     input  logic                                        frame_lost,
     input  logic                                        false_alarm,
@@ -110,7 +110,6 @@ module lgn_lock_supervisor
   logic                          all_risen_q;
   logic        [     SIDX_W-1:0] back_sidx;
   logic                          back_in_acq;
-  logic        [     SIDX_W-1:0] frame_position_q;
   logic                          frame_end_q;
   logic                          frame_lost_q;
   logic                          false_alarm_q;
@@ -168,10 +167,16 @@ module lgn_lock_supervisor
   logic        [    BLOCK_W-1:0] return_block;
   logic                          drop_in_frame;
   logic                          long_seen;
-  logic                          hit_seen;
-  logic        [     SIDX_W-1:0] hit_sidx;
   logic                          drop_recent;
   logic                          power_loss;
+
+  // drops judged once the header gives the frame's end
+  logic        [     SIDX_W-1:0] first_end;
+  logic                          end_known;
+  logic                          late_hit;
+  logic                          late_seen;
+  logic        [     SIDX_W-1:0] late_start;
+  logic                          late_loss;
 
   // transmitter pause between frames
   logic        [    LEVEL_W-1:0] pause_level;
@@ -203,7 +208,6 @@ module lgn_lock_supervisor
   logic                          all_below_q;
   logic                          tail_zero;
 
-  logic                          in_frame;
   logic                          loss;
   logic                          slipped;
   logic                          header_failed;
@@ -254,7 +258,6 @@ module lgn_lock_supervisor
       frame_slipped_q        <= 1'b0;
       frame_refused_q        <= 1'b0;
       hdr_refused_q          <= 1'b0;
-      frame_position_q       <= '0;
       frame_end_q            <= 1'b0;
       frame_lost_q           <= 1'b0;
       false_alarm_q          <= 1'b0;
@@ -279,7 +282,6 @@ module lgn_lock_supervisor
       frame_slipped_q        <= frame_slipped && !clear;
       frame_refused_q        <= frame_refused && !clear;
       hdr_refused_q          <= hdr_valid && !clear && (hdr.status == HDR_OK) && acq_spoilt;
-      frame_position_q       <= frame_position;
       frame_end_q            <= frame_end && !clear;
       frame_lost_q           <= frame_lost && !clear;
       false_alarm_q          <= false_alarm && !clear;
@@ -574,26 +576,63 @@ module lgn_lock_supervisor
   assign drop_end  = drop_q && !drop;
   assign drop_long = drop && (run >= period);
 
+  // end by count of a frame with one data symbol
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hit_seen <= 1'b0;
-      hit_sidx <= '0;
-    end else if (clear) begin
-      hit_seen <= 1'b0;
-    end else if (drop_hit) begin
-      hit_seen <= 1'b1;
-      hit_sidx <= pair_sidx;
+      first_end <= '0;
+    end else begin
+      first_end <= acq_end + SIDX_W'(period) + SIDX_W'(guard_size >> 3);
     end
   end
 
-  // a drop completed at or after a candidate's coarse position belongs to its frame
-  assign drop_recent = drop_q || (hit_seen && after_or_at(hit_sidx, frame_position_q));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_known <= 1'b0;
+    end else if (clear || frame_start_q) begin
+      end_known <= 1'b0;
+    end else if (frame_end_update) begin
+      end_known <= 1'b1;
+    end
+  end
 
-  assign in_frame = (state == LOCK_HEADER) || (state == LOCK_LOCKED);
+  // A short frame's header can come after its last sample, so a drop that may lie after the end
+  // waits for the end that the header gives. The earliest such drop is kept.
+  assign late_hit = drop_hit && (((state == LOCK_HEADER) && after_or_at(
+      drop_start, first_end
+  )) || ((state == LOCK_LOCKED) && !end_known));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_seen  <= 1'b0;
+      late_start <= '0;
+    end else if (clear || frame_start_q || end_known || state == LOCK_SEARCHING) begin
+      late_seen <= 1'b0;
+    end else if (late_hit && !late_seen) begin
+      late_seen  <= 1'b1;
+      late_start <= drop_start;
+    end
+  end
+
+  // A drop's run completes RUN samples and the level's lag after the drop began, so the run of a
+  // pause that ended before the candidate's preamble can complete after its coarse position. Only
+  // a drop that reaches into the acquisition span belongs to the candidate's frame.
+  assign drop_recent = drop_q || (span_valid && (after_or_at(
+      span_first, acq_start
+  ) || after_or_at(
+      span_last, acq_late
+  )));
+
   // The timeline ends when the last data job is issued, which can be after its samples, so a drop
   // that starts at or after the frame's end by its count is left to the watch between frames.
-  assign drop_in_frame = (state == LOCK_HEADER) || !after_or_at(drop_start, frame_end_sidx);
-  assign power_loss = (in_frame && drop_hit && drop_in_frame) || (frame_start_q && drop_recent);
+  assign drop_in_frame = ((state == LOCK_HEADER) && !after_or_at(
+      drop_start, first_end
+  )) || ((state == LOCK_LOCKED) && end_known && !after_or_at(
+      drop_start, frame_end_sidx
+  ));
+  assign late_loss = late_seen && end_known && (state == LOCK_LOCKED) && !after_or_at(
+      late_start, frame_end_sidx
+  );
+  assign power_loss = (drop_hit && drop_in_frame) || late_loss || (frame_start_q && drop_recent);
 
   // first and latest pairs of the last input power drop
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1035,6 +1074,10 @@ module lgn_lock_supervisor
   a_short_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       frame_missing && (watch_count < watch_limit) |-> stop_counts && !in_flight);
+
+  a_header_drop_judged :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      drop_hit && (state == LOCK_HEADER) |-> drop_in_frame || late_hit);
 `endif
 
 endmodule

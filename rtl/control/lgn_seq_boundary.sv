@@ -42,6 +42,7 @@ module lgn_seq_boundary
     output logic                       det_stale,
     output logic                       stop_idle,
     output logic        [  SIDX_W-1:0] frame_stop,
+    output logic                       stop_update,
     output logic                       frame_early,
     output logic                       frame_intrude,
     output logic                       frame_moved,
@@ -188,7 +189,8 @@ module lgn_seq_boundary
     end
   end
 
-  assign stop_idle = (stop_stage == '0);
+  assign stop_idle   = (stop_stage == '0);
+  assign stop_update = stop_stage[1];
 
   // A following preamble's useful part cannot start before the last frame's end by its count
   // unless samples were lost, and its guard must not reach into the last symbol's window. The

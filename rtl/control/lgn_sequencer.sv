@@ -103,7 +103,6 @@ module lgn_sequencer
     input  logic                           close_done,
     input  logic                           frame_open,
     output logic                           frame_start,
-    output logic        [      SIDX_W-1:0] frame_position,
     output logic                           frame_early,
     output logic                           frame_intrude,
     output logic                           frame_moved,
@@ -116,6 +115,7 @@ module lgn_sequencer
     output logic        [      SIDX_W-1:0] acq_late,
     input  logic                           acq_spoilt,
     output logic        [      SIDX_W-1:0] frame_end_sidx,
+    output logic                           frame_end_update,
     output logic        [    PERIOD_W-1:0] frame_period,
     output logic                           frame_end,
     output logic                           frame_lost,
@@ -349,6 +349,7 @@ module lgn_sequencer
       .det_stale     (det_stale),
       .stop_idle     (stop_idle),
       .frame_stop    (frame_stop),
+      .stop_update   (frame_end_update),
       .frame_early   (frame_early),
       .frame_intrude (frame_intrude),
       .frame_moved   (frame_moved),
@@ -663,7 +664,6 @@ module lgn_sequencer
 
   // supervisor events
   assign frame_start = frame_new;
-  assign frame_position = coarse;
   assign frame_end_sidx = frame_stop;
   assign timeline_sym = sym;
   assign frame_period = period;

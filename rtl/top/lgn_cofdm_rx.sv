@@ -600,8 +600,8 @@ module lgn_cofdm_rx
   logic        [      SIDX_W-1:0] quiet_until;
   logic                           sym_out;
   logic                           seq_frame_start;
-  logic        [      SIDX_W-1:0] seq_frame_position;
   logic        [ POWER_RUN_W-1:0] seq_frame_period;
+  logic                           seq_frame_end_update;
   logic                           seq_frame_end;
   logic                           seq_frame_lost;
   logic                           seq_frame_early;
@@ -645,7 +645,6 @@ module lgn_cofdm_rx
       .level_valid         (agc_level_valid),
       .level               (agc_level),
       .frame_start         (seq_frame_start),
-      .frame_position      (seq_frame_position),
       .frame_early         (seq_frame_early),
       .frame_intrude       (seq_frame_intrude),
       .frame_moved         (seq_frame_moved),
@@ -657,6 +656,7 @@ module lgn_cofdm_rx
       .acq_end             (seq_acq_end),
       .acq_late            (seq_acq_late),
       .frame_end_sidx      (seq_frame_end_sidx),
+      .frame_end_update    (seq_frame_end_update),
       .frame_end           (seq_frame_end),
       .frame_lost          (seq_frame_lost),
       .false_alarm         (seq_false_alarm),
@@ -771,7 +771,6 @@ module lgn_cofdm_rx
       .close_done          (close_done),
       .frame_open          (frame_open),
       .frame_start         (seq_frame_start),
-      .frame_position      (seq_frame_position),
       .frame_early         (seq_frame_early),
       .frame_intrude       (seq_frame_intrude),
       .frame_moved         (seq_frame_moved),
@@ -784,6 +783,7 @@ module lgn_cofdm_rx
       .acq_late            (seq_acq_late),
       .acq_spoilt          (acq_spoilt),
       .frame_end_sidx      (seq_frame_end_sidx),
+      .frame_end_update    (seq_frame_end_update),
       .frame_period        (seq_frame_period),
       .frame_end           (seq_frame_end),
       .frame_lost          (seq_frame_lost),
