@@ -18,6 +18,7 @@ module lgn_lock_supervisor
     input  lock_cfg_t                                   cfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [ POWER_RUN_W-1:0]              period,
+    input  logic        [ POWER_RUN_W-1:0]              search_period,
     input  logic                                        pair_valid,
     input  logic        [      SIDX_W-1:0]              pair_sidx,
     input  logic        [ CFG.num_ant-1:0]              level_valid,
@@ -131,13 +132,18 @@ module lgn_lock_supervisor
   logic                          linked;
   logic                          lost_in_frame;
   logic                          watch;
+  logic        [POWER_RUN_W-1:0] watch_period;
   logic        [POWER_RUN_W+1:0] watch_count;
   logic        [POWER_RUN_W+1:0] watch_limit;
+  logic        [POWER_RUN_W+1:0] pause_limit;
+  logic        [POWER_RUN_W+1:0] gap_limit;
   logic        [POWER_RUN_W+1:0] short_limit;
+  logic                          pause_seen;
   logic                          watch_stop;
   logic                          taken_seen;
   logic                          taken_early_seen;
   logic                          tail_spoilt;
+  logic        [     SIDX_W-1:0] hold_start;
   logic        [     SIDX_W-1:0] hold_limit;
   logic        [POWER_RUN_W+3:0] idle_clocks;
   logic                          hold_done;
@@ -184,7 +190,6 @@ module lgn_lock_supervisor
   logic                          all_paused;
   logic        [POWER_RUN_W-1:0] pause_run;
   logic                          pause;
-  logic                          pause_q;
 
   // dips of one antenna, which a gap or a signal dropout shows
   logic        [    LEVEL_W-1:0] dip_level;
@@ -441,17 +446,14 @@ module lgn_lock_supervisor
     if (!rst_n) begin
       paused    <= '0;
       pause_run <= '0;
-      pause_q   <= 1'b0;
       dipped    <= '0;
       dip_run   <= '0;
     end else if (clear) begin
       paused    <= '0;
       pause_run <= '0;
-      pause_q   <= 1'b0;
       dipped    <= '0;
       dip_run   <= '0;
     end else begin
-      pause_q <= pause;
       for (int a = 0; a < NA; a++) begin
         if (level_valid[a]) begin
           paused[a] <= level[a] > pause_level;
@@ -693,18 +695,15 @@ module lgn_lock_supervisor
   end
 
   // With the input power up, the next frame must pass the cross-correlation within three and a
-  // half symbol periods of the last one's end, or a frame was missed. A pause of the transmitter
-  // between frames restarts the count where it begins, and a symbol period paused in all ends the
-  // transmission.
+  // half symbol periods of the last one's end, or three after a pause of the transmitter, or a
+  // frame was missed. A symbol period paused in all ends the transmission.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watch_count <= '0;
       quiet_count <= '0;
     end else begin
-      if (!watch) begin
+      if (!watch || pause) begin
         watch_count <= '0;
-      end else if (pause && !pause_q) begin
-        watch_count <= (POWER_RUN_W + 2)'(pause_run);
       end else if (pair_valid && watch_count != '1) begin
         watch_count <= watch_count + 1'b1;
       end
@@ -718,21 +717,32 @@ module lgn_lock_supervisor
     end
   end
 
-  assign watch_limit = (POWER_RUN_W + 2)'(period) + ((POWER_RUN_W + 2)'(period) << 1) +
-      (POWER_RUN_W + 2)'(period >> 1);
-  assign short_limit = ((POWER_RUN_W + 2)'(period) << 1) + (POWER_RUN_W + 2)'(period >> 1);
+  // A frame write during the frame applies to the next acquisition, whose candidate can take
+  // longer at a larger size.
+  assign watch_period = (search_period > period) ? search_period : period;
+  assign watch_limit = (POWER_RUN_W + 2)'(watch_period) + ((POWER_RUN_W + 2)'(watch_period) << 1) +
+      (POWER_RUN_W + 2)'(watch_period >> 1);
+  assign pause_limit = (POWER_RUN_W + 2)'(watch_period) + ((POWER_RUN_W + 2)'(watch_period) << 1);
+  assign short_limit = ((POWER_RUN_W + 2)'(watch_period) << 1) +
+      (POWER_RUN_W + 2)'(watch_period >> 1);
+  assign gap_limit = pause_seen ? pause_limit : watch_limit;
 
-  // a dip seen and a candidate in flight during the watch
+  // a dip, a pause and a candidate in flight during the watch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dip_seen  <= 1'b0;
-      in_flight <= 1'b0;
+      dip_seen   <= 1'b0;
+      pause_seen <= 1'b0;
+      in_flight  <= 1'b0;
     end else if (!watch || clear) begin
-      dip_seen  <= 1'b0;
-      in_flight <= 1'b0;
+      dip_seen   <= 1'b0;
+      pause_seen <= 1'b0;
+      in_flight  <= 1'b0;
     end else begin
       if (dip) begin
         dip_seen <= 1'b1;
+      end
+      if (pause) begin
+        pause_seen <= 1'b1;
       end
       if (candidate_taken_q) begin
         in_flight <= 1'b1;
@@ -758,7 +768,7 @@ module lgn_lock_supervisor
 
   // After a stop the next preamble was either seen within the shorter count or hidden by the slip.
   assign frame_missing = watch && !pause && !transmission_end &&
-      ((watch_count >= watch_limit) ||
+      ((watch_count >= gap_limit) ||
        ((watch_count >= short_limit) && stop_counts && !in_flight && !candidate_taken_q));
   assign transmission_end = watch && (quiet_count >= (POWER_RUN_W + 1)'(period));
   assign released = transmission_end;
@@ -846,14 +856,16 @@ module lgn_lock_supervisor
   // The hold has its own bound, which no pause can restart and which also ends when the input
   // stops: four and a half periods of input after the watch starts, or one period at the top
   // rate with no pair.
+  assign hold_limit = hold_start + SIDX_W'(watch_period << 2) + SIDX_W'(watch_period >> 1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_limit  <= '0;
+      hold_start  <= '0;
       idle_clocks <= '0;
       hold_done   <= 1'b0;
     end else begin
       if (!watch) begin
-        hold_limit <= pair_sidx + SIDX_W'(period << 2) + SIDX_W'(period >> 1);
+        hold_start <= pair_sidx;
       end
       if (pair_valid || !watch) begin
         idle_clocks <= '0;
@@ -864,7 +876,7 @@ module lgn_lock_supervisor
         hold_done <= 1'b0;
       end else if (after_or_at(
               pair_sidx, hold_limit
-          ) || (idle_clocks >= ((POWER_RUN_W + 4)'(period) << 3))) begin
+          ) || (idle_clocks >= ((POWER_RUN_W + 4)'(watch_period) << 3))) begin
         hold_done <= 1'b1;
       end
     end
@@ -1073,11 +1085,14 @@ module lgn_lock_supervisor
 
   a_short_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      frame_missing && (watch_count < watch_limit) |-> stop_counts && !in_flight);
+      frame_missing && (watch_count < gap_limit) |-> stop_counts && !in_flight);
 
   a_header_drop_judged :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       drop_hit && (state == LOCK_HEADER) |-> drop_in_frame || late_hit);
+
+  a_count_idle_in_pause :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) pause |=> watch_count == '0);
 `endif
 
 endmodule

@@ -117,6 +117,7 @@ module lgn_sequencer
     output logic        [      SIDX_W-1:0] frame_end_sidx,
     output logic                           frame_end_update,
     output logic        [    PERIOD_W-1:0] frame_period,
+    output logic        [    PERIOD_W-1:0] search_period,
     output logic                           frame_end,
     output logic                           frame_lost,
     output logic        [       SYM_W-1:0] timeline_sym,
@@ -164,6 +165,7 @@ module lgn_sequencer
   logic        [       LEN_W-1:0] take_n;
   logic        [       LEN_W-1:0] take_g;
   logic        [       LEN_W-1:0] take_backoff;
+  logic        [       LEN_W-1:0] take_period;
   logic        [      SIDX_W-1:0] data_lost_after;
 
   // window of the next job
@@ -237,17 +239,18 @@ module lgn_sequencer
       .frame_ctx_t(frame_ctx_t),
       .LEN_W      (LEN_W)
   ) u_config (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg),
-      .acquiring   (acquiring),
-      .parity      (parity),
-      .cfg_error   (cfg_error),
-      .active_log2n(active_log2n),
-      .next_ctx    (next_ctx),
-      .take_n      (take_n),
-      .take_g      (take_g),
-      .take_backoff(take_backoff)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .acquiring    (acquiring),
+      .parity       (parity),
+      .cfg_error    (cfg_error),
+      .active_log2n (active_log2n),
+      .next_ctx     (next_ctx),
+      .take_n       (take_n),
+      .take_g       (take_g),
+      .take_backoff (take_backoff),
+      .search_period(take_period)
   );
 
   assign search_log2n = active_log2n;
@@ -667,6 +670,7 @@ module lgn_sequencer
   assign frame_end_sidx = frame_stop;
   assign timeline_sym = sym;
   assign frame_period = period;
+  assign search_period = PERIOD_W'(take_period);
   assign frame_end = (state == S_DATA_JOB) && job_ready && (sym == ctx.num_data);
   assign frame_lost = (state == S_DATA_WAIT) && end_cut && !overrun_cut;
   assign false_alarm = (state == S_CFO_WAIT && search_done_valid && !search_done.ok) ||

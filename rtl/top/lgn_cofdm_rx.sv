@@ -601,6 +601,7 @@ module lgn_cofdm_rx
   logic                           sym_out;
   logic                           seq_frame_start;
   logic        [ POWER_RUN_W-1:0] seq_frame_period;
+  logic        [ POWER_RUN_W-1:0] seq_search_period;
   logic                           seq_frame_end_update;
   logic                           seq_frame_end;
   logic                           seq_frame_lost;
@@ -640,6 +641,7 @@ module lgn_cofdm_rx
       .clear               (clear),
       .cfg                 (rx_cfg.lock),
       .period              (seq_frame_period),
+      .search_period       (seq_search_period),
       .pair_valid          (pair_valid),
       .pair_sidx           (pair_sidx),
       .level_valid         (agc_level_valid),
@@ -785,6 +787,7 @@ module lgn_cofdm_rx
       .frame_end_sidx      (seq_frame_end_sidx),
       .frame_end_update    (seq_frame_end_update),
       .frame_period        (seq_frame_period),
+      .search_period       (seq_search_period),
       .frame_end           (seq_frame_end),
       .frame_lost          (seq_frame_lost),
       .timeline_sym        (seq_timeline_sym),
