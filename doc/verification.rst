@@ -648,6 +648,19 @@ lies where the receiver places it.
      - F closed at symbol 4 with the flush status and its last symbol
        neither delivered nor erased, no loss of lock, A, B and C delivered
        whole
+   * - frame_end_noise_256_1ant, frame_end_noise_256_2ant
+       (``dv/top/tests_frame_end.list``)
+     - N = 256, guard 1/16, 35 dB. Twelve QPSK frames of one or two data
+       symbols, each ending into 520 to 580 samples of noise, with the
+       signal of each frame's last three samples 10 dB down
+       (``+faint``), so that the level window across the end holds a few
+       weak samples. No sample is lost
+     - every frame delivered whole with its last data symbol sent as data,
+       no loss of lock and no false alarm
+   * - dropout_256_signal_end_1ant_stall (``dv/top/tests_frame_end.list``)
+     - the ``make dropout`` placement of seed 7702 as a fixed run, a last
+       frame that ends into noise
+     - as the dropout run
    * - slip_long_holdover
      - N = 256, guard 1/16. Frames A (L = 3), F (L = 24), B (L = 3) and C
        (L = 2) back to back, and a slip of 2 (N + G) + 50 samples starting

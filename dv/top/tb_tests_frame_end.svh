@@ -110,9 +110,57 @@ task automatic test_frame_end_spoilt();
            sent ? "delivered" : "not delivered", line);
 endtask
 
+// Frames of one or two QPSK data symbols, each ending into 520 to 580
+// samples of noise (+frames, 12 by default), with the signal of the last
+// +faint samples of every frame 10 dB down. No sample is lost and no zero
+// reaches the input, so every frame is delivered whole with its last data
+// symbol sent as data, and no lock is lost.
+task automatic test_frame_end_noise();
+  int count = 12;
+  int faint = 3;
+  int frames[$];
+  int value;
+  bit ok;
+  void'($value$plusargs("frames=%d", count));
+  void'($value$plusargs("faint=%d", faint));
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  lgn_model_add_gap(600);
+  for (int f = 0; f < count; f++) begin
+    int frame = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), $urandom_range(1, 2), 0);
+    longint frame_end = lgn_model_frame_end(frame);
+    // the step back comes after the echo's tail
+    for (int a = 0; a < NUM_ANT; a++) begin
+      lgn_model_step(a, frame_end - faint, -10.0);
+      lgn_model_step(a, frame_end + 4, 10.0);
+    end
+    lgn_model_add_gap($urandom_range(520, 580));
+    frames.push_back(frame);
+  end
+
+  start_lock_watch();
+  run_traffic();
+  stop_lock_watch();
+
+  $display("frame end: %0d frames ending into noise, erased %0d, events%s", count,
+           env.board.erased_frame.size(), event_codes());
+  foreach (frames[i])
+    if (erased_list(frames[i]) != "")
+      $display("frame end: frame %0d ends at %0d, erased symbols%s", frames[i],
+               lgn_model_frame_end(frames[i]), erased_list(frames[i]));
+  check_frames_whole(frames);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0, 0);
+  env.regs.read_counter(CNT_FALSE_ALARM, value, ok);
+  if (!ok || value != 0) fail($sformatf("FALSE_ALARM counter %0d", value));
+endtask
+
 task automatic run_frame_end_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 14) == "frame_end_slip_") test_frame_end_slip_whole();
   else if (test_name.substr(0, 15) == "frame_end_spoilt") test_frame_end_spoilt();
+  else if (test_name.substr(0, 14) == "frame_end_noise") test_frame_end_noise();
   else handled = 1'b0;
 endtask
