@@ -648,6 +648,18 @@ lies where the receiver places it.
      - F closed at symbol 4 with the flush status and its last symbol
        neither delivered nor erased, no loss of lock, A, B and C delivered
        whole
+   * - pause_gap_147_256, pause_gap_108_256_1ant, pause_gap_314_256
+     - N = 256, guard 1/16, 35 dB. Eight QPSK frames of one data symbol,
+       each followed by noise, 147 samples long (two antennas), 108 (one
+       antenna) or 314 and 334 in turn, so that a short frame ends while
+       its header result is pending and the next preamble follows the gap
+     - every frame delivered whole with no erasure, and no loss of lock
+   * - pause_size_change_1024
+     - F (L = 2) at N = 1024, 16 samples of noise, B (L = 2) at N = 256,
+       then noise, three iterations. FRAME is written for N = 256 at F's
+       first data symbol
+     - every frame delivered whole with no erasure, no loss of lock and no
+       false alarm
    * - frame_end_noise_256_1ant, frame_end_noise_256_2ant
        (``dv/top/tests_frame_end.list``)
      - N = 256, guard 1/16, 35 dB. Twelve QPSK frames of one or two data

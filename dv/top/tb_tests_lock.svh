@@ -1134,6 +1134,84 @@ task automatic test_hold_dp_reset();
   check_searching_at_end();
 endtask
 
+// Clean frames (+frames, 8 by default) of +num_data QPSK data symbols (1 by
+// default), each followed by a gap of noise at the channel's SNR, +gap
+// samples long, or +gap and +gap_alt in turn. A transmitter that pauses
+// between frames keeps lock, so every frame is delivered whole with no
+// erasure and no loss of lock.
+task automatic test_pause_gap();
+  int count = 8;
+  int gap = 147;
+  int gap_alt = -1;
+  int data = 1;
+  int frames[$];
+  void'($value$plusargs("frames=%d", count));
+  void'($value$plusargs("gap=%d", gap));
+  void'($value$plusargs("gap_alt=%d", gap_alt));
+  void'($value$plusargs("num_data=%d", data));
+  if (gap_alt < 0) gap_alt = gap;
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  lgn_model_add_gap(gap);
+  for (int f = 0; f < count; f++) begin
+    frames.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), data, 0));
+    lgn_model_add_gap(f % 2 == 0 ? gap : gap_alt);
+  end
+  lgn_model_add_gap(3000);
+
+  start_lock_watch();
+  run_traffic();
+  stop_lock_watch();
+
+  $display("pause: %0d frames of %0d data symbols, gaps %0d and %0d, erased %0d, events%s", count,
+           data, gap, gap_alt, env.board.erased_frame.size(), event_codes());
+  check_frames_whole(frames);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0, 0);
+  check_searching_at_end();
+endtask
+
+// F at N = 1024 (L = 2), then 16 samples of noise and B at N = 256 (L = 2),
+// then noise. FRAME is written for N = 256 at F's first data symbol, so B is
+// acquired at its own size straight after F. A, F and B are delivered whole,
+// and neither the gap nor the end of the transmission after B loses lock.
+task automatic test_pause_size_change();
+  int frame_a, frame_f, frame_b;
+  int frames[$];
+  int write_symbol = 1;
+  int value;
+  bit ok;
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  frame_a = lgn_model_add_frame(10, guard, int'(CONST_QPSK), 3, 0);
+  frame_f = lgn_model_add_frame(10, guard, int'(CONST_QPSK), 2, 0);
+  lgn_model_add_gap(16);
+  frame_b = lgn_model_add_frame(8, guard, int'(CONST_QPSK), 2, 0);
+  lgn_model_add_gap(6000);
+
+  start_lock_watch();
+  void'($value$plusargs("write_symbol=%d", write_symbol));
+  env.wait_samples(lgn_model_symbol_start(frame_f, write_symbol));
+  configure(8, guard);
+  run_traffic();
+  stop_lock_watch();
+
+  $display("pause: FRAME written for N = 256 at sample %0d, erased %0d, events%s",
+           lgn_model_symbol_start(frame_f, write_symbol), env.board.erased_frame.size(),
+           event_codes());
+  frames = '{frame_a, frame_f, frame_b};
+  check_frames_whole(frames);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0, 0);
+  env.regs.read_counter(CNT_FALSE_ALARM, value, ok);
+  if (!ok || value != 0) fail($sformatf("FALSE_ALARM counter %0d", value));
+  check_searching_at_end();
+endtask
+
 task automatic run_lock_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 7) == "dropout_") test_dropout();
@@ -1147,6 +1225,8 @@ task automatic run_lock_test(output bit handled);
   else if (test_name == "hold_guard_change_256") test_hold_guard_change();
   else if (test_name == "hold_frame_write_1024") test_hold_frame_write();
   else if (test_name == "hold_dp_reset_256") test_hold_dp_reset();
+  else if (test_name.substr(0, 9) == "pause_gap_") test_pause_gap();
+  else if (test_name.substr(0, 16) == "pause_size_change") test_pause_size_change();
   else if (test_name.substr(0, 8) == "dp_reset_" && test_name != "dp_reset_stall")
     test_dp_reset_lock();
   else handled = 1'b0;
