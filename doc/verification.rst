@@ -660,6 +660,14 @@ lies where the receiver places it.
        first data symbol
      - every frame delivered whole with no erasure, no loss of lock and no
        false alarm
+   * - spoilt_step_down_256_1ant, spoilt_step_down_256_2ant
+       (``dv/top/tests_spoilt.list``)
+     - N = 256, guard 1/16, 30 dB, one and two antennas. Five 16QAM frames,
+       each after 300 to 400 samples of noise 30 dB below its level. At a
+       random sample 40 to 200 of each preamble the whole input steps down
+       by 20 dB, and it steps back at the frame's end
+     - every frame delivered whole, no good header refused and no false
+       alarm. A loss of lock from the drop is allowed
    * - frame_end_noise_256_1ant, frame_end_noise_256_2ant
        (``dv/top/tests_frame_end.list``)
      - N = 256, guard 1/16, 35 dB. Twelve QPSK frames of one or two data

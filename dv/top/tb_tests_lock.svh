@@ -1212,6 +1212,60 @@ task automatic test_pause_size_change();
   check_searching_at_end();
 endtask
 
+// Frames (+frames, 5 by default) of 16QAM, each after 300 to 400 samples of
+// noise at the channel's SNR below its level. At a random sample 40 to 200
+// of each preamble the whole input steps down by 20 dB and stays down to the
+// frame's end, 10 dB above the gap's noise. A step down inside the span is
+// no dropout: every frame is taken and delivered whole, and no header is
+// refused. The drop may declare a loss of lock, after which the frame runs
+// in holdover.
+task automatic test_spoilt_step_down();
+  int count = 5;
+  int frames[$];
+  longint steps[$];
+  int refused = 0;
+  void'($value$plusargs("frames=%d", count));
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  for (int f = 0; f < count; f++) begin
+    int frame;
+    longint at;
+    lgn_model_add_gap($urandom_range(300, 400));
+    frame = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), pick_num_data(4), 0);
+    at = lgn_model_frame_start(frame) + $urandom_range(40, 200);
+    for (int a = 0; a < NUM_ANT; a++) begin
+      lgn_model_level_step(a, at, -20.0);
+      lgn_model_level_step(a, lgn_model_frame_end(frame), 20.0);
+    end
+    frames.push_back(frame);
+    steps.push_back(at - lgn_model_frame_start(frame));
+  end
+  lgn_model_add_gap(3000);
+
+  start_lock_watch();
+  run_traffic();
+  stop_lock_watch();
+
+  foreach (lock_events[i])
+    if (lock_events[i].code == int'(EV_FALSE_ALARM) && lock_events[i].detail == 3) refused++;
+  $display("step down: %0d frames, steps at%s, refused %0d, erased %0d, events%s", count,
+           offsets_text(steps), refused, env.board.erased_frame.size(), event_codes());
+  if (refused > 0) fail($sformatf("%0d good headers refused after a level step down", refused));
+  if (count_events(EV_FALSE_ALARM) > 0)
+    fail($sformatf("%0d FALSE_ALARM events", count_events(EV_FALSE_ALARM)));
+  check_frames_whole(frames);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0, -1);
+endtask
+
+function automatic string offsets_text(const ref longint values[$]);
+  string text = "";
+  foreach (values[i]) text = {text, $sformatf(" %0d", values[i])};
+  return text;
+endfunction
+
 task automatic run_lock_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 7) == "dropout_") test_dropout();
@@ -1227,6 +1281,7 @@ task automatic run_lock_test(output bit handled);
   else if (test_name == "hold_dp_reset_256") test_hold_dp_reset();
   else if (test_name.substr(0, 9) == "pause_gap_") test_pause_gap();
   else if (test_name.substr(0, 16) == "pause_size_change") test_pause_size_change();
+  else if (test_name.substr(0, 16) == "spoilt_step_down_") test_spoilt_step_down();
   else if (test_name.substr(0, 8) == "dp_reset_" && test_name != "dp_reset_stall")
     test_dp_reset_lock();
   else handled = 1'b0;
