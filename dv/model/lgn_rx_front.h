@@ -164,6 +164,7 @@ class Agc {
   bool blank() const { return blank_; }
   bool level_valid() const { return level_valid_; }
   int level() const { return level_; }
+  int peak() const { return peak_; }
   bool eligible() const { return eligible_; }
   int pending_code() const;
 
@@ -175,6 +176,7 @@ class Agc {
     int log2 = 0;
     int count = 0;
     uint64_t sum = 0;
+    uint64_t peak = 0;
     bool clip = false;
     bool open = false;
   };
@@ -183,6 +185,7 @@ class Agc {
     bool attack = false;
     bool decay = false;
     uint64_t attack_sum = 0;
+    uint64_t attack_peak = 0;
     uint64_t decay_sum = 0;
     int attack_log2 = 0;
     int decay_log2 = 0;
@@ -218,6 +221,8 @@ class Agc {
   int level_ = 0;
   bool level_next_ = false;
   int level_next_value_ = 0;
+  int peak_ = 0;
+  int peak_next_value_ = 0;
   Window attack_;
   Window decay_;
   std::deque<Closed> pipeline_;
@@ -264,6 +269,7 @@ class RxFront {
   int agc_pending_code(int ant) const { return agc_[ant].pending_code(); }
   bool agc_blank(int ant) const { return agc_[ant].blank(); }
   int agc_level(int ant) const { return agc_[ant].level(); }
+  int agc_peak(int ant) const { return agc_[ant].peak(); }
   bool agc_level_valid(int ant) const { return agc_[ant].level_valid(); }
   const std::vector<GainUpdate> &gain_updates() const { return gain_updates_; }
 

@@ -82,6 +82,7 @@ void Agc::resolve(const AgcConfig &cfg, const Closed &closed) {
     level_next_ = true;
     level_next_value_ =
         std::min(255, std::max(0, -level_of(closed.attack_sum, closed.attack_log2, in_w_)));
+    peak_next_value_ = std::min(255, std::max(0, -level_of(closed.attack_peak, 0, in_w_)));
     if (next != code_) {
       pending_ = true;
       pending_attack_ = true;
@@ -124,12 +125,14 @@ void Agc::measure(const AgcConfig &cfg, const Sample &sample) {
       window.log2 = which == 0 ? (cfg.window_log2 & 15) : ((cfg.window_log2 >> 4) & 15);
     }
     window.sum += power;
+    window.peak = std::max(window.peak, power);
     window.clip = window.clip || clip;
     window.count++;
     if (window.count == (1 << window.log2)) {
       if (which == 0) {
         closed.attack = true;
         closed.attack_sum = window.sum;
+        closed.attack_peak = window.peak;
         closed.attack_log2 = window.log2;
         closed.attack_clip = window.clip;
       } else {
@@ -156,7 +159,10 @@ void Agc::clock(int64_t now, const AgcConfig &cfg, const AgcGate &gate, bool cle
 
   // level strobe
   level_valid_ = level_next_;
-  if (level_next_) level_ = level_next_value_;
+  if (level_next_) {
+    level_ = level_next_value_;
+    peak_ = peak_next_value_;
+  }
   level_next_ = false;
 
   // matured measurements

@@ -299,11 +299,12 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   }
 
   // the drop, the pause and the dip of this clock, where a dip needs one antenna only
-  bool all_below = true, all_paused = true, some_dipped = false;
+  bool all_below = true, all_paused = true, some_dipped = false, all_silent = true;
   for (int ant = 0; ant < num_ant_; ant++) {
     all_below = all_below && level_known_[ant] && below_[ant];
     all_paused = all_paused && level_known_[ant] && paused_[ant];
     some_dipped = some_dipped || (level_known_[ant] && dipped_[ant]);
+    all_silent = all_silent && level_known_[ant] && silent_[ant];
   }
   const bool drop_before = drop_, pause_before = pause_;
   drop_ = all_below && cfg_.run > 0 && drop_run_ >= cfg_.run;
@@ -373,16 +374,17 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   }
   spoilt_ = spoilt_next;
 
-  // Zeros from the last data symbol's period on: every antenna falls below
-  // the floor in this clock with the newest pair near the end by count. A
-  // header result in this clock clears the flag first.
+  // Zeros from the last data symbol's period on: every antenna turns silent
+  // (the peak of its level window below the floor) in this clock with the
+  // newest pair near the end by count. A header result in this clock clears
+  // the flag first.
   const bool header_now = !discarded && clock != clear_cycle_ && raised_header;
-  if (all_below && !below_before_ && !header_now && end_known_ && newest_valid_ &&
+  if (all_silent && !silent_before_ && !header_now && end_known_ && newest_valid_ &&
       period_ > 0 &&
       ahead(newest_pair_, end_by_count_ - static_cast<uint32_t>(period_)) >= 0 &&
       ahead(end_by_count_ + 14, newest_pair_) >= 0)
     tail_zero_ = true;
-  below_before_ = all_below;
+  silent_before_ = all_silent;
 
   // pair of this clock
   const bool pair = front && front->pair_valid();
@@ -483,6 +485,7 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
       level_known_[ant] = true;
       level_[ant] = level;
       below_[ant] = level > cfg_.floor;
+      silent_[ant] = front->agc_peak(ant) > cfg_.floor;
       paused_[ant] = level > pause_level;
       dipped_[ant] = level > dip_level;
     }
@@ -696,9 +699,9 @@ void LockSupervisor::clear_frame() {
   dip_flag_ = candidate_flag_ = false;
   stop_valid_ = false;
   tail_zero_ = tail_stop_ = false;
-  below_before_ = false;
+  silent_before_ = false;
   for (int ant = 0; ant < 2; ant++) {
-    level_known_[ant] = below_[ant] = paused_[ant] = dipped_[ant] = false;
+    level_known_[ant] = below_[ant] = paused_[ant] = dipped_[ant] = silent_[ant] = false;
     level_[ant] = weakest_[ant] = weakest_before_[ant] = 0;
   }
   block_pairs_ = 0;

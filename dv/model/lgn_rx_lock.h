@@ -251,7 +251,8 @@ class LockSupervisor : public LockInputs, public LockView {
   long long idle_run_ = 0;
   bool stop_valid_ = false;
   uint32_t stop_pair_ = 0;
-  bool below_before_ = false;
+  bool silent_[2] = {false, false};
+  bool silent_before_ = false;
   bool tail_zero_ = false;
   bool tail_stop_ = false;
   bool stop_counts() const;
