@@ -389,26 +389,30 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   // pair of this clock
   const bool pair = front && front->pair_valid();
 
-  // return of the level: every antenna 10 dB above its weakest level of the
-  // current or the previous block of 256 pairs
+  // Return of the level: every antenna 10 dB above its weakest level since
+  // the latest drop began. The run's own levels are kept from the clock that
+  // presents its first pair, so the new drop's weakest level holds in the
+  // clock in which it begins, and nothing from before the run counts.
   if (clock != clear_cycle_) {
+    if (!all_below) run_tracked_ = false;
     bool all_risen = true;
-    for (int ant = 0; ant < num_ant_; ant++)
-      all_risen = all_risen && (level_[ant] + 40 <= weakest_[ant] ||
-                                level_[ant] + 40 <= weakest_before_[ant]);
+    for (int ant = 0; ant < num_ant_; ant++) {
+      if (run_tracked_) run_weakest_[ant] = std::max(run_weakest_[ant], level_[ant]);
+      if (hit)
+        weakest_[ant] = run_weakest_[ant];
+      else if (drop_seen_)
+        weakest_[ant] = std::max(weakest_[ant], level_[ant]);
+      all_risen = all_risen && level_[ant] + 40 <= weakest_[ant];
+    }
+    if (hit) drop_seen_ = true;
     if (hit)
       back_ = false;
     else if (all_risen)
       back_ = true;
-    for (int ant = 0; ant < num_ant_; ant++) {
-      if (pair && block_pairs_ == 255) {
-        weakest_before_[ant] = weakest_[ant];
-        weakest_[ant] = level_[ant];
-      } else {
-        weakest_[ant] = std::max(weakest_[ant], level_[ant]);
-      }
+    if (pair && all_below && drop_run_ == 0) {
+      run_tracked_ = true;
+      for (int ant = 0; ant < num_ant_; ant++) run_weakest_[ant] = level_[ant];
     }
-    if (pair) block_pairs_ = (block_pairs_ + 1) & 255;
   }
   const uint32_t sidx = pair ? front->pair().sidx : 0;
   if (pair && all_below) {
@@ -702,9 +706,10 @@ void LockSupervisor::clear_frame() {
   silent_before_ = false;
   for (int ant = 0; ant < 2; ant++) {
     level_known_[ant] = below_[ant] = paused_[ant] = dipped_[ant] = silent_[ant] = false;
-    level_[ant] = weakest_[ant] = weakest_before_[ant] = 0;
+    level_[ant] = weakest_[ant] = run_weakest_[ant] = 0;
   }
-  block_pairs_ = 0;
+  drop_seen_ = false;
+  run_tracked_ = false;
   back_ = false;
 }
 

@@ -225,8 +225,9 @@ class LockSupervisor : public LockInputs, public LockView {
   bool kept_valid_ = false;
   int level_[2] = {0, 0};
   int weakest_[2] = {0, 0};
-  int weakest_before_[2] = {0, 0};
-  int block_pairs_ = 0;
+  int run_weakest_[2] = {0, 0};
+  bool run_tracked_ = false;
+  bool drop_seen_ = false;
   bool back_ = false;
   uint32_t kept_first_ = 0;
   uint32_t kept_last_ = 0;
