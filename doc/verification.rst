@@ -2935,20 +2935,23 @@ clock.
 
 The model holds the four states with the decision table of the Sequencer
 document, whether lock is held, the bad and good runs with the recovery
-start, the latest mark, the drop, pause and dip runs with the drop's start
-and hit index, the quiet limit, the stop record (the first pair after 512
-clocks or more with none), the tail zero and tail stop flags, and the missed-frame watch
-with its gap and quiet counts and its dip and candidate flags. A loss of lock is declared only while lock is held, from the
+start, the latest mark, the drop, pause and dip runs with the drop's start,
+the late drop and whether the frame's end is known, the quiet limit, the
+stop record (the first pair after 512 clocks or more with none), the tail
+zero and tail stop flags, and the missed-frame watch with its gap and quiet
+counts and its dip, pause and candidate flags. A loss of lock is declared only while lock is held, from the
 union of its causes in the decision clock (bad run, phase jump, failed
 header, input power drop, slipped timeline, missed frame and a bad mark
 while the watch runs). The slipped timeline is the early flag of the
 sequencer, which places the candidate's refined position more than 16
 samples before the end by count of the last frame with a good header, or
 the moved flag of a candidate passed (p + 64 < E + G). A missed frame is
-declared by the gap count of 7P/2, or of 5P/2 once a stop counts for the
-last frame and no candidate is in flight, and never in a clock in which the
-transmission ends. P is N + G of the last candidate taken, from the
-supervisor's decision clock of its take strobe. The model also keeps the
+declared by the gap count of 7P/2, of 3P after a pause, or of 5P/2 once a
+stop counts for the last frame and no candidate is in flight, and never in
+a clock in which the transmission ends. P is the larger of N + G of the
+last candidate taken, from the supervisor's decision clock of its take
+strobe, and N + G of the size and guard in use for searching, which the
+sequencer model records with the clock from which it holds. The model also keeps the
 tail check of the Sequencer document: the tail wait (watch running, lock
 held, and neither 9P/2 pairs after the pair of the watch's start nor 8P
 clocks without a pair reached) and the verdict, set when the watch stops

@@ -338,6 +338,10 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
     spoilt_next = kept_back;
   else if (state_ == LOCK_HEADER && kept_back)
     spoilt_next = true;
+  // the latest drop as kept up to the clock before, against this clock's span
+  const bool kept_reaches =
+      kept_valid_ &&
+      (ahead(kept_first_, span_start_) >= 0 || ahead(kept_last_, span_start_ + 64) >= 0);
   if (drop_) {
     if (!drop_before) kept_first_ = drop_start_;
     kept_valid_ = true;
@@ -353,19 +357,20 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   } else if (!discarded) {
     const Strobes strobes = raised == strobes_.end() ? Strobes() : raised->second;
     const bool watched = watch_;
-    decide(clock, strobes, drop_before);
+    decide(clock, strobes, drop_before, kept_reaches);
 
     // Flags of the watch, in force from the next clock. The watch runs from
     // the clock after the decision that starts it up to and including the
     // decision that stops it.
     if (watched) {
       if (dip_) dip_flag_ = true;
+      if (pause_) pause_flag_ = true;
       if (strobes.taken)
         candidate_flag_ = true;
       else if (strobes.false_alarm)
         candidate_flag_ = false;
     }
-    if (!watch_) dip_flag_ = candidate_flag_ = false;
+    if (!watch_) dip_flag_ = pause_flag_ = candidate_flag_ = false;
   }
   if (raised != strobes_.end()) strobes_.erase(raised);
   if (spoilt_next != spoilt_) {
@@ -415,13 +420,7 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
     }
   }
   const uint32_t sidx = pair ? front->pair().sidx : 0;
-  if (pair && all_below) {
-    if (drop_run_ == 0) drop_start_ = sidx;
-    if (drop_run_ + 1 == cfg_.run) {
-      hit_valid_ = true;
-      hit_index_ = sidx;
-    }
-  }
+  if (pair && all_below && drop_run_ == 0) drop_start_ = sidx;
   if (pair) {
     pair_seen_ = true;
     last_pair_ = sidx;
@@ -448,8 +447,9 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   // after 8P clocks without a pair
   if (watch_ && !tail_bounded_) {
     idle_clocks_ = pair ? 0 : idle_clocks_ + 1;
-    const uint32_t bound = watch_pair_ + static_cast<uint32_t>(9 * period_ / 2);
-    if ((pair && ahead(sidx, bound) >= 0) || idle_clocks_ >= 8LL * period_)
+    const int period = watch_period(clock);
+    const uint32_t bound = watch_pair_ + static_cast<uint32_t>(9 * period / 2);
+    if ((pair && ahead(sidx, bound) >= 0) || idle_clocks_ >= 8LL * period)
       tail_bounded_ = true;
   }
   tail_record(clock);
@@ -472,8 +472,8 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
     std::printf("lock: clock %lld pause %s, gap %lld quiet %lld\n", clock, pause_ ? "on" : "off",
                 gap_, quiet_);
   if (watch_ && clock > watch_start_) {
-    if (pause_ && !pause_before)
-      gap_ = cfg_.run;
+    if (pause_)
+      gap_ = 0;
     else if (pair)
       gap_++;
     if (pause_ && pair) quiet_++;
@@ -504,7 +504,15 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   }
 }
 
-void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_before) {
+// the larger of N + G of the last candidate taken and of the size and guard
+// in use for searching, which the next acquisition will take
+int LockSupervisor::watch_period(long long clock) const {
+  const int search = probe_timeline_ ? 0 : rx_sequencer().search_period(clock);
+  return std::max(period_, search);
+}
+
+void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_before,
+                            bool kept_reaches) {
   const int state = state_;
   const bool held = held_;
   const bool candidate = strobes.candidate;
@@ -514,19 +522,32 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   const Report &mark = strobes.mark;
 
   if (strobes.end_known) {
+    if (!frame_end_known_) end_from_ = clock + 2;
     end_known_ = true;
+    frame_end_known_ = true;
     end_by_count_ = strobes.end;
   }
   if (strobes.lapse && !strobes.end_known) end_known_ = false;
 
-  // input power loss
+  // Input power loss. The frame's end is known from the second clock after
+  // the good header's decision clock. Before it, a drop in the header state
+  // is judged against the end of a frame with one data symbol, and a later
+  // one is kept as the late drop for the end that the header gives.
+  const bool known = frame_end_known_ && clock >= end_from_;
+  const bool begins = drop_ && !drop_before;
   bool power = false;
-  if (drop_ && !drop_before) {
-    const bool before_end = !end_known_ || ahead(end_by_count_, drop_start_) > 0;
-    power = state == LOCK_HEADER || (state == LOCK_LOCKED && before_end);
-  }
-  if (candidate && (drop_before || (hit_valid_ && ahead(hit_index_, strobes.coarse) >= 0)))
+  if (begins && state == LOCK_HEADER) power = ahead(first_end(), drop_start_) > 0;
+  if (begins && state == LOCK_LOCKED && known) power = ahead(end_by_count_, drop_start_) > 0;
+  if (late_valid_ && known && state == LOCK_LOCKED && ahead(end_by_count_, late_start_) > 0)
     power = true;
+  if (candidate && (drop_before || kept_reaches)) power = true;
+  if (begins && !late_valid_ &&
+      ((state == LOCK_HEADER && ahead(drop_start_, first_end()) >= 0) ||
+       (state == LOCK_LOCKED && !known))) {
+    late_valid_ = true;
+    late_start_ = drop_start_;
+  }
+  if (state == LOCK_SEARCHING || known || candidate) late_valid_ = false;
 
   // a good header of a spoilt acquisition is refused, with a loss of lock if lock is held
   const bool refused = header && strobes.good && state == LOCK_HEADER &&
@@ -543,8 +564,11 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   // the shorter count holds once the input has stopped and no candidate is judged
   const bool ending = watch_ && period_ > 0 && quiet_ >= period_;
   const bool stopped = stop_counts() && !candidate_flag_ && !strobes.taken;
+  const long long watch = watch_period(clock);
   const bool missed_gap = watch_ && !pause_ && !ending &&
-                          (2 * gap_ >= 7LL * period_ || (stopped && 2 * gap_ >= 5LL * period_));
+                          ((!pause_flag_ && 2 * gap_ >= 7 * watch) ||
+                           (pause_flag_ && gap_ >= 3 * watch) ||
+                           (stopped && 2 * gap_ >= 5 * watch));
   if (missed_gap) cause |= CAUSE_MISSED_FRAME;
 
   const bool loss = held && (cause != 0 || refused);
@@ -643,6 +667,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   if (candidate) {
     period_ = strobes.period;
     end_known_ = false;
+    frame_end_known_ = false;
   }
 
   // decisions and events, with the strobe clock as their cause
@@ -696,11 +721,12 @@ void LockSupervisor::clear_frame() {
   next_symbol_ = 1;
   latest_bad_ = false;
   power_since_candidate_ = false;
-  hit_valid_ = false;
   quiet_limit_valid_ = false;
   drop_run_ = pause_run_ = dip_run_ = 0;
   drop_ = pause_ = dip_ = false;
-  dip_flag_ = candidate_flag_ = false;
+  dip_flag_ = pause_flag_ = candidate_flag_ = false;
+  frame_end_known_ = false;
+  late_valid_ = false;
   stop_valid_ = false;
   tail_zero_ = tail_stop_ = false;
   silent_before_ = false;
@@ -751,6 +777,14 @@ void LockSupervisor::decision(long long clock, int op, int cause) {
   if (trace_)
     std::printf("lock: clock %lld %s (%s) in %s\n", clock, op_name(op),
                 lock_cause_text(cause).c_str(), state_name(state_));
+}
+
+// the end by count of the candidate's frame with one data symbol, from the
+// end of its acquisition span
+uint32_t LockSupervisor::first_end() const {
+  if (period_ <= 0) return span_end_;
+  const int size = 1 << (31 - __builtin_clz(static_cast<unsigned>(period_)));
+  return span_end_ + static_cast<uint32_t>(period_ + (period_ - size) / 8);
 }
 
 // the stop ended in the last data symbol's period or later

@@ -158,7 +158,9 @@ class LockSupervisor : public LockInputs, public LockView {
   void pair_headers();
   void run_until(long long clock);
   void step(long long clock, const RxFront *front);
-  void decide(long long clock, const Strobes &strobes, bool drop_before);
+  void decide(long long clock, const Strobes &strobes, bool drop_before, bool kept_reaches);
+  int watch_period(long long clock) const;
+  uint32_t first_end() const;
   void clear_frame();
   void reset_all();
   void write(int addr, uint32_t data, int strobe);
@@ -198,6 +200,10 @@ class LockSupervisor : public LockInputs, public LockView {
 
   // the frame in flight
   bool end_known_ = false;
+  bool frame_end_known_ = false;
+  long long end_from_ = 0;
+  bool late_valid_ = false;
+  uint32_t late_start_ = 0;
   uint32_t end_by_count_ = 0;
 
   // input power
@@ -212,8 +218,6 @@ class LockSupervisor : public LockInputs, public LockView {
   int dip_run_ = 0;
   bool dip_ = false;
   uint32_t drop_start_ = 0;
-  bool hit_valid_ = false;
-  uint32_t hit_index_ = 0;
   bool drop_long_ = false;
   bool quiet_limit_valid_ = false;
   uint32_t quiet_limit_ = 0;
@@ -246,6 +250,7 @@ class LockSupervisor : public LockInputs, public LockView {
   bool taken_before_end_ = false;
   uint32_t watch_pair_ = 0;
   bool dip_flag_ = false;
+  bool pause_flag_ = false;
   bool candidate_flag_ = false;
 
   // input stops and zeros at a frame's end

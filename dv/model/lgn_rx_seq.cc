@@ -139,6 +139,7 @@ void RxSequencer::hardware_reset(long long cycle) {
   config_pending_ = false;
   searches_expected_.clear();
   search_changes_.clear();
+  period_changes_.clear();
   set_state(IDLE, cycle);
   queue_.clear();
   holdover_pending_ = false;
@@ -262,6 +263,10 @@ void RxSequencer::idle_check(long long cycle) {
   }
   if (cfg_error_) predictions().cfg_error(false, decided + 1);
   cfg_error_ = false;
+  if (pending_log2n_ != search_log2n_ || pending_guard_ != search_guard_) {
+    const int n = 1 << pending_log2n_;
+    period_changes_.push_back({decided + 1, n + guard_len(n, pending_guard_)});
+  }
   search_guard_ = pending_guard_;
   if (pending_log2n_ == search_log2n_) return;
   search_log2n_ = pending_log2n_;
@@ -276,6 +281,16 @@ int RxSequencer::search_log2n(long long cycle) const {
     log2n = change.second;
   }
   return log2n;
+}
+
+// N + G of the size and guard in use, as registered in a clock
+int RxSequencer::search_period(long long cycle) const {
+  int period = 256 + guard_len(256, 2);
+  for (const auto &change : period_changes_) {
+    if (change.first > cycle) break;
+    period = change.second;
+  }
+  return period;
 }
 
 void RxSequencer::search_shown(long long cycle, int log2n) {

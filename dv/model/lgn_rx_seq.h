@@ -136,6 +136,7 @@ class RxSequencer {
   int search_log2n() const { return search_log2n_; }
   int search_log2n(long long cycle) const;
   int search_guard() const { return search_guard_; }
+  int search_period(long long cycle) const;
   bool detector_enabled() const;
   bool cfg_error() const { return cfg_error_; }
 
@@ -375,6 +376,7 @@ class RxSequencer {
   int pending_guard_ = 2;
   std::deque<std::pair<long long, int>> searches_expected_;
   std::vector<std::pair<long long, int>> search_changes_;
+  std::vector<std::pair<long long, int>> period_changes_;
 
   State state_ = IDLE;
   std::deque<Queued> queue_;
