@@ -82,12 +82,18 @@ Ports
      - 8
      - mean power of the last attack window in 0.25 dB below full scale,
        0 to 255
+   * - ``peak``
+     - out
+     - 8
+     - power of the strongest sample of the last attack window, in the
+       units of ``level``, given with it
 
 Every output is driven from a flip-flop except ``tag``, which is valid in the
 clock of ``sample_valid``. The update is decided one clock before its strobe
 leaves, so ``freeze``, ``step_enable`` and ``clear`` act on the strobe of the
 following clock. ``level`` is the AGC's own attack-window measurement, which
-the lock supervisor compares against its power floor.
+the lock supervisor compares against its power floor, as it compares
+``peak`` for its tail check.
 Samples must be at least four clocks apart (an assertion checks it), and at
 most one per eight clocks is the normal rate. At the top level ``sample_valid``
 of a pair is high in the clock in which the input pairing presents it, the
@@ -260,6 +266,11 @@ logic, which is the ninth clock after the clock of the window's last
 sample. A window whose measurement an update or a clear discards (see
 Update and Clear) gives no strobe. ``level`` is -L of that window, limited to 0 to 255, so it reads 0 at
 or above full scale and 255 (63.75 dB below full scale) for a silent input.
+``peak`` is -L computed as above with S the largest sample power p of the
+same window and w = 0, limited to 0 to 255 in the same way. It is therefore
+the smallest of the values that the window's samples would give as windows
+of one sample each, and it exceeds a value exactly when every sample's own
+value does.
 At the reset configuration a level arrives every 16 measured samples. No level
 is given for samples that are not measured (settle time, tag delay and
 clear).

@@ -448,11 +448,15 @@ in a row after the end of the timeline, a dip, unless the input also
 stopped. Only a slip puts samples of the next frame into the window, and a
 slip stops the input. A signal dropout over the next preamble is a dip, so
 it leaves a complete last symbol with a good mark as data. The symbol is
-also erased when every antenna fell below LOCK_POWER.FLOOR within the last
-data symbol's period, as the first 14 samples after it show, which zeros
-over the end of its window do without setting its mark, and when the input
-stopped and resumed before the end of its window. Otherwise it is
-sent as data. The wait also ends 4.5 symbol periods
+also erased when, on every antenna, every sample of an AGC attack window
+that began within the last data symbol's period has a power below
+LOCK_POWER.FLOOR (the window's peak, see the AGC document, Level output),
+as the first 14 samples after that period show. Zeros over the end of its
+window do this without setting its mark, while a window that straddles the
+end of a transmission and still holds one signal sample above the floor
+does not. The symbol is also erased when the input stopped and resumed
+before the end of its window. Otherwise it is sent as data. The wait also
+ends 4.5 symbol periods
 of input after the timeline's end, or one symbol period at the top
 rate after the input stops, and the symbol is then sent as data unless lock
 was lost. The symbol keeps its place in the output order and leaves about

@@ -887,17 +887,24 @@ end of the last data symbol's FFT window and G taken from N + G as N + G
 less its highest power of two. The last window then holds samples from
 after the stop. The flag is cleared like the tail zero flag below.
 
-The tail zero flag is set in a clock in which every antenna is below the
-floor while in the previous clock some antenna was not, when the newest pair
-presented in that clock lies within E - (N + G) to E + 14. A level window
-that reads below the floor holds only zeros, or noise only, and every
-antenna is below the floor from the eleventh clock after the window's last
-sample, when the newest pair is that sample or, at the top rate, the next
-one. A flag set with the newest pair before E + 15 therefore shows a level
-window of zeros (16 samples at the AGC's reset configuration) that began
-before E, in the last data symbol's period. The flag is cleared in the
-decision clock of every header result, which comes first when both fall in
-one clock, and by a datapath reset.
+Each antenna is silent from the clock after an AGC ``level_valid`` strobe
+with ``peak`` greater than FLOOR, until the clock after a strobe with
+``peak`` at most FLOOR, so it is silent while every sample of its latest
+level window lies below the floor. After the hardware reset and every
+datapath reset no antenna is silent until its first level strobe.
+
+The tail zero flag is set in a clock in which every antenna is silent while
+in the previous clock some antenna was not, when the newest pair presented
+in that clock lies within E - (N + G) to E + 14. Every antenna is silent
+from the eleventh clock after the last sample of a window whose samples all
+lie below the floor, when the newest pair is that sample or, at the top
+rate, the next one. A flag set with the newest pair before E + 15 therefore
+shows a level window of zeros or noise (16 samples at the AGC's reset
+configuration) that began before E, in the last data symbol's period. A
+window that straddles the end of a transmission can have a mean below the
+floor, but it leaves the flag clear while one of its signal samples lies
+above it. The flag is cleared in the decision clock of every header result,
+which comes first when both fall in one clock, and by a datapath reset.
 
 A drop is long while its run reaches N + G. When a drop ends (the first
 clock without it after a clock with it) and it was not long, the quiet limit
