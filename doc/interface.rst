@@ -525,8 +525,9 @@ arrived whole, as far as two rules can tell:
   detail 3). A drop that started earlier counts when it lasts 64 samples
   into that span, the lag of the input level. The level has come back when
   the level of every antenna has risen by 10 dB or more above its weakest
-  level of the last 256 to 512 input samples, after the drop began and at
-  or after the start of the span. The drop has declared the loss of lock if
+  level since the drop began, at or after the start of the span. A level
+  from before the drop, such as a quieter gap before the frame, never
+  counts as the weakest. The drop has declared the loss of lock if
   it began in a frame or after the candidate's coarse position; otherwise
   the refusal declares it while lock is held.
 
@@ -540,7 +541,9 @@ exceeds the 14 dB between the AGC target and the floor at the reset values,
 and its level comes back by that SNR within about 64 samples of the
 signal's return. A 20 microsecond dropout that counts for the span has
 therefore come back by the header result. At the reset AGC settings the
-decay raises the level by at most 3 dB in 512 samples, far from a return.
+decay raises the level by at most 1 dB in 256 samples, and not at all while
+the gain is held, so a drop has to last about 2,560 samples before the
+detector's run for the decay alone to make a return.
 
 A refused frame sends nothing, and the next frame is acquired as usual, so
 after a dropout the next correct header comes within two frames. Not

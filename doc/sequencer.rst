@@ -822,13 +822,14 @@ after the signal returns (33 samples into the guard after the lead-in of a
 top-level run).
 
 Every antenna keeps its latest level, from the clock after its strobe, and
-its weakest level (the largest value) over blocks of 256 pairs. A pair
-counter runs modulo 256 from either reset. In a clock that presents a pair
-while the counter is 255, the weakest level of the previous block takes
-that of the current block, and the current block's restarts at the latest
-level. In every other clock the current block's weakest level becomes the
-larger of itself and the latest level. An antenna has risen in a clock when
-its latest level plus 40 (10 dB) is at most either weakest level. The back
+its weakest level (the largest value) since the latest drop began. This is
+the largest of its latest levels over the clocks from the one that presents
+the drop's start up to the current one. It is 0 after either reset until
+the first drop begins, and in the clock in which a drop begins it is
+already that of the new drop. An antenna has risen in a clock when its
+latest level plus 40 (10 dB) is at most its weakest level. A level from
+before the drop's start never counts, so a quieter gap before a step down
+cannot make the stepped level a return. The back
 flag is cleared in the clock in which a drop begins. In a clock in which
 every antenna has risen and one had not in the clock before, it is set and
 the latest pair is kept as the return's pair, so the flag tells that the
