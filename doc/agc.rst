@@ -306,6 +306,8 @@ Assertions
      - ``blank`` is high in the clock after an update when ``settle`` is not 0
    * - ``a_sample_spacing``
      - samples at least four clocks apart
+   * - ``a_peak_with_level``
+     - the peak of an attack window is converted in step with its level
    * - ``a_window_closed``, ``a_sum_fits``
      - no power arrives while a window sum is closing, and no carry is left in
        a closed sum
@@ -317,8 +319,8 @@ The unit testbench (``dv/unit/agc``) closes the loop through a model of the
 gain stage and the converter, which applies each code ``delay`` samples after
 its strobe to a complex Gaussian source and saturates to IN_W bits. A
 reference model written from this section runs beside the design and compares
-``gain_update``, ``gain_code``, ``blank``, ``tag``, ``level_valid`` and
-``level`` in every clock. The tag
+``gain_update``, ``gain_code``, ``blank``, ``tag``, ``level_valid``,
+``level`` and ``peak`` in every clock. The tag
 is also checked against the code the gain stage model really used. The
 directed phases are acquisition from -40 dBFS, a +20 dB and a -20 dB step
 (settled within 2 dB of the target), clipping (first step at least

@@ -21,6 +21,7 @@ module lgn_agc_formal
   logic blank;
   logic level_valid;
   logic [AGC_LEVEL_W-1:0] level;
+  logic [AGC_LEVEL_W-1:0] peak;
 
   lgn_agc #(
       .CFG(Cfg)
@@ -38,7 +39,8 @@ module lgn_agc_formal
       .tag         (tag),
       .blank       (blank),
       .level_valid (level_valid),
-      .level       (level)
+      .level       (level),
+      .peak        (peak)
   );
 
   // reset in the first clock, free afterwards

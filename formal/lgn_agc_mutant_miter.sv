@@ -21,6 +21,7 @@ module lgn_agc_mutant_miter
   logic blank[2];
   logic level_valid[2];
   logic [AGC_LEVEL_W-1:0] level[2];
+  logic [AGC_LEVEL_W-1:0] peak[2];
 
   lgn_agc #(
       .CFG(Cfg)
@@ -38,7 +39,8 @@ module lgn_agc_mutant_miter
       .tag         (tag[0]),
       .blank       (blank[0]),
       .level_valid (level_valid[0]),
-      .level       (level[0])
+      .level       (level[0]),
+      .peak        (peak[0])
   );
 
   lgn_agc_mutant #(
@@ -57,7 +59,8 @@ module lgn_agc_mutant_miter
       .tag         (tag[1]),
       .blank       (blank[1]),
       .level_valid (level_valid[1]),
-      .level       (level[1])
+      .level       (level[1]),
+      .peak        (peak[1])
   );
 
   // reset in the first clock, free afterwards
@@ -82,6 +85,7 @@ module lgn_agc_mutant_miter
     a_blank : assert (blank[0] == blank[1]);
     a_level_valid : assert (level_valid[0] == level_valid[1]);
     a_level : assert (level[0] == level[1]);
+    a_peak : assert (peak[0] == peak[1]);
   end
 
   // pending may differ only while the first update is due and no attack is pending
@@ -135,6 +139,18 @@ module lgn_agc_mutant_miter
     `SAME(u_decay_level.stage_msb)
     `SAME(u_decay_level.sum_high)
     `SAME(u_decay_level.sum_low)
+    `SAME(u_peak_level.carry)
+    `SAME(u_peak_level.clip_any)
+    `SAME(u_peak_level.close_add)
+    `SAME(u_peak_level.close_carry)
+    `SAME(u_peak_level.close_log2)
+    `SAME(u_peak_level.level_valid)
+    `SAME(u_peak_level.peak)
+    `SAME(u_peak_level.stage_log2)
+    `SAME(u_peak_level.stage_mant)
+    `SAME(u_peak_level.stage_msb)
+    `SAME(u_peak_level.sum_high)
+    `SAME(u_peak_level.sum_low)
   end
 
   // registers without a reset start equal, which is assumed, and stay equal
@@ -175,6 +191,16 @@ module lgn_agc_mutant_miter
     `HELD(u_decay_level.msb_m)
     `HELD(u_decay_level.msb_q)
     `HELD(u_decay_level.sum_q)
+    `HELD(u_peak_level.clip_q)
+    `HELD(u_peak_level.level)
+    `HELD(u_peak_level.level_clipped)
+    `HELD(u_peak_level.log2_q)
+    `HELD(u_peak_level.log2_value)
+    `HELD(u_peak_level.mant_q)
+    `HELD(u_peak_level.msb_m)
+    `HELD(u_peak_level.msb_q)
+    `HELD(u_peak_level.sum_q)
+    `HELD(peak)
   end
 
   `undef SAME

@@ -22,6 +22,7 @@ module lgn_lock_supervisor
     input  logic        [      SIDX_W-1:0]              pair_sidx,
     input  logic        [ CFG.num_ant-1:0]              level_valid,
     input  logic        [ CFG.num_ant-1:0][LEVEL_W-1:0] level,
+    input  logic        [ CFG.num_ant-1:0][LEVEL_W-1:0] peak,
     input  logic                                        frame_start,
     input  logic        [      SIDX_W-1:0]              frame_position,
     input  logic                                        frame_early,
@@ -200,7 +201,9 @@ module lgn_lock_supervisor
   logic                          tail_slip;
 
   // zeros over the end of the last data symbol
-  logic                          all_below_q;
+  logic        [         NA-1:0] silent;
+  logic                          all_silent;
+  logic                          silent_prev;
   logic                          tail_zero;
 
   logic                          in_frame;
@@ -514,19 +517,37 @@ module lgn_lock_supervisor
 
   assign window_end = frame_end_sidx - SIDX_W'(guard_size >> 3);
 
-  // Only a window of zeros reads below the floor, and the newest pair is its last sample or the
-  // next one when every antenna shows it, so a fall seen before the reach began before the end.
+  // every sample of the latest level window below the floor
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      all_below_q <= 1'b0;
+      silent <= '0;
+    end else if (clear) begin
+      silent <= '0;
+    end else begin
+      for (int a = 0; a < NA; a++) begin
+        if (level_valid[a]) begin
+          silent[a] <= peak[a] > cfg.power_floor;
+        end
+      end
+    end
+  end
+
+  assign all_silent = &silent;
+
+  // The mean of a window that straddles the end of a transmission can read below the floor, so only
+  // its peak shows zeros. The newest pair is the window's last sample or the next one when every
+  // antenna shows it, so a fall seen before the reach began before the end.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      silent_prev <= 1'b0;
       tail_zero   <= 1'b0;
       tail_slip   <= 1'b0;
     end else if (clear) begin
-      all_below_q <= 1'b0;
+      silent_prev <= 1'b0;
       tail_zero   <= 1'b0;
       tail_slip   <= 1'b0;
     end else begin
-      all_below_q <= all_below;
+      silent_prev <= all_silent;
       if (hdr_valid_q) begin
         tail_slip <= 1'b0;
       end else if (pair_valid && (idle_run >= STOP_W'(STOP_CLOCKS)) && after_or_at(
@@ -538,7 +559,7 @@ module lgn_lock_supervisor
       end
       if (hdr_valid_q) begin
         tail_zero <= 1'b0;
-      end else if (all_below && !all_below_q && after_or_at(
+      end else if (all_silent && !silent_prev && after_or_at(
               pair_sidx, tail_from
           ) && !after_or_at(
               pair_sidx, frame_end_sidx + SIDX_W'(ZERO_REACH)
@@ -1022,6 +1043,9 @@ module lgn_lock_supervisor
 
   a_run_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) drop |-> all_below);
+
+  a_silent_below :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) all_silent |-> all_below);
 
   a_below_paused :
   assert property (@(posedge clk) disable iff (!rst_n || clear) all_below |-> all_paused);

@@ -17,7 +17,8 @@ module lgn_agc
     output logic [GAIN_W-1:0] tag,
     output logic blank,
     output logic level_valid,
-    output logic [AGC_LEVEL_W-1:0] level
+    output logic [AGC_LEVEL_W-1:0] level,
+    output logic [AGC_LEVEL_W-1:0] peak
 );
 
   localparam int unsigned InW = CFG.in_w;
@@ -169,6 +170,12 @@ module lgn_agc
   logic decay_valid;
   logic signed [LevelW-1:0] decay_level;
   logic decay_clipped;
+  // the peak shares the attack window's strobe and clip flag
+  // verilator lint_off UNUSEDSIGNAL
+  logic peak_valid;
+  logic peak_clipped;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [LevelW-1:0] peak_level;
 
   lgn_agc_level #(
       .POWER_W        (PowerW),
@@ -206,6 +213,26 @@ module lgn_agc
       .level_valid  (decay_valid),
       .level        (decay_level),
       .level_clipped(decay_clipped)
+  );
+
+  lgn_agc_level #(
+      .POWER_W        (PowerW),
+      .FULL_SCALE_LOG2(FullScaleLog2),
+      .WINDOW_LOG2_W  (WindowLog2W),
+      .LEVEL_W        (LevelW),
+      .PEAK           (1'b1)
+  ) u_peak_level (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .power_valid  (power_valid),
+      .power        (power),
+      .clipped      (power_clip),
+      .window_last  (power_attack_last),
+      .window_log2  ('0),
+      .level_valid  (peak_valid),
+      .level        (peak_level),
+      .level_clipped(peak_clipped)
   );
 
   // decisions
@@ -336,10 +363,12 @@ module lgn_agc
     end
   end
 
-  // attack window level for the lock supervisor
+  // attack window level and peak for the lock supervisor
   logic signed [LevelW-1:0] level_below;
+  logic signed [LevelW-1:0] peak_below;
 
   assign level_below = -attack_level;
+  assign peak_below  = -peak_level;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,6 +386,13 @@ module lgn_agc
         level <= '1;
       end else begin
         level <= AGC_LEVEL_W'(level_below);
+      end
+      if (peak_below < 0) begin
+        peak <= '0;
+      end else if (peak_below > LevelW'(MaxLevel)) begin
+        peak <= '1;
+      end else begin
+        peak <= AGC_LEVEL_W'(peak_below);
       end
     end
   end
@@ -393,6 +429,10 @@ module lgn_agc
   a_blank_after_update :
   assert property (@(posedge clk) disable iff (!rst_n) gain_update && cfg.settle != '0 |=> blank)
   else $error("no blanking after an update");
+
+  a_peak_with_level :
+  assert property (@(posedge clk) disable iff (!rst_n) peak_valid == attack_valid)
+  else $error("peak and level windows out of step");
 
   a_sample_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) sample_valid |-> since_sample >= 3)

@@ -2,7 +2,8 @@ module lgn_agc_level #(
     parameter int unsigned POWER_W = 24,
     parameter int unsigned FULL_SCALE_LOG2 = 22,
     parameter int unsigned WINDOW_LOG2_W = 4,
-    parameter int unsigned LEVEL_W = 16
+    parameter int unsigned LEVEL_W = 16,
+    parameter bit PEAK = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -74,6 +75,19 @@ module lgn_agc_level #(
     end
   end
 
+  // strongest sample of the window, in place of the sum
+  logic [POWER_W-1:0] peak;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak <= '0;
+    end else if (flush || close_carry) begin
+      peak <= '0;
+    end else if (power_valid && power > peak) begin
+      peak <= power;
+    end
+  end
+
   // leading one
   logic [SumW-1:0] sum;
   logic [MsbW-1:0] msb;
@@ -83,7 +97,7 @@ module lgn_agc_level #(
   logic clip_q;
   logic [WINDOW_LOG2_W-1:0] log2_q;
 
-  assign sum = {sum_high, sum_low};
+  assign sum = PEAK ? SumW'(peak) : {sum_high, sum_low};
 
   always_comb begin
     msb = '0;

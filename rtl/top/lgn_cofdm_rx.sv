@@ -124,6 +124,7 @@ module lgn_cofdm_rx
   logic  [NA-1:0][     GAIN_W-1:0] agc_tag;
   logic  [NA-1:0]                  agc_level_valid;
   logic  [NA-1:0][AGC_LEVEL_W-1:0] agc_level;
+  logic  [NA-1:0][AGC_LEVEL_W-1:0] agc_peak;
   pair_t                           pair_tagged;
 
   for (genvar a = 0; a < NA; a++) begin : g_agc
@@ -144,7 +145,8 @@ module lgn_cofdm_rx
         .tag         (agc_tag[a]),
         .blank       (agc_blank[a]),
         .level_valid (agc_level_valid[a]),
-        .level       (agc_level[a])
+        .level       (agc_level[a]),
+        .peak        (agc_peak[a])
     );
   end
 
@@ -644,6 +646,7 @@ module lgn_cofdm_rx
       .pair_sidx           (pair_sidx),
       .level_valid         (agc_level_valid),
       .level               (agc_level),
+      .peak                (agc_peak),
       .frame_start         (seq_frame_start),
       .frame_position      (seq_frame_position),
       .frame_early         (seq_frame_early),

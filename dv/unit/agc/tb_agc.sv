@@ -24,6 +24,7 @@ module tb_agc;
   logic blank;
   logic level_valid;
   logic [AGC_LEVEL_W-1:0] level;
+  logic [AGC_LEVEL_W-1:0] peak;
 
   always #6.25 clk = !clk;
 
@@ -44,7 +45,8 @@ module tb_agc;
       .tag         (tag),
       .blank       (blank),
       .level_valid (level_valid),
-      .level       (level)
+      .level       (level),
+      .peak        (peak)
   );
 
   longint unsigned cycle = 0;
@@ -73,6 +75,7 @@ module tb_agc;
     longint unsigned due;
     bit attack;
     longint unsigned sum;
+    longint unsigned peak;
     int log2len;
     bit clipped;
   } window_result_t;
@@ -82,6 +85,7 @@ module tb_agc;
   bit m_strobe;
   bit m_level_due;
   int m_level;
+  int m_peak;
   int level_checks = 0;
   bit m_pending;
   bit m_pending_attack;
@@ -93,6 +97,7 @@ module tb_agc;
   bit m_blank;
   int m_settle_left;
   longint unsigned m_sum[2];
+  longint unsigned m_max[2];
   int m_count[2];
   int m_log2[2];
   bit m_clip[2];
@@ -147,6 +152,7 @@ module tb_agc;
     m_settle_left = 0;
     for (int w = 0; w < 2; w++) begin
       m_sum[w]   = 0;
+      m_max[w]   = 0;
       m_count[w] = 0;
       m_clip[w]  = 0;
     end
@@ -180,6 +186,7 @@ module tb_agc;
     if (m_level_due) begin
       level_checks++;
       if (level !== AGC_LEVEL_W'(m_level)) fail($sformatf("level %0d, model %0d", level, m_level));
+      if (peak !== AGC_LEVEL_W'(m_peak)) fail($sformatf("peak %0d, model %0d", peak, m_peak));
     end
     m_level_due = 0;
     if (blank !== m_blank) fail($sformatf("blank %b, model %b", blank, m_blank));
@@ -198,6 +205,7 @@ module tb_agc;
           m_log2[w] = (w == 0) ? int'(cfg.window_log2[3:0]) : int'(cfg.window_log2[7:4]);
         len = 1 << m_log2[w];
         m_sum[w] += power;
+        if (power > m_max[w]) m_max[w] = power;
         m_clip[w] |= clipped;
         m_count[w]++;
         if (m_count[w] == len) begin
@@ -205,10 +213,12 @@ module tb_agc;
           r.due = cycle + DecisionLatency;
           r.attack = (w == 0);
           r.sum = m_sum[w];
+          r.peak = m_max[w];
           r.log2len = m_log2[w];
           r.clipped = m_clip[w];
           m_results.push_back(r);
           m_sum[w]   = 0;
+          m_max[w]   = 0;
           m_count[w] = 0;
           m_clip[w]  = 0;
         end
@@ -222,6 +232,7 @@ module tb_agc;
       m_pending_attack = 0;
       for (int w = 0; w < 2; w++) begin
         m_sum[w]   = 0;
+        m_max[w]   = 0;
         m_count[w] = 0;
         m_clip[w]  = 0;
       end
@@ -244,6 +255,8 @@ module tb_agc;
         if (r.attack) begin
           m_level_due = 1;
           m_level = (-level < 0) ? 0 : (-level > 255) ? 255 : -level;
+          m_peak = -level_of(r.peak, 0);
+          m_peak = (m_peak < 0) ? 0 : (m_peak > 255) ? 255 : m_peak;
         end
         step = 0;
         if (r.attack) begin
