@@ -76,7 +76,6 @@ module lgn_lock_supervisor
   localparam int unsigned STOP_W = $clog2(STOP_CLOCKS) + 1;
   localparam int unsigned ZERO_REACH = 15;
   localparam logic [LEVEL_W:0] RETURN_RISE = (LEVEL_W + 1)'(40);
-  localparam int unsigned BLOCK_W = 8;
 
   typedef enum int unsigned {
     SRC_HDR = 0,
@@ -166,7 +165,6 @@ module lgn_lock_supervisor
   logic                          drop_end;
   logic                          drop_long;
   logic        [     SIDX_W-1:0] drop_start;
-  logic        [    BLOCK_W-1:0] return_block;
   logic                          drop_in_frame;
   logic                          long_seen;
   logic                          hit_seen;
@@ -374,45 +372,42 @@ module lgn_lock_supervisor
 
   assign all_below = &below;
 
-  // The weakest level of each antenna over the last 256 to 512 pairs. A signal that comes back
-  // rises by 10 dB within that time, while the AGC's decay is far slower.
+  // The weakest level of each antenna since the latest drop began, so that a quieter gap before a
+  // step down cannot make the stepped level a return. A run becomes a drop only at its RUN-th pair,
+  // so the run keeps its own weakest level from its first pair.
   for (genvar a = 0; a < NA; a++) begin : g_return
     logic [LEVEL_W-1:0] level_q;
-    logic [LEVEL_W-1:0] weakest_now;
-    logic [LEVEL_W-1:0] weakest_last;
+    logic [LEVEL_W-1:0] run_weakest;
+    logic [LEVEL_W-1:0] drop_weakest;
+    logic [LEVEL_W-1:0] weakest;
+
+    assign weakest = drop_hit ? run_weakest : drop_weakest;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         level_q      <= '0;
-        weakest_now  <= '0;
-        weakest_last <= '0;
+        run_weakest  <= '0;
+        drop_weakest <= '0;
       end else if (clear) begin
         level_q      <= '0;
-        weakest_now  <= '0;
-        weakest_last <= '0;
+        run_weakest  <= '0;
+        drop_weakest <= '0;
       end else begin
         if (level_valid[a]) level_q <= level[a];
-        if (pair_valid && return_block == '1) begin
-          weakest_last <= weakest_now;
-          weakest_now  <= level_q;
-        end else if (level_q > weakest_now) begin
-          weakest_now <= level_q;
+
+        if (all_below && run == '0) begin
+          run_weakest <= level_q;
+        end else if (level_q > run_weakest) begin
+          run_weakest <= level_q;
+        end
+
+        if (drop_hit || hit_seen) begin
+          drop_weakest <= (level_q > weakest) ? level_q : weakest;
         end
       end
     end
 
-    assign risen[a] = ({1'b0, level_q} + RETURN_RISE <= {1'b0, weakest_now}) ||
-        ({1'b0, level_q} + RETURN_RISE <= {1'b0, weakest_last});
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      return_block <= '0;
-    end else if (clear) begin
-      return_block <= '0;
-    end else if (pair_valid) begin
-      return_block <= return_block + 1'b1;
-    end
+    assign risen[a] = ({1'b0, level_q} + RETURN_RISE <= {1'b0, weakest});
   end
 
   // the latest drop came back on every antenna, and the pair where it last began to
