@@ -648,6 +648,39 @@ lies where the receiver places it.
      - F closed at symbol 4 with the flush status and its last symbol
        neither delivered nor erased, no loss of lock, A, B and C delivered
        whole
+   * - pause_gap_147_256, pause_gap_108_256_1ant, pause_gap_314_256
+     - N = 256, guard 1/16, 35 dB. Eight QPSK frames of one data symbol,
+       each followed by noise, 147 samples long (two antennas), 108 (one
+       antenna) or 314 and 334 in turn, so that a short frame ends while
+       its header result is pending and the next preamble follows the gap
+     - every frame delivered whole with no erasure, and no loss of lock
+   * - pause_size_change_1024
+     - F (L = 2) at N = 1024, 16 samples of noise, B (L = 2) at N = 256,
+       then noise, three iterations. FRAME is written for N = 256 at F's
+       first data symbol
+     - every frame delivered whole with no erasure, no loss of lock and no
+       false alarm
+   * - spoilt_step_down_256_1ant, spoilt_step_down_256_2ant
+       (``dv/top/tests_spoilt.list``)
+     - N = 256, guard 1/16, 30 dB, one and two antennas. Five 16QAM frames,
+       each after 300 to 400 samples of noise 30 dB below its level. At a
+       random sample 40 to 200 of each preamble the whole input steps down
+       by 20 dB, and it steps back at the frame's end
+     - every frame delivered whole, no good header refused and no false
+       alarm. A loss of lock from the drop is allowed
+   * - frame_end_noise_256_1ant, frame_end_noise_256_2ant
+       (``dv/top/tests_frame_end.list``)
+     - N = 256, guard 1/16, 35 dB. Twelve QPSK frames of one or two data
+       symbols, each ending into 520 to 580 samples of noise, with the
+       signal of each frame's last three samples 10 dB down
+       (``+faint``), so that the level window across the end holds a few
+       weak samples. No sample is lost
+     - every frame delivered whole with its last data symbol sent as data,
+       no loss of lock and no false alarm
+   * - dropout_256_signal_end_1ant_stall (``dv/top/tests_frame_end.list``)
+     - the ``make dropout`` placement of seed 7702 as a fixed run, a last
+       frame that ends into noise
+     - as the dropout run
    * - slip_long_holdover
      - N = 256, guard 1/16. Frames A (L = 3), F (L = 24), B (L = 3) and C
        (L = 2) back to back, and a slip of 2 (N + G) + 50 samples starting
