@@ -22,6 +22,7 @@ module lgn_lock_supervisor
     input  logic        [      SIDX_W-1:0]              pair_sidx,
     input  logic        [ CFG.num_ant-1:0]              level_valid,
     input  logic        [ CFG.num_ant-1:0][LEVEL_W-1:0] level,
+    input  logic        [ CFG.num_ant-1:0][LEVEL_W-1:0] peak,
     input  logic                                        frame_start,
     input  logic        [      SIDX_W-1:0]              frame_position,
     input  logic                                        frame_early,
@@ -75,7 +76,6 @@ module lgn_lock_supervisor
   localparam int unsigned STOP_W = $clog2(STOP_CLOCKS) + 1;
   localparam int unsigned ZERO_REACH = 15;
   localparam logic [LEVEL_W:0] RETURN_RISE = (LEVEL_W + 1)'(40);
-  localparam int unsigned BLOCK_W = 8;
 
   typedef enum int unsigned {
     SRC_HDR = 0,
@@ -165,7 +165,6 @@ module lgn_lock_supervisor
   logic                          drop_end;
   logic                          drop_long;
   logic        [     SIDX_W-1:0] drop_start;
-  logic        [    BLOCK_W-1:0] return_block;
   logic                          drop_in_frame;
   logic                          long_seen;
   logic                          hit_seen;
@@ -200,7 +199,9 @@ module lgn_lock_supervisor
   logic                          tail_slip;
 
   // zeros over the end of the last data symbol
-  logic                          all_below_q;
+  logic        [         NA-1:0] silent;
+  logic                          all_silent;
+  logic                          silent_prev;
   logic                          tail_zero;
 
   logic                          in_frame;
@@ -371,45 +372,42 @@ module lgn_lock_supervisor
 
   assign all_below = &below;
 
-  // The weakest level of each antenna over the last 256 to 512 pairs. A signal that comes back
-  // rises by 10 dB within that time, while the AGC's decay is far slower.
+  // The weakest level of each antenna since the latest drop began, so that a quieter gap before a
+  // step down cannot make the stepped level a return. A run becomes a drop only at its RUN-th pair,
+  // so the run keeps its own weakest level from its first pair.
   for (genvar a = 0; a < NA; a++) begin : g_return
     logic [LEVEL_W-1:0] level_q;
-    logic [LEVEL_W-1:0] weakest_now;
-    logic [LEVEL_W-1:0] weakest_last;
+    logic [LEVEL_W-1:0] run_weakest;
+    logic [LEVEL_W-1:0] drop_weakest;
+    logic [LEVEL_W-1:0] weakest;
+
+    assign weakest = drop_hit ? run_weakest : drop_weakest;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         level_q      <= '0;
-        weakest_now  <= '0;
-        weakest_last <= '0;
+        run_weakest  <= '0;
+        drop_weakest <= '0;
       end else if (clear) begin
         level_q      <= '0;
-        weakest_now  <= '0;
-        weakest_last <= '0;
+        run_weakest  <= '0;
+        drop_weakest <= '0;
       end else begin
         if (level_valid[a]) level_q <= level[a];
-        if (pair_valid && return_block == '1) begin
-          weakest_last <= weakest_now;
-          weakest_now  <= level_q;
-        end else if (level_q > weakest_now) begin
-          weakest_now <= level_q;
+
+        if (all_below && run == '0) begin
+          run_weakest <= level_q;
+        end else if (level_q > run_weakest) begin
+          run_weakest <= level_q;
+        end
+
+        if (drop_hit || hit_seen) begin
+          drop_weakest <= (level_q > weakest) ? level_q : weakest;
         end
       end
     end
 
-    assign risen[a] = ({1'b0, level_q} + RETURN_RISE <= {1'b0, weakest_now}) ||
-        ({1'b0, level_q} + RETURN_RISE <= {1'b0, weakest_last});
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      return_block <= '0;
-    end else if (clear) begin
-      return_block <= '0;
-    end else if (pair_valid) begin
-      return_block <= return_block + 1'b1;
-    end
+    assign risen[a] = ({1'b0, level_q} + RETURN_RISE <= {1'b0, weakest});
   end
 
   // the latest drop came back on every antenna, and the pair where it last began to
@@ -514,19 +512,37 @@ module lgn_lock_supervisor
 
   assign window_end = frame_end_sidx - SIDX_W'(guard_size >> 3);
 
-  // Only a window of zeros reads below the floor, and the newest pair is its last sample or the
-  // next one when every antenna shows it, so a fall seen before the reach began before the end.
+  // every sample of the latest level window below the floor
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      all_below_q <= 1'b0;
+      silent <= '0;
+    end else if (clear) begin
+      silent <= '0;
+    end else begin
+      for (int a = 0; a < NA; a++) begin
+        if (level_valid[a]) begin
+          silent[a] <= peak[a] > cfg.power_floor;
+        end
+      end
+    end
+  end
+
+  assign all_silent = &silent;
+
+  // The mean of a window that straddles the end of a transmission can read below the floor, so only
+  // its peak shows zeros. The newest pair is the window's last sample or the next one when every
+  // antenna shows it, so a fall seen before the reach began before the end.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      silent_prev <= 1'b0;
       tail_zero   <= 1'b0;
       tail_slip   <= 1'b0;
     end else if (clear) begin
-      all_below_q <= 1'b0;
+      silent_prev <= 1'b0;
       tail_zero   <= 1'b0;
       tail_slip   <= 1'b0;
     end else begin
-      all_below_q <= all_below;
+      silent_prev <= all_silent;
       if (hdr_valid_q) begin
         tail_slip <= 1'b0;
       end else if (pair_valid && (idle_run >= STOP_W'(STOP_CLOCKS)) && after_or_at(
@@ -538,7 +554,7 @@ module lgn_lock_supervisor
       end
       if (hdr_valid_q) begin
         tail_zero <= 1'b0;
-      end else if (all_below && !all_below_q && after_or_at(
+      end else if (all_silent && !silent_prev && after_or_at(
               pair_sidx, tail_from
           ) && !after_or_at(
               pair_sidx, frame_end_sidx + SIDX_W'(ZERO_REACH)
@@ -1022,6 +1038,9 @@ module lgn_lock_supervisor
 
   a_run_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) drop |-> all_below);
+
+  a_silent_below :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) all_silent |-> all_below);
 
   a_below_paused :
   assert property (@(posedge clk) disable iff (!rst_n || clear) all_below |-> all_paused);
