@@ -1229,11 +1229,15 @@ task automatic test_spoilt_step_down();
 
   add_lead_in();
   for (int f = 0; f < count; f++) begin
-    int frame;
+    int frame, data;
     longint at;
     lgn_model_add_gap($urandom_range(300, 400));
-    frame = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), pick_num_data(4), 0);
+    data = pick_num_data(4);
+    frame = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), data, 0);
     at = lgn_model_frame_start(frame) + $urandom_range(40, 200);
+    // The stepped signal lies near the floor by the peak of its level windows,
+    // so the tail check may take its end for zeros and erase the last symbol.
+    env.board.may_erase[frame][data] = 1'b1;
     for (int a = 0; a < NUM_ANT; a++) begin
       lgn_model_level_step(a, at, -20.0);
       lgn_model_level_step(a, lgn_model_frame_end(frame), 20.0);
@@ -1251,6 +1255,9 @@ task automatic test_spoilt_step_down();
     if (lock_events[i].code == int'(EV_FALSE_ALARM) && lock_events[i].detail == 3) refused++;
   $display("step down: %0d frames, steps at%s, refused %0d, erased %0d, events%s", count,
            offsets_text(steps), refused, env.board.erased_frame.size(), event_codes());
+  foreach (frames[i])
+    if (erased_list(frames[i]) != "")
+      $display("step down: frame %0d erased symbols%s", frames[i], erased_list(frames[i]));
   if (refused > 0) fail($sformatf("%0d good headers refused after a level step down", refused));
   if (count_events(EV_FALSE_ALARM) > 0)
     fail($sformatf("%0d FALSE_ALARM events", count_events(EV_FALSE_ALARM)));
