@@ -847,13 +847,14 @@ after the signal returns (33 samples into the guard after the lead-in of a
 top-level run).
 
 Every antenna keeps its latest level, from the clock after its strobe, and
-its weakest level (the largest value) over blocks of 256 pairs. A pair
-counter runs modulo 256 from either reset. In a clock that presents a pair
-while the counter is 255, the weakest level of the previous block takes
-that of the current block, and the current block's restarts at the latest
-level. In every other clock the current block's weakest level becomes the
-larger of itself and the latest level. An antenna has risen in a clock when
-its latest level plus 40 (10 dB) is at most either weakest level. The back
+its weakest level (the largest value) since the latest drop began. This is
+the largest of its latest levels over the clocks from the one that presents
+the drop's start up to the current one. It is 0 after either reset until
+the first drop begins, and in the clock in which a drop begins it is
+already that of the new drop. An antenna has risen in a clock when its
+latest level plus 40 (10 dB) is at most its weakest level. A level from
+before the drop's start never counts, so a quieter gap before a step down
+cannot make the stepped level a return. The back
 flag is cleared in the clock in which a drop begins. In a clock in which
 every antenna has risen and one had not in the clock before, it is set and
 the latest pair is kept as the return's pair, so the flag tells that the
@@ -913,17 +914,24 @@ end of the last data symbol's FFT window and G taken from N + G as N + G
 less its highest power of two. The last window then holds samples from
 after the stop. The flag is cleared like the tail zero flag below.
 
-The tail zero flag is set in a clock in which every antenna is below the
-floor while in the previous clock some antenna was not, when the newest pair
-presented in that clock lies within E - (N + G) to E + 14. A level window
-that reads below the floor holds only zeros, or noise only, and every
-antenna is below the floor from the eleventh clock after the window's last
-sample, when the newest pair is that sample or, at the top rate, the next
-one. A flag set with the newest pair before E + 15 therefore shows a level
-window of zeros (16 samples at the AGC's reset configuration) that began
-before E, in the last data symbol's period. The flag is cleared in the
-decision clock of every header result, which comes first when both fall in
-one clock, and by a datapath reset.
+Each antenna is silent from the clock after an AGC ``level_valid`` strobe
+with ``peak`` greater than FLOOR, until the clock after a strobe with
+``peak`` at most FLOOR, so it is silent while every sample of its latest
+level window lies below the floor. After the hardware reset and every
+datapath reset no antenna is silent until its first level strobe.
+
+The tail zero flag is set in a clock in which every antenna is silent while
+in the previous clock some antenna was not, when the newest pair presented
+in that clock lies within E - (N + G) to E + 14. Every antenna is silent
+from the eleventh clock after the last sample of a window whose samples all
+lie below the floor, when the newest pair is that sample or, at the top
+rate, the next one. A flag set with the newest pair before E + 15 therefore
+shows a level window of zeros or noise (16 samples at the AGC's reset
+configuration) that began before E, in the last data symbol's period. A
+window that straddles the end of a transmission can have a mean below the
+floor, but it leaves the flag clear while one of its signal samples lies
+above it. The flag is cleared in the decision clock of every header result,
+which comes first when both fall in one clock, and by a datapath reset.
 
 A drop is long while its run reaches N + G. When a drop ends (the first
 clock without it after a clock with it) and it was not long, the quiet limit
