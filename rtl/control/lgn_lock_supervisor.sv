@@ -408,7 +408,7 @@ module lgn_lock_supervisor
           run_weakest <= level_q;
         end
 
-        if (drop_hit || hit_seen) begin
+        if (drop_hit || span_valid) begin
           drop_weakest <= (level_q > weakest) ? level_q : weakest;
         end
       end
