@@ -957,6 +957,24 @@ when this table was written. Failing runs stay in the lists and are named in
      - pass
      - one skew error, the frame in flight closed with status 2, input
        ready low for two clocks, SKEW and its event equal to the model's
+   * - skew_stall_256, skew_stall_dp_reset_256
+     - pass
+     - one SKEW count and event, one clear of two clocks two clocks after
+       the closing beat, and the stalled frame's reads equal to the model's
+   * - acq_restart_cut_1024
+     - fail
+     - the cut run is placed 4 samples before u - G/2, but the
+       cross-correlation's burst starts 71 samples before the first pair
+       after the hardware reset, and the gain tag of that unwritten first
+       beat scales the whole burst, so the candidate is rejected where the
+       model refines it. From pair 200 on the frame is taken
+   * - acq_size_change_256_1024
+     - pass
+     - both frames taken with no false alarm, no loss of lock and no
+       erasure
+   * - idle_start_halves_state
+     - pass
+     - no failed assertion, the frame delivered
    * - zeros_preamble_256, zeros_preamble_1024, zeros_preamble_256_early,
        zeros_preamble_1024_early
      - pass
