@@ -967,7 +967,7 @@ when this table was written. Failing runs stay in the lists and are named in
        cross-correlation's burst starts 71 samples before the first pair
        after the hardware reset, and the gain tag of that unwritten first
        beat scales the whole burst, so the candidate is rejected where the
-       model refines it. From pair 200 on the frame is taken
+       model refines it. A frame from pair 200 is taken, one from 190 is not
    * - acq_size_change_256_1024
      - pass
      - both frames taken with no false alarm, no loss of lock and no
