@@ -804,7 +804,7 @@ lies where the receiver places it.
        later
      - both frames acquired (refinement inside the cyclic prefix and a
        header result) and delivered whole
-   * - acq_size_change_256_1024
+   * - acq_size_change_256_1024, acq_size_change_256_1024_seed2
      - a frame at N = 256, guard 1/4, QPSK, L = 4 on one static path at
        35 dB. In its data symbol 2 FRAME, DET and XCORR are written for
        N = 1024 and guard 1/16, and a frame at the new size starts 16
@@ -968,7 +968,7 @@ when this table was written. Failing runs stay in the lists and are named in
        after the hardware reset, and the gain tag of that unwritten first
        beat scales the whole burst, so the candidate is rejected where the
        model refines it. A frame from pair 200 is taken, one from 190 is not
-   * - acq_size_change_256_1024
+   * - acq_size_change_256_1024, acq_size_change_256_1024_seed2
      - pass
      - both frames taken with no false alarm, no loss of lock and no
        erasure
