@@ -25,7 +25,7 @@ module lgn_reset_sync (
 
   // The stage before the output resets the flops that must be loaded in the clock where
   // rst_out_n releases, so a registered ready can rise in the first clock after the reset.
-  // It is the second stage, never the first, whose release may resolve in either clock.
+  // It is the second stage, because the release of the first can resolve in either clock.
   assign rst_early_n = sync[Stages-2];
 
 `ifndef SYNTHESIS
