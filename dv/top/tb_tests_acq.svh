@@ -380,7 +380,41 @@ task automatic test_acq_restart_cut();
   acq_watch_log();
   run_traffic();
   acq_stop_log();
-  acq_check_pair(first, second, "restart cut");
+  if ($test$plusargs("acquire_only")) acq_check_cut(first, second);
+  else acq_check_pair(first, second, "restart cut");
+endtask
+
+// At low SNR the first frame must be acquired: the detection taken for it lies
+// within the allowed coarse timing error of the middle of its cyclic prefix, and
+// the refinement accepted for it starts the FFT window in the prefix.
+task automatic acq_check_cut(int first, int second);
+  int log2n_f, guard_f, cons, data, frame_count, header_errors;
+  int prefix, allowed, error;
+  int nearest = 1 << 30;
+  longint middle, seen;
+  int value;
+  lgn_model_frame_info(first, log2n_f, guard_f, cons, data, frame_count, header_errors);
+  prefix = guard_len(1 << log2n_f, guard_e'(guard_f));
+  allowed = (log2n_f <= 8) ? 60 : ((log2n_f == 9) ? 96 : 127);
+  middle = lgn_model_symbol_start(first, -1) + prefix / 2;
+
+  // positions are modulo 2^32, so one early in the first samples wraps
+  foreach (acq_detections[d]) begin
+    error = int'(acq_detections[d] - middle);
+    if (error > -(1 << log2n_f) / 2 && error < (1 << log2n_f) / 2 &&
+        (error < 0 ? -error : error) < (nearest < 0 ? -nearest : nearest))
+      nearest = error;
+  end
+  if (nearest == 1 << 30) fail($sformatf("restart cut: no detection taken for frame %0d", first));
+  else if (nearest < -allowed || nearest > allowed)
+    fail($sformatf("restart cut: detection %0d samples from the middle of the prefix, beyond %0d",
+                   nearest, allowed));
+  if (!acq_frame_found(first, second, 0, seen))
+    fail($sformatf("restart cut: frame %0d not acquired (refined offset %0d from its first useful sample)",
+                   first, seen));
+  acq_read_counter(CNT_FALSE_ALARM, value);
+  $display("restart cut: coarse error %0d, refined offset %0d, %0d detections taken, FALSE_ALARM %0d",
+           nearest, seen, acq_detections.size(), value);
 endtask
 
 // A frame at the size of the run, during which FRAME, DET and XCORR are
