@@ -354,6 +354,8 @@ class RxFront {
     uint32_t first = 0;
     uint32_t length = 0;
     bool cut = false;
+    // every valid metric since the restart above the threshold
+    bool all_above = true;
     unsigned __int128 peak = 0;
     int64_t peak_re = 0;
     int64_t peak_im = 0;

@@ -252,6 +252,10 @@ void RxFront::detector_sample(const PendingTap &tap) {
   metric_log_.push_back(record);
   if (metric_log_.size() > kMetricHistory) metric_log_.pop_front();
 
+  // A run is cut while every valid metric since the restart has been above the threshold,
+  // blanked or not and whatever the enable.
+  if (valid) det_.all_above = det_.all_above && above;
+
   // plateau rule, where a blanked sample starts no run but does not end one
   if (!cfg_.enable) {
     if (det_.run) busy_from(metric_clock + 1, false);
@@ -272,7 +276,7 @@ void RxFront::detector_sample(const PendingTap &tap) {
       busy_from(metric_clock + 1, true);
       det_.first = tap.pair.sidx;
       det_.length = 0;
-      det_.cut = det_.count == static_cast<uint32_t>(n);
+      det_.cut = det_.all_above;
       det_.peak = power;
       det_.peak_re = det_.p_re;
       det_.peak_im = det_.p_im;
@@ -293,9 +297,9 @@ void RxFront::detector_sample(const PendingTap &tap) {
   if (det_.length < minimum) return;
 
   Detection detection;
-  // A run from the first valid metric may have begun before the sums were valid, so it is
-  // placed by its last sample.
-  uint32_t used = det_.cut ? static_cast<uint32_t>(15 * n / 16)
+  // A cut run may have begun before the sums were valid, so it is placed by its last sample.
+  const int cut_length = build_.num_ant > 1 ? 57 : 47;
+  uint32_t used = det_.cut ? static_cast<uint32_t>(cut_length * n / 64)
                            : std::min<uint32_t>(det_.length, 5 * n / 4);
   detection.first = det_.first;
   detection.length = det_.length;

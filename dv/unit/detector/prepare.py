@@ -229,6 +229,8 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
     plateau = max(1, plateau_min)
     detections = []
     in_run = cut = False
+    # every valid metric so far above the threshold, blanked or not
+    all_above = True
     run_start = run_len = 0
     run_re = run_im = peak = 0
     for i in range(total):
@@ -240,10 +242,11 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
             e1, e2 = int(r1[i]) >> shift, int(r2[i]) >> shift
             power = pr * pr + pi * pi
             above = e1 != 0 and e2 != 0 and (power << 16) >= thr_sq * e1 * e2
+            all_above = all_above and above
         if above and not (mark[i] and not in_run):
             if not in_run:
                 in_run, run_start, run_len = True, base + i, 1
-                cut = i == n - 1
+                cut = all_above
                 run_re, run_im = int(p_re[i]), int(p_im[i])
                 peak = peak_power(run_re, run_im)
             else:
@@ -253,8 +256,8 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
                     peak, run_re, run_im = power, int(p_re[i]), int(p_im[i])
         else:
             if in_run and run_len >= plateau:
-                # a run from the first valid metric is placed by its end
-                used = 15 * n // 16 if cut else min(run_len, n + n // 4)
+                # a cut run is placed by its end
+                used = (57 if antennas > 1 else 47) * n // 64 if cut else min(run_len, n + n // 4)
                 centre = run_start + (run_len - used) + ((used - 1) >> 1)
                 position = (centre - (n - 1) + (n >> 6)) % (1 << 32)
                 magnitude = (run_re if run_re >= 0 else ~run_re) | (run_im if run_im >= 0 else ~run_im)
@@ -466,6 +469,21 @@ def main():
                detector_model(streams, blank, 10, threshold_one, 128, 0, 1))
     write_rows(os.path.join(outdir, "cut10_truth.txt"), truth_rows(truth, 0))
     cases.append(f"ac cut10 10 {threshold} 128 0 0 {threshold_one}")
+
+    # The same preamble with samples N - 1 to N + 14 blanked, whose run starts later and is
+    # still cut, and a preamble from sample 120 at 0 dB and guard 1/16.
+    blank = blank.copy()
+    blank[1023:1023 + 16] = 1
+    cut_cases = [("cutb10", streams, blank, truth)]
+    cut_cases.append(("cutlo10",) + received_stream(1024, 64, 2, 0.0, 0, 0, first_gap=120))
+    for name, streams, blank, truth in cut_cases:
+        write_stream(os.path.join(outdir, f"{name}_in.txt"), streams, blank)
+        write_rows(os.path.join(outdir, f"{name}_exp.txt"),
+                   detector_model(streams, blank, 10, threshold, 128, 0))
+        write_rows(os.path.join(outdir, f"{name}_exp1.txt"),
+                   detector_model(streams, blank, 10, threshold_one, 128, 0, 1))
+        write_rows(os.path.join(outdir, f"{name}_truth.txt"), truth_rows(truth, 0))
+        cases.append(f"ac {name} 10 {threshold} 128 0 0 {threshold_one}")
 
     with open(os.path.join(outdir, "cases.txt"), "w", encoding="ascii") as handle:
         handle.write(f"{len(cases)}\n")
