@@ -81,9 +81,9 @@ XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard) {
   std::vector<int64_t> power(window, 0), energy(window, 0), sign_power(window, 0);
   for (int ant = 0; ant < build_.num_ant; ant++) {
     std::vector<BurstBeat> beats = burst(start, length, ant, false);
-    int first_tag = beats.front().tag;
+    int first_tag = beats[lead].tag;
 
-    // gain referred to the first beat
+    // gain referred to the beat at p + d0, the first a candidate takes
     std::vector<int64_t> re(length), im(length);
     for (int b = 0; b < length; b++) {
       int shift = 15 + RxFft::gain_shift(beats[b].tag) - RxFft::gain_shift(first_tag);
