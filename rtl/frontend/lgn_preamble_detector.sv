@@ -180,7 +180,7 @@ module lgn_preamble_detector
   logic        [   RUN_W-1:0] plateau_min;
   logic        [   RUN_W-1:0] hold_limit;
   logic                       det_pending;
-  logic                       full_seen;
+  logic                       unbroken;
   logic                       run_cut;
 
   assign active      = metric_above && metric_full && enable;
@@ -195,14 +195,14 @@ module lgn_preamble_detector
     end
   end
 
-  // the first valid metric after a restart, where a run may have begun unseen
+  // every valid metric since the restart above the threshold, blanked or not
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      full_seen <= 1'b0;
+      unbroken <= 1'b1;
     end else if (clear || (log2n != log2n_q)) begin
-      full_seen <= 1'b0;
-    end else if (metric_valid && metric_full) begin
-      full_seen <= 1'b1;
+      unbroken <= 1'b1;
+    end else if (metric_valid && metric_full && !metric_above) begin
+      unbroken <= 1'b0;
     end
   end
 
@@ -224,7 +224,7 @@ module lgn_preamble_detector
           run_start <= metric_sidx;
           run_len   <= RUN_W'(1);
           run_best  <= level;
-          run_cut   <= !full_seen;
+          run_cut   <= unbroken;
         end else begin
           if (run_len != '1) run_len <= run_len + 1'b1;
           if (level < run_best) run_best <= level;
@@ -375,6 +375,9 @@ module lgn_preamble_detector
   logic [RUN_W-1:0] run_cap;
   logic run_long;
   logic [RUN_W-1:0] cut_len;
+
+  // cut runs are placed as runs of this many N/64, which centres the error from 0 dB to high snr
+  localparam int unsigned CUT_64THS = (CFG.num_ant > 1) ? 57 : 47;
   logic [RUN_W-1:0] used_len;
   logic signed [OFFSET_W-1:0] position_adjust;
 
@@ -382,7 +385,7 @@ module lgn_preamble_detector
   // run may have begun before the sums were valid. Both are placed by their last samples,
   // next to the signaling symbol, so the excess over the used length may be negative.
   assign run_cap  = (RUN_W'(1) << log2n) + ((RUN_W'(1) << log2n) >> 2);
-  assign cut_len  = (RUN_W'(1) << log2n) - ((RUN_W'(1) << log2n) >> 4);
+  assign cut_len  = RUN_W'(((RUN_W + 6)'(CUT_64THS) << log2n) >> 6);
   assign run_long = run_len > run_cap;
 
   always_comb begin

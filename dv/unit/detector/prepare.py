@@ -229,6 +229,7 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
     plateau = max(1, plateau_min)
     detections = []
     in_run = cut = False
+    unbroken = True
     run_start = run_len = 0
     run_re = run_im = peak = 0
     for i in range(total):
@@ -240,10 +241,11 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
             e1, e2 = int(r1[i]) >> shift, int(r2[i]) >> shift
             power = pr * pr + pi * pi
             above = e1 != 0 and e2 != 0 and (power << 16) >= thr_sq * e1 * e2
+            unbroken = unbroken and above
         if above and not (mark[i] and not in_run):
             if not in_run:
                 in_run, run_start, run_len = True, base + i, 1
-                cut = i == n - 1
+                cut = unbroken
                 run_re, run_im = int(p_re[i]), int(p_im[i])
                 peak = peak_power(run_re, run_im)
             else:
@@ -253,8 +255,9 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
                     peak, run_re, run_im = power, int(p_re[i]), int(p_im[i])
         else:
             if in_run and run_len >= plateau:
-                # a run from the first valid metric is placed by its end
-                used = 15 * n // 16 if cut else min(run_len, n + n // 4)
+                # a run above the threshold since the first valid metric is placed by its end
+                cut_len = (57 if antennas > 1 else 47) * n // 64
+                used = cut_len if cut else min(run_len, n + n // 4)
                 centre = run_start + (run_len - used) + ((used - 1) >> 1)
                 position = (centre - (n - 1) + (n >> 6)) % (1 << 32)
                 magnitude = (run_re if run_re >= 0 else ~run_re) | (run_im if run_im >= 0 else ~run_im)
@@ -466,6 +469,18 @@ def main():
                detector_model(streams, blank, 10, threshold_one, 128, 0, 1))
     write_rows(os.path.join(outdir, "cut10_truth.txt"), truth_rows(truth, 0))
     cases.append(f"ac cut10 10 {threshold} 128 0 0 {threshold_one}")
+
+    # The same with sample N - 1 blanked, so that the run starts two samples later and is
+    # still cut.
+    blank = blank.copy()
+    blank[1023] = True
+    write_stream(os.path.join(outdir, "cutblank10_in.txt"), streams, blank)
+    write_rows(os.path.join(outdir, "cutblank10_exp.txt"),
+               detector_model(streams, blank, 10, threshold, 128, 0))
+    write_rows(os.path.join(outdir, "cutblank10_exp1.txt"),
+               detector_model(streams, blank, 10, threshold_one, 128, 0, 1))
+    write_rows(os.path.join(outdir, "cutblank10_truth.txt"), truth_rows(truth, 0))
+    cases.append(f"ac cutblank10 10 {threshold} 128 0 0 {threshold_one}")
 
     with open(os.path.join(outdir, "cases.txt"), "w", encoding="ascii") as handle:
         handle.write(f"{len(cases)}\n")
