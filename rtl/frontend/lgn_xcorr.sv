@@ -260,10 +260,14 @@ module lgn_xcorr
     burst_req.dest    = DEST_XCORR;
   end
 
-  // gain tag compensation against the first beat of the pass
-  logic [ 3:0] tag_shift;
+  // gain tag compensation against the beat at p + d0
+  logic [3:0] tag_shift;
   logic [15:0] tag_mantissa;
-  logic [ 3:0] ref_shift;
+  logic [3:0] ref_shift;
+  logic [BEAT_W-1:0] beats_in;
+  logic ref_beat;
+
+  assign ref_beat = beat_take && (beats_in == lead);
 
   lgn_fft_gain_rom u_gain_rom (
       .code    (burst.tag),
@@ -282,9 +286,15 @@ module lgn_xcorr
     if (!rst_n) begin
       comp1_valid <= 1'b0;
       ref_shift   <= '0;
+      beats_in    <= '0;
     end else begin
       comp1_valid <= !clear && beat_take;
-      if (beat_take && burst.first) ref_shift <= tag_shift;
+      if (ref_beat) ref_shift <= tag_shift;
+      if (clear || (state == S_REQ)) begin
+        beats_in <= '0;
+      end else if (beat_take) begin
+        beats_in <= beats_in + 1'b1;
+      end
     end
   end
 
@@ -294,7 +304,7 @@ module lgn_xcorr
     comp1_im       <= X_W'(burst.sample.im);
     comp1_mantissa <= tag_mantissa;
     comp1_shift    <= tag_shift;
-    comp1_ref      <= (beat_take && burst.first) ? tag_shift : ref_shift;
+    comp1_ref      <= ref_beat ? tag_shift : ref_shift;
   end
 
   logic comp2_valid;

@@ -143,7 +143,7 @@ def xcorr_model(samples, position, n, guard, window, threshold):
     signs = [0] * cand
     for a in range(NUM_ANT):
         re, im, tags = samples[a]
-        g0 = int(tags[first])
+        g0 = int(tags[first + lead])
         xr = [compensate(int(re[first + i]), int(tags[first + i]), g0) for i in range(length)]
         xi = [compensate(int(im[first + i]), int(tags[first + i]), g0) for i in range(length)]
         terms = [(r * r + i * i) >> term_shift for r, i in zip(xr, xi)]
