@@ -649,6 +649,39 @@ lies where the receiver places it.
      - F closed at symbol 4 with the flush status and its last symbol
        neither delivered nor erased, no loss of lock, A, B and C delivered
        whole
+   * - pause_gap_147_256, pause_gap_108_256_1ant, pause_gap_314_256
+     - N = 256, guard 1/16, 35 dB. Eight QPSK frames of one data symbol,
+       each followed by noise, 147 samples long (two antennas), 108 (one
+       antenna) or 314 and 334 in turn, so that a short frame ends while
+       its header result is pending and the next preamble follows the gap
+     - every frame delivered whole with no erasure, and no loss of lock
+   * - pause_size_change_1024
+     - F (L = 2) at N = 1024, 16 samples of noise, B (L = 2) at N = 256,
+       then noise, three iterations. FRAME is written for N = 256 at F's
+       first data symbol
+     - every frame delivered whole with no erasure, no loss of lock and no
+       false alarm
+   * - spoilt_step_down_256_1ant, spoilt_step_down_256_2ant
+       (``dv/top/tests_spoilt.list``)
+     - N = 256, guard 1/16, 30 dB, one and two antennas. Five 16QAM frames,
+       each after 300 to 400 samples of noise 30 dB below its level. At a
+       random sample 40 to 200 of each preamble the whole input steps down
+       by 20 dB, and it steps back at the frame's end
+     - every frame delivered whole, no good header refused and no false
+       alarm. A loss of lock from the drop is allowed
+   * - frame_end_noise_256_1ant, frame_end_noise_256_2ant
+       (``dv/top/tests_frame_end.list``)
+     - N = 256, guard 1/16, 35 dB. Twelve QPSK frames of one or two data
+       symbols, each ending into 520 to 580 samples of noise, with the
+       signal of each frame's last three samples 10 dB down
+       (``+faint``), so that the level window across the end holds a few
+       weak samples. No sample is lost
+     - every frame delivered whole with its last data symbol sent as data,
+       no loss of lock and no false alarm
+   * - dropout_256_signal_end_1ant_stall (``dv/top/tests_frame_end.list``)
+     - the ``make dropout`` placement of seed 7702 as a fixed run, a last
+       frame that ends into noise
+     - as the dropout run
    * - slip_long_holdover
      - N = 256, guard 1/16. Frames A (L = 3), F (L = 24), B (L = 3) and C
        (L = 2) back to back, and a slip of 2 (N + G) + 50 samples starting
@@ -771,7 +804,7 @@ lies where the receiver places it.
        later
      - both frames acquired (refinement inside the cyclic prefix and a
        header result) and delivered whole
-   * - acq_size_change_256_1024
+   * - acq_size_change_256_1024, acq_size_change_256_1024_seed2
      - a frame at N = 256, guard 1/4, QPSK, L = 4 on one static path at
        35 dB. In its data symbol 2 FRAME, DET and XCORR are written for
        N = 1024 and guard 1/16, and a frame at the new size starts 16
@@ -924,6 +957,24 @@ when this table was written. Failing runs stay in the lists and are named in
      - pass
      - one skew error, the frame in flight closed with status 2, input
        ready low for two clocks, SKEW and its event equal to the model's
+   * - skew_stall_256, skew_stall_dp_reset_256
+     - pass
+     - one SKEW count and event, one clear of two clocks two clocks after
+       the closing beat, and the stalled frame's reads equal to the model's
+   * - acq_restart_cut_1024
+     - fail
+     - the cut run is placed 4 samples before u - G/2, but the
+       cross-correlation's burst starts 71 samples before the first pair
+       after the hardware reset, and the gain tag of that unwritten first
+       beat scales the whole burst, so the candidate is rejected where the
+       model refines it. A frame from pair 200 is taken, one from 190 is not
+   * - acq_size_change_256_1024, acq_size_change_256_1024_seed2
+     - pass
+     - both frames taken with no false alarm, no loss of lock and no
+       erasure
+   * - idle_start_halves_state
+     - pass
+     - no failed assertion, the frame delivered
    * - zeros_preamble_256, zeros_preamble_1024, zeros_preamble_256_early,
        zeros_preamble_1024_early
      - pass
@@ -2933,20 +2984,23 @@ clock.
 
 The model holds the four states with the decision table of the Sequencer
 document, whether lock is held, the bad and good runs with the recovery
-start, the latest mark, the drop, pause and dip runs with the drop's start
-and hit index, the quiet limit, the stop record (the first pair after 512
-clocks or more with none), the tail zero and tail stop flags, and the missed-frame watch
-with its gap and quiet counts and its dip and candidate flags. A loss of lock is declared only while lock is held, from the
+start, the latest mark, the drop, pause and dip runs with the drop's start,
+the late drop and whether the frame's end is known, the quiet limit, the
+stop record (the first pair after 512 clocks or more with none), the tail
+zero and tail stop flags, and the missed-frame watch with its gap and quiet
+counts and its dip, pause and candidate flags. A loss of lock is declared only while lock is held, from the
 union of its causes in the decision clock (bad run, phase jump, failed
 header, input power drop, slipped timeline, missed frame and a bad mark
 while the watch runs). The slipped timeline is the early flag of the
 sequencer, which places the candidate's refined position more than 16
 samples before the end by count of the last frame with a good header, or
 the moved flag of a candidate passed (p + 64 < E + G). A missed frame is
-declared by the gap count of 7P/2, or of 5P/2 once a stop counts for the
-last frame and no candidate is in flight, and never in a clock in which the
-transmission ends. P is N + G of the last candidate taken, from the
-supervisor's decision clock of its take strobe. The model also keeps the
+declared by the gap count of 7P/2, of 3P after a pause, or of 5P/2 once a
+stop counts for the last frame and no candidate is in flight, and never in
+a clock in which the transmission ends. P is the larger of N + G of the
+last candidate taken, from the supervisor's decision clock of its take
+strobe, and N + G of the size and guard in use for searching, which the
+sequencer model records with the clock from which it holds. The model also keeps the
 tail check of the Sequencer document: the tail wait (watch running, lock
 held, and neither 9P/2 pairs after the pair of the watch's start nor 8P
 clocks without a pair reached) and the verdict, set when the watch stops

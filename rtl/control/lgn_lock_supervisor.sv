@@ -18,12 +18,13 @@ module lgn_lock_supervisor
     input  lock_cfg_t                                   cfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [ POWER_RUN_W-1:0]              period,
+    input  logic        [ POWER_RUN_W-1:0]              search_period,
     input  logic                                        pair_valid,
     input  logic        [      SIDX_W-1:0]              pair_sidx,
     input  logic        [ CFG.num_ant-1:0]              level_valid,
     input  logic        [ CFG.num_ant-1:0][LEVEL_W-1:0] level,
+    input  logic        [ CFG.num_ant-1:0][LEVEL_W-1:0] peak,
     input  logic                                        frame_start,
-    input  logic        [      SIDX_W-1:0]              frame_position,
     input  logic                                        frame_early,
     input  logic                                        frame_intrude,
     input  logic                                        frame_moved,
@@ -35,6 +36,7 @@ module lgn_lock_supervisor
     input  logic        [      SIDX_W-1:0]              acq_end,
     input  logic        [      SIDX_W-1:0]              acq_late,
     input  logic        [      SIDX_W-1:0]              frame_end_sidx,
+    input  logic                                        frame_end_update,
     input  logic                                        frame_end,
     input  logic                                        frame_lost,
     input  logic                                        false_alarm,
@@ -75,7 +77,6 @@ module lgn_lock_supervisor
   localparam int unsigned STOP_W = $clog2(STOP_CLOCKS) + 1;
   localparam int unsigned ZERO_REACH = 15;
   localparam logic [LEVEL_W:0] RETURN_RISE = (LEVEL_W + 1)'(40);
-  localparam int unsigned BLOCK_W = 8;
 
   typedef enum int unsigned {
     SRC_HDR = 0,
@@ -110,7 +111,6 @@ module lgn_lock_supervisor
   logic                          all_risen_q;
   logic        [     SIDX_W-1:0] back_sidx;
   logic                          back_in_acq;
-  logic        [     SIDX_W-1:0] frame_position_q;
   logic                          frame_end_q;
   logic                          frame_lost_q;
   logic                          false_alarm_q;
@@ -132,13 +132,18 @@ module lgn_lock_supervisor
   logic                          linked;
   logic                          lost_in_frame;
   logic                          watch;
+  logic        [POWER_RUN_W-1:0] watch_period;
   logic        [POWER_RUN_W+1:0] watch_count;
   logic        [POWER_RUN_W+1:0] watch_limit;
+  logic        [POWER_RUN_W+1:0] pause_limit;
+  logic        [POWER_RUN_W+1:0] gap_limit;
   logic        [POWER_RUN_W+1:0] short_limit;
+  logic                          pause_seen;
   logic                          watch_stop;
   logic                          taken_seen;
   logic                          taken_early_seen;
   logic                          tail_spoilt;
+  logic        [     SIDX_W-1:0] hold_start;
   logic        [     SIDX_W-1:0] hold_limit;
   logic        [POWER_RUN_W+3:0] idle_clocks;
   logic                          hold_done;
@@ -165,13 +170,18 @@ module lgn_lock_supervisor
   logic                          drop_end;
   logic                          drop_long;
   logic        [     SIDX_W-1:0] drop_start;
-  logic        [    BLOCK_W-1:0] return_block;
   logic                          drop_in_frame;
   logic                          long_seen;
-  logic                          hit_seen;
-  logic        [     SIDX_W-1:0] hit_sidx;
   logic                          drop_recent;
   logic                          power_loss;
+
+  // drops judged once the header gives the frame's end
+  logic        [     SIDX_W-1:0] first_end;
+  logic                          end_known;
+  logic                          late_hit;
+  logic                          late_seen;
+  logic        [     SIDX_W-1:0] late_start;
+  logic                          late_loss;
 
   // transmitter pause between frames
   logic        [    LEVEL_W-1:0] pause_level;
@@ -179,7 +189,6 @@ module lgn_lock_supervisor
   logic                          all_paused;
   logic        [POWER_RUN_W-1:0] pause_run;
   logic                          pause;
-  logic                          pause_q;
 
   // dips of one antenna, which a gap or a signal dropout shows
   logic        [    LEVEL_W-1:0] dip_level;
@@ -200,10 +209,11 @@ module lgn_lock_supervisor
   logic                          tail_slip;
 
   // zeros over the end of the last data symbol
-  logic                          all_below_q;
+  logic        [         NA-1:0] silent;
+  logic                          all_silent;
+  logic                          silent_prev;
   logic                          tail_zero;
 
-  logic                          in_frame;
   logic                          loss;
   logic                          slipped;
   logic                          header_failed;
@@ -254,7 +264,6 @@ module lgn_lock_supervisor
       frame_slipped_q        <= 1'b0;
       frame_refused_q        <= 1'b0;
       hdr_refused_q          <= 1'b0;
-      frame_position_q       <= '0;
       frame_end_q            <= 1'b0;
       frame_lost_q           <= 1'b0;
       false_alarm_q          <= 1'b0;
@@ -279,7 +288,6 @@ module lgn_lock_supervisor
       frame_slipped_q        <= frame_slipped && !clear;
       frame_refused_q        <= frame_refused && !clear;
       hdr_refused_q          <= hdr_valid && !clear && (hdr.status == HDR_OK) && acq_spoilt;
-      frame_position_q       <= frame_position;
       frame_end_q            <= frame_end && !clear;
       frame_lost_q           <= frame_lost && !clear;
       false_alarm_q          <= false_alarm && !clear;
@@ -371,45 +379,42 @@ module lgn_lock_supervisor
 
   assign all_below = &below;
 
-  // The weakest level of each antenna over the last 256 to 512 pairs. A signal that comes back
-  // rises by 10 dB within that time, while the AGC's decay is far slower.
+  // The weakest level of each antenna since the latest drop began, so that a quieter gap before a
+  // step down cannot make the stepped level a return. A run becomes a drop only at its RUN-th pair,
+  // so the run keeps its own weakest level from its first pair.
   for (genvar a = 0; a < NA; a++) begin : g_return
     logic [LEVEL_W-1:0] level_q;
-    logic [LEVEL_W-1:0] weakest_now;
-    logic [LEVEL_W-1:0] weakest_last;
+    logic [LEVEL_W-1:0] run_weakest;
+    logic [LEVEL_W-1:0] drop_weakest;
+    logic [LEVEL_W-1:0] weakest;
+
+    assign weakest = drop_hit ? run_weakest : drop_weakest;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         level_q      <= '0;
-        weakest_now  <= '0;
-        weakest_last <= '0;
+        run_weakest  <= '0;
+        drop_weakest <= '0;
       end else if (clear) begin
         level_q      <= '0;
-        weakest_now  <= '0;
-        weakest_last <= '0;
+        run_weakest  <= '0;
+        drop_weakest <= '0;
       end else begin
         if (level_valid[a]) level_q <= level[a];
-        if (pair_valid && return_block == '1) begin
-          weakest_last <= weakest_now;
-          weakest_now  <= level_q;
-        end else if (level_q > weakest_now) begin
-          weakest_now <= level_q;
+
+        if (all_below && run == '0) begin
+          run_weakest <= level_q;
+        end else if (level_q > run_weakest) begin
+          run_weakest <= level_q;
+        end
+
+        if (drop_hit || span_valid) begin
+          drop_weakest <= (level_q > weakest) ? level_q : weakest;
         end
       end
     end
 
-    assign risen[a] = ({1'b0, level_q} + RETURN_RISE <= {1'b0, weakest_now}) ||
-        ({1'b0, level_q} + RETURN_RISE <= {1'b0, weakest_last});
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      return_block <= '0;
-    end else if (clear) begin
-      return_block <= '0;
-    end else if (pair_valid) begin
-      return_block <= return_block + 1'b1;
-    end
+    assign risen[a] = ({1'b0, level_q} + RETURN_RISE <= {1'b0, weakest});
   end
 
   // the latest drop came back on every antenna, and the pair where it last began to
@@ -439,17 +444,14 @@ module lgn_lock_supervisor
     if (!rst_n) begin
       paused    <= '0;
       pause_run <= '0;
-      pause_q   <= 1'b0;
       dipped    <= '0;
       dip_run   <= '0;
     end else if (clear) begin
       paused    <= '0;
       pause_run <= '0;
-      pause_q   <= 1'b0;
       dipped    <= '0;
       dip_run   <= '0;
     end else begin
-      pause_q <= pause;
       for (int a = 0; a < NA; a++) begin
         if (level_valid[a]) begin
           paused[a] <= level[a] > pause_level;
@@ -514,19 +516,37 @@ module lgn_lock_supervisor
 
   assign window_end = frame_end_sidx - SIDX_W'(guard_size >> 3);
 
-  // Only a window of zeros reads below the floor, and the newest pair is its last sample or the
-  // next one when every antenna shows it, so a fall seen before the reach began before the end.
+  // every sample of the latest level window below the floor
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      all_below_q <= 1'b0;
+      silent <= '0;
+    end else if (clear) begin
+      silent <= '0;
+    end else begin
+      for (int a = 0; a < NA; a++) begin
+        if (level_valid[a]) begin
+          silent[a] <= peak[a] > cfg.power_floor;
+        end
+      end
+    end
+  end
+
+  assign all_silent = &silent;
+
+  // The mean of a window that straddles the end of a transmission can read below the floor, so only
+  // its peak shows zeros. The newest pair is the window's last sample or the next one when every
+  // antenna shows it, so a fall seen before the reach began before the end.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      silent_prev <= 1'b0;
       tail_zero   <= 1'b0;
       tail_slip   <= 1'b0;
     end else if (clear) begin
-      all_below_q <= 1'b0;
+      silent_prev <= 1'b0;
       tail_zero   <= 1'b0;
       tail_slip   <= 1'b0;
     end else begin
-      all_below_q <= all_below;
+      silent_prev <= all_silent;
       if (hdr_valid_q) begin
         tail_slip <= 1'b0;
       end else if (pair_valid && (idle_run >= STOP_W'(STOP_CLOCKS)) && after_or_at(
@@ -538,7 +558,7 @@ module lgn_lock_supervisor
       end
       if (hdr_valid_q) begin
         tail_zero <= 1'b0;
-      end else if (all_below && !all_below_q && after_or_at(
+      end else if (all_silent && !silent_prev && after_or_at(
               pair_sidx, tail_from
           ) && !after_or_at(
               pair_sidx, frame_end_sidx + SIDX_W'(ZERO_REACH)
@@ -574,26 +594,63 @@ module lgn_lock_supervisor
   assign drop_end  = drop_q && !drop;
   assign drop_long = drop && (run >= period);
 
+  // end by count of a frame with one data symbol
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hit_seen <= 1'b0;
-      hit_sidx <= '0;
-    end else if (clear) begin
-      hit_seen <= 1'b0;
-    end else if (drop_hit) begin
-      hit_seen <= 1'b1;
-      hit_sidx <= pair_sidx;
+      first_end <= '0;
+    end else begin
+      first_end <= acq_end + SIDX_W'(period) + SIDX_W'(guard_size >> 3);
     end
   end
 
-  // a drop completed at or after a candidate's coarse position belongs to its frame
-  assign drop_recent = drop_q || (hit_seen && after_or_at(hit_sidx, frame_position_q));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_known <= 1'b0;
+    end else if (clear || frame_start_q) begin
+      end_known <= 1'b0;
+    end else if (frame_end_update) begin
+      end_known <= 1'b1;
+    end
+  end
 
-  assign in_frame = (state == LOCK_HEADER) || (state == LOCK_LOCKED);
+  // A short frame's header can come after its last sample, so a drop that may lie after the end
+  // waits for the end that the header gives. The earliest such drop is kept.
+  assign late_hit = drop_hit && (((state == LOCK_HEADER) && after_or_at(
+      drop_start, first_end
+  )) || ((state == LOCK_LOCKED) && !end_known));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_seen  <= 1'b0;
+      late_start <= '0;
+    end else if (clear || frame_start_q || end_known || state == LOCK_SEARCHING) begin
+      late_seen <= 1'b0;
+    end else if (late_hit && !late_seen) begin
+      late_seen  <= 1'b1;
+      late_start <= drop_start;
+    end
+  end
+
+  // A drop's run completes RUN samples and the level's lag after the drop began, so the run of a
+  // pause that ended before the candidate's preamble can complete after its coarse position. Only
+  // a drop that reaches into the acquisition span belongs to the candidate's frame.
+  assign drop_recent = drop_q || (span_valid && (after_or_at(
+      span_first, acq_start
+  ) || after_or_at(
+      span_last, acq_late
+  )));
+
   // The timeline ends when the last data job is issued, which can be after its samples, so a drop
   // that starts at or after the frame's end by its count is left to the watch between frames.
-  assign drop_in_frame = (state == LOCK_HEADER) || !after_or_at(drop_start, frame_end_sidx);
-  assign power_loss = (in_frame && drop_hit && drop_in_frame) || (frame_start_q && drop_recent);
+  assign drop_in_frame = ((state == LOCK_HEADER) && !after_or_at(
+      drop_start, first_end
+  )) || ((state == LOCK_LOCKED) && end_known && !after_or_at(
+      drop_start, frame_end_sidx
+  ));
+  assign late_loss = late_seen && end_known && (state == LOCK_LOCKED) && !after_or_at(
+      late_start, frame_end_sidx
+  );
+  assign power_loss = (drop_hit && drop_in_frame) || late_loss || (frame_start_q && drop_recent);
 
   // first and latest pairs of the last input power drop
   always_ff @(posedge clk or negedge rst_n) begin
@@ -654,18 +711,15 @@ module lgn_lock_supervisor
   end
 
   // With the input power up, the next frame must pass the cross-correlation within three and a
-  // half symbol periods of the last one's end, or a frame was missed. A pause of the transmitter
-  // between frames restarts the count where it begins, and a symbol period paused in all ends the
-  // transmission.
+  // half symbol periods of the last one's end, or three after a pause of the transmitter, or a
+  // frame was missed. A symbol period paused in all ends the transmission.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watch_count <= '0;
       quiet_count <= '0;
     end else begin
-      if (!watch) begin
+      if (!watch || pause) begin
         watch_count <= '0;
-      end else if (pause && !pause_q) begin
-        watch_count <= (POWER_RUN_W + 2)'(pause_run);
       end else if (pair_valid && watch_count != '1) begin
         watch_count <= watch_count + 1'b1;
       end
@@ -679,21 +733,32 @@ module lgn_lock_supervisor
     end
   end
 
-  assign watch_limit = (POWER_RUN_W + 2)'(period) + ((POWER_RUN_W + 2)'(period) << 1) +
-      (POWER_RUN_W + 2)'(period >> 1);
-  assign short_limit = ((POWER_RUN_W + 2)'(period) << 1) + (POWER_RUN_W + 2)'(period >> 1);
+  // A frame write during the frame applies to the next acquisition, whose candidate can take
+  // longer at a larger size.
+  assign watch_period = (search_period > period) ? search_period : period;
+  assign watch_limit = (POWER_RUN_W + 2)'(watch_period) + ((POWER_RUN_W + 2)'(watch_period) << 1) +
+      (POWER_RUN_W + 2)'(watch_period >> 1);
+  assign pause_limit = (POWER_RUN_W + 2)'(watch_period) + ((POWER_RUN_W + 2)'(watch_period) << 1);
+  assign short_limit = ((POWER_RUN_W + 2)'(watch_period) << 1) +
+      (POWER_RUN_W + 2)'(watch_period >> 1);
+  assign gap_limit = pause_seen ? pause_limit : watch_limit;
 
-  // a dip seen and a candidate in flight during the watch
+  // a dip, a pause and a candidate in flight during the watch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dip_seen  <= 1'b0;
-      in_flight <= 1'b0;
+      dip_seen   <= 1'b0;
+      pause_seen <= 1'b0;
+      in_flight  <= 1'b0;
     end else if (!watch || clear) begin
-      dip_seen  <= 1'b0;
-      in_flight <= 1'b0;
+      dip_seen   <= 1'b0;
+      pause_seen <= 1'b0;
+      in_flight  <= 1'b0;
     end else begin
       if (dip) begin
         dip_seen <= 1'b1;
+      end
+      if (pause) begin
+        pause_seen <= 1'b1;
       end
       if (candidate_taken_q) begin
         in_flight <= 1'b1;
@@ -719,7 +784,7 @@ module lgn_lock_supervisor
 
   // After a stop the next preamble was either seen within the shorter count or hidden by the slip.
   assign frame_missing = watch && !pause && !transmission_end &&
-      ((watch_count >= watch_limit) ||
+      ((watch_count >= gap_limit) ||
        ((watch_count >= short_limit) && stop_counts && !in_flight && !candidate_taken_q));
   assign transmission_end = watch && (quiet_count >= (POWER_RUN_W + 1)'(period));
   assign released = transmission_end;
@@ -807,14 +872,16 @@ module lgn_lock_supervisor
   // The hold has its own bound, which no pause can restart and which also ends when the input
   // stops: four and a half periods of input after the watch starts, or one period at the top
   // rate with no pair.
+  assign hold_limit = hold_start + SIDX_W'(watch_period << 2) + SIDX_W'(watch_period >> 1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_limit  <= '0;
+      hold_start  <= '0;
       idle_clocks <= '0;
       hold_done   <= 1'b0;
     end else begin
       if (!watch) begin
-        hold_limit <= pair_sidx + SIDX_W'(period << 2) + SIDX_W'(period >> 1);
+        hold_start <= pair_sidx;
       end
       if (pair_valid || !watch) begin
         idle_clocks <= '0;
@@ -825,7 +892,7 @@ module lgn_lock_supervisor
         hold_done <= 1'b0;
       end else if (after_or_at(
               pair_sidx, hold_limit
-          ) || (idle_clocks >= ((POWER_RUN_W + 4)'(period) << 3))) begin
+          ) || (idle_clocks >= ((POWER_RUN_W + 4)'(watch_period) << 3))) begin
         hold_done <= 1'b1;
       end
     end
@@ -1023,6 +1090,9 @@ module lgn_lock_supervisor
   a_run_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) drop |-> all_below);
 
+  a_silent_below :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) all_silent |-> all_below);
+
   a_below_paused :
   assert property (@(posedge clk) disable iff (!rst_n || clear) all_below |-> all_paused);
 
@@ -1034,7 +1104,14 @@ module lgn_lock_supervisor
 
   a_short_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      frame_missing && (watch_count < watch_limit) |-> stop_counts && !in_flight);
+      frame_missing && (watch_count < gap_limit) |-> stop_counts && !in_flight);
+
+  a_header_drop_judged :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      drop_hit && (state == LOCK_HEADER) |-> drop_in_frame || late_hit);
+
+  a_count_idle_in_pause :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) pause |=> watch_count == '0);
 `endif
 
 endmodule
