@@ -470,6 +470,18 @@ def main():
     write_rows(os.path.join(outdir, "cut10_truth.txt"), truth_rows(truth, 0))
     cases.append(f"ac cut10 10 {threshold} 128 0 0 {threshold_one}")
 
+    # The same with sample N - 1 blanked, so that the run starts two samples later and is
+    # still cut.
+    one_blank = blank.copy()
+    one_blank[1023] = True
+    write_stream(os.path.join(outdir, "cutblank10_in.txt"), streams, one_blank)
+    write_rows(os.path.join(outdir, "cutblank10_exp.txt"),
+               detector_model(streams, one_blank, 10, threshold, 128, 0))
+    write_rows(os.path.join(outdir, "cutblank10_exp1.txt"),
+               detector_model(streams, one_blank, 10, threshold_one, 128, 0, 1))
+    write_rows(os.path.join(outdir, "cutblank10_truth.txt"), truth_rows(truth, 0))
+    cases.append(f"ac cutblank10 10 {threshold} 128 0 0 {threshold_one}")
+
     # The same preamble with samples N - 1 to N + 14 blanked, whose run starts later and is
     # still cut, and a preamble from sample 120 at 0 dB and guard 1/16.
     blank = blank.copy()
