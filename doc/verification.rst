@@ -804,6 +804,12 @@ lies where the receiver places it.
        later
      - both frames acquired (refinement inside the cyclic prefix and a
        header result) and delivered whole
+   * - acq_restart_cut_1024_0db
+     - as acq_restart_cut_1024, at 0 dB SNR per antenna with guard 1/16 and
+       the first frame from pair 120
+     - the first detection within the allowed coarse timing error of the
+       middle of the first frame's cyclic prefix, and the first frame
+       acquired
    * - acq_size_change_256_1024, acq_size_change_256_1024_seed2
      - a frame at N = 256, guard 1/4, QPSK, L = 4 on one static path at
        35 dB. In its data symbol 2 FRAME, DET and XCORR are written for
@@ -963,11 +969,16 @@ when this table was written. Failing runs stay in the lists and are named in
        the closing beat, and the stalled frame's reads equal to the model's
    * - acq_restart_cut_1024
      - fail
-     - the cut run is placed 4 samples before u - G/2, but the
-       cross-correlation's burst starts 71 samples before the first pair
-       after the hardware reset, and the gain tag of that unwritten first
-       beat scales the whole burst, so the candidate is rejected where the
-       model refines it. A frame from pair 200 is taken, one from 190 is not
+     - the cut run is placed 20 samples after u - G/2 and every beat that a
+       candidate takes was written, but the design rejects the candidate
+       where the model refines it to the first useful sample. It fails
+       exactly when the burst's lead beats reach before the first pair
+       (frame from pair 170), and passes from pair 180
+   * - acq_restart_cut_1024_0db
+     - fail
+     - the cut run is placed 129 samples before the middle of the cyclic
+       prefix, 2 beyond E, and design and model both reject the refinement.
+       With Lc = 15N/16 it was placed 153 samples early
    * - acq_size_change_256_1024, acq_size_change_256_1024_seed2
      - pass
      - both frames taken with no false alarm, no loss of lock and no
