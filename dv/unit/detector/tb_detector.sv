@@ -175,6 +175,11 @@ module tb_detector;
     cfg.plateau_min <= 10'(plateau_min);
     hold_ready = hold;
     got_q.delete();
+
+    // The level table outlives a clear, and the model starts every case with an empty one.
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    rst_n = 1'b1;
     restart_detector(size_log2);
 
     for (int i = 0; i < num_samples; i++) begin
