@@ -298,8 +298,8 @@ void RxFront::detector_sample(const PendingTap &tap) {
 
   Detection detection;
   // A cut run may have begun before the sums were valid, so it is placed by its last sample.
-  const int cut_length = build_.num_ant > 1 ? 57 : 47;
-  uint32_t used = det_.cut ? static_cast<uint32_t>(cut_length * n / 64)
+  const int cut_length = build_.num_ant > 1 ? 28 : 23;
+  uint32_t used = det_.cut ? static_cast<uint32_t>(cut_length * n / 32)
                            : std::min<uint32_t>(det_.length, 5 * n / 4);
   detection.first = det_.first;
   detection.length = det_.length;

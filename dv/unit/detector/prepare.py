@@ -257,7 +257,7 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
         else:
             if in_run and run_len >= plateau:
                 # a cut run is placed by its end
-                used = (57 if antennas > 1 else 47) * n // 64 if cut else min(run_len, n + n // 4)
+                used = (28 if antennas > 1 else 23) * n // 32 if cut else min(run_len, n + n // 4)
                 centre = run_start + (run_len - used) + ((used - 1) >> 1)
                 position = (centre - (n - 1) + (n >> 6)) % (1 << 32)
                 magnitude = (run_re if run_re >= 0 else ~run_re) | (run_im if run_im >= 0 else ~run_im)
