@@ -377,7 +377,7 @@ module lgn_preamble_detector
   logic [RUN_W-1:0] cut_len;
 
   // cut runs are placed as runs of this many N/64, which centres the error from 0 dB to high snr
-  localparam int unsigned CUT_64THS = (CFG.num_ant > 1) ? 57 : 47;
+  localparam int unsigned CUT_64THS = (CFG.num_ant > 1) ? 56 : 46;
   logic [RUN_W-1:0] used_len;
   logic signed [OFFSET_W-1:0] position_adjust;
 

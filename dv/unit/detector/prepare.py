@@ -256,7 +256,7 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
         else:
             if in_run and run_len >= plateau:
                 # a run above the threshold since the first valid metric is placed by its end
-                cut_len = (57 if antennas > 1 else 47) * n // 64
+                cut_len = (56 if antennas > 1 else 46) * n // 64
                 used = cut_len if cut else min(run_len, n + n // 4)
                 centre = run_start + (run_len - used) + ((used - 1) >> 1)
                 position = (centre - (n - 1) + (n >> 6)) % (1 << 32)
