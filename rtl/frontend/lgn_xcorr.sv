@@ -455,6 +455,10 @@ module lgn_xcorr
   end
 
   // c1: candidate output and beat energy
+  //
+  // Lead beats are kept out of the span energy, because a lead beat from a pair never
+  // written is unknown in simulation, and an unknown term stays in the running sum after
+  // its removal.
   logic valid_c1;
   logic energy_c1;
   corr_t corr_c1;
@@ -476,7 +480,7 @@ module lgn_xcorr
       energy_c1 <= 1'b0;
     end else begin
       valid_c1  <= !clear && corr_take && cand_now;
-      energy_c1 <= !clear && corr_take;
+      energy_c1 <= !clear && corr_take && (beat_index >= 0);
     end
   end
 
