@@ -1267,3 +1267,49 @@ model and is not built.
        register and one comparator), so a run of zeros is still caught and
        a window holding a signal sample is not. Not built.
      - make dropout, dropout.256_signal_end_1ant_stall.7702 (known failure)
+
+Cut runs after a restart
+------------------------
+
+The placement of a run cut by the restart of the running sums (Preamble
+detector, Plateau rule) and the gain reference of the cross-correlation were
+reviewed after they were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A cut run at 0 dB placed as a run of 15N/16 samples that ends at its
+       last sample. The run ends about 0.3 N after the useful part, so the
+       position came to about u - 0.15 N, 124 samples before the middle of
+       the cyclic prefix at N = 1024 and guard 1/16 against the allowed 127,
+       before the noise of the run's end.
+     - medium
+     - Lc = 7N/8 (23N/32 with one antenna), which centres the error between
+       0 dB with guard 1/16 and 35 dB with guard 1/4 as the unit model
+       measures it. At N = 1024 about a third of cut runs at these two ends
+       still fall outside the allowed error, and no single Lc covers both.
+       Not fixed there.
+     - unit detector cases cut10 and cutlo10, top-level tests
+       acq_restart_cut_1024 and acq_restart_cut_1024_0db
+   * - Sample N - 1 blanked by an AGC step. The run starts at a later
+       sample, is not marked cut and is placed by its first index.
+     - medium
+     - A run is cut when every valid metric from sample N - 1 up to its
+       first sample is above the threshold, blanked or not.
+     - unit detector cases cutblank10 and cutb10
+   * - The burst for a cut run at N = 1024 starts 71 samples before the
+       first pair written after the hardware reset, and every beat was
+       referred to the gain tag of the burst's first beat, which was never
+       written. The design rejected the candidate where the model accepted
+       it.
+     - medium
+     - The gain reference is the beat at p + d0, the first that a
+       candidate uses, and the lead beats' values are not specified. The
+       span energy takes no lead beat, because an unknown lead beat stayed
+       in its running sum in simulation.
+     - top-level test acq_restart_cut_1024
