@@ -110,6 +110,8 @@ struct XcorrResult {
   int offset = 0;
   uint32_t position = 0;
   int peak = 0;
+  // false when a beat from p + d0 on was never written or was overwritten
+  bool specified = true;
 };
 
 struct IntCfoResult {
@@ -436,7 +438,8 @@ RxFront *front_model();
 
 // The front end model's integer search on the chained preamble block of a
 // slot, and its cross-correlation of the request in flight, formed at the
-// design's request. Each is false when the model has none.
+// design's request. Each is false when the model has none, and a
+// cross-correlation may be formed but not specified.
 bool front_integer_result(int slot, int log2n, IntCfoResult &result);
 bool front_xcorr_result(XcorrResult &result);
 

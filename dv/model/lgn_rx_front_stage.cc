@@ -351,6 +351,14 @@ void FrontStageCheck::handle(const Event &event) {
                       xcorr_request_, xcorr_model_.ok, xcorr_model_.offset, xcorr_model_.peak,
                       static_cast<long long>(event[3]), static_cast<long long>(event[4]));
         std::printf("front stage: cycle %lld %s\n", static_cast<long long>(event.cycle), text);
+
+        // A candidate's beat that was never written, or was overwritten, has no specified
+        // value or gain tag, so the result is not compared and the design's is followed.
+        if (!xcorr_model_.specified) {
+          unspecified_xcorrs++;
+          break;
+        }
+
         // the offset of a rejected candidate is not specified
         xcorr.check(xcorr_model_.ok == (event[3] != 0) &&
                         (!xcorr_model_.ok || xcorr_model_.offset == event[4]),
@@ -468,6 +476,9 @@ void FrontStageCheck::print() const {
                 row.count->mismatches);
   std::printf("front stage: %lld burst reads of overwritten or never paired pairs not compared\n",
               overwritten_reads);
+  std::printf("front stage: %lld cross-correlation results on unwritten or overwritten beats "
+              "not compared\n",
+              unspecified_xcorrs);
   std::printf("front stage: pairs reach the buffer %lld clocks after the model's pairing, "
               "detections reach the FIFO %lld clocks after the model's\n",
               static_cast<long long>(pair_delay_), static_cast<long long>(detect_delay_));

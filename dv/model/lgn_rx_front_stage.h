@@ -88,6 +88,7 @@ class FrontStageCheck {
   FrontStageCount derotated;
   // burst reads of pairs already overwritten, whose values the specification leaves open
   long long overwritten_reads = 0;
+  long long unspecified_xcorrs = 0;
 
  private:
   struct Report {

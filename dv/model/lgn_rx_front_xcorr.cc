@@ -79,8 +79,10 @@ XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard) {
   const std::vector<Sample> &signs = reference(log2n);
 
   std::vector<int64_t> power(window, 0), energy(window, 0), sign_power(window, 0);
+  bool specified = true;
   for (int ant = 0; ant < build_.num_ant; ant++) {
     std::vector<BurstBeat> beats = burst(start, length, ant, false);
+    for (int b = lead; b < length; b++) specified = specified && beats[b].present;
     int first_tag = beats[lead].tag;
 
     // gain referred to the beat at p + d0, the first a candidate takes
@@ -149,6 +151,7 @@ XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard) {
 
   XcorrResult result;
   result.peak = ratio[peak];
+  result.specified = specified;
   result.ok = ratio[peak] >= kAcceptLevel;
   result.offset = d0 + first_path;
   result.position = position + static_cast<uint32_t>(result.offset);

@@ -1740,13 +1740,16 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
       }
       XcorrResult model;
       const bool correlating = state_ == CROSS_CORRELATION;
-      const bool formed = correlating && front_xcorr_result(model);
+      const bool found = correlating && front_xcorr_result(model);
+      const bool formed = found && model.specified;
       char text[200];
       std::snprintf(text, sizeof(text),
                     "cross-correlation result ok %d position %u, model %s ok %d position %u", ok,
                     position, formed ? "" : "(none)", model.ok, model.position);
-      // the position of a rejected candidate is not specified
-      xcorrs.check(formed && model.ok == ok && (!ok || model.position == position), cycle, text);
+      // The position of a rejected candidate is not specified, nor is a result on beats that
+      // were never written, which the design then decides.
+      if (!found || model.specified)
+        xcorrs.check(formed && model.ok == ok && (!ok || model.position == position), cycle, text);
 
       // halves check of the model's refined position against the candidate's run
       HalvesResult halves;

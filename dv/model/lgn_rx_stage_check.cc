@@ -287,7 +287,8 @@ void StageCheck::event(const Event &event) {
         own_.estimator.int_cfo(ok, offset);
         chained_.estimator.int_cfo(integer.ok, integer.offset);
       } else {
-        front_xcorr_result(correlation);
+        XcorrResult model;
+        if (front_xcorr_result(model) && model.specified) correlation = model;
         own_.estimator.xcorr(ok, offset);
         chained_.estimator.xcorr(correlation.ok, correlation.offset);
       }
