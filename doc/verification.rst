@@ -968,17 +968,17 @@ when this table was written. Failing runs stay in the lists and are named in
      - one SKEW count and event, one clear of two clocks two clocks after
        the closing beat, and the stalled frame's reads equal to the model's
    * - acq_restart_cut_1024
-     - fail
-     - the cut run is placed 20 samples after u - G/2 and every beat that a
-       candidate takes was written, but the design rejects the candidate
-       where the model refines it to the first useful sample. It fails
-       exactly when the burst's lead beats reach before the first pair
-       (frame from pair 170), and passes from pair 180
+     - pass
+     - the cut run is placed 28 samples after u - G/2 and both frames are
+       taken. It failed while the span energy kept the burst's lead beats,
+       which reach 39 samples before the first pair
    * - acq_restart_cut_1024_0db
      - fail
-     - the cut run is placed 129 samples before the middle of the cyclic
-       prefix, 2 beyond E, and design and model both reject the refinement.
-       With Lc = 15N/16 it was placed 153 samples early
+     - the cut run is placed 121 samples before the middle of the cyclic
+       prefix, within E, but p + d0 lies 64 samples before the first pair,
+       and the design rejects the candidate. The model takes no part in
+       that result, because the Detector section does not give the gain
+       reference or candidates on pairs that were never written
    * - acq_size_change_256_1024, acq_size_change_256_1024_seed2
      - pass
      - both frames taken with no false alarm, no loss of lock and no
