@@ -30,7 +30,7 @@ NA is the antenna count of the build (1 or 2).
      - in
      - 1
      - hardware reset, active low, asserted asynchronously and released
-       through a two-flop synchronizer
+       through a three-flop synchronizer
    * - ``s_axis_tvalid``
      - in
      - NA
@@ -156,11 +156,15 @@ transfer that completes it (one clock in the skew queue and one in the pair
 register), with its index, but never less than eight clocks after the
 previous pair. A source that keeps the rate but places its samples anywhere
 within their eight-clock slots is therefore evened out, and its jitter waits
-in the skew queues. The skew queue of each antenna holds 8
-samples. A skew error is reported in the clock after the sample that finds
-its queue full, and that sample is lost with the queues' contents. Pairing
-restarts at the index after the lost sample. A datapath reset empties both
-queues and restarts pairing at the count of the stream that is ahead.
+in the skew queues. The skew queue of each antenna holds 9
+samples, which leaves room for the sample of a stream 8 samples ahead that
+arrives in the same clock as the partner of its oldest queued sample. A pair
+leaves the queues before the samples transferred in the same clock enter
+them. A skew error is reported in the clock after a sample that finds its
+queue holding 9 samples, and that sample is lost with the queues' contents.
+Pairing restarts at the index after the lost sample. A datapath reset
+empties both queues and restarts pairing at the count of the stream that is
+ahead.
 
 Gain port
 ---------
@@ -368,11 +372,17 @@ causes:
   Spoilt acquisitions).
 * An input power drop: the AGC's level of every antenna below
   LOCK_POWER.FLOOR (a level above FLOOR, both in 0.25 dB below full scale)
-  for LOCK_POWER.RUN input samples in a row. In the header state, and in the
-  locked state for a drop that starts before the frame's end by its count,
-  the drop is declared when the run is complete. When a candidate passes
-  the cross-correlation, a run completed at or after its coarse position is
-  declared at once.
+  for LOCK_POWER.RUN input samples in a row. In the locked state, a drop
+  that starts before the frame's end by its count is declared when the run
+  is complete. In the header state that end is not yet known. A drop that
+  starts before the end of the frame's first data symbol is declared when
+  the run is complete, and one that starts later is judged against the
+  frame's end once a good header gives it, as in the locked state. When a
+  candidate passes the cross-correlation, a drop that reaches into its
+  frame is declared at once: one that still holds, or one that started at
+  or after the start of the candidate's acquisition span or lasted 64
+  samples into it (see Spoilt acquisitions). A drop that ended before that
+  is a pause of the transmitter between frames and declares nothing.
 * A slipped timeline: the cross-correlation places a candidate's preamble
   more than 16 samples before the end by count of the last frame that had a
   good header, which can only happen when input samples were lost. A slip of
@@ -394,15 +404,19 @@ causes:
   (p + 64 < E + G). This catches a slip within a long guard, which is not
   early. The candidate is still taken.
 * A missed frame: after a locked frame's timeline ends, no candidate passes
-  the cross-correlation within 3.5 symbol periods of that frame while the
-  input is not paused. The input is paused once the AGC level of every
-  antenna has been above LOCK_POWER.FLOOR minus 36 (9 dB nearer full scale
+  the cross-correlation within 3.5 symbol periods while the input is not
+  paused. The symbol period here is the larger of that frame's and the one
+  that the next acquisition will use (see Configuration), so a FRAME write
+  during the frame is allowed for. The input is paused once the AGC level
+  of every antenna has been above LOCK_POWER.FLOOR minus 36 (9 dB nearer full scale
   than the floor, and 0 for a FLOOR of 36 or less) for LOCK_POWER.RUN input
   samples in a row. The noise of a pause lies only the antenna's SNR below
   the AGC target, so at the reset values a pause is seen on an antenna at
-  10 dB SNR or more. The count is in input samples from the end of the timeline
-  and starts again from the first sample of every pause, so a shorter pause
-  of the transmitter between frames keeps lock. The limit is 2.5 periods
+  10 dB SNR or more. The count is in input samples from the end of the
+  timeline. It is 0 while the input is paused and starts again from the
+  first sample after every pause, and the limit is then 3 periods, so a
+  pause of the transmitter between frames keeps lock however long it is,
+  unless it ends the transmission (below). The limit is 2.5 periods
   instead after an input stop, no candidate being judged: 512 clocks or
   more with no input sample, ending in the frame's last data symbol or
   later. A slip stops the input, because its lost samples take their time,
@@ -425,8 +439,11 @@ reset configuration is declared by the power drop, about RUN + 32 samples
 after it starts. The marks depend on the FFT and the pilot report, and a run
 of two bad marks at most keeps them within the bound. The slowest cases
 are those in which the next preamble is lost. A signal dropout over it is a
-pause, and the missed-frame rule declares it 3.5 periods after the pause
-begins. A slip that hides it stops the input, so the rule declares it 2.5
+pause, and the missed-frame rule declares it 3 periods after the pause
+ends, which the level shows about 33 samples after the signal returns
+(about 3.9 periods after a 200-sample dropout begins at N = 256 and guard
+1/16).
+A slip that hides it stops the input, so the rule declares it 2.5
 periods after the end of the timeline, and the slip's own lost samples add
 to that (3.28 periods for a 200-sample slip from 10 samples before the end
 at N = 256). A signal dropout from the start of the next guard can also leave
@@ -451,11 +468,15 @@ in a row after the end of the timeline, a dip, unless the input also
 stopped. Only a slip puts samples of the next frame into the window, and a
 slip stops the input. A signal dropout over the next preamble is a dip, so
 it leaves a complete last symbol with a good mark as data. The symbol is
-also erased when every antenna fell below LOCK_POWER.FLOOR within the last
-data symbol's period, as the first 14 samples after it show, which zeros
-over the end of its window do without setting its mark, and when the input
-stopped and resumed before the end of its window. Otherwise it is
-sent as data. The wait also ends 4.5 symbol periods
+also erased when, on every antenna, every sample of an AGC attack window
+that began within the last data symbol's period has a power below
+LOCK_POWER.FLOOR (the window's peak, see the AGC document, Level output),
+as the first 14 samples after that period show. Zeros over the end of its
+window do this without setting its mark, while a window that straddles the
+end of a transmission and still holds one signal sample above the floor
+does not. The symbol is also erased when the input stopped and resumed
+before the end of its window. Otherwise it is sent as data. The wait also
+ends 4.5 symbol periods (as for the missed-frame count)
 of input after the timeline's end, or one symbol period at the top
 rate after the input stops, and the symbol is then sent as data unless lock
 was lost. The symbol keeps its place in the output order and leaves about
@@ -524,10 +545,11 @@ arrived whole, as far as two rules can tell:
   detail 3). A drop that started earlier counts when it lasts 64 samples
   into that span, the lag of the input level. The level has come back when
   the level of every antenna has risen by 10 dB or more above its weakest
-  level of the last 256 to 512 input samples, after the drop began and at
-  or after the start of the span. The drop has declared the loss of lock if
-  it began in a frame or after the candidate's coarse position; otherwise
-  the refusal declares it while lock is held.
+  level since the drop began, at or after the start of the span. A level
+  from before the drop, such as a quieter gap before the frame, never
+  counts as the weakest. The drop has declared the loss of lock if
+  its run completed in the header state or before the candidate passed,
+  while lock was held. Otherwise the refusal declares it while lock is held.
 
 A signal dropout comes back, while a step down of the received level holds
 its level until the AGC follows it. No gain step is taken from the
@@ -539,7 +561,9 @@ exceeds the 14 dB between the AGC target and the floor at the reset values,
 and its level comes back by that SNR within about 64 samples of the
 signal's return. A 20 microsecond dropout that counts for the span has
 therefore come back by the header result. At the reset AGC settings the
-decay raises the level by at most 3 dB in 512 samples, far from a return.
+decay raises the level by at most 1 dB in 256 samples, and not at all while
+the gain is held, so a drop has to last about 2,560 samples before the
+detector's run for the decay alone to make a return.
 
 A refused frame sends nothing, and the next frame is acquired as usual, so
 after a dropout the next correct header comes within two frames. Not
@@ -805,10 +829,13 @@ after none is.
 Resets
 ------
 
-The hardware reset (``rst_n`` low) acts asynchronously and is released two
-rising edges of ``clk`` after ``rst_n`` rises. In reset ``s_axis_tready``,
-``m_axis_tvalid``, ``gain_update``, ``pready`` and ``irq`` are low and
-``gain_code`` is 0. From the first clock after the reset ends, both input
+The hardware reset (``rst_n`` low) acts asynchronously and is released three
+rising edges of ``clk`` after ``rst_n`` rises. Every flop of the block,
+``s_axis_tready`` included, is released from a synchronized stage, so a rise
+of ``rst_n`` close to a clock edge can delay the release by one clock but
+never lets a port accept a transfer while the logic behind it is in reset. In
+reset ``s_axis_tready``, ``m_axis_tvalid``, ``gain_update``, ``pready`` and
+``irq`` are low and ``gain_code`` is 0. From the first clock after the reset ends, both input
 streams and the APB port accept transfers.
 
 The datapath reset is started by writing 1 to CONTROL.DP_RESET, and the same

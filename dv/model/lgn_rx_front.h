@@ -110,6 +110,8 @@ struct XcorrResult {
   int offset = 0;
   uint32_t position = 0;
   int peak = 0;
+  // false when a beat from p + d0 on was never written or was overwritten
+  bool specified = true;
 };
 
 struct IntCfoResult {
@@ -164,6 +166,7 @@ class Agc {
   bool blank() const { return blank_; }
   bool level_valid() const { return level_valid_; }
   int level() const { return level_; }
+  int peak() const { return peak_; }
   bool eligible() const { return eligible_; }
   int pending_code() const;
 
@@ -175,6 +178,7 @@ class Agc {
     int log2 = 0;
     int count = 0;
     uint64_t sum = 0;
+    uint64_t peak = 0;
     bool clip = false;
     bool open = false;
   };
@@ -183,6 +187,7 @@ class Agc {
     bool attack = false;
     bool decay = false;
     uint64_t attack_sum = 0;
+    uint64_t attack_peak = 0;
     uint64_t decay_sum = 0;
     int attack_log2 = 0;
     int decay_log2 = 0;
@@ -218,6 +223,8 @@ class Agc {
   int level_ = 0;
   bool level_next_ = false;
   int level_next_value_ = 0;
+  int peak_ = 0;
+  int peak_next_value_ = 0;
   Window attack_;
   Window decay_;
   std::deque<Closed> pipeline_;
@@ -264,6 +271,7 @@ class RxFront {
   int agc_pending_code(int ant) const { return agc_[ant].pending_code(); }
   bool agc_blank(int ant) const { return agc_[ant].blank(); }
   int agc_level(int ant) const { return agc_[ant].level(); }
+  int agc_peak(int ant) const { return agc_[ant].peak(); }
   bool agc_level_valid(int ant) const { return agc_[ant].level_valid(); }
   const std::vector<GainUpdate> &gain_updates() const { return gain_updates_; }
 
@@ -278,6 +286,8 @@ class RxFront {
   bool stored(uint32_t sidx, StoredPair &out) const;
   // a later pair has taken the buffer place of this one
   bool overwritten(uint32_t sidx) const;
+  // an index that the pairing passed over at a skew error or a flush
+  bool skipped(uint32_t sidx) const;
 
   // detector
   // busy of the detector in the clock the next call runs, whose stage-probe
@@ -345,6 +355,9 @@ class RxFront {
     bool run = false;
     uint32_t first = 0;
     uint32_t length = 0;
+    bool cut = false;
+    // every valid metric since the restart above the threshold
+    bool all_above = true;
     unsigned __int128 peak = 0;
     int64_t peak_re = 0;
     int64_t peak_im = 0;
@@ -357,6 +370,7 @@ class RxFront {
   };
 
   void flush();
+  void skip_to(uint32_t sidx);
   void take_pair(const StoredPair &pair);
   void detector_reset();
   void det_restart(int log2n);
@@ -382,6 +396,7 @@ class RxFront {
   bool delayed_valid_ = false;
   StoredPair delayed_pair_;
   uint32_t next_sidx_ = 0;
+  std::deque<std::pair<uint32_t, uint32_t>> skipped_;
   bool pair_valid_ = false;
   StoredPair pair_;
   std::vector<StoredPair> ring_;
@@ -423,7 +438,8 @@ RxFront *front_model();
 
 // The front end model's integer search on the chained preamble block of a
 // slot, and its cross-correlation of the request in flight, formed at the
-// design's request. Each is false when the model has none.
+// design's request. Each is false when the model has none, and a
+// cross-correlation may be formed but not specified.
 bool front_integer_result(int slot, int log2n, IntCfoResult &result);
 bool front_xcorr_result(XcorrResult &result);
 

@@ -741,7 +741,7 @@ module tb_top;
       env.apb.access(1'b1, TB_REG_CFG, expected, value, ok);
       if (!ok)
         fail($sformatf("write in the first cycle after reset failed (%s)", env.apb.last_error));
-      else if (clock_count - start_clock > 5)
+      else if (clock_count - start_clock > 6)
         fail($sformatf("write after reset took %0d clocks", clock_count - start_clock));
     end
     env.regs.read_cfg(value, ok);
@@ -1225,6 +1225,7 @@ module tb_top;
         ((1 << log2n) + guard_len(1 << log2n, guard_e'(guard)));
     env.monitor.stall_gap = 10 * env.monitor.stall_max;
     setup_channel(log2n, guard);
+    if (test_name.substr(0, 9) == "idle_start") env.radio.running = 0;
 
     reset_dut();
     env.start();

@@ -124,6 +124,7 @@ module lgn_cofdm_rx
   logic  [NA-1:0][     GAIN_W-1:0] agc_tag;
   logic  [NA-1:0]                  agc_level_valid;
   logic  [NA-1:0][AGC_LEVEL_W-1:0] agc_level;
+  logic  [NA-1:0][AGC_LEVEL_W-1:0] agc_peak;
   pair_t                           pair_tagged;
 
   for (genvar a = 0; a < NA; a++) begin : g_agc
@@ -144,7 +145,8 @@ module lgn_cofdm_rx
         .tag         (agc_tag[a]),
         .blank       (agc_blank[a]),
         .level_valid (agc_level_valid[a]),
-        .level       (agc_level[a])
+        .level       (agc_level[a]),
+        .peak        (agc_peak[a])
     );
   end
 
@@ -186,6 +188,7 @@ module lgn_cofdm_rx
       .wr_valid       (pair_valid),
       .wr_pair        (pair_tagged),
       .wr_sidx        (pair_sidx),
+      .skew_error     (skew_error),
       .log2n          (search_log2n),
       .tap_valid      (tap_valid),
       .tap_cur        (tap_cur),
@@ -600,8 +603,9 @@ module lgn_cofdm_rx
   logic        [      SIDX_W-1:0] quiet_until;
   logic                           sym_out;
   logic                           seq_frame_start;
-  logic        [      SIDX_W-1:0] seq_frame_position;
   logic        [ POWER_RUN_W-1:0] seq_frame_period;
+  logic        [ POWER_RUN_W-1:0] seq_search_period;
+  logic                           seq_frame_end_update;
   logic                           seq_frame_end;
   logic                           seq_frame_lost;
   logic                           seq_frame_early;
@@ -640,12 +644,13 @@ module lgn_cofdm_rx
       .clear               (clear),
       .cfg                 (rx_cfg.lock),
       .period              (seq_frame_period),
+      .search_period       (seq_search_period),
       .pair_valid          (pair_valid),
       .pair_sidx           (pair_sidx),
       .level_valid         (agc_level_valid),
       .level               (agc_level),
+      .peak                (agc_peak),
       .frame_start         (seq_frame_start),
-      .frame_position      (seq_frame_position),
       .frame_early         (seq_frame_early),
       .frame_intrude       (seq_frame_intrude),
       .frame_moved         (seq_frame_moved),
@@ -657,6 +662,7 @@ module lgn_cofdm_rx
       .acq_end             (seq_acq_end),
       .acq_late            (seq_acq_late),
       .frame_end_sidx      (seq_frame_end_sidx),
+      .frame_end_update    (seq_frame_end_update),
       .frame_end           (seq_frame_end),
       .frame_lost          (seq_frame_lost),
       .false_alarm         (seq_false_alarm),
@@ -771,7 +777,6 @@ module lgn_cofdm_rx
       .close_done          (close_done),
       .frame_open          (frame_open),
       .frame_start         (seq_frame_start),
-      .frame_position      (seq_frame_position),
       .frame_early         (seq_frame_early),
       .frame_intrude       (seq_frame_intrude),
       .frame_moved         (seq_frame_moved),
@@ -784,7 +789,9 @@ module lgn_cofdm_rx
       .acq_late            (seq_acq_late),
       .acq_spoilt          (acq_spoilt),
       .frame_end_sidx      (seq_frame_end_sidx),
+      .frame_end_update    (seq_frame_end_update),
       .frame_period        (seq_frame_period),
+      .search_period       (seq_search_period),
       .frame_end           (seq_frame_end),
       .frame_lost          (seq_frame_lost),
       .timeline_sym        (seq_timeline_sym),
