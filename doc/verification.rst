@@ -954,6 +954,24 @@ when this table was written. Failing runs stay in the lists and are named in
    * - boundary_stall_512_output, boundary_stall_512_preamble
      - pass
      -
+   * - frame_end_noise_256_1ant, frame_end_noise_256_2ant,
+       dropout_256_signal_end_1ant_stall
+     - pass
+     - every last data symbol sent as data. With the zero flag on the
+       window's mean, 4 of 12 and 1 of 12 last symbols and the seed 7702
+       run's last symbol of frame 4 left as 175 erasures each
+   * - spoilt_step_down_256_1ant, spoilt_step_down_256_2ant
+     - pass
+     - every frame taken, no header refused. The tail zero flag erases the
+       last data symbol of 4 and 5 of the 5 frames, because the stepped
+       signal's window peaks lie near the floor. With the weakest level over
+       blocks of 256 pairs, frame 1's good header was refused
+   * - pause_gap_147_256, pause_gap_108_256_1ant, pause_gap_314_256,
+       pause_size_change_1024
+     - pass
+     - no loss of lock. With the count restarted at RUN from a pause's
+       first pair and the drop rules before, they lost lock 1, 2, 4 and 1
+       times
 
 ``make dropout`` (144 runs, the default of three seeds per combination) on
 the merged design with the shorter missed-frame count and the tail flags
