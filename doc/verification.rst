@@ -973,6 +973,15 @@ when this table was written. Failing runs stay in the lists and are named in
        first pair and the drop rules before, they lost lock 1, 2, 4 and 1
        times
 
+``make dropout`` (144 runs) on the design with the tail zero flag on the
+level window's peak, the weakest level since the drop began and the
+missed-frame count that stands at 0 through a pause passed every run with
+every model comparison equal, seed 7702 of 256_signal_end_1ant_stall
+included. The worst delay to the flag was 3.81 symbol periods (N = 256, two
+antennas, a signal dropout over B's preamble, declared 3 periods after the
+pause ends), against 3.60 with the count of before, and the first correct
+header came within 2 frames in every run.
+
 ``make dropout`` (144 runs, the default of three seeds per combination) on
 the merged design with the shorter missed-frame count and the tail flags
 flagged loss of lock in every run, never before the dropout. The worst delay
