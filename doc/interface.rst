@@ -144,8 +144,9 @@ hardware reset and wrap at 2^32. A skew between the streams of up to 8
 samples is absorbed. The skew is the difference between the numbers of
 samples accepted on the two streams at any clock, and a source that places
 its samples anywhere in their slots can make it one more than its offset in
-slots. When one stream runs 9 or more samples ahead of the
-pairing, the block reports a skew error (counter SKEW, event SKEW) and
+slots. Whether a skew is absorbed is decided by the skew queues below: a
+stream whose sample finds its queue holding 9 samples ahead of the pairs
+formed causes a skew error (counter SKEW, event SKEW), and the block
 flushes as for a datapath reset. Pairing then resumes at the count of the
 stream that is ahead, and the samples of the other stream are discarded
 until its count reaches the same index, so the two antennas stay aligned
