@@ -448,13 +448,16 @@ in a row after the end of the timeline, a dip, unless the input also
 stopped. Only a slip puts samples of the next frame into the window, and a
 slip stops the input. A signal dropout over the next preamble is a dip, so
 it leaves a complete last symbol with a good mark as data. The symbol is
-also erased when, on every antenna, every sample of an AGC attack window
-that began within the last data symbol's period has a power below
-LOCK_POWER.FLOOR (the window's peak, see the AGC document, Level output),
-as the first 14 samples after that period show. Zeros over the end of its
-window do this without setting its mark, while a window that straddles the
-end of a transmission and still holds one signal sample above the floor
-does not. The symbol is also erased when the input stopped and resumed
+also erased when the AGC level of every antenna falls below
+LOCK_POWER.FLOOR within the last data symbol's period and, before it rises
+again, every sample of an AGC attack window that began within that period
+has a power below the floor on every antenna (the window's peak, see the
+AGC document, Level output), as the first 14 samples after the period show.
+Zeros over the end of its window do this without setting its mark. A window
+that straddles the end of a transmission and still holds one signal sample
+above the floor does not, and neither does a signal whose level was already
+below the floor before the period, such as one stepped down inside its
+preamble. The symbol is also erased when the input stopped and resumed
 before the end of its window. Otherwise it is sent as data. The wait also
 ends 4.5 symbol periods
 of input after the timeline's end, or one symbol period at the top

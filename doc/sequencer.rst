@@ -894,18 +894,28 @@ with ``peak`` greater than FLOOR, until the clock after a strobe with
 level window lies below the floor. After the hardware reset and every
 datapath reset no antenna is silent until its first level strobe.
 
-The tail zero flag is set in a clock in which every antenna is silent while
-in the previous clock some antenna was not, when the newest pair presented
-in that clock lies within E - (N + G) to E + 14. Every antenna is silent
-from the eleventh clock after the last sample of a window whose samples all
-lie below the floor, when the newest pair is that sample or, at the top
-rate, the next one. A flag set with the newest pair before E + 15 therefore
-shows a level window of zeros or noise (16 samples at the AGC's reset
-configuration) that began before E, in the last data symbol's period. A
-window that straddles the end of a transmission can have a mean below the
-floor, but it leaves the flag clear while one of its signal samples lies
-above it. The flag is cleared in the decision clock of every header result,
-which comes first when both fall in one clock, and by a datapath reset.
+A fall is a clock in which every antenna is below the floor while in the
+previous clock some antenna was not. The supervisor keeps whether the newest
+pair presented in the latest fall lay within E - (N + G) to E + 14, judged
+in the clock of that fall with the E of that clock, and both resets clear
+it. The tail zero flag is
+set in a clock in which every antenna is silent and the newest pair
+presented lies within E - (N + G) to E + 14, when the latest fall, which
+may be this clock, lay within that range. Because a silent antenna is also
+below the floor, every antenna has stayed below the floor since that fall.
+Every antenna is silent from the eleventh clock after the last sample of a
+window whose samples all lie below the floor, when the newest pair is that
+sample or, at the top rate, the next one. A flag set with the newest pair
+before E + 15 therefore shows a level window of zeros or noise (16 samples
+at the AGC's reset configuration) that began before E, in the last data
+symbol's period, after a fall in that period. A window that straddles the
+end of a transmission can have a mean below the floor, but it leaves the
+flag clear while one of its signal samples lies above it. A signal that
+was already below the floor before the period, such as one stepped down
+inside its preamble, leaves it clear although the peaks of its windows
+move about the floor. The flag is cleared in the decision clock of every
+header result, which comes first when both fall in one clock, and by a
+datapath reset.
 
 A drop is long while its run reaches N + G. When a drop ends (the first
 clock without it after a clock with it) and it was not long, the quiet limit
