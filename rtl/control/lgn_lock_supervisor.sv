@@ -201,7 +201,10 @@ module lgn_lock_supervisor
   // zeros over the end of the last data symbol
   logic        [         NA-1:0] silent;
   logic                          all_silent;
-  logic                          silent_prev;
+  logic                          all_below_q;
+  logic                          fall;
+  logic                          tail_reach;
+  logic                          fall_in_tail;
   logic                          tail_zero;
 
   logic                          in_frame;
@@ -528,21 +531,39 @@ module lgn_lock_supervisor
   end
 
   assign all_silent = &silent;
+  assign fall = all_below && !all_below_q;
+  assign tail_reach = after_or_at(
+      pair_sidx, tail_from
+  ) && !after_or_at(
+      pair_sidx, frame_end_sidx + SIDX_W'(ZERO_REACH)
+  );
+
+  // A level stepped down before the last data symbol keeps its fall outside the reach, although
+  // the peaks of its windows move about the floor.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fall_in_tail <= 1'b0;
+    end else if (clear) begin
+      fall_in_tail <= 1'b0;
+    end else if (fall) begin
+      fall_in_tail <= tail_reach;
+    end
+  end
 
   // The mean of a window that straddles the end of a transmission can read below the floor, so only
   // its peak shows zeros. The newest pair is the window's last sample or the next one when every
-  // antenna shows it, so a fall seen before the reach began before the end.
+  // antenna shows it, so silence seen before the reach began before the end.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      silent_prev <= 1'b0;
+      all_below_q <= 1'b0;
       tail_zero   <= 1'b0;
       tail_slip   <= 1'b0;
     end else if (clear) begin
-      silent_prev <= 1'b0;
+      all_below_q <= 1'b0;
       tail_zero   <= 1'b0;
       tail_slip   <= 1'b0;
     end else begin
-      silent_prev <= all_silent;
+      all_below_q <= all_below;
       if (hdr_valid_q) begin
         tail_slip <= 1'b0;
       end else if (pair_valid && (idle_run >= STOP_W'(STOP_CLOCKS)) && after_or_at(
@@ -554,11 +575,7 @@ module lgn_lock_supervisor
       end
       if (hdr_valid_q) begin
         tail_zero <= 1'b0;
-      end else if (all_silent && !silent_prev && after_or_at(
-              pair_sidx, tail_from
-          ) && !after_or_at(
-              pair_sidx, frame_end_sidx + SIDX_W'(ZERO_REACH)
-          )) begin
+      end else if (all_silent && tail_reach && (fall || fall_in_tail)) begin
         tail_zero <= 1'b1;
       end
     end
@@ -1041,6 +1058,13 @@ module lgn_lock_supervisor
 
   a_silent_below :
   assert property (@(posedge clk) disable iff (!rst_n || clear) all_silent |-> all_below);
+
+  a_zero_after_fall :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(
+      tail_zero
+  ) |-> $past(
+      all_silent && (fall || fall_in_tail)
+  ));
 
   a_below_paused :
   assert property (@(posedge clk) disable iff (!rst_n || clear) all_below |-> all_paused);
