@@ -1240,9 +1240,9 @@ and early-job changes. Neither changes a rule of the plan.
 Tail zero flag and the level window
 -----------------------------------
 
-This case was found by ``make dropout`` on the merged design and traced
-from the stage and pair logs. The fix needs a rule change of the RTL and the
-model and is not built.
+The first case was found by ``make dropout`` on the merged design and traced
+from the stage and pair logs. Both fixes change a rule of the lock
+supervisor (Sequencer, Lock supervisor, Input power).
 
 .. list-table::
    :header-rows: 1
@@ -1262,8 +1262,33 @@ model and is not built.
        samples; on the design before it the straddling window was mostly
        signal.
      - medium
-     - Proposed: set the zero flag only when every sample of the window
-       lies below the floor (the window's peak power per antenna, one
-       register and one comparator), so a run of zeros is still caught and
-       a window holding a signal sample is not. Not built.
-     - make dropout, dropout.256_signal_end_1ant_stall.7702 (known failure)
+     - The AGC gives the peak of each attack window, the level of its
+       strongest sample, and the zero flag needs every antenna's peak below
+       the floor after a fall of every antenna below it within the last
+       data symbol's period. A run of zeros is still caught and a window
+       holding one signal sample above the floor is not. The peak alone, as
+       first proposed, erased the good last symbol of a frame stepped down
+       by 20 dB inside its preamble, whose window peaks move about the
+       floor, and the fall keeps that case clear. The peak costs a third
+       copy of the level conversion per antenna. A dropout into noise now
+       sets the flag only where the peak of 16 noise samples, about 5 dB
+       above their mean, lies below the floor, which needs about 20 dB SNR
+       at the reset values against 14 dB before.
+     - top-level runs frame_end_noise_256_1ant, frame_end_noise_256_2ant
+       and dropout_256_signal_end_1ant_stall (the placement of make dropout
+       with seed 7702), and spoilt_step_down_256_1ant and _2ant for the
+       stepped frame's last symbol
+   * - N = 256, 16QAM at 30 dB, one or two antennas. A frame follows 300 to
+       400 samples of noise 30 dB below it, and the input steps down by
+       20 dB inside its preamble. The step's drop began in the span, but
+       the gap's noise stayed in the 256-pair blocks of the weakest level,
+       so the stepped level read 10 dB above it as a return and the good
+       header was refused (FALSE_ALARM detail 3).
+     - high
+     - The weakest level is kept from the pair that starts the latest drop,
+       so no level from before the drop counts. A drop that lasts about
+       2,560 samples before the detector's run can now rise 10 dB on the
+       AGC's decay alone (reset values) and set its return there, which no
+       run covers.
+     - top-level runs spoilt_step_down_256_1ant and
+       spoilt_step_down_256_2ant

@@ -898,11 +898,11 @@ A fall is a clock in which every antenna is below the floor while in the
 previous clock some antenna was not. The supervisor keeps whether the newest
 pair presented in the latest fall lay within E - (N + G) to E + 14, judged
 in the clock of that fall with the E of that clock, and both resets clear
-it. The tail zero flag is
-set in a clock in which every antenna is silent and the newest pair
-presented lies within E - (N + G) to E + 14, when the latest fall, which
-may be this clock, lay within that range. Because a silent antenna is also
-below the floor, every antenna has stayed below the floor since that fall.
+it. The tail zero flag is set in a clock in which every antenna is silent
+and the newest pair presented lies within E - (N + G) to E + 14, when the
+latest fall, which may be this clock, lay within that range. Because a
+silent antenna is also below the floor, every antenna has stayed below the
+floor since that fall.
 Every antenna is silent from the eleventh clock after the last sample of a
 window whose samples all lie below the floor, when the newest pair is that
 sample or, at the top rate, the next one. A flag set with the newest pair
