@@ -258,8 +258,9 @@ not a release: the level-step runs below deliver bit errors under good marks.
   count. A signal dropout from the start of the next guard can leave a
   candidate on what remains of the preamble, and loss of lock then comes
   with its failed header about four periods after the dropout (4.05 periods
-  on one channel draw of `top.dropout_256_zeros_next_preamble`, 3.57 on the
-  three draws it runs today).
+  on one channel draw of `top.dropout_256_zeros_next_preamble`; its three
+  draws today have no candidate and are declared by the missed-frame count
+  at 3.78 periods).
 - A level step of 20 to 30 dB inside the next frame's preamble leaves that
   frame with bit errors under good marks (535 and 421 in
   `top.dropout_256_step_next_end` and `top.dropout_1024_g4_step_next_half`,
