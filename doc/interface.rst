@@ -435,7 +435,7 @@ are those in which the next preamble is lost. A signal dropout over it is a
 pause, and the missed-frame rule declares it 3 periods after the pause
 ends, which the level shows about 33 samples after the signal returns
 (3.78 periods for a 200-sample dropout from the end of the last frame at
-N = 256 and guard 1/16).
+N = 256 and guard 1/16, and 3.81 for one that starts 120 samples later).
 A slip that hides it stops the input, so the rule declares it 2.5
 periods after the end of the timeline, and the slip's own lost samples add
 to that (3.28 periods for a 200-sample slip from 10 samples before the end
