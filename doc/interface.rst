@@ -365,17 +365,19 @@ causes:
   Spoilt acquisitions).
 * An input power drop: the AGC's level of every antenna below
   LOCK_POWER.FLOOR (a level above FLOOR, both in 0.25 dB below full scale)
-  for LOCK_POWER.RUN input samples in a row. In the locked state, a drop
-  that starts before the frame's end by its count is declared when the run
-  is complete. In the header state that end is not yet known. A drop that
-  starts before the end of the frame's first data symbol is declared when
-  the run is complete, and one that starts later is judged against the
-  frame's end once a good header gives it, as in the locked state. When a
-  candidate passes the cross-correlation, a drop that reaches into its
-  frame is declared at once: one that still holds, or one that started at
-  or after the start of the candidate's acquisition span or lasted 64
-  samples into it (see Spoilt acquisitions). A drop that ended before that
-  is a pause of the transmitter between frames and declares nothing.
+  for LOCK_POWER.RUN input samples in a row. A drop that starts before the
+  frame's end by its count is declared when the run is complete, in the
+  locked state and also after the frame's timeline has ended, until the
+  next candidate passes the cross-correlation. In the header state that end
+  is not yet known. A drop that starts before the end of the frame's first
+  data symbol is declared when the run is complete, and one that starts
+  later is judged against the frame's end once a good header gives it, as
+  in the locked state. When a candidate passes the cross-correlation, a
+  drop that reaches into its frame is declared at once: one that still
+  holds, or one that started at or after the start of the candidate's
+  acquisition span or lasted 64 samples into it (see Spoilt acquisitions).
+  A drop that started at or after the frame's end and ended before that is
+  a pause of the transmitter between frames and declares nothing.
 * A slipped timeline: the cross-correlation places a candidate's preamble
   more than 16 samples before the end by count of the last frame that had a
   good header, which can only happen when input samples were lost. A slip of
@@ -398,9 +400,9 @@ causes:
   early. The candidate is still taken.
 * A missed frame: after a locked frame's timeline ends, no candidate passes
   the cross-correlation within 3.5 symbol periods while the input is not
-  paused. The symbol period here is the larger of that frame's and the one
-  that the next acquisition will use (see Configuration), so a FRAME write
-  during the frame is allowed for. The input is paused once the AGC level
+  paused. The symbol period here is the one that the next acquisition will
+  use (see Configuration), which is that frame's until a FRAME write made
+  during the frame applies. The input is paused once the AGC level
   of every antenna has been above LOCK_POWER.FLOOR minus 36 (9 dB nearer full scale
   than the floor, and 0 for a FLOOR of 36 or less) for LOCK_POWER.RUN input
   samples in a row. The noise of a pause lies only the antenna's SNR below

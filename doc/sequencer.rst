@@ -808,15 +808,14 @@ An input power loss is decided in a clock in which one of these holds:
 
 * The drop begins in this clock, the state is header and the drop's start
   lies before the first end.
-* The drop begins in this clock, the state is locked, the frame's end is
-  known and the drop's start lies before it.
+* The drop begins in this clock, the state is locked or searching, the
+  frame's end is known and the drop's start lies before it.
 * The frame's end is known, the state is locked and a late drop is kept
   whose start lies before that end.
 * A candidate passed is decided in this clock, and the drop held in the
-  previous clock, or the latest drop since the hardware reset or the last
-  datapath reset started at or after the start of the candidate's
-  acquisition span, or has its latest pair at or after the span's start +
-  64 (see below).
+  previous clock, or the kept drop has not lapsed and either started at or
+  after the start of the candidate's acquisition span or has its latest
+  pair at or after the span's start + 64 (see below).
 
 A drop that begins in the header state with its start at or after the
 first end, or in the locked state while the frame's end is not known, is
@@ -828,17 +827,28 @@ is known, once, against the end that the good header gave.
 
 With lock held an input power loss is declared as a loss of lock. In the
 header state, and at a candidate passed, it also makes the frame's good
-header enter holdover. A drop that begins in another state, in the locked
-state at or after the frame's end by its count, or as a late drop that
-starts at or after that end, is declared only at the next candidate passed
-as above. Between frames it also counts as a pause for the watch below. A
-drop that ended before the next preamble, whose run the level's lag can
-complete after that candidate's coarse position, is such a pause.
+header enter holdover. A drop that begins in holdover, while searching with
+the frame's end not known, in the locked or searching state at or after the
+frame's end by its count, or as a late drop that starts at or after that
+end, is declared only at the next candidate passed as above. Between frames
+it also counts as a pause for the watch below. A drop that started at or
+after the frame's end and ended before the next preamble, whose run the
+level's lag can complete after that candidate's coarse position, is such a
+pause. The end stays known while searching, so a drop that starts inside
+the frame and whose run completes after the timeline ends is still
+declared.
 
 The supervisor also keeps the first pair (the drop's start) and the latest
 pair of the latest drop, in every state, from the clock after its drop
-clocks. A drop counts for a candidate's acquisition span when it starts
-before the span's end and either starts at or after the span's start or
+clocks. The kept drop lapses in a clock in which no drop holds and the
+newest pair presented lies at or after its latest pair + D, with D the
+sample buffer's depth in pairs (see the record of E under Counters and
+events), and it stays lapsed until the next drop holds. No candidate's
+span can start D or more before the newest pair, so a lapsed drop never
+reaches one, and every modular comparison with the kept pairs stays within
+D of them. A drop counts for a candidate's acquisition span when it has not
+lapsed, starts before the span's end and either starts at or after the
+span's start or
 has its latest pair (the pair of the current clock for a drop that holds)
 at or after the span's start + 64. A drop that started before the span
 counts only from 64 samples into it, because the level of an attack window
@@ -978,13 +988,13 @@ fall in one clock) and one of these holds:
   frame, the candidate flag is clear and there is no registered take
   strobe in this clock.
 
-P is the watch period, the larger of N + G of the last candidate the
-sequencer has taken and N + G of the size and guard in use for searching
-(Configuration in use), which the next acquisition will use. A FRAME write
-made during the frame is registered as the size in use in the first idle
-clock after the timeline ends, and from the next clock P allows for a larger next frame,
-whose candidate passes about two of its own periods after its first
-sample because the detector restarts at the new size.
+P is the watch period, N + G of the size and guard in use for searching
+(Configuration in use), which the next acquisition will use. It equals N + G
+of the last candidate the sequencer has taken until a FRAME write made
+during the frame is registered as the size in use, in the first idle clock
+after the timeline ends. From the next clock P is that of the new size,
+whose candidate passes about two of its own periods after its first sample
+because the detector restarts at the new size.
 
 It is therefore decided in the clock after the pair that completes a count,
 or, once the shorter count is complete, in
