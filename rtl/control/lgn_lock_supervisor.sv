@@ -77,6 +77,7 @@ module lgn_lock_supervisor
   localparam int unsigned STOP_W = $clog2(STOP_CLOCKS) + 1;
   localparam int unsigned ZERO_REACH = 15;
   localparam logic [LEVEL_W:0] RETURN_RISE = (LEVEL_W + 1)'(40);
+  localparam int unsigned DEPTH = sample_depth(CFG);
 
   typedef enum int unsigned {
     SRC_HDR = 0,
@@ -105,6 +106,8 @@ module lgn_lock_supervisor
   logic                          span_valid;
   logic        [     SIDX_W-1:0] span_first;
   logic        [     SIDX_W-1:0] span_last;
+  logic                          span_near;
+  logic        [     SIDX_W-1:0] span_lapse;
   logic                          span_in_acq;
   logic        [         NA-1:0] risen;
   logic                          drop_back;
@@ -634,7 +637,7 @@ module lgn_lock_supervisor
   // A drop's run completes RUN samples and the level's lag after the drop began, so the run of a
   // pause that ended before the candidate's preamble can complete after its coarse position. Only
   // a drop that reaches into the acquisition span belongs to the candidate's frame.
-  assign drop_recent = drop_q || (span_valid && (after_or_at(
+  assign drop_recent = drop_q || (span_near && (after_or_at(
       span_first, acq_start
   ) || after_or_at(
       span_last, acq_late
@@ -644,7 +647,7 @@ module lgn_lock_supervisor
   // that starts at or after the frame's end by its count is left to the watch between frames.
   assign drop_in_frame = ((state == LOCK_HEADER) && !after_or_at(
       drop_start, first_end
-  )) || ((state == LOCK_LOCKED) && end_known && !after_or_at(
+  )) || ((state == LOCK_LOCKED || state == LOCK_SEARCHING) && end_known && !after_or_at(
       drop_start, frame_end_sidx
   ));
   assign late_loss = late_seen && end_known && (state == LOCK_LOCKED) && !after_or_at(
@@ -667,11 +670,27 @@ module lgn_lock_supervisor
     end
   end
 
+  // No candidate's span can start a buffer depth before the newest pair, so an older drop lapses
+  // before its pairs can wrap into a span by modular difference.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_near  <= 1'b0;
+      span_lapse <= '0;
+    end else if (clear) begin
+      span_near <= 1'b0;
+    end else if (drop) begin
+      span_near  <= 1'b1;
+      span_lapse <= pair_sidx + SIDX_W'(DEPTH);
+    end else if (after_or_at(pair_sidx, span_lapse)) begin
+      span_near <= 1'b0;
+    end
+  end
+
   // A drop that starts between the guard of a candidate's preamble and the end of its signaling
   // window spoils the estimate that its data start from. A drop that started earlier counts only
   // when it lasts past the start of the useful part by more than the level's lag, because the
   // level of a window reads the silence before it for a few samples.
-  assign span_in_acq = span_valid && !after_or_at(
+  assign span_in_acq = span_near && !after_or_at(
       span_first, acq_end
   ) && (after_or_at(
       span_first, acq_start
@@ -733,9 +752,9 @@ module lgn_lock_supervisor
     end
   end
 
-  // A frame write during the frame applies to the next acquisition, whose candidate can take
-  // longer at a larger size.
-  assign watch_period = (search_period > period) ? search_period : period;
+  // A frame write during the frame sets the next acquisition's size once the sequencer registers
+  // it, and that frame's candidate comes in periods of its own size.
+  assign watch_period = search_period;
   assign watch_limit = (POWER_RUN_W + 2)'(watch_period) + ((POWER_RUN_W + 2)'(watch_period) << 1) +
       (POWER_RUN_W + 2)'(watch_period >> 1);
   assign pause_limit = (POWER_RUN_W + 2)'(watch_period) + ((POWER_RUN_W + 2)'(watch_period) << 1);
@@ -1109,6 +1128,9 @@ module lgn_lock_supervisor
   a_header_drop_judged :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       drop_hit && (state == LOCK_HEADER) |-> drop_in_frame || late_hit);
+
+  a_near_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) span_near |-> span_valid);
 
   a_count_idle_in_pause :
   assert property (@(posedge clk) disable iff (!rst_n || clear) pause |=> watch_count == '0);
