@@ -1212,6 +1212,61 @@ task automatic test_pause_size_change();
   check_searching_at_end();
 endtask
 
+// F at N = 1024 (L = 2), then 16 samples of noise, B and C at N = 256, with
+// FRAME written for N = 256 at F's first data symbol. A 200-sample signal
+// dropout starts with B's preamble, so no candidate passes for B. Loss of lock
+// must be flagged within four periods of the new size after the dropout
+// starts, and a correct header must follow within two frames.
+task automatic test_size_change_dropout();
+  int frame_a, frame_f, frame_b, frame_c;
+  int all_b[$] = '{1, 2};
+  int required[$];
+  int length = 200;
+  int period_clocks = symbol_clocks_of(8, guard);
+  longint start, first_clock;
+  real periods;
+  int header_frames;
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  frame_a = lgn_model_add_frame(10, guard, int'(CONST_QPSK), 3, 0);
+  frame_f = lgn_model_add_frame(10, guard, int'(CONST_QPSK), 2, 0);
+  lgn_model_add_gap(16);
+  frame_b = lgn_model_add_frame(8, guard, int'(CONST_QPSK), 2, 0);
+  frame_c = lgn_model_add_frame(8, guard, int'(CONST_QPSK), 3, 0);
+  lgn_model_add_gap(6000);
+
+  start = lgn_model_frame_start(frame_b);
+  for (int a = 0; a < NUM_ANT; a++) lgn_model_dropout(a, start, length);
+  mark_optional(frame_b, all_b);
+  header_corrected_free[frame_b] = 1'b1;
+  required = '{frame_a, frame_f, frame_c};
+
+  start_lock_watch();
+  env.wait_samples(lgn_model_symbol_start(frame_f, 1));
+  configure(8, guard);
+  clock_of_sample(start, first_clock);
+  run_traffic();
+  stop_lock_watch();
+
+  periods = flag_periods_after(first_clock, period_clocks);
+  header_frames = frames_to_header(start, frame_a, frame_c);
+  $display("size change dropout: start %0d, flag %.2f periods of N = 256, header %0d frames, events%s",
+           start, periods, header_frames, event_codes());
+
+  foreach (lock_flag_clocks[i])
+    if (lock_flag_clocks[i] < first_clock)
+      fail($sformatf("loss of lock flagged at clock %0d, before the dropout", lock_flag_clocks[i]));
+  if (periods < 0.0) fail("loss of lock not flagged after the dropout");
+  else if (periods > 4.0)
+    fail($sformatf("loss of lock flagged %.2f symbol periods after the dropout", periods));
+  if (header_frames < 0) fail("no correct header after the dropout");
+  else if (header_frames > 2)
+    fail($sformatf("first correct header %0d frames after the dropout", header_frames));
+  check_frames_whole(required);
+  check_output_clean();
+endtask
+
 // Frames (+frames, 5 by default) of 16QAM, each after 300 to 400 samples of
 // noise at the channel's SNR below its level. At a random sample 40 to 200
 // of each preamble the whole input steps down by 20 dB and stays down to the
@@ -1288,6 +1343,7 @@ task automatic run_lock_test(output bit handled);
   else if (test_name == "hold_dp_reset_256") test_hold_dp_reset();
   else if (test_name.substr(0, 9) == "pause_gap_") test_pause_gap();
   else if (test_name.substr(0, 16) == "pause_size_change") test_pause_size_change();
+  else if (test_name == "size_change_dropout_1024") test_size_change_dropout();
   else if (test_name.substr(0, 16) == "spoilt_step_down_") test_spoilt_step_down();
   else if (test_name.substr(0, 8) == "dp_reset_" && test_name != "dp_reset_stall")
     test_dp_reset_lock();
