@@ -1237,6 +1237,61 @@ and early-job changes. Neither changes a rule of the plan.
      - top-level runs drift_256_1600, drift_256_20000 and their
        ready100 and it0 variants
 
+Drops at the frame's end and the watch period
+---------------------------------------------
+
+These cases were worked through the rules of Input power and Missed frames
+and pauses after the missed-frame count was made to stand at 0 through a
+pause. E is the frame's end by count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - N = 1024, guard 1/4, a signal dropout over E - 100 to E + 100 with
+       the next preamble whole. The frame end is decided about E - 30, so
+       the drop's run completes in the searching state, about E + 12. At
+       the next candidate passed the drop neither holds nor lasts 64
+       samples into the span, so no loss of lock is declared. The same
+       window exists at N = 512 with guard 1/4 and at N = 1024 with guard
+       1/8.
+     - medium
+     - The frame's end stays known while searching up to the next
+       candidate passed, and a drop that starts before it is declared in
+       the searching state as in the locked state. A pause of the
+       transmitter starts at or after E (Sequencer, Input power).
+     - top-level tests dropout_1024_g4_signal_end,
+       dropout_1024_g8_signal_end and dropout_512_g4_signal_end (known
+       failures until the model follows the rule)
+   * - One drop, then more than 2^31 pairs of frames with no drop. The
+       candidate-passed test compares the kept drop's pairs by modular
+       difference with no bound, so the old drop reads as inside every
+       span for half of each 2^32 pairs and declares a loss of lock at
+       every candidate passed.
+     - medium
+     - The kept drop lapses once the newest pair is the sample buffer's
+       depth past its latest pair, and both the candidate's drop rule and
+       the spoilt rule ignore a lapsed drop. The rule "started before the
+       span's end" was not added to the candidate's test, because a drop
+       over the new frame's data that completes before the candidate
+       passes belongs to that frame.
+     - not yet covered (needs 2^31 pairs)
+   * - FRAME written from N = 1024 to N = 256 during a frame, then a signal
+       dropout over the next preamble. The watch period was the larger of
+       the two N + G, so the missed-frame count allowed 3 periods of
+       N = 1024 after the pause, and the loss came 5.40 periods of the new
+       size after the dropout.
+     - low
+     - The watch period is N + G of the size in use, which equals the last
+       candidate's until the write is registered in the first idle clock
+       after the timeline ends (Sequencer, Missed frames and pauses).
+     - top-level test size_change_dropout_1024 (3.78 periods, known
+       failure until the model follows the rule)
+
 Tail zero flag and the level window
 -----------------------------------
 
