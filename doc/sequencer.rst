@@ -840,10 +840,11 @@ declared.
 
 The supervisor also keeps the first pair (the drop's start) and the latest
 pair of the latest drop, in every state, from the clock after its drop
-clocks. The kept drop lapses in a clock in which no drop holds and the
-newest pair presented lies at or after its latest pair + D, with D the
-sample buffer's depth in pairs (see the record of E under Counters and
-events), and it stays lapsed until the next drop holds. No candidate's
+clocks. The kept drop has lapsed from the clock after a clock in which no
+drop holds and the newest pair presented lies at or after its latest pair
++ D, with D the sample buffer's depth in pairs (see the record of E under
+Counters and events), up to and including the next clock in which a drop
+holds. No candidate's
 span can start D or more before the newest pair, so a lapsed drop never
 reaches one, and every modular comparison with the kept pairs stays within
 D of them. A drop counts for a candidate's acquisition span when it has not
