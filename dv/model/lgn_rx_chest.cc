@@ -838,6 +838,7 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
   if (data && time_interp >= 2) {
     linear = choose_linear(bank, s, desc.ctx.num_data);
     (linear ? seen_.chosen_linear : seen_.chosen_none)++;
+    if (!linear) seen_.none_at[s & 255]++;
   }
   const bool interp_on = linear && data;
 

@@ -82,6 +82,7 @@ class PilotEstimator {
     long long seeds = 0;
     long long chosen_linear = 0;
     long long drifted = 0;
+    std::array<long long, 256> none_at{};
   };
   const Seen &seen() const { return seen_; }
 

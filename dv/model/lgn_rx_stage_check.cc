@@ -853,6 +853,19 @@ int lgn_rx_stage_check_mismatches() {
 
 const char *lgn_rx_stage_check_first() { return lgn::stage_first_difference().c_str(); }
 
+// data streams chosen linear (which 0) or without time interpolation (1), and
+// those without at data symbol sym (2), with TIME_INTERP 2 or 3
+long long lgn_rx_stage_check_choices(int which, int sym) {
+  if (!stage_check()) return -1;
+  const lgn::PilotEstimator::Seen &seen = stage_check()->choices();
+  switch (which) {
+    case 0: return seen.chosen_linear;
+    case 1: return seen.chosen_none;
+    case 2: return seen.none_at[sym & 255];
+    default: return -1;
+  }
+}
+
 int lgn_rx_stage_check_finish() {
   if (!stage_check()) return 0;
   const long long total = stage_check()->summary(stdout);

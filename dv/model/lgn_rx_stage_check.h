@@ -121,6 +121,9 @@ class StageCheck {
   // one line per comparison, then the total of mismatches
   long long summary(FILE *file) const;
 
+  // the time interpolation chosen for the design's own stream requests
+  const PilotEstimator::Seen &choices() const { return own_.estimator.seen(); }
+
   StageCount window_start;
   StageCount front_input;
   StageCount time_interp;

@@ -641,6 +641,9 @@ package lgn_tb_pkg;
     int symbol_erased_beats = 0;
     longint frame_symbol_bits[int][int];
     longint frame_symbol_errors[int][int];
+    // wrong bits with |LLR| at or above confident_llr
+    longint frame_symbol_confident[int][int];
+    int confident_llr = 20;
     int max_reports = 12;
 
     int errors = 0;
@@ -987,7 +990,11 @@ package lgn_tb_pkg;
         bit sent = bit'((bits >> lane) & 1);
         bit decided = beat.llr[lane] < 0;
         bits_checked++;
-        if (beat.llr[lane] == 0 || decided != sent) wrong++;
+        if (beat.llr[lane] == 0 || decided != sent) begin
+          wrong++;
+          if (beat.llr[lane] >= confident_llr || beat.llr[lane] <= -confident_llr)
+            frame_symbol_confident[current][sym]++;
+        end
       end
       bit_errors += wrong;
       frame_symbol_bits[current][sym] += bits_per_carrier;

@@ -1176,6 +1176,7 @@ module tb_top;
   `include "tb_tests_regs.svh"
   `include "tb_tests_frame_end.svh"
   `include "tb_tests_drift.svh"
+  `include "tb_tests_chest.svh"
 
   initial begin
     int seed;
@@ -1262,6 +1263,7 @@ module tb_top;
       if (!handled) run_regs_test(handled);
       if (!handled) run_frame_end_test(handled);
       if (!handled) run_drift_test(handled);
+      if (!handled) run_chest_test(handled);
       if (!handled) fail($sformatf("unknown test %s", test_name));
     end
 

@@ -1,0 +1,89 @@
+// channel estimation on static channels, included in tb_top
+
+import "DPI-C" function longint lgn_rx_stage_check_choices(
+  int which,
+  int sym
+);
+
+function automatic string symbol_errors_line(int frame, int last_sym);
+  string line = "";
+  for (int s = 1; s <= last_sym; s++) begin
+    longint errors = 0;
+    longint confident = 0;
+    if (env.board.frame_symbol_errors.exists(frame) &&
+        env.board.frame_symbol_errors[frame].exists(s))
+      errors = env.board.frame_symbol_errors[frame][s];
+    if (env.board.frame_symbol_confident.exists(frame) &&
+        env.board.frame_symbol_confident[frame].exists(s))
+      confident = env.board.frame_symbol_confident[frame][s];
+    line = {line, $sformatf(" %0d:%0d/%0d%s", s, errors, confident, was_erased(frame, s) ? "e" : "")};
+  end
+  return line;
+endfunction
+
+function automatic longint symbol_errors(int frame, int sym, bit confident_only);
+  if (confident_only) begin
+    if (env.board.frame_symbol_confident.exists(frame) &&
+        env.board.frame_symbol_confident[frame].exists(sym))
+      return env.board.frame_symbol_confident[frame][sym];
+  end else if (env.board.frame_symbol_errors.exists(frame) &&
+               env.board.frame_symbol_errors[frame].exists(sym))
+    return env.board.frame_symbol_errors[frame][sym];
+  return 0;
+endfunction
+
+// One antenna, a static path with a 6-sample echo at -11.2 dB, 35 dB, frames
+// of five 64QAM data symbols. Linear time interpolation must be chosen for
+// every data symbol (Choice of time interpolation), and no bit may be wrong.
+task automatic test_static_choice();
+  int frames[$];
+  int data_symbols = 0;
+  longint linear, none;
+  string line = "";
+  real phase[2];
+
+  for (int ant = 0; ant < NUM_ANT; ant++) begin
+    foreach (phase[p]) phase[p] = real'($urandom_range(0, 6283)) / 1000.0;
+    lgn_model_channel(ant, 35.0, real'(env.channel.level_db));
+    lgn_model_clear_paths(ant);
+    lgn_model_add_path(ant, 0, 0.0, phase[0], 0.0);
+    lgn_model_add_path(ant, 6, -11.2, phase[1], 0.0);
+    $display("chest: antenna %0d at 35 dB, %0d dBFS, paths at 0 and 6 samples, 0 and -11.2 dB, phases %.3f and %.3f rad, cfo %0d/1000 spacing",
+             ant, env.channel.level_db, phase[0], phase[1], env.channel.cfo_milli);
+  end
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  data_symbols += 2;
+  for (int f = 0; f < num_frames; f++) begin
+    frames.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_64QAM), 5, 0));
+    data_symbols += 5;
+  end
+  run_traffic();
+
+  linear = lgn_rx_stage_check_choices(0, 0);
+  none = lgn_rx_stage_check_choices(1, 0);
+  for (int s = 1; s <= 5; s++) line = {line, $sformatf(" %0d:%0d", s, lgn_rx_stage_check_choices(2, s))};
+  $display("chest: %0d data streams linear, %0d without time interpolation, by data symbol%s", linear,
+           none, line);
+  foreach (frames[f])
+    $display("chest: frame %0d bit errors by symbol (all/confident)%s", frames[f],
+             symbol_errors_line(frames[f], 5));
+
+  if (time_interp < 2) fail($sformatf("TIME_INTERP %0d does not choose", time_interp));
+  if (linear < 0) fail("no stage check to report the choices");
+  else if (none != 0 || linear != data_symbols)
+    fail($sformatf("%0d data streams without time interpolation and %0d linear, %0d data symbols sent",
+                   none, linear, data_symbols));
+  check_frames_whole(frames);
+  check_delivery(1'b1);
+  if (env.board.bit_errors != 0)
+    fail($sformatf("%0d bit errors on a static channel at 35 dB", env.board.bit_errors));
+  check_counters();
+endtask
+
+task automatic run_chest_test(output bit handled);
+  handled = 1'b1;
+  if (test_name.substr(0, 12) == "chest_static_") test_static_choice();
+  else handled = 1'b0;
+endtask
