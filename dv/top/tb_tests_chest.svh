@@ -82,8 +82,63 @@ task automatic test_static_choice();
   check_counters();
 endtask
 
+// The output is held for 20 symbol periods from data symbol 3 of a frame of
+// 40, which overruns the sample buffer and cuts the frame. The symbols that
+// leave whole before the closing beat must carry their data.
+task automatic test_overrun_linear();
+  int frame_a, frame_b;
+  int period_clocks = symbol_clocks_of(log2n, guard);
+  int closing = 0;
+  int status = -1;
+  bit reached;
+
+  env.monitor.ready_duty = 100;
+  env.monitor.stall_per_mille = 0;
+  env.board.allow_cut = 1'b1;
+  add_lead_in();
+  frame_a = lgn_model_add_frame(log2n, guard, pick_const(), 40, 0);
+  lgn_model_add_gap(4000);
+  frame_b = lgn_model_add_frame(log2n, guard, pick_const(), 3, 0);
+
+  while (!(env.board.current == frame_a && env.board.sym == 3) &&
+         lgn_model_now() < lgn_model_frame_end(frame_a) + 20_000)
+    @(posedge clk);
+  reached = env.board.current == frame_a;
+  if (!reached) fail("data symbol 3 of the frame to stall never reached the output");
+  env.monitor.hold = 1;
+  repeat (20 * period_clocks) @(posedge clk);
+  env.monitor.hold = 0;
+  run_traffic();
+
+  foreach (env.board.closing_frame[i])
+    if (env.board.closing_frame[i] == frame_a) begin
+      closing = env.board.closing_sym[i];
+      status = env.board.closing_status[i];
+    end
+  $display("chest: frame %0d closed at data symbol %0d with status %0d, bit errors by symbol (all/confident)%s",
+           frame_a, closing, status, symbol_errors_line(frame_a, closing > 0 ? closing - 1 : 40));
+  if (closing == 0 || status != int'(END_CUT_OVERRUN))
+    fail($sformatf("frame %0d not closed by an overrun (closing symbol %0d, status %0d)", frame_a,
+                   closing, status));
+  for (int s = 1; s < closing; s++) begin
+    if (was_erased(frame_a, s)) fail($sformatf("whole data symbol %0d before the cut erased", s));
+    if (symbol_errors(frame_a, s, 1'b0) != 0)
+      fail($sformatf("whole data symbol %0d before the cut: %0d bit errors, %0d at |LLR| >= %0d", s,
+                     symbol_errors(frame_a, s, 1'b0), symbol_errors(frame_a, s, 1'b1),
+                     env.board.confident_llr));
+  end
+  if (reached && env.board.bit_errors != 0)
+    fail($sformatf("%0d bit errors at 32 dB on a static channel", env.board.bit_errors));
+  begin
+    int required[$] = '{frame_b};
+    check_frames_whole(required);
+  end
+  check_output_clean();
+endtask
+
 task automatic run_chest_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 12) == "chest_static_") test_static_choice();
+  else if (test_name.substr(0, 13) == "chest_overrun_") test_overrun_linear();
   else handled = 1'b0;
 endtask
