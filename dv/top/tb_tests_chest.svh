@@ -136,9 +136,52 @@ task automatic test_overrun_linear();
   check_output_clean();
 endtask
 
+// Zeros on every antenna from sample +zeros_at (245) of data symbol 3's FFT
+// window, for +zeros_len samples (200). Every data symbol must leave erased
+// or without a wrong bit at |LLR| >= 20.
+task automatic test_zeros_window_end();
+  int size = 1 << log2n;
+  int prefix = guard_len(size, guard_e'(guard));
+  int frame_a, frame_c;
+  int at = 245;
+  int length = 200;
+  int data_a = 8;
+  longint start;
+
+  void'($value$plusargs("zeros_at=%d", at));
+  void'($value$plusargs("zeros_len=%d", length));
+  env.monitor.stall_per_mille = 0;
+  add_lead_in();
+  frame_a = lgn_model_add_frame(log2n, guard, pick_const(), data_a, 0);
+  lgn_model_add_gap(2000);
+  frame_c = lgn_model_add_frame(log2n, guard, pick_const(), 4, 0);
+
+  // the FFT window starts G/8 samples before the useful part
+  start = lgn_model_symbol_start(frame_a, 3) + prefix - prefix / 8 + at;
+  lgn_model_zeros(start, length);
+  for (int s = 1; s <= data_a; s++) env.board.may_erase[frame_a][s] = 1'b1;
+  env.board.may_lose_lock[frame_a] = 1'b1;
+  run_traffic();
+
+  $display("chest: zeros from sample %0d for %0d samples, frame %0d bit errors by symbol (all/confident)%s",
+           start, length, frame_a, symbol_errors_line(frame_a, data_a));
+  for (int s = 1; s <= data_a; s++)
+    if (!was_erased(frame_a, s) && symbol_errors(frame_a, s, 1'b1) != 0)
+      fail($sformatf("data symbol %0d sent with %0d bit errors, %0d of them at |LLR| >= %0d", s,
+                     symbol_errors(frame_a, s, 1'b0), symbol_errors(frame_a, s, 1'b1),
+                     env.board.confident_llr));
+  check_frame_ended(frame_a);
+  begin
+    int required[$] = '{frame_c};
+    check_frames_whole(required);
+  end
+  check_output_clean();
+endtask
+
 task automatic run_chest_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 12) == "chest_static_") test_static_choice();
   else if (test_name.substr(0, 13) == "chest_overrun_") test_overrun_linear();
+  else if (test_name.substr(0, 11) == "chest_zeros_") test_zeros_window_end();
   else handled = 1'b0;
 endtask
