@@ -285,10 +285,11 @@ def frequency_levels(derotated, start, n):
 
 
 def time_levels(symbols, n, level=None):
-    """The time level after the report of each symbol: the change of the
-    stronger antenna's pilots over four symbols, the common phase taken out,
-    against their power, or the square of that common phase advance where
-    it is larger, in log2, averaged by halves from report to report and
+    """The time and residual levels after the report of each symbol, as
+    pairs: the change of the stronger antenna's pilots over four symbols,
+    the common phase taken out, against their power (the residual level), or
+    the square of that common phase advance where it is larger (the time
+    level), in log2, each averaged by halves from report to report and
     carried over from the frame before."""
     count = symbols.shape[0]
     pilots = pilot_values(active_carriers(n))
@@ -305,9 +306,10 @@ def time_levels(symbols, n, level=None):
             power = np.sum(np.abs(new)[:, 1:-1] ** 2, axis=1)
             strong = int(np.argmax(power))
             if power[strong] > 0:
-                x = max(np.log2(max(residual[strong], 1e-30) / power[strong]),
-                        np.log2(max(advance * advance, 1e-30)))
-                level = x if level is None else level + (x - level) / 2.0
+                x_r = np.log2(max(residual[strong], 1e-30) / power[strong])
+                x = max(x_r, np.log2(max(advance * advance, 1e-30)))
+                level = (x, x_r) if level is None else (level[0] + (x - level[0]) / 2.0,
+                                                        level[1] + (x_r - level[1]) / 2.0)
         levels.append(level)
     return levels
 
@@ -369,16 +371,17 @@ def choose_linear(symbols, derotated, start, n, level=None):
     interpolation needs a time level, a preamble estimate flat over 12
     carriers and a frequency level 3 dB under the largest error that linear
     mode would make. Returns the choice per symbol and the frame's last
-    time level."""
+    time and residual levels."""
     last = symbols.shape[0] - 1
     flat, frequency = frequency_levels(derotated, start, n)
     levels = time_levels(symbols, n, level)
     steps = phase_steps(symbols, n)
     linear = np.ones(symbols.shape[0], dtype=bool)
     for s in range(1, last + 1):
-        x = levels[min(s + 3, last)]
-        if x is None:
+        if levels[min(s + 3, last)] is None:
             continue
+        # holds are turned for the common phase, so they take the residual level
+        x, x_r = levels[min(s + 3, last)]
         terms = []
         for phase in range(4):
             case = linear_term(s, phase, min(s + 3, last), last)
@@ -386,7 +389,7 @@ def choose_linear(symbols, derotated, start, n, level=None):
                 continue
             kind, d = case
             if kind == "hold":
-                terms.append(x + HOLD[min(d, 8) - 1])
+                terms.append(x_r + HOLD[min(d, 8) - 1])
             elif kind == "interp4":
                 terms.append(2 * x + INTERP4[d - 1])
             elif kind == "interp8":

@@ -241,6 +241,7 @@ void PilotEstimator::reset() {
   book_reset(0);
   book_reset(1);
   time_level_ = 0;
+  residual_level_ = 0;
   time_valid_ = false;
   ref_exp_ = {{0, 0}};
   ref_slope_ = 0;
@@ -649,9 +650,10 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
   if (good && old_time == sym - 4 && !b.seed[q][1 - entry] &&
       !behind_jump(bank, old_time, sym) && q_sum[strong] > 0) {
     const int64_t advance_size = r.cpe < 0 ? -int64_t(r.cpe) : r.cpe;
-    const int x = std::max(log2_q8(t_sum[strong]) - log2_q8(q_sum[strong]),
-                           2 * log2_q8(advance_size) - 5810);
+    const int x_r = log2_q8(t_sum[strong]) - log2_q8(q_sum[strong]);
+    const int x = std::max(x_r, 2 * log2_q8(advance_size) - 5810);
     time_level_ = time_valid_ ? time_level_ + ((x - time_level_) >> 1) : x;
+    residual_level_ = time_valid_ ? residual_level_ + ((x_r - residual_level_) >> 1) : x_r;
     time_valid_ = true;
   }
 
@@ -757,7 +759,10 @@ const int kHold[8] = {-1024, -512, -212, 0, 165, 300, 413, 512};
 
 bool PilotEstimator::choose_linear(int bank, int s, int num_data) const {
   const Book &b = book_[bank];
+  // holds are turned by the plan's phase correction, so they take the level
+  // without the common phase advance
   const int x = time_level_;
+  const int x_r = residual_level_;
   const int own = b.newest[s % 4];
   const bool own_bridged = b.seed[s % 4][own];
   bool any = false;
@@ -773,7 +778,7 @@ bool PilotEstimator::choose_linear(int bank, int s, int num_data) const {
     int64_t term = 0;
     if (ahead && b.seed[phase][older] && !across) {
       has = true;
-      term = x + kHold[std::min(newer_tag - s, 8) - 1];
+      term = x_r + kHold[std::min(newer_tag - s, 8) - 1];
     } else if (ahead && newer_tag - older_tag <= 8 && !across) {
       const int d = s - older_tag;
       if (newer_tag - older_tag == 4 && d >= 1 && d <= 3) {
@@ -794,7 +799,7 @@ bool PilotEstimator::choose_linear(int bank, int s, int num_data) const {
       const bool bridged = !own_bridged && b.seed[phase][held_entry];
       if (hold >= 1 && !bridged) {
         has = true;
-        term = x + kHold[std::min(hold, 8) - 1];
+        term = x_r + kHold[std::min(hold, 8) - 1];
       }
     }
     if (has) largest = any ? std::max(largest, term) : term;

@@ -140,8 +140,10 @@ class PilotEstimator {
   std::array<int, 2> ref_exp_{{0, 0}};
   std::array<Book, 2> book_;
 
-  // time level of the choice, one value for both banks and kept by the seed
+  // time and residual levels of the choice, one value each for both banks
+  // and kept by the seed
   int time_level_ = 0;
+  int residual_level_ = 0;
   bool time_valid_ = false;
 
   bool preamble_open_ = false;
