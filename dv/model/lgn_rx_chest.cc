@@ -291,6 +291,8 @@ void PilotEstimator::book_reset(int bank) {
   b.jump_angle = 0;
   b.freq_flat = false;
   b.freq_level = 0;
+  b.cut_valid = false;
+  b.cut_sym = 0;
 }
 
 void PilotEstimator::book_seed(int bank) {
@@ -313,6 +315,18 @@ int PilotEstimator::entry_time(int bank, int phase, int entry) const {
 bool PilotEstimator::behind_jump(int bank, int when, int now) const {
   const Book &b = book_[bank];
   return b.jump_valid && when < b.jump_sym && b.jump_sym <= now;
+}
+
+void PilotEstimator::cut(int bank, int sym) {
+  Book &b = book_[bank & 1];
+  if (b.cut_valid) return;
+  b.cut_valid = true;
+  b.cut_sym = sym;
+}
+
+bool PilotEstimator::past_cut(int bank, int sym) const {
+  const Book &b = book_[bank];
+  return b.cut_valid && sym >= b.cut_sym;
 }
 
 void PilotEstimator::fft_block(const FftJob &job, const FftBlock &block) {
@@ -647,7 +661,8 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
 
   // time level from the stronger antenna's residual across four periods
   const int strong = num_ant_ > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0]) ? 1 : 0;
-  if (good && old_time == sym - 4 && !b.seed[q][1 - entry] &&
+  const bool cut_off = past_cut(bank, sym);
+  if (good && !cut_off && old_time == sym - 4 && !b.seed[q][1 - entry] &&
       !behind_jump(bank, old_time, sym) && q_sum[strong] > 0) {
     const int64_t advance_size = r.cpe < 0 ? -int64_t(r.cpe) : r.cpe;
     const int x_r = log2_q8(t_sum[strong]) - log2_q8(q_sum[strong]);
@@ -657,11 +672,17 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
     time_valid_ = true;
   }
 
-  // bookkeeping, where a moved symbol counts as a low one
-  const bool held = low || moved;
+  // bookkeeping, where a moved symbol counts as a low one and a symbol past
+  // the cut as a bad one that did not jump, whatever its own mark
   b.tag[q][entry] = sym;
   b.seed[q][entry] = false;
   b.reported = sym;
+  if (cut_off) {
+    b.advance[sym % 8] = advance;
+    b.advance_ok[sym % 8] = false;
+    return r;
+  }
+  const bool held = low || moved;
   b.advance[sym % 8] = jump ? wrap16(advance - step) : advance;
   b.advance_ok[sym % 8] = span_of(sym, ref_time) == 1 && !held;
   if (!r.bad || jump) {
@@ -683,13 +704,14 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
 
 WindowMove PilotEstimator::track(const PilotReport &r, int bank, int log2n, int num_data) {
   WindowMove move;
+  const bool bad = r.bad || past_cut(bank, r.sym);
   const bool reference = r.sym == 0 || !timing_active_;
   if (r.sym == 0) {
-    timing_active_ = !r.bad;
-  } else if (!r.bad) {
+    timing_active_ = !bad;
+  } else if (!bad) {
     timing_active_ = true;
   }
-  if (r.bad) return move;
+  if (bad) return move;
   if (reference) {
     timing_ref_ = r.slope;
     timing_estimate_ = 0;

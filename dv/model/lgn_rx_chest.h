@@ -61,6 +61,9 @@ class PilotEstimator {
   void int_cfo(bool ok, int offset);
   void xcorr(bool ok, int offset);
 
+  // a frame's cut from the sequencer, before the report of the cut symbol
+  void cut(int bank, int sym);
+
   // Report of the oldest symbol whose blocks are all in, with the window move
   // that follows. Call it when the design reports, because a stream planned
   // before that must not see the report's bookkeeping.
@@ -101,6 +104,8 @@ class PilotEstimator {
     int jump_angle;
     bool freq_flat;
     int freq_level;
+    bool cut_valid;
+    int cut_sym;
   };
 
   struct Mark {
@@ -115,6 +120,7 @@ class PilotEstimator {
   void book_seed(int bank);
   int entry_time(int bank, int phase, int entry) const;
   bool behind_jump(int bank, int when, int now) const;
+  bool past_cut(int bank, int sym) const;
   void seed();
   bool choose_linear(int bank, int s, int num_data) const;
   bool first_transform_seeds() const;

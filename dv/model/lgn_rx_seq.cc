@@ -108,6 +108,7 @@ void RxSequencer::build(int num_ant, int n_max) {
     listen_descriptors([](long long cycle, int slot, const SlotDescriptor &desc) {
       chained_descriptor(cycle, slot, desc);
     });
+    listen_cuts([](long long cycle, int bank, int sym) { chained_cut(cycle, bank, sym); });
     listen_window_moves([this](const ChainedWindowMove &m) {
       if (!armed_) return;
       moves_expected_.push_back({m.report_cycle + kMoveDelay, m.later ? 1 : -1});
@@ -836,6 +837,7 @@ void RxSequencer::cut_frame(long long cycle, int sym, int end_status) {
   if (end_status == END_LOST_LOCK) cut.position = holdover_detection_.position;
   strobe(cut);
   if (lock_inputs_) lock_inputs_->frame_cut(cycle, end_status);
+  for (const auto &listener : cut_listeners_) listener(cycle, frame_.ctx.parity ? 1 : 0, sym);
 
   // symbols at or past the cut leave the pass queue and free once transformed
   for (auto it = pass_queue_.begin(); it != pass_queue_.end();) {
@@ -1266,6 +1268,8 @@ bool RxSequencer::successor_erased(const Symbol &head, long long cycle) const {
   const Frame *f = frame_by(head.frame);
   if (!f || head.kind != KIND_DATA || head.sym >= f->ctx.num_data) return false;
   const int next = head.sym + 1;
+  // a window at or past a known cut may have been read after it was overwritten
+  if (f->cut && next > f->last_transformed) return false;
   if (next >= static_cast<int>(f->report_cycle.size()) || f->report_cycle[next] < 0) return false;
   const uint32_t level = level_value(cycle);
   const unsigned snr_low = level & 0xffff;

@@ -123,6 +123,7 @@ class RxSequencer {
       std::function<void(long long cycle, int slot, const SlotDescriptor &desc)>;
   using PassListener = std::function<void(long long cycle, const SeqPass &pass)>;
   using EstimateListener = std::function<void(long long cycle, const SeqEstimate &request)>;
+  using CutListener = std::function<void(long long cycle, int bank, int sym)>;
   void listen_jobs(const JobListener &listener) { job_listeners_.push_back(listener); }
   void listen_descriptors(const DescriptorListener &listener) {
     descriptor_listeners_.push_back(listener);
@@ -131,6 +132,7 @@ class RxSequencer {
   void listen_estimates(const EstimateListener &listener) {
     estimate_listeners_.push_back(listener);
   }
+  void listen_cuts(const CutListener &listener) { cut_listeners_.push_back(listener); }
 
   // configuration in use and the search size the detector runs at
   int search_log2n() const { return search_log2n_; }
@@ -347,6 +349,7 @@ class RxSequencer {
   uint32_t depth_ = 4096;
   std::vector<JobListener> job_listeners_;
   std::vector<DescriptorListener> descriptor_listeners_;
+  std::vector<CutListener> cut_listeners_;
   std::vector<PassListener> pass_listeners_;
   std::vector<EstimateListener> estimate_listeners_;
   int probe_handle_ = -1;

@@ -194,6 +194,11 @@ void StageCheck::model_job(const FftJob &job) {
   model_job_queue_.push_back(job);
 }
 
+void StageCheck::model_cut(int bank, int sym) {
+  own_.estimator.cut(bank, sym);
+  chained_.estimator.cut(bank, sym);
+}
+
 void StageCheck::model_descriptor(int slot, const SlotDescriptor &desc) {
   model_jobs_ = true;
   model_desc_[slot & 3] = desc;
@@ -816,6 +821,10 @@ void chained_job(long long, const FftJob &job) {
 
 void chained_descriptor(long long, int slot, const SlotDescriptor &desc) {
   if (stage_check()) stage_check()->model_descriptor(slot, desc);
+}
+
+void chained_cut(long long, int bank, int sym) {
+  if (stage_check()) stage_check()->model_cut(bank, sym);
 }
 
 }  // namespace lgn

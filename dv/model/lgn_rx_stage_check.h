@@ -96,6 +96,10 @@ void set_fft_source(const FftSource &source);
 void chained_job(long long cycle, const FftJob &job);
 void chained_descriptor(long long cycle, int slot, const SlotDescriptor &desc);
 
+// A frame's cut as the sequencer model decides it, with the frame's bank and
+// the symbol at which it is cut, for both pilot estimators.
+void chained_cut(long long cycle, int bank, int sym);
+
 // mismatches of every comparison since the comparison started, and the first
 long long stage_mismatches();
 const std::string &stage_first_difference();
@@ -109,6 +113,7 @@ class StageCheck {
   void set_time_interp(int setting) { time_interp_ = setting; }
   void model_job(const FftJob &job);
   void model_descriptor(int slot, const SlotDescriptor &desc);
+  void model_cut(int bank, int sym);
   void set_levels(unsigned snr_low, unsigned phase_jump);
   void event(const lgn_stage::Event &event);
 
