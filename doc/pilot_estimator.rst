@@ -222,9 +222,9 @@ Bookkeeping
    * - ``freq_flat``, ``freq_level``
      - the flatness bit and F of Choice of time interpolation, F 16 bits
        signed
-   * - ``time_level``, ``time_valid``
-     - X of Choice of time interpolation, 16 bits signed, and whether a
-       report has set it, one value for both banks
+   * - ``time_level``, ``residual_level``, ``time_valid``
+     - X and X_r of Choice of time interpolation, 16 bits signed each, and
+       whether a report has set them, one value of each for both banks
 
 The time of an entry is its tag, or -1 for the seed, the preamble's place
 one symbol period before the signaling symbol. A pilot whose time is before
@@ -233,7 +233,8 @@ symbol at or after ``jump_sym``.
 
 The seed walk resets the bank: tag[p][1] = p - 4 with the seed flag,
 tag[p][0] = p - 8, newest[p] = 1, ``reported`` = -1 and every other
-field 0 but ``time_level`` and ``time_valid``, which it keeps.
+field 0 but ``time_level``, ``residual_level`` and ``time_valid``, which it
+keeps.
 ``freq_flat`` and ``freq_level`` take the values of its seed when the walk
 ends. Each report of symbol s with pilot phase q, written into entry e, sets
 tag[q][e] = s, clears seed[q][e], sets ``reported`` = s and
@@ -244,9 +245,11 @@ also sets newest[q] = e with newest_cpe[q] = 0 and ``rate`` = 0, so the
 prediction starts again after the jump. A symbol marked for its SNR leaves
 newest[q] on the previous good pilot, which the next pilot of phase q does
 not overwrite. A report that qualifies for the time level (see Per-symbol report)
-with level x sets ``time_level`` of both banks to x when ``time_valid`` is
-0, and otherwise to ``time_level`` + ((x - ``time_level``) >> 1), the
-difference taken in 17 bits, and sets ``time_valid`` of both banks. The
+with levels x and x_r sets ``time_level`` of both banks to x when
+``time_valid`` is 0, and otherwise to ``time_level`` +
+((x - ``time_level``) >> 1), the difference taken in 17 bits. It sets
+``residual_level`` of both banks from x_r by the same rule, and sets
+``time_valid`` of both banks. The
 level describes the channel rather than the frame, so it carries over from
 one frame to the next and serves a frame's first symbols. A hardware reset sets
 ``reported`` to 255 and every other field to 0, so a request made before any
@@ -390,9 +393,11 @@ report.
   the power of a carrier's change over four symbol periods relative to the
   power of its pilots, taken as the larger of the change after the common
   phase is taken out and the common phase advance itself.
+* The residual level X_r is kept from the same reports and is the first of
+  these alone, the change after the common phase is taken out.
 
-With x = X, the plan takes, for every pilot phase p, the case that linear
-mode gives (table under Plan) and from it the term e_p:
+With x = X and x_r = X_r, the plan takes, for every pilot phase p, the
+case that linear mode gives (table under Plan) and from it the term e_p:
 
 .. list-table::
    :header-rows: 1
@@ -407,9 +412,9 @@ mode gives (table under Plan) and from it the term e_p:
    * - extrapolation, d = s - T_n
      - 2 x + X3[d], X3 = -1371, -724, -311 for d = 1, 2, 3
    * - backward hold, h = T_n - s
-     - x + H[min(h, 8)]
+     - x_r + H[min(h, 8)]
    * - forward hold, h = s - t_h >= 1, not bridged
-     - x + H[min(h, 8)], H = -1024, -512, -212, 0, 165, 300, 413, 512
+     - x_r + H[min(h, 8)], H = -1024, -512, -212, 0, 165, 300, 413, 512
        for h = 1 .. 8
    * - interpolation with d = 0, forward hold with h = 0, or bridged
      - no term
@@ -418,9 +423,19 @@ The tables are round(256 log2(v)) of the squared error of each case on a
 channel that turns at a constant rate, relative to the change that the
 level X measures: d^2 (D - d)^2 / 1024 for an interpolation over D
 symbols, d^2 (d + 4)^2 / 1024 for an extrapolation and h^2 / 16 for a
-hold. A linear error term (holds) grows with x and a quadratic one with
-2 x, so a channel that changes slowly favours interpolation and penalizes
-holds far less than fast fading does.
+hold. A linear error term (holds) grows with the level and a quadratic one
+with twice the level, so a channel that changes slowly favours
+interpolation and penalizes holds far less than fast fading does.
+
+Every hold is turned by the phase correction of Plan, so a common phase
+that advances at a steady rate costs a hold nothing, and its term takes
+x_r, which leaves the common phase advance out. Interpolated and
+extrapolated columns are not turned, so their terms take x. On a static
+channel x_r holds only the noise of two pilots. A residual carrier offset
+raises x through the common phase advance, and the quadratic terms then
+give the true error of the unturned columns. An advance of 0.05 rad per
+symbol (``cpe`` = 521) gives x = -1202, and at most -2715 (about -32 dB)
+for an extrapolation with d = 3.
 
 A further term covers the common phase of single symbols, which holds
 correct symbol by symbol but interpolated columns do not. With m the
@@ -964,13 +979,15 @@ still be several dB too high.
 Time level
 ~~~~~~~~~~
 
-Each report also gives a level for the choice of time interpolation. With
-a* = 1 when the build has two antennas and L(Q_1) > L(Q_0), else 0 (the
-stronger antenna), the level is
+Each report also gives two levels for the choice of time interpolation.
+With a* = 1 when the build has two antennas and L(Q_1) > L(Q_0), else 0
+(the stronger antenna), the residual level and the time level are
 
-  x = max(L(T_a*) - L(Q_a*), 2 L(abs(``cpe``)) - 5810),
+  x_r = L(T_a*) - L(Q_a*),
 
-16 bits signed, with L(0) = 0 and abs() of ``cpe`` sign-extended to 17
+  x = max(x_r, 2 L(abs(``cpe``)) - 5810),
+
+both 16 bits signed, with L(0) = 0 and abs() of ``cpe`` sign-extended to 17
 bits. The second term is 256 log2(phi^2) for the common phase advance phi
 over four symbol periods, in radians (5810 is 512 (14 - log2(2 pi)),
 rounded), because interpolated columns are not turned for the common
@@ -978,11 +995,12 @@ phase and a fast-fading channel turns them by a large angle that the
 residual across time, taken after the advance, does not see. The report qualifies for the time level of its bank when the
 symbol is good (see Quality mark), its older pilot is four periods back
 (t_old = s - 4) and is not the seed, no jump lies in t_old < J <= s, and
-Q_a* > 0. The bookkeeping then takes x as given under Bookkeeping. The
-residual t of T holds the change of the channel over the four periods
-after the measured advance is taken out, together with the noise of two
-pilots. On a static channel x therefore sits near the pilots' noise level,
-and under fading it rises with the Doppler.
+Q_a* > 0. The bookkeeping then takes x and x_r as given under
+Bookkeeping. The residual t of T holds the change of the channel over the
+four periods after the measured advance is taken out, together with the
+noise of two pilots. On a static channel x_r
+therefore sits near the pilots' noise level, and under fading it rises with
+the Doppler.
 
 Quality mark
 ~~~~~~~~~~~~
@@ -1253,11 +1271,11 @@ A synthesis of the unit alone at the slow corner counted 20,264 registers
 for the whole unit with the drift turn and the pipeline stages that followed
 it, against 14,448 in the table above.
 
-The choice of time interpolation adds about 900 registers, counted from
+The choice of time interpolation adds about 950 registers, counted from
 the RTL: the flatness walk's four previous values per antenna, its terms
-and four sums (about 650), the plan's four error terms, the levels of both
-banks' bookkeeping and the report's rotation level. No synthesis has
-counted them yet.
+and four sums (about 650), the plan's four error terms, the two levels of
+both banks' bookkeeping and the report's rotation and residual levels. No
+synthesis has counted them yet.
 
 The angles of the report, three per symbol, go through one iterative
 vectoring stage in place of an 18-stage pipeline, which saves about 640
