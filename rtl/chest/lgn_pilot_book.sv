@@ -25,6 +25,7 @@ module lgn_pilot_book
     input logic                      mark_advance_ok,
     input logic                      mark_level_ok,
     input level_t                    mark_level,
+    input level_t                    mark_residual,
 
     output book_t [1:0] book
 );
@@ -60,6 +61,7 @@ module lgn_pilot_book
         if (seed_valid && seed_bank == 1'(b)) begin
           book[b] <= book_at_seed();
           book[b].time_level <= book[b].time_level;
+          book[b].residual_level <= book[b].residual_level;
           book[b].time_valid <= book[b].time_valid;
         end else if (mark_valid && mark_bank == 1'(b)) begin
           book[b].tag[mark_sym[1:0]][mark_entry] <= tag_t'({1'b0, mark_sym});
@@ -86,6 +88,9 @@ module lgn_pilot_book
           book[b].time_level <= book[mark_bank].time_valid ? level_t'(book[mark_bank].time_level +
               level_t'(((LEVEL_W + 1)'(mark_level) - (LEVEL_W + 1)'(book[mark_bank].time_level))
               >>> 1)) : mark_level;
+          book[b].residual_level <= book[mark_bank].time_valid ? level_t'(
+              book[mark_bank].residual_level + level_t'(((LEVEL_W + 1)'(mark_residual) -
+              (LEVEL_W + 1)'(book[mark_bank].residual_level)) >>> 1)) : mark_residual;
           book[b].time_valid <= 1'b1;
         end
         // the level comes some clocks after the seed walk has reset the book

@@ -221,6 +221,7 @@ module lgn_pilot_estimator
   logic report_out_advance_ok;
   logic report_out_level_ok;
   level_t report_out_level;
+  level_t report_out_residual;
   logic [LOG2N_W-1:0] report_out_log2n;
   logic report_out_final;
 
@@ -255,6 +256,7 @@ module lgn_pilot_estimator
       .report_advance_ok(report_out_advance_ok),
       .report_level_ok  (report_out_level_ok),
       .report_level     (report_out_level),
+      .report_residual  (report_out_residual),
       .report_log2n     (report_out_log2n),
       .report_final     (report_out_final)
   );
@@ -281,6 +283,7 @@ module lgn_pilot_estimator
       .mark_advance_ok(report_out_advance_ok),
       .mark_level_ok  (report_valid && report_out_level_ok),
       .mark_level     (report_out_level),
+      .mark_residual  (report_out_residual),
       .book           (book)
   );
 

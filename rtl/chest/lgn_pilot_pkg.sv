@@ -256,6 +256,7 @@ package lgn_pilot_pkg;
     logic freq_flat;
     level_t freq_level;
     level_t time_level;
+    level_t residual_level;
     logic time_valid;
   } book_t;
 

@@ -283,7 +283,8 @@ module lgn_pilot_plan
               cost_arg[p][3], cost_arg[p][2:0]
           );
           COST_EXTRAP: cost[p] <= (term_t'(book.time_level) <<< 1) + extrap_term(cost_arg[p][1:0]);
-          default: cost[p] <= term_t'(book.time_level) + hold_term(cost_arg[p]);
+          // a hold is turned by the common phase, so only the residual counts
+          default: cost[p] <= term_t'(book.residual_level) + hold_term(cost_arg[p]);
         endcase
       end
     end

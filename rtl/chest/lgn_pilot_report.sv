@@ -36,6 +36,7 @@ module lgn_pilot_report
     output logic                        report_advance_ok,
     output logic                        report_level_ok,
     output level_t                      report_level,
+    output level_t                      report_residual,
     output logic          [LOG2N_W-1:0] report_log2n,
     output logic                        report_final
 );
@@ -568,6 +569,7 @@ module lgn_pilot_report
       report_final <= 1'b0;
       report_level_ok <= 1'b0;
       report_level <= '0;
+      report_residual <= '0;
     end else if (clear) begin
       report_valid <= 1'b0;
     end else begin
@@ -593,6 +595,7 @@ module lgn_pilot_report
         // a good symbol four periods after a pilot of its own, with no jump between
         report_level_ok <= good && time_level_ok && old_span == span_t'(4) && !old_seed && !old_turned;
         report_level <= rotation_level > time_level ? rotation_level : time_level;
+        report_residual <= time_level;
       end
     end
   end

@@ -228,6 +228,7 @@ module tb_pilot_estimator #(
     bit freq_flat;
     int freq_level;
     int time_level;
+    int residual_level;
     bit time_valid;
   } book_model_t;
 
@@ -254,16 +255,20 @@ module tb_pilot_estimator #(
     model_book[bank].freq_flat = 1'b0;
     model_book[bank].freq_level = 0;
     model_book[bank].time_level = 0;
+    model_book[bank].residual_level = 0;
     model_book[bank].time_valid = 1'b0;
   endfunction
 
   function automatic void book_seed(bit bank);
     int time_level;
+    int residual_level;
     bit time_valid;
     time_level = model_book[bank].time_level;
+    residual_level = model_book[bank].residual_level;
     time_valid = model_book[bank].time_valid;
     book_reset(bank);
     model_book[bank].time_level = time_level;
+    model_book[bank].residual_level = residual_level;
     model_book[bank].time_valid = time_valid;
     for (int p = 0; p < 4; p++) begin
       model_book[bank].tag[p][0]  = p - 8;
@@ -459,9 +464,10 @@ module tb_pilot_estimator #(
     int span4 [3] = '{-1748, -1536, -1748};
     int span8 [7] = '{-1123, -724, -560, -512, -560, -724, -1123};
     int extrap[3] = '{-1371, -724, -311};
-    int x, worst;
+    int x, residual, worst;
     bit any;
     x = model_book[bank].time_level;
+    residual = model_book[bank].residual_level;
     any = 1'b0;
     worst = 0;
     for (int phase = 0; phase < 4; phase++) begin
@@ -476,7 +482,7 @@ module tb_pilot_estimator #(
           model_book[bank].jump_sym <= newer_tag;
       has = 1'b1;
       if (ahead && model_book[bank].seed[phase][older] && !across) begin
-        term = x + hold_term(span_of(newer_tag, sym));
+        term = residual + hold_term(span_of(newer_tag, sym));
       end else if (ahead && newer_tag - older_tag <= 8 && !across) begin
         has = sym != older_tag;
         if (has)
@@ -492,7 +498,7 @@ module tb_pilot_estimator #(
         held = ahead ? entry_time(bank, phase, older) : entry_time(bank, phase, newer);
         span = span_of(sym, held);
         has  = span != 0 && !(!own_bridged && model_book[bank].seed[phase][ahead?older : newer]);
-        term = x + hold_term(span == 0 ? 1 : span);
+        term = residual + hold_term(span == 0 ? 1 : span);
       end
       if (has && (!any || term > worst)) begin
         worst = term;
@@ -1054,10 +1060,11 @@ module tb_pilot_estimator #(
     // change across time of the stronger antenna, from a good symbol four periods
     // after a pilot of its own
     begin
-      int stronger, level;
+      int stronger, level, residual;
       bit qualifies;
       stronger = (NA > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0])) ? 1 : 0;
       level = log2_q8(d_sum[stronger]) - log2_q8(q_sum[stronger]);
+      residual = level;
       begin
         int cpe_magnitude, rotation;
         cpe_magnitude = $signed(r.cpe) < 0 ? -$signed(r.cpe) : $signed(r.cpe);
@@ -1067,11 +1074,14 @@ module tb_pilot_estimator #(
       qualifies = !r.bad && q_sum[stronger] != 0 && span_of(sym, old_time) == 4 &&
           !model_book[bank].seed[q][!entry] && !behind_jump(bank, old_time, sym);
       if (qualifies) begin
-        int updated;
+        int updated, residual_updated;
         updated = model_book[bank].time_valid ?
             model_book[bank].time_level + ((level - model_book[bank].time_level) >>> 1) : level;
+        residual_updated = model_book[bank].time_valid ? model_book[bank].residual_level +
+            ((residual - model_book[bank].residual_level) >>> 1) : residual;
         for (int b = 0; b < 2; b++) begin
           model_book[b].time_level = updated;
+          model_book[b].residual_level = residual_updated;
           model_book[b].time_valid = 1'b1;
         end
       end
