@@ -115,6 +115,10 @@ Ports
    * - ``xcorr_valid``, ``xcorr``
      - in
      - cross-correlation result, offset d in samples
+   * - ``cut_valid``, ``cut_bank``, ``cut_sym``
+     - in
+     - one-clock pulse of a frame's cut from the sequencer, with the
+       frame's bank and the symbol at which it is cut
    * - ``chest_req_valid``, ``chest_req_ready``, ``chest_req``
      - in, out, in
      - stream request (symbol, slot, slot descriptor); ready is a flip-flop
@@ -222,6 +226,9 @@ Bookkeeping
    * - ``freq_flat``, ``freq_level``
      - the flatness bit and F of Choice of time interpolation, F 16 bits
        signed
+   * - ``cut_valid``, ``cut_sym``
+     - whether the frame of the bank was cut, and the symbol at which it was
+       cut
    * - ``time_level``, ``residual_level``, ``time_valid``
      - X and X_r of Choice of time interpolation, 16 bits signed each, and
        whether a report has set them, one value of each for both banks
@@ -244,7 +251,19 @@ and because the pilots of a jump symbol are sound (its SNR is not low), it
 also sets newest[q] = e with newest_cpe[q] = 0 and ``rate`` = 0, so the
 prediction starts again after the jump. A symbol marked for its SNR leaves
 newest[q] on the previous good pilot, which the next pilot of phase q does
-not overwrite. A report that qualifies for the time level (see Per-symbol report)
+not overwrite.
+
+A cut sets ``cut_valid`` and ``cut_sym`` of its bank when ``cut_valid`` of
+the bank is 0, and a later cut of the bank is ignored. A report of symbol
+s >= ``cut_sym`` of a bank whose ``cut_valid`` is set is past the cut. It
+is booked as a bad symbol that did not jump, whatever its own mark: it
+sets tag[q][e], clears seed[q][e] and sets ``reported`` and
+``advance[s mod 8]``, with ``advance_ok[s mod 8]`` 0, and leaves every other
+field as it is. It does not qualify for the time level. Such a symbol is
+never delivered, and its window may have been read after the sample
+buffer overwrote it, so its pilots must not reach the streams of the
+symbols before the cut. The report itself leaves the unit with its own
+mark. A report that qualifies for the time level (see Per-symbol report)
 with levels x and x_r sets ``time_level`` of both banks to x when
 ``time_valid`` is 0, and otherwise to ``time_level`` +
 ((x - ``time_level``) >> 1), the difference taken in 17 bits. It sets
@@ -1120,7 +1139,8 @@ data symbol s with s + 4 <= L requests a move later when estimate - 256 M >
 formed in 16 bits, with 256 M wrapped to 16 bits. The stored pilots carry
 no window shift, so the slope and the estimate do not see the moves and a
 request that takes effect some symbols later does not disturb the loop.
-Bad symbols are skipped.
+Bad symbols are skipped. The delay tracking and the drift rate below take
+a symbol past its bank's cut (see Bookkeeping) as a bad one.
 
 A request comes at most once per report. ``window_move_valid`` is high in
 the sixth clock after ``report_valid`` (report in clock t, request in clock

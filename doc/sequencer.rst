@@ -320,6 +320,15 @@ outstanding, because the older window of that job may not have been read
 in full (an early job waits with its antenna-1 block unread). An overrun reported by the sample buffer during a data job
 cuts the frame at the symbol of the last job issued.
 
+Every cut is also given to the pilot estimator in the clock in which it is
+decided, with the frame parity and the symbol at which the frame is cut
+(``cut_valid``, ``cut_bank``, ``cut_sym``). The pilot estimator then keeps
+the pilots of that symbol and of every later one of the frame out of time
+interpolation (Pilot estimator, Bookkeeping), because such a window may
+have been read after the sample buffer overwrote it. A cut is found while
+the job of its symbol, if one was issued, is still outstanding, so the
+cut always comes before that symbol's pilot report.
+
 The last data symbol's job ends the timeline: searching resumes as soon as
 its samples have arrived, while its processing goes on.
 
@@ -416,7 +425,9 @@ head is judged from its second clock there.
   registered and sets the slot's flag in the second clock after the report,
   which the registered readiness covers. A slip that starts in the guard of
   s + 1 moves that window as a whole too, so it also erases s, although s
-  holds none of the lost samples' effects. Its first pass is decided once the wait has fallen, and if the
+  holds none of the lost samples' effects. A report of a symbol at or past
+  a known cut of its frame is not compared, so a window read after it was
+  overwritten never erases the symbol before it. Its first pass is decided once the wait has fallen, and if the
   tail verdict is then set it runs as a symbol with a bad mark: one pass,
   pass 0, with the erase flag. The erasure and the pass count are taken in
   the clock in which the first pass is decided.
