@@ -13,6 +13,10 @@ module lgn_pilot_book
     input logic   level_flat,
     input level_t level_value,
 
+    input logic             cut_valid,
+    input logic             cut_bank,
+    input logic [SYM_W-1:0] cut_sym,
+
     input logic                      mark_valid,
     input logic                      mark_bank,
     input logic        [  SYM_W-1:0] mark_sym,
@@ -92,6 +96,12 @@ module lgn_pilot_book
               book[mark_bank].residual_level + level_t'(((LEVEL_W + 1)'(mark_residual) -
               (LEVEL_W + 1)'(book[mark_bank].residual_level)) >>> 1)) : mark_residual;
           book[b].time_valid <= 1'b1;
+        end
+        // only the first cut of a frame counts, as in the pass scheduler
+        if (cut_valid && cut_bank == 1'(b) && !book[b].cut_valid &&
+            !(seed_valid && seed_bank == 1'(b))) begin
+          book[b].cut_valid <= 1'b1;
+          book[b].cut_sym   <= cut_sym;
         end
         // the level comes some clocks after the seed walk has reset the book
         if (level_valid && level_bank == 1'(b)) begin

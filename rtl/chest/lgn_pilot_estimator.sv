@@ -27,6 +27,9 @@ module lgn_pilot_estimator
     input  int_cfo_t                          int_cfo,
     input  logic                              xcorr_valid,
     input  xcorr_rsp_t                        xcorr,
+    input  logic                              cut_valid,
+    input  logic                              cut_bank,
+    input  logic          [        SYM_W-1:0] cut_sym,
     input  logic                              chest_req_valid,
     output logic                              chest_req_ready,
     input  chest_req_t                        chest_req,
@@ -261,6 +264,16 @@ module lgn_pilot_estimator
       .report_final     (report_out_final)
   );
 
+  // A symbol at or past its frame's cut is never delivered, and its window may have been
+  // read after the sample buffer overwrote it, so it is booked as a bad symbol.
+  logic past_cut;
+  logic book_bad;
+  logic book_jump;
+
+  assign past_cut  = book[report_out_bank].cut_valid && report.sym >= book[report_out_bank].cut_sym;
+  assign book_bad  = report.bad || past_cut;
+  assign book_jump = report.jump && !past_cut;
+
   // pilot memory bookkeeping
   lgn_pilot_book u_book (
       .clk            (clk),
@@ -271,17 +284,20 @@ module lgn_pilot_estimator
       .level_bank     (level_bank),
       .level_flat     (level_flat),
       .level_value    (level_value),
+      .cut_valid      (cut_valid),
+      .cut_bank       (cut_bank),
+      .cut_sym        (cut_sym),
       .mark_valid     (report_valid),
       .mark_bank      (report_out_bank),
       .mark_sym       (report.sym),
       .mark_entry     (report_out_entry),
-      .mark_bad       (report.bad),
-      .mark_jump      (report.jump),
+      .mark_bad       (book_bad),
+      .mark_jump      (book_jump),
       .mark_cpe       (report.cpe),
       .mark_step      (report_out_step),
       .mark_advance   (report_out_advance),
-      .mark_advance_ok(report_out_advance_ok),
-      .mark_level_ok  (report_valid && report_out_level_ok),
+      .mark_advance_ok(report_out_advance_ok && !past_cut),
+      .mark_level_ok  (report_valid && report_out_level_ok && !past_cut),
       .mark_level     (report_out_level),
       .mark_residual  (report_out_residual),
       .book           (book)
@@ -300,7 +316,7 @@ module lgn_pilot_estimator
       .report_valid(report_valid),
       .report_bank (report_out_bank),
       .report_sym  (report.sym),
-      .report_bad  (report.bad),
+      .report_bad  (book_bad),
       .report_slope(report.slope),
       .report_log2n(report_out_log2n),
       .report_final(report_out_final),

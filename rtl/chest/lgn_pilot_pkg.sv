@@ -255,6 +255,8 @@ package lgn_pilot_pkg;
     logic signed [ANGLE_W-1:0] jump_angle;
     logic freq_flat;
     level_t freq_level;
+    logic cut_valid;
+    logic [SYM_W-1:0] cut_sym;
     level_t time_level;
     level_t residual_level;
     logic time_valid;

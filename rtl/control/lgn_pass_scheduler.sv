@@ -298,9 +298,11 @@ module lgn_pass_scheduler
       step_valid  <= 1'b0;
       moved_after <= '0;
     end else begin
+      // a window past a cut may have been read after it was overwritten
       step_valid <= report_valid && report_data && prev_valid[report_parity] &&
           (prev_sym[report_parity] + 1'b1 == desc[report_slot].sym) && report_bad &&
-          (report_snr >= snr_low);
+          (report_snr >= snr_low) &&
+          !(cut_known[report_parity] && desc[report_slot].sym >= cut_at[report_parity]);
       step_slot <= prev_slot[report_parity];
       step <= report_slope - prev_slope[report_parity];
 

@@ -122,6 +122,9 @@ module lgn_sequencer
     output logic        [       SYM_W-1:0] timeline_sym,
     output logic                           false_alarm,
     output logic                           cut,
+    output logic                           frame_cut_valid,
+    output logic                           frame_cut_bank,
+    output logic        [       SYM_W-1:0] frame_cut_sym,
     output logic        [NUM_COUNTERS-1:0] counter_inc
 );
 
@@ -673,6 +676,9 @@ module lgn_sequencer
                        (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok) || judge_reject ||
                        hdr_refused;
   assign cut = overrun_cut;
+  assign frame_cut_valid = cut_valid;
+  assign frame_cut_bank = ctx.parity;
+  assign frame_cut_sym = cut_sym;
   assign candidate_taken = (state == S_TAKE);
 
   // whether the candidate's coarse position lies before the last frame's end, sent with the take

@@ -441,15 +441,20 @@ module lgn_cofdm_rx
       .rsp_b        (rsp_b)
   );
 
+  // frame cut from the sequencer
+  logic                    frame_cut_valid;
+  logic                    frame_cut_bank;
+  logic        [SYM_W-1:0] frame_cut_sym;
+
   // pilot estimator
-  logic        window_move_valid;
-  logic        window_move_later;
-  logic        chest_req_valid;
-  logic        chest_req_ready;
-  chest_req_t  chest_req;
-  logic        chest_valid;
-  logic        chest_ready;
-  chest_beat_t chest;
+  logic                    window_move_valid;
+  logic                    window_move_later;
+  logic                    chest_req_valid;
+  logic                    chest_req_ready;
+  chest_req_t              chest_req;
+  logic                    chest_valid;
+  logic                    chest_ready;
+  chest_beat_t             chest;
 
   lgn_pilot_estimator #(
       .CFG           (CFG),
@@ -477,6 +482,9 @@ module lgn_cofdm_rx
       .int_cfo          (search_done),
       .xcorr_valid      (xcorr_rsp_valid),
       .xcorr            (xcorr_rsp),
+      .cut_valid        (frame_cut_valid),
+      .cut_bank         (frame_cut_bank),
+      .cut_sym          (frame_cut_sym),
       .chest_req_valid  (chest_req_valid),
       .chest_req_ready  (chest_req_ready),
       .chest_req        (chest_req),
@@ -790,6 +798,9 @@ module lgn_cofdm_rx
       .timeline_sym        (seq_timeline_sym),
       .false_alarm         (seq_false_alarm),
       .cut                 (seq_cut),
+      .frame_cut_valid     (frame_cut_valid),
+      .frame_cut_bank      (frame_cut_bank),
+      .frame_cut_sym       (frame_cut_sym),
       .counter_inc         (seq_cnt_inc)
   );
 
