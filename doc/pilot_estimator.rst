@@ -411,9 +411,11 @@ report.
 * The time level X is kept from the reports (see Per-symbol report). It is
   the power of a carrier's change over four symbol periods relative to the
   power of its pilots, taken as the larger of the change after the common
-  phase is taken out and the common phase advance itself.
+  phase and the pilots' noise are taken out and the common phase advance
+  itself.
 * The residual level X_r is kept from the same reports and is the first of
-  these alone, the change after the common phase is taken out.
+  these alone, the change after the common phase and the noise are taken
+  out.
 
 With x = X and x_r = X_r, the plan takes, for every pilot phase p, the
 case that linear mode gives (table under Plan) and from it the term e_p:
@@ -449,8 +451,12 @@ interpolation and penalizes holds far less than fast fading does.
 Every hold is turned by the phase correction of Plan, so a common phase
 that advances at a steady rate costs a hold nothing, and its term takes
 x_r, which leaves the common phase advance out. Interpolated and
-extrapolated columns are not turned, so their terms take x. On a static
-channel x_r holds only the noise of two pilots. A residual carrier offset
+extrapolated columns are not turned, so their terms take x. The levels
+leave the pilots' noise out, because frequency-only mode carries the noise
+of the symbol's own pilots as much as a hold carries that of the pilots it
+holds. On a static channel D of Time level is near 0, so x_r lies well
+below the pilots' noise and the holds keep linear mode. A residual carrier
+offset
 raises x through the common phase advance, and the quadratic terms then
 give the true error of the unturned columns. An advance of 0.05 rad per
 symbol (``cpe`` = 521) gives x = -1202, and at most -2715 (about -32 dB)
@@ -1000,14 +1006,25 @@ Time level
 
 Each report also gives two levels for the choice of time interpolation.
 With a* = 1 when the build has two antennas and L(Q_1) > L(Q_0), else 0
-(the stronger antenna), the residual level and the time level are
+(the stronger antenna) and D = 3 T_a* - 4 R_a*, taken exactly as a signed
+value, the residual level and the time level are
 
-  x_r = L(T_a*) - L(Q_a*),
+  x_r = max(L(D) - 406, L(T_a*) - 2048) - L(Q_a*), the first term taken
+  only when D > 0,
 
   x = max(x_r, 2 L(abs(``cpe``)) - 5810),
 
 both 16 bits signed, with L(0) = 0 and abs() of ``cpe`` sign-extended to 17
-bits. The second term is 256 log2(phi^2) for the common phase advance phi
+bits. The residual t of T holds the change of the channel over the four
+periods after the measured advance is taken out, together with the noise of
+two pilots, and the residual r of R holds the noise of 3/2 pilots and the
+curvature of the channel across 24 carriers. D is therefore near three
+times the change, and the noise leaves it (406 is round(256 log2(3))). The
+curvature makes D an underestimate, most of all on a long echo at N = 256,
+and where the change lies below the noise the single report's D can fall to
+0 or below. The second term of x_r (T 24 dB down) keeps the level of such a
+report from falling without bound, so the half steps of the bookkeeping
+stay short. The second term of x is 256 log2(phi^2) for the common phase advance phi
 over four symbol periods, in radians (5810 is 512 (14 - log2(2 pi)),
 rounded), because interpolated columns are not turned for the common
 phase and a fast-fading channel turns them by a large angle that the
@@ -1015,11 +1032,12 @@ residual across time, taken after the advance, does not see. The report qualifie
 symbol is good (see Quality mark), its older pilot is four periods back
 (t_old = s - 4) and is not the seed, no jump lies in t_old < J <= s, and
 Q_a* > 0. The bookkeeping then takes x and x_r as given under
-Bookkeeping. The residual t of T holds the change of the channel over the
-four periods after the measured advance is taken out, together with the
-noise of two pilots. On a static channel x_r
-therefore sits near the pilots' noise level, and under fading it rises with
-the Doppler.
+Bookkeeping. On a static channel x_r therefore sits well below the pilots'
+noise level, and under fading it rises with the Doppler. A single report's
+D spreads by about 1.4 / sqrt(n) of 3 T_a* on a static channel, n being the
+number of residuals (NV below), so at N = 256 a report can still give x_r
+within about 4 dB of the noise, and the half steps of the bookkeeping
+average it with the reports around it.
 
 Quality mark
 ~~~~~~~~~~~~
@@ -1291,10 +1309,11 @@ A synthesis of the unit alone at the slow corner counted 20,264 registers
 for the whole unit with the drift turn and the pipeline stages that followed
 it, against 14,448 in the table above.
 
-The choice of time interpolation adds about 950 registers, counted from
+The choice of time interpolation adds about 1,100 registers, counted from
 the RTL: the flatness walk's four previous values per antenna, its terms
 and four sums (about 650), the plan's four error terms, the two levels of
-both banks' bookkeeping and the report's rotation and residual levels. No
+both banks' bookkeeping, the report's rotation and residual levels and the
+difference D of each antenna with its logarithm. No
 synthesis has counted them yet.
 
 The angles of the report, three per symbol, go through one iterative
