@@ -28,8 +28,25 @@ module lgn_pilot_level
   typedef report_acc_t acc_t;
   typedef logic signed [LOG_W-1:0] log_t;
 
+  // 3 T - 4 R taken exactly
+  localparam int unsigned CHANGE_W = ACC_W + 3;
+  typedef logic signed [CHANGE_W-1:0] change_t;
+
   // log2 in 1/256, the leading one found in one clock and the fraction read in the next
   function automatic log_t log2_q8(logic [ACC_W-1:0] value, logic [POS_W-1:0] position);
+    logic [3:0] fraction;
+    fraction = 4'({value, 4'd0} >> position);
+    return log_t'({position, 8'd0}) + log_t'(LOG2_TABLE[fraction]);
+  endfunction
+
+  function automatic logic [POS_W-1:0] change_top_bit(change_t value);
+    logic [POS_W-1:0] position;
+    position = '0;
+    for (int i = 0; i < CHANGE_W - 1; i++) if (value[i]) position = POS_W'(i);
+    return position;
+  endfunction
+
+  function automatic log_t change_log2_q8(change_t value, logic [POS_W-1:0] position);
     logic [3:0] fraction;
     fraction = 4'({value, 4'd0} >> position);
     return log_t'({position, 8'd0}) + log_t'(LOG2_TABLE[fraction]);
@@ -46,6 +63,11 @@ module lgn_pilot_level
   log_t [MAX_ANT-1:0] signal_log;
   log_t [MAX_ANT-1:0] noise_log;
   log_t [MAX_ANT-1:0] time_log;
+  change_t [MAX_ANT-1:0] change_sum;
+  logic [MAX_ANT-1:0] change_positive;
+  logic [MAX_ANT-1:0][POS_W-1:0] change_top;
+  log_t [MAX_ANT-1:0] change_log;
+  log_t [MAX_ANT-1:0] change_level;
   logic [MAX_ANT-1:0] use_time;
   logic [MAX_ANT-1:0] time_lower;
   logic by_time;
@@ -86,13 +108,29 @@ module lgn_pilot_level
       time_log[a]    <= log2_q8(time_sum[a], time_top[a]) - log_t'(TIME_RESIDUAL_LOG2);
     end
 
+    // The noise of two pilots in T and of 3/2 pilots in R cancels in 3 T - 4 R, which leaves
+    // three times the change. A floor 24 dB below T keeps a report without change bounded.
+    for (int a = 0; a < MAX_ANT; a++) begin
+      change_sum[a] <= (CHANGE_W'(time_sum[a]) <<< 1) + CHANGE_W'(time_sum[a]) -
+          (CHANGE_W'(noise_sum[a]) <<< 2);
+      change_positive[a] <= change_sum[a] > 0;
+      change_top[a] <= change_top_bit(change_sum[a]);
+      change_log[a] <= change_log2_q8(change_sum[a], change_top[a]) - log_t'(CHANGE_SCALE_LOG2);
+      if (change_positive[a] && change_log[a] > time_log[a] + log_t'(TIME_RESIDUAL_LOG2) -
+          log_t'(CHANGE_FLOOR_LOG2)) begin
+        change_level[a] <= change_log[a];
+      end else begin
+        change_level[a] <= time_log[a] + log_t'(TIME_RESIDUAL_LOG2) - log_t'(CHANGE_FLOOR_LOG2);
+      end
+    end
+
     // change across time of the stronger antenna, for the choice of time interpolation
     if (NA > 1 && signal_log[MAX_ANT-1] > signal_log[0]) begin
       time_level_ok <= !signal_zero[MAX_ANT-1];
-      time_level <= level_t'(time_log[MAX_ANT-1] + log_t'(TIME_RESIDUAL_LOG2) - signal_log[MAX_ANT-1]);
+      time_level <= level_t'(change_level[MAX_ANT-1] - signal_log[MAX_ANT-1]);
     end else begin
       time_level_ok <= !signal_zero[0];
-      time_level <= level_t'(time_log[0] + log_t'(TIME_RESIDUAL_LOG2) - signal_log[0]);
+      time_level <= level_t'(change_level[0] - signal_log[0]);
     end
 
     // The residual across time only where it is less than half the one across the

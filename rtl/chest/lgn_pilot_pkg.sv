@@ -169,6 +169,8 @@ package lgn_pilot_pkg;
   // round(2^16 * 8 / (9 * count))
   localparam int unsigned TIME_RESIDUAL_LOG2 = 106;
   localparam int unsigned TIME_MARGIN_LOG2 = 256;
+  localparam int unsigned CHANGE_SCALE_LOG2 = 406;
+  localparam int unsigned CHANGE_FLOOR_LOG2 = 2048;
 
   function automatic logic [NV_SCALE_W-1:0] time_noise_scale(logic [LOG2N_W-1:0] log2n,
                                                              logic phase_zero);

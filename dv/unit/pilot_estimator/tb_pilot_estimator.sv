@@ -1066,7 +1066,16 @@ module tb_pilot_estimator #(
       int stronger, level, residual;
       bit qualifies;
       stronger = (NA > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0])) ? 1 : 0;
-      level = log2_q8(d_sum[stronger]) - log2_q8(q_sum[stronger]);
+      // 3 T - 4 R leaves the change without the noise, with a floor 24 dB below T
+      begin
+        longint change;
+        int change_level;
+        change = 3 * d_sum[stronger] - 4 * r_sum[stronger];
+        change_level = log2_q8(d_sum[stronger]) - 2048;
+        if (change > 0 && log2_q8(change) - 406 > change_level)
+          change_level = log2_q8(change) - 406;
+        level = change_level - log2_q8(q_sum[stronger]);
+      end
       residual = level;
       begin
         int cpe_magnitude, rotation;
