@@ -241,6 +241,7 @@ void PilotEstimator::reset() {
   book_reset(0);
   book_reset(1);
   time_level_ = 0;
+  residual_level_ = 0;
   time_valid_ = false;
   ref_exp_ = {{0, 0}};
   ref_slope_ = 0;
@@ -290,6 +291,8 @@ void PilotEstimator::book_reset(int bank) {
   b.jump_angle = 0;
   b.freq_flat = false;
   b.freq_level = 0;
+  b.cut_valid = false;
+  b.cut_sym = 0;
 }
 
 void PilotEstimator::book_seed(int bank) {
@@ -312,6 +315,18 @@ int PilotEstimator::entry_time(int bank, int phase, int entry) const {
 bool PilotEstimator::behind_jump(int bank, int when, int now) const {
   const Book &b = book_[bank];
   return b.jump_valid && when < b.jump_sym && b.jump_sym <= now;
+}
+
+void PilotEstimator::cut(int bank, int sym) {
+  Book &b = book_[bank & 1];
+  if (b.cut_valid) return;
+  b.cut_valid = true;
+  b.cut_sym = sym;
+}
+
+bool PilotEstimator::past_cut(int bank, int sym) const {
+  const Book &b = book_[bank];
+  return b.cut_valid && sym >= b.cut_sym;
 }
 
 void PilotEstimator::fft_block(const FftJob &job, const FftBlock &block) {
@@ -646,20 +661,28 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
 
   // time level from the stronger antenna's residual across four periods
   const int strong = num_ant_ > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0]) ? 1 : 0;
-  if (good && old_time == sym - 4 && !b.seed[q][1 - entry] &&
+  const bool cut_off = past_cut(bank, sym);
+  if (good && !cut_off && old_time == sym - 4 && !b.seed[q][1 - entry] &&
       !behind_jump(bank, old_time, sym) && q_sum[strong] > 0) {
     const int64_t advance_size = r.cpe < 0 ? -int64_t(r.cpe) : r.cpe;
-    const int x = std::max(log2_q8(t_sum[strong]) - log2_q8(q_sum[strong]),
-                           2 * log2_q8(advance_size) - 5810);
+    const int x_r = log2_q8(t_sum[strong]) - log2_q8(q_sum[strong]);
+    const int x = std::max(x_r, 2 * log2_q8(advance_size) - 5810);
     time_level_ = time_valid_ ? time_level_ + ((x - time_level_) >> 1) : x;
+    residual_level_ = time_valid_ ? residual_level_ + ((x_r - residual_level_) >> 1) : x_r;
     time_valid_ = true;
   }
 
-  // bookkeeping, where a moved symbol counts as a low one
-  const bool held = low || moved;
+  // bookkeeping, where a moved symbol counts as a low one and a symbol past
+  // the cut as a bad one that did not jump, whatever its own mark
   b.tag[q][entry] = sym;
   b.seed[q][entry] = false;
   b.reported = sym;
+  if (cut_off) {
+    b.advance[sym % 8] = advance;
+    b.advance_ok[sym % 8] = false;
+    return r;
+  }
+  const bool held = low || moved;
   b.advance[sym % 8] = jump ? wrap16(advance - step) : advance;
   b.advance_ok[sym % 8] = span_of(sym, ref_time) == 1 && !held;
   if (!r.bad || jump) {
@@ -681,13 +704,14 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
 
 WindowMove PilotEstimator::track(const PilotReport &r, int bank, int log2n, int num_data) {
   WindowMove move;
+  const bool bad = r.bad || past_cut(bank, r.sym);
   const bool reference = r.sym == 0 || !timing_active_;
   if (r.sym == 0) {
-    timing_active_ = !r.bad;
-  } else if (!r.bad) {
+    timing_active_ = !bad;
+  } else if (!bad) {
     timing_active_ = true;
   }
-  if (r.bad) return move;
+  if (bad) return move;
   if (reference) {
     timing_ref_ = r.slope;
     timing_estimate_ = 0;
@@ -757,7 +781,10 @@ const int kHold[8] = {-1024, -512, -212, 0, 165, 300, 413, 512};
 
 bool PilotEstimator::choose_linear(int bank, int s, int num_data) const {
   const Book &b = book_[bank];
+  // holds are turned by the plan's phase correction, so they take the level
+  // without the common phase advance
   const int x = time_level_;
+  const int x_r = residual_level_;
   const int own = b.newest[s % 4];
   const bool own_bridged = b.seed[s % 4][own];
   bool any = false;
@@ -773,7 +800,7 @@ bool PilotEstimator::choose_linear(int bank, int s, int num_data) const {
     int64_t term = 0;
     if (ahead && b.seed[phase][older] && !across) {
       has = true;
-      term = x + kHold[std::min(newer_tag - s, 8) - 1];
+      term = x_r + kHold[std::min(newer_tag - s, 8) - 1];
     } else if (ahead && newer_tag - older_tag <= 8 && !across) {
       const int d = s - older_tag;
       if (newer_tag - older_tag == 4 && d >= 1 && d <= 3) {
@@ -794,7 +821,7 @@ bool PilotEstimator::choose_linear(int bank, int s, int num_data) const {
       const bool bridged = !own_bridged && b.seed[phase][held_entry];
       if (hold >= 1 && !bridged) {
         has = true;
-        term = x + kHold[std::min(hold, 8) - 1];
+        term = x_r + kHold[std::min(hold, 8) - 1];
       }
     }
     if (has) largest = any ? std::max(largest, term) : term;
@@ -838,6 +865,7 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
   if (data && time_interp >= 2) {
     linear = choose_linear(bank, s, desc.ctx.num_data);
     (linear ? seen_.chosen_linear : seen_.chosen_none)++;
+    if (!linear) seen_.none_at[s & 255]++;
   }
   const bool interp_on = linear && data;
 

@@ -61,6 +61,9 @@ class PilotEstimator {
   void int_cfo(bool ok, int offset);
   void xcorr(bool ok, int offset);
 
+  // a frame's cut from the sequencer, before the report of the cut symbol
+  void cut(int bank, int sym);
+
   // Report of the oldest symbol whose blocks are all in, with the window move
   // that follows. Call it when the design reports, because a stream planned
   // before that must not see the report's bookkeeping.
@@ -82,6 +85,7 @@ class PilotEstimator {
     long long seeds = 0;
     long long chosen_linear = 0;
     long long drifted = 0;
+    std::array<long long, 256> none_at{};
   };
   const Seen &seen() const { return seen_; }
 
@@ -100,6 +104,8 @@ class PilotEstimator {
     int jump_angle;
     bool freq_flat;
     int freq_level;
+    bool cut_valid;
+    int cut_sym;
   };
 
   struct Mark {
@@ -114,6 +120,7 @@ class PilotEstimator {
   void book_seed(int bank);
   int entry_time(int bank, int phase, int entry) const;
   bool behind_jump(int bank, int when, int now) const;
+  bool past_cut(int bank, int sym) const;
   void seed();
   bool choose_linear(int bank, int s, int num_data) const;
   bool first_transform_seeds() const;
@@ -139,8 +146,10 @@ class PilotEstimator {
   std::array<int, 2> ref_exp_{{0, 0}};
   std::array<Book, 2> book_;
 
-  // time level of the choice, one value for both banks and kept by the seed
+  // time and residual levels of the choice, one value each for both banks
+  // and kept by the seed
   int time_level_ = 0;
+  int residual_level_ = 0;
   bool time_valid_ = false;
 
   bool preamble_open_ = false;

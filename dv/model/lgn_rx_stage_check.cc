@@ -194,6 +194,11 @@ void StageCheck::model_job(const FftJob &job) {
   model_job_queue_.push_back(job);
 }
 
+void StageCheck::model_cut(int bank, int sym) {
+  own_.estimator.cut(bank, sym);
+  chained_.estimator.cut(bank, sym);
+}
+
 void StageCheck::model_descriptor(int slot, const SlotDescriptor &desc) {
   model_jobs_ = true;
   model_desc_[slot & 3] = desc;
@@ -818,6 +823,10 @@ void chained_descriptor(long long, int slot, const SlotDescriptor &desc) {
   if (stage_check()) stage_check()->model_descriptor(slot, desc);
 }
 
+void chained_cut(long long, int bank, int sym) {
+  if (stage_check()) stage_check()->model_cut(bank, sym);
+}
+
 }  // namespace lgn
 
 extern "C" {
@@ -852,6 +861,19 @@ int lgn_rx_stage_check_mismatches() {
 }
 
 const char *lgn_rx_stage_check_first() { return lgn::stage_first_difference().c_str(); }
+
+// data streams chosen linear (which 0) or without time interpolation (1), and
+// those without at data symbol sym (2), with TIME_INTERP 2 or 3
+long long lgn_rx_stage_check_choices(int which, int sym) {
+  if (!stage_check()) return -1;
+  const lgn::PilotEstimator::Seen &seen = stage_check()->choices();
+  switch (which) {
+    case 0: return seen.chosen_linear;
+    case 1: return seen.chosen_none;
+    case 2: return seen.none_at[sym & 255];
+    default: return -1;
+  }
+}
 
 int lgn_rx_stage_check_finish() {
   if (!stage_check()) return 0;
