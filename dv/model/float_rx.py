@@ -287,10 +287,13 @@ def frequency_levels(derotated, start, n):
 def time_levels(symbols, n, level=None):
     """The time and residual levels after the report of each symbol, as
     pairs: the change of the stronger antenna's pilots over four symbols,
-    the common phase taken out, against their power (the residual level), or
-    the square of that common phase advance where it is larger (the time
-    level), in log2, each averaged by halves from report to report and
-    carried over from the frame before."""
+    the common phase and the pilots' noise taken out, against their power
+    (the residual level), or the square of that common phase advance where
+    it is larger (the time level), in log2, each averaged by halves from
+    report to report and carried over from the frame before. The noise
+    leaves 3 T - 4 R, T being the residual across four symbols (the noise
+    of two pilots) and R the one across 24 carriers (3/2 pilots), which is
+    taken down to T 24 dB down at most."""
     count = symbols.shape[0]
     pilots = pilot_values(active_carriers(n))
     levels = []
@@ -303,10 +306,12 @@ def time_levels(symbols, n, level=None):
             old = symbols[s - 4][:, carriers] / pilots[carriers]
             advance = np.angle(np.sum(new * np.conj(old)))
             residual = np.sum(np.abs(new - old * np.exp(1j * advance))[:, 1:-1] ** 2, axis=1)
+            curvature = np.sum(np.abs(new[:, 1:-1] - (new[:, :-2] + new[:, 2:]) / 2.0) ** 2, axis=1)
             power = np.sum(np.abs(new)[:, 1:-1] ** 2, axis=1)
             strong = int(np.argmax(power))
             if power[strong] > 0:
-                x_r = np.log2(max(residual[strong], 1e-30) / power[strong])
+                change = 3.0 * residual[strong] - 4.0 * curvature[strong]
+                x_r = np.log2(max(change / 3.0, residual[strong] / 256.0, 1e-30) / power[strong])
                 x = max(x_r, np.log2(max(advance * advance, 1e-30)))
                 level = (x, x_r) if level is None else (level[0] + (x - level[0]) / 2.0,
                                                         level[1] + (x_r - level[1]) / 2.0)

@@ -665,7 +665,11 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
   if (good && !cut_off && old_time == sym - 4 && !b.seed[q][1 - entry] &&
       !behind_jump(bank, old_time, sym) && q_sum[strong] > 0) {
     const int64_t advance_size = r.cpe < 0 ? -int64_t(r.cpe) : r.cpe;
-    const int x_r = log2_q8(t_sum[strong]) - log2_q8(q_sum[strong]);
+    // 3 T - 4 R cancels the noise of both residuals and leaves three times the change
+    const int64_t change = 3 * t_sum[strong] - 4 * r_sum[strong];
+    const int bound = log2_q8(t_sum[strong]) - 2048;
+    const int x_r =
+        (change > 0 ? std::max(log2_q8(change) - 406, bound) : bound) - log2_q8(q_sum[strong]);
     const int x = std::max(x_r, 2 * log2_q8(advance_size) - 5810);
     time_level_ = time_valid_ ? time_level_ + ((x - time_level_) >> 1) : x;
     residual_level_ = time_valid_ ? residual_level_ + ((x_r - residual_level_) >> 1) : x_r;
