@@ -76,6 +76,7 @@ reest-study: tools-check
 	-python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/reest_study --only mer_gain_256_,mer_gain_512_,mer_gain_1024_ --jobs 2
 	python3 scripts/reest_study.py faded $(foreach n,256 512 1024,$(BUILD)/reest_study/mer_gain_$(n)_it0_ti0)
 	python3 scripts/reest_study.py static
+	python3 scripts/reest_study.py combining
 
 # worst loss-of-lock delay and reacquisition over random dropout placements
 dropout: tools-check

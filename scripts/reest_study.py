@@ -4,16 +4,22 @@
 Usage:
   reest_study.py faded RUN_DIR...
   reest_study.py static
+  reest_study.py combining
 
 faded takes the folders of gain runs written by make mer (samples.bin,
 record.json and the radio's channel.bin of a run with fading) and prints,
 per run, the MER and the uncoded bit error rate of the final pass with ideal
 channel knowledge, for pilot-only estimation and for each candidate, over the
 same frames. static builds frequency-domain frames of a static two-path
-channel and prints the same for the smoothing windows.
+channel and prints the same for the smoothing windows. combining builds
+64QAM frames of one flat path per antenna at the branch SNRs of target 3
+and prints, for ideal channel knowledge, pilots alone and the receiver's
+passes, the MER and the SNR at which a Gaussian channel gives the same bit
+error rate, beside the sum of the branch SNRs.
 """
 import argparse
 import json
+import math
 import pathlib
 import sys
 
@@ -164,6 +170,62 @@ def static_frames(rng, n, delay, echo_db=-6.0, snr_db=20.0, count=4, num_data=32
     return frames
 
 
+def flat_frames(rng, n, snrs_db, constellation=2, count=6, num_data=20):
+    """Frames through one flat path of random phase per antenna with
+    independent noise, in the frequency domain."""
+    k = fr.active_carriers(n)
+    num_ant = len(snrs_db)
+    width = 2 * (constellation + 1)
+    noise = np.array([10 ** (-snr / 10) for snr in snrs_db])
+    frames = []
+    for _ in range(count):
+        channel = np.exp(2j * np.pi * rng.random((num_ant, 1))) * np.ones((1, k))
+        symbols = np.zeros((num_data + 1, num_ant, k), dtype=complex)
+        sent = []
+        for s in range(num_data + 1):
+            pilots = fr.pilot_mask(n, s)
+            values = np.where(pilots, fr.pilot_values(k), 0.0).astype(complex)
+            carriers = np.nonzero(~pilots)[0]
+            points = fr.map_points(constellation, rng.integers(0, 1 << width, len(carriers)))
+            values[carriers] = points
+            if s > 0:
+                sent.append((carriers, points))
+            noise_values = rng.standard_normal((num_ant, k)) + 1j * rng.standard_normal((num_ant, k))
+            symbols[s] = channel * values + np.sqrt(noise[:, None] / 2) * noise_values
+        frames.append({"n": n, "constellation": constellation, "symbols": symbols,
+                       "pilot": {t: fr.estimate(symbols, n, t == 1) for t in (0, 1)},
+                       "noise": noise, "sent": sent, "channel": channel})
+    return frames
+
+
+def gaussian_ber(constellation, snr_db):
+    """Bit error rate of the Gray-mapped constellation on a Gaussian channel,
+    one axis at a time."""
+    width = 2 * (constellation + 1)
+    half = width // 2
+    words = np.arange(1 << half)
+    levels = fr.map_points(constellation, words).real
+    order = np.argsort(levels)
+    levels, words = levels[order], words[order]
+    bounds = np.concatenate([[-np.inf], (levels[1:] + levels[:-1]) / 2, [np.inf]])
+    sigma = np.sqrt(10 ** (-snr_db / 10) / 2)
+    tail = np.vectorize(lambda x: 0.5 * math.erfc(x / (sigma * math.sqrt(2))))
+    errors = 0.0
+    for i, level in enumerate(levels):
+        landing = tail(bounds[:-1] - level) - tail(bounds[1:] - level)
+        errors += sum(p * bin(int(words[i] ^ words[j])).count("1") for j, p in enumerate(landing))
+    return errors / (len(levels) * half)
+
+
+def gaussian_snr(constellation, ber):
+    """The SNR at which the constellation gives this bit error rate."""
+    low, high = -10.0, 40.0
+    for _ in range(50):
+        middle = (low + high) / 2
+        low, high = (middle, high) if gaussian_ber(constellation, middle) > ber else (low, middle)
+    return (low + high) / 2
+
+
 def measure(frames, channel_of):
     """MER of the mean error power over frames, and the bit error rate."""
     mers, errors, bits = [], 0, 0
@@ -289,15 +351,36 @@ def study_static():
     return 0
 
 
+def study_combining():
+    rng = np.random.default_rng(3)
+    for n in (256, 1024):
+        for snrs in ((20.0, 20.0), (20.0, 10.0), (20.0,)):
+            frames = flat_frames(rng, n, snrs)
+            total = 10 * np.log10(sum(10 ** (snr / 10) for snr in snrs))
+            print(f"flat, N {n}, branch SNRs {'/'.join(f'{v:.0f}' for v in snrs)} dB, "
+                  f"sum {total:.2f} dB, 64QAM", flush=True)
+            for name, channel_of in (("ideal channel knowledge", lambda f, s: f["channel"]),
+                                     ("pilots only, time interpolation 1",
+                                      lambda f, s: f["pilot"][1][s]),
+                                     ("soft symbols (the receiver's), time interpolation 1",
+                                      soft(1))):
+                mer, ber = measure(frames, channel_of)
+                print(f"  {name:52s} mer {mer:6.2f} dB  hard decisions "
+                      f"{gaussian_snr(2, ber):6.2f} dB  ber {ber:.5f}", flush=True)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("kind", choices=["faded", "static"])
+    parser.add_argument("kind", choices=["faded", "static", "combining"])
     parser.add_argument("runs", nargs="*")
     args = parser.parse_args()
     if args.kind == "faded":
         if not args.runs:
             parser.error("faded needs run folders")
         return study_faded(args.runs)
+    if args.kind == "combining":
+        return study_combining()
     return study_static()
 
 

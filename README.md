@@ -128,7 +128,7 @@ make -j$(nproc) lint elab && make -j$(nproc) coverage test mutants-ci mer-ci loc
 | `make dropout` | loss-of-lock delay and frames to the next good header over random dropout and slip placements |
 | `make lock-mer` | MER of the sampling-clock runs (255 symbols) against the same runs without the offset, and of the neighbours of bad symbols; `make lock-mer-ci` runs them on their own shorter frames |
 | `make pass-replay` | one MER run with the pass inputs of every symbol written out, and those passes replayed in the model and in the floating-point receiver side by side |
-| `make reest-study` | re-estimation candidates and the bound of perfect decisions in the floating-point receiver, on the samples of the gain runs and on static channels |
+| `make reest-study` | re-estimation candidates and the bound of perfect decisions in the floating-point receiver, on the samples of the gain runs and on static channels, and the MER and hard-decision SNR of combining on flat static channels |
 | `make combining` | combined MER against the sum of branch SNRs on static channels, and the deep-null runs |
 | `make random` | the constrained-random top-level test on more seeds (`SEEDS`, `FIRST_SEED`) |
 | `make synth`, `make synth-small`, `make synth-speed` | synthesis of the full-size and a reduced build at the slow corner, and a depth ranking (see `syn/README.rst`) |
@@ -183,8 +183,9 @@ design's figures were taken on 6c7e45f; the commits after it change no RTL
 | detections in 200,000 samples of noise with level steps | none at N = 256, 512 and 1024 (on 8b5a9d7, not run again since) | none | `make detect` |
 | post-equalizer MER against the floating-point receiver, static channels, every constellation, 1 and 2 antennas, 0 and 3 iterations, N = 256, 512 and 1024, frames of 1 to 255 symbols | the short CI runs within 0.25 dB on every frame on 6c7e45f; the 12 sweep runs of `make mer` (worst frame 0.38 dB below) and its 18 short-frame runs (worst 0.89 dB below) were measured on an earlier design and not run again | within 1.0 dB | `make mer-ci`, `make mer` |
 | iteration gain over the better pilot-only setting, 16QAM, 20 dB, two paths faded at 1.6 kHz, soft symbols | short runs on 6c7e45f: +1.44, +1.46 and +0.85 dB at N = 256, 512 and 1024 (floating point +1.39, +1.48, +1.87 dB), and +3.89, +8.04 and +11.75 dB over the other pilot-only setting; ideal channel knowledge gains +1.42, +1.55 and +1.33 dB on the same frames, and +1.41, +1.22 and +1.40 dB on the 22-frame gain runs (floating point, on samples of an earlier design) | at least 1.5 dB | `make mer-ci`, `make reest-study` |
+| iteration gain with one antenna, same runs and seeds as the short two-antenna runs | on the design of 56b3d76: +1.83, +2.57 and +1.19 dB at N = 256, 512 and 1024 over the better pilot-only setting (floating point +2.19, +3.33, +3.56 dB); ideal channel knowledge gains +1.75, +1.81 and +1.53 dB on the same frames, so at N = 256 and 512 the MER gain exceeds that of a perfect estimate; the hard decisions of the same runs gain only +0.41, +0.53 and +0.50 dB (their bit error rates read as 16QAM on a Gaussian channel); at N = 1024 the lock is lost 8 times and 23,208 carriers are erased in every setting | at least 1.5 dB | `make mer ONLY=mer_gain_1ant_` |
 | automatic time interpolation against the better forced setting, pilots only, 16QAM, 20 dB, 0, 0.5 and 1.6 kHz | on 6c7e45f: within 0.3 dB in 8 of 9 cases (N = 256, 512, 1024); N = 256 at 500 Hz 18.81 against 19.22 dB for forced linear; at 1.6 kHz 10.66 dB at N = 1024 and 14.90 dB at N = 512 where forced linear gives -1.38 and 7.03 dB | within 0.3 dB | `make mer-ci` |
-| combined MER on static channels, branch SNRs 20/20 and 20/10 dB | flat: 22.96 to 23.19 dB against 23.01 dB, 20.46 to 20.67 dB against 20.41 dB; two-path at N = 1024: 21.73 to 21.88 against 21.66 dB, 18.07 to 18.14 against 18.04 dB; two-path at N = 256 and 20/20 dB: 20.51 to 20.85 against 21.67 dB in the longer run, 0.42 dB below in the CI run, on an earlier design, not run again | within 0.5 dB of the sum of branch SNRs | `make combining` |
+| combined MER on static channels, branch SNRs 20/20 and 20/10 dB | flat: 22.96 to 23.19 dB against 23.01 dB, 20.46 to 20.67 dB against 20.41 dB; two-path at N = 1024: 21.73 to 21.88 against 21.66 dB, 18.07 to 18.14 against 18.04 dB; two-path at N = 256 and 20/20 dB: 20.51 to 20.85 against 21.67 dB in the longer run, 0.42 dB below in the CI run, on an earlier design; one seed on the design of 56b3d76: flat 23.08 and 23.17 dB (20/20), 20.73 and 20.56 dB (20/10) at N = 256 and 1024, one antenna 20.19 dB against 20.00 dB, two-path 0.33 dB below ideal combining at N = 256 (20/20) and within 0.22 dB elsewhere; the MER after re-estimation reads about 1 dB above what the hard decisions show (known issues) | within 0.5 dB of the sum of branch SNRs | `make combining` |
 | one antenna 30 dB down or off while the other holds at 20 dB | 20.14 dB against 20.00 dB for the good antenna alone, every carrier delivered, no erasure (earlier design); on the final design a 500-sample gap between two frames costs one loss of lock (known issues) | within 0.5 dB of the good antenna | `make test ONLY=top.deep_null_` |
 | loss of lock after a 200-sample dropout, 144 placements (signal lost and slip; random in a frame, over its last data symbol and over the next preamble; N = 256, 512 and 1024; 1 and 2 antennas; with and without the absorbed stall) | on 6c7e45f: every run flagged, worst 3.60 symbol periods, a correct header within 2 frames in every run, no model difference; the two placements that delivered a frame taken from a spoilt preamble with bit errors now refuse its header; 1 run fails: a good last symbol erased by the tail check (`dropout.256_signal_end_1ant_stall.7702`, known issues) | within 4 symbol periods, a correct header within 2 frames | `make dropout` |
 | MER with a 50 ppm sampling-clock offset | N = 256, 255 symbols: 0.13 and 0.09 dB below the run without the offset; N = 1024, 96 symbols: 1.21 and 1.13 dB below, on 6c7e45f; N = 1024, 255 symbols, +50 ppm: 1.13 dB below on the pilot estimator's branch (e8c88b0) | within 1.0 dB | `make lock-mer-ci`, `make lock-mer` |
@@ -342,6 +343,23 @@ not a release: the level-step runs below deliver bit errors under good marks.
 - Detections inside a failed frame can fail further headers, and in holdover
   a detection on a data symbol ends the frame early, as the specification
   allows.
+- Target 3 is missed when it is judged by the hard decisions. On flat
+  static channels with 64QAM the floating-point receiver's own passes
+  (`make reest-study`, its combining part) err as a Gaussian channel does
+  at 22.08 and 22.14 dB for branch SNRs of 20/20 dB (sum 23.01 dB), 19.51
+  and 19.63 dB for 20/10 dB (sum 20.41 dB) and 19.20 dB for one antenna at
+  20 dB, at N = 256 and 1024, while ideal channel knowledge meets every sum
+  within 0.05 dB. Pilots alone lose about 1.1 dB, which is the noise of
+  least-squares pilots that are interpolated but never averaged, and the
+  passes win back only 0.2 to 0.35 dB of it. The MER after the passes reads
+  about 1 dB higher than the hard decisions (23.04 against 22.08 dB),
+  because from the second pass on a carrier's estimate holds its own
+  observation through the prior term of its neighbours' previous
+  estimates, so the equalized point leans towards the previous decision.
+  `make combining` and the iteration gain runs measure that MER, so their
+  passes overstate the design: the one-antenna gain runs gain +1.83 and
+  +2.57 dB in MER at N = 256 and 512, more than ideal channel knowledge
+  gives, and +0.41 and +0.53 dB in their hard decisions.
 - Re-estimation measures each later pass's estimate error on the
   neighbours' soft virtual pilots alone, which leaves out the error that a
   poor previous estimate still carries, so on held estimates the noise
