@@ -767,6 +767,7 @@ bool PilotEstimator::report(PilotReport &out, WindowMove *move) {
   if (marks_.empty()) return false;
   const Mark mark = marks_.front();
   marks_.pop_front();
+  last_past_cut_ = past_cut(mark.bank, mark.sym);
   out = make_report(mark.bank, mark.sym, mark.slot, mark.log2n);
   const WindowMove next = track(out, mark.bank, mark.log2n, mark.num_data);
   if (move) *move = next;

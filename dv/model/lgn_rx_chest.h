@@ -69,6 +69,7 @@ class PilotEstimator {
   // before that must not see the report's bookkeeping.
   bool report(PilotReport &out, WindowMove *move = nullptr);
   int waiting_reports() const { return static_cast<int>(marks_.size()); }
+  bool last_report_past_cut() const { return last_past_cut_; }
 
   // estimate stream of a request, planned from the bookkeeping as it stands;
   // time_interp is the register field (0 none, 1 linear, 2 or 3 chosen)
@@ -150,6 +151,7 @@ class PilotEstimator {
   // and kept by the seed
   int time_level_ = 0;
   int residual_level_ = 0;
+  bool last_past_cut_ = false;
   bool time_valid_ = false;
 
   bool preamble_open_ = false;

@@ -160,7 +160,31 @@ void StageCheck::set_levels(unsigned snr_low, unsigned phase_jump) {
   chained_.estimator.set_levels(snr_low, phase_jump);
 }
 
+void StageCheck::judge(StageCount &count, bool equal, const std::string &what, int slot, int sym,
+                       int kind) {
+  if (kind != KIND_DATA) {
+    count.check(equal, what);
+    return;
+  }
+  waiting_[std::make_pair(slot & 3, sym)].push_back(Waiting{&count, equal, what});
+}
+
+void StageCheck::release(int slot, int sym, bool drop) {
+  const auto found = waiting_.find(std::make_pair(slot & 3, sym));
+  if (found == waiting_.end()) return;
+  if (!drop)
+    for (const Waiting &w : found->second) w.count->check(w.equal, w.what);
+  waiting_.erase(found);
+}
+
+void StageCheck::settle() {
+  for (const auto &entry : waiting_)
+    for (const Waiting &w : entry.second) w.count->check(w.equal, w.what);
+  waiting_.clear();
+}
+
 void StageCheck::reset(bool hardware) {
+  settle();
   if (hardware) armed_ = true;
   for (Chain *chain : {&own_, &chained_}) {
     if (hardware) {
@@ -180,6 +204,7 @@ void StageCheck::reset(bool hardware) {
   last_report_ = -1;
   out_.reset();
   done_expected_.clear();
+  done_symbols_.clear();
 
   // passes in flight at a clear still read the descriptors as they stood
   if (hardware) {
@@ -454,8 +479,8 @@ void StageCheck::fft_out(const Event &event) {
         what << "front-end model's fft input, sym " << in.sym << " ant " << in.ant << " sample "
              << k << ": design " << design.re << ',' << design.im << " tag " << design.tag
              << ", model " << model.re << ',' << model.im << " tag " << model.tag;
-        front_input.check(model.re == design.re && model.im == design.im && model.tag == design.tag,
-                          what.str());
+        judge(front_input, model.re == design.re && model.im == design.im && model.tag == design.tag,
+              what.str(), in.slot, in.sym, in.kind);
       }
     }
     if (sourced) {
@@ -472,6 +497,7 @@ void StageCheck::fft_out(const Event &event) {
     job_done_.saturated = job_done_.saturated || chained.saturated;
     if (in.ant == num_ant_ - 1) {
       done_expected_.push_back(job_done_);
+      done_symbols_.push_back(std::make_pair(in.sym, in.kind));
       if (job_done_.saturated) saturated_jobs++;
     }
     if (expected.size() == 0) return;
@@ -558,15 +584,20 @@ void StageCheck::done(const Event &event) {
   }
   const FftDone expected = done_expected_.front();
   done_expected_.pop_front();
+  std::pair<int, int> symbol(0, KIND_DATA + 1);
+  if (!done_symbols_.empty()) {
+    symbol = done_symbols_.front();
+    done_symbols_.pop_front();
+  }
   std::ostringstream what;
   what << "completion: " << text(event) << ", model slot " << expected.slot << " exp "
        << expected.exponent[0] << ' ' << expected.exponent[1] << " sat " << expected.saturated;
   if (expected.saturated) predictions().count(COUNT_FFT_SAT, event.cycle);
-  fft_done.check(field(event, "slot") == expected.slot &&
-                     field(event, "exp0") == expected.exponent[0] &&
-                     (num_ant_ < 2 || field(event, "exp1") == expected.exponent[1]) &&
-                     (field(event, "sat") != 0) == expected.saturated,
-                 what.str());
+  judge(fft_done,
+        field(event, "slot") == expected.slot && field(event, "exp0") == expected.exponent[0] &&
+            (num_ant_ < 2 || field(event, "exp1") == expected.exponent[1]) &&
+            (field(event, "sat") != 0) == expected.saturated,
+        what.str(), expected.slot, symbol.first, symbol.second);
 }
 
 void StageCheck::symbol(const Event &event) {
@@ -629,7 +660,11 @@ void StageCheck::pilot(const Event &event, Chain &chain, StageCount &count, Stag
       field(event, "cpe") == r.cpe && field(event, "slope") == r.slope &&
       field(event, "snr") == r.snr && field(event, "nvar0") == r.noise_var[0] &&
       (num_ant_ < 2 || field(event, "nvar1") == r.noise_var[1]);
-  count.check(equal, what.str());
+  // the report of a symbol at or past a cut comes from a window that may
+  // have been overwritten, so neither it nor its block is compared
+  const bool past_cut = chain.estimator.last_report_past_cut();
+  if (&chain == &own_) release(r.slot, r.sym, past_cut);
+  if (!past_cut) count.check(equal, what.str());
 
   if (!chain.moves.empty()) {
     moves.check(false, "window move the design did not request before report of sym " +
@@ -877,6 +912,7 @@ long long lgn_rx_stage_check_choices(int which, int sym) {
 
 int lgn_rx_stage_check_finish() {
   if (!stage_check()) return 0;
+  stage_check()->settle();
   const long long total = stage_check()->summary(stdout);
   fflush(stdout);
   return total > 0x7fffffff ? 0x7fffffff : static_cast<int>(total);

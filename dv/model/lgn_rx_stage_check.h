@@ -126,6 +126,9 @@ class StageCheck {
   // one line per comparison, then the total of mismatches
   long long summary(FILE *file) const;
 
+  // judges the comparisons still waiting for their symbol's report
+  void settle();
+
   // the time interpolation chosen for the design's own stream requests
   const PilotEstimator::Seen &choices() const { return own_.estimator.seen(); }
 
@@ -221,6 +224,19 @@ class StageCheck {
   std::deque<InBlock> in_blocks_;
   std::unique_ptr<OutBlock> out_;
   std::deque<FftDone> done_expected_;
+  std::deque<std::pair<int, int>> done_symbols_;
+
+  // Comparisons of a data block wait for its symbol's report, because a
+  // window at or past a cut may have been read after it was overwritten
+  // and its values are then not specified.
+  struct Waiting {
+    StageCount *count;
+    bool equal;
+    std::string what;
+  };
+  std::map<std::pair<int, int>, std::vector<Waiting>> waiting_;
+  void judge(StageCount &count, bool equal, const std::string &what, int slot, int sym, int kind);
+  void release(int slot, int sym, bool drop);
   FftDone job_done_;
   Chain own_;
   Chain chained_;

@@ -327,10 +327,12 @@ not a release: the level-step runs below deliver bit errors under good marks.
   after the next report, which no test exercises (`doc/verification.rst`).
   The model sees a pass only when the pipeline accepts it, so a head whose
   first pass is decided but not yet accepted is not counted as decided; no
-  run has shown the difference. After an overrun cut the model's FFT-input,
-  FFT-completion and pilot-report comparisons of the held early job's
-  overwritten window differ (`top.output_overrun`), because the values read
-  from an overwritten window are not specified.
+  run has shown the difference. The FFT-input and FFT-completion
+  comparisons of a data block wait for its symbol's pilot report, and are
+  dropped with that report's own comparison when the symbol lies at or past
+  a cut of its frame, because such a window may have been read after it was
+  overwritten and its values are not specified. A data block whose report
+  never comes is compared at the next reset or at the end of the run.
 - The quality mark's SNR drop of 15 dB, its cap at SNR_LOW + 12 dB and the
   factor of 8 on the mean phase step are constants, not registers. Under
   fast fading at N = 1024 (median step 41 degrees a symbol) a 90 degree jump
