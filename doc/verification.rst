@@ -1087,6 +1087,53 @@ them with no iterations to measure the loop at that size.
      - not measured
      - fail, frame cut by overrun after about 164 to 170 of 255 symbols
 
+Channel estimation tests
+------------------------
+
+The runs of ``dv/top/tests_chest.list`` test the pilot estimator's streams
+where a symbol's neighbours are not what time interpolation expects. Every
+run checks the frame order, the model comparisons and the counters as the
+other top-level tests do. The scoreboard counts the wrong bits of every
+symbol and those among them at abs(LLR) >= 20.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - chest_static_echo
+     - one antenna, N = 256, a static path with a 6-sample echo at
+       -11.2 dB, 35 dB, 64QAM, ITERATIONS 1, four or eight frames of five
+       data symbols, TIME_INTERP 3 and 2 at guard 1/4 and 2 at guard 1/8
+     - every data stream linear (the choices of the model's estimator on
+       the design's FFT output, whose estimate beats the stage comparison
+       checks), every frame delivered, no bit error
+   * - chest_overrun
+     - two antennas, N = 256, guard 1/16, 32 dB on the static channel,
+       TIME_INTERP 1, a frame of 40 data symbols (16QAM with ITERATIONS 1,
+       64QAM with 2 and 3) and one of 3. The output is held for 20 symbol
+       periods from the first beat of data symbol 3
+     - one closing beat of end status 1, no erasure and no bit error in the
+       symbols before it, the second frame delivered whole
+   * - chest_zeros_window_end
+     - two antennas, N = 256, 64QAM at 30 dB on the static channel,
+       TIME_INTERP 1, a frame of 8 data symbols and one of 4. 200 zeros on
+       both antennas from sample 245 of data symbol 3's FFT window (its
+       start taken G/8 before the useful part), guard 1/4 and 1/16
+     - every data symbol erased or without a wrong bit at abs(LLR) >= 20,
+       the second frame delivered whole
+
+The guard 1/4 draw of chest_static_echo takes frequency only for data
+symbol 5 of its first two frames on the design before the residual level
+of the choice, with 5 bit errors. The chest_overrun runs are cut at data
+symbol 7, and on the design before cuts reached the pilot estimator
+symbols 5 and 6 carried 3 to 28 wrong bits, nearly all at abs(LLR) >= 20.
+At guard 1/4 chest_zeros_window_end erases symbol 4 only and sends
+symbols 1 to 3 with 73 wrong bits, 8 of them at abs(LLR) >= 20 (a known
+failure). The guard 1/8 draw of chest_static_echo and the guard 1/16 run of
+chest_zeros_window_end pass on both designs.
+
 Results
 -------
 
@@ -1393,6 +1440,16 @@ within 0.5 dB of the reference, above or below.
 ``make combining`` runs every combining and deep-null line with four frames
 and three seeds, and one-antenna runs at 20 dB at N = 256 and 1024 for the
 single-branch figure, and prints each run's MER and reference.
+
+The MER of the final pass overstates the SNR that the hard decisions see.
+From the second pass on, a carrier's estimate holds its own observation
+through its neighbours' previous estimates, so the equalized point leans
+towards the previous decision. In the floating-point receiver on flat
+64QAM frames (``make reest-study``, combining part) the passes read
+23.04 dB in MER against 22.08 dB from their bit error rate at 20/20 dB, and
+ideal channel knowledge gives 23.02 and 23.04 dB. ``make combining``
+therefore passes runs whose hard decisions miss the target by about
+0.5 dB.
 
 Results of the random, corner and combining runs
 ------------------------------------------------
