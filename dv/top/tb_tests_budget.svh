@@ -251,13 +251,14 @@ task automatic test_mer_sweep();
   check_counters();
 endtask
 
-// +frames frames of 16QAM with +num_data data symbols back to back, for the
-// iteration gain on a fading channel
+// +frames frames of 16QAM (or +const) with +num_data data symbols back to
+// back, for the iteration gain and the time interpolation on a fading channel
 task automatic test_mer_gain();
+  int constellation = fixed_const >= 0 ? fixed_const : int'(CONST_16QAM);
   write_track_gain();
   add_lead_in();
   for (int f = 0; f < num_frames; f++)
-    void'(lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), fixed_num_data, 0));
+    void'(lgn_model_add_frame(log2n, guard, constellation, fixed_num_data, 0));
   run_traffic();
   check_delivery(1'b1);
   check_counters();
