@@ -266,8 +266,10 @@ HOLD = np.log2(np.array([h * h / 16 for h in range(1, 9)]))
 def frequency_levels(derotated, start, n):
     """Deviation of the preamble estimate from a straight line over 12 and
     over 24 carriers against its own level, in log2, with sums of
-    magnitudes: whether it is flat over 12, and the level over 24 divided
-    by 16 but at least the one over 12 divided by 8."""
+    magnitudes: whether it is flat over 12, the level over 24 divided by 16
+    but at least the one over 12 divided by 8, and the curvature over 24
+    without the preamble's noise, the power over 12 taken out and its
+    sixteenth of the curvature put back (None where there is none)."""
     spectrum = np.fft.fft(derotated[:, start : start + n], axis=1)[:, bins(n)]
     columns = np.arange(0, n // 4 + 1, 2)
     values = spectrum[:, 3 * columns] / preamble_values(n)[3 * columns]
@@ -281,10 +283,13 @@ def frequency_levels(derotated, start, n):
         deviation = inner - (values[:, : -2 * w] + values[:, 2 * w :]) / 2.0
         levels.append(2.0 * np.log2(max(magnitude(deviation), 1e-30) / magnitude(inner))
                       if magnitude(inner) > 0 else np.inf)
-    return levels[0] < -2.0, max(levels[1] - 4.0, levels[0] - 3.0)
+    curve = None
+    if np.isfinite(levels[1]) and np.isfinite(levels[0]) and levels[1] > levels[0]:
+        curve = min(0.0, np.log2((2.0 ** levels[1] - 2.0 ** levels[0]) * 16.0 / 15.0))
+    return levels[0] < -2.0, max(levels[1] - 4.0, levels[0] - 3.0), curve
 
 
-def time_levels(symbols, n, level=None):
+def time_levels(symbols, n, level=None, curve=None):
     """The time and residual levels after the report of each symbol, as
     pairs: the change of the stronger antenna's pilots over four symbols,
     the common phase and the pilots' noise taken out, against their power
@@ -292,8 +297,9 @@ def time_levels(symbols, n, level=None):
     it is larger (the time level), in log2, each averaged by halves from
     report to report and carried over from the frame before. The noise
     leaves 3 T - 4 R, T being the residual across four symbols (the noise
-    of two pilots) and R the one across 24 carriers (3/2 pilots), which is
-    taken down to T 24 dB down at most."""
+    of two pilots) and R the one across 24 carriers (3/2 pilots) less the
+    curvature that the preamble measured, which is taken down to T 24 dB
+    down at most."""
     count = symbols.shape[0]
     pilots = pilot_values(active_carriers(n))
     levels = []
@@ -310,7 +316,8 @@ def time_levels(symbols, n, level=None):
             power = np.sum(np.abs(new)[:, 1:-1] ** 2, axis=1)
             strong = int(np.argmax(power))
             if power[strong] > 0:
-                change = 3.0 * residual[strong] - 4.0 * curvature[strong]
+                preamble = 0.0 if curve is None else power[strong] * 2.0 ** curve
+                change = 3.0 * residual[strong] - 4.0 * max(0.0, curvature[strong] - preamble)
                 x_r = np.log2(max(change / 3.0, residual[strong] / 256.0, 1e-30) / power[strong])
                 x = max(x_r, np.log2(max(advance * advance, 1e-30)))
                 level = (x, x_r) if level is None else (level[0] + (x - level[0]) / 2.0,
@@ -378,8 +385,8 @@ def choose_linear(symbols, derotated, start, n, level=None):
     mode would make. Returns the choice per symbol and the frame's last
     time and residual levels."""
     last = symbols.shape[0] - 1
-    flat, frequency = frequency_levels(derotated, start, n)
-    levels = time_levels(symbols, n, level)
+    flat, frequency, curve = frequency_levels(derotated, start, n)
+    levels = time_levels(symbols, n, level, curve)
     steps = phase_steps(symbols, n)
     linear = np.ones(symbols.shape[0], dtype=bool)
     for s in range(1, last + 1):

@@ -19,6 +19,15 @@ const int kLogAdd[64] = {248, 233, 218, 204, 191, 178, 166, 155, 144, 134, 125, 
                          12,  11,  10,  9,   8,   8,   7,   7,   6,   5,   5,   5,   4,
                          4,   4,   3,   3,   3,   3,   2,   2,   2,   2,   2,   2};
 
+const int kLogSub[64] = {-1167, -777, -604, -495, -418, -358, -311, -273, -241, -214, -190,
+                         -170,  -153, -137, -124, -112, -101, -92,  -83,  -75,  -68,  -62,
+                         -57,   -52,  -47,  -43,  -39,  -36,  -33,  -30,  -27,  -25,  -23,
+                         -21,   -19,  -17,  -16,  -15,  -13,  -12,  -11,  -10,  -9,   -9,
+                         -8,    -7,   -7,   -6,   -6,   -5,   -5,   -4,   -4,   -4,   -3,
+                         -3,    -3,   -3,   -2,   -2,   -2,   -2,   -2,   -2};
+
+const int kExp2Fraction[16] = {16, 17, 18, 19, 19, 20, 21, 22, 23, 24, 25, 26, 27, 29, 30, 31};
+
 int wrap16(int64_t value) {
   const int64_t v = value & 65535;
   return v >= 32768 ? static_cast<int>(v - 65536) : static_cast<int>(v);
@@ -291,6 +300,7 @@ void PilotEstimator::book_reset(int bank) {
   b.jump_angle = 0;
   b.freq_flat = false;
   b.freq_level = 0;
+  b.curve_level = 0;
   b.cut_valid = false;
   b.cut_sym = 0;
 }
@@ -485,6 +495,15 @@ void PilotEstimator::seed() {
   if (level[1] > 0)
     frequency = std::max(frequency, 2 * (log2_q8(deviation[1]) - log2_q8(level[1])) - 768);
   b.freq_level = level[2] == 0 ? 32767 : frequency;
+
+  // curvature over 24 carriers, the preamble's noise taken out with the 12-carrier level
+  const int wide = 2 * (log2_q8(deviation[2]) - log2_q8(level[2]));
+  const int narrow = 2 * (log2_q8(deviation[1]) - log2_q8(level[1]));
+  b.curve_level = -32768;
+  if (level[1] > 0 && level[2] > 0 && wide > narrow) {
+    const int gap = wide - narrow;
+    b.curve_level = std::min(0, wide + (gap < 2048 ? kLogSub[gap >> 5] : 0) + 24);
+  }
 }
 
 PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) {
@@ -665,8 +684,13 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
   if (good && !cut_off && old_time == sym - 4 && !b.seed[q][1 - entry] &&
       !behind_jump(bank, old_time, sym) && q_sum[strong] > 0) {
     const int64_t advance_size = r.cpe < 0 ? -int64_t(r.cpe) : r.cpe;
-    // 3 T - 4 R cancels the noise of both residuals and leaves three times the change
-    const int64_t change = 3 * t_sum[strong] - 4 * r_sum[strong];
+    // R less the preamble's curvature keeps the noise, and 3 T - 4 R then
+    // leaves three times the change
+    const int shift = 4 - (b.curve_level >> 8);
+    const int64_t curvature =
+        shift < 63 ? (q_sum[strong] * kExp2Fraction[(b.curve_level & 255) >> 4]) >> shift : 0;
+    const int64_t r_clean = std::max<int64_t>(0, r_sum[strong] - curvature);
+    const int64_t change = 3 * t_sum[strong] - 4 * r_clean;
     const int bound = log2_q8(t_sum[strong]) - 2048;
     const int x_r =
         (change > 0 ? std::max(log2_q8(change) - 406, bound) : bound) - log2_q8(q_sum[strong]);

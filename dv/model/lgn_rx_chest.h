@@ -105,6 +105,7 @@ class PilotEstimator {
     int jump_angle;
     bool freq_flat;
     int freq_level;
+    int curve_level;
     bool cut_valid;
     int cut_sym;
   };
