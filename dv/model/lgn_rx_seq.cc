@@ -803,14 +803,15 @@ void RxSequencer::check_cut_due(long long cycle) {
   FftJob next;
   if (!expected_job(next)) return;
   const uint32_t n = static_cast<uint32_t>(frame_.n);
+  // with an FFT job still outstanding the frame is cut at the last job issued
+  const int cut_sym = outstanding_ > 0 && next.sym > 1 ? next.sym - 1 : next.sym;
   if (holdover_pending_ && distance(next.start + n, holdover_detection_.position) > 0) {
-    cut_frame(cycle, next.sym, END_LOST_LOCK);
+    cut_frame(cycle, cut_sym, END_LOST_LOCK);
     return;
   }
-  // with an FFT job still outstanding the frame is cut at the last job issued
   const bool due = pairs_seen_ && distance(last_pair_, next.start + n + 1) >= 0;
   if (due && distance(last_pair_, next.start + depth_ - kMargin) >= 0)
-    cut_frame(cycle, outstanding_ > 0 && next.sym > 1 ? next.sym - 1 : next.sym, END_CUT_OVERRUN);
+    cut_frame(cycle, cut_sym, END_CUT_OVERRUN);
 }
 
 void RxSequencer::overrun(long long cycle) {
