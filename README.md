@@ -418,8 +418,8 @@ not a release: the level-step runs below deliver bit errors under good marks.
   now hold it, a build failure is no kill, and the eight top-level rows were
   run again and killed by real failures.
 - The automatic choice of time interpolation is within 0.3 dB of the better
-  forced setting in 8 of 9 cases but 0.41 dB below forced linear
-  interpolation at N = 256 and 500 Hz (18.81 against 19.22 dB,
+  forced setting in 8 of 9 cases but 0.38 dB below forced linear
+  interpolation at N = 256 and 500 Hz (18.84 against 19.22 dB,
   `mer.mer_ti_ci_256_500hz`). Its frequency level still
   lets through some echoes whose frequency-only error is 2 to 5 dB above
   linear's, misses echoes near N/6 and N/3 samples (possible only with the
