@@ -1381,6 +1381,9 @@ variance and SNR averaged over a frame.
    * - the same with two equal paths N/8 apart, guard 1/8, ``snr_low`` 0
        and ``phase_jump`` at its largest
      - no symbol chooses frequency only
+   * - a frame cut at symbol 6, N = 256, two paths, with symbols 3 to 5
+       streamed after the report of symbol 6
+     - streams against the model, which keeps the pilots of symbol 6 out
    * - noise at 26 dB, 15 data symbols, N = N_MAX
      - mean noise variance within 30%, mean SNR of the combination within
        1.5 dB

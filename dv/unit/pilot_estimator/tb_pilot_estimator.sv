@@ -37,6 +37,9 @@ module tb_pilot_estimator #(
   int_cfo_t int_cfo = '0;
   logic xcorr_valid = 1'b0;
   xcorr_rsp_t xcorr = '0;
+  logic cut_valid = 1'b0;
+  logic cut_bank = 1'b0;
+  logic [SYM_W-1:0] cut_sym = '0;
   logic chest_req_valid = 1'b0;
   logic chest_req_ready;
   chest_req_t chest_req = '0;
@@ -75,9 +78,9 @@ module tb_pilot_estimator #(
       .int_cfo          (int_cfo),
       .xcorr_valid      (xcorr_valid),
       .xcorr            (xcorr),
-      .cut_valid        (1'b0),
-      .cut_bank         (1'b0),
-      .cut_sym          ('0),
+      .cut_valid        (cut_valid),
+      .cut_bank         (cut_bank),
+      .cut_sym          (cut_sym),
       .chest_req_valid  (chest_req_valid),
       .chest_req_ready  (chest_req_ready),
       .chest_req        (chest_req),
@@ -233,6 +236,8 @@ module tb_pilot_estimator #(
     int time_level;
     int residual_level;
     bit time_valid;
+    bit cut_valid;
+    int cut_sym;
   } book_model_t;
 
   book_model_t model_book[2];
@@ -260,6 +265,8 @@ module tb_pilot_estimator #(
     model_book[bank].time_level = 0;
     model_book[bank].residual_level = 0;
     model_book[bank].time_valid = 1'b0;
+    model_book[bank].cut_valid = 1'b0;
+    model_book[bank].cut_sym = 0;
   endfunction
 
   function automatic void book_seed(bit bank);
@@ -910,6 +917,7 @@ module tb_pilot_estimator #(
     icplx_t advance_phasor;
     int q, first, last, angle, comb, step, advance, old_time, ref_time, ref_phase, high, gap;
     int ratio[MAX_ANT];
+    bit past;
     bit entry, ref_entry, low, jump, unbounded, used[MAX_ANT];
     icplx_t phasor;
     q = sym % 4;
@@ -1059,6 +1067,8 @@ module tb_pilot_estimator #(
     r.bad = low || jump;
     r.jump = jump;
     model_step.push_back(step);
+    // a symbol at or past its frame's cut is booked as bad, whatever its mark
+    past = model_book[bank].cut_valid && sym >= model_book[bank].cut_sym;
 
     // change across time of the stronger antenna, from a good symbol four periods
     // after a pilot of its own
@@ -1083,7 +1093,7 @@ module tb_pilot_estimator #(
         rotation = 2 * log2_q8(cpe_magnitude) - 5810;
         if (rotation > level) level = rotation;
       end
-      qualifies = !r.bad && q_sum[stronger] != 0 && span_of(sym, old_time) == 4 &&
+      qualifies = !r.bad && !past && q_sum[stronger] != 0 && span_of(sym, old_time) == 4 &&
           !model_book[bank].seed[q][!entry] && !behind_jump(bank, old_time, sym);
       if (qualifies) begin
         int updated, residual_updated;
@@ -1102,14 +1112,14 @@ module tb_pilot_estimator #(
     model_book[bank].seed[q][entry] = 1'b0;
     model_book[bank].reported = sym;
     model_book[bank].advance[sym%8] = jump ? wrap16(advance - step) : advance;
-    model_book[bank].advance_ok[sym%8] = span_of(sym, ref_time) == 1 && !low;
-    if (!r.bad || jump) begin
+    model_book[bank].advance_ok[sym%8] = span_of(sym, ref_time) == 1 && !low && !past;
+    if (!past && (!r.bad || jump)) begin
       model_book[bank].newest[q] = entry;
       model_book[bank].newest_cpe[q] = jump ? 0 : $signed(r.cpe);
     end
-    if (!r.bad) model_book[bank].rate = $signed(r.cpe);
-    else if (jump) model_book[bank].rate = 0;
-    if (jump) begin
+    if (!past && !r.bad) model_book[bank].rate = $signed(r.cpe);
+    else if (!past && jump) model_book[bank].rate = 0;
+    if (!past && jump) begin
       model_book[bank].jump_valid = 1'b1;
       model_book[bank].jump_sym   = sym;
       model_book[bank].jump_angle = step;
@@ -1305,8 +1315,13 @@ module tb_pilot_estimator #(
       fft_valid <= 1'b0;
     end
     if (kind != SYM_PREAMBLE) begin
+      pilot_report_t booked;
+      bit past;
+      past = model_book[frame.parity].cut_valid && sym >= model_book[frame.parity].cut_sym;
       expect_reports.push_back(model_report(frame.parity, sym, sym % 4, frame.log2n));
-      model_timing(expect_reports[$], frame.parity, frame.log2n, frame.num_data);
+      booked = expect_reports[$];
+      if (past) booked.bad = 1'b1;
+      model_timing(booked, frame.parity, frame.log2n, frame.num_data);
     end
     if (!back_to_back) repeat (60) @(posedge clk);
   endtask
@@ -1637,6 +1652,20 @@ module tb_pilot_estimator #(
 
   // whole frame in the order the sequencer runs it
   // whole frame in the order the sequencer runs it, streams overlapping the FFTs they may overlap
+  // the sequencer's cut of a frame, a one-clock pulse
+  task automatic give_cut(frame_t frame, int sym);
+    @(posedge clk);
+    cut_valid <= 1'b1;
+    cut_bank  <= frame.parity;
+    cut_sym   <= SYM_W'(sym);
+    @(posedge clk);
+    cut_valid <= 1'b0;
+    if (!model_book[frame.parity].cut_valid) begin
+      model_book[frame.parity].cut_valid = 1'b1;
+      model_book[frame.parity].cut_sym   = sym;
+    end
+  endtask
+
   task automatic run_frame(frame_t frame, int interp_on, int hold_tail = 0);
     send_symbol(frame, SYM_SIGNALING, 0);
     fork
@@ -1895,6 +1924,29 @@ module tb_pilot_estimator #(
       $display("automatic choice: %0d data streams linear, %0d frequency only", chosen_linear,
                chosen_none);
     end
+
+    // A frame cut at symbol 6 whose symbols 3 to 5 are streamed after the report of
+    // symbol 6: their time interpolation must not reach its pilots.
+    $display("cut at symbol 6, streams after its report, N = 256");
+    two_path_channel();
+    forget_reports();
+    frame = new_frame(8, GUARD_1_16, 1'b0, 8, 2, 3);
+    seed_frame(frame);
+    send_symbol(frame, SYM_SIGNALING, 0);
+    fork
+      check_stream(frame, 0, 1'b1);
+      send_symbol(frame, SYM_DATA, 1);
+    join
+    for (int s = 2; s <= 5; s++) begin
+      send_symbol(frame, SYM_DATA, s);
+      if (s >= 4) check_stream(frame, s - 3, 1'b1);
+    end
+    give_cut(frame, 6);
+    send_symbol(frame, SYM_DATA, 6);
+    do @(posedge clk); while (!(report_valid && report.sym == SYM_W'(6)));
+    frame.num_data = 5;
+    for (int s = 3; s <= 5; s++) check_stream(frame, s, 1'b1);
+    forget_reports();
 
     // noise
     $display("noise, N = %0d", N_MAX);
