@@ -365,5 +365,8 @@ module lgn_pilot_estimator
     chest_valid && !chest_ready |=> chest_valid && $stable(
       chest
   ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cut_valid && !book[cut_bank].cut_valid |-> book[cut_bank].reported < tag_t'({1'b0, cut_sym}))
+  else $error("a frame was cut after the pilot report of its cut symbol");
 
 endmodule
