@@ -226,6 +226,8 @@ Bookkeeping
    * - ``freq_flat``, ``freq_level``
      - the flatness bit and F of Choice of time interpolation, F 16 bits
        signed
+   * - ``curve_level``
+     - V of the seed walk, 16 bits signed
    * - ``cut_valid``, ``cut_sym``
      - whether the frame of the bank was cut, and the symbol at which it was
        cut
@@ -242,8 +244,8 @@ The seed walk resets the bank: tag[p][1] = p - 4 with the seed flag,
 tag[p][0] = p - 8, newest[p] = 1, ``reported`` = -1 and every other
 field 0 but ``time_level``, ``residual_level`` and ``time_valid``, which it
 keeps.
-``freq_flat`` and ``freq_level`` take the values of its seed when the walk
-ends. Each report of symbol s with pilot phase q, written into entry e, sets
+``freq_flat``, ``freq_level`` and ``curve_level`` take the values of its
+seed when the walk ends. Each report of symbol s with pilot phase q, written into entry e, sets
 tag[q][e] = s, clears seed[q][e], sets ``reported`` = s and
 ``advance[s mod 8]``, and when the symbol is good also newest[q] = e,
 newest_cpe[q] and ``rate`` to its ``cpe``. A jump sets the jump fields,
@@ -324,8 +326,26 @@ B_w = sum of abs(S(j)). Then
 the second term taken only when B_1 > 0, and F = 32767 when B_2 = 0,
 
 with L() of Per-symbol report and L(0) = 0. The sums of magnitudes stand
-in for the sums of squares, so neither needs a multiplier. Both are in the
-bookkeeping when the walk ends.
+in for the sums of squares, so neither needs a multiplier.
+
+The walk also gives the curvature level V, the power of the second
+difference across 24 carriers relative to the channel's, without the
+preamble's noise. With a = 2 (L(A_2) - L(B_2)) and b = 2 (L(A_1) - L(B_1)),
+
+  V = min(0, a + S(a - b) + 24) when B_1 > 0, B_2 > 0 and a > b, and
+  V = -32768 otherwise,
+
+where S(g) = U[g >> 5] for g < 2048 and 0 for larger g, with
+U[i] = round(256 log2(1 - 2^-((32 i + 16)/256))) = -1167, -777, -604, -495,
+-418, -358, -311, -273, -241, -214, -190, -170, -153, -137, -124, -112,
+-101, -92, -83, -75, -68, -62, -57, -52, -47, -43, -39, -36, -33, -30, -27,
+-25, -23, -21, -19, -17, -16, -15, -13, -12, -11, -10, -9, -9, -8, -7, -7,
+-6, -6, -5, -5, -4, -4, -4, -3, -3, -3, -3, -2, -2, -2, -2, -2, -2, and the
+sums taken in 17 bits. The preamble's noise enters r_1 and r_2 alike, while
+the second difference of the channel across 12 carriers is at most a
+sixteenth of that across 24, so a - b leaves the noise out and 24
+(256 log2(16/15), rounded) restores the part of the curvature that A_1
+holds. F, the flatness bit and V are in the bookkeeping when the walk ends.
 
 The ramp follows from the timing. The first window starts d samples before
 the preamble's useful part (the seed window B samples), so the preamble
@@ -1006,8 +1026,17 @@ Time level
 
 Each report also gives two levels for the choice of time interpolation.
 With a* = 1 when the build has two antennas and L(Q_1) > L(Q_0), else 0
-(the stronger antenna) and D = 3 T_a* - 4 R_a*, taken exactly as a signed
-value, the residual level and the time level are
+(the stronger antenna), the curvature of the report's own pilots is taken
+out of R_a* as it stands in V of the report's bank,
+
+  C = (Q_a* K[f >> 4]) >> (4 - e), with V = 256 e + f and 0 <= f < 256,
+  K[i] = round(16 x 2^((16 i + 8)/256)) = 16, 17, 18, 19, 19, 20, 21, 22,
+  23, 24, 25, 26, 27, 29, 30, 31,
+
+  R' = max(0, R_a* - C),
+
+and with D = 3 T_a* - 4 R', taken exactly as a signed value, the residual
+level and the time level are
 
   x_r = max(L(D) - 406, L(T_a*) - 2048) - L(Q_a*), the first term taken
   only when D > 0,
@@ -1015,14 +1044,19 @@ value, the residual level and the time level are
   x = max(x_r, 2 L(abs(``cpe``)) - 5810),
 
 both 16 bits signed, with L(0) = 0 and abs() of ``cpe`` sign-extended to 17
-bits. The residual t of T holds the change of the channel over the four
-periods after the measured advance is taken out, together with the noise of
-two pilots, and the residual r of R holds the noise of 3/2 pilots and the
-curvature of the channel across 24 carriers. D is therefore near three
-times the change, and the noise leaves it (406 is round(256 log2(3))). The
-curvature makes D an underestimate, most of all on a long echo at N = 256,
-and where the change lies below the noise the single report's D can fall to
-0 or below. The second term of x_r (T 24 dB down) keeps the level of such a
+bits. V = -32768 gives C = 0. The residual t of T holds the change of the
+channel over the four periods after the measured advance is taken out,
+together with the noise of two pilots, and the residual r of R holds the
+noise of 3/2 pilots and the curvature of the channel across 24 carriers. R'
+keeps the noise alone while the channel's curvature has the shape that the
+preamble measured, so D is near three times the change, and the noise
+leaves it (406 is round(256 log2(3))). Without C, the curvature would cancel
+the change wherever 3 times the change lies below 4 times the curvature,
+which on a 3-sample echo at -7 dB and N = 256 covers the whole range in
+which a hold of 3 to 6 periods loses against frequency-only mode. Where
+the curvature of a faded echo has drifted from the preamble's, D errs by
+4 times the difference, low when the echo has grown, and where the change
+lies below the noise the single report's D can fall to 0 or below. The second term of x_r (T 24 dB down) keeps the level of such a
 report from falling without bound, so the half steps of the bookkeeping
 stay short. The second term of x is 256 log2(phi^2) for the common phase advance phi
 over four symbol periods, in radians (5810 is 512 (14 - log2(2 pi)),
@@ -1309,11 +1343,12 @@ A synthesis of the unit alone at the slow corner counted 20,264 registers
 for the whole unit with the drift turn and the pipeline stages that followed
 it, against 14,448 in the table above.
 
-The choice of time interpolation adds about 1,100 registers, counted from
+The choice of time interpolation adds about 1,350 registers, counted from
 the RTL: the flatness walk's four previous values per antenna, its terms
-and four sums (about 650), the plan's four error terms, the two levels of
-both banks' bookkeeping, the report's rotation and residual levels and the
-difference D of each antenna with its logarithm. No
+and four sums (about 650), the plan's four error terms, the three levels of
+both banks' bookkeeping, the report's rotation and residual levels, and
+per antenna the curvature C with its partial products, R' and the
+difference D with its logarithm. No
 synthesis has counted them yet.
 
 The angles of the report, three per symbol, go through one iterative
