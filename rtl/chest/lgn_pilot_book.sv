@@ -12,6 +12,7 @@ module lgn_pilot_book
     input logic   level_bank,
     input logic   level_flat,
     input level_t level_value,
+    input level_t level_curve,
 
     input logic             cut_valid,
     input logic             cut_bank,
@@ -105,8 +106,9 @@ module lgn_pilot_book
         end
         // the level comes some clocks after the seed walk has reset the book
         if (level_valid && level_bank == 1'(b)) begin
-          book[b].freq_flat  <= level_flat;
-          book[b].freq_level <= level_value;
+          book[b].freq_flat   <= level_flat;
+          book[b].freq_level  <= level_value;
+          book[b].curve_level <= level_curve;
         end
       end
     end

@@ -135,6 +135,7 @@ module lgn_pilot_estimator
   logic   level_bank;
   logic   level_flat;
   level_t level_value;
+  level_t level_curve;
 
   lgn_pilot_flatness #(
       .CFG(CFG)
@@ -151,7 +152,8 @@ module lgn_pilot_estimator
       .level_valid(level_valid),
       .level_bank (level_bank),
       .level_flat (level_flat),
-      .level_value(level_value)
+      .level_value(level_value),
+      .level_curve(level_curve)
   );
 
   // reference exponent per bank
@@ -284,6 +286,7 @@ module lgn_pilot_estimator
       .level_bank     (level_bank),
       .level_flat     (level_flat),
       .level_value    (level_value),
+      .level_curve    (level_curve),
       .cut_valid      (cut_valid),
       .cut_bank       (cut_bank),
       .cut_sym        (cut_sym),

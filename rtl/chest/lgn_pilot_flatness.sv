@@ -18,7 +18,8 @@ module lgn_pilot_flatness
     output logic   level_valid,
     output logic   level_bank,
     output logic   level_flat,
-    output level_t level_value
+    output level_t level_value,
+    output level_t level_curve
 );
 
   localparam int unsigned NA = CFG.num_ant;
@@ -193,6 +194,8 @@ module lgn_pilot_flatness
   log_t near_level;
   log_t wide_level;
   log_t near_floor;
+  logic signed [LOG_W:0] curve_gap;
+  logic signed [LOG_W:0] curve_sum;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,12 +219,23 @@ module lgn_pilot_flatness
     near_floor <= ((logs[NEAR_RESIDUAL] - logs[NEAR_VALUE]) <<< 1) - log_t'(NEAR_TO_ERROR);
   end
 
+  // Curvature across 24 carriers without the preamble's noise. The noise enters both
+  // residuals alike, so the near one's power is taken off the wide one's.
+  always_comb begin
+    curve_gap = (LOG_W + 1)'(wide_level) + (LOG_W + 1)'(WIDE_TO_NEAR) - (LOG_W + 1)'(near_level);
+    curve_sum = (LOG_W + 1)'(wide_level) + (LOG_W + 1)'(WIDE_TO_NEAR) + (LOG_W + 1)'(CURVE_RESTORE);
+    if (curve_gap < (LOG_W + 1)'(2048)) begin
+      curve_sum = curve_sum + (LOG_W + 1)'(LOG_SUB_TABLE[curve_gap[10:5]]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_valid <= 1'b0;
       level_bank  <= 1'b0;
       level_flat  <= 1'b0;
       level_value <= '0;
+      level_curve <= '0;
     end else if (clear) begin
       level_valid <= 1'b0;
     end else begin
@@ -233,6 +247,9 @@ module lgn_pilot_flatness
         if (wide_zero) level_value <= level_t'(2 ** (LEVEL_W - 1) - 1);
         else if (!near_zero && near_floor > wide_level) level_value <= level_t'(near_floor);
         else level_value <= level_t'(wide_level);
+        if (near_zero || wide_zero || curve_gap <= 0) level_curve <= level_t'(CURVE_NONE);
+        else if (curve_sum > 0) level_curve <= '0;
+        else level_curve <= level_t'(curve_sum);
       end
     end
   end

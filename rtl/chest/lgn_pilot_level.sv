@@ -13,6 +13,7 @@ module lgn_pilot_level
     input report_acc_t [MAX_ANT-1:0] noise_sum,
     input report_acc_t [MAX_ANT-1:0] time_sum,
     input report_acc_t [MAX_ANT-1:0] signal_sum,
+    input level_t                    curve_level,
 
     output logic   [ NVAR_W-1:0]             snr_value,
     output logic   [MAX_ANT-1:0][NVAR_W-1:0] noise_value,
@@ -51,6 +52,39 @@ module lgn_pilot_level
     fraction = 4'({value, 4'd0} >> position);
     return log_t'({position, 8'd0}) + log_t'(LOG2_TABLE[fraction]);
   endfunction
+
+  // curvature of the preamble scaled to the report's pilots, Q 2^(V / 256)
+  localparam int unsigned CURVE_W = ACC_W + 5;
+  localparam int unsigned CURVE_SHIFT_W = 9;
+  logic [CURVE_SHIFT_W-1:0] curve_shift;
+  logic [MAX_ANT-1:0][ACC_W+1:0] curve_low;
+  logic [MAX_ANT-1:0][ACC_W+1:0] curve_high;
+  logic [MAX_ANT-1:0][ACC_W-1:0] curve_signal;
+  logic [MAX_ANT-1:0][CURVE_W-1:0] curve_product;
+  logic [MAX_ANT-1:0][CURVE_W-1:0] curve_value;
+  logic [MAX_ANT-1:0][ACC_W-1:0] bare_sum;
+
+  // the table's top bit is always set, so only its low four bits are multiplied
+  logic [3:0] curve_factor;
+  assign curve_factor = CURVE_TABLE[curve_level[7:4]][3:0];
+
+  always_ff @(posedge clk) begin
+    curve_shift <= CURVE_SHIFT_W'(4) - CURVE_SHIFT_W'(curve_level >>> 8);
+    for (int a = 0; a < MAX_ANT; a++) begin
+      curve_signal[a] <= signal_sum[a];
+      curve_low[a] <= (ACC_W + 2)'(signal_sum[a]) * (ACC_W + 2)'(curve_factor[1:0]);
+      curve_high[a] <= (ACC_W + 2)'(signal_sum[a]) * (ACC_W + 2)'(curve_factor[3:2]);
+      curve_product[a] <= (CURVE_W'(curve_signal[a]) << 4) + (CURVE_W'(curve_high[a]) << 2) +
+          CURVE_W'(curve_low[a]);
+      if (curve_shift >= CURVE_SHIFT_W'(CURVE_W)) curve_value[a] <= '0;
+      else curve_value[a] <= curve_product[a] >> curve_shift;
+      if (CURVE_W'(noise_sum[a]) > curve_value[a]) begin
+        bare_sum[a] <= noise_sum[a] - ACC_W'(curve_value[a]);
+      end else begin
+        bare_sum[a] <= '0;
+      end
+    end
+  end
 
   // these stages settle while the angles are computed
   localparam int unsigned DB_W = LOG_W + 12;
@@ -112,7 +146,7 @@ module lgn_pilot_level
     // three times the change. A floor 24 dB below T keeps a report without change bounded.
     for (int a = 0; a < MAX_ANT; a++) begin
       change_sum[a] <= (CHANGE_W'(time_sum[a]) <<< 1) + CHANGE_W'(time_sum[a]) -
-          (CHANGE_W'(noise_sum[a]) <<< 2);
+          (CHANGE_W'(bare_sum[a]) <<< 2);
       change_positive[a] <= change_sum[a] > 0;
       change_top[a] <= change_top_bit(change_sum[a]);
       change_log[a] <= change_log2_q8(change_sum[a], change_top[a]) - log_t'(CHANGE_SCALE_LOG2);

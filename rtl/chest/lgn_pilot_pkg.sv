@@ -241,6 +241,104 @@ package lgn_pilot_pkg;
   localparam int signed NEAR_TO_ERROR = 768;
   localparam int signed JITTER_OFFSET = 6834;
 
+  // round(256 log2(1 - 2^-(g/256))) at the middle of each step of 32 in g
+  typedef logic signed [11:0] log_sub_t;
+  typedef log_sub_t [63:0] log_sub_table_t;
+
+  localparam log_sub_table_t LOG_SUB_TABLE = '{
+      -12'sd2,
+      -12'sd2,
+      -12'sd2,
+      -12'sd2,
+      -12'sd2,
+      -12'sd2,
+      -12'sd3,
+      -12'sd3,
+      -12'sd3,
+      -12'sd3,
+      -12'sd4,
+      -12'sd4,
+      -12'sd4,
+      -12'sd5,
+      -12'sd5,
+      -12'sd6,
+      -12'sd6,
+      -12'sd7,
+      -12'sd7,
+      -12'sd8,
+      -12'sd9,
+      -12'sd9,
+      -12'sd10,
+      -12'sd11,
+      -12'sd12,
+      -12'sd13,
+      -12'sd15,
+      -12'sd16,
+      -12'sd17,
+      -12'sd19,
+      -12'sd21,
+      -12'sd23,
+      -12'sd25,
+      -12'sd27,
+      -12'sd30,
+      -12'sd33,
+      -12'sd36,
+      -12'sd39,
+      -12'sd43,
+      -12'sd47,
+      -12'sd52,
+      -12'sd57,
+      -12'sd62,
+      -12'sd68,
+      -12'sd75,
+      -12'sd83,
+      -12'sd92,
+      -12'sd101,
+      -12'sd112,
+      -12'sd124,
+      -12'sd137,
+      -12'sd153,
+      -12'sd170,
+      -12'sd190,
+      -12'sd214,
+      -12'sd241,
+      -12'sd273,
+      -12'sd311,
+      -12'sd358,
+      -12'sd418,
+      -12'sd495,
+      -12'sd604,
+      -12'sd777,
+      -12'sd1167
+  };
+
+  // round(256 log2(16 / 15)) restores the curvature that the near residual holds
+  localparam int signed CURVE_RESTORE = 24;
+  localparam int signed CURVE_NONE = -32768;
+
+  // round(16 * 2^((16 i + 8) / 256)), the mantissa of 2^(V / 256)
+  typedef logic [4:0] curve_factor_t;
+  typedef curve_factor_t [15:0] curve_table_t;
+
+  localparam curve_table_t CURVE_TABLE = '{
+      5'd31,
+      5'd30,
+      5'd29,
+      5'd27,
+      5'd26,
+      5'd25,
+      5'd24,
+      5'd23,
+      5'd22,
+      5'd21,
+      5'd20,
+      5'd19,
+      5'd19,
+      5'd18,
+      5'd17,
+      5'd16
+  };
+
   typedef logic [SPAN_W-1:0] span_t;
 
   typedef struct packed {
@@ -257,6 +355,7 @@ package lgn_pilot_pkg;
     logic signed [ANGLE_W-1:0] jump_angle;
     logic freq_flat;
     level_t freq_level;
+    level_t curve_level;
     logic cut_valid;
     logic [SYM_W-1:0] cut_sym;
     level_t time_level;

@@ -526,6 +526,7 @@ module lgn_pilot_report
       .noise_sum    (noise_sum),
       .time_sum     (time_sum),
       .signal_sum   (signal_sum),
+      .curve_level  (book[bank].curve_level),
       .snr_value    (snr_value),
       .noise_value  (noise_value),
       .time_level_ok(time_level_ok),
