@@ -341,6 +341,11 @@ candidate. The sequencer goes on issuing data jobs whose windows end before
 the detection's position. At the first job whose window ends at or after
 it, the frame is cut with the status END_LOST_LOCK (no overrun is counted),
 and the candidate's context is captured as after a detection in searching.
+The cut is at that job's symbol, or at the symbol before it when an FFT job
+is still outstanding, as in the issue rule. An early job held in that clock
+may read its antenna-1 block after the sample buffer overwrote it, and once
+the timeline has left its data symbols such an overrun cuts nothing, so its
+symbol must already lie past the cut.
 If the frame reaches its last data symbol first, it ends normally and the
 candidate follows. An overrun in the meantime cuts the frame with
 END_CUT_OVERRUN, and the candidate still follows.
