@@ -556,9 +556,11 @@ module lgn_sequencer
   assign wait_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost || end_cut);
   assign cut_valid = overrun_cut || ((state == S_DATA_WAIT) && end_cut);
 
-  // A lost window found while the last job's FFT is still running also cuts that job, whose
-  // samples are older and may not all have been read (an early job waits with its antenna-1 block).
-  assign cut_sym = (overrun_seen || (job_samples_lost && !fft_idle)) ? sym - 1'b1 : sym;
+  // A lost window or a holdover ending found while the last job's FFT is still running also
+  // cuts that job, whose samples are older and may not all have been read (an early job waits
+  // with its antenna-1 block, and after a holdover ending its overrun cuts nothing).
+  assign cut_sym = (overrun_seen || ((job_samples_lost || end_cut) && !fft_idle)) ?
+      sym - 1'b1 : sym;
   assign cut_status = overrun_cut ? END_CUT_OVERRUN : END_LOST_LOCK;
 
   assign track_enable = in_data;
