@@ -96,7 +96,9 @@ endtask
 // A frame ended in holdover by a detection at position p, taken when the
 // receiver had sample t, sends the data symbols whose windows end before p
 // and may send those whose windows end before t, whose jobs can already have
-// been issued. The closing symbol must fit one detection taken after `from`.
+// been issued. The last of the first group is left out when its job was
+// still in the FFT at the ending. The closing symbol must fit one detection
+// taken after `from`.
 function automatic bit closing_fits(int frame, int closing_sym, longint from, longint near = -1,
                                     longint span = 0);
   int log2n_f, guard_f, cons, data, frame_count, header_errors;
@@ -115,7 +117,7 @@ function automatic bit closing_fits(int frame, int closing_sym, longint from, lo
       if (window_end <= taken_positions[d]) first = s;
       if (window_end <= taken_at[d]) last = s;
     end
-    if (closing_sym - 1 >= first && closing_sym - 1 <= last) return 1'b1;
+    if (closing_sym - 1 >= first - 1 && closing_sym - 1 <= last) return 1'b1;
   end
   return 1'b0;
 endfunction
@@ -515,7 +517,10 @@ endtask
 
 // A slip of two symbol periods and more in a long frame F, so that F's count
 // still runs when the preamble of B arrives: the detection ends F in holdover
-// with the lost-lock closing beat, and B and C are delivered whole.
+// with the lost-lock closing beat, and B and C are delivered whole. With
+// +stall_periods the output is also held for that many symbol periods from
+// two periods before B's preamble, so that F's last early job is still held
+// at the ending.
 task automatic test_slip_long_holdover();
   int size = 1 << log2n;
   int prefix = guard_len(size, guard_e'(guard));
@@ -528,7 +533,9 @@ task automatic test_slip_long_holdover();
   longint start, slip_clock;
   real periods;
   bit  closed = 0;
+  int  stall_periods = 0;
   env.monitor.stall_per_mille = 0;
+  void'($value$plusargs("stall_periods=%d", stall_periods));
 
   add_lead_in();
   frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), 3, 0);
@@ -546,6 +553,9 @@ task automatic test_slip_long_holdover();
     log_detections(start, length);
   join_none
   clock_of_sample(start + length, slip_clock);
+  if (stall_periods > 0)
+    absorbed_stall_at(lgn_model_frame_start(frame_b) - length - 2 * period,
+                      stall_periods * period_clocks);
   run_traffic();
   stop_lock_watch();
 
@@ -1137,7 +1147,8 @@ endtask
 task automatic run_lock_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 7) == "dropout_") test_dropout();
-  else if (test_name == "slip_long_holdover") test_slip_long_holdover();
+  else if (test_name inside {"slip_long_holdover", "slip_long_holdover_stall_1024"})
+    test_slip_long_holdover();
   else if (test_name == "holdover_false_alarm") test_holdover_false_alarm();
   else if (test_name.substr(0, 10) == "bad_symbol_") test_bad_symbol();
   else if (test_name.substr(0, 10) == "phase_jump_") test_phase_jump();
