@@ -19,6 +19,15 @@ const int kLogAdd[64] = {248, 233, 218, 204, 191, 178, 166, 155, 144, 134, 125, 
                          12,  11,  10,  9,   8,   8,   7,   7,   6,   5,   5,   5,   4,
                          4,   4,   3,   3,   3,   3,   2,   2,   2,   2,   2,   2};
 
+const int kLogSub[64] = {-1167, -777, -604, -495, -418, -358, -311, -273, -241, -214, -190,
+                         -170,  -153, -137, -124, -112, -101, -92,  -83,  -75,  -68,  -62,
+                         -57,   -52,  -47,  -43,  -39,  -36,  -33,  -30,  -27,  -25,  -23,
+                         -21,   -19,  -17,  -16,  -15,  -13,  -12,  -11,  -10,  -9,   -9,
+                         -8,    -7,   -7,   -6,   -6,   -5,   -5,   -4,   -4,   -4,   -3,
+                         -3,    -3,   -3,   -2,   -2,   -2,   -2,   -2,   -2};
+
+const int kExp2Fraction[16] = {16, 17, 18, 19, 19, 20, 21, 22, 23, 24, 25, 26, 27, 29, 30, 31};
+
 int wrap16(int64_t value) {
   const int64_t v = value & 65535;
   return v >= 32768 ? static_cast<int>(v - 65536) : static_cast<int>(v);
@@ -241,6 +250,7 @@ void PilotEstimator::reset() {
   book_reset(0);
   book_reset(1);
   time_level_ = 0;
+  residual_level_ = 0;
   time_valid_ = false;
   ref_exp_ = {{0, 0}};
   ref_slope_ = 0;
@@ -290,6 +300,9 @@ void PilotEstimator::book_reset(int bank) {
   b.jump_angle = 0;
   b.freq_flat = false;
   b.freq_level = 0;
+  b.curve_level = 0;
+  b.cut_valid = false;
+  b.cut_sym = 0;
 }
 
 void PilotEstimator::book_seed(int bank) {
@@ -312,6 +325,18 @@ int PilotEstimator::entry_time(int bank, int phase, int entry) const {
 bool PilotEstimator::behind_jump(int bank, int when, int now) const {
   const Book &b = book_[bank];
   return b.jump_valid && when < b.jump_sym && b.jump_sym <= now;
+}
+
+void PilotEstimator::cut(int bank, int sym) {
+  Book &b = book_[bank & 1];
+  if (b.cut_valid) return;
+  b.cut_valid = true;
+  b.cut_sym = sym;
+}
+
+bool PilotEstimator::past_cut(int bank, int sym) const {
+  const Book &b = book_[bank];
+  return b.cut_valid && sym >= b.cut_sym;
 }
 
 void PilotEstimator::fft_block(const FftJob &job, const FftBlock &block) {
@@ -470,6 +495,15 @@ void PilotEstimator::seed() {
   if (level[1] > 0)
     frequency = std::max(frequency, 2 * (log2_q8(deviation[1]) - log2_q8(level[1])) - 768);
   b.freq_level = level[2] == 0 ? 32767 : frequency;
+
+  // curvature over 24 carriers, the preamble's noise taken out with the 12-carrier level
+  const int wide = 2 * (log2_q8(deviation[2]) - log2_q8(level[2]));
+  const int narrow = 2 * (log2_q8(deviation[1]) - log2_q8(level[1]));
+  b.curve_level = -32768;
+  if (level[1] > 0 && level[2] > 0 && wide > narrow) {
+    const int gap = wide - narrow;
+    b.curve_level = std::min(0, wide + (gap < 2048 ? kLogSub[gap >> 5] : 0) + 24);
+  }
 }
 
 PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) {
@@ -646,20 +680,37 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
 
   // time level from the stronger antenna's residual across four periods
   const int strong = num_ant_ > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0]) ? 1 : 0;
-  if (good && old_time == sym - 4 && !b.seed[q][1 - entry] &&
+  const bool cut_off = past_cut(bank, sym);
+  if (good && !cut_off && old_time == sym - 4 && !b.seed[q][1 - entry] &&
       !behind_jump(bank, old_time, sym) && q_sum[strong] > 0) {
     const int64_t advance_size = r.cpe < 0 ? -int64_t(r.cpe) : r.cpe;
-    const int x = std::max(log2_q8(t_sum[strong]) - log2_q8(q_sum[strong]),
-                           2 * log2_q8(advance_size) - 5810);
+    // R less the preamble's curvature keeps the noise, and 3 T - 4 R then
+    // leaves three times the change
+    const int shift = 4 - (b.curve_level >> 8);
+    const int64_t curvature =
+        shift < 63 ? (q_sum[strong] * kExp2Fraction[(b.curve_level & 255) >> 4]) >> shift : 0;
+    const int64_t r_clean = std::max<int64_t>(0, r_sum[strong] - curvature);
+    const int64_t change = 3 * t_sum[strong] - 4 * r_clean;
+    const int bound = log2_q8(t_sum[strong]) - 2048;
+    const int x_r =
+        (change > 0 ? std::max(log2_q8(change) - 406, bound) : bound) - log2_q8(q_sum[strong]);
+    const int x = std::max(x_r, 2 * log2_q8(advance_size) - 5810);
     time_level_ = time_valid_ ? time_level_ + ((x - time_level_) >> 1) : x;
+    residual_level_ = time_valid_ ? residual_level_ + ((x_r - residual_level_) >> 1) : x_r;
     time_valid_ = true;
   }
 
-  // bookkeeping, where a moved symbol counts as a low one
-  const bool held = low || moved;
+  // bookkeeping, where a moved symbol counts as a low one and a symbol past
+  // the cut as a bad one that did not jump, whatever its own mark
   b.tag[q][entry] = sym;
   b.seed[q][entry] = false;
   b.reported = sym;
+  if (cut_off) {
+    b.advance[sym % 8] = advance;
+    b.advance_ok[sym % 8] = false;
+    return r;
+  }
+  const bool held = low || moved;
   b.advance[sym % 8] = jump ? wrap16(advance - step) : advance;
   b.advance_ok[sym % 8] = span_of(sym, ref_time) == 1 && !held;
   if (!r.bad || jump) {
@@ -681,13 +732,14 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
 
 WindowMove PilotEstimator::track(const PilotReport &r, int bank, int log2n, int num_data) {
   WindowMove move;
+  const bool bad = r.bad || past_cut(bank, r.sym);
   const bool reference = r.sym == 0 || !timing_active_;
   if (r.sym == 0) {
-    timing_active_ = !r.bad;
-  } else if (!r.bad) {
+    timing_active_ = !bad;
+  } else if (!bad) {
     timing_active_ = true;
   }
-  if (r.bad) return move;
+  if (bad) return move;
   if (reference) {
     timing_ref_ = r.slope;
     timing_estimate_ = 0;
@@ -739,6 +791,7 @@ bool PilotEstimator::report(PilotReport &out, WindowMove *move) {
   if (marks_.empty()) return false;
   const Mark mark = marks_.front();
   marks_.pop_front();
+  last_past_cut_ = past_cut(mark.bank, mark.sym);
   out = make_report(mark.bank, mark.sym, mark.slot, mark.log2n);
   const WindowMove next = track(out, mark.bank, mark.log2n, mark.num_data);
   if (move) *move = next;
@@ -757,7 +810,10 @@ const int kHold[8] = {-1024, -512, -212, 0, 165, 300, 413, 512};
 
 bool PilotEstimator::choose_linear(int bank, int s, int num_data) const {
   const Book &b = book_[bank];
+  // holds are turned by the plan's phase correction, so they take the level
+  // without the common phase advance
   const int x = time_level_;
+  const int x_r = residual_level_;
   const int own = b.newest[s % 4];
   const bool own_bridged = b.seed[s % 4][own];
   bool any = false;
@@ -773,7 +829,7 @@ bool PilotEstimator::choose_linear(int bank, int s, int num_data) const {
     int64_t term = 0;
     if (ahead && b.seed[phase][older] && !across) {
       has = true;
-      term = x + kHold[std::min(newer_tag - s, 8) - 1];
+      term = x_r + kHold[std::min(newer_tag - s, 8) - 1];
     } else if (ahead && newer_tag - older_tag <= 8 && !across) {
       const int d = s - older_tag;
       if (newer_tag - older_tag == 4 && d >= 1 && d <= 3) {
@@ -794,7 +850,7 @@ bool PilotEstimator::choose_linear(int bank, int s, int num_data) const {
       const bool bridged = !own_bridged && b.seed[phase][held_entry];
       if (hold >= 1 && !bridged) {
         has = true;
-        term = x + kHold[std::min(hold, 8) - 1];
+        term = x_r + kHold[std::min(hold, 8) - 1];
       }
     }
     if (has) largest = any ? std::max(largest, term) : term;
@@ -838,6 +894,7 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
   if (data && time_interp >= 2) {
     linear = choose_linear(bank, s, desc.ctx.num_data);
     (linear ? seen_.chosen_linear : seen_.chosen_none)++;
+    if (!linear) seen_.none_at[s & 255]++;
   }
   const bool interp_on = linear && data;
 

@@ -96,6 +96,10 @@ void set_fft_source(const FftSource &source);
 void chained_job(long long cycle, const FftJob &job);
 void chained_descriptor(long long cycle, int slot, const SlotDescriptor &desc);
 
+// A frame's cut as the sequencer model decides it, with the frame's bank and
+// the symbol at which it is cut, for both pilot estimators.
+void chained_cut(long long cycle, int bank, int sym);
+
 // mismatches of every comparison since the comparison started, and the first
 long long stage_mismatches();
 const std::string &stage_first_difference();
@@ -109,6 +113,7 @@ class StageCheck {
   void set_time_interp(int setting) { time_interp_ = setting; }
   void model_job(const FftJob &job);
   void model_descriptor(int slot, const SlotDescriptor &desc);
+  void model_cut(int bank, int sym);
   void set_levels(unsigned snr_low, unsigned phase_jump);
   void event(const lgn_stage::Event &event);
 
@@ -120,6 +125,12 @@ class StageCheck {
 
   // one line per comparison, then the total of mismatches
   long long summary(FILE *file) const;
+
+  // judges the comparisons still waiting for their symbol's report
+  void settle();
+
+  // the time interpolation chosen for the design's own stream requests
+  const PilotEstimator::Seen &choices() const { return own_.estimator.seen(); }
 
   StageCount window_start;
   StageCount front_input;
@@ -213,6 +224,19 @@ class StageCheck {
   std::deque<InBlock> in_blocks_;
   std::unique_ptr<OutBlock> out_;
   std::deque<FftDone> done_expected_;
+  std::deque<std::pair<int, int>> done_symbols_;
+
+  // Comparisons of a data block wait for its symbol's report, because a
+  // window at or past a cut may have been read after it was overwritten
+  // and its values are then not specified.
+  struct Waiting {
+    StageCount *count;
+    bool equal;
+    std::string what;
+  };
+  std::map<std::pair<int, int>, std::vector<Waiting>> waiting_;
+  void judge(StageCount &count, bool equal, const std::string &what, int slot, int sym, int kind);
+  void release(int slot, int sym, bool drop);
   FftDone job_done_;
   Chain own_;
   Chain chained_;

@@ -27,6 +27,9 @@ module lgn_pilot_estimator
     input  int_cfo_t                          int_cfo,
     input  logic                              xcorr_valid,
     input  xcorr_rsp_t                        xcorr,
+    input  logic                              cut_valid,
+    input  logic                              cut_bank,
+    input  logic          [        SYM_W-1:0] cut_sym,
     input  logic                              chest_req_valid,
     output logic                              chest_req_ready,
     input  chest_req_t                        chest_req,
@@ -132,6 +135,7 @@ module lgn_pilot_estimator
   logic   level_bank;
   logic   level_flat;
   level_t level_value;
+  level_t level_curve;
 
   lgn_pilot_flatness #(
       .CFG(CFG)
@@ -148,7 +152,8 @@ module lgn_pilot_estimator
       .level_valid(level_valid),
       .level_bank (level_bank),
       .level_flat (level_flat),
-      .level_value(level_value)
+      .level_value(level_value),
+      .level_curve(level_curve)
   );
 
   // reference exponent per bank
@@ -221,6 +226,7 @@ module lgn_pilot_estimator
   logic report_out_advance_ok;
   logic report_out_level_ok;
   level_t report_out_level;
+  level_t report_out_residual;
   logic [LOG2N_W-1:0] report_out_log2n;
   logic report_out_final;
 
@@ -255,9 +261,20 @@ module lgn_pilot_estimator
       .report_advance_ok(report_out_advance_ok),
       .report_level_ok  (report_out_level_ok),
       .report_level     (report_out_level),
+      .report_residual  (report_out_residual),
       .report_log2n     (report_out_log2n),
       .report_final     (report_out_final)
   );
+
+  // A symbol at or past its frame's cut is never delivered, and its window may have been
+  // read after the sample buffer overwrote it, so it is booked as a bad symbol.
+  logic past_cut;
+  logic book_bad;
+  logic book_jump;
+
+  assign past_cut  = book[report_out_bank].cut_valid && report.sym >= book[report_out_bank].cut_sym;
+  assign book_bad  = report.bad || past_cut;
+  assign book_jump = report.jump && !past_cut;
 
   // pilot memory bookkeeping
   lgn_pilot_book u_book (
@@ -269,18 +286,23 @@ module lgn_pilot_estimator
       .level_bank     (level_bank),
       .level_flat     (level_flat),
       .level_value    (level_value),
+      .level_curve    (level_curve),
+      .cut_valid      (cut_valid),
+      .cut_bank       (cut_bank),
+      .cut_sym        (cut_sym),
       .mark_valid     (report_valid),
       .mark_bank      (report_out_bank),
       .mark_sym       (report.sym),
       .mark_entry     (report_out_entry),
-      .mark_bad       (report.bad),
-      .mark_jump      (report.jump),
+      .mark_bad       (book_bad),
+      .mark_jump      (book_jump),
       .mark_cpe       (report.cpe),
       .mark_step      (report_out_step),
       .mark_advance   (report_out_advance),
-      .mark_advance_ok(report_out_advance_ok),
-      .mark_level_ok  (report_valid && report_out_level_ok),
+      .mark_advance_ok(report_out_advance_ok && !past_cut),
+      .mark_level_ok  (report_valid && report_out_level_ok && !past_cut),
       .mark_level     (report_out_level),
+      .mark_residual  (report_out_residual),
       .book           (book)
   );
 
@@ -297,7 +319,7 @@ module lgn_pilot_estimator
       .report_valid(report_valid),
       .report_bank (report_out_bank),
       .report_sym  (report.sym),
-      .report_bad  (report.bad),
+      .report_bad  (book_bad),
       .report_slope(report.slope),
       .report_log2n(report_out_log2n),
       .report_final(report_out_final),
@@ -346,5 +368,8 @@ module lgn_pilot_estimator
     chest_valid && !chest_ready |=> chest_valid && $stable(
       chest
   ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cut_valid && !book[cut_bank].cut_valid |-> book[cut_bank].reported < tag_t'({1'b0, cut_sym}))
+  else $error("a frame was cut after the pilot report of its cut symbol");
 
 endmodule

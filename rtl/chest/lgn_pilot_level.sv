@@ -13,6 +13,7 @@ module lgn_pilot_level
     input report_acc_t [MAX_ANT-1:0] noise_sum,
     input report_acc_t [MAX_ANT-1:0] time_sum,
     input report_acc_t [MAX_ANT-1:0] signal_sum,
+    input level_t                    curve_level,
 
     output logic   [ NVAR_W-1:0]             snr_value,
     output logic   [MAX_ANT-1:0][NVAR_W-1:0] noise_value,
@@ -28,12 +29,62 @@ module lgn_pilot_level
   typedef report_acc_t acc_t;
   typedef logic signed [LOG_W-1:0] log_t;
 
+  // 3 T - 4 R taken exactly
+  localparam int unsigned CHANGE_W = ACC_W + 3;
+  typedef logic signed [CHANGE_W-1:0] change_t;
+
   // log2 in 1/256, the leading one found in one clock and the fraction read in the next
   function automatic log_t log2_q8(logic [ACC_W-1:0] value, logic [POS_W-1:0] position);
     logic [3:0] fraction;
     fraction = 4'({value, 4'd0} >> position);
     return log_t'({position, 8'd0}) + log_t'(LOG2_TABLE[fraction]);
   endfunction
+
+  function automatic logic [POS_W-1:0] change_top_bit(change_t value);
+    logic [POS_W-1:0] position;
+    position = '0;
+    for (int i = 0; i < CHANGE_W - 1; i++) if (value[i]) position = POS_W'(i);
+    return position;
+  endfunction
+
+  function automatic log_t change_log2_q8(change_t value, logic [POS_W-1:0] position);
+    logic [3:0] fraction;
+    fraction = 4'({value, 4'd0} >> position);
+    return log_t'({position, 8'd0}) + log_t'(LOG2_TABLE[fraction]);
+  endfunction
+
+  // curvature of the preamble scaled to the report's pilots, Q 2^(V / 256)
+  localparam int unsigned CURVE_W = ACC_W + 5;
+  localparam int unsigned CURVE_SHIFT_W = 9;
+  logic [CURVE_SHIFT_W-1:0] curve_shift;
+  logic [MAX_ANT-1:0][ACC_W+1:0] curve_low;
+  logic [MAX_ANT-1:0][ACC_W+1:0] curve_high;
+  logic [MAX_ANT-1:0][ACC_W-1:0] curve_signal;
+  logic [MAX_ANT-1:0][CURVE_W-1:0] curve_product;
+  logic [MAX_ANT-1:0][CURVE_W-1:0] curve_value;
+  logic [MAX_ANT-1:0][ACC_W-1:0] bare_sum;
+
+  // the table's top bit is always set, so only its low four bits are multiplied
+  logic [3:0] curve_factor;
+  assign curve_factor = CURVE_TABLE[curve_level[7:4]][3:0];
+
+  always_ff @(posedge clk) begin
+    curve_shift <= CURVE_SHIFT_W'(4) - CURVE_SHIFT_W'(curve_level >>> 8);
+    for (int a = 0; a < MAX_ANT; a++) begin
+      curve_signal[a] <= signal_sum[a];
+      curve_low[a] <= (ACC_W + 2)'(signal_sum[a]) * (ACC_W + 2)'(curve_factor[1:0]);
+      curve_high[a] <= (ACC_W + 2)'(signal_sum[a]) * (ACC_W + 2)'(curve_factor[3:2]);
+      curve_product[a] <= (CURVE_W'(curve_signal[a]) << 4) + (CURVE_W'(curve_high[a]) << 2) +
+          CURVE_W'(curve_low[a]);
+      if (curve_shift >= CURVE_SHIFT_W'(CURVE_W)) curve_value[a] <= '0;
+      else curve_value[a] <= curve_product[a] >> curve_shift;
+      if (CURVE_W'(noise_sum[a]) > curve_value[a]) begin
+        bare_sum[a] <= noise_sum[a] - ACC_W'(curve_value[a]);
+      end else begin
+        bare_sum[a] <= '0;
+      end
+    end
+  end
 
   // these stages settle while the angles are computed
   localparam int unsigned DB_W = LOG_W + 12;
@@ -46,6 +97,11 @@ module lgn_pilot_level
   log_t [MAX_ANT-1:0] signal_log;
   log_t [MAX_ANT-1:0] noise_log;
   log_t [MAX_ANT-1:0] time_log;
+  change_t [MAX_ANT-1:0] change_sum;
+  logic [MAX_ANT-1:0] change_positive;
+  logic [MAX_ANT-1:0][POS_W-1:0] change_top;
+  log_t [MAX_ANT-1:0] change_log;
+  log_t [MAX_ANT-1:0] change_level;
   logic [MAX_ANT-1:0] use_time;
   logic [MAX_ANT-1:0] time_lower;
   logic by_time;
@@ -86,13 +142,29 @@ module lgn_pilot_level
       time_log[a]    <= log2_q8(time_sum[a], time_top[a]) - log_t'(TIME_RESIDUAL_LOG2);
     end
 
+    // The noise of two pilots in T and of 3/2 pilots in R cancels in 3 T - 4 R, which leaves
+    // three times the change. A floor 24 dB below T keeps a report without change bounded.
+    for (int a = 0; a < MAX_ANT; a++) begin
+      change_sum[a] <= (CHANGE_W'(time_sum[a]) <<< 1) + CHANGE_W'(time_sum[a]) -
+          (CHANGE_W'(bare_sum[a]) <<< 2);
+      change_positive[a] <= change_sum[a] > 0;
+      change_top[a] <= change_top_bit(change_sum[a]);
+      change_log[a] <= change_log2_q8(change_sum[a], change_top[a]) - log_t'(CHANGE_SCALE_LOG2);
+      if (change_positive[a] && change_log[a] > time_log[a] + log_t'(TIME_RESIDUAL_LOG2) -
+          log_t'(CHANGE_FLOOR_LOG2)) begin
+        change_level[a] <= change_log[a];
+      end else begin
+        change_level[a] <= time_log[a] + log_t'(TIME_RESIDUAL_LOG2) - log_t'(CHANGE_FLOOR_LOG2);
+      end
+    end
+
     // change across time of the stronger antenna, for the choice of time interpolation
     if (NA > 1 && signal_log[MAX_ANT-1] > signal_log[0]) begin
       time_level_ok <= !signal_zero[MAX_ANT-1];
-      time_level <= level_t'(time_log[MAX_ANT-1] + log_t'(TIME_RESIDUAL_LOG2) - signal_log[MAX_ANT-1]);
+      time_level <= level_t'(change_level[MAX_ANT-1] - signal_log[MAX_ANT-1]);
     end else begin
       time_level_ok <= !signal_zero[0];
-      time_level <= level_t'(time_log[0] + log_t'(TIME_RESIDUAL_LOG2) - signal_log[0]);
+      time_level <= level_t'(change_level[0] - signal_log[0]);
     end
 
     // The residual across time only where it is less than half the one across the

@@ -123,6 +123,9 @@ module lgn_sequencer
     output logic        [       SYM_W-1:0] timeline_sym,
     output logic                           false_alarm,
     output logic                           cut,
+    output logic                           frame_cut_valid,
+    output logic                           frame_cut_bank,
+    output logic        [       SYM_W-1:0] frame_cut_sym,
     output logic        [NUM_COUNTERS-1:0] counter_inc
 );
 
@@ -557,9 +560,11 @@ module lgn_sequencer
   assign wait_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost || end_cut);
   assign cut_valid = overrun_cut || ((state == S_DATA_WAIT) && end_cut);
 
-  // A lost window found while the last job's FFT is still running also cuts that job, whose
-  // samples are older and may not all have been read (an early job waits with its antenna-1 block).
-  assign cut_sym = (overrun_seen || (job_samples_lost && !fft_idle)) ? sym - 1'b1 : sym;
+  // A lost window or a holdover ending found while the last job's FFT is still running also
+  // cuts that job, whose samples are older and may not all have been read (an early job waits
+  // with its antenna-1 block, and after a holdover ending its overrun cuts nothing).
+  assign cut_sym = (overrun_seen || ((job_samples_lost || end_cut) && !fft_idle)) ?
+      sym - 1'b1 : sym;
   assign cut_status = overrun_cut ? END_CUT_OVERRUN : END_LOST_LOCK;
 
   assign track_enable = in_data;
@@ -677,6 +682,9 @@ module lgn_sequencer
                        (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok) || judge_reject ||
                        hdr_refused;
   assign cut = overrun_cut;
+  assign frame_cut_valid = cut_valid;
+  assign frame_cut_bank = ctx.parity;
+  assign frame_cut_sym = cut_sym;
   assign candidate_taken = (state == S_TAKE);
 
   // whether the candidate's coarse position lies before the last frame's end, sent with the take

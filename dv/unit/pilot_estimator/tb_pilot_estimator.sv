@@ -37,6 +37,9 @@ module tb_pilot_estimator #(
   int_cfo_t int_cfo = '0;
   logic xcorr_valid = 1'b0;
   xcorr_rsp_t xcorr = '0;
+  logic cut_valid = 1'b0;
+  logic cut_bank = 1'b0;
+  logic [SYM_W-1:0] cut_sym = '0;
   logic chest_req_valid = 1'b0;
   logic chest_req_ready;
   chest_req_t chest_req = '0;
@@ -75,6 +78,9 @@ module tb_pilot_estimator #(
       .int_cfo          (int_cfo),
       .xcorr_valid      (xcorr_valid),
       .xcorr            (xcorr),
+      .cut_valid        (cut_valid),
+      .cut_bank         (cut_bank),
+      .cut_sym          (cut_sym),
       .chest_req_valid  (chest_req_valid),
       .chest_req_ready  (chest_req_ready),
       .chest_req        (chest_req),
@@ -228,7 +234,10 @@ module tb_pilot_estimator #(
     bit freq_flat;
     int freq_level;
     int time_level;
+    int residual_level;
     bit time_valid;
+    bit cut_valid;
+    int cut_sym;
   } book_model_t;
 
   book_model_t model_book[2];
@@ -254,16 +263,22 @@ module tb_pilot_estimator #(
     model_book[bank].freq_flat = 1'b0;
     model_book[bank].freq_level = 0;
     model_book[bank].time_level = 0;
+    model_book[bank].residual_level = 0;
     model_book[bank].time_valid = 1'b0;
+    model_book[bank].cut_valid = 1'b0;
+    model_book[bank].cut_sym = 0;
   endfunction
 
   function automatic void book_seed(bit bank);
     int time_level;
+    int residual_level;
     bit time_valid;
     time_level = model_book[bank].time_level;
+    residual_level = model_book[bank].residual_level;
     time_valid = model_book[bank].time_valid;
     book_reset(bank);
     model_book[bank].time_level = time_level;
+    model_book[bank].residual_level = residual_level;
     model_book[bank].time_valid = time_valid;
     for (int p = 0; p < 4; p++) begin
       model_book[bank].tag[p][0]  = p - 8;
@@ -459,9 +474,10 @@ module tb_pilot_estimator #(
     int span4 [3] = '{-1748, -1536, -1748};
     int span8 [7] = '{-1123, -724, -560, -512, -560, -724, -1123};
     int extrap[3] = '{-1371, -724, -311};
-    int x, worst;
+    int x, residual, worst;
     bit any;
     x = model_book[bank].time_level;
+    residual = model_book[bank].residual_level;
     any = 1'b0;
     worst = 0;
     for (int phase = 0; phase < 4; phase++) begin
@@ -476,7 +492,7 @@ module tb_pilot_estimator #(
           model_book[bank].jump_sym <= newer_tag;
       has = 1'b1;
       if (ahead && model_book[bank].seed[phase][older] && !across) begin
-        term = x + hold_term(span_of(newer_tag, sym));
+        term = residual + hold_term(span_of(newer_tag, sym));
       end else if (ahead && newer_tag - older_tag <= 8 && !across) begin
         has = sym != older_tag;
         if (has)
@@ -492,7 +508,7 @@ module tb_pilot_estimator #(
         held = ahead ? entry_time(bank, phase, older) : entry_time(bank, phase, newer);
         span = span_of(sym, held);
         has  = span != 0 && !(!own_bridged && model_book[bank].seed[phase][ahead?older : newer]);
-        term = x + hold_term(span == 0 ? 1 : span);
+        term = residual + hold_term(span == 0 ? 1 : span);
       end
       if (has && (!any || term > worst)) begin
         worst = term;
@@ -901,6 +917,7 @@ module tb_pilot_estimator #(
     icplx_t advance_phasor;
     int q, first, last, angle, comb, step, advance, old_time, ref_time, ref_phase, high, gap;
     int ratio[MAX_ANT];
+    bit past;
     bit entry, ref_entry, low, jump, unbounded, used[MAX_ANT];
     icplx_t phasor;
     q = sym % 4;
@@ -1050,28 +1067,43 @@ module tb_pilot_estimator #(
     r.bad = low || jump;
     r.jump = jump;
     model_step.push_back(step);
+    // a symbol at or past its frame's cut is booked as bad, whatever its mark
+    past = model_book[bank].cut_valid && sym >= model_book[bank].cut_sym;
 
     // change across time of the stronger antenna, from a good symbol four periods
     // after a pilot of its own
     begin
-      int stronger, level;
+      int stronger, level, residual;
       bit qualifies;
       stronger = (NA > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0])) ? 1 : 0;
-      level = log2_q8(d_sum[stronger]) - log2_q8(q_sum[stronger]);
+      // 3 T - 4 R leaves the change without the noise, with a floor 24 dB below T
+      begin
+        longint change;
+        int change_level;
+        change = 3 * d_sum[stronger] - 4 * r_sum[stronger];
+        change_level = log2_q8(d_sum[stronger]) - 2048;
+        if (change > 0 && log2_q8(change) - 406 > change_level)
+          change_level = log2_q8(change) - 406;
+        level = change_level - log2_q8(q_sum[stronger]);
+      end
+      residual = level;
       begin
         int cpe_magnitude, rotation;
         cpe_magnitude = $signed(r.cpe) < 0 ? -$signed(r.cpe) : $signed(r.cpe);
         rotation = 2 * log2_q8(cpe_magnitude) - 5810;
         if (rotation > level) level = rotation;
       end
-      qualifies = !r.bad && q_sum[stronger] != 0 && span_of(sym, old_time) == 4 &&
+      qualifies = !r.bad && !past && q_sum[stronger] != 0 && span_of(sym, old_time) == 4 &&
           !model_book[bank].seed[q][!entry] && !behind_jump(bank, old_time, sym);
       if (qualifies) begin
-        int updated;
+        int updated, residual_updated;
         updated = model_book[bank].time_valid ?
             model_book[bank].time_level + ((level - model_book[bank].time_level) >>> 1) : level;
+        residual_updated = model_book[bank].time_valid ? model_book[bank].residual_level +
+            ((residual - model_book[bank].residual_level) >>> 1) : residual;
         for (int b = 0; b < 2; b++) begin
           model_book[b].time_level = updated;
+          model_book[b].residual_level = residual_updated;
           model_book[b].time_valid = 1'b1;
         end
       end
@@ -1080,14 +1112,14 @@ module tb_pilot_estimator #(
     model_book[bank].seed[q][entry] = 1'b0;
     model_book[bank].reported = sym;
     model_book[bank].advance[sym%8] = jump ? wrap16(advance - step) : advance;
-    model_book[bank].advance_ok[sym%8] = span_of(sym, ref_time) == 1 && !low;
-    if (!r.bad || jump) begin
+    model_book[bank].advance_ok[sym%8] = span_of(sym, ref_time) == 1 && !low && !past;
+    if (!past && (!r.bad || jump)) begin
       model_book[bank].newest[q] = entry;
       model_book[bank].newest_cpe[q] = jump ? 0 : $signed(r.cpe);
     end
-    if (!r.bad) model_book[bank].rate = $signed(r.cpe);
-    else if (jump) model_book[bank].rate = 0;
-    if (jump) begin
+    if (!past && !r.bad) model_book[bank].rate = $signed(r.cpe);
+    else if (!past && jump) model_book[bank].rate = 0;
+    if (!past && jump) begin
       model_book[bank].jump_valid = 1'b1;
       model_book[bank].jump_sym   = sym;
       model_book[bank].jump_angle = step;
@@ -1283,8 +1315,13 @@ module tb_pilot_estimator #(
       fft_valid <= 1'b0;
     end
     if (kind != SYM_PREAMBLE) begin
+      pilot_report_t booked;
+      bit past;
+      past = model_book[frame.parity].cut_valid && sym >= model_book[frame.parity].cut_sym;
       expect_reports.push_back(model_report(frame.parity, sym, sym % 4, frame.log2n));
-      model_timing(expect_reports[$], frame.parity, frame.log2n, frame.num_data);
+      booked = expect_reports[$];
+      if (past) booked.bad = 1'b1;
+      model_timing(booked, frame.parity, frame.log2n, frame.num_data);
     end
     if (!back_to_back) repeat (60) @(posedge clk);
   endtask
@@ -1615,6 +1652,20 @@ module tb_pilot_estimator #(
 
   // whole frame in the order the sequencer runs it
   // whole frame in the order the sequencer runs it, streams overlapping the FFTs they may overlap
+  // the sequencer's cut of a frame, a one-clock pulse
+  task automatic give_cut(frame_t frame, int sym);
+    @(posedge clk);
+    cut_valid <= 1'b1;
+    cut_bank  <= frame.parity;
+    cut_sym   <= SYM_W'(sym);
+    @(posedge clk);
+    cut_valid <= 1'b0;
+    if (!model_book[frame.parity].cut_valid) begin
+      model_book[frame.parity].cut_valid = 1'b1;
+      model_book[frame.parity].cut_sym   = sym;
+    end
+  endtask
+
   task automatic run_frame(frame_t frame, int interp_on, int hold_tail = 0);
     send_symbol(frame, SYM_SIGNALING, 0);
     fork
@@ -1873,6 +1924,29 @@ module tb_pilot_estimator #(
       $display("automatic choice: %0d data streams linear, %0d frequency only", chosen_linear,
                chosen_none);
     end
+
+    // A frame cut at symbol 6 whose symbols 3 to 5 are streamed after the report of
+    // symbol 6: their time interpolation must not reach its pilots.
+    $display("cut at symbol 6, streams after its report, N = 256");
+    two_path_channel();
+    forget_reports();
+    frame = new_frame(8, GUARD_1_16, 1'b0, 8, 2, 3);
+    seed_frame(frame);
+    send_symbol(frame, SYM_SIGNALING, 0);
+    fork
+      check_stream(frame, 0, 1'b1);
+      send_symbol(frame, SYM_DATA, 1);
+    join
+    for (int s = 2; s <= 5; s++) begin
+      send_symbol(frame, SYM_DATA, s);
+      if (s >= 4) check_stream(frame, s - 3, 1'b1);
+    end
+    give_cut(frame, 6);
+    send_symbol(frame, SYM_DATA, 6);
+    do @(posedge clk); while (!(report_valid && report.sym == SYM_W'(6)));
+    frame.num_data = 5;
+    for (int s = 3; s <= 5; s++) check_stream(frame, s, 1'b1);
+    forget_reports();
 
     // noise
     $display("noise, N = %0d", N_MAX);
