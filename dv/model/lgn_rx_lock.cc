@@ -379,17 +379,18 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   }
   spoilt_ = spoilt_next;
 
-  // Zeros from the last data symbol's period on: every antenna turns silent
-  // (the peak of its level window below the floor) in this clock with the
-  // newest pair near the end by count. A header result in this clock clears
-  // the flag first.
+  // Zeros from the last data symbol's period on: every antenna silent (the
+  // peak of its level window below the floor) with the newest pair near the
+  // end by count, after a fall of every antenna's mean level below the floor
+  // that was itself near the end. A header result in this clock clears the
+  // flag first.
+  const bool near_end = end_known_ && newest_valid_ && period_ > 0 &&
+                        ahead(newest_pair_, end_by_count_ - static_cast<uint32_t>(period_)) >= 0 &&
+                        ahead(end_by_count_ + 14, newest_pair_) >= 0;
+  if (all_below && !below_before_) fall_near_end_ = near_end;
+  below_before_ = all_below;
   const bool header_now = !discarded && clock != clear_cycle_ && raised_header;
-  if (all_silent && !silent_before_ && !header_now && end_known_ && newest_valid_ &&
-      period_ > 0 &&
-      ahead(newest_pair_, end_by_count_ - static_cast<uint32_t>(period_)) >= 0 &&
-      ahead(end_by_count_ + 14, newest_pair_) >= 0)
-    tail_zero_ = true;
-  silent_before_ = all_silent;
+  if (all_silent && near_end && fall_near_end_ && !header_now) tail_zero_ = true;
 
   // pair of this clock
   const bool pair = front && front->pair_valid();
@@ -729,7 +730,7 @@ void LockSupervisor::clear_frame() {
   late_valid_ = false;
   stop_valid_ = false;
   tail_zero_ = tail_stop_ = false;
-  silent_before_ = false;
+  below_before_ = fall_near_end_ = false;
   for (int ant = 0; ant < 2; ant++) {
     level_known_[ant] = below_[ant] = paused_[ant] = dipped_[ant] = silent_[ant] = false;
     level_[ant] = weakest_[ant] = run_weakest_[ant] = 0;

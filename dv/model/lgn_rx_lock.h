@@ -258,7 +258,8 @@ class LockSupervisor : public LockInputs, public LockView {
   bool stop_valid_ = false;
   uint32_t stop_pair_ = 0;
   bool silent_[2] = {false, false};
-  bool silent_before_ = false;
+  bool below_before_ = false;
+  bool fall_near_end_ = false;
   bool tail_zero_ = false;
   bool tail_stop_ = false;
   bool stop_counts() const;
