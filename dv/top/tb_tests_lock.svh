@@ -1229,15 +1229,11 @@ task automatic test_spoilt_step_down();
 
   add_lead_in();
   for (int f = 0; f < count; f++) begin
-    int frame, data;
+    int frame;
     longint at;
     lgn_model_add_gap($urandom_range(300, 400));
-    data = pick_num_data(4);
-    frame = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), data, 0);
+    frame = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), pick_num_data(4), 0);
     at = lgn_model_frame_start(frame) + $urandom_range(40, 200);
-    // The stepped signal lies near the floor by the peak of its level windows,
-    // so the tail check may take its end for zeros and erase the last symbol.
-    env.board.may_erase[frame][data] = 1'b1;
     for (int a = 0; a < NUM_ANT; a++) begin
       lgn_model_level_step(a, at, -20.0);
       lgn_model_level_step(a, lgn_model_frame_end(frame), 20.0);
