@@ -346,6 +346,9 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
     if (!drop_before) kept_first_ = drop_start_;
     kept_valid_ = true;
     kept_last_ = newest_pair_;
+  } else if (kept_valid_ && newest_valid_ &&
+             ahead(newest_pair_, kept_last_ + rx_sequencer().buffer_depth()) >= 0) {
+    kept_valid_ = false;
   }
   const bool raised_header = raised != strobes_.end() && raised->second.header;
   if (now != strobes_.end() && now->second.clear) clear_cycle_ = clock;
@@ -505,11 +508,10 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   }
 }
 
-// the larger of N + G of the last candidate taken and of the size and guard
-// in use for searching, which the next acquisition will take
+// N + G of the size and guard in use for searching, which the next
+// acquisition will take
 int LockSupervisor::watch_period(long long clock) const {
-  const int search = probe_timeline_ ? 0 : rx_sequencer().search_period(clock);
-  return std::max(period_, search);
+  return probe_timeline_ ? period_ : rx_sequencer().search_period(clock);
 }
 
 void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_before,
@@ -538,7 +540,8 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   const bool begins = drop_ && !drop_before;
   bool power = false;
   if (begins && state == LOCK_HEADER) power = ahead(first_end(), drop_start_) > 0;
-  if (begins && state == LOCK_LOCKED && known) power = ahead(end_by_count_, drop_start_) > 0;
+  if (begins && (state == LOCK_LOCKED || state == LOCK_SEARCHING) && known)
+    power = ahead(end_by_count_, drop_start_) > 0;
   if (late_valid_ && known && state == LOCK_LOCKED && ahead(end_by_count_, late_start_) > 0)
     power = true;
   if (candidate && (drop_before || kept_reaches)) power = true;

@@ -137,6 +137,7 @@ class RxSequencer {
   int search_log2n(long long cycle) const;
   int search_guard() const { return search_guard_; }
   int search_period(long long cycle) const;
+  uint32_t buffer_depth() const { return depth_; }
   bool detector_enabled() const;
   bool cfg_error() const { return cfg_error_; }
 
