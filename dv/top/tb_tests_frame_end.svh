@@ -157,10 +157,84 @@ task automatic test_frame_end_noise();
   if (!ok || value != 0) fail($sformatf("FALSE_ALARM counter %0d", value));
 endtask
 
+// A signal dropout of +dropout_len samples (200) from 30 samples before the
+// end by count of F (A, F, a gap of 300 samples, B and C, all 16QAM), with
+// the receiver noise still arriving, so the last FFT window of F holds about
+// 28 noise samples. That symbol must be erased or free of bit errors, and A
+// and C must be delivered whole.
+task automatic test_frame_end_dropout();
+  int length = 200;
+  int lead = 30;
+  int period_clocks = symbol_clocks_of(log2n, guard);
+  int frame_a, frame_f, frame_b, frame_c;
+  int log2n_f, guard_f, cons_f, data_f, count_f, errors_f;
+  int touched[$];
+  int optional_b[$] = '{1, 2, 3};
+  int required[$];
+  longint start, dropout_clock;
+  longint bits = 0;
+  longint errors = 0;
+  real periods;
+  int header_frames;
+
+  void'($value$plusargs("dropout_len=%d", length));
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0);
+  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 4, 0);
+  lgn_model_add_gap(300);
+  frame_b = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0);
+  frame_c = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 3, 0);
+  start = lgn_model_frame_end(frame_f) - lead;
+  for (int a = 0; a < NUM_ANT; a++) lgn_model_dropout(a, start, length);
+
+  // the last symbol may be erased but is judged, and lock may be lost over F and B
+  lgn_model_frame_info(frame_f, log2n_f, guard_f, cons_f, data_f, count_f, errors_f);
+  symbols_touched(frame_f, start, length, 1'b0, touched);
+  if (touched.size() != 1 || touched[0] != data_f)
+    fail($sformatf("the dropout from %0d reaches %0d symbols of frame %0d, expected only the last",
+                   start, touched.size(), frame_f));
+  env.board.may_erase[frame_f][data_f] = 1'b1;
+  env.board.may_lose_lock[frame_f] = 1'b1;
+  env.board.may_lose_lock[frame_b] = 1'b1;
+  mark_optional(frame_b, optional_b);
+
+  start_lock_watch();
+  clock_of_sample(start, dropout_clock);
+  run_traffic();
+  stop_lock_watch();
+
+  if (env.board.frame_symbol_bits.exists(frame_f) &&
+      env.board.frame_symbol_bits[frame_f].exists(data_f))
+    bits = env.board.frame_symbol_bits[frame_f][data_f];
+  if (env.board.frame_symbol_errors.exists(frame_f) &&
+      env.board.frame_symbol_errors[frame_f].exists(data_f))
+    errors = env.board.frame_symbol_errors[frame_f][data_f];
+  periods = flag_periods_after(dropout_clock, period_clocks);
+  header_frames = frames_to_header(start, frame_a, frame_c);
+  $display(
+      "frame end: dropout of %0d samples from %0d, %0d before the end of frame %0d, last symbol %0d %s with %0d bit errors in %0d bits, flag %.2f periods after the dropout, header %0d frames, events%s",
+      length, start, lead, frame_f, data_f, was_erased(frame_f, data_f) ? "erased" : "sent",
+      errors, bits, periods, header_frames, event_codes());
+
+  if (!was_erased(frame_f, data_f) && bits == 0)
+    fail($sformatf("frame %0d symbol %0d neither erased nor judged", frame_f, data_f));
+  if (!was_erased(frame_f, data_f) && errors > 0)
+    fail($sformatf("frame %0d symbol %0d left with a good mark and %0d bit errors in %0d bits",
+                   frame_f, data_f, errors, bits));
+  required = '{frame_a, frame_c};
+  check_frames_whole(required);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0, -1);
+endtask
+
 task automatic run_frame_end_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 14) == "frame_end_slip_") test_frame_end_slip_whole();
   else if (test_name.substr(0, 15) == "frame_end_spoilt") test_frame_end_spoilt();
   else if (test_name.substr(0, 14) == "frame_end_noise") test_frame_end_noise();
+  else if (test_name.substr(0, 16) == "frame_end_dropout") test_frame_end_dropout();
   else handled = 1'b0;
 endtask
