@@ -382,47 +382,75 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   }
   spoilt_ = spoilt_next;
 
-  // Zeros from the last data symbol's period on: every antenna silent (the
-  // peak of its level window below the floor) with the newest pair near the
-  // end by count, after a fall of every antenna's mean level below the floor
-  // that was itself near the end. A header result in this clock clears the
-  // flag first.
-  const bool near_end = end_known_ && newest_valid_ && period_ > 0 &&
-                        ahead(newest_pair_, end_by_count_ - static_cast<uint32_t>(period_)) >= 0 &&
-                        ahead(end_by_count_ + 14, newest_pair_) >= 0;
-  if (all_below && !below_before_) fall_near_end_ = near_end;
+  // Zeros or noise over the end of the last FFT window: a fall of every
+  // antenna's mean level below the floor with the newest pair by W + 7, or
+  // every antenna silent (the peak of its level window below the floor) near
+  // the end by count after a fall that was itself near it. A header result
+  // in this clock clears the flag first.
+  const bool in_period =
+      end_known_ && newest_valid_ && period_ > 0 &&
+      ahead(newest_pair_, end_by_count_ - static_cast<uint32_t>(period_)) >= 0;
+  const bool near_end = in_period && ahead(end_by_count_ + 14, newest_pair_) >= 0;
+  bool near_window_end = false;
+  if (in_period) {
+    const int size = 1 << (31 - __builtin_clz(static_cast<unsigned>(period_)));
+    const uint32_t window_end = end_by_count_ - static_cast<uint32_t>((period_ - size) / 8);
+    near_window_end = ahead(window_end + 7, newest_pair_) >= 0;
+  }
+  const bool fall = all_below && !below_before_;
+  if (fall) fall_near_end_ = near_end;
   below_before_ = all_below;
   const bool header_now = !discarded && clock != clear_cycle_ && raised_header;
-  if (all_silent && near_end && fall_near_end_ && !header_now) tail_zero_ = true;
+  if (!header_now && ((fall && near_window_end) || (all_silent && near_end && fall_near_end_)))
+    tail_zero_ = true;
 
   // pair of this clock
   const bool pair = front && front->pair_valid();
 
-  // Return of the level: every antenna 10 dB above its weakest level since
-  // the latest drop began. The run's own levels are kept from the clock that
-  // presents its first pair, so the new drop's weakest level holds in the
-  // clock in which it begins, and nothing from before the run counts.
+  // Return of the level: every antenna 10 dB above its weakest level over
+  // the clocks from the later of the drop's first pair and the start of the
+  // block before the latest one, up to the clock before. The drop's first
+  // clock is that of the current run until the drop begins, so the new
+  // drop's weakest level holds in the clock in which it begins.
+  for (int ant = 0; ant < num_ant_; ant++)
+    if (history_[ant].empty() || history_[ant].back().second != level_[ant])
+      history_[ant].push_back({clock, level_[ant]});
   if (clock != clear_cycle_) {
-    if (!all_below) run_tracked_ = false;
+    if (hit) drop_clock_ = run_clock_;
+    if (hit) drop_seen_ = true;
+    const long long from = blocks_ >= 2 ? std::max(drop_clock_, block_before_) : drop_clock_;
     bool all_risen = true;
     for (int ant = 0; ant < num_ant_; ant++) {
-      if (run_tracked_) run_weakest_[ant] = std::max(run_weakest_[ant], level_[ant]);
-      if (hit)
-        weakest_[ant] = run_weakest_[ant];
-      else if (drop_seen_)
-        weakest_[ant] = std::max(weakest_[ant], level_[ant]);
-      all_risen = all_risen && level_[ant] + 40 <= weakest_[ant];
+      int weakest = 0;
+      if (drop_seen_) {
+        const auto &kept = history_[ant];
+        for (size_t i = 0; i < kept.size() && kept[i].first < clock; i++)
+          if (i + 1 == kept.size() || kept[i + 1].first > from)
+            weakest = std::max(weakest, kept[i].second);
+      }
+      weakest_[ant] = weakest;
+      all_risen = all_risen && level_[ant] + 40 <= weakest;
     }
-    if (hit) drop_seen_ = true;
     if (hit)
       back_ = false;
     else if (all_risen)
       back_ = true;
-    if (pair && all_below && drop_run_ == 0) {
-      run_tracked_ = true;
-      for (int ant = 0; ant < num_ant_; ant++) run_weakest_[ant] = level_[ant];
-    }
   }
+  if (pair && all_below && drop_run_ == 0) run_clock_ = clock;
+
+  // blocks of 256 pairs, and the levels older than the block before the latest
+  if (pair) {
+    if (pair_count_ == 255) {
+      block_before_ = block_latest_;
+      block_latest_ = clock;
+      blocks_ = std::min(2, blocks_ + 1);
+    }
+    pair_count_ = (pair_count_ + 1) & 255;
+  }
+  if (blocks_ >= 2)
+    for (int ant = 0; ant < num_ant_; ant++)
+      while (history_[ant].size() > 1 && history_[ant][1].first <= block_before_)
+        history_[ant].pop_front();
   const uint32_t sidx = pair ? front->pair().sidx : 0;
   if (pair && all_below && drop_run_ == 0) drop_start_ = sidx;
   if (pair) {
@@ -736,10 +764,14 @@ void LockSupervisor::clear_frame() {
   below_before_ = fall_near_end_ = false;
   for (int ant = 0; ant < 2; ant++) {
     level_known_[ant] = below_[ant] = paused_[ant] = dipped_[ant] = silent_[ant] = false;
-    level_[ant] = weakest_[ant] = run_weakest_[ant] = 0;
+    level_[ant] = weakest_[ant] = 0;
+    history_[ant].clear();
   }
   drop_seen_ = false;
-  run_tracked_ = false;
+  drop_clock_ = run_clock_ = 0;
+  pair_count_ = 0;
+  blocks_ = 0;
+  block_latest_ = block_before_ = 0;
   back_ = false;
 }
 

@@ -229,8 +229,13 @@ class LockSupervisor : public LockInputs, public LockView {
   bool kept_valid_ = false;
   int level_[2] = {0, 0};
   int weakest_[2] = {0, 0};
-  int run_weakest_[2] = {0, 0};
-  bool run_tracked_ = false;
+  std::deque<std::pair<long long, int>> history_[2];
+  long long run_clock_ = 0;
+  long long drop_clock_ = 0;
+  int pair_count_ = 0;
+  int blocks_ = 0;
+  long long block_latest_ = 0;
+  long long block_before_ = 0;
   bool drop_seen_ = false;
   bool back_ = false;
   uint32_t kept_first_ = 0;
