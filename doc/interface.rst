@@ -462,14 +462,18 @@ stopped. Only a slip puts samples of the next frame into the window, and a
 slip stops the input. A signal dropout over the next preamble is a dip, so
 it leaves a complete last symbol with a good mark as data. The symbol is
 also erased when the AGC level of every antenna falls below
-LOCK_POWER.FLOOR within the last data symbol's period and, before it rises
+LOCK_POWER.FLOOR in an AGC attack window that ends within the last data
+symbol's period or by 7 samples after the end W of its FFT window, so a
+dropout into noise that lies below the floor is caught even when the
+symbol's mark stays good. It is erased as well when the level of every
+antenna falls below the floor within that period and, before it rises
 again, every sample of an AGC attack window that began within that period
 has a power below the floor on every antenna (the window's peak, see the
 AGC document, Level output), as the first 14 samples after the period show.
 Zeros over the end of its window do this without setting its mark. A window
-that straddles the end of a transmission and still holds one signal sample
-above the floor does not, and neither does a signal whose level was already
-below the floor before the period, such as one stepped down inside its
+that straddles the end of a transmission ends after W + 7 and, while it
+still holds one signal sample above the floor, does not erase it either,
+and neither does a signal whose level was already below the floor before the period, such as one stepped down inside its
 preamble. The symbol is also erased when the input stopped and resumed
 before the end of its window. Otherwise it is sent as data. The wait also
 ends 4.5 symbol periods (as for the missed-frame count)
@@ -541,10 +545,10 @@ arrived whole, as far as two rules can tell:
   detail 3). A drop that started earlier counts when it lasts 64 samples
   into that span, the lag of the input level. The level has come back when
   the level of every antenna has risen by 10 dB or more above its weakest
-  level since the drop began, at or after the start of the span. A level
-  from before the drop, such as a quieter gap before the frame, never
-  counts as the weakest. The drop has declared the loss of lock if
-  its run completed in the header state or before the candidate passed,
+  level of the last 256 to 512 input samples since the drop began, at or
+  after the start of the span. A level from before the drop, such as a
+  quieter gap before the frame, never counts as the weakest. The drop has
+  declared the loss of lock if its run completed in the header state or before the candidate passed,
   while lock was held. Otherwise the refusal declares it while lock is held.
 
 A signal dropout comes back, while a step down of the received level holds
@@ -557,9 +561,9 @@ exceeds the 14 dB between the AGC target and the floor at the reset values,
 and its level comes back by that SNR within about 64 samples of the
 signal's return. A 20 microsecond dropout that counts for the span has
 therefore come back by the header result. At the reset AGC settings the
-decay raises the level by at most 1 dB in 256 samples, and not at all while
-the gain is held, so a drop has to last about 2,560 samples before the
-detector's run for the decay alone to make a return.
+decay raises the level by at most 1 dB in 256 samples, so within the 512
+samples that the weakest level reaches back it rises by at most 2 dB, and
+the AGC's slow recovery after a step down never makes a return.
 
 A refused frame sends nothing, and the next frame is acquired as usual, so
 after a dropout the next correct header comes within two frames. Not

@@ -847,14 +847,20 @@ after the signal returns (33 samples into the guard after the lead-in of a
 top-level run).
 
 Every antenna keeps its latest level, from the clock after its strobe, and
-its weakest level (the largest value) since the latest drop began. This is
-the largest of its latest levels over the clocks from the one that presents
-the drop's start up to the current one. It is 0 after either reset until
-the first drop begins, and in the clock in which a drop begins it is
-already that of the new drop. An antenna has risen in a clock when its
-latest level plus 40 (10 dB) is at most its weakest level. A level from
+its weakest level (the largest value) of the latest drop. A pair counter
+counts the pairs presented modulo 256 from either reset, and a block
+begins in every clock that presents a pair while the counter is 255. In a
+clock c the weakest level is the largest of the antenna's latest levels
+over the clocks from the later of two up to c - 1: the clock that presents
+the drop's start, and the start of the block before the latest block that
+began before c. It is 0 after either
+reset until the first drop begins, and in the clock in which a drop begins
+it is already that of the new drop. An antenna has risen in a clock when
+its latest level plus 40 (10 dB) is at most its weakest level. A level from
 before the drop's start never counts, so a quieter gap before a step down
-cannot make the stepped level a return. The back
+cannot make the stepped level a return. A level older than the previous
+block never counts either, so the AGC's rise after a step down, at most
+2 dB over two blocks at the reset settings, cannot make a return. The back
 flag is cleared in the clock in which a drop begins. In a clock in which
 every antenna has risen and one had not in the clock before, it is set and
 the latest pair is kept as the return's pair, so the flag tells that the
@@ -921,10 +927,22 @@ level window lies below the floor. After the hardware reset and every
 datapath reset no antenna is silent until its first level strobe.
 
 A fall is a clock in which every antenna is below the floor while in the
-previous clock some antenna was not. The supervisor keeps whether the newest
-pair presented in the latest fall lay within E - (N + G) to E + 14, judged
-in the clock of that fall with the E of that clock, and both resets clear
-it. The tail zero flag is set in a clock in which every antenna is silent
+previous clock some antenna was not. The tail zero flag is set in a fall
+in which the newest pair presented lies within E - (N + G) to W + 7, with
+W as for the tail stop flag. A level below the floor shows from the
+eleventh clock after the last sample of its window, when the newest pair
+is that sample or, at the top rate, the next one, so at the AGC's reset
+configuration at least half of the window that makes such a fall lies in
+the last data symbol's FFT window. A dropout into noise below the floor
+that covers the end of that window sets the flag this way, whatever the
+peaks of its samples. A window that straddles the end of a transmission
+can have a mean below the floor only while it holds no more than a few
+weak signal samples, so it ends after W + 7.
+
+The supervisor also keeps whether the newest pair presented in the latest
+fall lay within E - (N + G) to E + 14, judged in the clock of that fall
+with the E of that clock, and both resets clear it. The tail zero flag is
+also set in a clock in which every antenna is silent
 and the newest pair presented lies within E - (N + G) to E + 14, when the
 latest fall, which may be this clock, lay within that range. Because a
 silent antenna is also below the floor, every antenna has stayed below the
