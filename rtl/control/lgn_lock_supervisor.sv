@@ -76,6 +76,8 @@ module lgn_lock_supervisor
   localparam int unsigned STOP_CLOCKS = 512;
   localparam int unsigned STOP_W = $clog2(STOP_CLOCKS) + 1;
   localparam int unsigned ZERO_REACH = 15;
+  localparam int unsigned FALL_REACH = 8;
+  localparam int unsigned BLOCK_W = 8;
   localparam logic [LEVEL_W:0] RETURN_RISE = (LEVEL_W + 1)'(40);
 
   typedef enum int unsigned {
@@ -214,6 +216,7 @@ module lgn_lock_supervisor
   logic                          all_below_q;
   logic                          fall;
   logic                          tail_reach;
+  logic                          fall_reach;
   logic                          fall_in_tail;
   logic                          tail_zero;
 
@@ -382,37 +385,92 @@ module lgn_lock_supervisor
 
   assign all_below = &below;
 
-  // The weakest level of each antenna since the latest drop began, so that a quieter gap before a
-  // step down cannot make the stepped level a return. A run becomes a drop only at its RUN-th pair,
-  // so the run keeps its own weakest level from its first pair.
+  // pair blocks that age the weakest level
+  logic [BLOCK_W-1:0] block_count;
+  logic               block_turn;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_count <= '0;
+    end else if (clear) begin
+      block_count <= '0;
+    end else if (pair_valid) begin
+      block_count <= block_count + 1'b1;
+    end
+  end
+
+  assign block_turn = pair_valid && (block_count == '1);
+
+  // The weakest level of each antenna over the current and the previous block since the latest drop
+  // began, so that neither a quieter gap before a step down nor the AGC's slow rise after it makes
+  // a return. A run becomes a drop only at its RUN-th pair, so the run keeps its own blocks from its
+  // first pair and hands them to the drop.
   for (genvar a = 0; a < NA; a++) begin : g_return
     logic [LEVEL_W-1:0] level_q;
+    logic [LEVEL_W-1:0] run_previous;
+    logic [LEVEL_W-1:0] run_current;
+    logic [LEVEL_W-1:0] run_previous_next;
+    logic [LEVEL_W-1:0] run_current_next;
+    logic [LEVEL_W-1:0] drop_previous;
+    logic [LEVEL_W-1:0] drop_current;
+    logic [LEVEL_W-1:0] drop_previous_next;
+    logic [LEVEL_W-1:0] drop_current_next;
     logic [LEVEL_W-1:0] run_weakest;
     logic [LEVEL_W-1:0] drop_weakest;
     logic [LEVEL_W-1:0] weakest;
 
-    assign weakest = drop_hit ? run_weakest : drop_weakest;
+    // run blocks from the run's first pair
+    always_comb begin
+      if (all_below && run == '0) begin
+        run_previous_next = '0;
+        run_current_next  = level_q;
+      end else if (block_turn) begin
+        run_previous_next = run_current;
+        run_current_next  = level_q;
+      end else begin
+        run_previous_next = run_previous;
+        run_current_next  = (level_q > run_current) ? level_q : run_current;
+      end
+    end
+
+    // drop blocks, taken over from the run when the drop begins
+    always_comb begin
+      if (drop_hit) begin
+        drop_previous_next = run_previous_next;
+        drop_current_next  = run_current_next;
+      end else if (block_turn) begin
+        drop_previous_next = drop_current;
+        drop_current_next  = level_q;
+      end else begin
+        drop_previous_next = drop_previous;
+        drop_current_next  = (level_q > drop_current) ? level_q : drop_current;
+      end
+    end
+
+    assign run_weakest  = (run_previous > run_current) ? run_previous : run_current;
+    assign drop_weakest = (drop_previous > drop_current) ? drop_previous : drop_current;
+    assign weakest      = drop_hit ? run_weakest : drop_weakest;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        level_q      <= '0;
-        run_weakest  <= '0;
-        drop_weakest <= '0;
+        level_q       <= '0;
+        run_previous  <= '0;
+        run_current   <= '0;
+        drop_previous <= '0;
+        drop_current  <= '0;
       end else if (clear) begin
-        level_q      <= '0;
-        run_weakest  <= '0;
-        drop_weakest <= '0;
+        level_q       <= '0;
+        run_previous  <= '0;
+        run_current   <= '0;
+        drop_previous <= '0;
+        drop_current  <= '0;
       end else begin
         if (level_valid[a]) level_q <= level[a];
-
-        if (all_below && run == '0) begin
-          run_weakest <= level_q;
-        end else if (level_q > run_weakest) begin
-          run_weakest <= level_q;
-        end
-
+        run_previous <= run_previous_next;
+        run_current  <= run_current_next;
         if (drop_hit || span_valid) begin
-          drop_weakest <= (level_q > weakest) ? level_q : weakest;
+          drop_previous <= drop_previous_next;
+          drop_current  <= drop_current_next;
         end
       end
     end
@@ -536,6 +594,11 @@ module lgn_lock_supervisor
 
   assign all_silent = &silent;
   assign fall = all_below && !all_below_q;
+  assign fall_reach = after_or_at(
+      pair_sidx, tail_from
+  ) && !after_or_at(
+      pair_sidx, window_end + SIDX_W'(FALL_REACH)
+  );
   assign tail_reach = after_or_at(
       pair_sidx, tail_from
   ) && !after_or_at(
@@ -554,8 +617,9 @@ module lgn_lock_supervisor
     end
   end
 
-  // The mean of a window that straddles the end of a transmission can read below the floor, so only
-  // its peak shows zeros. The newest pair is the window's last sample or the next one when every
+  // A fall by the mean counts only while at least half of its window lies in the last FFT window,
+  // because a window that straddles the end of a transmission can read below the floor. Past that,
+  // only the peak shows zeros. The newest pair is the window's last sample or the next one when every
   // antenna shows it, so silence seen before the reach began before the end.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -579,7 +643,7 @@ module lgn_lock_supervisor
       end
       if (hdr_valid_q) begin
         tail_zero <= 1'b0;
-      end else if (all_silent && tail_reach && (fall || fall_in_tail)) begin
+      end else if ((fall && fall_reach) || (all_silent && tail_reach && (fall || fall_in_tail))) begin
         tail_zero <= 1'b1;
       end
     end
@@ -1114,7 +1178,7 @@ module lgn_lock_supervisor
   assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(
       tail_zero
   ) |-> $past(
-      all_silent && (fall || fall_in_tail)
+      (fall && fall_reach) || (all_silent && (fall || fall_in_tail))
   ));
 
   a_below_paused :
