@@ -325,6 +325,8 @@ task automatic test_dropout();
   bit reject_next = $test$plusargs("reject_next");
   // B's useful part lies wholly after the slip, so B must be acquired and delivered
   bit accept_next = $test$plusargs("accept_next");
+  // F's last data symbol is judged: erased, or sent with no bit error
+  bit judge_last = $test$plusargs("judge_last");
   int step_next;
   real step_db = 20.0;
   bit first_frame = $test$plusargs("first_frame");
@@ -349,7 +351,8 @@ task automatic test_dropout();
   // spoilt is still matched to its frame. With first_frame, A is left out so
   // that F is the first frame after the hardware reset, with no datapath reset.
   if (!first_frame) frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 4, 0);
-  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), data_f, 0);
+  frame_f = lgn_model_add_frame(
+      log2n, guard, $test$plusargs("frame_16qam") ? int'(CONST_16QAM) : int'(CONST_QPSK), data_f, 0);
   if (first_frame) begin
     frame_a = frame_f;
     env.first_required_frame = frame_f;
@@ -409,6 +412,7 @@ task automatic test_dropout();
   // what the dropout may spoil
   symbols_touched(frame_f, start, length, form == "slip", touched);
   mark_optional(frame_f, touched);
+  if (judge_last) env.board.unjudged[frame_f].delete(data_f);
   // A slip in a guard moves the next window as a whole, like one at the end of the symbol
   // before, so the successor rule may erase that symbol too.
   if (form == "slip" && touched.size() > 0 && touched[0] > 1)
@@ -496,6 +500,19 @@ task automatic test_dropout();
         fail($sformatf("frame %0d symbol %0d holds samples from after the slip and was sent as data",
                        frame_f, touched[i]));
     end
+  if (judge_last) begin
+    bit sent = 0;
+    longint errors = 0;
+    foreach (env.board.delivered[d]) if (env.board.delivered[d] == frame_f) sent = 1;
+    foreach (env.board.closing_frame[c])
+      if (env.board.closing_frame[c] == frame_f && data_f < env.board.closing_sym[c]) sent = 1;
+    if (env.board.frame_symbol_errors.exists(frame_f) &&
+        env.board.frame_symbol_errors[frame_f].exists(data_f))
+      errors = env.board.frame_symbol_errors[frame_f][data_f];
+    if (sent && !was_erased(frame_f, data_f) && errors > 0)
+      fail($sformatf("frame %0d symbol %0d sent as data with %0d bit errors", frame_f, data_f,
+                     errors));
+  end
   if (header_frames < 0) fail("no correct header after the dropout");
   else if (header_frames > 2)
     fail($sformatf("first correct header %0d frames after the dropout", header_frames));
