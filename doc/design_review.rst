@@ -1270,14 +1270,27 @@ supervisor (Sequencer, Lock supervisor, Input power).
        first proposed, erased the good last symbol of a frame stepped down
        by 20 dB inside its preamble, whose window peaks move about the
        floor, and the fall keeps that case clear. The peak costs a third
-       copy of the level conversion per antenna. A dropout into noise now
-       sets the flag only where the peak of 16 noise samples, about 5 dB
-       above their mean, lies below the floor, which needs about 20 dB SNR
-       at the reset values against 14 dB before.
+       copy of the level conversion per antenna. A dropout into noise below
+       the floor is caught by the mean, which the peak of its noise samples
+       misses (see the next case).
      - top-level runs frame_end_noise_256_1ant, frame_end_noise_256_2ant
        and dropout_256_signal_end_1ant_stall (the placement of make dropout
        with seed 7702), and spoilt_step_down_256_1ant and _2ant for the
        stepped frame's last symbol
+   * - N = 256, guard 1/16, 16QAM, both antennas at 17 dB, a 200-sample
+       dropout into noise from E - 30. The last FFT window holds 28 noise
+       samples (about 9 dB SINR) and its mark stays good. The noise mean
+       lies 3 dB below the floor, but one of 16 noise samples lies above
+       it in 90% of windows, so the peak rule set the flag in about 3% of
+       runs and the symbol left as data with bit errors.
+     - high
+     - The zero flag is also set by a fall by the mean whose newest pair
+       lies by W + 7, so at least half of its window lies in the last FFT
+       window. The window that straddles a transmission's end reads below
+       the floor only with a few signal samples, so it ends later. A
+       dropout into noise at or above the floor (below about 14 dB SNR at
+       the reset values) is not seen by the level.
+     - top-level run dropout_256_noise_last_16qam
    * - N = 256, 16QAM at 30 dB, one or two antennas. A frame follows 300 to
        400 samples of noise 30 dB below it, and the input steps down by
        20 dB inside its preamble. The step's drop began in the span, but
@@ -1285,10 +1298,10 @@ supervisor (Sequencer, Lock supervisor, Input power).
        so the stepped level read 10 dB above it as a return and the good
        header was refused (FALSE_ALARM detail 3).
      - high
-     - The weakest level is kept from the pair that starts the latest drop,
-       so no level from before the drop counts. A drop that lasts about
-       2,560 samples before the detector's run can now rise 10 dB on the
-       AGC's decay alone (reset values) and set its return there, which no
-       run covers.
+     - The weakest level is kept from the later of the pair that starts the
+       latest drop and the start of the previous block of 256 pairs, so no
+       level from before the drop counts and the AGC's rise of at most 2 dB
+       over two blocks after a step down never makes a return.
      - top-level runs spoilt_step_down_256_1ant and
-       spoilt_step_down_256_2ant
+       spoilt_step_down_256_2ant; a step down of more than 24 dB held
+       until a later frame's span is not yet covered

@@ -278,10 +278,11 @@ not a release: the level-step runs below deliver bit errors under good marks.
   than N/8 before the end while the last mark is good still drops it as
   stale. A first-path change of more than 16 + G/8 samples between frames, a
   slip inside a guard and an end of transmission whose pause the input
-  level does not show each erase one good symbol. Zeros over the end of the
-  last data symbol are seen only after a fall below the floor in its period
-  and when every sample of a level window lies below the floor, so a signal
-  dropout into noise there goes unseen below about 20 dB SNR. The last
+  level does not show each erase one good symbol. A signal dropout into
+  noise over the end of the last data symbol is seen only while the noise
+  lies below the floor (above about 14 dB SNR at the reset values), and
+  zeros over its last 16 samples only when the level window's grid puts a
+  whole window of them before the frame's end. The last
   symbol of a locked frame leaves about two symbol periods after its window,
   and every data symbol waits for the next symbol's report.
 - `top.acq_step_window_512_1ant` fails the acquisition runs' header check:
