@@ -681,6 +681,15 @@ lies where the receiver places it.
      - the ``make dropout`` placement of seed 7702 as a fixed run, a last
        frame that ends into noise
      - as the dropout run
+   * - frame_end_dropout_256 (``dv/top/tests_frame_end.list``)
+     - N = 256, guard 1/16, both antennas at 17 dB, 16QAM. A (L = 3), F
+       (L = 4), 300 samples of noise, B and C (L = 3). A signal dropout of
+       200 samples over [E - 30, E + 170) of F, with the receiver noise
+       still arriving, so F's last FFT window holds about 28 noise samples
+       and no preamble is touched
+     - F's last data symbol erased or sent with no bit error, A and C
+       delivered whole. The channel alone leaves the 16QAM bit error rate
+       near 2e-3 at 17 dB, so the limit of the clean runs is not applied
    * - slip_long_holdover
      - N = 256, guard 1/16. Frames A (L = 3), F (L = 24), B (L = 3) and C
        (L = 2) back to back, and a slip of 2 (N + G) + 50 samples starting

@@ -525,7 +525,8 @@ task automatic test_dropout();
     if (!ended) fail($sformatf("frame %0d with the dropout neither ended nor closed", frame_f));
   end
   check_output_clean();
-  check_bit_errors();
+  // a judged last symbol runs at an SNR where the channel alone passes the limit
+  if (!judge_last) check_bit_errors();
   check_lock_counters(0, flag_free ? -1 : 1);
   check_searching_at_end();
 endtask
