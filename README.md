@@ -261,13 +261,7 @@ not a release: the level-step runs below deliver bit errors under good marks.
   on one channel draw of `top.dropout_256_zeros_next_preamble`; its three
   draws today have no candidate and are declared by the missed-frame count
   at 3.78 periods).
-- The transaction model does not yet follow two rules of the lock
-  supervisor: a drop that starts inside a frame is declared while searching
-  with the frame's end known, and the missed-frame watch counts in periods
-  of the size in use. `top.dropout_1024_g4_signal_end`,
-  `top.dropout_1024_g8_signal_end`, `top.dropout_512_g4_signal_end` and
-  `top.size_change_dropout_1024` therefore fail on model differences only.
-  The lapse of the kept drop, a sample buffer's depth after its latest
+- The lapse of the kept drop, a sample buffer's depth after its latest
   pair, keeps the candidate's drop test bounded past 2^31 pairs and has no
   test.
 - A level step of 20 to 30 dB inside the next frame's preamble leaves that
