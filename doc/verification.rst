@@ -971,10 +971,19 @@ when this table was written. Failing runs stay in the lists and are named in
        run's last symbol of frame 4 left as 175 erasures each
    * - spoilt_step_down_256_1ant, spoilt_step_down_256_2ant
      - pass
-     - every frame taken, no header refused. The tail zero flag erases the
-       last data symbol of 4 and 5 of the 5 frames, because the stepped
-       signal's window peaks lie near the floor. With the weakest level over
-       blocks of 256 pairs, frame 1's good header was refused
+     - every frame taken, no header refused and no symbol erased. With the
+       zero flag on the peak alone, the last data symbol of 4 and 5 of the
+       5 frames was erased, because the stepped signal's window peaks lie
+       near the floor. With the weakest level over blocks of 256 pairs,
+       frame 1's good header was refused
+   * - frame_end_dropout_256, dropout_256_noise_last_16qam
+     - pass
+     - F's last data symbol erased, with every model comparison equal. With
+       the zero flag only after a fall within the period and on silent
+       peaks, it left as data with 91 bit errors in 704 bits
+       (frame_end_dropout_256) and no loss of lock was flagged. In
+       frame_end_dropout_256 the dropout is not declared at all, so no
+       LOCK_LOSS follows it
    * - pause_gap_147_256, pause_gap_108_256_1ant, pause_gap_314_256,
        pause_size_change_1024
      - pass
