@@ -1297,7 +1297,11 @@ task automatic test_spoilt_step_down();
   int frames[$];
   longint steps[$];
   int refused = 0;
+  real step_db = 20.0;
+  // with +hold_step the first step stays down over the later frames
+  bit hold_step = $test$plusargs("hold_step");
   void'($value$plusargs("frames=%d", count));
+  void'($value$plusargs("step_db=%f", step_db));
   env.monitor.stall_per_mille = 0;
 
   add_lead_in();
@@ -1307,12 +1311,13 @@ task automatic test_spoilt_step_down();
     lgn_model_add_gap($urandom_range(300, 400));
     frame = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), pick_num_data(4), 0);
     at = lgn_model_frame_start(frame) + $urandom_range(40, 200);
-    for (int a = 0; a < NUM_ANT; a++) begin
-      lgn_model_level_step(a, at, -20.0);
-      lgn_model_level_step(a, lgn_model_frame_end(frame), 20.0);
-    end
+    if (!hold_step || f == 0)
+      for (int a = 0; a < NUM_ANT; a++) begin
+        lgn_model_level_step(a, at, -step_db);
+        if (!hold_step) lgn_model_level_step(a, lgn_model_frame_end(frame), step_db);
+      end
     frames.push_back(frame);
-    steps.push_back(at - lgn_model_frame_start(frame));
+    if (!hold_step || f == 0) steps.push_back(at - lgn_model_frame_start(frame));
   end
   lgn_model_add_gap(3000);
 
