@@ -1360,3 +1360,4 @@ supervisor (Sequencer, Lock supervisor, Input power).
      - top-level runs spoilt_step_down_256_1ant and
        spoilt_step_down_256_2ant; a step down of more than 24 dB held
        until a later frame's span is not yet covered
+       (spoilt_step_down_256_2ant_held_30db fails)

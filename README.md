@@ -286,12 +286,13 @@ not a release: the level-step runs below deliver bit errors under good marks.
   noise over the end of the last data symbol is seen only while the noise
   lies below the floor (above about 14 dB SNR at the reset values), and
   zeros over its last 16 samples only when the level window's grid puts a
-  whole window of them before the frame's end. No run covers a step down
-  of more than 24 dB whose drop holds into a later frame's acquisition
-  span, where the weakest level's age keeps the AGC's rise from counting
-  as a return. The last
+  whole window of them before the frame's end. The last
   symbol of a locked frame leaves about two symbol periods after its window,
   and every data symbol waits for the next symbol's report.
+- `top.spoilt_step_down_256_2ant_held_30db` fails: the model refuses the
+  good header of the frame stepped down by 30 dB inside its preamble and the
+  design takes it, and the divergence is not traced. No passing run covers a
+  step down of more than 24 dB whose drop holds into a later frame's span.
 - `top.acq_step_window_512_1ant` fails the acquisition runs' header check:
   with one antenna at 10 dB channel noise flips a header bit that the BCH
   code corrects, and these runs allow no corrected bit.
