@@ -682,6 +682,15 @@ lies where the receiver places it.
      - the ``make dropout`` placement of seed 7702 as a fixed run, a last
        frame that ends into noise
      - as the dropout run
+   * - frame_end_dropout_256 (``dv/top/tests_frame_end.list``)
+     - N = 256, guard 1/16, both antennas at 17 dB, 16QAM. A (L = 3), F
+       (L = 4), 300 samples of noise, B and C (L = 3). A signal dropout of
+       200 samples over [E - 30, E + 170) of F, with the receiver noise
+       still arriving, so F's last FFT window holds about 28 noise samples
+       and no preamble is touched
+     - F's last data symbol erased or sent with no bit error, A and C
+       delivered whole. The channel alone leaves the 16QAM bit error rate
+       near 2e-3 at 17 dB, so the limit of the clean runs is not applied
    * - slip_long_holdover
      - N = 256, guard 1/16. Frames A (L = 3), F (L = 24), B (L = 3) and C
        (L = 2) back to back, and a slip of 2 (N + G) + 50 samples starting
@@ -1022,10 +1031,19 @@ when this table was written. Failing runs stay in the lists and are named in
        run's last symbol of frame 4 left as 175 erasures each
    * - spoilt_step_down_256_1ant, spoilt_step_down_256_2ant
      - pass
-     - every frame taken, no header refused. The tail zero flag erases the
-       last data symbol of 4 and 5 of the 5 frames, because the stepped
-       signal's window peaks lie near the floor. With the weakest level over
-       blocks of 256 pairs, frame 1's good header was refused
+     - every frame taken, no header refused and no symbol erased. With the
+       zero flag on the peak alone, the last data symbol of 4 and 5 of the
+       5 frames was erased, because the stepped signal's window peaks lie
+       near the floor. With the weakest level over blocks of 256 pairs,
+       frame 1's good header was refused
+   * - frame_end_dropout_256, dropout_256_noise_last_16qam
+     - pass
+     - F's last data symbol erased, with every model comparison equal. With
+       the zero flag only after a fall within the period and on silent
+       peaks, it left as data with 91 bit errors in 704 bits
+       (frame_end_dropout_256) and no loss of lock was flagged. In
+       frame_end_dropout_256 the dropout is not declared at all, so no
+       LOCK_LOSS follows it
    * - pause_gap_147_256, pause_gap_108_256_1ant, pause_gap_314_256,
        pause_size_change_1024
      - pass

@@ -327,6 +327,8 @@ task automatic test_dropout();
   bit reject_next = $test$plusargs("reject_next");
   // B's useful part lies wholly after the slip, so B must be acquired and delivered
   bit accept_next = $test$plusargs("accept_next");
+  // F's last data symbol is judged: erased, or sent with no bit error
+  bit judge_last = $test$plusargs("judge_last");
   int step_next;
   real step_db = 20.0;
   bit first_frame = $test$plusargs("first_frame");
@@ -351,7 +353,8 @@ task automatic test_dropout();
   // spoilt is still matched to its frame. With first_frame, A is left out so
   // that F is the first frame after the hardware reset, with no datapath reset.
   if (!first_frame) frame_a = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), 4, 0);
-  frame_f = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), data_f, 0);
+  frame_f = lgn_model_add_frame(
+      log2n, guard, $test$plusargs("frame_16qam") ? int'(CONST_16QAM) : int'(CONST_QPSK), data_f, 0);
   if (first_frame) begin
     frame_a = frame_f;
     env.first_required_frame = frame_f;
@@ -411,6 +414,7 @@ task automatic test_dropout();
   // what the dropout may spoil
   symbols_touched(frame_f, start, length, form == "slip", touched);
   mark_optional(frame_f, touched);
+  if (judge_last) env.board.unjudged[frame_f].delete(data_f);
   // A slip in a guard moves the next window as a whole, like one at the end of the symbol
   // before, so the successor rule may erase that symbol too.
   if (form == "slip" && touched.size() > 0 && touched[0] > 1)
@@ -498,6 +502,19 @@ task automatic test_dropout();
         fail($sformatf("frame %0d symbol %0d holds samples from after the slip and was sent as data",
                        frame_f, touched[i]));
     end
+  if (judge_last) begin
+    bit sent = 0;
+    longint errors = 0;
+    foreach (env.board.delivered[d]) if (env.board.delivered[d] == frame_f) sent = 1;
+    foreach (env.board.closing_frame[c])
+      if (env.board.closing_frame[c] == frame_f && data_f < env.board.closing_sym[c]) sent = 1;
+    if (env.board.frame_symbol_errors.exists(frame_f) &&
+        env.board.frame_symbol_errors[frame_f].exists(data_f))
+      errors = env.board.frame_symbol_errors[frame_f][data_f];
+    if (sent && !was_erased(frame_f, data_f) && errors > 0)
+      fail($sformatf("frame %0d symbol %0d sent as data with %0d bit errors", frame_f, data_f,
+                     errors));
+  end
   if (header_frames < 0) fail("no correct header after the dropout");
   else if (header_frames > 2)
     fail($sformatf("first correct header %0d frames after the dropout", header_frames));
@@ -510,7 +527,8 @@ task automatic test_dropout();
     if (!ended) fail($sformatf("frame %0d with the dropout neither ended nor closed", frame_f));
   end
   check_output_clean();
-  check_bit_errors();
+  // a judged last symbol runs at an SNR where the channel alone passes the limit
+  if (!judge_last) check_bit_errors();
   check_lock_counters(0, flag_free ? -1 : 1);
   check_searching_at_end();
 endtask
@@ -1289,26 +1307,27 @@ task automatic test_spoilt_step_down();
   int frames[$];
   longint steps[$];
   int refused = 0;
+  real step_db = 20.0;
+  // with +hold_step the first step stays down over the later frames
+  bit hold_step = $test$plusargs("hold_step");
   void'($value$plusargs("frames=%d", count));
+  void'($value$plusargs("step_db=%f", step_db));
   env.monitor.stall_per_mille = 0;
 
   add_lead_in();
   for (int f = 0; f < count; f++) begin
-    int frame, data;
+    int frame;
     longint at;
     lgn_model_add_gap($urandom_range(300, 400));
-    data = pick_num_data(4);
-    frame = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), data, 0);
+    frame = lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), pick_num_data(4), 0);
     at = lgn_model_frame_start(frame) + $urandom_range(40, 200);
-    // The stepped signal lies near the floor by the peak of its level windows,
-    // so the tail check may take its end for zeros and erase the last symbol.
-    env.board.may_erase[frame][data] = 1'b1;
-    for (int a = 0; a < NUM_ANT; a++) begin
-      lgn_model_level_step(a, at, -20.0);
-      lgn_model_level_step(a, lgn_model_frame_end(frame), 20.0);
-    end
+    if (!hold_step || f == 0)
+      for (int a = 0; a < NUM_ANT; a++) begin
+        lgn_model_level_step(a, at, -step_db);
+        if (!hold_step) lgn_model_level_step(a, lgn_model_frame_end(frame), step_db);
+      end
     frames.push_back(frame);
-    steps.push_back(at - lgn_model_frame_start(frame));
+    if (!hold_step || f == 0) steps.push_back(at - lgn_model_frame_start(frame));
   end
   lgn_model_add_gap(3000);
 

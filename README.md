@@ -262,13 +262,7 @@ not a release: the level-step runs below deliver bit errors under good marks.
   on one channel draw of `top.dropout_256_zeros_next_preamble`; its three
   draws today have no candidate and are declared by the missed-frame count
   at 3.78 periods).
-- The transaction model does not yet follow two rules of the lock
-  supervisor: a drop that starts inside a frame is declared while searching
-  with the frame's end known, and the missed-frame watch counts in periods
-  of the size in use. `top.dropout_1024_g4_signal_end`,
-  `top.dropout_1024_g8_signal_end`, `top.dropout_512_g4_signal_end` and
-  `top.size_change_dropout_1024` therefore fail on model differences only.
-  The lapse of the kept drop, a sample buffer's depth after its latest
+- The lapse of the kept drop, a sample buffer's depth after its latest
   pair, keeps the candidate's drop test bounded past 2^31 pairs and has no
   test.
 - A level step of 20 to 30 dB inside the next frame's preamble leaves that
@@ -289,12 +283,17 @@ not a release: the level-step runs below deliver bit errors under good marks.
   than N/8 before the end while the last mark is good still drops it as
   stale. A first-path change of more than 16 + G/8 samples between frames, a
   slip inside a guard and an end of transmission whose pause the input
-  level does not show each erase one good symbol. Zeros over the end of the
-  last data symbol are seen only after a fall below the floor in its period
-  and when every sample of a level window lies below the floor, so a signal
-  dropout into noise there goes unseen below about 20 dB SNR. The last
+  level does not show each erase one good symbol. A signal dropout into
+  noise over the end of the last data symbol is seen only while the noise
+  lies below the floor (above about 14 dB SNR at the reset values), and
+  zeros over its last 16 samples only when the level window's grid puts a
+  whole window of them before the frame's end. The last
   symbol of a locked frame leaves about two symbol periods after its window,
   and every data symbol waits for the next symbol's report.
+- `top.spoilt_step_down_256_2ant_held_30db` fails: the model refuses the
+  good header of the frame stepped down by 30 dB inside its preamble and the
+  design takes it, and the divergence is not traced. No passing run covers a
+  step down of more than 24 dB whose drop holds into a later frame's span.
 - `top.acq_step_window_512_1ant` fails the acquisition runs' header check:
   with one antenna at 10 dB channel noise flips a header bit that the BCH
   code corrects, and these runs allow no corrected bit.
