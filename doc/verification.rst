@@ -681,7 +681,8 @@ lies where the receiver places it.
      - the ``make dropout`` placement of seed 7702 as a fixed run, a last
        frame that ends into noise
      - as the dropout run
-   * - frame_end_dropout_256 (``dv/top/tests_frame_end.list``)
+   * - frame_end_dropout_256, frame_end_dropout_256_flag
+       (``dv/top/tests_frame_end.list``)
      - N = 256, guard 1/16, both antennas at 17 dB, 16QAM. A (L = 3), F
        (L = 4), 300 samples of noise, B and C (L = 3). A signal dropout of
        200 samples over [E - 30, E + 170) of F, with the receiver noise
@@ -689,7 +690,10 @@ lies where the receiver places it.
        and no preamble is touched
      - F's last data symbol erased or sent with no bit error, A and C
        delivered whole. The channel alone leaves the 16QAM bit error rate
-       near 2e-3 at 17 dB, so the limit of the clean runs is not applied
+       near 2e-3 at 17 dB, so the limit of the clean runs is not applied.
+       The dropout lasts 20 microseconds at 10 Msps, so with
+       ``+require_flag`` loss of lock must also be flagged within 4 symbol
+       periods and a correct header come within 2 frames (target 4)
    * - slip_long_holdover
      - N = 256, guard 1/16. Frames A (L = 3), F (L = 24), B (L = 3) and C
        (L = 2) back to back, and a slip of 2 (N + G) + 50 samples starting
@@ -990,6 +994,16 @@ when this table was written. Failing runs stay in the lists and are named in
      - no loss of lock. With the count restarted at RUN from a pause's
        first pair and the drop rules before, they lost lock 1, 2, 4 and 1
        times
+
+``make dropout RUNS=1`` (48 runs, one seed per combination) on the design
+with the tail zero flag on a fall by the mean by W + 7, the weakest level
+reaching back no further than the block before the latest, the drop over a
+frame's end declared while searching and the watch period of the size in
+use passed every run with every model comparison equal. The worst delay to
+the flag was 3.81 symbol periods (N = 256, two antennas, with the stall, a
+signal dropout over the end of F), and the first correct header came within
+2 frames in every run. Seed 10900 of 1024_signal_end_1ant_stall, declared
+while searching, was flagged 0.11 periods after the dropout began.
 
 ``make dropout`` (144 runs) on the design with the tail zero flag on the
 level window's peak, the weakest level since the drop began and the

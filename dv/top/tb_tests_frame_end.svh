@@ -166,6 +166,8 @@ task automatic test_frame_end_dropout();
   int length = 200;
   int lead = 30;
   int period_clocks = symbol_clocks_of(log2n, guard);
+  // the 20 microsecond dropout of target 4 must also be flagged
+  bit require_flag = $test$plusargs("require_flag");
   int frame_a, frame_f, frame_b, frame_c;
   int log2n_f, guard_f, cons_f, data_f, count_f, errors_f;
   int touched[$];
@@ -223,6 +225,10 @@ task automatic test_frame_end_dropout();
   if (!was_erased(frame_f, data_f) && errors > 0)
     fail($sformatf("frame %0d symbol %0d left with a good mark and %0d bit errors in %0d bits",
                    frame_f, data_f, errors, bits));
+  if (require_flag && (periods < 0.0 || periods > 4.0))
+    fail($sformatf("loss of lock flagged %.2f symbol periods after the dropout", periods));
+  if (require_flag && (header_frames < 0 || header_frames > 2))
+    fail($sformatf("first correct header %0d frames after the dropout", header_frames));
   // At 17 dB the channel alone leaves 16QAM above the bit error limit of the
   // clean runs, so only the last symbol is judged for bit errors.
   required = '{frame_a, frame_c};

@@ -186,7 +186,7 @@ design's figures were taken on 6c7e45f; the commits after it change no RTL
 | automatic time interpolation against the better forced setting, pilots only, 16QAM, 20 dB, 0, 0.5 and 1.6 kHz | on 6c7e45f: within 0.3 dB in 8 of 9 cases (N = 256, 512, 1024); N = 256 at 500 Hz 18.81 against 19.22 dB for forced linear; at 1.6 kHz 10.66 dB at N = 1024 and 14.90 dB at N = 512 where forced linear gives -1.38 and 7.03 dB | within 0.3 dB | `make mer-ci` |
 | combined MER on static channels, branch SNRs 20/20 and 20/10 dB | flat: 22.96 to 23.19 dB against 23.01 dB, 20.46 to 20.67 dB against 20.41 dB; two-path at N = 1024: 21.73 to 21.88 against 21.66 dB, 18.07 to 18.14 against 18.04 dB; two-path at N = 256 and 20/20 dB: 20.51 to 20.85 against 21.67 dB in the longer run, 0.42 dB below in the CI run, on an earlier design, not run again | within 0.5 dB of the sum of branch SNRs | `make combining` |
 | one antenna 30 dB down or off while the other holds at 20 dB | 20.14 dB against 20.00 dB for the good antenna alone, every carrier delivered, no erasure (earlier design); on the final design a 500-sample gap between two frames costs one loss of lock (known issues) | within 0.5 dB of the good antenna | `make test ONLY=top.deep_null_` |
-| loss of lock after a 200-sample dropout, 144 placements (signal lost and slip; random in a frame, over its last data symbol and over the next preamble; N = 256, 512 and 1024; 1 and 2 antennas; with and without the absorbed stall) | on 6c7e45f: every run flagged, worst 3.60 symbol periods, a correct header within 2 frames in every run, no model difference; the two placements that delivered a frame taken from a spoilt preamble with bit errors now refuse its header; 1 run failed on a good last symbol erased by the tail check (`dropout.256_signal_end_1ant_stall.7702`), which passes alone since the zero flag reads the level window's peak; the sweep was not rerun | within 4 symbol periods, a correct header within 2 frames | `make dropout` |
+| loss of lock after a 200-sample dropout, 144 placements (signal lost and slip; random in a frame, over its last data symbol and over the next preamble; N = 256, 512 and 1024; 1 and 2 antennas; with and without the absorbed stall) | on f4a3541, one seed of each of the 48 placements: every run flagged, worst 3.81 symbol periods, a correct header within 2 frames in every run, no model difference; a signal dropout over the end of the last data symbol into noise at 17 dB is not flagged at all (`top.frame_end_dropout_256_flag`) | within 4 symbol periods, a correct header within 2 frames | `make dropout` |
 | MER with a 50 ppm sampling-clock offset | N = 256, 255 symbols: 0.13 and 0.09 dB below the run without the offset; N = 1024, 96 symbols: 1.21 and 1.13 dB below, on 6c7e45f; N = 1024, 255 symbols, +50 ppm: 1.13 dB below on the pilot estimator's branch (e8c88b0) | within 1.0 dB | `make lock-mer-ci`, `make lock-mer` |
 | carrier offset drifting at 1.6 and 20 kHz per second, long frames, static two-path channel, 20 dB | every frame delivered, no loss of lock, MER of a frame's last quarter -0.12 to +0.10 dB against its first at N = 256 (255 symbols, 0 and 3 iterations) and N = 1024 (64 symbols), on 6c7e45f | | `make test ONLY=top.drift_` |
 | worst share of the symbol period taken by a data symbol's FFT and four passes, 10 Msps, output always ready | N = 256: 80.9, 89.9, 95.1% at guard 1/4, 1/8, 1/16; N = 512: 75.5, 84.9, 89.9%; N = 1024: 73.2, 81.3, 86.1%; the loop from the passes of a symbol through the transform and report of the symbol four ahead back to the next symbol's passes is 2,076 (slowest 2,115), 3,741 and 7,069 clocks at N = 256, 512 and 1024 against periods of 2,176, 4,352 and 8,704 (summed from its measured parts), and the budget runs check that every data job is accepted within a bound of its due clock, on 6c7e45f | no overrun | `make test ONLY=top.budget_` |
