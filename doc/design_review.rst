@@ -1237,6 +1237,40 @@ and early-job changes. Neither changes a rule of the plan.
      - top-level runs drift_256_1600, drift_256_20000 and their
        ready100 and it0 variants
 
+Review of the frame-end, pause, restart and skew rules
+------------------------------------------------------
+
+The changed rules of the input skew queues, the reset synchronizer, the
+placement of a detector run cut by a restart, the tail zero flag, the
+weakest level after a drop, the missed-frame count after a pause and the
+judging of drops against a frame's end were given, with the requirements,
+to a fresh reviewer, who worked concrete cases through them. The document
+changes came first, but the RTL of the first tail zero flag, weakest level
+and cut-run placement was written while the review ran. Its high finding
+(a dropout into noise missed by the peak rule) and five medium or low
+findings stand with their fixes in the three sections that follow. The
+last one is below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Two antennas, antenna 0 at the start of its slots and antenna 1 at
+       their end, 8 slots apart. Counted in accepted samples the skew
+       reaches 9 and is absorbed, while a skew of 9 slots with both
+       antennas in the same clock gives a skew error, so "up to 8 samples"
+       counted in accepted samples does not decide the outcome.
+     - low
+     - The skew queues decide: a skew error comes only when a sample finds
+       its queue holding 9 samples ahead of the pairs formed (Interface,
+       Input streams).
+     - unit input pairing cases of a skew of exactly 8 in both directions
+       and of 9
+
 Drops at the frame's end and the watch period
 ---------------------------------------------
 
@@ -1365,9 +1399,10 @@ supervisor (Sequencer, Lock supervisor, Input power).
 Cut runs after a restart
 ------------------------
 
-The placement of a run cut by the restart of the running sums (Preamble
-detector, Plateau rule) and the gain reference of the cross-correlation were
-reviewed after they were built.
+The first case came from the review above. The placement of a run cut by
+the restart of the running sums (Preamble detector, Plateau rule) and the
+gain reference of the cross-correlation were then changed, and those changes
+were not reviewed again.
 
 .. list-table::
    :header-rows: 1
@@ -1407,3 +1442,59 @@ reviewed after they were built.
        span energy takes no lead beat, because an unknown lead beat stayed
        in its running sum in simulation.
      - top-level test acq_restart_cut_1024
+
+Time interpolation choice and cut frames
+----------------------------------------
+
+A fresh reviewer was given the requirements and the changed Pilot estimator
+and Sequencer sections (the residual level of the hold terms, the level
+3T - 4R, and the pilots of cut symbols kept out of time interpolation) after
+their RTL had been written, and worked the cases below through them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - N = 1024, guard 1/16, a frame in holdover with a bad latest mark and
+       a queued detection, early job c - 1 held with its antenna-1 block
+       unread, and the output stalled for about 3 symbol periods. The
+       holdover ending cuts at c, the stall overwrites the window of c - 1,
+       and its overrun comes while the timeline acquires the candidate, so
+       no cut follows and its report, good on antenna 0, reaches the
+       interpolation of c - 4 to c - 2.
+     - high
+     - A holdover ending cuts at c - 1 while an FFT job is outstanding, as
+       the cut of the issue rule does (Sequencer, Holdover ending). An
+       overrun after the timeline has left its data symbols still cuts
+       nothing, and the bookkeeping keeps only the first cut of a frame.
+     - top-level test slip_long_holdover_stall_1024 shows the earlier cut,
+       but no run overwrote the held window after the ending, so the
+       damage itself is not yet covered
+   * - N = 256, guard 1/16, two paths 3 samples apart, echo at -7 dB, both
+       faded at 200 Hz, 35 dB, a bad symbol L - 2 so that L - 1 and L hold
+       over 5 and 6 periods. The level 3T - 4R cancels the curvature across
+       carriers with the noise, so the residual level falls to its floor
+       and the holds stay linear where they lose about 10 dB against
+       frequency only.
+     - medium
+     - The seed walk gives a curvature level V from the preamble, and each
+       report takes Q 2^(V/256) out of R before 3T - 4R' is formed (Pilot
+       estimator, Choice of time interpolation). A curvature that drifts
+       within a frame is not followed.
+     - MER runs mer_ti_curve_256_ti0, ti1, ti2 and
+       mer_ti_curve_short_256_ti0, ti1, ti2 (the choice passes; every
+       frame of these runs stays more than 1 dB below the floating-point
+       receiver in linear mode, a known failure)
+   * - N = 256, a slip of 100 samples from 60 samples before the end of the
+       window of c - 1, and a stall that overruns the early job c, so the
+       frame is cut at c. The successor check skips the report of c, so
+       c - 1 is sent with the slipped samples under a good mark. It needs
+       the two faults at once.
+     - low
+     - Not fixed. Comparing on antenna 0's slope alone needs a slope per
+       antenna in the report, which is a larger change.
+     - not yet covered

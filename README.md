@@ -47,7 +47,9 @@ registers, and `sw/lgn_cofdm_regs.h` is the register header for software.
   answer the detector compares how well the two halves of the preamble match
   at the refined position with the best window of the detection's own run,
   so a preamble that a slip or dropout cut is told from one that arrived
-  whole.
+  whole. A run that begins at the first valid metric after the running
+  sums restart (reset, clear or a size change) is placed by its last sample
+  as a run of 7N/8 (23N/32 with one antenna).
 - NCO with a phase anchor and a CORDIC derotator, CPE tracking loop (reset
   gain 20, low enough not to follow a fading channel's common phase), and FFT
   window moves from the pilots' phase slope for sampling-clock offsets.
@@ -65,7 +67,10 @@ registers, and `sw/lgn_cofdm_regs.h` is the register header for software.
   sampling-clock offset (from a drift rate taken only when three spans of
   the phase slope agree and it lies between about 7 and 70 ppm), and
   per-symbol reports whose noise comes from the residual across carriers or,
-  where it is smaller, across time.
+  where it is smaller, across time. The hold terms of the choice take a
+  residual level without the common phase advance, with the pilots' noise
+  and the preamble's curvature across carriers taken out, and the pilots of
+  symbols at or past a cut of their frame stay out of time interpolation.
 - Pass pipeline with noise-weighted MRC, a divide-free reciprocal, a
   deep-fade floor, max-log demapping for BPSK to 64QAM, and up to three
   re-estimation passes per symbol at one carrier per clock, with the
@@ -100,11 +105,18 @@ registers, and `sw/lgn_cofdm_regs.h` is the register header for software.
   dropout, which a level step is not). The last data symbol of a
   locked frame is held until the next candidate is judged or the missed-frame
   watch ends, and is erased when the next preamble reaches into its window,
-  when every antenna's level falls below the floor within it, or when the
-  input resumes inside its window after a stop; a symbol whose successor's
-  report shows a slipped window is erased too. After an input stop near a
-  frame's end a shorter missed-frame count applies, and a level dip during
-  the watch keeps a complete good last symbol as data.
+  when every antenna falls below the floor within its period and then a
+  level window lies below the floor by its mean while mostly inside the last
+  FFT window, or by its peak, or when the input resumes inside its window
+  after a stop; a symbol whose successor's report shows a slipped window is
+  erased too. After an input stop near a frame's end a shorter missed-frame
+  count applies, and a level dip during the watch keeps a complete good last
+  symbol as data. The missed-frame count stands at 0 through a pause of the
+  input level and allows 3 periods of the size in use after it, a drop that
+  starts before a known frame end is declared while searching as well as
+  while locked, and the return of the level after a drop is judged against
+  the weakest level since the drop began (at most the previous block of 256
+  pairs back).
 
 ## Building and testing
 
@@ -187,7 +199,7 @@ design's figures were taken on 6c7e45f; the commits after it change no RTL
 | automatic time interpolation against the better forced setting, pilots only, 16QAM, 20 dB, 0, 0.5 and 1.6 kHz | on 6c7e45f: within 0.3 dB in 8 of 9 cases (N = 256, 512, 1024); N = 256 at 500 Hz 18.81 against 19.22 dB for forced linear; at 1.6 kHz 10.66 dB at N = 1024 and 14.90 dB at N = 512 where forced linear gives -1.38 and 7.03 dB | within 0.3 dB | `make mer-ci` |
 | combined MER on static channels, branch SNRs 20/20 and 20/10 dB | flat: 22.96 to 23.19 dB against 23.01 dB, 20.46 to 20.67 dB against 20.41 dB; two-path at N = 1024: 21.73 to 21.88 against 21.66 dB, 18.07 to 18.14 against 18.04 dB; two-path at N = 256 and 20/20 dB: 20.51 to 20.85 against 21.67 dB in the longer run, 0.42 dB below in the CI run, on an earlier design; one seed on the design of 56b3d76: flat 23.08 and 23.17 dB (20/20), 20.73 and 20.56 dB (20/10) at N = 256 and 1024, one antenna 20.19 dB against 20.00 dB, two-path 0.33 dB below ideal combining at N = 256 (20/20) and within 0.22 dB elsewhere; the MER after re-estimation reads about 1 dB above what the hard decisions show (known issues) | within 0.5 dB of the sum of branch SNRs | `make combining` |
 | one antenna 30 dB down or off while the other holds at 20 dB | 20.14 dB against 20.00 dB for the good antenna alone, every carrier delivered, no erasure (earlier design); on the final design a 500-sample gap between two frames costs one loss of lock (known issues) | within 0.5 dB of the good antenna | `make test ONLY=top.deep_null_` |
-| loss of lock after a 200-sample dropout, 144 placements (signal lost and slip; random in a frame, over its last data symbol and over the next preamble; N = 256, 512 and 1024; 1 and 2 antennas; with and without the absorbed stall) | on f4a3541, one seed of each of the 48 placements: every run flagged, worst 3.81 symbol periods, a correct header within 2 frames in every run, no model difference; a signal dropout over the end of the last data symbol into noise at 17 dB is not flagged at all (`top.frame_end_dropout_256_flag`) | within 4 symbol periods, a correct header within 2 frames | `make dropout` |
+| loss of lock after a 200-sample dropout, 144 placements (signal lost and slip; random in a frame, over its last data symbol and over the next preamble; N = 256, 512 and 1024; 1 and 2 antennas; with and without the absorbed stall) | on the merged design (3d02b21): every run flagged, worst 3.81 symbol periods, a correct header within 2 frames in every run, 0 runs failed, no model difference, and the placement of seed 7702 now keeps its good last symbol; outside these placements a signal dropout into noise at 17 dB from 30 samples before the last data symbol's end, with the next frame 300 samples later, is not flagged at all (`top.frame_end_dropout_256_flag`, known issues) | within 4 symbol periods, a correct header within 2 frames | `make dropout` |
 | MER with a 50 ppm sampling-clock offset | N = 256, 255 symbols: 0.13 and 0.09 dB below the run without the offset; N = 1024, 96 symbols: 1.21 and 1.13 dB below, on 6c7e45f; N = 1024, 255 symbols, +50 ppm: 1.13 dB below on the pilot estimator's branch (e8c88b0) | within 1.0 dB | `make lock-mer-ci`, `make lock-mer` |
 | carrier offset drifting at 1.6 and 20 kHz per second, long frames, static two-path channel, 20 dB | every frame delivered, no loss of lock, MER of a frame's last quarter -0.12 to +0.10 dB against its first at N = 256 (255 symbols, 0 and 3 iterations) and N = 1024 (64 symbols), on 6c7e45f | | `make test ONLY=top.drift_` |
 | worst share of the symbol period taken by a data symbol's FFT and four passes, 10 Msps, output always ready | N = 256: 80.9, 89.9, 95.1% at guard 1/4, 1/8, 1/16; N = 512: 75.5, 84.9, 89.9%; N = 1024: 73.2, 81.3, 86.1%; the loop from the passes of a symbol through the transform and report of the symbol four ahead back to the next symbol's passes is 2,076 (slowest 2,115), 3,741 and 7,069 clocks at N = 256, 512 and 1024 against periods of 2,176, 4,352 and 8,704 (summed from its measured parts), and the budget runs check that every data job is accepted within a bound of its due clock, on 6c7e45f | no overrun | `make test ONLY=top.budget_` |
@@ -294,6 +306,49 @@ not a release: the level-step runs below deliver bit errors under good marks.
   good header of the frame stepped down by 30 dB inside its preamble and the
   design takes it, and the divergence is not traced. No passing run covers a
   step down of more than 24 dB whose drop holds into a later frame's span.
+- A 200-sample signal dropout into noise at 17 dB from 30 samples before
+  the end of a frame's last data symbol, with the next frame 300 samples
+  later, is never flagged as a loss of lock (`top.frame_end_dropout_256_flag`):
+  the last symbol is erased and the next frame is taken, but target 4 asks
+  for the flag. Design and model agree, and the cause is not traced.
+- A detector run cut by the restart of its running sums is placed as a run
+  of 7N/8 (23N/32 with one antenna), but at N = 1024 the run's end moves by
+  about 0.14 N with the SNR and the middle of the cyclic prefix by 3N/32
+  with the guard, so about a third of such runs at 0 dB with guard 1/16 or
+  at 35 dB with guard 1/4 lie outside the allowed error (with one antenna
+  most of them). A preamble right after the hardware reset whose
+  refinement reads pairs never written is lost
+  (`top.acq_restart_cut_1024_0db`), because the specification leaves the
+  value of such a read open and the model follows the design there.
+- Zeros over the end of a data symbol's window that is not the frame's last
+  put intercarrier interference into that symbol which its pilot SNR
+  misses, and no rule erases it: with 200 zeros from sample 245 of data
+  symbol 3's window at N = 256 and guard 1/4, symbols 1 to 3 leave as data
+  with 5, 3 and 65 bit errors, 8 of them at |LLR| of 20 or more
+  (`top.chest_zeros_window_end_256_g4`). This is known data corruption.
+- Under fading, the soft output of zero or one re-estimation pass is
+  overconfident: in a verification run outside the testbench (16QAM,
+  20 dB, two paths faded at 1.6 kHz, N = 256), 58 of 23,192 bits with
+  |LLR| of 20 or more were wrong with no pass and 14 of 8,528 with one,
+  where calibrated LLRs give about one. No test checks the calibration, and
+  it was not worked on.
+- The residual level of the time interpolation choice takes the preamble's
+  curvature across carriers out of R, so a curvature that drifts within a
+  frame is not followed, and on the 3-sample echo at -7 dB faded at 200 Hz
+  (`mer.mer_ti_curve_256_*`, `mer.mer_ti_curve_short_256_*`) single frames
+  lie 1.1 to 5.2 dB below the floating-point receiver in every setting,
+  with the error even across carriers; not traced.
+- A holdover ending cuts at the symbol before the due one while an FFT job
+  is outstanding, but an overrun that comes after the timeline has left its
+  data symbols still cuts nothing, and a report whose window was overwritten
+  still counts its own mark towards relock. No run has overwritten the held
+  window after a holdover ending.
+- The unit constraints now give each side of a unit port half of the period,
+  and no unit has been laid out under them. The RTL changed since the
+  layout run of db0d714 (among it a third level conversion per antenna in
+  the AGC, the curvature level and a 47-bit sum in the pilot estimator, and
+  32-bit adds in front of the watch compares of the lock supervisor) has
+  been neither synthesized nor timed.
 - `top.acq_step_window_512_1ant` fails the acquisition runs' header check:
   with one antenna at 10 dB channel noise flips a header bit that the BCH
   code corrects, and these runs allow no corrected bit.
