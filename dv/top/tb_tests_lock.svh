@@ -414,7 +414,14 @@ task automatic test_dropout();
   // what the dropout may spoil
   symbols_touched(frame_f, start, length, form == "slip", touched);
   mark_optional(frame_f, touched);
-  if (judge_last) env.board.unjudged[frame_f].delete(data_f);
+  // the inner array is copied out and back, because the coverage compiler refuses a delete
+  // on an element of a nested associative array
+  if (judge_last && env.board.unjudged.exists(frame_f)) begin
+    bit judged[int];
+    judged = env.board.unjudged[frame_f];
+    judged.delete(data_f);
+    env.board.unjudged[frame_f] = judged;
+  end
   // A slip in a guard moves the next window as a whole, like one at the end of the symbol
   // before, so the successor rule may erase that symbol too.
   if (form == "slip" && touched.size() > 0 && touched[0] > 1)

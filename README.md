@@ -171,14 +171,13 @@ internal requests) is listed in the known issues below and in
 The commands of the simulator, the elaboration check and synthesis, and the
 versions seen, are kept in `tools/` (see `tools/README.rst`). The simulator
 keeps compiled designs in `build/sim-cache`, shared by every run of one make
-call. On the final design the second make call of the test command took
-26.7 minutes on 8 cores in a working tree, with `make dropout` running beside
-it for 12 of those minutes; its coverage step failed on a display format in a
-new test that the coverage compiler refuses, which was fixed and run again
-alone (11.6 minutes), with one cover point more listed. The whole command
-then passed through `.ci/run` on a clean clone of 9b8a79f with an empty home
-folder in 35.7 minutes on 8 cores, over the half hour that the requirements
-aim at; only this paragraph changed after that run.
+call. On the merged design (bb741a3) the second make call of the test
+command took 48 minutes on 8 cores in a working tree, with `make dropout`
+and other runs sharing the machine for most of it: test, formal,
+mutants-ci, mer-ci and lock-mer-ci passed, and coverage failed on the
+top-level testbench's build, which was mended afterwards. The whole command
+through `.ci/run` on a clean clone took 35.7 minutes on an earlier design,
+over the half hour that the requirements aim at.
 
 ## Measured results
 
@@ -189,8 +188,8 @@ design's figures were taken on 6c7e45f; the commits after it change no RTL
 
 | figure | result | requirement | measured by |
 | --- | --- | --- | --- |
-| unit and top-level tests | 216 passed, 0 failed, 11 known failures (`unit.pass_held`, `top.acq_detect_one_ant_256`, `top.acq_detect_null_256`, `top.acq_step_window_512_1ant`, `top.build_traffic_1_512_12`, `top.b2b_max_256`, `top.output_overrun`, `top.deep_null_atten`, `top.deep_null_off`, `top.dropout_256_step_next_end`, `top.dropout_1024_g4_step_next_half`), on 6c7e45f | | `make test` |
-| whole-receiver model against the design, 207 top-level runs | every port-level comparison equal in every run (output beats field by field, gain codes in every clock, front end, sequencer, lock supervisor, counters, event log, registers and `irq`); stage comparisons: 13,595,342 FFT input windows, 13,594,536 FFT output beats, 13,792 FFT completions, 12,283 pilot reports and their clocks, 16 window moves, 4,821,288 estimate beats, 13,731,880 symbol-buffer reads of the passes and 12,264 TIME_INTERP values, none differing but in `top.output_overrun` (256 FFT input values, one completion and one pilot report of a window read after it was overwritten, which the specification leaves open) | every value equal to the model | `make test` |
+| unit and top-level tests | on the merged design (bb741a3): 247 passed, 0 failed, 14 known failures (`unit.pass_held`, `top.acq_detect_one_ant_256`, `top.acq_detect_null_256`, `top.acq_restart_cut_1024_0db`, `top.acq_step_window_512_1ant`, `top.build_traffic_1_512_12`, `top.b2b_max_256`, `top.chest_zeros_window_end_256_g4`, `top.deep_null_atten`, `top.deep_null_off`, `top.dropout_256_step_next_end`, `top.dropout_1024_g4_step_next_half`, `top.frame_end_dropout_256_flag`, `top.spoilt_step_down_256_2ant_held_30db`); `unit.header_decoder` failed there for want of its Python package and passed alone after it was installed | | `make test` |
+| whole-receiver model against the design, 207 top-level runs | on the merged design every port-level and stage comparison was equal in the 247 passing tests, and `top.spoilt_step_down_256_2ant_held_30db` differs on a refused header (known issues); the counts that follow were taken on 6c7e45f: every port-level comparison equal in every run (output beats field by field, gain codes in every clock, front end, sequencer, lock supervisor, counters, event log, registers and `irq`); stage comparisons: 13,595,342 FFT input windows, 13,594,536 FFT output beats, 13,792 FFT completions, 12,283 pilot reports and their clocks, 16 window moves, 4,821,288 estimate beats, 13,731,880 symbol-buffer reads of the passes and 12,264 TIME_INTERP values, none differing but in `top.output_overrun` (256 FFT input values, one completion and one pilot report of a window read after it was overwritten, which the specification leaves open) | every value equal to the model | `make test` |
 | preamble detection, 0 dB SNR per antenna, two-path channel, a 20 dB level step at a random sample of each frame | 498 of 500 frames (99.6%) at N = 256, 500 of 500 at N = 512 and 500 of 500 at N = 1024, every model comparison equal (on 8b5a9d7 and 3081bbf, before the halves check and the early data jobs, not run again since); one-antenna build 364 of 500 (72.8%) at N = 256 and 491 of 500 (98.2%) at N = 1024; antenna 1 30 dB down 178 of 500 (35.6%) at N = 1024 | at least 99% of 500 frames (two antennas) | `make detect` |
 | detections in 200,000 samples of noise with level steps | none at N = 256, 512 and 1024 (on 8b5a9d7, not run again since) | none | `make detect` |
 | post-equalizer MER against the floating-point receiver, static channels, every constellation, 1 and 2 antennas, 0 and 3 iterations, N = 256, 512 and 1024, frames of 1 to 255 symbols | the short CI runs within 0.25 dB on every frame on 6c7e45f; the 12 sweep runs of `make mer` (worst frame 0.38 dB below) and its 18 short-frame runs (worst 0.89 dB below) were measured on an earlier design and not run again | within 1.0 dB | `make mer-ci`, `make mer` |
@@ -210,9 +209,9 @@ design's figures were taken on 6c7e45f; the commits after it change no RTL
 | synthesis, default build, slow corner, 80 MHz | on the pass pipeline's branch after its pipelining (b493eb7): 564,730 cells (71,475 registers), slack +0.58 ns by the layout estimate, -2.86 ns on the netlist before buffering with 1,404 failing endpoints, the re-estimator at -2.62 ns (before this work, 0a2786c: -3.61 ns, 2,211 endpoints); on the pilot estimator's branch (e8c88b0) the pilot estimator at -1.12 ns; the merged final design was not synthesized | 80 MHz | `make synth` |
 | synthesis, one antenna, N_MAX 256 | 373,687 cells, 6.37 mm2, slack +0.07 ns by the estimate, -3.94 ns on the netlist before buffering, on an earlier design, not run again | 80 MHz | `make synth-small` |
 | layout of the reduced build (one antenna, N_MAX 256, 377,401 cells) unit by unit, slow and fast corners, 80 MHz (on db0d714) | 16 units laid out one at a time, every net routed, no router violation, no negative setup or hold slack (worst setup +0.32 ns in the sequencer at the slow corner, worst hold +0.16 ns in the pilot estimator at the fast corner), every routed netlist proved equal to its synthesized module and the synthesized build to its RTL; the synthesized 1_256_10 netlist replays `builds_1_256_10` from unknown values with 83,320 clocks compared and none differing, every control output known from the release of reset | no negative slack at either corner | `make pnr` |
-| formal proofs at N = 32 and 64 | on 6c7e45f: AGC frozen window, output beat order (output FIFO at 12 beats in the proof) and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512); the output order at the pass scheduler with the output unit checked to 26 clocks at N = 32 (one frame, no induction, no early data job in its environment), and a steered run of 40 clocks for the lost closing beat | | `make formal` |
-| mutants | 40 rows (rows 31, 36, 37 and 49 left the table with their lines): 28 killed, 5 proved equivalent, 2 waived, 5 open (35, 42, 43, 44, 51); the rows of the new draw and rows 15, 18 and 45 after the merge were run on their own, and `make mutants-ci` takes the 35 rows that are not open (the two waived rows are reported, not run) | | `make mutants-ci` |
-| line and branch coverage of `rtl/` | 95.5% of lines (7,201 of 7,541), 97.0% of branches (1,629 of 1,679), over the unit testbenches and the top-level tests of the coverage list, on a clean clone of 1ca81ab (12.4 minutes alone) | 90% | `make coverage` |
+| formal proofs at N = 32 and 64 | the four proof files passed again on the merged design (bb741a3); on 6c7e45f: AGC frozen window, output beat order (output FIFO at 12 beats in the proof) and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512); the output order at the pass scheduler with the output unit checked to 26 clocks at N = 32 (one frame, no induction, no early data job in its environment), and a steered run of 40 clocks for the lost closing beat | | `make formal` |
+| mutants | 40 rows (rows 31, 36, 37 and 49 left the table with their lines): on the merged design (bb741a3) `make mutants-ci` passed with 28 killed and 5 proved equivalent, 2 waived and 5 open (35, 42, 43, 44, 51), the rows following their moved lines; the rows of the new draw and rows 15, 18 and 45 after the merge were run on their own, and `make mutants-ci` takes the 35 rows that are not open (the two waived rows are reported, not run) | | `make mutants-ci` |
+| line and branch coverage of `rtl/` | 95.5% of lines (7,201 of 7,541), 97.0% of branches (1,629 of 1,679), over the unit testbenches and the top-level tests of the coverage list, on a clean clone of 1ca81ab (12.4 minutes alone); on the merged design the coverage compiler refused the top-level testbench (a delete on an element of a nested associative array in one lock test), which was mended afterwards, and the coverage of the merged design was not measured here | 90% | `make coverage` |
 
 ## Known issues
 
