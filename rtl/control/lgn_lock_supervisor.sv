@@ -388,6 +388,31 @@ module lgn_lock_supervisor
 
   assign all_below = &below;
 
+  // weakest level over the previous and the current block of pairs
+  typedef struct packed {
+    logic [LEVEL_W-1:0] previous;
+    logic [LEVEL_W-1:0] current;
+  } blocks_t;
+
+  function automatic blocks_t age_blocks(blocks_t kept, logic restart, blocks_t start, logic turn,
+                                         logic [LEVEL_W-1:0] level_now);
+    blocks_t next;
+    if (restart) begin
+      next = start;
+    end else if (turn) begin
+      next.previous = kept.current;
+      next.current  = level_now;
+    end else begin
+      next.previous = kept.previous;
+      next.current  = (level_now > kept.current) ? level_now : kept.current;
+    end
+    return next;
+  endfunction
+
+  function automatic logic [LEVEL_W-1:0] blocks_weakest(blocks_t blocks);
+    return (blocks.previous > blocks.current) ? blocks.previous : blocks.current;
+  endfunction
+
   // pair blocks that age the weakest level
   logic [BLOCK_W-1:0] block_count;
   logic               block_turn;
@@ -409,72 +434,38 @@ module lgn_lock_supervisor
   // a return. A run becomes a drop only at its RUN-th pair, so the run keeps its own blocks from its
   // first pair and hands them to the drop.
   for (genvar a = 0; a < NA; a++) begin : g_return
-    logic [LEVEL_W-1:0] level_q;
-    logic [LEVEL_W-1:0] run_previous;
-    logic [LEVEL_W-1:0] run_current;
-    logic [LEVEL_W-1:0] run_previous_next;
-    logic [LEVEL_W-1:0] run_current_next;
-    logic [LEVEL_W-1:0] drop_previous;
-    logic [LEVEL_W-1:0] drop_current;
-    logic [LEVEL_W-1:0] drop_previous_next;
-    logic [LEVEL_W-1:0] drop_current_next;
-    logic [LEVEL_W-1:0] run_weakest;
-    logic [LEVEL_W-1:0] drop_weakest;
-    logic [LEVEL_W-1:0] weakest;
+    logic    [LEVEL_W-1:0] level_q;
+    blocks_t               run_blocks;
+    blocks_t               run_blocks_next;
+    blocks_t               drop_blocks;
+    blocks_t               drop_blocks_next;
+    logic    [LEVEL_W-1:0] weakest;
 
     // run blocks from the run's first pair
-    always_comb begin
-      if (all_below && run == '0) begin
-        run_previous_next = '0;
-        run_current_next  = level_q;
-      end else if (block_turn) begin
-        run_previous_next = run_current;
-        run_current_next  = level_q;
-      end else begin
-        run_previous_next = run_previous;
-        run_current_next  = (level_q > run_current) ? level_q : run_current;
-      end
-    end
+    assign run_blocks_next = age_blocks(
+        run_blocks, all_below && run == '0, '{previous: '0, current: level_q}, block_turn, level_q
+    );
 
     // drop blocks, taken over from the run when the drop begins
-    always_comb begin
-      if (drop_hit) begin
-        drop_previous_next = run_previous_next;
-        drop_current_next  = run_current_next;
-      end else if (block_turn) begin
-        drop_previous_next = drop_current;
-        drop_current_next  = level_q;
-      end else begin
-        drop_previous_next = drop_previous;
-        drop_current_next  = (level_q > drop_current) ? level_q : drop_current;
-      end
-    end
+    assign drop_blocks_next = age_blocks(
+        drop_blocks, drop_hit, run_blocks_next, block_turn, level_q
+    );
 
-    assign run_weakest  = (run_previous > run_current) ? run_previous : run_current;
-    assign drop_weakest = (drop_previous > drop_current) ? drop_previous : drop_current;
-    assign weakest      = drop_hit ? run_weakest : drop_weakest;
+    assign weakest = drop_hit ? blocks_weakest(run_blocks) : blocks_weakest(drop_blocks);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        level_q       <= '0;
-        run_previous  <= '0;
-        run_current   <= '0;
-        drop_previous <= '0;
-        drop_current  <= '0;
+        level_q     <= '0;
+        run_blocks  <= '0;
+        drop_blocks <= '0;
       end else if (clear) begin
-        level_q       <= '0;
-        run_previous  <= '0;
-        run_current   <= '0;
-        drop_previous <= '0;
-        drop_current  <= '0;
+        level_q     <= '0;
+        run_blocks  <= '0;
+        drop_blocks <= '0;
       end else begin
         if (level_valid[a]) level_q <= level[a];
-        run_previous <= run_previous_next;
-        run_current  <= run_current_next;
-        if (drop_hit || span_valid) begin
-          drop_previous <= drop_previous_next;
-          drop_current  <= drop_current_next;
-        end
+        run_blocks <= run_blocks_next;
+        if (drop_hit || span_valid) drop_blocks <= drop_blocks_next;
       end
     end
 
