@@ -134,7 +134,7 @@ make -j$(nproc) lint elab && make -j$(nproc) coverage test mutants-ci mer-ci loc
 | `make test` | every unit testbench in `dv/unit/` and every top-level test in `dv/top/tests*.list`, in the simulator, with assertions on (`ONLY=name,...` runs a subset); the tests listed in `dv/known_failures.txt` are reported and not counted |
 | `make formal` | the proofs of `formal/` at small sizes (`doc/formal.rst`); `make formal-twins` runs their concurrent twins in the simulator |
 | `make mutants` | the deliberate test faults of `dv/mutants/mutants.csv`, each applied to a copy and run against its test; `make mutants-ci` leaves out the rows listed as open |
-| `make coverage` | line and branch coverage of `rtl/`, and the test plan's cover points | 95.6% of lines (7,731 of 8,089), 96.5% of branches (1,765 of 1,829), over the unit testbenches and the top-level tests of the coverage list, on 6c7e45f with the drift test's display format fixed (11.6 minutes alone); 81 of the plan's 139 cover points and bins reached and the other 58 listed with their reasons in `doc/coverage.rst` | 90%, every cover point reached or listed | `make coverage` |
+| `make coverage` | line and branch coverage of `rtl/` over the unit testbenches and the top-level tests of the coverage list, and the test plan's cover points (`doc/coverage.rst`) |
 | `make mer` | post-equalizer MER against the floating-point receiver `dv/model/float_rx.py` on static channels, and the iteration gain under 1.6 kHz fading, at N = 256, 512 and 1024 (`dv/top/mer_runs.list`); `make mer-ci` runs the short fixed-seed versions |
 | `make detect` | preamble detection over 500 frames at N = 256 and 1024, and 200,000 samples of noise with level steps at every N |
 | `make dropout` | loss-of-lock delay and frames to the next good header over random dropout and slip placements |
@@ -211,7 +211,7 @@ design's figures were taken on 6c7e45f; the commits after it change no RTL
 | layout of the reduced build (one antenna, N_MAX 256, 377,401 cells) unit by unit, slow and fast corners, 80 MHz (on db0d714) | 16 units laid out one at a time, every net routed, no router violation, no negative setup or hold slack (worst setup +0.32 ns in the sequencer at the slow corner, worst hold +0.16 ns in the pilot estimator at the fast corner), every routed netlist proved equal to its synthesized module and the synthesized build to its RTL; the synthesized 1_256_10 netlist replays `builds_1_256_10` from unknown values with 83,320 clocks compared and none differing, every control output known from the release of reset | no negative slack at either corner | `make pnr` |
 | formal proofs at N = 32 and 64 | the four proof files passed again on the merged design (bb741a3); on 6c7e45f: AGC frozen window, output beat order (output FIFO at 12 beats in the proof) and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512); the output order at the pass scheduler with the output unit checked to 26 clocks at N = 32 (one frame, no induction, no early data job in its environment), and a steered run of 40 clocks for the lost closing beat | | `make formal` |
 | mutants | 40 rows (rows 31, 36, 37 and 49 left the table with their lines): on the merged design (bb741a3) `make mutants-ci` passed with 28 killed and 5 proved equivalent, 2 waived and 5 open (35, 42, 43, 44, 51), the rows following their moved lines; the rows of the new draw and rows 15, 18 and 45 after the merge were run on their own, and `make mutants-ci` takes the 35 rows that are not open (the two waived rows are reported, not run) | | `make mutants-ci` |
-| line and branch coverage of `rtl/` | 95.5% of lines (7,201 of 7,541), 97.0% of branches (1,629 of 1,679), over the unit testbenches and the top-level tests of the coverage list, on a clean clone of 1ca81ab (12.4 minutes alone); on the merged design the coverage compiler refused the top-level testbench (a delete on an element of a nested associative array in one lock test), which was mended afterwards, and the coverage of the merged design was not measured here | 90% | `make coverage` |
+| line and branch coverage of `rtl/` | 95.8% of lines (7,926 of 8,271), 97.2% of branches (1,827 of 1,879), over the unit testbenches and the top-level tests of the coverage list, in the CI run on a clean clone of 3741507; 78 of the plan's 139 cover points and bins reached and the other 61 listed with their reasons in `doc/coverage.rst`, whose per-file table was taken on an earlier design | 90%, every cover point reached or listed | `make coverage` |
 
 ## Known issues
 
