@@ -472,13 +472,13 @@ long run.
      - the rules of that section
    * - combining
      - static channel with independent noise per antenna and no CFO, two
-       frames of 16QAM with L from 1 to 8 and three iterations, flat or
-       with a second path at -6 dB (2 samples late on antenna 0, 3 on
-       antenna 1), branch SNRs of 20 and 20 dB or 20 and 10 dB, at N = 256
-       and 1024, guard 1/16. Eight runs, named by channel, size and SNRs
+       frames of 64QAM with L = 8 and three iterations, flat or with a
+       second path at -6 dB (2 samples late on antenna 0, 3 on antenna 1),
+       branch SNRs of 20 and 20 dB or 20 and 10 dB, at N = 256 and 1024,
+       guard 1/16. Eight runs, named by channel, size and SNRs
      - every frame delivered, counters right, LOCK_LOSS and ERASED at 0,
-       and the combined MER (see Combined MER) within 0.5 dB of ideal
-       combining
+       and the SNR that the hard decisions imply no more than 0.5 dB below
+       that of ideal combining (see Combining). The MER is reported
    * - deep_null
      - two antennas at 20 dB on a flat channel, frames A (L = 24), B
        (L = 16) and C (L = 24). Antenna 1 goes 30 dB down
@@ -1565,43 +1565,61 @@ CI runs the seeds of ``dv/top/tests_random.list``. ``make random`` runs
 ``SEEDS`` more (40 unless given) from ``FIRST_SEED`` (1000), and ``LONG=1``
 lengthens the frames. Each run prints its scenario in one line.
 
-Combined MER
-------------
+Combining
+---------
 
-The MER of a run is taken from the equalizer probe (``dv/top/lgn_mer_probe.sv``,
-bound with ``--top lgn_mer_bind`` and ``+mer_log=FILE``), which logs the
-equalized point x of every data carrier of every final pass. x / 2048 is the
-estimate of the sent point on the waveform's unit-power scale. The log is
-read at the end of the run, its frames in delivery order, and each carrier is
-compared with the point the transmitter sent. The MER of a set of frames is
-10 log10 of the summed power of the sent points over the summed power of the
-errors, with no scale fitted, over every data carrier of every symbol. The
-warm-up frame is left out.
+Target 3 is judged by the hard decisions of the output. The bits of every
+data carrier of the measured frames are compared with the sent bits (an LLR
+of 0 counts as an error), and the bit error rate is read as the SNR at
+which Gray-mapped QAM of the frames' constellation gives that rate on a
+Gaussian channel. Each axis of an M-point constellation carries L = sqrt(M)
+levels a_i with Gray labels g_i, at unit mean symbol power (for 64QAM the
+levels are +-1, +-3, +-5 and +-7 over sqrt(42)). With the noise variance per
+axis s^2 = 10^(-SNR/10) / 2 and the decision region [l_j, u_j] of level j
+bounded by the midpoints to its neighbours::
 
-The reference is ideal maximal-ratio combining with the channel known: for
-each active carrier the branch SNRs times the carrier's power gain
-abs(H)^2 / sum of path powers are added, and the reference MER is the
-inverse of the mean of the inverse of that sum over the carriers. On a flat
-channel it is the sum of the branch SNRs. On the two-path channel it is below
-the plain sum (21.7 against 23.0 dB for 20 and 20 dB), because the error
-power is averaged over carriers in and out of the fades. The requirement
-does not say how the sum is taken on a frequency-selective channel, so this
-reading is the testbench's. The target is met when the measured MER is
-within 0.5 dB of the reference, above or below.
+   BER(SNR) = 1 / (L log2 L) * sum over i, j of
+              d(g_i, g_j) * (Q((l_j - a_i) / s) - Q((u_j - a_i) / s))
 
-``make combining`` runs every combining and deep-null line with four frames
-and three seeds, and one-antenna runs at 20 dB at N = 256 and 1024 for the
-single-branch figure, and prints each run's MER and reference.
+where d is the number of differing label bits and Q(x) = erfc(x / sqrt(2)) / 2.
+The hard-decision SNR is the root of BER(SNR) = measured rate, found by
+bisection. A run without a bit error takes one error in all its bits, so its
+figure is a lower bound. The reference is ideal maximal-ratio combining: each
+active carrier's SNR is the sum of the branch SNRs times the carrier's power
+gain abs(H)^2 / sum of path powers, and the reference is the SNR whose rate
+is the mean of BER(SNR) over the carriers. On a flat channel it is the sum of
+the branch SNRs. On the two-path channel it is 20.88 dB for 20 and 20 dB and
+17.98 dB for 20 and 10 dB, because the faded carriers carry most of the
+errors. The requirement does not say how the sum is taken on a
+frequency-selective channel, so this reading is the testbench's. A run fails
+when its hard-decision SNR is more than 0.5 dB below the reference. At a
+rate near 1e-3 the figure moves by about 0.15 dB for 35 errors and 0.05 dB
+for 400, so the short runs at N = 256 are the coarsest.
 
-The MER of the final pass overstates the SNR that the hard decisions see.
-From the second pass on, a carrier's estimate holds its own observation
-through its neighbours' previous estimates, so the equalized point leans
-towards the previous decision. In the floating-point receiver on flat
-64QAM frames (``make reest-study``, combining part) the passes read
-23.04 dB in MER against 22.08 dB from their bit error rate at 20/20 dB, and
-ideal channel knowledge gives 23.02 and 23.04 dB. ``make combining``
-therefore passes runs whose hard decisions miss the target by about
-0.5 dB.
+The MER is reported beside it. It is taken from the equalizer probe
+(``dv/top/lgn_mer_probe.sv``, bound with ``--top lgn_mer_bind`` and
+``+mer_log=FILE``), which logs the equalized point x of every data carrier
+of every final pass. x / 2048 is the estimate of the sent point on the
+waveform's unit-power scale. The log is read at the end of the run, its
+frames in delivery order, and each carrier is compared with the point the
+transmitter sent. The MER of a set of frames is 10 log10 of the summed power
+of the sent points over the summed power of the errors, with no scale
+fitted, over every data carrier of every symbol. Its reference averages the
+error powers 1 / SNR over the carriers (21.67 and 18.05 dB on the two-path
+channel). The warm-up frame is left out of both figures.
+
+The MER of the final pass can overstate the SNR that the hard decisions
+see. From the second pass on, a carrier's estimate holds its own
+observation through its neighbours' previous estimates, so the equalized
+point leans towards the previous decision. In the floating-point receiver
+on flat 64QAM frames (``make reest-study``, combining part) the passes read
+23.04 dB in MER against 22.08 dB from their bit error rate at 20/20 dB,
+while ideal channel knowledge gives 23.02 and 23.04 dB.
+
+``make combining`` runs every combining and deep-null line with six frames
+and three seeds, and one-antenna runs of 64QAM at 20 dB at N = 256 and 1024
+for the single-branch figure. It prints each run's MER and hard-decision
+SNR beside their references.
 
 Results of the random, corner and combining runs
 ------------------------------------------------
@@ -1610,7 +1628,8 @@ The runs of the first table were made with the simulator after main, with
 the re-estimation passes, the loss-of-lock supervisor and the front-end
 changes, had been merged into the branch of these tests, together with the
 lock tests' branch and the later pilot-estimator and front-end branches.
-The figures of ``make combining`` were measured before the last two merges.
+The combining runs and ``make combining`` were run again on 4495969, after
+they had changed to 64QAM and to the judgment by the hard decisions.
 
 .. list-table:: Runs of ``dv/top/tests_random.list``
    :header-rows: 1
@@ -1627,12 +1646,11 @@ The figures of ``make combining`` were measured before the last two merges.
      - pass (it failed before the last front-end merge, whose first gain
        update after the clear was one AGC step from the code held before
        instead of INIT_GAIN)
-   * - combining_flat_256_equal
-     - pass
-   * - the other seven combining runs
-     - fail (listed): LOCK_LOSS reads 1 to 3 on the static channel. The
-       combined MER is within 0.5 dB of ideal combining in each (-0.42 to
-       +0.22 dB)
+   * - the eight combining runs
+     - fail (listed): the hard decisions lie 0.97 to 1.47 dB below ideal
+       combining. The two N = 1024 runs at 20 and 10 dB also lose lock once
+       on the static channel. The MER lies 0.05 to 0.86 dB below its
+       reference
    * - deep_null_atten, deep_null_off
      - fail (listed): one or two losses of lock while antenna 0 holds.
        Every frame is delivered with every carrier and no erasure, and
@@ -1665,63 +1683,89 @@ on seeds 2000 to 2023 then passed 22 runs. Seed 2019 (N = 256, guard 1/8,
 lost its last frame to a failed header (status 2, root count), with 15
 detections and 3 false alarms for five frames sent.
 
-.. list-table:: Combined MER, ``make combining`` (two seeds, four frames each)
+.. list-table:: ``make combining`` on 4495969 (three seeds, six frames of eight 64QAM symbols each)
    :header-rows: 1
 
    * - run
-     - ideal combining
-     - measured
+     - hard decisions, ideal combining
+     - hard decisions, measured
+     - MER, ideal combining
+     - MER, measured
    * - flat, N = 256, 20 and 20 dB
      - 23.01 dB
-     - 22.96 and 23.14 dB
+     - 21.66 to 21.71 dB
+     - 23.01 dB
+     - 22.81 to 22.93 dB
    * - flat, N = 256, 20 and 10 dB
      - 20.41 dB
-     - 20.46 and 20.63 dB
+     - 18.96 to 19.19 dB
+     - 20.41 dB
+     - 19.79 to 20.11 dB
    * - two-path, N = 256, 20 and 20 dB
+     - 20.88 dB
+     - 19.32 to 19.54 dB
      - 21.67 dB
-     - 20.51 and 20.85 dB
+     - 20.80 to 20.99 dB
    * - two-path, N = 256, 20 and 10 dB
+     - 17.98 dB
+     - 16.50 to 16.76 dB
      - 18.05 dB
-     - 17.56 and 17.83 dB
+     - 17.23 to 17.59 dB
    * - flat, N = 1024, 20 and 20 dB
      - 23.01 dB
-     - 23.16 and 23.19 dB
+     - 21.86 to 22.01 dB
+     - 23.01 dB
+     - 22.96 to 23.05 dB
    * - flat, N = 1024, 20 and 10 dB
      - 20.41 dB
-     - 20.57 and 20.67 dB
+     - 19.24 to 19.30 dB
+     - 20.41 dB
+     - 20.13 to 20.16 dB
    * - two-path, N = 1024, 20 and 20 dB
+     - 20.88 dB
+     - 19.89 to 19.98 dB
      - 21.66 dB
-     - 21.73 and 21.88 dB
+     - 21.38 to 21.48 dB
    * - two-path, N = 1024, 20 and 10 dB
+     - 17.97 dB
+     - 16.78 to 16.82 dB
      - 18.04 dB
-     - 18.07 and 18.14 dB
+     - 17.52 to 17.57 dB
    * - one antenna, flat, N = 256, 20 dB
      - 20.00 dB
-     - 20.18 and 20.35 dB
+     - 18.66 to 18.92 dB
+     - 20.00 dB
+     - 19.56 to 19.73 dB
    * - one antenna, flat, N = 1024, 20 dB
      - 20.00 dB
-     - 20.16 and 20.20 dB
+     - 18.87 to 18.93 dB
+     - 20.00 dB
+     - 19.72 to 19.77 dB
    * - deep null, antenna 1 30 dB down, frame B
+     - not judged
+     - not judged
      - 20.00 dB (antenna 0 alone)
-     - 20.19 and 20.34 dB
+     - 20.06 to 20.24 dB
    * - deep null, antenna 1 off, frame B
+     - not judged
+     - not judged
      - 20.00 dB (antenna 0 alone)
-     - 20.19 and 20.34 dB
+     - 20.08 to 20.26 dB
 
-In these figures target 3 is met in the MER on every flat channel and on the
-two-path channel at N = 1024, and missed on the two-path channel at N = 256
-with 20 and 20 dB (0.82 and 1.16 dB below). After the last merges the CI run
-of that case was 0.42 dB below, and every combining run but flat N = 256
-with 20 and 20 dB fails on its LOCK_LOSS count alone. Note that the measured
-MER exceeds ideal combining by up to 0.35 dB in most runs, which is beyond
-the spread of a figure over some 3,500 carriers (about 0.1 dB). The Pass
-pipeline section gives the cause among its known limitations: from the
-second non-final pass a carrier's own observation comes back into its
-estimate through its neighbours, which takes part of its noise out of the
-equalized point, so the measured MER can overstate the combining by that
-much. The bit error rate is not affected by it. With pilot-only estimates,
-before the merge, the same runs were 1.2 to 2.4 dB below ideal combining and
-the one-antenna runs 1.2 to 1.8 dB below their branch SNR.
+Every one of the 36 runs fails. Target 3 is missed by the hard decisions in
+every combining run, by 0.90 to 1.56 dB, and the one-antenna runs lose 1.07
+to 1.34 dB against their branch SNR. The misses are spread over carriers and
+symbols. Four of the six flat and two-path N = 1024 runs at 20 and 10 dB
+also lose lock once (LOCK_LOSS 1), and each deep-null run loses lock once
+or twice between frames B and C (known issues). Every frame is delivered and
+design and model agree in every run. The whole set took 5.7 minutes with
+two simulations at a time.
+
+The cause lies in the estimator and is seen in the floating-point receiver
+too, which reads 22.08 to 22.21 dB at 20 and 20 dB and 19.51 to 19.64 dB at
+20 and 10 dB by its hard decisions on flat channels. Least-squares pilots
+are interpolated and never averaged, so pilots alone lose about 1.1 dB, and
+the passes win back only 0.2 to 0.35 dB of it.
 
 Cover points
 ------------

@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
-"""Combined MER against ideal maximal-ratio combining at the top level.
+"""Combining at the top level against ideal maximal-ratio combining.
 
 Runs every combining and deep-null line of dv/top/tests_random.list, and a
 one-antenna run of each size for the single-branch figure, with more frames
-and several seeds, and prints the figures each run reports. A run fails on
-any failed check of the testbench, and a failed comparison with the model is
-named as such.
+and several seeds, and prints the figures each run reports: the MER, and for
+the combining runs the SNR that the hard decisions imply, on which the
+testbench judges them. A run fails on any failed check of the testbench, and
+a failed comparison with the model is named as such.
 """
 import argparse
 import concurrent.futures
@@ -26,7 +27,7 @@ def reference_runs():
         name = f"combining_flat_{1 << size}_one_antenna"
         runs.append((name, ["-GNUM_ANT=1", f"+test={name}", "--top", "lgn_mer_bind",
                             "+mer_log=equalized.txt", f"+log2n={size}", "+guard=2", "+paths=1",
-                            "+snr0=20", "+const=1", "+iterations=3"]))
+                            "+snr0=20", "+const=2", "+num_data=8", "+iterations=3"]))
     return runs
 
 
@@ -35,7 +36,7 @@ def main():
     parser.add_argument("--sim", required=True)
     parser.add_argument("--build", default=str(run_tests.ROOT / "build" / "combining"))
     parser.add_argument("--seeds", type=int, default=3)
-    parser.add_argument("--frames", type=int, default=4)
+    parser.add_argument("--frames", type=int, default=6)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
@@ -51,12 +52,15 @@ def main():
     tests = []
     for name, words in runs:
         for seed in range(1, args.seeds + 1):
-            extra = [f"+frames={args.frames}"] if name.startswith("combining_") else []
+            # a repeated plusarg would not count, because the testbench reads the first
+            if name.startswith("combining_"):
+                words = [w for w in words if not w.startswith("+frames=")]
+                words.append(f"+frames={args.frames}")
             tests.append({"name": f"top.{name}.{seed}", "pass_name": name,
                           "dir": run_tests.ROOT / "dv" / "top", "top": "tb_top",
                           "filelist": run_tests.ROOT / "dv" / "top" / "tb.f",
                           "dpi": sorted((run_tests.ROOT / "dv" / "model").glob("*.cc")),
-                          "seed": 500 + seed, "args": words + extra})
+                          "seed": 500 + seed, "args": words})
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
@@ -80,7 +84,7 @@ def main():
                     why = sim_checks.first(other + channel)
                 print(f"      {why}", flush=True)
                 failed += 1
-    print(f"{len(tests) - failed} of {len(tests)} runs within 0.5 dB")
+    print(f"{len(tests) - failed} of {len(tests)} runs pass")
     return 1 if failed else 0
 
 

@@ -353,36 +353,119 @@ package lgn_tb_random_pkg;
     endfunction
   endclass
 
-  // MER of ideal maximal-ratio combining with the channel known exactly: the
-  // branch SNRs of each active carrier are summed, and the error powers
-  // 1 / SNR are averaged over the carriers, as the measured MER averages them.
-  // On a flat channel this is the sum of the branch SNRs.
+  // branch SNRs of one active carrier added with the channel known exactly,
+  // as a power ratio
+  function automatic real ideal_mrc_snr(int log2n, int carrier, int num_ant, real snr_db[MAX_ANT],
+                                        path_t paths[MAX_ANT][MAX_PATHS], int num_paths[MAX_ANT]);
+    int  size = 1 << log2n;
+    int  bin = carrier - (int'(num_active(size)) - 1) / 2;
+    real snr = 0.0;
+    for (int ant = 0; ant < num_ant; ant++) begin
+      real h_re = 0.0;
+      real h_im = 0.0;
+      real power = 0.0;
+      for (int p = 0; p < num_paths[ant]; p++) begin
+        real amplitude = 10.0 ** (paths[ant][p].gain_db / 20.0);
+        real angle = paths[ant][p].phase - 2.0 * 3.14159265358979 * real'(bin) *
+            real'(paths[ant][p].delay) / real'(size);
+        h_re += amplitude * $cos(angle);
+        h_im += amplitude * $sin(angle);
+        power += amplitude * amplitude;
+      end
+      snr += (h_re * h_re + h_im * h_im) / power * 10.0 ** (snr_db[ant] / 10.0);
+    end
+    return snr;
+  endfunction
+
+  // MER of ideal maximal-ratio combining: the error powers 1 / SNR are
+  // averaged over the carriers, as the measured MER averages them. On a flat
+  // channel this is the sum of the branch SNRs.
   function automatic real ideal_mrc_mer_db(int log2n, int num_ant, real snr_db[MAX_ANT],
                                            path_t paths[MAX_ANT][MAX_PATHS],
                                            int num_paths[MAX_ANT]);
-    int  size = 1 << log2n;
-    int  active = int'(num_active(size));
+    int  active = int'(num_active(1 << log2n));
     real error = 0.0;
-    for (int c = 0; c < active; c++) begin
-      int  bin = c - (active - 1) / 2;
-      real snr = 0.0;
-      for (int ant = 0; ant < num_ant; ant++) begin
-        real h_re = 0.0;
-        real h_im = 0.0;
-        real power = 0.0;
-        for (int p = 0; p < num_paths[ant]; p++) begin
-          real amplitude = 10.0 ** (paths[ant][p].gain_db / 20.0);
-          real angle = paths[ant][p].phase - 2.0 * 3.14159265358979 * real'(bin) *
-              real'(paths[ant][p].delay) / real'(size);
-          h_re += amplitude * $cos(angle);
-          h_im += amplitude * $sin(angle);
-          power += amplitude * amplitude;
-        end
-        snr += (h_re * h_re + h_im * h_im) / power * 10.0 ** (snr_db[ant] / 10.0);
-      end
-      error += 1.0 / snr;
-    end
+    for (int c = 0; c < active; c++)
+    error += 1.0 / ideal_mrc_snr(log2n, c, num_ant, snr_db, paths, num_paths);
     return -10.0 * $log10(error / real'(active));
+  endfunction
+
+  // hard-decision SNR of ideal maximal-ratio combining: the Gaussian SNR
+  // whose bit error rate is the mean over the carriers of their own
+  function automatic real ideal_mrc_hard_db(int log2n, int num_ant, real snr_db[MAX_ANT],
+                                            path_t paths[MAX_ANT][MAX_PATHS],
+                                            int num_paths[MAX_ANT], int constellation);
+    int  active = int'(num_active(1 << log2n));
+    real ber = 0.0;
+    for (int c = 0; c < active; c++)
+    ber += gaussian_ber(
+        constellation, 10.0 * $log10(ideal_mrc_snr(log2n, c, num_ant, snr_db, paths, num_paths))
+    );
+    return gaussian_snr_db(constellation, ber / real'(active));
+  endfunction
+
+  // complementary error function, fractional error below 1.2e-7
+  function automatic real erfc(real x);
+    real z = x < 0.0 ? -x : x;
+    real t = 1.0 / (1.0 + 0.5 * z);
+    real series = -1.26551223 + t * (1.00002368 + t * (0.37409196 + t * (0.09678418 + t * (
+        -0.18628806 + t * (0.27886807 + t * (-1.13520398 + t * (1.48851587 + t * (
+        -0.82215223 + t * 0.17087277))))))));
+    real value = t * $exp(-z * z + series);
+    return x < 0.0 ? 2.0 - value : value;
+  endfunction
+
+  // level of one axis word on the unit-power scale, as the mapper places it
+  function automatic real axis_level(int constellation, int word);
+    int  half = constellation + 1;
+    real magnitude;
+    case (constellation)
+      0: magnitude = 1.0 / $sqrt(2.0);
+      1: magnitude = (word & 1 ? 1.0 : 3.0) / $sqrt(10.0);
+      default:
+      magnitude = (word & 2 ? (word & 1 ? 3.0 : 1.0) : (word & 1 ? 5.0 : 7.0)) / $sqrt(42.0);
+    endcase
+    return (word >> (half - 1)) & 1 ? -magnitude : magnitude;
+  endfunction
+
+  // bit error rate of the Gray-mapped constellation on a Gaussian channel
+  // of this SNR, one axis at a time, every word equally likely
+  function automatic real gaussian_ber(int constellation, real snr_db);
+    int  half = constellation + 1;
+    int  count = 1 << half;
+    real sigma = $sqrt(10.0 ** (-snr_db / 10.0) / 2.0);
+    real errors = 0.0;
+    for (int sent = 0; sent < count; sent++)
+    for (int decided = 0; decided < count; decided++) begin
+      real low = -1.0e9;
+      real high = 1.0e9;
+      int  differ = $countones(sent ^ decided);
+      if (differ == 0) continue;
+      // the region of the decided level between the midpoints to its neighbours
+      for (int other = 0; other < count; other++) begin
+        real middle = (axis_level(constellation, other) + axis_level(constellation, decided)) / 2.0;
+        if (axis_level(constellation, other) < axis_level(constellation, decided) && middle > low)
+          low = middle;
+        if (axis_level(constellation, other) > axis_level(constellation, decided) && middle < high)
+          high = middle;
+      end
+      low  = (low - axis_level(constellation, sent)) / (sigma * $sqrt(2.0));
+      high = (high - axis_level(constellation, sent)) / (sigma * $sqrt(2.0));
+      errors += real'(differ) * 0.5 * (erfc(low) - erfc(high));
+    end
+    return errors / real'(count * half);
+  endfunction
+
+  // the SNR at which the constellation gives this bit error rate
+  function automatic real gaussian_snr_db(int constellation, real ber);
+    real low = -10.0;
+    real high = 50.0;
+    for (int i = 0; i < 50; i++) begin
+      real middle = (low + high) / 2.0;
+      if (gaussian_ber(constellation, middle) > ber) low = middle;
+      else high = middle;
+    end
+    return (low + high) / 2.0;
   endfunction
 
 endpackage

@@ -303,7 +303,10 @@ task automatic test_combining();
   int two_path = 0;
   int measured[$];
   string probe_log;
-  real ideal, plain_sum, mer;
+  real ideal, plain_sum, mer, hard, ideal_hard;
+  longint bits = 0;
+  longint bit_errors = 0;
+  int constellation;
   int value;
 
   if ($value$plusargs("snr0=%d", value)) snr[0] = real'(value);
@@ -367,12 +370,42 @@ task automatic test_combining();
   mer = meter.mer_db(measured);
   foreach (measured[f])
     $display("combining: frame %0d mer %.2f dB", measured[f], meter.frame_mer_db(measured[f]));
+
+  // hard decisions of the measured frames, all of one constellation
+  foreach (measured[f]) begin
+    int log2n_f, guard_f, cons, data, frame_count, header_errors;
+    lgn_model_frame_info(measured[f], log2n_f, guard_f, cons, data, frame_count, header_errors);
+    if (f == 0) constellation = cons;
+    else if (cons != constellation) fail("combining frames of more than one constellation");
+    if (env.board.frame_symbol_bits.exists(measured[f])) begin
+      longint symbol_bits  [int] = env.board.frame_symbol_bits[measured[f]];
+      longint symbol_errors[int] = env.board.frame_symbol_errors[measured[f]];
+      foreach (symbol_bits[s]) begin
+        bits += symbol_bits[s];
+        if (symbol_errors.exists(s)) bit_errors += symbol_errors[s];
+      end
+    end
+  end
+  if (bits == 0) begin
+    fail("no data bit delivered in the measured frames");
+    return;
+  end
+  // Without an error the rate is taken as one error in all the bits, so the
+  // figure is a lower bound.
+  hard = lgn_tb_random_pkg::gaussian_snr_db(constellation,
+                                            real'(bit_errors > 0 ? bit_errors : 1) / real'(bits));
+  ideal_hard =
+      lgn_tb_random_pkg::ideal_mrc_hard_db(log2n, NUM_ANT, snr, paths, num_paths, constellation);
   $display(
       "combining: N %0d %s snr %.0f/%.0f dB: mer %.2f dB, ideal combining %.2f dB (sum of branch snrs %.2f dB), difference %.2f dB",
       1 << log2n, two_path ? "two-path" : "flat", snr[0], NUM_ANT > 1 ? snr[1] : 0.0, mer, ideal,
       plain_sum, mer - ideal);
-  if (mer < ideal - 0.5 || mer > ideal + 0.5)
-    fail($sformatf("combined mer %.2f dB, ideal combining %.2f dB", mer, ideal));
+  $display(
+      "combining: N %0d %s snr %.0f/%.0f dB: hard decisions %s%.2f dB (%0d bit errors in %0d bits), ideal combining %.2f dB, difference %.2f dB",
+      1 << log2n, two_path ? "two-path" : "flat", snr[0], NUM_ANT > 1 ? snr[1] : 0.0,
+      bit_errors > 0 ? "" : "over ", hard, bit_errors, bits, ideal_hard, hard - ideal_hard);
+  if (hard < ideal_hard - 0.5)
+    fail($sformatf("hard decisions %.2f dB, ideal combining %.2f dB", hard, ideal_hard));
 endtask
 
 // Antenna 1 goes 30 dB down, or off, from data symbol 4 of frame A to data
