@@ -20,7 +20,7 @@ include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer mer-ci pass-replay reest-study detect dropout lock-mer lock-mer-ci random combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer mer-ci pass-replay reest-study combining-study detect dropout lock-mer lock-mer-ci random combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -77,6 +77,11 @@ reest-study: tools-check
 	python3 scripts/reest_study.py faded $(foreach n,256 512 1024,$(BUILD)/reest_study/mer_gain_$(n)_it0_ti0)
 	python3 scripts/reest_study.py static
 	python3 scripts/reest_study.py combining
+
+# the passes' estimates averaged over symbols in the floating-point receiver,
+# on static and faded channels, judged by the hard decisions
+combining-study:
+	python3 scripts/reest_study.py averaging
 
 # worst loss-of-lock delay and reacquisition over random dropout placements
 dropout: tools-check

@@ -1589,7 +1589,7 @@ active carrier's SNR is the sum of the branch SNRs times the carrier's power
 gain abs(H)^2 / sum of path powers, and the reference is the SNR whose rate
 is the mean of BER(SNR) over the carriers. On a flat channel it is the sum of
 the branch SNRs. On the two-path channel it is 20.88 dB for 20 and 20 dB and
-17.98 dB for 20 and 10 dB, because the faded carriers carry most of the
+17.97 to 17.98 dB for 20 and 10 dB, because the faded carriers carry most of the
 errors. The requirement does not say how the sum is taken on a
 frequency-selective channel, so this reading is the testbench's. A run fails
 when its hard-decision SNR is more than 0.5 dB below the reference. At a
@@ -1717,12 +1717,12 @@ detections and 3 false alarms for five frames sent.
      - 23.01 dB
      - 22.96 to 23.05 dB
    * - flat, N = 1024, 20 and 10 dB
-     - 20.41 dB
+     - 22.81
      - 19.24 to 19.30 dB
      - 20.41 dB
      - 20.13 to 20.16 dB
    * - two-path, N = 1024, 20 and 20 dB
-     - 20.88 dB
+     - 20.25
      - 19.89 to 19.98 dB
      - 21.66 dB
      - 21.38 to 21.48 dB
@@ -1765,7 +1765,212 @@ The cause lies in the estimator and is seen in the floating-point receiver
 too, which reads 22.08 to 22.21 dB at 20 and 20 dB and 19.51 to 19.64 dB at
 20 and 10 dB by its hard decisions on flat channels. Least-squares pilots
 are interpolated and never averaged, so pilots alone lose about 1.1 dB, and
-the passes win back only 0.2 to 0.35 dB of it.
+the passes win back only 0.2 to 0.35 dB of it. Averaging over symbols
+removes the loss in floating point (Combining on static channels in floating
+point, below).
+
+Combining on static channels in floating point
+----------------------------------------------
+
+``make combining-study`` builds frequency-domain frames of 64QAM through one
+flat path per antenna at the branch SNRs of target 3, and through two
+faded paths (the second at -6 dB and 3 samples) at 20 and 20 dB with
+Doppler spreads of 30 Hz to 1.6 kHz at 10 Msps. It runs the estimator
+candidates on the same samples as ideal channel knowledge and judges each
+by the SNR that its bit error rate implies. Frames hold 40 data symbols,
+and 8 in two further static cases.
+
+The candidates are:
+
+* the receiver's passes on linear pilot estimates (``float_rx.reestimate``),
+  as in the design;
+* the same passes with the prior term taken from the pass's input estimate
+  instead of the previous pass, which keeps a carrier's own observation out
+  of its estimate;
+* each carrier's last 8 least-squares pilots averaged (about 32 symbols),
+  with and without passes;
+* the final estimate of each symbol averaged with those of up to 7
+  symbols before it, each turned by the common phase onto the newest, with
+  no gate, with a gate on the pilot estimator's residual level (averaging
+  where it lies below -10, that is 30 dB under the channel's power), and
+  as a running mean with a gate on the estimates themselves.
+
+The running mean is the candidate that a design can hold in one memory.
+Each symbol's final estimate h is compared with the mean m turned onto it,
+and for every antenna the mean of abs(h - m)^2 over the active carriers is
+set against the antenna's noise variance. Where it exceeds 0.27 (1 + 1/k)
+times the noise, k being the number of symbols in the mean, the mean
+restarts at h. Otherwise k grows up to 8 and m moves towards h by 1/k. A
+static channel gives about 0.19 (1 + 1/k). The mean restarts with every
+frame.
+
+.. list-table:: Hard-decision SNR in dB, ``make combining-study``
+   :header-rows: 1
+
+   * - channel
+     - ideal channel knowledge
+     - the receiver's passes
+     - pilots averaged over 8
+     - final estimates, mean of 8
+     - mean of 8 where the residual level is low
+     - running mean, restarted on a change
+   * - flat, N = 256, 20 and 20 dB (sum 23.01)
+     - 23.09
+     - 22.19
+     - 22.58
+     - 22.85
+     - 22.75
+     - 22.82
+   * - flat, N = 256, 20 and 10 dB (sum 20.41)
+     - 20.42
+     - 19.62
+     - 19.86
+     - 20.16
+     - 19.82
+     - 20.12
+   * - flat, N = 256, 20 dB, one antenna
+     - 20.06
+     - 19.29
+     - 19.62
+     - 19.83
+     - 19.74
+     - 19.84
+   * - flat, N = 1024, 20 and 20 dB
+     - 23.02
+     - 22.14
+     - 22.64
+     - 22.78
+     - 22.72
+     - 22.81
+   * - flat, N = 1024, 20 and 10 dB
+     - 20.44
+     - 19.64
+     - 20.03
+     - 20.20
+     - 19.87
+     - 20.25
+   * - flat, N = 1024, 20 dB, one antenna
+     - 20.00
+     - 19.25
+     - 19.65
+     - 19.78
+     - 19.74
+     - 19.79
+   * - flat, N = 256, 20 and 20 dB, L = 8
+     - 22.94
+     - 22.03
+     - 22.22
+     - 22.65
+     - 22.38
+     - 22.56
+   * - flat, N = 256, 20 and 10 dB, L = 8
+     - 20.45
+     - 19.48
+     - 19.56
+     - 20.01
+     - 19.61
+     - 19.87
+   * - faded, N = 256, 30 Hz
+     - 19.10
+     - 18.55
+     - 18.58
+     - 18.82
+     - 18.69
+     - 18.76
+   * - faded, N = 256, 100 Hz
+     - 21.88
+     - 21.17
+     - 19.53
+     - 21.35
+     - 21.26
+     - 21.41
+   * - faded, N = 256, 500 Hz
+     - 19.65
+     - 19.12
+     - 12.60
+     - 16.69
+     - 18.68
+     - 19.17
+   * - faded, N = 256, 1.6 kHz
+     - 19.30
+     - 18.34
+     - 5.40
+     - 9.55
+     - 18.37
+     - 18.37
+   * - faded, N = 1024, 30 Hz
+     - 17.78
+     - 17.32
+     - 16.17
+     - 17.28
+     - 17.35
+     - 17.42
+   * - faded, N = 1024, 100 Hz
+     - 19.49
+     - 18.94
+     - 11.76
+     - 16.51
+     - 18.94
+     - 18.97
+   * - faded, N = 1024, 500 Hz
+     - 18.66
+     - 17.31
+     - 4.78
+     - 9.31
+     - 17.33
+     - 17.33
+
+The running mean meets target 3 in floating point on every static channel
+with frames of 40 symbols: 22.81 and 22.82 dB for 20 and 20 dB, 20.12 and
+20.25 dB for 20 and 10 dB, and 19.79 and 19.84 dB for one antenna, each
+within 0.3 dB of ideal channel knowledge. In frames of 8 symbols it reaches
+22.56 dB (20 and 20 dB) and 19.87 dB (20 and 10 dB), the latter 0.04 dB
+short, because each frame starts the mean afresh. On the faded channels it
+is never below the receiver's passes. It gains 0.21 and 0.24 dB at 30 and
+100 Hz at N = 256, 0.10 dB at 30 Hz at N = 1024 and 0.02 to 0.05 dB on the
+faster channels, where it restarts on most symbols. The faded frames come from a sum of 8 rays per path, not
+from the radio model.
+
+The other candidates fall short. Averaged pilots reach 22.58 to 22.64 dB
+and 19.86 to 20.03 dB without passes, and the passes then lose part of it
+again, since their prior weight takes the averaged estimate for a single
+pilot. On faded channels they cost up to 13 dB. The residual level of the
+pilot estimator is too coarse a gate: on static channels at 20 and 10 dB
+it lets only 38 to 43% of the symbols average, because the level is
+measured on the antenna of more received power, which is the noisier one
+when the path gains are equal, and at 500 Hz it still averages where it
+should not (0.44 dB lost at N = 256). Taking the prior term from the pass's
+input brings the MER down to the hard decisions (22.25 against 23.00 dB at
+N = 256 and 20 and 20 dB) and leaves the hard decisions where they were
+(22.21 against 22.19 dB). The carrier's own observation in the prior thus
+explains why the MER overstates the hard decisions, and not the loss.
+
+In the design the running mean needs:
+
+* one more memory of N_MAX words of the channel-estimate word (2 x 32 + 6
+  bits with two antennas, 32 + 6 with one), 71,680 bits at N_MAX = 1024,
+  with a read and a write port, since the final pass reads the mean of
+  carrier c while it writes that of an earlier carrier;
+* in the last non-final pass, which writes h, a read of the mean and per
+  antenna the sums A = sum conj(m) h, B = sum abs(h)^2 and C = sum abs(m)^2.
+  With p the unit phasor of A summed over the antennas, the change of an
+  antenna is B + C - 2 Re(conj(p) A), so the gate needs no extra pass;
+* between that pass and the final pass, p and the comparison of each
+  antenna's change with 0.27 (1 + 1/k) K times its noise variance, a few
+  tens of clocks in the gap where the next pass's noise variance is already
+  being set;
+* in the final pass, per carrier and antenna, the mean turned by the phasor
+  (one complex multiplication), the step (h - m) / k from a table of 1/k
+  for k up to 8, the equalization with the new mean and its write-back, in
+  the pass's one carrier per clock, so no extra clock per carrier;
+* the exponent of the mean aligned with that of h before they are added,
+  and k and the restart kept per frame in the pass control.
+
+Carrying the mean over from one frame to the next, where the first
+symbol's estimate passes the gate, would lift the short frames as well.
+None of this is in the design, and the pass noise variance of the final
+pass would still describe h, not the mean, which changes the LLR scale but
+not the hard decisions.
 
 Cover points
 ------------

@@ -5,6 +5,7 @@ Usage:
   reest_study.py faded RUN_DIR...
   reest_study.py static
   reest_study.py combining
+  reest_study.py averaging
 
 faded takes the folders of gain runs written by make mer (samples.bin,
 record.json and the radio's channel.bin of a run with fading) and prints,
@@ -15,7 +16,9 @@ channel and prints the same for the smoothing windows. combining builds
 64QAM frames of one flat path per antenna at the branch SNRs of target 3
 and prints, for ideal channel knowledge, pilots alone and the receiver's
 passes, the MER and the SNR at which a Gaussian channel gives the same bit
-error rate, beside the sum of the branch SNRs.
+error rate, beside the sum of the branch SNRs. averaging does the same for
+estimates averaged over pilots or symbols, on those static channels and on
+faded two-path channels.
 """
 import argparse
 import json
@@ -370,9 +373,313 @@ def study_combining():
     return 0
 
 
+def faded_flat_frames(rng, n, snrs_db, doppler, constellation=2, count=4, num_data=40,
+                      echo_db=-6.0, delay=3, rays=8):
+    """Frames as flat_frames makes them, through two fading paths per antenna,
+    each a sum of rays, doppler being the largest shift in cycles per symbol
+    period."""
+    k = fr.active_carriers(n)
+    num_ant = len(snrs_db)
+    width = 2 * (constellation + 1)
+    noise = np.array([10 ** (-snr / 10) for snr in snrs_db])
+    frequency = np.arange(k) - (k - 1) // 2
+    gains = np.array([1.0, 10 ** (echo_db / 20)])
+    gains /= np.sqrt(np.sum(gains ** 2))
+    frames = []
+    for _ in range(count):
+        shifts = doppler * np.cos(2 * np.pi * rng.random((num_ant, 2, rays)))
+        phases = 2 * np.pi * rng.random((num_ant, 2, rays))
+        symbols = np.zeros((num_data + 1, num_ant, k), dtype=complex)
+        channels = np.zeros((num_data + 1, num_ant, k), dtype=complex)
+        sent = []
+        for s in range(num_data + 1):
+            taps = gains[None, :] * np.sum(np.exp(1j * (phases + 2 * np.pi * shifts * s)),
+                                           axis=2) / np.sqrt(rays)
+            channel = taps[:, :1] + taps[:, 1:] * np.exp(-2j * np.pi * frequency * delay / n)
+            pilots = fr.pilot_mask(n, s)
+            values = np.where(pilots, fr.pilot_values(k), 0.0).astype(complex)
+            carriers = np.nonzero(~pilots)[0]
+            points = fr.map_points(constellation, rng.integers(0, 1 << width, len(carriers)))
+            values[carriers] = points
+            if s > 0:
+                sent.append((carriers, points))
+            noise_values = rng.standard_normal((num_ant, k)) + 1j * rng.standard_normal(
+                (num_ant, k))
+            symbols[s] = channel * values + np.sqrt(noise[:, None] / 2) * noise_values
+            channels[s] = channel
+        frames.append({"n": n, "constellation": constellation, "symbols": symbols,
+                       "pilot": {t: fr.estimate(symbols, n, t == 1) for t in (0, 1)},
+                       "noise": noise, "sent": sent, "channels": channels})
+    return frames
+
+
+def preamble_curve(frame):
+    """The curvature over 24 carriers that the pilot estimator measures on the
+    preamble (float_rx.frequency_levels), on a preamble through the channel
+    of the signaling symbol with the frame's noise."""
+    n = frame["n"]
+    channel = frame["channels"][0] if "channels" in frame else frame["channel"]
+    rng = np.random.default_rng(len(frame["sent"]) + n)
+    shape = channel.shape
+    spectrum = channel * fr.preamble_values(n)[None, :] + np.sqrt(frame["noise"][:, None] / 2) * (
+        rng.standard_normal(shape) + 1j * rng.standard_normal(shape))
+    columns = np.arange(0, n // 4 + 1, 2)
+    values = spectrum[:, 3 * columns] / fr.preamble_values(n)[3 * columns]
+
+    def magnitude(v):
+        return np.sum(np.abs(v.real) + np.abs(v.imag))
+
+    levels = []
+    for w in (1, 2):
+        inner = values[:, w:-w]
+        deviation = inner - (values[:, : -2 * w] + values[:, 2 * w:]) / 2.0
+        levels.append(2.0 * np.log2(max(magnitude(deviation), 1e-30) / magnitude(inner)))
+    if levels[1] > levels[0]:
+        return min(0.0, np.log2((2.0 ** levels[1] - 2.0 ** levels[0]) * 16.0 / 15.0))
+    return None
+
+
+STATIC_LEVEL = -10.0
+STATIC_SPAN = 8
+
+
+def spans(frame):
+    """Per symbol the number of symbols over which the final estimates are
+    averaged: STATIC_SPAN where the residual level of the pilot estimator
+    (log2 of the change over four symbols against the power) at the
+    symbol's last report lies below STATIC_LEVEL, 1 elsewhere and before
+    the first level."""
+    symbols = frame["symbols"]
+    count = symbols.shape[0]
+    levels = fr.time_levels(symbols, frame["n"], None, preamble_curve(frame))
+    chosen = np.ones(count, dtype=int)
+    for s in range(1, count):
+        level = levels[min(s + 3, count - 1)]
+        if level is not None and level[1] < STATIC_LEVEL:
+            chosen[s] = STATIC_SPAN
+    return chosen
+
+
+def averaged_pilots(symbols, n, span):
+    """The pilot estimate with each carrier's pilot taken as the mean of its
+    last span least-squares pilots up to s + 3, then frequency interpolation
+    and each symbol's common phase as the pilot estimator takes them."""
+    count, num_ant, k = symbols.shape
+    known = fr.pilot_values(k)
+    raw = np.full(symbols.shape, np.nan + 0j)
+    for s in range(count):
+        mask = fr.pilot_mask(n, s)
+        raw[s][:, mask] = symbols[s][:, mask] / known[mask]
+    channel = np.zeros(symbols.shape, dtype=complex)
+    for s in range(1, count):
+        newest = min(s + 3, count - 1)
+        for a in range(num_ant):
+            averaged = np.full(k, np.nan + 0j)
+            for c in range(k):
+                have = np.nonzero(~np.isnan(raw[: newest + 1, a, c]))[0][-span:]
+                if len(have):
+                    averaged[c] = np.mean(raw[have, a, c])
+            have = np.nonzero(~np.isnan(averaged))[0]
+            channel[s, a] = (np.interp(np.arange(k), have, averaged[have].real)
+                             + 1j * np.interp(np.arange(k), have, averaged[have].imag))
+        mask = fr.pilot_mask(n, s)
+        error = np.sum(raw[s][:, mask] * np.conj(channel[s][:, mask]))
+        channel[s] *= np.exp(1j * np.angle(error))
+    return channel
+
+
+def passes(y, h, noise, constellation, n, symbol, iterations=ITERATIONS, prior_from="previous"):
+    """The receiver's soft-symbol passes (float_rx.reestimate), with the
+    prior term taken from the previous pass or from the pass's input
+    estimate, which keeps a carrier's own observation out of its estimate."""
+    k = y.shape[1]
+    pilots = fr.pilot_mask(n, symbol)
+    known = fr.pilot_values(k)
+    data = ~pilots
+    interior = pilots.copy()
+    interior[0] = interior[-1] = False
+    variance = fr.first_pass_noise(noise)
+    start = h
+    for _ in range(iterations):
+        x, rho = fr.combine(y, h, variance)
+        llr, _ = fr.max_log(x[data], rho[data], constellation)
+        soft = np.zeros(k, dtype=complex)
+        energy = np.zeros(k)
+        soft[pilots] = known[pilots]
+        energy[pilots] = np.abs(known[pilots]) ** 2
+        soft[data], energy[data] = fr.soft_symbols(llr, constellation)
+        reliable = rho[data] >= fr.RHO_FLOOR
+        soft[data] = np.where(reliable, soft[data], 0.0)
+        energy[data] = np.where(reliable, energy[data], 1.0)
+        power = np.abs(soft) ** 2
+        prior = 1.0 + np.maximum(0.0, energy - power)
+        virtual = y * np.conj(soft)[None, :]
+        terms = virtual + prior[None, :] * (start if prior_from == "input" else h)
+        weights = prior + power
+        h = terms / weights[None, :]
+        h[:, 1:-1] = (terms[:, :-2] + terms[:, 2:]) / (weights[:-2] + weights[2:])[None, :]
+
+        index = np.nonzero(interior)[0]
+        neighbours = power[index - 1] + power[index + 1]
+        own = y[:, index] / known[index]
+        difference = virtual[:, index - 1] + virtual[:, index + 1] - neighbours[None, :] * own
+        total = np.sum(neighbours ** 2)
+        error = np.sum(np.abs(difference) ** 2, axis=1) / total if total > 0 else 0.0 * noise
+        variance = noise + np.maximum(0.0, error - 9.0 / 16.0 * noise)
+    return h
+
+
+def pilot_average(span, iterations):
+    def channel_of(frame, s):
+        key = ("pilots", span, iterations)
+        if key not in frame:
+            pilot = averaged_pilots(frame["symbols"], frame["n"], span)
+            frame[key] = {t: passes(frame["symbols"][t], pilot[t], frame["noise"],
+                                    frame["constellation"], frame["n"], t, iterations)
+                          for t in range(1, len(frame["symbols"]))}
+        return frame[key][s]
+    return channel_of
+
+
+# A symbol's final estimate that lies off the mean of the m before it by
+# more than CHANGE_LIMIT (1 + 1 / m) times the antenna's noise, in mean
+# power over the carriers, restarts the mean. A static channel gives about
+# 0.19 (1 + 1 / m).
+CHANGE_LIMIT = 0.27
+
+
+def final_average(span, prior_from="previous", gate=None):
+    """The passes on the linear pilot estimate, then the mean of the final
+    estimates of this symbol and the ones before it, each turned by the
+    common phase against this symbol's, over up to span symbols. The gate
+    level takes span only where the residual level allows it (spans), and
+    the gate estimates restarts the mean at a symbol whose final estimate
+    lies too far off the mean of the ones before it (restarts)."""
+    def channel_of(frame, s):
+        key = ("finals", prior_from)
+        if key not in frame:
+            frame[key] = {t: passes(frame["symbols"][t], frame["pilot"][1][t], frame["noise"],
+                                    frame["constellation"], frame["n"], t, ITERATIONS, prior_from)
+                          for t in range(1, len(frame["symbols"]))}
+        finals = frame[key]
+        if gate == "level":
+            if "spans" not in frame:
+                frame["spans"] = spans(frame)
+            first = max(1, s - frame["spans"][s] + 1)
+        elif gate == "estimates":
+            if "restarts" not in frame:
+                frame["restarts"] = restarts(finals, frame["noise"], span)
+            first = max([1] + [t for t in frame["restarts"] if t <= s] + [s - span + 1])
+        else:
+            first = max(1, s - span + 1)
+        total = finals[s].copy()
+        for t in range(first, s):
+            phase = np.angle(np.sum(np.conj(finals[t]) * finals[s]))
+            total += finals[t] * np.exp(1j * phase)
+        return total / (s - first + 1)
+    return channel_of
+
+
+def restarts(finals, noise, span):
+    """The symbols whose final estimate lies off the mean of the ones before
+    it, back to the last restart and over up to span symbols, by more than
+    the limit on some antenna."""
+    found = [1]
+    for s in range(2, max(finals) + 1):
+        first = max(found[-1], s - span)
+        mean = sum(finals[t] * np.exp(1j * np.angle(np.sum(np.conj(finals[t]) * finals[s - 1])))
+                   for t in range(first, s)) / (s - first)
+        current = finals[s] * np.exp(-1j * np.angle(np.sum(np.conj(mean) * finals[s])))
+        change = np.mean(np.abs(current - mean) ** 2, axis=1)
+        if np.max(change / noise) > CHANGE_LIMIT * (1.0 + 1.0 / (s - first)):
+            found.append(s)
+    return found
+
+
+def running_mean(limit):
+    """The gated mean as one running value per carrier, which the design
+    could hold in a single memory: the mean is turned by the common phase
+    onto each new final estimate, restarted where the new one lies too far
+    off it, and moved towards the new one by 1 / m, m counting the symbols
+    since the restart up to limit."""
+    def channel_of(frame, s):
+        key = ("running", limit)
+        if key not in frame:
+            finals = final_average(1)
+            noise = frame["noise"]
+            means, mean, count = {}, None, 0
+            for t in range(1, len(frame["symbols"])):
+                new = finals(frame, t)
+                if mean is not None:
+                    mean = mean * np.exp(1j * np.angle(np.sum(np.conj(mean) * new)))
+                    change = np.mean(np.abs(new - mean) ** 2, axis=1)
+                    if np.max(change / noise) > CHANGE_LIMIT * (1.0 + 1.0 / count):
+                        mean = None
+                if mean is None:
+                    mean, count = new.copy(), 1
+                else:
+                    count = min(count + 1, limit)
+                    mean = mean + (new - mean) / count
+                means[t] = mean
+            frame[key] = means
+        return frame[key][s]
+    return channel_of
+
+
+def study_averaging():
+    rng = np.random.default_rng(5)
+    candidates = (
+        ("ideal channel knowledge", None),
+        ("pilots only, time interpolation 1", lambda f, s: f["pilot"][1][s]),
+        ("the receiver's passes, time interpolation 1", soft(1)),
+        ("passes, prior from the pass's input", final_average(1, "input")),
+        ("pilots averaged over 8 per carrier, no pass", pilot_average(8, 0)),
+        ("pilots averaged over 8 per carrier, passes", pilot_average(8, ITERATIONS)),
+        ("final estimates averaged over 8 symbols", final_average(8)),
+        ("final estimates averaged over 8, prior from input", final_average(8, "input")),
+        ("final estimates averaged over 8 where the residual level is low",
+         final_average(STATIC_SPAN, gate="level")),
+        ("final estimates averaged over 8 while they change little",
+         final_average(STATIC_SPAN, gate="estimates")),
+        ("the same as a running mean, 1 / 8 at most", running_mean(STATIC_SPAN)),
+    )
+    cases = [("flat", n, snrs, 40) for n in (256, 1024)
+             for snrs in ((20.0, 20.0), (20.0, 10.0), (20.0,))]
+    cases += [("flat", 256, snrs, 8) for snrs in ((20.0, 20.0), (20.0, 10.0))]
+    # 30 Hz to 1.6 kHz at 10 Msps, guard 1/16
+    cases += [("faded", n, (20.0, 20.0), hertz * (n + n // 16) / 10.0e6)
+              for n, spread in ((256, (30.0, 100.0, 500.0, 1600.0)), (1024, (30.0, 100.0, 500.0)))
+              for hertz in spread]
+    for kind, n, snrs, detail in cases:
+        if kind == "flat":
+            frames = flat_frames(rng, n, snrs, count=4 * 40 // detail, num_data=detail)
+            total = 10 * np.log10(sum(10 ** (snr / 10) for snr in snrs))
+            print(f"flat, N {n}, branch SNRs {'/'.join(f'{v:.0f}' for v in snrs)} dB, "
+                  f"sum {total:.2f} dB, 64QAM, frames of {detail} data symbols", flush=True)
+        else:
+            frames = faded_flat_frames(rng, n, snrs, detail)
+            print(f"faded, N {n}, two paths, Doppler {detail:.4f} per symbol, 20/20 dB, 64QAM",
+                  flush=True)
+        for name, channel_of in candidates:
+            if channel_of is None:
+                if kind == "flat":
+                    channel_of = lambda f, s: f["channel"]  # noqa: E731
+                else:
+                    channel_of = lambda f, s: f["channels"][s]  # noqa: E731
+            mer, ber = measure(frames, channel_of)
+            print(f"  {name:66s} mer {mer:6.2f} dB  hard decisions "
+                  f"{gaussian_snr(2, ber):6.2f} dB  ber {ber:.5f}", flush=True)
+        taken = np.concatenate([f["spans"][1:] for f in frames])
+        restarted = sum(len(f["restarts"]) - 1 for f in frames)
+        print(f"  symbols that the residual level lets average: {np.mean(taken > 1) * 100:.0f}%, "
+              f"restarts of the mean by the change of the estimates: {restarted} in "
+              f"{sum(len(f['sent']) for f in frames)} symbols", flush=True)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("kind", choices=["faded", "static", "combining"])
+    parser.add_argument("kind", choices=["faded", "static", "combining", "averaging"])
     parser.add_argument("runs", nargs="*")
     args = parser.parse_args()
     if args.kind == "faded":
@@ -381,6 +688,8 @@ def main():
         return study_faded(args.runs)
     if args.kind == "combining":
         return study_combining()
+    if args.kind == "averaging":
+        return study_averaging()
     return study_static()
 
 

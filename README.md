@@ -141,7 +141,8 @@ make -j$(nproc) lint elab && make -j$(nproc) coverage test mutants-ci mer-ci loc
 | `make lock-mer` | MER of the sampling-clock runs (255 symbols) against the same runs without the offset, and of the neighbours of bad symbols; `make lock-mer-ci` runs them on their own shorter frames |
 | `make pass-replay` | one MER run with the pass inputs of every symbol written out, and those passes replayed in the model and in the floating-point receiver side by side |
 | `make reest-study` | re-estimation candidates and the bound of perfect decisions in the floating-point receiver, on the samples of the gain runs and on static channels, and the MER and hard-decision SNR of combining on flat static channels |
-| `make combining` | combined MER against the sum of branch SNRs on static channels, and the deep-null runs |
+| `make combining` | the SNR that the hard decisions imply, and the MER, against ideal combining on static channels, and the deep-null runs |
+| `make combining-study` | estimates averaged over symbols in the floating-point receiver, on static and faded channels, judged by the hard decisions |
 | `make random` | the constrained-random top-level test on more seeds (`SEEDS`, `FIRST_SEED`) |
 | `make synth`, `make synth-small`, `make synth-speed` | synthesis of the full-size and a reduced build at the slow corner, and a depth ranking (see `syn/README.rst`) |
 | `make pnr` | synthesis of the reduced build (one antenna, `N_MAX` 256) with its units kept apart, layout of each unit at the slow and fast corners, equivalence of every routed netlist with its RTL, and a top-level test replayed on the synthesized netlist from unknown values (`syn/README.rst`, Layout) |
@@ -196,7 +197,7 @@ design's figures were taken on 6c7e45f; the commits after it change no RTL
 | iteration gain over the better pilot-only setting, 16QAM, 20 dB, two paths faded at 1.6 kHz, soft symbols | short runs on 6c7e45f: +1.44, +1.46 and +0.85 dB at N = 256, 512 and 1024 (floating point +1.39, +1.48, +1.87 dB), and +3.89, +8.04 and +11.75 dB over the other pilot-only setting; ideal channel knowledge gains +1.42, +1.55 and +1.33 dB on the same frames, and +1.41, +1.22 and +1.40 dB on the 22-frame gain runs (floating point, on samples of an earlier design) | at least 1.5 dB | `make mer-ci`, `make reest-study` |
 | iteration gain with one antenna, same runs and seeds as the short two-antenna runs | on the design of 56b3d76: +1.83, +2.57 and +1.19 dB at N = 256, 512 and 1024 over the better pilot-only setting (floating point +2.19, +3.33, +3.56 dB); ideal channel knowledge gains +1.75, +1.81 and +1.53 dB on the same frames, so at N = 256 and 512 the MER gain exceeds that of a perfect estimate; the hard decisions of the same runs gain only +0.41, +0.53 and +0.50 dB (their bit error rates read as 16QAM on a Gaussian channel); at N = 1024 the lock is lost 8 times and 23,208 carriers are erased in every setting | at least 1.5 dB | `make mer ONLY=mer_gain_1ant_` |
 | automatic time interpolation against the better forced setting, pilots only, 16QAM, 20 dB, 0, 0.5 and 1.6 kHz | on 6c7e45f: within 0.3 dB in 8 of 9 cases (N = 256, 512, 1024); N = 256 at 500 Hz 18.81 against 19.22 dB for forced linear; at 1.6 kHz 10.66 dB at N = 1024 and 14.90 dB at N = 512 where forced linear gives -1.38 and 7.03 dB | within 0.3 dB | `make mer-ci` |
-| combined MER on static channels, branch SNRs 20/20 and 20/10 dB | flat: 22.96 to 23.19 dB against 23.01 dB, 20.46 to 20.67 dB against 20.41 dB; two-path at N = 1024: 21.73 to 21.88 against 21.66 dB, 18.07 to 18.14 against 18.04 dB; two-path at N = 256 and 20/20 dB: 20.51 to 20.85 against 21.67 dB in the longer run, 0.42 dB below in the CI run, on an earlier design; one seed on the design of 56b3d76: flat 23.08 and 23.17 dB (20/20), 20.73 and 20.56 dB (20/10) at N = 256 and 1024, one antenna 20.19 dB against 20.00 dB, two-path 0.33 dB below ideal combining at N = 256 (20/20) and within 0.22 dB elsewhere; the MER after re-estimation reads about 1 dB above what the hard decisions show (known issues) | within 0.5 dB of the sum of branch SNRs | `make combining` |
+| combining on static channels, branch SNRs 20/20 and 20/10 dB, 64QAM, judged by the hard decisions | on 4495969, three seeds of six frames: flat 21.66 to 22.01 dB against 23.01 dB (20/20) and 18.96 to 19.30 dB against 20.41 dB (20/10); two-path 19.32 to 19.98 dB against 20.88 dB and 16.50 to 16.82 dB against 17.98 dB for ideal combining; one antenna 18.66 to 18.93 dB against 20.00 dB; the MER of the same runs lies 0.02 dB above to 0.87 dB below its reference; four runs at 20/10 dB lose lock once (known issues) | within 0.5 dB of the sum of branch SNRs | `make combining` |
 | one antenna 30 dB down or off while the other holds at 20 dB | 20.14 dB against 20.00 dB for the good antenna alone, every carrier delivered, no erasure (earlier design); on the final design a 500-sample gap between two frames costs one loss of lock (known issues) | within 0.5 dB of the good antenna | `make test ONLY=top.deep_null_` |
 | loss of lock after a 200-sample dropout, 144 placements (signal lost and slip; random in a frame, over its last data symbol and over the next preamble; N = 256, 512 and 1024; 1 and 2 antennas; with and without the absorbed stall) | on the merged design (3d02b21): every run flagged, worst 3.81 symbol periods, a correct header within 2 frames in every run, 0 runs failed, no model difference, and the placement of seed 7702 now keeps its good last symbol; outside these placements a signal dropout into noise at 17 dB from 30 samples before the last data symbol's end, with the next frame 300 samples later, is not flagged at all (`top.frame_end_dropout_256_flag`, known issues) | within 4 symbol periods, a correct header within 2 frames | `make dropout` |
 | MER with a 50 ppm sampling-clock offset | N = 256, 255 symbols: 0.13 and 0.09 dB below the run without the offset; N = 1024, 96 symbols: 1.21 and 1.13 dB below, on 6c7e45f; N = 1024, 255 symbols, +50 ppm: 1.13 dB below on the pilot estimator's branch (e8c88b0) | within 1.0 dB | `make lock-mer-ci`, `make lock-mer` |
@@ -404,23 +405,24 @@ not a release: the level-step runs below deliver bit errors under good marks.
 - Detections inside a failed frame can fail further headers, and in holdover
   a detection on a data symbol ends the frame early, as the specification
   allows.
-- Target 3 is missed when it is judged by the hard decisions. On flat
-  static channels with 64QAM the floating-point receiver's own passes
-  (`make reest-study`, its combining part) err as a Gaussian channel does
-  at 22.08 and 22.14 dB for branch SNRs of 20/20 dB (sum 23.01 dB), 19.51
-  and 19.63 dB for 20/10 dB (sum 20.41 dB) and 19.20 dB for one antenna at
-  20 dB, at N = 256 and 1024, while ideal channel knowledge meets every sum
-  within 0.05 dB. Pilots alone lose about 1.1 dB, which is the noise of
-  least-squares pilots that are interpolated but never averaged, and the
-  passes win back only 0.2 to 0.35 dB of it. The MER after the passes reads
-  about 1 dB higher than the hard decisions (23.04 against 22.08 dB),
-  because from the second pass on a carrier's estimate holds its own
-  observation through the prior term of its neighbours' previous
-  estimates, so the equalized point leans towards the previous decision.
-  `make combining` and the iteration gain runs measure that MER, so their
-  passes overstate the design: the one-antenna gain runs gain +1.83 and
-  +2.57 dB in MER at N = 256 and 512, more than ideal channel knowledge
-  gives, and +0.41 and +0.53 dB in their hard decisions.
+- Target 3 is missed. The combining runs are judged by the SNR that their
+  hard decisions imply, and on 4495969 every run of `make combining` lies
+  0.90 to 1.56 dB below ideal combining, one antenna at 20 dB 1.07 to
+  1.34 dB below its branch SNR, while the MER reads within 0.9 dB. The
+  eight CI runs are known failures for it. The floating-point receiver
+  misses in the same way (22.08 to 22.21 dB for 20/20 dB, 19.51 to 19.64 dB
+  for 20/10 dB), because least-squares pilots are interpolated and never
+  averaged and the passes win back only 0.2 to 0.35 dB of their 1.1 dB
+  loss. In floating point the target is met when each symbol's final
+  estimate is averaged with those of up to seven symbols before it, and the
+  mean restarts when a new estimate lies off it by more than its noise
+  allows (`make combining-study`; Verification, "Combining on static
+  channels in floating point"). Keeping a carrier's own
+  observation out of the prior of later passes brings the MER down to the
+  hard decisions but does not raise them. Neither is in the design.
+- Four of the six runs of `make combining` at 20/10 dB and N = 1024 lose
+  lock once on a static channel (LOCK_LOSS 1), and so do the two CI runs of
+  that kind. Every frame is still delivered.
 - Re-estimation measures each later pass's estimate error on the
   neighbours' soft virtual pilots alone, which leaves out the error that a
   poor previous estimate still carries, so on held estimates the noise
