@@ -1177,6 +1177,7 @@ module tb_top;
   `include "tb_tests_frame_end.svh"
   `include "tb_tests_drift.svh"
   `include "tb_tests_chest.svh"
+  `include "tb_tests_zeros.svh"
 
   initial begin
     int seed;
@@ -1265,6 +1266,7 @@ module tb_top;
       if (!handled) run_frame_end_test(handled);
       if (!handled) run_drift_test(handled);
       if (!handled) run_chest_test(handled);
+      if (!handled) run_zeros_test(handled);
       if (!handled) fail($sformatf("unknown test %s", test_name));
     end
 
