@@ -20,7 +20,7 @@ include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer mer-ci pass-replay reest-study combining-study detect dropout lock-mer lock-mer-ci random combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer mer-ci pass-replay reest-study combining-study detect dropout lock-mer lock-mer-ci random zeros-place combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -86,6 +86,10 @@ combining-study:
 # worst loss-of-lock delay and reacquisition over random dropout placements
 dropout: tools-check
 	python3 scripts/dropout_sweep.py --sim "$(SIM)" --build $(BUILD)/dropout $(if $(RUNS),--runs $(RUNS))
+
+# zeros and noise dropouts at random places in the data symbols (RUNS seeds per configuration)
+zeros-place: tools-check
+	python3 scripts/zeros_place.py --sim "$(SIM)" --build $(BUILD)/zeros_place $(if $(RUNS),--runs $(RUNS)) $(if $(ONLY),--only $(ONLY))
 
 # MER of the sampling-clock runs against the same runs without the offset,
 # and of the neighbours of bad symbols
