@@ -51,7 +51,8 @@ task automatic test_zeros_place();
 
   foreach (frames[i]) begin
     longint first = lgn_model_symbol_start(frames[i], 1);
-    longint start = first + $urandom_range(0, int'(lgn_model_frame_end(frames[i]) - first) - length);
+    int span = int'(lgn_model_frame_end(frames[i]) - first) - length;
+    longint start = first + $urandom_range(0, span);
     starts.push_back(start);
     if (noise) begin
       // The channel noise lies snr - 10 log10(4/3) dB below the signal sample power, so a
