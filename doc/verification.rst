@@ -1286,6 +1286,39 @@ symbols 1 to 3 with 73 wrong bits, 8 of them at abs(LLR) >= 20 (a known
 failure). The guard 1/8 draw of chest_static_echo and the guard 1/16 run of
 chest_zeros_window_end pass on both designs.
 
+Zeros at random places
+----------------------
+
+The runs of ``dv/top/tests_zeros.list`` place one span of 200 samples in
+each of six frames, at a place drawn from the run's seed anywhere in the
+frame's data symbols. The frames are 64QAM at 30 dB on the static channel
+with two antennas and TIME_INTERP 1, with 8 data symbols at N = 256 and 6 at
+N = 1024, and a clean frame of four data symbols follows them. The span
+holds zeros on both antennas, or with ``+noise`` a signal dropout into noise
+35 dB below the signal. The channel noise lies 1.25 dB more than the SNR
+below the signal's sample power, so a step of the converter input over the
+span brings it down to 35 dB.
+
+Every data symbol sent unerased must carry no wrong bit at abs(LLR) >= 20
+(``+confident_bound`` raises the limit). Every frame must end by its count
+or with the lost-lock closing beat, the clean frame must be delivered whole
+without a wrong bit, and the model comparisons and lock counters are
+checked as in the other tests.
+
+The limit of 0 follows from the radio model. One LSB of the LLR is half a
+nat, so a wrong 64QAM bit at 20 needs the noise along one axis to pass the
+decision boundary by a further 2.5 / (a rho), with a = 1/sqrt(42) and rho
+the combined SNR. The echo of at most -6 dB puts a carrier at most 7 dB
+below the mean, so rho is at least 26 dB even when both antennas share the
+notch. The noise then needs 5.5 standard deviations (about 2e-8 per bit),
+and at the mean rho of 33 dB it needs 10. A run checks about 6e4 bits at
+N = 256 and 1.8e5 at N = 1024, so fewer than 4e-3 such errors are expected
+from the noise in a run even if every carrier sat in the notch.
+
+``make zeros-place`` runs the same test on 10 or more seeds (RUNS) for each
+of N = 256 at guard 1/4 and 1/16 and N = 1024 at guard 1/16, with zeros and
+with noise, and prints every frame that sent a symbol over the limit.
+
 Results
 -------
 
