@@ -320,12 +320,19 @@ not a release: the level-step runs below deliver bit errors under good marks.
   refinement reads pairs never written is lost
   (`top.acq_restart_cut_1024_0db`), because the specification leaves the
   value of such a read open and the model follows the design there.
-- Zeros over the end of a data symbol's window that is not the frame's last
-  put intercarrier interference into that symbol which its pilot SNR
-  misses, and no rule erases it: with 200 zeros from sample 245 of data
-  symbol 3's window at N = 256 and guard 1/4, symbols 1 to 3 leave as data
-  with 5, 3 and 65 bit errors, 8 of them at |LLR| of 20 or more
-  (`top.chest_zeros_window_end_256_g4`). This is known data corruption.
+- Missing samples (zeros, or a dropout into noise far below the signal) in
+  a data symbol's window that is not the frame's last put intercarrier
+  interference into that symbol which its pilot SNR misses, and no rule
+  erases it: with 200 zeros from sample 245 of data symbol 3's window at
+  N = 256 and guard 1/4, symbols 1 to 3 leave as data with 5, 3 and 65 bit
+  errors, 8 of them at |LLR| of 20 or more
+  (`top.chest_zeros_window_end_256_g4`), and 9 of the 10 runs of
+  `top.zeros_place_*` (one 200-sample span at a random place in each of
+  six 64QAM frames at 30 dB) send confident wrong bits. This is known data
+  corruption. Two rules that erase such a symbol, one from the AGC's level
+  windows and one from a power minimum over the window's own samples, were
+  reviewed and not adopted (Design review, Missing samples inside a data
+  symbol's window).
 - Under fading, the soft output of zero or one re-estimation pass is
   overconfident: in a verification run outside the testbench (16QAM,
   20 dB, two paths faded at 1.6 kHz, N = 256), 58 of 23,192 bits with
