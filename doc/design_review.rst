@@ -1498,3 +1498,89 @@ their RTL had been written, and worked the cases below through them.
      - Not fixed. Comparing on antenna 0's slope alone needs a slope per
        antenna in the report, which is a larger change.
      - not yet covered
+
+Missing samples inside a data symbol's window
+---------------------------------------------
+
+Zeros or a dropout over a few samples of a data symbol's FFT window put its
+carriers about 10 log10(N/k) dB down for k missing samples in intercarrier
+interference that varies over about N/k carriers, so the pilot SNR misses
+most of it and the symbol can leave under a good mark with confident wrong
+bits (``top.chest_zeros_window_end_256_g4``, and the placements of
+``top.zeros_place_*``). Two rules that erase such a symbol were written
+into the documents and given, with the requirements, to a fresh reviewer
+each. Both were found broken and neither was adopted, so the design keeps
+the tail check's zero flag for the frame's last data symbol alone and the
+defect stays in the known issues. The findings below are kept for the next
+rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - First rule, a zero flag per slot from the AGC's level windows (falls
+       and silence within the symbol's period and rises inside its window).
+       N = 256, guard 1/16, 11 zeros at the end of a window: the attack
+       window that ends 2 samples after the FFT window still holds two
+       signal samples above the floor, and the next one is judged 18
+       samples after it, past the limits of W + 7 and E + 14. An AGC step
+       at the period's end delays it further.
+     - high
+     - Not adopted. The flag must be taken from the window's own samples,
+       not from the AGC's grid of level windows.
+     - ``top.zeros_place_*`` (placements missed on the main line)
+   * - First rule. A weak signal whose mean level sits at the floor: about
+       one 16-sample level window in four is a fall, so nearly every data
+       symbol is erased under good marks. A 20 dB step down inside a
+       preamble erases the 2 to 4 symbols around the floor crossing.
+     - high
+     - Not adopted. An edge, not a level, must set the flag.
+     - not covered
+   * - First rule. A dropout into noise needs silence for the rule at a
+       window's start (at 16 dB a noise window is silent with probability
+       0.026 per antenna), and with one antenna in a deep null "every
+       antenna below the floor" never holds.
+     - high
+     - Not adopted. Edges must be judged per antenna, over the antennas
+       that carry signal.
+     - not covered
+   * - Second rule, a gap check in the FFT input (the quietest eight samples
+       of a block below one sixteenth of their share of its power, on any
+       antenna). The power is shifted down by 15 bits, so an antenna whose
+       level lies 14 to 20 dB below the AGC target gives eight zero powers
+       in a row and flags 15% to 100% of its blocks (a deep null of one
+       antenna, and any signal near the floor).
+     - high
+     - Not adopted. Keep more bits of the power (a shift of 7), keep one
+       flag per antenna and erase only when every antenna has a gap, or
+       leave the flagged antenna out of the combining for that symbol.
+     - not covered
+   * - Second rule. Flat Rayleigh fading at 1.6 kHz and 20 dB, guard 1/16:
+       a window of about 100 us spans part of a fade, so a dip 12 dB under
+       the block's mean is common, and 6% to 16% of symbols are erased at
+       N = 1024 (1.5% at N = 512).
+     - high
+     - Not adopted. Compare the eight-sample sum with the larger of the
+       64-sample sums just before and after it rather than with the
+       block's mean.
+     - not covered
+   * - Second rule. Neighbouring samples of a block with 3N/4 + 1 active
+       carriers are correlated, so the false gap rate on clean blocks is
+       about 40 times the rate of eight independent samples (35 of 400,000
+       blocks at N = 256, 29 of 100,000 at N = 1024), and runs of 3 to 7
+       zeros still leave confident wrong bits (8 to 34 a symbol at N = 256
+       and 64QAM).
+     - medium
+     - State the measured rate, and add a four-sample minimum against a
+       local reference for short runs.
+     - not covered
+   * - Second rule. The signaling symbol is not checked, but its pilots
+       reach data symbols 1 to 3 through their backward holds.
+     - medium
+     - Check the signaling block too, and mark data symbols 1 to 3 bad
+       when it has a gap.
+     - not covered
