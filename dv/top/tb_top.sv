@@ -1178,6 +1178,7 @@ module tb_top;
   `include "tb_tests_drift.svh"
   `include "tb_tests_chest.svh"
   `include "tb_tests_zeros.svh"
+  `include "tb_tests_gap.svh"
 
   initial begin
     int seed;
@@ -1267,6 +1268,7 @@ module tb_top;
       if (!handled) run_drift_test(handled);
       if (!handled) run_chest_test(handled);
       if (!handled) run_zeros_test(handled);
+      if (!handled) run_gap_test(handled);
       if (!handled) fail($sformatf("unknown test %s", test_name));
     end
 
