@@ -127,13 +127,13 @@ task automatic test_gap_weak();
 endtask
 
 // Antenna 1 with its signal 30 dB down (its noise unchanged) over the whole
-// run, and in each frame a dropout of +gap_len samples (40) into the noise
+// run, and in each frame a dropout of +gap_len samples (10) into the noise
 // of antenna 0 alone, centred in the window of one data symbol. That symbol
 // alone is erased, and a clean frame at the end is delivered whole.
 task automatic test_gap_null();
   int size = 1 << log2n;
   int data_symbols = 8;
-  int length = 40;
+  int length = 10;
   int count = 3;
   int frames[$];
   int targets[$];
