@@ -1319,6 +1319,17 @@ from the noise in a run even if every carrier sat in the notch.
 of N = 256 at guard 1/4 and 1/16 and N = 1024 at guard 1/16, with zeros and
 with noise, and prints every frame that sent a symbol over the limit.
 
+The runs of ``dv/top/tests_gap.list`` are directed cases for a rule that
+erases a data symbol with missing samples in its window, 64QAM at 30 dB on a
+static single path with two antennas. ``gap_middle_1024`` puts 20 zeros in
+the middle of one data symbol's window per frame and expects that symbol
+erased and no wrong bit at abs(LLR) >= 20 elsewhere. ``gap_null_256`` puts
+antenna 1 30 dB down and cuts antenna 0 for 10 samples inside one window,
+and expects that symbol erased. ``gap_weak_1024`` sends a clean signal at
+the top gain code, a few dB above the power floor, and
+``gap_preamble_step_256`` steps the level down by 20 dB inside a preamble.
+Both expect no erasure.
+
 Results
 -------
 
