@@ -1539,7 +1539,9 @@ rule.
        preamble erases the 2 to 4 symbols around the floor crossing.
      - high
      - Not adopted. An edge, not a level, must set the flag.
-     - not covered
+     - ``top.gap_weak_1024`` and ``top.gap_preamble_step_256``, which
+       expect no erasure (the first fails on the present design for another
+       cause, a known failure)
    * - First rule. A dropout into noise needs silence for the rule at a
        window's start (at 16 dB a noise window is silent with probability
        0.026 per antenna), and with one antenna in a deep null "every
@@ -1558,7 +1560,7 @@ rule.
      - Not adopted. Keep more bits of the power (a shift of 7), keep one
        flag per antenna and erase only when every antenna has a gap, or
        leave the flagged antenna out of the combining for that symbol.
-     - not covered
+     - ``top.gap_weak_1024`` and ``top.gap_null_256``
    * - Second rule. Flat Rayleigh fading at 1.6 kHz and 20 dB, guard 1/16:
        a window of about 100 us spans part of a fade, so a dip 12 dB under
        the block's mean is common, and 6% to 16% of symbols are erased at

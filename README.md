@@ -333,6 +333,9 @@ not a release: the level-step runs below deliver bit errors under good marks.
   windows and one from a power minimum over the window's own samples, were
   reviewed and not adopted (Design review, Missing samples inside a data
   symbol's window).
+- A clean 64QAM signal at gain code 63, a few dB above the power floor,
+  loses the last data symbol of two of its four frames as erasures with no
+  cause in the signal (`top.gap_weak_1024`); not traced.
 - Under fading, the soft output of zero or one re-estimation pass is
   overconfident: in a verification run outside the testbench (16QAM,
   20 dB, two paths faded at 1.6 kHz, N = 256), 58 of 23,192 bits with
