@@ -574,12 +574,20 @@ def pilot_error(symbols, ideal, n):
     return 10 * np.log10(max(error, 1e-30) / max(power, 1e-30))
 
 
-def frame_mer(symbols, channel, noise, frame):
+# confident LLRs in nats, as the output's 20 LSB
+CONFIDENT_NATS = 10.0
+
+
+def frame_mer(symbols, channel, noise, frame, calibration=None):
     """MER of the equalized data carriers and their bit errors, with one
-    noise variance per antenna or one per symbol and antenna."""
+    noise variance per antenna or one per symbol and antenna. A list given
+    as calibration gets the confident bits of the frame's max-log LLRs, the
+    wrong ones among them and the count of wrong ones that calibrated LLRs
+    would give."""
     constellation = frame["constellation"]
     points = map_points(constellation, np.arange(1 << (2 * (constellation + 1))))
     error_power, signal_power, bit_errors, bits = 0.0, 0.0, 0, 0
+    confident, wrong, expected = 0, 0, 0.0
     for s in range(1, frame["num_data"] + 1):
         carriers = np.array(frame["symbols"][s + 1]["carriers"])
         words = np.array(frame["symbols"][s + 1]["bits"])
@@ -592,6 +600,16 @@ def frame_mer(symbols, channel, noise, frame):
         decided = np.argmin(np.abs(x[:, None] - points[None, :]), axis=1)
         bit_errors += int(sum(bin(v).count("1") for v in decided ^ words))
         bits += len(words) * 2 * (constellation + 1)
+        if calibration is not None:
+            llr, _ = max_log(x, rho, constellation)
+            sent_bits = (words[:, None] >> np.arange(llr.shape[1])[None, :]) & 1
+            sure = (np.abs(llr) >= CONFIDENT_NATS) & (rho >= RHO_FLOOR)[:, None]
+            confident += int(np.sum(sure))
+            wrong += int(np.sum(sure & ((llr < 0) != (sent_bits == 1))))
+            small = np.exp(-np.abs(llr[sure]))
+            expected += float(np.sum(small / (1.0 + small)))
+    if calibration is not None:
+        calibration[:] = [confident, wrong, expected]
     return 10 * np.log10(signal_power / error_power), bit_errors, bits
 
 
@@ -637,7 +655,8 @@ def main():
             channel[s], variances[s] = reestimate(symbols[s], channel[s], noise,
                                                   frame["constellation"], n, s, args.iterations)
 
-        mer, bit_errors, bits = frame_mer(symbols, channel, variances, frame)
+        calibration = []
+        mer, bit_errors, bits = frame_mer(symbols, channel, variances, frame, calibration)
         offset = start - (frame["start"] + g)
         results.append(mer)
         ideal_text = ""
@@ -649,6 +668,7 @@ def main():
                               f"{pilot_error(symbols, ideal, n):.2f} dB")
         print(f"frame {index}: N {n} G {g} constellation {frame['constellation']} L {num_data} "
               f"timing {offset:+d} cfo {cfo:+.3f} mer {mer:.2f} dB bit errors {bit_errors}/{bits}"
+              f" confident {calibration[1]}/{calibration[0]} expected {calibration[2]:.3f}"
               f"{ideal_text}")
     if results:
         print(f"mean mer {np.mean(results):.2f} dB over {len(results)} frames")
