@@ -20,7 +20,7 @@ include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer mer-ci pass-replay reest-study combining-study detect dropout lock-mer lock-mer-ci random zeros-place combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer mer-ci llr-cal pass-replay reest-study combining-study detect dropout lock-mer lock-mer-ci random zeros-place combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -61,7 +61,11 @@ mer: tools-check
 
 # the same targets on the short runs of fixed seeds that CI runs
 mer-ci: tools-check
-	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer-ci --only mer_sweep_ci_,mer_gain_ci_,mer_ti_ci_,mer_dr1 --jobs $(shell nproc)
+	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer-ci --only mer_sweep_ci_,mer_gain_ci_,mer_ti_ci_,mer_dr1,mer_llr_cal_ci_ --jobs $(shell nproc)
+
+# the long calibration runs of the output LLRs alone
+llr-cal: tools-check
+	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/llr_cal --only mer_llr_cal_256_,mer_llr_cal_1024_ --jobs 2
 
 # one mer run (PASS_RUN) with the pass inputs dumped, then its passes replayed
 # by the receiver model and in floating point on the design's own inputs

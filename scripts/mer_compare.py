@@ -13,6 +13,10 @@ error and erasure checks, which count channel errors under fading and are
 printed as notes. Runs named
 mer_gain_<group>_it<I>_ti<T> form a group whose iteration gain, the better
 iterated MER over the better pilot-only MER, must reach the required gain.
+Runs named mer_llr_cal_<case> skip the floating-point receiver and check
+the calibration of the output LLRs instead: among the bits with |LLR| at or
+above the confident level, the wrong ones must not exceed the bound on the
+count that calibrated LLRs give.
 """
 import argparse
 import concurrent.futures
@@ -41,6 +45,10 @@ WARM_UP_FRAMES = 1
 GAIN_FRAMES = 20
 # the automatic time interpolation against the better forced setting
 CHOICE_MARGIN = 0.3
+# confident output bits (|LLR| of 20 LSB, 10 nats) and the bound on their wrong ones
+CONFIDENT_LLR = 20
+CAL_FACTOR = 4.0
+CAL_SLACK = 5.0
 
 
 def mer_runs():
@@ -120,6 +128,37 @@ def float_mer(samples, record, iterations, time_interp, channel):
     return mers, ideals, result.returncode
 
 
+def calibration(text):
+    """Confident bits, their wrong ones and the count of wrong ones that
+    calibrated LLRs give, from the scoreboard's bits by |LLR|, or None."""
+    match = re.search(r"^stats: checked/wrong bits by \|LLR\|:(.*)$", text, re.M)
+    if not match:
+        return None
+    confident, wrong, expected = 0, 0, 0.0
+    for bits, errors, magnitude in ((int(b), int(e), int(m)) for m, b, e in
+                                    re.findall(r"(\d+):(\d+)/(\d+)", match.group(1))):
+        if magnitude < CONFIDENT_LLR:
+            continue
+        confident += bits
+        wrong += errors
+        # one LSB is half a nat
+        expected += bits / (1.0 + np.exp(magnitude / 2.0))
+    return confident, wrong, expected
+
+
+def float_calibration(samples, record, iterations, time_interp):
+    """The same counts for the floating-point receiver's LLRs on the run's
+    samples, summed over its frames, or None."""
+    command = [sys.executable, str(ROOT / "dv" / "model" / "float_rx.py"), str(samples),
+               str(record), "--iterations", str(iterations), "--time-interp", str(time_interp)]
+    result = subprocess.run(command, capture_output=True, text=True)
+    found = re.findall(r"confident (\d+)/(\d+) expected ([\d.]+)", result.stdout)
+    if result.returncode != 0 or not found:
+        return None
+    return (sum(int(f[1]) for f in found), sum(int(f[0]) for f in found),
+            sum(float(f[2]) for f in found))
+
+
 def mean_mer(values):
     """MER of the mean error power of frames measured alike."""
     return -10 * np.log10(np.mean([10 ** (-v / 10) for v in values]))
@@ -162,6 +201,16 @@ def run_one(run, sim, build, timeout):
     result["choice"] = (int(choice.group(1)), int(choice.group(2))) if choice else None
     if not verdicts:
         result["checks"][2].append("no result line")
+    if run["name"].startswith("mer_llr_cal_"):
+        result["calibration"] = calibration(text)
+        if result["calibration"] is None:
+            result["why"] = "no count of bits by |LLR| in the log"
+        if samples.exists() and record.exists():
+            result["float_calibration"] = float_calibration(
+                samples, record, plusarg(run["args"], "iterations", 0),
+                plusarg(run["args"], "time_interp", 1))
+        result["seconds"] = time.time() - start_time
+        return result
     if not record.exists() or not probe.exists():
         result["why"] = "no record or probe output"
         return result
@@ -261,6 +310,29 @@ def main():
             if result["why"]:
                 print(f"FAIL  {name}: {result['why']} ({result['sim']})", flush=True)
                 count_failure(name)
+                continue
+            if "calibration" in result:
+                confident, wrong, expected = result["calibration"]
+                bound = CAL_FACTOR * expected + CAL_SLACK
+                verdict = "FAIL" if wrong > bound else "pass"
+                print(f"{verdict}  {name}: {wrong} of {confident} bits at |LLR| >= "
+                      f"{CONFIDENT_LLR} wrong, {expected:.2f} expected of calibrated LLRs, "
+                      f"bound {bound:.1f}; {result['seconds']:.0f} s", flush=True)
+                if verdict == "FAIL":
+                    count_failure(name)
+                reference = result.get("float_calibration")
+                if reference:
+                    print(f"note  {name}: floating point {reference[1]} of {reference[0]} bits "
+                          f"at |LLR| >= {CONFIDENT_LLR} wrong, {reference[2]:.2f} expected",
+                          flush=True)
+                else:
+                    print(f"note  {name}: no count from the floating-point receiver", flush=True)
+                model, _, other = result["checks"]
+                if model or other:
+                    print(f"FAIL  {name}: {len(model)} model comparisons and {len(other)} "
+                          f"other testbench checks failed: {sim_checks.first(model + other, 4)}",
+                          flush=True)
+                    count_failure(f"{name}.model")
                 continue
             worst = None
             for index, sent, mer, reference, _, _ in result["rows"]:

@@ -644,6 +644,9 @@ package lgn_tb_pkg;
     // wrong bits with |LLR| at or above confident_llr
     longint frame_symbol_confident[int][int];
     int confident_llr = 20;
+    // checked bits and wrong bits by |LLR|, for the calibration runs
+    longint magnitude_bits[32];
+    longint magnitude_errors[32];
     int max_reports = 12;
 
     int errors = 0;
@@ -989,9 +992,13 @@ package lgn_tb_pkg;
       for (int lane = 0; lane < bits_per_carrier; lane++) begin
         bit sent = bit'((bits >> lane) & 1);
         bit decided = beat.llr[lane] < 0;
+        int magnitude = beat.llr[lane] < 0 ? -beat.llr[lane] : beat.llr[lane];
+        if (magnitude > 31) magnitude = 31;
         bits_checked++;
+        magnitude_bits[magnitude]++;
         if (beat.llr[lane] == 0 || decided != sent) begin
           wrong++;
+          magnitude_errors[magnitude]++;
           if (beat.llr[lane] >= confident_llr || beat.llr[lane] <= -confident_llr)
             frame_symbol_confident[current][sym]++;
         end

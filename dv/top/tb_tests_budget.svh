@@ -264,6 +264,20 @@ task automatic test_mer_gain();
   check_counters();
 endtask
 
+// +frames frames of 16QAM with +num_data data symbols on a fading channel, for
+// the calibration of the output LLRs. Erased symbols and frames cut by a loss
+// of lock are the channel's doing there and carry no LLRs, so both are allowed.
+task automatic test_llr_cal();
+  env.board.allow_erasure = 1'b1;
+  env.board.allow_cut = 1'b1;
+  add_lead_in();
+  for (int f = 0; f < num_frames; f++)
+    void'(lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), fixed_num_data, 0));
+  run_traffic();
+  check_delivery(1'b0);
+  check_counters();
+endtask
+
 task automatic run_budget_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 6) == "budget_") test_budget(2, 24, STALL_NONE);
@@ -273,5 +287,6 @@ task automatic run_budget_test(output bit handled);
   else if (test_name == "fading_stats") test_fading_stats();
   else if (test_name.substr(0, 9) == "mer_sweep_") test_mer_sweep();
   else if (test_name.substr(0, 8) == "mer_gain_") test_mer_gain();
+  else if (test_name.substr(0, 7) == "llr_cal_") test_llr_cal();
   else handled = 1'b0;
 endtask

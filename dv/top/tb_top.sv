@@ -521,6 +521,14 @@ module tb_top;
     $display("stats: input dropped %0d/%0d, clipped %0d/%0d, gain updates %0d",
              env.radio.dropped[0], env.radio.dropped[1], lgn_model_clipped(0), lgn_model_clipped(1
              ), env.radio.gain_events.size());
+    begin
+      string line = "stats: checked/wrong bits by |LLR|:";
+      foreach (env.board.magnitude_bits[m])
+      if (env.board.magnitude_bits[m] != 0)
+        line = {line, $sformatf(" %0d:%0d/%0d", m, env.board.magnitude_bits[m],
+                                env.board.magnitude_errors[m])};
+      $display("%s", line);
+    end
   endfunction
 
   // Silence, then a warm-up frame that no check requires, so that the test
