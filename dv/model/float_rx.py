@@ -574,16 +574,17 @@ def pilot_error(symbols, ideal, n):
     return 10 * np.log10(max(error, 1e-30) / max(power, 1e-30))
 
 
-# confident LLRs in nats, as the output's 20 LSB
-CONFIDENT_NATS = 10.0
+# the output's LLR in half nats, its limit and the confident level
+LLR_LIMIT = 31
+CONFIDENT_LLR = 20
 
 
 def frame_mer(symbols, channel, noise, frame, calibration=None):
     """MER of the equalized data carriers and their bit errors, with one
     noise variance per antenna or one per symbol and antenna. A list given
-    as calibration gets the confident bits of the frame's max-log LLRs, the
-    wrong ones among them and the count of wrong ones that calibrated LLRs
-    would give."""
+    as calibration gets the confident bits of the frame's max-log LLRs,
+    rounded and limited as the output's, the wrong ones among them and the
+    count of wrong ones that calibrated LLRs would give."""
     constellation = frame["constellation"]
     points = map_points(constellation, np.arange(1 << (2 * (constellation + 1))))
     error_power, signal_power, bit_errors, bits = 0.0, 0.0, 0, 0
@@ -602,12 +603,12 @@ def frame_mer(symbols, channel, noise, frame, calibration=None):
         bits += len(words) * 2 * (constellation + 1)
         if calibration is not None:
             llr, _ = max_log(x, rho, constellation)
+            output = np.clip(np.round(2.0 * llr), -LLR_LIMIT, LLR_LIMIT)
             sent_bits = (words[:, None] >> np.arange(llr.shape[1])[None, :]) & 1
-            sure = (np.abs(llr) >= CONFIDENT_NATS) & (rho >= RHO_FLOOR)[:, None]
+            sure = (np.abs(output) >= CONFIDENT_LLR) & (rho >= RHO_FLOOR)[:, None]
             confident += int(np.sum(sure))
-            wrong += int(np.sum(sure & ((llr < 0) != (sent_bits == 1))))
-            small = np.exp(-np.abs(llr[sure]))
-            expected += float(np.sum(small / (1.0 + small)))
+            wrong += int(np.sum(sure & ((output < 0) != (sent_bits == 1))))
+            expected += float(np.sum(1.0 / (1.0 + np.exp(np.abs(output[sure]) / 2.0))))
     if calibration is not None:
         calibration[:] = [confident, wrong, expected]
     return 10 * np.log10(signal_power / error_power), bit_errors, bits
