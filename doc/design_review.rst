@@ -1586,3 +1586,57 @@ rule.
      - Check the signaling block too, and mark data symbols 1 to 3 bad
        when it has a gap.
      - not covered
+
+Variance of the re-estimation passes
+------------------------------------
+
+Under fading the soft output of zero or one pass is grossly overconfident
+(16QAM, 20 dB, two paths at 1.6 kHz, N = 256, guard 1/16, linear time
+interpolation: 58 of 23,192 bits at abs(LLR) >= 20 wrong with no pass, where
+calibrated LLRs give about one). A rule in which the variance of a later
+pass keeps the variance of the pass before it and adds the newly measured
+error, and the second pass also takes the first pass's own error measured
+three carriers either side of each interior pilot, was written into the
+documents and given, with the requirements, to a fresh reviewer in each of
+its two versions. Its RTL brought the calibration runs at N = 256 with one
+and three passes within their bound, but on the merged design
+``top.random_6`` (64QAM at 24 dB, echoes of 17 and 23 samples at N = 256,
+two passes) sent 4,486 wrong bits in 22,080 in one frame against 1,887
+before, and the run failed. The rule was therefore not adopted, and the
+defect stays in the known issues with the calibration runs as known
+failures. The findings below are kept for the next rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A symbol sent with no iteration keeps the first pass's variance of
+       one least-squares pilot. Under 1.6 kHz fading with linear time
+       interpolation the first and last data symbols of a frame, and every
+       symbol at N = 512 and 1024, carry 2 to 7 times the noise in
+       estimate error (in floating point 398 wrong bits at abs(LLR) >= 20
+       against 0.5 calibrated at N = 256, 124,706 against 3.3 at
+       N = 1024).
+     - high
+     - The first pass's own error is known only after its stream has
+       passed. Take the latest error measured in the frame on the same
+       antenna, which needs no second walk over the columns, and run the
+       calibration again.
+     - the calibration runs ``mer.mer_llr_cal_*_it0_*`` (known failures)
+   * - On a static channel a variance that never falls adds about half the
+       noise in each later pass, so with three passes it reaches about 3
+       times the noise where the true total is about 1.2 times: the CSI
+       reads about 3.8 dB low and the LLRs are about 2.4 times too small.
+       The error measured over six carriers also holds the curvature of a
+       long echo.
+     - medium
+     - Take v + max(v'(p-1) - v, M - 9v/16), because a weighted mean of two
+       estimates has at most the larger of their two errors, and measure
+       the first pass's error over fewer carriers or against the echo's
+       curvature, then run the calibration and the random runs again.
+     - ``top.random_6`` (the regression above); the LLR scale on static
+       channels is not covered
