@@ -209,7 +209,7 @@ design's figures were taken on 6c7e45f; the commits after it change no RTL
 | FFT SQNR against a double-precision FFT, default build | 63.2 dB (N = 256), 58.4 dB (512), 59.7 dB (1024) | | `make test ONLY=unit.fft` |
 | synthesis, default build, slow corner, 80 MHz | on the pass pipeline's branch after its pipelining (b493eb7): 564,730 cells (71,475 registers), slack +0.58 ns by the layout estimate, -2.86 ns on the netlist before buffering with 1,404 failing endpoints, the re-estimator at -2.62 ns (before this work, 0a2786c: -3.61 ns, 2,211 endpoints); on the pilot estimator's branch (e8c88b0) the pilot estimator at -1.12 ns; the merged final design was not synthesized | 80 MHz | `make synth` |
 | synthesis, one antenna, N_MAX 256 | 373,687 cells, 6.37 mm2, slack +0.07 ns by the estimate, -3.94 ns on the netlist before buffering, on an earlier design, not run again | 80 MHz | `make synth-small` |
-| layout of the reduced build (one antenna, N_MAX 256, 377,401 cells) unit by unit, slow and fast corners, 80 MHz (on db0d714) | 16 units laid out one at a time, every net routed, no router violation, no negative setup or hold slack (worst setup +0.32 ns in the sequencer at the slow corner, worst hold +0.16 ns in the pilot estimator at the fast corner), every routed netlist proved equal to its synthesized module and the synthesized build to its RTL; the synthesized 1_256_10 netlist replays `builds_1_256_10` from unknown values with 83,320 clocks compared and none differing, every control output known from the release of reset | no negative slack at either corner | `make pnr` |
+| layout of the reduced build (one antenna, N_MAX 256, 474,775 cells) unit by unit, slow and fast corners, 80 MHz, half of the period on each side of a unit port | on 4495969, whose RTL is that of the final design: every net routed, no router violation, every power grid connected and every routed netlist proved equal to its synthesized module in all 16 units; 6 units meet every slack, 10 miss, by up to -3.54 ns of setup (the sequencer) and -0.21 ns of hold, every failing path starting at an input port and nearly all ending at an output port (known issues); the whole synthesized build against its RTL undecided twice; the synthesized 1_256_10 netlist replays `builds_1_256_10` from unknown values with 85,140 clocks compared and none differing | no negative slack at either corner | `make pnr` |
 | formal proofs at N = 32 and 64 | the four proof files passed again on the merged design (bb741a3); on 6c7e45f: AGC frozen window, output beat order (output FIFO at 12 beats in the proof) and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512); the output order at the pass scheduler with the output unit checked to 26 clocks at N = 32 (one frame, no induction, no early data job in its environment), and a steered run of 40 clocks for the lost closing beat | | `make formal` |
 | mutants | 40 rows (rows 31, 36, 37 and 49 left the table with their lines): on the merged design (bb741a3) `make mutants-ci` passed with 28 killed and 5 proved equivalent, 2 waived and 5 open (35, 42, 43, 44, 51), the rows following their moved lines; the rows of the new draw and rows 15, 18 and 45 after the merge were run on their own, and `make mutants-ci` takes the 35 rows that are not open (the two waived rows are reported, not run) | | `make mutants-ci` |
 | line and branch coverage of `rtl/` | 95.8% of lines (7,926 of 8,271), 97.2% of branches (1,827 of 1,879), over the unit testbenches and the top-level tests of the coverage list, in the CI run on a clean clone of 3741507; 78 of the plan's 139 cover points and bins reached and the other 61 listed with their reasons in `doc/coverage.rst`, whose per-file table was taken on an earlier design | 90%, every cover point reached or listed | `make coverage` |
@@ -353,12 +353,21 @@ not a release: the level-step runs below deliver bit errors under good marks.
   data symbols still cuts nothing, and a report whose window was overwritten
   still counts its own mark towards relock. No run has overwritten the held
   window after a holdover ending.
-- The unit constraints now give each side of a unit port half of the period,
-  and no unit has been laid out under them. The RTL changed since the
-  layout run of db0d714 (among it a third level conversion per antenna in
-  the AGC, the curvature level and a 47-bit sum in the pilot estimator, and
-  32-bit adds in front of the watch compares of the lock supervisor) has
-  been neither synthesized nor timed.
+- The layout of the reduced build misses 80 MHz in 10 of its 16 units under
+  the unit constraints of half a period on each side of a port (`make pnr`
+  on 4495969, `syn/README.rst`, Layout). Every failing setup path runs
+  straight through a unit from an input port to an output port, which the
+  split leaves no time for: the sequencer's paths from its inputs to its
+  outputs (-3.54 ns), the preamble detector, lock supervisor
+  and burst arbiter (-1.33 to -1.53 ns), and the datapath reset's clear
+  reaching the ready and valid outputs of the sample buffer, symbol buffer,
+  FFT, re-estimator and output unit without a register. Every failing hold
+  path starts at an input port too (at most -0.21 ns), where the same
+  inputs start failing setup paths. No path from a register fails. This
+  was the first layout under these constraints. The equivalence of the
+  whole synthesized build with its RTL was undecided, once for want of a
+  named reset and once, with the reset named, when its 3,000-second budget
+  ran out, so that check fails.
 - `top.acq_step_window_512_1ant` fails the acquisition runs' header check:
   with one antenna at 10 dB channel noise flips a header bit that the BCH
   code corrects, and these runs allow no corrected bit.
@@ -450,14 +459,12 @@ not a release: the level-step runs below deliver bit errors under good marks.
   at the clock. The split of `lgn_reest_update.sv` into it and
   `lgn_reest_solve.sv` was not proved equal (`make equiv-refactor`, undecided
   after 900 s); the simulation against the model is equal. The reduced build
-  was laid out unit by unit on db0d714 only (`make pnr`): every unit met
-  80 MHz at both corners with every net routed and no router violation, but
-  the full-size build was not laid out, the units were never joined, paths
-  between units are timed only against the constraints' port budgets,
-  KLayout's DRC and LVS were not run, and none of the RTL changed since
-  db0d714 was laid out again. Gate-level simulation replays one top-level
-  test on the synthesized netlist of the 1_256_10 build from unknown values;
-  routed netlists were not simulated.
+  was laid out unit by unit (`make pnr`, above), but the full-size build
+  was not laid out, the units were never joined, paths between units are
+  timed only against the constraints' port budgets, and KLayout's DRC and
+  LVS were not run. Gate-level simulation replays one top-level test on the
+  synthesized netlist of the 1_256_10 build from unknown values; routed
+  netlists were not simulated.
 - The pilot estimator synthesizes to about 20,300 registers with the drift
   turn (its unit alone), and no array of it fits a macro. The top level
   keeps about 720 lines of logic and `lgn_combiner.sv` 680 lines with its
