@@ -438,7 +438,10 @@ not a release: the level-step runs below deliver bit errors under good marks.
   allows (`make combining-study`; Verification, "Combining on static
   channels in floating point"). Keeping a carrier's own
   observation out of the prior of later passes brings the MER down to the
-  hard decisions but does not raise them. Neither is in the design.
+  hard decisions but does not raise them. Neither is in the design. This
+  was the second attempt at target 3, and the miss stands with its best
+  figure, 22.01 dB against the 22.51 dB needed for 20/20 dB (flat,
+  N = 1024).
 - Four of the six runs of `make combining` at 20/10 dB and N = 1024 lose
   lock once on a static channel (LOCK_LOSS 1), and so do the two CI runs of
   that kind. Every frame is still delivered.
