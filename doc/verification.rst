@@ -1319,6 +1319,21 @@ from the noise in a run even if every carrier sat in the notch.
 of N = 256 at guard 1/4 and 1/16 and N = 1024 at guard 1/16, with zeros and
 with noise, and prints every frame that sent a symbol over the limit.
 
+The calibration runs ``mer_llr_cal_*`` of ``dv/top/mer_runs.list`` send
+16QAM frames of 30 data symbols at 20 dB over two paths fading at 1.6 kHz,
+guard 1/16, at N = 256 and 1024, TIME_INTERP 0 to 2 and 0, 1 and 3
+iterations. The scoreboard counts the checked and wrong bits at each
+abs(LLR). One LSB of an LLR is half a nat, so calibrated LLRs make a bit at
+q wrong with probability 1 / (1 + e^(q/2)). The run sums that probability
+over the bits at abs(q) >= 20 to E and fails when more than 4E + 5 of them
+are wrong. E stays below 1.5 in every run, so a calibrated receiver passes
+with probability above 1 - 1e-6, the slack of 5 allows for errors that come
+in clusters, and the factor 4 covers the max-log metric and the rounding.
+A run therefore shows gross overconfidence rather than measuring the
+calibration. ``make mer-ci`` runs the short versions ``mer_llr_cal_ci_*``
+and ``make llr-cal`` the long ones, and each prints the floating-point
+receiver's count on the same samples beside its own.
+
 The runs of ``dv/top/tests_gap.list`` are directed cases for a rule that
 erases a data symbol with missing samples in its window, 64QAM at 30 dB on a
 static single path with two antennas. ``gap_middle_1024`` puts 20 zeros in
