@@ -340,8 +340,14 @@ not a release: the level-step runs below deliver bit errors under good marks.
   overconfident: in a verification run outside the testbench (16QAM,
   20 dB, two paths faded at 1.6 kHz, N = 256), 58 of 23,192 bits with
   |LLR| of 20 or more were wrong with no pass and 14 of 8,528 with one,
-  where calibrated LLRs give about one. No test checks the calibration, and
-  it was not worked on.
+  where calibrated LLRs give about one. The calibration runs show it at
+  every setting (`mer.mer_llr_cal_ci_*`, 13 of 18 fail their bound, by up
+  to 6,934 wrong bits against 0.31 at N = 1024 with linear time
+  interpolation). A rule that let each pass's variance keep the error of
+  the estimate before it was tried and not adopted, because it doubled the
+  bit errors of a 64QAM frame on long echoes (`top.random_6`) and left the
+  passes of a static channel about 2.4 times underconfident (Design review,
+  Variance of the re-estimation passes).
 - The residual level of the time interpolation choice takes the preamble's
   curvature across carriers out of R, so a curvature that drifts within a
   frame is not followed, and on the 3-sample echo at -7 dB faded at 200 Hz
