@@ -345,9 +345,9 @@ not a release: the level-step runs below deliver bit errors under good marks.
   to 6,934 wrong bits against 0.31 at N = 1024 with linear time
   interpolation). A rule that let each pass's variance keep the error of
   the estimate before it was tried and not adopted, because it doubled the
-  bit errors of a 64QAM frame on long echoes (`top.random_6`) and left the
-  passes of a static channel about 2.4 times underconfident (Design review,
-  Variance of the re-estimation passes).
+  bit errors of a 64QAM frame on long echoes (`top.random_6`) and, by the
+  review's reckoning, would leave the LLRs of a static channel about 2.4
+  times too small (Design review, Variance of the re-estimation passes).
 - The residual level of the time interpolation choice takes the preamble's
   curvature across carriers out of R, so a curvature that drifts within a
   frame is not followed, and on the 3-sample echo at -7 dB faded at 200 Hz
