@@ -53,16 +53,7 @@ def make_test(log2n, form, place, antennas, stall, seed):
             f"+dropout={form}", f"+place={place}"]
     if stall:
         args.append("+absorbed_stall")
-    return label, {
-        "name": f"dropout.{label}.{seed}",
-        "pass_name": name,
-        "dir": ROOT / "dv" / "top",
-        "top": "tb_top",
-        "filelist": ROOT / "dv" / "top" / "tb.f",
-        "dpi": sorted((ROOT / "dv" / "model").glob("*.cc")),
-        "seed": seed,
-        "args": args,
-    }
+    return label, run_tests.top_test(f"dropout.{label}.{seed}", name, seed, args)
 
 
 def figures(log):

@@ -173,12 +173,25 @@ def static_frames(rng, n, delay, echo_db=-6.0, snr_db=20.0, count=4, num_data=32
     return frames
 
 
+def received_symbol(rng, n, s, channel, noise, constellation):
+    """Symbol s of a frame through the channel with independent noise per
+    antenna, and its data carriers and sent points."""
+    num_ant, k = channel.shape
+    width = 2 * (constellation + 1)
+    pilots = fr.pilot_mask(n, s)
+    values = np.where(pilots, fr.pilot_values(k), 0.0).astype(complex)
+    carriers = np.nonzero(~pilots)[0]
+    points = fr.map_points(constellation, rng.integers(0, 1 << width, len(carriers)))
+    values[carriers] = points
+    noise_values = rng.standard_normal((num_ant, k)) + 1j * rng.standard_normal((num_ant, k))
+    return channel * values + np.sqrt(noise[:, None] / 2) * noise_values, carriers, points
+
+
 def flat_frames(rng, n, snrs_db, constellation=2, count=6, num_data=20):
     """Frames through one flat path of random phase per antenna with
     independent noise, in the frequency domain."""
     k = fr.active_carriers(n)
     num_ant = len(snrs_db)
-    width = 2 * (constellation + 1)
     noise = np.array([10 ** (-snr / 10) for snr in snrs_db])
     frames = []
     for _ in range(count):
@@ -186,15 +199,10 @@ def flat_frames(rng, n, snrs_db, constellation=2, count=6, num_data=20):
         symbols = np.zeros((num_data + 1, num_ant, k), dtype=complex)
         sent = []
         for s in range(num_data + 1):
-            pilots = fr.pilot_mask(n, s)
-            values = np.where(pilots, fr.pilot_values(k), 0.0).astype(complex)
-            carriers = np.nonzero(~pilots)[0]
-            points = fr.map_points(constellation, rng.integers(0, 1 << width, len(carriers)))
-            values[carriers] = points
+            symbols[s], carriers, points = received_symbol(rng, n, s, channel, noise,
+                                                           constellation)
             if s > 0:
                 sent.append((carriers, points))
-            noise_values = rng.standard_normal((num_ant, k)) + 1j * rng.standard_normal((num_ant, k))
-            symbols[s] = channel * values + np.sqrt(noise[:, None] / 2) * noise_values
         frames.append({"n": n, "constellation": constellation, "symbols": symbols,
                        "pilot": {t: fr.estimate(symbols, n, t == 1) for t in (0, 1)},
                        "noise": noise, "sent": sent, "channel": channel})
@@ -380,7 +388,6 @@ def faded_flat_frames(rng, n, snrs_db, doppler, constellation=2, count=4, num_da
     period."""
     k = fr.active_carriers(n)
     num_ant = len(snrs_db)
-    width = 2 * (constellation + 1)
     noise = np.array([10 ** (-snr / 10) for snr in snrs_db])
     frequency = np.arange(k) - (k - 1) // 2
     gains = np.array([1.0, 10 ** (echo_db / 20)])
@@ -396,16 +403,10 @@ def faded_flat_frames(rng, n, snrs_db, doppler, constellation=2, count=4, num_da
             taps = gains[None, :] * np.sum(np.exp(1j * (phases + 2 * np.pi * shifts * s)),
                                            axis=2) / np.sqrt(rays)
             channel = taps[:, :1] + taps[:, 1:] * np.exp(-2j * np.pi * frequency * delay / n)
-            pilots = fr.pilot_mask(n, s)
-            values = np.where(pilots, fr.pilot_values(k), 0.0).astype(complex)
-            carriers = np.nonzero(~pilots)[0]
-            points = fr.map_points(constellation, rng.integers(0, 1 << width, len(carriers)))
-            values[carriers] = points
+            symbols[s], carriers, points = received_symbol(rng, n, s, channel, noise,
+                                                           constellation)
             if s > 0:
                 sent.append((carriers, points))
-            noise_values = rng.standard_normal((num_ant, k)) + 1j * rng.standard_normal(
-                (num_ant, k))
-            symbols[s] = channel * values + np.sqrt(noise[:, None] / 2) * noise_values
             channels[s] = channel
         frames.append({"n": n, "constellation": constellation, "symbols": symbols,
                        "pilot": {t: fr.estimate(symbols, n, t == 1) for t in (0, 1)},
@@ -489,44 +490,10 @@ def averaged_pilots(symbols, n, span):
 
 
 def passes(y, h, noise, constellation, n, symbol, iterations=ITERATIONS, prior_from="previous"):
-    """The receiver's soft-symbol passes (float_rx.reestimate), with the
-    prior term taken from the previous pass or from the pass's input
-    estimate, which keeps a carrier's own observation out of its estimate."""
-    k = y.shape[1]
-    pilots = fr.pilot_mask(n, symbol)
-    known = fr.pilot_values(k)
-    data = ~pilots
-    interior = pilots.copy()
-    interior[0] = interior[-1] = False
-    variance = fr.first_pass_noise(noise)
-    start = h
-    for _ in range(iterations):
-        x, rho = fr.combine(y, h, variance)
-        llr, _ = fr.max_log(x[data], rho[data], constellation)
-        soft = np.zeros(k, dtype=complex)
-        energy = np.zeros(k)
-        soft[pilots] = known[pilots]
-        energy[pilots] = np.abs(known[pilots]) ** 2
-        soft[data], energy[data] = fr.soft_symbols(llr, constellation)
-        reliable = rho[data] >= fr.RHO_FLOOR
-        soft[data] = np.where(reliable, soft[data], 0.0)
-        energy[data] = np.where(reliable, energy[data], 1.0)
-        power = np.abs(soft) ** 2
-        prior = 1.0 + np.maximum(0.0, energy - power)
-        virtual = y * np.conj(soft)[None, :]
-        terms = virtual + prior[None, :] * (start if prior_from == "input" else h)
-        weights = prior + power
-        h = terms / weights[None, :]
-        h[:, 1:-1] = (terms[:, :-2] + terms[:, 2:]) / (weights[:-2] + weights[2:])[None, :]
-
-        index = np.nonzero(interior)[0]
-        neighbours = power[index - 1] + power[index + 1]
-        own = y[:, index] / known[index]
-        difference = virtual[:, index - 1] + virtual[:, index + 1] - neighbours[None, :] * own
-        total = np.sum(neighbours ** 2)
-        error = np.sum(np.abs(difference) ** 2, axis=1) / total if total > 0 else 0.0 * noise
-        variance = noise + np.maximum(0.0, error - 9.0 / 16.0 * noise)
-    return h
+    """The receiver's soft-symbol passes, with the prior term taken from the
+    previous pass or from the pass's input estimate."""
+    return fr.reestimate(y, h, noise, constellation, n, symbol, iterations,
+                         prior_from=prior_from)[0]
 
 
 def pilot_average(span, iterations):

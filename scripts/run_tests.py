@@ -119,17 +119,22 @@ def top_tests():
             continue
         words = shlex.split(line)
         name, seed, rest = words[0], int(words[1]), words[2:]
-        tests.append({
-            "name": f"top.{name}",
-            "pass_name": name,
-            "dir": ROOT / "dv" / "top",
-            "top": "tb_top",
-            "filelist": ROOT / "dv" / "top" / "tb.f",
-            "dpi": sorted((ROOT / "dv" / "model").glob("*.cc")),
-            "seed": seed,
-            "args": rest,
-        })
+        tests.append(top_test(f"top.{name}", name, seed, rest))
     return tests
+
+
+def top_test(name, pass_name, seed, args):
+    """One run of the top-level testbench, as the runners take it."""
+    return {
+        "name": name,
+        "pass_name": pass_name,
+        "dir": ROOT / "dv" / "top",
+        "top": "tb_top",
+        "filelist": ROOT / "dv" / "top" / "tb.f",
+        "dpi": sorted((ROOT / "dv" / "model").glob("*.cc")),
+        "seed": seed,
+        "args": args,
+    }
 
 
 def select(items, wanted, name, prefix=True):

@@ -33,17 +33,9 @@ def make_test(label, log2n, guard, form, seed):
             "+snr=30"]
     if form == "noise":
         args.append("+noise")
-    return {
-        "name": f"zeros.{label}.{seed}",
-        "pass_name": name,
-        "dir": ROOT / "dv" / "top",
-        "top": "tb_top",
-        "filelist": ROOT / "dv" / "top" / "tb.f",
-        "dpi": sorted((ROOT / "dv" / "model").glob("*.cc")),
-        "seed": seed,
-        "args": args,
-        "label": label,
-    }
+    test = run_tests.top_test(f"zeros.{label}.{seed}", name, seed, args)
+    test["label"] = label
+    return test
 
 
 def main():

@@ -471,7 +471,8 @@ def first_pass_noise(noise):
     return noise * (1.0 + 9.0 / 16.0)
 
 
-def reestimate(y, h, noise, constellation, n, symbol, iterations, passes=None):
+def reestimate(y, h, noise, constellation, n, symbol, iterations, passes=None,
+               prior_from="previous"):
     """Soft-symbol passes: every carrier is a virtual pilot at its expected
     symbol xs (the pilots at their known value), and the new estimate of a
     carrier is sum(Y conj(xs) + W h) / sum(W + abs(xs)^2) over its two
@@ -480,7 +481,9 @@ def reestimate(y, h, noise, constellation, n, symbol, iterations, passes=None):
     raises the next pass's noise variance by it. The FFT windows here carry no back-off ramp, so the
     neighbours need no turn. Returns the estimate and the final pass's noise
     variances, and appends the estimate and variances of every pass to the
-    list passes when one is given."""
+    list passes when one is given. With prior_from "input" the prior term
+    takes the input estimate instead of the previous pass's, which keeps a
+    carrier's own observation out of its estimate."""
     k = y.shape[1]
     pilots = pilot_mask(n, symbol)
     known = pilot_values(k)
@@ -488,6 +491,7 @@ def reestimate(y, h, noise, constellation, n, symbol, iterations, passes=None):
     interior = pilots.copy()
     interior[0] = interior[-1] = False
     variance = first_pass_noise(noise)
+    start = h
     for _ in range(iterations):
         if passes is not None:
             passes.append((h.copy(), variance.copy()))
@@ -504,7 +508,7 @@ def reestimate(y, h, noise, constellation, n, symbol, iterations, passes=None):
         power = np.abs(soft) ** 2
         prior = 1.0 + np.maximum(0.0, energy - power)
         virtual = y * np.conj(soft)[None, :]
-        terms = virtual + prior[None, :] * h
+        terms = virtual + prior[None, :] * (start if prior_from == "input" else h)
         weights = prior + power
         h = terms / weights[None, :]
         h[:, 1:-1] = (terms[:, :-2] + terms[:, 2:]) / (weights[:-2] + weights[2:])[None, :]
