@@ -143,6 +143,8 @@ make -j$(nproc) lint elab && make -j$(nproc) coverage test mutants-ci mer-ci loc
 | `make reest-study` | re-estimation candidates and the bound of perfect decisions in the floating-point receiver, on the samples of the gain runs and on static channels, and the MER and hard-decision SNR of combining on flat static channels |
 | `make combining` | the SNR that the hard decisions imply, and the MER, against ideal combining on static channels, and the deep-null runs |
 | `make combining-study` | estimates averaged over symbols in the floating-point receiver, on static and faded channels, judged by the hard decisions |
+| `make zeros-place` | the zeros placement test on more seeds (`RUNS` per configuration) at N = 256 and 1024, zeros and noise, printing every frame that sent a symbol over its limit |
+| `make llr-cal` | the long LLR calibration runs under 1.6 kHz fading; `make mer-ci` runs their short versions |
 | `make random` | the constrained-random top-level test on more seeds (`SEEDS`, `FIRST_SEED`) |
 | `make synth`, `make synth-small`, `make synth-speed` | synthesis of the full-size and a reduced build at the slow corner, and a depth ranking (see `syn/README.rst`) |
 | `make pnr` | synthesis of the reduced build (one antenna, `N_MAX` 256) with its units kept apart, layout of each unit at the slow and fast corners, equivalence of every routed netlist with its RTL, and a top-level test replayed on the synthesized netlist from unknown values (`syn/README.rst`, Layout) |
