@@ -56,11 +56,7 @@ def main():
             if name.startswith("combining_"):
                 words = [w for w in words if not w.startswith("+frames=")]
                 words.append(f"+frames={args.frames}")
-            tests.append({"name": f"top.{name}.{seed}", "pass_name": name,
-                          "dir": run_tests.ROOT / "dv" / "top", "top": "tb_top",
-                          "filelist": run_tests.ROOT / "dv" / "top" / "tb.f",
-                          "dpi": sorted((run_tests.ROOT / "dv" / "model").glob("*.cc")),
-                          "seed": 500 + seed, "args": words})
+            tests.append(run_tests.top_test(f"top.{name}.{seed}", name, 500 + seed, words))
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 

@@ -23,10 +23,8 @@ def main():
     for seed in range(args.first, args.first + args.count):
         name = f"random_s{seed}"
         extra = ["+long"] if args.long else []
-        tests.append({"name": f"top.{name}", "pass_name": name, "dir": run_tests.ROOT / "dv" / "top",
-                      "top": "tb_top", "filelist": run_tests.ROOT / "dv" / "top" / "tb.f",
-                      "dpi": sorted((run_tests.ROOT / "dv" / "model").glob("*.cc")),
-                      "seed": seed, "args": ["-GNUM_ANT=2", f"+test={name}"] + extra})
+        tests.append(run_tests.top_test(f"top.{name}", name, seed,
+                                        ["-GNUM_ANT=2", f"+test={name}"] + extra))
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
