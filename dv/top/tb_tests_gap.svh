@@ -1,12 +1,5 @@
 // gap check of data symbol windows, included in tb_top after the zeros tests
 
-// first sample of data symbol s's FFT window when the timing is exact
-function automatic longint gap_window_start(int frame, int s);
-  int size = 1 << log2n;
-  int prefix = guard_len(size, guard_e'(guard));
-  return lgn_model_symbol_start(frame, s) + prefix - prefix / 8;
-endfunction
-
 // a static single path at +snr on every antenna, at a level in dB
 task automatic gap_channel(real level_db);
   for (int a = 0; a < NUM_ANT; a++) begin
@@ -23,13 +16,10 @@ function automatic void gap_check_frame(int frame, int data_symbols, const ref i
   int expected[int];
   foreach (erased[i]) expected[erased[i]] = 1;
   check_frame_ended(frame);
-  for (int s = 1; s <= data_symbols; s++) begin
+  for (int s = 1; s <= data_symbols; s++)
     if (expected.exists(s) && !was_erased(frame, s))
       fail($sformatf("frame %0d data symbol %0d holds a gap and was sent as data", frame, s));
-    if (!was_erased(frame, s) && symbol_errors(frame, s, 1'b1) > 0)
-      fail($sformatf("frame %0d data symbol %0d sent with %0d bit errors at |LLR| >= %0d", frame,
-                     s, symbol_errors(frame, s, 1'b1), env.board.confident_llr));
-  end
+  void'(check_confident(frame, data_symbols, 0));
   $display("gap: frame %0d bit errors by symbol (all/confident)%s", frame,
            symbol_errors_line(frame, data_symbols));
 endfunction
@@ -64,7 +54,7 @@ task automatic test_gap_middle();
     longint start;
     lgn_model_add_gap(1000);
     frames.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_64QAM), data_symbols, 0));
-    start = gap_window_start(frames[f], target) + size / 2 - length / 2;
+    start = window_start(frames[f], target) + size / 2 - length / 2;
     lgn_model_zeros(start, length);
     targets.push_back(target);
     env.board.may_erase[frames[f]][target] = 1'b1;
@@ -151,7 +141,7 @@ task automatic test_gap_null();
     longint start;
     lgn_model_add_gap(1000);
     frames.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_64QAM), data_symbols, 0));
-    start = gap_window_start(frames[f], target) + size / 2 - length / 2;
+    start = window_start(frames[f], target) + size / 2 - length / 2;
     lgn_model_dropout(0, start, length);
     targets.push_back(target);
     env.board.may_erase[frames[f]][target] = 1'b1;

@@ -1,21 +1,43 @@
 // zeros and dropouts at random places in the data symbols, included in tb_top
 
+// first sample of data symbol s's FFT window when the timing is exact
+function automatic longint window_start(int frame, int s);
+  int log2n_f, guard_f, cons, data, frame_count, header_errors;
+  int prefix;
+  lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
+  prefix = guard_len(1 << log2n_f, guard_e'(guard_f));
+  return lgn_model_symbol_start(frame, s) + prefix - prefix / 8;
+endfunction
+
 // data symbol whose FFT window holds the sample, 0 if none, with the offset into it
 function automatic int window_of(int frame, longint sample, output longint offset);
   int log2n_f, guard_f, cons, data, frame_count, header_errors;
-  int size, prefix;
+  int size;
   lgn_model_frame_info(frame, log2n_f, guard_f, cons, data, frame_count, header_errors);
   size   = 1 << log2n_f;
-  prefix = guard_len(size, guard_e'(guard_f));
   offset = 0;
   for (int s = 1; s <= data; s++) begin
-    longint first = lgn_model_symbol_start(frame, s) + prefix - prefix / 8;
+    longint first = window_start(frame, s);
     if (sample >= first && sample < first + size) begin
       offset = sample - first;
       return s;
     end
   end
   return 0;
+endfunction
+
+// Every data symbol sent unerased carries at most bound wrong bits at the
+// confident level; returns the number of symbols over it.
+function automatic int check_confident(int frame, int data_symbols, int bound);
+  int bad = 0;
+  for (int s = 1; s <= data_symbols; s++)
+    if (!was_erased(frame, s) && symbol_errors(frame, s, 1'b1) > bound) begin
+      bad++;
+      fail($sformatf("frame %0d data symbol %0d sent with %0d bit errors, %0d of them at |LLR| >= %0d",
+                     frame, s, symbol_errors(frame, s, 1'b0), symbol_errors(frame, s, 1'b1),
+                     env.board.confident_llr));
+    end
+  return bad;
 endfunction
 
 // Frames of 64QAM (+frames, 6 by default), each with one span of +zeros_len
@@ -76,15 +98,7 @@ task automatic test_zeros_place();
     longint head_offset, tail_offset;
     int head = window_of(frames[i], starts[i], head_offset);
     int tail = window_of(frames[i], starts[i] + length - 1, tail_offset);
-    int bad = 0;
-    for (int s = 1; s <= data_symbols; s++)
-      if (!was_erased(frames[i], s) && symbol_errors(frames[i], s, 1'b1) > bound) begin
-        bad++;
-        fail($sformatf(
-             "frame %0d data symbol %0d sent with %0d bit errors, %0d of them at |LLR| >= %0d",
-             frames[i], s, symbol_errors(frames[i], s, 1'b0), symbol_errors(frames[i], s, 1'b1),
-             env.board.confident_llr));
-      end
+    int bad = check_confident(frames[i], data_symbols, bound);
     failing += bad > 0;
     $display(
         "zeros: frame %0d %s from sample %0d for %0d samples, first in window %0d at %0d, last in window %0d at %0d, bit errors by symbol (all/confident)%s%s",
