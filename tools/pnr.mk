@@ -1,9 +1,7 @@
 # layout, equivalence and gate-level commands and the pnr target, included by the Makefile
 
 PNR_SYNTH         := gatesyn tools/pnr_synth.tcl
-PNR_REF           := gatesyn ref
 PNR_BLOCK         := tools/pnr_block.sh
-PNR_EQUIV         := eqcheck
 PNR_VERSIONS      := gatesyn --version; laypnr --version; eqcheck --version; poppy --version
 PNR_DIR           ?= $(or $(BUILD),build)/pnr
 PNR_CORES         ?= 3
@@ -40,35 +38,13 @@ pnr-synth:
 	  || { tail -n 40 $(PNR_DIR)/synth.log; exit 1; }
 	@grep -h "FLOW-040" $(PNR_DIR)/synth.log
 
-# the RTL against the synthesized netlist of the whole build, guided by the
-# stages of synthesis; the checker wants its inputs one folder below it
+# the RTL against the synthesized netlist, unit by unit and then the top with
+# the units as boxes, because the whole build is too large for one proof
+PNR_EQUIV_SCRIPT  := tools/pnr_equiv.sh
+
 pnr-equiv-synth: pnr-synth
-	@rm -rf $(PNR_DIR)/equiv && mkdir -p $(PNR_DIR)/equiv/in
-	$(PNR_REF) --top lgn_build $(PNR_BUILD_PARAMS) --ignore-assertions \
-	  --lib $(PNR_LIB_DIR)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
-	  $(foreach lib,$(wildcard $(PNR_LIB_DIR)/sg13g2_sram/lib/RM_IHPSG13_1P_*_c2_bm_bist_slow_1p08V_125C.lib),--lib $(lib)) \
-	  --findings $(PNR_DIR)/equiv/in/findings.txt -o $(PNR_DIR)/equiv/in/ref.v \
-	  -f $(RTL_F) $(WRAP) > $(PNR_DIR)/equiv/ref.log 2>&1 || { tail -n 20 $(PNR_DIR)/equiv/ref.log; exit 1; }
-	cp $(PNR_DIR)/synth/lgn_build.v $(PNR_DIR)/equiv/in/net.v
-	cp -r $(PNR_DIR)/synth/stages $(PNR_DIR)/equiv/in/st
-	@{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: 'lgn_build'"; \
-	  echo "verilog_design2_top: 'lgn_build'"; \
-	  printf "liberty_files: ['%s'" $(PNR_LIB_DIR)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib; \
-	  for lib in $(PNR_LIB_DIR)/sg13g2_sram/lib/RM_IHPSG13_1P_*_c2_bm_bist_slow_1p08V_125C.lib; do printf ", '%s'" $$lib; done; \
-	  echo "]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk']"; \
-	  echo "hints: ['in/st']"; \
-	  echo "threads: $(PNR_CORES)"; \
-	  echo "budget_wall_s: 3000"; \
-	  echo "report_json: 'report.json'"; } > $(PNR_DIR)/equiv/job.yaml
-	cd $(PNR_DIR)/equiv && $(PNR_EQUIV) --config job.yaml > equiv.log 2>&1; echo "$$?" > exit.txt
-	@grep -h "Verdict" $(PNR_DIR)/equiv/equiv.log || tail -n 5 $(PNR_DIR)/equiv/equiv.log
+	PNR_CORES=$(PNR_CORES) $(PNR_EQUIV_SCRIPT) $(PNR_DIR) $(PNR_BUILD) $(PNR_BLOCKS)
+	@test "$$(cat $(PNR_DIR)/equiv/exit.txt)" = 0 || echo "pnr-equiv-synth: a proof did not pass"
 
 # one layout at a time; a block that fails is recorded and the next one runs
 pnr-blocks: pnr-synth
