@@ -113,6 +113,8 @@ def main():
     equiv = equiv_exit.read_text().strip() if equiv_exit.exists() else "not run"
     if equiv != "0":
         failures.append(f"synthesized netlist against the RTL: exit {equiv}")
+    summary = pnr_dir / "equiv" / "summary.txt"
+    proofs = len(summary.read_text().splitlines()) if summary.exists() else 0
     gate_exit = (pnr_dir / "gate" / "exit.txt")
     gate = gate_exit.read_text().strip() if gate_exit.exists() else "not run"
     if gate != "0":
@@ -131,8 +133,9 @@ def main():
                            f" at clock {released}, control outputs unknown in {unknown:,}"
                            " clocks after it")
     text.append(table(["check", "result"], [
-        ["synthesized netlist of the whole build equal to the RTL",
-         "equal" if equiv == "0" else f"exit {equiv}"],
+        ["synthesized netlist of the whole build equal to the RTL, unit by unit and the top"
+         " with the units as boxes",
+         (f"equal ({proofs} proofs)" if equiv == "0" else f"exit {equiv} ({proofs} proofs run)")],
         ["gate-level run", gate_result + ("" if gate == "0" else f" (exit {gate})")],
     ]))
 
