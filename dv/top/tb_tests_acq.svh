@@ -380,19 +380,18 @@ task automatic test_acq_restart_cut();
   acq_watch_log();
   run_traffic();
   acq_stop_log();
+  acq_check_coarse(first);
   if ($test$plusargs("acquire_only")) acq_check_cut(first, second);
   else acq_check_pair(first, second, "restart cut");
 endtask
 
-// At low SNR the first frame must be acquired: the detection taken for it lies
-// within the allowed coarse timing error of the middle of its cyclic prefix, and
-// the refinement accepted for it starts the FFT window in the prefix.
-task automatic acq_check_cut(int first, int second);
+// The detection taken nearest the middle of the first frame's cyclic prefix
+// must lie within the allowed coarse timing error of it.
+task automatic acq_check_coarse(int first);
   int log2n_f, guard_f, cons, data, frame_count, header_errors;
   int prefix, allowed, error;
   int nearest = 1 << 30;
-  longint middle, seen;
-  int value;
+  longint middle;
   lgn_model_frame_info(first, log2n_f, guard_f, cons, data, frame_count, header_errors);
   prefix = guard_len(1 << log2n_f, guard_e'(guard_f));
   allowed = (log2n_f <= 8) ? 60 : ((log2n_f == 9) ? 96 : 127);
@@ -409,12 +408,20 @@ task automatic acq_check_cut(int first, int second);
   else if (nearest < -allowed || nearest > allowed)
     fail($sformatf("restart cut: detection %0d samples from the middle of the prefix, beyond %0d",
                    nearest, allowed));
+  else $display("restart cut: coarse error %0d", nearest);
+endtask
+
+// At low SNR the first frame must be acquired: the refinement accepted for it
+// starts the FFT window in the prefix.
+task automatic acq_check_cut(int first, int second);
+  longint seen;
+  int value;
   if (!acq_frame_found(first, second, 0, seen))
     fail($sformatf("restart cut: frame %0d not acquired (refined offset %0d from its first useful sample)",
                    first, seen));
   acq_read_counter(CNT_FALSE_ALARM, value);
-  $display("restart cut: coarse error %0d, refined offset %0d, %0d detections taken, FALSE_ALARM %0d",
-           nearest, seen, acq_detections.size(), value);
+  $display("restart cut: refined offset %0d, %0d detections taken, FALSE_ALARM %0d", seen,
+           acq_detections.size(), value);
 endtask
 
 // A frame at the size of the run, during which FRAME, DET and XCORR are
