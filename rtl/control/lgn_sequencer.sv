@@ -29,6 +29,7 @@ module lgn_sequencer
     input  logic                           pair_valid,
     input  logic        [      SIDX_W-1:0] pair_sidx,
     output logic        [     LOG2N_W-1:0] search_log2n,
+    output guard_e                         search_guard,
     output logic                           det_enable,
     input  logic                           det_valid,
     output logic                           det_ready,
@@ -257,6 +258,7 @@ module lgn_sequencer
   );
 
   assign search_log2n = active_log2n;
+  assign search_guard = next_ctx.guard;
 
   // the detector stops for a datapath reset
   assign det_enable   = cfg.enable && !cfg_error && flush_run;

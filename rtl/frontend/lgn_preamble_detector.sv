@@ -15,6 +15,7 @@ module lgn_preamble_detector
     input det_cfg_t cfg,
     input logic enable,
     input logic [LOG2N_W-1:0] log2n,
+    input guard_e guard,
     input logic blank,
     input logic [7:0] agc_target,
     input logic tap_valid,
@@ -374,19 +375,22 @@ module lgn_preamble_detector
   // and the 32-bit sum in two halves after the vectoring.
   logic [RUN_W-1:0] run_cap;
   logic run_long;
+  logic [RUN_W-1:0] cut_guard;
   logic [RUN_W-1:0] cut_len;
 
-  // cut runs are placed as runs of this many N/64, which centres the error from 0 dB to high snr
-  localparam int unsigned CUT_64THS = (CFG.num_ant > 1) ? 56 : 46;
+  // A cut run ends a fixed distance after the useful part at a given SNR, so it is placed as
+  // a run of this many N/64 plus the guard, which centres the error from 0 dB to high SNR.
+  localparam int unsigned CUT_64THS = (CFG.num_ant > 1) ? 44 : 33;
   logic [RUN_W-1:0] used_len;
   logic signed [OFFSET_W-1:0] position_adjust;
 
   // A run longer than 5N/4 has merged with correlated signal before the preamble, and a cut
   // run may have begun before the sums were valid. Both are placed by their last samples,
   // next to the signaling symbol, so the excess over the used length may be negative.
-  assign run_cap  = (RUN_W'(1) << log2n) + ((RUN_W'(1) << log2n) >> 2);
-  assign cut_len  = RUN_W'(((RUN_W + 6)'(CUT_64THS) << log2n) >> 6);
-  assign run_long = run_len > run_cap;
+  assign run_cap   = (RUN_W'(1) << log2n) + ((RUN_W'(1) << log2n) >> 2);
+  assign cut_guard = (RUN_W'(1) << log2n) >> (2 + guard);
+  assign cut_len   = RUN_W'(((RUN_W + 6)'(CUT_64THS) << log2n) >> 6) + cut_guard;
+  assign run_long  = run_len > run_cap;
 
   always_comb begin
     if (run_cut) begin
@@ -620,6 +624,12 @@ module lgn_preamble_detector
   assert property (@(posedge clk) disable iff (!rst_n) metric_valid |-> level_valid);
   a_run_counted :
   assert property (@(posedge clk) disable iff (!rst_n) in_run |-> run_len != '0);
+  a_cut_guard :
+  assert property (@(posedge clk) disable iff (!rst_n) run_end && run_cut |-> guard != GUARD_RSVD);
+  a_cut_len_in_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) run_end && run_cut |-> cut_len <= run_cap);
+  c_cut_run_end :
+  cover property (@(posedge clk) disable iff (!rst_n) run_end && run_cut && guard == GUARD_1_4);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -165,6 +165,7 @@ module lgn_cofdm_rx
   pair_t                     tap_full;
   logic        [ SIDX_W-1:0] tap_sidx;
   logic        [LOG2N_W-1:0] search_log2n;
+  guard_e                    search_guard;
 
   logic                      buf_req_valid;
   logic                      buf_req_ready;
@@ -261,6 +262,7 @@ module lgn_cofdm_rx
       .cfg            (det_cfg),
       .enable         (det_enable),
       .log2n          (search_log2n),
+      .guard          (search_guard),
       .blank          (|agc_blank),
       .agc_target     (rx_cfg.agc.target),
       .tap_valid      (tap_valid),
@@ -723,6 +725,7 @@ module lgn_cofdm_rx
       .pair_valid          (pair_valid),
       .pair_sidx           (pair_sidx),
       .search_log2n        (search_log2n),
+      .search_guard        (search_guard),
       .det_enable          (det_enable),
       .det_valid           (det_valid),
       .det_ready           (det_ready),

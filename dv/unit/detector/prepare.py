@@ -18,6 +18,7 @@ N_MAX_LOG2 = 10
 REF_LEN = 64
 FULL_SCALE = (1 << (IN_W - 1)) - 1
 SAMPLE_LIMIT = 512
+CUT_64THS = {1: 33, 2: 44}
 VEC_ATAN = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
             652, 326, 163, 81, 41, 20, 10, 5]
 
@@ -189,7 +190,8 @@ def normalized(parts, shifts):
     return np.clip(out, -SAMPLE_LIMIT, SAMPLE_LIMIT - 1)
 
 
-def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas=NUM_ANT):
+def detector_model(streams, blank, log2n, guard_code, threshold, plateau_min, base,
+                   antennas=NUM_ANT):
     n = 1 << log2n
     half = n // 2
     total = len(blank)
@@ -256,8 +258,9 @@ def detector_model(streams, blank, log2n, threshold, plateau_min, base, antennas
                     peak, run_re, run_im = power, int(p_re[i]), int(p_im[i])
         else:
             if in_run and run_len >= plateau:
-                # a cut run is placed by its end
-                used = (28 if antennas > 1 else 23) * n // 32 if cut else min(run_len, n + n // 4)
+                # a cut run is placed by its end, at a length that follows the guard
+                cut_len = (CUT_64THS[antennas] * n >> 6) + (n >> (2 + guard_code))
+                used = cut_len if cut else min(run_len, n + n // 4)
                 centre = run_start + (run_len - used) + ((used - 1) >> 1)
                 position = (centre - (n - 1) + (n >> 6)) % (1 << 32)
                 magnitude = (run_re if run_re >= 0 else ~run_re) | (run_im if run_im >= 0 else ~run_im)
@@ -399,23 +402,23 @@ def main():
         name = f"ac{log2n}"
         base = 0xFFFFF000 if log2n == 8 else 1000
         plateau_min = n // 16
-        detections = detector_model(streams, blank, log2n, threshold, plateau_min, base)
+        detections = detector_model(streams, blank, log2n, 2, threshold, plateau_min, base)
         write_stream(os.path.join(outdir, f"{name}_in.txt"), streams, blank)
         write_rows(os.path.join(outdir, f"{name}_exp.txt"), detections)
         write_rows(os.path.join(outdir, f"{name}_exp1.txt"),
-                   detector_model(streams, blank, log2n, threshold_one, plateau_min, base, 1))
+                   detector_model(streams, blank, log2n, 2, threshold_one, plateau_min, base, 1))
         write_rows(os.path.join(outdir, f"{name}_truth.txt"), truth_rows(truth, base))
-        cases.append(f"ac {name} {log2n} {threshold} {plateau_min} {base} 0 {threshold_one}")
+        cases.append(f"ac {name} {log2n} 2 {threshold} {plateau_min} {base} 0 {threshold_one} 0")
 
     # detections held in the fifo while the sequencer is busy
     streams, blank, truth = received_stream(256, 16, 6, 10.0, 0, 32)
-    detections = detector_model(streams, blank, 8, threshold, 16, 0)
+    detections = detector_model(streams, blank, 8, 2, threshold, 16, 0)
     write_stream(os.path.join(outdir, "fifo_in.txt"), streams, blank)
     write_rows(os.path.join(outdir, "fifo_exp.txt"), detections)
     write_rows(os.path.join(outdir, "fifo_exp1.txt"),
-               detector_model(streams, blank, 8, threshold_one, 16, 0, 1))
+               detector_model(streams, blank, 8, 2, threshold_one, 16, 0, 1))
     write_rows(os.path.join(outdir, "fifo_truth.txt"), truth_rows(truth, 0))
-    cases.append(f"ac fifo 8 {threshold} 16 0 1 {threshold_one}")
+    cases.append(f"ac fifo 8 2 {threshold} 16 0 1 {threshold_one} 0")
 
     # noise with gain steps, no detection allowed
     total = 200000
@@ -423,14 +426,14 @@ def main():
         streams, blank, _ = received_stream(1 << log2n, 0, 0, 0.0, 40, 32, with_frames=False,
                                             total=total // 2)
         name = f"noise{log2n}"
-        detections = detector_model(streams, blank, log2n, threshold, (1 << log2n) // 16, 0)
+        detections = detector_model(streams, blank, log2n, 2, threshold, (1 << log2n) // 16, 0)
         write_stream(os.path.join(outdir, f"{name}_in.txt"), streams, blank)
         write_rows(os.path.join(outdir, f"{name}_exp.txt"), detections)
         write_rows(os.path.join(outdir, f"{name}_exp1.txt"),
-                   detector_model(streams, blank, log2n, threshold_one, (1 << log2n) // 16, 0,
-                                  1))
+                   detector_model(streams, blank, log2n, 2, threshold_one, (1 << log2n) // 16,
+                                  0, 1))
         write_rows(os.path.join(outdir, f"{name}_truth.txt"), [])
-        cases.append(f"ac {name} {log2n} {threshold} {(1 << log2n) // 16} 0 0 {threshold_one}")
+        cases.append(f"ac {name} {log2n} 2 {threshold} {(1 << log2n) // 16} 0 0 {threshold_one} 0")
 
     # cross-correlation around a coarse position
     xc_rows = []
@@ -459,43 +462,28 @@ def main():
                      f"{ok} {offset} {refined} {ok1} {offset1} {refined1} "
                      f"{ok16} {offset16} {refined16}")
 
-    # A preamble from sample 126 at N = 1024 and guard 1/8, whose run starts at the first
-    # valid metric after the restart and is placed by its end.
+    # Preambles whose runs start at the first valid metric after the restart and are placed
+    # by their end: from sample 126 at guard 1/8 and 35 dB, the same with sample N - 1 blanked
+    # (the run starts two samples later) and with samples N - 1 to N + 14 blanked, from
+    # sample 120 at 0 dB and guard 1/16, and from sample 193 at 35 dB and guard 1/4.
+    allowed = 127
     streams, blank, truth = received_stream(1024, 128, 2, 35.0, 0, 0, first_gap=126)
-    detections = detector_model(streams, blank, 10, threshold, 128, 0)
-    write_stream(os.path.join(outdir, "cut10_in.txt"), streams, blank)
-    write_rows(os.path.join(outdir, "cut10_exp.txt"), detections)
-    write_rows(os.path.join(outdir, "cut10_exp1.txt"),
-               detector_model(streams, blank, 10, threshold_one, 128, 0, 1))
-    write_rows(os.path.join(outdir, "cut10_truth.txt"), truth_rows(truth, 0))
-    cases.append(f"ac cut10 10 {threshold} 128 0 0 {threshold_one}")
-
-    # The same with sample N - 1 blanked, so that the run starts two samples later and is
-    # still cut.
     one_blank = blank.copy()
     one_blank[1023] = True
-    write_stream(os.path.join(outdir, "cutblank10_in.txt"), streams, one_blank)
-    write_rows(os.path.join(outdir, "cutblank10_exp.txt"),
-               detector_model(streams, one_blank, 10, threshold, 128, 0))
-    write_rows(os.path.join(outdir, "cutblank10_exp1.txt"),
-               detector_model(streams, one_blank, 10, threshold_one, 128, 0, 1))
-    write_rows(os.path.join(outdir, "cutblank10_truth.txt"), truth_rows(truth, 0))
-    cases.append(f"ac cutblank10 10 {threshold} 128 0 0 {threshold_one}")
-
-    # The same preamble with samples N - 1 to N + 14 blanked, whose run starts later and is
-    # still cut, and a preamble from sample 120 at 0 dB and guard 1/16.
-    blank = blank.copy()
-    blank[1023:1023 + 16] = 1
-    cut_cases = [("cutb10", streams, blank, truth)]
-    cut_cases.append(("cutlo10",) + received_stream(1024, 64, 2, 0.0, 0, 0, first_gap=120))
-    for name, streams, blank, truth in cut_cases:
+    long_blank = blank.copy()
+    long_blank[1023:1023 + 16] = 1
+    cut_cases = [("cut10", 1, streams, blank, truth), ("cutblank10", 1, streams, one_blank, truth),
+                 ("cutb10", 1, streams, long_blank, truth)]
+    cut_cases.append(("cutlo10", 2) + received_stream(1024, 64, 2, 0.0, 0, 0, first_gap=120))
+    cut_cases.append(("cutg4_10", 0) + received_stream(1024, 256, 2, 35.0, 0, 0, first_gap=193))
+    for name, guard_code, streams, blank, truth in cut_cases:
         write_stream(os.path.join(outdir, f"{name}_in.txt"), streams, blank)
         write_rows(os.path.join(outdir, f"{name}_exp.txt"),
-                   detector_model(streams, blank, 10, threshold, 128, 0))
+                   detector_model(streams, blank, 10, guard_code, threshold, 128, 0))
         write_rows(os.path.join(outdir, f"{name}_exp1.txt"),
-                   detector_model(streams, blank, 10, threshold_one, 128, 0, 1))
+                   detector_model(streams, blank, 10, guard_code, threshold_one, 128, 0, 1))
         write_rows(os.path.join(outdir, f"{name}_truth.txt"), truth_rows(truth, 0))
-        cases.append(f"ac {name} 10 {threshold} 128 0 0 {threshold_one}")
+        cases.append(f"ac {name} 10 {guard_code} {threshold} 128 0 0 {threshold_one} {allowed}")
 
     with open(os.path.join(outdir, "cases.txt"), "w", encoding="ascii") as handle:
         handle.write(f"{len(cases)}\n")

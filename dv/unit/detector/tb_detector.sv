@@ -19,6 +19,7 @@ module tb_detector;
   det_cfg_t                  cfg;
   logic                      enable;
   logic        [LOG2N_W-1:0] log2n;
+  guard_e                    guard;
   logic                      blank;
   logic                      tap_valid;
   pair_t                     tap_cur;
@@ -50,6 +51,7 @@ module tb_detector;
       .cfg            (cfg),
       .enable         (enable),
       .log2n          (log2n),
+      .guard          (guard),
       .blank          (blank),
       .agc_target     (8'(24 * (CFG.in_w - 10))),
       .tap_valid      (tap_valid),
@@ -161,8 +163,8 @@ module tb_detector;
   int total_frames = 0;
   int total_hits = 0;
 
-  task automatic run_detection(string name, int size_log2, int threshold, int plateau_min,
-                               int unsigned base, bit hold);
+  task automatic run_detection(string name, int size_log2, int guard_code, int threshold,
+                               int plateau_min, int unsigned base, bit hold, int allowed);
     int fd, code, count, expected_count;
     int unsigned position;
     int angle, guard_len, hits, worst_angle;
@@ -171,6 +173,7 @@ module tb_detector;
     int n;
     n = 1 << size_log2;
     load_stream(name);
+    guard           <= guard_e'(guard_code);
     cfg.threshold   <= 8'(threshold);
     cfg.plateau_min <= 10'(plateau_min);
     hold_ready = hold;
@@ -232,6 +235,7 @@ module tb_detector;
     worst_angle = 0;
     for (int f = 0; f < count; f++) begin
       code = $fscanf(fd, "%d %d %d", position, angle, guard_len);
+      if (allowed > 0) check_coarse(name, position - guard_len / 2, n, allowed);
       foreach (got_q[i]) begin
         int signed error;
         int angle_error;
@@ -254,6 +258,18 @@ module tb_detector;
       total_hits += hits;
     end
     if (count == 0 && got_q.size() != 0) fail($sformatf("%s: detection on noise", name));
+  endtask
+
+  // the detection nearest the middle of the cyclic prefix lies within the allowed coarse error
+  task automatic check_coarse(string name, int unsigned middle, int n, int allowed);
+    int nearest = n;
+    foreach (got_q[i]) begin
+      int error = int'(got_q[i].position - middle);
+      if ((error < 0 ? -error : error) < (nearest < 0 ? -nearest : nearest)) nearest = error;
+    end
+    $display("%s: coarse error %0d from the middle of the cyclic prefix", name, nearest);
+    if (nearest < -allowed || nearest > allowed)
+      fail($sformatf("%s: coarse error %0d beyond %0d", name, nearest, allowed));
   endtask
 
   // burst source for the cross-correlation
@@ -368,7 +384,7 @@ module tb_detector;
   initial begin
     int fd, code, num_cases;
     string kind, name;
-    int size_log2, threshold, plateau_min, hold, guard_code, window, exp_ok, exp_offset;
+    int size_log2, threshold, plateau_min, hold, guard_code, window, exp_ok, exp_offset, allowed;
     int unsigned base, coarse, exp_position, start;
     int one_ok, one_offset, threshold_one;
     int unsigned one_position;
@@ -377,6 +393,7 @@ module tb_detector;
     cfg             = '0;
     enable          = 1'b1;
     log2n           = LOG2N_W'(8);
+    guard           = GUARD_1_16;
     blank           = 1'b0;
     tap_valid       = 1'b0;
     tap_cur         = '0;
@@ -397,10 +414,21 @@ module tb_detector;
       for (int c = 0; c < num_cases; c++) begin
         code = $fscanf(fd, "%s %s", kind, name);
         if (kind == "ac") begin
-          code = $fscanf(fd, "%d %d %d %d %d %d", size_log2, threshold, plateau_min, base, hold,
-                         threshold_one);
+          code = $fscanf(
+              fd,
+              "%d %d %d %d %d %d %d %d",
+              size_log2,
+              guard_code,
+              threshold,
+              plateau_min,
+              base,
+              hold,
+              threshold_one,
+              allowed
+          );
           if (CFG.num_ant == 1) threshold = threshold_one;
-          run_detection(name, size_log2, threshold, plateau_min, base, hold != 0);
+          run_detection(name, size_log2, guard_code, threshold, plateau_min, base, hold != 0,
+                        allowed);
         end else begin
           code = $fscanf(fd, "%d %d %d %d %d %d", size_log2, guard_code, window, threshold, coarse,
                          start);

@@ -1,0 +1,207 @@
+#!/usr/bin/env python3
+"""Cut runs of the detector model: where they end and where they are placed.
+
+A preamble is sent from a random sample shortly after the restart of the
+running sums, so that its run starts at the first valid metric, on the
+channel of the detector's unit testbench (a second path at -6 dB up to G/2
+late) or on one path. For every cut run the script records its last sample
+against the first useful sample u and the coarse position against the middle
+of the cyclic prefix, and prints the mean, the extremes and the share outside
+the allowed error E for each size, guard, SNR and antenna count.
+"""
+import argparse
+import concurrent.futures
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "dv" / "unit" / "detector"))
+import prepare  # noqa: E402
+
+ALLOWED = {8: 60, 9: 96, 10: 127}
+THRESHOLD = {1: 77, 2: 51}
+CUT_64THS = {1: 33, 2: 44}
+
+
+def above_threshold(streams, log2n, threshold, antennas):
+    """Metric comparison of every sample, as in the detector model."""
+    n = 1 << log2n
+    half = n // 2
+    total = len(streams[0][1])
+    shifts = prepare.level_shifts(streams, 0, antennas)
+    c_re = np.zeros(total, dtype=np.int64)
+    c_im = np.zeros(total, dtype=np.int64)
+    e_cur = np.zeros(total, dtype=np.int64)
+    e_half = np.zeros(total, dtype=np.int64)
+    for a in range(antennas):
+        re = prepare.normalized(streams[a][1], shifts)
+        im = prepare.normalized(streams[a][2], shifts)
+        hr = np.concatenate([np.zeros(half, dtype=np.int64), re[:total - half]])
+        hi = np.concatenate([np.zeros(half, dtype=np.int64), im[:total - half]])
+        c_re += re * hr + im * hi
+        c_im += im * hr - re * hi
+        e_cur += re * re + im * im
+        e_half += hr * hr + hi * hi
+
+    def window_sum(values):
+        csum = np.cumsum(values)
+        out = csum.copy()
+        out[half:] = csum[half:] - csum[:total - half]
+        return out
+
+    p_re, p_im = window_sum(c_re), window_sum(c_im)
+    r1, r2 = window_sum(e_cur), window_sum(e_half)
+    either = r1 | r2
+    length = np.zeros(total, dtype=np.int64)
+    for b in range(64):
+        length = np.where(either >> b != 0, b + 1, length)
+    shift = np.maximum(0, length - 17)
+    pr, pi = p_re >> shift, p_im >> shift
+    e1, e2 = r1 >> shift, r2 >> shift
+    above = (e1 != 0) & (e2 != 0) & (((pr * pr + pi * pi) << 16) >= threshold * threshold * e1 * e2)
+    above[:n - 1] = False
+    return above
+
+
+def cut_run(above, log2n, plateau_min):
+    """First run of the trial when it is cut and long enough: its first and last sample."""
+    n = 1 << log2n
+    if not above[n - 1]:
+        return None
+    below = np.flatnonzero(~above[n - 1:])
+    if len(below) == 0:
+        return None
+    last = n - 1 + int(below[0]) - 1
+    if last - (n - 1) + 1 < max(1, plateau_min):
+        return None
+    return n - 1, last
+
+
+def trial(job):
+    log2n, guard_code, snr, antennas, channel, seed = job
+    n = 1 << log2n
+    guard = n >> (2 + guard_code)
+    prepare.rng = np.random.default_rng(seed)
+    lead = int(prepare.rng.integers(0, n // 2))
+    streams, truth = received(n, guard, snr, lead, channel == "two paths")
+    above = above_threshold(streams, log2n, THRESHOLD[antennas], antennas)
+    run = cut_run(above, log2n, n // 8 if antennas > 1 else n // 16)
+    if run is None:
+        return None
+    return run[1] - truth[0][0]
+
+
+def pilot_sequence(count):
+    state = 0x7FF
+    bits = []
+    for _ in range(count):
+        bits.append((state >> 10) & 1)
+        state = ((state << 1) & 0x7FF) | (((state >> 10) ^ (state >> 1)) & 1)
+    return bits
+
+
+def signaling_spectrum(n):
+    """Pilot phase 0 and a random header codeword, repeated over the data carriers."""
+    k_active = 3 * n // 4 + 1
+    half = (k_active - 1) // 2
+    w = pilot_sequence(k_active)
+    codeword = prepare.rng.integers(0, 2, size=176 if n == 256 else 248)
+    spectrum = np.zeros(n, dtype=complex)
+    j = 0
+    for c in range(k_active):
+        if c % 12 == 0 or c == k_active - 1:
+            value = 4.0 / 3.0 * (1 - 2 * w[c])
+        else:
+            value = (1 - 2 * int(codeword[j % len(codeword)])) * (1 - 2 * w[c])
+            j += 1
+        spectrum[(c - half) % n] = value
+    return spectrum
+
+
+def frame(n, guard):
+    parts = [prepare.symbol(prepare.preamble_spectrum(n), guard),
+             prepare.symbol(signaling_spectrum(n), guard)]
+    for _ in range(2):
+        parts.append(prepare.symbol(prepare.data_spectrum(n), guard))
+    return np.concatenate(parts)
+
+
+def received(n, guard, snr, lead, echo):
+    """The frame from sample lead with CFO and noise, and a second path at -6 dB up to G/2 late."""
+    tx = frame(n, guard)
+    cfo = prepare.rng.uniform(-0.9, 0.9)
+    total = lead + len(tx) + 2 * n
+    t = np.arange(len(tx)) + lead
+    streams = []
+    for _ in range(prepare.NUM_ANT):
+        clean = np.zeros(total, dtype=complex)
+        path = np.exp(2j * np.pi * prepare.rng.uniform()) * tx
+        if echo:
+            delay = int(prepare.rng.integers(1, max(2, guard // 2)))
+            late = np.concatenate([np.zeros(delay, dtype=complex), tx[:-delay]])
+            path = (path + 0.5 * np.exp(2j * np.pi * prepare.rng.uniform()) * late) / np.sqrt(1.25)
+        clean[lead:lead + len(tx)] = path * np.exp(2j * np.pi * cfo * t / n)
+        x = (clean + 10 ** (-snr / 20) * prepare.noise(total)) * 40.0
+        streams.append(prepare.quantize(x))
+    return streams, [(lead + guard, cfo, guard)]
+
+
+def cut_length(log2n, guard_code, antennas):
+    """Length Lc by which a cut run is placed."""
+    n = 1 << log2n
+    return (CUT_64THS[antennas] << log2n >> 6) + (n >> (2 + guard_code))
+
+
+def position_error(end, log2n, guard_code, antennas):
+    """Coarse position of a cut run less u - G/2, from its last sample less u."""
+    n = 1 << log2n
+    used = cut_length(log2n, guard_code, antennas)
+    guard = n >> (2 + guard_code)
+    return end + 1 - used + ((used - 1) >> 1) - (n - 1) + (n >> 6) + guard // 2
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--trials", type=int, default=200, help="preambles per case")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--sizes", default="8,9,10")
+    parser.add_argument("--antennas", default="2,1")
+    parser.add_argument("--save", help="file for the last samples of every case, as JSON")
+    args = parser.parse_args()
+
+    saved = []
+
+    print("antennas N guard SNR channel: cut runs, last sample after u + N - 1 (mean, sd, in N), "
+          "coarse error (mean, least, largest), share outside E")
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        for antennas in [int(a) for a in args.antennas.split(",")]:
+            for log2n in [int(s) for s in args.sizes.split(",")]:
+                for guard_code in (0, 1, 2):
+                    for snr in (0.0, 35.0):
+                        for channel in ("one path", "two paths"):
+                            case = (log2n, guard_code, snr, antennas, channel)
+                            seed = (1000 * (100 * antennas + 10 * log2n + guard_code) +
+                                    (500 if snr else 0) + (100000 if channel == "one path" else 0))
+                            jobs = [case + (seed + k,) for k in range(args.trials)]
+                            ends = [e for e in pool.map(trial, jobs) if e is not None]
+                            report(case, ends)
+                            saved.append({"case": case, "ends": ends})
+    if args.save:
+        pathlib.Path(args.save).write_text(json.dumps(saved) + "\n")
+
+
+def report(case, ends):
+    log2n, guard_code, snr, antennas, channel = case
+    n = 1 << log2n
+    late = (np.array(ends) - (n - 1)) / n
+    errors = np.array([position_error(e, log2n, guard_code, antennas) for e in ends])
+    outside = np.mean(np.abs(errors) > ALLOWED[log2n])
+    print(f"{antennas} {n:4d} 1/{4 << guard_code:<2d} {snr:2.0f} dB {channel:9s}: {len(ends):3d}, "
+          f"{np.mean(late):.3f} {np.std(late):.3f}, {np.mean(errors):+6.1f} {np.min(errors):+4d} "
+          f"{np.max(errors):+4d}, {100 * outside:.0f}%", flush=True)
+
+
+if __name__ == "__main__":
+    main()
