@@ -823,6 +823,13 @@ lies where the receiver places it.
      - the first detection within the allowed coarse timing error of the
        middle of the first frame's cyclic prefix, and the first frame
        acquired
+   * - acq_restart_cut_1024_g4_193, acq_restart_cut_1024_g4_307,
+       acq_restart_cut_1024_g4_399
+     - as acq_restart_cut_1024, with guard 1/4 and the first frame from
+       pair 193, 307 or 399, on draws whose cut runs ended late enough that
+       a fixed cut length placed them beyond the allowed error
+     - as acq_restart_cut_1024, and the first detection within the allowed
+       coarse timing error of the middle of the first frame's cyclic prefix
    * - acq_size_change_256_1024, acq_size_change_256_1024_seed2
      - a frame at N = 256, guard 1/4, QPSK, L = 4 on one static path at
        35 dB. In its data symbol 2 FRAME, DET and XCORR are written for
@@ -981,17 +988,28 @@ when this table was written. Failing runs stay in the lists and are named in
      - one SKEW count and event, one clear of two clocks two clocks after
        the closing beat, and the stalled frame's reads equal to the model's
    * - acq_restart_cut_1024
-     - pass
-     - the cut run is placed 28 samples after u - G/2 and both frames are
-       taken. It failed while the span energy kept the burst's lead beats,
-       which reach 39 samples before the first pair
+     - fail
+     - the cut run is placed 60 samples after u - G/2 and both frames are
+       taken, but the transaction model still places a cut run as a run of
+       7N/8 and differs from the plateau on. It failed while the span
+       energy kept the burst's lead beats, which reach 39 samples before
+       the first pair
    * - acq_restart_cut_1024_0db
      - fail
-     - the cut run is placed 121 samples before the middle of the cyclic
-       prefix, within E, but p + d0 lies 64 samples before the first pair,
-       and the design rejects the candidate. The model takes no part in
-       that result, because the Detector section does not give the gain
-       reference or candidates on pairs that were never written
+     - the cut run is placed 57 samples before the middle of the cyclic
+       prefix, p + d0 is the first pair, and the first frame is refined to
+       its first useful sample. The run fails on the transaction model,
+       which still places a cut run as a run of 7N/8. With that length the
+       design placed the run 121 samples early, p + d0 lay 64 samples
+       before the first pair, and the design rejected the candidate
+   * - acq_restart_cut_1024_g4_193, acq_restart_cut_1024_g4_307,
+       acq_restart_cut_1024_g4_399
+     - fail
+     - both frames delivered with no bit error and no false alarm, the cut
+       runs placed 108, 108 and 97 samples after u - G/2. The transaction
+       model, which still places a cut run as a run of 7N/8, puts them 140,
+       140 and 129 samples late and loses the first frame, as the design
+       did with that length
    * - acq_size_change_256_1024, acq_size_change_256_1024_seed2
      - pass
      - both frames taken with no false alarm, no loss of lock and no
