@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
 """Cut runs of the detector model: where they end and where they are placed.
 
-A preamble is sent from a random sample shortly after the restart of the
-running sums, so that its run starts at the first valid metric, on the
-channel of the detector's unit testbench (a second path at -6 dB up to G/2
-late) or on one path. For every cut run the script records its last sample
-against the first useful sample u and the coarse position against the middle
-of the cyclic prefix, and prints the mean, the extremes and the share outside
-the allowed error E for each size, guard, SNR and antenna count.
+A frame (preamble, signaling symbol with a random codeword and two data
+symbols) starts at a random sample below N/2 after the restart of the running
+sums, so that the run on its preamble starts at the first valid metric. It is
+sent on one path or on the channel of the detector's unit testbench (a second
+path at -6 dB up to G/2 late). For every cut run the script records its last
+sample against the first useful sample u and the coarse position against the
+middle of the cyclic prefix, and prints the mean, the extremes and the share
+outside the allowed error E for each case, then pooled over guards and
+channels.
 """
 import argparse
 import concurrent.futures
@@ -87,7 +89,7 @@ def trial(job):
     lead = int(prepare.rng.integers(0, n // 2))
     streams, truth = received(n, guard, snr, lead, channel == "two paths")
     above = above_threshold(streams, log2n, THRESHOLD[antennas], antennas)
-    run = cut_run(above, log2n, n // 8 if antennas > 1 else n // 16)
+    run = cut_run(above, log2n, n // 8)
     if run is None:
         return None
     return run[1] - truth[0][0]
@@ -164,7 +166,7 @@ def position_error(end, log2n, guard_code, antennas):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--trials", type=int, default=200, help="preambles per case")
+    parser.add_argument("--trials", type=int, default=100, help="frames per case")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--sizes", default="8,9,10")
     parser.add_argument("--antennas", default="2,1")
@@ -172,7 +174,6 @@ def main():
     args = parser.parse_args()
 
     saved = []
-
     print("antennas N guard SNR channel: cut runs, last sample after u + N - 1 (mean, sd, in N), "
           "coarse error (mean, least, largest), share outside E")
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
@@ -190,6 +191,22 @@ def main():
                             saved.append({"case": case, "ends": ends})
     if args.save:
         pathlib.Path(args.save).write_text(json.dumps(saved) + "\n")
+    pooled(saved)
+
+
+def pooled(saved):
+    print("antennas N SNR: cut runs, coarse error (mean, least, largest), share outside E")
+    groups = {}
+    for entry in saved:
+        log2n, guard_code, snr, antennas, _ = entry["case"]
+        errors = [position_error(e, log2n, guard_code, antennas) for e in entry["ends"]]
+        groups.setdefault((antennas, log2n, snr), []).extend(errors)
+    for (antennas, log2n, snr), errors in sorted(groups.items(), reverse=True):
+        errors = np.array(errors)
+        outside = np.mean(np.abs(errors) > ALLOWED[log2n])
+        print(f"{antennas} {1 << log2n:4d} {snr:2.0f} dB: {len(errors):3d}, "
+              f"{np.mean(errors):+4.0f} {np.min(errors):+4d} {np.max(errors):+4d}, "
+              f"{100 * outside:.0f}%")
 
 
 def report(case, ends):
