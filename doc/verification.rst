@@ -1011,9 +1011,12 @@ when this table was written. Failing runs stay in the lists and are named in
        140 and 129 samples late and loses the first frame, as the design
        did with that length
    * - acq_size_change_256_1024, acq_size_change_256_1024_seed2
-     - pass
-     - both frames taken with no false alarm, no loss of lock and no
-       erasure
+     - fail
+     - every frame delivered with no bit error, no false alarm, no loss of
+       lock and no erasure. The run on the first preamble at N = 1024 is
+       cut and placed 83 samples after u - G/2 (19 with the fixed length of
+       7N/8), and the transaction model, which keeps that length, differs
+       from the plateau on
    * - idle_start_halves_state
      - pass
      - no failed assertion, the frame delivered
@@ -1068,10 +1071,13 @@ when this table was written. Failing runs stay in the lists and are named in
        LOCK_LOSS follows it
    * - pause_gap_147_256, pause_gap_108_256_1ant, pause_gap_314_256,
        pause_size_change_1024
-     - pass
+     - pass, pause_size_change_1024 fails
      - no loss of lock. With the count restarted at RUN from a pause's
        first pair and the drop rules before, they lost lock 1, 2, 4 and 1
-       times
+       times. In pause_size_change_1024 the run on B's preamble is cut and
+       placed as a run of 192 (N = 256, guard 1/16), and every frame is
+       delivered whole, but the transaction model places it as a run of
+       7N/8 (224) and differs from the plateau on
 
 ``make dropout RUNS=1`` (48 runs, one seed per combination) on the design
 with the tail zero flag on a fall by the mean by W + 7, the weakest level
