@@ -20,7 +20,7 @@ include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer mer-ci llr-cal pass-replay reest-study combining-study detect dropout lock-mer lock-mer-ci random zeros-place combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer mer-ci llr-cal pass-replay reest-study combining-study detect dropout lock-mer lock-mer-ci random zeros-place cut-runs combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -94,6 +94,10 @@ dropout: tools-check
 # zeros and noise dropouts at random places in the data symbols (RUNS seeds per configuration)
 zeros-place: tools-check
 	python3 scripts/zeros_place.py --sim "$(SIM)" --build $(BUILD)/zeros_place $(if $(RUNS),--runs $(RUNS)) $(if $(ONLY),--only $(ONLY))
+
+# where cut runs end and where the detector model places them, at every size, guard and SNR end
+cut-runs:
+	python3 scripts/cut_runs.py $(if $(TRIALS),--trials $(TRIALS))
 
 # MER of the sampling-clock runs against the same runs without the offset,
 # and of the neighbours of bad symbols

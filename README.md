@@ -144,6 +144,7 @@ make -j$(nproc) lint elab && make -j$(nproc) coverage test mutants-ci mer-ci loc
 | `make combining` | the SNR that the hard decisions imply, and the MER, against ideal combining on static channels, and the deep-null runs |
 | `make combining-study` | estimates averaged over symbols in the floating-point receiver, on static and faded channels, judged by the hard decisions |
 | `make zeros-place` | the zeros placement test on more seeds (`RUNS` per configuration) at N = 256 and 1024, zeros and noise, printing every frame that sent a symbol over its limit |
+| `make cut-runs` | where the detector model's runs cut by a restart of the running sums end, and the coarse error of their placement, at every size, guard and antenna count at 0 and 35 dB (`TRIALS` frames per case, 100 by default) |
 | `make llr-cal` | the long LLR calibration runs under 1.6 kHz fading; `make mer-ci` runs their short versions |
 | `make random` | the constrained-random top-level test on more seeds (`SEEDS`, `FIRST_SEED`) |
 | `make synth`, `make synth-small`, `make synth-speed` | synthesis of the full-size and a reduced build at the slow corner, and a depth ranking (see `syn/README.rst`) |
