@@ -386,6 +386,27 @@ causes:
   acquisition span or lasted 64 samples into it (see Spoilt acquisitions).
   A drop that started at or after the frame's end and ended before that is
   a pause of the transmitter between frames and declares nothing.
+* A fall of the signal at the frame's end. For every antenna the supervisor
+  keeps a running level R in sixteenths of a decibel below full scale. The
+  first AGC level L of the antenna after a reset or a datapath reset sets R
+  to 4L and leaves the antenna not fallen. Every later level marks the
+  antenna fallen when 4L > R + 80 (L more than 5 dB below R) and not fallen
+  otherwise, and then sets R to R + floor((4L - R) / 4). The marks are in
+  force from the clock after the level, as the floor comparison is. A fall
+  begins in the first clock in which every antenna is fallen, at the newest
+  pair of that clock, and lasts while every antenna stays fallen. The fall is
+  recorded in the first clock in which it lasts, the level of every antenna
+  is below LOCK_POWER.FLOOR and the header has given the frame's end by its
+  count E, if it began at or after E - (N + G) and before E. A recorded fall
+  is declared in the first later clock in which the missed-frame watch that
+  follows the frame's timeline runs (see below), so only after a frame whose
+  timeline ended in the locked state. The record is dropped when a candidate
+  passes the cross-correlation and at a datapath reset. A signal dropout into
+  noise over the last data symbol is declared this way even when its noise
+  lies too close to the floor to complete a power drop, or falls below the
+  floor only after E. A pause of the transmitter from E is not, because every
+  level window that ends before E holds only signal, and a level window of a
+  weak signal that reads just below the floor is no fall either.
 * A slipped timeline: the cross-correlation places a candidate's preamble
   more than 16 samples before the end by count of the last frame that had a
   good header, which can only happen when input samples were lost. A slip of
@@ -439,7 +460,9 @@ causes:
 Loss of lock is declared within four symbol periods of its cause, including
 the specification's absorbed output stall. A dropout of 200 samples at the
 reset configuration is declared by the power drop, about RUN + 32 samples
-after it starts. The marks depend on the FFT and the pilot report, and a run
+after it starts. One that starts in the last data symbol's period is
+declared by the fall of the signal at the frame's end, once the timeline
+has ended and the level of every antenna has read below the floor. The marks depend on the FFT and the pilot report, and a run
 of two bad marks at most keeps them within the bound. The slowest cases
 are those in which the next preamble is lost. A signal dropout over it is a
 pause, and the missed-frame rule declares it 3 periods after the pause
@@ -471,11 +494,9 @@ in a row after the end of the timeline, a dip, unless the input also
 stopped. Only a slip puts samples of the next frame into the window, and a
 slip stops the input. A signal dropout over the next preamble is a dip, so
 it leaves a complete last symbol with a good mark as data. The symbol is
-also erased when the AGC level of every antenna falls below
-LOCK_POWER.FLOOR in an AGC attack window that ends within the last data
-symbol's period or by 7 samples after the end W of its FFT window, so a
-dropout into noise that lies below the floor is caught even when the
-symbol's mark stays good. It is erased as well when the level of every
+also erased by a fall of the signal at the frame's end, in the clock that
+declares it, so a dropout into noise is caught even when the symbol's mark
+stays good. It is erased as well when the level of every
 antenna falls below the floor within that period and, before it rises
 again, every sample of an AGC attack window that began within that period
 has a power below the floor on every antenna (the window's peak, see the
