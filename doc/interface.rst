@@ -373,7 +373,13 @@ causes:
   Spoilt acquisitions).
 * An input power drop: the AGC's level of every antenna below
   LOCK_POWER.FLOOR (a level above FLOOR, both in 0.25 dB below full scale)
-  for LOCK_POWER.RUN input samples in a row. A drop that starts before the
+  for LOCK_POWER.RUN input samples in a row. The drop starts at the first
+  pair of its run, unless a fall of the signal (see the next case) holds at
+  that pair or begins after it, no later than the clock in which the run
+  completes. It then starts at the first pair of the first such fall, so that neither the lag of the level nor a level
+  window of a weak signal that dipped below the floor by chance moves the
+  start across the frame's end. The judgments against a candidate's
+  acquisition span below take the run's first pair. A drop that starts before the
   frame's end by its count is declared when the run is complete, in the
   locked state and also after the frame's timeline has ended, until the
   next candidate passes the cross-correlation. In the header state that end
@@ -499,13 +505,15 @@ declares it, so a dropout into noise is caught even when the symbol's mark
 stays good. It is erased as well when the level of every
 antenna falls below the floor within that period and, before it rises
 again, every sample of an AGC attack window that began within that period
-has a power below the floor on every antenna (the window's peak, see the
-AGC document, Level output), as the first 14 samples after the period show.
-Zeros over the end of its window do this without setting its mark. A window
-that straddles the end of a transmission ends after W + 7 and, while it
-still holds one signal sample above the floor, does not erase it either,
-and neither does a signal whose level was already below the floor before the period, such as one stepped down inside its
-preamble. The symbol is also erased when the input stopped and resumed
+has a power below the floor and more than 14 dB below the running level R on
+every antenna, as the first 14 samples after the period show. The window's
+peak P (see the AGC document, Level output) shows this when P > FLOOR and
+4P > R + 224, with R as it stood before that window's level. Zeros over the
+end of its window do this without setting its mark. A window that straddles
+the end of a transmission does not erase it while it still holds one signal
+sample that fails either comparison, however weak the signal, and neither
+does a signal whose level was already below the floor before the period,
+such as one stepped down inside its preamble. The symbol is also erased when the input stopped and resumed
 before the end of its window. Otherwise it is sent as data. The wait also
 ends 4.5 symbol periods (as for the missed-frame count)
 of input after the timeline's end, or one symbol period at the top
