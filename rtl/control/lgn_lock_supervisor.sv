@@ -76,7 +76,9 @@ module lgn_lock_supervisor
   localparam int unsigned STOP_CLOCKS = 512;
   localparam int unsigned STOP_W = $clog2(STOP_CLOCKS) + 1;
   localparam int unsigned ZERO_REACH = 15;
-  localparam int unsigned FALL_REACH = 8;
+  localparam int unsigned RUNNING_W = LEVEL_W + 2;
+  localparam logic [RUNNING_W:0] FALL_MARGIN = (RUNNING_W + 1)'(80);
+  localparam logic [RUNNING_W:0] SILENT_MARGIN = (RUNNING_W + 1)'(224);
   localparam int unsigned BLOCK_W = 8;
   localparam logic [LEVEL_W:0] RETURN_RISE = (LEVEL_W + 1)'(40);
   localparam int unsigned DEPTH = sample_depth(CFG);
@@ -175,6 +177,11 @@ module lgn_lock_supervisor
   logic                          drop_end;
   logic                          drop_long;
   logic        [     SIDX_W-1:0] drop_start;
+  logic                          run_first;
+  logic                          date_fixed;
+  logic                          date_at_fall;
+  logic        [     SIDX_W-1:0] drop_date;
+  logic        [     SIDX_W-1:0] drop_from;
   logic                          drop_in_frame;
   logic                          long_seen;
   logic                          drop_recent;
@@ -219,9 +226,20 @@ module lgn_lock_supervisor
   logic                          all_below_q;
   logic                          fall;
   logic                          tail_reach;
-  logic                          fall_reach;
   logic                          fall_in_tail;
   logic                          tail_zero;
+
+  // falls of the signal against its running level, in sixteenths of a decibel
+  logic        [         NA-1:0] running_known;
+  logic        [         NA-1:0] fallen;
+  logic                          all_fallen;
+  logic                          all_fallen_q;
+  logic                          fall_begins;
+  logic        [     SIDX_W-1:0] fall_sidx;
+  logic        [     SIDX_W-1:0] fall_from;
+  logic                          fall_at_end;
+  logic                          fall_recorded;
+  logic                          fall_loss;
 
   logic                          loss;
   logic                          slipped;
@@ -571,28 +589,8 @@ module lgn_lock_supervisor
 
   assign window_end = frame_end_sidx - SIDX_W'(guard_size >> 3);
 
-  // every sample of the latest level window below the floor
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      silent <= '0;
-    end else if (clear) begin
-      silent <= '0;
-    end else begin
-      for (int a = 0; a < NA; a++) begin
-        if (level_valid[a]) begin
-          silent[a] <= peak[a] > cfg.power_floor;
-        end
-      end
-    end
-  end
-
   assign all_silent = &silent;
   assign fall = all_below && !all_below_q;
-  assign fall_reach = after_or_at(
-      pair_sidx, tail_from
-  ) && !after_or_at(
-      pair_sidx, window_end + SIDX_W'(FALL_REACH)
-  );
   assign tail_reach = after_or_at(
       pair_sidx, tail_from
   ) && !after_or_at(
@@ -611,10 +609,88 @@ module lgn_lock_supervisor
     end
   end
 
-  // A fall by the mean counts only while at least half of its window lies in the last FFT window,
-  // because a window that straddles the end of a transmission can read below the floor. Past that,
-  // only the peak shows zeros. The newest pair is the window's last sample or the next one when every
-  // antenna shows it, so silence seen before the reach began before the end.
+  // Each antenna's running level follows a quarter of every step. A window is silent when every
+  // sample lies below the floor and 14 dB below the running level, so a weak signal's own samples
+  // near the floor do not pass for zeros.
+  for (genvar a = 0; a < NA; a++) begin : g_running
+    logic        [RUNNING_W-1:0] running;
+    logic        [RUNNING_W-1:0] running_before;
+    logic        [RUNNING_W-1:0] level_fine;
+    logic        [RUNNING_W-1:0] peak_fine;
+    logic signed [  RUNNING_W:0] step;
+
+    assign level_fine = {level[a], 2'b00};
+    assign peak_fine = {peak[a], 2'b00};
+    assign running_before = running_known[a] ? running : level_fine;
+    assign step = $signed({1'b0, level_fine}) - $signed({1'b0, running});
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        silent[a] <= 1'b0;
+      end else if (clear) begin
+        silent[a] <= 1'b0;
+      end else if (level_valid[a]) begin
+        silent[a] <= (peak[a] > cfg.power_floor) &&
+            ({1'b0, peak_fine} > {1'b0, running_before} + SILENT_MARGIN);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        running_known[a] <= 1'b0;
+        fallen[a]        <= 1'b0;
+        running          <= '0;
+      end else if (clear) begin
+        running_known[a] <= 1'b0;
+        fallen[a]        <= 1'b0;
+      end else if (level_valid[a]) begin
+        running_known[a] <= 1'b1;
+        if (!running_known[a]) begin
+          fallen[a] <= 1'b0;
+          running   <= level_fine;
+        end else begin
+          fallen[a] <= {1'b0, level_fine} > {1'b0, running} + FALL_MARGIN;
+          running   <= RUNNING_W'($signed({1'b0, running}) + (step >>> 2));
+        end
+      end
+    end
+  end
+
+  assign all_fallen = &fallen;
+  assign fall_begins = all_fallen && !all_fallen_q;
+  assign fall_from = fall_begins ? pair_sidx : fall_sidx;
+
+  // A fall that begins in the last data symbol's period and reaches below the floor is a dropout
+  // over the frame's end, however late the level crosses the floor. It waits for the watch so
+  // that the tail check erases the last symbol in the clock that declares it.
+  assign fall_at_end = all_fallen && all_below && end_known && after_or_at(
+      fall_from, tail_from
+  ) && !after_or_at(
+      fall_from, frame_end_sidx
+  );
+  assign fall_loss = watch && fall_recorded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      all_fallen_q  <= 1'b0;
+      fall_sidx     <= '0;
+      fall_recorded <= 1'b0;
+    end else if (clear) begin
+      all_fallen_q  <= 1'b0;
+      fall_recorded <= 1'b0;
+    end else begin
+      all_fallen_q <= all_fallen;
+      fall_sidx    <= fall_from;
+      if (frame_start_q) begin
+        fall_recorded <= 1'b0;
+      end else if (fall_at_end) begin
+        fall_recorded <= 1'b1;
+      end
+    end
+  end
+
+  // Past the fall, only the peak shows zeros. The newest pair is the window's last sample or the
+  // next one when every antenna shows it, so silence seen before the reach began before the end.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       all_below_q <= 1'b0;
@@ -635,9 +711,9 @@ module lgn_lock_supervisor
           )) begin
         tail_slip <= 1'b1;
       end
-      if (hdr_valid_q) begin
+      if (hdr_valid_q && !fall_at_end) begin
         tail_zero <= 1'b0;
-      end else if ((fall && fall_reach) || (all_silent && tail_reach && (fall || fall_in_tail))) begin
+      end else if (fall_at_end || (all_silent && tail_reach && (fall || fall_in_tail))) begin
         tail_zero <= 1'b1;
       end
     end
@@ -661,6 +737,27 @@ module lgn_lock_supervisor
       end else if (pair_valid && run != '1) begin
         run <= run + 1'b1;
       end
+    end
+  end
+
+  // A run is dated from the fall of the signal that holds at its first pair or begins during it,
+  // because the level lags a drop and a weak signal's window can dip below the floor just before one.
+  assign run_first = pair_valid && all_below && run == '0;
+  assign date_at_fall = all_below && run != '0 && !date_fixed && fall_begins;
+  assign drop_from = date_at_fall ? pair_sidx : drop_date;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      date_fixed <= 1'b0;
+      drop_date  <= '0;
+    end else if (clear) begin
+      date_fixed <= 1'b0;
+    end else if (run_first) begin
+      date_fixed <= all_fallen;
+      drop_date  <= all_fallen ? fall_from : pair_sidx;
+    end else if (date_at_fall) begin
+      date_fixed <= 1'b1;
+      drop_date  <= pair_sidx;
     end
   end
 
@@ -691,7 +788,7 @@ module lgn_lock_supervisor
   // A short frame's header can come after its last sample, so a drop that may lie after the end
   // waits for the end that the header gives. The earliest such drop is kept.
   assign late_hit = drop_hit && (((state == LOCK_HEADER) && after_or_at(
-      drop_start, first_end
+      drop_from, first_end
   )) || ((state == LOCK_LOCKED) && !end_known));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -702,7 +799,7 @@ module lgn_lock_supervisor
       late_seen <= 1'b0;
     end else if (late_hit && !late_seen) begin
       late_seen  <= 1'b1;
-      late_start <= drop_start;
+      late_start <= drop_from;
     end
   end
 
@@ -718,9 +815,9 @@ module lgn_lock_supervisor
   // The timeline ends when the last data job is issued, which can be after its samples, so a drop
   // that starts at or after the frame's end by its count is left to the watch between frames.
   assign drop_in_frame = ((state == LOCK_HEADER) && !after_or_at(
-      drop_start, first_end
+      drop_from, first_end
   )) || ((state == LOCK_LOCKED || state == LOCK_SEARCHING) && end_known && !after_or_at(
-      drop_start, frame_end_sidx
+      drop_from, frame_end_sidx
   ));
   assign late_loss = late_seen && end_known && (state == LOCK_LOCKED) && !after_or_at(
       late_start, frame_end_sidx
@@ -898,8 +995,8 @@ module lgn_lock_supervisor
   // judged before the last symbol reports, so a bad mark reported then is declared at once.
   assign late_bad = watch && mark_valid_q && mark_bad_q;
   // a refused header while lock is still held, after a drop that declared nothing
-  assign loss = linked && (mark_loss || power_loss || frame_missing || slipped || header_failed ||
-                           late_bad || hdr_refused_q);
+  assign loss = linked && (mark_loss || power_loss || fall_loss || frame_missing || slipped ||
+                           header_failed || late_bad || hdr_refused_q);
 
   // a frame event in the same clock takes precedence over recovery
   assign relock = (state == LOCK_HOLDOVER) && recovered && !frame_end_q && !cut_q &&
@@ -1188,8 +1285,18 @@ module lgn_lock_supervisor
   assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(
       tail_zero
   ) |-> $past(
-      (fall && fall_reach) || (all_silent && (fall || fall_in_tail))
+      fall_at_end || (all_silent && (fall || fall_in_tail))
   ));
+
+  a_fall_recorded_in_tail :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(
+      fall_recorded
+  ) |-> $past(
+      all_fallen && all_below && end_known
+  ));
+
+  a_fall_erases :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) fall_loss && linked |=> tail_erase);
 
   a_below_paused :
   assert property (@(posedge clk) disable iff (!rst_n || clear) all_below |-> all_paused);
