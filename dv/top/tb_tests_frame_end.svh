@@ -157,6 +157,58 @@ task automatic test_frame_end_noise();
   if (!ok || value != 0) fail($sformatf("FALSE_ALARM counter %0d", value));
 endtask
 
+// The frames of test_frame_end_noise on a static single path at +level dB
+// (set in the list), weak enough that the AGC stops at its top gain code and
+// the converter sees the signal a few dB above the lock supervisor's power
+// floor. Single level windows of such a signal read below the floor now and
+// then, which is no dropout, so every frame is delivered whole with its last
+// data symbol sent as data, and no lock is lost.
+task automatic test_tail_weak();
+  int count = 12;
+  int faint = 3;
+  int frames[$];
+  void'($value$plusargs("frames=%d", count));
+  void'($value$plusargs("faint=%d", faint));
+  env.monitor.stall_per_mille = 0;
+  for (int a = 0; a < NUM_ANT; a++) begin
+    lgn_model_channel(a, real'(env.channel.snr_db), real'(env.channel.level_db));
+    lgn_model_clear_paths(a);
+    lgn_model_add_path(a, 0, 0.0, 0.0, 0.0);
+  end
+  lgn_model_cfo(0.0);
+
+  // the AGC climbs to its top code on the noise before the first frame
+  lgn_model_add_gap(20_000);
+  add_lead_in();
+  lgn_model_add_gap(600);
+  for (int f = 0; f < count; f++) begin
+    int frame = lgn_model_add_frame(log2n, guard, int'(CONST_QPSK), $urandom_range(1, 2), 0);
+    longint frame_end = lgn_model_frame_end(frame);
+    for (int a = 0; a < NUM_ANT; a++) begin
+      lgn_model_step(a, frame_end - faint, -10.0);
+      lgn_model_step(a, frame_end + 4, 10.0);
+    end
+    lgn_model_add_gap($urandom_range(520, 580));
+    frames.push_back(frame);
+  end
+
+  start_lock_watch();
+  run_traffic();
+  stop_lock_watch();
+
+  $display("frame end: %0d weak frames ending into noise, gain codes %0d %0d, erased %0d, events%s",
+           count, in_if.gain_code[0], in_if.gain_code[NUM_ANT-1], env.board.erased_frame.size(),
+           event_codes());
+  foreach (frames[i])
+    if (erased_list(frames[i]) != "")
+      $display("frame end: frame %0d ends at %0d, erased symbols%s", frames[i],
+               lgn_model_frame_end(frames[i]), erased_list(frames[i]));
+  check_frames_whole(frames);
+  check_output_clean();
+  check_bit_errors();
+  check_lock_counters(0, 0);
+endtask
+
 // A signal dropout of +dropout_len samples (200) from 30 samples before the
 // end by count of F (A, F, a gap of 300 samples, B and C, all 16QAM), with
 // the receiver noise still arriving, so the last FFT window of F holds about
@@ -243,5 +295,6 @@ task automatic run_frame_end_test(output bit handled);
   else if (test_name.substr(0, 15) == "frame_end_spoilt") test_frame_end_spoilt();
   else if (test_name.substr(0, 14) == "frame_end_noise") test_frame_end_noise();
   else if (test_name.substr(0, 16) == "frame_end_dropout") test_frame_end_dropout();
+  else if (test_name.substr(0, 9) == "tail_weak_") test_tail_weak();
   else handled = 1'b0;
 endtask
