@@ -805,8 +805,13 @@ The drop run counts the pairs presented while every antenna is below the
 floor, and is set to 0 in every clock in which one is not. It saturates at
 4095. The drop holds in every clock in which every antenna is below the floor
 and the run is at least RUN, so it begins in the clock after the RUN-th pair
-of the run is presented (RUN = 0 turns the drop off). The drop's start is the
-first pair of the run, and its hit index is the RUN-th pair. The pause and
+of the run is presented (RUN = 0 turns the drop off). The run's first pair
+is the pair presented in the clock in which the run leaves 0. The drop's
+start is the first pair of the fall of the signal (below) that holds in
+that clock, or else the first pair of the first fall that begins in a later
+clock while every antenna stays below the floor, up to and including the
+clock in which the drop begins, or else the run's first pair. Its hit index
+is the RUN-th pair. The pause and
 its run are formed in the same way from the paused antennas, except that a
 RUN of 0 makes every clock in which all antennas are paused a pause. Because
 the pause level lies below the floor, a drop is always a pause.
@@ -854,7 +859,7 @@ pause. The end stays known while searching, so a drop that starts inside
 the frame and whose run completes after the timeline ends is still
 declared.
 
-The supervisor also keeps the first pair (the drop's start) and the latest
+The supervisor also keeps the run's first pair and the latest
 pair of the latest drop, in every state, from the clock after its drop
 clocks. The kept drop has lapsed from the clock after a clock in which no
 drop holds and the newest pair presented lies at or after its latest pair
@@ -947,24 +952,41 @@ end of the last data symbol's FFT window and G taken from N + G as N + G
 less its highest power of two. The last window then holds samples from
 after the stop. The flag is cleared like the tail zero flag below.
 
+Every antenna keeps a running level R of 10 bits, in sixteenths of a
+decibel below full scale. Its first level strobe after the hardware reset
+or a datapath reset sets R to 4 ``level`` and clears the antenna's fallen
+flag. Every later strobe sets the fallen flag when 4 ``level`` > R + 80 and
+clears it otherwise, and sets R to R + floor((4 ``level`` - R) / 4). Both
+resets clear the fallen flags, and the flags hold from the clock after the
+strobe, as the floor comparison does. A fall of the signal begins in a
+clock in which every antenna is fallen while in the previous clock some
+antenna was not, and its first pair is the newest pair presented in that
+clock. It lasts while every antenna stays fallen.
+
 Each antenna is silent from the clock after an AGC ``level_valid`` strobe
-with ``peak`` greater than FLOOR, until the clock after a strobe with
-``peak`` at most FLOOR, so it is silent while every sample of its latest
-level window lies below the floor. After the hardware reset and every
-datapath reset no antenna is silent until its first level strobe.
+with ``peak`` greater than FLOOR and 4 ``peak`` greater than R + 224, with R
+as it stood before that strobe (4 ``level`` of the same strobe for the
+first one after a reset), until the clock after a strobe for which either
+comparison fails. It is silent while every sample of its latest level
+window lies below the floor and more than 14 dB below the running level,
+so the own samples of a weak signal a few dB above the floor do not pass
+for silence. After the hardware reset and every datapath reset no antenna
+is silent until its first level strobe.
 
 A fall is a clock in which every antenna is below the floor while in the
-previous clock some antenna was not. The tail zero flag is set in a fall
-in which the newest pair presented lies within E - (N + G) to W + 7, with
-W as for the tail stop flag. A level below the floor shows from the
-eleventh clock after the last sample of its window, when the newest pair
-is that sample or, at the top rate, the next one, so at the AGC's reset
-configuration at least half of the window that makes such a fall lies in
-the last data symbol's FFT window. A dropout into noise below the floor
-that covers the end of that window sets the flag this way, whatever the
-peaks of its samples. A window that straddles the end of a transmission
-can have a mean below the floor only while it holds no more than a few
-weak signal samples, so it ends after W + 7.
+previous clock some antenna was not. The fall record is set, and the tail
+zero flag with it, in a clock in which a fall of the signal lasts, every
+antenna is below the floor, the frame's end is known and the fall of the
+signal's first pair lies within E - (N + G) to E - 1. The record is cleared
+in the decision clock of every candidate passed, which comes first when
+both fall in one clock, and by a datapath reset. A fall loss is decided in every clock in which the record
+is set and the watch runs (see Missed frames and pauses), and with lock
+held it is declared as a loss of lock, which stops the watch and erases
+the last data symbol by the tail zero flag. A dropout into noise over the
+frame's end is seen this way even when its noise lies too close to the
+floor for a drop, or when its level falls below the floor only after E. A
+level window of a weak signal that dips just below the floor leaves the
+record clear, because it lies within 5 dB of the running level.
 
 The supervisor also keeps whether the newest pair presented in the latest
 fall lay within E - (N + G) to E + 14, judged in the clock of that fall
@@ -985,8 +1007,8 @@ flag clear while one of its signal samples lies above it. A signal that
 was already below the floor before the period, such as one stepped down
 inside its preamble, leaves it clear although the peaks of its windows
 move about the floor. The flag is cleared in the decision clock of every
-header result, which comes first when both fall in one clock, and by a
-datapath reset.
+header result, which comes first when both fall in one clock unless the
+conditions of the fall record hold in that clock, and by a datapath reset.
 
 A drop is long while its run reaches N + G. When a drop ends (the first
 clock without it after a clock with it) and it was not long, the quiet limit
