@@ -678,6 +678,15 @@ lies where the receiver places it.
        weak samples. No sample is lost
      - every frame delivered whole with its last data symbol sent as data,
        no loss of lock and no false alarm
+   * - tail_weak_256_1ant, tail_weak_256_1ant_s9712, tail_weak_256_2ant
+       (``dv/top/tests_frame_end.list``)
+     - the frames of frame_end_noise on a static single path at -90 dBFS
+       after 20,000 samples of noise, so the AGC stops at its top gain code
+       and the converter sees the signal a few dB above the power floor.
+       Level windows and single samples of such a signal read below the
+       floor by chance
+     - every frame delivered whole with its last data symbol sent as data
+       and no loss of lock
    * - dropout_256_signal_end_1ant_stall (``dv/top/tests_frame_end.list``)
      - the ``make dropout`` placement of seed 7702 as a fixed run, a last
        frame that ends into noise
@@ -1048,6 +1057,20 @@ when this table was written. Failing runs stay in the lists and are named in
        (frame_end_dropout_256) and no loss of lock was flagged. In
        frame_end_dropout_256 the dropout is not declared at all, so no
        LOCK_LOSS follows it
+   * - frame_end_dropout_256, frame_end_dropout_256_flag,
+       dropout_256_noise_last_16qam, tail_weak_256_1ant,
+       tail_weak_256_1ant_s9712, tail_weak_256_2ant, gap_weak_1024
+     - pass but for the model comparisons
+     - with the fall of the signal at the frame's end, F's last data symbol
+       is erased and loss of lock is flagged 0.12 symbol periods after the
+       dropout, whose noise lies about 1 dB below the floor so that no
+       power drop completes. No data symbol of the weak runs is erased and
+       no lock is lost, where the zero flag on a single window below the
+       floor, the peak compared with the floor alone and the drop dated from
+       its run's first pair erased 10, 5 and 3 last data symbols of the
+       tail_weak runs and 2 of gap_weak_1024, and lost lock once in two of
+       the tail_weak runs. The model still follows those rules, so its
+       output, decisions and lock events differ
    * - pause_gap_147_256, pause_gap_108_256_1ant, pause_gap_314_256,
        pause_size_change_1024
      - pass
