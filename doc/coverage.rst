@@ -723,7 +723,7 @@ The largest uncovered areas, with the runs that would reach them:
        ``xcorr_req_ready``, that is a request held for a clock
      - a frame that starts while the FFT or the cross-correlator is still
        busy with the previous one, at N = 1024 with guard 1/32
-   * - ``lgn_output.sv``, 179 to 180, 241, 256 to 258, 281 to 283
+   * - ``lgn_output.sv``, 191 to 192, 253, 268 to 270, 293 to 295
      - a clear in the clock of an accepted beat, the ``ST_DONE`` path when
        no frame is open at a flush, and closing beats past the edge carrier
      - a datapath reset with the output ready high and no frame open, and a

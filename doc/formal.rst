@@ -112,7 +112,8 @@ of symbol L. The source offers beats at any time and holds a beat until it
 is taken. At any point between beats it can cut the frame, raising
 ``close_req`` for one clock with either cut status, and then waits for
 ``close_done``. It can also request a close with no frame in progress.
-``m_axis_tready`` is free. ``clear`` is held low.
+``m_axis_tready`` is free. ``clear_next`` is held low, so the unit's
+``clear`` stays low.
 
 The order proof tracks one beat, picked freely during reset, and counts the
 beats taken in and sent out. When the output sends its data beat with the

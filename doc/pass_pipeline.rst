@@ -854,9 +854,10 @@ Ports
    * - port
      - direction
      - description
-   * - ``clk``, ``rst_n``, ``clear``
+   * - ``clk``, ``rst_n``, ``clear_next``
      - in
-     - clock, asynchronous reset, datapath clear
+     - clock, asynchronous reset, datapath clear of the next clock
+       (registered here as ``clear``)
    * - ``iterations``
      - in
      - not used (the sequencer applies it)

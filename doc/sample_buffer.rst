@@ -39,6 +39,10 @@ zero.
 Ports
 -----
 
+The unit registers its ``clear`` from ``clear_next``, so ``clear`` below is
+high in the same clocks as the sequencer's, and no port reaches an output
+through it.
+
 .. list-table::
    :header-rows: 1
 
@@ -46,15 +50,16 @@ Ports
      - direction
      - type
      - description
-   * - ``clk``, ``rst_n``, ``clear``
+   * - ``clk``, ``rst_n``
      - in
      - 1
-     - clock, reset and datapath clear
+     - clock and reset
    * - ``rst_early_n``, ``clear_next``
      - in
      - 1
-     - the reset synchronizer's stage before ``rst_n``, and the clear of the
-       next clock, which load the registered request ready
+     - the reset synchronizer's stage before ``rst_n``, and the datapath
+       clear of the next clock, which load the registered request ready and
+       the unit's own ``clear``
    * - ``wr_valid``, ``wr_pair``, ``wr_sidx``
      - in
      - 1, ``pair_t``, 32

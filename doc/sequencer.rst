@@ -494,6 +494,12 @@ pairing, starts a flush:
 The input streams keep being accepted until ``clear``, which holds tready
 low. A hardware reset clears everything at once.
 
+``clear_next`` is high in the clock before each clear clock. The input
+pairing loads its ready from it. The sample buffer, the FFT, the symbol
+buffer, the pass pipeline and the output unit register their own clear from
+it, so that no ready or valid output of theirs depends on a port in the same
+clock. The sequencer's ``clear`` drives the other units.
+
 Counters and events
 -------------------
 

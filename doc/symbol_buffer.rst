@@ -19,6 +19,10 @@ Ports
      - direction
      - type
      - use
+   * - ``clear_next``
+     - in
+     - 1
+     - datapath clear of the next clock, registered here as ``clear``
    * - ``wr_valid``, ``wr``, ``wr_job``
      - in
      - ``fft_beat_t``, ``fft_job_t``

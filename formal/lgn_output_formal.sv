@@ -63,7 +63,7 @@ module lgn_output_formal
     return next;
   endfunction
 
-  logic clear;
+  logic clear_next;
   logic in_valid;
   logic in_ready;
   llr_beat_t in;
@@ -77,7 +77,7 @@ module lgn_output_formal
   logic [OUT_TUSER_W-1:0] m_axis_tuser;
   logic m_axis_tlast;
 
-  assign clear = 1'b0;
+  assign clear_next = 1'b0;
 
   lgn_output #(
       .CFG       (Cfg),
@@ -85,7 +85,7 @@ module lgn_output_formal
   ) u_output (
       .clk          (clk),
       .rst_n        (rst_n),
-      .clear        (clear),
+      .clear_next   (clear_next),
       .in_valid     (in_valid),
       .in_ready     (in_ready),
       .in           (in),

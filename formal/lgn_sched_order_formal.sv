@@ -212,7 +212,7 @@ module lgn_sched_order_formal
   ) u_output (
       .clk          (clk),
       .rst_n        (rst_n),
-      .clear        (clear),
+      .clear_next   (clear_next),
       .in_valid     (in_valid),
       .in_ready     (in_ready),
       .in           (in),

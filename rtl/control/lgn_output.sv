@@ -11,7 +11,7 @@ module lgn_output
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
-    input  logic                          clear,
+    input  logic                          clear_next,
     input  logic                          in_valid,
     output logic                          in_ready,
     input  llr_beat_t                     in,
@@ -27,6 +27,18 @@ module lgn_output
     output logic        [OUT_TUSER_W-1:0] m_axis_tuser,
     output logic                          m_axis_tlast
 );
+
+  // The unit registers its own clear from the clear of the next clock, so that no path from a
+  // port passes through it and the clear port drives one flop.
+  logic clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear <= 1'b0;
+    end else begin
+      clear <= clear_next;
+    end
+  end
 
   localparam int unsigned Depth = FIFO_DEPTH;
   localparam int unsigned PtrW = $clog2(Depth);

@@ -10,7 +10,7 @@ module lgn_fft
 ) (
     input  logic        clk,
     input  logic        rst_n,
-    input  logic        clear,
+    input  logic        clear_next,
     input  logic        job_valid,
     output logic        job_ready,
     input  fft_job_t    job,
@@ -27,6 +27,18 @@ module lgn_fft
     output fft_done_t   done,
     output logic        saturated
 );
+
+  // The unit registers its own clear from the clear of the next clock, so that no path from a
+  // port passes through it and the clear port drives one flop.
+  logic clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear <= 1'b0;
+    end else begin
+      clear <= clear_next;
+    end
+  end
 
   localparam int unsigned NumAnt = CFG.num_ant;
   localparam int unsigned LOG2_N_MAX = log2_n_max(CFG);

@@ -14,7 +14,7 @@ module lgn_symbol_buffer
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
-    input  logic                          clear,
+    input  logic                          clear_next,
     input  logic                          wr_valid,
     input  fft_beat_t                     wr,
     input  fft_job_t                      wr_job,
@@ -39,6 +39,18 @@ module lgn_symbol_buffer
     output symbuf_rsp_t                   rsp_b
 );
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // The unit registers its own clear from the clear of the next clock, so that no path from a
+  // port passes through it and the clear port drives one flop.
+  logic clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear <= 1'b0;
+    end else begin
+      clear <= clear_next;
+    end
+  end
 
   localparam int unsigned NumAnt = CFG.num_ant;
   localparam int unsigned LOG2_N_MAX = log2_n_max(CFG);

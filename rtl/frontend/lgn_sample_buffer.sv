@@ -9,7 +9,6 @@ module lgn_sample_buffer
     input logic clk,
     input logic rst_n,
     input logic rst_early_n,
-    input logic clear,
     input logic clear_next,
     input logic wr_valid,
     input pair_t wr_pair,
@@ -29,6 +28,18 @@ module lgn_sample_buffer
     output burst_beat_t burst,
     output logic overrun
 );
+
+  // The unit registers its own clear from the clear of the next clock, so that no path from a
+  // port passes through it and the clear port drives one flop.
+  logic clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear <= 1'b0;
+    end else begin
+      clear <= clear_next;
+    end
+  end
 
   localparam int unsigned NumAnt = CFG.num_ant;
   localparam int unsigned InW = CFG.in_w;

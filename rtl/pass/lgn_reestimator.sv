@@ -15,7 +15,7 @@ module lgn_reestimator
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic clear,
+    input logic clear_next,
     input logic [PASS_W-1:0] iterations,
     input logic pass_valid,
     output logic pass_ready,
@@ -40,6 +40,18 @@ module lgn_reestimator
     output hdr_soft_t soft_bit,
     output logic llr_saturated
 );
+
+  // The unit registers its own clear from the clear of the next clock, so that no path from a
+  // port passes through it and the clear port drives one flop.
+  logic clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear <= 1'b0;
+    end else begin
+      clear <= clear_next;
+    end
+  end
 
   // the sequencer applies the iteration count through pass and final_pass
   /* verilator lint_off UNUSEDSIGNAL */

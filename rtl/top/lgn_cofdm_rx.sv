@@ -183,7 +183,6 @@ module lgn_cofdm_rx
       .clk            (clk),
       .rst_n          (rst_sync_n),
       .rst_early_n    (rst_early_n),
-      .clear          (clear),
       .clear_next     (clear_next),
       .wr_valid       (pair_valid),
       .wr_pair        (pair_tagged),
@@ -377,7 +376,7 @@ module lgn_cofdm_rx
   ) u_fft (
       .clk            (clk),
       .rst_n          (rst_sync_n),
-      .clear          (clear),
+      .clear_next     (clear_next),
       .job_valid      (job_valid),
       .job_ready      (job_ready),
       .job            (job),
@@ -419,7 +418,7 @@ module lgn_cofdm_rx
   ) u_symbol_buffer (
       .clk          (clk),
       .rst_n        (rst_sync_n),
-      .clear        (clear),
+      .clear_next   (clear_next),
       .wr_valid     (fft_out_valid),
       .wr           (fft_out),
       .wr_job       (fft_out_job),
@@ -525,7 +524,7 @@ module lgn_cofdm_rx
   ) u_reestimator (
       .clk            (clk),
       .rst_n          (rst_sync_n),
-      .clear          (clear),
+      .clear_next     (clear_next),
       .iterations     (rx_cfg.iterations),
       .pass_valid     (pass_valid),
       .pass_ready     (pass_ready),
@@ -586,7 +585,7 @@ module lgn_cofdm_rx
   ) u_output (
       .clk          (clk),
       .rst_n        (rst_sync_n),
-      .clear        (clear),
+      .clear_next   (clear_next),
       .in_valid     (llr_valid),
       .in_ready     (llr_ready),
       .in           (llr),

@@ -48,6 +48,7 @@ module tb_fft #(
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic clear_next = 1'b0;
   logic clear = 1'b0;
   logic job_valid = 1'b0;
   logic job_ready;
@@ -72,7 +73,7 @@ module tb_fft #(
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
-      .clear          (clear),
+      .clear_next     (clear_next),
       .job_valid      (job_valid),
       .job_ready      (job_ready),
       .job            (job),
@@ -89,6 +90,9 @@ module tb_fft #(
       .done           (done),
       .saturated      (saturated)
   );
+
+  // the unit registers its clear from clear_next, and the checks follow that copy
+  always @(posedge clk) clear <= clear_next;
 
   job_c send_q[$];
   job_c req_q[$];
@@ -618,7 +622,8 @@ module tb_fft #(
     send_q.push_back(make_job(1002, LOG2_N_MAX, STIM_UNIFORM, 1));
     beats_before = beats_checked;
     while (beats_checked < beats_before + N_MAX / 2 && cycle < WATCHDOG) @(posedge clk);
-    clear <= 1'b1;
+    clear_next <= 1'b1;
+    @(posedge clk);
     @(posedge clk);
     send_q.delete();
     req_q.delete();
@@ -626,8 +631,8 @@ module tb_fft #(
     beat_stall_q.delete();
     out_q.delete();
     done_q.delete();
+    clear_next <= 1'b0;
     @(posedge clk);
-    clear <= 1'b0;
     repeat (2 * N_MAX) begin
       @(posedge clk);
       if (out_valid || done_valid || burst_req_valid || in_ready) fail("activity after clear");

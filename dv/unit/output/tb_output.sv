@@ -11,6 +11,7 @@ module tb_output;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic clear_next = 1'b0;
   logic clear = 1'b0;
   logic in_valid;
   logic in_ready;
@@ -35,7 +36,7 @@ module tb_output;
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .clear        (clear),
+      .clear_next   (clear_next),
       .in_valid     (in_valid),
       .in_ready     (in_ready),
       .in           (in_beat),
@@ -51,6 +52,9 @@ module tb_output;
       .m_axis_tuser (tuser),
       .m_axis_tlast (tlast)
   );
+
+  // the unit registers its clear from clear_next, and the checks follow that copy
+  always @(posedge clk) clear <= clear_next;
 
   // waveform grid
   function automatic bit is_pilot(int unsigned carrier, int unsigned sym, int unsigned n);
@@ -274,10 +278,11 @@ module tb_output;
     if (frame_open) fail("frame still open after close_done");
     // the datapath reset follows, and drops what the driver still holds
     @(negedge clk);
-    clear = 1'b1;
-    pending.delete();
+    clear_next = 1'b1;
     @(negedge clk);
-    clear = 1'b0;
+    pending.delete();
+    clear_next = 1'b0;
+    @(negedge clk);
     release_count = pushed;
   endtask
 
@@ -311,10 +316,11 @@ module tb_output;
     if (close_dones != dones + 1) fail("no close_done after a close at the first beat");
     if (expected.size() != 0) fail("first beat or closing beat not sent");
     @(negedge clk);
-    clear = 1'b1;
-    pending.delete();
+    clear_next = 1'b1;
     @(negedge clk);
-    clear = 1'b0;
+    pending.delete();
+    clear_next = 1'b0;
+    @(negedge clk);
     release_count = pushed;
   endtask
 
@@ -374,11 +380,12 @@ module tb_output;
     stall = 1'b1;
     repeat (5) @(posedge clk);
     @(negedge clk);
-    clear = 1'b1;
+    clear_next = 1'b1;
+    @(negedge clk);
     pending.delete();
     @(negedge clk);
+    clear_next = 1'b0;
     @(negedge clk);
-    clear = 1'b0;
     release_count = pushed;
     repeat (50) @(posedge clk);
     if (!tvalid) fail("stalled beat withdrawn by clear");

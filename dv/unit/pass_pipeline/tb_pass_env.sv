@@ -79,7 +79,8 @@ module tb_pass_env
   );
 
   // dut
-  logic        clear;
+  logic        clear_next;
+  logic        clear = 1'b0;
   logic        pass_valid;
   logic        pass_ready;
   pass_req_t   pass;
@@ -108,7 +109,7 @@ module tb_pass_env
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
-      .clear          (clear),
+      .clear_next     (clear_next),
       .iterations     (2'd3),
       .pass_valid     (pass_valid),
       .pass_ready     (pass_ready),
@@ -133,6 +134,9 @@ module tb_pass_env
       .soft_bit       (soft_bit),
       .llr_saturated  (llr_saturated)
   );
+
+  // the unit registers its clear from clear_next, and the checks follow that copy
+  always @(posedge clk) clear <= clear_next;
 
   // scoreboard state
   symbuf_rsp_t   slot_mem        [NUM_SLOTS] [N_MAX];
@@ -1098,7 +1102,7 @@ module tb_pass_env
     int index;
     done           = 1'b0;
     errors         = 0;
-    clear          = 1'b0;
+    clear_next     = 1'b0;
     passes_sent    = 0;
     passes_done    = 0;
     sat_expected   = 0;
@@ -1178,14 +1182,16 @@ module tb_pass_env
       random_symbol(index);
       index++;
       repeat ($urandom_range(600, 50)) @(posedge clk);
-      clear <= 1'b1;
-      repeat ($urandom_range(4, 1)) @(posedge clk);
+      clear_next <= 1'b1;
+      @(posedge clk);
+      repeat ($urandom_range(4, 1) - 1) @(posedge clk);
+      clear_next <= 1'b0;
+      @(posedge clk);
       flush();
       passes_done  = 0;
       passes_sent  = 0;
       sat_expected = 0;
       sat_seen     = 0;
-      clear <= 1'b0;
       @(posedge clk);
       for (int s = 0; s < 4; s++) begin
         random_symbol(index);

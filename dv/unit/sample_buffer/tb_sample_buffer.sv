@@ -58,7 +58,6 @@ module tb_sample_buffer;
       .clk            (clk),
       .rst_n          (rst_n),
       .rst_early_n    (rst_early_n),
-      .clear          (clear),
       .clear_next     (clear_next),
       .wr_valid       (wr_valid),
       .wr_pair        (wr_pair),

@@ -13,6 +13,7 @@ module tb_symbol_buffer #(
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic clear_next = 1'b0;
   logic clear = 1'b0;
   logic wr_valid = 1'b0;
   fft_beat_t wr = '0;
@@ -44,7 +45,7 @@ module tb_symbol_buffer #(
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .clear        (clear),
+      .clear_next   (clear_next),
       .wr_valid     (wr_valid),
       .wr           (wr),
       .wr_job       (wr_job),
@@ -68,6 +69,9 @@ module tb_symbol_buffer #(
       .rsp_b_valid  (rsp_b_valid),
       .rsp_b        (rsp_b)
   );
+
+  // the unit registers its clear from clear_next, and the checks follow that copy
+  always @(posedge clk) clear <= clear_next;
 
   // model memory, one entry per antenna half, written marks
   cplx_t model[NUM_SLOTS*N_MAX][2];
@@ -265,10 +269,11 @@ module tb_symbol_buffer #(
 
     // clear with reads in flight drops their responses
     @(posedge clk);
-    clear <= 1'b1;
+    clear_next <= 1'b1;
     @(posedge clk);
     @(posedge clk);
-    clear <= 1'b0;
+    clear_next <= 1'b0;
+    @(posedge clk);
     dropped = expect_a.size() + expect_b.size();
     expect_a.delete();
     expect_b.delete();
