@@ -575,7 +575,9 @@ The end by count E of the last frame with a good header is recorded from
 its header on and moves with the frame's window moves. The record is cleared
 by the hardware reset, by a datapath reset and by the lock supervisor's
 release at the end of a transmission, which also turns off the boundary rule
-of the stale test until the next good header. It also lapses once the write
+of the stale test until the next good header. The release reaches the
+sequencer from a register of the supervisor, one clock after the clock in
+which the transmission ends. The record also lapses once the write
 index has reached E + D, with D the sample buffer's depth in pairs
 (4 N_MAX, at least 2,048): a detection is too old once the write index is
 D - N - 64 past its position, so after that no buffered detection can lie

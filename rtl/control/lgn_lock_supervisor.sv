@@ -878,7 +878,16 @@ module lgn_lock_supervisor
       ((watch_count >= gap_limit) ||
        ((watch_count >= short_limit) && stop_counts && !in_flight && !candidate_taken_q));
   assign transmission_end = watch && (quiet_count >= (POWER_RUN_W + 1)'(period));
-  assign released = transmission_end;
+
+  // The release leaves from a register, one clock after the transmission ends, so that the
+  // frame period from the sequencer does not pass straight back to it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released <= 1'b0;
+    end else begin
+      released <= transmission_end;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
