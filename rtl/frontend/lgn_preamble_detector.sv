@@ -541,8 +541,9 @@ module lgn_preamble_detector
     found.halves_best    <= low_best;
   end
 
-  // agc hold: a run shorter than 2N, then its detection until it reaches the fifo
-  assign hold_limit = RUN_W'(1) << (log2n + 1'b1);
+  // Agc hold: a run shorter than 2N, then its detection until it reaches the fifo. The limit
+  // takes the registered size, so that log2n does not pass straight to busy.
+  assign hold_limit = RUN_W'(1) << (log2n_q + 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
