@@ -706,10 +706,13 @@ supervisor's clock-level behaviour.
 Inputs
 ~~~~~~
 
-The supervisor registers every strobe it receives once: the sequencer's
-strobes above, the header decoder's result, the pilot reports of data
-symbols (the bad and jump flags and the symbol index, the reports of
-signaling symbols are ignored), and the skew error. It decides in the clock
+Every strobe that the supervisor receives is registered once: the
+sequencer's strobes above, the header decoder's result, the pilot reports
+of data symbols (the bad and jump flags and the symbol index, the reports of
+signaling symbols are ignored), and the skew error. The sequencer registers
+its frame start, frame end, false alarm and candidate judgment strobes
+(early, intrude, moved, slipped, refused) at its own outputs, and the
+supervisor registers the others at its inputs. It decides in the clock
 after the strobe, here called the decision clock. A new lock state, a loss
 of lock or a relock therefore shows in the second clock after the strobe,
 which is the clock that the lock stage stream writes. The strobes of the

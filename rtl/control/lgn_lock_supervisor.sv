@@ -261,21 +261,23 @@ module lgn_lock_supervisor
     return mask;
   endfunction
 
+  // the sequencer's strobes arrive registered, with those of the clear clocks dropped
+  assign frame_start_q   = frame_start;
+  assign frame_early_q   = frame_early;
+  assign frame_intrude_q = frame_intrude;
+  assign frame_moved_q   = frame_moved;
+  assign frame_slipped_q = frame_slipped;
+  assign frame_refused_q = frame_refused;
+  assign frame_end_q     = frame_end;
+  assign false_alarm_q   = false_alarm;
+
   // input strobes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_start_q          <= 1'b0;
-      frame_early_q          <= 1'b0;
-      frame_intrude_q        <= 1'b0;
-      frame_moved_q          <= 1'b0;
       candidate_taken_q      <= 1'b0;
       candidate_before_end_q <= 1'b0;
-      frame_slipped_q        <= 1'b0;
-      frame_refused_q        <= 1'b0;
       hdr_refused_q          <= 1'b0;
-      frame_end_q            <= 1'b0;
       frame_lost_q           <= 1'b0;
-      false_alarm_q          <= 1'b0;
       cut_q                  <= 1'b0;
       cfg_error_q            <= 1'b0;
       skew_error_q           <= 1'b0;
@@ -288,18 +290,10 @@ module lgn_lock_supervisor
       mark_jump_q            <= 1'b0;
       mark_sym_q             <= '0;
     end else begin
-      frame_start_q          <= frame_start && !clear;
-      frame_early_q          <= frame_early;
-      frame_intrude_q        <= frame_intrude;
-      frame_moved_q          <= frame_moved;
       candidate_taken_q      <= candidate_taken && !clear;
       candidate_before_end_q <= candidate_before_end;
-      frame_slipped_q        <= frame_slipped && !clear;
-      frame_refused_q        <= frame_refused && !clear;
       hdr_refused_q          <= hdr_valid && !clear && (hdr.status == HDR_OK) && acq_spoilt;
-      frame_end_q            <= frame_end && !clear;
       frame_lost_q           <= frame_lost && !clear;
-      false_alarm_q          <= false_alarm && !clear;
       cut_q                  <= cut && !clear;
       cfg_error_q            <= cfg_error;
       skew_error_q           <= skew_error;

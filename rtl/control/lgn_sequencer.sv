@@ -102,14 +102,14 @@ module lgn_sequencer
     output end_status_e                    close_status,
     input  logic                           close_done,
     input  logic                           frame_open,
-    output logic                           frame_start,
-    output logic                           frame_early,
-    output logic                           frame_intrude,
-    output logic                           frame_moved,
+    output logic                           frame_start_q,
+    output logic                           frame_early_q,
+    output logic                           frame_intrude_q,
+    output logic                           frame_moved_q,
     output logic                           candidate_taken,
     output logic                           candidate_before_end,
-    output logic                           frame_slipped,
-    output logic                           frame_refused,
+    output logic                           frame_slipped_q,
+    output logic                           frame_refused_q,
     output logic        [      SIDX_W-1:0] acq_start,
     output logic        [      SIDX_W-1:0] acq_end,
     output logic        [      SIDX_W-1:0] acq_late,
@@ -118,10 +118,10 @@ module lgn_sequencer
     output logic                           frame_end_update,
     output logic        [    PERIOD_W-1:0] frame_period,
     output logic        [    PERIOD_W-1:0] search_period,
-    output logic                           frame_end,
+    output logic                           frame_end_q,
     output logic                           frame_lost,
     output logic        [       SYM_W-1:0] timeline_sym,
-    output logic                           false_alarm,
+    output logic                           false_alarm_q,
     output logic                           cut,
     output logic                           frame_cut_valid,
     output logic                           frame_cut_bank,
@@ -230,6 +230,16 @@ module lgn_sequencer
 
   // agc
   logic                           acquire_steps;
+
+  // supervisor strobes before their register
+  logic                           frame_start;
+  logic                           frame_early;
+  logic                           frame_intrude;
+  logic                           frame_moved;
+  logic                           frame_slipped;
+  logic                           frame_refused;
+  logic                           frame_end;
+  logic                           false_alarm;
 
   logic        [NUM_COUNTERS-1:0] cnt_inc;
 
@@ -693,6 +703,31 @@ module lgn_sequencer
       candidate_before_end <= 1'b0;
     end else if (det_valid && det_ready) begin
       candidate_before_end <= det_before_end;
+    end
+  end
+
+  // Strobes for the supervisor are registered here rather than at its inputs, so that the
+  // candidate judgment and the job handshake do not reach a port. Those of the clear clocks
+  // are dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_start_q   <= 1'b0;
+      frame_early_q   <= 1'b0;
+      frame_intrude_q <= 1'b0;
+      frame_moved_q   <= 1'b0;
+      frame_slipped_q <= 1'b0;
+      frame_refused_q <= 1'b0;
+      frame_end_q     <= 1'b0;
+      false_alarm_q   <= 1'b0;
+    end else begin
+      frame_start_q   <= frame_start && !clear;
+      frame_early_q   <= frame_early;
+      frame_intrude_q <= frame_intrude;
+      frame_moved_q   <= frame_moved;
+      frame_slipped_q <= frame_slipped && !clear;
+      frame_refused_q <= frame_refused && !clear;
+      frame_end_q     <= frame_end && !clear;
+      false_alarm_q   <= false_alarm && !clear;
     end
   end
 
