@@ -83,8 +83,20 @@ module lgn_fft_input
   logic unused_sidx;
   assign unused_sidx = ^in.sidx;
 
-  // job and burst requests
-  assign job_ready = !busy && !clear && queue_room && (pipe_empty || job.ctx.log2n == log2n);
+  // Job and burst requests. The job's size is compared with the pipeline's a clock ahead, which
+  // is exact because the size on the job port never changes in the clock in which a job is
+  // presented (the sequencer sets a frame's context clocks before its first job).
+  logic size_match;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_match <= 1'b0;
+    end else begin
+      size_match <= (job_valid && job_ready) || (job.ctx.log2n == log2n);
+    end
+  end
+
+  assign job_ready = !busy && !clear && queue_room && (pipe_empty || size_match);
   assign burst_req_valid = busy && !clear && (requests < 2'(NumAnt));
   assign burst_req = '{
           start: current.start,
@@ -230,6 +242,12 @@ module lgn_fft_input
       burst_req
   ))
   else $error("burst request changed while waiting");
+
+  job_size_held :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) job_valid |-> $stable(
+      job.ctx.log2n
+  ))
+  else $error("job size changed in the clock in which the job is presented");
 
   job_size :
   assert property (@(posedge clk) disable iff (!rst_n || clear) job_valid |-> job.ctx.log2n >= LOG2N_W'(4) && job.ctx.log2n <= LOG2N_W'(LOG2_N_MAX))

@@ -365,16 +365,17 @@ module tb_fft #(
           job_valid <= 1'b0;
           job_next = null;
         end
+        // the job is put on the port a clock before it is presented, as the sequencer does
         if (job_next == null && send_q.size() > 0) begin
           job_next = send_q.pop_front();
-          job_wait = job_next.gap;
+          job_wait = job_next.gap + 1;
+          job <= job_next.job;
         end
         if (job_next != null && !job_valid) begin
           if (job_wait > 0) begin
             job_wait--;
           end else begin
             job_valid <= 1'b1;
-            job <= job_next.job;
           end
         end
       end
