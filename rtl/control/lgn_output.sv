@@ -200,9 +200,18 @@ module lgn_output
   assign m_axis_tdata  = out_beat.tdata;
   assign m_axis_tuser  = out_beat.tuser;
   assign m_axis_tlast  = out_beat.tlast;
-  assign frame_sent    = out_take && out_beat.tlast;
   // a first beat taken in this clock opens its frame for a close request of the same clock
   assign frame_open    = (open_count != '0) || (push && in.frame_start);
+
+  // The frame count strobe leaves from a register, so that m_axis_tready does not pass straight
+  // to the counters. It is not cleared, as the tlast handshake is counted in every clock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_sent <= 1'b0;
+    end else begin
+      frame_sent <= out_take && out_beat.tlast;
+    end
+  end
 
   // open frames between input acceptance and the tlast handshake
   always_ff @(posedge clk or negedge rst_n) begin
@@ -212,7 +221,7 @@ module lgn_output
       open_count <= '0;
     end else begin
       open_count <= open_count + OpenW'(push && in.frame_start) -
-          OpenW'(frame_sent && (open_count != '0));
+          OpenW'(out_take && out_beat.tlast && (open_count != '0));
     end
   end
 

@@ -823,11 +823,14 @@ module lgn_cofdm_rx
       unit_cnt_inc[CNT_SKEW]      <= skew_error;
       unit_cnt_inc[CNT_FFT_SAT]   <= fft_sat;
       unit_cnt_inc[CNT_LLR_SAT]   <= llr_sat;
-      unit_cnt_inc[CNT_FRAME_OUT] <= frame_sent;
     end
   end
 
-  assign cnt_inc = sup_cnt_inc | seq_cnt_inc | unit_cnt_inc;
+  // the output unit registers its frame strobe itself
+  always_comb begin
+    cnt_inc = sup_cnt_inc | seq_cnt_inc | unit_cnt_inc;
+    cnt_inc[CNT_FRAME_OUT] = cnt_inc[CNT_FRAME_OUT] | frame_sent;
+  end
 
   // status
   always_comb begin

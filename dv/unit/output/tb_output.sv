@@ -135,11 +135,13 @@ module tb_output;
   // output sink and scoreboard
   axis_t presented;
   logic  was_waiting = 1'b0;
+  logic  tlast_taken = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tready <= 1'b0;
       was_waiting <= 1'b0;
+      tlast_taken = 1'b0;
     end else begin
       if (was_waiting && (!tvalid || {tdata, tuser, tlast} != presented)) begin
         fail("a presented beat was withdrawn or changed");
@@ -165,9 +167,10 @@ module tb_output;
           void'(expected.pop_front());
         end
       end
-      if (frame_sent != (tvalid && tready && tlast)) begin
-        fail("frame_sent does not match the tlast handshake");
+      if (frame_sent != tlast_taken) begin
+        fail("frame_sent does not follow the tlast handshake by one clock");
       end
+      tlast_taken = tvalid && tready && tlast;
       if (frame_sent) frames_sent++;
       if (close_done) begin
         close_dones++;
