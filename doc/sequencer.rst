@@ -394,12 +394,18 @@ The signaling and data symbols enter a queue of four in job order, and are
 processed from its head in that order, so their slots are freed in the
 order in which they were allocated.
 Whether the head symbol is ready is registered, so a symbol that reaches the
-head is judged from its second clock there.
+head is judged from its second clock there. The scheduler reads the sequencer's
+own copy of the four slot descriptors, which takes the allocation write, the
+FFT's exponents and the pilot report's noise variance and mark in the same
+clocks as the symbol buffer's descriptors, so a pass
+request is formed from registers of the sequencer. An assertion checks that
+the copy equals the symbol buffer's in every clock.
 
 * Every symbol waits for its FFT and for its pilot report, which writes the
   quality mark and the noise variance into its slot descriptor.
 * The signaling symbol runs one final pass as soon as it is ready. The
-  header decoder is started with the frame context when the pass is issued.
+  header decoder is started with the frame context in the clock after the
+  pass is taken.
 * Data symbol s runs once it is ready and, with TIME_INTERP other than 0
   (linear or the pilot estimator's own choice), once the pilot report of symbol min(s + 3, L) of its frame is in (with the
   last transformed symbol in place of L when the frame was cut), because the

@@ -98,7 +98,8 @@ Slot descriptors
 ----------------
 
 Each of the four descriptors is a register of type ``slot_desc_t``, shown
-on ``desc``. Three sources update them:
+on ``desc``. The sequencer keeps a copy of them for its pass scheduler, so
+the update rules below hold for both. Three sources update them:
 
 .. list-table::
    :header-rows: 1

@@ -62,6 +62,7 @@ module lgn_sequencer
     input  logic                           report_bad,
     input  logic        [     ANGLE_W-1:0] report_slope,
     input  logic        [      NVAR_W-1:0] report_snr,
+    input  logic        [     MAX_ANT-1:0][NVAR_W-1:0] report_noise_var,
     // shared struct, the other fields serve other units
     // verilator lint_off UNUSEDSIGNAL
     input  fft_done_t                      fft_done,
@@ -70,7 +71,10 @@ module lgn_sequencer
     output logic                           desc_wr_valid,
     output logic        [      SLOT_W-1:0] desc_wr_slot,
     output slot_desc_t                     desc_wr,
+    // the symbol buffer's descriptors, which only the check of the copy below reads
+    // verilator lint_off UNUSEDSIGNAL
     input  slot_desc_t  [   NUM_SLOTS-1:0] desc,
+    // verilator lint_on UNUSEDSIGNAL
     output logic        [   NUM_SLOTS-1:0] slot_busy,
     output logic                           fft_hold,
     output logic                           pass_valid,
@@ -240,6 +244,10 @@ module lgn_sequencer
   logic                           frame_refused;
   logic                           frame_end;
   logic                           false_alarm;
+
+  slot_desc_t  [   NUM_SLOTS-1:0] desc_copy;
+  logic                           sched_hdr_start;
+  frame_ctx_t                     sched_hdr_ctx;
 
   logic        [NUM_COUNTERS-1:0] cnt_inc;
 
@@ -544,6 +552,27 @@ module lgn_sequencer
 
   assign desc_wr_valid    = slot_hold;
   assign desc_wr_slot     = slot_hold_slot;
+
+  // The scheduler reads a copy of the slot descriptors, updated in the same clocks as the symbol
+  // buffer's, so that pass requests are formed from registers of this unit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_copy <= '0;
+    end else if (clear) begin
+      desc_copy <= '0;
+    end else begin
+      if (slot_hold) begin
+        desc_copy[slot_hold_slot] <= desc_wr;
+      end
+      if (fft_done_valid) begin
+        desc_copy[fft_done.slot].exponent <= fft_done.exponent;
+      end
+      if (report_valid) begin
+        desc_copy[report_slot].noise_var <= report_noise_var;
+        desc_copy[report_slot].bad <= report_bad;
+      end
+    end
+  end
   assign fft_hold         = claim_valid;
 
   // signaling and data symbols queue for passes
@@ -639,7 +668,7 @@ module lgn_sequencer
       .report_snr      (report_snr),
       .snr_low         (cfg.lock.snr_low),
       .phase_jump      (cfg.lock.phase_jump),
-      .desc            (desc),
+      .desc            (desc_copy),
       .hold            (!flush_run),
       .tail_wait       (tail_wait),
       .tail_erase      (tail_erase),
@@ -648,8 +677,8 @@ module lgn_sequencer
       .pass_ready      (pass_ready),
       .pass            (pass),
       .pass_done       (pass_done),
-      .hdr_start       (hdr_start),
-      .hdr_ctx         (hdr_ctx),
+      .hdr_start       (sched_hdr_start),
+      .hdr_ctx         (sched_hdr_ctx),
       .free_valid      (sched_free),
       .free_slot       (sched_free_slot),
       .close_req       (sched_close_req),
@@ -662,6 +691,21 @@ module lgn_sequencer
       .run_valid       (sched_run_valid),
       .run_slot        (sched_run_slot)
   );
+
+  // The header decoder is started from a register, a clock after the signaling pass is taken,
+  // so that the pass pipeline's ready does not pass straight to it. Its first soft bit comes
+  // clocks later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_start <= 1'b0;
+      hdr_ctx   <= '0;
+    end else begin
+      hdr_start <= sched_hdr_start && !clear;
+      if (sched_hdr_start) begin
+        hdr_ctx <= sched_hdr_ctx;
+      end
+    end
+  end
 
   // datapath reset and skew flush
   lgn_seq_flush u_flush (
@@ -773,6 +817,9 @@ module lgn_sequencer
   a_job_window_fresh :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       job_valid |-> job.start == ((state == S_PRE_JOB) ? coarse : sym_start - SIDX_W'(backoff)));
+
+  a_desc_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_copy == desc);
 
   a_shift_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || clear)

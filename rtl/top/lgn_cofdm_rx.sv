@@ -750,6 +750,7 @@ module lgn_cofdm_rx
       .report_bad          (report.bad),
       .report_slope        (report.slope),
       .report_snr          (report.snr),
+      .report_noise_var    (report.noise_var),
       .overrun             (overrun),
       .desc_wr_valid       (desc_wr_valid),
       .desc_wr_slot        (desc_wr_slot),
