@@ -15,6 +15,7 @@ module lgn_seq_slots
     output logic                 free_any,
     output logic [   SLOT_W-1:0] pick,
     output logic                 fft_idle,
+    output logic                 fft_quiet,
     output logic                 claim_valid,
     output logic                 claim_take,
     output logic                 hold,
@@ -92,6 +93,7 @@ module lgn_seq_slots
   end
 
   assign fft_idle = (fft_pending == '0) && !accept;
+  assign fft_quiet = (fft_pending == '0);
 
 `ifndef SYNTHESIS
   a_alloc_in_turn :

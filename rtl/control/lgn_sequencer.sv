@@ -200,6 +200,7 @@ module lgn_sequencer
   logic                           sched_run_valid;
   logic        [      SLOT_W-1:0] sched_run_slot;
   logic                           fft_idle;
+  logic                           fft_quiet;
   logic                           acq_free;
   logic                           sched_free;
   logic        [      SLOT_W-1:0] sched_free_slot;
@@ -418,6 +419,7 @@ module lgn_sequencer
       .free_any       (slot_free_any),
       .pick           (slot_pick),
       .fft_idle       (fft_idle),
+      .fft_quiet      (fft_quiet),
       .claim_valid    (claim_valid),
       .claim_take     (claim_take),
       .hold           (slot_hold),
@@ -520,8 +522,10 @@ module lgn_sequencer
   // detections are taken in order, stale ones dropped
   assign det_ready = det_valid && (det_stale || (state == S_SEARCH && flush_run) || hold_take);
 
+  // No job is presented in the preamble and data waits, so the transforms in flight are counted
+  // without the job handshake there, which keeps job_ready off the outputs.
   assign cfo_set_valid = (state == S_PRE_WAIT) && !job_samples_lost && job_samples_in &&
-      slot_free_any && fft_idle && !parity_busy[ctx.parity];
+      slot_free_any && fft_quiet && !parity_busy[ctx.parity];
   assign cfo_set = cand;
 
   // fft jobs and their descriptors
@@ -602,7 +606,7 @@ module lgn_sequencer
   // A lost window or a holdover ending found while the last job's FFT is still running also
   // cuts that job, whose samples are older and may not all have been read (an early job waits
   // with its antenna-1 block, and after a holdover ending its overrun cuts nothing).
-  assign cut_sym = (overrun_seen || ((job_samples_lost || end_cut) && !fft_idle)) ?
+  assign cut_sym = (overrun_seen || ((job_samples_lost || end_cut) && !fft_quiet)) ?
       sym - 1'b1 : sym;
   assign cut_status = overrun_cut ? END_CUT_OVERRUN : END_LOST_LOCK;
 
