@@ -29,7 +29,7 @@ module lgn_sequencer
     input  logic                           pair_valid,
     input  logic        [      SIDX_W-1:0] pair_sidx,
     output logic        [     LOG2N_W-1:0] search_log2n,
-    output logic                           det_enable,
+    output logic                           det_run,
     input  logic                           det_valid,
     output logic                           det_ready,
     input  detect_t                        det,
@@ -277,8 +277,9 @@ module lgn_sequencer
 
   assign search_log2n = active_log2n;
 
-  // the detector stops for a datapath reset
-  assign det_enable   = cfg.enable && !cfg_error && flush_run;
+  // The detector stops for a datapath reset. CONTROL.ENABLE is joined to this at the top level,
+  // so that the register's value does not pass through the sequencer.
+  assign det_run      = !cfg_error && flush_run;
 
   // window limits and moves
   always_ff @(posedge clk or negedge rst_n) begin

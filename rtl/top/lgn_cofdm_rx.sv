@@ -230,7 +230,7 @@ module lgn_cofdm_rx
 
   // preamble detector
   det_cfg_t    det_cfg;
-  logic        det_enable;
+  logic        det_run;
   logic        det_valid;
   logic        det_ready;
   detect_t     det;
@@ -258,7 +258,7 @@ module lgn_cofdm_rx
       .rst_n          (rst_sync_n),
       .clear          (clear),
       .cfg            (det_cfg),
-      .enable         (det_enable),
+      .enable         (rx_cfg.enable && det_run),
       .log2n          (search_log2n),
       .blank          (|agc_blank),
       .agc_target     (rx_cfg.agc.target),
@@ -722,7 +722,7 @@ module lgn_cofdm_rx
       .pair_valid          (pair_valid),
       .pair_sidx           (pair_sidx),
       .search_log2n        (search_log2n),
-      .det_enable          (det_enable),
+      .det_run             (det_run),
       .det_valid           (det_valid),
       .det_ready           (det_ready),
       .det                 (det),
