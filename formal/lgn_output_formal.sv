@@ -272,6 +272,8 @@ module lgn_output_formal
 
   always_comb begin
     if (rst_n) begin
+      // the unit's clear follows clear_next, which is held low
+      a_no_clear : assert (!u_output.clear);
       a_counts : assert (pending_beats == CountW'(u_output.count) + CountW'(out_data));
       a_pointers :
       assert (32'(u_output.wr_ptr) == 32'(fifo_index(
