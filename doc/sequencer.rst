@@ -394,12 +394,18 @@ The signaling and data symbols enter a queue of four in job order, and are
 processed from its head in that order, so their slots are freed in the
 order in which they were allocated.
 Whether the head symbol is ready is registered, so a symbol that reaches the
-head is judged from its second clock there.
+head is judged from its second clock there. The scheduler reads the sequencer's
+own copy of the four slot descriptors, which takes the allocation write, the
+FFT's exponents and the pilot report's noise variance and mark in the same
+clocks as the symbol buffer's descriptors, so a pass
+request is formed from registers of the sequencer. An assertion checks that
+the copy equals the symbol buffer's in every clock.
 
 * Every symbol waits for its FFT and for its pilot report, which writes the
   quality mark and the noise variance into its slot descriptor.
 * The signaling symbol runs one final pass as soon as it is ready. The
-  header decoder is started with the frame context when the pass is issued.
+  header decoder is started with the frame context in the clock after the
+  pass is taken.
 * Data symbol s runs once it is ready and, with TIME_INTERP other than 0
   (linear or the pilot estimator's own choice), once the pilot report of symbol min(s + 3, L) of its frame is in (with the
   last transformed symbol in place of L when the frame was cut), because the
@@ -494,6 +500,12 @@ pairing, starts a flush:
 The input streams keep being accepted until ``clear``, which holds tready
 low. A hardware reset clears everything at once.
 
+``clear_next`` is high in the clock before each clear clock. The input
+pairing loads its ready from it. The sample buffer, the FFT, the symbol
+buffer, the pass pipeline and the output unit register their own clear from
+it, so that no ready or valid output of theirs depends on a port in the same
+clock. The sequencer's ``clear`` drives the other units.
+
 Counters and events
 -------------------
 
@@ -569,7 +581,9 @@ The end by count E of the last frame with a good header is recorded from
 its header on and moves with the frame's window moves. The record is cleared
 by the hardware reset, by a datapath reset and by the lock supervisor's
 release at the end of a transmission, which also turns off the boundary rule
-of the stale test until the next good header. It also lapses once the write
+of the stale test until the next good header. The release reaches the
+sequencer from a register of the supervisor, one clock after the clock in
+which the transmission ends. The record also lapses once the write
 index has reached E + D, with D the sample buffer's depth in pairs
 (4 N_MAX, at least 2,048): a detection is too old once the write index is
 D - N - 64 past its position, so after that no buffered detection can lie
@@ -698,10 +712,13 @@ supervisor's clock-level behaviour.
 Inputs
 ~~~~~~
 
-The supervisor registers every strobe it receives once: the sequencer's
-strobes above, the header decoder's result, the pilot reports of data
-symbols (the bad and jump flags and the symbol index, the reports of
-signaling symbols are ignored), and the skew error. It decides in the clock
+Every strobe that the supervisor receives is registered once: the
+sequencer's strobes above, the header decoder's result, the pilot reports
+of data symbols (the bad and jump flags and the symbol index, the reports of
+signaling symbols are ignored), and the skew error. The sequencer registers
+its frame start, frame end, false alarm and candidate judgment strobes
+(early, intrude, moved, slipped, refused) at its own outputs, and the
+supervisor registers the others at its inputs. It decides in the clock
 after the strobe, here called the decision clock. A new lock state, a loss
 of lock or a relock therefore shows in the second clock after the strobe,
 which is the clock that the lock stage stream writes. The strobes of the

@@ -19,6 +19,10 @@ Ports
      - direction
      - type
      - use
+   * - ``clear_next``
+     - in
+     - 1
+     - datapath clear of the next clock, registered here as ``clear``
    * - ``wr_valid``, ``wr``, ``wr_job``
      - in
      - ``fft_beat_t``, ``fft_job_t``
@@ -94,7 +98,8 @@ Slot descriptors
 ----------------
 
 Each of the four descriptors is a register of type ``slot_desc_t``, shown
-on ``desc``. Three sources update them:
+on ``desc``. The sequencer keeps a copy of them for its pass scheduler, so
+the update rules below hold for both. Three sources update them:
 
 .. list-table::
    :header-rows: 1

@@ -11,7 +11,7 @@ module lgn_output
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
-    input  logic                          clear,
+    input  logic                          clear_next,
     input  logic                          in_valid,
     output logic                          in_ready,
     input  llr_beat_t                     in,
@@ -27,6 +27,18 @@ module lgn_output
     output logic        [OUT_TUSER_W-1:0] m_axis_tuser,
     output logic                          m_axis_tlast
 );
+
+  // The unit registers its own clear from the clear of the next clock, so that no path from a
+  // port passes through it and the clear port drives one flop.
+  logic clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear <= 1'b0;
+    end else begin
+      clear <= clear_next;
+    end
+  end
 
   localparam int unsigned Depth = FIFO_DEPTH;
   localparam int unsigned PtrW = $clog2(Depth);
@@ -188,9 +200,18 @@ module lgn_output
   assign m_axis_tdata  = out_beat.tdata;
   assign m_axis_tuser  = out_beat.tuser;
   assign m_axis_tlast  = out_beat.tlast;
-  assign frame_sent    = out_take && out_beat.tlast;
   // a first beat taken in this clock opens its frame for a close request of the same clock
   assign frame_open    = (open_count != '0) || (push && in.frame_start);
+
+  // The frame count strobe leaves from a register, so that m_axis_tready does not pass straight
+  // to the counters. It is not cleared, as the tlast handshake is counted in every clock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_sent <= 1'b0;
+    end else begin
+      frame_sent <= out_take && out_beat.tlast;
+    end
+  end
 
   // open frames between input acceptance and the tlast handshake
   always_ff @(posedge clk or negedge rst_n) begin
@@ -200,7 +221,7 @@ module lgn_output
       open_count <= '0;
     end else begin
       open_count <= open_count + OpenW'(push && in.frame_start) -
-          OpenW'(frame_sent && (open_count != '0));
+          OpenW'(out_take && out_beat.tlast && (open_count != '0));
     end
   end
 

@@ -30,7 +30,7 @@ module lgn_sequencer
     input  logic        [      SIDX_W-1:0] pair_sidx,
     output logic        [     LOG2N_W-1:0] search_log2n,
     output guard_e                         search_guard,
-    output logic                           det_enable,
+    output logic                           det_run,
     input  logic                           det_valid,
     output logic                           det_ready,
     input  detect_t                        det,
@@ -63,6 +63,7 @@ module lgn_sequencer
     input  logic                           report_bad,
     input  logic        [     ANGLE_W-1:0] report_slope,
     input  logic        [      NVAR_W-1:0] report_snr,
+    input  logic        [     MAX_ANT-1:0][NVAR_W-1:0] report_noise_var,
     // shared struct, the other fields serve other units
     // verilator lint_off UNUSEDSIGNAL
     input  fft_done_t                      fft_done,
@@ -71,7 +72,10 @@ module lgn_sequencer
     output logic                           desc_wr_valid,
     output logic        [      SLOT_W-1:0] desc_wr_slot,
     output slot_desc_t                     desc_wr,
+    // the symbol buffer's descriptors, which only the check of the copy below reads
+    // verilator lint_off UNUSEDSIGNAL
     input  slot_desc_t  [   NUM_SLOTS-1:0] desc,
+    // verilator lint_on UNUSEDSIGNAL
     output logic        [   NUM_SLOTS-1:0] slot_busy,
     output logic                           fft_hold,
     output logic                           pass_valid,
@@ -103,14 +107,14 @@ module lgn_sequencer
     output end_status_e                    close_status,
     input  logic                           close_done,
     input  logic                           frame_open,
-    output logic                           frame_start,
-    output logic                           frame_early,
-    output logic                           frame_intrude,
-    output logic                           frame_moved,
+    output logic                           frame_start_q,
+    output logic                           frame_early_q,
+    output logic                           frame_intrude_q,
+    output logic                           frame_moved_q,
     output logic                           candidate_taken,
     output logic                           candidate_before_end,
-    output logic                           frame_slipped,
-    output logic                           frame_refused,
+    output logic                           frame_slipped_q,
+    output logic                           frame_refused_q,
     output logic        [      SIDX_W-1:0] acq_start,
     output logic        [      SIDX_W-1:0] acq_end,
     output logic        [      SIDX_W-1:0] acq_late,
@@ -119,10 +123,10 @@ module lgn_sequencer
     output logic                           frame_end_update,
     output logic        [    PERIOD_W-1:0] frame_period,
     output logic        [    PERIOD_W-1:0] search_period,
-    output logic                           frame_end,
+    output logic                           frame_end_q,
     output logic                           frame_lost,
     output logic        [       SYM_W-1:0] timeline_sym,
-    output logic                           false_alarm,
+    output logic                           false_alarm_q,
     output logic                           cut,
     output logic                           frame_cut_valid,
     output logic                           frame_cut_bank,
@@ -197,6 +201,7 @@ module lgn_sequencer
   logic                           sched_run_valid;
   logic        [      SLOT_W-1:0] sched_run_slot;
   logic                           fft_idle;
+  logic                           fft_quiet;
   logic                           acq_free;
   logic                           sched_free;
   logic        [      SLOT_W-1:0] sched_free_slot;
@@ -232,6 +237,20 @@ module lgn_sequencer
   // agc
   logic                           acquire_steps;
 
+  // supervisor strobes before their register
+  logic                           frame_start;
+  logic                           frame_early;
+  logic                           frame_intrude;
+  logic                           frame_moved;
+  logic                           frame_slipped;
+  logic                           frame_refused;
+  logic                           frame_end;
+  logic                           false_alarm;
+
+  slot_desc_t  [   NUM_SLOTS-1:0] desc_copy;
+  logic                           sched_hdr_start;
+  frame_ctx_t                     sched_hdr_ctx;
+
   logic        [NUM_COUNTERS-1:0] cnt_inc;
 
   // configuration in use
@@ -260,8 +279,9 @@ module lgn_sequencer
   assign search_log2n = active_log2n;
   assign search_guard = next_ctx.guard;
 
-  // the detector stops for a datapath reset
-  assign det_enable   = cfg.enable && !cfg_error && flush_run;
+  // The detector stops for a datapath reset. CONTROL.ENABLE is joined to this at the top level,
+  // so that the register's value does not pass through the sequencer.
+  assign det_run      = !cfg_error && flush_run;
 
   // window limits and moves
   always_ff @(posedge clk or negedge rst_n) begin
@@ -402,6 +422,7 @@ module lgn_sequencer
       .free_any       (slot_free_any),
       .pick           (slot_pick),
       .fft_idle       (fft_idle),
+      .fft_quiet      (fft_quiet),
       .claim_valid    (claim_valid),
       .claim_take     (claim_take),
       .hold           (slot_hold),
@@ -504,8 +525,10 @@ module lgn_sequencer
   // detections are taken in order, stale ones dropped
   assign det_ready = det_valid && (det_stale || (state == S_SEARCH && flush_run) || hold_take);
 
+  // No job is presented in the preamble and data waits, so the transforms in flight are counted
+  // without the job handshake there, which keeps job_ready off the outputs.
   assign cfo_set_valid = (state == S_PRE_WAIT) && !job_samples_lost && job_samples_in &&
-      slot_free_any && fft_idle && !parity_busy[ctx.parity];
+      slot_free_any && fft_quiet && !parity_busy[ctx.parity];
   assign cfo_set = cand;
 
   // fft jobs and their descriptors
@@ -536,6 +559,27 @@ module lgn_sequencer
 
   assign desc_wr_valid    = slot_hold;
   assign desc_wr_slot     = slot_hold_slot;
+
+  // The scheduler reads a copy of the slot descriptors, updated in the same clocks as the symbol
+  // buffer's, so that pass requests are formed from registers of this unit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_copy <= '0;
+    end else if (clear) begin
+      desc_copy <= '0;
+    end else begin
+      if (slot_hold) begin
+        desc_copy[slot_hold_slot] <= desc_wr;
+      end
+      if (fft_done_valid) begin
+        desc_copy[fft_done.slot].exponent <= fft_done.exponent;
+      end
+      if (report_valid) begin
+        desc_copy[report_slot].noise_var <= report_noise_var;
+        desc_copy[report_slot].bad <= report_bad;
+      end
+    end
+  end
   assign fft_hold         = claim_valid;
 
   // signaling and data symbols queue for passes
@@ -565,7 +609,7 @@ module lgn_sequencer
   // A lost window or a holdover ending found while the last job's FFT is still running also
   // cuts that job, whose samples are older and may not all have been read (an early job waits
   // with its antenna-1 block, and after a holdover ending its overrun cuts nothing).
-  assign cut_sym = (overrun_seen || ((job_samples_lost || end_cut) && !fft_idle)) ?
+  assign cut_sym = (overrun_seen || ((job_samples_lost || end_cut) && !fft_quiet)) ?
       sym - 1'b1 : sym;
   assign cut_status = overrun_cut ? END_CUT_OVERRUN : END_LOST_LOCK;
 
@@ -631,7 +675,7 @@ module lgn_sequencer
       .report_snr      (report_snr),
       .snr_low         (cfg.lock.snr_low),
       .phase_jump      (cfg.lock.phase_jump),
-      .desc            (desc),
+      .desc            (desc_copy),
       .hold            (!flush_run),
       .tail_wait       (tail_wait),
       .tail_erase      (tail_erase),
@@ -640,8 +684,8 @@ module lgn_sequencer
       .pass_ready      (pass_ready),
       .pass            (pass),
       .pass_done       (pass_done),
-      .hdr_start       (hdr_start),
-      .hdr_ctx         (hdr_ctx),
+      .hdr_start       (sched_hdr_start),
+      .hdr_ctx         (sched_hdr_ctx),
       .free_valid      (sched_free),
       .free_slot       (sched_free_slot),
       .close_req       (sched_close_req),
@@ -654,6 +698,21 @@ module lgn_sequencer
       .run_valid       (sched_run_valid),
       .run_slot        (sched_run_slot)
   );
+
+  // The header decoder is started from a register, a clock after the signaling pass is taken,
+  // so that the pass pipeline's ready does not pass straight to it. Its first soft bit comes
+  // clocks later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_start <= 1'b0;
+      hdr_ctx   <= '0;
+    end else begin
+      hdr_start <= sched_hdr_start && !clear;
+      if (sched_hdr_start) begin
+        hdr_ctx <= sched_hdr_ctx;
+      end
+    end
+  end
 
   // datapath reset and skew flush
   lgn_seq_flush u_flush (
@@ -695,6 +754,31 @@ module lgn_sequencer
       candidate_before_end <= 1'b0;
     end else if (det_valid && det_ready) begin
       candidate_before_end <= det_before_end;
+    end
+  end
+
+  // Strobes for the supervisor are registered here rather than at its inputs, so that the
+  // candidate judgment and the job handshake do not reach a port. Those of the clear clocks
+  // are dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_start_q   <= 1'b0;
+      frame_early_q   <= 1'b0;
+      frame_intrude_q <= 1'b0;
+      frame_moved_q   <= 1'b0;
+      frame_slipped_q <= 1'b0;
+      frame_refused_q <= 1'b0;
+      frame_end_q     <= 1'b0;
+      false_alarm_q   <= 1'b0;
+    end else begin
+      frame_start_q   <= frame_start && !clear;
+      frame_early_q   <= frame_early;
+      frame_intrude_q <= frame_intrude;
+      frame_moved_q   <= frame_moved;
+      frame_slipped_q <= frame_slipped && !clear;
+      frame_refused_q <= frame_refused && !clear;
+      frame_end_q     <= frame_end && !clear;
+      false_alarm_q   <= false_alarm && !clear;
     end
   end
 
@@ -740,6 +824,9 @@ module lgn_sequencer
   a_job_window_fresh :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       job_valid |-> job.start == ((state == S_PRE_JOB) ? coarse : sym_start - SIDX_W'(backoff)));
+
+  a_desc_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_copy == desc);
 
   a_shift_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || clear)

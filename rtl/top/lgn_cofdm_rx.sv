@@ -184,7 +184,6 @@ module lgn_cofdm_rx
       .clk            (clk),
       .rst_n          (rst_sync_n),
       .rst_early_n    (rst_early_n),
-      .clear          (clear),
       .clear_next     (clear_next),
       .wr_valid       (pair_valid),
       .wr_pair        (pair_tagged),
@@ -232,7 +231,7 @@ module lgn_cofdm_rx
 
   // preamble detector
   det_cfg_t    det_cfg;
-  logic        det_enable;
+  logic        det_run;
   logic        det_valid;
   logic        det_ready;
   detect_t     det;
@@ -260,7 +259,7 @@ module lgn_cofdm_rx
       .rst_n          (rst_sync_n),
       .clear          (clear),
       .cfg            (det_cfg),
-      .enable         (det_enable),
+      .enable         (rx_cfg.enable && det_run),
       .log2n          (search_log2n),
       .guard          (search_guard),
       .blank          (|agc_blank),
@@ -379,7 +378,7 @@ module lgn_cofdm_rx
   ) u_fft (
       .clk            (clk),
       .rst_n          (rst_sync_n),
-      .clear          (clear),
+      .clear_next     (clear_next),
       .job_valid      (job_valid),
       .job_ready      (job_ready),
       .job            (job),
@@ -421,7 +420,7 @@ module lgn_cofdm_rx
   ) u_symbol_buffer (
       .clk          (clk),
       .rst_n        (rst_sync_n),
-      .clear        (clear),
+      .clear_next   (clear_next),
       .wr_valid     (fft_out_valid),
       .wr           (fft_out),
       .wr_job       (fft_out_job),
@@ -527,7 +526,7 @@ module lgn_cofdm_rx
   ) u_reestimator (
       .clk            (clk),
       .rst_n          (rst_sync_n),
-      .clear          (clear),
+      .clear_next     (clear_next),
       .iterations     (rx_cfg.iterations),
       .pass_valid     (pass_valid),
       .pass_ready     (pass_ready),
@@ -588,7 +587,7 @@ module lgn_cofdm_rx
   ) u_output (
       .clk          (clk),
       .rst_n        (rst_sync_n),
-      .clear        (clear),
+      .clear_next   (clear_next),
       .in_valid     (llr_valid),
       .in_ready     (llr_ready),
       .in           (llr),
@@ -726,7 +725,7 @@ module lgn_cofdm_rx
       .pair_sidx           (pair_sidx),
       .search_log2n        (search_log2n),
       .search_guard        (search_guard),
-      .det_enable          (det_enable),
+      .det_run             (det_run),
       .det_valid           (det_valid),
       .det_ready           (det_ready),
       .det                 (det),
@@ -754,6 +753,7 @@ module lgn_cofdm_rx
       .report_bad          (report.bad),
       .report_slope        (report.slope),
       .report_snr          (report.snr),
+      .report_noise_var    (report.noise_var),
       .overrun             (overrun),
       .desc_wr_valid       (desc_wr_valid),
       .desc_wr_slot        (desc_wr_slot),
@@ -787,14 +787,14 @@ module lgn_cofdm_rx
       .close_status        (close_status),
       .close_done          (close_done),
       .frame_open          (frame_open),
-      .frame_start         (seq_frame_start),
-      .frame_early         (seq_frame_early),
-      .frame_intrude       (seq_frame_intrude),
-      .frame_moved         (seq_frame_moved),
+      .frame_start_q       (seq_frame_start),
+      .frame_early_q       (seq_frame_early),
+      .frame_intrude_q     (seq_frame_intrude),
+      .frame_moved_q       (seq_frame_moved),
       .candidate_taken     (seq_candidate_taken),
       .candidate_before_end(seq_candidate_before_end),
-      .frame_slipped       (seq_frame_slipped),
-      .frame_refused       (seq_frame_refused),
+      .frame_slipped_q     (seq_frame_slipped),
+      .frame_refused_q     (seq_frame_refused),
       .acq_start           (seq_acq_start),
       .acq_end             (seq_acq_end),
       .acq_late            (seq_acq_late),
@@ -803,10 +803,10 @@ module lgn_cofdm_rx
       .frame_end_update    (seq_frame_end_update),
       .frame_period        (seq_frame_period),
       .search_period       (seq_search_period),
-      .frame_end           (seq_frame_end),
+      .frame_end_q         (seq_frame_end),
       .frame_lost          (seq_frame_lost),
       .timeline_sym        (seq_timeline_sym),
-      .false_alarm         (seq_false_alarm),
+      .false_alarm_q       (seq_false_alarm),
       .cut                 (seq_cut),
       .frame_cut_valid     (frame_cut_valid),
       .frame_cut_bank      (frame_cut_bank),
@@ -827,11 +827,14 @@ module lgn_cofdm_rx
       unit_cnt_inc[CNT_SKEW]      <= skew_error;
       unit_cnt_inc[CNT_FFT_SAT]   <= fft_sat;
       unit_cnt_inc[CNT_LLR_SAT]   <= llr_sat;
-      unit_cnt_inc[CNT_FRAME_OUT] <= frame_sent;
     end
   end
 
-  assign cnt_inc = sup_cnt_inc | seq_cnt_inc | unit_cnt_inc;
+  // the output unit registers its frame strobe itself
+  always_comb begin
+    cnt_inc = sup_cnt_inc | seq_cnt_inc | unit_cnt_inc;
+    cnt_inc[CNT_FRAME_OUT] = cnt_inc[CNT_FRAME_OUT] | frame_sent;
+  end
 
   // status
   always_comb begin
