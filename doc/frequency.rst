@@ -239,6 +239,13 @@ whole pipeline (three NCO stages and 21 rotator stages, 24 clocks of latency)
 advances when its output is empty or taken, so ``in_ready`` is low while the
 output waits on its destination.
 
+``fft_clip`` gives the AGC's clip test of the raw sample that a beat on
+``fft`` was rotated from: the low IN_W bits of its I or its Q part are at
+least ``clip_level`` x 2^(IN_W-8) or at most minus that, and
+``clip_level`` is not 0. It is decided in the clock in which the beat is
+presented, from ``clip_level`` in that clock, because the rotated parts
+no longer show the converter's limits.
+
 Integer CFO search
 ------------------
 
@@ -328,6 +335,12 @@ Ports
    * - ``fft_valid``, ``fft_ready``, ``fft``
      - out
      - derotated beats with ``dest`` DEST_FFT
+   * - ``clip_level``
+     - in
+     - AGC_LEVEL.CLIP_LEVEL, read live
+   * - ``fft_clip``
+     - out
+     - with ``fft_valid``, the raw sample of the beat is clipped
    * - ``xcorr_valid``, ``xcorr_ready``, ``xcorr``
      - out
      - derotated beats with ``dest`` DEST_XCORR
