@@ -560,17 +560,17 @@ arrived whole and within range, as far as three rules can tell:
   quieter gap before the frame, never counts as the weakest. The drop has
   declared the loss of lock if its run completed in the header state or before the candidate passed,
   while lock was held. Otherwise the refusal declares it while lock is held.
-* Seeding transform: a good header is refused (HDR_OK, then FALSE_ALARM
-  with detail 4) when the FFT job that seeds the frame's estimate saturated
-  or read a clipped sample. That job is the preamble job when the
-  cross-correlation's offset lies in 0 to G and the seed job otherwise
-  (Sequencer, Acquisition), so its window starts at the coarse position or
-  at p - G/8. The job saturated when it counts in FFT_SAT. A sample is
-  clipped when the I or the Q part of the raw sample of either antenna, as
-  buffered before the derotation, is at least CLIP_LEVEL x 2^(IN_W-8) or at
-  most minus that (AGC_LEVEL.CLIP_LEVEL, read in the clock in which the FFT
-  takes the sample), which is the AGC's own clip test. A CLIP_LEVEL of 0
-  clips nothing. A header that the input power rule also refuses is logged
+* Range: a good header is refused (HDR_OK, then FALSE_ALARM with detail 4)
+  when the FFT job that seeds the frame's estimate or the signaling job
+  saturated or read a clipped sample. The seeding job is the preamble job
+  when the cross-correlation's offset lies in 0 to G and the seed job
+  otherwise (Sequencer, Acquisition), so its window starts at the coarse
+  position or at p - G/8. A job saturated when it counts in FFT_SAT. A
+  sample is clipped when the I or the Q part of the raw sample of either
+  antenna, as buffered before the derotation, is at least
+  CLIP_LEVEL x 2^(IN_W-8) or at most minus that (AGC_LEVEL.CLIP_LEVEL, read
+  in the clock in which the FFT takes the sample), which is the AGC's own
+  clip test. A CLIP_LEVEL of 0 clips nothing. A header that the input power rule also refuses is logged
   with detail 3. While lock is held, the refusal declares the loss of lock.
 
 A signal dropout comes back, while a step down of the received level holds
@@ -593,14 +593,17 @@ has raised the gain code to 63. The gain is not frozen before the
 detector's run, so these steps can fall inside the preamble. Samples taken
 before a step clip at the converter, and those after it are referred to the
 tag of the window's first sample and clamp at the FFT input (FFT, Gain
-compensation). A large step up of the received level inside the seeding window
-clips too, because the gain is held from the detector's run. The estimate is
-then wrong while the pilot reports of the data symbols stay good, so without
-the rule the frame would leave as data with confident wrong bits. When the
-attack ends before the seeding window starts, as it can within a guard of
-1/4, the frame is taken. A settled signal at the reset target of -16 dBFS
-reaches the reset clip level only beyond 8 standard deviations of a part, so
-a clean frame is not refused at the reset values.
+compensation). A large step up of the received level inside the seeding or
+the signaling window clips too, because the gain is held from the
+detector's run to the header result. The data symbols then reach the
+estimate at another level than the seed, once the attack has followed the
+step. Either way the estimate is wrong while the pilot reports of the data
+symbols stay good, so without the rule the frame would leave as data with
+confident wrong bits. When the attack ends before the seeding window
+starts, as it can within a guard of 1/4, the frame is taken. A settled
+signal at the reset target of -16 dBFS reaches the reset clip level only
+beyond 8 standard deviations of a part, so a clean frame is not refused at
+the reset values.
 
 A refused frame sends nothing, and the next frame is acquired as usual, so
 after a dropout the next correct header comes within two frames. Not
@@ -759,7 +762,8 @@ is set.
      - 1 for a candidate rejected as early (slipped timeline), 2 for a
        candidate refused by the halves check, 3 for a good header refused
        after an input power drop over its acquisition, 4 for a good header
-       refused for a saturated or clipped seeding transform, else 0
+       refused for a saturated or clipped seeding or signaling transform,
+       else 0
    * - 2
      - HDR_OK, a good header
      - bits 6:4 header status, bits 3:0 corrected bits
