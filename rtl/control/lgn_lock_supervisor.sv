@@ -58,6 +58,7 @@ module lgn_lock_supervisor
     output logic                                        released,
     output logic                                        tail_wait,
     output logic                                        tail_erase,
+    input  logic                                        range_spoilt,
     output logic                                        acq_spoilt,
     output logic                                        quiet_valid,
     output logic        [      SIDX_W-1:0]              quiet_until,
@@ -105,6 +106,8 @@ module lgn_lock_supervisor
   logic                          frame_slipped_q;
   logic                          frame_refused_q;
   logic                          hdr_refused_q;
+  logic                          range_refused_q;
+  logic                          hdr_good;
   logic                          span_valid;
   logic        [     SIDX_W-1:0] span_first;
   logic        [     SIDX_W-1:0] span_last;
@@ -262,6 +265,8 @@ module lgn_lock_supervisor
   endfunction
 
   // input strobes
+  assign hdr_good = hdr_valid && !clear && (hdr.status == HDR_OK);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_start_q          <= 1'b0;
@@ -273,6 +278,7 @@ module lgn_lock_supervisor
       frame_slipped_q        <= 1'b0;
       frame_refused_q        <= 1'b0;
       hdr_refused_q          <= 1'b0;
+      range_refused_q        <= 1'b0;
       frame_end_q            <= 1'b0;
       frame_lost_q           <= 1'b0;
       false_alarm_q          <= 1'b0;
@@ -296,7 +302,8 @@ module lgn_lock_supervisor
       candidate_before_end_q <= candidate_before_end;
       frame_slipped_q        <= frame_slipped && !clear;
       frame_refused_q        <= frame_refused && !clear;
-      hdr_refused_q          <= hdr_valid && !clear && (hdr.status == HDR_OK) && acq_spoilt;
+      hdr_refused_q          <= hdr_good && (acq_spoilt || range_spoilt);
+      range_refused_q        <= hdr_good && !acq_spoilt && range_spoilt;
       frame_end_q            <= frame_end && !clear;
       frame_lost_q           <= frame_lost && !clear;
       false_alarm_q          <= false_alarm && !clear;
@@ -897,7 +904,7 @@ module lgn_lock_supervisor
   // No later symbol can complete a run once the timeline has ended, and the next preamble is
   // judged before the last symbol reports, so a bad mark reported then is declared at once.
   assign late_bad = watch && mark_valid_q && mark_bad_q;
-  // a refused header while lock is still held, after a drop that declared nothing
+  // a refused header while lock is still held, after a drop that declared nothing or a spoilt seed
   assign loss = linked && (mark_loss || power_loss || frame_missing || slipped || header_failed ||
                            late_bad || hdr_refused_q);
 
@@ -1066,7 +1073,7 @@ module lgn_lock_supervisor
     raise[SRC_FALSE_ALARM] = false_alarm_q;
     raised[SRC_FALSE_ALARM].code = EV_FALSE_ALARM;
     raised[SRC_FALSE_ALARM].detail = frame_slipped_q ? 12'd1 : frame_refused_q ? 12'd2 :
-        hdr_refused_q ? 12'd3 : 12'd0;
+        range_refused_q ? 12'd4 : hdr_refused_q ? 12'd3 : 12'd0;
 
     raise[SRC_FRAME_END] = frame_end_q;
     raised[SRC_FRAME_END].code = EV_FRAME_END;
@@ -1170,6 +1177,9 @@ module lgn_lock_supervisor
 
   a_loss_once :
   assert property (@(posedge clk) disable iff (!rst_n || clear) loss |=> !linked);
+
+  a_range_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) range_refused_q |-> hdr_refused_q);
 
   a_spoilt_after_return :
   assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(

@@ -114,6 +114,7 @@ module lgn_sequencer
     output logic        [      SIDX_W-1:0] acq_end,
     output logic        [      SIDX_W-1:0] acq_late,
     input  logic                           acq_spoilt,
+    output logic                           range_spoilt,
     output logic        [      SIDX_W-1:0] frame_end_sidx,
     output logic                           frame_end_update,
     output logic        [    PERIOD_W-1:0] frame_period,
@@ -155,6 +156,9 @@ module lgn_sequencer
   logic                           det_stale;
   logic                           judge_reject;
   logic                           hdr_refused;
+  logic                           hdr_refuse;
+  logic                           seed_done;
+  logic                           sig_done;
   logic        [      SIDX_W-1:0] frame_stop;
   logic                           stop_idle;
 
@@ -368,9 +372,30 @@ module lgn_sequencer
       .acq_late      (acq_late)
   );
 
-  // a judged candidate that is not taken, and a good header that an input power drop spoilt
+  // a judged candidate that is not taken, and a good header that an input power drop or the
+  // seeding transform spoilt
   assign judge_reject = frame_slipped || frame_refused;
-  assign hdr_refused = (state == S_HDR_WAIT) && hdr_valid && (hdr.status == HDR_OK) && acq_spoilt;
+  assign hdr_refuse = acq_spoilt || range_spoilt;
+  assign hdr_refused = (state == S_HDR_WAIT) && hdr_valid && (hdr.status == HDR_OK) && hdr_refuse;
+
+  // A clip before the gain settles or across a level step leaves the estimate wrong while the data
+  // marks stay good. The seed job's completion replaces the preamble job's, and the signaling
+  // job's adds to it.
+  assign seed_done = (state == S_PRE_FFT || state == S_SEED_FFT) && fft_done_valid &&
+      (fft_done.slot == pre_slot);
+  assign sig_done = (state == S_HDR_WAIT) && fft_done_valid && (fft_done.slot == job_slot);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_spoilt <= 1'b0;
+    end else if (clear) begin
+      range_spoilt <= 1'b0;
+    end else if (seed_done) begin
+      range_spoilt <= fft_done.saturated || fft_done.clipped;
+    end else if (sig_done) begin
+      range_spoilt <= range_spoilt || fft_done.saturated || fft_done.clipped;
+    end
+  end
 
   // slot allocation
   assign alloc = job_valid && job_ready;
@@ -460,7 +485,7 @@ module lgn_sequencer
       .frame_new        (frame_new),
       .frame_slipped    (judge_reject),
       .hdr_valid        (hdr_valid),
-      .hdr_refuse       (acq_spoilt),
+      .hdr_refuse       (hdr_refuse),
       .hdr              (hdr),
       .overrun_seen     (overrun_seen),
       .end_cut          (end_cut),
@@ -555,7 +580,7 @@ module lgn_sequencer
 
   // frame bookkeeping toward the scheduler
   assign frame_new = xc_judge && !judge_reject;
-  assign len_valid = (state == S_HDR_WAIT) && hdr_valid && (hdr.status == HDR_OK) && !acq_spoilt;
+  assign len_valid = (state == S_HDR_WAIT) && hdr_valid && (hdr.status == HDR_OK) && !hdr_refuse;
   assign overrun_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost);
   assign wait_cut = (state == S_DATA_WAIT) && (overrun_seen || job_samples_lost || end_cut);
   assign cut_valid = overrun_cut || ((state == S_DATA_WAIT) && end_cut);
@@ -734,6 +759,35 @@ module lgn_sequencer
 
   a_refused_no_length :
   assert property (@(posedge clk) disable iff (!rst_n || clear) hdr_refused |-> !len_valid);
+
+  a_range_spoilt_no_length :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      range_spoilt && hdr_valid |-> !len_valid);
+
+  a_range_flag_source :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) $changed(
+      range_spoilt
+  ) && !$past(
+      clear
+  ) |-> $past(
+      seed_done || sig_done
+  ));
+
+  logic sig_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sig_seen <= 1'b0;
+    end else if (state == S_SIG_JOB) begin
+      sig_seen <= 1'b0;
+    end else if (sig_done) begin
+      sig_seen <= 1'b1;
+    end
+  end
+
+  a_header_after_signaling :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      (state == S_HDR_WAIT) && hdr_valid |-> sig_seen);
 
   a_job_window_fresh :
   assert property (@(posedge clk) disable iff (!rst_n || clear)

@@ -20,6 +20,7 @@ module lgn_fft
     input  logic        in_valid,
     output logic        in_ready,
     input  burst_beat_t in,
+    input  logic        in_clip,
     output logic        out_valid,
     output fft_beat_t   out,
     output fft_job_t    out_job,
@@ -70,6 +71,9 @@ module lgn_fft
   logic [PosW-1:0] last_position;
   logic [CARRIER_W-1:0] bin;
   logic job_sat;
+  logic [Depth-1:0] block_clip;
+  logic [PtrW-1:0] in_entry;
+  logic job_clip;
   logic done_pending;
   logic signed [EXP_W-1:0] first_exponent;
   logic out_beat;
@@ -192,6 +196,15 @@ module lgn_fft
     end
   end
 
+  // clip flags of the blocks in flight, gathered while each block is read in
+  assign in_entry = block_start ? tail : tail - PtrW'(1);
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      block_clip[in_entry] <= in_clip || (!block_start && block_clip[in_entry]);
+    end
+  end
+
   // output positions count from the block marker, bins are their bit reverse
   assign position = chain_mark[NumStages] ? '0 : count;
   assign beat_live = advance && (chain_mark[NumStages] || counting);
@@ -255,6 +268,7 @@ module lgn_fft
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_sat        <= 1'b0;
+      job_clip       <= 1'b0;
       done_pending   <= 1'b0;
       done_pulse     <= 1'b0;
       done_sat       <= 1'b0;
@@ -262,6 +276,7 @@ module lgn_fft
       first_exponent <= '0;
     end else if (clear) begin
       job_sat      <= 1'b0;
+      job_clip     <= 1'b0;
       done_pending <= 1'b0;
       done_pulse   <= 1'b0;
       done_sat     <= 1'b0;
@@ -270,6 +285,9 @@ module lgn_fft
       done_sat   <= 1'b0;
       if (beat_live) begin
         job_sat <= job_sat || chain_sat[NumStages];
+      end
+      if (block_end) begin
+        job_clip <= job_clip || block_clip[head];
       end
       if (block_end && current.ant == 1'(NumAnt - 1)) begin
         done_pending <= 1'b1;
@@ -283,6 +301,8 @@ module lgn_fft
         job_sat        <= beat_live && chain_sat[NumStages];
         done.slot      <= out_job.slot;
         done.saturated <= job_sat;
+        done.clipped   <= job_clip;
+        job_clip       <= 1'b0;
         if (NumAnt == 1) begin
           done.exponent <= '{'0, out.exponent};
         end else begin
@@ -302,6 +322,10 @@ module lgn_fft
   output_has_block :
   assert property (@(posedge clk) disable iff (!rst_n || clear) beat_live |-> !pipe_empty)
   else $error("output beat with no block in flight");
+
+  clip_between_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) done_pending |-> !block_end)
+  else $error("block end in the clock that completes the job before it");
 
   size_steady :
   assert property (@(posedge clk) disable iff (!rst_n || clear) !pipe_empty |=> $stable(log2n))

@@ -20,9 +20,11 @@ module lgn_freq_recovery
     input logic in_valid,
     output logic in_ready,
     input burst_beat_t in,
+    input logic [7:0] clip_level,
     output logic fft_valid,
     input logic fft_ready,
     output burst_beat_t fft,
+    output logic fft_clip,
     output logic xcorr_valid,
     input logic xcorr_ready,
     output burst_beat_t xcorr,
@@ -47,6 +49,8 @@ module lgn_freq_recovery
 );
 
   localparam int unsigned BEAT_W = $bits(burst_beat_t);
+  localparam int unsigned InW = CFG.in_w;
+  localparam int unsigned ClipW = InW + 1;
 
   // integer search
   logic                   search_valid;
@@ -156,6 +160,24 @@ module lgn_freq_recovery
   assign fft         = rot_beat;
   assign xcorr       = rot_beat;
 
+  // clip test of the raw sample, which the rotated parts no longer show
+  // verilator lint_off UNUSEDSIGNAL
+  burst_beat_t             raw_beat;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [  InW-1:0] raw_re;
+  logic signed [  InW-1:0] raw_im;
+  logic signed [ClipW-1:0] clip_high;
+  logic signed [ClipW-1:0] clip_low;
+
+  assign raw_beat = burst_beat_t'(rot_side);
+  assign raw_re = raw_beat.sample.re[InW-1:0];
+  assign raw_im = raw_beat.sample.im[InW-1:0];
+  assign clip_high = ClipW'({clip_level, (InW - 8)'(0)});
+  assign clip_low = -clip_high;
+  assign fft_clip = fft_valid && (clip_level != '0) &&
+      (ClipW'(raw_re) >= clip_high || ClipW'(raw_re) <= clip_low ||
+       ClipW'(raw_im) >= clip_high || ClipW'(raw_im) <= clip_low);
+
 `ifndef SYNTHESIS
   a_fft_stable :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
@@ -166,6 +188,13 @@ module lgn_freq_recovery
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       xcorr_valid && !xcorr_ready && !clear |=> xcorr_valid && $stable(
       xcorr
+  ));
+  a_clip_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      fft_valid && !fft_ready |=> $changed(
+      clip_level
+  ) || $stable(
+      fft_clip
   ));
   a_one_dest :
   assert property (@(posedge clk) disable iff (!rst_n) !(fft_valid && xcorr_valid));

@@ -299,6 +299,7 @@ module lgn_cofdm_rx
   logic                        fft_in_held;
   logic                        fft_hold;
   burst_beat_t                 fft_beat_in;
+  logic                        fft_beat_clip;
   logic                        rd_b_valid;
   logic                        rd_b_ready;
   symbuf_req_t                 rd_b;
@@ -329,9 +330,11 @@ module lgn_cofdm_rx
       .in_valid         (buf_beat_valid),
       .in_ready         (buf_beat_ready),
       .in               (buf_beat),
+      .clip_level       (rx_cfg.agc.clip_level),
       .fft_valid        (fft_beat_in_valid),
       .fft_ready        (fft_beat_in_ready && !fft_in_held),
       .fft              (fft_beat_in),
+      .fft_clip         (fft_beat_clip),
       .xcorr_valid      (xc_beat_valid),
       .xcorr_ready      (xc_beat_ready),
       .xcorr            (xc_beat),
@@ -387,6 +390,7 @@ module lgn_cofdm_rx
       .in_valid       (fft_beat_in_valid && !fft_in_held),
       .in_ready       (fft_beat_in_ready),
       .in             (fft_beat_in),
+      .in_clip        (fft_beat_clip),
       .out_valid      (fft_out_valid),
       .out            (fft_out),
       .out_job        (fft_out_job),
@@ -629,6 +633,7 @@ module lgn_cofdm_rx
   logic        [      SIDX_W-1:0] seq_acq_end;
   logic        [      SIDX_W-1:0] seq_acq_late;
   logic                           acq_spoilt;
+  logic                           range_spoilt;
   logic        [      SIDX_W-1:0] seq_frame_end_sidx;
   logic        [       SYM_W-1:0] seq_timeline_sym;
   logic                           seq_false_alarm;
@@ -689,6 +694,7 @@ module lgn_cofdm_rx
       .released            (lock_released),
       .tail_wait           (tail_wait),
       .tail_erase          (tail_erase),
+      .range_spoilt        (range_spoilt),
       .acq_spoilt          (acq_spoilt),
       .quiet_valid         (quiet_valid),
       .quiet_until         (quiet_until),
@@ -796,6 +802,7 @@ module lgn_cofdm_rx
       .acq_end             (seq_acq_end),
       .acq_late            (seq_acq_late),
       .acq_spoilt          (acq_spoilt),
+      .range_spoilt        (range_spoilt),
       .frame_end_sidx      (seq_frame_end_sidx),
       .frame_end_update    (seq_frame_end_update),
       .frame_period        (seq_frame_period),

@@ -37,6 +37,7 @@ module tb_fft #(
     bit sat;
     bit measure;
     bit stepped;
+    int clip_at;
   endclass
 
   class job_c;
@@ -58,6 +59,7 @@ module tb_fft #(
   logic in_valid = 1'b0;
   logic in_ready;
   burst_beat_t in_beat = '0;
+  logic in_clip = 1'b0;
   logic out_valid;
   fft_beat_t out;
   fft_job_t out_job;
@@ -82,6 +84,7 @@ module tb_fft #(
       .in_valid       (in_valid),
       .in_ready       (in_ready),
       .in             (in_beat),
+      .in_clip        (in_clip),
       .out_valid      (out_valid),
       .out            (out),
       .out_job        (out_job),
@@ -101,6 +104,7 @@ module tb_fft #(
   int beats_checked = 0;
   int jobs_done = 0;
   int sat_jobs = 0;
+  int clip_jobs = 0;
   longint cycle = 0;
   string first_error = "";
 
@@ -288,6 +292,16 @@ module tb_fft #(
     b.tag = new[n];
     b.measure = (stim == STIM_NOISE);
     b.stepped = tag_step;
+    // one block in four has a single beat flagged clipped, the first or last beat among others
+    b.clip_at = -1;
+    case ($urandom_range(
+        0, 11
+    ))
+      0: b.clip_at = 0;
+      1: b.clip_at = n - 1;
+      2: b.clip_at = $urandom_range(0, n - 1);
+      default: ;
+    endcase
     if ($urandom_range(0, 1) == 1) step = -step;
     for (int k = 0; k < n; k++) begin
       int t = base_tag;
@@ -421,6 +435,8 @@ module tb_fft #(
         end
         if (!in_valid || in_ready) begin
           in_valid <= 1'b0;
+          // the flag is only read with a beat taken
+          in_clip  <= 1'($urandom_range(0, 1));
           if (beat_block == null && beat_q.size() > 0) begin
             beat_block = beat_q.pop_front();
             beat_mode = beat_stall_q.pop_front();
@@ -448,6 +464,7 @@ module tb_fft #(
               in_beat.dest <= DEST_FFT;
               in_beat.first <= (beat_index == 0);
               in_beat.last <= (beat_index == (1 << beat_block.log2n) - 1);
+              in_clip <= (beat_index == beat_block.clip_at);
             end
           end
         end
@@ -523,11 +540,16 @@ module tb_fft #(
       end else begin
         automatic job_c j = done_q.pop_front();
         automatic bit   sat = j.block[0].sat;
+        automatic bit   clipped = j.block[0].clip_at >= 0;
         automatic int   e1 = 0;
         if (NUM_ANT == 2) begin
           sat |= j.block[1].sat;
+          clipped |= j.block[1].clip_at >= 0;
           e1 = j.block[1].exponent;
         end
+        if (done.clipped != clipped)
+          fail($sformatf(
+               "done of job %0d: clip flag %0b expected %0b", j.job.sym, done.clipped, clipped));
         if (done.slot != j.job.slot || done.exponent[0] != EXP_W'(j.block[0].exponent) ||
             done.exponent[1] != EXP_W'(e1) || done.saturated != sat || saturated != sat)
           fail($sformatf(
@@ -541,6 +563,7 @@ module tb_fft #(
                sat
                ));
         if (sat) sat_jobs++;
+        if (clipped) clip_jobs++;
         jobs_done++;
       end
     end
@@ -638,6 +661,8 @@ module tb_fft #(
     run_until_idle();
 
     if (cycle >= WATCHDOG) fail("watchdog expired");
+    if (clip_jobs == 0 || clip_jobs == jobs_done)
+      fail($sformatf("%0d of %0d jobs clipped, both kinds are needed", clip_jobs, jobs_done));
     if (out_q.size() != 0 || done_q.size() != 0)
       fail($sformatf(
            "jobs left unfinished (%0d to output, %0d to complete)", out_q.size(), done_q.size()));
@@ -658,7 +683,8 @@ module tb_fft #(
             sqnr_blocks[1][l]
         );
     end
-    $display("checked %0d beats, %0d jobs, %0d saturated", beats_checked, jobs_done, sat_jobs);
+    $display("checked %0d beats, %0d jobs, %0d saturated, %0d clipped", beats_checked, jobs_done,
+             sat_jobs, clip_jobs);
     if (errors == 0) begin
       $display("PASS fft");
     end else begin

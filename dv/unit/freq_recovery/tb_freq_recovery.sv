@@ -25,6 +25,8 @@ module tb_freq_recovery;
   logic                        fft_valid;
   logic                        fft_ready;
   burst_beat_t                 fft;
+  logic          [        7:0] clip_level = 8'd120;
+  logic                        fft_clip;
   logic                        xcorr_valid;
   logic                        xcorr_ready;
   burst_beat_t                 xcorr;
@@ -57,9 +59,11 @@ module tb_freq_recovery;
       .in_valid         (in_valid),
       .in_ready         (in_ready),
       .in               (in),
+      .clip_level       (clip_level),
       .fft_valid        (fft_valid),
       .fft_ready        (fft_ready),
       .fft              (fft),
+      .fft_clip         (fft_clip),
       .xcorr_valid      (xcorr_valid),
       .xcorr_ready      (xcorr_ready),
       .xcorr            (xcorr),
@@ -82,6 +86,7 @@ module tb_freq_recovery;
 
   int errors = 0;
   int checked = 0;
+  int clips_checked[2] = '{0, 0};
   int noise_ok = 0;
   bit ignore_outputs = 1'b0;
   int ready_duty = 100;
@@ -227,6 +232,7 @@ module tb_freq_recovery;
           distance = $sqrt((real'(got.sample.re) - ideal_re) ** 2 +
                            (real'(got.sample.im) - ideal_im) ** 2);
           if (distance > rtl_worst) rtl_worst = distance;
+          if (fft_valid) check_clip(source);
         end
         if (got !== exp_beat) begin
           fail($sformatf(
@@ -253,6 +259,25 @@ module tb_freq_recovery;
         checked++;
       end
     end
+  end
+
+  // the AGC's clip test on the low IN_W bits of the raw parts
+  function automatic void check_clip(cplx_t source);
+    int limit = int'(clip_level) << (CFG.in_w - 8);
+    int re = int'(source.re) << (32 - CFG.in_w) >>> (32 - CFG.in_w);
+    int im = int'(source.im) << (32 - CFG.in_w) >>> (32 - CFG.in_w);
+    bit expected = (clip_level != 0) && (re >= limit || re <= -limit || im >= limit ||
+                                         im <= -limit);
+    if (fft_clip !== expected)
+      fail($sformatf("clip flag %0b for raw %0d,%0d at clip level %0d", fft_clip, re, im, clip_level
+           ));
+    clips_checked[expected]++;
+  endfunction
+
+  // clip level changes now and then, 0 included
+  always @(posedge clk) begin
+    if ($urandom_range(0, 999) == 0)
+      clip_level <= 8'($urandom_range(0, 3) * 60 + $urandom_range(0, 8));
   end
 
   // backpressure
@@ -621,6 +646,8 @@ module tb_freq_recovery;
     $display("checked %0d beats, largest derotator error %0.3f LSB", checked, rtl_worst);
     if (rtl_worst > 1.0) fail($sformatf("derotator error %0.3f LSB", rtl_worst));
     if (checked < 3000) fail("too few beats checked");
+    $display("clip flags checked: %0d clear, %0d set", clips_checked[0], clips_checked[1]);
+    if (clips_checked[0] == 0 || clips_checked[1] == 0) fail("clip flag not checked both ways");
     if (errors == 0) begin
       $display("PASS freq_recovery");
     end else begin
