@@ -637,13 +637,13 @@ header is logged and counted as the decoder gives it (HDR_OK), and a false
 alarm is counted and FALSE_ALARM logged with detail 3 after it.
 
 A good header is refused the same way, with detail 4, when the transform
-that seeds the pilot estimator or the signaling transform saturated or read
-a clipped sample (Spoilt acquisitions in the interface document). The
-sequencer keeps a range flag. In the clock of every FFT completion of the
-candidate's preamble job and seed job the flag takes ``done.saturated`` OR
-``done.clipped``, so a seed job's completion replaces the preamble job's.
-In the clock of the signaling job's completion, which comes before the
-header result, those two flags are ORed into it. The flag is read in the
+that seeds the pilot estimator or the signaling transform is out of range
+(Spoilt acquisitions in the interface document). The sequencer keeps a
+range flag. In the clock of every FFT completion of the candidate's
+preamble job and seed job the flag takes ``done.overrange``, so a seed
+job's completion replaces the preamble job's. In the clock of the signaling
+job's completion, which comes before the header result, ``done.overrange``
+is ORed into it. The flag is read in the
 clock of the header result, as the spoilt flag is, and both resets clear
 it. A header refused by both flags is logged with detail 3. The lock
 supervisor declares a loss of lock for this refusal if lock is still held
