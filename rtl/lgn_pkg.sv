@@ -179,7 +179,7 @@ package lgn_pkg;
     logic [SLOT_W-1:0] slot;
     logic signed [MAX_ANT-1:0][EXP_W-1:0] exponent;
     logic saturated;
-    logic clipped;
+    logic overrange;
   } fft_done_t;
 
   // slot descriptor

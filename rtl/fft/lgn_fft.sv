@@ -71,9 +71,17 @@ module lgn_fft
   logic [PosW-1:0] last_position;
   logic [CARRIER_W-1:0] bin;
   logic job_sat;
-  logic [Depth-1:0] block_clip;
-  logic [PtrW-1:0] in_entry;
-  logic job_clip;
+  logic chain_clip;
+  logic [PosW-1:0] range_count;
+  logic [PosW-1:0] range_over;
+  logic [PosW-1:0] range_position;
+  logic range_counting;
+  logic range_live;
+  logic range_beat;
+  logic [PosW:0] range_total;
+  logic [Depth-1:0] block_over;
+  logic [PtrW-1:0] range_ptr;
+  logic job_over;
   logic done_pending;
   logic signed [EXP_W-1:0] first_exponent;
   logic out_beat;
@@ -114,7 +122,9 @@ module lgn_fft
       .block_exponent (block_exponent),
       .block_job      (block_job),
       .out_data       (chain_data[0]),
+      .in_clip        (in_clip),
       .out_sat        (chain_sat[0]),
+      .out_clip       (chain_clip),
       .out_mark       (chain_mark[0])
   );
 
@@ -196,12 +206,40 @@ module lgn_fft
     end
   end
 
-  // clip flags of the blocks in flight, gathered while each block is read in
-  assign in_entry = block_start ? tail : tail - PtrW'(1);
+  // Samples clipped at the converter or clamped by the compensation are counted per block as it
+  // leaves the compensation, and a block with N/4 or more is out of range.
+  assign range_position = chain_mark[0] ? '0 : range_count;
+  assign range_live = advance && (chain_mark[0] || range_counting);
+  assign range_beat = chain_sat[0] || chain_clip;
+  assign range_total = (PosW + 1)'(chain_mark[0] ? '0 : range_over) + (PosW + 1)'(range_beat);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_count    <= '0;
+      range_counting <= 1'b0;
+      range_over     <= '0;
+      range_ptr      <= '0;
+    end else if (clear) begin
+      range_count    <= '0;
+      range_counting <= 1'b0;
+      range_over     <= '0;
+      range_ptr      <= '0;
+    end else if (range_live) begin
+      range_count <= range_position + PosW'(1);
+      range_over  <= PosW'(range_total);
+      if (chain_mark[0]) begin
+        range_counting <= 1'b1;
+      end
+      if (range_position == last_position) begin
+        range_counting <= 1'b0;
+        range_ptr      <= range_ptr + PtrW'(1);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (take) begin
-      block_clip[in_entry] <= in_clip || (!block_start && block_clip[in_entry]);
+    if (range_live && range_position == last_position) begin
+      block_over[range_ptr] <= range_total >= (PosW + 1)'((1 << log2n) >> 2);
     end
   end
 
@@ -268,7 +306,7 @@ module lgn_fft
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_sat        <= 1'b0;
-      job_clip       <= 1'b0;
+      job_over       <= 1'b0;
       done_pending   <= 1'b0;
       done_pulse     <= 1'b0;
       done_sat       <= 1'b0;
@@ -276,7 +314,7 @@ module lgn_fft
       first_exponent <= '0;
     end else if (clear) begin
       job_sat      <= 1'b0;
-      job_clip     <= 1'b0;
+      job_over     <= 1'b0;
       done_pending <= 1'b0;
       done_pulse   <= 1'b0;
       done_sat     <= 1'b0;
@@ -287,7 +325,7 @@ module lgn_fft
         job_sat <= job_sat || chain_sat[NumStages];
       end
       if (block_end) begin
-        job_clip <= job_clip || block_clip[head];
+        job_over <= job_over || block_over[head];
       end
       if (block_end && current.ant == 1'(NumAnt - 1)) begin
         done_pending <= 1'b1;
@@ -301,8 +339,8 @@ module lgn_fft
         job_sat        <= beat_live && chain_sat[NumStages];
         done.slot      <= out_job.slot;
         done.saturated <= job_sat;
-        done.clipped   <= job_clip;
-        job_clip       <= 1'b0;
+        done.overrange <= job_over;
+        job_over       <= 1'b0;
         if (NumAnt == 1) begin
           done.exponent <= '{'0, out.exponent};
         end else begin

@@ -18,6 +18,7 @@ module lgn_fft_input
     input  logic                      in_valid,
     output logic                      in_ready,
     input  burst_beat_t               in,
+    input  logic                      in_clip,
     input  logic                      pipe_empty,
     input  logic                      queue_room,
     input  logic                      advance,
@@ -30,6 +31,7 @@ module lgn_fft_input
     output fft_job_t                  block_job,
     output cplx_t                     out_data,
     output logic                      out_sat,
+    output logic                      out_clip,
     output logic                      out_mark
 );
 
@@ -78,6 +80,7 @@ module lgn_fft_input
   logic [1:0] part_sat;
   cplx_t scaled;
   logic [Latency-1:0] mark_pipe;
+  logic [Latency-1:0] clip_pipe;
 
   // the beat's sample index is not needed, the burst count gives the position
   logic unused_sidx;
@@ -207,14 +210,18 @@ module lgn_fft_input
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_pipe <= '0;
+      clip_pipe <= '0;
     end else if (clear) begin
       mark_pipe <= '0;
+      clip_pipe <= '0;
     end else if (advance) begin
       mark_pipe <= {mark_pipe[Latency-2:0], block_start};
+      clip_pipe <= {clip_pipe[Latency-2:0], take && in_clip};
     end
   end
 
   assign out_mark = mark_pipe[Latency-1];
+  assign out_clip = clip_pipe[Latency-1];
 
 `ifndef SYNTHESIS
   // the reset only disables the assertions here, it is not sampled as data

@@ -37,7 +37,8 @@ module tb_fft #(
     bit sat;
     bit measure;
     bit stepped;
-    int clip_at;
+    bit clip[];
+    bit over;
   endclass
 
   class job_c;
@@ -104,7 +105,7 @@ module tb_fft #(
   int beats_checked = 0;
   int jobs_done = 0;
   int sat_jobs = 0;
-  int clip_jobs = 0;
+  int over_jobs = 0;
   longint cycle = 0;
   string first_error = "";
 
@@ -157,7 +158,9 @@ module tb_fft #(
     longint yi[] = new[n];
     int q0 = gain_shift(b.tag[0]);
     bit sat = 1'b0;
+    int over = 0;
     for (int k = 0; k < n; k++) begin
+      bit clamp = 1'b0;
       int shift = IN_W + gain_shift(b.tag[k]) - q0;
       longint m = gain_mantissa(b.tag[k]);
       longint pr = longint'(b.raw_re[k]) * m;
@@ -166,9 +169,12 @@ module tb_fft #(
         pr = (pr + (longint'(1) << (shift - 1))) >>> shift;
         pi = (pi + (longint'(1) << (shift - 1))) >>> shift;
       end
-      yr[k] = saturate(pr, sat);
-      yi[k] = saturate(pi, sat);
+      yr[k] = saturate(pr, clamp);
+      yi[k] = saturate(pi, clamp);
+      sat |= clamp;
+      if (clamp || b.clip[k]) over++;
     end
+    b.over = over >= n / 4;
     for (int r = b.log2n - 1; r >= 0; r--) begin
       int d = 1 << r;
       bit lone = (b.log2n % 2 == 1) && (r == b.log2n - 1);
@@ -292,14 +298,16 @@ module tb_fft #(
     b.tag = new[n];
     b.measure = (stim == STIM_NOISE);
     b.stepped = tag_step;
-    // one block in four has a single beat flagged clipped, the first or last beat among others
-    b.clip_at = -1;
-    case ($urandom_range(
-        0, 11
-    ))
-      0: b.clip_at = 0;
-      1: b.clip_at = n - 1;
-      2: b.clip_at = $urandom_range(0, n - 1);
+    // clipped beats: none, a few, or a run about N/4 long from a random start
+    b.clip = new[n];
+    case ($urandom_range(0, 5))
+      0: for (int k = 0; k < n; k++) b.clip[k] = ($urandom_range(0, 15) == 0);
+      1: begin
+        int length = n / 4 + $urandom_range(0, 2) - 1;
+        int first = $urandom_range(0, n - length);
+        for (int k = first; k < first + length; k++) b.clip[k] = 1'b1;
+      end
+      2: b.clip[n-1] = 1'b1;
       default: ;
     endcase
     if ($urandom_range(0, 1) == 1) step = -step;
@@ -464,7 +472,7 @@ module tb_fft #(
               in_beat.dest <= DEST_FFT;
               in_beat.first <= (beat_index == 0);
               in_beat.last <= (beat_index == (1 << beat_block.log2n) - 1);
-              in_clip <= (beat_index == beat_block.clip_at);
+              in_clip <= beat_block.clip[beat_index];
             end
           end
         end
@@ -540,16 +548,16 @@ module tb_fft #(
       end else begin
         automatic job_c j = done_q.pop_front();
         automatic bit   sat = j.block[0].sat;
-        automatic bit   clipped = j.block[0].clip_at >= 0;
+        automatic bit   over = j.block[0].over;
         automatic int   e1 = 0;
         if (NUM_ANT == 2) begin
           sat |= j.block[1].sat;
-          clipped |= j.block[1].clip_at >= 0;
+          over |= j.block[1].over;
           e1 = j.block[1].exponent;
         end
-        if (done.clipped != clipped)
+        if (done.overrange != over)
           fail($sformatf(
-               "done of job %0d: clip flag %0b expected %0b", j.job.sym, done.clipped, clipped));
+               "done of job %0d: overrange flag %0b expected %0b", j.job.sym, done.overrange, over));
         if (done.slot != j.job.slot || done.exponent[0] != EXP_W'(j.block[0].exponent) ||
             done.exponent[1] != EXP_W'(e1) || done.saturated != sat || saturated != sat)
           fail($sformatf(
@@ -563,7 +571,7 @@ module tb_fft #(
                sat
                ));
         if (sat) sat_jobs++;
-        if (clipped) clip_jobs++;
+        if (over) over_jobs++;
         jobs_done++;
       end
     end
@@ -661,8 +669,8 @@ module tb_fft #(
     run_until_idle();
 
     if (cycle >= WATCHDOG) fail("watchdog expired");
-    if (clip_jobs == 0 || clip_jobs == jobs_done)
-      fail($sformatf("%0d of %0d jobs clipped, both kinds are needed", clip_jobs, jobs_done));
+    if (over_jobs == 0 || over_jobs == jobs_done)
+      fail($sformatf("%0d of %0d jobs out of range, both kinds are needed", over_jobs, jobs_done));
     if (out_q.size() != 0 || done_q.size() != 0)
       fail($sformatf(
            "jobs left unfinished (%0d to output, %0d to complete)", out_q.size(), done_q.size()));
@@ -683,8 +691,8 @@ module tb_fft #(
             sqnr_blocks[1][l]
         );
     end
-    $display("checked %0d beats, %0d jobs, %0d saturated, %0d clipped", beats_checked, jobs_done,
-             sat_jobs, clip_jobs);
+    $display("checked %0d beats, %0d jobs, %0d saturated, %0d out of range", beats_checked,
+             jobs_done, sat_jobs, over_jobs);
     if (errors == 0) begin
       $display("PASS fft");
     end else begin
