@@ -612,7 +612,10 @@ lies where the receiver places it.
        first half), dropout_256_step_next_end (30 dB, 4 before the end of
        the useful part) and dropout_1024_g4_step_next_half (guard 1/4,
        20 dB, 60 before the end of the first half)
-     - as the dropout run, and with ``+accept_next`` B is delivered
+     - as the dropout run, and with ``+accept_next`` B is delivered. With
+       ``+step_refused`` (the step runs) the step clips B's seeding or
+       signaling window, so B is not acquired and a good header is refused
+       for its range (FALSE_ALARM detail 4)
    * - record_expiry
      - N = 256, 6 dB SNR, so that no pause is seen. F (L = 4), then a gap of
        the sample buffer's depth plus 4 (N + G), then B (L = 3)
@@ -907,6 +910,13 @@ sample of the frame, and require 99% of the frames found with their timing
 (Preamble detector, Verification). The short runs cover every size, the
 one-antenna build and a null antenna. ``make detect`` runs the same tests
 with 500 frames and the noise runs with 200,000 samples.
+
+A frame whose preamble or signaling symbol clips at a step up, or the first
+frame after the lead-in while the AGC still attacks, can be refused for its
+range (FALSE_ALARM detail 4, Spoilt acquisitions in the interface document). The detector found its preamble, so the step
+window and settings runs leave such refusals out of their count of false
+alarms, and a frame is found when its header result is logged, refused or
+not.
 
 .. list-table::
    :header-rows: 1
@@ -1344,6 +1354,19 @@ and expects that symbol erased. ``gap_weak_1024`` sends a clean signal at
 the top gain code, a few dB above the power floor, and
 ``gap_preamble_step_256`` steps the level down by 20 dB inside a preamble.
 Both expect no erasure.
+
+The runs of ``dv/top/tests_quiet.list`` send three frames of four data
+symbols, 64QAM or 16QAM at 35 dB on a static single path, each after 10,000
+to 12,000 samples of noise alone. The AGC's decay takes the gain code to 63
+in the noise, so every frame arrives about 30 dB above the target and clips
+until the attack has stepped the gain down. At guard 1/16 and 1/8 the attack
+can spoil the seeding window, and each frame must be either delivered with no
+wrong bit in its unerased data symbols or refused for its range, with as
+many FALSE_ALARM events of detail 4 as frames not delivered. The runs cover
+both builds, TIME_INTERP 1 with three iterations, and 16QAM.
+``quiet_attack_256_g4`` uses guard 1/4, where the attack ends inside the
+cyclic prefix, and expects every frame delivered whole with no erasure and
+no wrong bit.
 
 Results
 -------

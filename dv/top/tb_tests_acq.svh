@@ -39,6 +39,10 @@ end
 // header results with the sample at which the log was read
 longint acq_header_samples[$];
 bit acq_log_done;
+// Good headers refused for their range (FALSE_ALARM detail 4): a preamble that
+// clips, after a quiet lead-in or across a step up, was detected and is no false
+// alarm of the detector.
+int acq_range_refused = 0;
 
 task automatic acq_watch_log();
   acq_log_done = 1'b0;
@@ -51,6 +55,7 @@ task automatic acq_watch_log();
         env.regs.read_event(code, detail, read_ok);
         if (read_ok && (code == int'(EV_HDR_OK) || code == int'(EV_HDR_FAIL)))
           acq_header_samples.push_back(lgn_model_now());
+        if (read_ok && code == int'(EV_FALSE_ALARM) && detail == 4) acq_range_refused++;
       end while (read_ok && code != 15);
     end
   join_none
@@ -304,8 +309,10 @@ task automatic test_acq_step_window();
   if (acq_detections[d] >= quiet_from[0] && acq_detections[d] < quiet_to[0] - size)
     fail($sformatf("detection at sample %0d from the steps in noise alone", acq_detections[d]));
   acq_read_counter(CNT_FALSE_ALARM, value);
-  if (value != 0) fail($sformatf("FALSE_ALARM counter %0d", value));
-  $display("step window: %0d frames, %0d detections taken", frames.size(), acq_detections.size());
+  if (value != acq_range_refused)
+    fail($sformatf("FALSE_ALARM counter %0d, %0d of them range refusals", value, acq_range_refused));
+  $display("step window: %0d frames, %0d detections taken, %0d range refusals", frames.size(),
+           acq_detections.size(), acq_range_refused);
 endtask
 
 // Frames at the detector settings the specification gives for the size: all
@@ -316,12 +323,16 @@ task automatic test_acq_settings();
   if (log2n != 8) acq_set_detector(log2n);
   add_lead_in();
   queue_frames(num_frames, 4);
+  acq_watch_log();
   run_traffic();
+  acq_stop_log();
   check_delivery(1'b1);
   check_bit_errors();
   check_counters();
   acq_read_counter(CNT_FALSE_ALARM, value);
-  if (value != 0) fail($sformatf("FALSE_ALARM counter %0d over %0d frames", value, num_frames));
+  if (value != acq_range_refused)
+    fail($sformatf("FALSE_ALARM counter %0d over %0d frames, %0d of them range refusals", value,
+                   num_frames, acq_range_refused));
   stray = acq_stray_detections();
   $display("settings: N = %0d, %0d frames, %0d detections taken, %0d away from every preamble",
            1 << log2n, num_frames, acq_detections.size(), stray);

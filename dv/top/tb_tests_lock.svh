@@ -327,6 +327,8 @@ task automatic test_dropout();
   bit reject_next = $test$plusargs("reject_next");
   // B's useful part lies wholly after the slip, so B must be acquired and delivered
   bit accept_next = $test$plusargs("accept_next");
+  // the level step clips B's seeding or signaling window, so B must be refused for its range
+  bit step_refused = $test$plusargs("step_refused");
   // F's last data symbol is judged: erased, or sent with no bit error
   bit judge_last = $test$plusargs("judge_last");
   int step_next;
@@ -436,7 +438,7 @@ task automatic test_dropout();
   if (form == "slip" && start < lgn_model_symbol_start(frame_f, 1) && !first_frame)
     env.board.may_erase[frame_a][4] = 1'b1;
   if (header_touched(frame_f, start, length)) optional_frames.push_back(frame_f);
-  if (header_touched(frame_b, start, length)) optional_frames.push_back(frame_b);
+  if (header_touched(frame_b, start, length) || step_refused) optional_frames.push_back(frame_b);
   // A slip in F's last three symbols is flagged after B's preamble has been
   // detected, while F is still locked, so B's detection lies before F's end by
   // more than N/8 and is stale. The correct header then comes with C, which
@@ -489,6 +491,19 @@ task automatic test_dropout();
     foreach (env.board.delivered[d]) acquired |= env.board.delivered[d] == frame_b;
     foreach (env.board.closing_frame[c]) acquired |= env.board.closing_frame[c] == frame_b;
     if (acquired) fail($sformatf("frame %0d acquired from a preamble that the slip cut", frame_b));
+  end
+
+  if (step_refused) begin
+    bit acquired = 0;
+    int refused = 0;
+    foreach (env.board.delivered[d]) acquired |= env.board.delivered[d] == frame_b;
+    foreach (env.board.closing_frame[c]) acquired |= env.board.closing_frame[c] == frame_b;
+    foreach (lock_events[i])
+      if (lock_events[i].code == int'(EV_FALSE_ALARM) && lock_events[i].detail == 4) refused++;
+    if (acquired)
+      fail($sformatf("frame %0d acquired although the level step clipped its acquisition",
+                     frame_b));
+    if (refused == 0) fail("no good header refused for its range");
   end
 
   if (accept_next) begin
