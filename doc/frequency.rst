@@ -372,6 +372,8 @@ intermediate offsets with noise, checks the frequency word after each
 update, counts ``ok`` on noise-only spectra, and feeds a tone through eight
 contiguous bursts with three tracking updates, measuring the largest change
 of the sample-to-sample phase step at the derotator output (0.0021 rad, the
-quantization of a 1000-LSB tone). A clear in mid-burst is checked to leave
+quantization of a 1000-LSB tone). Every beat on ``fft`` has its
+``fft_clip`` compared with the clip test of its raw sample, while
+``clip_level`` changes now and then among values near 0, 60, 120 and 180. A clear in mid-burst is checked to leave
 nothing in the pipeline. Compiled with ``LGN_UNIT_ONE_ANT`` defined, the
 testbench runs the one-antenna build.
