@@ -239,6 +239,13 @@ whole pipeline (three NCO stages and 21 rotator stages, 24 clocks of latency)
 advances when its output is empty or taken, so ``in_ready`` is low while the
 output waits on its destination.
 
+``fft_clip`` gives the AGC's clip test of the raw sample that a beat on
+``fft`` was rotated from: the low IN_W bits of its I or its Q part are at
+least ``clip_level`` x 2^(IN_W-8) or at most minus that, and
+``clip_level`` is not 0. It is decided in the clock in which the beat is
+presented, from ``clip_level`` in that clock, because the rotated parts
+no longer show the converter's limits.
+
 Integer CFO search
 ------------------
 
@@ -328,6 +335,12 @@ Ports
    * - ``fft_valid``, ``fft_ready``, ``fft``
      - out
      - derotated beats with ``dest`` DEST_FFT
+   * - ``clip_level``
+     - in
+     - AGC_LEVEL.CLIP_LEVEL, read live
+   * - ``fft_clip``
+     - out
+     - with ``fft_valid``, the raw sample of the beat is clipped
    * - ``xcorr_valid``, ``xcorr_ready``, ``xcorr``
      - out
      - derotated beats with ``dest`` DEST_XCORR
@@ -359,6 +372,8 @@ intermediate offsets with noise, checks the frequency word after each
 update, counts ``ok`` on noise-only spectra, and feeds a tone through eight
 contiguous bursts with three tracking updates, measuring the largest change
 of the sample-to-sample phase step at the derotator output (0.0021 rad, the
-quantization of a 1000-LSB tone). A clear in mid-burst is checked to leave
+quantization of a 1000-LSB tone). Every beat on ``fft`` has its
+``fft_clip`` compared with the clip test of its raw sample, while
+``clip_level`` changes now and then among values near 0, 60, 120 and 180. A clear in mid-burst is checked to leave
 nothing in the pipeline. Compiled with ``LGN_UNIT_ONE_ANT`` defined, the
 testbench runs the one-antenna build.
