@@ -368,13 +368,17 @@ task automatic acq_check_pair(int first, int second, string what);
 endtask
 
 // Noise from the first pair after the hardware reset and a frame whose first
-// sample is pair +lead (126 unless given), so that the detector's run on its
-// preamble starts before the running sums, restarted by the size write, give
-// a valid metric. A second frame follows after a gap.
+// sample is pair +lead (126 unless given, or drawn from +lead_min to
+// +lead_max), so that the detector's run on its preamble starts before the
+// running sums, restarted by the size write, give a valid metric. A second
+// frame follows after a gap.
 task automatic test_acq_restart_cut();
   int lead = 126;
+  int lead_min = 0, lead_max = 0;
   int first, second;
   void'($value$plusargs("lead=%d", lead));
+  if ($value$plusargs("lead_min=%d", lead_min) && $value$plusargs("lead_max=%d", lead_max))
+    lead = $urandom_range(lead_min, lead_max);
   acq_set_detector(log2n);
   acq_single_path();
   lgn_model_add_gap(0);
@@ -467,6 +471,7 @@ task automatic run_acq_test(output bit handled);
   else if (test_name.substr(0, 14) == "acq_step_window") test_acq_step_window();
   else if (test_name.substr(0, 11) == "acq_settings") test_acq_settings();
   else if (test_name.substr(0, 14) == "acq_restart_cut") test_acq_restart_cut();
+  else if (test_name.substr(0, 11) == "acq_cut_lead") test_acq_restart_cut();
   else if (test_name.substr(0, 14) == "acq_size_change") test_acq_size_change();
   else handled = 1'b0;
 endtask
