@@ -278,6 +278,52 @@ task automatic test_llr_cal();
   check_counters();
 endtask
 
+// The LLR scale alpha that makes calibrated LLRs give as many wrong bits as
+// the scoreboard counted, from its bits by |LLR|. Bits at 0 are left out, as
+// the scoreboard counts every one of them wrong. A bit at q is wrong with
+// probability 1 / (1 + e^(alpha q / 2)), one LSB being half a nat, so
+// alpha > 1 means under-confident LLRs.
+function automatic real llr_scale(output longint bits, output longint wrong);
+  real low = 0.05, high = 20.0;
+  bits = 0;
+  wrong = 0;
+  for (int m = 1; m < 32; m++) begin
+    bits += env.board.magnitude_bits[m];
+    wrong += env.board.magnitude_errors[m];
+  end
+  repeat (60) begin
+    real middle = (low + high) / 2.0;
+    real expected = 0.0;
+    for (int m = 1; m < 32; m++)
+      expected += real'(env.board.magnitude_bits[m]) / (1.0 + $exp(middle * m / 2.0));
+    if (expected > real'(wrong)) low = middle;
+    else high = middle;
+  end
+  return (low + high) / 2.0;
+endfunction
+
+// +frames frames of 16QAM on a static channel at an SNR that leaves a few
+// wrong bits per thousand, for the scale of the output LLRs. A rule that only
+// raises the pass variance keeps the fading runs' overconfidence check and
+// shrinks the LLRs here, so the fitted scale must stay at or below 1.6.
+task automatic test_llr_static();
+  longint bits, wrong;
+  real scale;
+  env.board.allow_erasure = 1'b1;
+  add_lead_in();
+  for (int f = 0; f < num_frames; f++)
+    void'(lgn_model_add_frame(log2n, guard, int'(CONST_16QAM), fixed_num_data, 0));
+  run_traffic();
+  check_delivery(1'b1);
+  check_counters();
+  scale = llr_scale(bits, wrong);
+  $display("llr scale: %.3f from %0d wrong of %0d bits at |LLR| >= 1", scale, wrong, bits);
+  if (wrong < 100)
+    fail($sformatf("LLR scale: %0d wrong bits at |LLR| >= 1, too few to fit it", wrong));
+  else if (scale > 1.6)
+    fail($sformatf("LLR scale %.3f above 1.6, the LLRs are under-confident", scale));
+endtask
+
 task automatic run_budget_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 6) == "budget_") test_budget(2, 24, STALL_NONE);
@@ -288,5 +334,6 @@ task automatic run_budget_test(output bit handled);
   else if (test_name.substr(0, 9) == "mer_sweep_") test_mer_sweep();
   else if (test_name.substr(0, 8) == "mer_gain_") test_mer_gain();
   else if (test_name.substr(0, 7) == "llr_cal_") test_llr_cal();
+  else if (test_name.substr(0, 10) == "llr_static_") test_llr_static();
   else handled = 1'b0;
 endtask
