@@ -37,6 +37,7 @@ void RxFront::reset() {
   clear_ = false;
   delayed_valid_ = false;
   sizes_.assign(1, {clock_, FrontConfig().log2n});
+  guards_.assign(1, {clock_, FrontConfig().guard});
   last_pair_clock_ = -100;
   next_sidx_ = 0;
   skipped_.clear();

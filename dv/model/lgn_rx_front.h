@@ -298,6 +298,9 @@ class RxFront {
   // the search size in use at the detector and the buffer from the given clock on
   void search_size(int64_t clock, int log2n);
   int search_log2n(int64_t clock) const { return size_at(clock); }
+
+  // the guard of the search from the given clock on, which places a cut run
+  void search_guard(int64_t clock, int guard);
   const std::deque<Detection> &detections() const { return fifo_; }
   void take_detection() { fifo_.pop_front(); }
   const std::vector<Detection> &detection_log() const { return detection_log_; }
@@ -414,6 +417,8 @@ class RxFront {
   int level_shift(uint32_t sidx) const;
   int64_t scaled(int value, int shift) const;
   std::deque<std::pair<int64_t, int>> sizes_;
+  std::deque<std::pair<int64_t, int>> guards_;
+  int guard_at(int64_t clock) const;
   std::deque<std::pair<int64_t, bool>> busy_changes_;
   std::deque<std::pair<int64_t, int64_t>> busy_holds_;
   void busy_from(int64_t clock, bool busy);

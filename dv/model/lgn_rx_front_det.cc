@@ -98,6 +98,17 @@ void RxFront::search_size(int64_t clock, int log2n) {
   sizes_.push_back({clock, log2n});
 }
 
+void RxFront::search_guard(int64_t clock, int guard) {
+  guards_.push_back({clock, guard});
+}
+
+int RxFront::guard_at(int64_t clock) const {
+  int guard = guards_.empty() ? cfg_.guard : guards_.front().second;
+  for (const auto &entry : guards_)
+    if (entry.first <= clock) guard = entry.second;
+  return guard;
+}
+
 int RxFront::size_at(int64_t clock) const {
   int log2n = sizes_.empty() ? cfg_.log2n : sizes_.front().second;
   for (const auto &size : sizes_)
@@ -123,6 +134,7 @@ void RxFront::detector_clock(bool blank_now) {
     taps_.pop_front();
   }
   while (sizes_.size() > 16) sizes_.pop_front();
+  while (guards_.size() > 16) guards_.pop_front();
 
   // detections entering the FIFO
   while (!in_flight_.empty() && in_flight_.front().second <= clock_) {
@@ -297,10 +309,12 @@ void RxFront::detector_sample(const PendingTap &tap) {
   if (det_.length < minimum) return;
 
   Detection detection;
-  // A cut run may have begun before the sums were valid, so it is placed by its last sample.
-  const int cut_length = build_.num_ant > 1 ? 28 : 23;
-  uint32_t used = det_.cut ? static_cast<uint32_t>(cut_length * n / 32)
-                           : std::min<uint32_t>(det_.length, 5 * n / 4);
+  // A cut run may have begun before the sums were valid, so it is placed by
+  // its last sample, with the guard of the search in the clock of this metric.
+  const int cut_length = build_.num_ant > 1 ? 44 : 33;
+  const uint32_t cut_used =
+      static_cast<uint32_t>(cut_length * n / 64 + guard_len(n, guard_at(metric_clock)));
+  uint32_t used = det_.cut ? cut_used : std::min<uint32_t>(det_.length, 5 * n / 4);
   detection.first = det_.first;
   detection.length = det_.length;
   detection.ending = tap.pair.sidx;

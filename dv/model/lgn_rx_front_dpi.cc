@@ -89,6 +89,7 @@ struct FrontCheck {
   bool trace = false;
   long long skew_errors = 0;
   int search_log2n = -1;
+  int search_guard = -1;
   std::vector<FrontObserver> observers;
 };
 
@@ -203,6 +204,11 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
         state.search_log2n = log2n;
         front.search_size(clock - 1, log2n);
       }
+      int guard = rx_sequencer().search_guard(clock);
+      if (guard != state.search_guard) {
+        state.search_guard = guard;
+        front.search_guard(clock - 1, guard);
+      }
       if (state.trace && presenting && gate.step_enable && !gate.freeze)
         std::printf("front: clock %lld step enabled for pair %u, detector busy %d\n",
                     static_cast<long long>(clock), sidx, front.detector_busy());
@@ -221,6 +227,7 @@ extern "C" int lgn_front_clock(long long cycle, int rst_n, int tvalid, int tread
       if (!ports.rst_n) {
         state.stage->reset(true, clock);
         state.search_log2n = -1;
+        state.search_guard = -1;
       } else if (front.clearing() && !was_clear) {
         state.stage->reset(false, clock);
       }

@@ -141,6 +141,7 @@ void RxSequencer::hardware_reset(long long cycle) {
   searches_expected_.clear();
   search_changes_.clear();
   period_changes_.clear();
+  guard_changes_.clear();
   set_state(IDLE, cycle);
   queue_.clear();
   holdover_pending_ = false;
@@ -268,6 +269,7 @@ void RxSequencer::idle_check(long long cycle) {
     const int n = 1 << pending_log2n_;
     period_changes_.push_back({decided + 1, n + guard_len(n, pending_guard_)});
   }
+  if (pending_guard_ != search_guard_) guard_changes_.push_back({decided + 1, pending_guard_});
   search_guard_ = pending_guard_;
   if (pending_log2n_ == search_log2n_) return;
   search_log2n_ = pending_log2n_;
@@ -282,6 +284,15 @@ int RxSequencer::search_log2n(long long cycle) const {
     log2n = change.second;
   }
   return log2n;
+}
+
+int RxSequencer::search_guard(long long cycle) const {
+  int guard = 2;
+  for (const auto &change : guard_changes_) {
+    if (change.first > cycle) break;
+    guard = change.second;
+  }
+  return guard;
 }
 
 // N + G of the size and guard in use, as registered in a clock

@@ -138,6 +138,7 @@ class RxSequencer {
   int search_log2n() const { return search_log2n_; }
   int search_log2n(long long cycle) const;
   int search_guard() const { return search_guard_; }
+  int search_guard(long long cycle) const;
   int search_period(long long cycle) const;
   uint32_t buffer_depth() const { return depth_; }
   bool detector_enabled() const;
@@ -381,6 +382,7 @@ class RxSequencer {
   std::deque<std::pair<long long, int>> searches_expected_;
   std::vector<std::pair<long long, int>> search_changes_;
   std::vector<std::pair<long long, int>> period_changes_;
+  std::vector<std::pair<long long, int>> guard_changes_;
 
   State state_ = IDLE;
   std::deque<Queued> queue_;
