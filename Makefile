@@ -61,7 +61,7 @@ mer: tools-check
 
 # the same targets on the short runs of fixed seeds that CI runs
 mer-ci: tools-check
-	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer-ci --only mer_sweep_ci_,mer_gain_ci_,mer_ti_ci_,mer_dr1,mer_llr_cal_ci_ --jobs $(shell nproc)
+	python3 scripts/mer_compare.py --sim "$(SIM)" --build $(BUILD)/mer-ci --only mer_sweep_ci_,mer_gain_ci_,mer_ti_ci_,mer_dr1,mer_llr_cal_ci_,mer_llr_static_ci_ --jobs $(shell nproc)
 
 # the long calibration runs of the output LLRs alone
 llr-cal: tools-check
