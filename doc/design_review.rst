@@ -1640,3 +1640,153 @@ failures. The findings below are kept for the next rule.
        curvature, then run the calibration and the random runs again.
      - ``top.random_6`` (the regression above); the LLR scale on static
        channels is not covered
+
+Range, fall, cut-run and pass-variance rules
+--------------------------------------------
+
+Four rule changes were written into the documents and given, with the
+requirements, to one fresh reviewer, who read the documents as they stood
+at the time of the review: the range rule of Spoilt acquisitions (in the
+version that refused on a single clipped sample or any saturation), the
+fall of the signal at a frame's end and the dating of a drop from it
+(Loss of lock and holdover), the guard in the length of a cut detector run
+(Detector), and a new noise variance of the re-estimation passes (Pass
+pipeline). The RTL of each was written while the review ran. The variance
+rule was built, measured and not adopted (last table).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Range rule with a single clip: at N = 1024 the gain is held for about
+       1,600 samples from the detector's run to the end of the signaling
+       window, and a fade that recovers by 5 to 8 dB in that time puts
+       Gaussian peaks over the clip level. A model of the reviewer refused
+       7.0% of frames at 1.6 kHz with two antennas and 25 dB SNR.
+     - high
+     - A job is out of range only when some antenna block has at least N/4
+       samples out of range, and butterfly and rotation clamps do not
+       count. Made before the review's findings were read; the fading case
+       was not measured again.
+     - the fading runs of ``make mer-ci`` and ``make lock-mer-ci`` (no
+       range refusal is allowed there); ``top.quiet_attack_256_g8``
+   * - A level step that clips nothing inside the signaling window (N = 256,
+       64QAM at 30 dB, the level 10 dB down from the middle of the window)
+       leaves data symbols 1 to 3 interpolating from signaling pilots that
+       read a different level, 2 to 5 dB too strong on their phase-0
+       columns, under good marks.
+     - high
+     - Not fixed: no rule compares the level of the seed and signaling
+       windows.
+     - not covered; in the known issues
+   * - A frame arriving 20 dB above the target after a quiet spell at
+       N = 1024, guard 1/16, whose clipping stops inside the cyclic prefix:
+       the preamble job seeds from clipped samples and the frame is refused
+       where a seed job at p - G/8 would be clean.
+     - medium
+     - Not fixed. The frame is refused, so no wrong bit is sent.
+     - not covered
+   * - A narrowband tone above 1/16 of full scale at N = 1024 saturates the
+       butterflies of every preamble transform, and every frame would be
+       refused.
+     - low
+     - Butterfly and rotation clamps do not count.
+     - ``unit.fft`` (the range flag's checks)
+   * - The clip test is decided at the rotator's output, so the raw parts
+       travel through its stages.
+     - low
+     - Not changed.
+     - not covered
+   * - Fall at the frame's end: a clean frame whose last three samples are
+       10 dB down, then noise. A level window that starts on those samples
+       reads more than 14 dB below the running level with probability
+       about 0.33, and such a window phase comes in about 3 of 16 frames,
+       so about 2.9% of such frames lose their last symbol.
+     - medium
+     - Not fixed.
+     - ``top.tail_weak_*``, ``top.tail_end_*`` (other draws); the case
+       itself is not covered
+   * - At N = 1024, guard 1/4, a dropout from E - 30 touches no sample of
+       the last FFT window, yet its fall is recorded and erases the last
+       symbol; a step down 10 dB at E - 20 followed by a pause declares a
+       loss of lock.
+     - low to medium
+     - Not fixed.
+     - not covered
+   * - One antenna in a deep null, its noise held at the target by its own
+       AGC, is never fallen, so a dropout of the live antenna at E - 30 is
+       not declared by the fall.
+     - low
+     - Not fixed.
+     - not covered
+   * - A short frame whose header result comes after a fall has passed
+       (the geometry of the pause tests) records no fall.
+     - low
+     - Not fixed.
+     - not covered
+   * - Cut runs with one antenna in a deep null at 0 dB: the plateau falls
+       from about 0.5 to 0.25, and cut runs land about 66, 133 and 265
+       samples early at N = 256, 512 and 1024, outside E.
+     - medium
+     - Not fixed (the reviewer proposes placing a cut run by its last
+       sample whose metric is at least half the run's peak).
+     - not covered
+   * - One antenna at N = 1024: 15% of cut runs at 0 dB and 9% at 35 dB
+       lie outside E (the document's own table).
+     - medium
+     - Not fixed; the same proposal.
+     - the one-antenna unit build of the detector testbench (run by hand,
+       outside ``make test``)
+   * - C = 33 gives an odd cut length at the formal builds' N = 32 and 64.
+     - low
+     - Not fixed.
+     - not covered
+
+The variance rule took, for a data symbol's first pass, v + max(9v/16, 2E)
+with E the residual of the previous symbol's first pass against its own
+soft symbols, and for a later pass the largest of its predecessor's excess
+over v, M - 9v/16 and twice its predecessor's residual. Its RTL brought 9
+of the 18 short calibration runs within their bound (5 before), but
+``top.random_6`` sent 2,114 wrong bits in its second frame against 1,887,
+so the rule was not adopted and the defect stays in the known issues. The
+review found:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - With no iteration, data symbol 1 gets E = 0 and the extrapolated
+       last symbols get their predecessor's error, which is several times
+       too low; these symbols carry the confident wrong bits.
+     - high
+     - Set E at the signaling pass from its own residual, and take for a
+       first pass the error that the pilot estimator's plan predicts for
+       holds, extrapolations and eight-symbol interpolations.
+     - ``mer.mer_llr_cal_ci_*_it0_*`` (known failures)
+   * - An erased previous symbol sets E = 0, although the three symbols
+       after it interpolate over eight periods (about 4v of error at 16QAM,
+       20 dB, 1.6 kHz, N = 256).
+     - medium
+     - Let an erased pass leave E unchanged.
+     - not covered
+   * - A later pass keeps all of its predecessor's excess, although a
+       re-estimate keeps about a quarter of the prior's error; the final
+       variance can overstate the error up to about 8 times and carries
+       pass 0's echo curvature into the MRC weights, the mechanism of the
+       ``top.random_6`` regression.
+     - medium
+     - Scale the carried error by the prior's share.
+     - ``top.random_6``
+   * - In pass 0 the residual at a pilot is 0, so the residual reads about
+       20% low.
+     - low
+     - Leave pilot carriers out of the residual's sums.
+     - not covered

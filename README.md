@@ -280,12 +280,20 @@ not a release: the level-step runs below deliver bit errors under good marks.
 - The lapse of the kept drop, a sample buffer's depth after its latest
   pair, keeps the candidate's drop test bounded past 2^31 pairs and has no
   test.
-- A level step of 20 to 30 dB inside the next frame's preamble leaves that
-  frame with bit errors under good marks (535 and 421 in
-  `top.dropout_256_step_next_end` and `top.dropout_1024_g4_step_next_half`,
-  the same on the design before the halves check): the halves take the
-  preamble as whole and the preamble estimate across the step is wrong. This
-  is known data corruption.
+- A frame whose seeding or signaling transform is out of range (N/4 or
+  more samples of an antenna's block clipped at the converter or clamped by
+  the gain compensation) is refused with FALSE_ALARM detail 4, and its data
+  are lost: a frame about 30 dB above the AGC target after a quiet spell at
+  guard 1/16 or 1/8, where the attack steps the gain inside the preamble
+  (`top.quiet_attack_*`, `top.quiet_spell_*`), and a level step of 20 to
+  30 dB inside the preamble (`top.dropout_256_step_next_end`,
+  `top.dropout_1024_g4_step_next_half`). The preamble job is refused even
+  where a seed job at p - G/8 would read clean samples. A level step that
+  clips nothing (about 10 dB or less) inside the seed or signaling window is
+  not seen, and the data symbols that interpolate from the signaling
+  pilots can then leave with wrong bits under good marks (Design review,
+  Range, fall, cut-run and pass-variance rules); no test covers it. This is
+  known data corruption.
 - The halves check and the refusal of spoilt acquisitions have stated
   limits (interface document, Loss of lock and holdover): a cut of the last
   eighth of the useful part or of its last G/2 samples is not seen; a level
@@ -309,20 +317,24 @@ not a release: the level-step runs below deliver bit errors under good marks.
   good header of the frame stepped down by 30 dB inside its preamble and the
   design takes it, and the divergence is not traced. No passing run covers a
   step down of more than 24 dB whose drop holds into a later frame's span.
-- A 200-sample signal dropout into noise at 17 dB from 30 samples before
-  the end of a frame's last data symbol, with the next frame 300 samples
-  later, is never flagged as a loss of lock (`top.frame_end_dropout_256_flag`):
-  the last symbol is erased and the next frame is taken, but target 4 asks
-  for the flag. Design and model agree, and the cause is not traced.
+- A fall of every antenna more than 5 dB below its running level within
+  the last data symbol's period dates a power drop and erases the last
+  symbol. A dropout that starts less than about 16 to 24 samples before a
+  frame's end can still go unflagged, by how the level windows meet the
+  end. By the review's reckoning about 2.9% of clean frames whose last
+  three samples are 10 dB down lose their last symbol, a dropout from
+  E - 30 at N = 1024 and guard 1/4 erases a last symbol that it does not
+  touch, an antenna in a deep null is never fallen, and a signal within
+  5 dB of the power floor can fall by chance (estimated at about 0.5% of
+  frames at N = 1024, not measured). None of these has a test.
 - A detector run cut by the restart of its running sums is placed as a run
-  of 7N/8 (23N/32 with one antenna), but at N = 1024 the run's end moves by
-  about 0.14 N with the SNR and the middle of the cyclic prefix by 3N/32
-  with the guard, so about a third of such runs at 0 dB with guard 1/16 or
-  at 35 dB with guard 1/4 lie outside the allowed error (with one antenna
-  most of them). A preamble right after the hardware reset whose
-  refinement reads pairs never written is lost
-  (`top.acq_restart_cut_1024_0db`), because the specification leaves the
-  value of such a read open and the model follows the design there.
+  of C N/64 + G (C = 44 with two antennas, 33 with one). With two antennas
+  at most 1% of such runs lie outside the allowed error at every N, but
+  with one antenna at N = 1024 15% at 0 dB and 9% at 35 dB do
+  (`make cut-runs`), and the frame is lost
+  (`top.acq_cut_lead_1ant_1024_g16_draw`). With one antenna in a deep null
+  at 0 dB the plateau halves and cut runs land outside the allowed error at
+  every N by the review's reckoning; no test covers it.
 - Missing samples (zeros, or a dropout into noise far below the signal) in
   a data symbol's window that is not the frame's last put intercarrier
   interference into that symbol which its pilot SNR misses, and no rule
@@ -336,9 +348,6 @@ not a release: the level-step runs below deliver bit errors under good marks.
   windows and one from a power minimum over the window's own samples, were
   reviewed and not adopted (Design review, Missing samples inside a data
   symbol's window).
-- A clean 64QAM signal at gain code 63, a few dB above the power floor,
-  loses the last data symbol of two of its four frames as erasures with no
-  cause in the signal (`top.gap_weak_1024`); not traced.
 - Under fading, the soft output of zero or one re-estimation pass is
   overconfident: in a verification run outside the testbench (16QAM,
   20 dB, two paths faded at 1.6 kHz, N = 256), 58 of 23,192 bits with
@@ -351,6 +360,12 @@ not a release: the level-step runs below deliver bit errors under good marks.
   bit errors of a 64QAM frame on long echoes (`top.random_6`) and, by the
   review's reckoning, would leave the LLRs of a static channel about 2.4
   times too small (Design review, Variance of the re-estimation passes).
+  A third rule, which took a first pass's error from the residual of the
+  previous symbol's first pass against its own soft symbols, brought 9 of
+  the 18 calibration runs within bound but left the runs without iteration
+  as they were and raised the wrong bits of a `top.random_6` frame from
+  1,887 to 2,114, and was not adopted either (Design review, Range, fall,
+  cut-run and pass-variance rules).
 - The residual level of the time interpolation choice takes the preamble's
   curvature across carriers out of R, so a curvature that drifts within a
   frame is not followed, and on the 3-sample echo at -7 dB faded at 200 Hz
