@@ -198,7 +198,7 @@ design's figures were taken on 6c7e45f; the commits after it change no RTL
 | detections in 200,000 samples of noise with level steps | none at N = 256, 512 and 1024 (on 8b5a9d7, not run again since) | none | `make detect` |
 | post-equalizer MER against the floating-point receiver, static channels, every constellation, 1 and 2 antennas, 0 and 3 iterations, N = 256, 512 and 1024, frames of 1 to 255 symbols | the short CI runs within 0.25 dB on every frame on 6c7e45f; the 12 sweep runs of `make mer` (worst frame 0.38 dB below) and its 18 short-frame runs (worst 0.89 dB below) were measured on an earlier design and not run again | within 1.0 dB | `make mer-ci`, `make mer` |
 | iteration gain over the better pilot-only setting, 16QAM, 20 dB, two paths faded at 1.6 kHz, soft symbols | short runs on 6c7e45f: +1.44, +1.46 and +0.85 dB at N = 256, 512 and 1024 (floating point +1.39, +1.48, +1.87 dB), and +3.89, +8.04 and +11.75 dB over the other pilot-only setting; ideal channel knowledge gains +1.42, +1.55 and +1.33 dB on the same frames, and +1.41, +1.22 and +1.40 dB on the 22-frame gain runs (floating point, on samples of an earlier design) | at least 1.5 dB | `make mer-ci`, `make reest-study` |
-| iteration gain with one antenna, same runs and seeds as the short two-antenna runs | on the design of 56b3d76: +1.83, +2.57 and +1.19 dB at N = 256, 512 and 1024 over the better pilot-only setting (floating point +2.19, +3.33, +3.56 dB); ideal channel knowledge gains +1.75, +1.81 and +1.53 dB on the same frames, so at N = 256 and 512 the MER gain exceeds that of a perfect estimate; the hard decisions of the same runs gain only +0.41, +0.53 and +0.50 dB (their bit error rates read as 16QAM on a Gaussian channel); at N = 1024 the lock is lost 8 times and 23,208 carriers are erased in every setting | at least 1.5 dB | `make mer ONLY=mer_gain_1ant_` |
+| iteration gain with one antenna, same runs and seeds as the short two-antenna runs | on the design of 56b3d76: +1.83, +2.57 and +1.19 dB at N = 256, 512 and 1024 over the better pilot-only setting (floating point +2.19, +3.33, +3.56 dB); ideal channel knowledge gains +1.75, +1.81 and +1.53 dB on the same frames, so at N = 256 and 512 the MER gain exceeds that of a perfect estimate; the hard decisions of the same runs gain only +0.41, +0.53 and +0.50 dB (their bit error rates read as 16QAM on a Gaussian channel); at N = 1024 the lock is lost 8 times and 23,208 carriers are erased in every setting; again on d6b0e53 at N = 256 and 512 the same MER figures, and at each time interpolation setting three passes leave fewer bit errors than pilots alone (N = 256: 3,638 against 4,345 without time interpolation, 4,239 against 5,508 with linear; N = 512: 13,746 against 16,251 and 24,277 against 33,087), so no setting of these draws loses by iterating; N = 1024 was not run again | at least 1.5 dB | `make mer ONLY=mer_gain_1ant_` |
 | automatic time interpolation against the better forced setting, pilots only, 16QAM, 20 dB, 0, 0.5 and 1.6 kHz | on 6c7e45f: within 0.3 dB in 8 of 9 cases (N = 256, 512, 1024); N = 256 at 500 Hz 18.81 against 19.22 dB for forced linear; at 1.6 kHz 10.66 dB at N = 1024 and 14.90 dB at N = 512 where forced linear gives -1.38 and 7.03 dB | within 0.3 dB | `make mer-ci` |
 | combining on static channels, branch SNRs 20/20 and 20/10 dB, 64QAM, judged by the hard decisions | on 4495969, three seeds of six frames: flat 21.66 to 22.01 dB against 23.01 dB (20/20) and 18.96 to 19.30 dB against 20.41 dB (20/10); two-path 19.32 to 19.98 dB against 20.88 dB and 16.50 to 16.82 dB against 17.98 dB for ideal combining; one antenna 18.66 to 18.93 dB against 20.00 dB; the MER of the same runs lies 0.02 dB above to 0.87 dB below its reference; four runs at 20/10 dB lose lock once (known issues) | within 0.5 dB of the sum of branch SNRs | `make combining` |
 | one antenna 30 dB down or off while the other holds at 20 dB | 20.14 dB against 20.00 dB for the good antenna alone, every carrier delivered, no erasure (earlier design); on the final design a 500-sample gap between two frames costs one loss of lock (known issues) | within 0.5 dB of the good antenna | `make test ONLY=top.deep_null_` |
