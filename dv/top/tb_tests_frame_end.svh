@@ -242,6 +242,7 @@ task automatic run_frame_end_test(output bit handled);
   if (test_name.substr(0, 14) == "frame_end_slip_") test_frame_end_slip_whole();
   else if (test_name.substr(0, 15) == "frame_end_spoilt") test_frame_end_spoilt();
   else if (test_name.substr(0, 14) == "frame_end_noise") test_frame_end_noise();
+  else if (test_name.substr(0, 8) == "tail_end_") test_frame_end_noise();
   else if (test_name.substr(0, 16) == "frame_end_dropout") test_frame_end_dropout();
   else handled = 1'b0;
 endtask
