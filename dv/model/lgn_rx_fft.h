@@ -33,6 +33,7 @@ struct FftSample {
   int re = 0;
   int im = 0;
   int tag = 0;
+  bool clipped = false;
 };
 
 // one antenna block of the FFT output, indexed by output position t, so
@@ -54,6 +55,7 @@ struct FftDone {
   int slot = 0;
   std::array<int, 2> exponent{{0, 0}};
   bool saturated = false;
+  bool clipped = false;
 };
 
 struct FftJobResult {

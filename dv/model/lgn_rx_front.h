@@ -126,6 +126,8 @@ struct BurstBeat {
   int im = 0;
   int tag = 0;
   bool present = false;
+  // the raw sample fails the AGC's clip test
+  bool clipped = false;
 };
 
 // one change of the frequency word, or a report taken by the tracking loop,
@@ -324,6 +326,8 @@ class RxFront {
   uint32_t phase_of(uint32_t sidx) const;
   std::vector<BurstBeat> burst(uint32_t start, int length, int ant, bool fft);
   static void rotate(int re, int im, uint32_t phase, int &out_re, int &out_im);
+  // the AGC's clip test at the clip level in use
+  bool clipped(const Sample &sample) const;
 
   // integer CFO on the preamble spectrum, bins in natural order per antenna
   IntCfoResult integer_search(const std::vector<std::vector<Sample>> &bins, int log2n) const;

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdlib>
 
 #include "lgn_rx_front.h"
 #include "lgn_waveform.h"
@@ -61,6 +62,12 @@ void RxFront::nco_report(int64_t clock, int16_t cpe, bool bad, bool track_enable
 uint32_t RxFront::phase_of(uint32_t sidx) const {
   uint32_t distance = sidx - anchor_index_;
   return anchor_phase_ + static_cast<uint32_t>(freq_) * distance;
+}
+
+bool RxFront::clipped(const Sample &sample) const {
+  const int64_t limit = static_cast<int64_t>(cfg_.agc.clip_level) << (build_.in_w - 8);
+  return cfg_.agc.clip_level != 0 && (std::llabs(static_cast<int64_t>(sample.re)) >= limit ||
+                                      std::llabs(static_cast<int64_t>(sample.im)) >= limit);
 }
 
 void RxFront::rotate(int re, int im, uint32_t phase, int &out_re, int &out_im) {

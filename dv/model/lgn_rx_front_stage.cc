@@ -269,6 +269,7 @@ void FrontStageCheck::handle(const Event &event) {
                              static_cast<uint32_t>(block_law_[ant].second) * static_cast<uint32_t>(i);
             if (beat.present) {
               beat.tag = stored_pair.tag[ant];
+              beat.clipped = front_.clipped(stored_pair.sample[ant]);
               RxFront::rotate(stored_pair.sample[ant].re, stored_pair.sample[ant].im, phase,
                               beat.re, beat.im);
             }

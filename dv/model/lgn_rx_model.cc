@@ -73,6 +73,7 @@ void RxModel::build(int num_ant, int n_max) {
   };
   hooks.done = [this](const FftDone &done) {
     exponent_update(done.slot, done.exponent[0], done.exponent[1], -1);
+    rx_sequencer().fft_flags(done.slot, done.saturated || done.clipped);
   };
   hooks.report = [this](const PilotReport &report) {
     if (!chained_estimates_) return;
@@ -111,6 +112,7 @@ void RxModel::build(int num_ant, int n_max) {
       out[i].re = found->second[i].re;
       out[i].im = found->second[i].im;
       out[i].tag = found->second[i].tag;
+      out[i].clipped = found->second[i].clipped;
     }
     front_blocks_.erase(found);
     counts_.front_blocks++;

@@ -156,6 +156,7 @@ void RxSequencer::hardware_reset(long long cycle) {
   preamble_slot_ = -1;
   seed_slot_ = -1;
   seed_done_ = -10;
+  seed_flag_ = false;
   next_slot_ = 0;
   final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
@@ -1096,12 +1097,17 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   if (state_ != HEADER) return;
   if (lock_inputs_) lock_inputs_->header_result(cycle, good);
 
-  // a good header is refused when a drop that counts for its span has come back before it
-  if (good && lock_view_ && lock_view_->acquisition_spoilt(cycle)) {
+  // A good header is refused when a drop that counts for its span has come back before it,
+  // or when its seeding transform saturated or read a clipped sample. The drop's detail wins.
+  const bool spoilt = good && lock_view_ && lock_view_->acquisition_spoilt(cycle);
+  if (spoilt || (good && seed_flag_)) {
     false_alarms++;
-    headers_refused++;
+    if (spoilt)
+      headers_refused++;
+    else
+      seeds_refused++;
     predictions().count(COUNT_FALSE_ALARM, cycle);
-    predictions().event(EVENT_FALSE_ALARM, 3, cycle, "sequencer");
+    predictions().event(EVENT_FALSE_ALARM, spoilt ? 3 : 4, cycle, "sequencer");
     strobe(Strobe{1, cycle});
     if (lock_inputs_) lock_inputs_->false_alarm(cycle);
     set_state(IDLE, cycle + 1);
@@ -1150,6 +1156,7 @@ void RxSequencer::fft_done(long long cycle, int slot) {
   s.fft_done = true;
   s.fft_done_cycle = cycle;
   if (outstanding_ > 0) outstanding_--;
+  if (s.desc.kind == KIND_PREAMBLE && s.frame == frame_.index) seed_flag_ = fft_flagged_[slot & 3];
   if (s.cut) free_cut(slot & 3, cycle);
 
   // the seed job's slot is freed at its completion, and the signaling wait follows
@@ -1454,6 +1461,7 @@ void RxSequencer::clear(long long cycle) {
   preamble_slot_ = -1;
   seed_slot_ = -1;
   seed_done_ = -10;
+  seed_flag_ = false;
   next_slot_ = 0;
   final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
@@ -1663,10 +1671,11 @@ void RxSequencer::summary(FILE *file) const {
                "window moves, %lld holdover endings, %lld forced detections, %lld early "
                "candidates rejected, %lld symbols erased by the successor or tail check, %lld "
                "end records lapsed, %lld candidates refused by the halves check, %lld good "
-               "headers refused after a drop, %lld data jobs taken early\n",
+               "headers refused after a drop, %lld for their seeding transform, %lld data jobs "
+               "taken early\n",
                stale_dropped, false_alarms, cuts, window_moves, holdover_endings, forced_taken,
                early_rejected, extra_erasures, record_lapses, halves_refused, headers_refused,
-               early_jobs);
+               seeds_refused, early_jobs);
 }
 
 void RxSequencer::probe(const lgn_stage::Event &e) {

@@ -95,6 +95,10 @@ class RxSequencer {
 
   // back end
   void fft_done(long long cycle, int slot);
+  // the saturation or clip flag of a job, given by the FFT model before its completion
+  void fft_flags(int slot, bool flagged) { fft_flagged_[slot & 3] = flagged; }
+  // the seeding transform of the candidate saturated or read a clipped sample
+  bool seed_spoilt() const { return seed_flag_; }
   void pilot_report(long long cycle, int slot, int sym, bool bad, unsigned snr, int slope);
   void window_move(long long cycle, bool later);
   void window_shown(long long cycle, bool later);
@@ -188,6 +192,7 @@ class RxSequencer {
   long long early_rejected = 0;
   long long halves_refused = 0;
   long long headers_refused = 0;
+  long long seeds_refused = 0;
   long long extra_erasures = 0;
   long long record_lapses = 0;
   long long early_jobs = 0;
@@ -429,6 +434,8 @@ class RxSequencer {
   int preamble_slot_ = -1;
   int seed_slot_ = -1;
   long long seed_done_ = -10;
+  bool fft_flagged_[4] = {false, false, false, false};
+  bool seed_flag_ = false;
   int next_slot_ = 0;
   long long final_done_ = -10;
 

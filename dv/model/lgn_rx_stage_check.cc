@@ -484,8 +484,10 @@ void StageCheck::fft_out(const Event &event) {
               what.str(), in.slot, in.sym, in.kind);
       }
     }
+    bool clipped = false;
     if (sourced) {
       chained = model_.block(in.ant, log2n, source);
+      for (const FftSample &sample : source) clipped = clipped || sample.clipped;
     } else {
       chained = expected;
     }
@@ -496,6 +498,7 @@ void StageCheck::fft_out(const Event &event) {
     }
     job_done_.exponent[in.ant] = chained.exponent;
     job_done_.saturated = job_done_.saturated || chained.saturated;
+    job_done_.clipped = job_done_.clipped || clipped;
     if (in.ant == num_ant_ - 1) {
       done_expected_.push_back(job_done_);
       done_symbols_.push_back(std::make_pair(in.sym, in.kind));
