@@ -39,10 +39,11 @@ enum SeqOp {
 }  // namespace
 
 std::string lock_cause_text(int causes) {
-  static const char *names[] = {"bad run", "phase jump",   "failed header", "power drop",
-                                "slip",    "missed frame", "late bad mark"};
+  static const char *names[] = {"bad run",      "phase jump",    "failed header",
+                                "power drop",   "slip",          "missed frame",
+                                "late bad mark", "fall at the end"};
   std::string text;
-  for (int bit = 0; bit < 7; bit++) {
+  for (int bit = 0; bit < 8; bit++) {
     if (!((causes >> bit) & 1)) continue;
     if (!text.empty()) text += " and ";
     text += names[bit];
@@ -300,7 +301,9 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
 
   // the drop, the pause and the dip of this clock, where a dip needs one antenna only
   bool all_below = true, all_paused = true, some_dipped = false, all_silent = true;
+  bool all_fallen = true;
   for (int ant = 0; ant < num_ant_; ant++) {
+    all_fallen = all_fallen && running_known_[ant] && fallen_[ant];
     all_below = all_below && level_known_[ant] && below_[ant];
     all_paused = all_paused && level_known_[ant] && paused_[ant];
     some_dipped = some_dipped || (level_known_[ant] && dipped_[ant]);
@@ -319,6 +322,11 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
     newest_valid_ = true;
     newest_pair_ = front->pair().sidx;
   }
+  if (all_fallen && !falling_) {
+    fall_start_ = newest_pair_;
+    fall_judged_ = false;
+  }
+  falling_ = all_fallen;
 
   // decision of the strobes of the clock before, unless a clear takes it
   auto raised = strobes_.find(clock - 1);
@@ -374,6 +382,16 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
         candidate_flag_ = false;
     }
     if (!watch_) dip_flag_ = pause_flag_ = candidate_flag_ = false;
+
+    // A fall is judged once, in its first clock below the floor with the frame's end known,
+    // and declared from the next clock in which the watch runs.
+    const bool known = frame_end_known_ && clock >= end_from_;
+    if (falling_ && !fall_judged_ && all_below && known && period_ > 0) {
+      fall_judged_ = true;
+      if (ahead(fall_start_, end_by_count_ - static_cast<uint32_t>(period_)) >= 0 &&
+          ahead(end_by_count_, fall_start_) > 0)
+        fall_recorded_ = true;
+    }
   }
   if (raised != strobes_.end()) strobes_.erase(raised);
   if (spoilt_next != spoilt_) {
@@ -382,27 +400,19 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   }
   spoilt_ = spoilt_next;
 
-  // Zeros or noise over the end of the last FFT window: a fall of every
-  // antenna's mean level below the floor with the newest pair by W + 7, or
-  // every antenna silent (the peak of its level window below the floor) near
-  // the end by count after a fall that was itself near it. A header result
-  // in this clock clears the flag first.
+  // Zeros over the end of the last FFT window: every antenna silent (the
+  // peak of its level window below the floor) near the end by count after a
+  // fall below the floor that was itself near it. A header result in this
+  // clock clears the flag first.
   const bool in_period =
       end_known_ && newest_valid_ && period_ > 0 &&
       ahead(newest_pair_, end_by_count_ - static_cast<uint32_t>(period_)) >= 0;
   const bool near_end = in_period && ahead(end_by_count_ + 14, newest_pair_) >= 0;
-  bool near_window_end = false;
-  if (in_period) {
-    const int size = 1 << (31 - __builtin_clz(static_cast<unsigned>(period_)));
-    const uint32_t window_end = end_by_count_ - static_cast<uint32_t>((period_ - size) / 8);
-    near_window_end = ahead(window_end + 7, newest_pair_) >= 0;
-  }
   const bool fall = all_below && !below_before_;
   if (fall) fall_near_end_ = near_end;
   below_before_ = all_below;
   const bool header_now = !discarded && clock != clear_cycle_ && raised_header;
-  if (!header_now && ((fall && near_window_end) || (all_silent && near_end && fall_near_end_)))
-    tail_zero_ = true;
+  if (!header_now && all_silent && near_end && fall_near_end_) tail_zero_ = true;
 
   // pair of this clock
   const bool pair = front && front->pair_valid();
@@ -524,6 +534,15 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
       silent_[ant] = front->agc_peak(ant) > cfg_.floor;
       paused_[ant] = level > pause_level;
       dipped_[ant] = level > dip_level;
+      if (!running_known_[ant]) {
+        running_known_[ant] = true;
+        running_[ant] = 4 * level;
+        fallen_[ant] = false;
+      } else {
+        const int change = 4 * level - running_[ant];
+        fallen_[ant] = change > 80;
+        running_[ant] += change >= 0 ? change / 4 : -((-change + 3) / 4);
+      }
     }
   }
 
@@ -581,9 +600,11 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   }
   if (state == LOCK_SEARCHING || known || candidate) late_valid_ = false;
 
-  // a good header of a spoilt acquisition is refused, with a loss of lock if lock is held
-  const bool refused = header && strobes.good && state == LOCK_HEADER &&
-                       acquisition_spoilt(clock - 1);
+  // a good header of a spoilt acquisition or seeding transform is refused, with a loss of
+  // lock if lock is held
+  const bool refused =
+      header && strobes.good && state == LOCK_HEADER &&
+      (acquisition_spoilt(clock - 1) || (!probe_timeline_ && rx_sequencer().seed_spoilt()));
 
   // causes of a loss of lock
   int cause = power ? CAUSE_POWER_DROP : 0;
@@ -592,6 +613,11 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   if (report && mark.jump) cause |= CAUSE_PHASE_JUMP;
   if (report && mark.bad && bad_run_ + 1 >= std::max(1, cfg_.bad_run)) cause |= CAUSE_BAD_RUN;
   if (report && mark.bad && watch_) cause |= CAUSE_LATE_BAD_MARK;
+  const bool end_fall = fall_recorded_ && watch_;
+  if (end_fall) {
+    cause |= CAUSE_END_FALL;
+    fall_recorded_ = false;
+  }
   // the end of the transmission goes before a missed frame in one clock, and
   // the shorter count holds once the input has stopped and no candidate is judged
   const bool ending = watch_ && period_ > 0 && quiet_ >= period_;
@@ -681,7 +707,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
     const bool lost = (candidate && strobes.intrude) || (loss && (cause & CAUSE_SLIP)) ||
                       (loss && missed_gap && (!taken_in_watch_ || taken_before_end_));
     if (held && !tail_bounded_ && lost && (!dip_flag_ || stop_counts())) verdict_ = true;
-    if (held && !tail_bounded_ && (tail_zero_ || tail_stop_)) verdict_ = true;
+    if (held && !tail_bounded_ && (tail_zero_ || tail_stop_ || end_fall)) verdict_ = true;
     watch_ = false;
   }
   if (strobes.frame_end && state == LOCK_LOCKED) {
@@ -700,6 +726,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
     period_ = strobes.period;
     end_known_ = false;
     frame_end_known_ = false;
+    fall_recorded_ = false;
   }
 
   // decisions and events, with the strobe clock as their cause
@@ -767,6 +794,11 @@ void LockSupervisor::clear_frame() {
     level_[ant] = weakest_[ant] = 0;
     history_[ant].clear();
   }
+  for (int ant = 0; ant < 2; ant++) {
+    running_known_[ant] = fallen_[ant] = false;
+    running_[ant] = 0;
+  }
+  falling_ = fall_judged_ = fall_recorded_ = false;
   drop_seen_ = false;
   drop_clock_ = run_clock_ = 0;
   pair_count_ = 0;
@@ -808,7 +840,9 @@ void LockSupervisor::decision(long long clock, int op, int cause) {
   record.cycle = clock;
   record.op = op;
   record.state = state_;
-  record.cause = cause;
+  // the supervisor probe has no cause bit for the fall at a frame's end, so the loss is
+  // compared by its clock and state alone
+  record.cause = cause & ~CAUSE_END_FALL;
   decisions_.push_back(record);
   if (trace_)
     std::printf("lock: clock %lld %s (%s) in %s\n", clock, op_name(op),

@@ -33,7 +33,8 @@ enum LockCause {
   CAUSE_POWER_DROP = 8,
   CAUSE_SLIP = 16,
   CAUSE_MISSED_FRAME = 32,
-  CAUSE_LATE_BAD_MARK = 64
+  CAUSE_LATE_BAD_MARK = 64,
+  CAUSE_END_FALL = 128
 };
 
 std::string lock_cause_text(int causes);
@@ -270,6 +271,15 @@ class LockSupervisor : public LockInputs, public LockView {
   bool stop_counts() const;
   bool newest_valid_ = false;
   uint32_t newest_pair_ = 0;
+
+  // running level of each antenna, in 1/16 dB, and the fall of the signal at a frame's end
+  bool running_known_[2] = {false, false};
+  int running_[2] = {0, 0};
+  bool fallen_[2] = {false, false};
+  bool falling_ = false;
+  bool fall_judged_ = false;
+  uint32_t fall_start_ = 0;
+  bool fall_recorded_ = false;
 
   // tail check of the last data symbol, with the clock each value holds from
   bool tail_bounded_ = false;
