@@ -600,11 +600,11 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   }
   if (state == LOCK_SEARCHING || known || candidate) late_valid_ = false;
 
-  // a good header of a spoilt acquisition or seeding transform is refused, with a loss of
-  // lock if lock is held
+  // a good header of a spoilt acquisition or out of range is refused, with a loss of lock
+  // if lock is held
   const bool refused =
       header && strobes.good && state == LOCK_HEADER &&
-      (acquisition_spoilt(clock - 1) || (!probe_timeline_ && rx_sequencer().seed_spoilt()));
+      (acquisition_spoilt(clock - 1) || (!probe_timeline_ && rx_sequencer().range_spoilt()));
 
   // causes of a loss of lock
   int cause = power ? CAUSE_POWER_DROP : 0;

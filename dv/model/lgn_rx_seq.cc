@@ -156,7 +156,7 @@ void RxSequencer::hardware_reset(long long cycle) {
   preamble_slot_ = -1;
   seed_slot_ = -1;
   seed_done_ = -10;
-  seed_flag_ = false;
+  range_flag_ = false;
   next_slot_ = 0;
   final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
@@ -709,6 +709,7 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
   d.shift = expected.shift;
   d.ctx = expected.ctx;
   outstanding_++;
+  fft_flagged_[slot] = false;
   for (const auto &listener : job_listeners_) listener(cycle, expected);
   if (early) {
     early_jobs++;
@@ -1098,14 +1099,15 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   if (lock_inputs_) lock_inputs_->header_result(cycle, good);
 
   // A good header is refused when a drop that counts for its span has come back before it,
-  // or when its seeding transform saturated or read a clipped sample. The drop's detail wins.
+  // or when its seeding or signaling transform saturated or read a clipped sample. The
+  // drop's detail wins.
   const bool spoilt = good && lock_view_ && lock_view_->acquisition_spoilt(cycle);
-  if (spoilt || (good && seed_flag_)) {
+  if (spoilt || (good && range_flag_)) {
     false_alarms++;
     if (spoilt)
       headers_refused++;
     else
-      seeds_refused++;
+      ranges_refused++;
     predictions().count(COUNT_FALSE_ALARM, cycle);
     predictions().event(EVENT_FALSE_ALARM, spoilt ? 3 : 4, cycle, "sequencer");
     strobe(Strobe{1, cycle});
@@ -1156,7 +1158,10 @@ void RxSequencer::fft_done(long long cycle, int slot) {
   s.fft_done = true;
   s.fft_done_cycle = cycle;
   if (outstanding_ > 0) outstanding_--;
-  if (s.desc.kind == KIND_PREAMBLE && s.frame == frame_.index) seed_flag_ = fft_flagged_[slot & 3];
+  if (s.frame == frame_.index) {
+    if (s.desc.kind == KIND_PREAMBLE) range_flag_ = fft_flagged_[slot & 3];
+    if (s.desc.kind == KIND_SIGNALING) range_flag_ = range_flag_ || fft_flagged_[slot & 3];
+  }
   if (s.cut) free_cut(slot & 3, cycle);
 
   // the seed job's slot is freed at its completion, and the signaling wait follows
@@ -1461,7 +1466,7 @@ void RxSequencer::clear(long long cycle) {
   preamble_slot_ = -1;
   seed_slot_ = -1;
   seed_done_ = -10;
-  seed_flag_ = false;
+  range_flag_ = false;
   next_slot_ = 0;
   final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
@@ -1671,11 +1676,11 @@ void RxSequencer::summary(FILE *file) const {
                "window moves, %lld holdover endings, %lld forced detections, %lld early "
                "candidates rejected, %lld symbols erased by the successor or tail check, %lld "
                "end records lapsed, %lld candidates refused by the halves check, %lld good "
-               "headers refused after a drop, %lld for their seeding transform, %lld data jobs "
-               "taken early\n",
+               "headers refused after a drop, %lld for the range of their transforms, %lld data "
+               "jobs taken early\n",
                stale_dropped, false_alarms, cuts, window_moves, holdover_endings, forced_taken,
                early_rejected, extra_erasures, record_lapses, halves_refused, headers_refused,
-               seeds_refused, early_jobs);
+               ranges_refused, early_jobs);
 }
 
 void RxSequencer::probe(const lgn_stage::Event &e) {

@@ -97,8 +97,8 @@ class RxSequencer {
   void fft_done(long long cycle, int slot);
   // the saturation or clip flag of a job, given by the FFT model before its completion
   void fft_flags(int slot, bool flagged) { fft_flagged_[slot & 3] = flagged; }
-  // the seeding transform of the candidate saturated or read a clipped sample
-  bool seed_spoilt() const { return seed_flag_; }
+  // the seeding or signaling transform of the candidate saturated or read a clipped sample
+  bool range_spoilt() const { return range_flag_; }
   void pilot_report(long long cycle, int slot, int sym, bool bad, unsigned snr, int slope);
   void window_move(long long cycle, bool later);
   void window_shown(long long cycle, bool later);
@@ -192,7 +192,7 @@ class RxSequencer {
   long long early_rejected = 0;
   long long halves_refused = 0;
   long long headers_refused = 0;
-  long long seeds_refused = 0;
+  long long ranges_refused = 0;
   long long extra_erasures = 0;
   long long record_lapses = 0;
   long long early_jobs = 0;
@@ -435,7 +435,7 @@ class RxSequencer {
   int seed_slot_ = -1;
   long long seed_done_ = -10;
   bool fft_flagged_[4] = {false, false, false, false};
-  bool seed_flag_ = false;
+  bool range_flag_ = false;
   int next_slot_ = 0;
   long long final_done_ = -10;
 
