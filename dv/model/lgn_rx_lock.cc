@@ -322,7 +322,8 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
     newest_valid_ = true;
     newest_pair_ = front->pair().sidx;
   }
-  if (all_fallen && !falling_) {
+  const bool fall_begins = all_fallen && !falling_;
+  if (fall_begins) {
     fall_start_ = newest_pair_;
     fall_judged_ = false;
   }
@@ -351,7 +352,7 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
       kept_valid_ &&
       (ahead(kept_first_, span_start_) >= 0 || ahead(kept_last_, span_start_ + 64) >= 0);
   if (drop_) {
-    if (!drop_before) kept_first_ = drop_start_;
+    if (!drop_before) kept_first_ = run_first_;
     kept_valid_ = true;
     kept_last_ = newest_pair_;
   } else if (kept_valid_ && newest_valid_ &&
@@ -401,7 +402,8 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
   spoilt_ = spoilt_next;
 
   // Zeros over the end of the last FFT window: every antenna silent (the
-  // peak of its level window below the floor) near the end by count after a
+  // peak of its level window below the floor and 14 dB below the running
+  // level) near the end by count after a
   // fall below the floor that was itself near it. A header result in this
   // clock clears the flag first.
   const bool in_period =
@@ -462,7 +464,16 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
       while (history_[ant].size() > 1 && history_[ant][1].first <= block_before_)
         history_[ant].pop_front();
   const uint32_t sidx = pair ? front->pair().sidx : 0;
-  if (pair && all_below && drop_run_ == 0) drop_start_ = sidx;
+  // The drop starts at its run's first pair, or at the start of a fall that holds there or
+  // begins later, up to the clock that presents the run's last pair.
+  if (pair && all_below && drop_run_ == 0) {
+    run_first_ = sidx;
+    start_dated_ = falling_;
+    drop_start_ = falling_ ? fall_start_ : sidx;
+  } else if (all_below && drop_run_ > 0 && drop_run_ < cfg_.run && !start_dated_ && fall_begins) {
+    start_dated_ = true;
+    drop_start_ = fall_start_;
+  }
   if (pair) {
     pair_seen_ = true;
     last_pair_ = sidx;
@@ -531,7 +542,8 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
       level_known_[ant] = true;
       level_[ant] = level;
       below_[ant] = level > cfg_.floor;
-      silent_[ant] = front->agc_peak(ant) > cfg_.floor;
+      const int peak = front->agc_peak(ant);
+      silent_[ant] = peak > cfg_.floor && running_known_[ant] && 4 * peak > running_[ant] + 224;
       paused_[ant] = level > pause_level;
       dipped_[ant] = level > dip_level;
       if (!running_known_[ant]) {
@@ -798,7 +810,7 @@ void LockSupervisor::clear_frame() {
     running_known_[ant] = fallen_[ant] = false;
     running_[ant] = 0;
   }
-  falling_ = fall_judged_ = fall_recorded_ = false;
+  falling_ = fall_judged_ = fall_recorded_ = start_dated_ = false;
   drop_seen_ = false;
   drop_clock_ = run_clock_ = 0;
   pair_count_ = 0;

@@ -219,6 +219,8 @@ class LockSupervisor : public LockInputs, public LockView {
   int dip_run_ = 0;
   bool dip_ = false;
   uint32_t drop_start_ = 0;
+  uint32_t run_first_ = 0;
+  bool start_dated_ = false;
   bool drop_long_ = false;
   bool quiet_limit_valid_ = false;
   uint32_t quiet_limit_ = 0;
