@@ -323,13 +323,24 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
     newest_pair_ = front->pair().sidx;
   }
   const bool fall_begins = all_fallen && !falling_;
-  if (fall_begins) {
-    fall_start_ = newest_pair_;
-    fall_judged_ = false;
-  }
+  if (fall_begins) fall_start_ = newest_pair_;
   falling_ = all_fallen;
 
+  // The drop starts at the first pair of a fall that holds in the clock in which its run
+  // leaves 0, or else of the first fall that begins later while every antenna stays below
+  // the floor, up to the clock in which the drop begins, or else at the run's first pair.
+  const bool pair_now = front && front->pair_valid();
+  if (pair_now && all_below && drop_run_ == 0) {
+    run_first_ = newest_pair_;
+    start_dated_ = falling_;
+    drop_start_ = falling_ ? fall_start_ : newest_pair_;
+  } else if (all_below && drop_run_ > 0 && !drop_before && !start_dated_ && fall_begins) {
+    start_dated_ = true;
+    drop_start_ = fall_start_;
+  }
+
   // decision of the strobes of the clock before, unless a clear takes it
+  const bool end_known_before = frame_end_known_ && clock >= end_from_;
   auto raised = strobes_.find(clock - 1);
   auto now = strobes_.find(clock);
 
@@ -384,14 +395,13 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
     }
     if (!watch_) dip_flag_ = pause_flag_ = candidate_flag_ = false;
 
-    // A fall is judged once, in its first clock below the floor with the frame's end known,
-    // and declared from the next clock in which the watch runs.
-    const bool known = frame_end_known_ && clock >= end_from_;
-    if (falling_ && !fall_judged_ && all_below && known && period_ > 0) {
-      fall_judged_ = true;
-      if (ahead(fall_start_, end_by_count_ - static_cast<uint32_t>(period_)) >= 0 &&
-          ahead(end_by_count_, fall_start_) > 0)
-        fall_recorded_ = true;
+    // The fall record and the tail zero flag, set after a candidate's clear and a header's
+    // clear of this clock, and declared from the next clock in which the watch runs.
+    if (falling_ && all_below && end_known_before && period_ > 0 &&
+        ahead(fall_start_, end_by_count_ - static_cast<uint32_t>(period_)) >= 0 &&
+        ahead(end_by_count_, fall_start_) > 0) {
+      fall_recorded_ = true;
+      tail_zero_ = true;
     }
   }
   if (raised != strobes_.end()) strobes_.erase(raised);
@@ -464,16 +474,6 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
       while (history_[ant].size() > 1 && history_[ant][1].first <= block_before_)
         history_[ant].pop_front();
   const uint32_t sidx = pair ? front->pair().sidx : 0;
-  // The drop starts at its run's first pair, or at the start of a fall that holds there or
-  // begins later, up to the clock that presents the run's last pair.
-  if (pair && all_below && drop_run_ == 0) {
-    run_first_ = sidx;
-    start_dated_ = falling_;
-    drop_start_ = falling_ ? fall_start_ : sidx;
-  } else if (all_below && drop_run_ > 0 && drop_run_ < cfg_.run && !start_dated_ && fall_begins) {
-    start_dated_ = true;
-    drop_start_ = fall_start_;
-  }
   if (pair) {
     pair_seen_ = true;
     last_pair_ = sidx;
@@ -543,7 +543,8 @@ void LockSupervisor::step(long long clock, const RxFront *front) {
       level_[ant] = level;
       below_[ant] = level > cfg_.floor;
       const int peak = front->agc_peak(ant);
-      silent_[ant] = peak > cfg_.floor && running_known_[ant] && 4 * peak > running_[ant] + 224;
+      const int running = running_known_[ant] ? running_[ant] : 4 * level;
+      silent_[ant] = peak > cfg_.floor && 4 * peak > running + 224;
       paused_[ant] = level > pause_level;
       dipped_[ant] = level > dip_level;
       if (!running_known_[ant]) {
@@ -625,11 +626,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
   if (report && mark.jump) cause |= CAUSE_PHASE_JUMP;
   if (report && mark.bad && bad_run_ + 1 >= std::max(1, cfg_.bad_run)) cause |= CAUSE_BAD_RUN;
   if (report && mark.bad && watch_) cause |= CAUSE_LATE_BAD_MARK;
-  const bool end_fall = fall_recorded_ && watch_;
-  if (end_fall) {
-    cause |= CAUSE_END_FALL;
-    fall_recorded_ = false;
-  }
+  if (fall_recorded_ && watch_) cause |= CAUSE_END_FALL;
   // the end of the transmission goes before a missed frame in one clock, and
   // the shorter count holds once the input has stopped and no candidate is judged
   const bool ending = watch_ && period_ > 0 && quiet_ >= period_;
@@ -719,7 +716,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
     const bool lost = (candidate && strobes.intrude) || (loss && (cause & CAUSE_SLIP)) ||
                       (loss && missed_gap && (!taken_in_watch_ || taken_before_end_));
     if (held && !tail_bounded_ && lost && (!dip_flag_ || stop_counts())) verdict_ = true;
-    if (held && !tail_bounded_ && (tail_zero_ || tail_stop_ || end_fall)) verdict_ = true;
+    if (held && !tail_bounded_ && (tail_zero_ || tail_stop_)) verdict_ = true;
     watch_ = false;
   }
   if (strobes.frame_end && state == LOCK_LOCKED) {
@@ -810,7 +807,7 @@ void LockSupervisor::clear_frame() {
     running_known_[ant] = fallen_[ant] = false;
     running_[ant] = 0;
   }
-  falling_ = fall_judged_ = fall_recorded_ = start_dated_ = false;
+  falling_ = fall_recorded_ = start_dated_ = false;
   drop_seen_ = false;
   drop_clock_ = run_clock_ = 0;
   pair_count_ = 0;

@@ -279,7 +279,6 @@ class LockSupervisor : public LockInputs, public LockView {
   int running_[2] = {0, 0};
   bool fallen_[2] = {false, false};
   bool falling_ = false;
-  bool fall_judged_ = false;
   uint32_t fall_start_ = 0;
   bool fall_recorded_ = false;
 
