@@ -1,7 +1,7 @@
 // frames after long spells of noise alone, included in tb_top
 
 // FALSE_ALARM events with the detail of a refused acquisition
-function automatic int count_refusals();
+function automatic int count_acq_refusals();
   int count = 0;
   foreach (lock_events[i])
     if (lock_events[i].code == int'(EV_FALSE_ALARM) && lock_events[i].detail != 0) count++;
@@ -89,16 +89,16 @@ task automatic test_quiet_spell();
            refused, count, wrong, event_codes());
 
   // every frame not delivered is accounted for by a refusal
-  if (refused > count_refusals())
+  if (refused > count_acq_refusals())
     fail($sformatf("%0d frames not delivered and %0d acquisitions refused", refused,
-                   count_refusals()));
+                   count_acq_refusals()));
   check_output_clean();
   check_lock_counters(0, -1);
   env.regs.read_counter(CNT_HDR_FAIL, value, ok);
   if (!ok || value != 0) fail($sformatf("HDR_FAIL counter %0d", value));
 endtask
 
-task automatic run_quiet_test(output bit handled);
+task automatic run_quiet_spell_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 11) == "quiet_spell_") test_quiet_spell();
   else handled = 1'b0;
