@@ -64,10 +64,11 @@ int RxFft::exponent(int log2n, int reference_tag) const {
 }
 
 void RxFft::compensate(const std::vector<FftSample> &in, std::vector<int> &re,
-                       std::vector<int> &im, bool &saturated) const {
+                       std::vector<int> &im, bool &saturated, std::vector<bool> *clamped) const {
   const int n = static_cast<int>(in.size());
   re.assign(n, 0);
   im.assign(n, 0);
+  if (clamped) clamped->assign(n, false);
   if (n == 0) return;
   const int q0 = gain_shift(in[0].tag);
   for (int k = 0; k < n; k++) {
@@ -79,8 +80,11 @@ void RxFft::compensate(const std::vector<FftSample> &in, std::vector<int> &re,
       pr = (pr + (int64_t(1) << (shift - 1))) >> shift;
       pi = (pi + (int64_t(1) << (shift - 1))) >> shift;
     }
-    re[k] = static_cast<int>(saturate16(pr, saturated));
-    im[k] = static_cast<int>(saturate16(pi, saturated));
+    bool clamp = false;
+    re[k] = static_cast<int>(saturate16(pr, clamp));
+    im[k] = static_cast<int>(saturate16(pi, clamp));
+    saturated = saturated || clamp;
+    if (clamped) (*clamped)[k] = clamp;
   }
 }
 

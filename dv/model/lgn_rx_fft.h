@@ -55,7 +55,8 @@ struct FftDone {
   int slot = 0;
   std::array<int, 2> exponent{{0, 0}};
   bool saturated = false;
-  bool clipped = false;
+  // some antenna block has N/4 or more samples clipped or clamped by the compensation
+  bool overrange = false;
 };
 
 struct FftJobResult {
@@ -90,7 +91,7 @@ class RxFft {
 
   // compensation of one block in input order, 16-bit parts
   void compensate(const std::vector<FftSample> &in, std::vector<int> &re, std::vector<int> &im,
-                  bool &saturated) const;
+                  bool &saturated, std::vector<bool> *clamped = nullptr) const;
 
   // pipeline on compensated data, output in bit-reversed order
   void transform(int log2n, std::vector<int> &re, std::vector<int> &im, bool &saturated) const;

@@ -73,7 +73,7 @@ void RxModel::build(int num_ant, int n_max) {
   };
   hooks.done = [this](const FftDone &done) {
     exponent_update(done.slot, done.exponent[0], done.exponent[1], -1);
-    rx_sequencer().fft_flags(done.slot, done.saturated || done.clipped);
+    rx_sequencer().fft_flags(done.slot, done.overrange);
   };
   hooks.report = [this](const PilotReport &report) {
     if (!chained_estimates_) return;

@@ -1099,8 +1099,7 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   if (lock_inputs_) lock_inputs_->header_result(cycle, good);
 
   // A good header is refused when a drop that counts for its span has come back before it,
-  // or when its seeding or signaling transform saturated or read a clipped sample. The
-  // drop's detail wins.
+  // or when its seeding or signaling transform is out of range. The drop's detail wins.
   const bool spoilt = good && lock_view_ && lock_view_->acquisition_spoilt(cycle);
   if (spoilt || (good && range_flag_)) {
     false_alarms++;

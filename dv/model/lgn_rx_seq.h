@@ -95,9 +95,9 @@ class RxSequencer {
 
   // back end
   void fft_done(long long cycle, int slot);
-  // the saturation or clip flag of a job, given by the FFT model before its completion
+  // the range flag of a job, given by the FFT model before its completion
   void fft_flags(int slot, bool flagged) { fft_flagged_[slot & 3] = flagged; }
-  // the seeding or signaling transform of the candidate saturated or read a clipped sample
+  // the seeding or signaling transform of the candidate is out of range
   bool range_spoilt() const { return range_flag_; }
   void pilot_report(long long cycle, int slot, int sym, bool bad, unsigned snr, int slope);
   void window_move(long long cycle, bool later);

@@ -484,10 +484,16 @@ void StageCheck::fft_out(const Event &event) {
               what.str(), in.slot, in.sym, in.kind);
       }
     }
-    bool clipped = false;
+    bool overrange = false;
     if (sourced) {
       chained = model_.block(in.ant, log2n, source);
-      for (const FftSample &sample : source) clipped = clipped || sample.clipped;
+      std::vector<int> re, im;
+      std::vector<bool> clamped;
+      bool clamp = false;
+      model_.compensate(source, re, im, clamp, &clamped);
+      int count = 0;
+      for (size_t k = 0; k < source.size(); k++) count += source[k].clipped || clamped[k];
+      overrange = count >= (1 << log2n) / 4;
     } else {
       chained = expected;
     }
@@ -498,7 +504,7 @@ void StageCheck::fft_out(const Event &event) {
     }
     job_done_.exponent[in.ant] = chained.exponent;
     job_done_.saturated = job_done_.saturated || chained.saturated;
-    job_done_.clipped = job_done_.clipped || clipped;
+    job_done_.overrange = job_done_.overrange || overrange;
     if (in.ant == num_ant_ - 1) {
       done_expected_.push_back(job_done_);
       done_symbols_.push_back(std::make_pair(in.sym, in.kind));
