@@ -243,6 +243,7 @@ module lgn_lock_supervisor
   logic                          fall_at_end;
   logic                          fall_recorded;
   logic                          fall_loss;
+  logic                          fall_declared;
 
   logic                          loss;
   logic                          slipped;
@@ -669,23 +670,29 @@ module lgn_lock_supervisor
   ) && !after_or_at(
       fall_from, frame_end_sidx
   );
-  assign fall_loss = watch && fall_recorded;
+  assign fall_loss = watch && fall_declared;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       all_fallen_q  <= 1'b0;
       fall_sidx     <= '0;
       fall_recorded <= 1'b0;
+      fall_declared <= 1'b0;
     end else if (clear) begin
       all_fallen_q  <= 1'b0;
       fall_recorded <= 1'b0;
+      fall_declared <= 1'b0;
     end else begin
       all_fallen_q <= all_fallen;
       fall_sidx    <= fall_from;
       if (frame_start_q) begin
         fall_recorded <= 1'b0;
-      end else if (fall_at_end) begin
-        fall_recorded <= 1'b1;
+        fall_declared <= 1'b0;
+      end else begin
+        if (fall_at_end) begin
+          fall_recorded <= 1'b1;
+        end
+        fall_declared <= fall_recorded;
       end
     end
   end
