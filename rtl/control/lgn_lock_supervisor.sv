@@ -294,7 +294,7 @@ module lgn_lock_supervisor
   assign false_alarm_q   = false_alarm;
 
   // input strobes
-  assign hdr_good = hdr_valid && !clear && (hdr.status == HDR_OK);
+  assign hdr_good        = hdr_valid && !clear && (hdr.status == HDR_OK);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
