@@ -92,7 +92,7 @@ module lgn_seq_slots
     end
   end
 
-  assign fft_idle = (fft_pending == '0) && !accept;
+  assign fft_idle  = (fft_pending == '0) && !accept;
   assign fft_quiet = (fft_pending == '0);
 
 `ifndef SYNTHESIS

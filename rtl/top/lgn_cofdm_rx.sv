@@ -830,10 +830,10 @@ module lgn_cofdm_rx
     if (!rst_sync_n) begin
       unit_cnt_inc <= '0;
     end else begin
-      unit_cnt_inc                <= '0;
-      unit_cnt_inc[CNT_SKEW]      <= skew_error;
-      unit_cnt_inc[CNT_FFT_SAT]   <= fft_sat;
-      unit_cnt_inc[CNT_LLR_SAT]   <= llr_sat;
+      unit_cnt_inc              <= '0;
+      unit_cnt_inc[CNT_SKEW]    <= skew_error;
+      unit_cnt_inc[CNT_FFT_SAT] <= fft_sat;
+      unit_cnt_inc[CNT_LLR_SAT] <= llr_sat;
     end
   end
 
