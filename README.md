@@ -192,7 +192,7 @@ design's figures were taken on 6c7e45f; the commits after it change no RTL
 
 | figure | result | requirement | measured by |
 | --- | --- | --- | --- |
-| unit and top-level tests | on the merged design (bb741a3): 247 passed, 0 failed, 14 known failures (`unit.pass_held`, `top.acq_detect_one_ant_256`, `top.acq_detect_null_256`, `top.acq_restart_cut_1024_0db`, `top.acq_step_window_512_1ant`, `top.build_traffic_1_512_12`, `top.b2b_max_256`, `top.chest_zeros_window_end_256_g4`, `top.deep_null_atten`, `top.deep_null_off`, `top.dropout_256_step_next_end`, `top.dropout_1024_g4_step_next_half`, `top.frame_end_dropout_256_flag`, `top.spoilt_step_down_256_2ant_held_30db`); `unit.header_decoder` failed there for want of its Python package and passed alone after it was installed | | `make test` |
+| unit and top-level tests | every listed test on 4f98481 with 6 jobs: 280 passed, 3 failed (`top.detect_rate`, `top.frame_end_dropout_256`, `top.frame_end_dropout_256_flag`, where the design declared a recorded fall one clock before the specification and the model), 34 known failures failed as listed; after 509977c mended that clock, those three and 11 other affected tests passed, among them two listed draws whose lines were then removed | | `make test` |
 | whole-receiver model against the design, 207 top-level runs | on the merged design every port-level and stage comparison was equal in the 247 passing tests, and `top.spoilt_step_down_256_2ant_held_30db` differs on a refused header (known issues); the counts that follow were taken on 6c7e45f: every port-level comparison equal in every run (output beats field by field, gain codes in every clock, front end, sequencer, lock supervisor, counters, event log, registers and `irq`); stage comparisons: 13,595,342 FFT input windows, 13,594,536 FFT output beats, 13,792 FFT completions, 12,283 pilot reports and their clocks, 16 window moves, 4,821,288 estimate beats, 13,731,880 symbol-buffer reads of the passes and 12,264 TIME_INTERP values, none differing but in `top.output_overrun` (256 FFT input values, one completion and one pilot report of a window read after it was overwritten, which the specification leaves open) | every value equal to the model | `make test` |
 | preamble detection, 0 dB SNR per antenna, two-path channel, a 20 dB level step at a random sample of each frame | 498 of 500 frames (99.6%) at N = 256, 500 of 500 at N = 512 and 500 of 500 at N = 1024, every model comparison equal (on 8b5a9d7 and 3081bbf, before the halves check and the early data jobs, not run again since); one-antenna build 364 of 500 (72.8%) at N = 256 and 491 of 500 (98.2%) at N = 1024; antenna 1 30 dB down 178 of 500 (35.6%) at N = 1024 | at least 99% of 500 frames (two antennas) | `make detect` |
 | detections in 200,000 samples of noise with level steps | none at N = 256, 512 and 1024 (on 8b5a9d7, not run again since) | none | `make detect` |
@@ -212,7 +212,7 @@ design's figures were taken on 6c7e45f; the commits after it change no RTL
 | FFT SQNR against a double-precision FFT, default build | 63.2 dB (N = 256), 58.4 dB (512), 59.7 dB (1024) | | `make test ONLY=unit.fft` |
 | synthesis, default build, slow corner, 80 MHz | on the pass pipeline's branch after its pipelining (b493eb7): 564,730 cells (71,475 registers), slack +0.58 ns by the layout estimate, -2.86 ns on the netlist before buffering with 1,404 failing endpoints, the re-estimator at -2.62 ns (before this work, 0a2786c: -3.61 ns, 2,211 endpoints); on the pilot estimator's branch (e8c88b0) the pilot estimator at -1.12 ns; the merged final design was not synthesized | 80 MHz | `make synth` |
 | synthesis, one antenna, N_MAX 256 | 373,687 cells, 6.37 mm2, slack +0.07 ns by the estimate, -3.94 ns on the netlist before buffering, on an earlier design, not run again | 80 MHz | `make synth-small` |
-| layout of the reduced build (one antenna, N_MAX 256, 474,775 cells) unit by unit, slow and fast corners, 80 MHz, half of the period on each side of a unit port | on 4495969, whose RTL is that of the final design: every net routed, no router violation, every power grid connected and every routed netlist proved equal to its synthesized module in all 16 units; 6 units meet every slack, 10 miss, by up to -3.54 ns of setup (the sequencer) and -0.21 ns of hold, every failing path starting at an input port and nearly all ending at an output port (known issues); the whole synthesized build against its RTL undecided twice; the synthesized 1_256_10 netlist replays `builds_1_256_10` from unknown values with 85,140 clocks compared and none differing | no negative slack at either corner | `make pnr` |
+| layout of the reduced build (one antenna, N_MAX 256, 478,387 cells) unit by unit, slow and fast corners, 80 MHz, half of the period on each side of a unit port | on the RTL of 1935098, the lock supervisor laid out again on the final RTL: every net routed, no router violation, every power grid connected and every routed netlist proved equal to its synthesized module in all 16 units; 11 units meet every slack, 5 miss (the sequencer -3.26 ns, the frequency recovery -1.82 ns, the burst arbiter -1.36 ns, the output unit -0.74 ns and the symbol buffer -0.73 ns of setup at the slow corner, and -0.26 ns of hold at the fast corner), every one on a path from an input port to an output port (known issues); the synthesized netlist proved equal to the RTL unit by unit and the top with the units as boxes (17 proofs); the synthesized 1_256_10 netlist of the final RTL replays `builds_1_256_10` from unknown values with 85,140 clocks compared and none differing | no negative slack at either corner | `make pnr` |
 | formal proofs at N = 32 and 64 | the four proof files passed again on the merged design (bb741a3); on 6c7e45f: AGC frozen window, output beat order (output FIFO at 12 beats in the proof) and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512); the output order at the pass scheduler with the output unit checked to 26 clocks at N = 32 (one frame, no induction, no early data job in its environment), and a steered run of 40 clocks for the lost closing beat | | `make formal` |
 | mutants | 40 rows (rows 31, 36, 37 and 49 left the table with their lines): on the merged design (bb741a3) `make mutants-ci` passed with 28 killed and 5 proved equivalent, 2 waived and 5 open (35, 42, 43, 44, 51), the rows following their moved lines; the rows of the new draw and rows 15, 18 and 45 after the merge were run on their own, and `make mutants-ci` takes the 35 rows that are not open (the two waived rows are reported, not run) | | `make mutants-ci` |
 | line and branch coverage of `rtl/` | 95.8% of lines (7,926 of 8,271), 97.2% of branches (1,827 of 1,879), over the unit testbenches and the top-level tests of the coverage list, in the CI run on a clean clone of 3741507; 78 of the plan's 139 cover points and bins reached and the other 61 listed with their reasons in `doc/coverage.rst`, whose per-file table was taken on an earlier design | 90%, every cover point reached or listed | `make coverage` |
@@ -377,21 +377,20 @@ not a release: the level-step runs below deliver bit errors under good marks.
   data symbols still cuts nothing, and a report whose window was overwritten
   still counts its own mark towards relock. No run has overwritten the held
   window after a holdover ending.
-- The layout of the reduced build misses 80 MHz in 10 of its 16 units under
-  the unit constraints of half a period on each side of a port (`make pnr`
-  on 4495969, `syn/README.rst`, Layout). Every failing setup path runs
-  straight through a unit from an input port to an output port, which the
-  split leaves no time for: the sequencer's paths from its inputs to its
-  outputs (-3.54 ns), the preamble detector, lock supervisor
-  and burst arbiter (-1.33 to -1.53 ns), and the datapath reset's clear
-  reaching the ready and valid outputs of the sample buffer, symbol buffer,
-  FFT, re-estimator and output unit without a register. Every failing hold
-  path starts at an input port too (at most -0.21 ns), where the same
-  inputs start failing setup paths. No path from a register fails. This
-  was the first layout under these constraints. The equivalence of the
-  whole synthesized build with its RTL was undecided, once for want of a
-  named reset and once, with the reset named, when its 3,000-second budget
-  ran out, so that check fails.
+- The layout of the reduced build misses 80 MHz in 5 of its 16 units under
+  the unit constraints of half a period on each side of a port (`make pnr`,
+  `syn/README.rst`, Layout), after two attempts. Each misses on outputs that
+  still depend on its inputs in the same clock, which the split leaves no
+  time for: the sequencer (-3.26 ns: the detection queue's ready and the AGC
+  freeze from the detection, the descriptor write from the FFT's job ready,
+  the clear from the output's close), the frequency recovery (-1.82 ns, its
+  input ready from its outputs' ready), the burst arbiter (-1.36 ns, a
+  combinational grant), the output unit (-0.74 ns, `frame_open`) and the
+  symbol buffer (-0.73 ns setup and -0.26 ns hold, the read ready from the
+  write valid). Registering them moves a handshake by a clock at the ports
+  or needs skid buffers, and was not done. The preamble detector, lock
+  supervisor, re-estimator, sample buffer and FFT, which missed in the
+  first layout, now meet.
 - `top.acq_step_window_512_1ant` fails the acquisition runs' header check:
   with one antenna at 10 dB channel noise flips a header bit that the BCH
   code corrects, and these runs allow no corrected bit.
