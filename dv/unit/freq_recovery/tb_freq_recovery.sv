@@ -262,7 +262,7 @@ module tb_freq_recovery;
   end
 
   // the AGC's clip test on the low IN_W bits of the raw parts
-  function automatic void check_clip(cplx_t source);
+  task automatic check_clip(cplx_t source);
     int limit = int'(clip_level) << (CFG.in_w - 8);
     int re = int'(source.re) << (32 - CFG.in_w) >>> (32 - CFG.in_w);
     int im = int'(source.im) << (32 - CFG.in_w) >>> (32 - CFG.in_w);
@@ -272,7 +272,7 @@ module tb_freq_recovery;
       fail($sformatf("clip flag %0b for raw %0d,%0d at clip level %0d", fft_clip, re, im, clip_level
            ));
     clips_checked[expected]++;
-  endfunction
+  endtask
 
   // clip level changes now and then, 0 included
   always @(posedge clk) begin
