@@ -123,6 +123,7 @@ package lgn_pkg;
     guard_e guard;
     const_e constellation;
     logic [SYM_W-1:0] num_data;
+    logic [MAX_ANT-1:0] ant_off;
     logic parity;
   } frame_ctx_t;
 
@@ -162,6 +163,7 @@ package lgn_pkg;
     logic [SLOT_W-1:0] slot;
     logic [SYM_W-1:0] sym;
     logic signed [SHIFT_W-1:0] shift;
+    logic half;
     frame_ctx_t ctx;
   } fft_job_t;
 
@@ -179,7 +181,7 @@ package lgn_pkg;
     logic [SLOT_W-1:0] slot;
     logic signed [MAX_ANT-1:0][EXP_W-1:0] exponent;
     logic saturated;
-    logic overrange;
+    logic [MAX_ANT-1:0] overrange;
   } fft_done_t;
 
   // slot descriptor

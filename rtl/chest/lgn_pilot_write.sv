@@ -696,7 +696,7 @@ module lgn_pilot_write
 
   // checks
   logic unused_fields;
-  assign unused_fields = ^{xcorr.position, snoop_job.start, snoop_job.ctx.constellation,
+  assign unused_fields = ^{xcorr.position, snoop_job.start, snoop_job.half, snoop_job.ctx.constellation,
                            seed_bin[0], seed_bin[BIN_W-1], stage[4].value, stage[4].negate,
                            stage[4].align, stage[4].bin_index, stage[4].delay,
                            rotated_job.column[COL_W-1], stage[4].target.sym[SYM_W-1:2]};

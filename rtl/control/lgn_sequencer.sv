@@ -413,9 +413,9 @@ module lgn_sequencer
     end else if (clear) begin
       range_spoilt <= 1'b0;
     end else if (seed_done) begin
-      range_spoilt <= fft_done.overrange;
+      range_spoilt <= |fft_done.overrange;
     end else if (sig_done) begin
-      range_spoilt <= range_spoilt || fft_done.overrange;
+      range_spoilt <= range_spoilt || (|fft_done.overrange);
     end
   end
 

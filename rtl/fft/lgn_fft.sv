@@ -93,7 +93,7 @@ module lgn_fft
   logic [PosW:0] range_total;
   logic [Depth-1:0] block_over;
   logic [PtrW-1:0] range_ptr;
-  logic job_over;
+  logic [MAX_ANT-1:0] job_over;
   logic done_pending;
   logic signed [EXP_W-1:0] first_exponent;
   logic out_beat;
@@ -318,7 +318,7 @@ module lgn_fft
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_sat        <= 1'b0;
-      job_over       <= 1'b0;
+      job_over       <= '0;
       done_pending   <= 1'b0;
       done_pulse     <= 1'b0;
       done_sat       <= 1'b0;
@@ -326,7 +326,7 @@ module lgn_fft
       first_exponent <= '0;
     end else if (clear) begin
       job_sat      <= 1'b0;
-      job_over     <= 1'b0;
+      job_over     <= '0;
       done_pending <= 1'b0;
       done_pulse   <= 1'b0;
       done_sat     <= 1'b0;
@@ -337,7 +337,7 @@ module lgn_fft
         job_sat <= job_sat || chain_sat[NumStages];
       end
       if (block_end) begin
-        job_over <= job_over || block_over[head];
+        job_over[current.ant] <= job_over[current.ant] || block_over[head];
       end
       if (block_end && current.ant == 1'(NumAnt - 1)) begin
         done_pending <= 1'b1;
@@ -352,7 +352,7 @@ module lgn_fft
         done.slot      <= out_job.slot;
         done.saturated <= job_sat;
         done.overrange <= job_over;
-        job_over       <= 1'b0;
+        job_over       <= '0;
         if (NumAnt == 1) begin
           done.exponent <= '{'0, out.exponent};
         end else begin

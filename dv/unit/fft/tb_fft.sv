@@ -560,7 +560,7 @@ module tb_fft #(
           over |= j.block[1].over;
           e1 = j.block[1].exponent;
         end
-        if (done.overrange != over)
+        if ((|done.overrange) != over)
           fail($sformatf(
                "done of job %0d: overrange flag %0b expected %0b", j.job.sym, done.overrange, over));
         if (done.slot != j.job.slot || done.exponent[0] != EXP_W'(j.block[0].exponent) ||
