@@ -182,6 +182,7 @@ package lgn_pkg;
     logic signed [MAX_ANT-1:0][EXP_W-1:0] exponent;
     logic saturated;
     logic [MAX_ANT-1:0] overrange;
+    logic [MAX_ANT-1:0] gap;
   } fft_done_t;
 
   // slot descriptor

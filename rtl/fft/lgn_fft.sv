@@ -352,6 +352,7 @@ module lgn_fft
         done.slot      <= out_job.slot;
         done.saturated <= job_sat;
         done.overrange <= job_over;
+        done.gap       <= '0;
         job_over       <= '0;
         if (NumAnt == 1) begin
           done.exponent <= '{'0, out.exponent};
