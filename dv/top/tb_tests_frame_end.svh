@@ -232,6 +232,7 @@ task automatic test_frame_end_dropout();
   int header_frames;
 
   void'($value$plusargs("dropout_len=%d", length));
+  void'($value$plusargs("dropout_lead=%d", lead));
   env.monitor.stall_per_mille = 0;
 
   add_lead_in();
