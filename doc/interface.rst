@@ -466,9 +466,13 @@ causes:
 Loss of lock is declared within four symbol periods of its cause, including
 the specification's absorbed output stall. A dropout of 200 samples at the
 reset configuration is declared by the power drop, about RUN + 32 samples
-after it starts. One that starts in the last data symbol's period is
-declared by the fall of the signal at the frame's end, once the timeline
-has ended and the level of every antenna has read below the floor. The marks depend on the FFT and the pilot report, and a run
+after it starts. One that starts at least 32 samples before the frame's end
+by its count, within the last data symbol's period, is declared by the fall
+of the signal at the frame's end, once the timeline has ended and the level
+of every antenna has read below the floor. One that starts later may be
+taken for a pause of the transmitter. The bound is two attack windows at the
+reset AGC settings, because only then does a whole attack window of the
+dropout close before the frame's end, whatever the windows' phase. The marks depend on the FFT and the pilot report, and a run
 of two bad marks at most keeps them within the bound. The slowest cases
 are those in which the next preamble is lost. A signal dropout over it is a
 pause, and the missed-frame rule declares it 3 periods after the pause

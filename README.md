@@ -319,9 +319,9 @@ not a release: the level-step runs below deliver bit errors under good marks.
   step down of more than 24 dB whose drop holds into a later frame's span.
 - A fall of every antenna more than 5 dB below its running level within
   the last data symbol's period dates a power drop and erases the last
-  symbol. A dropout that starts less than about 16 to 24 samples before a
-  frame's end can still go unflagged, by how the level windows meet the
-  end. By the review's reckoning about 2.9% of clean frames whose last
+  symbol. A dropout that starts less than 32 samples before a frame's end
+  may be taken for a pause, as the interface document states (Loss of lock
+  and holdover). By the review's reckoning about 2.9% of clean frames whose last
   three samples are 10 dB down lose their last symbol, a dropout from
   E - 30 at N = 1024 and guard 1/4 erases a last symbol that it does not
   touch, an antenna in a deep null is never fallen, and a signal within
