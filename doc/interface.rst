@@ -589,22 +589,35 @@ arrived whole and within range, as far as three rules can tell:
   quieter gap before the frame, never counts as the weakest. The drop has
   declared the loss of lock if its run completed in the header state or before the candidate passed,
   while lock was held. Otherwise the refusal declares it while lock is held.
-* Range: a good header is refused (HDR_OK, then FALSE_ALARM with detail 4)
-  when the FFT job that seeds the frame's estimate or the signaling job is
-  out of range. The seeding job is the preamble job when the
-  cross-correlation's offset lies in 0 to G and the seed job otherwise
-  (Sequencer, Acquisition), so its window starts at the coarse position or
-  at p - G/8. A job is out of range when, in the block of some antenna, at
-  least N/4 of its N samples are out of range. A sample is out of range
-  when it is clipped or when its gain compensation clamps the I or the Q
-  part (FFT, Gain compensation). It is clipped when the I or the Q part of
-  the raw sample, as buffered before the derotation, is at least
-  CLIP_LEVEL x 2^(IN_W-8) or at most minus that (AGC_LEVEL.CLIP_LEVEL, read
-  in the clock in which the FFT takes the sample), which is the AGC's own
-  clip test. A CLIP_LEVEL of 0 clips nothing. Clamps in the butterflies and
-  rotations, which FFT_SAT also counts, are not counted here. A header that
-  the input power rule also refuses is logged with detail 3. While lock is
-  held, the refusal declares the loss of lock.
+* Range: an antenna whose block of the FFT job that seeds the frame's
+  estimate, or of the signaling job, is out of range is left out of the
+  frame. The seeding job is the preamble job when the cross-correlation's
+  offset lies in 0 to G and the seed job otherwise (Sequencer,
+  Acquisition), so its window starts at the coarse position or at
+  p - G/8. A block is out of range when at least N/4 of its N samples are
+  out of range. A sample is out of range when it is clipped or when its
+  gain compensation clamps the I or the Q part (FFT, Gain compensation). It
+  is clipped when the I or the Q part of the raw sample, as buffered before
+  the derotation, is at least CLIP_LEVEL x 2^(IN_W-8) or at most minus that
+  (AGC_LEVEL.CLIP_LEVEL, read in the clock in which the FFT takes the
+  sample), which is the AGC's own clip test. A CLIP_LEVEL of 0 clips
+  nothing. Clamps in the butterflies and rotations, which FFT_SAT also
+  counts, are not counted here. The good header is refused (HDR_OK, then
+  FALSE_ALARM with detail 4) only when every antenna of the build is left
+  out, which in a one-antenna build means that its one antenna is. A header
+  that the input power rule also refuses is logged with detail 3. While
+  lock is held, the refusal declares the loss of lock. An antenna left out
+  of a frame that is taken is no event, is not counted and declares
+  nothing.
+
+An antenna left out of a frame contributes nothing to its data symbols.
+The FFT takes its samples as zero in every data job of the frame, and the
+pilot estimator reads the pilots that it stored for that antenna from the
+seed and the signaling symbol as zero. Its channel estimates, virtual
+pilots, pilot report terms and noise variance are therefore zero in every
+pass, and the combiner gives exactly the result of the other antenna alone.
+The signaling symbol is decoded before the decision and combines every
+antenna.
 
 A signal dropout comes back, while a step down of the received level holds
 its level until the AGC follows it. No gain step is taken from the
@@ -633,7 +646,9 @@ estimate at another level than the seed, once the attack has followed the
 step. Either way the estimate is wrong while the pilot reports of the data
 symbols stay good, so without the rule the frame would leave as data with
 confident wrong bits. When the attack ends before the seeding window
-starts, as it can within a guard of 1/4, the frame is taken. The count
+starts, as it can within a guard of 1/4, the frame is taken. When only one
+antenna steps up, as one that returns from a fade while the other holds,
+only that antenna is left out and the frame is received on the other. The count
 leaves a short clipped stretch alone: after one step the window can start
 on samples a few dB over full scale, whose clipping spoils little, while the
 case above amplifies every sample after its steps by 12 to 29 dB, and a
@@ -799,7 +814,8 @@ is set.
      - 1 for a candidate rejected as early (slipped timeline), 2 for a
        candidate refused by the halves check, 3 for a good header refused
        after an input power drop over its acquisition, 4 for a good header
-       refused for a seeding or signaling transform out of range, else 0
+       refused for a seeding or signaling transform out of range on every
+       antenna, else 0
    * - 2
      - HDR_OK, a good header
      - bits 6:4 header status, bits 3:0 corrected bits

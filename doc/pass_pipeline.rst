@@ -270,9 +270,13 @@ The steps below are exact. Antennas run a = 0 to A - 1 (A = 1 or 2).
    unit-power scale.
 
 With one antenna the same steps run with a single term, and all alignment
-shifts are 0. The scaled values y' and h' are integers, so a carrier whose
-estimate mantissa is small (an abs(h) of a few hundred LSB) is equalized with
-a relative error of about 1/abs(h'). The noise table has six mantissa bits,
+shifts are 0. An antenna left out of a frame (Spoilt acquisitions in the
+interface document) has h = 0 and y = 0 on every carrier of its data
+symbols, so it is empty and z, P, G and F, and with them x, CSI and the
+floor, are exactly those of the other antenna alone. The scaled values y'
+and h' are integers, so a carrier whose estimate mantissa is small (an
+abs(h) of a few hundred LSB) is equalized with a relative error of about
+1/abs(h'). The noise table has six mantissa bits,
 so each antenna's weight can be off by up to 0.8 percent.
 
 Demapper

@@ -198,6 +198,17 @@ Each bank memory has one port, given in this order: writes, reads of the
 report walk, reads of the estimate stream. A read that loses waits for the
 next clock.
 
+An antenna left out of a frame (``ctx.ant_off``, see Spoilt acquisitions in
+the interface document) contributes nothing to its data symbols. Each bank
+keeps the ``ant_off`` of the job of the last FFT beat snooped for it, which
+is 0 for the preamble, seed and signaling jobs and the frame's decision for
+its data jobs. Every word that the report walk or the estimate stream reads from the
+bank, and every edge pilot that a stream uses, holds zero for an antenna so
+marked. The seed and signaling pilots of that antenna were stored before the
+decision, and its data pilots are zero because the FFT zeroes its samples,
+so its estimates and its report sums are zero. The flatness of the seed and
+its curvature level, taken before the decision, still cover every antenna.
+
 Bookkeeping
 -----------
 
@@ -934,9 +945,9 @@ symbol's step is measured against the seed and never sets ``jump``.
 
 The antennas take the residual across time where it is well below the one
 across the carriers. With the logarithm L below, every antenna takes T_a
-when L(T_a) - 106 + 256 < L(R_a) holds for every antenna of the build, and
-every antenna takes R_a otherwise, so that the combining weights of the
-antennas come from one kind of estimate. The constant 106 is
+when L(T_a) - 106 + 256 < L(R_a) holds for every antenna of the build that
+the frame does not leave out, and every antenna takes R_a otherwise, so
+that the combining weights of the antennas come from one kind of estimate. The constant 106 is
 256 log2(4/3), because t holds the noise of two pilots and r 3/2 of one, and
 the margin of 256 (a factor of 2) keeps two estimates of plain noise from
 biasing the level low by taking their minimum. The residual across

@@ -40,7 +40,8 @@ reset is in progress.
 
 Every job and slot descriptor carries the frame context captured when the
 candidate was taken (log2 N, guard, frame parity) and, from the header on,
-the constellation and L. No unit reads the size registers for a frame in
+the constellation, L and the antennas left out of the frame (``ant_off``,
+see Counters and events). No unit reads the size registers for a frame in
 flight.
 
 Acquisition
@@ -650,18 +651,25 @@ frame length for the pass scheduler, and one clock in the reject state. The
 header is logged and counted as the decoder gives it (HDR_OK), and a false
 alarm is counted and FALSE_ALARM logged with detail 3 after it.
 
-A good header is refused the same way, with detail 4, when the transform
-that seeds the pilot estimator or the signaling transform is out of range
-(Spoilt acquisitions in the interface document). The sequencer keeps a
-range flag. In the clock of every FFT completion of the candidate's
-preamble job and seed job the flag takes ``done.overrange``, so a seed
-job's completion replaces the preamble job's. In the clock of the signaling
-job's completion, which comes before the header result, ``done.overrange``
-is ORed into it. The flag is read in the
-clock of the header result, as the spoilt flag is, and both resets clear
-it. A header refused by both flags is logged with detail 3. The lock
-supervisor declares a loss of lock for this refusal if lock is still held
-(LOCK_LOSS after FALSE_ALARM), as for a refusal after an input power drop.
+The range rule leaves an antenna out of the frame when its block of the
+transform that seeds the pilot estimator, or of the signaling transform, is
+out of range (Spoilt acquisitions in the interface document). The sequencer
+keeps two flags per antenna, ``seed_over`` and ``sig_over``. In the clock of
+every FFT completion of the candidate's preamble job and seed job,
+``seed_over`` takes ``done.overrange`` and ``sig_over`` is cleared, so a
+seed job's completion replaces the preamble job's. In the clock of the
+signaling job's completion, which comes before the header result,
+``sig_over`` takes ``done.overrange``. An antenna is left out when either of
+its flags is set. The flags are read in the clock of the header result, as
+the spoilt flag is, and both resets clear them. A good header that is taken
+enters the frame context with ``ant_off`` set for the antennas left out, so
+every data job and slot descriptor of the frame carries them. When every
+antenna of the build is left out, the header is refused the same way as
+after an input power drop, with detail 4. A header refused by both rules is
+logged with detail 3. The lock supervisor declares a loss of lock for this
+refusal if lock is still held (LOCK_LOSS after FALSE_ALARM), as for a
+refusal after an input power drop. An antenna left out of a frame that is
+taken is no event for the supervisor, and no counter counts it.
 
 The judgment waits for the last mark. When the last frame's timeline ended
 with its last data job, the sequencer waits from that job's acceptance until

@@ -1415,6 +1415,17 @@ both builds, TIME_INTERP 1 with three iterations, and 16QAM.
 cyclic prefix, and expects every frame delivered whole with no erasure and
 no wrong bit.
 
+The runs of ``dv/top/tests_antoff.list`` send six frames of six data
+symbols, 16QAM or 64QAM at 35 dB on a static single path per antenna, 0 to
+40 samples apart, at N = 256 with guard 1/8 and 1/4. The whole input of
+antenna 1 lies 30 dB below antenna 0's from the start, so its gain code
+climbs, and it returns to antenna 0's level at one sample drawn from
+u + 100 to u + 315 of the fifth frame, u being the first useful sample of
+its preamble. The returning antenna clips in the seeding or the signaling
+window and is left out of that frame. Every frame must be delivered with
+no erasure and no wrong bit, with no FALSE_ALARM and no loss of lock. The
+runs ending in ``_it3`` take three iterations.
+
 Results
 -------
 
