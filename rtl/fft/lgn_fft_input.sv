@@ -81,6 +81,7 @@ module lgn_fft_input
   cplx_t scaled;
   logic [Latency-1:0] mark_pipe;
   logic [Latency-1:0] clip_pipe;
+  logic kept;
 
   // the beat's sample index is not needed, the burst count gives the position
   logic unused_sidx;
@@ -195,10 +196,13 @@ module lgn_fft_input
     return {1'b0, rounded[DATA_W-1:0]};
   endfunction
 
+  // an antenna left out of the frame enters as zeros
+  assign kept = take && !current.ctx.ant_off[beat_ant];
+
   // gain compensation: half products, whole products, shift, rounding
   always_ff @(posedge clk) begin
     if (advance) begin
-      raw_data     <= take ? in.sample : '0;
+      raw_data     <= kept ? in.sample : '0;
       raw_mantissa <= take ? tag_mantissa : '0;
       raw_shift    <= ShiftW'(InW) + ShiftW'(tag_shift) - ShiftW'(first ? tag_shift : ref_shift);
       high_re      <= raw_data.re * $signed({1'b0, raw_mantissa[MantW-1:LowW]});
@@ -228,7 +232,7 @@ module lgn_fft_input
       clip_pipe <= '0;
     end else if (advance) begin
       mark_pipe <= {mark_pipe[Latency-2:0], block_start};
-      clip_pipe <= {clip_pipe[Latency-2:0], take && in_clip};
+      clip_pipe <= {clip_pipe[Latency-2:0], kept && in_clip};
     end
   end
 
