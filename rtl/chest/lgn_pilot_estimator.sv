@@ -218,6 +218,39 @@ module lgn_pilot_estimator
     );
   end
 
+  // Antennas left out of the frame in each bank, from the jobs snooped. Their pilots of the seed
+  // and the signaling symbol were stored before the decision, so every read of the bank takes
+  // them as zero.
+  logic [1:0][MAX_ANT-1:0] bank_off;
+  logic [1:0][WORD_W-1:0] kept_data;
+  chan_t [1:0][3:0][1:0][MAX_ANT-1:0] kept_edge;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_off <= '0;
+    end else if (clear) begin
+      bank_off <= '0;
+    end else if (fft_valid) begin
+      bank_off[fft_job.ctx.parity] <= fft_job.ctx.ant_off & MAX_ANT'((1 << NA) - 1);
+    end
+  end
+
+  always_comb begin
+    kept_data = rd_data;
+    kept_edge = edge_value;
+    for (int b = 0; b < 2; b++) begin
+      for (int a = 0; a < NA; a++) begin
+        if (bank_off[b][a]) begin
+          for (int e = 0; e < 2; e++) kept_data[b][(e*NA+a)*ENTRY_W+:ENTRY_W] = '0;
+          for (int q = 0; q < 4; q++) begin
+            kept_edge[b][q][0][a] = '0;
+            kept_edge[b][q][1][a] = '0;
+          end
+        end
+      end
+    end
+  end
+
   // per-symbol report and mark
   logic report_out_bank;
   logic report_out_entry;
@@ -250,7 +283,8 @@ module lgn_pilot_estimator
       .rd_bank          (rep_rd_bank),
       .rd_addr          (rep_rd_addr),
       .rd_grant         (rep_rd_grant),
-      .rd_data          (rd_data),
+      .rd_data          (kept_data),
+      .bank_off         (bank_off),
       .book             (book),
       .report_valid     (report_valid),
       .report           (report),
@@ -344,14 +378,14 @@ module lgn_pilot_estimator
       .req         (chest_req),
       .exponent_ref(exponent_ref),
       .book        (book),
-      .edge_value  (edge_value),
+      .edge_value  (kept_edge),
       .drift_rate  (drift_rate),
       .drift_busy  (drift_busy),
       .rd_valid    (int_rd_valid),
       .rd_bank     (int_rd_bank),
       .rd_addr     (int_rd_addr),
       .rd_grant    (int_rd_grant),
-      .rd_data     (rd_data),
+      .rd_data     (kept_data),
       .chest_valid (chest_valid),
       .chest_ready (chest_ready),
       .chest       (chest)

@@ -9,6 +9,7 @@ module lgn_pilot_level
 
     input logic [LOG2N_W-1:0] log2n,
     input logic               phase_zero,
+    input logic [MAX_ANT-1:0] ant_off,
 
     input report_acc_t [MAX_ANT-1:0] noise_sum,
     input report_acc_t [MAX_ANT-1:0] time_sum,
@@ -124,7 +125,7 @@ module lgn_pilot_level
 
   always_comb begin
     for (int a = 0; a < MAX_ANT; a++) begin
-      time_lower[a] = a >= NA || time_log[a] + log_t'(TIME_MARGIN_LOG2) < noise_log[a];
+      time_lower[a] = a >= NA || ant_off[a] || time_log[a] + log_t'(TIME_MARGIN_LOG2) < noise_log[a];
     end
     by_time = &time_lower;
   end

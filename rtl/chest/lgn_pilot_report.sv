@@ -24,6 +24,7 @@ module lgn_pilot_report
     output logic [$clog2(CFG.n_max / 4)-1:0]                            rd_addr,
     input  logic                                                        rd_grant,
     input  logic [                      1:0][2*CFG.num_ant*ENTRY_W-1:0] rd_data,
+    input  logic [                      1:0][              MAX_ANT-1:0] bank_off,
 
     input book_t [1:0] book,
 
@@ -523,6 +524,7 @@ module lgn_pilot_report
       .rst_n        (rst_n),
       .log2n        (log2n),
       .phase_zero   (sym[1:0] == '0),
+      .ant_off      (bank_off[bank]),
       .noise_sum    (noise_sum),
       .time_sum     (time_sum),
       .signal_sum   (signal_sum),
