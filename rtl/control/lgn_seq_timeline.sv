@@ -58,6 +58,7 @@ module lgn_seq_timeline
     input  logic                       frame_slipped,
     input  logic                       hdr_valid,
     input  logic                       hdr_refuse,
+    input  logic        [ MAX_ANT-1:0] ant_off,
     // shared struct, the other fields serve other units
     // verilator lint_off UNUSEDSIGNAL
     input  hdr_result_t                hdr,
@@ -272,6 +273,7 @@ module lgn_seq_timeline
             if (hdr.status == HDR_OK && !hdr_refuse) begin
               ctx.constellation <= hdr.constellation;
               ctx.num_data      <= hdr.num_data;
+              ctx.ant_off       <= ant_off;
               state             <= S_DATA_WAIT;
             end else begin
               state <= S_REJECT;

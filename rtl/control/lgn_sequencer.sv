@@ -136,6 +136,7 @@ module lgn_sequencer
 );
 
   localparam int unsigned LEN_W = $clog2(CFG.n_max) + 2;
+  localparam logic [MAX_ANT-1:0] AntMask = MAX_ANT'((1 << CFG.num_ant) - 1);
 
   acq_state_e                     state;
   acq_state_e                     state_q;
@@ -164,6 +165,9 @@ module lgn_sequencer
   logic                           hdr_refuse;
   logic                           seed_done;
   logic                           sig_done;
+  logic        [     MAX_ANT-1:0] seed_over;
+  logic        [     MAX_ANT-1:0] sig_over;
+  logic        [     MAX_ANT-1:0] ant_off;
   logic        [      SIDX_W-1:0] frame_stop;
   logic                           stop_idle;
 
@@ -401,23 +405,30 @@ module lgn_sequencer
   assign hdr_refused = (state == S_HDR_WAIT) && hdr_valid && (hdr.status == HDR_OK) && hdr_refuse;
 
   // A clip before the gain settles or across a level step leaves the estimate wrong while the data
-  // marks stay good. The seed job's completion replaces the preamble job's, and the signaling
-  // job's adds to it.
+  // marks stay good. An antenna whose seeding or signaling block is out of range is left out of
+  // the frame, and the header is refused only when no antenna is left. The seed job's completion
+  // replaces the preamble job's.
   assign seed_done = (state == S_PRE_FFT || state == S_SEED_FFT) && fft_done_valid &&
       (fft_done.slot == pre_slot);
   assign sig_done = (state == S_HDR_WAIT) && fft_done_valid && (fft_done.slot == job_slot);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      range_spoilt <= 1'b0;
+      seed_over <= '0;
+      sig_over  <= '0;
     end else if (clear) begin
-      range_spoilt <= 1'b0;
+      seed_over <= '0;
+      sig_over  <= '0;
     end else if (seed_done) begin
-      range_spoilt <= |fft_done.overrange;
+      seed_over <= fft_done.overrange;
+      sig_over  <= '0;
     end else if (sig_done) begin
-      range_spoilt <= range_spoilt || (|fft_done.overrange);
+      sig_over <= fft_done.overrange;
     end
   end
+
+  assign ant_off = (seed_over | sig_over) & AntMask;
+  assign range_spoilt = ant_off == AntMask;
 
   // slot allocation
   assign alloc = job_valid && job_ready;
@@ -509,6 +520,7 @@ module lgn_sequencer
       .frame_slipped    (judge_reject),
       .hdr_valid        (hdr_valid),
       .hdr_refuse       (hdr_refuse),
+      .ant_off          (ant_off),
       .hdr              (hdr),
       .overrun_seen     (overrun_seen),
       .end_cut          (end_cut),
