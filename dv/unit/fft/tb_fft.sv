@@ -39,6 +39,7 @@ module tb_fft #(
     bit stepped;
     bit clip[];
     bit over;
+    bit off;
   endclass
 
   class job_c;
@@ -110,6 +111,7 @@ module tb_fft #(
   int jobs_done = 0;
   int sat_jobs = 0;
   int over_jobs = 0;
+  int off_blocks = 0;
   longint cycle = 0;
   string first_error = "";
 
@@ -167,8 +169,8 @@ module tb_fft #(
       bit clamp = 1'b0;
       int shift = IN_W + gain_shift(b.tag[k]) - q0;
       longint m = gain_mantissa(b.tag[k]);
-      longint pr = longint'(b.raw_re[k]) * m;
-      longint pi = longint'(b.raw_im[k]) * m;
+      longint pr = b.off ? 0 : longint'(b.raw_re[k]) * m;
+      longint pi = b.off ? 0 : longint'(b.raw_im[k]) * m;
       if (shift > 0) begin
         pr = (pr + (longint'(1) << (shift - 1))) >>> shift;
         pi = (pi + (longint'(1) << (shift - 1))) >>> shift;
@@ -176,7 +178,7 @@ module tb_fft #(
       yr[k] = saturate(pr, clamp);
       yi[k] = saturate(pi, clamp);
       sat |= clamp;
-      if (clamp || b.clip[k]) over++;
+      if (clamp || (b.clip[k] && !b.off)) over++;
     end
     b.over = over >= n / 4;
     for (int r = b.log2n - 1; r >= 0; r--) begin
@@ -552,17 +554,19 @@ module tb_fft #(
         fail("done with no job");
       end else begin
         automatic job_c j = done_q.pop_front();
-        automatic bit   sat = j.block[0].sat;
-        automatic bit   over = j.block[0].over;
-        automatic int   e1 = 0;
+        automatic bit sat = j.block[0].sat;
+        automatic logic [MAX_ANT-1:0] over = '0;
+        automatic int e1 = 0;
+        over[0] = j.block[0].over;
         if (NUM_ANT == 2) begin
           sat |= j.block[1].sat;
-          over |= j.block[1].over;
+          over[1] = j.block[1].over;
           e1 = j.block[1].exponent;
         end
-        if ((|done.overrange) != over)
+        if (done.overrange != over)
           fail($sformatf(
-               "done of job %0d: overrange flag %0b expected %0b", j.job.sym, done.overrange, over));
+               "done of job %0d: overrange flag %0b expected %0b", j.job.sym, done.overrange, over
+               ));
         if (done.slot != j.job.slot || done.exponent[0] != EXP_W'(j.block[0].exponent) ||
             done.exponent[1] != EXP_W'(e1) || done.saturated != sat || saturated != sat)
           fail($sformatf(
@@ -576,7 +580,7 @@ module tb_fft #(
                sat
                ));
         if (sat) sat_jobs++;
-        if (over) over_jobs++;
+        if (|over) over_jobs++;
         jobs_done++;
       end
     end
@@ -614,7 +618,17 @@ module tb_fft #(
     while (index < NUM_JOBS) begin
       automatic int log2n = $urandom_range(MIN_LOG2N, LOG2_N_MAX);
       automatic stim_e stim = stim_e'($urandom_range(0, 6));
-      send_q.push_back(make_job(index++, log2n, stim, $urandom_range(0, 1)));
+      automatic job_c j = make_job(index++, log2n, stim, $urandom_range(0, 1));
+      // an antenna left out of the frame transforms zeros and counts nothing out of range
+      if ($urandom_range(0, 5) == 0) begin
+        automatic int a = $urandom_range(0, NUM_ANT - 1);
+        j.job.ctx.ant_off[a] = 1'b1;
+        j.block[a].off = 1'b1;
+        j.block[a].measure = 1'b0;
+        reference(j.block[a]);
+        off_blocks++;
+      end
+      send_q.push_back(j);
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -677,6 +691,7 @@ module tb_fft #(
     if (cycle >= WATCHDOG) fail("watchdog expired");
     if (over_jobs == 0 || over_jobs == jobs_done)
       fail($sformatf("%0d of %0d jobs out of range, both kinds are needed", over_jobs, jobs_done));
+    if (off_blocks == 0) fail("no job left an antenna out");
     if (out_q.size() != 0 || done_q.size() != 0)
       fail($sformatf(
            "jobs left unfinished (%0d to output, %0d to complete)", out_q.size(), done_q.size()));
@@ -697,8 +712,8 @@ module tb_fft #(
             sqnr_blocks[1][l]
         );
     end
-    $display("checked %0d beats, %0d jobs, %0d saturated, %0d out of range", beats_checked,
-             jobs_done, sat_jobs, over_jobs);
+    $display("checked %0d beats, %0d jobs, %0d saturated, %0d out of range, %0d blocks left out",
+             beats_checked, jobs_done, sat_jobs, over_jobs, off_blocks);
     if (errors == 0) begin
       $display("PASS fft");
     end else begin
