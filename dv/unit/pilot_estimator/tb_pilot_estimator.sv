@@ -218,6 +218,19 @@ module tb_pilot_estimator #(
   int model_pre_exp[MAX_ANT];
   int model_ref[2];
 
+  // antennas left out of the frame in each bank, as the last job sent to it gives them
+  bit [MAX_ANT-1:0] model_off[2];
+
+  function automatic icplx_t stored(bit bank, int j, int entry, int ant);
+    icplx_t zero = '{0, 0};
+    return model_off[bank][ant] ? zero : model_column[bank][j][entry][ant];
+  endfunction
+
+  function automatic icplx_t stored_edge(bit bank, int phase, int side, int ant);
+    icplx_t zero = '{0, 0};
+    return model_off[bank][ant] ? zero : model_edge[bank][phase][side][ant];
+  endfunction
+
   // bookkeeping of the pilot memory, per bank
   typedef struct {
     int tag[4][2];
@@ -697,11 +710,11 @@ module tb_pilot_estimator #(
       anchors.push_back(j);
       for (int a = 0; a < NA; a++) begin
         if (j == 0 || j == last) begin
-          anchor_h[j][a] = model_edge[bank][sym%4][j!=0][a];
+          anchor_h[j][a] = stored_edge(bank, sym % 4, j != 0, a);
           if (drift_on) anchor_h[j][a] = rotate(anchor_h[j][a], 0);
         end else begin
-          prev = model_column[bank][j][plan_prev[j%4]][a];
-          next = plan_next[j%4] ? model_column[bank][j][!plan_prev[j%4]][a] : prev;
+          prev = stored(bank, j, plan_prev[j%4], a);
+          next = plan_next[j%4] ? stored(bank, j, !plan_prev[j%4], a) : prev;
           if (plan_rotate[j%4]) prev = turn_by(prev, plan_phasor[j%4]);
           if (drift_on) begin
             prev = rotate(prev, drift_angle(3 * j - half, plan_drift[j%4][0]));
@@ -941,9 +954,9 @@ module tb_pilot_estimator #(
       for (int a = 0; a < NA; a++) begin
         icplx_t n0, n1, n2, m0, m1;
         longint res_re, res_im, g_re, g_im;
-        fresh[a].push_back(model_column[bank][j][entry][a]);
-        near[a].push_back(model_column[bank][j-1][ref_entry][a]);
-        stale = model_column[bank][j][!entry][a];
+        fresh[a].push_back(stored(bank, j, entry, a));
+        near[a].push_back(stored(bank, j - 1, ref_entry, a));
+        stale = stored(bank, j, !entry, a);
         older[a].push_back(stale);
         n0 = fresh[a][$];
         c_re += longint'(n0.re) * stale.re + longint'(n0.im) * stale.im;
@@ -1030,7 +1043,7 @@ module tb_pilot_estimator #(
     for (int a = 0; a < MAX_ANT; a++) begin
       r_log[a]   = log2_q8(r_sum[a]);
       d_log[a]   = log2_q8(d_sum[a]) - 106;
-      by_time[a] = a >= NA || d_log[a] + 256 < r_log[a];
+      by_time[a] = a >= NA || model_off[bank][a] || d_log[a] + 256 < r_log[a];
     end
     all_time = by_time[0] && by_time[MAX_ANT-1];
     for (int a = 0; a < MAX_ANT; a++) by_time[a] = all_time;
@@ -1140,6 +1153,7 @@ module tb_pilot_estimator #(
     int shift[MAX_SYM];
     int exponent[MAX_SYM][MAX_ANT];
     int pre_exponent[MAX_ANT];
+    bit [MAX_ANT-1:0] ant_off;
   } frame_t;
 
   // window shifts either from the frame or from the unit's own move requests
@@ -1234,6 +1248,7 @@ module tb_pilot_estimator #(
     ctx.constellation = CONST_QPSK;
     ctx.num_data = SYM_W'(frame.num_data);
     ctx.parity = frame.parity;
+    ctx.ant_off = frame.ant_off;
     return ctx;
   endfunction
 
@@ -1249,9 +1264,13 @@ module tb_pilot_estimator #(
     int n, half, k, carrier_k, c, exponent, shift;
     real hr, hi, xr, xi, yr, yi, phase, scale;
     icplx_t y;
+    frame_ctx_t ctx;
     n = 1 << frame.log2n;
     half = 3 * n / 8;
     if (follow_moves && kind != SYM_PREAMBLE) moved_shift[sym] = move_total;
+    ctx = context_of(frame);
+    if (kind != SYM_DATA) ctx.ant_off = '0;
+    model_off[frame.parity] = ctx.ant_off;
     shift = kind == SYM_PREAMBLE ? 0 : shift_of(frame, sym);
     for (int a = 0; a < NA; a++) begin
       exponent = kind == SYM_PREAMBLE ? frame.pre_exponent[a] : frame.exponent[sym][a];
@@ -1288,6 +1307,7 @@ module tb_pilot_estimator #(
         end
         y.re = to_word((yr + noise_sigma * gauss()) * scale);
         y.im = to_word((yi + noise_sigma * gauss()) * scale);
+        if (ctx.ant_off[a]) y = '{0, 0};
         model_beat(kind, sym, frame.parity, frame.log2n, int'(frame.guard), shift, a, bin, y,
                    exponent);
         while (!back_to_back && $urandom % 16 == 0) begin
@@ -1307,7 +1327,7 @@ module tb_pilot_estimator #(
         fft_job.sym <= SYM_W'(sym);
         fft_job.slot <= SLOT_W'(sym % 4);
         fft_job.shift <= SHIFT_W'(shift);
-        fft_job.ctx <= context_of(frame);
+        fft_job.ctx <= ctx;
       end
     end
     if (!back_to_back) begin
@@ -1472,6 +1492,7 @@ module tb_pilot_estimator #(
     desc.pilot_phase = 2'(sym % 4);
     desc.shift = SHIFT_W'(shift_of(frame, sym));
     desc.ctx = context_of(frame);
+    if (sym == 0) desc.ctx.ant_off = '0;
     model_stream(desc, interp_on);
     reference = model_ref[frame.parity];
     scale = amplitude / (2.0 ** reference);
@@ -1516,7 +1537,17 @@ module tb_pilot_estimator #(
                  expect_h[count][a].im
                  ));
           end
-          if (truth_limit > 0.0 && !noise_only[sym] && sym != jump_sym && sym >= truth_first &&
+          if (desc.ctx.ant_off[a] && chest.h[a] != '0)
+            fail($sformatf(
+                 "sym %0d carrier %0d ant %0d left out with h %0d,%0d",
+                 sym,
+                 count,
+                 a,
+                 chest.h[a].re,
+                 chest.h[a].im
+                 ));
+          if (truth_limit > 0.0 && !desc.ctx.ant_off[a] && !noise_only[sym] && sym != jump_sym &&
+              sym >= truth_first &&
               sym <= frame.num_data - truth_tail) begin
             channel(a, count - half, sym, n, hr, hi);
             rotate_real(hr, hi, 2.0 * PI * (count - half) * (shift_of(frame, sym) - back_off(frame
@@ -1622,6 +1653,7 @@ module tb_pilot_estimator #(
       for (int a = 0; a < MAX_ANT; a++) frame.exponent[s][a] = 0;
     end
     for (int a = 0; a < MAX_ANT; a++) frame.pre_exponent[a] = 0;
+    frame.ant_off = '0;
     return frame;
   endfunction
 
@@ -2161,6 +2193,27 @@ module tb_pilot_estimator #(
       if (s + 4 <= frame.num_data) send_symbol(frame, SYM_DATA, s + 4);
     end
     check_reports(frame, 0, frame.num_data, 0.0, 1'b0);
+
+    // One antenna left out of the frame after the header. Its seed and signaling pilots are
+    // stored before the decision, its data blocks arrive as zeros, and its estimates must be
+    // zero from the first data symbol on.
+    if (NA == 2) begin
+      for (int off = 0; off < 2; off++) begin
+        $display("antenna %0d left out, N = 256", off);
+        two_path_channel();
+        frame = new_frame(8, GUARD_1_8, off == 1, 7, 2, 2);
+        seed_frame(frame);
+        frame.ant_off[off] = 1'b1;
+        send_symbol(frame, SYM_SIGNALING, 0);
+        check_stream(frame, 0, 1'b1);
+        for (int s = 1; s <= frame.num_data; s++) begin
+          send_symbol(frame, SYM_DATA, s);
+          if (s >= 4) check_stream(frame, s - 3, 1'b1);
+        end
+        for (int s = frame.num_data - 2; s <= frame.num_data; s++) check_stream(frame, s, 1'b1);
+        check_reports(frame, 0, frame.num_data, 0.0, 1'b0);
+      end
+    end
 
     repeat (100) @(posedge clk);
     foreach (report_latency[i])
