@@ -418,8 +418,12 @@ module tb_pass_env
     SCENE_FADE_BOTH,
     SCENE_UNEQUAL,
     SCENE_MER,
-    SCENE_HELD
+    SCENE_HELD,
+    SCENE_LEFT_OUT
   } scene_e;
+
+  // symbols with an antenna left out of the frame, each compared with the one-antenna result
+  int  left_out_symbols = 0;
 
   // held estimate: soft-symbol variance of the wrong decisions of the second
   // pass, with the pass's own noise variance and with the descriptor's
@@ -473,6 +477,7 @@ module tb_pass_env
     bit deep[N_MAX];
     bit [10:0] lfsr;
     int bits[N_MAX];
+    int off;
 
     n     = 1 << log2n;
     k     = 3 * n / 4 + 1;
@@ -496,9 +501,13 @@ module tb_pass_env
         path_im[a][path] = gauss() * ((path == 0) ? 0.7071 : 0.3536);
       end
     end
+    // an antenna left out has zero samples, a zero estimate and no noise variance
+    off = (scene == SCENE_LEFT_OUT) ? $urandom_range(NA - 1, 0) : -1;
+    if (off >= 0) left_out_symbols++;
     case (scene)
       SCENE_NULL_ANT1: gain[1] = 0.0;
       SCENE_NULL_ANT0: gain[0] = 0.0;
+      SCENE_LEFT_OUT: gain[off] = 0.0;
       SCENE_UNEQUAL: begin
         variance[0] = 0.01;
         variance[1] = 0.1;
@@ -516,7 +525,7 @@ module tb_pass_env
       default: ;
     endcase
     h_exp = (scene == SCENE_MER) ? -12 : -11 - $urandom_range(1, 0);
-    for (int a = 0; a < 2; a++) noise_var[a] = encode_noise(variance[a], h_exp);
+    for (int a = 0; a < 2; a++) noise_var[a] = (a == off) ? 0 : encode_noise(variance[a], h_exp);
 
     // pilot sequence w[c]: x^11 + x^2 + 1 from all ones, one output per carrier
     lfsr = '1;
@@ -576,6 +585,12 @@ module tb_pass_env
         h_im[c][a] = to_int16(ch_im * (2.0 ** (-h_exp)));
         y_re[c][a] = to_int16(rx_re * (2.0 ** (-y_exp[a])));
         y_im[c][a] = to_int16(rx_im * (2.0 ** (-y_exp[a])));
+        if (a == off) begin
+          h_re[c][a] = 0;
+          h_im[c][a] = 0;
+          y_re[c][a] = 0;
+          y_im[c][a] = 0;
+        end
         if (a < NA) begin
           word.data[a].re = DATA_W'(y_re[c][a]);
           word.data[a].im = DATA_W'(y_im[c][a]);
@@ -619,6 +634,35 @@ module tb_pass_env
         end
         comb = combine(NA, yr, yi, y_exp, hr, hi, h_exp, pass_noise);
         dm   = demap(comb, constellation, erase);
+        if (off >= 0) begin
+          int kept;
+          int yr1[2], yi1[2], ye1[2], hr1[2], hi1[2], nv1[2];
+          comb_result_t  alone;
+          demap_result_t alone_dm;
+          kept = 1 - off;
+          yr1 = '{yr[kept], 0};
+          yi1 = '{yi[kept], 0};
+          ye1 = '{y_exp[kept], 0};
+          hr1 = '{hr[kept], 0};
+          hi1 = '{hi[kept], 0};
+          nv1 = '{pass_noise[kept], 0};
+          alone = combine(1, yr1, yi1, ye1, hr1, hi1, h_exp, nv1);
+          alone_dm = demap(alone, constellation, erase);
+          if (comb != alone || dm != alone_dm)
+            fail($sformatf(
+                 "antenna %0d left out, pass %0d carrier %0d: %p, alone %p", off, p, c, comb, alone
+                 ));
+          if (hr[off] != 0 || hi[off] != 0 || pass_noise[off] != 0)
+            fail($sformatf(
+                 "antenna %0d left out, pass %0d carrier %0d: h %0d,%0d noise %0d",
+                 off,
+                 p,
+                 c,
+                 hr[off],
+                 hi[off],
+                 pass_noise[off]
+                 ));
+        end
         if (comb.reliable && !erase)
           check_float(yr, yi, y_exp, hr, hi, h_exp, pass_noise, constellation, comb, dm);
         if (scene == SCENE_HELD && p == 1 && !pilot[c] && comb.reliable) begin
@@ -1087,6 +1131,7 @@ module tb_pass_env
       1: scene = SCENE_NULL_ANT0;
       2, 3: scene = SCENE_FADE_BOTH;
       4: scene = SCENE_UNEQUAL;
+      5: scene = NA == 2 ? SCENE_LEFT_OUT : SCENE_RANDOM;
       default: scene = SCENE_RANDOM;
     endcase
     if (NA == 1 && scene == SCENE_NULL_ANT0) scene = SCENE_FADE_BOTH;
@@ -1260,6 +1305,7 @@ module tb_pass_env
       fail($sformatf("llr_saturated pulsed %0d times, expected %0d", sat_seen, sat_expected));
     if (sign_checks == 0 && !HELD_ONLY) fail("no high-snr carrier was checked for llr signs");
     if (writes_checked == 0) fail("no estimate write was checked");
+    if (NA == 2 && !HELD_ONLY && left_out_symbols == 0) fail("no symbol left an antenna out");
     for (int log2n = 8; log2n <= LOG2_N_MAX; log2n++)
     for (int c = 0; c < 4; c++)
     if (!reest_symbols.exists(4 * log2n + c) && !HELD_ONLY)
@@ -1274,8 +1320,9 @@ module tb_pass_env
           NA, N_MAX, writes_checked, line);
     end
     $display(
-        "env na=%0d nmax=%0d: %0d symbols, %0d output beats, %0d soft values, %0d llr signs checked, %0d carriers checked in floating point, %0d errors",
-        NA, N_MAX, index, out_beats, soft_beats, sign_checks, float_checks, errors);
+        "env na=%0d nmax=%0d: %0d symbols, %0d output beats, %0d soft values, %0d llr signs checked, %0d carriers checked in floating point, %0d symbols with an antenna left out, %0d errors",
+        NA, N_MAX, index, out_beats, soft_beats, sign_checks, float_checks, left_out_symbols,
+        errors);
     done = 1'b1;
   end
 
