@@ -280,13 +280,18 @@ not a release: the level-step runs below deliver bit errors under good marks.
 - The lapse of the kept drop, a sample buffer's depth after its latest
   pair, keeps the candidate's drop test bounded past 2^31 pairs and has no
   test.
-- A frame whose seeding or signaling transform is out of range (N/4 or
-  more samples of an antenna's block clipped at the converter or clamped by
-  the gain compensation) is refused with FALSE_ALARM detail 4, and its data
-  are lost: a frame about 30 dB above the AGC target after a quiet spell at
-  guard 1/16 or 1/8, where the attack steps the gain inside the preamble
-  (`top.quiet_attack_*`, `top.quiet_spell_*`), and a level step of 20 to
-  30 dB inside the preamble (`top.dropout_256_step_next_end`,
+- An antenna whose block of the seeding or signaling transform is out of
+  range (N/4 or more samples clipped at the converter or clamped by the gain
+  compensation) is left out of the frame, which is then received on the
+  other antenna alone, as when one antenna returns from a fade inside an
+  acquisition (`top.antoff_return_*`). The choice of time interpolation
+  still takes the seed's flatness and curvature from every antenna, the
+  left-out one included. A frame out of range on every antenna is refused
+  with FALSE_ALARM detail 4, and its data are lost: a frame about 30 dB
+  above the AGC target after a quiet spell at guard 1/16 or 1/8, where the
+  attack steps the gain inside the preamble (`top.quiet_attack_*`,
+  `top.quiet_spell_*`), and a level step of 20 to 30 dB inside the
+  preamble (`top.dropout_256_step_next_end`,
   `top.dropout_1024_g4_step_next_half`). The preamble job is refused even
   where a seed job at p - G/8 would read clean samples. A level step that
   clips nothing (about 10 dB or less) inside the seed or signaling window is
