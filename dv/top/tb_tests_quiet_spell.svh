@@ -16,13 +16,15 @@ endfunction
 // size first, through a first spell twice as long, and FRAME is written for
 // the frames' size in its middle. A frame may be refused, but one that is delivered must carry
 // no wrong bit in a symbol sent as data (with +confident_only, none at
-// |LLR| >= 20).
+// |LLR| >= 20). With +require_all every frame must be delivered whole, with
+// no erasure and no refusal.
 task automatic test_quiet_spell();
   int count = 3;
   int quiet_min = 10000;
   int quiet_max = 12000;
   int search_log2n = 0;
   bit confident_only = $test$plusargs("confident_only");
+  bit require_all = $test$plusargs("require_all");
   int frames[$];
   int spells[$];
   int refused = 0;
@@ -49,7 +51,7 @@ task automatic test_quiet_spell();
     lgn_model_add_gap(spell);
     frame = lgn_model_add_frame(log2n, guard, $urandom_range(int'(CONST_16QAM), int'(CONST_64QAM)),
                                 4, 0);
-    for (int s = 1; s <= 4; s++) env.board.may_erase[frame][s] = 1'b1;
+    if (!require_all) for (int s = 1; s <= 4; s++) env.board.may_erase[frame][s] = 1'b1;
     env.board.may_lose_lock[frame] = 1'b1;
     frames.push_back(frame);
     spells.push_back(spell);
@@ -92,6 +94,14 @@ task automatic test_quiet_spell();
   if (refused > count_acq_refusals())
     fail($sformatf("%0d frames not delivered and %0d acquisitions refused", refused,
                    count_acq_refusals()));
+  if (require_all) begin
+    int none[$];
+    check_frames_whole(frames);
+    foreach (frames[i]) gap_check_frame(frames[i], 4, none);
+    gap_check_erased_count(0);
+    if (count_acq_refusals() > 0)
+      fail($sformatf("%0d acquisitions refused", count_acq_refusals()));
+  end
   check_output_clean();
   check_lock_counters(0, -1);
   env.regs.read_counter(CNT_HDR_FAIL, value, ok);
