@@ -578,8 +578,9 @@ arrived whole and within range, as far as three rules can tell:
   itself, does not stop the missed-frame watch, and is no evidence of lost
   samples for the tail check.
 * Input power: an input power drop over the samples from the start of the
-  window that seeds the frame's estimate to the end of the signaling
-  symbol's window, after which the level came back before the header
+  window of the preamble or seed job that seeds the frame's estimate (see
+  Range, whose half seed job does not move this start) to the end of the
+  signaling symbol's window, after which the level came back before the header
   result, refuses the frame's good header (HDR_OK, then FALSE_ALARM with
   detail 3). A drop that started earlier counts when it lasts 64 samples
   into that span, the lag of the input level. The level has come back when
@@ -594,8 +595,12 @@ arrived whole and within range, as far as three rules can tell:
   out of range. The seeding job is the preamble job when the
   cross-correlation's offset lies in 0 to G and the seed job otherwise
   (Sequencer, Acquisition), so its window starts at the coarse position or
-  at p - G/8. A job is out of range when, in the block of some antenna, at
-  least N/4 of its N samples are out of range. A sample is out of range
+  at p - G/8. When that job is out of range, the sequencer issues a half
+  seed job, which reads the samples p - G/8 + N/2 to p - G/8 + N - 1 twice
+  per antenna, and the half seed job seeds the estimate instead and is the
+  seeding job for this rule. A job is out of range when, in the block of
+  some antenna, at least N/4 of the N samples that it reads are out of
+  range. A sample is out of range
   when it is clipped or when its gain compensation clamps the I or the Q
   part (FFT, Gain compensation). It is clipped when the I or the Q part of
   the raw sample, as buffered before the derotation, is at least
@@ -626,14 +631,20 @@ has raised the gain code to 63. The gain is not frozen before the
 detector's run, so these steps can fall inside the preamble. Samples taken
 before a step clip at the converter, and those after it are referred to the
 tag of the window's first sample and clamp at the FFT input (FFT, Gain
-compensation). A large step up of the received level inside the seeding or
-the signaling window clips too, because the gain is held from the
-detector's run to the header result. The data symbols then reach the
-estimate at another level than the seed, once the attack has followed the
-step. Either way the estimate is wrong while the pilot reports of the data
+compensation). The first seeding job is then out of range, and the half
+seed job reads only samples from N/2 after the seed window's start on,
+with their own first tag as reference. After a quiet spell the attack's
+last step comes within about 30 samples after the preamble's useful part
+starts, well before p - G/8 + N/2, so the half seed job is in range and
+the frame is taken. When the attack ends before the seeding window
+starts, as it can within a guard of 1/4, no half seed job is needed. A
+large step up of the received level inside the second half of the seed
+window or inside the signaling window clips too, because the gain is held
+from the detector's run to the header result. The data symbols then reach
+the estimate at another level than the seed, once the attack has followed
+the step. The estimate is then wrong while the pilot reports of the data
 symbols stay good, so without the rule the frame would leave as data with
-confident wrong bits. When the attack ends before the seeding window
-starts, as it can within a guard of 1/4, the frame is taken. The count
+confident wrong bits. The count
 leaves a short clipped stretch alone: after one step the window can start
 on samples a few dB over full scale, whose clipping spoils little, while the
 case above amplifies every sample after its steps by 12 to 29 dB, and a

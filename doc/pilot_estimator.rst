@@ -295,8 +295,16 @@ the results stay held. Any other preamble block drops the held results at
 its first beat, so the results of a candidate that the sequencer rejected
 after its cross-correlation never reach the next candidate's block. The seed walk starts once the preamble block has ended and
 both results are held, with d in 0 to G (G of the block's frame context), or
-once the seed block has ended. It drops the held results in the clock in
-which it starts. The
+once the seed block has ended, in either case only when the block is in
+range or is a half block. It drops the held results in the clock in
+which it starts. A block is in range when the FFT's completion, which comes
+in the clock in which its last beat leaves the snoop register, has
+``done.overrange`` at 0. A half block is one whose job has ``half`` set.
+For a seeding block out of range the sequencer issues a half seed job
+(Sequencer, Acquisition), a seed job whose block holds the second half of
+the seed window twice and has the seed window's spectrum. The walk
+therefore waits, with the results held, and seeds from the half block,
+with the seed block's m = 0 and t = k B. The
 walk first sets the bank's reference exponent E = max over antennas of e_a.
 Then for every even column j = 0, 2, .., N/4 and every antenna:
 

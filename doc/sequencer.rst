@@ -76,13 +76,20 @@ Acquisition
        seed window's samples and its slot free
      - FFT job of the preamble kind with its window at p - G/8, p the
        refined position
+   * - half seed job
+     - an accepted cross-correlation whose offset lies in 0 to G after a
+       preamble job out of range, or the seed job's completion out of range,
+       then the seed window's samples and its slot free
+     - FFT job of the preamble kind with ``half`` set and its window at
+       p - G/8
    * - seed done
-     - the FFT's completion of the seed job
-     - the seed job's slot is freed
+     - the FFT's completion of the seed job or the half seed job
+     - the job's slot is freed
    * - signaling job
-     - an accepted cross-correlation whose offset lies in 0 to G, or the seed
-       done, then the signaling symbol's samples, its slot free and room in
-       the pass queue
+     - an accepted cross-correlation whose offset lies in 0 to G after a
+       preamble job in range, or the seed done of a seed job in range or of
+       the half seed job, then the signaling symbol's samples, its slot free
+       and room in the pass queue
      - FFT job and pass queue entry for symbol 0
    * - header
      - the header decoder's result
@@ -138,6 +145,36 @@ block for the pilot estimator, and it takes no pass queue entry. Its wait is dec
 its samples and its slot alone. The seed states count as acquisition for the
 AGC freeze, and a clear returns them to searching like every other state. The signaling job waits for its completion, so the seed walk ends
 before the signaling block leaves the FFT.
+
+The transform that seeds the estimate (the seeding job) is the preamble job
+when the offset lies in 0 to G and the seed job otherwise. A seeding job is
+out of range when the block of some antenna is out of range
+(``done.overrange`` not 0, see Spoilt acquisitions in the interface
+document). The AGC's attack after a quiet spell can put its steps inside
+the preamble, and the samples before the last step then spoil the whole
+window. For such a seeding job the sequencer issues one half seed job: the
+seed job's window at p - G/8, of which the FFT reads only the second half,
+twice (FFT, Jobs and input). The preamble's useful part is two equal halves
+of N/2, and its cyclic prefix continues that period, so those N samples
+have the spectrum of the whole window, with 3 dB more noise, while they
+start N/2 samples later, after an attack within the first half has
+settled. The half seed job takes the place of the seeding job: it carries
+symbol 1 and shift 0 as the seed job does, the pilot estimator seeds from
+it with the seed window's timing, and its completion is the seed done whose
+range flags the range rule reads. It waits for its samples and its slot
+like the seed job, and is issued at most once per candidate, whatever its
+own range.
+
+The half seed job adds 2N FFT clocks and, because the signaling job waits
+for its completion, 2N + L clocks (L the FFT latency) to the time from the
+cross-correlation to the header result: 799 clocks at N = 256 and 3,103 at
+N = 1024 with two antennas, against a symbol period of 2,176 and 8,704
+clocks at guard 1/16. The signaling and data samples wait in the sample
+buffer meanwhile, and the data jobs, which use 2N of every symbol period,
+catch up within the frame. At a frame boundary the half seed job, like the
+seed job, waits for its slot behind the previous frame's last symbols, so
+it delays the header result further there. The previous frame's header is
+already latched, so only the new frame's acquisition is later.
 
 No data job is issued before the header result, so a failed header leaves
 only the signaling symbol to finish its pass. The preamble and signaling jobs
@@ -195,7 +232,7 @@ unless it is a data job taken early (see Early data jobs below). The
 slot is chosen in the clock in which the wait decides to issue the job, and
 it must count as free in that clock. A slot counts as free from the clock
 after the one in which it is freed. The preamble slot is freed in the clock
-of the integer search's response, the seed job's slot in the clock of its FFT completion, and a symbol's slot in the clock after
+of the integer search's response, the slot of a seed job or half seed job in the clock of its FFT completion, and a symbol's slot in the clock after
 its final pass reports done (or, for a symbol at or past a cut, in the
 clock in which the pass scheduler frees it). A slot whose final pass
 reports done in clock f therefore counts as free from f + 2, and a job
@@ -643,7 +680,8 @@ When a candidate is judged and taken, its acquisition span is recorded:
 from the first sample of the window that seeds the pilot estimator (the
 coarse position c when the offset p - c lies in 0 to G, else the seed
 window's start p - G/8) to the end of the signaling window,
-p + 2(N + G) - G - G/8, with N and G of its own context. A good header is refused when the lock
+p + 2(N + G) - G - G/8, with N and G of its own context. A half seed job
+leaves the span as it is, because its samples lie inside it. A good header is refused when the lock
 supervisor saw an input power drop over that span come back before the
 header result (Lock supervisor, Input power). The sequencer then treats the header as failed: no data job, no
 frame length for the pass scheduler, and one clock in the reject state. The
@@ -654,8 +692,9 @@ A good header is refused the same way, with detail 4, when the transform
 that seeds the pilot estimator or the signaling transform is out of range
 (Spoilt acquisitions in the interface document). The sequencer keeps a
 range flag. In the clock of every FFT completion of the candidate's
-preamble job and seed job the flag takes ``done.overrange``, so a seed
-job's completion replaces the preamble job's. In the clock of the signaling
+preamble job, seed job and half seed job the flag takes
+``done.overrange``, so a later completion replaces an earlier one and the
+flag holds the range of the job that seeds. In the clock of the signaling
 job's completion, which comes before the header result, ``done.overrange``
 is ORed into it. The flag is read in the
 clock of the header result, as the spoilt flag is, and both resets clear
