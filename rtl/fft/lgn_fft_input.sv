@@ -53,7 +53,10 @@ module lgn_fft_input
 
   logic busy;
   fft_job_t current;
-  logic [1:0] requests;
+  logic [2:0] requests;
+  logic [2:0] request_count;
+  logic [SIDX_W-1:0] burst_start;
+  logic [CountW-1:0] burst_mask;
   logic [CountW-1:0] beat_count;
   logic beat_ant;
   logic [CountW-1:0] last_beat;
@@ -100,11 +103,18 @@ module lgn_fft_input
   end
 
   assign job_ready = !busy && !clear && queue_room && (pipe_empty || size_match);
-  assign burst_req_valid = busy && !clear && (requests < 2'(NumAnt));
+
+  // a half job reads the second half of its window twice per antenna
+  assign request_count = current.half ? 3'(2 * NumAnt) : 3'(NumAnt);
+  assign burst_start = current.half ? current.start + (SIDX_W'(1) << (log2n - 1'b1)) :
+      current.start;
+  assign burst_mask = current.half ? last_beat >> 1 : last_beat;
+
+  assign burst_req_valid = busy && !clear && (requests < request_count);
   assign burst_req = '{
-          start: current.start,
-          log2len: current.ctx.log2n,
-          ant: requests[0],
+          start: burst_start,
+          log2len: current.half ? log2n - 1'b1 : log2n,
+          ant: current.half ? requests[1] : requests[0],
           dest: DEST_FFT
       };
 
@@ -135,7 +145,7 @@ module lgn_fft_input
         log2n    <= job.ctx.log2n;
       end
       if (burst_req_valid && burst_req_ready) begin
-        requests <= requests + 2'd1;
+        requests <= requests + 3'd1;
       end
       if (take) begin
         if (first) begin
@@ -261,11 +271,11 @@ module lgn_fft_input
   else $error("job frame size outside the build");
 
   beat_order :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) take |-> in.first == first && in.last == (beat_count == last_beat) && in.ant == beat_ant && in.dest == DEST_FFT)
+  assert property (@(posedge clk) disable iff (!rst_n || clear) take |-> in.first == ((beat_count & burst_mask) == '0) && in.last == ((beat_count & burst_mask) == burst_mask) && in.ant == beat_ant && in.dest == DEST_FFT)
   else $error("burst beat out of order");
 
   beat_requested :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) take |-> requests > 2'(beat_ant))
+  assert property (@(posedge clk) disable iff (!rst_n || clear) take |-> requests > (current.half ? 3'({beat_ant, beat_count > burst_mask}) : 3'(beat_ant)))
   else $error("burst beat before its request");
   /* verilator lint_on SYNCASYNCNET */
 `endif
