@@ -10,6 +10,7 @@ module lgn_seq_jobs
     input  logic                      clear,
     input  logic                      preamble_job,
     input  logic                      seed_job,
+    input  logic                      half_job,
     input  logic                      signaling_job,
     input  logic                      data_job,
     input  logic        [ SLOT_W-1:0] slot,
@@ -42,6 +43,7 @@ module lgn_seq_jobs
       job.kind  = SYM_PREAMBLE;
       job.sym   = seed_job ? SYM_W'(1) : '0;
       job.shift = '0;
+      job.half  = half_job;
     end else if (signaling_job) begin
       job.kind = SYM_SIGNALING;
       job.sym  = '0;
@@ -76,6 +78,9 @@ module lgn_seq_jobs
   assert property (@(posedge clk) disable iff (!rst_n || clear) $onehot0(
       {preamble_job, signaling_job, data_job}
   ));
+
+  a_half_seed :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) half_job |-> seed_job);
 
   a_claim_data :
   assert property (@(posedge clk) disable iff (!rst_n || clear) claim_capture |-> data_job);

@@ -75,6 +75,7 @@ module lgn_seq_timeline
     output logic        [   SYM_W-1:0] sym,
     output logic signed [ SHIFT_W-1:0] shift,
     output logic        [  SLOT_W-1:0] pre_slot,
+    output logic                       seed_half,
     output logic        [  SLOT_W-1:0] job_slot,
     output logic        [   LEN_W-1:0] n_len,
     output logic        [   LEN_W-1:0] g_len,
@@ -103,6 +104,12 @@ module lgn_seq_timeline
   assign xc_offset   = xc_position - coarse;
   assign seed_needed = xc_offset[SIDX_W-1] || (xc_offset > SIDX_W'(g_len));
 
+  // a seeding transform out of range is followed by one half seed job
+  logic pre_over;
+  logic seed_over;
+
+  assign seed_over = fft_done.overrange != '0;
+
   // acquisition and frame timeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,6 +122,8 @@ module lgn_seq_timeline
       sym             <= '0;
       shift           <= '0;
       pre_slot        <= '0;
+      seed_half       <= 1'b0;
+      pre_over        <= 1'b0;
       job_slot        <= '0;
       cand            <= '0;
       n_len           <= '0;
@@ -159,6 +168,8 @@ module lgn_seq_timeline
           data_after      <= take_n + LEN_W'(1) - take_backoff;
           data_lost_after <= SIDX_W'(DEPTH - OVERRUN_MARGIN) - SIDX_W'(take_backoff);
           ending          <= 1'b0;
+          seed_half       <= 1'b0;
+          pre_over        <= 1'b0;
           state           <= S_PRE_WAIT;
         end
 
@@ -181,7 +192,8 @@ module lgn_seq_timeline
 
         S_PRE_FFT: begin
           if (fft_done_valid && fft_done.slot == pre_slot) begin
-            state <= S_CFO_REQ;
+            pre_over <= seed_over;
+            state    <= S_CFO_REQ;
           end
         end
 
@@ -213,8 +225,9 @@ module lgn_seq_timeline
           end else if (frame_new) begin
             parity <= ctx.parity;
             sym    <= '0;
-            if (seed_needed) begin
+            if (seed_needed || pre_over) begin
               sym_start <= xc_position;
+              seed_half <= !seed_needed;
               state     <= S_SEED_WAIT;
             end else begin
               sym_start <= xc_position + SIDX_W'(period);
@@ -245,7 +258,13 @@ module lgn_seq_timeline
 
         S_SEED_FFT: begin
           if (fft_done_valid && fft_done.slot == pre_slot) begin
-            state <= S_SIG_WAIT;
+            if (seed_over && !seed_half) begin
+              sym_start <= sym_start - SIDX_W'(period);
+              seed_half <= 1'b1;
+              state     <= S_SEED_WAIT;
+            end else begin
+              state <= S_SIG_WAIT;
+            end
           end
         end
 

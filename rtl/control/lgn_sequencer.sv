@@ -153,6 +153,7 @@ module lgn_sequencer
   logic        [       SYM_W-1:0] sym;
   logic signed [     SHIFT_W-1:0] shift;
   logic        [      SLOT_W-1:0] pre_slot;
+  logic                           seed_half;
   logic        [      SLOT_W-1:0] job_slot;
   detect_t                        cand;
   logic        [      SIDX_W-1:0] xc_position;
@@ -401,8 +402,8 @@ module lgn_sequencer
   assign hdr_refused = (state == S_HDR_WAIT) && hdr_valid && (hdr.status == HDR_OK) && hdr_refuse;
 
   // A clip before the gain settles or across a level step leaves the estimate wrong while the data
-  // marks stay good. The seed job's completion replaces the preamble job's, and the signaling
-  // job's adds to it.
+  // marks stay good. Each later seeding completion (seed job, then half seed job) replaces the
+  // one before, and the signaling job's adds to it.
   assign seed_done = (state == S_PRE_FFT || state == S_SEED_FFT) && fft_done_valid &&
       (fft_done.slot == pre_slot);
   assign sig_done = (state == S_HDR_WAIT) && fft_done_valid && (fft_done.slot == job_slot);
@@ -523,6 +524,7 @@ module lgn_sequencer
       .sym              (sym),
       .shift            (shift),
       .pre_slot         (pre_slot),
+      .seed_half        (seed_half),
       .job_slot         (job_slot),
       .n_len            (n_len),
       .g_len            (g_len),
@@ -567,6 +569,7 @@ module lgn_sequencer
       .clear        (clear),
       .preamble_job ((state == S_PRE_JOB) || (state == S_SEED_JOB)),
       .seed_job     (state == S_SEED_JOB),
+      .half_job     ((state == S_SEED_JOB) && seed_half),
       .signaling_job(state == S_SIG_JOB),
       .data_job     (state == S_DATA_JOB),
       .slot         (job_slot),
