@@ -85,7 +85,8 @@ module lgn_pilot_estimator
       .fft_beat_t (fft_beat_t),
       .fft_job_t  (fft_job_t),
       .int_cfo_t  (int_cfo_t),
-      .xcorr_rsp_t(xcorr_rsp_t)
+      .xcorr_rsp_t(xcorr_rsp_t),
+      .fft_done_t (fft_done_t)
   ) u_write (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -93,6 +94,8 @@ module lgn_pilot_estimator
       .fft_valid         (fft_valid),
       .fft               (fft),
       .fft_job           (fft_job),
+      .fft_done_valid    (fft_done_valid),
+      .fft_done          (fft_done),
       .int_cfo_valid     (int_cfo_valid),
       .int_cfo           (int_cfo),
       .xcorr_valid       (xcorr_valid),
@@ -358,9 +361,6 @@ module lgn_pilot_estimator
   );
 
   // checks
-  logic unused;
-  assign unused = ^{fft_done_valid, fft_done};
-
   assert property (@(posedge clk) disable iff (!rst_n)
     seed_busy |-> !(fft_valid && fft_job.ctx.parity == exponent_ref_bank && fft_job.kind != SYM_PREAMBLE))
   else $error("pilot beats of the seeded bank arrived before the seed walk ended");

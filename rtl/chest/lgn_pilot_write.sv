@@ -6,7 +6,8 @@ module lgn_pilot_write
     parameter type fft_beat_t = lgn_pkg::fft_beat_t,
     parameter type fft_job_t = lgn_pkg::fft_job_t,
     parameter type int_cfo_t = lgn_pkg::int_cfo_t,
-    parameter type xcorr_rsp_t = lgn_pkg::xcorr_rsp_t
+    parameter type xcorr_rsp_t = lgn_pkg::xcorr_rsp_t,
+    parameter type fft_done_t = lgn_pkg::fft_done_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +16,11 @@ module lgn_pilot_write
     input logic      fft_valid,
     input fft_beat_t fft,
     input fft_job_t  fft_job,
+    input logic      fft_done_valid,
+    // only the range flags of a preamble block's completion are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fft_done_t fft_done,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic       int_cfo_valid,
     input int_cfo_t   int_cfo,
@@ -231,6 +237,7 @@ module lgn_pilot_write
   logic pre_bank;
   logic [LOG2N_W-1:0] pre_log2n;
   logic pre_complete;
+  logic pre_usable;
   logic cfo_seen;
   logic signed [INT_CFO_W-1:0] cfo_offset;
   logic xcorr_seen;
@@ -242,6 +249,7 @@ module lgn_pilot_write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pre_complete <= 1'b0;
+      pre_usable <= 1'b0;
       cfo_seen <= 1'b0;
       xcorr_seen <= 1'b0;
       pre_exponent <= '0;
@@ -274,7 +282,9 @@ module lgn_pilot_write
             xcorr_seen <= 1'b0;
           end
         end else if (last_block) begin
+          // a block out of range seeds nothing, its half seed job follows
           pre_complete <= 1'b1;
+          pre_usable   <= snoop_job.half || fft_done.overrange == '0;
         end
       end else if (seed_start) begin
         pre_complete <= 1'b0;
@@ -325,8 +335,8 @@ module lgn_pilot_write
     seed_bin = (seed_k + bin_t'(cfo_offset)) & bin_t'(pre_size - (CARRIER_W + 1)'(1));
     seed_addr = PRE_ADDR_W'(seed_bin >>> 1);
     seed_read = seed_state == SEED_READ;
-    seed_start = seed_state == SEED_IDLE && pre_complete && (seed_block || in_prefix) && cfo_seen &&
-                 xcorr_seen;
+    seed_start = seed_state == SEED_IDLE && pre_complete && pre_usable &&
+                 (seed_block || in_prefix) && cfo_seen && xcorr_seen;
     // a seed value also needs the next write slot for its odd neighbour, so it
     // waits for two clocks without FFT beats
     seed_inject = seed_state == SEED_EMIT && !decoded_beat && !snoop_valid;
@@ -706,5 +716,11 @@ module lgn_pilot_write
   assert property (@(posedge clk) disable iff (!rst_n)
     snoop_valid && is_pilot |-> carrier <= {half_span[CARRIER_W-2:0], 1'b0});
   assert property (@(posedge clk) disable iff (!rst_n) seed_inject |-> !$past(seed_inject));
+
+`ifndef SYNTHESIS
+  a_done_with_last :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      snoop_valid && is_preamble && last_block |-> fft_done_valid);
+`endif
 
 endmodule
