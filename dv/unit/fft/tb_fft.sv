@@ -101,6 +101,8 @@ module tb_fft #(
   job_c send_q[$];
   job_c req_q[$];
   block_c beat_q[$];
+  int beat_from_q[$];
+  int beat_length_q[$];
   int beat_stall_q[$];
   job_c out_q[$];
   job_c done_q[$];
@@ -110,6 +112,7 @@ module tb_fft #(
   int jobs_done = 0;
   int sat_jobs = 0;
   int over_jobs = 0;
+  int half_jobs = 0;
   longint cycle = 0;
   string first_error = "";
 
@@ -286,7 +289,9 @@ module tb_fft #(
     return clip(acc / 2);
   endfunction
 
-  function automatic block_c make_block(int log2n, int ant, stim_e stim, bit tag_step);
+  // A half job's block is the second half of its window read twice, so its first half repeats the
+  // second, tags and clip flags included.
+  function automatic block_c make_block(int log2n, int ant, stim_e stim, bit tag_step, bit half);
     block_c b = new();
     int n = 1 << log2n;
     int base_tag = $urandom_range(0, 63);
@@ -348,14 +353,24 @@ module tb_fft #(
         end
       endcase
     end
+    if (half) begin
+      for (int k = 0; k < n / 2; k++) begin
+        b.raw_re[k] = b.raw_re[k+n/2];
+        b.raw_im[k] = b.raw_im[k+n/2];
+        b.tag[k] = b.tag[k+n/2];
+        b.clip[k] = b.clip[k+n/2];
+      end
+    end
     reference(b);
     return b;
   endfunction
 
-  function automatic job_c make_job(int index, int log2n, stim_e stim, bit tag_step);
+  function automatic job_c make_job(int index, int log2n, stim_e stim, bit tag_step,
+                                    bit half = 1'b0);
     job_c j = new();
     j.job = '0;
-    j.job.kind = sym_kind_e'(index % 3);
+    j.job.kind = half ? SYM_PREAMBLE : sym_kind_e'(index % 3);
+    j.job.half = half;
     j.job.start = $urandom();
     j.job.slot = SLOT_W'(index);
     j.job.sym = SYM_W'(index);
@@ -365,7 +380,7 @@ module tb_fft #(
     j.job.ctx.constellation = const_e'($urandom_range(0, 3));
     j.job.ctx.num_data = SYM_W'($urandom_range(1, 255));
     j.job.ctx.parity = 1'($urandom_range(0, 1));
-    for (int a = 0; a < NUM_ANT; a++) j.block[a] = make_block(log2n, a, stim, tag_step);
+    for (int a = 0; a < NUM_ANT; a++) j.block[a] = make_block(log2n, a, stim, tag_step, half);
     j.gap = ($urandom_range(0, 2) == 0) ? $urandom_range(0, 3000) : 0;
     j.stall_mode = $urandom_range(0, 3);
     return j;
@@ -405,24 +420,43 @@ module tb_fft #(
     presenting = (job_next != null);
   end
 
-  // burst requests
+  // burst requests, two per antenna for a half job, each for the window's second half
   int req_count = 0;
+  int req_index = 0;
   always @(posedge clk) begin
-    if (rst_n && clear) req_count = 0;
+    if (rst_n && clear) begin
+      req_count = 0;
+      req_index = 0;
+    end
     if (rst_n) begin
       if (burst_req_valid && burst_req_ready) begin
         job_c j;
-        automatic int a = req_count % NUM_ANT;
         if (req_q.size() == 0) begin
           fail("burst request with no job");
         end else begin
+          automatic int per_ant;
+          automatic int a;
+          automatic int n;
+          automatic int length;
+          automatic logic [SIDX_W-1:0] start;
           j = req_q[0];
-          if (burst_req.start != j.job.start || burst_req.log2len != j.job.ctx.log2n ||
+          per_ant = j.job.half ? 2 : 1;
+          a = req_index / per_ant;
+          n = 1 << j.job.ctx.log2n;
+          length = n / per_ant;
+          start = j.job.half ? j.job.start + SIDX_W'(n / 2) : j.job.start;
+          if (burst_req.start != start || (1 << burst_req.log2len) != length ||
               burst_req.ant != 1'(a) || burst_req.dest != DEST_FFT)
             fail($sformatf("burst request %0d wrong", req_count));
           beat_q.push_back(j.block[a]);
+          beat_from_q.push_back((req_index % per_ant) * length);
+          beat_length_q.push_back(length);
           beat_stall_q.push_back(j.stall_mode);
-          if (a == NUM_ANT - 1) void'(req_q.pop_front());
+          req_index++;
+          if (req_index == per_ant * NUM_ANT) begin
+            req_index = 0;
+            void'(req_q.pop_front());
+          end
         end
         req_count++;
       end
@@ -434,6 +468,8 @@ module tb_fft #(
   block_c beat_block;
   int beat_mode;
   int beat_index;
+  int beat_end;
+  int beat_from;
   int beat_wait = 0;
   int beat_decided = -1;
   always @(posedge clk) begin
@@ -444,7 +480,7 @@ module tb_fft #(
       end else begin
         if (in_valid && in_ready) begin
           beat_index++;
-          if (beat_index == (1 << beat_block.log2n)) beat_block = null;
+          if (beat_index == beat_end) beat_block = null;
         end
         if (!in_valid || in_ready) begin
           in_valid <= 1'b0;
@@ -453,7 +489,9 @@ module tb_fft #(
           if (beat_block == null && beat_q.size() > 0) begin
             beat_block = beat_q.pop_front();
             beat_mode = beat_stall_q.pop_front();
-            beat_index = 0;
+            beat_from = beat_from_q.pop_front();
+            beat_index = beat_from;
+            beat_end = beat_from + beat_length_q.pop_front();
             beat_decided = -1;
             beat_wait = $urandom_range(1, 6);
           end
@@ -475,8 +513,8 @@ module tb_fft #(
               in_beat.sidx <= SIDX_W'(beat_index);
               in_beat.ant <= 1'(beat_block.ant);
               in_beat.dest <= DEST_FFT;
-              in_beat.first <= (beat_index == 0);
-              in_beat.last <= (beat_index == (1 << beat_block.log2n) - 1);
+              in_beat.first <= (beat_index == beat_from);
+              in_beat.last <= (beat_index == beat_end - 1);
               in_clip <= beat_block.clip[beat_index];
             end
           end
@@ -577,6 +615,7 @@ module tb_fft #(
                ));
         if (sat) sat_jobs++;
         if (over) over_jobs++;
+        if (j.job.half) half_jobs++;
         jobs_done++;
       end
     end
@@ -611,10 +650,16 @@ module tb_fft #(
       send_q.push_back(make_job(index++, log2n, STIM_NOISE, 1));
       send_q.push_back(make_job(index++, log2n, STIM_UNIFORM, 1));
     end
+    // half jobs at every size, then among the random jobs
+    for (int log2n = MIN_LOG2N; log2n <= LOG2_N_MAX; log2n++) begin
+      send_q.push_back(make_job(index++, log2n, STIM_NOISE, 1, 1));
+      send_q.push_back(make_job(index++, log2n, STIM_UNIFORM, 0, 1));
+    end
     while (index < NUM_JOBS) begin
       automatic int log2n = $urandom_range(MIN_LOG2N, LOG2_N_MAX);
       automatic stim_e stim = stim_e'($urandom_range(0, 6));
-      send_q.push_back(make_job(index++, log2n, stim, $urandom_range(0, 1)));
+      send_q.push_back(make_job(index++, log2n, stim, $urandom_range(0, 1),
+                                $urandom_range(0, 5) == 0));
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -660,6 +705,8 @@ module tb_fft #(
     send_q.delete();
     req_q.delete();
     beat_q.delete();
+    beat_from_q.delete();
+    beat_length_q.delete();
     beat_stall_q.delete();
     out_q.delete();
     done_q.delete();
@@ -697,8 +744,9 @@ module tb_fft #(
             sqnr_blocks[1][l]
         );
     end
-    $display("checked %0d beats, %0d jobs, %0d saturated, %0d out of range", beats_checked,
-             jobs_done, sat_jobs, over_jobs);
+    if (half_jobs == 0) fail("no half job completed");
+    $display("checked %0d beats, %0d jobs, %0d saturated, %0d out of range, %0d half jobs",
+             beats_checked, jobs_done, sat_jobs, over_jobs, half_jobs);
     if (errors == 0) begin
       $display("PASS fft");
     end else begin
