@@ -1394,6 +1394,13 @@ variance and SNR averaged over a frame.
    * - two paths, m = -4, d = -2, bank 1, block exponents changing per
        symbol and antenna
      - streams, alignment
+   * - flat channel, N = 256, m = 2, d = 3, bank 0, the preamble block noise
+       and out of range, then a half block
+     - no seed walk before the half block, streams seeded from the half
+       block, reports
+   * - two paths, N = 256, guard 1/8, m = -4, d = -2, bank 1, the seed
+       block noise and out of range, then a half block
+     - no seed walk before the half block, streams
    * - N = N_MAX, Doppler 0.02 rad per symbol, m = 2, d = 5, window shifts
        0, +1, -2
      - streams across shift changes, the held symbols of the frame's end
@@ -1464,7 +1471,9 @@ variance and SNR averaged over a frame.
 
 When the first preamble window starts outside 0 .. G samples before the
 useful part, the testbench sends the seed block after both results, with no
-integer shift and the back-off as its ramp. The testbench counts the pilot
+integer shift and the back-off as its ramp. A half block is sent the same
+way. Every block is completed on ``fft_done_valid`` one clock after its last
+beat, as the FFT does, with ``done.overrange`` set only for a spoilt block. The testbench counts the pilot
 phases that its model extrapolates at a frame's end and the holds whose turn takes out a bias of the advances, and
 fails when either count is 0. Against the true channel it
 allows 1.9 times the usual error in the last three symbols of a frame with

@@ -33,6 +33,8 @@ module tb_pilot_estimator #(
   logic fft_valid = 1'b0;
   fft_beat_t fft = '0;
   fft_job_t fft_job = '0;
+  logic fft_done_valid = 1'b0;
+  fft_done_t fft_done = '0;
   logic int_cfo_valid = 1'b0;
   int_cfo_t int_cfo = '0;
   logic xcorr_valid = 1'b0;
@@ -72,8 +74,8 @@ module tb_pilot_estimator #(
       .fft_valid        (fft_valid),
       .fft              (fft),
       .fft_job          (fft_job),
-      .fft_done_valid   (1'b0),
-      .fft_done         ('0),
+      .fft_done_valid   (fft_done_valid),
+      .fft_done         (fft_done),
       .int_cfo_valid    (int_cfo_valid),
       .int_cfo          (int_cfo),
       .xcorr_valid      (xcorr_valid),
@@ -1245,6 +1247,21 @@ module tb_pilot_estimator #(
   // the blocks run back to back
   bit back_to_back = 1'b0;
 
+  // A spoilt preamble block carries noise and completes out of range, and a half block has the
+  // job's half flag. The completion follows the last beat by one clock, as the FFT's does.
+  bit spoil_block = 1'b0;
+  bit half_block = 1'b0;
+  int seed_walks = 0;
+
+  always @(posedge clk) if (rst_n && u_dut.seed_start) seed_walks++;
+
+  always @(posedge clk) begin
+    fft_done_valid <= fft_valid && fft.last && int'(fft.ant) == NA - 1;
+    fft_done <= '0;
+    fft_done.slot <= fft_job.slot;
+    fft_done.overrange <= spoil_block ? MAX_ANT'(1) : '0;
+  end
+
   task automatic send_symbol(frame_t frame, sym_kind_e kind, int sym);
     int n, half, k, carrier_k, c, exponent, shift;
     real hr, hi, xr, xi, yr, yi, phase, scale;
@@ -1281,7 +1298,7 @@ module tb_pilot_estimator #(
         if (kind == SYM_PREAMBLE) phase = -2.0 * PI * carrier_k * frame.timing / n;
         else phase = 2.0 * PI * carrier_k * (shift - back_off(frame)) / n;
         rotate_real(yr, yi, phase);
-        if (kind != SYM_PREAMBLE && noise_only[sym]) begin
+        if ((kind != SYM_PREAMBLE && noise_only[sym]) || (kind == SYM_PREAMBLE && spoil_block)) begin
           // noise alone at the power of the signal
           yr = 0.8 * gauss();
           yi = 0.8 * gauss();
@@ -1304,6 +1321,7 @@ module tb_pilot_estimator #(
         fft.first <= position == 0;
         fft.last <= position == n - 1;
         fft_job.kind <= kind;
+        fft_job.half <= half_block;
         fft_job.sym <= SYM_W'(sym);
         fft_job.slot <= SLOT_W'(sym % 4);
         fft_job.shift <= SHIFT_W'(shift);
@@ -1326,8 +1344,20 @@ module tb_pilot_estimator #(
     if (!back_to_back) repeat (60) @(posedge clk);
   endtask
 
-  task automatic seed_frame(frame_t frame);
+  // With spoil_seed the seeding block is out of range and a half block seeds the frame instead,
+  // transformed at the seed window with the whole offset removed.
+  task automatic seed_frame(frame_t frame, bit spoil_seed = 1'b0);
+    bit in_prefix;
+    int walks_before;
+    frame_t again;
+    in_prefix = frame.timing >= 0 && frame.timing <= ((1 << frame.log2n) >> (2 + int'(frame.guard)));
+    again = frame;
+    again.cfo = 0;
+    again.timing = back_off(frame);
+    walks_before = seed_walks;
+    spoil_block = spoil_seed && in_prefix;
     send_symbol(frame, SYM_PREAMBLE, 0);
+    spoil_block = 1'b0;
     @(posedge clk);
     int_cfo_valid <= 1'b1;
     int_cfo.ok <= 1'b1;
@@ -1340,17 +1370,25 @@ module tb_pilot_estimator #(
     xcorr.offset <= SHIFT_W'(frame.timing);
     @(posedge clk);
     xcorr_valid <= 1'b0;
-    if (frame.timing >= 0 && frame.timing <= ((1 << frame.log2n) >> (2 + int'(frame.guard)))) begin
+    if (in_prefix && !spoil_seed) begin
       model_seed(frame.parity, frame.log2n, int'(frame.guard), frame.cfo, frame.timing);
     end else begin
       // a first window outside the cyclic prefix seeds from the seed block (symbol 1), transformed
       // again with the whole offset removed and the back-off before the useful part
-      frame_t again;
-      again = frame;
-      again.cfo = 0;
-      again.timing = back_off(frame);
-      repeat (20) @(posedge clk);
-      send_symbol(again, SYM_PREAMBLE, 1);
+      if (!in_prefix) begin
+        repeat (20) @(posedge clk);
+        spoil_block = spoil_seed;
+        send_symbol(again, SYM_PREAMBLE, 1);
+        spoil_block = 1'b0;
+      end
+      if (spoil_seed) begin
+        // the walk must wait for the half block, whatever the spoilt block held
+        repeat (6 * ((1 << frame.log2n) / 8 + 2) + 60) @(posedge clk);
+        if (seed_walks != walks_before) fail("seed walk started on a block out of range");
+        half_block = 1'b1;
+        send_symbol(again, SYM_PREAMBLE, 1);
+        half_block = 1'b0;
+      end
       model_seed(frame.parity, frame.log2n, int'(frame.guard), 0, back_off(frame));
     end
     repeat (6 * ((1 << frame.log2n) / 8 + 2) + 60) @(posedge clk);
@@ -1726,6 +1764,22 @@ module tb_pilot_estimator #(
       frame.exponent[s][1] = (s / 2) % 2;
     end
     seed_frame(frame);
+    run_frame(frame, 1'b1);
+    forget_reports();
+
+    // seeding blocks out of range, each followed by a half block that seeds
+    $display("half seed after a preamble block out of range, N = 256");
+    flat_channel();
+    frame = new_frame(8, GUARD_1_16, 1'b0, 6, 2, 3);
+    seed_frame(frame, 1'b1);
+    run_frame(frame, 1'b1);
+    check_reports(frame, 0, frame.num_data, 0.0, 1'b0);
+    forget_reports();
+
+    $display("half seed after a seed block out of range, N = 256");
+    two_path_channel();
+    frame = new_frame(8, GUARD_1_8, 1'b1, 5, -4, -2);
+    seed_frame(frame, 1'b1);
     run_frame(frame, 1'b1);
     forget_reports();
 
