@@ -1407,13 +1407,19 @@ symbols, 64QAM or 16QAM at 35 dB on a static single path, each after 10,000
 to 12,000 samples of noise alone. The AGC's decay takes the gain code to 63
 in the noise, so every frame arrives about 30 dB above the target and clips
 until the attack has stepped the gain down. At guard 1/16 and 1/8 the attack
-can spoil the seeding window, and each frame must be either delivered with no
-wrong bit in its unerased data symbols or refused for its range, with as
-many FALSE_ALARM events of detail 4 as frames not delivered. The runs cover
-both builds, TIME_INTERP 1 with three iterations, and 16QAM.
-``quiet_attack_256_g4`` uses guard 1/4, where the attack ends inside the
-cyclic prefix, and expects every frame delivered whole with no erasure and
-no wrong bit.
+can spoil the seeding window, which the half seed job then replaces. Every
+run expects every frame delivered whole with no erasure and no wrong bit
+(``+require_all``). The runs cover both builds, TIME_INTERP 1 with three
+iterations, 16QAM, guard 1/4 (where the attack ends inside the cyclic
+prefix), and N = 512 and 1024. At N = 1024 the attack clips fewer than N/4
+samples, so those runs issue no half seed job.
+
+The runs of ``dv/top/tests_quiet_spell.list`` send three frames of 16QAM or
+64QAM after spells of 10,000 to 12,000 samples of noise, at -42 dBFS with
+every register at reset but FRAME, in both builds at guard 1/16 and 1/8,
+and after a search at N = 1024 through a spell twice as long with FRAME
+written for N = 256 in its middle. With ``+require_all`` every frame must
+be delivered whole, with no erasure, no refusal and no wrong bit.
 
 Results
 -------
