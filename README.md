@@ -43,7 +43,10 @@ registers, and `sw/lgn_cofdm_regs.h` is the register header for software.
   passes the acceptance level itself (twice the margin for a path more than
   G/2 ahead of the peak). After a coarse position outside the cyclic prefix
   the preamble is transformed a second time at the refined position, and the
-  pilot memory is seeded from that transform. At the cross-correlation's
+  pilot memory is seeded from that transform. A seeding transform that an
+  AGC attack inside the preamble left out of range is followed by a half
+  seed job, which transforms the second half of the seed window twice and
+  seeds the pilot memory instead. At the cross-correlation's
   answer the detector compares how well the two halves of the preamble match
   at the refined position with the best window of the detection's own run,
   so a preamble that a slip or dropout cut is told from one that arrived
@@ -280,15 +283,19 @@ not a release: the level-step runs below deliver bit errors under good marks.
 - The lapse of the kept drop, a sample buffer's depth after its latest
   pair, keeps the candidate's drop test bounded past 2^31 pairs and has no
   test.
-- A frame whose seeding or signaling transform is out of range (N/4 or
-  more samples of an antenna's block clipped at the converter or clamped by
-  the gain compensation) is refused with FALSE_ALARM detail 4, and its data
-  are lost: a frame about 30 dB above the AGC target after a quiet spell at
-  guard 1/16 or 1/8, where the attack steps the gain inside the preamble
-  (`top.quiet_attack_*`, `top.quiet_spell_*`), and a level step of 20 to
-  30 dB inside the preamble (`top.dropout_256_step_next_end`,
-  `top.dropout_1024_g4_step_next_half`). The preamble job is refused even
-  where a seed job at p - G/8 would read clean samples. A level step that
+- A frame whose half seed job or signaling transform is out of range (N/4
+  or more samples of an antenna's block clipped at the converter or clamped
+  by the gain compensation) is refused with FALSE_ALARM detail 4, and its
+  data are lost: a level step of 20 to 30 dB inside the preamble
+  (`top.dropout_256_step_next_end`, `top.dropout_1024_g4_step_next_half`),
+  or an attack that has not settled by N/2 after the seed window's start.
+  A frame about 30 dB above the AGC target after a quiet spell, whose attack
+  ends within about 30 samples of the preamble's useful part, is seeded by
+  the half seed job and delivered (`top.quiet_attack_*`,
+  `top.quiet_spell_*`, judged by the testbench's bit-error and erasure
+  checks until the transaction model follows the half seed job). The half
+  seed job delays the header result by 2N + L clocks, which was not
+  measured against the overwrite margin at a frame boundary. A level step that
   clips nothing (about 10 dB or less) inside the seed or signaling window is
   not seen, and the data symbols that interpolate from the signaling
   pilots can then leave with wrong bits under good marks (Design review,
