@@ -306,8 +306,16 @@ the results stay held. Any other preamble block drops the held results at
 its first beat, so the results of a candidate that the sequencer rejected
 after its cross-correlation never reach the next candidate's block. The seed walk starts once the preamble block has ended and
 both results are held, with d in 0 to G (G of the block's frame context), or
-once the seed block has ended. It drops the held results in the clock in
-which it starts. The
+once the seed block has ended, in either case only when the block is in
+range or is a half block. It drops the held results in the clock in
+which it starts. A block is in range when the FFT's completion, which comes
+in the clock in which its last beat leaves the snoop register, has
+``done.overrange`` at 0. A half block is one whose job has ``half`` set.
+For a seeding block out of range the sequencer issues a half seed job
+(Sequencer, Acquisition), a seed job whose block holds the second half of
+the seed window twice and has the seed window's spectrum. The walk
+therefore waits, with the results held, and seeds from the half block,
+with the seed block's m = 0 and t = k B. The
 walk first sets the bank's reference exponent E = max over antennas of e_a.
 Then for every even column j = 0, 2, .., N/4 and every antenna:
 
@@ -1397,6 +1405,13 @@ variance and SNR averaged over a frame.
    * - two paths, m = -4, d = -2, bank 1, block exponents changing per
        symbol and antenna
      - streams, alignment
+   * - flat channel, N = 256, m = 2, d = 3, bank 0, the preamble block noise
+       and out of range, then a half block
+     - no seed walk before the half block, streams seeded from the half
+       block, reports
+   * - two paths, N = 256, guard 1/8, m = -4, d = -2, bank 1, the seed
+       block noise and out of range, then a half block
+     - no seed walk before the half block, streams
    * - N = N_MAX, Doppler 0.02 rad per symbol, m = 2, d = 5, window shifts
        0, +1, -2
      - streams across shift changes, the held symbols of the frame's end
@@ -1467,7 +1482,9 @@ variance and SNR averaged over a frame.
 
 When the first preamble window starts outside 0 .. G samples before the
 useful part, the testbench sends the seed block after both results, with no
-integer shift and the back-off as its ramp. The testbench counts the pilot
+integer shift and the back-off as its ramp. A half block is sent the same
+way. Every block is completed on ``fft_done_valid`` one clock after its last
+beat, as the FFT does, with ``done.overrange`` set only for a spoilt block. The testbench counts the pilot
 phases that its model extrapolates at a frame's end and the holds whose turn takes out a bias of the advances, and
 fails when either count is 0. Against the true channel it
 allows 1.9 times the usual error in the last three symbols of a frame with

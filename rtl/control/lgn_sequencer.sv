@@ -154,6 +154,7 @@ module lgn_sequencer
   logic        [       SYM_W-1:0] sym;
   logic signed [     SHIFT_W-1:0] shift;
   logic        [      SLOT_W-1:0] pre_slot;
+  logic                           seed_half;
   logic        [      SLOT_W-1:0] job_slot;
   detect_t                        cand;
   logic        [      SIDX_W-1:0] xc_position;
@@ -406,8 +407,8 @@ module lgn_sequencer
 
   // A clip before the gain settles or across a level step leaves the estimate wrong while the data
   // marks stay good. An antenna whose seeding or signaling block is out of range is left out of
-  // the frame, and the header is refused only when no antenna is left. The seed job's completion
-  // replaces the preamble job's.
+  // the frame, and the header is refused only when no antenna is left. Each later seeding
+  // completion (seed job, then half seed job) replaces the one before.
   assign seed_done = (state == S_PRE_FFT || state == S_SEED_FFT) && fft_done_valid &&
       (fft_done.slot == pre_slot);
   assign sig_done = (state == S_HDR_WAIT) && fft_done_valid && (fft_done.slot == job_slot);
@@ -535,6 +536,7 @@ module lgn_sequencer
       .sym              (sym),
       .shift            (shift),
       .pre_slot         (pre_slot),
+      .seed_half        (seed_half),
       .job_slot         (job_slot),
       .n_len            (n_len),
       .g_len            (g_len),
@@ -579,6 +581,7 @@ module lgn_sequencer
       .clear        (clear),
       .preamble_job ((state == S_PRE_JOB) || (state == S_SEED_JOB)),
       .seed_job     (state == S_SEED_JOB),
+      .half_job     ((state == S_SEED_JOB) && seed_half),
       .signaling_job(state == S_SIG_JOB),
       .data_job     (state == S_DATA_JOB),
       .slot         (job_slot),
