@@ -9,7 +9,8 @@ one carrier per clock. The preamble spectrum seeds the memory for the
 signaling symbol. After each symbol's FFT it reports the common phase
 advance, the phase slope, the pilot SNR of the combined antennas and the
 noise variance per antenna, and marks the symbol bad when its pilots are too
-noisy or its common phase jumped. Pilots of a bad symbol are kept out of time
+noisy, its common phase jumped or its window has lost samples on every
+antenna that carries signal. Pilots of a bad symbol are kept out of time
 interpolation. From the phase slope it tracks the delay of the symbols
 against their FFT windows and asks the sequencer to move the window by one
 sample when the delay has drifted by half a sample.
@@ -108,7 +109,8 @@ Ports
      - FFT output stream (no ready) with the job of the block
    * - ``fft_done_valid``, ``fft_done``
      - in
-     - not used
+     - FFT completion, of which only the gap flags ``done.gap`` and the
+       slot are used (see Quality mark)
    * - ``int_cfo_valid``, ``int_cfo``
      - in
      - integer CFO result, offset m in carriers (even, -16 .. 16)
@@ -251,7 +253,8 @@ tag[q][e] = s, clears seed[q][e], sets ``reported`` = s and
 newest_cpe[q] and ``rate`` to its ``cpe``. A jump sets the jump fields,
 and because the pilots of a jump symbol are sound (its SNR is not low), it
 also sets newest[q] = e with newest_cpe[q] = 0 and ``rate`` = 0, so the
-prediction starts again after the jump. A symbol marked for its SNR leaves
+prediction starts again after the jump. A symbol marked for its SNR or for
+a gap leaves
 newest[q] on the previous good pilot, which the next pilot of phase q does
 not overwrite.
 
@@ -910,11 +913,13 @@ kept to 16 bits.
        in place of R_a and NV when the antennas take the residual across time
        (below). The unit is 256 LSB^2 of ``h`` at the bank's exponent E,
        for the noise variance per carrier of the FFT data (complex, both
-       components).
+       components). It is 65535 for an antenna whose block has a gap (see
+       Quality mark).
    * - ``snr``
      - dB in Q8.8 (1/256 dB) of the sum over antennas of Q_a / R_a, below
    * - ``bad``
-     - 1 when the symbol is low, jumped or moved (see Quality mark below)
+     - 1 when the symbol is low, gapped, jumped or moved (see Quality mark
+       below)
    * - ``jump``
      - 1 when the symbol jumped
 
@@ -927,8 +932,8 @@ with span_ref = s - t_ref clamped to 0 .. 31, J_ref the jump angle when
 t_ref < ``jump_sym`` <= s, and ``rate`` the ``cpe`` of the last good
 report, the advance per symbol that the loop has not yet taken out. The
 advance kept for the stream is angle of D - J_ref, or span_ref x ``rate``
-for a jump, and it is valid when span_ref = 1 and the symbol is neither low
-nor moved. A deep fade or a switched-off input on one antenna leaves the
+for a jump, and it is valid when span_ref = 1 and the symbol is neither low,
+gapped nor moved. A deep fade or a switched-off input on one antenna leaves the
 other antenna's ratio in the sum, so it sets no mark. The signaling
 symbol's step is measured against the seed and never sets ``jump``.
 
@@ -1095,15 +1100,42 @@ unsigned and strict as written:
        else ``snr_low`` + 3072 (12 dB)
    * - low
      - ``snr`` < ``snr_low``, or s >= 1 and ``snr`` < drop level
+   * - lost
+     - some antenna carries signal and every antenna that carries signal
+       has its gap flag set (below)
+   * - gapped
+     - s >= 1, not low, and either lost, or s <= 3 and the signaling
+       symbol of the bank was lost
    * - jump limit
      - 8 M when 8 M > ``phase_jump``, else ``phase_jump`` (19 bits)
    * - jumped
-     - s >= 1, not low, and abs(step) > jump limit
+     - s >= 1, not low, not gapped, and abs(step) > jump limit
    * - moved
-     - s >= 1, K = 1, not low, and abs(wrap16(``slope`` - P)) >
+     - s >= 1, K = 1, not low, not gapped, and abs(wrap16(``slope`` - P)) >
        ``phase_jump``
    * - good
-     - not low, not jumped and not moved
+     - not low, not gapped, not jumped and not moved
+
+The gap flags of a symbol are ``done.gap`` of its FFT job (FFT, Gap
+check), taken when ``fft_done_valid`` is high and kept per slot until the
+symbol's report. They arrive one clock after the block's last beat, before
+its mark leaves the write pipeline. An antenna a carries signal when
+Q_a > 0 and, in a two-antenna build with Q_0 > 0 and Q_1 > 0, when also
+l_a > h - 1021, with l_a and h as in Per-symbol report (1021 is
+256 log2(10^1.2), 12 dB). An antenna in a deep null therefore neither sets
+nor blocks the mark. The report of the signaling symbol (s = 0) records
+whether it was lost in a flag of its bank, which the reports of data
+symbols 1 to 3 read, because their holds and interpolations reach the
+signaling symbol's pilots. The signaling symbol's own mark does not take
+the flag, since its header carries its own check. The flag is cleared by
+``rst_n`` and ``clear``.
+
+An antenna whose gap flag is set reports ``noise_var`` 65535, whether or
+not the symbol is gapped, so the combining gives its samples the least
+weight it can in the first pass and in every later one, whose variance
+starts from the reported one. A symbol lost on one antenna while another
+antenna carries signal is sent as data, combined from the other antennas in
+effect. Its ``snr`` and its pilots are those of every antenna.
 
 The registers are updated when the report is made, from the values of
 this report:
