@@ -250,6 +250,15 @@ lock and holdover below), so whether a symbol is erased does not depend on
 the lock state at the time it is processed, and the good symbols around a
 short fade are sent normally.
 
+Missing samples inside a data symbol's window set its mark bad when every
+antenna that carries signal shows them: a run of four or more zeros, or a
+dropout into noise more than 18 dB down over eight samples or more (FFT,
+Gap check, and Pilot estimator, Quality mark). The symbol is then erased,
+and its pilots are kept out of its neighbours' time interpolation. Such a
+run in the signaling symbol's window erases data symbols 1 to 3. A run on
+one antenna while another carries signal erases nothing, and that antenna
+is given the largest noise variance in the symbol's combining instead.
+
 A frame can also end early. It then ends with one closing beat, which is the
 next data carrier in sequence after the last beat of the frame: the next
 carrier of the same symbol that is not a pilot, or carrier 1 of the next
@@ -509,7 +518,10 @@ has a power below the floor and more than 14 dB below the running level R on
 every antenna, as the first 14 samples after the period show. The window's
 peak P (see the AGC document, Level output) shows this when P > FLOOR and
 4P > R + 224, with R as it stood before that window's level. Zeros over the
-end of its window do this without setting its mark. A window that straddles
+end of its window do this without setting its mark. Zeros over the last
+four samples of the window or more, on every antenna that carries signal,
+already set the mark by the gap check, which makes this part of the tail
+check redundant for them. It is kept for shorter runs. A window that straddles
 the end of a transmission does not erase it while it still holds one signal
 sample that fails either comparison, however weak the signal, and neither
 does a signal whose level was already below the floor before the period,
