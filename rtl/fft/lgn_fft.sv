@@ -94,6 +94,9 @@ module lgn_fft
   logic [Depth-1:0] block_over;
   logic [PtrW-1:0] range_ptr;
   logic [MAX_ANT-1:0] job_over;
+  logic [Depth-1:0] block_gap;
+  logic [PtrW-1:0] gap_ptr;
+  logic [MAX_ANT-1:0] job_gap;
   logic done_pending;
   logic signed [EXP_W-1:0] first_exponent;
   logic out_beat;
@@ -255,6 +258,153 @@ module lgn_fft
     end
   end
 
+  // gap check
+  // The pipeline runs on the beats that leave the compensation rather than on advance, so a
+  // block's flag is in the queue long before its last beat leaves the stages.
+  localparam int unsigned PowerW = 25;
+  localparam int unsigned DeltaW = PowerW + 1;
+  localparam int unsigned Run4W = PowerW + 2;
+  localparam int unsigned Run8W = PowerW + 3;
+  localparam int unsigned RefW = PowerW + 6;
+  localparam int unsigned LineLen = 72;
+
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic [PosW-1:0] position;
+  } gap_tag_t;
+
+  gap_tag_t gap_tag[8];
+  logic [DATA_W-1:0] magnitude_re;
+  logic [DATA_W-1:0] magnitude_im;
+  logic [DATA_W+7:0] half_re[2];
+  logic [DATA_W+7:0] half_im[2];
+  logic [2*DATA_W-1:0] square_re;
+  logic [2*DATA_W-1:0] square_im;
+  logic [PowerW-1:0] power;
+  logic [PowerW-1:0] power_line[LineLen];
+  logic [PowerW-1:0] leave_4;
+  logic [PowerW-1:0] leave_8;
+  logic [PowerW-1:0] leave_64;
+  logic [PowerW-1:0] leave_68;
+  logic [PowerW-1:0] leave_72;
+  logic signed [DeltaW-1:0] delta_head_4;
+  logic signed [DeltaW-1:0] delta_head_8;
+  logic signed [DeltaW-1:0] delta_before;
+  logic signed [DeltaW-1:0] delta_after;
+  logic signed [DeltaW-1:0] delta_tail_8;
+  logic signed [DeltaW-1:0] delta_tail_4;
+  logic [Run4W-1:0] run_head_4;
+  logic [Run8W-1:0] run_head_8;
+  logic [RefW-1:0] ref_before;
+  logic [RefW-1:0] ref_after;
+  logic [Run8W-1:0] run_tail_8;
+  logic [Run4W-1:0] run_tail_4;
+  logic gap_hit;
+  logic gap_seen;
+  logic gap_block;
+
+  assign gap_tag[0] = '{
+          valid: range_live,
+          first: chain_mark[0],
+          last: range_position == last_position,
+          position: range_position
+      };
+
+  // magnitudes
+  always_ff @(posedge clk) begin
+    magnitude_re <= chain_data[0].re[DATA_W-1] ? DATA_W'(-chain_data[0].re) : DATA_W'(chain_data[0].re);
+    magnitude_im <= chain_data[0].im[DATA_W-1] ? DATA_W'(-chain_data[0].im) : DATA_W'(chain_data[0].im);
+  end
+
+  // squares from 16 x 8 halves, then the power
+  always_ff @(posedge clk) begin
+    half_re[0] <= magnitude_re * magnitude_re[7:0];
+    half_re[1] <= magnitude_re * magnitude_re[DATA_W-1:8];
+    half_im[0] <= magnitude_im * magnitude_im[7:0];
+    half_im[1] <= magnitude_im * magnitude_im[DATA_W-1:8];
+    square_re  <= (2 * DATA_W)'(half_re[0]) + ((2 * DATA_W)'(half_re[1]) << 8);
+    square_im  <= (2 * DATA_W)'(half_im[0]) + ((2 * DATA_W)'(half_im[1]) << 8);
+    power      <= PowerW'(((2 * DATA_W + 1)'(square_re) + (2 * DATA_W + 1)'(square_im)) >> 7);
+  end
+
+  // samples leaving each sum, zero before the block's first sample
+  assign leave_4  = 32'(gap_tag[4].position) >= 32'd4 ? power_line[3] : '0;
+  assign leave_8  = 32'(gap_tag[4].position) >= 32'd8 ? power_line[7] : '0;
+  assign leave_64 = 32'(gap_tag[4].position) >= 32'd64 ? power_line[63] : '0;
+  assign leave_68 = 32'(gap_tag[4].position) >= 32'd68 ? power_line[67] : '0;
+  assign leave_72 = 32'(gap_tag[4].position) >= 32'd72 ? power_line[71] : '0;
+
+  // power line and the change of each sum
+  always_ff @(posedge clk) begin
+    if (gap_tag[4].valid) begin
+      power_line[0] <= power;
+      for (int i = 1; i < LineLen; i++) power_line[i] <= power_line[i-1];
+      delta_head_4 <= DeltaW'(power) - DeltaW'(leave_4);
+      delta_head_8 <= DeltaW'(power) - DeltaW'(leave_8);
+      delta_after  <= DeltaW'(power) - DeltaW'(leave_64);
+      delta_before <= DeltaW'(leave_8) - DeltaW'(leave_72);
+      delta_tail_8 <= DeltaW'(leave_64) - DeltaW'(leave_72);
+      delta_tail_4 <= DeltaW'(leave_68) - DeltaW'(leave_72);
+    end
+  end
+
+  // running sums, restarted at each block
+  always_ff @(posedge clk) begin
+    if (gap_tag[5].valid) begin
+      run_head_4 <= (gap_tag[5].first ? '0 : run_head_4) + Run4W'(delta_head_4);
+      run_head_8 <= (gap_tag[5].first ? '0 : run_head_8) + Run8W'(delta_head_8);
+      ref_before <= (gap_tag[5].first ? '0 : ref_before) + RefW'(delta_before);
+      ref_after  <= (gap_tag[5].first ? '0 : ref_after) + RefW'(delta_after);
+      run_tail_8 <= (gap_tag[5].first ? '0 : run_tail_8) + Run8W'(delta_tail_8);
+      run_tail_4 <= (gap_tag[5].first ? '0 : run_tail_4) + Run4W'(delta_tail_4);
+    end
+  end
+
+  // runs at either end of the last 72 samples against the 64 beside them
+  always_ff @(posedge clk) begin
+    gap_hit <= 32'(gap_tag[6].position) >= LineLen - 1 &&
+        (RefW'(run_head_8) < (ref_before >> 9) || RefW'(run_head_4) < (ref_before >> 14) ||
+         RefW'(run_tail_8) < (ref_after >> 9) || RefW'(run_tail_4) < (ref_after >> 14));
+  end
+
+  for (genvar i = 1; i < 8; i++) begin : g_gap_tag
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        gap_tag[i] <= '0;
+      end else if (clear) begin
+        gap_tag[i] <= '0;
+      end else begin
+        gap_tag[i] <= gap_tag[i-1];
+      end
+    end
+  end
+
+  // flag of each block into the queue, in block order
+  assign gap_block = gap_hit || (!gap_tag[7].first && gap_seen);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_seen <= 1'b0;
+      gap_ptr  <= '0;
+    end else if (clear) begin
+      gap_seen <= 1'b0;
+      gap_ptr  <= '0;
+    end else if (gap_tag[7].valid) begin
+      gap_seen <= gap_block;
+      if (gap_tag[7].last) begin
+        gap_ptr <= gap_ptr + PtrW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gap_tag[7].valid && gap_tag[7].last) begin
+      block_gap[gap_ptr] <= gap_block;
+    end
+  end
+
   // output positions count from the block marker, bins are their bit reverse
   assign position = chain_mark[NumStages] ? '0 : count;
   assign beat_live = advance && (chain_mark[NumStages] || counting);
@@ -319,6 +469,7 @@ module lgn_fft
     if (!rst_n) begin
       job_sat        <= 1'b0;
       job_over       <= '0;
+      job_gap        <= '0;
       done_pending   <= 1'b0;
       done_pulse     <= 1'b0;
       done_sat       <= 1'b0;
@@ -327,6 +478,7 @@ module lgn_fft
     end else if (clear) begin
       job_sat      <= 1'b0;
       job_over     <= '0;
+      job_gap      <= '0;
       done_pending <= 1'b0;
       done_pulse   <= 1'b0;
       done_sat     <= 1'b0;
@@ -338,6 +490,7 @@ module lgn_fft
       end
       if (block_end) begin
         job_over[current.ant] <= job_over[current.ant] || block_over[head];
+        job_gap[current.ant]  <= job_gap[current.ant] || block_gap[head];
       end
       if (block_end && current.ant == 1'(NumAnt - 1)) begin
         done_pending <= 1'b1;
@@ -352,8 +505,9 @@ module lgn_fft
         done.slot      <= out_job.slot;
         done.saturated <= job_sat;
         done.overrange <= job_over;
-        done.gap       <= '0;
+        done.gap       <= job_gap;
         job_over       <= '0;
+        job_gap        <= '0;
         if (NumAnt == 1) begin
           done.exponent <= '{'0, out.exponent};
         end else begin
