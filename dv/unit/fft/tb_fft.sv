@@ -39,6 +39,7 @@ module tb_fft #(
     bit stepped;
     bit clip[];
     bit over;
+    bit gap;
   endclass
 
   class job_c;
@@ -110,6 +111,7 @@ module tb_fft #(
   int jobs_done = 0;
   int sat_jobs = 0;
   int over_jobs = 0;
+  int gap_jobs = 0;
   longint cycle = 0;
   string first_error = "";
 
@@ -155,6 +157,25 @@ module tb_fft #(
     return value;
   endfunction
 
+  // gap check on the compensated samples, summed directly for every position
+  function automatic bit gap_reference(const ref longint yr[], const ref longint yi[], int n);
+    longint p[] = new[n];
+    for (int k = 0; k < n; k++) p[k] = (yr[k] * yr[k] + yi[k] * yi[k]) >>> 7;
+    for (int t = 71; t < n; t++) begin
+      longint sum_before = 0, sum_after = 0, head8 = 0, head4 = 0, tail8 = 0, tail4 = 0;
+      for (int k = t - 71; k <= t - 8; k++) sum_before += p[k];
+      for (int k = t - 63; k <= t; k++) sum_after += p[k];
+      for (int k = t - 7; k <= t; k++) head8 += p[k];
+      for (int k = t - 3; k <= t; k++) head4 += p[k];
+      for (int k = t - 71; k <= t - 64; k++) tail8 += p[k];
+      for (int k = t - 71; k <= t - 68; k++) tail4 += p[k];
+      if (head8 < (sum_before >> 9) || head4 < (sum_before >> 14) || tail8 < (sum_after >> 9) ||
+          tail4 < (sum_after >> 14))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // reference compensation and radix-2^2 stages, in array form
   function automatic void reference(block_c b);
     int n = 1 << b.log2n;
@@ -179,6 +200,7 @@ module tb_fft #(
       if (clamp || b.clip[k]) over++;
     end
     b.over = over >= n / 4;
+    b.gap = gap_reference(yr, yi, n);
     for (int r = b.log2n - 1; r >= 0; r--) begin
       int d = 1 << r;
       bit lone = (b.log2n % 2 == 1) && (r == b.log2n - 1);
@@ -348,6 +370,26 @@ module tb_fft #(
         end
       endcase
     end
+    // missing samples: a run of zeros or of samples about 24 dB down
+    case ($urandom_range(0, 3))
+      0: begin
+        int length = $urandom_range(2, 12);
+        int first = $urandom_range(0, n - length);
+        for (int k = first; k < first + length; k++) begin
+          b.raw_re[k] = 0;
+          b.raw_im[k] = 0;
+        end
+      end
+      1: begin
+        int length = $urandom_range(3, 12);
+        int first = $urandom_range(0, n - length);
+        for (int k = first; k < first + length; k++) begin
+          b.raw_re[k] = b.raw_re[k] / 16;
+          b.raw_im[k] = b.raw_im[k] / 16;
+        end
+      end
+      default: ;
+    endcase
     reference(b);
     return b;
   endfunction
@@ -554,12 +596,17 @@ module tb_fft #(
         automatic job_c j = done_q.pop_front();
         automatic bit   sat = j.block[0].sat;
         automatic bit   over = j.block[0].over;
+        automatic bit   [1:0] gap = {1'b0, j.block[0].gap};
         automatic int   e1 = 0;
         if (NUM_ANT == 2) begin
+          gap[1] = j.block[1].gap;
           sat |= j.block[1].sat;
           over |= j.block[1].over;
           e1 = j.block[1].exponent;
         end
+        if (done.gap != gap)
+          fail($sformatf("done of job %0d: gap flags %b expected %b", j.job.sym, done.gap, gap));
+        if (gap != '0) gap_jobs++;
         if ((|done.overrange) != over)
           fail($sformatf(
                "done of job %0d: overrange flag %0b expected %0b", j.job.sym, done.overrange, over));
@@ -677,6 +724,9 @@ module tb_fft #(
     if (cycle >= WATCHDOG) fail("watchdog expired");
     if (over_jobs == 0 || over_jobs == jobs_done)
       fail($sformatf("%0d of %0d jobs out of range, both kinds are needed", over_jobs, jobs_done));
+    // no run can be judged below N = 72
+    if (N_MAX >= 128 && (gap_jobs == 0 || gap_jobs == jobs_done))
+      fail($sformatf("%0d of %0d jobs with a gap, both kinds are needed", gap_jobs, jobs_done));
     if (out_q.size() != 0 || done_q.size() != 0)
       fail($sformatf(
            "jobs left unfinished (%0d to output, %0d to complete)", out_q.size(), done_q.size()));
@@ -697,8 +747,8 @@ module tb_fft #(
             sqnr_blocks[1][l]
         );
     end
-    $display("checked %0d beats, %0d jobs, %0d saturated, %0d out of range", beats_checked,
-             jobs_done, sat_jobs, over_jobs);
+    $display("checked %0d beats, %0d jobs, %0d saturated, %0d out of range, %0d with a gap",
+             beats_checked, jobs_done, sat_jobs, over_jobs, gap_jobs);
     if (errors == 0) begin
       $display("PASS fft");
     end else begin
