@@ -230,6 +230,17 @@ module lgn_pilot_estimator
   logic [LOG2N_W-1:0] report_out_log2n;
   logic report_out_final;
 
+  // gap flags of each slot's transform, read by its report
+  logic [NUM_SLOTS-1:0][MAX_ANT-1:0] slot_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_gap <= '0;
+    end else if (fft_done_valid) begin
+      slot_gap[fft_done.slot] <= fft_done.gap;
+    end
+  end
+
   lgn_pilot_report #(
       .CFG           (CFG),
       .pilot_report_t(pilot_report_t)
@@ -252,6 +263,7 @@ module lgn_pilot_estimator
       .rd_grant         (rep_rd_grant),
       .rd_data          (rd_data),
       .book             (book),
+      .slot_gap         (slot_gap),
       .report_valid     (report_valid),
       .report           (report),
       .report_bank      (report_out_bank),
@@ -359,7 +371,7 @@ module lgn_pilot_estimator
 
   // checks
   logic unused;
-  assign unused = ^{fft_done_valid, fft_done};
+  assign unused = ^{fft_done.exponent, fft_done.saturated, fft_done.overrange};
 
   assert property (@(posedge clk) disable iff (!rst_n)
     seed_busy |-> !(fft_valid && fft_job.ctx.parity == exponent_ref_bank && fft_job.kind != SYM_PREAMBLE))

@@ -16,6 +16,7 @@ module lgn_pilot_level
     input level_t                    curve_level,
 
     output logic   [ NVAR_W-1:0]             snr_value,
+    output logic   [MAX_ANT-1:0]             carries,
     output logic   [MAX_ANT-1:0][NVAR_W-1:0] noise_value,
     output logic                             time_level_ok,
     output level_t                           time_level
@@ -25,6 +26,7 @@ module lgn_pilot_level
   localparam int unsigned ACC_W = REPORT_ACC_W;
   localparam int unsigned POS_W = REPORT_POS_W;
   localparam int unsigned LOG_W = 16;
+  localparam int CARRY_SPAN_LOG2 = 1021;
 
   typedef report_acc_t acc_t;
   typedef logic signed [LOG_W-1:0] log_t;
@@ -114,6 +116,8 @@ module lgn_pilot_level
   logic unbounded;
   log_t ratio_high;
   log_t ratio_gap;
+  logic ratio_top;
+  logic [MAX_ANT-1:0] ratio_kept;
   logic ratio_both;
   log_t combined_log;
   logic combined_none;
@@ -189,12 +193,20 @@ module lgn_pilot_level
     combined_none <= ratio_used == '0;
     combined_unbounded <= unbounded;
     ratio_both <= &ratio_used;
+    ratio_kept <= ratio_used;
     if (!ratio_used[0] || (ratio_used[MAX_ANT-1] && ratio_log[MAX_ANT-1] > ratio_log[0])) begin
       ratio_high <= ratio_log[MAX_ANT-1];
       ratio_gap  <= ratio_log[MAX_ANT-1] - ratio_log[0];
+      ratio_top  <= 1'b1;
     end else begin
       ratio_high <= ratio_log[0];
       ratio_gap  <= ratio_log[0] - ratio_log[MAX_ANT-1];
+      ratio_top  <= 1'b0;
+    end
+
+    // an antenna more than 12 dB below the stronger one carries no signal for the gap mark
+    for (int a = 0; a < MAX_ANT; a++) begin
+      carries[a] <= ratio_kept[a] && (ratio_top == 1'(a) || ratio_gap < log_t'(CARRY_SPAN_LOG2));
     end
 
     snr_none <= combined_none;

@@ -14,8 +14,10 @@ module lgn_pilot_mark
     input logic        [ NVAR_W-1:0] snr_value,
     input logic signed [ANGLE_W-1:0] step_value,
     input logic signed [ANGLE_W-1:0] slope_angle,
+    input logic                      lost,
 
     output logic low,
+    output logic gapped,
     output logic jump,
     output logic misplaced,
     output logic good
@@ -60,9 +62,10 @@ module lgn_pilot_mark
     step_size = step_value[ANGLE_W-1] ? -(ANGLE_W + 1)'(step_value) : (ANGLE_W + 1)'(step_value);
     shift_size = slope_shift[ANGLE_W-1] ? -(ANGLE_W + 1)'(slope_shift) :
         (ANGLE_W + 1)'(slope_shift);
-    jump = !first && !low && (ANGLE_W + 3)'(step_size) > jump_limit;
-    misplaced = !first && slope_known && !low && shift_size > (ANGLE_W + 1)'(phase_jump);
-    good = !low && !jump && !misplaced;
+    gapped = !first && !low && lost;
+    jump = !first && !low && !gapped && (ANGLE_W + 3)'(step_size) > jump_limit;
+    misplaced = !first && slope_known && !low && !gapped && shift_size > (ANGLE_W + 1)'(phase_jump);
+    good = !low && !gapped && !jump && !misplaced;
   end
 
   // A window slip turns the phase slope across the pilots, so the slope is held from the last
@@ -107,7 +110,8 @@ module lgn_pilot_mark
 
 `ifndef SYNTHESIS
   a_one_reason :
-  assert property (@(posedge clk) disable iff (!rst_n) update |-> !(low && (jump || misplaced)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    update |-> !(low && (gapped || jump || misplaced)) && !(gapped && (jump || misplaced)));
 `endif
 
 endmodule

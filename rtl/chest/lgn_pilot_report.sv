@@ -26,6 +26,7 @@ module lgn_pilot_report
     input  logic [                      1:0][2*CFG.num_ant*ENTRY_W-1:0] rd_data,
 
     input book_t [1:0] book,
+    input logic [NUM_SLOTS-1:0][MAX_ANT-1:0] slot_gap,
 
     output logic                        report_valid,
     output pilot_report_t               report,
@@ -512,6 +513,7 @@ module lgn_pilot_report
 
   // noise and snr
   logic [NVAR_W-1:0] snr_value;
+  logic [MAX_ANT-1:0] carries;
   logic [MAX_ANT-1:0][NVAR_W-1:0] noise_value;
   logic time_level_ok;
   level_t time_level;
@@ -528,13 +530,36 @@ module lgn_pilot_report
       .signal_sum   (signal_sum),
       .curve_level  (book[bank].curve_level),
       .snr_value    (snr_value),
+      .carries      (carries),
       .noise_value  (noise_value),
       .time_level_ok(time_level_ok),
       .time_level   (time_level)
   );
 
+  // missing samples on every antenna that carries signal
+  logic [MAX_ANT-1:0] gap_flags;
+  logic lost;
+  logic [1:0] signaling_lost;
+  logic gap_mark;
+
+  assign gap_flags = slot_gap[slot];
+  assign lost = carries != '0 && (carries & ~gap_flags) == '0;
+  assign gap_mark = lost || (sym >= SYM_W'(1) && sym <= SYM_W'(3) && signaling_lost[bank]);
+
+  // data symbols 1 to 3 hold the signaling symbol's pilots
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      signaling_lost <= '0;
+    end else if (clear) begin
+      signaling_lost <= '0;
+    end else if (finish[FINISH_STAGES-1] && sym == '0) begin
+      signaling_lost[bank] <= lost;
+    end
+  end
+
   // quality mark
   logic low;
+  logic gapped;
   logic jump;
   logic misplaced;
   logic good;
@@ -550,7 +575,9 @@ module lgn_pilot_report
       .snr_value  (snr_value),
       .step_value (step_value),
       .slope_angle(slope_angle),
+      .lost       (gap_mark),
       .low        (low),
+      .gapped     (gapped),
       .jump       (jump),
       .misplaced  (misplaced),
       .good       (good)
@@ -584,13 +611,15 @@ module lgn_pilot_report
         report.cpe <= cpe_value;
         report.slope <= slope_angle;
         report.snr <= snr_value;
-        report.noise_var <= noise_value;
+        for (int a = 0; a < MAX_ANT; a++) begin
+          report.noise_var[a] <= gap_flags[a] ? '1 : noise_value[a];
+        end
         report_bank <= bank;
         report_entry <= entry;
         report_step <= step_value;
         // the advance since the previous symbol, less any jump, for held pilots
         report_advance <= jump ? advance_value - step_value : advance_value;
-        report_advance_ok <= ref_span == span_t'(1) && !low && !misplaced;
+        report_advance_ok <= ref_span == span_t'(1) && !low && !gapped && !misplaced;
         report_log2n <= log2n;
         report_final <= final_window;
         // a good symbol four periods after a pilot of its own, with no jump between
