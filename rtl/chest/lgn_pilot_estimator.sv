@@ -266,6 +266,17 @@ module lgn_pilot_estimator
   logic [LOG2N_W-1:0] report_out_log2n;
   logic report_out_final;
 
+  // gap flags of each slot's transform, read by its report
+  logic [NUM_SLOTS-1:0][MAX_ANT-1:0] slot_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_gap <= '0;
+    end else if (fft_done_valid) begin
+      slot_gap[fft_done.slot] <= fft_done.gap;
+    end
+  end
+
   lgn_pilot_report #(
       .CFG           (CFG),
       .pilot_report_t(pilot_report_t)
@@ -289,6 +300,7 @@ module lgn_pilot_estimator
       .rd_data          (kept_data),
       .bank_off         (bank_off),
       .book             (book),
+      .slot_gap         (slot_gap),
       .report_valid     (report_valid),
       .report           (report),
       .report_bank      (report_out_bank),
