@@ -1185,6 +1185,7 @@ module tb_top;
   `include "tb_tests_frame_end.svh"
   `include "tb_tests_drift.svh"
   `include "tb_tests_chest.svh"
+  `include "tb_tests_range.svh"
   `include "tb_tests_zeros.svh"
   `include "tb_tests_gap.svh"
   `include "tb_tests_quiet_spell.svh"
@@ -1277,6 +1278,7 @@ module tb_top;
       if (!handled) run_frame_end_test(handled);
       if (!handled) run_drift_test(handled);
       if (!handled) run_chest_test(handled);
+      if (!handled) run_range_test(handled);
       if (!handled) run_zeros_test(handled);
       if (!handled) run_gap_test(handled);
       if (!handled) run_quiet_spell_test(handled);
