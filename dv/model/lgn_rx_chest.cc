@@ -269,6 +269,8 @@ void PilotEstimator::clear() {
   ref_valid_ = false;
   preamble_stored_ = false;
   preamble_open_ = false;
+  pre_over_ = false;
+  block_over_ = false;
   seeded_ = false;
   cfo_ok_ = false;
   xcorr_ok_ = false;
@@ -376,10 +378,21 @@ void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int i
     if (last && ant == num_ant_ - 1) {
       preamble_open_ = false;
       preamble_stored_ = true;
-      if (seed_block_ || first_transform_seeds()) seed();
+      pre_over_ = block_over_ && !job.half;
+      block_over_ = false;
+      if ((seed_block_ && !pre_over_) || first_transform_seeds()) seed();
     }
     return;
   }
+
+  // an antenna left out of the frame reads the pilots stored from the seed and signaling as zero
+  if (last && job.kind == KIND_DATA && ((job.ctx.ant_off >> ant) & 1)) {
+    for (int col = 0; col <= n_max_ / 4; col++)
+      for (int entry = 0; entry < 2; entry++) column(bank, col, entry, ant) = Cplx16{0, 0};
+    for (int sym4 = 0; sym4 < 4; sym4++)
+      for (int side = 0; side < 2; side++) edge(bank, sym4, side, ant) = Cplx16{0, 0};
+  }
+  if (last && ant == num_ant_ - 1) block_over_ = false;
 
   // least-squares pilots, aligned and turned to the reference window
   const int k = bin >= n / 2 ? bin - n : bin;
@@ -415,7 +428,7 @@ void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int i
 // the sequencer's seed job brings the seed block.
 bool PilotEstimator::first_transform_seeds() const {
   const int guard = lgn::guard_len(1 << pre_log2n_, pre_guard_);
-  return preamble_stored_ && !seeded_ && !seed_block_ && cfo_ok_ && xcorr_ok_ &&
+  return preamble_stored_ && !seeded_ && !seed_block_ && !pre_over_ && cfo_ok_ && xcorr_ok_ &&
          xcorr_offset_ >= 0 && xcorr_offset_ <= guard;
 }
 

@@ -57,6 +57,9 @@ class PilotEstimator {
   void fft_beat(const FftJob &job, int ant, int bin, int re, int im, int exponent, bool last);
   void fft_block(const FftJob &job, const FftBlock &block);
 
+  // the range of the job whose last beat comes next, from its completion
+  void block_range(bool over) { block_over_ = over; }
+
   // results that release the seed walk of the stored preamble
   void int_cfo(bool ok, int offset);
   void xcorr(bool ok, int offset);
@@ -145,6 +148,9 @@ class PilotEstimator {
   int pre_log2n_ = 0;
   int pre_guard_ = 0;
   bool seed_block_ = false;
+  bool block_over_ = false;
+  // the stored preamble is out of range and waits for the half seed block
+  bool pre_over_ = false;
   std::array<int, 2> ref_exp_{{0, 0}};
   std::array<Book, 2> book_;
 

@@ -16,6 +16,8 @@ struct FrameContext {
   int guard = 0;
   int constellation = 0;
   int num_data = 0;
+  // antennas left out of the frame by the range rule, one bit each
+  int ant_off = 0;
   bool parity = false;
 };
 
@@ -25,6 +27,8 @@ struct FftJob {
   int slot = 0;
   int sym = 0;
   int shift = 0;
+  // the half seed job reads the second half of its window twice
+  bool half = false;
   FrameContext ctx;
 };
 
@@ -55,8 +59,8 @@ struct FftDone {
   int slot = 0;
   std::array<int, 2> exponent{{0, 0}};
   bool saturated = false;
-  // some antenna block has N/4 or more samples clipped or clamped by the compensation
-  bool overrange = false;
+  // per antenna block, N/4 or more samples clipped or clamped by the compensation
+  std::array<bool, 2> overrange{{false, false}};
 };
 
 struct FftJobResult {

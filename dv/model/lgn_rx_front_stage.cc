@@ -234,6 +234,8 @@ void FrontStageCheck::handle(const Event &event) {
     }
     case lgn_stage::JOB: {
       job_log2n_[static_cast<int>(event[0])] = static_cast<int>(event[5]);
+      job_half_[static_cast<int>(event[0])] = event.count > 10 && event[10] != 0;
+      job_ant_off_[static_cast<int>(event[0])] = event.count > 11 ? static_cast<int>(event[11]) : 0;
       break;
     }
     case lgn_stage::FFT_IN: {
@@ -260,13 +262,17 @@ void FrontStageCheck::handle(const Event &event) {
           block.ant = ant;
           block.log2n = size->second;
           block.start = sidx;
+          // a half job's block reads the same N/2 samples twice, each burst from the same phase
+          const bool half = job_half_[block.slot];
+          const int period = half ? (1 << block.log2n) / 2 : (1 << block.log2n);
           for (int i = 0; i < (1 << block.log2n); i++) {
             BurstBeat beat;
-            beat.sidx = sidx + static_cast<uint32_t>(i);
+            const uint32_t offset = static_cast<uint32_t>(i % period);
+            beat.sidx = sidx + offset;
             StoredPair stored_pair;
             beat.present = front_.stored(beat.sidx, stored_pair);
             uint32_t phase = block_law_[ant].first +
-                             static_cast<uint32_t>(block_law_[ant].second) * static_cast<uint32_t>(i);
+                             static_cast<uint32_t>(block_law_[ant].second) * offset;
             if (beat.present) {
               beat.tag = stored_pair.tag[ant];
               beat.clipped = front_.clipped(stored_pair.sample[ant]);
@@ -315,6 +321,8 @@ void FrontStageCheck::handle(const Event &event) {
         overwritten_reads++;
         break;
       }
+      // an antenna left out of the frame enters the FFT as zeros
+      if ((job_ant_off_[static_cast<int>(event[0])] >> ant) & 1) model_re = model_im = 0;
       derotated.check(found && block_law_valid_[ant] && model_re == event[6] && model_im == event[7],
                       "fft_in", event.cycle, text);
       break;

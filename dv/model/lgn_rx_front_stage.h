@@ -134,6 +134,8 @@ class FrontStageCheck {
   std::pair<uint32_t, int32_t> block_law_[2];
   int block_tag_[2] = {0, 0};
   std::map<int, int> job_log2n_;
+  std::map<int, bool> job_half_;
+  std::map<int, int> job_ant_off_;
 };
 
 }  // namespace lgn

@@ -167,6 +167,7 @@ void RxModel::probe_event(const lgn_stage::Event &e) {
       d.ctx.constellation = field("const");
       d.ctx.num_data = field("num_data");
       d.ctx.parity = field("parity") != 0;
+      d.ctx.ant_off = field("ant_off");
       descriptor_write(field("slot"), d, e.cycle);
       break;
     }

@@ -27,9 +27,10 @@ int32_t distance(uint32_t a, uint32_t b) { return static_cast<int32_t>(a - b); }
 std::string job_text(const FftJob &j) {
   char text[160];
   std::snprintf(text, sizeof(text),
-                "slot %d kind %d sym %d start %u shift %d log2n %d guard %d const %d L %d parity %d",
+                "slot %d kind %d sym %d start %u shift %d log2n %d guard %d const %d L %d parity %d "
+                "half %d ant_off %d",
                 j.slot, j.kind, j.sym, j.start, j.shift, j.ctx.log2n, j.ctx.guard,
-                j.ctx.constellation, j.ctx.num_data, j.ctx.parity);
+                j.ctx.constellation, j.ctx.num_data, j.ctx.parity, j.half, j.ctx.ant_off);
   return text;
 }
 
@@ -57,7 +58,7 @@ bool same_job(const FftJob &a, const FftJob &b) {
   return a.kind == b.kind && a.sym == b.sym && a.start == b.start && a.shift == b.shift &&
          a.ctx.log2n == b.ctx.log2n && a.ctx.guard == b.ctx.guard &&
          a.ctx.constellation == b.ctx.constellation && a.ctx.num_data == b.ctx.num_data &&
-         a.ctx.parity == b.ctx.parity;
+         a.ctx.parity == b.ctx.parity && a.ctx.ant_off == b.ctx.ant_off && a.half == b.half;
 }
 
 bool same_descriptor(const SlotDescriptor &a, const SlotDescriptor &b) {
@@ -66,7 +67,7 @@ bool same_descriptor(const SlotDescriptor &a, const SlotDescriptor &b) {
          a.noise_var[0] == b.noise_var[0] && a.noise_var[1] == b.noise_var[1] && a.bad == b.bad &&
          a.ctx.log2n == b.ctx.log2n && a.ctx.guard == b.ctx.guard &&
          a.ctx.constellation == b.ctx.constellation && a.ctx.num_data == b.ctx.num_data &&
-         a.ctx.parity == b.ctx.parity;
+         a.ctx.parity == b.ctx.parity && a.ctx.ant_off == b.ctx.ant_off;
 }
 
 bool same_pass(const SeqPass &a, const SeqPass &b) {
@@ -157,7 +158,9 @@ void RxSequencer::hardware_reset(long long cycle) {
   preamble_slot_ = -1;
   seed_slot_ = -1;
   seed_done_ = -10;
-  range_flag_ = false;
+  seed_over_ = 0;
+  sig_over_ = 0;
+  seed_half_ = false;
   next_slot_ = 0;
   final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
@@ -636,6 +639,7 @@ bool RxSequencer::expected_job(FftJob &job) const {
       // symbol 1 marks the seed block for the pilot estimator
       job.kind = KIND_PREAMBLE;
       job.sym = 1;
+      job.half = seed_half_;
       job.start = frame_.refined - static_cast<uint32_t>(frame_.g / 8);
       job.ctx.constellation = 0;
       job.ctx.num_data = 0;
@@ -720,7 +724,7 @@ void RxSequencer::job_accepted(long long cycle, const FftJob &job) {
   d.shift = expected.shift;
   d.ctx = expected.ctx;
   outstanding_++;
-  fft_flagged_[slot] = false;
+  fft_flagged_[slot] = 0;
   for (const auto &listener : job_listeners_) listener(cycle, expected);
   if (early) {
     early_jobs++;
@@ -1061,7 +1065,10 @@ void RxSequencer::judge(long long cycle, bool early) {
                          static_cast<uint32_t>(frame_.g) - backoff;
     lock_inputs_->acquisition_span(cycle, start, end);
   }
-  set_state(offset >= 0 && offset <= frame_.g ? SIGNALING_JOB : SEED_JOB, cycle);
+  // a preamble job out of range is followed by the half seed job
+  const bool first_seeds = offset >= 0 && offset <= frame_.g;
+  seed_half_ = first_seeds && seed_over_ != 0;
+  set_state(first_seeds && !seed_half_ ? SIGNALING_JOB : SEED_JOB, cycle);
 }
 
 // the lock supervisor's release at the end of a transmission
@@ -1112,7 +1119,7 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   // A good header is refused when a drop that counts for its span has come back before it,
   // or when its seeding or signaling transform is out of range. The drop's detail wins.
   const bool spoilt = good && lock_view_ && lock_view_->acquisition_spoilt(cycle);
-  if (spoilt || (good && range_flag_)) {
+  if (spoilt || (good && range_spoilt())) {
     false_alarms++;
     if (spoilt)
       headers_refused++;
@@ -1132,6 +1139,7 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
     return;
   }
   frame_.header_good = true;
+  frame_.ctx.ant_off = seed_over_ | sig_over_;
   recorded_known_ = frame_.halves_known;
   recorded_level_ = frame_.halves_level;
   frame_.ctx.constellation = constellation;
@@ -1169,8 +1177,11 @@ void RxSequencer::fft_done(long long cycle, int slot) {
   s.fft_done_cycle = cycle;
   if (outstanding_ > 0) outstanding_--;
   if (s.frame == frame_.index) {
-    if (s.desc.kind == KIND_PREAMBLE) range_flag_ = fft_flagged_[slot & 3];
-    if (s.desc.kind == KIND_SIGNALING) range_flag_ = range_flag_ || fft_flagged_[slot & 3];
+    if (s.desc.kind == KIND_PREAMBLE) {
+      seed_over_ = fft_flagged_[slot & 3];
+      sig_over_ = 0;
+    }
+    if (s.desc.kind == KIND_SIGNALING) sig_over_ = fft_flagged_[slot & 3];
   }
   if (s.cut) free_cut(slot & 3, cycle);
 
@@ -1179,7 +1190,14 @@ void RxSequencer::fft_done(long long cycle, int slot) {
     free_slot(seed_slot_, cycle + 1);
     seed_slot_ = -1;
     seed_done_ = cycle;
-    set_state(SIGNALING_JOB, cycle + 1);
+
+    // one half seed job after a seed job out of range, whatever its own range
+    if (!seed_half_ && seed_over_ != 0) {
+      seed_half_ = true;
+      set_state(SEED_JOB, cycle + 1);
+    } else {
+      set_state(SIGNALING_JOB, cycle + 1);
+    }
   }
 }
 
@@ -1476,7 +1494,9 @@ void RxSequencer::clear(long long cycle) {
   preamble_slot_ = -1;
   seed_slot_ = -1;
   seed_done_ = -10;
-  range_flag_ = false;
+  seed_over_ = 0;
+  sig_over_ = 0;
+  seed_half_ = false;
   next_slot_ = 0;
   final_done_ = -10;
   for (Slot &slot : slots_) slot = Slot();
@@ -1812,6 +1832,8 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
       job.ctx.constellation = static_cast<int>(field("const"));
       job.ctx.num_data = static_cast<int>(field("num_data"));
       job.ctx.parity = field("parity") != 0;
+      job.half = field("half") != 0;
+      job.ctx.ant_off = static_cast<int>(field("ant_off"));
       job_accepted(cycle, job);
       break;
     }
@@ -1831,6 +1853,7 @@ void RxSequencer::probe(const lgn_stage::Event &e) {
       d.ctx.constellation = static_cast<int>(field("const"));
       d.ctx.num_data = static_cast<int>(field("num_data"));
       d.ctx.parity = field("parity") != 0;
+      d.ctx.ant_off = static_cast<int>(field("ant_off"));
       descriptor_written(cycle, static_cast<int>(field("slot")), d);
       break;
     }

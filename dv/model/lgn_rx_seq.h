@@ -95,10 +95,12 @@ class RxSequencer {
 
   // back end
   void fft_done(long long cycle, int slot);
-  // the range flag of a job, given by the FFT model before its completion
-  void fft_flags(int slot, bool flagged) { fft_flagged_[slot & 3] = flagged; }
-  // the seeding or signaling transform of the candidate is out of range
-  bool range_spoilt() const { return range_flag_; }
+  // the range flags of a job's antenna blocks, given by the FFT model before its completion
+  void fft_flags(int slot, const std::array<bool, 2> &flagged) {
+    fft_flagged_[slot & 3] = (flagged[0] ? 1 : 0) | (num_ant_ > 1 && flagged[1] ? 2 : 0);
+  }
+  // every antenna is out of range in the candidate's seeding or signaling transform
+  bool range_spoilt() const { return (seed_over_ | sig_over_) == (1 << num_ant_) - 1; }
   void pilot_report(long long cycle, int slot, int sym, bool bad, unsigned snr, int slope);
   void window_move(long long cycle, bool later);
   void window_shown(long long cycle, bool later);
@@ -436,8 +438,11 @@ class RxSequencer {
   int preamble_slot_ = -1;
   int seed_slot_ = -1;
   long long seed_done_ = -10;
-  bool fft_flagged_[4] = {false, false, false, false};
-  bool range_flag_ = false;
+  int fft_flagged_[4] = {0, 0, 0, 0};
+  // range flags per antenna of the seeding and the signaling transform
+  int seed_over_ = 0;
+  int sig_over_ = 0;
+  bool seed_half_ = false;
   int next_slot_ = 0;
   long long final_done_ = -10;
 

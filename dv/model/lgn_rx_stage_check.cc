@@ -32,6 +32,18 @@ int64_t field(const Event &event, const char *name, int64_t fallback = 0) {
 
 bool has(const Event &event, const char *name) { return index_of(event, name) >= 0; }
 
+// an antenna left out of the frame is taken as zero samples that are not clipped
+std::vector<FftSample> left_out(const std::vector<FftSample> &samples, int ant_off, int ant) {
+  std::vector<FftSample> out = samples;
+  if (!((ant_off >> ant) & 1)) return out;
+  for (FftSample &sample : out) {
+    sample.re = 0;
+    sample.im = 0;
+    sample.clipped = false;
+  }
+  return out;
+}
+
 int log2_exact(size_t value) {
   int bits = 0;
   while ((size_t(1) << bits) < value) bits++;
@@ -269,6 +281,7 @@ void StageCheck::event(const Event &event) {
       d.ctx.constellation = static_cast<int>(field(event, "const"));
       d.ctx.num_data = static_cast<int>(field(event, "num_data"));
       d.ctx.parity = field(event, "parity") != 0;
+      if (has(event, "ant_off")) d.ctx.ant_off = static_cast<int>(field(event, "ant_off"));
       desc_valid_[slot & 3] = true;
       if (!model_jobs_) buffer_.allocate(slot & 3, d);
       break;
@@ -285,6 +298,8 @@ void StageCheck::event(const Event &event) {
       job.ctx.constellation = static_cast<int>(field(event, "const"));
       job.ctx.num_data = static_cast<int>(field(event, "num_data"));
       job.ctx.parity = field(event, "parity") != 0;
+      if (has(event, "half")) job.half = field(event, "half") != 0;
+      if (has(event, "ant_off")) job.ctx.ant_off = static_cast<int>(field(event, "ant_off"));
       jobs_.push_back(job);
       break;
     }
@@ -379,12 +394,17 @@ void StageCheck::fft_in(const Event &event) {
     }
     if (!jobs_.empty()) {
       block.start = jobs_.front().start;
+      block.log2n = jobs_.front().ctx.log2n;
+      block.half = jobs_.front().half;
+      block.ant_off = jobs_.front().ctx.ant_off;
       if (block.ant == num_ant_ - 1) jobs_.pop_front();
     } else {
       block.start = static_cast<uint32_t>(field(event, "sidx"));
       window_start.check(false, "input block with no job: " + text(event));
     }
     block.chained_start = block.start;
+    block.chained_half = block.half;
+    block.chained_ant_off = block.ant_off;
     if (model_jobs_) {
       auto &queue = model_job_queue_;
       while (!queue.empty() &&
@@ -394,6 +414,8 @@ void StageCheck::fft_in(const Event &event) {
       }
       if (!queue.empty()) {
         block.chained_start = queue.front().start;
+        block.chained_half = queue.front().half;
+        block.chained_ant_off = queue.front().ctx.ant_off;
         if (block.ant == num_ant_ - 1) queue.pop_front();
       } else {
         front_input.check(false, "input block with no job of the sequencer model: " + text(event));
@@ -403,7 +425,10 @@ void StageCheck::fft_in(const Event &event) {
   }
   if (in_blocks_.empty()) return;
   InBlock &block = in_blocks_.back();
-  const uint32_t sidx = block.start + static_cast<uint32_t>(field(event, "index"));
+  // a half job reads the second half of its window twice
+  const uint32_t index = static_cast<uint32_t>(field(event, "index"));
+  const uint32_t half_n = block.half ? (1u << block.log2n) / 2 : 0;
+  const uint32_t sidx = block.half ? block.start + half_n + index % half_n : block.start + index;
   window_start.check(sidx == static_cast<uint32_t>(field(event, "sidx")),
                      "sample read outside the job's window: " + text(event));
   block.re.push_back(static_cast<int>(field(event, "re")));
@@ -443,7 +468,7 @@ void StageCheck::fft_out(const Event &event) {
     if (in.raw && log2n >= 0) {
       std::vector<int> re, im;
       bool comp_sat = false;
-      model_.compensate(in.samples, re, im, comp_sat);
+      model_.compensate(left_out(in.samples, in.ant_off, in.ant), re, im, comp_sat);
       for (size_t k = 0; k < re.size(); k++) {
         std::ostringstream what;
         what << "compensation sym " << in.sym << " ant " << in.ant << " sample " << k << ": design "
@@ -469,8 +494,10 @@ void StageCheck::fft_out(const Event &event) {
     // the chained path starts from the front-end model where there is one
     FftBlock &chained = out_->chained;
     std::vector<FftSample> source;
+    const uint32_t first_read =
+        in.chained_start + (in.chained_half && log2n > 0 ? (1u << log2n) / 2 : 0u);
     const bool sourced = log2n >= 0 && fft_source() &&
-                         fft_source()(in.ant, in.chained_start, 1 << log2n, source) &&
+                         fft_source()(in.ant, first_read, 1 << log2n, source) &&
                          source.size() == in.re.size();
     if (sourced && in.raw) {
       for (size_t k = 0; k < source.size(); k++) {
@@ -486,6 +513,7 @@ void StageCheck::fft_out(const Event &event) {
     }
     bool overrange = false;
     if (sourced) {
+      source = left_out(source, in.chained_ant_off, in.ant);
       chained = model_.block(in.ant, log2n, source);
       std::vector<int> re, im;
       std::vector<bool> clamped;
@@ -504,7 +532,7 @@ void StageCheck::fft_out(const Event &event) {
     }
     job_done_.exponent[in.ant] = chained.exponent;
     job_done_.saturated = job_done_.saturated || chained.saturated;
-    job_done_.overrange = job_done_.overrange || overrange;
+    job_done_.overrange[in.ant] = overrange;
     if (in.ant == num_ant_ - 1) {
       done_expected_.push_back(job_done_);
       done_symbols_.push_back(std::make_pair(in.sym, in.kind));
@@ -581,6 +609,13 @@ void StageCheck::fft_out(const Event &event) {
     }
   }
 
+  job.half = block.in.half;
+  chained_fields.half = block.in.chained_half;
+  if (last && block.in.ant == num_ant_ - 1) {
+    const bool over = job_done_.overrange[0] || job_done_.overrange[1];
+    own_.estimator.block_range(over);
+    chained_.estimator.block_range(over);
+  }
   own_.estimator.fft_beat(job, block.in.ant, bin, re, im, exponent, last);
   if (!model_jobs_) chained_fields = job;
   chained_.estimator.fft_beat(chained_fields, block.in.ant, chained.bin[t], chained.re[t],

@@ -163,6 +163,11 @@ class StageCheck {
     int exponent = 0;
     uint32_t start = 0;
     uint32_t chained_start = 0;
+    int log2n = 0;
+    bool half = false;
+    bool chained_half = false;
+    int ant_off = 0;
+    int chained_ant_off = 0;
     bool raw = false;
     bool saturated = false;
     std::vector<FftSample> samples;

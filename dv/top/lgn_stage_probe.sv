@@ -267,7 +267,8 @@ module lgn_stage_probe
       // fft and symbol buffer
       if (job_valid && job_ready) begin
         put(STAGE_JOB, cycle, job.slot, job.kind, job.sym, job.start, $signed(job.shift),
-            job.ctx.log2n, job.ctx.guard, job.ctx.constellation, job.ctx.num_data, job.ctx.parity);
+            job.ctx.log2n, job.ctx.guard, job.ctx.constellation, job.ctx.num_data, job.ctx.parity,
+            job.half, job.ctx.ant_off);
       end
       if (fft_out_valid) begin
         put(STAGE_FFT_OUT, cycle, fft_out_job.slot, fft_out_job.sym, fft_out_job.kind, fft_out.ant,
@@ -285,7 +286,7 @@ module lgn_stage_probe
             $signed(desc_wr.exponent[0]), NUM_ANT > 1 ? $signed(desc_wr.exponent[1]) : 0, $signed(
             desc_wr.shift), desc_wr.noise_var[0], NUM_ANT > 1 ? desc_wr.noise_var[1] : 0,
             desc_wr.bad, desc_wr.ctx.log2n, desc_wr.ctx.guard, desc_wr.ctx.constellation,
-            desc_wr.ctx.num_data, desc_wr.ctx.parity);
+            desc_wr.ctx.num_data, desc_wr.ctx.parity, desc_wr.ctx.ant_off);
       end
 
       // sequencer and pilot estimator
