@@ -246,6 +246,15 @@ Cplx16 &PilotEstimator::edge(int bank, int sym4, int side, int ant) {
   return edge_[((size_t(bank) * 4 + sym4) * 2 + side) * 2 + ant];
 }
 
+// reads of the report walk and the estimate stream, zero for an antenna left out
+Cplx16 PilotEstimator::stored(int bank, int col, int entry, int ant) {
+  return ((bank_off_[bank] >> ant) & 1) ? Cplx16{0, 0} : column(bank, col, entry, ant);
+}
+
+Cplx16 PilotEstimator::stored_edge(int bank, int sym4, int side, int ant) {
+  return ((bank_off_[bank] >> ant) & 1) ? Cplx16{0, 0} : edge(bank, sym4, side, ant);
+}
+
 void PilotEstimator::reset() {
   book_reset(0);
   book_reset(1);
@@ -253,6 +262,7 @@ void PilotEstimator::reset() {
   residual_level_ = 0;
   time_valid_ = false;
   ref_exp_ = {{0, 0}};
+  bank_off_ = {{0, 0}};
   ref_slope_ = 0;
   drift_rate_ = {{0, 0}};
   drift_ref_sym_ = 0;
@@ -359,6 +369,7 @@ void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int i
   // Preamble store. The seed job's block (symbol 1) that starts while both
   // acquisition results are held is the seed block, and the walk drops them
   // when it starts; any other block drops them at its first beat.
+  bank_off_[bank] = job.ctx.ant_off;
   if (job.kind == KIND_PREAMBLE) {
     if (!preamble_open_) {
       preamble_open_ = true;
@@ -385,13 +396,6 @@ void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int i
     return;
   }
 
-  // an antenna left out of the frame reads the pilots stored from the seed and signaling as zero
-  if (last && job.kind == KIND_DATA && ((job.ctx.ant_off >> ant) & 1)) {
-    for (int col = 0; col <= n_max_ / 4; col++)
-      for (int entry = 0; entry < 2; entry++) column(bank, col, entry, ant) = Cplx16{0, 0};
-    for (int sym4 = 0; sym4 < 4; sym4++)
-      for (int side = 0; side < 2; side++) edge(bank, sym4, side, ant) = Cplx16{0, 0};
-  }
   if (last && ant == num_ant_ - 1) block_over_ = false;
 
   // least-squares pilots, aligned and turned to the reference window
@@ -538,9 +542,9 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
   std::vector<Cplx16> older[2];
   for (int j = first; j <= last; j += 4) {
     for (int a = 0; a < num_ant_; a++) {
-      fresh[a].push_back(column(bank, j, entry, a));
-      near[a].push_back(column(bank, j - 1, ref_entry, a));
-      const Cplx16 stale = column(bank, j, 1 - entry, a);
+      fresh[a].push_back(stored(bank, j, entry, a));
+      near[a].push_back(stored(bank, j - 1, ref_entry, a));
+      const Cplx16 stale = stored(bank, j, 1 - entry, a);
       older[a].push_back(stale);
       const Cplx16 n0 = fresh[a].back();
       c_re += int64_t(n0.re) * stale.re + int64_t(n0.im) * stale.im;
@@ -617,7 +621,8 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
   for (int a = 0; a < 2; a++) {
     r_log[a] = log2_q8(r_sum[a]);
     t_log[a] = log2_q8(t_sum[a]) - 106;
-    if (a < num_ant_) across_time = across_time && t_log[a] + 256 < r_log[a];
+    if (a < num_ant_ && !((bank_off_[bank] >> a) & 1))
+      across_time = across_time && t_log[a] + 256 < r_log[a];
   }
   const bool by_time[2] = {across_time, across_time};
   if (across_time) seen_.by_time++;
@@ -1032,12 +1037,12 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
     anchors.push_back(j);
     for (int a = 0; a < num_ant_; a++) {
       if (is_edge) {
-        anchor_h[j][a] = edge(bank, s % 4, j != 0, a);
+        anchor_h[j][a] = stored_edge(bank, s % 4, j != 0, a);
         if (drifted) anchor_h[j][a] = rotate(anchor_h[j][a], 0);
       } else {
         const int phase = j % 4;
-        Cplx16 prev = column(bank, j, plan_prev[phase], a);
-        Cplx16 next = plan_next[phase] ? column(bank, j, 1 - plan_prev[phase], a) : prev;
+        Cplx16 prev = stored(bank, j, plan_prev[phase], a);
+        Cplx16 next = plan_next[phase] ? stored(bank, j, 1 - plan_prev[phase], a) : prev;
         if (plan_rotate[phase]) prev = turn_by(prev, plan_phasor[phase]);
 
         // turn of each entry for the delay drift over its age

@@ -134,6 +134,8 @@ class PilotEstimator {
 
   Cplx16 &column(int bank, int col, int entry, int ant);
   Cplx16 &edge(int bank, int sym4, int side, int ant);
+  Cplx16 stored(int bank, int col, int entry, int ant);
+  Cplx16 stored_edge(int bank, int sym4, int side, int ant);
 
   int num_ant_;
   int n_max_;
@@ -152,6 +154,8 @@ class PilotEstimator {
   // the stored preamble is out of range and waits for the half seed block
   bool pre_over_ = false;
   std::array<int, 2> ref_exp_{{0, 0}};
+  // antennas left out by the job of the last beat snooped for each bank
+  std::array<int, 2> bank_off_{{0, 0}};
   std::array<Book, 2> book_;
 
   // time and residual levels of the choice, one value each for both banks
