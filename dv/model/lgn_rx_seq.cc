@@ -1068,6 +1068,7 @@ void RxSequencer::judge(long long cycle, bool early) {
   // a preamble job out of range is followed by the half seed job
   const bool first_seeds = offset >= 0 && offset <= frame_.g;
   seed_half_ = first_seeds && seed_over_ != 0;
+  if (seed_half_) half_seeds++;
   set_state(first_seeds && !seed_half_ ? SIGNALING_JOB : SEED_JOB, cycle);
 }
 
@@ -1140,6 +1141,7 @@ void RxSequencer::header_result(long long cycle, bool good, int constellation, i
   }
   frame_.header_good = true;
   frame_.ctx.ant_off = seed_over_ | sig_over_;
+  if (frame_.ctx.ant_off != 0) frames_left_out++;
   recorded_known_ = frame_.halves_known;
   recorded_level_ = frame_.halves_level;
   frame_.ctx.constellation = constellation;
@@ -1194,6 +1196,7 @@ void RxSequencer::fft_done(long long cycle, int slot) {
     // one half seed job after a seed job out of range, whatever its own range
     if (!seed_half_ && seed_over_ != 0) {
       seed_half_ = true;
+      half_seeds++;
       set_state(SEED_JOB, cycle + 1);
     } else {
       set_state(SIGNALING_JOB, cycle + 1);
@@ -1711,6 +1714,8 @@ void RxSequencer::summary(FILE *file) const {
                stale_dropped, false_alarms, cuts, window_moves, holdover_endings, forced_taken,
                early_rejected, extra_erasures, record_lapses, halves_refused, headers_refused,
                ranges_refused, early_jobs);
+  std::fprintf(file, "model sequencer: %lld half seed jobs, %lld frames taken with an antenna left out\n",
+               half_seeds, frames_left_out);
 }
 
 void RxSequencer::probe(const lgn_stage::Event &e) {

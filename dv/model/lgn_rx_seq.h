@@ -199,6 +199,8 @@ class RxSequencer {
   long long extra_erasures = 0;
   long long record_lapses = 0;
   long long early_jobs = 0;
+  long long half_seeds = 0;
+  long long frames_left_out = 0;
 
  private:
   enum State {
