@@ -6,8 +6,10 @@ function automatic string range_event_text();
   return text;
 endfunction
 
-// every listed frame delivered whole, no data symbol erased and no bit wrong at any |LLR|
-function automatic void range_check_clean(const ref int frames[$], int data_symbols);
+// every listed frame delivered whole, no data symbol erased and no bit wrong at any |LLR|, and
+// as many acquisitions refused for their range as given
+function automatic void range_check_clean(const ref int frames[$], int data_symbols, int refusals = 0);
+  int refused = 0;
   check_frames_whole(frames);
   foreach (frames[i]) begin
     for (int s = 1; s <= data_symbols; s++) begin
@@ -20,35 +22,45 @@ function automatic void range_check_clean(const ref int frames[$], int data_symb
     $display("range: frame %0d bit errors by symbol (all/confident)%s", frames[i],
              symbol_errors_line(frames[i], data_symbols));
   end
-  foreach (lock_events[i])
-    if (lock_events[i].code == int'(EV_FALSE_ALARM) && lock_events[i].detail != 0)
-      fail($sformatf("acquisition refused with FALSE_ALARM detail %0d", lock_events[i].detail));
+  foreach (lock_events[i]) begin
+    if (lock_events[i].code != int'(EV_FALSE_ALARM) || lock_events[i].detail == 0) continue;
+    if (lock_events[i].detail == 4) refused++;
+    else fail($sformatf("acquisition refused with FALSE_ALARM detail %0d", lock_events[i].detail));
+  end
+  if (refused != refusals)
+    fail($sformatf("%0d acquisitions refused for their range, expected %0d", refused, refusals));
   check_output_clean();
 endfunction
 
 // Antenna 1's whole input 30 dB below antenna 0's from the start, so its AGC
 // climbs far above antenna 0's, then back at antenna 0's level from one sample
 // between u + 100 and u + 315 of the frame +return_frame (4, the fifth), u its
-// preamble's first useful sample. Frames of six 16QAM or 64QAM data symbols
-// (+frames, 6) follow each other with gaps of 0 to 40 samples on one static
-// path per antenna, every register at reset but FRAME. Antenna 0 carries every
-// frame, so each must be delivered whole with every bit right.
+// preamble's first useful sample (u + +return_offset where given). Frames of
+// six 16QAM or 64QAM data symbols (+frames, 6) follow each other with gaps of 0
+// to 40 samples on one static path per antenna, every register at reset but
+// FRAME. Antenna 0 carries every frame, so each must be delivered whole with
+// every bit right. With +return_all every antenna fades and returns, so the
+// returning frame is refused for its range and every other frame is delivered.
 task automatic test_range_fade_return();
   int data_symbols = 6;
   int count = 6;
   int return_frame = 4;
+  int return_offset = -1;
+  bit return_all = $test$plusargs("return_all");
   int frames[$];
+  int kept[$];
   longint returned = -1;
 
   void'($value$plusargs("frames=%d", count));
   void'($value$plusargs("return_frame=%d", return_frame));
-  if (NUM_ANT < 2) begin
-    fail("the fade return needs two antennas");
+  void'($value$plusargs("return_offset=%d", return_offset));
+  if (NUM_ANT < 2 && !return_all) begin
+    fail("the fade return of one antenna needs two antennas");
     return;
   end
   env.monitor.stall_per_mille = 0;
   acq_single_path();
-  lgn_model_level_step(1, 0, -30.0);
+  for (int a = return_all ? 0 : 1; a < NUM_ANT; a++) lgn_model_level_step(a, 0, -30.0);
 
   lgn_model_add_gap(lead_in);
   for (int f = 0; f < count; f++) begin
@@ -59,10 +71,10 @@ task automatic test_range_fade_return();
     frames.push_back(frame);
     if (f == return_frame) begin
       longint useful = lgn_model_symbol_start(frame, -1) + guard_len(1 << log2n, guard_e'(guard));
-      returned = useful + $urandom_range(100, 315);
-      lgn_model_level_step(1, returned, 30.0);
-      $display("range: antenna 1 back at antenna 0's level at sample %0d, u + %0d of frame %0d",
-               returned, returned - useful, frame);
+      returned = useful + (return_offset >= 0 ? return_offset : $urandom_range(100, 315));
+      for (int a = return_all ? 0 : 1; a < NUM_ANT; a++) lgn_model_level_step(a, returned, 30.0);
+      $display("range: %s back 30 dB up at sample %0d, u + %0d of frame %0d",
+               return_all ? "every antenna" : "antenna 1", returned, returned - useful, frame);
     end
   end
   lgn_model_add_gap(2000);
@@ -73,7 +85,12 @@ task automatic test_range_fade_return();
   stop_lock_watch();
 
   $display("range: events (code/detail)%s", range_event_text());
-  range_check_clean(frames, data_symbols);
+  foreach (frames[i]) if (!(return_all && i == return_frame)) kept.push_back(frames[i]);
+  range_check_clean(kept, data_symbols, return_all ? 1 : 0);
+  if (return_all)
+    foreach (env.board.delivered[d])
+      if (env.board.delivered[d] == frames[return_frame])
+        fail($sformatf("frame %0d delivered with every antenna out of range", frames[return_frame]));
 endtask
 
 // Spells of noise alone (+quiet_min to +quiet_max samples, 10,000 to 12,000),
