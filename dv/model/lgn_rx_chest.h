@@ -57,6 +57,9 @@ class PilotEstimator {
   void fft_beat(const FftJob &job, int ant, int bin, int re, int im, int exponent, bool last);
   void fft_block(const FftJob &job, const FftBlock &block);
 
+  // the range of the job whose last beat comes next, from its completion
+  void block_range(bool over) { block_over_ = over; }
+
   // results that release the seed walk of the stored preamble
   void int_cfo(bool ok, int offset);
   void xcorr(bool ok, int offset);
@@ -131,6 +134,8 @@ class PilotEstimator {
 
   Cplx16 &column(int bank, int col, int entry, int ant);
   Cplx16 &edge(int bank, int sym4, int side, int ant);
+  Cplx16 stored(int bank, int col, int entry, int ant);
+  Cplx16 stored_edge(int bank, int sym4, int side, int ant);
 
   int num_ant_;
   int n_max_;
@@ -145,7 +150,12 @@ class PilotEstimator {
   int pre_log2n_ = 0;
   int pre_guard_ = 0;
   bool seed_block_ = false;
+  bool block_over_ = false;
+  // the stored preamble is out of range and waits for the half seed block
+  bool pre_over_ = false;
   std::array<int, 2> ref_exp_{{0, 0}};
+  // antennas left out by the job of the last beat snooped for each bank
+  std::array<int, 2> bank_off_{{0, 0}};
   std::array<Book, 2> book_;
 
   // time and residual levels of the choice, one value each for both banks
