@@ -1187,6 +1187,7 @@ module tb_top;
   `include "tb_tests_chest.svh"
   `include "tb_tests_zeros.svh"
   `include "tb_tests_gap.svh"
+  `include "tb_tests_level.svh"
   `include "tb_tests_quiet_spell.svh"
   `include "tb_tests_quiet.svh"
 
@@ -1279,6 +1280,7 @@ module tb_top;
       if (!handled) run_chest_test(handled);
       if (!handled) run_zeros_test(handled);
       if (!handled) run_gap_test(handled);
+      if (!handled) run_level_test(handled);
       if (!handled) run_quiet_spell_test(handled);
       if (!handled) run_quiet_test(handled);
       if (!handled) fail($sformatf("unknown test %s", test_name));
