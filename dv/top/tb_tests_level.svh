@@ -39,7 +39,7 @@ endtask
 // the end of the signaling symbol, or at +step_at samples after the start of
 // the preamble's useful part, and steps back at the frame's end. Every data
 // symbol must be erased or sent without a wrong bit, and every frame must end.
-task automatic test_level_step();
+task automatic test_acquisition_step();
   int size = 1 << log2n;
   int prefix = guard_len(size, guard_e'(guard));
   int data_symbols = 6;
@@ -219,7 +219,7 @@ endtask
 
 task automatic run_level_test(output bit handled);
   handled = 1'b1;
-  if (test_name.substr(0, 10) == "level_step_") test_level_step();
+  if (test_name.substr(0, 16) == "acquisition_step_") test_acquisition_step();
   else if (test_name.substr(0, 16) == "window_end_zeros_") test_window_end_zeros();
   else if (test_name.substr(0, 11) == "level_guard_") test_level_guard();
   else handled = 1'b0;
