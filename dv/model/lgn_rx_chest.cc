@@ -273,6 +273,8 @@ void PilotEstimator::clear() {
   cfo_ok_ = false;
   xcorr_ok_ = false;
   marks_.clear();
+  block_gap_ = {{false, false}};
+  signaling_lost_ = {{false, false}};
   timing_active_ = false;
   timing_ref_ = 0;
   timing_estimate_ = 0;
@@ -406,6 +408,8 @@ void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int i
     mark.slot = job.slot;
     mark.log2n = log2n;
     mark.num_data = job.ctx.num_data;
+    mark.gap = block_gap_;
+    block_gap_ = {{false, false}};
     marks_.push_back(mark);
   }
 }
@@ -506,7 +510,8 @@ void PilotEstimator::seed() {
   }
 }
 
-PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) {
+PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n,
+                                        std::array<bool, 2> gapped_block) {
   Book &b = book_[bank];
   const int q = sym % 4;
   const int first = q == 0 ? 4 : q;
@@ -639,8 +644,20 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
     reduced = (reduced * (by_time[a] ? time_noise_scale(log2n, q == 0)
                                      : noise_scale(log2n, q == 0))) >>
               16;
-    r.noise_var[a] = reduced > 65535 ? 65535u : static_cast<unsigned>(reduced);
+    r.noise_var[a] = reduced > 65535 || gapped_block[a] ? 65535u : static_cast<unsigned>(reduced);
   }
+
+  // Samples lost on every antenna that carries signal. With both antennas
+  // up, one more than 12 dB below the other carries none.
+  bool carrying = false;
+  bool lost = true;
+  for (int a = 0; a < num_ant_; a++) {
+    const bool carries = used[a] && (!(used[0] && used[1]) || ratio[a] > high - 1021);
+    carrying = carrying || carries;
+    if (carries && !gapped_block[a]) lost = false;
+  }
+  lost = lost && carrying;
+  if (sym == 0) signaling_lost_[bank] = lost;
 
   // quality mark
   const unsigned drop_base = recent_snr_ > 3840 ? recent_snr_ - 3840 : 0;
@@ -648,13 +665,14 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
       snr_low_ == 0 ? 0 : (snr_low_ > 62463 ? 65535 : snr_low_ + 3072);
   const unsigned drop_level = std::min(drop_base, drop_cap);
   const bool low = r.snr < snr_low_ || (sym >= 1 && r.snr < drop_level);
+  const bool gapped = sym >= 1 && !low && (lost || (sym <= 3 && signaling_lost_[bank]));
   const unsigned magnitude = static_cast<unsigned>(step < 0 ? -step : step);
   const unsigned limit = 8 * mean_step_ > phase_jump_ ? 8 * mean_step_ : phase_jump_;
-  const bool jump = sym >= 1 && !low && magnitude > limit;
+  const bool jump = sym >= 1 && !low && !gapped && magnitude > limit;
   const int moved_by = wrap16(int64_t(r.slope) - ref_slope_);
-  const bool moved = sym >= 1 && ref_valid_ && !low &&
+  const bool moved = sym >= 1 && ref_valid_ && !low && !gapped &&
                      static_cast<unsigned>(moved_by < 0 ? -moved_by : moved_by) > phase_jump_;
-  const bool good = !low && !jump && !moved;
+  const bool good = !low && !gapped && !jump && !moved;
   r.bad = !good;
   r.jump = jump;
 
@@ -700,7 +718,7 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
     time_valid_ = true;
   }
 
-  // bookkeeping, where a moved symbol counts as a low one and a symbol past
+  // bookkeeping, where a moved or gapped symbol counts as a low one and a symbol past
   // the cut as a bad one that did not jump, whatever its own mark
   b.tag[q][entry] = sym;
   b.seed[q][entry] = false;
@@ -710,7 +728,7 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n) 
     b.advance_ok[sym % 8] = false;
     return r;
   }
-  const bool held = low || moved;
+  const bool held = low || gapped || moved;
   b.advance[sym % 8] = jump ? wrap16(advance - step) : advance;
   b.advance_ok[sym % 8] = span_of(sym, ref_time) == 1 && !held;
   if (!r.bad || jump) {
@@ -792,7 +810,7 @@ bool PilotEstimator::report(PilotReport &out, WindowMove *move) {
   const Mark mark = marks_.front();
   marks_.pop_front();
   last_past_cut_ = past_cut(mark.bank, mark.sym);
-  out = make_report(mark.bank, mark.sym, mark.slot, mark.log2n);
+  out = make_report(mark.bank, mark.sym, mark.slot, mark.log2n, mark.gap);
   const WindowMove next = track(out, mark.bank, mark.log2n, mark.num_data);
   if (move) *move = next;
   return true;

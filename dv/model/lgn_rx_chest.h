@@ -64,6 +64,9 @@ class PilotEstimator {
   // a frame's cut from the sequencer, before the report of the cut symbol
   void cut(int bank, int sym);
 
+  // gap flag of the antenna's next block, from its job's completion
+  void block_gap(int ant, bool gap) { block_gap_[ant] = gap; }
+
   // Report of the oldest symbol whose blocks are all in, with the window move
   // that follows. Call it when the design reports, because a stream planned
   // before that must not see the report's bookkeeping.
@@ -116,6 +119,7 @@ class PilotEstimator {
     int slot = 0;
     int log2n = 0;
     int num_data = 0;
+    std::array<bool, 2> gap{{false, false}};
   };
 
   void book_reset(int bank);
@@ -127,7 +131,8 @@ class PilotEstimator {
   bool choose_linear(int bank, int s, int num_data) const;
   bool first_transform_seeds() const;
   WindowMove track(const PilotReport &report, int bank, int log2n, int num_data);
-  PilotReport make_report(int bank, int sym, int slot, int log2n);
+  PilotReport make_report(int bank, int sym, int slot, int log2n,
+                          std::array<bool, 2> gapped_block);
 
   Cplx16 &column(int bank, int col, int entry, int ant);
   Cplx16 &edge(int bank, int sym4, int side, int ant);
@@ -164,6 +169,9 @@ class PilotEstimator {
   int xcorr_offset_ = 0;
 
   std::deque<Mark> marks_;
+  std::array<bool, 2> block_gap_{{false, false}};
+  // the signaling symbol of each bank lost samples on every antenna with signal
+  std::array<bool, 2> signaling_lost_{{false, false}};
 
   // quality mark registers shared by both banks
   unsigned recent_snr_ = 0;

@@ -88,6 +88,24 @@ void RxFft::compensate(const std::vector<FftSample> &in, std::vector<int> &re,
   }
 }
 
+bool RxFft::gap_check(const std::vector<int> &re, const std::vector<int> &im) {
+  const int n = static_cast<int>(re.size());
+  std::vector<int64_t> sum(size_t(n) + 1, 0);
+  for (int t = 0; t < n; t++)
+    sum[t + 1] = sum[t] + ((int64_t(re[t]) * re[t] + int64_t(im[t]) * im[t]) >> 7);
+  auto span = [&](int first, int last) { return sum[last + 1] - sum[first]; };
+
+  // runs of eight and four against the 64 samples before and after them
+  for (int t = 71; t < n; t++) {
+    const int64_t before = span(t - 71, t - 8);
+    const int64_t after = span(t - 63, t);
+    if (span(t - 7, t) < (before >> 9) || span(t - 3, t) < (before >> 16) ||
+        span(t - 71, t - 64) < (after >> 9) || span(t - 71, t - 68) < (after >> 16))
+      return true;
+  }
+  return false;
+}
+
 void RxFft::transform(int log2n, std::vector<int> &re, std::vector<int> &im,
                       bool &saturated) const {
   const int n = 1 << log2n;
@@ -158,6 +176,7 @@ FftBlock RxFft::block(int ant, int log2n, const std::vector<FftSample> &in) cons
   out.ant = ant;
   out.log2n = log2n;
   compensate(in, out.re, out.im, out.saturated);
+  out.gap = gap_check(out.re, out.im);
   transform(log2n, out.re, out.im, out.saturated);
   out.exponent = exponent(log2n, in.empty() ? 0 : in[0].tag);
   out.bin.resize(out.re.size());
@@ -173,6 +192,7 @@ FftJobResult RxFft::job(const FftJob &job,
   for (int a = 0; a < num_ant_; a++) {
     result.block[a] = block(a, job.ctx.log2n, blocks[a]);
     result.done.exponent[a] = result.block[a].exponent;
+    result.done.gap[a] = result.block[a].gap;
     result.done.saturated = result.done.saturated || result.block[a].saturated;
   }
   return result;

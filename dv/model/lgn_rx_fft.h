@@ -43,6 +43,7 @@ struct FftBlock {
   int log2n = 0;
   int exponent = 0;
   bool saturated = false;
+  bool gap = false;
   std::vector<int> re;
   std::vector<int> im;
   std::vector<int> bin;
@@ -54,6 +55,8 @@ struct FftBlock {
 struct FftDone {
   int slot = 0;
   std::array<int, 2> exponent{{0, 0}};
+  // per antenna block, a run of missing samples by the gap check
+  std::array<bool, 2> gap{{false, false}};
   bool saturated = false;
   // some antenna block has N/4 or more samples clipped or clamped by the compensation
   bool overrange = false;
@@ -92,6 +95,9 @@ class RxFft {
   // compensation of one block in input order, 16-bit parts
   void compensate(const std::vector<FftSample> &in, std::vector<int> &re, std::vector<int> &im,
                   bool &saturated, std::vector<bool> *clamped = nullptr) const;
+
+  // gap check of one block of compensated samples in input order
+  static bool gap_check(const std::vector<int> &re, const std::vector<int> &im);
 
   // pipeline on compensated data, output in bit-reversed order
   void transform(int log2n, std::vector<int> &re, std::vector<int> &im, bool &saturated) const;

@@ -463,6 +463,7 @@ void StageCheck::fft_out(const Event &event) {
       model_.transform(log2n, expected.re, expected.im, saturated);
     }
     expected.saturated = saturated;
+    expected.gap = log2n >= 0 && RxFft::gap_check(in.re, in.im);
     expected.bin.resize(expected.re.size());
     for (int t = 0; t < expected.size(); t++) expected.bin[t] = RxFft::bit_reverse(t, log2n);
 
@@ -503,6 +504,7 @@ void StageCheck::fft_out(const Event &event) {
       job_done_.slot = in.slot;
     }
     job_done_.exponent[in.ant] = chained.exponent;
+    job_done_.gap[in.ant] = chained.gap;
     job_done_.saturated = job_done_.saturated || chained.saturated;
     job_done_.overrange = job_done_.overrange || overrange;
     if (in.ant == num_ant_ - 1) {
@@ -544,6 +546,10 @@ void StageCheck::fft_out(const Event &event) {
   }
 
   const FftBlock &chained = block.chained;
+  if (t == 0) {
+    own_.estimator.block_gap(block.in.ant, expected.gap);
+    chained_.estimator.block_gap(block.in.ant, chained.gap);
+  }
   if (last) {
     buffer_.write_block(block.in.slot, chained);
     if (hooks().block) hooks().block(block.in.slot, chained);
