@@ -99,8 +99,8 @@ bool RxFft::gap_check(const std::vector<int> &re, const std::vector<int> &im) {
   for (int t = 71; t < n; t++) {
     const int64_t before = span(t - 71, t - 8);
     const int64_t after = span(t - 63, t);
-    if (span(t - 7, t) < (before >> 9) || span(t - 3, t) < (before >> 16) ||
-        span(t - 71, t - 64) < (after >> 9) || span(t - 71, t - 68) < (after >> 16))
+    if (span(t - 7, t) < (before >> 9) || span(t - 3, t) < (before >> 14) ||
+        span(t - 71, t - 64) < (after >> 9) || span(t - 71, t - 68) < (after >> 14))
       return true;
   }
   return false;
