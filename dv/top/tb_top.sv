@@ -1188,6 +1188,7 @@ module tb_top;
   `include "tb_tests_range.svh"
   `include "tb_tests_zeros.svh"
   `include "tb_tests_gap.svh"
+  `include "tb_tests_level.svh"
   `include "tb_tests_quiet_spell.svh"
   `include "tb_tests_quiet.svh"
   `include "tb_tests_antoff.svh"
@@ -1282,6 +1283,7 @@ module tb_top;
       if (!handled) run_range_test(handled);
       if (!handled) run_zeros_test(handled);
       if (!handled) run_gap_test(handled);
+      if (!handled) run_level_test(handled);
       if (!handled) run_quiet_spell_test(handled);
       if (!handled) run_quiet_test(handled);
       if (!handled) run_antoff_test(handled);
