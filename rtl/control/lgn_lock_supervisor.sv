@@ -99,14 +99,8 @@ module lgn_lock_supervisor
   lock_state_e                   state;
 
   // strobes of the other units, one clock late
-  logic                          frame_start_q;
-  logic                          frame_early_q;
-  logic                          frame_intrude_q;
-  logic                          frame_moved_q;
   logic                          candidate_taken_q;
   logic                          candidate_before_end_q;
-  logic                          frame_slipped_q;
-  logic                          frame_refused_q;
   logic                          hdr_refused_q;
   logic                          range_refused_q;
   logic                          hdr_good;
@@ -121,9 +115,7 @@ module lgn_lock_supervisor
   logic                          all_risen_q;
   logic        [     SIDX_W-1:0] back_sidx;
   logic                          back_in_acq;
-  logic                          frame_end_q;
   logic                          frame_lost_q;
-  logic                          false_alarm_q;
   logic                          cut_q;
   logic                          cfg_error_q;
   logic                          skew_error_q;
@@ -283,18 +275,8 @@ module lgn_lock_supervisor
     return mask;
   endfunction
 
-  // the sequencer's strobes arrive registered, with those of the clear clocks dropped
-  assign frame_start_q   = frame_start;
-  assign frame_early_q   = frame_early;
-  assign frame_intrude_q = frame_intrude;
-  assign frame_moved_q   = frame_moved;
-  assign frame_slipped_q = frame_slipped;
-  assign frame_refused_q = frame_refused;
-  assign frame_end_q     = frame_end;
-  assign false_alarm_q   = false_alarm;
-
   // input strobes
-  assign hdr_good        = hdr_valid && !clear && (hdr.status == HDR_OK);
+  assign hdr_good = hdr_valid && !clear && (hdr.status == HDR_OK);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -685,7 +667,7 @@ module lgn_lock_supervisor
     end else begin
       all_fallen_q <= all_fallen;
       fall_sidx    <= fall_from;
-      if (frame_start_q) begin
+      if (frame_start) begin
         fall_recorded <= 1'b0;
         fall_declared <= 1'b0;
       end else begin
@@ -786,7 +768,7 @@ module lgn_lock_supervisor
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_known <= 1'b0;
-    end else if (clear || frame_start_q) begin
+    end else if (clear || frame_start) begin
       end_known <= 1'b0;
     end else if (frame_end_update) begin
       end_known <= 1'b1;
@@ -803,7 +785,7 @@ module lgn_lock_supervisor
     if (!rst_n) begin
       late_seen  <= 1'b0;
       late_start <= '0;
-    end else if (clear || frame_start_q || end_known || state == LOCK_SEARCHING) begin
+    end else if (clear || frame_start || end_known || state == LOCK_SEARCHING) begin
       late_seen <= 1'b0;
     end else if (late_hit && !late_seen) begin
       late_seen  <= 1'b1;
@@ -830,7 +812,7 @@ module lgn_lock_supervisor
   assign late_loss = late_seen && end_known && (state == LOCK_LOCKED) && !after_or_at(
       late_start, frame_end_sidx
   );
-  assign power_loss = (drop_hit && drop_in_frame) || late_loss || (frame_start_q && drop_recent);
+  assign power_loss = (drop_hit && drop_in_frame) || late_loss || (frame_start && drop_recent);
 
   // first and latest pairs of the last input power drop
   always_ff @(posedge clk or negedge rst_n) begin
@@ -885,7 +867,7 @@ module lgn_lock_supervisor
       acq_spoilt <= 1'b0;
     end else if (clear) begin
       acq_spoilt <= 1'b0;
-    end else if (frame_start_q) begin
+    end else if (frame_start) begin
       acq_spoilt <= span_in_acq && back_in_acq;
     end else if (state == LOCK_HEADER && span_in_acq && back_in_acq) begin
       acq_spoilt <= 1'b1;
@@ -958,7 +940,7 @@ module lgn_lock_supervisor
       end
       if (candidate_taken_q) begin
         in_flight <= 1'b1;
-      end else if (false_alarm_q) begin
+      end else if (false_alarm) begin
         in_flight <= 1'b0;
       end
     end
@@ -1006,7 +988,7 @@ module lgn_lock_supervisor
 
   // A candidate that passes more than the path margin before the last frame's timing puts it
   // lost samples even when it is not early, which a slip within a long guard does.
-  assign slipped = (frame_start_q && (frame_early_q || frame_moved_q)) || frame_slipped_q;
+  assign slipped = (frame_start && (frame_early || frame_moved)) || frame_slipped;
   assign header_failed = hdr_valid_q && !hdr_ok_q && (state == LOCK_HEADER);
   // No later symbol can complete a run once the timeline has ended, and the next preamble is
   // judged before the last symbol reports, so a bad mark reported then is declared at once.
@@ -1016,8 +998,8 @@ module lgn_lock_supervisor
                            header_failed || late_bad || hdr_refused_q);
 
   // a frame event in the same clock takes precedence over recovery
-  assign relock = (state == LOCK_HOLDOVER) && recovered && !frame_end_q && !cut_q &&
-      !frame_lost_q && !frame_start_q;
+  assign relock = (state == LOCK_HOLDOVER) && recovered && !frame_end && !cut_q &&
+      !frame_lost_q && !frame_start;
 
   // lock held across frames
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1030,15 +1012,15 @@ module lgn_lock_supervisor
       lost_in_frame <= 1'b0;
       watch         <= 1'b0;
     end else begin
-      if (frame_start_q) begin
+      if (frame_start) begin
         lost_in_frame <= linked && power_loss;
       end else if (loss && power_loss && state == LOCK_HEADER) begin
         lost_in_frame <= 1'b1;
       end
 
-      if (frame_end_q && state == LOCK_LOCKED) begin
+      if (frame_end && state == LOCK_LOCKED) begin
         watch <= 1'b1;
-      end else if (frame_start_q || loss || transmission_end) begin
+      end else if (frame_start || loss || transmission_end) begin
         watch <= 1'b0;
       end
 
@@ -1054,19 +1036,19 @@ module lgn_lock_supervisor
   // Only evidence of lost samples spoils the last symbol: a candidate placed inside its window, or
   // no next preamble at all while the input runs, or only ones that lay before the end. A power
   // drop or a bad mark after the end leaves it to its own mark.
-  assign tail_spoilt = (frame_start_q && frame_intrude_q) ||
+  assign tail_spoilt = (frame_start && frame_intrude) ||
       (loss && (slipped || (frame_missing && (!taken_seen || taken_early_seen))));
 
   // The last data symbol of a frame that ended locked waits for the watch, and is erased when
   // the watch ends with a loss of lock or with a candidate whose guard reaches into its window.
   // A signal dropout dips the level and can refine the next candidate early without a sample
   // lost, so after a dip only a stop lets the slip evidence count.
-  assign watch_stop = frame_start_q || loss || transmission_end;
+  assign watch_stop = frame_start || loss || transmission_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tail_erase <= 1'b0;
-    end else if (clear || frame_end_q) begin
+    end else if (clear || frame_end) begin
       tail_erase <= 1'b0;
     end else if (watch && linked && ((tail_spoilt && (!dip_seen || stop_counts)) ||
                                      (watch_stop && (tail_zero || tail_slip)))) begin
@@ -1114,7 +1096,7 @@ module lgn_lock_supervisor
     end else begin
       case (state)
         LOCK_SEARCHING: begin
-          if (frame_start_q) begin
+          if (frame_start) begin
             state <= LOCK_HEADER;
           end
         end
@@ -1132,18 +1114,18 @@ module lgn_lock_supervisor
           end
         end
         LOCK_LOCKED: begin
-          if (frame_end_q || cut_q || frame_lost_q) begin
+          if (frame_end || cut_q || frame_lost_q) begin
             state <= LOCK_SEARCHING;
-          end else if (frame_start_q) begin
+          end else if (frame_start) begin
             state <= LOCK_HEADER;
           end else if (loss) begin
             state <= LOCK_HOLDOVER;
           end
         end
         LOCK_HOLDOVER: begin
-          if (frame_end_q || cut_q || frame_lost_q) begin
+          if (frame_end || cut_q || frame_lost_q) begin
             state <= LOCK_SEARCHING;
-          end else if (frame_start_q) begin
+          end else if (frame_start) begin
             state <= LOCK_HEADER;
           end else if (relock) begin
             state <= LOCK_LOCKED;
@@ -1177,12 +1159,12 @@ module lgn_lock_supervisor
     raised[SRC_HDR].code = hdr_ok_q ? EV_HDR_OK : EV_HDR_FAIL;
     raised[SRC_HDR].detail = {5'd0, hdr_status_q, hdr_corrected_q};
 
-    raise[SRC_FALSE_ALARM] = false_alarm_q;
+    raise[SRC_FALSE_ALARM] = false_alarm;
     raised[SRC_FALSE_ALARM].code = EV_FALSE_ALARM;
-    raised[SRC_FALSE_ALARM].detail = frame_slipped_q ? 12'd1 : frame_refused_q ? 12'd2 :
+    raised[SRC_FALSE_ALARM].detail = frame_slipped ? 12'd1 : frame_refused ? 12'd2 :
         range_refused_q ? 12'd4 : hdr_refused_q ? 12'd3 : 12'd0;
 
-    raise[SRC_FRAME_END] = frame_end_q;
+    raise[SRC_FRAME_END] = frame_end;
     raised[SRC_FRAME_END].code = EV_FRAME_END;
 
     raise[SRC_CUT] = cut_q || frame_lost_q;
@@ -1195,7 +1177,7 @@ module lgn_lock_supervisor
     raise[SRC_SKEW] = skew_error_q;
     raised[SRC_SKEW].code = EV_SKEW;
 
-    raise[SRC_DETECT] = frame_start_q;
+    raise[SRC_DETECT] = frame_start;
     raised[SRC_DETECT].code = EV_DETECT;
 
     raise[SRC_LOSS] = loss;
@@ -1273,7 +1255,7 @@ module lgn_lock_supervisor
 
   a_refused_alarm :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      hdr_refused_q || frame_refused_q |-> false_alarm_q);
+      hdr_refused_q || frame_refused |-> false_alarm);
 
   a_holdover_after_loss :
   assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(
