@@ -1688,8 +1688,10 @@ rule was built, measured and not adopted (last table).
        the preamble job seeds from clipped samples and the frame is refused
        where a seed job at p - G/8 would be clean.
      - medium
-     - Not fixed. The frame is refused, so no wrong bit is sent.
-     - not covered
+     - Mended later by the half seed job (Sequencer, Acquisition), which
+       follows a seeding job out of range and reads only the second half
+       of the seed window, twice.
+     - ``top.quiet_attack_*``, ``top.quiet_spell_*``
    * - A narrowband tone above 1/16 of full scale at N = 1024 saturates the
        butterflies of every preamble transform, and every frame would be
        refused.
