@@ -255,7 +255,8 @@ antenna that carries signal shows them: a run of four or more zeros, or a
 dropout into noise more than 18 dB down over eight samples or more (FFT,
 Gap check, and Pilot estimator, Quality mark). The symbol is then erased,
 and its pilots are kept out of its neighbours' time interpolation. Such a
-run in the signaling symbol's window erases data symbols 1 to 3. A run on
+run in the signaling symbol's window erases data symbols 1 to 3, whose bad
+marks count towards BAD_RUN as any others do. A run on
 one antenna while another carries signal erases nothing, and that antenna
 is given the largest noise variance in the symbol's combining instead.
 
