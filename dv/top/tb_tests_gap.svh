@@ -215,11 +215,63 @@ task automatic test_gap_preamble_step();
   gap_check_erased_count(0);
 endtask
 
+// Frames of 64QAM (+frames, 3 by default), each with one run of +gap_len
+// zeros (20) on every antenna centred in the signaling symbol's window. The
+// header is still decoded, and data symbols 1 to 3, whose estimates reach
+// the signaling symbol's pilots, are erased. Their bad marks may lose the
+// lock, and a clean frame at the end is delivered whole.
+task automatic test_gap_signaling();
+  int size = 1 << log2n;
+  int data_symbols = 8;
+  int length = 20;
+  int count = 3;
+  int frames[$];
+  int frame_last;
+  int held[$] = '{1, 2, 3};
+
+  void'($value$plusargs("gap_len=%d", length));
+  void'($value$plusargs("frames=%d", count));
+  env.monitor.stall_per_mille = 0;
+  gap_channel(-50.0);
+
+  add_lead_in();
+  for (int f = 0; f < count; f++) begin
+    longint start;
+    lgn_model_add_gap(1000);
+    frames.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_64QAM), data_symbols, 0));
+    start = window_start(frames[f], 0) + size / 2 - length / 2;
+    lgn_model_zeros(start, length);
+    foreach (held[i]) env.board.may_erase[frames[f]][held[i]] = 1'b1;
+    header_corrected_free[frames[f]] = 1'b1;
+    $display("gap: frame %0d %0d zeros from window offset %0d of the signaling symbol", frames[f],
+             length, size / 2 - length / 2);
+  end
+  lgn_model_add_gap(1000);
+  frame_last = lgn_model_add_frame(log2n, guard, int'(CONST_64QAM), 4, 0);
+
+  start_lock_watch();
+  run_traffic();
+  stop_lock_watch();
+
+  foreach (frames[i]) gap_check_frame(frames[i], data_symbols, held);
+  frames.push_back(frame_last);
+  check_frames_whole(frames);
+  begin
+    int none[$];
+    gap_check_frame(frame_last, 4, none);
+  end
+  $display("gap: %0d LOCK_LOSS events", count_events(EV_LOCK_LOSS));
+  check_output_clean();
+  check_lock_counters(0, -1);
+  gap_check_erased_count(3 * count);
+endtask
+
 task automatic run_gap_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 10) == "gap_middle_") test_gap_middle();
   else if (test_name.substr(0, 8) == "gap_weak_") test_gap_weak();
   else if (test_name.substr(0, 8) == "gap_null_") test_gap_null();
   else if (test_name.substr(0, 16) == "gap_preamble_step") test_gap_preamble_step();
+  else if (test_name.substr(0, 13) == "gap_signaling_") test_gap_signaling();
   else handled = 1'b0;
 endtask
