@@ -913,8 +913,8 @@ kept to 16 bits.
        in place of R_a and NV when the antennas take the residual across time
        (below). The unit is 256 LSB^2 of ``h`` at the bank's exponent E,
        for the noise variance per carrier of the FFT data (complex, both
-       components). It is 65535 for an antenna whose block has a gap (see
-       Quality mark).
+       components). It is 65535 for an antenna whose block has a gap while
+       the symbol is not lost (see Quality mark).
    * - ``snr``
      - dB in Q8.8 (1/256 dB) of the sum over antennas of Q_a / R_a, below
    * - ``bad``
@@ -1130,12 +1130,15 @@ signaling symbol's pilots. The signaling symbol's own mark does not take
 the flag, since its header carries its own check. The flag is cleared by
 ``rst_n`` and ``clear``.
 
-An antenna whose gap flag is set reports ``noise_var`` 65535, whether or
-not the symbol is gapped, so the combining gives its samples the least
-weight it can in the first pass and in every later one, whose variance
-starts from the reported one. A symbol lost on one antenna while another
-antenna carries signal is sent as data, combined from the other antennas in
-effect. Its ``snr`` and its pilots are those of every antenna.
+When the symbol is not lost, an antenna whose gap flag is set reports
+``noise_var`` 65535, so the combining gives its samples the least weight it
+can in the first pass and in every later one, whose variance starts from
+the reported one. A symbol with a gap on one antenna while another antenna
+carries signal is therefore sent as data, combined from the other antennas
+in effect. Its ``snr`` and its pilots are those of every antenna. A lost
+symbol keeps the measured variances, because a data symbol is erased
+anyway and the signaling symbol's soft values keep their scale for the
+header decoder.
 
 The registers are updated when the report is made, from the values of
 this report:
