@@ -612,7 +612,7 @@ module lgn_pilot_report
         report.slope <= slope_angle;
         report.snr <= snr_value;
         for (int a = 0; a < MAX_ANT; a++) begin
-          report.noise_var[a] <= gap_flags[a] ? '1 : noise_value[a];
+          report.noise_var[a] <= gap_flags[a] && !lost ? '1 : noise_value[a];
         end
         report_bank <= bank;
         report_entry <= entry;
