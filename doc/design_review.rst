@@ -1587,6 +1587,15 @@ rule.
        when it has a gap.
      - not covered
 
+A third rule takes the fixes of the table and is in the design: the gap
+check of each antenna block (FFT, Gap check) and the gapped term of the
+mark (Pilot estimator, Quality mark). It keeps 25 bits of the power,
+compares runs of eight and four samples with the larger 64-sample sum
+beside them, flags each antenna on its own and erases only when every
+antenna that carries signal has a gap, and checks the signaling block for
+data symbols 1 to 3 (``top.gap_signaling_256``). It has not been given to
+a reviewer.
+
 Variance of the re-estimation passes
 ------------------------------------
 
