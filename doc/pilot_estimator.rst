@@ -1503,3 +1503,10 @@ interpolation off the stream of symbol s runs while symbol s + 1 arrives.
 The testbench passes at the default build (two antennas, N_MAX 1024), at one
 antenna with N_MAX 256 and IN_W 10, at N_MAX 512, and from a random start
 state of the unit.
+
+The unit testbench drives no FFT completion, so its gap flags stay clear.
+The gapped term, the carry from the signaling symbol and the variance of a
+flagged antenna are checked by the top-level gap and zeros runs
+(``top.gap_*``, ``top.zeros_place_*``, ``top.chest_zeros_window_end_*``),
+on their erasures and bit errors alone until the transaction model follows
+them.
