@@ -1,5 +1,13 @@
 // range rule runs from clean frames that clip or fade on one antenna, included in tb_top
 
+// gain codes in force at a sample, from the radio's record of gain updates
+function automatic string range_gains_at(longint sample);
+  int code[2] = '{-1, -1};
+  foreach (env.radio.gain_events[i])
+    if (env.radio.gain_events[i].sample <= sample) code[env.radio.gain_events[i].ant] = env.radio.gain_events[i].code;
+  return $sformatf("%0d %0d", code[0], code[1]);
+endfunction
+
 function automatic string range_event_text();
   string text = "";
   foreach (lock_events[i]) text = {text, $sformatf(" %0d/%0d", lock_events[i].code, lock_events[i].detail)};
@@ -19,7 +27,8 @@ function automatic void range_check_clean(const ref int frames[$], int data_symb
                        frames[i], s, symbol_errors(frames[i], s, 1'b0),
                        symbol_errors(frames[i], s, 1'b1), env.board.confident_llr));
     end
-    $display("range: frame %0d bit errors by symbol (all/confident)%s", frames[i],
+    $display("range: frame %0d gain codes at its start %s, bit errors by symbol (all/confident)%s",
+             frames[i], range_gains_at(lgn_model_frame_start(frames[i])),
              symbol_errors_line(frames[i], data_symbols));
   end
   foreach (lock_events[i]) begin
@@ -39,7 +48,9 @@ endfunction
 // six 16QAM or 64QAM data symbols (+frames, 6) follow each other with gaps of 0
 // to 40 samples on one static path per antenna, every register at reset but
 // FRAME. Antenna 0 carries every frame, so each must be delivered whole with
-// every bit right. With +return_all every antenna fades and returns, so the
+// every bit right. The lists set the level (+level) and the silence ahead of
+// the frames (+lead_in) so that antenna 1's gain has settled near code 54
+// before the first frame, as in the filed case. With +return_all every antenna fades and returns, so the
 // returning frame is refused for its range and every other frame is delivered.
 task automatic test_range_fade_return();
   int data_symbols = 6;
@@ -54,6 +65,7 @@ task automatic test_range_fade_return();
   void'($value$plusargs("frames=%d", count));
   void'($value$plusargs("return_frame=%d", return_frame));
   void'($value$plusargs("return_offset=%d", return_offset));
+  void'($value$plusargs("lead_in=%d", lead_in));
   if (NUM_ANT < 2 && !return_all) begin
     fail("the fade return of one antenna needs two antennas");
     return;
