@@ -253,6 +253,7 @@ void PilotEstimator::reset() {
   residual_level_ = 0;
   time_valid_ = false;
   ref_exp_ = {{0, 0}};
+  seed_bank_ = 0;
   ref_slope_ = 0;
   drift_rate_ = {{0, 0}};
   drift_ref_sym_ = 0;
@@ -305,6 +306,7 @@ void PilotEstimator::book_reset(int bank) {
   b.curve_level = 0;
   b.cut_valid = false;
   b.cut_sym = 0;
+  b.level_step = false;
 }
 
 void PilotEstimator::book_seed(int bank) {
@@ -334,6 +336,18 @@ void PilotEstimator::cut(int bank, int sym) {
   if (b.cut_valid) return;
   b.cut_valid = true;
   b.cut_sym = sym;
+}
+
+// The signaling symbol's pilots are booked as a bad symbol's: a signaling
+// report still to come leaves newest[0], and one already made is undone.
+void PilotEstimator::level_step() {
+  Book &b = book_[seed_bank_];
+  b.level_step = true;
+  const int entry = b.newest[0];
+  if (b.reported == 0 && !b.seed[0][entry] && b.seed[0][1 - entry]) {
+    b.newest[0] = 1 - entry;
+    b.newest_cpe[0] = 0;
+  }
 }
 
 bool PilotEstimator::past_cut(int bank, int sym) const {
@@ -455,6 +469,7 @@ void PilotEstimator::seed() {
   if (num_ant_ > 1 && pre_exp_[1] > reference) reference = pre_exp_[1];
   ref_exp_[bank] = reference;
   book_seed(bank);
+  seed_bank_ = bank;
   drift_rate_[bank] = 0;
 
   Cplx16 previous[2];
@@ -731,7 +746,7 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n,
   const bool held = low || gapped || moved;
   b.advance[sym % 8] = jump ? wrap16(advance - step) : advance;
   b.advance_ok[sym % 8] = span_of(sym, ref_time) == 1 && !held;
-  if (!r.bad || jump) {
+  if ((!r.bad || jump) && !(sym == 0 && b.level_step)) {
     b.newest[q] = entry;
     b.newest_cpe[q] = jump ? 0 : r.cpe;
   }

@@ -67,6 +67,9 @@ class PilotEstimator {
   // gap flag of the antenna's next block, from its job's completion
   void block_gap(int ant, bool gap) { block_gap_[ant] = gap; }
 
+  // a level step found in the frame seeded last
+  void level_step();
+
   // Report of the oldest symbol whose blocks are all in, with the window move
   // that follows. Call it when the design reports, because a stream planned
   // before that must not see the report's bookkeeping.
@@ -111,6 +114,7 @@ class PilotEstimator {
     int curve_level;
     bool cut_valid;
     int cut_sym;
+    bool level_step;
   };
 
   struct Mark {
@@ -172,6 +176,7 @@ class PilotEstimator {
   std::array<bool, 2> block_gap_{{false, false}};
   // the signaling symbol of each bank lost samples on every antenna with signal
   std::array<bool, 2> signaling_lost_{{false, false}};
+  int seed_bank_ = 0;
 
   // quality mark registers shared by both banks
   unsigned recent_snr_ = 0;

@@ -5,6 +5,7 @@
 #include <cstdlib>
 
 #include "lgn_rx_front.h"
+#include "lgn_rx_level_step.h"
 #include "lgn_rx_seq.h"
 #include "lgn_rx_stage_check.h"
 #include "lgn_stage_sink.h"
@@ -87,6 +88,7 @@ void LockSupervisor::hardware_reset(long long cycle) {
       lock_supervisor().front_clock(front, clock);
     });
   }
+  level_step_rule().attach();
 
   reset_cycle_ = cycle;
   model_headers_.clear();
@@ -145,6 +147,12 @@ void LockSupervisor::acquisition_span(long long cycle, uint32_t start, uint32_t 
   strobes.span = true;
   strobes.span_start = start;
   strobes.span_end = end;
+
+  // data symbol 1's window starts one guard after the signaling window's end
+  if (strobes.period > 0) {
+    const int size = 1 << (31 - __builtin_clz(static_cast<unsigned>(strobes.period)));
+    level_step_rule().candidate(cycle, start, end + static_cast<uint32_t>(strobes.period - size));
+  }
   if (!front_driven_) run_until(cycle - 1);
 }
 
@@ -1059,6 +1067,8 @@ bool LockSupervisor::finish() {
               counts_.decision_mismatches, counts_.losses, counts_.relocks, counts_.releases,
               counts_.headers, counts_.header_mismatches, counts_.reports, counts_.reports_differ, counts_.late_inputs,
               ok ? "" : ", first: ", first_mismatch_.c_str());
+  std::printf("lock: level step rule judged %lld acquisitions and found %lld steps\n",
+              level_step_rule().judged(), level_step_rule().steps());
   return ok;
 }
 

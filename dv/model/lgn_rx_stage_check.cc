@@ -224,6 +224,11 @@ void StageCheck::model_cut(int bank, int sym) {
   chained_.estimator.cut(bank, sym);
 }
 
+void StageCheck::model_level_step() {
+  own_.estimator.level_step();
+  chained_.estimator.level_step();
+}
+
 void StageCheck::model_descriptor(int slot, const SlotDescriptor &desc) {
   model_jobs_ = true;
   model_desc_[slot & 3] = desc;
@@ -876,6 +881,10 @@ void chained_descriptor(long long, int slot, const SlotDescriptor &desc) {
 
 void chained_cut(long long, int bank, int sym) {
   if (stage_check()) stage_check()->model_cut(bank, sym);
+}
+
+void chained_level_step(long long) {
+  if (stage_check()) stage_check()->model_level_step();
 }
 
 }  // namespace lgn

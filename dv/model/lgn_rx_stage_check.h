@@ -100,6 +100,9 @@ void chained_descriptor(long long cycle, int slot, const SlotDescriptor &desc);
 // the symbol at which it is cut, for both pilot estimators.
 void chained_cut(long long cycle, int bank, int sym);
 
+// A level step found by the level step rule, for both pilot estimators.
+void chained_level_step(long long cycle);
+
 // mismatches of every comparison since the comparison started, and the first
 long long stage_mismatches();
 const std::string &stage_first_difference();
@@ -114,6 +117,7 @@ class StageCheck {
   void model_job(const FftJob &job);
   void model_descriptor(int slot, const SlotDescriptor &desc);
   void model_cut(int bank, int sym);
+  void model_level_step();
   void set_levels(unsigned snr_low, unsigned phase_jump);
   void event(const lgn_stage::Event &event);
 
