@@ -659,7 +659,7 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n,
     reduced = (reduced * (by_time[a] ? time_noise_scale(log2n, q == 0)
                                      : noise_scale(log2n, q == 0))) >>
               16;
-    r.noise_var[a] = reduced > 65535 || gapped_block[a] ? 65535u : static_cast<unsigned>(reduced);
+    r.noise_var[a] = reduced > 65535 ? 65535u : static_cast<unsigned>(reduced);
   }
 
   // Samples lost on every antenna that carries signal. With both antennas
@@ -673,6 +673,10 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n,
   }
   lost = lost && carrying;
   if (sym == 0) signaling_lost_[bank] = lost;
+
+  // a lost symbol keeps its measured variances
+  for (int a = 0; a < num_ant_; a++)
+    if (gapped_block[a] && !lost) r.noise_var[a] = 65535;
 
   // quality mark
   const unsigned drop_base = recent_snr_ > 3840 ? recent_snr_ - 3840 : 0;
