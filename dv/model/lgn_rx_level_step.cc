@@ -25,14 +25,19 @@ void LevelStepRule::reset() {
   pending_ = false;
 }
 
-void LevelStepRule::candidate(long long, uint32_t seed_start, uint32_t data_start) {
+void LevelStepRule::candidate(long long, uint32_t seed_start, uint32_t data_start,
+                              uint32_t data_end) {
   const uint32_t seed = (seed_start + 127u) >> 7;
-  const uint32_t data = (data_start + 127u) >> 7;
+  uint32_t data = (data_start + 127u) >> 7;
   const int reach = front_model() && front_model()->n_max() <= 512 ? 16 : 32;
 
-  // no result once the data block has ended, or for a seeding block too far back
+  // After the data block has begun the open block serves while it ends
+  // inside the window. A seeding block too far back gives no result.
   pending_ = false;
-  if (newest_valid_ && static_cast<int32_t>(newest_block_ - data) > 0) return;
+  if (newest_valid_ && static_cast<int32_t>(newest_block_ - data) >= 0) {
+    if (static_cast<int32_t>(data_end - ((newest_block_ + 1) << 7)) < 0) return;
+    data = newest_block_;
+  }
   if (static_cast<int32_t>(data - seed) >= reach) return;
   pending_ = true;
   seed_block_ = seed;

@@ -17,9 +17,9 @@ class LevelStepRule {
   // observes the front end model from its first clock on
   void attach();
 
-  // the acquisition span of a candidate that passed, and the first sample of
-  // its data symbol 1's window
-  void candidate(long long cycle, uint32_t seed_start, uint32_t data_start);
+  // the acquisition span of a candidate that passed, and data symbol 1's
+  // window from its first sample up to the sample after it
+  void candidate(long long cycle, uint32_t seed_start, uint32_t data_start, uint32_t data_end);
 
   void clock(const RxFront &front, long long clock);
 

@@ -151,7 +151,8 @@ void LockSupervisor::acquisition_span(long long cycle, uint32_t start, uint32_t 
   // data symbol 1's window starts one guard after the signaling window's end
   if (strobes.period > 0) {
     const int size = 1 << (31 - __builtin_clz(static_cast<unsigned>(strobes.period)));
-    level_step_rule().candidate(cycle, start, end + static_cast<uint32_t>(strobes.period - size));
+    const uint32_t data_start = end + static_cast<uint32_t>(strobes.period - size);
+    level_step_rule().candidate(cycle, start, data_start, data_start + static_cast<uint32_t>(size));
   }
   if (!front_driven_) run_until(cycle - 1);
 }
