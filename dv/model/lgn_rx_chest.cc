@@ -338,16 +338,16 @@ void PilotEstimator::cut(int bank, int sym) {
   b.cut_sym = sym;
 }
 
-// The signaling symbol's pilots are booked as a bad symbol's: a signaling
-// report still to come leaves newest[0], and one already made is undone.
-void PilotEstimator::level_step() {
-  Book &b = book_[seed_bank_];
-  b.level_step = true;
-  const int entry = b.newest[0];
-  if (b.reported == 0 && !b.seed[0][entry] && b.seed[0][1 - entry]) {
-    b.newest[0] = 1 - entry;
-    b.newest_cpe[0] = 0;
-  }
+// The seed walk of the bank clears the mark. A step known before its
+// frame's seed walk is not modelled.
+void PilotEstimator::level_step() { book_[seed_bank_].level_step = true; }
+
+// In a bank with a level step the signaling symbol's pilots count as the
+// seed for data symbols.
+bool PilotEstimator::as_seed(int bank, int phase, int entry, bool data) const {
+  const Book &b = book_[bank];
+  return b.seed[phase][entry] ||
+         (data && b.level_step && phase == 0 && b.tag[0][entry] == 0);
 }
 
 bool PilotEstimator::past_cut(int bank, int sym) const {
@@ -718,7 +718,7 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n,
   // time level from the stronger antenna's residual across four periods
   const int strong = num_ant_ > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0]) ? 1 : 0;
   const bool cut_off = past_cut(bank, sym);
-  if (good && !cut_off && old_time == sym - 4 && !b.seed[q][1 - entry] &&
+  if (good && !cut_off && old_time == sym - 4 && !as_seed(bank, q, 1 - entry, sym >= 1) &&
       !behind_jump(bank, old_time, sym) && q_sum[strong] > 0) {
     const int64_t advance_size = r.cpe < 0 ? -int64_t(r.cpe) : r.cpe;
     // R less the preamble's curvature keeps the noise, and 3 T - 4 R then
@@ -750,7 +750,7 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n,
   const bool held = low || gapped || moved;
   b.advance[sym % 8] = jump ? wrap16(advance - step) : advance;
   b.advance_ok[sym % 8] = span_of(sym, ref_time) == 1 && !held;
-  if ((!r.bad || jump) && !(sym == 0 && b.level_step)) {
+  if (!r.bad || jump) {
     b.newest[q] = entry;
     b.newest_cpe[q] = jump ? 0 : r.cpe;
   }
@@ -937,7 +937,7 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
 
   // plan per pilot phase
   const int own = b.newest[s % 4];
-  const bool own_bridged = b.seed[s % 4][own];
+  const bool own_bridged = as_seed(bank, s % 4, own, data);
   const int own_rate =
       (!b.seed[s % 4][own] && b.tag[s % 4][own] == s) ? b.newest_cpe[s % 4] : b.rate;
   // bias of the advances, from the last report's advances against its rate
@@ -972,7 +972,7 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
     const bool across = b.jump_valid && s < b.jump_sym && b.jump_sym <= newer_tag;
     int span, rate;
     bool turned;
-    if (interp_on && ahead && data && b.seed[phase][older] && !across) {
+    if (interp_on && ahead && data && as_seed(bank, phase, older, data) && !across) {
       // backward hold
       plan_prev[phase] = newer;
       plan_skip[phase] = false;
@@ -992,8 +992,8 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
       rate = 0;
       turned = behind_jump(bank, entry_time(bank, phase, older), s);
     } else if (interp_on && !ahead && newer_tag < s && s - newer_tag <= 3 &&
-               newer_tag + 4 > desc.ctx.num_data && !b.seed[phase][newer] &&
-               !b.seed[phase][older] && newer_tag - older_tag == 4 &&
+               newer_tag + 4 > desc.ctx.num_data && !as_seed(bank, phase, newer, data) &&
+               !as_seed(bank, phase, older, data) && newer_tag - older_tag == 4 &&
                !behind_jump(bank, older_tag, s)) {
       // last two pilots extrapolated at the frame's end
       plan_prev[phase] = older;
@@ -1009,7 +1009,7 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
       const int held_entry = ahead ? older : newer;
       const int held = entry_time(bank, phase, held_entry);
       plan_prev[phase] = held_entry;
-      plan_skip[phase] = data && !own_bridged && b.seed[phase][held_entry];
+      plan_skip[phase] = data && !own_bridged && as_seed(bank, phase, held_entry, data);
       plan_next[phase] = false;
       plan_weight[phase] = 0;
       span = span_of(s, held);

@@ -131,6 +131,7 @@ class PilotEstimator {
   int entry_time(int bank, int phase, int entry) const;
   bool behind_jump(int bank, int when, int now) const;
   bool past_cut(int bank, int sym) const;
+  bool as_seed(int bank, int phase, int entry, bool data) const;
   void seed();
   bool choose_linear(int bank, int s, int num_data) const;
   bool first_transform_seeds() const;
