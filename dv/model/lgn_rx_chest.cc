@@ -263,6 +263,7 @@ void PilotEstimator::reset() {
   time_valid_ = false;
   ref_exp_ = {{0, 0}};
   bank_off_ = {{0, 0}};
+  seed_bank_ = 0;
   ref_slope_ = 0;
   drift_rate_ = {{0, 0}};
   drift_ref_sym_ = 0;
@@ -317,6 +318,7 @@ void PilotEstimator::book_reset(int bank) {
   b.curve_level = 0;
   b.cut_valid = false;
   b.cut_sym = 0;
+  b.level_step = false;
 }
 
 void PilotEstimator::book_seed(int bank) {
@@ -346,6 +348,18 @@ void PilotEstimator::cut(int bank, int sym) {
   if (b.cut_valid) return;
   b.cut_valid = true;
   b.cut_sym = sym;
+}
+
+// The seed walk of the bank clears the mark. A step known before its
+// frame's seed walk is not modelled.
+void PilotEstimator::level_step() { book_[seed_bank_].level_step = true; }
+
+// In a bank with a level step the signaling symbol's pilots count as the
+// seed for data symbols.
+bool PilotEstimator::as_seed(int bank, int phase, int entry, bool data) const {
+  const Book &b = book_[bank];
+  return b.seed[phase][entry] ||
+         (data && b.level_step && phase == 0 && b.tag[0][entry] == 0);
 }
 
 bool PilotEstimator::past_cut(int bank, int sym) const {
@@ -472,6 +486,7 @@ void PilotEstimator::seed() {
   if (num_ant_ > 1 && pre_exp_[1] > reference) reference = pre_exp_[1];
   ref_exp_[bank] = reference;
   book_seed(bank);
+  seed_bank_ = bank;
   drift_rate_[bank] = 0;
 
   Cplx16 previous[2];
@@ -662,7 +677,7 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n,
     reduced = (reduced * (by_time[a] ? time_noise_scale(log2n, q == 0)
                                      : noise_scale(log2n, q == 0))) >>
               16;
-    r.noise_var[a] = reduced > 65535 || gapped_block[a] ? 65535u : static_cast<unsigned>(reduced);
+    r.noise_var[a] = reduced > 65535 ? 65535u : static_cast<unsigned>(reduced);
   }
 
   // Samples lost on every antenna that carries signal. With both antennas
@@ -676,6 +691,10 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n,
   }
   lost = lost && carrying;
   if (sym == 0) signaling_lost_[bank] = lost;
+
+  // a lost symbol keeps its measured variances
+  for (int a = 0; a < num_ant_; a++)
+    if (gapped_block[a] && !lost) r.noise_var[a] = 65535;
 
   // quality mark
   const unsigned drop_base = recent_snr_ > 3840 ? recent_snr_ - 3840 : 0;
@@ -717,7 +736,7 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n,
   // time level from the stronger antenna's residual across four periods
   const int strong = num_ant_ > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0]) ? 1 : 0;
   const bool cut_off = past_cut(bank, sym);
-  if (good && !cut_off && old_time == sym - 4 && !b.seed[q][1 - entry] &&
+  if (good && !cut_off && old_time == sym - 4 && !as_seed(bank, q, 1 - entry, sym >= 1) &&
       !behind_jump(bank, old_time, sym) && q_sum[strong] > 0) {
     const int64_t advance_size = r.cpe < 0 ? -int64_t(r.cpe) : r.cpe;
     // R less the preamble's curvature keeps the noise, and 3 T - 4 R then
@@ -936,7 +955,7 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
 
   // plan per pilot phase
   const int own = b.newest[s % 4];
-  const bool own_bridged = b.seed[s % 4][own];
+  const bool own_bridged = as_seed(bank, s % 4, own, data);
   const int own_rate =
       (!b.seed[s % 4][own] && b.tag[s % 4][own] == s) ? b.newest_cpe[s % 4] : b.rate;
   // bias of the advances, from the last report's advances against its rate
@@ -971,7 +990,7 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
     const bool across = b.jump_valid && s < b.jump_sym && b.jump_sym <= newer_tag;
     int span, rate;
     bool turned;
-    if (interp_on && ahead && data && b.seed[phase][older] && !across) {
+    if (interp_on && ahead && data && as_seed(bank, phase, older, data) && !across) {
       // backward hold
       plan_prev[phase] = newer;
       plan_skip[phase] = false;
@@ -991,8 +1010,8 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
       rate = 0;
       turned = behind_jump(bank, entry_time(bank, phase, older), s);
     } else if (interp_on && !ahead && newer_tag < s && s - newer_tag <= 3 &&
-               newer_tag + 4 > desc.ctx.num_data && !b.seed[phase][newer] &&
-               !b.seed[phase][older] && newer_tag - older_tag == 4 &&
+               newer_tag + 4 > desc.ctx.num_data && !as_seed(bank, phase, newer, data) &&
+               !as_seed(bank, phase, older, data) && newer_tag - older_tag == 4 &&
                !behind_jump(bank, older_tag, s)) {
       // last two pilots extrapolated at the frame's end
       plan_prev[phase] = older;
@@ -1008,7 +1027,7 @@ std::vector<ChestBeat> PilotEstimator::stream(int sym, const SlotDescriptor &des
       const int held_entry = ahead ? older : newer;
       const int held = entry_time(bank, phase, held_entry);
       plan_prev[phase] = held_entry;
-      plan_skip[phase] = data && !own_bridged && b.seed[phase][held_entry];
+      plan_skip[phase] = data && !own_bridged && as_seed(bank, phase, held_entry, data);
       plan_next[phase] = false;
       plan_weight[phase] = 0;
       span = span_of(s, held);
