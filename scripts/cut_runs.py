@@ -5,11 +5,12 @@ A frame (preamble, signaling symbol with a random codeword and two data
 symbols) starts at a random sample below N/2 after the restart of the running
 sums, so that the run on its preamble starts at the first valid metric. It is
 sent on one path or on the channel of the detector's unit testbench (a second
-path at -6 dB up to G/2 late). For every cut run the script records its last
-sample against the first useful sample u and the coarse position against the
-middle of the cyclic prefix, and prints the mean, the extremes and the share
-outside the allowed error E for each case, then pooled over guards and
-channels.
+path at -6 dB up to G/2 late), to the two-antenna build, the one-antenna build
+and the two-antenna build with antenna 1 in a 30 dB null. For every cut run
+the script records its last sample against the first useful sample u and the
+best level Q of the run, places it by the Plateau rule of the Preamble detector
+document, and prints the mean, the extremes and the share outside the allowed
+error E for each case, then pooled over guards and channels.
 """
 import argparse
 import concurrent.futures
@@ -23,8 +24,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "dv" / "
 import prepare  # noqa: E402
 
 ALLOWED = {8: 60, 9: 96, 10: 127}
-THRESHOLD = {1: 77, 2: 51}
-CUT_64THS = {1: 33, 2: 44}
+BUILDS = {"two": (2, 51), "one": (1, 77), "null": (2, 51)}
 
 
 def above_threshold(streams, log2n, threshold, antennas):
@@ -62,9 +62,24 @@ def above_threshold(streams, log2n, threshold, antennas):
     shift = np.maximum(0, length - 17)
     pr, pi = p_re >> shift, p_im >> shift
     e1, e2 = r1 >> shift, r2 >> shift
-    above = (e1 != 0) & (e2 != 0) & (((pr * pr + pi * pi) << 16) >= threshold * threshold * e1 * e2)
+    power = pr * pr + pi * pi
+    above = (e1 != 0) & (e2 != 0) & ((power << 16) >= threshold * threshold * e1 * e2)
     above[:n - 1] = False
-    return above
+    zero = (e1 == 0) | (e2 == 0) | (power == 0)
+    excess = log2_fixed(e1) + log2_fixed(e2) - log2_fixed(power)
+    level = np.where(zero, 255, np.clip(excess >> 4, 0, 255))
+    return above, level
+
+
+def log2_fixed(values):
+    """Logarithm of the halves check, 8 fraction bits, of every element."""
+    values = np.maximum(values, 1)
+    msb = np.zeros(values.shape, dtype=np.int64)
+    for b in range(1, 64):
+        msb = np.where(values >> b != 0, b, msb)
+    mantissa = np.where(msb >= 5, values >> np.maximum(msb - 5, 0),
+                        values << np.maximum(5 - msb, 0)) & 31
+    return 256 * msb + np.array(prepare.LOG_TABLE)[mantissa]
 
 
 def cut_run(above, log2n, plateau_min):
@@ -82,17 +97,18 @@ def cut_run(above, log2n, plateau_min):
 
 
 def trial(job):
-    log2n, guard_code, snr, antennas, channel, seed = job
+    log2n, guard_code, snr, build, channel, seed = job
+    antennas, threshold = BUILDS[build]
     n = 1 << log2n
     guard = n >> (2 + guard_code)
     prepare.rng = np.random.default_rng(seed)
     lead = int(prepare.rng.integers(0, n // 2))
-    streams, truth = received(n, guard, snr, lead, channel == "two paths")
-    above = above_threshold(streams, log2n, THRESHOLD[antennas], antennas)
+    streams, truth = received(n, guard, snr, lead, channel == "two paths", build == "null")
+    above, level = above_threshold(streams, log2n, threshold, antennas)
     run = cut_run(above, log2n, n // 8)
     if run is None:
         return None
-    return run[1] - truth[0][0]
+    return run[1] - truth[0][0], int(np.min(level[run[0]:run[1] + 1]))
 
 
 def pilot_sequence(count):
@@ -130,14 +146,19 @@ def frame(n, guard):
     return np.concatenate(parts)
 
 
-def received(n, guard, snr, lead, echo):
-    """The frame from sample lead with CFO and noise, and a second path at -6 dB up to G/2 late."""
+def received(n, guard, snr, lead, echo, null=False):
+    """The frame from sample lead with CFO and noise, and a second path at -6 dB up to G/2 late.
+
+    With null, the signal of antenna 1 is 30 dB down and its AGC brings its noise up to the
+    level of antenna 0.
+    """
     tx = frame(n, guard)
     cfo = prepare.rng.uniform(-0.9, 0.9)
     total = lead + len(tx) + 2 * n
     t = np.arange(len(tx)) + lead
     streams = []
-    for _ in range(prepare.NUM_ANT):
+    for antenna in range(prepare.NUM_ANT):
+        gain = 10 ** (-30 / 20) if null and antenna == 1 else 1.0
         clean = np.zeros(total, dtype=complex)
         path = np.exp(2j * np.pi * prepare.rng.uniform()) * tx
         if echo:
@@ -145,77 +166,91 @@ def received(n, guard, snr, lead, echo):
             late = np.concatenate([np.zeros(delay, dtype=complex), tx[:-delay]])
             path = (path + 0.5 * np.exp(2j * np.pi * prepare.rng.uniform()) * late) / np.sqrt(1.25)
         clean[lead:lead + len(tx)] = path * np.exp(2j * np.pi * cfo * t / n)
-        x = (clean + 10 ** (-snr / 20) * prepare.noise(total)) * 40.0
+        spread = 10 ** (-snr / 20)
+        level = 40.0 * np.sqrt((1 + spread ** 2) / (gain ** 2 + spread ** 2))
+        x = (gain * clean + spread * prepare.noise(total)) * level
         streams.append(prepare.quantize(x))
     return streams, [(lead + guard, cfo, guard)]
 
 
-def cut_length(log2n, guard_code, antennas):
-    """Length Lc by which a cut run is placed."""
-    n = 1 << log2n
-    return (CUT_64THS[antennas] << log2n >> 6) + (n >> (2 + guard_code))
+def cut_offset(level, log2n, threshold):
+    """Distance D of a cut run's end after the window that ends on u + N - 1."""
+    lead = (2048 - int(prepare.log2_fixed(threshold))) >> 3
+    index = min(127, max(0, lead - level - 4)) >> 1
+    return (CUT_FRACTION[index] << log2n) >> 9
 
 
-def position_error(end, log2n, guard_code, antennas):
+CUT_FRACTION = [round(256 * (1 - 2 ** (-(2 * k + 0.5) / 32))) for k in range(64)]
+
+
+def position_error(end, level, log2n, build):
     """Coarse position of a cut run less u - G/2, from its last sample less u."""
     n = 1 << log2n
-    used = cut_length(log2n, guard_code, antennas)
-    guard = n >> (2 + guard_code)
-    return end + 1 - used + ((used - 1) >> 1) - (n - 1) + (n >> 6) + guard // 2
+    return end - (n - 1) - cut_offset(level, log2n, BUILDS[build][1])
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--trials", type=int, default=100, help="frames per case")
+    parser.add_argument("--null-trials", type=int, default=500,
+                        help="frames per case with antenna 1 in a null, at 0 dB")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--sizes", default="8,9,10")
-    parser.add_argument("--antennas", default="2,1")
-    parser.add_argument("--save", help="file for the last samples of every case, as JSON")
+    parser.add_argument("--builds", default="two,one,null")
+    parser.add_argument("--save", help="file for the last samples and levels of every case")
     args = parser.parse_args()
 
     saved = []
-    print("antennas N guard SNR channel: cut runs, last sample after u + N - 1 (mean, sd, in N), "
+    print("build N guard SNR channel: cut runs, last sample after u + N - 1 (mean, sd, in N), "
           "coarse error (mean, least, largest), share outside E")
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        for antennas in [int(a) for a in args.antennas.split(",")]:
+        for build in args.builds.split(","):
+            # few frames with a null antenna give a cut run at all
+            snrs, trials = (0.0, 35.0), args.trials
+            if build == "null":
+                snrs, trials = (0.0,), args.null_trials
             for log2n in [int(s) for s in args.sizes.split(",")]:
                 for guard_code in (0, 1, 2):
-                    for snr in (0.0, 35.0):
+                    for snr in snrs:
                         for channel in ("one path", "two paths"):
-                            case = (log2n, guard_code, snr, antennas, channel)
-                            seed = (1000 * (100 * antennas + 10 * log2n + guard_code) +
-                                    (500 if snr else 0) + (100000 if channel == "one path" else 0))
-                            jobs = [case + (seed + k,) for k in range(args.trials)]
-                            ends = [e for e in pool.map(trial, jobs) if e is not None]
-                            report(case, ends)
-                            saved.append({"case": case, "ends": ends})
+                            case = (log2n, guard_code, snr, build, channel)
+                            base = 100 * list(BUILDS).index(build) + 10 * log2n + guard_code
+                            seed = (1000 * base + (500 if snr else 0) +
+                                    (100000 if channel == "one path" else 0))
+                            jobs = [case + (seed + k,) for k in range(trials)]
+                            runs = [r for r in pool.map(trial, jobs, chunksize=10) if r is not None]
+                            report(case, runs)
+                            saved.append({"case": case, "runs": runs})
     if args.save:
         pathlib.Path(args.save).write_text(json.dumps(saved) + "\n")
     pooled(saved)
 
 
 def pooled(saved):
-    print("antennas N SNR: cut runs, coarse error (mean, least, largest), share outside E")
+    print("build N SNR: cut runs, coarse error (mean, least, largest), share outside E")
     groups = {}
     for entry in saved:
-        log2n, guard_code, snr, antennas, _ = entry["case"]
-        errors = [position_error(e, log2n, guard_code, antennas) for e in entry["ends"]]
-        groups.setdefault((antennas, log2n, snr), []).extend(errors)
-    for (antennas, log2n, snr), errors in sorted(groups.items(), reverse=True):
+        log2n, _, snr, build, _ = entry["case"]
+        errors = [position_error(e, q, log2n, build) for e, q in entry["runs"]]
+        groups.setdefault((build, log2n, snr), []).extend(errors)
+    for (build, log2n, snr), errors in groups.items():
         errors = np.array(errors)
         outside = np.mean(np.abs(errors) > ALLOWED[log2n])
-        print(f"{antennas} {1 << log2n:4d} {snr:2.0f} dB: {len(errors):3d}, "
+        print(f"{build:4s} {1 << log2n:4d} {snr:2.0f} dB: {len(errors):4d}, "
               f"{np.mean(errors):+4.0f} {np.min(errors):+4d} {np.max(errors):+4d}, "
-              f"{100 * outside:.0f}%")
+              f"{100 * outside:.1f}%")
 
 
-def report(case, ends):
-    log2n, guard_code, snr, antennas, channel = case
+def report(case, runs):
+    log2n, _, snr, build, channel = case
     n = 1 << log2n
-    late = (np.array(ends) - (n - 1)) / n
-    errors = np.array([position_error(e, log2n, guard_code, antennas) for e in ends])
+    if not runs:
+        print(f"{build:4s} {n:4d} 1/{4 << case[1]:<2d} {snr:2.0f} dB {channel:9s}: no cut run")
+        return
+    late = np.array([e - (n - 1) for e, _ in runs]) / n
+    errors = np.array([position_error(e, q, log2n, build) for e, q in runs])
     outside = np.mean(np.abs(errors) > ALLOWED[log2n])
-    print(f"{antennas} {n:4d} 1/{4 << guard_code:<2d} {snr:2.0f} dB {channel:9s}: {len(ends):3d}, "
+    print(f"{build:4s} {n:4d} 1/{4 << case[1]:<2d} {snr:2.0f} dB {channel:9s}: {len(runs):3d}, "
           f"{np.mean(late):.3f} {np.std(late):.3f}, {np.mean(errors):+6.1f} {np.min(errors):+4d} "
           f"{np.max(errors):+4d}, {100 * outside:.0f}%", flush=True)
 
