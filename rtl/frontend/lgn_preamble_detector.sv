@@ -375,30 +375,78 @@ module lgn_preamble_detector
   // and the 32-bit sum in two halves after the vectoring.
   logic [RUN_W-1:0] run_cap;
   logic run_long;
-  logic [RUN_W-1:0] cut_guard;
-  logic [RUN_W-1:0] cut_len;
-
-  // A cut run ends a fixed distance after the useful part at a given SNR, so it is placed as
-  // a run of this many N/64 plus the guard, which centres the error from 0 dB to high SNR.
-  localparam int unsigned CUT_64THS = (CFG.num_ant > 1) ? 44 : 33;
   logic [RUN_W-1:0] used_len;
+  logic signed [OFFSET_W-1:0] split_excess;
+  logic [RUN_W-1:0] split_half;
   logic signed [OFFSET_W-1:0] position_adjust;
 
-  // A run longer than 5N/4 has merged with correlated signal before the preamble, and a cut
-  // run may have begun before the sums were valid. Both are placed by their last samples,
-  // next to the signaling symbol, so the excess over the used length may be negative.
-  assign run_cap   = (RUN_W'(1) << log2n) + ((RUN_W'(1) << log2n) >> 2);
-  assign cut_guard = (RUN_W'(1) << log2n) >> (2 + guard);
-  assign cut_len   = RUN_W'(((RUN_W + 6)'(CUT_64THS) << log2n) >> 6) + cut_guard;
-  assign run_long  = run_len > run_cap;
+  // 1 - t / rho in 1/256 for k = 0 to 63, at (2k + 0.5) / 32 in log2 of rho / t
+  // verilog_format: off
+  localparam logic [63:0][7:0] CUT_FRACTION = {
+    8'd239, 8'd239, 8'd238, 8'd237, 8'd236, 8'd235, 8'd235, 8'd234,
+    8'd233, 8'd232, 8'd231, 8'd229, 8'd228, 8'd227, 8'd226, 8'd224,
+    8'd223, 8'd221, 8'd220, 8'd218, 8'd217, 8'd215, 8'd213, 8'd211,
+    8'd209, 8'd207, 8'd205, 8'd203, 8'd200, 8'd198, 8'd195, 8'd193,
+    8'd190, 8'd187, 8'd184, 8'd181, 8'd177, 8'd174, 8'd170, 8'd166,
+    8'd163, 8'd158, 8'd154, 8'd150, 8'd145, 8'd140, 8'd135, 8'd129,
+    8'd124, 8'd118, 8'd112, 8'd105, 8'd99, 8'd92, 8'd85, 8'd77,
+    8'd69, 8'd61, 8'd52, 8'd43, 8'd34, 8'd24, 8'd13, 8'd3
+  };
+  // verilog_format: on
+
+  // log2 of the threshold and of the run's best metric above it, in 1/32
+  logic [8:0] threshold_log;
+  logic [8:0] threshold_lead;
+  logic signed [10:0] cut_excess;
+  logic [5:0] cut_index;
+  logic [7:0] cut_fraction;
+  logic [RUN_W-1:0] cut_back;
+  logic [RUN_W-1:0] half_guard;
+
+  always_comb begin
+    int unsigned msb;
+    // only the five bits below the leading one are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [7:0] normalized;
+    /* verilator lint_on UNUSEDSIGNAL */
+    msb = 0;
+    for (int b = 1; b < 8; b++) begin
+      if (cfg.threshold[b]) msb = b;
+    end
+    normalized = cfg.threshold << (7 - msb);
+    threshold_log =
+        9'((12'(2048) - 12'(256 * msb) - 12'(log2_frac(normalized[6-:LOG_MANT_W]))) >> 3);
+  end
+
+  assign cut_excess = 11'(threshold_lead) - 11'(run_best) - 11'sd4;
+
+  // The distance follows run_best over three clocks and is read at run end, which comes at
+  // least eight clocks after the last change of run_best because tap sets are that far apart.
+  always_ff @(posedge clk) begin
+    threshold_lead <= threshold_log;
+    if (cut_excess < 0) cut_index <= '0;
+    else if (cut_excess > 11'sd127) cut_index <= '1;
+    else cut_index <= 6'(cut_excess >>> 1);
+    cut_fraction <= CUT_FRACTION[cut_index];
+    cut_back <= RUN_W'(((RUN_W + 8)'(cut_fraction) << log2n) >> 9) +
+        RUN_W'((RUN_W'(1) << log2n) >> 6) + RUN_W'(1);
+  end
+
+  // A run longer than 5N/4 has merged with correlated signal before the preamble, so it is
+  // placed by its last 5N/4 samples, next to the signaling symbol. A cut run is placed by its
+  // last sample, the distance of its end from its own metric and half the guard.
+  assign run_cap    = (RUN_W'(1) << log2n) + ((RUN_W'(1) << log2n) >> 2);
+  assign half_guard = (RUN_W'(1) << log2n) >> (3 + guard);
+  assign run_long   = run_len > run_cap;
+  assign used_len   = run_long ? run_cap : run_len;
 
   always_comb begin
     if (run_cut) begin
-      used_len = cut_len;
-    end else if (run_long) begin
-      used_len = run_cap;
+      split_excess = OFFSET_W'(run_len) - OFFSET_W'(cut_back) - OFFSET_W'(half_guard);
+      split_half   = '0;
     end else begin
-      used_len = run_len;
+      split_excess = OFFSET_W'(run_len) - OFFSET_W'(used_len);
+      split_half   = (used_len - 1'b1) >> 1;
     end
   end
 
@@ -449,8 +497,8 @@ module lgn_preamble_detector
   always_ff @(posedge clk) begin
     if (run_end) begin
       norm_start  <= run_start;
-      norm_excess <= OFFSET_W'(run_len) - OFFSET_W'(used_len);
-      norm_half   <= (used_len - 1'b1) >> 1;
+      norm_excess <= split_excess;
+      norm_half   <= split_half;
       norm_best   <= run_best;
       norm_re     <= run_re;
       norm_im     <= run_im;
@@ -627,8 +675,6 @@ module lgn_preamble_detector
   assert property (@(posedge clk) disable iff (!rst_n) in_run |-> run_len != '0);
   a_cut_guard :
   assert property (@(posedge clk) disable iff (!rst_n) run_end && run_cut |-> guard != GUARD_RSVD);
-  a_cut_len_in_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) run_end && run_cut |-> cut_len <= run_cap);
   c_cut_run_end :
   cover property (@(posedge clk) disable iff (!rst_n) run_end && run_cut && guard == GUARD_1_4);
   /* verilator lint_on SYNCASYNCNET */
