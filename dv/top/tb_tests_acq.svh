@@ -371,16 +371,22 @@ endtask
 // sample is pair +lead (126 unless given, or drawn from +lead_min to
 // +lead_max), so that the detector's run on its preamble starts before the
 // running sums, restarted by the size write, give a valid metric. A second
-// frame follows after a gap.
+// frame follows after a gap. +null_db puts antenna 1's signal that far down.
 task automatic test_acq_restart_cut();
   int lead = 126;
   int lead_min = 0, lead_max = 0;
+  int null_db = 0;
   int first, second;
   void'($value$plusargs("lead=%d", lead));
   if ($value$plusargs("lead_min=%d", lead_min) && $value$plusargs("lead_max=%d", lead_max))
     lead = $urandom_range(lead_min, lead_max);
   acq_set_detector(log2n);
   acq_single_path();
+  void'($value$plusargs("null_db=%d", null_db));
+  if (null_db != 0 && NUM_ANT > 1) begin
+    lgn_model_step(1, 0, -real'(null_db));
+    $display("restart cut: antenna 1 signal %0d dB down", null_db);
+  end
   lgn_model_add_gap(0);
   if (lgn_model_queued_end() >= lead)
     fail($sformatf("%0d samples sent before the frame of pair %0d was queued",
