@@ -376,8 +376,6 @@ module lgn_preamble_detector
   logic [RUN_W-1:0] run_cap;
   logic run_long;
   logic [RUN_W-1:0] used_len;
-  logic signed [OFFSET_W-1:0] split_excess;
-  logic [RUN_W-1:0] split_half;
   logic signed [OFFSET_W-1:0] position_adjust;
 
   // 1 - t / rho in 1/256 for k = 0 to 63, at (2k + 0.5) / 32 in log2 of rho / t
@@ -400,8 +398,9 @@ module lgn_preamble_detector
   logic signed [10:0] cut_excess;
   logic [5:0] cut_index;
   logic [7:0] cut_fraction;
-  logic [RUN_W-1:0] cut_back;
-  logic [RUN_W-1:0] half_guard;
+  logic [RUN_W-1:0] cut_half;
+  logic [RUN_W-1:0] cut_guard;
+  logic [RUN_W-1:0] cut_len;
 
   always_comb begin
     int unsigned msb;
@@ -428,25 +427,26 @@ module lgn_preamble_detector
     else if (cut_excess > 11'sd127) cut_index <= '1;
     else cut_index <= 6'(cut_excess >>> 1);
     cut_fraction <= CUT_FRACTION[cut_index];
-    cut_back <= RUN_W'(((RUN_W + 8)'(cut_fraction) << log2n) >> 9) +
-        RUN_W'((RUN_W'(1) << log2n) >> 6) + RUN_W'(1);
+    cut_half <= RUN_W'(((RUN_W + 8)'(cut_fraction) << log2n) >> 9) +
+        RUN_W'((RUN_W'(1) << log2n) >> 6);
   end
 
-  // A run longer than 5N/4 has merged with correlated signal before the preamble, so it is
-  // placed by its last 5N/4 samples, next to the signaling symbol. A cut run is placed by its
-  // last sample, the distance of its end from its own metric and half the guard.
-  assign run_cap    = (RUN_W'(1) << log2n) + ((RUN_W'(1) << log2n) >> 2);
-  assign half_guard = (RUN_W'(1) << log2n) >> (3 + guard);
-  assign run_long   = run_len > run_cap;
-  assign used_len   = run_long ? run_cap : run_len;
+  // A run longer than 5N/4 has merged with correlated signal before the preamble, and a cut
+  // run may have begun before the sums were valid. Both are placed by their last samples,
+  // next to the signaling symbol, so the excess over the used length may be negative. The
+  // used length of a cut run is even and places it G/2 + D before its last window.
+  assign run_cap   = (RUN_W'(1) << log2n) + ((RUN_W'(1) << log2n) >> 2);
+  assign cut_guard = (RUN_W'(1) << log2n) >> (2 + guard);
+  assign cut_len   = (cut_half << 1) + cut_guard;
+  assign run_long  = run_len > run_cap;
 
   always_comb begin
     if (run_cut) begin
-      split_excess = OFFSET_W'(run_len) - OFFSET_W'(cut_back) - OFFSET_W'(half_guard);
-      split_half   = '0;
+      used_len = cut_len;
+    end else if (run_long) begin
+      used_len = run_cap;
     end else begin
-      split_excess = OFFSET_W'(run_len) - OFFSET_W'(used_len);
-      split_half   = (used_len - 1'b1) >> 1;
+      used_len = run_len;
     end
   end
 
@@ -497,8 +497,8 @@ module lgn_preamble_detector
   always_ff @(posedge clk) begin
     if (run_end) begin
       norm_start  <= run_start;
-      norm_excess <= split_excess;
-      norm_half   <= split_half;
+      norm_excess <= OFFSET_W'(run_len) - OFFSET_W'(used_len);
+      norm_half   <= (used_len - 1'b1) >> 1;
       norm_best   <= run_best;
       norm_re     <= run_re;
       norm_im     <= run_im;
@@ -675,6 +675,8 @@ module lgn_preamble_detector
   assert property (@(posedge clk) disable iff (!rst_n) in_run |-> run_len != '0);
   a_cut_guard :
   assert property (@(posedge clk) disable iff (!rst_n) run_end && run_cut |-> guard != GUARD_RSVD);
+  a_cut_len_in_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) run_end && run_cut |-> cut_len <= run_cap);
   c_cut_run_end :
   cover property (@(posedge clk) disable iff (!rst_n) run_end && run_cut && guard == GUARD_1_4);
   /* verilator lint_on SYNCASYNCNET */
