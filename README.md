@@ -327,14 +327,18 @@ not a release: the level-step runs below deliver bit errors under good marks.
   touch, an antenna in a deep null is never fallen, and a signal within
   5 dB of the power floor can fall by chance (estimated at about 0.5% of
   frames at N = 1024, not measured). None of these has a test.
-- A detector run cut by the restart of its running sums is placed as a run
-  of C N/64 + G (C = 44 with two antennas, 33 with one). With two antennas
-  at most 1% of such runs lie outside the allowed error at every N, but
-  with one antenna at N = 1024 15% at 0 dB and 9% at 35 dB do
-  (`make cut-runs`), and the frame is lost
-  (`top.acq_cut_lead_1ant_1024_g16_draw`). With one antenna in a deep null
-  at 0 dB the plateau halves and cut runs land outside the allowed error at
-  every N by the review's reckoning; no test covers it.
+- A detector run cut by the restart of its running sums is placed from its
+  end by the distance that the run's own best metric gives. On the detector
+  model at most 0.2% of such runs lie outside the allowed error in both
+  builds at every N, at 0 and 35 dB (`make cut-runs`), but with antenna 1
+  30 dB down at 0 dB 1.5% at N = 256 and 2.8% at N = 1024 still do. Such
+  frames are seldom acquired at all: of three draws at N = 1024
+  (`top.acq_cut_lead_null_1024_g16_0db_draw*`), two give no detection, and
+  one is placed 3 samples from the middle of the cyclic prefix and then
+  refused by the cross-correlation. The transaction model and the detector
+  unit testbench's model still place a cut run as a run of C N/64 + G, so
+  every run with a cut run fails its model comparisons, while its
+  acquisition and bit checks pass.
 - Missing samples (zeros, or a dropout into noise far below the signal) in
   a data symbol's window that is not the frame's last put intercarrier
   interference into that symbol which its pilot SNR misses, and no rule
