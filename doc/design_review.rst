@@ -1732,18 +1732,23 @@ rule was built, measured and not adopted (last table).
        from about 0.5 to 0.25, and cut runs land about 66, 133 and 265
        samples early at N = 256, 512 and 1024, outside E.
      - medium
-     - Not fixed (the reviewer proposes placing a cut run by its last
-       sample whose metric is at least half the run's peak).
-     - not covered
+     - A cut run is placed from its end by the distance (1 - t / rho) N/2
+       that its own best metric gives, from a table (Preamble detector,
+       Plateau rule). On the detector model 1.5%, 0% and 2.8% of such cut
+       runs still lie outside E at N = 256, 512 and 1024. The reviewer's
+       proposal (the last sample at half the run's peak) was not studied.
+     - ``make cut-runs``; top-level runs
+       ``acq_cut_lead_null_1024_g16_0db_draw*`` (known failures, two without
+       a detection and one refused by the cross-correlation)
    * - One antenna at N = 1024: 15% of cut runs at 0 dB and 9% at 35 dB
        lie outside E (the document's own table).
      - medium
-     - Not fixed; the same proposal.
-     - the one-antenna unit build of the detector testbench (run by hand,
-       outside ``make test``)
+     - The same rule, which leaves none of them outside E on the model.
+     - ``make cut-runs``; the one-antenna unit build of the detector
+       testbench (run by hand); top-level runs ``acq_cut_lead_1ant_1024_*``
    * - C = 33 gives an odd cut length at the formal builds' N = 32 and 64.
      - low
-     - Not fixed.
+     - The cut length 2 (D + N/64) + G is even at every N.
      - not covered
 
 The variance rule took, for a data symbol's first pass, v + max(9v/16, 2E)
