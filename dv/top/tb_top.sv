@@ -1238,7 +1238,8 @@ module tb_top;
         ((1 << log2n) + guard_len(1 << log2n, guard_e'(guard)));
     env.monitor.stall_gap = 10 * env.monitor.stall_max;
     setup_channel(log2n, guard);
-    if (test_name.substr(0, 9) == "idle_start") env.radio.running = 0;
+    if (test_name.substr(0, 9) == "idle_start" || $test$plusargs("input_after_cfg"))
+      env.radio.running = 0;
 
     reset_dut();
     env.start();
