@@ -384,6 +384,7 @@ class RxFront {
   void detector_pair(const StoredPair &pair);
   void detector_clock(bool blank_now);
   void detector_sample(const PendingTap &tap);
+  int cut_distance(int n, int run_best) const;
   int size_at(int64_t clock) const;
 
   FrontBuild build_;

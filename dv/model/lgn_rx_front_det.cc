@@ -34,6 +34,19 @@ uint64_t ones_magnitude(int64_t value) {
 
 }  // namespace
 
+// Distance of a cut run's end from the window that ends on the preamble's
+// last useful sample, 1 - t / rho in 1/256 times N/2.
+int RxFront::cut_distance(int n, int run_best) const {
+  static const int kFraction[64] = {
+      3,   13,  24,  34,  43,  52,  61,  69,  77,  85,  92,  99,  105, 112, 118, 124,
+      129, 135, 140, 145, 150, 154, 158, 163, 166, 170, 174, 177, 181, 184, 187, 190,
+      193, 195, 198, 200, 203, 205, 207, 209, 211, 213, 215, 217, 218, 220, 221, 223,
+      224, 226, 227, 228, 229, 231, 232, 233, 234, 235, 235, 236, 237, 238, 239, 239};
+  const int level = (2048 - log2_level(static_cast<uint64_t>(cfg_.det.threshold))) >> 3;
+  const int step = std::min(127, std::max(0, level - run_best - 4)) >> 1;
+  return (kFraction[step] * n) >> 9;
+}
+
 void RxFront::detector_reset() {
   taps_.clear();
   metric_log_.clear();
@@ -309,19 +322,25 @@ void RxFront::detector_sample(const PendingTap &tap) {
   if (det_.length < minimum) return;
 
   Detection detection;
-  // A cut run may have begun before the sums were valid, so it is placed by
-  // its last sample, with the guard of the search in the clock of this metric.
-  const int cut_length = build_.num_ant > 1 ? 44 : 33;
-  const uint32_t cut_used =
-      static_cast<uint32_t>(cut_length * n / 64 + guard_len(n, guard_at(metric_clock)));
-  uint32_t used = det_.cut ? cut_used : std::min<uint32_t>(det_.length, 5 * n / 4);
+  uint32_t used = std::min<uint32_t>(det_.length, 5 * n / 4);
+  detection.position = det_.first + (det_.length - used) + ((used - 1) >> 1) - (n - 1) + n / 64;
+
+  // A cut run may have begun before the sums were valid, so it is placed back
+  // from its last sample by the distance that its best level gives, with the
+  // guard of the search in the clock of this metric.
+  if (det_.cut) {
+    const int distance = cut_distance(n, det_.run_best);
+    const uint32_t half_guard = static_cast<uint32_t>(guard_len(n, guard_at(metric_clock)) / 2);
+    used = static_cast<uint32_t>(distance + n / 64 + 1);
+    detection.position = det_.first + det_.length - 1 - static_cast<uint32_t>(n - 1) -
+                         half_guard - static_cast<uint32_t>(distance);
+  }
   detection.first = det_.first;
   detection.length = det_.length;
   detection.ending = tap.pair.sidx;
   detection.used = used;
   detection.peak_re = det_.peak_re;
   detection.peak_im = det_.peak_im;
-  detection.position = det_.first + (det_.length - used) + ((used - 1) >> 1) - (n - 1) + n / 64;
   detection.frac_cfo = vector_angle(det_.peak_re, det_.peak_im);
   detection.halves_best = det_.run_best;
   detection.clock = metric_clock + kFifoLatency;
