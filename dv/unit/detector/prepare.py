@@ -18,7 +18,10 @@ N_MAX_LOG2 = 10
 REF_LEN = 64
 FULL_SCALE = (1 << (IN_W - 1)) - 1
 SAMPLE_LIMIT = 512
-CUT_64THS = {1: 33, 2: 44}
+CUT_FRACTION = [3, 13, 24, 34, 43, 52, 61, 69, 77, 85, 92, 99, 105, 112, 118, 124,
+                129, 135, 140, 145, 150, 154, 158, 163, 166, 170, 174, 177, 181, 184, 187, 190,
+                193, 195, 198, 200, 203, 205, 207, 209, 211, 213, 215, 217, 218, 220, 221, 223,
+                224, 226, 227, 228, 229, 231, 232, 233, 234, 235, 235, 236, 237, 238, 239, 239]
 VEC_ATAN = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
             652, 326, 163, 81, 41, 20, 10, 5]
 
@@ -190,6 +193,13 @@ def normalized(parts, shifts):
     return np.clip(out, -SAMPLE_LIMIT, SAMPLE_LIMIT - 1)
 
 
+def cut_distance(n, threshold, run_best):
+    """Distance of a cut run's end from the window ending on the last useful sample."""
+    level = (2048 - log2_fixed(threshold)) >> 3
+    step = min(127, max(0, level - run_best - 4)) >> 1
+    return (CUT_FRACTION[step] * n) >> 9
+
+
 def detector_model(streams, blank, log2n, guard_code, threshold, plateau_min, base,
                    antennas=NUM_ANT):
     n = 1 << log2n
@@ -235,8 +245,10 @@ def detector_model(streams, blank, log2n, guard_code, threshold, plateau_min, ba
     all_above = True
     run_start = run_len = 0
     run_re = run_im = peak = 0
+    run_best = 255
     for i in range(total):
         above = False
+        level = 255
         if i >= n - 1:
             either = int(r1[i]) | int(r2[i])
             shift = max(0, bitlen(either) - 17)
@@ -244,6 +256,9 @@ def detector_model(streams, blank, log2n, guard_code, threshold, plateau_min, ba
             e1, e2 = int(r1[i]) >> shift, int(r2[i]) >> shift
             power = pr * pr + pi * pi
             above = e1 != 0 and e2 != 0 and (power << 16) >= thr_sq * e1 * e2
+            if e1 != 0 and e2 != 0 and power != 0:
+                q = log2_fixed(e1) + log2_fixed(e2) - log2_fixed(power)
+                level = 0 if q < 0 else min(255, q >> 4)
             all_above = all_above and above
         if above and not (mark[i] and not in_run):
             if not in_run:
@@ -251,18 +266,24 @@ def detector_model(streams, blank, log2n, guard_code, threshold, plateau_min, ba
                 cut = all_above
                 run_re, run_im = int(p_re[i]), int(p_im[i])
                 peak = peak_power(run_re, run_im)
+                run_best = level
             else:
                 run_len = min(run_len + 1, run_max)
+                run_best = min(run_best, level)
                 power = peak_power(int(p_re[i]), int(p_im[i]))
                 if power > peak:
                     peak, run_re, run_im = power, int(p_re[i]), int(p_im[i])
         else:
             if in_run and run_len >= plateau:
-                # a cut run is placed by its end, at a length that follows the guard
-                cut_len = (CUT_64THS[antennas] * n >> 6) + (n >> (2 + guard_code))
-                used = cut_len if cut else min(run_len, n + n // 4)
+                used = min(run_len, n + n // 4)
                 centre = run_start + (run_len - used) + ((used - 1) >> 1)
                 position = (centre - (n - 1) + (n >> 6)) % (1 << 32)
+                if cut:
+                    # placed back from its end by the distance that its best level gives
+                    distance = cut_distance(n, threshold, run_best)
+                    half_guard = n >> (3 + guard_code)
+                    end = run_start + run_len - 1
+                    position = (end - (n - 1) - half_guard - distance) % (1 << 32)
                 magnitude = (run_re if run_re >= 0 else ~run_re) | (run_im if run_im >= 0 else ~run_im)
                 shift = max(0, bitlen(magnitude) - 17)
                 angle = vector_angle(run_re >> shift, run_im >> shift)
