@@ -322,7 +322,7 @@ void RxFront::detector_sample(const PendingTap &tap) {
   if (det_.length < minimum) return;
 
   Detection detection;
-  uint32_t used = std::min<uint32_t>(det_.length, 5 * n / 4);
+  const uint32_t used = std::min<uint32_t>(det_.length, 5 * n / 4);
   detection.position = det_.first + (det_.length - used) + ((used - 1) >> 1) - (n - 1) + n / 64;
 
   // A cut run may have begun before the sums were valid, so it is placed back
@@ -331,7 +331,6 @@ void RxFront::detector_sample(const PendingTap &tap) {
   if (det_.cut) {
     const int distance = cut_distance(n, det_.run_best);
     const uint32_t half_guard = static_cast<uint32_t>(guard_len(n, guard_at(metric_clock)) / 2);
-    used = static_cast<uint32_t>(distance + n / 64 + 1);
     detection.position = det_.first + det_.length - 1 - static_cast<uint32_t>(n - 1) -
                          half_guard - static_cast<uint32_t>(distance);
   }
