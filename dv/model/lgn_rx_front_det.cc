@@ -322,24 +322,20 @@ void RxFront::detector_sample(const PendingTap &tap) {
   if (det_.length < minimum) return;
 
   Detection detection;
-  const uint32_t used = std::min<uint32_t>(det_.length, 5 * n / 4);
-  detection.position = det_.first + (det_.length - used) + ((used - 1) >> 1) - (n - 1) + n / 64;
-
   // A cut run may have begun before the sums were valid, so it is placed back
   // from its last sample by the distance that its best level gives, with the
   // guard of the search in the clock of this metric.
-  if (det_.cut) {
-    const int distance = cut_distance(n, det_.run_best);
-    const uint32_t half_guard = static_cast<uint32_t>(guard_len(n, guard_at(metric_clock)) / 2);
-    detection.position = det_.first + det_.length - 1 - static_cast<uint32_t>(n - 1) -
-                         half_guard - static_cast<uint32_t>(distance);
-  }
+  uint32_t used = std::min<uint32_t>(det_.length, 5 * n / 4);
+  if (det_.cut)
+    used = static_cast<uint32_t>(2 * (cut_distance(n, det_.run_best) + n / 64) +
+                                 guard_len(n, guard_at(metric_clock)));
   detection.first = det_.first;
   detection.length = det_.length;
   detection.ending = tap.pair.sidx;
   detection.used = used;
   detection.peak_re = det_.peak_re;
   detection.peak_im = det_.peak_im;
+  detection.position = det_.first + (det_.length - used) + ((used - 1) >> 1) - (n - 1) + n / 64;
   detection.frac_cfo = vector_angle(det_.peak_re, det_.peak_im);
   detection.halves_best = det_.run_best;
   detection.clock = metric_clock + kFifoLatency;
