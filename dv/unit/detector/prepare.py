@@ -275,15 +275,11 @@ def detector_model(streams, blank, log2n, guard_code, threshold, plateau_min, ba
                     peak, run_re, run_im = power, int(p_re[i]), int(p_im[i])
         else:
             if in_run and run_len >= plateau:
-                used = min(run_len, n + n // 4)
+                # a cut run is placed back from its end by the distance that its best level gives
+                cut_len = 2 * (cut_distance(n, threshold, run_best) + (n >> 6)) + (n >> (2 + guard_code))
+                used = cut_len if cut else min(run_len, n + n // 4)
                 centre = run_start + (run_len - used) + ((used - 1) >> 1)
                 position = (centre - (n - 1) + (n >> 6)) % (1 << 32)
-                if cut:
-                    # placed back from its end by the distance that its best level gives
-                    distance = cut_distance(n, threshold, run_best)
-                    half_guard = n >> (3 + guard_code)
-                    end = run_start + run_len - 1
-                    position = (end - (n - 1) - half_guard - distance) % (1 << 32)
                 magnitude = (run_re if run_re >= 0 else ~run_re) | (run_im if run_im >= 0 else ~run_im)
                 shift = max(0, bitlen(magnitude) - 17)
                 angle = vector_angle(run_re >> shift, run_im >> shift)
