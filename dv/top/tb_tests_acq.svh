@@ -371,8 +371,7 @@ endtask
 // sample is pair +lead (126 unless given, or drawn from +lead_min to
 // +lead_max), so that the detector's run on its preamble starts before the
 // running sums, restarted by the size write, give a valid metric. A second
-// frame follows after a gap. With +input_after_cfg the radio starts only
-// after the register writes, so pair 0 is the first sample after them.
+// frame follows after a gap. +null_db puts antenna 1's signal that far down.
 task automatic test_acq_restart_cut();
   int lead = 126;
   int lead_min = 0, lead_max = 0;
@@ -383,14 +382,11 @@ task automatic test_acq_restart_cut();
     lead = $urandom_range(lead_min, lead_max);
   acq_set_detector(log2n);
   acq_single_path();
-
-  // antenna 1 in a deep null, its noise unchanged
   void'($value$plusargs("null_db=%d", null_db));
   if (null_db != 0 && NUM_ANT > 1) begin
     lgn_model_step(1, 0, -real'(null_db));
     $display("restart cut: antenna 1 signal %0d dB down", null_db);
   end
-
   lgn_model_add_gap(0);
   if (lgn_model_queued_end() > lead)
     fail($sformatf("%0d samples sent before the frame of pair %0d was queued",
@@ -402,6 +398,7 @@ task automatic test_acq_restart_cut();
   $display("restart cut: frame %0d from sample %0d, first useful sample %0d", first,
            lgn_model_symbol_start(first, -1), lgn_model_symbol_start(first, -1) + guard_len(
            1 << log2n, guard_e'(guard)));
+  // +input_after_cfg holds the radio until the register writes are done, so pair 0 follows them
   if ($test$plusargs("input_after_cfg")) begin
     if (env.radio.accepted[0] != 0) fail("input accepted before the register writes");
     env.radio.running = 1;
