@@ -388,7 +388,7 @@ task automatic test_acq_restart_cut();
     $display("restart cut: antenna 1 signal %0d dB down", null_db);
   end
   lgn_model_add_gap(0);
-  if (lgn_model_queued_end() >= lead)
+  if (lgn_model_queued_end() > lead)
     fail($sformatf("%0d samples sent before the frame of pair %0d was queued",
                    lgn_model_queued_end(), lead));
   else lgn_model_add_gap(lead - int'(lgn_model_queued_end()));
@@ -398,6 +398,12 @@ task automatic test_acq_restart_cut();
   $display("restart cut: frame %0d from sample %0d, first useful sample %0d", first,
            lgn_model_symbol_start(first, -1), lgn_model_symbol_start(first, -1) + guard_len(
            1 << log2n, guard_e'(guard)));
+  // +input_after_cfg holds the radio until the register writes are done, so pair 0 follows them
+  if ($test$plusargs("input_after_cfg")) begin
+    if (env.radio.accepted[0] != 0) fail("input accepted before the register writes");
+    env.radio.running = 1;
+    env.radio.resume_now = 1;
+  end
   acq_watch_log();
   run_traffic();
   acq_stop_log();
