@@ -166,11 +166,9 @@ bool RxFront::skipped(uint32_t sidx) const {
   return false;
 }
 
-// an index before the first pair since reset or clear counts as gone too
 bool RxFront::overwritten(uint32_t sidx) const {
   size_t slot = sidx % ring_.size();
-  if (!ring_valid_[slot]) return static_cast<int32_t>(next_sidx_ - sidx) > 0;
-  return static_cast<int32_t>(ring_[slot].sidx - sidx) > 0;
+  return ring_valid_[slot] && static_cast<int32_t>(ring_[slot].sidx - sidx) > 0;
 }
 
 bool RxFront::stored(uint32_t sidx, StoredPair &out) const {
