@@ -254,6 +254,7 @@ void PilotEstimator::reset() {
   time_valid_ = false;
   ref_exp_ = {{0, 0}};
   seed_bank_ = 0;
+  step_pending_ = false;
   ref_slope_ = 0;
   drift_rate_ = {{0, 0}};
   drift_ref_sym_ = 0;
@@ -338,9 +339,14 @@ void PilotEstimator::cut(int bank, int sym) {
   b.cut_sym = sym;
 }
 
-// The seed walk of the bank clears the mark. A step known before its
-// frame's seed walk is not modelled.
-void PilotEstimator::level_step() { book_[seed_bank_].level_step = true; }
+// The seed walk of the bank clears the mark, so a step known before its
+// frame's seed walk marks the bank that walk seeds.
+void PilotEstimator::level_step() {
+  if (seeded_)
+    book_[seed_bank_].level_step = true;
+  else
+    step_pending_ = true;
+}
 
 // In a bank with a level step the signaling symbol's pilots count as the
 // seed for data symbols.
@@ -379,6 +385,7 @@ void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int i
       preamble_stored_ = false;
       seeded_ = false;
       seed_block_ = job.sym == 1 && cfo_ok_ && xcorr_ok_;
+      if (!seed_block_) step_pending_ = false;
       if (!seed_block_) {
         cfo_ok_ = false;
         xcorr_ok_ = false;
@@ -470,6 +477,8 @@ void PilotEstimator::seed() {
   ref_exp_[bank] = reference;
   book_seed(bank);
   seed_bank_ = bank;
+  book_[bank].level_step = step_pending_;
+  step_pending_ = false;
   drift_rate_[bank] = 0;
 
   Cplx16 previous[2];

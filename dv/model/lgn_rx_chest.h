@@ -178,6 +178,8 @@ class PilotEstimator {
   // the signaling symbol of each bank lost samples on every antenna with signal
   std::array<bool, 2> signaling_lost_{{false, false}};
   int seed_bank_ = 0;
+  // a level step known before its frame's seed walk
+  bool step_pending_ = false;
 
   // quality mark registers shared by both banks
   unsigned recent_snr_ = 0;
