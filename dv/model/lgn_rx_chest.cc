@@ -253,12 +253,12 @@ void PilotEstimator::reset() {
   residual_level_ = 0;
   time_valid_ = false;
   ref_exp_ = {{0, 0}};
-  seed_bank_ = 0;
-  step_pending_ = false;
   ref_slope_ = 0;
   drift_rate_ = {{0, 0}};
   drift_ref_sym_ = 0;
   drift_last_ = 0;
+  seed_bank_ = 0;
+  step_pending_ = false;
   clear();
 }
 
