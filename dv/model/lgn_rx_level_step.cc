@@ -44,7 +44,7 @@ void LevelStepRule::candidate(long long, uint32_t seed_start, uint32_t data_star
   data_block_ = data;
 }
 
-// A step of more than 3 dB between the means of the two blocks on every
+// A step of more than 4 dB between the means of the two blocks on every
 // antenna, each mean over at least four levels.
 void LevelStepRule::judge(long long clock) {
   pending_ = false;
@@ -58,8 +58,8 @@ void LevelStepRule::judge(long long clock) {
     const int64_t s_s = seed->second.sum[ant], c_s = seed->second.count[ant];
     const int64_t s_d = data->second.sum[ant], c_d = data->second.count[ant];
     if (c_s < 4 || c_d < 4) return;
-    down = down && s_d * c_s > s_s * c_d + 12 * c_s * c_d;
-    up = up && s_s * c_d > s_d * c_s + 12 * c_s * c_d;
+    down = down && s_d * c_s > s_s * c_d + 16 * c_s * c_d;
+    up = up && s_s * c_d > s_d * c_s + 16 * c_s * c_d;
   }
   if (!down && !up) return;
   steps_++;
