@@ -307,10 +307,12 @@ not a release: the level-step runs below deliver bit errors under good marks.
   stale. A first-path change of more than 16 + G/8 samples between frames, a
   slip inside a guard and an end of transmission whose pause the input
   level does not show each erase one good symbol. A signal dropout into
-  noise over the end of the last data symbol is seen only while the noise
-  lies below the floor (above about 14 dB SNR at the reset values), and
-  zeros over its last 16 samples only when the level window's grid puts a
-  whole window of them before the frame's end. The last
+  noise over the end of the last data symbol is seen by the tail check only
+  while the noise lies below the floor (above about 14 dB SNR at the reset
+  values), and zeros over its last 16 samples only when the level window's
+  grid puts a whole window of them before the frame's end, but the gap
+  check marks that symbol bad when either covers the last four samples of
+  its window or more (eight for a dropout into noise 18 to 30 dB down). The last
   symbol of a locked frame leaves about two symbol periods after its window,
   and every data symbol waits for the next symbol's report.
 - `top.spoilt_step_down_256_2ant_held_30db` fails: the model refuses the
@@ -335,19 +337,37 @@ not a release: the level-step runs below deliver bit errors under good marks.
   (`top.acq_cut_lead_1ant_1024_g16_draw`). With one antenna in a deep null
   at 0 dB the plateau halves and cut runs land outside the allowed error at
   every N by the review's reckoning; no test covers it.
-- Missing samples (zeros, or a dropout into noise far below the signal) in
-  a data symbol's window that is not the frame's last put intercarrier
-  interference into that symbol which its pilot SNR misses, and no rule
-  erases it: with 200 zeros from sample 245 of data symbol 3's window at
-  N = 256 and guard 1/4, symbols 1 to 3 leave as data with 5, 3 and 65 bit
-  errors, 8 of them at |LLR| of 20 or more
-  (`top.chest_zeros_window_end_256_g4`), and 9 of the 10 runs of
-  `top.zeros_place_*` (one 200-sample span at a random place in each of
-  six 64QAM frames at 30 dB) send confident wrong bits. This is known data
-  corruption. Two rules that erase such a symbol, one from the AGC's level
-  windows and one from a power minimum over the window's own samples, were
-  reviewed and not adopted (Design review, Missing samples inside a data
-  symbol's window).
+- Missing samples (zeros, or a dropout into noise far below the signal) in a
+  data symbol's window are found by the gap check of each antenna block (FFT
+  document, Gap check), and the symbol is erased when every antenna that
+  carries signal has a gap (Pilot estimator document, Quality mark). With it
+  the placements of `top.chest_zeros_window_end_256_g4`,
+  `top.gap_middle_1024`, `top.gap_null_256`, `top.gap_signaling_256` and 8
+  of the 10 listed runs of `top.zeros_place_*` send no wrong bit at |LLR| of
+  20 or more, and no clean block of the measurements under FFT, Verification
+  was flagged. What it leaves: a run of fewer than four zeros, or a dropout
+  into noise less than 18 dB down (less than 30 dB down over four to seven
+  samples), is not flagged, and at N = 128 and below some runs are not
+  judged. A gap on one antenna while another carries signal erases nothing.
+  That antenna is given a noise variance of 65535 in the symbol's combining,
+  but its pilots still reach its neighbours' time interpolation. Only the
+  random runs with a dropout on one antenna (`top.random_2`, `top.random_3`,
+  `top.random_7`, `top.random_8` and `top.random_10`) cover it, and their
+  bit-error checks pass. An antenna more than 12 dB below the stronger one
+  is taken as carrying no signal, so a gap on the stronger antenna alone
+  then erases the symbol. The last data symbols of a frame next to an erased
+  one still leave with wrong bits at |LLR| of 20 or more: in `make
+  zeros-place` with 8 seeds of the four N = 256 configurations, 10 of 192
+  frames (12 symbols, 21 such bits) fail, every one in data symbol 7 or 8 of
+  its 8-symbol frame after a gap erased an earlier symbol, against 25 frames
+  (52 symbols, 477 bits) before the gap check, some of the 10 with the same
+  errors as before. Among the listed runs this leaves
+  `top.zeros_place_256_g4_20008` (symbol 8, one bit at |LLR| 21, as before)
+  and `top.zeros_place_256_g16_noise_24002` (symbol 8, one bit at 31). The
+  holds and extrapolations of the frame's last symbols across an erased
+  symbol were not traced. This is known data corruption. The transaction
+  model does not follow the gap check yet, so the model comparisons of every
+  run with a gap differ (the known failures list them).
 - Under fading, the soft output of zero or one re-estimation pass is
   overconfident: in a verification run outside the testbench (16QAM,
   20 dB, two paths faded at 1.6 kHz, N = 256), 58 of 23,192 bits with
