@@ -366,8 +366,8 @@ not a release: the level-step runs below deliver bit errors under good marks.
   and `top.zeros_place_256_g16_noise_24002` (symbol 8, one bit at 31). The
   holds and extrapolations of the frame's last symbols across an erased
   symbol were not traced. This is known data corruption. The transaction
-  model does not follow the gap check yet, so the model comparisons of every
-  run with a gap differ (the known failures list them).
+  model does not follow the gap check yet, so the model comparisons of most
+  runs with a gap differ (the known failures list them).
 - Under fading, the soft output of zero or one re-estimation pass is
   overconfident: in a verification run outside the testbench (16QAM,
   20 dB, two paths faded at 1.6 kHz, N = 256), 58 of 23,192 bits with
