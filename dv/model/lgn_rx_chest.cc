@@ -268,7 +268,6 @@ void PilotEstimator::reset() {
   drift_rate_ = {{0, 0}};
   drift_ref_sym_ = 0;
   drift_last_ = 0;
-  seed_bank_ = 0;
   step_pending_ = false;
   clear();
 }
