@@ -1680,9 +1680,12 @@ rule was built, measured and not adopted (last table).
        read a different level, 2 to 5 dB too strong on their phase-0
        columns, under good marks.
      - high
-     - Not fixed: no rule compares the level of the seed and signaling
-       windows.
-     - not covered; in the known issues
+     - Fixed: the level step rule compares the input level of the seeding
+       window with that of data symbol 1's window, and a step of more than
+       3 dB on every antenna keeps the signaling symbol's pilots out of time
+       interpolation (Interface, Spoilt acquisitions).
+     - ``top.level_step_*`` (steps of 6 to 12 dB up and down at guards 1/4
+       and 1/16)
    * - A frame arriving 20 dB above the target after a quiet spell at
        N = 1024, guard 1/16, whose clipping stops inside the cyclic prefix:
        the preamble job seeds from clipped samples and the frame is refused

@@ -642,6 +642,42 @@ signal at the reset target of -16 dBFS reaches the reset clip level only
 beyond 8 standard deviations of a part, so a clean frame is not refused at
 the reset values.
 
+A step of the input level that clips nothing refuses no frame, but it
+leaves the signaling symbol's pilots at another level than the data
+symbols whenever it falls between the seeding window and the first data
+symbol's window. The data symbols that interpolate from those pilots would
+then leave with wrong bits under good marks, so a level step rule compares
+the input level of the two windows. An antenna's level referred to its
+input is A = L + 4g in quarter decibels, L being the AGC's level output
+(AGC, Level output) and g its gain code in the clock of that level. The
+input pairs are counted in blocks of 128 on the pair index, and a block
+takes the first eight levels whose strobe comes while the newest pair lies
+in it, keeping the sum S of their A and their count c. The seeding block
+is the first block that starts at or after the first sample of the window
+that seeds the estimate, and the data block the first that starts at or
+after the first sample of data symbol 1's window. In the clock in which
+the newest pair leaves the data block, a step is found when every antenna
+has at least four levels in each block and
+
+  S_d c_s > S_s c_d + 12 c_s c_d on every antenna (a step down), or
+  S_s c_d > S_d c_s + 12 c_s c_d on every antenna (a step up),
+
+with d for the data block and s for the seeding block, which is a
+difference of the means of more than 3 dB. There is no result when the
+candidate passes the cross-correlation after the data block has ended, or
+when the seeding block lies 32 blocks or more before the data block (16 at
+N_MAX of 512 or 256). A step is no loss of lock. The pilot estimator books
+the signaling symbol's pilots as a bad symbol's (Pilot estimator,
+Bookkeeping), so data symbols 1 to 3 hold the pilots of data symbol 4
+backward and the later ones hold them forward, all at the new level. A
+step inside the seeding block is seen in part, and the signaling window
+then has the new level already. Not seen are a step of 3 dB or less (the
+means of eight levels of a settled signal spread by about 0.4 dB), a step
+of one antenna while another keeps its level, and a step inside the first
+data symbol's window. A fade of every antenna by more than 3 dB between
+the two blocks is taken as a step, and its frame then holds instead of
+interpolating the signaling symbol's pilots.
+
 A refused frame sends nothing, and the next frame is acquired as usual, so
 after a dropout the next correct header comes within two frames. Not
 refused are a cut of the last eighth of the useful part or of its last G/2

@@ -10,7 +10,8 @@ signaling symbol. After each symbol's FFT it reports the common phase
 advance, the phase slope, the pilot SNR of the combined antennas and the
 noise variance per antenna, and marks the symbol bad when its pilots are too
 noisy or its common phase jumped. Pilots of a bad symbol are kept out of time
-interpolation. From the phase slope it tracks the delay of the symbols
+interpolation, and so are the signaling symbol's when the input level stepped
+during the acquisition. From the phase slope it tracks the delay of the symbols
 against their FFT windows and asks the sequencer to move the window by one
 sample when the delay has drifted by half a sample.
 
@@ -119,6 +120,10 @@ Ports
      - in
      - one-clock pulse of a frame's cut from the sequencer, with the
        frame's bank and the symbol at which it is cut
+   * - ``level_step_valid``
+     - in
+     - one-clock pulse of the level step rule (Interface, Spoilt
+       acquisitions) for the frame seeded last
    * - ``chest_req_valid``, ``chest_req_ready``, ``chest_req``
      - in, out, in
      - stream request (symbol, slot, slot descriptor); ready is a flip-flop
@@ -231,6 +236,8 @@ Bookkeeping
    * - ``cut_valid``, ``cut_sym``
      - whether the frame of the bank was cut, and the symbol at which it was
        cut
+   * - ``level_step``
+     - whether the level step rule found a step in the frame of the bank
    * - ``time_level``, ``residual_level``, ``time_valid``
      - X and X_r of Choice of time interpolation, 16 bits signed each, and
        whether a report has set them, one value of each for both banks
@@ -265,7 +272,24 @@ field as it is. It does not qualify for the time level. Such a symbol is
 never delivered, and its window may have been read after the sample
 buffer overwrote it, so its pilots must not reach the streams of the
 symbols before the cut. The report itself leaves the unit with its own
-mark. A report that qualifies for the time level (see Per-symbol report)
+mark.
+
+A level step pulse sets ``level_step`` of the bank of the latest seed walk.
+When that bank's ``reported`` is 0, no report of the bank is booked in the
+same clock, entry newest[0] is not the seed and the other entry of phase 0
+is, the pulse also sets newest[0] to that other entry and newest_cpe[0] to 0,
+as a bad signaling symbol would have left them. A report of symbol 0 in a
+bank whose ``level_step`` is set leaves newest[0] and newest_cpe[0] as they
+are. ``rate`` and the advances keep the signaling symbol's values, because a
+level step turns no phase. The pulse comes in the clock after the newest
+pair leaves a block of 128 pairs inside data symbol 1's window, before that
+symbol's FFT ends, so before any data symbol's report, and data symbol 4
+then writes its pilots over the signaling symbol's while the seed stays
+beside them. Data symbols 1 to 3 hold data symbol 4 backward, later symbols
+hold it forward, and data symbol 4's report takes the seed as its older
+pilot, so it does not qualify for the time level.
+
+A report that qualifies for the time level (see Per-symbol report)
 with levels x and x_r sets ``time_level`` of both banks to x when
 ``time_valid`` is 0, and otherwise to ``time_level`` +
 ((x - ``time_level``) >> 1), the difference taken in 17 bits. It sets

@@ -223,7 +223,8 @@ Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by a test, a probe or a review, with its reason. The failing
 tests are listed with their reasons in `dv/known_failures.txt`. A release
 needs every feature and no known data corruption or hang, so this design is
-not a release: the level-step runs below deliver bit errors under good marks.
+not a release: the missing-sample runs below deliver bit errors under good
+marks.
 
 - Preamble detection meets the 99% target with two antennas at every N
   (`make detect`, on a design before the halves check, which was not run
@@ -289,11 +290,17 @@ not a release: the level-step runs below deliver bit errors under good marks.
   30 dB inside the preamble (`top.dropout_256_step_next_end`,
   `top.dropout_1024_g4_step_next_half`). The preamble job is refused even
   where a seed job at p - G/8 would read clean samples. A level step that
-  clips nothing (about 10 dB or less) inside the seed or signaling window is
-  not seen, and the data symbols that interpolate from the signaling
-  pilots can then leave with wrong bits under good marks (Design review,
-  Range, fall, cut-run and pass-variance rules); no test covers it. This is
-  known data corruption.
+  clips nothing is found by the level step rule (interface document,
+  Spoilt acquisitions), which keeps the signaling pilots out of time
+  interpolation, only when every antenna steps by more than 3 dB between
+  the seeding window and data symbol 1's window; a step of one antenna
+  alone is not seen. A step up of about 12 dB from the AGC target clips the
+  converter over data symbols 1 and 2 while the gain is still frozen, and
+  those symbols and their neighbours leave with bit errors at |LLR| below
+  20 under good marks (frame 1 of `top.level_step_256_g16_up12_32004`:
+  72, 47, 1 and 1 wrong bits in symbols 1 to 4). The `top.level_step_*`
+  runs fail their model comparisons until the transaction model follows
+  the rule.
 - The halves check and the refusal of spoilt acquisitions have stated
   limits (interface document, Loss of lock and holdover): a cut of the last
   eighth of the useful part or of its last G/2 samples is not seen; a level
