@@ -655,18 +655,22 @@ takes the first eight levels whose strobe comes while the newest pair lies
 in it, keeping the sum S of their A and their count c. The seeding block
 is the first block that starts at or after the first sample of the window
 that seeds the estimate, and the data block the first that starts at or
-after the first sample of data symbol 1's window. In the clock in which
-the newest pair leaves the data block, a step is found when every antenna
-has at least four levels in each block and
+after the first sample of data symbol 1's window. When the candidate passes
+the cross-correlation after the data block has begun, the block open in
+that clock serves instead, provided that it ends inside data symbol 1's
+window. In the clock in which the newest pair leaves the data block, a step
+is found when every antenna has at least four levels in each block and
 
   S_d c_s > S_s c_d + 12 c_s c_d on every antenna (a step down), or
   S_s c_d > S_d c_s + 12 c_s c_d on every antenna (a step up),
 
 with d for the data block and s for the seeding block, which is a
-difference of the means of more than 3 dB. There is no result when the
-candidate passes the cross-correlation after the data block has ended, or
-when the seeding block lies 32 blocks or more before the data block (16 at
-N_MAX of 512 or 256). A step is no loss of lock. The pilot estimator books
+difference of the means of more than 3 dB. There is no result when no
+block of data symbol 1's window is left open or ahead when the candidate
+passes the cross-correlation, or when the seeding block lies 32 blocks or
+more before the data block (16 at N_MAX of 512 or 256). The result holds
+until the next candidate passes the cross-correlation. A step is no loss of
+lock. The pilot estimator books
 the signaling symbol's pilots as a bad symbol's (Pilot estimator,
 Bookkeeping), so data symbols 1 to 3 hold the pilots of data symbol 4
 backward and the later ones hold them forward, all at the new level. A

@@ -120,10 +120,11 @@ Ports
      - in
      - one-clock pulse of a frame's cut from the sequencer, with the
        frame's bank and the symbol at which it is cut
-   * - ``level_step_valid``
+   * - ``level_step``, ``level_step_bank``
      - in
-     - one-clock pulse of the level step rule (Interface, Spoilt
-       acquisitions) for the frame seeded last
+     - the level step rule (Interface, Spoilt acquisitions) found a step in
+       the frame of that bank, held until the next candidate passes the
+       cross-correlation
    * - ``chest_req_valid``, ``chest_req_ready``, ``chest_req``
      - in, out, in
      - stream request (symbol, slot, slot descriptor); ready is a flip-flop
@@ -236,8 +237,6 @@ Bookkeeping
    * - ``cut_valid``, ``cut_sym``
      - whether the frame of the bank was cut, and the symbol at which it was
        cut
-   * - ``level_step``
-     - whether the level step rule found a step in the frame of the bank
    * - ``time_level``, ``residual_level``, ``time_valid``
      - X and X_r of Choice of time interpolation, 16 bits signed each, and
        whether a report has set them, one value of each for both banks
@@ -274,20 +273,21 @@ buffer overwrote it, so its pilots must not reach the streams of the
 symbols before the cut. The report itself leaves the unit with its own
 mark.
 
-A level step pulse sets ``level_step`` of the bank of the latest seed walk.
-When that bank's ``reported`` is 0, no report of the bank is booked in the
-same clock, entry newest[0] is not the seed and the other entry of phase 0
-is, the pulse also sets newest[0] to that other entry and newest_cpe[0] to 0,
-as a bad signaling symbol would have left them. A report of symbol 0 in a
-bank whose ``level_step`` is set leaves newest[0] and newest_cpe[0] as they
-are. ``rate`` and the advances keep the signaling symbol's values, because a
-level step turns no phase. The pulse comes in the clock after the newest
-pair leaves a block of 128 pairs inside data symbol 1's window, before that
-symbol's FFT ends, so before any data symbol's report, and data symbol 4
-then writes its pilots over the signaling symbol's while the seed stays
-beside them. Data symbols 1 to 3 hold data symbol 4 backward, later symbols
-hold it forward, and data symbol 4's report takes the seed as its older
-pilot, so it does not qualify for the time level.
+While ``level_step`` is high for bank b, a report of symbol 0 in bank b
+leaves newest[0] and newest_cpe[0] as they are. In every clock in which it is
+high, bank b's ``reported`` is 0, neither the seed walk nor a report of bank b
+is booked, entry newest[0] is not the seed and the other entry of phase 0 is,
+newest[0] is set to that other entry and newest_cpe[0] to 0. Either way the
+signaling symbol is booked for time interpolation as a bad one, whether its
+report comes before the step is known or after. ``rate`` and the advances
+keep the signaling symbol's values, because a level step turns no phase.
+The step is known in the clock after the newest pair leaves a block of 128
+pairs inside data symbol 1's window, before that symbol's FFT ends, so
+before any data symbol's report, and data symbol 4 then writes its pilots
+over the signaling symbol's while the seed stays beside them. Data symbols
+1 to 3 hold data symbol 4 backward, later symbols hold it forward, and data
+symbol 4's report takes the seed as its older pilot, so it does not qualify
+for the time level.
 
 A report that qualifies for the time level (see Per-symbol report)
 with levels x and x_r sets ``time_level`` of both banks to x when
