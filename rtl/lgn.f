@@ -82,6 +82,7 @@ rtl/header/lgn_header_decoder.sv
 rtl/control/lgn_output.sv
 rtl/control/lgn_regs.sv
 rtl/control/lgn_lock_supervisor.sv
+rtl/control/lgn_level_step.sv
 rtl/control/lgn_pass_scheduler.sv
 rtl/control/lgn_seq_pkg.sv
 rtl/control/lgn_seq_config.sv

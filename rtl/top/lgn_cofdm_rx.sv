@@ -455,6 +455,8 @@ module lgn_cofdm_rx
   logic        [SYM_W-1:0] frame_cut_sym;
 
   // pilot estimator
+  logic                    level_step;
+  logic                    level_step_bank;
   logic                    window_move_valid;
   logic                    window_move_later;
   logic                    chest_req_valid;
@@ -493,6 +495,8 @@ module lgn_cofdm_rx
       .cut_valid        (frame_cut_valid),
       .cut_bank         (frame_cut_bank),
       .cut_sym          (frame_cut_sym),
+      .level_step       (level_step),
+      .level_step_bank  (level_step_bank),
       .chest_req_valid  (chest_req_valid),
       .chest_req_ready  (chest_req_ready),
       .chest_req        (chest_req),
@@ -702,6 +706,28 @@ module lgn_cofdm_rx
       .cnt_inc             (sup_cnt_inc),
       .event_valid         (event_valid),
       .event_entry         (event_entry)
+  );
+
+  // input level of the seeding window against the first data symbol's
+  lgn_level_step #(
+      .CFG     (CFG),
+      .LEVEL_W (AGC_LEVEL_W),
+      .PERIOD_W(POWER_RUN_W)
+  ) u_level_step (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .clear      (clear),
+      .period     (seq_frame_period),
+      .frame_start(seq_frame_start),
+      .frame_bank (frame_cut_bank),
+      .acq_start  (seq_acq_start),
+      .acq_end    (seq_acq_end),
+      .pair_sidx  (pair_sidx),
+      .level_valid(agc_level_valid),
+      .level      (agc_level),
+      .gain_code  (gain_code),
+      .step       (level_step),
+      .step_bank  (level_step_bank)
   );
 
   // sequencer

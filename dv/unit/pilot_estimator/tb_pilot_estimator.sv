@@ -81,6 +81,8 @@ module tb_pilot_estimator #(
       .cut_valid        (cut_valid),
       .cut_bank         (cut_bank),
       .cut_sym          (cut_sym),
+      .level_step       (1'b0),
+      .level_step_bank  (1'b0),
       .chest_req_valid  (chest_req_valid),
       .chest_req_ready  (chest_req_ready),
       .chest_req        (chest_req),
