@@ -1189,6 +1189,7 @@ module tb_top;
   `include "tb_tests_gap.svh"
   `include "tb_tests_quiet_spell.svh"
   `include "tb_tests_quiet.svh"
+  `include "tb_tests_level_step.svh"
 
   initial begin
     int seed;
@@ -1281,6 +1282,7 @@ module tb_top;
       if (!handled) run_gap_test(handled);
       if (!handled) run_quiet_spell_test(handled);
       if (!handled) run_quiet_test(handled);
+      if (!handled) run_level_step_test(handled);
       if (!handled) fail($sformatf("unknown test %s", test_name));
     end
 
