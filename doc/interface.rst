@@ -670,10 +670,10 @@ block of data symbol 1's window is left open or ahead when the candidate
 passes the cross-correlation, or when the seeding block lies 32 blocks or
 more before the data block (16 at N_MAX of 512 or 256). The result holds
 until the next candidate passes the cross-correlation. A step is no loss of
-lock. The pilot estimator books
-the signaling symbol's pilots as a bad symbol's (Pilot estimator,
-Bookkeeping), so data symbols 1 to 3 hold the pilots of data symbol 4
-backward and the later ones hold them forward, all at the new level. A
+lock. The pilot estimator then keeps
+the signaling symbol's pilots out of every data symbol's estimate (Pilot
+estimator, Bookkeeping), so data symbols 1 to 3 hold the pilots of data
+symbol 4 backward, at the new level, instead of interpolating from them. A
 step inside the seeding block is seen in part, and the signaling window
 then has the new level already. Not seen are a step of 3 dB or less (the
 means of eight levels of a settled signal spread by about 0.4 dB), a step

@@ -237,6 +237,8 @@ Bookkeeping
    * - ``cut_valid``, ``cut_sym``
      - whether the frame of the bank was cut, and the symbol at which it was
        cut
+   * - ``level_step``
+     - whether the level step rule found a step in the frame of the bank
    * - ``time_level``, ``residual_level``, ``time_valid``
      - X and X_r of Choice of time interpolation, 16 bits signed each, and
        whether a report has set them, one value of each for both banks
@@ -273,21 +275,23 @@ buffer overwrote it, so its pilots must not reach the streams of the
 symbols before the cut. The report itself leaves the unit with its own
 mark.
 
-While ``level_step`` is high for bank b, a report of symbol 0 in bank b
-leaves newest[0] and newest_cpe[0] as they are. In every clock in which it is
-high, bank b's ``reported`` is 0, neither the seed walk nor a report of bank b
-is booked, entry newest[0] is not the seed and the other entry of phase 0 is,
-newest[0] is set to that other entry and newest_cpe[0] to 0. Either way the
-signaling symbol is booked for time interpolation as a bad one, whether its
-report comes before the step is known or after. ``rate`` and the advances
-keep the signaling symbol's values, because a level step turns no phase.
-The step is known in the clock after the newest pair leaves a block of 128
-pairs inside data symbol 1's window, before that symbol's FFT ends, so
-before any data symbol's report, and data symbol 4 then writes its pilots
-over the signaling symbol's while the seed stays beside them. Data symbols
-1 to 3 hold data symbol 4 backward, later symbols hold it forward, and data
-symbol 4's report takes the seed as its older pilot, so it does not qualify
-for the time level.
+In every clock in which the port ``level_step`` is high with
+``level_step_bank`` = b, except that of bank b's seed walk, ``level_step``
+of bank b is set, so it is set whether the step is known before the seed
+walk or after it. The seed walk clears it. In a bank whose ``level_step`` is
+set, the entry of phase 0 whose tag is 0, which holds the signaling
+symbol's pilots, counts as the seed for every data symbol, both in the
+cases of Plan and in the test of Per-symbol report for the time level. The
+newest entries, the reports, ``rate`` and the signaling symbol's own stream
+are as without the step, because a level step turns no phase. The step is
+known in the clock after the newest pair leaves a block of 128 pairs inside
+data symbol 1's window, before that symbol's FFT ends, so before any data
+symbol's stream or report. Data symbols 1 to 3 then hold the pilots of data
+symbol 4 backward, a symbol that would extrapolate from the signaling
+symbol's pilots holds data symbol 4's forward, a frame of fewer than four
+data symbols bridges the columns of phase 0, and data symbol 4's report
+does not qualify for the time level. Data symbol 8 writes over the
+signaling symbol's pilots.
 
 A report that qualifies for the time level (see Per-symbol report)
 with levels x and x_r sets ``time_level`` of both banks to x when
@@ -656,8 +660,10 @@ For each pilot phase p, with n = newest[p] (tag T_n), o the other entry
        own phase does too
      - no anchor (frequency interpolation spans the column)
 
-The exception keeps the columns of the symbol's own phase as anchors, so
-anchors are never more than four columns apart. The weight w is 2 (s - T_o)
+For a data symbol, the signaling symbol's pilots count as the seed in this
+table when the bank's ``level_step`` is set (see Bookkeeping). The exception
+keeps the columns of the symbol's own phase as anchors, so anchors are never
+more than four columns apart. The weight w is 2 (s - T_o)
 when T_n - T_o = 4 and s - T_o when T_n - T_o = 8, in eighths. It is 10, 12
 or 14 for an extrapolation, whose result can leave the 16-bit range and is
 saturated. In ordinary operation T_n - T_o = 4 and this is linear
@@ -1088,7 +1094,9 @@ rounded), because interpolated columns are not turned for the common
 phase and a fast-fading channel turns them by a large angle that the
 residual across time, taken after the advance, does not see. The report qualifies for the time level of its bank when the
 symbol is good (see Quality mark), its older pilot is four periods back
-(t_old = s - 4) and is not the seed, no jump lies in t_old < J <= s, and
+(t_old = s - 4) and is not the seed (nor, for a data symbol, the signaling
+pilots of a bank whose ``level_step`` is set), no jump lies in
+t_old < J <= s, and
 Q_a* > 0. The bookkeeping then takes x and x_r as given under
 Bookkeeping. On a static channel x_r therefore sits well below the pilots'
 noise level, and under fading it rises with the Doppler. A single report's
