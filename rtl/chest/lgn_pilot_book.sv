@@ -79,7 +79,7 @@ module lgn_pilot_book
           book[b].advance_ok[mark_sym[2:0]] <= mark_advance_ok;
           // a jump symbol's pilots are sound, so they become the phase's
           // reference; its advance is unknown, so the rate starts again from 0
-          if ((!mark_bad || mark_jump) && !(step && step_bank == 1'(b) && mark_sym == '0)) begin
+          if (!mark_bad || mark_jump) begin
             book[b].newest[mark_sym[1:0]] <= mark_entry;
             book[b].newest_cpe[mark_sym[1:0]] <= mark_jump ? '0 : mark_cpe;
           end
@@ -107,14 +107,9 @@ module lgn_pilot_book
           book[b].cut_valid <= 1'b1;
           book[b].cut_sym   <= cut_sym;
         end
-        // Signaling pilots read at another input level than the data symbols are booked as a bad
-        // symbol's. The step is known before data symbol 4 writes over them, so the entry beside
-        // them still holds the seed.
-        if (step && step_bank == 1'(b) && !(seed_valid && seed_bank == 1'(b)) &&
-            !(mark_valid && mark_bank == 1'(b)) && book[b].reported == '0 &&
-            !book[b].seed[0][book[b].newest[0]] && book[b].seed[0][!book[b].newest[0]]) begin
-          book[b].newest[0]     <= !book[b].newest[0];
-          book[b].newest_cpe[0] <= '0;
+        // held from before the seed walk or after it, so that either order books the step
+        if (step && step_bank == 1'(b) && !(seed_valid && seed_bank == 1'(b))) begin
+          book[b].level_step <= 1'b1;
         end
         // the level comes some clocks after the seed walk has reset the book
         if (level_valid && level_bank == 1'(b)) begin

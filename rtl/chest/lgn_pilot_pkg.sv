@@ -358,6 +358,7 @@ package lgn_pilot_pkg;
     level_t curve_level;
     logic cut_valid;
     logic [SYM_W-1:0] cut_sym;
+    logic level_step;
     level_t time_level;
     level_t residual_level;
     logic time_valid;
@@ -367,6 +368,13 @@ package lgn_pilot_pkg;
   // verilator lint_off UNUSEDSIGNAL
 
   // the seed stands for the preamble, one symbol period before symbol 0
+  // the seed, or the signaling pilots of a frame whose input level stepped, which no data
+  // symbol takes
+  function automatic logic kept_out(book_t book, logic [1:0] phase, logic entry, logic data);
+    return book.seed[phase][entry] ||
+        (data && book.level_step && phase == 2'd0 && book.tag[phase][entry] == '0);
+  endfunction
+
   function automatic tag_t entry_time(book_t book, logic [1:0] phase, logic entry);
     return book.seed[phase][entry] ? -tag_t'(1) : book.tag[phase][entry];
   endfunction

@@ -118,7 +118,7 @@ module lgn_pilot_plan
 
   // the symbol's own columns are never bridged, so anchors stay at most four
   // columns apart; a bad symbol before its phase's first good pilot keeps the seed
-  assign own_bridged = book.seed[now[1:0]][book.newest[now[1:0]]];
+  assign own_bridged = kept_out(book, now[1:0], book.newest[now[1:0]], data);
 
   // The largest error exceeds the frequency level when any one of them does, so the
   // terms are compared side by side rather than reduced to their largest first.
@@ -252,9 +252,9 @@ module lgn_pilot_plan
             newer_tag + tag_t'(4) > num_data;
         held_time = ahead ? entry_time(book, 2'(p), older) : entry_time(book, 2'(p), newer);
         held_span = span_of(now, held_time);
-        held_seed = ahead ? book.seed[p][older] : book.seed[p][newer];
+        held_seed = ahead ? kept_out(book, 2'(p), older, data) : kept_out(book, 2'(p), newer, data);
         cost_valid[p] <= 1'b1;
-        if (ahead && book.seed[p][older] && !across_jump) begin
+        if (ahead && kept_out(book, 2'(p), older, data) && !across_jump) begin
           cost_case[p] <= COST_HOLD;
           cost_arg[p]  <= span_of(newer_tag, now) > span_t'(8) ? 4'd8 : 4'(span_of(newer_tag, now));
         end else if (ahead && newer_tag - older_tag <= tag_t'(8) && !across_jump) begin
@@ -262,8 +262,11 @@ module lgn_pilot_plan
           cost_valid[p] <= now != older_tag;
           cost_case[p]  <= COST_INTERP;
           cost_arg[p]   <= {newer_tag - older_tag != tag_t'(4), 3'(now - older_tag)};
-        end else if (past_last && !book.seed[p][newer] && !book.seed[p][older] &&
-                     newer_tag - older_tag == tag_t'(4) && !behind_jump(
+        end else if (past_last && !kept_out(
+                book, 2'(p), newer, data
+            ) && !kept_out(
+                book, 2'(p), older, data
+            ) && newer_tag - older_tag == tag_t'(4) && !behind_jump(
                 book, older_tag, now
             )) begin
           cost_case[p] <= COST_EXTRAP;
@@ -316,7 +319,7 @@ module lgn_pilot_plan
         plan[p].phasor <= '0;
         plan[p].skip   <= 1'b0;
         // a data symbol never takes the seed, whose preamble may have met a gain step
-        if (interp && ahead && data && book.seed[p][older] && !across_jump) begin
+        if (interp && ahead && data && kept_out(book, 2'(p), older, data) && !across_jump) begin
           plan[p].prev_entry <= newer;
           plan[p].use_next <= 1'b0;
           plan[p].weight <= '0;
@@ -335,9 +338,11 @@ module lgn_pilot_plan
           turned[p] <= behind_jump(book, entry_time(book, 2'(p), older), now);
           age_prev[p] <= now - entry_time(book, 2'(p), older);
           age_next[p] <= now - entry_time(book, 2'(p), newer);
-        end else if (interp && past_last && !book.seed[p][newer] && !book.seed[p][older] &&
-                     newer_tag - older_tag == tag_t'(4) &&
-                     !behind_jump(
+        end else if (interp && past_last && !kept_out(
+                book, 2'(p), newer, data
+            ) && !kept_out(
+                book, 2'(p), older, data
+            ) && newer_tag - older_tag == tag_t'(4) && !behind_jump(
                 book, older_tag, now
             )) begin
           // the phase has no later pilot in the frame, so its last two pilots
@@ -353,8 +358,11 @@ module lgn_pilot_plan
         end else begin
           held_time = ahead ? entry_time(book, 2'(p), older) : entry_time(book, 2'(p), newer);
           plan[p].prev_entry <= ahead ? older : newer;
-          plan[p].skip <= data && !own_bridged &&
-              (ahead ? book.seed[p][older] : book.seed[p][newer]);
+          plan[p].skip <= data && !own_bridged && (ahead ? kept_out(
+              book, 2'(p), older, data
+          ) : kept_out(
+              book, 2'(p), newer, data
+          ));
           plan[p].use_next <= 1'b0;
           plan[p].weight <= '0;
           hold_span[p] <= (SPAN_W + 1)'(span_of(now, held_time));

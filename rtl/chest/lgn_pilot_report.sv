@@ -468,7 +468,7 @@ module lgn_pilot_report
     old_span <= span_of(now, old_time);
     ref_span <= span_of(now, ref_time);
     old_turned <= behind_jump(book[bank], old_time, now);
-    old_seed <= book[bank].seed[sym[1:0]][!entry];
+    old_seed <= kept_out(book[bank], sym[1:0], !entry, sym != '0);
     ref_turned <= behind_jump(book[bank], ref_time, now);
 
     advance <= cpe_angle - (old_turned ? book[bank].jump_angle : '0);
