@@ -1682,7 +1682,7 @@ rule was built, measured and not adopted (last table).
      - high
      - Fixed: the level step rule compares the input level of the seeding
        window with that of data symbol 1's window, and a step of more than
-       3 dB on every antenna keeps the signaling symbol's pilots out of time
+       4 dB on every antenna keeps the signaling symbol's pilots out of time
        interpolation (Interface, Spoilt acquisitions).
      - ``top.level_step_*`` (steps of 6 to 12 dB up and down at guards 1/4
        and 1/16)

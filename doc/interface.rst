@@ -661,11 +661,11 @@ that clock serves instead, provided that it ends inside data symbol 1's
 window. In the clock in which the newest pair leaves the data block, a step
 is found when every antenna has at least four levels in each block and
 
-  S_d c_s > S_s c_d + 12 c_s c_d on every antenna (a step down), or
-  S_s c_d > S_d c_s + 12 c_s c_d on every antenna (a step up),
+  S_d c_s > S_s c_d + 16 c_s c_d on every antenna (a step down), or
+  S_s c_d > S_d c_s + 16 c_s c_d on every antenna (a step up),
 
 with d for the data block and s for the seeding block, which is a
-difference of the means of more than 3 dB. There is no result when no
+difference of the means of more than 4 dB. There is no result when no
 block of data symbol 1's window is left open or ahead when the candidate
 passes the cross-correlation, or when the seeding block lies 32 blocks or
 more before the data block (16 at N_MAX of 512 or 256). The result holds
@@ -675,11 +675,13 @@ the signaling symbol's pilots out of every data symbol's estimate (Pilot
 estimator, Bookkeeping), so data symbols 1 to 3 hold the pilots of data
 symbol 4 backward, at the new level, instead of interpolating from them. A
 step inside the seeding block is seen in part, and the signaling window
-then has the new level already. Not seen are a step of 3 dB or less (the
-means of eight levels of a settled signal spread by about 0.4 dB), a step
-of one antenna while another keeps its level, and a step inside the first
-data symbol's window. A fade of every antenna by more than 3 dB between
-the two blocks is taken as a step, and its frame then holds instead of
+then has the new level already. Not seen are a step of 4 dB or less, a
+step of one antenna while another keeps its level, and a step inside the
+first data symbol's window. The means of eight levels of a settled signal
+spread by about 0.4 dB, so by estimate a step of 6 dB is missed in about
+one frame in 6,000 at N = 256. Under fast fading every antenna's level can move by
+more than 4 dB between the two blocks (at N = 512 and 1.6 kHz in 2 of 7
+acquisitions by more than 3 dB), and such a frame then holds instead of
 interpolating the signaling symbol's pilots.
 
 A refused frame sends nothing, and the next frame is acquired as usual, so

@@ -292,15 +292,20 @@ marks.
   where a seed job at p - G/8 would read clean samples. A level step that
   clips nothing is found by the level step rule (interface document,
   Spoilt acquisitions), which keeps the signaling pilots out of time
-  interpolation, only when every antenna steps by more than 3 dB between
+  interpolation, only when every antenna steps by more than 4 dB between
   the seeding window and data symbol 1's window; a step of one antenna
   alone is not seen. A step up of about 12 dB from the AGC target clips the
   converter over data symbols 1 and 2 while the gain is still frozen, and
   those symbols and their neighbours leave with bit errors at |LLR| below
   20 under good marks (frame 1 of `top.level_step_256_g16_up12_32004`:
-  72, 47, 1 and 1 wrong bits in symbols 1 to 4). The `top.level_step_*`
-  runs fail their model comparisons until the transaction model follows
-  the rule.
+  72, 47, 1 and 1 wrong bits in symbols 1 to 4). Under 1.6 kHz fading
+  every antenna's level can move by more than the rule's 4 dB between the
+  two windows, and such a clean frame then holds instead of interpolating
+  (with a 3 dB limit, 2 of the 7 acquisitions of `mer.mer_ti_ci_512_1600hz_ti2`
+  did). The `top.level_step_*` runs and `top.spoilt_step_down_256_1ant`
+  and `_2ant`, whose steps inside the preamble the rule also finds, pass
+  their bit-error checks and fail their model comparisons until the
+  transaction model follows the rule.
 - The halves check and the refusal of spoilt acquisitions have stated
   limits (interface document, Loss of lock and holdover): a cut of the last
   eighth of the useful part or of its last G/2 samples is not seen; a level
