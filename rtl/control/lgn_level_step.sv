@@ -32,8 +32,8 @@ module lgn_level_step
   localparam int unsigned BLOCK_W = SIDX_W - BLOCK_LOG2;
   localparam int unsigned DEPTH_LOG2 = $clog2((5 * CFG.n_max / 2 + 512) >> BLOCK_LOG2);
   localparam int unsigned DEPTH = 2 ** DEPTH_LOG2;
-  // 3 dB in quarter decibels
-  localparam int unsigned STEP_MARGIN = 12;
+  // 4 dB in quarter decibels, above what fading moves every antenna by in most frames
+  localparam int unsigned STEP_MARGIN = 16;
 
   typedef logic [BLOCK_W-1:0] block_t;
 
