@@ -680,8 +680,8 @@ step of one antenna while another keeps its level, and a step inside the
 first data symbol's window. The means of eight levels of a settled signal
 spread by about 0.4 dB, so by estimate a step of 6 dB is missed in about
 one frame in 6,000 at N = 256. Under fast fading every antenna's level can move by
-more than 4 dB between the two blocks (at N = 512 and 1.6 kHz in 2 of 7
-acquisitions by more than 3 dB), and such a frame then holds instead of
+more than 4 dB between the two blocks (at N = 512 and 1.6 kHz in 1 of 7
+acquisitions), and such a frame then holds instead of
 interpolating the signaling symbol's pilots.
 
 A refused frame sends nothing, and the next frame is acquired as usual, so

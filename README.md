@@ -301,11 +301,13 @@ marks.
   72, 47, 1 and 1 wrong bits in symbols 1 to 4). Under 1.6 kHz fading
   every antenna's level can move by more than the rule's 4 dB between the
   two windows, and such a clean frame then holds instead of interpolating
-  (with a 3 dB limit, 2 of the 7 acquisitions of `mer.mer_ti_ci_512_1600hz_ti2`
-  did). The `top.level_step_*` runs and `top.spoilt_step_down_256_1ant`
-  and `_2ant`, whose steps inside the preamble the rule also finds, pass
-  their bit-error checks and fail their model comparisons until the
-  transaction model follows the rule.
+  (1 of the 7 acquisitions of `mer.mer_ti_ci_512_1600hz_ti2`, whose MER
+  stays 14.90 dB; with a 3 dB limit 2 of them did, and the MER fell to
+  14.62 dB). The `top.level_step_*` runs, `top.spoilt_step_down_256_1ant`
+  and `_2ant`, whose steps inside the preamble the rule also finds, and
+  `top.dropout_256_signal_signaling_long`, whose dropout it takes for a
+  step, pass their bit-error checks and fail their model comparisons until
+  the transaction model follows the rule.
 - The halves check and the refusal of spoilt acquisitions have stated
   limits (interface document, Loss of lock and holdover): a cut of the last
   eighth of the useful part or of its last G/2 samples is not seen; a level
