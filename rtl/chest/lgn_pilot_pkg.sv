@@ -367,7 +367,6 @@ package lgn_pilot_pkg;
   // the book is passed whole, and these read a few fields of it
   // verilator lint_off UNUSEDSIGNAL
 
-  // the seed stands for the preamble, one symbol period before symbol 0
   // the seed, or the signaling pilots of a frame whose input level stepped, which no data
   // symbol takes
   function automatic logic kept_out(book_t book, logic [1:0] phase, logic entry, logic data);
@@ -375,6 +374,7 @@ package lgn_pilot_pkg;
         (data && book.level_step && phase == 2'd0 && book.tag[phase][entry] == '0);
   endfunction
 
+  // the seed stands for the preamble, one symbol period before symbol 0
   function automatic tag_t entry_time(book_t book, logic [1:0] phase, logic entry);
     return book.seed[phase][entry] ? -tag_t'(1) : book.tag[phase][entry];
   endfunction
