@@ -303,11 +303,11 @@ marks.
   two windows, and such a clean frame then holds instead of interpolating
   (1 of the 7 acquisitions of `mer.mer_ti_ci_512_1600hz_ti2`, whose MER
   stays 14.90 dB; with a 3 dB limit 2 of them did, and the MER fell to
-  14.62 dB). The `top.level_step_*` runs, `top.spoilt_step_down_256_1ant`
-  and `_2ant`, whose steps inside the preamble the rule also finds, and
-  `top.dropout_256_signal_signaling_long`, whose dropout it takes for a
-  step, pass their bit-error checks and fail their model comparisons until
-  the transaction model follows the rule.
+  14.62 dB). The `top.level_step_*` runs pass their bit-error checks and
+  fail their model comparisons until the transaction model follows the
+  rule, as do `top.spoilt_step_down_256_1ant`, `_2ant`,
+  `top.gap_preamble_step_256` and `top.dropout_256_signal_signaling_long`
+  and `_512_`, whose steps and dropouts the rule also finds.
 - The halves check and the refusal of spoilt acquisitions have stated
   limits (interface document, Loss of lock and holdover): a cut of the last
   eighth of the useful part or of its last G/2 samples is not seen; a level
