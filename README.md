@@ -306,9 +306,9 @@ marks.
   14.62 dB). The `top.level_step_*` runs pass their bit-error checks and
   fail their model comparisons until the transaction model follows the
   rule, as do `top.spoilt_step_down_256_1ant`, `_2ant`,
-  `top.gap_preamble_step_256`, `top.acq_step_window_256`, `_1024` and
-  `top.dropout_256_signal_signaling_long` and `_512_`, whose steps and
-  dropouts the rule also finds.
+  `top.gap_preamble_step_256`, `top.acq_step_window_256`, `_1024`,
+  `top.zeros_preamble_256_early` and `top.dropout_256_signal_signaling_long`
+  and `_512_`, whose steps, zeros and dropouts the rule also finds.
 - The halves check and the refusal of spoilt acquisitions have stated
   limits (interface document, Loss of lock and holdover): a cut of the last
   eighth of the useful part or of its last G/2 samples is not seen; a level
