@@ -685,6 +685,48 @@ signal at the reset target of -16 dBFS reaches the reset clip level only
 beyond 8 standard deviations of a part, so a clean frame is not refused at
 the reset values.
 
+A step of the input level that clips nothing refuses no frame, but it
+leaves the signaling symbol's pilots at another level than the data
+symbols whenever it falls between the seeding window and the first data
+symbol's window. The data symbols that interpolate from those pilots would
+then leave with wrong bits under good marks, so a level step rule compares
+the input level of the two windows. An antenna's level referred to its
+input is A = L + 4g in quarter decibels, L being the AGC's level output
+(AGC, Level output) and g its gain code in the clock of that level. The
+input pairs are counted in blocks of 128 on the pair index, and a block
+takes the first eight levels whose strobe comes while the newest pair lies
+in it, keeping the sum S of their A and their count c. The seeding block
+is the first block that starts at or after the first sample of the window
+that seeds the estimate, and the data block the first that starts at or
+after the first sample of data symbol 1's window. When the candidate passes
+the cross-correlation after the data block has begun, the block open in
+that clock serves instead, provided that it ends inside data symbol 1's
+window. In the clock in which the newest pair leaves the data block, a step
+is found when every antenna has at least four levels in each block and
+
+  S_d c_s > S_s c_d + 16 c_s c_d on every antenna (a step down), or
+  S_s c_d > S_d c_s + 16 c_s c_d on every antenna (a step up),
+
+with d for the data block and s for the seeding block, which is a
+difference of the means of more than 4 dB. There is no result when no
+block of data symbol 1's window is left open or ahead when the candidate
+passes the cross-correlation, or when the seeding block lies 32 blocks or
+more before the data block (16 at N_MAX of 512 or 256). The result holds
+until the next candidate passes the cross-correlation. A step is no loss of
+lock. The pilot estimator then keeps
+the signaling symbol's pilots out of every data symbol's estimate (Pilot
+estimator, Bookkeeping), so data symbols 1 to 3 hold the pilots of data
+symbol 4 backward, at the new level, instead of interpolating from them. A
+step inside the seeding block is seen in part, and the signaling window
+then has the new level already. Not seen are a step of 4 dB or less, a
+step of one antenna while another keeps its level, and a step inside the
+first data symbol's window. The means of eight levels of a settled signal
+spread by about 0.4 dB, so by estimate a step of 6 dB is missed in about
+one frame in 6,000 at N = 256. Under fast fading every antenna's level can move by
+more than 4 dB between the two blocks (at N = 512 and 1.6 kHz in 1 of 7
+acquisitions), and such a frame then holds instead of
+interpolating the signaling symbol's pilots.
+
 A refused frame sends nothing, and the next frame is acquired as usual, so
 after a dropout the next correct header comes within two frames. Not
 refused are a cut of the last eighth of the useful part or of its last G/2

@@ -1192,6 +1192,7 @@ module tb_top;
   `include "tb_tests_quiet_spell.svh"
   `include "tb_tests_quiet.svh"
   `include "tb_tests_antoff.svh"
+  `include "tb_tests_level_step.svh"
 
   initial begin
     int seed;
@@ -1288,6 +1289,7 @@ module tb_top;
       if (!handled) run_quiet_spell_test(handled);
       if (!handled) run_quiet_test(handled);
       if (!handled) run_antoff_test(handled);
+      if (!handled) run_level_step_test(handled);
       if (!handled) fail($sformatf("unknown test %s", test_name));
     end
 

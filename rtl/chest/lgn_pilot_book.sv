@@ -18,6 +18,9 @@ module lgn_pilot_book
     input logic             cut_bank,
     input logic [SYM_W-1:0] cut_sym,
 
+    input logic step,
+    input logic step_bank,
+
     input logic                      mark_valid,
     input logic                      mark_bank,
     input logic        [  SYM_W-1:0] mark_sym,
@@ -103,6 +106,10 @@ module lgn_pilot_book
             !(seed_valid && seed_bank == 1'(b))) begin
           book[b].cut_valid <= 1'b1;
           book[b].cut_sym   <= cut_sym;
+        end
+        // held from before the seed walk or after it, so that either order books the step
+        if (step && step_bank == 1'(b) && !(seed_valid && seed_bank == 1'(b))) begin
+          book[b].level_step <= 1'b1;
         end
         // the level comes some clocks after the seed walk has reset the book
         if (level_valid && level_bank == 1'(b)) begin
