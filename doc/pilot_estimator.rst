@@ -208,8 +208,11 @@ its data jobs. Every word that the report walk or the estimate stream reads from
 bank, and every edge pilot that a stream uses, holds zero for an antenna so
 marked. The seed and signaling pilots of that antenna were stored before the
 decision, and its data pilots are zero because the FFT zeroes its samples,
-so its estimates and its report sums are zero. The flatness of the seed and
-its curvature level, taken before the decision, still cover every antenna.
+so its estimates and its report sums are zero. The reference exponent, the
+flatness bit, F and V of the seed leave out an antenna whose block of the
+seeding job is out of range (see Preamble seed). An antenna left out only for
+its signaling block is still covered by them, because the seed walk ends
+before the signaling block leaves the FFT.
 
 Bookkeeping
 -----------
@@ -318,9 +321,13 @@ For a seeding block out of range the sequencer issues a half seed job
 (Sequencer, Acquisition), a seed job whose block holds the second half of
 the seed window twice and has the seed window's spectrum. The walk
 therefore waits, with the results held, and seeds from the half block,
-with the seed block's m = 0 and t = k B. The
-walk first sets the bank's reference exponent E = max over antennas of e_a.
-Then for every even column j = 0, 2, .., N/4 and every antenna:
+with the seed block's m = 0 and t = k B.
+
+The walk keeps the ``done.overrange`` bit of each antenna from the
+completion of the block that it seeds from. An antenna counts for the walk
+when its bit is 0, and every antenna counts when every bit is set. The walk
+first sets the bank's reference exponent E = max of e_a over the antennas
+that count. Then for every even column j = 0, 2, .., N/4 and every antenna:
 
 #. k = 3j - C0 and the preamble is read at bin (k + m) mod N, with m the
    integer offset for the first transform and m = 0 for the seed block.
@@ -337,8 +344,8 @@ Then for every even column j = 0, 2, .., N/4 and every antenna:
 
 The walk also forms the flatness bit and the frequency level F from the
 rotated values S(j) (16 bits per component, the values above). With
-w = 1 and w = 2, for every even j from 2w to N/4 - 2w, every antenna and
-both components, with r_w = S(j) - ((S(j-2w) + S(j+2w)) >> 1) taken in 18
+w = 1 and w = 2, for every even j from 2w to N/4 - 2w, every antenna that
+counts and both components, with r_w = S(j) - ((S(j-2w) + S(j+2w)) >> 1) taken in 18
 bits and abs() as magnitude, it sums A_w = sum of abs(r_w) and
 B_w = sum of abs(S(j)). Then
 
@@ -368,6 +375,12 @@ the second difference of the channel across 12 carriers is at most a
 sixteenth of that across 24, so a - b leaves the noise out and 24
 (256 log2(16/15), rounded) restores the part of the curvature that A_1
 holds. F, the flatness bit and V are in the bookkeeping when the walk ends.
+
+The walk writes the seed of every antenna, including one that does not
+count, whose seed pilots are read as zero once the frame leaves it out. A
+half block seeds every antenna, also one whose block of the first seeding
+job was in range, so that antenna's even bins carry 3 dB more noise than its
+first block would have given.
 
 The ramp follows from the timing. The first window starts d samples before
 the preamble's useful part (the seed window B samples), so the preamble

@@ -291,9 +291,12 @@ not a release: the level-step runs below deliver bit errors under good marks.
   followed by a half seed job that reads the second half of the seed window
   twice, so a frame about 30 dB above the AGC target after a quiet spell,
   whose attack ends within about 30 samples of the preamble's useful part,
-  is delivered (`top.quiet_attack_*`, `top.quiet_spell_*`). The choice of
-  time interpolation still takes the seed's flatness and curvature from
-  every antenna, the left-out one included. A frame out of range on every
+  is delivered (`top.quiet_attack_*`, `top.quiet_spell_*`). The seed's
+  flatness, curvature and reference exponent leave out an antenna out of
+  range in the seeding transform, but not one left out only for its
+  signaling transform. The half seed job reseeds every antenna, also one
+  whose first seeding block was in range, with 3 dB more noise on its even
+  bins. A frame out of range on every
   antenna is refused with FALSE_ALARM detail 4, and its data are lost: a
   level step of 20 to 30 dB inside the preamble
   (`top.dropout_256_step_next_end`, `top.dropout_1024_g4_step_next_half`),
