@@ -77,6 +77,7 @@ module lgn_pilot_estimator
   logic seed_out_bank;
   logic [ADDR_W:0] seed_out_column;
   logic [$clog2(MAX_ANT)-1:0] seed_out_ant;
+  logic seed_out_counted;
   logic [ADDR_W:0] seed_last_column;
   chan_t seed_out_value;
 
@@ -129,6 +130,7 @@ module lgn_pilot_estimator
       .seed_out_bank     (seed_out_bank),
       .seed_out_column   (seed_out_column),
       .seed_out_ant      (seed_out_ant),
+      .seed_out_counted  (seed_out_counted),
       .seed_last_column  (seed_last_column),
       .seed_out_value    (seed_out_value)
   );
@@ -143,20 +145,21 @@ module lgn_pilot_estimator
   lgn_pilot_flatness #(
       .CFG(CFG)
   ) u_flatness (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear),
-      .seed_valid (seed_out_valid),
-      .seed_bank  (seed_out_bank),
-      .seed_column(seed_out_column),
-      .seed_ant   (seed_out_ant),
-      .last_column(seed_last_column),
-      .seed_value (seed_out_value),
-      .level_valid(level_valid),
-      .level_bank (level_bank),
-      .level_flat (level_flat),
-      .level_value(level_value),
-      .level_curve(level_curve)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .seed_valid  (seed_out_valid),
+      .seed_bank   (seed_out_bank),
+      .seed_column (seed_out_column),
+      .seed_ant    (seed_out_ant),
+      .seed_counted(seed_out_counted),
+      .last_column (seed_last_column),
+      .seed_value  (seed_out_value),
+      .level_valid (level_valid),
+      .level_bank  (level_bank),
+      .level_flat  (level_flat),
+      .level_value (level_value),
+      .level_curve (level_curve)
   );
 
   // reference exponent per bank

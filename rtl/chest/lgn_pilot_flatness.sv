@@ -12,6 +12,7 @@ module lgn_pilot_flatness
     input logic                          seed_bank,
     input logic  [$clog2(CFG.n_max)-2:0] seed_column,
     input logic  [  $clog2(MAX_ANT)-1:0] seed_ant,
+    input logic                          seed_counted,
     input logic  [$clog2(CFG.n_max)-2:0] last_column,
     input chan_t                         seed_value,
 
@@ -89,8 +90,8 @@ module lgn_pilot_flatness
       walk_first <= 1'b0;
       walk_last  <= 1'b0;
     end else begin
-      near_valid <= seed_valid && seed_column >= COL_W'(4);
-      wide_valid <= seed_valid && seed_column >= COL_W'(8);
+      near_valid <= seed_valid && seed_counted && seed_column >= COL_W'(4);
+      wide_valid <= seed_valid && seed_counted && seed_column >= COL_W'(8);
       walk_first <= seed_valid && seed_column == '0 && seed_ant == '0;
       walk_last  <= seed_valid && seed_column == last_column && 32'(seed_ant) == NA - 1;
     end

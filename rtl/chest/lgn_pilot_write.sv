@@ -64,6 +64,7 @@ module lgn_pilot_write
     output logic                          seed_out_bank,
     output logic  [$clog2(CFG.n_max)-2:0] seed_out_column,
     output logic  [  $clog2(MAX_ANT)-1:0] seed_out_ant,
+    output logic                          seed_out_counted,
     output logic  [$clog2(CFG.n_max)-2:0] seed_last_column,
     output chan_t                         seed_out_value
 );
@@ -243,6 +244,7 @@ module lgn_pilot_write
   logic xcorr_seen;
   logic signed [XCORR_OFFSET_W-1:0] timing_offset;
   logic seed_block;
+  logic [MAX_ANT-1:0] pre_over;
   logic [1:0] pre_guard;
   logic in_prefix;
 
@@ -259,6 +261,7 @@ module lgn_pilot_write
       cfo_offset <= '0;
       timing_offset <= '0;
       seed_block <= 1'b0;
+      pre_over <= '0;
     end else if (clear) begin
       pre_complete <= 1'b0;
       cfo_seen <= 1'b0;
@@ -285,6 +288,7 @@ module lgn_pilot_write
           // a block out of range seeds nothing, its half seed job follows
           pre_complete <= 1'b1;
           pre_usable   <= snoop_job.half || fft_done.overrange == '0;
+          pre_over     <= fft_done.overrange;
         end
       end else if (seed_start) begin
         pre_complete <= 1'b0;
@@ -323,6 +327,9 @@ module lgn_pilot_write
   bin_t seed_k;
   bin_t seed_bin;
   logic signed [EXP_W-1:0] pre_max;
+  logic [MAX_ANT-1:0] pre_counted;
+  logic pre_found;
+  logic [MAX_ANT-1:0] seed_counted;
   logic [CARRIER_W:0] pre_size;
 
   always_comb begin
@@ -340,8 +347,18 @@ module lgn_pilot_write
     // a seed value also needs the next write slot for its odd neighbour, so it
     // waits for two clocks without FFT beats
     seed_inject = seed_state == SEED_EMIT && !decoded_beat && !snoop_valid;
-    pre_max = pre_exponent[0];
-    if (NA > 1 && pre_exponent[NA-1] > pre_max) pre_max = pre_exponent[NA-1];
+
+    // antennas out of range in the seeding block stay out of E and the flatness sums
+    pre_counted = '0;
+    for (int a = 0; a < NA; a++) pre_counted[a] = !pre_over[a] || pre_over[NA-1:0] == '1;
+    pre_max   = '0;
+    pre_found = 1'b0;
+    for (int a = 0; a < NA; a++) begin
+      if (pre_counted[a] && (!pre_found || pre_exponent[a] > pre_max)) begin
+        pre_max   = pre_exponent[a];
+        pre_found = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -349,6 +366,7 @@ module lgn_pilot_write
       seed_state <= SEED_IDLE;
       seed_column <= '0;
       seed_ant <= '0;
+      seed_counted <= '0;
     end else if (clear) begin
       seed_state <= SEED_IDLE;
       seed_column <= '0;
@@ -357,8 +375,9 @@ module lgn_pilot_write
       unique case (seed_state)
         SEED_IDLE: begin
           if (seed_start) begin
-            seed_state  <= SEED_READ;
-            seed_column <= '0;
+            seed_state   <= SEED_READ;
+            seed_column  <= '0;
+            seed_counted <= pre_counted;
           end
         end
         SEED_READ: seed_state <= SEED_WAIT;
@@ -671,6 +690,7 @@ module lgn_pilot_write
   assign seed_out_bank = rotated_job.bank;
   assign seed_out_column = rotated_job.column;
   assign seed_out_ant = rotated_job.ant;
+  assign seed_out_counted = seed_counted[rotated_job.ant];
   assign seed_last_column = last_column;
   assign seed_out_value = rotated;
 
