@@ -92,6 +92,95 @@ task automatic test_antoff_return();
   if (!ok || value != 0) fail($sformatf("HDR_FAIL counter %0d", value));
 endtask
 
+// The seed walk takes the reference exponent and the flatness sums A_w and B_w
+// only from the antennas whose seeding block is in range, or from every
+// antenna when none is (Pilot estimator, Preamble seed). Checked in every test
+// against the design's own seed values and its sums at the end of the walk.
+logic signed [MAX_ANT-1:0][EXP_W-1:0] seed_check_exponent;
+logic signed [MAX_ANT-1:0][EXP_W-1:0] seed_block_exponent;
+logic [MAX_ANT-1:0] seed_block_over;
+logic [MAX_ANT-1:0] seed_walk_counted;
+logic seed_check_preamble = 1'b0;
+int seed_values[MAX_ANT][2][int];
+int seed_last_column;
+int seed_checks = 0;
+int seed_checks_left_out = 0;
+
+function automatic longint seed_walk_sum(int index);
+  longint total = 0;
+  int w = index < 2 ? 1 : 2;
+  for (int a = 0; a < NUM_ANT; a++) begin
+    if (!seed_walk_counted[a]) continue;
+    for (int j = 2 * w; j <= seed_last_column - 2 * w; j += 2) begin
+      for (int part = 0; part < 2; part++) begin
+        int centre = seed_values[a][part][j];
+        int line = (seed_values[a][part][j-2*w] + seed_values[a][part][j+2*w]) >>> 1;
+        total += (index % 2 == 0) ? ((centre - line) < 0 ? line - centre : centre - line) :
+            (centre < 0 ? -centre : centre);
+      end
+    end
+  end
+  return total;
+endfunction
+
+always @(posedge clk) begin
+  if (ctl.rst_n === 1'b1) begin
+    if (dut.fft_out_valid === 1'b1) begin
+      seed_check_preamble <= dut.fft_out_job.kind == SYM_PREAMBLE;
+      if (dut.fft_out_job.kind == SYM_PREAMBLE)
+        seed_check_exponent[dut.fft_out.ant] <= dut.fft_out.exponent;
+    end
+    if (dut.fft_done_valid === 1'b1 && seed_check_preamble) begin
+      seed_block_exponent <= seed_check_exponent;
+      seed_block_over <= dut.fft_done.overrange;
+    end
+    if (dut.u_pilot_estimator.exponent_ref_valid === 1'b1) begin
+      automatic logic signed [EXP_W-1:0] expected = '0;
+      automatic bit found = 1'b0;
+      automatic bit every = 1'b1;
+      for (int a = 0; a < NUM_ANT; a++) if (!seed_block_over[a]) every = 1'b0;
+      seed_walk_counted = '0;
+      for (int a = 0; a < NUM_ANT; a++) begin
+        seed_walk_counted[a] = every || !seed_block_over[a];
+        if (seed_walk_counted[a] && (!found || $signed(seed_block_exponent[a]) > expected)) begin
+          expected = seed_block_exponent[a];
+          found = 1'b1;
+        end
+      end
+      seed_checks++;
+      if (!every && seed_block_over[NUM_ANT-1:0] != '0) begin
+        seed_checks_left_out++;
+        $display("seed: reference exponent %0d, block exponents %0d %0d, out of range %b",
+                 $signed(dut.u_pilot_estimator.exponent_ref_value),
+                 $signed(seed_block_exponent[0]), $signed(seed_block_exponent[NUM_ANT-1]),
+                 seed_block_over[NUM_ANT-1:0]);
+      end
+      if ($signed(dut.u_pilot_estimator.exponent_ref_value) !== expected)
+        fail($sformatf("seed reference exponent %0d, expected %0d (block exponents %0d %0d, out of range %b)",
+                       $signed(dut.u_pilot_estimator.exponent_ref_value), expected,
+                       $signed(seed_block_exponent[0]), $signed(seed_block_exponent[NUM_ANT-1]),
+                       seed_block_over[NUM_ANT-1:0]));
+    end
+    if (dut.u_pilot_estimator.seed_out_valid === 1'b1) begin
+      automatic int a = int'(dut.u_pilot_estimator.seed_out_ant);
+      automatic int j = int'(dut.u_pilot_estimator.seed_out_column);
+      seed_values[a][0][j] = int'($signed(dut.u_pilot_estimator.seed_out_value.re));
+      seed_values[a][1][j] = int'($signed(dut.u_pilot_estimator.seed_out_value.im));
+      seed_last_column = int'(dut.u_pilot_estimator.seed_last_column);
+    end
+    if (dut.u_pilot_estimator.level_valid === 1'b1) begin
+      automatic string names[4] = '{"A_1", "B_1", "A_2", "B_2"};
+      for (int i = 0; i < 4; i++) begin
+        automatic longint expected = seed_walk_sum(i);
+        automatic longint actual = longint'(dut.u_pilot_estimator.u_flatness.sums[i]);
+        if (actual != expected)
+          fail($sformatf("seed walk %s %0d, expected %0d over the antennas %b", names[i], actual,
+                         expected, seed_walk_counted[NUM_ANT-1:0]));
+      end
+    end
+  end
+end
+
 task automatic run_antoff_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 13) == "antoff_return_") test_antoff_return();
