@@ -379,8 +379,8 @@ holds. F, the flatness bit and V are in the bookkeeping when the walk ends.
 The walk writes the seed of every antenna, including one that does not
 count, whose seed pilots are read as zero once the frame leaves it out. A
 half block seeds every antenna, also one whose block of the first seeding
-job was in range, so that antenna's even bins carry 3 dB more noise than its
-first block would have given.
+job was in range. The first block is not kept for such an antenna, so its
+seed carries 3 dB more noise than that block would have given.
 
 The ramp follows from the timing. The first window starts d samples before
 the preamble's useful part (the seed window B samples), so the preamble

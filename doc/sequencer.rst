@@ -127,10 +127,11 @@ result). A candidate whose preamble, seed, half seed or signaling window
 comes within 64 samples of being overwritten before its job is issued is
 dropped the same way, without a false alarm or an event. The half seed
 window is checked from its start at p - G/8, like the seed window, although
-the FFT reads it only from p - G/8 + N/2. At N = N_MAX = 1024 the sample buffer
-holds 4,096 pairs, so at a frame boundary a seed or half seed job is
-dropped once the write index passes p - G/8 + 4,032, which leaves it 3,008
-samples after the last sample of its window to be issued.
+the FFT reads it only from p - G/8 + N/2. At N = N_MAX = 1024 the sample
+buffer holds 4,096 pairs, so a seed or half seed job is dropped once the
+write index reaches p - G/8 + 4,032. At a frame boundary such a job
+therefore has 3,008 samples after the last sample of its window to wait
+behind the previous frame's last symbols.
 
 The preamble window starts at the coarse position, which can lie up to the
 allowed coarse error E past the middle of the cyclic prefix (Preamble
