@@ -703,6 +703,16 @@ after a step down, or on an antenna in a fade that deep. A step down and
 back up by 10 dB or more inside the span cannot be told from a dropout by
 the level, and its frame is refused.
 
+A frame that starts close to the first sample taken after the hardware
+reset or a datapath reset is acquired from the samples buffered since then,
+which no window of its acquisition reaches before (Sequencer, Acquisition).
+A coarse position before that sample is raised to it, and the
+cross-correlation searches only the positions from it on, so the frame can
+still be taken when its preamble is buffered from the middle of its cyclic
+prefix on. A candidate that needs a seed or half seed job and whose refined
+position lies less than G/8 after that sample is rejected (FALSE_ALARM with
+detail 5).
+
 None of this stalls the output. A datapath reset returns the supervisor to
 searching and releases lock without an event. The clock of every decision,
 the counts and their corners are given in the Lock supervisor section of the
@@ -843,7 +853,8 @@ is set.
        candidate refused by the halves check, 3 for a good header refused
        after an input power drop over its acquisition, 4 for a good header
        refused for a seeding or signaling transform out of range on every
-       antenna, else 0
+       antenna, 5 for a candidate whose seed window would start before the
+       first buffered sample, else 0
    * - 2
      - HDR_OK, a good header
      - bits 6:4 header status, bits 3:0 corrected bits
@@ -907,7 +918,8 @@ and reads from A + 2 on show it.
      - 3
    * - FALSE_ALARM
      - a rejecting response of the integer search or cross-correlation, a
-       candidate rejected as early or refused, or a refused header
+       candidate rejected as early or refused, a candidate rejected for a
+       seed window before the first buffered sample, or a refused header
      - 3
    * - HDR_OK, HDR_FAIL
      - the header decoder's result

@@ -127,6 +127,25 @@ result). A candidate whose preamble, seed or signaling window comes within 64
 samples of being overwritten before its job is issued is dropped the same
 way, without a false alarm or an event.
 
+No window of an acquisition starts before the first buffered sample b, the
+first pair taken since the hardware reset or the last clear (a datapath
+reset and a skew flush clear the block). The sample buffer holds no sample
+of the frame before b, and in simulation its words there are unknown. The
+bound applies while fewer than D pairs (the buffer depth) have been taken
+since, and sample indices are compared modulo 2^32 as signed numbers. A
+detection whose position lies before b is taken with b as its coarse
+position, so that the preamble window starts at b. The integer CFO search
+does not depend on the timing, and the raised position still lies within E
+of the middle of the preamble's cyclic prefix when that middle lies no more
+than E before b. The cross-correlation request carries b and leaves out the
+candidates before it (Preamble detector, Cross-correlation), so the refined
+position p is never before b. A seed or half seed job whose window p - G/8
+would start before b is not issued. The candidate is then rejected in the
+job's wait, from its second clock, a false alarm is counted and
+FALSE_ALARM is logged with detail 5. A window within 64 samples of being
+overwritten is dropped first, as above. The signaling and data windows
+start after p, so they never reach before b.
+
 The preamble window starts at the coarse position, which can lie up to the
 allowed coarse error E past the middle of the cyclic prefix (Preamble
 detector, Cross-correlation). For an error above G/2 that window reaches
@@ -590,8 +609,9 @@ Each strobe is high for one clock, the clock in which its cause is decided:
        below
    * - false alarm
      - the integer search's or the cross-correlation's response with ``ok``
-       clear, the judgment of a candidate rejected as early or refused, or
-       a good header refused for a spoilt acquisition
+       clear, the judgment of a candidate rejected as early or refused, the
+       rejection of a seed or half seed window before the first buffered
+       sample, or a good header refused for a spoilt acquisition
    * - frame end (FRAME_END event)
      - the FFT accepts the job of data symbol L, whether or not the frame
        runs in holdover
