@@ -835,6 +835,9 @@ first clear clock moving every state to searching:
    * - header
      - overrun cut or holdover ending, without a header result
      - searching
+   * - header
+     - candidate rejected for a seed window before the first buffered sample
+     - searching
    * - locked, holdover
      - frame end, overrun cut or holdover ending
      - searching
