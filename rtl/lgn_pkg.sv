@@ -294,6 +294,8 @@ package lgn_pkg;
     logic [SIDX_W-1:0] position;
     frame_ctx_t ctx;
     logic [HALVES_W-1:0] halves_best;
+    logic first_live;
+    logic [SIDX_W-1:0] first_sidx;
   } xcorr_req_t;
 
   typedef struct packed {

@@ -32,6 +32,7 @@ module lgn_lock_supervisor
     input  logic                                        candidate_before_end,
     input  logic                                        frame_slipped,
     input  logic                                        frame_refused,
+    input  logic                                        window_refused,
     input  logic        [      SIDX_W-1:0]              acq_start,
     input  logic        [      SIDX_W-1:0]              acq_end,
     input  logic        [      SIDX_W-1:0]              acq_late,
@@ -1109,7 +1110,7 @@ module lgn_lock_supervisor
             end else begin
               state <= LOCK_LOCKED;
             end
-          end else if (cut_q || frame_lost_q) begin
+          end else if (cut_q || frame_lost_q || window_refused) begin
             state <= LOCK_SEARCHING;
           end
         end
@@ -1162,7 +1163,7 @@ module lgn_lock_supervisor
     raise[SRC_FALSE_ALARM] = false_alarm;
     raised[SRC_FALSE_ALARM].code = EV_FALSE_ALARM;
     raised[SRC_FALSE_ALARM].detail = frame_slipped ? 12'd1 : frame_refused ? 12'd2 :
-        range_refused_q ? 12'd4 : hdr_refused_q ? 12'd3 : 12'd0;
+        range_refused_q ? 12'd4 : hdr_refused_q ? 12'd3 : window_refused ? 12'd5 : 12'd0;
 
     raise[SRC_FRAME_END] = frame_end;
     raised[SRC_FRAME_END].code = EV_FRAME_END;
@@ -1255,7 +1256,7 @@ module lgn_lock_supervisor
 
   a_refused_alarm :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      hdr_refused_q || frame_refused |-> false_alarm);
+      hdr_refused_q || frame_refused || window_refused |-> false_alarm);
 
   a_holdover_after_loss :
   assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(

@@ -28,6 +28,9 @@ module lgn_seq_timeline
     input  logic signed [ SHIFT_W-1:0] moved_step,
     input  logic                       job_samples_in,
     input  logic                       job_samples_lost,
+    input  logic                       window_early,
+    input  logic                       first_live,
+    input  logic        [  SIDX_W-1:0] first_sidx,
     input  logic        [  SIDX_W-1:0] sig_next,
     input  logic                       slot_free_any,
     input  logic        [  SLOT_W-1:0] slot_pick,
@@ -105,6 +108,13 @@ module lgn_seq_timeline
   assign xc_offset   = xc_position - coarse;
   assign seed_needed = xc_offset[SIDX_W-1] || (xc_offset > SIDX_W'(g_len));
 
+  // a detection before the first buffered sample starts its windows there
+  logic [SIDX_W-1:0] take_position;
+
+  assign take_position = (first_live && !after_or_at(
+      cand.position, first_sidx
+  )) ? first_sidx : cand.position;
+
   // a seeding transform out of range is followed by one half seed job
   logic pre_over;
   logic seed_over;
@@ -160,7 +170,7 @@ module lgn_seq_timeline
 
         S_TAKE: begin
           ctx             <= next_ctx;
-          coarse          <= cand.position;
+          coarse          <= take_position;
           shift           <= '0;
           n_len           <= take_n;
           g_len           <= take_g;
@@ -241,7 +251,7 @@ module lgn_seq_timeline
 
         // second preamble transform at the refined position, which the pilot estimator seeds from
         S_SEED_WAIT: begin
-          if (job_samples_lost) begin
+          if (job_samples_lost || window_early) begin
             state <= S_REJECT;
           end else if (job_samples_in && slot_free_any) begin
             pre_slot <= slot_pick;

@@ -29,6 +29,9 @@ module lgn_seq_window
     input  logic                      move_late,
     output logic        [ SIDX_W-1:0] last_sidx,
     output logic                      any_sample,
+    output logic                      first_live,
+    output logic        [ SIDX_W-1:0] first_sidx,
+    output logic                      win_early,
     output logic        [ SIDX_W-1:0] win_start,
     output logic        [ SIDX_W-1:0] sig_next,
     output logic        [ SIDX_W-1:0] stop_next,
@@ -64,6 +67,32 @@ module lgn_seq_window
     end
   end
 
+  // First pair taken since reset or clear. Its bound is dropped once the buffer has wrapped,
+  // because every window older than that is stale by then.
+  logic                       first_known;
+  logic [$clog2(DEPTH+1)-1:0] first_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_known <= 1'b0;
+      first_sidx  <= '0;
+      first_count <= '0;
+    end else if (clear) begin
+      first_known <= 1'b0;
+      first_count <= '0;
+    end else if (pair_valid) begin
+      if (!first_known) begin
+        first_sidx <= pair_sidx;
+      end
+      first_known <= 1'b1;
+      if (first_count != $bits(first_count)'(DEPTH)) begin
+        first_count <= first_count + 1'b1;
+      end
+    end
+  end
+
+  assign first_live = first_known && (first_count != $bits(first_count)'(DEPTH));
+
   // The window limits are one clock behind the timeline, so a wait state decides only in its
   // second clock and after a window move.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -93,6 +122,7 @@ module lgn_seq_window
   // the pair after a block's last sample must have arrived
   assign samples_in = fresh && any_sample && after_or_at(last_sidx, in_limit);
   assign samples_lost = fresh && any_sample && after_or_at(last_sidx, lost_limit);
+  assign win_early = fresh && first_live && !after_or_at(win_start, first_sidx);
 
   // a holdover ending stops at the first symbol whose window ends after its detection
   assign end_cut = ending && fresh && !after_or_at(end_limit, in_limit);

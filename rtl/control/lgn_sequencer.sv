@@ -115,6 +115,7 @@ module lgn_sequencer
     output logic                                       candidate_before_end,
     output logic                                       frame_slipped_q,
     output logic                                       frame_refused_q,
+    output logic                                       window_refused_q,
     output logic        [      SIDX_W-1:0]             acq_start,
     output logic        [      SIDX_W-1:0]             acq_end,
     output logic        [      SIDX_W-1:0]             acq_late,
@@ -193,6 +194,10 @@ module lgn_sequencer
   logic        [      SIDX_W-1:0] stop_next;
   logic                           job_samples_in;
   logic                           job_samples_lost;
+  logic                           window_early;
+  logic                           first_live;
+  logic        [      SIDX_W-1:0] first_sidx;
+  logic                           window_refused;
   logic                           moved;
   logic signed [     SHIFT_W-1:0] moved_step;
   logic                           move_apply;
@@ -335,6 +340,9 @@ module lgn_sequencer
       .stop_next      (stop_next),
       .samples_in     (job_samples_in),
       .samples_lost   (job_samples_lost),
+      .first_live     (first_live),
+      .first_sidx     (first_sidx),
+      .win_early      (window_early),
       .end_cut        (end_cut),
       .move_apply     (move_apply),
       .moved          (moved),
@@ -500,6 +508,9 @@ module lgn_sequencer
       .moved_step       (moved_step),
       .job_samples_in   (job_samples_in),
       .job_samples_lost (job_samples_lost),
+      .window_early     (window_early),
+      .first_live       (first_live),
+      .first_sidx       (first_sidx),
       .sig_next         (sig_next),
       .slot_free_any    (slot_free_any),
       .slot_pick        (slot_pick),
@@ -635,6 +646,8 @@ module lgn_sequencer
     xcorr_req.position    = coarse;
     xcorr_req.ctx         = ctx;
     xcorr_req.halves_best = cand.halves_best;
+    xcorr_req.first_live  = first_live;
+    xcorr_req.first_sidx  = first_sidx;
   end
 
   assign xcorr_req_valid = (state == S_XC_REQ);
@@ -779,9 +792,10 @@ module lgn_sequencer
   assign search_period = PERIOD_W'(take_period);
   assign frame_end = (state == S_DATA_JOB) && job_ready && (sym == ctx.num_data);
   assign frame_lost = (state == S_DATA_WAIT) && end_cut && !overrun_cut;
+  assign window_refused = (state == S_SEED_WAIT) && !job_samples_lost && window_early;
   assign false_alarm = (state == S_CFO_WAIT && search_done_valid && !search_done.ok) ||
                        (state == S_XC_WAIT && xcorr_rsp_valid && !xcorr_rsp.ok) || judge_reject ||
-                       hdr_refused;
+                       hdr_refused || window_refused;
   assign cut = overrun_cut;
   assign frame_cut_valid = cut_valid;
   assign frame_cut_bank = ctx.parity;
@@ -802,23 +816,25 @@ module lgn_sequencer
   // are dropped.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_start_q   <= 1'b0;
-      frame_early_q   <= 1'b0;
-      frame_intrude_q <= 1'b0;
-      frame_moved_q   <= 1'b0;
-      frame_slipped_q <= 1'b0;
-      frame_refused_q <= 1'b0;
-      frame_end_q     <= 1'b0;
-      false_alarm_q   <= 1'b0;
+      frame_start_q    <= 1'b0;
+      frame_early_q    <= 1'b0;
+      frame_intrude_q  <= 1'b0;
+      frame_moved_q    <= 1'b0;
+      frame_slipped_q  <= 1'b0;
+      frame_refused_q  <= 1'b0;
+      window_refused_q <= 1'b0;
+      frame_end_q      <= 1'b0;
+      false_alarm_q    <= 1'b0;
     end else begin
-      frame_start_q   <= frame_start && !clear;
-      frame_early_q   <= frame_early;
-      frame_intrude_q <= frame_intrude;
-      frame_moved_q   <= frame_moved;
-      frame_slipped_q <= frame_slipped && !clear;
-      frame_refused_q <= frame_refused && !clear;
-      frame_end_q     <= frame_end && !clear;
-      false_alarm_q   <= false_alarm && !clear;
+      frame_start_q    <= frame_start && !clear;
+      frame_early_q    <= frame_early;
+      frame_intrude_q  <= frame_intrude;
+      frame_moved_q    <= frame_moved;
+      frame_slipped_q  <= frame_slipped && !clear;
+      frame_refused_q  <= frame_refused && !clear;
+      window_refused_q <= window_refused && !clear;
+      frame_end_q      <= frame_end && !clear;
+      false_alarm_q    <= false_alarm && !clear;
     end
   end
 
@@ -893,6 +909,12 @@ module lgn_sequencer
   a_job_window_fresh :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       job_valid |-> job.start == ((state == S_PRE_JOB) ? coarse : sym_start - SIDX_W'(backoff)));
+
+  a_job_window_buffered :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      job_valid && first_live |-> after_or_at(
+      job.start, first_sidx
+  ));
 
   a_desc_copy :
   assert property (@(posedge clk) disable iff (!rst_n) desc_copy == desc);

@@ -116,6 +116,9 @@ module lgn_xcorr
   logic [BEAT_W-1:0] lead;
   logic [BEAT_W-1:0] guard_req;
   logic [BEAT_W-1:0] guard_q;
+  logic [SIDX_W-1:0] window_first;
+  logic [SIDX_W-1:0] skip_dist;
+  logic [CAND_W-1:0] skip_req;
 
   always_comb begin
     int signed n_len;
@@ -133,6 +136,14 @@ module lgn_xcorr
     else log2len_req = 4'd9;
     lead_req = (BEAT_W'(1) << log2len_req) - BEAT_W'(span);
   end
+
+  // Candidates before the first buffered sample are left out and their beats join the lead.
+  // The sequencer never asks for a position before it, so fewer than W are left out.
+  assign window_first = req.position + SIDX_W'(offset_start);
+  assign skip_dist = req.first_sidx - window_first;
+  assign skip_req = (req.first_live && !after_or_at(
+      window_first, req.first_sidx
+  )) ? CAND_W'(skip_dist) : '0;
 
   lgn_preamble_ref_rom #(
       .REF_LEN(REF_LEN)
@@ -201,10 +212,10 @@ module lgn_xcorr
         S_IDLE: begin
           if (req_valid) begin
             req_q         <= req;
-            cand_count    <= cand_req;
-            first_offset  <= offset_start;
+            cand_count    <= cand_req - skip_req;
+            first_offset  <= offset_start + XCORR_OFFSET_W'(skip_req);
             burst_log2len <= log2len_req;
-            lead          <= lead_req;
+            lead          <= lead_req + BEAT_W'(skip_req);
             guard_q       <= guard_req;
             threshold_q   <= threshold;
             pass          <= (NA > 1) ? PASS_STORE : PASS_PEAK;
@@ -719,6 +730,14 @@ module lgn_xcorr
   a_offset_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid && rsp.ok |-> int'(offset_sum) <= OFFSET_MAX && int'(offset_sum) >= OFFSET_MIN);
+  a_position_buffered :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      req_valid && req_ready && req.first_live |-> after_or_at(
+      req.position, req.first_sidx
+  ));
+  a_skip_below_window :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      req_valid && req_ready |-> skip_dist < SIDX_W'(cand_req) || skip_req == '0);
 `endif
 
 endmodule

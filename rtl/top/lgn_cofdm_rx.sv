@@ -630,6 +630,7 @@ module lgn_cofdm_rx
   logic                           tail_erase;
   logic                           seq_frame_slipped;
   logic                           seq_frame_refused;
+  logic                           seq_window_refused;
   logic        [      SIDX_W-1:0] seq_acq_start;
   logic        [      SIDX_W-1:0] seq_acq_end;
   logic        [      SIDX_W-1:0] seq_acq_late;
@@ -672,6 +673,7 @@ module lgn_cofdm_rx
       .candidate_before_end(seq_candidate_before_end),
       .frame_slipped       (seq_frame_slipped),
       .frame_refused       (seq_frame_refused),
+      .window_refused      (seq_window_refused),
       .acq_start           (seq_acq_start),
       .acq_end             (seq_acq_end),
       .acq_late            (seq_acq_late),
@@ -801,6 +803,7 @@ module lgn_cofdm_rx
       .candidate_before_end(seq_candidate_before_end),
       .frame_slipped_q     (seq_frame_slipped),
       .frame_refused_q     (seq_frame_refused),
+      .window_refused_q    (seq_window_refused),
       .acq_start           (seq_acq_start),
       .acq_end             (seq_acq_end),
       .acq_late            (seq_acq_late),
