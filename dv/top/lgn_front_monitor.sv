@@ -63,7 +63,8 @@ module lgn_front_monitor
   bit enabled = 1'b1;
   bit reported = 1'b0;
 
-  // the reach, edge and random acquisition tests force the detection at the queue's output
+  // the reach, edge and random acquisition tests, and +force_coarse, force the detection at the
+  // queue's output
   function automatic bit forces_detection(string name);
     string reach = name.substr(0, 11);
     string random = name.substr(0, 10);
@@ -75,6 +76,7 @@ module lgn_front_monitor
   initial begin
     enabled = !$test$plusargs("no_front_model");
     if ($value$plusargs("test=%s", test_name)) det_forced = forces_detection(test_name);
+    if ($test$plusargs("force_coarse")) det_forced = 1'b1;
     if (enabled) lgn_front_open(NUM_ANT, N_MAX, IN_W, int'(det_forced));
   end
 

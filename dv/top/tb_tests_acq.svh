@@ -372,6 +372,11 @@ endtask
 // +lead_max), so that the detector's run on its preamble starts before the
 // running sums, restarted by the size write, give a valid metric. A second
 // frame follows after a gap. +null_db puts antenna 1's signal that far down.
+// +force_coarse takes the first frame's detection at that error from the middle
+// of its cyclic prefix, as the reach test does, which with a short lead puts
+// the coarse position before pair 0.
+int cut_forced_frames[$];
+
 task automatic test_acq_restart_cut();
   int lead = 126;
   int lead_min = 0, lead_max = 0;
@@ -395,6 +400,15 @@ task automatic test_acq_restart_cut();
   first = lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(4), 0);
   lgn_model_add_gap(3000);
   second = lgn_model_add_frame(log2n, guard, pick_const(), pick_num_data(4), 0);
+  begin
+    int error;
+    if ($value$plusargs("force_coarse=%d", error)) begin
+      cut_forced_frames.push_back(first);
+      fork
+        inject_coarse_error_list('{error}, cut_forced_frames);
+      join_none
+    end
+  end
   $display("restart cut: frame %0d from sample %0d, first useful sample %0d", first,
            lgn_model_symbol_start(first, -1), lgn_model_symbol_start(first, -1) + guard_len(
            1 << log2n, guard_e'(guard)));

@@ -133,6 +133,12 @@ task automatic inject_coarse_errors(const ref int frames[$]);
   end
 endtask
 
+// for tests in files included ahead of this one
+task automatic inject_coarse_error_list(input int errors[$], const ref int frames[$]);
+  reach_errors = errors;
+  inject_coarse_errors(frames);
+endtask
+
 // Four frames whose coarse positions are taken at -E, +E, -E/2 and +E/2 from
 // the middle of the cyclic prefix: each must be acquired with its correct
 // timing and delivered whole.
