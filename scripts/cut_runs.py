@@ -2,19 +2,24 @@
 """Cut runs of the detector model: where they end and where they are placed.
 
 A frame (preamble, signaling symbol with a random codeword and two data
-symbols) starts at a random sample below N/2 after the restart of the running
-sums, so that the run on its preamble starts at the first valid metric. It is
+symbols) starts at a random sample from -(N/2 + G) to N/2 - 1 after the
+restart of the running sums, so that the run on its preamble starts at the
+first valid metric, on the plateau or on its trailing edge. It is
 sent on one path or on the channel of the detector's unit testbench (a second
 path at -6 dB up to G/2 late), to the two-antenna build, the one-antenna build
 and the two-antenna build with antenna 1 in a 30 dB null. For every cut run
-the script records its last sample against the first useful sample u and the
-best level Q of the run, places it by the Plateau rule of the Preamble detector
+the script records its last sample against the first useful sample u, the
+best level Q of the run and where its best sample lies,
+places it by the Plateau rule of the Preamble detector
 document, and prints the mean, the extremes and the share outside the allowed
-error E for each case, then pooled over guards and channels.
+error E for each case, then pooled over guards and channels, for the frames
+that start on the plateau (u >= 0) and on the trailing edge (u < 0). With
+--level-only the distance is taken from the best level alone.
 """
 import argparse
 import concurrent.futures
 import json
+import math
 import pathlib
 import sys
 
@@ -102,13 +107,14 @@ def trial(job):
     n = 1 << log2n
     guard = n >> (2 + guard_code)
     prepare.rng = np.random.default_rng(seed)
-    lead = int(prepare.rng.integers(0, n // 2))
+    lead = int(prepare.rng.integers(-(n // 2 + guard), n // 2))
     streams, truth = received(n, guard, snr, lead, channel == "two paths", build == "null")
     above, level = above_threshold(streams, log2n, threshold, antennas)
     run = cut_run(above, log2n, n // 8)
     if run is None:
         return None
-    return run[1] - truth[0][0], int(np.min(level[run[0]:run[1] + 1]))
+    best = run[0] + int(np.argmin(level[run[0]:run[1] + 1]))
+    return run[1] - truth[0][0], int(level[best]), run[1] - best, truth[0][0], best - run[0]
 
 
 def pilot_sequence(count):
@@ -154,8 +160,9 @@ def received(n, guard, snr, lead, echo, null=False):
     """
     tx = frame(n, guard)
     cfo = prepare.rng.uniform(-0.9, 0.9)
-    total = lead + len(tx) + 2 * n
-    t = np.arange(len(tx)) + lead
+    total = max(0, lead) + len(tx) + 2 * n
+    tx = tx[max(0, -lead):]
+    t = np.arange(len(tx)) + max(0, lead)
     streams = []
     for antenna in range(prepare.NUM_ANT):
         gain = 10 ** (-30 / 20) if null and antenna == 1 else 1.0
@@ -165,7 +172,7 @@ def received(n, guard, snr, lead, echo, null=False):
             delay = int(prepare.rng.integers(1, max(2, guard // 2)))
             late = np.concatenate([np.zeros(delay, dtype=complex), tx[:-delay]])
             path = (path + 0.5 * np.exp(2j * np.pi * prepare.rng.uniform()) * late) / np.sqrt(1.25)
-        clean[lead:lead + len(tx)] = path * np.exp(2j * np.pi * cfo * t / n)
+        clean[max(0, lead):max(0, lead) + len(tx)] = path * np.exp(2j * np.pi * cfo * t / n)
         spread = 10 ** (-snr / 20)
         level = 40.0 * np.sqrt((1 + spread ** 2) / (gain ** 2 + spread ** 2))
         x = (gain * clean + spread * prepare.noise(total)) * level
@@ -173,20 +180,29 @@ def received(n, guard, snr, lead, echo, null=False):
     return streams, [(lead + guard, cfo, guard)]
 
 
-def cut_offset(level, log2n, threshold):
-    """Distance D of a cut run's end after the window that ends on u + N - 1."""
-    lead = (2048 - int(prepare.log2_fixed(threshold))) >> 3
-    index = min(127, max(0, lead - level - 4)) >> 1
+def cut_offset(level, span, lead, log2n, threshold):
+    """Distance Dc of a cut run's end after the window that ends on u + N - 1."""
+    excess = ((2048 - int(prepare.log2_fixed(threshold))) >> 3) - level
+    index = excess - 4
+    if SLOPE_RULE and lead < (1 << log2n) >> 4:
+        # rho from the fall of the trailing edge, 2 rho / N per sample
+        slope = (CUT_SLOPE[min(127, max(0, excess))] + 32 * (log2n - 1) -
+                 (int(prepare.log2_fixed(span + 1)) >> 3))
+        index = max(index, slope)
+    index = min(127, max(0, index)) >> 1
     return (CUT_FRACTION[index] << log2n) >> 9
 
 
 CUT_FRACTION = [round(256 * (1 - 2 ** (-(2 * k + 0.5) / 32))) for k in range(64)]
+CUT_SLOPE = [round(32 * math.log2(2 ** (max(x, 0.5) / 32) - 1)) for x in range(128)]
+SLOPE_RULE = True
 
 
-def position_error(end, level, log2n, build):
+def position_error(run, log2n, build):
     """Coarse position of a cut run less u - G/2, from its last sample less u."""
+    end, level, span, _, lead = run
     n = 1 << log2n
-    return end - (n - 1) - cut_offset(level, log2n, BUILDS[build][1])
+    return end - (n - 1) - cut_offset(level, span, lead, log2n, BUILDS[build][1])
 
 
 def main():
@@ -198,7 +214,15 @@ def main():
     parser.add_argument("--sizes", default="8,9,10")
     parser.add_argument("--builds", default="two,one,null")
     parser.add_argument("--save", help="file for the last samples and levels of every case")
+    parser.add_argument("--level-only", action="store_true",
+                        help="distance from the best level alone, without the trailing slope")
+    parser.add_argument("--load", help="levels saved by --save, placed again without new frames")
     args = parser.parse_args()
+    global SLOPE_RULE
+    SLOPE_RULE = not args.level_only
+    if args.load:
+        pooled(json.loads(pathlib.Path(args.load).read_text()))
+        return
 
     saved = []
     print("build N guard SNR channel: cut runs, last sample after u + N - 1 (mean, sd, in N), "
@@ -227,16 +251,18 @@ def main():
 
 
 def pooled(saved):
-    print("build N SNR: cut runs, coarse error (mean, least, largest), share outside E")
+    print("build N SNR start: cut runs, coarse error (mean, least, largest), share outside E")
     groups = {}
     for entry in saved:
         log2n, _, snr, build, _ = entry["case"]
-        errors = [position_error(e, q, log2n, build) for e, q in entry["runs"]]
-        groups.setdefault((build, log2n, snr), []).extend(errors)
-    for (build, log2n, snr), errors in groups.items():
+        for run in entry["runs"]:
+            start = "u < 0" if run[3] < 0 else "u >= 0"
+            groups.setdefault((build, log2n, snr, start), []).append(
+                position_error(run, log2n, build))
+    for (build, log2n, snr, start), errors in sorted(groups.items()):
         errors = np.array(errors)
         outside = np.mean(np.abs(errors) > ALLOWED[log2n])
-        print(f"{build:4s} {1 << log2n:4d} {snr:2.0f} dB: {len(errors):4d}, "
+        print(f"{build:4s} {1 << log2n:4d} {snr:2.0f} dB {start:6s}: {len(errors):4d}, "
               f"{np.mean(errors):+4.0f} {np.min(errors):+4d} {np.max(errors):+4d}, "
               f"{100 * outside:.1f}%")
 
@@ -247,8 +273,8 @@ def report(case, runs):
     if not runs:
         print(f"{build:4s} {n:4d} 1/{4 << case[1]:<2d} {snr:2.0f} dB {channel:9s}: no cut run")
         return
-    late = np.array([e - (n - 1) for e, _ in runs]) / n
-    errors = np.array([position_error(e, q, log2n, build) for e, q in runs])
+    late = np.array([run[0] - (n - 1) for run in runs]) / n
+    errors = np.array([position_error(run, log2n, build) for run in runs])
     outside = np.mean(np.abs(errors) > ALLOWED[log2n])
     print(f"{build:4s} {n:4d} 1/{4 << case[1]:<2d} {snr:2.0f} dB {channel:9s}: {len(runs):3d}, "
           f"{np.mean(late):.3f} {np.std(late):.3f}, {np.mean(errors):+6.1f} {np.min(errors):+4d} "
