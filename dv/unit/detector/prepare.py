@@ -93,8 +93,10 @@ def received_stream(n, guard, num_frames, snr_db, gain_steps, blank_len, with_fr
             gap = int(rng.integers(2 * n, 4 * n))
             if index == 0 and first_gap is not None:
                 gap = first_gap
+            # a negative first gap starts the stream inside the frame
+            skip = max(0, -gap)
             for a in range(NUM_ANT):
-                clean[a] = np.concatenate([clean[a], np.zeros(gap, dtype=complex)])
+                clean[a] = np.concatenate([clean[a], np.zeros(max(0, gap), dtype=complex)])
             position += gap
             tx = frame(n, guard, 3)
             cfo = rng.uniform(-0.9, 0.9)
@@ -106,7 +108,7 @@ def received_stream(n, guard, num_frames, snr_db, gain_steps, blank_len, with_fr
                 h1 = np.exp(2j * np.pi * rng.uniform()) * 0.5
                 delayed = np.concatenate([np.zeros(delay, dtype=complex), tx[:-delay]])
                 rx = (h0 * tx + h1 * delayed) / np.sqrt(1.25) * rotation
-                clean[a] = np.concatenate([clean[a], rx])
+                clean[a] = np.concatenate([clean[a], rx[skip:]])
             truth.append((position + guard, cfo, guard))
             position += len(tx)
         tail = 2 * n
@@ -482,7 +484,8 @@ def main():
     # Preambles whose runs start at the first valid metric after the restart and are placed
     # by their end: from sample 126 at guard 1/8 and 35 dB, the same with sample N - 1 blanked
     # (the run starts two samples later) and with samples N - 1 to N + 14 blanked, from
-    # sample 120 at 0 dB and guard 1/16, and from sample 193 at 35 dB and guard 1/4.
+    # sample 120 at 0 dB and guard 1/16, from sample 193 at 35 dB and guard 1/4, and from
+    # sample -410 at 35 dB and guard 1/8, whose run starts on the trailing edge (u = -282).
     allowed = 127
     streams, blank, truth = received_stream(1024, 128, 2, 35.0, 0, 0, first_gap=126)
     one_blank = blank.copy()
@@ -493,6 +496,7 @@ def main():
                  ("cutb10", 1, streams, long_blank, truth)]
     cut_cases.append(("cutlo10", 2) + received_stream(1024, 64, 2, 0.0, 0, 0, first_gap=120))
     cut_cases.append(("cutg4_10", 0) + received_stream(1024, 256, 2, 35.0, 0, 0, first_gap=193))
+    cut_cases.append(("cuttrail10", 1) + received_stream(1024, 128, 2, 35.0, 0, 0, first_gap=-410))
     for name, guard_code, streams, blank, truth in cut_cases:
         write_stream(os.path.join(outdir, f"{name}_in.txt"), streams, blank)
         write_rows(os.path.join(outdir, f"{name}_exp.txt"),
