@@ -183,8 +183,12 @@ module lgn_preamble_detector
   logic                       det_pending;
   logic                       unbroken;
   logic                       run_cut;
+  logic                       run_sample;
+  logic        [   RUN_W-1:0] run_since_best;
+  logic                       run_best_early;
 
   assign active      = metric_above && metric_full && enable;
+  assign run_sample  = metric_valid && active && (in_run || !metric_blank);
   assign plateau_min = (cfg.plateau_min == '0) ? RUN_W'(1) : RUN_W'(cfg.plateau_min);
   assign run_end     = metric_valid && !active && in_run && enable && (run_len >= plateau_min);
 
@@ -214,6 +218,8 @@ module lgn_preamble_detector
       run_len   <= '0;
       run_best  <= '0;
       run_cut   <= 1'b0;
+      run_since_best <= '0;
+      run_best_early <= 1'b0;
     end else if (clear || !enable || (log2n != log2n_q)) begin
       in_run  <= 1'b0;
       run_len <= '0;
@@ -226,9 +232,17 @@ module lgn_preamble_detector
           run_len   <= RUN_W'(1);
           run_best  <= level;
           run_cut   <= unbroken;
+          run_since_best <= '0;
+          run_best_early <= 1'b1;
         end else begin
           if (run_len != '1) run_len <= run_len + 1'b1;
-          if (level < run_best) run_best <= level;
+          if (level < run_best) begin
+            run_best <= level;
+            run_since_best <= '0;
+            run_best_early <= run_len < ((RUN_W'(1) << log2n) >> 4);
+          end else if (run_since_best != '1) begin
+            run_since_best <= run_since_best + 1'b1;
+          end
         end
       end else begin
         in_run <= 1'b0;
@@ -392,10 +406,35 @@ module lgn_preamble_detector
   };
   // verilog_format: on
 
+  // 32 log2(2^(x / 32) - 1) for x = 0 to 127, x = 0 taken as 0.5
+  // verilog_format: off
+  localparam logic signed [127:0][8:0] CUT_SLOPE = {
+    9'sd124, 9'sd123, 9'sd122, 9'sd121, 9'sd120, 9'sd119, 9'sd118, 9'sd116,
+    9'sd115, 9'sd114, 9'sd113, 9'sd112, 9'sd111, 9'sd110, 9'sd109, 9'sd108,
+    9'sd107, 9'sd106, 9'sd104, 9'sd103, 9'sd102, 9'sd101, 9'sd100, 9'sd99,
+    9'sd98, 9'sd97, 9'sd96, 9'sd94, 9'sd93, 9'sd92, 9'sd91, 9'sd90,
+    9'sd89, 9'sd88, 9'sd86, 9'sd85, 9'sd84, 9'sd83, 9'sd82, 9'sd81,
+    9'sd79, 9'sd78, 9'sd77, 9'sd76, 9'sd75, 9'sd73, 9'sd72, 9'sd71,
+    9'sd70, 9'sd69, 9'sd67, 9'sd66, 9'sd65, 9'sd64, 9'sd62, 9'sd61,
+    9'sd60, 9'sd59, 9'sd57, 9'sd56, 9'sd55, 9'sd53, 9'sd52, 9'sd51,
+    9'sd49, 9'sd48, 9'sd47, 9'sd45, 9'sd44, 9'sd43, 9'sd41, 9'sd40,
+    9'sd38, 9'sd37, 9'sd35, 9'sd34, 9'sd32, 9'sd31, 9'sd29, 9'sd28,
+    9'sd26, 9'sd25, 9'sd23, 9'sd22, 9'sd20, 9'sd18, 9'sd17, 9'sd15,
+    9'sd13, 9'sd11, 9'sd10, 9'sd8, 9'sd6, 9'sd4, 9'sd2, 9'sd0,
+    -9'sd2, -9'sd4, -9'sd6, -9'sd8, -9'sd11, -9'sd13, -9'sd15, -9'sd18,
+    -9'sd20, -9'sd23, -9'sd25, -9'sd28, -9'sd31, -9'sd34, -9'sd37, -9'sd41,
+    -9'sd44, -9'sd48, -9'sd52, -9'sd56, -9'sd61, -9'sd66, -9'sd71, -9'sd77,
+    -9'sd84, -9'sd91, -9'sd100, -9'sd111, -9'sd125, -9'sd144, -9'sd176, -9'sd209
+  };
+  // verilog_format: on
+
   // log2 of the threshold and of the run's best metric above it, in 1/32
   logic [8:0] threshold_log;
   logic [8:0] threshold_lead;
   logic signed [10:0] cut_excess;
+  logic [8:0] span_log;
+  logic signed [10:0] level_index;
+  logic signed [10:0] slope_index;
   logic [5:0] cut_index;
   logic [7:0] cut_fraction;
   logic [RUN_W-1:0] cut_half;
@@ -417,15 +456,49 @@ module lgn_preamble_detector
         9'((12'(2048) - 12'(256 * msb) - 12'(log2_frac(normalized[6-:LOG_MANT_W]))) >> 3);
   end
 
-  assign cut_excess = 11'(threshold_lead) - 11'(run_best) - 11'sd4;
-
-  // The distance follows run_best over three clocks and is read at run end, which comes at
-  // least eight clocks after the last change of run_best because tap sets are that far apart.
+  // threshold taken with every run sample, as run_best
   always_ff @(posedge clk) begin
-    threshold_lead <= threshold_log;
-    if (cut_excess < 0) cut_index <= '0;
-    else if (cut_excess > 11'sd127) cut_index <= '1;
-    else cut_index <= 6'(cut_excess >>> 1);
+    if (run_sample) threshold_lead <= threshold_log;
+  end
+
+  // The distance follows the run registers over five clocks and is read at run end, which
+  // comes at least eight clocks after their last change because tap sets are that far apart.
+  always_ff @(posedge clk) begin
+    logic [RUN_W:0] span;
+    // only the five bits below the leading one are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [RUN_W:0] span_norm;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [6:0] excess_clamped;
+    logic [8:0] slope_entry;
+    logic signed [10:0] estimate;
+    int unsigned msb;
+
+    // excess and span logarithm
+    cut_excess <= 11'(threshold_lead) - 11'(run_best);
+    span = (RUN_W + 1)'(run_since_best) + 1'b1;
+    msb  = 0;
+    for (int b = 1; b <= RUN_W; b++) begin
+      if (span[b]) msb = b;
+    end
+    span_norm = span << (RUN_W - msb);
+    span_log <= 9'(32 * msb) + 9'(log2_frac(span_norm[RUN_W-1-:LOG_MANT_W]) >> 3);
+
+    // rho from level and slope
+    if (cut_excess < 0) excess_clamped = '0;
+    else if (cut_excess > 11'sd127) excess_clamped = '1;
+    else excess_clamped = 7'(cut_excess);
+    level_index <= cut_excess - 11'sd4;
+    slope_entry = CUT_SLOPE[excess_clamped];
+    slope_index <= {{2{slope_entry[8]}}, slope_entry} + 11'(32 * (int'(log2n) - 1)) -
+        {2'b00, span_log};
+
+    // larger estimate
+    estimate = (run_best_early && (slope_index > level_index)) ? slope_index : level_index;
+    if (estimate < 0) cut_index <= '0;
+    else if (estimate > 11'sd127) cut_index <= '1;
+    else cut_index <= 6'(estimate >>> 1);
+
     cut_fraction <= CUT_FRACTION[cut_index];
     cut_half <= RUN_W'(((RUN_W + 8)'(cut_fraction) << log2n) >> 9) +
         RUN_W'((RUN_W'(1) << log2n) >> 6);
