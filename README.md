@@ -51,8 +51,13 @@ registers, and `sw/lgn_cofdm_regs.h` is the register header for software.
   at the refined position with the best window of the detection's own run,
   so a preamble that a slip or dropout cut is told from one that arrived
   whole. A run that begins at the first valid metric after the running
-  sums restart (reset, clear or a size change) is placed by its last sample
-  as a run of 7N/8 (23N/32 with one antenna).
+  sums restart (reset, clear or a size change) is placed back from its last
+  sample by the distance that its plateau metric gives, taken from the
+  run's best level or from the fall of its trailing edge, and no window
+  reaches before the first buffered sample. An antenna whose seeding or
+  signaling transform is out of range (clipped or clamped) is left out of
+  its frame, which the other antenna carries; a frame is refused for its
+  range only when every antenna is left out.
 - NCO with a phase anchor and a CORDIC derotator, CPE tracking loop (reset
   gain 20, low enough not to follow a fading channel's common phase), and FFT
   window moves from the pilots' phase slope for sampling-clock offsets.
@@ -94,8 +99,12 @@ registers, and `sw/lgn_cofdm_regs.h` is the register header for software.
   holds 48 beats.
 - Quality mark per symbol from its own pilot report: low combined pilot SNR,
   an SNR drop below the frame's recent SNR, a common-phase step against the
-  tracking loop's prediction, or a phase-slope move that shows a slipped
-  window.
+  tracking loop's prediction, a phase-slope move that shows a slipped
+  window, or missing samples in its FFT window on every antenna that
+  carries signal (a gap check of each antenna block against the samples
+  beside the run). A level step of every antenna between the seeding window
+  and data symbol 1 keeps the signaling symbol's pilots out of time
+  interpolation.
 - Lock supervisor: loss of lock from quality-mark runs, phase jumps, header
   failures, input power drops, missed frames and slipped timelines, holdover
   that keeps the timeline, erasure of bad symbols by their own mark, relock,
@@ -215,7 +224,7 @@ design's figures were taken on 6c7e45f; the commits after it change no RTL
 | FFT SQNR against a double-precision FFT, default build | 63.2 dB (N = 256), 58.4 dB (512), 59.7 dB (1024) | | `make test ONLY=unit.fft` |
 | synthesis, default build, slow corner, 80 MHz | on the pass pipeline's branch after its pipelining (b493eb7): 564,730 cells (71,475 registers), slack +0.58 ns by the layout estimate, -2.86 ns on the netlist before buffering with 1,404 failing endpoints, the re-estimator at -2.62 ns (before this work, 0a2786c: -3.61 ns, 2,211 endpoints); on the pilot estimator's branch (e8c88b0) the pilot estimator at -1.12 ns; the merged final design was not synthesized | 80 MHz | `make synth` |
 | synthesis, one antenna, N_MAX 256 | 373,687 cells, 6.37 mm2, slack +0.07 ns by the estimate, -3.94 ns on the netlist before buffering, on an earlier design, not run again | 80 MHz | `make synth-small` |
-| layout of the reduced build (one antenna, N_MAX 256, 478,387 cells) unit by unit, slow and fast corners, 80 MHz, half of the period on each side of a unit port | on the RTL of 1935098, the lock supervisor laid out again on the final RTL: every net routed, no router violation, every power grid connected and every routed netlist proved equal to its synthesized module in all 16 units; 11 units meet every slack, 5 miss (the sequencer -3.26 ns, the frequency recovery -1.82 ns, the burst arbiter -1.36 ns, the output unit -0.74 ns and the symbol buffer -0.73 ns of setup at the slow corner, and -0.26 ns of hold at the fast corner), every one on a path from an input port to an output port (known issues); the synthesized netlist proved equal to the RTL unit by unit and the top with the units as boxes (17 proofs); the synthesized 1_256_10 netlist of the final RTL replays `builds_1_256_10` from unknown values with 85,140 clocks compared and none differing | no negative slack at either corner | `make pnr` |
+| layout of the reduced build (one antenna, N_MAX 256, 478,387 cells) unit by unit, slow and fast corners, 80 MHz, half of the period on each side of a unit port | on the RTL of 1935098, the lock supervisor laid out again on the RTL of e766ffe: every net routed, no router violation, every power grid connected and every routed netlist proved equal to its synthesized module in all 16 units; 11 units meet every slack, 5 miss (the sequencer -3.26 ns, the frequency recovery -1.82 ns, the burst arbiter -1.36 ns, the output unit -0.74 ns and the symbol buffer -0.73 ns of setup at the slow corner, and -0.26 ns of hold at the fast corner), every one on a path from an input port to an output port (known issues); the synthesized netlist proved equal to the RTL unit by unit and the top with the units as boxes (17 proofs); the synthesized 1_256_10 netlist of the RTL of e766ffe replays `builds_1_256_10` from unknown values with 85,140 clocks compared and none differing; the RTL has changed since (FFT, sequencer, pilot estimator, preamble detector, cross-correlator, lock supervisor and a new level-step unit) and was not laid out again | no negative slack at either corner | `make pnr` |
 | formal proofs at N = 32 and 64 | the four proof files passed again on the merged design (bb741a3); on 6c7e45f: AGC frozen window, output beat order (output FIFO at 12 beats in the proof) and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512); the output order at the pass scheduler with the output unit checked to 26 clocks at N = 32 (one frame, no induction, no early data job in its environment), and a steered run of 40 clocks for the lost closing beat | | `make formal` |
 | mutants | 40 rows (rows 31, 36, 37 and 49 left the table with their lines): on the merged design (bb741a3) `make mutants-ci` passed with 28 killed and 5 proved equivalent, 2 waived and 5 open (35, 42, 43, 44, 51), the rows following their moved lines; the rows of the new draw and rows 15, 18 and 45 after the merge were run on their own, and `make mutants-ci` takes the 35 rows that are not open (the two waived rows are reported, not run) | | `make mutants-ci` |
 | line and branch coverage of `rtl/` | 95.8% of lines (7,926 of 8,271), 97.2% of branches (1,827 of 1,879), over the unit testbenches and the top-level tests of the coverage list, in the CI run on a clean clone of 3741507; 78 of the plan's 139 cover points and bins reached and the other 61 listed with their reasons in `doc/coverage.rst`, whose per-file table was taken on an earlier design | 90%, every cover point reached or listed | `make coverage` |
@@ -435,7 +444,12 @@ marks.
   write valid). Registering them moves a handshake by a clock at the ports
   or needs skid buffers, and was not done. The preamble detector, lock
   supervisor, re-estimator, sample buffer and FFT, which missed in the
-  first layout, now meet.
+  first layout, now meet. These figures are of the RTL of e766ffe. The
+  range, gap, level-step and cut-run rules changed the FFT, sequencer,
+  pilot estimator, preamble detector, cross-correlator and lock supervisor
+  and added a level-step unit, and the design was not synthesized, laid out
+  or proved equivalent again, because the layout run waits until the open
+  defects listed here are mended.
 - `top.acq_step_window_512_1ant` fails the acquisition runs' header check:
   with one antenna at 10 dB channel noise flips a header bit that the BCH
   code corrects, and these runs allow no corrected bit.
