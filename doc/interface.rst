@@ -258,7 +258,16 @@ and its pilots are kept out of its neighbours' time interpolation. Such a
 run in the signaling symbol's window erases data symbols 1 to 3, whose bad
 marks count towards BAD_RUN as any others do. A run on
 one antenna while another carries signal erases nothing, and that antenna
-is given the largest noise variance in the symbol's combining instead.
+is given the largest noise variance in the symbol's combining instead. The
+symbol's pilots are then kept out of every estimate as well, its own and
+its neighbours'.
+
+The gap check judges a run against the power of the samples beside it, and
+stops where that power is low. A run of four to seven zeros is flagged
+while the antenna's input lies no more than 21 dB below the AGC target, and
+a run of eight or more while it lies no more than 36 dB below. Below these
+levels the runs are not flagged, which a LOCK_POWER.FLOOR set more than
+21 dB below the target allows while lock is held.
 
 A frame can also end early. It then ends with one closing beat, which is the
 next data carrier in sequence after the last beat of the frame: the next
@@ -377,7 +386,10 @@ causes:
 * BAD_RUN data symbols with a bad mark in a row (LOCK_RUN.BAD_RUN, 0 counts
   as 1). The run counts reports in symbol order and starts again at every
   header, so the last symbols of a frame whose timeline has ended still
-  count.
+  count. A gap in the signaling symbol's window marks data symbols 1 to 3
+  bad together, so with BAD_RUN of 3 or less a single run of four zeros
+  there declares loss of lock, although it leaves the header and the later
+  symbols sound.
 * One data symbol with a phase jump.
 * A failed header, or a good header refused for a spoilt acquisition (see
   Spoilt acquisitions).
@@ -483,7 +495,8 @@ of every antenna has read below the floor. One that starts later may be
 taken for a pause of the transmitter. The bound is two attack windows at the
 reset AGC settings, because only then does a whole attack window of the
 dropout close before the frame's end, whatever the windows' phase. The marks depend on the FFT and the pilot report, and a run
-of two bad marks at most keeps them within the bound. The slowest cases
+of two bad marks at most keeps them within the bound. The three marks that
+a gap in the signaling symbol sets are not covered by this bound. The slowest cases
 are those in which the next preamble is lost. A signal dropout over it is a
 pause, and the missed-frame rule declares it 3 periods after the pause
 ends, which the level shows about 33 samples after the signal returns

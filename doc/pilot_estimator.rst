@@ -11,7 +11,8 @@ advance, the phase slope, the pilot SNR of the combined antennas and the
 noise variance per antenna, and marks the symbol bad when its pilots are too
 noisy, its common phase jumped or its window has lost samples on every
 antenna that carries signal. Pilots of a bad symbol are kept out of time
-interpolation, and so are the signaling symbol's when the input level stepped
+interpolation, and so are those of a symbol with lost samples on any
+antenna, and the signaling symbol's when the input level stepped
 during the acquisition. From the phase slope it tracks the delay of the symbols
 against their FFT windows and asks the sequencer to move the window by one
 sample when the delay has drifted by half a sample.
@@ -273,9 +274,10 @@ newest_cpe[q] and ``rate`` to its ``cpe``. A jump sets the jump fields,
 and because the pilots of a jump symbol are sound (its SNR is not low), it
 also sets newest[q] = e with newest_cpe[q] = 0 and ``rate`` = 0, so the
 prediction starts again after the jump. A symbol marked for its SNR or for
-a gap leaves
-newest[q] on the previous good pilot, which the next pilot of phase q does
-not overwrite.
+a gap, and a symbol whose pilots are kept out for a gap on one antenna (see
+Quality mark), leaves newest[q] on the previous good pilot, which the next
+pilot of phase q does not overwrite. A kept-out symbol that jumped still
+sets the jump fields and ``rate`` = 0, but not newest[q].
 
 A cut sets ``cut_valid`` and ``cut_sym`` of its bank when ``cut_valid`` of
 the bank is 0, and a later cut of the bank is ignored. A report of symbol
@@ -981,8 +983,8 @@ with span_ref = s - t_ref clamped to 0 .. 31, J_ref the jump angle when
 t_ref < ``jump_sym`` <= s, and ``rate`` the ``cpe`` of the last good
 report, the advance per symbol that the loop has not yet taken out. The
 advance kept for the stream is angle of D - J_ref, or span_ref x ``rate``
-for a jump, and it is valid when span_ref = 1 and the symbol is neither low,
-gapped nor moved. A deep fade or a switched-off input on one antenna leaves the
+for a jump, and it is valid when span_ref = 1, the symbol is neither low,
+gapped nor moved, and its pilots are not kept out (see Quality mark). A deep fade or a switched-off input on one antenna leaves the
 other antenna's ratio in the sum, so it sets no mark. The signaling
 symbol's step is measured against the seed and never sets ``jump``.
 
@@ -1117,7 +1119,7 @@ over four symbol periods, in radians (5810 is 512 (14 - log2(2 pi)),
 rounded), because interpolated columns are not turned for the common
 phase and a fast-fading channel turns them by a large angle that the
 residual across time, taken after the advance, does not see. The report qualifies for the time level of its bank when the
-symbol is good (see Quality mark), its older pilot is four periods back
+symbol is good and its pilots are not kept out (see Quality mark), its older pilot is four periods back
 (t_old = s - 4) and is not the seed (nor, for a data symbol, the signaling
 pilots of a bank whose ``level_step`` is set), no jump lies in
 t_old < J <= s, and
@@ -1186,10 +1188,27 @@ When the symbol is not lost, an antenna whose gap flag is set reports
 can in the first pass and in every later one, whose variance starts from
 the reported one. A symbol with a gap on one antenna while another antenna
 carries signal is therefore sent as data, combined from the other antennas
-in effect. Its ``snr`` and its pilots are those of every antenna. A lost
+in effect. Its ``snr`` is that of every antenna. A lost
 symbol keeps the measured variances, because a data symbol is erased
 anyway and the signaling symbol's soft values keep their scale for the
 header decoder.
+
+The pilots of a symbol in which some antenna with Q_a > 0 has its gap flag
+set are kept out of every estimate, whether the symbol is lost or not. The
+12 dB condition of carrying signal does not apply here, because the gap
+lowers l_a of the gapped antenna itself. A gap spoils the pilots of its antenna by far more than the noise
+variance of the other symbols shows (100 zeros in a block at N = 256 leave
+an error only about 4 dB below the channel's power), and the combining
+would weigh that error in every symbol that holds or interpolates from
+them. Such a report does not
+set newest[q], newest_cpe[q] or ``rate`` (see Bookkeeping), its
+``advance_ok[s mod 8]`` is 0, and it does not qualify for the time level.
+Its own estimate and those of its neighbours hold or interpolate from the
+other pilots of phase q, as for a low symbol. Its mark and its data are as
+above, and the report leaves the unit as it would without the rule. A
+signaling symbol kept out leaves the seed as the newest entry of phase 0,
+so data symbols 1 to 3 read phase 0 as they do after a low signaling
+symbol.
 
 The registers are updated when the report is made, from the values of
 this report:
