@@ -27,6 +27,7 @@ module lgn_pilot_book
     input logic                      mark_entry,
     input logic                      mark_bad,
     input logic                      mark_jump,
+    input logic                      mark_kept,
     input logic signed [ANGLE_W-1:0] mark_cpe,
     input logic signed [ANGLE_W-1:0] mark_step,
     input logic signed [ANGLE_W-1:0] mark_advance,
@@ -79,11 +80,12 @@ module lgn_pilot_book
           book[b].advance_ok[mark_sym[2:0]] <= mark_advance_ok;
           // a jump symbol's pilots are sound, so they become the phase's
           // reference; its advance is unknown, so the rate starts again from 0
-          if (!mark_bad || mark_jump) begin
+          // a gap on any antenna leaves the phase's newest pilots in place
+          if ((!mark_bad || mark_jump) && !mark_kept) begin
             book[b].newest[mark_sym[1:0]] <= mark_entry;
             book[b].newest_cpe[mark_sym[1:0]] <= mark_jump ? '0 : mark_cpe;
           end
-          if (!mark_bad) book[b].rate <= mark_cpe;
+          if (!mark_bad && !mark_kept) book[b].rate <= mark_cpe;
           else if (mark_jump) book[b].rate <= '0;
           if (mark_jump) begin
             book[b].jump_valid <= 1'b1;

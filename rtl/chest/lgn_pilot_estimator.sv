@@ -263,6 +263,7 @@ module lgn_pilot_estimator
   logic signed [ANGLE_W-1:0] report_out_advance;
   logic report_out_advance_ok;
   logic report_out_level_ok;
+  logic report_out_kept;
   level_t report_out_level;
   level_t report_out_residual;
   logic [LOG2N_W-1:0] report_out_log2n;
@@ -311,6 +312,7 @@ module lgn_pilot_estimator
       .report_advance   (report_out_advance),
       .report_advance_ok(report_out_advance_ok),
       .report_level_ok  (report_out_level_ok),
+      .report_kept      (report_out_kept),
       .report_level     (report_out_level),
       .report_residual  (report_out_residual),
       .report_log2n     (report_out_log2n),
@@ -349,6 +351,7 @@ module lgn_pilot_estimator
       .mark_entry     (report_out_entry),
       .mark_bad       (book_bad),
       .mark_jump      (book_jump),
+      .mark_kept      (report_out_kept),
       .mark_cpe       (report.cpe),
       .mark_step      (report_out_step),
       .mark_advance   (report_out_advance),

@@ -18,6 +18,7 @@ module lgn_pilot_level
 
     output logic   [ NVAR_W-1:0]             snr_value,
     output logic   [MAX_ANT-1:0]             carries,
+    output logic   [MAX_ANT-1:0]             present,
     output logic   [MAX_ANT-1:0][NVAR_W-1:0] noise_value,
     output logic                             time_level_ok,
     output level_t                           time_level
@@ -209,6 +210,7 @@ module lgn_pilot_level
     for (int a = 0; a < MAX_ANT; a++) begin
       carries[a] <= ratio_kept[a] && (ratio_top == 1'(a) || ratio_gap < log_t'(CARRY_SPAN_LOG2));
     end
+    present <= ratio_kept;
 
     snr_none <= combined_none;
     snr_unbounded <= combined_unbounded;

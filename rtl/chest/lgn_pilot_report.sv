@@ -37,6 +37,7 @@ module lgn_pilot_report
     output logic signed   [ANGLE_W-1:0] report_advance,
     output logic                        report_advance_ok,
     output logic                        report_level_ok,
+    output logic                        report_kept,
     output level_t                      report_level,
     output level_t                      report_residual,
     output logic          [LOG2N_W-1:0] report_log2n,
@@ -515,6 +516,7 @@ module lgn_pilot_report
   // noise and snr
   logic [NVAR_W-1:0] snr_value;
   logic [MAX_ANT-1:0] carries;
+  logic [MAX_ANT-1:0] present;
   logic [MAX_ANT-1:0][NVAR_W-1:0] noise_value;
   logic time_level_ok;
   level_t time_level;
@@ -533,6 +535,7 @@ module lgn_pilot_report
       .curve_level  (book[bank].curve_level),
       .snr_value    (snr_value),
       .carries      (carries),
+      .present      (present),
       .noise_value  (noise_value),
       .time_level_ok(time_level_ok),
       .time_level   (time_level)
@@ -541,11 +544,15 @@ module lgn_pilot_report
   // missing samples on every antenna that carries signal
   logic [MAX_ANT-1:0] gap_flags;
   logic lost;
+  logic kept;
   logic [1:0] signaling_lost;
   logic gap_mark;
 
   assign gap_flags = slot_gap[slot];
   assign lost = carries != '0 && (carries & ~gap_flags) == '0;
+  // The gap lowers the gapped antenna's own pilot level, often by more than the 12 dB of
+  // carrying signal, so pilots are kept out for a gap on any antenna with pilot power.
+  assign kept = (present & gap_flags) != '0;
   assign gap_mark = lost || (sym >= SYM_W'(1) && sym <= SYM_W'(3) && signaling_lost[bank]);
 
   // data symbols 1 to 3 hold the signaling symbol's pilots
@@ -598,6 +605,7 @@ module lgn_pilot_report
       report_log2n <= '0;
       report_final <= 1'b0;
       report_level_ok <= 1'b0;
+      report_kept <= 1'b0;
       report_level <= '0;
       report_residual <= '0;
     end else if (clear) begin
@@ -621,11 +629,13 @@ module lgn_pilot_report
         report_step <= step_value;
         // the advance since the previous symbol, less any jump, for held pilots
         report_advance <= jump ? advance_value - step_value : advance_value;
-        report_advance_ok <= ref_span == span_t'(1) && !low && !gapped && !misplaced;
+        report_advance_ok <= ref_span == span_t'(1) && !low && !gapped && !misplaced && !kept;
         report_log2n <= log2n;
         report_final <= final_window;
+        report_kept <= kept;
         // a good symbol four periods after a pilot of its own, with no jump between
-        report_level_ok <= good && time_level_ok && old_span == span_t'(4) && !old_seed && !old_turned;
+        report_level_ok <= good && !kept && time_level_ok && old_span == span_t'(4) && !old_seed &&
+            !old_turned;
         report_level <= rotation_level > time_level ? rotation_level : time_level;
         report_residual <= time_level;
       end
