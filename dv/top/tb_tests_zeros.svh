@@ -120,8 +120,74 @@ task automatic test_zeros_place();
   check_lock_counters(0, -1);
 endtask
 
+// Frames (+frames, 4) of eight 64QAM data symbols at +snr on a static path, each
+// with +zeros_len zeros (100) on antenna 1 alone from sample +zeros_at (100) of
+// data symbol +zeros_symbol's FFT window (3; 0 is the signaling symbol), while
+// antenna 0 carries signal. No data symbol may be erased, and none may carry a
+// wrong bit at |LLR| >= 20.
+task automatic test_zeros_one_ant();
+  int data_symbols = 8;
+  int count = 4;
+  int length = 100;
+  int offset = 100;
+  int target = 3;
+  int frames[$];
+  int frame_last;
+  int failing = 0;
+
+  void'($value$plusargs("frames=%d", count));
+  void'($value$plusargs("zeros_len=%d", length));
+  void'($value$plusargs("zeros_at=%d", offset));
+  void'($value$plusargs("zeros_symbol=%d", target));
+  env.monitor.stall_per_mille = 0;
+
+  add_lead_in();
+  for (int f = 0; f < count; f++) begin
+    frames.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_64QAM), data_symbols, 0));
+    lgn_model_add_gap(2000);
+  end
+  frame_last = lgn_model_add_frame(log2n, guard, int'(CONST_64QAM), 4, 0);
+
+  // the converter input of antenna 1 drops by 200 dB, so its samples round to zero
+  foreach (frames[i]) begin
+    longint start = window_start(frames[i], target) + offset;
+    lgn_model_dropout(1, start, length);
+    lgn_model_level_step(1, start, -200.0);
+    lgn_model_level_step(1, start + length, 200.0);
+    $display("zeros: frame %0d %0d zeros on antenna 1 from sample %0d of symbol %0d's window",
+             frames[i], length, offset, target);
+  end
+
+  start_lock_watch();
+  run_traffic();
+  stop_lock_watch();
+
+  foreach (frames[i]) begin
+    int bad = check_confident(frames[i], data_symbols, 0);
+    for (int s = 1; s <= data_symbols; s++)
+      if (was_erased(frames[i], s)) begin
+        bad++;
+        fail($sformatf("frame %0d data symbol %0d erased", frames[i], s));
+      end
+    failing += bad > 0;
+    $display("zeros: frame %0d bit errors by symbol (all/confident)%s%s", frames[i],
+             symbol_errors_line(frames[i], data_symbols), bad > 0 ? " FAILING" : "");
+    check_frame_ended(frames[i]);
+  end
+  $display("zeros: %0d of %0d frames with an erased symbol or a confident wrong bit", failing,
+           count);
+
+  begin
+    int required[$] = '{frame_last};
+    check_frames_whole(required);
+  end
+  check_output_clean();
+  check_lock_counters(0, 0);
+endtask
+
 task automatic run_zeros_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 11) == "zeros_place_") test_zeros_place();
+  else if (test_name.substr(0, 13) == "zeros_one_ant_") test_zeros_one_ant();
   else handled = 1'b0;
 endtask
