@@ -372,12 +372,16 @@ marks.
   samples), is not flagged, and at N = 128 and below some runs are not
   judged. A gap on one antenna while another carries signal erases nothing.
   That antenna is given a noise variance of 65535 in the symbol's combining,
-  but its pilots still reach its neighbours' time interpolation. Only the
-  random runs with a dropout on one antenna (`top.random_2`, `top.random_3`,
-  `top.random_7`, `top.random_8` and `top.random_10`) cover it, and their
-  bit-error checks pass. An antenna more than 12 dB below the stronger one
-  is taken as carrying no signal, so a gap on the stronger antenna alone
-  then erases the symbol. The last data symbols of a frame next to an erased
+  and the symbol's pilots are kept out of every estimate
+  (`top.zeros_one_ant_*`, which before this rule sent up to 32 wrong bits at
+  |LLR| of 20 or more in the neighbours of the gapped symbol). The gap check
+  stops flagging runs of four to seven zeros on an input more than 21 dB
+  below the AGC target, and every run more than 36 dB below it, which a low
+  LOCK_POWER.FLOOR allows while lock is held. A run of four zeros in the
+  signaling symbol's window erases data symbols 1 to 3, so with BAD_RUN of
+  3 or less it declares loss of lock. An antenna more than 12 dB below the
+  stronger one is taken as carrying no signal, so a gap on the stronger
+  antenna alone then erases the symbol. The last data symbols of a frame next to an erased
   one still leave with wrong bits at |LLR| of 20 or more: in `make
   zeros-place` with 8 seeds of the four N = 256 configurations, 10 of 192
   frames (12 symbols, 21 such bits) fail, every one in data symbol 7 or 8 of
@@ -385,11 +389,17 @@ marks.
   (52 symbols, 477 bits) before the gap check, some of the 10 with the same
   errors as before. Among the listed runs this leaves
   `top.zeros_place_256_g4_20008` (symbol 8, one bit at |LLR| 21, as before)
-  and `top.zeros_place_256_g16_noise_24002` (symbol 8, one bit at 31). The
-  holds and extrapolations of the frame's last symbols across an erased
-  symbol were not traced. This is known data corruption. The transaction
-  model does not follow the gap check yet, so the model comparisons of most
-  runs with a gap differ (the known failures list them).
+  and `top.zeros_place_256_g16_noise_24002` (symbol 8, one bit at 31). In
+  `top.window_end_zeros_256_g4_64qam` the failing frame turns by about 0.19
+  rad per symbol (`cpe` near -2,000), its last symbol extrapolates phases 0
+  and 1 from their last two pilots, which are not turned for the common
+  phase, and it skips phase 3, whose newest pilot is the seed. Holding the
+  seed instead of skipping it lowered that symbol's wrong bits at |LLR| of
+  20 or more from 4 to 2, so it is not the whole cause, and the rule was
+  not changed. This is known data corruption. The transaction
+  model does not yet keep the pilots of a symbol with a gap on one antenna
+  out of the estimates, so the model comparisons of runs with such a gap
+  differ (the known failures list them).
 - Under fading, the soft output of zero or one re-estimation pass is
   overconfident: in a verification run outside the testbench (16QAM,
   20 dB, two paths faded at 1.6 kHz, N = 256), 58 of 23,192 bits with
