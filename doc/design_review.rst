@@ -1593,8 +1593,8 @@ mark (Pilot estimator, Quality mark). It keeps 25 bits of the power,
 compares runs of eight and four samples with the larger 64-sample sum
 beside them, flags each antenna on its own and erases only when every
 antenna that carries signal has a gap, and checks the signaling block for
-data symbols 1 to 3 (``top.gap_signaling_256``). It has not been given to
-a reviewer.
+data symbols 1 to 3 (``top.gap_signaling_256``). Its review is in the
+next section.
 
 Variance of the re-estimation passes
 ------------------------------------
@@ -1808,4 +1808,163 @@ review found:
        20% low.
      - low
      - Leave pilot carriers out of the residual's sums.
+     - not covered
+
+Range per antenna, half seed job, gap check, cut-run placement and level step
+------------------------------------------------------------------------------
+
+Five rule changes were written into the documents before their RTL and
+given, with the requirements, to three fresh reviewers: the range rule per
+antenna, which leaves an antenna out of its frame (Interface, Spoilt
+acquisitions), the half seed job (Sequencer, Acquisition) and the gap check
+with its quality mark (FFT, Gap check, and Pilot estimator, Quality mark)
+to the first; the placement of a cut detector run by its own plateau level
+(Preamble detector, Plateau rule) to the second; and the level step rule
+(Interface, Spoilt acquisitions, and Pilot estimator) to the third. The RTL
+of each was written while its review ran, so the fixes below came after
+it. The reviewers worked the documents by hand and with models of their
+own, and ran no test of the design.
+
+.. list-table:: First review: range per antenna, half seed job, gap check
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Two antennas, N = 256, 64QAM at 30 dB, 100 zeros on antenna 1 only
+       from sample 100 of data symbol 3's window. Antenna 0 has no gap, so
+       the mark stays good, and symbol 3's spoilt antenna-1 pilots reach the
+       time interpolation of its neighbours, whose noise variance does not
+       show it. A gap in the signaling symbol on one antenna does the same
+       to data symbols 1 to 3.
+     - high
+     - Fixed: a symbol with a gap on any antenna that has pilot power keeps
+       its pilots out of time interpolation (Pilot estimator, Quality mark),
+       while its data are sent with the gapped antenna at the largest noise
+       variance.
+     - ``top.zeros_one_ant_256_g4_sym3``, ``_g16_sym5``,
+       ``_g4_signaling`` (no wrong bit at abs(LLR) >= 20; before the fix up
+       to 32 a symbol)
+   * - The seed's flatness sums and reference exponent take the antenna
+       that is left out: a clipped antenna about 16 dB above the other
+       dominates the flatness and can turn the choice of time interpolation
+       to linear mode.
+     - medium
+     - Fixed: the seed walk leaves an antenna out of range in the block it
+       seeds from out of the reference exponent and the flatness sums. An
+       antenna left out only for its signaling block is still counted.
+     - ``top.range_fade_return_256_g8_at100`` (A_1 12,305 against 3,565
+       for antenna 0 alone before the fix)
+   * - The half seed job reseeds an antenna whose first seeding block was
+       in range, with 3 dB more noise on its seed.
+     - low
+     - Not fixed; stated as a limit (Pilot estimator, Preamble seed), since
+       keeping the first block's seed needs masked writes of a spectrum that
+       is still shifted and rotated.
+     - not covered
+   * - Four zeros in the signaling window mark data symbols 1 to 3 bad, and
+       with BAD_RUN of 3 one glitch declares the loss of lock, outside the
+       bound that rests on runs of at most two bad marks.
+     - low
+     - Stated in the interface document; not changed.
+     - ``top.gap_signaling_256``
+   * - The four-sample test holds only for a signal within about 21 dB of
+       the AGC target, the eight-sample test within about 36 dB, although
+       the interface stated that every run of four zeros is flagged.
+     - low
+     - The levels are stated in the FFT and interface documents.
+     - not covered
+   * - The overwrite rule did not name the half seed job's window.
+     - low
+     - The sequencer document names it, checked from p - G/8; the RTL
+       already did so.
+     - not covered
+
+.. list-table:: Second review: placement of a cut detector run
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A preamble whose useful part began before the restart (u < 0): the
+       best window lies on the trailing edge and reads rho too low. Two
+       antennas, 35 dB, N = 1024, u = -283: the run is placed 152 samples
+       late against E = 127. With u drawn from -N/2 to -1, 17% (0 dB) and
+       9.3% (35 dB) of such runs lay outside E.
+     - high
+     - Fixed in part: rho is also estimated from the fall of the trailing
+       edge when the best sample lies in the run's first N/16 samples, and
+       the larger estimate is used. On the detector model the trailing cut
+       runs outside E fall to 1.3% and 0% with two antennas at N = 1024,
+       but stay at up to 15% at N = 256 and 0 dB, 11% with one antenna at
+       N = 1024 and 0 dB, and 18% with a null antenna at N = 256.
+     - ``unit.detector`` (case ``cuttrail10``); ``make cut-runs``
+   * - The clock in which the threshold is read for the placement was not
+       stated.
+     - low
+     - Stated: the threshold is taken with each run sample's metric. The
+       RTL was changed to match.
+     - ``unit.detector``
+   * - The new quantities reused symbols of the detector document.
+     - low
+     - Renamed.
+     - not applicable
+
+.. list-table:: Third review: level step rule
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A step of one antenna is not seen. N = 512, 64QAM, antenna 0 alone
+       steps down by 8 dB in data symbol 1's guard: symbol 1's MRC output
+       is scaled by -2.2 dB and 64QAM level 7 lands below its threshold
+       under a good mark. An antenna left out of the frame still takes part
+       in "every antenna".
+     - high
+     - Not fixed. A step bit per antenna over the antennas that the frame
+       keeps trips clean frames under 1.6 kHz fading in 14% to 67% of
+       frames by the review's estimate, so it needs the reference of the
+       third finding first.
+     - not covered; in the known issues
+   * - A step inside data symbol 1's window after the data block is not
+       seen (N = 1024, 12 dB down 400 pairs in: symbols 2 and 3 read their
+       phase-0 anchors 8 and 4.8 dB high).
+     - medium
+     - Not fixed.
+     - not covered; in the known issues
+   * - The reference block lies in the seeding window, one symbol before
+       the signaling pilots that matter: a step before the signaling window
+       holds needlessly, fading trips twice as often (1 of 6 clean frames
+       at N = 1024 and 1.6 kHz by the review's estimate), and a dip inside
+       the signaling window that comes back by data symbol 1 is not seen.
+     - medium
+     - Not fixed.
+     - not covered
+   * - The rule depends on the attack window: at 2^6 samples or more a
+       block holds too few levels and the rule never gives a result.
+     - medium
+     - Not fixed.
+     - not covered
+   * - Levels of clipped attack windows in the seeding block bias its mean
+       by up to about 5 dB.
+     - low
+     - Not fixed.
+     - not covered
+   * - The stated miss rate of a 6 dB step (1 in 6,000) is 1 in 3,000 by
+       the review's estimate, and a step of 2 to 4 dB still spoils 64QAM.
+     - low
+     - Not fixed.
+     - not covered
+   * - The text leaves open the sign of A, the case of a bad data symbol 4,
+       a datapath reset and a comparison still pending at the next
+       candidate.
+     - low
+     - Not fixed.
      - not covered
