@@ -282,7 +282,8 @@ void PilotEstimator::clear() {
   preamble_stored_ = false;
   preamble_open_ = false;
   pre_over_ = false;
-  block_over_ = false;
+  pre_over_bits_ = 0;
+  block_over_ = 0;
   seeded_ = false;
   cfo_ok_ = false;
   xcorr_ok_ = false;
@@ -412,14 +413,15 @@ void PilotEstimator::fft_beat(const FftJob &job, int ant, int bin, int re, int i
     if (last && ant == num_ant_ - 1) {
       preamble_open_ = false;
       preamble_stored_ = true;
-      pre_over_ = block_over_ && !job.half;
-      block_over_ = false;
+      pre_over_bits_ = block_over_;
+      pre_over_ = block_over_ != 0 && !job.half;
+      block_over_ = 0;
       if ((seed_block_ && !pre_over_) || first_transform_seeds()) seed();
     }
     return;
   }
 
-  if (last && ant == num_ant_ - 1) block_over_ = false;
+  if (last && ant == num_ant_ - 1) block_over_ = 0;
 
   // least-squares pilots, aligned and turned to the reference window
   const int k = bin >= n / 2 ? bin - n : bin;
@@ -489,8 +491,16 @@ void PilotEstimator::seed() {
   cfo_ok_ = false;
   xcorr_ok_ = false;
 
-  int reference = pre_exp_[0];
-  if (num_ant_ > 1 && pre_exp_[1] > reference) reference = pre_exp_[1];
+  // antennas in range in the seeding block, or all when none is
+  const int every = (1 << num_ant_) - 1;
+  const int counted = (pre_over_bits_ & every) == every ? every : every & ~pre_over_bits_;
+  int reference = 0;
+  bool found = false;
+  for (int a = 0; a < num_ant_; a++) {
+    if (!(counted >> a & 1) || (found && pre_exp_[a] <= reference)) continue;
+    reference = pre_exp_[a];
+    found = true;
+  }
   ref_exp_[bank] = reference;
   book_seed(bank);
   seed_bank_ = bank;
@@ -524,6 +534,7 @@ void PilotEstimator::seed() {
   for (int w = 1; w <= 2; w++) {
     for (int j = 2 * w; j <= n / 4 - 2 * w; j += 2) {
       for (int a = 0; a < num_ant_; a++) {
+        if (!(counted >> a & 1)) continue;
         const Cplx16 &v = walked[j][a];
         const Cplx16 &low = walked[j - 2 * w][a];
         const Cplx16 &high = walked[j + 2 * w][a];

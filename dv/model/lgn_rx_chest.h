@@ -57,8 +57,9 @@ class PilotEstimator {
   void fft_beat(const FftJob &job, int ant, int bin, int re, int im, int exponent, bool last);
   void fft_block(const FftJob &job, const FftBlock &block);
 
-  // the range of the job whose last beat comes next, from its completion
-  void block_range(bool over) { block_over_ = over; }
+  // out-of-range bits per antenna of the job whose last beat comes next,
+  // from its completion
+  void block_range(int over) { block_over_ = over; }
 
   // results that release the seed walk of the stored preamble
   void int_cfo(bool ok, int offset);
@@ -160,9 +161,10 @@ class PilotEstimator {
   int pre_log2n_ = 0;
   int pre_guard_ = 0;
   bool seed_block_ = false;
-  bool block_over_ = false;
+  int block_over_ = 0;
   // the stored preamble is out of range and waits for the half seed block
   bool pre_over_ = false;
+  int pre_over_bits_ = 0;
   std::array<int, 2> ref_exp_{{0, 0}};
   // antennas left out by the job of the last beat snooped for each bank
   std::array<int, 2> bank_off_{{0, 0}};

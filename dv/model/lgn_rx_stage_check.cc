@@ -623,7 +623,7 @@ void StageCheck::fft_out(const Event &event) {
   job.half = block.in.half;
   chained_fields.half = block.in.chained_half;
   if (last && block.in.ant == num_ant_ - 1) {
-    const bool over = job_done_.overrange[0] || job_done_.overrange[1];
+    const int over = (job_done_.overrange[0] ? 1 : 0) | (job_done_.overrange[1] ? 2 : 0);
     own_.estimator.block_range(over);
     chained_.estimator.block_range(over);
   }
