@@ -476,6 +476,64 @@ task automatic test_acq_size_change();
   acq_check_pair(first, second, "size change");
 endtask
 
+// After a warm-up frame at the size of the run, noise and a frame at
+// +next_log2n and +next_guard. FRAME and DET are written for that size
+// +restart_at samples (or a draw from +restart_min to +restart_max) after the
+// frame's first useful sample, so the detector restarts inside the preamble's
+// useful part and its run is cut. A second frame at the new size follows after
+// a gap, and both must be acquired.
+task automatic test_acq_cut_early();
+  int next_log2n = 10;
+  int next_guard = int'(GUARD_1_16);
+  int restart_at = 100;
+  int restart_min = 0, restart_max = 0;
+  int null_db = 0;
+  int first, second, useful;
+  int frames[2];
+  bit ok;
+  void'($value$plusargs("next_log2n=%d", next_log2n));
+  void'($value$plusargs("next_guard=%d", next_guard));
+  void'($value$plusargs("restart_at=%d", restart_at));
+  if ($value$plusargs("restart_min=%d", restart_min) &&
+      $value$plusargs("restart_max=%d", restart_max))
+    restart_at = $urandom_range(restart_min, restart_max);
+  acq_single_path();
+  void'($value$plusargs("null_db=%d", null_db));
+  if (null_db != 0 && NUM_ANT > 1) lgn_model_step(1, 0, -real'(null_db));
+
+  // the warm-up frame leaves the receiver idle well before the next preamble
+  add_lead_in();
+  lgn_model_add_gap(3000);
+  first = lgn_model_add_frame(next_log2n, next_guard, pick_const(), pick_num_data(4), 0);
+  lgn_model_add_gap(3000);
+  second = lgn_model_add_frame(next_log2n, next_guard, pick_const(), pick_num_data(4), 0);
+  useful = int'(lgn_model_symbol_start(first, -1)) + guard_len(1 << next_log2n,
+                                                               guard_e'(next_guard));
+  $display("cut early: frame %0d, first useful sample %0d, size written at %0d", first, useful,
+           useful + restart_at);
+
+  env.wait_samples(useful + restart_at);
+  env.regs.configure(next_log2n, next_guard, iterations, time_interp, ok);
+  if (!ok) fail($sformatf("size write during the preamble failed (%s)", env.apb.last_error));
+  acq_set_detector(next_log2n);
+  acq_watch_log();
+  run_traffic();
+  acq_stop_log();
+  acq_check_coarse(first);
+
+  frames = '{first, second};
+  foreach (frames[i]) begin
+    longint seen;
+    if (!acq_frame_found(frames[i], i == 0 ? second : -1, 0, seen))
+      fail($sformatf("cut early: frame %0d not acquired (refined offset %0d)", frames[i], seen));
+  end
+  if (!$test$plusargs("acquire_only")) begin
+    check_delivery(1'b1);
+    check_bit_errors();
+    check_counters();
+  end
+endtask
+
 task automatic run_acq_test(output bit handled);
   handled = 1'b1;
   if (test_name.substr(0, 9) == "acq_detect") test_acq_detect();
@@ -485,5 +543,6 @@ task automatic run_acq_test(output bit handled);
   else if (test_name.substr(0, 14) == "acq_restart_cut") test_acq_restart_cut();
   else if (test_name.substr(0, 11) == "acq_cut_lead") test_acq_restart_cut();
   else if (test_name.substr(0, 14) == "acq_size_change") test_acq_size_change();
+  else if (test_name.substr(0, 12) == "acq_cut_early") test_acq_cut_early();
   else handled = 1'b0;
 endtask
