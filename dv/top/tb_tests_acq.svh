@@ -507,6 +507,7 @@ task automatic test_acq_cut_early();
   first = lgn_model_add_frame(next_log2n, next_guard, pick_const(), pick_num_data(4), 0);
   lgn_model_add_gap(3000);
   second = lgn_model_add_frame(next_log2n, next_guard, pick_const(), pick_num_data(4), 0);
+  lgn_model_add_gap(4 << next_log2n);
   useful = int'(lgn_model_symbol_start(first, -1)) + guard_len(1 << next_log2n,
                                                                guard_e'(next_guard));
   $display("cut early: frame %0d, first useful sample %0d, size written at %0d", first, useful,
