@@ -369,6 +369,10 @@ class RxFront {
     int64_t peak_re = 0;
     int64_t peak_im = 0;
     int run_best = 255;
+    // first sample at the best level, last sample, and the threshold's level
+    uint32_t best_index = 0;
+    uint32_t last = 0;
+    int threshold_level = 0;
     // halves ring of one level per group, and the groups written since the restart
     std::array<int, 128> ring{};
     bool ring_written = false;
@@ -384,7 +388,7 @@ class RxFront {
   void detector_pair(const StoredPair &pair);
   void detector_clock(bool blank_now);
   void detector_sample(const PendingTap &tap);
-  int cut_distance(int n, int run_best) const;
+  int cut_distance(int n) const;
   int size_at(int64_t clock) const;
 
   FrontBuild build_;

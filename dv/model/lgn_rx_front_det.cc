@@ -35,16 +35,33 @@ uint64_t ones_magnitude(int64_t value) {
 }  // namespace
 
 // Distance of a cut run's end from the window that ends on the preamble's
-// last useful sample, 1 - t / rho in 1/256 times N/2.
-int RxFront::cut_distance(int n, int run_best) const {
+// last useful sample, 1 - t / rho in 1/256 times N/2. rho / t comes from the
+// best level and, for a best sample early in the run, also from the fall of
+// the trailing edge between the best and the last sample.
+int RxFront::cut_distance(int n) const {
   static const int kFraction[64] = {
       3,   13,  24,  34,  43,  52,  61,  69,  77,  85,  92,  99,  105, 112, 118, 124,
       129, 135, 140, 145, 150, 154, 158, 163, 166, 170, 174, 177, 181, 184, 187, 190,
       193, 195, 198, 200, 203, 205, 207, 209, 211, 213, 215, 217, 218, 220, 221, 223,
       224, 226, 227, 228, 229, 231, 232, 233, 234, 235, 235, 236, 237, 238, 239, 239};
-  const int level = (2048 - log2_level(static_cast<uint64_t>(cfg_.det.threshold))) >> 3;
-  const int step = std::min(127, std::max(0, level - run_best - 4)) >> 1;
-  return (kFraction[step] * n) >> 9;
+  static const int kSlope[128] = {
+      -209, -176, -144, -125, -111, -100,  -91,  -84,  -77,  -71,  -66,  -61,  -56,  -52,  -48,  -44,
+       -41,  -37,  -34,  -31,  -28,  -25,  -23,  -20,  -18,  -15,  -13,  -11,   -8,   -6,   -4,   -2,
+         0,    2,    4,    6,    8,   10,   11,   13,   15,   17,   18,   20,   22,   23,   25,   26,
+        28,   29,   31,   32,   34,   35,   37,   38,   40,   41,   43,   44,   45,   47,   48,   49,
+        51,   52,   53,   55,   56,   57,   59,   60,   61,   62,   64,   65,   66,   67,   69,   70,
+        71,   72,   73,   75,   76,   77,   78,   79,   81,   82,   83,   84,   85,   86,   88,   89,
+        90,   91,   92,   93,   94,   96,   97,   98,   99,  100,  101,  102,  103,  104,  106,  107,
+       108,  109,  110,  111,  112,  113,  114,  115,  116,  118,  119,  120,  121,  122,  123,  124};
+  const int excess = det_.threshold_level - det_.run_best;
+  int index = excess - 4;
+  if (det_.best_index - det_.first < static_cast<uint32_t>(n / 16)) {
+    const uint32_t span = det_.last - det_.best_index;
+    const int slope = kSlope[std::min(127, std::max(0, excess))] + 32 * (det_.log2n - 1) -
+                      (log2_level(uint64_t{span} + 1) >> 3);
+    index = std::max(index, slope);
+  }
+  return (kFraction[std::min(127, std::max(0, index)) >> 1] * n) >> 9;
 }
 
 void RxFront::detector_reset() {
@@ -295,7 +312,10 @@ void RxFront::detector_sample(const PendingTap &tap) {
     int shift = length > 17 ? length - 17 : 0;
     u128 power = (static_cast<u128>((a >> shift) * (a >> shift) + (b >> shift) * (b >> shift)))
                  << (2 * shift);
+    if (!det_.run || level < det_.run_best) det_.best_index = tap.pair.sidx;
     det_.run_best = det_.run ? std::min(det_.run_best, level) : level;
+    det_.last = tap.pair.sidx;
+    det_.threshold_level = (2048 - log2_level(static_cast<uint64_t>(cfg_.det.threshold))) >> 3;
     if (!det_.run) {
       det_.run = true;
       busy_from(metric_clock + 1, true);
@@ -323,11 +343,11 @@ void RxFront::detector_sample(const PendingTap &tap) {
 
   Detection detection;
   // A cut run may have begun before the sums were valid, so it is placed back
-  // from its last sample by the distance that its best level gives, with the
+  // from its last sample by the distance that its own metric gives, with the
   // guard of the search in the clock of this metric.
   uint32_t used = std::min<uint32_t>(det_.length, 5 * n / 4);
   if (det_.cut)
-    used = static_cast<uint32_t>(2 * (cut_distance(n, det_.run_best) + n / 64) +
+    used = static_cast<uint32_t>(2 * (cut_distance(n) + n / 64) +
                                  guard_len(n, guard_at(metric_clock)));
   detection.first = det_.first;
   detection.length = det_.length;
