@@ -22,6 +22,7 @@ CUT_FRACTION = [3, 13, 24, 34, 43, 52, 61, 69, 77, 85, 92, 99, 105, 112, 118, 12
                 129, 135, 140, 145, 150, 154, 158, 163, 166, 170, 174, 177, 181, 184, 187, 190,
                 193, 195, 198, 200, 203, 205, 207, 209, 211, 213, 215, 217, 218, 220, 221, 223,
                 224, 226, 227, 228, 229, 231, 232, 233, 234, 235, 235, 236, 237, 238, 239, 239]
+CUT_SLOPE = [round(32 * math.log2(2 ** (max(x, 0.5) / 32) - 1)) for x in range(128)]
 VEC_ATAN = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
             652, 326, 163, 81, 41, 20, 10, 5]
 
@@ -193,11 +194,16 @@ def normalized(parts, shifts):
     return np.clip(out, -SAMPLE_LIMIT, SAMPLE_LIMIT - 1)
 
 
-def cut_distance(n, threshold, run_best):
+def cut_distance(n, threshold, run_best, best_offset, span):
     """Distance of a cut run's end from the window ending on the last useful sample."""
-    level = (2048 - log2_fixed(threshold)) >> 3
-    step = min(127, max(0, level - run_best - 4)) >> 1
-    return (CUT_FRACTION[step] * n) >> 9
+    excess = ((2048 - log2_fixed(threshold)) >> 3) - run_best
+    index = excess - 4
+    # rho also from the fall of the trailing edge when the best sample is early in the run
+    if best_offset < n // 16:
+        slope = (CUT_SLOPE[min(127, max(0, excess))] + 32 * (n.bit_length() - 2) -
+                 (log2_fixed(span + 1) >> 3))
+        index = max(index, slope)
+    return (CUT_FRACTION[min(127, max(0, index)) >> 1] * n) >> 9
 
 
 def detector_model(streams, blank, log2n, guard_code, threshold, plateau_min, base,
@@ -246,6 +252,7 @@ def detector_model(streams, blank, log2n, guard_code, threshold, plateau_min, ba
     run_start = run_len = 0
     run_re = run_im = peak = 0
     run_best = 255
+    best_at = last_at = 0
     for i in range(total):
         above = False
         level = 255
@@ -266,17 +273,21 @@ def detector_model(streams, blank, log2n, guard_code, threshold, plateau_min, ba
                 cut = all_above
                 run_re, run_im = int(p_re[i]), int(p_im[i])
                 peak = peak_power(run_re, run_im)
-                run_best = level
+                run_best, best_at = level, i
             else:
                 run_len = min(run_len + 1, run_max)
-                run_best = min(run_best, level)
+                if level < run_best:
+                    run_best, best_at = level, i
                 power = peak_power(int(p_re[i]), int(p_im[i]))
                 if power > peak:
                     peak, run_re, run_im = power, int(p_re[i]), int(p_im[i])
+            last_at = i
         else:
             if in_run and run_len >= plateau:
-                # a cut run is placed back from its end by the distance that its best level gives
-                cut_len = 2 * (cut_distance(n, threshold, run_best) + (n >> 6)) + (n >> (2 + guard_code))
+                # a cut run is placed back from its end by the distance that its own metric gives
+                distance = cut_distance(n, threshold, run_best, best_at + base - run_start,
+                                        last_at - best_at)
+                cut_len = 2 * (distance + (n >> 6)) + (n >> (2 + guard_code))
                 used = cut_len if cut else min(run_len, n + n // 4)
                 centre = run_start + (run_len - used) + ((used - 1) >> 1)
                 position = (centre - (n - 1) + (n >> 6)) % (1 << 32)
