@@ -504,14 +504,27 @@ def main():
                  ("cutb10", 1, streams, long_blank, truth)]
     cut_cases.append(("cutlo10", 2) + received_stream(1024, 64, 2, 0.0, 0, 0, first_gap=120))
     cut_cases.append(("cutg4_10", 0) + received_stream(1024, 256, 2, 35.0, 0, 0, first_gap=193))
+
+    # Preambles whose useful part began before the restart: the stream starts 100 samples
+    # into it at guard 1/8 and 35 dB, and 40 samples into it at guard 1/16 and 0 dB.
+    for name, guard_code, snr, skip in [("cutu100_10", 1, 35.0, 228), ("cutlou40_10", 2, 0.0, 104)]:
+        streams, blank, truth = received_stream(1024, 1024 >> (2 + guard_code), 2, snr, 0, 0,
+                                                first_gap=0)
+        streams = [tuple(part[skip:] for part in stream) for stream in streams]
+        truth = [(start - skip, cfo, guard) for start, cfo, guard in truth]
+        cut_cases.append((name, guard_code, streams, blank[skip:], truth))
+
+    # indices start at 1000, so the first useful sample of the first frame stays positive
     for name, guard_code, streams, blank, truth in cut_cases:
+        base = 1000 if name.startswith(("cutu", "cutlou")) else 0
         write_stream(os.path.join(outdir, f"{name}_in.txt"), streams, blank)
         write_rows(os.path.join(outdir, f"{name}_exp.txt"),
-                   detector_model(streams, blank, 10, guard_code, threshold, 128, 0))
+                   detector_model(streams, blank, 10, guard_code, threshold, 128, base))
         write_rows(os.path.join(outdir, f"{name}_exp1.txt"),
-                   detector_model(streams, blank, 10, guard_code, threshold_one, 128, 0, 1))
-        write_rows(os.path.join(outdir, f"{name}_truth.txt"), truth_rows(truth, 0))
-        cases.append(f"ac {name} 10 {guard_code} {threshold} 128 0 0 {threshold_one} {allowed}")
+                   detector_model(streams, blank, 10, guard_code, threshold_one, 128, base, 1))
+        write_rows(os.path.join(outdir, f"{name}_truth.txt"), truth_rows(truth, base))
+        cases.append(f"ac {name} 10 {guard_code} {threshold} 128 {base} 0 {threshold_one} "
+                     f"{allowed}")
 
     with open(os.path.join(outdir, "cases.txt"), "w", encoding="ascii") as handle:
         handle.write(f"{len(cases)}\n")
