@@ -112,6 +112,7 @@ struct Antenna {
   double level_db = -50.0;
   std::vector<Path> paths;
   std::vector<Dropout> dropouts;
+  std::vector<Dropout> zeros;
   std::vector<Step> steps;
   std::vector<Step> level_steps;  // signal and noise together, in order of start
   size_t level_next = 0;
@@ -632,6 +633,8 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
     common *= a.level_scale;
     for (const Dropout &d : r.zeros)
       if (n >= d.start && n < d.start + d.length) common = cplx(0.0, 0.0);
+    for (const Dropout &d : a.zeros)
+      if (n >= d.start && n < d.start + d.length) common = cplx(0.0, 0.0);
 
     if (logging) {
       if (r.window_sum[ant].size() < logged_paths) r.window_sum[ant].resize(logged_paths);
@@ -657,6 +660,9 @@ void lgn_model_next_pair(int *re0, int *im0, int *re1, int *im1) {
   for (const Dropout &d : r.zeros)
     if (n >= d.start && n < d.start + d.length)
       for (int ant = 0; ant < r.num_ant; ant++) out[ant][0] = out[ant][1] = 0;
+  for (int ant = 0; ant < r.num_ant; ant++)
+    for (const Dropout &d : r.antennas[ant].zeros)
+      if (n >= d.start && n < d.start + d.length) out[ant][0] = out[ant][1] = 0;
 
   // gain in 1/16 dB at the converter, so that a receiver model can undo it
   if (r.log) {
@@ -709,6 +715,11 @@ void lgn_model_slip(long long start, long long length) {
 // every converter output of the span is zero, noise included, and still reaches the input
 void lgn_model_zeros(long long start, long long length) {
   state().zeros.push_back(Dropout{start, length});
+}
+
+// the same on one antenna alone
+void lgn_model_zeros_ant(int ant, long long start, long long length) {
+  state().antennas[ant].zeros.push_back(Dropout{start, length});
 }
 
 int lgn_model_pair_lost() { return state().last_lost ? 1 : 0; }

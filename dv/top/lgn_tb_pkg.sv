@@ -74,6 +74,11 @@ package lgn_tb_pkg;
     longint start,
     longint length
   );
+  import "DPI-C" function void lgn_model_zeros_ant(
+    int ant,
+    longint start,
+    longint length
+  );
   import "DPI-C" function int lgn_model_pair_lost();
   import "DPI-C" function void lgn_model_truncate_last_frame(int sent_data);
   import "DPI-C" function void lgn_model_log(string path);
