@@ -164,6 +164,65 @@ task automatic test_window_end_zeros();
   check_lock_counters(0, -1);
 endtask
 
+// Frames (+frames, 3) of six 64QAM data symbols on a static path at +snr,
+// each with a run of 100 to 200 zeros (+zeros_len fixes it) on one antenna
+// alone (+zeros_ant, else drawn) inside the FFT window of data symbol 2 to 5,
+// while the other antenna carries signal. A data symbol sent unerased may
+// carry no wrong bit at |LLR| >= 20, and the lock is kept.
+task automatic test_one_ant_zeros();
+  int size = 1 << log2n;
+  int data_symbols = 6;
+  int count = 3;
+  int fixed_length = 0;
+  int fixed_ant = -1;
+  int frames[$];
+  int frame_last;
+  int failing = 0;
+
+  void'($value$plusargs("frames=%d", count));
+  void'($value$plusargs("zeros_len=%d", fixed_length));
+  void'($value$plusargs("zeros_ant=%d", fixed_ant));
+  env.monitor.stall_per_mille = 0;
+  gap_channel(-50.0);
+
+  add_lead_in();
+  for (int f = 0; f < count; f++) begin
+    lgn_model_add_gap(2000);
+    frames.push_back(lgn_model_add_frame(log2n, guard, int'(CONST_64QAM), data_symbols, 0));
+  end
+  lgn_model_add_gap(2000);
+  frame_last = lgn_model_add_frame(log2n, guard, int'(CONST_64QAM), 4, 0);
+
+  foreach (frames[i]) begin
+    int target = $urandom_range(2, 5);
+    int length = fixed_length > 0 ? fixed_length : $urandom_range(100, 200);
+    int ant = fixed_ant >= 0 ? fixed_ant : $urandom_range(0, NUM_ANT - 1);
+    int offset = $urandom_range(0, size - length);
+    lgn_model_zeros_ant(ant, window_start(frames[i], target) + offset, length);
+    for (int s = 1; s <= data_symbols; s++) env.board.may_erase[frames[i]][s] = 1'b1;
+    $display("level: frame %0d antenna %0d %0d zeros from window offset %0d of data symbol %0d",
+             frames[i], ant, length, offset, target);
+  end
+
+  start_lock_watch();
+  run_traffic();
+  stop_lock_watch();
+
+  foreach (frames[i]) begin
+    int bad;
+    check_frame_ended(frames[i]);
+    bad = level_wrong_symbols(frames[i], data_symbols, 1'b1, 1'b1);
+    failing += bad > 0;
+    $display("level: frame %0d bit errors by symbol (all/confident)%s%s", frames[i],
+             symbol_errors_line(frames[i], data_symbols), bad > 0 ? " FAILING" : "");
+  end
+  $display("level: %0d of %0d frames with a sent symbol carrying a confident wrong bit", failing,
+           count);
+  level_check_last(frame_last, 4);
+  check_output_clean();
+  check_lock_counters(0, 0);
+endtask
+
 // Frames (+frames, 3) of six 64QAM data symbols at +snr and +level with no
 // impairment, on a static path or with +fade_hz a flat Rayleigh fade of that
 // Doppler on each antenna. At most +erased_max data symbols (0) may be erased
@@ -222,5 +281,6 @@ task automatic run_level_test(output bit handled);
   if (test_name.substr(0, 16) == "acquisition_step_") test_acquisition_step();
   else if (test_name.substr(0, 16) == "window_end_zeros_") test_window_end_zeros();
   else if (test_name.substr(0, 11) == "level_guard_") test_level_guard();
+  else if (test_name.substr(0, 13) == "one_ant_zeros_") test_one_ant_zeros();
   else handled = 1'b0;
 endtask
