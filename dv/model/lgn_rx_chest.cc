@@ -701,6 +701,11 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n,
   lost = lost && carrying;
   if (sym == 0) signaling_lost_[bank] = lost;
 
+  // A gap on any antenna with Q > 0 keeps the pilots out of every estimate,
+  // without the 12 dB test, because the gap itself lowers that antenna's level.
+  bool kept_out = false;
+  for (int a = 0; a < num_ant_; a++) kept_out = kept_out || (used[a] && gapped_block[a]);
+
   // a lost symbol keeps its measured variances
   for (int a = 0; a < num_ant_; a++)
     if (gapped_block[a] && !lost) r.noise_var[a] = 65535;
@@ -745,7 +750,7 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n,
   // time level from the stronger antenna's residual across four periods
   const int strong = num_ant_ > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0]) ? 1 : 0;
   const bool cut_off = past_cut(bank, sym);
-  if (good && !cut_off && old_time == sym - 4 && !as_seed(bank, q, 1 - entry, sym >= 1) &&
+  if (good && !kept_out && !cut_off && old_time == sym - 4 && !as_seed(bank, q, 1 - entry, sym >= 1) &&
       !behind_jump(bank, old_time, sym) && q_sum[strong] > 0) {
     const int64_t advance_size = r.cpe < 0 ? -int64_t(r.cpe) : r.cpe;
     // R less the preamble's curvature keeps the noise, and 3 T - 4 R then
@@ -774,14 +779,14 @@ PilotReport PilotEstimator::make_report(int bank, int sym, int slot, int log2n,
     b.advance_ok[sym % 8] = false;
     return r;
   }
-  const bool held = low || gapped || moved;
+  const bool held = low || gapped || moved || kept_out;
   b.advance[sym % 8] = jump ? wrap16(advance - step) : advance;
   b.advance_ok[sym % 8] = span_of(sym, ref_time) == 1 && !held;
-  if (!r.bad || jump) {
+  if ((!r.bad || jump) && !kept_out) {
     b.newest[q] = entry;
     b.newest_cpe[q] = jump ? 0 : r.cpe;
   }
-  if (!r.bad) {
+  if (!r.bad && !kept_out) {
     b.rate = r.cpe;
   } else if (jump) {
     b.rate = 0;
