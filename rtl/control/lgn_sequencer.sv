@@ -579,7 +579,12 @@ module lgn_sequencer
   // without the job handshake there, which keeps job_ready off the outputs.
   assign cfo_set_valid = (state == S_PRE_WAIT) && !job_samples_lost && job_samples_in &&
       slot_free_any && fft_quiet && !parity_busy[ctx.parity];
-  assign cfo_set = cand;
+
+  // the anchor follows a coarse position raised to the first buffered pair
+  always_comb begin
+    cfo_set          = cand;
+    cfo_set.position = coarse;
+  end
 
   // fft jobs and their descriptors
   lgn_seq_jobs #(
