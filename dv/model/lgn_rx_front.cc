@@ -40,6 +40,7 @@ void RxFront::reset() {
   guards_.assign(1, {clock_, FrontConfig().guard});
   last_pair_clock_ = -100;
   next_sidx_ = 0;
+  buffered_ = 0;
   skipped_.clear();
   pair_valid_ = false;
   std::fill(ring_valid_.begin(), ring_valid_.end(), 0);
@@ -61,6 +62,7 @@ void RxFront::flush() {
   delayed_valid_ = false;
   skip_to(std::max(accepted_[0], build_.num_ant > 1 ? accepted_[1] : accepted_[0]));
   std::fill(ring_valid_.begin(), ring_valid_.end(), 0);
+  buffered_ = 0;
   detector_reset();
 
   // clock_ + 1 is the stage-probe clock of the ports of this call
@@ -151,7 +153,14 @@ void RxFront::take_pair(const StoredPair &pair) {
   size_t slot = pair.sidx % ring_.size();
   ring_[slot] = pair;
   ring_valid_[slot] = 1;
+  if (buffered_ == 0) first_sidx_ = pair.sidx;
+  if (buffered_ < ring_.size()) buffered_++;
   detector_pair(pair);
+}
+
+bool RxFront::first_bound(uint32_t &first) const {
+  first = first_sidx_;
+  return buffered_ > 0 && buffered_ < ring_.size();
 }
 
 void RxFront::skip_to(uint32_t sidx) {

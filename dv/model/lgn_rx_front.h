@@ -285,6 +285,8 @@ class RxFront {
   }
   const StoredPair &pair() const { return pair_; }
   uint32_t pairs_taken() const { return next_sidx_; }
+  // the first pair taken since the reset or clear, while the buffer holds it
+  bool first_bound(uint32_t &first) const;
   bool stored(uint32_t sidx, StoredPair &out) const;
   // a later pair has taken the buffer place of this one
   bool overwritten(uint32_t sidx) const;
@@ -336,7 +338,8 @@ class RxFront {
   IntCfoResult integer_search(const std::vector<std::vector<Sample>> &bins, int log2n) const;
 
   // timing refinement around a coarse position
-  XcorrResult xcorr(uint32_t position, int log2n, int guard);
+  XcorrResult xcorr(uint32_t position, int log2n, int guard, bool bound = false,
+                    uint32_t first = 0);
 
   // the halves check of a refined position against the run's best level,
   // with the ring as it stands
@@ -404,6 +407,8 @@ class RxFront {
   bool delayed_valid_ = false;
   StoredPair delayed_pair_;
   uint32_t next_sidx_ = 0;
+  uint32_t first_sidx_ = 0;
+  uint32_t buffered_ = 0;
   std::deque<std::pair<uint32_t, uint32_t>> skipped_;
   bool pair_valid_ = false;
   StoredPair pair_;

@@ -92,10 +92,13 @@ void FrontStageCheck::preamble_jobs_until(int64_t cycle) {
     const Job job = jobs_.front();
     jobs_.pop_front();
     candidate_start_ = taken_.position;
+    uint32_t first = 0;
+    if (front_.first_bound(first) && static_cast<int32_t>(taken_.position - first) < 0)
+      candidate_start_ = first;
     candidate_log2n_ = job.log2n;
     candidate_guard_ = job.guard;
     if (taken_valid_)
-      front_.nco_set(job.cycle, taken_.position, taken_.frac_cfo, job.log2n);
+      front_.nco_set(job.cycle, candidate_start_, taken_.frac_cfo, job.log2n);
     else
       frequency.check(false, "freq", job.cycle, "preamble job with no detection taken");
   }
@@ -344,7 +347,10 @@ void FrontStageCheck::handle(const Event &event) {
     case lgn_stage::XCORR: {
       if (event[0] == 0) {
         xcorr_request_ = candidate_start_;
-        xcorr_model_ = front_.xcorr(candidate_start_, candidate_log2n_, candidate_guard_);
+        uint32_t first = 0;
+        const bool bound = front_.first_bound(first);
+        xcorr_model_ =
+            front_.xcorr(candidate_start_, candidate_log2n_, candidate_guard_, bound, first);
         xcorr_pending_ = true;
         std::snprintf(text, sizeof text,
                       "xcorr request: model position %u log2n %d, design position %lld log2n %lld",

@@ -60,7 +60,7 @@ int log2_level(uint64_t value) {
   return 256 * top + kFraction[mantissa];
 }
 
-XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard) {
+XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard, bool bound, uint32_t first) {
   int n = 1 << log2n;
   int guard_samples = guard_len(n, guard);
   int window = cfg_.det.xcorr_window == 0 ? 1 : cfg_.det.xcorr_window;
@@ -70,6 +70,11 @@ XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard) {
   int length = 1 << log2len;
   int lead = length - window - 63;
   uint32_t start = position + static_cast<uint32_t>(d0 - lead);
+
+  // candidates that would start before the first buffered sample are left out
+  int skip = 0;
+  const int32_t before = static_cast<int32_t>(first - (position + static_cast<uint32_t>(d0)));
+  if (bound && before > 0) skip = std::min(before, window - 1);
 
   int in_w = build_.in_w;
   int read_width = std::min(in_w + 1, 16);
@@ -82,10 +87,10 @@ XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard) {
   bool specified = true;
   for (int ant = 0; ant < build_.num_ant; ant++) {
     std::vector<BurstBeat> beats = burst(start, length, ant, false);
-    for (int b = lead; b < length; b++) specified = specified && beats[b].present;
-    int first_tag = beats[lead].tag;
+    for (int b = lead + skip; b < length; b++) specified = specified && beats[b].present;
+    int first_tag = beats[lead + skip].tag;
 
-    // gain referred to the beat at p + d0, the first a candidate takes
+    // gain referred to the first beat a candidate takes
     std::vector<int64_t> re(length), im(length);
     for (int b = 0; b < length; b++) {
       int shift = 15 + RxFft::gain_shift(beats[b].tag) - RxFft::gain_shift(first_tag);
@@ -103,11 +108,11 @@ XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard) {
     }
 
     // candidates and span energies
-    for (int j = 0; j < window; j++) {
-      int first = lead + j;
+    for (int j = skip; j < window; j++) {
+      int begin = lead + j;
       int64_t y_re = 0, y_im = 0, span = 0, z_re = 0, z_im = 0;
       for (int k = 0; k < kReferenceLength; k++) {
-        int64_t xr = re[first + k], xi = im[first + k];
+        int64_t xr = re[begin + k], xi = im[begin + k];
         y_re += signs[k].re * xr + signs[k].im * xi;
         y_im += signs[k].re * xi - signs[k].im * xr;
         span += (xr * xr + xi * xi) >> energy_shift;
@@ -125,8 +130,8 @@ XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard) {
   // each candidate scored by the larger of its linear and its sign ratio
   int sign_offset = 256 * (log2_level(256 * static_cast<uint64_t>(build_.num_ant)) / 256 - 2);
   std::vector<int> ratio(window);
-  int peak = 0;
-  for (int j = 0; j < window; j++) {
+  int peak = skip;
+  for (int j = skip; j < window; j++) {
     int linear = (power[j] == 0 || energy[j] == 0)
                      ? -32768
                      : log2_level(static_cast<uint64_t>(power[j])) -
@@ -140,7 +145,7 @@ XcorrResult RxFront::xcorr(uint32_t position, int log2n, int guard) {
   // a path more than G/2 ahead of the peak needs twice the peak's margin over an uncorrelated input
   int threshold = cfg_.det.xcorr_threshold;
   int first_path = peak;
-  for (int j = std::max(0, peak - guard_samples); j < peak; j++) {
+  for (int j = std::max(skip, peak - guard_samples); j < peak; j++) {
     bool near_peak = threshold == 0 || ratio[j] >= ratio[peak] + log2_level(threshold) - 2048;
     int floor = j >= peak - guard_samples / 2 ? kAcceptLevel : kEarlyPathLevel;
     if (near_peak && ratio[j] >= floor) {
