@@ -150,6 +150,7 @@ void RxSequencer::hardware_reset(long long cycle) {
   previous_ = Frame();
   parity_ = false;
   pairs_seen_ = false;
+  pairs_since_clear_ = 0;
   moves_.clear();
   requests_.clear();
   move_applied_ = -10;
@@ -335,6 +336,8 @@ void RxSequencer::pair(long long cycle, uint32_t sidx) {
   last_pair_ = sidx;
   last_pair_cycle_ = cycle;
   pairs_seen_ = true;
+  if (pairs_since_clear_ == 0) first_pair_ = sidx;
+  if (pairs_since_clear_ < depth_) pairs_since_clear_++;
 
   if (state_ == HEADER && sidx == useful_start(1) - static_cast<uint32_t>(frame_.g))
     gate_mode(cycle + 1, GATE_POINTS);
@@ -560,9 +563,16 @@ void RxSequencer::capture(long long cycle, const Queued &detection) {
   frame_.n = 1 << search_log2n_;
   frame_.g = guard_len(frame_.n, search_guard_);
   frame_.coarse = detection.position;
+  uint32_t first = 0;
+  if (first_bound(first) && distance(detection.position, first) < 0) frame_.coarse = first;
   set_state(PREAMBLE_JOB, cycle);
   step_armed_ = false;
   (void)cycle;
+}
+
+bool RxSequencer::first_bound(uint32_t &first) const {
+  first = first_pair_;
+  return pairs_since_clear_ > 0 && pairs_since_clear_ < depth_;
 }
 
 uint32_t RxSequencer::useful_start(int sym) const {
@@ -1070,6 +1080,24 @@ void RxSequencer::judge(long long cycle, bool early) {
   seed_half_ = first_seeds && seed_over_ != 0;
   if (seed_half_) half_seeds++;
   set_state(first_seeds && !seed_half_ ? SIGNALING_JOB : SEED_JOB, cycle);
+  if (state_ == SEED_JOB) seed_before_first(cycle + 2);
+}
+
+// A seed or half seed window that starts before the first buffered sample is
+// refused in the wait's deciding clock, unless its samples are lost first.
+void RxSequencer::seed_before_first(long long cycle) {
+  uint32_t first = 0;
+  const uint32_t start = frame_.refined - static_cast<uint32_t>(frame_.g / 8);
+  if (!first_bound(first) || distance(start, first) >= 0) return;
+  if (pairs_seen_ && distance(last_pair_, start + depth_ - kMargin) >= 0) return;
+  false_alarms++;
+  seed_refused++;
+  predictions().count(COUNT_FALSE_ALARM, cycle);
+  predictions().event(EVENT_FALSE_ALARM, 5, cycle, "sequencer");
+  strobe(Strobe{1, cycle});
+  if (lock_inputs_) lock_inputs_->false_alarm(cycle);
+  set_state(IDLE, cycle + 1);
+  idle_check(cycle + 1);
 }
 
 // the lock supervisor's release at the end of a transmission
@@ -1198,6 +1226,7 @@ void RxSequencer::fft_done(long long cycle, int slot) {
       seed_half_ = true;
       half_seeds++;
       set_state(SEED_JOB, cycle + 1);
+      seed_before_first(cycle + 3);
     } else {
       set_state(SIGNALING_JOB, cycle + 1);
     }
@@ -1488,6 +1517,7 @@ void RxSequencer::clear(long long cycle) {
   held_ = false;
   decoded_.clear();
   flushing_ = false;
+  pairs_since_clear_ = 0;
   set_state(IDLE, cycle);
   queue_.clear();
   holdover_pending_ = false;
@@ -1714,8 +1744,10 @@ void RxSequencer::summary(FILE *file) const {
                stale_dropped, false_alarms, cuts, window_moves, holdover_endings, forced_taken,
                early_rejected, extra_erasures, record_lapses, halves_refused, headers_refused,
                ranges_refused, early_jobs);
-  std::fprintf(file, "model sequencer: %lld half seed jobs, %lld frames taken with an antenna left out\n",
-               half_seeds, frames_left_out);
+  std::fprintf(file,
+               "model sequencer: %lld half seed jobs, %lld frames taken with an antenna left out, "
+               "%lld seed windows refused before the first buffered sample\n",
+               half_seeds, frames_left_out, seed_refused);
 }
 
 void RxSequencer::probe(const lgn_stage::Event &e) {

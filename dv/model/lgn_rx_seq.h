@@ -147,6 +147,8 @@ class RxSequencer {
   int search_guard(long long cycle) const;
   int search_period(long long cycle) const;
   uint32_t buffer_depth() const { return depth_; }
+  // the first buffered sample, when the bound applies
+  bool first_bound(uint32_t &first) const;
   bool detector_enabled() const;
   bool cfg_error() const { return cfg_error_; }
 
@@ -200,6 +202,7 @@ class RxSequencer {
   long long record_lapses = 0;
   long long early_jobs = 0;
   long long half_seeds = 0;
+  long long seed_refused = 0;
   long long frames_left_out = 0;
 
  private:
@@ -315,6 +318,7 @@ class RxSequencer {
   static std::string arrival_text(const Arrival &a);
   void header_result(long long cycle, bool good, int constellation, int num_data);
   void judge(long long cycle, bool early);
+  void seed_before_first(long long cycle);
   void strobe(const Strobe &model);
   void strobe_shown(const Strobe &design);
   void close_shown(const Strobe &design);
@@ -431,6 +435,8 @@ class RxSequencer {
   std::deque<Decoded> decoded_;
   long long last_pair_cycle_ = -1;
   bool pairs_seen_ = false;
+  uint32_t first_pair_ = 0;
+  uint32_t pairs_since_clear_ = 0;
   std::deque<Move> moves_;
   std::deque<Move> requests_;
   long long move_earliest_ = 0;
