@@ -692,7 +692,7 @@ void LockSupervisor::decide(long long clock, const Strobes &strobes, bool drop_b
       } else if (header) {
         next = power_since_candidate_ ? LOCK_HOLDOVER : LOCK_LOCKED;
         take_hold = next == LOCK_LOCKED;
-      } else if (ends) {
+      } else if (ends || strobes.false_alarm) {
         next = LOCK_SEARCHING;
       }
       break;
