@@ -235,8 +235,8 @@ Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by a test, a probe or a review, with its reason. The failing
 tests are listed with their reasons in `dv/known_failures.txt`. A release
 needs every feature and no known data corruption or hang, so this design is
-not a release: the missing-sample runs below deliver bit errors under good
-marks.
+not a release: the level-step and missing-sample runs below deliver
+confident wrong bits under good marks.
 
 - Preamble detection meets the 99% target with two antennas at every N
   (`make detect`, on a design before the halves check, which was not run
@@ -327,6 +327,27 @@ marks.
   (1 of the 7 acquisitions of `mer.mer_ti_ci_512_1600hz_ti2`, whose MER
   stays 14.90 dB; with a 3 dB limit 2 of them did, and the MER fell to
   14.62 dB).
+- The level step rule leaves cases that still send confident wrong bits
+  under good marks, so it is known data corruption. A step before the
+  seeding block (7 and 10 dB down at u + 21 and u + 24) is not seen and
+  the last data symbol leaves with 1 to 3 wrong bits at |LLR| of 20 or more
+  (`top.acquisition_step_256_g4_31030`); a step of 12 dB up inside the
+  signaling symbol at guard 1/16 sends symbols 1 to 3 with 18, 34 and 1
+  wrong bits, 2 of them at |LLR| of 20 or more
+  (`top.acquisition_step_256_g16_p12`). The review of the rule (Design
+  review, Range per antenna, half seed job, gap check, cut-run placement
+  and level step) found, not mended: a step of one antenna alone, or of
+  the only antenna that a frame keeps, is not seen, which is the
+  requirements' banking case; a step inside data symbol 1's window after
+  the rule's data block is not seen (N = 1024, 12 dB down 400 samples in
+  leaves symbols 2 and 3 reading their phase-0 pilots 8 and 4.8 dB high);
+  the reference lies in the seeding window, a symbol before the signaling
+  pilots that matter, so a dip inside the signaling window that comes back
+  by data symbol 1 is not seen and fading trips the rule about twice as
+  often as it would with the signaling window; with an AGC attack window of
+  64 samples or more the rule never gives a result; clipped attack windows
+  bias the seeding block; a step of 2 to 4 dB still spoils 64QAM. No test
+  covers these.
 - The halves check and the refusal of spoilt acquisitions have stated
   limits (interface document, Loss of lock and holdover): a cut of the last
   eighth of the useful part or of its last G/2 samples is not seen; a level
@@ -371,6 +392,17 @@ marks.
   (`top.acq_cut_lead_null_1024_g16_0db_draw*`), two give no detection, and
   one is placed 3 samples from the middle of the cyclic prefix and then
   refused by the cross-correlation.
+- A preamble whose useful part began before the restart of the detector's
+  sums gives a cut run that starts on the trailing edge of its plateau,
+  and the run is placed by the fall of that edge. On the detector model such
+  runs still lie outside the allowed error in up to 15% of cases at N = 256
+  and 0 dB, 11% with one antenna at N = 1024 and 0 dB, and 18% with a null
+  antenna at N = 256 (`make cut-runs`). The top-level runs of this case
+  (`top.acq_cut_early_*`) fail: after a size write inside the preamble the
+  design's halves check answers that the window is known and whole where
+  the detector document gives no answer for a window before the restart,
+  and in four of them the running sums after the restart differ from the
+  model's by one product; neither was traced to its cause.
 - Missing samples (zeros, or a dropout into noise far below the signal) in a
   data symbol's window are found by the gap check of each antenna block (FFT
   document, Gap check), and the symbol is erased when every antenna that
