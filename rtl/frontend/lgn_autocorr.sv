@@ -604,7 +604,7 @@ module lgn_autocorr
   end
 
   // the energies hold from m2 until the next sample, so they meet the power of m3
-  assign halves_valid = valid_m[3];
+  assign halves_valid = valid_m[3] && full_m[3];
   assign halves_power = power;
   assign halves_r1    = r1_n;
   assign halves_r2    = r2_n;

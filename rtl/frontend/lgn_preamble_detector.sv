@@ -743,7 +743,7 @@ module lgn_preamble_detector
   a_side_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) vec_out_valid |-> side_valid);
   a_level_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) metric_valid |-> level_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) metric_valid && metric_full |-> level_valid);
   a_run_counted :
   assert property (@(posedge clk) disable iff (!rst_n) in_run |-> run_len != '0);
   a_cut_guard :
