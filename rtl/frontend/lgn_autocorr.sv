@@ -23,6 +23,7 @@ module lgn_autocorr
     input  pair_t                     tap_full,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [ SIDX_W-1:0] tap_sidx,
+    input  logic        [LOG2N_W-1:0] tap_log2n,
     output logic                      metric_valid,
     output logic                      metric_above,
     output logic                      metric_full,
@@ -195,9 +196,11 @@ module lgn_autocorr
   level_shift_t half_shift;
   level_shift_t full_shift;
 
+  // A tap set placed before a change of log2n holds its taps at the old distance, and each
+  // tap is scaled by the level of the block of the sample it holds.
   always_comb begin
-    half_sidx  = tap_sidx[INDEX_SPAN_W-1:0] - (INDEX_SPAN_W'(1) << (log2n - 1'b1));
-    full_sidx  = tap_sidx[INDEX_SPAN_W-1:0] - (INDEX_SPAN_W'(1) << log2n);
+    half_sidx  = tap_sidx[INDEX_SPAN_W-1:0] - (INDEX_SPAN_W'(1) << (tap_log2n - 1'b1));
+    full_sidx  = tap_sidx[INDEX_SPAN_W-1:0] - (INDEX_SPAN_W'(1) << tap_log2n);
     cur_shift  = level_table[tap_sidx[INDEX_SPAN_W-1:BLOCK_W]-1'b1];
     half_shift = level_table[half_sidx[INDEX_SPAN_W-1:BLOCK_W]-1'b1];
     full_shift = level_table[full_sidx[INDEX_SPAN_W-1:BLOCK_W]-1'b1];

@@ -20,6 +20,7 @@ module lgn_sample_buffer
     output pair_t tap_half,
     output pair_t tap_full,
     output logic [SIDX_W-1:0] tap_sidx,
+    output logic [LOG2N_W-1:0] tap_log2n,
     input logic burst_req_valid,
     output logic burst_req_ready,
     input burst_req_t burst_req,
@@ -177,6 +178,7 @@ module lgn_sample_buffer
   logic tap_stage3;
   logic tap_stage4;
   logic [AddrW-1:0] half_addr;
+  logic [LOG2N_W-1:0] placed_log2n;
   logic [AddrW-1:0] full_addr;
   logic half_upper;
   logic full_upper;
@@ -225,6 +227,7 @@ module lgn_sample_buffer
   always_ff @(posedge clk) begin
     if (in_valid) begin
       half_addr <= half_sidx[DepthW-1:1];
+      placed_log2n <= log2n;
       full_addr <= full_sidx[DepthW-1:1];
       half_upper <= half_sidx[0];
       full_upper <= full_sidx[0];
@@ -381,10 +384,11 @@ module lgn_sample_buffer
   // the input register is reloaded four clocks on at the earliest and still holds this pair
   always_ff @(posedge clk) begin
     if (tap_stage4) begin
-      tap_cur  <= unpack_pair(in_pair);
-      tap_sidx <= in_sidx;
-      tap_half <= unpack_pair(half_data);
-      tap_full <= '0;
+      tap_cur   <= unpack_pair(in_pair);
+      tap_sidx  <= in_sidx;
+      tap_log2n <= placed_log2n;
+      tap_half  <= unpack_pair(half_data);
+      tap_full  <= '0;
       if (full_ok) begin
         tap_full <=
             unpack_pair(full_upper ? ram_rdata[WordBits-1:PairBits] : ram_rdata[PairBits-1:0]);

@@ -164,6 +164,7 @@ module lgn_cofdm_rx
   pair_t                     tap_half;
   pair_t                     tap_full;
   logic        [ SIDX_W-1:0] tap_sidx;
+  logic        [LOG2N_W-1:0] tap_log2n;
   logic        [LOG2N_W-1:0] search_log2n;
   guard_e                    search_guard;
 
@@ -195,6 +196,7 @@ module lgn_cofdm_rx
       .tap_half       (tap_half),
       .tap_full       (tap_full),
       .tap_sidx       (tap_sidx),
+      .tap_log2n      (tap_log2n),
       .burst_req_valid(buf_req_valid),
       .burst_req_ready(buf_req_ready),
       .burst_req      (buf_req),
@@ -269,6 +271,7 @@ module lgn_cofdm_rx
       .tap_half       (tap_half),
       .tap_full       (tap_full),
       .tap_sidx       (tap_sidx),
+      .tap_log2n      (tap_log2n),
       .busy           (det_busy),
       .det_valid      (det_valid),
       .det_ready      (det_ready),

@@ -26,6 +26,7 @@ module tb_detector;
   pair_t                     tap_half;
   pair_t                     tap_full;
   logic        [ SIDX_W-1:0] tap_sidx;
+  logic        [LOG2N_W-1:0] tap_log2n;
   logic                      busy;
   logic                      det_valid;
   logic                      det_ready;
@@ -59,6 +60,7 @@ module tb_detector;
       .tap_half       (tap_half),
       .tap_full       (tap_full),
       .tap_sidx       (tap_sidx),
+      .tap_log2n      (tap_log2n),
       .busy           (busy),
       .det_valid      (det_valid),
       .det_ready      (det_ready),
@@ -191,6 +193,7 @@ module tb_detector;
       tap_half  <= pair_at(i - n / 2);
       tap_full  <= pair_at(i - n);
       tap_sidx  <= base + i;
+      tap_log2n <= log2n;
       blank     <= sample_blank[i];
       @(posedge clk);
       tap_valid <= 1'b0;
@@ -400,6 +403,7 @@ module tb_detector;
     tap_half        = '0;
     tap_full        = '0;
     tap_sidx        = '0;
+    tap_log2n       = LOG2N_W'(8);
     xcorr_req_valid = 1'b0;
     xcorr_req       = '0;
     repeat (5) @(posedge clk);
