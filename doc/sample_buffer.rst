@@ -80,6 +80,10 @@ through it.
      - out
      - ``pair_t``
      - pairs n, n - N/2 and n - N
+   * - ``tap_log2n``
+     - out
+     - 4
+     - the size that placed the tap's pairs
    * - ``burst_req_valid``, ``burst_req_ready``, ``burst_req``
      - in, out, in
      - 1, 1, ``burst_req_t``
@@ -120,8 +124,9 @@ Taps
 
 Every pair n taken produces one tap, five clocks after the clock in which it
 was taken, in sample order. ``log2n`` is sampled in the clock after the pair
-is taken. ``tap_cur`` is pair n, ``tap_half`` is pair n - N/2 and
-``tap_full`` is pair n - N. A tap pair is zero when its distance from n is not
+is taken, and the tap carries that value as ``tap_log2n``. ``tap_cur`` is
+pair n, ``tap_half`` is pair n - N/2 and ``tap_full`` is pair n - N, with N
+from ``tap_log2n``. A tap pair is zero when its distance from n is not
 less than the number of pairs taken since reset or the last clear, counting
 pair n. A tap is dropped when ``clear`` is high in the clock the pair is
 taken or in any of the four clocks after it. A tap may still appear in the
