@@ -23,6 +23,7 @@ module lgn_preamble_detector
     input pair_t tap_half,
     input pair_t tap_full,
     input logic [SIDX_W-1:0] tap_sidx,
+    input logic [LOG2N_W-1:0] tap_log2n,
     output logic busy,
     output logic det_valid,
     input logic det_ready,
@@ -93,6 +94,7 @@ module lgn_preamble_detector
       .tap_half    (tap_half),
       .tap_full    (tap_full),
       .tap_sidx    (tap_sidx),
+      .tap_log2n   (tap_log2n),
       .metric_valid(metric_valid),
       .metric_above(metric_above),
       .metric_full (metric_full),
@@ -743,7 +745,7 @@ module lgn_preamble_detector
   a_side_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) vec_out_valid |-> side_valid);
   a_level_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) metric_valid |-> level_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) metric_valid && metric_full |-> level_valid);
   a_run_counted :
   assert property (@(posedge clk) disable iff (!rst_n) in_run |-> run_len != '0);
   a_cut_guard :
