@@ -398,11 +398,9 @@ confident wrong bits under good marks.
   runs still lie outside the allowed error in up to 15% of cases at N = 256
   and 0 dB, 11% with one antenna at N = 1024 and 0 dB, and 18% with a null
   antenna at N = 256 (`make cut-runs`). The top-level runs of this case
-  (`top.acq_cut_early_*`) fail: after a size write inside the preamble the
-  design's halves check answers that the window is known and whole where
-  the detector document gives no answer for a window before the restart,
-  and in four of them the running sums after the restart differ from the
-  model's by one product; neither was traced to its cause.
+  (`top.acq_cut_early_*`, a size write inside the preamble) acquire their
+  frames, except one draw with one antenna at 0 dB whose preamble no
+  detection reaches (`top.acq_cut_early_1ant_1024_g8_0db_1`).
 - Missing samples (zeros, or a dropout into noise far below the signal) in a
   data symbol's window are found by the gap check of each antenna block (FFT
   document, Gap check), and the symbol is erased when every antenna that
