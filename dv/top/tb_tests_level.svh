@@ -16,7 +16,7 @@ function automatic int level_wrong_symbols(int frame, int data_symbols, bit conf
   return count;
 endfunction
 
-function automatic int level_erased_count(const ref int frames[$], int data_symbols);
+function automatic int level_erased_count(const ref int frames[$], input int data_symbols);
   int count = 0;
   foreach (frames[i]) for (int s = 1; s <= data_symbols; s++) count += was_erased(frames[i], s);
   return count;

@@ -16,7 +16,8 @@ endfunction
 
 // every listed frame delivered whole, no data symbol erased and no bit wrong at any |LLR|, and
 // as many acquisitions refused for their range as given
-function automatic void range_check_clean(const ref int frames[$], int data_symbols, int refusals = 0);
+function automatic void range_check_clean(const ref int frames[$], input int data_symbols,
+                                         input int refusals = 0);
   int refused = 0;
   check_frames_whole(frames);
   foreach (frames[i]) begin
