@@ -11,6 +11,10 @@
 // in the frame's data windows, as a step up can while the gain is frozen. A
 // clean frame at the end is delivered whole, unerased and right.
 
+// clips counted in each data window, kept outside the test task because the coverage compiler
+// cannot write a task's own array from the processes that the task forks
+longint level_step_clips[int][int];
+
 // converter clips of every antenna while the radio makes the span of samples
 task automatic count_clips(longint from, longint to, output longint clips);
   longint earlier = 0;
@@ -32,7 +36,6 @@ task automatic test_level_step();
   int frames[$];
   int frame_last;
   int failing = 0;
-  longint clips[int][int];
 
   void'($value$plusargs("frames=%d", count));
   void'($value$plusargs("step_at=%d", fixed_at));
@@ -77,7 +80,7 @@ task automatic test_level_step();
       begin
         longint count;
         count_clips(window_start(frame, sym), window_start(frame, sym) + size, count);
-        clips[frame][sym] = count;
+        level_step_clips[frame][sym] = count;
       end
     join_none
 
@@ -90,7 +93,8 @@ task automatic test_level_step();
     longint frame_clips = 0;
     check_frame_ended(frames[i]);
     for (int s = 1; s <= data_symbols; s++)
-      if (clips.exists(frames[i]) && clips[frames[i]].exists(s)) frame_clips += clips[frames[i]][s];
+      if (level_step_clips.exists(frames[i]) && level_step_clips[frames[i]].exists(s))
+        frame_clips += level_step_clips[frames[i]][s];
     for (int s = 1; s <= data_symbols; s++) begin
       if (was_erased(frames[i], s) || symbol_errors(frames[i], s, 1'b0) == 0) continue;
       if (frame_clips > 0 && symbol_errors(frames[i], s, 1'b1) == 0) continue;
