@@ -91,6 +91,11 @@ passed. The totals are 95.2% of lines (6,691 of 7,031) and 97.1% of branches
 (1,515 of 1,561), above the required 90%. The target took 14 min 14 s on 8
 cores that other jobs shared.
 
+The RTL has changed since in the FFT, the sequencer, the pilot estimator,
+the preamble detector, the cross-correlator, the sample buffer and the lock
+supervisor, and a level-step unit was added. The table was not measured
+again on that RTL.
+
 .. list-table:: Line and branch coverage of rtl/
    :header-rows: 1
 
