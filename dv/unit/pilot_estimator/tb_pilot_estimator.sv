@@ -250,6 +250,7 @@ module tb_pilot_estimator #(
     int jump_angle;
     bit freq_flat;
     int freq_level;
+    int curve_level;
     int time_level;
     int residual_level;
     bit time_valid;
@@ -279,6 +280,7 @@ module tb_pilot_estimator #(
     model_book[bank].jump_angle = 0;
     model_book[bank].freq_flat = 1'b0;
     model_book[bank].freq_level = 0;
+    model_book[bank].curve_level = 0;
     model_book[bank].time_level = 0;
     model_book[bank].residual_level = 0;
     model_book[bank].time_valid = 1'b0;
@@ -415,6 +417,92 @@ module tb_pilot_estimator #(
     else model_column[bank][c/3][!model_book[bank].newest[sym%4]][ant] = v;
   endfunction
 
+  // 256 log2(1 - 2^-((32 i + 16) / 256)) and 16 x 2^((16 i + 8) / 256) of the curvature level
+  localparam int LOG_SUB[64] = '{
+      -1167,
+      -777,
+      -604,
+      -495,
+      -418,
+      -358,
+      -311,
+      -273,
+      -241,
+      -214,
+      -190,
+      -170,
+      -153,
+      -137,
+      -124,
+      -112,
+      -101,
+      -92,
+      -83,
+      -75,
+      -68,
+      -62,
+      -57,
+      -52,
+      -47,
+      -43,
+      -39,
+      -36,
+      -33,
+      -30,
+      -27,
+      -25,
+      -23,
+      -21,
+      -19,
+      -17,
+      -16,
+      -15,
+      -13,
+      -12,
+      -11,
+      -10,
+      -9,
+      -9,
+      -8,
+      -7,
+      -7,
+      -6,
+      -6,
+      -5,
+      -5,
+      -4,
+      -4,
+      -4,
+      -3,
+      -3,
+      -3,
+      -3,
+      -2,
+      -2,
+      -2,
+      -2,
+      -2,
+      -2
+  };
+  localparam int CURVE_FACTOR[16] = '{
+      16,
+      17,
+      18,
+      19,
+      19,
+      20,
+      21,
+      22,
+      23,
+      24,
+      25,
+      26,
+      27,
+      29,
+      30,
+      31
+  };
+
   function automatic void model_seed(bit bank, int log2n, int guard, int m, int d);
     int n, half, k, bin;
     icplx_t v, previous[MAX_ANT];
@@ -474,6 +562,19 @@ module tb_pilot_estimator #(
               sums[0][1]
           )) - 768 > model_book[bank].freq_level)
         model_book[bank].freq_level = 2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) - 768;
+
+      // curvature over 24 carriers, less the preamble's noise that the 12-carrier level shows
+      begin
+        int wide, narrow;
+        wide = 2 * (log2_q8(sums[1][0]) - log2_q8(sums[1][1]));
+        narrow = 2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1]));
+        model_book[bank].curve_level = -32768;
+        if (sums[0][1] != 0 && sums[1][1] != 0 && wide > narrow) begin
+          model_book[bank].curve_level = wide + 24 +
+              (wide - narrow < 2048 ? LOG_SUB[(wide-narrow)>>5] : 0);
+          if (model_book[bank].curve_level > 0) model_book[bank].curve_level = 0;
+        end
+      end
     end
   endfunction
 
@@ -1093,11 +1194,16 @@ module tb_pilot_estimator #(
       int stronger, level, residual;
       bit qualifies;
       stronger = (NA > 1 && log2_q8(q_sum[1]) > log2_q8(q_sum[0])) ? 1 : 0;
-      // 3 T - 4 R leaves the change without the noise, with a floor 24 dB below T
+      // 3 T - 4 R' leaves the change without the noise, with a floor 24 dB below T, where R'
+      // is R less the curvature that the seed walk measured
       begin
-        longint change;
-        int change_level;
-        change = 3 * d_sum[stronger] - 4 * r_sum[stronger];
+        longint change, curvature, cleaned;
+        int change_level, shift;
+        shift = 4 - (model_book[bank].curve_level >>> 8);
+        curvature = shift < 63 ?
+            (q_sum[stronger] * CURVE_FACTOR[(model_book[bank].curve_level & 255) >> 4]) >>> shift : 0;
+        cleaned = r_sum[stronger] > curvature ? r_sum[stronger] - curvature : 0;
+        change = 3 * d_sum[stronger] - 4 * cleaned;
         change_level = log2_q8(d_sum[stronger]) - 2048;
         if (change > 0 && log2_q8(change) - 406 > change_level)
           change_level = log2_q8(change) - 406;
@@ -1764,6 +1870,31 @@ module tb_pilot_estimator #(
     end
   endtask
 
+  // a random draw of three frames whose preamble timing curves the seed
+  localparam int CURVED_SIZE[3] = '{8, 8, 10};
+  localparam int CURVED_GUARD[3] = '{2, 1, 2};
+  localparam int CURVED_LENGTH[3] = '{3, 6, 5};
+  localparam int CURVED_CFO[3] = '{-12, -6, -8};
+  localparam int CURVED_TIMING[3] = '{4, 5, -3};
+  localparam int CURVED_MODE[3] = '{2, 0, 2};
+  localparam real CURVED_DOPPLER[3] = '{0.007, 0.028, 0.017};
+  localparam real CURVED_GAIN[3][2][2] = '{
+      '{'{0.453, -0.474}, '{0.311, -0.086}},
+      '{'{-0.163, -0.424}, '{-0.190, -0.440}},
+      '{'{-0.096, -0.268}, '{-0.305, -0.473}}
+  };
+  localparam int CURVED_PRE_EXPONENT[3][2] = '{'{-1, 1}, '{-1, -1}, '{0, 1}};
+  localparam int CURVED_EXPONENT[3][7][2] = '{
+      '{'{1, -1}, '{1, 0}, '{1, -1}, '{1, -1}, '{0, 0}, '{0, 0}, '{0, 0}},
+      '{'{-1, 1}, '{-1, 1}, '{0, -1}, '{1, 1}, '{0, 0}, '{0, 1}, '{1, 0}},
+      '{'{0, 1}, '{-1, 0}, '{-1, -1}, '{-1, -1}, '{-1, 0}, '{0, -1}, '{0, 0}}
+  };
+  localparam int CURVED_SHIFT[3][7] = '{
+      '{0, 0, -2, -2, 0, 0, 0},
+      '{0, 2, 2, 2, 0, 0, 0},
+      '{0, 0, 0, 0, 0, 0, 0}
+  };
+
   initial begin
     frame_t frame;
     frame_t next;
@@ -1912,6 +2043,42 @@ module tb_pilot_estimator #(
     seed_frame(frame);
     run_frame(frame, 1'b1);
     check_reports(frame, 0, frame.num_data, 0.0, 1'b0);
+
+    // Three frames of one random draw whose preamble timing curves the seed across carriers.
+    // The residual level must take that curvature out, or the last data symbol of the third
+    // frame leaves frequency-only mode.
+    if (N_MAX >= 1024) begin
+      $display("automatic time interpolation, curved seeds, N = 256 and 1024");
+      num_paths = 1;
+      path_delay[0] = 0.0;
+      for (int f = 0; f < 3; f++) begin
+        for (int a = 0; a < MAX_ANT; a++) begin
+          path_re[a][0] = CURVED_GAIN[f][a][0];
+          path_im[a][0] = CURVED_GAIN[f][a][1];
+        end
+        doppler = CURVED_DOPPLER[f];
+        truth_limit = CURVED_MODE[f] == 1 ? 0.04 : 0.0;
+        frame = new_frame(
+            CURVED_SIZE[f],
+            guard_e'(CURVED_GUARD[f]),
+            1'(f),
+            CURVED_LENGTH[f],
+            CURVED_CFO[f],
+            CURVED_TIMING[f]
+        );
+        frame.pre_exponent = CURVED_PRE_EXPONENT[f];
+        for (int s = 0; s < 7; s++) begin
+          frame.exponent[s] = CURVED_EXPONENT[f][s];
+          frame.shift[s] = CURVED_SHIFT[f][s];
+        end
+        seed_frame(frame);
+        run_frame(frame, CURVED_MODE[f]);
+        forget_reports();
+      end
+      if (!chose_none[5]) fail("curved seeds: last symbol of the third frame in linear mode");
+      doppler = 0.0;
+      truth_limit = 0.03;
+    end
 
     // random frames
     for (int f = 0; f < 6; f++) begin
