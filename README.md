@@ -348,6 +348,11 @@ confident wrong bits under good marks.
   64 samples or more the rule never gives a result; clipped attack windows
   bias the seeding block; a step of 2 to 4 dB still spoils 64QAM. No test
   covers these.
+  No rule watches the level after data symbol 1's window: a step of 10 dB
+  on one antenna or both in the guard of a later data symbol (symbol 6 of
+  12, 64QAM, 30 dB, N = 256 and 1024) sent the symbols around it with tens
+  to about a thousand wrong bits at |LLR| of 20 or more under good marks in
+  a verification run outside the test lists. This is known data corruption.
 - The halves check and the refusal of spoilt acquisitions have stated
   limits (interface document, Loss of lock and holdover): a cut of the last
   eighth of the useful part or of its last G/2 samples is not seen; a level
