@@ -552,22 +552,18 @@ module tb_pilot_estimator #(
           end
         end
       end
-      model_book[bank].freq_flat = sums[0][1] != 0 &&
-          2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) < -512;
-      model_book[bank].freq_level = sums[1][1] == 0 ? 32767 :
-          2 * (log2_q8(sums[1][0]) - log2_q8(sums[1][1])) - 1024;
-      if (sums[1][1] != 0 && sums[0][1] != 0 && 2 * (log2_q8(
-              sums[0][0]
-          ) - log2_q8(
-              sums[0][1]
-          )) - 768 > model_book[bank].freq_level)
-        model_book[bank].freq_level = 2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1])) - 768;
 
-      // curvature over 24 carriers, less the preamble's noise that the 12-carrier level shows
+      // residual levels over 12 and 24 carriers
       begin
-        int wide, narrow;
-        wide = 2 * (log2_q8(sums[1][0]) - log2_q8(sums[1][1]));
+        int narrow, wide;
         narrow = 2 * (log2_q8(sums[0][0]) - log2_q8(sums[0][1]));
+        wide = 2 * (log2_q8(sums[1][0]) - log2_q8(sums[1][1]));
+        model_book[bank].freq_flat = sums[0][1] != 0 && narrow < -512;
+        model_book[bank].freq_level = sums[1][1] == 0 ? 32767 : wide - 1024;
+        if (sums[1][1] != 0 && sums[0][1] != 0 && narrow - 768 > model_book[bank].freq_level)
+          model_book[bank].freq_level = narrow - 768;
+
+        // curvature over 24 carriers, less the preamble's noise that the 12-carrier level shows
         model_book[bank].curve_level = -32768;
         if (sums[0][1] != 0 && sums[1][1] != 0 && wide > narrow) begin
           model_book[bank].curve_level = wide + 24 +
