@@ -70,10 +70,10 @@ or by F + D as F stands in the clock the first beat leaves the phase stage
 when the burst applies a tracking correction (see Tracking). A frequency
 change in mid-burst applies from the next burst.
 
-A first beat is held at the input while another first beat is in the two
+A first beat does not enter the NCO while another first beat is in the two
 multiply stages, so an anchor move always completes before the next burst
-reads the anchor. Bursts are at least 32 beats long, so this never stalls in
-practice.
+reads the anchor. It waits in the input register (see Flow control). Bursts
+are at least 32 beats long, so this never stalls in practice.
 
 Tracking
 --------
@@ -234,17 +234,36 @@ reference rotator stays below 0.9 LSB over 20,000 random samples and phases
 that include the full-scale corners.
 
 Beats keep their other fields (tag, sidx, ant, dest, first, last) and leave on
-``fft`` when ``dest`` is DEST_FFT or on ``xcorr`` when it is DEST_XCORR. The
-whole pipeline (three NCO stages and 21 rotator stages, 24 clocks of latency)
-advances when its output is empty or taken, so ``in_ready`` is low while the
-output waits on its destination.
+``fft`` when ``dest`` is DEST_FFT or on ``xcorr`` when it is DEST_XCORR.
 
 ``fft_clip`` gives the AGC's clip test of the raw sample that a beat on
 ``fft`` was rotated from: the low IN_W bits of its I or its Q part are at
 least ``clip_level`` x 2^(IN_W-8) or at most minus that, and
-``clip_level`` is not 0. It is decided in the clock in which the beat is
-presented, from ``clip_level`` in that clock, because the rotated parts
-no longer show the converter's limits.
+``clip_level`` is not 0. The test is made on the raw sample, which travels
+with the beat, because the rotated parts no longer show the converter's
+limits. ``clip_level`` is registered in the unit, so the flag of a beat
+presented in clock t uses the level of clock t - 1.
+
+Flow control
+------------
+
+The pipeline (three NCO stages and 21 rotator stages, 24 clocks of latency)
+has one enable, which is high while the output spill register is empty. A
+beat at the rotator output that its destination does not take in the clock
+it is offered moves into the spill register, the pipeline stops, and the beat
+is offered from there until it is taken. The pipeline advances again in the
+clock after that. Every beat stays on ``fft`` or ``xcorr`` unchanged from
+the clock it is first offered until it is taken.
+
+A beat that the NCO cannot take, because the pipeline has stopped or because
+of the first-beat spacing, is accepted into a one-beat input register and
+enters the NCO from there. ``in_ready`` is the inverse of that register's
+valid flag. The register adds no latency, because a beat offered while the
+NCO can take it enters the NCO in the clock in which it is accepted.
+
+``in_ready``, ``fft_valid``, ``xcorr_valid``, ``fft``, ``xcorr`` and
+``fft_clip`` depend only on registers of the unit, so no combinational path
+runs from an input port to an output port.
 
 Integer CFO search
 ------------------
@@ -305,14 +324,15 @@ remaining terms only.
 Clear
 -----
 
-``clear`` empties the rotator pipeline, stops the search (its result is not
-sent), drops any pending tracking correction, loads ``cfo_init`` into F and
-puts the anchor at index 0 with phase 0. The symbol buffer drops every read
-that is in flight at a clear (Symbol buffer, Clear and reset), so the search
-zeroes its count of reads in flight in every clock in which ``clear`` is
-high, and ``search_req_ready`` is high again from the clock after the clear.
-Counting those reads kept ``search_req_ready`` low for good after a datapath
-reset in the middle of a search.
+``clear`` empties the input register, the pipeline and the spill register,
+stops the search (its result is not sent), drops any pending tracking
+correction, loads ``cfo_init`` into F and puts the anchor at index 0 with
+phase 0. The symbol buffer drops every read that is in flight at a clear
+(Symbol buffer, Clear and reset), so the search zeroes its count of reads
+in flight in every clock in which ``clear`` is high, and
+``search_req_ready`` is high again from the clock after the clear. Counting
+those reads kept ``search_req_ready`` low for good after a datapath reset in
+the middle of a search.
 
 Ports
 -----
@@ -337,7 +357,7 @@ Ports
      - derotated beats with ``dest`` DEST_FFT
    * - ``clip_level``
      - in
-     - AGC_LEVEL.CLIP_LEVEL, read live
+     - AGC_LEVEL.CLIP_LEVEL, registered in the unit
    * - ``fft_clip``
      - out
      - with ``fft_valid``, the raw sample of the beat is clipped
@@ -373,7 +393,8 @@ update, counts ``ok`` on noise-only spectra, and feeds a tone through eight
 contiguous bursts with three tracking updates, measuring the largest change
 of the sample-to-sample phase step at the derotator output (0.0021 rad, the
 quantization of a 1000-LSB tone). Every beat on ``fft`` has its
-``fft_clip`` compared with the clip test of its raw sample, while
-``clip_level`` changes now and then among values near 0, 60, 120 and 180. A clear in mid-burst is checked to leave
+``fft_clip`` compared with the clip test of its raw sample at the previous
+clock's ``clip_level``, while ``clip_level`` changes now and then among
+values near 0, 60, 120 and 180. A clear in mid-burst is checked to leave
 nothing in the pipeline. Compiled with ``LGN_UNIT_ONE_ANT`` defined, the
 testbench runs the one-antenna build.

@@ -84,9 +84,41 @@ module lgn_freq_recovery
   assign search_done_valid = search_valid;
   assign search_done       = search_result;
 
-  // nco
+  // input hold
+  // A beat that the NCO cannot take is kept here, so that in_ready comes from a register and
+  // not from the output's ready or from the first flag of the beat on offer.
   logic                      advance;
   logic                      first_hold;
+  logic                      hold_valid;
+  burst_beat_t               hold_beat;
+  logic                      entry_valid;
+  burst_beat_t               entry_beat;
+  logic                      entry_take;
+
+  assign entry_valid = hold_valid || in_valid;
+  assign entry_beat  = hold_valid ? hold_beat : in;
+  assign entry_take  = advance && !(entry_beat.first && first_hold);
+  assign in_ready    = !hold_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+    end else if (clear) begin
+      hold_valid <= 1'b0;
+    end else if (hold_valid) begin
+      hold_valid <= !entry_take;
+    end else begin
+      hold_valid <= in_valid && !entry_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!hold_valid) begin
+      hold_beat <= in;
+    end
+  end
+
+  // nco
   logic                      phase_valid;
   burst_beat_t               phase_beat;
   logic        [PHASE_W-1:0] phase;
@@ -113,8 +145,8 @@ module lgn_freq_recovery
       .track_valid(track_valid),
       .track_error(report.cpe),
       .advance    (advance),
-      .in_valid   (in_valid && in_ready),
-      .in_beat    (in),
+      .in_valid   (entry_valid && entry_take),
+      .in_beat    (entry_beat),
       .first_hold (first_hold),
       .out_valid  (phase_valid),
       .out_beat   (phase_beat),
@@ -127,7 +159,6 @@ module lgn_freq_recovery
   cplx_t                    rot_sample;
   logic        [BEAT_W-1:0] rot_side;
   burst_beat_t              rot_beat;
-  logic                     out_ready;
 
   lgn_cordic_rotate #(
       .SIDE_W(BEAT_W)
@@ -150,31 +181,82 @@ module lgn_freq_recovery
     rot_beat.sample = rot_sample;
   end
 
-  // routing by destination
-  assign out_ready   = (rot_beat.dest == DEST_XCORR) ? xcorr_ready : fft_ready;
-  assign advance     = !rot_valid || out_ready;
-  assign in_ready    = advance && !(in_valid && in.first && first_hold);
+  // raw sample of the rotator's beat, for the clip test
+  // verilator lint_off UNUSEDSIGNAL
+  burst_beat_t             rot_raw_beat;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [  InW-1:0] rot_raw_re;
+  logic signed [  InW-1:0] rot_raw_im;
 
-  assign fft_valid   = rot_valid && (rot_beat.dest == DEST_FFT);
-  assign xcorr_valid = rot_valid && (rot_beat.dest == DEST_XCORR);
-  assign fft         = rot_beat;
-  assign xcorr       = rot_beat;
+  assign rot_raw_beat = burst_beat_t'(rot_side);
+  assign rot_raw_re   = rot_raw_beat.sample.re[InW-1:0];
+  assign rot_raw_im   = rot_raw_beat.sample.im[InW-1:0];
+
+  // output spill
+  // The pipeline advances only while the spill register is empty. A beat that its
+  // destination refuses moves there and is offered from there, so the destinations' ready
+  // reaches neither the pipeline enable nor in_ready.
+  logic                    spill_valid;
+  burst_beat_t             spill_beat;
+  logic signed [  InW-1:0] spill_raw_re;
+  logic signed [  InW-1:0] spill_raw_im;
+  logic                    out_valid;
+  burst_beat_t             out_beat;
+  logic                    out_ready;
+
+  assign out_valid = spill_valid || rot_valid;
+  assign out_beat  = spill_valid ? spill_beat : rot_beat;
+  assign out_ready = (out_beat.dest == DEST_XCORR) ? xcorr_ready : fft_ready;
+  assign advance   = !spill_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_valid <= 1'b0;
+    end else if (clear) begin
+      spill_valid <= 1'b0;
+    end else if (spill_valid) begin
+      spill_valid <= !out_ready;
+    end else begin
+      spill_valid <= rot_valid && !out_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!spill_valid) begin
+      spill_beat   <= rot_beat;
+      spill_raw_re <= rot_raw_re;
+      spill_raw_im <= rot_raw_im;
+    end
+  end
+
+  // routing by destination
+  assign fft_valid   = out_valid && (out_beat.dest == DEST_FFT);
+  assign xcorr_valid = out_valid && (out_beat.dest == DEST_XCORR);
+  assign fft         = out_beat;
+  assign xcorr       = out_beat;
 
   // clip test of the raw sample, which the rotated parts no longer show
-  // verilator lint_off UNUSEDSIGNAL
-  burst_beat_t             raw_beat;
-  // verilator lint_on UNUSEDSIGNAL
+  // The level is taken a clock late, because a path from the clip_level port to fft_clip
+  // would cross the unit with no register.
+  logic        [    7:0] clip_level_q;
   logic signed [  InW-1:0] raw_re;
   logic signed [  InW-1:0] raw_im;
   logic signed [ClipW-1:0] clip_high;
   logic signed [ClipW-1:0] clip_low;
 
-  assign raw_beat = burst_beat_t'(rot_side);
-  assign raw_re = raw_beat.sample.re[InW-1:0];
-  assign raw_im = raw_beat.sample.im[InW-1:0];
-  assign clip_high = ClipW'({clip_level, (InW - 8)'(0)});
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clip_level_q <= '0;
+    end else begin
+      clip_level_q <= clip_level;
+    end
+  end
+
+  assign raw_re = spill_valid ? spill_raw_re : rot_raw_re;
+  assign raw_im = spill_valid ? spill_raw_im : rot_raw_im;
+  assign clip_high = ClipW'({clip_level_q, (InW - 8)'(0)});
   assign clip_low = -clip_high;
-  assign fft_clip = fft_valid && (clip_level != '0) &&
+  assign fft_clip = fft_valid && (clip_level_q != '0) &&
       (ClipW'(raw_re) >= clip_high || ClipW'(raw_re) <= clip_low ||
        ClipW'(raw_im) >= clip_high || ClipW'(raw_im) <= clip_low);
 
@@ -192,7 +274,7 @@ module lgn_freq_recovery
   a_clip_stable :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       fft_valid && !fft_ready |=> $changed(
-      clip_level
+      clip_level_q
   ) || $stable(
       fft_clip
   ));

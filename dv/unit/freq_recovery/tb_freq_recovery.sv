@@ -26,6 +26,7 @@ module tb_freq_recovery;
   logic                        fft_ready;
   burst_beat_t                 fft;
   logic          [        7:0] clip_level = 8'd120;
+  logic          [        7:0] clip_level_past = 8'd120;
   logic                        fft_clip;
   logic                        xcorr_valid;
   logic                        xcorr_ready;
@@ -261,21 +262,22 @@ module tb_freq_recovery;
     end
   end
 
-  // the AGC's clip test on the low IN_W bits of the raw parts
+  // the AGC's clip test on the low IN_W bits of the raw parts, at the previous clock's level
   task automatic check_clip(cplx_t source);
-    int limit = int'(clip_level) << (CFG.in_w - 8);
+    int limit = int'(clip_level_past) << (CFG.in_w - 8);
     int re = int'(source.re) << (32 - CFG.in_w) >>> (32 - CFG.in_w);
     int im = int'(source.im) << (32 - CFG.in_w) >>> (32 - CFG.in_w);
-    bit expected = (clip_level != 0) && (re >= limit || re <= -limit || im >= limit ||
-                                         im <= -limit);
+    bit expected = (clip_level_past != 0) && (re >= limit || re <= -limit || im >= limit ||
+                                              im <= -limit);
     if (fft_clip !== expected)
-      fail($sformatf("clip flag %0b for raw %0d,%0d at clip level %0d", fft_clip, re, im, clip_level
-           ));
+      fail($sformatf(
+           "clip flag %0b for raw %0d,%0d at clip level %0d", fft_clip, re, im, clip_level_past));
     clips_checked[expected]++;
   endtask
 
   // clip level changes now and then, 0 included
   always @(posedge clk) begin
+    clip_level_past <= clip_level;
     if ($urandom_range(0, 999) == 0)
       clip_level <= 8'($urandom_range(0, 3) * 60 + $urandom_range(0, 8));
   end
