@@ -174,11 +174,17 @@ Request arbitration
 -------------------
 
 The FFT and the cross-correlator share the request port through
-``lgn_burst_arbiter``, which adds no register on the request path. In a
-clock in which both present a request, the FFT's is passed on. A request
-that was passed on and not taken keeps the port in the following clocks
-until it is taken, so a later request of the FFT never overtakes a waiting
-request of the cross-correlator. ``clear`` drops the held choice.
+``lgn_burst_arbiter``, which registers one request of each source.
+``a_ready`` (FFT) and ``b_ready`` (cross-correlator) are high while the
+source's register is empty, and ``burst_req_valid`` and ``burst_req`` are
+driven from the two registers, so no path crosses the arbiter in one
+clock. A request taken in clock t is presented to the sample buffer from
+clock t + 1, and a source can hand over one request every two clocks.
+When both registers hold a request, the FFT's is passed on. A request that
+was passed on and not taken keeps the port in the following clocks until
+it is taken, so a later request of the FFT never overtakes a waiting
+request of the cross-correlator. ``clear`` drops both registered requests,
+a request taken in the clock of the clear, and the held choice.
 
 Port schedule
 -------------
