@@ -80,19 +80,30 @@ current symbol returns whatever the slot held before.
 Access order
 ------------
 
-The RAM serves one access per clock, by fixed priority:
+Every FFT beat is registered before it is written, and each read port
+holds one taken request until the RAM serves it, so the RAM's pins and
+both ready outputs are driven from registers only. The RAM serves one
+access per clock, by fixed priority:
 
-1. an FFT write, whenever ``wr_valid`` is high,
-2. a port a read,
-3. a port b read.
+1. the FFT beat presented in the clock before,
+2. the read held by port a,
+3. the read held by port b.
 
-``rd_a_ready`` is high when ``wr_valid`` is low, and ``rd_b_ready`` is high
-when both ``wr_valid`` and ``rd_a_valid`` are low. Both are low while
-``clear`` is high. A read taken in clock t is answered by ``rsp_*_valid``
-in clock t + 2, exactly, with the word as it stood after every write taken
-before clock t. Responses of each port come in request order, and the two
-ports never answer in the same clock. At full rate port a reads one word
-per clock while the FFT is not writing.
+``rd_a_ready`` is high when port a holds no read, or when no beat was
+presented in the clock before, so that its held read is served in this
+clock. ``rd_b_ready`` is high when port b holds no read, or when its held
+read is served in this clock (no beat presented in the clock before and
+no read held by port a). Both are low while ``clear`` is high.
+
+A read served in clock s is answered by ``rsp_*_valid`` in clock s + 2,
+with the word as it stood after every write served before clock s. A read
+taken in clock t is served in clock t + 1 at the earliest and answered in
+clock t + 3, and it waits one clock more for every FFT beat (for port b,
+also every port a read) that is served first. Its word therefore includes
+every beat presented before clock t and may include beats presented
+later. Responses of each port come in request order, and the two ports
+never answer in the same clock. At full rate port a reads one word per
+clock while the FFT is not writing.
 
 Slot descriptors
 ----------------
@@ -126,11 +137,13 @@ report update never share a field, so they combine freely.
 Clear and reset
 ---------------
 
-While ``clear`` is high, writes are dropped, no read is taken, no response
-is given, and the descriptors are set to zero. A read taken in clock t is
-dropped when ``clear`` is high in clock t + 1 or t + 2. The array keeps its
-contents. ``rst_n`` clears the descriptors
-and the response pipeline in the same way.
+While ``clear`` is high, beats presented are dropped, no read is taken or
+served, no response is given, and the descriptors are set to zero. The
+reads held by both ports are dropped, and so is every read served in the
+two clocks before, so no response is given after ``clear`` falls to a read
+taken before it. A beat presented in the clock before ``clear`` rises is
+still written. The array keeps its contents. ``rst_n`` clears the
+descriptors, the held reads and the response pipeline in the same way.
 
 Checks
 ------

@@ -68,41 +68,87 @@ module lgn_symbol_buffer
 
   logic take_a;
   logic take_b;
+  logic serve_a;
+  logic serve_b;
   logic [1:0] read_a;
   logic [1:0] read_b;
   logic [WordW-1:0] rdata_held;
   symbuf_rsp_t rsp_word;
+
+  // registered accesses, one write beat and one waiting read per port
+  logic write_pending;
+  logic [AddrW-1:0] write_addr;
+  logic [HalfW-1:0] write_data;
+  logic wait_a;
+  logic wait_b;
+  logic [AddrW-1:0] wait_a_addr;
+  logic [AddrW-1:0] wait_b_addr;
 
   function automatic logic [AddrW-1:0] address(logic [SLOT_W-1:0] slot, logic [LOG2_N_MAX-1:0] bin);
     return {slot, bin};
   endfunction
 
   // FFT write first, then port a, then port b
-  assign rd_a_ready = !wr_valid && !clear;
-  assign rd_b_ready = !wr_valid && !rd_a_valid && !clear;
+  assign serve_a = wait_a && !write_pending && !clear;
+  assign serve_b = wait_b && !write_pending && !wait_a && !clear;
+  assign rd_a_ready = !clear && (!wait_a || !write_pending);
+  assign rd_b_ready = !clear && (!wait_b || (!write_pending && !wait_a));
   assign take_a = rd_a_valid && rd_a_ready;
   assign take_b = rd_b_valid && rd_b_ready;
 
-  assign ram_ce = (wr_valid && !clear) || take_a || take_b;
-  assign ram_we = wr_valid;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pending <= 1'b0;
+      wait_a        <= 1'b0;
+      wait_b        <= 1'b0;
+    end else begin
+      write_pending <= wr_valid && !clear;
+      if (clear) begin
+        wait_a <= 1'b0;
+        wait_b <= 1'b0;
+      end else begin
+        wait_a <= take_a || (wait_a && !serve_a);
+        wait_b <= take_b || (wait_b && !serve_b);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_valid) begin
+      write_addr <= address(wr_job.slot, wr.bin[LOG2_N_MAX-1:0]);
+      write_data <= wr.data;
+    end
+    if (take_a) wait_a_addr <= address(rd_a.slot, rd_a.bin[LOG2_N_MAX-1:0]);
+    if (take_b) wait_b_addr <= address(rd_b.slot, rd_b.bin[LOG2_N_MAX-1:0]);
+  end
+
+  // the macro pins are driven from the registers above only, which leaves the hold repair room
+  assign ram_ce = write_pending || serve_a || serve_b;
+  assign ram_we = write_pending;
 
   always_comb begin
-    if (wr_valid) begin
-      ram_addr = address(wr_job.slot, wr.bin[LOG2_N_MAX-1:0]);
-    end else if (rd_a_valid) begin
-      ram_addr = address(rd_a.slot, rd_a.bin[LOG2_N_MAX-1:0]);
+    if (write_pending) begin
+      ram_addr = write_addr;
+    end else if (wait_a) begin
+      ram_addr = wait_a_addr;
     end else begin
-      ram_addr = address(rd_b.slot, rd_b.bin[LOG2_N_MAX-1:0]);
+      ram_addr = wait_b_addr;
     end
   end
 
   // both halves carry the beat, the mask picks the antenna
-  assign ram_wdata = {NumAnt{wr.data}};
+  assign ram_wdata = {NumAnt{write_data}};
 
   if (NumAnt == 1) begin : g_mask_one
     assign ram_wmask = '1;
   end else begin : g_mask_two
-    assign ram_wmask = wr.ant ? {{HalfW{1'b1}}, {HalfW{1'b0}}} : {{HalfW{1'b0}}, {HalfW{1'b1}}};
+    logic write_ant;
+
+    always_ff @(posedge clk) begin
+      if (wr_valid) write_ant <= wr.ant;
+    end
+
+    assign ram_wmask = write_ant ? {{HalfW{1'b1}}, {HalfW{1'b0}}} : {{HalfW{1'b0}}, {HalfW{1'b1}}};
   end
 
   lgn_ram_sp #(
@@ -118,7 +164,7 @@ module lgn_symbol_buffer
       .rdata(ram_rdata)
   );
 
-  // responses two clocks after the request is taken
+  // responses two clocks after the read is served
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_a <= '0;
@@ -127,8 +173,8 @@ module lgn_symbol_buffer
       read_a <= '0;
       read_b <= '0;
     end else begin
-      read_a <= {read_a[0], take_a};
-      read_b <= {read_b[0], take_b};
+      read_a <= {read_a[0], serve_a};
+      read_b <= {read_b[0], serve_b};
     end
   end
 

@@ -96,7 +96,18 @@ module tb_symbol_buffer #(
   int collisions = 0;
   int dropped = 0;
   int phase = 0;
+  int delayed = 0;
   bit stopping = 1'b0;
+
+  // the unit's access registers: last clock's write beat and one waiting read per port
+  bit write_pending = 1'b0;
+  int write_index;
+  bit write_ant;
+  cplx_t write_data;
+  bit wait_a = 1'b0;
+  bit wait_b = 1'b0;
+  symbuf_req_t wait_a_req;
+  symbuf_req_t wait_b_req;
 
   function automatic void fail(input string what);
     errors++;
@@ -108,6 +119,7 @@ module tb_symbol_buffer #(
     return int'(req.slot) * N_MAX + int'(req.bin);
   endfunction
 
+  // the response of a read served in this clock
   function automatic expect_t expected(symbuf_req_t req);
     expect_t e;
     int i = index_of(req);
@@ -174,8 +186,9 @@ module tb_symbol_buffer #(
       automatic logic [SLOT_W-1:0] next_slot = SLOT_W'($urandom_range(0, NUM_SLOTS - 1));
 
       // ready and priority rules
-      if (rd_a_ready != (!wr_valid && !clear)) fail("port a ready breaks the priority rule");
-      if (rd_b_ready != (!wr_valid && !rd_a_valid && !clear))
+      if (rd_a_ready != (!clear && (!wait_a || !write_pending)))
+        fail("port a ready breaks the priority rule");
+      if (rd_b_ready != (!clear && (!wait_b || (!write_pending && !wait_a))))
         fail("port b ready breaks the priority rule");
 
       // responses
@@ -191,19 +204,42 @@ module tb_symbol_buffer #(
       if (expect_a.size() > 0 && expect_a[0].due < cycle) fail("port a response missing");
       if (expect_b.size() > 0 && expect_b[0].due < cycle) fail("port b response missing");
 
-      // requests taken this clock see every earlier write
-      if (take_a && !clear) begin
-        expect_a.push_back(expected(rd_a));
+      // the RAM serves last clock's write, else the waiting read of a, else that of b
+      if (write_pending) begin
+        model[write_index][write_ant]   = write_data;
+        written[write_index][write_ant] = 1'b1;
+      end else if (!clear && wait_a) begin
+        expect_a.push_back(expected(wait_a_req));
+        wait_a = 1'b0;
+      end else if (!clear && wait_b) begin
+        expect_b.push_back(expected(wait_b_req));
+        wait_b = 1'b0;
+      end
+      if (clear) begin
+        dropped += expect_a.size() + expect_b.size() + int'(wait_a) + int'(wait_b);
+        expect_a.delete();
+        expect_b.delete();
+        wait_a = 1'b0;
+        wait_b = 1'b0;
+      end
+
+      // requests taken this clock wait at least until the next
+      if (take_a) begin
+        if (!clear) delayed += int'(wr_valid);
+        wait_a = 1'b1;
+        wait_a_req = rd_a;
         reads_a++;
       end
-      if (take_b && !clear) begin
-        expect_b.push_back(expected(rd_b));
+      if (take_b) begin
+        wait_b = 1'b1;
+        wait_b_req = rd_b;
         reads_b++;
       end
-      if (wr_valid && !clear) begin
-        automatic int i = int'(wr_job.slot) * N_MAX + int'(wr.bin);
-        model[i][wr.ant]   = wr.data;
-        written[i][wr.ant] = 1'b1;
+      write_pending = wr_valid && !clear;
+      if (write_pending) begin
+        write_index = int'(wr_job.slot) * N_MAX + int'(wr.bin);
+        write_ant   = wr.ant;
+        write_data  = wr.data;
         writes++;
       end
 
@@ -274,21 +310,20 @@ module tb_symbol_buffer #(
     @(posedge clk);
     clear_next <= 1'b0;
     @(posedge clk);
-    dropped = expect_a.size() + expect_b.size();
-    expect_a.delete();
-    expect_b.delete();
     @(posedge clk);
     if (rsp_a_valid || rsp_b_valid) fail("response after clear");
     phase = 0;
     repeat (CYCLES / 5) @(posedge clk);
 
     stopping = 1'b1;
-    repeat (LATENCY + 6) @(posedge clk);
-    if (expect_a.size() != 0 || expect_b.size() != 0) fail("responses still owed at the end");
+    repeat (LATENCY + 20) @(posedge clk);
+    if (expect_a.size() != 0 || expect_b.size() != 0 || wait_a || wait_b)
+      fail("responses still owed at the end");
     $display(
-        "writes %0d, port a reads %0d, port b reads %0d, descriptor collisions %0d, dropped by clear %0d",
-        writes, reads_a, reads_b, collisions, dropped);
-    if (reads_a == 0 || reads_b == 0 || collisions == 0) fail("traffic did not cover every port");
+        "writes %0d, port a reads %0d (%0d taken with a write), port b reads %0d, descriptor collisions %0d, dropped by clear %0d",
+        writes, reads_a, delayed, reads_b, collisions, dropped);
+    if (reads_a == 0 || reads_b == 0 || collisions == 0 || delayed == 0 || dropped == 0)
+      fail("traffic did not cover every port");
     if (errors == 0) begin
       $display("PASS symbol_buffer");
     end else begin
