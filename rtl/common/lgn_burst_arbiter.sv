@@ -94,8 +94,8 @@ module lgn_burst_arbiter
   ));
   // a clear drops the registered requests in the clock after it
   out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) out_valid && !out_ready && !clear |=>
-      out_valid && $stable(out_req));
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      out_valid && !out_ready && !clear |=> out_valid && $stable(out_req));
   out_registered :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == (a_pending || b_pending));
   one_grant :

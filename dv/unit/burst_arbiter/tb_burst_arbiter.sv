@@ -98,7 +98,9 @@ module tb_burst_arbiter;
         // one registered request per source, shown one clock after it is taken
         if (a_ready != !pending[0]) fail("a_ready does not follow the registered request");
         if (b_ready != !pending[1]) fail("b_ready does not follow the registered request");
-        if (out_valid != (pending[0] || pending[1])) fail("out_valid does not follow the registered requests");
+        if (out_valid != (pending[0] || pending[1])) begin
+          fail("out_valid does not follow the registered requests");
+        end
         // sink: every request once, in order per source
         if (out_valid && out_ready) begin
           automatic int unsigned source = int'(out_req.dest);

@@ -319,9 +319,9 @@ module tb_symbol_buffer #(
     repeat (LATENCY + 20) @(posedge clk);
     if (expect_a.size() != 0 || expect_b.size() != 0 || wait_a || wait_b)
       fail("responses still owed at the end");
-    $display(
-        "writes %0d, port a reads %0d (%0d taken with a write), port b reads %0d, descriptor collisions %0d, dropped by clear %0d",
-        writes, reads_a, delayed, reads_b, collisions, dropped);
+    $display("writes %0d, port a reads %0d (%0d taken with a write), port b reads %0d, ", writes,
+             reads_a, delayed, reads_b, "descriptor collisions %0d, dropped by clear %0d", collisions,
+             dropped);
     if (reads_a == 0 || reads_b == 0 || collisions == 0 || delayed == 0 || dropped == 0)
       fail("traffic did not cover every port");
     if (errors == 0) begin
