@@ -100,7 +100,7 @@ with the word as it stood after every write served before clock s. A read
 taken in clock t is served in clock t + 1 at the earliest and answered in
 clock t + 3, and it waits one clock more for every FFT beat (for port b,
 also every port a read) that is served first. Its word therefore includes
-every beat presented before clock t and may include beats presented
+every beat presented in or before clock t and may include beats presented
 later. Responses of each port come in request order, and the two ports
 never answer in the same clock. At full rate port a reads one word per
 clock while the FFT is not writing.
