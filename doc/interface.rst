@@ -634,8 +634,8 @@ arrived whole and within range, as far as three rules can tell:
   compensation clamps the I or the Q part (FFT, Gain compensation). It is
   clipped when the I or the Q part of the raw sample, as buffered before
   the derotation, is at least CLIP_LEVEL x 2^(IN_W-8) or at most minus
-  that (AGC_LEVEL.CLIP_LEVEL, read in the clock in which the FFT takes the
-  sample), which is the AGC's own clip test. A CLIP_LEVEL of 0 clips
+  that (AGC_LEVEL.CLIP_LEVEL, as it stood in the clock before the FFT takes
+  the sample), which is the AGC's own clip test. A CLIP_LEVEL of 0 clips
   nothing. Clamps in the butterflies and rotations, which FFT_SAT also
   counts, are not counted here. The good header is refused (HDR_OK, then
   FALSE_ALARM with detail 4) only when every antenna of the build is left
