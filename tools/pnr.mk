@@ -16,9 +16,9 @@ PNR_BUILD_PARAMS  := -GNUM_ANT=1 -GN_MAX=256 -GIN_W=12
 
 # units of that build, smallest first
 PNR_BLOCKS ?= lgn_reset_sync lgn_burst_arbiter lgn_input_pair lgn_symbol_buffer \
-              lgn_lock_supervisor lgn_agc lgn_sample_buffer lgn_sequencer lgn_regs \
-              lgn_output lgn_header_decoder lgn_freq_recovery lgn_fft lgn_reestimator \
-              lgn_preamble_detector lgn_pilot_estimator
+              lgn_level_step lgn_lock_supervisor lgn_agc lgn_sample_buffer lgn_sequencer \
+              lgn_regs lgn_output lgn_header_decoder lgn_freq_recovery lgn_fft \
+              lgn_reestimator lgn_preamble_detector lgn_pilot_estimator
 
 # the smallest build that a top-level test runs, and that test
 PNR_GATE_BUILD    := 1 256 10
@@ -55,6 +55,7 @@ pnr-blocks: pnr-synth
 
 pnr-gate: tools-check
 	@mkdir -p $(PNR_DIR)/gate
+	@rm -f $(PNR_DIR)/gate/exit.txt
 	SYNTH_THREADS=$(PNR_CORES) $(PNR_SYNTH) $(PNR_DIR)/gate/synth $(PNR_GATE_BUILD) > $(PNR_DIR)/gate/synth.log 2>&1 \
 	  || { tail -n 40 $(PNR_DIR)/gate/synth.log; exit 1; }
 	python3 scripts/gate_sim.py --sim "$(SIM)" --gate-flags="$(PNR_GATE_FLAGS)" \

@@ -5,7 +5,7 @@
 set -u
 block=$1
 root=$PWD
-pnr_dir=$(cd "$PNR_DIR" && pwd)
+pnr_dir=$(cd "$PNR_DIR" && pwd) || exit 1
 dir=$pnr_dir/$block
 cores=${PNR_CORES:-3}
 layout_exe=$(command -v laypnr)
@@ -19,6 +19,10 @@ result=$dir/result.txt
 # the block's module alone
 awk -v m="$block" '$1=="module" && index($2, m"(")==1 {p=1} p {print} p && /^endmodule/ {p=0}' \
   "$pnr_dir/synth/lgn_build.v" > "$dir/$block.v"
+if ! grep -q "^endmodule" "$dir/$block.v"; then
+  echo "netlist has no module $block" >> "$result"
+  exit 1
+fi
 cells=$(grep -c "^ *sg13g2_\|^ *RM_IHPSG13" "$dir/$block.v")
 macros=$(grep -c "^ *RM_IHPSG13" "$dir/$block.v")
 echo "cells $cells" >> "$result"
@@ -47,7 +51,10 @@ if ! (cd "$dir" && "${flow[@]}" RUN_SCRIPT="$root/syn/layout/signoff.tcl" run > 
   tail -n 30 "$dir/signoff.log"
   exit 1
 fi
-cat "$dir/reports/ihp-sg13g2/$block/base/signoff.txt" >> "$result"
+if ! cat "$dir/reports/ihp-sg13g2/$block/base/signoff.txt" >> "$result"; then
+  echo "signoff wrote no report" >> "$result"
+  exit 1
+fi
 
 # routed netlist against the synthesized block
 cp "$dir/$block.v" "$dir/equiv/in/synthesized.v"

@@ -4,7 +4,7 @@
 # with the units as boxes compared at their pins; exit.txt holds 0 only if
 # every proof passed, else the first other exit
 set -u
-pnr_dir=$(cd "$1" && pwd)
+pnr_dir=$(cd "$1" && pwd) || exit 1
 num_ant=$2
 n_max=$3
 in_w=$4

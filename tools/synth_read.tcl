@@ -23,7 +23,7 @@ set units {
   lgn_reset_sync lgn_regs lgn_input_pair lgn_agc lgn_sample_buffer
   lgn_burst_arbiter lgn_preamble_detector lgn_freq_recovery lgn_fft
   lgn_symbol_buffer lgn_pilot_estimator lgn_reestimator lgn_header_decoder
-  lgn_output lgn_lock_supervisor lgn_sequencer
+  lgn_output lgn_lock_supervisor lgn_level_step lgn_sequencer
 }
 
 set_thread_count $threads
