@@ -2,29 +2,53 @@
 """Judges the results of the pnr target and prints them as tables for the
 synthesis notes. Exits 1 if any figure is missing or missed."""
 
+import math
 import pathlib
 import re
 import sys
 
 CORNERS = ("slow", "fast")
+TOP = "lgn_build"
 GATE_LINE = re.compile(r"^gate run: (\d+) clocks compared, (\d+) mismatches, reset released at"
                        r" clock (-?\d+), (\d+) clocks")
+PROOF_LINE = re.compile(r"^(\S+) exit (\d+) seconds \d+ golden_x \S+$")
+MODULE_LINE = re.compile(r"^module\s+([A-Za-z_][A-Za-z0-9_$]*)")
+
+# lines of a unit's result file; anything else is a fault
+RESULT_KEYS = {"cells", "macros", "layout_minutes", "unrouted_nets", "nets", "route_drc",
+               "power_grid_VDD", "power_grid_VSS", "stdcells", "equivalence_exit"}
+RESULT_KEYS |= {f"{check}_{corner}" for check in ("setup", "hold") for corner in CORNERS}
+
+# OpenSTA gives 1e30 for a check with no path, which would pass as a slack
+NO_PATH_SLACK = 1e20
 
 
 def read_result(path):
     values = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            key, _, value = line.partition(" ")
+    faults = []
+    if not path.exists():
+        return values, ["no result file"]
+    for line in path.read_text(errors="replace").splitlines():
+        if not line.strip():
+            continue
+        key, _, value = line.strip().partition(" ")
+        if key in ("layout", "signoff", "netlist"):
+            faults.append(f"{key} {value}")
+        elif key not in RESULT_KEYS:
+            faults.append(f"unparsed result line '{line.strip()}'")
+        elif key in values:
+            faults.append(f"{key} given twice")
+        else:
             values[key] = value.strip()
-    return values
+    return values, faults
 
 
 def number(values, key):
     try:
-        return float(values[key])
+        value = float(values[key])
     except (KeyError, ValueError):
         return None
+    return value if math.isfinite(value) else None
 
 
 def table(header, rows):
@@ -35,20 +59,25 @@ def table(header, rows):
     return "\n".join(lines)
 
 
-def judge_block(values):
-    faults = []
-    if "layout" in values or "signoff" in values:
-        return ["layout did not complete"]
+def judge_block(values, faults):
+    if not values:
+        return list(faults) or ["empty result file"]
+    faults = list(faults)
+    cells = number(values, "cells")
+    if cells is None or cells < 1:
+        faults.append("no cells in the synthesized module")
     for corner in CORNERS:
         for check in ("setup", "hold"):
             slack = number(values, f"{check}_{corner}")
             if slack is None:
                 faults.append(f"no {check} slack at the {corner} corner")
+            elif slack >= NO_PATH_SLACK:
+                faults.append(f"no timed {check} path at the {corner} corner")
             elif slack < 0:
                 faults.append(f"{check} slack {slack:+.3f} ns at the {corner} corner")
     for key, what in (("unrouted_nets", "unrouted nets"), ("route_drc", "router violations")):
         count = number(values, key)
-        if count is None:
+        if count is None or count < 0 or count != int(count):
             faults.append(f"no count of {what}")
         elif count != 0:
             faults.append(f"{int(count)} {what}")
@@ -79,14 +108,49 @@ def count_cell(values, key):
     return values.get(key, "not run") if count is None else f"{int(count):,}"
 
 
+def kept_units(pnr_dir):
+    netlist = pnr_dir / "synth" / f"{TOP}.v"
+    if not netlist.exists():
+        return ["(no synthesized netlist)"]
+    modules = []
+    for line in netlist.read_text(errors="replace").splitlines():
+        match = MODULE_LINE.match(line)
+        if match and match.group(1) != TOP:
+            modules.append(match.group(1))
+    return modules
+
+
+def judge_proofs(summary, blocks):
+    if not summary.exists():
+        return 0, ["no summary of the proofs"]
+    lines = [line for line in summary.read_text(errors="replace").splitlines() if line.strip()]
+    faults = []
+    verdicts = {}
+    for line in lines:
+        match = PROOF_LINE.match(line)
+        if not match:
+            faults.append(f"'{line}'")
+        else:
+            verdicts[match.group(1)] = match.group(2)
+    for name in list(blocks) + ["top"]:
+        if name not in verdicts:
+            faults.append(f"no proof of {name}")
+        elif verdicts[name] != "0":
+            faults.append(f"{name} exit {verdicts[name]}")
+    return len(lines), faults
+
+
 def main():
     pnr_dir = pathlib.Path(sys.argv[1])
     blocks = sys.argv[2:]
     failures = []
     rows = []
+    missing = sorted(set(kept_units(pnr_dir)) - set(blocks))
+    if missing:
+        failures.append(f"units of the synthesized netlist not laid out: {', '.join(missing)}")
     for block in blocks:
-        values = read_result(pnr_dir / block / "result.txt")
-        faults = judge_block(values)
+        values, faults = read_result(pnr_dir / block / "result.txt")
+        faults = judge_block(values, faults)
         if faults:
             failures.append(f"{block}: {', '.join(faults)}")
         rows.append([
@@ -113,8 +177,11 @@ def main():
     equiv = equiv_exit.read_text().strip() if equiv_exit.exists() else "not run"
     if equiv != "0":
         failures.append(f"synthesized netlist against the RTL: exit {equiv}")
-    summary = pnr_dir / "equiv" / "summary.txt"
-    proofs = len(summary.read_text().splitlines()) if summary.exists() else 0
+    proofs, proof_faults = judge_proofs(pnr_dir / "equiv" / "summary.txt", blocks)
+    if proof_faults:
+        failures.append(f"synthesized netlist against the RTL: {', '.join(proof_faults)}")
+        if equiv == "0":
+            equiv = "0 with proofs missing or failed"
     gate_exit = (pnr_dir / "gate" / "exit.txt")
     gate = gate_exit.read_text().strip() if gate_exit.exists() else "not run"
     if gate != "0":
@@ -125,6 +192,7 @@ def main():
         gate_lines = [line for line in gate_log.read_text(errors="replace").splitlines()
                       if line.startswith("gate run:")]
     gate_result = "not run"
+    gate_passed = False
     for line in gate_lines:
         match = GATE_LINE.match(line)
         if match:
@@ -132,6 +200,10 @@ def main():
             gate_result = (f"{clocks:,} clocks compared, {mismatches:,} mismatches; reset released"
                            f" at clock {released}, control outputs unknown in {unknown:,}"
                            " clocks after it")
+            gate_passed = clocks > 0 and released >= 0 and mismatches == 0 and unknown == 0
+    if gate == "0" and not (gate_passed and "gate run: PASS" in gate_lines):
+        failures.append("gate-level run: no passing summary in its log")
+        gate = "0 without a passing summary"
     text.append(table(["check", "result"], [
         ["synthesized netlist of the whole build equal to the RTL, unit by unit and the top"
          " with the units as boxes",
