@@ -36,9 +36,25 @@ if {[file exists $drc_file]} {
     }
   }
   close $drc
+} else {
+  set violations missing
+}
+
+# the router's own last count must agree with its report, because a report
+# in another format would count no violation at all
+set logged missing
+set route_log $::env(LOG_DIR)/5_2_route.log
+if {[file exists $route_log]} {
+  set log [open $route_log r]
+  foreach line [split [read $log] "\n"] {
+    regexp {Number of violations = ([0-9]+)} $line -> logged
+  }
+  close $log
+}
+if {$violations eq $logged} {
   puts $out "route_drc $violations"
 } else {
-  puts $out "route_drc missing"
+  puts $out "route_drc report_${violations}_log_${logged}"
 }
 
 # every instance reaches the supply pins of the grid
