@@ -13,6 +13,8 @@ GATE_LINE = re.compile(r"^gate run: (\d+) clocks compared, (\d+) mismatches, res
                        r" clock (-?\d+), (\d+) clocks")
 PROOF_LINE = re.compile(r"^(\S+) exit (\d+) seconds \d+ golden_x \S+$")
 MODULE_LINE = re.compile(r"^module\s+([A-Za-z_][A-Za-z0-9_$]*)")
+RTL_TOP = pathlib.Path(__file__).resolve().parent.parent / "rtl" / "top" / "lgn_cofdm_rx.sv"
+INSTANCE_LINE = re.compile(r"^\s*(lgn_\w+)\s*(#|\w+\s*\()")
 
 # lines of a unit's result file; anything else is a fault
 RESULT_KEYS = {"cells", "macros", "layout_minutes", "unrouted_nets", "nets", "route_drc",
@@ -120,6 +122,15 @@ def kept_units(pnr_dir):
     return modules
 
 
+def rtl_units():
+    units = []
+    for line in RTL_TOP.read_text().splitlines():
+        match = INSTANCE_LINE.match(line)
+        if match:
+            units.append(match.group(1))
+    return units
+
+
 def judge_proofs(summary, blocks):
     if not summary.exists():
         return 0, ["no summary of the proofs"]
@@ -145,9 +156,13 @@ def main():
     blocks = sys.argv[2:]
     failures = []
     rows = []
-    missing = sorted(set(kept_units(pnr_dir)) - set(blocks))
+    kept = kept_units(pnr_dir)
+    missing = sorted(set(kept) - set(blocks))
     if missing:
         failures.append(f"units of the synthesized netlist not laid out: {', '.join(missing)}")
+    flattened = sorted(set(rtl_units()) - set(kept))
+    if flattened:
+        failures.append(f"units of the RTL not kept apart in synthesis: {', '.join(flattened)}")
     for block in blocks:
         values, faults = read_result(pnr_dir / block / "result.txt")
         faults = judge_block(values, faults)
