@@ -108,7 +108,9 @@ Configuration
 
 The unit reads the ``agc`` field of the register configuration, of type
 ``agc_cfg_t``. Every field is read live, except the window lengths, which
-are taken at the first sample of each window.
+are taken at the first sample of each window, and ``target``,
+``attack_step`` and ``decay_step``, which are registered and act from the
+clock after they change.
 
 .. list-table::
    :header-rows: 1

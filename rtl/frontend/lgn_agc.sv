@@ -249,15 +249,26 @@ module lgn_agc
   logic attack_hit;
   logic decay_hit;
 
-  assign attack_excess = ExcessW'(attack_level) + ExcessW'(signed'({1'b0, cfg.target}));
-  assign decay_deficit = -(ExcessW'(decay_level) + ExcessW'(signed'({1'b0, cfg.target})));
+  // target and steps act a clock late, which keeps cfg off the decision path
+  logic [7:0] target_held;
+  logic [3:0] attack_step_held;
+  logic [3:0] decay_step_held;
+
+  always_ff @(posedge clk) begin
+    target_held      <= cfg.target;
+    attack_step_held <= cfg.attack_step;
+    decay_step_held  <= cfg.decay_step;
+  end
+
+  assign attack_excess = ExcessW'(attack_level) + ExcessW'(signed'({1'b0, target_held}));
+  assign decay_deficit = -(ExcessW'(decay_level) + ExcessW'(signed'({1'b0, target_held})));
   assign attack_db = (attack_excess + ExcessW'(2)) >>> 2;
   assign decay_db = (decay_deficit + ExcessW'(2)) >>> 2;
 
   always_comb begin
     attack_step = '0;
     if (attack_clipped) begin
-      attack_step = ExcessW'(signed'({1'b0, cfg.attack_step}));
+      attack_step = ExcessW'(signed'({1'b0, attack_step_held}));
       if (attack_db > attack_step) begin
         attack_step = attack_db;
       end
@@ -272,7 +283,7 @@ module lgn_agc
   always_comb begin
     decay_step = '0;
     if (!decay_clipped && decay_deficit > ExcessW'(DecayMargin)) begin
-      decay_step = ExcessW'(signed'({1'b0, cfg.decay_step}));
+      decay_step = ExcessW'(signed'({1'b0, decay_step_held}));
       if (decay_db < decay_step) begin
         decay_step = decay_db;
       end
