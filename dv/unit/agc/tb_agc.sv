@@ -14,6 +14,8 @@ module tb_agc;
   logic rst_n = 1'b0;
   logic clear = 1'b0;
   agc_cfg_t cfg;
+  // target and steps as the decisions see them, a clock late
+  agc_cfg_t cfg_held;
   logic sample_valid = 1'b0;
   cplx_t sample = '0;
   logic freeze = 1'b0;
@@ -251,7 +253,7 @@ module tb_agc;
         r = m_results.pop_front();
         w = r.attack ? 0 : 1;
         level = level_of(r.sum, r.log2len);
-        excess = level + int'(cfg.target);
+        excess = level + int'(cfg_held.target);
         if (r.attack) begin
           m_level_due = 1;
           m_level = (-level < 0) ? 0 : (-level > 255) ? 255 : -level;
@@ -261,7 +263,7 @@ module tb_agc;
         step = 0;
         if (r.attack) begin
           if (r.clipped) begin
-            step = int'(cfg.attack_step);
+            step = int'(cfg_held.attack_step);
             if (round_db(excess) > step) step = round_db(excess);
           end else if (excess > AttackMargin) begin
             step = round_db(excess);
@@ -269,7 +271,7 @@ module tb_agc;
           code_for[w] = (m_code - step < 0) ? 0 : m_code - step;
         end else begin
           if (!r.clipped && -excess > DecayMargin) begin
-            step = int'(cfg.decay_step);
+            step = int'(cfg_held.decay_step);
             if (round_db(-excess) < step) step = round_db(-excess);
           end
           code_for[w] = (m_code + step > 63) ? 63 : m_code + step;
@@ -330,6 +332,7 @@ module tb_agc;
   always @(posedge clk) begin
     if (!rst_n) model_reset();
     else model_clock();
+    cfg_held = cfg;
   end
 
   // gain stage and converter: the code reaches the converter delay samples after the strobe
