@@ -129,6 +129,7 @@ module lgn_output
   logic        [CARRIER_W-1:0] last_carrier;
   const_e                      last_constellation;
   logic        [    OpenW-1:0] open_count;
+  logic                        open_now;
   end_status_e                 closing_status;
 
   // closing beat
@@ -200,8 +201,10 @@ module lgn_output
   assign m_axis_tdata  = out_beat.tdata;
   assign m_axis_tuser  = out_beat.tuser;
   assign m_axis_tlast  = out_beat.tlast;
-  // a first beat taken in this clock opens its frame for a close request of the same clock
-  assign frame_open    = (open_count != '0) || (push && in.frame_start);
+  // The port shows the open count alone, to keep in_valid and in off an output. The close
+  // also takes a first beat of the same clock, which the sequencer never sends with a request.
+  assign frame_open    = (open_count != '0);
+  assign open_now      = frame_open || (push && in.frame_start);
 
   // The frame count strobe leaves from a register, so that m_axis_tready does not pass straight
   // to the counters. It is not cleared, as the tlast handshake is counted in every clock.
@@ -254,7 +257,7 @@ module lgn_output
       close_done <= 1'b0;
       case (state)
         ST_RUN: begin
-          if (close_req && frame_open) begin
+          if (close_req && open_now) begin
             closing_status <= close_status;
             state          <= ST_DRAIN;
           end else if (close_req) begin

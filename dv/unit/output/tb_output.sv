@@ -289,11 +289,10 @@ module tb_output;
     release_count = pushed;
   endtask
 
-  // close requested in the clock in which a frame's first beat is taken
+  // close requested in the clock in which a frame's first beat is taken, before frame_open rises
   task automatic close_at_first_beat(int unsigned log2n);
     int unsigned dones;
     int unsigned wait_clocks;
-    bit seen_open;
     queue_frame(log2n, 2, CONST_QPSK);
     release_count = pushed + 1;
     dones = close_dones;
@@ -306,10 +305,10 @@ module tb_output;
     end
     if (wait_clocks >= 100) fail("first beat not offered");
     close_req = 1'b1;
-    seen_open = frame_open;
+    if (frame_open) fail("frame open before its first beat is taken");
     @(negedge clk);
     close_req = 1'b0;
-    if (!seen_open) fail("frame not open in the clock of its first beat");
+    if (!frame_open) fail("frame not open in the clock after its first beat");
     expected.push_back(closing_beat(last_pushed, log2n, close_status));
     wait_clocks = 0;
     while (close_dones == dones && wait_clocks < 5000) begin
