@@ -324,7 +324,11 @@ is open, the unit stops taking beats, sends every beat it holds, computes the
 closing beat in two clocks, presents it and reports completion in the clock
 after it is transferred. With no frame open, completion is reported in the
 clock after the request. A frame counts as open from the clock its first beat
-is taken in until its ``m_axis_tlast`` beat is transferred.
+is taken in until its ``m_axis_tlast`` beat is transferred. The unit
+reports an open frame to the sequencer (``frame_open``) from the clock after
+that first beat. The sequencer never requests a close in a clock in which a
+beat is taken, because it waits for the last data carrier of every symbol in
+flight, so both views agree at every request.
 
 Loss of lock and holdover
 -------------------------
