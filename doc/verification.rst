@@ -2578,8 +2578,8 @@ one-antenna build the fields of antenna 1 are 0.
    * - 8
      - close request to the output
      - ``status`` (end status), ``open`` (the output reports a frame open,
-       a first beat taken in the same clock included, so FRAME_CUT counts
-       it)
+       from the clock after its first beat is taken; no close is requested
+       in a clock in which a beat is taken)
    * - 9
      - close done from the output
      -
