@@ -631,8 +631,9 @@ Each strobe is high for one clock, the clock in which its cause is decided:
    * - close request (FRAME_CUT counter)
      - the pass scheduler asks the output to close a cut frame, or the first
        clock of a flush's closing step, counted when the output reports a
-       frame open in that clock (a frame is open from the clock in which its
-       first beat is taken)
+       frame open in that clock (a frame is open from the clock after its
+       first beat is taken, and no close is requested in a clock in which a
+       beat is taken)
    * - erased symbol (ERASED counter)
      - the pass pipeline accepts the final pass of a data symbol with a bad
        mark, or erased by the successor rule or the tail check
