@@ -326,7 +326,8 @@ Verification
 
 The testbench ``tb_header_decoder`` reads vectors written by its
 ``prepare.py``, which encodes random headers with a correct CRC using the
-galois package's BCH(1023, 943) code over GF(2^10) with x^10 + x^3 + 1,
+galois package's (version 0.4.11, whose decoder reports the error count)
+BCH(1023, 943) code over GF(2^10) with x^10 + x^3 + 1,
 shortened to 176 or 248 bits. Errors are placed at random, at both ends of
 the codeword, or as 9 to 19 errors. Soft values have random magnitudes, and
 at N = 512 and 1024 some copies of a position disagree while their sum
