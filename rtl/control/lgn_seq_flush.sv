@@ -21,6 +21,7 @@ module lgn_seq_flush
     F_DRAIN,
     F_CLOSE,
     F_CLOSE_WAIT,
+    F_ANNOUNCE,
     F_CLEAR
   } flush_state_e;
 
@@ -52,9 +53,13 @@ module lgn_seq_flush
 
         F_CLOSE_WAIT: begin
           if (close_done) begin
-            flush_state <= F_CLEAR;
-            clear_count <= CLEAR_COUNT_W'(CLEAR_CYCLES - 1);
+            flush_state <= F_ANNOUNCE;
           end
+        end
+
+        F_ANNOUNCE: begin
+          flush_state <= F_CLEAR;
+          clear_count <= CLEAR_COUNT_W'(CLEAR_CYCLES - 1);
         end
 
         F_CLEAR: begin
@@ -74,9 +79,9 @@ module lgn_seq_flush
   assign flush_close = (flush_state == F_CLOSE);
   assign clear = (flush_state == F_CLEAR);
 
-  // clear of the next clock, for the registered readies
-  assign clear_next = (flush_state == F_CLOSE_WAIT && close_done) ||
-      (flush_state == F_CLEAR && clear_count != '0);
+  // The clear is announced for a clock of its own after close_done, so that clear_next comes
+  // from this unit's registers alone.
+  assign clear_next = (flush_state == F_ANNOUNCE) || (flush_state == F_CLEAR && clear_count != '0);
 
 `ifndef SYNTHESIS
   a_clear_next :

@@ -119,7 +119,9 @@ module lgn_cofdm_rx
   // agc, one loop per antenna
   logic                            agc_freeze;
   logic                            agc_step_enable;
+  logic                            agc_step_point;
   logic                            det_busy;
+  logic                            det_valid;
   logic  [NA-1:0]                  agc_blank;
   logic  [NA-1:0][     GAIN_W-1:0] agc_tag;
   logic  [NA-1:0]                  agc_level_valid;
@@ -138,8 +140,8 @@ module lgn_cofdm_rx
         .cfg         (rx_cfg.agc),
         .sample_valid(pair_valid),
         .sample      (pair_raw.sample[a]),
-        .freeze      (agc_freeze || det_busy),
-        .step_enable (agc_step_enable),
+        .freeze      (agc_freeze || det_busy || det_valid),
+        .step_enable (agc_step_enable || (agc_step_point && pair_valid)),
         .gain_code   (gain_code[a]),
         .gain_update (gain_update[a]),
         .tag         (agc_tag[a]),
@@ -234,7 +236,6 @@ module lgn_cofdm_rx
   // preamble detector
   det_cfg_t    det_cfg;
   logic        det_run;
-  logic        det_valid;
   logic        det_ready;
   detect_t     det;
   logic        xcorr_req_valid;
@@ -819,6 +820,7 @@ module lgn_cofdm_rx
       .skew_error          (skew_error),
       .agc_freeze          (agc_freeze),
       .agc_step_enable     (agc_step_enable),
+      .agc_step_point      (agc_step_point),
       .out_log2n           (out_log2n),
       .close_req           (close_req),
       .close_status        (close_status),
