@@ -114,6 +114,10 @@ timeline runs in holdover, the second rule is replaced by a detection before
 the end of the frame's signaling symbol (and the holdover rules of the
 interface document), and it is restored when the frame returns to locked. Stale detections are dropped
 from the queue in any state.
+Other detections wait in the queue while a candidate or frame is in flight
+and are taken in order once the timeline is idle, so a preamble that follows
+a rejected candidate, a failed header or a short frame is still found while
+it is buffered.
 
 The sequencer judges the head of the queue from a copy that it registers
 while the detection is presented, and the queue's head does not change until
@@ -122,10 +126,6 @@ its second clock at the head, whether it entered an empty queue or followed
 one taken in the clock before. The stale test reads the lock supervisor's
 holdover state, latest mark and quiet limit as they were in the previous
 clock. No port of the sequencer reaches ``det_ready`` in the same clock.
-Other detections wait in the queue while a candidate or frame is in flight
-and are taken in order once the timeline is idle, so a preamble that follows
-a rejected candidate, a failed header or a short frame is still found while
-it is buffered.
 
 A rejected integer search or cross-correlation counts a false alarm, and
 so does a candidate rejected as early (see Counters and events). A failed
