@@ -10,7 +10,9 @@ module lgn_seq_flush
     output logic flush_run,
     output logic flush_close,
     output logic clear,
-    output logic clear_next
+    output logic clear_next,
+    output logic clear_follow,
+    output logic close_wait
 );
 
   localparam int unsigned CLEAR_CYCLES = 2;
@@ -21,7 +23,6 @@ module lgn_seq_flush
     F_DRAIN,
     F_CLOSE,
     F_CLOSE_WAIT,
-    F_ANNOUNCE,
     F_CLEAR
   } flush_state_e;
 
@@ -53,13 +54,9 @@ module lgn_seq_flush
 
         F_CLOSE_WAIT: begin
           if (close_done) begin
-            flush_state <= F_ANNOUNCE;
+            flush_state <= F_CLEAR;
+            clear_count <= CLEAR_COUNT_W'(CLEAR_CYCLES - 1);
           end
-        end
-
-        F_ANNOUNCE: begin
-          flush_state <= F_CLEAR;
-          clear_count <= CLEAR_COUNT_W'(CLEAR_CYCLES - 1);
         end
 
         F_CLEAR: begin
@@ -79,9 +76,10 @@ module lgn_seq_flush
   assign flush_close = (flush_state == F_CLOSE);
   assign clear = (flush_state == F_CLEAR);
 
-  // The clear is announced for a clock of its own after close_done, so that clear_next comes
-  // from this unit's registers alone.
-  assign clear_next = (flush_state == F_ANNOUNCE) || (flush_state == F_CLEAR && clear_count != '0);
+  // clear of the next clock, for the registered readies
+  assign close_wait = (flush_state == F_CLOSE_WAIT);
+  assign clear_follow = (flush_state == F_CLEAR && clear_count != '0);
+  assign clear_next = (close_wait && close_done) || clear_follow;
 
 `ifndef SYNTHESIS
   a_clear_next :

@@ -20,7 +20,8 @@ module lgn_sequencer
     input  logic                                       rst_n,
     input  logic                                       clear_req,
     output logic                                       clear,
-    output logic                                       clear_next,
+    output logic                                       clear_follow,
+    output logic                                       close_wait,
     // shared struct, the other fields serve other units
     // verilator lint_off UNUSEDSIGNAL
     input  rx_cfg_t                                    cfg,
@@ -249,6 +250,10 @@ module lgn_sequencer
   // flush
   logic                           flush_run;
   logic                           flush_close;
+  // the top level forms clear_next from close_done, so the whole signal is not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           clear_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // agc
   logic                           acquire_steps;
@@ -818,7 +823,9 @@ module lgn_sequencer
       .flush_run    (flush_run),
       .flush_close  (flush_close),
       .clear        (clear),
-      .clear_next   (clear_next)
+      .clear_next   (clear_next),
+      .clear_follow (clear_follow),
+      .close_wait   (close_wait)
   );
 
   assign close_req = sched_close_req || flush_close;

@@ -42,6 +42,8 @@ module lgn_cofdm_rx
   logic rst_early_n;
   logic clear;
   logic clear_next;
+  logic clear_follow;
+  logic close_wait;
 
   lgn_reset_sync u_reset_sync (
       .clk        (clk),
@@ -756,7 +758,8 @@ module lgn_cofdm_rx
       .rst_n               (rst_sync_n),
       .clear_req           (clear_req),
       .clear               (clear),
-      .clear_next          (clear_next),
+      .clear_follow        (clear_follow),
+      .close_wait          (close_wait),
       .cfg                 (rx_cfg),
       .cfg_error           (cfg_error),
       .pair_valid          (pair_valid),
@@ -854,6 +857,10 @@ module lgn_cofdm_rx
       .frame_cut_sym       (frame_cut_sym),
       .counter_inc         (seq_cnt_inc)
   );
+
+  // The output's registered close_done announces the first clear clock itself, so that it
+  // reaches the registered readies without passing through the sequencer.
+  assign clear_next = (close_wait && close_done) || clear_follow;
 
   // last data carrier of a symbol taken by the output (carrier K - 2 is never a pilot)
   assign sym_out = llr_valid && llr_ready &&
