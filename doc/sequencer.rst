@@ -578,16 +578,20 @@ pairing, starts a flush:
 #. The output is asked to close an open frame with END_CUT_FLUSH and
    answers when the closing beat has been accepted (at once if no frame is
    open).
-#. ``clear`` is asserted for two clocks, from the second clock after the
-   output's answer (``close_done``). Every unit returns to idle and
-   empties its buffers. Registers, counters and the event log are kept.
+#. ``clear`` is asserted for two clocks, from the clock after the output's
+   answer (``close_done``). Every unit returns to idle and empties its
+   buffers. Registers, counters and the event log are kept.
 
 The input streams keep being accepted until ``clear``, which holds tready
 low. A hardware reset clears everything at once.
 
-``clear_next`` is high in the clock before each clear clock, and it is
-decoded from the flush state alone. The input
-pairing loads its ready from it. The sample buffer, the FFT, the symbol
+``clear_next`` is high in the clock before each clear clock. It is formed
+at the top level as ``close_done`` while the sequencer's ``close_wait`` is
+high, or the sequencer's ``clear_follow``, which announces the second clear
+clock. The output's registered ``close_done`` therefore reaches the readies
+without passing through the sequencer, and no output of the sequencer
+depends on one of its ports in the same clock. The input pairing loads its
+ready from ``clear_next``. The sample buffer, the FFT, the symbol
 buffer, the pass pipeline and the output unit register their own clear from
 it, so that no ready or valid output of theirs depends on a port in the same
 clock. The sequencer's ``clear`` drives the other units.
