@@ -14,3 +14,4 @@ formal/lgn_frame_order_check.sv
 formal/lgn_frame_order_bind.sv
 dv/top/lgn_front_monitor.sv
 dv/top/tb_top.sv
+dv/top/lgn_port_record.sv
