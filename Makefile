@@ -20,7 +20,7 @@ include coverage/coverage.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test mer mer-ci llr-cal pass-replay reest-study combining-study detect dropout lock-mer lock-mer-ci random zeros-place cut-runs combining elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test mer mer-ci llr-cal pass-replay reest-study combining-study detect dropout lock-mer lock-mer-ci random zeros-place cut-runs combining port-compare elab mutants mutants-ci mutants-draw tools-check regs-check clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -122,6 +122,14 @@ combining: tools-check
 # preamble detection over 500 frames at every N, one antenna and a deep null, and noise alone at every N
 detect: tools-check
 	python3 scripts/detect_rate.py --sim "$(SIM)" --build $(BUILD)/detect $(if $(FRAMES),--frames $(FRAMES)) $(if $(ONLY),--only $(ONLY))
+
+# the port streams of the runs in dv/top/port_compare.list on two checkouts (QUICK=1 for the
+# short list), for changes that may move the ports' timing but not their content
+port-compare: tools-check
+	@test -n "$(REF)" -a -n "$(DUT)" || { echo "port-compare needs REF=checkout DUT=checkout"; exit 1; }
+	python3 scripts/port_compare.py --sim "$(SIM)" --sim-random "$(SIM_RANDOM)" \
+	  --build $(BUILD)/port_compare --ref $(REF) --dut $(DUT) $(if $(QUICK),--quick) \
+	  $(if $(ONLY),--only $(ONLY)) $(if $(JOBS),--jobs $(JOBS))
 
 # one-line faults, each applied to a copy and run against its test
 mutants: tools-check

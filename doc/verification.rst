@@ -128,6 +128,9 @@ failure.
      - none
      - takes every detection of the reach test at X samples from the middle
        of the cyclic prefix, to explore past the allowed range
+   * - ``+port_record=FILE``
+     - none
+     - transactions at the top's ports, for the port comparison
 
 Radio model
 -----------
@@ -4094,6 +4097,67 @@ and the logical carrier index c in tuser. Every test first reads the ID
 register and then writes FRAME (the test's N and guard, ITERATIONS 0 unless
 ``+iterations`` is given, TIME_INTERP 1 unless ``+time_interp=0`` is given)
 and CONTROL.
+
+Port comparison
+---------------
+
+A change that moves a handshake between units by a clock must leave the
+content at the top's ports unchanged, though their timing may shift.
+``make port-compare REF=DIR DUT=DIR`` runs the tests named in
+``dv/top/port_compare.list`` on both checkouts with the same seeds and
+compares what crossed the ports. ``QUICK=1`` takes the four runs marked
+``quick``, ``ONLY`` names runs, and ``JOBS`` sets the runs at a time (2
+unless given). The target is not part of the test command.
+
+With ``+port_record=FILE`` the recorder ``dv/top/lgn_port_record.sv``, bound
+into ``lgn_cofdm_rx`` by its ports alone, writes every transaction with its
+clock. The ports are read at the falling edge. Without the plusarg the
+recorder starts no process and the tests' logs are unchanged. The script
+adds the recorder to a checkout whose testbench does not list it.
+
+.. list-table:: Recorded streams
+   :header-rows: 1
+
+   * - stream
+     - item
+     - content compared
+   * - ``out``
+     - accepted output beat
+     - ``m_axis_tdata``, ``m_axis_tuser``, ``m_axis_tlast``
+   * - ``gain0``, ``gain1``
+     - ``gain_update`` of the antenna
+     - ``gain_code``
+   * - ``read``
+     - APB read
+     - address, ``prdata``, ``pslverr``
+   * - ``stamp``
+     - APB read of TIME or EVENT_TIME
+     - address, ``pslverr``
+   * - ``write``
+     - APB write
+     - address, ``pwdata``, ``pslverr``
+   * - ``irq``
+     - rise of ``irq``
+     - none
+   * - ``in0``, ``in1``
+     - change of ``s_axis_tready``
+     - new level, samples accepted before it
+   * - ``reset``
+     - fall of ``rst_n``
+     - none
+
+A stream is the same when both checkouts give the same items in the same
+order. Its shift is the DUT's clock less the REF's over the items that
+match, and for ``stamp`` the difference of the values read, because these
+registers hold clock counts. For each test the script prints both results,
+each stream's count, verdict and shift range, and the first item that
+differs (with its frame and beat for ``out``). It also prints the samples
+accepted by the end of the run, which are not compared, because a test ends
+a fixed number of clocks after its last output beat. The report is written to
+``port_compare/report.txt`` in the build folder, and the target fails when a
+test differs or leaves no record. The tests react to the ports (holds
+placed on a given beat, the drain after the last beat), so a shift at the
+output can also move later stimulus.
 
 Run time of the test command
 ----------------------------
