@@ -54,8 +54,7 @@ Acquisition
      - waits for
      - action
    * - take a detection
-     - a detection that is not stale, in its second clock or a later one at
-       the head of the detector's queue
+     - a detection at the head of the detector's queue that is not stale
      - hold it as the candidate
    * - capture the context
      - the next clock
@@ -118,14 +117,6 @@ Other detections wait in the queue while a candidate or frame is in flight
 and are taken in order once the timeline is idle, so a preamble that follows
 a rejected candidate, a failed header or a short frame is still found while
 it is buffered.
-
-The sequencer judges the head of the queue from a copy that it registers
-while the detection is presented, and the queue's head does not change until
-it is taken. A detection is therefore taken or dropped at the earliest in
-its second clock at the head, whether it entered an empty queue or followed
-one taken in the clock before. The stale test reads the lock supervisor's
-holdover state, latest mark and quiet limit as they were in the previous
-clock. No port of the sequencer reaches ``det_ready`` in the same clock.
 
 A rejected integer search or cross-correlation counts a false alarm, and
 so does a candidate rejected as early (see Counters and events). A failed
@@ -274,10 +265,8 @@ reports done in clock f therefore counts as free from f + 2, and a job
 decided in f or f + 1 waits if that slot is its turn, unless it is taken
 early. The slot is marked held in the clock in which the FFT accepts the
 job (for an early data job, in the clock of its claim), and its descriptor
-is written into the symbol buffer in the next clock with the job's kind,
-symbol, pilot phase (s mod 4), cumulative window shift and frame context.
-The write is registered so that the FFT's ``job_ready`` does not reach
-``desc_wr_valid``. Its exponents, noise variances
+is written in the same clock with the job's kind, symbol, pilot phase (s mod 4),
+cumulative window shift and frame context. Its exponents, noise variances
 and bad flag are written as 0, and the FFT's completion and the pilot
 report fill them later.
 
@@ -305,8 +294,8 @@ in turn on and counts the job as outstanding, but the slot is not marked
 held, the descriptor is not written and nothing is pushed into the pass
 queue. The slot and the descriptor are kept as a claim, and the claim is
 taken in the first clock in which the slot counts as free, that is in the
-clock after the scheduler frees it: the slot is marked held and the symbol
-is pushed in that clock, and the descriptor is written in the next. The queue then has
+clock after the scheduler frees it: the slot is marked held, the descriptor
+is written and the symbol is pushed, all in that clock. The queue then has
 room, because the freed symbol left it in the clock of its free. A job
 decided early whose slot is freed before the FFT accepts it is allocated at
 its acceptance like any other job. At most one claim is pending, and no
@@ -439,25 +428,16 @@ of a symbol that arrives after the last data job was accepted.
 AGC freeze and step points
 --------------------------
 
-The AGC is frozen while a detection waits in the detector's queue, from
-taking a candidate up to the signaling job, and while the header is pending
-until the signaling symbol's last sample has arrived. The sequencer's
-``agc_freeze`` covers the acquisition and the header. The wait in the queue
-is covered by the top level, which ORs the queue's ``det_valid`` into the
-AGC's ``freeze``, because the sequencer judges a detection only from its
-second clock at the head. A stale detection therefore holds the AGC too,
-until it is dropped in its second clock at the head. Steps are enabled
-freely while the timeline is idle and nothing waits. During data symbols a
-step is enabled for the single sample pair at the start of each guard
-interval, u(s) - G for s = 1 to L. The AGC's gain tags make such a step
-invisible to the FFT.
+The AGC is frozen while a detection that is not stale waits in the queue,
+from taking a candidate up to the signaling job, and while the header is
+pending until the signaling symbol's last sample has arrived. Steps are
+enabled freely while the timeline is idle and nothing waits. During data
+symbols a step is enabled for the single sample pair at the start of each
+guard interval, u(s) - G for s = 1 to L. The AGC's gain tags make such a
+step invisible to the FFT.
 
-``agc_step_enable`` is high while steps are free. For a step point the
-sequencer raises ``agc_step_point`` while the next pair to be presented is
-the point's pair, which it knows from the newest pair because pairs are
-presented in index order. The top level enables the step with
-``pair_valid``, so the step is enabled in the clock in which the pair is
-presented. The step points are counted from p and are not moved by the window moves. They
+``agc_step_enable`` is high in the clock in which the pair is presented. The
+step points are counted from p and are not moved by the window moves. They
 are armed in the clock of the good header result, starting at u(1) - G, and
 in every later clock that presents a pair at or after the armed point, the
 point moves on by N + G (after s = L nothing is armed). A point whose pair
@@ -478,12 +458,11 @@ processed from its head in that order, so their slots are freed in the
 order in which they were allocated.
 Whether the head symbol is ready is registered, so a symbol that reaches the
 head is judged from its second clock there. The scheduler reads the sequencer's
-own copy of the four slot descriptors, so a pass request is formed from
-registers of the sequencer. The copy takes the allocation write in the clock
-of the allocation, one clock ahead of the symbol buffer, and the FFT's
-exponents and the pilot report's noise variance and mark in the same clocks
-as the symbol buffer. An assertion checks in every clock that the copy
-equals the symbol buffer's descriptors with the write in flight applied.
+own copy of the four slot descriptors, which takes the allocation write, the
+FFT's exponents and the pilot report's noise variance and mark in the same
+clocks as the symbol buffer's descriptors, so a pass
+request is formed from registers of the sequencer. An assertion checks that
+the copy equals the symbol buffer's in every clock.
 
 * Every symbol waits for its FFT and for its pilot report, which writes the
   quality mark and the noise variance into its slot descriptor.
@@ -578,20 +557,14 @@ pairing, starts a flush:
 #. The output is asked to close an open frame with END_CUT_FLUSH and
    answers when the closing beat has been accepted (at once if no frame is
    open).
-#. ``clear`` is asserted for two clocks, from the clock after the output's
-   answer (``close_done``). Every unit returns to idle and empties its
-   buffers. Registers, counters and the event log are kept.
+#. ``clear`` is asserted for two clocks. Every unit returns to idle and
+   empties its buffers. Registers, counters and the event log are kept.
 
 The input streams keep being accepted until ``clear``, which holds tready
 low. A hardware reset clears everything at once.
 
-``clear_next`` is high in the clock before each clear clock. It is formed
-at the top level as ``close_done`` while the sequencer's ``close_wait`` is
-high, or the sequencer's ``clear_follow``, which announces the second clear
-clock. The output's registered ``close_done`` therefore reaches the readies
-without passing through the sequencer, and no output of the sequencer
-depends on one of its ports in the same clock. The input pairing loads its
-ready from ``clear_next``. The sample buffer, the FFT, the symbol
+``clear_next`` is high in the clock before each clear clock. The input
+pairing loads its ready from it. The sample buffer, the FFT, the symbol
 buffer, the pass pipeline and the output unit register their own clear from
 it, so that no ready or valid output of theirs depends on a port in the same
 clock. The sequencer's ``clear`` drives the other units.

@@ -9,6 +9,7 @@ module lgn_seq_agc
     input  logic                pair_valid,
     input  logic [  SIDX_W-1:0] pair_sidx,
     input  logic [  SIDX_W-1:0] last_sidx,
+    input  logic                det_live,
     input  logic                searching,
     input  logic                take,
     input  logic                acquire_steps,
@@ -18,15 +19,14 @@ module lgn_seq_agc
     input  logic [PERIOD_W-1:0] period,
     input  logic [   SYM_W-1:0] num_data,
     output logic                agc_freeze,
-    output logic                agc_step_enable,
-    output logic                agc_step_point
+    output logic                agc_step_enable
 );
 
   logic [SIDX_W-1:0] step_point;
   logic [ SYM_W-1:0] step_sym;
 
-  // frozen from taking a candidate to the end of the signaling symbol
-  assign agc_freeze = acquire_steps || (hdr_wait && !after_or_at(last_sidx, sig_end));
+  // frozen from detection to the end of the signaling symbol
+  assign agc_freeze = det_live || acquire_steps || (hdr_wait && !after_or_at(last_sidx, sig_end));
 
   // gain steps in data symbols only at the start of a guard interval
   always_ff @(posedge clk or negedge rst_n) begin
@@ -44,32 +44,24 @@ module lgn_seq_agc
     end
   end
 
-  // Pairs are presented in index order, so a step point is known a pair ahead. The top level
-  // enables it only with the pair itself, which keeps pair_valid off this unit's outputs.
   always_comb begin
     agc_step_enable = 1'b0;
-    agc_step_point  = 1'b0;
     if (!agc_freeze) begin
       if (searching) begin
         agc_step_enable = 1'b1;
-      end else if (step_sym != '0 && last_sidx + 1'b1 == step_point) begin
-        agc_step_point = 1'b1;
+      end else if (step_sym != '0 && pair_valid && pair_sidx == step_point) begin
+        agc_step_enable = 1'b1;
       end
     end
   end
 
 `ifndef SYNTHESIS
   a_no_step_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) agc_freeze |-> !agc_step_enable &&
-      !agc_step_point);
+  assert property (@(posedge clk) disable iff (!rst_n) agc_freeze |-> !agc_step_enable);
 
   a_step_at_guard :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      agc_step_point |-> !searching && step_sym != '0);
-
-  a_step_point_pair :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      agc_step_point && pair_valid |-> pair_sidx == step_point);
+      agc_step_enable && !searching |-> step_sym != '0);
 `endif
 
 endmodule

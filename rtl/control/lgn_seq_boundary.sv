@@ -40,7 +40,6 @@ module lgn_seq_boundary
     input  logic                       xc_whole,
     input  logic        [HALVES_W-1:0] xc_level,
     output logic                       det_stale,
-    output logic                       hold_rule,
     output logic                       stop_idle,
     output logic        [  SIDX_W-1:0] frame_stop,
     output logic                       stop_update,
@@ -85,10 +84,7 @@ module lgn_seq_boundary
   logic [     SIDX_W-1:0] moved_limit;
   logic [     SIDX_W-1:0] stop_backoff;
   logic                   det_too_old;
-  logic                   holdover_q;
-  logic                   last_bad_q;
-  logic                   quiet_valid_q;
-  logic [     SIDX_W-1:0] quiet_until_q;
+  logic                   hold_rule;
   logic [STOP_STAGES-1:0] stop_stage;
   logic [     SIDX_W-1:0] stop_base;
   logic [      SYM_W-1:0] stop_count;
@@ -128,37 +124,21 @@ module lgn_seq_boundary
   // detections no longer buffered, or before the end of the last frame received locked
   assign det_too_old = any_sample && after_or_at(last_sidx, det_position + old_offset);
 
-  // The stale test reads the supervisor's state as registered here, one clock old, so that
-  // det_ready depends on no port.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      holdover_q    <= 1'b0;
-      last_bad_q    <= 1'b0;
-      quiet_valid_q <= 1'b0;
-      quiet_until_q <= '0;
-    end else begin
-      holdover_q    <= holdover;
-      last_bad_q    <= last_bad;
-      quiet_valid_q <= quiet_valid;
-      quiet_until_q <= quiet_until;
-    end
-  end
-
   // The boundary rule holds during a locked frame and after one whose latest mark is good, and
   // the holdover rule while a frame runs in holdover. In
   // holdover a detection is taken only while the frame's latest mark is bad, because detections
   // on data symbols would otherwise end frames that are about to relock.
-  assign after_header = stop_rule && !holdover_q && !(last_bad_q && !in_data);
+  assign after_header = stop_rule && !holdover && !(last_bad && !in_data);
   assign early_rule = stop_rule && !holdover;
-  assign hold_rule = holdover_q && in_data;
+  assign hold_rule = holdover && in_data;
 
   assign det_stale = det_too_old || (after_header && !after_or_at(
       det_position + stale_margin, frame_stop
   )) || (hold_rule && !after_or_at(
       det_position, sig_end
-  )) || (hold_rule && quiet_valid_q && !after_or_at(
-      det_position, quiet_until_q
-  )) || (hold_rule && !last_bad_q);
+  )) || (hold_rule && quiet_valid && !after_or_at(
+      det_position, quiet_until
+  )) || (hold_rule && !last_bad);
 
   // end of the frame by its count, one product stage behind the header
   always_ff @(posedge clk or negedge rst_n) begin

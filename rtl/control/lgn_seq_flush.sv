@@ -10,9 +10,7 @@ module lgn_seq_flush
     output logic flush_run,
     output logic flush_close,
     output logic clear,
-    output logic clear_next,
-    output logic clear_follow,
-    output logic close_wait
+    output logic clear_next
 );
 
   localparam int unsigned CLEAR_CYCLES = 2;
@@ -77,9 +75,8 @@ module lgn_seq_flush
   assign clear = (flush_state == F_CLEAR);
 
   // clear of the next clock, for the registered readies
-  assign close_wait = (flush_state == F_CLOSE_WAIT);
-  assign clear_follow = (flush_state == F_CLEAR && clear_count != '0);
-  assign clear_next = (close_wait && close_done) || clear_follow;
+  assign clear_next = (flush_state == F_CLOSE_WAIT && close_done) ||
+      (flush_state == F_CLEAR && clear_count != '0);
 
 `ifndef SYNTHESIS
   a_clear_next :

@@ -20,8 +20,7 @@ module lgn_sequencer
     input  logic                                       rst_n,
     input  logic                                       clear_req,
     output logic                                       clear,
-    output logic                                       clear_follow,
-    output logic                                       close_wait,
+    output logic                                       clear_next,
     // shared struct, the other fields serve other units
     // verilator lint_off UNUSEDSIGNAL
     input  rx_cfg_t                                    cfg,
@@ -103,7 +102,6 @@ module lgn_sequencer
     input  logic                                       skew_error,
     output logic                                       agc_freeze,
     output logic                                       agc_step_enable,
-    output logic                                       agc_step_point,
     output logic        [     LOG2N_W-1:0]             out_log2n,
     output logic                                       close_req,
     output end_status_e                                close_status,
@@ -225,7 +223,6 @@ module lgn_sequencer
 
   // holdover ending
   logic                           in_data;
-  logic                           hold_rule;
   logic                           hold_take;
   logic                           ending;
   logic        [      SIDX_W-1:0] end_limit;
@@ -250,10 +247,6 @@ module lgn_sequencer
   // flush
   logic                           flush_run;
   logic                           flush_close;
-  // the top level forms clear_next from close_done, so the whole signal is not used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                           clear_next;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // agc
   logic                           acquire_steps;
@@ -268,16 +261,11 @@ module lgn_sequencer
   logic                           frame_end;
   logic                           false_alarm;
 
-  slot_desc_t                     desc_new;
   slot_desc_t  [   NUM_SLOTS-1:0] desc_copy;
   logic                           sched_hdr_start;
   frame_ctx_t                     sched_hdr_ctx;
 
   logic        [NUM_COUNTERS-1:0] cnt_inc;
-
-  // detection at the head of the detector's queue, judged from its second clock there
-  logic                           det_held;
-  detect_t                        det_q;
 
   // configuration in use
   assign acquiring = (state != S_SEARCH) || det_valid;
@@ -374,7 +362,7 @@ module lgn_sequencer
       .active_log2n  (active_log2n),
       .last_sidx     (last_sidx),
       .any_sample    (any_sample),
-      .det_position  (det_q.position),
+      .det_position  (det.position),
       .in_data       (in_data),
       .sig_end       (sig_end),
       .holdover      (holdover),
@@ -404,7 +392,6 @@ module lgn_sequencer
       .xc_whole      (xcorr_rsp.halves_whole),
       .xc_level      (xcorr_rsp.halves_level),
       .det_stale     (det_stale),
-      .hold_rule     (hold_rule),
       .stop_idle     (stop_idle),
       .frame_stop    (frame_stop),
       .stop_update   (frame_end_update),
@@ -490,7 +477,7 @@ module lgn_sequencer
   assign slot_busy = busy;
 
   // a detection in holdover ends the frame at the first symbol whose window ends after it
-  assign hold_take = hold_rule && det_held && !det_stale && !ending && flush_run;
+  assign hold_take = holdover && in_data && det_valid && !det_stale && !ending && flush_run;
 
 
   // acquisition and frame timeline
@@ -509,8 +496,8 @@ module lgn_sequencer
       .rst_n            (rst_n),
       .clear            (clear),
       .flush_run        (flush_run),
-      .det_valid        (det_held),
-      .det              (det_q),
+      .det_valid        (det_valid),
+      .det              (det),
       .det_stale        (det_stale),
       .hold_take        (hold_take),
       .next_ctx         (next_ctx),
@@ -585,22 +572,8 @@ module lgn_sequencer
     end
   end
 
-  // The queue's head does not change until it is taken, so its copy here is judged from the
-  // second clock on, and det_ready comes from registers alone.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      det_held <= 1'b0;
-      det_q    <= '0;
-    end else begin
-      det_held <= det_valid && !det_ready && !clear;
-      if (det_valid) begin
-        det_q <= det;
-      end
-    end
-  end
-
   // detections are taken in order, stale ones dropped
-  assign det_ready = det_held && (det_stale || (state == S_SEARCH && flush_run) || hold_take);
+  assign det_ready = det_valid && (det_stale || (state == S_SEARCH && flush_run) || hold_take);
 
   // No job is presented in the preamble and data waits, so the transforms in flight are counted
   // without the job handshake there, which keeps job_ready off the outputs.
@@ -637,27 +610,14 @@ module lgn_sequencer
       .job          (job),
       .claim_capture(alloc && busy[job_slot]),
       .claim_take   (claim_take),
-      .desc_wr      (desc_new)
+      .desc_wr      (desc_wr)
   );
 
-  // The descriptor reaches the symbol buffer a clock after the slot is held, so that job_ready
-  // does not pass to its write. Its copy here is written at once.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      desc_wr_valid <= 1'b0;
-      desc_wr_slot  <= '0;
-      desc_wr       <= '0;
-    end else begin
-      desc_wr_valid <= slot_hold && !clear;
-      if (slot_hold) begin
-        desc_wr_slot <= slot_hold_slot;
-        desc_wr      <= desc_new;
-      end
-    end
-  end
+  assign desc_wr_valid = slot_hold;
+  assign desc_wr_slot  = slot_hold_slot;
 
-  // The scheduler reads a copy of the slot descriptors, so that pass requests are formed from
-  // registers of this unit.
+  // The scheduler reads a copy of the slot descriptors, updated in the same clocks as the symbol
+  // buffer's, so that pass requests are formed from registers of this unit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_copy <= '0;
@@ -665,7 +625,7 @@ module lgn_sequencer
       desc_copy <= '0;
     end else begin
       if (slot_hold) begin
-        desc_copy[slot_hold_slot] <= desc_new;
+        desc_copy[slot_hold_slot] <= desc_wr;
       end
       if (fft_done_valid) begin
         desc_copy[fft_done.slot].exponent <= fft_done.exponent;
@@ -727,6 +687,7 @@ module lgn_sequencer
       .pair_valid     (pair_valid),
       .pair_sidx      (pair_sidx),
       .last_sidx      (last_sidx),
+      .det_live       (det_valid && !det_stale),
       .searching      (state == S_SEARCH),
       .take           (state == S_TAKE),
       .acquire_steps  (acquire_steps),
@@ -736,8 +697,7 @@ module lgn_sequencer
       .period         (period),
       .num_data       (ctx.num_data),
       .agc_freeze     (agc_freeze),
-      .agc_step_enable(agc_step_enable),
-      .agc_step_point (agc_step_point)
+      .agc_step_enable(agc_step_enable)
   );
 
   // pass scheduling
@@ -823,9 +783,7 @@ module lgn_sequencer
       .flush_run    (flush_run),
       .flush_close  (flush_close),
       .clear        (clear),
-      .clear_next   (clear_next),
-      .clear_follow (clear_follow),
-      .close_wait   (close_wait)
+      .clear_next   (clear_next)
   );
 
   assign close_req = sched_close_req || flush_close;
@@ -963,18 +921,8 @@ module lgn_sequencer
       job.start, first_sidx
   ));
 
-  // the symbol buffer's descriptors with the write in flight
-  slot_desc_t [NUM_SLOTS-1:0] desc_due;
-
-  always_comb begin
-    desc_due = desc;
-    if (desc_wr_valid) begin
-      desc_due[desc_wr_slot] = desc_wr;
-    end
-  end
-
   a_desc_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_copy == desc_due);
+  assert property (@(posedge clk) disable iff (!rst_n) desc_copy == desc);
 
   a_shift_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || clear)

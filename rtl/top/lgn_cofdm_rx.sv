@@ -42,8 +42,6 @@ module lgn_cofdm_rx
   logic rst_early_n;
   logic clear;
   logic clear_next;
-  logic clear_follow;
-  logic close_wait;
 
   lgn_reset_sync u_reset_sync (
       .clk        (clk),
@@ -121,9 +119,7 @@ module lgn_cofdm_rx
   // agc, one loop per antenna
   logic                            agc_freeze;
   logic                            agc_step_enable;
-  logic                            agc_step_point;
   logic                            det_busy;
-  logic                            det_valid;
   logic  [NA-1:0]                  agc_blank;
   logic  [NA-1:0][     GAIN_W-1:0] agc_tag;
   logic  [NA-1:0]                  agc_level_valid;
@@ -142,8 +138,8 @@ module lgn_cofdm_rx
         .cfg         (rx_cfg.agc),
         .sample_valid(pair_valid),
         .sample      (pair_raw.sample[a]),
-        .freeze      (agc_freeze || det_busy || det_valid),
-        .step_enable (agc_step_enable || (agc_step_point && pair_valid)),
+        .freeze      (agc_freeze || det_busy),
+        .step_enable (agc_step_enable),
         .gain_code   (gain_code[a]),
         .gain_update (gain_update[a]),
         .tag         (agc_tag[a]),
@@ -238,6 +234,7 @@ module lgn_cofdm_rx
   // preamble detector
   det_cfg_t    det_cfg;
   logic        det_run;
+  logic        det_valid;
   logic        det_ready;
   detect_t     det;
   logic        xcorr_req_valid;
@@ -758,8 +755,7 @@ module lgn_cofdm_rx
       .rst_n               (rst_sync_n),
       .clear_req           (clear_req),
       .clear               (clear),
-      .clear_follow        (clear_follow),
-      .close_wait          (close_wait),
+      .clear_next          (clear_next),
       .cfg                 (rx_cfg),
       .cfg_error           (cfg_error),
       .pair_valid          (pair_valid),
@@ -823,7 +819,6 @@ module lgn_cofdm_rx
       .skew_error          (skew_error),
       .agc_freeze          (agc_freeze),
       .agc_step_enable     (agc_step_enable),
-      .agc_step_point      (agc_step_point),
       .out_log2n           (out_log2n),
       .close_req           (close_req),
       .close_status        (close_status),
@@ -857,10 +852,6 @@ module lgn_cofdm_rx
       .frame_cut_sym       (frame_cut_sym),
       .counter_inc         (seq_cnt_inc)
   );
-
-  // The output's registered close_done announces the first clear clock itself, so that it
-  // reaches the registered readies without passing through the sequencer.
-  assign clear_next = (close_wait && close_done) || clear_follow;
 
   // last data carrier of a symbol taken by the output (carrier K - 2 is never a pilot)
   assign sym_out = llr_valid && llr_ready &&
