@@ -217,8 +217,8 @@ design's figures were taken on 6c7e45f; the commits after it change no RTL
 | loss of lock after a 200-sample dropout, 144 placements (signal lost and slip; random in a frame, over its last data symbol and over the next preamble; N = 256, 512 and 1024; 1 and 2 antennas; with and without the absorbed stall) | on the merged design (3d02b21): every run flagged, worst 3.81 symbol periods, a correct header within 2 frames in every run, 0 runs failed, no model difference, and the placement of seed 7702 now keeps its good last symbol; outside these placements a signal dropout into noise at 17 dB from 30 samples before the last data symbol's end, with the next frame 300 samples later, is not flagged at all (`top.frame_end_dropout_256_flag`, known issues) | within 4 symbol periods, a correct header within 2 frames | `make dropout` |
 | MER with a 50 ppm sampling-clock offset | N = 256, 255 symbols: 0.13 and 0.09 dB below the run without the offset; N = 1024, 96 symbols: 1.21 and 1.13 dB below, on 6c7e45f; N = 1024, 255 symbols, +50 ppm: 1.13 dB below on the pilot estimator's branch (e8c88b0) | within 1.0 dB | `make lock-mer-ci`, `make lock-mer` |
 | carrier offset drifting at 1.6 and 20 kHz per second, long frames, static two-path channel, 20 dB | every frame delivered, no loss of lock, MER of a frame's last quarter -0.12 to +0.10 dB against its first at N = 256 (255 symbols, 0 and 3 iterations) and N = 1024 (64 symbols), on 6c7e45f | | `make test ONLY=top.drift_` |
-| worst share of the symbol period taken by a data symbol's FFT and four passes, 10 Msps, output always ready | N = 256: 80.9, 89.9, 95.1% at guard 1/4, 1/8, 1/16; N = 512: 75.5, 84.9, 89.9%; N = 1024: 73.2, 81.3, 86.1%; the loop from the passes of a symbol through the transform and report of the symbol four ahead back to the next symbol's passes is 2,076 (slowest 2,115), 3,741 and 7,069 clocks at N = 256, 512 and 1024 against periods of 2,176, 4,352 and 8,704 (summed from its measured parts), and the budget runs check that every data job is accepted within a bound of its due clock, on 6c7e45f | no overrun | `make test ONLY=top.budget_` |
-| back-to-back frames of 255 symbols, guard 1/16, three iterations, with and without the absorbed stall across a frame boundary and with 50% random output ready | every carrier delivered and nothing cut at N = 256, 512 and 1024; worst symbol 89.8% and 86.1% of its period at N = 512 and 1024; at N = 256 the warm-up frame's last data symbol takes 118.3% (`top.b2b_max_256`, known issues), on 6c7e45f | nothing cut | `make test ONLY=top.b2b_max` |
+| worst share of the symbol period taken by a data symbol's FFT and four passes, 10 Msps, output always ready | N = 256: 81.0, 90.0, 95.3% at guard 1/4, 1/8, 1/16; N = 512: 75.5, 84.9, 89.9%; N = 1024: 73.2, 81.4, 86.1%, with the burst requests and the symbol buffer's accesses registered (80.9, 89.9, 95.1% at N = 256 and 81.3% at N = 1024 and guard 1/8 before, on 6c7e45f); the loop from the passes of a symbol through the transform and report of the symbol four ahead back to the next symbol's passes is 2,076 (slowest 2,115), 3,741 and 7,069 clocks at N = 256, 512 and 1024 against periods of 2,176, 4,352 and 8,704 (summed from its measured parts), and the budget runs check that every data job is accepted within a bound of its due clock, on 6c7e45f | no overrun | `make test ONLY=top.budget_` |
+| back-to-back frames of 255 symbols, guard 1/16, three iterations, with and without the absorbed stall across a frame boundary and with 50% random output ready | every carrier delivered and nothing cut at N = 256, 512 and 1024; worst symbol 89.8% and 86.1% of its period at N = 512 and 1024; at N = 256 the warm-up frame's last data symbol takes 118.7% (`top.b2b_max_256`, known issues; 118.3% on 6c7e45f), the other figures on 6c7e45f | nothing cut | `make test ONLY=top.b2b_max` |
 | four passes of one symbol with nothing stalled | 943 clocks at N = 256, 3,247 at N = 1024 | within the symbol period | `make test ONLY=unit.pass_pipeline` |
 | header decoder: 0 to 8 bit errors corrected, 9 or more flagged, miscorrections passing the CRC | all corrected, all flagged, 0 miscorrections in 918 words | | `make test ONLY=unit.header_decoder` |
 | FFT SQNR against a double-precision FFT, default build | 63.2 dB (N = 256), 58.4 dB (512), 59.7 dB (1024) | | `make test ONLY=unit.fft` |
@@ -654,7 +654,7 @@ confident wrong bits under good marks.
   such a loss counts as a false alarm.
 - Back-to-back frames of 255 symbols are no longer cut at any N
   (`top.b2b_max_*`), but `top.b2b_max_256` fails the occupancy limit on the
-  warm-up frame's last data symbol (118.3% of 2,176 clocks), whose passes
+  warm-up frame's last data symbol (118.7% of 2,176 clocks), whose passes
   share the symbol buffer's port with the next frame's seed and signaling
   transforms. At N = 256, guard 1/16 and 50% random output ready the slot
   loop keeps about 37 clocks a symbol with the 48-beat output FIFO, and the
