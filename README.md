@@ -222,7 +222,7 @@ design's figures were taken on 6c7e45f; the commits after it change no RTL
 | four passes of one symbol with nothing stalled | 943 clocks at N = 256, 3,247 at N = 1024 | within the symbol period | `make test ONLY=unit.pass_pipeline` |
 | header decoder: 0 to 8 bit errors corrected, 9 or more flagged, miscorrections passing the CRC | all corrected, all flagged, 0 miscorrections in 918 words | | `make test ONLY=unit.header_decoder` |
 | FFT SQNR against a double-precision FFT, default build | 63.2 dB (N = 256), 58.4 dB (512), 59.7 dB (1024) | | `make test ONLY=unit.fft` |
-| synthesis, default build, slow corner, 80 MHz | on the pass pipeline's branch after its pipelining (b493eb7): 564,730 cells (71,475 registers), slack +0.58 ns by the layout estimate, -2.86 ns on the netlist before buffering with 1,404 failing endpoints, the re-estimator at -2.62 ns (before this work, 0a2786c: -3.61 ns, 2,211 endpoints); on the pilot estimator's branch (e8c88b0) the pilot estimator at -1.12 ns; the merged final design was not synthesized | 80 MHz | `make synth` |
+| synthesis, default build, slow corner, 80 MHz | on this release: 639,861 cells (84,366 registers), slack +0.46 ns by the layout estimate, -3.44 ns on the netlist before buffering with 1,945 failing endpoints (the pilot estimator at -3.44 ns, the re-estimator at -3.04 ns, the preamble detector with 623 endpoints) | 80 MHz | `make synth` |
 | synthesis, one antenna, N_MAX 256 | 373,687 cells, 6.37 mm2, slack +0.07 ns by the estimate, -3.94 ns on the netlist before buffering, on an earlier design, not run again | 80 MHz | `make synth-small` |
 | layout of the reduced build (one antenna, N_MAX 256, 478,387 cells) unit by unit, slow and fast corners, 80 MHz, half of the period on each side of a unit port | on the RTL of 1935098, the lock supervisor laid out again on the RTL of e766ffe: every net routed, no router violation, every power grid connected and every routed netlist proved equal to its synthesized module in all 16 units; 11 units meet every slack, 5 miss (the sequencer -3.26 ns, the frequency recovery -1.82 ns, the burst arbiter -1.36 ns, the output unit -0.74 ns and the symbol buffer -0.73 ns of setup at the slow corner, and -0.26 ns of hold at the fast corner), every one on a path from an input port to an output port (known issues); the synthesized netlist proved equal to the RTL unit by unit and the top with the units as boxes (17 proofs); the synthesized 1_256_10 netlist of the RTL of e766ffe replays `builds_1_256_10` from unknown values with 85,140 clocks compared and none differing; the RTL has changed since (FFT, sequencer, pilot estimator, preamble detector, cross-correlator, lock supervisor and a new level-step unit) and was not laid out again | no negative slack at either corner | `make pnr` |
 | formal proofs at N = 32 and 64 | the four proof files passed again on the merged design (bb741a3); on 6c7e45f: AGC frozen window, output beat order (output FIFO at 12 beats in the proof) and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512); the output order at the pass scheduler with the output unit checked to 26 clocks at N = 32 (one frame, no induction, no early data job in its environment), and a steered run of 40 clocks for the lost closing beat | | `make formal` |
@@ -476,25 +476,39 @@ confident wrong bits under good marks.
   data symbols still cuts nothing, and a report whose window was overwritten
   still counts its own mark towards relock. No run has overwritten the held
   window after a holdover ending.
-- The layout of the reduced build misses 80 MHz in 5 of its 16 units under
-  the unit constraints of half a period on each side of a port (`make pnr`,
-  `syn/README.rst`, Layout), after two attempts. Each misses on outputs that
-  still depend on its inputs in the same clock, which the split leaves no
-  time for: the sequencer (-3.26 ns: the detection queue's ready and the AGC
-  freeze from the detection, the descriptor write from the FFT's job ready,
-  the clear from the output's close), the frequency recovery (-1.82 ns, its
-  input ready from its outputs' ready), the burst arbiter (-1.36 ns, a
-  combinational grant), the output unit (-0.74 ns, `frame_open`) and the
-  symbol buffer (-0.73 ns setup and -0.26 ns hold, the read ready from the
-  write valid). Registering them moves a handshake by a clock at the ports
-  or needs skid buffers, and was not done. The preamble detector, lock
-  supervisor, re-estimator, sample buffer and FFT, which missed in the
-  first layout, now meet. These figures are of the RTL of e766ffe. The
-  range, gap, level-step and cut-run rules changed the FFT, sequencer,
-  pilot estimator, preamble detector, cross-correlator and lock supervisor
-  and added a level-step unit, and the design was not synthesized, laid out
-  or proved equivalent again, because the layout run waits until the open
-  defects listed here are mended.
+- The layout of the reduced build misses 80 MHz in one of its 17 units,
+  the sequencer (setup -3.15 ns at the slow corner and -1.46 ns at the fast
+  one, `make pnr`, `syn/README.rst`, Layout), so `make pnr` fails. Its
+  outputs still depend on its inputs in the same clock, which the unit
+  constraints of half a period on each side of a port leave no time for:
+  the detection queue's ready and the AGC freeze from the detection, the
+  descriptor write from the FFT's job ready, and the clear from the
+  output's close. This is the third attempt at the sequencer's timing. A
+  version that judged a detection from a registered copy in its second
+  clock at the head of the queue, wrote the descriptor a clock later and
+  formed the AGC freeze, the step enable and the clear's look-ahead in
+  three gates of the top level met every figure (setup +0.25 ns at the slow
+  corner, hold +0.18 ns at the fast one), but it froze the AGC for stale
+  detections, which the specification leaves free, and
+  `top.chest_overrun_256_64qam_it3` then differed from the model at the
+  gain port, so it was not kept. The other units that missed (frequency
+  recovery, burst arbiter, output unit, symbol buffer and AGC) now meet,
+  with their handshakes and configuration registered as their documents
+  state.
+- The top module's own cells (416 in the reduced build: buffers, about 70
+  gates and 3 registers), which join the units, are not laid out, and a
+  path through them is timed only against the units' port budgets, which
+  leave such a gate no time. The full-size build and the joined units were
+  not laid out.
+- The input pairing restarts its eight-clock spacing at a clear, so a pair
+  formed in the clock before a clear is followed by the next pair after
+  seven clocks, against the interface document's eight and the model.
+  This was found by reading a traced run of a sequencer change that moved
+  the clear by a clock; no test on this release forms a pair in that clock.
+- The transaction model reads AGC_LEVEL.CLIP_LEVEL and the AGC's target
+  and step sizes in the clock of their use, where the design uses the
+  values of the clock before. A register write in the clock before a clip
+  test or an AGC decision would make the two differ; no test writes there.
 - `top.acq_step_window_512_1ant` fails the acquisition runs' header check:
   with one antenna at 10 dB channel noise flips a header bit that the BCH
   code corrects, and these runs allow no corrected bit.
@@ -580,13 +594,12 @@ confident wrong bits under good marks.
   pilot report's noise. The noise variances themselves are not
   re-estimated.
 - Timing: the full-size netlist before buffering misses 80 MHz by up to
-  2.86 ns at 1,404 endpoints on the pass pipeline's branch after its
-  pipelining (b493eb7, `make synth`), with the re-estimator at -2.62 ns
-  (its reciprocal, the error path's products and sums, and the combiner's
-  sums of byte products), although the layout estimate meets the clock with
-  0.58 ns. The pilot estimator reached -1.12 ns on its own branch (e8c88b0).
-  The merged final design was not synthesized. This was the third attempt
-  at the clock. The split of `lgn_reest_update.sv` into it and
+  3.44 ns at 1,945 endpoints (`make synth` on this release), with the
+  pilot estimator at -3.44 ns and the re-estimator at -3.04 ns (its
+  reciprocal, the error path's products and sums, and the combiner's sums
+  of byte products), although the layout estimate meets the clock with
+  0.46 ns, and every unit of the reduced build except the sequencer meets
+  it after layout. This was the third attempt at the clock. The split of `lgn_reest_update.sv` into it and
   `lgn_reest_solve.sv` was not proved equal (`make equiv-refactor`, undecided
   after 900 s); the simulation against the model is equal. The reduced build
   was laid out unit by unit (`make pnr`, above), but the full-size build
