@@ -224,7 +224,7 @@ design's figures were taken on 6c7e45f; the commits after it change no RTL
 | FFT SQNR against a double-precision FFT, default build | 63.2 dB (N = 256), 58.4 dB (512), 59.7 dB (1024) | | `make test ONLY=unit.fft` |
 | synthesis, default build, slow corner, 80 MHz | on this release: 639,861 cells (84,366 registers), slack +0.46 ns by the layout estimate, -3.44 ns on the netlist before buffering with 1,945 failing endpoints (the pilot estimator at -3.44 ns, the re-estimator at -3.04 ns, the preamble detector with 623 endpoints) | 80 MHz | `make synth` |
 | synthesis, one antenna, N_MAX 256 | 373,687 cells, 6.37 mm2, slack +0.07 ns by the estimate, -3.94 ns on the netlist before buffering, on an earlier design, not run again | 80 MHz | `make synth-small` |
-| layout of the reduced build (one antenna, N_MAX 256, 478,387 cells) unit by unit, slow and fast corners, 80 MHz, half of the period on each side of a unit port | on the RTL of 1935098, the lock supervisor laid out again on the RTL of e766ffe: every net routed, no router violation, every power grid connected and every routed netlist proved equal to its synthesized module in all 16 units; 11 units meet every slack, 5 miss (the sequencer -3.26 ns, the frequency recovery -1.82 ns, the burst arbiter -1.36 ns, the output unit -0.74 ns and the symbol buffer -0.73 ns of setup at the slow corner, and -0.26 ns of hold at the fast corner), every one on a path from an input port to an output port (known issues); the synthesized netlist proved equal to the RTL unit by unit and the top with the units as boxes (17 proofs); the synthesized 1_256_10 netlist of the RTL of e766ffe replays `builds_1_256_10` from unknown values with 85,140 clocks compared and none differing; the RTL has changed since (FFT, sequencer, pilot estimator, preamble detector, cross-correlator, lock supervisor and a new level-step unit) and was not laid out again | no negative slack at either corner | `make pnr` |
+| layout of the reduced build (one antenna, N_MAX 256, 495,324 cells) unit by unit, slow and fast corners, 80 MHz, half of the period on each side of a unit port | on this release (1eef51a): every net routed, no router violation, every power grid connected and every routed netlist proved equal to its synthesized module in all 17 units; 16 units meet every slack, the sequencer misses (-3.15 ns of setup at the slow corner, -1.46 ns at the fast one, on paths from its inputs to its outputs, known issues); the synthesized netlist proved equal to the RTL unit by unit and the top with the units as boxes (18 proofs); the synthesized 1_256_10 netlist replays `builds_1_256_10` from unknown values with 85,140 clocks compared and none differing; the top module's own 416 cells are not laid out | no negative slack at either corner | `make pnr` |
 | formal proofs at N = 32 and 64 | the four proof files passed again on the merged design (bb741a3); on 6c7e45f: AGC frozen window, output beat order (output FIFO at 12 beats in the proof) and the closing beat proved in full; a good header bounded to 90 clocks on the short code (N = 32) and 110 clocks on the long code (N = 512); the output order at the pass scheduler with the output unit checked to 26 clocks at N = 32 (one frame, no induction, no early data job in its environment), and a steered run of 40 clocks for the lost closing beat | | `make formal` |
 | mutants | 40 rows (rows 31, 36, 37 and 49 left the table with their lines): on the merged design (bb741a3) `make mutants-ci` passed with 28 killed and 5 proved equivalent, 2 waived and 5 open (35, 42, 43, 44, 51), the rows following their moved lines; the rows of the new draw and rows 15, 18 and 45 after the merge were run on their own, and `make mutants-ci` takes the 35 rows that are not open (the two waived rows are reported, not run) | | `make mutants-ci` |
 | line and branch coverage of `rtl/` | 95.8% of lines (7,926 of 8,271), 97.2% of branches (1,827 of 1,879), over the unit testbenches and the top-level tests of the coverage list, in the CI run on a clean clone of 3741507; 78 of the plan's 139 cover points and bins reached and the other 61 listed with their reasons in `doc/coverage.rst`, whose per-file table was taken on an earlier design | 90%, every cover point reached or listed | `make coverage` |
