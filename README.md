@@ -505,6 +505,15 @@ confident wrong bits under good marks.
   seven clocks, against the interface document's eight and the model.
   This was found by reading a traced run of a sequencer change that moved
   the clear by a clock; no test on this release forms a pair in that clock.
+- Against the previous release (d84bdb6), `make port-compare` finds 24 of
+  its 25 runs identical in content at the ports, with the output shifted
+  by up to 2,169 clocks and the gain updates by up to 8. In
+  `holdover_false_alarm` antenna 1 makes a gain update at clock 78,807 that
+  the previous release did not make (39 updates against 36), so later gain
+  tags, output beats and one register read differ. Both releases pass the
+  run against the model, which follows each; the cause was not traced
+  further than the registered handshakes that move the detector's and the
+  FFT's timing by a few clocks.
 - The transaction model reads AGC_LEVEL.CLIP_LEVEL and the AGC's target
   and step sizes in the clock of their use, where the design uses the
   values of the clock before. A register write in the clock before a clip
